@@ -1,0 +1,17 @@
+# =============================================================================
+# tools.mk
+# Commands of the simulator, synthesis, router and equivalence tools
+# =============================================================================
+
+# Simulation: LOG FILELIST TOP SEED PLUSARGS
+SIM_RUN     := tools/run_test.sh
+
+# Design read by the synthesis tool: LOG FILELIST TOP PARAMETERS
+ELAB_RUN     = gatesyn lint --rules chip --no-latches --top $(3) \
+               $(foreach p,$(4),-G $(p)) -f $(2) > $(1) 2>&1
+
+# Synthesis, router and equivalence
+SYN         ?= gatesyn
+SYN_THREADS ?= 8
+PNR_EXE     ?= laypnr
+EQ          ?= eqcheck
