@@ -1,0 +1,93 @@
+# =============================================================================
+# Makefile
+# Lint, test, elaboration and model targets
+# =============================================================================
+
+SHELL := bash
+BUILD ?= build
+
+include tools/tools.mk
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+
+TOP         := vhq_top
+TOP_F       := rtl/vhq_top.f
+BUILDS      := default nogates nostats
+default_G   :=
+nogates_G   := GATES_EN=0
+nostats_G   := STATS_EN=0
+reduced_G   := NUM_SUBS=128 NUM_HEAPS=2
+tiny_G      := NUM_SUBS=4 NUM_HEAPS=1 HEAP_LEVELS=3
+ELAB_BUILDS := $(BUILDS) reduced tiny
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Each dv/<area>/tests.mk adds names to TESTS and sets NAME_F, NAME_TOP,
+# NAME_SEEDS and NAME_ARGS. dv/known_failures.txt lists tests that fail today
+# and are tracked in the known-issues list; they are run and reported but do
+# not fail the target.
+
+TESTS :=
+include $(sort $(wildcard dv/*/tests.mk))
+KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
+
+TEST_RUNS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
+
+.PHONY: all lint lint-verilator lint-slang test elab model clean $(addprefix run-,$(TEST_RUNS))
+
+all: lint test elab
+
+$(addprefix run-,$(TEST_RUNS)): run-%:
+	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
+	mkdir -p $(BUILD)/test; \
+	r=$$($(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $($(basename $*)_ARGS)); \
+	echo "$$r" > $(BUILD)/test/$*.result; printf '%-40s %s\n' "$*" "$$r"
+
+test: $(addprefix run-,$(TEST_RUNS))
+	@fail=0; for r in $(TEST_RUNS); do \
+	  t=$${r%.*}; res=$$(cat $(BUILD)/test/$$r.result 2>/dev/null || echo "FAIL (no result)"); \
+	  known=0; for k in $(KNOWN_FAIL); do [ "$$k" = "$$t" ] && known=1; done; \
+	  case "$$res" in PASS*) [ $$known = 1 ] && echo "known failure passed: $$r";; \
+	    *) if [ $$known = 1 ]; then echo "known failure: $$r"; else echo "FAILED: $$r"; fail=1; fi;; esac; \
+	done; \
+	echo "$(words $(TEST_RUNS)) test runs"; exit $$fail
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+VLT_FLAGS := --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt
+
+lint: lint-verilator lint-slang
+
+define NL
+
+
+endef
+
+lint-verilator:
+	$(foreach b,$(BUILDS),@echo "verilator -Wall: $(b)" && verilator $(VLT_FLAGS) $(addprefix -G,$($(b)_G)) -f $(TOP_F)$(NL))
+
+lint-slang:
+	$(foreach b,$(BUILDS),@echo "slang: $(b)" && slang --top $(TOP) --quiet $(addprefix -G ,$($(b)_G)) -f $(TOP_F)$(NL))
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(foreach b,$(ELAB_BUILDS),@echo "elab: $(b)" && $(call ELAB_RUN,$(BUILD)/elab/$(b).log,$(TOP_F),$(TOP),$($(b)_G)) || { tail -20 $(BUILD)/elab/$(b).log; exit 1; }$(NL))
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
