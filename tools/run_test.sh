@@ -7,6 +7,9 @@
 set -u
 log=$1; flist=$2; top=$3; seed=$4; shift 4
 mkdir -p "$(dirname "$log")"
+if ! poppy sim --timescale 1ns/1ps -f "$flist" --top "$top" --lint-only "$@" > "$log" 2>&1; then
+  echo "FAIL (compile)"; exit 1
+fi
 poppy sim --timescale 1ns/1ps -f "$flist" --top "$top" --seed "$seed" \
   -initreg "random:$seed" "$@" > "$log" 2>&1
 rc=$?
