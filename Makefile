@@ -36,9 +36,12 @@ KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 TEST_RUNS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean $(addprefix run-,$(TEST_RUNS))
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants model clean \
+        $(addprefix run-,$(TEST_RUNS))
 
 all: lint test elab
+
+ci: lint test elab mutants
 
 $(addprefix run-,$(TEST_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
@@ -81,6 +84,17 @@ lint-slang:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(foreach b,$(ELAB_BUILDS),@echo "elab: $(b)" && $(call ELAB_RUN,$(BUILD)/elab/$(b).log,$(TOP_F),$(TOP),$($(b)_G)) || { tail -20 $(BUILD)/elab/$(b).log; exit 1; }$(NL))
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
+
+MUTANT_UNITS ?=
+
+mutants:
+	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then dv/mutants/run.sh $(MUTANT_UNITS); \
+	else echo "mutants: no unit has joined yet"; fi
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

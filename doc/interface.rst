@@ -1,0 +1,304 @@
+.. ============================================================================
+.. interface.rst
+.. Ports, timing, ordering rules and registers
+.. ============================================================================
+
+==============
+1 Interface
+==============
+
+Vanikoro-HQoS schedules class queues onto Ethernet egress ports. The queue
+manager reports every frame it stores with an enqueue event and carries out the
+dequeue commands that the scheduler issues. The scheduler never sees frame
+data. It keeps a count of frames and bytes per queue and the lengths of the
+first four frames of every queue, and it chooses which queue sends next from a
+four-level hierarchy of port, group, subscriber and class.
+
+Every port of the block is synchronous to ``clk``. All inputs are sampled at
+the rising edge of ``clk`` and all outputs change only after it.
+
+1.1 Hierarchy
+=============
+
+The sizes below are parameters of ``vhq_top``. The default build has the full
+sizes.
+
+==================  =========  ===============================================
+Parameter           Default    Meaning
+==================  =========  ===============================================
+``NUM_PORTS``       16         egress ports
+``GROUPS_PER_PORT`` 16         groups per port (group g is on port g / 16)
+``NUM_SUBS``        2048       subscribers
+``NUM_CLASSES``     8          class queues per subscriber (fixed)
+``NUM_HEAPS``       8          heap engines
+``HEAP_LEVELS``     5          heap levels (341 entries)
+``GATES_EN``        1          time-aware gates built
+``STATS_EN``        1          statistics counters built
+==================  =========  ===============================================
+
+Queue ``q`` belongs to subscriber ``q / 8`` and has class ``q % 8``. The group of
+a subscriber, and so its port, is set in the subscriber configuration table.
+Widths of the ports below are fixed and do not shrink in reduced builds. A
+reduced build has ``NUM_SUBS * 8`` queues.
+
+2 Ports
+=======
+
+The table below lists every port of ``vhq_top``.
+
+=====================  =====  =======  =========================================
+Port                   Dir    Width    Meaning
+=====================  =====  =======  =========================================
+``clk``                in     1        clock, 425 MHz
+``rst_n``              in     1        reset, active low, asynchronous assert
+``enq_valid``          in     1        enqueue event valid
+``enq_ready``          out    1        enqueue event accepted
+``enq_queue``          in     14       queue of the stored frame
+``enq_length``         in     14       frame length in bytes
+``deq_valid``          out    1        dequeue command valid
+``deq_ready``          in     1        dequeue command accepted
+``deq_queue``          out    14       queue to dequeue from
+``deq_port``           out    4        egress port of the queue
+``deq_tag``            out    7        tag to echo in the response
+``rsp_valid``          in     1        queue-manager response valid (no ready)
+``rsp_queue``          in     14       queue of the response
+``rsp_tag``            in     7        tag of the dequeue command
+``rsp_length_valid``   in     1        ``rsp_length`` is the length four behind
+``rsp_length``         in     14       length of the frame four behind the head
+``port_xoff``          in     16       per-port transmit off, level
+``pfc_pause``          in     16 x 8   per-port, per-class pause, level
+``tod_ns``             in     64       time of day in nanoseconds
+``s_axi_aw*``          in     16       AXI4-Lite write address (``awvalid``,
+                                       ``awready``, ``awaddr``)
+``s_axi_w*``           in     32       AXI4-Lite write data (``wvalid``,
+                                       ``wready``, ``wdata``, ``wstrb``)
+``s_axi_b*``           out    2        AXI4-Lite write response (``bvalid``,
+                                       ``bready``, ``bresp``)
+``s_axi_ar*``          in     16       AXI4-Lite read address (``arvalid``,
+                                       ``arready``, ``araddr``)
+``s_axi_r*``           out    32       AXI4-Lite read data (``rvalid``,
+                                       ``rready``, ``rdata``, ``rresp``)
+``irq``                out    1        interrupt, level, active high
+=====================  =====  =======  =========================================
+
+``pfc_pause`` is a packed array ``[15:0][7:0]`` indexed by port, then class.
+``port_xoff``, ``pfc_pause`` and ``tod_ns`` are already synchronous to ``clk``.
+``tod_ns`` never decreases.
+
+3 Transfers
+===========
+
+3.1 Enqueue
+-----------
+
+An enqueue event is transferred in a cycle in which ``enq_valid`` and
+``enq_ready`` are both high. ``enq_valid`` must stay high with stable
+``enq_queue`` and ``enq_length`` until the transfer. ``enq_ready`` is low while
+the block is in reset, during the initialization sweep, and whenever the
+event lane cannot take another event. A frame length outside 64 to 9,216 bytes
+is accepted, counted with its true length, clamped into that range for
+scheduling, and logged (cause ``LEN_INVALID``). An enqueue to a queue number at
+or above ``NUM_SUBS * 8`` is accepted, dropped and logged (``QUEUE_RANGE``). An
+enqueue that would overflow the packet count of its queue (65,535 frames) is
+dropped and logged (``COUNT_OVERFLOW``).
+
+3.2 Dequeue command
+-------------------
+
+The block issues one dequeue command per scheduled frame. ``deq_valid`` stays
+high with a stable command until ``deq_ready`` is high. ``deq_port`` is the port
+of the queue's group. ``deq_tag`` is ``{generation, index}`` of the block's
+outstanding-dequeue tracker (64 entries). Commands of one queue are issued in
+frame order. At most four commands of one queue are outstanding at any time,
+where a command is outstanding from its transfer until its response is matched
+or its time-out retires it. At most 64 commands are outstanding in all. While
+the tracker is full, no decision is made.
+
+3.3 Queue-manager response
+--------------------------
+
+The queue manager answers every dequeue command once, in a single cycle with
+``rsp_valid`` high. It echoes the command's queue and tag. ``rsp_length_valid``
+is high when, at the moment the queue manager carried out the dequeue, a frame
+stood four places behind the dequeued frame in that queue, and ``rsp_length``
+is then that frame's length. Responses of one queue come in command order.
+Responses of different queues may come in any order. In normal operation a
+response arrives within 24 cycles of its command.
+
+A response is matched to its command by the tag alone and then checked against
+the queue. The response is unmatched when its tag is not outstanding, when the
+tag's generation bit differs from the outstanding command's, or when its queue
+differs. An unmatched response is logged (``RSP_UNMATCHED``) and dropped, so it
+never retires another command. A repeated response is unmatched because its
+tag is no longer outstanding.
+
+A command with no response after ``RSP_TIMEOUT`` cycles (reset value 1,024) is
+logged (``RSP_TIMEOUT``) and retired. If the block expected a length from it,
+the head-cache slot is filled with ``RECONCILE_LEN`` so the queue keeps moving.
+A late response to a retired command is then unmatched.
+
+The block expects a length from a command exactly when the queue held more than
+four frames (counted by the block, after earlier decisions) at its decision. A
+response that carries a length that was not expected is matched and its length
+is ignored, because the frame's own enqueue event has filled the slot. A
+response that lacks an expected length is matched, logged (``RSP_LENGTH``) and
+the slot is filled with ``RECONCILE_LEN``.
+
+A burst of lost responses can fill the tracker for up to ``RSP_TIMEOUT``
+cycles. Decisions for every port wait during that time. This is a limit of the
+specification: one lost response holds one tracker entry only.
+
+3.4 Pause and time of day
+-------------------------
+
+A port whose ``port_xoff`` is high receives no new decision from the second
+cycle after ``port_xoff`` rises. A class is allowed on a port while its
+``pfc_pause`` bit is low (and, with ``GATES_EN``, while its gate is open). A
+command already issued is never withdrawn by a pause.
+
+3.5 AXI4-Lite
+-------------
+
+The slave accepts one read and one write at a time, each independent of the
+other. AW and W may arrive in either order or together. B and R may be held
+off by the master for any time. An address that is not mapped answers
+``SLVERR``, and a read of one returns zero. The register map is in Section 7.
+
+4 Scheduling
+============
+
+4.1 Committed heads
+-------------------
+
+Every scheduling node (port, group, subscriber, class) keeps a committed head,
+which names the queue and frame length it will send next. A head is chosen when
+the node becomes backlogged or has just been served, and it stays fixed until
+the node is served again. A newly arrived frame of higher priority therefore
+waits for the frame already committed at its subscriber and group. A queue is
+visible to the scheduler only while the length of its first frame is known
+(its head-cache slot is valid).
+
+4.2 Decisions
+-------------
+
+A decision serves one group's committed head. The block makes at most one
+decision every two cycles. A decision is made as follows.
+
+1. Among ports that are ready, the port with the earliest paced wire time is
+   chosen. A port is ready when its ``port_xoff`` is low, its paced wire time is
+   within its lead window (port configuration) of ``tod_ns``, and one of its
+   groups can be chosen.
+2. On that port, groups share by WF2Q+: among backlogged groups that are not
+   blocked and whose start stamp has reached the port's virtual time, the one
+   with the smallest (tier, finish) is chosen. When no group is eligible by
+   start, the virtual time first jumps to the smallest start of the backlogged,
+   unblocked groups. A group is blocked while the class of its committed head
+   is not allowed. A group in its update pass (Section 4.3) cannot be chosen.
+3. The port's paced wire time advances by ``(length + 20)`` byte times at the
+   port's active rate. The wire time is computed at each decision, so a rate
+   change takes effect at the next decision.
+4. The dequeue command for the group's committed head is issued.
+
+Stamps advance as ``finish = start + (length * recip_weight) >> 8``, where
+``recip_weight`` is the node's 24-bit reciprocal weight (256 for a share of
+one). A virtual time advances as ``V = max(V + length, smallest start of the
+backlogged children)``. A node that becomes backlogged starts at
+``max(last finish, V)``. Stamps and virtual times are 32 bits and compare by the
+sign of their difference. V and the stored last finishes carry eight more
+epoch bits, so an idle node whose last finish is over 2^31 behind V still
+restarts at V.
+
+4.3 Update pass
+---------------
+
+After a decision the served group cannot be chosen until its update pass
+finishes. The pass re-stamps the served class, chooses the subscriber's next
+head among its classes, moves the subscriber in the group's structure,
+chooses the group's next head and re-stamps the group. Its length is given in
+Section 6.
+
+4.4 Classes
+-----------
+
+Classes 0 and 1 have strict priority, in that order, over classes 2 to 7,
+which share by WF2Q+ with the subscriber's virtual time and the reciprocal
+weights of the subscriber's class profile. A subscriber's head is chosen among
+its classes that are allowed on its port, and among all its backlogged classes
+only when none of them is allowed.
+
+4.5 Subscribers
+---------------
+
+Every group is served by deficit round robin (Shreedhar and Varghese). A
+subscriber reaching the front of its group's ring is credited its quantum once
+per round. It stays the group's head while its deficit covers its next frame
+and then moves to the tail with the remainder. Its deficit is cleared when it
+goes idle. A quantum below the frame size delays no decision with empty rounds.
+The quantum must be programmed to at least 1 before a subscriber receives
+traffic. Heap engines (WF2Q+ groups) are not built yet, so the group mode field
+is ignored.
+
+4.6 Fairness bounds
+-------------------
+
+These bounds are what the testbench checks.
+
+============  ===============================================================
+Level         Bound
+============  ===============================================================
+WF2Q+         each child's service stays within one maximum frame, plus the
+              stamp rounding of one byte time per frame, of a GPS fluid
+              reference with the same weights over the same backlog
+DWRR          each child's service over any whole number of rounds stays
+              within one quantum plus one maximum frame of its share
+Strict        no frame of a lower class is committed while a higher class of
+              the same subscriber had a visible head when the choice was made
+============  ===============================================================
+
+5 Reset and initialization
+==========================
+
+``rst_n`` clears every register of the block at once. Its release is
+synchronized inside the block and takes effect two cycles later. While reset is
+asserted, ``enq_ready``, ``deq_valid``, ``irq`` and every AXI valid and ready
+output are low, and no input is taken.
+
+After the release, the block clears every state RAM, one row per cycle of the
+deepest RAM (2,048 cycles at full size). ``STATUS.INIT_DONE`` then rises and
+``enq_ready`` may rise. During the sweep, direct registers can be read and
+written from the first cycle after the release, and indirect table accesses
+report busy. Responses that arrive before ``INIT_DONE`` are ignored. The queue
+manager must be reset with the block, because every command outstanding at
+reset is forgotten, and a response to one that arrives after ``INIT_DONE`` is
+unmatched.
+
+After reset every configuration table holds zero, ``CTRL.SCHED_ENABLE`` is
+low, and no decision is made. Software writes the shadow configuration,
+commits it, and sets ``SCHED_ENABLE``.
+
+6 Ordering where requests meet
+==============================
+
+The table below gives the outcome wherever two requests can meet on one
+address or resource in the same cycle.
+
+=============================================  ================================
+Requests                                       Outcome
+=============================================  ================================
+Response, decision and enqueue on one queue    taken in that order: the
+                                               response first, then the
+                                               decision, then the enqueue
+Two responses with one tag                     the first matches, the second is
+                                               unmatched and logged
+AXI read and write of one register             the read returns the value from
+                                               before the write
+Commit against decisions in flight             a decision uses the bank that
+                                               was active in the cycle its
+                                               group was chosen, to its end
+Write of a shadow row during a commit's copy   held until the copy ends
+=============================================  ================================
+
+7 Registers
+===========
+
+.. include:: registers.rst

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh
+# Applies each mutant to a copy and runs its test
+# =============================================================================
+# usage: run.sh UNIT...
+# Runs every row of mutants.tsv whose unit is listed. A mutant is killed when
+# its test fails in simulation (an assertion, a check or the cycle watchdog).
+# A mutant whose copy does not compile, or whose line has changed, is reported
+# and fails the run so the table gets looked at. Exits non-zero on a survivor.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+table=dv/mutants/mutants.tsv
+work=${BUILD:-build}/mutants
+units=" $* "
+status=0
+mkdir -p "$work"
+
+while IFS=$'\t' read -r id unit kind operator file line old new test; do
+  [ "$id" = id ] && continue
+  [[ "$units" == *" $unit "* ]] || continue
+  copy=$work/$id
+  rm -rf "$copy"; mkdir -p "$copy"
+  cp -r rtl dv tools Makefile "$copy"/
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [ "$current" != "$old" ]; then
+    echo "$id $unit: line $file:$line has changed, the row needs a look"; status=1; continue
+  fi
+  NEW="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
+    "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
+  if [ "$test" = "-" ]; then
+    echo "$id $unit: no test named"; status=1; continue
+  fi
+  result=$(cd "$copy" && make --no-print-directory "run-$test" 2>&1 | tail -n 1)
+  case "$result" in
+    *"FAIL (compile)"*) echo "$id $unit: does not build"; status=1 ;;
+    *PASS*) echo "$id $unit: SURVIVED ($test)"; status=1 ;;
+    *FAIL*) echo "$id $unit: killed by $test" ;;
+    *) echo "$id $unit: no result ($result)"; status=1 ;;
+  esac
+  rm -rf "$copy"
+done < "$table"
+exit $status
