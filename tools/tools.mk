@@ -7,7 +7,10 @@
 SIM_RUN     := tools/run_test.sh
 
 # Design read by the synthesis tool: LOG FILELIST TOP PARAMETERS
+# Macro models are read as trusted black boxes and stay out of FILELIST.
+MACRO_MODELS := rtl/macros/fakeregfile_32x46.sv rtl/macros/fakeregfile_128x64.sv
 ELAB_RUN     = gatesyn lint --rules chip --no-latches --top $(3) \
+               $(addprefix --ours ,$(MACRO_MODELS)) \
                $(foreach p,$(4),-G $(p)) -f $(2) > $(1) 2>&1
 
 # Synthesis, router and equivalence
