@@ -1,0 +1,258 @@
+.. ============================================================================
+.. ram.rst
+.. RAM wrapper, error correction and storage
+.. ============================================================================
+
+================
+1 RAM wrapper
+================
+
+Every state RAM of the block is an instance of ``vhq_ram_1r1w``. The wrapper
+has one read port and one write port on ``clk``. It protects each row with a
+SECDED code, can keep a second copy of every row, clears all rows after reset
+and writes corrected rows back on its own. Behind it sits either a flop array
+or a grid of the PDK's register file macros.
+
+1.1 Parameters and ports
+========================
+
+The wrapper takes the parameters below.
+
+==========  =======  ==========================================================
+Parameter   Default  Meaning
+==========  =======  ==========================================================
+``DEPTH``   2048     rows, any value from 2 up
+``WIDTH``   64       data bits per row
+``MIRROR``  0        1 keeps two copies of every row
+==========  =======  ==========================================================
+
+The ports are listed below. ``ADDR_W`` is ``$clog2(DEPTH)``.
+
+======================  =====  ==========  ====================================
+Port                    Dir    Width       Meaning
+======================  =====  ==========  ====================================
+``clk``                 in     1           clock
+``rst_n``               in     1           synchronized reset, active low
+``rd_en``               in     1           read the row at ``rd_addr``
+``rd_addr``             in     ``ADDR_W``  read row
+``rd_data``             out    ``WIDTH``   corrected row, the cycle after
+                                           ``rd_en``
+``rd_corrected``        out    1           an error was found and the row in
+                                           ``rd_data`` is good
+``rd_uncorrectable``    out    1           ``rd_data`` holds a segment that
+                                           could not be corrected
+``wr_en``               in     1           write ``wr_data`` to ``wr_addr``
+``wr_addr``             in     ``ADDR_W``  write row
+``wr_data``             in     ``WIDTH``   write data
+``init_done``           out    1           every row has been cleared
+======================  =====  ==========  ====================================
+
+1.2 Reads and writes
+====================
+
+A read issued with ``rd_en`` in cycle *n* returns the row in ``rd_data`` in
+cycle *n* + 1, already corrected, with its flags beside it. The flags are low
+in every cycle that does not follow a read. ``rd_data`` holds its value until
+the next read returns but carries no meaning in between.
+
+A write with ``wr_en`` in cycle *n* is seen by a read issued in cycle *n* + 1
+or later. When a read and a write of the same row fall in the same cycle,
+the read returns the old row. Both ports may be used in every cycle.
+
+``rd_data`` and the flags come from the storage through the decoder without
+a register, so the consumer gets the rest of the cycle. By the synthesis
+estimate at the slow corner, the 2048 x 400 mirrored wrapper delivers them
+about 1.2 ns after the clock edge and needs ``wr_en``, ``wr_addr`` and
+``wr_data`` about 1.25 ns before it, out of 2.353 ns. Logic on either side
+must fit in the remaining 1.1 ns.
+
+1.3 Error correction
+====================
+
+Each row is stored with a Hsiao SECDED code. A word wider than 64 bits is
+split into segments of at most 64 data bits, of as equal a width as possible,
+and each segment carries its own check bits. A row can therefore lose one
+bit in every segment and still be read correctly. The data bits are stored
+in place, and the check bits of all segments follow above them, segment 0
+first.
+
+A segment of *k* data bits takes the smallest *r* check bits for which
+2^(r-1) - r is at least *k*. The table below gives the stored width of some
+row widths.
+
+=========  ========  ===================  =============
+``WIDTH``  Segments  Check bits each      Stored width
+=========  ========  ===================  =============
+32         1         7                    39
+64         1         8                    72
+70         2         7                    84
+120        2         8                    136
+200        4         7                    228
+400        7         8 (six), 7 (last)    455
+=========  ========  ===================  =============
+
+Each segment is decoded on its own. A zero syndrome means no error. A
+syndrome equal to one column of the code flips that bit, or leaves the data
+as it is when the bit is a check bit, and counts as corrected. Any other
+syndrome is uncorrectable. The flags of the row are taken over all segments
+as shown below. ``rd_corrected`` and ``rd_uncorrectable`` are never high
+together.
+
+==========================================  ==================  ======================
+Segments of the row                         ``rd_corrected``    ``rd_uncorrectable``
+==========================================  ==================  ======================
+all clean                                   0                   0
+at least one corrected, none uncorrectable  1                   0
+at least one uncorrectable                  0                   1
+==========================================  ==================  ======================
+
+1.4 Mirroring
+=============
+
+With ``MIRROR`` set to 1 the wrapper keeps two copies (A and B), each with
+its own check bits. Every write goes to both. A read decodes both copies and
+chooses for each segment separately. A segment takes copy B only where copy
+A cannot be corrected and copy B can. Otherwise it takes copy A, corrected
+if needed. A segment is uncorrectable only when it is uncorrectable in both
+copies.
+
+An error found in either copy counts for the flags, even when the other copy
+was clean. A row that is uncorrectable in copy A and clean in copy B is
+therefore returned from B with ``rd_corrected`` high and
+``rd_uncorrectable`` low, and the same holds with the copies exchanged.
+
+1.5 Repair write-back
+=====================
+
+Whenever a read returns with ``rd_corrected`` high, the wrapper writes the
+returned row back to its address, into both copies when mirrored, with fresh
+check bits. This happens in both modes, so a scrub read that finds a
+single-bit error also removes it. A read after the write-back returns the
+row with no flag.
+
+The wrapper holds one pending repair. It is written in the first cycle
+without a user write, at the earliest in the cycle after the flagged read
+returns. A repair is dropped, and never written, when a user write to the
+same row is accepted in any cycle from the read to the write-back. A
+corrected read that returns while another repair is pending is not kept.
+The row is corrected again by its next read, which then repairs it.
+
+A read of the row in the cycle of the write-back still returns the old row,
+corrected and flagged. An uncorrectable row is never written back. It stays
+flagged until the owner writes the row.
+
+1.6 Initialization
+==================
+
+While ``init_done`` is low the wrapper writes the all-zero row to one row per
+cycle, from row 0 upwards. The SECDED code of the zero word is zero, so the
+zero row is a valid code word. ``init_done`` rises exactly ``DEPTH`` cycles
+after the first rising edge of ``clk`` at which ``rst_n`` is high, and stays
+high until the next reset. No read or write may be issued before
+``init_done`` is high. Every row then reads as zero with no flag. The first
+access may be made in the cycle in which ``init_done`` is first seen high.
+
+1.7 Storage
+===========
+
+A copy of at most 4,096 stored bits (``DEPTH`` times the stored width) is a
+flop array with a registered read. The rows have no reset because the
+initialization sweep clears them.
+
+A larger copy is a grid of one of the two register file macros below, tiled
+in depth and in width. The wrapper chooses the macro that gives the smaller
+total macro area and takes the larger one on a tie. Unused rows of the last
+row of tiles and unused columns of the last column of tiles are left idle.
+Both macros have a registered read (rising ``rclk`` to ``rdata_out``), so a
+read of the grid has the same one-cycle timing as the flop array. The write
+mask ``wmask_in`` is tied high, where a mask bit of one writes its data bit.
+``rclk`` and ``wclk`` are both driven by ``clk``.
+
+The table below lists the macros in use, with figures from their Liberty
+files.
+
+======================  ======  =======  =========  ============  =======
+Macro                   Rows    Bits     Area       Clock to out  Setup
+======================  ======  =======  =========  ============  =======
+``fakeregfile_32x46``   32      46       82.4 um2   218 ps        50 ps
+``fakeregfile_128x64``  128     64       275.2 um2  218 ps        50 ps
+======================  ======  =======  =========  ============  =======
+
+The one-read one-write register files are used because the wrapper must
+serve a read and a write in the same cycle, which the single-port
+``fakeram7`` macros cannot. ``fakeregfile_64x64`` has the same area per bit as
+``fakeregfile_32x46`` and coarser tiles, so it never gives the smaller grid
+and is not used.
+
+The table below shows the storage of the shapes that the tests cover.
+
+=================  ======  ======  =======================  ===================
+Shape              Mirror  Stored  Storage                  Tiles per copy
+=================  ======  ======  =======================  ===================
+32 x 40            0       47      flops                    1
+16 x 100           1       114     flops                    1
+1024 x 32          0       39      ``fakeregfile_128x64``   8 deep, 1 wide
+128 x 120          0       136     ``fakeregfile_128x64``   1 deep, 3 wide
+32 x 200           1       228     ``fakeregfile_32x46``    1 deep, 5 wide
+300 x 70           0       84      ``fakeregfile_32x46``    10 deep, 2 wide
+2048 x 400         1       455     ``fakeregfile_128x64``   16 deep, 8 wide
+=================  ======  ======  =======================  ===================
+
+1.8 Reset synchronizer
+======================
+
+``vhq_rst_sync`` is the only place where the release of ``rst_n`` is brought
+onto ``clk``. It asserts its output as soon as ``rst_n`` falls and releases it
+on the second rising edge of ``clk`` after ``rst_n`` rises. Every unit,
+including the RAM wrappers, takes its reset from this output.
+
+1.9 Verification
+================
+
+The testbench writes and reads through the ports and keeps its own copy of
+every row. Bit errors are made by flipping bits of a macro's ``mem`` array, or
+of the flop array, from the testbench. The product has no error injection
+port.
+
+The tests below run on each shape of Section 1.7 from a random initial
+state. A separate test drives the encoder and decoder alone with every single
+and double error at every segment width from 1 to 64 bits.
+
+==========  ===================================================================
+Test        Stimulus and check
+==========  ===================================================================
+``init``    ``init_done`` timing, a read and write of one row in the first
+            cycle, and every row read back as zero
+``rw``      random reads and writes with hot rows, including same-cycle read
+            and write of one row
+``single``  one flipped bit in every segment and copy, in data and check bits,
+            corrected and then clean after the write-back
+``double``  two flipped bits in a segment, flagged uncorrectable, or taken from
+            the other copy and repaired when mirrored, plus opposite segments
+            lost in the two copies
+``repair``  write-back held behind user writes, cancelled by a write to the
+            row in the read cycle, the next cycle and while pending, a read in
+            the write-back cycle, and a second repair dropped
+``reset``   reset in mid-traffic at a random phase, then a full sweep and an
+            access in the first cycle
+``stress``  random traffic with correctable flips made in mid-traffic, every
+            read checked against the reference rows
+==========  ===================================================================
+
+The checker bound to every instance asserts the rules below.
+
+===========================  ==================================================
+Assertion                    Rule
+===========================  ==================================================
+``a_no_access_before_init``  no read or write while ``init_done`` is low
+``a_enables_known``          ``rd_en`` and ``wr_en`` are never unknown
+``a_rd_addr_known``          the read row is known when ``rd_en`` is high
+``a_wr_addr_known``          the write row is known when ``wr_en`` is high
+``a_rd_addr_range``          the read row is below ``DEPTH``
+``a_wr_addr_range``          the write row is below ``DEPTH``
+``a_init_busy``              ``init_done`` stays low for ``DEPTH`` cycles
+``a_init_done``              ``init_done`` is high after ``DEPTH`` cycles
+``a_flags_exclusive``        the two flags are never high together
+``a_flags_after_read``       a flag is high only in the cycle after a read
+``a_repair_port_free``       a write-back never meets a user write
+===========================  ==================================================

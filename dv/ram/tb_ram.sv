@@ -1,0 +1,581 @@
+// =============================================================================
+// tb_ram.sv
+// Directed and random tests of the RAM wrapper
+// =============================================================================
+
+module tb_ram;
+  import vhq_ram_pkg::*;
+
+  parameter int unsigned DEPTH = 32;
+  parameter int unsigned WIDTH = 40;
+  parameter int unsigned MIRROR = 0;
+
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned SEGMENTS = segment_count(WIDTH);
+  localparam int unsigned STORED_W = stored_width(WIDTH);
+  localparam int unsigned COPIES = (MIRROR != 0) ? 2 : 1;
+  localparam store_kind_e KIND = store_kind(DEPTH, STORED_W);
+  localparam int unsigned TILE_ROWS = store_rows(KIND);
+  localparam int unsigned TILE_COLS = store_cols(KIND);
+  localparam int unsigned ROW_TILES = ceil_div(DEPTH, TILE_ROWS);
+  localparam int unsigned COL_TILES = ceil_div(STORED_W, TILE_COLS);
+  localparam realtime HALF_PERIOD = 1.176ns;
+  localparam int unsigned REPAIR_WAIT = 3;
+
+  typedef logic [WIDTH-1:0] word_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic  clk;
+  logic  rst_n;
+  logic  rst_sync_n;
+  logic  rd_en;
+  addr_t rd_addr;
+  word_t rd_data;
+  logic  rd_corrected;
+  logic  rd_uncorrectable;
+  logic  wr_en;
+  addr_t wr_addr;
+  word_t wr_data;
+  logic  init_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = !clk;
+  end
+
+  vhq_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  vhq_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .MIRROR(MIRROR)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .rd_en           (rd_en),
+      .rd_addr         (rd_addr),
+      .rd_data         (rd_data),
+      .rd_corrected    (rd_corrected),
+      .rd_uncorrectable(rd_uncorrectable),
+      .wr_en           (wr_en),
+      .wr_addr         (wr_addr),
+      .wr_data         (wr_data),
+      .init_done       (init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Backdoor bit flips
+  // ---------------------------------------------------------------------------
+
+  event        flip_event;
+  int unsigned flip_copy;
+  int unsigned flip_row;
+  int unsigned flip_bit;
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_backdoor
+    if (KIND == STORE_FLOPS) begin : g_flops
+      always @(flip_event) begin
+        if (flip_copy == copy) begin
+          dut.g_copy[copy].u_array.g_flops.u_flops.mem[flip_row][flip_bit] ^= 1'b1;
+        end
+      end
+    end else begin : g_tiles
+      for (genvar row_tile = 0; row_tile < ROW_TILES; row_tile++) begin : g_row
+        for (genvar col_tile = 0; col_tile < COL_TILES; col_tile++) begin : g_col
+          always @(flip_event) begin
+            if ((flip_copy == copy) && (flip_row / TILE_ROWS == row_tile) &&
+                (flip_bit / TILE_COLS == col_tile)) begin
+              dut.g_copy[copy].u_array.g_tiles.g_row[row_tile].g_col[col_tile].g_macro.u_macro.mem[
+                  flip_row%TILE_ROWS][flip_bit%TILE_COLS] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic flip(input int unsigned copy, input int unsigned row,
+                      input int unsigned bit_index);
+    flip_copy = copy;
+    flip_row  = row;
+    flip_bit  = bit_index;
+    ->flip_event;
+    #1ps;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference rows and checks
+  // ---------------------------------------------------------------------------
+
+  word_t       model                  [DEPTH];
+  logic        damaged                [DEPTH];
+  int unsigned errors;
+  int unsigned reads_checked;
+  int unsigned reads_corrected;
+
+  logic        pending_valid;
+  addr_t       pending_addr;
+  word_t       pending_data;
+  logic        pending_check_data;
+  logic        pending_corrected;
+  logic        pending_corrected_free;
+  logic        pending_uncorrectable;
+
+  function automatic word_t random_word();
+    word_t value;
+    value = '0;
+    for (int unsigned lsb = 0; lsb < WIDTH; lsb += 32) begin
+      value = (value << 32) | word_t'($urandom());
+    end
+    return value;
+  endfunction
+
+  function automatic addr_t random_addr();
+    return addr_t'($urandom_range(DEPTH - 1));
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  // Compare the read issued in the cycle before
+  task automatic check_pending();
+    if (pending_valid) begin
+      reads_checked++;
+      reads_corrected += rd_corrected;
+      if (pending_check_data && (rd_data !== pending_data)) begin
+        fail($sformatf("row %0d read %h, expected %h", pending_addr, rd_data, pending_data));
+      end
+      if (pending_corrected_free ? $isunknown(
+              rd_corrected
+          ) : (rd_corrected !== pending_corrected)) begin
+        fail($sformatf(
+             "row %0d rd_corrected %b, expected %b", pending_addr, rd_corrected, pending_corrected
+             ));
+      end
+      if (rd_uncorrectable !== pending_uncorrectable) begin
+        fail($sformatf(
+             "row %0d rd_uncorrectable %b, expected %b",
+             pending_addr,
+             rd_uncorrectable,
+             pending_uncorrectable
+             ));
+      end
+    end else if (rd_corrected || rd_uncorrectable) begin
+      fail("read flag without a read");
+    end
+  endtask
+
+  // One cycle, driven at the falling edge
+  task automatic cycle(input logic do_read, input addr_t read_addr, input logic do_write,
+                       input addr_t write_addr, input word_t write_data,
+                       input logic expect_corrected = 1'b0,
+                       input logic expect_uncorrectable = 1'b0);
+    rd_en = do_read;
+    rd_addr = do_read ? read_addr : 'x;
+    wr_en = do_write;
+    wr_addr = do_write ? write_addr : 'x;
+    wr_data = do_write ? write_data : 'x;
+    pending_valid = do_read;
+    pending_addr = read_addr;
+    pending_data = model[read_addr];
+    pending_check_data = !expect_uncorrectable;
+    pending_corrected = expect_corrected;
+    pending_corrected_free = do_read && damaged[read_addr] && !expect_uncorrectable;
+    pending_uncorrectable = expect_uncorrectable;
+    if (do_write) begin
+      model[write_addr]   = write_data;
+      damaged[write_addr] = 1'b0;
+    end
+    @(negedge clk);
+    check_pending();
+  endtask
+
+  task automatic read_row(input addr_t addr, input logic expect_corrected = 1'b0,
+                          input logic expect_uncorrectable = 1'b0);
+    cycle(1'b1, addr, 1'b0, '0, '0, expect_corrected, expect_uncorrectable);
+  endtask
+
+  task automatic write_row(input addr_t addr, input word_t data);
+    cycle(1'b0, '0, 1'b1, addr, data);
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) cycle(1'b0, '0, 1'b0, '0, '0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and init sweep
+  // ---------------------------------------------------------------------------
+
+  // Count rising edges from the release of the synchronized reset.
+  task automatic reset_and_init(input int unsigned hold_cycles);
+    int unsigned edges;
+    rd_en = 1'b0;
+    wr_en = 1'b0;
+    pending_valid = 1'b0;
+    rst_n = 1'b0;
+    repeat (hold_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge rst_sync_n);
+    edges = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      #1ps;
+      edges++;
+      if (edges > DEPTH + 1) begin
+        break;
+      end
+    end
+    if (edges != DEPTH) begin
+      fail($sformatf("init_done after %0d cycles, expected %0d", edges, DEPTH));
+    end
+    @(negedge clk);
+    for (int unsigned row = 0; row < DEPTH; row++) begin
+      model[row]   = '0;
+      damaged[row] = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_init();
+    word_t data;
+    addr_t addr;
+
+    // First cycle after init_done: same-cycle read and write of one row
+    addr = random_addr();
+    data = random_word();
+    cycle(1'b1, addr, 1'b1, addr, data);
+    read_row(addr);
+
+    for (int unsigned row = 0; row < DEPTH; row++) begin
+      read_row(addr_t'(row));
+    end
+    idle(1);
+  endtask
+
+  task automatic test_rw(input int unsigned cycles);
+    addr_t hot[4];
+    addr_t read_addr;
+    addr_t write_addr;
+    logic do_read;
+    logic do_write;
+
+    for (int index = 0; index < 4; index++) begin
+      hot[index] = random_addr();
+    end
+
+    // Same-cycle read and write of one row, then back-to-back
+    for (int index = 0; index < 4; index++) begin
+      cycle(1'b1, hot[index], 1'b1, hot[index], random_word());
+      cycle(1'b1, hot[index], 1'b1, hot[index], random_word());
+      read_row(hot[index]);
+    end
+
+    // Random traffic, with a few hot rows for collisions
+    repeat (cycles) begin
+      do_read = ($urandom_range(3) != 0);
+      do_write = ($urandom_range(2) != 0);
+      read_addr = ($urandom_range(1) != 0) ? hot[$urandom_range(3)] : random_addr();
+      write_addr = ($urandom_range(1) != 0) ? hot[$urandom_range(3)] : random_addr();
+      cycle(do_read, read_addr, do_write, write_addr, random_word());
+    end
+    idle(1);
+  endtask
+
+  // Single flips in every segment, in data and check bits, in every copy
+  task automatic test_single();
+    addr_t       addr;
+    int unsigned data_lsb;
+    int unsigned data_width;
+    int unsigned check_lsb;
+    int unsigned check_width;
+
+    for (int unsigned copy = 0; copy < COPIES; copy++) begin
+      for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+        data_lsb = segment_data_lsb(WIDTH, segment);
+        data_width = segment_data_width(WIDTH, segment);
+        check_lsb = segment_check_lsb(WIDTH, segment);
+        check_width = segment_check_width(WIDTH, segment);
+
+        // Data bit, repaired after the first read
+        addr = random_addr();
+        write_row(addr, random_word());
+        flip(copy, addr, data_lsb + $urandom_range(data_width - 1));
+        read_row(addr, 1'b1);
+        idle(REPAIR_WAIT);
+        read_row(addr);
+
+        // Check bit
+        addr = random_addr();
+        write_row(addr, random_word());
+        flip(copy, addr, check_lsb + $urandom_range(check_width - 1));
+        read_row(addr, 1'b1);
+        idle(REPAIR_WAIT);
+        read_row(addr);
+
+        // Every data bit of the segment on one row, one at a time
+        addr = random_addr();
+        write_row(addr, random_word());
+        for (int unsigned bit_index = 0; bit_index < data_width; bit_index++) begin
+          flip(copy, addr, data_lsb + bit_index);
+          read_row(addr, 1'b1);
+          idle(REPAIR_WAIT);
+        end
+        read_row(addr);
+      end
+    end
+  endtask
+
+  // Two flips in one segment
+  task automatic test_double();
+    addr_t       addr;
+    int unsigned first;
+    int unsigned second;
+    int unsigned other;
+
+    for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
+      for (int unsigned copy = 0; copy < COPIES; copy++) begin
+        addr = random_addr();
+        write_row(addr, random_word());
+        first = segment_data_lsb(WIDTH, segment) +
+            $urandom_range(segment_data_width(WIDTH, segment) - 1);
+        second = segment_check_lsb(WIDTH, segment) +
+            $urandom_range(segment_check_width(WIDTH, segment) - 1);
+        flip(copy, addr, first);
+        flip(copy, addr, second);
+        if (MIRROR != 0) begin
+          // The other copy supplies the row and the bad copy is repaired.
+          read_row(addr, 1'b1);
+          idle(REPAIR_WAIT);
+          read_row(addr);
+        end else begin
+          read_row(addr, 1'b0, 1'b1);
+          read_row(addr, 1'b0, 1'b1);
+          write_row(addr, random_word());
+          read_row(addr);
+        end
+      end
+
+      // Two data bits of the segment in every copy
+      addr = random_addr();
+      write_row(addr, random_word());
+      first  = segment_data_lsb(WIDTH, segment);
+      second = first + segment_data_width(WIDTH, segment) - 1;
+      for (int unsigned copy = 0; copy < COPIES; copy++) begin
+        flip(copy, addr, first);
+        flip(copy, addr, second);
+      end
+      read_row(addr, 1'b0, 1'b1);
+      idle(REPAIR_WAIT);
+      read_row(addr, 1'b0, 1'b1);
+      write_row(addr, random_word());
+      read_row(addr);
+
+      // Copy A lost in this segment, copy B in another
+      if ((MIRROR != 0) && (SEGMENTS > 1)) begin
+        other = (segment + 1) % SEGMENTS;
+        addr  = random_addr();
+        write_row(addr, random_word());
+        flip(0, addr, segment_data_lsb(WIDTH, segment));
+        flip(0, addr, segment_check_lsb(WIDTH, segment));
+        flip(1, addr, segment_data_lsb(WIDTH, other));
+        flip(1, addr, segment_check_lsb(WIDTH, other));
+        read_row(addr, 1'b1);
+        idle(REPAIR_WAIT);
+        read_row(addr);
+      end
+    end
+  endtask
+
+  // Corrupt one row so that a read of it is corrected
+  task automatic damage(input addr_t addr);
+    if (MIRROR != 0) begin
+      flip(0, addr, 0);
+      flip(0, addr, WIDTH - 1);
+    end else begin
+      flip(0, addr, $urandom_range(WIDTH - 1));
+    end
+  endtask
+
+  task automatic test_repair();
+    addr_t row_one;
+    addr_t row_two;
+    addr_t busy_addr;
+    word_t data;
+
+    row_one   = addr_t'(0);
+    row_two   = addr_t'(DEPTH - 1);
+    busy_addr = addr_t'(DEPTH / 2);
+
+    // Held while the write port is busy, written once it is free
+    write_row(row_one, random_word());
+    damage(row_one);
+    read_row(row_one, 1'b1);
+    repeat (20) cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+    read_row(row_one, 1'b1);
+    idle(REPAIR_WAIT);
+    read_row(row_one);
+
+    // A user write in the cycle after the read wins
+    write_row(row_one, random_word());
+    damage(row_one);
+    read_row(row_one, 1'b1);
+    write_row(row_one, random_word());
+    idle(REPAIR_WAIT);
+    read_row(row_one);
+
+    // A user write in the cycle of the read wins
+    write_row(row_one, random_word());
+    damage(row_one);
+    data = random_word();
+    cycle(1'b1, row_one, 1'b1, row_one, data, 1'b1);
+    idle(REPAIR_WAIT);
+    read_row(row_one);
+
+    // A user write while the repair is held cancels it
+    write_row(row_one, random_word());
+    damage(row_one);
+    read_row(row_one, 1'b1);
+    cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+    cycle(1'b0, '0, 1'b1, row_one, random_word());
+    idle(REPAIR_WAIT);
+    read_row(row_one);
+
+    // A read in the cycle of the repair write still sees the old word
+    write_row(row_one, random_word());
+    damage(row_one);
+    read_row(row_one, 1'b1);
+    idle(1);
+    read_row(row_one, 1'b1);
+    idle(REPAIR_WAIT);
+    read_row(row_one);
+
+    // One repair held, the second dropped and found again by its next read
+    write_row(row_one, random_word());
+    write_row(row_two, random_word());
+    damage(row_one);
+    damage(row_two);
+    cycle(1'b1, row_one, 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b1, row_two, 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+    idle(REPAIR_WAIT);
+    read_row(row_one);
+    read_row(row_two, 1'b1);
+    idle(REPAIR_WAIT);
+    read_row(row_two);
+  endtask
+
+  // Random traffic with bit flips that stay correctable. A flipped row may
+  // be flagged until it is written, and its data must always read back.
+  task automatic test_stress(input int unsigned cycles);
+    addr_t       recent    [4];
+    addr_t       row;
+    addr_t       read_addr;
+    int unsigned copy;
+    int unsigned segment;
+    int unsigned lsb;
+
+    for (int index = 0; index < 4; index++) begin
+      recent[index] = random_addr();
+    end
+
+    repeat (cycles) begin
+      if ($urandom_range(7) == 0) begin
+        row = random_addr();
+        if (!damaged[row]) begin
+          damaged[row] = 1'b1;
+          recent[$urandom_range(3)] = row;
+          copy = $urandom_range(COPIES - 1);
+          segment = $urandom_range(SEGMENTS - 1);
+          lsb = segment_data_lsb(WIDTH, segment);
+          if ((MIRROR != 0) && ($urandom_range(1) != 0)) begin
+            flip(copy, row, lsb);
+            flip(copy, row, segment_check_lsb(WIDTH, segment));
+          end else begin
+            flip(copy, row, $urandom_range(STORED_W - 1));
+          end
+        end
+      end
+      read_addr = ($urandom_range(1) != 0) ? recent[$urandom_range(3)] : random_addr();
+      cycle($urandom_range(3) != 0, read_addr, $urandom_range(2) == 0, ($urandom_range(3
+            ) == 0) ? recent[$urandom_range(3)] : random_addr(), random_word());
+    end
+    idle(1);
+  endtask
+
+  // Reset in mid-traffic, then a full sweep and an access in the first cycle
+  task automatic test_reset();
+    test_rw(200);
+    repeat ($urandom_range(5)) cycle(1'b1, random_addr(), 1'b1, random_addr(), random_word());
+    #($urandom_range(2000) * 1ps);
+    reset_and_init(3);
+    test_init();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string test_name;
+
+    errors = 0;
+    reads_checked = 0;
+    reads_corrected = 0;
+    rd_en = 1'b0;
+    wr_en = 1'b0;
+    pending_valid = 1'b0;
+    pending_corrected_free = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "rw";
+    end
+    $display("tb_ram: %0d x %0d, mirror %0d, %0d segments, stored width %0d", DEPTH, WIDTH, MIRROR,
+             SEGMENTS, STORED_W);
+    if (KIND != STORE_FLOPS) begin
+      $display("tb_ram: %s, %0d deep, %0d wide", KIND.name(), ROW_TILES, COL_TILES);
+    end
+
+    reset_and_init(4);
+
+    case (test_name)
+      "init":   test_init();
+      "rw":     test_rw(4000);
+      "single": test_single();
+      "double": test_double();
+      "repair": test_repair();
+      "reset":  test_reset();
+      "stress": test_stress(6000);
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    idle(2);
+    $display("tb_ram: %0d reads checked, %0d corrected", reads_checked, reads_corrected);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(50ms);
+    $display("TEST FAILED");
+    $fatal(1, "timeout");
+  end
+
+endmodule

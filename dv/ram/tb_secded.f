@@ -1,0 +1,2 @@
+-f rtl/vhq_ram.f
+dv/ram/tb_secded.sv

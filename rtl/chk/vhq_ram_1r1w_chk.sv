@@ -1,0 +1,119 @@
+// =============================================================================
+// vhq_ram_1r1w_chk.sv
+// Assertions for the RAM wrapper
+// =============================================================================
+
+module vhq_ram_1r1w_chk #(
+    parameter  int unsigned DEPTH   = 2048,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              rd_en,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic              rd_corrected,
+    input logic              rd_uncorrectable,
+    input logic              wr_en,
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic              init_done,
+    input logic              repair_valid_q,
+    input logic              repair_fire
+);
+
+  logic [COUNT_W-1:0] cycles_since_reset_q;
+
+  // ---------------------------------------------------------------------------
+  // Cycles since reset, saturating at DEPTH
+  // ---------------------------------------------------------------------------
+
+  // Reset synchronously here, as the assertions sample rst_n at the clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset_q <= '0;
+    end else if (cycles_since_reset_q != COUNT_W'(DEPTH)) begin
+      cycles_since_reset_q <= cycles_since_reset_q + 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Inputs
+  // ---------------------------------------------------------------------------
+
+  a_enables_known :
+  assert property (!$isunknown({rd_en, wr_en}))
+  else $error("read or write enable unknown");
+
+  a_rd_addr_known :
+  assert property (rd_en |-> !$isunknown(rd_addr))
+  else $error("read address unknown");
+
+  a_wr_addr_known :
+  assert property (wr_en |-> !$isunknown(wr_addr))
+  else $error("write address unknown");
+
+  // Only a depth below a power of two leaves addresses past the last row.
+  if (DEPTH < (1 << ADDR_W)) begin : g_range
+    a_rd_addr_range :
+    assert property (rd_en |-> rd_addr <= ADDR_W'(DEPTH - 1))
+    else $error("read address %0d past the last row", rd_addr);
+
+    a_wr_addr_range :
+    assert property (wr_en |-> wr_addr <= ADDR_W'(DEPTH - 1))
+    else $error("write address %0d past the last row", wr_addr);
+  end
+
+  a_no_access_before_init :
+  assert property (!init_done |-> !rd_en && !wr_en)
+  else $error("access before init_done");
+
+  // ---------------------------------------------------------------------------
+  // Init sweep
+  // ---------------------------------------------------------------------------
+
+  a_init_done_known :
+  assert property (!$isunknown(init_done))
+  else $error("init_done unknown");
+
+  a_init_busy :
+  assert property ((cycles_since_reset_q != COUNT_W'(DEPTH)) |-> !init_done)
+  else $error("init_done before every row was cleared");
+
+  a_init_done :
+  assert property ((cycles_since_reset_q == COUNT_W'(DEPTH)) |-> init_done)
+  else $error("init_done late");
+
+  // ---------------------------------------------------------------------------
+  // Read flags
+  // ---------------------------------------------------------------------------
+
+  a_flags_known :
+  assert property (!$isunknown({rd_corrected, rd_uncorrectable}))
+  else $error("read flags unknown");
+
+  a_flags_exclusive :
+  assert property (!(rd_corrected && rd_uncorrectable))
+  else $error("corrected and uncorrectable together");
+
+  a_flags_after_read :
+  assert property ((rd_corrected || rd_uncorrectable) |-> $past(rd_en))
+  else $error("read flag without a read");
+
+  // ---------------------------------------------------------------------------
+  // Repair
+  // ---------------------------------------------------------------------------
+
+  a_repair_after_init :
+  assert property (!init_done |-> !repair_valid_q)
+  else $error("repair held during the init sweep");
+
+  a_repair_port_free :
+  assert property (repair_fire |-> !wr_en)
+  else $error("repair write beside a user write");
+
+endmodule

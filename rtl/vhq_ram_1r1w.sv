@@ -1,0 +1,252 @@
+// =============================================================================
+// vhq_ram_1r1w.sv
+// One-read one-write RAM with SECDED and optional mirror
+// =============================================================================
+
+module vhq_ram_1r1w
+  import vhq_ram_pkg::*;
+#(
+    parameter  int unsigned DEPTH  = 2048,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned MIRROR = 0,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    // read port
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data,
+    output logic              rd_corrected,
+    output logic              rd_uncorrectable,
+    // write port
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    // status
+    output logic              init_done
+);
+
+  localparam int unsigned SEGMENTS = segment_count(WIDTH);
+  localparam int unsigned STORED_W = stored_width(WIDTH);
+  localparam int unsigned COPIES = (MIRROR != 0) ? 2 : 1;
+  localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(DEPTH - 1);
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  // init sweep
+  logic                              init_done_q;
+  logic [  ADDR_W-1:0]               init_row_q;
+
+  // write port
+  logic                              store_wr_en;
+  logic [  ADDR_W-1:0]               store_wr_addr;
+  logic [   WIDTH-1:0]               store_wr_data;
+  logic [STORED_W-1:0]               store_wr_word;
+
+  // read pipeline
+  logic                              rd_valid_q;
+  logic [  ADDR_W-1:0]               rd_addr_q;
+  logic                              rd_collide_q;
+  logic [  COPIES-1:0][STORED_W-1:0] copy_rd_word;
+  logic [  COPIES-1:0][   WIDTH-1:0] copy_rd_data;
+  logic [  COPIES-1:0][SEGMENTS-1:0] copy_corrected;
+  logic [  COPIES-1:0][SEGMENTS-1:0] copy_uncorrectable;
+  logic [SEGMENTS-1:0]               segment_error;
+  logic [SEGMENTS-1:0]               segment_lost;
+  logic                              word_error;
+  logic                              word_lost;
+
+  // repair
+  logic                              repair_valid_q;
+  logic [  ADDR_W-1:0]               repair_addr_q;
+  logic [   WIDTH-1:0]               repair_data_q;
+  logic                              repair_fire;
+  logic                              repair_cancel;
+  logic                              repair_request;
+  logic                              repair_capture;
+
+  // ---------------------------------------------------------------------------
+  // Init sweep
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_row_q  <= '0;
+    end else if (!init_done_q) begin
+      init_done_q <= (init_row_q == LAST_ROW);
+      init_row_q  <= init_row_q + 1'b1;
+    end
+  end
+
+  assign init_done   = init_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Write select and encode
+  // ---------------------------------------------------------------------------
+
+  // A repair takes the write port only in a cycle without a user write.
+  assign repair_fire = repair_valid_q && !wr_en;
+
+  always_comb begin
+    if (!init_done_q) begin
+      store_wr_en   = 1'b1;
+      store_wr_addr = init_row_q;
+      store_wr_data = '0;
+    end else if (wr_en) begin
+      store_wr_en   = 1'b1;
+      store_wr_addr = wr_addr;
+      store_wr_data = wr_data;
+    end else begin
+      store_wr_en   = repair_fire;
+      store_wr_addr = repair_addr_q;
+      store_wr_data = repair_data_q;
+    end
+  end
+
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_enc
+    localparam int unsigned DATA_LSB = segment_data_lsb(WIDTH, segment);
+    localparam int unsigned DATA_W = segment_data_width(WIDTH, segment);
+    localparam int unsigned CHECK_LSB = segment_check_lsb(WIDTH, segment);
+    localparam int unsigned CHECK_W = segment_check_width(WIDTH, segment);
+
+    assign store_wr_word[DATA_LSB+:DATA_W] = store_wr_data[DATA_LSB+:DATA_W];
+
+    vhq_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_enc (
+        .data (store_wr_data[DATA_LSB+:DATA_W]),
+        .check(store_wr_word[CHECK_LSB+:CHECK_W])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage and decode
+  // ---------------------------------------------------------------------------
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    vhq_ram_array #(
+        .DEPTH(DEPTH),
+        .WIDTH(STORED_W)
+    ) u_array (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(copy_rd_word[copy]),
+        .wr_en  (store_wr_en),
+        .wr_addr(store_wr_addr),
+        .wr_data(store_wr_word)
+    );
+
+    for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_dec
+      localparam int unsigned DATA_LSB = segment_data_lsb(WIDTH, segment);
+      localparam int unsigned DATA_W = segment_data_width(WIDTH, segment);
+      localparam int unsigned CHECK_LSB = segment_check_lsb(WIDTH, segment);
+      localparam int unsigned CHECK_W = segment_check_width(WIDTH, segment);
+
+      vhq_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_dec (
+          .data_in      (copy_rd_word[copy][DATA_LSB+:DATA_W]),
+          .check_in     (copy_rd_word[copy][CHECK_LSB+:CHECK_W]),
+          .data_out     (copy_rd_data[copy][DATA_LSB+:DATA_W]),
+          .corrected    (copy_corrected[copy][segment]),
+          .uncorrectable(copy_uncorrectable[copy][segment])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy select and flags
+  // ---------------------------------------------------------------------------
+
+  // Each segment takes copy B only where copy A cannot be corrected and B can.
+  for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_select
+    localparam int unsigned DATA_LSB = segment_data_lsb(WIDTH, segment);
+    localparam int unsigned DATA_W = segment_data_width(WIDTH, segment);
+
+    if (MIRROR != 0) begin : g_mirror
+      logic use_b;
+
+      assign use_b = copy_uncorrectable[0][segment] && !copy_uncorrectable[1][segment];
+      assign segment_lost[segment] = copy_uncorrectable[0][segment] &&
+          copy_uncorrectable[1][segment];
+      assign segment_error[segment] = copy_corrected[0][segment] ||
+          copy_corrected[1][segment] || copy_uncorrectable[0][segment] ||
+          copy_uncorrectable[1][segment];
+      assign rd_data[DATA_LSB+:DATA_W] = use_b ?
+          copy_rd_data[1][DATA_LSB+:DATA_W] : copy_rd_data[0][DATA_LSB+:DATA_W];
+    end else begin : g_single
+      assign segment_lost[segment] = copy_uncorrectable[0][segment];
+      assign segment_error[segment] = copy_corrected[0][segment] || copy_uncorrectable[0][segment];
+      assign rd_data[DATA_LSB+:DATA_W] = copy_rd_data[0][DATA_LSB+:DATA_W];
+    end
+  end
+
+  assign word_error       = |segment_error;
+  assign word_lost        = |segment_lost;
+  assign rd_corrected     = rd_valid_q && word_error && !word_lost;
+  assign rd_uncorrectable = rd_valid_q && word_lost;
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q   <= 1'b0;
+      rd_collide_q <= 1'b0;
+    end else begin
+      rd_valid_q   <= rd_en;
+      rd_collide_q <= rd_en && wr_en && (wr_addr == rd_addr);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_addr_q <= '0;
+    end else if (rd_en) begin
+      rd_addr_q <= rd_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Repair
+  // ---------------------------------------------------------------------------
+
+  // Write the corrected word back unless a user write to the row has landed
+  // since the read sampled it. One repair is held, and later ones are dropped
+  // until it is written or cancelled.
+  assign repair_request = rd_corrected && !rd_collide_q && !(wr_en && (wr_addr == rd_addr_q));
+  assign repair_cancel  = repair_valid_q && wr_en && (wr_addr == repair_addr_q);
+  assign repair_capture = repair_request && (!repair_valid_q || repair_fire || repair_cancel);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_valid_q <= 1'b0;
+    end else if (repair_capture) begin
+      repair_valid_q <= 1'b1;
+    end else if (repair_fire || repair_cancel) begin
+      repair_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_addr_q <= '0;
+    end else if (repair_capture) begin
+      repair_addr_q <= rd_addr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (repair_capture) begin
+      repair_data_q <= rd_data;
+    end
+  end
+
+endmodule
