@@ -26,12 +26,16 @@ ELAB_BUILDS := $(BUILDS) reduced tiny
 # Tests
 # -----------------------------------------------------------------------------
 # Each dv/<area>/tests.mk adds names to TESTS and sets NAME_F, NAME_TOP,
-# NAME_SEEDS and NAME_ARGS. dv/known_failures.txt lists tests that fail today
+# NAME_SEEDS and NAME_ARGS; ONLY=csel runs the tests whose names start with
+# csel_. dv/known_failures.txt lists tests that fail today
 # and are tracked in the known-issues list; they are run and reported but do
 # not fail the target.
 
 TESTS :=
 include $(sort $(wildcard dv/*/tests.mk))
+ifdef ONLY
+TESTS := $(filter $(addsuffix _%,$(ONLY)),$(TESTS))
+endif
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 TEST_RUNS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
