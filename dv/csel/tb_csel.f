@@ -1,0 +1,5 @@
+-f rtl/vhq_csel.f
+-f rtl/vhq_macros.f
+rtl/chk/vhq_csel_chk.sv
+dv/csel/vhq_csel_bind.sv
+dv/csel/tb_csel.sv

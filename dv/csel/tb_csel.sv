@@ -1,0 +1,1433 @@
+// =============================================================================
+// tb_csel.sv
+// Class selector tests against a fluid-time reference model
+// =============================================================================
+
+module tb_csel;
+  import vhq_pkg::*;
+  import vhq_stamp_pkg::*;
+  import vhq_csel_pkg::*;
+
+  localparam int unsigned NUM_SUBS = 16;
+  localparam int unsigned NUM_PORTS = 16;
+  localparam realtime HALF_PERIOD = 1.176ns;
+  localparam int unsigned FRAME_MAX = 9216;
+  localparam int unsigned FRAME_MIN = 64;
+  localparam int unsigned STALL_LIMIT = 4000;
+  localparam longint unsigned EXT_MASK = (64'd1 << EXT_W) - 1;
+  localparam longint unsigned STAMP_MASK = (64'd1 << STAMP_W) - 1;
+  localparam int unsigned RECIP_MAX = (1 << RECIP_W) - 1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, lanes and DUT
+  // ---------------------------------------------------------------------------
+
+  logic                                               clk;
+  logic                                               rst_n;
+  logic                                               lane_event;
+  logic                                               csel_init_done;
+  logic                                               active_bank;
+  logic                                               qtab_csel_event_valid;
+  logic                                               qtab_csel_event_ready;
+  sub_event_t                                         qtab_csel_event;
+  logic                                               port_csel_reselect_valid;
+  logic                                               port_csel_reselect_ready;
+  reselect_t                                          port_csel_reselect;
+  logic           [NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed;
+  logic                                               csel_reconf_subcfg_rd_en;
+  logic                                               csel_reconf_subcfg_bank;
+  logic           [    SUB_W-1:0]                     csel_reconf_subcfg_sub;
+  sub_cfg_t                                           reconf_csel_subcfg;
+  class_profile_t [          1:0][CLASS_PROFILES-1:0] reconf_class_profile;
+  logic                                               csel_dwrr_head_valid;
+  logic                                               csel_dwrr_head_ready;
+  sub_head_t                                          csel_dwrr_head;
+  logic                                               csel_port_backlog_valid;
+  logic           [  GROUP_W-1:0]                     csel_port_backlog_group;
+  logic           [  CLASS_W-1:0]                     csel_port_backlog_cls;
+  logic                                               csel_port_backlog_up;
+  logic                                               csr_csel_ind_valid;
+  ind_req_t                                           csr_csel_ind;
+  logic                                               csel_csr_ind_valid;
+  ind_rsp_t                                           csel_csr_ind;
+  logic                                               csel_errlog_valid;
+  err_rec_t                                           csel_errlog_rec;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = !clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_event <= 1'b0;
+    end else begin
+      lane_event <= !lane_event;
+    end
+  end
+
+  vhq_csel #(
+      .NUM_SUBS (NUM_SUBS),
+      .NUM_PORTS(NUM_PORTS)
+  ) dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .lane_event              (lane_event),
+      .csel_init_done          (csel_init_done),
+      .active_bank             (active_bank),
+      .qtab_csel_event_valid   (qtab_csel_event_valid),
+      .qtab_csel_event_ready   (qtab_csel_event_ready),
+      .qtab_csel_event         (qtab_csel_event),
+      .port_csel_reselect_valid(port_csel_reselect_valid),
+      .port_csel_reselect_ready(port_csel_reselect_ready),
+      .port_csel_reselect      (port_csel_reselect),
+      .port_csel_allowed       (port_csel_allowed),
+      .csel_reconf_subcfg_rd_en(csel_reconf_subcfg_rd_en),
+      .csel_reconf_subcfg_bank (csel_reconf_subcfg_bank),
+      .csel_reconf_subcfg_sub  (csel_reconf_subcfg_sub),
+      .reconf_csel_subcfg      (reconf_csel_subcfg),
+      .reconf_class_profile    (reconf_class_profile),
+      .csel_dwrr_head_valid    (csel_dwrr_head_valid),
+      .csel_dwrr_head_ready    (csel_dwrr_head_ready),
+      .csel_dwrr_head          (csel_dwrr_head),
+      .csel_port_backlog_valid (csel_port_backlog_valid),
+      .csel_port_backlog_group (csel_port_backlog_group),
+      .csel_port_backlog_cls   (csel_port_backlog_cls),
+      .csel_port_backlog_up    (csel_port_backlog_up),
+      .csr_csel_ind_valid      (csr_csel_ind_valid),
+      .csr_csel_ind            (csr_csel_ind),
+      .csel_csr_ind_valid      (csel_csr_ind_valid),
+      .csel_csr_ind            (csel_csr_ind),
+      .csel_errlog_valid       (csel_errlog_valid),
+      .csel_errlog_rec         (csel_errlog_rec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration tables
+  // ---------------------------------------------------------------------------
+
+  sub_cfg_t                     cfg_table    [        2] [      NUM_SUBS];
+  class_profile_t               profile_table[        2] [CLASS_PROFILES];
+  logic           [CLASSES-1:0] allowed_table[NUM_PORTS];
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int profile = 0; profile < CLASS_PROFILES; profile++) begin
+        reconf_class_profile[bank][profile] = profile_table[bank][profile];
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_csel_allowed[port] = allowed_table[port];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (csel_reconf_subcfg_rd_en) begin
+      reconf_csel_subcfg <= cfg_table[csel_reconf_subcfg_bank][csel_reconf_subcfg_sub];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // Times are kept unbounded in 64 bits. The design's 32-bit stamps and 40-bit
+  // epoch-extended times must equal them modulo 2^32 and 2^40.
+
+  longint m_start      [NUM_SUBS] [CLASSES];
+  longint m_finish     [NUM_SUBS] [CLASSES];
+  bit     m_announced  [NUM_SUBS] [CLASSES];
+  int     m_length     [NUM_SUBS] [CLASSES];
+  longint m_vtime      [NUM_SUBS];
+  bit     m_head_valid [NUM_SUBS];
+  int     m_head_cls   [NUM_SUBS];
+  int     m_head_length[NUM_SUBS];
+  longint m_sub_start  [NUM_SUBS];
+  longint m_sub_finish [NUM_SUBS];
+
+  typedef struct {
+    sub_head_t head;
+    bit        full_decide;
+  } expect_t;
+
+  typedef struct {
+    logic [GROUP_W-1:0] group;
+    logic [CLASS_W-1:0] cls;
+    logic               up;
+  } backlog_t;
+
+  expect_t expect_q[$];
+  int      errors;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= 20) $fatal(1, "too many errors");
+  endfunction
+  backlog_t backlog_q[$];
+
+  function automatic longint stamp_delta(input int length, input int unsigned recip);
+    return (longint'(length) * longint'(recip)) >>> RECIP_FRAC_W;
+  endfunction
+
+  function automatic int port_of(input int group);
+    return group / GROUPS_PER_PORT_MAX;
+  endfunction
+
+  function automatic void model_reset();
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        m_start[sub][cls]     = 0;
+        m_finish[sub][cls]    = 0;
+        m_announced[sub][cls] = 1'b0;
+        m_length[sub][cls]    = 0;
+      end
+      m_vtime[sub]       = 0;
+      m_head_valid[sub]  = 1'b0;
+      m_head_cls[sub]    = 0;
+      m_head_length[sub] = 0;
+      m_sub_start[sub]   = 0;
+      m_sub_finish[sub]  = 0;
+    end
+  endfunction
+
+  // V = max(V + L, smallest start of a backlogged shared class)
+  function automatic void model_vtime(input int sub, input int length);
+    longint smallest;
+    bit     any;
+    any = 1'b0;
+    smallest = 0;
+    for (int cls = STRICT_CLASSES; cls < CLASSES; cls++) begin
+      if (m_announced[sub][cls] && (!any || m_start[sub][cls] < smallest)) begin
+        smallest = m_start[sub][cls];
+        any = 1'b1;
+      end
+    end
+    m_vtime[sub] += length;
+    if (any && smallest > m_vtime[sub]) begin
+      m_vtime[sub] = smallest;
+    end
+  endfunction
+
+  function automatic int model_choose(input int sub, input logic [CLASSES-1:0] allowed,
+                                      input bit fall_back);
+    logic [CLASSES-1:0] candidates;
+    bit                 any_eligible;
+    int                 best;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      candidates[cls] = m_announced[sub][cls] && allowed[cls];
+    end
+    if (candidates == '0 && fall_back) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        candidates[cls] = m_announced[sub][cls];
+      end
+    end
+    if (candidates[0]) return 0;
+    if (candidates[1]) return 1;
+    any_eligible = 1'b0;
+    for (int cls = STRICT_CLASSES; cls < CLASSES; cls++) begin
+      if (candidates[cls] && m_start[sub][cls] <= m_vtime[sub]) any_eligible = 1'b1;
+    end
+    best = -1;
+    for (int cls = STRICT_CLASSES; cls < CLASSES; cls++) begin
+      if (candidates[cls] && (!any_eligible || m_start[sub][cls] <= m_vtime[sub])) begin
+        if (best < 0 || m_finish[sub][cls] < m_finish[sub][best]) best = cls;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic void model_take_head(input int sub, input int cls, input longint base,
+                                          input int unsigned recip);
+    m_head_valid[sub]  = 1'b1;
+    m_head_cls[sub]    = cls;
+    m_head_length[sub] = m_length[sub][cls];
+    m_sub_start[sub]   = base;
+    m_sub_finish[sub]  = base + stamp_delta(m_length[sub][cls], recip);
+  endfunction
+
+  function automatic sub_head_t model_output(input sub_event_kind_e kind, input decide_t decide,
+                                             input int sub, input bit head_valid,
+                                             input sub_cfg_t cfg);
+    sub_head_t result;
+    result               = '0;
+    result.kind          = kind;
+    result.decide        = decide;
+    result.head.valid    = head_valid;
+    result.head.sub      = SUB_W'(sub);
+    result.head.cls      = CLASS_W'(m_head_cls[sub]);
+    result.head.length   = LEN_W'(m_head_length[sub]);
+    result.head.tier     = TIER_COMMITTED;
+    result.stamps.start  = STAMP_W'(m_sub_start[sub]);
+    result.stamps.finish = STAMP_W'(m_sub_finish[sub]);
+    result.quantum       = cfg.quantum;
+    result.quantum_recip = cfg.quantum_recip;
+    return result;
+  endfunction
+
+  function automatic void model_served(input sub_event_t record);
+    int             sub;
+    int             cls;
+    int             choice;
+    bit             was_announced;
+    sub_cfg_t       cfg;
+    class_profile_t profile;
+    expect_t        item;
+    sub                   = record.decide.sub;
+    cls                   = record.decide.cls;
+    cfg                   = cfg_table[record.decide.cfg_bank][sub];
+    profile               = profile_table[record.decide.cfg_bank][cfg.class_profile];
+
+    was_announced         = m_announced[sub][cls];
+    m_announced[sub][cls] = record.view[cls].head_valid;
+    if (record.view[cls].head_valid) begin
+      m_length[sub][cls] = record.view[cls].head_length;
+      if (cls >= STRICT_CLASSES) begin
+        m_start[sub][cls] = m_finish[sub][cls];
+        m_finish[sub][cls] = m_start[sub][cls] +
+            stamp_delta(m_length[sub][cls], profile.recip_weight[cls-STRICT_CLASSES]);
+      end
+    end
+    model_vtime(sub, (cls >= STRICT_CLASSES) ? int'(record.decide.length) : 0);
+    if (was_announced != m_announced[sub][cls]) begin
+      backlog_q.push_back('{record.decide.group, CLASS_W'(cls), m_announced[sub][cls]});
+    end
+
+    choice = model_choose(sub, allowed_table[record.decide.port], 1'b1);
+    if (choice >= 0) begin
+      model_take_head(sub, choice, m_sub_finish[sub], cfg.recip_weight);
+    end else begin
+      m_head_valid[sub] = 1'b0;
+    end
+    item.head        = model_output(SUB_EV_SERVED, record.decide, sub, choice >= 0, cfg);
+    item.full_decide = 1'b1;
+    expect_q.push_back(item);
+  endfunction
+
+  function automatic void model_activate(input sub_event_t record, input logic bank);
+    int             sub;
+    int             cls;
+    int             choice;
+    sub_cfg_t       cfg;
+    class_profile_t profile;
+    decide_t        decide;
+    expect_t        item;
+    sub     = record.decide.sub;
+    cls     = record.decide.cls;
+    cfg     = cfg_table[bank][sub];
+    profile = profile_table[bank][cfg.class_profile];
+
+    if (!m_announced[sub][cls]) begin
+      m_announced[sub][cls] = 1'b1;
+      m_length[sub][cls]    = record.decide.length;
+      if (cls >= STRICT_CLASSES) begin
+        m_start[sub][cls] = (m_finish[sub][cls] > m_vtime[sub]) ? m_finish[sub][cls] : m_vtime[sub];
+        m_finish[sub][cls] = m_start[sub][cls] +
+            stamp_delta(m_length[sub][cls], profile.recip_weight[cls-STRICT_CLASSES]);
+      end
+      backlog_q.push_back('{cfg.group, CLASS_W'(cls), 1'b1});
+    end
+    model_vtime(sub, 0);
+
+    if (!m_head_valid[sub]) begin
+      choice = model_choose(sub, allowed_table[port_of(cfg.group)], 1'b1);
+      if (choice >= 0) begin
+        model_take_head(sub, choice, m_sub_finish[sub], cfg.recip_weight);
+        decide           = record.decide;
+        decide.group     = cfg.group;
+        decide.port      = PORT_W'(port_of(cfg.group));
+        decide.cfg_bank  = bank;
+        item.head        = model_output(SUB_EV_ACTIVATE, decide, sub, 1'b1, cfg);
+        item.full_decide = 1'b1;
+        expect_q.push_back(item);
+      end
+    end
+  endfunction
+
+  function automatic void model_reselect(input reselect_t record);
+    int       sub;
+    int       choice;
+    sub_cfg_t cfg;
+    decide_t  decide;
+    expect_t  item;
+    sub = record.sub;
+    cfg = cfg_table[record.cfg_bank][sub];
+    model_vtime(sub, 0);
+    choice = model_choose(sub, record.allowed, 1'b0);
+    if (choice >= 0) begin
+      model_take_head(sub, choice, m_sub_start[sub], cfg.recip_weight);
+    end
+    decide           = '0;
+    decide.group     = record.group;
+    decide.port      = record.port;
+    decide.sub       = record.sub;
+    decide.cfg_bank  = record.cfg_bank;
+    decide.cls       = CLASS_W'(m_head_cls[sub]);
+    decide.length    = LEN_W'(m_head_length[sub]);
+    item.head        = model_output(SUB_EV_RESELECT, decide, sub, choice >= 0, cfg);
+    item.full_decide = (choice >= 0);
+    expect_q.push_back(item);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Traffic source (queue table and port stage roles)
+  // ---------------------------------------------------------------------------
+
+  int         world_queue         [NUM_SUBS] [CLASSES] [$];
+  bit         world_announced     [NUM_SUBS] [CLASSES];
+  head_t      received_head       [NUM_SUBS];
+  bit         locked              [NUM_SUBS];
+  sub_event_t event_q             [       $];
+  reselect_t  reselect_q          [       $];
+  int         gap_percent;
+  int         ready_percent;
+  int         bank_toggle_percent;
+  longint     served_bytes        [NUM_SUBS] [CLASSES];
+  int         served_order        [       $];
+
+  function automatic int random_length();
+    int pick;
+    pick = $urandom_range(0, 9);
+    if (pick == 0) return FRAME_MIN;
+    if (pick == 1) return FRAME_MAX;
+    return $urandom_range(FRAME_MIN, FRAME_MAX);
+  endfunction
+
+  function automatic class_view_t [CLASSES-1:0] world_view(input int sub);
+    class_view_t [CLASSES-1:0] view;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      view[cls].backlogged = (world_queue[sub][cls].size() > 0);
+      view[cls].head_valid = (world_queue[sub][cls].size() > 0);
+      view[cls].head_length = (world_queue[sub][cls].size() > 0) ?
+          LEN_W'(world_queue[sub][cls][0]) : '0;
+    end
+    return view;
+  endfunction
+
+  function automatic void enqueue(input int sub, input int cls, input int length);
+    sub_event_t record;
+    world_queue[sub][cls].push_back(length);
+    if (!world_announced[sub][cls]) begin
+      world_announced[sub][cls] = 1'b1;
+      record                    = '0;
+      record.kind               = SUB_EV_ACTIVATE;
+      record.decide.sub         = SUB_W'(sub);
+      record.decide.cls         = CLASS_W'(cls);
+      record.decide.length      = LEN_W'(world_queue[sub][cls][0]);
+      record.view               = world_view(sub);
+      event_q.push_back(record);
+    end
+  endfunction
+
+  function automatic bit can_serve(input int sub);
+    return received_head[sub].valid && !locked[sub];
+  endfunction
+
+  // Serves the received head. With refill, a new frame joins the class first
+  // so that the class stays backlogged.
+  function automatic void serve(input int sub, input logic bank, input bit refill);
+    sub_event_t record;
+    head_t      head;
+    int         length;
+    head = received_head[sub];
+    if (refill) world_queue[sub][head.cls].push_back(random_length());
+    length = world_queue[sub][head.cls].pop_front();
+    if (length != int'(head.length)) begin
+      fail($sformatf(
+           "sub %0d class %0d: committed length %0d but the queue head is %0d",
+           sub,
+           head.cls,
+           head.length,
+           length
+           ));
+    end
+    if (world_queue[sub][head.cls].size() == 0) world_announced[sub][head.cls] = 1'b0;
+    served_bytes[sub][head.cls] += length;
+    served_order.push_back(int'(head.cls));
+    record                 = '0;
+    record.kind            = SUB_EV_SERVED;
+    record.decide.group    = cfg_table[bank][sub].group;
+    record.decide.port     = PORT_W'(port_of(cfg_table[bank][sub].group));
+    record.decide.sub      = SUB_W'(sub);
+    record.decide.cls      = head.cls;
+    record.decide.length   = head.length;
+    record.decide.tier     = TIER_COMMITTED;
+    record.decide.cfg_bank = bank;
+    record.view            = world_view(sub);
+    locked[sub]            = 1'b1;
+    event_q.push_back(record);
+  endfunction
+
+  function automatic void reselect(input int sub, input logic [CLASSES-1:0] allowed,
+                                   input logic bank);
+    reselect_t record;
+    record.group    = cfg_table[bank][sub].group;
+    record.port     = PORT_W'(port_of(cfg_table[bank][sub].group));
+    record.sub      = SUB_W'(sub);
+    record.allowed  = allowed;
+    record.cfg_bank = bank;
+    locked[sub]     = 1'b1;
+    reselect_q.push_back(record);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stream drivers and monitors
+  // ---------------------------------------------------------------------------
+
+  bit       event_fired;
+  bit       reselect_fired;
+  longint   cycle;
+  longint   last_progress;
+  longint   event_transfer_cycle;
+  longint   first_transfer_cycle;
+  longint   last_transfer_cycle;
+  int       transfer_count;
+  int       latency_max;
+  int       latency_seen;
+  int       heads_seen           [4];
+  err_rec_t errlog_q             [$];
+  int       heads_invalid        [4];
+
+  // Transfers are sampled at the clock edge, before the design's registers
+  // change, and the model is updated in the order the records were taken.
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n && (csel_dwrr_head_valid || qtab_csel_event_ready || port_csel_reselect_ready ||
+                   csel_port_backlog_valid)) begin
+      fail("stream active in reset");
+    end
+    event_fired    = qtab_csel_event_valid && qtab_csel_event_ready;
+    reselect_fired = port_csel_reselect_valid && port_csel_reselect_ready;
+    if (event_fired && reselect_fired) begin
+      fail($sformatf("two records taken in one cycle"));
+    end
+    if (event_fired || reselect_fired) begin
+      last_progress = cycle;
+      transfer_count++;
+      if (first_transfer_cycle < 0) first_transfer_cycle = cycle;
+      last_transfer_cycle = cycle;
+    end
+    if (event_fired) begin
+      event_transfer_cycle = cycle;
+      if (qtab_csel_event.kind == SUB_EV_ACTIVATE) begin
+        model_activate(qtab_csel_event, active_bank);
+      end else begin
+        model_served(qtab_csel_event);
+      end
+    end
+    if (reselect_fired) begin
+      model_reselect(port_csel_reselect);
+    end
+
+    if (csel_dwrr_head_valid && csel_dwrr_head_ready) begin
+      last_progress = cycle;
+      check_head(csel_dwrr_head);
+    end
+    if (csel_port_backlog_valid) begin
+      check_backlog();
+    end
+    if (csel_errlog_valid) begin
+      if (errlog_q.size() == 0) begin
+        fail($sformatf("unexpected error log record, cause %0d", csel_errlog_rec.cause));
+      end else begin
+        err_rec_t want;
+        want = errlog_q.pop_front();
+        if (csel_errlog_rec !== want) begin
+          fail($sformatf("error log record %p, want %p", csel_errlog_rec, want));
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      qtab_csel_event_valid    <= 1'b0;
+      port_csel_reselect_valid <= 1'b0;
+    end else if (!qtab_csel_event_valid || event_fired) begin
+      qtab_csel_event_valid <= 1'b0;
+      if (event_q.size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
+        qtab_csel_event_valid <= 1'b1;
+        qtab_csel_event       <= event_q.pop_front();
+      end
+    end
+    if (rst_n && (!port_csel_reselect_valid || reselect_fired)) begin
+      port_csel_reselect_valid <= 1'b0;
+      if (reselect_q.size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
+        port_csel_reselect_valid <= 1'b1;
+        port_csel_reselect       <= reselect_q.pop_front();
+      end
+    end
+    event_fired          <= 1'b0;
+    reselect_fired       <= 1'b0;
+    csel_dwrr_head_ready <= ($urandom_range(0, 99) < ready_percent);
+    if ($urandom_range(0, 99) < bank_toggle_percent) begin
+      active_bank <= !active_bank;
+    end
+  end
+
+  function automatic void check_head(input sub_head_t seen);
+    expect_t   item;
+    sub_head_t want;
+    int        sub;
+    if (expect_q.size() == 0) begin
+      fail($sformatf("unexpected subscriber head for sub %0d", seen.decide.sub));
+      return;
+    end
+    item = expect_q.pop_front();
+    want = item.head;
+    if (!want.head.valid || !item.full_decide) begin
+      // An invalid head names no class or length.
+      seen.head.cls      = want.head.cls;
+      seen.head.length   = want.head.length;
+      seen.head.tier     = want.head.tier;
+      seen.head.sub      = want.head.sub;
+      seen.decide.cls    = want.decide.cls;
+      seen.decide.length = want.decide.length;
+    end
+    if (seen !== want) begin
+      fail($sformatf(
+           "subscriber head mismatch\n  seen kind %0d sub %0d head %0d/%0d/%0d stamps %h %h q %0d/%0d decide %p\n  want kind %0d sub %0d head %0d/%0d/%0d stamps %h %h q %0d/%0d decide %p",
+           seen.kind,
+           seen.decide.sub,
+           seen.head.valid,
+           seen.head.cls,
+           seen.head.length,
+           seen.stamps.start,
+           seen.stamps.finish,
+           seen.quantum,
+           seen.quantum_recip,
+           seen.decide,
+           want.kind,
+           want.decide.sub,
+           want.head.valid,
+           want.head.cls,
+           want.head.length,
+           want.stamps.start,
+           want.stamps.finish,
+           want.quantum,
+           want.quantum_recip,
+           want.decide
+           ));
+    end
+    sub = seen.decide.sub;
+    heads_seen[seen.kind]++;
+    if (!seen.head.valid) heads_invalid[seen.kind]++;
+    unique case (seen.kind)
+      SUB_EV_SERVED: begin
+        locked[sub] = 1'b0;
+        received_head[sub] = seen.head;
+      end
+      SUB_EV_ACTIVATE: begin
+        received_head[sub] = seen.head;
+      end
+      default: begin
+        locked[sub] = 1'b0;
+        if (seen.head.valid) received_head[sub] = seen.head;
+      end
+    endcase
+    if (cycle - event_transfer_cycle > latency_seen && expect_q.size() == 0) begin
+      latency_seen = int'(cycle - event_transfer_cycle);
+    end
+  endfunction
+
+  function automatic void check_backlog();
+    backlog_t want;
+    if (backlog_q.size() == 0) begin
+      fail($sformatf(
+           "unexpected backlog change group %0d class %0d",
+           csel_port_backlog_group,
+           csel_port_backlog_cls
+           ));
+      return;
+    end
+    want = backlog_q.pop_front();
+    if (csel_port_backlog_group !== want.group || csel_port_backlog_cls !== want.cls ||
+        csel_port_backlog_up !== want.up) begin
+      fail($sformatf(
+           "backlog change mismatch: seen %0d/%0d/%0d want %0d/%0d/%0d",
+           csel_port_backlog_group,
+           csel_port_backlog_cls,
+           csel_port_backlog_up,
+           want.group,
+           want.cls,
+           want.up
+           ));
+    end
+  endfunction
+
+  function automatic void world_reset();
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      received_head[sub] = '0;
+      locked[sub]        = 1'b0;
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        world_queue[sub][cls].delete();
+        world_announced[sub][cls] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Backdoor flip of one stored bit of a row. Row bits below 46 sit in the
+  // first register-file column of the reduced build.
+  task automatic flip_bit(input int row, input int bit_index);
+    dut.u_ram.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[row][bit_index] =
+        !dut.u_ram.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[row][bit_index];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequencing helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    while (event_q.size() > 0 || reselect_q.size() > 0 || qtab_csel_event_valid ||
+           port_csel_reselect_valid || expect_q.size() > 0) begin
+      @(posedge clk);
+      if (cycle - last_progress > STALL_LIMIT) begin
+        $fatal(1, "no progress for %0d cycles: %0d records and %0d heads outstanding", STALL_LIMIT,
+               event_q.size() + reselect_q.size(), expect_q.size());
+      end
+    end
+    wait_cycles(12);
+    if (backlog_q.size() > 0) begin
+      fail($sformatf("%0d backlog changes were not seen", backlog_q.size()));
+      backlog_q.delete();
+    end
+  endtask
+
+  // Waits until the head of the subscriber is known and the subscriber is free.
+  task automatic wait_head(input int sub);
+    longint start;
+    start = cycle;
+    while (locked[sub] || expect_q.size() > 0 || event_q.size() > 0 || qtab_csel_event_valid) begin
+      @(posedge clk);
+      if (cycle - start > STALL_LIMIT) $fatal(1, "sub %0d head never arrived", sub);
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic table_access(input int row_number, input bit write, input class_row_t data,
+                              input bit want_error, output class_row_t row);
+    @(negedge clk);
+    csr_csel_ind_valid    <= 1'b1;
+    csr_csel_ind          <= '0;
+    csr_csel_ind.table_id <= TBL_CLASS_ROW;
+    csr_csel_ind.row      <= IND_ROW_W'(row_number);
+    csr_csel_ind.write    <= write;
+    csr_csel_ind.data     <= IND_DATA_W'(data);
+    @(negedge clk);
+    csr_csel_ind_valid <= 1'b0;
+    while (!csel_csr_ind_valid) @(negedge clk);
+    if (csel_csr_ind.error !== want_error) begin
+      fail($sformatf(
+           "class row %0d access error flag %0d, want %0d",
+           row_number,
+           csel_csr_ind.error,
+           want_error
+           ));
+    end
+    row = class_row_t'(csel_csr_ind.data[CLASS_ROW_W-1:0]);
+  endtask
+
+  task automatic read_row(input int sub, output class_row_t row);
+    table_access(sub, 1'b0, '0, 1'b0, row);
+  endtask
+
+  function automatic bit ext_equal(input ext_stamp_t seen, input longint want);
+    return (longint'(seen) & EXT_MASK) == (want & EXT_MASK);
+  endfunction
+
+  task automatic check_row(input int sub);
+    class_row_t row;
+    read_row(sub, row);
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      if (row.announced[cls] !== m_announced[sub][cls]) begin
+        fail($sformatf(
+             "row %0d class %0d announced %0d, model %0d",
+             sub,
+             cls,
+             row.announced[cls],
+             m_announced[sub][cls]
+             ));
+      end
+      if (m_announced[sub][cls] && row.head_length[cls] !== LEN_W'(m_length[sub][cls])) begin
+        fail($sformatf(
+             "row %0d class %0d length %0d, model %0d",
+             sub,
+             cls,
+             row.head_length[cls],
+             m_length[sub][cls]
+             ));
+      end
+    end
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      if (row.fair[index].start !== STAMP_W'(m_start[sub][index+STRICT_CLASSES]) || !ext_equal(
+              row.fair[index].finish, m_finish[sub][index+STRICT_CLASSES]
+          )) begin
+        fail($sformatf(
+             "row %0d class %0d stamps %h %h, model %h %h",
+             sub,
+             index + STRICT_CLASSES,
+             row.fair[index].start,
+             row.fair[index].finish,
+             m_start[sub][index+STRICT_CLASSES],
+             m_finish[sub][index+STRICT_CLASSES]
+             ));
+      end
+    end
+    if (!ext_equal(row.vtime, m_vtime[sub])) begin
+      fail($sformatf("row %0d virtual time %h, model %h", sub, row.vtime, m_vtime[sub]));
+    end
+    if (row.head.valid !== m_head_valid[sub] ||
+        (m_head_valid[sub] && (row.head.cls !== CLASS_W'(m_head_cls[sub]) ||
+                               row.head.length !== LEN_W'(m_head_length[sub]) ||
+                               row.head.sub !== SUB_W'(sub)))) begin
+      fail($sformatf(
+           "row %0d head %0d/%0d/%0d, model %0d/%0d/%0d",
+           sub,
+           row.head.valid,
+           row.head.cls,
+           row.head.length,
+           m_head_valid[sub],
+           m_head_cls[sub],
+           m_head_length[sub]
+           ));
+    end
+    if (!ext_equal(
+            row.sub.start, m_sub_start[sub]
+        ) || !ext_equal(
+            row.sub.finish, m_sub_finish[sub]
+        )) begin
+      fail($sformatf(
+           "row %0d subscriber stamps %h %h, model %h %h",
+           sub,
+           row.sub.start,
+           row.sub.finish,
+           m_sub_start[sub],
+           m_sub_finish[sub]
+           ));
+    end
+  endtask
+
+  task automatic check_all_rows();
+    drain();
+    for (int sub = 0; sub < NUM_SUBS; sub++) check_row(sub);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration set-up
+  // ---------------------------------------------------------------------------
+
+  function automatic void config_random(input int unsigned recip_low,
+                                        input int unsigned recip_high);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        cfg_table[bank][sub].group          = GROUP_W'($urandom_range(0, GROUPS_MAX - 1));
+        cfg_table[bank][sub].recip_weight   = RECIP_W'($urandom_range(recip_low, recip_high));
+        cfg_table[bank][sub].quantum        = QUANTUM_W'($urandom());
+        cfg_table[bank][sub].quantum_recip  = QRECIP_W'($urandom());
+        cfg_table[bank][sub].class_profile  = PROFILE_W'($urandom_range(0, CLASS_PROFILES - 1));
+        cfg_table[bank][sub].shaper_profile = SHAPER_PROFILE_W'($urandom());
+      end
+      for (int profile = 0; profile < CLASS_PROFILES; profile++) begin
+        for (int index = 0; index < FAIR_CLASSES; index++) begin
+          profile_table[bank][profile].recip_weight[index] =
+              RECIP_W'($urandom_range(recip_low, recip_high));
+        end
+      end
+    end
+    // Bank 1 keeps each subscriber in its bank 0 group.
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      cfg_table[1][sub].group = cfg_table[0][sub].group;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) allowed_table[port] = '1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_strict();
+    for (int sub = 0; sub < 4; sub++) begin
+      enqueue(sub, 2, random_length());
+      for (int count = 0; count < 3; count++) begin
+        enqueue(sub, 3, random_length());
+        enqueue(sub, 1, random_length());
+        enqueue(sub, 0, random_length());
+        enqueue(sub, 5, random_length());
+      end
+    end
+    drain();
+    for (int sub = 0; sub < 4; sub++) begin
+      served_order.delete();
+      while (received_head[sub].valid && served_order.size() < 20) begin
+        serve(sub, active_bank, 1'b0);
+        wait_head(sub);
+      end
+      // The first head was committed before the strict classes arrived.
+      for (int index = 1; index < served_order.size(); index++) begin
+        int rank_prev;
+        int rank_this;
+        rank_prev = (served_order[index-1] < STRICT_CLASSES) ? served_order[index-1] : 2;
+        rank_this = (served_order[index] < STRICT_CLASSES) ? served_order[index] : 2;
+        if (index > 1 && rank_this < rank_prev) begin
+          fail($sformatf(
+               "sub %0d served class %0d after class %0d",
+               sub,
+               served_order[index],
+               served_order[index-1]
+               ));
+        end
+      end
+      if (served_order.size() != 13) begin
+        fail($sformatf("sub %0d served %0d frames, want 13", sub, served_order.size()));
+      end
+      if (served_order[1] != 0 || served_order[4] != 1) begin
+        fail($sformatf("sub %0d strict classes not served first", sub));
+      end
+      check_row(sub);
+    end
+  endtask
+
+  // Shares of classes 2 to 7 with weights 3:1:2:6:4:8, whose reciprocals are
+  // exact, against the fluid share of every frame served so far.
+  task automatic test_share();
+    int unsigned weight     [FAIR_CLASSES] = '{3, 1, 2, 6, 4, 8};
+    int unsigned weight_sum;
+    int          decisions;
+    longint      total;
+    real         lag;
+    real         lag_max    [FAIR_CLASSES];
+    real         worst;
+    int          sub;
+    sub = 0;
+    weight_sum = 0;
+    foreach (weight[index]) weight_sum += weight[index];
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg_table[bank][sub].class_profile = '0;
+      for (int index = 0; index < FAIR_CLASSES; index++) begin
+        profile_table[bank][0].recip_weight[index] = RECIP_W'((256 * weight_sum) / weight[index]);
+      end
+    end
+    for (int cls = STRICT_CLASSES; cls < CLASSES; cls++) begin
+      enqueue(sub, cls, random_length());
+      enqueue(sub, cls, random_length());
+    end
+    drain();
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      served_bytes[sub][cls] = 0;
+    end
+    foreach (lag_max[index]) lag_max[index] = 0.0;
+    decisions = 3000;
+    total = 0;
+    for (int count = 0; count < decisions; count++) begin
+      int cls;
+      cls = received_head[sub].cls;
+      total += received_head[sub].length;
+      serve(sub, active_bank, 1'b1);
+      for (int index = 0; index < FAIR_CLASSES; index++) begin
+        lag = real'(total) * weight[index] / weight_sum -
+            real'(served_bytes[sub][index+STRICT_CLASSES]);
+        if (lag < 0.0) lag = -lag;
+        if (lag > lag_max[index]) lag_max[index] = lag;
+      end
+      wait_head(sub);
+    end
+    worst = 0.0;
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      $display(
+          "MEASURE csel_share class=%0d weight=%0d/%0d bytes=%0d fluid=%0.0f max_lag_bytes=%0.0f",
+          index + STRICT_CLASSES, weight[index], weight_sum,
+          served_bytes[sub][index+STRICT_CLASSES], real'(total) * weight[index] / weight_sum,
+          lag_max[index]);
+      if (lag_max[index] > worst) worst = lag_max[index];
+    end
+    $display(
+        "MEASURE csel_share decisions=%0d total_bytes=%0d worst_lag_bytes=%0.0f bound_bytes=%0d",
+        decisions, total, worst, FRAME_MAX);
+    if (worst > real'(FRAME_MAX)) begin
+      fail($sformatf("a class strayed %0.0f bytes from its fluid share, more than one frame", worst
+           ));
+    end
+    check_row(sub);
+  endtask
+
+  task automatic random_traffic(input int operations, input int reselect_percent,
+                                input bit random_allowed, input int cls_low = 0,
+                                input int cls_high = CLASSES - 1);
+    for (int count = 0; count < operations; count++) begin
+      int sub;
+      int pick;
+      sub  = $urandom_range(0, NUM_SUBS - 1);
+      pick = $urandom_range(0, 99);
+      if (pick < 45) begin
+        enqueue(sub, $urandom_range(cls_low, cls_high), random_length());
+      end else if (can_serve(sub)) begin
+        if (pick < 100 - reselect_percent) begin
+          serve(sub, logic'($urandom_range(0, 1)), 1'b0);
+        end else begin
+          reselect(sub, CLASSES'($urandom()), logic'($urandom_range(0, 1)));
+        end
+      end
+      if ($urandom_range(0, 3) == 0) @(negedge clk);
+      if (event_q.size() > 8) begin
+        while (event_q.size() > 2) @(negedge clk);
+      end
+      // Table reads meet the traffic in the event lane. Their rows are
+      // compared only after a drain.
+      if (count % 50 == 25) begin
+        class_row_t row;
+        table_access($urandom_range(0, NUM_SUBS - 1), 1'b0, '0, 1'b0, row);
+      end
+      if (count % 400 == 399) begin
+        check_all_rows();
+        if (random_allowed) begin
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            allowed_table[port] = CLASSES'($urandom()) | CLASSES'($urandom());
+          end
+        end
+      end
+    end
+    check_all_rows();
+  endtask
+
+  task automatic serve_everything();
+    bit busy;
+    busy = 1'b1;
+    while (busy) begin
+      busy = 1'b0;
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        if (can_serve(sub)) begin
+          serve(sub, active_bank, 1'b0);
+          busy = 1'b1;
+        end
+      end
+      drain();
+    end
+  endtask
+
+  task automatic test_wrap();
+    longint vtime_max;
+    longint finish_max;
+    // Few shared classes per subscriber, so V often jumps to a far start.
+    config_random(RECIP_MAX - (RECIP_MAX >> 3), RECIP_MAX);
+    random_traffic(1200, 5, 1'b0, 3, 4);
+    random_traffic(600, 5, 1'b0);
+    serve_everything();
+    check_all_rows();
+    vtime_max  = 0;
+    finish_max = 0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      if (m_vtime[sub] > vtime_max) vtime_max = m_vtime[sub];
+      if (m_sub_finish[sub] > finish_max) finish_max = m_sub_finish[sub];
+    end
+    $display("MEASURE csel_wrap vtime_max=%0d sub_finish_max=%0d wraps=%0d", vtime_max, finish_max,
+             vtime_max >> STAMP_W);
+    if (vtime_max < (64'd1 << STAMP_W) || finish_max < (64'd1 << STAMP_W)) begin
+      fail($sformatf("stamps never passed 2^32, so the wrap was not exercised"));
+    end
+  endtask
+
+  task automatic test_dr01();
+    class_row_t row;
+    int         sub;
+    sub = 5;
+    for (int bank = 0; bank < 2; bank++) begin
+      profile_table[bank][cfg_table[bank][sub].class_profile].recip_weight[2] = RECIP_W'(RECIP_MAX);
+    end
+    // One frame leaves the class idle with its finish far above V.
+    enqueue(sub, 4, FRAME_MAX);
+    wait_head(sub);
+    serve(sub, 1'b0, 1'b0);
+    wait_head(sub);
+    if (received_head[sub].valid) fail($sformatf("sub %0d still has a head", sub));
+    check_row(sub);
+    if (m_finish[sub][4] <= m_vtime[sub])
+      fail($sformatf("set-up did not leave the finish above V"));
+
+    // The lone re-activation must be eligible at once.
+    enqueue(sub, 4, FRAME_MAX);
+    wait_head(sub);
+    if (!received_head[sub].valid || received_head[sub].cls != 4) begin
+      fail($sformatf("lone re-activation produced no head"));
+    end
+    read_row(sub, row);
+    if (row.vtime.value !== row.fair[2].start) begin
+      fail($sformatf("V %h did not jump to the start %h", row.vtime.value, row.fair[2].start));
+    end
+    check_row(sub);
+    for (int count = 0; count < 4; count++) begin
+      enqueue(sub, 4, random_length());
+      enqueue(sub, 6, random_length());
+    end
+    serve_everything();
+    check_row(sub);
+  endtask
+
+  task automatic test_dr10();
+    class_row_t row;
+    int         sub;
+    sub = 2;
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg_table[bank][sub].class_profile = PROFILE_W'(3);
+      profile_table[bank][3].recip_weight[0] = RECIP_W'(256);
+      profile_table[bank][3].recip_weight[1] = RECIP_W'(RECIP_MAX);
+    end
+    enqueue(sub, 2, 1000);
+    wait_head(sub);
+    serve(sub, 1'b0, 1'b0);
+    wait_head(sub);
+
+    // Class 3 alone at the smallest weight pulls V ahead by a frame's worth of
+    // virtual time per decision.
+    enqueue(sub, 3, FRAME_MAX);
+    enqueue(sub, 3, FRAME_MAX);
+    wait_head(sub);
+    while (m_vtime[sub] - m_finish[sub][2] <= (64'd1 << (STAMP_W - 1)) + FRAME_MAX * 65536) begin
+      serve(sub, 1'b0, 1'b1);
+      wait_head(sub);
+    end
+    $display("MEASURE csel_dr10 behind=%0d", m_vtime[sub] - m_finish[sub][2]);
+    enqueue(sub, 2, 1000);
+    drain();
+    read_row(sub, row);
+    if (row.fair[0].start !== row.vtime.value) begin
+      fail($sformatf("class 2 restarted at %h, not at V %h", row.fair[0].start, row.vtime.value));
+    end
+    check_row(sub);
+
+    // A finish a whole epoch behind: class 4 has been idle since reset.
+    while (m_vtime[sub] <= (64'd1 << STAMP_W) + (64'd1 << (STAMP_W - 1))) begin
+      serve(sub, 1'b0, 1'b1);
+      wait_head(sub);
+    end
+    enqueue(sub, 4, 500);
+    drain();
+    read_row(sub, row);
+    if (row.fair[2].start !== row.vtime.value || row.vtime.epoch == '0) begin
+      fail($sformatf("class 4 restarted at %h, not at V %h", row.fair[2].start, row.vtime));
+    end
+    check_row(sub);
+  endtask
+
+  task automatic test_allowed();
+    int sub;
+    int port;
+    sub = 7;
+    port = port_of(cfg_table[0][sub].group);
+    allowed_table[port] = 8'b1111_0110;
+    drain();
+
+    // Only a blocked class: it becomes the head.
+    enqueue(sub, 0, 700);
+    wait_head(sub);
+    if (received_head[sub].cls != 0) fail($sformatf("blocked lone class was not taken"));
+    enqueue(sub, 3, 800);
+    enqueue(sub, 5, 900);
+    enqueue(sub, 2, 600);
+    drain();
+
+    // The port stage re-heads within the allowed classes.
+    reselect(sub, allowed_table[port], 1'b0);
+    wait_head(sub);
+    if (!allowed_table[port][received_head[sub].cls])
+      fail($sformatf("reselect chose a blocked class"));
+    while (received_head[sub].valid && allowed_table[port][received_head[sub].cls]) begin
+      serve(sub, 1'b0, 1'b0);
+      wait_head(sub);
+    end
+    if (received_head[sub].valid && received_head[sub].cls != 0) begin
+      fail($sformatf("with only blocked classes left the head is class %0d", received_head[sub].cls
+           ));
+    end
+
+    // A shared class with the smaller finish is blocked.
+    allowed_table[port] = 8'b1111_1011;
+    drain();
+    for (int count = 0; count < 6; count++) begin
+      enqueue(sub, 2, 200);
+      enqueue(sub, 6, 9000);
+      enqueue(sub, 1, 300);
+    end
+    drain();
+    while (received_head[sub].valid) begin
+      if (received_head[sub].cls == 2 && m_announced[sub][6]) begin
+        fail($sformatf("blocked class 2 chosen while class 6 was allowed"));
+      end
+      serve(sub, 1'b0, 1'b0);
+      wait_head(sub);
+    end
+    random_traffic(600, 10, 1'b1);
+  endtask
+
+  task automatic test_reselect();
+    int sub;
+    sub = 9;
+    enqueue(sub, 2, 1500);
+    enqueue(sub, 4, 700);
+    enqueue(sub, 6, 64);
+    drain();
+    if (received_head[sub].cls != 2) fail($sformatf("first head is not class 2"));
+
+    // No allowed class: the subscriber is deferred and keeps its head.
+    reselect(sub, 8'b0000_0000, 1'b0);
+    drain();
+    check_row(sub);
+    reselect(sub, 8'b0000_0011, 1'b1);
+    drain();
+    check_row(sub);
+
+    reselect(sub, 8'b0101_0000, 1'b0);
+    drain();
+    if (!(received_head[sub].cls inside {4, 6}))
+      fail($sformatf("reselect left the allowed classes"));
+    check_row(sub);
+    enqueue(sub, 1, 333);
+    reselect(sub, 8'b0001_0010, 1'b1);
+    drain();
+    if (received_head[sub].cls != 1) fail($sformatf("reselect did not take strict class 1"));
+    check_row(sub);
+    serve_everything();
+    check_row(sub);
+    random_traffic(800, 30, 1'b0);
+  endtask
+
+  task automatic test_bank();
+    int sub;
+    sub = 11;
+    for (int sub_index = 0; sub_index < NUM_SUBS; sub_index++) begin
+      cfg_table[1][sub_index].recip_weight  = cfg_table[0][sub_index].recip_weight + 24'd4099;
+      cfg_table[1][sub_index].class_profile = cfg_table[0][sub_index].class_profile + 1'b1;
+      cfg_table[1][sub_index].quantum       = cfg_table[0][sub_index].quantum ^ 16'h5a5a;
+    end
+    // The class being re-stamped changes weight between decisions.
+    for (int count = 0; count < 4; count++) enqueue(sub, 3, random_length());
+    drain();
+    for (int count = 0; count < 4; count++) begin
+      serve(sub, logic'(count % 2), 1'b0);
+      wait_head(sub);
+      check_row(sub);
+    end
+    // Activations capture the active bank while it toggles.
+    bank_toggle_percent = 40;
+    random_traffic(1200, 10, 1'b0);
+    bank_toggle_percent = 0;
+  endtask
+
+  task automatic test_back_to_back();
+    int     sub;
+    longint cycles;
+    gap_percent = 0;
+    ready_percent = 100;
+    sub = 4;
+    enqueue(sub, 2, 1200);
+    drain();
+
+    // A repeated activation of an announced class changes nothing.
+    begin
+      sub_event_t record;
+      record               = '0;
+      record.kind          = SUB_EV_ACTIVATE;
+      record.decide.sub    = SUB_W'(sub);
+      record.decide.cls    = CLASS_W'(2);
+      record.decide.length = LEN_W'(77);
+      event_q.push_back(record);
+      drain();
+      check_row(sub);
+    end
+
+    // Served and activation records of one subscriber with no gap
+    for (int round = 0; round < 20; round++) begin
+      serve(sub, 1'b0, 1'b0);
+      enqueue(sub, $urandom_range(2, 7), random_length());
+      enqueue(sub, $urandom_range(0, 7), random_length());
+      enqueue(sub, $urandom_range(0, 7), random_length());
+      drain();
+      if (!received_head[sub].valid) enqueue(sub, 2, random_length());
+      drain();
+      check_row(sub);
+    end
+    serve_everything();
+
+    // Latency of a lone served record
+    enqueue(sub, 5, 100);
+    enqueue(sub, 5, 100);
+    drain();
+    latency_seen = 0;
+    serve(sub, 1'b0, 1'b0);
+    drain();
+    $display("MEASURE csel_latency served_to_head_valid_cycles=%0d", latency_seen);
+    if (latency_seen > 7) fail($sformatf("latency %0d cycles", latency_seen));
+    serve_everything();
+
+    // Throughput: alternating served and activation records of other subscribers
+    for (int index = 0; index < NUM_SUBS; index++) enqueue(index, 2, random_length());
+    drain();
+    first_transfer_cycle = -1;
+    transfer_count = 0;
+    for (int index = 0; index < NUM_SUBS; index++) begin
+      serve(index, 1'b0, 1'b0);
+      enqueue((index + NUM_SUBS / 2) % NUM_SUBS, 6, random_length());
+    end
+    drain();
+    cycles = last_transfer_cycle - first_transfer_cycle + 1;
+    $display("MEASURE csel_throughput records=%0d cycles=%0d records_per_cycle=%0.2f",
+             transfer_count, cycles, real'(transfer_count) / real'(cycles));
+    if (transfer_count != 2 * NUM_SUBS || cycles > 2 * transfer_count) begin
+      fail($sformatf("throughput below one record per lane slot"));
+    end
+    serve_everything();
+    check_all_rows();
+    gap_percent   = 20;
+    ready_percent = 70;
+  endtask
+
+  // Resets in mid-traffic, with a record waiting at the port across the
+  // release so that it is taken in the first cycle the selector can.
+  task automatic test_reset();
+    for (int round = 0; round < 3; round++) begin
+      ready_percent = 60;
+      random_traffic(300 + 100 * round, 15, 1'b1);
+      for (int count = 0; count < 40; count++) begin
+        enqueue($urandom_range(0, NUM_SUBS - 1), $urandom_range(0, CLASSES - 1), random_length());
+        if (count % 4 == 0) @(negedge clk);
+      end
+      wait_cycles($urandom_range(0, 7));
+      @(negedge clk);
+      rst_n = 1'b0;
+      event_q.delete();
+      reselect_q.delete();
+      expect_q.delete();
+      backlog_q.delete();
+      model_reset();
+      world_reset();
+      wait_cycles(3);
+      @(negedge clk);
+      enqueue(round, 2, 100);
+      reselect_q.push_back('{group: '0, port: '0, sub: SUB_W'(round + 1), allowed: '1,
+                           cfg_bank: 1'b0});
+      rst_n = 1'b1;
+      while (!csel_init_done) @(negedge clk);
+      check_all_rows();
+    end
+    random_traffic(400, 15, 1'b0);
+  endtask
+
+  // Single-bit errors are corrected and logged, double-bit errors are logged
+  // and reported on a table read, and a table write restores the row.
+  task automatic test_ecc();
+    class_row_t row;
+    err_rec_t   record;
+    int         sub;
+    sub = 6;
+    for (int count = 0; count < 3; count++) enqueue(sub, 2, random_length());
+    drain();
+    flip_bit(sub, 5);
+    record = '{cause: ERR_RAM_CORRECTED, source: SRC_CSEL, ram: '0, index: QUEUE_W'(sub)};
+    errlog_q.push_back(record);
+    serve(sub, 1'b0, 1'b0);
+    drain();
+    check_row(sub);
+    serve_everything();
+    check_row(sub);
+
+    sub = 7;
+    flip_bit(sub, 5);
+    flip_bit(sub, 6);
+    record = '{cause: ERR_RAM_UNCORRECTED, source: SRC_CSEL, ram: '0, index: QUEUE_W'(sub)};
+    errlog_q.push_back(record);
+    table_access(sub, 1'b0, '0, 1'b1, row);
+    table_access(sub, 1'b1, '0, 1'b0, row);
+    check_row(sub);
+    table_access(NUM_SUBS, 1'b0, '0, 1'b1, row);
+    wait_cycles(8);
+    if (errlog_q.size() != 0) fail("error log records missing");
+    random_traffic(400, 15, 1'b0);
+  endtask
+
+  task automatic test_random();
+    allowed_table[0] = '1;
+    ready_percent = 50;
+    bank_toggle_percent = 10;
+    random_traffic(3000, 15, 1'b1);
+    serve_everything();
+    check_all_rows();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    cycle                    = 0;
+    errors                   = 0;
+    last_progress            = 0;
+    first_transfer_cycle     = -1;
+    transfer_count           = 0;
+    latency_seen             = 0;
+    heads_seen               = '{default: 0};
+    heads_invalid            = '{default: 0};
+    gap_percent              = 20;
+    ready_percent            = 70;
+    bank_toggle_percent      = 0;
+    rst_n                    = 1'b0;
+    active_bank              = 1'b0;
+    qtab_csel_event_valid    = 1'b0;
+    qtab_csel_event          = '0;
+    port_csel_reselect_valid = 1'b0;
+    port_csel_reselect       = '0;
+    csel_dwrr_head_ready     = 1'b0;
+    csr_csel_ind_valid       = 1'b0;
+    csr_csel_ind             = '0;
+    model_reset();
+    world_reset();
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        served_bytes[sub][cls] = 0;
+      end
+    end
+    config_random(256, 1 << 16);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (!csel_init_done) @(negedge clk);
+
+    // A table read in the first cycle after the sweep
+    check_row(NUM_SUBS - 1);
+
+    unique case (test_name)
+      "strict":   test_strict();
+      "share":    test_share();
+      "wrap":     test_wrap();
+      "dr01":     test_dr01();
+      "dr10":     test_dr10();
+      "allowed":  test_allowed();
+      "reselect": test_reselect();
+      "bank":     test_bank();
+      "b2b":      test_back_to_back();
+      "random":   test_random();
+      "reset":    test_reset();
+      "ecc":      test_ecc();
+      default:    $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    drain();
+    check_all_rows();
+    if (expect_q.size() != 0) fail($sformatf("%0d heads never arrived", expect_q.size()));
+    wait_cycles(4);
+    $display("heads: served %0d (%0d empty), activate %0d, reselect %0d (%0d deferred)",
+             heads_seen[SUB_EV_SERVED], heads_invalid[SUB_EV_SERVED], heads_seen[SUB_EV_ACTIVATE],
+             heads_seen[SUB_EV_RESELECT], heads_invalid[SUB_EV_RESELECT]);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  final begin
+    if (errors != 0 || expect_q.size() != 0) $display("TEST FAILED");
+  end
+
+endmodule

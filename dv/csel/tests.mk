@@ -1,0 +1,15 @@
+# =============================================================================
+# tests.mk
+# Class selector unit tests
+# =============================================================================
+
+CSEL_TESTS := strict share wrap dr01 dr10 allowed reselect bank b2b random reset ecc
+
+TESTS += $(addprefix csel_,$(CSEL_TESTS))
+
+$(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_F     := dv/csel/tb_csel.f))
+$(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_TOP   := tb_csel))
+$(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_SEEDS := 1 2))
+$(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_ARGS  := +test=$(t)))
+
+csel_random_SEEDS := 1 2 3 4

@@ -1,0 +1,9 @@
+// =============================================================================
+// vhq_csel_bind.sv
+// Binds the class selector checker
+// =============================================================================
+
+bind vhq_csel vhq_csel_chk #(
+    .OUTQ_DEPTH   (OUTQ_DEPTH),
+    .HAZARD_STAGES(HAZARD_STAGES)
+) u_chk (.*);

@@ -1,0 +1,172 @@
+// =============================================================================
+// vhq_csel_chk.sv
+// Assertions for the class selector
+// =============================================================================
+
+module vhq_csel_chk
+  import vhq_pkg::*;
+  import vhq_csel_pkg::*;
+#(
+    parameter  int unsigned OUTQ_DEPTH    = 8,
+    parameter  int unsigned HAZARD_STAGES = 5,
+    localparam int unsigned COUNT_W       = $clog2(OUTQ_DEPTH + 1)
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      lane_event,
+    // streams
+    input logic                                      qtab_csel_event_valid,
+    input logic                                      qtab_csel_event_ready,
+    input sub_event_t                                qtab_csel_event,
+    input logic                                      port_csel_reselect_valid,
+    input logic                                      port_csel_reselect_ready,
+    input reselect_t                                 port_csel_reselect,
+    input logic                                      csel_dwrr_head_valid,
+    input logic                                      csel_dwrr_head_ready,
+    input sub_head_t                                 csel_dwrr_head,
+    input logic                                      csel_port_backlog_valid,
+    input logic                                      csel_csr_ind_valid,
+    // internals
+    input logic                                      ram_init_done,
+    input logic                                      valid_s0,
+    input op_t                                       op_s0,
+    input logic       [HAZARD_STAGES-1:0]            inflight_valid_q,
+    input logic       [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q,
+    input logic                                      valid_s4,
+    input op_t                                       op_s4,
+    input class_row_t                                row_s4,
+    input logic       [      CLASSES-1:0]            candidates_s4,
+    input logic                                      choice_valid_s4,
+    input logic       [      CLASS_W-1:0]            choice_cls_s4,
+    input logic                                      valid_s5,
+    input op_t                                       op_s5,
+    input class_row_t                                row_new_s5,
+    input logic                                      emit_s5,
+    input logic       [      COUNT_W-1:0]            credit_used_q,
+    input logic       [      COUNT_W-1:0]            outq_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Stream handshakes
+  // ---------------------------------------------------------------------------
+
+  a_event_hold :
+  assert property (qtab_csel_event_valid && !qtab_csel_event_ready |=>
+                   qtab_csel_event_valid && $stable(
+      qtab_csel_event
+  ))
+  else $error("queue-table record changed or dropped before transfer");
+
+  a_reselect_hold :
+  assert property (port_csel_reselect_valid && !port_csel_reselect_ready |=>
+                   port_csel_reselect_valid && $stable(
+      port_csel_reselect
+  ))
+  else $error("reselect changed or dropped before transfer");
+
+  a_head_hold :
+  assert property (csel_dwrr_head_valid && !csel_dwrr_head_ready |=>
+                   csel_dwrr_head_valid && $stable(
+      csel_dwrr_head
+  ))
+  else $error("subscriber head changed or dropped before transfer");
+
+  a_head_known :
+  assert property (!$isunknown(
+      csel_dwrr_head_valid
+  ) && (!csel_dwrr_head_valid || !$isunknown(
+      csel_dwrr_head
+  )))
+  else $error("subscriber head valid or payload unknown");
+
+  a_outputs_known :
+  assert property (!$isunknown(
+      {qtab_csel_event_ready, port_csel_reselect_ready, csel_port_backlog_valid, csel_csr_ind_valid}
+  ))
+  else $error("control output unknown");
+
+  a_ready_after_init :
+  assert property (qtab_csel_event_ready || port_csel_reselect_ready |-> ram_init_done)
+  else $error("record taken before the class rows were cleared");
+
+  // ---------------------------------------------------------------------------
+  // Lanes and row hazards
+  // ---------------------------------------------------------------------------
+
+  a_event_lane :
+  assert property (qtab_csel_event_valid && qtab_csel_event_ready |->
+                   ((qtab_csel_event.kind == SUB_EV_ACTIVATE) == lane_event))
+  else $error("queue-table record taken in the wrong lane");
+
+  a_reselect_lane :
+  assert property (port_csel_reselect_valid && port_csel_reselect_ready |-> !lane_event)
+  else $error("reselect taken in the event lane");
+
+  a_table_lane :
+  assert property (valid_s0 && (op_s0.kind == OP_TABLE) |-> lane_event)
+  else $error("table access in the decision lane");
+
+  for (genvar stage = 0; stage < HAZARD_STAGES; stage++) begin : g_hazard
+    a_row_free :
+    assert property (valid_s0 && inflight_valid_q[stage] |->
+                     (inflight_sub_q[stage] != op_s0.decide.sub))
+    else $error("row read while an older record of the subscriber is in stage %0d", stage + 1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue and credits
+  // ---------------------------------------------------------------------------
+
+  a_credit_bound :
+  assert property (credit_used_q <= COUNT_W'(OUTQ_DEPTH))
+  else $error("head queue credits exceed the queue depth");
+
+  a_queue_room :
+  assert property (emit_s5 |-> outq_count < COUNT_W'(OUTQ_DEPTH))
+  else $error("head queue overflow");
+
+  a_queue_covered :
+  assert property (outq_count <= credit_used_q)
+  else $error("head queue holds more entries than reserved credits");
+
+  // ---------------------------------------------------------------------------
+  // Head choice
+  // ---------------------------------------------------------------------------
+
+  a_candidates_announced :
+  assert property (valid_s4 |-> (candidates_s4 & ~row_s4.announced) == '0)
+  else $error("candidate class without an announced head");
+
+  a_choice_candidate :
+  assert property (valid_s4 && choice_valid_s4 |-> candidates_s4[choice_cls_s4])
+  else $error("chosen class %0d is not a candidate", choice_cls_s4);
+
+  a_choice_exists :
+  assert property (valid_s4 && (candidates_s4 != '0) |-> choice_valid_s4)
+  else $error("no head chosen although a candidate exists");
+
+  a_strict_first :
+  assert property (valid_s4 && candidates_s4[0] |-> choice_cls_s4 == CLASS_W'(0))
+  else $error("class 0 is a candidate but class %0d was chosen", choice_cls_s4);
+
+  a_strict_second :
+  assert property (valid_s4 && !candidates_s4[0] && candidates_s4[1] |->
+                   choice_cls_s4 == CLASS_W'(1))
+  else $error("class 1 is the best candidate but class %0d was chosen", choice_cls_s4);
+
+  a_committed_announced :
+  assert property (valid_s5 && (op_s5.kind != OP_TABLE) && row_new_s5.head.valid |->
+                   row_new_s5.announced[row_new_s5.head.cls])
+  else $error("committed head class %0d is not announced", row_new_s5.head.cls);
+
+  a_committed_sub :
+  assert property (valid_s5 && (op_s5.kind != OP_TABLE) && row_new_s5.head.valid |->
+                   row_new_s5.head.sub == op_s5.decide.sub)
+  else $error("committed head names another subscriber");
+
+endmodule

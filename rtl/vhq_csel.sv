@@ -1,0 +1,640 @@
+// =============================================================================
+// vhq_csel.sv
+// Class selector: class rows, stamping and head choice
+// =============================================================================
+
+module vhq_csel
+  import vhq_pkg::*;
+  import vhq_stamp_pkg::*;
+  import vhq_csel_pkg::*;
+#(
+    parameter int unsigned NUM_SUBS  = 2048,
+    parameter int unsigned NUM_PORTS = 16
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               lane_event,
+    output logic                                               csel_init_done,
+    input  logic                                               active_bank,
+    // queue table
+    input  logic                                               qtab_csel_event_valid,
+    output logic                                               qtab_csel_event_ready,
+    input  sub_event_t                                         qtab_csel_event,
+    // reselects from the port stage
+    input  logic                                               port_csel_reselect_valid,
+    output logic                                               port_csel_reselect_ready,
+    input  reselect_t                                          port_csel_reselect,
+    // allowed classes per port (gate open and not paused)
+    input  logic           [NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed,
+    // configuration
+    output logic                                               csel_reconf_subcfg_rd_en,
+    output logic                                               csel_reconf_subcfg_bank,
+    output logic           [    SUB_W-1:0]                     csel_reconf_subcfg_sub,
+    input  sub_cfg_t                                           reconf_csel_subcfg,
+    input  class_profile_t [          1:0][CLASS_PROFILES-1:0] reconf_class_profile,
+    // group structure
+    output logic                                               csel_dwrr_head_valid,
+    input  logic                                               csel_dwrr_head_ready,
+    output sub_head_t                                          csel_dwrr_head,
+    // class backlog changes
+    output logic                                               csel_port_backlog_valid,
+    output logic           [  GROUP_W-1:0]                     csel_port_backlog_group,
+    output logic           [  CLASS_W-1:0]                     csel_port_backlog_cls,
+    output logic                                               csel_port_backlog_up,
+    // indirect access (TBL_CLASS_ROW)
+    input  logic                                               csr_csel_ind_valid,
+    input  ind_req_t                                           csr_csel_ind,
+    output logic                                               csel_csr_ind_valid,
+    output ind_rsp_t                                           csel_csr_ind,
+    // errors
+    output logic                                               csel_errlog_valid,
+    output err_rec_t                                           csel_errlog_rec
+);
+
+  localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
+  localparam int unsigned OUTQ_DEPTH = 8;
+  localparam int unsigned CREDIT_W = $clog2(OUTQ_DEPTH + 1);
+  localparam int unsigned HAZARD_STAGES = 5;
+  localparam int unsigned PORT_SHIFT = $clog2(GROUPS_PER_PORT_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  // class-row RAM
+  logic                                                   ram_rd_en;
+  logic           [          ROW_ADDR_W-1:0]              ram_rd_addr;
+  class_row_t                                             ram_rd_data;
+  logic                                                   ram_rd_corrected;
+  logic                                                   ram_rd_uncorrectable;
+  logic                                                   ram_wr_en;
+  logic           [          ROW_ADDR_W-1:0]              ram_wr_addr;
+  class_row_t                                             ram_wr_data;
+  logic                                                   ram_init_done;
+
+  // entry and arbitration
+  logic                                                   event_activate;
+  logic                                                   event_busy;
+  logic                                                   reselect_busy;
+  logic                                                   table_busy;
+  logic                                                   event_go;
+  logic                                                   reselect_go;
+  logic                                                   table_go;
+  logic                                                   grant_served;
+  logic                                                   grant_activate;
+  logic                                                   grant_reselect;
+  logic                                                   grant_table;
+  logic                                                   prefer_reselect_q;
+  logic                                                   prefer_table_q;
+  logic                                                   credit_free;
+  logic                                                   valid_s0;
+  op_t                                                    op_s0;
+
+  // hazards and credits
+  logic           [       HAZARD_STAGES-1:0]              inflight_valid_q;
+  logic           [       HAZARD_STAGES-1:0][  SUB_W-1:0] inflight_sub_q;
+  logic           [            CREDIT_W-1:0]              credit_used_q;
+  logic                                                   credit_take;
+  logic                                                   credit_drop;
+  logic                                                   credit_return;
+
+  // stages 1 and 2
+  logic                                                   valid_s1;
+  op_t                                                    op_s1;
+  logic                                                   valid_s2;
+  op_t                                                    op_s2;
+  class_row_t                                             row_s2;
+  sub_cfg_t                                               cfg_s2;
+  class_profile_t                                         profile_s1;
+  logic           [             RECIP_W-1:0]              class_recip_s1;
+  logic           [             RECIP_W-1:0]              class_recip_s2;
+  logic                                                   corrected_s2;
+  logic                                                   uncorrectable_s2;
+
+  // stage 4
+  logic                                                   valid_s4;
+  op_t                                                    op_s4;
+  sub_cfg_t                                               cfg_s4;
+  class_row_t                                             row_s4;
+  logic           [             CLASSES-1:0]              announced_old_s4;
+  logic           [        FAIR_CLASSES-1:0]              behind_s4;
+  logic           [        FAIR_CLASSES-1:0]              min_start_s4;
+  ext_stamp_t     [        FAIR_CLASSES-1:0]              start_ext_s4;
+  ext_stamp_t                                             advanced_s4;
+  ext_stamp_t                                             sub_base_s4;
+  ext_stamp_t     [             CLASSES-1:0]              sub_finish_s4;
+  logic           [        FAIR_CLASSES-1:0]              fair_backlogged_s4;
+  logic           [        FAIR_CLASSES-1:0]              eligible_s4;
+  logic                                                   jump_s4;
+  ext_stamp_t                                             min_start_ext_s4;
+  ext_stamp_t                                             vtime_next_s4;
+  logic           [              PORT_W-1:0]              port_s4;
+  logic           [             GROUP_W-1:0]              group_s4;
+  logic           [             CLASSES-1:0]              choice_allowed_s4;
+  logic                                                   choice_fall_back_s4;
+  logic           [        FAIR_CLASSES-1:0][STAMP_W-1:0] choice_finish_s4;
+  logic           [             CLASSES-1:0]              candidates_s4;
+  logic                                                   choice_valid_s4;
+  logic           [             CLASS_W-1:0]              choice_cls_s4;
+  head_t                                                  choice_head_s4;
+  logic                                                   take_head_s4;
+  logic                                                   emit_s4;
+  class_row_t                                             row_new_s4;
+  sub_head_t                                              head_out_s4;
+  logic                                                   backlog_change_s4;
+
+  // stage 5
+  logic                                                   valid_s5;
+  op_t                                                    op_s5;
+  class_row_t                                             row_new_s5;
+  sub_head_t                                              head_out_s5;
+  logic                                                   emit_s5;
+  logic                                                   drop_s5;
+  logic           [             CLASSES-1:0]              candidates_s5;
+  logic                                                   backlog_valid_q;
+  logic           [             GROUP_W-1:0]              backlog_group_q;
+  logic           [             CLASS_W-1:0]              backlog_cls_q;
+  logic                                                   backlog_up_q;
+  logic           [$clog2(OUTQ_DEPTH+1)-1:0]              outq_count;
+
+  // table access
+  logic                                                   table_request;
+  logic                                                   table_refuse;
+  logic                                                   table_pending_q;
+  logic                                                   table_write_q;
+  logic           [               SUB_W-1:0]              table_row_q;
+  class_row_t                                             table_data_q;
+  logic                                                   table_error_q;
+  logic                                                   table_refused_q;
+
+  // ---------------------------------------------------------------------------
+  // Class-row RAM
+  // ---------------------------------------------------------------------------
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_SUBS),
+      .WIDTH (CLASS_ROW_W),
+      .MIRROR(0)
+  ) u_ram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (ram_rd_en),
+      .rd_addr         (ram_rd_addr),
+      .rd_data         (ram_rd_data),
+      .rd_corrected    (ram_rd_corrected),
+      .rd_uncorrectable(ram_rd_uncorrectable),
+      .wr_en           (ram_wr_en),
+      .wr_addr         (ram_wr_addr),
+      .wr_data         (ram_wr_data),
+      .init_done       (ram_init_done)
+  );
+
+  assign csel_init_done = ram_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: lanes, hazards and arbitration
+  // ---------------------------------------------------------------------------
+
+  // A record whose subscriber is still in stages 1 to 5 waits until its row
+  // has been written, because the write lands in stage 5 and a read in the
+  // same cycle returns the old row.
+  always_comb begin
+    event_busy    = 1'b0;
+    reselect_busy = 1'b0;
+    table_busy    = 1'b0;
+    for (int stage = 0; stage < HAZARD_STAGES; stage++) begin
+      event_busy |= inflight_valid_q[stage] &&
+          (inflight_sub_q[stage] == qtab_csel_event.decide.sub);
+      reselect_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_reselect.sub);
+      table_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == table_row_q);
+    end
+  end
+
+  assign credit_free = (credit_used_q < CREDIT_W'(OUTQ_DEPTH));
+  assign event_activate = (qtab_csel_event.kind == SUB_EV_ACTIVATE);
+
+  assign event_go = ram_init_done && qtab_csel_event_valid && credit_free &&
+      (event_activate == lane_event) && !event_busy;
+  assign reselect_go = ram_init_done && port_csel_reselect_valid && credit_free &&
+      !lane_event && !reselect_busy;
+  assign table_go = table_pending_q && lane_event && !table_busy;
+
+  // Each lane alternates its two sources when both are waiting.
+  assign grant_served = !lane_event && event_go && !(reselect_go && prefer_reselect_q);
+  assign grant_reselect = reselect_go && !(event_go && !prefer_reselect_q);
+  assign grant_activate = lane_event && event_go && !(table_go && prefer_table_q);
+  assign grant_table = table_go && !(event_go && !prefer_table_q);
+
+  assign qtab_csel_event_ready = grant_served || grant_activate;
+  assign port_csel_reselect_ready = grant_reselect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_reselect_q <= 1'b0;
+      prefer_table_q    <= 1'b0;
+    end else begin
+      if (grant_served || grant_reselect) begin
+        prefer_reselect_q <= grant_served;
+      end
+      if (grant_activate || grant_table) begin
+        prefer_table_q <= grant_activate;
+      end
+    end
+  end
+
+  always_comb begin
+    op_s0             = '0;
+    op_s0.decide.tier = TIER_COMMITTED;
+    if (grant_served || grant_activate) begin
+      op_s0.kind = grant_served ? OP_SERVED : OP_ACTIVATE;
+      op_s0.decide = qtab_csel_event.decide;
+      op_s0.next_valid = qtab_csel_event.view[qtab_csel_event.decide.cls].head_valid;
+      op_s0.next_length = qtab_csel_event.view[qtab_csel_event.decide.cls].head_length;
+      op_s0.class_select[qtab_csel_event.decide.cls] = 1'b1;
+      if (grant_activate) begin
+        op_s0.decide.cfg_bank = active_bank;
+        op_s0.next_valid      = 1'b1;
+        op_s0.next_length     = qtab_csel_event.decide.length;
+      end
+    end else if (grant_reselect) begin
+      op_s0.kind            = OP_RESELECT;
+      op_s0.decide.group    = port_csel_reselect.group;
+      op_s0.decide.port     = port_csel_reselect.port;
+      op_s0.decide.sub      = port_csel_reselect.sub;
+      op_s0.decide.cfg_bank = port_csel_reselect.cfg_bank;
+      op_s0.allowed         = port_csel_reselect.allowed;
+    end else begin
+      op_s0.kind       = OP_TABLE;
+      op_s0.decide.sub = table_row_q;
+    end
+  end
+
+  assign valid_s0    = grant_served || grant_activate || grant_reselect || grant_table;
+
+  // A table write replaces the whole row, so it reads nothing.
+  assign ram_rd_en   = valid_s0 && !(grant_table && table_write_q);
+  assign ram_rd_addr = ROW_ADDR_W'(op_s0.decide.sub);
+
+  assign csel_reconf_subcfg_rd_en = valid_s0 && (op_s0.kind != OP_TABLE);
+  assign csel_reconf_subcfg_bank  = op_s0.decide.cfg_bank;
+  assign csel_reconf_subcfg_sub   = op_s0.decide.sub;
+
+  // ---------------------------------------------------------------------------
+  // Hazard window and output credits
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_valid_q <= '0;
+    end else begin
+      inflight_valid_q <= {inflight_valid_q[HAZARD_STAGES-2:0], valid_s0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inflight_sub_q <= {inflight_sub_q[HAZARD_STAGES-2:0], op_s0.decide.sub};
+  end
+
+  // Every record that can produce a head reserves a queue entry on entry. An
+  // activation that finds a committed head returns its entry in stage 5.
+  assign credit_take   = grant_served || grant_activate || grant_reselect;
+  assign credit_drop   = drop_s5;
+  assign credit_return = csel_dwrr_head_valid && csel_dwrr_head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_used_q <= '0;
+    end else if (credit_take || credit_drop || credit_return) begin
+      credit_used_q <= credit_used_q + CREDIT_W'(credit_take) - CREDIT_W'(credit_drop) -
+          CREDIT_W'(credit_return);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 and 2: row and configuration read
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s1 <= valid_s0;
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      op_s1 <= op_s0;
+    end
+  end
+
+  // The class reciprocal is selected here to keep the profile mux out of the
+  // multiply stage.
+  always_comb begin
+    profile_s1     = reconf_class_profile[op_s1.decide.cfg_bank][reconf_csel_subcfg.class_profile];
+    class_recip_s1 = '0;
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      if (op_s1.decide.cls == CLASS_W'(index + STRICT_CLASSES)) begin
+        class_recip_s1 = profile_s1.recip_weight[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      class_recip_s2   <= class_recip_s1;
+      op_s2            <= op_s1;
+      row_s2           <= ram_rd_data;
+      cfg_s2           <= reconf_csel_subcfg;
+      corrected_s2     <= ram_rd_corrected;
+      uncorrectable_s2 <= ram_rd_uncorrectable;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 2 to 4: stamps and virtual-time tests
+  // ---------------------------------------------------------------------------
+
+  vhq_csel_stamp u_stamp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid_s2        (valid_s2),
+      .op_s2           (op_s2),
+      .row_s2          (row_s2),
+      .cfg_s2          (cfg_s2),
+      .class_recip_s2  (class_recip_s2),
+      .valid_s4        (valid_s4),
+      .op_s4           (op_s4),
+      .cfg_s4          (cfg_s4),
+      .row_s4          (row_s4),
+      .announced_old_s4(announced_old_s4),
+      .behind_s4       (behind_s4),
+      .min_start_s4    (min_start_s4),
+      .start_ext_s4    (start_ext_s4),
+      .advanced_s4     (advanced_s4),
+      .sub_base_s4     (sub_base_s4),
+      .sub_finish_s4   (sub_finish_s4)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: virtual time and head choice
+  // ---------------------------------------------------------------------------
+
+  // V' = max(V + L, smallest backlogged start). The jump is taken when no
+  // backlogged class is behind V + L, which covers a lone activation above V.
+  assign fair_backlogged_s4 = row_s4.announced[CLASSES-1:STRICT_CLASSES];
+  assign eligible_s4        = fair_backlogged_s4 & (behind_s4 | min_start_s4);
+  assign jump_s4            = |fair_backlogged_s4 && !(|(fair_backlogged_s4 & behind_s4));
+
+  always_comb begin
+    min_start_ext_s4 = '0;
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      if (min_start_s4[index]) begin
+        min_start_ext_s4 |= start_ext_s4[index];
+      end
+    end
+  end
+
+  assign vtime_next_s4 = jump_s4 ? min_start_ext_s4 : advanced_s4;
+
+  // Allowed classes of the subscriber's port
+  assign group_s4 = (op_s4.kind == OP_ACTIVATE) ? cfg_s4.group : op_s4.decide.group;
+  assign port_s4  = (op_s4.kind == OP_ACTIVATE) ? PORT_W'(cfg_s4.group >> PORT_SHIFT) :
+      op_s4.decide.port;
+
+  always_comb begin
+    choice_allowed_s4 = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_s4 == PORT_W'(port)) begin
+        choice_allowed_s4 = port_csel_allowed[port];
+      end
+    end
+    if (op_s4.kind == OP_RESELECT) begin
+      choice_allowed_s4 = op_s4.allowed;
+    end
+  end
+
+  assign choice_fall_back_s4 = (op_s4.kind != OP_RESELECT);
+
+  always_comb begin
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      choice_finish_s4[index] = row_s4.fair[index].finish.value;
+    end
+  end
+
+  vhq_csel_choose u_choose (
+      .announced (row_s4.announced),
+      .allowed   (choice_allowed_s4),
+      .fall_back (choice_fall_back_s4),
+      .eligible  (eligible_s4),
+      .finish    (choice_finish_s4),
+      .candidates(candidates_s4),
+      .head_valid(choice_valid_s4),
+      .head_cls  (choice_cls_s4)
+  );
+
+  always_comb begin
+    choice_head_s4.valid  = choice_valid_s4;
+    choice_head_s4.sub    = op_s4.decide.sub;
+    choice_head_s4.cls    = choice_cls_s4;
+    choice_head_s4.length = row_s4.head_length[choice_cls_s4];
+    choice_head_s4.tier   = TIER_COMMITTED;
+  end
+
+  // A served subscriber always takes the new choice. An activation keeps a
+  // committed head, and a reselect without an allowed class keeps the blocked
+  // head so that a later activation does not announce the subscriber twice.
+  always_comb begin
+    take_head_s4 = 1'b0;
+    emit_s4      = 1'b0;
+    unique case (op_s4.kind)
+      OP_SERVED: begin
+        take_head_s4 = 1'b1;
+        emit_s4      = 1'b1;
+      end
+      OP_ACTIVATE: begin
+        take_head_s4 = !row_s4.head.valid;
+        emit_s4      = !row_s4.head.valid && choice_valid_s4;
+      end
+      OP_RESELECT: begin
+        take_head_s4 = choice_valid_s4;
+        emit_s4      = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
+    row_new_s4 = row_s4;
+    if (op_s4.kind != OP_TABLE) begin
+      row_new_s4.vtime = vtime_next_s4;
+    end
+    if (take_head_s4) begin
+      row_new_s4.head = choice_head_s4;
+      if (choice_valid_s4) begin
+        row_new_s4.sub.start  = sub_base_s4;
+        row_new_s4.sub.finish = sub_finish_s4[choice_cls_s4];
+      end
+    end
+  end
+
+  always_comb begin
+    head_out_s4.decide = op_s4.decide;
+    unique case (op_s4.kind)
+      OP_ACTIVATE: head_out_s4.kind = SUB_EV_ACTIVATE;
+      OP_RESELECT: head_out_s4.kind = SUB_EV_RESELECT;
+      default:     head_out_s4.kind = SUB_EV_SERVED;
+    endcase
+    if (op_s4.kind == OP_ACTIVATE) begin
+      head_out_s4.decide.group = cfg_s4.group;
+      head_out_s4.decide.port  = port_s4;
+    end
+    if (op_s4.kind == OP_RESELECT) begin
+      head_out_s4.decide.cls    = choice_head_s4.cls;
+      head_out_s4.decide.length = choice_head_s4.length;
+    end
+    head_out_s4.head          = choice_head_s4;
+    head_out_s4.stamps.start  = row_new_s4.sub.start.value;
+    head_out_s4.stamps.finish = row_new_s4.sub.finish.value;
+    head_out_s4.quantum       = cfg_s4.quantum;
+    head_out_s4.quantum_recip = cfg_s4.quantum_recip;
+  end
+
+  assign backlog_change_s4 = valid_s4 &&
+      ((op_s4.kind == OP_SERVED) || (op_s4.kind == OP_ACTIVATE)) &&
+      (announced_old_s4[op_s4.decide.cls] != row_s4.announced[op_s4.decide.cls]);
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: row write, head and backlog outputs
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5        <= 1'b0;
+      emit_s5         <= 1'b0;
+      drop_s5         <= 1'b0;
+      backlog_valid_q <= 1'b0;
+    end else begin
+      valid_s5        <= valid_s4;
+      emit_s5         <= valid_s4 && emit_s4;
+      drop_s5         <= valid_s4 && (op_s4.kind == OP_ACTIVATE) && !emit_s4;
+      backlog_valid_q <= backlog_change_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      op_s5         <= op_s4;
+      row_new_s5    <= row_new_s4;
+      head_out_s5   <= head_out_s4;
+      candidates_s5 <= candidates_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (backlog_change_s4) begin
+      backlog_group_q <= group_s4;
+      backlog_cls_q   <= op_s4.decide.cls;
+      backlog_up_q    <= row_s4.announced[op_s4.decide.cls];
+    end
+  end
+
+  assign ram_wr_en   = valid_s5 && ((op_s5.kind != OP_TABLE) || table_write_q);
+  assign ram_wr_addr = ROW_ADDR_W'(op_s5.decide.sub);
+  assign ram_wr_data = (op_s5.kind == OP_TABLE) ? table_data_q : row_new_s5;
+
+  vhq_csel_outq #(
+      .DEPTH(OUTQ_DEPTH),
+      .WIDTH($bits(sub_head_t))
+  ) u_outq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit_s5),
+      .in_data  (head_out_s5),
+      .out_valid(csel_dwrr_head_valid),
+      .out_ready(csel_dwrr_head_ready),
+      .out_data (csel_dwrr_head),
+      .count    (outq_count)
+  );
+
+  assign csel_port_backlog_valid = backlog_valid_q;
+  assign csel_port_backlog_group = backlog_group_q;
+  assign csel_port_backlog_cls = backlog_cls_q;
+  assign csel_port_backlog_up = backlog_up_q;
+
+  // ---------------------------------------------------------------------------
+  // Indirect table access
+  // ---------------------------------------------------------------------------
+
+  // One request is outstanding in the block, so a single holding register
+  // serves it. A read returns the row captured in stage 2.
+  assign table_request = csr_csel_ind_valid && (csr_csel_ind.table_id == TBL_CLASS_ROW);
+  assign table_refuse  = csr_csel_ind_valid && (!table_request || !ram_init_done ||
+      (csr_csel_ind.row >= IND_ROW_W'(NUM_SUBS)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending_q <= 1'b0;
+      table_refused_q <= 1'b0;
+    end else begin
+      table_refused_q <= table_refuse;
+      if (csr_csel_ind_valid && !table_refuse) begin
+        table_pending_q <= 1'b1;
+      end else if (grant_table) begin
+        table_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (csr_csel_ind_valid && !table_refuse) begin
+      table_row_q   <= SUB_W'(csr_csel_ind.row);
+      table_write_q <= csr_csel_ind.write;
+      table_data_q  <= class_row_t'(csr_csel_ind.data[CLASS_ROW_W-1:0]);
+      table_error_q <= 1'b0;
+    end else if (valid_s2 && (op_s2.kind == OP_TABLE) && !table_write_q) begin
+      table_error_q <= uncorrectable_s2;
+      table_data_q  <= row_s2;
+    end
+  end
+
+  assign csel_csr_ind_valid = table_refused_q || (valid_s5 && (op_s5.kind == OP_TABLE));
+  assign csel_csr_ind.error = table_refused_q || table_error_q;
+  assign csel_csr_ind.data  = IND_DATA_W'(table_data_q);
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  logic [SUB_W-1:0] errlog_sub_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csel_errlog_valid <= 1'b0;
+    end else begin
+      csel_errlog_valid <= valid_s2 && (corrected_s2 || uncorrectable_s2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2 && (corrected_s2 || uncorrectable_s2)) begin
+      errlog_sub_q          <= op_s2.decide.sub;
+      csel_errlog_rec.cause <= uncorrectable_s2 ? ERR_RAM_UNCORRECTED : ERR_RAM_CORRECTED;
+    end
+  end
+
+  assign csel_errlog_rec.source = SRC_CSEL;
+  assign csel_errlog_rec.ram    = '0;
+  assign csel_errlog_rec.index  = QUEUE_W'(errlog_sub_q);
+
+  // ---------------------------------------------------------------------------
+  // Unused fields
+  // ---------------------------------------------------------------------------
+
+  logic unused_fields;
+  assign unused_fields = ^{qtab_csel_event.allowed, outq_count, candidates_s5, op_s5, cfg_s4};
+
+endmodule
