@@ -1,0 +1,965 @@
+// =============================================================================
+// tb_dwrr.sv
+// Unit testbench of the DWRR engine
+// =============================================================================
+
+module tb_dwrr;
+  import vhq_pkg::*;
+  import vhq_ram_pkg::*;
+  import vhq_dwrr_pkg::*;
+
+  parameter int unsigned NUM_SUBS = 2048;
+  parameter int unsigned NUM_GROUPS = 256;
+
+  localparam realtime HALF_PERIOD = 1.176ns;
+  localparam int unsigned LEN_LIMIT = 9216;
+  localparam int unsigned STALL_LIMIT = 40000;
+  localparam int unsigned BANK_DEPTH = NUM_SUBS / BLOCK_ENTRIES + 4 * NUM_GROUPS + 4;
+  localparam int unsigned BANK_STORED_W = stored_width(ENTRY_W);
+  localparam store_kind_e BANK_KIND = store_kind(BANK_DEPTH, BANK_STORED_W);
+  localparam int unsigned BANK_TILE_ROWS = store_rows(BANK_KIND);
+  localparam int unsigned BANK_TILE_COLS = store_cols(BANK_KIND);
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic        clk;
+  logic        rst_n;
+  logic        dwrr_init_done;
+  logic        csel_dwrr_head_valid;
+  logic        csel_dwrr_head_ready;
+  sub_head_t   csel_dwrr_head;
+  logic        dwrr_port_head_valid;
+  logic        dwrr_port_head_ready;
+  group_head_t dwrr_port_head;
+  logic        csr_dwrr_ind_valid;
+  ind_req_t    csr_dwrr_ind;
+  logic        dwrr_csr_ind_valid;
+  ind_rsp_t    dwrr_csr_ind;
+  logic        dwrr_errlog_valid;
+  err_rec_t    dwrr_errlog_rec;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = !clk;
+  end
+
+  vhq_dwrr #(
+      .NUM_SUBS  (NUM_SUBS),
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dwrr_init_done      (dwrr_init_done),
+      .csel_dwrr_head_valid(csel_dwrr_head_valid),
+      .csel_dwrr_head_ready(csel_dwrr_head_ready),
+      .csel_dwrr_head      (csel_dwrr_head),
+      .dwrr_port_head_valid(dwrr_port_head_valid),
+      .dwrr_port_head_ready(dwrr_port_head_ready),
+      .dwrr_port_head      (dwrr_port_head),
+      .csr_dwrr_ind_valid  (csr_dwrr_ind_valid),
+      .csr_dwrr_ind        (csr_dwrr_ind),
+      .dwrr_csr_ind_valid  (dwrr_csr_ind_valid),
+      .dwrr_csr_ind        (dwrr_csr_ind),
+      .dwrr_errlog_valid   (dwrr_errlog_valid),
+      .dwrr_errlog_rec     (dwrr_errlog_rec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  // ---------------------------------------------------------------------------
+
+  string       test_name;
+  int unsigned decisions_wanted;
+  int unsigned groups_used;
+  int unsigned subs_used;
+  int unsigned quantum_min;
+  int unsigned quantum_max;
+  int unsigned length_min;
+  int unsigned length_max;
+  int unsigned jumbo_percent;
+  int unsigned backlog_max;
+  int unsigned idle_max;
+  int unsigned excess_percent;
+  int unsigned reselect_percent;
+  int unsigned ready_percent;
+  int unsigned wait_bound;
+  int unsigned wait_bound_other;
+  int unsigned slow_groups;
+  real         rate_bound;
+  real         turnaround_bound;
+  int unsigned event_gap;
+  bit          endless;
+
+  // ---------------------------------------------------------------------------
+  // Subscriber traffic (class selector side)
+  // ---------------------------------------------------------------------------
+
+  int unsigned sub_group        [  NUM_SUBS];
+  int unsigned sub_quantum      [  NUM_SUBS];
+  int unsigned sub_length_min   [  NUM_SUBS];
+  int unsigned sub_length_max   [  NUM_SUBS];
+  tier_e       sub_tier         [  NUM_SUBS];
+  int unsigned sub_backlog      [  NUM_SUBS];
+  bit          sub_active       [  NUM_SUBS];
+  int unsigned sub_wake         [  NUM_SUBS];
+  longint      sub_bytes        [  NUM_SUBS];
+
+  // ---------------------------------------------------------------------------
+  // Group view (port stage side)
+  // ---------------------------------------------------------------------------
+
+  bit          group_head_valid [NUM_GROUPS];
+  head_t       group_head       [NUM_GROUPS];
+  bit          group_locked     [NUM_GROUPS];
+  longint      group_sent_at    [NUM_GROUPS];
+  group_head_t expected         [NUM_GROUPS] [$];
+
+  // ---------------------------------------------------------------------------
+  // Reference model: Shreedhar and Varghese DRR, one ring per tier
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned sub;
+    longint      deficit;
+    int unsigned length;
+    int unsigned cls;
+    int unsigned quantum;
+  } model_entry_t;
+
+  model_entry_t model_ring   [NUM_GROUPS] [2][$];
+  bit           model_valid  [NUM_GROUPS];
+  model_entry_t model_head   [NUM_GROUPS];
+  tier_e        model_tier   [NUM_GROUPS];
+  longint       model_credits[  NUM_SUBS];
+
+  function automatic longint rounds_to_send(model_entry_t entry);
+    if (entry.deficit >= entry.length) begin
+      return 0;
+    end
+    return (entry.length - entry.deficit + entry.quantum - 1) / entry.quantum;
+  endfunction
+
+  // Pops the front of the first non-empty ring, crediting one quantum per
+  // visit, until an entry covers its frame. Runs of rounds in which nobody
+  // could send are credited at once.
+  function automatic void model_choose(int unsigned group);
+    model_valid[group] = 1'b0;
+    forever begin
+      int tier;
+      longint fewest;
+      model_entry_t entry;
+      tier = (model_ring[group][0].size() != 0) ? 0 : ((model_ring[group][1].size() != 0) ? 1 : -1);
+      if (tier < 0) begin
+        return;
+      end
+      fewest = -1;
+      for (int index = 0; index < model_ring[group][tier].size(); index++) begin
+        longint rounds;
+        rounds = rounds_to_send(model_ring[group][tier][index]);
+        if ((fewest < 0) || (rounds < fewest)) begin
+          fewest = rounds;
+        end
+      end
+      if (fewest > 1) begin
+        for (int index = 0; index < model_ring[group][tier].size(); index++) begin
+          model_ring[group][tier][index].deficit += (fewest - 1) * model_ring[group][tier][index].quantum;
+          model_credits[model_ring[group][tier][index].sub] += fewest - 1;
+        end
+      end
+      entry = model_ring[group][tier].pop_front();
+      entry.deficit += entry.quantum;
+      model_credits[entry.sub]++;
+      if (entry.deficit >= entry.length) begin
+        model_valid[group] = 1'b1;
+        model_head[group]  = entry;
+        model_tier[group]  = tier_e'(tier);
+        return;
+      end
+      model_ring[group][tier].push_back(entry);
+    end
+  endfunction
+
+  function automatic void model_event(sub_head_t event_in, output bit emits,
+                                      output group_head_t record);
+    int unsigned  group;
+    model_entry_t entry;
+    group = event_in.decide.group;
+    emits = 1'b1;
+    entry.quantum = event_in.quantum;
+    entry.length = event_in.head.length;
+    entry.cls = event_in.head.cls;
+    if (event_in.kind == SUB_EV_ACTIVATE) begin
+      entry.sub = event_in.head.sub;
+      entry.deficit = 0;
+      model_ring[group][event_in.head.tier].push_back(entry);
+      if (model_valid[group]) begin
+        emits = 1'b0;
+      end else begin
+        model_choose(group);
+      end
+    end else begin
+      longint remainder;
+      bit blocked;
+      remainder = model_head[group].deficit;
+      if (event_in.kind == SUB_EV_SERVED) begin
+        remainder -= event_in.decide.length;
+      end
+      if (!event_in.head.valid) begin
+        model_choose(group);
+      end else begin
+        blocked = (event_in.head.tier == TIER_EXCESS) && (model_ring[group][0].size() != 0);
+        entry.sub = model_head[group].sub;
+        entry.deficit = remainder;
+        if (!blocked && (remainder >= event_in.head.length)) begin
+          model_head[group] = entry;
+          model_tier[group] = event_in.head.tier;
+        end else begin
+          model_ring[group][event_in.head.tier].push_back(entry);
+          model_choose(group);
+        end
+      end
+    end
+    record = '0;
+    unique case (event_in.kind)
+      SUB_EV_ACTIVATE: record.kind = GROUP_EV_ACTIVATE;
+      SUB_EV_RESELECT: record.kind = GROUP_EV_RESELECT;
+      default:         record.kind = GROUP_EV_SERVED;
+    endcase
+    record.group = GROUP_W'(group);
+    record.cfg_bank = event_in.decide.cfg_bank;
+    record.head.valid = model_valid[group];
+    if (model_valid[group]) begin
+      record.head.sub = SUB_W'(model_head[group].sub);
+      record.head.cls = CLASS_W'(model_head[group].cls);
+      record.head.length = LEN_W'(model_head[group].length);
+      record.head.tier = model_tier[group];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned draw(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int unsigned draw_length(int unsigned sub);
+    if ((jumbo_percent != 0) && ($urandom % 100 < jumbo_percent)) begin
+      return LEN_LIMIT;
+    end
+    return draw(sub_length_min[sub], sub_length_max[sub]);
+  endfunction
+
+  function automatic logic [QRECIP_W-1:0] recip_of(int unsigned quantum);
+    return QRECIP_W'(((1 << QRECIP_W) - 1) / quantum);
+  endfunction
+
+  function automatic head_t make_head(int unsigned sub);
+    head_t head;
+    head.valid  = 1'b1;
+    head.sub    = SUB_W'(sub);
+    head.cls    = CLASS_W'($urandom % CLASSES);
+    head.length = LEN_W'(draw_length(sub));
+    head.tier   = sub_tier[sub];
+    return head;
+  endfunction
+
+  function automatic sub_head_t make_event(sub_event_kind_e kind, int unsigned group,
+                                           int unsigned sub, int unsigned length, head_t next);
+    sub_head_t event_out;
+    event_out                 = '0;
+    event_out.kind            = kind;
+    event_out.decide.group    = GROUP_W'(group);
+    event_out.decide.port     = PORT_W'(group / 16);
+    event_out.decide.sub      = SUB_W'(sub);
+    event_out.decide.length   = LEN_W'(length);
+    event_out.decide.cfg_bank = 1'($urandom % 2);
+    event_out.head            = next;
+    event_out.quantum         = QUANTUM_W'(sub_quantum[sub]);
+    event_out.quantum_recip   = recip_of(sub_quantum[sub]);
+    return event_out;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Measurements
+  // ---------------------------------------------------------------------------
+
+  longint cycle;
+  longint decisions;
+  longint served_first;
+  longint served_last;
+  longint wait_max;
+  longint wait_sum;
+  longint wait_count;
+  longint wait_min;
+  longint wait_max_slow;
+  longint wait_max_other;
+  longint parked;
+  longint stays;
+  longint events_in;
+  longint last_progress;
+  int unsigned last_served_sub[NUM_GROUPS];
+  int unsigned errors;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  task automatic fail(string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  // Fairness over whole rounds, counted from the moment every subscriber is
+  // backlogged. A subscriber's bytes stay within one quantum plus one maximum
+  // frame of its rounds times its quantum, and the subscribers of a group
+  // differ by one round at most.
+  longint base_bytes     [NUM_SUBS];
+  longint base_credits   [NUM_SUBS];
+  bit     baseline_taken;
+
+  task automatic take_baseline();
+    for (int unsigned sub = 0; sub < subs_used; sub++) begin
+      if (!sub_active[sub]) begin
+        return;
+      end
+    end
+    for (int unsigned sub = 0; sub < subs_used; sub++) begin
+      base_bytes[sub]   = sub_bytes[sub];
+      base_credits[sub] = model_credits[sub];
+    end
+    baseline_taken = 1'b1;
+  endtask
+
+  task automatic check_fairness();
+    if (!baseline_taken) begin
+      fail("fairness: subscribers were never all backlogged");
+      return;
+    end
+    for (int unsigned group = 0; group < groups_used; group++) begin
+      longint fewest;
+      longint most;
+      longint worst;
+      longint worst_bound;
+      fewest = -1;
+      most = 0;
+      worst = 0;
+      worst_bound = 1;
+      for (int unsigned sub = 0; sub < subs_used; sub++) begin
+        if (sub_group[sub] == group) begin
+          longint rounds;
+          longint share;
+          longint error_bytes;
+          longint bound;
+          rounds = model_credits[sub] - base_credits[sub];
+          if ((fewest < 0) || (rounds < fewest)) begin
+            fewest = rounds;
+          end
+          if (rounds > most) begin
+            most = rounds;
+          end
+          share = rounds * sub_quantum[sub];
+          error_bytes = sub_bytes[sub] - base_bytes[sub] - share;
+          if (error_bytes < 0) begin
+            error_bytes = -error_bytes;
+          end
+          bound = sub_quantum[sub] + LEN_LIMIT;
+          if (error_bytes > bound) begin
+            fail($sformatf(
+                 "fairness: sub %0d sent %0d bytes against %0d over %0d rounds",
+                 sub,
+                 sub_bytes[sub] - base_bytes[sub],
+                 share,
+                 rounds
+                 ));
+          end
+          if (error_bytes * worst_bound >= worst * bound) begin
+            worst = error_bytes;
+            worst_bound = bound;
+          end
+        end
+      end
+      if (most - fewest > 1) begin
+        fail($sformatf("fairness: group %0d rounds range from %0d to %0d", group, fewest, most));
+      end
+      $display(
+          "MEASURE dwrr_fairness group=%0d rounds=%0d..%0d worst_error_bytes=%0d bound_bytes=%0d",
+          group, fewest, most, worst, worst_bound);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port stage: take group heads and check them against the model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && dwrr_port_head_valid && dwrr_port_head_ready) begin
+      automatic int unsigned group = dwrr_port_head.group;
+      automatic group_head_t want;
+      if (expected[group].size() == 0) begin
+        fail($sformatf("unexpected group head for group %0d", group));
+      end else begin
+        want = expected[group].pop_front();
+        if (dwrr_port_head !== want) begin
+          fail($sformatf(
+               "group %0d: got kind %0d head v%0d sub %0d len %0d tier %0d, want kind %0d head v%0d sub %0d len %0d tier %0d",
+               group,
+               dwrr_port_head.kind,
+               dwrr_port_head.head.valid,
+               dwrr_port_head.head.sub,
+               dwrr_port_head.head.length,
+               dwrr_port_head.head.tier,
+               want.kind,
+               want.head.valid,
+               want.head.sub,
+               want.head.length,
+               want.head.tier
+               ));
+        end
+      end
+      group_head_valid[group] = dwrr_port_head.head.valid;
+      group_head[group] = dwrr_port_head.head;
+      if (dwrr_port_head.kind != GROUP_EV_ACTIVATE) begin
+        group_locked[group] = 1'b0;
+      end
+      if (dwrr_port_head.kind == GROUP_EV_SERVED) begin
+        longint wait_cycles;
+        wait_cycles = cycle - group_sent_at[group];
+        wait_sum += wait_cycles;
+        wait_count++;
+        if (wait_cycles > wait_max) begin
+          wait_max = wait_cycles;
+        end
+        if (wait_cycles < wait_min) begin
+          wait_min = wait_cycles;
+        end
+        if (group < slow_groups) begin
+          if (wait_cycles > wait_max_slow) begin
+            wait_max_slow = wait_cycles;
+          end
+        end else if (wait_cycles > wait_max_other) begin
+          wait_max_other = wait_cycles;
+        end
+        if ((group < slow_groups) ? ((wait_bound != 0) && (wait_cycles > wait_bound)) :
+            ((wait_bound_other != 0) && (wait_cycles > wait_bound_other))) begin
+          fail($sformatf("group %0d: decision waited %0d cycles", group, wait_cycles));
+        end
+      end
+      last_progress = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error records and backdoor bit flips in bank 0
+  // ---------------------------------------------------------------------------
+
+  bit          errors_expected;
+  err_cause_e  error_cause_wanted;
+  int unsigned error_row_wanted;
+  int unsigned error_records;
+  event        flip_event;
+  int unsigned flip_row;
+  int unsigned flip_bit;
+
+  always @(posedge clk) begin
+    if (rst_n && dwrr_errlog_valid) begin
+      if (!errors_expected) begin
+        fail("unexpected error record");
+      end else if ((dwrr_errlog_rec.cause != error_cause_wanted)
+          || (dwrr_errlog_rec.source != SRC_DWRR) || (dwrr_errlog_rec.ram != 4'd0)
+          || (dwrr_errlog_rec.index != QUEUE_W'(error_row_wanted))) begin
+        fail($sformatf(
+             "error record cause %0d source %0d ram %0d index %0d, want cause %0d ram 0 index %0d",
+             dwrr_errlog_rec.cause,
+             dwrr_errlog_rec.source,
+             dwrr_errlog_rec.ram,
+             dwrr_errlog_rec.index,
+             error_cause_wanted,
+             error_row_wanted
+             ));
+      end else begin
+        error_records++;
+      end
+    end
+  end
+
+  if (BANK_KIND == STORE_FLOPS) begin : g_flip
+    always @(flip_event) begin
+      u_dut.g_bank[0].u_bank.g_copy[0].u_array.g_flops.u_flops.mem[flip_row][flip_bit] ^= 1'b1;
+    end
+  end else begin : g_flip
+    for (
+        genvar row_tile = 0; row_tile < ceil_div(BANK_DEPTH, BANK_TILE_ROWS); row_tile++
+    ) begin : g_row
+      for (
+          genvar col_tile = 0; col_tile < ceil_div(BANK_STORED_W, BANK_TILE_COLS); col_tile++
+      ) begin : g_col
+        always @(flip_event) begin
+          if ((flip_row / BANK_TILE_ROWS == row_tile) && (flip_bit / BANK_TILE_COLS == col_tile)) begin
+            u_dut.g_bank[0].u_bank.g_copy[0].u_array.g_tiles.g_row[row_tile].g_col[col_tile].g_macro.u_macro.mem[
+                flip_row%BANK_TILE_ROWS][flip_bit%BANK_TILE_COLS] ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic flip(int unsigned row, int unsigned bit_index);
+    flip_row = row;
+    flip_bit = bit_index;
+    ->flip_event;
+    #0;
+  endtask
+
+  // Events parked behind a busy group (engine internals, for the report only)
+  always @(posedge clk) begin
+    if (rst_n && u_dut.park_event) begin
+      parked++;
+    end
+  end
+
+  always @(negedge clk) begin
+    dwrr_port_head_ready <= ($urandom % 100) < ready_percent;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class selector: choose and drive the next event
+  // ---------------------------------------------------------------------------
+
+  function automatic bit pick_event(output sub_head_t event_out);
+    int unsigned start;
+    bit want_activate;
+    want_activate = ($urandom % 4) == 0;
+    start = $urandom % NUM_SUBS;
+    if (want_activate) begin
+      for (int unsigned step = 0; step < subs_used; step++) begin
+        automatic int unsigned sub = (start + step) % subs_used;
+        if (!sub_active[sub] && (sub_wake[sub] <= cycle)) begin
+          sub_active[sub] = 1'b1;
+          event_out = make_event(SUB_EV_ACTIVATE, sub_group[sub], sub, 0, make_head(sub));
+          return 1'b1;
+        end
+      end
+    end
+    start = $urandom % groups_used;
+    for (int unsigned step = 0; step < groups_used; step++) begin
+      automatic int unsigned group = (start + step) % groups_used;
+      if (group_head_valid[group] && !group_locked[group] && (expected[group].size() == 0)) begin
+        automatic int unsigned sub = group_head[group].sub;
+        automatic head_t next;
+        automatic bit reselect;
+        reselect = ($urandom % 100) < reselect_percent;
+        group_locked[group] = 1'b1;
+        if (reselect) begin
+          if ($urandom % 2) begin
+            next = make_head(sub);
+          end else begin
+            next = '0;
+            sub_active[sub] = 1'b0;
+            sub_wake[sub] = cycle + draw(0, idle_max);
+          end
+          event_out = make_event(SUB_EV_RESELECT, group, sub, 0, next);
+          return 1'b1;
+        end
+        sub_bytes[sub] += group_head[group].length;
+        decisions++;
+        if (served_first == 0) begin
+          served_first = cycle;
+        end
+        served_last = cycle;
+        if (last_served_sub[group] == sub) begin
+          stays++;
+        end
+        last_served_sub[group] = sub;
+        if (!endless) begin
+          sub_backlog[sub]--;
+        end
+        if (endless || (sub_backlog[sub] != 0)) begin
+          next = make_head(sub);
+        end else begin
+          next = '0;
+          sub_active[sub] = 1'b0;
+          sub_backlog[sub] = draw(1, backlog_max);
+          sub_wake[sub] = cycle + draw(0, idle_max);
+        end
+        event_out = make_event(SUB_EV_SERVED, group, sub, group_head[group].length, next);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drive_events();
+    sub_head_t   event_out;
+    bit          emits;
+    group_head_t record;
+    while (decisions < decisions_wanted) begin
+      if (pick_event(event_out)) begin
+        csel_dwrr_head_valid <= 1'b1;
+        csel_dwrr_head <= event_out;
+        @(posedge clk);
+        while (!csel_dwrr_head_ready) begin
+          @(posedge clk);
+        end
+        if (event_out.kind != SUB_EV_ACTIVATE) begin
+          group_sent_at[event_out.decide.group] = cycle;
+        end
+        model_event(event_out, emits, record);
+        if (emits) begin
+          expected[event_out.decide.group].push_back(record);
+        end
+        events_in++;
+        if (endless && !baseline_taken) begin
+          take_baseline();
+        end
+        csel_dwrr_head_valid <= 1'b0;
+        repeat (event_gap) @(posedge clk);
+      end else begin
+        @(posedge clk);
+      end
+      if (cycle - last_progress > STALL_LIMIT) begin
+        $fatal(1, "TEST FAILED: no group head for %0d cycles", STALL_LIMIT);
+      end
+    end
+    csel_dwrr_head_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Indirect access
+  // ---------------------------------------------------------------------------
+
+  task automatic indirect_read(int unsigned row, bit write, table_e table_id, output ind_rsp_t rsp);
+    csr_dwrr_ind_valid    <= 1'b1;
+    csr_dwrr_ind          <= '0;
+    csr_dwrr_ind.table_id <= table_id;
+    csr_dwrr_ind.row      <= IND_ROW_W'(row);
+    csr_dwrr_ind.write    <= write;
+    @(posedge clk);
+    csr_dwrr_ind_valid <= 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+      @(posedge clk);
+      if (dwrr_csr_ind_valid) begin
+        rsp = dwrr_csr_ind;
+        return;
+      end
+    end
+    fail("indirect access got no response");
+  endtask
+
+  // After the traffic, one flipped bit in a row of bank 0 must be reported as
+  // corrected and two flips in one segment as uncorrectable, each once, when a
+  // TBL_RING read reaches the row. The corrected row must read back clean.
+  task automatic check_errors();
+    ind_rsp_t rsp;
+    ind_rsp_t clean;
+    error_cause_wanted = ERR_RAM_CORRECTED;
+    error_row_wanted   = u_dut.walk_block_q[0];
+    indirect_read(error_row_wanted, 1'b0, TBL_RING, clean);
+    flip(error_row_wanted, $urandom % ENTRY_W);
+    indirect_read(error_row_wanted, 1'b0, TBL_RING, rsp);
+    repeat (4) @(posedge clk);
+    if ((error_records != 1) || (rsp.data !== clean.data)) begin
+      fail($sformatf(
+           "corrected bank error reported %0d times, data %s",
+           error_records,
+           (rsp.data === clean.data) ? "clean" : "wrong"
+           ));
+    end
+    error_records = 0;
+    error_cause_wanted = ERR_RAM_UNCORRECTED;
+    error_row_wanted = BANK_DEPTH - 1;
+    flip(error_row_wanted, 0);
+    flip(error_row_wanted, 1);
+    indirect_read(error_row_wanted, 1'b0, TBL_RING, rsp);
+    repeat (4) @(posedge clk);
+    if (error_records != 1) begin
+      fail($sformatf("uncorrectable bank error reported %0d times, want once", error_records));
+    end
+    $display("MEASURE dwrr_errors corrected_row=%0d uncorrectable_row=%0d", u_dut.walk_block_q[0],
+             error_row_wanted);
+  endtask
+
+  task automatic check_indirect();
+    ind_rsp_t rsp;
+    indirect_read(0, 1'b0, TBL_RING, rsp);
+    if (rsp.error) begin
+      fail("TBL_RING read of block 0 reported an error");
+    end
+    indirect_read(0, 1'b1, TBL_RING, rsp);
+    if (!rsp.error) begin
+      fail("TBL_RING write was accepted");
+    end
+    indirect_read(1 << (IND_ROW_W - 1), 1'b0, TBL_RING, rsp);
+    if (!rsp.error) begin
+      fail("TBL_RING read past the last block was accepted");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "mixed";
+    end
+    decisions_wanted = 4000;
+    groups_used      = 4;
+    subs_used        = 48;
+    quantum_min      = 256;
+    quantum_max      = 4000;
+    length_min       = 64;
+    length_max       = 1518;
+    jumbo_percent    = 5;
+    backlog_max      = 6;
+    idle_max         = 200;
+    excess_percent   = 0;
+    reselect_percent = 0;
+    ready_percent    = 100;
+    wait_bound       = 0;
+    wait_bound_other = 0;
+    slow_groups      = 0;
+    rate_bound       = 0.0;
+    turnaround_bound = 0.0;
+    event_gap        = 0;
+    endless          = 1'b0;
+    unique case (test_name)
+      "fairness": begin
+        endless = 1'b1;
+        subs_used = 64;
+        decisions_wanted = 6000;
+      end
+      "big_quantum": begin
+        endless = 1'b1;
+        groups_used = 2;
+        subs_used = 12;
+        quantum_min = 20000;
+        quantum_max = 60000;
+        jumbo_percent = 0;
+        decisions_wanted = 3000;
+      end
+      "small_quantum": begin
+        // Group 0 holds 300 subscribers with an 8-byte quantum and 9,216-byte
+        // frames. Groups 1 to 3 hold ordinary subscribers and must not wait
+        // behind its walks.
+        endless = 1'b1;
+        groups_used = 4;
+        slow_groups = 1;
+        subs_used = 348;
+        quantum_min = 2000;
+        quantum_max = 4000;
+        jumbo_percent = 0;
+        decisions_wanted = 3000;
+        // two passes of ceil(300/4) blocks plus six boundary accesses, six
+        // cycles each, and the first activation burst
+        wait_bound = 6 * (2 * ((300 + 3) / 4) + 6) + 20;
+        wait_bound_other = 60;
+      end
+      "throughput": begin
+        endless = 1'b1;
+        groups_used = 64;
+        subs_used = 512;
+        decisions_wanted = 6000;
+        rate_bound = 2.0;
+      end
+      "turnaround": begin
+        // events paced at the decision rate, one per two cycles
+        endless = 1'b1;
+        groups_used = 64;
+        subs_used = 512;
+        decisions_wanted = 4000;
+        event_gap = 1;
+        turnaround_bound = 7.0;
+      end
+      "skip_mixed": begin
+        endless = 1'b1;
+        groups_used = 3;
+        subs_used = 45;
+        quantum_min = 1;
+        quantum_max = 120;
+        length_min = 64;
+        length_max = LEN_LIMIT;
+        decisions_wanted = 2500;
+      end
+      "errors": begin
+        groups_used = 4;
+        subs_used = 32;
+        decisions_wanted = 2000;
+        errors_expected = 1'b1;
+      end
+      "tiers": begin
+        groups_used = 2;
+        subs_used = 24;
+        excess_percent = 50;
+        idle_max = 50;
+      end
+      "idle": begin
+        groups_used = 4;
+        subs_used = 32;
+        backlog_max = 3;
+        idle_max = 400;
+        jumbo_percent = 10;
+      end
+      "many_groups": begin
+        groups_used = NUM_GROUPS;
+        subs_used = NUM_SUBS;
+        decisions_wanted = 8000;
+        idle_max = 100;
+      end
+      "backpressure": begin
+        groups_used = 32;
+        subs_used = (NUM_SUBS < 256) ? NUM_SUBS : 256;
+        ready_percent = 30;
+        decisions_wanted = 3000;
+      end
+      "reselect": begin
+        groups_used = 8;
+        subs_used = 64;
+        reselect_percent = 20;
+        excess_percent = 25;
+      end
+      default: begin
+        groups_used = 16;
+        subs_used = 128;
+        excess_percent = 20;
+        reselect_percent = 5;
+        ready_percent = 70;
+      end
+    endcase
+    if (subs_used > NUM_SUBS) begin
+      subs_used = NUM_SUBS;
+    end
+    if (groups_used > NUM_GROUPS) begin
+      groups_used = NUM_GROUPS;
+    end
+    if (groups_used > subs_used) begin
+      groups_used = subs_used;
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    decisions = 0;
+    served_first = 0;
+    served_last = 0;
+    wait_max = 0;
+    wait_min = 1 << 30;
+    wait_max_slow = 0;
+    wait_max_other = 0;
+    parked = 0;
+    wait_sum = 0;
+    wait_count = 0;
+    stays = 0;
+    events_in = 0;
+    last_progress = 0;
+    baseline_taken = 1'b0;
+    errors_expected = 1'b0;
+    error_records = 0;
+    configure();
+    $display("tb_dwrr: test %s, %0d subscribers in %0d groups", test_name, subs_used, groups_used);
+
+    for (int unsigned sub = 0; sub < NUM_SUBS; sub++) begin
+      sub_group[sub] = sub % groups_used;
+      sub_quantum[sub] = draw(quantum_min, quantum_max);
+      sub_length_min[sub] = length_min;
+      sub_length_max[sub] = length_max;
+      if ((test_name == "small_quantum") && (sub < 300)) begin
+        sub_group[sub] = 0;
+        sub_quantum[sub] = 8;
+        sub_length_min[sub] = LEN_LIMIT;
+        sub_length_max[sub] = LEN_LIMIT;
+      end else if (test_name == "small_quantum") begin
+        sub_group[sub] = 1 + sub % (groups_used - 1);
+      end
+      sub_tier[sub] = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
+      sub_backlog[sub] = draw(1, backlog_max);
+      sub_active[sub] = 1'b0;
+      sub_wake[sub] = draw(0, idle_max / 4);
+      sub_bytes[sub] = 0;
+      model_credits[sub] = 0;
+    end
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      group_head_valid[group] = 1'b0;
+      group_locked[group] = 1'b0;
+      model_valid[group] = 1'b0;
+      last_served_sub[group] = NUM_SUBS;
+    end
+
+    rst_n = 1'b0;
+    csel_dwrr_head_valid = 1'b0;
+    csel_dwrr_head = '0;
+    csr_dwrr_ind_valid = 1'b0;
+    csr_dwrr_ind = '0;
+    dwrr_port_head_ready = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!dwrr_init_done) begin
+      @(posedge clk);
+    end
+    last_progress = cycle;
+
+    drive_events();
+    while (1) begin
+      automatic bit pending = 1'b0;
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        if (expected[group].size() != 0) begin
+          pending = 1'b1;
+        end
+      end
+      if (!pending) begin
+        break;
+      end
+      @(posedge clk);
+      if (cycle - last_progress > STALL_LIMIT) begin
+        fail("outstanding group heads never arrived");
+        break;
+      end
+    end
+    check_indirect();
+    if (errors_expected) begin
+      check_errors();
+    end
+
+    if (endless) begin
+      check_fairness();
+    end
+    $display("MEASURE dwrr_decisions test=%s decisions=%0d events=%0d cycles=%0d", test_name,
+             decisions, events_in, served_last - served_first);
+    if (decisions > 1) begin
+      automatic real rate = real'(served_last - served_first) / real'(decisions - 1);
+      $display("MEASURE dwrr_served_rate test=%s cycles_per_served=%0.2f", test_name, rate);
+      if ((rate_bound != 0.0) && (rate > rate_bound)) begin
+        fail($sformatf("one SUB_EV_SERVED per %0.2f cycles, bound %0.2f", rate, rate_bound));
+      end
+    end
+    if (wait_count != 0) begin
+      automatic real mean = real'(wait_sum) / real'(wait_count);
+      $display("MEASURE dwrr_turnaround test=%s min=%0d mean=%0.2f max=%0d", test_name, wait_min,
+               mean, wait_max);
+      if ((turnaround_bound != 0.0) && (mean > turnaround_bound)) begin
+        fail($sformatf("mean turnaround %0.2f cycles, bound %0.2f", mean, turnaround_bound));
+      end
+    end
+    if (slow_groups != 0) begin
+      $display(
+          "MEASURE dwrr_wait test=%s small_quantum_group_max=%0d bound=%0d other_groups_max=%0d bound=%0d",
+          test_name, wait_max_slow, wait_bound, wait_max_other, wait_bound_other);
+    end
+    $display("MEASURE dwrr_stays test=%s head_kept=%0d of %0d", test_name, stays, decisions);
+    $display("MEASURE dwrr_parked test=%s events_parked=%0d", test_name, parked);
+    if (test_name == "big_quantum" && (stays * 2 < decisions)) begin
+      fail("quantum above the frame size did not keep the head");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
