@@ -80,6 +80,10 @@ not announced. ``vhq_csel`` stamps the class and, when the subscriber had no
 committed head, chooses one and sends ``SUB_EV_ACTIVATE``. ``vhq_dwrr`` appends
 the subscriber and, when the group had no head, sends ``GROUP_EV_ACTIVATE``.
 
+A ``SUB_EV_RESELECT`` whose head is invalid removes the subscriber from its
+DWRR group and drops its deficit. The class selector restores it later with
+``SUB_EV_ACTIVATE``.
+
 Records of one group leave each unit in the order they entered it. The lock
 makes sure that at most one ``SERVED`` record per group is in the chain.
 
@@ -239,6 +243,9 @@ stages, with a valid bit and a payload that travels alongside.
      output logic          dwrr_errlog_valid,
      output err_rec_t      dwrr_errlog_rec
    );
+
+``quantum_recip`` carries ``floor((2^24 - 1) / quantum)`` for a quantum from 1
+to 65,535. A quantum of zero is taken as one byte.
 
 2.4 Group and port stage
 ------------------------
