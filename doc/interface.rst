@@ -295,7 +295,7 @@ AXI read and write of one register             the read returns the value from
 Commit against decisions in flight             a decision uses the bank that
                                                was active in the cycle its
                                                group was chosen, to its end
-Write of a shadow row during a commit's copy   held until the copy ends
+Write of a shadow row during a commit          held until the commit ends
 =============================================  ================================
 
 7 Registers

@@ -348,7 +348,10 @@ to 65,535. A quantum of zero is taken as one byte.
      input  logic [TOD_W-1:0]       errlog_csr_time,
      input  logic [15:0]            errlog_csr_count,
      input  logic [15:0]            errlog_csr_overflow,
-     output logic                   csr_errlog_pop
+     input  logic                   errlog_csr_irq_error,
+     input  logic                   errlog_csr_irq_overflow,
+     output logic                   csr_errlog_pop,
+     output logic                   csr_errlog_clear_overflow
    );
 
 ``vhq_errlog`` takes ``ERR_SOURCES`` record inputs, stamps each with

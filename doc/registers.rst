@@ -1,0 +1,387 @@
+.. ============================================================================
+.. registers.rst
+.. Register map, indirect tables and row formats
+.. ============================================================================
+
+The block is configured through an AXI4-Lite slave with 32-bit data and a
+16-bit byte address. Direct registers hold control, status, interrupts and
+the error log. The configuration tables and the state RAMs of the units are
+reached through an indirect window of one row at a time. The register file
+is also available to software as the C header ``sw/vhq_regs.h``, which uses
+the names below with the prefix ``VHQ_``.
+
+7.1 Access rules
+----------------
+
+Every register is one 32-bit word. Address bits [1:0] are ignored, so any
+byte address inside a word reaches that word. The rules below apply to every
+access.
+
+=================================  ==========================================
+Access                             Result
+=================================  ==========================================
+Read of an unmapped address        ``SLVERR``, data 0
+Write of an unmapped address       ``SLVERR``, nothing changes
+Write of a read-only register      ``OKAY``, nothing changes
+Read of a write-only register      ``OKAY``, data 0
+Write with ``WSTRB`` bit n low     byte n of the register keeps its value,
+                                   and command bits in byte n are not acted on
+Bits not defined in a register     read 0, writes ignored
+=================================  ==========================================
+
+The slave holds one read and one write at a time. AW and W may arrive in
+either order or in the same cycle. The write takes effect in the cycle after
+the later of the two transfers, and ``BVALID`` rises in the cycle after that.
+``RVALID`` rises in the second cycle after the AR transfer. B and R stay
+valid, with stable response and data, until the master takes them.
+``AWREADY`` and ``WREADY`` are low from a channel's transfer until its B
+response is taken, and ``ARREADY`` is low from the AR transfer until R is
+taken. A read and a write may be in progress together. A read that samples a
+register in the cycle a write changes it returns the value from before the
+write.
+
+While ``rst_n`` is low every ready and valid output of the slave is low. The
+ready outputs rise one cycle after reset is released, so a request presented
+in the first cycle after the release is taken in the second.
+
+7.2 Register map
+----------------
+
+The table below lists the direct registers.
+
+=======  ==================  ======  ============  ================================
+Offset   Name                Access  Reset         Meaning
+=======  ==================  ======  ============  ================================
+0x000    ``ID``              RO      0x56485101    block identifier
+0x004    ``CTRL``            RW      0x00000000    scheduler enable
+0x008    ``STATUS``          RO      see 7.3       initialization, banks, error log
+0x00C    ``IRQ_STATUS``      W1C     0x00000000    interrupt causes
+0x010    ``IRQ_ENABLE``      RW      0x00000000    interrupt cause enables
+0x014    ``COMMIT``          WO      0x00000000    configuration commit request
+0x018    ``RECONCILE_LEN``   RW      0x00000040    length of a reconciled head slot
+0x01C    ``RSP_TIMEOUT``     RW      0x00000400    queue-manager response time-out
+0x030    ``ERRLOG_STATUS``   RO      0x00000000    error log entries and overflows
+0x034    ``ERRLOG_POP``      WO      0x00000000    error log pop and clear
+0x038    ``ERRLOG_REC``      RO      0x00000000    head record of the error log
+0x03C    ``ERRLOG_TIME_LO``  RO      0x00000000    head record time, bits 31:0
+0x040    ``ERRLOG_TIME_HI``  RO      0x00000000    head record time, bits 63:32
+0x080    ``IND_ADDR``        RW      0x00000000    indirect table and row
+0x084    ``IND_CMD``         RW      see 7.3       indirect command and status
+0x100    ``IND_DATA[0]``     RW      0x00000000    indirect row, bits 31:0
+...      ...                 RW      0x00000000    ...
+0x17C    ``IND_DATA[31]``    RW      0x00000000    indirect row, bits 1023:992
+=======  ==================  ======  ============  ================================
+
+``IND_DATA[n]`` is at offset 0x100 + 4n and holds row bits 32n + 31 to 32n.
+Every other offset in 0x000 to 0xFFFF is unmapped.
+
+7.3 Register fields
+-------------------
+
+The fields of each register are given below. Bits not listed read 0.
+
+``CTRL`` (0x004)
+
+=====  ================  ======  =====  =========================================
+Bits   Field             Access  Reset  Meaning
+=====  ================  ======  =====  =========================================
+0      ``SCHED_ENABLE``  RW      0      decisions are made while set
+=====  ================  ======  =====  =========================================
+
+``STATUS`` (0x008)
+
+=====  ===================  ======  =====  ======================================
+Bits   Field                Access  Reset  Meaning
+=====  ===================  ======  =====  ======================================
+0      ``INIT_DONE``        RO      0      RAM initialization after reset is over
+1      ``ACTIVE_BANK``      RO      0      configuration bank in use
+2      ``COMMIT_BUSY``      RO      0      a commit is being checked or copied
+3      ``COMMIT_REFUSED``   RO      0      the last commit was refused (cleared
+                                           when a commit completes)
+4      ``ERRLOG_NONEMPTY``  RO      0      the error log holds a record
+=====  ===================  ======  =====  ======================================
+
+``IRQ_STATUS`` (0x00C) and ``IRQ_ENABLE`` (0x010) share one layout. A bit of
+``IRQ_STATUS`` is set by its event and cleared by writing 1 to it. An event in
+the cycle of the clearing write leaves the bit set. ``irq`` is high while any
+bit is set in both registers.
+
+=====  ===================  =====  ================================================
+Bits   Cause                Reset  Set when
+=====  ===================  =====  ================================================
+0      ``ERROR``            0      a record enters the error log
+1      ``ERRLOG_OVERFLOW``  0      a record is lost and counted as an overflow
+2      ``COMMIT_DONE``      0      a commit finishes its copy (Section 7.6)
+3      ``COMMIT_REFUSED``   0      a commit is refused (Section 7.6)
+=====  ===================  =====  ================================================
+
+``COMMIT`` (0x014)
+
+=====  ==========  ======  ===================================================
+Bits   Field       Access  Meaning
+=====  ==========  ======  ===================================================
+0      ``START``   WO      writing 1 requests a commit
+=====  ==========  ======  ===================================================
+
+``RECONCILE_LEN`` (0x018) and ``RSP_TIMEOUT`` (0x01C)
+
+====================  =====  =====  =============================================
+Register              Bits   Reset  Meaning
+====================  =====  =====  =============================================
+``RECONCILE_LEN``     13:0   64     length in bytes written into the head slot of
+                                    a retired dequeue that expected a length
+``RSP_TIMEOUT``       15:0   1024   cycles after which a dequeue without a
+                                    response is retired
+====================  =====  =====  =============================================
+
+``ERRLOG_STATUS`` (0x030) and ``ERRLOG_POP`` (0x034)
+
+==================  =====  ===============  ======  ============================
+Register            Bits   Field            Access  Meaning
+==================  =====  ===============  ======  ============================
+``ERRLOG_STATUS``   15:0   ``ENTRIES``      RO      records in the log (0 to 32)
+``ERRLOG_STATUS``   31:16  ``OVERFLOWS``    RO      records lost, saturating at
+                                                    0xFFFF
+``ERRLOG_POP``      0      ``POP``          WO      1 removes the head record
+``ERRLOG_POP``      1      ``CLEAR``        WO      1 clears ``OVERFLOWS``
+==================  =====  ===============  ======  ============================
+
+A pop of an empty log does nothing. When ``CLEAR`` and a new overflow meet in
+one cycle, the count restarts from the new overflows.
+
+``ERRLOG_REC`` (0x038). The head record reads 0 while the log is empty, and
+so do ``ERRLOG_TIME_LO`` and ``ERRLOG_TIME_HI``.
+
+======  ===========  ========================================================
+Bits    Field        Meaning
+======  ===========  ========================================================
+4:0     ``CAUSE``    cause code (Section 7.7)
+11:8    ``SOURCE``   reporting unit (Section 7.7)
+15:12   ``RAM``      RAM or table of the reporting unit
+29:16   ``INDEX``    row, queue or subscriber named by the record
+31      ``VALID``    1 while the log holds a record
+======  ===========  ========================================================
+
+``IND_ADDR`` (0x080) and ``IND_CMD`` (0x084)
+
+===============  =====  ============  ======  ==================================
+Register         Bits   Field         Access  Meaning
+===============  =====  ============  ======  ==================================
+``IND_ADDR``     15:0   ``ROW``       RW      row of the table
+``IND_ADDR``     20:16  ``TABLE``     RW      table id (Section 7.5)
+``IND_CMD``      0      ``READ``      W       1 starts a read
+``IND_CMD``      1      ``WRITE``     W       1 starts a write (wins when both
+                                              bits are written as 1)
+``IND_CMD``      0      ``BUSY``      R       an access is in progress, or
+                                              initialization is not over
+``IND_CMD``      1      ``DONE``      R       the last access has finished
+``IND_CMD``      2      ``ERROR``     R       the last access failed, or a
+                                              command was refused
+===============  =====  ============  ======  ==================================
+
+After reset ``IND_CMD`` reads 0x1 until ``INIT_DONE`` rises and 0x0 after.
+
+7.4 Indirect access
+-------------------
+
+A row is read by writing ``IND_ADDR``, writing 1 to ``IND_CMD.READ`` and
+polling ``IND_CMD`` until ``BUSY`` is low. The row is then in ``IND_DATA``,
+least significant bit first (row bit 0 is ``IND_DATA[0]`` bit 0), with zeros
+above the row width. A row is written by loading ``IND_DATA``, writing
+``IND_ADDR`` and writing 1 to ``IND_CMD.WRITE``. Bits of ``IND_DATA`` above
+the row width are ignored by a write.
+
+A command clears ``DONE`` and ``ERROR`` and sets ``BUSY``. The access ends
+with ``BUSY`` low and ``DONE`` set, and ``ERROR`` set when it failed. A
+command written while ``BUSY`` reads 1 is ignored and sets ``ERROR`` without
+ending the access in progress. A write access does not change ``IND_DATA``,
+and a read access loads all 32 words when it ends without a time-out.
+``IND_ADDR``, and ``IND_DATA`` for a write, must not be written while
+``BUSY`` is set, because a held request (below) is sent with the values they
+have when it leaves. Software writes to ``IND_DATA`` while a read is in
+progress are overwritten by the read.
+
+An access fails in the cases below.
+
+* The table has no unit in the build, or its unit does not answer within
+  256 cycles. The access then ends by time-out.
+* The row is at or above the number of rows of the table.
+* The access writes an active configuration table.
+* The row cannot be read because both copies are damaged. The data returned
+  is then not valid.
+
+A write to a shadow configuration table (tables 0 to 3) requested while
+``COMMIT_BUSY`` is set is held, with ``BUSY`` set, until the commit ends, and
+is carried out then. The 256-cycle time-out starts only when the request
+leaves the register file.
+
+7.5 Configuration tables
+------------------------
+
+Tables 0 to 7 are the configuration banks. Tables 0 to 3 are the shadow bank,
+which software writes and which a commit makes active. Tables 4 to 7 are the
+active bank as the scheduler sees it, and are read only. Tables 8 to 14
+belong to other units and are described with them. Table ids 15 to 31 have
+no unit and fail by time-out.
+
+The table below lists the configuration tables. ``NUM_GROUPS`` is
+``NUM_PORTS * GROUPS_PER_PORT``.
+
+====  ==================  ======  ================  ========  ======
+Id    Name                Bank    Rows              Row bits  Access
+====  ==================  ======  ================  ========  ======
+0     ``SUB_CFG``         shadow  ``NUM_SUBS``      82        RW
+1     ``GROUP_CFG``       shadow  ``NUM_GROUPS``    34        RW
+2     ``CLASS_PROFILE``   shadow  16                144       RW
+3     ``PORT_CFG``        shadow  ``NUM_PORTS``     34        RW
+4     ``SUB_CFG_ACT``     active  ``NUM_SUBS``      82        RO
+5     ``GROUP_CFG_ACT``   active  ``NUM_GROUPS``    34        RO
+6     ``CLASS_PROF_ACT``  active  16                144       RO
+7     ``PORT_CFG_ACT``    active  ``NUM_PORTS``     34        RO
+====  ==================  ======  ================  ========  ======
+
+Every table holds zero after reset. The row formats follow. Weights are
+reciprocal, in units of 1/256 (256 is a weight of one).
+
+``SUB_CFG``, one row per subscriber
+
+=======  ===================  ==============================================
+Bits     Field                Meaning
+=======  ===================  ==============================================
+5:0      ``SHAPER_PROFILE``   shaper profile of the subscriber
+9:6      ``CLASS_PROFILE``    class profile (row of ``CLASS_PROFILE``)
+33:10    ``QUANTUM_RECIP``    reciprocal of the DWRR quantum
+49:34    ``QUANTUM``          DWRR quantum in bytes, at least 1
+73:50    ``RECIP_WEIGHT``     reciprocal WF2Q+ weight of the subscriber
+81:74    ``GROUP``            group of the subscriber
+=======  ===================  ==============================================
+
+``GROUP_CFG``, one row per group (group g is on port g / ``GROUPS_PER_PORT``)
+
+=======  ===================  ==============================================
+Bits     Field                Meaning
+=======  ===================  ==============================================
+5:0      ``SHAPER_PROFILE``   shaper profile of the group
+8:6      ``HEAP``             heap engine of a WF2Q+ group
+32:9     ``RECIP_WEIGHT``     reciprocal weight of the group at its port
+33       ``MODE``             0 DWRR, 1 WF2Q+
+=======  ===================  ==============================================
+
+``CLASS_PROFILE``, sixteen rows. Field ``RECIP_WEIGHT[c]`` holds the
+reciprocal weight of class c + 2 (classes 2 to 7 share by WF2Q+).
+
+=======  =====================  ============================================
+Bits     Field                  Meaning
+=======  =====================  ============================================
+23:0     ``RECIP_WEIGHT[0]``    class 2
+47:24    ``RECIP_WEIGHT[1]``    class 3
+71:48    ``RECIP_WEIGHT[2]``    class 4
+95:72    ``RECIP_WEIGHT[3]``    class 5
+119:96   ``RECIP_WEIGHT[4]``    class 6
+143:120  ``RECIP_WEIGHT[5]``    class 7
+=======  =====================  ============================================
+
+``PORT_CFG``, one row per port
+
+=======  ===================  ==============================================
+Bits     Field                Meaning
+=======  ===================  ==============================================
+15:0     ``TX_LATENCY_NS``    transmit latency of the port in ns
+31:16    ``LEAD_WINDOW_NS``   how far the paced wire time may run ahead of
+                              ``tod_ns``, in ns
+33:32    ``RATE``             0 100 Mb/s, 1 1 Gb/s, 2 10 Gb/s, 3 25 Gb/s
+=======  ===================  ==============================================
+
+7.6 Commit
+----------
+
+The scheduler reads only the active bank. Software stages a configuration in
+the shadow bank and makes it active by writing 1 to ``COMMIT.START``. The
+commit runs as follows while ``COMMIT_BUSY`` is set.
+
+1. Every shadow row of ``SUB_CFG`` and ``GROUP_CFG`` is read, and every row of
+   ``CLASS_PROFILE`` and ``PORT_CFG`` is checked. A row that neither of its
+   two copies can supply refuses the commit (below).
+2. The banks swap in one cycle. ``ACTIVE_BANK`` toggles, and every decision or
+   activation that starts from then on uses the new bank. Operations already
+   in flight finish on the bank they started with.
+3. Once no operation uses the old bank, the new active bank is copied into the
+   new shadow bank, so the shadow again matches what is active.
+4. ``COMMIT_BUSY`` falls and ``IRQ_STATUS.COMMIT_DONE`` is set.
+
+The check and the copy each take at least as many cycles as the larger of
+``NUM_SUBS`` and the number of groups, and the copy waits for operations on
+the old bank to finish. A commit requested while ``COMMIT_BUSY`` is set or
+before ``INIT_DONE`` is ignored.
+
+A commit is refused while the shadow bank holds a row that cannot be trusted.
+The banks then stay as they were, ``COMMIT_BUSY`` falls (or never rises),
+``STATUS.COMMIT_REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` are set, and an
+error record of cause ``CFG_SHADOW_BAD`` names the table (``RAM`` bits 1:0)
+and the row. A row cannot be trusted in these cases:
+
+* both of its copies are damaged, found by the check of step 1 or by an
+  indirect read of the shadow table;
+* the copy of step 3 could not read the row from the active bank, so the
+  shadow row still holds its old value.
+
+The second case and a damaged row found by an indirect read are remembered,
+one row per table, until software writes that row of the shadow table. A
+refused commit is retried by writing the row named in the record and writing
+``COMMIT.START`` again. A row with one damaged copy is repaired from the other
+copy and reported as ``RAM_CORRECTED``, and it does not refuse a commit.
+
+7.7 Error log
+-------------
+
+Every unit reports errors as records. The error log stamps each record with
+``tod_ns`` in the cycle it arrives and keeps up to 32 records in arrival
+order. Software reads the head record from ``ERRLOG_REC``, ``ERRLOG_TIME_LO``
+and ``ERRLOG_TIME_HI`` and removes it with ``ERRLOG_POP.POP``.
+
+Each source has a holding register of one record, which moves into the log
+as soon as the log has room. Records that arrive while the log clears its
+storage after reset (32 cycles) wait in the holding registers. One record moves per cycle, and the sources
+take turns in a fixed rotation, so records of different sources that arrive
+within a few cycles of each other may leave in a different order than they
+came. Records of one source always stay in order. A record that arrives
+while its source's holding register is still full is lost and counted in
+``OVERFLOWS``. This happens only when the log is full or a source reports on
+consecutive cycles while others are also waiting.
+
+The sources are listed below.
+
+=====  ==============  ================================================
+Code   Source          Unit
+=====  ==============  ================================================
+0      ``QTAB``        queue table
+1      ``CSEL``        class selector
+2      ``DWRR``        DWRR engine
+3      ``PORT``        group and port stage
+4      ``RECONF``      configuration banks
+5      ``CSR``         register file
+=====  ==============  ================================================
+
+The causes are listed below.
+
+=====  ====================  ==============================================
+Code   Cause                 Meaning
+=====  ====================  ==============================================
+1      ``RSP_UNMATCHED``     a response matched no outstanding dequeue
+2      ``RSP_TIMEOUT``       a dequeue was retired without a response
+3      ``LEN_INVALID``       a length outside 64 to 9,216 bytes
+4      ``COUNT_OVERFLOW``    a queue count would overflow
+5      ``RAM_CORRECTED``     a RAM row was corrected
+6      ``RAM_UNCORRECTED``   a RAM row could not be corrected
+7      ``CFG_SHADOW_BAD``    a commit was refused (Section 7.6)
+8      ``RSP_LENGTH``        a response carried an unexpected length
+9      ``QUEUE_RANGE``       a queue outside the build
+=====  ====================  ==============================================
+
+For source ``RECONF``, ``RAM`` bits 1:0 give the table (0 ``SUB_CFG``, 1
+``GROUP_CFG``, 2 ``CLASS_PROFILE``, 3 ``PORT_CFG``), bit 2 gives the physical
+bank and ``INDEX`` gives the row. Physical bank b is active while
+``ACTIVE_BANK`` equals b. The configuration banks report one record per
+cycle, in this order of priority: a refused commit, a RAM read error of the
+subscriber table, one of the group table, a flop row lost by the copy, and a
+repaired flop copy. A lower-priority event in the same cycle is not reported.

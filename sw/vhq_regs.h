@@ -1,0 +1,212 @@
+/* ============================================================================
+ * vhq_regs.h
+ * Vanikoro-HQoS register map and table row formats
+ * ============================================================================
+ */
+
+#ifndef VHQ_REGS_H
+#define VHQ_REGS_H
+
+#include <stdint.h>
+
+/* ----------------------------------------------------------------------------
+ * Register offsets (bytes)
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_ID                0x000u
+#define VHQ_CTRL              0x004u
+#define VHQ_STATUS            0x008u
+#define VHQ_IRQ_STATUS        0x00Cu
+#define VHQ_IRQ_ENABLE        0x010u
+#define VHQ_COMMIT            0x014u
+#define VHQ_RECONCILE_LEN     0x018u
+#define VHQ_RSP_TIMEOUT       0x01Cu
+#define VHQ_ERRLOG_STATUS     0x030u
+#define VHQ_ERRLOG_POP        0x034u
+#define VHQ_ERRLOG_REC        0x038u
+#define VHQ_ERRLOG_TIME_LO    0x03Cu
+#define VHQ_ERRLOG_TIME_HI    0x040u
+#define VHQ_IND_ADDR          0x080u
+#define VHQ_IND_CMD           0x084u
+#define VHQ_IND_DATA(n)       (0x100u + 4u * (uint32_t)(n))
+#define VHQ_IND_WORDS         32u
+
+/* ----------------------------------------------------------------------------
+ * Reset values
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_ID_VALUE               0x56485101u
+#define VHQ_RECONCILE_LEN_RESET    64u
+#define VHQ_RSP_TIMEOUT_RESET      1024u
+
+/* ----------------------------------------------------------------------------
+ * Register fields
+ * ----------------------------------------------------------------------------
+ */
+
+/* CTRL */
+#define VHQ_CTRL_SCHED_ENABLE            (1u << 0)
+
+/* STATUS */
+#define VHQ_STATUS_INIT_DONE             (1u << 0)
+#define VHQ_STATUS_ACTIVE_BANK           (1u << 1)
+#define VHQ_STATUS_COMMIT_BUSY           (1u << 2)
+#define VHQ_STATUS_COMMIT_REFUSED        (1u << 3)
+#define VHQ_STATUS_ERRLOG_NONEMPTY       (1u << 4)
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
+#define VHQ_IRQ_ERROR                    (1u << 0)
+#define VHQ_IRQ_ERRLOG_OVERFLOW          (1u << 1)
+#define VHQ_IRQ_COMMIT_DONE              (1u << 2)
+#define VHQ_IRQ_COMMIT_REFUSED           (1u << 3)
+#define VHQ_IRQ_ALL                      0xFu
+
+/* COMMIT */
+#define VHQ_COMMIT_START                 (1u << 0)
+
+/* RECONCILE_LEN and RSP_TIMEOUT */
+#define VHQ_RECONCILE_LEN_MASK           0x3FFFu
+#define VHQ_RSP_TIMEOUT_MASK             0xFFFFu
+
+/* ERRLOG_STATUS */
+#define VHQ_ERRLOG_STATUS_ENTRIES(v)     ((uint32_t)(v) & 0xFFFFu)
+#define VHQ_ERRLOG_STATUS_OVERFLOWS(v)   (((uint32_t)(v) >> 16) & 0xFFFFu)
+
+/* ERRLOG_POP */
+#define VHQ_ERRLOG_POP_POP               (1u << 0)
+#define VHQ_ERRLOG_POP_CLEAR             (1u << 1)
+
+/* ERRLOG_REC */
+#define VHQ_ERRLOG_REC_CAUSE(v)          ((uint32_t)(v) & 0x1Fu)
+#define VHQ_ERRLOG_REC_SOURCE(v)         (((uint32_t)(v) >> 8) & 0xFu)
+#define VHQ_ERRLOG_REC_RAM(v)            (((uint32_t)(v) >> 12) & 0xFu)
+#define VHQ_ERRLOG_REC_INDEX(v)          (((uint32_t)(v) >> 16) & 0x3FFFu)
+#define VHQ_ERRLOG_REC_VALID             (1u << 31)
+
+/* IND_ADDR */
+#define VHQ_IND_ADDR_VALUE(table, row) \
+  ((((uint32_t)(table) & 0x1Fu) << 16) | ((uint32_t)(row) & 0xFFFFu))
+
+/* IND_CMD, write */
+#define VHQ_IND_CMD_READ                 (1u << 0)
+#define VHQ_IND_CMD_WRITE                (1u << 1)
+
+/* IND_CMD, read */
+#define VHQ_IND_CMD_BUSY                 (1u << 0)
+#define VHQ_IND_CMD_DONE                 (1u << 1)
+#define VHQ_IND_CMD_ERROR                (1u << 2)
+
+/* ----------------------------------------------------------------------------
+ * Indirect tables
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_TBL_SUB_CFG          0u
+#define VHQ_TBL_GROUP_CFG        1u
+#define VHQ_TBL_CLASS_PROFILE    2u
+#define VHQ_TBL_PORT_CFG         3u
+#define VHQ_TBL_SUB_CFG_ACT      4u
+#define VHQ_TBL_GROUP_CFG_ACT    5u
+#define VHQ_TBL_CLASS_PROF_ACT   6u
+#define VHQ_TBL_PORT_CFG_ACT     7u
+#define VHQ_TBL_COUNTS           8u
+#define VHQ_TBL_HEAD_CACHE       9u
+#define VHQ_TBL_BACKLOG          10u
+#define VHQ_TBL_TRACKER          11u
+#define VHQ_TBL_CLASS_ROW        12u
+#define VHQ_TBL_RING             13u
+#define VHQ_TBL_GROUP_STATE      14u
+
+/* Active table of a shadow table */
+#define VHQ_TBL_ACTIVE(shadow)   ((shadow) + 4u)
+
+#define VHQ_CLASS_PROFILES       16u
+
+/* ----------------------------------------------------------------------------
+ * Configuration row formats
+ * ----------------------------------------------------------------------------
+ * Each field is given as its lowest row bit (_LSB) and its width (_W). Row
+ * bit n is bit n % 32 of IND_DATA[n / 32].
+ */
+
+/* SUB_CFG, 82 bits */
+#define VHQ_SUB_CFG_BITS                 82u
+#define VHQ_SUB_CFG_SHAPER_PROFILE_LSB   0u
+#define VHQ_SUB_CFG_SHAPER_PROFILE_W     6u
+#define VHQ_SUB_CFG_CLASS_PROFILE_LSB    6u
+#define VHQ_SUB_CFG_CLASS_PROFILE_W      4u
+#define VHQ_SUB_CFG_QUANTUM_RECIP_LSB    10u
+#define VHQ_SUB_CFG_QUANTUM_RECIP_W      24u
+#define VHQ_SUB_CFG_QUANTUM_LSB          34u
+#define VHQ_SUB_CFG_QUANTUM_W            16u
+#define VHQ_SUB_CFG_RECIP_WEIGHT_LSB     50u
+#define VHQ_SUB_CFG_RECIP_WEIGHT_W       24u
+#define VHQ_SUB_CFG_GROUP_LSB            74u
+#define VHQ_SUB_CFG_GROUP_W              8u
+
+/* GROUP_CFG, 34 bits */
+#define VHQ_GROUP_CFG_BITS               34u
+#define VHQ_GROUP_CFG_SHAPER_PROFILE_LSB 0u
+#define VHQ_GROUP_CFG_SHAPER_PROFILE_W   6u
+#define VHQ_GROUP_CFG_HEAP_LSB           6u
+#define VHQ_GROUP_CFG_HEAP_W             3u
+#define VHQ_GROUP_CFG_RECIP_WEIGHT_LSB   9u
+#define VHQ_GROUP_CFG_RECIP_WEIGHT_W     24u
+#define VHQ_GROUP_CFG_MODE_LSB           33u
+#define VHQ_GROUP_CFG_MODE_W             1u
+#define VHQ_GROUP_MODE_DWRR              0u
+#define VHQ_GROUP_MODE_WF2QP             1u
+
+/* CLASS_PROFILE, 144 bits: weight of class c (2 to 7) */
+#define VHQ_CLASS_PROFILE_BITS           144u
+#define VHQ_CLASS_PROFILE_WEIGHT_LSB(c)  (24u * ((uint32_t)(c) - 2u))
+#define VHQ_CLASS_PROFILE_WEIGHT_W       24u
+
+/* PORT_CFG, 34 bits */
+#define VHQ_PORT_CFG_BITS                34u
+#define VHQ_PORT_CFG_TX_LATENCY_NS_LSB   0u
+#define VHQ_PORT_CFG_TX_LATENCY_NS_W     16u
+#define VHQ_PORT_CFG_LEAD_WINDOW_NS_LSB  16u
+#define VHQ_PORT_CFG_LEAD_WINDOW_NS_W    16u
+#define VHQ_PORT_CFG_RATE_LSB            32u
+#define VHQ_PORT_CFG_RATE_W              2u
+#define VHQ_RATE_100M                    0u
+#define VHQ_RATE_1G                      1u
+#define VHQ_RATE_10G                     2u
+#define VHQ_RATE_25G                     3u
+
+/* Reciprocal weights are in units of 1/256 */
+#define VHQ_RECIP_ONE                    256u
+
+/* ----------------------------------------------------------------------------
+ * Error records
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_ERR_RSP_UNMATCHED    1u
+#define VHQ_ERR_RSP_TIMEOUT      2u
+#define VHQ_ERR_LEN_INVALID      3u
+#define VHQ_ERR_COUNT_OVERFLOW   4u
+#define VHQ_ERR_RAM_CORRECTED    5u
+#define VHQ_ERR_RAM_UNCORRECTED  6u
+#define VHQ_ERR_CFG_SHADOW_BAD   7u
+#define VHQ_ERR_RSP_LENGTH       8u
+#define VHQ_ERR_QUEUE_RANGE      9u
+
+#define VHQ_SRC_QTAB             0u
+#define VHQ_SRC_CSEL             1u
+#define VHQ_SRC_DWRR             2u
+#define VHQ_SRC_PORT             3u
+#define VHQ_SRC_RECONF           4u
+#define VHQ_SRC_CSR              5u
+
+/* RAM field of a RECONF record */
+#define VHQ_RECONF_RAM_TABLE(ram)  ((uint32_t)(ram) & 0x3u)
+#define VHQ_RECONF_RAM_BANK(ram)   (((uint32_t)(ram) >> 2) & 0x1u)
+
+#define VHQ_ERRLOG_DEPTH         32u
+#define VHQ_IND_TIMEOUT_CYCLES   256u
+
+#endif /* VHQ_REGS_H */
