@@ -257,30 +257,40 @@ pops the front of a ring, credits one quantum and either chooses the entry or
 appends it. The model credits runs of rounds in which nobody could send in
 one step. The tests are listed below, each run from a random initial state.
 
-==================  ==============================================================
-Test                Stimulus and check
-==================  ==============================================================
-dwrr_fairness       64 backlogged subscribers in 4 groups, each within one quantum
-                    plus 9,216 bytes of rounds x quantum, rounds within one
-dwrr_big_quantum    quanta 20,000 to 60,000 bytes, the head stays for most frames
-dwrr_small_quantum  300 subscribers with 8-byte quanta and 9,216-byte frames in
-                    one group beside three ordinary groups, wait bounds per group
-dwrr_skip_mixed     quanta of 1 to 120 bytes, frames up to 9,216 bytes
-dwrr_tiers          half the subscribers in the excess tier
-dwrr_idle           short backlogs, idle and re-activated subscribers
-dwrr_many_groups    every group and subscriber of the build
-dwrr_throughput     64 groups, events every cycle, one SUB_EV_SERVED per 2
-                    cycles at least
-dwrr_turnaround     64 groups, events one per two cycles, mean turnaround
-                    of 7 cycles at most
-dwrr_backpressure   ``dwrr_port_head_ready`` high 30% of cycles
-dwrr_reselect       re-headed and deferred subscribers
-dwrr_errors         one and two flipped bits in bank 0, reported once each as
-                    corrected and uncorrectable, corrected data read back
-dwrr_mixed          all of the above at once
-dwrr_reduced        ``dwrr_mixed`` with NUM_SUBS = 128
-dwrr_tiny           ``dwrr_mixed`` with NUM_SUBS = 4
-==================  ==============================================================
+============================  ==============================================================
+Test                          Stimulus and check
+============================  ==============================================================
+dwrr_fairness                 64 backlogged subscribers in 4 groups, each within one quantum
+                              plus 9,216 bytes of rounds x quantum, rounds within one
+dwrr_big_quantum              quanta 20,000 to 60,000 bytes, the head stays for most frames
+dwrr_small_quantum            300 subscribers with 8-byte quanta and 9,216-byte frames in
+                              one group beside three ordinary groups, wait bounds per group
+dwrr_skip_mixed               quanta of 1 to 120 bytes, frames up to 9,216 bytes
+dwrr_tiers                    half the subscribers in the excess tier
+dwrr_idle                     short backlogs, idle and re-activated subscribers
+dwrr_many_groups              every group and subscriber of the build
+dwrr_throughput               64 groups, events every cycle, one SUB_EV_SERVED per 2
+                              cycles at least
+dwrr_turnaround               64 groups, events one per two cycles, mean turnaround
+                              of 7 cycles at most
+dwrr_backpressure             ``dwrr_port_head_ready`` high 30% of cycles
+dwrr_reselect                 re-headed and deferred subscribers
+dwrr_errors                   one and two flipped bits in bank 0, reported once each as
+                              corrected and uncorrectable, corrected data read back
+dwrr_mixed                    all of the above at once
+dwrr_reduced                  ``dwrr_mixed`` with NUM_SUBS = 128
+dwrr_tiny                     ``dwrr_mixed`` with NUM_SUBS = 4
+dwrr_r2_6_small_among_large   one group of 2,048 subscribers with 64-byte quanta, subscriber 0
+                              with 64-byte frames and the rest with 9,216-byte frames, all
+                              joining with no deficit before the first decision, every
+                              SUB_EV_SERVED to GROUP_EV_SERVED within 12 cycles over two
+                              periods of 144 rounds at least
+============================  ==============================================================
+
+The 12-cycle bound of ``dwrr_r2_6_small_among_large`` comes from a 25 Gb/s
+port sending 64-byte frames. With 20 bytes of preamble and gap a frame takes
+26.9 ns, which is 11.4 cycles at 425 MHz, so one group alone on such a port
+must return its next head within 12 cycles.
 
 The checker ``vhq_dwrr_chk`` asserts the handshake rules of both streams,
 one GROUP_EV_SERVED per SUB_EV_SERVED, that every subscriber holds at most
@@ -291,6 +301,24 @@ that the parking slots and the output queue never overflow.
 
 1.10 Limits
 ===========
+
+A quantum below the frame size can still hold up decisions when one
+subscriber sends in every round. Round skipping then never applies, and every
+rotation of that subscriber walks past all the entries that cannot send yet,
+about 512 accesses in ``dwrr_r2_6_small_among_large``. The test therefore
+fails against this design. Its figures are listed below for the default run
+and for a run extended with ``+cycle_limit=1200000``, which covers two
+periods of 144 rounds.
+
+=====================================  ==============  ==============
+Figure                                 150,000 cycles  1.2 M cycles
+=====================================  ==============  ==============
+Decisions                              49              4,475
+Frames of subscriber 0                 49              381
+Worst turnaround                       3,105 cycles    3,105 cycles
+Mean turnaround                        3,078.6 cycles  266.2 cycles
+Bound                                  12 cycles       12 cycles
+=====================================  ==============  ==============
 
 The owner RAM is written at every allocation but read only by TBL_RING, and
 the rebuild sequencer that reclaims blocks cut off by a broken link is not

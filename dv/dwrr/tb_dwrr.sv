@@ -91,6 +91,8 @@ module tb_dwrr;
   real         turnaround_bound;
   int unsigned event_gap;
   bit          endless;
+  bit          activate_first;
+  longint      cycle_limit;
 
   // ---------------------------------------------------------------------------
   // Subscriber traffic (class selector side)
@@ -592,36 +594,56 @@ module tb_dwrr;
     return 1'b0;
   endfunction
 
-  task automatic drive_events();
-    sub_head_t   event_out;
+  task automatic send_event(sub_head_t event_out);
     bit          emits;
     group_head_t record;
+    csel_dwrr_head_valid <= 1'b1;
+    csel_dwrr_head <= event_out;
+    @(posedge clk);
+    while (!csel_dwrr_head_ready) begin
+      @(posedge clk);
+    end
+    if (event_out.kind != SUB_EV_ACTIVATE) begin
+      group_sent_at[event_out.decide.group] = cycle;
+    end
+    model_event(event_out, emits, record);
+    if (emits) begin
+      expected[event_out.decide.group].push_back(record);
+    end
+    events_in++;
+    if (endless && !baseline_taken) begin
+      take_baseline();
+    end
+    csel_dwrr_head_valid <= 1'b0;
+  endtask
+
+  // Every subscriber joins in number order before the first decision, so all
+  // start from a zero deficit in the same round.
+  task automatic activate_all();
+    for (int unsigned sub = 0; sub < subs_used; sub++) begin
+      sub_active[sub] = 1'b1;
+      send_event(make_event(SUB_EV_ACTIVATE, sub_group[sub], sub, 0, make_head(sub)));
+    end
+  endtask
+
+  task automatic drive_events();
+    sub_head_t event_out;
+    if (activate_first) begin
+      activate_all();
+    end
     while (decisions < decisions_wanted) begin
       if (pick_event(event_out)) begin
-        csel_dwrr_head_valid <= 1'b1;
-        csel_dwrr_head <= event_out;
-        @(posedge clk);
-        while (!csel_dwrr_head_ready) begin
-          @(posedge clk);
-        end
-        if (event_out.kind != SUB_EV_ACTIVATE) begin
-          group_sent_at[event_out.decide.group] = cycle;
-        end
-        model_event(event_out, emits, record);
-        if (emits) begin
-          expected[event_out.decide.group].push_back(record);
-        end
-        events_in++;
-        if (endless && !baseline_taken) begin
-          take_baseline();
-        end
-        csel_dwrr_head_valid <= 1'b0;
+        send_event(event_out);
         repeat (event_gap) @(posedge clk);
       end else begin
         @(posedge clk);
       end
       if (cycle - last_progress > STALL_LIMIT) begin
         $fatal(1, "TEST FAILED: no group head for %0d cycles", STALL_LIMIT);
+      end
+      if ((cycle_limit != 0) && (served_first != 0) && (cycle - served_first > cycle_limit)) begin
+        $display("tb_dwrr: cycle limit reached after %0d decisions", decisions);
+        break;
       end
     end
     csel_dwrr_head_valid <= 1'b0;
@@ -726,6 +748,8 @@ module tb_dwrr;
     turnaround_bound = 0.0;
     event_gap        = 0;
     endless          = 1'b0;
+    activate_first   = 1'b0;
+    cycle_limit      = 0;
     unique case (test_name)
       "fairness": begin
         endless = 1'b1;
@@ -757,6 +781,26 @@ module tb_dwrr;
         // cycles each, and the first activation burst
         wait_bound = 6 * (2 * ((300 + 3) / 4) + 6) + 20;
         wait_bound_other = 60;
+      end
+      "small_among_large": begin
+        // One group alone on a 25 Gb/s port. Subscriber 0 sends 64-byte
+        // frames and the others 9,216-byte frames, all with a 64-byte quantum,
+        // so every large subscriber needs 144 rounds per frame while the small
+        // one sends in every round. A 64-byte frame takes 84 bytes of wire
+        // time, 11.4 cycles at 25 Gb/s, so every decision must turn around
+        // within 12 cycles. Three periods of 144 rounds are run, cut short
+        // after 150,000 cycles to keep a stalling design within the run time.
+        endless = 1'b1;
+        activate_first = 1'b1;
+        groups_used = 1;
+        slow_groups = 1;
+        subs_used = NUM_SUBS;
+        quantum_min = 64;
+        quantum_max = 64;
+        jumbo_percent = 0;
+        wait_bound = 12;
+        decisions_wanted = 3 * (144 + NUM_SUBS - 1);
+        cycle_limit = 150000;
       end
       "throughput": begin
         endless = 1'b1;
@@ -829,6 +873,7 @@ module tb_dwrr;
         ready_percent = 70;
       end
     endcase
+    void'($value$plusargs("cycle_limit=%d", cycle_limit));
     if (subs_used > NUM_SUBS) begin
       subs_used = NUM_SUBS;
     end
@@ -874,6 +919,10 @@ module tb_dwrr;
         sub_length_max[sub] = LEN_LIMIT;
       end else if (test_name == "small_quantum") begin
         sub_group[sub] = 1 + sub % (groups_used - 1);
+      end
+      if (test_name == "small_among_large") begin
+        sub_length_min[sub] = (sub == 0) ? 64 : LEN_LIMIT;
+        sub_length_max[sub] = sub_length_min[sub];
       end
       sub_tier[sub] = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
       sub_backlog[sub] = draw(1, backlog_max);
@@ -942,6 +991,18 @@ module tb_dwrr;
                mean, wait_max);
       if ((turnaround_bound != 0.0) && (mean > turnaround_bound)) begin
         fail($sformatf("mean turnaround %0.2f cycles, bound %0.2f", mean, turnaround_bound));
+      end
+    end
+    if ((test_name == "small_among_large") && (wait_count != 0)) begin
+      $display(
+          "MEASURE dwrr_small_among_large decisions=%0d small_frames=%0d worst=%0d mean=%0.2f bound=%0d",
+          decisions, sub_bytes[0] / 64, wait_max, real'(wait_sum) / real'(wait_count), wait_bound);
+      if (decisions < longint'(2 * (144 + subs_used - 1))) begin
+        fail($sformatf(
+             "only %0d decisions, two periods of 144 rounds need %0d",
+             decisions,
+             2 * (144 + subs_used - 1)
+             ));
       end
     end
     if (slow_groups != 0) begin

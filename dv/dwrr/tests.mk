@@ -95,3 +95,9 @@ dwrr_errors_F     := $(DWRR_F)
 dwrr_errors_TOP   := $(DWRR_TOP)
 dwrr_errors_SEEDS := 1 2
 dwrr_errors_ARGS  := +test=errors
+
+TESTS += dwrr_r2_6_small_among_large
+dwrr_r2_6_small_among_large_F     := $(DWRR_F)
+dwrr_r2_6_small_among_large_TOP   := $(DWRR_TOP)
+dwrr_r2_6_small_among_large_SEEDS := 1
+dwrr_r2_6_small_among_large_ARGS  := +test=small_among_large
