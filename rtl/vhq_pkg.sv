@@ -318,7 +318,8 @@ package vhq_pkg;
     ERR_RAM_UNCORRECTED = 5'd6,
     ERR_CFG_SHADOW_BAD  = 5'd7,
     ERR_RSP_LENGTH      = 5'd8,
-    ERR_QUEUE_RANGE     = 5'd9
+    ERR_QUEUE_RANGE     = 5'd9,
+    ERR_GROUP_EVENT     = 5'd10
   } err_cause_e;
 
   typedef enum logic [3:0] {

@@ -1,0 +1,315 @@
+.. ============================================================================
+.. port.rst
+.. Group and port stage datasheet
+.. ============================================================================
+
+========================
+1 Group and port stage
+========================
+
+``vhq_port`` holds the group table and the port virtual times in flops, runs
+WF2Q+ over the groups of each port, paces each port at its wire rate and
+issues one decision at a time to the queue table. Group ``g`` belongs to port
+``g >> log2(GROUPS_PER_PORT)``, and ``GROUPS_PER_PORT`` and ``NUM_PORTS`` must
+be powers of two. The module header is given in the microarchitecture
+document, section 2.4.
+
+The stage is built from the modules below.
+
+=========================  ===================================================
+Module                     Contents
+=========================  ===================================================
+``vhq_port``               group table, virtual times, readiness, arbiter,
+                           decision register, readout and error record
+``vhq_port_select``        pipelined comparator trees of one port
+``vhq_port_pace``          paced wire times, lead window, arbitration order
+``vhq_port_update``        checks and stamps of ``dwrr_port_head`` records
+``vhq_port_reselect``      reselect requests for blocked heads
+``vhq_port_backlog``       per-(group, class) backlog counts
+``vhq_port_recent``        recently updated groups offered beside the trees
+``vhq_port_pkg``           group table types
+=========================  ===================================================
+
+1.1 Group table
+===============
+
+Each group keeps the fields below. The per-port state is its virtual time V
+(32 bits and 8 epoch bits) and its paced wire time.
+
+=====================  ======  ===============================================
+Field                  Bits    Meaning
+=====================  ======  ===============================================
+``head``               30      committed head (``head_t``)
+``start``              32      virtual start of the head
+``finish``             32      virtual finish of the head
+``last_finish``        40      finish with epoch, kept while the group is idle
+``backlogged``         1       the group has a committed head
+``locked``             1       a decision for the group is in flight
+``lock_bank``          1       configuration bank captured by that decision
+``reselect_pending``   1       a reselect for the head is in flight
+=====================  ======  ===============================================
+
+A group is servable when it is backlogged, unlocked, has no reselect or
+update in flight and its head class is allowed on its port. It is eligible
+when it is servable and its start has reached V.
+
+1.2 Group selection
+===================
+
+Every port has two comparator trees that run every cycle on the group table.
+One finds the smallest (tier, finish) among eligible groups, and the other the
+smallest (tier, start) among servable groups and groups that are locked or
+being written. A locked group takes part with its finish, which will be its
+next start. The committed tier (0) orders before the excess tier (1). A tree
+has one compare level per stage, so with 16 groups a result is five cycles
+old (one eligibility stage and four levels).
+
+The candidate of a port is chosen from the tree results by these rules.
+
+1. When the smallest-finish eligible group is in the same tier as the
+   smallest-start servable group, that group is the candidate.
+2. Otherwise the lowest servable tier has no eligible group. The group with
+   the smallest start is the candidate, and V jumps to its start when it is
+   decided. An eligible excess group is therefore never chosen while a
+   servable committed group exists.
+3. A group whose stamps were written less than five cycles ago is not yet in
+   the tree results. The last such group of each port is held beside the
+   trees with its key and is the candidate when it is eligible and orders
+   before the tree result (and is not of a higher tier than the lowest
+   servable tier), or when it is the only servable group of its port.
+4. A group whose SERVED or ACTIVATE record has just been taken already has
+   its head and start. When it is the only servable group of its port it is
+   the candidate from the cycle after the record is taken, three cycles
+   before its stamps are written.
+
+Rules 3 and 4 apply only while no other group of the port is settling or
+being written, since such a group is in neither the trees nor the held
+entry.
+
+A tree result is used only if its group is still servable and has not been
+written since the result was formed. Every write to a group starts a
+five-cycle settle count (``LOCAL_W + 1``) that marks the older results as
+stale.
+
+1.3 Virtual time
+================
+
+V advances by the served length one cycle after the decision. When the
+groups of the lowest tier are all ineligible, V jumps to their smallest
+start, either with the decision that serves that group or on its own while
+the port is not chosen (pacing, XOFF). This gives
+V = max(V + L, smallest start) evaluated per tier, committed first. A locked
+group counts with its finish, so V never runs ahead of a group that is only
+waiting for its update pass. Blocked groups and groups with a reselect in
+flight take no part, so a blocked group never holds V back.
+
+An activation starts the group at the later of its last finish and V,
+compared with the epoch bits, so a finish from an older epoch is behind V.
+One idle group per cycle has a last finish behind V raised to V, which keeps
+every stored finish within one epoch and does not change any activation.
+
+1.4 Port arbiter and pacing
+===========================
+
+A port is ready when it has a candidate, its paced wire time is within its
+lead window of ``tod_ns``, no pacing update is in flight for it and
+``port_xoff`` is low. Among ready ports the one with the earliest paced wire
+time wins. The order of every pair of ports is registered each cycle, so the
+arbiter is a single stage.
+
+The wire time of a decision is (length + 20) bytes times the byte time of the
+port rate in the active bank, read when the decision is taken. Paced times are
+kept in picoseconds (low 32 bits, compared by sign). An idle port is pulled up
+to the time of day every cycle, so the next frame is paced from
+max(paced, now).
+
+The byte times are listed below.
+
+==========  =========
+Rate        Byte time
+==========  =========
+100 Mb/s    80 ns
+1 Gb/s      8 ns
+10 Gb/s     0.8 ns
+25 Gb/s     0.32 ns
+==========  =========
+
+The time of day reaches the lead-window compare four cycles late. With a lead
+window of zero this delay is lost on every frame (2.2% at 25 Gb/s with random
+64 to 1,518-byte frames), so the lead window should cover at least 10 ns.
+
+1.5 Decision timing
+===================
+
+A decision is loaded into the output register only when the register is
+empty and ``sched_enable`` is high, so decisions are at least two cycles
+apart. The chosen group is locked in the cycle it is chosen. Readiness is
+registered, and since no decision follows in the next cycle it always sees
+the lock and the pacing of the previous one.
+
+The stages of a decision are listed below.
+
+=======  ==============================================================
+Cycle    Action
+=======  ==============================================================
+R        candidate checked against the table, head and frame length
+         registered, port readiness registered
+D        arbiter, group locked, ``port_qtab_decide`` loaded with
+         ``cfg_bank = active_bank``, pacing update started
+D+1      ``port_qtab_decide_valid`` high, V advanced
+D+1..3   wire time multiplied (two stages) and added to the paced time
+D+4      readiness sees the new paced time
+D+5      earliest next decision of the same port
+=======  ==============================================================
+
+1.6 Group records
+=================
+
+``dwrr_port_head`` records are checked, given their stamps through
+``vhq_tstamp`` (group reciprocal weight read with the record's bank) and
+written four cycles after they are taken. A record for a group whose previous
+record is still in this pipeline waits. The lock of a SERVED record is
+released when the record is taken, and the group stays out of the trees until
+it is written.
+
+The actions taken for each record are listed below.
+
+======================  ==========================================================
+Record                  Action
+======================  ==========================================================
+SERVED, head valid      start = old finish, finish = start + length x recip,
+                        head replaced
+SERVED, head invalid    group idle, last finish kept with its epoch
+ACTIVATE                start = max(last finish, V), finish from the head
+RESELECT, head valid    head replaced, finish re-stamped from the same start
+RESELECT, head invalid  head kept, reselect no longer pending
+======================  ==========================================================
+
+1.7 Blocking
+============
+
+A class is allowed on a port while its PFC pause is low and its gate is open
+(``port_csel_allowed``). Until the gate unit is added every gate reads open.
+The pause input is registered, so a pause takes effect two cycles after it is
+raised.
+
+A group whose head class is not allowed is skipped. When the group has
+backlog in an allowed class (its class-backlog mask and the allowed mask
+overlap), a reselect is sent for its head subscriber and the group is not
+chosen until the RESELECT record returns. A group whose backlog is all
+blocked keeps its head and is servable again as soon as the class is
+allowed. The port stage keeps no deferred list: deferral and restore of
+subscribers belong to the group structure, which sees ``port_csel_allowed``.
+
+Class-backlog changes are registered on entry, so the mask follows
+``csel_port_backlog`` one cycle late.
+
+``port_reconf_bank_busy[b]`` is high while a locked group's decision or a
+record in the update pipeline uses bank b.
+
+1.8 Group state readout
+=======================
+
+An indirect read of ``TBL_GROUP_STATE`` (row = group) returns the fields
+below one cycle after the request. Writes, other tables and rows beyond the
+last group return an error.
+
+===========  =============================================================
+Bits         Field
+===========  =============================================================
+31:0         start
+63:32        finish
+103:64       last finish (epoch in 103:96)
+159:128      head: valid (31), tier (28), class (27:25), subscriber (24:14),
+             length (13:0)
+167:160      backlogged (7), locked (6), lock bank (5), reselect pending (4),
+             blocked (3), update in flight (2), settling (1)
+175:168      class-backlog mask
+231:192      V of the group's port (epoch in 231:224)
+287:256      paced wire time of the port (ps, low 32 bits)
+===========  =============================================================
+
+1.9 Errors
+==========
+
+Errors are reported on ``port_errlog_valid`` with source ``SRC_PORT`` and
+the group as index. The causes are listed below. A record with cause 10 is
+still applied when it can be (a SERVED for an unlocked group, a RESELECT that
+was not requested), and dropped otherwise. One record is sent per cycle, and
+a record error takes precedence over a backlog count error in the same cycle,
+which is then not reported.
+
+=================================  ===========================================
+Cause                              Event
+=================================  ===========================================
+``ERR_QUEUE_RANGE`` (9)            record or backlog change for a group
+                                   beyond the last one (dropped)
+``ERR_COUNT_OVERFLOW`` (4)         class backlog count would wrap (ignored)
+10 (group event out of order)      SERVED for an unlocked group, ACTIVATE
+                                   for a backlogged or locked group or with
+                                   an invalid head, RESELECT for a locked or
+                                   unrequested group
+=================================  ===========================================
+
+1.10 Verification
+=================
+
+The unit testbench (``dv/port``) plays the queue table, the class selector
+and the DWRR engine. It returns a SERVED record 3 to 10 cycles after each
+decision, keeps its own stamp, pacing and virtual-time model, and checks
+every decision against it. The checker ``vhq_port_chk`` holds the handshake
+rules, one decision in flight per group, no decision for an XOFF port and the
+two-cycle spacing.
+
+The tests are listed below. Each runs from a random initial state.
+
+=====================  ========================================================
+Test                   Stimulus and check
+=====================  ========================================================
+``port_wf2q``          four ports of four groups with weights 1:2:4:8 and
+                       1:1:2:4, shares against the fluid reference
+``port_wf2q_small``    the same with 64-byte frames
+``port_rate``          every port ready, decision rate, then one lone group
+``port_dr01``          lone group re-activated above V, time to its decision
+``port_dr02``          slow update passes and backpressure, no decision for a
+                       locked group
+``port_dr07``          rate changed in the active bank and by a bank swap,
+                       spacing of the next decisions
+``port_dr10``          V wrapped twice by a minimum-weight group, idle group
+                       from an older epoch re-activated at V
+``port_pacing``        four rates and lead windows, wire occupancy
+``port_xoff_pfc``      all-blocked group, other group served and V advancing,
+                       reselect on allowed backlog, XOFF and pause toggling
+``port_latency``       XOFF released on a ready port, cycles to the transfer
+``port_backpressure``  finite backlog drained with ``port_qtab_decide_ready``
+                       low three cycles in four
+``port_random``        random weights, tiers, rates, pauses, XOFF and swaps
+``port_tier``          committed group against two excess groups
+``port_errors``        out-of-order records and a backlog count underflow
+=====================  ========================================================
+
+The measured results are listed below.
+
+===============================================  ==============================
+Figure                                           Result
+===============================================  ==============================
+Decision latency, port ready (XOFF released)     2 cycles
+to ``port_qtab_decide`` transfer
+Decision rate, every port ready                  one per 2.00 cycles
+Lone group, 64-byte frames, no pacing limit      one per 10.5 cycles
+Activation above V to decision (lone group)      5 cycles
+SERVED record to next decision of its group      3 cycles
+Shares, 256 to 1,518-byte frames                 within 1,496 bytes of fluid
+Shares, 64 to 1,518-byte frames                  within 1,525 bytes of fluid
+Wire occupancy, lead window 500 ns or more       1.000
+Synthesis, slow corner, 16 ports of 16 groups    425,000 cells, 88,000
+                                                 registers, 68,000 um2,
+                                                 +19 ps estimated slack
+===============================================  ==============================
+
+The lone-group figure includes the testbench's update pass of 3 to 10
+cycles. With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles,
+which is close to the turnaround of a group. A group that should be served
+twice in a row can then still be locked, the next group is taken instead, and
+one seed in six exceeded the one-frame share bound by 7 bytes (test
+``port_wf2q_small``, seeds 1 and 2 are in the suite).

@@ -1,0 +1,439 @@
+// =============================================================================
+// tb_port_tests.svh
+// Directed and random tests of the port stage
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Shares and throughput
+// -----------------------------------------------------------------------------
+
+task automatic test_wf2q();
+  // weights 1:2:4:8 and 1:1:2:4, each summing to the port's rate
+  int unsigned recips[2][4] = '{'{3840, 1920, 960, 480}, '{2048, 2048, 1024, 512}};
+  int unsigned min_frame = 256;
+  void'($value$plusargs("min_frame=%d", min_frame));
+
+  // all groups start together, as the fluid reference assumes
+  sched_enable <= 1'b0;
+  for (int p = 0; p < 4; p++) begin
+    for (int i = 0; i < 4; i++) begin
+      int unsigned g;
+      g = p * GPP + i;
+      setup_group(g, recips[p%2][(i+p)%4], 1'b1, min_frame, max_frame, 1'b0);
+      fill_group(g, 3);
+    end
+  end
+  wait_cycles(40);
+  sched_enable <= 1'b1;
+  wait_cycles(run_cycles);
+  for (int p = 0; p < 4; p++) begin
+    for (int i = 0; i < 4; i++) begin
+      int unsigned g;
+      g = p * GPP + i;
+      $display(
+          "MEASURE wf2q frames %0d-%0d port %0d group %0d recip %0d bytes %0d ahead_of_fluid %0.0f behind_fluid %0.0f",
+          min_frame, max_frame, p, g, recip[0][g], served_bytes[g], max_lead_dev[g],
+          max_lag_dev[g]);
+      if (max_lead_dev[g] > real'(max_frame) || max_lag_dev[g] > real'(max_frame))
+        fail($sformatf("group %0d strays more than one frame from its fluid share", g));
+    end
+    if (port_decisions[p] < 50)
+      fail($sformatf("port %0d made only %0d decisions", p, port_decisions[p]));
+  end
+endtask
+
+task automatic test_rate();
+  longint unsigned start_cycle;
+  longint unsigned start_decisions;
+  for (int p = 0; p < NP; p++) begin
+    lead_ns[0][p] = 65535;
+    lead_ns[1][p] = 65535;
+    for (int i = 0; i < 4; i++) begin
+      setup_group(p * GPP + i, 1024, 1'b1, 64, 64, 1'b0);
+      fill_group(p * GPP + i, 3);
+    end
+  end
+  wait_cycles(200);
+  start_cycle = cyc;
+  start_decisions = decisions;
+  wait_cycles(4000);
+  $display("MEASURE rate decisions %0d cycles %0d cycles_per_decision %0.2f",
+           decisions - start_decisions, cyc - start_cycle,
+           real'(cyc - start_cycle) / real'(decisions - start_decisions));
+  if (real'(cyc - start_cycle) / real'(decisions - start_decisions) > 2.2)
+    fail("decision rate below one every 2.2 cycles with every port ready");
+
+  // one group alone on a port, 64-byte frames
+  for (int p = 1; p < NP; p++) begin
+    for (int i = 0; i < 4; i++) refill[p*GPP+i] = 1'b0;
+  end
+  for (int i = 1; i < 4; i++) refill[i] = 1'b0;
+  wait_cycles(400);
+  start_cycle = cyc;
+  start_decisions = port_decisions[0];
+  wait_cycles(2000);
+  $display(
+      "MEASURE rate lone_group cycles_per_decision %0.2f (served record %0d to %0d cycles after the decide)",
+      real'(cyc - start_cycle) / real'(port_decisions[0] - start_decisions), served_delay_min,
+      served_delay_max);
+endtask
+
+// -----------------------------------------------------------------------------
+// Design review cases
+// -----------------------------------------------------------------------------
+
+// Lone group re-activating above V
+task automatic test_dr01();
+  int unsigned g = 16;
+  int unsigned worst = 0;
+  setup_group(g, 1 << 20, 1'b0, 64, max_frame, 1'b0);
+  lead_ns[0][1] = 65535;
+  lead_ns[1][1] = 65535;
+  for (int round = 0; round < 40; round++) begin
+    longint unsigned start;
+    while (active[g] || in_flight[g] || records.size() != 0) @(posedge clk);
+    wait_cycles($urandom_range(20, 1));
+    first_decide_at[g] = 0;
+    start = cyc;
+    fill_group(g, 1);
+    while (first_decide_at[g] == 0 && cyc < start + 200) @(posedge clk);
+    if (first_decide_at[g] == 0) begin
+      fail("lone group re-activated above V was never decided");
+      return;
+    end
+    if (first_decide_at[g] - start > worst) worst = first_decide_at[g] - start;
+  end
+  $display("MEASURE dr01 activation_to_decide_worst_cycles %0d", worst);
+endtask
+
+// Back-to-back decisions with slow update passes
+task automatic test_dr02();
+  served_delay_min = 2;
+  served_delay_max = 40;
+  ready_percent = 60;
+  for (int p = 0; p < 8; p++) begin
+    lead_ns[0][p] = 65535;
+    lead_ns[1][p] = 65535;
+    for (int i = 0; i < 3; i++) begin
+      setup_group(p * GPP + i, 512 * (i + 1), 1'b1, 64, 256, 1'b0);
+      fill_group(p * GPP + i, 3);
+    end
+  end
+  wait_cycles(run_cycles);
+  $display("MEASURE dr02 decisions %0d cycles %0d", decisions, cyc);
+  if (decisions < 1000) fail("too few decisions");
+endtask
+
+// Rate change between decisions
+task automatic test_dr07();
+  int unsigned g = 32;
+  longint unsigned fires[$];
+  longint unsigned gaps[$];
+  rate_e used[$];
+  setup_group(g, 1024, 1'b1, 1000, 1000, 1'b0);
+  rate[0][2] = RATE_10G;
+  rate[1][2] = RATE_25G;
+  fill_group(g, 3);
+  for (int n = 0; n < 18; n++) begin
+    longint unsigned seen;
+    seen = port_decisions[2];
+    while (port_decisions[2] == seen) @(posedge clk);
+    fires.push_back(last_fire[2]);
+    used.push_back(rate[active_bank][2]);
+    if (n == 5) rate[0][2] = RATE_1G;
+    if (n == 11) active_bank <= 1'b1;
+  end
+  for (int n = 1; n < fires.size(); n++) begin
+    longint unsigned gap_ps;
+    longint unsigned wire_ps;
+    gap_ps  = (fires[n] - fires[n-1]) * CLOCK_PS;
+    wire_ps = 1020 * rate_byte_ps(used[n-1]);
+    if (n % 6 == 0 || n % 6 == 1)
+      $display(
+          "MEASURE dr07 decision %0d gap_ns %0d wire_ns %0d", n, gap_ps / 1000, wire_ps / 1000
+      );
+    if (gap_ps + 2 * CLOCK_PS < wire_ps || gap_ps > wire_ps + 8 * CLOCK_PS)
+      fail($sformatf("decision %0d spaced %0d ps, wire time at its rate %0d ps", n, gap_ps, wire_ps
+           ));
+  end
+endtask
+
+// Epoch bits and virtual-time wrap
+task automatic test_dr10();
+  int unsigned fast = 48;
+  int unsigned slow = 49;
+  logic [IND_DATA_W-1:0] data;
+  longint unsigned start;
+  lead_ns[0][3] = 65535;
+  lead_ns[1][3] = 65535;
+  setup_group(fast, 24'hFF_FFFF, 1'b0, 9216, 9216, 1'b0);
+  setup_group(slow, 256, 1'b0, 64, 64, 1'b0);
+  fill_group(slow, 1);
+  while (active[slow] || in_flight[slow]) @(posedge clk);
+  for (int n = 0; n < 18; n++) begin
+    fill_group(fast, 1);
+    while (active[fast] || in_flight[fast] || records.size() != 0) @(posedge clk);
+  end
+  read_state(fast, data);
+  $display("MEASURE dr10 port_vtime %h epoch_steps %0d", data[231:192], epoch_steps);
+  if (data[231:224] < 8'd2) fail("virtual time did not wrap twice");
+  start = cyc;
+  first_decide_at[slow] = 0;
+  fill_group(slow, 1);
+  while (first_decide_at[slow] == 0 && cyc < start + 200) @(posedge clk);
+  if (first_decide_at[slow] == 0) fail("idle group from an old epoch was not decided");
+  if (model_start[slow] != data[223:192] && stamp_before(data[223:192], model_start[slow]))
+    fail("idle group from an old epoch started ahead of V");
+  $display("MEASURE dr10 reactivation_to_decide_cycles %0d start %h",
+           first_decide_at[slow] - start, model_start[slow]);
+endtask
+
+// -----------------------------------------------------------------------------
+// Pacing, pause and latency
+// -----------------------------------------------------------------------------
+
+task automatic test_pacing();
+  rate_e       rates[4] = '{RATE_1G, RATE_10G, RATE_25G, RATE_10G};
+  int unsigned leads[4] = '{0, 500, 0, 3000};
+  for (int k = 0; k < 4; k++) begin
+    int unsigned p;
+    p = 4 + k;
+    rate[0][p] = rates[k];
+    rate[1][p] = rates[k];
+    lead_ns[0][p] = leads[k];
+    lead_ns[1][p] = leads[k];
+    setup_group(p * GPP, 1024, 1'b1, 64, max_frame, 1'b0);
+    setup_group(p * GPP + 1, 2048, 1'b1, 64, max_frame, 1'b0);
+    fill_group(p * GPP, 3);
+    fill_group(p * GPP + 1, 3);
+  end
+  wait_cycles(2000);
+  window_open = 1'b1;
+  wait_cycles(run_cycles);
+  window_open = 1'b0;
+
+  // wire time of the frames decided between the first and last decision of
+  // the window, over the time between them
+  for (int k = 0; k < 4; k++) begin
+    int unsigned p;
+    real busy;
+    p = 4 + k;
+    busy = real'(window_last_sum[p] - window_first_sum[p]) / real'(window_last_ps[p] - window_first_ps[p]);
+    $display("MEASURE pacing port %0d rate %s lead_ns %0d decisions %0d wire_occupancy %0.4f", p,
+             rates[k].name(), leads[k], port_decisions[p], busy);
+    if (busy > 1.002 || busy < 0.9) fail($sformatf("port %0d paced at %0.4f of its rate", p, busy));
+  end
+endtask
+
+task automatic test_xoff_pfc();
+  int unsigned blocked_group = 128;
+  int unsigned other_group = 129;
+  longint unsigned served_before;
+  logic [39:0] vtime_before_pause;
+  setup_group(blocked_group, 1024, 1'b0, 64, 512, 1'b0);
+  setup_group(other_group, 1024, 1'b1, 64, 512, 1'b0);
+  class_choice[blocked_group].delete();
+  class_choice[blocked_group].push_back(5);
+  class_choice[other_group].delete();
+  class_choice[other_group].push_back(2);
+  lead_ns[0][8] = 1000;
+  lead_ns[1][8] = 1000;
+  fill_group(other_group, 3);
+  fill_group(blocked_group, 4);
+  wait_cycles(400);
+
+  // class 5 paused with all of the group's backlog in it
+  pfc_pause[8][5] <= 1'b1;
+  wait_cycles(50);
+  fill_group(blocked_group, 4);
+  served_before = served_bytes[other_group];
+  vtime_before_pause = vtime_now[8];
+  wait_cycles(3000);
+  if (served_bytes[other_group] == served_before)
+    fail("a blocked group stopped the other group of its port");
+  if (!vtime_before(vtime_before_pause, vtime_now[8])) fail("a blocked group held V back");
+  if (reselects != 0) fail("reselect sent with no allowed backlog");
+
+  // allowed backlog appears, so the blocked head is reselected
+  class_choice[blocked_group].delete();
+  class_choice[blocked_group].push_back(6);
+  served_before = served_bytes[blocked_group];
+  fill_group(blocked_group, 2);
+  wait_cycles(2000);
+  $display("MEASURE xoff_pfc reselects %0d", reselects);
+  if (reselects == 0) fail("no reselect with backlog in an allowed class");
+  if (served_bytes[blocked_group] == served_before) fail("reselected group was not served");
+
+  // pause and XOFF toggling under traffic
+  class_choice[blocked_group].push_back(5);
+  refill[blocked_group] = 1'b1;
+  for (int n = 0; n < 60; n++) begin
+    wait_cycles($urandom_range(300, 20));
+    if ($urandom_range(1, 0)) port_xoff[8] <= ~port_xoff[8];
+    else pfc_pause[8][5] <= ~pfc_pause[8][5];
+  end
+  port_xoff[8] <= 1'b0;
+  pfc_pause[8][5] <= 1'b0;
+  wait_cycles(1000);
+  $display("MEASURE xoff_pfc decisions %0d reselects %0d", port_decisions[8], reselects);
+endtask
+
+task automatic test_latency();
+  int unsigned g = 144;
+  int unsigned worst = 0;
+  int unsigned best = 1000;
+  setup_group(g, 1024, 1'b1, 64, 128, 1'b0);
+  lead_ns[0][9] = 65535;
+  lead_ns[1][9] = 65535;
+  port_xoff[9] <= 1'b1;
+  fill_group(g, 3);
+  for (int n = 0; n < 20; n++) begin
+    longint unsigned start;
+    longint unsigned seen;
+    port_xoff[9] <= 1'b1;
+    wait_cycles($urandom_range(100, 60));
+    seen = port_decisions[9];
+    port_xoff[9] <= 1'b0;
+    @(posedge clk);
+    start = cyc;
+    while (port_decisions[9] == seen) @(posedge clk);
+    if (cyc - start > worst) worst = cyc - start;
+    if (cyc - start < best) best = cyc - start;
+  end
+  $display("MEASURE decision_latency xoff_release_to_decide_transfer best %0d worst %0d cycles",
+           best, worst);
+  if (worst > 2) fail("decision latency above 2 cycles");
+endtask
+
+task automatic test_backpressure();
+  int unsigned total = 0;
+  ready_percent = 25;
+  for (int p = 0; p < 8; p++) begin
+    lead_ns[0][p] = 20000;
+    lead_ns[1][p] = 20000;
+    for (int i = 0; i < 4; i++) begin
+      setup_group(p * GPP + i, 256 * (i + 1), 1'b0, 64, 300, 1'b0);
+      fill_group(p * GPP + i, 20);
+      total += 20;
+    end
+  end
+  while (decisions < total && cyc < 60000) @(posedge clk);
+  wait_cycles(100);
+  if (decisions != total) fail($sformatf("%0d of %0d frames decided", decisions, total));
+  if (!all_idle()) fail("groups still in flight after the drain");
+  for (int g = 0; g < NG; g++) if (active[g]) fail($sformatf("group %0d still active", g));
+endtask
+
+task automatic test_random();
+  served_delay_min = 2;
+  served_delay_max = 16;
+  ready_percent = $urandom_range(100, 40);
+  for (int p = 0; p < NP; p++) begin
+    rate[0][p] = rate_e'($urandom_range(3, 1));
+    rate[1][p] = rate_e'($urandom_range(3, 1));
+    lead_ns[0][p] = $urandom_range(4000, 0);
+    lead_ns[1][p] = $urandom_range(4000, 0);
+    for (int i = 0; i < GPP; i++) begin
+      int unsigned g;
+      g = p * GPP + i;
+      if ($urandom_range(3, 0) == 0) begin
+        setup_group(g, $urandom_range(1 << 16, 128), $urandom_range(1, 0), 64, max_frame,
+                    $urandom_range(1, 0));
+        class_choice[g].delete();
+        class_choice[g].push_back($urandom_range(7, 0));
+        class_choice[g].push_back($urandom_range(7, 0));
+        fill_group(g, $urandom_range(6, 1));
+      end
+    end
+  end
+  for (int n = 0; n < 100; n++) begin
+    int unsigned p;
+    wait_cycles($urandom_range(400, 50));
+    p = $urandom_range(NP - 1, 0);
+    unique case ($urandom_range(
+        4, 0
+    ))
+      0: port_xoff[p] <= ~port_xoff[p];
+      1: pfc_pause[p][$urandom_range(7, 0)] <= ~pfc_pause[p][$urandom_range(7, 0)];
+      2: rate[active_bank][p] = rate_e'($urandom_range(3, 1));
+      3:
+      for (int k = 0; k < 4; k++) begin
+        int unsigned g;
+        g = $urandom_range(NG - 1, 0);
+        if (frame_max[g] != 0 && class_choice[g].size() != 0) fill_group(g, 2);
+      end
+      default: begin
+        active_bank <= ~active_bank;
+        bank_changed_at = cyc;
+      end
+    endcase
+  end
+  port_xoff <= '0;
+  pfc_pause <= '0;
+  wait_cycles(3000);
+  $display("MEASURE random decisions %0d reselects %0d epoch_steps %0d", decisions, reselects,
+           epoch_steps);
+endtask
+
+task automatic test_tier();
+  setup_group(160, 1024, 1'b1, 64, 512, 1'b0);
+  setup_group(161, 256, 1'b1, 64, 512, 1'b1);
+  setup_group(162, 256, 1'b1, 64, 512, 1'b1);
+  lead_ns[0][10] = 65535;
+  lead_ns[1][10] = 65535;
+  fill_group(161, 3);
+  fill_group(162, 3);
+  wait_cycles(500);
+  fill_group(160, 3);
+  wait_cycles(3000);
+  refill[160] = 1'b0;
+  wait_cycles(2000);
+  $display("MEASURE tier committed_bytes %0d excess_bytes %0d %0d", served_bytes[160],
+           served_bytes[161], served_bytes[162]);
+  if (served_bytes[160] == 0 || served_bytes[161] == 0) fail("a tier was never served");
+endtask
+
+// Out-of-order records and count errors are logged
+task automatic test_errors();
+  head_t head;
+  expect_errors = 1'b1;
+  setup_group(200, 1024, 1'b0, 64, 64, 1'b0);
+  head = '0;
+  head.valid = 1'b1;
+  head.length = 64;
+  push_record(GROUP_EV_SERVED, 201, head, 1'b0, 1);
+  push_record(GROUP_EV_RESELECT, 202, head, 1'b0, 1);
+  wait_cycles(20);
+  backlog_events.push_back({1'b0, GROUP_W'(203), CLASS_W'(4)});
+  wait_cycles(20);
+  foreach (error_records[i]) begin
+    $display("MEASURE errors cause %0d source %0d index %0d", error_records[i].cause,
+             error_records[i].source, error_records[i].index);
+    if (error_records[i].source != SRC_PORT) fail("error record from another source");
+  end
+  if (error_records.size() != 3)
+    fail($sformatf("%0d error records, 3 expected", error_records.size()));
+  else if (error_records[0].index != 201 || error_records[1].index != 202 || error_records[2].index != 203 ||
+           error_records[2].cause != ERR_COUNT_OVERFLOW)
+    fail("error records do not name the faulty groups");
+endtask
+
+task automatic run_test(string name);
+  void'($value$plusargs("cycles=%d", run_cycles));
+  unique case (name)
+    "wf2q":         test_wf2q();
+    "rate":         test_rate();
+    "dr01":         test_dr01();
+    "dr02":         test_dr02();
+    "dr07":         test_dr07();
+    "dr10":         test_dr10();
+    "pacing":       test_pacing();
+    "xoff_pfc":     test_xoff_pfc();
+    "latency":      test_latency();
+    "backpressure": test_backpressure();
+    "random":       test_random();
+    "tier":         test_tier();
+    "errors":       test_errors();
+    default:        fail({"unknown test ", name});
+  endcase
+endtask

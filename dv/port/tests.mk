@@ -1,0 +1,33 @@
+# =============================================================================
+# tests.mk
+# Group and port stage unit tests
+# =============================================================================
+
+PORT_TESTS := wf2q rate dr01 dr02 dr07 dr10 pacing xoff_pfc latency backpressure random tier errors
+
+define PORT_TEST
+TESTS += port_$(1)
+port_$(1)_F     := dv/port/tb_port.f
+port_$(1)_TOP   := tb_port
+port_$(1)_SEEDS := 1 2
+port_$(1)_ARGS  := +test=$(1)
+endef
+
+$(foreach t,$(PORT_TESTS),$(eval $(call PORT_TEST,$(t))))
+
+port_random_SEEDS := 1 2 3 4
+
+# Shares with 64-byte frames, where a group can still be locked when its
+# port is next decided
+TESTS += port_wf2q_small
+port_wf2q_small_F     := dv/port/tb_port.f
+port_wf2q_small_TOP   := tb_port
+port_wf2q_small_SEEDS := 1 2
+port_wf2q_small_ARGS  := +test=wf2q +min_frame=64
+
+# The same with the seed that puts the heavy group's lock on its next turn
+TESTS += port_wf2q_small_locked
+port_wf2q_small_locked_F     := dv/port/tb_port.f
+port_wf2q_small_locked_TOP   := tb_port
+port_wf2q_small_locked_SEEDS := 6
+port_wf2q_small_locked_ARGS  := +test=wf2q +min_frame=64

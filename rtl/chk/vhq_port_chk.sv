@@ -1,0 +1,106 @@
+// =============================================================================
+// vhq_port_chk.sv
+// Assertions for the group and port stage
+// =============================================================================
+
+module vhq_port_chk
+  import vhq_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS       = 16,
+    parameter int unsigned GROUPS_PER_PORT = 16
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic        [        NUM_PORTS-1:0] port_xoff,
+    input logic                                sched_enable,
+    input logic                                port_qtab_decide_valid,
+    input logic                                port_qtab_decide_ready,
+    input decide_t                             port_qtab_decide,
+    input logic                                port_csel_reselect_valid,
+    input logic                                port_csel_reselect_ready,
+    input reselect_t                           port_csel_reselect,
+    input logic                                dwrr_port_head_valid,
+    input logic                                dwrr_port_head_ready,
+    input group_head_t                         dwrr_port_head,
+    input logic                                decide_fire,
+    input logic        [$clog2(NUM_PORTS)-1:0] arb_port
+);
+
+  localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
+  localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
+
+  logic decide_transfer;
+  logic head_transfer;
+
+  assign decide_transfer = port_qtab_decide_valid && port_qtab_decide_ready;
+  assign head_transfer   = dwrr_port_head_valid && dwrr_port_head_ready;
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  property stream_holds(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  decide_hold :
+  assert property (stream_holds(port_qtab_decide_valid, port_qtab_decide_ready, port_qtab_decide));
+
+  reselect_hold :
+  assert property (stream_holds(
+      port_csel_reselect_valid, port_csel_reselect_ready, port_csel_reselect
+  ));
+
+  head_hold :
+  assume property (stream_holds(dwrr_port_head_valid, dwrr_port_head_ready, dwrr_port_head));
+
+  // ---------------------------------------------------------------------------
+  // Decision rules
+  // ---------------------------------------------------------------------------
+
+  decide_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_transfer |=> !decide_transfer);
+
+  decide_fire_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |=> !decide_fire);
+
+  decide_not_xoff :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> !port_xoff[arb_port]);
+
+  decide_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> sched_enable);
+
+  decide_port_of_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_qtab_decide_valid |->
+      (32'(port_qtab_decide.group >> LOCAL_W) == 32'(port_qtab_decide.port)) &&
+      (32'(port_qtab_decide.group) < 32'(NUM_GROUPS)));
+
+  // ---------------------------------------------------------------------------
+  // One decision in flight per group
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_GROUPS-1:0] group_in_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_in_flight_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (decide_transfer && (32'(port_qtab_decide.group) == 32'(g))) begin
+          group_in_flight_q[g] <= 1'b1;
+        end else if (head_transfer && (dwrr_port_head.kind == GROUP_EV_SERVED) &&
+                     (32'(dwrr_port_head.group) == 32'(g))) begin
+          group_in_flight_q[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  decide_group_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_transfer |-> !group_in_flight_q[port_qtab_decide.group]);
+
+endmodule

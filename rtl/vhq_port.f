@@ -1,0 +1,11 @@
+rtl/vhq_pkg.sv
+rtl/vhq_stamp_pkg.sv
+rtl/vhq_port_pkg.sv
+rtl/vhq_tstamp.sv
+rtl/vhq_port_select.sv
+rtl/vhq_port_pace.sv
+rtl/vhq_port_backlog.sv
+rtl/vhq_port_update.sv
+rtl/vhq_port_reselect.sv
+rtl/vhq_port_recent.sv
+rtl/vhq_port.sv

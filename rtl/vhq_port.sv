@@ -1,0 +1,798 @@
+// =============================================================================
+// vhq_port.sv
+// Group table, port virtual times and decisions
+// =============================================================================
+
+module vhq_port
+  import vhq_pkg::*;
+  import vhq_stamp_pkg::*;
+  import vhq_port_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS       = 16,
+    parameter int unsigned GROUPS_PER_PORT = 16,
+    parameter int unsigned GATES_EN        = 1
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       sched_enable,
+    input  logic                                       active_bank,
+    input  logic        [    TOD_W-1:0]                tod_ns,
+    input  logic        [NUM_PORTS-1:0]                port_xoff,
+    input  logic        [NUM_PORTS-1:0][  CLASSES-1:0] pfc_pause,
+    // decisions
+    output logic                                       port_qtab_decide_valid,
+    input  logic                                       port_qtab_decide_ready,
+    output decide_t                                    port_qtab_decide,
+    // reselects
+    output logic                                       port_csel_reselect_valid,
+    input  logic                                       port_csel_reselect_ready,
+    output reselect_t                                  port_csel_reselect,
+    output logic        [NUM_PORTS-1:0][  CLASSES-1:0] port_csel_allowed,
+    // group heads
+    input  logic                                       dwrr_port_head_valid,
+    output logic                                       dwrr_port_head_ready,
+    input  group_head_t                                dwrr_port_head,
+    // class backlog changes
+    input  logic                                       csel_port_backlog_valid,
+    input  logic        [  GROUP_W-1:0]                csel_port_backlog_group,
+    input  logic        [  CLASS_W-1:0]                csel_port_backlog_cls,
+    input  logic                                       csel_port_backlog_up,
+    // configuration
+    output logic                                       port_reconf_grpcfg_rd_en,
+    output logic                                       port_reconf_grpcfg_bank,
+    output logic        [  GROUP_W-1:0]                port_reconf_grpcfg_group,
+    input  group_cfg_t                                 reconf_port_grpcfg,
+    input  port_cfg_t   [          1:0][NUM_PORTS-1:0] reconf_port_cfg,
+    output logic        [          1:0]                port_reconf_bank_busy,
+    // indirect access (TBL_GROUP_STATE)
+    input  logic                                       csr_port_ind_valid,
+    input  ind_req_t                                   csr_port_ind,
+    output logic                                       port_csr_ind_valid,
+    output ind_rsp_t                                   port_csr_ind,
+    // errors
+    output logic                                       port_errlog_valid,
+    output err_rec_t                                   port_errlog_rec
+);
+
+  localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
+  localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
+  localparam int unsigned PORT_INDEX_W = $clog2(NUM_PORTS);
+  localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
+  localparam int unsigned HOLD_CYCLES = LOCAL_W + 1;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
+  localparam int unsigned PACE_W = 32;
+  localparam int unsigned FRAME_W = LEN_W + 1;
+
+  function automatic logic [PORT_INDEX_W-1:0] port_of(input logic [GROUP_W-1:0] group);
+    return PORT_INDEX_W'(group >> LOCAL_W);
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(input logic [GROUP_W-1:0] group);
+    return ROW_W'(group);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Group table
+  // ---------------------------------------------------------------------------
+
+  group_state_t [NUM_GROUPS-1:0]              group_q;
+  logic         [NUM_GROUPS-1:0][ HOLD_W-1:0] group_hold_q;
+  logic         [NUM_GROUPS-1:0]              group_update_pending_q;
+  logic         [NUM_GROUPS-1:0]              group_update_bank_q;
+  logic         [NUM_GROUPS-1:0][CLASSES-1:0] group_backlog_mask;
+  logic         [NUM_GROUPS-1:0]              group_blocked;
+  logic         [NUM_GROUPS-1:0]              group_settled;
+  logic         [NUM_GROUPS-1:0]              group_unsettled;
+  logic         [NUM_GROUPS-1:0]              group_idle_free;
+  logic         [NUM_GROUPS-1:0]              group_servable;
+  logic         [NUM_GROUPS-1:0]              group_upcoming;
+  logic         [NUM_GROUPS-1:0]              group_selectable;
+  logic         [NUM_GROUPS-1:0]              group_reselect_need;
+  logic         [ NUM_PORTS-1:0][VTIME_W-1:0] port_vtime_q;
+
+  logic         [NUM_GROUPS-1:0]              update_write;
+  logic         [NUM_GROUPS-1:0]              decide_lock;
+  logic         [NUM_GROUPS-1:0]              reselect_issue;
+  logic         [NUM_GROUPS-1:0]              sweep_write;
+  logic         [   VTIME_W-1:0]              sweep_s1_vtime_q;
+  logic                                       update_valid_s3;
+  logic         [   STAMP_W-1:0]              update_finish_s3;
+  update_t                                    update_s3;
+  logic         [   STAMP_W-1:0]              update_start_s3;
+
+  logic         [   GROUP_W-1:0]              head_group;
+  logic                                       update_start_s0;
+  logic         [   STAMP_W-1:0]              update_head_start_s0;
+  logic                                       update_eligible_s0;
+  logic                                       update_error_s0;
+  logic                                       update_error_range_s0;
+
+  // ---------------------------------------------------------------------------
+  // Allowed classes
+  // ---------------------------------------------------------------------------
+  // The gate unit is not built yet, so every gate reads open. Its open mask
+  // joins here when it is added.
+
+  logic         [ NUM_PORTS-1:0][CLASSES-1:0] pfc_pause_q;
+  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_port_open;
+  logic         [ NUM_PORTS-1:0][CLASSES-1:0] port_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfc_pause_q <= '0;
+    end else begin
+      pfc_pause_q <= pfc_pause;
+    end
+  end
+
+  if (GATES_EN != 0) begin : g_gates
+    // gate unit open mask
+    assign gate_port_open = '1;
+  end else begin : g_no_gates
+    assign gate_port_open = '1;
+  end
+
+  assign port_allowed      = ~pfc_pause_q & gate_port_open;
+  assign port_csel_allowed = port_allowed;
+
+  // ---------------------------------------------------------------------------
+  // Group status
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_blocked[g] = !port_allowed[g/GROUPS_PER_PORT][group_q[g].head.cls];
+      group_settled[g] = group_hold_q[g] == '0;
+      group_unsettled[g] = !group_settled[g] || group_update_pending_q[g];
+      group_idle_free[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].locked &&
+                  !group_q[g].reselect_pending && !group_update_pending_q[g];
+      group_servable[g] = group_idle_free[g] && !group_blocked[g];
+      group_upcoming[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].reselect_pending &&
+                          (group_q[g].locked || group_update_pending_q[g]);
+      group_selectable[g] = group_servable[g] && group_settled[g];
+      group_reselect_need[g] = group_idle_free[g] && group_settled[g] && group_blocked[g] &&
+                               ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT]) != '0);
+    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_q[g]      <= '0;
+        group_hold_q[g] <= '0;
+      end else begin
+        if (update_write[g]) begin
+          unique case (update_s3.kind)
+            GROUP_EV_SERVED: begin
+              if (update_s3.head.valid) begin
+                group_q[g].head   <= update_s3.head;
+                group_q[g].start  <= update_start_s3;
+                group_q[g].finish <= update_finish_s3;
+              end else begin
+                group_q[g].head.valid  <= 1'b0;
+                group_q[g].backlogged  <= 1'b0;
+                group_q[g].last_finish <= update_s3.idle_finish;
+              end
+            end
+            GROUP_EV_ACTIVATE: begin
+              group_q[g].head       <= update_s3.head;
+              group_q[g].start      <= update_start_s3;
+              group_q[g].finish     <= update_finish_s3;
+              group_q[g].backlogged <= 1'b1;
+            end
+            default: begin
+              group_q[g].reselect_pending <= 1'b0;
+              if (update_s3.head.valid) begin
+                group_q[g].head   <= update_s3.head;
+                group_q[g].finish <= update_finish_s3;
+              end
+            end
+          endcase
+        end
+
+        // The lock is released when the SERVED record is taken. The update
+        // pending flag keeps the group out of the trees until it is written,
+        // and the early candidate below may lock it again before that.
+        if (update_start_s0 && (head_group == GROUP_W'(g)) &&
+            (dwrr_port_head.kind == GROUP_EV_SERVED)) begin
+          group_q[g].locked <= 1'b0;
+        end
+
+        if (decide_lock[g]) begin
+          group_q[g].locked    <= 1'b1;
+          group_q[g].lock_bank <= active_bank;
+        end
+
+        if (reselect_issue[g]) begin
+          group_q[g].reselect_pending <= 1'b1;
+        end
+
+        if (sweep_write[g]) begin
+          group_q[g].last_finish <= sweep_s1_vtime_q;
+        end
+
+        // Results of the trees still in flight predate the write
+        if (update_write[g]) begin
+          group_hold_q[g] <= HOLD_W'(HOLD_CYCLES);
+        end else if (group_hold_q[g] != '0) begin
+          group_hold_q[g] <= group_hold_q[g] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class backlog counts
+  // ---------------------------------------------------------------------------
+
+  logic               backlog_error;
+  logic [GROUP_W-1:0] backlog_error_group;
+  logic               backlog_in_range;
+
+  vhq_port_backlog #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_backlog (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csel_port_backlog_valid(csel_port_backlog_valid),
+      .csel_port_backlog_group(csel_port_backlog_group),
+      .csel_port_backlog_cls  (csel_port_backlog_cls),
+      .csel_port_backlog_up   (csel_port_backlog_up),
+      .backlog_group_mask     (group_backlog_mask),
+      .backlog_error          (backlog_error),
+      .backlog_error_group    (backlog_error_group),
+      .backlog_in_range       (backlog_in_range)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Update pass end
+  // ---------------------------------------------------------------------------
+
+  vhq_port_update #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_update (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .dwrr_port_head_valid    (dwrr_port_head_valid),
+      .dwrr_port_head_ready    (dwrr_port_head_ready),
+      .dwrr_port_head          (dwrr_port_head),
+      .head_group              (head_group),
+      .head_state              (group_q[row_of(head_group)]),
+      .head_update_pending     (group_update_pending_q[row_of(head_group)]),
+      .head_vtime              (port_vtime_q[port_of(head_group)]),
+      .port_reconf_grpcfg_rd_en(port_reconf_grpcfg_rd_en),
+      .port_reconf_grpcfg_bank (port_reconf_grpcfg_bank),
+      .port_reconf_grpcfg_group(port_reconf_grpcfg_group),
+      .reconf_port_grpcfg      (reconf_port_grpcfg),
+      .update_start_s0         (update_start_s0),
+      .update_head_start_s0    (update_head_start_s0),
+      .update_eligible_s0      (update_eligible_s0),
+      .update_valid_s3         (update_valid_s3),
+      .update_s3               (update_s3),
+      .update_start_s3         (update_start_s3),
+      .update_finish_s3        (update_finish_s3),
+      .update_error_s0         (update_error_s0),
+      .update_error_range_s0   (update_error_range_s0)
+  );
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      update_write[g] = update_valid_s3 && (update_s3.group == GROUP_W'(g));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_update_pending_q <= '0;
+      group_update_bank_q    <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (update_start_s0 && (head_group == GROUP_W'(g))) begin
+          group_update_pending_q[g] <= 1'b1;
+          group_update_bank_q[g]    <= dwrr_port_head.cfg_bank;
+        end else if (update_write[g]) begin
+          group_update_pending_q[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle finish aging
+  // ---------------------------------------------------------------------------
+  // One idle group per cycle has a last finish behind its port's virtual time
+  // raised to it. This keeps every stored finish within one epoch of V, which
+  // the activation compare needs, and does not change any activation result.
+
+  logic [GROUP_W-1:0] sweep_index_q;
+  logic               sweep_s1_valid_q;
+  logic [GROUP_W-1:0] sweep_s1_index_q;
+  logic               sweep_s1_behind_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index_q     <= '0;
+      sweep_s1_valid_q  <= 1'b0;
+      sweep_s1_index_q  <= '0;
+      sweep_s1_behind_q <= 1'b0;
+      sweep_s1_vtime_q  <= '0;
+    end else begin
+      sweep_index_q <= (sweep_index_q == GROUP_W'(NUM_GROUPS - 1)) ? '0 : sweep_index_q + 1'b1;
+      sweep_s1_valid_q <= !update_write[row_of(sweep_index_q)];
+      sweep_s1_index_q <= sweep_index_q;
+      sweep_s1_vtime_q <= port_vtime_q[port_of(sweep_index_q)];
+      sweep_s1_behind_q <= ext_before(
+          group_q[row_of(sweep_index_q)].last_finish, port_vtime_q[port_of(sweep_index_q)]
+      );
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      sweep_write[g] = sweep_s1_valid_q && sweep_s1_behind_q && (sweep_s1_index_q == GROUP_W'(g)) &&
+                       !group_q[g].backlogged && !group_q[g].locked &&
+                       !group_update_pending_q[g] && !update_write[g];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-port selection trees
+  // ---------------------------------------------------------------------------
+
+  logic  [NUM_PORTS-1:0]              select_best_valid;
+  logic  [NUM_PORTS-1:0][LOCAL_W-1:0] select_best_index;
+  tier_e [NUM_PORTS-1:0]              select_best_tier;
+  logic  [NUM_PORTS-1:0][STAMP_W-1:0] select_best_finish;
+  logic  [NUM_PORTS-1:0]              select_first_valid;
+  logic  [NUM_PORTS-1:0][LOCAL_W-1:0] select_first_index;
+  tier_e [NUM_PORTS-1:0]              select_first_tier;
+  logic  [NUM_PORTS-1:0][STAMP_W-1:0] select_first_start;
+  logic  [NUM_PORTS-1:0][        1:0] select_tier_eligible;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_select
+    tier_e [GROUPS_PER_PORT-1:0]              tier;
+    logic  [GROUPS_PER_PORT-1:0][STAMP_W-1:0] start;
+    logic  [GROUPS_PER_PORT-1:0][STAMP_W-1:0] finish;
+
+    always_comb begin
+      for (int i = 0; i < GROUPS_PER_PORT; i++) begin
+        tier[i]   = group_q[p*GROUPS_PER_PORT+i].head.tier;
+        start[i]  = group_q[p*GROUPS_PER_PORT+i].start;
+        finish[i] = group_q[p*GROUPS_PER_PORT+i].finish;
+      end
+    end
+
+    vhq_port_select #(
+        .GROUPS (GROUPS_PER_PORT),
+        .INDEX_W(LOCAL_W)
+    ) u_select (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .port_vtime            (port_vtime_q[p][STAMP_W-1:0]),
+        .group_servable        (group_servable[p*GROUPS_PER_PORT+:GROUPS_PER_PORT]),
+        .group_upcoming        (group_upcoming[p*GROUPS_PER_PORT+:GROUPS_PER_PORT]),
+        .group_tier            (tier),
+        .group_start           (start),
+        .group_finish          (finish),
+        .select_best_valid_q   (select_best_valid[p]),
+        .select_best_index_q   (select_best_index[p]),
+        .select_best_tier_q    (select_best_tier[p]),
+        .select_best_finish_q  (select_best_finish[p]),
+        .select_first_valid_q  (select_first_valid[p]),
+        .select_first_index_q  (select_first_index[p]),
+        .select_first_tier_q   (select_first_tier[p]),
+        .select_first_start_q  (select_first_start[p]),
+        .select_tier_eligible_q(select_tier_eligible[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port virtual time
+  // ---------------------------------------------------------------------------
+  // V advances by the served length one cycle after the decision. When the
+  // groups of the lowest backlogged tier are all ineligible by start, V jumps
+  // to their smallest start, so V = max(V + L, smallest start) with committed
+  // groups taken first. A locked group counts with its finish, which is its
+  // next start, and a blocked group does not count. The jump is made by the
+  // decision that serves the group with that start, or on its own when the
+  // port is not chosen, so a lone group does not wait for a second pass of
+  // the trees.
+
+  logic                    vtime_add_valid_q;
+  logic [PORT_INDEX_W-1:0] vtime_add_port_q;
+  logic [       LEN_W-1:0] vtime_add_length_q;
+  logic                    vtime_add_jump_q;
+  logic [     STAMP_W-1:0] vtime_add_target_q;
+  logic [       STAMP_W:0] vtime_add_end_q;
+
+  // The sum of the jump target and the length is formed before the decision,
+  // so this stage holds one add or one compare on each path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_vtime_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [EPOCH_W-1:0] epoch;
+        logic [EPOCH_W-1:0] epoch_next;
+        logic [EPOCH_W-1:0] epoch_same;
+        logic [EPOCH_W-1:0] epoch_up;
+        logic [STAMP_W-1:0] value;
+        logic [STAMP_W-1:0] target;
+        logic               jump_now;
+
+        epoch = port_vtime_q[p][VTIME_W-1:STAMP_W];
+        value = port_vtime_q[p][STAMP_W-1:0];
+        epoch_same = epoch + EPOCH_W'(vtime_add_end_q[STAMP_W]);
+        epoch_up = epoch + 1'b1 + EPOCH_W'(vtime_add_end_q[STAMP_W]);
+        if (vtime_add_valid_q && (vtime_add_port_q == PORT_INDEX_W'(p))) begin
+          target = vtime_add_target_q;
+          jump_now = vtime_add_jump_q && stamp_before(value, target);
+          epoch_next = (target < value) ? epoch_up : epoch_same;
+          port_vtime_q[p] <= jump_now ? {epoch_next, vtime_add_end_q[STAMP_W-1:0]} :
+                                        port_vtime_q[p] + VTIME_W'(vtime_add_length_q);
+        end else begin
+          target = select_first_start[p];
+          jump_now = select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]] &&
+                     stamp_before(value, target);
+          epoch_next = (target < value) ? epoch + 1'b1 : epoch;
+          if (jump_now) begin
+            port_vtime_q[p] <= {epoch_next, target};
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Recently updated groups
+  // ---------------------------------------------------------------------------
+
+  logic                    early_load;
+  recent_t [NUM_PORTS-1:0] early_q;
+  recent_t [NUM_PORTS-1:0] fresh_q;
+
+  assign early_load = update_start_s0 && !update_error_s0 && dwrr_port_head.head.valid &&
+                      (dwrr_port_head.kind != GROUP_EV_RESELECT);
+
+  vhq_port_recent #(
+      .NUM_PORTS      (NUM_PORTS),
+      .GROUPS_PER_PORT(GROUPS_PER_PORT)
+  ) u_recent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_vtime(port_vtime_q),
+      .group_settled(group_settled),
+      .update_write(update_write),
+      .update_early_s0   (early_load),
+      .update_group_s0(head_group),
+      .update_head_s0(dwrr_port_head.head),
+      .update_start_s0(update_head_start_s0),
+      .update_eligible_s0(update_eligible_s0),
+      .update_valid_s3(update_valid_s3),
+      .update_s3(update_s3),
+      .update_start_s3(update_start_s3),
+      .update_finish_s3(update_finish_s3),
+      .recent_early_q(early_q),
+      .recent_fresh_q(fresh_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port readiness
+  // ---------------------------------------------------------------------------
+
+  logic  [NUM_PORTS-1:0]                pace_port_open;
+  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] pace_port_earlier_q;
+  logic  [NUM_PORTS-1:0][   PACE_W-1:0] pace_port_time_q;
+  logic  [NUM_PORTS-1:0]                cand_ready_q;
+  logic  [NUM_PORTS-1:0][  GROUP_W-1:0] cand_group_q;
+  head_t [NUM_PORTS-1:0]                cand_head_q;
+  logic  [NUM_PORTS-1:0][  FRAME_W-1:0] cand_bytes_q;
+  logic  [NUM_PORTS-1:0]                cand_jump_q;
+  logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
+  logic  [NUM_PORTS-1:0][    STAMP_W:0] cand_end_q;
+
+  // The smallest finish among eligible groups is taken when it is in the
+  // lowest backlogged tier. Otherwise that tier has no eligible group, and
+  // the group with the smallest start is taken with a jump of V. The fresh
+  // or early group is taken instead when it is eligible and ahead of the tree
+  // result, or when it is the only servable group of its port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_ready_q  <= '0;
+      cand_group_q  <= '0;
+      cand_head_q   <= '0;
+      cand_bytes_q  <= '0;
+      cand_jump_q   <= '0;
+      cand_target_q <= '0;
+      cand_end_q    <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int unsigned               g;
+        int unsigned               fresh_group;
+        logic                      best_ok;
+        logic                      jump_ok;
+        logic        [LOCAL_W-1:0] index;
+        logic                      fresh_live;
+        logic                      fresh_ahead;
+        logic                      fresh_take;
+        logic                      fresh_jump;
+        int unsigned               early_group;
+        logic                      early_take;
+        logic                      fresh_alone;
+        logic                      early_alone;
+        head_t                     head;
+        logic        [FRAME_W-1:0] tree_bytes;
+        logic        [FRAME_W-1:0] fresh_bytes;
+        logic        [FRAME_W-1:0] early_bytes;
+        logic        [  STAMP_W:0] tree_end;
+        logic        [  STAMP_W:0] fresh_end;
+        logic        [  STAMP_W:0] early_end;
+
+        best_ok = select_best_valid[p] && select_first_valid[p] &&
+                  (select_best_tier[p] == select_first_tier[p]);
+        jump_ok = select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]];
+        index = best_ok ? select_best_index[p] : select_first_index[p];
+        g = p * GROUPS_PER_PORT + int'(index);
+
+        fresh_group = p * GROUPS_PER_PORT + int'(fresh_q[p].group[LOCAL_W-1:0]);
+        early_group = p * GROUPS_PER_PORT + int'(early_q[p].group[LOCAL_W-1:0]);
+        fresh_alone = 1'b1;
+        early_alone = 1'b1;
+        for (int i = 0; i < GROUPS_PER_PORT; i++) begin
+          if (group_unsettled[p*GROUPS_PER_PORT+i] && (LOCAL_W'(i) != fresh_q[p].group[LOCAL_W-1:0])) begin
+            fresh_alone = 1'b0;
+          end
+          if (group_unsettled[p*GROUPS_PER_PORT+i] && (LOCAL_W'(i) != early_q[p].group[LOCAL_W-1:0])) begin
+            early_alone = 1'b0;
+          end
+        end
+        fresh_live = fresh_alone && fresh_q[p].valid && (group_hold_q[fresh_group] != '0) &&
+                     group_idle_free[fresh_group] && port_allowed[p][fresh_q[p].head.cls];
+        fresh_ahead = !select_best_valid[p] || (fresh_q[p].head.tier < select_best_tier[p]) ||
+                      ((fresh_q[p].head.tier == select_best_tier[p]) &&
+                       stamp_before(fresh_q[p].finish, select_best_finish[p]));
+        fresh_jump = !fresh_q[p].eligible && !select_best_valid[p] &&
+                     (!select_first_valid[p] || (select_first_index[p] == fresh_q[p].group[LOCAL_W-1:0]));
+        early_take = early_alone && early_q[p].valid && group_update_pending_q[early_group] &&
+                     !group_q[early_group].locked && port_allowed[p][early_q[p].head.cls] &&
+                     !select_best_valid[p] && !fresh_live &&
+                     (!select_first_valid[p] || (select_first_index[p] == early_q[p].group[LOCAL_W-1:0]));
+        fresh_take = fresh_live && ((fresh_q[p].eligible && fresh_ahead &&
+                                     (!select_first_valid[p] || (fresh_q[p].head.tier <= select_first_tier[p]))) ||
+                                    fresh_jump);
+        head = early_take ? early_q[p].head : fresh_take ? fresh_q[p].head : group_q[g].head;
+
+        // frame bytes and jump end of each source, formed side by side
+        tree_bytes = FRAME_W'(group_q[g].head.length) + FRAME_W'(WIRE_OVERHEAD_BYTES);
+        fresh_bytes = FRAME_W'(fresh_q[p].head.length) + FRAME_W'(WIRE_OVERHEAD_BYTES);
+        early_bytes = FRAME_W'(early_q[p].head.length) + FRAME_W'(WIRE_OVERHEAD_BYTES);
+        tree_end = {1'b0, select_first_start[p]} + (STAMP_W + 1)'(group_q[g].head.length);
+        fresh_end = {1'b0, fresh_q[p].start} + (STAMP_W + 1)'(fresh_q[p].head.length);
+        early_end = {1'b0, early_q[p].start} + (STAMP_W + 1)'(early_q[p].head.length);
+
+        cand_ready_q[p] <= (early_take || fresh_take || ((best_ok || jump_ok) && group_selectable[g])) &&
+                           pace_port_open[p];
+        cand_group_q[p] <= GROUP_W'(early_take ? early_group : fresh_take ? fresh_group : g);
+        cand_head_q[p] <= head;
+        cand_bytes_q[p] <= early_take ? early_bytes : fresh_take ? fresh_bytes : tree_bytes;
+        cand_jump_q[p] <= early_take ? !early_q[p].eligible : fresh_take ? fresh_jump : !best_ok;
+        cand_target_q[p] <= early_take ? early_q[p].start :
+                            fresh_take ? fresh_q[p].start : select_first_start[p];
+        cand_end_q[p] <= early_take ? early_end : fresh_take ? fresh_end : tree_end;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port arbiter and decision
+  // ---------------------------------------------------------------------------
+  // A decision is loaded only into an empty output register, so decisions
+  // are at least two cycles apart and the registered readiness above always
+  // sees the lock and pacing of the one before.
+
+  logic    [   NUM_PORTS-1:0] arb_request;
+  logic    [   NUM_PORTS-1:0] arb_grant;
+  logic    [PORT_INDEX_W-1:0] arb_port;
+  logic                       decide_fire;
+  decide_t                    decide_q;
+  logic                       decide_valid_q;
+
+  always_comb begin
+    arb_request = cand_ready_q & ~port_xoff;
+    arb_port = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      arb_grant[i] = arb_request[i];
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if ((j != i) && arb_request[j] && !pace_port_earlier_q[i][j]) begin
+          arb_grant[i] = 1'b0;
+        end
+      end
+      if (arb_grant[i]) begin
+        arb_port = arb_port | PORT_INDEX_W'(i);
+      end
+    end
+  end
+
+  assign decide_fire = sched_enable && !decide_valid_q && (arb_request != '0);
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      decide_lock[g] = decide_fire && (cand_group_q[arb_port] == GROUP_W'(g));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_valid_q     <= 1'b0;
+      decide_q           <= '0;
+      vtime_add_valid_q  <= 1'b0;
+      vtime_add_port_q   <= '0;
+      vtime_add_length_q <= '0;
+      vtime_add_jump_q   <= 1'b0;
+      vtime_add_target_q <= '0;
+      vtime_add_end_q    <= '0;
+    end else begin
+      vtime_add_valid_q <= decide_fire;
+      if (decide_fire) begin
+        decide_valid_q     <= 1'b1;
+        decide_q.group     <= cand_group_q[arb_port];
+        decide_q.port      <= PORT_W'(arb_port);
+        decide_q.sub       <= cand_head_q[arb_port].sub;
+        decide_q.cls       <= cand_head_q[arb_port].cls;
+        decide_q.length    <= cand_head_q[arb_port].length;
+        decide_q.tier      <= cand_head_q[arb_port].tier;
+        decide_q.cfg_bank  <= active_bank;
+        vtime_add_port_q   <= arb_port;
+        vtime_add_length_q <= cand_head_q[arb_port].length;
+        vtime_add_jump_q   <= cand_jump_q[arb_port];
+        vtime_add_target_q <= cand_target_q[arb_port];
+        vtime_add_end_q    <= cand_end_q[arb_port];
+      end else if (port_qtab_decide_ready) begin
+        decide_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign port_qtab_decide_valid = decide_valid_q;
+  assign port_qtab_decide       = decide_q;
+
+  vhq_port_pace #(
+      .NUM_PORTS   (NUM_PORTS),
+      .PORT_INDEX_W(PORT_INDEX_W),
+      .PACE_W      (PACE_W),
+      .FRAME_W     (FRAME_W)
+  ) u_pace (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tod_ns             (tod_ns),
+      .active_bank        (active_bank),
+      .reconf_port_cfg    (reconf_port_cfg),
+      .decide_pace_fire   (decide_fire),
+      .decide_pace_port   (arb_port),
+      .decide_pace_bytes  (cand_bytes_q[arb_port]),
+      .pace_port_open     (pace_port_open),
+      .pace_port_earlier_q(pace_port_earlier_q),
+      .pace_port_time_q   (pace_port_time_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reselects
+  // ---------------------------------------------------------------------------
+
+  logic [GROUP_W-1:0] reselect_group;
+
+  vhq_port_reselect #(
+      .NUM_PORTS      (NUM_PORTS),
+      .GROUPS_PER_PORT(GROUPS_PER_PORT)
+  ) u_reselect (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .active_bank             (active_bank),
+      .group_reselect_need     (group_reselect_need),
+      .cand_ready              (cand_ready_q),
+      .cand_group              (cand_group_q),
+      .port_allowed            (port_allowed),
+      .reselect_sub            (group_q[row_of(reselect_group)].head.sub),
+      .reselect_group          (reselect_group),
+      .reselect_issue          (reselect_issue),
+      .port_csel_reselect_valid(port_csel_reselect_valid),
+      .port_csel_reselect_ready(port_csel_reselect_ready),
+      .port_csel_reselect      (port_csel_reselect)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration bank in use
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    port_reconf_bank_busy = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (group_q[g].locked) port_reconf_bank_busy[group_q[g].lock_bank] = 1'b1;
+      if (group_update_pending_q[g]) port_reconf_bank_busy[group_update_bank_q[g]] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group state readout
+  // ---------------------------------------------------------------------------
+
+  logic                       ind_in_range;
+  logic         [GROUP_W-1:0] ind_group;
+  logic         [  ROW_W-1:0] ind_row;
+  group_state_t               ind_state;
+  logic         [       31:0] ind_head_word;
+  logic         [       31:0] ind_flag_word;
+
+  assign ind_in_range = csr_port_ind.row < IND_ROW_W'(NUM_GROUPS);
+  assign ind_group = ind_in_range ? GROUP_W'(csr_port_ind.row) : '0;
+  assign ind_row = row_of(ind_group);
+  assign ind_state = group_q[ind_row];
+  assign ind_head_word = {
+    ind_state.head.valid,
+    2'b0,
+    ind_state.head.tier,
+    ind_state.head.cls,
+    ind_state.head.sub,
+    ind_state.head.length
+  };
+  assign ind_flag_word = {
+    16'b0,
+    group_backlog_mask[ind_row],
+    ind_state.backlogged,
+    ind_state.locked,
+    ind_state.lock_bank,
+    ind_state.reselect_pending,
+    group_blocked[ind_row],
+    group_update_pending_q[ind_row],
+    !group_settled[ind_row],
+    1'b0
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_csr_ind_valid <= 1'b0;
+      port_csr_ind       <= '0;
+    end else begin
+      port_csr_ind_valid <= csr_port_ind_valid;
+      if (csr_port_ind_valid) begin
+        port_csr_ind.error         <= !ind_in_range || csr_port_ind.write ||
+                                      (csr_port_ind.table_id != TBL_GROUP_STATE);
+        port_csr_ind.data <= '0;
+        port_csr_ind.data[31:0] <= ind_state.start;
+        port_csr_ind.data[63:32] <= ind_state.finish;
+        port_csr_ind.data[103:64] <= ind_state.last_finish;
+        port_csr_ind.data[159:128] <= ind_head_word;
+        port_csr_ind.data[191:160] <= ind_flag_word;
+        port_csr_ind.data[231:192] <= port_vtime_q[port_of(ind_group)];
+        port_csr_ind.data[287:256] <= pace_port_time_q[port_of(ind_group)];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^csr_port_ind.data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_errlog_valid <= 1'b0;
+      port_errlog_rec   <= '0;
+    end else begin
+      port_errlog_valid      <= update_error_s0 || backlog_error;
+      port_errlog_rec.source <= SRC_PORT;
+      port_errlog_rec.ram    <= '0;
+      if (update_error_s0) begin
+        port_errlog_rec.cause <= update_error_range_s0 ? ERR_QUEUE_RANGE : ERR_GROUP_EVENT;
+        port_errlog_rec.index <= QUEUE_W'(dwrr_port_head.group);
+      end else begin
+        port_errlog_rec.cause <= backlog_in_range ? ERR_COUNT_OVERFLOW : ERR_QUEUE_RANGE;
+        port_errlog_rec.index <= QUEUE_W'(backlog_error_group);
+      end
+    end
+  end
+
+endmodule

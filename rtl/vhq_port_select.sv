@@ -1,0 +1,191 @@
+// =============================================================================
+// vhq_port_select.sv
+// Pipelined group comparator trees of one port
+// =============================================================================
+
+module vhq_port_select
+  import vhq_pkg::*;
+#(
+    parameter int unsigned GROUPS  = 16,
+    parameter int unsigned INDEX_W = $clog2(GROUPS)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic  [STAMP_W-1:0]              port_vtime,
+    input  logic  [ GROUPS-1:0]              group_servable,
+    // locked or being written, with its finish as the coming start
+    input  logic  [ GROUPS-1:0]              group_upcoming,
+    input  tier_e [ GROUPS-1:0]              group_tier,
+    input  logic  [ GROUPS-1:0][STAMP_W-1:0] group_start,
+    input  logic  [ GROUPS-1:0][STAMP_W-1:0] group_finish,
+    // smallest (tier, finish) among groups eligible by start
+    output logic                             select_best_valid_q,
+    output logic  [INDEX_W-1:0]              select_best_index_q,
+    output tier_e                            select_best_tier_q,
+    output logic  [STAMP_W-1:0]              select_best_finish_q,
+    // smallest (tier, start) among servable and upcoming groups
+    output logic                             select_first_valid_q,
+    output logic  [INDEX_W-1:0]              select_first_index_q,
+    output tier_e                            select_first_tier_q,
+    output logic  [STAMP_W-1:0]              select_first_start_q,
+    // some servable or upcoming group of the tier is eligible by start
+    output logic  [        1:0]              select_tier_eligible_q
+);
+
+  localparam int unsigned LEVELS = INDEX_W;
+  localparam int unsigned LEAVES = 1 << LEVELS;
+
+  typedef struct packed {
+    logic               valid;
+    logic [INDEX_W-1:0] index;
+    tier_e              tier;
+    logic [STAMP_W-1:0] stamp;
+  } node_t;
+
+  function automatic node_t node_min(input node_t left, input node_t right);
+    logic left_wins;
+    left_wins = left.valid && (!right.valid || (left.tier < right.tier) ||
+                               ((left.tier == right.tier) && stamp_not_after(left.stamp,
+                                                                             right.stamp)));
+    return left_wins ? left : right;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Eligibility by start
+  // ---------------------------------------------------------------------------
+
+  logic [LEAVES-1:0] eligible_s1_q;
+  logic [LEAVES-1:0] servable_s1_q;
+  logic [LEAVES-1:0] upcoming_s1_q;
+  logic [LEAVES-1:0] upcoming_eligible_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_s1_q <= '0;
+      servable_s1_q <= '0;
+      upcoming_s1_q <= '0;
+      upcoming_eligible_s1_q <= '0;
+    end else begin
+      eligible_s1_q <= '0;
+      servable_s1_q <= '0;
+      upcoming_s1_q <= '0;
+      upcoming_eligible_s1_q <= '0;
+      for (int i = 0; i < GROUPS; i++) begin
+        servable_s1_q[i] <= group_servable[i];
+        eligible_s1_q[i] <= group_servable[i] && stamp_not_after(group_start[i], port_vtime);
+        upcoming_s1_q[i] <= group_upcoming[i];
+        upcoming_eligible_s1_q[i] <= group_upcoming[i] && stamp_not_after(
+            group_finish[i], port_vtime
+        );
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leaves
+  // ---------------------------------------------------------------------------
+  // The leaves read stamps from the group table one cycle after the
+  // eligibility bits. A group written in between is held out of every
+  // decision by its settle counter, so the mismatch is never used.
+
+  node_t [LEAVES-1:0] leaf_finish;
+  node_t [LEAVES-1:0] leaf_start;
+
+  always_comb begin
+    for (int i = 0; i < LEAVES; i++) begin
+      leaf_finish[i] = '0;
+      leaf_start[i]  = '0;
+      if (i < GROUPS) begin
+        leaf_finish[i].valid = eligible_s1_q[i];
+        leaf_finish[i].index = INDEX_W'(i);
+        leaf_finish[i].tier  = group_tier[i];
+        leaf_finish[i].stamp = group_finish[i];
+        leaf_start[i].valid  = servable_s1_q[i] || upcoming_s1_q[i];
+        leaf_start[i].index  = INDEX_W'(i);
+        leaf_start[i].tier   = group_tier[i];
+        leaf_start[i].stamp  = upcoming_s1_q[i] ? group_finish[i] : group_start[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Comparator levels
+  // ---------------------------------------------------------------------------
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int unsigned NODES = LEAVES >> level;
+    node_t [2*NODES-1:0] finish_in;
+    node_t [2*NODES-1:0] start_in;
+    node_t [  NODES-1:0] finish_q;
+    node_t [  NODES-1:0] start_q;
+
+    if (level == 1) begin : g_first
+      assign finish_in = leaf_finish;
+      assign start_in  = leaf_start;
+    end else begin : g_next
+      assign finish_in = g_level[level-1].finish_q;
+      assign start_in  = g_level[level-1].start_q;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        finish_q <= '0;
+        start_q  <= '0;
+      end else begin
+        for (int k = 0; k < NODES; k++) begin
+          finish_q[k] <= node_min(finish_in[2*k], finish_in[2*k+1]);
+          start_q[k]  <= node_min(start_in[2*k], start_in[2*k+1]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tier flags aligned with the trees
+  // ---------------------------------------------------------------------------
+
+  logic [LEVELS-1:0][1:0] tier_eligible_q;
+  logic [       1:0]      tier_eligible_s1;
+
+  always_comb begin
+    tier_eligible_s1 = '0;
+    for (int i = 0; i < GROUPS; i++) begin
+      if (eligible_s1_q[i] || upcoming_eligible_s1_q[i]) begin
+        tier_eligible_s1[group_tier[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tier_eligible_q <= '0;
+    end else begin
+      tier_eligible_q[0] <= tier_eligible_s1;
+      for (int level = 1; level < LEVELS; level++) begin
+        tier_eligible_q[level] <= tier_eligible_q[level-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+
+  node_t best_root;
+  node_t first_root;
+
+  assign best_root              = g_level[LEVELS].finish_q[0];
+  assign first_root             = g_level[LEVELS].start_q[0];
+
+  assign select_best_valid_q    = best_root.valid;
+  assign select_best_index_q    = best_root.index;
+  assign select_best_tier_q     = best_root.tier;
+  assign select_best_finish_q   = best_root.stamp;
+  assign select_first_valid_q   = first_root.valid;
+  assign select_first_index_q   = first_root.index;
+  assign select_first_tier_q    = first_root.tier;
+  assign select_first_start_q   = first_root.stamp;
+  assign select_tier_eligible_q = tier_eligible_q[LEVELS-1];
+
+
+endmodule
