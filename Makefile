@@ -85,9 +85,12 @@ lint-slang:
 # Elaboration
 # -----------------------------------------------------------------------------
 
+# Synthesis reads the macros as black boxes, so their simulation models leave
+# the file list here.
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(foreach b,$(ELAB_BUILDS),@echo "elab: $(b)" && $(call ELAB_RUN,$(BUILD)/elab/$(b).log,$(TOP_F),$(TOP),$($(b)_G)) || { tail -20 $(BUILD)/elab/$(b).log; exit 1; }$(NL))
+	@grep -v 'vhq_macros.f' $(TOP_F) > $(BUILD)/elab/rtl.f
+	$(foreach b,$(ELAB_BUILDS),@echo "elab: $(b)" && $(call ELAB_RUN,$(BUILD)/elab/$(b).log,$(BUILD)/elab/rtl.f,$(TOP),$($(b)_G)) || { tail -20 $(BUILD)/elab/$(b).log; exit 1; }$(NL))
 
 # -----------------------------------------------------------------------------
 # Mutants
