@@ -34,6 +34,7 @@ for f in "$@"; do
   awk -v f="$f" '
     /^[[:space:]]*\/\// { next }
     /^[[:space:]]*(input|output|localparam|parameter|typedef|import|module|endmodule|`)/ { next }
+    /for \(/ { next }
     { print f "\t" NR }
   ' "$f"
 done > "$candidates"
