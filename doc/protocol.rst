@@ -75,7 +75,7 @@ Response                                        Action
 ==============================================  ==========================================
 Matched, length expected, ``length_valid`` = 1  fill the slot, retire the entry
 Matched, length not expected                    retire the entry, length not used
-Matched, length expected, ``length_valid`` = 0  log ``ERR_LEN_INVALID``, fill the slot with
+Matched, length expected, ``length_valid`` = 0  log ``ERR_RSP_LENGTH``, fill the slot with
                                                 the reconcile length, retire the entry
 Entry free (late, repeated or after reset)      log ``ERR_RSP_UNMATCHED``, drop
 Generation differs (stale)                      log ``ERR_RSP_UNMATCHED``, drop

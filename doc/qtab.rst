@@ -1,0 +1,303 @@
+.. ============================================================================
+.. qtab.rst
+.. Queue table datasheet
+.. ============================================================================
+
+===============
+1 Queue table
+===============
+
+The queue table (``vhq_qtab``) keeps the packet count, byte count and head
+lengths of every class queue, issues the dequeue commands, tracks them until
+the queue manager answers, and tells the class selector which queues have a
+head. It is built from six modules and a small FIFO (``vhq_qtab_fifo``):
+``vhq_qtab`` (lanes and the read pipeline),
+``vhq_qtab_store`` (the RAMs), ``vhq_qtab_tracker`` (outstanding dequeues),
+``vhq_qtab_event`` (served views, activations and their FIFO),
+``vhq_qtab_indirect`` (table reads) and ``vhq_qtab_errmux`` (error records).
+The parameter ``NUM_SUBS`` sets the number of subscribers (2048, 128 and 4 are
+built). Queue *q* belongs to subscriber *q* / 8 and class *q* mod 8.
+
+1.1 Tables
+==========
+
+Each table is one or more mirrored ``vhq_ram_1r1w`` instances, read and
+written a row at a time. The head cache is split into 32 RAMs, one per class
+and slot, so a fill or a pop writes one slot without a read. The tables are
+listed below.
+
+==============  ==========================  ============  ==================================
+Table           Row                         Width         Written by
+==============  ==========================  ============  ==================================
+Counts          one subscriber              8 x 48 bits   enqueues and decisions
+                (``queue_counts_t`` x 8)
+Head cache      one subscriber, 32 RAMs     32 x 15 bits  fills (set) and decisions (clear)
+                (``head_slot_t``)
+Class backlog   eight subscribers           8 bits        enqueues and decisions
+==============  ==========================  ============  ==================================
+
+A queue's frames are numbered in arrival order, modulo 4. The counts
+hold the number of frames (``packets``), the sum of their true lengths
+(``bytes``) and the number of the head frame (``head_seq``). Frame *n* of class
+*c* has its length in head-cache slot 4 *c* + (*n* mod 4). The length is kept as
+the queue manager or the enqueue gave it, and it is clamped to 64 to 9,216 bytes
+only where it leaves the unit. A backlog bit is set while any of the
+subscriber's eight queues holds a frame.
+
+1.2 Lanes and pipeline
+======================
+
+Every RAM has one read and one write port. ``lane_event`` low marks a
+decision-lane cycle and high an event-lane cycle. Each lane reads all three
+tables at one row in its own cycles and writes the counts and backlog rows
+three cycles later, so a read never waits. Rows in flight are forwarded: a read takes the row from the
+write port when the row is being written in the cycle after the read, and from
+a copy of the last write when it was written in the cycle of the read. The
+update stage takes the result of the operation just ahead when it touched the
+same row.
+
+The decision pass runs as below. A decision waits in a one-entry input
+register and issues in the next decision-lane cycle *t* in which the tracker
+has a free entry, the queue has fewer than four dequeues in flight, the
+dequeue FIFO has space and the class selector FIFO has a promised place.
+
+=========  ====================================================================
+Cycle      Action
+=========  ====================================================================
+*t*        tracker entry allocated, dequeue command written to the FIFO, tables
+           read
+*t* + 1    ``deq_valid`` (when the FIFO was empty), rows captured, a fill in
+           this cycle is merged into the head row
+*t* + 2    counts updated, popped slot cleared, expectation stored in the
+           tracker, view slots chosen
+*t* + 3    counts and backlog written, a fill in this cycle is merged into the
+           view
+*t* + 4    ``SUB_EV_SERVED`` written to the class selector FIFO, waiting entry
+           marked in the tracker
+*t* + 5    ``qtab_csel_event_valid`` (when the FIFO was empty)
+=========  ====================================================================
+
+An enqueue is taken into a one-entry register and uses the next event-lane
+cycle *r* that the scrubber does not own. Its counts are updated at *r* + 2 and
+written at *r* + 3. A fill, when the queue held fewer than four frames, is
+written at *r* + 4, together with ``SUB_EV_ACTIVATE`` when the queue was empty.
+``enq_ready`` is low while the register is full and the event slot is not
+granted, before ``init_done``, and while no class selector place can be
+promised.
+
+The event lane is shared per slot. One event-lane cycle in eight belongs to
+the scrubber port (``integ_qtab_scrub_*``), which reads the three tables at its
+row and logs what the RAMs corrected. In the other slots an indirect read goes
+first, then an enqueue, and the scrubber takes any slot left idle. An enqueue
+never uses the scrubber's slot, even when the scrubber has no request, so the
+enqueue grant does not depend on the scrubber's input.
+
+The head-cache write of the event lane carries one fill per event-lane cycle.
+An enqueue fill has its slot at *r* + 4 without waiting. A fill from a response
+or a time-out waits in the tracker for an event-lane cycle without an enqueue
+fill.
+
+1.3 Ordering rules
+==================
+
+Operations on one queue take effect in the order of their reads, and the rules
+below follow from the lane timing.
+
+* A response, a decision and an enqueue that arrive in one cycle on one queue
+  are taken in that order. A decision that would be the fifth in flight waits
+  until the response has retired its entry, and the enqueue reads the counts
+  after the decision has popped its frame. The response's fill is written
+  within three cycles of the decision's read and so is in its view, unless
+  enqueue fills hold the head-cache write. The head is then reported waiting
+  and is announced by an activation after the served record.
+* A decision read at *t* sees every enqueue read before *t* and every fill
+  written up to *t* + 3. An enqueue fill lands at most three cycles after the
+  next decision read, so a decision never reports a head as waiting when its
+  enqueue came first.
+* A fill written after *t* + 3 is not in the view. It is announced by an
+  activation, which leaves the FIFO after the served record.
+
+A queue is announced to the class selector only when its head slot becomes
+valid while it is not announced. That happens in two cases:
+
+* an enqueue to an empty queue, whose activation carries the enqueue's length;
+* a fill into the head slot of a backlogged queue whose head a decision found
+  waiting. The decision marks the tracker entry that will fill the slot, and
+  the fill sends the activation.
+
+A served record announces every queue whose view has ``head_valid`` set, and
+no activation follows for those.
+
+A served record carries the request in ``decide`` and the eight queues in
+``view`` as they stand after the pop. ``backlogged`` is set when the queue holds
+a frame, ``head_valid`` when its head slot is filled, and ``head_length`` is the
+clamped head length. ``allowed`` is zero. An activation carries the subscriber,
+class and clamped length in ``decide`` and the same head in ``view[cls]``, with
+every other field zero.
+
+1.4 Outstanding-dequeue tracker
+===============================
+
+The tracker holds 64 entries in flops. A decision takes the next free entry
+after the last one taken, so an index returns only after the other free
+entries were used, and its generation bit flips. The tag of the dequeue
+command is ``{generation, index}``. An entry passes through the states below.
+
+=========  ====================================================================
+State      Meaning
+=========  ====================================================================
+Free       can be allocated
+Out        command issued, response awaited, counts as in flight
+Fill       response or time-out taken, length waits for the head-cache write,
+           counts as in flight
+Fence      retired by a time-out, held for one more time-out period so that a
+           late response finds it and is logged
+=========  ====================================================================
+
+A decision expects a length when the queue held more than four frames (after
+earlier decisions and enqueues). The expectation and the popped slot are kept
+in the entry.
+
+A response is looked up by its tag two cycles after it arrives. It is matched
+when the entry is Out, its generation equals the tag's and its queue equals the
+response's, and the entry was not changed in the cycle of the lookup. The
+outcome is given in the table below.
+
+=====================================  =========================================
+Response                               Outcome
+=====================================  =========================================
+matched, length expected and given     entry to Fill with the response length
+matched, length expected, none given   entry to Fill with ``reconcile_length``,
+                                       ``ERR_RSP_LENGTH`` logged
+matched, no length expected            entry freed, any length ignored
+tag of a Fence entry, same queue       entry freed, ``ERR_RSP_UNMATCHED`` logged
+anything else                          ``ERR_RSP_UNMATCHED`` logged, dropped
+=====================================  =========================================
+
+An entry that stays Out for ``rsp_timeout_cycles`` (counted from its
+allocation) is logged with ``ERR_RSP_TIMEOUT``. It goes to Fill with
+``reconcile_length`` when it expected a length and to Fence otherwise, and a
+Fill entry that timed out goes to Fence once its slot is written. A Fence entry
+becomes Free after a further ``rsp_timeout_cycles`` or when its late response
+arrives. The time-out applies to commands issued after the register is
+written, and it must be at least 1.
+
+A late response that comes while its entry is fenced, or after the index was
+reused once, is always unmatched. The generation is one bit, so a response that
+comes back after the index was reused twice, on the same queue, can be taken
+for the newer command.
+
+1.5 Errors
+==========
+
+Errors are reported on ``qtab_errlog_valid`` with source ``SRC_QTAB``. Each
+cause is listed below with its field ``index``.
+
+=======================  ===================================  ======================================  ==============
+Cause                    Condition                            Action                                  ``index``
+=======================  ===================================  ======================================  ==============
+``ERR_LEN_INVALID``      enqueue length outside 64 to 9,216   accepted, counted with its true         queue
+                                                              length, clamped where it leaves
+``ERR_QUEUE_RANGE``      enqueue queue at or above            dropped                                 queue
+                         ``NUM_SUBS`` x 8
+``ERR_COUNT_OVERFLOW``   65,535 frames held, or the byte      dropped                                 queue
+                         count would pass 2^30 - 1
+``ERR_RSP_UNMATCHED``    response not matched (1.4)           dropped                                 response queue
+``ERR_RSP_LENGTH``       expected length missing              slot filled with ``reconcile_length``   response queue
+``ERR_RSP_TIMEOUT``      no response within the time-out      retired, slot reconciled if             queue
+                                                              a length was expected
+``ERR_RAM_CORRECTED``    a read was corrected                 none, the RAM writes the row back       row
+``ERR_RAM_UNCORRECTED``  a read failed in both copies         none                                    row
+=======================  ===================================  ======================================  ==============
+
+The field ``ram`` gives 0 for the counts, 1 for the head cache and 2 for the
+backlog table, the first failing one when several fail in one read. Each of
+the six internal sources (enqueue input, count overflow, responses,
+time-outs, decision-lane reads, event-lane reads) has a four-entry queue, and
+one record leaves per cycle in round-robin order. A record that finds its
+queue full is lost.
+
+A slot filled with ``reconcile_length`` does not hold the frame's own length,
+so the byte count of that queue is short by the difference once the frame is
+dequeued. The byte count is held at zero rather than wrapping.
+
+1.6 Indirect access
+===================
+
+The unit answers indirect reads of the tables below. The response data holds
+the packed row, with its least significant bit at bit 0. A write, another
+table, a row beyond the build or a request before ``qtab_init_done`` is
+answered with ``error`` set.
+
+==================  ========================  ==========================================
+Table               Row                       Data
+==================  ========================  ==========================================
+``TBL_COUNTS``      subscriber                ``queue_counts_t`` x 8, class 0 lowest
+``TBL_HEAD_CACHE``  subscriber                ``head_slot_t`` x 32, slot 4 c + s
+``TBL_BACKLOG``     subscriber / 8            8 bits, subscriber 8 r + b in bit b
+``TBL_TRACKER``     entry, 0 to 63            ``tracker_entry_t``, ``age`` in cycles
+==================  ========================  ==========================================
+
+A tracker read is answered in the second cycle after the request, a table
+read in the third cycle after its event slot. A head-cache read does not see
+a fill written in the cycle of its read.
+
+1.7 Throughput and latency
+==========================
+
+The figures below were measured by the unit testbench (test
+``qtab_dr11_full_rate``, 3,000 cycles, every queue backlogged, responses of 1
+to 24 cycles, scrubber requesting in every cycle).
+
+=================================================  ==================
+Figure                                             Measured
+=================================================  ==================
+Decisions per cycle                                0.500
+Enqueues per cycle                                 0.437 (7/16)
+Fills per cycle                                    0.49
+Scrubber reads per cycle                           0.063 (1/16)
+Decision transfer to ``deq_valid``                 2 cycles
+Decision transfer to ``qtab_csel_event_valid``     6 cycles
+=================================================  ==================
+
+A decision that arrives in a decision-lane cycle waits one cycle more, so the
+two latencies are 2 or 3 and 6 or 7 cycles. A decision on a queue with four
+dequeues in flight keeps ``port_qtab_decide_ready`` low until one of them
+retires, which is normally within one response time. A burst of lost
+responses can hold up to 64 tracker entries for the time-out, and decisions
+for every port wait meanwhile.
+
+1.8 Verification
+================
+
+The unit testbench (``dv/qtab``) drives the unit with its own model of the
+class selector, the port stage and the queue manager. The decision driver only
+decides queues that the model holds announced, and locks a subscriber until
+its served record returns. Every view and activation is checked against the
+frames of the queue, every command against its decision, every response
+against the match the model expects, and the error log totals against the
+faults injected. Each test ends by draining all traffic. The bound checker
+``vhq_qtab_chk`` asserts the handshake rules, at most four dequeues in flight
+per queue, an answer for every response, no lost error record and no count
+underflow. The tests are listed below.
+
+===========================  ======================================================
+Test                         Stimulus
+===========================  ======================================================
+``qtab_basic``               random traffic on 16 subscribers, invalid lengths and
+                             queue numbers, table reads compared with the model
+``qtab_collide``             two queues, response, decision and enqueue in one
+                             cycle, backpressure on ``deq_ready`` and the events
+``qtab_faults``              lost, late, repeated, foreign and length-less
+                             responses, invalid lengths, time-out of 160 cycles
+``qtab_reset``               reset in mid-traffic, an enqueue and a stale response
+                             in the first cycle after ``qtab_init_done``
+``qtab_protocol_cases``      cases 4.1 to 4.8 of the queue-manager protocol,
+                             the timed ones also shifted by two cycles either way
+``qtab_ram_errors``          bits flipped behind the RAM wrapper, read back by
+                             indirect reads and the scrubber
+``qtab_count_overflow``      65,537 enqueues to one queue
+``qtab_dr06_late_response``  late responses held until their tracker index is
+                             reused by a newer command of the same queue
+``qtab_dr11_full_rate``      rates of section 1.7, failing below 7/16 per cycle
+===========================  ======================================================

@@ -1,0 +1,166 @@
+// =============================================================================
+// vhq_qtab_chk.sv
+// Assertions for the queue table
+// =============================================================================
+
+module vhq_qtab_chk
+  import vhq_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                lane_event,
+    input logic                                ready_all,
+    // enqueue
+    input logic                                enq_valid,
+    input logic                                enq_ready,
+    input enq_t                                enq,
+    // dequeue commands
+    input logic                                deq_valid,
+    input logic                                deq_ready,
+    input deq_cmd_t                            deq,
+    input logic                                dec_issue,
+    input logic          [                2:0] deq_count,
+    // decisions
+    input logic                                port_qtab_decide_valid,
+    input logic                                port_qtab_decide_ready,
+    input decide_t                             port_qtab_decide,
+    input logic          [TRACKER_ENTRIES-1:0] query_match,
+    // class selector
+    input logic                                qtab_csel_event_valid,
+    input logic                                qtab_csel_event_ready,
+    input sub_event_t                          qtab_csel_event,
+    input logic                                event_push,
+    input logic          [                3:0] event_count,
+    input logic                                event_pop,
+    input logic          [                3:0] credit_q,
+    // scrubber
+    input logic                                integ_qtab_scrub_valid,
+    input logic                                integ_qtab_scrub_ready,
+    input logic          [          SUB_W-1:0] integ_qtab_scrub_row,
+    // responses
+    input logic                                rsp_valid,
+    input logic                                rsp_matched,
+    input logic                                rsp_err_valid,
+    input err_cause_e                          rsp_err_cause,
+    // counts
+    input logic                                dec_s2,
+    input queue_counts_t                       counts_selected,
+    input queue_counts_t                       counts_updated,
+    // errors
+    input logic          [                5:0] err_dropped
+);
+
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned DEQ_DEPTH = 4;
+
+  function automatic int unsigned ones(input logic [TRACKER_ENTRIES-1:0] vector);
+    int unsigned total;
+    total = 0;
+    for (int entry = 0; entry < TRACKER_ENTRIES; entry++) begin
+      total += int'(vector[entry]);
+    end
+    return total;
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  a_enq_hold :
+  assert property (enq_valid && !enq_ready |=> enq_valid && $stable(enq))
+  else $error("enqueue dropped or changed while waiting");
+
+  a_decide_hold :
+  assert property (port_qtab_decide_valid && !port_qtab_decide_ready |=>
+                   port_qtab_decide_valid && $stable(
+      port_qtab_decide
+  ))
+  else $error("decision dropped or changed while waiting");
+
+  a_deq_hold :
+  assert property (deq_valid && !deq_ready |=> deq_valid && $stable(deq))
+  else $error("dequeue command dropped or changed while waiting");
+
+  a_event_hold :
+  assert property (qtab_csel_event_valid && !qtab_csel_event_ready |=>
+                   qtab_csel_event_valid && $stable(
+      qtab_csel_event
+  ))
+  else $error("class selector event dropped or changed while waiting");
+
+  a_scrub_hold :
+  assert property (integ_qtab_scrub_valid && !integ_qtab_scrub_ready |=>
+                   integ_qtab_scrub_valid && $stable(
+      integ_qtab_scrub_row
+  ))
+  else $error("scrub request dropped or changed while waiting");
+
+  a_outputs_known :
+  assert property (!$isunknown(
+      {enq_ready, deq_valid, port_qtab_decide_ready, qtab_csel_event_valid, integ_qtab_scrub_ready}
+  ))
+  else $error("handshake output unknown");
+
+  a_deq_known :
+  assert property (deq_valid |-> !$isunknown(deq))
+  else $error("dequeue command unknown");
+
+  a_event_known :
+  assert property (qtab_csel_event_valid |-> !$isunknown(qtab_csel_event))
+  else $error("class selector event unknown");
+
+  // ---------------------------------------------------------------------------
+  // FIFOs and credits
+  // ---------------------------------------------------------------------------
+
+  a_event_no_overflow :
+  assert property (event_push |-> (event_count < 4'(EVENT_DEPTH)) || event_pop)
+  else $error("class selector event FIFO overflow");
+
+  a_event_credit :
+  assert property (32'(credit_q) + 32'(event_count) <= EVENT_DEPTH)
+  else $error("event credits exceed the FIFO");
+
+  a_deq_no_overflow :
+  assert property (dec_issue |-> deq_count < 3'(DEQ_DEPTH))
+  else $error("dequeue FIFO overflow");
+
+  a_issue_in_decision_lane :
+  assert property (dec_issue |-> !lane_event)
+  else $error("decision issued in the event lane");
+
+  // ---------------------------------------------------------------------------
+  // Tracker
+  // ---------------------------------------------------------------------------
+
+  a_four_in_flight :
+  assert property (dec_issue |-> ones(query_match) < INFLIGHT_PER_QUEUE)
+  else $error("fifth dequeue in flight on one queue");
+
+  a_response_answered :
+  assert property (rsp_valid && ready_all |-> ##2
+                   (rsp_matched || (rsp_err_valid && (rsp_err_cause == ERR_RSP_UNMATCHED))))
+  else $error("response neither matched nor logged");
+
+  a_no_error_dropped :
+  assert property (err_dropped == '0)
+  else $error("error record dropped");
+
+  // ---------------------------------------------------------------------------
+  // Counts
+  // ---------------------------------------------------------------------------
+
+  a_no_packet_underflow :
+  assert property (dec_s2 |-> counts_selected.packets != '0)
+  else $error("decision on an empty queue");
+
+  a_no_byte_underflow :
+  assert property (dec_s2 |-> counts_updated.bytes <= counts_selected.bytes)
+  else $error("byte count wrapped");
+
+endmodule

@@ -1,0 +1,934 @@
+// =============================================================================
+// vhq_qtab.sv
+// Queue table and event unit
+// =============================================================================
+
+module vhq_qtab
+  import vhq_pkg::*;
+#(
+    parameter int unsigned NUM_SUBS = 2048
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      lane_event,
+    input  logic                      init_done,
+    output logic                      qtab_init_done,
+    // enqueue
+    input  logic                      enq_valid,
+    output logic                      enq_ready,
+    input  enq_t                      enq,
+    // queue-manager response
+    input  logic                      rsp_valid,
+    input  qm_rsp_t                   rsp,
+    // dequeue command
+    output logic                      deq_valid,
+    input  logic                      deq_ready,
+    output deq_cmd_t                  deq,
+    // decisions
+    input  logic                      port_qtab_decide_valid,
+    output logic                      port_qtab_decide_ready,
+    input  decide_t                   port_qtab_decide,
+    // class selector
+    output logic                      qtab_csel_event_valid,
+    input  logic                      qtab_csel_event_ready,
+    output sub_event_t                qtab_csel_event,
+    // registers
+    input  logic       [   LEN_W-1:0] reconcile_length,
+    input  logic       [CYCLES_W-1:0] rsp_timeout_cycles,
+    // scrubber access, one event slot in eight
+    input  logic                      integ_qtab_scrub_valid,
+    output logic                      integ_qtab_scrub_ready,
+    input  logic       [   SUB_W-1:0] integ_qtab_scrub_row,
+    // indirect access (TBL_COUNTS, TBL_HEAD_CACHE, TBL_BACKLOG, TBL_TRACKER)
+    input  logic                      csr_qtab_ind_valid,
+    input  ind_req_t                  csr_qtab_ind,
+    output logic                      qtab_csr_ind_valid,
+    output ind_rsp_t                  qtab_csr_ind,
+    // errors
+    output logic                      qtab_errlog_valid,
+    output err_rec_t                  qtab_errlog_rec
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned BANKS = CLASSES * HEAD_SLOTS;
+  localparam int unsigned ROW_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
+  localparam int unsigned BL_ROWS = (NUM_SUBS + CLASSES - 1) / CLASSES;
+  localparam int unsigned BL_ROW_W = (BL_ROWS > 1) ? $clog2(BL_ROWS) : 1;
+  localparam int unsigned NUM_QUEUES = NUM_SUBS * CLASSES;
+  localparam int unsigned DEQ_DEPTH = 4;
+  localparam int unsigned DEQ_COUNT_W = $clog2(DEQ_DEPTH + 1);
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+  localparam int unsigned ERR_INPUTS = 6;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam logic [2:0] SCRUB_TURN = 3'd7;
+
+  localparam int unsigned ERR_ENQ_INPUT = 0;
+  localparam int unsigned ERR_ENQ_COUNT = 1;
+  localparam int unsigned ERR_RESPONSE = 2;
+  localparam int unsigned ERR_TIMEOUT = 3;
+  localparam int unsigned ERR_RAM_DECIDE = 4;
+  localparam int unsigned ERR_RAM_EVENT = 5;
+
+  localparam logic [3:0] RAM_COUNTS = 4'd0;
+  localparam logic [3:0] RAM_HEAD = 4'd1;
+  localparam logic [3:0] RAM_BACKLOG = 4'd2;
+
+  typedef enum logic [1:0] {
+    OP_DECIDE   = 2'd0,
+    OP_ENQUEUE  = 2'd1,
+    OP_SCRUB    = 2'd2,
+    OP_INDIRECT = 2'd3
+  } op_kind_e;
+
+  // Operation carried through the read pipeline
+  typedef struct packed {
+    op_kind_e            kind;
+    logic [ROW_W-1:0]    row;
+    logic [BL_ROW_W-1:0] backlog_row;
+    logic [CLASS_W-1:0]  backlog_bit;
+    logic [CLASS_W-1:0]  cls;
+    logic [LEN_W-1:0]    length;
+    decide_t             decide;
+    tag_t                tag;
+    table_e              table_id;
+  } op_t;
+
+  // Enqueue waiting for its event slot
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue_index;
+    logic [LEN_W-1:0]   length;
+    logic               range_bad;
+    logic               length_bad;
+  } enq_hold_t;
+
+  // Enqueue fill on its way to the head cache
+  typedef struct packed {
+    logic               fill;
+    logic               activate;
+    logic [ROW_W-1:0]   row;
+    logic [CLASS_W-1:0] cls;
+    logic [SLOT_W-1:0]  slot;
+    logic [LEN_W-1:0]   length;
+  } enq_fill_t;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  // storage
+  logic                                             store_init_done;
+  logic                                             rd_en;
+  logic           [          ROW_W-1:0]             rd_row;
+  logic           [       BL_ROW_W-1:0]             rd_backlog_row;
+  queue_counts_t  [        CLASSES-1:0]             rd_counts;
+  head_slot_t     [          BANKS-1:0]             rd_head;
+  logic           [        CLASSES-1:0]             rd_backlog;
+  logic           [                2:0]             rd_corrected;
+  logic           [                2:0]             rd_uncorrectable;
+  logic                                             counts_wr_en;
+  logic           [          ROW_W-1:0]             counts_wr_row;
+  queue_counts_t  [        CLASSES-1:0]             counts_wr_data;
+  logic                                             backlog_wr_en;
+  logic           [       BL_ROW_W-1:0]             backlog_wr_row;
+  logic           [        CLASSES-1:0]             backlog_wr_data;
+  logic           [          BANKS-1:0]             head_wr_en;
+  logic           [          ROW_W-1:0]             head_wr_row;
+  head_slot_t                                       head_wr_data;
+  logic           [         BANK_W-1:0]             head_wr_bank;
+  logic                                             head_wr_any;
+
+  // last write, for forwarding
+  logic                                             last_counts_valid_q;
+  logic           [          ROW_W-1:0]             last_counts_row_q;
+  queue_counts_t  [        CLASSES-1:0]             last_counts_q;
+  logic                                             last_backlog_valid_q;
+  logic           [       BL_ROW_W-1:0]             last_backlog_row_q;
+  logic           [        CLASSES-1:0]             last_backlog_q;
+
+  // decisions
+  logic                                             ready_all;
+  logic                                             dec_accept;
+  logic                                             dec_hold_valid_q;
+  decide_t                                          dec_hold_q;
+  logic                                             limit_ok_q;
+  logic           [        QUEUE_W-1:0]             query_queue;
+  logic           [TRACKER_ENTRIES-1:0]             query_match;
+  logic           [TRACKER_ENTRIES-1:0]             in_flight;
+  logic                                             dec_issue;
+  logic                                             alloc_ready;
+  tag_t                                             alloc_tag;
+
+  // enqueues
+  logic                                             enq_accept;
+  logic                                             enq_hold_valid_q;
+  logic                                             enq_hold_new_q;
+  enq_hold_t                                        enq_hold_q;
+  enq_hold_t                                        enq_in;
+  logic                                             enq_drop;
+  logic                                             enq_wants;
+
+  // event slots
+  logic           [                2:0]             event_phase_q;
+  logic                                             scrub_turn;
+  logic                                             scrub_grant;
+  logic                                             ind_grant;
+  logic                                             enq_grant;
+
+  // read pipeline
+  op_t                                              op_in;
+  logic                                             op_s1_valid_q;
+  op_t                                              op_s1_q;
+  queue_counts_t  [        CLASSES-1:0]             counts_capture;
+  logic           [        CLASSES-1:0]             backlog_capture;
+  logic           [        CLASSES-1:0]             nonzero_capture;
+  head_slot_t     [          BANKS-1:0]             head_capture;
+  logic                                             op_s2_valid_q;
+  op_t                                              op_s2_q;
+  queue_counts_t  [        CLASSES-1:0]             counts_s2_q;
+  logic           [        CLASSES-1:0]             backlog_s2_q;
+  logic           [        CLASSES-1:0]             nonzero_s2_q;
+  head_slot_t     [          BANKS-1:0]             head_s2_q;
+  logic                                             counts_forward_s2_q;
+  logic                                             backlog_forward_s2_q;
+
+  // stage 2 update
+  queue_counts_t  [        CLASSES-1:0]             counts_s2;
+  logic           [        CLASSES-1:0]             backlog_s2;
+  logic           [        CLASSES-1:0]             nonzero_s2;
+  queue_counts_t                                    counts_selected;
+  queue_counts_t                                    counts_updated;
+  logic           [        CLASSES-1:0]             class_onehot;
+  logic                                             dec_s2;
+  logic                                             enq_s2;
+  logic           [         SLOT_W-1:0]             popped_slot;
+  logic           [          LEN_W-1:0]             popped_length;
+  logic           [          BYTES_W:0]             bytes_sum;
+  logic           [          BYTES_W:0]             bytes_left;
+  logic                                             count_overflow;
+  logic                                             subscriber_backlogged;
+  logic           [        CLASSES-1:0]             nonzero_updated;
+  queue_counts_t  [        CLASSES-1:0]             counts_new;
+  logic           [        CLASSES-1:0]             backlog_new;
+  logic                                             result_write;
+
+  // stage 3 write
+  logic                                             result_write_q;
+  logic           [          ROW_W-1:0]             result_row_q;
+  queue_counts_t  [        CLASSES-1:0]             result_counts_q;
+  logic           [        CLASSES-1:0]             result_nonzero_q;
+  logic           [       BL_ROW_W-1:0]             result_backlog_row_q;
+  logic           [        CLASSES-1:0]             result_backlog_q;
+  logic           [        CLASSES-1:0][SLOT_W-1:0] head_slot_s2;
+  head_slot_t     [        CLASSES-1:0]             head_view_s2;
+
+  // decision view
+
+  // enqueue fill
+  logic                                             enq_s3_valid_q;
+  enq_fill_t                                        enq_s3_q;
+  logic                                             enq_s4_valid_q;
+  enq_fill_t                                        enq_s4_q;
+  logic                                             enq_fill_write;
+
+  // tracker fill
+  logic                                             track_fill_valid;
+  fill_t                                            track_fill;
+  logic                                             track_fill_activate;
+  logic                                             track_fill_take;
+
+  // class selector events
+  logic                                             event_push;
+  logic           [  EVENT_COUNT_W-1:0]             event_count;
+  logic           [  EVENT_COUNT_W-1:0]             credit_q;
+  logic                                             credit_take_fill;
+  logic                                             credit_release;
+  logic                                             event_pop;
+  logic                                             activate_push;
+  logic           [          SUB_W-1:0]             activate_sub;
+  logic                                             mark_en;
+  logic           [        QUEUE_W-1:0]             mark_queue;
+  logic           [         SLOT_W-1:0]             mark_slot;
+  logic           [        CLASS_W-1:0]             activate_cls;
+  logic           [          LEN_W-1:0]             activate_length;
+
+  // dequeue commands
+  logic           [    DEQ_COUNT_W-1:0]             deq_count;
+  deq_cmd_t                                         deq_push_data;
+
+  // indirect access
+  tracker_entry_t                                   ind_entry;
+  logic                                             ind_pending;
+  table_e                                           ind_table;
+  logic           [          ROW_W-1:0]             ind_row;
+  logic           [       BL_ROW_W-1:0]             ind_backlog_row;
+  logic           [        TRACK_W-1:0]             ind_index;
+
+  // errors
+  logic           [     ERR_INPUTS-1:0]             err_valid;
+  err_rec_t       [     ERR_INPUTS-1:0]             err_rec;
+  logic           [     ERR_INPUTS-1:0]             err_dropped;
+  logic                                             rsp_err_valid;
+  err_cause_e                                       rsp_err_cause;
+  logic           [        QUEUE_W-1:0]             rsp_err_queue;
+  logic                                             timeout_err_valid;
+  logic           [        QUEUE_W-1:0]             timeout_err_queue;
+  logic                                             rsp_matched;
+  logic                                             ram_error;
+  err_rec_t                                         ram_error_rec;
+
+  // read only by the bound checker
+  logic                                             unused_ok;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [2:0] count_four(input logic [TRACKER_ENTRIES-1:0] vector);
+    logic [6:0] total;
+    total = '0;
+    for (int entry = 0; entry < TRACKER_ENTRIES; entry++) begin
+      total = total + 7'(vector[entry]);
+    end
+    return (total > 7'd4) ? 3'd4 : total[2:0];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] queue_row(input logic [QUEUE_W-1:0] queue_index);
+    return ROW_W'(queue_index >> CLASS_W);
+  endfunction
+
+  function automatic logic [BL_ROW_W-1:0] backlog_row(input logic [SUB_W-1:0] sub);
+    return BL_ROW_W'(sub >> CLASS_W);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  vhq_qtab_store #(
+      .NUM_SUBS(NUM_SUBS)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (store_init_done),
+      .rd_en           (rd_en),
+      .rd_row          (rd_row),
+      .rd_backlog_row  (rd_backlog_row),
+      .rd_counts       (rd_counts),
+      .rd_head         (rd_head),
+      .rd_backlog      (rd_backlog),
+      .rd_corrected    (rd_corrected),
+      .rd_uncorrectable(rd_uncorrectable),
+      .counts_wr_en    (counts_wr_en),
+      .counts_wr_row   (counts_wr_row),
+      .counts_wr_data  (counts_wr_data),
+      .backlog_wr_en   (backlog_wr_en),
+      .backlog_wr_row  (backlog_wr_row),
+      .backlog_wr_data (backlog_wr_data),
+      .head_wr_en      (head_wr_en),
+      .head_wr_row     (head_wr_row),
+      .head_wr_data    (head_wr_data)
+  );
+
+  assign qtab_init_done = store_init_done;
+  assign ready_all      = init_done && store_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Tracker
+  // ---------------------------------------------------------------------------
+
+  vhq_qtab_tracker u_tracker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rsp_timeout_cycles(rsp_timeout_cycles),
+      .reconcile_length  (reconcile_length),
+      .alloc_ready       (alloc_ready),
+      .alloc_tag         (alloc_tag),
+      .alloc_en          (dec_issue),
+      .alloc_queue       ({dec_hold_q.sub, dec_hold_q.cls}),
+      .expect_en         (dec_s2),
+      .expect_index      (op_s2_q.tag.index),
+      .expect_length     (counts_selected.packets > PKTS_W'(INFLIGHT_PER_QUEUE)),
+      .expect_slot       (popped_slot),
+      .query_queue       (query_queue),
+      .query_match       (query_match),
+      .in_flight         (in_flight),
+      .mark_en           (mark_en),
+      .mark_queue        (mark_queue),
+      .mark_slot         (mark_slot),
+      .rsp_valid         (rsp_valid && ready_all),
+      .rsp               (rsp),
+      .rsp_matched       (rsp_matched),
+      .rsp_err_valid     (rsp_err_valid),
+      .rsp_err_cause     (rsp_err_cause),
+      .rsp_err_queue     (rsp_err_queue),
+      .timeout_err_valid (timeout_err_valid),
+      .timeout_err_queue (timeout_err_queue),
+      .fill_valid        (track_fill_valid),
+      .fill              (track_fill),
+      .fill_activate     (track_fill_activate),
+      .fill_take         (track_fill_take),
+      .ind_index         (ind_index),
+      .ind_entry         (ind_entry)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision input
+  // ---------------------------------------------------------------------------
+
+  assign port_qtab_decide_ready = ready_all && !dec_hold_valid_q;
+  assign dec_accept = port_qtab_decide_valid && port_qtab_decide_ready;
+
+  assign query_queue = dec_hold_valid_q ? {dec_hold_q.sub, dec_hold_q.cls} :
+      {port_qtab_decide.sub, port_qtab_decide.cls};
+
+  // The per-queue count only falls while a decision waits here, so the
+  // registered result may be one cycle late but never too optimistic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_hold_valid_q <= 1'b0;
+      limit_ok_q       <= 1'b0;
+    end else begin
+      if (dec_accept) begin
+        dec_hold_valid_q <= 1'b1;
+      end else if (dec_issue) begin
+        dec_hold_valid_q <= 1'b0;
+      end
+      limit_ok_q <= (count_four(query_match) < 3'(INFLIGHT_PER_QUEUE));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_accept) begin
+      dec_hold_q <= port_qtab_decide;
+    end
+  end
+
+  assign dec_issue = !lane_event && store_init_done && dec_hold_valid_q && limit_ok_q &&
+      alloc_ready && (deq_count < DEQ_COUNT_W'(DEQ_DEPTH)) && (credit_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Enqueue input
+  // ---------------------------------------------------------------------------
+
+  assign enq_drop = enq_hold_valid_q && enq_hold_q.range_bad;
+  assign enq_wants = enq_hold_valid_q && !enq_hold_q.range_bad && (credit_q != '0);
+  assign enq_ready = ready_all && (!enq_hold_valid_q || enq_grant || enq_drop);
+  assign enq_accept = enq_valid && enq_ready;
+
+  assign enq_in = '{
+          queue_index: enq.queue,
+          length: enq.length,
+          range_bad: (32'(enq.queue) >= NUM_QUEUES),
+          length_bad: (enq.length < LEN_MIN) || (enq.length > LEN_MAX)
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_hold_valid_q <= 1'b0;
+      enq_hold_new_q   <= 1'b0;
+    end else begin
+      if (enq_accept) begin
+        enq_hold_valid_q <= 1'b1;
+      end else if (enq_grant || enq_drop) begin
+        enq_hold_valid_q <= 1'b0;
+      end
+      enq_hold_new_q <= enq_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_accept) begin
+      enq_hold_q <= enq_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event slots
+  // ---------------------------------------------------------------------------
+
+  // Every eighth event slot belongs to the scrubber. An enqueue never takes
+  // it, so the enqueue grant does not depend on the scrubber's request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_phase_q <= '0;
+    end else if (lane_event) begin
+      event_phase_q <= event_phase_q + 1'b1;
+    end
+  end
+
+  assign scrub_turn = (event_phase_q == SCRUB_TURN);
+  assign scrub_grant = lane_event && store_init_done && integ_qtab_scrub_valid &&
+      (scrub_turn || (!ind_pending && !enq_wants));
+  assign ind_grant = lane_event && store_init_done && ind_pending &&
+      !(scrub_turn && integ_qtab_scrub_valid);
+  assign enq_grant = lane_event && store_init_done && enq_wants && !scrub_turn && !ind_pending;
+  assign integ_qtab_scrub_ready = scrub_grant;
+
+  // ---------------------------------------------------------------------------
+  // Read port
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    op_in = '0;
+    if (dec_issue) begin
+      op_in.kind   = OP_DECIDE;
+      op_in.row    = ROW_W'(dec_hold_q.sub);
+      op_in.backlog_row = backlog_row(dec_hold_q.sub);
+      op_in.backlog_bit = dec_hold_q.sub[CLASS_W-1:0];
+      op_in.cls    = dec_hold_q.cls;
+      op_in.length = dec_hold_q.length;
+      op_in.decide = dec_hold_q;
+      op_in.tag    = alloc_tag;
+    end else if (ind_grant) begin
+      op_in.kind        = OP_INDIRECT;
+      op_in.row         = ind_row;
+      op_in.backlog_row = ind_backlog_row;
+      op_in.table_id    = ind_table;
+    end else if (enq_grant) begin
+      op_in.kind        = OP_ENQUEUE;
+      op_in.row         = queue_row(enq_hold_q.queue_index);
+      op_in.backlog_row = backlog_row(enq_hold_q.queue_index[QUEUE_W-1:CLASS_W]);
+      op_in.backlog_bit = enq_hold_q.queue_index[2*CLASS_W-1:CLASS_W];
+      op_in.cls         = enq_hold_q.queue_index[CLASS_W-1:0];
+      op_in.length      = enq_hold_q.length;
+    end else begin
+      op_in.kind = OP_SCRUB;
+      op_in.row = ROW_W'(integ_qtab_scrub_row);
+      op_in.backlog_row = backlog_row(integ_qtab_scrub_row);
+    end
+  end
+
+  assign rd_en = dec_issue || ind_grant || enq_grant || scrub_grant;
+  assign rd_row = op_in.row;
+  assign rd_backlog_row = op_in.backlog_row;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: capture and first forward
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s1_valid_q <= 1'b0;
+    end else begin
+      op_s1_valid_q <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      op_s1_q <= op_in;
+    end
+  end
+
+  // A read misses the write of its own cycle, now in the last-write register,
+  // and the write of the cycle after, which is on the write port now.
+  always_comb begin
+    if (counts_wr_en && (counts_wr_row == op_s1_q.row)) begin
+      counts_capture = counts_wr_data;
+    end else if (last_counts_valid_q && (last_counts_row_q == op_s1_q.row)) begin
+      counts_capture = last_counts_q;
+    end else begin
+      counts_capture = rd_counts;
+    end
+    if (backlog_wr_en && (backlog_wr_row == op_s1_q.backlog_row)) begin
+      backlog_capture = backlog_wr_data;
+    end else if (last_backlog_valid_q && (last_backlog_row_q == op_s1_q.backlog_row)) begin
+      backlog_capture = last_backlog_q;
+    end else begin
+      backlog_capture = rd_backlog;
+    end
+  end
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_nonzero
+    assign nonzero_capture[cls] = (counts_capture[cls].packets != '0);
+  end
+
+  // A fill written in this cycle is added to the row just read.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_capture
+    assign head_capture[bank] = (head_wr_en[bank] && (head_wr_row == op_s1_q.row)) ?
+        head_wr_data : rd_head[bank];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: second forward and update
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s2_valid_q <= 1'b0;
+    end else begin
+      op_s2_valid_q <= op_s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_s1_valid_q) begin
+      op_s2_q              <= op_s1_q;
+      counts_s2_q          <= counts_capture;
+      backlog_s2_q         <= backlog_capture;
+      nonzero_s2_q         <= nonzero_capture;
+      head_s2_q            <= head_capture;
+      counts_forward_s2_q  <= op_s2_valid_q && (op_s2_q.row == op_s1_q.row);
+      backlog_forward_s2_q <= op_s2_valid_q && (op_s2_q.backlog_row == op_s1_q.backlog_row);
+    end
+  end
+
+  // The operation just ahead has not written yet, so its result is taken
+  // from the result register.
+  assign counts_s2 = (counts_forward_s2_q && result_write_q) ? result_counts_q : counts_s2_q;
+  assign nonzero_s2 = (counts_forward_s2_q && result_write_q) ? result_nonzero_q : nonzero_s2_q;
+  assign backlog_s2 = (backlog_forward_s2_q && result_write_q) ? result_backlog_q : backlog_s2_q;
+
+  assign dec_s2 = op_s2_valid_q && (op_s2_q.kind == OP_DECIDE);
+  assign enq_s2 = op_s2_valid_q && (op_s2_q.kind == OP_ENQUEUE);
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_onehot
+    assign class_onehot[cls] = (op_s2_q.cls == CLASS_W'(cls));
+  end
+
+  assign counts_selected = counts_s2[op_s2_q.cls];
+
+  // Head sequences change only in the decision lane, so the first capture
+  // already holds them for a decision.
+  assign popped_slot     = counts_s2_q[op_s2_q.cls].head_seq;
+  assign popped_length   = head_s2_q[{op_s2_q.cls, popped_slot}].length;
+  assign bytes_sum       = {1'b0, counts_selected.bytes} + (BYTES_W + 1)'(op_s2_q.length);
+  assign bytes_left      = {1'b0, counts_selected.bytes} - (BYTES_W + 1)'(popped_length);
+  assign count_overflow  = (&counts_selected.packets) || bytes_sum[BYTES_W];
+
+  always_comb begin
+    counts_updated  = counts_selected;
+    nonzero_updated = nonzero_s2;
+    if (op_s2_q.kind == OP_DECIDE) begin
+      if (counts_selected.packets != '0) begin
+        counts_updated.packets = counts_selected.packets - 1'b1;
+      end
+      // A reconciled head length is not the frame's own, so the byte count
+      // can run short and is held at zero rather than wrapping.
+      counts_updated.bytes    = bytes_left[BYTES_W] ? '0 : bytes_left[BYTES_W-1:0];
+      counts_updated.head_seq = counts_selected.head_seq + 1'b1;
+      nonzero_updated[op_s2_q.cls] = (counts_selected.packets > PKTS_W'(1));
+    end else begin
+      counts_updated.packets = counts_selected.packets + 1'b1;
+      counts_updated.bytes = bytes_sum[BYTES_W-1:0];
+      nonzero_updated[op_s2_q.cls] = 1'b1;
+    end
+  end
+
+  assign subscriber_backlogged = |nonzero_updated;
+
+  always_comb begin
+    counts_new = counts_s2;
+    counts_new[op_s2_q.cls] = counts_updated;
+    backlog_new = backlog_s2;
+    backlog_new[op_s2_q.backlog_bit] = subscriber_backlogged;
+  end
+
+  assign result_write = dec_s2 || (enq_s2 && !count_overflow);
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: write
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_write_q <= 1'b0;
+    end else begin
+      result_write_q <= result_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_write) begin
+      result_row_q         <= op_s2_q.row;
+      result_counts_q      <= counts_new;
+      result_nonzero_q     <= nonzero_updated;
+      result_backlog_row_q <= op_s2_q.backlog_row;
+      result_backlog_q     <= backlog_new;
+    end
+  end
+
+  assign counts_wr_en    = result_write_q;
+  assign counts_wr_row   = result_row_q;
+  assign counts_wr_data  = result_counts_q;
+  assign backlog_wr_en   = result_write_q;
+  assign backlog_wr_row  = result_backlog_row_q;
+  assign backlog_wr_data = result_backlog_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_counts_valid_q  <= 1'b0;
+      last_backlog_valid_q <= 1'b0;
+    end else begin
+      last_counts_valid_q  <= counts_wr_en;
+      last_backlog_valid_q <= backlog_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counts_wr_en) begin
+      last_counts_row_q <= counts_wr_row;
+      last_counts_q     <= counts_wr_data;
+    end
+    if (backlog_wr_en) begin
+      last_backlog_row_q <= backlog_wr_row;
+      last_backlog_q     <= backlog_wr_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision view
+  // ---------------------------------------------------------------------------
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_view_s2
+    assign head_slot_s2[cls] = counts_s2_q[cls].head_seq + SLOT_W'(class_onehot[cls]);
+    assign head_view_s2[cls] = head_s2_q[{CLASS_W'(cls), head_slot_s2[cls]}];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Enqueue fill
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_s3_valid_q <= 1'b0;
+      enq_s4_valid_q <= 1'b0;
+    end else begin
+      enq_s3_valid_q <= enq_s2;
+      enq_s4_valid_q <= enq_s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_s2) begin
+      enq_s3_q <= '{
+          fill: !count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS)),
+          activate: !count_overflow && (counts_selected.packets == '0),
+          row: op_s2_q.row,
+          cls: op_s2_q.cls,
+          slot: counts_selected.head_seq + SLOT_W'(counts_selected.packets),
+          length: op_s2_q.length
+      };
+    end
+    if (enq_s3_valid_q) begin
+      enq_s4_q <= enq_s3_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head-cache write
+  // ---------------------------------------------------------------------------
+
+  // An enqueue fill always has its slot, four cycles after its read. A
+  // response fill takes the event write when no enqueue fill needs it.
+  assign enq_fill_write = enq_s4_valid_q && enq_s4_q.fill;
+  assign track_fill_take = lane_event && !enq_fill_write && track_fill_valid &&
+      (credit_q > EVENT_COUNT_W'(enq_grant));
+
+  always_comb begin
+    head_wr_any  = 1'b0;
+    head_wr_row  = op_s2_q.row;
+    head_wr_bank = {op_s2_q.cls, popped_slot};
+    head_wr_data = '0;
+    if (dec_s2) begin
+      head_wr_any = 1'b1;
+    end else if (enq_fill_write) begin
+      head_wr_any  = 1'b1;
+      head_wr_row  = enq_s4_q.row;
+      head_wr_bank = {enq_s4_q.cls, enq_s4_q.slot};
+      head_wr_data = '{valid: 1'b1, length: enq_s4_q.length};
+    end else if (track_fill_take) begin
+      head_wr_any  = 1'b1;
+      head_wr_row  = queue_row(track_fill.queue);
+      head_wr_bank = {track_fill.queue[CLASS_W-1:0], track_fill.slot};
+      head_wr_data = '{valid: 1'b1, length: track_fill.length};
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_wr
+    assign head_wr_en[bank] = head_wr_any && (head_wr_bank == BANK_W'(bank));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class selector events
+  // ---------------------------------------------------------------------------
+
+  assign activate_push = (enq_fill_write && enq_s4_q.activate) ||
+      (track_fill_take && track_fill_activate);
+  assign activate_sub = enq_fill_write ? SUB_W'(enq_s4_q.row) : track_fill.queue[QUEUE_W-1:CLASS_W];
+  assign activate_cls = enq_fill_write ? enq_s4_q.cls : track_fill.queue[CLASS_W-1:0];
+  assign activate_length = enq_fill_write ? enq_s4_q.length : track_fill.length;
+
+  assign credit_take_fill = track_fill_take && track_fill_activate;
+  assign credit_release = enq_s4_valid_q && !(enq_s4_q.fill && enq_s4_q.activate);
+
+  vhq_qtab_event #(
+      .ROW_W(ROW_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .served_valid         (dec_s2),
+      .served_decide        (op_s2_q.decide),
+      .served_nonzero       (nonzero_updated),
+      .served_slot          (head_slot_s2),
+      .served_head          (head_view_s2),
+      .head_wr_any          (head_wr_any),
+      .head_wr_row          (head_wr_row),
+      .head_wr_bank         (head_wr_bank),
+      .head_wr_data         (head_wr_data),
+      .activate_valid       (activate_push),
+      .activate_sub         (activate_sub),
+      .activate_cls         (activate_cls),
+      .activate_length      (activate_length),
+      .mark_en              (mark_en),
+      .mark_queue           (mark_queue),
+      .mark_slot            (mark_slot),
+      .take_decision        (dec_issue),
+      .take_enqueue         (enq_grant),
+      .take_fill            (credit_take_fill),
+      .release_enqueue      (credit_release),
+      .credit               (credit_q),
+      .event_push           (event_push),
+      .event_pop            (event_pop),
+      .event_count          (event_count),
+      .qtab_csel_event_valid(qtab_csel_event_valid),
+      .qtab_csel_event_ready(qtab_csel_event_ready),
+      .qtab_csel_event      (qtab_csel_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Dequeue commands
+  // ---------------------------------------------------------------------------
+
+  assign deq_push_data = '{
+          queue: {dec_hold_q.sub, dec_hold_q.cls},
+          port: dec_hold_q.port,
+          tag: alloc_tag
+      };
+
+  vhq_qtab_fifo #(
+      .DEPTH(DEQ_DEPTH),
+      .WIDTH($bits(deq_cmd_t))
+  ) u_deq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dec_issue),
+      .push_data(deq_push_data),
+      .pop_valid(deq_valid),
+      .pop_ready(deq_ready),
+      .pop_data (deq),
+      .count    (deq_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Indirect access
+  // ---------------------------------------------------------------------------
+
+  vhq_qtab_indirect #(
+      .NUM_SUBS(NUM_SUBS),
+      .ROW_W   (ROW_W),
+      .BL_ROWS (BL_ROWS),
+      .BL_ROW_W(BL_ROW_W)
+  ) u_indirect (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .store_init_done    (store_init_done),
+      .csr_qtab_ind_valid (csr_qtab_ind_valid),
+      .csr_qtab_ind       (csr_qtab_ind),
+      .pending            (ind_pending),
+      .pending_table      (ind_table),
+      .pending_row        (ind_row),
+      .pending_backlog_row(ind_backlog_row),
+      .grant              (ind_grant),
+      .read_done          (op_s2_valid_q && (op_s2_q.kind == OP_INDIRECT)),
+      .read_table         (op_s2_q.table_id),
+      .read_counts        (counts_s2),
+      .read_head          (head_s2_q),
+      .read_backlog       (backlog_s2),
+      .tracker_index      (ind_index),
+      .tracker_entry      (ind_entry),
+      .qtab_csr_ind_valid (qtab_csr_ind_valid),
+      .qtab_csr_ind       (qtab_csr_ind)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    ram_error_rec = '{
+        cause: ERR_RAM_CORRECTED,
+        source: SRC_QTAB,
+        ram: RAM_COUNTS,
+        index: QUEUE_W'(op_s1_q.row)
+    };
+    if (|rd_uncorrectable) begin
+      ram_error_rec.cause = ERR_RAM_UNCORRECTED;
+      ram_error_rec.ram = rd_uncorrectable[0] ? RAM_COUNTS :
+          rd_uncorrectable[1] ? RAM_HEAD : RAM_BACKLOG;
+    end else begin
+      ram_error_rec.ram = rd_corrected[0] ? RAM_COUNTS : rd_corrected[1] ? RAM_HEAD : RAM_BACKLOG;
+    end
+  end
+
+  assign ram_error = op_s1_valid_q && (|{rd_corrected, rd_uncorrectable});
+
+  assign err_valid[ERR_ENQ_INPUT] = enq_hold_new_q &&
+      (enq_hold_q.range_bad || enq_hold_q.length_bad);
+  assign err_rec[ERR_ENQ_INPUT] = '{
+          cause: enq_hold_q.range_bad ? ERR_QUEUE_RANGE : ERR_LEN_INVALID,
+          source: SRC_QTAB,
+          ram: '0,
+          index: enq_hold_q.queue_index
+      };
+
+  assign err_valid[ERR_ENQ_COUNT] = enq_s2 && count_overflow;
+  assign err_rec[ERR_ENQ_COUNT] = '{
+          cause: ERR_COUNT_OVERFLOW,
+          source: SRC_QTAB,
+          ram: '0,
+          index: {SUB_W'(op_s2_q.row), op_s2_q.cls}
+      };
+
+  assign err_valid[ERR_RESPONSE] = rsp_err_valid;
+  assign err_rec[ERR_RESPONSE] = '{
+          cause: rsp_err_cause,
+          source: SRC_QTAB,
+          ram: '0,
+          index: rsp_err_queue
+      };
+
+  assign err_valid[ERR_TIMEOUT] = timeout_err_valid;
+  assign err_rec[ERR_TIMEOUT] = '{
+          cause: ERR_RSP_TIMEOUT,
+          source: SRC_QTAB,
+          ram: '0,
+          index: timeout_err_queue
+      };
+
+  assign err_valid[ERR_RAM_DECIDE] = ram_error && (op_s1_q.kind == OP_DECIDE);
+  assign err_rec[ERR_RAM_DECIDE] = ram_error_rec;
+  assign err_valid[ERR_RAM_EVENT] = ram_error && (op_s1_q.kind != OP_DECIDE);
+  assign err_rec[ERR_RAM_EVENT] = ram_error_rec;
+
+  vhq_qtab_errmux #(
+      .SOURCES(ERR_INPUTS),
+      .DEPTH  (4)
+  ) u_errmux (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .source_valid  (err_valid),
+      .source_rec    (err_rec),
+      .source_dropped(err_dropped),
+      .errlog_valid  (qtab_errlog_valid),
+      .errlog_rec    (qtab_errlog_rec)
+  );
+
+  assign unused_ok = ^{in_flight, event_count, event_push, event_pop, err_dropped, rsp_matched};
+
+endmodule

@@ -1,0 +1,418 @@
+// =============================================================================
+// vhq_qtab_tracker.sv
+// Outstanding-dequeue tracker of the queue table
+// =============================================================================
+
+module vhq_qtab_tracker
+  import vhq_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic           [       CYCLES_W-1:0] rsp_timeout_cycles,
+    input  logic           [          LEN_W-1:0] reconcile_length,
+    // allocation
+    output logic                                 alloc_ready,
+    output tag_t                                 alloc_tag,
+    input  logic                                 alloc_en,
+    input  logic           [        QUEUE_W-1:0] alloc_queue,
+    // expectation, known two cycles after allocation
+    input  logic                                 expect_en,
+    input  logic           [        TRACK_W-1:0] expect_index,
+    input  logic                                 expect_length,
+    input  logic           [         SLOT_W-1:0] expect_slot,
+    // in-flight query
+    input  logic           [        QUEUE_W-1:0] query_queue,
+    output logic           [TRACKER_ENTRIES-1:0] query_match,
+    output logic           [TRACKER_ENTRIES-1:0] in_flight,
+    // waiting head
+    input  logic                                 mark_en,
+    input  logic           [        QUEUE_W-1:0] mark_queue,
+    input  logic           [         SLOT_W-1:0] mark_slot,
+    // queue-manager responses
+    input  logic                                 rsp_valid,
+    input  qm_rsp_t                              rsp,
+    output logic                                 rsp_matched,
+    output logic                                 rsp_err_valid,
+    output err_cause_e                           rsp_err_cause,
+    output logic           [        QUEUE_W-1:0] rsp_err_queue,
+    output logic                                 timeout_err_valid,
+    output logic           [        QUEUE_W-1:0] timeout_err_queue,
+    // fills
+    output logic                                 fill_valid,
+    output fill_t                                fill,
+    output logic                                 fill_activate,
+    input  logic                                 fill_take,
+    // indirect read
+    input  logic           [        TRACK_W-1:0] ind_index,
+    output tracker_entry_t                       ind_entry
+);
+
+  localparam int unsigned ENTRIES = TRACKER_ENTRIES;
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE  = 2'd0,
+    ENTRY_OUT   = 2'd1,
+    ENTRY_FILL  = 2'd2,
+    ENTRY_FENCE = 2'd3
+  } entry_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  entry_state_e [ ENTRIES-1:0]               state_q;
+  logic         [ ENTRIES-1:0]               gen_q;
+  logic         [ ENTRIES-1:0][ QUEUE_W-1:0] queue_q;
+  logic         [ ENTRIES-1:0][  SLOT_W-1:0] slot_q;
+  logic         [ ENTRIES-1:0]               expect_q;
+  logic         [ ENTRIES-1:0]               waiting_q;
+  logic         [ ENTRIES-1:0]               expired_q;
+  logic         [ ENTRIES-1:0]               timed_out_q;
+  logic         [ ENTRIES-1:0][CYCLES_W-1:0] stamp_q;
+  logic         [ ENTRIES-1:0][CYCLES_W-1:0] deadline_q;
+  logic         [ ENTRIES-1:0][   LEN_W-1:0] fill_length_q;
+
+  logic         [CYCLES_W-1:0]               now_q;
+
+  // allocation
+  logic         [ TRACK_W-1:0]               alloc_index_q;
+  logic                                      alloc_ready_q;
+  logic         [ TRACK_W-1:0]               alloc_pointer_q;
+  logic         [ TRACK_W-1:0]               alloc_next_index;
+  logic                                      alloc_next_found;
+  logic         [ ENTRIES-1:0]               free_vector;
+
+  // responses
+  logic                                      rsp_valid_s1_q;
+  qm_rsp_t                                   rsp_s1_q;
+  logic                                      rsp_valid_s2_q;
+  qm_rsp_t                                   rsp_s2_q;
+  entry_state_e                              snap_state_s2_q;
+  logic                                      snap_gen_s2_q;
+  logic         [ QUEUE_W-1:0]               snap_queue_s2_q;
+  logic                                      snap_expect_s2_q;
+  logic                                      snap_touched_s2_q;
+  logic                                      rsp_hit;
+  logic                                      rsp_act;
+  logic                                      rsp_to_fill;
+  logic         [   LEN_W-1:0]               rsp_fill_length;
+
+  // time-outs
+  logic         [ ENTRIES-1:0]               expire_now;
+  logic                                      timeout_pick_valid_q;
+  logic         [ TRACK_W-1:0]               timeout_pick_q;
+  logic         [ TRACK_W-1:0]               timeout_next_index;
+  logic                                      timeout_next_found;
+  logic                                      timeout_act;
+  logic                                      timeout_from_out;
+
+  // fill candidate
+  logic                                      candidate_valid_q;
+  logic         [ TRACK_W-1:0]               candidate_q;
+  logic         [ TRACK_W-1:0]               candidate_next_index;
+  logic                                      candidate_next_found;
+  logic                                      candidate_load;
+  fill_t                                     candidate_fill_q;
+
+  // state writes this cycle
+  logic         [ ENTRIES-1:0]               state_write;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [TRACK_W:0] first_from(input logic [ENTRIES-1:0] vector,
+                                                  input logic [TRACK_W-1:0] start);
+    logic [  TRACK_W:0] result;
+    logic [TRACK_W-1:0] index;
+    result = '0;
+    for (int step = ENTRIES - 1; step >= 0; step--) begin
+      index = start + TRACK_W'(step);
+      if (vector[index]) begin
+        result = {1'b1, index};
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle counter
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_free
+    assign free_vector[entry] = (state_q[entry] == ENTRY_FREE) &&
+        !(alloc_en && (alloc_index_q == TRACK_W'(entry)));
+    assign in_flight[entry] = (state_q[entry] == ENTRY_OUT) || (state_q[entry] == ENTRY_FILL);
+    assign query_match[entry] = in_flight[entry] && (queue_q[entry] == query_queue);
+  end
+
+  assign {alloc_next_found, alloc_next_index} = first_from(
+      free_vector, alloc_en ? alloc_index_q + 1'b1 : alloc_pointer_q
+  );
+
+  // The round-robin pointer makes a tracker index come back only after the
+  // other free entries were used, which keeps a one-bit generation useful.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_index_q   <= '0;
+      alloc_ready_q   <= 1'b0;
+      alloc_pointer_q <= '0;
+    end else begin
+      alloc_index_q <= alloc_next_index;
+      alloc_ready_q <= alloc_next_found;
+      if (alloc_en) begin
+        alloc_pointer_q <= alloc_index_q + 1'b1;
+      end
+    end
+  end
+
+  assign alloc_ready = alloc_ready_q;
+  assign alloc_tag   = '{gen: !gen_q[alloc_index_q], index: alloc_index_q};
+
+  // ---------------------------------------------------------------------------
+  // Response match
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_s1_q <= 1'b0;
+      rsp_valid_s2_q <= 1'b0;
+    end else begin
+      rsp_valid_s1_q <= rsp_valid;
+      rsp_valid_s2_q <= rsp_valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid) begin
+      rsp_s1_q <= rsp;
+    end
+    if (rsp_valid_s1_q) begin
+      rsp_s2_q          <= rsp_s1_q;
+      snap_state_s2_q   <= state_q[rsp_s1_q.tag.index];
+      snap_gen_s2_q     <= gen_q[rsp_s1_q.tag.index];
+      snap_queue_s2_q   <= queue_q[rsp_s1_q.tag.index];
+      snap_expect_s2_q  <= expect_q[rsp_s1_q.tag.index];
+      snap_touched_s2_q <= state_write[rsp_s1_q.tag.index];
+    end
+  end
+
+  assign rsp_hit = rsp_valid_s2_q && !snap_touched_s2_q &&
+      (snap_gen_s2_q == rsp_s2_q.tag.gen) && (snap_queue_s2_q == rsp_s2_q.queue);
+  assign rsp_matched = rsp_hit && (snap_state_s2_q == ENTRY_OUT);
+  assign rsp_act = rsp_hit && ((snap_state_s2_q == ENTRY_OUT) || (snap_state_s2_q == ENTRY_FENCE));
+  assign rsp_to_fill = rsp_matched && snap_expect_s2_q;
+
+  // The true length is kept, because the byte count is charged with it.
+  assign rsp_fill_length = rsp_s2_q.length_valid ? rsp_s2_q.length : reconcile_length;
+
+  // A late response to a fenced entry frees it, but it is still unmatched.
+  always_comb begin
+    rsp_err_valid = 1'b0;
+    rsp_err_cause = ERR_RSP_UNMATCHED;
+    if (rsp_valid_s2_q && !rsp_matched) begin
+      rsp_err_valid = 1'b1;
+    end else if (rsp_to_fill && !rsp_s2_q.length_valid) begin
+      rsp_err_valid = 1'b1;
+      rsp_err_cause = ERR_RSP_LENGTH;
+    end
+  end
+
+  assign rsp_err_queue = rsp_s2_q.queue;
+
+  // ---------------------------------------------------------------------------
+  // Time-outs
+  // ---------------------------------------------------------------------------
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_expire
+    assign expire_now[entry] = (deadline_q[entry] == now_q) &&
+        ((state_q[entry] == ENTRY_OUT) || (state_q[entry] == ENTRY_FENCE));
+  end
+
+  always_comb begin
+    logic [ENTRIES-1:0] pending;
+    pending = expired_q;
+    if (timeout_pick_valid_q) begin
+      pending[timeout_pick_q] = 1'b0;
+    end
+    {timeout_next_found, timeout_next_index} = first_from(pending, '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_pick_valid_q <= 1'b0;
+      timeout_pick_q       <= '0;
+    end else begin
+      timeout_pick_valid_q <= timeout_next_found;
+      timeout_pick_q       <= timeout_next_index;
+    end
+  end
+
+  // A response acting on the same entry in this cycle wins.
+  assign timeout_act = timeout_pick_valid_q && expired_q[timeout_pick_q] &&
+      !(rsp_act && (rsp_s2_q.tag.index == timeout_pick_q));
+  assign timeout_from_out = timeout_act && (state_q[timeout_pick_q] == ENTRY_OUT);
+
+  assign timeout_err_valid = timeout_from_out;
+  assign timeout_err_queue = queue_q[timeout_pick_q];
+
+  // ---------------------------------------------------------------------------
+  // Fill candidate
+  // ---------------------------------------------------------------------------
+
+  assign candidate_load = !candidate_valid_q || fill_take;
+
+  always_comb begin
+    logic [ENTRIES-1:0] pending;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      pending[entry] = (state_q[entry] == ENTRY_FILL);
+    end
+    if (candidate_valid_q) begin
+      pending[candidate_q] = 1'b0;
+    end
+    {candidate_next_found, candidate_next_index} = first_from(pending, '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+      candidate_q       <= '0;
+    end else if (candidate_load) begin
+      candidate_valid_q <= candidate_next_found;
+      candidate_q       <= candidate_next_index;
+    end
+  end
+
+  // The candidate's fields are copied so that the head-cache write starts
+  // from flops. They do not change while the entry waits in Fill.
+  always_ff @(posedge clk) begin
+    if (candidate_load) begin
+      candidate_fill_q <= '{
+          queue: queue_q[candidate_next_index],
+          slot: slot_q[candidate_next_index],
+          length: fill_length_q[candidate_next_index]
+      };
+    end
+  end
+
+  assign fill_valid    = candidate_valid_q;
+  assign fill          = candidate_fill_q;
+  assign fill_activate = waiting_q[candidate_q];
+
+  // ---------------------------------------------------------------------------
+  // Entry update
+  // ---------------------------------------------------------------------------
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    localparam logic [TRACK_W-1:0] INDEX = TRACK_W'(entry);
+
+    logic do_alloc;
+    logic do_expect;
+    logic do_response;
+    logic do_timeout;
+    logic do_fill;
+    logic do_mark;
+
+    assign do_alloc = alloc_en && (alloc_index_q == INDEX);
+    assign do_expect = expect_en && (expect_index == INDEX);
+    assign do_response = rsp_act && (rsp_s2_q.tag.index == INDEX);
+    assign do_timeout = timeout_act && (timeout_pick_q == INDEX);
+    assign do_fill = fill_take && (candidate_q == INDEX);
+    assign do_mark     = mark_en && in_flight[entry] && expect_q[entry] &&
+        (queue_q[entry] == mark_queue) && (slot_q[entry] == mark_slot);
+
+    assign state_write[entry] = do_alloc || do_response || do_timeout || do_fill;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[entry]     <= ENTRY_FREE;
+        gen_q[entry]       <= 1'b0;
+        expired_q[entry]   <= 1'b0;
+        timed_out_q[entry] <= 1'b0;
+        waiting_q[entry]   <= 1'b0;
+        expect_q[entry]    <= 1'b0;
+      end else begin
+        if (do_alloc) begin
+          state_q[entry]     <= ENTRY_OUT;
+          gen_q[entry]       <= !gen_q[entry];
+          timed_out_q[entry] <= 1'b0;
+          waiting_q[entry]   <= 1'b0;
+          expect_q[entry]    <= 1'b0;
+        end else if (do_response) begin
+          if (state_q[entry] == ENTRY_FENCE) begin
+            state_q[entry] <= ENTRY_FREE;
+          end else begin
+            state_q[entry] <= expect_q[entry] ? ENTRY_FILL : ENTRY_FREE;
+          end
+        end else if (do_timeout) begin
+          if (state_q[entry] == ENTRY_FENCE) begin
+            state_q[entry] <= ENTRY_FREE;
+          end else begin
+            state_q[entry]     <= expect_q[entry] ? ENTRY_FILL : ENTRY_FENCE;
+            timed_out_q[entry] <= 1'b1;
+          end
+        end else if (do_fill) begin
+          state_q[entry] <= timed_out_q[entry] ? ENTRY_FENCE : ENTRY_FREE;
+        end
+
+        if (do_expect) begin
+          expect_q[entry] <= expect_length;
+        end
+
+        if (do_mark) begin
+          waiting_q[entry] <= 1'b1;
+        end
+
+        if (state_write[entry]) begin
+          expired_q[entry] <= 1'b0;
+        end else if (expire_now[entry]) begin
+          expired_q[entry] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (do_alloc) begin
+        queue_q[entry]    <= alloc_queue;
+        stamp_q[entry]    <= now_q;
+        deadline_q[entry] <= now_q + rsp_timeout_cycles;
+      end else if (do_timeout || do_fill) begin
+        deadline_q[entry] <= now_q + rsp_timeout_cycles;
+      end
+
+      if (do_expect) begin
+        slot_q[entry] <= expect_slot;
+      end
+
+      if (do_response) begin
+        fill_length_q[entry] <= rsp_fill_length;
+      end else if (do_timeout) begin
+        fill_length_q[entry] <= reconcile_length;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Indirect read
+  // ---------------------------------------------------------------------------
+
+  assign ind_entry = '{
+          valid: in_flight[ind_index],
+          queue: queue_q[ind_index],
+          expect_length: expect_q[ind_index],
+          age: now_q - stamp_q[ind_index]
+      };
+
+endmodule
