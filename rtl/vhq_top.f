@@ -1,0 +1,46 @@
+-f rtl/vhq_macros.f
+rtl/vhq_pkg.sv
+rtl/vhq_ram_pkg.sv
+rtl/vhq_rst_sync.sv
+rtl/vhq_secded_enc.sv
+rtl/vhq_secded_dec.sv
+rtl/vhq_ram_flops.sv
+rtl/vhq_ram_array.sv
+rtl/vhq_ram_1r1w.sv
+rtl/vhq_stamp_pkg.sv
+rtl/vhq_csel_pkg.sv
+rtl/vhq_tstamp.sv
+rtl/vhq_csel_stamp.sv
+rtl/vhq_csel_choose.sv
+rtl/vhq_csel_outq.sv
+rtl/vhq_csel.sv
+rtl/vhq_dwrr_pkg.sv
+rtl/vhq_dwrr_free.sv
+rtl/vhq_dwrr_outq.sv
+rtl/vhq_dwrr_credit.sv
+rtl/vhq_dwrr_park.sv
+rtl/vhq_dwrr_report.sv
+rtl/vhq_dwrr.sv
+rtl/vhq_port_pkg.sv
+rtl/vhq_port_select.sv
+rtl/vhq_port_pace.sv
+rtl/vhq_port_backlog.sv
+rtl/vhq_port_update.sv
+rtl/vhq_port_reselect.sv
+rtl/vhq_port_recent.sv
+rtl/vhq_port.sv
+rtl/vhq_qtab_fifo.sv
+rtl/vhq_qtab_errmux.sv
+rtl/vhq_qtab_tracker.sv
+rtl/vhq_qtab_store.sv
+rtl/vhq_qtab_event.sv
+rtl/vhq_qtab_indirect.sv
+rtl/vhq_qtab.sv
+rtl/vhq_reconf_pkg.sv
+rtl/vhq_errlog.sv
+rtl/vhq_reconf_ram.sv
+rtl/vhq_reconf_flops.sv
+rtl/vhq_reconf_seq.sv
+rtl/vhq_reconf.sv
+rtl/vhq_csr.sv
+rtl/vhq_top.sv

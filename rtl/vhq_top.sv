@@ -1,0 +1,506 @@
+// =============================================================================
+// vhq_top.sv
+// Vanikoro-HQoS egress scheduler top level
+// =============================================================================
+
+module vhq_top
+  import vhq_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS       = 16,
+  parameter int unsigned GROUPS_PER_PORT = 16,
+  parameter int unsigned NUM_SUBS        = 2048,
+  parameter int unsigned NUM_CLASSES     = 8,
+  parameter int unsigned NUM_HEAPS       = 8,
+  parameter int unsigned HEAP_LEVELS     = 5,
+  parameter bit          GATES_EN        = 1'b1,
+  parameter bit          STATS_EN        = 1'b1
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // Enqueue events
+  input  logic                                 enq_valid,
+  output logic                                 enq_ready,
+  input  logic [QUEUE_W-1:0]                   enq_queue,
+  input  logic [LEN_W-1:0]                     enq_length,
+
+  // Dequeue commands
+  output logic                                 deq_valid,
+  input  logic                                 deq_ready,
+  output logic [QUEUE_W-1:0]                   deq_queue,
+  output logic [PORT_W-1:0]                    deq_port,
+  output logic [TAG_W-1:0]                     deq_tag,
+
+  // Queue-manager responses
+  input  logic                                 rsp_valid,
+  input  logic [QUEUE_W-1:0]                   rsp_queue,
+  input  logic [TAG_W-1:0]                     rsp_tag,
+  input  logic                                 rsp_length_valid,
+  input  logic [LEN_W-1:0]                     rsp_length,
+
+  // Pause and time
+  input  logic [PORTS_MAX-1:0]                 port_xoff,
+  input  logic [PORTS_MAX-1:0][CLASSES-1:0]    pfc_pause,
+  input  logic [TOD_W-1:0]                     tod_ns,
+
+  // AXI4-Lite
+  input  logic                                 s_axi_awvalid,
+  output logic                                 s_axi_awready,
+  input  logic [AXI_ADDR_W-1:0]                s_axi_awaddr,
+  input  logic                                 s_axi_wvalid,
+  output logic                                 s_axi_wready,
+  input  logic [AXI_DATA_W-1:0]                s_axi_wdata,
+  input  logic [AXI_DATA_W/8-1:0]              s_axi_wstrb,
+  output logic                                 s_axi_bvalid,
+  input  logic                                 s_axi_bready,
+  output logic [1:0]                           s_axi_bresp,
+  input  logic                                 s_axi_arvalid,
+  output logic                                 s_axi_arready,
+  input  logic [AXI_ADDR_W-1:0]                s_axi_araddr,
+  output logic                                 s_axi_rvalid,
+  input  logic                                 s_axi_rready,
+  output logic [AXI_DATA_W-1:0]                s_axi_rdata,
+  output logic [1:0]                           s_axi_rresp,
+
+  output logic                                 irq
+);
+
+  localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
+
+  // ---------------------------------------------------------------------------
+  // Reset and lanes
+  // ---------------------------------------------------------------------------
+
+  logic rst_sync_n;
+  logic lane_event;
+  logic init_done;
+  logic qtab_init_done;
+  logic csel_init_done;
+  logic dwrr_init_done;
+  logic reconf_init_done;
+
+  vhq_rst_sync u_rst_sync (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n)
+  );
+
+  // Even cycles belong to the decision lane, odd cycles to the event lane
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      lane_event <= 1'b0;
+    end else begin
+      lane_event <= !lane_event;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Streams between units
+  // ---------------------------------------------------------------------------
+
+  logic                               port_qtab_decide_valid;
+  logic                               port_qtab_decide_ready;
+  decide_t                            port_qtab_decide;
+  logic                               qtab_csel_event_valid;
+  logic                               qtab_csel_event_ready;
+  sub_event_t                         qtab_csel_event;
+  logic                               port_csel_reselect_valid;
+  logic                               port_csel_reselect_ready;
+  reselect_t                          port_csel_reselect;
+  logic [NUM_PORTS-1:0][CLASSES-1:0]  port_csel_allowed;
+  logic                               csel_dwrr_head_valid;
+  logic                               csel_dwrr_head_ready;
+  sub_head_t                          csel_dwrr_head;
+  logic                               dwrr_port_head_valid;
+  logic                               dwrr_port_head_ready;
+  group_head_t                        dwrr_port_head;
+  logic                               csel_port_backlog_valid;
+  logic [GROUP_W-1:0]                 csel_port_backlog_group;
+  logic [CLASS_W-1:0]                 csel_port_backlog_cls;
+  logic                               csel_port_backlog_up;
+
+  // Configuration
+  logic                                     active_bank;
+  logic                                     sched_enable;
+  logic [LEN_W-1:0]                         reconcile_length;
+  logic [CYCLES_W-1:0]                      rsp_timeout_cycles;
+  logic                                     csel_reconf_subcfg_rd_en;
+  logic                                     csel_reconf_subcfg_bank;
+  logic [SUB_W-1:0]                         csel_reconf_subcfg_sub;
+  sub_cfg_t                                 reconf_csel_subcfg;
+  logic                                     port_reconf_grpcfg_rd_en;
+  logic                                     port_reconf_grpcfg_bank;
+  logic [GROUP_W-1:0]                       port_reconf_grpcfg_group;
+  group_cfg_t                               reconf_port_grpcfg;
+  class_profile_t [1:0][CLASS_PROFILES-1:0] reconf_class_profile;
+  port_cfg_t [1:0][NUM_PORTS-1:0]           reconf_port_cfg;
+  logic [1:0]                               port_reconf_bank_busy;
+
+  // Indirect access and errors
+  logic                           csr_ind_valid;
+  ind_req_t                       csr_ind;
+  logic                           ind_csr_valid;
+  ind_rsp_t                       ind_csr;
+  logic                           csr_qtab_ind_valid;
+  logic                           csr_csel_ind_valid;
+  logic                           csr_dwrr_ind_valid;
+  logic                           csr_port_ind_valid;
+  logic                           csr_reconf_ind_valid;
+  logic                           ind_none_valid;
+  logic                           qtab_csr_ind_valid;
+  logic                           csel_csr_ind_valid;
+  logic                           dwrr_csr_ind_valid;
+  logic                           port_csr_ind_valid;
+  logic                           reconf_csr_ind_valid;
+  ind_rsp_t                       qtab_csr_ind;
+  ind_rsp_t                       csel_csr_ind;
+  ind_rsp_t                       dwrr_csr_ind;
+  ind_rsp_t                       port_csr_ind;
+  ind_rsp_t                       reconf_csr_ind;
+  logic     [ERR_SOURCES-1:0]     err_valid;
+  err_rec_t [ERR_SOURCES-1:0]     err_rec;
+  logic                           errlog_csr_valid;
+  err_rec_t                       errlog_csr_rec;
+  logic     [TOD_W-1:0]           errlog_csr_time;
+  logic     [15:0]                errlog_csr_count;
+  logic     [15:0]                errlog_csr_overflow;
+  logic                           errlog_csr_irq_error;
+  logic                           errlog_csr_irq_overflow;
+  logic                           csr_errlog_pop;
+  logic                           csr_errlog_clear_overflow;
+  logic                           csr_reconf_commit;
+  logic                           reconf_csr_commit_busy;
+  logic                           reconf_csr_commit_done;
+  logic                           reconf_csr_commit_refused;
+
+  // ---------------------------------------------------------------------------
+  // Queue table
+  // ---------------------------------------------------------------------------
+
+  enq_t     enq;
+  qm_rsp_t  rsp;
+  deq_cmd_t deq;
+
+  assign enq.queue        = enq_queue;
+  assign enq.length       = enq_length;
+  assign rsp.queue        = rsp_queue;
+  assign rsp.tag          = rsp_tag;
+  assign rsp.length_valid = rsp_length_valid;
+  assign rsp.length       = rsp_length;
+  assign deq_queue        = deq.queue;
+  assign deq_port         = deq.port;
+  assign deq_tag          = deq.tag;
+
+  vhq_qtab #(
+    .NUM_SUBS(NUM_SUBS)
+  ) u_qtab (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .lane_event            (lane_event),
+    .init_done             (init_done),
+    .qtab_init_done        (qtab_init_done),
+    .enq_valid             (enq_valid),
+    .enq_ready             (enq_ready),
+    .enq                   (enq),
+    .rsp_valid             (rsp_valid),
+    .rsp                   (rsp),
+    .deq_valid             (deq_valid),
+    .deq_ready             (deq_ready),
+    .deq                   (deq),
+    .port_qtab_decide_valid(port_qtab_decide_valid),
+    .port_qtab_decide_ready(port_qtab_decide_ready),
+    .port_qtab_decide      (port_qtab_decide),
+    .qtab_csel_event_valid (qtab_csel_event_valid),
+    .qtab_csel_event_ready (qtab_csel_event_ready),
+    .qtab_csel_event       (qtab_csel_event),
+    .reconcile_length      (reconcile_length),
+    .rsp_timeout_cycles    (rsp_timeout_cycles),
+    .integ_qtab_scrub_valid(1'b0),
+    .integ_qtab_scrub_ready(),
+    .integ_qtab_scrub_row  ('0),
+    .csr_qtab_ind_valid    (csr_qtab_ind_valid),
+    .csr_qtab_ind          (csr_ind),
+    .qtab_csr_ind_valid    (qtab_csr_ind_valid),
+    .qtab_csr_ind          (qtab_csr_ind),
+    .qtab_errlog_valid     (err_valid[int'(SRC_QTAB)]),
+    .qtab_errlog_rec       (err_rec[int'(SRC_QTAB)])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Class selector
+  // ---------------------------------------------------------------------------
+
+  vhq_csel #(
+    .NUM_SUBS (NUM_SUBS),
+    .NUM_PORTS(NUM_PORTS)
+  ) u_csel (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .lane_event              (lane_event),
+    .csel_init_done          (csel_init_done),
+    .active_bank             (active_bank),
+    .qtab_csel_event_valid   (qtab_csel_event_valid),
+    .qtab_csel_event_ready   (qtab_csel_event_ready),
+    .qtab_csel_event         (qtab_csel_event),
+    .port_csel_reselect_valid(port_csel_reselect_valid),
+    .port_csel_reselect_ready(port_csel_reselect_ready),
+    .port_csel_reselect      (port_csel_reselect),
+    .port_csel_allowed       (port_csel_allowed),
+    .csel_reconf_subcfg_rd_en(csel_reconf_subcfg_rd_en),
+    .csel_reconf_subcfg_bank (csel_reconf_subcfg_bank),
+    .csel_reconf_subcfg_sub  (csel_reconf_subcfg_sub),
+    .reconf_csel_subcfg      (reconf_csel_subcfg),
+    .reconf_class_profile    (reconf_class_profile),
+    .csel_dwrr_head_valid    (csel_dwrr_head_valid),
+    .csel_dwrr_head_ready    (csel_dwrr_head_ready),
+    .csel_dwrr_head          (csel_dwrr_head),
+    .csel_port_backlog_valid (csel_port_backlog_valid),
+    .csel_port_backlog_group (csel_port_backlog_group),
+    .csel_port_backlog_cls   (csel_port_backlog_cls),
+    .csel_port_backlog_up    (csel_port_backlog_up),
+    .csr_csel_ind_valid      (csr_csel_ind_valid),
+    .csr_csel_ind            (csr_ind),
+    .csel_csr_ind_valid      (csel_csr_ind_valid),
+    .csel_csr_ind            (csel_csr_ind),
+    .csel_errlog_valid       (err_valid[int'(SRC_CSEL)]),
+    .csel_errlog_rec         (err_rec[int'(SRC_CSEL)])
+  );
+
+  // ---------------------------------------------------------------------------
+  // DWRR engine
+  // ---------------------------------------------------------------------------
+
+  vhq_dwrr #(
+    .NUM_SUBS  (NUM_SUBS),
+    .NUM_GROUPS(NUM_GROUPS)
+  ) u_dwrr (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .dwrr_init_done      (dwrr_init_done),
+    .csel_dwrr_head_valid(csel_dwrr_head_valid),
+    .csel_dwrr_head_ready(csel_dwrr_head_ready),
+    .csel_dwrr_head      (csel_dwrr_head),
+    .dwrr_port_head_valid(dwrr_port_head_valid),
+    .dwrr_port_head_ready(dwrr_port_head_ready),
+    .dwrr_port_head      (dwrr_port_head),
+    .csr_dwrr_ind_valid  (csr_dwrr_ind_valid),
+    .csr_dwrr_ind        (csr_ind),
+    .dwrr_csr_ind_valid  (dwrr_csr_ind_valid),
+    .dwrr_csr_ind        (dwrr_csr_ind),
+    .dwrr_errlog_valid   (err_valid[int'(SRC_DWRR)]),
+    .dwrr_errlog_rec     (err_rec[int'(SRC_DWRR)])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Group and port stage
+  // ---------------------------------------------------------------------------
+
+  vhq_port #(
+    .NUM_PORTS      (NUM_PORTS),
+    .GROUPS_PER_PORT(GROUPS_PER_PORT),
+    .GATES_EN       (32'(GATES_EN))
+  ) u_port (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .sched_enable            (sched_enable),
+    .active_bank             (active_bank),
+    .tod_ns                  (tod_ns),
+    .port_xoff               (port_xoff[NUM_PORTS-1:0]),
+    .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
+    .port_qtab_decide_valid  (port_qtab_decide_valid),
+    .port_qtab_decide_ready  (port_qtab_decide_ready),
+    .port_qtab_decide        (port_qtab_decide),
+    .port_csel_reselect_valid(port_csel_reselect_valid),
+    .port_csel_reselect_ready(port_csel_reselect_ready),
+    .port_csel_reselect      (port_csel_reselect),
+    .port_csel_allowed       (port_csel_allowed),
+    .dwrr_port_head_valid    (dwrr_port_head_valid),
+    .dwrr_port_head_ready    (dwrr_port_head_ready),
+    .dwrr_port_head          (dwrr_port_head),
+    .csel_port_backlog_valid (csel_port_backlog_valid),
+    .csel_port_backlog_group (csel_port_backlog_group),
+    .csel_port_backlog_cls   (csel_port_backlog_cls),
+    .csel_port_backlog_up    (csel_port_backlog_up),
+    .port_reconf_grpcfg_rd_en(port_reconf_grpcfg_rd_en),
+    .port_reconf_grpcfg_bank (port_reconf_grpcfg_bank),
+    .port_reconf_grpcfg_group(port_reconf_grpcfg_group),
+    .reconf_port_grpcfg      (reconf_port_grpcfg),
+    .reconf_port_cfg         (reconf_port_cfg),
+    .port_reconf_bank_busy   (port_reconf_bank_busy),
+    .csr_port_ind_valid      (csr_port_ind_valid),
+    .csr_port_ind            (csr_ind),
+    .port_csr_ind_valid      (port_csr_ind_valid),
+    .port_csr_ind            (port_csr_ind),
+    .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
+    .port_errlog_rec         (err_rec[int'(SRC_PORT)])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration banks
+  // ---------------------------------------------------------------------------
+
+  vhq_reconf #(
+    .NUM_SUBS       (NUM_SUBS),
+    .NUM_PORTS      (NUM_PORTS),
+    .GROUPS_PER_PORT(GROUPS_PER_PORT)
+  ) u_reconf (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .reconf_init_done         (reconf_init_done),
+    .active_bank              (active_bank),
+    .csel_reconf_subcfg_rd_en (csel_reconf_subcfg_rd_en),
+    .csel_reconf_subcfg_bank  (csel_reconf_subcfg_bank),
+    .csel_reconf_subcfg_sub   (csel_reconf_subcfg_sub),
+    .reconf_csel_subcfg       (reconf_csel_subcfg),
+    .port_reconf_grpcfg_rd_en (port_reconf_grpcfg_rd_en),
+    .port_reconf_grpcfg_bank  (port_reconf_grpcfg_bank),
+    .port_reconf_grpcfg_group (port_reconf_grpcfg_group),
+    .reconf_port_grpcfg       (reconf_port_grpcfg),
+    .reconf_class_profile     (reconf_class_profile),
+    .reconf_port_cfg          (reconf_port_cfg),
+    .port_reconf_bank_busy    (port_reconf_bank_busy),
+    .csr_reconf_commit        (csr_reconf_commit),
+    .reconf_csr_commit_busy   (reconf_csr_commit_busy),
+    .reconf_csr_commit_done   (reconf_csr_commit_done),
+    .reconf_csr_commit_refused(reconf_csr_commit_refused),
+    .csr_reconf_ind_valid     (csr_reconf_ind_valid),
+    .csr_reconf_ind           (csr_ind),
+    .reconf_csr_ind_valid     (reconf_csr_ind_valid),
+    .reconf_csr_ind           (reconf_csr_ind),
+    .reconf_errlog_valid      (err_valid[int'(SRC_RECONF)]),
+    .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Indirect access routing
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    csr_qtab_ind_valid   = 1'b0;
+    csr_csel_ind_valid   = 1'b0;
+    csr_dwrr_ind_valid   = 1'b0;
+    csr_port_ind_valid   = 1'b0;
+    csr_reconf_ind_valid = 1'b0;
+    unique case (csr_ind.table_id)
+      TBL_SUB_CFG, TBL_GROUP_CFG, TBL_CLASS_PROFILE, TBL_PORT_CFG, TBL_SUB_CFG_ACT,
+      TBL_GROUP_CFG_ACT, TBL_CLASS_PROF_ACT, TBL_PORT_CFG_ACT:
+        csr_reconf_ind_valid = csr_ind_valid;
+      TBL_COUNTS, TBL_HEAD_CACHE, TBL_BACKLOG, TBL_TRACKER:
+        csr_qtab_ind_valid = csr_ind_valid;
+      TBL_CLASS_ROW:
+        csr_csel_ind_valid = csr_ind_valid;
+      TBL_RING:
+        csr_dwrr_ind_valid = csr_ind_valid;
+      TBL_GROUP_STATE:
+        csr_port_ind_valid = csr_ind_valid;
+      default: ;
+    endcase
+  end
+
+  // A table that no unit holds answers with an error in the next cycle
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ind_none_valid <= 1'b0;
+    end else begin
+      ind_none_valid <= csr_ind_valid && !(csr_qtab_ind_valid || csr_csel_ind_valid ||
+          csr_dwrr_ind_valid || csr_port_ind_valid || csr_reconf_ind_valid);
+    end
+  end
+
+  always_comb begin
+    ind_csr_valid = qtab_csr_ind_valid || csel_csr_ind_valid || dwrr_csr_ind_valid ||
+        port_csr_ind_valid || reconf_csr_ind_valid || ind_none_valid;
+    ind_csr       = '0;
+    if (qtab_csr_ind_valid) begin
+      ind_csr = qtab_csr_ind;
+    end else if (csel_csr_ind_valid) begin
+      ind_csr = csel_csr_ind;
+    end else if (dwrr_csr_ind_valid) begin
+      ind_csr = dwrr_csr_ind;
+    end else if (port_csr_ind_valid) begin
+      ind_csr = port_csr_ind;
+    end else if (reconf_csr_ind_valid) begin
+      ind_csr = reconf_csr_ind;
+    end else if (ind_none_valid) begin
+      ind_csr.error = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers and error log
+  // ---------------------------------------------------------------------------
+
+  assign err_valid[int'(SRC_CSR)] = 1'b0;
+  assign err_rec[int'(SRC_CSR)]   = '0;
+
+  vhq_errlog u_errlog (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .tod_ns                   (tod_ns),
+    .src_valid                (err_valid),
+    .src_rec                  (err_rec),
+    .errlog_csr_valid         (errlog_csr_valid),
+    .errlog_csr_rec           (errlog_csr_rec),
+    .errlog_csr_time          (errlog_csr_time),
+    .errlog_csr_count         (errlog_csr_count),
+    .errlog_csr_overflow      (errlog_csr_overflow),
+    .errlog_csr_irq_error     (errlog_csr_irq_error),
+    .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
+    .csr_errlog_pop           (csr_errlog_pop),
+    .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
+  );
+
+  vhq_csr u_csr (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .s_axi_awvalid            (s_axi_awvalid),
+    .s_axi_awready            (s_axi_awready),
+    .s_axi_awaddr             (s_axi_awaddr),
+    .s_axi_wvalid             (s_axi_wvalid),
+    .s_axi_wready             (s_axi_wready),
+    .s_axi_wdata              (s_axi_wdata),
+    .s_axi_wstrb              (s_axi_wstrb),
+    .s_axi_bvalid             (s_axi_bvalid),
+    .s_axi_bready             (s_axi_bready),
+    .s_axi_bresp              (s_axi_bresp),
+    .s_axi_arvalid            (s_axi_arvalid),
+    .s_axi_arready            (s_axi_arready),
+    .s_axi_araddr             (s_axi_araddr),
+    .s_axi_rvalid             (s_axi_rvalid),
+    .s_axi_rready             (s_axi_rready),
+    .s_axi_rdata              (s_axi_rdata),
+    .s_axi_rresp              (s_axi_rresp),
+    .irq                      (irq),
+    .init_done                (init_done),
+    .sched_enable             (sched_enable),
+    .reconcile_length         (reconcile_length),
+    .rsp_timeout_cycles       (rsp_timeout_cycles),
+    .csr_reconf_commit        (csr_reconf_commit),
+    .reconf_csr_commit_busy   (reconf_csr_commit_busy),
+    .reconf_csr_commit_done   (reconf_csr_commit_done),
+    .reconf_csr_commit_refused(reconf_csr_commit_refused),
+    .active_bank              (active_bank),
+    .csr_ind_valid            (csr_ind_valid),
+    .csr_ind                  (csr_ind),
+    .ind_csr_valid            (ind_csr_valid),
+    .ind_csr                  (ind_csr),
+    .errlog_csr_valid         (errlog_csr_valid),
+    .errlog_csr_rec           (errlog_csr_rec),
+    .errlog_csr_time          (errlog_csr_time),
+    .errlog_csr_count         (errlog_csr_count),
+    .errlog_csr_overflow      (errlog_csr_overflow),
+    .errlog_csr_irq_error     (errlog_csr_irq_error),
+    .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
+    .csr_errlog_pop           (csr_errlog_pop),
+    .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
+  );
+
+endmodule
