@@ -1,0 +1,328 @@
+.. ============================================================================
+.. verification.rst
+.. Top-level testbench, reference model and test plan
+.. ============================================================================
+
+===============
+1 Verification
+===============
+
+The top-level testbench drives ``vhq_top`` through its ports only. Behavioural
+models stand in for the queue manager, the MACs and the time-of-day counter,
+and an AXI4-Lite master programs the block through the register map of the
+interface specification. Every transfer at the ports is passed to one
+transaction-level reference model, which was written from the interface
+specification without reference to the RTL. The reference model checks each
+dequeue command when it appears, and two scripts check the decision log of a
+test against the fairness rules after the run.
+
+1.1 Components
+==============
+
+The testbench is built from the files below, all in ``dv/top`` unless a path
+is given.
+
+==============================  ================================================
+File                            Contents
+==============================  ================================================
+``tb_top.sv``                   clock, reset, design, port monitor, register and
+                                configuration tasks, traffic helpers
+``tb_top_tests.svh``            the tests and their dispatch by ``+test=NAME``
+``vhq_tb_pkg.sv``               reference model (``vhq_ref_model``)
+``vhq_tb_regs_pkg.sv``          register offsets and fields
+``vhq_tb_qm.sv``                queue manager with response faults
+``vhq_tb_mac.sv``               XOFF and PFC level generators
+``vhq_tb_tod.sv``               time-of-day counter
+``vhq_tb_axi.sv``               AXI4-Lite master
+``tests.mk``                    test registration
+``dv/analysis/fairness.py``     fluid reference of the decision log
+``dv/analysis/wf2q_check.py``   WF2Q+ replay of the decision log
+==============================  ================================================
+
+1.2 Models
+==========
+
+The queue manager holds the frames of every queue. It offers one enqueue
+event at a time and holds it until ``enq_ready`` takes it. On each dequeue
+command it removes the head frame and answers after a latency drawn from a
+configured range (1 to 24 cycles by default), echoing queue and tag and
+carrying the length of the frame four places behind the head when there is
+one. Responses of one queue keep command order, and one response leaves per
+cycle. On command the model loses a response, sends it after the time-out,
+sends it twice, or leaves out an expected length. A faulty copy whose tag has
+been issued again to a command that is still unanswered is withheld, because
+the tag would match the new command by design. The model is reset with the
+block and then forgets every frame and response.
+
+The MAC model runs one wire per port. Frames leave back to back at the port's
+rate, each taking (length + 20) byte times, and a test can make a port assert
+XOFF while more than a set time of frames waits on its wire.
+
+The time-of-day counter keeps picoseconds in a 64-bit accumulator and adds
+2,353 per cycle, so ``tod_ns`` never drifts and never decreases. The pause
+generators toggle ``port_xoff`` and ``pfc_pause`` levels with random high and
+low times, and tests can also force single bits. The AXI master presents AW
+and W in either order or together, holds B and R off at random and records
+the cycle of each handshake.
+
+1.3 Output files
+================
+
+Each test writes three files into its build folder (``build/top/NAME``). They
+are read by the analysis scripts.
+
+===================  ============================================================
+File                 Columns
+===================  ============================================================
+``decisions.csv``    cycle, tod_ns, queue, port, length, class, subscriber, group,
+                     scheduling length, tag (one row per dequeue command)
+``enqueues.csv``     cycle, queue, length (one row per accepted enqueue)
+``config.csv``       the active configuration at the end of the test
+===================  ============================================================
+
+2 Reference model
+=================
+
+The model keeps the frames of every queue as the block has been told of them,
+the outstanding commands, the configuration in a shadow and an active bank,
+the paced wire time of every port and the pause levels. A commit is taken to
+land anywhere between the commit write and ``COMMIT_DONE``, so a decision in
+that window may use either bank.
+
+2.1 Checks
+==========
+
+The table below lists the checks the model makes on every dequeue command, in
+the cycle ``deq_valid`` first shows it, and on every response.
+
+===========================  ==================================================
+Check                        Rule
+===========================  ==================================================
+Conservation                 a command names a queue inside the build that
+                             holds a frame, and at the end every frame has
+                             been dequeued exactly once; per-queue order
+                             follows from the queue manager's FIFOs
+Port                         ``deq_port`` is the port of the queue's group in
+                             the active bank (either bank during a commit)
+Outstanding per queue        no fifth command of a queue while four are
+                             outstanding
+Outstanding in all           no command beyond 64 outstanding
+Tags                         the tracker index of a new tag is not held by an
+                             outstanding command
+Handshake                    the command stays stable until ``deq_ready``
+XOFF                         no command for a port whose ``port_xoff`` has
+                             been high for the settle time plus the decision
+                             latency
+PFC                          no command for a class whose ``pfc_pause`` bit
+                             has been high for the same time
+Pacing                       the port's paced wire time, restarted at
+                             ``tod_ns`` when it falls behind, never leads
+                             ``tod_ns`` by more than the lead window
+Strict priority              a subscriber never serves a lower class while
+                             class 0 or 1 had a visible head before the
+                             update pass that chose the head
+DWRR deficits                a subscriber never sends beyond its deficit, a
+                             visit ends only when the deficit no longer covers
+                             the next frame, and no subscriber is visited twice
+                             in one round of another (quanta of at least one
+                             maximum frame)
+Error log                    the log holds the ``RSP_TIMEOUT``,
+                             ``RSP_UNMATCHED``, ``RSP_LENGTH``, ``LEN_INVALID``
+                             and ``QUEUE_RANGE`` records the model expects and
+                             no other record
+Reset                        every ready and valid output is low during reset
+===========================  ==================================================
+
+The committed-head rule of the interface specification (4.1) allows exactly
+one frame of a lower class to be committed before a higher class arrives. The
+strict check therefore looks only at classes that were visible before the
+previous decision of the subscriber, after which the update pass chose the
+head. A subscriber that went idle after that decision is not checked, because
+its head was chosen when it became backlogged again.
+
+PFC is checked on the committed-head rule in the same way. A group whose head
+class is paused is blocked, so once the pause has settled no command of that
+class leaves on the port. A command already issued is never withdrawn, which
+the settle allowance covers.
+
+2.2 Timing allowances
+=====================
+
+The interface specification fixes the XOFF settle time but leaves the internal
+latencies open. The checks use the allowances below, each chosen so that a
+correct design cannot fail them.
+
+=======================  =======  =============================================
+Allowance                Value    Use
+=======================  =======  =============================================
+``PAUSE_SETTLE``         2        cycles from a pause level rising to the last
+                                  decision it can miss
+``DECIDE_LATENCY``       6        cycles from a decision to ``deq_valid``
+``EVENT_LATENCY``        8        cycles from an enqueue or response to the
+                                  head being visible
+``TIMEOUT_SLACK``        8        cycles a time-out may retire a command early
+``PACE_SLACK_PS``        4,000    ps of rounding in the paced wire time
+Update pass (replay)     32       cycles a group is locked after its decision
+=======================  =======  =============================================
+
+The XOFF, PFC and strict checks are skipped for a command that follows a
+cycle of ``deq_valid`` held low by ``deq_ready``, because the decision behind
+it may be older than the allowance.
+
+3 Decision-log analysis
+=======================
+
+``fairness.py`` replays each parent's decisions into a fluid GPS reference
+with the same weights. The reference receives the enqueues of the log at their
+cycles and shares each decision's bytes among its backlogged children by
+weight. The bounds below are those of the interface specification (4.6).
+
+===================  =====================  ====================================
+Level                Children               Bound on lead and lag
+===================  =====================  ====================================
+WF2Q+ port           groups of a port       one maximum frame plus one byte per
+                                            frame served
+WF2Q+ class          classes 2 to 7 of a    one maximum frame plus one byte per
+                     subscriber             frame served
+DWRR                 subscribers of a       twice one quantum plus one maximum
+                     group                  frame (round edges are not visible
+                                            in the log)
+===================  =====================  ====================================
+
+``wf2q_check.py`` replays the WF2Q+ rules themselves with unbounded stamps.
+At every decision the served child must have a start at or below the virtual
+time, after the jump to the smallest start when no child is eligible, and the
+smallest finish among the eligible children that could have been chosen.
+Stamps of children activated near a decision are kept as a range, because the
+log does not show on which side of the decision the activation landed. A
+group's head length is taken from its next decision in the log and a class's
+head from its queue's next frame. Tests that run the replay answer every
+command within two cycles, so no head waits for a length.
+
+Both scripts print ``MEASURE`` lines and exit non-zero on a violation. The
+testbench calls them at the end of a test and fails the test on a non-zero
+exit.
+
+4 Test plan
+===========
+
+Every test runs from a random initial state on a fixed seed, prints
+``TEST PASSED`` only when every check held, and reports its cover points as
+``COVER`` lines. The tests and their cover points are listed below.
+
+==================================  ==========================================  ===============================  ================================
+Test                                Stimulus                                    Checks beyond the model          Cover points
+==================================  ==========================================  ===============================  ================================
+``top_smoke``                       2 subscribers on each of 4 ports, all 8     DWRR and class fairness, class   command_expects_length,
+                                    classes, 6 frames of 64 to 1,518 bytes      replay                           strict_rule_checked
+``top_uc1_dwrr_rate``               128 subscribers on 32 groups over 16        decision rate over 100,000       tracker_48_or_more,
+                                    ports, all queues kept backlogged,          decisions at most 2.02 cycles    dwrr_visit
+                                    64 to 200 bytes, 24-cycle responses         apart on average, DWRR fairness
+``top_vt_wrap``                     3 groups of near-zero weight on each of     port and class replay across     (stamps wrap every 80 frames)
+                                    4 ports, class weights near zero            the wrap, fluid measure only
+``top_small_quantum``               8 subscribers a group with a 200-byte       line rate of every port, DWRR    dwrr_visit
+                                    quantum, frames of 500 to 1,500 bytes       fairness
+``top_back_to_back_port``           16 groups on one port, 64-byte frames,      port fairness, port and class    dwrr_visit
+                                    65 us lead window                           replay, rate measured
+``top_weight_change``               2 groups and a class profile changed by a   share after the change within    decision_in_commit_window
+                                    commit while both are served                600 bytes of 3/4 and 3/8
+``top_pfc_xoff``                    random XOFF and PFC on 4 ports under        drain after the pauses stop      decision_near_pause
+                                    traffic
+``top_pfc_small``                   PFC toggling classes 2 and 3 of two groups  drain after the pauses stop      decision_near_pause
+                                    of two subscribers on one port
+``top_xoff_settle``                 XOFF raised 40 times at random on a port    XOFF rule, last command after    decision_near_pause
+                                    deciding back to back (8 groups, 64 bytes)  a rise measured
+``top_pfc_restore``                 subscribers 0 and 1 in one group, class 3   subscriber 0 served within       decision_near_pause
+                                    paused while subscriber 0's class 2 frame   5,000 cycles of the release
+                                    leaves its class 3 frame alone
+``top_strict_deep``                 classes 0 to 2 of 4 subscribers kept 6      strict rule with every head      strict_rule_checked,
+                                    deep, so every head length comes from a     length from a response           command_expects_length
+                                    response, 24-cycle responses
+``top_pace_accuracy``               8 groups on a 25G port with a 200-ns lead   rate within 0.2% of line rate    (none)
+                                    window and 64-byte frames (26.88 ns each)   once the lead window is full
+``top_deq_backpressure``            ``deq_ready`` high 35% of cycles, XOFF      command stability                dequeue_held,
+                                    from any wire holding over 3 us                                              decision_after_stall,
+                                                                                                                 decision_near_pause
+``top_reset_mid_traffic``           reset between edges under traffic, then a   write taken, reset values,       reset_applied, enqueue_held
+                                    write and an enqueue in the first cycle     ``QUEUE_RANGE`` record, traffic
+                                    (reduced build of 128 subscribers)          after reset
+``top_lost_late_dup``               2% lost, 2% late, 3% duplicated, 3%         error log counts, nothing lost   command_timed_out,
+                                    without length, time-out 300                or served twice                  response_unmatched,
+                                                                                                                 response_length_missing,
+                                                                                                                 response_queue_mismatch
+``top_regs_first_cycle``            register accesses from the first cycle      reset values, busy indirect      (none)
+                                    after reset, unmapped addresses, byte       access, ``SLVERR``, read and
+                                    strobes, a read and a write in one cycle    write ordering
+``top_dr01_lone_reactivate``        one group and one subscriber of low         every re-activation served       dwrr_alone_in_ring
+                                    weight, single frames 50 cycles apart       within 2,000 cycles, class
+                                                                                replay
+``top_dr02_no_double_serve``        16 single-subscriber groups on one port,    conservation with one frame a    tag_generation_flipped
+                                    one frame a queue in 10 waves               queue
+``top_dr03_quantum_above_frame``    quantum 4,000, frames of 200 to 1,000       DWRR deficit check, fairness,    dwrr_visit
+                                    bytes on 6 classes                          class replay
+``top_dr05_tiny_quantum``           20 subscribers a port on 16 ports,          first decision within 1,000      dwrr_visit
+                                    8-byte quantum, 9,216-byte frames           cycles, 95% of line rate
+``top_dr07_rate_change``            port rate moved 10G, 1G, 100M, 10G, 1G      pacing at the new rate, at       decision_in_commit_window
+                                    by commits under traffic                    least 85% of it after each step
+``top_dr10_idle_restart``           an idle group left behind while a group     returning group served within    (V moves past 2^31)
+                                    of the smallest weight moves V past 2^31    2 decisions, port replay
+``top_blocked_group_vt``            groups A and B on one port, A's only class  B keeps 90% of line rate while   decision_near_pause
+                                    paused for 8,000 cycles                     A is paused
+``top_blocked_class_vt``            classes 2 and 3 of one subscriber, class 2  class 3 keeps 90% of line rate   decision_near_pause
+                                    paused for 8,000 cycles                     while class 2 is paused
+==================================  ==========================================  ===============================  ================================
+
+``top_uc1_dwrr_rate`` measures the acceptance count of 100,000 decisions, in
+about 45 s of simulation. The event lane accepts fewer enqueues than the
+decisions drain (about 0.44 a cycle against 0.5), so the test preloads 20
+frames a queue before it enables the scheduler and then keeps refilling.
+``+decisions=N`` and ``+preload=N`` shorten it.
+
+5 Status
+========
+
+Every check in Section 2 and every test in Section 4 exists and runs against
+the default build, except ``top_reset_mid_traffic``, which needs a reduced
+build and runs with 128 subscribers. The table below gives the result of each
+test at its registered seed on the design as it stands.
+
+==================================  ========  =========================================
+Test                                Result    Failing check
+==================================  ========  =========================================
+``top_smoke``                       pass
+``top_uc1_dwrr_rate``               fail      strict priority (class 1 served while
+                                              class 0 had a visible head), and 2.030
+                                              cycles per decision
+``top_vt_wrap``                     pass
+``top_small_quantum``               pass
+``top_back_to_back_port``           pass
+``top_weight_change``               pass
+``top_pfc_xoff``                    fail      conservation (frames left after the
+                                              pauses stop)
+``top_pfc_small``                   fail      conservation (one frame left after the
+                                              pauses stop)
+``top_xoff_settle``                 pass
+``top_pfc_restore``                 fail      subscriber 0 never served after its only
+                                              class was released
+``top_strict_deep``                 pass
+``top_pace_accuracy``               pass
+``top_deq_backpressure``            fail      XOFF (command 10 cycles after XOFF rose)
+``top_reset_mid_traffic``           pass
+``top_lost_late_dup``               pass
+``top_regs_first_cycle``            pass
+``top_dr01_lone_reactivate``        pass
+``top_dr02_no_double_serve``        pass
+``top_dr03_quantum_above_frame``    pass
+``top_dr05_tiny_quantum``           fail      pacing (wire time up to 8 ns beyond the
+                                              lead window)
+``top_dr07_rate_change``            pass
+``top_dr10_idle_restart``           pass
+``top_blocked_group_vt``            pass
+``top_blocked_class_vt``            pass
+==================================  ========  =========================================
+
+No test yet covers the units that are not built or not wired at the top:
+WF2Q+ groups in heap engines, shaping, time-aware gates, statistics counters
+and the repair of RAM errors under traffic (use case 2). The checks of the
+reference model do not depend on them, so the same tests extend to those
+units once they are enabled by configuration.

@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+# =============================================================================
+# fairness.py
+# Service deviation from a fluid reference, per level
+# =============================================================================
+"""Compare the scheduler's decision log with a fluid GPS reference.
+
+The reference serves each parent's decisions, byte for byte, to its backlogged
+children in proportion to their weights. WF2Q+ children must stay within one
+maximum frame plus one byte per frame served of the reference. DWRR children
+must stay within one quantum plus one maximum frame over whole rounds, which
+at an arbitrary decision allows twice that.
+"""
+
+import argparse
+import csv
+import os
+import sys
+
+import numpy as np
+
+
+# -----------------------------------------------------------------------------
+# Input
+# -----------------------------------------------------------------------------
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    if not rows:
+        return {}
+    return {key: np.array([int(row[key]) for row in rows], dtype=np.int64) for key in rows[0]}
+
+
+def read_config(path):
+    config = {"sub": {}, "group": {}, "profile": {}, "test": {}}
+    with open(path, newline="") as handle:
+        for row in csv.DictReader(handle):
+            entry = config[row["kind"]].setdefault(int(row["index"]), {})
+            entry[row["field"]] = int(row["value"])
+    return config
+
+
+# -----------------------------------------------------------------------------
+# Fluid reference
+# -----------------------------------------------------------------------------
+
+def fluid_deviation(children, weights, arrivals, services):
+    """Largest lead and lag of each child against the fluid reference.
+
+    arrivals: (cycle, child, length) sorted by cycle.
+    services: (cycle, child, length) of the parent, in decision order.
+    Returns per child: max lead, max lag, frames served.
+    """
+    index = {child: n for n, child in enumerate(children)}
+    weight = np.array([weights[child] for child in children], dtype=np.float64)
+    arrived = np.zeros(len(children))
+    fluid = np.zeros(len(children))
+    real = np.zeros(len(children))
+    frames = np.zeros(len(children), dtype=np.int64)
+    lead = np.zeros(len(children))
+    lag = np.zeros(len(children))
+    lag_frames = np.zeros(len(children), dtype=np.int64)
+    next_arrival = 0
+
+    for cycle, child, length in services:
+        while next_arrival < len(arrivals) and arrivals[next_arrival][0] <= cycle:
+            _, arriving, size = arrivals[next_arrival]
+            arrived[index[arriving]] += size
+            next_arrival += 1
+
+        # water-filling of this decision's bytes over the fluid backlog
+        remaining = float(length)
+        while remaining > 1e-9:
+            backlog = arrived - fluid
+            active = backlog > 1e-9
+            if not active.any():
+                break
+            share = np.where(active, weight, 0.0)
+            share = share / share.sum() * remaining
+            capped = np.minimum(share, np.where(active, backlog, 0.0))
+            fluid += capped
+            remaining -= capped.sum()
+            if np.allclose(capped, share):
+                break
+
+        slot = index[child]
+        real[slot] += length
+        frames[slot] += 1
+        deviation = real - fluid
+        lead = np.maximum(lead, deviation)
+        worse = -deviation > lag
+        lag = np.where(worse, -deviation, lag)
+        lag_frames = np.where(worse, frames, lag_frames)
+    return lead, lag, frames, lag_frames
+
+
+# -----------------------------------------------------------------------------
+# Levels
+# -----------------------------------------------------------------------------
+
+def check_level(label, parents, max_frame, rounding, report):
+    """parents: name -> (children, weights, arrivals, services, quantum per child)."""
+    worst = 0.0
+    failures = 0
+    for name, (children, weights, arrivals, services, quanta) in sorted(parents.items()):
+        if len(children) < 2 or len(services) == 0:
+            continue
+        lead, lag, frames, lag_frames = fluid_deviation(children, weights, arrivals, services)
+        for n, child in enumerate(children):
+            if rounding:
+                bound_lead = max_frame + frames[n]
+                bound_lag = max_frame + lag_frames[n]
+            else:
+                # Round edges are not visible in the log, so a partial round
+                # at either end of the interval adds one more quantum and frame.
+                bound_lead = 2 * (quanta[child] + max_frame)
+                bound_lag = 2 * (quanta[child] + max_frame)
+            ratio = max(lead[n] / bound_lead, lag[n] / bound_lag)
+            worst = max(worst, ratio)
+            if ratio > 1.0:
+                failures += 1
+                report.append(f"{label} {name} child {child}: lead {lead[n]:.0f} bytes "
+                              f"(bound {bound_lead}), lag {lag[n]:.0f} bytes (bound {bound_lag})")
+    return worst, failures
+
+
+def build_parents(decisions, enqueues, config, level):
+    sub_group = {sub: row["group"] for sub, row in config["sub"].items()}
+    parents = {}
+
+    def parent_of(queue):
+        sub = queue // 8
+        cls = queue % 8
+        if sub not in sub_group:
+            return None, None
+        group = sub_group[sub]
+        if level == "port":
+            return f"port{group // 16}", group
+        if level == "class":
+            return (f"sub{sub}", cls) if cls >= 2 else (None, None)
+        return f"group{group}", sub
+
+    def weight_of(child, parent):
+        if level == "port":
+            return 256.0 / config["group"][child]["recip"]
+        if level == "class":
+            sub = int(parent[3:])
+            profile = config["sub"][sub]["profile"]
+            return 256.0 / config["profile"][profile][f"class{child}"]
+        return float(config["sub"][child]["quantum"])
+
+    for n in range(len(enqueues.get("cycle", []))):
+        parent, child = parent_of(int(enqueues["queue"][n]))
+        if parent is None:
+            continue
+        entry = parents.setdefault(parent, ({}, [], []))
+        entry[0][child] = True
+        entry[1].append((int(enqueues["cycle"][n]), child, int(enqueues["length"][n])))
+    for n in range(len(decisions.get("cycle", []))):
+        parent, child = parent_of(int(decisions["queue"][n]))
+        if parent is None:
+            continue
+        entry = parents.setdefault(parent, ({}, [], []))
+        entry[0][child] = True
+        entry[2].append((int(decisions["cycle"][n]), child, int(decisions["sched_length"][n])))
+
+    result = {}
+    for parent, (children, arrivals, services) in parents.items():
+        names = sorted(children)
+        try:
+            weights = {child: weight_of(child, parent) for child in names}
+        except (KeyError, ZeroDivisionError):
+            continue
+        quanta = {child: (config["sub"][child]["quantum"] if level == "dwrr" else 0)
+                  for child in names}
+        result[parent] = (names, weights, sorted(arrivals), services, quanta)
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("directory", help="test build folder with the decision log")
+    parser.add_argument("--dwrr", action="store_true", help="subscribers in each group")
+    parser.add_argument("--wf2q-ports", action="store_true", help="groups on each port")
+    parser.add_argument("--wf2q-classes", action="store_true", help="classes 2 to 7")
+    parser.add_argument("--report-only", action="store_true",
+                        help="print the measures without failing on the bounds")
+    args = parser.parse_args()
+
+    decisions = read_table(os.path.join(args.directory, "decisions.csv"))
+    enqueues = read_table(os.path.join(args.directory, "enqueues.csv"))
+    config = read_config(os.path.join(args.directory, "config.csv"))
+    if not decisions:
+        print("fairness: the decision log is empty")
+        return 1
+    max_frame = int(decisions["sched_length"].max())
+
+    test = os.path.basename(os.path.normpath(args.directory))
+    report = []
+    failures = 0
+    levels = [("dwrr", args.dwrr, False), ("port", args.wf2q_ports, True),
+              ("class", args.wf2q_classes, True)]
+    for level, wanted, rounding in levels:
+        if not wanted:
+            continue
+        parents = build_parents(decisions, enqueues, config, level)
+        worst, failed = check_level(level, parents, max_frame, rounding, report)
+        failures += failed
+        print(f"MEASURE {test} {level}_worst_deviation={worst:.3f} of bound "
+              f"({len(parents)} parents, max frame {max_frame})")
+    for line in report[:40]:
+        print("FAIRNESS VIOLATION " + line)
+    if args.report_only:
+        return 0
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

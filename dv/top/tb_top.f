@@ -1,0 +1,9 @@
+-f rtl/vhq_top.f
+dv/top/vhq_tb_pkg.sv
+dv/top/vhq_tb_regs_pkg.sv
+dv/top/vhq_tb_tod.sv
+dv/top/vhq_tb_qm.sv
+dv/top/vhq_tb_mac.sv
+dv/top/vhq_tb_axi.sv
++incdir+dv/top
+dv/top/tb_top.sv

@@ -1,0 +1,152 @@
+# =============================================================================
+# tests.mk
+# Top-level tests
+# =============================================================================
+
+TOP_TB_F   := dv/top/tb_top.f
+TOP_TB_TOP := tb_top
+
+TESTS += top_smoke
+top_smoke_F                         := $(TOP_TB_F)
+top_smoke_TOP                       := $(TOP_TB_TOP)
+top_smoke_SEEDS                     := 1
+top_smoke_ARGS                      := +test=smoke +outdir=$(BUILD)/top/top_smoke
+
+TESTS += top_uc1_dwrr_rate
+top_uc1_dwrr_rate_F                 := $(TOP_TB_F)
+top_uc1_dwrr_rate_TOP               := $(TOP_TB_TOP)
+top_uc1_dwrr_rate_SEEDS             := 1
+top_uc1_dwrr_rate_ARGS              := +test=uc1_dwrr_rate +decisions=100000 +preload=20 \
+                                       +outdir=$(BUILD)/top/top_uc1_dwrr_rate
+
+TESTS += top_vt_wrap
+top_vt_wrap_F                       := $(TOP_TB_F)
+top_vt_wrap_TOP                     := $(TOP_TB_TOP)
+top_vt_wrap_SEEDS                   := 1
+top_vt_wrap_ARGS                    := +test=vt_wrap +outdir=$(BUILD)/top/top_vt_wrap
+
+TESTS += top_small_quantum
+top_small_quantum_F                 := $(TOP_TB_F)
+top_small_quantum_TOP               := $(TOP_TB_TOP)
+top_small_quantum_SEEDS             := 1
+top_small_quantum_ARGS              := +test=small_quantum +outdir=$(BUILD)/top/top_small_quantum
+
+TESTS += top_back_to_back_port
+top_back_to_back_port_F             := $(TOP_TB_F)
+top_back_to_back_port_TOP           := $(TOP_TB_TOP)
+top_back_to_back_port_SEEDS         := 1
+top_back_to_back_port_ARGS          := +test=back_to_back_port +outdir=$(BUILD)/top/top_back_to_back_port
+
+TESTS += top_weight_change
+top_weight_change_F                 := $(TOP_TB_F)
+top_weight_change_TOP               := $(TOP_TB_TOP)
+top_weight_change_SEEDS             := 1
+top_weight_change_ARGS              := +test=weight_change +outdir=$(BUILD)/top/top_weight_change
+
+TESTS += top_pfc_xoff
+top_pfc_xoff_F                      := $(TOP_TB_F)
+top_pfc_xoff_TOP                    := $(TOP_TB_TOP)
+top_pfc_xoff_SEEDS                  := 1
+top_pfc_xoff_ARGS                   := +test=pfc_xoff +outdir=$(BUILD)/top/top_pfc_xoff
+
+TESTS += top_pfc_small
+top_pfc_small_F                     := $(TOP_TB_F)
+top_pfc_small_TOP                   := $(TOP_TB_TOP)
+top_pfc_small_SEEDS                 := 1
+top_pfc_small_ARGS                  := +test=pfc_small +outdir=$(BUILD)/top/top_pfc_small
+
+TESTS += top_xoff_settle
+top_xoff_settle_F                   := $(TOP_TB_F)
+top_xoff_settle_TOP                 := $(TOP_TB_TOP)
+top_xoff_settle_SEEDS               := 1
+top_xoff_settle_ARGS                := +test=xoff_settle +outdir=$(BUILD)/top/top_xoff_settle
+
+TESTS += top_pfc_restore
+top_pfc_restore_F                   := $(TOP_TB_F)
+top_pfc_restore_TOP                 := $(TOP_TB_TOP)
+top_pfc_restore_SEEDS               := 1
+top_pfc_restore_ARGS                := +test=pfc_restore +outdir=$(BUILD)/top/top_pfc_restore
+
+TESTS += top_strict_deep
+top_strict_deep_F                   := $(TOP_TB_F)
+top_strict_deep_TOP                 := $(TOP_TB_TOP)
+top_strict_deep_SEEDS               := 1
+top_strict_deep_ARGS                := +test=strict_deep +subs=4 +outdir=$(BUILD)/top/top_strict_deep
+
+TESTS += top_pace_accuracy
+top_pace_accuracy_F                 := $(TOP_TB_F)
+top_pace_accuracy_TOP               := $(TOP_TB_TOP)
+top_pace_accuracy_SEEDS             := 1
+top_pace_accuracy_ARGS              := +test=pace_accuracy +outdir=$(BUILD)/top/top_pace_accuracy
+
+TESTS += top_deq_backpressure
+top_deq_backpressure_F              := $(TOP_TB_F)
+top_deq_backpressure_TOP            := $(TOP_TB_TOP)
+top_deq_backpressure_SEEDS          := 1
+top_deq_backpressure_ARGS           := +test=deq_backpressure +outdir=$(BUILD)/top/top_deq_backpressure
+
+TESTS += top_reset_mid_traffic
+top_reset_mid_traffic_F             := $(TOP_TB_F)
+top_reset_mid_traffic_TOP           := $(TOP_TB_TOP)
+top_reset_mid_traffic_SEEDS         := 1
+top_reset_mid_traffic_ARGS          := +test=reset_mid_traffic +outdir=$(BUILD)/top/top_reset_mid_traffic -GNUM_SUBS=128
+
+TESTS += top_lost_late_dup
+top_lost_late_dup_F                 := $(TOP_TB_F)
+top_lost_late_dup_TOP               := $(TOP_TB_TOP)
+top_lost_late_dup_SEEDS             := 1
+top_lost_late_dup_ARGS              := +test=lost_late_dup +outdir=$(BUILD)/top/top_lost_late_dup
+
+TESTS += top_regs_first_cycle
+top_regs_first_cycle_F              := $(TOP_TB_F)
+top_regs_first_cycle_TOP            := $(TOP_TB_TOP)
+top_regs_first_cycle_SEEDS          := 1
+top_regs_first_cycle_ARGS           := +test=regs_first_cycle +outdir=$(BUILD)/top/top_regs_first_cycle
+
+TESTS += top_dr01_lone_reactivate
+top_dr01_lone_reactivate_F          := $(TOP_TB_F)
+top_dr01_lone_reactivate_TOP        := $(TOP_TB_TOP)
+top_dr01_lone_reactivate_SEEDS      := 1
+top_dr01_lone_reactivate_ARGS       := +test=dr01_lone_reactivate +outdir=$(BUILD)/top/top_dr01_lone_reactivate
+
+TESTS += top_dr02_no_double_serve
+top_dr02_no_double_serve_F          := $(TOP_TB_F)
+top_dr02_no_double_serve_TOP        := $(TOP_TB_TOP)
+top_dr02_no_double_serve_SEEDS      := 1
+top_dr02_no_double_serve_ARGS       := +test=dr02_no_double_serve +outdir=$(BUILD)/top/top_dr02_no_double_serve
+
+TESTS += top_dr03_quantum_above_frame
+top_dr03_quantum_above_frame_F      := $(TOP_TB_F)
+top_dr03_quantum_above_frame_TOP    := $(TOP_TB_TOP)
+top_dr03_quantum_above_frame_SEEDS  := 1
+top_dr03_quantum_above_frame_ARGS   := +test=dr03_quantum_above_frame +outdir=$(BUILD)/top/top_dr03_quantum_above_frame
+
+TESTS += top_dr05_tiny_quantum
+top_dr05_tiny_quantum_F             := $(TOP_TB_F)
+top_dr05_tiny_quantum_TOP           := $(TOP_TB_TOP)
+top_dr05_tiny_quantum_SEEDS         := 1
+top_dr05_tiny_quantum_ARGS          := +test=dr05_tiny_quantum +outdir=$(BUILD)/top/top_dr05_tiny_quantum
+
+TESTS += top_dr07_rate_change
+top_dr07_rate_change_F              := $(TOP_TB_F)
+top_dr07_rate_change_TOP            := $(TOP_TB_TOP)
+top_dr07_rate_change_SEEDS          := 1
+top_dr07_rate_change_ARGS           := +test=dr07_rate_change +outdir=$(BUILD)/top/top_dr07_rate_change
+
+TESTS += top_dr10_idle_restart
+top_dr10_idle_restart_F             := $(TOP_TB_F)
+top_dr10_idle_restart_TOP           := $(TOP_TB_TOP)
+top_dr10_idle_restart_SEEDS         := 1
+top_dr10_idle_restart_ARGS          := +test=dr10_idle_restart +outdir=$(BUILD)/top/top_dr10_idle_restart
+
+TESTS += top_blocked_group_vt
+top_blocked_group_vt_F              := $(TOP_TB_F)
+top_blocked_group_vt_TOP            := $(TOP_TB_TOP)
+top_blocked_group_vt_SEEDS          := 1
+top_blocked_group_vt_ARGS           := +test=blocked_group_vt +outdir=$(BUILD)/top/top_blocked_group_vt
+
+TESTS += top_blocked_class_vt
+top_blocked_class_vt_F              := $(TOP_TB_F)
+top_blocked_class_vt_TOP            := $(TOP_TB_TOP)
+top_blocked_class_vt_SEEDS          := 1
+top_blocked_class_vt_ARGS           := +test=blocked_class_vt +outdir=$(BUILD)/top/top_blocked_class_vt

@@ -1,0 +1,850 @@
+// =============================================================================
+// vhq_tb_pkg.sv
+// Top-level reference model and testbench constants
+// =============================================================================
+
+package vhq_tb_pkg;
+  import vhq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Timing assumptions
+  // ---------------------------------------------------------------------------
+  // The interface fixes only the XOFF settling time. The decision-to-command
+  // latency and the internal event latency are upper bounds the checks allow.
+
+  localparam longint CLOCK_PS = 2353;
+  localparam int DECIDE_LATENCY = 6;
+  localparam int PAUSE_SETTLE = 2;
+  localparam int EVENT_LATENCY = 8;
+  localparam int TIMEOUT_SLACK = 8;
+  localparam longint PACE_SLACK_PS = 4000;
+  localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
+  localparam int MAX_FAIL_PRINT = 20;
+
+  function automatic int clamp_length(input int length);
+    if (length < int'(LEN_MIN)) return int'(LEN_MIN);
+    if (length > int'(LEN_MAX)) return int'(LEN_MAX);
+    return length;
+  endfunction
+
+  function automatic longint wire_ps(input int length, input rate_e rate);
+    return longint'(length + WIRE_OVERHEAD_BYTES) * longint'(rate_byte_ps(rate));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int     id;
+    int     length;
+    int     sched_lo;
+    longint enq_cycle;
+    longint known_cycle;
+  } frame_t;
+
+  typedef struct {
+    int     queue;
+    int     tag;
+    int     port;
+    longint issue_cycle;
+    longint xfer_cycle;
+    bit     transferred;
+    bit     expect_len;
+    bit     expect_sure;
+    int     carry_id;
+  } cmd_t;
+
+  typedef struct {
+    int group;
+    int recip;
+    int quantum;
+    int profile;
+  } sub_row_t;
+
+  typedef struct {
+    rate_e rate;
+    int    lead_ns;
+  } port_row_t;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  class vhq_ref_model;
+    int        num_subs;
+    int        num_queues;
+    int        rsp_timeout;
+    int        reconcile_len;
+    int        max_len;
+    bit        dwrr_check_en;
+    bit        strict_check_en;
+    bit        pace_check_en;
+    int        max_print;
+    string     name;
+
+    // configuration, shadow and active banks
+    sub_row_t  sub_shadow           [       SUBS_MAX];
+    sub_row_t  sub_active           [       SUBS_MAX];
+    sub_row_t  sub_old              [       SUBS_MAX];
+    int        group_recip_shadow   [     GROUPS_MAX];
+    int        group_recip_active   [     GROUPS_MAX];
+    int        profile_shadow       [ CLASS_PROFILES] [FAIR_CLASSES];
+    int        profile_active       [ CLASS_PROFILES] [FAIR_CLASSES];
+    port_row_t port_shadow          [      PORTS_MAX];
+    port_row_t port_active          [      PORTS_MAX];
+    port_row_t port_old             [      PORTS_MAX];
+    longint    commit_start;
+    longint    commit_end;
+
+    // queue and command state
+    frame_t    frames               [     QUEUES_MAX] [           $];
+    longint    head_since           [     QUEUES_MAX];
+    cmd_t      open_cmds            [              $];
+    longint    recent_retire        [     QUEUES_MAX] [           $];
+    int        next_frame_id;
+
+    // pause inputs, as sampled
+    longint    xoff_since           [      PORTS_MAX];
+    longint    pause_since          [      PORTS_MAX] [     CLASSES];
+    longint    last_pause_cycle     [      PORTS_MAX];
+    longint    last_stall_cycle;
+    longint    stall_cycles         [              $];
+
+    // pacing
+    longint    paced_ps             [      PORTS_MAX];
+    longint    port_bytes           [      PORTS_MAX];
+    longint    port_decisions       [      PORTS_MAX];
+
+    // strict priority
+    longint    sub_last_issue       [       SUBS_MAX];
+    bit        sub_went_idle        [       SUBS_MAX];
+
+    // DWRR
+    int        group_run_sub        [     GROUPS_MAX];
+    longint    deficit_lo           [       SUBS_MAX];
+    longint    deficit_hi           [       SUBS_MAX];
+    bit        sub_idle_dwrr        [       SUBS_MAX];
+    bit        sub_maybe_idle       [       SUBS_MAX];
+    int        group_visits         [     GROUPS_MAX] [           $];
+    int        sub_last_visit       [       SUBS_MAX];
+
+    // counters
+    longint    cycle;
+    longint    tod_ps;
+    int        fail_count;
+    longint    enqueued;
+    longint    dequeued;
+    longint    responses;
+    longint    exp_unmatched;
+    longint    exp_timeouts;
+    longint    exp_len_missing;
+    longint    exp_len_invalid;
+    longint    exp_range;
+    longint    first_decision_cycle;
+    longint    last_decision_cycle;
+
+    // cover points, counted by name
+    longint    cover_count[string];
+    int        last_index_tag       [TRACKER_ENTRIES];
+
+    // decision log
+    int        log_fd;
+    int        enq_fd;
+
+    function new(string test_name, int subs);
+      name            = test_name;
+      num_subs        = subs;
+      num_queues      = subs * CLASSES;
+      rsp_timeout     = RSP_TIMEOUT_RESET;
+      reconcile_len   = 64;
+      max_len         = int'(LEN_MAX);
+      dwrr_check_en   = 1'b0;
+      strict_check_en = 1'b1;
+      pace_check_en   = 1'b1;
+      log_fd          = 0;
+      enq_fd          = 0;
+      fail_count      = 0;
+      if (!$value$plusargs("max_print=%d", max_print)) max_print = MAX_FAIL_PRINT;
+      reset_state();
+      clear_config();
+    endfunction
+
+    function void hit(string point);
+      if (cover_count.exists(point)) cover_count[point]++;
+      else cover_count[point] = 1;
+    endfunction
+
+    function void report_cover();
+      foreach (cover_count[point]) $display("COVER %0s %0s=%0d", name, point, cover_count[point]);
+      foreach (port_decisions[p])
+      if (port_decisions[p] != 0)
+        $display(
+            "PORT %0s port %0d: %0d decisions, %0d bytes", name, p, port_decisions[p], port_bytes[p]
+        );
+    endfunction
+
+    function void fail(string message);
+      fail_count++;
+      if (fail_count <= max_print) $error("REF %0s cycle %0d: %0s", name, cycle, message);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reset
+    // -------------------------------------------------------------------------
+
+    function void clear_config();
+      foreach (sub_shadow[s]) begin
+        sub_shadow[s] = '{group: 0, recip: 0, quantum: 0, profile: 0};
+        sub_active[s] = sub_shadow[s];
+        sub_old[s]    = sub_shadow[s];
+      end
+      foreach (group_recip_shadow[g]) begin
+        group_recip_shadow[g] = 0;
+        group_recip_active[g] = 0;
+      end
+      foreach (profile_shadow[p, c]) begin
+        profile_shadow[p][c] = 0;
+        profile_active[p][c] = 0;
+      end
+      foreach (port_shadow[p]) begin
+        port_shadow[p] = '{rate: RATE_100M, lead_ns: 0};
+        port_active[p] = port_shadow[p];
+        port_old[p]    = port_shadow[p];
+      end
+      commit_start = -1;
+      commit_end   = -1;
+    endfunction
+
+    // Block reset: everything outstanding is forgotten, tables are zero.
+    function void reset_state();
+      foreach (frames[q]) begin
+        frames[q].delete();
+        recent_retire[q].delete();
+        head_since[q] = 0;
+      end
+      open_cmds.delete();
+      next_frame_id = 0;
+      foreach (last_index_tag[i]) last_index_tag[i] = -1;
+      foreach (xoff_since[p]) begin
+        xoff_since[p] = NEVER;
+        last_pause_cycle[p] = -NEVER;
+        paced_ps[p] = 0;
+        port_bytes[p] = 0;
+        port_decisions[p] = 0;
+        for (int c = 0; c < CLASSES; c++) pause_since[p][c] = NEVER;
+      end
+      last_stall_cycle = -NEVER;
+      stall_cycles.delete();
+      foreach (sub_last_issue[s]) begin
+        sub_last_issue[s] = -1;
+        sub_went_idle[s]  = 1'b1;
+        deficit_lo[s]     = 0;
+        deficit_hi[s]     = 0;
+        sub_idle_dwrr[s]  = 1'b1;
+        sub_maybe_idle[s] = 1'b0;
+        sub_last_visit[s] = -1;
+      end
+      foreach (group_run_sub[g]) begin
+        group_run_sub[g] = -1;
+        group_visits[g].delete();
+      end
+      rsp_timeout          = RSP_TIMEOUT_RESET;
+      enqueued             = 0;
+      dequeued             = 0;
+      responses            = 0;
+      exp_unmatched        = 0;
+      exp_timeouts         = 0;
+      exp_len_missing      = 0;
+      exp_len_invalid      = 0;
+      exp_range            = 0;
+      first_decision_cycle = -1;
+      last_decision_cycle  = -1;
+      clear_config();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Configuration
+    // -------------------------------------------------------------------------
+
+    function void set_sub(int sub, int group, int recip, int quantum, int profile);
+      sub_shadow[sub] = '{group: group, recip: recip, quantum: quantum, profile: profile};
+    endfunction
+
+    function void set_group(int group, int recip);
+      group_recip_shadow[group] = recip;
+    endfunction
+
+    function void set_profile(int profile, int class_index, int recip);
+      profile_shadow[profile][class_index] = recip;
+    endfunction
+
+    function void set_port(int port, rate_e rate, int lead_ns);
+      port_shadow[port] = '{rate: rate, lead_ns: lead_ns};
+    endfunction
+
+    // The bank swap lands somewhere between the commit write and commit-done,
+    // so decisions in that window may use either bank.
+    function void commit_begin(longint at_cycle);
+      sub_old = sub_active;
+      port_old = port_active;
+      sub_active = sub_shadow;
+      group_recip_active = group_recip_shadow;
+      profile_active = profile_shadow;
+      port_active = port_shadow;
+      commit_start = at_cycle;
+      commit_end = NEVER;
+    endfunction
+
+    function void commit_finish(longint at_cycle);
+      commit_end = at_cycle + DECIDE_LATENCY + 2;
+    endfunction
+
+    function bit in_commit_window(longint at_cycle);
+      return commit_start >= 0 && at_cycle >= commit_start && at_cycle <= commit_end;
+    endfunction
+
+    function int group_of_queue(int queue);
+      return sub_active[queue/CLASSES].group;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Input sampling
+    // -------------------------------------------------------------------------
+
+    function void sample_pause(logic [PORTS_MAX-1:0] xoff, logic [PORTS_MAX-1:0][CLASSES-1:0] pause,
+                               bit deq_stalled);
+      for (int p = 0; p < PORTS_MAX; p++) begin
+        if (!xoff[p]) xoff_since[p] = NEVER;
+        else if (xoff_since[p] == NEVER) xoff_since[p] = cycle;
+        for (int c = 0; c < CLASSES; c++) begin
+          if (!pause[p][c]) pause_since[p][c] = NEVER;
+          else begin
+            if (pause_since[p][c] == NEVER) pause_since[p][c] = cycle;
+            last_pause_cycle[p] = cycle;
+          end
+        end
+        if (xoff[p]) last_pause_cycle[p] = cycle;
+      end
+      if (deq_stalled) begin
+        last_stall_cycle = cycle;
+        stall_cycles.push_back(cycle);
+      end
+      while (stall_cycles.size() != 0 && stall_cycles[0] < cycle - 256)
+      void'(stall_cycles.pop_front());
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Enqueue
+    // -------------------------------------------------------------------------
+
+    function void on_enqueue(int queue, int length);
+      frame_t f;
+      if (enq_fd != 0) $fdisplay(enq_fd, "%0d,%0d,%0d", cycle, queue, length);
+      if (queue >= num_queues) begin
+        exp_range++;
+        return;
+      end
+      if (length < int'(LEN_MIN) || length > int'(LEN_MAX)) exp_len_invalid++;
+      if (frames[queue].size() >= HEAD_SLOTS) hit("enqueue_behind_four");
+      f.id          = next_frame_id++;
+      f.length      = length;
+      f.sched_lo    = clamp_length(length);
+      f.enq_cycle   = cycle;
+      f.known_cycle = (frames[queue].size() < HEAD_SLOTS) ? cycle : NEVER;
+      if (frames[queue].size() == 0) head_since[queue] = cycle;
+      frames[queue].push_back(f);
+      enqueued++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Dequeue command
+    // -------------------------------------------------------------------------
+
+    function int count_open_queue(int queue);
+      int n = 0;
+      foreach (open_cmds[i]) if (open_cmds[i].queue == queue) n++;
+      return n;
+    endfunction
+
+    function void note_retire(int queue, longint at_cycle);
+      recent_retire[queue].push_back(at_cycle);
+      if (recent_retire[queue].size() > INFLIGHT_PER_QUEUE) void'(recent_retire[queue].pop_front());
+    endfunction
+
+    // The queue may have held four outstanding commands at some point after
+    // `since`, and so may have been kept from the choice.
+    function bit queue_maybe_full(int queue, longint since);
+      int n;
+      n = count_open_queue(queue);
+      foreach (recent_retire[queue][i]) if (recent_retire[queue][i] >= since) n++;
+      return n >= INFLIGHT_PER_QUEUE;
+    endfunction
+
+    function bit tag_index_open(int tag);
+      foreach (open_cmds[i])
+      if ((open_cmds[i].tag % TRACKER_ENTRIES) == (tag % TRACKER_ENTRIES)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A command is retired by the block's time-out; the limit checks let it go
+    // a few cycles early so the exact retire cycle does not matter.
+    function void retire_timeouts(longint now, int slack);
+      for (int i = open_cmds.size() - 1; i >= 0; i--) begin
+        if (open_cmds[i].transferred && open_cmds[i].xfer_cycle + rsp_timeout <= now + slack) begin
+          exp_timeouts++;
+          hit("command_timed_out");
+          note_retire(open_cmds[i].queue, open_cmds[i].xfer_cycle + rsp_timeout + EVENT_LATENCY);
+          reconcile(open_cmds[i], open_cmds[i].xfer_cycle + rsp_timeout + EVENT_LATENCY, 1'b1);
+          open_cmds.delete(i);
+        end
+      end
+    endfunction
+
+    // Fill the carried slot after a response or a time-out
+    function void reconcile(cmd_t cmd, longint at_cycle, bit length_lost);
+      int q;
+      q = cmd.queue;
+      if (!cmd.expect_len) return;
+      for (int i = 0; i < frames[q].size(); i++) begin
+        if (frames[q][i].id == cmd.carry_id) begin
+          if (frames[q][i].known_cycle == NEVER || frames[q][i].known_cycle < at_cycle)
+            frames[q][i].known_cycle = at_cycle;
+          if (length_lost && reconcile_len < frames[q][i].sched_lo)
+            frames[q][i].sched_lo = reconcile_len;
+          return;
+        end
+      end
+    endfunction
+
+    function void on_command(int queue, int port, int tag, output int length, output int group);
+      cmd_t   cmd;
+      frame_t f;
+      int     sub;
+      int     cls;
+      int     expected_port;
+      int     old_port;
+      bit     window;
+      longint now_ps;
+
+      length = 0;
+      group  = -1;
+      retire_timeouts(cycle, TIMEOUT_SLACK);
+      sub = queue / CLASSES;
+      cls = queue % CLASSES;
+      window = in_commit_window(cycle);
+
+      if (queue >= num_queues) begin
+        fail($sformatf("command for queue %0d outside the build", queue));
+        return;
+      end
+      if (frames[queue].size() == 0) begin
+        fail($sformatf("command for queue %0d, which holds no frame", queue));
+        return;
+      end
+
+      // port of the queue's group
+      group = sub_active[sub].group;
+      expected_port = group / GROUPS_PER_PORT_MAX;
+      old_port = sub_old[sub].group / GROUPS_PER_PORT_MAX;
+      if (port != expected_port && !(window && port == old_port))
+        fail($sformatf(
+             "queue %0d sent to port %0d, its group %0d is on port %0d",
+             queue,
+             port,
+             group,
+             expected_port
+             ));
+
+      // outstanding limits and tags
+      if (count_open_queue(queue) >= INFLIGHT_PER_QUEUE)
+        fail($sformatf("fifth outstanding command for queue %0d", queue));
+      if (open_cmds.size() >= TRACKER_ENTRIES)
+        fail($sformatf("command %0d beyond %0d outstanding", open_cmds.size() + 1, TRACKER_ENTRIES
+             ));
+      if (tag_index_open(tag)) fail($sformatf("tag 0x%02h reused while outstanding", tag));
+
+      // XOFF and PFC
+      if (last_stall_cycle < cycle - (PAUSE_SETTLE + DECIDE_LATENCY)) begin
+        if (xoff_since[port] <= cycle - (PAUSE_SETTLE + DECIDE_LATENCY))
+          fail($sformatf(
+               "port %0d served %0d cycles after XOFF rose", port, cycle - xoff_since[port]));
+        if (pause_since[port][cls] <= cycle - (PAUSE_SETTLE + DECIDE_LATENCY))
+          fail($sformatf(
+               "queue %0d (class %0d) served on port %0d %0d cycles after its pause rose",
+               queue,
+               cls,
+               port,
+               cycle - pause_since[port][cls]
+               ));
+      end
+
+      // strict priority inside the subscriber
+      if (strict_check_en) check_strict(sub, cls, port);
+
+      // take the head
+      f = frames[queue].pop_front();
+      length = f.length;
+      head_since[queue] = cycle;
+
+      cmd.queue = queue;
+      cmd.tag = tag;
+      cmd.port = port;
+      cmd.issue_cycle = cycle;
+      cmd.xfer_cycle = NEVER;
+      cmd.transferred = 1'b0;
+      cmd.expect_len = frames[queue].size() >= HEAD_SLOTS;
+      cmd.expect_sure = cmd.expect_len &&
+          frames[queue][HEAD_SLOTS-1].enq_cycle < cycle - DECIDE_LATENCY - EVENT_LATENCY;
+      cmd.carry_id = cmd.expect_len ? frames[queue][HEAD_SLOTS-1].id : -1;
+      open_cmds.push_back(cmd);
+
+      // cover points of the command
+      if (cmd.expect_len) hit("command_expects_length");
+      if (count_open_queue(queue) == INFLIGHT_PER_QUEUE) hit("queue_fourth_outstanding");
+      if (open_cmds.size() >= 48) hit("tracker_48_or_more");
+      if (open_cmds.size() == TRACKER_ENTRIES) hit("tracker_full");
+      if (last_index_tag[tag%TRACKER_ENTRIES] >= 0 && last_index_tag[tag%TRACKER_ENTRIES] != tag)
+        hit("tag_generation_flipped");
+      last_index_tag[tag%TRACKER_ENTRIES] = tag;
+      if (window) hit("decision_in_commit_window");
+      if (cls < STRICT_CLASSES) hit("strict_class_served");
+      if (last_pause_cycle[port] >= cycle - 64) hit("decision_near_pause");
+      if (last_stall_cycle >= cycle - 4) hit("decision_after_stall");
+
+      // pacing against the wire
+      now_ps = tod_ps;
+      if (pace_check_en) begin
+        longint lead_ps;
+        longint start_ps;
+        longint earliest_ps;
+        lead_ps = longint'(port_active[port].lead_ns) * 1000;
+        if (window && port_old[port].lead_ns > port_active[port].lead_ns)
+          lead_ps = longint'(port_old[port].lead_ns) * 1000;
+        // The decision may be older than the command, and the wire time
+        // restarts from the time of day at the decision.
+        earliest_ps = now_ps - longint'(DECIDE_LATENCY + stall_cycles.size()) * CLOCK_PS;
+        start_ps = (paced_ps[port] > earliest_ps) ? paced_ps[port] : earliest_ps;
+        if (start_ps - now_ps > lead_ps + PACE_SLACK_PS)
+          fail($sformatf(
+               "port %0d runs %0d ns ahead of the wire, lead window %0d ns",
+               port,
+               (start_ps - now_ps) / 1000,
+               lead_ps / 1000
+               ));
+        if (window)
+          paced_ps[port] = start_ps + ((wire_ps(
+              f.sched_lo, port_active[port].rate
+          ) < wire_ps(
+              f.sched_lo, port_old[port].rate
+          )) ? wire_ps(
+              f.sched_lo, port_active[port].rate
+          ) : wire_ps(
+              f.sched_lo, port_old[port].rate
+          ));
+        else paced_ps[port] = start_ps + wire_ps(f.sched_lo, port_active[port].rate);
+      end
+      port_bytes[port] += f.length;
+      port_decisions[port]++;
+
+      // DWRR rounds and deficits
+      if (dwrr_check_en) check_dwrr(group, sub, f.sched_lo);
+
+      // subscriber bookkeeping
+      sub_last_issue[sub] = cycle;
+      sub_went_idle[sub]  = !sub_has_visible(sub);
+
+      dequeued++;
+      if (first_decision_cycle < 0) first_decision_cycle = cycle;
+      last_decision_cycle = cycle;
+      if (log_fd != 0)
+        $fdisplay(
+            log_fd,
+            "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d",
+            cycle,
+            now_ps / 1000,
+            queue,
+            port,
+            f.length,
+            cls,
+            sub,
+            group,
+            f.sched_lo,
+            tag
+        );
+    endfunction
+
+    function void on_transfer(int tag);
+      for (int i = open_cmds.size() - 1; i >= 0; i--) begin
+        if (open_cmds[i].tag == tag && !open_cmds[i].transferred) begin
+          open_cmds[i].transferred = 1'b1;
+          open_cmds[i].xfer_cycle  = cycle;
+          return;
+        end
+      end
+      fail($sformatf("transfer of tag 0x%02h with no issued command", tag));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Queue-manager response
+    // -------------------------------------------------------------------------
+
+    function void on_response(int queue, int tag, bit length_valid);
+      responses++;
+      retire_timeouts(cycle, 0);
+      foreach (open_cmds[i]) begin
+        if (open_cmds[i].tag == tag && open_cmds[i].transferred) begin
+          if (open_cmds[i].queue != queue) begin
+            exp_unmatched++;
+            hit("response_queue_mismatch");
+            return;
+          end
+          if (!open_cmds[i].expect_len && length_valid) hit("response_length_not_expected");
+          if (open_cmds[i].expect_len && !length_valid) begin
+            hit("response_length_missing");
+            if (open_cmds[i].expect_sure) exp_len_missing++;
+            reconcile(open_cmds[i], cycle + EVENT_LATENCY, 1'b1);
+          end else begin
+            reconcile(open_cmds[i], cycle + EVENT_LATENCY, 1'b0);
+          end
+          note_retire(open_cmds[i].queue, cycle + EVENT_LATENCY);
+          open_cmds.delete(i);
+          return;
+        end
+      end
+      exp_unmatched++;
+      hit("response_unmatched");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Strict priority
+    // -------------------------------------------------------------------------
+
+    function longint head_visible(int queue);
+      longint v;
+      if (frames[queue].size() == 0) return NEVER;
+      v = frames[queue][0].enq_cycle;
+      if (frames[queue][0].known_cycle > v) v = frames[queue][0].known_cycle;
+      if (head_since[queue] > v) v = head_since[queue];
+      return v;
+    endfunction
+
+    function bit sub_has_visible(int sub);
+      for (int c = 0; c < CLASSES; c++) if (head_visible(sub * CLASSES + c) <= cycle) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The head served now was chosen in the update pass of the subscriber's
+    // previous decision. A higher class whose head was visible before that
+    // decision must have been chosen instead.
+    function void check_strict(int sub, int cls, int port);
+      longint choice_lb;
+      if (sub_last_issue[sub] < 0 || sub_went_idle[sub]) return;
+      choice_lb = sub_last_issue[sub] - DECIDE_LATENCY;
+      if (last_stall_cycle >= choice_lb - 64) return;
+      for (int h = 0; h < STRICT_CLASSES && h < cls; h++) begin
+        longint v;
+        v = head_visible(sub * CLASSES + h);
+        if (v == NEVER) continue;
+        if (last_pause_cycle[port] >= v - 16) continue;
+        if (queue_maybe_full(sub * CLASSES + h, choice_lb - EVENT_LATENCY)) continue;
+        hit("strict_rule_checked");
+        if (v + EVENT_LATENCY <= choice_lb)
+          fail($sformatf(
+               "subscriber %0d served class %0d while class %0d was visible since cycle %0d (choice after cycle %0d)",
+               sub,
+               cls,
+               h,
+               v,
+               choice_lb
+               ));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // DWRR (quanta at least one maximum frame)
+    // -------------------------------------------------------------------------
+
+    // Deficits are tracked as a range, because the model cannot tell exactly
+    // whether a subscriber went idle (deficit cleared) around a decision.
+    function void check_dwrr(int group, int sub, int length);
+      longint quantum;
+      longint fresh;
+      bit     new_visit;
+      quantum   = sub_active[sub].quantum;
+      new_visit = group_run_sub[group] != sub;
+      if (new_visit) begin
+        // the previous visit must have ended because its deficit no longer
+        // covered this frame
+        if (sub_idle_dwrr[sub] == 1'b0 && sub_last_visit[sub] >= 0 && !sub_maybe_idle[sub]) begin
+          if (deficit_lo[sub] >= length)
+            fail($sformatf(
+                 "group %0d left subscriber %0d with deficit %0d, which covered its next frame of %0d bytes",
+                 group,
+                 sub,
+                 deficit_lo[sub],
+                 length
+                 ));
+          for (int i = sub_last_visit[sub] + 1; i < group_visits[group].size(); i++)
+          for (int j = i + 1; j < group_visits[group].size(); j++)
+          if (group_visits[group][i] == group_visits[group][j] &&
+                  group_visits[group][i] != sub) begin
+            fail($sformatf(
+                 "group %0d visited subscriber %0d twice in one round of subscriber %0d",
+                 group,
+                 group_visits[group][i],
+                 sub
+                 ));
+            i = group_visits[group].size();
+            break;
+          end
+        end
+        if (sub_idle_dwrr[sub]) begin
+          deficit_lo[sub] = quantum;
+          deficit_hi[sub] = quantum;
+        end else begin
+          deficit_lo[sub] += quantum;
+          deficit_hi[sub] += quantum;
+        end
+        group_visits[group].push_back(sub);
+        sub_last_visit[sub]  = group_visits[group].size() - 1;
+        group_run_sub[group] = sub;
+        hit("dwrr_visit");
+      end else if (deficit_hi[sub] < length && !group_has_other(group, sub)) begin
+        // alone in its ring: the next round credits it again
+        hit("dwrr_alone_in_ring");
+        deficit_lo[sub] += quantum;
+        deficit_hi[sub] += quantum;
+        group_visits[group].push_back(sub);
+        sub_last_visit[sub] = group_visits[group].size() - 1;
+      end
+
+      // a subscriber that may have gone idle restarts from one quantum
+      if (sub_maybe_idle[sub] && !sub_idle_dwrr[sub]) begin
+        fresh = quantum;
+        if (fresh < deficit_lo[sub]) deficit_lo[sub] = fresh;
+        if (fresh > deficit_hi[sub]) deficit_hi[sub] = fresh;
+      end
+      if (deficit_hi[sub] < length)
+        fail($sformatf(
+             "group %0d sent %0d bytes from subscriber %0d with deficit %0d",
+             group,
+             length,
+             sub,
+             deficit_hi[sub]
+             ));
+      deficit_lo[sub] -= length;
+      deficit_hi[sub] -= length;
+      if (deficit_lo[sub] < 0) deficit_lo[sub] = 0;
+      sub_idle_dwrr[sub]  = !sub_has_backlog(sub);
+      sub_maybe_idle[sub] = !sub_visible_before(sub, cycle - DECIDE_LATENCY - EVENT_LATENCY);
+      if (sub_idle_dwrr[sub]) group_run_sub[group] = -1;
+    endfunction
+
+    function bit sub_visible_before(int sub, longint limit);
+      for (int c = 0; c < CLASSES; c++)
+      if (head_visible(
+              sub * CLASSES + c
+          ) <= limit && !queue_maybe_full(
+              sub * CLASSES + c, limit - EVENT_LATENCY
+          ))
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Another subscriber of the group has had a visible head for a while
+    function bit group_has_other(int group, int sub);
+      for (int s = 0; s < num_subs; s++) begin
+        if (s == sub || sub_active[s].group != group) continue;
+        for (int c = 0; c < CLASSES; c++)
+        if (head_visible(s * CLASSES + c) + EVENT_LATENCY <= cycle) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function bit sub_has_backlog(int sub);
+      for (int c = 0; c < CLASSES; c++) if (frames[sub*CLASSES+c].size() != 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit sub_has_visible_after(int sub);
+      for (int c = 0; c < CLASSES; c++) begin
+        int q;
+        q = sub * CLASSES + c;
+        if (frames[q].size() != 0 && frames[q][0].known_cycle <= cycle) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // End of test
+    // -------------------------------------------------------------------------
+
+    function longint backlog();
+      longint n = 0;
+      foreach (frames[q]) n += frames[q].size();
+      return n;
+    endfunction
+
+    function void final_check();
+      retire_timeouts(NEVER / 2, 0);
+      if (backlog() != 0) begin
+        int shown = 0;
+        fail($sformatf("%0d frames never dequeued", backlog()));
+        foreach (frames[q]) begin
+          if (frames[q].size() != 0 && shown < 8) begin
+            $display("  queue %0d holds %0d frames", q, frames[q].size());
+            shown++;
+          end
+        end
+      end
+      if (enqueued != dequeued + backlog())
+        fail($sformatf("enqueued %0d, dequeued %0d", enqueued, dequeued));
+    endfunction
+
+    function void open_logs(string dir);
+      void'($system({"mkdir -p ", dir}));
+      log_fd = $fopen({dir, "/decisions.csv"}, "w");
+      enq_fd = $fopen({dir, "/enqueues.csv"}, "w");
+      if (log_fd == 0 || enq_fd == 0) fail({"cannot open logs in ", dir});
+      else begin
+        $fdisplay(log_fd, "cycle,tod_ns,queue,port,length,class,subscriber,group,sched_length,tag");
+        $fdisplay(enq_fd, "cycle,queue,length");
+      end
+    endfunction
+
+    function void write_config(string dir);
+      int fd;
+      fd = $fopen({dir, "/config.csv"}, "w");
+      if (fd == 0) begin
+        fail({"cannot write config in ", dir});
+        return;
+      end
+      $fdisplay(fd, "kind,index,field,value");
+      for (int s = 0; s < num_subs; s++) begin
+        if (sub_active[s].quantum == 0 && sub_active[s].recip == 0) continue;
+        $fdisplay(fd, "sub,%0d,group,%0d", s, sub_active[s].group);
+        $fdisplay(fd, "sub,%0d,quantum,%0d", s, sub_active[s].quantum);
+        $fdisplay(fd, "sub,%0d,recip,%0d", s, sub_active[s].recip);
+        $fdisplay(fd, "sub,%0d,profile,%0d", s, sub_active[s].profile);
+      end
+      foreach (group_recip_active[g])
+      if (group_recip_active[g] != 0)
+        $fdisplay(fd, "group,%0d,recip,%0d", g, group_recip_active[g]);
+      foreach (profile_active[p, c])
+      if (profile_active[p][c] != 0)
+        $fdisplay(fd, "profile,%0d,class%0d,%0d", p, c + STRICT_CLASSES, profile_active[p][c]);
+      $fdisplay(fd, "test,0,max_len,%0d", max_len);
+      $fclose(fd);
+    endfunction
+
+    function void close_logs();
+      if (log_fd != 0) $fclose(log_fd);
+      if (enq_fd != 0) $fclose(enq_fd);
+      log_fd = 0;
+      enq_fd = 0;
+    endfunction
+
+  endclass
+
+endpackage
