@@ -132,8 +132,12 @@ differs. An unmatched response is logged (``RSP_UNMATCHED``) and dropped, so it
 never retires another command. A repeated response is unmatched because its
 tag is no longer outstanding.
 
-A command with no response after ``RSP_TIMEOUT`` cycles (reset value 1,024) is
-logged (``RSP_TIMEOUT``) and retired. If the block expected a length from it,
+A command with no response after ``RSP_TIMEOUT`` cycles (reset value 1,024,
+counted from its transfer, taken within 8 further cycles) is logged
+(``RSP_TIMEOUT``) and retired. Its tracker index is not reused for one more
+``RSP_TIMEOUT``, or until its late response arrives, so a late response is
+unmatched. A response later than twice the time-out, or a repeat that arrives
+after its index has been reused twice, is outside the protocol. If the block expected a length from it,
 the head-cache slot is filled with ``RECONCILE_LEN`` so the queue keeps moving.
 A late response to a retired command is then unmatched.
 
@@ -154,7 +158,10 @@ specification: one lost response holds one tracker entry only.
 A port whose ``port_xoff`` is high receives no new decision from the second
 cycle after ``port_xoff`` rises. A class is allowed on a port while its
 ``pfc_pause`` bit is low (and, with ``GATES_EN``, while its gate is open). A
-command already issued is never withdrawn by a pause.
+class whose pause bit has been high for two cycles is not served by a new
+decision on that port. A decision already taken is issued as a command even if
+a pause rises meanwhile, and a command is never withdrawn. Until the gate unit
+is built, every class counts as open in every build.
 
 3.5 AXI4-Lite
 -------------
@@ -214,34 +221,56 @@ restarts at V.
 After a decision the served group cannot be chosen until its update pass
 finishes. The pass re-stamps the served class, chooses the subscriber's next
 head among its classes, moves the subscriber in the group's structure,
-chooses the group's next head and re-stamps the group. Its length is given in
-Section 6.
+chooses the group's next head and re-stamps the group. The target for the
+whole pass is 10 cycles, so that one group can hold a 25 Gb/s port at line
+rate with 64-byte frames.
 
-4.4 Classes
+4.4 Timing of a decision
+------------------------
+
+The dequeue command of a decision leaves within 6 cycles of the cycle in which
+its port became ready, unless ``deq_ready`` holds it. A head becomes visible
+to the scheduler within 8 cycles of the enqueue or response that made its
+length known. Paced wire times are kept in picoseconds, so the byte times of
+all four rates are exact. A port that has been idle paces its next frame from
+``tod_ns``. Ties in (tier, finish) and in strict priority go to the lower
+child number.
+
+4.5 Classes
 -----------
 
 Classes 0 and 1 have strict priority, in that order, over classes 2 to 7,
 which share by WF2Q+ with the subscriber's virtual time and the reciprocal
-weights of the subscriber's class profile. A subscriber's head is chosen among
+weights of the subscriber's class profile. Service of class 0 or 1 does not
+advance the subscriber's virtual time. A subscriber's head is chosen among
 its classes that are allowed on its port, and among all its backlogged classes
 only when none of them is allowed.
 
-4.5 Subscribers
+A committed head whose class is no longer allowed is an exception to the
+committed-head rule. Its group is skipped, and when the group has backlog in
+an allowed class, the subscriber is re-headed among its allowed classes or,
+when it has none, deferred, and the group takes its next subscriber. A
+deferred subscriber is restored when its port's allowed classes grow. A node
+that returns from a deferral or a block starts at ``max(start, V)``.
+
+4.6 Subscribers
 ---------------
 
 Every group is served by deficit round robin (Shreedhar and Varghese). A
 subscriber reaching the front of its group's ring is credited its quantum once
 per round. It stays the group's head while its deficit covers its next frame
 and then moves to the tail with the remainder. Its deficit is cleared when it
-goes idle. A quantum below the frame size delays no decision with empty rounds.
-The quantum must be programmed to at least 1 before a subscriber receives
-traffic. Heap engines (WF2Q+ groups) are not built yet, so the group mode field
-is ignored.
+goes idle. A subscriber is idle when none of its queues has a visible head,
+which includes a queue whose head length is still awaited or which has four
+commands outstanding. A quantum below the frame size delays no decision with
+empty rounds. A quantum of zero is taken as one byte. Heap engines (WF2Q+
+groups) are not built yet, so the group mode field is ignored.
 
-4.6 Fairness bounds
+4.7 Fairness bounds
 -------------------
 
-These bounds are what the testbench checks.
+These bounds are what the testbench checks. The WF2Q+ bound assumes that the
+shares (256 / ``recip_weight``) of the children sum to at most one.
 
 ============  ===============================================================
 Level         Bound
@@ -274,7 +303,9 @@ unmatched.
 
 After reset every configuration table holds zero, ``CTRL.SCHED_ENABLE`` is
 low, and no decision is made. Software writes the shadow configuration,
-commits it, and sets ``SCHED_ENABLE``.
+commits it, and sets ``SCHED_ENABLE``. Enqueues are taken from ``INIT_DONE``
+on, whatever the configuration, and their frames are scheduled with the
+configuration that is active when ``SCHED_ENABLE`` rises.
 
 6 Ordering where requests meet
 ==============================
@@ -291,7 +322,9 @@ Response, decision and enqueue on one queue    taken in that order: the
 Two responses with one tag                     the first matches, the second is
                                                unmatched and logged
 AXI read and write of one register             the read returns the value from
-                                               before the write
+                                               before the write when its
+                                               address is taken no later than
+                                               the write's address and data
 Commit against decisions in flight             a decision uses the bank that
                                                was active in the cycle its
                                                group was chosen, to its end

@@ -250,7 +250,7 @@ Bits     Field                Meaning
 =======  ===================  ==============================================
 5:0      ``SHAPER_PROFILE``   shaper profile of the subscriber
 9:6      ``CLASS_PROFILE``    class profile (row of ``CLASS_PROFILE``)
-33:10    ``QUANTUM_RECIP``    reciprocal of the DWRR quantum
+33:10    ``QUANTUM_RECIP``    floor((2^24 - 1) / QUANTUM)
 49:34    ``QUANTUM``          DWRR quantum in bytes, at least 1
 73:50    ``RECIP_WEIGHT``     reciprocal WF2Q+ weight of the subscriber
 81:74    ``GROUP``            group of the subscriber
