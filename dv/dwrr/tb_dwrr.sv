@@ -310,6 +310,13 @@ module tb_dwrr;
     cycle <= cycle + 1;
   end
 
+  // Cycle watchdog, also while a handshake waits
+  always @(posedge clk) begin
+    if (cycle - last_progress > 2 * STALL_LIMIT) begin
+      $fatal(1, "TEST FAILED: watchdog, no group head for %0d cycles", 2 * STALL_LIMIT);
+    end
+  end
+
   task automatic fail(string message);
     $error("%s", message);
     errors++;
