@@ -4,15 +4,31 @@
 # Runs one simulation test and grades its log
 # =============================================================================
 # usage: run_test.sh LOG FILELIST TOP SEED [PLUSARGS...]
+# A testbench top with a clk gets the cycle watchdog bound in. A run past the
+# wall-clock limit is reported apart, because it is no test verdict.
 set -u
 log=$1; flist=$2; top=$3; seed=$4; shift 4
 mkdir -p "$(dirname "$log")"
-if ! poppy sim --timescale 1ns/1ps -f "$flist" --top "$top" --lint-only "$@" > "$log" 2>&1; then
+wall_limit=${SIM_WALL_LIMIT:-1200}
+
+extra=()
+top_file=$(grep -v '^[-+]' "$flist" | xargs grep -l "^module $top\b" 2>/dev/null | head -n 1)
+if [ -n "$top_file" ] && grep -q '\bclk\b' "$top_file"; then
+  bind_file=${log%.log}.bind.sv
+  printf 'bind %s vhq_tb_watchdog u_cycle_watchdog (.clk(clk));\n' "$top" > "$bind_file"
+  extra=(dv/common/vhq_tb_watchdog.sv "$bind_file")
+fi
+
+if ! poppy sim --timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top" --lint-only "$@" \
+    > "$log" 2>&1; then
   echo "FAIL (compile)"; exit 1
 fi
-poppy sim --timescale 1ns/1ps -f "$flist" --top "$top" --seed "$seed" \
-  -initreg "random:$seed" "$@" > "$log" 2>&1
+timeout "$wall_limit" poppy sim --timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top" \
+  --seed "$seed" -initreg "random:$seed" "$@" > "$log" 2>&1
 rc=$?
+if [ $rc -eq 124 ]; then
+  echo "FAIL (wall-clock time-out)"; exit 1
+fi
 if [ $rc -ne 0 ]; then
   echo "FAIL (simulator exit $rc)"; exit 1
 fi
