@@ -15,6 +15,6 @@ cp -r rtl dv tools Makefile "$copy"/
 NEW="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
   "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
 (cd "$copy" && make -k -j8 --no-print-directory test ONLY="$unit" > find.log 2>&1)
-grep -E '^[a-z0-9_]+\.[0-9]+ +FAIL' "$copy/find.log" | grep -v 'FAIL (compile)' | head -n 3
+grep -E '^[a-z0-9_]+\.[0-9]+ +FAIL' "$copy/find.log" | grep -v -e 'FAIL (compile)' -e 'wall-clock' | head -n 3
 grep -q 'FAIL (compile)' "$copy/find.log" && echo "$id: does not build"
 rm -rf "$copy"

@@ -35,6 +35,7 @@ while IFS=$'\t' read -r id unit kind operator file line old new test; do
   result=$(cd "$copy" && make --no-print-directory "run-$test" 2>&1 | tail -n 1)
   case "$result" in
     *"FAIL (compile)"*) echo "$id $unit: does not build"; status=1 ;;
+    *"wall-clock"*) echo "$id $unit: wall-clock time-out, no kill"; status=1 ;;
     *PASS*) echo "$id $unit: SURVIVED ($test)"; status=1 ;;
     *FAIL*) echo "$id $unit: killed by $test" ;;
     *) echo "$id $unit: no result ($result)"; status=1 ;;
