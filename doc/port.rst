@@ -19,14 +19,15 @@ The stage is built from the modules below.
 =========================  ===================================================
 Module                     Contents
 =========================  ===================================================
-``vhq_port``               group table, virtual times, readiness, arbiter,
-                           decision register, readout and error record
+``vhq_port``               group table, virtual times, arbiter, decision
+                           register, readout and error record
 ``vhq_port_select``        pipelined comparator trees of one port
 ``vhq_port_pace``          paced wire times, lead window, arbitration order
 ``vhq_port_update``        checks and stamps of ``dwrr_port_head`` records
 ``vhq_port_reselect``      reselect requests for blocked heads
 ``vhq_port_backlog``       per-(group, class) backlog counts
-``vhq_port_recent``        recently updated groups offered beside the trees
+``vhq_port_recent``        recently updated groups beside the trees and the
+                           decision candidate of each port
 ``vhq_port_pkg``           group table types
 =========================  ===================================================
 
@@ -62,7 +63,9 @@ smallest (tier, start) among servable groups and groups that are locked or
 being written. A locked group takes part with its finish, which will be its
 next start. The committed tier (0) orders before the excess tier (1). A tree
 has one compare level per stage, so with 16 groups a result is five cycles
-old (one eligibility stage and four levels).
+old (one eligibility stage and four levels). The start-tree key (start, or
+finish for a locked group) is registered with the eligibility bits, so the
+first compare level starts from a flop.
 
 The candidate of a port is chosen from the tree results by these rules.
 
@@ -74,17 +77,26 @@ The candidate of a port is chosen from the tree results by these rules.
    servable committed group exists.
 3. A group whose stamps were written less than five cycles ago is not yet in
    the tree results. The last such group of each port is held beside the
-   trees with its key and is the candidate when it is eligible and orders
-   before the tree result (and is not of a higher tier than the lowest
-   servable tier), or when it is the only servable group of its port.
-4. A group whose SERVED or ACTIVATE record has just been taken already has
-   its head and start. When it is the only servable group of its port it is
-   the candidate from the cycle after the record is taken, three cycles
-   before its stamps are written.
+   trees with its key, and a group being written is offered in its place in
+   that cycle, because the decision that follows can choose it. The held
+   group is the candidate when it is eligible and orders before the tree
+   result (and is not of a higher tier than the lowest servable tier), when
+   no group is eligible and the smallest start of the trees is its own, or
+   when no other group of its port is servable, locked or being written.
+4. A group whose SERVED record has just been taken already has its head and
+   start. It is the candidate from the cycle after the record is taken when
+   no other group of its port is servable, locked or being written, or when
+   no group is eligible and the smallest start of the trees is its own. An
+   ACTIVATE record is offered one cycle later, since its start needs a
+   compare with V.
 
 Rules 3 and 4 apply only while no other group of the port is settling or
 being written, since such a group is in neither the trees nor the held
-entry.
+entry. A tree result counts as naming the held group only when it carries
+the start that the group has now. A group that was decided again before its
+previous record was written is still keyed by the start of the frame in
+flight, which is too small, and a jump on that result would pass the smaller
+start of another group.
 
 A tree result is used only if its group is still servable and has not been
 written since the result was formed. Every write to a group starts a
@@ -118,10 +130,12 @@ time wins. The order of every pair of ports is registered each cycle, so the
 arbiter is a single stage.
 
 The wire time of a decision is (length + 20) bytes times the byte time of the
-port rate in the active bank, read when the decision is taken. Paced times are
-kept in picoseconds (low 32 bits, compared by sign). An idle port is pulled up
-to the time of day every cycle, so the next frame is paced from
-max(paced, now).
+port rate in the active bank, read when the decision is taken. Every byte time
+is an odd factor of at most 10 bits times a power of two, so the multiplier
+takes the odd factor and the product is shifted. Paced times are kept in
+picoseconds (low 32 bits, compared by sign). An idle port is pulled up to the
+time of day one cycle after it falls behind, so the next frame is paced from
+max(paced, now) less at most one cycle.
 
 The byte times are listed below.
 
@@ -135,7 +149,7 @@ Rate        Byte time
 ==========  =========
 
 The time of day reaches the lead-window compare four cycles late. With a lead
-window of zero this delay is lost on every frame (2.2% at 25 Gb/s with random
+window of zero this delay is lost on every frame (2.3% at 25 Gb/s with random
 64 to 1,518-byte frames), so the lead window should cover at least 10 ns.
 
 1.5 Decision timing
@@ -156,7 +170,8 @@ R        candidate checked against the table, head and frame length
          registered, port readiness registered
 D        arbiter, group locked, ``port_qtab_decide`` loaded with
          ``cfg_bank = active_bank``, pacing update started
-D+1      ``port_qtab_decide_valid`` high, V advanced
+D+1      ``port_qtab_decide_valid`` high, V advanced (the jump end is added
+         in this stage)
 D+1..3   wire time multiplied (two stages) and added to the paced time
 D+4      readiness sees the new paced time
 D+5      earliest next decision of the same port
@@ -166,11 +181,13 @@ D+5      earliest next decision of the same port
 =================
 
 ``dwrr_port_head`` records are checked, given their stamps through
-``vhq_tstamp`` (group reciprocal weight read with the record's bank) and
-written four cycles after they are taken. A record for a group whose previous
-record is still in this pipeline waits. The lock of a SERVED record is
-released when the record is taken, and the group stays out of the trees until
-it is written.
+``vhq_tstamp`` and written five cycles after they are taken. The group's
+reciprocal weight is read with the record's bank and registered before the
+multiplier. The activation start and the idle finish are formed in the cycle
+after the record is taken. A record for a group whose previous record is
+still in this pipeline waits. The lock of a SERVED record is released when
+the record is taken, and the group stays out of the trees until it is
+written.
 
 The actions taken for each record are listed below.
 
@@ -201,8 +218,9 @@ blocked keeps its head and is servable again as soon as the class is
 allowed. The port stage keeps no deferred list: deferral and restore of
 subscribers belong to the group structure, which sees ``port_csel_allowed``.
 
-Class-backlog changes are registered on entry, so the mask follows
-``csel_port_backlog`` one cycle late.
+Class-backlog changes are registered on entry together with the count they
+change, so the mask follows ``csel_port_backlog`` one cycle late. A change to
+the count written in the same cycle takes the written value.
 
 ``port_reconf_bank_busy[b]`` is high while a locked group's decision or a
 record in the update pipeline uses bank b.
@@ -258,35 +276,47 @@ The unit testbench (``dv/port``) plays the queue table, the class selector
 and the DWRR engine. It returns a SERVED record 3 to 10 cycles after each
 decision, keeps its own stamp, pacing and virtual-time model, and checks
 every decision against it. The checker ``vhq_port_chk`` holds the handshake
-rules, one decision in flight per group, no decision for an XOFF port and the
-two-cycle spacing.
+rules, one decision in flight per group, no decision for an XOFF port or for
+a locked group, the two-cycle spacing and a virtual time that never moves
+back.
+
+Shares are checked against a GPS fluid reference with the exact weights
+(256 / reciprocal weight). The bound is one maximum frame plus the stamp
+rounding. The model keeps, for each group, the part of a byte time that each
+served finish dropped (the low 8 bits of length times reciprocal weight, over
+256), which moves the group's start ahead of the exact one. A group's lead
+is allowed its own sum, and its lag the sum of the other groups of its port.
+The weights 1:2:4:8 of ports 0 and 2 round, and those of ports 1 and 3 do
+not.
 
 The tests are listed below. Each runs from a random initial state.
 
-=====================  ========================================================
-Test                   Stimulus and check
-=====================  ========================================================
-``port_wf2q``          four ports of four groups with weights 1:2:4:8 and
-                       1:1:2:4, shares against the fluid reference
-``port_wf2q_small``    the same with 64-byte frames
-``port_rate``          every port ready, decision rate, then one lone group
-``port_dr01``          lone group re-activated above V, time to its decision
-``port_dr02``          slow update passes and backpressure, no decision for a
-                       locked group
-``port_dr07``          rate changed in the active bank and by a bank swap,
-                       spacing of the next decisions
-``port_dr10``          V wrapped twice by a minimum-weight group, idle group
-                       from an older epoch re-activated at V
-``port_pacing``        four rates and lead windows, wire occupancy
-``port_xoff_pfc``      all-blocked group, other group served and V advancing,
-                       reselect on allowed backlog, XOFF and pause toggling
-``port_latency``       XOFF released on a ready port, cycles to the transfer
-``port_backpressure``  finite backlog drained with ``port_qtab_decide_ready``
-                       low three cycles in four
-``port_random``        random weights, tiers, rates, pauses, XOFF and swaps
-``port_tier``          committed group against two excess groups
-``port_errors``        out-of-order records and a backlog count underflow
-=====================  ========================================================
+==========================  ========================================================
+Test                        Stimulus and check
+==========================  ========================================================
+``port_wf2q``               four ports of four groups with weights 1:2:4:8 and
+                            1:1:2:4, shares against the fluid reference
+``port_wf2q_small``         the same with frames from 64 bytes
+``port_wf2q_small_locked``  the same with a seed whose heaviest group leads by
+                            1,512 bytes, near the bound of 1,518 and rounding
+``port_rate``               every port ready, decision rate, then one lone group
+``port_dr01``               lone group re-activated above V, time to its decision
+``port_dr02``               slow update passes and backpressure, no decision for a
+                            locked group
+``port_dr07``               rate changed in the active bank and by a bank swap,
+                            spacing of the next decisions
+``port_dr10``               V wrapped twice by a minimum-weight group, idle group
+                            from an older epoch re-activated at V
+``port_pacing``             four rates and lead windows, wire occupancy
+``port_xoff_pfc``           all-blocked group, other group served and V advancing,
+                            reselect on allowed backlog, XOFF and pause toggling
+``port_latency``            XOFF released on a ready port, cycles to the transfer
+``port_backpressure``       finite backlog drained with ``port_qtab_decide_ready``
+                            low three cycles in four
+``port_random``             random weights, tiers, rates, pauses, XOFF and swaps
+``port_tier``               committed group against two excess groups
+``port_errors``             out-of-order records and a backlog count underflow
+==========================  ========================================================
 
 The measured results are listed below.
 
@@ -296,20 +326,25 @@ Figure                                           Result
 Decision latency, port ready (XOFF released)     2 cycles
 to ``port_qtab_decide`` transfer
 Decision rate, every port ready                  one per 2.00 cycles
-Lone group, 64-byte frames, no pacing limit      one per 10.5 cycles
-Activation above V to decision (lone group)      5 cycles
-SERVED record to next decision of its group      3 cycles
-Shares, 256 to 1,518-byte frames                 within 1,496 bytes of fluid
-Shares, 64 to 1,518-byte frames                  within 1,525 bytes of fluid
+Lone group, 64-byte frames, no pacing limit      one per 10.7 cycles
+Activation above V to decision (lone group)      7 cycles
+SERVED record to next decision of its group      2 cycles (3 to the transfer)
+Shares, 256 to 1,518-byte frames                 within 1,480 bytes of fluid
+                                                 (1,465 less rounding)
+Shares, 64 to 1,518-byte frames                  within 1,512 bytes of fluid
+                                                 (1,512 less rounding)
+Largest stamp rounding of a group                46 bytes
 Wire occupancy, lead window 500 ns or more       1.000
-Synthesis, slow corner, 16 ports of 16 groups    425,000 cells, 88,000
-                                                 registers, 68,000 um2,
-                                                 +19 ps estimated slack
+Synthesis, slow corner, 16 ports of 16 groups    435,000 cells, 97,000
+                                                 registers, 70,500 um2,
+                                                 +9 ps estimated slack,
+                                                 +58 ps netlist slack
 ===============================================  ==============================
 
 The lone-group figure includes the testbench's update pass of 3 to 10
-cycles. With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles,
-which is close to the turnaround of a group. A group that should be served
-twice in a row can then still be locked, the next group is taken instead, and
-one seed in six exceeded the one-frame share bound by 7 bytes (test
-``port_wf2q_small``, seeds 1 and 2 are in the suite).
+cycles. The activation figure includes a wait for the group's previous
+record, which stays in the update pipeline for five cycles.
+
+With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles, which is
+close to the turnaround of a group. A group in its update pass cannot be
+chosen, so the next group in WF2Q+ order is taken instead.

@@ -88,6 +88,7 @@ module vhq_port
   logic         [NUM_GROUPS-1:0]              group_upcoming;
   logic         [NUM_GROUPS-1:0]              group_selectable;
   logic         [NUM_GROUPS-1:0]              group_reselect_need;
+  logic         [NUM_GROUPS-1:0]              select_finish_reached;
   logic         [ NUM_PORTS-1:0][VTIME_W-1:0] port_vtime_q;
 
   logic         [NUM_GROUPS-1:0]              update_write;
@@ -95,10 +96,10 @@ module vhq_port
   logic         [NUM_GROUPS-1:0]              reselect_issue;
   logic         [NUM_GROUPS-1:0]              sweep_write;
   logic         [   VTIME_W-1:0]              sweep_s1_vtime_q;
-  logic                                       update_valid_s3;
-  logic         [   STAMP_W-1:0]              update_finish_s3;
-  update_t                                    update_s3;
-  logic         [   STAMP_W-1:0]              update_start_s3;
+  logic                                       update_valid_s4;
+  logic         [   STAMP_W-1:0]              update_finish_s4;
+  update_t                                    update_s4;
+  logic         [   STAMP_W-1:0]              update_start_s4;
 
   logic         [   GROUP_W-1:0]              head_group;
   logic                                       update_start_s0;
@@ -106,6 +107,11 @@ module vhq_port
   logic                                       update_eligible_s0;
   logic                                       update_error_s0;
   logic                                       update_error_range_s0;
+  logic                                       update_activate_s1;
+  logic         [   GROUP_W-1:0]              update_group_s1;
+  head_t                                      update_head_s1;
+  logic         [   STAMP_W-1:0]              update_start_s1;
+  logic                                       update_eligible_s1;
 
   // ---------------------------------------------------------------------------
   // Allowed classes
@@ -162,29 +168,29 @@ module vhq_port
         group_hold_q[g] <= '0;
       end else begin
         if (update_write[g]) begin
-          unique case (update_s3.kind)
+          unique case (update_s4.kind)
             GROUP_EV_SERVED: begin
-              if (update_s3.head.valid) begin
-                group_q[g].head   <= update_s3.head;
-                group_q[g].start  <= update_start_s3;
-                group_q[g].finish <= update_finish_s3;
+              if (update_s4.head.valid) begin
+                group_q[g].head   <= update_s4.head;
+                group_q[g].start  <= update_start_s4;
+                group_q[g].finish <= update_finish_s4;
               end else begin
                 group_q[g].head.valid  <= 1'b0;
                 group_q[g].backlogged  <= 1'b0;
-                group_q[g].last_finish <= update_s3.idle_finish;
+                group_q[g].last_finish <= update_s4.idle_finish;
               end
             end
             GROUP_EV_ACTIVATE: begin
-              group_q[g].head       <= update_s3.head;
-              group_q[g].start      <= update_start_s3;
-              group_q[g].finish     <= update_finish_s3;
+              group_q[g].head       <= update_s4.head;
+              group_q[g].start      <= update_start_s4;
+              group_q[g].finish     <= update_finish_s4;
               group_q[g].backlogged <= 1'b1;
             end
             default: begin
               group_q[g].reselect_pending <= 1'b0;
-              if (update_s3.head.valid) begin
-                group_q[g].head   <= update_s3.head;
-                group_q[g].finish <= update_finish_s3;
+              if (update_s4.head.valid) begin
+                group_q[g].head   <= update_s4.head;
+                group_q[g].finish <= update_finish_s4;
               end
             end
           endcase
@@ -259,6 +265,7 @@ module vhq_port
       .head_group              (head_group),
       .head_state              (group_q[row_of(head_group)]),
       .head_update_pending     (group_update_pending_q[row_of(head_group)]),
+      .head_finish_reached     (select_finish_reached[row_of(head_group)]),
       .head_vtime              (port_vtime_q[port_of(head_group)]),
       .port_reconf_grpcfg_rd_en(port_reconf_grpcfg_rd_en),
       .port_reconf_grpcfg_bank (port_reconf_grpcfg_bank),
@@ -267,17 +274,22 @@ module vhq_port
       .update_start_s0         (update_start_s0),
       .update_head_start_s0    (update_head_start_s0),
       .update_eligible_s0      (update_eligible_s0),
-      .update_valid_s3         (update_valid_s3),
-      .update_s3               (update_s3),
-      .update_start_s3         (update_start_s3),
-      .update_finish_s3        (update_finish_s3),
+      .update_activate_s1      (update_activate_s1),
+      .update_group_s1         (update_group_s1),
+      .update_head_s1          (update_head_s1),
+      .update_start_s1         (update_start_s1),
+      .update_eligible_s1      (update_eligible_s1),
+      .update_valid_s4         (update_valid_s4),
+      .update_s4               (update_s4),
+      .update_start_s4         (update_start_s4),
+      .update_finish_s4        (update_finish_s4),
       .update_error_s0         (update_error_s0),
       .update_error_range_s0   (update_error_range_s0)
   );
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      update_write[g] = update_valid_s3 && (update_s3.group == GROUP_W'(g));
+      update_write[g] = update_valid_s4 && (update_s4.group == GROUP_W'(g));
     end
   end
 
@@ -366,23 +378,24 @@ module vhq_port
         .GROUPS (GROUPS_PER_PORT),
         .INDEX_W(LOCAL_W)
     ) u_select (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .port_vtime            (port_vtime_q[p][STAMP_W-1:0]),
-        .group_servable        (group_servable[p*GROUPS_PER_PORT+:GROUPS_PER_PORT]),
-        .group_upcoming        (group_upcoming[p*GROUPS_PER_PORT+:GROUPS_PER_PORT]),
-        .group_tier            (tier),
-        .group_start           (start),
-        .group_finish          (finish),
-        .select_best_valid_q   (select_best_valid[p]),
-        .select_best_index_q   (select_best_index[p]),
-        .select_best_tier_q    (select_best_tier[p]),
-        .select_best_finish_q  (select_best_finish[p]),
-        .select_first_valid_q  (select_first_valid[p]),
-        .select_first_index_q  (select_first_index[p]),
-        .select_first_tier_q   (select_first_tier[p]),
-        .select_first_start_q  (select_first_start[p]),
-        .select_tier_eligible_q(select_tier_eligible[p])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .port_vtime             (port_vtime_q[p][STAMP_W-1:0]),
+        .group_servable         (group_servable[p*GROUPS_PER_PORT+:GROUPS_PER_PORT]),
+        .group_upcoming         (group_upcoming[p*GROUPS_PER_PORT+:GROUPS_PER_PORT]),
+        .group_tier             (tier),
+        .group_start            (start),
+        .group_finish           (finish),
+        .select_best_valid_q    (select_best_valid[p]),
+        .select_best_index_q    (select_best_index[p]),
+        .select_best_tier_q     (select_best_tier[p]),
+        .select_best_finish_q   (select_best_finish[p]),
+        .select_first_valid_q   (select_first_valid[p]),
+        .select_first_index_q   (select_first_index[p]),
+        .select_first_tier_q    (select_first_tier[p]),
+        .select_first_start_q   (select_first_start[p]),
+        .select_tier_eligible_q (select_tier_eligible[p]),
+        .select_finish_reached_q(select_finish_reached[p*GROUPS_PER_PORT+:GROUPS_PER_PORT])
     );
   end
 
@@ -403,10 +416,12 @@ module vhq_port
   logic [       LEN_W-1:0] vtime_add_length_q;
   logic                    vtime_add_jump_q;
   logic [     STAMP_W-1:0] vtime_add_target_q;
-  logic [       STAMP_W:0] vtime_add_end_q;
+  logic [     VTIME_W-1:0] vtime_add_end;
 
-  // The sum of the jump target and the length is formed before the decision,
-  // so this stage holds one add or one compare on each path.
+  // The jump end is added here beside V + length. Formed any earlier, it
+  // would sit behind the port select of the arbiter.
+  assign vtime_add_end = vtime_add_length(VTIME_W'(vtime_add_target_q), vtime_add_length_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_vtime_q <= '0;
@@ -419,17 +434,18 @@ module vhq_port
         logic [STAMP_W-1:0] value;
         logic [STAMP_W-1:0] target;
         logic               jump_now;
+        logic [VTIME_W-1:0] advanced;
 
+        advanced = vtime_add_length(port_vtime_q[p], vtime_add_length_q);
         epoch = port_vtime_q[p][VTIME_W-1:STAMP_W];
         value = port_vtime_q[p][STAMP_W-1:0];
-        epoch_same = epoch + EPOCH_W'(vtime_add_end_q[STAMP_W]);
-        epoch_up = epoch + 1'b1 + EPOCH_W'(vtime_add_end_q[STAMP_W]);
+        epoch_same = epoch + EPOCH_W'(vtime_add_end[STAMP_W]);
+        epoch_up = epoch + 1'b1 + EPOCH_W'(vtime_add_end[STAMP_W]);
         if (vtime_add_valid_q && (vtime_add_port_q == PORT_INDEX_W'(p))) begin
           target = vtime_add_target_q;
           jump_now = vtime_add_jump_q && stamp_before(value, target);
           epoch_next = (target < value) ? epoch_up : epoch_same;
-          port_vtime_q[p] <= jump_now ? {epoch_next, vtime_add_end_q[STAMP_W-1:0]} :
-                                        port_vtime_q[p] + VTIME_W'(vtime_add_length_q);
+          port_vtime_q[p] <= jump_now ? {epoch_next, vtime_add_end[STAMP_W-1:0]} : advanced;
         end else begin
           target = select_first_start[p];
           jump_now = select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]] &&
@@ -444,42 +460,11 @@ module vhq_port
   end
 
   // ---------------------------------------------------------------------------
-  // Recently updated groups
+  // Recent groups and decision candidates
   // ---------------------------------------------------------------------------
 
-  logic                    early_load;
-  recent_t [NUM_PORTS-1:0] early_q;
-  recent_t [NUM_PORTS-1:0] fresh_q;
-
-  assign early_load = update_start_s0 && !update_error_s0 && dwrr_port_head.head.valid &&
-                      (dwrr_port_head.kind != GROUP_EV_RESELECT);
-
-  vhq_port_recent #(
-      .NUM_PORTS      (NUM_PORTS),
-      .GROUPS_PER_PORT(GROUPS_PER_PORT)
-  ) u_recent (
-      .clk(clk),
-      .rst_n(rst_n),
-      .port_vtime(port_vtime_q),
-      .group_settled(group_settled),
-      .update_write(update_write),
-      .update_early_s0   (early_load),
-      .update_group_s0(head_group),
-      .update_head_s0(dwrr_port_head.head),
-      .update_start_s0(update_head_start_s0),
-      .update_eligible_s0(update_eligible_s0),
-      .update_valid_s3(update_valid_s3),
-      .update_s3(update_s3),
-      .update_start_s3(update_start_s3),
-      .update_finish_s3(update_finish_s3),
-      .recent_early_q(early_q),
-      .recent_fresh_q(fresh_q)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Port readiness
-  // ---------------------------------------------------------------------------
-
+  logic                                 early_present;
+  logic                                 early_load;
   logic  [NUM_PORTS-1:0]                pace_port_open;
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] pace_port_earlier_q;
   logic  [NUM_PORTS-1:0][   PACE_W-1:0] pace_port_time_q;
@@ -489,99 +474,62 @@ module vhq_port
   logic  [NUM_PORTS-1:0][  FRAME_W-1:0] cand_bytes_q;
   logic  [NUM_PORTS-1:0]                cand_jump_q;
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
-  logic  [NUM_PORTS-1:0][    STAMP_W:0] cand_end_q;
 
-  // The smallest finish among eligible groups is taken when it is in the
-  // lowest backlogged tier. Otherwise that tier has no eligible group, and
-  // the group with the smallest start is taken with a jump of V. The fresh
-  // or early group is taken instead when it is eligible and ahead of the tree
-  // result, or when it is the only servable group of its port.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_ready_q  <= '0;
-      cand_group_q  <= '0;
-      cand_head_q   <= '0;
-      cand_bytes_q  <= '0;
-      cand_jump_q   <= '0;
-      cand_target_q <= '0;
-      cand_end_q    <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        int unsigned               g;
-        int unsigned               fresh_group;
-        logic                      best_ok;
-        logic                      jump_ok;
-        logic        [LOCAL_W-1:0] index;
-        logic                      fresh_live;
-        logic                      fresh_ahead;
-        logic                      fresh_take;
-        logic                      fresh_jump;
-        int unsigned               early_group;
-        logic                      early_take;
-        logic                      fresh_alone;
-        logic                      early_alone;
-        head_t                     head;
-        logic        [FRAME_W-1:0] tree_bytes;
-        logic        [FRAME_W-1:0] fresh_bytes;
-        logic        [FRAME_W-1:0] early_bytes;
-        logic        [  STAMP_W:0] tree_end;
-        logic        [  STAMP_W:0] fresh_end;
-        logic        [  STAMP_W:0] early_end;
+  assign early_present = dwrr_port_head_valid && dwrr_port_head.head.valid &&
+                         (dwrr_port_head.kind == GROUP_EV_SERVED);
+  assign early_load = early_present && update_start_s0 && !update_error_s0;
 
-        best_ok = select_best_valid[p] && select_first_valid[p] &&
-                  (select_best_tier[p] == select_first_tier[p]);
-        jump_ok = select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]];
-        index = best_ok ? select_best_index[p] : select_first_index[p];
-        g = p * GROUPS_PER_PORT + int'(index);
-
-        fresh_group = p * GROUPS_PER_PORT + int'(fresh_q[p].group[LOCAL_W-1:0]);
-        early_group = p * GROUPS_PER_PORT + int'(early_q[p].group[LOCAL_W-1:0]);
-        fresh_alone = 1'b1;
-        early_alone = 1'b1;
-        for (int i = 0; i < GROUPS_PER_PORT; i++) begin
-          if (group_unsettled[p*GROUPS_PER_PORT+i] && (LOCAL_W'(i) != fresh_q[p].group[LOCAL_W-1:0])) begin
-            fresh_alone = 1'b0;
-          end
-          if (group_unsettled[p*GROUPS_PER_PORT+i] && (LOCAL_W'(i) != early_q[p].group[LOCAL_W-1:0])) begin
-            early_alone = 1'b0;
-          end
-        end
-        fresh_live = fresh_alone && fresh_q[p].valid && (group_hold_q[fresh_group] != '0) &&
-                     group_idle_free[fresh_group] && port_allowed[p][fresh_q[p].head.cls];
-        fresh_ahead = !select_best_valid[p] || (fresh_q[p].head.tier < select_best_tier[p]) ||
-                      ((fresh_q[p].head.tier == select_best_tier[p]) &&
-                       stamp_before(fresh_q[p].finish, select_best_finish[p]));
-        fresh_jump = !fresh_q[p].eligible && !select_best_valid[p] &&
-                     (!select_first_valid[p] || (select_first_index[p] == fresh_q[p].group[LOCAL_W-1:0]));
-        early_take = early_alone && early_q[p].valid && group_update_pending_q[early_group] &&
-                     !group_q[early_group].locked && port_allowed[p][early_q[p].head.cls] &&
-                     !select_best_valid[p] && !fresh_live &&
-                     (!select_first_valid[p] || (select_first_index[p] == early_q[p].group[LOCAL_W-1:0]));
-        fresh_take = fresh_live && ((fresh_q[p].eligible && fresh_ahead &&
-                                     (!select_first_valid[p] || (fresh_q[p].head.tier <= select_first_tier[p]))) ||
-                                    fresh_jump);
-        head = early_take ? early_q[p].head : fresh_take ? fresh_q[p].head : group_q[g].head;
-
-        // frame bytes and jump end of each source, formed side by side
-        tree_bytes = FRAME_W'(group_q[g].head.length) + FRAME_W'(WIRE_OVERHEAD_BYTES);
-        fresh_bytes = FRAME_W'(fresh_q[p].head.length) + FRAME_W'(WIRE_OVERHEAD_BYTES);
-        early_bytes = FRAME_W'(early_q[p].head.length) + FRAME_W'(WIRE_OVERHEAD_BYTES);
-        tree_end = {1'b0, select_first_start[p]} + (STAMP_W + 1)'(group_q[g].head.length);
-        fresh_end = {1'b0, fresh_q[p].start} + (STAMP_W + 1)'(fresh_q[p].head.length);
-        early_end = {1'b0, early_q[p].start} + (STAMP_W + 1)'(early_q[p].head.length);
-
-        cand_ready_q[p] <= (early_take || fresh_take || ((best_ok || jump_ok) && group_selectable[g])) &&
-                           pace_port_open[p];
-        cand_group_q[p] <= GROUP_W'(early_take ? early_group : fresh_take ? fresh_group : g);
-        cand_head_q[p] <= head;
-        cand_bytes_q[p] <= early_take ? early_bytes : fresh_take ? fresh_bytes : tree_bytes;
-        cand_jump_q[p] <= early_take ? !early_q[p].eligible : fresh_take ? fresh_jump : !best_ok;
-        cand_target_q[p] <= early_take ? early_q[p].start :
-                            fresh_take ? fresh_q[p].start : select_first_start[p];
-        cand_end_q[p] <= early_take ? early_end : fresh_take ? fresh_end : tree_end;
-      end
-    end
-  end
+  vhq_port_recent #(
+      .NUM_PORTS      (NUM_PORTS),
+      .GROUPS_PER_PORT(GROUPS_PER_PORT),
+      .LOCAL_W        (LOCAL_W),
+      .FRAME_W        (FRAME_W)
+  ) u_recent (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .port_vtime          (port_vtime_q),
+      .group_settled       (group_settled),
+      .update_write        (update_write),
+      .update_present_s0   (early_present),
+      .update_early_s0     (early_load),
+      .update_group_s0     (head_group),
+      .update_head_s0      (dwrr_port_head.head),
+      .update_start_s0     (update_head_start_s0),
+      .update_eligible_s0  (update_eligible_s0),
+      .update_activate_s1  (update_activate_s1),
+      .update_group_s1     (update_group_s1),
+      .update_head_s1      (update_head_s1),
+      .update_start_s1     (update_start_s1),
+      .update_eligible_s1  (update_eligible_s1),
+      .update_valid_s4     (update_valid_s4),
+      .update_s4           (update_s4),
+      .update_start_s4     (update_start_s4),
+      .update_finish_s4    (update_finish_s4),
+      .port_allowed        (port_allowed),
+      .port_open           (pace_port_open),
+      .select_best_valid   (select_best_valid),
+      .select_best_index   (select_best_index),
+      .select_best_tier    (select_best_tier),
+      .select_best_finish  (select_best_finish),
+      .select_first_valid  (select_first_valid),
+      .select_first_index  (select_first_index),
+      .select_first_tier   (select_first_tier),
+      .select_first_start  (select_first_start),
+      .select_tier_eligible(select_tier_eligible),
+      .table_state         (group_q),
+      .table_update_pending(group_update_pending_q),
+      .table_idle_free     (group_idle_free),
+      .table_servable      (group_servable),
+      .table_upcoming      (group_upcoming),
+      .table_unsettled     (group_unsettled),
+      .table_selectable    (group_selectable),
+      .cand_ready_q        (cand_ready_q),
+      .cand_group_q        (cand_group_q),
+      .cand_head_q         (cand_head_q),
+      .cand_bytes_q        (cand_bytes_q),
+      .cand_jump_q         (cand_jump_q),
+      .cand_target_q       (cand_target_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Port arbiter and decision
@@ -630,7 +578,6 @@ module vhq_port
       vtime_add_length_q <= '0;
       vtime_add_jump_q   <= 1'b0;
       vtime_add_target_q <= '0;
-      vtime_add_end_q    <= '0;
     end else begin
       vtime_add_valid_q <= decide_fire;
       if (decide_fire) begin
@@ -646,7 +593,6 @@ module vhq_port
         vtime_add_length_q <= cand_head_q[arb_port].length;
         vtime_add_jump_q   <= cand_jump_q[arb_port];
         vtime_add_target_q <= cand_target_q[arb_port];
-        vtime_add_end_q    <= cand_end_q[arb_port];
       end else if (port_qtab_decide_ready) begin
         decide_valid_q <= 1'b0;
       end

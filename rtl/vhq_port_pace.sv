@@ -27,9 +27,45 @@ module vhq_port_pace
 );
 
   localparam int unsigned BYTE_PS_W = 17;
-  localparam int unsigned BYTE_PS_LOW_W = 9;
-  localparam int unsigned BYTE_PS_HIGH_W = BYTE_PS_W - BYTE_PS_LOW_W;
+  localparam int unsigned ODD_W = 10;
+  localparam int unsigned ODD_LOW_W = 5;
+  localparam int unsigned SHIFT_W = 3;
+  localparam int unsigned PART_W = FRAME_W + ODD_LOW_W;
   localparam int unsigned WIRE_W = FRAME_W + BYTE_PS_W;
+  localparam int unsigned HALF_W = PACE_W / 2;
+
+  // Every byte time is an odd factor of at most 10 bits times a power of two
+  // (80,000 ps = 625 << 7), so the multiplier takes only the odd factor.
+  function automatic logic [ODD_W-1:0] rate_byte_odd(input rate_e rate);
+    unique case (rate)
+      RATE_100M: return ODD_W'(625);
+      RATE_1G:   return ODD_W'(125);
+      RATE_10G:  return ODD_W'(25);
+      default:   return ODD_W'(5);
+    endcase
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] rate_byte_shift(input rate_e rate);
+    unique case (rate)
+      RATE_100M: return SHIFT_W'(7);
+      RATE_1G:   return SHIFT_W'(6);
+      RATE_10G:  return SHIFT_W'(5);
+      default:   return SHIFT_W'(6);
+    endcase
+  endfunction
+
+  // Split add of the wire time to a paced time, with the upper half formed
+  // for both carries
+  function automatic logic [PACE_W-1:0] pace_add(input logic [PACE_W-1:0] paced,
+                                                 input logic [PACE_W-1:0] wire_ps);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high_same;
+    logic [HALF_W-1:0] high_carry;
+    low        = {1'b0, paced[HALF_W-1:0]} + {1'b0, wire_ps[HALF_W-1:0]};
+    high_same  = paced[PACE_W-1:HALF_W] + wire_ps[PACE_W-1:HALF_W];
+    high_carry = paced[PACE_W-1:HALF_W] + wire_ps[PACE_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carry : high_same, low[HALF_W-1:0]};
+  endfunction
   localparam int unsigned LEAD_W = LATENCY_NS_W + 10;
   localparam int unsigned START_CYCLES = 4;
 
@@ -88,30 +124,35 @@ module vhq_port_pace
   // The rate is read from the active bank when the decision is taken and is
   // never stored with a head, so a rate change applies to the next decision.
 
-  logic                              wire_s1_valid_q;
-  logic [          PORT_INDEX_W-1:0] wire_s1_port_q;
-  logic [               FRAME_W-1:0] wire_s1_bytes_q;
-  logic [             BYTE_PS_W-1:0] wire_s1_byte_ps_q;
-  logic                              wire_s2_valid_q;
-  logic [          PORT_INDEX_W-1:0] wire_s2_port_q;
-  logic [FRAME_W+BYTE_PS_HIGH_W-1:0] wire_s2_high_q;
-  logic [ FRAME_W+BYTE_PS_LOW_W-1:0] wire_s2_low_q;
-  logic                              wire_s3_valid_q;
-  logic [          PORT_INDEX_W-1:0] wire_s3_port_q;
-  logic [                WIRE_W-1:0] wire_s3_ps_q;
+  logic                    wire_s1_valid_q;
+  logic [PORT_INDEX_W-1:0] wire_s1_port_q;
+  logic [     FRAME_W-1:0] wire_s1_bytes_q;
+  logic [       ODD_W-1:0] wire_s1_odd_q;
+  logic [     SHIFT_W-1:0] wire_s1_shift_q;
+  logic                    wire_s2_valid_q;
+  logic [PORT_INDEX_W-1:0] wire_s2_port_q;
+  logic [      PART_W-1:0] wire_s2_high_q;
+  logic [      PART_W-1:0] wire_s2_low_q;
+  logic [     SHIFT_W-1:0] wire_s2_shift_q;
+  logic [      WIRE_W-1:0] wire_s2_sum;
+  logic                    wire_s3_valid_q;
+  logic [PORT_INDEX_W-1:0] wire_s3_port_q;
+  logic [      WIRE_W-1:0] wire_s3_ps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wire_s1_valid_q   <= 1'b0;
-      wire_s1_port_q    <= '0;
-      wire_s1_bytes_q   <= '0;
-      wire_s1_byte_ps_q <= '0;
+      wire_s1_valid_q <= 1'b0;
+      wire_s1_port_q  <= '0;
+      wire_s1_bytes_q <= '0;
+      wire_s1_odd_q   <= '0;
+      wire_s1_shift_q <= '0;
     end else begin
       wire_s1_valid_q <= decide_pace_fire;
       if (decide_pace_fire) begin
-        wire_s1_port_q    <= decide_pace_port;
-        wire_s1_bytes_q   <= decide_pace_bytes;
-        wire_s1_byte_ps_q <= rate_byte_ps(reconf_port_cfg[active_bank][decide_pace_port].rate);
+        wire_s1_port_q  <= decide_pace_port;
+        wire_s1_bytes_q <= decide_pace_bytes;
+        wire_s1_odd_q   <= rate_byte_odd(reconf_port_cfg[active_bank][decide_pace_port].rate);
+        wire_s1_shift_q <= rate_byte_shift(reconf_port_cfg[active_bank][decide_pace_port].rate);
       end
     end
   end
@@ -123,15 +164,19 @@ module vhq_port_pace
       wire_s2_port_q  <= '0;
       wire_s2_high_q  <= '0;
       wire_s2_low_q   <= '0;
+      wire_s2_shift_q <= '0;
     end else begin
       wire_s2_valid_q <= wire_s1_valid_q;
       if (wire_s1_valid_q) begin
-        wire_s2_port_q <= wire_s1_port_q;
-        wire_s2_high_q <= wire_s1_bytes_q * wire_s1_byte_ps_q[BYTE_PS_W-1:BYTE_PS_LOW_W];
-        wire_s2_low_q  <= wire_s1_bytes_q * wire_s1_byte_ps_q[BYTE_PS_LOW_W-1:0];
+        wire_s2_port_q  <= wire_s1_port_q;
+        wire_s2_high_q  <= PART_W'(wire_s1_bytes_q) * PART_W'(wire_s1_odd_q[ODD_W-1:ODD_LOW_W]);
+        wire_s2_low_q   <= PART_W'(wire_s1_bytes_q) * PART_W'(wire_s1_odd_q[ODD_LOW_W-1:0]);
+        wire_s2_shift_q <= wire_s1_shift_q;
       end
     end
   end
+
+  assign wire_s2_sum = (WIRE_W'(wire_s2_high_q) << ODD_LOW_W) + WIRE_W'(wire_s2_low_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,7 +187,7 @@ module vhq_port_pace
       wire_s3_valid_q <= wire_s2_valid_q;
       if (wire_s2_valid_q) begin
         wire_s3_port_q <= wire_s2_port_q;
-        wire_s3_ps_q   <= (WIRE_W'(wire_s2_high_q) << BYTE_PS_LOW_W) + WIRE_W'(wire_s2_low_q);
+        wire_s3_ps_q   <= wire_s2_sum << wire_s2_shift_q;
       end
     end
   end
@@ -154,7 +199,9 @@ module vhq_port_pace
   // frame is paced from max(paced, now). The port stays closed from its
   // decision until the new time and the order below have both settled.
 
-  logic [NUM_PORTS-1:0] pace_busy_q;
+  logic [NUM_PORTS-1:0]    pace_busy_q;
+  logic [NUM_PORTS-1:0]    pace_behind_q;
+  logic [NUM_PORTS-1:0]    wire_add;
   logic [START_CYCLES-1:0] start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,23 +212,35 @@ module vhq_port_pace
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wire_add[p] = wire_s3_valid_q && (wire_s3_port_q == PORT_INDEX_W'(p));
+    end
+  end
+
+  // The compare with the time of day is registered, to keep it off the add
+  // below. A port is then pulled up one cycle later than it falls behind,
+  // and never in the cycle after its wire time was added.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pace_busy_q      <= '0;
+      pace_behind_q    <= '0;
       pace_port_time_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (decide_pace_fire && (decide_pace_port == PORT_INDEX_W'(p))) begin
           pace_busy_q[p] <= 1'b1;
-        end else if (wire_s3_valid_q && (wire_s3_port_q == PORT_INDEX_W'(p))) begin
+        end else if (wire_add[p]) begin
           pace_busy_q[p] <= 1'b0;
         end
 
+        pace_behind_q[p] <= !wire_add[p] && stamp_before(pace_port_time_q[p], tod_ps_q);
+
         if (start_q[0]) begin
           pace_port_time_q[p] <= tod_ps_q;
-        end else if (wire_s3_valid_q && (wire_s3_port_q == PORT_INDEX_W'(p))) begin
-          pace_port_time_q[p] <= pace_port_time_q[p] + PACE_W'(wire_s3_ps_q);
-        end else if (!pace_busy_q[p] && stamp_before(pace_port_time_q[p], tod_ps_q)) begin
+        end else if (wire_add[p]) begin
+          pace_port_time_q[p] <= pace_add(pace_port_time_q[p], PACE_W'(wire_s3_ps_q));
+        end else if (!pace_busy_q[p] && pace_behind_q[p]) begin
           pace_port_time_q[p] <= tod_ps_q;
         end
       end

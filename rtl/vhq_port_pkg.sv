@@ -8,6 +8,7 @@ package vhq_port_pkg;
   import vhq_pkg::*;
 
   localparam int unsigned VTIME_W = EPOCH_W + STAMP_W;
+  localparam int unsigned WIRE_BYTES_W = LEN_W + 1;
 
   typedef struct packed {
     head_t              head;
@@ -22,21 +23,41 @@ package vhq_port_pkg;
 
   // Group record on its way through the stamp pipeline
   typedef struct packed {
-    group_event_kind_e  kind;
-    logic [GROUP_W-1:0] group;
-    head_t              head;
-    logic [VTIME_W-1:0] idle_finish;
+    group_event_kind_e       kind;
+    logic [GROUP_W-1:0]      group;
+    head_t                   head;
+    logic [VTIME_W-1:0]      idle_finish;
+    logic [WIRE_BYTES_W-1:0] bytes;
   } update_t;
 
   // Group offered beside the comparator trees
   typedef struct packed {
-    logic               valid;
-    logic [GROUP_W-1:0] group;
-    head_t              head;
-    logic [STAMP_W-1:0] start;
-    logic [STAMP_W-1:0] finish;
-    logic               eligible;
+    logic                    valid;
+    logic [GROUP_W-1:0]      group;
+    head_t                   head;
+    logic [STAMP_W-1:0]      start;
+    logic [STAMP_W-1:0]      finish;
+    logic                    eligible;
+    logic [WIRE_BYTES_W-1:0] bytes;
   } recent_t;
+
+  // Bytes a frame takes on the wire
+  function automatic logic [WIRE_BYTES_W-1:0] wire_bytes(input logic [LEN_W-1:0] length);
+    return WIRE_BYTES_W'(length) + WIRE_BYTES_W'(WIRE_OVERHEAD_BYTES);
+  endfunction
+
+  // A short length added to a long time. The upper part is incremented
+  // beside the low add and chosen by its carry, to keep a long carry chain
+  // out of the virtual-time update.
+  function automatic logic [VTIME_W-1:0] vtime_add_length(input logic [VTIME_W-1:0] vtime,
+                                                          input logic [LEN_W-1:0] length);
+    logic [LEN_W:0] low;
+    logic [VTIME_W-LEN_W-1:0] high;
+    low  = {1'b0, vtime[LEN_W-1:0]} + {1'b0, length};
+    high = vtime[VTIME_W-1:LEN_W];
+    if (low[LEN_W]) high = high + 1'b1;
+    return {high, low[LEN_W-1:0]};
+  endfunction
 
   // Epoch of a stamp that lies within 2^31 of the virtual time, ahead or
   // behind it

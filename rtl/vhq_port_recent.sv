@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_port_recent.sv
-// Recently updated groups offered beside the trees
+// Recent groups and the decision candidate of each port
 // =============================================================================
 
 module vhq_port_recent
@@ -8,31 +8,68 @@ module vhq_port_recent
   import vhq_port_pkg::*;
 #(
     parameter int unsigned NUM_PORTS       = 16,
-    parameter int unsigned GROUPS_PER_PORT = 16
+    parameter int unsigned GROUPS_PER_PORT = 16,
+    parameter int unsigned LOCAL_W         = $clog2(GROUPS_PER_PORT),
+    parameter int unsigned FRAME_W         = LEN_W + 1
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic    [                NUM_PORTS-1:0][VTIME_W-1:0] port_vtime,
-    input  logic    [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_settled,
-    input  logic    [NUM_PORTS*GROUPS_PER_PORT-1:0]              update_write,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic         [                NUM_PORTS-1:0][VTIME_W-1:0] port_vtime,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_settled,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              update_write,
     // record taken from the group structure
-    input  logic                                                 update_early_s0,
-    input  logic    [                  GROUP_W-1:0]              update_group_s0,
-    input  head_t                                                update_head_s0,
-    input  logic    [                  STAMP_W-1:0]              update_start_s0,
-    input  logic                                                 update_eligible_s0,
+    input  logic                                                      update_present_s0,
+    input  logic                                                      update_early_s0,
+    input  logic         [                  GROUP_W-1:0]              update_group_s0,
+    input  head_t                                                     update_head_s0,
+    input  logic         [                  STAMP_W-1:0]              update_start_s0,
+    input  logic                                                      update_eligible_s0,
+    // activation with its start, one cycle later
+    input  logic                                                      update_activate_s1,
+    input  logic         [                  GROUP_W-1:0]              update_group_s1,
+    input  head_t                                                     update_head_s1,
+    input  logic         [                  STAMP_W-1:0]              update_start_s1,
+    input  logic                                                      update_eligible_s1,
     // record written to the table
-    input  logic                                                 update_valid_s3,
-    input  update_t                                              update_s3,
-    input  logic    [                  STAMP_W-1:0]              update_start_s3,
-    input  logic    [                  STAMP_W-1:0]              update_finish_s3,
-    output recent_t [                NUM_PORTS-1:0]              recent_early_q,
-    output recent_t [                NUM_PORTS-1:0]              recent_fresh_q
+    input  logic                                                      update_valid_s4,
+    input  update_t                                                   update_s4,
+    input  logic         [                  STAMP_W-1:0]              update_start_s4,
+    input  logic         [                  STAMP_W-1:0]              update_finish_s4,
+    // port state and comparator tree results
+    input  logic         [                NUM_PORTS-1:0][CLASSES-1:0] port_allowed,
+    input  logic         [                NUM_PORTS-1:0]              port_open,
+    input  logic         [                NUM_PORTS-1:0]              select_best_valid,
+    input  logic         [                NUM_PORTS-1:0][LOCAL_W-1:0] select_best_index,
+    input  tier_e        [                NUM_PORTS-1:0]              select_best_tier,
+    input  logic         [                NUM_PORTS-1:0][STAMP_W-1:0] select_best_finish,
+    input  logic         [                NUM_PORTS-1:0]              select_first_valid,
+    input  logic         [                NUM_PORTS-1:0][LOCAL_W-1:0] select_first_index,
+    input  tier_e        [                NUM_PORTS-1:0]              select_first_tier,
+    input  logic         [                NUM_PORTS-1:0][STAMP_W-1:0] select_first_start,
+    input  logic         [                NUM_PORTS-1:0][        1:0] select_tier_eligible,
+    // group table and status
+    input  group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_state,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_update_pending,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_idle_free,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_servable,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_upcoming,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_unsettled,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_selectable,
+    // candidates
+    output logic         [                NUM_PORTS-1:0]              cand_ready_q,
+    output logic         [                NUM_PORTS-1:0][GROUP_W-1:0] cand_group_q,
+    output head_t        [                NUM_PORTS-1:0]              cand_head_q,
+    output logic         [                NUM_PORTS-1:0][FRAME_W-1:0] cand_bytes_q,
+    output logic         [                NUM_PORTS-1:0]              cand_jump_q,
+    output logic         [                NUM_PORTS-1:0][STAMP_W-1:0] cand_target_q
 );
 
-  localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
+  localparam int unsigned GROUP_HIGH_W = GROUP_W - LOCAL_W;
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
+
+  recent_t [NUM_PORTS-1:0] recent_early_q;
+  recent_t [NUM_PORTS-1:0] recent_fresh_q;
 
   function automatic logic port_match(input logic [GROUP_W-1:0] group, input int unsigned port);
     return 32'(group >> LOCAL_W) == 32'(port);
@@ -42,22 +79,36 @@ module vhq_port_recent
   // Early group
   // ---------------------------------------------------------------------------
   // A group taken from a SERVED or ACTIVATE record already has its head and
-  // start, and only its finish waits for the stamp pipeline. When it is the
-  // only servable group of its port it needs no finish to be chosen, so it is
-  // offered three cycles before it is written.
+  // start, and only its finish waits for the stamp pipeline, so it is offered
+  // before it is written. An activation comes a cycle later, since its start
+  // needs a compare. Two records of one port are never alone, so either may
+  // take the entry.
+  //
+  // The entry is written whenever a SERVED record of its port is presented
+  // and is valid only if the record was taken. This keeps the record checks
+  // off the data enables. A record that waits only delays its candidate.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_early_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (update_early_s0 && port_match(update_group_s0, p)) begin
-          recent_early_q[p].valid    <= 1'b1;
+        if (update_present_s0 && port_match(update_group_s0, p)) begin
+          recent_early_q[p].valid    <= update_early_s0;
           recent_early_q[p].group    <= update_group_s0;
           recent_early_q[p].head     <= update_head_s0;
           recent_early_q[p].start    <= update_start_s0;
           recent_early_q[p].finish   <= '0;
           recent_early_q[p].eligible <= update_eligible_s0;
+          recent_early_q[p].bytes    <= wire_bytes(update_head_s0.length);
+        end else if (update_activate_s1 && port_match(update_group_s1, p)) begin
+          recent_early_q[p].valid    <= 1'b1;
+          recent_early_q[p].group    <= update_group_s1;
+          recent_early_q[p].head     <= update_head_s1;
+          recent_early_q[p].start    <= update_start_s1;
+          recent_early_q[p].finish   <= '0;
+          recent_early_q[p].eligible <= update_eligible_s1;
+          recent_early_q[p].bytes    <= wire_bytes(update_head_s1.length);
         end else if (update_write[ROW_W'(recent_early_q[p].group)]) begin
           recent_early_q[p].valid <= 1'b0;
         end
@@ -78,14 +129,15 @@ module vhq_port_recent
       recent_fresh_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (update_valid_s3 && update_s3.head.valid && port_match(update_s3.group, p)) begin
+        if (update_valid_s4 && update_s4.head.valid && port_match(update_s4.group, p)) begin
           recent_fresh_q[p].valid <= 1'b1;
-          recent_fresh_q[p].group <= update_s3.group;
-          recent_fresh_q[p].head <= update_s3.head;
-          recent_fresh_q[p].start <= update_start_s3;
-          recent_fresh_q[p].finish <= update_finish_s3;
+          recent_fresh_q[p].group <= update_s4.group;
+          recent_fresh_q[p].head <= update_s4.head;
+          recent_fresh_q[p].start <= update_start_s4;
+          recent_fresh_q[p].bytes <= update_s4.bytes;
+          recent_fresh_q[p].finish <= update_finish_s4;
           recent_fresh_q[p].eligible <= stamp_not_after(
-              update_start_s3, port_vtime[p][STAMP_W-1:0]
+              update_start_s4, port_vtime[p][STAMP_W-1:0]
           );
         end else if (group_settled[ROW_W'(recent_fresh_q[p].group)]) begin
           recent_fresh_q[p].valid <= 1'b0;
@@ -94,8 +146,196 @@ module vhq_port_recent
     end
   end
 
-  logic unused_update;
+  // ---------------------------------------------------------------------------
+  // Decision candidate of each port
+  // ---------------------------------------------------------------------------
+  // The smallest finish among eligible groups is taken when it is in the
+  // lowest backlogged tier. Otherwise that tier has no eligible group, and
+  // the group with the smallest start is taken with a jump of V. The fresh
+  // or early group is taken instead when it is eligible and ahead of the tree
+  // result, or when it is the only servable group of its port.
 
-  assign unused_update = ^{update_s3.kind, update_s3.idle_finish};
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cand
+    localparam int unsigned FIRST = p * GROUPS_PER_PORT;
+
+    logic    [        STAMP_W-1:0] port_vtime_now;
+    recent_t                       recent_fresh;
+    recent_t                       recent_early;
+    logic                          write_valid;
+    head_t   [GROUPS_PER_PORT-1:0] group_head;
+    logic    [GROUPS_PER_PORT-1:0] group_locked;
+    logic    [GROUPS_PER_PORT-1:0] group_reselect_pending;
+    logic    [GROUPS_PER_PORT-1:0] group_settling;
+    logic    [GROUPS_PER_PORT-1:0] group_update_pending;
+    logic    [GROUPS_PER_PORT-1:0] group_idle_free;
+    logic    [GROUPS_PER_PORT-1:0] group_servable;
+    logic    [GROUPS_PER_PORT-1:0] group_upcoming;
+    logic    [GROUPS_PER_PORT-1:0] group_unsettled;
+    logic    [GROUPS_PER_PORT-1:0] group_selectable;
+    logic                          ready_q;
+    logic    [        GROUP_W-1:0] chosen_q;
+    head_t                         head_q;
+    logic    [        FRAME_W-1:0] bytes_q;
+    logic                          jump_q;
+    logic    [        STAMP_W-1:0] target_q;
+
+    assign port_vtime_now = port_vtime[p][STAMP_W-1:0];
+    assign recent_fresh = recent_fresh_q[p];
+    assign recent_early = recent_early_q[p];
+    assign write_valid = update_valid_s4 && update_s4.head.valid && port_match(update_s4.group, p);
+
+    always_comb begin
+      for (int i = 0; i < GROUPS_PER_PORT; i++) begin
+        group_head[i]             = table_state[FIRST+i].head;
+        group_locked[i]           = table_state[FIRST+i].locked;
+        group_reselect_pending[i] = table_state[FIRST+i].reselect_pending;
+      end
+    end
+
+    assign group_settling       = ~group_settled[FIRST+:GROUPS_PER_PORT];
+    assign group_update_pending = table_update_pending[FIRST+:GROUPS_PER_PORT];
+    assign group_idle_free      = table_idle_free[FIRST+:GROUPS_PER_PORT];
+    assign group_servable       = table_servable[FIRST+:GROUPS_PER_PORT];
+    assign group_upcoming       = table_upcoming[FIRST+:GROUPS_PER_PORT];
+    assign group_unsettled      = table_unsettled[FIRST+:GROUPS_PER_PORT];
+    assign group_selectable     = table_selectable[FIRST+:GROUPS_PER_PORT];
+
+    // tree result
+    logic               best_ok;
+    logic               jump_ok;
+    logic [LOCAL_W-1:0] index;
+
+    assign best_ok = select_best_valid[p] && select_first_valid[p] &&
+                     (select_best_tier[p] == select_first_tier[p]);
+    assign jump_ok = select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]];
+    assign index = best_ok ? select_best_index[p] : select_first_index[p];
+
+    // A tree result that names the fresh or early group is trusted only with
+    // the start that group carries now. A group decided again before its last
+    // record was written is still keyed by the start of the frame in flight,
+    // and a jump on that result would pass the smaller start of another group.
+    //
+    // The group being written in this cycle stands in for the fresh entry,
+    // because it can be chosen by the decision that this stage feeds.
+
+    recent_t               fresh;
+    logic    [LOCAL_W-1:0] fresh_index;
+    logic    [LOCAL_W-1:0] early_index;
+    logic                  write_free;
+    logic                  fresh_alone;
+    logic                  early_alone;
+    logic                  fresh_only;
+    logic                  early_only;
+    logic                  fresh_live;
+    logic                  fresh_ahead;
+    logic                  fresh_before_best;
+    logic                  fresh_first;
+    logic                  early_first;
+    logic                  fresh_jump;
+    logic                  fresh_take;
+    logic                  early_take;
+
+    always_comb begin
+      fresh = recent_fresh;
+      if (write_valid) begin
+        fresh.valid    = 1'b1;
+        fresh.group    = update_s4.group;
+        fresh.head     = update_s4.head;
+        fresh.start    = update_start_s4;
+        fresh.finish   = update_finish_s4;
+        fresh.eligible = stamp_not_after(update_start_s4, port_vtime_now);
+        fresh.bytes    = update_s4.bytes;
+      end
+    end
+
+    assign fresh_index = fresh.group[LOCAL_W-1:0];
+    assign early_index = recent_early.group[LOCAL_W-1:0];
+    assign write_free = !group_locked[fresh_index] &&
+                        ((update_s4.kind == GROUP_EV_RESELECT) ||
+                         !group_reselect_pending[fresh_index]);
+
+    always_comb begin
+      fresh_alone = 1'b1;
+      early_alone = 1'b1;
+      fresh_only  = 1'b1;
+      early_only  = 1'b1;
+      for (int i = 0; i < GROUPS_PER_PORT; i++) begin
+        if (LOCAL_W'(i) != fresh_index) begin
+          if (group_unsettled[i]) fresh_alone = 1'b0;
+          if (group_servable[i] || group_upcoming[i]) fresh_only = 1'b0;
+        end
+        if (LOCAL_W'(i) != early_index) begin
+          if (group_unsettled[i]) early_alone = 1'b0;
+          if (group_servable[i] || group_upcoming[i]) early_only = 1'b0;
+        end
+      end
+    end
+
+    assign fresh_before_best = stamp_before(fresh.finish, select_best_finish[p]);
+    assign fresh_live = fresh_alone && fresh.valid && port_allowed[p][fresh.head.cls] &&
+                        (write_valid ? write_free :
+                                       group_settling[fresh_index] && group_idle_free[fresh_index]);
+    assign fresh_ahead = !select_best_valid[p] || (fresh.head.tier < select_best_tier[p]) ||
+                         ((fresh.head.tier == select_best_tier[p]) && fresh_before_best);
+    assign fresh_first = (select_first_index[p] == fresh_index) &&
+                         (select_first_start[p] == fresh.start);
+    assign early_first = (select_first_index[p] == early_index) &&
+                         (select_first_start[p] == recent_early.start);
+    assign fresh_jump = !fresh.eligible && !select_best_valid[p] &&
+                        (!select_first_valid[p] || fresh_first);
+
+    assign early_take = early_alone && recent_early.valid && group_update_pending[early_index] &&
+                        !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
+                        !fresh_live &&
+                        (early_only ||
+                         (!select_best_valid[p] && (!select_first_valid[p] || early_first)));
+    assign fresh_take = fresh_live &&
+                        (fresh_only || fresh_jump ||
+                         (fresh.eligible && fresh_ahead &&
+                          (!select_first_valid[p] || (fresh.head.tier <= select_first_tier[p]))));
+
+    logic [FRAME_W-1:0] tree_bytes;
+
+    // The wire bytes of the fresh and early groups come with their entries, so
+    // the only add here is on the tree side, ahead of the late source select.
+    assign tree_bytes = FRAME_W'(wire_bytes(group_head[index].length));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_q  <= 1'b0;
+        chosen_q <= '0;
+        head_q   <= '0;
+        bytes_q  <= '0;
+        jump_q   <= 1'b0;
+        target_q <= '0;
+      end else begin
+        ready_q <= (early_take || fresh_take ||
+                         ((best_ok || jump_ok) && group_selectable[index])) && port_open[p];
+        chosen_q <= {GROUP_HIGH_W'(p), early_take ? early_index : fresh_take ? fresh_index : index};
+        head_q <= early_take ? recent_early.head : fresh_take ? fresh.head : group_head[index];
+        bytes_q <= early_take ? FRAME_W'(recent_early.bytes) :
+                        fresh_take ? FRAME_W'(fresh.bytes) : tree_bytes;
+        jump_q <= early_take ? !recent_early.eligible : fresh_take ? !fresh.eligible : !best_ok;
+        target_q <= early_take ? recent_early.start :
+                         fresh_take ? fresh.start : select_first_start[p];
+      end
+    end
+
+    // An early group has no finish yet
+    logic unused_finish;
+
+    assign unused_finish = ^recent_early.finish;
+
+    assign cand_ready_q[p] = ready_q;
+    assign cand_group_q[p] = chosen_q;
+    assign cand_head_q[p] = head_q;
+    assign cand_bytes_q[p] = bytes_q;
+    assign cand_jump_q[p] = jump_q;
+    assign cand_target_q[p] = target_q;
+  end
+
+  logic unused_recent;
+
+  assign unused_recent = ^update_s4.idle_finish;
 
 endmodule

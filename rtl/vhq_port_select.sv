@@ -29,7 +29,9 @@ module vhq_port_select
     output tier_e                            select_first_tier_q,
     output logic  [STAMP_W-1:0]              select_first_start_q,
     // some servable or upcoming group of the tier is eligible by start
-    output logic  [        1:0]              select_tier_eligible_q
+    output logic  [        1:0]              select_tier_eligible_q,
+    // upcoming group whose finish has reached the virtual time
+    output logic  [ GROUPS-1:0]              select_finish_reached_q
 );
 
   localparam int unsigned LEVELS = INDEX_W;
@@ -81,12 +83,23 @@ module vhq_port_select
     end
   end
 
+  // Start-tree key, registered with the eligibility bits so that the first
+  // compare level starts from a flop
+  logic [LEAVES-1:0][STAMP_W-1:0] start_key_s1_q;
+
+  always_ff @(posedge clk) begin
+    start_key_s1_q <= '0;
+    for (int i = 0; i < GROUPS; i++) begin
+      start_key_s1_q[i] <= group_upcoming[i] ? group_finish[i] : group_start[i];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Leaves
   // ---------------------------------------------------------------------------
-  // The leaves read stamps from the group table one cycle after the
-  // eligibility bits. A group written in between is held out of every
-  // decision by its settle counter, so the mismatch is never used.
+  // The finish leaves and the tiers are read from the group table one cycle
+  // after the eligibility bits. A group written in between is held out of
+  // every decision by its settle counter, so the mismatch is never used.
 
   node_t [LEAVES-1:0] leaf_finish;
   node_t [LEAVES-1:0] leaf_start;
@@ -103,7 +116,7 @@ module vhq_port_select
         leaf_start[i].valid  = servable_s1_q[i] || upcoming_s1_q[i];
         leaf_start[i].index  = INDEX_W'(i);
         leaf_start[i].tier   = group_tier[i];
-        leaf_start[i].stamp  = upcoming_s1_q[i] ? group_finish[i] : group_start[i];
+        leaf_start[i].stamp  = start_key_s1_q[i];
       end
     end
   end
@@ -174,18 +187,19 @@ module vhq_port_select
   node_t best_root;
   node_t first_root;
 
-  assign best_root              = g_level[LEVELS].finish_q[0];
-  assign first_root             = g_level[LEVELS].start_q[0];
+  assign best_root               = g_level[LEVELS].finish_q[0];
+  assign first_root              = g_level[LEVELS].start_q[0];
 
-  assign select_best_valid_q    = best_root.valid;
-  assign select_best_index_q    = best_root.index;
-  assign select_best_tier_q     = best_root.tier;
-  assign select_best_finish_q   = best_root.stamp;
-  assign select_first_valid_q   = first_root.valid;
-  assign select_first_index_q   = first_root.index;
-  assign select_first_tier_q    = first_root.tier;
-  assign select_first_start_q   = first_root.stamp;
-  assign select_tier_eligible_q = tier_eligible_q[LEVELS-1];
+  assign select_best_valid_q     = best_root.valid;
+  assign select_best_index_q     = best_root.index;
+  assign select_best_tier_q      = best_root.tier;
+  assign select_best_finish_q    = best_root.stamp;
+  assign select_first_valid_q    = first_root.valid;
+  assign select_first_index_q    = first_root.index;
+  assign select_first_tier_q     = first_root.tier;
+  assign select_first_start_q    = first_root.stamp;
+  assign select_tier_eligible_q  = tier_eligible_q[LEVELS-1];
+  assign select_finish_reached_q = upcoming_eligible_s1_q[GROUPS-1:0];
 
 
 endmodule

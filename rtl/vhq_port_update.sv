@@ -19,6 +19,8 @@ module vhq_port_update
     output logic         [GROUP_W-1:0] head_group,
     input  group_state_t               head_state,
     input  logic                       head_update_pending,
+    // finish of the locked group reached V, as of the last cycle
+    input  logic                       head_finish_reached,
     input  logic         [VTIME_W-1:0] head_vtime,
     // configuration
     output logic                       port_reconf_grpcfg_rd_en,
@@ -29,11 +31,17 @@ module vhq_port_update
     output logic                       update_start_s0,
     output logic         [STAMP_W-1:0] update_head_start_s0,
     output logic                       update_eligible_s0,
+    // activation with its start, one cycle later
+    output logic                       update_activate_s1,
+    output logic         [GROUP_W-1:0] update_group_s1,
+    output head_t                      update_head_s1,
+    output logic         [STAMP_W-1:0] update_start_s1,
+    output logic                       update_eligible_s1,
     // table write
-    output logic                       update_valid_s3,
-    output update_t                    update_s3,
-    output logic         [STAMP_W-1:0] update_start_s3,
-    output logic         [STAMP_W-1:0] update_finish_s3,
+    output logic                       update_valid_s4,
+    output update_t                    update_s4,
+    output logic         [STAMP_W-1:0] update_start_s4,
+    output logic         [STAMP_W-1:0] update_finish_s4,
     // record refused or out of order
     output logic                       update_error_s0,
     output logic                       update_error_range_s0
@@ -42,7 +50,7 @@ module vhq_port_update
   localparam int unsigned UPDATE_W = $bits(update_t);
 
   // ---------------------------------------------------------------------------
-  // Record checks and start stamp
+  // Record checks
   // ---------------------------------------------------------------------------
   // Records of one group are taken one at a time. A second record for a group
   // whose update is still in the stamp pipeline waits, because it needs the
@@ -53,12 +61,20 @@ module vhq_port_update
   logic                       accept;
   logic                       apply;
   logic                       error;
-  update_t                    update_s0;
   logic        [ STAMP_W-1:0] start_s0;
   logic                       valid_s1_q;
   update_t                    update_s1_q;
   logic        [ STAMP_W-1:0] start_s1_q;
-  logic        [UPDATE_W-1:0] payload_s3;
+  logic        [ VTIME_W-1:0] last_finish_s1_q;
+  logic        [ VTIME_W-1:0] vtime_s1_q;
+  logic                       activate_s1;
+  update_t                    update_s1;
+  logic        [ STAMP_W-1:0] start_s1;
+  logic                       valid_s2_q;
+  update_t                    update_s2_q;
+  logic        [ STAMP_W-1:0] start_s2_q;
+  logic        [ RECIP_W-1:0] recip_s2_q;
+  logic        [UPDATE_W-1:0] payload_s4;
 
   assign record               = dwrr_port_head;
   assign in_range             = 32'(record.group) < 32'(NUM_GROUPS);
@@ -67,22 +83,21 @@ module vhq_port_update
   assign dwrr_port_head_ready = !in_range || !head_update_pending;
   assign accept               = dwrr_port_head_valid && dwrr_port_head_ready;
 
+  // No compare follows the table lookup on the record input. The start of
+  // an activation is formed in the next stage, and a SERVED record takes the
+  // eligibility of its new start (the locked finish) from the comparator
+  // trees, a cycle old. V only grows, so the flag can be late but never
+  // wrong, and a late flag asks only for a jump that V has already made.
   always_comb begin
-    apply                 = in_range;
-    error                 = !in_range;
-    update_s0             = '0;
-    update_s0.kind        = record.kind;
-    update_s0.group       = head_group;
-    update_s0.head        = record.head;
-    update_s0.idle_finish = vtime_extend(head_state.finish, head_vtime);
-    start_s0              = head_state.start;
+    apply    = in_range;
+    error    = !in_range;
+    start_s0 = head_state.start;
     unique case (record.kind)
       GROUP_EV_SERVED: begin
         start_s0 = head_state.finish;
         if (!head_state.locked) error = 1'b1;
       end
       GROUP_EV_ACTIVATE: begin
-        start_s0 = STAMP_W'(ext_activation_start(head_state.last_finish, head_vtime));
         if (head_state.backlogged || head_state.locked || !record.head.valid) begin
           error = 1'b1;
           apply = 1'b0;
@@ -99,37 +114,79 @@ module vhq_port_update
     endcase
   end
 
-  assign update_start_s0 = accept && apply;
-  assign update_head_start_s0 = start_s0;
-  assign update_eligible_s0 = (record.kind == GROUP_EV_ACTIVATE) ? !ext_before(
-      head_vtime, head_state.last_finish
-  ) : stamp_not_after(
-      head_state.finish, head_vtime[STAMP_W-1:0]
-  );
-  assign update_error_s0 = accept && error;
-  assign update_error_range_s0 = !in_range;
+  assign update_start_s0          = accept && apply;
+  assign update_head_start_s0     = start_s0;
+  assign update_eligible_s0       = head_finish_reached;
+  assign update_error_s0          = accept && error;
+  assign update_error_range_s0    = !in_range;
 
   // The read does not wait for the record checks, to keep the table lookup
   // off this output. A read for a record that is not taken is not used.
   assign port_reconf_grpcfg_rd_en = dwrr_port_head_valid;
-  assign port_reconf_grpcfg_bank = record.cfg_bank;
+  assign port_reconf_grpcfg_bank  = record.cfg_bank;
   assign port_reconf_grpcfg_group = head_group;
+
+  // ---------------------------------------------------------------------------
+  // Activation start and idle finish
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+    end else begin
+      valid_s1_q <= accept && apply;
+    end
+  end
+
+  // The data are taken with any record, to keep the checks off their enables
+  always_ff @(posedge clk) begin
+    if (dwrr_port_head_valid) begin
+      update_s1_q.kind        <= record.kind;
+      update_s1_q.group       <= head_group;
+      update_s1_q.head        <= record.head;
+      update_s1_q.idle_finish <= '0;
+      update_s1_q.bytes       <= '0;
+      start_s1_q              <= start_s0;
+      last_finish_s1_q        <= head_state.last_finish;
+      vtime_s1_q              <= head_vtime;
+    end
+  end
+
+  assign activate_s1 = update_s1_q.kind == GROUP_EV_ACTIVATE;
+
+  always_comb begin
+    update_s1 = update_s1_q;
+    update_s1.idle_finish = vtime_extend(start_s1_q, vtime_s1_q);
+    update_s1.bytes = wire_bytes(update_s1_q.head.length);
+    start_s1 = activate_s1 ? STAMP_W'(ext_activation_start(last_finish_s1_q, vtime_s1_q)) :
+        start_s1_q;
+  end
+
+  assign update_activate_s1 = valid_s1_q && activate_s1;
+  assign update_group_s1    = update_s1_q.group;
+  assign update_head_s1     = update_s1_q.head;
+  assign update_start_s1    = start_s1;
+  assign update_eligible_s1 = !ext_before(vtime_s1_q, last_finish_s1_q);
 
   // ---------------------------------------------------------------------------
   // Finish stamp
   // ---------------------------------------------------------------------------
 
+  // The group row arrives late in the cycle, so its weight is registered
+  // before the multiplier.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1_q  <= 1'b0;
-      update_s1_q <= '0;
-      start_s1_q  <= '0;
+      valid_s2_q <= 1'b0;
     end else begin
-      valid_s1_q <= accept && apply;
-      if (accept && apply) begin
-        update_s1_q <= update_s0;
-        start_s1_q  <= start_s0;
-      end
+      valid_s2_q <= valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1_q) begin
+      update_s2_q <= update_s1;
+      start_s2_q  <= start_s1;
+      recip_s2_q  <= reconf_port_grpcfg.recip_weight;
     end
   end
 
@@ -140,18 +197,18 @@ module vhq_port_update
   ) u_tstamp (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (valid_s1_q),
-      .in_start   (start_s1_q),
-      .in_length  (update_s1_q.head.length),
-      .in_recip   (reconf_port_grpcfg.recip_weight),
-      .in_payload (update_s1_q),
-      .out_valid  (update_valid_s3),
-      .out_start  (update_start_s3),
-      .out_finish (update_finish_s3),
-      .out_payload(payload_s3)
+      .in_valid   (valid_s2_q),
+      .in_start   (start_s2_q),
+      .in_length  (update_s2_q.head.length),
+      .in_recip   (recip_s2_q),
+      .in_payload (update_s2_q),
+      .out_valid  (update_valid_s4),
+      .out_start  (update_start_s4),
+      .out_finish (update_finish_s4),
+      .out_payload(payload_s4)
   );
 
-  assign update_s3 = update_t'(payload_s3);
+  assign update_s4 = update_t'(payload_s4);
 
   logic unused_inputs;
 

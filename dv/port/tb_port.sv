@@ -176,6 +176,10 @@ module tb_port;
   longint unsigned                          reselects = 0;
   real                                      max_lead_dev         [  NG];
   real                                      max_lag_dev          [  NG];
+  real                                      max_lead_excess      [  NG];
+  real                                      max_lag_excess       [  NG];
+  real                                      finish_rounding      [  NG];
+  real                                      start_rounding       [  NG];
   longint unsigned                          last_fire            [  NP];
   longint unsigned                          paced_model          [  NP];
   logic            [             39:0]      vtime_seen           [  NP];
@@ -199,6 +203,11 @@ module tb_port;
     logic [63:0] product;
     product = 64'(length) * 64'(r);
     return start + 32'(product >> RECIP_FRAC_W);
+  endfunction
+
+  // Part of a byte time dropped by the finish stamp
+  function automatic real stamp_rounding(int unsigned length, int unsigned r);
+    return real'((64'(length) * 64'(r)) % 256) / 256.0;
   endfunction
 
   function automatic logic [39:0] extend(logic [31:0] stamp, logic [39:0] vtime);
@@ -297,12 +306,20 @@ module tb_port;
 
     // Fluid share of the groups that stay backlogged. The lag is taken at the
     // frame boundary before the new frame is counted, and the lead after it.
+    // The excess over the bound leaves out the stamp rounding, which moves a
+    // group's start ahead by the byte times its served finishes dropped and
+    // the other groups' starts by theirs.
     bytes_total = port_bytes[p];
     begin
       real weight_sum;
+      real port_rounding;
       weight_sum = 0.0;
+      port_rounding = 0.0;
       for (int i = 0; i < GPP; i++) begin
-        if (refill[p*GPP+i]) weight_sum += 1.0 / real'(recip[0][p*GPP+i]);
+        if (refill[p*GPP+i]) begin
+          weight_sum += 1.0 / real'(recip[0][p*GPP+i]);
+          port_rounding += start_rounding[p*GPP+i];
+        end
       end
       for (int i = 0; i < GPP; i++) begin
         int unsigned h;
@@ -314,6 +331,10 @@ module tb_port;
           dev   = real'(served_bytes[h] + (h == g ? frames[g][0].length : 0)) - fluid;
           if (h == g && dev > max_lead_dev[h]) max_lead_dev[h] = dev;
           if (-dev > max_lag_dev[h]) max_lag_dev[h] = -dev;
+          if (h == g && dev - start_rounding[h] > max_lead_excess[h])
+            max_lead_excess[h] = dev - start_rounding[h];
+          if (-dev - (port_rounding - start_rounding[h]) > max_lag_excess[h])
+            max_lag_excess[h] = -dev - (port_rounding - start_rounding[h]);
         end
       end
     end
@@ -477,6 +498,7 @@ module tb_port;
             model_start[g] = vtime_before(model_last[g], vtime_now[p]) ? vtime_now[p][31:0] :
                 model_last[g][31:0];
             model_finish[g] = stamp_add(model_start[g], rec.head.length, r);
+            finish_rounding[g] = stamp_rounding(rec.head.length, r);
           end
           GROUP_EV_SERVED: begin
             // stamps of the head just served
@@ -490,9 +512,11 @@ module tb_port;
                    model_finish[g]
                    ));
             in_flight[g] = 1'b0;
+            start_rounding[g] += finish_rounding[g];
             if (rec.head.valid) begin
-              model_start[g]  = model_finish[g];
+              model_start[g] = model_finish[g];
               model_finish[g] = stamp_add(model_start[g], rec.head.length, r);
+              finish_rounding[g] = stamp_rounding(rec.head.length, r);
             end else begin
               model_last[g] = extend(model_finish[g], vtime_now[p]);
               active[g] = 1'b0;
@@ -502,6 +526,7 @@ module tb_port;
           default: begin
             reselect_out[g] = 1'b0;
             model_finish[g] = stamp_add(model_start[g], rec.head.length, r);
+            finish_rounding[g] = stamp_rounding(rec.head.length, r);
           end
         endcase
         void'(records.pop_front());
@@ -632,6 +657,8 @@ module tb_port;
       frame_max[g] = 1518;
       model_last[g] = '0;
       first_decide_at[g] = 0;
+      finish_rounding[g] = 0.0;
+      start_rounding[g] = 0.0;
     end
     for (int p = 0; p < NP; p++) begin
       paced_model[p] = 0;

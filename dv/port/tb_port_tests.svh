@@ -31,11 +31,13 @@ task automatic test_wf2q();
       int unsigned g;
       g = p * GPP + i;
       $display(
-          "MEASURE wf2q frames %0d-%0d port %0d group %0d recip %0d bytes %0d ahead_of_fluid %0.0f behind_fluid %0.0f",
+          "MEASURE wf2q frames %0d-%0d port %0d group %0d recip %0d bytes %0d ahead_of_fluid %0.0f behind_fluid %0.0f rounding %0.1f ahead_less_rounding %0.1f behind_less_rounding %0.1f",
           min_frame, max_frame, p, g, recip[0][g], served_bytes[g], max_lead_dev[g],
-          max_lag_dev[g]);
-      if (max_lead_dev[g] > real'(max_frame) || max_lag_dev[g] > real'(max_frame))
-        fail($sformatf("group %0d strays more than one frame from its fluid share", g));
+          max_lag_dev[g], start_rounding[g], max_lead_excess[g], max_lag_excess[g]);
+      if (max_lead_excess[g] > real'(max_frame) || max_lag_excess[g] > real'(max_frame))
+        fail($sformatf(
+             "group %0d strays more than one frame and its stamp rounding from its fluid share", g
+             ));
     end
     if (port_decisions[p] < 50)
       fail($sformatf("port %0d made only %0d decisions", p, port_decisions[p]));

@@ -5,25 +5,30 @@
 
 module vhq_port_chk
   import vhq_pkg::*;
+  import vhq_stamp_pkg::*;
+  import vhq_port_pkg::*;
 #(
     parameter int unsigned NUM_PORTS       = 16,
     parameter int unsigned GROUPS_PER_PORT = 16
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic        [        NUM_PORTS-1:0] port_xoff,
-    input logic                                sched_enable,
-    input logic                                port_qtab_decide_valid,
-    input logic                                port_qtab_decide_ready,
-    input decide_t                             port_qtab_decide,
-    input logic                                port_csel_reselect_valid,
-    input logic                                port_csel_reselect_ready,
-    input reselect_t                           port_csel_reselect,
-    input logic                                dwrr_port_head_valid,
-    input logic                                dwrr_port_head_ready,
-    input group_head_t                         dwrr_port_head,
-    input logic                                decide_fire,
-    input logic        [$clog2(NUM_PORTS)-1:0] arb_port
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic         [                NUM_PORTS-1:0]              port_xoff,
+    input logic                                                      sched_enable,
+    input logic                                                      port_qtab_decide_valid,
+    input logic                                                      port_qtab_decide_ready,
+    input decide_t                                                   port_qtab_decide,
+    input logic                                                      port_csel_reselect_valid,
+    input logic                                                      port_csel_reselect_ready,
+    input reselect_t                                                 port_csel_reselect,
+    input logic                                                      dwrr_port_head_valid,
+    input logic                                                      dwrr_port_head_ready,
+    input group_head_t                                               dwrr_port_head,
+    input logic                                                      decide_fire,
+    input logic         [        $clog2(NUM_PORTS)-1:0]              arb_port,
+    input logic         [                NUM_PORTS-1:0][GROUP_W-1:0] cand_group_q,
+    input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_q,
+    input logic         [                NUM_PORTS-1:0][VTIME_W-1:0] port_vtime_q
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -72,6 +77,12 @@ module vhq_port_chk
   decide_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> sched_enable);
 
+  // The candidate was registered before the last decision locked its group,
+  // so this holds only through the two-cycle spacing.
+  decide_group_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_fire |-> !group_q[cand_group_q[arb_port]].locked);
+
   decide_port_of_group :
   assert property (@(posedge clk) disable iff (!rst_n)
     port_qtab_decide_valid |->
@@ -102,5 +113,16 @@ module vhq_port_chk
   decide_group_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_transfer |-> !group_in_flight_q[port_qtab_decide.group]);
+
+  // ---------------------------------------------------------------------------
+  // Virtual time
+  // ---------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_vtime
+    vtime_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n) !ext_before(
+        port_vtime_q[p], $past(port_vtime_q[p])
+    ));
+  end
 
 endmodule
