@@ -13,8 +13,6 @@ ELAB_RUN     = gatesyn lint --rules chip --no-latches --top $(3) \
                $(addprefix --ours ,$(MACRO_MODELS)) \
                $(foreach p,$(4),-G $(p)) -f $(2) > $(1) 2>&1
 
-# Synthesis, router and equivalence
+# Synthesis
 SYN         ?= gatesyn
 SYN_THREADS ?= 8
-PNR_EXE     ?= laypnr
-EQ          ?= eqcheck

@@ -1,0 +1,206 @@
+# =============================================================================
+# synth.tcl
+# gatesyn synthesis of a unit or the top, slow corner
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Arguments
+# -----------------------------------------------------------------------------
+
+set top      ""
+set flist    ""
+set sdc      ""
+set out      ""
+set params   {}
+set threads  1
+set paths    3
+set tradeoff ""
+
+while {[llength $argv]} {
+  set argv [lassign $argv option value]
+  switch -- $option {
+    -top      { set top $value }
+    -f        { set flist $value }
+    -sdc      { set sdc $value }
+    -out      { set out $value }
+    -param    { if {$value ne ""} { lappend params $value } }
+    -threads  { set threads $value }
+    -paths    { set paths $value }
+    -tradeoff { set tradeoff $value }
+    default   { error "synth.tcl: unknown option $option" }
+  }
+}
+foreach name {top flist sdc out} {
+  if {[set $name] eq ""} { error "synth.tcl: -$name is required" }
+}
+if {![info exists ::env(FLOW_HOME)]} { error "synth.tcl: FLOW_HOME is not set" }
+
+file mkdir $out
+set_thread_count $threads
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+proc read_file_list {path} {
+  set files {}
+  set words {}
+  set channel [open $path r]
+  while {[gets $channel line] >= 0} {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    lappend words {*}[string trim $line]
+  }
+  close $channel
+
+  while {[llength $words]} {
+    set words [lassign $words word]
+    if {$word in {-f -F}} {
+      set words [lassign $words nested]
+      if {$word eq "-F"} { set nested [file join [file dirname $path] $nested] }
+      lappend files {*}[read_file_list $nested]
+    } elseif {[string match +incdir+* $word]} {
+      lappend ::include_dirs {*}[lrange [split $word +] 2 end]
+    } elseif {[string match -* $word] || [string match +* $word]} {
+      error "synth.tcl: $path: option $word is not read"
+    } elseif {[string match */macros/* $word]} {
+      continue
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+proc first_match {path pattern} {
+  set value ""
+  set channel [open $path r]
+  while {[gets $channel line] >= 0} {
+    if {[regexp $pattern $line -> value]} { break }
+  }
+  close $channel
+  return $value
+}
+
+proc worst_estimate_slack {path} {
+  set worst ""
+  set channel [open $path r]
+  while {[gets $channel line] >= 0} {
+    if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack]} {
+      if {$worst eq "" || $slack < $worst} { set worst $slack }
+    }
+  }
+  close $channel
+  return $worst
+}
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir  $platform/lib/NLDM
+set lef_dir  $platform/lef
+
+# ASAP7 slow corner (SS), regular threshold (RVT) cells only
+set cell_libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+
+set macros     {fakeregfile_32x46 fakeregfile_128x64}
+set macro_libs [lmap macro $macros { string cat $lib_dir/$macro.lib }]
+set macro_lefs [lmap macro $macros { string cat $lef_dir/$macro.lef }]
+
+# Same cells as the layout flow leaves out
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# The register file Liberty is in ns and exists for the typical corner only.
+# It is read after the cells, since the first file read sets the time unit.
+read_liberty -dont_use $dont_use {*}$cell_libs
+read_liberty {*}$macro_libs
+
+read_lef $lef_dir/asap7_tech_1x_201209.lef
+read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef {*}$macro_lefs
+
+# Build the buffer trees on enables and addresses that reach many macro and
+# flop pins here, so that the netlist's own timing includes them.
+set_layout_estimate -figures {pin_trees 4}
+
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+# Files under rtl/macros/ are simulation models of the register files. They
+# are dropped so that every macro stays a black box timed from its Liberty.
+set include_dirs {}
+set sources      {}
+foreach file [read_file_list $flist] {
+  if {$file ni $sources} { lappend sources $file }
+}
+
+set read_options [list -top $top -ignore_assertions]
+foreach dir [lsort -unique $include_dirs] { lappend read_options -include $dir }
+foreach param $params { lappend read_options -parameter $param }
+
+read_rtl {*}$read_options {*}$sources
+set_reset_inputs rst_n
+
+# -----------------------------------------------------------------------------
+# Constraints and synthesis
+# -----------------------------------------------------------------------------
+
+read_sdc $sdc
+
+# A trade-off frees the period to find the shortest one the unit reaches.
+# The netlist of such a run is a probe and is not taken to layout.
+if {$tradeoff eq ""} {
+  synthesize
+} else {
+  synthesize -tradeoff $tradeoff
+}
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+write_netlist $out/$top.v
+
+report_results                            > $out/results.rpt
+report_cell_usage                         > $out/cells.rpt
+report_memories                           > $out/memories.rpt
+report_estimate -path_count 4             > $out/estimate.rpt
+report_checks -path_count $paths          > $out/paths.rpt
+report_checks -path_count 100 -format end > $out/endpoints.rpt
+report_check_types                        > $out/drv.rpt
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+# The estimate includes clock tree, placed wires and port buffers. The netlist
+# figures take an ideal clock and lack the trees left to placement.
+set period       [first_match $out/estimate.rpt {^Module \S+: period ([0-9.]+)}]
+set wns_estimate [worst_estimate_slack $out/estimate.rpt]
+set wns_netlist  [worst_slack]
+set tns_netlist  [total_negative_slack]
+set area         [first_match $out/results.rpt {^area (\S+)$}]
+set cells        [first_match $out/results.rpt {^cells (\S+)$}]
+set registers    [first_match $out/results.rpt {^registers (\S+)$}]
+
+set summary [open $out/summary.txt w]
+puts $summary [format "%-14s %s"   unit         $top]
+puts $summary [format "%-14s %s"   params       [expr {[llength $params] ? [join $params " "] : "-"}]]
+puts $summary [format "%-14s %s"   period_ps    $period]
+puts $summary [format "%-14s %s"   wns_estimate $wns_estimate]
+puts $summary [format "%-14s %.1f" wns_netlist  $wns_netlist]
+puts $summary [format "%-14s %.1f" tns_netlist  $tns_netlist]
+puts $summary [format "%-14s %s"   area_um2     $area]
+puts $summary [format "%-14s %s"   cells        $cells]
+puts $summary [format "%-14s %s"   registers    $registers]
+close $summary
