@@ -7,6 +7,7 @@ SHELL := bash
 BUILD ?= build
 
 include tools/tools.mk
+include tools/synth.mk
 
 # -----------------------------------------------------------------------------
 # Shipped builds

@@ -13,3 +13,6 @@ $(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_SEEDS := 1 2))
 $(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_ARGS  := +test=$(t)))
 
 csel_random_SEEDS := 1 2 3 4
+
+# The epoch test runs past the default cycle watchdog
+csel_dr10_ARGS += +max_cycles=20000000

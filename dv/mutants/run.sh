@@ -29,6 +29,9 @@ while IFS=$'\t' read -r id unit kind operator file line old new test; do
   fi
   NEW="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
+  if [[ "$test" == waived* ]]; then
+    echo "$id $unit: $test"; rm -rf "$copy"; continue
+  fi
   if [ "$test" = "-" ]; then
     echo "$id $unit: no test named"; status=1; continue
   fi

@@ -1,0 +1,163 @@
+.. ============================================================================
+.. timing.rst
+.. Synthesis results at the slow corner
+.. ============================================================================
+
+=========
+1 Timing
+=========
+
+The full-size top and each of its units are synthesized flat against the
+ASAP7 slow corner at 425 MHz. The top is measured by ``make synth`` and a
+unit by ``make synth-unit``. Results are written to ``build/synth/<unit>/``.
+
+1.1 Set-up
+==========
+
+The table below lists the conditions that hold for every run.
+
+=====================  =========================================================
+Item                   Value
+=====================  =========================================================
+Standard cells         ASAP7 7.5-track, RVT only, slow corner (SS)
+Register file macros   ``fakeregfile_32x46`` and ``fakeregfile_128x64``, black
+                       boxes timed from their Liberty (typical corner only)
+Constraints            ``syn/vhq_top.sdc``
+Clock                  ``clk``, 2353 ps (425 MHz), 50 ps uncertainty
+Input delay            706 ps max, 50 ps min (30% of the period)
+Output delay           706 ps max, 50 ps min (30% of the period)
+Reset                  ``rst_n`` is a false path, synchronized in the block
+Cells left out         the same as in the layout flow (``*x1p*``, ``*xp*``,
+                       ``SDF*``, ``ICG*``)
+=====================  =========================================================
+
+The macros have no slow-corner Liberty, so their 218 ps clock to output and
+50 ps setup are the typical figures. Every macro path is therefore slightly
+optimistic.
+
+Synthesis times the design against its own estimate of the layout, with the
+clock tree, the wires of a rough placement and buffers at the ports. It
+trades any spare time for area, so a design that meets the clock shows a
+slack of a few picoseconds. This estimated WNS is the figure that counts,
+and ``make synth`` fails when it is negative. The netlist is also timed as
+it stands, with an ideal clock and wires by fan-out. That timing lacks the
+buffer trees that are left to placement, and its inputs arrive without the
+latency of the clock tree, so it is pessimistic and serves only to rank
+paths. To show how far each design is from its limit, a second run frees
+the period (``TRADEOFF=3``) and reports the shortest period it reaches, with
+the port delays scaled to that period. Such a run takes 1% to 5% more area
+than the normal one.
+
+1.2 Results
+===========
+
+The table below gives the figures of each run. Slacks and periods are in
+ps. Areas are in um2 and include the macros.
+
+================  =======  =========  ======  ========  ========  =======  ========  ========
+Design            Cells    Registers  Macros  Area      WNS       WNS      TNS       Shortest
+                                                        estimate  netlist  netlist   period
+================  =======  =========  ======  ========  ========  =======  ========  ========
+``vhq_ram_1r1w``  15176    469        256     72541     13        238      0         1904
+``vhq_qtab``      96507    14479      1248    356991    11        -126     -153      1295
+``vhq_csel``      46871    7304       208     63993     4         -228     -9165     1299
+``vhq_dwrr``      218064   58401      143     76454     15        -186     -1276     1312
+``vhq_port``      435293   96655      0       70508     9         58       0         1409
+``vhq_csr``       4731     1206       0       812       733       864      0         558
+``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
+``vhq_top``       898027   193942     1735    620982    19        -110     -1223     1623
+================  =======  =========  ======  ========  ========  =======  ========  ========
+
+The table below gives the target that measured each row. The shortest
+period comes from the same target with ``TRADEOFF=3`` added. Every design
+uses its default parameters, which are the full size (2048 subscribers, 16
+ports, 16 groups per port). The RAM wrapper is measured at the shape of the
+largest table.
+
+================  ==============================================================================================
+Design            Target
+================  ==============================================================================================
+``vhq_ram_1r1w``  ``make synth-unit UNIT=vhq_ram_1r1w FLIST=rtl/vhq_ram.f PARAMS="DEPTH=2048 WIDTH=400 MIRROR=1"``
+``vhq_qtab``      ``make synth-unit UNIT=vhq_qtab FLIST=rtl/vhq_qtab.f``
+``vhq_csel``      ``make synth-unit UNIT=vhq_csel FLIST=rtl/vhq_csel.f``
+``vhq_dwrr``      ``make synth-unit UNIT=vhq_dwrr FLIST=rtl/vhq_dwrr.f``
+``vhq_port``      ``make synth-unit UNIT=vhq_port FLIST=rtl/vhq_port.f``
+``vhq_csr``       ``make synth-unit UNIT=vhq_csr FLIST=rtl/vhq_regs.f``
+``vhq_reconf``    ``make synth-unit UNIT=vhq_reconf FLIST=rtl/vhq_regs.f``
+``vhq_top``       ``make synth``
+================  ==============================================================================================
+
+Every design meets the clock by the estimate. The top reaches 1623 ps, and
+every unit with internal paths only reaches 1.42 ns or less. The RAM wrapper
+and ``vhq_reconf`` stop at 1.9 ns to 2.0 ns because their read data leave
+through an output port that keeps 30% of the period for the reader. In the
+top that path ends at a register of the reading unit instead.
+
+The macros take 477,451 um2, which is 77% of the top. Registers make up
+most of the remaining cells, with ``vhq_port`` (96,655) and ``vhq_dwrr``
+(58,401) the largest.
+
+1.3 Worst paths
+===============
+
+The table below lists three paths of each design by the estimate. Each is
+the worst of its kind (register or input to register or output), and the
+three worst kinds are shown. In the top the three worst paths are shown
+instead. Levels count the cells between start and end.
+
+==============  =====  ===========================================  ===========================================  ======  ============================================
+Design          Slack  Start                                        End                                          Levels  Logic
+==============  =====  ===========================================  ===========================================  ======  ============================================
+vhq_ram_1r1w    13     ``g_copy[1].u_array.g_tiles.rd_tile_q``      ``rd_data`` (port)                           24      read tile select (fan-out 44), SECDED
+                                                                                                                         correction of both copies
+vhq_ram_1r1w    52     ``wr_en`` (port)                             macro ``wdata_in``                           10      write source select (fan-out 268), SECDED
+                                                                                                                         encoder
+vhq_ram_1r1w    149    ``g_copy[0].u_array.g_tiles.rd_tile_q``      ``repair_valid_q``                           27      read flags into the repair request
+vhq_qtab        11     ``u_store.g_head[0].u_head...rd_tile_q``     ``u_errmux.g_source[5].u_queue.slot_q``      26      head RAM read flags (fan-out 115), error
+                                                                                                                         record, queue push
+vhq_qtab        13     ``lane_event`` (port)                        head RAM macro ``wdata_in``                  15      write source select by lane, SECDED encoder
+vhq_qtab        239    ``lane_event`` (port)                        ``enq_ready`` (port)                         6       enqueue grant
+vhq_csel        4      ``op_s2``                                    ``u_stamp.u_tstamp.part_hi_s1``              33      class profile select by bank and profile,
+                                                                                                                         length times reciprocal
+vhq_csel        20     ``qtab_csel_event`` (port)                   ``csel_reconf_subcfg_sub`` (port)            13      stage 0 choice of event or reselect
+vhq_csel        342    ``qtab_csel_event`` (port)                   ``u_ram...rd_tile_q``                        20      RAM read address
+vhq_dwrr        15     ``u_credit.rounds_p3``                       ``u_credit.credit_p4``                       33      credit arithmetic
+vhq_dwrr        300    ``u_outq.count_q``                           ``dwrr_port_head`` (port)                    9       output queue read
+vhq_dwrr        320    ``csel_dwrr_head`` (port)                    ``u_park.op_q``                              18      parking of the incoming head
+vhq_port        9      ``dwrr_port_head`` (port)                    ``dwrr_port_head_ready`` (port)              13      group range check, pending update lookup
+                                                                                                                         over 256 groups (fan-out 107)
+vhq_port        71     ``active_bank`` (port)                       ``u_pace.lead_coarse_q``                     25      port configuration bank select (fan-out
+                                                                                                                         228), pacing arithmetic
+vhq_port        100    ``u_reselect.any_s2_q``                      ``u_reselect.reselect_q``                    28      reselect choice
+vhq_csr         733    ``ind_csr_valid`` (port)                     ``ind_data_q``                               9       response capture (fan-out 322)
+vhq_csr         1086   ``ar_held_q``                                ``s_axi_arready`` (port)                     1       read address ready
+vhq_csr         1282   ``ar_addr_q``                                ``r_data_q``                                 12      register read select
+vhq_reconf      28     ``u_profile_flops.word_q``                   ``u_profile_flops.word_q``                   22      parity check of the source bank, then
+                                                                                                                         parity of the copied row
+vhq_reconf      36     ``u_sub_ram...rd_tile_q``                    ``reconf_csel_subcfg`` (port)                24      RAM read, SECDED correction, bank select
+vhq_reconf      1104   ``csr_reconf_ind_valid`` (port)              ``ind_row_q``                                4       indirect request capture
+vhq_top         19     ``u_qtab.u_store.g_head[0]...rd_tile_q``     ``u_qtab.nonzero_s2_q``                      34      head RAM read and correction into the
+                                                                                                                         counts capture and its nonzero test
+vhq_top         27     ``u_qtab.u_store.g_head[0]...rd_tile_q``     ``u_qtab.u_errmux.g_source[5]...count_q``    34      head RAM read flags into the error queue
+vhq_top         271    ``port_xoff`` (port)                         ``u_port.group_q``                           21      pause into the group state
+==============  =====  ===========================================  ===========================================  ======  ============================================
+
+1.4 Findings
+============
+
+No design needs an RTL change to meet the clock at synthesis. The paths
+below are the ones to watch in layout, where the estimate can move by a few
+percent.
+
+* In ``vhq_qtab`` the flags of the head RAM wrappers are ORed over all banks
+  and reach the error queues and the counts capture in the cycle of the
+  read. This is the worst path of the top. A register on the flags before
+  the error merge takes the error queues off the read.
+* In ``vhq_port`` the ready of ``dwrr_port_head`` depends on its payload
+  (range check and pending-update lookup by group). In the top the path
+  starts at the output queue of ``vhq_dwrr`` and crosses both units.
+* In ``vhq_csel`` the class profile is chosen from both banks in the same
+  cycle as the reciprocal multiply.
+* Every design has nets over the slew limit (320 ps for cells, 227 ps at
+  macro pins) where buffer trees are left to placement. Placement must
+  repair them.
