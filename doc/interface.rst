@@ -284,6 +284,29 @@ Strict        no frame of a lower class is committed while a higher class of
               the same subscriber had a visible head when the choice was made
 ============  ===============================================================
 
+4.8 Tiers, gates and heap groups
+--------------------------------
+
+The shaper, the gate unit and the heap engines are not built yet. The rules
+below bind them when they are, and the test plan holds their cases.
+
+* Committed traffic goes before excess traffic at every level. Each tier has
+  its own start test, and an excess child is served only when no servable
+  committed child is backlogged, including a committed child that is not yet
+  eligible by start.
+* A gated frame may start only if its wire time plus the port's transmit
+  latency ends before its class closes. A head that fails this fit is blocked
+  until its class window changes, so its group leaves the choice and a
+  reselect excludes the class. It never holds its port's earliest wire time.
+* A node that returns from the timing wheel, a deferral or a block starts at
+  ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
+  is inserted or compared.
+* A heap group chooses the smallest finish among the children whose start has
+  reached V at the moment of the choice, however many children became eligible
+  at once.
+* A DWRR group delays no decision because of small quanta, also when one
+  subscriber can send in every round while the others need many rounds.
+
 5 Reset and initialization
 ==========================
 

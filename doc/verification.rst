@@ -326,3 +326,30 @@ WF2Q+ groups in heap engines, shaping, time-aware gates, statistics counters
 and the repair of RAM errors under traffic (use case 2). The checks of the
 reference model do not depend on them, so the same tests extend to those
 units once they are enabled by configuration.
+
+4.1 Planned cases for units not built
+=====================================
+
+The cases below belong to units that are not built yet. Each becomes a
+directed test at the top level when its unit joins, and the rule it checks is
+stated in Section 4.8 of the interface specification.
+
+============================  ===============================================  ===============================
+Planned test                  Stimulus                                         Check
+============================  ===============================================  ===============================
+``top_r2_1_gate_fit``         port 0 at 100 Mb/s, its best group heads a       other ports keep their decision
+                              1,522-byte class 3 frame, class 3 opens for      rate, and other groups of port
+                              15 us; other ports and groups backlogged         0 with fitting frames are served
+``top_r2_3_shaped_return``    subscribers A and B on a 25 Gb/s port, equal     A receives its 1 Gb/s after
+                              weights, A shaped to 1 Gb/s, run past 2^31 of    V has moved past 2^31
+                              virtual time
+``top_r2_4_committed_first``  A with an 8 Gb/s committed rate and B with       A receives 8 Gb/s within 1 %
+                              excess only, equal weights, 10 Gb/s port
+``top_r2_5_mass_eligible``    300 equal subscribers of a heap group start at   every choice is the smallest
+                              V = 0 and send one 64-byte frame each            eligible finish, no lost slots
+============================  ===============================================  ===============================
+
+The case of a blocked group or class that holds its port's virtual time is
+covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
+one small-frame subscriber among many large-frame subscribers with small
+quanta is covered at unit level by ``dwrr_r2_6_small_among_large``.
