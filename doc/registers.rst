@@ -341,13 +341,15 @@ and ``ERRLOG_TIME_HI`` and removes it with ``ERRLOG_POP.POP``.
 
 Each source has a holding register of one record, which moves into the log
 as soon as the log has room. Records that arrive while the log clears its
-storage after reset (32 cycles) wait in the holding registers. One record moves per cycle, and the sources
-take turns in a fixed rotation, so records of different sources that arrive
-within a few cycles of each other may leave in a different order than they
-came. Records of one source always stay in order. A record that arrives
-while its source's holding register is still full is lost and counted in
-``OVERFLOWS``. This happens only when the log is full or a source reports on
-consecutive cycles while others are also waiting.
+storage after reset (32 cycles) wait in the holding registers. One record
+moves per cycle, and the sources take turns in a fixed rotation, so records
+of different sources that arrive within a few cycles of each other may leave
+in a different order than they came. Records of one source always stay in
+order. A record that arrives while its source's holding register is still
+full is lost and counted in ``OVERFLOWS``. A held record moves into the log
+before any other source moves two records, so a source whose records arrive
+at least as many cycles apart as there are sources reporting loses none
+while the log has room.
 
 The sources are listed below.
 
@@ -374,8 +376,9 @@ Code   Cause                 Meaning
 5      ``RAM_CORRECTED``     a RAM row was corrected
 6      ``RAM_UNCORRECTED``   a RAM row could not be corrected
 7      ``CFG_SHADOW_BAD``    a commit was refused (Section 7.6)
-8      ``RSP_LENGTH``        a response carried an unexpected length
+8      ``RSP_LENGTH``        a response lacked an expected length
 9      ``QUEUE_RANGE``       a queue outside the build
+10     ``GROUP_EVENT``       a group record out of order in the port stage
 =====  ====================  ==============================================
 
 For source ``RECONF``, ``RAM`` bits 1:0 give the table (0 ``SUB_CFG``, 1

@@ -194,6 +194,7 @@
 #define VHQ_ERR_CFG_SHADOW_BAD   7u
 #define VHQ_ERR_RSP_LENGTH       8u
 #define VHQ_ERR_QUEUE_RANGE      9u
+#define VHQ_ERR_GROUP_EVENT      10u
 
 #define VHQ_SRC_QTAB             0u
 #define VHQ_SRC_CSEL             1u

@@ -533,9 +533,11 @@ module tb_regs
   logic           units_on = 1'b0;
   // Stand-ins stay idle until the first reset has been applied
   logic           models_on = 1'b0;
+  // Keeps a bank marked in use, as a long operation on it would
+  logic [    1:0] hold_bank_busy = '0;
   logic [OPS-1:0] op_live;
   logic [OPS-1:0] op_bank;
-  int             op_left          [OPS];
+  int             op_left             [OPS];
   logic           lane;
   logic           csel_check_q;
   logic           csel_bank_q;
@@ -607,7 +609,7 @@ module tb_regs
       end
     end
     for (int bank = 0; bank < 2; bank++) begin
-      port_reconf_bank_busy[bank] = 1'b0;
+      port_reconf_bank_busy[bank] = hold_bank_busy[bank];
       for (int op = 0; op < OPS; op++) begin
         if (op_live[op] && op_bank[op] == bank[0]) port_reconf_bank_busy[bank] = 1'b1;
       end
@@ -1318,7 +1320,9 @@ module tb_regs
   end
 
   // Empties the log and looks for one record of the configuration banks
-  task automatic expect_record(input err_cause_e cause, input int kind, input int row);
+  // A bank of -1 matches either physical bank
+  task automatic expect_record(input err_cause_e cause, input int kind, input int row,
+                               input int bank = -1);
     logic [31:0] data;
     logic        found;
     found = 1'b0;
@@ -1326,7 +1330,7 @@ module tb_regs
     repeat (data[15:0]) begin
       axi_read(ERRLOG_REC, data);
       if (data[4:0] == cause && data[11:8] == SRC_RECONF && data[13:12] == 2'(kind) &&
-          data[29:16] == 14'(row)) begin
+          data[29:16] == 14'(row) && (bank < 0 || data[14] == bank[0])) begin
         found = 1'b1;
       end
       axi_write(ERRLOG_POP, 32'h1);
@@ -1464,6 +1468,277 @@ module tb_regs
     units_on = 1'b0;
   endtask
 
+  // Bank copy that meets an unreadable active row
+  task automatic test_copy_unreadable();
+    logic [ROW_BITS-1:0] old_value;
+    logic [ROW_BITS-1:0] new_value;
+    logic [        31:0] data;
+    int                  row;
+    int                  other_row;
+    int                  old_bank;
+    int                  new_bank;
+    int                  cycles;
+
+    wait_init();
+    flat_check_on = 1'b1;
+    axi_write(IRQ_ENABLE, 32'hC);
+
+    // Both banks agree on the row, then the shadow gets a new value
+    row       = $urandom_range(NUM_SUBS - 1);
+    other_row = (row + 1 + $urandom_range(NUM_SUBS - 2)) % NUM_SUBS;
+    old_value = random_row(SUB_BITS);
+    stage_random(8);
+    stage(TBL_SUB_CFG, row, old_value);
+    commit_and_wait(1'b0);
+    do new_value = random_row(SUB_BITS); while (new_value == old_value);
+    stage(TBL_SUB_CFG, row, new_value);
+
+    // Damage the row of the new active bank after the swap, while the copy
+    // still waits for the old bank to go quiet
+    old_bank = int'(active_bank);
+    new_bank = 1 - old_bank;
+    hold_bank_busy[old_bank] = 1'b1;
+    axi_write(COMMIT, 32'h1);
+    cycles = 0;
+    while (int'(active_bank) == old_bank && cycles < 4 * (NUM_SUBS + NUM_GROUPS) + 100) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (int'(active_bank) == old_bank) fail("banks did not swap");
+    repeat (8) @(negedge clk);
+    axi_read(STATUS, data);
+    expect_eq("copy waits for the old bank", 64'(data[2]), 64'h1);
+    g_backdoor.flip_sub(new_bank, row);
+    hold_bank_busy[old_bank] = 1'b0;
+    do axi_read(STATUS, data); while (data[2]);
+    axi_read(IRQ_STATUS, data);
+    expect_eq("cause after the copy", 64'(data[3:2]), 64'h1);
+    axi_read(STATUS, data);
+    expect_eq("COMMIT_REFUSED after the copy", 64'(data[3]), 64'h0);
+    axi_write(IRQ_STATUS, 32'hC);
+    ref_copy(new_bank);
+    ref_sub[old_bank][row] = old_value[SUB_BITS-1:0];
+
+    // The shadow row keeps its old value and the failed read is logged
+    check_row(TBL_SUB_CFG, row);
+    expect_record(ERR_RAM_UNCORRECTED, 0, row, new_bank);
+
+    // Commits are refused until software writes that very row
+    commit_and_wait(1'b1);
+    expect_record(ERR_CFG_SHADOW_BAD, 0, row, old_bank);
+    stage(TBL_SUB_CFG, other_row, random_row(SUB_BITS));
+    commit_and_wait(1'b1);
+    expect_record(ERR_CFG_SHADOW_BAD, 0, row, old_bank);
+    stage(TBL_SUB_CFG, row, random_row(SUB_BITS));
+    commit_and_wait(1'b0);
+    check_all_rows();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Error log turns
+  // ---------------------------------------------------------------------------
+
+  localparam int BURST_CYCLES = 20;
+
+  err_source_e unit_sources[UNIT_SOURCES] = '{SRC_QTAB, SRC_CSEL, SRC_DWRR, SRC_PORT, SRC_CSR};
+  int          burst_kept  [UNIT_SOURCES];
+  int          burst_lost  [UNIT_SOURCES];
+  int          burst_order [           $];
+
+  // Each slot with a nonzero gap reports from cycle 0 on, every gap_low to
+  // gap_high cycles. The log is then emptied and matched against what was sent.
+  task automatic errlog_burst(input int gap_low[UNIT_SOURCES], input int gap_high[UNIT_SOURCES],
+                              input int cycles);
+    err_rec_t             sent       [UNIT_SOURCES] [$];
+    logic     [TOD_W-1:0] sent_stamp [UNIT_SOURCES] [$];
+    int                   next_cycle [UNIT_SOURCES];
+    int                   serial;
+    int                   entries;
+    int                   overflows;
+    int                   lost_total;
+    logic     [     31:0] data;
+    logic     [     31:0] time_low;
+    logic     [     31:0] time_high;
+
+    // Empty log, cleared count
+    axi_write(ERRLOG_POP, 32'h2);
+    expect_read(ERRLOG_STATUS, 32'h0);
+    burst_order.delete();
+    serial = 0;
+    for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+      burst_kept[slot] = 0;
+      burst_lost[slot] = 0;
+      next_cycle[slot] = 0;
+    end
+
+    // Raise
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+        tb_src_valid[slot] = 1'b0;
+        if (gap_low[slot] != 0 && cycle == next_cycle[slot]) begin
+          err_rec_t rec;
+          rec       = random_rec(unit_sources[slot]);
+          rec.index = QUEUE_W'(serial);
+          serial++;
+          tb_src_valid[slot] = 1'b1;
+          tb_src_rec[slot]   = rec;
+          sent[slot].push_back(rec);
+          sent_stamp[slot].push_back(tod_ns);
+          next_cycle[slot] += $urandom_range(gap_high[slot], gap_low[slot]);
+        end
+      end
+      @(negedge clk);
+    end
+    clear_sources();
+    repeat (2 * ERR_SOURCES) @(negedge clk);
+
+    // Count
+    axi_read(ERRLOG_STATUS, data);
+    entries   = int'(data[15:0]);
+    overflows = int'(data[31:16]);
+    expect_eq("records kept and lost", 64'(entries + overflows), 64'(serial));
+    if (entries >= 32) fail($sformatf("log filled during the burst (%0d records)", entries));
+
+    // Match the log against each source's records in the order sent
+    repeat (entries) begin
+      int   slot;
+      logic found;
+      axi_read(ERRLOG_REC, data);
+      axi_read(ERRLOG_TIME_LO, time_low);
+      axi_read(ERRLOG_TIME_HI, time_high);
+      axi_write(ERRLOG_POP, 32'h1);
+      slot = -1;
+      for (int source = 0; source < UNIT_SOURCES; source++) begin
+        if (data[11:8] == unit_sources[source]) slot = source;
+      end
+      found = 1'b0;
+      if (slot >= 0) begin
+        burst_order.push_back(slot);
+        while (!found && sent[slot].size() > 0) begin
+          if (rec_word(sent[slot][0]) == data) begin
+            found = 1'b1;
+            expect_eq($sformatf("stamp of record %h", data), {time_high, time_low},
+                      sent_stamp[slot][0]);
+            burst_kept[slot]++;
+          end else begin
+            burst_lost[slot]++;
+          end
+          void'(sent[slot].pop_front());
+          void'(sent_stamp[slot].pop_front());
+        end
+      end
+      if (!found) fail($sformatf("record %h is unknown or out of its source's order", data));
+    end
+
+    lost_total = 0;
+    for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+      burst_lost[slot] += sent[slot].size();
+      lost_total += burst_lost[slot];
+    end
+    expect_eq("records missing against OVERFLOWS", 64'(lost_total), 64'(overflows));
+    axi_write(ERRLOG_POP, 32'h2);
+    axi_write(IRQ_STATUS, 32'h3);
+    for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+      if (gap_low[slot] != 0) begin
+        $display("%0t: %0s kept %0d, lost %0d", $time, unit_sources[slot].name(), burst_kept[slot],
+                 burst_lost[slot]);
+      end
+    end
+  endtask
+
+  task automatic test_errlog_rotation();
+    int gap_low [UNIT_SOURCES];
+    int gap_high[UNIT_SOURCES];
+    wait_init();
+
+    // Sources below a sparse one report every cycle, and the sparse one at
+    // least as many cycles apart as there are sources reporting. The sparse
+    // source has the highest number, so only the rotation serves it in time.
+    for (int trial = 0; trial < 8; trial++) begin
+      logic [UNIT_SOURCES-1:0] busy;
+      int                      sparse_slot;
+      int                      sources;
+      sparse_slot = $urandom_range(UNIT_SOURCES - 1, 1);
+      if (trial < 4) begin
+        busy = UNIT_SOURCES'(1) << $urandom_range(sparse_slot - 1);
+      end else begin
+        do begin
+          busy = UNIT_SOURCES'($urandom) & ((UNIT_SOURCES'(1) << sparse_slot) - 1'b1);
+        end while (busy == '0);
+      end
+      sources = $countones(busy) + 1;
+      for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+        gap_low[slot]  = busy[slot] ? 1 : 0;
+        gap_high[slot] = gap_low[slot];
+      end
+      gap_low[sparse_slot]  = sources;
+      gap_high[sparse_slot] = sources + 2;
+      errlog_burst(gap_low, gap_high, BURST_CYCLES + 4);
+      if (burst_lost[sparse_slot] != 0) begin
+        fail($sformatf(
+             "source %0s lost %0d records beside %0d busy sources",
+             unit_sources[sparse_slot].name(),
+             burst_lost[sparse_slot],
+             sources - 1
+             ));
+      end
+
+      // A lone busy source loses a record only in a cycle the sparse one moved
+      for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+        if (sources == 2 && busy[slot] && burst_lost[slot] > burst_kept[sparse_slot]) begin
+          fail($sformatf(
+               "source %0s lost %0d records for %0d turns of %0s",
+               unit_sources[slot].name(),
+               burst_lost[slot],
+               burst_kept[sparse_slot],
+               unit_sources[sparse_slot].name()
+               ));
+        end
+      end
+    end
+
+    // Sets of sources that all report every cycle, ending with all of them
+    for (int trial = 0; trial < 4; trial++) begin
+      logic [UNIT_SOURCES-1:0] members;
+      int                      size;
+      if (trial == 3) members = '1;
+      else do members = UNIT_SOURCES'($urandom); while ($countones(members) < 2);
+      size = $countones(members);
+      for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+        gap_low[slot]  = members[slot] ? 1 : 0;
+        gap_high[slot] = gap_low[slot];
+      end
+      errlog_burst(gap_low, gap_high, BURST_CYCLES);
+      for (int slot = 0; slot < UNIT_SOURCES; slot++) begin
+        if (members[slot] && burst_kept[slot] < BURST_CYCLES / size) begin
+          fail($sformatf(
+               "source %0s kept %0d of %0d records against %0d others",
+               unit_sources[slot].name(),
+               burst_kept[slot],
+               BURST_CYCLES,
+               size - 1
+               ));
+        end
+      end
+
+      // Every run of as many records as there are sources holds each of them
+      for (int first = 0; first + size <= burst_order.size(); first++) begin
+        logic [UNIT_SOURCES-1:0] seen;
+        seen = '0;
+        for (int offset = 0; offset < size; offset++) seen[burst_order[first+offset]] = 1'b1;
+        if (seen != members) begin
+          fail($sformatf(
+               "log records %0d to %0d skip a turn (sources %b of %b)",
+               first,
+               first + size - 1,
+               seen,
+               members
+               ));
+        end
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1493,14 +1768,16 @@ module tb_regs
     models_on = 1'b1;
 
     unique case (test)
-      "registers": test_registers();
-      "axi":       test_axi();
-      "indirect":  test_indirect();
-      "errlog":    test_errlog();
-      "commit":    test_commit();
-      "refuse":    test_refuse();
-      "reset":     test_reset();
-      default:     fail($sformatf("unknown test %s", test));
+      "registers":       test_registers();
+      "axi":             test_axi();
+      "indirect":        test_indirect();
+      "errlog":          test_errlog();
+      "commit":          test_commit();
+      "refuse":          test_refuse();
+      "reset":           test_reset();
+      "copy_unreadable": test_copy_unreadable();
+      "errlog_rotation": test_errlog_rotation();
+      default:           fail($sformatf("unknown test %s", test));
     endcase
 
     repeat (10) @(negedge clk);

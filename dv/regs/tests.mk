@@ -7,7 +7,7 @@ REGS_F   := dv/regs/tb_regs.f
 REGS_TOP := tb_regs
 
 TESTS += regs_registers regs_axi regs_indirect regs_errlog regs_commit regs_refuse regs_reset \
-         regs_commit_full
+         regs_commit_full regs_copy_unreadable regs_errlog_rotation
 
 regs_registers_F     := $(REGS_F)
 regs_registers_TOP   := $(REGS_TOP)
@@ -49,3 +49,15 @@ regs_commit_full_F     := $(REGS_F)
 regs_commit_full_TOP   := $(REGS_TOP)
 regs_commit_full_SEEDS := 1
 regs_commit_full_ARGS  := +test=commit -GNUM_SUBS=2048 -GNUM_PORTS=16
+
+# Bank copy meeting an unreadable active row
+regs_copy_unreadable_F     := $(REGS_F)
+regs_copy_unreadable_TOP   := $(REGS_TOP)
+regs_copy_unreadable_SEEDS := 1 2 3
+regs_copy_unreadable_ARGS  := +test=copy_unreadable
+
+# Sources sharing the error log by turns
+regs_errlog_rotation_F     := $(REGS_F)
+regs_errlog_rotation_TOP   := $(REGS_TOP)
+regs_errlog_rotation_SEEDS := 1 2 3
+regs_errlog_rotation_ARGS  := +test=errlog_rotation
