@@ -18,17 +18,21 @@ names follow ``source_destination_meaning``.
 
 The table below lists the streams between units.
 
-=====================  ==============  ===========  ===========================================
-Stream                 From            To           Payload and meaning
-=====================  ==============  ===========  ===========================================
-``port_qtab_decide``   vhq_port        vhq_qtab     ``decide_t``: serve the group's committed head
-``qtab_csel_event``    vhq_qtab        vhq_csel     ``sub_event_t``: served row view or activation
-``port_csel_reselect`` vhq_port        vhq_csel     ``reselect_t``: re-head a blocked subscriber
-``csel_dwrr_head``     vhq_csel        vhq_dwrr     ``sub_head_t``: subscriber head and stamps
-``dwrr_port_head``     vhq_dwrr        vhq_port     ``group_head_t``: group head, lock release
-``csel_port_backlog``  vhq_csel        vhq_port     group, class and direction of a class
-                                                    backlog change (valid only, always taken)
-=====================  ==============  ===========  ===========================================
+======================  ==============  ===========  ===========================================
+Stream                  From            To           Payload and meaning
+======================  ==============  ===========  ===========================================
+``port_qtab_decide``    vhq_port        vhq_qtab     ``decide_t``, serve the group's committed
+                                                     head
+``qtab_csel_event``     vhq_qtab        vhq_csel     ``sub_event_t``, served row view or
+                                                     activation
+``port_csel_reselect``  vhq_port        vhq_csel     ``reselect_t``, re-head a blocked
+                                                     subscriber
+``csel_dwrr_head``      vhq_csel        vhq_dwrr     ``sub_head_t``, subscriber head and stamps
+``dwrr_port_head``      vhq_dwrr        vhq_port     ``group_head_t``, group head and lock
+                                                     release
+``csel_port_backlog``   vhq_csel        vhq_port     group, class and direction of a class
+                                                     backlog change (valid only, always taken)
+======================  ==============  ===========  ===========================================
 
 Every unit with state RAMs drives ``<unit>_init_done`` high once its RAM
 wrappers have cleared their rows after reset. The top ANDs these into
