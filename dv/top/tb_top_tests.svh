@@ -301,6 +301,47 @@ task automatic test_back_to_back_port();
   eligibility_args = "--ports --classes";
 endtask
 
+// One group alone on its port: its decisions are spaced by its update pass.
+// Then the port is held off by XOFF with backlog and released, and its first
+// command must follow within the decision latency.
+task automatic test_turnaround_latency();
+  int     subs[$];
+  int     first_index;
+  longint released;
+  real    spacing;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 65535);
+  cfg_group(0, 256);
+  cfg_sub(0, 0, 16000, 0);
+  commit();
+  keep_decisions = 1'b1;
+  fast_responses();
+  subs = '{0};
+  load_frames(subs, 8'h01, 200, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  wait_decisions(150, 100000);
+  spacing = real'(decisions[149].cycle - decisions[49].cycle) / 100.0;
+  measure("group_turnaround", spacing, "cycles", "<= 10");
+  if (spacing > 10.0) tb_fail($sformatf("group turnaround %0.2f cycles, above 10", spacing));
+  wait_drain(100000);
+
+  u_mac.xoff_force[0] = 1'b1;
+  load_frames(subs, 8'h01, 8, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (200) @(posedge clk);
+  first_index = decisions.size();
+  released = cycle;
+  u_mac.xoff_force[0] = 1'b0;
+  while (decisions.size() == first_index) @(posedge clk);
+  measure("decision_latency", real'(decisions[first_index].cycle - released), "cycles", "<= 6");
+  if (decisions[first_index].cycle - released > 6)
+    tb_fail($sformatf("first command %0d cycles after XOFF fell, above 6",
+                      decisions[first_index].cycle - released));
+  wait_drain(100000);
+endtask
+
 task automatic test_weight_change();
   int     subs    [           $];
   int     recip   [FAIR_CLASSES];
@@ -997,6 +1038,7 @@ task automatic run_test(input string name);
     "small_quantum":            test_small_quantum();
     "back_to_back_port":        test_back_to_back_port();
     "weight_change":            test_weight_change();
+    "turnaround_latency":       test_turnaround_latency();
     "pfc_xoff":                 test_pfc_xoff();
     "deq_backpressure":         test_deq_backpressure();
     "pfc_small":                test_pfc_small();

@@ -37,6 +37,12 @@ top_back_to_back_port_TOP           := $(TOP_TB_TOP)
 top_back_to_back_port_SEEDS         := 1
 top_back_to_back_port_ARGS          := +test=back_to_back_port +outdir=$(BUILD)/top/top_back_to_back_port
 
+TESTS += top_turnaround_latency
+top_turnaround_latency_F            := $(TOP_TB_F)
+top_turnaround_latency_TOP          := $(TOP_TB_TOP)
+top_turnaround_latency_SEEDS        := 1
+top_turnaround_latency_ARGS         := +test=turnaround_latency +outdir=$(BUILD)/top/top_turnaround_latency
+
 TESTS += top_weight_change
 top_weight_change_F                 := $(TOP_TB_F)
 top_weight_change_TOP               := $(TOP_TB_TOP)
