@@ -224,6 +224,9 @@ Test                                Stimulus                                    
                                     quantum, frames of 500 to 1,500 bytes       fairness
 ``top_back_to_back_port``           16 groups on one port, 64-byte frames,      port fairness, port and class    dwrr_visit
                                     65 us lead window                           replay, rate measured
+``top_turnaround_latency``          one group alone on a 25 Gb/s port with      decisions at most 10 cycles      (none)
+                                    64-byte frames, then an XOFF release        apart, first command within 6
+                                                                                cycles of the release
 ``top_weight_change``               2 groups and a class profile changed by a   share after the change within    decision_in_commit_window
                                     commit while both are served                600 bytes of 3/4 and 3/8
 ``top_pfc_xoff``                    random XOFF and PFC on 4 ports under        drain after the pauses stop      decision_near_pause
@@ -296,6 +299,8 @@ Test                                Result    Failing check
 ``top_vt_wrap``                     pass
 ``top_small_quantum``               pass
 ``top_back_to_back_port``           pass
+``top_turnaround_latency``          fail      group turnaround 22 cycles against 10;
+                                              decision latency 4 cycles meets 6
 ``top_weight_change``               pass
 ``top_pfc_xoff``                    fail      conservation (frames left after the
                                               pauses stop)
