@@ -23,18 +23,18 @@ the rising edge of ``clk`` and all outputs change only after it.
 The sizes below are parameters of ``vhq_top``. The default build has the full
 sizes.
 
-==================  =========  ===============================================
-Parameter           Default    Meaning
-==================  =========  ===============================================
-``NUM_PORTS``       16         egress ports
-``GROUPS_PER_PORT`` 16         groups per port (group g is on port g / 16)
-``NUM_SUBS``        2048       subscribers
-``NUM_CLASSES``     8          class queues per subscriber (fixed)
-``NUM_HEAPS``       8          heap engines
-``HEAP_LEVELS``     5          heap levels (341 entries)
-``GATES_EN``        1          time-aware gates built
-``STATS_EN``        1          statistics counters built
-==================  =========  ===============================================
+===================  =========  ===============================================
+Parameter            Default    Meaning
+===================  =========  ===============================================
+``NUM_PORTS``        16         egress ports
+``GROUPS_PER_PORT``  16         groups per port (group g is on port g / 16)
+``NUM_SUBS``         2048       subscribers
+``NUM_CLASSES``      8          class queues per subscriber (fixed)
+``NUM_HEAPS``        8          heap engines
+``HEAP_LEVELS``      5          heap levels (341 entries)
+``GATES_EN``         1          time-aware gates built
+``STATS_EN``         1          statistics counters built
+===================  =========  ===============================================
 
 Queue ``q`` belongs to subscriber ``q / 8`` and has class ``q % 8``. The group of
 a subscriber, and so its port, is set in the subscriber configuration table.
