@@ -229,7 +229,9 @@ rate with 64-byte frames.
 ------------------------
 
 The dequeue command of a decision leaves within 6 cycles of the cycle in which
-its port became ready, unless ``deq_ready`` holds it. A head becomes visible
+its port became ready, when no other port is ready in that time and
+``deq_ready`` does not hold it. Ready ports share one decision every two
+cycles. A head becomes visible
 to the scheduler within 8 cycles of the enqueue or response that made its
 length known. Paced wire times are kept in picoseconds, so the byte times of
 all four rates are exact. A port that has been idle paces its next frame from

@@ -133,9 +133,15 @@ The wire time of a decision is (length + 20) bytes times the byte time of the
 port rate in the active bank, read when the decision is taken. Every byte time
 is an odd factor of at most 10 bits times a power of two, so the multiplier
 takes the odd factor and the product is shifted. Paced times are kept in
-picoseconds (low 32 bits, compared by sign). An idle port is pulled up to the
-time of day one cycle after it falls behind, so the next frame is paced from
-max(paced, now) less at most one cycle.
+picoseconds (low 32 bits, compared by sign).
+
+A decided frame starts at the later of the port's paced time and ``tod_ns`` of
+the decision cycle, so a port that has been idle restarts exactly at the time
+of day. The time of day is captured with the decision and converted to
+picoseconds beside the multiplier. Idle ports are also pulled up to a copy of
+the time of day that is two cycles late. This keeps the arbitration order fair
+and every paced time within range of the sign compare, and it never sets the
+start of a frame.
 
 The byte times are listed below.
 
@@ -151,6 +157,12 @@ Rate        Byte time
 The time of day reaches the lead-window compare four cycles late. With a lead
 window of zero this delay is lost on every frame (2.3% at 25 Gb/s with random
 64 to 1,518-byte frames), so the lead window should cover at least 10 ns.
+
+The lead window holds at the decision in this stage. A decision that waits in
+the output register, or in the queue table for its event lane, reaches the
+dequeue command later. Measured at the command, the paced time of that port
+then leads ``tod_ns`` by up to the lead window plus that wait, for as long as
+the port stays busy.
 
 1.5 Decision timing
 ===================
@@ -172,7 +184,9 @@ D        arbiter, group locked, ``port_qtab_decide`` loaded with
          ``cfg_bank = active_bank``, pacing update started
 D+1      ``port_qtab_decide_valid`` high, V advanced (the jump end is added
          in this stage)
-D+1..3   wire time multiplied (two stages) and added to the paced time
+D+1..3   wire time multiplied (two stages), ``tod_ns`` of cycle D converted
+         to picoseconds and compared with the paced time (D+2), and the
+         wire time added to the later of the two (D+3)
 D+4      readiness sees the new paced time
 D+5      earliest next decision of the same port
 =======  ==============================================================
@@ -280,6 +294,12 @@ rules, one decision in flight per group, no decision for an XOFF port or for
 a locked group, the two-cycle spacing and a virtual time that never moves
 back.
 
+At every decision of every test the paced time of the port, before the new
+frame is added, must be at most ``tod_ns`` of the decision cycle plus the lead
+window, with no tolerance. The model restarts an idle port at ``tod_ns`` of
+its decision, and while the port is busy its paced time in the design must
+equal the model to the picosecond.
+
 Shares are checked against a GPS fluid reference with the exact weights
 (256 / reciprocal weight). The bound is one maximum frame plus the stamp
 rounding. The model keeps, for each group, the part of a byte time that each
@@ -308,6 +328,9 @@ Test                        Stimulus and check
 ``port_dr10``               V wrapped twice by a minimum-weight group, idle group
                             from an older epoch re-activated at V
 ``port_pacing``             four rates and lead windows, wire occupancy
+``port_lead``               every port contending, 9,216-byte and 64 to 9,216-byte
+                            frames, lead windows of 0, 250 and 4,000 ns, queue
+                            table ready three cycles in ten
 ``port_xoff_pfc``           all-blocked group, other group served and V advancing,
                             reselect on allowed backlog, XOFF and pause toggling
 ``port_latency``            XOFF released on a ready port, cycles to the transfer
@@ -335,14 +358,17 @@ Shares, 64 to 1,518-byte frames                  within 1,512 bytes of fluid
                                                  (1,512 less rounding)
 Largest stamp rounding of a group                46 bytes
 Wire occupancy, lead window 500 ns or more       1.000
-Synthesis, slow corner, 16 ports of 16 groups    435,000 cells, 97,000
-                                                 registers, 70,500 um2,
-                                                 +9 ps estimated slack,
-                                                 +58 ps netlist slack
+Largest lead at a decision, 4,000 ns window,     3,990.8 ns
+9,216-byte frames at 25 Gb/s
+Synthesis, slow corner, 16 ports of 16 groups    434,000 cells, 97,000
+                                                 registers, 70,400 um2,
+                                                 +5 ps estimated slack,
+                                                 -19 ps netlist slack
 ===============================================  ==============================
 
-The lone-group figure includes the testbench's update pass of 3 to 10
-cycles. The activation figure includes a wait for the group's previous
+The worst netlist path is in the stamp multiplier of the record pipeline
+(``vhq_tstamp``, ``part_hi_s1``). The lone-group figure includes the
+testbench's update pass of 3 to 10 cycles. The activation figure includes a wait for the group's previous
 record, which stays in the update pipeline for five cycles.
 
 With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles, which is

@@ -318,8 +318,7 @@ Test                                Result    Failing check
 ``top_dr01_lone_reactivate``        pass
 ``top_dr02_no_double_serve``        pass
 ``top_dr03_quantum_above_frame``    pass
-``top_dr05_tiny_quantum``           fail      pacing (wire time up to 8 ns beyond the
-                                              lead window)
+``top_dr05_tiny_quantum``           pass      0.76 ns to spare on the lead check
 ``top_dr07_rate_change``            pass
 ``top_dr10_idle_restart``           pass
 ``top_blocked_group_vt``            pass

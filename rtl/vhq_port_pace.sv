@@ -138,6 +138,11 @@ module vhq_port_pace
   logic                    wire_s3_valid_q;
   logic [PORT_INDEX_W-1:0] wire_s3_port_q;
   logic [      WIRE_W-1:0] wire_s3_ps_q;
+  logic [      PACE_W-1:0] start_s1_coarse_q;
+  logic [      PACE_W-1:0] start_s1_fine_q;
+  logic [      PACE_W-1:0] start_s2_now_q;
+  logic [      PACE_W-1:0] start_s2_paced;
+  logic [      PACE_W-1:0] start_s3_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,15 +198,48 @@ module vhq_port_pace
   end
 
   // ---------------------------------------------------------------------------
+  // Start of the decided frame
+  // ---------------------------------------------------------------------------
+  // The time of day is taken in the decision cycle and converted beside the
+  // multiplier, so a port that fell behind restarts from tod_ns at its
+  // decision and not from the older copy that pulls idle ports up. The paced
+  // time of the port is stable from the cycle after its decision.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_s1_coarse_q <= '0;
+      start_s1_fine_q   <= '0;
+      start_s2_now_q    <= '0;
+      start_s3_base_q   <= '0;
+    end else begin
+      if (decide_pace_fire) begin
+        start_s1_coarse_q <= (PACE_W'(tod_ns) << 10) - (PACE_W'(tod_ns) << 4);
+        start_s1_fine_q   <= PACE_W'(tod_ns) << 3;
+      end
+      if (wire_s1_valid_q) begin
+        start_s2_now_q <= start_s1_coarse_q - start_s1_fine_q;
+      end
+      if (wire_s2_valid_q) begin
+        start_s3_base_q <= stamp_before(start_s2_paced, start_s2_now_q) ? start_s2_now_q :
+            start_s2_paced;
+      end
+    end
+  end
+
+  assign start_s2_paced = pace_port_time_q[wire_s2_port_q];
+
+  // ---------------------------------------------------------------------------
   // Paced wire time
   // ---------------------------------------------------------------------------
-  // An idle port is pulled up to the time of day every cycle, so the next
-  // frame is paced from max(paced, now). The port stays closed from its
-  // decision until the new time and the order below have both settled.
+  // An idle port is also pulled up to the time of day, which keeps the
+  // arbitration order fair and every paced time within the range of the sign
+  // compare. The port stays closed from its decision until the new time and
+  // the order below have both settled.
 
   logic [NUM_PORTS-1:0]    pace_busy_q;
   logic [NUM_PORTS-1:0]    pace_behind_q;
   logic [NUM_PORTS-1:0]    wire_add;
+  logic [   PACE_W-1:0]    pace_next;
   logic [START_CYCLES-1:0] start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,6 +255,8 @@ module vhq_port_pace
       wire_add[p] = wire_s3_valid_q && (wire_s3_port_q == PORT_INDEX_W'(p));
     end
   end
+
+  assign pace_next = pace_add(start_s3_base_q, PACE_W'(wire_s3_ps_q));
 
   // The compare with the time of day is registered, to keep it off the add
   // below. A port is then pulled up one cycle later than it falls behind,
@@ -239,7 +279,7 @@ module vhq_port_pace
         if (start_q[0]) begin
           pace_port_time_q[p] <= tod_ps_q;
         end else if (wire_add[p]) begin
-          pace_port_time_q[p] <= pace_add(pace_port_time_q[p], PACE_W'(wire_s3_ps_q));
+          pace_port_time_q[p] <= pace_next;
         end else if (!pace_busy_q[p] && pace_behind_q[p]) begin
           pace_port_time_q[p] <= tod_ps_q;
         end

@@ -182,6 +182,9 @@ module tb_port;
   real                                      start_rounding       [  NG];
   longint unsigned                          last_fire            [  NP];
   longint unsigned                          paced_model          [  NP];
+  longint unsigned                          exact_paced          [  NP];
+  longint                                   exact_lead_max       [  NP];
+  longint unsigned                          exact_restarts       [  NP];
   logic            [             39:0]      vtime_seen           [  NP];
   logic            [             31:0]      vtime_hist           [HIST] [NP];
   logic            [           NP-1:0][7:0] pause_hist           [HIST];
@@ -423,6 +426,7 @@ module tb_port;
            ));
     byte_ps = rate_byte_ps(rate[active_bank][p]);
     wire_ps = 64'(frames[g][0].length + WIRE_OVERHEAD_BYTES) * byte_ps;
+    check_exact_pacing(p, lead_ps, wire_ps);
     if (paced_model[p] + TOL_PS < now_ps) paced_model[p] = now_ps - TOL_PS;
     paced_model[p] += wire_ps;
     if (window_open) begin
@@ -435,6 +439,39 @@ module tb_port;
     end
     wire_sum_ps[p] += wire_ps;
     last_fire[p] = cyc;
+  endtask
+
+  // The lead rule of the interface, checked exactly at every decision
+  // against tod_ns as the port sees it. The port's own paced time must also
+  // equal the model while the port is busy on the wire, so a restart from a
+  // late or early time of day is caught at the next decision.
+  task automatic check_exact_pacing(int unsigned p, longint unsigned lead_ps,
+                                    longint unsigned wire_ps);
+    longint unsigned decided_ps;
+    longint          lead_now;
+    decided_ps = 64'(tod_ns) * 1000;
+    lead_now   = longint'(exact_paced[p]) - longint'(decided_ps);
+    if (exact_paced[p] > decided_ps + lead_ps)
+      fail($sformatf(
+           "port %0d paced %0d ps ahead of tod_ns at its decision (lead %0d ps)",
+           p,
+           lead_now,
+           lead_ps
+           ));
+    if (lead_now > exact_lead_max[p]) exact_lead_max[p] = lead_now;
+    if (exact_paced[p] > decided_ps) begin
+      if (dut.pace_port_time_q[p] != exact_paced[p][31:0])
+        fail($sformatf(
+             "port %0d paced time %0d ps, model %0d ps",
+             p,
+             dut.pace_port_time_q[p],
+             exact_paced[p][31:0]
+             ));
+    end else begin
+      exact_paced[p] = decided_ps;
+      exact_restarts[p]++;
+    end
+    exact_paced[p] += wire_ps;
   endtask
 
   always @(posedge clk) begin
@@ -662,7 +699,10 @@ module tb_port;
     end
     for (int p = 0; p < NP; p++) begin
       paced_model[p] = 0;
-      vtime_seen[p]  = '0;
+      exact_paced[p] = 0;
+      exact_lead_max[p] = 0;
+      exact_restarts[p] = 0;
+      vtime_seen[p] = '0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

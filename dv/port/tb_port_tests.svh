@@ -227,6 +227,43 @@ task automatic test_pacing();
   end
 endtask
 
+// Frames of up to 9,216 bytes against lead windows of up to 4,000 ns, with
+// every port contending and the queue table slow to take decisions, so that a
+// decision waits in the output register as it does in the block
+task automatic test_lead();
+  int unsigned leads[4] = '{4000, 4000, 250, 0};
+  rate_e       rates[4] = '{RATE_25G, RATE_25G, RATE_10G, RATE_25G};
+  ready_percent = 30;
+  for (int p = 0; p < NP; p++) begin
+    rate[0][p] = rates[p%4];
+    rate[1][p] = rates[p%4];
+    lead_ns[0][p] = leads[p%4];
+    lead_ns[1][p] = leads[p%4];
+    for (int i = 0; i < 2; i++) begin
+      int unsigned g;
+      g = p * GPP + i;
+      if (p % 4 == 0) setup_group(g, 512, 1'b1, 9216, 9216, 1'b0);
+      else setup_group(g, 512, 1'b1, 64, 9216, 1'b0);
+      fill_group(g, 3);
+    end
+  end
+  wait_cycles(run_cycles);
+
+  // restarts come from the ports with short windows and from the first frame
+  for (int p = 0; p < NP; p++) begin
+    $display(
+        "MEASURE lead port %0d rate %s lead_ns %0d decisions %0d restarts %0d largest_lead_ps %0d",
+        p, rates[p%4].name(), leads[p%4], port_decisions[p], exact_restarts[p], exact_lead_max[p]);
+    if (port_decisions[p] < 5)
+      fail($sformatf("port %0d made only %0d decisions", p, port_decisions[p]));
+    if (exact_restarts[p] == 0) fail($sformatf("port %0d never restarted from tod_ns", p));
+  end
+  for (int p = 0; p < NP; p += 4) begin
+    if (exact_lead_max[p] < longint'(leads[0]) * 1000 - 2955520)
+      fail($sformatf("port %0d never filled its lead window", p));
+  end
+endtask
+
 task automatic test_xoff_pfc();
   int unsigned blocked_group = 128;
   int unsigned other_group = 129;
@@ -430,6 +467,7 @@ task automatic run_test(string name);
     "dr07":         test_dr07();
     "dr10":         test_dr10();
     "pacing":       test_pacing();
+    "lead":         test_lead();
     "xoff_pfc":     test_xoff_pfc();
     "latency":      test_latency();
     "backpressure": test_backpressure();

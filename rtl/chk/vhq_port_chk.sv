@@ -11,24 +11,28 @@ module vhq_port_chk
     parameter int unsigned NUM_PORTS       = 16,
     parameter int unsigned GROUPS_PER_PORT = 16
 ) (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic         [                NUM_PORTS-1:0]              port_xoff,
-    input logic                                                      sched_enable,
-    input logic                                                      port_qtab_decide_valid,
-    input logic                                                      port_qtab_decide_ready,
-    input decide_t                                                   port_qtab_decide,
-    input logic                                                      port_csel_reselect_valid,
-    input logic                                                      port_csel_reselect_ready,
-    input reselect_t                                                 port_csel_reselect,
-    input logic                                                      dwrr_port_head_valid,
-    input logic                                                      dwrr_port_head_ready,
-    input group_head_t                                               dwrr_port_head,
-    input logic                                                      decide_fire,
-    input logic         [        $clog2(NUM_PORTS)-1:0]              arb_port,
-    input logic         [                NUM_PORTS-1:0][GROUP_W-1:0] cand_group_q,
-    input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_q,
-    input logic         [                NUM_PORTS-1:0][VTIME_W-1:0] port_vtime_q
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic         [                NUM_PORTS-1:0]                port_xoff,
+    input logic                                                        sched_enable,
+    input logic                                                        port_qtab_decide_valid,
+    input logic                                                        port_qtab_decide_ready,
+    input decide_t                                                     port_qtab_decide,
+    input logic                                                        port_csel_reselect_valid,
+    input logic                                                        port_csel_reselect_ready,
+    input reselect_t                                                   port_csel_reselect,
+    input logic                                                        dwrr_port_head_valid,
+    input logic                                                        dwrr_port_head_ready,
+    input group_head_t                                                 dwrr_port_head,
+    input logic                                                        decide_fire,
+    input logic         [        $clog2(NUM_PORTS)-1:0]                arb_port,
+    input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] cand_group_q,
+    input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]                group_q,
+    input logic         [                NUM_PORTS-1:0][  VTIME_W-1:0] port_vtime_q,
+    input logic         [                    TOD_W-1:0]                tod_ns,
+    input logic                                                        active_bank,
+    input port_cfg_t    [                          1:0][NUM_PORTS-1:0] reconf_port_cfg,
+    input logic         [                NUM_PORTS-1:0][         31:0] pace_port_time_q
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -88,6 +92,48 @@ module vhq_port_chk
     port_qtab_decide_valid |->
       (32'(port_qtab_decide.group >> LOCAL_W) == 32'(port_qtab_decide.port)) &&
       (32'(port_qtab_decide.group) < 32'(NUM_GROUPS)));
+
+  // ---------------------------------------------------------------------------
+  // Lead window
+  // ---------------------------------------------------------------------------
+  // The window reaches the compare a few cycles after a change, so the
+  // largest window of the last LEAD_CYCLES cycles is allowed.
+
+  localparam int unsigned LEAD_CYCLES = 5;
+  localparam int unsigned PACE_W = 32;
+
+  logic [LEAD_CYCLES-1:0][NUM_PORTS-1:0][LATENCY_NS_W-1:0] lead_hist_q;
+  logic [NUM_PORTS-1:0][LATENCY_NS_W-1:0] lead_largest;
+  logic [PACE_W-1:0] lead_limit_ps;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_hist_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        lead_hist_q[0][p] <= reconf_port_cfg[active_bank][p].lead_window_ns;
+      end
+      for (int k = 1; k < LEAD_CYCLES; k++) begin
+        lead_hist_q[k] <= lead_hist_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lead_largest[p] = reconf_port_cfg[active_bank][p].lead_window_ns;
+      for (int k = 0; k < LEAD_CYCLES; k++) begin
+        if (lead_hist_q[k][p] > lead_largest[p]) lead_largest[p] = lead_hist_q[k][p];
+      end
+    end
+    lead_limit_ps = PACE_W'(tod_ns * 64'd1000) + PACE_W'(lead_largest[arb_port]) * PACE_W'(1000);
+  end
+
+  // The paced time before the new frame is within the window of tod_ns
+  decide_within_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> stamp_not_after(
+      pace_port_time_q[arb_port], lead_limit_ps
+  ));
 
   // ---------------------------------------------------------------------------
   // One decision in flight per group
