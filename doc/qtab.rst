@@ -23,7 +23,9 @@ built). Queue *q* belongs to subscriber *q* / 8 and class *q* mod 8.
 
 Each table is one or more mirrored ``vhq_ram_1r1w`` instances, read and
 written a row at a time. The head cache is split into 32 RAMs, one per class
-and slot, so a fill or a pop writes one slot without a read. The tables are
+and slot, so a fill or a pop writes one slot without a read. Each head-cache
+RAM has a write address of its own, so two writes to different slots can
+share a cycle. The tables are
 listed below.
 
 ==============  ==========================  ============  ==================================
@@ -58,22 +60,25 @@ same row.
 
 The decision pass runs as below. A decision waits in a one-entry input
 register and issues in the next decision-lane cycle *t* in which the tracker
-has a free entry, the queue has fewer than four dequeues in flight, the
-dequeue FIFO has space and the class selector FIFO has a promised place.
+has a free entry, the dequeue FIFO has space and the class selector FIFO has a
+promised place. The issue also requires fewer than four dequeues of the queue
+in flight, but a decision never meets that limit, because a queue at four is
+not announced (section 1.3).
 
 =========  ====================================================================
 Cycle      Action
 =========  ====================================================================
 *t*        tracker entry allocated, dequeue command written to the FIFO, tables
            read
-*t* + 1    ``deq_valid`` (when the FIFO was empty), rows captured, a fill in
-           this cycle is merged into the head row
+*t* + 1    ``deq_valid`` (when the FIFO was empty), rows captured, fills of
+           cycles *t* and *t* + 1 merged into the head row
 *t* + 2    counts updated, popped slot cleared, expectation stored in the
-           tracker, view slots chosen
-*t* + 3    counts and backlog written, a fill in this cycle is merged into the
+           tracker, view slots chosen, a fill in this cycle merged into the
+           view
+*t* + 3    counts and backlog written, a fill in this cycle merged into the
            view
 *t* + 4    ``SUB_EV_SERVED`` written to the class selector FIFO, waiting entry
-           marked in the tracker
+           marked in the tracker, queues at four in flight held
 *t* + 5    ``qtab_csel_event_valid`` (when the FIFO was empty)
 =========  ====================================================================
 
@@ -83,7 +88,9 @@ written at *r* + 3. A fill, when the queue held fewer than four frames, is
 written at *r* + 4, together with ``SUB_EV_ACTIVATE`` when the queue was empty.
 ``enq_ready`` is low while the register is full and the event slot is not
 granted, before ``init_done``, and while no class selector place can be
-promised.
+promised. The last place is kept for a waiting decision, because a decision
+held in the input register behind enqueues would reach the queue manager
+after its port has paused.
 
 The event lane is shared per slot. One event-lane cycle in eight belongs to
 the scrubber port (``integ_qtab_scrub_*``), which reads the three tables at its
@@ -92,10 +99,24 @@ first, then an enqueue, and the scrubber takes any slot left idle. An enqueue
 never uses the scrubber's slot, even when the scrubber has no request, so the
 enqueue grant does not depend on the scrubber's input.
 
-The head-cache write of the event lane carries one fill per event-lane cycle.
-An enqueue fill has its slot at *r* + 4 without waiting. A fill from a response
-or a time-out waits in the tracker for an event-lane cycle without an enqueue
-fill.
+The head cache takes two writes per cycle. The lane write carries the pop of
+a decision at *t* + 2 and the fill of an enqueue at *r* + 4, which never
+waits. The second write carries one fill from the tracker (a response or a
+time-out) in any cycle, on another slot RAM than the lane write. Waiting fills
+are written in turn, starting after the entry written last. A tracker fill
+also waits while one of these holds:
+
+* the lane write uses its slot RAM;
+* it belongs to the subscriber of the served record or of the enqueue fill of
+  this cycle, whose mark or hold it would miss;
+* it sends an activation, and the served record, an enqueue activation or the
+  lack of a class selector place holds the event FIFO.
+
+Response fills come at up to one per decision, so with decisions at full rate
+they need nearly every event-lane cycle. Limited to the event lane, and taken
+in a fixed order, they left queues parked for hundreds of cycles with their
+lengths already returned, and the class selector served lower classes
+meanwhile.
 
 1.3 Ordering rules
 ==================
@@ -104,34 +125,47 @@ Operations on one queue take effect in the order of their reads, and the rules
 below follow from the lane timing.
 
 * A response, a decision and an enqueue that arrive in one cycle on one queue
-  are taken in that order. A decision that would be the fifth in flight waits
-  until the response has retired its entry, and the enqueue reads the counts
-  after the decision has popped its frame. The response's fill is written
-  within three cycles of the decision's read and so is in its view, unless
-  enqueue fills hold the head-cache write. The head is then reported waiting
-  and is announced by an activation after the served record.
+  are taken in that order. The response retires its entry before the decision
+  is counted, and the enqueue reads the counts after the decision has popped
+  its frame. The response's fill is normally written within three cycles of
+  the decision's read and so is in its view. When the tracker write is held
+  longer, the head is reported waiting and is announced by an activation
+  after the served record.
 * A decision read at *t* sees every enqueue read before *t* and every fill
-  written up to *t* + 3. An enqueue fill lands at most three cycles after the
-  next decision read, so a decision never reports a head as waiting when its
-  enqueue came first.
+  written up to *t* + 3. A tracker fill is never written at *t* + 4 on the
+  decided subscriber, so the mark set then finds its entry. An enqueue fill
+  lands at most three cycles after the next decision read, so a decision never
+  reports a head as waiting when its enqueue came first.
 * A fill written after *t* + 3 is not in the view. It is announced by an
   activation, which leaves the FIFO after the served record.
 
-A queue is announced to the class selector only when its head slot becomes
-valid while it is not announced. That happens in two cases:
+A queue is announced to the class selector while it is backlogged, its head
+slot is valid and it has fewer than four dequeues in flight. An activation is
+sent when a queue that is not announced reaches that state, in three cases:
 
 * an enqueue to an empty queue, whose activation carries the enqueue's length;
 * a fill into the head slot of a backlogged queue whose head a decision found
   waiting. The decision marks the tracker entry that will fill the slot, and
-  the fill sends the activation.
+  the fill sends the activation;
+* the first retirement of a dequeue of a held queue (below).
 
 A served record announces every queue whose view has ``head_valid`` set, and
 no activation follows for those.
 
+A queue with four dequeues in flight and a valid head is held. The served
+record then reports it as backlogged without a head, and an enqueue to such a
+queue while it is empty sends no activation. Every tracker entry of the queue
+is marked with the head length. The first marked entry to retire (by response
+or time-out) passes through Fill, where it counts as in flight, and sends the
+activation in a cycle without a served record. The marks of the other entries are then
+cleared, and they retire without an activation. The count is taken from the
+tracker in the cycle of the served push or the enqueue fill, so an activation
+pushed before a served record is always matched by a view with the head.
+
 A served record carries the request in ``decide`` and the eight queues in
 ``view`` as they stand after the pop. ``backlogged`` is set when the queue holds
-a frame, ``head_valid`` when its head slot is filled, and ``head_length`` is the
-clamped head length. ``allowed`` is zero. An activation carries the subscriber,
+a frame, ``head_valid`` when its head slot is filled and the queue is not
+held, and ``head_length`` is the clamped head length. ``allowed`` is zero. An activation carries the subscriber,
 class and clamped length in ``decide`` and the same head in ``view[cls]``, with
 every other field zero.
 
@@ -156,7 +190,8 @@ Fence      retired by a time-out, held for one more time-out period so that a
 
 A decision expects a length when the queue held more than four frames (after
 earlier decisions and enqueues). The expectation and the popped slot are kept
-in the entry.
+in the entry. A Fill entry without an expected length belongs to a held queue
+and writes nothing to the head cache.
 
 A response is looked up by its tag two cycles after it arrives. It is matched
 when the entry is Out, its generation equals the tag's and its queue equals the
@@ -240,7 +275,7 @@ Table               Row                       Data
 
 A tracker read is answered in the second cycle after the request, a table
 read in the third cycle after its event slot. A head-cache read does not see
-a fill written in the cycle of its read.
+an enqueue fill written in the cycle of its read.
 
 1.7 Throughput and latency
 ==========================
@@ -261,11 +296,10 @@ Decision transfer to ``qtab_csel_event_valid``     6 cycles
 =================================================  ==================
 
 A decision that arrives in a decision-lane cycle waits one cycle more, so the
-two latencies are 2 or 3 and 6 or 7 cycles. A decision on a queue with four
-dequeues in flight keeps ``port_qtab_decide_ready`` low until one of them
-retires, which is normally within one response time. A burst of lost
-responses can hold up to 64 tracker entries for the time-out, and decisions
-for every port wait meanwhile.
+two latencies are 2 or 3 and 6 or 7 cycles. A queue with four dequeues in
+flight does not hold the decision input, because it is not announced. A burst
+of lost responses can hold up to 64 tracker entries for the time-out, and
+decisions for every port wait meanwhile.
 
 1.8 Verification
 ================
@@ -278,8 +312,9 @@ frames of the queue, every command against its decision, every response
 against the match the model expects, and the error log totals against the
 faults injected. Each test ends by draining all traffic. The bound checker
 ``vhq_qtab_chk`` asserts the handshake rules, at most four dequeues in flight
-per queue, an answer for every response, no lost error record and no count
-underflow. The tests are listed below.
+per queue, no decision on a queue with four in flight (so the per-queue limit
+in front of the issue never holds a decision), an answer for every response,
+no lost error record and no count underflow. The tests are listed below.
 
 ===========================  ======================================================
 Test                         Stimulus
@@ -300,4 +335,11 @@ Test                         Stimulus
 ``qtab_dr06_late_response``  late responses held until their tracker index is
                              reused by a newer command of the same queue
 ``qtab_dr11_full_rate``      rates of section 1.7, failing below 7/16 per cycle
+``qtab_full_queue_hold``     a queue held at four in flight with a valid head,
+                             decisions on 15 other subscribers at 0.5 per cycle
+                             meanwhile, the queue announced once after its first
+                             response
+``qtab_fill_order``          full-rate traffic as in ``qtab_dr11_full_rate``,
+                             failing when a returned length is missing from a
+                             served view more than 200 cycles later
 ===========================  ======================================================

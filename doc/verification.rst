@@ -311,7 +311,7 @@ Test                                Result    Failing check
                                               class was released
 ``top_strict_deep``                 pass
 ``top_pace_accuracy``               pass
-``top_deq_backpressure``            fail      XOFF (command 10 cycles after XOFF rose)
+``top_deq_backpressure``            pass
 ``top_reset_mid_traffic``           pass
 ``top_lost_late_dup``               pass
 ``top_regs_first_cycle``            pass

@@ -136,10 +136,20 @@ module vhq_qtab
   logic           [       BL_ROW_W-1:0]             backlog_wr_row;
   logic           [        CLASSES-1:0]             backlog_wr_data;
   logic           [          BANKS-1:0]             head_wr_en;
-  logic           [          ROW_W-1:0]             head_wr_row;
-  head_slot_t                                       head_wr_data;
-  logic           [         BANK_W-1:0]             head_wr_bank;
-  logic                                             head_wr_any;
+  logic           [          BANKS-1:0][ ROW_W-1:0] head_wr_row;
+  head_slot_t     [          BANKS-1:0]             head_wr_data;
+  logic                                             lane_wr_any;
+  logic           [          ROW_W-1:0]             lane_wr_row;
+  logic           [         BANK_W-1:0]             lane_wr_bank;
+  head_slot_t                                       lane_wr_data;
+  logic                                             fill_wr_any;
+  logic           [          ROW_W-1:0]             fill_wr_row;
+  logic           [         BANK_W-1:0]             fill_wr_bank;
+  head_slot_t                                       fill_wr_data;
+  logic                                             last_fill_valid_q;
+  logic           [          ROW_W-1:0]             last_fill_row_q;
+  logic           [         BANK_W-1:0]             last_fill_bank_q;
+  head_slot_t                                       last_fill_data_q;
 
   // last write, for forwarding
   logic                                             last_counts_valid_q;
@@ -239,6 +249,22 @@ module vhq_qtab
   fill_t                                            track_fill;
   logic                                             track_fill_activate;
   logic                                             track_fill_take;
+  logic                                             track_fill_write;
+  logic           [          LEN_W-1:0]             track_fill_activate_length;
+
+  // queues held at four in flight
+  logic                                             served_push;
+  logic           [          SUB_W-1:0]             view_sub;
+  logic           [          SUB_W-1:0]             full_sub;
+  logic           [        CLASSES-1:0]             class_full;
+  logic                                             served_hold_en;
+  logic           [        CLASSES-1:0]             served_hold_mask;
+  logic           [        CLASSES-1:0][ LEN_W-1:0] served_hold_length;
+  logic                                             enq_activate;
+  logic                                             enq_hold;
+  logic                                             hold_en;
+  logic           [        CLASSES-1:0]             hold_mask;
+  logic           [        CLASSES-1:0][ LEN_W-1:0] hold_length;
 
   // class selector events
   logic                                             event_push;
@@ -341,38 +367,45 @@ module vhq_qtab
   // ---------------------------------------------------------------------------
 
   vhq_qtab_tracker u_tracker (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rsp_timeout_cycles(rsp_timeout_cycles),
-      .reconcile_length  (reconcile_length),
-      .alloc_ready       (alloc_ready),
-      .alloc_tag         (alloc_tag),
-      .alloc_en          (dec_issue),
-      .alloc_queue       ({dec_hold_q.sub, dec_hold_q.cls}),
-      .expect_en         (dec_s2),
-      .expect_index      (op_s2_q.tag.index),
-      .expect_length     (counts_selected.packets > PKTS_W'(INFLIGHT_PER_QUEUE)),
-      .expect_slot       (popped_slot),
-      .query_queue       (query_queue),
-      .query_match       (query_match),
-      .in_flight         (in_flight),
-      .mark_en           (mark_en),
-      .mark_queue        (mark_queue),
-      .mark_slot         (mark_slot),
-      .rsp_valid         (rsp_valid && ready_all),
-      .rsp               (rsp),
-      .rsp_matched       (rsp_matched),
-      .rsp_err_valid     (rsp_err_valid),
-      .rsp_err_cause     (rsp_err_cause),
-      .rsp_err_queue     (rsp_err_queue),
-      .timeout_err_valid (timeout_err_valid),
-      .timeout_err_queue (timeout_err_queue),
-      .fill_valid        (track_fill_valid),
-      .fill              (track_fill),
-      .fill_activate     (track_fill_activate),
-      .fill_take         (track_fill_take),
-      .ind_index         (ind_index),
-      .ind_entry         (ind_entry)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rsp_timeout_cycles  (rsp_timeout_cycles),
+      .reconcile_length    (reconcile_length),
+      .alloc_ready         (alloc_ready),
+      .alloc_tag           (alloc_tag),
+      .alloc_en            (dec_issue),
+      .alloc_queue         ({dec_hold_q.sub, dec_hold_q.cls}),
+      .expect_en           (dec_s2),
+      .expect_index        (op_s2_q.tag.index),
+      .expect_length       (counts_selected.packets > PKTS_W'(INFLIGHT_PER_QUEUE)),
+      .expect_slot         (popped_slot),
+      .query_queue         (query_queue),
+      .query_match         (query_match),
+      .in_flight           (in_flight),
+      .mark_en             (mark_en),
+      .mark_queue          (mark_queue),
+      .mark_slot           (mark_slot),
+      .full_sub            (full_sub),
+      .class_full          (class_full),
+      .hold_en             (hold_en),
+      .hold_mask           (hold_mask),
+      .hold_length         (hold_length),
+      .rsp_valid           (rsp_valid && ready_all),
+      .rsp                 (rsp),
+      .rsp_matched         (rsp_matched),
+      .rsp_err_valid       (rsp_err_valid),
+      .rsp_err_cause       (rsp_err_cause),
+      .rsp_err_queue       (rsp_err_queue),
+      .timeout_err_valid   (timeout_err_valid),
+      .timeout_err_queue   (timeout_err_queue),
+      .fill_valid          (track_fill_valid),
+      .fill                (track_fill),
+      .fill_activate       (track_fill_activate),
+      .fill_write          (track_fill_write),
+      .fill_activate_length(track_fill_activate_length),
+      .fill_take           (track_fill_take),
+      .ind_index           (ind_index),
+      .ind_entry           (ind_entry)
   );
 
   // ---------------------------------------------------------------------------
@@ -415,7 +448,11 @@ module vhq_qtab
   // ---------------------------------------------------------------------------
 
   assign enq_drop = enq_hold_valid_q && enq_hold_q.range_bad;
-  assign enq_wants = enq_hold_valid_q && !enq_hold_q.range_bad && (credit_q != '0);
+  // The last class selector place is kept for a waiting decision, so that
+  // enqueues cannot hold back a port's choice while the class selector is
+  // slow.
+  assign enq_wants = enq_hold_valid_q && !enq_hold_q.range_bad &&
+      (credit_q > EVENT_COUNT_W'(dec_hold_valid_q));
   assign enq_ready = ready_all && (!enq_hold_valid_q || enq_grant || enq_drop);
   assign enq_accept = enq_valid && enq_ready;
 
@@ -547,10 +584,19 @@ module vhq_qtab
     assign nonzero_capture[cls] = (counts_capture[cls].packets != '0);
   end
 
-  // A fill written in this cycle is added to the row just read.
+  // A fill written in this cycle is added to the row just read, and so is a
+  // fill written in the cycle of the read, which the RAM did not return.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_capture
-    assign head_capture[bank] = (head_wr_en[bank] && (head_wr_row == op_s1_q.row)) ?
-        head_wr_data : rd_head[bank];
+    always_comb begin
+      if (head_wr_en[bank] && (head_wr_row[bank] == op_s1_q.row)) begin
+        head_capture[bank] = head_wr_data[bank];
+      end else if (last_fill_valid_q && (last_fill_bank_q == BANK_W'(bank)) &&
+                   (last_fill_row_q == op_s1_q.row)) begin
+        head_capture[bank] = last_fill_data_q;
+      end else begin
+        head_capture[bank] = rd_head[bank];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -723,48 +769,110 @@ module vhq_qtab
   // Head-cache write
   // ---------------------------------------------------------------------------
 
-  // An enqueue fill always has its slot, four cycles after its read. A
-  // response fill takes the event write when no enqueue fill needs it.
+  // The lane write is the pop of a decision or the fill of an enqueue, which
+  // always has its slot four cycles after its read. A fill from the tracker
+  // is written in any cycle, to another bank.
   assign enq_fill_write = enq_s4_valid_q && enq_s4_q.fill;
-  assign track_fill_take = lane_event && !enq_fill_write && track_fill_valid &&
-      (credit_q > EVENT_COUNT_W'(enq_grant));
 
   always_comb begin
-    head_wr_any  = 1'b0;
-    head_wr_row  = op_s2_q.row;
-    head_wr_bank = {op_s2_q.cls, popped_slot};
-    head_wr_data = '0;
+    lane_wr_any  = 1'b0;
+    lane_wr_row  = op_s2_q.row;
+    lane_wr_bank = {op_s2_q.cls, popped_slot};
+    lane_wr_data = '0;
     if (dec_s2) begin
-      head_wr_any = 1'b1;
+      lane_wr_any = 1'b1;
     end else if (enq_fill_write) begin
-      head_wr_any  = 1'b1;
-      head_wr_row  = enq_s4_q.row;
-      head_wr_bank = {enq_s4_q.cls, enq_s4_q.slot};
-      head_wr_data = '{valid: 1'b1, length: enq_s4_q.length};
-    end else if (track_fill_take) begin
-      head_wr_any  = 1'b1;
-      head_wr_row  = queue_row(track_fill.queue);
-      head_wr_bank = {track_fill.queue[CLASS_W-1:0], track_fill.slot};
-      head_wr_data = '{valid: 1'b1, length: track_fill.length};
+      lane_wr_any  = 1'b1;
+      lane_wr_row  = enq_s4_q.row;
+      lane_wr_bank = {enq_s4_q.cls, enq_s4_q.slot};
+      lane_wr_data = '{valid: 1'b1, length: enq_s4_q.length};
     end
   end
 
+  assign fill_wr_row = queue_row(track_fill.queue);
+  assign fill_wr_bank = {track_fill.queue[CLASS_W-1:0], track_fill.slot};
+  assign fill_wr_data = '{valid: 1'b1, length: track_fill.length};
+  assign fill_wr_any = track_fill_take && track_fill_write;
+
+  // A tracker fill stays off the subscriber whose served record or enqueue
+  // fill is in this cycle, because the mark or hold set now would miss it.
+  // Its activation needs the event FIFO, which a served record or an enqueue
+  // activation may hold.
+  assign track_fill_take = track_fill_valid &&
+      (!track_fill_activate ||
+       (credit_q > (EVENT_COUNT_W'(enq_grant) + EVENT_COUNT_W'(dec_issue)))) &&
+      !(lane_wr_any && track_fill_write && (lane_wr_bank == fill_wr_bank)) &&
+      !(served_push && (track_fill.queue[QUEUE_W-1:CLASS_W] == mark_queue[QUEUE_W-1:CLASS_W])) &&
+      !(enq_s4_valid_q && (fill_wr_row == enq_s4_q.row)) &&
+      !(track_fill_activate && (served_push || (enq_fill_write && enq_s4_q.activate)));
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_wr
-    assign head_wr_en[bank] = head_wr_any && (head_wr_bank == BANK_W'(bank));
+    always_comb begin
+      head_wr_en[bank]   = 1'b0;
+      head_wr_row[bank]  = lane_wr_row;
+      head_wr_data[bank] = lane_wr_data;
+      if (lane_wr_any && (lane_wr_bank == BANK_W'(bank))) begin
+        head_wr_en[bank] = 1'b1;
+      end else if (fill_wr_any && (fill_wr_bank == BANK_W'(bank))) begin
+        head_wr_en[bank]   = 1'b1;
+        head_wr_row[bank]  = fill_wr_row;
+        head_wr_data[bank] = fill_wr_data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fill_valid_q <= 1'b0;
+    end else begin
+      last_fill_valid_q <= fill_wr_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_wr_any) begin
+      last_fill_row_q  <= fill_wr_row;
+      last_fill_bank_q <= fill_wr_bank;
+      last_fill_data_q <= fill_wr_data;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Class selector events
   // ---------------------------------------------------------------------------
 
-  assign activate_push = (enq_fill_write && enq_s4_q.activate) ||
-      (track_fill_take && track_fill_activate);
-  assign activate_sub = enq_fill_write ? SUB_W'(enq_s4_q.row) : track_fill.queue[QUEUE_W-1:CLASS_W];
-  assign activate_cls = enq_fill_write ? enq_s4_q.cls : track_fill.queue[CLASS_W-1:0];
-  assign activate_length = enq_fill_write ? enq_s4_q.length : track_fill.length;
+  assign activate_push = enq_activate || (track_fill_take && track_fill_activate);
+  assign activate_sub = enq_activate ? SUB_W'(enq_s4_q.row) : track_fill.queue[QUEUE_W-1:CLASS_W];
+  assign activate_cls = enq_activate ? enq_s4_q.cls : track_fill.queue[CLASS_W-1:0];
+  assign activate_length = enq_activate ? enq_s4_q.length : track_fill_activate_length;
 
   assign credit_take_fill = track_fill_take && track_fill_activate;
-  assign credit_release = enq_s4_valid_q && !(enq_s4_q.fill && enq_s4_q.activate);
+  assign credit_release = enq_s4_valid_q && !enq_activate;
+
+  // ---------------------------------------------------------------------------
+  // Queues held at four in flight
+  // ---------------------------------------------------------------------------
+
+  // The tracker counts the subscriber's queues one cycle after it is given
+  // the subscriber: the served view in event-lane cycles, the enqueue fill in
+  // decision-lane cycles.
+  assign full_sub = lane_event ? view_sub : SUB_W'(enq_s3_q.row);
+
+  assign enq_hold = enq_fill_write && enq_s4_q.activate && class_full[enq_s4_q.cls];
+  assign enq_activate = enq_fill_write && enq_s4_q.activate && !class_full[enq_s4_q.cls];
+
+  // Served holds come in decision-lane cycles and enqueue holds in event-lane
+  // cycles.
+  always_comb begin
+    hold_en     = served_hold_en || enq_hold;
+    hold_mask   = served_hold_mask;
+    hold_length = served_hold_length;
+    if (lane_event) begin
+      hold_mask = '0;
+      hold_mask[enq_s4_q.cls] = 1'b1;
+      hold_length = {CLASSES{enq_s4_q.length}};
+    end
+  end
 
   vhq_qtab_event #(
       .ROW_W(ROW_W),
@@ -777,9 +885,8 @@ module vhq_qtab
       .served_nonzero       (nonzero_updated),
       .served_slot          (head_slot_s2),
       .served_head          (head_view_s2),
-      .head_wr_any          (head_wr_any),
+      .head_wr_en           (head_wr_en),
       .head_wr_row          (head_wr_row),
-      .head_wr_bank         (head_wr_bank),
       .head_wr_data         (head_wr_data),
       .activate_valid       (activate_push),
       .activate_sub         (activate_sub),
@@ -788,6 +895,12 @@ module vhq_qtab
       .mark_en              (mark_en),
       .mark_queue           (mark_queue),
       .mark_slot            (mark_slot),
+      .served_push          (served_push),
+      .view_sub             (view_sub),
+      .class_full           (class_full),
+      .hold_en              (served_hold_en),
+      .hold_mask            (served_hold_mask),
+      .hold_length          (served_hold_length),
       .take_decision        (dec_issue),
       .take_enqueue         (enq_grant),
       .take_fill            (credit_take_fill),

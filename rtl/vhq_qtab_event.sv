@@ -8,43 +8,50 @@ module vhq_qtab_event
 #(
     parameter  int unsigned ROW_W   = 11,
     parameter  int unsigned DEPTH   = 8,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned BANKS   = CLASSES * HEAD_SLOTS
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // decision after its update
-    input  logic                                        served_valid,
-    input  decide_t                                     served_decide,
-    input  logic       [       CLASSES-1:0]             served_nonzero,
-    input  logic       [       CLASSES-1:0][SLOT_W-1:0] served_slot,
-    input  head_slot_t [       CLASSES-1:0]             served_head,
-    // head-cache write of this cycle
-    input  logic                                        head_wr_any,
-    input  logic       [         ROW_W-1:0]             head_wr_row,
-    input  logic       [CLASS_W+SLOT_W-1:0]             head_wr_bank,
-    input  head_slot_t                                  head_wr_data,
+    input  logic                                 served_valid,
+    input  decide_t                              served_decide,
+    input  logic       [CLASSES-1:0]             served_nonzero,
+    input  logic       [CLASSES-1:0][SLOT_W-1:0] served_slot,
+    input  head_slot_t [CLASSES-1:0]             served_head,
+    // head-cache writes of this cycle
+    input  logic       [  BANKS-1:0]             head_wr_en,
+    input  logic       [  BANKS-1:0][ ROW_W-1:0] head_wr_row,
+    input  head_slot_t [  BANKS-1:0]             head_wr_data,
     // activation from a fill written in this cycle
-    input  logic                                        activate_valid,
-    input  logic       [         SUB_W-1:0]             activate_sub,
-    input  logic       [       CLASS_W-1:0]             activate_cls,
-    input  logic       [         LEN_W-1:0]             activate_length,
+    input  logic                                 activate_valid,
+    input  logic       [  SUB_W-1:0]             activate_sub,
+    input  logic       [CLASS_W-1:0]             activate_cls,
+    input  logic       [  LEN_W-1:0]             activate_length,
     // waiting head of the served queue
-    output logic                                        mark_en,
-    output logic       [       QUEUE_W-1:0]             mark_queue,
-    output logic       [        SLOT_W-1:0]             mark_slot,
+    output logic                                 mark_en,
+    output logic       [QUEUE_W-1:0]             mark_queue,
+    output logic       [ SLOT_W-1:0]             mark_slot,
+    // queues of the served subscriber with four in flight
+    output logic                                 served_push,
+    output logic       [  SUB_W-1:0]             view_sub,
+    input  logic       [CLASSES-1:0]             class_full,
+    output logic                                 hold_en,
+    output logic       [CLASSES-1:0]             hold_mask,
+    output logic       [CLASSES-1:0][ LEN_W-1:0] hold_length,
     // space promised ahead of a push
-    input  logic                                        take_decision,
-    input  logic                                        take_enqueue,
-    input  logic                                        take_fill,
-    input  logic                                        release_enqueue,
-    output logic       [       COUNT_W-1:0]             credit,
+    input  logic                                 take_decision,
+    input  logic                                 take_enqueue,
+    input  logic                                 take_fill,
+    input  logic                                 release_enqueue,
+    output logic       [COUNT_W-1:0]             credit,
     // class selector
-    output logic                                        event_push,
-    output logic                                        event_pop,
-    output logic       [       COUNT_W-1:0]             event_count,
-    output logic                                        qtab_csel_event_valid,
-    input  logic                                        qtab_csel_event_ready,
-    output sub_event_t                                  qtab_csel_event
+    output logic                                 event_push,
+    output logic                                 event_pop,
+    output logic       [COUNT_W-1:0]             event_count,
+    output logic                                 qtab_csel_event_valid,
+    input  logic                                 qtab_csel_event_ready,
+    output sub_event_t                           qtab_csel_event
 );
 
   logic                                  view_valid_q;
@@ -53,9 +60,11 @@ module vhq_qtab_event
   logic        [CLASSES-1:0][SLOT_W-1:0] view_slot_q;
   head_slot_t  [CLASSES-1:0]             view_head_q;
   class_view_t [CLASSES-1:0]             view;
+  head_slot_t  [CLASSES-1:0]             served_merged;
   logic                                  push_served_q;
   decide_t                               push_decide_q;
   class_view_t [CLASSES-1:0]             push_view_q;
+  class_view_t [CLASSES-1:0]             push_view;
   logic                                  push_waiting_q;
   logic        [ SLOT_W-1:0]             push_slot_q;
   logic        [  LEN_W-1:0]             activate_clamped;
@@ -86,22 +95,33 @@ module vhq_qtab_event
     end
   end
 
+  // Fills written in the update cycle and the cycle after still belong to
+  // the view. The pop of the served class is in another slot.
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_served
+    logic [CLASS_W+SLOT_W-1:0] bank;
+
+    assign bank = {CLASS_W'(cls), served_slot[cls]};
+    assign served_merged[cls] = (head_wr_en[bank] &&
+                                 (head_wr_row[bank] == ROW_W'(served_decide.sub))) ?
+        head_wr_data[bank] : served_head[cls];
+  end
+
   always_ff @(posedge clk) begin
     if (served_valid) begin
       view_decide_q  <= served_decide;
       view_nonzero_q <= served_nonzero;
       view_slot_q    <= served_slot;
-      view_head_q    <= served_head;
+      view_head_q    <= served_merged;
     end
   end
 
-  // A fill written in this cycle still belongs to the view.
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_view
-    head_slot_t head;
+    logic       [CLASS_W+SLOT_W-1:0] bank;
+    head_slot_t                      head;
 
-    assign head = (head_wr_any && (head_wr_row == ROW_W'(view_decide_q.sub)) &&
-                   (head_wr_bank == {CLASS_W'(cls), view_slot_q[cls]})) ?
-        head_wr_data : view_head_q[cls];
+    assign bank = {CLASS_W'(cls), view_slot_q[cls]};
+    assign head = (head_wr_en[bank] && (head_wr_row[bank] == ROW_W'(view_decide_q.sub))) ?
+        head_wr_data[bank] : view_head_q[cls];
 
     assign view[cls] = '{
             backlogged: view_nonzero_q[cls],
@@ -119,9 +139,25 @@ module vhq_qtab_event
     end
   end
 
+  assign view_sub   = view_decide_q.sub;
+  assign served_push = push_served_q;
   assign mark_en    = push_served_q && push_waiting_q;
   assign mark_queue = {push_decide_q.sub, push_decide_q.cls};
   assign mark_slot  = push_slot_q;
+
+  // A queue with four dequeues in flight is reported without its head and
+  // held until one of them leaves the tracker.
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_hold
+    assign hold_mask[cls] = push_view_q[cls].head_valid && class_full[cls];
+    assign hold_length[cls] = push_view_q[cls].head_length;
+    assign push_view[cls] = '{
+            backlogged: push_view_q[cls].backlogged,
+            head_valid: push_view_q[cls].head_valid && !class_full[cls],
+            head_length: push_view_q[cls].head_length
+        };
+  end
+
+  assign hold_en = push_served_q && (|hold_mask);
 
   // ---------------------------------------------------------------------------
   // Event FIFO
@@ -134,7 +170,7 @@ module vhq_qtab_event
     if (push_served_q) begin
       event_push_data.kind   = SUB_EV_SERVED;
       event_push_data.decide = push_decide_q;
-      event_push_data.view   = push_view_q;
+      event_push_data.view   = push_view;
     end else begin
       event_push_data.kind = SUB_EV_ACTIVATE;
       event_push_data.decide.sub = activate_sub;
@@ -148,8 +184,7 @@ module vhq_qtab_event
     end
   end
 
-  // Served records come in decision-lane cycles and activations in event-lane
-  // cycles, so at most one is pushed per cycle.
+  // An activation never comes in the cycle of a served record.
   assign event_push = push_served_q || activate_valid;
   assign event_pop  = qtab_csel_event_valid && qtab_csel_event_ready;
 

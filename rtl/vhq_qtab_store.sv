@@ -12,29 +12,29 @@ module vhq_qtab_store
     localparam int unsigned BL_ROWS  = (NUM_SUBS + CLASSES - 1) / CLASSES,
     localparam int unsigned BL_ROW_W = (BL_ROWS > 1) ? $clog2(BL_ROWS) : 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    output logic                         init_done,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    output logic                                    init_done,
     // read, all three RAMs at once
-    input  logic                         rd_en,
-    input  logic          [   ROW_W-1:0] rd_row,
-    input  logic          [BL_ROW_W-1:0] rd_backlog_row,
-    output queue_counts_t [ CLASSES-1:0] rd_counts,
-    output head_slot_t    [   BANKS-1:0] rd_head,
-    output logic          [ CLASSES-1:0] rd_backlog,
-    output logic          [         2:0] rd_corrected,
-    output logic          [         2:0] rd_uncorrectable,
+    input  logic                                    rd_en,
+    input  logic          [   ROW_W-1:0]            rd_row,
+    input  logic          [BL_ROW_W-1:0]            rd_backlog_row,
+    output queue_counts_t [ CLASSES-1:0]            rd_counts,
+    output head_slot_t    [   BANKS-1:0]            rd_head,
+    output logic          [ CLASSES-1:0]            rd_backlog,
+    output logic          [         2:0]            rd_corrected,
+    output logic          [         2:0]            rd_uncorrectable,
     // counts and backlog writes
-    input  logic                         counts_wr_en,
-    input  logic          [   ROW_W-1:0] counts_wr_row,
-    input  queue_counts_t [ CLASSES-1:0] counts_wr_data,
-    input  logic                         backlog_wr_en,
-    input  logic          [BL_ROW_W-1:0] backlog_wr_row,
-    input  logic          [ CLASSES-1:0] backlog_wr_data,
-    // head-cache write, one bank
-    input  logic          [   BANKS-1:0] head_wr_en,
-    input  logic          [   ROW_W-1:0] head_wr_row,
-    input  head_slot_t                   head_wr_data
+    input  logic                                    counts_wr_en,
+    input  logic          [   ROW_W-1:0]            counts_wr_row,
+    input  queue_counts_t [ CLASSES-1:0]            counts_wr_data,
+    input  logic                                    backlog_wr_en,
+    input  logic          [BL_ROW_W-1:0]            backlog_wr_row,
+    input  logic          [ CLASSES-1:0]            backlog_wr_data,
+    // head-cache write, a row of its own per bank
+    input  logic          [   BANKS-1:0]            head_wr_en,
+    input  logic          [   BANKS-1:0][ROW_W-1:0] head_wr_row,
+    input  head_slot_t    [   BANKS-1:0]            head_wr_data
 );
 
   localparam int unsigned COUNTS_W = CLASSES * $bits(queue_counts_t);
@@ -88,8 +88,8 @@ module vhq_qtab_store
         .rd_corrected    (head_corrected[bank]),
         .rd_uncorrectable(head_uncorrectable[bank]),
         .wr_en           (head_wr_en[bank]),
-        .wr_addr         (head_wr_row),
-        .wr_data         (head_wr_data),
+        .wr_addr         (head_wr_row[bank]),
+        .wr_data         (head_wr_data[bank]),
         .init_done       (head_init_done[bank])
     );
   end

@@ -6,45 +6,53 @@
 module vhq_qtab_tracker
   import vhq_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic           [       CYCLES_W-1:0] rsp_timeout_cycles,
-    input  logic           [          LEN_W-1:0] reconcile_length,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic           [       CYCLES_W-1:0]            rsp_timeout_cycles,
+    input  logic           [          LEN_W-1:0]            reconcile_length,
     // allocation
-    output logic                                 alloc_ready,
-    output tag_t                                 alloc_tag,
-    input  logic                                 alloc_en,
-    input  logic           [        QUEUE_W-1:0] alloc_queue,
+    output logic                                            alloc_ready,
+    output tag_t                                            alloc_tag,
+    input  logic                                            alloc_en,
+    input  logic           [        QUEUE_W-1:0]            alloc_queue,
     // expectation, known two cycles after allocation
-    input  logic                                 expect_en,
-    input  logic           [        TRACK_W-1:0] expect_index,
-    input  logic                                 expect_length,
-    input  logic           [         SLOT_W-1:0] expect_slot,
+    input  logic                                            expect_en,
+    input  logic           [        TRACK_W-1:0]            expect_index,
+    input  logic                                            expect_length,
+    input  logic           [         SLOT_W-1:0]            expect_slot,
     // in-flight query
-    input  logic           [        QUEUE_W-1:0] query_queue,
-    output logic           [TRACKER_ENTRIES-1:0] query_match,
-    output logic           [TRACKER_ENTRIES-1:0] in_flight,
+    input  logic           [        QUEUE_W-1:0]            query_queue,
+    output logic           [TRACKER_ENTRIES-1:0]            query_match,
+    output logic           [TRACKER_ENTRIES-1:0]            in_flight,
     // waiting head
-    input  logic                                 mark_en,
-    input  logic           [        QUEUE_W-1:0] mark_queue,
-    input  logic           [         SLOT_W-1:0] mark_slot,
+    input  logic                                            mark_en,
+    input  logic           [        QUEUE_W-1:0]            mark_queue,
+    input  logic           [         SLOT_W-1:0]            mark_slot,
+    // queues held at four in flight
+    input  logic           [          SUB_W-1:0]            full_sub,
+    output logic           [        CLASSES-1:0]            class_full,
+    input  logic                                            hold_en,
+    input  logic           [        CLASSES-1:0]            hold_mask,
+    input  logic           [        CLASSES-1:0][LEN_W-1:0] hold_length,
     // queue-manager responses
-    input  logic                                 rsp_valid,
-    input  qm_rsp_t                              rsp,
-    output logic                                 rsp_matched,
-    output logic                                 rsp_err_valid,
-    output err_cause_e                           rsp_err_cause,
-    output logic           [        QUEUE_W-1:0] rsp_err_queue,
-    output logic                                 timeout_err_valid,
-    output logic           [        QUEUE_W-1:0] timeout_err_queue,
+    input  logic                                            rsp_valid,
+    input  qm_rsp_t                                         rsp,
+    output logic                                            rsp_matched,
+    output logic                                            rsp_err_valid,
+    output err_cause_e                                      rsp_err_cause,
+    output logic           [        QUEUE_W-1:0]            rsp_err_queue,
+    output logic                                            timeout_err_valid,
+    output logic           [        QUEUE_W-1:0]            timeout_err_queue,
     // fills
-    output logic                                 fill_valid,
-    output fill_t                                fill,
-    output logic                                 fill_activate,
-    input  logic                                 fill_take,
+    output logic                                            fill_valid,
+    output fill_t                                           fill,
+    output logic                                            fill_activate,
+    output logic                                            fill_write,
+    output logic           [          LEN_W-1:0]            fill_activate_length,
+    input  logic                                            fill_take,
     // indirect read
-    input  logic           [        TRACK_W-1:0] ind_index,
-    output tracker_entry_t                       ind_entry
+    input  logic           [        TRACK_W-1:0]            ind_index,
+    output tracker_entry_t                                  ind_entry
 );
 
   localparam int unsigned ENTRIES = TRACKER_ENTRIES;
@@ -66,6 +74,8 @@ module vhq_qtab_tracker
   logic         [ ENTRIES-1:0][  SLOT_W-1:0] slot_q;
   logic         [ ENTRIES-1:0]               expect_q;
   logic         [ ENTRIES-1:0]               waiting_q;
+  logic         [ ENTRIES-1:0]               hold_q;
+  logic         [ ENTRIES-1:0][   LEN_W-1:0] hold_length_q;
   logic         [ ENTRIES-1:0]               expired_q;
   logic         [ ENTRIES-1:0]               timed_out_q;
   logic         [ ENTRIES-1:0][CYCLES_W-1:0] stamp_q;
@@ -117,9 +127,24 @@ module vhq_qtab_tracker
   // state writes this cycle
   logic         [ ENTRIES-1:0]               state_write;
 
+  // held queues
+  logic         [ ENTRIES-1:0]               sub_match;
+  logic         [ ENTRIES-1:0]               sub_match_q;
+  logic         [ ENTRIES-1:0]               release_clear;
+  logic                                      release_now;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+
+  function automatic logic saturated_four(input logic [ENTRIES-1:0] vector);
+    logic [TRACK_W:0] total;
+    total = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      total = total + (TRACK_W + 1)'(vector[entry]);
+    end
+    return total >= (TRACK_W + 1)'(INFLIGHT_PER_QUEUE);
+  endfunction
 
   function automatic logic [TRACK_W:0] first_from(input logic [ENTRIES-1:0] vector,
                                                   input logic [TRACK_W-1:0] start);
@@ -282,7 +307,7 @@ module vhq_qtab_tracker
     if (candidate_valid_q) begin
       pending[candidate_q] = 1'b0;
     end
-    {candidate_next_found, candidate_next_index} = first_from(pending, '0);
+    {candidate_next_found, candidate_next_index} = first_from(pending, candidate_q + 1'b1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,9 +332,46 @@ module vhq_qtab_tracker
     end
   end
 
-  assign fill_valid    = candidate_valid_q;
-  assign fill          = candidate_fill_q;
-  assign fill_activate = waiting_q[candidate_q];
+  assign fill_valid = candidate_valid_q;
+  assign fill = candidate_fill_q;
+  assign fill_write = expect_q[candidate_q];
+  assign fill_activate = waiting_q[candidate_q] || hold_q[candidate_q];
+  assign fill_activate_length = waiting_q[candidate_q] ? candidate_fill_q.length :
+      hold_length_q[candidate_q];
+
+  // ---------------------------------------------------------------------------
+  // Held queues
+  // ---------------------------------------------------------------------------
+
+  // The subscriber match is taken one cycle ahead, from the served view in
+  // event-lane cycles and from the enqueue fill in decision-lane cycles. An
+  // entry allocated in that cycle is compared with its new queue.
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_sub_match
+    assign sub_match[entry] = (alloc_en && (alloc_index_q == TRACK_W'(entry))) ?
+        (alloc_queue[QUEUE_W-1:CLASS_W] == full_sub) :
+        (queue_q[entry][QUEUE_W-1:CLASS_W] == full_sub);
+  end
+
+  always_ff @(posedge clk) begin
+    sub_match_q <= sub_match;
+  end
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class_full
+    logic [ENTRIES-1:0] members;
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_member
+      assign members[entry] = sub_match_q[entry] && in_flight[entry] &&
+          (queue_q[entry][CLASS_W-1:0] == CLASS_W'(cls));
+    end
+    assign class_full[cls] = saturated_four(members);
+  end
+
+  // The first entry of a held queue to leave announces it, and the others
+  // of that queue then retire quietly.
+  assign release_now = fill_take && hold_q[candidate_q];
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_release
+    assign release_clear[entry] = release_now && (queue_q[entry] == candidate_fill_q.queue);
+  end
 
   // ---------------------------------------------------------------------------
   // Entry update
@@ -324,6 +386,8 @@ module vhq_qtab_tracker
     logic do_timeout;
     logic do_fill;
     logic do_mark;
+    logic do_hold;
+    logic held;
 
     assign do_alloc = alloc_en && (alloc_index_q == INDEX);
     assign do_expect = expect_en && (expect_index == INDEX);
@@ -332,6 +396,10 @@ module vhq_qtab_tracker
     assign do_fill = fill_take && (candidate_q == INDEX);
     assign do_mark     = mark_en && in_flight[entry] && expect_q[entry] &&
         (queue_q[entry] == mark_queue) && (slot_q[entry] == mark_slot);
+
+    assign do_hold = hold_en && sub_match_q[entry] && in_flight[entry] &&
+        hold_mask[queue_q[entry][CLASS_W-1:0]];
+    assign held = hold_q[entry] || do_hold;
 
     assign state_write[entry] = do_alloc || do_response || do_timeout || do_fill;
 
@@ -342,6 +410,7 @@ module vhq_qtab_tracker
         expired_q[entry]   <= 1'b0;
         timed_out_q[entry] <= 1'b0;
         waiting_q[entry]   <= 1'b0;
+        hold_q[entry]      <= 1'b0;
         expect_q[entry]    <= 1'b0;
       end else begin
         if (do_alloc) begin
@@ -351,16 +420,18 @@ module vhq_qtab_tracker
           waiting_q[entry]   <= 1'b0;
           expect_q[entry]    <= 1'b0;
         end else if (do_response) begin
+          // A held entry leaves through Fill, so that its queue is announced
+          // in an event-lane cycle and stays counted until then.
           if (state_q[entry] == ENTRY_FENCE) begin
             state_q[entry] <= ENTRY_FREE;
           end else begin
-            state_q[entry] <= expect_q[entry] ? ENTRY_FILL : ENTRY_FREE;
+            state_q[entry] <= (expect_q[entry] || held) ? ENTRY_FILL : ENTRY_FREE;
           end
         end else if (do_timeout) begin
           if (state_q[entry] == ENTRY_FENCE) begin
             state_q[entry] <= ENTRY_FREE;
           end else begin
-            state_q[entry]     <= expect_q[entry] ? ENTRY_FILL : ENTRY_FENCE;
+            state_q[entry]     <= (expect_q[entry] || held) ? ENTRY_FILL : ENTRY_FENCE;
             timed_out_q[entry] <= 1'b1;
           end
         end else if (do_fill) begin
@@ -373,6 +444,12 @@ module vhq_qtab_tracker
 
         if (do_mark) begin
           waiting_q[entry] <= 1'b1;
+        end
+
+        if (do_alloc || release_clear[entry]) begin
+          hold_q[entry] <= 1'b0;
+        end else if (do_hold) begin
+          hold_q[entry] <= 1'b1;
         end
 
         if (state_write[entry]) begin
@@ -394,6 +471,10 @@ module vhq_qtab_tracker
 
       if (do_expect) begin
         slot_q[entry] <= expect_slot;
+      end
+
+      if (do_hold) begin
+        hold_length_q[entry] <= hold_length[queue_q[entry][CLASS_W-1:0]];
       end
 
       if (do_response) begin

@@ -42,6 +42,8 @@ module tb_qtab;
     bit          overflow;
     bit          ram_errors;
     bit          cases;
+    bit          full_hold;
+    int unsigned fill_limit;
   } settings_t;
 
   settings_t cfg;
@@ -313,7 +315,9 @@ module tb_qtab;
         measure_rates: 1'b0,
         overflow: 1'b0,
         ram_errors: 1'b0,
-        cases: 1'b0
+        cases: 1'b0,
+        full_hold: 1'b0,
+        fill_limit: 0
     };
     case (name)
       "basic": begin
@@ -370,6 +374,26 @@ module tb_qtab;
         cfg.deq_ready_percent = 100;
         cfg.event_ready_percent = 100;
         cfg.latency_max = 6;
+      end
+      "full_queue_hold": begin
+        cfg.full_hold = 1'b1;
+        cfg.enq_percent = 100;
+        cfg.decide_percent = 100;
+        cfg.deq_ready_percent = 100;
+        cfg.event_ready_percent = 100;
+        cfg.scrub_percent = 0;
+        cfg.timeout = 4000;
+        cfg.cycles = 1000;
+      end
+      "fill_order": begin
+        cfg.enq_percent = 100;
+        cfg.decide_percent = 100;
+        cfg.deq_ready_percent = 100;
+        cfg.event_ready_percent = 100;
+        cfg.scrub_percent = 100;
+        cfg.prefill = 12;
+        cfg.cycles = 6000;
+        cfg.fill_limit = 200;
       end
       "ram_errors": begin
         cfg.ram_errors = 1'b1;
@@ -450,6 +474,13 @@ module tb_qtab;
       if (known_valid[sub][cls]) begin
         fail($sformatf("activation of queue %0d that is already announced", queue));
       end
+      // The model counts a dequeue from its command to its response, which
+      // is never longer than the unit holds it. A time-out is counted only
+      // when its error record arrives, so queues with one are left out.
+      if (skip_queue[queue] ||
+          ((in_flight[queue] >= INFLIGHT_PER_QUEUE) && (lost_open[queue] == 0))) begin
+        fail($sformatf("activation of queue %0d with four dequeues in flight", queue));
+      end
       if (locked[sub] && (locked_class[sub] == int'(cls))) begin
         fail($sformatf("activation of queue %0d before its served record", queue));
       end
@@ -474,6 +505,25 @@ module tb_qtab;
         end
         if (event_sample.view[k].head_valid) begin
           check_head(queue, event_sample.view[k].head_length, "view");
+        end
+        if ((cfg.fill_limit != 0) && event_sample.view[k].backlogged &&
+            !event_sample.view[k].head_valid && (in_flight[queue] < INFLIGHT_PER_QUEUE) &&
+            delivered.exists(
+                {32'(queue), decided[queue]}
+            ) && (cycle > delivered[{32'(queue), decided[queue]}] + cfg.fill_limit)) begin
+          fail($sformatf(
+               "queue %0d frame %0d: length returned at cycle %0d still not in the view",
+               queue,
+               decided[queue],
+               delivered[{
+                 32'(queue), decided[queue]
+               }]
+               ));
+        end
+        if ((skip_queue[queue] ||
+             ((in_flight[queue] >= INFLIGHT_PER_QUEUE) && (lost_open[queue] == 0))) &&
+            event_sample.view[k].head_valid) begin
+          fail($sformatf("queue %0d announced with four dequeues in flight", queue));
         end
         served_view[sub][k]  = event_sample.view[k];
         known_valid[sub][k]  = event_sample.view[k].head_valid;
@@ -549,6 +599,11 @@ module tb_qtab;
   // Queue manager
   // ---------------------------------------------------------------------------
 
+  // returned lengths and held queues
+  int unsigned frame_of_tag[int unsigned];
+  int unsigned delivered   [longint unsigned];
+  bit          skip_queue  [NUM_QUEUES];
+
   task automatic schedule(input int unsigned delay, input qm_rsp_t payload);
     scheduled.push_back('{due: cycle + delay, payload: payload, counted: 1'b0});
   endtask
@@ -597,6 +652,7 @@ module tb_qtab;
     end
     command_log.push_back(deq_sample);
     index = dequeued[queue];
+    frame_of_tag[32'({deq_sample.queue, deq_sample.tag})] = index + HEAD_SLOTS;
     extend(queue, index + HEAD_SLOTS + 1);
     dequeued[queue]++;
     in_flight[queue]++;
@@ -764,8 +820,8 @@ module tb_qtab;
     if (scrub_done) begin
       scrubs++;
     end
-    if (lane_event && u_dut.head_wr_any && qtab_init_done) begin
-      fills++;
+    if (qtab_init_done) begin
+      fills += int'(u_dut.enq_fill_write) + int'(u_dut.fill_wr_any);
     end
     @(posedge clk);
     cycle++;
@@ -806,6 +862,9 @@ module tb_qtab;
         rsp_should_match = scheduled[index].counted;
         if (scheduled[index].counted) begin
           in_flight[rsp.queue]--;
+          if (frame_of_tag.exists(32'({rsp.queue, rsp.tag}))) begin
+            delivered[{32'(rsp.queue), frame_of_tag[32'({rsp.queue, rsp.tag})]}] = cycle;
+          end
         end
         scheduled.delete(index);
         break;
@@ -1252,21 +1311,25 @@ module tb_qtab;
       step();
     end
     wait_idle(0);
+    earlier = activation_count[0];
     enqueue_frames(0, 1);
-    wait_announced(0);
-    put_decision(0);
-    earlier = dequeued[0];
     repeat (40) step();
-    if (dequeued[0] != earlier) begin
-      fail("case 4.6: fifth dequeue issued with four in flight");
+    if ((activation_count[0] != earlier) || known_valid[0][0]) begin
+      fail("case 4.6: queue announced with four dequeues in flight");
     end
     hold_responses[0] = 1'b0;
     held[0].due = cycle;
     scheduled.push_back(held[0]);
     held.delete(0);
+    wait_announced(0);
+    if (activation_count[0] != earlier + 1) begin
+      fail("case 4.6: queue not announced after the first response");
+    end
+    earlier = dequeued[0];
+    put_decision(0);
     repeat (20) step();
     if (dequeued[0] != earlier + 1) begin
-      fail("case 4.6: waiting decision not issued after the response");
+      fail("case 4.6: frame 4 not served after the response");
     end
     while (held.size() != 0) begin
       held[0].due = cycle;
@@ -1336,6 +1399,96 @@ module tb_qtab;
     end while (enq_valid);
     settle();
     $display("case 4.8 done");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Queue held at four in flight
+  // ---------------------------------------------------------------------------
+
+  // Queue 0 is taken to four dequeues in flight with its responses held and
+  // a valid head left. Random traffic on the other subscribers must keep the
+  // full decision rate while queue 0 stays out of the class selector, and
+  // queue 0 must come back after its first response.
+  task automatic run_full_hold();
+    int unsigned earlier;
+    int unsigned start;
+    real         rate;
+    traffic_on = 1'b0;
+    cfg.active_subs = NUM_SUBS;
+    // Frame 4 gets its length from its enqueue, so the head stays valid.
+    hold_responses[0] = 1'b1;
+    enqueue_frames(0, 4);
+    wait_announced(0);
+    put_decision(0);
+    step();
+    wait_idle(0);
+    enqueue_frames(0, 2);
+    for (int frame = 1; frame < 4; frame++) begin
+      wait_announced(0);
+      put_decision(0);
+      step();
+    end
+    wait_idle(0);
+    if (!served_view[0][0].backlogged || served_view[0][0].head_valid) begin
+      fail("queue 0 reported with its head after the fourth decision");
+    end
+    skip_queue[0] = 1'b1;
+    earlier = activation_count[0];
+
+    // queue 0 must stay hidden from every later view of subscriber 0
+    for (int cls = 1; cls < CLASSES; cls++) begin
+      enqueue_frames(cls, 2);
+    end
+    enqueue_frames(0, 1);
+    prefill_range(8, CLASSES, 5);
+    start = decide_transfers;
+    traffic_on = 1'b1;
+    cfg.enq_percent = 0;
+    repeat (cfg.cycles) step();
+    traffic_on = 1'b0;
+    rate = real'(decide_transfers - start) / real'(cfg.cycles);
+    $display("MEASURE decision_per_cycle_while_held %0.4f", rate);
+    if (rate < 0.45) begin
+      fail($sformatf("decision rate %0.4f while queue 0 is held", rate));
+    end
+    if ((activation_count[0] != earlier) || known_valid[0][0]) begin
+      fail("queue 0 announced while four dequeues are in flight");
+    end
+
+    // the first response brings queue 0 back
+    skip_queue[0] = 1'b0;
+    hold_responses[0] = 1'b0;
+    held[0].due = cycle;
+    scheduled.push_back(held[0]);
+    held.delete(0);
+    wait_announced(0);
+    if (activation_count[0] != earlier + 1) begin
+      fail("queue 0 not announced once after its first response");
+    end
+    while (held.size() != 0) begin
+      held[0].due = cycle;
+      scheduled.push_back(held[0]);
+      held.delete(0);
+    end
+    cfg.decide_percent = 100;
+  endtask
+
+  // Enqueues rounds of frames on every queue from the first queue given.
+  task automatic prefill_range(input int unsigned first, input int unsigned count,
+                               input int unsigned rounds);
+    for (int round = 0; round < int'(rounds); round++) begin
+      for (
+          int queue = int'(first);
+          queue < int'(NUM_QUEUES) && queue < int'(first + count * NUM_SUBS);
+          queue++
+      ) begin
+        enq_valid = 1'b1;
+        enq = '{queue: QUEUE_W'(queue), length: LEN_W'($urandom_range(LEN_MAX, LEN_MIN))};
+        do begin
+          step();
+        end while (enq_valid);
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1465,6 +1618,8 @@ module tb_qtab;
       repeat (cfg.cycles) step();
     end else if (cfg.cases) begin
       run_protocol_cases();
+    end else if (cfg.full_hold) begin
+      run_full_hold();
     end else if (cfg.ram_errors) begin
       repeat (cfg.cycles) step();
       cfg.scrub_percent = 0;

@@ -56,3 +56,15 @@ qtab_dr11_full_rate_F         := dv/qtab/tb_qtab.f
 qtab_dr11_full_rate_TOP       := tb_qtab
 qtab_dr11_full_rate_SEEDS     := 1 2
 qtab_dr11_full_rate_ARGS      := +test=dr11_full_rate
+
+TESTS += qtab_full_queue_hold
+qtab_full_queue_hold_F        := dv/qtab/tb_qtab.f
+qtab_full_queue_hold_TOP      := tb_qtab
+qtab_full_queue_hold_SEEDS    := 1 2
+qtab_full_queue_hold_ARGS     := +test=full_queue_hold
+
+TESTS += qtab_fill_order
+qtab_fill_order_F             := dv/qtab/tb_qtab.f
+qtab_fill_order_TOP           := tb_qtab
+qtab_fill_order_SEEDS         := 1 2
+qtab_fill_order_ARGS          := +test=fill_order

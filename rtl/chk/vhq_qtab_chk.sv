@@ -25,6 +25,8 @@ module vhq_qtab_chk
     input logic                                port_qtab_decide_ready,
     input decide_t                             port_qtab_decide,
     input logic          [TRACKER_ENTRIES-1:0] query_match,
+    input logic                                dec_hold_valid_q,
+    input logic                                limit_ok_q,
     // class selector
     input logic                                qtab_csel_event_valid,
     input logic                                qtab_csel_event_ready,
@@ -32,6 +34,8 @@ module vhq_qtab_chk
     input logic                                event_push,
     input logic          [                3:0] event_count,
     input logic                                event_pop,
+    input logic                                served_push,
+    input logic                                activate_push,
     input logic          [                3:0] credit_q,
     // scrubber
     input logic                                integ_qtab_scrub_valid,
@@ -42,6 +46,11 @@ module vhq_qtab_chk
     input logic                                rsp_matched,
     input logic                                rsp_err_valid,
     input err_cause_e                          rsp_err_cause,
+    // head-cache writes
+    input logic                                lane_wr_any,
+    input logic          [                4:0] lane_wr_bank,
+    input logic                                fill_wr_any,
+    input logic          [                4:0] fill_wr_bank,
     // counts
     input logic                                dec_s2,
     input queue_counts_t                       counts_selected,
@@ -126,6 +135,14 @@ module vhq_qtab_chk
   assert property (32'(credit_q) + 32'(event_count) <= EVENT_DEPTH)
   else $error("event credits exceed the FIFO");
 
+  a_one_event_push :
+  assert property (!(served_push && activate_push))
+  else $error("served record and activation pushed in one cycle");
+
+  a_head_writes_apart :
+  assert property (lane_wr_any && fill_wr_any |-> lane_wr_bank != fill_wr_bank)
+  else $error("two head-cache writes on one slot RAM");
+
   a_deq_no_overflow :
   assert property (dec_issue |-> deq_count < 3'(DEQ_DEPTH))
   else $error("dequeue FIFO overflow");
@@ -141,6 +158,18 @@ module vhq_qtab_chk
   a_four_in_flight :
   assert property (dec_issue |-> ones(query_match) < INFLIGHT_PER_QUEUE)
   else $error("fifth dequeue in flight on one queue");
+
+  // Queues at four are never announced, so a decision never names one and
+  // the limit in front of the issue never holds a decision.
+  a_no_full_decision :
+  assert property (port_qtab_decide_valid && port_qtab_decide_ready |-> ones(
+      query_match
+  ) < INFLIGHT_PER_QUEUE)
+  else $error("decision on a queue with four dequeues in flight");
+
+  a_limit_never_waits :
+  assert property (dec_hold_valid_q |-> limit_ok_q)
+  else $error("decision held by the per-queue limit");
 
   a_response_answered :
   assert property (rsp_valid && ready_all |-> ##2
