@@ -13,12 +13,13 @@ Classes 0 and 1 are strict priority, in that order, over classes 2 to 7, which
 share the subscriber by WF2Q+ with a virtual time of their own. The row is
 read, updated and written back by a six-stage pipeline that takes one record
 per cycle. Decision-lane cycles carry served records and reselects, and
-event-lane cycles carry activations and table accesses.
+event-lane cycles carry activations, restores of deferred subscribers and
+table accesses.
 
 1.1 Class row
 =============
 
-The class row is held in one ``vhq_ram_1r1w`` of ``NUM_SUBS`` rows and 702
+The class row is held in one ``vhq_ram_1r1w`` of ``NUM_SUBS`` rows and 704
 bits (``class_row_t`` in ``vhq_csel_pkg``). The RAM clears every row after
 reset, so every subscriber starts idle with all stamps and its virtual time at
 zero. Extended stamps carry an 8-bit epoch above the 32-bit value.
@@ -28,7 +29,9 @@ The table below gives the fields from the most significant bit down.
 =====================  =========  =====================================================
 Field                  Bits       Contents
 =====================  =========  =====================================================
-``fair[5:0]``          701:270    start (32) and extended finish (40) of classes 7 to 2
+``fair[5:0]``          703:272    start (32) and extended finish (40) of classes 7 to 2
+``deferred``           271        subscriber has left its group until a class is allowed
+``listed``             270        subscriber has an entry in a deferred list
 ``announced``          269:262    class has a head announced by the queue table
 ``head_length[7:0]``   261:150    head length of each class, valid while announced
 ``vtime``              149:110    subscriber virtual time, extended
@@ -37,7 +40,7 @@ Field                  Bits       Contents
 ``sub.finish``         39:0       subscriber finish, extended
 =====================  =========  =====================================================
 
-Shared class ``c`` is held in ``fair[c - 2]``, at bits ``270 + 72 (c - 2)``
+Shared class ``c`` is held in ``fair[c - 2]``, at bits ``272 + 72 (c - 2)``
 upwards, with the finish in the low 40 bits. Class starts have no epoch,
 because the start of a backlogged class lies within 2^30 of the virtual time.
 
@@ -50,8 +53,8 @@ A finish is ``start + ((length * recip_weight) >> 8)``. The reciprocal is
 come from the sixteen class profiles, ``reconf_class_profile[bank][profile]``,
 where the profile number is a field of the subscriber configuration.
 Subscriber reciprocals come from the subscriber configuration. Both are read
-in the bank that the record carries. An activation carries ``active_bank`` as
-sampled in the cycle the record is taken.
+in the bank that the record carries. An activation and a restore carry
+``active_bank`` as sampled in the cycle the record is taken.
 
 The table below gives the effect of each record on the row.
 
@@ -67,18 +70,31 @@ Served           The served class takes the head length from the view. A shared
 Activation       A class that was not announced is announced with the given
                  length. A shared class starts at max(last finish, V) by the
                  epoch test. V is updated with zero. A head is chosen only when
-                 the subscriber had none. An activation of a class that is
-                 already announced changes nothing.
-Reselect         A head is chosen among the classes of the record's mask. When
-                 none of them is announced, the committed head is kept.
+                 the subscriber had none or is deferred. An activation of a
+                 class that is already announced changes nothing else.
+Reselect         A head is chosen among the classes of the record's mask that
+                 the port still allows, or among all that the port allows
+                 when none of those is announced. When there is none, the
+                 committed head is kept and the subscriber is deferred.
+Restore          V is updated with zero. A deferred subscriber takes a head
+                 among its allowed classes, and any other subscriber is left
+                 as it is.
 ===============  ==============================================================
 
 The subscriber virtual time is updated as V = max(V + L, smallest start of an
-announced shared class). When no announced shared class has a start at or
-behind V + L, V jumps to the smallest start at once. This covers a lone class
-that re-activates above V, which would otherwise never become eligible.
-Strict-priority service does not advance V, because classes 0 and 1 take no
-part in the fair share.
+announced shared class that the port allows). When no such class has a start
+at or behind V + L, V jumps to the smallest of their starts at once. This
+covers a lone class that re-activates above V, which would otherwise never
+become eligible. Strict-priority service does not advance V, because classes
+0 and 1 take no part in the fair share.
+
+A blocked class (announced but not allowed on the port) takes no part in the
+jump, so it cannot hold V back while its siblings are served. Every record
+also moves each blocked shared class whose start is behind V up to V, and
+adds the same amount to its finish. The class stamped by the record itself is
+left alone. A class therefore returns from a block at max(start, V), lagging V
+by at most the advance of the last record, and its start never falls 2^31
+behind V. These are the fixes of R2-2 and R2-3 in the design review.
 
 The activation test compares the 40-bit extended last finish with the
 extended V. A finish from an older epoch is therefore always behind V, even
@@ -90,17 +106,21 @@ jump of V takes the epoch of V plus one when the 32-bit start is below the
 When the new head is valid, the subscriber stamps follow it. After a served
 record or an activation the subscriber start becomes its old finish, and the
 finish is start + head length times the subscriber reciprocal. After a
-reselect the start is kept and the finish is recomputed from the new head
-length. The start sent on an activation is the subscriber's own last finish,
-and the group structure takes the maximum with its own virtual time.
+reselect, and when a deferred subscriber returns, the start is kept and the
+finish is recomputed from the new head length. The start sent on an
+activation is therefore the subscriber's last finish, and the group structure
+takes the maximum with its own virtual time. This is also how a subscriber
+that returns from a deferral is re-stamped.
 
 1.3 Head choice
 ===============
 
 The candidate set is the announced classes that are allowed on the
 subscriber's port (``port_csel_allowed[group / 16]``). When no announced class
-is allowed, every announced class is a candidate. A reselect uses the mask in
-the record and never falls back to blocked classes.
+is allowed, every announced class is a candidate. A reselect, a restore and
+the activation of a deferred subscriber never fall back to blocked classes.
+A served record uses the port it carries, and every other record uses the
+port of the configured group.
 
 Class 0 is chosen when it is a candidate, then class 1. Otherwise the shared
 candidates whose start is at or behind the updated V are eligible, and the
@@ -110,12 +130,53 @@ finishes go to the lower class. All stamps are compared by the sign of their
 32-bit difference, and the fifteen pairs of starts and of finishes are
 compared in parallel.
 
-1.4 Outputs
+1.4 Deferred subscribers
+========================
+
+A reselect that finds no allowed class defers the subscriber. The selector
+answers with an invalid ``SUB_EV_RESELECT`` head, the group structure removes
+the subscriber, and the row keeps its blocked head with ``deferred`` set. The
+subscriber is appended to the deferred list of its port unless it is already
+listed. The announced classes do not change, so a deferral or a restore sends
+no backlog pulse, and the port stage's per-(group, class) counts keep the
+classes of a deferred subscriber.
+
+Each port keeps a list in flops (head, tail, count and the entries left to
+walk). The links are held in a ``vhq_ram_1r1w`` of ``NUM_SUBS`` rows of 11
+bits, one per subscriber, and a link is written when an entry is appended
+behind the tail. A deferred subscriber returns in one of two ways:
+
+* a walk of its port's list, started when a bit of that port's
+  ``port_csel_allowed`` rises;
+* an activation that finds it deferred.
+
+A walk pops the entries that are in the list when the rise is seen, one per
+event-lane slot, and issues a restore record for each. Ports with a walk in
+progress take turns. A restore of a deferred subscriber that finds an allowed
+class sends ``SUB_EV_ACTIVATE`` with the new head and clears ``deferred``. One
+that finds none is appended again, behind the entries of the current walk, and
+waits for the next rise. An activation of a deferred subscriber that finds an
+allowed class returns it in the same way, and otherwise leaves it deferred.
+
+The ``listed`` bit is cleared only when a walk pops the entry. A subscriber
+that returned by an activation therefore keeps a stale entry, which the walk
+drops with no output, and a subscriber deferred again before that is not
+appended a second time. No subscriber is ever in a list twice, and none is
+announced twice to its group.
+
+The rise is detected one cycle after the mask changes. An append lands one
+cycle after the stage-4 decision that read the mask, so a walk always counts
+every subscriber whose decision missed the new class. A walk of ``n`` entries
+takes at least ``n`` event-lane slots, and longer while activations and table
+accesses share the lane.
+
+1.5 Outputs
 ===========
 
-Every served record and every reselect produces one ``csel_dwrr_head`` record,
-and an activation produces one when the subscriber had no committed head. The
-table below gives the contents by kind.
+Every served record and every reselect produces one ``csel_dwrr_head`` record.
+An activation produces one when the subscriber had no committed head or
+returns from a deferral, and a restore produces one when the subscriber
+returns. The table below gives the contents by kind.
 
 ===================  ==========================================  ================================
 Kind                 ``decide``                                  ``head``
@@ -124,7 +185,8 @@ Kind                 ``decide``                                  ``head``
                                                                  class has a valid head
 ``SUB_EV_ACTIVATE``  copied, with group and port from the        the chosen head
                      configuration and ``cfg_bank`` from
-                     ``active_bank``
+                     ``active_bank`` (a restore carries the
+                     class and length of the new head)
 ``SUB_EV_RESELECT``  group, port, sub and bank of the reselect,  new head, invalid for a deferral
                      with class and length of the new head
 ===================  ==========================================  ================================
@@ -138,7 +200,7 @@ the group, the class and the direction. The group is the served record's group
 for a served record and the configured group for an activation. At most one
 change is reported per cycle, so the port stage takes it without a ready.
 
-1.5 Pipeline and timing
+1.6 Pipeline and timing
 =======================
 
 The table below lists the pipeline stages.
@@ -148,10 +210,12 @@ Stage  Work
 =====  ==================================================================
 0      lane and hazard check, arbitration, row and configuration reads
 1      RAM read data, configuration data, class reciprocal select
-2      class update, activation start, V + L, first multiply stage
-3      multiply sums, start order, start against V + L
-4      finish order, V jump, head choice
-5      row write, head into the output queue, backlog pulse
+2      class update, activation start, V + L, first multiply stage,
+       blocked-class starts
+3      multiply sums, start order, start against V + L, blocked-class
+       finishes
+4      finish order, V jump, head choice, deferral decision
+5      row write, head into the output queue, backlog pulse, list append
 =====  ==================================================================
 
 Stage 2 multiplies the stamped class and all eight possible subscriber heads
@@ -159,19 +223,20 @@ in parallel, so the head choice in stage 4 needs no multiply after it. Each
 multiply splits the 24-bit reciprocal into two 12-bit halves, so that one
 stage holds the partial products and the next a single three-input add.
 
-Each source waits for its own lane, and within a lane the two sources
-alternate when both are waiting. The row is written in stage 5, and a read of
-the same row in that cycle returns the old data. A record whose subscriber is
-in stages 1 to 5 therefore stalls until the write has landed (no bypass). The
-group lock keeps served records and reselects of one subscriber apart, so the
-stall is seen only when an activation meets another record of its own
-subscriber.
+Each source waits for its own lane. In the decision lane, served records and
+reselects alternate when both are waiting. In the event lane, activations,
+table accesses and restores are served in turn after the one granted last.
+The row is written in stage 5, and a read of the same row in that cycle
+returns the old data. A record whose subscriber is in stages 1 to 5 therefore
+stalls until the write has landed (no bypass). The group lock keeps served
+records and reselects of one subscriber apart, so the stall is seen only when
+an activation or a restore meets another record of its own subscriber.
 
 Output records pass through an 8-entry queue that is bypassed when empty. A
 record that can produce a head reserves an entry when it is taken, and the
-reservation is returned by an activation that finds a committed head. When
-``csel_dwrr_head_ready`` is held low, the selector stops taking records once
-eight are reserved.
+reservation is returned by an activation or a restore that sends nothing.
+When ``csel_dwrr_head_ready`` is held low, the selector stops taking records
+once eight are reserved.
 
 The table below gives the timing measured in the unit testbench.
 
@@ -185,12 +250,14 @@ stall of a record behind its own subscriber    up to 5 cycles
 =============================================  ===========
 
 Synthesis of a 16-subscriber build at the slow corner meets the 2,353 ps
-clock by the pre-layout estimate, with 12 ps of slack. Stages 2, 3 and 4 are
-all close to the period, so the margin after layout has not been measured.
-Stage 0 has a combinational path from the record ports through the row
-hazard check to the RAM and configuration read ports.
+clock by the pre-layout estimate, with 10 ps of slack, and the mapped netlist
+misses it by 54 ps (93 ps in the same run before the deferred lists and the
+blocked-class rules were added). Stages 2, 3
+and 4 are all close to the period. Stage 0 has a combinational path from the
+record ports through the row hazard check to the RAM and configuration read
+ports.
 
-1.6 Stamp pipeline
+1.7 Stamp pipeline
 ==================
 
 ``vhq_tstamp`` computes the finish stamp in two stages, with a valid bit and a
@@ -209,45 +276,73 @@ The extended-stamp type and the virtual-time steps (``ext_before``,
 ``ext_activation_start``, ``ext_advance`` and ``ext_ahead_of``) are functions
 of ``vhq_stamp_pkg``, so the port stage applies the same rules.
 
-1.7 Table access and errors
+1.8 Table access and errors
 ===========================
 
-Table ``TBL_CLASS_ROW`` reads or writes a whole class row, in the low 702 bits
+Table ``TBL_CLASS_ROW`` reads or writes a whole class row, in the low 704 bits
 of the data, through the event lane. A row number at or above ``NUM_SUBS``,
 another table or a request before the rows are cleared is answered with the
 error flag set in the next cycle. A read that meets an uncorrectable RAM error
-is answered with the error flag set.
+is answered with the error flag set. A write replaces ``deferred`` and
+``listed`` as well, so it must not be used on a deferred or listed subscriber
+while traffic runs, because the subscriber or its list can be lost.
 
 A corrected or uncorrectable RAM read is logged with cause
-``ERR_RAM_CORRECTED`` or ``ERR_RAM_UNCORRECTED``, source ``SRC_CSEL``, RAM 0 and
-the subscriber number as index. The record is still processed.
+``ERR_RAM_CORRECTED`` or ``ERR_RAM_UNCORRECTED`` and source ``SRC_CSEL``. The
+record is still processed. The table below gives the RAM number and the index
+of each log record.
 
-1.8 Verification
+=====  ===================  ==================================
+RAM    Read by              Index
+=====  ===================  ==================================
+0      every record         subscriber of the record
+1      a list walk          subscriber whose link was read
+=====  ===================  ==================================
+
+A link error that meets a row error in the same cycle is logged in the next
+cycle without a row error.
+
+1.9 Verification
 ================
 
 The unit testbench (``dv/csel``) drives the selector directly and checks every
 head record, backlog pulse and, through table reads, every class row against a
 reference model. The model keeps unbounded 64-bit times, so the 32-bit and
-epoch arithmetic of the design is compared with the exact result. Every test
-starts from a random register state. The checker ``vhq_csel_chk`` holds the
-handshake, lane, hazard, queue and head-choice assertions.
+epoch arithmetic of the design is compared with the exact result. It also
+keeps the deferred lists and checks every restore against the front of its
+port's list. The testbench flags a subscriber announced twice to its group
+and, after every drain, a deferred subscriber whose port allows one of its
+classes. Every test starts from a random register state. The checker
+``vhq_csel_chk`` holds the handshake, lane, hazard, queue, head-choice and
+deferral assertions.
 
 The table below lists the tests and their results.
 
-==================  ====================================================  ===========================
-Test                Stimulus                                              Result
-==================  ====================================================  ===========================
-``csel_strict``     classes 0, 1 and shared classes backlogged            pass
-``csel_share``      one subscriber, weights 3:1:2:6:4:8, 3,000 frames     pass, worst lag 8,357 bytes
-                                                                          against 9,216
-``csel_wrap``       reciprocals near 2^24, stamps past 2^32               pass
-``csel_dr01``       lone re-activation with start above V                 pass
-``csel_dr10``       idle finish 2^31 and more than 2^32 behind V          pass
-``csel_allowed``    blocked classes, random allowed masks                 pass
-``csel_reselect``   reselects with empty, strict and shared masks         pass
-``csel_bank``       bank switch on the class being re-stamped             pass
-``csel_b2b``        served and activations of one subscriber, no gaps     pass
-``csel_random``     random traffic, backpressure and masks                pass
-``csel_reset``      resets in mid-traffic, record waiting at the release  pass
-``csel_ecc``        single and double bit flips, table write of a row     pass
-==================  ====================================================  ===========================
+======================  ================================================  ===========================
+Test                    Stimulus                                          Result
+======================  ================================================  ===========================
+``csel_strict``         classes 0, 1 and shared classes backlogged        pass
+``csel_share``          one subscriber, weights 3:1:2:6:4:8, 3,000        pass, worst lag 8,357 and
+                        frames                                            8,479 bytes against 9,216
+``csel_wrap``           reciprocals near 2^24, stamps past 2^32           pass
+``csel_dr01``           lone re-activation with start above V             pass
+``csel_dr10``           idle finish 2^31 and more than 2^32 behind V      pass
+``csel_allowed``        blocked classes, random allowed masks             pass
+``csel_reselect``       reselects with empty, strict and shared masks,    pass
+                        a deferral and its restore
+``csel_bank``           bank switch on the class being re-stamped         pass
+``csel_b2b``            served and activations of one subscriber, no      pass
+                        gaps
+``csel_random``         random traffic, backpressure and masks            pass
+``csel_reset``          resets in mid-traffic, record waiting at the      pass
+                        release
+``csel_ecc``            single and double bit flips, table write of a     pass
+                        row
+``csel_block_return``   class 3 blocked for 60 frames of class 2 at       pass, 20 of 40 frames, at
+                        equal weight, then allowed                        most 2 in a row
+``csel_defer_restore``  deferral and restore by a walk, restore by an     pass, 98 to 108 deferrals
+                        activation with a stale entry, activation in a    and 132 to 170 restores
+                        blocked class, four subscribers deferred on one   per seed
+                        port and one on another, a walk that restores
+                        none, then sparse random masks
+======================  ================================================  ===========================

@@ -304,11 +304,9 @@ Test                                Result    Failing check
 ``top_weight_change``               pass
 ``top_pfc_xoff``                    fail      conservation (frames left after the
                                               pauses stop)
-``top_pfc_small``                   fail      conservation (one frame left after the
-                                              pauses stop)
+``top_pfc_small``                   pass
 ``top_xoff_settle``                 pass
-``top_pfc_restore``                 fail      subscriber 0 never served after its only
-                                              class was released
+``top_pfc_restore``                 pass
 ``top_strict_deep``                 pass
 ``top_pace_accuracy``               pass
 ``top_deq_backpressure``            pass

@@ -11,4 +11,5 @@ rtl/vhq_tstamp.sv
 rtl/vhq_csel_stamp.sv
 rtl/vhq_csel_choose.sv
 rtl/vhq_csel_outq.sv
+rtl/vhq_csel_defer.sv
 rtl/vhq_csel.sv

@@ -57,6 +57,12 @@ module vhq_csel
   localparam int unsigned HAZARD_STAGES = 5;
   localparam int unsigned PORT_SHIFT = $clog2(GROUPS_PER_PORT_MAX);
 
+  typedef enum logic [1:0] {
+    SOURCE_ACTIVATE = 2'd0,
+    SOURCE_TABLE    = 2'd1,
+    SOURCE_RESTORE  = 2'd2
+  } event_source_e;
+
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -77,18 +83,33 @@ module vhq_csel
   logic                                                   event_busy;
   logic                                                   reselect_busy;
   logic                                                   table_busy;
+  logic                                                   restore_busy;
   logic                                                   event_go;
   logic                                                   reselect_go;
   logic                                                   table_go;
+  logic                                                   restore_go;
+  logic                                                   activate_go;
   logic                                                   grant_served;
   logic                                                   grant_activate;
   logic                                                   grant_reselect;
   logic                                                   grant_table;
+  logic                                                   grant_restore;
   logic                                                   prefer_reselect_q;
-  logic                                                   prefer_table_q;
+  event_source_e                                          event_last_q;
+  logic                                                   init_done;
   logic                                                   credit_free;
   logic                                                   valid_s0;
   op_t                                                    op_s0;
+
+  // deferred lists
+  logic                                                   defer_init_done;
+  logic                                                   restore_valid;
+  logic           [              PORT_W-1:0]              restore_port;
+  logic           [               SUB_W-1:0]              restore_sub;
+  logic                                                   defer_walking;
+  logic                                                   defer_rd_corrected;
+  logic                                                   defer_rd_uncorrectable;
+  logic           [               SUB_W-1:0]              defer_rd_sub;
 
   // hazards and credits
   logic           [       HAZARD_STAGES-1:0]              inflight_valid_q;
@@ -109,6 +130,8 @@ module vhq_csel
   logic           [             RECIP_W-1:0]              class_recip_s1;
   logic           [             RECIP_W-1:0]              class_recip_s2;
   logic                                                   corrected_s2;
+  logic           [              PORT_W-1:0]              port_s2;
+  logic           [             CLASSES-1:0]              allowed_s2;
   logic                                                   uncorrectable_s2;
 
   // stage 4
@@ -119,6 +142,7 @@ module vhq_csel
   logic           [             CLASSES-1:0]              announced_old_s4;
   logic           [        FAIR_CLASSES-1:0]              behind_s4;
   logic           [        FAIR_CLASSES-1:0]              min_start_s4;
+  logic           [        FAIR_CLASSES-1:0]              unblocked_s4;
   ext_stamp_t     [        FAIR_CLASSES-1:0]              start_ext_s4;
   ext_stamp_t                                             advanced_s4;
   ext_stamp_t                                             sub_base_s4;
@@ -129,7 +153,11 @@ module vhq_csel
   ext_stamp_t                                             min_start_ext_s4;
   ext_stamp_t                                             vtime_next_s4;
   logic           [              PORT_W-1:0]              port_s4;
+  logic           [              PORT_W-1:0]              config_port_s4;
   logic           [             GROUP_W-1:0]              group_s4;
+  logic           [             CLASSES-1:0]              port_allowed_s4;
+  logic           [             CLASSES-1:0]              reselect_mask_s4;
+  logic                                                   reselect_open_s4;
   logic           [             CLASSES-1:0]              choice_allowed_s4;
   logic                                                   choice_fall_back_s4;
   logic           [        FAIR_CLASSES-1:0][STAMP_W-1:0] choice_finish_s4;
@@ -142,6 +170,11 @@ module vhq_csel
   class_row_t                                             row_new_s4;
   sub_head_t                                              head_out_s4;
   logic                                                   backlog_change_s4;
+  logic                                                   from_config_s4;
+  logic                                                   defer_s4;
+  logic                                                   return_s4;
+  logic                                                   append_s4;
+  logic                                                   unlist_s4;
 
   // stage 5
   logic                                                   valid_s5;
@@ -150,6 +183,8 @@ module vhq_csel
   sub_head_t                                              head_out_s5;
   logic                                                   emit_s5;
   logic                                                   drop_s5;
+  logic                                                   append_s5;
+  logic           [              PORT_W-1:0]              append_port_s5;
   logic           [             CLASSES-1:0]              candidates_s5;
   logic                                                   backlog_valid_q;
   logic           [             GROUP_W-1:0]              backlog_group_q;
@@ -189,7 +224,34 @@ module vhq_csel
       .init_done       (ram_init_done)
   );
 
-  assign csel_init_done = ram_init_done;
+  assign init_done      = ram_init_done && defer_init_done;
+  assign csel_init_done = init_done;
+
+  // ---------------------------------------------------------------------------
+  // Deferred lists
+  // ---------------------------------------------------------------------------
+
+  vhq_csel_defer #(
+      .NUM_SUBS (NUM_SUBS),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_defer (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .lane_event            (lane_event),
+      .defer_init_done       (defer_init_done),
+      .port_csel_allowed     (port_csel_allowed),
+      .defer_append          (append_s5),
+      .defer_append_port     (append_port_s5),
+      .defer_append_sub      (op_s5.decide.sub),
+      .defer_restore_valid   (restore_valid),
+      .defer_restore_port    (restore_port),
+      .defer_restore_sub     (restore_sub),
+      .defer_restore_take    (grant_restore),
+      .defer_walking         (defer_walking),
+      .defer_rd_corrected    (defer_rd_corrected),
+      .defer_rd_uncorrectable(defer_rd_uncorrectable),
+      .defer_rd_sub          (defer_rd_sub)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 0: lanes, hazards and arbitration
@@ -202,28 +264,54 @@ module vhq_csel
     event_busy    = 1'b0;
     reselect_busy = 1'b0;
     table_busy    = 1'b0;
+    restore_busy  = 1'b0;
     for (int stage = 0; stage < HAZARD_STAGES; stage++) begin
       event_busy |= inflight_valid_q[stage] &&
           (inflight_sub_q[stage] == qtab_csel_event.decide.sub);
       reselect_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_reselect.sub);
       table_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == table_row_q);
+      restore_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == restore_sub);
     end
   end
 
   assign credit_free = (credit_used_q < CREDIT_W'(OUTQ_DEPTH));
   assign event_activate = (qtab_csel_event.kind == SUB_EV_ACTIVATE);
 
-  assign event_go = ram_init_done && qtab_csel_event_valid && credit_free &&
+  assign event_go = init_done && qtab_csel_event_valid && credit_free &&
       (event_activate == lane_event) && !event_busy;
-  assign reselect_go = ram_init_done && port_csel_reselect_valid && credit_free &&
+  assign reselect_go = init_done && port_csel_reselect_valid && credit_free &&
       !lane_event && !reselect_busy;
   assign table_go = table_pending_q && lane_event && !table_busy;
+  assign restore_go = init_done && restore_valid && credit_free && lane_event && !restore_busy;
+  assign activate_go = lane_event && event_go;
 
-  // Each lane alternates its two sources when both are waiting.
+  // The decision lane alternates its two sources when both are waiting. The
+  // event lane serves its three sources in turn after the last one granted.
   assign grant_served = !lane_event && event_go && !(reselect_go && prefer_reselect_q);
   assign grant_reselect = reselect_go && !(event_go && !prefer_reselect_q);
-  assign grant_activate = lane_event && event_go && !(table_go && prefer_table_q);
-  assign grant_table = table_go && !(event_go && !prefer_table_q);
+
+  always_comb begin
+    grant_activate = 1'b0;
+    grant_table    = 1'b0;
+    grant_restore  = 1'b0;
+    unique case (event_last_q)
+      SOURCE_ACTIVATE: begin
+        grant_table    = table_go;
+        grant_restore  = restore_go && !table_go;
+        grant_activate = activate_go && !table_go && !restore_go;
+      end
+      SOURCE_TABLE: begin
+        grant_restore  = restore_go;
+        grant_activate = activate_go && !restore_go;
+        grant_table    = table_go && !restore_go && !activate_go;
+      end
+      default: begin
+        grant_activate = activate_go;
+        grant_table    = table_go && !activate_go;
+        grant_restore  = restore_go && !activate_go && !table_go;
+      end
+    endcase
+  end
 
   assign qtab_csel_event_ready = grant_served || grant_activate;
   assign port_csel_reselect_ready = grant_reselect;
@@ -231,13 +319,17 @@ module vhq_csel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_reselect_q <= 1'b0;
-      prefer_table_q    <= 1'b0;
+      event_last_q      <= SOURCE_RESTORE;
     end else begin
       if (grant_served || grant_reselect) begin
         prefer_reselect_q <= grant_served;
       end
-      if (grant_activate || grant_table) begin
-        prefer_table_q <= grant_activate;
+      if (grant_activate) begin
+        event_last_q <= SOURCE_ACTIVATE;
+      end else if (grant_table) begin
+        event_last_q <= SOURCE_TABLE;
+      end else if (grant_restore) begin
+        event_last_q <= SOURCE_RESTORE;
       end
     end
   end
@@ -263,21 +355,27 @@ module vhq_csel
       op_s0.decide.sub      = port_csel_reselect.sub;
       op_s0.decide.cfg_bank = port_csel_reselect.cfg_bank;
       op_s0.allowed         = port_csel_reselect.allowed;
+    end else if (grant_restore) begin
+      op_s0.kind            = OP_RESTORE;
+      op_s0.decide.port     = restore_port;
+      op_s0.decide.sub      = restore_sub;
+      op_s0.decide.cfg_bank = active_bank;
     end else begin
       op_s0.kind       = OP_TABLE;
       op_s0.decide.sub = table_row_q;
     end
   end
 
-  assign valid_s0    = grant_served || grant_activate || grant_reselect || grant_table;
+  assign valid_s0    = grant_served || grant_activate || grant_reselect || grant_table ||
+      grant_restore;
 
   // A table write replaces the whole row, so it reads nothing.
-  assign ram_rd_en   = valid_s0 && !(grant_table && table_write_q);
+  assign ram_rd_en = valid_s0 && !(grant_table && table_write_q);
   assign ram_rd_addr = ROW_ADDR_W'(op_s0.decide.sub);
 
   assign csel_reconf_subcfg_rd_en = valid_s0 && (op_s0.kind != OP_TABLE);
-  assign csel_reconf_subcfg_bank  = op_s0.decide.cfg_bank;
-  assign csel_reconf_subcfg_sub   = op_s0.decide.sub;
+  assign csel_reconf_subcfg_bank = op_s0.decide.cfg_bank;
+  assign csel_reconf_subcfg_sub = op_s0.decide.sub;
 
   // ---------------------------------------------------------------------------
   // Hazard window and output credits
@@ -296,8 +394,8 @@ module vhq_csel
   end
 
   // Every record that can produce a head reserves a queue entry on entry. An
-  // activation that finds a committed head returns its entry in stage 5.
-  assign credit_take   = grant_served || grant_activate || grant_reselect;
+  // activation or restore that sends nothing returns its entry in stage 5.
+  assign credit_take   = grant_served || grant_activate || grant_reselect || grant_restore;
   assign credit_drop   = drop_s5;
   assign credit_return = csel_dwrr_head_valid && csel_dwrr_head_ready;
 
@@ -357,6 +455,20 @@ module vhq_csel
   // Stages 2 to 4: stamps and virtual-time tests
   // ---------------------------------------------------------------------------
 
+  // Allowed classes for the re-stamp of blocked classes, from the same port
+  // as the head choice
+  assign port_s2 = (op_s2.kind == OP_SERVED) ? op_s2.decide.port :
+      PORT_W'(cfg_s2.group >> PORT_SHIFT);
+
+  always_comb begin
+    allowed_s2 = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_s2 == PORT_W'(port)) begin
+        allowed_s2 = port_csel_allowed[port];
+      end
+    end
+  end
+
   vhq_csel_stamp u_stamp (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -365,6 +477,7 @@ module vhq_csel
       .row_s2          (row_s2),
       .cfg_s2          (cfg_s2),
       .class_recip_s2  (class_recip_s2),
+      .allowed_s2      (allowed_s2),
       .valid_s4        (valid_s4),
       .op_s4           (op_s4),
       .cfg_s4          (cfg_s4),
@@ -372,6 +485,7 @@ module vhq_csel
       .announced_old_s4(announced_old_s4),
       .behind_s4       (behind_s4),
       .min_start_s4    (min_start_s4),
+      .unblocked_s4    (unblocked_s4),
       .start_ext_s4    (start_ext_s4),
       .advanced_s4     (advanced_s4),
       .sub_base_s4     (sub_base_s4),
@@ -384,9 +498,10 @@ module vhq_csel
 
   // V' = max(V + L, smallest backlogged start). The jump is taken when no
   // backlogged class is behind V + L, which covers a lone activation above V.
+  // Blocked classes take no part, so that they cannot hold V back.
   assign fair_backlogged_s4 = row_s4.announced[CLASSES-1:STRICT_CLASSES];
   assign eligible_s4        = fair_backlogged_s4 & (behind_s4 | min_start_s4);
-  assign jump_s4            = |fair_backlogged_s4 && !(|(fair_backlogged_s4 & behind_s4));
+  assign jump_s4            = |unblocked_s4 && !(|(unblocked_s4 & behind_s4));
 
   always_comb begin
     min_start_ext_s4 = '0;
@@ -399,24 +514,36 @@ module vhq_csel
 
   assign vtime_next_s4 = jump_s4 ? min_start_ext_s4 : advanced_s4;
 
-  // Allowed classes of the subscriber's port
-  assign group_s4 = (op_s4.kind == OP_ACTIVATE) ? cfg_s4.group : op_s4.decide.group;
-  assign port_s4  = (op_s4.kind == OP_ACTIVATE) ? PORT_W'(cfg_s4.group >> PORT_SHIFT) :
-      op_s4.decide.port;
+  // Allowed classes of the subscriber's port. Deferral uses the configured
+  // port throughout, so the list that holds a subscriber is always the one
+  // walked when its port gains a class.
+  assign from_config_s4 = (op_s4.kind == OP_ACTIVATE) || (op_s4.kind == OP_RESTORE);
+  assign group_s4 = from_config_s4 ? cfg_s4.group : op_s4.decide.group;
+  assign config_port_s4 = PORT_W'(cfg_s4.group >> PORT_SHIFT);
+  assign port_s4 = (op_s4.kind == OP_SERVED) ? op_s4.decide.port : config_port_s4;
 
   always_comb begin
-    choice_allowed_s4 = '0;
+    port_allowed_s4 = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (port_s4 == PORT_W'(port)) begin
-        choice_allowed_s4 = port_csel_allowed[port];
+        port_allowed_s4 = port_csel_allowed[port];
       end
-    end
-    if (op_s4.kind == OP_RESELECT) begin
-      choice_allowed_s4 = op_s4.allowed;
     end
   end
 
-  assign choice_fall_back_s4 = (op_s4.kind != OP_RESELECT);
+  // A reselect chooses among the classes of its mask that the port still
+  // allows, or else among all that the port allows now, before it defers. A
+  // class allowed after the port stage built the record is then not missed
+  // by the restore walk, and a blocked class never takes part in the V jump
+  // that decides eligibility.
+  assign reselect_mask_s4 = op_s4.allowed & port_allowed_s4;
+  assign reselect_open_s4 = |(row_s4.announced & reselect_mask_s4);
+  assign choice_allowed_s4 = ((op_s4.kind == OP_RESELECT) && reselect_open_s4) ?
+      reselect_mask_s4 : port_allowed_s4;
+
+  // A deferred subscriber returns only with an allowed class.
+  assign choice_fall_back_s4 = (op_s4.kind == OP_SERVED) ||
+      ((op_s4.kind == OP_ACTIVATE) && !row_s4.deferred);
 
   always_comb begin
     for (int index = 0; index < FAIR_CLASSES; index++) begin
@@ -444,8 +571,9 @@ module vhq_csel
   end
 
   // A served subscriber always takes the new choice. An activation keeps a
-  // committed head, and a reselect without an allowed class keeps the blocked
-  // head so that a later activation does not announce the subscriber twice.
+  // committed head. A reselect without an allowed class keeps the blocked
+  // head and defers the subscriber, which an activation or a restore brings
+  // back once one of its classes is allowed.
   always_comb begin
     take_head_s4 = 1'b0;
     emit_s4      = 1'b0;
@@ -455,22 +583,45 @@ module vhq_csel
         emit_s4      = 1'b1;
       end
       OP_ACTIVATE: begin
-        take_head_s4 = !row_s4.head.valid;
-        emit_s4      = !row_s4.head.valid && choice_valid_s4;
+        take_head_s4 = row_s4.deferred ? choice_valid_s4 : !row_s4.head.valid;
+        emit_s4      = (row_s4.deferred || !row_s4.head.valid) && choice_valid_s4;
       end
       OP_RESELECT: begin
         take_head_s4 = choice_valid_s4;
         emit_s4      = 1'b1;
+      end
+      OP_RESTORE: begin
+        take_head_s4 = row_s4.deferred && choice_valid_s4;
+        emit_s4      = row_s4.deferred && choice_valid_s4;
       end
       default: begin
       end
     endcase
   end
 
+  // Deferral state. A subscriber stays listed until a walk pops its entry,
+  // so it is never appended twice. An entry whose subscriber has returned in
+  // the meantime is dropped by the walk.
+  assign defer_s4 = (op_s4.kind == OP_RESELECT) && !choice_valid_s4;
+  assign return_s4 = from_config_s4 && row_s4.deferred && choice_valid_s4;
+  assign append_s4 = (defer_s4 && !row_s4.listed) ||
+      ((op_s4.kind == OP_RESTORE) && row_s4.deferred && !choice_valid_s4);
+  assign unlist_s4 = (op_s4.kind == OP_RESTORE) && !append_s4;
+
   always_comb begin
     row_new_s4 = row_s4;
     if (op_s4.kind != OP_TABLE) begin
       row_new_s4.vtime = vtime_next_s4;
+    end
+    if (defer_s4) begin
+      row_new_s4.deferred = 1'b1;
+    end else if (return_s4) begin
+      row_new_s4.deferred = 1'b0;
+    end
+    if (append_s4) begin
+      row_new_s4.listed = 1'b1;
+    end else if (unlist_s4) begin
+      row_new_s4.listed = 1'b0;
     end
     if (take_head_s4) begin
       row_new_s4.head = choice_head_s4;
@@ -485,14 +636,15 @@ module vhq_csel
     head_out_s4.decide = op_s4.decide;
     unique case (op_s4.kind)
       OP_ACTIVATE: head_out_s4.kind = SUB_EV_ACTIVATE;
+      OP_RESTORE:  head_out_s4.kind = SUB_EV_ACTIVATE;
       OP_RESELECT: head_out_s4.kind = SUB_EV_RESELECT;
       default:     head_out_s4.kind = SUB_EV_SERVED;
     endcase
-    if (op_s4.kind == OP_ACTIVATE) begin
+    if (from_config_s4) begin
       head_out_s4.decide.group = cfg_s4.group;
-      head_out_s4.decide.port  = port_s4;
+      head_out_s4.decide.port  = config_port_s4;
     end
-    if (op_s4.kind == OP_RESELECT) begin
+    if ((op_s4.kind == OP_RESELECT) || (op_s4.kind == OP_RESTORE)) begin
       head_out_s4.decide.cls    = choice_head_s4.cls;
       head_out_s4.decide.length = choice_head_s4.length;
     end
@@ -516,21 +668,24 @@ module vhq_csel
       valid_s5        <= 1'b0;
       emit_s5         <= 1'b0;
       drop_s5         <= 1'b0;
+      append_s5       <= 1'b0;
       backlog_valid_q <= 1'b0;
     end else begin
       valid_s5        <= valid_s4;
       emit_s5         <= valid_s4 && emit_s4;
-      drop_s5         <= valid_s4 && (op_s4.kind == OP_ACTIVATE) && !emit_s4;
+      drop_s5         <= valid_s4 && from_config_s4 && !emit_s4;
+      append_s5       <= valid_s4 && append_s4;
       backlog_valid_q <= backlog_change_s4;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      op_s5         <= op_s4;
-      row_new_s5    <= row_new_s4;
-      head_out_s5   <= head_out_s4;
-      candidates_s5 <= candidates_s4;
+      op_s5          <= op_s4;
+      append_port_s5 <= config_port_s4;
+      row_new_s5     <= row_new_s4;
+      head_out_s5    <= head_out_s4;
+      candidates_s5  <= candidates_s4;
     end
   end
 
@@ -572,7 +727,7 @@ module vhq_csel
   // One request is outstanding in the block, so a single holding register
   // serves it. A read returns the row captured in stage 2.
   assign table_request = csr_csel_ind_valid && (csr_csel_ind.table_id == TBL_CLASS_ROW);
-  assign table_refuse  = csr_csel_ind_valid && (!table_request || !ram_init_done ||
+  assign table_refuse  = csr_csel_ind_valid && (!table_request || !init_done ||
       (csr_csel_ind.row >= IND_ROW_W'(NUM_SUBS)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -609,25 +764,56 @@ module vhq_csel
   // Error log
   // ---------------------------------------------------------------------------
 
+  // The class-row RAM is RAM 0 and the list RAM is RAM 1. A list error that
+  // meets a row error waits in a holding register for the next free cycle.
+  localparam logic [3:0] RAM_CLASS_ROW = 4'd0;
+  localparam logic [3:0] RAM_DEFER_LIST = 4'd1;
+
+  logic             log_row;
+  logic             log_list;
+  logic             list_error_now;
+  logic             list_hold_q;
+  logic             list_hold_lost_q;
+  logic [SUB_W-1:0] list_hold_sub_q;
   logic [SUB_W-1:0] errlog_sub_q;
+  logic [      3:0] errlog_ram_q;
+
+  assign list_error_now = defer_rd_corrected || defer_rd_uncorrectable;
+  assign log_row        = valid_s2 && (corrected_s2 || uncorrectable_s2);
+  assign log_list       = !log_row && (list_hold_q || list_error_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csel_errlog_valid <= 1'b0;
+      list_hold_q       <= 1'b0;
     end else begin
-      csel_errlog_valid <= valid_s2 && (corrected_s2 || uncorrectable_s2);
+      csel_errlog_valid <= log_row || log_list;
+      list_hold_q <= log_list ? (list_hold_q && list_error_now) : (list_hold_q || list_error_now);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2 && (corrected_s2 || uncorrectable_s2)) begin
+    if (list_error_now && (!list_hold_q || log_list)) begin
+      list_hold_sub_q  <= defer_rd_sub;
+      list_hold_lost_q <= defer_rd_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_row) begin
       errlog_sub_q          <= op_s2.decide.sub;
+      errlog_ram_q          <= RAM_CLASS_ROW;
       csel_errlog_rec.cause <= uncorrectable_s2 ? ERR_RAM_UNCORRECTED : ERR_RAM_CORRECTED;
+    end else if (log_list) begin
+      errlog_sub_q <= list_hold_q ? list_hold_sub_q : defer_rd_sub;
+      errlog_ram_q <= RAM_DEFER_LIST;
+      csel_errlog_rec.cause <= (list_hold_q ? list_hold_lost_q : defer_rd_uncorrectable) ?
+          ERR_RAM_UNCORRECTED : ERR_RAM_CORRECTED;
     end
   end
 
   assign csel_errlog_rec.source = SRC_CSEL;
-  assign csel_errlog_rec.ram    = '0;
+  assign csel_errlog_rec.ram    = errlog_ram_q;
   assign csel_errlog_rec.index  = QUEUE_W'(errlog_sub_q);
 
   // ---------------------------------------------------------------------------
@@ -635,6 +821,7 @@ module vhq_csel
   // ---------------------------------------------------------------------------
 
   logic unused_fields;
-  assign unused_fields = ^{qtab_csel_event.allowed, outq_count, candidates_s5, op_s5, cfg_s4};
+  assign unused_fields = ^{qtab_csel_event.allowed, outq_count, candidates_s5, op_s5, cfg_s4,
+      defer_walking};
 
 endmodule

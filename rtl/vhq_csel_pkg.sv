@@ -19,8 +19,13 @@ package vhq_csel_pkg;
     ext_stamp_t         finish;
   } class_stamps_t;
 
+  // A deferred subscriber has left its group and waits for its port to allow
+  // one of its classes. A listed subscriber has an entry in its port's
+  // deferred list, which can outlive the deferral.
   typedef struct packed {
     class_stamps_t [FAIR_CLASSES-1:0] fair;
+    logic                             deferred;
+    logic                             listed;
     logic [CLASSES-1:0]               announced;
     logic [CLASSES-1:0][LEN_W-1:0]    head_length;
     ext_stamp_t                       vtime;
@@ -34,11 +39,12 @@ package vhq_csel_pkg;
   // Pipeline records
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    OP_SERVED   = 2'd0,
-    OP_ACTIVATE = 2'd1,
-    OP_RESELECT = 2'd2,
-    OP_TABLE    = 2'd3
+  typedef enum logic [2:0] {
+    OP_SERVED   = 3'd0,
+    OP_ACTIVATE = 3'd1,
+    OP_RESELECT = 3'd2,
+    OP_TABLE    = 3'd3,
+    OP_RESTORE  = 3'd4
   } op_kind_e;
 
   // A served record keeps only the view of its own class. An activation

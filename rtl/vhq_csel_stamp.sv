@@ -16,6 +16,7 @@ module vhq_csel_stamp
     input  class_row_t                    row_s2,
     input  sub_cfg_t                      cfg_s2,
     input  logic       [     RECIP_W-1:0] class_recip_s2,
+    input  logic       [     CLASSES-1:0] allowed_s2,
     // stage 4 output
     output logic                          valid_s4,
     output op_t                           op_s4,
@@ -24,6 +25,7 @@ module vhq_csel_stamp
     output logic       [     CLASSES-1:0] announced_old_s4,
     output logic       [FAIR_CLASSES-1:0] behind_s4,
     output logic       [FAIR_CLASSES-1:0] min_start_s4,
+    output logic       [FAIR_CLASSES-1:0] unblocked_s4,
     output ext_stamp_t [FAIR_CLASSES-1:0] start_ext_s4,
     output ext_stamp_t                    advanced_s4,
     output ext_stamp_t                    sub_base_s4,
@@ -47,16 +49,19 @@ module vhq_csel_stamp
   // Stage 2: served or activated class
   // ---------------------------------------------------------------------------
 
-  logic       [CLASS_W-1:0] cls_s2;
-  logic       [CLASS_W-1:0] index_s2;
-  logic                     fair_s2;
-  ext_stamp_t               class_finish_s2;
-  class_row_t               row_next_s2;
-  logic                     stamped_s2;
-  ext_stamp_t               class_start_s2;
-  logic       [  LEN_W-1:0] advance_length_s2;
-  ext_stamp_t               advanced_s2;
-  carry_t                   carry_s2;
+  logic       [     CLASS_W-1:0]              cls_s2;
+  logic       [     CLASS_W-1:0]              index_s2;
+  logic                                       fair_s2;
+  ext_stamp_t                                 class_finish_s2;
+  class_row_t                                 row_next_s2;
+  logic                                       stamped_s2;
+  ext_stamp_t                                 class_start_s2;
+  logic       [       LEN_W-1:0]              advance_length_s2;
+  ext_stamp_t                                 advanced_s2;
+  carry_t                                     carry_s2;
+  logic       [FAIR_CLASSES-1:0]              restamp_s2;
+  logic       [     CLASSES-1:0]              announced_next_s2;
+  logic       [FAIR_CLASSES-1:0][STAMP_W-1:0] restamp_delta_s2;
 
   assign cls_s2   = op_s2.decide.cls;
   assign fair_s2  = is_fair(cls_s2);
@@ -111,6 +116,28 @@ module vhq_csel_stamp
       if (stamped_s2 && (index_s2 == CLASS_W'(index))) begin
         row_next_s2.fair[index].start = class_start_s2.value;
       end
+      if (restamp_s2[index]) begin
+        row_next_s2.fair[index].start = row_s2.vtime.value;
+      end
+    end
+  end
+
+  // A blocked class is kept at or ahead of V, so that it returns at
+  // max(start, V) and its start never falls 2^31 behind while the other
+  // classes are served. The finish moves by the same amount in stage 3.
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      announced_next_s2[cls] = op_s2.class_select[cls] ? op_s2.next_valid : row_s2.announced[cls];
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      restamp_s2[index] = (op_s2.kind != OP_TABLE) &&
+          announced_next_s2[index+STRICT_CLASSES] && !allowed_s2[index+STRICT_CLASSES] &&
+          !(stamped_s2 && (index_s2 == CLASS_W'(index))) &&
+          stamp_before(row_s2.fair[index].start, row_s2.vtime.value);
+      restamp_delta_s2[index] = row_s2.vtime.value - row_s2.fair[index].start;
     end
   end
 
@@ -140,7 +167,9 @@ module vhq_csel_stamp
   ext_stamp_t                          sub_base_s2;
   carry_t                              carry_s4;
 
-  assign sub_base_s2 = (op_s2.kind == OP_RESELECT) ? row_s2.sub.start : row_s2.sub.finish;
+  // A reselected or returning subscriber keeps the start of its unserved head.
+  assign sub_base_s2 = ((op_s2.kind == OP_RESELECT) || (op_s2.kind == OP_RESTORE) ||
+      row_s2.deferred) ? row_s2.sub.start : row_s2.sub.finish;
 
   always_comb begin
     lane_start_s2[CLASS_LANE]  = class_start_s2;
@@ -177,7 +206,7 @@ module vhq_csel_stamp
 
   logic                                            valid_s3;
   logic       [FAIR_CLASSES-1:0][     STAMP_W-1:0] start_s3;
-  logic       [FAIR_CLASSES-1:0]                   backlogged_s3;
+  logic       [FAIR_CLASSES-1:0]                   unblocked_s3;
   ext_stamp_t                                      vtime_s3;
   ext_stamp_t                                      advanced_s3;
   logic       [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] start_before_s3;
@@ -195,11 +224,43 @@ module vhq_csel_stamp
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      vtime_s3      <= row_s2.vtime;
-      advanced_s3   <= advanced_s2;
-      backlogged_s3 <= row_next_s2.announced[CLASSES-1:STRICT_CLASSES];
+      vtime_s3 <= row_s2.vtime;
+      advanced_s3 <= advanced_s2;
+      unblocked_s3 <= announced_next_s2[CLASSES-1:STRICT_CLASSES] &
+          allowed_s2[CLASSES-1:STRICT_CLASSES];
       for (int index = 0; index < FAIR_CLASSES; index++) begin
         start_s3[index] <= row_next_s2.fair[index].start;
+      end
+    end
+  end
+
+  // Finish of each re-stamped class
+  logic       [FAIR_CLASSES-1:0]              restamp_s3;
+  logic       [FAIR_CLASSES-1:0][STAMP_W-1:0] restamp_delta_s3;
+  ext_stamp_t [FAIR_CLASSES-1:0]              restamp_finish_s3;
+  logic       [FAIR_CLASSES-1:0]              restamp_s4;
+  ext_stamp_t [FAIR_CLASSES-1:0]              restamp_finish_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restamp_s3 <= '0;
+      restamp_s4 <= '0;
+    end else begin
+      restamp_s3 <= valid_s2 ? restamp_s2 : '0;
+      restamp_s4 <= valid_s3 ? restamp_s3 : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      restamp_delta_s3 <= restamp_delta_s2;
+      for (int index = 0; index < FAIR_CLASSES; index++) begin
+        restamp_finish_s3[index] <= row_s2.fair[index].finish;
+      end
+    end
+    if (valid_s3) begin
+      for (int index = 0; index < FAIR_CLASSES; index++) begin
+        restamp_finish_s4[index] <= restamp_finish_s3[index] + EXT_W'(restamp_delta_s3[index]);
       end
     end
   end
@@ -219,12 +280,12 @@ module vhq_csel_stamp
     for (int index = 0; index < FAIR_CLASSES; index++) begin
       behind_s3[index]    = stamp_not_after(start_s3[index], advanced_s3.value);
       start_ext_s3[index] = ext_ahead_of(vtime_s3, start_s3[index]);
-      min_start_s3[index] = backlogged_s3[index];
+      min_start_s3[index] = unblocked_s3[index];
       for (int other = 0; other < FAIR_CLASSES; other++) begin
         if (other < index) begin
-          min_start_s3[index] &= !backlogged_s3[other] || start_before_s3[index][other];
+          min_start_s3[index] &= !unblocked_s3[other] || start_before_s3[index][other];
         end else if (other > index) begin
-          min_start_s3[index] &= !backlogged_s3[other] || !start_before_s3[other][index];
+          min_start_s3[index] &= !unblocked_s3[other] || !start_before_s3[other][index];
         end
       end
     end
@@ -234,6 +295,7 @@ module vhq_csel_stamp
     if (valid_s3) begin
       behind_s4    <= behind_s3;
       min_start_s4 <= min_start_s3;
+      unblocked_s4 <= unblocked_s3;
       start_ext_s4 <= start_ext_s3;
     end
   end
@@ -251,6 +313,9 @@ module vhq_csel_stamp
     for (int index = 0; index < FAIR_CLASSES; index++) begin
       if (carry_s4.stamped && (carry_s4.stamped_index == CLASS_W'(index))) begin
         row_s4.fair[index].finish = lane_finish_s4[CLASS_LANE];
+      end
+      if (restamp_s4[index]) begin
+        row_s4.fair[index].finish = restamp_finish_s4[index];
       end
     end
     sub_base_s4 = lane_start_s4[1];

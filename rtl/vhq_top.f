@@ -13,6 +13,7 @@ rtl/vhq_tstamp.sv
 rtl/vhq_csel_stamp.sv
 rtl/vhq_csel_choose.sv
 rtl/vhq_csel_outq.sv
+rtl/vhq_csel_defer.sv
 rtl/vhq_csel.sv
 rtl/vhq_dwrr_pkg.sv
 rtl/vhq_dwrr_free.sv

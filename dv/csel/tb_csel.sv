@@ -133,16 +133,19 @@ module tb_csel;
   // Times are kept unbounded in 64 bits. The design's 32-bit stamps and 40-bit
   // epoch-extended times must equal them modulo 2^32 and 2^40.
 
-  longint m_start      [NUM_SUBS] [CLASSES];
-  longint m_finish     [NUM_SUBS] [CLASSES];
-  bit     m_announced  [NUM_SUBS] [CLASSES];
-  int     m_length     [NUM_SUBS] [CLASSES];
-  longint m_vtime      [NUM_SUBS];
-  bit     m_head_valid [NUM_SUBS];
-  int     m_head_cls   [NUM_SUBS];
-  int     m_head_length[NUM_SUBS];
-  longint m_sub_start  [NUM_SUBS];
-  longint m_sub_finish [NUM_SUBS];
+  longint m_start      [ NUM_SUBS] [CLASSES];
+  longint m_finish     [ NUM_SUBS] [CLASSES];
+  bit     m_announced  [ NUM_SUBS] [CLASSES];
+  int     m_length     [ NUM_SUBS] [CLASSES];
+  longint m_vtime      [ NUM_SUBS];
+  bit     m_head_valid [ NUM_SUBS];
+  int     m_head_cls   [ NUM_SUBS];
+  int     m_head_length[ NUM_SUBS];
+  longint m_sub_start  [ NUM_SUBS];
+  longint m_sub_finish [ NUM_SUBS];
+  bit     m_deferred   [ NUM_SUBS];
+  bit     m_listed     [ NUM_SUBS];
+  int     m_list       [NUM_PORTS] [      $];
 
   typedef struct {
     sub_head_t head;
@@ -187,17 +190,96 @@ module tb_csel;
       m_head_length[sub] = 0;
       m_sub_start[sub]   = 0;
       m_sub_finish[sub]  = 0;
+      m_deferred[sub]    = 1'b0;
+      m_listed[sub]      = 1'b0;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) m_list[port].delete();
+  endfunction
+
+  function automatic int config_port(input int sub, input logic bank);
+    return port_of(cfg_table[bank][sub].group);
+  endfunction
+
+  // A deferred subscriber returns with a head among its allowed classes, and
+  // its start is kept from the head it never sent.
+  function automatic bit model_return(input int sub, input sub_cfg_t cfg, input logic bank,
+                                      input decide_t decide_in, input bit restore_record);
+    int      choice;
+    decide_t decide;
+    expect_t item;
+    choice = model_choose(sub, allowed_table[port_of(cfg.group)], 1'b0);
+    if (choice < 0) return 1'b0;
+    model_take_head(sub, choice, m_sub_start[sub], cfg.recip_weight);
+    m_deferred[sub] = 1'b0;
+    decide          = decide_in;
+    if (restore_record) begin
+      decide.cls    = CLASS_W'(m_head_cls[sub]);
+      decide.length = LEN_W'(m_head_length[sub]);
+    end
+    decide.group     = cfg.group;
+    decide.port      = PORT_W'(port_of(cfg.group));
+    decide.cfg_bank  = bank;
+    item.head        = model_output(SUB_EV_ACTIVATE, decide, sub, 1'b1, cfg);
+    item.full_decide = 1'b1;
+    expect_q.push_back(item);
+    return 1'b1;
+  endfunction
+
+  // A walk pops the front entry of a port's list.
+  function automatic void model_restore(input int port, input int sub, input logic bank);
+    sub_cfg_t cfg;
+    decide_t  decide;
+    cfg = cfg_table[bank][sub];
+    if (m_list[port].size() == 0) begin
+      fail($sformatf("restore of sub %0d from the empty list of port %0d", sub, port));
+      return;
+    end
+    if (m_list[port][0] != sub) begin
+      fail($sformatf(
+           "restore of sub %0d, but sub %0d leads the list of port %0d", sub, m_list[port][0], port
+           ));
+    end
+    void'(m_list[port].pop_front());
+    model_restamp(sub, port_of(cfg.group), -1);
+    model_vtime(sub, 0, port_of(cfg.group));
+    if (!m_deferred[sub]) begin
+      m_listed[sub] = 1'b0;
+      return;
+    end
+    decide      = '0;
+    decide.sub  = SUB_W'(sub);
+    decide.tier = TIER_COMMITTED;
+    if (model_return(sub, cfg, bank, decide, 1'b1)) begin
+      m_listed[sub] = 1'b0;
+    end else begin
+      m_list[port_of(cfg.group)].push_back(sub);
     end
   endfunction
 
-  // V = max(V + L, smallest start of a backlogged shared class)
-  function automatic void model_vtime(input int sub, input int length);
+  // A blocked shared class is moved up to V, finish and all, except the class
+  // stamped by the record itself.
+  function automatic void model_restamp(input int sub, input int port, input int stamped);
+    longint delta;
+    for (int cls = STRICT_CLASSES; cls < CLASSES; cls++) begin
+      if (cls != stamped && m_announced[sub][cls] && !allowed_table[port][cls] &&
+          m_start[sub][cls] < m_vtime[sub]) begin
+        delta             = m_vtime[sub] - m_start[sub][cls];
+        m_start[sub][cls] = m_vtime[sub];
+        m_finish[sub][cls] += delta;
+      end
+    end
+  endfunction
+
+  // V = max(V + L, smallest start of a backlogged shared class that the port
+  // allows)
+  function automatic void model_vtime(input int sub, input int length, input int port);
     longint smallest;
     bit     any;
     any = 1'b0;
     smallest = 0;
     for (int cls = STRICT_CLASSES; cls < CLASSES; cls++) begin
-      if (m_announced[sub][cls] && (!any || m_start[sub][cls] < smallest)) begin
+      if (m_announced[sub][cls] && allowed_table[port][cls] &&
+          (!any || m_start[sub][cls] < smallest)) begin
         smallest = m_start[sub][cls];
         any = 1'b1;
       end
@@ -287,7 +369,9 @@ module tb_csel;
             stamp_delta(m_length[sub][cls], profile.recip_weight[cls-STRICT_CLASSES]);
       end
     end
-    model_vtime(sub, (cls >= STRICT_CLASSES) ? int'(record.decide.length) : 0);
+    model_restamp(sub, record.decide.port,
+                  (cls >= STRICT_CLASSES && record.view[cls].head_valid) ? cls : -1);
+    model_vtime(sub, (cls >= STRICT_CLASSES) ? int'(record.decide.length) : 0, record.decide.port);
     if (was_announced != m_announced[sub][cls]) begin
       backlog_q.push_back('{record.decide.group, CLASS_W'(cls), m_announced[sub][cls]});
     end
@@ -304,6 +388,7 @@ module tb_csel;
   endfunction
 
   function automatic void model_activate(input sub_event_t record, input logic bank);
+    bit             was_announced;
     int             sub;
     int             cls;
     int             choice;
@@ -311,11 +396,12 @@ module tb_csel;
     class_profile_t profile;
     decide_t        decide;
     expect_t        item;
-    sub     = record.decide.sub;
-    cls     = record.decide.cls;
-    cfg     = cfg_table[bank][sub];
-    profile = profile_table[bank][cfg.class_profile];
+    sub           = record.decide.sub;
+    cls           = record.decide.cls;
+    cfg           = cfg_table[bank][sub];
+    profile       = profile_table[bank][cfg.class_profile];
 
+    was_announced = m_announced[sub][cls];
     if (!m_announced[sub][cls]) begin
       m_announced[sub][cls] = 1'b1;
       m_length[sub][cls]    = record.decide.length;
@@ -326,9 +412,12 @@ module tb_csel;
       end
       backlog_q.push_back('{cfg.group, CLASS_W'(cls), 1'b1});
     end
-    model_vtime(sub, 0);
+    model_restamp(sub, port_of(cfg.group), (cls >= STRICT_CLASSES && !was_announced) ? cls : -1);
+    model_vtime(sub, 0, port_of(cfg.group));
 
-    if (!m_head_valid[sub]) begin
+    if (m_deferred[sub]) begin
+      void'(model_return(sub, cfg, bank, record.decide, 1'b0));
+    end else if (!m_head_valid[sub]) begin
       choice = model_choose(sub, allowed_table[port_of(cfg.group)], 1'b1);
       if (choice >= 0) begin
         model_take_head(sub, choice, m_sub_finish[sub], cfg.recip_weight);
@@ -351,10 +440,19 @@ module tb_csel;
     expect_t  item;
     sub = record.sub;
     cfg = cfg_table[record.cfg_bank][sub];
-    model_vtime(sub, 0);
-    choice = model_choose(sub, record.allowed, 1'b0);
+    model_restamp(sub, port_of(cfg.group), -1);
+    model_vtime(sub, 0, port_of(cfg.group));
+    if (m_deferred[sub]) fail($sformatf("reselect of deferred sub %0d", sub));
+    choice = model_choose(sub, record.allowed & allowed_table[port_of(cfg.group)], 1'b0);
+    if (choice < 0) choice = model_choose(sub, allowed_table[port_of(cfg.group)], 1'b0);
     if (choice >= 0) begin
       model_take_head(sub, choice, m_sub_start[sub], cfg.recip_weight);
+    end else begin
+      m_deferred[sub] = 1'b1;
+      if (!m_listed[sub]) begin
+        m_listed[sub] = 1'b1;
+        m_list[port_of(cfg.group)].push_back(sub);
+      end
     end
     decide           = '0;
     decide.group     = record.group;
@@ -376,6 +474,8 @@ module tb_csel;
   bit         world_announced     [NUM_SUBS] [CLASSES];
   head_t      received_head       [NUM_SUBS];
   bit         locked              [NUM_SUBS];
+  bit         in_group            [NUM_SUBS];
+  int         restores_seen;
   sub_event_t event_q             [       $];
   reselect_t  reselect_q          [       $];
   int         gap_percent;
@@ -418,8 +518,10 @@ module tb_csel;
     end
   endfunction
 
+  // A deferred subscriber has left its group, so the port stage can neither
+  // serve nor reselect it.
   function automatic bit can_serve(input int sub);
-    return received_head[sub].valid && !locked[sub];
+    return received_head[sub].valid && !locked[sub] && in_group[sub];
   endfunction
 
   // Serves the received head. With refill, a new frame joins the class first
@@ -429,6 +531,7 @@ module tb_csel;
     head_t      head;
     int         length;
     head = received_head[sub];
+    if (!in_group[sub]) fail($sformatf("sub %0d served outside its group", sub));
     if (refill) world_queue[sub][head.cls].push_back(random_length());
     length = world_queue[sub][head.cls].pop_front();
     if (length != int'(head.length)) begin
@@ -460,6 +563,7 @@ module tb_csel;
   function automatic void reselect(input int sub, input logic [CLASSES-1:0] allowed,
                                    input logic bank);
     reselect_t record;
+    if (!in_group[sub]) fail($sformatf("sub %0d reselected outside its group", sub));
     record.group    = cfg_table[bank][sub].group;
     record.port     = PORT_W'(port_of(cfg_table[bank][sub].group));
     record.sub      = SUB_W'(sub);
@@ -516,6 +620,10 @@ module tb_csel;
     end
     if (reselect_fired) begin
       model_reselect(port_csel_reselect);
+    end
+    if (rst_n && dut.grant_restore) begin
+      restores_seen++;
+      model_restore(int'(dut.restore_port), int'(dut.restore_sub), active_bank);
     end
 
     if (csel_dwrr_head_valid && csel_dwrr_head_ready) begin
@@ -615,13 +723,17 @@ module tb_csel;
       SUB_EV_SERVED: begin
         locked[sub] = 1'b0;
         received_head[sub] = seen.head;
+        in_group[sub] = seen.head.valid;
       end
       SUB_EV_ACTIVATE: begin
+        if (in_group[sub]) fail($sformatf("sub %0d announced twice to its group", sub));
         received_head[sub] = seen.head;
+        in_group[sub] = 1'b1;
       end
       default: begin
         locked[sub] = 1'b0;
         if (seen.head.valid) received_head[sub] = seen.head;
+        in_group[sub] = seen.head.valid;
       end
     endcase
     if (cycle - event_transfer_cycle > latency_seen && expect_q.size() == 0) begin
@@ -658,6 +770,7 @@ module tb_csel;
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       received_head[sub] = '0;
       locked[sub]        = 1'b0;
+      in_group[sub]      = 1'b0;
       for (int cls = 0; cls < CLASSES; cls++) begin
         world_queue[sub][cls].delete();
         world_announced[sub][cls] = 1'b0;
@@ -682,7 +795,8 @@ module tb_csel;
 
   task automatic drain();
     while (event_q.size() > 0 || reselect_q.size() > 0 || qtab_csel_event_valid ||
-           port_csel_reselect_valid || expect_q.size() > 0) begin
+           port_csel_reselect_valid || expect_q.size() > 0 || dut.defer_walking ||
+           (dut.inflight_valid_q != '0) || (dut.u_defer.allowed_prev_q != port_csel_allowed)) begin
       @(posedge clk);
       if (cycle - last_progress > STALL_LIMIT) begin
         $fatal(1, "no progress for %0d cycles: %0d records and %0d heads outstanding", STALL_LIMIT,
@@ -694,7 +808,23 @@ module tb_csel;
       fail($sformatf("%0d backlog changes were not seen", backlog_q.size()));
       backlog_q.delete();
     end
+    check_deferred();
   endtask
+
+  // Once the walks are done, no deferred subscriber may have a class that its
+  // port allows.
+  function automatic void check_deferred();
+    int port;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      port = config_port(sub, 1'b0);
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        if (m_deferred[sub] && m_announced[sub][cls] && allowed_table[port][cls]) begin
+          fail($sformatf(
+               "sub %0d is still deferred although port %0d allows its class %0d", sub, port, cls));
+        end
+      end
+    end
+  endfunction
 
   // Waits until the head of the subscriber is known and the subscriber is free.
   task automatic wait_head(input int sub);
@@ -775,6 +905,16 @@ module tb_csel;
              m_finish[sub][index+STRICT_CLASSES]
              ));
       end
+    end
+    if (row.deferred !== m_deferred[sub] || row.listed !== m_listed[sub]) begin
+      fail($sformatf(
+           "row %0d deferred %0d listed %0d, model %0d %0d",
+           sub,
+           row.deferred,
+           row.listed,
+           m_deferred[sub],
+           m_listed[sub]
+           ));
     end
     if (!ext_equal(row.vtime, m_vtime[sub])) begin
       fail($sformatf("row %0d virtual time %h, model %h", sub, row.vtime, m_vtime[sub]));
@@ -955,7 +1095,8 @@ module tb_csel;
 
   task automatic random_traffic(input int operations, input int reselect_percent,
                                 input bit random_allowed, input int cls_low = 0,
-                                input int cls_high = CLASSES - 1);
+                                input int cls_high = CLASSES - 1, input int mask_period = 400,
+                                input bit sparse = 1'b0);
     for (int count = 0; count < operations; count++) begin
       int sub;
       int pick;
@@ -980,11 +1121,12 @@ module tb_csel;
         class_row_t row;
         table_access($urandom_range(0, NUM_SUBS - 1), 1'b0, '0, 1'b0, row);
       end
-      if (count % 400 == 399) begin
+      if (count % mask_period == mask_period - 1) begin
         check_all_rows();
         if (random_allowed) begin
           for (int port = 0; port < NUM_PORTS; port++) begin
-            allowed_table[port] = CLASSES'($urandom()) | CLASSES'($urandom());
+            allowed_table[port] = sparse ? (CLASSES'($urandom()) & CLASSES'($urandom())) :
+                (CLASSES'($urandom()) | CLASSES'($urandom()));
           end
         end
       end
@@ -1163,20 +1305,37 @@ module tb_csel;
 
   task automatic test_reselect();
     int sub;
-    sub = 9;
+    int port;
+    sub  = 9;
+    port = config_port(sub, 1'b0);
     enqueue(sub, 2, 1500);
     enqueue(sub, 4, 700);
     enqueue(sub, 6, 64);
     drain();
     if (received_head[sub].cls != 2) fail($sformatf("first head is not class 2"));
 
-    // No allowed class: the subscriber is deferred and keeps its head.
-    reselect(sub, 8'b0000_0000, 1'b0);
-    drain();
-    check_row(sub);
+    // A record mask without an announced class falls back to the port's mask.
     reselect(sub, 8'b0000_0011, 1'b1);
     drain();
+    if (!in_group[sub]) fail($sformatf("reselect deferred a subscriber its port allows"));
     check_row(sub);
+
+    // No allowed class: the subscriber is deferred and keeps its head.
+    allowed_table[port] = 8'b0000_0011;
+    reselect(sub, 8'b0000_0000, 1'b0);
+    drain();
+    if (in_group[sub] || !m_deferred[sub]) fail($sformatf("sub %0d was not deferred", sub));
+    check_row(sub);
+
+    // The port allows classes 4 and 6 again, and the walk restores it.
+    allowed_table[port] = 8'b0101_0011;
+    drain();
+    if (!in_group[sub] || !(received_head[sub].cls inside {4, 6})) begin
+      fail($sformatf("sub %0d was not restored within its allowed classes", sub));
+    end
+    check_row(sub);
+    allowed_table[port] = '1;
+    drain();
 
     reselect(sub, 8'b0101_0000, 1'b0);
     drain();
@@ -1191,6 +1350,215 @@ module tb_csel;
     serve_everything();
     check_row(sub);
     random_traffic(800, 30, 1'b0);
+  endtask
+
+  // Deferral of blocked subscribers and their restore by walks and by new
+  // activations. Subscribers 0 to 3 sit on port 2 and subscriber 4 on port 3.
+  task automatic defer_blocked(input int sub, input int cls, input int port);
+    enqueue(sub, cls, random_length());
+    wait_head(sub);
+    if (!in_group[sub] || allowed_table[port][received_head[sub].cls]) begin
+      fail($sformatf("sub %0d has no blocked head to defer", sub));
+    end
+    reselect(sub, allowed_table[port], 1'b0);
+    drain();
+    if (in_group[sub] || !m_deferred[sub]) fail($sformatf("sub %0d was not deferred", sub));
+  endtask
+
+  task automatic test_defer_restore();
+    localparam logic [CLASSES-1:0] NO_CLASS_3 = 8'b1111_0111;
+    localparam logic [CLASSES-1:0] NO_CLASS_0_3_4 = 8'b1110_0110;
+    int port_a;
+    int port_b;
+    int restores_before;
+    port_a = 2;
+    port_b = 3;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int sub = 0; sub < 4; sub++) begin
+        cfg_table[bank][sub].group = GROUP_W'(port_a * GROUPS_PER_PORT_MAX + sub % 2);
+      end
+      cfg_table[bank][4].group = GROUP_W'(port_b * GROUPS_PER_PORT_MAX);
+    end
+    allowed_table[port_a] = NO_CLASS_3;
+    allowed_table[port_b] = NO_CLASS_3;
+    drain();
+
+    // The class-2 frame goes first and leaves blocked class 3 as the head.
+    enqueue(0, 2, 64);
+    enqueue(0, 3, 64);
+    wait_head(0);
+    if (received_head[0].cls != 2) fail($sformatf("sub 0 did not start with class 2"));
+    serve(0, 1'b0, 1'b0);
+    wait_head(0);
+    if (!received_head[0].valid || received_head[0].cls != 3) begin
+      fail($sformatf("blocked class 3 is not the head of sub 0"));
+    end
+    reselect(0, allowed_table[port_a], 1'b0);
+    drain();
+    if (in_group[0] || !m_deferred[0]) fail($sformatf("sub 0 was not deferred"));
+    check_row(0);
+
+    // Restore once class 3 is allowed again
+    allowed_table[port_a] = '1;
+    drain();
+    if (!in_group[0] || received_head[0].cls != 3) begin
+      fail($sformatf("sub 0 was not restored with class 3"));
+    end
+    check_row(0);
+    serve(0, 1'b0, 1'b0);
+    wait_head(0);
+    if (received_head[0].valid) fail($sformatf("sub 0 kept a head"));
+
+    // A new activation in an allowed class restores a deferred subscriber,
+    // and the next walk drops its stale entry without a second announcement.
+    allowed_table[port_a] = NO_CLASS_3;
+    drain();
+    defer_blocked(1, 3, port_a);
+    enqueue(1, 4, 200);
+    drain();
+    if (!in_group[1] || received_head[1].cls != 4) begin
+      fail($sformatf("activation did not restore sub 1"));
+    end
+    if (!m_listed[1]) fail($sformatf("sub 1 lost its list entry before the walk"));
+    allowed_table[port_a] = '1;
+    drain();
+    if (m_listed[1] || !in_group[1]) fail($sformatf("stale entry of sub 1 was not dropped"));
+    check_row(1);
+    serve_everything();
+
+    // An activation in a blocked class leaves the subscriber deferred.
+    allowed_table[port_a] = NO_CLASS_0_3_4 | 8'b0000_0001;
+    drain();
+    defer_blocked(2, 3, port_a);
+    enqueue(2, 4, 400);
+    drain();
+    if (in_group[2] || !m_deferred[2]) fail($sformatf("blocked activation restored sub 2"));
+
+    // Several deferred subscribers on one port and one on another port
+    defer_blocked(0, 3, port_a);
+    defer_blocked(1, 4, port_a);
+    defer_blocked(3, 3, port_a);
+    defer_blocked(4, 3, port_b);
+    check_all_rows();
+
+    // Only the list of the port that gains a class is walked.
+    restores_before = restores_seen;
+    allowed_table[port_b] = '1;
+    drain();
+    if (!in_group[4]) fail($sformatf("sub 4 was not restored"));
+    for (int sub = 0; sub < 4; sub++) begin
+      if (in_group[sub]) fail($sformatf("sub %0d on port %0d was restored", sub, port_a));
+    end
+    if (restores_seen != restores_before + 1) begin
+      fail($sformatf("%0d restores for one deferred subscriber", restores_seen - restores_before));
+    end
+
+    // A class that no deferred subscriber holds: every entry goes back.
+    allowed_table[port_a] = NO_CLASS_0_3_4;
+    drain();
+    restores_before = restores_seen;
+    allowed_table[port_a] = NO_CLASS_0_3_4 | 8'b0000_0001;
+    drain();
+    if (restores_seen != restores_before + 4) begin
+      fail($sformatf("walk took %0d entries, want 4", restores_seen - restores_before));
+    end
+    for (int sub = 0; sub < 4; sub++) begin
+      if (in_group[sub] || !m_deferred[sub]) fail($sformatf("sub %0d left its list", sub));
+    end
+    check_all_rows();
+
+    // All return in list order.
+    allowed_table[port_a] = '1;
+    drain();
+    for (int sub = 0; sub < 5; sub++) begin
+      if (!in_group[sub]) fail($sformatf("sub %0d was not restored", sub));
+    end
+    serve_everything();
+    check_all_rows();
+    $display("MEASURE csel_defer_restore restores=%0d", restores_seen);
+
+    // Sparse random masks, changed often, with many reselects
+    config_random(256, 1 << 16);
+    ready_percent = 60;
+    random_traffic(1500, 35, 1'b1, 2, 4, 60, 1'b1);
+    random_traffic(1000, 35, 1'b1, 0, CLASSES - 1, 100, 1'b1);
+    for (int port = 0; port < NUM_PORTS; port++) allowed_table[port] = '1;
+    drain();
+    serve_everything();
+    check_all_rows();
+    $display("MEASURE csel_defer_restore restores_total=%0d deferrals=%0d", restores_seen,
+             heads_invalid[SUB_EV_RESELECT]);
+    if (heads_invalid[SUB_EV_RESELECT] < 20)
+      fail($sformatf("too few deferrals in the random part"));
+  endtask
+
+  // A class blocked while its sibling is served neither holds V back nor
+  // falls behind it, so it returns at V and shares from there.
+  task automatic test_block_return();
+    class_row_t row;
+    int         sub;
+    int         port;
+    int         run;
+    int         run_max;
+    int         served_blocked;
+    sub  = 2;
+    port = config_port(sub, 1'b0);
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg_table[bank][sub].class_profile = PROFILE_W'(3);
+      profile_table[bank][3].recip_weight[0] = RECIP_W'(512);
+      profile_table[bank][3].recip_weight[1] = RECIP_W'(512);
+    end
+    allowed_table[port] = 8'b1111_0111;
+    drain();
+    for (int count = 0; count < 110; count++) begin
+      enqueue(sub, 2, 1500);
+      enqueue(sub, 3, 1500);
+    end
+    wait_head(sub);
+
+    // Class 3 is blocked for 60 frames of class 2.
+    for (int count = 0; count < 60; count++) begin
+      if (received_head[sub].cls != 2) begin
+        fail($sformatf("class %0d served while only class 2 is allowed", received_head[sub].cls));
+      end
+      serve(sub, 1'b0, 1'b0);
+      wait_head(sub);
+    end
+    read_row(sub, row);
+    if (row.vtime.value - row.fair[1].start > STAMP_W'(FRAME_MAX)) begin
+      fail($sformatf("blocked class 3 start %h fell behind V %h", row.fair[1].start, row.vtime.value
+           ));
+    end
+    check_row(sub);
+
+    // Once allowed, the two classes alternate.
+    allowed_table[port] = '1;
+    drain();
+    run            = 0;
+    run_max        = 0;
+    served_blocked = 0;
+    for (int count = 0; count < 40; count++) begin
+      if (received_head[sub].cls == 3) begin
+        run++;
+        served_blocked++;
+      end else begin
+        run = 0;
+      end
+      if (run > run_max) run_max = run;
+      serve(sub, 1'b0, 1'b0);
+      wait_head(sub);
+    end
+    $display("MEASURE csel_block_return class3_frames=%0d of 40 longest_run=%0d", served_blocked,
+             run_max);
+    if (run_max > 2 || served_blocked < 18 || served_blocked > 22) begin
+      fail($sformatf(
+           "class 3 took %0d of 40 frames, up to %0d in a row, after it returned",
+           served_blocked,
+           run_max
+           ));
+    end
+    check_row(sub);
+    serve_everything();
   endtask
 
   task automatic test_bank();
@@ -1365,6 +1733,7 @@ module tb_csel;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     cycle                    = 0;
     errors                   = 0;
+    restores_seen            = 0;
     last_progress            = 0;
     first_transfer_cycle     = -1;
     transfer_count           = 0;
@@ -1400,28 +1769,31 @@ module tb_csel;
     check_row(NUM_SUBS - 1);
 
     unique case (test_name)
-      "strict":   test_strict();
-      "share":    test_share();
-      "wrap":     test_wrap();
-      "dr01":     test_dr01();
-      "dr10":     test_dr10();
-      "allowed":  test_allowed();
-      "reselect": test_reselect();
-      "bank":     test_bank();
-      "b2b":      test_back_to_back();
-      "random":   test_random();
-      "reset":    test_reset();
-      "ecc":      test_ecc();
-      default:    $fatal(1, "unknown test %s", test_name);
+      "strict":        test_strict();
+      "share":         test_share();
+      "wrap":          test_wrap();
+      "dr01":          test_dr01();
+      "dr10":          test_dr10();
+      "allowed":       test_allowed();
+      "reselect":      test_reselect();
+      "bank":          test_bank();
+      "b2b":           test_back_to_back();
+      "random":        test_random();
+      "reset":         test_reset();
+      "ecc":           test_ecc();
+      "defer_restore": test_defer_restore();
+      "block_return":  test_block_return();
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
 
     drain();
     check_all_rows();
     if (expect_q.size() != 0) fail($sformatf("%0d heads never arrived", expect_q.size()));
     wait_cycles(4);
-    $display("heads: served %0d (%0d empty), activate %0d, reselect %0d (%0d deferred)",
-             heads_seen[SUB_EV_SERVED], heads_invalid[SUB_EV_SERVED], heads_seen[SUB_EV_ACTIVATE],
-             heads_seen[SUB_EV_RESELECT], heads_invalid[SUB_EV_RESELECT]);
+    $display(
+        "heads: served %0d (%0d empty), activate %0d, reselect %0d (%0d deferred), restores %0d",
+        heads_seen[SUB_EV_SERVED], heads_invalid[SUB_EV_SERVED], heads_seen[SUB_EV_ACTIVATE],
+        heads_seen[SUB_EV_RESELECT], heads_invalid[SUB_EV_RESELECT], restores_seen);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -3,7 +3,8 @@
 # Class selector unit tests
 # =============================================================================
 
-CSEL_TESTS := strict share wrap dr01 dr10 allowed reselect bank b2b random reset ecc
+CSEL_TESTS := strict share wrap dr01 dr10 allowed reselect bank b2b random reset ecc \
+              defer_restore block_return
 
 TESTS += $(addprefix csel_,$(CSEL_TESTS))
 
@@ -13,6 +14,7 @@ $(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_SEEDS := 1 2))
 $(foreach t,$(CSEL_TESTS),$(eval csel_$(t)_ARGS  := +test=$(t)))
 
 csel_random_SEEDS := 1 2 3 4
+csel_defer_restore_SEEDS := 1 2 3
 
 # The epoch test runs past the default cycle watchdog
 csel_dr10_ARGS += +max_cycles=20000000

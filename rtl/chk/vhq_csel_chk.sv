@@ -169,4 +169,29 @@ module vhq_csel_chk
                    row_new_s5.head.sub == op_s5.decide.sub)
   else $error("committed head names another subscriber");
 
+  // ---------------------------------------------------------------------------
+  // Deferral
+  // ---------------------------------------------------------------------------
+
+  a_restore_lane :
+  assert property (valid_s0 && (op_s0.kind == OP_RESTORE) |-> lane_event)
+  else $error("restore in the decision lane");
+
+  a_served_present :
+  assert property (valid_s4 && (op_s4.kind == OP_SERVED) |-> !row_s4.deferred)
+  else $error("served record for a deferred subscriber");
+
+  a_reselect_present :
+  assert property (valid_s4 && (op_s4.kind == OP_RESELECT) |-> !row_s4.deferred)
+  else $error("reselect for a deferred subscriber");
+
+  a_restore_listed :
+  assert property (valid_s4 && (op_s4.kind == OP_RESTORE) |-> row_s4.listed)
+  else $error("restore popped a subscriber that was not listed");
+
+  a_deferred_listed :
+  assert property (valid_s5 && (op_s5.kind != OP_TABLE) && row_new_s5.deferred |->
+                   row_new_s5.listed)
+  else $error("deferred subscriber without a list entry");
+
 endmodule
