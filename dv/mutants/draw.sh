@@ -40,7 +40,7 @@ for f in "$@"; do
 done > "$candidates"
 
 [ -f "$table" ] || printf 'id\tunit\tkind\toperator\tfile\tline\told\tnew\ttest\n' > "$table"
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+next_id=$(( $(tail -n +2 "$table" | cut -f1 | tr -d 'M' | sed 's/^0*//' | sort -n | tail -n 1) + 1 ))
 drawn=0
 
 while IFS=$'\t' read -r file line; do
