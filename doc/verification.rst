@@ -302,8 +302,7 @@ Test                                Result    Failing check
 ``top_turnaround_latency``          fail      group turnaround 22 cycles against 10;
                                               decision latency 4 cycles meets 6
 ``top_weight_change``               pass
-``top_pfc_xoff``                    fail      conservation (frames left after the
-                                              pauses stop)
+``top_pfc_xoff``                    pass
 ``top_pfc_small``                   pass
 ``top_xoff_settle``                 pass
 ``top_pfc_restore``                 pass
