@@ -327,6 +327,10 @@ Test                        Stimulus and check
                             spacing of the next decisions
 ``port_dr10``               V wrapped twice by a minimum-weight group, idle group
                             from an older epoch re-activated at V
+``port_epoch_carry``        V carried into epoch 1 by advances and into epoch 2
+                            by a decision that jumps to 128 below 2^32, idle
+                            group from the older epoch restarted at V, last
+                            finish ahead of V kept
 ``port_pacing``             four rates and lead windows, wire occupancy
 ``port_lead``               every port contending, 9,216-byte and 64 to 9,216-byte
                             frames, lead windows of 0, 250 and 4,000 ns, queue

@@ -191,6 +191,321 @@ task automatic test_dr10();
 endtask
 
 // -----------------------------------------------------------------------------
+// Epoch carry
+// -----------------------------------------------------------------------------
+
+task automatic read_stamps(int unsigned g, output logic [31:0] start,
+                           output logic [39:0] last_finish, output logic [39:0] vtime);
+  logic [IND_DATA_W-1:0] data;
+  read_state(g, data);
+  start       = data[31:0];
+  last_finish = data[103:64];
+  vtime       = data[231:192];
+endtask
+
+task automatic wait_group_idle(int unsigned g, int unsigned limit);
+  longint unsigned give_up;
+  give_up = cyc + limit;
+  while ((active[g] || in_flight[g] || records.size() != 0) && cyc < give_up) @(posedge clk);
+  if (active[g] || in_flight[g]) fail($sformatf("group %0d still busy after %0d cycles", g, limit));
+  wait_cycles(8);
+endtask
+
+task automatic wait_port_idle(int unsigned p, int unsigned limit);
+  longint unsigned give_up;
+  bit busy;
+  give_up = cyc + limit;
+  do begin
+    @(posedge clk);
+    busy = records.size() != 0;
+    for (int i = 0; i < GPP; i++) if (active[p*GPP+i] || in_flight[p*GPP+i]) busy = 1'b1;
+  end while (busy && cyc < give_up);
+  if (busy) fail($sformatf("port %0d still busy after %0d cycles", p, limit));
+  wait_cycles(8);
+endtask
+
+task automatic wait_announced(int unsigned g);
+  longint unsigned give_up;
+  give_up = cyc + 200;
+  while (!announced[g] && cyc < give_up) @(posedge clk);
+  if (!announced[g]) fail($sformatf("group %0d not activated", g));
+  wait_cycles(8);
+endtask
+
+// Releases a port held by XOFF for the decision of one group and holds it
+// again in the cycle of that decision
+task automatic decide_held(int unsigned p, int unsigned g);
+  longint unsigned give_up;
+  bit fired;
+  port_xoff[p] <= 1'b0;
+  give_up = cyc + 2000;
+  fired   = 1'b0;
+  while (!fired && cyc < give_up) begin
+    @(posedge clk);
+    if (dut.decide_fire && dut.arb_port == p) begin
+      if (dut.cand_group_q[p] != GROUP_W'(g))
+        fail($sformatf("group %0d decided while group %0d was awaited", dut.cand_group_q[p], g));
+      fired = 1'b1;
+    end
+  end
+  port_xoff[p] <= 1'b1;
+  if (!fired) fail($sformatf("group %0d not decided", g));
+endtask
+
+// The idle sweep raises a last finish behind V to V, one group per cycle.
+// A crossing is started just after the sweep has passed the group, so the
+// activation that follows still reads the finish from the older epoch.
+task automatic wait_sweep_past(int unsigned g);
+  longint unsigned give_up;
+  give_up = cyc + 2 * NG;
+  while (dut.sweep_index_q != GROUP_W'((g + 2) % NG) && cyc < give_up) @(posedge clk);
+endtask
+
+// The step of V that changes its epoch
+task automatic watch_epoch(int unsigned p, int unsigned limit, output logic [39:0] from,
+                           output logic [39:0] to);
+  longint unsigned give_up;
+  give_up = cyc + limit;
+  from = vtime_now[p];
+  to = from;
+  while (to[39:32] == from[39:32] && cyc < give_up) begin
+    from = to;
+    @(posedge clk);
+    to = vtime_now[p];
+  end
+  if (to[39:32] == from[39:32])
+    fail($sformatf("V of port %0d stayed in epoch %0d for %0d cycles", p, to[39:32], limit));
+endtask
+
+// Steps a lone group until V stands at the target. A lone group that is
+// locked counts with its finish, so V jumps to each finish on its own and
+// the next frame starts there. Frames of 256, 1,024 and 9,216 bytes are
+// whole multiples of 256 bytes, so no step drops a fraction of its finish.
+task automatic step_vtime(int unsigned g, logic [39:0] target, output int unsigned steps);
+  localparam longint unsigned RecipMax = (1 << RECIP_W) - 1;
+  localparam longint unsigned Margin = 1 << 25;
+  logic [31:0] start;
+  logic [39:0] last_finish;
+  logic [39:0] vtime;
+  logic [39:0] next_start;
+  longint unsigned gap;
+  steps = 0;
+  read_stamps(g, start, last_finish, vtime);
+  next_start = vtime_before(last_finish, vtime) ? vtime : last_finish;
+  gap = 64'(target - next_start);
+  if (gap < Margin || gap >= 64'h1_0000_0000) begin
+    fail($sformatf("target %h too close to or too far from V %h", target, next_start));
+    return;
+  end
+
+  // coarse steps, then exact ones of 256 bytes
+  while (gap != 0) begin
+    int unsigned     length;
+    longint unsigned weight_recip;
+    longint unsigned advance;
+    weight_recip = RecipMax;
+    if (gap >= 36 * RecipMax + Margin) begin
+      length = 9216;
+    end else if (gap >= 4 * RecipMax + Margin) begin
+      length = 1024;
+    end else begin
+      length = 256;
+      if (gap < Margin) weight_recip = (gap > RecipMax) ? gap / 2 : gap;
+    end
+    advance = (64'(length) * weight_recip) >> RECIP_FRAC_W;
+    setup_group(g, 32'(weight_recip), 1'b0, length, length, 1'b0);
+    fill_group(g, 1);
+    wait_group_idle(g, 2000);
+    read_stamps(g, start, last_finish, vtime);
+    if (start != next_start[31:0] || last_finish != next_start + 40'(advance))
+      fail($sformatf(
+           "step %0d of group %0d stamped %h with last finish %h, expected %h and %h",
+           steps,
+           g,
+           start,
+           last_finish,
+           next_start[31:0],
+           next_start + 40'(advance)
+           ));
+    next_start += 40'(advance);
+    gap -= advance;
+    steps++;
+  end
+  if (vtime != target) fail($sformatf("V %h after %0d steps, expected %h", vtime, steps, target));
+endtask
+
+// An idle group activated while its port is held by XOFF, so that V stands
+// still until its start is read. It must then be decided within four
+// decisions of its port against a rival of the same share.
+task automatic check_restart(int unsigned p, int unsigned g, int unsigned rival, bit start_rival,
+                             logic [7:0] epoch, string phase);
+  logic [31:0] start;
+  logic [39:0] last_finish;
+  logic [39:0] stored;
+  logic [39:0] vtime;
+  longint unsigned decided;
+  longint unsigned give_up;
+  port_xoff[p] <= 1'b1;
+  wait_cycles(3);
+
+  // last finish as the activation reads it
+  setup_group(g, 256, 1'b0, 512, 512, 1'b0);
+  first_decide_at[g] = 0;
+  fill_group(g, 1);
+  if (start_rival) begin
+    setup_group(rival, 256, 1'b1, 64, max_frame, 1'b0);
+    fill_group(rival, 3);
+  end
+  stored  = '0;
+  give_up = cyc + 200;
+  while (!announced[g] && cyc < give_up) begin
+    @(posedge clk);
+    if (dwrr_port_head_valid && dwrr_port_head_ready && dwrr_port_head.group == GROUP_W'(g))
+      stored = dut.group_q[g].last_finish;
+  end
+  wait_cycles(8);
+  read_stamps(g, start, last_finish, vtime);
+  if (stored[39:32] != epoch - 8'd1)
+    fail($sformatf("last finish %h of group %0d is not from the older epoch", stored, g));
+  if (!announced[g] || start != vtime[31:0] || vtime[39:32] != epoch)
+    fail($sformatf("group %0d with last finish %h started at %h, V %h", g, stored, start, vtime));
+
+  port_xoff[p] <= 1'b0;
+  decided = port_decisions[p];
+  give_up = cyc + 5000;
+  while (first_decide_at[g] == 0 && port_decisions[p] < decided + 4 && cyc < give_up)
+    @(posedge clk);
+  $display(
+      "MEASURE epoch_carry %s restart group %0d last_finish %h start %h vtime %h decisions %0d",
+      phase, g, stored, start, vtime, port_decisions[p] - decided);
+  if (first_decide_at[g] == 0)
+    fail($sformatf("group %0d not decided within 4 decisions of its port", g));
+endtask
+
+// V crosses 2^32 first by ordinary advances of a group of share one, then
+// by a decision that jumps to a start 128 below 2^32 and adds its length.
+// After each crossing an idle group from the older epoch restarts at V. To
+// leave a last finish ahead of V, the group is decided beside a holding group
+// of the largest reciprocal weight and the port is then held by XOFF. The
+// holding group stays eligible, so V does not jump to the locked finish.
+task automatic test_epoch_carry();
+  int unsigned p = 5;
+  int unsigned old_group = 80;
+  int unsigned stepper = 81;
+  int unsigned busy_group = 82;
+  int unsigned ahead_group = 83;
+  int unsigned holder = 84;
+  int unsigned steps;
+  logic [39:0] from;
+  logic [39:0] to;
+  logic [39:0] ahead_finish;
+  logic [39:0] vtime;
+  logic [39:0] last_finish;
+  logic [31:0] start;
+  lead_ns[0][p] = 65535;
+  lead_ns[1][p] = 65535;
+  class_choice[holder].push_back(3);
+  setup_group(holder, (1 << RECIP_W) - 1, 1'b0, 64, 64, 1'b0);
+
+  // -------------------------------------------------------------------------
+  // Crossing by advances
+  // -------------------------------------------------------------------------
+
+  // idle group with its last finish in epoch 0
+  setup_group(old_group, 256, 1'b0, 512, 512, 1'b0);
+  fill_group(old_group, 1);
+  wait_group_idle(old_group, 2000);
+
+  step_vtime(stepper, 40'h00_FFFF_F448, steps);
+  $display("MEASURE epoch_carry advance steps %0d to vtime %h", steps, vtime_now[p]);
+
+  // last finish in epoch 1 while V is still in epoch 0
+  port_xoff[p] <= 1'b1;
+  fill_group(holder, 1);
+  setup_group(ahead_group, 256000, 1'b0, 256, 256, 1'b0);
+  fill_group(ahead_group, 1);
+  wait_announced(ahead_group);
+  decide_held(p, ahead_group);
+  wait_group_idle(ahead_group, 2000);
+  read_stamps(ahead_group, start, ahead_finish, vtime);
+  if (ahead_finish != 40'h01_0003_DC48 || vtime != 40'h00_FFFF_F548)
+    fail($sformatf(
+         "last finish %h and V %h, expected 010003dc48 and 00fffff548", ahead_finish, vtime));
+
+  setup_group(busy_group, 256, 1'b1, 64, max_frame, 1'b0);
+  fill_group(busy_group, 3);
+  wait_announced(busy_group);
+  wait_sweep_past(old_group);
+  port_xoff[p] <= 1'b0;
+  watch_epoch(p, 2000, from, to);
+  $display("MEASURE epoch_carry advance vtime %h to %h", from, to);
+  if (to[39:32] != 8'h01 || to - from > 40'(max_frame))
+    fail($sformatf("V advanced from %h to %h, expected one frame into epoch 1", from, to));
+
+  check_restart(p, old_group, busy_group, 1'b0, 8'h01, "advance");
+
+  // ahead of V in the same epoch, so the last finish is kept
+  setup_group(ahead_group, 256, 1'b0, 256, 256, 1'b0);
+  fill_group(ahead_group, 1);
+  wait_announced(ahead_group);
+  read_stamps(ahead_group, start, last_finish, vtime);
+  $display("MEASURE epoch_carry kept group %0d last_finish %h start %h vtime %h", ahead_group,
+           ahead_finish, start, vtime);
+  if (!vtime_before(vtime, ahead_finish))
+    fail($sformatf("V %h passed the last finish %h before it was read", vtime, ahead_finish));
+  if (start != ahead_finish[31:0])
+    fail($sformatf(
+         "group %0d with its last finish %h ahead of V %h started at %h",
+         ahead_group,
+         ahead_finish,
+         vtime,
+         start
+         ));
+  refill[busy_group] = 1'b0;
+  wait_port_idle(p, 20000);
+
+  // -------------------------------------------------------------------------
+  // Crossing by a decision with a jump
+  // -------------------------------------------------------------------------
+
+  step_vtime(stepper, 40'h01_FFFF_EF80, steps);
+  $display("MEASURE epoch_carry jump steps %0d to vtime %h", steps, vtime_now[p]);
+
+  // last finish 128 below 2^32 and ahead of V, held by the holding group
+  port_xoff[p] <= 1'b1;
+  fill_group(holder, 1);
+  setup_group(stepper, 4096, 1'b0, 256, 256, 1'b0);
+  fill_group(stepper, 1);
+  wait_announced(stepper);
+  decide_held(p, stepper);
+  wait_group_idle(stepper, 2000);
+  read_stamps(stepper, start, last_finish, vtime);
+  if (last_finish != 40'h01_FFFF_FF80 || vtime != 40'h01_FFFF_F080)
+    fail($sformatf("last finish %h and V %h, expected 01ffffff80 and 01fffff080", last_finish, vtime
+         ));
+
+  // The holding group is paused out of the choice, and the lone group then
+  // comes back ahead of V, so its decision makes the jump.
+  pfc_pause[p][3] <= 1'b1;
+  wait_cycles(40);
+  wait_sweep_past(old_group);
+  port_xoff[p] <= 1'b0;
+  setup_group(stepper, 256, 1'b0, 256, 256, 1'b0);
+  fill_group(stepper, 1);
+  watch_epoch(p, 2000, from, to);
+  $display("MEASURE epoch_carry jump vtime %h to %h", from, to);
+  if (from != 40'h01_FFFF_F080)
+    fail($sformatf("V stood at %h before the crossing, not at 01fffff080", from));
+  if (to != 40'h02_0000_0080)
+    fail($sformatf("V %h after the decision that jumped from %h, expected 0200000080", to, from));
+  check_restart(p, old_group, busy_group, 1'b1, 8'h02, "jump");
+  pfc_pause[p][3] <= 1'b0;
+  refill[busy_group] = 1'b0;
+  wait_port_idle(p, 20000);
+  $display("MEASURE epoch_carry epoch_steps %0d cycles %0d", epoch_steps, cyc);
+endtask
+
+// -----------------------------------------------------------------------------
 // Pacing, pause and latency
 // -----------------------------------------------------------------------------
 
@@ -466,6 +781,7 @@ task automatic run_test(string name);
     "dr02":         test_dr02();
     "dr07":         test_dr07();
     "dr10":         test_dr10();
+    "epoch_carry":  test_epoch_carry();
     "pacing":       test_pacing();
     "lead":         test_lead();
     "xoff_pfc":     test_xoff_pfc();
