@@ -98,7 +98,7 @@ elab:
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
 
-MUTANT_UNITS ?= ram csel dwrr regs port
+MUTANT_UNITS ?= ram csel dwrr regs port qtab
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then dv/mutants/run.sh $(MUTANT_UNITS); \

@@ -55,6 +55,10 @@ module vhq_qtab_chk
     input logic                                dec_s2,
     input queue_counts_t                       counts_selected,
     input queue_counts_t                       counts_updated,
+    // event-lane grants
+    input logic                                scrub_grant,
+    input logic                                enq_grant,
+    input logic                                ind_grant,
     // errors
     input logic          [                5:0] err_dropped
 );
@@ -73,6 +77,11 @@ module vhq_qtab_chk
 
   default clocking cb @(posedge clk);
   endclocking
+
+  // One counts access per event slot
+  a_one_event_access :
+  assert property ($onehot0({scrub_grant, enq_grant, ind_grant}))
+  else $error("two accesses granted in one event slot");
 
   default disable iff (!rst_n);
 
