@@ -59,14 +59,17 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
                                                         estimate  netlist  netlist   period
 ================  =======  =========  ======  ========  ========  =======  ========  ========
 ``vhq_ram_1r1w``  15176    469        256     72541     13        238      0         1904
-``vhq_qtab``      96507    14479      1248    356991    11        -126     -153      1295
+``vhq_qtab``      113924   15534      1248    359230    4         -261     -56876    (1295)
 ``vhq_csel``      46871    7304       208     63993     4         -228     -9165     1299
 ``vhq_dwrr``      218064   58401      143     76454     15        -186     -1276     1312
-``vhq_port``      435293   96655      0       70508     9         58       0         1409
+``vhq_port``      434248   96772      0       70438     5         -19      -19       (1409)
 ``vhq_csr``       4731     1206       0       812       733       864      0         558
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
-``vhq_top``       898027   193942     1735    620982    19        -110     -1223     1623
+``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)
 ================  =======  =========  ======  ========  ========  =======  ========  ========
+
+A shortest period in parentheses was measured before the last changes to
+that unit and was not run again.
 
 The table below gives the target that measured each row. The shortest
 period comes from the same target with ``TRADEOFF=3`` added. Every design
@@ -94,11 +97,15 @@ through an output port that keeps 30% of the period for the reader. In the
 top that path ends at a register of the reading unit instead.
 
 The macros take 477,451 um2, which is 77% of the top. Registers make up
-most of the remaining cells, with ``vhq_port`` (96,655) and ``vhq_dwrr``
+most of the remaining cells, with ``vhq_port`` (96,772) and ``vhq_dwrr``
 (58,401) the largest.
 
 1.3 Worst paths
 ===============
+
+The paths below were read from the first run of each design. The queue
+table, the port stage and the top changed afterwards. Their rows in the
+results table were measured again, but their paths were not read again.
 
 The table below lists three paths of each design by the estimate. Each is
 the worst of its kind (register or input to register or output), and the
