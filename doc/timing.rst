@@ -96,7 +96,7 @@ and ``vhq_reconf`` stop at 1.9 ns to 2.0 ns because their read data leave
 through an output port that keeps 30% of the period for the reader. In the
 top that path ends at a register of the reading unit instead.
 
-The macros take 477,451 um2, which is 77% of the top. Registers make up
+The macros take 481,854 um2, which is 77% of the top. Registers make up
 most of the remaining cells, with ``vhq_port`` (96,772) and ``vhq_dwrr``
 (58,401) the largest.
 
