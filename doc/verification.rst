@@ -276,10 +276,12 @@ Test                                Stimulus                                    
 ==================================  ==========================================  ===============================  ================================
 
 ``top_uc1_dwrr_rate`` measures the acceptance count of 100,000 decisions, in
-about 45 s of simulation. The event lane accepts fewer enqueues than the
-decisions drain (about 0.44 a cycle against 0.5), so the test preloads 20
-frames a queue before it enables the scheduler and then keeps refilling.
-``+decisions=N`` and ``+preload=N`` shorten it.
+about 100 s of simulation. The event lane accepts fewer enqueues than the
+decisions drain (about 0.44 a cycle against 0.5), so the test preloads 110
+frames a queue before it enables the scheduler, which keeps every queue
+backlogged for the whole count. ``+decisions=N`` and ``+preload=N`` shorten
+it. The pass limit is one decision every two cycles, with one slot of
+rounding over the window.
 
 5 Status
 ========
@@ -293,9 +295,8 @@ test at its registered seed on the design as it stands.
 Test                                Result    Failing check
 ==================================  ========  =========================================
 ``top_smoke``                       pass
-``top_uc1_dwrr_rate``               fail      strict priority (class 1 served while
-                                              class 0 had a visible head), and 2.030
-                                              cycles per decision
+``top_uc1_dwrr_rate``               fail      2.0005 cycles per decision over 100,000
+                                              decisions against 2.00
 ``top_vt_wrap``                     pass
 ``top_small_quantum``               pass
 ``top_back_to_back_port``           pass

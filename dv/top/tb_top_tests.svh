@@ -213,7 +213,8 @@ task automatic test_uc1_dwrr_rate();
   cycles_per_decision = real'(last_cycle - first_cycle) / real'(count);
   measure("cycles_per_decision", cycles_per_decision, "cycles", $sformatf(
           "<= 2.00 over %0d decisions", count));
-  if (cycles_per_decision > 2.02)
+  // one decision every two cycles, with one slot of rounding over the window
+  if (cycles_per_decision > 2.0 + 2.0 / real'(count))
     tb_fail($sformatf(
             "%0.3f cycles per decision over %0d decisions, one every 2 required",
             cycles_per_decision,

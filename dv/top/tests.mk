@@ -16,7 +16,7 @@ TESTS += top_uc1_dwrr_rate
 top_uc1_dwrr_rate_F                 := $(TOP_TB_F)
 top_uc1_dwrr_rate_TOP               := $(TOP_TB_TOP)
 top_uc1_dwrr_rate_SEEDS             := 1
-top_uc1_dwrr_rate_ARGS              := +test=uc1_dwrr_rate +decisions=100000 +preload=20 \
+top_uc1_dwrr_rate_ARGS              := +test=uc1_dwrr_rate +decisions=100000 +preload=110 \
                                        +outdir=$(BUILD)/top/top_uc1_dwrr_rate
 
 TESTS += top_vt_wrap

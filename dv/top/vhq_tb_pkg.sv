@@ -710,11 +710,17 @@ package vhq_tb_pkg;
         sub_last_visit[sub]  = group_visits[group].size() - 1;
         group_run_sub[group] = sub;
         hit("dwrr_visit");
-      end else if (deficit_hi[sub] < length && !group_has_other(group, sub)) begin
-        // alone in its ring: the next round credits it again
+      end else if (deficit_lo[sub] < length && !group_has_other(group, sub)) begin
+        // alone in its ring: the next round credits it again, and where the
+        // range straddles the length both outcomes stay possible
         hit("dwrr_alone_in_ring");
-        deficit_lo[sub] += quantum;
-        deficit_hi[sub] += quantum;
+        if (deficit_hi[sub] < length) begin
+          deficit_lo[sub] += quantum;
+          deficit_hi[sub] += quantum;
+        end else begin
+          deficit_lo[sub] = (deficit_lo[sub] + quantum < length) ? deficit_lo[sub] + quantum : length;
+          if (length - 1 + quantum > deficit_hi[sub]) deficit_hi[sub] = length - 1 + quantum;
+        end
         group_visits[group].push_back(sub);
         sub_last_visit[sub] = group_visits[group].size() - 1;
       end
