@@ -10,7 +10,6 @@
 # and fails the run so the table gets looked at. Exits non-zero on a survivor.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-root=$PWD
 table=dv/mutants/mutants.tsv
 work=${BUILD:-build}/mutants
 units=" $* "
@@ -20,20 +19,16 @@ mkdir -p "$work"
 while IFS=$'\t' read -r id unit kind operator file line old new test; do
   [ "$id" = id ] && continue
   [[ "$units" == *" $unit "* ]] || continue
-  copy=$work/$id
-  rm -rf "$copy"; mkdir -p "$copy"
-  cp -r rtl dv tools Makefile "$copy"/
-  current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$current" != "$old" ]; then
-    echo "$id $unit: line $file:$line has changed, the row needs a look"; status=1; continue
-  fi
-  NEW="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
-    "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
   if [[ "$test" == waived* ]]; then
-    echo "$id $unit: $test"; rm -rf "$copy"; continue
+    echo "$id $unit: $test"; continue
   fi
   if [ "$test" = "-" ]; then
     echo "$id $unit: no test named"; status=1; continue
+  fi
+  copy=$work/$id
+  if ! dv/mutants/apply.sh "$id" "$copy"; then
+    echo "$id $unit: line $file:$line has changed, the row needs a look"; status=1
+    rm -rf "$copy"; continue
   fi
   result=$(cd "$copy" && make --no-print-directory "run-$test" 2>&1 | tail -n 1)
   case "$result" in
