@@ -19,12 +19,12 @@ if [ -n "$top_file" ] && grep -q '\bclk\b' "$top_file"; then
   extra=(dv/common/vhq_tb_watchdog.sv "$bind_file")
 fi
 
-if ! poppy sim --timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top" --lint-only "$@" \
-    > "$log" 2>&1; then
+design=(--timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top")
+if ! poppy sim "${design[@]}" --lint-only "$@" > "$log" 2>&1; then
   echo "FAIL (compile)"; exit 1
 fi
-timeout "$wall_limit" poppy sim --timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top" \
-  --seed "$seed" -initreg "random:$seed" "$@" > "$log" 2>&1
+timeout "$wall_limit" poppy sim "${design[@]}" --seed "$seed" -initreg "random:$seed" "$@" \
+  > "$log" 2>&1
 rc=$?
 if [ $rc -eq 124 ]; then
   echo "FAIL (wall-clock time-out)"; exit 1
