@@ -41,12 +41,12 @@ KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 TEST_RUNS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants model clean \
+.PHONY: all ci lint lint-verilator lint-slang test elab formal mutants model clean \
         $(addprefix run-,$(TEST_RUNS))
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 $(addprefix run-,$(TEST_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
@@ -92,6 +92,27 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@grep -v 'vhq_macros.f' $(TOP_F) > $(BUILD)/elab/rtl.f
 	$(foreach b,$(ELAB_BUILDS),@echo "elab: $(b)" && $(call ELAB_RUN,$(BUILD)/elab/$(b).log,$(BUILD)/elab/rtl.f,$(TOP),$($(b)_G)) || { tail -20 $(BUILD)/elab/$(b).log; exit 1; }$(NL))
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Every formal/<area>/*.sby runs in its own folder. Only a proof that ends in
+# PASS passes; a failure, an error or an undecided proof fails the target.
+
+SBY_FILES := $(sort $(wildcard formal/*/*.sby))
+SBY_RUNS  := $(patsubst formal/%.sby,%,$(SBY_FILES))
+
+.PHONY: $(addprefix formal-,$(SBY_RUNS))
+
+$(addprefix formal-,$(SBY_RUNS)): formal-%:
+	@mkdir -p $(BUILD)/formal/$(dir $*)
+	@if sby -f -d $(abspath $(BUILD))/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 && \
+	   grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then printf '%-40s PASS\n' "$*"; \
+	 else printf '%-40s FAIL\n' "$*"; tail -5 $(BUILD)/formal/$*.log; exit 1; fi
+
+formal: $(addprefix formal-,$(SBY_RUNS))
+	@if [ -z "$(SBY_RUNS)" ]; then echo "formal: no proof has landed yet"; exit 1; fi
+	@echo "$(words $(SBY_RUNS)) proofs passed"
 
 # -----------------------------------------------------------------------------
 # Mutants
