@@ -651,6 +651,7 @@ module vhq_csel
     head_out_s4.head          = choice_head_s4;
     head_out_s4.stamps.start  = row_new_s4.sub.start.value;
     head_out_s4.stamps.finish = row_new_s4.sub.finish.value;
+    head_out_s4.recip_weight  = cfg_s4.recip_weight;
     head_out_s4.quantum       = cfg_s4.quantum;
     head_out_s4.quantum_recip = cfg_s4.quantum_recip;
   end

@@ -1041,7 +1041,7 @@ module vhq_dwrr
   // The free list is sized so that it never runs dry. The checker watches
   // free_pop_valid and the parking slots.
 
-  assign unused_fields = ^{csel_dwrr_head.stamps, csel_dwrr_head.decide.port,
+  assign unused_fields = ^{csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, walk_state_p2,
                            walk_state_p5, tail_state_p5, op_p6,

@@ -208,6 +208,7 @@ package vhq_pkg;
     decide_t                decide;
     head_t                  head;
     stamps_t                stamps;
+    logic [RECIP_W-1:0]     recip_weight;
     logic [QUANTUM_W-1:0]   quantum;
     logic [QRECIP_W-1:0]    quantum_recip;
   } sub_head_t;
