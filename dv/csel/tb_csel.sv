@@ -341,6 +341,7 @@ module tb_csel;
     result.head.tier     = TIER_COMMITTED;
     result.stamps.start  = STAMP_W'(m_sub_start[sub]);
     result.stamps.finish = STAMP_W'(m_sub_finish[sub]);
+    result.recip_weight  = cfg.recip_weight;
     result.quantum       = cfg.quantum;
     result.quantum_recip = cfg.quantum_recip;
     return result;
