@@ -68,139 +68,119 @@ module vhq_csel
   // ---------------------------------------------------------------------------
 
   // class-row RAM
-  logic                                                   ram_rd_en;
-  logic           [          ROW_ADDR_W-1:0]              ram_rd_addr;
-  class_row_t                                             ram_rd_data;
-  logic                                                   ram_rd_corrected;
-  logic                                                   ram_rd_uncorrectable;
-  logic                                                   ram_wr_en;
-  logic           [          ROW_ADDR_W-1:0]              ram_wr_addr;
-  class_row_t                                             ram_wr_data;
-  logic                                                   ram_init_done;
+  logic                                          ram_rd_en;
+  logic           [   ROW_ADDR_W-1:0]            ram_rd_addr;
+  class_row_t                                    ram_rd_data;
+  logic                                          ram_rd_corrected;
+  logic                                          ram_rd_uncorrectable;
+  logic                                          ram_wr_en;
+  logic           [   ROW_ADDR_W-1:0]            ram_wr_addr;
+  class_row_t                                    ram_wr_data;
+  logic                                          ram_init_done;
 
   // entry and arbitration
-  logic                                                   event_activate;
-  logic                                                   event_busy;
-  logic                                                   reselect_busy;
-  logic                                                   table_busy;
-  logic                                                   restore_busy;
-  logic                                                   event_go;
-  logic                                                   reselect_go;
-  logic                                                   table_go;
-  logic                                                   restore_go;
-  logic                                                   activate_go;
-  logic                                                   grant_served;
-  logic                                                   grant_activate;
-  logic                                                   grant_reselect;
-  logic                                                   grant_table;
-  logic                                                   grant_restore;
-  logic                                                   prefer_reselect_q;
-  event_source_e                                          event_last_q;
-  logic                                                   init_done;
-  logic                                                   credit_free;
-  logic                                                   valid_s0;
-  op_t                                                    op_s0;
+  logic                                          event_activate;
+  logic                                          event_busy;
+  logic                                          reselect_busy;
+  logic                                          table_busy;
+  logic                                          restore_busy;
+  logic                                          event_go;
+  logic                                          reselect_go;
+  logic                                          table_go;
+  logic                                          restore_go;
+  logic                                          activate_go;
+  logic                                          grant_served;
+  logic                                          grant_activate;
+  logic                                          grant_reselect;
+  logic                                          grant_table;
+  logic                                          grant_restore;
+  logic                                          prefer_reselect_q;
+  event_source_e                                 event_last_q;
+  logic                                          init_done;
+  logic                                          credit_free;
+  logic                                          valid_s0;
+  op_t                                           op_s0;
 
   // deferred lists
-  logic                                                   defer_init_done;
-  logic                                                   restore_valid;
-  logic           [              PORT_W-1:0]              restore_port;
-  logic           [               SUB_W-1:0]              restore_sub;
-  logic                                                   defer_walking;
-  logic                                                   defer_rd_corrected;
-  logic                                                   defer_rd_uncorrectable;
-  logic           [               SUB_W-1:0]              defer_rd_sub;
+  logic                                          defer_init_done;
+  logic                                          restore_valid;
+  logic           [       PORT_W-1:0]            restore_port;
+  logic           [        SUB_W-1:0]            restore_sub;
+  logic                                          defer_walking;
+  logic                                          defer_rd_corrected;
+  logic                                          defer_rd_uncorrectable;
+  logic           [        SUB_W-1:0]            defer_rd_sub;
 
   // hazards and credits
-  logic           [       HAZARD_STAGES-1:0]              inflight_valid_q;
-  logic           [       HAZARD_STAGES-1:0][  SUB_W-1:0] inflight_sub_q;
-  logic           [            CREDIT_W-1:0]              credit_used_q;
-  logic                                                   credit_take;
-  logic                                                   credit_drop;
-  logic                                                   credit_return;
+  logic           [HAZARD_STAGES-1:0]            inflight_valid_q;
+  logic           [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q;
+  logic           [     CREDIT_W-1:0]            credit_used_q;
+  logic                                          credit_take;
 
   // stages 1 and 2
-  logic                                                   valid_s1;
-  op_t                                                    op_s1;
-  logic                                                   valid_s2;
-  op_t                                                    op_s2;
-  class_row_t                                             row_s2;
-  sub_cfg_t                                               cfg_s2;
-  class_profile_t                                         profile_s1;
-  logic           [             RECIP_W-1:0]              class_recip_s1;
-  logic           [             RECIP_W-1:0]              class_recip_s2;
-  logic                                                   corrected_s2;
-  logic           [              PORT_W-1:0]              port_s2;
-  logic           [             CLASSES-1:0]              allowed_s2;
-  logic                                                   uncorrectable_s2;
+  logic                                          valid_s1;
+  op_t                                           op_s1;
+  logic                                          valid_s2;
+  op_t                                           op_s2;
+  class_row_t                                    row_s2;
+  sub_cfg_t                                      cfg_s2;
+  class_profile_t                                profile_s1;
+  logic           [      RECIP_W-1:0]            class_recip_s1;
+  logic           [      RECIP_W-1:0]            class_recip_s2;
+  logic                                          corrected_s2;
+  logic           [       PORT_W-1:0]            port_s2;
+  logic           [      CLASSES-1:0]            allowed_s2;
+  logic                                          uncorrectable_s2;
 
   // stage 4
-  logic                                                   valid_s4;
-  op_t                                                    op_s4;
-  sub_cfg_t                                               cfg_s4;
-  class_row_t                                             row_s4;
-  logic           [             CLASSES-1:0]              announced_old_s4;
-  logic           [        FAIR_CLASSES-1:0]              behind_s4;
-  logic           [        FAIR_CLASSES-1:0]              min_start_s4;
-  logic           [        FAIR_CLASSES-1:0]              unblocked_s4;
-  ext_stamp_t     [        FAIR_CLASSES-1:0]              start_ext_s4;
-  ext_stamp_t                                             advanced_s4;
-  ext_stamp_t                                             sub_base_s4;
-  ext_stamp_t     [             CLASSES-1:0]              sub_finish_s4;
-  logic           [        FAIR_CLASSES-1:0]              fair_backlogged_s4;
-  logic           [        FAIR_CLASSES-1:0]              eligible_s4;
-  logic                                                   jump_s4;
-  ext_stamp_t                                             min_start_ext_s4;
-  ext_stamp_t                                             vtime_next_s4;
-  logic           [              PORT_W-1:0]              port_s4;
-  logic           [              PORT_W-1:0]              config_port_s4;
-  logic           [             GROUP_W-1:0]              group_s4;
-  logic           [             CLASSES-1:0]              port_allowed_s4;
-  logic           [             CLASSES-1:0]              reselect_mask_s4;
-  logic                                                   reselect_open_s4;
-  logic           [             CLASSES-1:0]              choice_allowed_s4;
-  logic                                                   choice_fall_back_s4;
-  logic           [        FAIR_CLASSES-1:0][STAMP_W-1:0] choice_finish_s4;
-  logic           [             CLASSES-1:0]              candidates_s4;
-  logic                                                   choice_valid_s4;
-  logic           [             CLASS_W-1:0]              choice_cls_s4;
-  head_t                                                  choice_head_s4;
-  logic                                                   take_head_s4;
-  logic                                                   emit_s4;
-  class_row_t                                             row_new_s4;
-  sub_head_t                                              head_out_s4;
-  logic                                                   backlog_change_s4;
-  logic                                                   from_config_s4;
-  logic                                                   defer_s4;
-  logic                                                   return_s4;
-  logic                                                   append_s4;
-  logic                                                   unlist_s4;
+  logic                                          valid_s4;
+  op_t                                           op_s4;
+  sub_cfg_t                                      cfg_s4;
+  class_row_t                                    row_s4;
+  logic           [      CLASSES-1:0]            announced_old_s4;
+  logic           [ FAIR_CLASSES-1:0]            behind_s4;
+  logic           [ FAIR_CLASSES-1:0]            min_start_s4;
+  logic           [ FAIR_CLASSES-1:0]            unblocked_s4;
+  ext_stamp_t     [ FAIR_CLASSES-1:0]            start_ext_s4;
+  ext_stamp_t                                    advanced_s4;
+  ext_stamp_t                                    sub_base_s4;
+  ext_stamp_t     [      CLASSES-1:0]            sub_finish_s4;
+  logic           [       PORT_W-1:0]            config_port_s4;
+  logic           [      GROUP_W-1:0]            group_s4;
+  logic           [      CLASSES-1:0]            candidates_s4;
+  logic                                          choice_valid_s4;
+  logic           [      CLASS_W-1:0]            choice_cls_s4;
+  logic                                          emit_s4;
+  class_row_t                                    row_new_s4;
+  sub_head_t                                     head_out_s4;
+  logic                                          backlog_change_s4;
+  logic                                          from_config_s4;
+  logic                                          append_s4;
 
   // stage 5
-  logic                                                   valid_s5;
-  op_t                                                    op_s5;
-  class_row_t                                             row_new_s5;
-  sub_head_t                                              head_out_s5;
-  logic                                                   emit_s5;
-  logic                                                   drop_s5;
-  logic                                                   append_s5;
-  logic           [              PORT_W-1:0]              append_port_s5;
-  logic           [             CLASSES-1:0]              candidates_s5;
-  logic                                                   backlog_valid_q;
-  logic           [             GROUP_W-1:0]              backlog_group_q;
-  logic           [             CLASS_W-1:0]              backlog_cls_q;
-  logic                                                   backlog_up_q;
-  logic           [$clog2(OUTQ_DEPTH+1)-1:0]              outq_count;
+  logic                                          valid_s5;
+  op_t                                           op_s5;
+  class_row_t                                    row_new_s5;
+  sub_head_t                                     head_out_s5;
+  logic                                          emit_s5;
+  logic                                          drop_s5;
+  logic                                          append_s5;
+  logic           [       PORT_W-1:0]            append_port_s5;
+  logic                                          backlog_valid_q;
+  logic           [      GROUP_W-1:0]            backlog_group_q;
+  logic           [      CLASS_W-1:0]            backlog_cls_q;
+  logic                                          backlog_up_q;
+  logic           [     CREDIT_W-1:0]            outq_count;
 
   // table access
-  logic                                                   table_request;
-  logic                                                   table_refuse;
-  logic                                                   table_pending_q;
-  logic                                                   table_write_q;
-  logic           [               SUB_W-1:0]              table_row_q;
-  class_row_t                                             table_data_q;
-  logic                                                   table_error_q;
-  logic                                                   table_refused_q;
+  logic                                          table_request;
+  logic                                          table_refuse;
+  logic                                          table_pending_q;
+  logic                                          table_write_q;
+  logic           [        SUB_W-1:0]            table_row_q;
+  class_row_t                                    table_data_q;
+  logic                                          table_error_q;
+  logic                                          table_refused_q;
 
   // ---------------------------------------------------------------------------
   // Class-row RAM
@@ -274,7 +254,6 @@ module vhq_csel
     end
   end
 
-  assign credit_free = (credit_used_q < CREDIT_W'(OUTQ_DEPTH));
   assign event_activate = (qtab_csel_event.kind == SUB_EV_ACTIVATE);
 
   assign event_go = init_done && qtab_csel_event_valid && credit_free &&
@@ -378,7 +357,7 @@ module vhq_csel
   assign csel_reconf_subcfg_sub = op_s0.decide.sub;
 
   // ---------------------------------------------------------------------------
-  // Hazard window and output credits
+  // Hazard window and output reservations
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,18 +374,7 @@ module vhq_csel
 
   // Every record that can produce a head reserves a queue entry on entry. An
   // activation or restore that sends nothing returns its entry in stage 5.
-  assign credit_take   = grant_served || grant_activate || grant_reselect || grant_restore;
-  assign credit_drop   = drop_s5;
-  assign credit_return = csel_dwrr_head_valid && csel_dwrr_head_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_used_q <= '0;
-    end else if (credit_take || credit_drop || credit_return) begin
-      credit_used_q <= credit_used_q + CREDIT_W'(credit_take) - CREDIT_W'(credit_drop) -
-          CREDIT_W'(credit_return);
-    end
-  end
+  assign credit_take = grant_served || grant_activate || grant_reselect || grant_restore;
 
   // ---------------------------------------------------------------------------
   // Stages 1 and 2: row and configuration read
@@ -496,169 +464,34 @@ module vhq_csel
   // Stage 4: virtual time and head choice
   // ---------------------------------------------------------------------------
 
-  // V' = max(V + L, smallest backlogged start). The jump is taken when no
-  // backlogged class is behind V + L, which covers a lone activation above V.
-  // Blocked classes take no part, so that they cannot hold V back.
-  assign fair_backlogged_s4 = row_s4.announced[CLASSES-1:STRICT_CLASSES];
-  assign eligible_s4        = fair_backlogged_s4 & (behind_s4 | min_start_s4);
-  assign jump_s4            = |unblocked_s4 && !(|(unblocked_s4 & behind_s4));
-
-  always_comb begin
-    min_start_ext_s4 = '0;
-    for (int index = 0; index < FAIR_CLASSES; index++) begin
-      if (min_start_s4[index]) begin
-        min_start_ext_s4 |= start_ext_s4[index];
-      end
-    end
-  end
-
-  assign vtime_next_s4 = jump_s4 ? min_start_ext_s4 : advanced_s4;
-
-  // Allowed classes of the subscriber's port. Deferral uses the configured
-  // port throughout, so the list that holds a subscriber is always the one
-  // walked when its port gains a class.
-  assign from_config_s4 = (op_s4.kind == OP_ACTIVATE) || (op_s4.kind == OP_RESTORE);
-  assign group_s4 = from_config_s4 ? cfg_s4.group : op_s4.decide.group;
-  assign config_port_s4 = PORT_W'(cfg_s4.group >> PORT_SHIFT);
-  assign port_s4 = (op_s4.kind == OP_SERVED) ? op_s4.decide.port : config_port_s4;
-
-  always_comb begin
-    port_allowed_s4 = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port_s4 == PORT_W'(port)) begin
-        port_allowed_s4 = port_csel_allowed[port];
-      end
-    end
-  end
-
-  // A reselect chooses among the classes of its mask that the port still
-  // allows, or else among all that the port allows now, before it defers. A
-  // class allowed after the port stage built the record is then not missed
-  // by the restore walk, and a blocked class never takes part in the V jump
-  // that decides eligibility.
-  assign reselect_mask_s4 = op_s4.allowed & port_allowed_s4;
-  assign reselect_open_s4 = |(row_s4.announced & reselect_mask_s4);
-  assign choice_allowed_s4 = ((op_s4.kind == OP_RESELECT) && reselect_open_s4) ?
-      reselect_mask_s4 : port_allowed_s4;
-
-  // A deferred subscriber returns only with an allowed class.
-  assign choice_fall_back_s4 = (op_s4.kind == OP_SERVED) ||
-      ((op_s4.kind == OP_ACTIVATE) && !row_s4.deferred);
-
-  always_comb begin
-    for (int index = 0; index < FAIR_CLASSES; index++) begin
-      choice_finish_s4[index] = row_s4.fair[index].finish.value;
-    end
-  end
-
-  vhq_csel_choose u_choose (
-      .announced (row_s4.announced),
-      .allowed   (choice_allowed_s4),
-      .fall_back (choice_fall_back_s4),
-      .eligible  (eligible_s4),
-      .finish    (choice_finish_s4),
-      .candidates(candidates_s4),
-      .head_valid(choice_valid_s4),
-      .head_cls  (choice_cls_s4)
+  vhq_csel_choose #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_choose (
+      .port_csel_allowed(port_csel_allowed),
+      .valid_s4         (valid_s4),
+      .op_s4            (op_s4),
+      .cfg_s4           (cfg_s4),
+      .row_s4           (row_s4),
+      .announced_old_s4 (announced_old_s4),
+      .behind_s4        (behind_s4),
+      .min_start_s4     (min_start_s4),
+      .unblocked_s4     (unblocked_s4),
+      .start_ext_s4     (start_ext_s4),
+      .advanced_s4      (advanced_s4),
+      .sub_base_s4      (sub_base_s4),
+      .sub_finish_s4    (sub_finish_s4),
+      .candidates_s4    (candidates_s4),
+      .choice_valid_s4  (choice_valid_s4),
+      .choice_cls_s4    (choice_cls_s4),
+      .row_new_s4       (row_new_s4),
+      .head_out_s4      (head_out_s4),
+      .emit_s4          (emit_s4),
+      .from_config_s4   (from_config_s4),
+      .append_s4        (append_s4),
+      .config_port_s4   (config_port_s4),
+      .backlog_change_s4(backlog_change_s4),
+      .group_s4         (group_s4)
   );
-
-  always_comb begin
-    choice_head_s4.valid  = choice_valid_s4;
-    choice_head_s4.sub    = op_s4.decide.sub;
-    choice_head_s4.cls    = choice_cls_s4;
-    choice_head_s4.length = row_s4.head_length[choice_cls_s4];
-    choice_head_s4.tier   = TIER_COMMITTED;
-  end
-
-  // A served subscriber always takes the new choice. An activation keeps a
-  // committed head. A reselect without an allowed class keeps the blocked
-  // head and defers the subscriber, which an activation or a restore brings
-  // back once one of its classes is allowed.
-  always_comb begin
-    take_head_s4 = 1'b0;
-    emit_s4      = 1'b0;
-    unique case (op_s4.kind)
-      OP_SERVED: begin
-        take_head_s4 = 1'b1;
-        emit_s4      = 1'b1;
-      end
-      OP_ACTIVATE: begin
-        take_head_s4 = row_s4.deferred ? choice_valid_s4 : !row_s4.head.valid;
-        emit_s4      = (row_s4.deferred || !row_s4.head.valid) && choice_valid_s4;
-      end
-      OP_RESELECT: begin
-        take_head_s4 = choice_valid_s4;
-        emit_s4      = 1'b1;
-      end
-      OP_RESTORE: begin
-        take_head_s4 = row_s4.deferred && choice_valid_s4;
-        emit_s4      = row_s4.deferred && choice_valid_s4;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Deferral state. A subscriber stays listed until a walk pops its entry,
-  // so it is never appended twice. An entry whose subscriber has returned in
-  // the meantime is dropped by the walk.
-  assign defer_s4 = (op_s4.kind == OP_RESELECT) && !choice_valid_s4;
-  assign return_s4 = from_config_s4 && row_s4.deferred && choice_valid_s4;
-  assign append_s4 = (defer_s4 && !row_s4.listed) ||
-      ((op_s4.kind == OP_RESTORE) && row_s4.deferred && !choice_valid_s4);
-  assign unlist_s4 = (op_s4.kind == OP_RESTORE) && !append_s4;
-
-  always_comb begin
-    row_new_s4 = row_s4;
-    if (op_s4.kind != OP_TABLE) begin
-      row_new_s4.vtime = vtime_next_s4;
-    end
-    if (defer_s4) begin
-      row_new_s4.deferred = 1'b1;
-    end else if (return_s4) begin
-      row_new_s4.deferred = 1'b0;
-    end
-    if (append_s4) begin
-      row_new_s4.listed = 1'b1;
-    end else if (unlist_s4) begin
-      row_new_s4.listed = 1'b0;
-    end
-    if (take_head_s4) begin
-      row_new_s4.head = choice_head_s4;
-      if (choice_valid_s4) begin
-        row_new_s4.sub.start  = sub_base_s4;
-        row_new_s4.sub.finish = sub_finish_s4[choice_cls_s4];
-      end
-    end
-  end
-
-  always_comb begin
-    head_out_s4.decide = op_s4.decide;
-    unique case (op_s4.kind)
-      OP_ACTIVATE: head_out_s4.kind = SUB_EV_ACTIVATE;
-      OP_RESTORE:  head_out_s4.kind = SUB_EV_ACTIVATE;
-      OP_RESELECT: head_out_s4.kind = SUB_EV_RESELECT;
-      default:     head_out_s4.kind = SUB_EV_SERVED;
-    endcase
-    if (from_config_s4) begin
-      head_out_s4.decide.group = cfg_s4.group;
-      head_out_s4.decide.port  = config_port_s4;
-    end
-    if ((op_s4.kind == OP_RESELECT) || (op_s4.kind == OP_RESTORE)) begin
-      head_out_s4.decide.cls    = choice_head_s4.cls;
-      head_out_s4.decide.length = choice_head_s4.length;
-    end
-    head_out_s4.head          = choice_head_s4;
-    head_out_s4.stamps.start  = row_new_s4.sub.start.value;
-    head_out_s4.stamps.finish = row_new_s4.sub.finish.value;
-    head_out_s4.recip_weight  = cfg_s4.recip_weight;
-    head_out_s4.quantum       = cfg_s4.quantum;
-    head_out_s4.quantum_recip = cfg_s4.quantum_recip;
-  end
-
-  assign backlog_change_s4 = valid_s4 &&
-      ((op_s4.kind == OP_SERVED) || (op_s4.kind == OP_ACTIVATE)) &&
-      (announced_old_s4[op_s4.decide.cls] != row_s4.announced[op_s4.decide.cls]);
 
   // ---------------------------------------------------------------------------
   // Stage 5: row write, head and backlog outputs
@@ -686,7 +519,6 @@ module vhq_csel
       append_port_s5 <= config_port_s4;
       row_new_s5     <= row_new_s4;
       head_out_s5    <= head_out_s4;
-      candidates_s5  <= candidates_s4;
     end
   end
 
@@ -706,14 +538,18 @@ module vhq_csel
       .DEPTH(OUTQ_DEPTH),
       .WIDTH($bits(sub_head_t))
   ) u_outq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (emit_s5),
-      .in_data  (head_out_s5),
-      .out_valid(csel_dwrr_head_valid),
-      .out_ready(csel_dwrr_head_ready),
-      .out_data (csel_dwrr_head),
-      .count    (outq_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (emit_s5),
+      .in_data     (head_out_s5),
+      .out_valid   (csel_dwrr_head_valid),
+      .out_ready   (csel_dwrr_head_ready),
+      .out_data    (csel_dwrr_head),
+      .count       (outq_count),
+      .reserve     (credit_take),
+      .unreserve   (drop_s5),
+      .reserve_free(credit_free),
+      .reserved    (credit_used_q)
   );
 
   assign csel_port_backlog_valid = backlog_valid_q;
@@ -822,7 +658,7 @@ module vhq_csel
   // ---------------------------------------------------------------------------
 
   logic unused_fields;
-  assign unused_fields = ^{qtab_csel_event.allowed, outq_count, candidates_s5, op_s5, cfg_s4,
-      defer_walking};
+  assign unused_fields = ^{qtab_csel_event.allowed, outq_count, credit_used_q, op_s5,
+      candidates_s4, choice_valid_s4, choice_cls_s4, defer_walking};
 
 endmodule

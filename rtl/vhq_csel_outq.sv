@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_csel_outq.sv
-// Subscriber head queue with empty bypass
+// Subscriber head queue with reservations and empty bypass
 // =============================================================================
 
 module vhq_csel_outq #(
@@ -16,7 +16,12 @@ module vhq_csel_outq #(
     output logic               out_valid,
     input  logic               out_ready,
     output logic [  WIDTH-1:0] out_data,
-    output logic [COUNT_W-1:0] count
+    output logic [COUNT_W-1:0] count,
+    // reservations
+    input  logic               reserve,
+    input  logic               unreserve,
+    output logic               reserve_free,
+    output logic [COUNT_W-1:0] reserved
 );
 
   logic [  DEPTH-1:0][WIDTH-1:0] entry_q;
@@ -26,6 +31,8 @@ module vhq_csel_outq #(
   logic                          empty;
   logic                          store;
   logic                          take;
+  logic                          leave;
+  logic [COUNT_W-1:0]            reserved_q;
 
   // ---------------------------------------------------------------------------
   // Output and bypass
@@ -58,6 +65,25 @@ module vhq_csel_outq #(
       if (store != take) begin
         count_q <= store ? count_q + 1'b1 : count_q - 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservations
+  // ---------------------------------------------------------------------------
+
+  // Every record that can produce a head reserves an entry when it is taken,
+  // so the queue never overflows. A record that sends nothing returns its
+  // entry, and an entry that leaves the queue returns its own.
+  assign leave        = out_valid && out_ready;
+  assign reserve_free = (reserved_q < COUNT_W'(DEPTH));
+  assign reserved     = reserved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else if (reserve || unreserve || leave) begin
+      reserved_q <= reserved_q + COUNT_W'(reserve) - COUNT_W'(unreserve) - COUNT_W'(leave);
     end
   end
 

@@ -67,4 +67,77 @@ package vhq_csel_pkg;
     return cls >= CLASS_W'(STRICT_CLASSES);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Head choice
+  // ---------------------------------------------------------------------------
+  // The candidates are the announced classes that are allowed, or every
+  // announced class when none is allowed and the record may fall back. Class
+  // 0, then class 1, goes first. Among the shared candidates the eligible one
+  // with the smallest finish wins, and ties go to the lower class.
+
+  typedef struct packed {
+    logic [CLASSES-1:0] candidates;
+    logic               valid;
+    logic [CLASS_W-1:0] cls;
+  } choice_t;
+
+  function automatic choice_t choose_class(
+      input logic [CLASSES-1:0] announced, input logic [CLASSES-1:0] allowed, input logic fall_back,
+      input logic [FAIR_CLASSES-1:0] eligible, input logic [FAIR_CLASSES-1:0][STAMP_W-1:0] finish);
+    choice_t                                      result;
+    logic    [     CLASSES-1:0]                   allowed_ready;
+    logic    [FAIR_CLASSES-1:0]                   fair_candidates;
+    logic    [FAIR_CLASSES-1:0]                   fair_eligible;
+    logic    [FAIR_CLASSES-1:0]                   pool;
+    logic    [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] finish_before;
+    logic    [FAIR_CLASSES-1:0]                   winner;
+    logic    [     CLASS_W-1:0]                   winner_cls;
+
+    // candidate set
+    allowed_ready     = announced & allowed;
+    result.candidates = (|allowed_ready || !fall_back) ? allowed_ready : announced;
+    fair_candidates   = result.candidates[CLASSES-1:STRICT_CLASSES];
+    fair_eligible     = fair_candidates & eligible;
+
+    // A candidate set whose starts are all ahead of V (possible only when
+    // blocking has removed the eligible classes) is ordered by finish as well.
+    pool              = (|fair_eligible) ? fair_eligible : fair_candidates;
+
+    // smallest finish
+    finish_before     = '0;
+    for (int later = 1; later < FAIR_CLASSES; later++) begin
+      for (int earlier = 0; earlier < later; earlier++) begin
+        finish_before[later][earlier] = stamp_before(finish[later], finish[earlier]);
+      end
+    end
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      winner[index] = pool[index];
+      for (int other = 0; other < FAIR_CLASSES; other++) begin
+        if (other < index) begin
+          winner[index] &= !pool[other] || finish_before[index][other];
+        end else if (other > index) begin
+          winner[index] &= !pool[other] || !finish_before[other][index];
+        end
+      end
+    end
+    winner_cls = '0;
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      if (winner[index]) begin
+        winner_cls = CLASS_W'(index + STRICT_CLASSES);
+      end
+    end
+
+    // strict priority
+    result.valid = 1'b1;
+    if (result.candidates[0]) begin
+      result.cls = CLASS_W'(0);
+    end else if (result.candidates[1]) begin
+      result.cls = CLASS_W'(1);
+    end else begin
+      result.cls   = winner_cls;
+      result.valid = |pool;
+    end
+    return result;
+  endfunction
+
 endpackage
