@@ -218,6 +218,19 @@ Stage  Work
 5      row write, head into the output queue, backlog pulse, list append
 =====  ==================================================================
 
+The stages are divided among the modules below.
+
+=====================  ==============================================================
+Module                 Contents
+=====================  ==============================================================
+``vhq_csel``           class-row RAM, stage 0, stages 1 and 5, table access, error log
+``vhq_csel_stamp``     stages 2 and 3, class and subscriber multiplies
+``vhq_csel_choose``    stage 4 (``choose_class`` of ``vhq_csel_pkg`` is the head choice)
+``vhq_csel_outq``      output queue and its reservations
+``vhq_csel_defer``     deferred lists and walks
+``vhq_tstamp``         two-stage multiply, shared with the port stage
+=====================  ==============================================================
+
 Stage 2 multiplies the stamped class and all eight possible subscriber heads
 in parallel, so the head choice in stage 4 needs no multiply after it. Each
 multiply splits the 24-bit reciprocal into two 12-bit halves, so that one
@@ -283,9 +296,19 @@ Table ``TBL_CLASS_ROW`` reads or writes a whole class row, in the low 704 bits
 of the data, through the event lane. A row number at or above ``NUM_SUBS``,
 another table or a request before the rows are cleared is answered with the
 error flag set in the next cycle. A read that meets an uncorrectable RAM error
-is answered with the error flag set. A write replaces ``deferred`` and
-``listed`` as well, so it must not be used on a deferred or listed subscriber
-while traffic runs, because the subscriber or its list can be lost.
+is answered with the error flag set.
+
+A write keeps the deferral fields of the row. It reads the row like any
+other record, and in stage 5 it writes the data with ``deferred`` and
+``listed`` taken from that read, so a write under traffic never adds,
+removes or breaks a deferred-list entry, and a deferred subscriber is still
+restored by the next walk of its port. Only when the read meets an
+uncorrectable error are the two bits taken from the data, so that software
+can repair the row. The read is logged like any other. Every other field is
+written as given, so a write of ``head``, ``announced`` or the stamps of a
+subscriber in use changes state that the group structure and the port stage
+were already told. Such writes are meant for idle subscribers and for
+repairs.
 
 A corrected or uncorrectable RAM read is logged with cause
 ``ERR_RAM_CORRECTED`` or ``ERR_RAM_UNCORRECTED`` and source ``SRC_CSEL``. The
@@ -345,4 +368,8 @@ Test                    Stimulus                                          Result
                         blocked class, four subscribers deferred on one   per seed
                         port and one on another, a walk that restores
                         none, then sparse random masks
+``csel_table_defer``    table writes with inverted deferral fields to     pass, 38 writes, lists
+                        five listed rows and an idle row, under traffic   whole, 5 restores per seed
+                        on ten other subscribers, and during the walk
+                        that restores three of them
 ======================  ================================================  ===========================

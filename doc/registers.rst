@@ -292,6 +292,14 @@ Bits     Field                Meaning
 33:32    ``RATE``             0 100 Mb/s, 1 1 Gb/s, 2 10 Gb/s, 3 25 Gb/s
 =======  ===================  ==============================================
 
+Table 12 (``TBL_CLASS_ROW``) holds the class row of each subscriber,
+``NUM_SUBS`` rows of 704 bits laid out as in the class selector datasheet
+(Section 1.1), and can be read and written. A write replaces every field of
+the row except ``deferred`` (bit 271) and ``listed`` (bit 270), which the
+class selector keeps from the row it replaces, so a write under traffic
+never breaks a deferred list. Only when the row cannot be read does a write
+take these two bits from ``IND_DATA``.
+
 7.6 Commit
 ----------
 

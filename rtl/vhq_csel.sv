@@ -348,8 +348,7 @@ module vhq_csel
   assign valid_s0    = grant_served || grant_activate || grant_reselect || grant_table ||
       grant_restore;
 
-  // A table write replaces the whole row, so it reads nothing.
-  assign ram_rd_en = valid_s0 && !(grant_table && table_write_q);
+  assign ram_rd_en = valid_s0;
   assign ram_rd_addr = ROW_ADDR_W'(op_s0.decide.sub);
 
   assign csel_reconf_subcfg_rd_en = valid_s0 && (op_s0.kind != OP_TABLE);
@@ -562,7 +561,9 @@ module vhq_csel
   // ---------------------------------------------------------------------------
 
   // One request is outstanding in the block, so a single holding register
-  // serves it. A read returns the row captured in stage 2.
+  // serves it. A read returns the row captured in stage 2. A write keeps the
+  // deferral fields of the row it replaces, because they must match the
+  // per-port lists. Only a row that cannot be read takes them from the data.
   assign table_request = csr_csel_ind_valid && (csr_csel_ind.table_id == TBL_CLASS_ROW);
   assign table_refuse  = csr_csel_ind_valid && (!table_request || !init_done ||
       (csr_csel_ind.row >= IND_ROW_W'(NUM_SUBS)));
@@ -590,6 +591,9 @@ module vhq_csel
     end else if (valid_s2 && (op_s2.kind == OP_TABLE) && !table_write_q) begin
       table_error_q <= uncorrectable_s2;
       table_data_q  <= row_s2;
+    end else if (valid_s2 && (op_s2.kind == OP_TABLE) && !uncorrectable_s2) begin
+      table_data_q.deferred <= row_s2.deferred;
+      table_data_q.listed   <= row_s2.listed;
     end
   end
 

@@ -477,6 +477,7 @@ module tb_csel;
   bit         locked              [NUM_SUBS];
   bit         in_group            [NUM_SUBS];
   int         restores_seen;
+  int         writes_stale;
   sub_event_t event_q             [       $];
   reselect_t  reselect_q          [       $];
   int         gap_percent;
@@ -1493,6 +1494,134 @@ module tb_csel;
       fail($sformatf("too few deferrals in the random part"));
   endtask
 
+  // Table writes of rows on deferred lists while other subscribers carry
+  // traffic. Subscribers 0 to 2 wait on port 2 and 3 and 4 on port 3,
+  // subscriber 5 is idle on port 2, and 6 to 15 carry the traffic on the
+  // other ports. Every write carries deferral fields opposite to the row's,
+  // as stale software data would, and the row must keep its own.
+  task automatic traffic_on(input int operations, input int sub_low, input int sub_high);
+    for (int count = 0; count < operations; count++) begin
+      int sub;
+      int pick;
+      sub  = $urandom_range(sub_low, sub_high);
+      pick = $urandom_range(0, 99);
+      if (pick < 45) begin
+        enqueue(sub, $urandom_range(0, CLASSES - 1), random_length());
+      end else if (can_serve(sub)) begin
+        if (pick < 90) begin
+          serve(sub, logic'($urandom_range(0, 1)), 1'b0);
+        end else begin
+          reselect(sub, CLASSES'($urandom()), logic'($urandom_range(0, 1)));
+        end
+      end
+      if ($urandom_range(0, 3) == 0) @(negedge clk);
+      if (event_q.size() > 8) begin
+        while (event_q.size() > 2) @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic write_stale(input int sub);
+    class_row_t row;
+    class_row_t ignored;
+    read_row(sub, row);
+    row.deferred = !row.deferred;
+    row.listed   = !row.listed;
+    table_access(sub, 1'b1, row, 1'b0, ignored);
+    writes_stale++;
+  endtask
+
+  function automatic int list_count(input int port);
+    return int'(dut.u_defer.list_q[port].count);
+  endfunction
+
+  task automatic test_table_defer();
+    localparam logic [CLASSES-1:0] NO_CLASS_3 = 8'b1111_0111;
+    localparam logic [CLASSES-1:0] NO_CLASS_5 = 8'b1101_1111;
+    int port_a;
+    int port_b;
+    int restores_before;
+    port_a = 2;
+    port_b = 3;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        int port;
+        if (sub < 3 || sub == 5) begin
+          port = port_a;
+        end else if (sub < 5) begin
+          port = port_b;
+        end else begin
+          port = (sub % 12 < port_a) ? sub % 12 : sub % 12 + 2;
+        end
+        cfg_table[bank][sub].group = GROUP_W'(port * GROUPS_PER_PORT_MAX + sub % 3);
+      end
+    end
+    allowed_table[port_a] = NO_CLASS_3;
+    allowed_table[port_b] = NO_CLASS_5;
+    drain();
+    for (int sub = 0; sub < 3; sub++) defer_blocked(sub, 3, port_a);
+    defer_blocked(3, 5, port_b);
+    defer_blocked(4, 5, port_b);
+    check_all_rows();
+
+    // Writes of every deferred row and of the idle row under traffic
+    fork
+      traffic_on(1500, 6, NUM_SUBS - 1);
+      for (int round = 0; round < 6; round++) begin
+        for (int sub = 0; sub < 6; sub++) write_stale(sub);
+        for (int sub = 0; sub < 6; sub++) check_row(sub);
+      end
+    join
+    drain();
+    check_all_rows();
+    if (list_count(port_a) != 3 || list_count(port_b) != 2) begin
+      fail($sformatf(
+           "lists hold %0d and %0d entries, want 3 and 2", list_count(port_a), list_count(port_b)));
+    end
+
+    // Port 2 opens class 3 while traffic runs and the rows of port 3 are
+    // written. The walk restores its three subscribers in list order.
+    restores_before = restores_seen;
+    fork
+      traffic_on(800, 6, NUM_SUBS - 1);
+      begin
+        allowed_table[port_a] = '1;
+        while (!(in_group[0] && in_group[1] && in_group[2])) begin
+          write_stale(3);
+          write_stale(4);
+          if (cycle - last_progress > STALL_LIMIT) begin
+            fail("deferred subscribers of port 2 were not restored");
+            break;
+          end
+        end
+      end
+    join
+    drain();
+    for (int sub = 0; sub < 3; sub++) begin
+      if (!in_group[sub] || received_head[sub].cls != 3) begin
+        fail($sformatf("sub %0d was not restored with class 3", sub));
+      end
+    end
+    if (restores_seen != restores_before + 3) begin
+      fail($sformatf("walk of port 2 took %0d entries, want 3", restores_seen - restores_before));
+    end
+    check_all_rows();
+
+    // Port 3 opens class 5 and its list is still whole.
+    restores_before = restores_seen;
+    allowed_table[port_b] = '1;
+    drain();
+    if (!in_group[3] || !in_group[4] || restores_seen != restores_before + 2) begin
+      fail($sformatf(
+           "port 3 restored %0d entries, want subscribers 3 and 4", restores_seen - restores_before
+           ));
+    end
+    serve_everything();
+    check_all_rows();
+    $display("MEASURE csel_table_defer stale_writes=%0d restores=%0d heads=%0d", writes_stale,
+             restores_seen, heads_seen[SUB_EV_SERVED]);
+  endtask
+
   // A class blocked while its sibling is served neither holds V back nor
   // falls behind it, so it returns at V and shares from there.
   task automatic test_block_return();
@@ -1707,6 +1836,8 @@ module tb_csel;
     record = '{cause: ERR_RAM_UNCORRECTED, source: SRC_CSEL, ram: '0, index: QUEUE_W'(sub)};
     errlog_q.push_back(record);
     table_access(sub, 1'b0, '0, 1'b1, row);
+    // The write reads the damaged row for its deferral fields as well.
+    errlog_q.push_back(record);
     table_access(sub, 1'b1, '0, 1'b0, row);
     check_row(sub);
     table_access(NUM_SUBS, 1'b0, '0, 1'b1, row);
@@ -1735,6 +1866,7 @@ module tb_csel;
     cycle                    = 0;
     errors                   = 0;
     restores_seen            = 0;
+    writes_stale             = 0;
     last_progress            = 0;
     first_transfer_cycle     = -1;
     transfer_count           = 0;
@@ -1784,6 +1916,7 @@ module tb_csel;
       "ecc":           test_ecc();
       "defer_restore": test_defer_restore();
       "block_return":  test_block_return();
+      "table_defer":   test_table_defer();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
 
