@@ -65,8 +65,10 @@ Offset   Name                Access  Reset         Meaning
 0x038    ``ERRLOG_REC``      RO      0x00000000    head record of the error log
 0x03C    ``ERRLOG_TIME_LO``  RO      0x00000000    head record time, bits 31:0
 0x040    ``ERRLOG_TIME_HI``  RO      0x00000000    head record time, bits 63:32
+0x044    ``ERRLOG_DROPPED``  RO      0x00000000    records lost before the log
 0x080    ``IND_ADDR``        RW      0x00000000    indirect table and row
 0x084    ``IND_CMD``         RW      see 7.3       indirect command and status
+0x088    ``IND_STALE``       RO      0x00000000    late indirect answers dropped
 0x100    ``IND_DATA[0]``     RW      0x00000000    indirect row, bits 31:0
 ...      ...                 RW      0x00000000    ...
 0x17C    ``IND_DATA[31]``    RW      0x00000000    indirect row, bits 1023:992
@@ -149,6 +151,20 @@ Register            Bits   Field            Access  Meaning
 A pop of an empty log does nothing. When ``CLEAR`` and a new overflow meet in
 one cycle, the count restarts from the new overflows.
 
+``ERRLOG_DROPPED`` (0x044) shows a count kept by the queue table.
+
+==================  =====  ===============  ======  ============================
+Register            Bits   Field            Access  Meaning
+==================  =====  ===============  ======  ============================
+``ERRLOG_DROPPED``  15:0   ``QTAB``         RO      error records of the queue
+                                                    table lost in its own
+                                                    queues before reaching the
+                                                    log, saturating at 0xFFFF
+==================  =====  ===============  ======  ============================
+
+These records never reach a holding register, so they are not part of
+``OVERFLOWS``.
+
 ``ERRLOG_REC`` (0x038). The head record reads 0 while the log is empty, and
 so do ``ERRLOG_TIME_LO`` and ``ERRLOG_TIME_HI``.
 
@@ -181,6 +197,15 @@ Register         Bits   Field         Access  Meaning
 
 After reset ``IND_CMD`` reads 0x1 until ``INIT_DONE`` rises and 0x0 after.
 
+``IND_STALE`` (0x088)
+
+=====  ===========  ======  ===================================================
+Bits   Field        Access  Meaning
+=====  ===========  ======  ===================================================
+15:0   ``COUNT``    RO      unit answers dropped because their access had
+                            ended (Section 7.4), saturating at 0xFFFF
+=====  ===========  ======  ===================================================
+
 7.4 Indirect access
 -------------------
 
@@ -203,8 +228,10 @@ progress are overwritten by the read.
 
 An access fails in the cases below.
 
-* The table has no unit in the build, or its unit does not answer within
-  256 cycles. The access then ends by time-out.
+* The table has no unit. The access ends in the second cycle after the
+  request leaves the register file.
+* The unit does not answer within 256 cycles of the request leaving the
+  register file. The access then ends by time-out.
 * The row is at or above the number of rows of the table.
 * The access writes an active configuration table.
 * The row cannot be read because both copies are damaged. The data returned
@@ -215,6 +242,26 @@ A write to a shadow configuration table (tables 0 to 3) requested while
 is carried out then. The 256-cycle time-out starts only when the request
 leaves the register file.
 
+Each unit answers its requests one at a time and in order, and can answer
+after the access has timed out. Every access is therefore given a 4-bit tag,
+and the top keeps for each unit the tag of the request it is answering and
+returns it with the answer. An access ends only with an answer that carries
+its own tag. Any other answer is stale. A stale answer is dropped and counted
+in ``IND_STALE``, whether it arrives while no access is open, during an
+access to another unit, or in the same cycle as the answer that ends the
+current access. The rules below complete this.
+
+* A unit is never sent a request before it has answered the one before. A
+  request to a unit that still owes a stale answer waits in the top, is sent
+  in the cycle after that answer arrives, and is answered with its own data.
+  The wait counts toward the 256 cycles.
+* A request that is still waiting when its access times out is never sent.
+* When a new access takes a tag, every other unit that keeps the same tag
+  has it retired, so an answer held back for 16 or more accesses is also
+  dropped.
+* A write that times out after it was sent can still be carried out by its
+  unit later.
+
 7.5 Configuration tables
 ------------------------
 
@@ -222,7 +269,7 @@ Tables 0 to 7 are the configuration banks. Tables 0 to 3 are the shadow bank,
 which software writes and which a commit makes active. Tables 4 to 7 are the
 active bank as the scheduler sees it, and are read only. Tables 8 to 14
 belong to other units and are described with them. Table ids 15 to 31 have
-no unit and fail by time-out.
+no unit and fail at once with ``ERROR``.
 
 The table below lists the configuration tables. ``NUM_GROUPS`` is
 ``NUM_PORTS * GROUPS_PER_PORT``.

@@ -5,7 +5,10 @@
 
 module vhq_csr
   import vhq_pkg::*;
-(
+#(
+    parameter int unsigned IND_TAG_W  = 4,
+    parameter int unsigned IND_DROP_W = 3
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     // AXI4-Lite slave
@@ -41,8 +44,14 @@ module vhq_csr
     // indirect access, one request outstanding, routed by table
     output logic                      csr_ind_valid,
     output ind_req_t                  csr_ind,
+    output logic     [ IND_TAG_W-1:0] csr_ind_tag,
+    output logic                      csr_ind_open,
     input  logic                      ind_csr_valid,
     input  ind_rsp_t                  ind_csr,
+    input  logic     [ IND_TAG_W-1:0] ind_csr_tag,
+    input  logic     [IND_DROP_W-1:0] ind_csr_dropped,
+    // error records lost by the queue table before the log
+    input  logic     [          15:0] err_dropped_count,
     // error log read side
     input  logic                      errlog_csr_valid,
     input  err_rec_t                  errlog_csr_rec,
@@ -72,8 +81,10 @@ module vhq_csr
   localparam logic [AXI_ADDR_W-1:0] ADDR_ERRLOG_REC = 16'h0038;
   localparam logic [AXI_ADDR_W-1:0] ADDR_ERRLOG_TIME_LO = 16'h003C;
   localparam logic [AXI_ADDR_W-1:0] ADDR_ERRLOG_TIME_HI = 16'h0040;
+  localparam logic [AXI_ADDR_W-1:0] ADDR_ERRLOG_DROPPED = 16'h0044;
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_ADDR = 16'h0080;
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_CMD = 16'h0084;
+  localparam logic [AXI_ADDR_W-1:0] ADDR_IND_STALE = 16'h0088;
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_DATA = 16'h0100;
 
   localparam logic [AXI_DATA_W-1:0] ID_VALUE = 32'h5648_5101;
@@ -83,6 +94,7 @@ module vhq_csr
   localparam int unsigned IRQ_CAUSES = 4;
   localparam int unsigned IND_TIMER_W = 8;
   localparam int unsigned TABLE_W = $bits(table_e);
+  localparam int unsigned COUNT_W = 16;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -99,8 +111,10 @@ module vhq_csr
     REG_ERRLOG_REC,
     REG_ERRLOG_TIME_LO,
     REG_ERRLOG_TIME_HI,
+    REG_ERRLOG_DROPPED,
     REG_IND_ADDR,
     REG_IND_CMD,
+    REG_IND_STALE,
     REG_IND_DATA
   } reg_e;
 
@@ -133,8 +147,10 @@ module vhq_csr
       ADDR_ERRLOG_REC:     return REG_ERRLOG_REC;
       ADDR_ERRLOG_TIME_LO: return REG_ERRLOG_TIME_LO;
       ADDR_ERRLOG_TIME_HI: return REG_ERRLOG_TIME_HI;
+      ADDR_ERRLOG_DROPPED: return REG_ERRLOG_DROPPED;
       ADDR_IND_ADDR:       return REG_IND_ADDR;
       ADDR_IND_CMD:        return REG_IND_CMD;
+      ADDR_IND_STALE:      return REG_IND_STALE;
       default:             return REG_NONE;
     endcase
   endfunction
@@ -364,6 +380,12 @@ module vhq_csr
   logic                   ind_waiting_q;
   logic                   ind_valid_q;
   logic [IND_TIMER_W-1:0] ind_timer_q;
+  logic [  IND_TAG_W-1:0] ind_tag_q;
+  logic [    COUNT_W-1:0] ind_stale_q;
+  logic                   ind_open;
+  logic                   ind_current;
+  logic [ IND_DROP_W-1:0] ind_stale;
+  logic [      COUNT_W:0] ind_stale_sum;
   logic                   ind_busy;
   logic                   ind_start;
   logic                   ind_command;
@@ -383,9 +405,13 @@ module vhq_csr
   assign ind_shadow_write = ind_write_q && (ind_table_q <= TABLE_W'(TBL_PORT_CFG));
   assign ind_hold = ind_shadow_write && reconf_csr_commit_busy;
   assign ind_issue = ind_waiting_q && !ind_hold;
-  assign ind_response = ind_csr_valid && ind_busy_q && !ind_waiting_q;
-  assign ind_timeout = ind_busy_q && !ind_waiting_q && !ind_response &&
-      (ind_timer_q == {IND_TIMER_W{1'b1}});
+
+  // Every access has its own tag, and only an answer that carries it ends
+  // the access. Any other answer belongs to an access that timed out.
+  assign ind_open = ind_busy_q && !ind_waiting_q;
+  assign ind_current = (ind_csr_tag == ind_tag_q);
+  assign ind_response = ind_csr_valid && ind_open && ind_current;
+  assign ind_timeout = ind_open && !ind_response && (ind_timer_q == {IND_TIMER_W{1'b1}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,6 +424,7 @@ module vhq_csr
       ind_waiting_q <= 1'b0;
       ind_valid_q   <= 1'b0;
       ind_timer_q   <= '0;
+      ind_tag_q     <= '0;
     end else begin
       if (write_ind_addr) begin
         if (w_strb_q[0]) ind_row_q[7:0] <= w_data_q[7:0];
@@ -413,6 +440,7 @@ module vhq_csr
         ind_error_q   <= 1'b0;
         ind_write_q   <= write_bits[1];
         ind_waiting_q <= 1'b1;
+        ind_tag_q     <= ind_tag_q + 1'b1;
       end else begin
         if (ind_response || ind_timeout) begin
           ind_busy_q  <= 1'b0;
@@ -462,6 +490,20 @@ module vhq_csr
     end
   end
   assign csr_ind_valid = ind_valid_q;
+  assign csr_ind_tag = ind_tag_q;
+  assign csr_ind_open = ind_open;
+
+  // Stale answers, dropped here or by the routing, saturating
+  assign ind_stale = ind_csr_dropped + IND_DROP_W'(ind_csr_valid && !ind_response);
+  assign ind_stale_sum = {1'b0, ind_stale_q} + (COUNT_W + 1)'(ind_stale);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ind_stale_q <= '0;
+    end else if (ind_stale != '0) begin
+      ind_stale_q <= ind_stale_sum[COUNT_W] ? '1 : ind_stale_sum[COUNT_W-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read channel
@@ -485,8 +527,8 @@ module vhq_csr
   always_comb begin
     read_data = '0;
     unique case (read_reg)
-      REG_ID:            read_data = ID_VALUE;
-      REG_CTRL:          read_data[0] = sched_enable_q;
+      REG_ID:             read_data = ID_VALUE;
+      REG_CTRL:           read_data[0] = sched_enable_q;
       REG_STATUS: begin
         read_data[0] = init_done;
         read_data[1] = active_bank;
@@ -494,11 +536,11 @@ module vhq_csr
         read_data[3] = commit_refused_q;
         read_data[4] = errlog_csr_valid;
       end
-      REG_IRQ_STATUS:    read_data[IRQ_CAUSES-1:0] = irq_status_q;
-      REG_IRQ_ENABLE:    read_data[IRQ_CAUSES-1:0] = irq_enable_q;
-      REG_RECONCILE_LEN: read_data[LEN_W-1:0] = reconcile_length_q;
-      REG_RSP_TIMEOUT:   read_data[CYCLES_W-1:0] = rsp_timeout_q;
-      REG_ERRLOG_STATUS: read_data = {errlog_csr_overflow, errlog_csr_count};
+      REG_IRQ_STATUS:     read_data[IRQ_CAUSES-1:0] = irq_status_q;
+      REG_IRQ_ENABLE:     read_data[IRQ_CAUSES-1:0] = irq_enable_q;
+      REG_RECONCILE_LEN:  read_data[LEN_W-1:0] = reconcile_length_q;
+      REG_RSP_TIMEOUT:    read_data[CYCLES_W-1:0] = rsp_timeout_q;
+      REG_ERRLOG_STATUS:  read_data = {errlog_csr_overflow, errlog_csr_count};
       REG_ERRLOG_REC: begin
         if (errlog_csr_valid) begin
           read_data[4:0]   = errlog_csr_rec.cause;
@@ -523,8 +565,10 @@ module vhq_csr
         read_data[1] = ind_done_q;
         read_data[2] = ind_error_q;
       end
-      REG_IND_DATA:      read_data = ind_data_q[read_word];
-      default:           read_data = '0;
+      REG_IND_STALE:      read_data[COUNT_W-1:0] = ind_stale_q;
+      REG_ERRLOG_DROPPED: read_data[COUNT_W-1:0] = err_dropped_count;
+      REG_IND_DATA:       read_data = ind_data_q[read_word];
+      default:            read_data = '0;
     endcase
   end
 

@@ -66,6 +66,8 @@ module vhq_top
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
+  localparam int unsigned IND_TAG_W  = 4;
+  localparam int unsigned IND_DROP_W = 3;
 
   // ---------------------------------------------------------------------------
   // Reset and lanes
@@ -154,7 +156,11 @@ module vhq_top
   logic                           csr_dwrr_ind_valid;
   logic                           csr_port_ind_valid;
   logic                           csr_reconf_ind_valid;
-  logic                           ind_none_valid;
+  logic     [IND_TAG_W-1:0]       csr_ind_tag;
+  logic                           csr_ind_open;
+  logic     [IND_TAG_W-1:0]       ind_csr_tag;
+  logic     [IND_DROP_W-1:0]      ind_csr_dropped;
+  logic     [15:0]                err_dropped_count;
   logic                           qtab_csr_ind_valid;
   logic                           csel_csr_ind_valid;
   logic                           dwrr_csr_ind_valid;
@@ -383,56 +389,35 @@ module vhq_top
   // Indirect access routing
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    csr_qtab_ind_valid   = 1'b0;
-    csr_csel_ind_valid   = 1'b0;
-    csr_dwrr_ind_valid   = 1'b0;
-    csr_port_ind_valid   = 1'b0;
-    csr_reconf_ind_valid = 1'b0;
-    unique case (csr_ind.table_id)
-      TBL_SUB_CFG, TBL_GROUP_CFG, TBL_CLASS_PROFILE, TBL_PORT_CFG, TBL_SUB_CFG_ACT,
-      TBL_GROUP_CFG_ACT, TBL_CLASS_PROF_ACT, TBL_PORT_CFG_ACT:
-        csr_reconf_ind_valid = csr_ind_valid;
-      TBL_COUNTS, TBL_HEAD_CACHE, TBL_BACKLOG, TBL_TRACKER:
-        csr_qtab_ind_valid = csr_ind_valid;
-      TBL_CLASS_ROW:
-        csr_csel_ind_valid = csr_ind_valid;
-      TBL_RING:
-        csr_dwrr_ind_valid = csr_ind_valid;
-      TBL_GROUP_STATE:
-        csr_port_ind_valid = csr_ind_valid;
-      default: ;
-    endcase
-  end
-
-  // A table that no unit holds answers with an error in the next cycle
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      ind_none_valid <= 1'b0;
-    end else begin
-      ind_none_valid <= csr_ind_valid && !(csr_qtab_ind_valid || csr_csel_ind_valid ||
-          csr_dwrr_ind_valid || csr_port_ind_valid || csr_reconf_ind_valid);
-    end
-  end
-
-  always_comb begin
-    ind_csr_valid = qtab_csr_ind_valid || csel_csr_ind_valid || dwrr_csr_ind_valid ||
-        port_csr_ind_valid || reconf_csr_ind_valid || ind_none_valid;
-    ind_csr       = '0;
-    if (qtab_csr_ind_valid) begin
-      ind_csr = qtab_csr_ind;
-    end else if (csel_csr_ind_valid) begin
-      ind_csr = csel_csr_ind;
-    end else if (dwrr_csr_ind_valid) begin
-      ind_csr = dwrr_csr_ind;
-    end else if (port_csr_ind_valid) begin
-      ind_csr = port_csr_ind;
-    end else if (reconf_csr_ind_valid) begin
-      ind_csr = reconf_csr_ind;
-    end else if (ind_none_valid) begin
-      ind_csr.error = 1'b1;
-    end
-  end
+  vhq_ind_route #(
+    .IND_TAG_W(IND_TAG_W)
+  ) u_ind_route (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .csr_ind_valid       (csr_ind_valid),
+    .csr_ind_table       (csr_ind.table_id),
+    .csr_ind_tag         (csr_ind_tag),
+    .csr_ind_open        (csr_ind_open),
+    .ind_csr_valid       (ind_csr_valid),
+    .ind_csr             (ind_csr),
+    .ind_csr_tag         (ind_csr_tag),
+    .ind_csr_dropped     (ind_csr_dropped),
+    .csr_qtab_ind_valid  (csr_qtab_ind_valid),
+    .qtab_csr_ind_valid  (qtab_csr_ind_valid),
+    .qtab_csr_ind        (qtab_csr_ind),
+    .csr_csel_ind_valid  (csr_csel_ind_valid),
+    .csel_csr_ind_valid  (csel_csr_ind_valid),
+    .csel_csr_ind        (csel_csr_ind),
+    .csr_dwrr_ind_valid  (csr_dwrr_ind_valid),
+    .dwrr_csr_ind_valid  (dwrr_csr_ind_valid),
+    .dwrr_csr_ind        (dwrr_csr_ind),
+    .csr_port_ind_valid  (csr_port_ind_valid),
+    .port_csr_ind_valid  (port_csr_ind_valid),
+    .port_csr_ind        (port_csr_ind),
+    .csr_reconf_ind_valid(csr_reconf_ind_valid),
+    .reconf_csr_ind_valid(reconf_csr_ind_valid),
+    .reconf_csr_ind      (reconf_csr_ind)
+  );
 
   // ---------------------------------------------------------------------------
   // Registers and error log
@@ -458,7 +443,13 @@ module vhq_top
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
   );
 
-  vhq_csr u_csr (
+  // The queue table does not count its lost error records yet
+  assign err_dropped_count = '0;
+
+  vhq_csr #(
+    .IND_TAG_W (IND_TAG_W),
+    .IND_DROP_W(IND_DROP_W)
+  ) u_csr (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
     .s_axi_awvalid            (s_axi_awvalid),
@@ -490,8 +481,13 @@ module vhq_top
     .active_bank              (active_bank),
     .csr_ind_valid            (csr_ind_valid),
     .csr_ind                  (csr_ind),
+    .csr_ind_tag              (csr_ind_tag),
+    .csr_ind_open             (csr_ind_open),
     .ind_csr_valid            (ind_csr_valid),
     .ind_csr                  (ind_csr),
+    .ind_csr_tag              (ind_csr_tag),
+    .ind_csr_dropped          (ind_csr_dropped),
+    .err_dropped_count        (err_dropped_count),
     .errlog_csr_valid         (errlog_csr_valid),
     .errlog_csr_rec           (errlog_csr_rec),
     .errlog_csr_time          (errlog_csr_time),

@@ -27,8 +27,10 @@
 #define VHQ_ERRLOG_REC        0x038u
 #define VHQ_ERRLOG_TIME_LO    0x03Cu
 #define VHQ_ERRLOG_TIME_HI    0x040u
+#define VHQ_ERRLOG_DROPPED    0x044u
 #define VHQ_IND_ADDR          0x080u
 #define VHQ_IND_CMD           0x084u
+#define VHQ_IND_STALE         0x088u
 #define VHQ_IND_DATA(n)       (0x100u + 4u * (uint32_t)(n))
 #define VHQ_IND_WORDS         32u
 
@@ -85,6 +87,9 @@
 #define VHQ_ERRLOG_REC_INDEX(v)          (((uint32_t)(v) >> 16) & 0x3FFFu)
 #define VHQ_ERRLOG_REC_VALID             (1u << 31)
 
+/* ERRLOG_DROPPED */
+#define VHQ_ERRLOG_DROPPED_QTAB(v)       ((uint32_t)(v) & 0xFFFFu)
+
 /* IND_ADDR */
 #define VHQ_IND_ADDR_VALUE(table, row) \
   ((((uint32_t)(table) & 0x1Fu) << 16) | ((uint32_t)(row) & 0xFFFFu))
@@ -97,6 +102,9 @@
 #define VHQ_IND_CMD_BUSY                 (1u << 0)
 #define VHQ_IND_CMD_DONE                 (1u << 1)
 #define VHQ_IND_CMD_ERROR                (1u << 2)
+
+/* IND_STALE */
+#define VHQ_IND_STALE_COUNT(v)           ((uint32_t)(v) & 0xFFFFu)
 
 /* ----------------------------------------------------------------------------
  * Indirect tables

@@ -21,6 +21,8 @@ module tb_regs
   localparam int unsigned ROW_WORDS = (PROFILE_BITS + 31) / 32;
   localparam int unsigned ROW_BITS = ROW_WORDS * 32;
   localparam int unsigned UNIT_SOURCES = 5;
+  localparam int unsigned IND_TAG_W = 4;
+  localparam int unsigned IND_DROP_W = 3;
 
   // Register offsets
   localparam logic [15:0] ID = 16'h0000;
@@ -36,8 +38,10 @@ module tb_regs
   localparam logic [15:0] ERRLOG_REC = 16'h0038;
   localparam logic [15:0] ERRLOG_TIME_LO = 16'h003C;
   localparam logic [15:0] ERRLOG_TIME_HI = 16'h0040;
+  localparam logic [15:0] ERRLOG_DROPPED = 16'h0044;
   localparam logic [15:0] IND_ADDR = 16'h0080;
   localparam logic [15:0] IND_CMD = 16'h0084;
+  localparam logic [15:0] IND_STALE = 16'h0088;
   localparam logic [15:0] IND_DATA = 16'h0100;
 
   localparam logic [1:0] OKAY = 2'b00;
@@ -99,6 +103,15 @@ module tb_regs
   logic                                                  active_bank;
   logic                                                  csr_ind_valid;
   ind_req_t                                              csr_ind;
+  logic           [   IND_TAG_W-1:0]                     csr_ind_tag;
+  logic                                                  csr_ind_open;
+  logic           [   IND_TAG_W-1:0]                     ind_csr_tag;
+  logic           [  IND_DROP_W-1:0]                     ind_csr_dropped;
+  logic           [            15:0]                     err_dropped_count;
+  logic                                                  csr_qtab_ind_valid;
+  logic                                                  csr_csel_ind_valid;
+  logic                                                  csr_dwrr_ind_valid;
+  logic                                                  csr_port_ind_valid;
   logic                                                  ind_csr_valid;
   ind_rsp_t                                              ind_csr;
   logic                                                  errlog_csr_valid;
@@ -134,7 +147,10 @@ module tb_regs
   logic           [UNIT_SOURCES-1:0]                     tb_src_valid;
   err_rec_t       [UNIT_SOURCES-1:0]                     tb_src_rec;
 
-  vhq_csr u_csr (
+  vhq_csr #(
+      .IND_TAG_W (IND_TAG_W),
+      .IND_DROP_W(IND_DROP_W)
+  ) u_csr (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .s_axi_awvalid            (s_axi_awvalid),
@@ -166,8 +182,13 @@ module tb_regs
       .active_bank              (active_bank),
       .csr_ind_valid            (csr_ind_valid),
       .csr_ind                  (csr_ind),
+      .csr_ind_tag              (csr_ind_tag),
+      .csr_ind_open             (csr_ind_open),
       .ind_csr_valid            (ind_csr_valid),
       .ind_csr                  (ind_csr),
+      .ind_csr_tag              (ind_csr_tag),
+      .ind_csr_dropped          (ind_csr_dropped),
+      .err_dropped_count        (err_dropped_count),
       .errlog_csr_valid         (errlog_csr_valid),
       .errlog_csr_rec           (errlog_csr_rec),
       .errlog_csr_time          (errlog_csr_time),
@@ -243,41 +264,107 @@ module tb_regs
   end
 
   // ---------------------------------------------------------------------------
-  // Indirect routing, as the top does it
+  // Indirect routing and stand-in units
   // ---------------------------------------------------------------------------
-  // TBL_COUNTS answers from a stand-in unit after a few cycles. Other tables
-  // past the configuration banks have no unit, so the register file times out.
+  // The queue table (TBL_COUNTS to TBL_TRACKER) and the class selector
+  // (TBL_CLASS_ROW) are stand-ins that answer after a set delay, or when
+  // released. The DWRR engine and the port stage never answer, so their
+  // tables time out. Tables past TBL_GROUP_STATE have no unit.
 
   localparam logic [IND_DATA_W-1:0] STUB_PATTERN = {IND_WORDS{32'hC0DE_5A5A}};
+  localparam int STUBS = 2;
+  localparam int STUB_QTAB = 0;
+  localparam int STUB_CSEL = 1;
+  localparam int STUB_WEDGED = -1;
 
-  logic     stub_busy_q;
-  int       stub_delay_q;
-  ind_req_t stub_req_q;
-  logic     stub_rsp_valid;
-  ind_rsp_t stub_rsp;
-
-  assign csr_reconf_ind_valid = csr_ind_valid && (csr_ind.table_id <= TBL_PORT_CFG_ACT);
+  logic     [     STUBS-1:0] stub_req;
+  logic     [     STUBS-1:0] stub_busy_q;
+  logic     [     STUBS-1:0] stub_rsp_valid;
+  ind_rsp_t [     STUBS-1:0] stub_rsp;
+  int                        stub_due_q     [STUBS];
+  ind_req_t                  stub_req_q     [STUBS];
+  // Delay in cycles, or STUB_WEDGED to wait for stub_release
+  int                        stub_delay     [STUBS];
+  // Answer at this cycle instead, when it is later than the delay
+  int                        stub_due_at    [STUBS];
+  logic     [     STUBS-1:0] stub_release;
+  int                        stub_answers   [STUBS];
+  int                        cycle_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stub_busy_q  <= 1'b0;
-      stub_delay_q <= 0;
-    end else if (csr_ind_valid && csr_ind.table_id == TBL_COUNTS) begin
-      stub_busy_q  <= 1'b1;
-      stub_delay_q <= 5;
-      stub_req_q   <= csr_ind;
-    end else if (stub_busy_q) begin
-      stub_delay_q <= stub_delay_q - 1;
-      if (stub_delay_q == 0) stub_busy_q <= 1'b0;
+      cycle_count <= 0;
+    end else begin
+      cycle_count <= cycle_count + 1;
     end
   end
 
-  assign stub_rsp_valid = stub_busy_q && (stub_delay_q == 0);
-  assign stub_rsp.error = 1'b0;
-  assign stub_rsp.data  = stub_req_q.write ? '0 : STUB_PATTERN ^ IND_DATA_W'(stub_req_q.row);
+  function automatic logic [IND_DATA_W-1:0] stub_data(input int stub, input int row);
+    return STUB_PATTERN ^ IND_DATA_W'(row) ^ (IND_DATA_W'(stub + 1) << 24);
+  endfunction
 
-  assign ind_csr_valid  = reconf_csr_ind_valid || stub_rsp_valid;
-  assign ind_csr        = reconf_csr_ind_valid ? reconf_csr_ind : (stub_rsp_valid ? stub_rsp : '0);
+  assign stub_req[STUB_QTAB] = csr_qtab_ind_valid;
+  assign stub_req[STUB_CSEL] = csr_csel_ind_valid;
+
+  for (genvar stub = 0; stub < STUBS; stub++) begin : g_stub
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stub_busy_q[stub]    <= 1'b0;
+        stub_rsp_valid[stub] <= 1'b0;
+        stub_answers[stub]   <= 0;
+      end else begin
+        stub_rsp_valid[stub] <= 1'b0;
+        if (stub_req[stub]) begin
+          if (stub_busy_q[stub]) fail($sformatf("stand-in %0d given a request while busy", stub));
+          stub_busy_q[stub] <= 1'b1;
+          stub_req_q[stub]  <= csr_ind;
+          if (stub_delay[stub] == STUB_WEDGED) begin
+            stub_due_q[stub] <= -1;
+          end else begin
+            stub_due_q[stub] <= (stub_due_at[stub] > cycle_count + stub_delay[stub]) ?
+                stub_due_at[stub] : cycle_count + stub_delay[stub];
+          end
+        end else if (stub_busy_q[stub] && (stub_release[stub] || stub_due_q[stub] == cycle_count)) begin
+          stub_busy_q[stub]    <= 1'b0;
+          stub_rsp_valid[stub] <= 1'b1;
+          stub_answers[stub]   <= stub_answers[stub] + 1;
+          stub_rsp[stub].error <= 1'b0;
+          stub_rsp[stub].data  <= stub_req_q[stub].write ? '0 :
+              stub_data(stub, int'(stub_req_q[stub].row));
+        end
+      end
+    end
+  end
+
+  vhq_ind_route #(
+      .IND_TAG_W(IND_TAG_W)
+  ) u_route (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_ind_valid       (csr_ind_valid),
+      .csr_ind_table       (csr_ind.table_id),
+      .csr_ind_tag         (csr_ind_tag),
+      .csr_ind_open        (csr_ind_open),
+      .ind_csr_valid       (ind_csr_valid),
+      .ind_csr             (ind_csr),
+      .ind_csr_tag         (ind_csr_tag),
+      .ind_csr_dropped     (ind_csr_dropped),
+      .csr_qtab_ind_valid  (csr_qtab_ind_valid),
+      .qtab_csr_ind_valid  (stub_rsp_valid[STUB_QTAB]),
+      .qtab_csr_ind        (stub_rsp[STUB_QTAB]),
+      .csr_csel_ind_valid  (csr_csel_ind_valid),
+      .csel_csr_ind_valid  (stub_rsp_valid[STUB_CSEL]),
+      .csel_csr_ind        (stub_rsp[STUB_CSEL]),
+      .csr_dwrr_ind_valid  (csr_dwrr_ind_valid),
+      .dwrr_csr_ind_valid  (1'b0),
+      .dwrr_csr_ind        ('0),
+      .csr_port_ind_valid  (csr_port_ind_valid),
+      .port_csr_ind_valid  (1'b0),
+      .port_csr_ind        ('0),
+      .csr_reconf_ind_valid(csr_reconf_ind_valid),
+      .reconf_csr_ind_valid(reconf_csr_ind_valid),
+      .reconf_csr_ind      (reconf_csr_ind)
+  );
 
   // ---------------------------------------------------------------------------
   // Reference tables, indexed by physical bank
@@ -713,9 +800,9 @@ module tb_regs
     logic [15:0] unmapped[10] = '{
         16'h0020,
         16'h002C,
-        16'h0044,
+        16'h0048,
         16'h007C,
-        16'h0088,
+        16'h008C,
         16'h00FC,
         16'h0180,
         16'h0200,
@@ -736,7 +823,9 @@ module tb_regs
     expect_read(ERRLOG_REC, 32'h0);
     expect_read(ERRLOG_TIME_LO, 32'h0);
     expect_read(ERRLOG_TIME_HI, 32'h0);
+    expect_read(ERRLOG_DROPPED, 32'h0);
     expect_read(IND_ADDR, 32'h0);
+    expect_read(IND_STALE, 32'h0);
     for (int word = 0; word < IND_WORDS; word++) expect_read(IND_DATA + 16'(4 * word), 32'h0);
     wait_init();
     expect_read(STATUS, 32'h1);
@@ -787,6 +876,17 @@ module tb_regs
     axi_write(ERRLOG_TIME_LO, 32'hFFFF_FFFF);
     axi_write(ERRLOG_TIME_HI, 32'hFFFF_FFFF);
     expect_read(ERRLOG_REC, 32'h0);
+    axi_write(IND_STALE, 32'hFFFF_FFFF);
+    expect_read(IND_STALE, 32'h0);
+
+    // The queue table's count of lost records is passed through
+    err_dropped_count = 16'hA5C3;
+    expect_read(ERRLOG_DROPPED, 32'hA5C3);
+    axi_write(ERRLOG_DROPPED, 32'h0);
+    expect_read(ERRLOG_DROPPED, 32'hA5C3);
+    err_dropped_count = 16'hFFFF;
+    expect_read(ERRLOG_DROPPED, 32'hFFFF);
+    err_dropped_count = '0;
 
     // Write-only registers read zero
     axi_write(ERRLOG_POP, 32'h0);
@@ -944,7 +1044,7 @@ module tb_regs
     // Another unit's table answers with its own data
     ind_read(TBL_COUNTS, 5, value, error);
     expect_eq("unit table error", 64'(error), 64'h0);
-    expect_eq("unit table data", value[63:0], 64'(STUB_PATTERN ^ 5));
+    expect_eq("unit table data", value[63:0], 64'(stub_data(STUB_QTAB, 5)));
 
     // A table without a unit times out with ERROR
     begin
@@ -1468,6 +1568,170 @@ module tb_regs
     units_on = 1'b0;
   endtask
 
+  // Stale indirect answers
+
+  int stub_answer_cycle[STUBS];
+  int stub_requests    [STUBS];
+  int request_cycle;
+
+  always @(posedge clk) begin
+    for (int stub = 0; stub < STUBS; stub++) begin
+      if (stub_rsp_valid[stub]) stub_answer_cycle[stub] = cycle_count;
+      if (stub_req[stub]) stub_requests[stub]++;
+    end
+    if (csr_ind_valid) request_cycle = cycle_count;
+  end
+
+  task automatic ind_command(input table_e table_id, input int row);
+    axi_write(IND_ADDR, {11'd0, table_id, 16'(row)});
+    axi_write(IND_CMD, 32'h1);
+  endtask
+
+  task automatic expect_timeout(input table_e table_id, input int row);
+    logic [ROW_BITS-1:0] value;
+    logic                error;
+    int                  start;
+    start = cycle_count;
+    ind_read(table_id, row, value, error);
+    expect_eq($sformatf("time-out of table %0d row %0d", table_id, row), 64'(error), 64'h1);
+    if (cycle_count - start < 256) fail("time-out came early");
+  endtask
+
+  task automatic expect_stub_row(input int stub, input table_e table_id, input int row);
+    logic [ROW_BITS-1:0] value;
+    logic                error;
+    ind_read(table_id, row, value, error);
+    expect_eq($sformatf("error of table %0d row %0d", table_id, row), 64'(error), 64'h0);
+    for (int word = 0; word < ROW_WORDS; word++) begin
+      expect_eq($sformatf("table %0d row %0d word %0d", table_id, row, word),
+                64'(value[word*32+:32]), 64'(32'(stub_data(stub, row) >> (32 * word))));
+    end
+  endtask
+
+  task automatic release_stub(input int stub);
+    @(negedge clk);
+    stub_release[stub] = 1'b1;
+    @(negedge clk);
+    stub_release[stub] = 1'b0;
+  endtask
+
+  task automatic expect_stale(input int count);
+    expect_read(IND_STALE, 32'(count));
+  endtask
+
+  task automatic test_stale();
+    logic [ROW_BITS-1:0] staged;
+    logic [ROW_BITS-1:0] value;
+    logic                error;
+    int                  stale;
+    int                  csel_start;
+    int                  requests;
+
+    wait_init();
+    stale = 0;
+    staged = random_row(SUB_BITS);
+    stage(TBL_SUB_CFG, 1, staged);
+
+    // Late answer while another unit's access is open
+    stub_delay[STUB_QTAB] = 400;
+    expect_timeout(TBL_COUNTS, 3);
+    stub_delay[STUB_CSEL] = 200;
+    stub_delay[STUB_QTAB] = 5;
+    expect_stub_row(STUB_CSEL, TBL_CLASS_ROW, 4);
+    if (!(stub_answer_cycle[STUB_QTAB] > request_cycle &&
+          stub_answer_cycle[STUB_QTAB] < stub_answer_cycle[STUB_CSEL])) begin
+      fail("late answer did not arrive during the next access");
+    end
+    stale++;
+    expect_stale(stale);
+
+    // The next access to the same unit waits for the late answer
+    stub_delay[STUB_QTAB] = 400;
+    expect_timeout(TBL_COUNTS, 5);
+    stub_delay[STUB_QTAB] = 5;
+    expect_stub_row(STUB_QTAB, TBL_COUNTS, 6);
+    stale++;
+    expect_stale(stale);
+
+    // Late answer while no access is open
+    stub_delay[STUB_QTAB] = 300;
+    expect_timeout(TBL_COUNTS, 7);
+    while (stub_busy_q[STUB_QTAB]) @(negedge clk);
+    repeat (2) @(negedge clk);
+    stale++;
+    expect_stale(stale);
+    stub_delay[STUB_QTAB] = 5;
+    check_row(TBL_SUB_CFG, 1);
+    expect_stub_row(STUB_QTAB, TBL_COUNTS, 8);
+
+    // Late answer in the cycle of the current one
+    stub_delay[STUB_QTAB] = 400;
+    expect_timeout(TBL_COUNTS, 9);
+    stub_due_at[STUB_CSEL] = stub_due_q[STUB_QTAB];
+    stub_delay[STUB_CSEL] = 1;
+    expect_stub_row(STUB_CSEL, TBL_CLASS_ROW, 10);
+    expect_eq("answers in one cycle", 64'(stub_answer_cycle[STUB_QTAB]),
+              64'(stub_answer_cycle[STUB_CSEL]));
+    stub_due_at[STUB_CSEL] = 0;
+    stale++;
+    expect_stale(stale);
+
+    // A held request whose own access times out is never sent
+    stub_delay[STUB_QTAB] = STUB_WEDGED;
+    expect_timeout(TBL_COUNTS, 11);
+    requests = stub_requests[STUB_QTAB];
+    expect_timeout(TBL_COUNTS, 12);
+    release_stub(STUB_QTAB);
+    repeat (4) @(negedge clk);
+    expect_eq("held request sent", 64'(stub_requests[STUB_QTAB]), 64'(requests));
+    stale++;
+    expect_stale(stale);
+    stub_delay[STUB_QTAB] = 5;
+    expect_stub_row(STUB_QTAB, TBL_COUNTS, 13);
+
+    // An answer kept past a full turn of the tags
+    stub_delay[STUB_QTAB] = STUB_WEDGED;
+    expect_timeout(TBL_COUNTS, 14);
+    for (int access = 1; access < (1 << IND_TAG_W); access++) check_row(TBL_SUB_CFG, 1);
+    stub_delay[STUB_CSEL] = 100;
+    ind_command(TBL_CLASS_ROW, 15);
+    while (!stub_busy_q[STUB_CSEL]) @(negedge clk);
+    csel_start = cycle_count;
+    release_stub(STUB_QTAB);
+    ind_wait(error);
+    expect_eq("wrapped tag error", 64'(error), 64'h0);
+    for (int word = 0; word < ROW_WORDS; word++) begin
+      logic [31:0] data;
+      axi_read(IND_DATA + 16'(4 * word), data);
+      value[word*32+:32] = data;
+    end
+    expect_eq("wrapped tag data", value[63:0], 64'(stub_data(STUB_CSEL, 15)));
+    if (!(stub_answer_cycle[STUB_QTAB] > csel_start &&
+          stub_answer_cycle[STUB_QTAB] < stub_answer_cycle[STUB_CSEL])) begin
+      fail("wedged answer did not arrive during the wrapped access");
+    end
+    stale++;
+    expect_stale(stale);
+
+    // Counts stop at 0xFFFF
+    stub_delay[STUB_QTAB] = 5;
+    stub_delay[STUB_CSEL] = 5;
+    @(negedge clk);
+    force u_csr.ind_stale_q = 16'hFFFE;
+    @(negedge clk);
+    release u_csr.ind_stale_q;
+    stub_delay[STUB_QTAB] = 300;
+    expect_timeout(TBL_COUNTS, 16);
+    stub_delay[STUB_QTAB] = 5;
+    expect_stub_row(STUB_QTAB, TBL_COUNTS, 17);
+    stub_delay[STUB_QTAB] = 300;
+    expect_timeout(TBL_COUNTS, 18);
+    stub_delay[STUB_QTAB] = 5;
+    expect_stub_row(STUB_QTAB, TBL_COUNTS, 19);
+    expect_stale(32'hFFFF);
+    check_row(TBL_SUB_CFG, 1);
+  endtask
+
   // Bank copy that meets an unreadable active row
   task automatic test_copy_unreadable();
     logic [ROW_BITS-1:0] old_value;
@@ -1749,6 +2013,10 @@ module tb_regs
     unit_reads    = 0;
     units_on      = 1'b0;
     flat_check_on = 1'b0;
+    err_dropped_count = '0;
+    stub_delay    = '{5, 5};
+    stub_due_at   = '{0, 0};
+    stub_release  = '0;
     // Give the asynchronous reset a falling edge at the start
     rst_n         = 1'b1;
     #1 rst_n = 1'b0;
@@ -1777,6 +2045,7 @@ module tb_regs
       "reset":           test_reset();
       "copy_unreadable": test_copy_unreadable();
       "errlog_rotation": test_errlog_rotation();
+      "stale":           test_stale();
       default:           fail($sformatf("unknown test %s", test));
     endcase
 

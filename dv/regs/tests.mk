@@ -7,7 +7,8 @@ REGS_F   := dv/regs/tb_regs.f
 REGS_TOP := tb_regs
 
 TESTS += regs_registers regs_axi regs_indirect regs_errlog regs_commit regs_refuse regs_reset \
-         regs_commit_full regs_copy_unreadable regs_errlog_rotation
+         regs_commit_full regs_copy_unreadable regs_errlog_rotation \
+         regs_stale
 
 regs_registers_F     := $(REGS_F)
 regs_registers_TOP   := $(REGS_TOP)
@@ -61,3 +62,9 @@ regs_errlog_rotation_F     := $(REGS_F)
 regs_errlog_rotation_TOP   := $(REGS_TOP)
 regs_errlog_rotation_SEEDS := 1 2 3
 regs_errlog_rotation_ARGS  := +test=errlog_rotation
+
+# Indirect answers that arrive after their access timed out
+regs_stale_F     := $(REGS_F)
+regs_stale_TOP   := $(REGS_TOP)
+regs_stale_SEEDS := 1 2 3
+regs_stale_ARGS  := +test=stale
