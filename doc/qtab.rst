@@ -11,11 +11,12 @@ The queue table (``vhq_qtab``) keeps the packet count, byte count and head
 lengths of every class queue, issues the dequeue commands, tracks them until
 the queue manager answers, and tells the class selector which queues have a
 head. It is built from six modules and a small FIFO (``vhq_qtab_fifo``):
-``vhq_qtab`` (lanes and the read pipeline),
-``vhq_qtab_store`` (the RAMs), ``vhq_qtab_tracker`` (outstanding dequeues),
-``vhq_qtab_event`` (served views, activations and their FIFO),
-``vhq_qtab_indirect`` (table reads) and ``vhq_qtab_errmux`` (error records).
-The parameter ``NUM_SUBS`` sets the number of subscribers (2048, 128 and 4 are
+``vhq_qtab`` (lanes, the read pipeline and the count update),
+``vhq_qtab_store`` (the RAMs, their write ports and read forwarding),
+``vhq_qtab_tracker`` (outstanding dequeues),
+``vhq_qtab_event`` (head-cache writes, served views, activations and their
+FIFO), ``vhq_qtab_indirect`` (table reads) and ``vhq_qtab_errmux`` (error
+records). The parameter ``NUM_SUBS`` sets the number of subscribers (2048, 128 and 4 are
 built). Queue *q* belongs to subscriber *q* / 8 and class *q* mod 8.
 
 1.1 Tables

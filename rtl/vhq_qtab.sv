@@ -62,20 +62,9 @@ module vhq_qtab
   localparam int unsigned DEQ_COUNT_W = $clog2(DEQ_DEPTH + 1);
   localparam int unsigned EVENT_DEPTH = 8;
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
-  localparam int unsigned ERR_INPUTS = 6;
+  localparam int unsigned ERR_QUEUES = 6;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam logic [2:0] SCRUB_TURN = 3'd7;
-
-  localparam int unsigned ERR_ENQ_INPUT = 0;
-  localparam int unsigned ERR_ENQ_COUNT = 1;
-  localparam int unsigned ERR_RESPONSE = 2;
-  localparam int unsigned ERR_TIMEOUT = 3;
-  localparam int unsigned ERR_RAM_DECIDE = 4;
-  localparam int unsigned ERR_RAM_EVENT = 5;
-
-  localparam logic [3:0] RAM_COUNTS = 4'd0;
-  localparam logic [3:0] RAM_HEAD = 4'd1;
-  localparam logic [3:0] RAM_BACKLOG = 4'd2;
 
   typedef enum logic [1:0] {
     OP_DECIDE   = 2'd0,
@@ -105,16 +94,6 @@ module vhq_qtab
     logic               length_bad;
   } enq_hold_t;
 
-  // Enqueue fill on its way to the head cache
-  typedef struct packed {
-    logic               fill;
-    logic               activate;
-    logic [ROW_W-1:0]   row;
-    logic [CLASS_W-1:0] cls;
-    logic [SLOT_W-1:0]  slot;
-    logic [LEN_W-1:0]   length;
-  } enq_fill_t;
-
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -124,9 +103,6 @@ module vhq_qtab
   logic                                             rd_en;
   logic           [          ROW_W-1:0]             rd_row;
   logic           [       BL_ROW_W-1:0]             rd_backlog_row;
-  queue_counts_t  [        CLASSES-1:0]             rd_counts;
-  head_slot_t     [          BANKS-1:0]             rd_head;
-  logic           [        CLASSES-1:0]             rd_backlog;
   logic           [                2:0]             rd_corrected;
   logic           [                2:0]             rd_uncorrectable;
   logic                                             counts_wr_en;
@@ -135,9 +111,6 @@ module vhq_qtab
   logic                                             backlog_wr_en;
   logic           [       BL_ROW_W-1:0]             backlog_wr_row;
   logic           [        CLASSES-1:0]             backlog_wr_data;
-  logic           [          BANKS-1:0]             head_wr_en;
-  logic           [          BANKS-1:0][ ROW_W-1:0] head_wr_row;
-  head_slot_t     [          BANKS-1:0]             head_wr_data;
   logic                                             lane_wr_any;
   logic           [          ROW_W-1:0]             lane_wr_row;
   logic           [         BANK_W-1:0]             lane_wr_bank;
@@ -146,18 +119,6 @@ module vhq_qtab
   logic           [          ROW_W-1:0]             fill_wr_row;
   logic           [         BANK_W-1:0]             fill_wr_bank;
   head_slot_t                                       fill_wr_data;
-  logic                                             last_fill_valid_q;
-  logic           [          ROW_W-1:0]             last_fill_row_q;
-  logic           [         BANK_W-1:0]             last_fill_bank_q;
-  head_slot_t                                       last_fill_data_q;
-
-  // last write, for forwarding
-  logic                                             last_counts_valid_q;
-  logic           [          ROW_W-1:0]             last_counts_row_q;
-  queue_counts_t  [        CLASSES-1:0]             last_counts_q;
-  logic                                             last_backlog_valid_q;
-  logic           [       BL_ROW_W-1:0]             last_backlog_row_q;
-  logic           [        CLASSES-1:0]             last_backlog_q;
 
   // decisions
   logic                                             ready_all;
@@ -235,14 +196,6 @@ module vhq_qtab
   logic           [        CLASSES-1:0][SLOT_W-1:0] head_slot_s2;
   head_slot_t     [        CLASSES-1:0]             head_view_s2;
 
-  // decision view
-
-  // enqueue fill
-  logic                                             enq_s3_valid_q;
-  enq_fill_t                                        enq_s3_q;
-  logic                                             enq_s4_valid_q;
-  enq_fill_t                                        enq_s4_q;
-  logic                                             enq_fill_write;
 
   // tracker fill
   logic                                             track_fill_valid;
@@ -254,14 +207,8 @@ module vhq_qtab
 
   // queues held at four in flight
   logic                                             served_push;
-  logic           [          SUB_W-1:0]             view_sub;
   logic           [          SUB_W-1:0]             full_sub;
   logic           [        CLASSES-1:0]             class_full;
-  logic                                             served_hold_en;
-  logic           [        CLASSES-1:0]             served_hold_mask;
-  logic           [        CLASSES-1:0][ LEN_W-1:0] served_hold_length;
-  logic                                             enq_activate;
-  logic                                             enq_hold;
   logic                                             hold_en;
   logic           [        CLASSES-1:0]             hold_mask;
   logic           [        CLASSES-1:0][ LEN_W-1:0] hold_length;
@@ -270,16 +217,11 @@ module vhq_qtab
   logic                                             event_push;
   logic           [  EVENT_COUNT_W-1:0]             event_count;
   logic           [  EVENT_COUNT_W-1:0]             credit_q;
-  logic                                             credit_take_fill;
-  logic                                             credit_release;
   logic                                             event_pop;
   logic                                             activate_push;
-  logic           [          SUB_W-1:0]             activate_sub;
   logic                                             mark_en;
   logic           [        QUEUE_W-1:0]             mark_queue;
   logic           [         SLOT_W-1:0]             mark_slot;
-  logic           [        CLASS_W-1:0]             activate_cls;
-  logic           [          LEN_W-1:0]             activate_length;
 
   // dequeue commands
   logic           [    DEQ_COUNT_W-1:0]             deq_count;
@@ -294,17 +236,13 @@ module vhq_qtab
   logic           [        TRACK_W-1:0]             ind_index;
 
   // errors
-  logic           [     ERR_INPUTS-1:0]             err_valid;
-  err_rec_t       [     ERR_INPUTS-1:0]             err_rec;
-  logic           [     ERR_INPUTS-1:0]             err_dropped;
+  logic           [     ERR_QUEUES-1:0]             err_dropped;
   logic                                             rsp_err_valid;
   err_cause_e                                       rsp_err_cause;
   logic           [        QUEUE_W-1:0]             rsp_err_queue;
   logic                                             timeout_err_valid;
   logic           [        QUEUE_W-1:0]             timeout_err_queue;
   logic                                             rsp_matched;
-  logic                                             ram_error;
-  err_rec_t                                         ram_error_rec;
 
   // read only by the bound checker
   logic                                             unused_ok;
@@ -337,26 +275,33 @@ module vhq_qtab
   vhq_qtab_store #(
       .NUM_SUBS(NUM_SUBS)
   ) u_store (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (store_init_done),
-      .rd_en           (rd_en),
-      .rd_row          (rd_row),
-      .rd_backlog_row  (rd_backlog_row),
-      .rd_counts       (rd_counts),
-      .rd_head         (rd_head),
-      .rd_backlog      (rd_backlog),
-      .rd_corrected    (rd_corrected),
-      .rd_uncorrectable(rd_uncorrectable),
-      .counts_wr_en    (counts_wr_en),
-      .counts_wr_row   (counts_wr_row),
-      .counts_wr_data  (counts_wr_data),
-      .backlog_wr_en   (backlog_wr_en),
-      .backlog_wr_row  (backlog_wr_row),
-      .backlog_wr_data (backlog_wr_data),
-      .head_wr_en      (head_wr_en),
-      .head_wr_row     (head_wr_row),
-      .head_wr_data    (head_wr_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_done            (store_init_done),
+      .rd_en                (rd_en),
+      .rd_row               (rd_row),
+      .rd_backlog_row       (rd_backlog_row),
+      .capture_row          (op_s1_q.row),
+      .capture_backlog_row  (op_s1_q.backlog_row),
+      .capture_counts       (counts_capture),
+      .capture_head         (head_capture),
+      .capture_backlog      (backlog_capture),
+      .capture_corrected    (rd_corrected),
+      .capture_uncorrectable(rd_uncorrectable),
+      .counts_wr_en         (counts_wr_en),
+      .counts_wr_row        (counts_wr_row),
+      .counts_wr_data       (counts_wr_data),
+      .backlog_wr_en        (backlog_wr_en),
+      .backlog_wr_row       (backlog_wr_row),
+      .backlog_wr_data      (backlog_wr_data),
+      .lane_wr_any          (lane_wr_any),
+      .lane_wr_row          (lane_wr_row),
+      .lane_wr_bank         (lane_wr_bank),
+      .lane_wr_data         (lane_wr_data),
+      .fill_wr_any          (fill_wr_any),
+      .fill_wr_row          (fill_wr_row),
+      .fill_wr_bank         (fill_wr_bank),
+      .fill_wr_data         (fill_wr_data)
   );
 
   assign qtab_init_done = store_init_done;
@@ -561,42 +506,8 @@ module vhq_qtab
     end
   end
 
-  // A read misses the write of its own cycle, now in the last-write register,
-  // and the write of the cycle after, which is on the write port now.
-  always_comb begin
-    if (counts_wr_en && (counts_wr_row == op_s1_q.row)) begin
-      counts_capture = counts_wr_data;
-    end else if (last_counts_valid_q && (last_counts_row_q == op_s1_q.row)) begin
-      counts_capture = last_counts_q;
-    end else begin
-      counts_capture = rd_counts;
-    end
-    if (backlog_wr_en && (backlog_wr_row == op_s1_q.backlog_row)) begin
-      backlog_capture = backlog_wr_data;
-    end else if (last_backlog_valid_q && (last_backlog_row_q == op_s1_q.backlog_row)) begin
-      backlog_capture = last_backlog_q;
-    end else begin
-      backlog_capture = rd_backlog;
-    end
-  end
-
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_nonzero
     assign nonzero_capture[cls] = (counts_capture[cls].packets != '0);
-  end
-
-  // A fill written in this cycle is added to the row just read, and so is a
-  // fill written in the cycle of the read, which the RAM did not return.
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_capture
-    always_comb begin
-      if (head_wr_en[bank] && (head_wr_row[bank] == op_s1_q.row)) begin
-        head_capture[bank] = head_wr_data[bank];
-      end else if (last_fill_valid_q && (last_fill_bank_q == BANK_W'(bank)) &&
-                   (last_fill_row_q == op_s1_q.row)) begin
-        head_capture[bank] = last_fill_data_q;
-      end else begin
-        head_capture[bank] = rd_head[bank];
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -705,27 +616,6 @@ module vhq_qtab
   assign backlog_wr_row  = result_backlog_row_q;
   assign backlog_wr_data = result_backlog_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_counts_valid_q  <= 1'b0;
-      last_backlog_valid_q <= 1'b0;
-    end else begin
-      last_counts_valid_q  <= counts_wr_en;
-      last_backlog_valid_q <= backlog_wr_en;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (counts_wr_en) begin
-      last_counts_row_q <= counts_wr_row;
-      last_counts_q     <= counts_wr_data;
-    end
-    if (backlog_wr_en) begin
-      last_backlog_row_q <= backlog_wr_row;
-      last_backlog_q     <= backlog_wr_data;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Decision view
   // ---------------------------------------------------------------------------
@@ -736,143 +626,8 @@ module vhq_qtab
   end
 
   // ---------------------------------------------------------------------------
-  // Enqueue fill
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enq_s3_valid_q <= 1'b0;
-      enq_s4_valid_q <= 1'b0;
-    end else begin
-      enq_s3_valid_q <= enq_s2;
-      enq_s4_valid_q <= enq_s3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (enq_s2) begin
-      enq_s3_q <= '{
-          fill: !count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS)),
-          activate: !count_overflow && (counts_selected.packets == '0),
-          row: op_s2_q.row,
-          cls: op_s2_q.cls,
-          slot: counts_selected.head_seq + SLOT_W'(counts_selected.packets),
-          length: op_s2_q.length
-      };
-    end
-    if (enq_s3_valid_q) begin
-      enq_s4_q <= enq_s3_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Head-cache write
-  // ---------------------------------------------------------------------------
-
-  // The lane write is the pop of a decision or the fill of an enqueue, which
-  // always has its slot four cycles after its read. A fill from the tracker
-  // is written in any cycle, to another bank.
-  assign enq_fill_write = enq_s4_valid_q && enq_s4_q.fill;
-
-  always_comb begin
-    lane_wr_any  = 1'b0;
-    lane_wr_row  = op_s2_q.row;
-    lane_wr_bank = {op_s2_q.cls, popped_slot};
-    lane_wr_data = '0;
-    if (dec_s2) begin
-      lane_wr_any = 1'b1;
-    end else if (enq_fill_write) begin
-      lane_wr_any  = 1'b1;
-      lane_wr_row  = enq_s4_q.row;
-      lane_wr_bank = {enq_s4_q.cls, enq_s4_q.slot};
-      lane_wr_data = '{valid: 1'b1, length: enq_s4_q.length};
-    end
-  end
-
-  assign fill_wr_row = queue_row(track_fill.queue);
-  assign fill_wr_bank = {track_fill.queue[CLASS_W-1:0], track_fill.slot};
-  assign fill_wr_data = '{valid: 1'b1, length: track_fill.length};
-  assign fill_wr_any = track_fill_take && track_fill_write;
-
-  // A tracker fill stays off the subscriber whose served record or enqueue
-  // fill is in this cycle, because the mark or hold set now would miss it.
-  // Its activation needs the event FIFO, which a served record or an enqueue
-  // activation may hold.
-  assign track_fill_take = track_fill_valid &&
-      (!track_fill_activate ||
-       (credit_q > (EVENT_COUNT_W'(enq_grant) + EVENT_COUNT_W'(dec_issue)))) &&
-      !(lane_wr_any && track_fill_write && (lane_wr_bank == fill_wr_bank)) &&
-      !(served_push && (track_fill.queue[QUEUE_W-1:CLASS_W] == mark_queue[QUEUE_W-1:CLASS_W])) &&
-      !(enq_s4_valid_q && (fill_wr_row == enq_s4_q.row)) &&
-      !(track_fill_activate && (served_push || (enq_fill_write && enq_s4_q.activate)));
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_wr
-    always_comb begin
-      head_wr_en[bank]   = 1'b0;
-      head_wr_row[bank]  = lane_wr_row;
-      head_wr_data[bank] = lane_wr_data;
-      if (lane_wr_any && (lane_wr_bank == BANK_W'(bank))) begin
-        head_wr_en[bank] = 1'b1;
-      end else if (fill_wr_any && (fill_wr_bank == BANK_W'(bank))) begin
-        head_wr_en[bank]   = 1'b1;
-        head_wr_row[bank]  = fill_wr_row;
-        head_wr_data[bank] = fill_wr_data;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_fill_valid_q <= 1'b0;
-    end else begin
-      last_fill_valid_q <= fill_wr_any;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_wr_any) begin
-      last_fill_row_q  <= fill_wr_row;
-      last_fill_bank_q <= fill_wr_bank;
-      last_fill_data_q <= fill_wr_data;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Class selector events
   // ---------------------------------------------------------------------------
-
-  assign activate_push = enq_activate || (track_fill_take && track_fill_activate);
-  assign activate_sub = enq_activate ? SUB_W'(enq_s4_q.row) : track_fill.queue[QUEUE_W-1:CLASS_W];
-  assign activate_cls = enq_activate ? enq_s4_q.cls : track_fill.queue[CLASS_W-1:0];
-  assign activate_length = enq_activate ? enq_s4_q.length : track_fill_activate_length;
-
-  assign credit_take_fill = track_fill_take && track_fill_activate;
-  assign credit_release = enq_s4_valid_q && !enq_activate;
-
-  // ---------------------------------------------------------------------------
-  // Queues held at four in flight
-  // ---------------------------------------------------------------------------
-
-  // The tracker counts the subscriber's queues one cycle after it is given
-  // the subscriber: the served view in event-lane cycles, the enqueue fill in
-  // decision-lane cycles.
-  assign full_sub = lane_event ? view_sub : SUB_W'(enq_s3_q.row);
-
-  assign enq_hold = enq_fill_write && enq_s4_q.activate && class_full[enq_s4_q.cls];
-  assign enq_activate = enq_fill_write && enq_s4_q.activate && !class_full[enq_s4_q.cls];
-
-  // Served holds come in decision-lane cycles and enqueue holds in event-lane
-  // cycles.
-  always_comb begin
-    hold_en     = served_hold_en || enq_hold;
-    hold_mask   = served_hold_mask;
-    hold_length = served_hold_length;
-    if (lane_event) begin
-      hold_mask = '0;
-      hold_mask[enq_s4_q.cls] = 1'b1;
-      hold_length = {CLASSES{enq_s4_q.length}};
-    end
-  end
 
   vhq_qtab_event #(
       .ROW_W(ROW_W),
@@ -880,32 +635,47 @@ module vhq_qtab
   ) u_event (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .lane_event           (lane_event),
       .served_valid         (dec_s2),
       .served_decide        (op_s2_q.decide),
+      .served_popped_slot   (popped_slot),
       .served_nonzero       (nonzero_updated),
       .served_slot          (head_slot_s2),
       .served_head          (head_view_s2),
-      .head_wr_en           (head_wr_en),
-      .head_wr_row          (head_wr_row),
-      .head_wr_data         (head_wr_data),
-      .activate_valid       (activate_push),
-      .activate_sub         (activate_sub),
-      .activate_cls         (activate_cls),
-      .activate_length      (activate_length),
+      .enq_valid            (enq_s2),
+      .enq_fill             (!count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS))),
+      .enq_activate         (!count_overflow && (counts_selected.packets == '0)),
+      .enq_row              (op_s2_q.row),
+      .enq_cls              (op_s2_q.cls),
+      .enq_slot             (counts_selected.head_seq + SLOT_W'(counts_selected.packets)),
+      .enq_length           (op_s2_q.length),
+      .fill_valid           (track_fill_valid),
+      .fill                 (track_fill),
+      .fill_write           (track_fill_write),
+      .fill_activate        (track_fill_activate),
+      .fill_activate_length (track_fill_activate_length),
+      .fill_take            (track_fill_take),
+      .lane_wr_any          (lane_wr_any),
+      .lane_wr_row          (lane_wr_row),
+      .lane_wr_bank         (lane_wr_bank),
+      .lane_wr_data         (lane_wr_data),
+      .fill_wr_any          (fill_wr_any),
+      .fill_wr_row          (fill_wr_row),
+      .fill_wr_bank         (fill_wr_bank),
+      .fill_wr_data         (fill_wr_data),
       .mark_en              (mark_en),
       .mark_queue           (mark_queue),
       .mark_slot            (mark_slot),
       .served_push          (served_push),
-      .view_sub             (view_sub),
+      .full_sub             (full_sub),
       .class_full           (class_full),
-      .hold_en              (served_hold_en),
-      .hold_mask            (served_hold_mask),
-      .hold_length          (served_hold_length),
+      .hold_en              (hold_en),
+      .hold_mask            (hold_mask),
+      .hold_length          (hold_length),
       .take_decision        (dec_issue),
       .take_enqueue         (enq_grant),
-      .take_fill            (credit_take_fill),
-      .release_enqueue      (credit_release),
       .credit               (credit_q),
+      .activate_push        (activate_push),
       .event_push           (event_push),
       .event_pop            (event_pop),
       .event_count          (event_count),
@@ -973,75 +743,35 @@ module vhq_qtab
   // Errors
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    ram_error_rec = '{
-        cause: ERR_RAM_CORRECTED,
-        source: SRC_QTAB,
-        ram: RAM_COUNTS,
-        index: QUEUE_W'(op_s1_q.row)
-    };
-    if (|rd_uncorrectable) begin
-      ram_error_rec.cause = ERR_RAM_UNCORRECTED;
-      ram_error_rec.ram = rd_uncorrectable[0] ? RAM_COUNTS :
-          rd_uncorrectable[1] ? RAM_HEAD : RAM_BACKLOG;
-    end else begin
-      ram_error_rec.ram = rd_corrected[0] ? RAM_COUNTS : rd_corrected[1] ? RAM_HEAD : RAM_BACKLOG;
-    end
-  end
-
-  assign ram_error = op_s1_valid_q && (|{rd_corrected, rd_uncorrectable});
-
-  assign err_valid[ERR_ENQ_INPUT] = enq_hold_new_q &&
-      (enq_hold_q.range_bad || enq_hold_q.length_bad);
-  assign err_rec[ERR_ENQ_INPUT] = '{
-          cause: enq_hold_q.range_bad ? ERR_QUEUE_RANGE : ERR_LEN_INVALID,
-          source: SRC_QTAB,
-          ram: '0,
-          index: enq_hold_q.queue_index
-      };
-
-  assign err_valid[ERR_ENQ_COUNT] = enq_s2 && count_overflow;
-  assign err_rec[ERR_ENQ_COUNT] = '{
-          cause: ERR_COUNT_OVERFLOW,
-          source: SRC_QTAB,
-          ram: '0,
-          index: {SUB_W'(op_s2_q.row), op_s2_q.cls}
-      };
-
-  assign err_valid[ERR_RESPONSE] = rsp_err_valid;
-  assign err_rec[ERR_RESPONSE] = '{
-          cause: rsp_err_cause,
-          source: SRC_QTAB,
-          ram: '0,
-          index: rsp_err_queue
-      };
-
-  assign err_valid[ERR_TIMEOUT] = timeout_err_valid;
-  assign err_rec[ERR_TIMEOUT] = '{
-          cause: ERR_RSP_TIMEOUT,
-          source: SRC_QTAB,
-          ram: '0,
-          index: timeout_err_queue
-      };
-
-  assign err_valid[ERR_RAM_DECIDE] = ram_error && (op_s1_q.kind == OP_DECIDE);
-  assign err_rec[ERR_RAM_DECIDE] = ram_error_rec;
-  assign err_valid[ERR_RAM_EVENT] = ram_error && (op_s1_q.kind != OP_DECIDE);
-  assign err_rec[ERR_RAM_EVENT] = ram_error_rec;
-
   vhq_qtab_errmux #(
-      .SOURCES(ERR_INPUTS),
-      .DEPTH  (4)
+      .ROW_W(ROW_W),
+      .DEPTH(4)
   ) u_errmux (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .source_valid  (err_valid),
-      .source_rec    (err_rec),
-      .source_dropped(err_dropped),
-      .errlog_valid  (qtab_errlog_valid),
-      .errlog_rec    (qtab_errlog_rec)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .enq_error_valid    (enq_hold_new_q && (enq_hold_q.range_bad || enq_hold_q.length_bad)),
+      .enq_error_range    (enq_hold_q.range_bad),
+      .enq_error_queue    (enq_hold_q.queue_index),
+      .overflow_valid     (enq_s2 && count_overflow),
+      .overflow_queue     ({SUB_W'(op_s2_q.row), op_s2_q.cls}),
+      .rsp_error_valid    (rsp_err_valid),
+      .rsp_error_cause    (rsp_err_cause),
+      .rsp_error_queue    (rsp_err_queue),
+      .timeout_error_valid(timeout_err_valid),
+      .timeout_error_queue(timeout_err_queue),
+      .ram_read_valid     (op_s1_valid_q),
+      .ram_read_decide    (op_s1_q.kind == OP_DECIDE),
+      .ram_read_row       (op_s1_q.row),
+      .ram_corrected      (rd_corrected),
+      .ram_uncorrectable  (rd_uncorrectable),
+      .source_dropped     (err_dropped),
+      .errlog_valid       (qtab_errlog_valid),
+      .errlog_rec         (qtab_errlog_rec)
   );
 
-  assign unused_ok = ^{in_flight, event_count, event_push, event_pop, err_dropped, rsp_matched};
+  assign unused_ok = ^{
+      in_flight, event_count, event_push, event_pop, err_dropped, rsp_matched, activate_push,
+      served_push
+  };
 
 endmodule

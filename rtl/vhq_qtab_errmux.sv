@@ -1,27 +1,61 @@
 // =============================================================================
 // vhq_qtab_errmux.sv
-// Merges the queue table's error records into one stream
+// Error records of the queue table, merged into one stream
 // =============================================================================
 
 module vhq_qtab_errmux
   import vhq_pkg::*;
 #(
-    parameter int unsigned SOURCES = 6,
-    parameter int unsigned DEPTH   = 4
+    parameter  int unsigned ROW_W   = 11,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned SOURCES = 6
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic     [SOURCES-1:0] source_valid,
-    input  err_rec_t [SOURCES-1:0] source_rec,
-    output logic     [SOURCES-1:0] source_dropped,
-    output logic                   errlog_valid,
-    output err_rec_t               errlog_rec
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // enqueue input
+    input  logic                     enq_error_valid,
+    input  logic                     enq_error_range,
+    input  logic       [QUEUE_W-1:0] enq_error_queue,
+    // count overflow
+    input  logic                     overflow_valid,
+    input  logic       [QUEUE_W-1:0] overflow_queue,
+    // responses and time-outs
+    input  logic                     rsp_error_valid,
+    input  err_cause_e               rsp_error_cause,
+    input  logic       [QUEUE_W-1:0] rsp_error_queue,
+    input  logic                     timeout_error_valid,
+    input  logic       [QUEUE_W-1:0] timeout_error_queue,
+    // RAM read flags
+    input  logic                     ram_read_valid,
+    input  logic                     ram_read_decide,
+    input  logic       [  ROW_W-1:0] ram_read_row,
+    input  logic       [        2:0] ram_corrected,
+    input  logic       [        2:0] ram_uncorrectable,
+    // merged stream
+    output logic       [SOURCES-1:0] source_dropped,
+    output logic                     errlog_valid,
+    output err_rec_t                 errlog_rec
 );
 
   localparam int unsigned REC_W = $bits(err_rec_t);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
 
+  localparam int unsigned SRC_ENQ_INPUT = 0;
+  localparam int unsigned SRC_ENQ_COUNT = 1;
+  localparam int unsigned SRC_RESPONSE = 2;
+  localparam int unsigned SRC_TIMEOUT = 3;
+  localparam int unsigned SRC_RAM_DECIDE = 4;
+  localparam int unsigned SRC_RAM_EVENT = 5;
+
+  localparam logic [3:0] RAM_COUNTS = 4'd0;
+  localparam logic [3:0] RAM_HEAD = 4'd1;
+  localparam logic [3:0] RAM_BACKLOG = 4'd2;
+
+  logic     [ SOURCES-1:0]              source_valid;
+  err_rec_t [ SOURCES-1:0]              source_rec;
+  logic                                 ram_error;
+  err_rec_t                             ram_error_rec;
   logic     [ SOURCES-1:0]              queue_valid;
   logic     [ SOURCES-1:0]              queue_pop;
   logic     [ SOURCES-1:0]              queue_push;
@@ -31,6 +65,66 @@ module vhq_qtab_errmux
   logic                                 grant_found;
   logic     [   REC_W-1:0]              granted_rec;
   logic     [SOURCE_W-1:0]              grant;
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+
+  assign source_valid[SRC_ENQ_INPUT] = enq_error_valid;
+  assign source_rec[SRC_ENQ_INPUT] = '{
+          cause: enq_error_range ? ERR_QUEUE_RANGE : ERR_LEN_INVALID,
+          source: SRC_QTAB,
+          ram: '0,
+          index: enq_error_queue
+      };
+
+  assign source_valid[SRC_ENQ_COUNT] = overflow_valid;
+  assign source_rec[SRC_ENQ_COUNT] = '{
+          cause: ERR_COUNT_OVERFLOW,
+          source: SRC_QTAB,
+          ram: '0,
+          index: overflow_queue
+      };
+
+  assign source_valid[SRC_RESPONSE] = rsp_error_valid;
+  assign source_rec[SRC_RESPONSE] = '{
+          cause: rsp_error_cause,
+          source: SRC_QTAB,
+          ram: '0,
+          index: rsp_error_queue
+      };
+
+  assign source_valid[SRC_TIMEOUT] = timeout_error_valid;
+  assign source_rec[SRC_TIMEOUT] = '{
+          cause: ERR_RSP_TIMEOUT,
+          source: SRC_QTAB,
+          ram: '0,
+          index: timeout_error_queue
+      };
+
+  // The first failing RAM names the record when several fail in one read.
+  always_comb begin
+    ram_error_rec = '{
+        cause: ERR_RAM_CORRECTED,
+        source: SRC_QTAB,
+        ram: RAM_COUNTS,
+        index: QUEUE_W'(ram_read_row)
+    };
+    if (|ram_uncorrectable) begin
+      ram_error_rec.cause = ERR_RAM_UNCORRECTED;
+      ram_error_rec.ram = ram_uncorrectable[0] ? RAM_COUNTS :
+          ram_uncorrectable[1] ? RAM_HEAD : RAM_BACKLOG;
+    end else begin
+      ram_error_rec.ram = ram_corrected[0] ? RAM_COUNTS : ram_corrected[1] ? RAM_HEAD : RAM_BACKLOG;
+    end
+  end
+
+  assign ram_error = ram_read_valid && (|{ram_corrected, ram_uncorrectable});
+
+  assign source_valid[SRC_RAM_DECIDE] = ram_error && ram_read_decide;
+  assign source_rec[SRC_RAM_DECIDE] = ram_error_rec;
+  assign source_valid[SRC_RAM_EVENT] = ram_error && !ram_read_decide;
+  assign source_rec[SRC_RAM_EVENT] = ram_error_rec;
 
   // ---------------------------------------------------------------------------
   // Source queues

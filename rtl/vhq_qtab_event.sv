@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_qtab_event.sv
-// Served views and activations for the class selector
+// Head-cache writes, served views and activations
 // =============================================================================
 
 module vhq_qtab_event
@@ -9,32 +9,49 @@ module vhq_qtab_event
     parameter  int unsigned ROW_W   = 11,
     parameter  int unsigned DEPTH   = 8,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned BANKS   = CLASSES * HEAD_SLOTS
+    localparam int unsigned BANK_W  = $clog2(CLASSES * HEAD_SLOTS)
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                                 lane_event,
     // decision after its update
     input  logic                                 served_valid,
     input  decide_t                              served_decide,
+    input  logic       [ SLOT_W-1:0]             served_popped_slot,
     input  logic       [CLASSES-1:0]             served_nonzero,
     input  logic       [CLASSES-1:0][SLOT_W-1:0] served_slot,
     input  head_slot_t [CLASSES-1:0]             served_head,
-    // head-cache writes of this cycle
-    input  logic       [  BANKS-1:0]             head_wr_en,
-    input  logic       [  BANKS-1:0][ ROW_W-1:0] head_wr_row,
-    input  head_slot_t [  BANKS-1:0]             head_wr_data,
-    // activation from a fill written in this cycle
-    input  logic                                 activate_valid,
-    input  logic       [  SUB_W-1:0]             activate_sub,
-    input  logic       [CLASS_W-1:0]             activate_cls,
-    input  logic       [  LEN_W-1:0]             activate_length,
+    // enqueue after its update
+    input  logic                                 enq_valid,
+    input  logic                                 enq_fill,
+    input  logic                                 enq_activate,
+    input  logic       [  ROW_W-1:0]             enq_row,
+    input  logic       [CLASS_W-1:0]             enq_cls,
+    input  logic       [ SLOT_W-1:0]             enq_slot,
+    input  logic       [  LEN_W-1:0]             enq_length,
+    // tracker fill
+    input  logic                                 fill_valid,
+    input  fill_t                                fill,
+    input  logic                                 fill_write,
+    input  logic                                 fill_activate,
+    input  logic       [  LEN_W-1:0]             fill_activate_length,
+    output logic                                 fill_take,
+    // head-cache writes: the lane write and a tracker fill on another bank
+    output logic                                 lane_wr_any,
+    output logic       [  ROW_W-1:0]             lane_wr_row,
+    output logic       [ BANK_W-1:0]             lane_wr_bank,
+    output head_slot_t                           lane_wr_data,
+    output logic                                 fill_wr_any,
+    output logic       [  ROW_W-1:0]             fill_wr_row,
+    output logic       [ BANK_W-1:0]             fill_wr_bank,
+    output head_slot_t                           fill_wr_data,
     // waiting head of the served queue
     output logic                                 mark_en,
     output logic       [QUEUE_W-1:0]             mark_queue,
     output logic       [ SLOT_W-1:0]             mark_slot,
-    // queues of the served subscriber with four in flight
+    // queues with four in flight, from the tracker one cycle after full_sub
     output logic                                 served_push,
-    output logic       [  SUB_W-1:0]             view_sub,
+    output logic       [  SUB_W-1:0]             full_sub,
     input  logic       [CLASSES-1:0]             class_full,
     output logic                                 hold_en,
     output logic       [CLASSES-1:0]             hold_mask,
@@ -42,10 +59,9 @@ module vhq_qtab_event
     // space promised ahead of a push
     input  logic                                 take_decision,
     input  logic                                 take_enqueue,
-    input  logic                                 take_fill,
-    input  logic                                 release_enqueue,
     output logic       [COUNT_W-1:0]             credit,
     // class selector
+    output logic                                 activate_push,
     output logic                                 event_push,
     output logic                                 event_pop,
     output logic       [COUNT_W-1:0]             event_count,
@@ -54,6 +70,26 @@ module vhq_qtab_event
     output sub_event_t                           qtab_csel_event
 );
 
+  // Enqueue fill on its way to the head cache
+  typedef struct packed {
+    logic               fill;
+    logic               activate;
+    logic [ROW_W-1:0]   row;
+    logic [CLASS_W-1:0] cls;
+    logic [SLOT_W-1:0]  slot;
+    logic [LEN_W-1:0]   length;
+  } enq_fill_t;
+
+  // enqueue fill
+  logic                                  enq_s3_valid_q;
+  enq_fill_t                             enq_s3_q;
+  logic                                  enq_s4_valid_q;
+  enq_fill_t                             enq_s4_q;
+  logic                                  enq_fill_write;
+  logic                                  enq_hold;
+  logic                                  enq_announce;
+
+  // views
   logic                                  view_valid_q;
   decide_t                               view_decide_q;
   logic        [CLASSES-1:0]             view_nonzero_q;
@@ -67,9 +103,17 @@ module vhq_qtab_event
   class_view_t [CLASSES-1:0]             push_view;
   logic                                  push_waiting_q;
   logic        [ SLOT_W-1:0]             push_slot_q;
+  logic        [CLASSES-1:0]             served_hold_mask;
+
+  // activations and credits
+  logic        [  SUB_W-1:0]             activate_sub;
+  logic        [CLASS_W-1:0]             activate_cls;
+  logic        [  LEN_W-1:0]             activate_length;
   logic        [  LEN_W-1:0]             activate_clamped;
   sub_event_t                            event_push_data;
   logic        [COUNT_W-1:0]             credit_q;
+  logic                                  take_fill;
+  logic                                  release_enqueue;
 
   function automatic logic [LEN_W-1:0] clamp_length(input logic [LEN_W-1:0] length);
     if (length < LEN_MIN) begin
@@ -80,6 +124,77 @@ module vhq_qtab_event
     end
     return length;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Enqueue fill
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_s3_valid_q <= 1'b0;
+      enq_s4_valid_q <= 1'b0;
+    end else begin
+      enq_s3_valid_q <= enq_valid;
+      enq_s4_valid_q <= enq_s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      enq_s3_q <= '{
+          fill: enq_fill,
+          activate: enq_activate,
+          row: enq_row,
+          cls: enq_cls,
+          slot: enq_slot,
+          length: enq_length
+      };
+    end
+    if (enq_s3_valid_q) begin
+      enq_s4_q <= enq_s3_q;
+    end
+  end
+
+  assign enq_fill_write = enq_s4_valid_q && enq_s4_q.fill;
+
+  // ---------------------------------------------------------------------------
+  // Head-cache write
+  // ---------------------------------------------------------------------------
+
+  // The lane write is the pop of a decision or the fill of an enqueue, which
+  // always has its slot four cycles after its read. A fill from the tracker
+  // is written in any cycle, to another bank.
+  always_comb begin
+    lane_wr_any  = 1'b0;
+    lane_wr_row  = ROW_W'(served_decide.sub);
+    lane_wr_bank = {served_decide.cls, served_popped_slot};
+    lane_wr_data = '0;
+    if (served_valid) begin
+      lane_wr_any = 1'b1;
+    end else if (enq_fill_write) begin
+      lane_wr_any  = 1'b1;
+      lane_wr_row  = enq_s4_q.row;
+      lane_wr_bank = {enq_s4_q.cls, enq_s4_q.slot};
+      lane_wr_data = '{valid: 1'b1, length: enq_s4_q.length};
+    end
+  end
+
+  assign fill_wr_row = ROW_W'(fill.queue[QUEUE_W-1:CLASS_W]);
+  assign fill_wr_bank = {fill.queue[CLASS_W-1:0], fill.slot};
+  assign fill_wr_data = '{valid: 1'b1, length: fill.length};
+  assign fill_wr_any = fill_take && fill_write;
+
+  // A tracker fill stays off the subscriber whose served record or enqueue
+  // fill is in this cycle, because the mark or hold set now would miss it.
+  // Its activation needs the event FIFO, which a served record or an enqueue
+  // activation may hold.
+  assign fill_take = fill_valid &&
+      (!fill_activate ||
+       (credit_q > (COUNT_W'(take_enqueue) + COUNT_W'(take_decision)))) &&
+      !(lane_wr_any && fill_write && (lane_wr_bank == fill_wr_bank)) &&
+      !(push_served_q && (fill.queue[QUEUE_W-1:CLASS_W] == push_decide_q.sub)) &&
+      !(enq_s4_valid_q && (fill_wr_row == enq_s4_q.row)) &&
+      !(fill_activate && (push_served_q || (enq_fill_write && enq_s4_q.activate)));
 
   // ---------------------------------------------------------------------------
   // View
@@ -98,12 +213,16 @@ module vhq_qtab_event
   // Fills written in the update cycle and the cycle after still belong to
   // the view. The pop of the served class is in another slot.
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_served
-    logic [CLASS_W+SLOT_W-1:0] bank;
+    logic [BANK_W-1:0] bank;
+    logic              lane_hit;
+    logic              fill_hit;
 
     assign bank = {CLASS_W'(cls), served_slot[cls]};
-    assign served_merged[cls] = (head_wr_en[bank] &&
-                                 (head_wr_row[bank] == ROW_W'(served_decide.sub))) ?
-        head_wr_data[bank] : served_head[cls];
+    assign lane_hit = lane_wr_any && (lane_wr_bank == bank) &&
+        (lane_wr_row == ROW_W'(served_decide.sub));
+    assign fill_hit = fill_wr_any && (fill_wr_bank == bank) &&
+        (fill_wr_row == ROW_W'(served_decide.sub));
+    assign served_merged[cls] = lane_hit ? lane_wr_data : fill_hit ? fill_wr_data : served_head[cls];
   end
 
   always_ff @(posedge clk) begin
@@ -116,12 +235,17 @@ module vhq_qtab_event
   end
 
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_view
-    logic       [CLASS_W+SLOT_W-1:0] bank;
-    head_slot_t                      head;
+    logic       [BANK_W-1:0] bank;
+    logic                    lane_hit;
+    logic                    fill_hit;
+    head_slot_t              head;
 
     assign bank = {CLASS_W'(cls), view_slot_q[cls]};
-    assign head = (head_wr_en[bank] && (head_wr_row[bank] == ROW_W'(view_decide_q.sub))) ?
-        head_wr_data[bank] : view_head_q[cls];
+    assign lane_hit = lane_wr_any && (lane_wr_bank == bank) &&
+        (lane_wr_row == ROW_W'(view_decide_q.sub));
+    assign fill_hit = fill_wr_any && (fill_wr_bank == bank) &&
+        (fill_wr_row == ROW_W'(view_decide_q.sub));
+    assign head = lane_hit ? lane_wr_data : fill_hit ? fill_wr_data : view_head_q[cls];
 
     assign view[cls] = '{
             backlogged: view_nonzero_q[cls],
@@ -139,17 +263,24 @@ module vhq_qtab_event
     end
   end
 
-  assign view_sub   = view_decide_q.sub;
   assign served_push = push_served_q;
-  assign mark_en    = push_served_q && push_waiting_q;
-  assign mark_queue = {push_decide_q.sub, push_decide_q.cls};
-  assign mark_slot  = push_slot_q;
+  assign mark_en     = push_served_q && push_waiting_q;
+  assign mark_queue  = {push_decide_q.sub, push_decide_q.cls};
+  assign mark_slot   = push_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Queues held at four in flight
+  // ---------------------------------------------------------------------------
+
+  // The tracker counts the subscriber's queues one cycle after it is given
+  // the subscriber: the served view in event-lane cycles, the enqueue fill in
+  // decision-lane cycles.
+  assign full_sub    = lane_event ? view_decide_q.sub : SUB_W'(enq_s3_q.row);
 
   // A queue with four dequeues in flight is reported without its head and
   // held until one of them leaves the tracker.
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_hold
-    assign hold_mask[cls] = push_view_q[cls].head_valid && class_full[cls];
-    assign hold_length[cls] = push_view_q[cls].head_length;
+    assign served_hold_mask[cls] = push_view_q[cls].head_valid && class_full[cls];
     assign push_view[cls] = '{
             backlogged: push_view_q[cls].backlogged,
             head_valid: push_view_q[cls].head_valid && !class_full[cls],
@@ -157,13 +288,37 @@ module vhq_qtab_event
         };
   end
 
-  assign hold_en = push_served_q && (|hold_mask);
+  assign enq_hold     = enq_fill_write && enq_s4_q.activate && class_full[enq_s4_q.cls];
+  assign enq_announce = enq_fill_write && enq_s4_q.activate && !class_full[enq_s4_q.cls];
+
+  // Served holds come in decision-lane cycles and enqueue holds in event-lane
+  // cycles.
+  always_comb begin
+    hold_en   = (push_served_q && (|served_hold_mask)) || enq_hold;
+    hold_mask = served_hold_mask;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      hold_length[cls] = push_view_q[cls].head_length;
+    end
+    if (lane_event) begin
+      hold_mask = '0;
+      hold_mask[enq_s4_q.cls] = 1'b1;
+      hold_length = {CLASSES{enq_s4_q.length}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activations
+  // ---------------------------------------------------------------------------
+
+  assign activate_push = enq_announce || (fill_take && fill_activate);
+  assign activate_sub = enq_announce ? SUB_W'(enq_s4_q.row) : fill.queue[QUEUE_W-1:CLASS_W];
+  assign activate_cls = enq_announce ? enq_s4_q.cls : fill.queue[CLASS_W-1:0];
+  assign activate_length = enq_announce ? enq_s4_q.length : fill_activate_length;
+  assign activate_clamped = clamp_length(activate_length);
 
   // ---------------------------------------------------------------------------
   // Event FIFO
   // ---------------------------------------------------------------------------
-
-  assign activate_clamped = clamp_length(activate_length);
 
   always_comb begin
     event_push_data = '0;
@@ -185,7 +340,7 @@ module vhq_qtab_event
   end
 
   // An activation never comes in the cycle of a served record.
-  assign event_push = push_served_q || activate_valid;
+  assign event_push = push_served_q || activate_push;
   assign event_pop  = qtab_csel_event_valid && qtab_csel_event_ready;
 
   vhq_qtab_fifo #(
@@ -208,6 +363,9 @@ module vhq_qtab_event
 
   // Space is promised when a decision issues and when an enqueue is granted,
   // because both push four cycles later without a way to wait.
+  assign take_fill = fill_take && fill_activate;
+  assign release_enqueue = enq_s4_valid_q && !enq_announce;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= COUNT_W'(DEPTH);

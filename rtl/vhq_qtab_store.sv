@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_qtab_store.sv
-// Counts, head-cache and backlog RAMs of the queue table
+// Queue-table RAMs with write ports and read forwarding
 // =============================================================================
 
 module vhq_qtab_store
@@ -8,43 +8,70 @@ module vhq_qtab_store
 #(
     parameter  int unsigned NUM_SUBS = 2048,
     localparam int unsigned BANKS    = CLASSES * HEAD_SLOTS,
+    localparam int unsigned BANK_W   = $clog2(BANKS),
     localparam int unsigned ROW_W    = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1,
     localparam int unsigned BL_ROWS  = (NUM_SUBS + CLASSES - 1) / CLASSES,
     localparam int unsigned BL_ROW_W = (BL_ROWS > 1) ? $clog2(BL_ROWS) : 1
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    output logic                                    init_done,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    output logic                         init_done,
     // read, all three RAMs at once
-    input  logic                                    rd_en,
-    input  logic          [   ROW_W-1:0]            rd_row,
-    input  logic          [BL_ROW_W-1:0]            rd_backlog_row,
-    output queue_counts_t [ CLASSES-1:0]            rd_counts,
-    output head_slot_t    [   BANKS-1:0]            rd_head,
-    output logic          [ CLASSES-1:0]            rd_backlog,
-    output logic          [         2:0]            rd_corrected,
-    output logic          [         2:0]            rd_uncorrectable,
+    input  logic                         rd_en,
+    input  logic          [   ROW_W-1:0] rd_row,
+    input  logic          [BL_ROW_W-1:0] rd_backlog_row,
+    // rows of the read issued in the cycle before, with writes forwarded
+    input  logic          [   ROW_W-1:0] capture_row,
+    input  logic          [BL_ROW_W-1:0] capture_backlog_row,
+    output queue_counts_t [ CLASSES-1:0] capture_counts,
+    output head_slot_t    [   BANKS-1:0] capture_head,
+    output logic          [ CLASSES-1:0] capture_backlog,
+    output logic          [         2:0] capture_corrected,
+    output logic          [         2:0] capture_uncorrectable,
     // counts and backlog writes
-    input  logic                                    counts_wr_en,
-    input  logic          [   ROW_W-1:0]            counts_wr_row,
-    input  queue_counts_t [ CLASSES-1:0]            counts_wr_data,
-    input  logic                                    backlog_wr_en,
-    input  logic          [BL_ROW_W-1:0]            backlog_wr_row,
-    input  logic          [ CLASSES-1:0]            backlog_wr_data,
-    // head-cache write, a row of its own per bank
-    input  logic          [   BANKS-1:0]            head_wr_en,
-    input  logic          [   BANKS-1:0][ROW_W-1:0] head_wr_row,
-    input  head_slot_t    [   BANKS-1:0]            head_wr_data
+    input  logic                         counts_wr_en,
+    input  logic          [   ROW_W-1:0] counts_wr_row,
+    input  queue_counts_t [ CLASSES-1:0] counts_wr_data,
+    input  logic                         backlog_wr_en,
+    input  logic          [BL_ROW_W-1:0] backlog_wr_row,
+    input  logic          [ CLASSES-1:0] backlog_wr_data,
+    // head-cache writes: the lane write and a tracker fill on another bank
+    input  logic                         lane_wr_any,
+    input  logic          [   ROW_W-1:0] lane_wr_row,
+    input  logic          [  BANK_W-1:0] lane_wr_bank,
+    input  head_slot_t                   lane_wr_data,
+    input  logic                         fill_wr_any,
+    input  logic          [   ROW_W-1:0] fill_wr_row,
+    input  logic          [  BANK_W-1:0] fill_wr_bank,
+    input  head_slot_t                   fill_wr_data
 );
 
   localparam int unsigned COUNTS_W = CLASSES * $bits(queue_counts_t);
   localparam int unsigned SLOT_DATA_W = $bits(head_slot_t);
 
-  logic [BANKS-1:0] head_init_done;
-  logic [BANKS-1:0] head_corrected;
-  logic [BANKS-1:0] head_uncorrectable;
-  logic             counts_init_done;
-  logic             backlog_init_done;
+  logic                                    counts_init_done;
+  logic                                    backlog_init_done;
+  logic          [   BANKS-1:0]            head_init_done;
+  queue_counts_t [ CLASSES-1:0]            rd_counts;
+  head_slot_t    [   BANKS-1:0]            rd_head;
+  logic          [ CLASSES-1:0]            rd_backlog;
+  logic          [   BANKS-1:0]            head_corrected;
+  logic          [   BANKS-1:0]            head_wr_en;
+  logic          [   BANKS-1:0][ROW_W-1:0] head_wr_row;
+  head_slot_t    [   BANKS-1:0]            head_wr_data;
+  logic          [   BANKS-1:0]            head_uncorrectable;
+
+  // last write, for forwarding
+  logic                                    last_counts_valid_q;
+  logic          [   ROW_W-1:0]            last_counts_row_q;
+  queue_counts_t [ CLASSES-1:0]            last_counts_q;
+  logic                                    last_backlog_valid_q;
+  logic          [BL_ROW_W-1:0]            last_backlog_row_q;
+  logic          [ CLASSES-1:0]            last_backlog_q;
+  logic                                    last_fill_valid_q;
+  logic          [   ROW_W-1:0]            last_fill_row_q;
+  logic          [  BANK_W-1:0]            last_fill_bank_q;
+  head_slot_t                              last_fill_data_q;
 
   assign init_done = counts_init_done && backlog_init_done && (&head_init_done);
 
@@ -62,8 +89,8 @@ module vhq_qtab_store
       .rd_en           (rd_en),
       .rd_addr         (rd_row),
       .rd_data         (rd_counts),
-      .rd_corrected    (rd_corrected[0]),
-      .rd_uncorrectable(rd_uncorrectable[0]),
+      .rd_corrected    (capture_corrected[0]),
+      .rd_uncorrectable(capture_uncorrectable[0]),
       .wr_en           (counts_wr_en),
       .wr_addr         (counts_wr_row),
       .wr_data         (counts_wr_data),
@@ -73,6 +100,21 @@ module vhq_qtab_store
   // ---------------------------------------------------------------------------
   // Head cache, one RAM per class and slot
   // ---------------------------------------------------------------------------
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_wr
+    always_comb begin
+      head_wr_en[bank]   = 1'b0;
+      head_wr_row[bank]  = lane_wr_row;
+      head_wr_data[bank] = lane_wr_data;
+      if (lane_wr_any && (lane_wr_bank == BANK_W'(bank))) begin
+        head_wr_en[bank] = 1'b1;
+      end else if (fill_wr_any && (fill_wr_bank == BANK_W'(bank))) begin
+        head_wr_en[bank]   = 1'b1;
+        head_wr_row[bank]  = fill_wr_row;
+        head_wr_data[bank] = fill_wr_data;
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_head
     vhq_ram_1r1w #(
@@ -94,8 +136,8 @@ module vhq_qtab_store
     );
   end
 
-  assign rd_corrected[1]     = |head_corrected;
-  assign rd_uncorrectable[1] = |head_uncorrectable;
+  assign capture_corrected[1]     = |head_corrected;
+  assign capture_uncorrectable[1] = |head_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Class backlog
@@ -111,12 +153,82 @@ module vhq_qtab_store
       .rd_en           (rd_en),
       .rd_addr         (rd_backlog_row),
       .rd_data         (rd_backlog),
-      .rd_corrected    (rd_corrected[2]),
-      .rd_uncorrectable(rd_uncorrectable[2]),
+      .rd_corrected    (capture_corrected[2]),
+      .rd_uncorrectable(capture_uncorrectable[2]),
       .wr_en           (backlog_wr_en),
       .wr_addr         (backlog_wr_row),
       .wr_data         (backlog_wr_data),
       .init_done       (backlog_init_done)
   );
+
+  // ---------------------------------------------------------------------------
+  // Last writes
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_counts_valid_q  <= 1'b0;
+      last_backlog_valid_q <= 1'b0;
+      last_fill_valid_q    <= 1'b0;
+    end else begin
+      last_counts_valid_q  <= counts_wr_en;
+      last_backlog_valid_q <= backlog_wr_en;
+      last_fill_valid_q    <= fill_wr_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (counts_wr_en) begin
+      last_counts_row_q <= counts_wr_row;
+      last_counts_q     <= counts_wr_data;
+    end
+    if (backlog_wr_en) begin
+      last_backlog_row_q <= backlog_wr_row;
+      last_backlog_q     <= backlog_wr_data;
+    end
+    if (fill_wr_any) begin
+      last_fill_row_q  <= fill_wr_row;
+      last_fill_bank_q <= fill_wr_bank;
+      last_fill_data_q <= fill_wr_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read forwarding
+  // ---------------------------------------------------------------------------
+
+  // A read misses the write of its own cycle, now in the last-write register,
+  // and the write of the cycle after, which is on the write port now.
+  always_comb begin
+    if (counts_wr_en && (counts_wr_row == capture_row)) begin
+      capture_counts = counts_wr_data;
+    end else if (last_counts_valid_q && (last_counts_row_q == capture_row)) begin
+      capture_counts = last_counts_q;
+    end else begin
+      capture_counts = rd_counts;
+    end
+    if (backlog_wr_en && (backlog_wr_row == capture_backlog_row)) begin
+      capture_backlog = backlog_wr_data;
+    end else if (last_backlog_valid_q && (last_backlog_row_q == capture_backlog_row)) begin
+      capture_backlog = last_backlog_q;
+    end else begin
+      capture_backlog = rd_backlog;
+    end
+  end
+
+  // A fill written in this cycle is added to the row just read, and so is a
+  // fill written in the cycle of the read, which the RAM did not return.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_capture
+    always_comb begin
+      if (head_wr_en[bank] && (head_wr_row[bank] == capture_row)) begin
+        capture_head[bank] = head_wr_data[bank];
+      end else if (last_fill_valid_q && (last_fill_bank_q == BANK_W'(bank)) &&
+                   (last_fill_row_q == capture_row)) begin
+        capture_head[bank] = last_fill_data_q;
+      end else begin
+        capture_head[bank] = rd_head[bank];
+      end
+    end
+  end
 
 endmodule

@@ -821,7 +821,7 @@ module tb_qtab;
       scrubs++;
     end
     if (qtab_init_done) begin
-      fills += int'(u_dut.enq_fill_write) + int'(u_dut.fill_wr_any);
+      fills += int'(u_dut.u_event.enq_fill_write) + int'(u_dut.fill_wr_any);
     end
     @(posedge clk);
     cycle++;
