@@ -1,0 +1,73 @@
+# =============================================================================
+# tests.mk
+# Heap engine unit tests
+# =============================================================================
+
+HEAP_F   := dv/heap/tb_heap.f
+HEAP_TOP := tb_heap
+
+TESTS += heap_random
+heap_random_F     := $(HEAP_F)
+heap_random_TOP   := $(HEAP_TOP)
+heap_random_SEEDS := 1 2 3
+heap_random_ARGS  := +test=random
+
+TESTS += heap_back_to_back
+heap_back_to_back_F     := $(HEAP_F)
+heap_back_to_back_TOP   := $(HEAP_TOP)
+heap_back_to_back_SEEDS := 1 2
+heap_back_to_back_ARGS  := +test=back_to_back
+
+TESTS += heap_tiers
+heap_tiers_F     := $(HEAP_F)
+heap_tiers_TOP   := $(HEAP_TOP)
+heap_tiers_SEEDS := 1 2
+heap_tiers_ARGS  := +test=tiers
+
+TESTS += heap_wrap
+heap_wrap_F     := $(HEAP_F)
+heap_wrap_TOP   := $(HEAP_TOP)
+heap_wrap_SEEDS := 1 2
+heap_wrap_ARGS  := +test=wrap
+
+TESTS += heap_full
+heap_full_F     := $(HEAP_F)
+heap_full_TOP   := $(HEAP_TOP)
+heap_full_SEEDS := 1
+heap_full_ARGS  := +test=full
+
+TESTS += heap_mass_one
+heap_mass_one_F     := $(HEAP_F)
+heap_mass_one_TOP   := $(HEAP_TOP)
+heap_mass_one_SEEDS := 1
+heap_mass_one_ARGS  := +test=mass_one
+
+TESTS += heap_mass_worst
+heap_mass_worst_F     := $(HEAP_F)
+heap_mass_worst_TOP   := $(HEAP_TOP)
+heap_mass_worst_SEEDS := 1
+heap_mass_worst_ARGS  := +test=mass_worst
+
+TESTS += heap_errors
+heap_errors_F     := $(HEAP_F)
+heap_errors_TOP   := $(HEAP_TOP)
+heap_errors_SEEDS := 1 2
+heap_errors_ARGS  := +test=errors
+
+TESTS += heap_reduced
+heap_reduced_F     := $(HEAP_F)
+heap_reduced_TOP   := $(HEAP_TOP)
+heap_reduced_SEEDS := 1
+heap_reduced_ARGS  := +test=random -G NUM_SUBS=128
+
+TESTS += heap_tiny
+heap_tiny_F     := $(HEAP_F)
+heap_tiny_TOP   := $(HEAP_TOP)
+heap_tiny_SEEDS := 1 2
+heap_tiny_ARGS  := +test=random -G NUM_SUBS=4 -G HEAP_LEVELS=3
+
+TESTS += heap_tiny_full
+heap_tiny_full_F     := $(HEAP_F)
+heap_tiny_full_TOP   := $(HEAP_TOP)
+heap_tiny_full_SEEDS := 1
+heap_tiny_full_ARGS  := +test=full -G NUM_SUBS=32 -G HEAP_LEVELS=3

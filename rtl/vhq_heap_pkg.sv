@@ -1,0 +1,205 @@
+// =============================================================================
+// vhq_heap_pkg.sv
+// Heap engine entries, summaries and key order
+// =============================================================================
+
+package vhq_heap_pkg;
+
+  import vhq_pkg::*;
+  import vhq_stamp_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ROW_ENTRIES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned LEVEL_W = 3;
+  localparam int unsigned INDEX_W = 2 * (HEAP_LEVELS_MAX - 1);
+  localparam int unsigned HEAP_ENTRIES_MAX = 341;
+  localparam int unsigned COUNT_W = $clog2(HEAP_ENTRIES_MAX + 1);
+
+  // Entries of a heap with the given number of levels
+  function automatic int unsigned heap_entries(input int unsigned levels);
+    int unsigned total;
+    total = 0;
+    for (int unsigned level = 0; level < levels; level++) begin
+      total += 1 << (2 * level);
+    end
+    return total;
+  endfunction
+
+  // Rows of one level RAM (level 0 is the root register)
+  function automatic int unsigned level_rows(input int unsigned level);
+    return (level == 0) ? 1 : (1 << (2 * (level - 1)));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0] level;
+    logic [INDEX_W-1:0] index;
+  } heap_pos_t;
+
+  // A child and its head, as stored in a heap entry
+  typedef struct packed {
+    logic [SUB_W-1:0]   child;
+    logic [CLASS_W-1:0] cls;
+    logic [LEN_W-1:0]   length;
+    tier_e              tier;
+    logic [STAMP_W-1:0] start;
+    logic [STAMP_W-1:0] finish;
+  } heap_node_t;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY    = 2'd0,
+    SLOT_HEAD     = 2'd1,
+    SLOT_ELIGIBLE = 2'd2,
+    SLOT_WAITING  = 2'd3
+  } slot_state_e;
+
+  // Best entry of a subtree
+  typedef struct packed {
+    logic       valid;
+    heap_pos_t  pos;
+    heap_node_t node;
+  } heap_sum_t;
+
+  // Subtree minima: eligible by (tier, finish), waiting by (tier, start) and
+  // the waiting bound by (tier, finish)
+  typedef struct packed {
+    heap_sum_t eligible;
+    heap_sum_t waiting;
+    heap_sum_t bound;
+  } heap_mins_t;
+
+  typedef struct packed {
+    slot_state_e state;
+    heap_node_t  node;
+    heap_mins_t  mins;
+  } heap_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(heap_entry_t);
+  localparam int unsigned ROW_W = ROW_ENTRIES * ENTRY_W;
+
+  typedef heap_entry_t [ROW_ENTRIES-1:0] heap_row_t;
+
+  // One pass of the tree: write the node and state, or the state alone
+  typedef struct packed {
+    heap_pos_t   pos;
+    logic        write_node;
+    slot_state_e state;
+    heap_node_t  node;
+  } heap_op_t;
+
+  // ---------------------------------------------------------------------------
+  // Map row, one per subscriber
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic       present;
+    heap_pos_t  pos;
+    logic       known;
+    ext_stamp_t last;
+  } heap_map_t;
+
+  localparam int unsigned MAP_W = $bits(heap_map_t);
+
+  // ---------------------------------------------------------------------------
+  // RAM numbers in error records
+  // ---------------------------------------------------------------------------
+
+  localparam logic [3:0] RAM_MAP = 4'd0;
+  localparam logic [3:0] RAM_FREE = 4'd1;
+  localparam logic [3:0] RAM_LEVEL_BASE = 4'd1;
+
+  // The package has no heap source yet; see the datasheet.
+  localparam err_source_e SRC_HEAP = err_source_e'(4'd6);
+
+  // ---------------------------------------------------------------------------
+  // Key order
+  // ---------------------------------------------------------------------------
+  // Ties keep the left operand, so every minimum below is deterministic.
+
+  function automatic logic finish_less(input heap_sum_t a, input heap_sum_t b);
+    if (!a.valid) begin
+      return 1'b0;
+    end
+    if (!b.valid) begin
+      return 1'b1;
+    end
+    if (a.node.tier != b.node.tier) begin
+      return a.node.tier == TIER_COMMITTED;
+    end
+    return stamp_before(a.node.finish, b.node.finish);
+  endfunction
+
+  function automatic logic start_less(input heap_sum_t a, input heap_sum_t b);
+    if (!a.valid) begin
+      return 1'b0;
+    end
+    if (!b.valid) begin
+      return 1'b1;
+    end
+    if (a.node.tier != b.node.tier) begin
+      return a.node.tier == TIER_COMMITTED;
+    end
+    return stamp_before(a.node.start, b.node.start);
+  endfunction
+
+  function automatic heap_sum_t finish_min(input heap_sum_t a, input heap_sum_t b);
+    return finish_less(b, a) ? b : a;
+  endfunction
+
+  function automatic heap_sum_t start_min(input heap_sum_t a, input heap_sum_t b);
+    return start_less(b, a) ? b : a;
+  endfunction
+
+  function automatic heap_mins_t mins_merge(input heap_mins_t a, input heap_mins_t b);
+    heap_mins_t result;
+    result.eligible = finish_min(a.eligible, b.eligible);
+    result.waiting  = start_min(a.waiting, b.waiting);
+    result.bound    = finish_min(a.bound, b.bound);
+    return result;
+  endfunction
+
+  // Minima of one entry alone
+  function automatic heap_mins_t mins_own(input slot_state_e state, input heap_pos_t pos,
+                                          input heap_node_t node);
+    heap_mins_t result;
+    result = '0;
+    result.eligible.pos  = pos;
+    result.eligible.node = node;
+    result.waiting.pos   = pos;
+    result.waiting.node  = node;
+    result.bound.pos     = pos;
+    result.bound.node    = node;
+    result.eligible.valid = (state == SLOT_ELIGIBLE);
+    result.waiting.valid  = (state == SLOT_WAITING);
+    result.bound.valid    = (state == SLOT_WAITING);
+    return result;
+  endfunction
+
+  function automatic heap_mins_t row_mins(input heap_row_t row);
+    return mins_merge(mins_merge(row[0].mins, row[1].mins), mins_merge(row[2].mins, row[3].mins));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Extended stamps near a base
+  // ---------------------------------------------------------------------------
+  // Extends a 32-bit stamp that lies within 2^31 of the base, ahead or behind.
+
+  function automatic ext_stamp_t ext_near(input ext_stamp_t base, input logic [STAMP_W-1:0] value);
+    ext_stamp_t result;
+    result.value = value;
+    if (stamp_before(value, base.value)) begin
+      result.epoch = base.epoch - EPOCH_W'(value > base.value);
+    end else begin
+      result.epoch = base.epoch + EPOCH_W'(value < base.value);
+    end
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,367 @@
+// =============================================================================
+// vhq_heap_tree.sv
+// Level-pipelined 4-ary tree of heap entries
+// =============================================================================
+
+module vhq_heap_tree
+  import vhq_pkg::*;
+  import vhq_heap_pkg::*;
+#(
+    parameter int unsigned LEVELS = 5
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    output logic                                tree_init_done,
+    // passes, at most one every two cycles
+    input  logic                                op_valid,
+    input  heap_op_t                            op,
+    input  logic                                op_report,
+    output logic                                tree_busy,
+    // previous contents of a reported entry
+    output logic                                old_valid,
+    output slot_state_e                         old_state,
+    output heap_node_t                          old_node,
+    // clear sweep
+    input  logic                                clear_start,
+    // root minima
+    output heap_mins_t                          root_mins,
+    // RAM errors, one flag pair per level RAM
+    output logic        [LEVELS-1:0]            level_corrected,
+    output logic        [LEVELS-1:0]            level_lost,
+    output logic        [LEVELS-1:0][INDEX_W-1:0] level_row
+);
+
+  localparam int unsigned DEEPEST = LEVELS - 1;
+  localparam int unsigned STEPS = DEEPEST;
+  localparam int unsigned CLEAR_W = (level_rows(DEEPEST) > 1) ? $clog2(level_rows(DEEPEST)) : 1;
+  localparam logic [CLEAR_W-1:0] CLEAR_LAST = CLEAR_W'(level_rows(DEEPEST) - 1);
+
+  typedef struct packed {
+    heap_op_t   op;
+    logic       report;
+    heap_mins_t below;
+  } pass_t;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  // pass steps, one per RAM level (step 0 is the deepest level)
+  logic        [STEPS-1:0]              step_write_valid;
+  logic                                 root_valid_q;
+  pass_t                                root_pass_q;
+  logic        [STEPS-1:0]              step_read_valid;
+  pass_t       [STEPS-1:0]              step_read_pass;
+  logic        [STEPS-1:0]              step_out_valid;
+  pass_t       [STEPS-1:0]              step_out_pass;
+
+  // level RAM ports, indexed by level
+  logic        [LEVELS-1:0]             level_rd_en;
+  logic        [LEVELS-1:0][INDEX_W-1:0] level_rd_row;
+  heap_row_t   [LEVELS-1:0]             level_rd_data;
+  logic        [LEVELS-1:0]             level_wr_en;
+  logic        [LEVELS-1:0][INDEX_W-1:0] level_wr_row;
+  heap_row_t   [LEVELS-1:0]             level_wr_data;
+  logic        [LEVELS-1:0]             level_init_done;
+  logic        [LEVELS-1:0]             level_old_valid;
+  slot_state_e [LEVELS-1:0]             level_old_state;
+  heap_node_t  [LEVELS-1:0]             level_old_node;
+
+  // root
+  heap_entry_t                          root_q;
+  heap_entry_t                          root_next;
+
+  // clear sweep
+  logic                                 clear_busy_q;
+  logic        [CLEAR_W-1:0]            clear_row_q;
+
+  // ---------------------------------------------------------------------------
+  // Path helpers
+  // ---------------------------------------------------------------------------
+
+  // Index of the path node at a level at or above the entry
+  function automatic logic [INDEX_W-1:0] path_index(input heap_pos_t pos, input int unsigned level);
+    return pos.index >> (2 * (int'(pos.level) - int'(level)));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pass pipeline
+  // ---------------------------------------------------------------------------
+  // Step s handles level DEEPEST - s. A pass reads the level's row in its read
+  // cycle and writes it in the next, and the following pass reads the row one
+  // cycle after that write, so passes two cycles apart see each other's rows
+  // without bypass. Levels below the children of the entry are skipped.
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_step
+    localparam int unsigned LEVEL = DEEPEST - step;
+
+    logic        touch_self;
+    logic        touch_children;
+    logic [INDEX_W-1:0] node_index;
+    logic [LANE_W-1:0]  node_lane;
+    heap_row_t   row_in;
+    heap_row_t   row_out;
+    heap_entry_t entry;
+    heap_pos_t   node_pos;
+
+    logic               write_valid_q;
+    pass_t              write_pass_q;
+    logic [LEVEL_W-1:0] entry_level;
+
+    if (step == 0) begin : g_first
+      assign step_read_valid[step] = op_valid;
+      always_comb begin
+        step_read_pass[step]        = '0;
+        step_read_pass[step].op     = op;
+        step_read_pass[step].report = op_report;
+      end
+    end else begin : g_next
+      logic  read_valid_q;
+      pass_t read_pass_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_valid_q <= 1'b0;
+        end else begin
+          read_valid_q <= step_out_valid[step-1];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (step_out_valid[step-1]) begin
+          read_pass_q <= step_out_pass[step-1];
+        end
+      end
+
+      assign step_read_valid[step] = read_valid_q;
+      assign step_read_pass[step]  = read_pass_q;
+    end
+
+    // read cycle
+    assign entry_level = step_read_pass[step].op.pos.level;
+    assign level_rd_en[LEVEL] = step_read_valid[step] && (32'(entry_level) + 1 >= LEVEL);
+    assign level_rd_row[LEVEL] = (32'(entry_level) + 1 == LEVEL) ?
+        step_read_pass[step].op.pos.index : (path_index(step_read_pass[step].op.pos, LEVEL) >> 2);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_valid_q <= 1'b0;
+      end else begin
+        write_valid_q <= step_read_valid[step];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (step_read_valid[step]) begin
+        write_pass_q <= step_read_pass[step];
+      end
+    end
+
+    // write cycle
+    assign touch_self     = 32'(write_pass_q.op.pos.level) >= LEVEL;
+    assign touch_children = 32'(write_pass_q.op.pos.level) + 1 == LEVEL;
+    assign node_index     = path_index(write_pass_q.op.pos, LEVEL);
+    assign node_lane      = node_index[LANE_W-1:0];
+    assign row_in         = level_rd_data[LEVEL];
+
+    always_comb begin
+      node_pos       = '0;
+      node_pos.level = LEVEL_W'(LEVEL);
+      node_pos.index = node_index;
+    end
+
+    always_comb begin
+      row_out = row_in;
+      entry   = row_in[node_lane];
+      if (32'(write_pass_q.op.pos.level) == LEVEL) begin
+        entry.state = write_pass_q.op.state;
+        if (write_pass_q.op.write_node) begin
+          entry.node = write_pass_q.op.node;
+        end
+      end
+      entry.mins = mins_merge(mins_own(entry.state, node_pos, entry.node),
+                              write_pass_q.below);
+      row_out[node_lane] = entry;
+    end
+
+    assign level_wr_en[LEVEL]   = write_valid_q && touch_self;
+    assign level_wr_row[LEVEL]  = node_index >> 2;
+    assign level_wr_data[LEVEL] = row_out;
+
+    assign level_old_valid[LEVEL] = write_valid_q && write_pass_q.report &&
+        (32'(write_pass_q.op.pos.level) == LEVEL);
+    assign level_old_state[LEVEL] = row_in[node_lane].state;
+    assign level_old_node[LEVEL]  = row_in[node_lane].node;
+
+    assign step_out_valid[step] = write_valid_q;
+    always_comb begin
+      step_out_pass[step] = write_pass_q;
+      if (touch_self) begin
+        step_out_pass[step].below = row_mins(row_out);
+      end else if (touch_children) begin
+        step_out_pass[step].below = row_mins(row_in);
+      end else begin
+        step_out_pass[step].below = '0;
+      end
+    end
+
+    assign step_write_valid[step] = write_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Root
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_valid_q <= 1'b0;
+    end else begin
+      root_valid_q <= step_out_valid[STEPS-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_out_valid[STEPS-1]) begin
+      root_pass_q <= step_out_pass[STEPS-1];
+    end
+  end
+
+  always_comb begin
+    root_next = root_q;
+    if (root_pass_q.op.pos.level == '0) begin
+      root_next.state = root_pass_q.op.state;
+      if (root_pass_q.op.write_node) begin
+        root_next.node = root_pass_q.op.node;
+      end
+    end
+    root_next.mins = mins_merge(mins_own(root_next.state, '0, root_next.node), root_pass_q.below);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_q <= '0;
+    end else if (clear_start) begin
+      root_q <= '0;
+    end else if (root_valid_q) begin
+      root_q <= root_next;
+    end
+  end
+
+  assign root_mins = root_q.mins;
+
+  assign level_old_valid[0] = root_valid_q && root_pass_q.report && (root_pass_q.op.pos.level == '0);
+  assign level_old_state[0] = root_q.state;
+  assign level_old_node[0]  = root_q.node;
+
+  // ---------------------------------------------------------------------------
+  // Reported entry
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_valid <= 1'b0;
+    end else begin
+      old_valid <= |level_old_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < LEVELS; level++) begin
+      if (level_old_valid[level]) begin
+        old_state <= level_old_state[level];
+        old_node  <= level_old_node[level];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clear sweep
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_busy_q <= 1'b0;
+      clear_row_q  <= '0;
+    end else if (clear_start) begin
+      clear_busy_q <= 1'b1;
+      clear_row_q  <= '0;
+    end else if (clear_busy_q) begin
+      clear_busy_q <= (clear_row_q != CLEAR_LAST);
+      clear_row_q  <= clear_row_q + 1'b1;
+    end
+  end
+
+  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q ||
+      clear_busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Level RAMs
+  // ---------------------------------------------------------------------------
+
+  assign level_rd_en[0]   = 1'b0;
+  assign level_rd_row[0]  = '0;
+  assign level_wr_en[0]   = 1'b0;
+  assign level_wr_row[0]  = '0;
+  assign level_wr_data[0] = '0;
+  assign level_rd_data[0] = '0;
+  assign level_init_done[0] = 1'b1;
+  assign level_corrected[0] = 1'b0;
+  assign level_lost[0]      = 1'b0;
+  assign level_row[0]       = '0;
+
+  for (genvar level = 1; level < LEVELS; level++) begin : g_level
+    localparam int unsigned ROWS = level_rows(level);
+    localparam int unsigned ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic              ram_wr_en;
+    logic [ADDR_W-1:0] ram_wr_addr;
+    logic [ ROW_W-1:0] ram_wr_data;
+    logic [ ROW_W-1:0] ram_rd_data;
+    logic [ADDR_W-1:0] ram_rd_addr_q;
+
+    // A clear sweep writes empty rows over every level at once.
+    always_comb begin
+      if (clear_busy_q) begin
+        ram_wr_en   = 32'(clear_row_q) < ROWS;
+        ram_wr_addr = ADDR_W'(clear_row_q);
+        ram_wr_data = '0;
+      end else begin
+        ram_wr_en   = level_wr_en[level];
+        ram_wr_addr = ADDR_W'(level_wr_row[level]);
+        ram_wr_data = level_wr_data[level];
+      end
+    end
+
+    vhq_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(ROW_W)
+    ) u_ram (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .rd_en           (level_rd_en[level]),
+        .rd_addr         (ADDR_W'(level_rd_row[level])),
+        .rd_data         (ram_rd_data),
+        .rd_corrected    (level_corrected[level]),
+        .rd_uncorrectable(level_lost[level]),
+        .wr_en           (ram_wr_en),
+        .wr_addr         (ram_wr_addr),
+        .wr_data         (ram_wr_data),
+        .init_done       (level_init_done[level])
+    );
+
+    assign level_rd_data[level] = heap_row_t'(ram_rd_data);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_rd_addr_q <= '0;
+      end else if (level_rd_en[level]) begin
+        ram_rd_addr_q <= ADDR_W'(level_rd_row[level]);
+      end
+    end
+
+    assign level_row[level] = INDEX_W'(ram_rd_addr_q);
+  end
+
+  assign tree_init_done = &level_init_done;
+
+endmodule
