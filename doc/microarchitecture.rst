@@ -364,3 +364,363 @@ holds the four configuration tables in two banks of two copies each and
 answers the indirect requests for tables ``TBL_SUB_CFG`` to
 ``TBL_PORT_CFG_ACT``. The top decodes ``csr_ind.table_id`` to one unit's
 ``*_ind_valid`` and ORs the responses.
+
+3 Head-choice loop
+==================
+
+3.1 Design
+----------
+
+Heads of one group are chosen one after another, each from the state that
+the previous service left, so a group alone on its port can be decided no
+faster than the head-choice loop: from the decision of a head to the next
+head of its group being in place at the port. The loop is built to close in
+9 cycles,
+so one backlogged group, or one backlogged subscriber alone in its group,
+holds a 25 Gb/s port of 64-byte frames (one frame per 11.4 cycles). The cycle
+budget is given in the timing document, section 2.
+
+The loop applies the service. When a group is decided, ``vhq_port`` sends the
+decision straight to the class selector on ``port_csel_serve``. The class
+selector charges the service to the subscriber and chooses its next head,
+``vhq_dwrr`` (or the group's heap engine) charges the group and chooses the
+group's next head, and ``vhq_port`` takes it as a ``GROUP_EV_SERVED`` record.
+The group is locked from its decision until that record is taken, as before.
+
+The queue table leaves the loop. It receives the same decision on
+``port_qtab_decide``, issues the dequeue command, pops the head slot and
+updates the counts as before, and its served record becomes a view: it tells
+the class selector what the head cache holds behind every class head. The
+class selector keeps the last view of every subscriber and takes the length
+of a served class's next frame from it, so the loop never waits for the queue
+table while the lengths are known in time (section 3.10).
+
+Each unit therefore keeps ahead of the loop what its step needs, computed
+without writing any scheduling state:
+
+* the class selector, the lengths behind every class head (look-ahead);
+* the DWRR engine, the ring candidate of every group, which is the entry that
+  becomes the group's head when the head gives way;
+* a heap engine, the root of its eligible heap and of its waiting heap with
+  the waiting subtree bound.
+
+Every service is applied by the loop record of its own decision, in decision
+order, in the unit that owns the state, and the head it returns is the choice
+made from that state. A group is never decided on a head that the loop has
+not returned, so the order of each discipline is the order of the serial
+update pass.
+
+A successor promoted at the port ahead of the loop is not used, because the
+port cannot see an activation that the class selector has already applied. A
+class activated at V just before the served record reaches the class
+selector starts at V, while in the order of a promoted successor it would
+start at V + L. Its stamps would run ahead of the WF2Q+ order by up to one
+frame, and the promoted head might not be the one that the class selector's
+order chooses. The loop above takes no longer than a successor chain, since
+each successor would be computed from the one before in the same steps.
+
+Until the units implement this section, the serial pass of section 1.3 runs
+and the turnaround of a group is 22 cycles.
+
+3.2 Passes and streams
+----------------------
+
+A decision now starts two passes. The loop pass runs on the streams below,
+and the view pass runs from the queue table to the class selector.
+
+======================  ========  ========  ===================  =============================
+Stream                  From      To        Payload              Pass
+======================  ========  ========  ===================  =============================
+``port_csel_serve``     vhq_port  vhq_csel  ``decide_t``         loop, new
+``csel_dwrr_head``      vhq_csel  vhq_dwrr  ``sub_head_t``       loop (``SUB_EV_SERVED``)
+``dwrr_port_head``      vhq_dwrr  vhq_port  ``group_head_t``     loop (``GROUP_EV_SERVED``)
+``port_qtab_decide``    vhq_port  vhq_qtab  ``decide_t``         view
+``qtab_csel_event``     vhq_qtab  vhq_csel  ``sub_look_t``       view and activations, new type
+======================  ========  ========  ===================  =============================
+
+``sub_look_t`` is ``sub_event_t`` with a ``queue_ahead_t`` for every class.
+The table below gives the fields of ``queue_ahead_t``.
+
+============  ======  ==========================================================
+Field         Bits    Meaning
+============  ======  ==========================================================
+``head_seq``  2       frame number of the queue's head, modulo 4 (the
+                      ``head_seq`` of the counts), after the decision's pop
+``inflight``  3       dequeues of the queue in flight after the decision,
+                      counted by the tracker in the cycle of the push
+``ahead[i]``  3 x 15  ``head_slot_t`` of frame ``head_seq + 1 + i``, valid when
+                      the queue holds that frame and its slot is filled
+============  ======  ==========================================================
+
+A view is sent for every decision, in decision order, and carries the
+``queue_ahead_t`` of all eight classes read from the same head-cache row as
+``view``. An activation carries the ``queue_ahead_t`` of its own class, whose
+``head_seq`` is the frame number of the activated head. A view announces
+nothing. Every queue that becomes visible is announced by an activation, with
+one exception: the served class's next head, when the view finds it valid and
+not held, is announced by the loop record of the same decision. The rules of
+the queue-table datasheet for waiting and held heads apply to the served
+class as before (a waiting head is announced by the fill that completes it, a
+held queue by its first retirement).
+
+The port sends ``port_csel_serve`` and ``port_qtab_decide`` from one decision
+register. Each stream has its own valid, and the register is free for the
+next decision when both have been taken.
+
+3.3 Class selector
+------------------
+
+The class selector takes ``port_csel_serve`` on its decision lane ahead of
+reselects. It takes a view from ``qtab_csel_event`` in any cycle, without the
+class-row pipeline, so ``qtab_csel_event_ready`` is low only while an
+activation at the head of the stream waits for its event lane. It keeps three new tables:
+
+* the look-ahead RAM, one row per subscriber holding the ``queue_ahead_t`` of
+  all eight classes from its last view, written by every view without a read
+  (400 bits a row, with its own ECC);
+* in the class row, the ``head_seq`` of every announced class (16 bits),
+  set by an activation and advanced by one with every served record of the
+  class;
+* per group, the number of served records taken whose view has not been
+  taken (two bits a group, in flops).
+
+A served record reads the class row and the look-ahead row in the same cycle.
+It may use the look-ahead only when the views of all earlier decisions of its
+group have been taken, so the row holds the view of the subscriber's last
+decision. For the served class ``c`` the frame behind the served head is then
+``view.ahead[0]``. The record proceeds when ``view.head_seq[c]`` equals
+``row.head_seq[c]``, that slot is valid and ``view.inflight[c]`` is at most 2,
+so the queue has at most three dequeues in flight after this decision and is
+not held. Class ``c`` keeps its announcement with the slot's length as its new
+head, and the record is applied exactly as the served record of section 1.3
+with that view of class ``c`` and the other classes as the row holds them.
+
+Otherwise the record parks. A record that finds an earlier view of its group
+missing waits until it is taken and then tries again. A record whose
+look-ahead does not suffice waits for its own view, which is the next view of
+its subscriber, and takes the status of class ``c`` from it: a valid head
+keeps the class announced with that length, while a waiting, held or empty
+queue drops the announcement and sends the backlog pulse, as a served record
+does today. Up to four records wait in parking slots, and
+``port_csel_serve_ready`` is low while all four are full. A view that wakes a
+record is forwarded to it in the cycle it is written.
+
+The stages of a served record are listed below. The record is taken in
+cycle s0 and its ``csel_dwrr_head`` is valid in the cycle after s4, five
+cycles after it was taken, as today.
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+s0     record taken, class row, look-ahead row and subscriber configuration
+       read with the record's ``cfg_bank``
+s1     rows corrected, ``head_seq`` and slot of class ``c`` checked, class
+       reciprocal selected, proceed or park decided
+s2     partial products of the next frame of class ``c`` and of the eight
+       subscriber head candidates, every start (class ``c`` starting at its
+       old finish) against V + L as the sign of a three-input sum, pairwise
+       starts and finishes of the other classes
+s3     finish of class ``c`` against each other finish as the sign of a
+       four-input sum of the partial products (no finish is formed before
+       the compare), candidate subscriber finishes added
+s4     V jump, head choice, subscriber stamps selected, output register
+       loaded, row written
+=====  =====================================================================
+
+The finish of class ``c`` is formed in s3 only for the row write, off the
+choice path. The output record carries the new subscriber head, its stamps,
+quantum and reciprocals as ``SUB_EV_SERVED`` does today. A record that
+waited for its view enters at s0 again with the view forwarded and takes the
+same five cycles.
+
+3.4 DWRR engine
+---------------
+
+Each group keeps a ring candidate in its group state: the entry that becomes
+the group's head when the head gives way, with its subscriber, head (class,
+length, tier) and credited deficit, or a flag that no other entry is filed.
+Ring candidates follow the rules of the round wheel: the candidate is the
+first entry of the earliest round in which an entry can send, committed ring
+first, and its deficit includes the credits of the rounds it skips. The
+candidate is found by the engine's own pipeline after every event that
+changes the ring or the head, and must be current within 8 cycles of the
+``GROUP_EV_SERVED`` record that consumed the previous one.
+
+A ``SUB_EV_SERVED`` record takes a fast path when its group has no older
+event waiting and its candidate is current. Let D be the head's working
+deficit, L the served length, N the subscriber's next head, Q its quantum
+and F the candidate. The engine decides in the cycle it takes the record, as
+below, and loads the ``GROUP_EV_SERVED`` record for the next cycle.
+
+===================================================  ======================================
+Condition                                            Group's next head
+===================================================  ======================================
+N valid, N may stay in its tier, D - L >= N          N, with D - L
+N valid, no other entry filed, D - L + Q >= N        N, with D - L + Q
+N invalid                                            F, or none when no entry is filed
+otherwise, F can send in the current round           F
+otherwise                                            slow path
+===================================================  ======================================
+
+N may stay in its tier unless it is in the excess tier while the committed
+ring holds entries. On the slow path the engine compares the round in which F
+can send with the round of the rotating head, computed from its shortfall
+with the quantum reciprocal, and the earlier wins (F on a tie, because it is
+ahead in the ring). This costs two cycles more and arises only when quanta
+are below the frame size.
+
+The fast path writes the new head and deficit into the group state at once.
+Appending the rotating head, removing F from its ring and finding the next
+candidate run in the existing pipeline after the record has left. An
+activation, a reselect or a deferral of the same group that arrives with the
+record in the same cycle is taken after it.
+
+3.5 Heap engines
+----------------
+
+A heap engine keeps the group's head outside its heaps, as the DWRR engine
+does, and holds in flops the root of its eligible heap and the root of its
+waiting heap with the smallest (tier, finish) of the waiting subtree. On a
+``SUB_EV_SERVED`` record it forms V' = V + L and chooses the smallest
+(tier, finish) among the served child's next head (when its start is at or
+behind V'), the eligible root, and the waiting root when its start is at or
+behind V'. The choice is final when no waiting child other than the root
+crosses V' or the waiting subtree bound is no smaller than the choice.
+Otherwise the record waits while the waiting children that cross V' are moved
+to the eligible heap. When no child is eligible at V', V jumps to the
+smallest start first. The group record is loaded two
+cycles after the record is taken. The extraction of the chosen root, the
+insertion of the served child and the transfers run after it, and the new
+roots must be in place within 8 cycles of the record.
+
+3.6 Port stage
+--------------
+
+The port stage is unchanged but for the second stream. It loads the decision
+register with ``cfg_bank`` as before and raises both valids in the next
+cycle. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
+and the record is offered as the port's candidate from the cycle after it is
+taken (rule 4 of the port datasheet), so the group can be decided again two
+cycles after its record.
+
+The port's virtual time, pacing and wire time are updated from the decision
+itself, off the loop. A group's finish needs the multiply of the stamp
+pipeline, which ends before the group settles into the comparator trees.
+
+3.7 Order of two passes
+-----------------------
+
+A group is locked for its loop pass, so at most one loop pass of a group is in
+flight. Its view pass can outlast it, and the next decision of the group
+starts a second pair. A served record waits for the views of all earlier
+decisions of its group, so a group is decided a third time only after the view
+of its first decision has been taken, and at most two passes of one group are
+in flight. The table below gives the order that every unit keeps.
+
+============  ==================================================================
+Unit          Order
+============  ==================================================================
+vhq_port      one decision register, so decisions leave in the order they are
+              made on both streams
+vhq_qtab      decisions issue in order from its input register, and views and
+              activations leave through one FIFO in the order of their pushes
+vhq_csel      served records of one group in decision order (the group lock),
+              views in FIFO order, and a served record only after the views of
+              the earlier decisions of its group, so views are applied in
+              decision order and never undo a service
+vhq_dwrr      events of one group in arrival order, the fast path only for a
+              group with no older event waiting
+vhq_heap      as vhq_dwrr
+============  ==================================================================
+
+3.8 Look-ahead state
+--------------------
+
+Look-ahead state is never a committed head. It is read by the loop record and
+replaced by the unit that owns it, and a loop record that finds it out of
+date waits instead of using it. The table below gives, for each kind, what
+replaces it and what makes a loop record wait.
+
+======================  ==================================  ==================================
+State                   Replaced by                         Loop record waits when
+======================  ==================================  ==================================
+Look-ahead row          every view of the subscriber        an earlier view of the group is
+(vhq_csel)                                                  missing, ``head_seq`` differs, the
+                                                            slot is empty or three dequeues
+                                                            were in flight
+Ring candidate          the engine's pipeline after every   the group has an older event
+(vhq_dwrr)              served record, activation,          waiting or the candidate is not
+                        reselect, deferral, refile and      yet current
+                        rebuild of the group
+Heap roots (vhq_heap)   every extract, insert, delete and   several waiting children cross V'
+                        transfer of the engine              and the subtree bound is below the
+                                                            choice
+======================  ==================================  ==================================
+
+3.9 Where requests meet
+-----------------------
+
+The table below gives the outcome wherever a loop record meets another
+request on the same node.
+
+=====================================================  ==========================================
+Requests                                               Outcome
+=====================================================  ==========================================
+Served record and activation of one subscriber in the  the class selector's pipeline order
+class selector                                         decides, and the later one reads the
+                                                       earlier one's row (a record behind its own
+                                                       subscriber stalls until the write lands)
+Served record and view of its own decision             the record proceeds without the view when
+                                                       the look-ahead suffices, and the view then
+                                                       only refreshes the look-ahead
+Served record and a view of an earlier decision of     the record parks until the view is taken
+its group not yet taken
+Served record whose look-ahead lacks the next frame    the record parks and takes its own view
+Served record of a class with a possible fourth        the record parks, so a held queue is never
+dequeue                                                announced and never decided a fifth time
+PFC pause of the served head's class before the        the head is chosen among the classes
+class selector reads ``port_csel_allowed``             allowed then, as in section 1.3
+PFC pause after that read                              the new head is blocked at the port, which
+                                                       sends a reselect once the group is unlocked
+A second decision of the group                         only after the ``GROUP_EV_SERVED`` record
+                                                       of the first, with the first view pass
+                                                       possibly still in flight
+A third decision of the group                          only after the view of the first has been
+                                                       taken
+Activation of another subscriber of the group and the  the served record goes first, and the
+served record in the DWRR engine in one cycle          activation is appended after the choice
+Activation into a group whose rings hold no other      the new entry becomes the ring candidate
+entry                                                  before the next served record of the group
+                                                       takes the fast path
+Commit between the decision and the loop               every unit uses the decision's
+                                                       ``cfg_bank`` to the end of both passes
+Reselect or deferral                                   only for an unlocked group, so never
+                                                       during its loop pass
+Restore of a deferred subscriber or return of a        as an activation
+blocked class
+Shaping or gate change, once those units are built     seen as allowed classes read by the class
+                                                       selector and as ring or heap events, which
+                                                       refresh the candidate before the next fast
+                                                       path
+Uncorrectable error in the look-ahead RAM              the row is taken as holding no view and
+                                                       the record parks for its own view
+=====================================================  ==========================================
+
+3.10 Limits
+-----------
+
+The look-ahead is read before the queue table pops the served frame, about
+six cycles earlier than the served view of section 1.3. The frame behind the
+served head of a queue is known in time when its length reached the head
+cache before the view of the queue's previous decision was read. A frame
+beyond the first four of its queue gets its length from the response to the
+dequeue four frames ahead, so a single queue decided every P cycles keeps
+the fast loop when responses return within 2P - 1 cycles (21 cycles at
+25 Gb/s with 64-byte frames). With responses of 22 to 24 cycles such a queue
+waits for its own view on every other frame, and its loop takes 17 cycles
+then, which gives about 80% of line rate. Frames that alternate between two or
+more queues decide each queue at a longer interval and are not limited.
+
+A served record that parks for its own view adds up to 8 cycles to its loop,
+as does a class that empties, since its empty queue is known only from the
+view. A DWRR slow path adds 2 cycles.

@@ -168,3 +168,93 @@ percent.
 * Every design has nets over the slew limit (320 ps for cells, 227 ps at
   macro pins) where buffer trees are left to placement. Placement must
   repair them.
+
+2 Head-choice loop
+==================
+
+The head-choice loop of the microarchitecture document (section 3) is built
+to close in 9 cycles, against the 11.4 cycles of one 64-byte frame at
+25 Gb/s (26.9 ns of wire time with preamble and gap, at 2,353 ps a cycle).
+These figures are the design budget and have not been measured. The loop is
+measured by ``make run-top_turnaround_latency.1``, which today measures the
+serial pass of section 1.3 of that document at 22 cycles against its limit of
+10, and fails.
+
+2.1 Loop budget
+===============
+
+The table below follows one decision of a lone group through the loop. D is
+the cycle in which the port arbiter chooses the group.
+
+=======  ==========  ============================================================
+Cycle    Unit        Work
+=======  ==========  ============================================================
+D        vhq_port    group chosen and locked, decision register loaded
+D+1      vhq_csel    s0: served record taken, class row, look-ahead row and
+                     subscriber configuration read
+D+2      vhq_csel    s1: rows corrected, look-ahead checked, class reciprocal
+                     selected
+D+3      vhq_csel    s2: partial products, starts against V + L
+D+4      vhq_csel    s3: served class against the other finishes, candidate
+                     subscriber finishes
+D+5      vhq_csel    s4: V jump, head choice, output register loaded
+D+6      vhq_dwrr    ``SUB_EV_SERVED`` taken, stay, credit or candidate chosen,
+                     group record loaded
+D+7      vhq_port    ``GROUP_EV_SERVED`` taken, lock released
+D+8      vhq_port    candidate registered (rule 4)
+D+9      vhq_port    next decision of the group
+=======  ==========  ============================================================
+
+Each stage holds at most one 32-bit add or compare level, or one of the two
+stages of a multiply. The compares of s2 and s3 are the signs of three- and
+four-input sums, which take one carry-save level ahead of the adder. A heap
+engine takes two cycles for its step instead of one, which makes its loop 10
+cycles.
+
+2.2 Work off the loop
+=====================
+
+The table below gives the view pass of the same decision and the work that
+each unit finishes after the loop record has left it. Every item must end
+before the group's next loop record reaches the unit, which is 9 cycles after
+the previous one.
+
+==============  =====================================  =========================
+Unit            Work                                   Ends by
+==============  =====================================  =========================
+vhq_port        V advanced, wire time and pacing       D+4
+vhq_port        group finish through the stamp         D+12, before the group
+                pipeline                               settles into the trees
+vhq_qtab        decision issued (t = D+2 or D+3),      view valid at the class
+                command, pop, counts, view pushed      selector at D+7 or D+8
+                at t+4
+vhq_csel        view written to the look-ahead RAM     D+9, before the next
+                                                       served record at D+10
+vhq_dwrr        rotating head appended, candidate      D+15, before the next
+                removed, next candidate found          ``SUB_EV_SERVED`` at D+15
+vhq_heap        root extracted, served child           D+15
+                inserted, transfers
+==============  =====================================  =========================
+
+2.3 Look-ahead in time
+======================
+
+The frame behind a served head must be in the view of the queue's previous
+decision. The table below gives the path of a frame length that arrives by a
+response, for a queue decided every P cycles. Cycle t is the issue of the
+decision of the frame four places ahead of the frame whose length is needed.
+
+=================================  ====================
+Step                               Cycle
+=================================  ====================
+dequeue command transferred        t+1
+response arrives (R cycles)        t+1+R
+response looked up by its tag      t+3+R
+head-cache slot filled             t+4+R
+last fill in the previous view     t+2P+3
+=================================  ====================
+
+The length is in time when t+4+R is at most t+2P+3, which is R at most 2P - 1
+cycles. At P = 11.4 this is 21 cycles, so responses of 22 to 24 cycles, which
+the queue-manager protocol allows, make a single queue that holds a 25 Gb/s
+port of 64-byte frames wait for its own view every other frame.

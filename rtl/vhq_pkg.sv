@@ -237,6 +237,29 @@ package vhq_pkg;
   } reselect_t;
 
   // ---------------------------------------------------------------------------
+  // Head-choice loop
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned AHEAD_FRAMES = HEAD_SLOTS - 1;
+  localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_PER_QUEUE + 1);
+  localparam int unsigned LOOP_PASSES_MAX = 2;
+  localparam int unsigned LOOP_PARK_SLOTS = 4;
+
+  // Frames of one queue behind its head, from the head-cache row of a view
+  typedef struct packed {
+    logic [SLOT_W-1:0]             head_seq;
+    logic [INFLIGHT_W-1:0]         inflight;
+    head_slot_t [AHEAD_FRAMES-1:0] ahead;
+  } queue_ahead_t;
+
+  // Queue table to class selector: a view of every class after a decision,
+  // or an activation with the look-ahead of its class
+  typedef struct packed {
+    sub_event_t                 base;
+    queue_ahead_t [CLASSES-1:0] ahead;
+  } sub_look_t;
+
+  // ---------------------------------------------------------------------------
   // Configuration rows
   // ---------------------------------------------------------------------------
 
