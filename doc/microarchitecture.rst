@@ -465,13 +465,17 @@ held queue by its first retirement).
 
 The port sends ``port_csel_serve`` and ``port_qtab_decide`` from one decision
 register. Each stream has its own valid, and the register is free for the
-next decision when both have been taken.
+next decision when both have been taken. ``port_qtab_decide_valid`` rises no
+earlier than the cycle in which ``port_csel_serve`` is taken, so the view of a
+decision never reaches the class selector before its served record.
 
 3.3 Class selector
 ------------------
 
-The class selector takes ``port_csel_serve`` on its decision lane ahead of
-reselects. It takes a view from ``qtab_csel_event`` in any cycle, without the
+The class selector takes ``port_csel_serve`` ahead of reselects, in a
+decision-lane cycle or in an event-lane cycle that no event operation claims,
+so a served record waits one cycle only when it arrives in an event-lane cycle
+that an activation, a restore or a table access uses. It takes a view from ``qtab_csel_event`` in any cycle, without the
 class-row pipeline, so ``qtab_csel_event_ready`` is low only while an
 activation at the head of the stream waits for its event lane. It keeps three new tables:
 
@@ -552,15 +556,15 @@ deficit, L the served length, N the subscriber's next head, Q its quantum
 and F the candidate. The engine decides in the cycle it takes the record, as
 below, and loads the ``GROUP_EV_SERVED`` record for the next cycle.
 
-===================================================  ======================================
-Condition                                            Group's next head
-===================================================  ======================================
-N valid, N may stay in its tier, D - L >= N          N, with D - L
-N valid, no other entry filed, D - L + Q >= N        N, with D - L + Q
-N invalid                                            F, or none when no entry is filed
-otherwise, F can send in the current round           F
-otherwise                                            slow path
-===================================================  ======================================
+======================================================  ======================================
+Condition                                               Group's next head
+======================================================  ======================================
+N valid, N may stay in its tier, D - L >= N             N, with D - L
+N valid, alone in the ring of its tier, D - L + Q >= N  N, with D - L + Q
+N invalid                                               F, or none when no entry is filed
+otherwise, F can send in the current round              F
+otherwise                                               slow path
+======================================================  ======================================
 
 N may stay in its tier unless it is in the excess tier while the committed
 ring holds entries. On the slow path the engine compares the round in which F
@@ -597,8 +601,8 @@ roots must be in place within 8 cycles of the record.
 --------------
 
 The port stage is unchanged but for the second stream. It loads the decision
-register with ``cfg_bank`` as before and raises both valids in the next
-cycle. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
+register with ``cfg_bank`` as before, raises ``port_csel_serve_valid`` in the
+next cycle and ``port_qtab_decide_valid`` as section 3.2 allows. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
 and the record is offered as the port's candidate from the cycle after it is
 taken (rule 4 of the port datasheet), so the group can be decided again two
 cycles after its record.

@@ -205,7 +205,9 @@ D+8      vhq_port    candidate registered (rule 4)
 D+9      vhq_port    next decision of the group
 =======  ==========  ============================================================
 
-Each stage holds at most one 32-bit add or compare level, or one of the two
+A served record that arrives in an event-lane cycle claimed by an event
+operation waits one cycle, which makes that loop 10 cycles. Each stage holds
+at most one 32-bit add or compare level, or one of the two
 stages of a multiply. The compares of s2 and s3 are the signs of three- and
 four-input sums, which take one carry-save level ahead of the adder. A heap
 engine takes two cycles for its step instead of one, which makes its loop 10
