@@ -194,8 +194,14 @@ D+5      earliest next decision of the same port
 1.6 Group records
 =================
 
-``dwrr_port_head`` records are checked, given their stamps through
-``vhq_tstamp`` and written five cycles after they are taken. The group's
+``dwrr_port_head`` records enter a two-entry buffer, and the stream is ready
+while the buffer has a free entry. An empty buffer passes a record straight
+to the checks, so a record that does not wait is taken in the cycle it
+arrives, and the ready never depends on the record. Records leave the buffer
+in arrival order.
+
+Records are checked, given their stamps through ``vhq_tstamp`` and written
+five cycles after they are taken. The group's
 reciprocal weight is read with the record's bank and registered before the
 multiplier. The activation start and the idle finish are formed in the cycle
 after the record is taken. A record for a group whose previous record is

@@ -101,6 +101,8 @@ module vhq_port
   update_t                                    update_s4;
   logic         [   STAMP_W-1:0]              update_start_s4;
 
+  logic                                       record_valid;
+  group_head_t                                record;
   logic         [   GROUP_W-1:0]              head_group;
   logic                                       update_start_s0;
   logic         [   STAMP_W-1:0]              update_head_start_s0;
@@ -200,7 +202,7 @@ module vhq_port
         // pending flag keeps the group out of the trees until it is written,
         // and the early candidate below may lock it again before that.
         if (update_start_s0 && (head_group == GROUP_W'(g)) &&
-            (dwrr_port_head.kind == GROUP_EV_SERVED)) begin
+            (record.kind == GROUP_EV_SERVED)) begin
           group_q[g].locked <= 1'b0;
         end
 
@@ -262,6 +264,8 @@ module vhq_port
       .dwrr_port_head_valid    (dwrr_port_head_valid),
       .dwrr_port_head_ready    (dwrr_port_head_ready),
       .dwrr_port_head          (dwrr_port_head),
+      .record_valid            (record_valid),
+      .record                  (record),
       .head_group              (head_group),
       .head_state              (group_q[row_of(head_group)]),
       .head_update_pending     (group_update_pending_q[row_of(head_group)]),
@@ -301,7 +305,7 @@ module vhq_port
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (update_start_s0 && (head_group == GROUP_W'(g))) begin
           group_update_pending_q[g] <= 1'b1;
-          group_update_bank_q[g]    <= dwrr_port_head.cfg_bank;
+          group_update_bank_q[g]    <= record.cfg_bank;
         end else if (update_write[g]) begin
           group_update_pending_q[g] <= 1'b0;
         end
@@ -475,8 +479,7 @@ module vhq_port
   logic  [NUM_PORTS-1:0]                cand_jump_q;
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
 
-  assign early_present = dwrr_port_head_valid && dwrr_port_head.head.valid &&
-                         (dwrr_port_head.kind == GROUP_EV_SERVED);
+  assign early_present = record_valid && record.head.valid && (record.kind == GROUP_EV_SERVED);
   assign early_load = early_present && update_start_s0 && !update_error_s0;
 
   vhq_port_recent #(
@@ -493,7 +496,7 @@ module vhq_port
       .update_present_s0   (early_present),
       .update_early_s0     (early_load),
       .update_group_s0     (head_group),
-      .update_head_s0      (dwrr_port_head.head),
+      .update_head_s0      (record.head),
       .update_start_s0     (update_head_start_s0),
       .update_eligible_s0  (update_eligible_s0),
       .update_activate_s1  (update_activate_s1),
@@ -733,7 +736,7 @@ module vhq_port
       port_errlog_rec.ram    <= '0;
       if (update_error_s0) begin
         port_errlog_rec.cause <= update_error_range_s0 ? ERR_QUEUE_RANGE : ERR_GROUP_EVENT;
-        port_errlog_rec.index <= QUEUE_W'(dwrr_port_head.group);
+        port_errlog_rec.index <= QUEUE_W'(record.group);
       end else begin
         port_errlog_rec.cause <= backlog_in_range ? ERR_COUNT_OVERFLOW : ERR_QUEUE_RANGE;
         port_errlog_rec.index <= QUEUE_W'(backlog_error_group);

@@ -15,6 +15,9 @@ module vhq_port_update
     input  logic                       dwrr_port_head_valid,
     output logic                       dwrr_port_head_ready,
     input  group_head_t                dwrr_port_head,
+    // record presented to the checks, from the buffer or the input
+    output logic                       record_valid,
+    output group_head_t                record,
     // table entry of the record's group, read by head_group
     output logic         [GROUP_W-1:0] head_group,
     input  group_state_t               head_state,
@@ -48,6 +51,55 @@ module vhq_port_update
 );
 
   localparam int unsigned UPDATE_W = $bits(update_t);
+  localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int unsigned BUFFER_INDEX_W = $clog2(BUFFER_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Input buffer
+  // ---------------------------------------------------------------------------
+  // The ready of the input comes from the buffer count alone, to keep the
+  // record checks below off a path that starts in the group structure and
+  // returns to it. An empty buffer passes the input straight through, and
+  // two entries keep the input moving while a waiting record is taken.
+
+  group_head_t [  BUFFER_DEPTH-1:0] buffer_q;
+  logic        [BUFFER_COUNT_W-1:0] buffer_count_q;
+  logic                             buffer_push;
+  logic                             buffer_pop;
+  logic                             buffer_empty;
+  logic                             input_take;
+  logic                             accept;
+  logic        [BUFFER_INDEX_W-1:0] buffer_slot;
+
+  assign buffer_empty         = buffer_count_q == '0;
+  assign dwrr_port_head_ready = buffer_count_q < BUFFER_COUNT_W'(BUFFER_DEPTH);
+  assign input_take           = dwrr_port_head_valid && dwrr_port_head_ready;
+
+  assign record_valid         = !buffer_empty || dwrr_port_head_valid;
+  assign record               = buffer_empty ? dwrr_port_head : buffer_q[0];
+
+  assign buffer_pop           = !buffer_empty && accept;
+  assign buffer_push          = input_take && !(buffer_empty && accept);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_count_q <= '0;
+    end else if (buffer_push || buffer_pop) begin
+      buffer_count_q <= buffer_count_q + BUFFER_COUNT_W'(buffer_push) - BUFFER_COUNT_W'(buffer_pop);
+    end
+  end
+
+  assign buffer_slot = BUFFER_INDEX_W'(buffer_count_q - BUFFER_COUNT_W'(buffer_pop));
+
+  always_ff @(posedge clk) begin
+    if (buffer_pop) begin
+      buffer_q[0] <= buffer_q[1];
+    end
+    if (buffer_push) begin
+      buffer_q[buffer_slot] <= dwrr_port_head;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record checks
@@ -56,32 +108,30 @@ module vhq_port_update
   // whose update is still in the stamp pipeline waits, because it needs the
   // stamps that the first one writes.
 
-  group_head_t                record;
-  logic                       in_range;
-  logic                       accept;
-  logic                       apply;
-  logic                       error;
-  logic        [ STAMP_W-1:0] start_s0;
-  logic                       valid_s1_q;
-  update_t                    update_s1_q;
-  logic        [ STAMP_W-1:0] start_s1_q;
-  logic        [ VTIME_W-1:0] last_finish_s1_q;
-  logic        [ VTIME_W-1:0] vtime_s1_q;
-  logic                       activate_s1;
-  update_t                    update_s1;
-  logic        [ STAMP_W-1:0] start_s1;
-  logic                       valid_s2_q;
-  update_t                    update_s2_q;
-  logic        [ STAMP_W-1:0] start_s2_q;
-  logic        [ RECIP_W-1:0] recip_s2_q;
-  logic        [UPDATE_W-1:0] payload_s4;
+  logic                   in_range;
+  logic                   record_ready;
+  logic                   apply;
+  logic                   error;
+  logic    [ STAMP_W-1:0] start_s0;
+  logic                   valid_s1_q;
+  update_t                update_s1_q;
+  logic    [ STAMP_W-1:0] start_s1_q;
+  logic    [ VTIME_W-1:0] last_finish_s1_q;
+  logic    [ VTIME_W-1:0] vtime_s1_q;
+  logic                   activate_s1;
+  update_t                update_s1;
+  logic    [ STAMP_W-1:0] start_s1;
+  logic                   valid_s2_q;
+  update_t                update_s2_q;
+  logic    [ STAMP_W-1:0] start_s2_q;
+  logic    [ RECIP_W-1:0] recip_s2_q;
+  logic    [UPDATE_W-1:0] payload_s4;
 
-  assign record               = dwrr_port_head;
-  assign in_range             = 32'(record.group) < 32'(NUM_GROUPS);
-  assign head_group           = in_range ? record.group : '0;
+  assign in_range     = 32'(record.group) < 32'(NUM_GROUPS);
+  assign head_group   = in_range ? record.group : '0;
 
-  assign dwrr_port_head_ready = !in_range || !head_update_pending;
-  assign accept               = dwrr_port_head_valid && dwrr_port_head_ready;
+  assign record_ready = !in_range || !head_update_pending;
+  assign accept       = record_valid && record_ready;
 
   // No compare follows the table lookup on the record input. The start of
   // an activation is formed in the next stage, and a SERVED record takes the
@@ -122,7 +172,7 @@ module vhq_port_update
 
   // The read does not wait for the record checks, to keep the table lookup
   // off this output. A read for a record that is not taken is not used.
-  assign port_reconf_grpcfg_rd_en = dwrr_port_head_valid;
+  assign port_reconf_grpcfg_rd_en = record_valid;
   assign port_reconf_grpcfg_bank  = record.cfg_bank;
   assign port_reconf_grpcfg_group = head_group;
 
@@ -140,7 +190,7 @@ module vhq_port_update
 
   // The data are taken with any record, to keep the checks off their enables
   always_ff @(posedge clk) begin
-    if (dwrr_port_head_valid) begin
+    if (record_valid) begin
       update_s1_q.kind        <= record.kind;
       update_s1_q.group       <= head_group;
       update_s1_q.head        <= record.head;

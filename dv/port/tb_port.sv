@@ -519,12 +519,16 @@ module tb_port;
                     reselect_delay);
       end
 
-      if (dwrr_port_head_valid && dwrr_port_head_ready) begin
+      // The stage buffers records at its input, so the model follows the
+      // record taken from the buffer.
+      if (dwrr_port_head_valid && dwrr_port_head_ready) void'(records.pop_front());
+
+      if (dut.update_start_s0 || dut.update_error_s0) begin
         group_head_t rec;
         int unsigned g;
         int unsigned p;
         int unsigned r;
-        rec = dwrr_port_head;
+        rec = dut.record;
         g = rec.group;
         p = g / GPP;
         r = recip[rec.cfg_bank][g];
@@ -566,7 +570,6 @@ module tb_port;
             finish_rounding[g] = stamp_rounding(rec.head.length, r);
           end
         endcase
-        void'(records.pop_front());
       end
 
       if (port_errlog_valid) begin
@@ -652,9 +655,14 @@ module tb_port;
     data = port_csr_ind.data;
   endtask
 
+  // Records not yet driven or still in the stage's input buffer
+  function automatic int unsigned records_left();
+    return records.size() + int'(dut.u_update.buffer_count_q);
+  endfunction
+
   function automatic bit all_idle();
     for (int g = 0; g < NG; g++) if (in_flight[g] || reselect_out[g]) return 1'b0;
-    return records.size() == 0;
+    return records_left() == 0;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -93,7 +93,7 @@ task automatic test_dr01();
   lead_ns[1][1] = 65535;
   for (int round = 0; round < 40; round++) begin
     longint unsigned start;
-    while (active[g] || in_flight[g] || records.size() != 0) @(posedge clk);
+    while (active[g] || in_flight[g] || records_left() != 0) @(posedge clk);
     wait_cycles($urandom_range(20, 1));
     first_decide_at[g] = 0;
     start = cyc;
@@ -174,7 +174,7 @@ task automatic test_dr10();
   while (active[slow] || in_flight[slow]) @(posedge clk);
   for (int n = 0; n < 18; n++) begin
     fill_group(fast, 1);
-    while (active[fast] || in_flight[fast] || records.size() != 0) @(posedge clk);
+    while (active[fast] || in_flight[fast] || records_left() != 0) @(posedge clk);
   end
   read_state(fast, data);
   $display("MEASURE dr10 port_vtime %h epoch_steps %0d", data[231:192], epoch_steps);
@@ -206,7 +206,7 @@ endtask
 task automatic wait_group_idle(int unsigned g, int unsigned limit);
   longint unsigned give_up;
   give_up = cyc + limit;
-  while ((active[g] || in_flight[g] || records.size() != 0) && cyc < give_up) @(posedge clk);
+  while ((active[g] || in_flight[g] || records_left() != 0) && cyc < give_up) @(posedge clk);
   if (active[g] || in_flight[g]) fail($sformatf("group %0d still busy after %0d cycles", g, limit));
   wait_cycles(8);
 endtask
@@ -217,7 +217,7 @@ task automatic wait_port_idle(int unsigned p, int unsigned limit);
   give_up = cyc + limit;
   do begin
     @(posedge clk);
-    busy = records.size() != 0;
+    busy = records_left() != 0;
     for (int i = 0; i < GPP; i++) if (active[p*GPP+i] || in_flight[p*GPP+i]) busy = 1'b1;
   end while (busy && cyc < give_up);
   if (busy) fail($sformatf("port %0d still busy after %0d cycles", p, limit));

@@ -24,6 +24,10 @@ module vhq_port_chk
     input logic                                                        dwrr_port_head_valid,
     input logic                                                        dwrr_port_head_ready,
     input group_head_t                                                 dwrr_port_head,
+    input logic                                                        record_valid,
+    input group_head_t                                                 record,
+    input logic                                                        update_start_s0,
+    input logic                                                        update_error_s0,
     input logic                                                        decide_fire,
     input logic         [        $clog2(NUM_PORTS)-1:0]                arb_port,
     input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] cand_group_q,
@@ -39,10 +43,10 @@ module vhq_port_chk
   localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
 
   logic decide_transfer;
-  logic head_transfer;
+  logic served_taken;
 
   assign decide_transfer = port_qtab_decide_valid && port_qtab_decide_ready;
-  assign head_transfer   = dwrr_port_head_valid && dwrr_port_head_ready;
+  assign served_taken    = update_start_s0 && (record.kind == GROUP_EV_SERVED);
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -64,6 +68,10 @@ module vhq_port_chk
 
   head_hold :
   assume property (stream_holds(dwrr_port_head_valid, dwrr_port_head_ready, dwrr_port_head));
+
+  // The input buffer presents a record until it is taken
+  record_hold :
+  assert property (stream_holds(record_valid, update_start_s0 || update_error_s0, record));
 
   // ---------------------------------------------------------------------------
   // Decision rules
@@ -148,8 +156,7 @@ module vhq_port_chk
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (decide_transfer && (32'(port_qtab_decide.group) == 32'(g))) begin
           group_in_flight_q[g] <= 1'b1;
-        end else if (head_transfer && (dwrr_port_head.kind == GROUP_EV_SERVED) &&
-                     (32'(dwrr_port_head.group) == 32'(g))) begin
+        end else if (served_taken && (32'(record.group) == 32'(g))) begin
           group_in_flight_q[g] <= 1'b0;
         end
       end
