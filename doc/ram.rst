@@ -130,12 +130,18 @@ check bits. This happens in both modes, so a scrub read that finds a
 single-bit error also removes it. A read after the write-back returns the
 row with no flag.
 
-The wrapper holds one pending repair. It is written in the first cycle
-without a user write, at the earliest in the cycle after the flagged read
-returns. A repair is dropped, and never written, when a user write to the
-same row is accepted in any cycle from the read to the write-back. A
-corrected read that returns while another repair is pending is not kept.
-The row is corrected again by its next read, which then repairs it.
+Pending repairs wait in four repair slots, each holding a different row. A
+corrected read takes a free slot unless a slot already holds its row or a
+user write to the row is accepted in the cycle of the read or the cycle
+after. One slot is written back in every cycle without a user write, at the
+earliest in the cycle after the flagged read returns, so a second corrected
+row read while the write port is busy is queued and needs no further read.
+A slot is emptied, and never written, when a user write to its row is
+accepted while it waits.
+
+A corrected read that returns while all four slots are full is not kept.
+The row stays damaged, and is corrected and repaired by its next read, which
+is a scrub read at the latest.
 
 A read of the row in the cycle of the write-back still returns the old row,
 corrected and flagged. An uncorrectable row is never written back. It stays
@@ -232,7 +238,10 @@ Test        Stimulus and check
             lost in the two copies
 ``repair``  write-back held behind user writes, cancelled by a write to the
             row in the read cycle, the next cycle and while pending, a read in
-            the write-back cycle, and a second repair dropped
+            the write-back cycle, four rows queued behind user writes with one
+            of them read twice, a fifth row dropped and repaired by its next
+            read, a queued row cancelled by a write, and one slot written in
+            each free cycle
 ``reset``   reset in mid-traffic at a random phase, then a full sweep and an
             access in the first cycle
 ``stress``  random traffic with correctable flips made in mid-traffic, every
@@ -254,5 +263,9 @@ Assertion                    Rule
 ``a_init_done``              ``init_done`` is high after ``DEPTH`` cycles
 ``a_flags_exclusive``        the two flags are never high together
 ``a_flags_after_read``       a flag is high only in the cycle after a read
+``a_repair_after_init``      no repair is held during the sweep
 ``a_repair_port_free``       a write-back never meets a user write
+``a_repair_one_write``       at most one slot is written back per cycle
+``a_repair_owned``           only a full slot is written back
+``a_repair_rows_distinct``   no two full slots hold the same row
 ===========================  ==================================================

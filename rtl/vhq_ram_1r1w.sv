@@ -31,42 +31,48 @@ module vhq_ram_1r1w
   localparam int unsigned STORED_W = stored_width(WIDTH);
   localparam int unsigned COPIES = (MIRROR != 0) ? 2 : 1;
   localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(DEPTH - 1);
+  localparam int unsigned REPAIR_SLOTS = 4;
 
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
 
   // init sweep
-  logic                              init_done_q;
-  logic [  ADDR_W-1:0]               init_row_q;
+  logic                                  init_done_q;
+  logic [      ADDR_W-1:0]               init_row_q;
 
   // write port
-  logic                              store_wr_en;
-  logic [  ADDR_W-1:0]               store_wr_addr;
-  logic [   WIDTH-1:0]               store_wr_data;
-  logic [STORED_W-1:0]               store_wr_word;
+  logic                                  store_wr_en;
+  logic [      ADDR_W-1:0]               store_wr_addr;
+  logic [       WIDTH-1:0]               store_wr_data;
+  logic [    STORED_W-1:0]               store_wr_word;
 
   // read pipeline
-  logic                              rd_valid_q;
-  logic [  ADDR_W-1:0]               rd_addr_q;
-  logic                              rd_collide_q;
-  logic [  COPIES-1:0][STORED_W-1:0] copy_rd_word;
-  logic [  COPIES-1:0][   WIDTH-1:0] copy_rd_data;
-  logic [  COPIES-1:0][SEGMENTS-1:0] copy_corrected;
-  logic [  COPIES-1:0][SEGMENTS-1:0] copy_uncorrectable;
-  logic [SEGMENTS-1:0]               segment_error;
-  logic [SEGMENTS-1:0]               segment_lost;
-  logic                              word_error;
-  logic                              word_lost;
+  logic                                  rd_valid_q;
+  logic [      ADDR_W-1:0]               rd_addr_q;
+  logic                                  rd_collide_q;
+  logic [      COPIES-1:0][STORED_W-1:0] copy_rd_word;
+  logic [      COPIES-1:0][   WIDTH-1:0] copy_rd_data;
+  logic [      COPIES-1:0][SEGMENTS-1:0] copy_corrected;
+  logic [      COPIES-1:0][SEGMENTS-1:0] copy_uncorrectable;
+  logic [    SEGMENTS-1:0]               segment_error;
+  logic [    SEGMENTS-1:0]               segment_lost;
+  logic                                  word_error;
+  logic                                  word_lost;
 
   // repair
-  logic                              repair_valid_q;
-  logic [  ADDR_W-1:0]               repair_addr_q;
-  logic [   WIDTH-1:0]               repair_data_q;
-  logic                              repair_fire;
-  logic                              repair_cancel;
-  logic                              repair_request;
-  logic                              repair_capture;
+  logic [REPAIR_SLOTS-1:0]               repair_valid_q;
+  logic [REPAIR_SLOTS-1:0][  ADDR_W-1:0] repair_addr_q;
+  logic [REPAIR_SLOTS-1:0][   WIDTH-1:0] repair_data_q;
+  logic [REPAIR_SLOTS-1:0]               repair_first;
+  logic [REPAIR_SLOTS-1:0]               repair_empty;
+  logic [REPAIR_SLOTS-1:0]               repair_fire;
+  logic [REPAIR_SLOTS-1:0]               repair_cancel;
+  logic [REPAIR_SLOTS-1:0]               repair_held;
+  logic [REPAIR_SLOTS-1:0]               repair_capture;
+  logic                                  repair_request;
+  logic [      ADDR_W-1:0]               repair_wr_addr;
+  logic [       WIDTH-1:0]               repair_wr_data;
 
   // ---------------------------------------------------------------------------
   // Init sweep
@@ -89,7 +95,7 @@ module vhq_ram_1r1w
   // ---------------------------------------------------------------------------
 
   // A repair takes the write port only in a cycle without a user write.
-  assign repair_fire = repair_valid_q && !wr_en;
+  assign repair_fire = wr_en ? '0 : repair_first;
 
   always_comb begin
     if (!init_done_q) begin
@@ -101,9 +107,9 @@ module vhq_ram_1r1w
       store_wr_addr = wr_addr;
       store_wr_data = wr_data;
     end else begin
-      store_wr_en   = repair_fire;
-      store_wr_addr = repair_addr_q;
-      store_wr_data = repair_data_q;
+      store_wr_en   = |repair_fire;
+      store_wr_addr = repair_wr_addr;
+      store_wr_data = repair_wr_data;
     end
   end
 
@@ -215,37 +221,61 @@ module vhq_ram_1r1w
   end
 
   // ---------------------------------------------------------------------------
-  // Repair
+  // Repair slots
   // ---------------------------------------------------------------------------
 
-  // Write the corrected word back unless a user write to the row has landed
-  // since the read sampled it. One repair is held, and later ones are dropped
-  // until it is written or cancelled.
-  assign repair_request = rd_corrected && !rd_collide_q && !(wr_en && (wr_addr == rd_addr_q));
-  assign repair_cancel  = repair_valid_q && wr_en && (wr_addr == repair_addr_q);
-  assign repair_capture = repair_request && (!repair_valid_q || repair_fire || repair_cancel);
+  // A corrected word is kept unless a user write to the row has landed since
+  // the read sampled it, a slot already holds the row, or every slot is full.
+  // The slots hold different rows, so their order is free and the lowest goes
+  // first.
+  assign repair_first = repair_valid_q & (~repair_valid_q + 1'b1);
+  assign repair_empty = ~repair_valid_q & (repair_valid_q + 1'b1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_valid_q <= 1'b0;
-    end else if (repair_capture) begin
-      repair_valid_q <= 1'b1;
-    end else if (repair_fire || repair_cancel) begin
-      repair_valid_q <= 1'b0;
+  always_comb begin
+    for (int slot = 0; slot < REPAIR_SLOTS; slot++) begin
+      repair_cancel[slot] = repair_valid_q[slot] && wr_en && (wr_addr == repair_addr_q[slot]);
+      repair_held[slot]   = repair_valid_q[slot] && (repair_addr_q[slot] == rd_addr_q);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_addr_q <= '0;
-    end else if (repair_capture) begin
-      repair_addr_q <= rd_addr_q;
+  assign repair_request = rd_corrected && !rd_collide_q && !(wr_en && (wr_addr == rd_addr_q)) &&
+      !(|repair_held);
+  assign repair_capture = repair_request ? repair_empty : '0;
+
+  always_comb begin
+    repair_wr_addr = '0;
+    repair_wr_data = '0;
+    for (int slot = 0; slot < REPAIR_SLOTS; slot++) begin
+      if (repair_first[slot]) begin
+        repair_wr_addr = repair_wr_addr | repair_addr_q[slot];
+        repair_wr_data = repair_wr_data | repair_data_q[slot];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (repair_capture) begin
-      repair_data_q <= rd_data;
+  for (genvar slot = 0; slot < REPAIR_SLOTS; slot++) begin : g_repair
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        repair_valid_q[slot] <= 1'b0;
+      end else if (repair_capture[slot]) begin
+        repair_valid_q[slot] <= 1'b1;
+      end else if (repair_fire[slot] || repair_cancel[slot]) begin
+        repair_valid_q[slot] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        repair_addr_q[slot] <= '0;
+      end else if (repair_capture[slot]) begin
+        repair_addr_q[slot] <= rd_addr_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (repair_capture[slot]) begin
+        repair_data_q[slot] <= rd_data;
+      end
     end
   end
 

@@ -412,12 +412,11 @@ module tb_ram;
 
   task automatic test_repair();
     addr_t row_one;
-    addr_t row_two;
     addr_t busy_addr;
+    addr_t queued   [6];
     word_t data;
 
     row_one   = addr_t'(0);
-    row_two   = addr_t'(DEPTH - 1);
     busy_addr = addr_t'(DEPTH / 2);
 
     // Held while the write port is busy, written once it is free
@@ -463,19 +462,45 @@ module tb_ram;
     idle(REPAIR_WAIT);
     read_row(row_one);
 
-    // One repair held, the second dropped and found again by its next read
-    write_row(row_one, random_word());
-    write_row(row_two, random_word());
-    damage(row_one);
-    damage(row_two);
-    cycle(1'b1, row_one, 1'b1, busy_addr, random_word(), 1'b1);
-    cycle(1'b1, row_two, 1'b1, busy_addr, random_word(), 1'b1);
-    cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+    // Corrected rows wait in four slots while the write port is busy. A row
+    // read again takes no second slot, a fifth row finds them full and is
+    // repaired by its next read, and a user write empties the slot of its row.
+    for (int index = 0; index < 6; index++) begin
+      queued[index] = addr_t'(index + 1);
+      write_row(queued[index], random_word());
+      damage(queued[index]);
+    end
+    cycle(1'b1, queued[0], 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b1, queued[1], 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b1, queued[0], 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b1, queued[2], 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b1, queued[3], 1'b1, busy_addr, random_word(), 1'b1);
+    cycle(1'b1, queued[4], 1'b1, busy_addr, random_word(), 1'b1);
+    repeat (10) cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+    cycle(1'b0, '0, 1'b1, queued[2], random_word());
+    cycle(1'b1, queued[5], 1'b1, busy_addr, random_word(), 1'b1);
+    idle(REPAIR_WAIT + 4);
+    for (int index = 0; index < 6; index++) begin
+      read_row(queued[index], index == 4);
+    end
     idle(REPAIR_WAIT);
-    read_row(row_one);
-    read_row(row_two, 1'b1);
-    idle(REPAIR_WAIT);
-    read_row(row_two);
+    read_row(queued[4]);
+
+    // Each cycle without a user write drains one slot
+    for (int index = 0; index < 4; index++) begin
+      write_row(queued[index], random_word());
+      damage(queued[index]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      cycle(1'b1, queued[index], 1'b1, busy_addr, random_word(), 1'b1);
+    end
+    repeat (4) begin
+      cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+      idle(1);
+    end
+    for (int index = 0; index < 4; index++) begin
+      cycle(1'b1, queued[index], 1'b1, busy_addr, random_word());
+    end
   endtask
 
   // Random traffic with bit flips that stay correctable. A flipped row may

@@ -3,4 +3,7 @@
 // Binds the RAM wrapper checker
 // =============================================================================
 
-bind vhq_ram_1r1w vhq_ram_1r1w_chk #(.DEPTH(DEPTH)) u_chk (.*);
+bind vhq_ram_1r1w vhq_ram_1r1w_chk #(
+    .DEPTH(DEPTH),
+    .SLOTS(REPAIR_SLOTS)
+) u_chk (.*);

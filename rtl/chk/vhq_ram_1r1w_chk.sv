@@ -5,20 +5,22 @@
 
 module vhq_ram_1r1w_chk #(
     parameter  int unsigned DEPTH   = 2048,
+    parameter  int unsigned SLOTS   = 4,
     localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              rd_en,
-    input logic [ADDR_W-1:0] rd_addr,
-    input logic              rd_corrected,
-    input logic              rd_uncorrectable,
-    input logic              wr_en,
-    input logic [ADDR_W-1:0] wr_addr,
-    input logic              init_done,
-    input logic              repair_valid_q,
-    input logic              repair_fire
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rd_en,
+    input logic [ADDR_W-1:0]             rd_addr,
+    input logic                          rd_corrected,
+    input logic                          rd_uncorrectable,
+    input logic                          wr_en,
+    input logic [ADDR_W-1:0]             wr_addr,
+    input logic                          init_done,
+    input logic [ SLOTS-1:0]             repair_valid_q,
+    input logic [ SLOTS-1:0][ADDR_W-1:0] repair_addr_q,
+    input logic [ SLOTS-1:0]             repair_fire
 );
 
   logic [COUNT_W-1:0] cycles_since_reset_q;
@@ -109,11 +111,28 @@ module vhq_ram_1r1w_chk #(
   // ---------------------------------------------------------------------------
 
   a_repair_after_init :
-  assert property (!init_done |-> !repair_valid_q)
+  assert property (!init_done |-> repair_valid_q == '0)
   else $error("repair held during the init sweep");
 
   a_repair_port_free :
-  assert property (repair_fire |-> !wr_en)
+  assert property (repair_fire != '0 |-> !wr_en)
   else $error("repair write beside a user write");
+
+  a_repair_one_write :
+  assert property ($onehot0(repair_fire))
+  else $error("two repairs written at once");
+
+  a_repair_owned :
+  assert property ((repair_fire & ~repair_valid_q) == '0)
+  else $error("repair written from an empty slot");
+
+  for (genvar first = 0; first < SLOTS; first++) begin : g_first
+    for (genvar second = first + 1; second < SLOTS; second++) begin : g_second
+      a_repair_rows_distinct :
+      assert property (!(repair_valid_q[first] && repair_valid_q[second] &&
+                         (repair_addr_q[first] == repair_addr_q[second])))
+      else $error("slots %0d and %0d hold one row", first, second);
+    end
+  end
 
 endmodule
