@@ -1518,6 +1518,12 @@ module tb_regs
 
     for (int trial = 0; trial < 6; trial++) begin
       // Start accesses and cut them with reset
+      if (trial == 4) begin
+        stub_delay[STUB_QTAB] = 100;
+        ind_command(TBL_COUNTS, 3);
+        while (!stub_busy_q[STUB_QTAB]) @(negedge clk);
+        repeat ($urandom_range(40)) @(negedge clk);
+      end
       if (trial == 5) begin
         axi_write(COMMIT, 32'h1);
         while (!reconf_csr_commit_busy) @(negedge clk);
@@ -1546,10 +1552,31 @@ module tb_regs
       rst_n = 1'b1;
       ref_clear();
 
-      // First cycle after reset
+      // First cycle after reset. Both requests are taken in the second cycle,
+      // so R and B rise in the third.
       fork
         axi_read_full(RECONCILE_LEN, 0, 0, data, resp);
         axi_write_full(RSP_TIMEOUT, 32'd77, 4'hF, 0, 0, 0, resp);
+        begin
+          int edges;
+          edges = 0;
+          while (!s_axi_rvalid && edges < 8) begin
+            @(posedge clk);
+            #1;
+            edges++;
+          end
+          expect_eq("R after reset, cycles", 64'(edges), 64'd3);
+        end
+        begin
+          int edges;
+          edges = 0;
+          while (!s_axi_bvalid && edges < 8) begin
+            @(posedge clk);
+            #1;
+            edges++;
+          end
+          expect_eq("B after reset, cycles", 64'(edges), 64'd3);
+        end
       join
       expect_eq("first read after reset", 64'(data), 64'd64);
       expect_read(RSP_TIMEOUT, 32'd77);
@@ -1561,6 +1588,9 @@ module tb_regs
       wait_init();
       expect_eq("bank after reset", 64'(active_bank), 64'h0);
       check_row(TBL_SUB_CFG_ACT, 0);
+      stub_delay[STUB_QTAB] = 5;
+      expect_stub_row(STUB_QTAB, TBL_COUNTS, trial);
+      expect_stale(0);
       stage_random(2);
     end
     commit_and_wait(1'b0);
