@@ -14,7 +14,6 @@ module vhq_heap
 ) (
     input  logic                clk,
     input  logic                rst_n,
-    input  logic                lane_event,
     output logic                heap_init_done,
     // binding
     input  logic                reconf_heap_bind_valid,
@@ -63,12 +62,11 @@ module vhq_heap
     sub_head_t record;
   } event_t;
 
-  typedef enum logic [2:0] {
-    STEP_STAMP  = 3'd0,
-    STEP_ORDER  = 3'd1,
-    STEP_CHOOSE = 3'd2,
-    STEP_COMMIT = 3'd3,
-    STEP_OLD    = 3'd4
+  typedef enum logic [1:0] {
+    STEP_STAMP  = 2'd0,
+    STEP_ORDER  = 2'd1,
+    STEP_COMMIT = 2'd2,
+    STEP_OLD    = 2'd3
   } step_e;
 
   // ---------------------------------------------------------------------------
@@ -76,172 +74,162 @@ module vhq_heap
   // ---------------------------------------------------------------------------
 
   // group state
-  logic                                 bound_valid_q;
-  logic        [     GROUP_W-1:0]       bound_group_q;
-  ext_stamp_t                           vtime_q;
-  logic                                 head_valid_q;
-  heap_pos_t                            head_pos_q;
-  heap_node_t                           head_node_q;
-  logic        [     COUNT_W-1:0]       children_q;
-  logic                                 quarantine_q;
-  logic                                 init_done_q;
+  logic                                        bound_valid_q;
+  logic              [     GROUP_W-1:0]        bound_group_q;
+  ext_stamp_t                                  vtime_q;
+  logic                                        head_valid_q;
+  heap_pos_t                                   head_pos_q;
+  heap_node_t                                  head_node_q;
+  logic              [     COUNT_W-1:0]        children_q;
+  logic                                        quarantine_q;
+  logic                                        init_done_q;
 
   // clear sweep
-  logic                                 sweep_busy_q;
-  logic        [     SWEEP_W-1:0]       sweep_row_q;
-  logic                                 sweep_start;
-  logic                                 sweep_row_write;
+  logic                                        sweep_busy_q;
+  logic              [     SWEEP_W-1:0]        sweep_row_q;
+  logic                                        sweep_start;
+  logic                                        sweep_row_write;
 
-  // accept and map read
-  logic                                 accept;
-  logic                                 accept_record;
-  logic                                 accept_delete;
-  logic                                 record_bound;
-  logic                                 drop_record;
-  event_t                               accept_event;
-  logic                                 read_valid_q;
-  event_t                               read_event_q;
-  logic                                 hold_valid_q;
-  event_t                               hold_event_q;
-  heap_map_t                            hold_map_q;
-  heap_map_t                            read_map;
+  // accept
+  logic                                        open_q;
+  logic                                        record_bound;
+  logic                                        record_direct;
+  logic                                        take_direct;
+  logic                                        accept_read;
+  logic                                        accept_record;
+  logic                                        accept_delete;
+  logic                                        drop_record;
+  event_t                                      input_event;
+  event_t                                      read_input;
+
+  // map read and hold
+  logic                                        read_valid_q;
+  event_t                                      read_event_q;
+  logic                                        hold_valid_q;
+  event_t                                      hold_event_q;
+  heap_map_t                                   hold_map_q;
+  heap_map_t                                   read_map;
+  logic                                        take_read;
+  logic                                        take_hold;
 
   // execute stage
-  logic                                 exec_valid_q;
-  event_t                               exec_event_q;
-  heap_map_t                            exec_map_q;
-  step_e                                exec_step_q;
-  logic                                 exec_done;
-  logic                                 exec_take;
+  logic                                        exec_valid_q;
+  event_t                                      exec_event_q;
+  heap_map_t                                   exec_map_q;
+  step_e                                       exec_step_q;
+  logic                                        exec_done;
+  logic                                        exec_idle;
+  logic                                        advance_done_q;
+  logic                                        event_bad_q;
 
-  // stamps
-  logic        [     STAMP_W-1:0]       delta;
-  logic                                 child_valid_q;
-  heap_node_t                           child_node_q;
-  ext_stamp_t                           vtime_base_q;
-  logic                                 last_behind_q;
-  logic        [     STAMP_W-1:0]       finish_last_q;
-  logic        [     STAMP_W-1:0]       finish_now_q;
-  logic                                 event_bad_q;
-
-  // order flags
-  heap_mins_t                           root_mins;
-  heap_sum_t                            top_eligible;
-  heap_sum_t                            top_waiting;
-  heap_sum_t                            top_bound;
-  tier_e                                tier_low;
-  logic                                 eligible_in_q;
-  logic                                 waiting_in_q;
-  logic                                 child_in_q;
-  logic                                 bound_in_q;
-  logic                                 child_before_waiting_q;
-  logic                                 waiting_before_child_q;
-  logic                                 base_before_child_q;
-  logic                                 base_before_waiting_q;
-  logic                                 base_before_bound_q;
-  logic                                 waiting_before_bound_q;
-  logic                                 child_before_bound_q;
-  logic                                 child_less_eligible_q;
-  logic                                 bound_less_eligible_q;
-  logic                                 bound_less_child_q;
+  // activation stamps
+  logic              [     STAMP_W-1:0]        activate_service;
+  logic                                        last_behind_q;
+  logic              [     STAMP_W-1:0]        finish_last_q;
+  logic              [     STAMP_W-1:0]        finish_now_q;
+  heap_node_t                                  activate_node;
+  ext_stamp_t                                  activate_start;
+  logic                                        activate_eligible;
 
   // choice
-  logic                                 jump;
-  logic                                 jump_to_child;
-  ext_stamp_t                           vtime_next;
-  logic                                 child_eligible;
-  logic                                 bound_eligible;
-  logic                                 waiting_eligible;
-  logic                                 child_candidate;
-  logic                                 bound_candidate;
-  logic                                 pick_bound;
-  logic                                 pick_child;
-  logic                                 pick_eligible;
-  logic                                 transfer;
-  logic                                 transfer_q;
-  logic                                 pick_bound_q;
-  logic                                 pick_child_q;
-  logic                                 pick_eligible_q;
-  logic                                 child_eligible_q;
-  ext_stamp_t                           vtime_next_q;
-  heap_sum_t                            choice_eligible_q;
-  heap_sum_t                            choice_bound_q;
-  heap_sum_t                            choice_waiting_q;
+  logic                                        order_en;
+  event_t                                      order_event;
+  logic              [       LEN_W-1:0]        order_advance;
+  heap_node_t                                  order_child;
+  logic              [     STAMP_W-1:0]        order_service;
+  heap_mins_t                                  root_mins;
+  heap_node_t                                  child_node;
+  heap_sum_t                                   choice_eligible;
+  heap_sum_t                                   choice_waiting;
+  heap_sum_t                                   choice_bound;
+  ext_stamp_t                                  vtime_next;
+  logic                                        child_eligible;
+  logic                                        pick_bound;
+  logic                                        pick_waiting;
+  logic                                        pick_child;
+  logic                                        pick_eligible;
+  logic                                        transfer;
+  logic                                        child_valid;
 
   // commit
-  logic                                 commit;
-  logic                                 commit_room;
-  logic        [               1:0]     commit_ops;
-  heap_op_t    [               1:0]     commit_op;
-  logic                                 new_head_valid;
-  heap_pos_t                            new_head_pos;
-  heap_node_t                           new_head_node;
-  logic                                 emit;
-  group_event_kind_e                    emit_kind;
-  logic                                 map_wr_en;
-  logic                                 map_write;
-  logic                                 release_fire;
-  logic        [ SUB_INDEX_W-1:0]       map_wr_sub;
-  heap_map_t                            map_wr_data;
-  logic                                 release_pos;
-  heap_pos_t                            release_pos_at;
-  logic                                 alloc;
-  logic                                 vtime_write;
-  ext_stamp_t                           vtime_write_value;
-  logic                                 head_write;
-  logic                                 event_error;
-  heap_node_t                           activate_node;
-  ext_stamp_t                           activate_start;
-  logic                                 activate_eligible;
-  heap_node_t                           delete_node;
+  logic                                        commit;
+  logic                                        commit_room;
+  logic              [               1:0]      commit_ops;
+  heap_op_t          [               1:0]      commit_op;
+  logic                                        report_next;
+  logic                                        new_head_valid;
+  heap_pos_t                                   new_head_pos;
+  heap_node_t                                  new_head_node;
+  logic                                        head_write;
+  logic                                        emit;
+  group_event_kind_e                           emit_kind;
+  logic                                        map_wr_en;
+  logic              [ SUB_INDEX_W-1:0]        map_wr_sub;
+  heap_map_t                                   map_wr_data;
+  logic                                        map_write;
+  logic                                        release_pos;
+  logic                                        release_fire;
+  heap_pos_t                                   release_pos_at;
+  logic                                        alloc;
+  logic                                        vtime_write;
+  ext_stamp_t                                  vtime_write_value;
+  logic                                        event_error;
 
   // op queue
-  heap_op_t    [     OPQ_DEPTH-1:0]     opq_q;
-  logic        [     OPQ_DEPTH-1:0]     opq_report_q;
-  logic        [         OPQ_W-1:0]     opq_count_q;
-  logic                                 opq_issue;
-  logic                                 settled;
-  logic                                 report_next;
+  heap_op_t          [     OPQ_DEPTH-1:0]      opq_q;
+  logic              [     OPQ_DEPTH-1:0]      opq_report_q;
+  logic              [         OPQ_W-1:0]      opq_count_q;
+  logic                                        opq_issue;
+  logic                                        settled;
 
   // tree and free list
-  logic                                 tree_init_done;
-  logic                                 tree_busy;
-  logic                                 old_valid;
-  slot_state_e                          old_state;
-  heap_node_t                           old_node;
-  logic        [   HEAP_LEVELS-1:0]     level_corrected;
-  logic        [   HEAP_LEVELS-1:0]     level_lost;
-  logic        [   HEAP_LEVELS-1:0][INDEX_W-1:0] level_row;
-  logic                                 free_init_done;
-  logic                                 free_alloc_valid;
-  heap_pos_t                            free_alloc_pos;
-  logic                                 free_corrected;
-  logic                                 free_lost;
-  logic        [   FREE_ADDR_W-1:0]     free_row;
+  logic                                        tree_init_done;
+  logic                                        tree_busy;
+  logic                                        old_valid;
+  slot_state_e                                 old_state;
+  heap_node_t                                  old_node;
+  logic              [ HEAP_LEVELS-1:0]        level_corrected;
+  logic              [ HEAP_LEVELS-1:0]        level_lost;
+  logic              [ HEAP_LEVELS-1:0][INDEX_W-1:0] level_row;
+  logic                                        free_init_done;
+  logic                                        free_alloc_valid;
+  heap_pos_t                                   free_alloc_pos;
+  logic                                        free_corrected;
+  logic                                        free_lost;
+  logic              [ FREE_ADDR_W-1:0]        free_row;
 
   // map RAM
-  logic                                 map_rd_en;
-  logic        [ SUB_INDEX_W-1:0]       map_rd_sub;
-  logic        [       MAP_W-1:0]       map_rd_data;
-  logic                                 map_corrected;
-  logic                                 map_lost;
-  logic                                 map_init_done;
-  logic                                 map_ram_wr_en;
-  logic        [ SUB_INDEX_W-1:0]       map_ram_wr_sub;
-  heap_map_t                            map_ram_wr_data;
-  logic        [ SUB_INDEX_W-1:0]       map_rd_sub_q;
-  logic                                 map_wr_en_q;
-  logic        [ SUB_INDEX_W-1:0]       map_wr_sub_q;
-  heap_map_t                            map_wr_data_q;
+  logic                                        map_rd_en;
+  logic              [ SUB_INDEX_W-1:0]        map_rd_sub;
+  logic              [       MAP_W-1:0]        map_rd_data;
+  logic                                        map_corrected;
+  logic                                        map_lost;
+  logic                                        map_init_done;
+  logic                                        map_ram_wr_en;
+  logic              [ SUB_INDEX_W-1:0]        map_ram_wr_sub;
+  heap_map_t                                   map_ram_wr_data;
+  logic              [ SUB_INDEX_W-1:0]        map_rd_sub_q;
+  logic                                        map_wr_en_q;
+  logic              [ SUB_INDEX_W-1:0]        map_wr_sub_q;
+  heap_map_t                                   map_wr_data_q;
 
   // output
-  logic                                 out_valid_q;
-  group_head_t                          out_head_q;
+  logic                                        out_valid_q;
+  group_head_t                                 out_head_q;
 
   // errors
-  logic        [       SOURCES-1:0]     source_corrected;
-  logic        [       SOURCES-1:0]     source_lost;
-  logic        [       SOURCES-1:0][10:0] source_row;
+  logic              [     SOURCES-1:0]        source_corrected;
+  logic              [     SOURCES-1:0]        source_lost;
+  logic              [     SOURCES-1:0][10:0]  source_row;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SUB_W-1:0] map_sub_of(input event_t event_in);
+    return (event_in.kind == KIND_ACTIVATE) ? event_in.record.head.sub :
+        event_in.record.decide.sub;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Initialization and binding
@@ -288,49 +276,65 @@ module vhq_heap
   // ---------------------------------------------------------------------------
   // Accept
   // ---------------------------------------------------------------------------
-  // An event is taken every two cycles at most. Its map row is read as it is
-  // taken, and any map write that lands before the event executes is merged
-  // into the held row.
+  // A served record or a reselect goes straight to the order stage when
+  // nothing older is waiting. An activation or a deletion first reads its
+  // map row, one every two cycles, and any map write that lands before it
+  // executes is merged into its copy of the row.
 
+  assign open_q = init_done_q && !sweep_busy_q && !sweep_start;
   assign record_bound = bound_valid_q && (csel_heap_head.decide.group == bound_group_q);
-  assign accept = init_done_q && !sweep_busy_q && !sweep_start && !read_valid_q &&
-      (!hold_valid_q || exec_take);
-  assign csel_heap_head_ready = accept;
-  assign accept_record = csel_heap_head_valid && accept;
-  assign drop_record = accept_record && !record_bound;
-  assign integ_heap_delete_ready = accept && !csel_heap_head_valid;
-  assign accept_delete = integ_heap_delete_valid && integ_heap_delete_ready;
+  assign record_direct = csel_heap_head.kind != SUB_EV_ACTIVATE;
+  assign exec_idle = !exec_valid_q || exec_done;
 
   always_comb begin
-    accept_event = '0;
-    if (accept_record) begin
-      accept_event.record = csel_heap_head;
-      unique case (csel_heap_head.kind)
-        SUB_EV_ACTIVATE: accept_event.kind = KIND_ACTIVATE;
-        SUB_EV_RESELECT: accept_event.kind = KIND_RESELECT;
-        default:         accept_event.kind = KIND_SERVED;
-      endcase
+    input_event        = '0;
+    input_event.record = csel_heap_head;
+    unique case (csel_heap_head.kind)
+      SUB_EV_ACTIVATE: input_event.kind = KIND_ACTIVATE;
+      SUB_EV_RESELECT: input_event.kind = KIND_RESELECT;
+      default:         input_event.kind = KIND_SERVED;
+    endcase
+  end
+
+  always_comb begin
+    if (!record_bound || !record_direct) begin
+      csel_heap_head_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold);
     end else begin
-      accept_event.kind = KIND_DELETE;
-      accept_event.record.decide.sub = integ_heap_delete_sub;
+      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && exec_idle;
     end
   end
 
-  assign map_rd_en = (accept_record && record_bound) || accept_delete;
-  assign map_rd_sub = SUB_INDEX_W'((accept_record && (csel_heap_head.kind == SUB_EV_ACTIVATE)) ?
-      csel_heap_head.head.sub : accept_event.record.decide.sub);
+  assign accept_record = csel_heap_head_valid && csel_heap_head_ready;
+  assign drop_record   = accept_record && !record_bound;
+  assign take_direct   = accept_record && record_bound && record_direct;
+  assign integ_heap_delete_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold) &&
+      !csel_heap_head_valid;
+  assign accept_delete = integ_heap_delete_valid && integ_heap_delete_ready;
+  assign accept_read   = (accept_record && record_bound && !record_direct) || accept_delete;
+
+  always_comb begin
+    read_input = input_event;
+    if (!accept_record) begin
+      read_input                    = '0;
+      read_input.kind               = KIND_DELETE;
+      read_input.record.decide.sub  = integ_heap_delete_sub;
+    end
+  end
+
+  assign map_rd_en  = accept_read;
+  assign map_rd_sub = SUB_INDEX_W'(map_sub_of(read_input));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= map_rd_en;
+      read_valid_q <= accept_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (map_rd_en) begin
-      read_event_q <= accept_event;
+    if (accept_read) begin
+      read_event_q <= read_input;
     end
   end
 
@@ -353,7 +357,7 @@ module vhq_heap
   end
 
   // A write in the read cycle is not seen by the RAM read, and a write in the
-  // cycle after lands before the held copy is taken.
+  // cycle after lands before the copy is taken.
   always_comb begin
     read_map = heap_map_t'(map_rd_data);
     if (map_wr_en_q && (map_wr_sub_q == map_rd_sub_q)) begin
@@ -364,18 +368,23 @@ module vhq_heap
     end
   end
 
+  // An event goes from its map read to execution when nothing is held, and
+  // waits in the hold register otherwise.
+  assign take_hold = hold_valid_q && exec_idle;
+  assign take_read = read_valid_q && !hold_valid_q && exec_idle;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
-    end else if (read_valid_q) begin
+    end else if (read_valid_q && !take_read) begin
       hold_valid_q <= 1'b1;
-    end else if (exec_take) begin
+    end else if (take_hold) begin
       hold_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid_q) begin
+    if (read_valid_q && !take_read) begin
       hold_event_q <= read_event_q;
       hold_map_q   <= read_map;
     end else if (hold_valid_q && map_write &&
@@ -384,24 +393,27 @@ module vhq_heap
     end
   end
 
-  function automatic logic [SUB_W-1:0] map_sub_of(input event_t event_in);
-    return (event_in.kind == KIND_ACTIVATE) ? event_in.record.head.sub :
-        event_in.record.decide.sub;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Execute
   // ---------------------------------------------------------------------------
-
-  assign exec_take = hold_valid_q && (!exec_valid_q || exec_done);
+  // A served record or a reselect is ordered in the cycle it is taken and
+  // commits in the next when the roots were settled and no older event was
+  // committing. Otherwise it orders again every cycle until they are, and
+  // again after each transfer.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exec_valid_q <= 1'b0;
-      exec_step_q  <= STEP_STAMP;
-    end else if (exec_take) begin
-      exec_valid_q <= 1'b1;
-      exec_step_q  <= STEP_STAMP;
+      exec_valid_q   <= 1'b0;
+      exec_step_q    <= STEP_STAMP;
+      advance_done_q <= 1'b0;
+    end else if (take_direct) begin
+      exec_valid_q   <= 1'b1;
+      exec_step_q    <= (settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
+      advance_done_q <= 1'b0;
+    end else if (take_read || take_hold) begin
+      exec_valid_q   <= 1'b1;
+      exec_step_q    <= STEP_STAMP;
+      advance_done_q <= 1'b0;
     end else if (exec_done) begin
       exec_valid_q <= 1'b0;
       exec_step_q  <= STEP_STAMP;
@@ -416,13 +428,13 @@ module vhq_heap
               exec_step_q <= STEP_OLD;
             end
           end else if (settled) begin
-            exec_step_q <= STEP_CHOOSE;
+            exec_step_q <= STEP_COMMIT;
           end
         end
-        STEP_CHOOSE: exec_step_q <= STEP_COMMIT;
         STEP_COMMIT: begin
-          if (commit && transfer_q) begin
-            exec_step_q <= STEP_ORDER;
+          if (commit && transfer && !event_bad_q) begin
+            exec_step_q    <= STEP_ORDER;
+            advance_done_q <= 1'b1;
           end
         end
         default: begin
@@ -432,176 +444,55 @@ module vhq_heap
   end
 
   always_ff @(posedge clk) begin
-    if (exec_take) begin
+    if (take_direct) begin
+      exec_event_q <= input_event;
+      exec_map_q   <= '0;
+    end else if (take_read) begin
+      exec_event_q <= read_event_q;
+      exec_map_q   <= read_map;
+    end else if (take_hold) begin
       exec_event_q <= hold_event_q;
       exec_map_q   <= (map_write && (map_wr_sub == SUB_INDEX_W'(map_sub_of(hold_event_q)))) ?
           map_wr_data : hold_map_q;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Stamps
-  // ---------------------------------------------------------------------------
-  // The class selector's stamps give only the service of the new head, so
-  // the engine keeps its own start and finish of every child.
-
-  assign delta = exec_event_q.record.stamps.finish - exec_event_q.record.stamps.start;
-
+  // Sanity of each event against the group state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      child_valid_q <= 1'b0;
-      event_bad_q   <= 1'b0;
+      event_bad_q <= 1'b0;
+    end else if (take_direct) begin
+      event_bad_q <= !head_valid_q || (csel_heap_head.decide.sub != head_node_q.child);
     end else if (exec_valid_q && (exec_step_q == STEP_STAMP)) begin
-      child_valid_q <= exec_event_q.record.head.valid &&
-          ((exec_event_q.kind == KIND_SERVED) || (exec_event_q.kind == KIND_RESELECT));
-      unique case (exec_event_q.kind)
-        KIND_ACTIVATE: begin
-          event_bad_q <= exec_map_q.present || !exec_event_q.record.head.valid ||
-              (32'(children_q) >= ENTRIES);
-        end
-        KIND_DELETE: begin
-          event_bad_q <= !exec_map_q.present ||
-              (head_valid_q && (exec_map_q.pos == head_pos_q));
-        end
-        default: begin
-          event_bad_q <= !head_valid_q ||
-              (exec_event_q.record.decide.sub != head_node_q.child);
-        end
-      endcase
+      if (exec_event_q.kind == KIND_ACTIVATE) begin
+        event_bad_q <= exec_map_q.present || !exec_event_q.record.head.valid ||
+            (32'(children_q) >= ENTRIES);
+      end else begin
+        event_bad_q <= !exec_map_q.present || (head_valid_q && (exec_map_q.pos == head_pos_q));
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Activation stamps
+  // ---------------------------------------------------------------------------
+  // The class selector's stamps give only the service of the new head. The
+  // engine keeps its own last stamp of every child in the map, and a child
+  // starts at the later of that stamp and V.
+
+  assign activate_service = exec_event_q.record.stamps.finish - exec_event_q.record.stamps.start;
 
   always_ff @(posedge clk) begin
     if (exec_valid_q && (exec_step_q == STEP_STAMP)) begin
-      child_node_q.child  <= head_node_q.child;
-      child_node_q.cls    <= exec_event_q.record.head.cls;
-      child_node_q.length <= exec_event_q.record.head.length;
-      child_node_q.tier   <= exec_event_q.record.head.tier;
-      if (exec_event_q.kind == KIND_SERVED) begin
-        child_node_q.start  <= head_node_q.finish;
-        child_node_q.finish <= head_node_q.finish + delta;
-        vtime_base_q        <= ext_advance(vtime_q, exec_event_q.record.decide.length);
-      end else begin
-        child_node_q.start  <= head_node_q.start;
-        child_node_q.finish <= head_node_q.start + delta;
-        vtime_base_q        <= vtime_q;
-      end
       last_behind_q <= !exec_map_q.known || ext_before(exec_map_q.last, vtime_q);
-      finish_last_q <= exec_map_q.last.value + delta;
-      finish_now_q  <= vtime_q.value + delta;
-    end else if (commit && transfer_q) begin
-      vtime_base_q <= vtime_next_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Order flags
-  // ---------------------------------------------------------------------------
-  // Every compare of the choice is made here in parallel against the settled
-  // root, and the choice itself is a select on these flags.
-
-  assign top_eligible = root_mins.eligible;
-  assign top_waiting  = root_mins.waiting;
-  assign top_bound    = root_mins.bound;
-
-  always_comb begin
-    tier_low = TIER_EXCESS;
-    if ((top_eligible.valid && (top_eligible.node.tier == TIER_COMMITTED)) ||
-        (top_waiting.valid && (top_waiting.node.tier == TIER_COMMITTED)) ||
-        (child_valid_q && (child_node_q.tier == TIER_COMMITTED))) begin
-      tier_low = TIER_COMMITTED;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (exec_valid_q && (exec_step_q == STEP_ORDER)) begin
-      eligible_in_q <= top_eligible.valid && (top_eligible.node.tier == tier_low);
-      waiting_in_q  <= top_waiting.valid && (top_waiting.node.tier == tier_low);
-      bound_in_q    <= top_bound.valid && (top_bound.node.tier == tier_low);
-      child_in_q    <= child_valid_q && (child_node_q.tier == tier_low);
-      child_before_waiting_q <= stamp_before(child_node_q.start, top_waiting.node.start);
-      waiting_before_child_q <= stamp_before(top_waiting.node.start, child_node_q.start);
-      base_before_child_q    <= stamp_before(vtime_base_q.value, child_node_q.start);
-      base_before_waiting_q  <= stamp_before(vtime_base_q.value, top_waiting.node.start);
-      base_before_bound_q    <= stamp_before(vtime_base_q.value, top_bound.node.start);
-      waiting_before_bound_q <= stamp_before(top_waiting.node.start, top_bound.node.start);
-      child_before_bound_q   <= stamp_before(child_node_q.start, top_bound.node.start);
-      child_less_eligible_q  <= stamp_before(child_node_q.finish, top_eligible.node.finish);
-      bound_less_eligible_q  <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
-      bound_less_child_q     <= stamp_before(top_bound.node.finish, child_node_q.finish);
-      choice_eligible_q      <= top_eligible;
-      choice_waiting_q       <= top_waiting;
-      choice_bound_q         <= top_bound;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Choice
-  // ---------------------------------------------------------------------------
-  // Only the lowest backlogged tier takes part. When none of its children has
-  // reached V, V jumps to the smallest start of that tier. The waiting bound
-  // is the smallest (tier, finish) of every waiting child: when its owner is
-  // eligible it is a candidate itself, and when it is not and it still beats
-  // the best candidate, the waiting top moves to the eligible heap and the
-  // choice is made again on the settled root.
-
-  assign jump_to_child = child_in_q && (!waiting_in_q || !waiting_before_child_q);
-  assign jump = !eligible_in_q && (waiting_in_q || child_in_q) &&
-      (jump_to_child ? base_before_child_q : base_before_waiting_q);
-
-  always_comb begin
-    vtime_next = vtime_base_q;
-    if (jump) begin
-      vtime_next = ext_ahead_of(vtime_base_q,
-                                jump_to_child ? child_node_q.start : choice_waiting_q.node.start);
+      finish_last_q <= exec_map_q.last.value + activate_service;
+      finish_now_q  <= vtime_q.value + activate_service;
     end
   end
 
   always_comb begin
-    if (!jump) begin
-      child_eligible   = !base_before_child_q;
-      bound_eligible   = !base_before_bound_q;
-      waiting_eligible = !base_before_waiting_q;
-    end else if (jump_to_child) begin
-      child_eligible   = 1'b1;
-      bound_eligible   = !child_before_bound_q;
-      waiting_eligible = !child_before_waiting_q;
-    end else begin
-      child_eligible   = !waiting_before_child_q;
-      bound_eligible   = !waiting_before_bound_q;
-      waiting_eligible = 1'b1;
-    end
-  end
-
-  assign child_candidate = child_in_q && child_eligible;
-  assign bound_candidate = bound_in_q && bound_eligible;
-  assign pick_bound = bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
-      (!child_candidate || bound_less_child_q);
-  assign pick_child = !pick_bound && child_candidate &&
-      (!eligible_in_q || child_less_eligible_q);
-  assign pick_eligible = !pick_bound && !pick_child && eligible_in_q;
-  assign transfer = waiting_in_q && waiting_eligible && bound_in_q && !bound_candidate &&
-      (!(pick_child || pick_eligible) || (pick_child && bound_less_child_q) ||
-       (pick_eligible && bound_less_eligible_q));
-
-  always_ff @(posedge clk) begin
-    if (exec_valid_q && (exec_step_q == STEP_CHOOSE)) begin
-      transfer_q       <= transfer;
-      pick_bound_q     <= pick_bound;
-      pick_child_q     <= pick_child;
-      pick_eligible_q  <= pick_eligible;
-      child_eligible_q <= child_valid_q && child_eligible;
-      vtime_next_q     <= vtime_next;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Commit
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    activate_start = last_behind_q ? vtime_q : exec_map_q.last;
-    activate_eligible = last_behind_q || (exec_map_q.last == vtime_q);
+    activate_start       = last_behind_q ? vtime_q : exec_map_q.last;
+    activate_eligible    = last_behind_q || (exec_map_q.last == vtime_q);
     activate_node.child  = exec_event_q.record.head.sub;
     activate_node.cls    = exec_event_q.record.head.cls;
     activate_node.length = exec_event_q.record.head.length;
@@ -610,7 +501,55 @@ module vhq_heap
     activate_node.finish = last_behind_q ? finish_now_q : finish_last_q;
   end
 
-  assign delete_node = old_node;
+  // ---------------------------------------------------------------------------
+  // Choice
+  // ---------------------------------------------------------------------------
+  // The served child starts its next head at its finish, a re-headed child
+  // keeps its start, and either is charged the service of the new head.
+
+  assign order_en    = take_direct || (exec_valid_q && (exec_step_q == STEP_ORDER));
+  assign order_event = take_direct ? input_event : exec_event_q;
+
+  always_comb begin
+    order_child.child  = head_node_q.child;
+    order_child.cls    = order_event.record.head.cls;
+    order_child.length = order_event.record.head.length;
+    order_child.tier   = order_event.record.head.tier;
+    order_child.start  = (order_event.kind == KIND_SERVED) ? head_node_q.finish :
+        head_node_q.start;
+    order_child.finish = '0;
+  end
+
+  assign order_service = order_event.record.stamps.finish - order_event.record.stamps.start;
+  assign order_advance = ((order_event.kind == KIND_SERVED) && !(take_direct ? 1'b0 :
+      advance_done_q)) ? order_event.record.decide.length : '0;
+  assign child_valid = exec_event_q.record.head.valid;
+
+  vhq_heap_choose u_choose (
+      .clk                (clk),
+      .order_en           (order_en),
+      .order_vtime        (vtime_q),
+      .order_advance      (order_advance),
+      .order_child_valid  (order_event.record.head.valid),
+      .order_child        (order_child),
+      .order_child_service(order_service),
+      .order_roots        (root_mins),
+      .child_node         (child_node),
+      .choice_eligible    (choice_eligible),
+      .choice_waiting     (choice_waiting),
+      .choice_bound       (choice_bound),
+      .vtime_next         (vtime_next),
+      .child_eligible     (child_eligible),
+      .pick_bound         (pick_bound),
+      .pick_waiting       (pick_waiting),
+      .pick_child         (pick_child),
+      .pick_eligible      (pick_eligible),
+      .transfer           (transfer)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
 
   always_comb begin
     commit_ops        = '0;
@@ -629,7 +568,7 @@ module vhq_heap
     release_pos_at    = head_pos_q;
     alloc             = 1'b0;
     vtime_write       = 1'b0;
-    vtime_write_value = vtime_next_q;
+    vtime_write_value = vtime_next;
     event_error       = 1'b0;
 
     if (exec_valid_q) begin
@@ -641,17 +580,17 @@ module vhq_heap
             if (event_bad_q) begin
               event_error = 1'b1;
             end else begin
-              alloc                = 1'b1;
-              commit_ops           = 2'd1;
-              commit_op[0].pos     = free_alloc_pos;
+              alloc                   = 1'b1;
+              commit_ops              = 2'd1;
+              commit_op[0].pos        = free_alloc_pos;
               commit_op[0].write_node = 1'b1;
-              commit_op[0].node    = activate_node;
-              commit_op[0].state   = activate_eligible ? SLOT_ELIGIBLE : SLOT_WAITING;
-              map_wr_en            = 1'b1;
-              map_wr_sub           = SUB_INDEX_W'(activate_node.child);
-              map_wr_data          = exec_map_q;
-              map_wr_data.present  = 1'b1;
-              map_wr_data.pos      = free_alloc_pos;
+              commit_op[0].node       = activate_node;
+              commit_op[0].state      = activate_eligible ? SLOT_ELIGIBLE : SLOT_WAITING;
+              map_wr_en               = 1'b1;
+              map_wr_sub              = SUB_INDEX_W'(activate_node.child);
+              map_wr_data             = exec_map_q;
+              map_wr_data.present     = 1'b1;
+              map_wr_data.pos         = free_alloc_pos;
               if (!head_valid_q) begin
                 commit_op[0].state = SLOT_HEAD;
                 new_head_valid     = 1'b1;
@@ -690,14 +629,14 @@ module vhq_heap
         // served or re-headed committed head
         default: begin
           if (exec_step_q == STEP_COMMIT) begin
+            emit_kind = (exec_event_q.kind == KIND_RESELECT) ? GROUP_EV_RESELECT :
+                GROUP_EV_SERVED;
             if (event_bad_q) begin
               event_error = 1'b1;
               emit        = 1'b1;
-              emit_kind   = (exec_event_q.kind == KIND_RESELECT) ? GROUP_EV_RESELECT :
-                  GROUP_EV_SERVED;
-            end else if (transfer_q) begin
+            end else if (transfer) begin
               commit_ops              = 2'd1;
-              commit_op[0].pos        = choice_waiting_q.pos;
+              commit_op[0].pos        = choice_waiting.pos;
               commit_op[0].write_node = 1'b0;
               commit_op[0].state      = SLOT_ELIGIBLE;
               vtime_write             = 1'b1;
@@ -705,8 +644,8 @@ module vhq_heap
               commit_ops              = 2'd1;
               commit_op[0].pos        = head_pos_q;
               commit_op[0].write_node = 1'b1;
-              commit_op[0].node       = child_node_q;
-              if (!child_valid_q) begin
+              commit_op[0].node       = child_node;
+              if (!child_valid) begin
                 commit_op[0].state = SLOT_EMPTY;
                 release_pos        = 1'b1;
                 release_pos_at     = head_pos_q;
@@ -715,28 +654,36 @@ module vhq_heap
                 map_wr_data.known  = 1'b1;
                 map_wr_data.last   = ext_near(vtime_q, (exec_event_q.kind == KIND_SERVED) ?
                                               head_node_q.finish : head_node_q.start);
-              end else if (pick_child_q) begin
+              end else if (pick_child) begin
                 commit_op[0].state = SLOT_HEAD;
               end else begin
-                commit_op[0].state = child_eligible_q ? SLOT_ELIGIBLE : SLOT_WAITING;
+                commit_op[0].state = child_eligible ? SLOT_ELIGIBLE : SLOT_WAITING;
               end
-              if (pick_bound_q || pick_eligible_q) begin
+              if (pick_bound || pick_waiting || pick_eligible) begin
                 commit_ops              = 2'd2;
-                commit_op[1].pos        = pick_bound_q ? choice_bound_q.pos :
-                    choice_eligible_q.pos;
                 commit_op[1].write_node = 1'b0;
                 commit_op[1].state      = SLOT_HEAD;
               end
               head_write     = 1'b1;
-              new_head_valid = pick_bound_q || pick_child_q || pick_eligible_q;
-              new_head_pos   = pick_bound_q ? choice_bound_q.pos :
-                  (pick_eligible_q ? choice_eligible_q.pos : head_pos_q);
-              new_head_node  = pick_bound_q ? choice_bound_q.node :
-                  (pick_eligible_q ? choice_eligible_q.node : child_node_q);
+              new_head_valid = pick_bound || pick_waiting || pick_child || pick_eligible;
+              if (pick_bound) begin
+                commit_op[1].pos = choice_bound.pos;
+                new_head_pos     = choice_bound.pos;
+                new_head_node    = choice_bound.node;
+              end else if (pick_waiting) begin
+                commit_op[1].pos = choice_waiting.pos;
+                new_head_pos     = choice_waiting.pos;
+                new_head_node    = choice_waiting.node;
+              end else if (pick_eligible) begin
+                commit_op[1].pos = choice_eligible.pos;
+                new_head_pos     = choice_eligible.pos;
+                new_head_node    = choice_eligible.node;
+              end else begin
+                new_head_pos  = head_pos_q;
+                new_head_node = child_node;
+              end
               vtime_write    = 1'b1;
               emit           = 1'b1;
-              emit_kind      = (exec_event_q.kind == KIND_RESELECT) ? GROUP_EV_RESELECT :
-                  GROUP_EV_SERVED;
             end
           end
         end
@@ -744,7 +691,6 @@ module vhq_heap
     end
   end
 
-  // The commit waits for room in the op queue and for the output register.
   // A released position reaches the allocator a cycle later.
   assign commit_room = (32'(opq_count_q) + 32'(commit_ops) <= OPQ_DEPTH) &&
       (!emit || !out_valid_q || heap_port_head_ready) && (!alloc || free_alloc_valid);
@@ -757,18 +703,21 @@ module vhq_heap
     if (exec_valid_q) begin
       unique case (exec_event_q.kind)
         KIND_DELETE: begin
-          exec_done = ((exec_step_q == STEP_ORDER) && settled && event_bad_q && commit_room) ||
+          exec_done = ((exec_step_q == STEP_ORDER) && settled && event_bad_q) ||
               ((exec_step_q == STEP_OLD) && old_valid);
         end
+        KIND_ACTIVATE: begin
+          exec_done = commit;
+        end
         default: begin
-          exec_done = commit && !transfer_q;
-          if (exec_event_q.kind == KIND_ACTIVATE) begin
-            exec_done = commit;
-          end
+          exec_done = commit && (event_bad_q || !transfer);
         end
       endcase
     end
   end
+
+  assign map_write    = map_wr_en && (commit || (exec_event_q.kind == KIND_DELETE));
+  assign release_fire = release_pos && (commit || (exec_event_q.kind == KIND_DELETE));
 
   // ---------------------------------------------------------------------------
   // Group state
@@ -805,10 +754,7 @@ module vhq_heap
   // ---------------------------------------------------------------------------
   // Op queue
   // ---------------------------------------------------------------------------
-  // Passes issue in decision-lane cycles only, so each level RAM is read in
-  // decision-lane cycles and written in event-lane cycles.
-
-  assign opq_issue = (opq_count_q != '0) && !lane_event && !sweep_busy_q;
+  assign opq_issue = (opq_count_q != '0) && !sweep_busy_q;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -888,8 +834,6 @@ module vhq_heap
       .free_row        (free_row)
   );
 
-  assign map_write = map_wr_en && (commit || (exec_event_q.kind == KIND_DELETE));
-  assign release_fire = release_pos && (commit || (exec_event_q.kind == KIND_DELETE));
   assign map_ram_wr_en = sweep_row_write || map_write;
   assign map_ram_wr_sub  = sweep_row_write ? SUB_INDEX_W'(sweep_row_q) : map_wr_sub;
   assign map_ram_wr_data = sweep_row_write ? '0 : map_wr_data;
@@ -961,7 +905,7 @@ module vhq_heap
 
   always_ff @(posedge clk) begin
     if (exec_done && (exec_event_q.kind == KIND_DELETE)) begin
-      heap_integ_delete_node <= delete_node;
+      heap_integ_delete_node <= old_node;
     end
   end
 
@@ -1036,7 +980,7 @@ module vhq_heap
 
   logic unused_fields;
   assign unused_fields = ^{old_state, exec_event_q.record.quantum, exec_event_q.record.recip_weight,
-                           exec_event_q.record.head.valid, choice_bound_q.valid,
-                           choice_eligible_q.valid, choice_waiting_q.valid};
+                           exec_event_q.record.quantum_recip, choice_bound.valid,
+                           choice_eligible.valid, choice_waiting.valid};
 
 endmodule

@@ -67,11 +67,19 @@ package vhq_heap_pkg;
     heap_node_t node;
   } heap_sum_t;
 
-  // Subtree minima: eligible by (tier, finish), waiting by (tier, start) and
-  // the waiting bound by (tier, finish)
+  // Order key of the second waiting entry
+  typedef struct packed {
+    logic               valid;
+    tier_e              tier;
+    logic [STAMP_W-1:0] start;
+  } heap_key_t;
+
+  // Subtree minima: eligible by (tier, finish), waiting by (tier, start) with
+  // the key of the next waiting entry, and the waiting bound by (tier, finish)
   typedef struct packed {
     heap_sum_t eligible;
     heap_sum_t waiting;
+    heap_key_t waiting_next;
     heap_sum_t bound;
   } heap_mins_t;
 
@@ -157,11 +165,44 @@ package vhq_heap_pkg;
     return start_less(b, a) ? b : a;
   endfunction
 
+  function automatic heap_key_t key_of(input heap_sum_t a);
+    heap_key_t result;
+    result.valid = a.valid;
+    result.tier  = a.node.tier;
+    result.start = a.node.start;
+    return result;
+  endfunction
+
+  function automatic logic key_less(input heap_key_t a, input heap_key_t b);
+    if (!a.valid) begin
+      return 1'b0;
+    end
+    if (!b.valid) begin
+      return 1'b1;
+    end
+    if (a.tier != b.tier) begin
+      return a.tier == TIER_COMMITTED;
+    end
+    return stamp_before(a.start, b.start);
+  endfunction
+
+  function automatic heap_key_t key_min(input heap_key_t a, input heap_key_t b);
+    return key_less(b, a) ? b : a;
+  endfunction
+
+  // The two smallest waiting keys of both sides: the loser of the first
+  // compare meets the winner's own second.
   function automatic heap_mins_t mins_merge(input heap_mins_t a, input heap_mins_t b);
     heap_mins_t result;
     result.eligible = finish_min(a.eligible, b.eligible);
-    result.waiting  = start_min(a.waiting, b.waiting);
     result.bound    = finish_min(a.bound, b.bound);
+    if (start_less(b.waiting, a.waiting)) begin
+      result.waiting      = b.waiting;
+      result.waiting_next = key_min(key_of(a.waiting), b.waiting_next);
+    end else begin
+      result.waiting      = a.waiting;
+      result.waiting_next = key_min(a.waiting_next, key_of(b.waiting));
+    end
     return result;
   endfunction
 

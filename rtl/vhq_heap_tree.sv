@@ -12,7 +12,7 @@ module vhq_heap_tree
     input  logic                                clk,
     input  logic                                rst_n,
     output logic                                tree_init_done,
-    // passes, at most one every two cycles
+    // passes, at most one a cycle
     input  logic                                op_valid,
     input  heap_op_t                            op,
     input  logic                                op_report,
@@ -87,10 +87,12 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
   // Pass pipeline
   // ---------------------------------------------------------------------------
-  // Step s handles level DEEPEST - s. A pass reads the level's row in its read
-  // cycle and writes it in the next, and the following pass reads the row one
-  // cycle after that write, so passes two cycles apart see each other's rows
-  // without bypass. Levels below the children of the entry are skipped.
+  // Step s handles level DEEPEST - s. A pass reads a level's row in the cycle
+  // it writes the level below and writes the row in the next cycle, so it
+  // climbs one level per cycle. The row address follows from the entry's
+  // position alone. A pass one cycle behind reads each row in the cycle this
+  // pass writes it and takes the written row by forwarding. Levels below the
+  // children of the entry are skipped.
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
     localparam int unsigned LEVEL = DEEPEST - step;
@@ -116,25 +118,8 @@ module vhq_heap_tree
         step_read_pass[step].report = op_report;
       end
     end else begin : g_next
-      logic  read_valid_q;
-      pass_t read_pass_q;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          read_valid_q <= 1'b0;
-        end else begin
-          read_valid_q <= step_out_valid[step-1];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (step_out_valid[step-1]) begin
-          read_pass_q <= step_out_pass[step-1];
-        end
-      end
-
-      assign step_read_valid[step] = read_valid_q;
-      assign step_read_pass[step]  = read_pass_q;
+      assign step_read_valid[step] = step_out_valid[step-1];
+      assign step_read_pass[step]  = step_out_pass[step-1];
     end
 
     // read cycle
@@ -318,6 +303,8 @@ module vhq_heap_tree
     logic [ ROW_W-1:0] ram_wr_data;
     logic [ ROW_W-1:0] ram_rd_data;
     logic [ADDR_W-1:0] ram_rd_addr_q;
+    logic              forward_q;
+    heap_row_t         forward_row_q;
 
     // A clear sweep writes empty rows over every level at once.
     always_comb begin
@@ -349,7 +336,24 @@ module vhq_heap_tree
         .init_done       (level_init_done[level])
     );
 
-    assign level_rd_data[level] = heap_row_t'(ram_rd_data);
+    // Passes one cycle apart read a row in the cycle the pass ahead writes it,
+    // which the RAM does not see, so the written row is forwarded.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forward_q <= 1'b0;
+      end else begin
+        forward_q <= level_rd_en[level] && level_wr_en[level] &&
+            (level_wr_row[level] == level_rd_row[level]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (level_rd_en[level] && level_wr_en[level]) begin
+        forward_row_q <= level_wr_data[level];
+      end
+    end
+
+    assign level_rd_data[level] = forward_q ? forward_row_q : heap_row_t'(ram_rd_data);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

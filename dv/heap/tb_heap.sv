@@ -21,7 +21,6 @@ module tb_heap;
 
   logic                      clk;
   logic                      rst_n;
-  logic                      lane_event;
   logic                      heap_init_done;
   logic                      reconf_heap_bind_valid;
   logic        [GROUP_W-1:0] reconf_heap_bind_group;
@@ -48,14 +47,6 @@ module tb_heap;
     forever #(HALF_PERIOD) clk = !clk;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_event <= 1'b0;
-    end else begin
-      lane_event <= !lane_event;
-    end
-  end
-
   vhq_heap #(
       .NUM_SUBS   (NUM_SUBS),
       .HEAP_LEVELS(HEAP_LEVELS),
@@ -63,7 +54,6 @@ module tb_heap;
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .lane_event             (lane_event),
       .heap_init_done         (heap_init_done),
       .reconf_heap_bind_valid (reconf_heap_bind_valid),
       .reconf_heap_bind_group (reconf_heap_bind_group),
@@ -105,6 +95,12 @@ module tb_heap;
   int unsigned length_max;
   longint      cycle_limit;
   int          errors;
+  int unsigned serve_percent;
+  int unsigned serve_gap;
+  longint      record_cycle;
+  longint      fast_limit;
+  longint      cycle;
+  longint      lock_cycle;
 
   // ---------------------------------------------------------------------------
   // Reference model: WF2Q+ over the children of one group
@@ -127,6 +123,7 @@ module tb_heap;
   int unsigned  model_length[NUM_SUBS];
   bit           model_known [NUM_SUBS];
   longint       model_last  [NUM_SUBS];
+  bit           model_wait  [NUM_SUBS];
   longint       model_vtime;
   int           model_head;
   int unsigned  model_children;
@@ -136,6 +133,7 @@ module tb_heap;
     group_event_kind_e kind;
     bit                cfg_bank;
     int                choices[$];
+    int unsigned       transfers;
   } expect_t;
 
   expect_t expected[$];
@@ -196,6 +194,69 @@ module tb_heap;
     model_head = -2;
   endfunction
 
+  // Children kept waiting by the engine's rule, mirrored from the datasheet:
+  // a child waits when its start is ahead of V as it is placed, and the
+  // waiting root moves to the eligible set while it has reached V, the owner
+  // of the waiting bound has not, and the bound beats the best candidate.
+  // Returns the number of such moves before the choice.
+  function automatic int unsigned model_transfers(int served);
+    int unsigned moves;
+    int          tier_low;
+    moves = 0;
+    tier_low = 2;
+    for (int sub = 0; sub < subs_used; sub++) begin
+      if ((model_state[sub] == CHILD_BACKLOG) && (int'(model_tier[sub]) < tier_low)) begin
+        tier_low = int'(model_tier[sub]);
+      end
+    end
+    forever begin
+      int     bound;
+      int     top;
+      int     best;
+      int     crossed;
+      crossed = 0;
+      bound = -1;
+      top   = -1;
+      best  = -1;
+      for (int sub = 0; sub < subs_used; sub++) begin
+        if (model_state[sub] != CHILD_BACKLOG) begin
+          continue;
+        end
+        if (model_wait[sub] && (sub != served)) begin
+          if ((int'(model_tier[sub]) == tier_low) && (model_start[sub] <= model_vtime)) begin
+            crossed++;
+          end
+          if ((bound < 0) || (model_tier[sub] < model_tier[bound]) ||
+              ((model_tier[sub] == model_tier[bound]) &&
+               (model_finish[sub] < model_finish[bound]))) begin
+            bound = sub;
+          end
+          if ((top < 0) || (model_tier[sub] < model_tier[top]) ||
+              ((model_tier[sub] == model_tier[top]) && (model_start[sub] < model_start[top]))) begin
+            top = sub;
+          end
+        end else if ((int'(model_tier[sub]) == tier_low) &&
+                     ((sub != served) || (model_start[sub] <= model_vtime))) begin
+          if ((best < 0) || (model_finish[sub] < model_finish[best])) begin
+            best = sub;
+          end
+        end
+      end
+      if ((crossed <= 1) || (bound < 0) || (int'(model_tier[bound]) != tier_low) ||
+          (model_start[bound] <= model_vtime) || (top < 0) ||
+          (int'(model_tier[top]) != tier_low) || (model_start[top] > model_vtime) ||
+          ((best >= 0) && (model_finish[bound] >= model_finish[best]))) begin
+        break;
+      end
+      model_wait[top] = 1'b0;
+      moves++;
+    end
+    if (served >= 0) begin
+      model_wait[served] = model_start[served] > model_vtime;
+    end
+    return moves;
+  endfunction
+
   function automatic void model_set_head(int sub, sub_head_t record);
     model_cls[sub]    = record.head.cls;
     model_length[sub] = record.head.length;
@@ -232,6 +293,7 @@ module tb_heap;
           expected.push_back(item);
         end else begin
           model_state[sub] = CHILD_BACKLOG;
+          model_wait[sub]  = model_start[sub] > model_vtime;
         end
       end
       default: begin
@@ -257,7 +319,9 @@ module tb_heap;
           model_children--;
         end
         item.kind = (record.kind == SUB_EV_SERVED) ? GROUP_EV_SERVED : GROUP_EV_RESELECT;
+        lock_cycle = cycle;
         model_choose(advance, item.choices);
+        item.transfers = model_transfers(record.head.valid ? sub : -1);
         expected.push_back(item);
       end
     endcase
@@ -322,10 +386,9 @@ module tb_heap;
   head_t       port_head;
   bit          port_locked;
   int unsigned serves_done;
+  int unsigned transfer_records;
   int unsigned deletes_done;
   int unsigned records_seen;
-  longint      lock_cycle;
-  longint      cycle;
   longint      latency_max;
   longint      latency_sum;
   int unsigned latency_count;
@@ -441,10 +504,20 @@ module tb_heap;
         model_head = sub;
       end
     end
+    record_cycle = cycle;
     port_head_valid = record.head.valid;
     port_head = record.head;
     if (item.kind != GROUP_EV_ACTIVATE) begin
       port_locked = 1'b0;
+      if ((fast_limit != 0) && (item.transfers == 0) && (cycle - lock_cycle > fast_limit) &&
+          (records_seen > subs_used)) begin
+        $display("TEST FAILED: cycle %0d a record without transfers took %0d cycles", cycle,
+                 cycle - lock_cycle);
+        errors++;
+      end
+      if (item.transfers != 0) begin
+        transfer_records++;
+      end
       latency_sum += cycle - lock_cycle;
       latency_count++;
       if (cycle - lock_cycle > latency_max) begin
@@ -467,11 +540,11 @@ module tb_heap;
   task automatic stimulus_step();
     // group decision
     if (!port_locked && port_head_valid && (serves_done < serves_wanted) &&
-        (send_queue.size() == 0) && ($urandom % 100 < 60)) begin
+        (send_queue.size() == 0) && ($urandom % 100 < serve_percent) &&
+        (cycle >= record_cycle + serve_gap)) begin
       int unsigned sub;
       sub = port_head.sub;
       port_locked = 1'b1;
-      lock_cycle  = cycle;
       if ($urandom % 100 < reselect_percent) begin
         if ($urandom % 100 < defer_percent) begin
           sub_away[sub] = 1'b1;
@@ -597,12 +670,16 @@ module tb_heap;
     recip_max        = 256 * 200;
     length_max       = 9216;
     cycle_limit      = 400000;
+    serve_percent    = 60;
+    serve_gap        = 0;
+    fast_limit       = 0;
   endtask
 
   task automatic configure_subs();
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       model_state[sub]  = CHILD_IDLE;
       model_known[sub]  = 1'b0;
+      model_wait[sub]   = 1'b0;
       model_last[sub]   = 0;
       sub_backlog[sub]  = 0;
       sub_away[sub]     = 1'b0;
@@ -701,11 +778,13 @@ module tb_heap;
     errors                  = 0;
     cycle                   = 0;
     latency_max             = 0;
+    record_cycle            = 0;
     latency_sum             = 0;
     latency_count           = 0;
     port_head_valid         = 1'b0;
     port_locked             = 1'b0;
     serves_done             = 0;
+    transfer_records        = 0;
     expect_errors           = 1'b0;
     overflow_wanted         = 1'b0;
     overflow_sent           = 1'b0;
@@ -728,6 +807,19 @@ module tb_heap;
         activate_percent = 60;
         delete_percent   = 0;
         reselect_percent = 0;
+      end
+      // A lone group at the loop of the microarchitecture document: each
+      // served record arrives 8 cycles after the previous group record.
+      "loop": begin
+        subs_used        = (NUM_SUBS < 16) ? NUM_SUBS : 16;
+        backlog_max      = 100000;
+        activate_percent = 100;
+        reselect_percent = 0;
+        delete_percent   = 0;
+        ready_percent    = 100;
+        serve_percent    = 100;
+        serve_gap        = 8;
+        fast_limit       = 2;
       end
       "tiers": begin
         excess_percent = 50;
@@ -835,8 +927,8 @@ module tb_heap;
                cycle);
       errors++;
     end
-    $display("serves %0d records %0d children %0d, turnaround mean %0.1f max %0d cycles",
-             serves_done, records_seen, model_children,
+    $display("serves %0d records %0d (%0d with transfers) children %0d, turnaround mean %0.1f max %0d cycles",
+             serves_done, records_seen, transfer_records, model_children,
              (latency_count != 0) ? real'(latency_sum) / latency_count : 0.0, latency_max);
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -71,3 +71,9 @@ heap_tiny_full_F     := $(HEAP_F)
 heap_tiny_full_TOP   := $(HEAP_TOP)
 heap_tiny_full_SEEDS := 1
 heap_tiny_full_ARGS  := +test=full -G NUM_SUBS=32 -G HEAP_LEVELS=3
+
+TESTS += heap_loop
+heap_loop_F     := $(HEAP_F)
+heap_loop_TOP   := $(HEAP_TOP)
+heap_loop_SEEDS := 1 2
+heap_loop_ARGS  := +test=loop

@@ -1,0 +1,194 @@
+// =============================================================================
+// vhq_heap_choose.sv
+// WF2Q+ choice of a heap group's next head
+// =============================================================================
+
+module vhq_heap_choose
+  import vhq_pkg::*;
+  import vhq_stamp_pkg::*;
+  import vhq_heap_pkg::*;
+(
+    input  logic                     clk,
+    // order stage: every compare against the settled roots
+    input  logic                     order_en,
+    input  ext_stamp_t               order_vtime,
+    input  logic       [  LEN_W-1:0] order_advance,
+    input  logic                     order_child_valid,
+    input  heap_node_t               order_child,
+    input  logic       [STAMP_W-1:0] order_child_service,
+    input  heap_mins_t               order_roots,
+    // choice, one cycle later
+    output heap_node_t               child_node,
+    output heap_sum_t                choice_eligible,
+    output heap_sum_t                choice_waiting,
+    output heap_sum_t                choice_bound,
+    output ext_stamp_t               vtime_next,
+    output logic                     child_eligible,
+    output logic                     pick_bound,
+    output logic                     pick_waiting,
+    output logic                     pick_child,
+    output logic                     pick_eligible,
+    output logic                     transfer
+);
+
+  // ---------------------------------------------------------------------------
+  // Order stage
+  // ---------------------------------------------------------------------------
+  // Each flag is the sign of a sum of at most four stamps, one carry-save
+  // level ahead of the adder, so no finish or advanced V is formed before a
+  // compare.
+
+  heap_sum_t          top_eligible;
+  heap_sum_t          top_waiting;
+  heap_sum_t          top_bound;
+  heap_key_t          top_next;
+  tier_e              tier_low;
+  logic [STAMP_W-1:0] child_finish;
+  logic [STAMP_W-1:0] base_value;
+
+  logic               child_valid_q;
+  ext_stamp_t         base_q;
+  logic               eligible_in_q;
+  logic               waiting_in_q;
+  logic               child_in_q;
+  logic               bound_in_q;
+  logic               child_before_waiting_q;
+  logic               waiting_before_child_q;
+  logic               base_before_child_q;
+  logic               base_before_waiting_q;
+  logic               base_before_bound_q;
+  logic               waiting_before_bound_q;
+  logic               child_before_bound_q;
+  logic               child_less_eligible_q;
+  logic               bound_less_eligible_q;
+  logic               bound_less_child_q;
+  logic               next_in_q;
+  logic               base_before_next_q;
+  logic               child_before_next_q;
+  logic               waiting_before_next_q;
+  logic               waiting_less_eligible_q;
+  logic               waiting_less_child_q;
+
+  assign top_eligible = order_roots.eligible;
+  assign top_waiting  = order_roots.waiting;
+  assign top_bound    = order_roots.bound;
+  assign top_next     = order_roots.waiting_next;
+  assign child_finish = order_child.start + order_child_service;
+  assign base_value   = order_vtime.value + STAMP_W'(order_advance);
+
+  always_comb begin
+    tier_low = TIER_EXCESS;
+    if ((top_eligible.valid && (top_eligible.node.tier == TIER_COMMITTED)) ||
+        (top_waiting.valid && (top_waiting.node.tier == TIER_COMMITTED)) ||
+        (order_child_valid && (order_child.tier == TIER_COMMITTED))) begin
+      tier_low = TIER_COMMITTED;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_en) begin
+      child_valid_q          <= order_child_valid;
+      child_node             <= order_child;
+      child_node.finish      <= child_finish;
+      base_q                 <= ext_advance(order_vtime, order_advance);
+      eligible_in_q          <= top_eligible.valid && (top_eligible.node.tier == tier_low);
+      waiting_in_q           <= top_waiting.valid && (top_waiting.node.tier == tier_low);
+      bound_in_q             <= top_bound.valid && (top_bound.node.tier == tier_low);
+      child_in_q             <= order_child_valid && (order_child.tier == tier_low);
+      child_before_waiting_q <= stamp_before(order_child.start, top_waiting.node.start);
+      waiting_before_child_q <= stamp_before(top_waiting.node.start, order_child.start);
+      base_before_child_q    <= stamp_before(base_value, order_child.start);
+      base_before_waiting_q  <= stamp_before(base_value, top_waiting.node.start);
+      base_before_bound_q    <= stamp_before(base_value, top_bound.node.start);
+      waiting_before_bound_q <= stamp_before(top_waiting.node.start, top_bound.node.start);
+      child_before_bound_q   <= stamp_before(order_child.start, top_bound.node.start);
+      child_less_eligible_q  <= stamp_before(child_finish, top_eligible.node.finish);
+      bound_less_eligible_q  <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
+      bound_less_child_q     <= stamp_before(top_bound.node.finish, child_finish);
+      next_in_q              <= top_next.valid && (top_next.tier == tier_low);
+      base_before_next_q     <= stamp_before(base_value, top_next.start);
+      child_before_next_q    <= stamp_before(order_child.start, top_next.start);
+      waiting_before_next_q  <= stamp_before(top_waiting.node.start, top_next.start);
+      waiting_less_eligible_q <= stamp_before(top_waiting.node.finish, top_eligible.node.finish);
+      waiting_less_child_q   <= stamp_before(top_waiting.node.finish, child_finish);
+      choice_eligible        <= top_eligible;
+      choice_waiting         <= top_waiting;
+      choice_bound           <= top_bound;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Choice
+  // ---------------------------------------------------------------------------
+  // Only the lowest backlogged tier takes part. When none of its children has
+  // reached V + L, V jumps to the smallest start of that tier. The waiting
+  // root is a candidate when it alone has reached V. The waiting bound is the
+  // smallest (tier, finish) of every waiting child: when its owner has
+  // reached V it is a candidate itself, and when it has not and it still
+  // beats the best candidate while several waiting children have reached V,
+  // the waiting root moves to the eligible heap and the choice is made again
+  // on the settled roots.
+
+  logic jump;
+  logic jump_to_child;
+  logic bound_eligible;
+  logic waiting_eligible;
+  logic next_eligible;
+  logic child_candidate;
+  logic bound_candidate;
+  logic waiting_alone;
+  logic waiting_candidate;
+
+  assign jump_to_child = child_in_q && (!waiting_in_q || !waiting_before_child_q);
+  assign jump = !eligible_in_q && (waiting_in_q || child_in_q) &&
+      (jump_to_child ? base_before_child_q : base_before_waiting_q);
+
+  always_comb begin
+    vtime_next = base_q;
+    if (jump) begin
+      vtime_next = ext_ahead_of(base_q, jump_to_child ? child_node.start :
+                                                        choice_waiting.node.start);
+    end
+  end
+
+  always_comb begin
+    if (!jump) begin
+      child_eligible   = !base_before_child_q;
+      bound_eligible   = !base_before_bound_q;
+      waiting_eligible = !base_before_waiting_q;
+      next_eligible    = !base_before_next_q;
+    end else if (jump_to_child) begin
+      child_eligible   = 1'b1;
+      bound_eligible   = !child_before_bound_q;
+      waiting_eligible = !child_before_waiting_q;
+      next_eligible    = !child_before_next_q;
+    end else begin
+      child_eligible   = !waiting_before_child_q;
+      bound_eligible   = !waiting_before_bound_q;
+      waiting_eligible = 1'b1;
+      next_eligible    = !waiting_before_next_q;
+    end
+  end
+
+  // When the bound's owner has reached V it is the best waiting child, and
+  // when only the root has, the root is.
+  assign child_candidate = child_in_q && child_eligible;
+  assign bound_candidate = bound_in_q && bound_eligible;
+  assign waiting_alone = !(next_in_q && next_eligible);
+  assign waiting_candidate = waiting_in_q && waiting_eligible && waiting_alone && !bound_candidate;
+  assign pick_bound = bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
+      (!child_candidate || bound_less_child_q);
+  assign pick_waiting = waiting_candidate && (!eligible_in_q || waiting_less_eligible_q) &&
+      (!child_candidate || waiting_less_child_q);
+  assign pick_child = !pick_bound && !pick_waiting && child_candidate &&
+      (!eligible_in_q || child_less_eligible_q);
+  assign pick_eligible = !pick_bound && !pick_waiting && !pick_child && eligible_in_q;
+  assign transfer = waiting_in_q && waiting_eligible && !waiting_alone && bound_in_q &&
+      !bound_candidate &&
+      (!(pick_child || pick_eligible) || (pick_child && bound_less_child_q) ||
+       (pick_eligible && bound_less_eligible_q));
+
+  logic unused_child_valid;
+  assign unused_child_valid = child_valid_q;
+
+endmodule
