@@ -375,13 +375,12 @@ Heads of one group are chosen one after another, each from the state that
 the previous service left, so a group alone on its port can be decided no
 faster than the head-choice loop: from the decision of a head to the next
 head of its group being in place at the port. The loop is built to close in
-9 cycles,
-so one backlogged group, or one backlogged subscriber alone in its group,
-holds a 25 Gb/s port of 64-byte frames (one frame per 11.4 cycles). The cycle
-budget is given in the timing document, section 2.
+9 cycles, so one backlogged group, or one backlogged subscriber alone in its
+group, holds a 25 Gb/s port of 64-byte frames (one frame per 11.4 cycles).
+The cycle budget is given in the timing document, section 2.
 
-The loop applies the service. When a group is decided, ``vhq_port`` sends the
-decision straight to the class selector on ``port_csel_serve``. The class
+The loop applies the service. When a group is decided, the decision goes
+straight to the class selector on ``port_csel_serve``. The class
 selector charges the service to the subscriber and chooses its next head,
 ``vhq_dwrr`` (or the group's heap engine) charges the group and chooses the
 group's next head, and ``vhq_port`` takes it as a ``GROUP_EV_SERVED`` record.
