@@ -206,20 +206,23 @@ package vhq_heap_pkg;
     return result;
   endfunction
 
-  // Minima of one entry alone
+  // Minima of one entry alone. A minimum that is not valid is all zero, so
+  // every merge of such minima is all zero too.
   function automatic heap_mins_t mins_own(input slot_state_e state, input heap_pos_t pos,
                                           input heap_node_t node);
     heap_mins_t result;
     result = '0;
-    result.eligible.pos  = pos;
-    result.eligible.node = node;
-    result.waiting.pos   = pos;
-    result.waiting.node  = node;
-    result.bound.pos     = pos;
-    result.bound.node    = node;
-    result.eligible.valid = (state == SLOT_ELIGIBLE);
-    result.waiting.valid  = (state == SLOT_WAITING);
-    result.bound.valid    = (state == SLOT_WAITING);
+    if (state == SLOT_ELIGIBLE) begin
+      result.eligible.valid = 1'b1;
+      result.eligible.pos   = pos;
+      result.eligible.node  = node;
+    end
+    if (state == SLOT_WAITING) begin
+      result.waiting.valid = 1'b1;
+      result.waiting.pos   = pos;
+      result.waiting.node  = node;
+      result.bound         = result.waiting;
+    end
     return result;
   endfunction
 

@@ -1,0 +1,38 @@
+// =============================================================================
+// vhq_heap_bind.sv
+// Binds the heap engine checker
+// =============================================================================
+
+bind vhq_heap vhq_heap_chk #(
+    .NUM_SUBS   (NUM_SUBS),
+    .HEAP_LEVELS(HEAP_LEVELS)
+) u_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done_q         (init_done_q),
+    .csel_heap_head_valid(csel_heap_head_valid),
+    .csel_heap_head_ready(csel_heap_head_ready),
+    .heap_port_head_valid(heap_port_head_valid),
+    .heap_port_head_ready(heap_port_head_ready),
+    .heap_port_head      (heap_port_head),
+    .heap_reconf_clearing(heap_reconf_clearing),
+    .sweep_start         (sweep_start),
+    .sweep_busy_q        (sweep_busy_q),
+    .opq_issue           (opq_issue),
+    .opq_head            (opq_q[0]),
+    .ops_queued          (opq_count_q != '0),
+    .delete_open         (exec_valid_q && (exec_event_q.kind == KIND_DELETE) &&
+                          (exec_step_q == STEP_OLD)),
+    .head_valid_q        (head_valid_q),
+    .head_pos_q          (head_pos_q),
+    .head_node_q         (head_node_q),
+    .children_q          (children_q),
+    .map_ram_wr_en       (map_ram_wr_en),
+    .map_ram_wr_sub      (map_ram_wr_sub),
+    .map_ram_wr_data     (map_ram_wr_data),
+    .tree_busy           (tree_busy),
+    .level_wr_en         (u_tree.level_wr_en),
+    .level_wr_row        (u_tree.level_wr_row),
+    .level_wr_data       (u_tree.level_wr_data),
+    .root_q              (u_tree.root_q)
+);
