@@ -209,11 +209,11 @@ The table below lists the pipeline stages.
 Stage  Work
 =====  ==================================================================
 0      lane and hazard check, arbitration, row and configuration reads
-1      RAM read data, configuration data, class reciprocal select
-2      class update, activation start, V + L, first multiply stage,
-       blocked-class starts
-3      multiply sums, start order, start against V + L, blocked-class
-       finishes
+1      RAM read data, configuration data, class reciprocal select, head
+       lengths of the multiplies, V + L, lag of each class behind V
+2      class update, activation start, first multiply stage, blocked-class
+       starts and finishes
+3      multiply sums, start order, start against V + L
 4      finish order, V jump, head choice, deferral decision
 5      row write, head into the output queue, backlog pulse, list append
 =====  ==================================================================
@@ -262,13 +262,35 @@ records taken per lane                         1 per 2 cycles
 stall of a record behind its own subscriber    up to 5 cycles
 =============================================  ===========
 
-Synthesis of a 16-subscriber build at the slow corner meets the 2,353 ps
-clock by the pre-layout estimate, with 10 ps of slack, and the mapped netlist
-misses it by 54 ps (93 ps in the same run before the deferred lists and the
-blocked-class rules were added). Stages 2, 3
-and 4 are all close to the period. Stage 0 has a combinational path from the
-record ports through the row hazard check to the RAM and configuration read
-ports.
+The row leaves the RAM early in stage 1, so the work that needs only the
+row and the record is done there: the head length of every multiply lane,
+V + L and the distance of each class start behind V. Each subscriber lane
+registers its own copy of the subscriber reciprocal, cleared while its class
+has no head, so that no register drives all eight multipliers.
+
+Synthesis of the full-size unit at the slow corner
+(``make synth-unit UNIT=vhq_csel FLIST=rtl/vhq_csel.f``) gives the figures
+below. The netlist slacks take an ideal clock and wires by fan-out. They are
+pessimistic and serve to rank paths.
+
+=============================================  ============
+Figure                                         Value
+=============================================  ============
+WNS, estimate                                  37 ps
+WNS, netlist                                   -159 ps
+TNS, netlist                                   -14,604 ps
+worst multiply path, netlist                   -5 ps
+cells                                          59,455
+registers                                      9,743
+area                                           70,202 um2
+=============================================  ============
+
+Before the stage-1 work was added, the same target gave -2 ps by the
+estimate, and the multiply paths were the worst of the unit in the netlist at
+-111 ps (-101 ps on V + L). The worst netlist paths left start at the record
+ports. The path from ``qtab_csel_event`` through the row hazard check and
+the restore grant to the deferred-list counters is -159 ps, and the path from
+``port_csel_allowed`` through the head choice to the row write is -74 ps.
 
 1.7 Stamp pipeline
 ==================

@@ -126,7 +126,6 @@ module vhq_csel
   sub_cfg_t                                      cfg_s2;
   class_profile_t                                profile_s1;
   logic           [      RECIP_W-1:0]            class_recip_s1;
-  logic           [      RECIP_W-1:0]            class_recip_s2;
   logic                                          corrected_s2;
   logic           [       PORT_W-1:0]            port_s2;
   logic           [      CLASSES-1:0]            allowed_s2;
@@ -409,7 +408,6 @@ module vhq_csel
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      class_recip_s2   <= class_recip_s1;
       op_s2            <= op_s1;
       row_s2           <= ram_rd_data;
       cfg_s2           <= reconf_csel_subcfg;
@@ -439,11 +437,15 @@ module vhq_csel
   vhq_csel_stamp u_stamp (
       .clk             (clk),
       .rst_n           (rst_n),
+      .valid_s1        (valid_s1),
+      .op_s1           (op_s1),
+      .row_s1          (ram_rd_data),
       .valid_s2        (valid_s2),
       .op_s2           (op_s2),
       .row_s2          (row_s2),
       .cfg_s2          (cfg_s2),
-      .class_recip_s2  (class_recip_s2),
+      .class_recip_s1  (class_recip_s1),
+      .sub_recip_s1    (reconf_csel_subcfg.recip_weight),
       .allowed_s2      (allowed_s2),
       .valid_s4        (valid_s4),
       .op_s4           (op_s4),

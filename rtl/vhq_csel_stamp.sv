@@ -10,12 +10,17 @@ module vhq_csel_stamp
 (
     input  logic                          clk,
     input  logic                          rst_n,
+    // stage 1 input
+    input  logic                          valid_s1,
+    input  op_t                           op_s1,
+    input  class_row_t                    row_s1,
+    input  logic       [     RECIP_W-1:0] class_recip_s1,
+    input  logic       [     RECIP_W-1:0] sub_recip_s1,
     // stage 2 input
     input  logic                          valid_s2,
     input  op_t                           op_s2,
     input  class_row_t                    row_s2,
     input  sub_cfg_t                      cfg_s2,
-    input  logic       [     RECIP_W-1:0] class_recip_s2,
     input  logic       [     CLASSES-1:0] allowed_s2,
     // stage 4 output
     output logic                          valid_s4,
@@ -46,22 +51,79 @@ module vhq_csel_stamp
   } carry_t;
 
   // ---------------------------------------------------------------------------
+  // Stage 1: lengths, V + L and lag of each class
+  // ---------------------------------------------------------------------------
+
+  // These need only the row and the record, and the row leaves the RAM early
+  // in stage 1, so they are taken off the multiply and compare stages.
+  logic       [     CLASSES-1:0][  LEN_W-1:0] head_length_s1;
+  logic       [       LEN_W-1:0]              advance_length_s1;
+  logic       [     CLASSES-1:0]              announced_s1;
+  logic       [FAIR_CLASSES-1:0]              lagging_s1;
+  logic       [FAIR_CLASSES-1:0][STAMP_W-1:0] restamp_delta_s1;
+  logic       [     CLASSES-1:0][  LEN_W-1:0] head_length_s2;
+  ext_stamp_t                                 advanced_s2;
+  logic       [FAIR_CLASSES-1:0]              lagging_s2;
+  logic       [FAIR_CLASSES-1:0][STAMP_W-1:0] restamp_delta_s2;
+  logic       [       LANES-1:0][RECIP_W-1:0] lane_recip_s2;
+
+  // Each subscriber lane keeps its own copy of the reciprocal, cleared when
+  // its class has no head, so that no register drives all eight multipliers
+  // and an idle lane does not toggle.
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      announced_s1[cls] = op_s1.class_select[cls] ? op_s1.next_valid : row_s1.announced[cls];
+    end
+  end
+
+  always_comb begin
+    head_length_s1 = row_s1.head_length;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      if (op_s1.class_select[cls] && op_s1.next_valid &&
+          !((op_s1.kind == OP_ACTIVATE) && row_s1.announced[cls])) begin
+        head_length_s1[cls] = op_s1.next_length;
+      end
+    end
+  end
+
+  assign advance_length_s1 = ((op_s1.kind == OP_SERVED) && is_fair(
+      op_s1.decide.cls
+  )) ? op_s1.decide.length : '0;
+
+  always_comb begin
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      lagging_s1[index]       = stamp_before(row_s1.fair[index].start, row_s1.vtime.value);
+      restamp_delta_s1[index] = row_s1.vtime.value - row_s1.fair[index].start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      head_length_s2            <= head_length_s1;
+      advanced_s2               <= ext_advance(row_s1.vtime, advance_length_s1);
+      lagging_s2                <= lagging_s1;
+      restamp_delta_s2          <= restamp_delta_s1;
+      lane_recip_s2[CLASS_LANE] <= class_recip_s1;
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        lane_recip_s2[cls+1] <= announced_s1[cls] ? sub_recip_s1 : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 2: served or activated class
   // ---------------------------------------------------------------------------
 
-  logic       [     CLASS_W-1:0]              cls_s2;
-  logic       [     CLASS_W-1:0]              index_s2;
-  logic                                       fair_s2;
-  ext_stamp_t                                 class_finish_s2;
-  class_row_t                                 row_next_s2;
-  logic                                       stamped_s2;
-  ext_stamp_t                                 class_start_s2;
-  logic       [       LEN_W-1:0]              advance_length_s2;
-  ext_stamp_t                                 advanced_s2;
-  carry_t                                     carry_s2;
-  logic       [FAIR_CLASSES-1:0]              restamp_s2;
-  logic       [     CLASSES-1:0]              announced_next_s2;
-  logic       [FAIR_CLASSES-1:0][STAMP_W-1:0] restamp_delta_s2;
+  logic       [     CLASS_W-1:0] cls_s2;
+  logic       [     CLASS_W-1:0] index_s2;
+  logic                          fair_s2;
+  ext_stamp_t                    class_finish_s2;
+  class_row_t                    row_next_s2;
+  logic                          stamped_s2;
+  ext_stamp_t                    class_start_s2;
+  carry_t                        carry_s2;
+  logic       [FAIR_CLASSES-1:0] restamp_s2;
+  logic       [     CLASSES-1:0] announced_next_s2;
 
   assign cls_s2   = op_s2.decide.cls;
   assign fair_s2  = is_fair(cls_s2);
@@ -76,19 +138,13 @@ module vhq_csel_stamp
     end
   end
 
-  // The class select is decoded on entry, so the head lengths that feed the
-  // subscriber multiplies pass through a single mux here.
   always_comb begin
-    row_next_s2       = row_s2;
-    stamped_s2        = 1'b0;
-    class_start_s2    = class_finish_s2;
-    advance_length_s2 = '0;
+    row_next_s2             = row_s2;
+    row_next_s2.head_length = head_length_s2;
+    stamped_s2              = 1'b0;
+    class_start_s2          = class_finish_s2;
 
     for (int cls = 0; cls < CLASSES; cls++) begin
-      if (op_s2.class_select[cls] && op_s2.next_valid &&
-          !((op_s2.kind == OP_ACTIVATE) && row_s2.announced[cls])) begin
-        row_next_s2.head_length[cls] = op_s2.next_length;
-      end
       if (op_s2.class_select[cls]) begin
         row_next_s2.announced[cls] = op_s2.next_valid;
       end
@@ -97,9 +153,6 @@ module vhq_csel_stamp
     unique case (op_s2.kind)
       OP_SERVED: begin
         stamped_s2 = fair_s2 && op_s2.next_valid;
-        if (fair_s2) begin
-          advance_length_s2 = op_s2.decide.length;
-        end
       end
 
       // A repeated activation of an announced class changes nothing.
@@ -135,13 +188,9 @@ module vhq_csel_stamp
     for (int index = 0; index < FAIR_CLASSES; index++) begin
       restamp_s2[index] = (op_s2.kind != OP_TABLE) &&
           announced_next_s2[index+STRICT_CLASSES] && !allowed_s2[index+STRICT_CLASSES] &&
-          !(stamped_s2 && (index_s2 == CLASS_W'(index))) &&
-          stamp_before(row_s2.fair[index].start, row_s2.vtime.value);
-      restamp_delta_s2[index] = row_s2.vtime.value - row_s2.fair[index].start;
+          !(stamped_s2 && (index_s2 == CLASS_W'(index))) && lagging_s2[index];
     end
   end
-
-  assign advanced_s2 = ext_advance(row_s2.vtime, advance_length_s2);
 
   always_comb begin
     carry_s2.op            = op_s2;
@@ -159,13 +208,12 @@ module vhq_csel_stamp
 
   // Lane 0 stamps the class. Lanes 1 to 8 compute the subscriber finish for
   // every class that could become the head, so the choice needs no multiply.
-  logic       [LANES-1:0][  EXT_W-1:0] lane_start_s2;
-  logic       [LANES-1:0][  LEN_W-1:0] lane_length_s2;
-  logic       [LANES-1:0][RECIP_W-1:0] lane_recip_s2;
-  logic       [LANES-1:0][  EXT_W-1:0] lane_start_s4;
-  logic       [LANES-1:0][  EXT_W-1:0] lane_finish_s4;
-  ext_stamp_t                          sub_base_s2;
-  carry_t                              carry_s4;
+  logic       [LANES-1:0][EXT_W-1:0] lane_start_s2;
+  logic       [LANES-1:0][LEN_W-1:0] lane_length_s2;
+  logic       [LANES-1:0][EXT_W-1:0] lane_start_s4;
+  logic       [LANES-1:0][EXT_W-1:0] lane_finish_s4;
+  ext_stamp_t                        sub_base_s2;
+  carry_t                            carry_s4;
 
   // A reselected or returning subscriber keeps the start of its unserved head.
   assign sub_base_s2 = ((op_s2.kind == OP_RESELECT) || (op_s2.kind == OP_RESTORE) ||
@@ -174,11 +222,9 @@ module vhq_csel_stamp
   always_comb begin
     lane_start_s2[CLASS_LANE]  = class_start_s2;
     lane_length_s2[CLASS_LANE] = op_s2.next_length;
-    lane_recip_s2[CLASS_LANE]  = class_recip_s2;
     for (int cls = 0; cls < CLASSES; cls++) begin
       lane_start_s2[cls+1]  = sub_base_s2;
-      lane_length_s2[cls+1] = row_next_s2.head_length[cls];
-      lane_recip_s2[cls+1]  = cfg_s2.recip_weight;
+      lane_length_s2[cls+1] = head_length_s2[cls];
     end
   end
 
@@ -235,11 +281,10 @@ module vhq_csel_stamp
   end
 
   // Finish of each re-stamped class
-  logic       [FAIR_CLASSES-1:0]              restamp_s3;
-  logic       [FAIR_CLASSES-1:0][STAMP_W-1:0] restamp_delta_s3;
-  ext_stamp_t [FAIR_CLASSES-1:0]              restamp_finish_s3;
-  logic       [FAIR_CLASSES-1:0]              restamp_s4;
-  ext_stamp_t [FAIR_CLASSES-1:0]              restamp_finish_s4;
+  logic       [FAIR_CLASSES-1:0] restamp_s3;
+  ext_stamp_t [FAIR_CLASSES-1:0] restamp_finish_s3;
+  logic       [FAIR_CLASSES-1:0] restamp_s4;
+  ext_stamp_t [FAIR_CLASSES-1:0] restamp_finish_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,15 +298,12 @@ module vhq_csel_stamp
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      restamp_delta_s3 <= restamp_delta_s2;
       for (int index = 0; index < FAIR_CLASSES; index++) begin
-        restamp_finish_s3[index] <= row_s2.fair[index].finish;
+        restamp_finish_s3[index] <= row_s2.fair[index].finish + EXT_W'(restamp_delta_s2[index]);
       end
     end
     if (valid_s3) begin
-      for (int index = 0; index < FAIR_CLASSES; index++) begin
-        restamp_finish_s4[index] <= restamp_finish_s3[index] + EXT_W'(restamp_delta_s3[index]);
-      end
+      restamp_finish_s4 <= restamp_finish_s3;
     end
   end
 
@@ -329,6 +371,6 @@ module vhq_csel_stamp
   // ---------------------------------------------------------------------------
 
   logic unused_fields;
-  assign unused_fields = ^{lane_start_s4, advanced_s3.epoch};
+  assign unused_fields = ^{lane_start_s4, advanced_s3.epoch, op_s1, row_s1};
 
 endmodule
