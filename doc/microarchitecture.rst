@@ -509,33 +509,25 @@ does today. Up to four records wait in parking slots, and
 ``port_csel_serve_ready`` is low while all four are full. A view that wakes a
 record is forwarded to it in the cycle it is written.
 
-The stages of a served record are listed below. The record is taken in
-cycle s0 and its ``csel_dwrr_head`` is valid in the cycle after s4, five
-cycles after it was taken, as today.
+A served record runs through the existing pipeline (section 1.6 of the class
+selector datasheet) and its ``csel_dwrr_head`` is valid five cycles after it
+is taken, as today. The table below gives what changes in each stage.
 
 =====  =====================================================================
-Stage  Work
+Stage  Change for a served record
 =====  =====================================================================
-s0     record taken, class row, look-ahead row and subscriber configuration
-       read with the record's ``cfg_bank``
-s1     rows corrected, ``head_seq`` and slot of class ``c`` checked, class
-       reciprocal selected, proceed or park decided
-s2     partial products of the next frame of class ``c`` and of the eight
-       subscriber head candidates, every start (class ``c`` starting at its
-       old finish) against V + L as the sign of a three-input sum, pairwise
-       starts and finishes of the other classes
-s3     finish of class ``c`` against each other finish as the sign of a
-       four-input sum of the partial products (no finish is formed before
-       the compare), candidate subscriber finishes added
-s4     V jump, head choice, subscriber stamps selected, output register
-       loaded, row written
+0      look-ahead row read beside the class row, in the same cycle
+1      ``head_seq``, slot and ``inflight`` of class ``c`` checked, proceed
+       or park decided, the slot's length taken as the new head length of
+       class ``c`` in place of the view's
+2-4    unchanged
+5      ``head_seq`` of class ``c`` advanced in the row write, group count
+       of outstanding views raised
 =====  =====================================================================
 
-The finish of class ``c`` is formed in s3 only for the row write, off the
-choice path. The output record carries the new subscriber head, its stamps,
-quantum and reciprocals as ``SUB_EV_SERVED`` does today. A record that
-waited for its view enters at s0 again with the view forwarded and takes the
-same five cycles.
+A record that waited for its view enters stage 0 again with the view
+forwarded and takes the same five cycles. A parked record leaves its parking
+slot in the cycle it re-enters.
 
 3.4 DWRR engine
 ---------------

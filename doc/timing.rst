@@ -190,14 +190,15 @@ the cycle in which the port arbiter chooses the group.
 Cycle    Unit        Work
 =======  ==========  ============================================================
 D        vhq_port    group chosen and locked, decision register loaded
-D+1      vhq_csel    s0: served record taken, class row, look-ahead row and
+D+1      vhq_csel    stage 0: served record taken, class row, look-ahead row and
                      subscriber configuration read
-D+2      vhq_csel    s1: rows corrected, look-ahead checked, class reciprocal
-                     selected
-D+3      vhq_csel    s2: partial products, starts against V + L
-D+4      vhq_csel    s3: served class against the other finishes, candidate
-                     subscriber finishes
-D+5      vhq_csel    s4: V jump, head choice, output register loaded
+D+2      vhq_csel    stage 1: rows corrected, look-ahead checked, reciprocals,
+                     head lengths, V + L
+D+3      vhq_csel    stage 2: class update, first multiply stage
+D+4      vhq_csel    stage 3: multiply sums, starts against V + L
+D+5      vhq_csel    stage 4: finish order, V jump, head choice
+D+6      vhq_csel    stage 5: row written, record offered through the empty
+                     output queue
 D+6      vhq_dwrr    ``SUB_EV_SERVED`` taken, stay, credit or candidate chosen,
                      group record loaded
 D+7      vhq_port    ``GROUP_EV_SERVED`` taken, lock released
@@ -207,11 +208,9 @@ D+9      vhq_port    next decision of the group
 
 A served record that arrives in an event-lane cycle claimed by an event
 operation waits one cycle, which makes that loop 10 cycles. Each stage holds
-at most one 32-bit add or compare level, or one of the two
-stages of a multiply. The compares of s2 and s3 are the signs of three- and
-four-input sums, which take one carry-save level ahead of the adder. A heap
-engine takes two cycles for its step instead of one, which makes its loop 10
-cycles.
+at most one 32-bit add or compare level, or one of the two stages of a
+multiply, as the class selector's pipeline does today. A heap engine takes
+two cycles for its step instead of one, which makes its loop 10 cycles.
 
 2.2 Work off the loop
 =====================
