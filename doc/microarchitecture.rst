@@ -486,7 +486,8 @@ activation at the head of the stream waits for its event lane. It keeps three ne
   set by an activation and advanced by one with every served record of the
   class;
 * per group, the number of served records taken whose view has not been
-  taken (two bits a group, in flops).
+  taken (two bits a group, in flops). The fork in the top makes sure that a
+  record is taken no later than its view.
 
 A served record reads the class row and the look-ahead row in the same cycle.
 It may use the look-ahead only when the views of all earlier decisions of its
@@ -516,13 +517,13 @@ is taken, as today. The table below gives what changes in each stage.
 =====  =====================================================================
 Stage  Change for a served record
 =====  =====================================================================
-0      look-ahead row read beside the class row, in the same cycle
+0      look-ahead row read beside the class row, in the same cycle, group
+       count of outstanding views raised
 1      ``head_seq``, slot and ``inflight`` of class ``c`` checked, proceed
        or park decided, the slot's length taken as the new head length of
        class ``c`` in place of the view's
 2-4    unchanged
-5      ``head_seq`` of class ``c`` advanced in the row write, group count
-       of outstanding views raised
+5      ``head_seq`` of class ``c`` advanced in the row write
 =====  =====================================================================
 
 A record that waited for its view enters stage 0 again with the view
