@@ -430,7 +430,7 @@ and the view pass runs from the queue table to the class selector.
 ======================  ========  ========  ===================  =============================
 Stream                  From      To        Payload              Pass
 ======================  ========  ========  ===================  =============================
-``port_csel_serve``     vhq_top   vhq_csel  ``decide_t``         loop, new
+``port_csel_serve``     vhq_port  vhq_csel  ``decide_t``         loop, new
 ``csel_dwrr_head``      vhq_csel  vhq_dwrr  ``sub_head_t``       loop (``SUB_EV_SERVED``)
 ``dwrr_port_head``      vhq_dwrr  vhq_port  ``group_head_t``     loop (``GROUP_EV_SERVED``)
 ``port_qtab_decide``    vhq_port  vhq_qtab  ``decide_t``         view
@@ -462,12 +462,11 @@ the queue-table datasheet for waiting and held heads apply to the served
 class as before (a waiting head is announced by the fill that completes it, a
 held queue by its first retirement).
 
-The port stage keeps its one decision stream (``port_decide`` in the top),
-and ``vhq_top`` forks it into ``port_csel_serve`` and ``port_qtab_decide``.
-Each branch has its own valid, and the port's register is free for the next
-decision when both have been taken. ``port_qtab_decide_valid`` is high only
-in or after the cycle in which ``port_csel_serve`` is taken, so the view of a
-decision never reaches the class selector before its served record.
+The port sends ``port_csel_serve`` and ``port_qtab_decide`` from one decision
+register. Each stream has its own valid, and the register is free for the
+next decision when both have been taken. ``port_qtab_decide_valid`` is high
+only in or after the cycle in which ``port_csel_serve`` is taken, so the view
+of a decision never reaches the class selector before its served record.
 
 3.3 Class selector
 ------------------
@@ -486,8 +485,8 @@ activation at the head of the stream waits for its event lane. It keeps three ne
   set by an activation and advanced by one with every served record of the
   class;
 * per group, the number of served records taken whose view has not been
-  taken (two bits a group, in flops). The fork in the top makes sure that a
-  record is taken no later than its view.
+  taken (two bits a group, in flops). The port makes sure that a record is
+  taken no later than its view.
 
 A served record reads the class row and the look-ahead row in the same cycle.
 It may use the look-ahead only when the views of all earlier decisions of its
@@ -593,9 +592,10 @@ roots must be in place within 8 cycles of the record.
 3.6 Port stage
 --------------
 
-The port stage is unchanged. Its decision register, loaded with ``cfg_bank``
-as before, is forked in the top as section 3.2 gives, so the served record
-reaches the class selector in the cycle after the decision. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
+The port stage is unchanged but for the second stream. Its decision
+register, loaded with ``cfg_bank`` as before, feeds both streams as section
+3.2 gives, so the served record reaches the class selector in the cycle after
+the decision. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
 and the record is offered as the port's candidate from the cycle after it is
 taken (rule 4 of the port datasheet), so the group can be decided again two
 cycles after its record.
@@ -617,8 +617,8 @@ in flight. The table below gives the order that every unit keeps.
 ============  ==================================================================
 Unit          Order
 ============  ==================================================================
-vhq_port      one decision register, forked in the top, so decisions leave in
-              the order they are made on both streams
+vhq_port      one decision register, so decisions leave in the order they are
+              made on both streams
 vhq_qtab      decisions issue in order from its input register, and views and
               activations leave through one FIFO in the order of their pushes
 vhq_csel      served records of one group in decision order (the group lock),
