@@ -77,7 +77,8 @@ File                 Columns
 ``decisions.csv``    cycle, tod_ns, queue, port, length, class, subscriber, group,
                      scheduling length, tag (one row per dequeue command)
 ``enqueues.csv``     cycle, queue, length (one row per accepted enqueue)
-``config.csv``       the active configuration at the end of the test
+``config.csv``       the active configuration at the end of the test, with each
+                     group's mode and the largest quantum each subscriber had
 ===================  ============================================================
 
 2 Reference model
@@ -125,7 +126,7 @@ DWRR deficits                a subscriber never sends beyond its deficit, a
                              visit ends only when the deficit no longer covers
                              the next frame, and no subscriber is visited twice
                              in one round of another (quanta of at least one
-                             maximum frame)
+                             maximum frame, DWRR groups only)
 Error log                    the log holds the ``RSP_TIMEOUT``,
                              ``RSP_UNMATCHED``, ``RSP_LENGTH``, ``LEN_INVALID``
                              and ``QUEUE_RANGE`` records the model expects and
@@ -139,6 +140,15 @@ strict check therefore looks only at classes that were visible before the
 previous decision of the subscriber, after which the update pass chose the
 head. A subscriber that went idle after that decision is not checked, because
 its head was chosen when it became backlogged again.
+
+The DWRR check keeps each deficit as a range. A round that began before a
+commit may credit the quantum from before it, so the first credit of each
+subscriber after a commit may use either quantum. A pause since a
+subscriber's last command may have re-headed or deferred it, and the
+interface specification does not say whether a deferral keeps the deficit,
+so after such a pause the visit may end early and the deficit may restart
+from zero. Groups in WF2Q+ mode (``GROUP_CFG.MODE``) leave the DWRR check and
+are replayed from the decision log instead (Section 3).
 
 PFC is checked on the committed-head rule in the same way. A group whose head
 class is paused is blocked, so once the pause has settled no command of that
@@ -182,21 +192,37 @@ Level                Children               Bound on lead and lag
 ===================  =====================  ====================================
 WF2Q+ port           groups of a port       one maximum frame plus one byte per
                                             frame served
+WF2Q+ subscriber     subscribers of a       one maximum frame plus one byte per
+                     WF2Q+ group            frame served
 WF2Q+ class          classes 2 to 7 of a    one maximum frame plus one byte per
                      subscriber             frame served
 DWRR                 subscribers of a       twice one quantum plus one maximum
-                     group                  frame (round edges are not visible
+                     DWRR group             frame (round edges are not visible
                                             in the log)
 ===================  =====================  ====================================
 
-``wf2q_check.py`` replays the WF2Q+ rules themselves with unbounded stamps.
+The DWRR bound of the interface specification holds over whole rounds. Round
+edges are not visible in the log, and an interval between two arbitrary
+decisions holds a partial round at each end, so the script allows twice the
+bound. Across a commit the bound is taken with the larger of each child's
+quanta before and after it, and the fluid weights are those after the commit.
+A test that commits new quanta changes every quantum of the group in the same
+proportion, so that the fluid shares are the same on both sides.
+
+``wf2q_check.py`` replays the WF2Q+ rules themselves with unbounded stamps, for
+the groups of a port, the subscribers of a WF2Q+ group and the classes of a
+subscriber.
 At every decision the served child must have a start at or below the virtual
 time, after the jump to the smallest start when no child is eligible, and the
 smallest finish among the eligible children that could have been chosen.
 Stamps of children activated near a decision are kept as a range, because the
 log does not show on which side of the decision the activation landed. A
-group's head length is taken from its next decision in the log and a class's
-head from its queue's next frame. Tests that run the replay answer every
+group's or a subscriber's head length is taken from its next decision in the
+log and a class's head from its queue's next frame. A subscriber's head is
+chosen in the update pass of its group's previous decision, so subscribers
+are replayed on the committed-head rule, like classes. The interface
+specification does not give the subscriber stamps of a group that changes
+mode, so the replay starts from a configuration committed before any frame. Tests that run the replay answer every
 command within two cycles, so no head waits for a length.
 
 Both scripts print ``MEASURE`` lines and exit non-zero on a violation. The
@@ -224,9 +250,10 @@ Test                                Stimulus                                    
                                     quantum, frames of 500 to 1,500 bytes       fairness
 ``top_back_to_back_port``           16 groups on one port, 64-byte frames,      port fairness, port and class    dwrr_visit
                                     65 us lead window                           replay, rate measured
-``top_turnaround_latency``          one group alone on a 25 Gb/s port with      decisions at most 10 cycles      (none)
-                                    64-byte frames, then an XOFF release        apart, first command within 6
-                                                                                cycles of the release
+``top_turnaround_latency``          one subscriber alone in one group on a      decisions at most 11.42 cycles   (none)
+                                    25 Gb/s port with 64-byte frames and a      apart over 100 decisions, first
+                                    65-us lead window, then an XOFF release     command within 6 cycles of the
+                                                                                release
 ``top_weight_change``               2 groups and a class profile changed by a   share after the change within    decision_in_commit_window
                                     commit while both are served                600 bytes of 3/4 and 3/8
 ``top_pfc_xoff``                    random XOFF and PFC on 4 ports under        drain after the pauses stop      decision_near_pause
@@ -273,6 +300,65 @@ Test                                Stimulus                                    
                                     paused for 8,000 cycles                     A is paused
 ``top_blocked_class_vt``            classes 2 and 3 of one subscriber, class 2  class 3 keeps 90% of line rate   decision_near_pause
                                     paused for 8,000 cycles                     while class 2 is paused
+``top_line_rate_group``             one DWRR group of 8 subscribers alone on a  at most 11.42 cycles per         dwrr_visit
+                                    25 Gb/s port, classes 2 and 3, 64-byte      decision over 10,000 decisions
+                                    frames loaded for 10,000 decisions, 2-us    (line rate), DWRR and class
+                                    lead window                                 fairness
+``top_line_rate_sub``               one subscriber alone in its group on a 25   as ``top_line_rate_group``,      dwrr_alone_in_ring
+                                    Gb/s port, classes 2 to 7, 64-byte frames   class fairness
+                                    for 10,000 decisions
+``top_line_rate_300``               one DWRR group of 300 subscribers alone on  as ``top_line_rate_group``       dwrr_visit
+                                    a 25 Gb/s port, 64-byte frames and quanta,
+                                    10,000 decisions
+``top_dr14_activation``             group 0 of 4 busy subscribers beside a      conservation, strict rule, DWRR  strict_rule_checked, dwrr_visit
+                                    second group on one port, at every offset   deficits and fairness
+                                    0 to 39 from a command of group 0, a new
+                                    subscriber joins, then a class 0 frame
+                                    reaches the subscriber just served
+``top_dr14_pause``                  as ``top_dr14_activation``, with a pause    PFC rule, conservation, DWRR     decision_near_pause,
+                                    of class 2 or 3 of 4 to 43 cycles at every  fairness                         dwrr_pause_in_visit
+                                    offset 0 to 39, twice, two subscribers
+                                    hold one class, two hold both
+``top_dr14_commit``                 as ``top_dr14_activation``, with a commit   conservation, DWRR deficits      decision_in_commit_window
+                                    of new quanta and group weights written at  across each commit
+                                    every offset 0 to 39 (reduced build of 128
+                                    subscribers)
+``top_pfc_toggle_dwrr``             8 subscribers of one DWRR group with        DWRR fairness, PFC rule, drain   decision_near_pause,
+                                    quanta 600 to 1,800, classes 2 to 4 kept                                     dwrr_pause_in_visit
+                                    backlogged, each class paused and released
+                                    every 100 to 500 cycles for 100,000 cycles
+``top_dr16_quantum_raise``          4 groups on 4 ports, each with one          at most 2 large frames in a row  (none)
+                                    subscriber of 9,216-byte frames and two of  after the commit, every large
+                                    64-byte frames, 64-byte quanta, the large   frame sent within 40,000 cycles
+                                    senders start 26 to 120 rounds before a     of it, DWRR fairness
+                                    commit raises every quantum to 9,216 bytes
+                                    (reduced build)
+``top_r2_6_small_among_large``      2,032 subscribers of 9,216-byte frames and  the small sender's 120 frames    (none)
+                                    one of 64-byte frames in group 0, 64-byte   after its tenth at line rate,
+                                    quanta, ports 1 to 5 kept busy by three     ports 1 to 5 at line rate, no
+                                    groups each                                 large frame before round 144
+``top_uc1_mixed``                   as ``top_uc1_dwrr_rate``, with group 0 of   decision rate as                 tracker_48_or_more, dwrr_visit
+                                    ports 0 to 7 in WF2Q+ mode on engines 0 to  ``top_uc1_dwrr_rate``, DWRR
+                                    7 and subscriber shares 1/2, 1/4, 1/8, 1/8  fairness, WF2Q+ subscriber
+                                                                                fairness
+``top_r2_5_mass_eligible``          300 equal subscribers of one WF2Q+ group    line rate over all but the       (none)
+                                    alone on a 25 Gb/s port, 12 frames of 64    first 100 decisions, subscriber
+                                    bytes each, all starting at V = 0           replay and fairness
+``top_r2_5_mixed_weight``           as ``top_r2_5_mass_eligible``, with one     subscriber replay and fairness,  (none)
+                                    subscriber of share 1/2 and 299 sharing     decision spacing measured
+                                    the other half
+``top_heap_back_to_back``           one WF2Q+ group of 16 subscribers of        line rate, subscriber replay     (none)
+                                    shares 1/8 to 1/64 alone on a 25 Gb/s       and fairness
+                                    port, 65-us lead window, so the group is
+                                    chosen as soon as it can be
+``top_heap_weight_change``          4 subscribers of one WF2Q+ group,           conservation, share after the    decision_in_commit_window
+                                    subscriber 0's share moved between 1/2 and  last commit within 600 bytes of
+                                    1/4 by commits written at every offset 0    1/3
+                                    to 39 from one of its commands (reduced
+                                    build)
+``top_heap_ninth_group``            9 groups on 9 ports in WF2Q+ mode for 8     refusal status bit, ninth group  dwrr_visit
+                                    engines, subscribers with equal weights     served by DWRR (deficits and
+                                    and quanta of 512 to 2,048                  fairness), the others by WF2Q+
 ==================================  ==========================================  ===============================  ================================
 
 ``top_uc1_dwrr_rate`` measures the acceptance count of 100,000 decisions, in
@@ -281,14 +367,44 @@ decisions drain (about 0.44 a cycle against 0.5), so the test preloads 110
 frames a queue before it enables the scheduler, which keeps every queue
 backlogged for the whole count. ``+decisions=N`` and ``+preload=N`` shorten
 it. The pass limit is one decision every two cycles, with one slot of
-rounding over the window.
+rounding over the window. ``top_uc1_mixed`` runs the same count with eight
+groups in WF2Q+ mode.
+
+The line-rate tests hold one group, or one subscriber, alone on a 25 Gb/s
+port with 64-byte frames, whose 84 bytes of wire time take 26.88 ns, or 11.42
+cycles at 425 MHz. With a 2-us lead window the pacer holds the port to line
+rate once the window is full, so the average spacing of 10,000 decisions after
+the first 200 is the figure, and the pass limit is 11.42 cycles with 0.1 % for
+the pacer's rounding of the lead window to whole nanoseconds.
+``top_turnaround_latency`` runs the same case with a 65-us lead window, so
+its decisions are spaced by the group's turnaround alone (from one command of
+the group to its next), which must not exceed the same 11.42 cycles.
+
+The successor tests place an event at every cycle offset from 0 to 39 after a
+command of group 0. The group decides about every 22 cycles, so the window
+spans two of its decisions and every offset before the next choice, the cycle
+of the choice included, is hit. ``top_r2_6_small_among_large`` ends in a block
+reset, because its 2,032 large frames would take six million cycles to
+drain, and conservation is checked for the frames served before it. It
+measures the small sender only before round 144, when no large frame can be
+sent.
+
+The WF2Q+ tests (``top_uc1_mixed``, ``top_r2_5_*`` and ``top_heap_*``)
+configure groups through ``GROUP_CFG.MODE`` and ``GROUP_CFG.HEAP``. Their
+subscribers are replayed and compared with the fluid reference at the
+subscriber level, whose bound is one maximum frame plus one byte per frame
+served. The interface specification does not name the status bit of a move to
+WF2Q+ refused for want of an engine, so ``top_heap_ninth_group`` fails that
+check until it does.
 
 5 Status
 ========
 
 Every check in Section 2 and every test in Section 4 exists and runs against
-the default build, except ``top_reset_mid_traffic``, which needs a reduced
-build and runs with 128 subscribers. The table below gives the result of each
+the default build, except ``top_reset_mid_traffic``, ``top_dr14_commit``,
+``top_dr16_quantum_raise`` and ``top_heap_weight_change``, which run in a
+reduced build of 128 subscribers (the first because it needs queue numbers
+outside the build, the others so that a commit takes a few hundred cycles). The table below gives the result of each
 test at its registered seed on the design as it stands.
 
 ==================================  ========  =========================================
@@ -300,7 +416,7 @@ Test                                Result    Failing check
 ``top_vt_wrap``                     pass
 ``top_small_quantum``               pass
 ``top_back_to_back_port``           pass
-``top_turnaround_latency``          fail      group turnaround 22 cycles against 10;
+``top_turnaround_latency``          fail      group turnaround 22 cycles against 11.42,
                                               decision latency 4 cycles meets 6
 ``top_weight_change``               pass
 ``top_pfc_xoff``                    pass
@@ -321,11 +437,35 @@ Test                                Result    Failing check
 ``top_dr10_idle_restart``           pass
 ``top_blocked_group_vt``            pass
 ``top_blocked_class_vt``            pass
+``top_line_rate_group``             fail      22.0 cycles per decision against 11.42
+``top_line_rate_sub``               fail      22.0 cycles per decision against 11.42
+``top_line_rate_300``               fail      22.0 cycles per decision against 11.42
+``top_dr14_activation``             pass
+``top_dr14_pause``                  pass
+``top_dr14_commit``                 pass
+``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.61 of the bound
+``top_dr16_quantum_raise``          fail      no large frame sent in 40,000 cycles
+                                              after the commit, lag 40,512 bytes
+                                              against 36,864
+``top_r2_6_small_among_large``      fail      3,070 cycles between the small
+                                              sender's frames against 11.42
+``top_uc1_mixed``                   fail      heap engines not built: WF2Q+ groups are
+                                              served by DWRR
+``top_r2_5_mass_eligible``          fail      22.0 cycles per decision against 11.42
+``top_r2_5_mixed_weight``           fail      heap engines not built: replay and
+                                              fluid bound
+``top_heap_back_to_back``           fail      heap engines not built: 22.0 cycles
+                                              per decision, replay and fluid bound
+``top_heap_weight_change``          fail      heap engines not built: share 0.248
+                                              against 0.333
+``top_heap_ninth_group``            fail      no status bit named for a refused move,
+                                              WF2Q+ groups served by DWRR
 ==================================  ========  =========================================
 
 No test yet covers the units that are not built or not wired at the top:
-WF2Q+ groups in heap engines, shaping, time-aware gates, statistics counters
-and the repair of RAM errors under traffic (use case 2). The checks of the
+shaping, time-aware gates, statistics counters and the repair of RAM errors
+under traffic (use case 2). The WF2Q+ tests run, and fail, while the heap
+engines are not built. The checks of the
 reference model do not depend on them, so the same tests extend to those
 units once they are enabled by configuration.
 
@@ -347,11 +487,11 @@ Planned test                  Stimulus                                         C
                               virtual time
 ``top_r2_4_committed_first``  A with an 8 Gb/s committed rate and B with       A receives 8 Gb/s within 1 %
                               excess only, equal weights, 10 Gb/s port
-``top_r2_5_mass_eligible``    300 equal subscribers of a heap group start at   every choice is the smallest
-                              V = 0 and send one 64-byte frame each            eligible finish, no lost slots
 ============================  ===============================================  ===============================
 
 The case of a blocked group or class that holds its port's virtual time is
 covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
 one small-frame subscriber among many large-frame subscribers with small
-quanta is covered at unit level by ``dwrr_r2_6_small_among_large``.
+quanta is covered at unit level by ``dwrr_r2_6_small_among_large`` and at the
+top by ``top_r2_6_small_among_large``, and the mass-eligibility case by
+``top_r2_5_mass_eligible``.

@@ -125,6 +125,16 @@ def check_level(label, parents, max_frame, rounding, report):
     return worst, failures
 
 
+def largest_quantum(config, sub):
+    """The bound across a commit takes the larger of the quanta before and after."""
+    row = config["sub"][sub]
+    return max(row["quantum"], row.get("quantum_max", 0))
+
+
+def group_is_wf2q(config, group):
+    return config["group"].get(group, {}).get("mode", 0) == 1
+
+
 def build_parents(decisions, enqueues, config, level):
     sub_group = {sub: row["group"] for sub, row in config["sub"].items()}
     parents = {}
@@ -139,6 +149,8 @@ def build_parents(decisions, enqueues, config, level):
             return f"port{group // 16}", group
         if level == "class":
             return (f"sub{sub}", cls) if cls >= 2 else (None, None)
+        if group_is_wf2q(config, group) != (level == "sub"):
+            return None, None
         return f"group{group}", sub
 
     def weight_of(child, parent):
@@ -148,6 +160,8 @@ def build_parents(decisions, enqueues, config, level):
             sub = int(parent[3:])
             profile = config["sub"][sub]["profile"]
             return 256.0 / config["profile"][profile][f"class{child}"]
+        if level == "sub":
+            return 256.0 / config["sub"][child]["recip"]
         return float(config["sub"][child]["quantum"])
 
     for n in range(len(enqueues.get("cycle", []))):
@@ -172,7 +186,7 @@ def build_parents(decisions, enqueues, config, level):
             weights = {child: weight_of(child, parent) for child in names}
         except (KeyError, ZeroDivisionError):
             continue
-        quanta = {child: (config["sub"][child]["quantum"] if level == "dwrr" else 0)
+        quanta = {child: (largest_quantum(config, child) if level == "dwrr" else 0)
                   for child in names}
         result[parent] = (names, weights, sorted(arrivals), services, quanta)
     return result
@@ -188,6 +202,8 @@ def main():
     parser.add_argument("--dwrr", action="store_true", help="subscribers in each group")
     parser.add_argument("--wf2q-ports", action="store_true", help="groups on each port")
     parser.add_argument("--wf2q-classes", action="store_true", help="classes 2 to 7")
+    parser.add_argument("--wf2q-subs", action="store_true",
+                        help="subscribers in each WF2Q+ group")
     parser.add_argument("--report-only", action="store_true",
                         help="print the measures without failing on the bounds")
     args = parser.parse_args()
@@ -204,7 +220,7 @@ def main():
     report = []
     failures = 0
     levels = [("dwrr", args.dwrr, False), ("port", args.wf2q_ports, True),
-              ("class", args.wf2q_classes, True)]
+              ("class", args.wf2q_classes, True), ("sub", args.wf2q_subs, True)]
     for level, wanted, rounding in levels:
         if not wanted:
             continue

@@ -3,14 +3,16 @@
 # wf2q_check.py
 # WF2Q+ eligibility replay of the decision log
 # =============================================================================
-"""Replay the port and class WF2Q+ rules over the decision log.
+"""Replay the port, subscriber and class WF2Q+ rules over the decision log.
 
 Every decision must serve a child whose start has reached the virtual time and
 whose finish is the smallest among the eligible children, after the virtual
 time has jumped to the smallest start when no child was eligible. Stamps are
 kept unbounded, so the design's wrapped 32-bit arithmetic must agree with them.
-Committed heads are taken from the log itself: a group's head length is the
-length of its next decision, and a class's head is its queue's next frame.
+Committed heads are taken from the log itself: a group's or a subscriber's
+head length is the length of its next decision, and a class's head is its
+queue's next frame. Subscribers are replayed only in groups whose mode is
+WF2Q+.
 """
 
 import argparse
@@ -172,6 +174,7 @@ def main():
     parser.add_argument("directory")
     parser.add_argument("--ports", action="store_true", help="groups on each port")
     parser.add_argument("--classes", action="store_true", help="classes 2 to 7")
+    parser.add_argument("--subs", action="store_true", help="subscribers in WF2Q+ groups")
     args = parser.parse_args()
 
     decisions = read_table(os.path.join(args.directory, "decisions.csv"))
@@ -219,6 +222,37 @@ def main():
             checked += 1
         print(f"MEASURE {test} wf2q_port_violations={total} ({checked} ports, "
               f"virtual-time range {np.mean(widths) if widths else 0:.0f} on average)")
+
+    if args.subs:
+        sub_total = 0
+        heap_groups = sorted(g for g, row in config["group"].items() if row.get("mode", 0) == 1)
+        checked = 0
+        for group in heap_groups:
+            members = sorted(s for s, g in sub_group.items() if g == group)
+            if not members:
+                continue
+            node = Node({s: config["sub"][s]["recip"] for s in members})
+            lengths = {s: [] for s in members}
+            events = []
+            for n in range(len(queue_d)):
+                sub = int(queue_d[n]) // 8
+                if sub in lengths:
+                    lengths[sub].append(int(length_d[n]))
+                    events.append((int(cycle_d[n]), 0, "d", sub, int(length_d[n])))
+            for n in range(len(queue_e)):
+                sub = int(queue_e[n]) // 8
+                if sub in lengths:
+                    events.append((int(cycle_e[n]), 1, "e", sub, 0))
+            events.sort(key=lambda e: (e[0], e[1]))
+            sub_total += replay(events, node, lengths, True, f"group {group}", report)
+            widths.extend(node.width)
+            checked += 1
+        print(f"MEASURE {test} wf2q_sub_violations={sub_total} ({checked} groups, "
+              f"virtual-time range {np.mean(widths) if widths else 0:.0f} on average)")
+        if checked == 0:
+            print("wf2q_check: no WF2Q+ group in the configuration")
+            sub_total += 1
+        total += sub_total
 
     if args.classes:
         class_total = 0

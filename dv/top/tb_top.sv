@@ -376,13 +376,54 @@ module tb_top
     ref_model.set_sub(sub, group, recip, quantum, profile);
   endtask
 
-  task automatic cfg_group(input int group, input int recip);
+  task automatic cfg_group(input int group, input int recip, input bit wf2q = 1'b0,
+                           input int heap = 0);
     group_cfg_t row;
     row              = '0;
-    row.mode         = MODE_DWRR;
+    row.mode         = wf2q ? MODE_WF2QP : MODE_DWRR;
+    row.heap         = HEAP_W'(heap);
     row.recip_weight = RECIP_W'(recip);
     table_write(TBL_GROUP_CFG, group, IND_DATA_W'(row), $bits(group_cfg_t));
-    ref_model.set_group(group, recip);
+    ref_model.set_group(group, recip, wf2q, heap);
+  endtask
+
+  // Rows that differ only in their number share one load of IND_DATA, which
+  // a write access leaves as it was.
+  task automatic cfg_sub_range(input int first, input int count, input int group,
+                               input int quantum, input int profile = 0, input int recip = 256);
+    sub_cfg_t    row;
+    logic [31:0] status;
+    int          polls;
+    int unsigned skew;
+    int unsigned hold;
+
+    // long tables go in without random AXI delays
+    skew = u_axi.skew_max;
+    hold = u_axi.hold_percent;
+    u_axi.skew_max = 0;
+    u_axi.hold_percent = 0;
+    row                = '0;
+    row.group          = GROUP_W'(group);
+    row.recip_weight   = RECIP_W'(recip);
+    row.quantum        = QUANTUM_W'(quantum);
+    row.quantum_recip  = QRECIP_W'(quantum_reciprocal(quantum));
+    row.class_profile  = PROFILE_W'(profile);
+    for (int w = 0; w < ($bits(sub_cfg_t) + 31) / 32; w++)
+      reg_write(REG_IND_DATA + 16'(4 * w), 32'(IND_DATA_W'(row) >> (32 * w)));
+    for (int sub = first; sub < first + count; sub++) begin
+      reg_write(REG_IND_ADDR, (32'(TBL_SUB_CFG) << IND_ADDR_TABLE_LSB) | 32'(sub));
+      reg_write(REG_IND_CMD, 32'(1) << IND_CMD_WRITE);
+      polls = 0;
+      do begin
+        reg_read(REG_IND_CMD, status);
+        polls++;
+      end while (status[IND_CMD_BUSY] && polls < 2000);
+      if (status[IND_CMD_BUSY] || status[IND_CMD_ERROR] || !status[IND_CMD_DONE])
+        tb_fail($sformatf("subscriber row %0d write ended with IND_CMD 0x%08h", sub, status));
+      ref_model.set_sub(sub, group, recip, quantum, profile);
+    end
+    u_axi.skew_max = skew;
+    u_axi.hold_percent = hold;
   endtask
 
   task automatic cfg_profile(input int profile, input int recip[FAIR_CLASSES]);

@@ -48,6 +48,12 @@ function automatic real port_utilisation(input int port, input int first, input 
   return real'(wire_total) / (real'(end_cycle - start_cycle) * real'(CLOCK_PS));
 endfunction
 
+// Cycles per frame at 25 Gb/s: a 64-byte frame takes 84 bytes of wire time,
+// 26.88 ns
+function automatic real line_rate_cycles(input int length);
+  return real'(wire_ps(length, RATE_25G)) / real'(CLOCK_PS);
+endfunction
+
 // Decisions of one port between two cycles
 function automatic int decisions_between(input int port, input longint from_cycle,
                                          input longint to_cycle, output longint bytes);
@@ -302,9 +308,11 @@ task automatic test_back_to_back_port();
   eligibility_args = "--ports --classes";
 endtask
 
-// One group alone on its port: its decisions are spaced by its update pass.
-// Then the port is held off by XOFF with backlog and released, and its first
-// command must follow within the decision latency.
+// One subscriber alone in one group on its port, with a lead window long
+// enough that pacing never holds it: its decisions are spaced by the group's
+// turnaround, which must keep up with line rate. Then the port is held off by
+// XOFF with backlog and released, and its first command must follow within
+// the decision latency.
 task automatic test_turnaround_latency();
   int     subs[$];
   int     first_index;
@@ -324,8 +332,10 @@ task automatic test_turnaround_latency();
   sched_enable(1'b1);
   wait_decisions(150, 100000);
   spacing = real'(decisions[149].cycle - decisions[49].cycle) / 100.0;
-  measure("group_turnaround", spacing, "cycles", "<= 10");
-  if (spacing > 10.0) tb_fail($sformatf("group turnaround %0.2f cycles, above 10", spacing));
+  measure("group_turnaround", spacing, "cycles", $sformatf("<= %0.2f", line_rate_cycles(64)));
+  if (spacing > line_rate_cycles(64))
+    tb_fail($sformatf(
+            "group turnaround %0.2f cycles, line rate needs %0.2f", spacing, line_rate_cycles(64)));
   wait_drain(100000);
 
   u_mac.xoff_force[0] = 1'b1;
@@ -1028,6 +1038,702 @@ task automatic test_blocked_class_vt();
 endtask
 
 // -----------------------------------------------------------------------------
+// Line rate of one group
+// -----------------------------------------------------------------------------
+
+// Decisions of one port from the decision list, index of the first at or after
+// `from_index`, and their average spacing over `count` decisions
+function automatic real port_spacing(input int port, input int from_index, input int count,
+                                     output int taken);
+  longint first_cycle;
+  longint last_cycle;
+  taken = 0;
+  first_cycle = -1;
+  last_cycle = -1;
+  for (int i = from_index; i < decisions.size() && taken < count; i++) begin
+    if (decisions[i].port != port) continue;
+    if (first_cycle < 0) first_cycle = decisions[i].cycle;
+    else taken++;
+    last_cycle = decisions[i].cycle;
+  end
+  if (taken == 0) return 0.0;
+  return real'(last_cycle - first_cycle) / real'(taken);
+endfunction
+
+// Checks that a port ran at line rate over `count` decisions after `first`
+task automatic check_line_rate(input int port, input int first, input int count,
+                               input string what);
+  int  taken;
+  real spacing;
+  real limit;
+  spacing = port_spacing(port, first, count, taken);
+  limit = line_rate_cycles(64);
+  measure($sformatf("%0s_cycles_per_decision", what), spacing, "cycles", $sformatf(
+          "<= %0.2f over %0d decisions", limit, count));
+  // the pacer rounds the lead window to whole nanoseconds
+  if (taken < count || spacing > limit * 1.001)
+    tb_fail($sformatf(
+            "port %0d: %0d decisions %0.3f cycles apart, line rate is one every %0.3f",
+            port,
+            taken,
+            spacing,
+            limit
+            ));
+endtask
+
+// One DWRR group alone on a 25 Gb/s port with 64-byte frames, every queue
+// loaded for the whole count before the scheduler starts
+task automatic line_rate_case(input int subs_in_group, input logic [CLASSES-1:0] classes,
+                              input int quantum);
+  int subs [$];
+  int count;
+  int warm;
+  int first;
+  int per_queue;
+  count = plusarg_int("decisions", 10000);
+  warm  = 200;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_sub_range(0, subs_in_group, 0, quantum);
+  for (int s = 0; s < subs_in_group; s++) subs.push_back(s);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 64;
+  per_queue = (count + warm + 2 * subs_in_group * $countones(classes)) /
+      (subs_in_group * $countones(classes)) + 1;
+  load_frames(subs, classes, per_queue, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  wait_decisions(warm, 20000);
+  first = decisions.size() - 1;
+  wait_decisions(count, longint'(count) * 40);
+  check_line_rate(0, first, count, "port0");
+  wait_drain(longint'(per_queue) * subs_in_group * $countones(classes) * 40 + 10000);
+  run_fairness  = 1'b1;
+  fairness_args = (subs_in_group > 1) ? "--dwrr --wf2q-classes" : "--wf2q-classes";
+endtask
+
+task automatic test_line_rate_group();
+  line_rate_case(8, 8'h0C, 256);
+endtask
+
+task automatic test_line_rate_sub();
+  line_rate_case(1, 8'hFC, 1024);
+endtask
+
+task automatic test_line_rate_300();
+  line_rate_case(300, 8'h04, 64);
+endtask
+
+// -----------------------------------------------------------------------------
+// Discarded successors
+// -----------------------------------------------------------------------------
+
+// Waits for the next command of a group and gives its index
+task automatic wait_group_decision(input int group, input longint limit, output int index);
+  int     mark;
+  longint waited;
+  mark   = decisions.size();
+  waited = 0;
+  index  = -1;
+  forever begin
+    for (int i = mark; i < decisions.size(); i++)
+    if (decisions[i].group == group) begin
+      index = i;
+      return;
+    end
+    mark = decisions.size();
+    @(posedge clk);
+    waited++;
+    if (waited > limit) begin
+      tb_fail($sformatf("group %0d made no decision in %0d cycles", group, limit));
+      return;
+    end
+  end
+endtask
+
+// Group 0 on port 0 with four subscribers kept busy, and a second group so
+// that the port has a choice. Subscribers 0 and 1 hold one class each,
+// 2 and 3 both, so a pause both re-heads and defers.
+task automatic successor_setup(output int queues[$]);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 384);
+  cfg_group(1, 768);
+  cfg_sub_range(0, 5, 0, 512);
+  cfg_sub(5, 1, 512);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 200;
+  u_axi.skew_max = 0;
+  queues = '{0 * CLASSES + 2, 1 * CLASSES + 3, 2 * CLASSES + 2, 2 * CLASSES + 3,
+             3 * CLASSES + 2, 3 * CLASSES + 3, 5 * CLASSES + 2};
+  foreach (queues[i]) for (int n = 0; n < 12; n++) u_qm.store(queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  wait_decisions(40, 20000);
+endtask
+
+// Keeps the busy queues loaded between two placements, so that the event
+// lane is quiet when the next event is placed
+task automatic successor_top_up(input int queues[$]);
+  foreach (queues[i])
+    while (u_qm.held(queues[i]) + count_waiting(queues[i]) < 10)
+      u_qm.store(queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+endtask
+
+// An event at every cycle offset from a command of group 0. The window is
+// longer than two decisions of the group, so the event also falls on every
+// offset before its next choice, and on the cycle it is chosen.
+task automatic test_dr14_activation();
+  int queues[$];
+  int window;
+  window = plusarg_int("window", 40);
+  successor_setup(queues);
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int offset = 0; offset < window; offset++) begin
+      int queue;
+      int index;
+      successor_top_up(queues);
+      wait_group_decision(0, 5000, index);
+      repeat (offset) @(posedge clk);
+      // a new subscriber in the busy ring, then a strict class of the
+      // subscriber just served
+      if (pass == 0 || index < 0) queue = 4 * CLASSES + 2;
+      else queue = decisions[index].queue / CLASSES * CLASSES;
+      u_qm.store(queue, draw_length(64, 200));
+      while (ref_model.frames[queue].size() != 0 || u_qm.waiting() != 0) @(posedge clk);
+    end
+  end
+  wait_drain(100000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr";
+endtask
+
+task automatic test_dr14_pause();
+  int queues[$];
+  int window;
+  window = plusarg_int("window", 40);
+  successor_setup(queues);
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int offset = 0; offset < window; offset++) begin
+      int cls;
+      int index;
+      successor_top_up(queues);
+      wait_group_decision(0, 5000, index);
+      repeat (offset) @(posedge clk);
+      cls = 2 + ((offset + pass) % 2);
+      u_mac.pause_force[0][cls] = 1'b1;
+      repeat (4 + $urandom % 40) @(posedge clk);
+      u_mac.pause_force[0][cls] = 1'b0;
+      repeat (20) @(posedge clk);
+    end
+  end
+  wait_drain(100000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr";
+endtask
+
+// Commits that swap two sets of quanta and group weights. Run in a reduced
+// build, so that a commit takes a few hundred cycles.
+task automatic test_dr14_commit();
+  int queues[$];
+  int window;
+  int quanta_a[5];
+  int quanta_b[5];
+  window = plusarg_int("window", 40);
+  quanta_a = '{512, 512, 768, 1024, 512};
+  quanta_b = '{1024, 768, 512, 512, 768};
+  successor_setup(queues);
+  for (int offset = 0; offset < window; offset++) begin
+    logic [31:0] irq_status;
+    int          polls;
+    int          index;
+    for (int s = 0; s < 5; s++) cfg_sub(s, 0, offset % 2 ? quanta_a[s] : quanta_b[s]);
+    cfg_group(0, offset % 2 ? 384 : 768);
+    cfg_group(1, offset % 2 ? 768 : 384);
+    successor_top_up(queues);
+    wait_group_decision(0, 5000, index);
+    repeat (offset) @(posedge clk);
+    ref_model.commit_begin(cycle);
+    reg_write(REG_COMMIT, 32'(1) << COMMIT_START);
+    polls = 0;
+    do begin
+      reg_read(REG_IRQ_STATUS, irq_status);
+      polls++;
+    end while (!irq_status[IRQ_COMMIT_DONE] && polls < 4000);
+    if (!irq_status[IRQ_COMMIT_DONE]) tb_fail("commit never finished");
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_COMMIT_DONE);
+    ref_model.commit_finish(cycle);
+    if (offset % 4 == 0) u_qm.store(4 * CLASSES + 2, draw_length(64, 200));
+  end
+  wait_drain(100000);
+endtask
+
+// -----------------------------------------------------------------------------
+// PFC on a busy DWRR group
+// -----------------------------------------------------------------------------
+
+// Every subscriber holds the same three classes, so a pause blocks all of
+// them or none, and the shares among them stay those of the quanta.
+task automatic test_pfc_toggle_dwrr();
+  int subs[$];
+  int queues[$];
+  logic [PORTS_MAX-1:0][CLASSES-1:0] paused;
+  int quanta[8];
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  quanta = '{600, 600, 900, 900, 1200, 1200, 1800, 1800};
+  for (int s = 0; s < 8; s++) begin
+    cfg_sub(s, 0, quanta[s]);
+    subs.push_back(s);
+  end
+  commit();
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 512;
+  queues_of(subs, 8'h1C, queues);
+  load_frames(subs, 8'h1C, 6, 64, 512);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  paused = '0;
+  paused[0] = 8'h1C;
+  u_mac.configure(16'h0000, paused, 100, 500, 100, 500);
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, 1000000, 64, 512);
+    begin
+      repeat (plusarg_int("cycles", 100000)) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  u_mac.stop();
+  wait_drain(100000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr";
+endtask
+
+// -----------------------------------------------------------------------------
+// Quantum raised under traffic
+// -----------------------------------------------------------------------------
+
+// Four groups on four ports, each with one subscriber of 9,216-byte frames and
+// two of 64-byte frames, all with 64-byte quanta. The large senders start at
+// staggered times, so at the commit they stand 20 to 140 rounds from
+// sending. The commit raises every quantum to 9,216 bytes. Run in a reduced
+// build, so that the commit lands within a few hundred cycles.
+task automatic test_dr16_quantum_raise();
+  int     subs   [$];
+  int     queues [$];
+  int     jumbo  [$];
+  int     longest[4];
+  int     ports  [$];
+  longint committed;
+  ports = '{0, 1, 2, 3};
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports(ports, RATE_25G, 2000);
+  foreach (ports[p]) begin
+    cfg_group(p * GROUPS_PER_PORT_MAX, 256);
+    for (int k = 0; k < 3; k++) begin
+      cfg_sub(p * 3 + k, p * GROUPS_PER_PORT_MAX, 64);
+      subs.push_back(p * 3 + k);
+      if (k != 0) queues.push_back((p * 3 + k) * CLASSES + 2);
+    end
+    jumbo.push_back(p * 3 * CLASSES + 2);
+  end
+  commit();
+  keep_decisions = 1'b1;
+  u_qm.latency_min = 1;
+  u_qm.latency_max = 8;
+  foreach (queues[i]) for (int n = 0; n < 8; n++) u_qm.store(queues[i], 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+
+  // staged before the traffic starts, so the commit lands soon after its write
+  foreach (subs[i]) cfg_sub(subs[i], subs[i] / 3 * GROUPS_PER_PORT_MAX, 9216);
+  sched_enable(1'b1);
+
+  // a round is two 64-byte frames, about 23 cycles at line rate
+  fork
+    refill(queues, 8, 1000000, 64, 64);
+    begin
+      for (int p = 3; p >= 0; p--) begin
+        for (int n = 0; n < 6; n++) u_qm.store(jumbo[p], 9216);
+        repeat (p == 0 ? 300 : 700) @(posedge clk);
+      end
+      committed = cycle;
+      commit();
+      while (ref_model.frames[jumbo[0]].size() + ref_model.frames[jumbo[1]].size() +
+             ref_model.frames[jumbo[2]].size() + ref_model.frames[jumbo[3]].size() != 0 &&
+             cycle - committed < 40000)
+        @(posedge clk);
+    end
+  join_any
+  disable fork;
+
+  // With 9,216-byte quanta a round sends one large frame and 288 small ones,
+  // about 3,800 cycles, so six large frames leave well within 40,000 cycles.
+  foreach (jumbo[p]) begin
+    measure($sformatf("port%0d_jumbo_left_40000_cycles_after_commit", p), real'(
+            ref_model.frames[jumbo[p]].size()), "frames", "0");
+    if (ref_model.frames[jumbo[p]].size() != 0)
+      tb_fail($sformatf(
+              "group %0d still held %0d large frames 40,000 cycles after the quantum commit",
+              p * GROUPS_PER_PORT_MAX,
+              ref_model.frames[jumbo[p]].size()
+              ));
+  end
+
+  // back-to-back jumbo frames of one group after the commit
+  foreach (longest[p]) longest[p] = 0;
+  begin
+    int run[4];
+    foreach (run[p]) run[p] = 0;
+    foreach (decisions[i]) begin
+      int p;
+      p = decisions[i].port;
+      if (p > 3 || decisions[i].cycle < committed) continue;
+      if (decisions[i].queue / CLASSES == p * 3) run[p]++;
+      else run[p] = 0;
+      if (run[p] > longest[p]) longest[p] = run[p];
+    end
+  end
+  foreach (longest[p]) begin
+    measure($sformatf("port%0d_jumbo_run_after_commit", p), real'(longest[p]), "frames", "<= 2");
+    if (longest[p] > 2)
+      tb_fail($sformatf(
+              "group %0d sent %0d jumbo frames in a row after the quantum commit",
+              p * GROUPS_PER_PORT_MAX,
+              longest[p]
+              ));
+  end
+  wait_drain(400000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr";
+endtask
+
+// -----------------------------------------------------------------------------
+// Small quanta among large frames
+// -----------------------------------------------------------------------------
+
+// Subscribers 0 to 2,031 send 9,216-byte frames and subscriber 2,032 64-byte
+// frames, all in group 0 with 64-byte quanta. The large senders need 144
+// rounds before any can send, so the small sender must have the port at line
+// rate for its first 130 frames. Subscribers 2,033 to 2,047 keep ports 1 to 5
+// busy meanwhile, three single-subscriber groups each, so their line rate
+// does not hang on one group's turnaround. The large frames would take 6
+// million cycles to drain, so the run ends in a block reset.
+task automatic test_r2_6_small_among_large();
+  int     others[$];
+  int     sender;
+  int     count;
+  int     first;
+  sender = 2032;
+  count = plusarg_int("decisions", 120);
+  start_block();
+  cfg_equal_profile(0);
+  for (int p = 0; p < 6; p++) cfg_port(p, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_sub_range(0, sender + 1, 0, 64);
+  for (int p = 1; p < 6; p++) begin
+    for (int g = 0; g < 3; g++) begin
+      cfg_group(p * GROUPS_PER_PORT_MAX + g, 768);
+      cfg_sub(sender + others.size() + 1, p * GROUPS_PER_PORT_MAX + g, 64);
+      others.push_back(sender + others.size() + 1);
+    end
+  end
+  commit();
+  keep_decisions = 1'b1;
+
+  // the small sender is the group's first head, so the large ones join
+  // the ring behind it
+  u_qm.store(sender * CLASSES + 2, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  for (int s = 0; s < sender; s++) u_qm.store(s * CLASSES + 2, 9216);
+  for (int n = 0; n < count + 40; n++) begin
+    u_qm.store(sender * CLASSES + 2, 64);
+    if (n % 2 == 0) foreach (others[i]) u_qm.store(others[i] * CLASSES + 2, 64);
+  end
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+
+  // the small sender's n-th frame goes in round n, so 10 + count stays
+  // below the 144th round
+  begin
+    longint waited;
+    waited = 0;
+    while (ref_model.port_decisions[0] < 10 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    first = decisions.size();
+    waited = 0;
+    while (ref_model.port_decisions[0] < count + 11 && waited < longint'(count) * 60) begin
+      @(posedge clk);
+      waited++;
+    end
+  end
+  check_line_rate(0, first, count, "small_sender");
+
+  // the other ports run while the first walks of port 0 go on
+  for (int p = 1; p < 6; p++) check_line_rate(p, 6 * 10, count, $sformatf("port%0d", p));
+  begin
+    int jumbo_sent;
+    jumbo_sent = 0;
+    foreach (decisions[i]) if (decisions[i].port == 0 && decisions[i].length > 64) jumbo_sent++;
+    measure("large_frames_before_round_144", real'(jumbo_sent), "frames", "0");
+    if (jumbo_sent != 0) tb_fail($sformatf("%0d jumbo frames sent before their 144th round", jumbo_sent));
+  end
+  sched_enable(1'b0);
+  repeat (200) @(posedge clk);
+  apply_reset();
+  wait_init_done();
+endtask
+
+// -----------------------------------------------------------------------------
+// WF2Q+ subscriber groups
+// -----------------------------------------------------------------------------
+
+// Use case 1 with modes mixed: group 0 of ports 0 to 7 is a WF2Q+ group on
+// engines 0 to 7, with subscriber shares of 1/2, 1/4, 1/8 and 1/8, and every
+// other group is DWRR.
+task automatic test_uc1_mixed();
+  int     subs  [$];
+  int     queues[$];
+  int     ports [$];
+  int     count;
+  int     warm;
+  int     recip [4];
+  longint first_cycle;
+  longint last_cycle;
+  real    cycles_per_decision;
+  count = plusarg_int("decisions", 100000);
+  warm  = 1000;
+  recip = '{512, 1024, 2048, 2048};
+  start_block();
+  cfg_equal_profile(0);
+  for (int p = 0; p < PORTS_MAX; p++) begin
+    cfg_port(p, RATE_25G, 65535);
+    ports.push_back(p);
+  end
+  spread_subs(ports, 2, 4, 2048, subs);
+  for (int p = 0; p < 8; p++) begin
+    cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
+    for (int k = 0; k < 4; k++) cfg_sub(p * 8 + k, p * GROUPS_PER_PORT_MAX, 2048, 0, recip[k]);
+  end
+  commit();
+  u_qm.latency_min = 24;
+  u_qm.latency_max = 24;
+  ref_model.max_len = 200;
+  ref_model.dwrr_check_en = 1'b1;
+  queues_of(subs, 8'hFF, queues);
+  load_frames(subs, 8'hFF, plusarg_int("preload", 110), 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, longint'(count + warm + 1000), 64, 200);
+    begin
+      wait_decisions(warm, 100000);
+      first_cycle = cycle;
+      wait_decisions(count, longint'(count) * 8);
+      last_cycle = cycle;
+    end
+  join
+  cycles_per_decision = real'(last_cycle - first_cycle) / real'(count);
+  measure("cycles_per_decision", cycles_per_decision, "cycles", $sformatf(
+          "<= 2.00 over %0d decisions", count));
+  if (cycles_per_decision > 2.0 + 2.0 / real'(count))
+    tb_fail($sformatf(
+            "%0.3f cycles per decision over %0d decisions, one every 2 required",
+            cycles_per_decision,
+            count
+            ));
+  wait_drain(200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --wf2q-subs";
+endtask
+
+// One WF2Q+ group alone on a 25 Gb/s port, every subscriber loaded with
+// 64-byte frames before the start, so all of them start at V = 0 together
+// and become eligible together after every round
+task automatic heap_line_rate_case(input int recips[$], input int frames, input int lead_ns,
+                                   input bit rate_rule);
+  int subs[$];
+  int first;
+  int total;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, lead_ns);
+  cfg_group(0, 256, 1'b1, 0);
+  foreach (recips[s]) begin
+    cfg_sub(s, 0, 64, 0, recips[s]);
+    subs.push_back(s);
+  end
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = 64;
+  fast_responses();
+  load_frames(subs, 8'h04, frames, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  total = frames * recips.size();
+  wait_decisions(100, 20000);
+  first = decisions.size() - 1;
+  wait_decisions(total - 200, longint'(total) * 40);
+  if (rate_rule) check_line_rate(0, first, total - 200, "port0");
+  else begin
+    int  taken;
+    real spacing;
+    spacing = port_spacing(0, first, total - 200, taken);
+    measure("port0_cycles_per_decision", spacing, "cycles", $sformatf(
+            "%0.2f (line rate, not a pass rule)", line_rate_cycles(64)));
+  end
+  wait_drain(longint'(total) * 40 + 10000);
+  run_fairness     = 1'b1;
+  fairness_args    = "--wf2q-subs";
+  eligibility_args = "--subs";
+endtask
+
+// R2-5: 300 equal shares
+task automatic test_r2_5_mass_eligible();
+  int recips[$];
+  for (int s = 0; s < 300; s++) recips.push_back(256 * 300);
+  heap_line_rate_case(recips, plusarg_int("frames", 12), 2000, 1'b1);
+endtask
+
+// R2-5 worst case: a heavy child with half the group, not yet eligible,
+// holds the waiting heap's bound low while 299 light children become
+// eligible at once
+task automatic test_r2_5_mixed_weight();
+  int recips[$];
+  recips.push_back(512);
+  for (int s = 1; s < 300; s++) recips.push_back(512 * 299);
+  heap_line_rate_case(recips, plusarg_int("frames", 12), 2000, 1'b0);
+endtask
+
+// Back-to-back extracts in one engine: sixteen subscribers of mixed weights
+// with a lead window long enough that the group is chosen as soon as it can be
+task automatic test_heap_back_to_back();
+  int recips[$];
+  recips = '{2048, 2048, 4096, 4096, 4096, 4096, 8192, 8192, 8192, 8192, 16384, 16384, 16384,
+             16384, 16384, 16384};
+  heap_line_rate_case(recips, plusarg_int("frames", 60), 65535, 1'b1);
+endtask
+
+// Commits that move subscriber 0's weight between 1/2 and 1/4, each placed at
+// a cycle offset from one of its commands, so one lands while it is stamped.
+// Run in a reduced build, so that a commit takes a few hundred cycles.
+task automatic test_heap_weight_change();
+  int     subs   [$];
+  int     queues [$];
+  int     window;
+  int     mark;
+  int     index;
+  longint bytes_zero;
+  longint bytes_all;
+  window = plusarg_int("window", 40);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 256, 1'b1, 0);
+  cfg_sub(0, 0, 512, 0, 512);
+  for (int s = 1; s < 4; s++) cfg_sub(s, 0, 512, 0, 256 * 6);
+  subs = '{0, 1, 2, 3};
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = 200;
+  u_axi.skew_max = 0;
+  fast_responses();
+  queues_of(subs, 8'h0C, queues);
+  load_frames(subs, 8'h0C, 10, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  for (int offset = 0; offset < window; offset++) begin
+    logic [31:0] irq_status;
+    int          polls;
+    cfg_sub(0, 0, 512, 0, offset % 2 ? 1024 : 512);
+    successor_top_up(queues);
+    do wait_group_decision(0, 5000, index); while (index >= 0 && decisions[index].queue / CLASSES != 0);
+    repeat (offset) @(posedge clk);
+    ref_model.commit_begin(cycle);
+    reg_write(REG_COMMIT, 32'(1) << COMMIT_START);
+    polls = 0;
+    do begin
+      reg_read(REG_IRQ_STATUS, irq_status);
+      polls++;
+    end while (!irq_status[IRQ_COMMIT_DONE] && polls < 4000);
+    if (!irq_status[IRQ_COMMIT_DONE]) tb_fail("commit never finished");
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_COMMIT_DONE);
+    ref_model.commit_finish(cycle);
+  end
+
+  // the last commit left subscriber 0 at 1/4 against 3 x 1/6, a third of the
+  // group's bytes
+  successor_top_up(queues);
+  foreach (queues[i]) for (int n = 0; n < 45; n++) u_qm.store(queues[i], draw_length(64, 200));
+  wait_decisions(20, 10000);
+  mark = decisions.size();
+  wait_decisions(300, 40000);
+  bytes_zero = 0;
+  bytes_all  = 0;
+  for (int i = mark; i < decisions.size() && i < mark + 300; i++) begin
+    bytes_all += decisions[i].length;
+    if (decisions[i].queue / CLASSES == 0) bytes_zero += decisions[i].length;
+  end
+  measure("sub0_share_after_change", real'(bytes_zero) / real'(bytes_all), "", "0.333");
+  if (bytes_zero - bytes_all / 3 > 600 || bytes_all / 3 - bytes_zero > 600)
+    tb_fail($sformatf(
+            "subscriber 0 got %0d of %0d bytes after its weight went to 1/4 of 3/4",
+            bytes_zero,
+            bytes_all
+            ));
+  wait_drain(100000);
+endtask
+
+// Nine WF2Q+ groups for eight engines: the ninth must be refused with a
+// status bit and stay DWRR. Its subscribers have unequal quanta and equal
+// weights, so the two modes give them different shares.
+task automatic test_heap_ninth_group();
+  int          subs[$];
+  logic [31:0] status;
+  start_block();
+  cfg_equal_profile(0);
+  for (int p = 0; p < 9; p++) begin
+    cfg_port(p, RATE_25G, 2000);
+    cfg_group(p * GROUPS_PER_PORT_MAX, 256, 1'b1, p % 8);
+    for (int k = 0; k < 4; k++) begin
+      cfg_sub(p * 4 + k, p * GROUPS_PER_PORT_MAX, 512 * (k + 1), 0, 256 * 4);
+      subs.push_back(p * 4 + k);
+    end
+  end
+
+  // the model keeps the ninth group in DWRR
+  ref_model.set_group(8 * GROUPS_PER_PORT_MAX, 256, 1'b0, 0);
+  commit();
+  reg_read(REG_STATUS, status);
+  tb_fail($sformatf(
+          "the interface names no status bit for a WF2Q+ group refused for want of an engine (STATUS 0x%08h)",
+          status));
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 200;
+  fast_responses();
+  load_frames(subs, 8'h04, 40, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  wait_drain(200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --wf2q-subs";
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -1058,6 +1764,21 @@ task automatic run_test(input string name);
     "dr10_idle_restart":        test_dr10_idle_restart();
     "blocked_group_vt":         test_blocked_group_vt();
     "blocked_class_vt":         test_blocked_class_vt();
+    "line_rate_group":          test_line_rate_group();
+    "line_rate_sub":            test_line_rate_sub();
+    "line_rate_300":            test_line_rate_300();
+    "dr14_activation":          test_dr14_activation();
+    "dr14_pause":               test_dr14_pause();
+    "dr14_commit":              test_dr14_commit();
+    "pfc_toggle_dwrr":          test_pfc_toggle_dwrr();
+    "dr16_quantum_raise":       test_dr16_quantum_raise();
+    "r2_6_small_among_large":   test_r2_6_small_among_large();
+    "uc1_mixed":                test_uc1_mixed();
+    "r2_5_mass_eligible":       test_r2_5_mass_eligible();
+    "r2_5_mixed_weight":        test_r2_5_mixed_weight();
+    "heap_back_to_back":        test_heap_back_to_back();
+    "heap_weight_change":       test_heap_weight_change();
+    "heap_ninth_group":         test_heap_ninth_group();
     default:                    tb_fail({"unknown test ", name});
   endcase
 endtask

@@ -156,3 +156,94 @@ top_blocked_class_vt_F              := $(TOP_TB_F)
 top_blocked_class_vt_TOP            := $(TOP_TB_TOP)
 top_blocked_class_vt_SEEDS          := 1
 top_blocked_class_vt_ARGS           := +test=blocked_class_vt +outdir=$(BUILD)/top/top_blocked_class_vt
+
+TESTS += top_line_rate_group
+top_line_rate_group_F               := $(TOP_TB_F)
+top_line_rate_group_TOP             := $(TOP_TB_TOP)
+top_line_rate_group_SEEDS           := 1
+top_line_rate_group_ARGS            := +test=line_rate_group +outdir=$(BUILD)/top/top_line_rate_group
+
+TESTS += top_line_rate_sub
+top_line_rate_sub_F                 := $(TOP_TB_F)
+top_line_rate_sub_TOP               := $(TOP_TB_TOP)
+top_line_rate_sub_SEEDS             := 1
+top_line_rate_sub_ARGS              := +test=line_rate_sub +outdir=$(BUILD)/top/top_line_rate_sub
+
+TESTS += top_line_rate_300
+top_line_rate_300_F                 := $(TOP_TB_F)
+top_line_rate_300_TOP               := $(TOP_TB_TOP)
+top_line_rate_300_SEEDS             := 1
+top_line_rate_300_ARGS              := +test=line_rate_300 +outdir=$(BUILD)/top/top_line_rate_300
+
+TESTS += top_dr14_activation
+top_dr14_activation_F               := $(TOP_TB_F)
+top_dr14_activation_TOP             := $(TOP_TB_TOP)
+top_dr14_activation_SEEDS           := 1
+top_dr14_activation_ARGS            := +test=dr14_activation +outdir=$(BUILD)/top/top_dr14_activation
+
+TESTS += top_dr14_pause
+top_dr14_pause_F                    := $(TOP_TB_F)
+top_dr14_pause_TOP                  := $(TOP_TB_TOP)
+top_dr14_pause_SEEDS                := 1
+top_dr14_pause_ARGS                 := +test=dr14_pause +outdir=$(BUILD)/top/top_dr14_pause
+
+TESTS += top_dr14_commit
+top_dr14_commit_F                   := $(TOP_TB_F)
+top_dr14_commit_TOP                 := $(TOP_TB_TOP)
+top_dr14_commit_SEEDS               := 1
+top_dr14_commit_ARGS                := +test=dr14_commit +outdir=$(BUILD)/top/top_dr14_commit -GNUM_SUBS=128
+
+TESTS += top_pfc_toggle_dwrr
+top_pfc_toggle_dwrr_F               := $(TOP_TB_F)
+top_pfc_toggle_dwrr_TOP             := $(TOP_TB_TOP)
+top_pfc_toggle_dwrr_SEEDS           := 1
+top_pfc_toggle_dwrr_ARGS            := +test=pfc_toggle_dwrr +outdir=$(BUILD)/top/top_pfc_toggle_dwrr
+
+TESTS += top_dr16_quantum_raise
+top_dr16_quantum_raise_F            := $(TOP_TB_F)
+top_dr16_quantum_raise_TOP          := $(TOP_TB_TOP)
+top_dr16_quantum_raise_SEEDS        := 1
+top_dr16_quantum_raise_ARGS         := +test=dr16_quantum_raise +outdir=$(BUILD)/top/top_dr16_quantum_raise -GNUM_SUBS=128
+
+TESTS += top_r2_6_small_among_large
+top_r2_6_small_among_large_F        := $(TOP_TB_F)
+top_r2_6_small_among_large_TOP      := $(TOP_TB_TOP)
+top_r2_6_small_among_large_SEEDS    := 1
+top_r2_6_small_among_large_ARGS     := +test=r2_6_small_among_large +outdir=$(BUILD)/top/top_r2_6_small_among_large
+
+TESTS += top_uc1_mixed
+top_uc1_mixed_F                     := $(TOP_TB_F)
+top_uc1_mixed_TOP                   := $(TOP_TB_TOP)
+top_uc1_mixed_SEEDS                 := 1
+top_uc1_mixed_ARGS                  := +test=uc1_mixed +decisions=100000 +preload=110 \
+                                       +outdir=$(BUILD)/top/top_uc1_mixed
+
+TESTS += top_r2_5_mass_eligible
+top_r2_5_mass_eligible_F            := $(TOP_TB_F)
+top_r2_5_mass_eligible_TOP          := $(TOP_TB_TOP)
+top_r2_5_mass_eligible_SEEDS        := 1
+top_r2_5_mass_eligible_ARGS         := +test=r2_5_mass_eligible +outdir=$(BUILD)/top/top_r2_5_mass_eligible
+
+TESTS += top_r2_5_mixed_weight
+top_r2_5_mixed_weight_F             := $(TOP_TB_F)
+top_r2_5_mixed_weight_TOP           := $(TOP_TB_TOP)
+top_r2_5_mixed_weight_SEEDS         := 1
+top_r2_5_mixed_weight_ARGS          := +test=r2_5_mixed_weight +outdir=$(BUILD)/top/top_r2_5_mixed_weight
+
+TESTS += top_heap_back_to_back
+top_heap_back_to_back_F             := $(TOP_TB_F)
+top_heap_back_to_back_TOP           := $(TOP_TB_TOP)
+top_heap_back_to_back_SEEDS         := 1
+top_heap_back_to_back_ARGS          := +test=heap_back_to_back +outdir=$(BUILD)/top/top_heap_back_to_back
+
+TESTS += top_heap_weight_change
+top_heap_weight_change_F            := $(TOP_TB_F)
+top_heap_weight_change_TOP          := $(TOP_TB_TOP)
+top_heap_weight_change_SEEDS        := 1
+top_heap_weight_change_ARGS         := +test=heap_weight_change +outdir=$(BUILD)/top/top_heap_weight_change -GNUM_SUBS=128
+
+TESTS += top_heap_ninth_group
+top_heap_ninth_group_F              := $(TOP_TB_F)
+top_heap_ninth_group_TOP            := $(TOP_TB_TOP)
+top_heap_ninth_group_SEEDS          := 1
+top_heap_ninth_group_ARGS           := +test=heap_ninth_group +outdir=$(BUILD)/top/top_heap_ninth_group

@@ -89,6 +89,14 @@ package vhq_tb_pkg;
     sub_row_t  sub_old              [       SUBS_MAX];
     int        group_recip_shadow   [     GROUPS_MAX];
     int        group_recip_active   [     GROUPS_MAX];
+    bit        group_wf2q_shadow    [     GROUPS_MAX];
+    bit        group_wf2q_active    [     GROUPS_MAX];
+    bit        group_wf2q_old       [     GROUPS_MAX];
+    int        group_heap_shadow    [     GROUPS_MAX];
+    int        group_heap_active    [     GROUPS_MAX];
+    int        group_subs           [     GROUPS_MAX] [           $];
+    int        quantum_max          [       SUBS_MAX];
+    bit        credit_either        [       SUBS_MAX];
     int        profile_shadow       [ CLASS_PROFILES] [FAIR_CLASSES];
     int        profile_active       [ CLASS_PROFILES] [FAIR_CLASSES];
     port_row_t port_shadow          [      PORTS_MAX];
@@ -126,7 +134,8 @@ package vhq_tb_pkg;
     longint    deficit_hi           [       SUBS_MAX];
     bit        sub_idle_dwrr        [       SUBS_MAX];
     bit        sub_maybe_idle       [       SUBS_MAX];
-    int        group_visits         [     GROUPS_MAX] [           $];
+    int        group_visit_count    [     GROUPS_MAX];
+    int        group_revisit_prev   [     GROUPS_MAX];
     int        sub_last_visit       [       SUBS_MAX];
 
     // counters
@@ -198,10 +207,18 @@ package vhq_tb_pkg;
         sub_shadow[s] = '{group: 0, recip: 0, quantum: 0, profile: 0};
         sub_active[s] = sub_shadow[s];
         sub_old[s]    = sub_shadow[s];
+        quantum_max[s] = 0;
+        credit_either[s] = 1'b0;
       end
       foreach (group_recip_shadow[g]) begin
         group_recip_shadow[g] = 0;
         group_recip_active[g] = 0;
+        group_wf2q_shadow[g]  = 1'b0;
+        group_wf2q_active[g]  = 1'b0;
+        group_wf2q_old[g]     = 1'b0;
+        group_heap_shadow[g]  = 0;
+        group_heap_active[g]  = 0;
+        group_subs[g].delete();
       end
       foreach (profile_shadow[p, c]) begin
         profile_shadow[p][c] = 0;
@@ -246,8 +263,9 @@ package vhq_tb_pkg;
         sub_last_visit[s] = -1;
       end
       foreach (group_run_sub[g]) begin
-        group_run_sub[g] = -1;
-        group_visits[g].delete();
+        group_run_sub[g]      = -1;
+        group_visit_count[g]  = 0;
+        group_revisit_prev[g] = -1;
       end
       rsp_timeout          = RSP_TIMEOUT_RESET;
       enqueued             = 0;
@@ -271,8 +289,10 @@ package vhq_tb_pkg;
       sub_shadow[sub] = '{group: group, recip: recip, quantum: quantum, profile: profile};
     endfunction
 
-    function void set_group(int group, int recip);
+    function void set_group(int group, int recip, bit wf2q = 1'b0, int heap = 0);
       group_recip_shadow[group] = recip;
+      group_wf2q_shadow[group]  = wf2q;
+      group_heap_shadow[group]  = heap;
     endfunction
 
     function void set_profile(int profile, int class_index, int recip);
@@ -288,8 +308,18 @@ package vhq_tb_pkg;
     function void commit_begin(longint at_cycle);
       sub_old = sub_active;
       port_old = port_active;
+      group_wf2q_old = group_wf2q_active;
       sub_active = sub_shadow;
       group_recip_active = group_recip_shadow;
+      group_wf2q_active = group_wf2q_shadow;
+      group_heap_active = group_heap_shadow;
+      foreach (group_subs[g]) group_subs[g].delete();
+      for (int s = 0; s < num_subs; s++) begin
+        if (sub_active[s].quantum == 0 && sub_active[s].recip == 0) continue;
+        group_subs[sub_active[s].group].push_back(s);
+        if (sub_active[s].quantum != sub_old[s].quantum) credit_either[s] = 1'b1;
+        if (sub_active[s].quantum > quantum_max[s]) quantum_max[s] = sub_active[s].quantum;
+      end
       profile_active = profile_shadow;
       port_active = port_shadow;
       commit_start = at_cycle;
@@ -548,7 +578,9 @@ package vhq_tb_pkg;
       port_decisions[port]++;
 
       // DWRR rounds and deficits
-      if (dwrr_check_en) check_dwrr(group, sub, f.sched_lo);
+      // WF2Q+ groups are replayed from the decision log instead
+      if (dwrr_check_en && !group_wf2q_active[group] && !(window && group_wf2q_old[group]))
+        check_dwrr(group, sub, f.sched_lo, window);
 
       // subscriber bookkeeping
       sub_last_issue[sub] = cycle;
@@ -666,17 +698,36 @@ package vhq_tb_pkg;
     // -------------------------------------------------------------------------
 
     // Deficits are tracked as a range, because the model cannot tell exactly
-    // whether a subscriber went idle (deficit cleared) around a decision.
-    function void check_dwrr(int group, int sub, int length);
-      longint quantum;
+    // whether a subscriber went idle (deficit cleared) around a decision. A
+    // round that began before a commit may credit the quantum from before it,
+    // so the first credit of each subscriber after a commit may use either.
+    function void check_dwrr(int group, int sub, int length, bit window);
+      longint quantum_lo;
+      longint quantum_hi;
       longint fresh;
       bit     new_visit;
-      quantum   = sub_active[sub].quantum;
+      bit     reselected;
+      quantum_lo = sub_active[sub].quantum;
+      quantum_hi = quantum_lo;
+      if (window || credit_either[sub]) begin
+        if (sub_old[sub].quantum < quantum_lo) quantum_lo = sub_old[sub].quantum;
+        if (sub_old[sub].quantum > quantum_hi) quantum_hi = sub_old[sub].quantum;
+      end
       new_visit = group_run_sub[group] != sub;
+
+      // A pause since the subscriber's last command may have re-headed or
+      // deferred it. A deferral ends its visit early, and the interface does
+      // not say whether the deficit survives it, so both are allowed.
+      reselected = sub_last_issue[sub] >= 0 &&
+          last_pause_cycle[group / GROUPS_PER_PORT_MAX] >= sub_last_issue[sub] - 2 * DECIDE_LATENCY;
+      if (reselected) hit("dwrr_pause_in_visit");
+      if (new_visit && reselected && !sub_idle_dwrr[sub]) deficit_lo[sub] = 0;
+
       if (new_visit) begin
         // the previous visit must have ended because its deficit no longer
-        // covered this frame
-        if (sub_idle_dwrr[sub] == 1'b0 && sub_last_visit[sub] >= 0 && !sub_maybe_idle[sub]) begin
+        // covered this frame, and no other subscriber came back since
+        if (sub_idle_dwrr[sub] == 1'b0 && sub_last_visit[sub] >= 0 && !sub_maybe_idle[sub] &&
+            !reselected) begin
           if (deficit_lo[sub] >= length)
             fail($sformatf(
                  "group %0d left subscriber %0d with deficit %0d, which covered its next frame of %0d bytes",
@@ -685,50 +736,42 @@ package vhq_tb_pkg;
                  deficit_lo[sub],
                  length
                  ));
-          for (int i = sub_last_visit[sub] + 1; i < group_visits[group].size(); i++)
-          for (int j = i + 1; j < group_visits[group].size(); j++)
-          if (group_visits[group][i] == group_visits[group][j] &&
-                  group_visits[group][i] != sub) begin
+          if (group_revisit_prev[group] > sub_last_visit[sub])
             fail($sformatf(
-                 "group %0d visited subscriber %0d twice in one round of subscriber %0d",
-                 group,
-                 group_visits[group][i],
-                 sub
-                 ));
-            i = group_visits[group].size();
-            break;
-          end
+                 "group %0d visited a subscriber twice in one round of subscriber %0d", group, sub));
         end
         if (sub_idle_dwrr[sub]) begin
-          deficit_lo[sub] = quantum;
-          deficit_hi[sub] = quantum;
+          deficit_lo[sub] = quantum_lo;
+          deficit_hi[sub] = quantum_hi;
         end else begin
-          deficit_lo[sub] += quantum;
-          deficit_hi[sub] += quantum;
+          deficit_lo[sub] += quantum_lo;
+          deficit_hi[sub] += quantum_hi;
         end
-        group_visits[group].push_back(sub);
-        sub_last_visit[sub]  = group_visits[group].size() - 1;
+        note_visit(group, sub);
         group_run_sub[group] = sub;
+        if (!window) credit_either[sub] = 1'b0;
         hit("dwrr_visit");
       end else if (deficit_lo[sub] < length && !group_has_other(group, sub)) begin
         // alone in its ring: the next round credits it again, and where the
         // range straddles the length both outcomes stay possible
         hit("dwrr_alone_in_ring");
         if (deficit_hi[sub] < length) begin
-          deficit_lo[sub] += quantum;
-          deficit_hi[sub] += quantum;
+          deficit_lo[sub] += quantum_lo;
+          deficit_hi[sub] += quantum_hi;
         end else begin
-          deficit_lo[sub] = (deficit_lo[sub] + quantum < length) ? deficit_lo[sub] + quantum : length;
-          if (length - 1 + quantum > deficit_hi[sub]) deficit_hi[sub] = length - 1 + quantum;
+          deficit_lo[sub] = (deficit_lo[sub] + quantum_lo < length) ?
+              deficit_lo[sub] + quantum_lo : length;
+          if (length - 1 + quantum_hi > deficit_hi[sub]) deficit_hi[sub] = length - 1 + quantum_hi;
         end
-        group_visits[group].push_back(sub);
-        sub_last_visit[sub] = group_visits[group].size() - 1;
+        note_visit(group, sub);
+        if (!window) credit_either[sub] = 1'b0;
       end
 
       // a subscriber that may have gone idle restarts from one quantum
       if (sub_maybe_idle[sub] && !sub_idle_dwrr[sub]) begin
-        fresh = quantum;
+        fresh = quantum_lo;
         if (fresh < deficit_lo[sub]) deficit_lo[sub] = fresh;
+        fresh = quantum_hi;
         if (fresh > deficit_hi[sub]) deficit_hi[sub] = fresh;
       end
       if (deficit_hi[sub] < length)
@@ -747,6 +790,17 @@ package vhq_tb_pkg;
       if (sub_idle_dwrr[sub]) group_run_sub[group] = -1;
     endfunction
 
+    // Visits are numbered per group. A subscriber that comes back raises the
+    // group's latest revisit mark to the number of its previous visit, so a
+    // subscriber whose own last visit is older saw a second visit of another
+    // one within its round.
+    function void note_visit(int group, int sub);
+      if (sub_last_visit[sub] >= 0 && sub_last_visit[sub] > group_revisit_prev[group])
+        group_revisit_prev[group] = sub_last_visit[sub];
+      sub_last_visit[sub] = group_visit_count[group];
+      group_visit_count[group]++;
+    endfunction
+
     function bit sub_visible_before(int sub, longint limit);
       for (int c = 0; c < CLASSES; c++)
       if (head_visible(
@@ -760,8 +814,10 @@ package vhq_tb_pkg;
 
     // Another subscriber of the group has had a visible head for a while
     function bit group_has_other(int group, int sub);
-      for (int s = 0; s < num_subs; s++) begin
-        if (s == sub || sub_active[s].group != group) continue;
+      foreach (group_subs[group][i]) begin
+        int s;
+        s = group_subs[group][i];
+        if (s == sub) continue;
         for (int c = 0; c < CLASSES; c++)
         if (head_visible(s * CLASSES + c) + EVENT_LATENCY <= cycle) return 1'b1;
       end
@@ -831,12 +887,15 @@ package vhq_tb_pkg;
         if (sub_active[s].quantum == 0 && sub_active[s].recip == 0) continue;
         $fdisplay(fd, "sub,%0d,group,%0d", s, sub_active[s].group);
         $fdisplay(fd, "sub,%0d,quantum,%0d", s, sub_active[s].quantum);
+        $fdisplay(fd, "sub,%0d,quantum_max,%0d", s, quantum_max[s]);
         $fdisplay(fd, "sub,%0d,recip,%0d", s, sub_active[s].recip);
         $fdisplay(fd, "sub,%0d,profile,%0d", s, sub_active[s].profile);
       end
       foreach (group_recip_active[g])
-      if (group_recip_active[g] != 0)
+      if (group_recip_active[g] != 0) begin
         $fdisplay(fd, "group,%0d,recip,%0d", g, group_recip_active[g]);
+        $fdisplay(fd, "group,%0d,mode,%0d", g, group_wf2q_active[g]);
+      end
       foreach (profile_active[p, c])
       if (profile_active[p][c] != 0)
         $fdisplay(fd, "profile,%0d,class%0d,%0d", p, c + STRICT_CLASSES, profile_active[p][c]);
