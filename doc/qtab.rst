@@ -251,7 +251,11 @@ backlog table, the first failing one when several fail in one read. Each of
 the six internal sources (enqueue input, count overflow, responses,
 time-outs, decision-lane reads, event-lane reads) has a four-entry queue, and
 one record leaves per cycle in round-robin order. A record that finds its
-queue full is lost.
+queue full is lost, and it is counted in ``qtab_errlog_dropped``. The count is
+16 bits wide, saturates at 65,535, is cleared only by reset and includes a
+loss two cycles after it happens. RAM records are raised in the cycle after
+the read, because the flags of the RAMs are registered before the record is
+built.
 
 A slot filled with ``reconcile_length`` does not hold the frame's own length,
 so the byte count of that queue is short by the difference once the frame is
@@ -315,7 +319,9 @@ faults injected. Each test ends by draining all traffic. The bound checker
 ``vhq_qtab_chk`` asserts the handshake rules, at most four dequeues in flight
 per queue, no decision on a queue with four in flight (so the per-queue limit
 in front of the issue never holds a decision), an answer for every response,
-no lost error record and no count underflow. The tests are listed below.
+a count of every lost error record and no count underflow. Every test except
+``qtab_errlog_flood`` also fails when a record is lost. The tests are listed
+below.
 
 ===========================  ======================================================
 Test                         Stimulus
@@ -343,4 +349,35 @@ Test                         Stimulus
 ``qtab_fill_order``          full-rate traffic as in ``qtab_dr11_full_rate``,
                              failing when a returned length is missing from a
                              served view more than 200 cycles later
+``qtab_errlog_flood``        an unmatched response in every cycle and enqueues
+                             out of range, 200 cycles and then 140,000, the lost
+                             records compared with ``qtab_errlog_dropped`` (exact,
+                             then saturated)
 ===========================  ======================================================
+
+1.9 Timing
+==========
+
+The unit meets 425 MHz at the slow corner with the full-size build, both by
+the layout estimate and on the netlist timed with an ideal clock. The table
+below gives the figures of ``make synth-unit UNIT=vhq_qtab
+FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2 with the macros.
+
+===================  ========  ========  ========  ========  =========
+Build                Slack     Slack     Area      Cells     Registers
+                     estimate  netlist
+===================  ========  ========  ========  ========  =========
+``NUM_SUBS=2048``    2.8       33.4      359,018   112,038   15,809
+===================  ========  ========  ========  ========  =========
+
+The netlist has no buffer trees, so high fan-out and long chains cost more
+there than in the estimate. Four structures keep the unit within the clock
+on both. The grants and the issue run from a local copy of ``lane_event``
+that toggles with it. The tracker searches its entries by trees of 2:1
+levels, and the decision, the response and the indirect read select an entry
+by a one-hot register. The read flags of the RAMs are registered before the
+error record is built, and the nonzero test of the counts moves from the
+capture to the update. The head-cache merges of the served view compare the
+two write sources directly, so the tracker fill's take decides only the
+last gate.
+

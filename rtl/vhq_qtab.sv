@@ -6,7 +6,8 @@
 module vhq_qtab
   import vhq_pkg::*;
 #(
-    parameter int unsigned NUM_SUBS = 2048
+    parameter  int unsigned NUM_SUBS = 2048,
+    localparam int unsigned DROP_W   = 16
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -46,7 +47,8 @@ module vhq_qtab
     output ind_rsp_t                  qtab_csr_ind,
     // errors
     output logic                      qtab_errlog_valid,
-    output err_rec_t                  qtab_errlog_rec
+    output err_rec_t                  qtab_errlog_rec,
+    output logic       [  DROP_W-1:0] qtab_errlog_dropped
 );
 
   // ---------------------------------------------------------------------------
@@ -120,6 +122,9 @@ module vhq_qtab
   logic           [         BANK_W-1:0]             fill_wr_bank;
   head_slot_t                                       fill_wr_data;
 
+  // lanes
+  logic                                             lane_event_q;
+
   // decisions
   logic                                             ready_all;
   logic                                             dec_accept;
@@ -128,6 +133,7 @@ module vhq_qtab
   logic                                             limit_ok_q;
   logic           [        QUEUE_W-1:0]             query_queue;
   logic           [TRACKER_ENTRIES-1:0]             query_match;
+  logic                                             query_full;
   logic           [TRACKER_ENTRIES-1:0]             in_flight;
   logic                                             dec_issue;
   logic                                             alloc_ready;
@@ -155,13 +161,11 @@ module vhq_qtab
   op_t                                              op_s1_q;
   queue_counts_t  [        CLASSES-1:0]             counts_capture;
   logic           [        CLASSES-1:0]             backlog_capture;
-  logic           [        CLASSES-1:0]             nonzero_capture;
   head_slot_t     [          BANKS-1:0]             head_capture;
   logic                                             op_s2_valid_q;
   op_t                                              op_s2_q;
   queue_counts_t  [        CLASSES-1:0]             counts_s2_q;
   logic           [        CLASSES-1:0]             backlog_s2_q;
-  logic           [        CLASSES-1:0]             nonzero_s2_q;
   head_slot_t     [          BANKS-1:0]             head_s2_q;
   logic                                             counts_forward_s2_q;
   logic                                             backlog_forward_s2_q;
@@ -169,7 +173,9 @@ module vhq_qtab
   // stage 2 update
   queue_counts_t  [        CLASSES-1:0]             counts_s2;
   logic           [        CLASSES-1:0]             backlog_s2;
+  logic           [        CLASSES-1:0]             nonzero_read;
   logic           [        CLASSES-1:0]             nonzero_s2;
+  logic           [        CLASSES-1:0]             above_one_s2;
   queue_counts_t                                    counts_selected;
   queue_counts_t                                    counts_updated;
   logic           [        CLASSES-1:0]             class_onehot;
@@ -185,6 +191,7 @@ module vhq_qtab
   queue_counts_t  [        CLASSES-1:0]             counts_new;
   logic           [        CLASSES-1:0]             backlog_new;
   logic                                             result_write;
+  logic                                             result_load;
 
   // stage 3 write
   logic                                             result_write_q;
@@ -233,7 +240,7 @@ module vhq_qtab
   table_e                                           ind_table;
   logic           [          ROW_W-1:0]             ind_row;
   logic           [       BL_ROW_W-1:0]             ind_backlog_row;
-  logic           [        TRACK_W-1:0]             ind_index;
+  logic           [TRACKER_ENTRIES-1:0]             ind_select;
 
   // errors
   logic           [     ERR_QUEUES-1:0]             err_dropped;
@@ -251,15 +258,6 @@ module vhq_qtab
   // Helpers
   // ---------------------------------------------------------------------------
 
-  function automatic logic [2:0] count_four(input logic [TRACKER_ENTRIES-1:0] vector);
-    logic [6:0] total;
-    total = '0;
-    for (int entry = 0; entry < TRACKER_ENTRIES; entry++) begin
-      total = total + 7'(vector[entry]);
-    end
-    return (total > 7'd4) ? 3'd4 : total[2:0];
-  endfunction
-
   function automatic logic [ROW_W-1:0] queue_row(input logic [QUEUE_W-1:0] queue_index);
     return ROW_W'(queue_index >> CLASS_W);
   endfunction
@@ -275,33 +273,34 @@ module vhq_qtab
   vhq_qtab_store #(
       .NUM_SUBS(NUM_SUBS)
   ) u_store (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .init_done            (store_init_done),
-      .rd_en                (rd_en),
-      .rd_row               (rd_row),
-      .rd_backlog_row       (rd_backlog_row),
-      .capture_row          (op_s1_q.row),
-      .capture_backlog_row  (op_s1_q.backlog_row),
-      .capture_counts       (counts_capture),
-      .capture_head         (head_capture),
-      .capture_backlog      (backlog_capture),
-      .capture_corrected    (rd_corrected),
-      .capture_uncorrectable(rd_uncorrectable),
-      .counts_wr_en         (counts_wr_en),
-      .counts_wr_row        (counts_wr_row),
-      .counts_wr_data       (counts_wr_data),
-      .backlog_wr_en        (backlog_wr_en),
-      .backlog_wr_row       (backlog_wr_row),
-      .backlog_wr_data      (backlog_wr_data),
-      .lane_wr_any          (lane_wr_any),
-      .lane_wr_row          (lane_wr_row),
-      .lane_wr_bank         (lane_wr_bank),
-      .lane_wr_data         (lane_wr_data),
-      .fill_wr_any          (fill_wr_any),
-      .fill_wr_row          (fill_wr_row),
-      .fill_wr_bank         (fill_wr_bank),
-      .fill_wr_data         (fill_wr_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (store_init_done),
+      .rd_en              (rd_en),
+      .rd_row             (rd_row),
+      .rd_backlog_row     (rd_backlog_row),
+      .capture_valid      (op_s1_valid_q),
+      .capture_row        (op_s1_q.row),
+      .capture_backlog_row(op_s1_q.backlog_row),
+      .capture_counts     (counts_capture),
+      .capture_head       (head_capture),
+      .capture_backlog    (backlog_capture),
+      .flags_corrected    (rd_corrected),
+      .flags_uncorrectable(rd_uncorrectable),
+      .counts_wr_en       (counts_wr_en),
+      .counts_wr_row      (counts_wr_row),
+      .counts_wr_data     (counts_wr_data),
+      .backlog_wr_en      (backlog_wr_en),
+      .backlog_wr_row     (backlog_wr_row),
+      .backlog_wr_data    (backlog_wr_data),
+      .lane_wr_any        (lane_wr_any),
+      .lane_wr_row        (lane_wr_row),
+      .lane_wr_bank       (lane_wr_bank),
+      .lane_wr_data       (lane_wr_data),
+      .fill_wr_any        (fill_wr_any),
+      .fill_wr_row        (fill_wr_row),
+      .fill_wr_bank       (fill_wr_bank),
+      .fill_wr_data       (fill_wr_data)
   );
 
   assign qtab_init_done = store_init_done;
@@ -326,6 +325,7 @@ module vhq_qtab
       .expect_slot         (popped_slot),
       .query_queue         (query_queue),
       .query_match         (query_match),
+      .query_full          (query_full),
       .in_flight           (in_flight),
       .mark_en             (mark_en),
       .mark_queue          (mark_queue),
@@ -349,9 +349,23 @@ module vhq_qtab
       .fill_write          (track_fill_write),
       .fill_activate_length(track_fill_activate_length),
       .fill_take           (track_fill_take),
-      .ind_index           (ind_index),
+      .ind_select          (ind_select),
       .ind_entry           (ind_entry)
   );
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  // The top toggles lane_event from reset. A copy that toggles alongside it
+  // keeps the grants and the issue off the input's delay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_event_q <= 1'b0;
+    end else begin
+      lane_event_q <= !lane_event;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Decision input
@@ -375,7 +389,7 @@ module vhq_qtab
       end else if (dec_issue) begin
         dec_hold_valid_q <= 1'b0;
       end
-      limit_ok_q <= (count_four(query_match) < 3'(INFLIGHT_PER_QUEUE));
+      limit_ok_q <= !query_full;
     end
   end
 
@@ -385,7 +399,7 @@ module vhq_qtab
     end
   end
 
-  assign dec_issue = !lane_event && store_init_done && dec_hold_valid_q && limit_ok_q &&
+  assign dec_issue = !lane_event_q && store_init_done && dec_hold_valid_q && limit_ok_q &&
       alloc_ready && (deq_count < DEQ_COUNT_W'(DEQ_DEPTH)) && (credit_q != '0);
 
   // ---------------------------------------------------------------------------
@@ -437,17 +451,17 @@ module vhq_qtab
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_phase_q <= '0;
-    end else if (lane_event) begin
+    end else if (lane_event_q) begin
       event_phase_q <= event_phase_q + 1'b1;
     end
   end
 
   assign scrub_turn = (event_phase_q == SCRUB_TURN);
-  assign scrub_grant = lane_event && store_init_done && integ_qtab_scrub_valid &&
+  assign scrub_grant = lane_event_q && store_init_done && integ_qtab_scrub_valid &&
       (scrub_turn || (!ind_pending && !enq_wants));
-  assign ind_grant = lane_event && store_init_done && ind_pending &&
+  assign ind_grant = lane_event_q && store_init_done && ind_pending &&
       !(scrub_turn && integ_qtab_scrub_valid);
-  assign enq_grant = lane_event && store_init_done && enq_wants && !scrub_turn && !ind_pending;
+  assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending;
   assign integ_qtab_scrub_ready = scrub_grant;
 
   // ---------------------------------------------------------------------------
@@ -506,9 +520,6 @@ module vhq_qtab
     end
   end
 
-  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_nonzero
-    assign nonzero_capture[cls] = (counts_capture[cls].packets != '0);
-  end
 
   // ---------------------------------------------------------------------------
   // Stage 2: second forward and update
@@ -527,18 +538,24 @@ module vhq_qtab
       op_s2_q              <= op_s1_q;
       counts_s2_q          <= counts_capture;
       backlog_s2_q         <= backlog_capture;
-      nonzero_s2_q         <= nonzero_capture;
       head_s2_q            <= head_capture;
-      counts_forward_s2_q  <= op_s2_valid_q && (op_s2_q.row == op_s1_q.row);
-      backlog_forward_s2_q <= op_s2_valid_q && (op_s2_q.backlog_row == op_s1_q.backlog_row);
+      counts_forward_s2_q  <= result_load && (op_s2_q.row == op_s1_q.row);
+      backlog_forward_s2_q <= result_load && (op_s2_q.backlog_row == op_s1_q.backlog_row);
     end
   end
 
   // The operation just ahead has not written yet, so its result is taken
-  // from the result register.
-  assign counts_s2 = (counts_forward_s2_q && result_write_q) ? result_counts_q : counts_s2_q;
-  assign nonzero_s2 = (counts_forward_s2_q && result_write_q) ? result_nonzero_q : nonzero_s2_q;
-  assign backlog_s2 = (backlog_forward_s2_q && result_write_q) ? result_backlog_q : backlog_s2_q;
+  // from the result register. An enqueue dropped for overflow leaves its
+  // row unchanged there, so the forward does not wait for the overflow test.
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_nonzero
+    assign nonzero_read[cls] = (counts_s2_q[cls].packets != '0);
+    assign above_one_s2[cls] = counts_forward_s2_q ?
+        (result_counts_q[cls].packets > PKTS_W'(1)) : (counts_s2_q[cls].packets > PKTS_W'(1));
+  end
+
+  assign counts_s2 = counts_forward_s2_q ? result_counts_q : counts_s2_q;
+  assign nonzero_s2 = counts_forward_s2_q ? result_nonzero_q : nonzero_read;
+  assign backlog_s2 = backlog_forward_s2_q ? result_backlog_q : backlog_s2_q;
 
   assign dec_s2 = op_s2_valid_q && (op_s2_q.kind == OP_DECIDE);
   assign enq_s2 = op_s2_valid_q && (op_s2_q.kind == OP_ENQUEUE);
@@ -568,8 +585,8 @@ module vhq_qtab
       // can run short and is held at zero rather than wrapping.
       counts_updated.bytes    = bytes_left[BYTES_W] ? '0 : bytes_left[BYTES_W-1:0];
       counts_updated.head_seq = counts_selected.head_seq + 1'b1;
-      nonzero_updated[op_s2_q.cls] = (counts_selected.packets > PKTS_W'(1));
-    end else begin
+      nonzero_updated[op_s2_q.cls] = above_one_s2[op_s2_q.cls];
+    end else if (!count_overflow) begin
       counts_updated.packets = counts_selected.packets + 1'b1;
       counts_updated.bytes = bytes_sum[BYTES_W-1:0];
       nonzero_updated[op_s2_q.cls] = 1'b1;
@@ -585,6 +602,7 @@ module vhq_qtab
     backlog_new[op_s2_q.backlog_bit] = subscriber_backlogged;
   end
 
+  assign result_load  = dec_s2 || enq_s2;
   assign result_write = dec_s2 || (enq_s2 && !count_overflow);
 
   // ---------------------------------------------------------------------------
@@ -600,7 +618,7 @@ module vhq_qtab
   end
 
   always_ff @(posedge clk) begin
-    if (result_write) begin
+    if (result_load) begin
       result_row_q         <= op_s2_q.row;
       result_counts_q      <= counts_new;
       result_nonzero_q     <= nonzero_updated;
@@ -635,7 +653,7 @@ module vhq_qtab
   ) u_event (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .lane_event           (lane_event),
+      .lane_event           (lane_event_q),
       .served_valid         (dec_s2),
       .served_decide        (op_s2_q.decide),
       .served_popped_slot   (popped_slot),
@@ -733,7 +751,7 @@ module vhq_qtab
       .read_counts        (counts_s2),
       .read_head          (head_s2_q),
       .read_backlog       (backlog_s2),
-      .tracker_index      (ind_index),
+      .tracker_select     (ind_select),
       .tracker_entry      (ind_entry),
       .qtab_csr_ind_valid (qtab_csr_ind_valid),
       .qtab_csr_ind       (qtab_csr_ind)
@@ -744,8 +762,9 @@ module vhq_qtab
   // ---------------------------------------------------------------------------
 
   vhq_qtab_errmux #(
-      .ROW_W(ROW_W),
-      .DEPTH(4)
+      .ROW_W (ROW_W),
+      .DEPTH (4),
+      .DROP_W(DROP_W)
   ) u_errmux (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -759,18 +778,20 @@ module vhq_qtab
       .rsp_error_queue    (rsp_err_queue),
       .timeout_error_valid(timeout_err_valid),
       .timeout_error_queue(timeout_err_queue),
-      .ram_read_valid     (op_s1_valid_q),
-      .ram_read_decide    (op_s1_q.kind == OP_DECIDE),
-      .ram_read_row       (op_s1_q.row),
+      .ram_read_valid     (op_s2_valid_q),
+      .ram_read_decide    (op_s2_q.kind == OP_DECIDE),
+      .ram_read_row       (op_s2_q.row),
       .ram_corrected      (rd_corrected),
       .ram_uncorrectable  (rd_uncorrectable),
       .source_dropped     (err_dropped),
+      .dropped_count      (qtab_errlog_dropped),
       .errlog_valid       (qtab_errlog_valid),
       .errlog_rec         (qtab_errlog_rec)
   );
 
   assign unused_ok = ^{
-      in_flight, event_count, event_push, event_pop, err_dropped, rsp_matched, activate_push,
+      in_flight, query_match, event_count, event_push, event_pop, err_dropped, rsp_matched,
+      activate_push,
       served_push
   };
 

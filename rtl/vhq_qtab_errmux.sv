@@ -8,6 +8,7 @@ module vhq_qtab_errmux
 #(
     parameter  int unsigned ROW_W   = 11,
     parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned DROP_W  = 16,
     localparam int unsigned SOURCES = 6
 ) (
     input  logic                     clk,
@@ -33,6 +34,7 @@ module vhq_qtab_errmux
     input  logic       [        2:0] ram_uncorrectable,
     // merged stream
     output logic       [SOURCES-1:0] source_dropped,
+    output logic       [ DROP_W-1:0] dropped_count,
     output logic                     errlog_valid,
     output err_rec_t                 errlog_rec
 );
@@ -65,6 +67,10 @@ module vhq_qtab_errmux
   logic                                 grant_found;
   logic     [   REC_W-1:0]              granted_rec;
   logic     [SOURCE_W-1:0]              grant;
+  logic     [ SOURCES-1:0]              dropped_q;
+  logic     [SOURCE_W-1:0]              dropped_now;
+  logic     [    DROP_W:0]              dropped_sum;
+  logic     [  DROP_W-1:0]              dropped_count_q;
 
   // ---------------------------------------------------------------------------
   // Records
@@ -149,6 +155,39 @@ module vhq_qtab_errmux
         .count    (queue_count[source])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Lost records
+  // ---------------------------------------------------------------------------
+
+  // The flags are registered first, because an overflowing enqueue raises
+  // its record late in the update cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= source_dropped;
+    end
+  end
+
+  always_comb begin
+    dropped_now = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      dropped_now = dropped_now + SOURCE_W'(dropped_q[source]);
+    end
+  end
+
+  assign dropped_sum = {1'b0, dropped_count_q} + (DROP_W + 1)'(dropped_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_count_q <= '0;
+    end else if (|dropped_q) begin
+      dropped_count_q <= dropped_sum[DROP_W] ? '1 : dropped_sum[DROP_W-1:0];
+    end
+  end
+
+  assign dropped_count = dropped_count_q;
 
   // ---------------------------------------------------------------------------
   // Round robin

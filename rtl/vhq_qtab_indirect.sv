@@ -9,8 +9,7 @@ module vhq_qtab_indirect
     parameter  int unsigned NUM_SUBS = 2048,
     parameter  int unsigned ROW_W    = 11,
     parameter  int unsigned BL_ROWS  = 256,
-    parameter  int unsigned BL_ROW_W = 8,
-    localparam int unsigned KEEP_W   = (ROW_W > TRACK_W) ? ROW_W : TRACK_W
+    parameter  int unsigned BL_ROW_W = 8
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -30,25 +29,26 @@ module vhq_qtab_indirect
     input  head_slot_t     [CLASSES*HEAD_SLOTS-1:0] read_head,
     input  logic           [           CLASSES-1:0] read_backlog,
     // tracker entry
-    output logic           [           TRACK_W-1:0] tracker_index,
+    output logic           [   TRACKER_ENTRIES-1:0] tracker_select,
     input  tracker_entry_t                          tracker_entry,
     // response
     output logic                                    qtab_csr_ind_valid,
     output ind_rsp_t                                qtab_csr_ind
 );
 
-  logic                  pending_q;
-  table_e                table_q;
-  logic     [KEEP_W-1:0] row_q;
-  logic                  quick_q;
-  logic                  refused_q;
-  logic                  request_bad;
-  logic                  ram_table;
-  logic                  response_valid_q;
-  ind_rsp_t              response_q;
+  logic                           pending_q;
+  table_e                         table_q;
+  logic     [          ROW_W-1:0] row_q;
+  logic                           quick_q;
+  logic                           refused_q;
+  logic                           request_bad;
+  logic                           ram_table;
+  logic     [TRACKER_ENTRIES-1:0] select_q;
+  logic                           response_valid_q;
+  ind_rsp_t                       response_q;
 
   // write data, refused
-  logic                  unused_data;
+  logic                           unused_data;
 
   // ---------------------------------------------------------------------------
   // Request check
@@ -95,8 +95,11 @@ module vhq_qtab_indirect
   always_ff @(posedge clk) begin
     if (csr_qtab_ind_valid) begin
       table_q   <= csr_qtab_ind.table_id;
-      row_q     <= KEEP_W'(csr_qtab_ind.row);
+      row_q     <= ROW_W'(csr_qtab_ind.row);
       refused_q <= request_bad;
+      for (int entry = 0; entry < TRACKER_ENTRIES; entry++) begin
+        select_q[entry] <= (csr_qtab_ind.row == IND_ROW_W'(entry));
+      end
     end
   end
 
@@ -104,9 +107,9 @@ module vhq_qtab_indirect
 
   assign pending             = pending_q;
   assign pending_table       = table_q;
-  assign pending_row         = ROW_W'(row_q);
+  assign pending_row         = row_q;
   assign pending_backlog_row = BL_ROW_W'(row_q);
-  assign tracker_index       = TRACK_W'(row_q);
+  assign tracker_select      = select_q;
 
   // ---------------------------------------------------------------------------
   // Response

@@ -21,13 +21,15 @@ module vhq_qtab_store
     input  logic          [   ROW_W-1:0] rd_row,
     input  logic          [BL_ROW_W-1:0] rd_backlog_row,
     // rows of the read issued in the cycle before, with writes forwarded
+    input  logic                         capture_valid,
     input  logic          [   ROW_W-1:0] capture_row,
     input  logic          [BL_ROW_W-1:0] capture_backlog_row,
     output queue_counts_t [ CLASSES-1:0] capture_counts,
     output head_slot_t    [   BANKS-1:0] capture_head,
     output logic          [ CLASSES-1:0] capture_backlog,
-    output logic          [         2:0] capture_corrected,
-    output logic          [         2:0] capture_uncorrectable,
+    // what the RAMs corrected in that read, one cycle later
+    output logic          [         2:0] flags_corrected,
+    output logic          [         2:0] flags_uncorrectable,
     // counts and backlog writes
     input  logic                         counts_wr_en,
     input  logic          [   ROW_W-1:0] counts_wr_row,
@@ -60,6 +62,16 @@ module vhq_qtab_store
   logic          [   BANKS-1:0][ROW_W-1:0] head_wr_row;
   head_slot_t    [   BANKS-1:0]            head_wr_data;
   logic          [   BANKS-1:0]            head_uncorrectable;
+  logic                                    counts_corrected;
+  logic                                    counts_uncorrectable;
+  logic                                    backlog_corrected;
+  logic                                    backlog_uncorrectable;
+  logic                                    counts_corrected_q;
+  logic                                    counts_uncorrectable_q;
+  logic                                    backlog_corrected_q;
+  logic                                    backlog_uncorrectable_q;
+  logic          [   BANKS-1:0]            head_corrected_q;
+  logic          [   BANKS-1:0]            head_uncorrectable_q;
 
   // last write, for forwarding
   logic                                    last_counts_valid_q;
@@ -89,8 +101,8 @@ module vhq_qtab_store
       .rd_en           (rd_en),
       .rd_addr         (rd_row),
       .rd_data         (rd_counts),
-      .rd_corrected    (capture_corrected[0]),
-      .rd_uncorrectable(capture_uncorrectable[0]),
+      .rd_corrected    (counts_corrected),
+      .rd_uncorrectable(counts_uncorrectable),
       .wr_en           (counts_wr_en),
       .wr_addr         (counts_wr_row),
       .wr_data         (counts_wr_data),
@@ -136,8 +148,6 @@ module vhq_qtab_store
     );
   end
 
-  assign capture_corrected[1]     = |head_corrected;
-  assign capture_uncorrectable[1] = |head_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Class backlog
@@ -153,8 +163,8 @@ module vhq_qtab_store
       .rd_en           (rd_en),
       .rd_addr         (rd_backlog_row),
       .rd_data         (rd_backlog),
-      .rd_corrected    (capture_corrected[2]),
-      .rd_uncorrectable(capture_uncorrectable[2]),
+      .rd_corrected    (backlog_corrected),
+      .rd_uncorrectable(backlog_uncorrectable),
       .wr_en           (backlog_wr_en),
       .wr_addr         (backlog_wr_row),
       .wr_data         (backlog_wr_data),
@@ -192,6 +202,35 @@ module vhq_qtab_store
       last_fill_data_q <= fill_wr_data;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Read flags
+  // ---------------------------------------------------------------------------
+
+  // The flags come late in the read cycle, so they are registered before the
+  // head-cache banks are merged and the error record is built.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counts_corrected_q      <= 1'b0;
+      counts_uncorrectable_q  <= 1'b0;
+      head_corrected_q        <= '0;
+      head_uncorrectable_q    <= '0;
+      backlog_corrected_q     <= 1'b0;
+      backlog_uncorrectable_q <= 1'b0;
+    end else if (capture_valid) begin
+      counts_corrected_q      <= counts_corrected;
+      counts_uncorrectable_q  <= counts_uncorrectable;
+      head_corrected_q        <= head_corrected;
+      head_uncorrectable_q    <= head_uncorrectable;
+      backlog_corrected_q     <= backlog_corrected;
+      backlog_uncorrectable_q <= backlog_uncorrectable;
+    end
+  end
+
+  assign flags_corrected = {backlog_corrected_q, |head_corrected_q, counts_corrected_q};
+  assign flags_uncorrectable = {
+    backlog_uncorrectable_q, |head_uncorrectable_q, counts_uncorrectable_q
+  };
 
   // ---------------------------------------------------------------------------
   // Read forwarding

@@ -23,6 +23,7 @@ module vhq_qtab_tracker
     // in-flight query
     input  logic           [        QUEUE_W-1:0]            query_queue,
     output logic           [TRACKER_ENTRIES-1:0]            query_match,
+    output logic                                            query_full,
     output logic           [TRACKER_ENTRIES-1:0]            in_flight,
     // waiting head
     input  logic                                            mark_en,
@@ -51,7 +52,7 @@ module vhq_qtab_tracker
     output logic           [          LEN_W-1:0]            fill_activate_length,
     input  logic                                            fill_take,
     // indirect read
-    input  logic           [        TRACK_W-1:0]            ind_index,
+    input  logic           [TRACKER_ENTRIES-1:0]            ind_select,
     output tracker_entry_t                                  ind_entry
 );
 
@@ -88,13 +89,16 @@ module vhq_qtab_tracker
   logic         [ TRACK_W-1:0]               alloc_index_q;
   logic                                      alloc_ready_q;
   logic         [ TRACK_W-1:0]               alloc_pointer_q;
-  logic         [ TRACK_W-1:0]               alloc_next_index;
-  logic                                      alloc_next_found;
   logic         [ ENTRIES-1:0]               free_vector;
+  logic         [ ENTRIES-1:0]               free_after_alloc;
+  logic         [   TRACK_W:0]               alloc_pick_stay;
+  logic         [   TRACK_W:0]               alloc_pick_next;
+  logic         [   TRACK_W:0]               alloc_next;
 
   // responses
   logic                                      rsp_valid_s1_q;
   qm_rsp_t                                   rsp_s1_q;
+  logic         [ ENTRIES-1:0]               rsp_select_s1_q;
   logic                                      rsp_valid_s2_q;
   qm_rsp_t                                   rsp_s2_q;
   entry_state_e                              snap_state_s2_q;
@@ -111,18 +115,21 @@ module vhq_qtab_tracker
   logic         [ ENTRIES-1:0]               expire_now;
   logic                                      timeout_pick_valid_q;
   logic         [ TRACK_W-1:0]               timeout_pick_q;
-  logic         [ TRACK_W-1:0]               timeout_next_index;
-  logic                                      timeout_next_found;
+  logic         [ ENTRIES-1:0]               timeout_pending;
+  logic         [   TRACK_W:0]               timeout_next;
   logic                                      timeout_act;
   logic                                      timeout_from_out;
 
   // fill candidate
   logic                                      candidate_valid_q;
-  logic         [ TRACK_W-1:0]               candidate_q;
-  logic         [ TRACK_W-1:0]               candidate_next_index;
-  logic                                      candidate_next_found;
+  logic         [ ENTRIES-1:0]               candidate_q;
+  logic         [ TRACK_W-1:0]               candidate_index_q;
+  logic         [ ENTRIES-1:0]               candidate_pending;
+  logic         [   TRACK_W:0]               candidate_pick;
+  logic         [ ENTRIES-1:0]               candidate_next;
   logic                                      candidate_load;
   fill_t                                     candidate_fill_q;
+  fill_t                                     candidate_fill_next;
 
   // state writes this cycle
   logic         [ ENTRIES-1:0]               state_write;
@@ -137,27 +144,62 @@ module vhq_qtab_tracker
   // Helpers
   // ---------------------------------------------------------------------------
 
-  function automatic logic saturated_four(input logic [ENTRIES-1:0] vector);
-    logic [TRACK_W:0] total;
-    total = '0;
+  // Saturating count as a thermometer, bit k-1 set for at least k ones. Two
+  // halves merge in one AND-OR level, so 64 entries take six levels.
+  function automatic logic [INFLIGHT_PER_QUEUE-1:0] at_least(input logic [ENTRIES-1:0] vector);
+    logic [ENTRIES-1:0][INFLIGHT_PER_QUEUE-1:0] level;
+    logic [INFLIGHT_PER_QUEUE-1:0] low;
+    logic [INFLIGHT_PER_QUEUE-1:0] high;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      total = total + (TRACK_W + 1)'(vector[entry]);
+      level[entry] = {{(INFLIGHT_PER_QUEUE - 1) {1'b0}}, vector[entry]};
     end
-    return total >= (TRACK_W + 1)'(INFLIGHT_PER_QUEUE);
-  endfunction
-
-  function automatic logic [TRACK_W:0] first_from(input logic [ENTRIES-1:0] vector,
-                                                  input logic [TRACK_W-1:0] start);
-    logic [  TRACK_W:0] result;
-    logic [TRACK_W-1:0] index;
-    result = '0;
-    for (int step = ENTRIES - 1; step >= 0; step--) begin
-      index = start + TRACK_W'(step);
-      if (vector[index]) begin
-        result = {1'b1, index};
+    for (int width = ENTRIES / 2; width >= 1; width = width / 2) begin
+      for (int pair = 0; pair < width; pair++) begin
+        low = level[2*pair];
+        high = level[2*pair+1];
+        level[pair] = low | high;
+        for (int k = 1; k < INFLIGHT_PER_QUEUE; k++) begin
+          for (int i = 0; i < k; i++) begin
+            level[pair][k] = level[pair][k] | (low[i] & high[k-1-i]);
+          end
+        end
       end
     end
-    return result;
+    return level[0];
+  endfunction
+
+  // Lowest set bit as {found, index}, by a tree of six 2:1 levels
+  function automatic logic [TRACK_W:0] lowest(input logic [ENTRIES-1:0] vector);
+    logic [ENTRIES-1:0] found;
+    logic [ENTRIES-1:0][TRACK_W-1:0] index;
+    found = vector;
+    index = '0;
+    for (int level = 0; level < TRACK_W; level++) begin
+      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !found[2*node];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  // Lowest set bit of vector among those in first, else lowest of vector
+  function automatic logic [TRACK_W:0] pick(input logic [ENTRIES-1:0] vector,
+                                            input logic [ENTRIES-1:0] first);
+    logic [TRACK_W:0] preferred;
+    preferred = lowest(vector & first);
+    return preferred[TRACK_W] ? preferred : lowest(vector);
+  endfunction
+
+  // Entries above an index, or from it on
+  function automatic logic [ENTRIES-1:0] above(input logic [TRACK_W-1:0] index,
+                                               input logic inclusive);
+    logic [ENTRIES-1:0] mask;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      mask[entry] = (TRACK_W'(entry) > index) || (inclusive && (TRACK_W'(entry) == index));
+    end
+    return mask;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -177,15 +219,19 @@ module vhq_qtab_tracker
   // ---------------------------------------------------------------------------
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_free
-    assign free_vector[entry] = (state_q[entry] == ENTRY_FREE) &&
-        !(alloc_en && (alloc_index_q == TRACK_W'(entry)));
+    assign free_vector[entry] = (state_q[entry] == ENTRY_FREE);
+    assign free_after_alloc[entry] = free_vector[entry] && (alloc_index_q != TRACK_W'(entry));
     assign in_flight[entry] = (state_q[entry] == ENTRY_OUT) || (state_q[entry] == ENTRY_FILL);
     assign query_match[entry] = in_flight[entry] && (queue_q[entry] == query_queue);
   end
 
-  assign {alloc_next_found, alloc_next_index} = first_from(
-      free_vector, alloc_en ? alloc_index_q + 1'b1 : alloc_pointer_q
-  );
+  assign query_full = at_least(query_match) [INFLIGHT_PER_QUEUE-1];
+
+  // Both next entries are chosen before it is known whether this cycle
+  // allocates, which keeps the issue off the search.
+  assign alloc_pick_stay = pick(free_vector, above(alloc_pointer_q, 1'b1));
+  assign alloc_pick_next = pick(free_after_alloc, above(alloc_index_q, 1'b0));
+  assign alloc_next = alloc_en ? alloc_pick_next : alloc_pick_stay;
 
   // The round-robin pointer makes a tracker index come back only after the
   // other free entries were used, which keeps a one-bit generation useful.
@@ -195,8 +241,8 @@ module vhq_qtab_tracker
       alloc_ready_q   <= 1'b0;
       alloc_pointer_q <= '0;
     end else begin
-      alloc_index_q <= alloc_next_index;
-      alloc_ready_q <= alloc_next_found;
+      alloc_index_q <= alloc_next[TRACK_W-1:0];
+      alloc_ready_q <= alloc_next[TRACK_W];
       if (alloc_en) begin
         alloc_pointer_q <= alloc_index_q + 1'b1;
       end
@@ -223,6 +269,9 @@ module vhq_qtab_tracker
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
       rsp_s1_q <= rsp;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        rsp_select_s1_q[entry] <= (rsp.tag.index == TRACK_W'(entry));
+      end
     end
     if (rsp_valid_s1_q) begin
       rsp_s2_q          <= rsp_s1_q;
@@ -230,7 +279,7 @@ module vhq_qtab_tracker
       snap_gen_s2_q     <= gen_q[rsp_s1_q.tag.index];
       snap_queue_s2_q   <= queue_q[rsp_s1_q.tag.index];
       snap_expect_s2_q  <= expect_q[rsp_s1_q.tag.index];
-      snap_touched_s2_q <= state_write[rsp_s1_q.tag.index];
+      snap_touched_s2_q <= |(state_write & rsp_select_s1_q);
     end
   end
 
@@ -267,21 +316,21 @@ module vhq_qtab_tracker
   end
 
   always_comb begin
-    logic [ENTRIES-1:0] pending;
-    pending = expired_q;
+    timeout_pending = expired_q;
     if (timeout_pick_valid_q) begin
-      pending[timeout_pick_q] = 1'b0;
+      timeout_pending[timeout_pick_q] = 1'b0;
     end
-    {timeout_next_found, timeout_next_index} = first_from(pending, '0);
   end
+
+  assign timeout_next = lowest(timeout_pending);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_pick_valid_q <= 1'b0;
       timeout_pick_q       <= '0;
     end else begin
-      timeout_pick_valid_q <= timeout_next_found;
-      timeout_pick_q       <= timeout_next_index;
+      timeout_pick_valid_q <= timeout_next[TRACK_W];
+      timeout_pick_q       <= timeout_next[TRACK_W-1:0];
     end
   end
 
@@ -299,24 +348,39 @@ module vhq_qtab_tracker
 
   assign candidate_load = !candidate_valid_q || fill_take;
 
+  // The candidate is kept as a one-hot vector. It stays in place when no
+  // entry waits, so the search goes on after the entry written last.
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_pending
+    assign candidate_pending[entry] = (state_q[entry] == ENTRY_FILL) &&
+        !(candidate_valid_q && candidate_q[entry]);
+  end
+
+  assign candidate_pick = pick(candidate_pending, above(candidate_index_q, 1'b0));
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_candidate_next
+    assign candidate_next[entry] = candidate_pick[TRACK_W] &&
+        (candidate_pick[TRACK_W-1:0] == TRACK_W'(entry));
+  end
+
   always_comb begin
-    logic [ENTRIES-1:0] pending;
+    candidate_fill_next = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      pending[entry] = (state_q[entry] == ENTRY_FILL);
+      candidate_fill_next |= fill_t'({queue_q[entry], slot_q[entry], fill_length_q[entry]}) &
+          {$bits(fill_t) {candidate_next[entry]}};
     end
-    if (candidate_valid_q) begin
-      pending[candidate_q] = 1'b0;
-    end
-    {candidate_next_found, candidate_next_index} = first_from(pending, candidate_q + 1'b1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
       candidate_q       <= '0;
+      candidate_index_q <= '0;
     end else if (candidate_load) begin
-      candidate_valid_q <= candidate_next_found;
-      candidate_q       <= candidate_next_index;
+      candidate_valid_q <= candidate_pick[TRACK_W];
+      if (candidate_pick[TRACK_W]) begin
+        candidate_q       <= candidate_next;
+        candidate_index_q <= candidate_pick[TRACK_W-1:0];
+      end
     end
   end
 
@@ -324,20 +388,24 @@ module vhq_qtab_tracker
   // from flops. They do not change while the entry waits in Fill.
   always_ff @(posedge clk) begin
     if (candidate_load) begin
-      candidate_fill_q <= '{
-          queue: queue_q[candidate_next_index],
-          slot: slot_q[candidate_next_index],
-          length: fill_length_q[candidate_next_index]
-      };
+      candidate_fill_q <= candidate_fill_next;
     end
   end
 
   assign fill_valid = candidate_valid_q;
   assign fill = candidate_fill_q;
-  assign fill_write = expect_q[candidate_q];
-  assign fill_activate = waiting_q[candidate_q] || hold_q[candidate_q];
-  assign fill_activate_length = waiting_q[candidate_q] ? candidate_fill_q.length :
-      hold_length_q[candidate_q];
+  assign fill_write = |(expect_q & candidate_q);
+  assign fill_activate = |((waiting_q | hold_q) & candidate_q);
+
+  always_comb begin
+    fill_activate_length = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      fill_activate_length |= hold_length_q[entry] & {LEN_W{candidate_q[entry]}};
+    end
+    if (|(waiting_q & candidate_q)) begin
+      fill_activate_length = candidate_fill_q.length;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Held queues
@@ -362,12 +430,12 @@ module vhq_qtab_tracker
       assign members[entry] = sub_match_q[entry] && in_flight[entry] &&
           (queue_q[entry][CLASS_W-1:0] == CLASS_W'(cls));
     end
-    assign class_full[cls] = saturated_four(members);
+    assign class_full[cls] = at_least(members) [INFLIGHT_PER_QUEUE-1];
   end
 
   // The first entry of a held queue to leave announces it, and the others
   // of that queue then retire quietly.
-  assign release_now = fill_take && hold_q[candidate_q];
+  assign release_now = fill_take && (|(hold_q & candidate_q));
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_release
     assign release_clear[entry] = release_now && (queue_q[entry] == candidate_fill_q.queue);
@@ -393,7 +461,7 @@ module vhq_qtab_tracker
     assign do_expect = expect_en && (expect_index == INDEX);
     assign do_response = rsp_act && (rsp_s2_q.tag.index == INDEX);
     assign do_timeout = timeout_act && (timeout_pick_q == INDEX);
-    assign do_fill = fill_take && (candidate_q == INDEX);
+    assign do_fill = fill_take && candidate_q[entry];
     assign do_mark     = mark_en && in_flight[entry] && expect_q[entry] &&
         (queue_q[entry] == mark_queue) && (slot_q[entry] == mark_slot);
 
@@ -489,11 +557,19 @@ module vhq_qtab_tracker
   // Indirect read
   // ---------------------------------------------------------------------------
 
-  assign ind_entry = '{
-          valid: in_flight[ind_index],
-          queue: queue_q[ind_index],
-          expect_length: expect_q[ind_index],
-          age: now_q - stamp_q[ind_index]
-      };
+  always_comb begin
+    tracker_entry_t entry_or;
+    logic [CYCLES_W-1:0] stamp;
+    entry_or = '0;
+    stamp = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_or.valid = entry_or.valid | (in_flight[entry] & ind_select[entry]);
+      entry_or.queue = entry_or.queue | (queue_q[entry] & {QUEUE_W{ind_select[entry]}});
+      entry_or.expect_length = entry_or.expect_length | (expect_q[entry] & ind_select[entry]);
+      stamp = stamp | (stamp_q[entry] & {CYCLES_W{ind_select[entry]}});
+    end
+    entry_or.age = now_q - stamp;
+    ind_entry = entry_or;
+  end
 
 endmodule

@@ -108,6 +108,9 @@ module vhq_top
   // Streams between units
   // ---------------------------------------------------------------------------
 
+  logic                               port_csel_serve_valid;
+  logic                               port_csel_serve_ready;
+  decide_t                            port_csel_serve;
   logic                               port_qtab_decide_valid;
   logic                               port_qtab_decide_ready;
   decide_t                            port_qtab_decide;
@@ -237,7 +240,8 @@ module vhq_top
     .qtab_csr_ind_valid    (qtab_csr_ind_valid),
     .qtab_csr_ind          (qtab_csr_ind),
     .qtab_errlog_valid     (err_valid[int'(SRC_QTAB)]),
-    .qtab_errlog_rec       (err_rec[int'(SRC_QTAB)])
+    .qtab_errlog_rec       (err_rec[int'(SRC_QTAB)]),
+    .qtab_errlog_dropped   (err_dropped_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -321,6 +325,9 @@ module vhq_top
     .tod_ns                  (tod_ns),
     .port_xoff               (port_xoff[NUM_PORTS-1:0]),
     .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
+    .port_csel_serve_valid   (port_csel_serve_valid),
+    .port_csel_serve_ready   (port_csel_serve_ready),
+    .port_csel_serve         (port_csel_serve),
     .port_qtab_decide_valid  (port_qtab_decide_valid),
     .port_qtab_decide_ready  (port_qtab_decide_ready),
     .port_qtab_decide        (port_qtab_decide),
@@ -348,6 +355,13 @@ module vhq_top
     .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
     .port_errlog_rec         (err_rec[int'(SRC_PORT)])
   );
+
+  // The class selector still takes its served records from the queue table,
+  // so the decisions of the head-choice loop are dropped until it takes them.
+  logic unused_serve;
+
+  assign port_csel_serve_ready = 1'b1;
+  assign unused_serve          = ^{port_csel_serve_valid, port_csel_serve};
 
   // ---------------------------------------------------------------------------
   // Configuration banks
@@ -442,9 +456,6 @@ module vhq_top
     .csr_errlog_pop           (csr_errlog_pop),
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
   );
-
-  // The queue table does not count its lost error records yet
-  assign err_dropped_count = '0;
 
   vhq_csr #(
     .IND_TAG_W (IND_TAG_W),

@@ -44,6 +44,7 @@ module tb_qtab;
     bit          cases;
     bit          full_hold;
     int unsigned fill_limit;
+    int unsigned flood_cycles;
   } settings_t;
 
   settings_t cfg;
@@ -100,6 +101,7 @@ module tb_qtab;
   ind_rsp_t                  ind_rsp;
   logic                      errlog_valid;
   err_rec_t                  errlog_rec;
+  logic       [        15:0] errlog_dropped;
 
   vhq_qtab #(
       .NUM_SUBS(NUM_SUBS)
@@ -133,7 +135,8 @@ module tb_qtab;
       .qtab_csr_ind_valid    (ind_rsp_valid),
       .qtab_csr_ind          (ind_rsp),
       .qtab_errlog_valid     (errlog_valid),
-      .qtab_errlog_rec       (errlog_rec)
+      .qtab_errlog_rec       (errlog_rec),
+      .qtab_errlog_dropped   (errlog_dropped)
   );
 
   // ---------------------------------------------------------------------------
@@ -317,7 +320,8 @@ module tb_qtab;
         ram_errors: 1'b0,
         cases: 1'b0,
         full_hold: 1'b0,
-        fill_limit: 0
+        fill_limit: 0,
+        flood_cycles: 0
     };
     case (name)
       "basic": begin
@@ -394,6 +398,13 @@ module tb_qtab;
         cfg.prefill = 12;
         cfg.cycles = 6000;
         cfg.fill_limit = 200;
+      end
+      "errlog_flood": begin
+        cfg.enq_percent = 100;
+        cfg.range_percent = 100;
+        cfg.decide_percent = 0;
+        cfg.scrub_percent = 0;
+        cfg.flood_cycles = 140000;
       end
       "ram_errors": begin
         cfg.ram_errors = 1'b1;
@@ -1402,6 +1413,63 @@ module tb_qtab;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Error-log flood
+  // ---------------------------------------------------------------------------
+
+  // An unmatched response in every cycle and enqueues to queues out of range
+  // raise more records than the one that leaves per cycle. Every record not
+  // seen on the log must be counted as lost, first exactly and then at the
+  // saturated count.
+  function automatic int unsigned records_seen();
+    int unsigned total;
+    total = 0;
+    foreach (seen[cause]) begin
+      total += seen[cause];
+    end
+    return total;
+  endfunction
+
+  task automatic flood_until(input int unsigned cycles);
+    qm_rsp_t stray;
+    repeat (cycles) begin
+      stray = '{
+          queue: QUEUE_W'($urandom_range(NUM_QUEUES - 1)),
+          tag: '{gen: 1'($urandom_range(1)), index: TRACK_W'($urandom_range(TRACKER_ENTRIES - 1))},
+          length_valid: 1'b0,
+          length: '0
+      };
+      scheduled.push_back('{due: cycle, payload: stray, counted: 1'b0});
+      expect_unmatched++;
+      step();
+    end
+    traffic_on = 1'b0;
+    repeat (40) step();
+  endtask
+
+  task automatic check_lost(input string phase);
+    int unsigned raised;
+    int unsigned lost;
+    raised = expect_unmatched + expect_range;
+    lost = raised - records_seen();
+    $display("MEASURE %s_records_raised %0d", phase, raised);
+    $display("MEASURE %s_records_lost %0d", phase, lost);
+    if (lost == 0) begin
+      fail($sformatf("%s: the flood lost no record", phase));
+    end
+    if (32'(errlog_dropped) != ((lost > 65535) ? 65535 : lost)) begin
+      fail($sformatf("%s: %0d records lost, count %0d", phase, lost, errlog_dropped));
+    end
+  endtask
+
+  task automatic run_flood();
+    flood_until(200);
+    check_lost("short");
+    traffic_on = 1'b1;
+    flood_until(cfg.flood_cycles);
+    check_lost("long");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Queue held at four in flight
   // ---------------------------------------------------------------------------
 
@@ -1620,6 +1688,8 @@ module tb_qtab;
       run_protocol_cases();
     end else if (cfg.full_hold) begin
       run_full_hold();
+    end else if (cfg.flood_cycles != 0) begin
+      run_flood();
     end else if (cfg.ram_errors) begin
       repeat (cfg.cycles) step();
       cfg.scrub_percent = 0;
@@ -1664,7 +1734,7 @@ module tb_qtab;
       repeat (cfg.cycles) step();
     end
 
-    if (!cfg.overflow && !cfg.ram_errors && !cfg.cases) begin
+    if (!cfg.overflow && !cfg.ram_errors && !cfg.cases && (cfg.flood_cycles == 0)) begin
       drain(4 * cfg.timeout + 6000);
     end
     if (cfg.read_tables) begin
@@ -1693,7 +1763,11 @@ module tb_qtab;
       if ((cfg.name == "dr06_late_response") && (aliased == 0)) begin
         fail("no late response met a reused tracker index");
       end
-      if (unmatched != expect_unmatched) begin
+      // A flood loses records on purpose and checks its own totals.
+      if ((cfg.flood_cycles == 0) && (errlog_dropped != '0)) begin
+        fail($sformatf("%0d error records lost", errlog_dropped));
+      end
+      if ((cfg.flood_cycles == 0) && (unmatched != expect_unmatched)) begin
         fail($sformatf("%0d unmatched responses logged, %0d expected", unmatched, expect_unmatched
              ));
       end
@@ -1706,7 +1780,7 @@ module tb_qtab;
       if (invalid != expect_length_invalid) begin
         fail($sformatf("%0d invalid lengths logged, %0d expected", invalid, expect_length_invalid));
       end
-      if (range != expect_range) begin
+      if ((cfg.flood_cycles == 0) && (range != expect_range)) begin
         fail($sformatf("%0d range errors logged, %0d expected", range, expect_range));
       end
       if ((seen.exists(ERR_COUNT_OVERFLOW) ? seen[ERR_COUNT_OVERFLOW] : 0) != expect_overflow) begin
@@ -1728,7 +1802,7 @@ module tb_qtab;
       if (cfg.name == "collide" && collisions == 0) begin
         fail("no response, decision and enqueue met on one queue");
       end
-      if (decide_transfers == 0) begin
+      if ((decide_transfers == 0) && (cfg.flood_cycles == 0)) begin
         fail("no decision was made");
       end
     end

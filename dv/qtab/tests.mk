@@ -68,3 +68,9 @@ qtab_fill_order_F             := dv/qtab/tb_qtab.f
 qtab_fill_order_TOP           := tb_qtab
 qtab_fill_order_SEEDS         := 1 2
 qtab_fill_order_ARGS          := +test=fill_order
+
+TESTS += qtab_errlog_flood
+qtab_errlog_flood_F           := dv/qtab/tb_qtab.f
+qtab_errlog_flood_TOP         := tb_qtab
+qtab_errlog_flood_SEEDS       := 1
+qtab_errlog_flood_ARGS        := +test=errlog_flood

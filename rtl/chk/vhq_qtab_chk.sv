@@ -9,6 +9,7 @@ module vhq_qtab_chk
     input logic                                clk,
     input logic                                rst_n,
     input logic                                lane_event,
+    input logic                                lane_event_q,
     input logic                                ready_all,
     // enqueue
     input logic                                enq_valid,
@@ -60,7 +61,8 @@ module vhq_qtab_chk
     input logic                                enq_grant,
     input logic                                ind_grant,
     // errors
-    input logic          [                5:0] err_dropped
+    input logic          [                5:0] err_dropped,
+    input logic          [               15:0] qtab_errlog_dropped
 );
 
   localparam int unsigned EVENT_DEPTH = 8;
@@ -75,6 +77,12 @@ module vhq_qtab_chk
     return total;
   endfunction
 
+  function automatic int unsigned lost_total(input logic [15:0] count, input logic [5:0] lost);
+    int unsigned total;
+    total = 32'(count) + ones(64'(lost));
+    return (total > 65535) ? 65535 : total;
+  endfunction
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -83,7 +91,9 @@ module vhq_qtab_chk
   assert property ($onehot0({scrub_grant, enq_grant, ind_grant}))
   else $error("two accesses granted in one event slot");
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n); a_lane_copy :
+  assert property (lane_event_q == lane_event)
+  else $error("lane copy out of step with lane_event");
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -185,9 +195,12 @@ module vhq_qtab_chk
                    (rsp_matched || (rsp_err_valid && (rsp_err_cause == ERR_RSP_UNMATCHED))))
   else $error("response neither matched nor logged");
 
-  a_no_error_dropped :
-  assert property (err_dropped == '0)
-  else $error("error record dropped");
+  // Lost records are counted two cycles after they are lost, up to 65,535.
+  a_lost_records_counted :
+  assert property (##2 1 |-> 32'(qtab_errlog_dropped) == lost_total(
+      $past(qtab_errlog_dropped), $past(err_dropped, 2)
+  ))
+  else $error("lost error records not counted");
 
   // ---------------------------------------------------------------------------
   // Counts
