@@ -310,18 +310,18 @@ Test                                Stimulus                                    
 ``top_line_rate_300``               one DWRR group of 300 subscribers alone on  as ``top_line_rate_group``       dwrr_visit
                                     a 25 Gb/s port, 64-byte frames and quanta,
                                     10,000 decisions
-``top_dr14_activation``             group 0 of 4 busy subscribers beside a      conservation, strict rule, DWRR  strict_rule_checked, dwrr_visit
-                                    second group on one port, at every offset   deficits and fairness
-                                    0 to 39 from a command of group 0, a new
+``top_dr14_activation``             group 0 of 4 busy subscribers beside a      conservation, strict rule, DWRR  strict_rule_checked,
+                                    second group on one port, at every offset   deficits and fairness            event_N_before_command
+                                    0 to 63 from a command of group 0, a new
                                     subscriber joins, then a class 0 frame
                                     reaches the subscriber just served
 ``top_dr14_pause``                  as ``top_dr14_activation``, with a pause    PFC rule, conservation, DWRR     decision_near_pause,
-                                    of class 2 or 3 of 4 to 43 cycles at every  fairness                         dwrr_pause_in_visit
-                                    offset 0 to 39, twice, two subscribers
+                                    of class 2 or 3 of 4 to 43 cycles at every  deficits, fluid measure only     dwrr_pause_in_visit
+                                    offset 0 to 63, twice, two subscribers
                                     hold one class, two hold both
 ``top_dr14_commit``                 as ``top_dr14_activation``, with a commit   conservation, DWRR deficits      decision_in_commit_window
                                     of new quanta and group weights written at  across each commit
-                                    every offset 0 to 39 (reduced build of 128
+                                    every offset 0 to 63 (reduced build of 128
                                     subscribers)
 ``top_pfc_toggle_dwrr``             8 subscribers of one DWRR group with        DWRR fairness, PFC rule, drain   decision_near_pause,
                                     quanta 600 to 1,800, classes 2 to 4 kept                                     dwrr_pause_in_visit
@@ -354,7 +354,7 @@ Test                                Stimulus                                    
 ``top_heap_weight_change``          4 subscribers of one WF2Q+ group,           conservation, share after the    decision_in_commit_window
                                     subscriber 0's share moved between 1/2 and  last commit within 600 bytes of
                                     1/4 by commits written at every offset 0    1/3
-                                    to 39 from one of its commands (reduced
+                                    to 63 from one of its commands (reduced
                                     build)
 ``top_heap_ninth_group``            9 groups on 9 ports in WF2Q+ mode for 8     refusal status bit, ninth group  dwrr_visit
                                     engines, subscribers with equal weights     served by DWRR (deficits and
@@ -380,10 +380,16 @@ the pacer's rounding of the lead window to whole nanoseconds.
 its decisions are spaced by the group's turnaround alone (from one command of
 the group to its next), which must not exceed the same 11.42 cycles.
 
-The successor tests place an event at every cycle offset from 0 to 39 after a
-command of group 0. The group decides about every 22 cycles, so the window
-spans two of its decisions and every offset before the next choice, the cycle
-of the choice included, is hit. ``top_r2_6_small_among_large`` ends in a block
+The successor tests place an event at every cycle offset from 0 to 63 after a
+command of group 0. The group decides every 22 to 60 cycles, so the window
+spans its next decision and every offset before that choice. Each test counts
+the distance from every event to the next command of the group and fails
+unless every distance from 0 to the decision latency plus two was hit, so one
+event fell in the cycle the group was chosen. For a commit the distance is
+taken from the write of ``COMMIT``, which the bank swap follows by the check
+of every row. In ``top_dr14_pause`` the fluid reference is a measure only,
+because a subscriber deferred while its only class is paused is not paid back
+for the rounds it missed. ``top_r2_6_small_among_large`` ends in a block
 reset, because its 2,032 large frames would take six million cycles to
 drain, and conservation is checked for the frames served before it. It
 measures the small sender only before round 144, when no large frame can be

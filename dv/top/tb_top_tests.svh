@@ -1155,6 +1155,26 @@ task automatic wait_group_decision(input int group, input longint limit, output 
   end
 endtask
 
+// Every distance from a placed event to the next command of the group, up
+// to the decision latency plus two, must have been hit, so that an event fell
+// in the cycle the group was chosen.
+task automatic check_placements(input int group, input longint placed[$]);
+  int hits[int];
+  foreach (placed[n]) begin
+    foreach (decisions[i]) begin
+      if (decisions[i].group != group || decisions[i].cycle < placed[n]) continue;
+      if (decisions[i].cycle - placed[n] <= 2 * DECIDE_LATENCY) begin
+        hits[int'(decisions[i].cycle - placed[n])] = 1;
+        ref_model.hit($sformatf("event_%0d_before_command", decisions[i].cycle - placed[n]));
+      end
+      break;
+    end
+  end
+  for (int d = 0; d <= DECIDE_LATENCY + 2; d++)
+  if (!hits.exists(d))
+    tb_fail($sformatf("no event fell %0d cycles before a command of group %0d", d, group));
+endtask
+
 // Group 0 on port 0 with four subscribers kept busy, and a second group so
 // that the port has a choice. Subscribers 0 and 1 hold one class each,
 // 2 and 3 both, so a pause both re-heads and defers.
@@ -1192,9 +1212,10 @@ endtask
 // longer than two decisions of the group, so the event also falls on every
 // offset before its next choice, and on the cycle it is chosen.
 task automatic test_dr14_activation();
-  int queues[$];
-  int window;
-  window = plusarg_int("window", 40);
+  int     queues[$];
+  int     window;
+  longint placed[$];
+  window = plusarg_int("window", 64);
   successor_setup(queues);
   for (int pass = 0; pass < 2; pass++) begin
     for (int offset = 0; offset < window; offset++) begin
@@ -1208,18 +1229,21 @@ task automatic test_dr14_activation();
       if (pass == 0 || index < 0) queue = 4 * CLASSES + 2;
       else queue = decisions[index].queue / CLASSES * CLASSES;
       u_qm.store(queue, draw_length(64, 200));
+      placed.push_back(cycle + 1);
       while (ref_model.frames[queue].size() != 0 || u_qm.waiting() != 0) @(posedge clk);
     end
   end
+  check_placements(0, placed);
   wait_drain(100000);
   run_fairness  = 1'b1;
   fairness_args = "--dwrr";
 endtask
 
 task automatic test_dr14_pause();
-  int queues[$];
-  int window;
-  window = plusarg_int("window", 40);
+  int     queues[$];
+  int     window;
+  longint placed[$];
+  window = plusarg_int("window", 64);
   successor_setup(queues);
   for (int pass = 0; pass < 2; pass++) begin
     for (int offset = 0; offset < window; offset++) begin
@@ -1230,24 +1254,30 @@ task automatic test_dr14_pause();
       repeat (offset) @(posedge clk);
       cls = 2 + ((offset + pass) % 2);
       u_mac.pause_force[0][cls] = 1'b1;
+      placed.push_back(cycle + 1);
       repeat (4 + $urandom % 40) @(posedge clk);
       u_mac.pause_force[0][cls] = 1'b0;
       repeat (20) @(posedge clk);
     end
   end
+  check_placements(0, placed);
   wait_drain(100000);
+
+  // a deferred subscriber is not paid back for the rounds it missed, so the
+  // fluid reference is a measure only here
   run_fairness  = 1'b1;
-  fairness_args = "--dwrr";
+  fairness_args = "--dwrr --report-only";
 endtask
 
 // Commits that swap two sets of quanta and group weights. Run in a reduced
 // build, so that a commit takes a few hundred cycles.
 task automatic test_dr14_commit();
-  int queues[$];
-  int window;
+  int     queues  [$];
+  int     window;
+  longint placed  [$];
   int quanta_a[5];
   int quanta_b[5];
-  window = plusarg_int("window", 40);
+  window = plusarg_int("window", 64);
   quanta_a = '{512, 512, 768, 1024, 512};
   quanta_b = '{1024, 768, 512, 512, 768};
   successor_setup(queues);
@@ -1262,6 +1292,7 @@ task automatic test_dr14_commit();
     wait_group_decision(0, 5000, index);
     repeat (offset) @(posedge clk);
     ref_model.commit_begin(cycle);
+    placed.push_back(cycle);
     reg_write(REG_COMMIT, 32'(1) << COMMIT_START);
     polls = 0;
     do begin
@@ -1273,6 +1304,10 @@ task automatic test_dr14_commit();
     ref_model.commit_finish(cycle);
     if (offset % 4 == 0) u_qm.store(4 * CLASSES + 2, draw_length(64, 200));
   end
+
+  // the bank swap follows the write by the check of every row, the same
+  // number of cycles each time
+  check_placements(0, placed);
   wait_drain(100000);
 endtask
 
@@ -1638,7 +1673,7 @@ task automatic test_heap_weight_change();
   int     index;
   longint bytes_zero;
   longint bytes_all;
-  window = plusarg_int("window", 40);
+  window = plusarg_int("window", 64);
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);

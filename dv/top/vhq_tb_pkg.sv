@@ -116,6 +116,7 @@ package vhq_tb_pkg;
     longint    xoff_since           [      PORTS_MAX];
     longint    pause_since          [      PORTS_MAX] [     CLASSES];
     longint    last_pause_cycle     [      PORTS_MAX];
+    longint    last_class_pause     [      PORTS_MAX] [     CLASSES];
     longint    last_stall_cycle;
     longint    stall_cycles         [              $];
 
@@ -249,7 +250,10 @@ package vhq_tb_pkg;
         paced_ps[p] = 0;
         port_bytes[p] = 0;
         port_decisions[p] = 0;
-        for (int c = 0; c < CLASSES; c++) pause_since[p][c] = NEVER;
+        for (int c = 0; c < CLASSES; c++) begin
+          pause_since[p][c] = NEVER;
+          last_class_pause[p][c] = -NEVER;
+        end
       end
       last_stall_cycle = -NEVER;
       stall_cycles.delete();
@@ -352,6 +356,7 @@ package vhq_tb_pkg;
           else begin
             if (pause_since[p][c] == NEVER) pause_since[p][c] = cycle;
             last_pause_cycle[p] = cycle;
+            last_class_pause[p][c] = cycle;
           end
         end
         if (xoff[p]) last_pause_cycle[p] = cycle;
@@ -715,11 +720,11 @@ package vhq_tb_pkg;
       end
       new_visit = group_run_sub[group] != sub;
 
-      // A pause since the subscriber's last command may have re-headed or
-      // deferred it. A deferral ends its visit early, and the interface does
-      // not say whether the deficit survives it, so both are allowed.
-      reselected = sub_last_issue[sub] >= 0 &&
-          last_pause_cycle[group / GROUPS_PER_PORT_MAX] >= sub_last_issue[sub] - 2 * DECIDE_LATENCY;
+      // A subscriber whose backlogged classes were all paused since its last
+      // command may have been deferred. A deferral ends its visit early, and
+      // the interface does not say whether the deficit survives it, so both
+      // are allowed. A re-head within allowed classes keeps the visit.
+      reselected = sub_may_defer(sub, group / GROUPS_PER_PORT_MAX);
       if (reselected) hit("dwrr_pause_in_visit");
       if (new_visit && reselected && !sub_idle_dwrr[sub]) deficit_lo[sub] = 0;
 
@@ -788,6 +793,18 @@ package vhq_tb_pkg;
       sub_idle_dwrr[sub]  = !sub_has_backlog(sub);
       sub_maybe_idle[sub] = !sub_visible_before(sub, cycle - DECIDE_LATENCY - EVENT_LATENCY);
       if (sub_idle_dwrr[sub]) group_run_sub[group] = -1;
+    endfunction
+
+    function bit sub_may_defer(int sub, int port);
+      bit any;
+      if (sub_last_issue[sub] < 0) return 1'b0;
+      any = 1'b0;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (frames[sub*CLASSES+c].size() == 0) continue;
+        any = 1'b1;
+        if (last_class_pause[port][c] < sub_last_issue[sub] - 2 * DECIDE_LATENCY) return 1'b0;
+      end
+      return any;
     endfunction
 
     // Visits are numbered per group. A subscriber that comes back raises the
