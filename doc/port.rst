@@ -9,7 +9,7 @@
 
 ``vhq_port`` holds the group table and the port virtual times in flops, runs
 WF2Q+ over the groups of each port, paces each port at its wire rate and
-issues one decision at a time to the queue table. Group ``g`` belongs to port
+issues one decision at a time to the class selector and the queue table. Group ``g`` belongs to port
 ``g >> log2(GROUPS_PER_PORT)``, and ``GROUPS_PER_PORT`` and ``NUM_PORTS`` must
 be powers of two. The module header is given in the microarchitecture
 document, section 2.4.
@@ -173,6 +173,16 @@ apart. The chosen group is locked in the cycle it is chosen. Readiness is
 registered, and since no decision follows in the next cycle it always sees
 the lock and the pacing of the previous one.
 
+The register drives two streams with the same ``decide_t``:
+``port_csel_serve``, which starts the head-choice loop in the class selector,
+and ``port_qtab_decide``, which starts the command and the view in the queue
+table. ``port_csel_serve_valid`` rises in the cycle after the decision.
+``port_qtab_decide_valid`` is high while the queue table has not taken the
+decision and the class selector has taken it, in that cycle or earlier, so
+the queue table never sees a decision first. The register is empty once both
+streams have taken the decision. With ``port_csel_serve_ready`` held high
+the queue table sees every decision in the cycle after it is made.
+
 The stages of a decision are listed below.
 
 =======  ==============================================================
@@ -180,9 +190,10 @@ Cycle    Action
 =======  ==============================================================
 R        candidate checked against the table, head and frame length
          registered, port readiness registered
-D        arbiter, group locked, ``port_qtab_decide`` loaded with
+D        arbiter, group locked, output register loaded with
          ``cfg_bank = active_bank``, pacing update started
-D+1      ``port_qtab_decide_valid`` high, V advanced (the jump end is added
+D+1      ``port_csel_serve_valid`` high, ``port_qtab_decide_valid`` high
+         when the class selector is ready, V advanced (the jump end is added
          in this stage)
 D+1..3   wire time multiplied (two stages), ``tod_ns`` of cycle D converted
          to picoseconds and compared with the paced time (D+2), and the
@@ -294,10 +305,13 @@ Cause                              Event
 
 The unit testbench (``dv/port``) plays the queue table, the class selector
 and the DWRR engine. It returns a SERVED record 3 to 10 cycles after each
-decision, keeps its own stamp, pacing and virtual-time model, and checks
-every decision against it. The checker ``vhq_port_chk`` holds the handshake
+decision is taken by the queue table, or by the class selector in the
+head-choice loop tests, keeps its own stamp, pacing and virtual-time model,
+and checks every decision against it. Unless a test says otherwise the class
+selector is always ready. The checker ``vhq_port_chk`` holds the handshake
 rules, one decision in flight per group, no decision for an XOFF port or for
-a locked group, the two-cycle spacing and a virtual time that never moves
+a locked group, the two-cycle spacing, each decision taken once by each
+stream with the class selector first, and a virtual time that never moves
 back.
 
 At every decision of every test the paced time of the port, before the new
@@ -349,6 +363,12 @@ Test                        Stimulus and check
 ``port_random``             random weights, tiers, rates, pauses, XOFF and swaps
 ``port_tier``               committed group against two excess groups
 ``port_errors``             out-of-order records and a backlog count underflow
+``port_serve``              records returned from the class selector's copy of each
+                            decision, both streams ready at random (40% and 60%),
+                            every frame decided once and the queue table never
+                            first
+``port_loop``               lone group with 64-byte frames, record returned six
+                            cycles after the class selector takes the decision
 ==========================  ========================================================
 
 The measured results are listed below.
@@ -362,6 +382,8 @@ Decision rate, every port ready                  one per 2.00 cycles
 Lone group, 64-byte frames, no pacing limit      one per 10.7 cycles
 Activation above V to decision (lone group)      7 cycles
 SERVED record to next decision of its group      2 cycles (3 to the transfer)
+Lone group, record 6 cycles after the class      one per 9.0 cycles
+selector takes the decision (``port_loop``)
 Shares, 256 to 1,518-byte frames                 within 1,480 bytes of fluid
                                                  (1,465 less rounding)
 Shares, 64 to 1,518-byte frames                  within 1,512 bytes of fluid

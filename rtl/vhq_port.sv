@@ -19,7 +19,11 @@ module vhq_port
     input  logic        [    TOD_W-1:0]                tod_ns,
     input  logic        [NUM_PORTS-1:0]                port_xoff,
     input  logic        [NUM_PORTS-1:0][  CLASSES-1:0] pfc_pause,
-    // decisions
+    // decisions, to the class selector for the head-choice loop and to the
+    // queue table for the command and the view
+    output logic                                       port_csel_serve_valid,
+    input  logic                                       port_csel_serve_ready,
+    output decide_t                                    port_csel_serve,
     output logic                                       port_qtab_decide_valid,
     input  logic                                       port_qtab_decide_ready,
     output decide_t                                    port_qtab_decide,
@@ -539,14 +543,18 @@ module vhq_port
   // ---------------------------------------------------------------------------
   // A decision is loaded only into an empty output register, so decisions
   // are at least two cycles apart and the registered readiness above always
-  // sees the lock and pacing of the one before.
+  // sees the lock and pacing of the one before. The register feeds both
+  // streams and is empty once each has taken the decision.
 
   logic    [   NUM_PORTS-1:0] arb_request;
   logic    [   NUM_PORTS-1:0] arb_grant;
   logic    [PORT_INDEX_W-1:0] arb_port;
   logic                       decide_fire;
   decide_t                    decide_q;
-  logic                       decide_valid_q;
+  logic                       decide_serve_valid_q;
+  logic                       decide_view_valid_q;
+  logic                       decide_serve_take;
+  logic                       decide_view_take;
 
   always_comb begin
     arb_request = cand_ready_q & ~port_xoff;
@@ -564,7 +572,8 @@ module vhq_port
     end
   end
 
-  assign decide_fire = sched_enable && !decide_valid_q && (arb_request != '0);
+  assign decide_fire = sched_enable && !decide_serve_valid_q && !decide_view_valid_q &&
+                       (arb_request != '0);
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -574,36 +583,48 @@ module vhq_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decide_valid_q     <= 1'b0;
-      decide_q           <= '0;
-      vtime_add_valid_q  <= 1'b0;
-      vtime_add_port_q   <= '0;
-      vtime_add_length_q <= '0;
-      vtime_add_jump_q   <= 1'b0;
-      vtime_add_target_q <= '0;
+      decide_serve_valid_q <= 1'b0;
+      decide_view_valid_q  <= 1'b0;
+      decide_q             <= '0;
+      vtime_add_valid_q    <= 1'b0;
+      vtime_add_port_q     <= '0;
+      vtime_add_length_q   <= '0;
+      vtime_add_jump_q     <= 1'b0;
+      vtime_add_target_q   <= '0;
     end else begin
       vtime_add_valid_q <= decide_fire;
       if (decide_fire) begin
-        decide_valid_q     <= 1'b1;
-        decide_q.group     <= cand_group_q[arb_port];
-        decide_q.port      <= PORT_W'(arb_port);
-        decide_q.sub       <= cand_head_q[arb_port].sub;
-        decide_q.cls       <= cand_head_q[arb_port].cls;
-        decide_q.length    <= cand_head_q[arb_port].length;
-        decide_q.tier      <= cand_head_q[arb_port].tier;
-        decide_q.cfg_bank  <= active_bank;
-        vtime_add_port_q   <= arb_port;
-        vtime_add_length_q <= cand_head_q[arb_port].length;
-        vtime_add_jump_q   <= cand_jump_q[arb_port];
-        vtime_add_target_q <= cand_target_q[arb_port];
-      end else if (port_qtab_decide_ready) begin
-        decide_valid_q <= 1'b0;
+        decide_serve_valid_q <= 1'b1;
+        decide_view_valid_q  <= 1'b1;
+        decide_q.group       <= cand_group_q[arb_port];
+        decide_q.port        <= PORT_W'(arb_port);
+        decide_q.sub         <= cand_head_q[arb_port].sub;
+        decide_q.cls         <= cand_head_q[arb_port].cls;
+        decide_q.length      <= cand_head_q[arb_port].length;
+        decide_q.tier        <= cand_head_q[arb_port].tier;
+        decide_q.cfg_bank    <= active_bank;
+        vtime_add_port_q     <= arb_port;
+        vtime_add_length_q   <= cand_head_q[arb_port].length;
+        vtime_add_jump_q     <= cand_jump_q[arb_port];
+        vtime_add_target_q   <= cand_target_q[arb_port];
+      end else begin
+        if (decide_serve_take) decide_serve_valid_q <= 1'b0;
+        if (decide_view_take) decide_view_valid_q <= 1'b0;
       end
     end
   end
 
-  assign port_qtab_decide_valid = decide_valid_q;
-  assign port_qtab_decide       = decide_q;
+  // The queue table sees a decision no earlier than the cycle in which the
+  // class selector takes it, so the view of a decision never reaches the
+  // class selector ahead of its served record.
+  assign decide_serve_take = decide_serve_valid_q && port_csel_serve_ready;
+  assign decide_view_take = port_qtab_decide_valid && port_qtab_decide_ready;
+
+  assign port_csel_serve_valid = decide_serve_valid_q;
+  assign port_csel_serve = decide_q;
+  assign port_qtab_decide_valid = decide_view_valid_q &&
+                                  (!decide_serve_valid_q || port_csel_serve_ready);
+  assign port_qtab_decide = decide_q;
 
   vhq_port_pace #(
       .NUM_PORTS   (NUM_PORTS),

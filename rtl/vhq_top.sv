@@ -108,6 +108,9 @@ module vhq_top
   // Streams between units
   // ---------------------------------------------------------------------------
 
+  logic                               port_csel_serve_valid;
+  logic                               port_csel_serve_ready;
+  decide_t                            port_csel_serve;
   logic                               port_qtab_decide_valid;
   logic                               port_qtab_decide_ready;
   decide_t                            port_qtab_decide;
@@ -322,6 +325,9 @@ module vhq_top
     .tod_ns                  (tod_ns),
     .port_xoff               (port_xoff[NUM_PORTS-1:0]),
     .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
+    .port_csel_serve_valid   (port_csel_serve_valid),
+    .port_csel_serve_ready   (port_csel_serve_ready),
+    .port_csel_serve         (port_csel_serve),
     .port_qtab_decide_valid  (port_qtab_decide_valid),
     .port_qtab_decide_ready  (port_qtab_decide_ready),
     .port_qtab_decide        (port_qtab_decide),
@@ -349,6 +355,13 @@ module vhq_top
     .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
     .port_errlog_rec         (err_rec[int'(SRC_PORT)])
   );
+
+  // The class selector still takes its served records from the queue table,
+  // so the decisions of the head-choice loop are dropped until it takes them.
+  logic unused_serve;
+
+  assign port_csel_serve_ready = 1'b1;
+  assign unused_serve          = ^{port_csel_serve_valid, port_csel_serve};
 
   // ---------------------------------------------------------------------------
   // Configuration banks

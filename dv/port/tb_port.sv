@@ -34,6 +34,9 @@ module tb_port;
   logic        [  TOD_W-1:0]         tod_ns;
   logic        [     NP-1:0]         port_xoff;
   logic        [     NP-1:0][   7:0] pfc_pause;
+  logic                              port_csel_serve_valid;
+  logic                              port_csel_serve_ready;
+  decide_t                           port_csel_serve;
   logic                              port_qtab_decide_valid;
   logic                              port_qtab_decide_ready;
   decide_t                           port_qtab_decide;
@@ -73,6 +76,9 @@ module tb_port;
       .tod_ns                  (tod_ns),
       .port_xoff               (port_xoff),
       .pfc_pause               (pfc_pause),
+      .port_csel_serve_valid   (port_csel_serve_valid),
+      .port_csel_serve_ready   (port_csel_serve_ready),
+      .port_csel_serve         (port_csel_serve),
       .port_qtab_decide_valid  (port_qtab_decide_valid),
       .port_qtab_decide_ready  (port_qtab_decide_ready),
       .port_qtab_decide        (port_qtab_decide),
@@ -107,6 +113,10 @@ module tb_port;
 
   string       test_name;
   int unsigned ready_percent = 100;
+  int unsigned serve_ready_percent = 100;
+  // The group record follows the class selector's copy of the decision, as
+  // in the head-choice loop, instead of the queue table's.
+  bit          loop_from_serve = 1'b0;
   int unsigned served_delay_min = 3;
   int unsigned served_delay_max = 10;
   int unsigned reselect_delay = 6;
@@ -164,6 +174,7 @@ module tb_port;
   logic            [             31:0]      model_finish         [  NG];
   logic            [             39:0]      model_last           [  NG];
   pending_t                                 records              [   $];
+  decide_t                                  served_copies        [   $];
   int unsigned                              backlog              [  NG] [ 8];
   logic            [GROUP_W+CLASS_W:0]      backlog_events       [   $];
   int unsigned                              next_sub = 0;
@@ -492,7 +503,22 @@ module tb_port;
 
       if (dut.decide_fire) check_fire(dut.arb_port, dut.cand_group_q[dut.arb_port]);
 
-      if (port_qtab_decide_valid && port_qtab_decide_ready) check_decision(port_qtab_decide);
+      // Both streams carry each decision once, the class selector's first
+      if (port_csel_serve_valid && port_csel_serve_ready) begin
+        if (served_copies.size() != 0) fail("decision taken twice by the class selector");
+        served_copies.push_back(port_csel_serve);
+        if (loop_from_serve) check_decision(port_csel_serve);
+      end
+
+      if (port_qtab_decide_valid && port_qtab_decide_ready) begin
+        if (served_copies.size() == 0) begin
+          fail("decision reached the queue table before the class selector");
+        end else begin
+          if (served_copies[0] != port_qtab_decide) fail("the two streams carry other decisions");
+          void'(served_copies.pop_front());
+        end
+        if (!loop_from_serve) check_decision(port_qtab_decide);
+      end
 
       if (port_csel_reselect_valid && port_csel_reselect_ready) begin
         int unsigned g;
@@ -597,6 +623,9 @@ module tb_port;
       end
 
       port_qtab_decide_ready <= ($urandom_range(99, 0) < ready_percent);
+      // no draw at full rate, so the tests before this stream keep their seeds
+      port_csel_serve_ready <= (serve_ready_percent >= 100) ||
+                               ($urandom_range(99, 0) < serve_ready_percent);
       port_csel_reselect_ready <= ($urandom_range(99, 0) < 80);
 
       grpcfg_valid <= port_reconf_grpcfg_rd_en;
@@ -678,6 +707,7 @@ module tb_port;
     port_xoff = '0;
     pfc_pause = '0;
     port_qtab_decide_ready = 1'b0;
+    port_csel_serve_ready = 1'b0;
     port_csel_reselect_ready = 1'b0;
     dwrr_port_head_valid = 1'b0;
     dwrr_port_head = '0;

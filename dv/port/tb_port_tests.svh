@@ -772,6 +772,63 @@ task automatic test_errors();
     fail("error records do not name the faulty groups");
 endtask
 
+// -----------------------------------------------------------------------------
+// Head-choice loop
+// -----------------------------------------------------------------------------
+
+// Group records follow the class selector's copy of each decision, and both
+// streams are held back at random. Every frame is decided once, in WF2Q+
+// order, and the queue table never sees a decision first.
+task automatic test_serve();
+  int unsigned total = 0;
+  loop_from_serve = 1'b1;
+  ready_percent = 60;
+  serve_ready_percent = 40;
+  served_delay_min = 5;
+  served_delay_max = 12;
+  for (int p = 0; p < 8; p++) begin
+    lead_ns[0][p] = 20000;
+    lead_ns[1][p] = 20000;
+    for (int i = 0; i < 4; i++) begin
+      setup_group(p * GPP + i, 256 * (i + 1), 1'b0, 64, 600, i == 3);
+      fill_group(p * GPP + i, 30);
+      total += 30;
+    end
+  end
+  while (decisions < total && cyc < 80000) @(posedge clk);
+  wait_cycles(100);
+  $display("MEASURE serve decisions %0d of %0d in %0d cycles", decisions, total, cyc);
+  if (decisions != total) fail($sformatf("%0d of %0d frames decided", decisions, total));
+  if (served_copies.size() != 0) fail("a decision never reached the queue table");
+  if (!all_idle()) fail("groups still in flight after the drain");
+  for (int g = 0; g < NG; g++) if (active[g]) fail($sformatf("group %0d still active", g));
+endtask
+
+// One group alone on its port with 64-byte frames. Its record returns in the
+// sixth cycle after the class selector takes the decision, as the loop
+// budget allows, so the port's share of the loop is what is measured.
+task automatic test_loop();
+  int unsigned g = 32;
+  longint unsigned first;
+  longint unsigned count;
+  loop_from_serve = 1'b1;
+  served_delay_min = 5;
+  served_delay_max = 5;
+  lead_ns[0][2] = 65535;
+  lead_ns[1][2] = 65535;
+  setup_group(g, 1024, 1'b1, 64, 64, 1'b0);
+  fill_group(g, 3);
+  wait_cycles(100);
+  first = cyc;
+  count = port_decisions[2];
+  wait_cycles(2000);
+  count = port_decisions[2] - count;
+  $display("MEASURE loop lone_group cycles_per_decision %0.2f (record 6 cycles after the take)",
+           real'(cyc - first) / real'(count));
+  if (real'(cyc - first) / real'(count) > 9.05)
+    fail("a lone group is decided less often than every 9 cycles");
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -790,6 +847,8 @@ task automatic run_test(string name);
     "random":       test_random();
     "tier":         test_tier();
     "errors":       test_errors();
+    "serve":        test_serve();
+    "loop":         test_loop();
     default:        fail({"unknown test ", name});
   endcase
 endtask

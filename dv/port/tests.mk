@@ -3,7 +3,8 @@
 # Group and port stage unit tests
 # =============================================================================
 
-PORT_TESTS := wf2q rate dr01 dr02 dr07 dr10 epoch_carry pacing lead xoff_pfc latency backpressure random tier errors
+PORT_TESTS := wf2q rate dr01 dr02 dr07 dr10 epoch_carry pacing lead xoff_pfc latency backpressure random tier errors \
+              serve loop
 
 define PORT_TEST
 TESTS += port_$(1)

@@ -15,6 +15,9 @@ module vhq_port_chk
     input logic                                                        rst_n,
     input logic         [                NUM_PORTS-1:0]                port_xoff,
     input logic                                                        sched_enable,
+    input logic                                                        port_csel_serve_valid,
+    input logic                                                        port_csel_serve_ready,
+    input decide_t                                                     port_csel_serve,
     input logic                                                        port_qtab_decide_valid,
     input logic                                                        port_qtab_decide_ready,
     input decide_t                                                     port_qtab_decide,
@@ -43,9 +46,11 @@ module vhq_port_chk
   localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
 
   logic decide_transfer;
+  logic serve_transfer;
   logic served_taken;
 
   assign decide_transfer = port_qtab_decide_valid && port_qtab_decide_ready;
+  assign serve_transfer  = port_csel_serve_valid && port_csel_serve_ready;
   assign served_taken    = update_start_s0 && (record.kind == GROUP_EV_SERVED);
 
   // ---------------------------------------------------------------------------
@@ -60,6 +65,9 @@ module vhq_port_chk
 
   decide_hold :
   assert property (stream_holds(port_qtab_decide_valid, port_qtab_decide_ready, port_qtab_decide));
+
+  serve_hold :
+  assert property (stream_holds(port_csel_serve_valid, port_csel_serve_ready, port_csel_serve));
 
   reselect_hold :
   assert property (stream_holds(
@@ -79,6 +87,36 @@ module vhq_port_chk
 
   decide_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) decide_transfer |=> !decide_transfer);
+
+  serve_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) serve_transfer |=> !serve_transfer);
+
+  // ---------------------------------------------------------------------------
+  // Order of the two streams
+  // ---------------------------------------------------------------------------
+  // Each decision is taken once by each stream, by the class selector first
+  // or in the same cycle.
+
+  logic [1:0] serve_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serve_ahead_q <= '0;
+    end else begin
+      serve_ahead_q <= serve_ahead_q + 2'(serve_transfer) - 2'(decide_transfer);
+    end
+  end
+
+  view_after_serve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_transfer |-> (serve_ahead_q == 2'd1) || ((serve_ahead_q == 2'd0) && serve_transfer));
+
+  serve_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) serve_transfer |-> serve_ahead_q == 2'd0);
+
+  same_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_qtab_decide_valid && port_csel_serve_valid |-> port_qtab_decide == port_csel_serve);
 
   decide_fire_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) decide_fire |=> !decide_fire);
@@ -154,7 +192,7 @@ module vhq_port_chk
       group_in_flight_q <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (decide_transfer && (32'(port_qtab_decide.group) == 32'(g))) begin
+        if (decide_fire && (32'(cand_group_q[arb_port]) == 32'(g))) begin
           group_in_flight_q[g] <= 1'b1;
         end else if (served_taken && (32'(record.group) == 32'(g))) begin
           group_in_flight_q[g] <= 1'b0;
@@ -165,7 +203,7 @@ module vhq_port_chk
 
   decide_group_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_transfer |-> !group_in_flight_q[port_qtab_decide.group]);
+    decide_fire |-> !group_in_flight_q[cand_group_q[arb_port]]);
 
   // ---------------------------------------------------------------------------
   // Virtual time
