@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_dwrr.sv
-// DWRR engine with four-entry ring blocks
+// DWRR engine with a round wheel per ring
 // =============================================================================
 
 module vhq_dwrr
@@ -34,22 +34,19 @@ module vhq_dwrr
   // Sizes
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned RINGS = 2 * NUM_GROUPS;
-  localparam int unsigned BLOCKS = NUM_SUBS / BLOCK_ENTRIES + 2 * RINGS + 4;
+  localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
   localparam int unsigned BLOCK_ADDR_W = $clog2(BLOCKS);
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGES = 6;
   localparam int unsigned PARK_SLOTS = 4;
-  localparam logic [ROUND_W-1:0] SKIP_NONE = '1;
 
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
 
-  // group state and locks
-  group_state_t [    NUM_GROUPS-1:0]                     group_state_q;
+  // locks and walk blocks
   logic         [    NUM_GROUPS-1:0]                     group_busy_q;
   logic         [    NUM_GROUPS-1:0][       BLOCK_W-1:0] walk_block_q;
   logic                                                  init_done_q;
@@ -63,14 +60,18 @@ module vhq_dwrr
   logic                                                  event_direct;
   logic                                                  park_event;
   logic         [ GROUP_INDEX_W-1:0]                     issue_group;
+  logic         [ GROUP_INDEX_W-1:0]                     group_rd_group;
 
-  // block read forwarding
+  // read forwarding
   logic         [ BLOCK_ENTRIES-1:0]                     forward_bank_p1;
   ring_entry_t  [ BLOCK_ENTRIES-1:0]                     forward_entry_p1;
   logic                                                  forward_link_p1;
   logic         [       BLOCK_W-1:0]                     forward_next_p1;
+  logic                                                  forward_group_p1;
+  group_state_t                                          forward_state_p1;
   ring_entry_t  [ BLOCK_ENTRIES-1:0]                     block_entry_p1;
   logic         [       BLOCK_W-1:0]                     block_next_p1;
+  logic         [       BLOCK_W-1:0]                     block_addr_p1;
 
   // parked events
   logic                                                  park_found;
@@ -88,135 +89,97 @@ module vhq_dwrr
   logic                                                  valid_p1;
   dwrr_op_t                                              op_p1;
   group_state_t                                          state_p1;
+  ring_state_t                                           ring_next_p1;
+  logic         [ WHEEL_INDEX_W-1:0]                     period_next_p1;
+  logic         [      PERIOD_W-1:0]                     period_full_next_p1;
   logic                                                  served_p1;
   logic                                                  charge_p1;
   tier_e                                                 next_tier_p1;
   logic                                                  committed_waiting_p1;
   logic                                                  tier_blocked_p1;
-  logic                                                  alone_p1;
+  logic                                                  credit_room_p1;
   logic         [         LEN_W-1:0]                     charge_length_p1;
   logic signed  [WORK_DEFICIT_W+2:0]                     stay_margin_p1;
   logic signed  [WORK_DEFICIT_W+2:0]                     credit_margin_p1;
   logic signed  [WORK_DEFICIT_W+1:0]                     remainder_wide_p1;
   logic         [WORK_DEFICIT_W-1:0]                     remainder_p1;
   logic                                                  plan_walk_p1;
-  logic                                                  plan_walk_ring_p1;
-  logic                                                  plan_append_p1;
-  logic                                                  plan_append_ring_p1;
-  logic                                                  plan_recirc_p1;
+  logic                                                  plan_file_p1;
   logic                                                  plan_output_p1;
   head_action_e                                          plan_head_p1;
   ring_entry_t                                           plan_entry_p1;
 
-  // stage 2: block and context
-  logic                                                  valid_p2;
-  dwrr_op_t                                              op_p2;
-  group_state_t                                          state_p2;
-  logic                                                  walk_p2;
-  logic                                                  walk_ring_p2;
-  logic                                                  append_p2;
-  logic                                                  append_ring_p2;
-  logic                                                  recirc_p2;
-  logic                                                  output_p2;
-  head_action_e                                          head_action_p2;
-  ring_entry_t                                           entry_new_p2;
-  logic         [WORK_DEFICIT_W-1:0]                     remainder_p2;
-  logic         [           POS_W:0]                     limit_p2;
+  // stages 2 to 4: context
+  logic         [               4:2]                     valid_pipe;
+  dwrr_op_t     [               4:2]                     op_pipe;
+  group_state_t [               4:2]                     state_pipe;
+  logic         [               4:2]                     walk_pipe;
+  logic         [               4:2]                     file_pipe;
+  logic         [               4:2]                     output_pipe;
+  head_action_e [               4:2]                     head_action_pipe;
+  ring_entry_t  [               4:2]                     entry_new_pipe;
+  logic         [               4:2][WORK_DEFICIT_W-1:0] remainder_pipe;
+  logic         [               4:2][       BLOCK_W-1:0] link_next_pipe;
+  logic         [               4:2][       BLOCK_W-1:0] block_addr_pipe;
   ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_entry_p2;
-  logic         [       BLOCK_W-1:0]                     link_next_p2;
-  ring_state_t                                           walk_state_p2;
 
-  // stage 3 context
-  logic                                                  valid_p3;
-  dwrr_op_t                                              op_p3;
-  group_state_t                                          state_p3;
-  logic                                                  walk_p3;
-  logic                                                  walk_ring_p3;
-  logic                                                  append_p3;
-  logic                                                  append_ring_p3;
-  logic                                                  recirc_p3;
-  logic                                                  output_p3;
-  head_action_e                                          head_action_p3;
-  ring_entry_t                                           entry_new_p3;
-  logic         [WORK_DEFICIT_W-1:0]                     remainder_p3;
-  logic         [       BLOCK_W-1:0]                     link_next_p3;
-
-  // stage 4 context
-  logic                                                  valid_p4;
-  dwrr_op_t                                              op_p4;
-  group_state_t                                          state_p4;
-  logic                                                  walk_p4;
-  logic                                                  walk_ring_p4;
-  logic                                                  append_p4;
-  logic                                                  append_ring_p4;
-  logic                                                  recirc_p4;
-  logic                                                  output_p4;
-  head_action_e                                          head_action_p4;
-  ring_entry_t                                           entry_new_p4;
-  logic         [WORK_DEFICIT_W-1:0]                     remainder_p4;
-  logic         [       BLOCK_W-1:0]                     link_next_p4;
-
-  // stage 5: select
+  // stage 5: wheel
   logic                                                  valid_p5;
   dwrr_op_t                                              op_p5;
   group_state_t                                          state_p5;
   logic                                                  walk_p5;
-  logic                                                  walk_ring_p5;
-  logic                                                  append_p5;
-  logic                                                  append_ring_p5;
-  logic                                                  recirc_p5;
+  logic                                                  file_p5;
   logic                                                  output_p5;
   head_action_e                                          head_action_p5;
   ring_entry_t                                           entry_new_p5;
   logic         [WORK_DEFICIT_W-1:0]                     remainder_p5;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     entry_p5;
   logic         [       BLOCK_W-1:0]                     link_next_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     consider_p5;
-  logic                                                  wrap_p5;
-  logic         [       ROUND_W-1:0]                     step_p5;
+  logic         [       BLOCK_W-1:0]                     block_addr_p5;
+  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     entry_p5;
   logic         [ BLOCK_ENTRIES-1:0]                     can_send_p5;
   logic         [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5;
-  logic         [ BLOCK_ENTRIES-1:0][       ROUND_W-1:0] still_needed_p5;
-  logic         [       ROUND_W-1:0]                     still_needed_new_p5;
-
-  logic         [ BLOCK_ENTRIES-1:0]                     sendable_p5;
-  logic                                                  found_p5;
-  logic         [         POS_W-1:0]                     chosen_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     passed_p5;
-  logic         [           POS_W:0]                     pass_count_p5;
-  logic         [           POS_W:0]                     consumed_p5;
-  logic         [           POS_W:0]                     append_count_p5;
-  logic         [       ROUND_W-1:0]                     round_now_p5;
-  logic         [       ROUND_W-1:0]                     pass_skip_p5;
-  ring_state_t                                           walk_state_p5;
-  ring_state_t                                           tail_state_p5;
-  logic         [           POS_W:0]                     head_advance_p5;
-  logic         [           POS_W:0]                     tail_advance_p5;
+  logic         [       ROUND_W-1:0]                     lag_new_p5;
   group_state_t                                          state_next_p5;
+  logic                                                  recirc_next_p5;
+  logic                                                  push_valid_p5;
+  tier_e                                                 push_ring_p5;
+  logic         [       STACK_W-1:0]                     push_stack_p5;
+  logic                                                  push_new_p5;
+  logic         [       BLOCK_W-1:0]                     push_block_p5;
+  logic                                                  push_empty_p5;
+  logic                                                  head_new_p5;
   logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p5;
   logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p5;
   ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p5;
-  logic                                                  recirc_next_p5;
-  logic                                                  output_next_p5;
+  logic         [ BLOCK_ENTRIES-1:0]                     pop_mask_p5;
+  logic                                                  pop_free_p5;
 
   // stage 6: write back
   logic                                                  valid_p6;
   dwrr_op_t                                              op_p6;
   group_state_t                                          state_next_p6;
-  logic                                                  walk_ring_p6;
-  logic                                                  append_ring_p6;
+  logic                                                  recirc_p6;
+  logic                                                  output_p6;
+  logic                                                  push_valid_p6;
+  tier_e                                                 push_ring_p6;
+  logic         [       STACK_W-1:0]                     push_stack_p6;
+  logic                                                  push_new_p6;
+  logic         [       BLOCK_W-1:0]                     push_block_p6;
+  logic                                                  push_empty_p6;
+  logic                                                  head_new_p6;
+  logic                                                  link_wr_en;
   logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p6;
   logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p6;
   ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p6;
-  logic         [       BLOCK_W-1:0]                     tail_block_p6;
-  logic                                                  cross_p6;
-  logic                                                  leave_p6;
-  logic                                                  leave_to_new_p6;
-  logic         [       BLOCK_W-1:0]                     leave_block_p6;
-  logic         [       BLOCK_W-1:0]                     link_next_p6;
-  logic                                                  recirc_p6;
-  logic                                                  output_p6;
+  logic         [ BLOCK_ENTRIES-1:0]                     pop_mask_p6;
+  logic                                                  pop_free_p6;
+  logic         [       BLOCK_W-1:0]                     pop_block_p6;
   group_state_t                                          state_final_p6;
+  logic         [       BLOCK_W-1:0]                     walk_block_p6;
+  ring_state_t                                           walk_ring_p6;
+  logic         [ WHEEL_INDEX_W-1:0]                     walk_period_p6;
+  logic         [   WHEEL_INDEX_W:0]                     walk_fine_p6;
+  logic         [   WHEEL_INDEX_W:0]                     walk_coarse_p6;
   group_head_t                                           out_head_p6;
   logic                                                  walk_again;
   logic                                                  op_done;
@@ -250,9 +213,14 @@ module vhq_dwrr
   logic                                                  owner_rd_corrected;
   logic                                                  owner_rd_uncorrectable;
   logic                                                  owner_init_done;
-  logic                                                  owner_wr_en;
   logic         [       OWNER_W-1:0]                     owner_wr_data;
   logic         [       BLOCK_W-1:0]                     block_rd_block_q;
+  logic                                                  group_rd_en;
+  logic         [ GROUP_STATE_W-1:0]                     group_rd_data;
+  logic                                                  group_rd_corrected;
+  logic                                                  group_rd_uncorrectable;
+  logic                                                  group_init_done;
+  logic         [ GROUP_INDEX_W-1:0]                     group_rd_row_q;
 
   // indirect access
   logic                                                  ind_pending_q;
@@ -262,25 +230,6 @@ module vhq_dwrr
   // fields this engine does not read
   logic                                                  unused_fields;
 
-  // errors
-
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-
-  function automatic logic [ROUND_W-1:0] round_min(input logic [ROUND_W-1:0] a,
-                                                   input logic [ROUND_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-
-  // head block of the committed ring while it holds entries, else the excess
-  function automatic logic [BLOCK_W-1:0] walk_block(input ring_state_t [1:0] ring);
-    return (ring[TIER_COMMITTED].count != '0) ? ring[TIER_COMMITTED].head_block :
-        ring[TIER_EXCESS].head_block;
-  endfunction
-
-
   // ---------------------------------------------------------------------------
   // Initialization
   // ---------------------------------------------------------------------------
@@ -289,7 +238,8 @@ module vhq_dwrr
     if (!rst_n) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= (&bank_init_done) && link_init_done && owner_init_done && free_init_done;
+      init_done_q <= (&bank_init_done) && link_init_done && owner_init_done && free_init_done
+          && group_init_done;
     end
   end
 
@@ -305,7 +255,7 @@ module vhq_dwrr
   // issues while an indirect read waits for the bank port, or while the
   // output queue could not hold one record for every operation in flight.
 
-  assign stage_valid = {valid_p6, valid_p5, valid_p4, valid_p3, valid_p2, valid_p1};
+  assign stage_valid = {valid_p6, valid_p5, valid_pipe, valid_p1};
   assign out_reserved = (OUT_COUNT_W + 3)'(outq_count) + (OUT_COUNT_W + 3)'($countones(
       stage_valid
   ));
@@ -385,7 +335,7 @@ module vhq_dwrr
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 1 registers
+  // Stage 1 registers and group locks
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -404,48 +354,6 @@ module vhq_dwrr
     end
   end
 
-  // The group state is read in stage 1. A walk re-entering in the cycle its
-  // previous step is written back finds the new state there.
-  assign state_p1 = group_state_q[GROUP_INDEX_W'(op_p1.group)];
-
-  // Every operation reads the head block of the ring a walk would take (the
-  // committed ring while it holds entries), so that the block is registered
-  // before stage 2 looks at it. Operations that do not walk ignore it.
-  assign block_rd_en = issue_walk || issue_park || issue_event;
-  assign block_rd_block = issue_walk ? walk_block(state_final_p6.ring) : walk_block_q[issue_group];
-
-  // A walk re-enters in the cycle its previous step writes, and a RAM returns
-  // the old row on a same-cycle write, so the written entries and link are
-  // forwarded into the block read.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forward_bank_p1 <= '0;
-      forward_link_p1 <= 1'b0;
-    end else begin
-      for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
-        forward_bank_p1[bank] <= bank_wr_en[bank] && (bank_wr_block[bank] == block_rd_block);
-      end
-      forward_link_p1 <= free_pop && (tail_block_p6 == block_rd_block);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    forward_entry_p1 <= bank_wr_data_p6;
-    forward_next_p1  <= free_pop_block;
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
-      block_entry_p1[bank] = forward_bank_p1[bank] ? forward_entry_p1[bank] :
-          ring_entry_t'(bank_rd_data[bank]);
-    end
-    block_next_p1 = forward_link_p1 ? forward_next_p1 : link_rd_data;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Group locks
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_busy_q <= '0;
@@ -461,41 +369,74 @@ module vhq_dwrr
   end
 
   // ---------------------------------------------------------------------------
-  // Group state
+  // Group RAM and block read
   // ---------------------------------------------------------------------------
-  // walk_block_q copies the head block of the ring a walk would take, to keep
-  // the ring choice off the path to the bank read address.
-  // Every ring starts with its own block (ring number = group * 2 + tier) as
-  // its tail block, and the free list hands out the blocks above them.
+  // Every operation reads its group row and the block that the group's next
+  // walk takes. A walk re-enters in the cycle its previous step writes, and a
+  // RAM returns the old row on a same-cycle write, so the written row, entries
+  // and link are forwarded into the reads.
+
+  assign group_rd_en = issue_walk || issue_park || issue_event;
+  assign group_rd_group = issue_walk ? GROUP_INDEX_W'(op_p6.group) : issue_group;
+  assign block_rd_en = group_rd_en;
+  assign block_rd_block = issue_walk ? walk_block_p6 : walk_block_q[issue_group];
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_GROUPS),
+      .WIDTH (GROUP_STATE_W),
+      .MIRROR(0)
+  ) u_group (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (group_rd_en),
+      .rd_addr         (group_rd_group),
+      .rd_data         (group_rd_data),
+      .rd_corrected    (group_rd_corrected),
+      .rd_uncorrectable(group_rd_uncorrectable),
+      .wr_en           (valid_p6),
+      .wr_addr         (GROUP_INDEX_W'(op_p6.group)),
+      .wr_data         (state_final_p6),
+      .init_done       (group_init_done)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        group_state_q[group] <= '0;
-        for (int tier = 0; tier < 2; tier++) begin
-          group_state_q[group].ring[tier].head_block <= BLOCK_W'(2 * group + tier);
-          group_state_q[group].ring[tier].tail_block <= BLOCK_W'(2 * group + tier);
-          group_state_q[group].ring[tier].skip       <= SKIP_NONE;
-        end
+      forward_bank_p1  <= '0;
+      forward_link_p1  <= 1'b0;
+      forward_group_p1 <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
+        forward_bank_p1[bank] <= bank_wr_en[bank] && (bank_wr_block[bank] == block_rd_block);
       end
-    end else if (valid_p6) begin
-      group_state_q[GROUP_INDEX_W'(op_p6.group)] <= state_final_p6;
+      forward_link_p1 <= link_wr_en && (push_block_p6 == block_rd_block);
+      forward_group_p1 <= valid_p6 && (GROUP_INDEX_W'(op_p6.group) == group_rd_group);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        walk_block_q[group] <= BLOCK_W'(2 * group);
-      end
-    end else if (valid_p6) begin
-      walk_block_q[GROUP_INDEX_W'(op_p6.group)] <= walk_block(state_final_p6.ring);
-    end
+  always_ff @(posedge clk) begin
+    forward_entry_p1 <= bank_wr_data_p6;
+    forward_next_p1  <= free_pop_block;
+    forward_state_p1 <= state_final_p6;
+    block_addr_p1    <= block_rd_block;
+    group_rd_row_q   <= group_rd_group;
   end
+
+  always_comb begin
+    for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
+      block_entry_p1[bank] = forward_bank_p1[bank] ? forward_entry_p1[bank] :
+          ring_entry_t'(bank_rd_data[bank]);
+    end
+    block_next_p1 = forward_link_p1 ? forward_next_p1 : link_rd_data;
+  end
+
+  assign state_p1 = forward_group_p1 ? forward_state_p1 : group_state_t'(group_rd_data);
 
   // ---------------------------------------------------------------------------
   // Stage 1: plan the operation
   // ---------------------------------------------------------------------------
+  // A head that gives way is credited one more round at once when it would
+  // be the only entry of that round: its own slot and the next are empty, or
+  // the next round starts a period whose coarse slot is due later.
 
   assign served_p1 = (op_p1.kind == OP_SERVED) || (op_p1.kind == OP_RESELECT);
   assign charge_p1 = (op_p1.kind == OP_SERVED);
@@ -503,7 +444,18 @@ module vhq_dwrr
   assign next_tier_p1 = op_p1.next.tier;
   assign committed_waiting_p1 = (state_p1.ring[TIER_COMMITTED].count != '0);
   assign tier_blocked_p1 = (next_tier_p1 == TIER_EXCESS) && committed_waiting_p1;
-  assign alone_p1 = (state_p1.ring[next_tier_p1].count == '0) && !committed_waiting_p1;
+  assign ring_next_p1 = state_p1.ring[next_tier_p1];
+  assign period_full_next_p1 = ring_next_p1.round[ROUND_W-1:WHEEL_INDEX_W] + 1'b1;
+  assign period_next_p1 = period_full_next_p1[WHEEL_INDEX_W-1:0];
+  assign credit_room_p1 = !ring_next_p1.map[{1'b0, ring_next_p1.round[WHEEL_INDEX_W-1:0]}]
+      && ((ring_next_p1.round[WHEEL_INDEX_W-1:0] != '1) ?
+      !ring_next_p1.map[{1'b0, ring_next_p1.round[WHEEL_INDEX_W-1:0] + 1'b1}] :
+      (!ring_next_p1.map[{1'b1, period_next_p1}]
+      || far_slot(ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W],
+                  period_full_next_p1)
+      || (ring_next_p1.uniform[period_next_p1]
+      && (ring_next_p1.first_due[period_next_p1] > {period_full_next_p1, WHEEL_INDEX_W'(0)})
+      && (ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W] == period_full_next_p1))));
 
   assign remainder_wide_p1 = $signed(
       {2'b00, state_p1.head_deficit}
@@ -524,62 +476,48 @@ module vhq_dwrr
   );
 
   always_comb begin
-    plan_walk_p1        = 1'b0;
-    plan_walk_ring_p1   = committed_waiting_p1 ? TIER_COMMITTED : TIER_EXCESS;
-    plan_append_p1      = 1'b0;
-    plan_append_ring_p1 = next_tier_p1;
-    plan_recirc_p1      = 1'b0;
-    plan_output_p1      = 1'b1;
-    plan_head_p1        = HEAD_KEEP;
+    plan_walk_p1   = 1'b0;
+    plan_file_p1   = 1'b0;
+    plan_output_p1 = 1'b1;
+    plan_head_p1   = HEAD_KEEP;
 
     unique case (op_p1.kind)
       OP_ACTIVATE: begin
         if (state_p1.head_valid) begin
-          plan_append_p1 = 1'b1;
+          plan_file_p1   = 1'b1;
           plan_output_p1 = 1'b0;
         end else if (op_p1.quantum >= QUANTUM_W'(op_p1.next.length)) begin
           plan_head_p1 = HEAD_NEW;
         end else begin
-          plan_append_p1 = 1'b1;
-          plan_recirc_p1 = 1'b1;
-          plan_head_p1   = HEAD_CLEAR;
+          plan_file_p1 = 1'b1;
+          plan_walk_p1 = 1'b1;
+          plan_head_p1 = HEAD_CLEAR;
         end
       end
       OP_WALK: begin
-        plan_walk_p1 = (state_p1.ring[TIER_COMMITTED].count != '0)
-            || (state_p1.ring[TIER_EXCESS].count != '0);
+        plan_walk_p1 = 1'b1;
       end
       default: begin
+        plan_head_p1 = HEAD_CLEAR;
+        plan_walk_p1 = 1'b1;
         if (served_p1 && op_p1.next.valid && state_p1.head_valid) begin
           if (!tier_blocked_p1 && !stay_margin_p1[WORK_DEFICIT_W+2]) begin
             plan_head_p1 = HEAD_STAY;
-          end else if (!tier_blocked_p1 && alone_p1 && !credit_margin_p1[WORK_DEFICIT_W+2]) begin
+            plan_walk_p1 = 1'b0;
+          end else if (!tier_blocked_p1 && credit_room_p1
+              && !credit_margin_p1[WORK_DEFICIT_W+2]) begin
             plan_head_p1 = HEAD_CREDIT;
+            plan_walk_p1 = 1'b0;
           end else begin
-            // A rotating head joins its ring before the walk, which then walks
-            // the same ring. The walk waits one pass when the ring's round has
-            // chosen no head yet, so that the skip counts the rotated head.
-            plan_head_p1   = HEAD_CLEAR;
-            plan_append_p1 = 1'b1;
-            if (tier_blocked_p1 || alone_p1 || !state_p1.ring[next_tier_p1].sent) begin
-              plan_recirc_p1 = 1'b1;
-            end else begin
-              plan_walk_p1 = 1'b1;
-            end
+            plan_file_p1 = 1'b1;
           end
-        end else begin
-          plan_head_p1 = HEAD_CLEAR;
-          plan_walk_p1 = committed_waiting_p1 || (state_p1.ring[TIER_EXCESS].count != '0);
         end
       end
     endcase
-
-    // passed entries go back to the ring being walked
-    if (!plan_append_p1) begin
-      plan_append_ring_p1 = plan_walk_ring_p1;
-    end
   end
 
+  // A joiner counts as credited up to the round before the current one, and
+  // a head that gives way as credited for the current round.
   always_comb begin
     plan_entry_p1        = '0;
     plan_entry_p1.sub    = (op_p1.kind == OP_ACTIVATE) ? op_p1.next.sub : state_p1.head_sub;
@@ -587,46 +525,70 @@ module vhq_dwrr
     plan_entry_p1.length = op_p1.next.length;
     if (op_p1.kind == OP_ACTIVATE) begin
       plan_entry_p1.deficit = '0;
-    end else if (remainder_p1[WORK_DEFICIT_W-1:DEFICIT_W] != '0) begin
-      plan_entry_p1.deficit = '1;
+      plan_entry_p1.due     = ring_next_p1.round - 1'b1;
     end else begin
-      plan_entry_p1.deficit = remainder_p1[DEFICIT_W-1:0];
+      plan_entry_p1.deficit = (remainder_p1[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
+          remainder_p1[DEFICIT_W-1:0];
+      plan_entry_p1.due = ring_next_p1.round;
     end
-    plan_entry_p1.round         = state_p1.ring[plan_append_ring_p1].round;
     plan_entry_p1.quantum       = op_p1.quantum;
     plan_entry_p1.quantum_recip = op_p1.quantum_recip;
   end
 
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p2 <= 1'b0;
+      valid_pipe <= '0;
+      valid_p5   <= 1'b0;
     end else begin
-      valid_p2 <= valid_p1;
+      valid_pipe <= {valid_pipe[3:2], valid_p1};
+      valid_p5   <= valid_pipe[4];
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_p1) begin
-      op_p2 <= op_p1;
-      state_p2 <= state_p1;
-      walk_p2 <= plan_walk_p1;
-      walk_ring_p2 <= plan_walk_ring_p1;
-      append_p2 <= plan_append_p1;
-      append_ring_p2 <= plan_append_ring_p1;
-      recirc_p2 <= plan_recirc_p1;
-      output_p2 <= plan_output_p1;
-      head_action_p2 <= plan_head_p1;
-      entry_new_p2 <= plan_entry_p1;
-      remainder_p2 <= remainder_p1;
-      limit_p2 <= plan_append_p1 ? (POS_W + 1)'(BLOCK_ENTRIES - 1) : (POS_W + 1)'(BLOCK_ENTRIES);
-      bank_entry_p2 <= block_entry_p1;
-      link_next_p2 <= block_next_p1;
+      op_pipe[2]          <= op_p1;
+      state_pipe[2]       <= state_p1;
+      walk_pipe[2]        <= plan_walk_p1;
+      file_pipe[2]        <= plan_file_p1;
+      output_pipe[2]      <= plan_output_p1;
+      head_action_pipe[2] <= plan_head_p1;
+      entry_new_pipe[2]   <= plan_entry_p1;
+      remainder_pipe[2]   <= remainder_p1;
+      link_next_pipe[2]   <= block_next_p1;
+      block_addr_pipe[2]  <= block_addr_p1;
+      bank_entry_p2       <= block_entry_p1;
+    end
+    for (int stage = 3; stage <= 4; stage++) begin
+      if (valid_pipe[stage-1]) begin
+        op_pipe[stage]          <= op_pipe[stage-1];
+        state_pipe[stage]       <= state_pipe[stage-1];
+        walk_pipe[stage]        <= walk_pipe[stage-1];
+        file_pipe[stage]        <= file_pipe[stage-1];
+        output_pipe[stage]      <= output_pipe[stage-1];
+        head_action_pipe[stage] <= head_action_pipe[stage-1];
+        entry_new_pipe[stage]   <= entry_new_pipe[stage-1];
+        remainder_pipe[stage]   <= remainder_pipe[stage-1];
+        link_next_pipe[stage]   <= link_next_pipe[stage-1];
+        block_addr_pipe[stage]  <= block_addr_pipe[stage-1];
+      end
+    end
+    if (valid_pipe[4]) begin
+      op_p5          <= op_pipe[4];
+      state_p5       <= state_pipe[4];
+      walk_p5        <= walk_pipe[4];
+      file_p5        <= file_pipe[4];
+      output_p5      <= output_pipe[4];
+      head_action_p5 <= head_action_pipe[4];
+      entry_new_p5   <= entry_new_pipe[4];
+      remainder_p5   <= remainder_pipe[4];
+      link_next_p5   <= link_next_pipe[4];
+      block_addr_p5  <= block_addr_pipe[4];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Ring RAMs
+  // Block RAMs
   // ---------------------------------------------------------------------------
   // Bank k holds entry position k of every block, so a block is one access.
 
@@ -662,8 +624,8 @@ module vhq_dwrr
       .rd_data         (link_rd_data),
       .rd_corrected    (link_rd_corrected),
       .rd_uncorrectable(link_rd_uncorrectable),
-      .wr_en           (free_pop),
-      .wr_addr         (BLOCK_ADDR_W'(tail_block_p6)),
+      .wr_en           (link_wr_en),
+      .wr_addr         (BLOCK_ADDR_W'(push_block_p6)),
       .wr_data         (free_pop_block),
       .init_done       (link_init_done)
   );
@@ -680,7 +642,7 @@ module vhq_dwrr
       .rd_data         (owner_rd_data),
       .rd_corrected    (owner_rd_corrected),
       .rd_uncorrectable(owner_rd_uncorrectable),
-      .wr_en           (owner_wr_en),
+      .wr_en           (free_pop),
       .wr_addr         (BLOCK_ADDR_W'(free_pop_block)),
       .wr_data         (owner_wr_data),
       .init_done       (owner_init_done)
@@ -688,7 +650,7 @@ module vhq_dwrr
 
   vhq_dwrr_free #(
       .BLOCKS    (BLOCKS),
-      .FIRST_FREE(RINGS)
+      .FIRST_FREE(0)
   ) u_free (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -711,209 +673,53 @@ module vhq_dwrr
   // Stages 2 to 4: credits
   // ---------------------------------------------------------------------------
 
-  assign walk_state_p2 = state_p2.ring[walk_ring_p2];
-
   vhq_dwrr_credit u_credit (
-      .clk                (clk),
-      .valid_p2           (valid_p2),
-      .walk_p2            (walk_p2),
-      .ring_p2            (walk_state_p2),
-      .limit_p2           (limit_p2),
-      .entry_p2           (bank_entry_p2),
-      .entry_new_p2       (entry_new_p2),
-      .valid_p3           (valid_p3),
-      .valid_p4           (valid_p4),
-      .entry_p5           (entry_p5),
-      .consider_p5        (consider_p5),
-      .wrap_p5            (wrap_p5),
-      .step_p5            (step_p5),
-      .can_send_p5        (can_send_p5),
-      .deficit_p5         (deficit_p5),
-      .still_needed_p5    (still_needed_p5),
-      .still_needed_new_p5(still_needed_new_p5)
+      .clk         (clk),
+      .valid_p2    (valid_pipe[2]),
+      .entry_p2    (bank_entry_p2),
+      .entry_new_p2(entry_new_pipe[2]),
+      .valid_p3    (valid_pipe[3]),
+      .valid_p4    (valid_pipe[4]),
+      .entry_p5    (entry_p5),
+      .can_send_p5 (can_send_p5),
+      .deficit_p5  (deficit_p5),
+      .lag_new_p5  (lag_new_p5)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_p3 <= 1'b0;
-      valid_p4 <= 1'b0;
-      valid_p5 <= 1'b0;
-    end else begin
-      valid_p3 <= valid_p2;
-      valid_p4 <= valid_p3;
-      valid_p5 <= valid_p4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_p2) begin
-      op_p3          <= op_p2;
-      state_p3       <= state_p2;
-      walk_p3        <= walk_p2;
-      walk_ring_p3   <= walk_ring_p2;
-      append_p3      <= append_p2;
-      append_ring_p3 <= append_ring_p2;
-      recirc_p3      <= recirc_p2;
-      output_p3      <= output_p2;
-      head_action_p3 <= head_action_p2;
-      entry_new_p3   <= entry_new_p2;
-      remainder_p3   <= remainder_p2;
-      link_next_p3   <= link_next_p2;
-    end
-    if (valid_p3) begin
-      op_p4          <= op_p3;
-      state_p4       <= state_p3;
-      walk_p4        <= walk_p3;
-      walk_ring_p4   <= walk_ring_p3;
-      append_p4      <= append_p3;
-      append_ring_p4 <= append_ring_p3;
-      recirc_p4      <= recirc_p3;
-      output_p4      <= output_p3;
-      head_action_p4 <= head_action_p3;
-      entry_new_p4   <= entry_new_p3;
-      remainder_p4   <= remainder_p3;
-      link_next_p4   <= link_next_p3;
-    end
-    if (valid_p4) begin
-      op_p5          <= op_p4;
-      state_p5       <= state_p4;
-      walk_p5        <= walk_p4;
-      walk_ring_p5   <= walk_ring_p4;
-      append_p5      <= append_p4;
-      append_ring_p5 <= append_ring_p4;
-      recirc_p5      <= recirc_p4;
-      output_p5      <= output_p4;
-      head_action_p5 <= head_action_p4;
-      entry_new_p5   <= entry_new_p4;
-      remainder_p5   <= remainder_p4;
-      link_next_p5   <= link_next_p4;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Stage 5: choose, pass and append
+  // Stage 5: wheel update
   // ---------------------------------------------------------------------------
 
-  assign sendable_p5 = consider_p5 & can_send_p5;
-  assign found_p5 = |sendable_p5;
-
-  always_comb begin
-    chosen_p5 = '0;
-    for (int pos = BLOCK_ENTRIES - 1; pos >= 0; pos--) begin
-      if (sendable_p5[pos]) begin
-        chosen_p5 = POS_W'(pos);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
-      passed_p5[pos] = consider_p5[pos] && (!found_p5 || (POS_W'(pos) < chosen_p5));
-    end
-  end
-
-  assign pass_count_p5 = (POS_W + 1)'($countones(passed_p5));
-  assign consumed_p5 = pass_count_p5 + (POS_W + 1)'(found_p5);
-  assign append_count_p5 = pass_count_p5 + (POS_W + 1)'(append_p5);
-  assign walk_state_p5 = state_p5.ring[walk_ring_p5];
-  assign tail_state_p5 = state_p5.ring[append_ring_p5];
-  assign round_now_p5 = wrap_p5 ? walk_state_p5.round + step_p5 : walk_state_p5.round;
-  assign head_advance_p5 = (POS_W + 1)'(walk_state_p5.head_pos) + consumed_p5;
-  assign tail_advance_p5 = (POS_W + 1)'(tail_state_p5.tail_pos) + append_count_p5;
-
-  always_comb begin
-    pass_skip_p5 = SKIP_NONE;
-    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
-      if (passed_p5[pos]) begin
-        pass_skip_p5 = round_min(pass_skip_p5, still_needed_p5[pos]);
-      end
-    end
-  end
-
-  // Appended entry k lands in bank (tail_pos + k) mod 4. The rotated head,
-  // when there is one, goes first, then the passed entries in ring order.
-  always_comb begin
-    for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
-      logic [POS_W-1:0] slot;
-      logic [POS_W-1:0] source;
-      slot = POS_W'(bank) - tail_state_p5.tail_pos;
-      source = walk_state_p5.head_pos + slot - POS_W'(append_p5);
-      bank_wr_en_p5[bank] = ((POS_W + 1)'(slot) < append_count_p5);
-      bank_wr_new_p5[bank] = ((POS_W + 1)'(tail_state_p5.tail_pos) + (POS_W + 1)'(slot))
-          >= (POS_W + 1)'(BLOCK_ENTRIES);
-      if (append_p5 && (slot == '0)) begin
-        bank_wr_data_p5[bank]      = entry_new_p5;
-        bank_wr_data_p5[bank].need = LEN_W'(still_needed_new_p5);
-      end else begin
-        bank_wr_data_p5[bank]         = entry_p5[source];
-        bank_wr_data_p5[bank].deficit = deficit_p5[source][DEFICIT_W-1:0];
-        bank_wr_data_p5[bank].round   = round_now_p5;
-        bank_wr_data_p5[bank].need    = LEN_W'(still_needed_p5[source]);
-      end
-    end
-  end
-
-  always_comb begin
-    state_next_p5 = state_p5;
-
-    // head decided before the walk
-    unique case (head_action_p5)
-      HEAD_STAY, HEAD_CREDIT, HEAD_NEW: begin
-        state_next_p5.head_valid = 1'b1;
-        state_next_p5.head_sub = (head_action_p5 == HEAD_NEW) ? op_p5.next.sub : state_p5.head_sub;
-        state_next_p5.head_cls = op_p5.next.cls;
-        state_next_p5.head_length = op_p5.next.length;
-        state_next_p5.head_tier = op_p5.next.tier;
-        unique case (head_action_p5)
-          HEAD_STAY:   state_next_p5.head_deficit = remainder_p5;
-          HEAD_CREDIT: state_next_p5.head_deficit = remainder_p5 + WORK_DEFICIT_W'(op_p5.quantum);
-          default:     state_next_p5.head_deficit = WORK_DEFICIT_W'(op_p5.quantum);
-        endcase
-        if (head_action_p5 == HEAD_NEW) begin
-          state_next_p5.ring[op_p5.next.tier].sent = 1'b1;
-        end
-      end
-      HEAD_CLEAR: begin
-        state_next_p5.head_valid   = 1'b0;
-        state_next_p5.head_deficit = '0;
-      end
-      default: ;
-    endcase
-
-    // walk
-    if (walk_p5) begin
-      state_next_p5.ring[walk_ring_p5].head_pos = head_advance_p5[POS_W-1:0];
-      state_next_p5.ring[walk_ring_p5].count = walk_state_p5.count - COUNT_W'(consumed_p5);
-      if (wrap_p5) begin
-        state_next_p5.ring[walk_ring_p5].round = round_now_p5;
-        state_next_p5.ring[walk_ring_p5].skip  = pass_skip_p5;
-        state_next_p5.ring[walk_ring_p5].sent  = found_p5;
-      end else begin
-        state_next_p5.ring[walk_ring_p5].skip = round_min(walk_state_p5.skip, pass_skip_p5);
-        state_next_p5.ring[walk_ring_p5].sent = walk_state_p5.sent || found_p5;
-      end
-      if (found_p5) begin
-        state_next_p5.head_valid   = 1'b1;
-        state_next_p5.head_sub     = entry_p5[chosen_p5].sub;
-        state_next_p5.head_cls     = entry_p5[chosen_p5].cls;
-        state_next_p5.head_length  = entry_p5[chosen_p5].length;
-        state_next_p5.head_tier    = tier_e'(walk_ring_p5);
-        state_next_p5.head_deficit = deficit_p5[chosen_p5];
-      end
-    end
-
-    // append
-    state_next_p5.ring[append_ring_p5].tail_pos = tail_advance_p5[POS_W-1:0];
-    state_next_p5.ring[append_ring_p5].count =
-        state_next_p5.ring[append_ring_p5].count + COUNT_W'(append_count_p5);
-    if (append_p5) begin
-      state_next_p5.ring[append_ring_p5].skip =
-          round_min(state_next_p5.ring[append_ring_p5].skip, still_needed_new_p5);
-    end
-  end
-
-  assign recirc_next_p5 = recirc_p5 || (walk_p5 && !found_p5);
-  assign output_next_p5 = output_p5 && !recirc_next_p5;
+  vhq_dwrr_wheel u_wheel (
+      .op          (op_p5),
+      .state       (state_p5),
+      .head_action (head_action_p5),
+      .remainder   (remainder_p5),
+      .file        (file_p5),
+      .file_ring   (op_p5.next.tier),
+      .file_entry  (entry_new_p5),
+      .file_lag    (lag_new_p5),
+      .walk        (walk_p5),
+      .block       (block_addr_p5),
+      .link_next   (link_next_p5),
+      .entry       (entry_p5),
+      .can_send    (can_send_p5),
+      .deficit     (deficit_p5),
+      .state_next  (state_next_p5),
+      .recirc      (recirc_next_p5),
+      .push_valid  (push_valid_p5),
+      .push_ring   (push_ring_p5),
+      .push_stack  (push_stack_p5),
+      .push_new    (push_new_p5),
+      .push_empty  (push_empty_p5),
+      .push_block  (push_block_p5),
+      .head_new    (head_new_p5),
+      .bank_wr_en  (bank_wr_en_p5),
+      .bank_wr_new (bank_wr_new_p5),
+      .bank_wr_data(bank_wr_data_p5),
+      .pop_mask    (pop_mask_p5),
+      .pop_free    (pop_free_p5)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -925,22 +731,23 @@ module vhq_dwrr
 
   always_ff @(posedge clk) begin
     if (valid_p5) begin
-      op_p6 <= op_p5;
-      state_next_p6 <= state_next_p5;
-      walk_ring_p6 <= walk_ring_p5;
-      append_ring_p6 <= append_ring_p5;
-      bank_wr_en_p6 <= bank_wr_en_p5;
-      bank_wr_new_p6 <= bank_wr_new_p5;
+      op_p6           <= op_p5;
+      state_next_p6   <= state_next_p5;
+      recirc_p6       <= recirc_next_p5;
+      output_p6       <= output_p5 && !recirc_next_p5;
+      push_valid_p6   <= push_valid_p5;
+      push_ring_p6    <= push_ring_p5;
+      push_stack_p6   <= push_stack_p5;
+      push_new_p6     <= push_new_p5;
+      push_block_p6   <= push_block_p5;
+      push_empty_p6   <= push_empty_p5;
+      head_new_p6     <= head_new_p5;
+      bank_wr_en_p6   <= bank_wr_en_p5;
+      bank_wr_new_p6  <= bank_wr_new_p5;
       bank_wr_data_p6 <= bank_wr_data_p5;
-      tail_block_p6 <= tail_state_p5.tail_block;
-      cross_p6 <= tail_advance_p5 >= (POS_W + 1)'(BLOCK_ENTRIES);
-      leave_p6 <= walk_p5 && (head_advance_p5 >= (POS_W + 1)'(BLOCK_ENTRIES));
-      leave_to_new_p6 <= (append_ring_p5 == walk_ring_p5)
-          && (tail_state_p5.tail_block == walk_state_p5.head_block);
-      leave_block_p6 <= walk_state_p5.head_block;
-      link_next_p6 <= link_next_p5;
-      recirc_p6 <= recirc_next_p5;
-      output_p6 <= output_next_p5;
+      pop_mask_p6     <= pop_mask_p5;
+      pop_free_p6     <= pop_free_p5;
+      pop_block_p6    <= block_addr_p5;
     end
   end
 
@@ -950,27 +757,60 @@ module vhq_dwrr
 
   for (genvar bank = 0; bank < BLOCK_ENTRIES; bank++) begin : g_write
     assign bank_wr_en[bank] = valid_p6 && bank_wr_en_p6[bank];
-    assign bank_wr_block[bank] = bank_wr_new_p6[bank] ? free_pop_block : tail_block_p6;
+    assign bank_wr_block[bank] = bank_wr_new_p6[bank] ? free_pop_block : push_block_p6;
   end
 
-  assign free_pop = valid_p6 && cross_p6;
-  assign owner_wr_en = free_pop;
-  assign owner_wr_data = {op_p6.group, append_ring_p6};
-  assign free_push = valid_p6 && leave_p6;
-  assign free_push_block = leave_block_p6;
+  assign free_pop = valid_p6 && push_valid_p6 && push_new_p6;
+  assign link_wr_en = free_pop && !push_empty_p6;
+  assign owner_wr_data = {op_p6.group, push_ring_p6};
+  assign free_push = valid_p6 && pop_free_p6;
+  assign free_push_block = pop_block_p6;
 
   always_comb begin
     state_final_p6 = state_next_p6;
-    if (cross_p6) begin
-      state_final_p6.ring[append_ring_p6].tail_block = free_pop_block;
-    end
-    if (leave_p6) begin
-      state_final_p6.ring[walk_ring_p6].head_block = (cross_p6 && leave_to_new_p6) ?
-          free_pop_block : link_next_p6;
+    if (push_valid_p6 && push_new_p6) begin
+      state_final_p6.ring[push_ring_p6].lists[push_stack_p6].tail_block = free_pop_block;
+      if (push_empty_p6 || head_new_p6) begin
+        state_final_p6.ring[push_ring_p6].lists[push_stack_p6].head_block = free_pop_block;
+      end
     end
   end
 
+  // Head block of the slot that the group's next walk reads: the slot being
+  // cascaded, the first occupied fine slot from the current round, or the
+  // next occupied coarse slot. The committed ring goes first.
+  assign walk_ring_p6 = (state_final_p6.ring[TIER_COMMITTED].count != '0) ?
+      state_final_p6.ring[TIER_COMMITTED] : state_final_p6.ring[TIER_EXCESS];
+  assign walk_period_p6 = walk_ring_p6.round[WHEEL_INDEX_W+:WHEEL_INDEX_W];
+  assign walk_fine_p6 = first_from(
+      walk_ring_p6.map[WHEEL_SLOTS-1:0], walk_ring_p6.round[WHEEL_INDEX_W-1:0], 1'b0
+  );
+  assign walk_coarse_p6 = first_from(
+      walk_ring_p6.map[STACKS-1:WHEEL_SLOTS], walk_period_p6 + 1'b1, 1'b1
+  );
+
+  always_comb begin
+    if (walk_ring_p6.cascading) begin
+      walk_block_p6 = walk_ring_p6.lists[{1'b1, walk_period_p6}].head_block;
+    end else if (walk_fine_p6[WHEEL_INDEX_W]) begin
+      walk_block_p6 = walk_ring_p6.lists[{
+        1'b0, walk_ring_p6.round[WHEEL_INDEX_W-1:0] + walk_fine_p6[WHEEL_INDEX_W-1:0]
+      }].head_block;
+    end else begin
+      walk_block_p6 = walk_ring_p6.lists[{
+        1'b1, walk_period_p6 + 1'b1 + walk_coarse_p6[WHEEL_INDEX_W-1:0]
+      }].head_block;
+    end
+  end
   assign op_done = valid_p6 && !recirc_p6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_block_q <= '0;
+    end else if (valid_p6) begin
+      walk_block_q[GROUP_INDEX_W'(op_p6.group)] <= walk_block_p6;
+    end
+  end
 
   always_comb begin
     out_head_p6          = '0;
@@ -1029,6 +869,9 @@ module vhq_dwrr
       .free_rd_corrected     (free_rd_corrected),
       .free_rd_uncorrectable (free_rd_uncorrectable),
       .free_rd_row           (free_rd_row),
+      .group_rd_corrected    (group_rd_corrected),
+      .group_rd_uncorrectable(group_rd_uncorrectable),
+      .group_rd_row          (BLOCK_W'(group_rd_row_q)),
       .dwrr_errlog_valid     (dwrr_errlog_valid),
       .dwrr_errlog_rec       (dwrr_errlog_rec)
   );
@@ -1043,9 +886,8 @@ module vhq_dwrr
 
   assign unused_fields = ^{csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
-                           csel_dwrr_head.decide.tier, walk_state_p2,
-                           walk_state_p5, tail_state_p5, op_p6,
-                           free_pop_valid,
-                           park_valid};
+                           csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
+                           pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
+                           ring_next_p1, op_p6};
 
 endmodule

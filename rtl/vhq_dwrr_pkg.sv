@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_dwrr_pkg.sv
-// DWRR engine ring entries, group state and operations
+// DWRR engine wheel entries, group state and operations
 // =============================================================================
 
 package vhq_dwrr_pkg;
@@ -10,14 +10,17 @@ package vhq_dwrr_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  // Fields are sized for the full build, as in vhq_pkg. Every ring keeps its
-  // tail block allocated, and a ring of n entries spans at most n/4 + 2 blocks.
+  // Fields are sized for the full build, as in vhq_pkg. A stack of n entries
+  // spans at most ceil(n / 4) + 1 blocks, and only the slot being walked has a
+  // partly taken head block, so NUM_SUBS blocks and one per ring hold every
+  // entry. The spare blocks cover those on their way back through the free
+  // list.
 
   localparam int unsigned BLOCK_ENTRIES = 4;
   localparam int unsigned POS_W = $clog2(BLOCK_ENTRIES);
-  localparam int unsigned RINGS_MAX = 2 * GROUPS_MAX;
-  localparam int unsigned BLOCKS_MAX = SUBS_MAX / BLOCK_ENTRIES + 2 * RINGS_MAX + 4;
-  localparam int unsigned BLOCK_W = $clog2(BLOCKS_MAX);
+  localparam int unsigned BLOCK_SPARE = 8;
+  localparam int unsigned BLOCKS_MAX = SUBS_MAX + BLOCK_SPARE;
+  localparam int unsigned BLOCK_W = $clog2(BLOCKS_MAX + 1);
   localparam int unsigned COUNT_W = $clog2(SUBS_MAX + 1);
   localparam int unsigned WORK_DEFICIT_W = DEFICIT_W + 1;
   localparam int unsigned OWNER_W = GROUP_W + 1;
@@ -25,23 +28,35 @@ package vhq_dwrr_pkg;
   localparam int unsigned RECIP_HALF_W = QRECIP_W / 2;
   localparam int unsigned HALF_PRODUCT_W = LEN_W + RECIP_HALF_W;
 
+  
+  // Wheel: 16 fine slots of one round each for the current period, and 16
+  // coarse slots of one period (16 rounds) each for the next 16 periods
+  localparam int unsigned WHEEL_SLOTS = 16;
+  localparam int unsigned WHEEL_INDEX_W = $clog2(WHEEL_SLOTS);
+  localparam int unsigned STACKS = 2 * WHEEL_SLOTS;
+  localparam int unsigned STACK_W = $clog2(STACKS);
+  localparam int unsigned PERIOD_W = ROUND_W - WHEEL_INDEX_W;
+
   // RAM numbers in error records
   localparam int unsigned RAM_ID_BANK0 = 0;
   localparam int unsigned RAM_ID_LINK = 4;
   localparam int unsigned RAM_ID_OWNER = 5;
   localparam int unsigned RAM_ID_FREE = 6;
+  localparam int unsigned RAM_ID_GROUP = 7;
 
   // ---------------------------------------------------------------------------
-  // Ring entry, one per bank row
+  // Wheel entry, one per bank row
   // ---------------------------------------------------------------------------
+  // An entry filed with deficit d is credited lag x quantum when it is taken
+  // in round due.
 
   typedef struct packed {
     logic [SUB_W-1:0]     sub;
     logic [CLASS_W-1:0]   cls;
     logic [LEN_W-1:0]     length;
     logic [DEFICIT_W-1:0] deficit;
-    logic [ROUND_W-1:0]   round;
-    logic [LEN_W-1:0]     need;
+    logic [ROUND_W-1:0]   due;
+    logic [ROUND_W-1:0]   lag;
     logic [QUANTUM_W-1:0] quantum;
     logic [QRECIP_W-1:0]  quantum_recip;
   } ring_entry_t;
@@ -49,18 +64,28 @@ package vhq_dwrr_pkg;
   localparam int unsigned ENTRY_W = $bits(ring_entry_t);
 
   // ---------------------------------------------------------------------------
-  // Group state
+  // Group state, one row of the group RAM
   // ---------------------------------------------------------------------------
+  // A slot is a list of blocks in filing order, from its head entry to its
+  // tail entry. Slots 0 to 15 are the fine slots and 16 to 31 the coarse
+  // slots. A coarse slot keeps the earliest due round of its entries, and
+  // whether they are all due in that round.
 
   typedef struct packed {
     logic [BLOCK_W-1:0] head_block;
     logic [POS_W-1:0]   head_pos;
     logic [BLOCK_W-1:0] tail_block;
     logic [POS_W-1:0]   tail_pos;
-    logic [COUNT_W-1:0] count;
-    logic [ROUND_W-1:0] round;
-    logic [ROUND_W-1:0] skip;
-    logic               sent;
+  } slot_list_t;
+
+  typedef struct packed {
+    logic [ROUND_W-1:0]                          round;
+    logic [COUNT_W-1:0]                          count;
+    logic                                        cascading;
+    logic [STACKS-1:0]                           map;
+    logic [WHEEL_SLOTS-1:0]                      uniform;
+    logic [WHEEL_SLOTS-1:0][ROUND_W-1:0]         first_due;
+    slot_list_t [STACKS-1:0]                     lists;
   } ring_state_t;
 
   typedef struct packed {
@@ -72,6 +97,8 @@ package vhq_dwrr_pkg;
     logic [WORK_DEFICIT_W-1:0] head_deficit;
     ring_state_t [1:0]         ring;
   } group_state_t;
+
+  localparam int unsigned GROUP_STATE_W = $bits(group_state_t);
 
   // ---------------------------------------------------------------------------
   // Engine operations
@@ -103,5 +130,61 @@ package vhq_dwrr_pkg;
     HEAD_NEW    = 3'd3,
     HEAD_CLEAR  = 3'd4
   } head_action_e;
+
+  // What the walk does on its ring
+  typedef enum logic [2:0] {
+    WALK_NONE    = 3'd0,
+    WALK_FINE    = 3'd1,
+    WALK_SPLICE  = 3'd2,
+    WALK_CASCADE = 3'd3,
+    WALK_SKIP    = 3'd4
+  } walk_mode_e;
+
+  // ---------------------------------------------------------------------------
+  // Wheel helpers
+  // ---------------------------------------------------------------------------
+
+  // Slot that takes an entry due in round due while the ring is in round
+  // round. An entry more than 16 periods ahead waits in the farthest coarse
+  // slot and is filed again when that slot is cascaded.
+  function automatic logic [STACK_W-1:0] stack_for(input logic [PERIOD_W-1:0] period,
+                                                   input logic [ROUND_W-1:0] due);
+    logic [PERIOD_W-1:0] ahead;
+    ahead = due[ROUND_W-1:WHEEL_INDEX_W] - period;
+    if (ahead == '0) begin
+      return {1'b0, due[WHEEL_INDEX_W-1:0]};
+    end else if (ahead <= PERIOD_W'(WHEEL_SLOTS)) begin
+      return {1'b1, due[WHEEL_INDEX_W+:WHEEL_INDEX_W]};
+    end
+    return {1'b1, period[WHEEL_INDEX_W-1:0]};
+  endfunction
+
+  // Distance from start to the first set bit of map, found flag on top. With
+  // wrap the search continues below start.
+  function automatic logic [WHEEL_INDEX_W:0] first_from(input logic [WHEEL_SLOTS-1:0] map,
+                                                        input logic [WHEEL_INDEX_W-1:0] start,
+                                                        input logic wrap);
+    logic [WHEEL_SLOTS-1:0] rotated;
+    rotated = wrap ? ((map >> start) | (map << (WHEEL_INDEX_W'(WHEEL_SLOTS) - start))) :
+        (map >> start);
+    if (start == '0) begin
+      rotated = map;
+    end
+    for (int index = 0; index < WHEEL_SLOTS; index++) begin
+      if (rotated[index]) begin
+        return {1'b1, WHEEL_INDEX_W'(index)};
+      end
+    end
+    return '0;
+  endfunction
+
+  // Coarse slot whose entries are all due at least 16 periods after the
+  // period it stands for, so that it can stand for the period 16 later
+  function automatic logic far_slot(input logic [PERIOD_W-1:0] first_period,
+                                    input logic [PERIOD_W-1:0] period);
+    logic [PERIOD_W-1:0] ahead;
+    ahead = first_period - period;
+    return (ahead >= PERIOD_W'(WHEEL_SLOTS)) && !ahead[PERIOD_W-1];
+  endfunction
 
 endpackage

@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_dwrr_report.sv
-// Ring table reads and RAM error records
+// Block table reads and RAM error records
 // =============================================================================
 
 module vhq_dwrr_report
@@ -35,12 +35,15 @@ module vhq_dwrr_report
     input  logic                                      free_rd_corrected,
     input  logic                                      free_rd_uncorrectable,
     input  logic     [      BLOCK_W-1:0]              free_rd_row,
+    input  logic                                      group_rd_corrected,
+    input  logic                                      group_rd_uncorrectable,
+    input  logic     [      BLOCK_W-1:0]              group_rd_row,
     // errors
     output logic                                      dwrr_errlog_valid,
     output err_rec_t                                  dwrr_errlog_rec
 );
 
-  localparam int unsigned RAMS = 7;
+  localparam int unsigned RAMS = 8;
 
   logic                                  ind_bad_q;
   logic                                  ind_read_q;
@@ -119,6 +122,8 @@ module vhq_dwrr_report
     ram_uncorrectable[RAM_ID_OWNER] = owner_rd_uncorrectable;
     ram_corrected[RAM_ID_FREE]      = free_rd_corrected;
     ram_uncorrectable[RAM_ID_FREE]  = free_rd_uncorrectable;
+    ram_corrected[RAM_ID_GROUP]     = group_rd_corrected;
+    ram_uncorrectable[RAM_ID_GROUP] = group_rd_uncorrectable;
   end
 
   always_comb begin
@@ -126,6 +131,7 @@ module vhq_dwrr_report
       ram_row[ram] = block_rd_block_q;
     end
     ram_row[RAM_ID_FREE] = free_rd_row;
+    ram_row[RAM_ID_GROUP] = group_rd_row;
   end
 
   always_comb begin

@@ -14,7 +14,7 @@ module tb_dwrr;
   localparam realtime HALF_PERIOD = 1.176ns;
   localparam int unsigned LEN_LIMIT = 9216;
   localparam int unsigned STALL_LIMIT = 40000;
-  localparam int unsigned BANK_DEPTH = NUM_SUBS / BLOCK_ENTRIES + 4 * NUM_GROUPS + 4;
+  localparam int unsigned BANK_DEPTH = NUM_SUBS + BLOCK_SPARE;
   localparam int unsigned BANK_STORED_W = stored_width(ENTRY_W);
   localparam store_kind_e BANK_KIND = store_kind(BANK_DEPTH, BANK_STORED_W);
   localparam int unsigned BANK_TILE_ROWS = store_rows(BANK_KIND);
@@ -119,8 +119,12 @@ module tb_dwrr;
   group_head_t expected         [NUM_GROUPS] [$];
 
   // ---------------------------------------------------------------------------
-  // Reference model: Shreedhar and Varghese DRR, one ring per tier
+  // Reference model: deficit round robin by rounds, one ring per tier
   // ---------------------------------------------------------------------------
+  // Each ring has a round counter. An entry waits for the round in which it
+  // is next credited (due) and is then credited lag quanta at once. The order
+  // of the entries of one round is free, so the model keeps every entry of the
+  // earliest round as a candidate and follows the engine's choice among them.
 
   typedef struct {
     int unsigned sub;
@@ -128,78 +132,157 @@ module tb_dwrr;
     int unsigned length;
     int unsigned cls;
     int unsigned quantum;
+    longint      due;
+    longint      lag;
   } model_entry_t;
 
+  class model_choice;
+    model_entry_t candidates[$];
+    int           ring;
+  endclass
+
   model_entry_t model_ring   [NUM_GROUPS] [2][$];
+  longint       model_round  [NUM_GROUPS] [2];
   bit           model_valid  [NUM_GROUPS];
   model_entry_t model_head   [NUM_GROUPS];
   tier_e        model_tier   [NUM_GROUPS];
   longint       model_credits[  NUM_SUBS];
+  model_choice  model_choices[NUM_GROUPS] [$];
 
-  function automatic longint rounds_to_send(model_entry_t entry);
-    if (entry.deficit >= entry.length) begin
-      return 0;
+  // Rounds a filed entry waits, from the quantum's reciprocal as the engine
+  // computes them: never more than needed and at most one short.
+  function automatic longint lag_estimate(int unsigned length, longint deficit,
+                                          int unsigned quantum);
+    longint shortfall;
+    longint recip;
+    shortfall = longint'(length) - deficit - 1;
+    if (shortfall < 0) begin
+      shortfall = 0;
     end
-    return (entry.length - entry.deficit + entry.quantum - 1) / entry.quantum;
+    recip = ((longint'(1) << QRECIP_W) - 1) / quantum;
+    return ((shortfall * recip) >> QRECIP_W) + 1;
   endfunction
 
-  // Pops the front of the first non-empty ring, crediting one quantum per
-  // visit, until an entry covers its frame. Runs of rounds in which nobody
-  // could send are credited at once.
-  function automatic void model_choose(int unsigned group);
-    model_valid[group] = 1'b0;
-    forever begin
-      int tier;
-      longint fewest;
-      model_entry_t entry;
-      tier = (model_ring[group][0].size() != 0) ? 0 : ((model_ring[group][1].size() != 0) ? 1 : -1);
-      if (tier < 0) begin
-        return;
-      end
-      fewest = -1;
-      for (int index = 0; index < model_ring[group][tier].size(); index++) begin
-        longint rounds;
-        rounds = rounds_to_send(model_ring[group][tier][index]);
-        if ((fewest < 0) || (rounds < fewest)) begin
-          fewest = rounds;
-        end
-      end
-      if (fewest > 1) begin
-        for (int index = 0; index < model_ring[group][tier].size(); index++) begin
-          model_ring[group][tier][index].deficit += (fewest - 1) * model_ring[group][tier][index].quantum;
-          model_credits[model_ring[group][tier][index].sub] += fewest - 1;
-        end
-      end
-      entry = model_ring[group][tier].pop_front();
-      entry.deficit += entry.quantum;
-      model_credits[entry.sub]++;
-      if (entry.deficit >= entry.length) begin
-        model_valid[group] = 1'b1;
-        model_head[group]  = entry;
-        model_tier[group]  = tier_e'(tier);
-        return;
-      end
-      model_ring[group][tier].push_back(entry);
+  function automatic bit covers(model_entry_t entry);
+    return entry.deficit + entry.lag * entry.quantum >= entry.length;
+  endfunction
+
+  // Joiners are credited from the current round, a head that gives way from
+  // the next one.
+  function automatic void model_file(int unsigned group, int tier, model_entry_t entry,
+                                     bit joiner);
+    if (entry.deficit > 65535) begin
+      entry.deficit = 65535;
     end
+    entry.lag = lag_estimate(entry.length, entry.deficit, entry.quantum);
+    entry.due = model_round[group][tier] - (joiner ? 1 : 0) + entry.lag;
+    model_ring[group][tier].push_back(entry);
+  endfunction
+
+  function automatic model_choice model_choose(int unsigned group);
+    model_choice choice;
+    int tier;
+    longint first;
+    choice = new();
+    model_valid[group] = 1'b0;
+    tier = (model_ring[group][0].size() != 0) ? 0 : ((model_ring[group][1].size() != 0) ? 1 : -1);
+    choice.ring = tier;
+    if (tier < 0) begin
+      return choice;
+    end
+    forever begin
+      bit short_found;
+      first = -1;
+      foreach (model_ring[group][tier][index]) begin
+        if ((first < 0) || (model_ring[group][tier][index].due < first)) begin
+          first = model_ring[group][tier][index].due;
+        end
+      end
+      short_found = 1'b0;
+      foreach (model_ring[group][tier][index]) begin
+        if ((model_ring[group][tier][index].due == first) && !covers(model_ring[group][tier][index])) begin
+          model_ring[group][tier][index].due++;
+          model_ring[group][tier][index].lag++;
+          short_found = 1'b1;
+        end
+      end
+      if (!short_found) begin
+        break;
+      end
+    end
+    foreach (model_ring[group][tier][index]) begin
+      if (model_ring[group][tier][index].due == first) begin
+        choice.candidates.push_back(model_ring[group][tier][index]);
+      end
+    end
+    model_round[group][tier] = first;
+    model_take(group, tier, choice.candidates[0].sub);
+    return choice;
+  endfunction
+
+  function automatic void model_take(int unsigned group, int tier, int unsigned sub);
+    foreach (model_ring[group][tier][index]) begin
+      if (model_ring[group][tier][index].sub == sub) begin
+        model_entry_t entry;
+        entry = model_ring[group][tier][index];
+        model_ring[group][tier].delete(index);
+        entry.deficit += entry.lag * entry.quantum;
+        if (entry.deficit > 131071) begin
+          entry.deficit = 131071;
+        end
+        model_credits[sub] += entry.lag;
+        model_valid[group] = 1'b1;
+        model_head[group] = entry;
+        model_tier[group] = tier_e'(tier);
+        return;
+      end
+    end
+    fail($sformatf("model: sub %0d not in ring %0d of group %0d", sub, tier, group));
+  endfunction
+
+  // Follows the engine's choice among the candidates of one round
+  function automatic bit model_follow(int unsigned group, model_choice choice, int unsigned sub);
+    if (model_head[group].sub == sub) begin
+      return 1'b1;
+    end
+    foreach (choice.candidates[index]) begin
+      if (choice.candidates[index].sub == sub) begin
+        model_entry_t back;
+        back = choice.candidates[0];
+        model_credits[back.sub] -= back.lag;
+        model_ring[group][choice.ring].push_back(back);
+        model_take(group, choice.ring, sub);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void model_event(sub_head_t event_in, output bit emits,
-                                      output group_head_t record);
+                                      output group_head_t record, output model_choice choice);
     int unsigned  group;
     model_entry_t entry;
     group = event_in.decide.group;
     emits = 1'b1;
-    entry.quantum = event_in.quantum;
+    choice = null;
+    entry.quantum = (event_in.quantum == 0) ? 1 : event_in.quantum;
     entry.length = event_in.head.length;
     entry.cls = event_in.head.cls;
     if (event_in.kind == SUB_EV_ACTIVATE) begin
       entry.sub = event_in.head.sub;
       entry.deficit = 0;
-      model_ring[group][event_in.head.tier].push_back(entry);
       if (model_valid[group]) begin
+        model_file(group, event_in.head.tier, entry, 1'b1);
         emits = 1'b0;
+      end else if (entry.quantum >= entry.length) begin
+        entry.deficit = entry.quantum;
+        model_credits[entry.sub]++;
+        model_valid[group] = 1'b1;
+        model_head[group] = entry;
+        model_tier[group] = event_in.head.tier;
       end else begin
-        model_choose(group);
+        model_file(group, event_in.head.tier, entry, 1'b1);
+        choice = model_choose(group);
       end
     end else begin
       longint remainder;
@@ -208,8 +291,11 @@ module tb_dwrr;
       if (event_in.kind == SUB_EV_SERVED) begin
         remainder -= event_in.decide.length;
       end
+      if (remainder < 0) begin
+        remainder = 0;
+      end
       if (!event_in.head.valid) begin
-        model_choose(group);
+        choice = model_choose(group);
       end else begin
         blocked = (event_in.head.tier == TIER_EXCESS) && (model_ring[group][0].size() != 0);
         entry.sub = model_head[group].sub;
@@ -218,8 +304,8 @@ module tb_dwrr;
           model_head[group] = entry;
           model_tier[group] = event_in.head.tier;
         end else begin
-          model_ring[group][event_in.head.tier].push_back(entry);
-          model_choose(group);
+          model_file(group, event_in.head.tier, entry, 1'b0);
+          choice = model_choose(group);
         end
       end
     end
@@ -232,12 +318,22 @@ module tb_dwrr;
     record.group = GROUP_W'(group);
     record.cfg_bank = event_in.decide.cfg_bank;
     record.head.valid = model_valid[group];
-    if (model_valid[group]) begin
-      record.head.sub = SUB_W'(model_head[group].sub);
-      record.head.cls = CLASS_W'(model_head[group].cls);
-      record.head.length = LEN_W'(model_head[group].length);
-      record.head.tier = model_tier[group];
+  endfunction
+
+  // Rounds a subscriber has been credited, counting the rounds its ring has
+  // passed since its last credit
+  function automatic longint model_rounds(int unsigned sub);
+    for (int unsigned group = 0; group < groups_used; group++) begin
+      for (int tier = 0; tier < 2; tier++) begin
+        foreach (model_ring[group][tier][index]) begin
+          if (model_ring[group][tier][index].sub == sub) begin
+            return model_credits[sub] + model_round[group][tier]
+                - (model_ring[group][tier][index].due - model_ring[group][tier][index].lag);
+          end
+        end
+      end
     end
+    return model_credits[sub];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -338,7 +434,7 @@ module tb_dwrr;
     end
     for (int unsigned sub = 0; sub < subs_used; sub++) begin
       base_bytes[sub]   = sub_bytes[sub];
-      base_credits[sub] = model_credits[sub];
+      base_credits[sub] = model_rounds(sub);
     end
     baseline_taken = 1'b1;
   endtask
@@ -363,7 +459,7 @@ module tb_dwrr;
           longint share;
           longint error_bytes;
           longint bound;
-          rounds = model_credits[sub] - base_credits[sub];
+          rounds = model_rounds(sub) - base_credits[sub];
           if ((fewest < 0) || (rounds < fewest)) begin
             fewest = rounds;
           end
@@ -411,7 +507,17 @@ module tb_dwrr;
       if (expected[group].size() == 0) begin
         fail($sformatf("unexpected group head for group %0d", group));
       end else begin
+        automatic model_choice choice = model_choices[group].pop_front();
         want = expected[group].pop_front();
+        if (want.head.valid && dwrr_port_head.head.valid && (choice != null)) begin
+          void'(model_follow(group, choice, dwrr_port_head.head.sub));
+        end
+        if (want.head.valid) begin
+          want.head.sub    = SUB_W'(model_head[group].sub);
+          want.head.cls    = CLASS_W'(model_head[group].cls);
+          want.head.length = LEN_W'(model_head[group].length);
+          want.head.tier   = model_tier[group];
+        end
         if (dwrr_port_head !== want) begin
           fail($sformatf(
                "group %0d: got kind %0d head v%0d sub %0d len %0d tier %0d, want kind %0d head v%0d sub %0d len %0d tier %0d",
@@ -604,6 +710,7 @@ module tb_dwrr;
   task automatic send_event(sub_head_t event_out);
     bit          emits;
     group_head_t record;
+    model_choice choice;
     csel_dwrr_head_valid <= 1'b1;
     csel_dwrr_head <= event_out;
     @(posedge clk);
@@ -613,9 +720,10 @@ module tb_dwrr;
     if (event_out.kind != SUB_EV_ACTIVATE) begin
       group_sent_at[event_out.decide.group] = cycle;
     end
-    model_event(event_out, emits, record);
+    model_event(event_out, emits, record, choice);
     if (emits) begin
       expected[event_out.decide.group].push_back(record);
+      model_choices[event_out.decide.group].push_back(choice);
     end
     events_in++;
     if (endless && !baseline_taken) begin
@@ -637,6 +745,11 @@ module tb_dwrr;
     sub_head_t event_out;
     if (activate_first) begin
       activate_all();
+      // let the engine take in every joiner (engine internals, setup only)
+      while (csel_dwrr_head_valid || (u_dut.group_busy_q != '0) || (u_dut.park_valid != '0)) begin
+        @(posedge clk);
+      end
+      repeat (50) @(posedge clk);
     end
     while (decisions < decisions_wanted) begin
       if (pick_event(event_out)) begin
@@ -784,9 +897,10 @@ module tb_dwrr;
         quantum_max = 4000;
         jumbo_percent = 0;
         decisions_wanted = 3000;
-        // two passes of ceil(300/4) blocks plus six boundary accesses, six
-        // cycles each, and the first activation burst
-        wait_bound = 6 * (2 * ((300 + 3) / 4) + 6) + 20;
+        // A frame needs 1,152 rounds, so every entry waits in a far coarse
+        // slot that is skipped four times, then is cascaded into the fine
+        // slots, one access of six cycles per entry at worst.
+        wait_bound = 6 * (300 + 2 * (1152 / 240 + 1) + 6) + 20;
         wait_bound_other = 60;
       end
       "small_among_large": begin
@@ -808,6 +922,17 @@ module tb_dwrr;
         wait_bound = 12;
         decisions_wanted = 3 * (144 + NUM_SUBS - 1);
         cycle_limit = 150000;
+      end
+      "tiny_quantum": begin
+        // Subscriber k has a quantum of k + 1 bytes, so every quantum from 1
+        // to 63 bytes meets frames up to 9,216 bytes.
+        endless = 1'b1;
+        groups_used = 1;
+        subs_used = 63;
+        length_min = 64;
+        length_max = LEN_LIMIT;
+        jumbo_percent = 30;
+        decisions_wanted = 1500;
       end
       "throughput": begin
         endless = 1'b1;
@@ -927,6 +1052,9 @@ module tb_dwrr;
       end else if (test_name == "small_quantum") begin
         sub_group[sub] = 1 + sub % (groups_used - 1);
       end
+      if (test_name == "tiny_quantum") begin
+        sub_quantum[sub] = (sub % 63) + 1;
+      end
       if (test_name == "small_among_large") begin
         sub_length_min[sub] = (sub == 0) ? 64 : LEN_LIMIT;
         sub_length_max[sub] = sub_length_min[sub];
@@ -942,6 +1070,8 @@ module tb_dwrr;
       group_head_valid[group] = 1'b0;
       group_locked[group] = 1'b0;
       model_valid[group] = 1'b0;
+      model_round[group][0] = 0;
+      model_round[group][1] = 0;
       last_served_sub[group] = NUM_SUBS;
     end
 

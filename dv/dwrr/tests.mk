@@ -30,6 +30,12 @@ dwrr_skip_mixed_TOP   := $(DWRR_TOP)
 dwrr_skip_mixed_SEEDS := 1 2
 dwrr_skip_mixed_ARGS  := +test=skip_mixed
 
+TESTS += dwrr_tiny_quantum
+dwrr_tiny_quantum_F     := $(DWRR_F)
+dwrr_tiny_quantum_TOP   := $(DWRR_TOP)
+dwrr_tiny_quantum_SEEDS := 1 2
+dwrr_tiny_quantum_ARGS  := +test=tiny_quantum
+
 TESTS += dwrr_tiers
 dwrr_tiers_F     := $(DWRR_F)
 dwrr_tiers_TOP   := $(DWRR_TOP)

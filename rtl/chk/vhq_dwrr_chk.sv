@@ -19,13 +19,14 @@ module vhq_dwrr_chk
     input logic                                          dwrr_port_head_valid,
     input logic                                          dwrr_port_head_ready,
     input group_head_t                                   dwrr_port_head,
-    input group_state_t [   NUM_GROUPS-1:0]              group_state_q,
-    input logic         [   NUM_GROUPS-1:0]              group_busy_q,
     input logic                                          valid_p6,
+    input logic                                          recirc_p6,
     input dwrr_op_t                                      op_p6,
-    input logic                                          walk_ring_p6,
-    input logic                                          append_ring_p6,
     input group_state_t                                  state_final_p6,
+    input logic                                          push_valid_p6,
+    input tier_e                                         push_ring_p6,
+    input logic         [BLOCK_ENTRIES-1:0]              pop_mask_p6,
+    input logic         [      BLOCK_W-1:0]              pop_block_p6,
     input logic         [BLOCK_ENTRIES-1:0]              bank_wr_en,
     input logic         [BLOCK_ENTRIES-1:0][BLOCK_W-1:0] bank_wr_block,
     input ring_entry_t  [BLOCK_ENTRIES-1:0]              bank_wr_data_p6,
@@ -39,8 +40,7 @@ module vhq_dwrr_chk
     input logic         [              3:0]              outq_count
 );
 
-  localparam int unsigned RINGS = 2 * NUM_GROUPS;
-  localparam int unsigned BLOCKS = NUM_SUBS / BLOCK_ENTRIES + 2 * RINGS + 4;
+  localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam logic [OWNER_W:0] OWNER_FREE = {1'b1, {OWNER_W{1'b0}}};
 
@@ -122,99 +122,84 @@ module vhq_dwrr_chk
     served_out |-> served_open_q[served_out_group]);
 
   // ---------------------------------------------------------------------------
-  // Group state
+  // Wheel membership and block ownership
   // ---------------------------------------------------------------------------
+  // Shadow copies of the subscriber in every block position and of the owner
+  // of every block follow the write-back stage. A subscriber is active from
+  // its SUB_EV_ACTIVATE until an event leaves it without a head. While no
+  // event of its group is in the engine, an active subscriber is exactly once
+  // in its group's wheel or its group's head, and an idle one in neither.
 
-  logic idle_group_with_entries;
+  logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
+  logic [BLOCKS-1:0][OWNER_W:0]                    owner_q;
+  logic [NUM_SUBS-1:0]                             in_wheel_q;
+  logic [NUM_SUBS-1:0]                             in_wheel_next;
+  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          wheel_group_q;
+  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          wheel_group_next;
+  logic [BLOCKS-1:0][OWNER_W:0]                    owner_next;
+  logic [NUM_GROUPS-1:0]                           head_valid_q;
+  logic [NUM_GROUPS-1:0][SUB_W-1:0]                head_sub_q;
+  logic [NUM_SUBS-1:0]                             active_q;
+  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          active_group_q;
+  logic [NUM_GROUPS-1:0][3:0]                      pending_q;
+  logic [OWNER_W:0]                                push_owner;
+  logic [OWNER_W:0]                                pop_owner;
+  logic                                            membership_error;
+  logic                                            ownership_error;
+  logic                                            presence_error;
+  logic                                            event_in;
+  logic [GROUP_INDEX_W-1:0]                        event_group;
+  logic [GROUP_INDEX_W-1:0]                        done_group;
+  logic                                            op_done;
+
+  assign push_owner = {1'b0, op_p6.group, push_ring_p6};
+  assign event_in = csel_dwrr_head_valid && csel_dwrr_head_ready;
+  assign event_group = GROUP_INDEX_W'(csel_dwrr_head.decide.group);
+  assign done_group = GROUP_INDEX_W'(op_p6.group);
+  assign op_done = valid_p6 && !recirc_p6;
 
   always_comb begin
-    idle_group_with_entries = 1'b0;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      if (!group_busy_q[group] && !group_state_q[group].head_valid
-          && ((group_state_q[group].ring[0].count != '0)
-          || (group_state_q[group].ring[1].count != '0))) begin
-        idle_group_with_entries = 1'b1;
-      end
-    end
-  end
-
-  a_head_while_backlogged :
-  assert property (@(posedge clk) disable iff (!rst_n) !idle_group_with_entries);
-
-  // ---------------------------------------------------------------------------
-  // Ring membership and block ownership
-  // ---------------------------------------------------------------------------
-  // Shadow copies of the sub in every ring slot and the owner of every block
-  // follow the write-back stage.
-
-  logic         [  BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
-  logic         [  BLOCKS-1:0][        OWNER_W:0]            owner_q;
-  logic         [NUM_SUBS-1:0]                               in_ring_q;
-  logic         [NUM_SUBS-1:0]                               in_ring_next;
-  logic         [  BLOCKS-1:0][        OWNER_W:0]            owner_next;
-  group_state_t                                              state_before;
-  ring_state_t                                               walk_before;
-  ring_state_t                                               walk_after;
-  int unsigned                                               written;
-  int unsigned                                               consumed;
-  logic         [   OWNER_W:0]                               append_owner;
-  logic         [   OWNER_W:0]                               walk_owner;
-  logic                                                      membership_error;
-  logic                                                      ownership_error;
-
-  assign state_before = group_state_q[GROUP_INDEX_W'(op_p6.group)];
-  assign walk_before  = state_before.ring[walk_ring_p6];
-  assign walk_after   = state_final_p6.ring[walk_ring_p6];
-  assign append_owner = {1'b0, op_p6.group, append_ring_p6};
-  assign walk_owner   = {1'b0, op_p6.group, walk_ring_p6};
-
-  always_comb begin
-    in_ring_next     = in_ring_q;
+    in_wheel_next    = in_wheel_q;
+    wheel_group_next = wheel_group_q;
     owner_next       = owner_q;
     membership_error = 1'b0;
     ownership_error  = 1'b0;
-    written          = 0;
-    consumed         = 0;
+    pop_owner        = owner_q[pop_block_p6];
     if (valid_p6) begin
-      written  = $countones(bank_wr_en);
-      consumed = int'(walk_before.count) - int'(walk_after.count);
-      if (append_ring_p6 == walk_ring_p6) begin
-        consumed = consumed + written;
-      end
-      for (int step = 0; step < BLOCK_ENTRIES; step++) begin
-        if (step < consumed) begin
-          automatic int unsigned pos = int'(walk_before.head_pos) + step;
-          automatic logic [SUB_W-1:0] sub = slot_sub_q[walk_before.head_block][pos%BLOCK_ENTRIES];
-          if (!in_ring_next[sub]) begin
+      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+        if (pop_mask_p6[pos]) begin
+          automatic logic [SUB_W-1:0] sub = slot_sub_q[pop_block_p6][pos];
+          if (!in_wheel_next[sub] || (wheel_group_next[sub] != done_group)) begin
             membership_error = 1'b1;
           end
-          in_ring_next[sub] = 1'b0;
+          in_wheel_next[sub] = 1'b0;
         end
       end
       if (free_pop) begin
         if (!free_pop_valid || (owner_next[free_pop_block] != OWNER_FREE)) begin
           ownership_error = 1'b1;
         end
-        owner_next[free_pop_block] = append_owner;
+        owner_next[free_pop_block] = push_owner;
       end
       for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
         if (bank_wr_en[bank]) begin
-          if (in_ring_next[bank_wr_data_p6[bank].sub]) begin
+          if (in_wheel_next[bank_wr_data_p6[bank].sub]) begin
             membership_error = 1'b1;
           end
-          in_ring_next[bank_wr_data_p6[bank].sub] = 1'b1;
-          if (owner_next[bank_wr_block[bank]] != append_owner) begin
+          in_wheel_next[bank_wr_data_p6[bank].sub] = 1'b1;
+          wheel_group_next[bank_wr_data_p6[bank].sub] = done_group;
+          if (owner_next[bank_wr_block[bank]] != push_owner) begin
             ownership_error = 1'b1;
           end
         end
       end
       if (free_push) begin
-        if (owner_next[free_push_block] != walk_owner) begin
+        if (owner_q[free_push_block][OWNER_W:1] != {1'b0, op_p6.group}) begin
           ownership_error = 1'b1;
         end
         owner_next[free_push_block] = OWNER_FREE;
       end
-      if (state_final_p6.head_valid && in_ring_next[state_final_p6.head_sub]) begin
+      if (state_final_p6.head_valid && in_wheel_next[state_final_p6.head_sub]) begin
         membership_error = 1'b1;
       end
     end
@@ -222,13 +207,21 @@ module vhq_dwrr_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_ring_q <= '0;
+      in_wheel_q    <= '0;
+      wheel_group_q <= '0;
+      head_valid_q  <= '0;
+      head_sub_q    <= '0;
       for (int block = 0; block < BLOCKS; block++) begin
-        owner_q[block] <= (block < RINGS) ? (OWNER_W + 1)'(block) : OWNER_FREE;
+        owner_q[block] <= OWNER_FREE;
       end
     end else begin
-      in_ring_q <= in_ring_next;
-      owner_q   <= owner_next;
+      in_wheel_q    <= in_wheel_next;
+      wheel_group_q <= wheel_group_next;
+      owner_q       <= owner_next;
+      if (valid_p6) begin
+        head_valid_q[done_group] <= state_final_p6.head_valid;
+        head_sub_q[done_group]   <= state_final_p6.head_sub;
+      end
     end
   end
 
@@ -240,13 +233,74 @@ module vhq_dwrr_chk
     end
   end
 
-  a_one_ring_position :
+  // Activity and events in the engine per group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q       <= '0;
+      active_group_q <= '0;
+      pending_q      <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        pending_q[group] <= pending_q[group]
+            + 4'(event_in && (event_group == GROUP_INDEX_W'(group)))
+            - 4'(op_done && (done_group == GROUP_INDEX_W'(group)));
+      end
+      if (event_in) begin
+        if (csel_dwrr_head.kind == SUB_EV_ACTIVATE) begin
+          active_q[csel_dwrr_head.head.sub]       <= 1'b1;
+          active_group_q[csel_dwrr_head.head.sub] <= event_group;
+        end else if (!csel_dwrr_head.head.valid) begin
+          active_q[csel_dwrr_head.decide.sub] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    presence_error = 1'b0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      automatic logic [GROUP_INDEX_W-1:0] group = active_q[sub] ? active_group_q[sub] :
+          wheel_group_q[sub];
+      automatic logic as_head = head_valid_q[group] && (head_sub_q[group] == SUB_W'(sub));
+      if ((pending_q[group] == '0) && (active_q[sub] != (in_wheel_q[sub] || as_head))) begin
+        presence_error = 1'b1;
+      end
+      if (active_q[sub] && in_wheel_q[sub] && (wheel_group_q[sub] != active_group_q[sub])) begin
+        presence_error = 1'b1;
+      end
+    end
+  end
+
+  a_one_wheel_position :
   assert property (@(posedge clk) disable iff (!rst_n) !membership_error);
+
+  a_active_present_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !presence_error);
 
   a_block_ownership :
   assert property (@(posedge clk) disable iff (!rst_n) !ownership_error);
 
+  a_activate_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_in && (csel_dwrr_head.kind == SUB_EV_ACTIVATE) |-> !active_q[csel_dwrr_head.head.sub]);
+
+  // A group without a head holds no entries once its events are done
+  logic headless_with_entries;
+
+  always_comb begin
+    headless_with_entries = 1'b0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      if (in_wheel_q[sub] && (pending_q[wheel_group_q[sub]] == '0)
+          && !head_valid_q[wheel_group_q[sub]]) begin
+        headless_with_entries = 1'b1;
+      end
+    end
+  end
+
+  a_head_while_backlogged :
+  assert property (@(posedge clk) disable iff (!rst_n) !headless_with_entries);
+
   logic unused_fields;
-  assign unused_fields = ^{op_p6, state_final_p6, state_before, walk_before, walk_after};
+  assign unused_fields = ^{op_p6, state_final_p6, pop_owner, push_valid_p6};
 
 endmodule

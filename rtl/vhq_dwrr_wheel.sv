@@ -1,0 +1,471 @@
+// =============================================================================
+// vhq_dwrr_wheel.sv
+// Round wheel update of one operation
+// =============================================================================
+
+module vhq_dwrr_wheel
+  import vhq_pkg::*;
+  import vhq_dwrr_pkg::*;
+(
+    // operation
+    input  dwrr_op_t                                            op,
+    input  group_state_t                                        state,
+    input  head_action_e                                        head_action,
+    input  logic        [WORK_DEFICIT_W-1:0]                    remainder,
+    input  logic                                                file,
+    input  tier_e                                               file_ring,
+    input  ring_entry_t                                         file_entry,
+    input  logic        [       ROUND_W-1:0]                    file_lag,
+    input  logic                                                walk,
+    // block read for the walk
+    input  logic        [       BLOCK_W-1:0]                    block,
+    input  logic        [       BLOCK_W-1:0]                    link_next,
+    input  ring_entry_t [ BLOCK_ENTRIES-1:0]                    entry,
+    input  logic        [ BLOCK_ENTRIES-1:0]                    can_send,
+    input  logic        [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit,
+    // new state, the top block of the pushed stack still to be allocated
+    output group_state_t                                        state_next,
+    output logic                                                recirc,
+    // pushes onto one stack
+    output logic                                                push_valid,
+    output tier_e                                               push_ring,
+    output logic        [       STACK_W-1:0]                    push_stack,
+    output logic                                                push_new,
+    output logic                                                push_empty,
+    output logic        [       BLOCK_W-1:0]                    push_block,
+    output logic                                                head_new,
+    output logic        [ BLOCK_ENTRIES-1:0]                    bank_wr_en,
+    output logic        [ BLOCK_ENTRIES-1:0]                    bank_wr_new,
+    output ring_entry_t [ BLOCK_ENTRIES-1:0]                    bank_wr_data,
+    // entries taken from the block
+    output logic        [ BLOCK_ENTRIES-1:0]                    pop_mask,
+    output logic                                                pop_free
+);
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  group_state_t                                     after_file;
+  logic         [      STACK_W-1:0]                 file_stack;
+  logic                                             file_empty;
+  ring_entry_t                                      filed;
+  tier_e                                            walk_ring;
+  ring_state_t                                      ring_walk;
+  walk_mode_e                                       mode;
+  logic         [      STACK_W-1:0]                 source;
+  logic         [      ROUND_W-1:0]                 round_next;
+  logic         [WHEEL_INDEX_W:0]                   fine_hit;
+  logic         [WHEEL_INDEX_W:0]                   coarse_hit;
+  logic         [     PERIOD_W-1:0]                 coarse_period;
+  logic         [WHEEL_INDEX_W-1:0]                 coarse_index;
+  slot_list_t                                       top;
+  logic         [ BLOCK_ENTRIES-1:0]                considered;
+  logic         [ BLOCK_ENTRIES-1:0]                sendable;
+  logic                                             found;
+  logic         [        POS_W-1:0]                 chosen;
+  logic         [ BLOCK_ENTRIES-1:0]                passed;
+  logic         [ BLOCK_ENTRIES-1:0][STACK_W-1:0]   dest;
+  logic         [ BLOCK_ENTRIES-1:0]                run;
+  logic                                             walk_blocked;
+  logic                                             walk_done;
+
+  // appends gathered before they are placed
+  logic         [        POS_W:0]                   push_count;
+  ring_entry_t  [ BLOCK_ENTRIES-1:0]                push_entry;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  // Stack of an entry met while period is cascaded: its fine slot, the coarse
+  // slot of its period, or the coarse slot 15 periods ahead when it is due
+  // later still.
+  function automatic logic [STACK_W-1:0] cascade_dest(input logic [PERIOD_W-1:0] period,
+                                                      input logic [ROUND_W-1:0] due);
+    logic [PERIOD_W-1:0] ahead;
+    ahead = due[ROUND_W-1:WHEEL_INDEX_W] - period;
+    if (ahead == '0) begin
+      return {1'b0, due[WHEEL_INDEX_W-1:0]};
+    end else if (ahead < PERIOD_W'(WHEEL_SLOTS)) begin
+      return {1'b1, due[WHEEL_INDEX_W+:WHEEL_INDEX_W]};
+    end
+    return {1'b1, WHEEL_INDEX_W'(period + PERIOD_W'(WHEEL_SLOTS - 1))};
+  endfunction
+
+  // Move a uniform coarse slot into the fine slot of its round
+  function automatic ring_state_t splice(input ring_state_t ring,
+                                         input logic [WHEEL_INDEX_W-1:0] index);
+    ring_state_t result;
+    logic [WHEEL_INDEX_W-1:0] fine;
+    result = ring;
+    fine = ring.first_due[index][WHEEL_INDEX_W-1:0];
+    result.lists[{1'b0, fine}] = ring.lists[{1'b1, index}];
+    result.map[{1'b0, fine}] = 1'b1;
+    result.map[{1'b1, index}] = 1'b0;
+    result.uniform[index] = 1'b0;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Head action and the filed entry
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    after_file = state;
+
+    unique case (head_action)
+      HEAD_STAY, HEAD_CREDIT, HEAD_NEW: begin
+        after_file.head_valid  = 1'b1;
+        after_file.head_sub    = (head_action == HEAD_NEW) ? op.next.sub : state.head_sub;
+        after_file.head_cls    = op.next.cls;
+        after_file.head_length = op.next.length;
+        after_file.head_tier   = op.next.tier;
+        unique case (head_action)
+          HEAD_STAY:   after_file.head_deficit = remainder;
+          HEAD_CREDIT: after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
+          default:     after_file.head_deficit = WORK_DEFICIT_W'(op.quantum);
+        endcase
+      end
+      HEAD_CLEAR: begin
+        after_file.head_valid   = 1'b0;
+        after_file.head_deficit = '0;
+      end
+      default: ;
+    endcase
+
+    // A head credited for one more round advances its ring, and a new period
+    // takes its coarse slot, which the plan only allows when it is uniform.
+    if (head_action == HEAD_CREDIT) begin
+      after_file.ring[op.next.tier].round = state.ring[op.next.tier].round + 1'b1;
+      if (after_file.ring[op.next.tier].round[WHEEL_INDEX_W-1:0] == '0) begin
+        automatic logic [WHEEL_INDEX_W-1:0] index =
+            after_file.ring[op.next.tier].round[WHEEL_INDEX_W+:WHEEL_INDEX_W];
+        if (state.ring[op.next.tier].map[{1'b1, index}] && !far_slot(
+                state.ring[op.next.tier].first_due[index][ROUND_W-1:WHEEL_INDEX_W],
+                after_file.ring[op.next.tier].round[ROUND_W-1:WHEEL_INDEX_W]
+            )) begin
+          after_file.ring[op.next.tier] = splice(after_file.ring[op.next.tier], index);
+        end
+      end
+    end
+
+    filed      = file_entry;
+    filed.due  = file_entry.due + file_lag;
+    filed.lag  = file_lag;
+    file_stack = stack_for(state.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W], filed.due);
+    file_empty = !state.ring[file_ring].map[file_stack];
+    if (file) begin
+      after_file.ring[file_ring].map[file_stack] = 1'b1;
+      after_file.ring[file_ring].count = state.ring[file_ring].count + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk target
+  // ---------------------------------------------------------------------------
+  // The committed ring is walked while it holds entries. The walk takes the
+  // first occupied fine slot from the current round, else the next occupied
+  // coarse slot, which is spliced when uniform and cascaded otherwise.
+
+  assign walk_ring = (after_file.ring[TIER_COMMITTED].count != '0) ? TIER_COMMITTED : TIER_EXCESS;
+  assign ring_walk = after_file.ring[walk_ring];
+  assign fine_hit = first_from(
+      ring_walk.map[WHEEL_SLOTS-1:0], ring_walk.round[WHEEL_INDEX_W-1:0], 1'b0
+  );
+  assign coarse_hit = first_from(
+      ring_walk.map[STACKS-1:WHEEL_SLOTS],
+      ring_walk.round[WHEEL_INDEX_W+:WHEEL_INDEX_W] + 1'b1,
+      1'b1
+  );
+  assign coarse_period = ring_walk.round[ROUND_W-1:WHEEL_INDEX_W] + 1'b1
+      + PERIOD_W'(coarse_hit[WHEEL_INDEX_W-1:0]);
+  assign coarse_index = coarse_period[WHEEL_INDEX_W-1:0];
+
+  always_comb begin
+    mode       = WALK_NONE;
+    source     = '0;
+    round_next = ring_walk.round;
+    if (ring_walk.cascading) begin
+      mode   = WALK_CASCADE;
+      source = {1'b1, ring_walk.round[WHEEL_INDEX_W+:WHEEL_INDEX_W]};
+    end else if (fine_hit[WHEEL_INDEX_W]) begin
+      mode = WALK_FINE;
+      source = {1'b0, ring_walk.round[WHEEL_INDEX_W-1:0] + fine_hit[WHEEL_INDEX_W-1:0]};
+      round_next = {ring_walk.round[ROUND_W-1:WHEEL_INDEX_W], source[WHEEL_INDEX_W-1:0]};
+    end else if (coarse_hit[WHEEL_INDEX_W]) begin
+      source = {1'b1, coarse_index};
+      if (far_slot(ring_walk.first_due[coarse_index][ROUND_W-1:WHEEL_INDEX_W], coarse_period)) begin
+        mode       = WALK_SKIP;
+        round_next = {coarse_period, WHEEL_INDEX_W'(0)};
+      end else if (ring_walk.uniform[coarse_index]
+          && (ring_walk.first_due[coarse_index][ROUND_W-1:WHEEL_INDEX_W] == coarse_period)) begin
+        mode       = WALK_SPLICE;
+        round_next = ring_walk.first_due[coarse_index];
+      end else begin
+        mode       = WALK_CASCADE;
+        round_next = {coarse_period, WHEEL_INDEX_W'(0)};
+      end
+    end
+  end
+
+  assign top = ring_walk.lists[source];
+
+  // ---------------------------------------------------------------------------
+  // Block examination
+  // ---------------------------------------------------------------------------
+  // The first entry that covers its frame becomes the head. Entries ahead of
+  // it fell one round short through the reciprocal and are filed one round
+  // later. A cascade takes the run of entries that share a destination.
+
+  always_comb begin
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      considered[pos] = (POS_W'(pos) >= top.head_pos)
+          && ((top.head_block != top.tail_block) || (POS_W'(pos) <= top.tail_pos));
+    end
+  end
+
+  assign sendable = considered & can_send;
+  assign found = |sendable;
+
+  always_comb begin
+    chosen = '0;
+    for (int pos = BLOCK_ENTRIES - 1; pos >= 0; pos--) begin
+      if (sendable[pos]) begin
+        chosen = POS_W'(pos);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      passed[pos] = considered[pos] && (!found || (POS_W'(pos) < chosen));
+    end
+  end
+
+  always_comb begin
+    logic [PERIOD_W-1:0] period;
+    logic same;
+    period = round_next[ROUND_W-1:WHEEL_INDEX_W];
+    same   = 1'b1;
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      dest[pos] = cascade_dest(period, entry[pos].due);
+    end
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      if (considered[pos] && (dest[pos] != dest[top.head_pos])) begin
+        same = 1'b0;
+      end
+      run[pos] = considered[pos] && same;
+    end
+  end
+
+  // A walk that would append a second group of entries beside the filed one,
+  // or that finds only the filed entry in its slot, waits for a pass of its
+  // own.
+  always_comb begin
+    walk_blocked = 1'b0;
+    if ((mode == WALK_NONE) || ((mode != WALK_SKIP) && (block != top.head_block))) begin
+      walk_blocked = 1'b1;
+    end
+    if (file) begin
+      if ((mode == WALK_CASCADE) || (mode == WALK_SKIP) || (|passed)
+          || ((file_ring == walk_ring) && (file_stack == source)
+          && ((mode == WALK_SPLICE) || file_empty))) begin
+        walk_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign walk_done = walk && !walk_blocked;
+
+  // ---------------------------------------------------------------------------
+  // Walk and appends
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    ring_state_t ring;
+    logic [STACK_W-1:0] slot;
+    logic [POS_W:0] stop;
+    logic same_list;
+
+    state_next = after_file;
+    pop_mask   = '0;
+    pop_free   = 1'b0;
+    head_new   = 1'b0;
+    push_count = '0;
+    push_entry = '0;
+    push_ring  = file_ring;
+    push_stack = file_stack;
+    push_empty = file_empty;
+    recirc     = walk && (mode != WALK_NONE) && walk_blocked;
+
+    if (file) begin
+      push_count    = (POS_W + 1)'(1);
+      push_entry[0] = filed;
+    end
+
+    ring = ring_walk;
+    slot = source;
+    stop = (POS_W + 1)'(BLOCK_ENTRIES);
+    if (walk_done && (mode == WALK_SKIP)) begin
+      // the round enters the period, and the far slot stands for 16 later
+      ring.round = round_next;
+      state_next.ring[walk_ring] = ring;
+      recirc = 1'b1;
+    end else if (walk_done) begin
+      unique case (mode)
+        WALK_CASCADE: begin
+          if (!ring.cascading) begin
+            ring.round     = round_next;
+            ring.cascading = 1'b1;
+          end
+          for (int pos = BLOCK_ENTRIES - 1; pos >= 0; pos--) begin
+            if (considered[pos] && !run[pos]) begin
+              stop = (POS_W + 1)'(pos);
+            end
+          end
+          pop_mask   = run;
+          push_ring  = walk_ring;
+          push_stack = dest[top.head_pos];
+          push_empty = !ring.map[dest[top.head_pos]];
+          for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+            if (run[pos]) begin
+              push_entry[push_count[POS_W-1:0]] = entry[pos];
+              push_count = push_count + 1'b1;
+            end
+          end
+          ring.map[push_stack] = 1'b1;
+          recirc = 1'b1;
+        end
+        default: begin
+          if (mode == WALK_SPLICE) begin
+            ring = splice(ring, source[WHEEL_INDEX_W-1:0]);
+            slot = {1'b0, round_next[WHEEL_INDEX_W-1:0]};
+          end
+          ring.round = round_next;
+          if (found) begin
+            stop = (POS_W + 1)'(chosen) + 1'b1;
+            ring.count = ring.count - 1'b1;
+            state_next.head_valid   = 1'b1;
+            state_next.head_sub     = entry[chosen].sub;
+            state_next.head_cls     = entry[chosen].cls;
+            state_next.head_length  = entry[chosen].length;
+            state_next.head_tier    = walk_ring;
+            state_next.head_deficit = deficit[chosen];
+          end
+          pop_mask = passed;
+          if (found) begin
+            pop_mask[chosen] = 1'b1;
+          end
+          if (|passed) begin
+            push_ring  = walk_ring;
+            push_stack = stack_for(round_next[ROUND_W-1:WHEEL_INDEX_W], round_next + 1'b1);
+            push_empty = !ring.map[stack_for(round_next[ROUND_W-1:WHEEL_INDEX_W], round_next + 1'b1)];
+            ring.map[push_stack] = 1'b1;
+          end
+          for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+            if (passed[pos]) begin
+              push_entry[push_count[POS_W-1:0]]     = entry[pos];
+              push_entry[push_count[POS_W-1:0]].due = entry[pos].due + 1'b1;
+              push_entry[push_count[POS_W-1:0]].lag = entry[pos].lag + 1'b1;
+              push_count = push_count + 1'b1;
+            end
+          end
+          recirc = !found;
+        end
+      endcase
+
+      // Entries are taken from the head. A list that also takes the filed
+      // entry in this access continues with it, in the old tail block or in
+      // the block allocated for it.
+      same_list = file && (file_ring == walk_ring) && (file_stack == slot);
+      if ((top.head_block == top.tail_block) && (stop > (POS_W + 1)'(top.tail_pos))) begin
+        if (same_list && (top.tail_pos != POS_W'(BLOCK_ENTRIES - 1))) begin
+          ring.lists[slot].head_pos = top.tail_pos + 1'b1;
+        end else if (same_list) begin
+          pop_free = 1'b1;
+          head_new = 1'b1;
+          ring.lists[slot].head_pos = '0;
+        end else begin
+          pop_free = 1'b1;
+          ring.map[slot] = 1'b0;
+          if (slot[WHEEL_INDEX_W]) begin
+            ring.uniform[slot[WHEEL_INDEX_W-1:0]] = 1'b0;
+            ring.cascading = 1'b0;
+          end
+        end
+      end else if (stop == (POS_W + 1)'(BLOCK_ENTRIES)) begin
+        pop_free = 1'b1;
+        ring.lists[slot].head_block = link_next;
+        ring.lists[slot].head_pos   = '0;
+      end else begin
+        ring.lists[slot].head_pos = stop[POS_W-1:0];
+      end
+      state_next.ring[walk_ring] = ring;
+    end
+
+    // Appends fill the tail block from the position after the tail, then a
+    // new block from position 0. An empty slot starts in a new block.
+    push_valid = (push_count != '0);
+    push_new   = 1'b0;
+    push_block = state_next.ring[push_ring].lists[push_stack].tail_block;
+    bank_wr_en = '0;
+    bank_wr_new = '0;
+    bank_wr_data = '0;
+    if (push_valid) begin
+      automatic logic [POS_W-1:0] old_pos = state_next.ring[push_ring].lists[push_stack].tail_pos;
+      automatic logic [POS_W:0] room = push_empty ? '0 :
+          (POS_W + 1)'(BLOCK_ENTRIES - 1) - (POS_W + 1)'(old_pos);
+      for (int index = 0; index < BLOCK_ENTRIES; index++) begin
+        if ((POS_W + 1)'(index) < push_count) begin
+          automatic logic [POS_W-1:0] bank;
+          if ((POS_W + 1)'(index) < room) begin
+            bank = old_pos + 1'b1 + POS_W'(index);
+          end else begin
+            bank = POS_W'((POS_W + 1)'(index) - room);
+            bank_wr_new[bank] = 1'b1;
+          end
+          bank_wr_en[bank]   = 1'b1;
+          bank_wr_data[bank] = push_entry[index];
+        end
+      end
+      if (push_count > room) begin
+        push_new = 1'b1;
+        state_next.ring[push_ring].lists[push_stack].tail_pos =
+            POS_W'(push_count - room - 1'b1);
+      end else begin
+        state_next.ring[push_ring].lists[push_stack].tail_pos = old_pos + POS_W'(push_count);
+      end
+      if (push_empty) begin
+        state_next.ring[push_ring].lists[push_stack].head_pos = '0;
+      end
+
+      // a coarse slot keeps its earliest due round, and stays uniform while
+      // every entry is due in that round
+      if (push_stack[WHEEL_INDEX_W]) begin
+        automatic logic [WHEEL_INDEX_W-1:0] index = push_stack[WHEEL_INDEX_W-1:0];
+        automatic logic [ROUND_W-1:0] round = state_next.ring[push_ring].round;
+        automatic logic [ROUND_W-1:0] first = push_empty ? push_entry[0].due :
+            state_next.ring[push_ring].first_due[index];
+        automatic logic keep = push_empty || state_next.ring[push_ring].uniform[index];
+        for (int entry_index = 0; entry_index < BLOCK_ENTRIES; entry_index++) begin
+          if ((POS_W + 1)'(entry_index) < push_count) begin
+            if (push_entry[entry_index].due != first) begin
+              keep = 1'b0;
+            end
+            if ((push_entry[entry_index].due - round) < (first - round)) begin
+              first = push_entry[entry_index].due;
+            end
+          end
+        end
+        state_next.ring[push_ring].uniform[index]   = keep;
+        state_next.ring[push_ring].first_due[index] = first;
+      end
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{op.kind, op.out_kind, op.group, op.cfg_bank, op.served_length,
+                           op.next.valid, op.next.length, op.quantum_recip};
+
+endmodule
