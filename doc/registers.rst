@@ -162,8 +162,8 @@ Register            Bits   Field            Access  Meaning
                                                     log, saturating at 0xFFFF
 ==================  =====  ===============  ======  ============================
 
-These records never reach a holding register, so they are not part of
-``OVERFLOWS``.
+The count is cleared only by reset. These records never reach a holding
+register, so they are not part of ``OVERFLOWS``.
 
 ``ERRLOG_REC`` (0x038). The head record reads 0 while the log is empty, and
 so do ``ERRLOG_TIME_LO`` and ``ERRLOG_TIME_HI``.
@@ -340,7 +340,7 @@ Bits     Field                Meaning
 =======  ===================  ==============================================
 
 Table 12 (``TBL_CLASS_ROW``) holds the class row of each subscriber,
-``NUM_SUBS`` rows of 704 bits laid out as in the class selector datasheet
+``NUM_SUBS`` rows of 720 bits laid out as in the class selector datasheet
 (Section 1.1), and can be read and written. A write replaces every field of
 the row except ``deferred`` (bit 271) and ``listed`` (bit 270), which the
 class selector keeps from the row it replaces, so a write under traffic
