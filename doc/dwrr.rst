@@ -10,24 +10,27 @@
 1.1 Design
 ==========
 
-``vhq_dwrr`` keeps the subscribers of every DWRR group in two rings, one for
-the committed tier and one for the excess tier, and chooses each group's
-committed head by Shreedhar and Varghese's deficit round robin. A ring is a
-linked list of four-entry blocks. The four entry positions are four bank RAMs
+``vhq_dwrr`` keeps the subscribers of every DWRR group on two round wheels,
+one for the committed tier and one for the excess tier, and chooses each
+group's committed head by Shreedhar and Varghese's deficit round robin. A
+subscriber that gives way or joins is filed under the round in which it is
+next credited, so the engine never reads an entry that cannot send in the
+current round (the case of a small sender among large ones, second review
+R2-6).
+
+Each wheel has 16 fine slots, one per round of the current period of 16
+rounds, and 16 coarse slots, one per period for the next 16 periods. A slot
+is a list of four-entry blocks. The four entry positions are four bank RAMs
 addressed by block number, so one access reads a whole block and any four
 consecutive appends write each bank once. A link RAM holds the next block of
 every block, an owner RAM holds the ring (group and tier) that allocated it,
 and a free list hands out and takes back blocks.
 
-The group's committed head is held outside the rings, in the group state,
-together with its working deficit. The group state (head, and for each ring
-the head and tail positions, entry count, round counter, skip and sent flag)
-is kept in flops, 189 bits per group.
-
-Every event runs through a six-stage pipeline. The bank RAMs are read when an
-operation issues and written in stage 6, every cycle, under the engine's own
-issue logic. A walk that finds no sender in its block re-enters the pipeline
-ahead of every other operation.
+The group state (committed head, working deficit, and per ring the round
+counter, entry count, occupancy bitmap, list pointers and coarse slot
+summaries) is one row of the group RAM, read when an operation issues and
+written when it completes. Every event runs through a six-stage pipeline that
+reads the group row and one block, and writes them back in stage 6.
 
 1.2 Ports and parameters
 ========================
@@ -53,21 +56,21 @@ Name                 Value                                 Full build
 ===================  ====================================  ====================
 ``NUM_SUBS``         parameter                             2,048
 ``NUM_GROUPS``       parameter                             256
-Rings                2 x NUM_GROUPS                        512
-Blocks               NUM_SUBS / 4 + 2 x rings + 4          1,540
+Wheels               2 x NUM_GROUPS                        512
+Blocks               NUM_SUBS + 8                          2,056
 Output queue         8 records                             8
 Parking slots        4 events                              4
 ===================  ====================================  ====================
 
-Every ring keeps one allocated tail block, even when empty, and a ring of n
-entries spans at most n/4 + 2 blocks, so the free list cannot run dry. After
-reset, ring r owns block r (r = group x 2 + tier) and blocks from 2 x
-NUM_GROUPS upwards are free.
+A list of n entries spans at most ceil((n + 3) / 4) blocks, which is at most
+n, so NUM_SUBS blocks hold every entry. The eight spare blocks cover blocks
+on their way back through the free list. After reset every block is free and
+every slot is empty.
 
-1.3 Ring entry
-==============
+1.3 Wheel entry
+===============
 
-Each bank row holds one ``ring_entry_t`` of 114 bits, listed below from the
+Each bank row holds one ``ring_entry_t`` of 116 bits, listed below from the
 most significant field.
 
 =================  ====  =====================================================
@@ -76,67 +79,104 @@ Field              Bits  Meaning
 ``sub``            11    subscriber
 ``cls``            3     class of the subscriber's head
 ``length``         14    length of the subscriber's head (bytes)
-``deficit``        16    deficit carried in the ring
-``round``          16    round of the ring in which the entry was last credited
-``need``           14    rounds the entry needs before it can send (estimate)
-``quantum``        16    quantum (bytes per round)
-``quantum_recip``  24    reciprocal of the quantum, see section 1.5
+``deficit``        16    deficit carried on the wheel
+``due``            16    round in which the entry is next credited
+``lag``            16    rounds it is credited in round ``due``
+``quantum``        16    quantum (bytes per round) it was filed with
+``quantum_recip``  24    reciprocal of the quantum, see section 1.6
 =================  ====  =====================================================
 
-A stored deficit is always below the entry's head length, so it lies in
-0 to 9,215. The exception is a head that still covers its next frame but
-must give way to the committed ring because it moved to the excess tier. Its
-deficit is kept, saturated at 65,535. The working deficit of a group's head
-is 17 bits wide, because it can reach 65,535 + 9,215 right after a credit.
+1.4 Round wheel
+===============
 
-1.4 Scheduling rules
+Rounds are 16-bit counters per wheel, and a period is a round number shifted
+right by 4. An entry due in round d while the wheel is in round R of period P
+is filed as below.
+
+=====================================  ========================================
+Due round d                            Slot
+=====================================  ========================================
+in period P                            fine slot d mod 16
+in periods P + 1 to P + 16             coarse slot (d / 16) mod 16
+later                                  coarse slot P mod 16 (period P + 16)
+=====================================  ========================================
+
+Coarse slot P mod 16 is empty while the wheel is in period P, so it stands
+for period P + 16, and the wheel spans 256 rounds from any round. With a
+quantum of 36 bytes or more a frame of 9,216 bytes needs at most 256 rounds,
+so such entries are always filed under their own round.
+
+Each coarse slot keeps the earliest due round of its entries and a flag that
+is set while they are all due in that round. A 32-bit occupancy bitmap per
+wheel marks the slots that hold entries. Two priority encoders find the first
+occupied fine slot from the current round and the next occupied coarse slot
+after the current period, so empty rounds are skipped at once. When the fine
+slots from the current round are empty, the next occupied coarse slot is
+treated as follows.
+
+================================  =============================================
+Coarse slot of period Q           Action
+================================  =============================================
+earliest due in Q + 16 or later   skip: the wheel enters period Q, and the slot
+                                  stands for period Q + 16
+all entries due in one round of   splice: the list moves to that fine slot, no
+Q                                 entry is read
+otherwise                         cascade: entries move to their fine slots (or
+                                  coarse slots of later periods) in the order
+                                  they were filed
+================================  =============================================
+
+A cascade step reads the head block of the coarse slot and moves the run of
+entries that share a destination, up to four, in one access. Entries due 16
+periods or more after Q move to the coarse slot of period Q + 15. The group
+is held while it cascades, and the step after the last one walks the fine
+slots.
+
+1.5 Scheduling rules
 ====================
 
-A subscriber reaching the front of its ring is credited its quantum once for
-the round. It stays the group's head while its deficit covers its next frame,
-and otherwise moves to the tail of the ring of its next tier with the
-remainder. The deficit is dropped when the subscriber goes idle. The
-committed ring is served before the excess ring.
+A subscriber in the head position of its round is credited its quantum once
+for every round since it was last credited. It stays the group's head while
+its deficit covers its next frame, and otherwise gives way with the
+remainder and is filed on the wheel of its next tier. The deficit is dropped
+when the subscriber goes idle. The committed wheel is walked before the
+excess wheel, and a head whose next tier is excess gives way while the
+committed wheel holds entries.
 
-Each access examines the entries of one block from the ring's head position,
-up to four (three when the rotating head is appended in the same access). The
-first entry whose credited deficit covers its head length becomes the group's
-head (a priority encoder). Entries ahead of it are credited and appended to
-the tail in the same access, and entries behind it stay in place.
+Credits are lazy. A joiner counts as credited up to the round before the
+current one, and a head that gives way as credited for the current round. An
+entry filed with lag n is due n rounds after that and receives n quanta when
+it is taken. Within one round the entries are served in the order they were
+filed. The first entry of a block that covers its frame becomes the head (a
+priority encoder over the four positions). Entries ahead of it are short by
+one round because of the reciprocal, and are filed for the next round with
+one more round of lag, in the same access.
 
-Credits are lazy. Every ring has a round counter R, and an entry credited in
-round c receives (R - c) x quantum when it is next examined. An entry whose
-round equals R has already been examined in this round, so it marks the round
-boundary. When such an entry is the first one examined, the round advances
-before the credit, by one if the round chose a head, and otherwise by the
-skip. The skip is the smallest number of rounds that any entry appended
-during the round still needs. An access stops short of a boundary that is not
-its first entry.
+A head that gives way and would be the only entry of the next round (its own
+round and the next are empty, or the next round opens a period whose coarse
+slot is due later or can be spliced) stays the head with one more quantum,
+and the wheel advances one round. No state other than the group row changes,
+so the next head after the current one is known from the group row and the
+head block of the next occupied slot.
 
-A rotating head that joins a ring whose current round has chosen no head is
-appended in an access of its own, so that its need is part of the skip.
-
-1.5 Quantum reciprocal
-======================
+1.6 Rounds needed
+=================
 
 ``quantum_recip`` is supplied with every ``sub_head_t`` and must hold
 
    quantum_recip = floor((2^24 - 1) / quantum), with quantum from 1 to 65,535.
 
-When an entry joins a ring from outside (an activation or a rotating head) and
-is short of x bytes (x = length - deficit, 1 to 9,216), the engine estimates
-the rounds it needs as
+An entry that is filed short of x bytes (x = length - deficit, at least 1)
+is given the lag
 
    floor((x - 1) x quantum_recip / 2^24) + 1
 
-with a multiply split over two stages and no divide. The estimate is never
-above ceil(x / quantum) and at most one below it, and it is stored in the
-entry's ``need`` field. An entry that is credited r rounds and passed is
-written back with ``need`` - r (at least 1), which keeps the same error. A
-dry spell therefore costs at most two passes of the ring. A quantum of zero
-is taken as one byte.
+with a multiply split over two stages and no divide. The lag is never above
+ceil(x / quantum) and at most one below it. An entry that is one round short
+when it is taken is filed for the next round, so it is credited exactly as
+deficit round robin would. A quantum of zero is taken as one byte.
 
-1.6 Events
+1.7 Events
 ==========
 
 The table below gives the action for each event kind. D is the head's
@@ -146,98 +186,139 @@ the next head.
 ==================  ==============================  ==========================================  ========================
 Event               Condition                       Action                                      Record sent
 ==================  ==============================  ==========================================  ========================
-SUB_EV_ACTIVATE     group has a head                append to the ring of ``head.tier``         none
+SUB_EV_ACTIVATE     group has a head                file on the wheel of ``head.tier``          none
 SUB_EV_ACTIVATE     group empty, quantum >= N       subscriber becomes head with D = quantum    GROUP_EV_ACTIVATE
-SUB_EV_ACTIVATE     group empty, quantum < N        append, walk                                GROUP_EV_ACTIVATE
+SUB_EV_ACTIVATE     group empty, quantum < N        file, walk                                  GROUP_EV_ACTIVATE
 SUB_EV_SERVED       next head valid, D - L >= N     head stays, D = D - L                       GROUP_EV_SERVED
-SUB_EV_SERVED       alone in its ring, D - L +      head stays, D = D - L + quantum             GROUP_EV_SERVED
-                    quantum >= N
-SUB_EV_SERVED       otherwise, next head valid      append with D - L, walk                     GROUP_EV_SERVED
+SUB_EV_SERVED       only entry of the next round,   head stays, D = D - L + quantum, the        GROUP_EV_SERVED
+                    D - L + quantum >= N            wheel advances one round
+SUB_EV_SERVED       otherwise, next head valid      file with D - L, walk                       GROUP_EV_SERVED
 SUB_EV_SERVED       next head invalid               deficit dropped, walk                       GROUP_EV_SERVED
 SUB_EV_RESELECT     ``head.valid`` = 1              as SUB_EV_SERVED with L = 0                 GROUP_EV_RESELECT
 SUB_EV_RESELECT     ``head.valid`` = 0              subscriber leaves the group, walk           GROUP_EV_RESELECT
 ==================  ==============================  ==========================================  ========================
 
-A head whose next tier is excess gives way while the committed ring holds
-entries. A deferred subscriber (SUB_EV_RESELECT with ``head.valid`` = 0)
-leaves the group and its deficit is dropped. The class selector restores it
-later with SUB_EV_ACTIVATE. A record's head is all zero when it is not valid.
+A deferred subscriber (SUB_EV_RESELECT with ``head.valid`` = 0) leaves the
+group and its deficit is dropped. The class selector restores it later with
+SUB_EV_ACTIVATE. A record's head is all zero when it is not valid. Every
+SUB_EV_SERVED gives exactly one GROUP_EV_SERVED. Records of one group leave
+in the order their events arrived. Records of different groups can overtake
+one another.
 
-Every SUB_EV_SERVED gives exactly one GROUP_EV_SERVED. Records of one group
-leave in the order their events arrived. Records of different groups can
-overtake one another.
+1.8 Storage
+===========
 
-1.7 Pipeline and timing
+Every RAM sits behind ``vhq_ram_1r1w`` with SECDED and no mirror. The table
+below gives the full build, with the register file macros the wrapper
+chooses.
+
+=============  ======  ==========  ===========  ==========================  ======
+RAM            Rows    Data bits   Stored bits  Macros (fakeregfile_128x64)  Count
+=============  ======  ==========  ===========  ==========================  ======
+Entry banks    2,056   116 (x 4)   132 (x 4)    17 deep, 3 wide, 4 banks    204
+Group state    256     2,505       2,824        2 deep, 45 wide             90
+Link           2,056   12          18           17 deep, 1 wide             17
+Owner          2,056   9           14           17 deep, 1 wide             17
+Free list      2,056   12          18           17 deep, 1 wide             17
+=============  ======  ==========  ===========  ==========================  ======
+
+This is 1,663,112 data bits in 345 macros (94,944 um2 of macro area). A
+group row holds the head (47 bits) and two wheels of 1,229 bits: round
+counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
+flags (16) and earliest due rounds (16 x 16), and 32 list pointers of head
+and tail block and position (32 x 28).
+
+1.9 Pipeline and timing
 =======================
 
-The stages are listed below. Stage 3 holds the 16 x 16 credit multiply and
-stages 3 and 4 the two halves of the need multiply. Stages 1 and 5 hold the
-short carry-save sums of the charge and a two-level minimum of round counts.
+The stages are listed below.
 
 =====  ===================================================================
 Stage  Work
 =====  ===================================================================
-0      choose the operation, read the head block of the ring a walk takes
-1      read the group state, charge the served length, decide stay or
-       rotate, register the block
-2      boundary test, rounds (lag R - c, or the step), shortfall
-3      credit = rounds x quantum, first half of the new entry's need
-4      compare credit with shortfall, add credit to deficit, need - rounds
-5      priority encoder, appends, new group state
-6      bank, link and owner writes, free list, group state, output
+0      choose the operation, read the group row and the head block of the
+       slot the group's next walk takes
+1      charge the served length, decide stay, credit or give way, build
+       the entry to file
+2      shortfalls of the block entries and of the filed entry
+3      credit = lag x quantum per entry, first half of the lag multiply
+4      compare credit with shortfall, second half of the lag multiply
+5      file, walk, splice, skip or cascade step, appends, new group row
+6      bank, link, owner and group writes, free list, output
 =====  ===================================================================
 
-A walk re-enters stage 0 in the cycle its previous step writes the banks.
-The RAMs return the old row in that case, so the written entries and link
-are forwarded into the block read.
+A walk that finds no head, a skip and every cascade step re-enter stage 0 in
+the cycle stage 6 writes. The RAMs return the old row in that case, so the
+written row, entries and link are forwarded into the reads.
 
 An event that cannot issue at once (its group has an operation in flight or
 an older parked event, or the issue slot is taken) waits in one of four
 parking slots, so other groups go on. ``csel_dwrr_head_ready`` is low only
-while every slot is full. The figures measured by the unit tests are given
-below.
+while every slot is full. The figures below were measured by the unit tests
+(``make BUILD=build/dwrr run-<test>.1``).
 
-===================================================  ==============================
-Figure                                               Value
-===================================================  ==============================
-SUB_EV_SERVED to GROUP_EV_SERVED, head found in      6 cycles
-the first block or kept
-Each further block of a walk                         6 cycles
-Events accepted                                      one per cycle (different groups)
-Mean turnaround, events paced one per two cycles     6.5 cycles
-SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.15 cycles
-Longest wait, 300 subscribers, quantum 8 B,          462 cycles
-9,216-byte frames
-Wait bound in that test                              6 x (2 x ceil(n / 4) + 6) + 20
-                                                     cycles for n entries
-Longest wait of other groups meanwhile               19 cycles (bound 60)
-===================================================  ==============================
+===================================================  ==========================  ================================
+Figure                                               Value                       Test
+===================================================  ==========================  ================================
+SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      6 cycles worst, 6.00 mean   dwrr_r2_6_small_among_large
+64-byte frames among 2,047 of 9,216 bytes, 64-byte   (bound 12)
+quanta, three periods of 144 rounds
+Mean turnaround, events paced one per two cycles     6.12 cycles (bound 7)       dwrr_turnaround
+SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.10 cycles         dwrr_throughput
+Longest wait, 300 subscribers, quantum 8 B,          1,194 cycles                dwrr_small_quantum
+9,216-byte frames                                    (bound 1,916)
+Longest wait of other groups meanwhile               14 cycles (bound 60)        dwrr_small_quantum
+Quanta 1 to 63 B beside 9,216-byte frames            14.8 cycles mean, 102 worst dwrr_tiny_quantum
+===================================================  ==========================  ================================
 
-Synthesis of the full build meets 2,353 ps at the ASAP7 slow corner by the
-synthesis tool's layout estimate, with 174,593 cells of which 58,401 are
-registers. The group state accounts for most of the registers.
+The 12-cycle bound comes from a 25 Gb/s port sending 64-byte frames. With 20
+bytes of preamble and gap a frame takes 26.9 ns, which is 11.4 cycles at
+425 MHz.
 
-1.8 Indirect access and errors
-==============================
+A cascade of n entries takes between ceil(n / 4) and n accesses of six
+cycles, depending on how many consecutive entries share a destination, and
+the group waits meanwhile. A skip costs one access of six cycles per period
+of 16 rounds it passes. Quanta of 36 bytes and more never skip or refile an
+entry for frames up to 9,216 bytes. A smaller quantum q costs an entry one
+skip or cascade step per 15 periods of its wait, that is about
+9,216 / (240 q) extra accesses for a jumbo frame, and a final cascade when
+its period comes.
+
+1.10 Quantum changes
+====================
+
+Every entry keeps the quantum and the lag it was filed with, and is credited
+lag x quantum from them when it is taken. A commit of new quanta therefore
+never credits an entry at a quantum it was not filed with (the failing case
+of finding DR-16 is avoided). The new quantum takes effect at the
+subscriber's next event. An entry filed far ahead at a small quantum keeps
+its due round after a commit of larger quanta, so its service over the rounds
+after the commit can fall behind the bound until it is taken. The refile of
+a changed group that the architecture asks for (each entry credited the
+rounds elapsed at its old quantum and filed again with the new one, while the
+group is held) is not built, see section 1.13.
+
+1.11 Indirect access and errors
+===============================
 
 A TBL_RING read takes the row as a block number and returns the block in the
 low bits of ``data``, laid out as below. It borrows the bank port in a cycle
-without a walk read and holds back new events while it waits. A write, another
-table or a row past the last block is answered with ``error`` set.
+without a walk read and holds back new events while it waits. A write,
+another table or a row past the last block is answered with ``error`` set.
 
 ==========  =========  =============================
 Bits        Width      Content
 ==========  =========  =============================
-475 to 467  9          owner (group, tier)
-466 to 456  11         next block
-455 to 342  114        entry at position 3
-341 to 0    342        entries at positions 2 to 0
+484 to 476  9          owner (group, tier)
+475 to 464  12         next block
+463 to 348  116        entry at position 3
+347 to 0    348        entries at positions 2 to 0
 ==========  =========  =============================
 
 Corrected and uncorrectable reads are reported with ``ERR_RAM_CORRECTED`` or
 ``ERR_RAM_UNCORRECTED``, source ``SRC_DWRR``, the RAM number below and the
-block number as the index. One record is sent per cycle, uncorrectable first,
-then the lowest RAM number.
+block number (the group number for the group RAM) as the index. One record
+is sent per cycle, uncorrectable first, then the lowest RAM number.
 
 ==========  ==================
 RAM number  RAM
@@ -246,16 +327,19 @@ RAM number  RAM
 4           link
 5           owner
 6           free list
+7           group state
 ==========  ==================
 
-1.9 Verification
-================
+1.12 Verification
+=================
 
 The unit testbench ``tb_dwrr`` plays the class selector and the port stage
-and compares every record with its own model of deficit round robin, which
-pops the front of a ring, credits one quantum and either chooses the entry or
-appends it. The model credits runs of rounds in which nobody could send in
-one step. The tests are listed below, each run from a random initial state.
+and compares every record with its own model of deficit round robin by
+rounds. The model keeps a round counter per ring and, for every entry, the
+round in which it is credited and the rounds it receives then. Because the
+order within a round is free, it keeps every entry of the earliest round as
+a candidate and follows the engine's choice among them. The tests are listed
+below, each run from a random initial state.
 
 ============================  ==============================================================
 Test                          Stimulus and check
@@ -266,6 +350,8 @@ dwrr_big_quantum              quanta 20,000 to 60,000 bytes, the head stays for 
 dwrr_small_quantum            300 subscribers with 8-byte quanta and 9,216-byte frames in
                               one group beside three ordinary groups, wait bounds per group
 dwrr_skip_mixed               quanta of 1 to 120 bytes, frames up to 9,216 bytes
+dwrr_tiny_quantum             63 subscribers with every quantum from 1 to 63 bytes, 30%
+                              of frames 9,216 bytes, fairness as dwrr_fairness
 dwrr_tiers                    half the subscribers in the excess tier
 dwrr_idle                     short backlogs, idle and re-activated subscribers
 dwrr_many_groups              every group and subscriber of the build
@@ -287,39 +373,41 @@ dwrr_r2_6_small_among_large   one group of 2,048 subscribers with 64-byte quanta
                               periods of 144 rounds at least
 ============================  ==============================================================
 
-The 12-cycle bound of ``dwrr_r2_6_small_among_large`` comes from a 25 Gb/s
-port sending 64-byte frames. With 20 bytes of preamble and gap a frame takes
-26.9 ns, which is 11.4 cycles at 425 MHz, so one group alone on such a port
-must return its next head within 12 cycles.
-
 The checker ``vhq_dwrr_chk`` asserts the handshake rules of both streams,
-one GROUP_EV_SERVED per SUB_EV_SERVED, that every subscriber holds at most
-one ring position and is never both head and ring entry, that every bank
-write and block release matches the block's owner, that the free list is not
-empty at an allocation, that a group without a head has empty rings, and
-that the parking slots and the output queue never overflow.
+one GROUP_EV_SERVED per SUB_EV_SERVED, and the rules below on shadow copies
+of every block position and block owner kept from the write-back stage.
 
-1.10 Limits
+============================  ==================================================
+Assertion                     Rule
+============================  ==================================================
+``a_one_wheel_position``      an entry is appended only when its subscriber is
+                              on no wheel, taken only from its own group's
+                              wheel, and never on a wheel while it is head
+``a_active_present_once``     while no event of its group is in the engine, an
+                              active subscriber is exactly once on its group's
+                              wheel or its group's head, an idle one neither
+``a_head_while_backlogged``   a group with entries and no event in the engine
+                              has a head
+``a_block_ownership``         every allocation takes a free block, every bank
+                              write and release matches the block's owner
+``a_activate_idle``           SUB_EV_ACTIVATE names an idle subscriber
+============================  ==================================================
+
+1.13 Limits
 ===========
 
-A quantum below the frame size can still hold up decisions when one
-subscriber sends in every round. Round skipping then never applies, and every
-rotation of that subscriber walks past all the entries that cannot send yet,
-about 512 accesses in ``dwrr_r2_6_small_among_large``. The test therefore
-fails against this design. Its figures are listed below for the default run
-and for a run extended with ``+cycle_limit=1200000``, which covers two
-periods of 144 rounds.
+The refile of a group whose quanta change at a commit (section 1.10) is not
+built, and neither is its test. The engine learns a new quantum only from the
+subscriber's next event, so the refile needs a scan of the group's new quanta
+from the configuration banks.
 
-=====================================  ==============  ==============
-Figure                                 150,000 cycles  1.2 M cycles
-=====================================  ==============  ==============
-Decisions                              49              4,475
-Frames of subscriber 0                 49              381
-Worst turnaround                       3,105 cycles    3,105 cycles
-Mean turnaround                        3,078.6 cycles  266.2 cycles
-Bound                                  12 cycles       12 cycles
-=====================================  ==============  ==============
+A non-uniform cascade holds its group for up to n accesses of six cycles. A
+sender of small frames among many subscribers whose large frames fall due in
+different rounds of one period can therefore wait for the cascade of that
+period, beyond the 12 cycles of R2-6.
 
-The owner RAM is written at every allocation but read only by TBL_RING, and
-the rebuild sequencer that reclaims blocks cut off by a broken link is not
-part of this unit. Rebuilt entries without a head length are not supported.
+The group row is 2,505 bits wide and is read and written by every operation,
+which is most of the engine's storage after the entry banks. The owner RAM
+is written at every allocation but read only by TBL_RING, and the rebuild
+sequencer that reclaims blocks cut off by a broken link is not part of this
+unit. The formal proof of wheel membership is not built.
