@@ -199,12 +199,23 @@ WF2Q+ class          classes 2 to 7 of a    one maximum frame plus one byte per
 DWRR                 subscribers of a       twice one quantum plus one maximum
                      DWRR group             frame (round edges are not visible
                                             in the log)
+DWRR rounds          subscribers of a       one quantum plus one maximum frame
+                     DWRR group             against the quanta credited, over
+                                            every run of whole rounds
 ===================  =====================  ====================================
 
-The DWRR bound of the interface specification holds over whole rounds. Round
-edges are not visible in the log, and an interval between two arbitrary
-decisions holds a partial round at each end, so the script allows twice the
-bound. Across a commit the bound is taken with the larger of each child's
+The DWRR bound of the interface specification holds over whole rounds. An
+interval between two arbitrary decisions holds a partial round at each end,
+so the fluid comparison allows twice the bound. The whole-round check
+(``--dwrr-rounds``) takes the bound as it stands. A visit is a run of
+decisions of one subscriber, and while every subscriber of the group stays
+backlogged the visits follow the ring, so any run of k times n visits in which
+each of the n subscribers has exactly k visits spans k whole rounds, and each
+subscriber was credited k quanta in it. Runs that hold a visit after which
+its subscriber had no frame left are skipped, because going idle clears the
+deficit. Groups with a quantum below the largest frame are skipped, because
+their rounds without a visit are not in the log, and a test that asks for the
+check fails when no group has a run of whole rounds. Across a commit the bound is taken with the larger of each child's
 quanta before and after it, and the fluid weights are those after the commit.
 A test that commits new quanta changes every quantum of the group in the same
 proportion, so that the fluid shares are the same on both sides.
@@ -368,7 +379,10 @@ frames a queue before it enables the scheduler, which keeps every queue
 backlogged for the whole count. ``+decisions=N`` and ``+preload=N`` shorten
 it. The pass limit is one decision every two cycles, with one slot of
 rounding over the window. ``top_uc1_mixed`` runs the same count with eight
-groups in WF2Q+ mode.
+groups in WF2Q+ mode. The DWRR fairness of ``top_smoke``,
+``top_uc1_dwrr_rate``, ``top_uc1_mixed``, ``top_dr03_quantum_above_frame``,
+``top_line_rate_group``, ``top_line_rate_300`` and ``top_pfc_toggle_dwrr``
+includes the whole-round check of Section 3.
 
 The line-rate tests hold one group, or one subscriber, alone on a 25 Gb/s
 port with 64-byte frames, whose 84 bytes of wire time take 26.88 ns, or 11.42
@@ -449,7 +463,8 @@ Test                                Result    Failing check
 ``top_dr14_activation``             pass
 ``top_dr14_pause``                  pass
 ``top_dr14_commit``                 pass
-``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.61 of the bound
+``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.61 of the bound, 0.50
+                                              over whole rounds
 ``top_dr16_quantum_raise``          fail      no large frame sent in 40,000 cycles
                                               after the commit, lag 40,512 bytes
                                               against 36,864

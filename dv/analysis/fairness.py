@@ -9,7 +9,9 @@ The reference serves each parent's decisions, byte for byte, to its backlogged
 children in proportion to their weights. WF2Q+ children must stay within one
 maximum frame plus one byte per frame served of the reference. DWRR children
 must stay within one quantum plus one maximum frame over whole rounds, which
-at an arbitrary decision allows twice that.
+at an arbitrary decision allows twice that. Where every subscriber of a DWRR
+group stays backlogged, runs of whole rounds are found in the log and the
+bound is checked over them as it stands.
 """
 
 import argparse
@@ -193,6 +195,92 @@ def build_parents(decisions, enqueues, config, level):
 
 
 # -----------------------------------------------------------------------------
+# Whole rounds
+# -----------------------------------------------------------------------------
+
+def round_deviation(subs, quanta, arrivals, services):
+    """Worst |sent - rounds x quantum| over windows of whole rounds.
+
+    services: (cycle, sub, length) of one DWRR group in decision order. A visit
+    is a run of decisions of one subscriber. Where every subscriber stays
+    backlogged the visits follow the ring, so any run of k x n visits in which
+    each of the n subscribers has exactly k visits spans k whole rounds, and
+    each subscriber was credited k quanta in it. A visit after which its
+    subscriber held no frame ended because it went idle, which clears the
+    deficit, so windows holding one are left out. Returns per subscriber the
+    worst deviation and the number of windows checked.
+    """
+    index = {sub: n for n, sub in enumerate(subs)}
+    count = len(subs)
+    stored = np.zeros(count, dtype=np.int64)
+    taken = np.zeros(count, dtype=np.int64)
+    next_arrival = 0
+    visits = []
+    for cycle, sub, length in services:
+        while next_arrival < len(arrivals) and arrivals[next_arrival][0] <= cycle:
+            stored[index[arrivals[next_arrival][1]]] += 1
+            next_arrival += 1
+        slot = index[sub]
+        taken[slot] += 1
+        if visits and visits[-1][0] == slot:
+            visits[-1][1] += length
+        else:
+            visits.append([slot, length, False])
+        visits[-1][2] = stored[slot] <= taken[slot]
+    total = len(visits)
+    if total < count:
+        return np.zeros(count), 0
+    seen = np.zeros((total + 1, count), dtype=np.int64)
+    sent = np.zeros((total + 1, count), dtype=np.int64)
+    idle = np.zeros(total + 1, dtype=np.int64)
+    for n, (slot, length, emptied) in enumerate(visits):
+        seen[n + 1] = seen[n]
+        sent[n + 1] = sent[n]
+        seen[n + 1, slot] += 1
+        sent[n + 1, slot] += length
+        idle[n + 1] = idle[n] + int(emptied)
+    quantum = np.array([quanta[sub] for sub in subs], dtype=np.int64)
+    worst = np.zeros(count)
+    windows = 0
+    rounds = 1
+    while rounds * count <= total:
+        span = rounds * count
+        visits_in = seen[span:] - seen[:-span]
+        whole = np.all(visits_in == rounds, axis=1) & (idle[span:] == idle[:-span])
+        if whole.any():
+            deviation = np.abs((sent[span:] - sent[:-span])[whole] - rounds * quantum)
+            worst = np.maximum(worst, deviation.max(axis=0))
+            windows += int(whole.sum())
+        rounds += 1
+    return worst, windows
+
+
+def check_rounds(parents, max_frame, report):
+    """DWRR bound over whole rounds: one quantum plus one maximum frame."""
+    worst_ratio = 0.0
+    failures = 0
+    checked = 0
+    for name, (children, _, arrivals, services, quanta) in sorted(parents.items()):
+        if len(children) < 2 or len(services) == 0:
+            continue
+        # a quantum below the largest frame leaves rounds without a visit
+        if min(quanta[child] for child in children) < max_frame:
+            continue
+        worst, windows = round_deviation(children, quanta, arrivals, services)
+        if windows == 0:
+            continue
+        checked += 1
+        for n, child in enumerate(children):
+            bound = quanta[child] + max_frame
+            worst_ratio = max(worst_ratio, worst[n] / bound)
+            if worst[n] > bound:
+                failures += 1
+                report.append(f"rounds {name} child {child}: {worst[n]:.0f} bytes from its "
+                              f"quanta over whole rounds (bound {bound})")
+    return worst_ratio, failures, checked
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 
@@ -204,6 +292,8 @@ def main():
     parser.add_argument("--wf2q-classes", action="store_true", help="classes 2 to 7")
     parser.add_argument("--wf2q-subs", action="store_true",
                         help="subscribers in each WF2Q+ group")
+    parser.add_argument("--dwrr-rounds", action="store_true",
+                        help="subscribers in each DWRR group over whole rounds")
     parser.add_argument("--report-only", action="store_true",
                         help="print the measures without failing on the bounds")
     args = parser.parse_args()
@@ -229,6 +319,15 @@ def main():
         failures += failed
         print(f"MEASURE {test} {level}_worst_deviation={worst:.3f} of bound "
               f"({len(parents)} parents, max frame {max_frame})")
+    if args.dwrr_rounds:
+        parents = build_parents(decisions, enqueues, config, "dwrr")
+        worst, failed, checked = check_rounds(parents, max_frame, report)
+        failures += failed
+        print(f"MEASURE {test} dwrr_round_worst_deviation={worst:.3f} of bound "
+              f"({checked} groups with whole rounds, max frame {max_frame})")
+        if checked == 0:
+            report.append("rounds: no group had a window of whole rounds")
+            failures += 1
     for line in report[:40]:
         print("FAIRNESS VIOLATION " + line)
     if args.report_only:

@@ -174,7 +174,7 @@ task automatic test_smoke();
   u_qm.store(1 * CLASSES + 6, 12000);
   wait_drain(400000);
   run_fairness = 1'b1;
-  fairness_args = "--dwrr --wf2q-classes";
+  fairness_args = "--dwrr --dwrr-rounds --wf2q-classes";
   eligibility_args = "--classes";
 endtask
 
@@ -228,7 +228,7 @@ task automatic test_uc1_dwrr_rate();
             ));
   wait_drain(200000);
   run_fairness  = 1'b1;
-  fairness_args = "--dwrr";
+  fairness_args = "--dwrr --dwrr-rounds";
 endtask
 
 task automatic test_vt_wrap();
@@ -818,7 +818,7 @@ task automatic test_dr03_quantum_above_frame();
   sched_enable(1'b1);
   wait_drain(200000);
   run_fairness = 1'b1;
-  fairness_args = "--dwrr --wf2q-classes";
+  fairness_args = "--dwrr --dwrr-rounds --wf2q-classes";
   eligibility_args = "--classes";
 endtask
 
@@ -1113,7 +1113,7 @@ task automatic line_rate_case(input int subs_in_group, input logic [CLASSES-1:0]
   check_line_rate(0, first, count, "port0");
   wait_drain(longint'(per_queue) * subs_in_group * $countones(classes) * 40 + 10000);
   run_fairness  = 1'b1;
-  fairness_args = (subs_in_group > 1) ? "--dwrr --wf2q-classes" : "--wf2q-classes";
+  fairness_args = (subs_in_group > 1) ? "--dwrr --dwrr-rounds --wf2q-classes" : "--wf2q-classes";
 endtask
 
 task automatic test_line_rate_group();
@@ -1351,7 +1351,7 @@ task automatic test_pfc_toggle_dwrr();
   u_mac.stop();
   wait_drain(100000);
   run_fairness  = 1'b1;
-  fairness_args = "--dwrr";
+  fairness_args = "--dwrr --dwrr-rounds";
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1592,7 +1592,7 @@ task automatic test_uc1_mixed();
             ));
   wait_drain(200000);
   run_fairness  = 1'b1;
-  fairness_args = "--dwrr --wf2q-subs";
+  fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
 endtask
 
 // One WF2Q+ group alone on a 25 Gb/s port, every subscriber loaded with
