@@ -461,7 +461,7 @@ Test                                Result    Failing check
 ``top_line_rate_sub``               fail      22.0 cycles per decision against 11.42
 ``top_line_rate_300``               fail      22.0 cycles per decision against 11.42
 ``top_dr14_activation``             pass
-``top_dr14_pause``                  pass
+``top_dr14_pause``                  pass      fluid measure 1.07 of the DWRR bound
 ``top_dr14_commit``                 pass
 ``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.61 of the bound, 0.50
                                               over whole rounds
