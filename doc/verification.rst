@@ -477,7 +477,7 @@ Test                                Result    Failing check
                                               fluid bound
 ``top_heap_back_to_back``           fail      heap engines not built: 22.0 cycles
                                               per decision, replay and fluid bound
-``top_heap_weight_change``          fail      heap engines not built: share 0.248
+``top_heap_weight_change``          fail      heap engines not built: share 0.252
                                               against 0.333
 ``top_heap_ninth_group``            fail      no status bit named for a refused move,
                                               WF2Q+ groups served by DWRR
