@@ -425,7 +425,8 @@ the default build, except ``top_reset_mid_traffic``, ``top_dr14_commit``,
 ``top_dr16_quantum_raise`` and ``top_heap_weight_change``, which run in a
 reduced build of 128 subscribers (the first because it needs queue numbers
 outside the build, the others so that a commit takes a few hundred cycles). The table below gives the result of each
-test at its registered seed on the design as it stands.
+test at its registered seed on the design as it stands, as run by ``make test
+ONLY=top``.
 
 ==================================  ========  =========================================
 Test                                Result    Failing check
