@@ -24,6 +24,8 @@ module vhq_slot_mon
     input logic                                         sched_enable,
     input logic                                         decide_fire,
     input logic                                         decide_valid,
+    input logic                                         serve_valid,
+    input logic                                         serve_ready,
     input logic         [                NUM_PORTS-1:0] port_xoff,
     input logic         [                NUM_PORTS-1:0] cand_ready,
     input logic         [                NUM_PORTS-1:0] port_open,
@@ -71,6 +73,7 @@ module vhq_slot_mon
     SLOT_OUTPUT_BUSY,
     SLOT_NO_PORT,
     SLOT_PHASE,
+    SLOT_SERVE_WAIT,
     SLOT_CAUSES
   } slot_cause_e;
 
@@ -85,6 +88,7 @@ module vhq_slot_mon
       SLOT_OUTPUT_BUSY:  return "port output register full";
       SLOT_NO_PORT:      return "no ready port";
       SLOT_PHASE:        return "decision fired but not taken";
+      SLOT_SERVE_WAIT:   return "decision waits for the class selector";
       default:           return "?";
     endcase
   endfunction
@@ -154,6 +158,7 @@ module vhq_slot_mon
   logic       [HISTORY-1:0]                valid_q;
   logic       [HISTORY-1:0]                enable_q;
   logic       [HISTORY-1:0]                head_stall_q;
+  logic       [HISTORY-1:0]                serve_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,12 +167,14 @@ module vhq_slot_mon
       valid_q      <= '0;
       enable_q     <= '0;
       head_stall_q <= '0;
+      serve_wait_q <= '0;
     end else begin
       code_q       <= {code_q[HISTORY-2:0], port_code};
       fire_q       <= {fire_q[HISTORY-2:0], decide_fire};
       valid_q      <= {valid_q[HISTORY-2:0], decide_valid};
       enable_q     <= {enable_q[HISTORY-2:0], sched_enable};
       head_stall_q <= {head_stall_q[HISTORY-2:0], head_valid && !head_ready};
+      serve_wait_q <= {serve_wait_q[HISTORY-2:0], serve_valid && !serve_ready};
     end
   end
 
@@ -185,16 +192,9 @@ module vhq_slot_mon
   int unsigned head_stalls;
   bit          log_en;
 
-  initial begin
-    log_en = $test$plusargs("slot_log");
-    foreach (by_cause[c]) by_cause[c] = 0;
-    issues = 0;
-    slots = 0;
-    empty = 0;
-    head_stalls = 0;
-  end
+  initial log_en = $test$plusargs("slot_log");
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n && head_valid && !head_ready) head_stalls <= head_stalls + 1;
     if (rst_n && !lane_event && sched_enable) begin
       if (qtab_issue) begin
@@ -213,6 +213,8 @@ module vhq_slot_mon
             else cause = SLOT_HOLD_OTHER;
           end else if (!enable_q[1]) begin
             cause = SLOT_DISABLED;
+          end else if (serve_wait_q[0]) begin
+            cause = SLOT_SERVE_WAIT;
           end else if (fire_q[1]) begin
             cause = SLOT_PHASE;
           end else if (valid_q[1]) begin
@@ -261,8 +263,8 @@ module vhq_slot_mon
     endcase
   endfunction
 
-  int unsigned csel_by_cause[CSEL_CAUSES] = '{default: 0};
-  int unsigned dwrr_stalls = 0;
+  int unsigned csel_by_cause[CSEL_CAUSES];
+  int unsigned dwrr_stalls;
 
   always @(posedge clk) begin
     if (rst_n && dwrr_head_valid && !dwrr_head_ready) dwrr_stalls <= dwrr_stalls + 1;
