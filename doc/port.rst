@@ -300,7 +300,42 @@ Cause                              Event
                                    unrequested group
 =================================  ===========================================
 
-1.10 Verification
+1.10 Empty decision slots
+=========================
+
+The monitor ``vhq_slot_mon`` is bound into the top and names the cause of
+every decision-lane cycle in which the queue table issues no decision, once
+256 decisions have been issued. With ``+slot_log`` it prints one line per
+empty slot with the state of every port in the cycle in which the decision
+would have been made, one line per decision-lane cycle in which a served
+record waits at the class selector, and a count by cause at the end of the
+run. The causes of an empty slot are listed below.
+
+==========================================  ==================================================
+Cause                                       Meaning
+==========================================  ==================================================
+queue at four in flight                     the held decision's queue has four dequeues out
+tracker full                                no tracker entry is free
+dequeue output full                         ``deq_ready`` has held the command queue full
+class selector event credit empty           the queue table's event queue to the class
+                                            selector has no space promised
+scheduling disabled                         ``sched_enable`` was low at the decision
+decision waits for the class selector       ``port_csel_serve_ready`` was low
+no ready port                               no port had a candidate, pacing room and XOFF low
+==========================================  ==================================================
+
+Three more causes (decision held in queue table, port output register full,
+decision fired but not taken) cannot arise with the present timing of the
+queue table and the port stage, and their appearance shows that it has
+changed.
+
+In the port column of a line, ``R`` is a ready port, ``-`` a port without a
+backlogged group, ``X`` XOFF, ``P`` a port held by pacing, ``L`` a port whose
+groups are all locked or being written, ``S`` a port whose free groups are
+settling, ``t`` a port whose servable group is not yet in the tree results,
+``B`` a port whose groups are all blocked and ``r`` a reselect in flight.
+
+1.11 Verification
 =================
 
 The unit testbench (``dv/port``) plays the queue table, the class selector
@@ -383,7 +418,8 @@ Lone group, 64-byte frames, no pacing limit      one per 10.7 cycles
 Activation above V to decision (lone group)      7 cycles
 SERVED record to next decision of its group      2 cycles (3 to the transfer)
 Lone group, record 6 cycles after the class      one per 9.0 cycles
-selector takes the decision (``port_loop``)
+selector takes the decision
+(``make run-port_loop.1``)
 Shares, 256 to 1,518-byte frames                 within 1,480 bytes of fluid
                                                  (1,465 less rounding)
 Shares, 64 to 1,518-byte frames                  within 1,512 bytes of fluid
@@ -392,15 +428,19 @@ Largest stamp rounding of a group                46 bytes
 Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
-Synthesis, slow corner, 16 ports of 16 groups    434,000 cells, 97,000
-                                                 registers, 70,400 um2,
-                                                 +5 ps estimated slack,
-                                                 -19 ps netlist slack
+Synthesis, slow corner, 16 ports of 16 groups    435,000 cells, 97,000
+(``make synth-unit UNIT=vhq_port                 registers, 70,500 um2,
+FLIST=rtl/vhq_port.f``)                          +24 ps estimated slack,
+                                                 -35 ps netlist slack
 ===============================================  ==============================
 
-The worst netlist path is in the stamp multiplier of the record pipeline
-(``vhq_tstamp``, ``part_hi_s1``). The lone-group figure includes the
-testbench's update pass of 3 to 10 cycles. The activation figure includes a wait for the group's previous
+The worst path by the estimate runs from ``dwrr_port_head`` through the
+input buffer into the early candidate of the record's port. The worst
+netlist path runs from ``tod_ns`` into the conversion of the decision's time
+of day to picoseconds (``u_pace.start_s1_coarse_q``), and the next one is in
+the stamp multiplier of the record pipeline (``vhq_tstamp``, ``part_hi_s1``).
+The ready of ``dwrr_port_head`` comes from the buffer count alone. The
+lone-group figure includes the testbench's update pass of 3 to 10 cycles. The activation figure includes a wait for the group's previous
 record, which stays in the update pipeline for five cycles.
 
 With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles, which is
