@@ -429,8 +429,8 @@ Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
 Synthesis, slow corner, 16 ports of 16 groups    435,000 cells, 97,000
-(``make synth-unit UNIT=vhq_port                 registers, 70,500 um2,
-FLIST=rtl/vhq_port.f``)                          +24 ps estimated slack,
+(``make synth-unit UNIT=vhq_port``               registers, 70,500 um2,
+``FLIST=rtl/vhq_port.f``)                        +24 ps estimated slack,
                                                  -35 ps netlist slack
 ===============================================  ==============================
 
