@@ -545,8 +545,10 @@ changes the ring or the head, and must be current within 8 cycles of the
 A ``SUB_EV_SERVED`` record takes a fast path when its group has no older
 event waiting and its candidate is current. Let D be the head's working
 deficit, L the served length, N the subscriber's next head, Q its quantum
-and F the candidate. The engine decides in the cycle it takes the record, as
-below, and loads the ``GROUP_EV_SERVED`` record for the next cycle.
+and F the candidate. The engine decides as below and loads the
+``GROUP_EV_SERVED`` record in the cycle it takes the record when the head
+deficit and the candidate are held in flops, or one cycle later when they are
+read from the group RAM.
 
 ======================================================  ======================================
 Condition                                               Group's next head
