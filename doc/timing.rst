@@ -209,8 +209,11 @@ D+9      vhq_port    next decision of the group
 A served record that arrives in an event-lane cycle claimed by an event
 operation waits one cycle, which makes that loop 10 cycles. Each stage holds
 at most one 32-bit add or compare level, or one of the two stages of a
-multiply, as the class selector's pipeline does today. A heap engine takes
-two cycles for its step instead of one, which makes its loop 10 cycles.
+multiply, as the class selector's pipeline does today. A heap engine, or a
+DWRR engine that reads the group's head deficit and candidate from its group
+RAM, takes two cycles for its step instead of one, which makes the loop 10
+cycles, and 11 with the wait for the event lane. Every case stays within the
+11.4 cycles of a frame.
 
 2.2 Work off the loop
 =====================
