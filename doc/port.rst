@@ -404,6 +404,9 @@ Test                        Stimulus and check
                             first
 ``port_loop``               lone group with 64-byte frames, record returned six
                             cycles after the class selector takes the decision
+``port_buffer``             single frames added at random to 32 groups, records
+                            returned at once, so activations wait behind their
+                            group's idle record and the input buffer fills
 ==========================  ========================================================
 
 The measured results are listed below.

@@ -829,6 +829,47 @@ task automatic test_loop();
     fail("a lone group is decided less often than every 9 cycles");
 endtask
 
+// Groups that go idle and are activated again at once send an activation
+// behind their own idle record, which waits in the stamp pipeline. Records
+// of other groups pile up behind it, so the input buffer fills and the
+// stream is held.
+task automatic test_buffer();
+  int unsigned total = 0;
+  longint unsigned held = 0;
+  longint unsigned buffered = 0;
+  served_delay_min = 0;
+  served_delay_max = 1;
+  for (int p = 4; p < 8; p++) begin
+    lead_ns[0][p] = 65535;
+    lead_ns[1][p] = 65535;
+  end
+  fork
+    begin
+      forever begin
+        @(posedge clk);
+        if (dwrr_port_head_valid && !dwrr_port_head_ready) held++;
+        if (dut.u_update.buffer_count_q != 0) buffered++;
+      end
+    end
+  join_none
+  for (int p = 4; p < 8; p++) begin
+    for (int i = 0; i < 8; i++) setup_group(p * GPP + i, 512 * (i + 1), 1'b0, 64, 128, 1'b0);
+  end
+  for (int n = 0; n < 3000; n++) begin
+    int unsigned g;
+    g = $urandom_range(7, 4) * GPP + $urandom_range(7, 0);
+    fill_group(g, 1);
+    wait_cycles($urandom_range(2, 0));
+  end
+  for (int p = 4; p < 8; p++) wait_port_idle(p, 20000);
+  disable fork;
+  for (int p = 4; p < 8; p++) total += int'(port_decisions[p]);
+  $display("MEASURE buffer decisions %0d cycles_buffered %0d cycles_held %0d", total, buffered,
+           held);
+  if (held == 0) fail("the input buffer never filled");
+  if (!all_idle()) fail("groups still in flight after the drain");
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -849,6 +890,7 @@ task automatic run_test(string name);
     "errors":       test_errors();
     "serve":        test_serve();
     "loop":         test_loop();
+    "buffer":       test_buffer();
     default:        fail({"unknown test ", name});
   endcase
 endtask
