@@ -3,4 +3,11 @@
 // Binds the queue-table checker into every instance
 // =============================================================================
 
-bind vhq_qtab vhq_qtab_chk u_chk (.*);
+// A match is checked against the entry its tag names, inside the tracker.
+bind vhq_qtab vhq_qtab_chk u_chk (
+    .*,
+    .rsp_match_outstanding(
+        (u_tracker.state_q[u_tracker.rsp_s2_q.tag.index] == 2'd1) &&
+        (u_tracker.gen_q[u_tracker.rsp_s2_q.tag.index] == u_tracker.rsp_s2_q.tag.gen) &&
+        (u_tracker.queue_q[u_tracker.rsp_s2_q.tag.index] == u_tracker.rsp_s2_q.queue))
+);

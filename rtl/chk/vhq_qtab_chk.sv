@@ -45,6 +45,7 @@ module vhq_qtab_chk
     // responses
     input logic                                rsp_valid,
     input logic                                rsp_matched,
+    input logic                                rsp_match_outstanding,
     input logic                                rsp_err_valid,
     input err_cause_e                          rsp_err_cause,
     // head-cache writes
@@ -177,6 +178,15 @@ module vhq_qtab_chk
   a_four_in_flight :
   assert property (dec_issue |-> ones(query_match) < INFLIGHT_PER_QUEUE)
   else $error("fifth dequeue in flight on one queue");
+
+  a_queue_at_most_four :
+  assert property (ones(query_match) <= INFLIGHT_PER_QUEUE)
+  else $error("more than four dequeues in flight on one queue");
+
+  // The tracker names the entry of the response's tag in this input.
+  a_match_outstanding :
+  assert property (rsp_matched |-> rsp_match_outstanding)
+  else $error("response matched to an entry that is not its outstanding dequeue");
 
   // Queues at four are never announced, so a decision never names one and
   // the limit in front of the issue never holds a decision.
