@@ -253,8 +253,9 @@ Class-backlog changes are registered on entry together with the count they
 change, so the mask follows ``csel_port_backlog`` one cycle late. A change to
 the count written in the same cycle takes the written value.
 
-``port_reconf_bank_busy[b]`` is high while a locked group's decision or a
-record in the update pipeline uses bank b.
+``port_reconf_bank_busy[b]`` is high while a locked group's decision, a
+record waiting in the input buffer or a record in the update pipeline uses
+bank b.
 
 1.8 Group state readout
 =======================

@@ -107,6 +107,7 @@ module vhq_port
 
   logic                                       record_valid;
   group_head_t                                record;
+  logic         [           1:0]              buffer_bank_busy;
   logic         [   GROUP_W-1:0]              head_group;
   logic                                       update_start_s0;
   logic         [   STAMP_W-1:0]              update_head_start_s0;
@@ -270,6 +271,7 @@ module vhq_port
       .dwrr_port_head          (dwrr_port_head),
       .record_valid            (record_valid),
       .record                  (record),
+      .buffer_bank_busy        (buffer_bank_busy),
       .head_group              (head_group),
       .head_state              (group_q[row_of(head_group)]),
       .head_update_pending     (group_update_pending_q[row_of(head_group)]),
@@ -675,7 +677,7 @@ module vhq_port
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    port_reconf_bank_busy = '0;
+    port_reconf_bank_busy = buffer_bank_busy;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (group_q[g].locked) port_reconf_bank_busy[group_q[g].lock_bank] = 1'b1;
       if (group_update_pending_q[g]) port_reconf_bank_busy[group_update_bank_q[g]] = 1'b1;

@@ -18,6 +18,8 @@ module vhq_port_update
     // record presented to the checks, from the buffer or the input
     output logic                       record_valid,
     output group_head_t                record,
+    // configuration banks of the records waiting in the buffer
+    output logic         [        1:0] buffer_bank_busy,
     // table entry of the record's group, read by head_group
     output logic         [GROUP_W-1:0] head_group,
     input  group_state_t               head_state,
@@ -87,6 +89,13 @@ module vhq_port_update
       buffer_count_q <= '0;
     end else if (buffer_push || buffer_pop) begin
       buffer_count_q <= buffer_count_q + BUFFER_COUNT_W'(buffer_push) - BUFFER_COUNT_W'(buffer_pop);
+    end
+  end
+
+  always_comb begin
+    buffer_bank_busy = '0;
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      if (BUFFER_COUNT_W'(i) < buffer_count_q) buffer_bank_busy[buffer_q[i].cfg_bank] = 1'b1;
     end
   end
 
