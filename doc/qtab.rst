@@ -166,9 +166,32 @@ pushed before a served record is always matched by a view with the head.
 A served record carries the request in ``decide`` and the eight queues in
 ``view`` as they stand after the pop. ``backlogged`` is set when the queue holds
 a frame, ``head_valid`` when its head slot is filled and the queue is not
-held, and ``head_length`` is the clamped head length. ``allowed`` is zero. An activation carries the subscriber,
-class and clamped length in ``decide`` and the same head in ``view[cls]``, with
-every other field zero.
+held, and ``head_length`` is the clamped head length. ``allowed`` is zero. An
+activation carries the subscriber, class and clamped length in ``decide`` and
+the same head in ``view[cls]``, with every other field zero.
+
+Every record also drives ``qtab_csel_ahead``, a ``queue_ahead_t`` per class
+that is valid with ``qtab_csel_event_valid``. The fields are given below.
+
+================  ============================================================
+Field             Served record
+================  ============================================================
+``head_seq``      frame number of the head after the pop, modulo 4
+``inflight``      dequeues of the queue in flight, counted by the tracker in
+                  the cycle of the push, the decision's own included
+``ahead[i]``      head-cache slot of frame ``head_seq + 1 + i``, with the
+                  length as the slot holds it (not clamped), valid when the
+                  queue holds that frame and its slot is filled
+================  ============================================================
+
+The slots behind the head come from the row that the view reads, with the
+fills of cycles *t* + 2 and *t* + 3 merged as for the head. The popped slot of
+the served class is therefore empty unless a fill for the frame four behind
+the new head lands in those cycles. An activation gives only its own class.
+Its ``head_seq`` is the frame number of the announced head, ``inflight`` is
+counted in the cycle of the push (for a tracker fill, the filling entry
+included), and its ``ahead`` frames are all invalid, because it reads no
+head-cache row. Every other class of an activation is zero.
 
 1.4 Outstanding-dequeue tracker
 ===============================
@@ -317,7 +340,8 @@ frames of the queue, every command against its decision, every response
 against the match the model expects, and the error log totals against the
 faults injected. Each test ends by draining all traffic. The bound checker
 ``vhq_qtab_chk`` asserts the handshake rules, at most four dequeues in flight
-per queue, no decision on a queue with four in flight (so the per-queue limit
+per queue (on every queue the tracker is asked about), a match only to the
+outstanding dequeue of the response's tag and queue, no decision on a queue with four in flight (so the per-queue limit
 in front of the issue never holds a decision), an answer for every response,
 a count of every lost error record and no count underflow. Every test except
 ``qtab_errlog_flood`` also fails when a record is lost. The tests are listed
@@ -380,4 +404,38 @@ error record is built, and the nonzero test of the counts moves from the
 capture to the update. The head-cache merges of the served view compare the
 two write sources directly, so the tracker fill's take decides only the
 last gate.
+
+1.10 Formal proofs
+==================
+
+The tracker is proved at the four-subscriber build (queues 0 to 31) by
+``make formal``, in the harness ``formal/qtab/vhq_qtab_tracker_fv.sv``. The
+harness stands in for the rest of the unit. It allocates only while the
+tracker has a free entry, and to the watched queue only while the tracker
+reports fewer than four of its dequeues in flight. It takes a fill only from
+a waiting candidate and holds reset in the first cycle. Every other input is
+free, responses included. The watched queue is any queue, chosen in the
+first cycle. The table below gives what each proof shows.
+
+===================================  =======================  ===============================
+Proof                                Result                   Properties
+===================================  =======================  ===============================
+``formal/qtab/tracker_match.sby``    unbounded, k-induction   every response is matched or
+                                     of length 3              logged as unmatched two cycles
+                                                              after it arrives, and a match
+                                                              names an outstanding dequeue
+                                                              of the tag's generation and of
+                                                              the response's queue
+``formal/qtab/tracker_count.sby``    bounded, depth 12 from   at most four dequeues of the
+                                     reset                    watched queue in flight
+===================================  =======================  ===============================
+
+Three helper invariants are proved with them: the one-hot entry select of a
+response matches its tag, an expired entry is still outstanding or fenced,
+and an untouched response snapshot equals its entry. The count proof leaves
+the time-out deadlines free, which can only add behaviour. Its induction did
+not close within the three minutes a proof may take, because counting 64
+entries is hard for the solvers, so it is bounded. Both properties are also
+asserted in the checker in every simulation (``a_response_answered``,
+``a_match_outstanding``, ``a_four_in_flight`` and ``a_queue_at_most_four``).
 

@@ -9,46 +9,47 @@ module vhq_qtab
     parameter  int unsigned NUM_SUBS = 2048,
     localparam int unsigned DROP_W   = 16
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      lane_event,
-    input  logic                      init_done,
-    output logic                      qtab_init_done,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        lane_event,
+    input  logic                        init_done,
+    output logic                        qtab_init_done,
     // enqueue
-    input  logic                      enq_valid,
-    output logic                      enq_ready,
-    input  enq_t                      enq,
+    input  logic                        enq_valid,
+    output logic                        enq_ready,
+    input  enq_t                        enq,
     // queue-manager response
-    input  logic                      rsp_valid,
-    input  qm_rsp_t                   rsp,
+    input  logic                        rsp_valid,
+    input  qm_rsp_t                     rsp,
     // dequeue command
-    output logic                      deq_valid,
-    input  logic                      deq_ready,
-    output deq_cmd_t                  deq,
+    output logic                        deq_valid,
+    input  logic                        deq_ready,
+    output deq_cmd_t                    deq,
     // decisions
-    input  logic                      port_qtab_decide_valid,
-    output logic                      port_qtab_decide_ready,
-    input  decide_t                   port_qtab_decide,
+    input  logic                        port_qtab_decide_valid,
+    output logic                        port_qtab_decide_ready,
+    input  decide_t                     port_qtab_decide,
     // class selector
-    output logic                      qtab_csel_event_valid,
-    input  logic                      qtab_csel_event_ready,
-    output sub_event_t                qtab_csel_event,
+    output logic                        qtab_csel_event_valid,
+    input  logic                        qtab_csel_event_ready,
+    output sub_event_t                  qtab_csel_event,
+    output queue_ahead_t [ CLASSES-1:0] qtab_csel_ahead,
     // registers
-    input  logic       [   LEN_W-1:0] reconcile_length,
-    input  logic       [CYCLES_W-1:0] rsp_timeout_cycles,
+    input  logic         [   LEN_W-1:0] reconcile_length,
+    input  logic         [CYCLES_W-1:0] rsp_timeout_cycles,
     // scrubber access, one event slot in eight
-    input  logic                      integ_qtab_scrub_valid,
-    output logic                      integ_qtab_scrub_ready,
-    input  logic       [   SUB_W-1:0] integ_qtab_scrub_row,
+    input  logic                        integ_qtab_scrub_valid,
+    output logic                        integ_qtab_scrub_ready,
+    input  logic         [   SUB_W-1:0] integ_qtab_scrub_row,
     // indirect access (TBL_COUNTS, TBL_HEAD_CACHE, TBL_BACKLOG, TBL_TRACKER)
-    input  logic                      csr_qtab_ind_valid,
-    input  ind_req_t                  csr_qtab_ind,
-    output logic                      qtab_csr_ind_valid,
-    output ind_rsp_t                  qtab_csr_ind,
+    input  logic                        csr_qtab_ind_valid,
+    input  ind_req_t                    csr_qtab_ind,
+    output logic                        qtab_csr_ind_valid,
+    output ind_rsp_t                    qtab_csr_ind,
     // errors
-    output logic                      qtab_errlog_valid,
-    output err_rec_t                  qtab_errlog_rec,
-    output logic       [  DROP_W-1:0] qtab_errlog_dropped
+    output logic                        qtab_errlog_valid,
+    output err_rec_t                    qtab_errlog_rec,
+    output logic         [  DROP_W-1:0] qtab_errlog_dropped
 );
 
   // ---------------------------------------------------------------------------
@@ -101,158 +102,162 @@ module vhq_qtab
   // ---------------------------------------------------------------------------
 
   // storage
-  logic                                             store_init_done;
-  logic                                             rd_en;
-  logic           [          ROW_W-1:0]             rd_row;
-  logic           [       BL_ROW_W-1:0]             rd_backlog_row;
-  logic           [                2:0]             rd_corrected;
-  logic           [                2:0]             rd_uncorrectable;
-  logic                                             counts_wr_en;
-  logic           [          ROW_W-1:0]             counts_wr_row;
-  queue_counts_t  [        CLASSES-1:0]             counts_wr_data;
-  logic                                             backlog_wr_en;
-  logic           [       BL_ROW_W-1:0]             backlog_wr_row;
-  logic           [        CLASSES-1:0]             backlog_wr_data;
-  logic                                             lane_wr_any;
-  logic           [          ROW_W-1:0]             lane_wr_row;
-  logic           [         BANK_W-1:0]             lane_wr_bank;
-  head_slot_t                                       lane_wr_data;
-  logic                                             fill_wr_any;
-  logic           [          ROW_W-1:0]             fill_wr_row;
-  logic           [         BANK_W-1:0]             fill_wr_bank;
-  head_slot_t                                       fill_wr_data;
+  logic                                                   store_init_done;
+  logic                                                   rd_en;
+  logic           [          ROW_W-1:0]                   rd_row;
+  logic           [       BL_ROW_W-1:0]                   rd_backlog_row;
+  logic           [                2:0]                   rd_corrected;
+  logic           [                2:0]                   rd_uncorrectable;
+  logic                                                   counts_wr_en;
+  logic           [          ROW_W-1:0]                   counts_wr_row;
+  queue_counts_t  [        CLASSES-1:0]                   counts_wr_data;
+  logic                                                   backlog_wr_en;
+  logic           [       BL_ROW_W-1:0]                   backlog_wr_row;
+  logic           [        CLASSES-1:0]                   backlog_wr_data;
+  logic                                                   lane_wr_any;
+  logic           [          ROW_W-1:0]                   lane_wr_row;
+  logic           [         BANK_W-1:0]                   lane_wr_bank;
+  head_slot_t                                             lane_wr_data;
+  logic                                                   fill_wr_any;
+  logic           [          ROW_W-1:0]                   fill_wr_row;
+  logic           [         BANK_W-1:0]                   fill_wr_bank;
+  head_slot_t                                             fill_wr_data;
 
   // lanes
-  logic                                             lane_event_q;
+  logic                                                   lane_event_q;
 
   // decisions
-  logic                                             ready_all;
-  logic                                             dec_accept;
-  logic                                             dec_hold_valid_q;
-  decide_t                                          dec_hold_q;
-  logic                                             limit_ok_q;
-  logic           [        QUEUE_W-1:0]             query_queue;
-  logic           [TRACKER_ENTRIES-1:0]             query_match;
-  logic                                             query_full;
-  logic           [TRACKER_ENTRIES-1:0]             in_flight;
-  logic                                             dec_issue;
-  logic                                             alloc_ready;
-  tag_t                                             alloc_tag;
+  logic                                                   ready_all;
+  logic                                                   dec_accept;
+  logic                                                   dec_hold_valid_q;
+  decide_t                                                dec_hold_q;
+  logic                                                   limit_ok_q;
+  logic           [        QUEUE_W-1:0]                   query_queue;
+  logic           [TRACKER_ENTRIES-1:0]                   query_match;
+  logic                                                   query_full;
+  logic           [TRACKER_ENTRIES-1:0]                   in_flight;
+  logic                                                   dec_issue;
+  logic                                                   alloc_ready;
+  tag_t                                                   alloc_tag;
 
   // enqueues
-  logic                                             enq_accept;
-  logic                                             enq_hold_valid_q;
-  logic                                             enq_hold_new_q;
-  enq_hold_t                                        enq_hold_q;
-  enq_hold_t                                        enq_in;
-  logic                                             enq_drop;
-  logic                                             enq_wants;
+  logic                                                   enq_accept;
+  logic                                                   enq_hold_valid_q;
+  logic                                                   enq_hold_new_q;
+  enq_hold_t                                              enq_hold_q;
+  enq_hold_t                                              enq_in;
+  logic                                                   enq_drop;
+  logic                                                   enq_wants;
 
   // event slots
-  logic           [                2:0]             event_phase_q;
-  logic                                             scrub_turn;
-  logic                                             scrub_grant;
-  logic                                             ind_grant;
-  logic                                             enq_grant;
+  logic           [                2:0]                   event_phase_q;
+  logic                                                   scrub_turn;
+  logic                                                   scrub_grant;
+  logic                                                   ind_grant;
+  logic                                                   enq_grant;
 
   // read pipeline
-  op_t                                              op_in;
-  logic                                             op_s1_valid_q;
-  op_t                                              op_s1_q;
-  queue_counts_t  [        CLASSES-1:0]             counts_capture;
-  logic           [        CLASSES-1:0]             backlog_capture;
-  head_slot_t     [          BANKS-1:0]             head_capture;
-  logic                                             op_s2_valid_q;
-  op_t                                              op_s2_q;
-  queue_counts_t  [        CLASSES-1:0]             counts_s2_q;
-  logic           [        CLASSES-1:0]             backlog_s2_q;
-  head_slot_t     [          BANKS-1:0]             head_s2_q;
-  logic                                             counts_forward_s2_q;
-  logic                                             backlog_forward_s2_q;
+  op_t                                                    op_in;
+  logic                                                   op_s1_valid_q;
+  op_t                                                    op_s1_q;
+  queue_counts_t  [        CLASSES-1:0]                   counts_capture;
+  logic           [        CLASSES-1:0]                   backlog_capture;
+  head_slot_t     [          BANKS-1:0]                   head_capture;
+  logic                                                   op_s2_valid_q;
+  op_t                                                    op_s2_q;
+  queue_counts_t  [        CLASSES-1:0]                   counts_s2_q;
+  logic           [        CLASSES-1:0]                   backlog_s2_q;
+  head_slot_t     [          BANKS-1:0]                   head_s2_q;
+  logic                                                   counts_forward_s2_q;
+  logic                                                   backlog_forward_s2_q;
 
   // stage 2 update
-  queue_counts_t  [        CLASSES-1:0]             counts_s2;
-  logic           [        CLASSES-1:0]             backlog_s2;
-  logic           [        CLASSES-1:0]             nonzero_read;
-  logic           [        CLASSES-1:0]             nonzero_s2;
-  logic           [        CLASSES-1:0]             above_one_s2;
-  queue_counts_t                                    counts_selected;
-  queue_counts_t                                    counts_updated;
-  logic           [        CLASSES-1:0]             class_onehot;
-  logic                                             dec_s2;
-  logic                                             enq_s2;
-  logic           [         SLOT_W-1:0]             popped_slot;
-  logic           [          LEN_W-1:0]             popped_length;
-  logic           [          BYTES_W:0]             bytes_sum;
-  logic           [          BYTES_W:0]             bytes_left;
-  logic                                             count_overflow;
-  logic                                             subscriber_backlogged;
-  logic           [        CLASSES-1:0]             nonzero_updated;
-  queue_counts_t  [        CLASSES-1:0]             counts_new;
-  logic           [        CLASSES-1:0]             backlog_new;
-  logic                                             result_write;
-  logic                                             result_load;
+  queue_counts_t  [        CLASSES-1:0]                   counts_s2;
+  logic           [        CLASSES-1:0]                   backlog_s2;
+  logic           [        CLASSES-1:0]                   nonzero_read;
+  logic           [        CLASSES-1:0]                   nonzero_s2;
+  logic           [        CLASSES-1:0]                   above_one_s2;
+  queue_counts_t                                          counts_selected;
+  queue_counts_t                                          counts_updated;
+  logic           [        CLASSES-1:0]                   class_onehot;
+  logic                                                   dec_s2;
+  logic                                                   enq_s2;
+  logic           [         SLOT_W-1:0]                   popped_slot;
+  logic           [          LEN_W-1:0]                   popped_length;
+  logic           [          BYTES_W:0]                   bytes_sum;
+  logic           [          BYTES_W:0]                   bytes_left;
+  logic                                                   count_overflow;
+  logic                                                   subscriber_backlogged;
+  logic           [        CLASSES-1:0]                   nonzero_updated;
+  queue_counts_t  [        CLASSES-1:0]                   counts_new;
+  logic           [        CLASSES-1:0]                   backlog_new;
+  logic                                                   result_write;
+  logic                                                   result_load;
 
   // stage 3 write
-  logic                                             result_write_q;
-  logic           [          ROW_W-1:0]             result_row_q;
-  queue_counts_t  [        CLASSES-1:0]             result_counts_q;
-  logic           [        CLASSES-1:0]             result_nonzero_q;
-  logic           [       BL_ROW_W-1:0]             result_backlog_row_q;
-  logic           [        CLASSES-1:0]             result_backlog_q;
-  logic           [        CLASSES-1:0][SLOT_W-1:0] head_slot_s2;
-  head_slot_t     [        CLASSES-1:0]             head_view_s2;
+  logic                                                   result_write_q;
+  logic           [          ROW_W-1:0]                   result_row_q;
+  queue_counts_t  [        CLASSES-1:0]                   result_counts_q;
+  logic           [        CLASSES-1:0]                   result_nonzero_q;
+  logic           [       BL_ROW_W-1:0]                   result_backlog_row_q;
+  logic           [        CLASSES-1:0]                   result_backlog_q;
+  logic           [        CLASSES-1:0][      SLOT_W-1:0] head_slot_s2;
 
 
   // tracker fill
-  logic                                             track_fill_valid;
-  fill_t                                            track_fill;
-  logic                                             track_fill_activate;
-  logic                                             track_fill_take;
-  logic                                             track_fill_write;
-  logic           [          LEN_W-1:0]             track_fill_activate_length;
+  logic                                                   track_fill_valid;
+  fill_t                                                  track_fill;
+  logic                                                   track_fill_activate;
+  logic                                                   track_fill_take;
+  logic                                                   track_fill_write;
+  logic           [          LEN_W-1:0]                   track_fill_activate_length;
 
   // queues held at four in flight
-  logic                                             served_push;
-  logic           [          SUB_W-1:0]             full_sub;
-  logic           [        CLASSES-1:0]             class_full;
-  logic                                             hold_en;
-  logic           [        CLASSES-1:0]             hold_mask;
-  logic           [        CLASSES-1:0][ LEN_W-1:0] hold_length;
+  logic                                                   served_push;
+  logic           [          SUB_W-1:0]                   full_sub;
+  logic           [        CLASSES-1:0]                   class_full;
+  logic           [        CLASSES-1:0][  INFLIGHT_W-1:0] class_inflight;
+  logic           [        CLASSES-1:0][      SLOT_W-1:0] hold_slot;
+  logic           [         SLOT_W-1:0]                   track_fill_activate_slot;
+  logic           [     INFLIGHT_W-1:0]                   track_fill_inflight;
+  logic           [        CLASSES-1:0][AHEAD_FRAMES-1:0] frames_ahead_s2;
+  logic                                                   hold_en;
+  logic           [        CLASSES-1:0]                   hold_mask;
+  logic           [        CLASSES-1:0][       LEN_W-1:0] hold_length;
 
   // class selector events
-  logic                                             event_push;
-  logic           [  EVENT_COUNT_W-1:0]             event_count;
-  logic           [  EVENT_COUNT_W-1:0]             credit_q;
-  logic                                             event_pop;
-  logic                                             activate_push;
-  logic                                             mark_en;
-  logic           [        QUEUE_W-1:0]             mark_queue;
-  logic           [         SLOT_W-1:0]             mark_slot;
+  logic                                                   event_push;
+  logic           [  EVENT_COUNT_W-1:0]                   event_count;
+  logic           [  EVENT_COUNT_W-1:0]                   credit_q;
+  logic                                                   event_pop;
+  logic                                                   activate_push;
+  logic                                                   mark_en;
+  logic           [        QUEUE_W-1:0]                   mark_queue;
+  logic           [         SLOT_W-1:0]                   mark_slot;
 
   // dequeue commands
-  logic           [    DEQ_COUNT_W-1:0]             deq_count;
-  deq_cmd_t                                         deq_push_data;
+  logic           [    DEQ_COUNT_W-1:0]                   deq_count;
+  deq_cmd_t                                               deq_push_data;
 
   // indirect access
-  tracker_entry_t                                   ind_entry;
-  logic                                             ind_pending;
-  table_e                                           ind_table;
-  logic           [          ROW_W-1:0]             ind_row;
-  logic           [       BL_ROW_W-1:0]             ind_backlog_row;
-  logic           [TRACKER_ENTRIES-1:0]             ind_select;
+  tracker_entry_t                                         ind_entry;
+  logic                                                   ind_pending;
+  table_e                                                 ind_table;
+  logic           [          ROW_W-1:0]                   ind_row;
+  logic           [       BL_ROW_W-1:0]                   ind_backlog_row;
+  logic           [TRACKER_ENTRIES-1:0]                   ind_select;
 
   // errors
-  logic           [     ERR_QUEUES-1:0]             err_dropped;
-  logic                                             rsp_err_valid;
-  err_cause_e                                       rsp_err_cause;
-  logic           [        QUEUE_W-1:0]             rsp_err_queue;
-  logic                                             timeout_err_valid;
-  logic           [        QUEUE_W-1:0]             timeout_err_queue;
-  logic                                             rsp_matched;
+  logic           [     ERR_QUEUES-1:0]                   err_dropped;
+  logic                                                   rsp_err_valid;
+  err_cause_e                                             rsp_err_cause;
+  logic           [        QUEUE_W-1:0]                   rsp_err_queue;
+  logic                                                   timeout_err_valid;
+  logic           [        QUEUE_W-1:0]                   timeout_err_queue;
+  logic                                                   rsp_matched;
 
   // read only by the bound checker
-  logic                                             unused_ok;
+  logic                                                   unused_ok;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -332,9 +337,11 @@ module vhq_qtab
       .mark_slot           (mark_slot),
       .full_sub            (full_sub),
       .class_full          (class_full),
+      .class_inflight      (class_inflight),
       .hold_en             (hold_en),
       .hold_mask           (hold_mask),
       .hold_length         (hold_length),
+      .hold_slot           (hold_slot),
       .rsp_valid           (rsp_valid && ready_all),
       .rsp                 (rsp),
       .rsp_matched         (rsp_matched),
@@ -348,6 +355,8 @@ module vhq_qtab
       .fill_activate       (track_fill_activate),
       .fill_write          (track_fill_write),
       .fill_activate_length(track_fill_activate_length),
+      .fill_activate_slot  (track_fill_activate_slot),
+      .fill_inflight       (track_fill_inflight),
       .fill_take           (track_fill_take),
       .ind_select          (ind_select),
       .ind_entry           (ind_entry)
@@ -638,9 +647,14 @@ module vhq_qtab
   // Decision view
   // ---------------------------------------------------------------------------
 
+  // A decision's view gives the frames behind each head, so the queue must
+  // hold them after the pop.
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_view_s2
     assign head_slot_s2[cls] = counts_s2_q[cls].head_seq + SLOT_W'(class_onehot[cls]);
-    assign head_view_s2[cls] = head_s2_q[{CLASS_W'(cls), head_slot_s2[cls]}];
+    for (genvar frame = 0; frame < AHEAD_FRAMES; frame++) begin : g_frames
+      assign frames_ahead_s2[cls][frame] = counts_s2[cls].packets >
+          PKTS_W'(frame + 1 + int'(class_onehot[cls]));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -659,7 +673,8 @@ module vhq_qtab
       .served_popped_slot   (popped_slot),
       .served_nonzero       (nonzero_updated),
       .served_slot          (head_slot_s2),
-      .served_head          (head_view_s2),
+      .served_row           (head_s2_q),
+      .served_frames        (frames_ahead_s2),
       .enq_valid            (enq_s2),
       .enq_fill             (!count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS))),
       .enq_activate         (!count_overflow && (counts_selected.packets == '0)),
@@ -672,6 +687,8 @@ module vhq_qtab
       .fill_write           (track_fill_write),
       .fill_activate        (track_fill_activate),
       .fill_activate_length (track_fill_activate_length),
+      .fill_activate_slot   (track_fill_activate_slot),
+      .fill_inflight        (track_fill_inflight),
       .fill_take            (track_fill_take),
       .lane_wr_any          (lane_wr_any),
       .lane_wr_row          (lane_wr_row),
@@ -687,9 +704,11 @@ module vhq_qtab
       .served_push          (served_push),
       .full_sub             (full_sub),
       .class_full           (class_full),
+      .class_inflight       (class_inflight),
       .hold_en              (hold_en),
       .hold_mask            (hold_mask),
       .hold_length          (hold_length),
+      .hold_slot            (hold_slot),
       .take_decision        (dec_issue),
       .take_enqueue         (enq_grant),
       .credit               (credit_q),
@@ -699,7 +718,8 @@ module vhq_qtab
       .event_count          (event_count),
       .qtab_csel_event_valid(qtab_csel_event_valid),
       .qtab_csel_event_ready(qtab_csel_event_ready),
-      .qtab_csel_event      (qtab_csel_event)
+      .qtab_csel_event      (qtab_csel_event),
+      .qtab_csel_ahead      (qtab_csel_ahead)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,65 +9,72 @@ module vhq_qtab_event
     parameter  int unsigned ROW_W   = 11,
     parameter  int unsigned DEPTH   = 8,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned BANK_W  = $clog2(CLASSES * HEAD_SLOTS)
+    localparam int unsigned BANKS   = CLASSES * HEAD_SLOTS,
+    localparam int unsigned BANK_W  = $clog2(BANKS)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 lane_event,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    lane_event,
     // decision after its update
-    input  logic                                 served_valid,
-    input  decide_t                              served_decide,
-    input  logic       [ SLOT_W-1:0]             served_popped_slot,
-    input  logic       [CLASSES-1:0]             served_nonzero,
-    input  logic       [CLASSES-1:0][SLOT_W-1:0] served_slot,
-    input  head_slot_t [CLASSES-1:0]             served_head,
+    input  logic                                                    served_valid,
+    input  decide_t                                                 served_decide,
+    input  logic         [            SLOT_W-1:0]                   served_popped_slot,
+    input  logic         [           CLASSES-1:0]                   served_nonzero,
+    input  logic         [           CLASSES-1:0][      SLOT_W-1:0] served_slot,
+    input  head_slot_t   [CLASSES*HEAD_SLOTS-1:0]                   served_row,
+    input  logic         [           CLASSES-1:0][AHEAD_FRAMES-1:0] served_frames,
     // enqueue after its update
-    input  logic                                 enq_valid,
-    input  logic                                 enq_fill,
-    input  logic                                 enq_activate,
-    input  logic       [  ROW_W-1:0]             enq_row,
-    input  logic       [CLASS_W-1:0]             enq_cls,
-    input  logic       [ SLOT_W-1:0]             enq_slot,
-    input  logic       [  LEN_W-1:0]             enq_length,
+    input  logic                                                    enq_valid,
+    input  logic                                                    enq_fill,
+    input  logic                                                    enq_activate,
+    input  logic         [             ROW_W-1:0]                   enq_row,
+    input  logic         [           CLASS_W-1:0]                   enq_cls,
+    input  logic         [            SLOT_W-1:0]                   enq_slot,
+    input  logic         [             LEN_W-1:0]                   enq_length,
     // tracker fill
-    input  logic                                 fill_valid,
-    input  fill_t                                fill,
-    input  logic                                 fill_write,
-    input  logic                                 fill_activate,
-    input  logic       [  LEN_W-1:0]             fill_activate_length,
-    output logic                                 fill_take,
+    input  logic                                                    fill_valid,
+    input  fill_t                                                   fill,
+    input  logic                                                    fill_write,
+    input  logic                                                    fill_activate,
+    input  logic         [             LEN_W-1:0]                   fill_activate_length,
+    input  logic         [            SLOT_W-1:0]                   fill_activate_slot,
+    input  logic         [        INFLIGHT_W-1:0]                   fill_inflight,
+    output logic                                                    fill_take,
     // head-cache writes: the lane write and a tracker fill on another bank
-    output logic                                 lane_wr_any,
-    output logic       [  ROW_W-1:0]             lane_wr_row,
-    output logic       [ BANK_W-1:0]             lane_wr_bank,
-    output head_slot_t                           lane_wr_data,
-    output logic                                 fill_wr_any,
-    output logic       [  ROW_W-1:0]             fill_wr_row,
-    output logic       [ BANK_W-1:0]             fill_wr_bank,
-    output head_slot_t                           fill_wr_data,
+    output logic                                                    lane_wr_any,
+    output logic         [             ROW_W-1:0]                   lane_wr_row,
+    output logic         [            BANK_W-1:0]                   lane_wr_bank,
+    output head_slot_t                                              lane_wr_data,
+    output logic                                                    fill_wr_any,
+    output logic         [             ROW_W-1:0]                   fill_wr_row,
+    output logic         [            BANK_W-1:0]                   fill_wr_bank,
+    output head_slot_t                                              fill_wr_data,
     // waiting head of the served queue
-    output logic                                 mark_en,
-    output logic       [QUEUE_W-1:0]             mark_queue,
-    output logic       [ SLOT_W-1:0]             mark_slot,
+    output logic                                                    mark_en,
+    output logic         [           QUEUE_W-1:0]                   mark_queue,
+    output logic         [            SLOT_W-1:0]                   mark_slot,
     // queues with four in flight, from the tracker one cycle after full_sub
-    output logic                                 served_push,
-    output logic       [  SUB_W-1:0]             full_sub,
-    input  logic       [CLASSES-1:0]             class_full,
-    output logic                                 hold_en,
-    output logic       [CLASSES-1:0]             hold_mask,
-    output logic       [CLASSES-1:0][ LEN_W-1:0] hold_length,
+    output logic                                                    served_push,
+    output logic         [             SUB_W-1:0]                   full_sub,
+    input  logic         [           CLASSES-1:0]                   class_full,
+    input  logic         [           CLASSES-1:0][  INFLIGHT_W-1:0] class_inflight,
+    output logic                                                    hold_en,
+    output logic         [           CLASSES-1:0]                   hold_mask,
+    output logic         [           CLASSES-1:0][       LEN_W-1:0] hold_length,
+    output logic         [           CLASSES-1:0][      SLOT_W-1:0] hold_slot,
     // space promised ahead of a push
-    input  logic                                 take_decision,
-    input  logic                                 take_enqueue,
-    output logic       [COUNT_W-1:0]             credit,
+    input  logic                                                    take_decision,
+    input  logic                                                    take_enqueue,
+    output logic         [           COUNT_W-1:0]                   credit,
     // class selector
-    output logic                                 activate_push,
-    output logic                                 event_push,
-    output logic                                 event_pop,
-    output logic       [COUNT_W-1:0]             event_count,
-    output logic                                 qtab_csel_event_valid,
-    input  logic                                 qtab_csel_event_ready,
-    output sub_event_t                           qtab_csel_event
+    output logic                                                    activate_push,
+    output logic                                                    event_push,
+    output logic                                                    event_pop,
+    output logic         [           COUNT_W-1:0]                   event_count,
+    output logic                                                    qtab_csel_event_valid,
+    input  logic                                                    qtab_csel_event_ready,
+    output sub_event_t                                              qtab_csel_event,
+    output queue_ahead_t [           CLASSES-1:0]                   qtab_csel_ahead
 );
 
   // Enqueue fill on its way to the head cache
@@ -81,39 +88,47 @@ module vhq_qtab_event
   } enq_fill_t;
 
   // enqueue fill
-  logic                                  enq_s3_valid_q;
-  enq_fill_t                             enq_s3_q;
-  logic                                  enq_s4_valid_q;
-  enq_fill_t                             enq_s4_q;
-  logic                                  enq_fill_write;
-  logic                                  enq_hold;
-  logic                                  enq_announce;
+  logic                                         enq_s3_valid_q;
+  enq_fill_t                                    enq_s3_q;
+  logic                                         enq_s4_valid_q;
+  enq_fill_t                                    enq_s4_q;
+  logic                                         enq_fill_write;
+  logic                                         enq_hold;
+  logic                                         enq_announce;
 
   // views
-  logic                                  view_valid_q;
-  decide_t                               view_decide_q;
-  logic        [CLASSES-1:0]             view_nonzero_q;
-  logic        [CLASSES-1:0][SLOT_W-1:0] view_slot_q;
-  head_slot_t  [CLASSES-1:0]             view_head_q;
-  class_view_t [CLASSES-1:0]             view;
-  head_slot_t  [CLASSES-1:0]             served_merged;
-  logic                                  push_served_q;
-  decide_t                               push_decide_q;
-  class_view_t [CLASSES-1:0]             push_view_q;
-  class_view_t [CLASSES-1:0]             push_view;
-  logic                                  push_waiting_q;
-  logic        [ SLOT_W-1:0]             push_slot_q;
-  logic        [CLASSES-1:0]             served_hold_mask;
+  logic                                         view_valid_q;
+  decide_t                                      view_decide_q;
+  logic         [CLASSES-1:0]                   view_nonzero_q;
+  logic         [CLASSES-1:0][      SLOT_W-1:0] view_slot_q;
+  head_slot_t   [  BANKS-1:0]                   view_row_q;
+  head_slot_t   [  BANKS-1:0]                   view_row;
+  logic         [CLASSES-1:0][AHEAD_FRAMES-1:0] view_frames_q;
+  queue_ahead_t [CLASSES-1:0]                   view_ahead;
+  class_view_t  [CLASSES-1:0]                   view;
+  head_slot_t   [  BANKS-1:0]                   served_merged;
+  logic                                         push_served_q;
+  decide_t                                      push_decide_q;
+  class_view_t  [CLASSES-1:0]                   push_view_q;
+  class_view_t  [CLASSES-1:0]                   push_view;
+  logic                                         push_waiting_q;
+  logic         [ SLOT_W-1:0]                   push_slot_q;
+  logic         [CLASSES-1:0][      SLOT_W-1:0] push_slots_q;
+  queue_ahead_t [CLASSES-1:0]                   push_ahead_q;
+  queue_ahead_t [CLASSES-1:0]                   push_ahead;
+  sub_look_t                                    look_push_data;
+  sub_look_t                                    look_pop_data;
+  logic         [CLASSES-1:0]                   served_hold_mask;
 
   // activations and credits
-  logic        [  SUB_W-1:0]             activate_sub;
-  logic        [CLASS_W-1:0]             activate_cls;
-  logic        [  LEN_W-1:0]             activate_length;
-  logic        [  LEN_W-1:0]             activate_clamped;
-  sub_event_t                            event_push_data;
-  logic        [COUNT_W-1:0]             credit_q;
-  logic                                  take_fill;
-  logic                                  release_enqueue;
+  logic         [  SUB_W-1:0]                   activate_sub;
+  logic         [CLASS_W-1:0]                   activate_cls;
+  logic         [  LEN_W-1:0]                   activate_length;
+  logic         [  LEN_W-1:0]                   activate_clamped;
+  sub_event_t                                   event_push_data;
+  logic         [COUNT_W-1:0]                   credit_q;
+  logic                                         take_fill;
+  logic                                         release_enqueue;
 
   function automatic logic [LEN_W-1:0] clamp_length(input logic [LEN_W-1:0] length);
     if (length < LEN_MIN) begin
@@ -211,18 +226,17 @@ module vhq_qtab_event
   end
 
   // Fills written in the update cycle and the cycle after still belong to
-  // the view. The pop of the served class is in another slot.
-  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_served
-    logic [BANK_W-1:0] bank;
-    logic              lane_hit;
-    logic              fill_hit;
+  // the view, and so does the pop of the served class. The whole row is
+  // kept, because the frames behind each head go with the view.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_served
+    logic lane_hit;
+    logic fill_hit;
 
-    assign bank = {CLASS_W'(cls), served_slot[cls]};
-    assign lane_hit = lane_wr_any && (lane_wr_bank == bank) &&
+    assign lane_hit = lane_wr_any && (lane_wr_bank == BANK_W'(bank)) &&
         (lane_wr_row == ROW_W'(served_decide.sub));
-    assign fill_hit = fill_wr_any && (fill_wr_bank == bank) &&
+    assign fill_hit = fill_wr_any && (fill_wr_bank == BANK_W'(bank)) &&
         (fill_wr_row == ROW_W'(served_decide.sub));
-    assign served_merged[cls] = lane_hit ? lane_wr_data : fill_hit ? fill_wr_data : served_head[cls];
+    assign served_merged[bank] = lane_hit ? lane_wr_data : fill_hit ? fill_wr_data : served_row[bank];
   end
 
   always_ff @(posedge clk) begin
@@ -230,36 +244,56 @@ module vhq_qtab_event
       view_decide_q  <= served_decide;
       view_nonzero_q <= served_nonzero;
       view_slot_q    <= served_slot;
-      view_head_q    <= served_merged;
+      view_frames_q  <= served_frames;
+      view_row_q     <= served_merged;
     end
   end
 
-  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_view
-    logic       [BANK_W-1:0] bank;
-    logic                    lane_hit;
-    logic                    fill_hit;
-    head_slot_t              head;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_view_row
+    logic lane_hit;
+    logic fill_hit;
 
-    assign bank = {CLASS_W'(cls), view_slot_q[cls]};
-    assign lane_hit = lane_wr_any && (lane_wr_bank == bank) &&
+    assign lane_hit = lane_wr_any && (lane_wr_bank == BANK_W'(bank)) &&
         (lane_wr_row == ROW_W'(view_decide_q.sub));
-    assign fill_hit = fill_wr_any && (fill_wr_bank == bank) &&
+    assign fill_hit = fill_wr_any && (fill_wr_bank == BANK_W'(bank)) &&
         (fill_wr_row == ROW_W'(view_decide_q.sub));
-    assign head = lane_hit ? lane_wr_data : fill_hit ? fill_wr_data : view_head_q[cls];
+    assign view_row[bank] = lane_hit ? lane_wr_data : fill_hit ? fill_wr_data : view_row_q[bank];
+  end
+
+  for (genvar cls = 0; cls < CLASSES; cls++) begin : g_view
+    head_slot_t head;
+
+    assign head = view_row[{CLASS_W'(cls), view_slot_q[cls]}];
 
     assign view[cls] = '{
             backlogged: view_nonzero_q[cls],
             head_valid: view_nonzero_q[cls] && head.valid,
             head_length: clamp_length(head.length)
         };
+
+    // Frames behind the head, valid when the queue holds them and their
+    // slots are filled. The count in flight is added at the push.
+    assign view_ahead[cls].head_seq = view_slot_q[cls];
+    assign view_ahead[cls].inflight = '0;
+    for (genvar frame = 0; frame < AHEAD_FRAMES; frame++) begin : g_ahead
+      head_slot_t slot;
+
+      assign slot = view_row[{CLASS_W'(cls), view_slot_q[cls]+SLOT_W'(frame+1)}];
+      assign view_ahead[cls].ahead[frame] = '{
+              valid: view_frames_q[cls][frame] && slot.valid,
+              length: slot.length
+          };
+    end
   end
 
   always_ff @(posedge clk) begin
     if (view_valid_q) begin
       push_decide_q  <= view_decide_q;
       push_view_q    <= view;
+      push_ahead_q   <= view_ahead;
       push_waiting_q <= view[view_decide_q.cls].backlogged && !view[view_decide_q.cls].head_valid;
       push_slot_q    <= view_slot_q[view_decide_q.cls];
+      push_slots_q   <= view_slot_q;
     end
   end
 
@@ -286,6 +320,11 @@ module vhq_qtab_event
             head_valid: push_view_q[cls].head_valid && !class_full[cls],
             head_length: push_view_q[cls].head_length
         };
+    assign push_ahead[cls] = '{
+            head_seq: push_ahead_q[cls].head_seq,
+            inflight: class_inflight[cls],
+            ahead: push_ahead_q[cls].ahead
+        };
   end
 
   assign enq_hold     = enq_fill_write && enq_s4_q.activate && class_full[enq_s4_q.cls];
@@ -299,10 +338,12 @@ module vhq_qtab_event
     for (int cls = 0; cls < CLASSES; cls++) begin
       hold_length[cls] = push_view_q[cls].head_length;
     end
+    hold_slot = push_slots_q;
     if (lane_event) begin
       hold_mask = '0;
       hold_mask[enq_s4_q.cls] = 1'b1;
       hold_length = {CLASSES{enq_s4_q.length}};
+      hold_slot = {CLASSES{enq_s4_q.slot}};
     end
   end
 
@@ -320,12 +361,16 @@ module vhq_qtab_event
   // Event FIFO
   // ---------------------------------------------------------------------------
 
+  // An activation carries its head's frame number and the count in flight.
+  // It reads no head-cache row, so it gives no frame behind the head.
   always_comb begin
     event_push_data = '0;
+    look_push_data  = '0;
     if (push_served_q) begin
       event_push_data.kind   = SUB_EV_SERVED;
       event_push_data.decide = push_decide_q;
       event_push_data.view   = push_view;
+      look_push_data.ahead   = push_ahead;
     end else begin
       event_push_data.kind = SUB_EV_ACTIVATE;
       event_push_data.decide.sub = activate_sub;
@@ -336,24 +381,32 @@ module vhq_qtab_event
           head_valid: 1'b1,
           head_length: activate_clamped
       };
+      look_push_data.ahead[activate_cls].head_seq = enq_announce ? enq_s4_q.slot :
+          fill_activate_slot;
+      look_push_data.ahead[activate_cls].inflight = enq_announce ? class_inflight[enq_s4_q.cls] :
+          fill_inflight;
     end
+    look_push_data.base = event_push_data;
   end
+
+  assign qtab_csel_event = look_pop_data.base;
+  assign qtab_csel_ahead = look_pop_data.ahead;
 
   // An activation never comes in the cycle of a served record.
   assign event_push = push_served_q || activate_push;
-  assign event_pop  = qtab_csel_event_valid && qtab_csel_event_ready;
+  assign event_pop = qtab_csel_event_valid && qtab_csel_event_ready;
 
   vhq_qtab_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(sub_event_t))
+      .WIDTH($bits(sub_look_t))
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (event_push),
-      .push_data(event_push_data),
+      .push_data(look_push_data),
       .pop_valid(qtab_csel_event_valid),
       .pop_ready(qtab_csel_event_ready),
-      .pop_data (qtab_csel_event),
+      .pop_data (look_pop_data),
       .count    (event_count)
   );
 

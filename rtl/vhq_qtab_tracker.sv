@@ -6,54 +6,58 @@
 module vhq_qtab_tracker
   import vhq_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic           [       CYCLES_W-1:0]            rsp_timeout_cycles,
-    input  logic           [          LEN_W-1:0]            reconcile_length,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic           [       CYCLES_W-1:0]                 rsp_timeout_cycles,
+    input  logic           [          LEN_W-1:0]                 reconcile_length,
     // allocation
-    output logic                                            alloc_ready,
-    output tag_t                                            alloc_tag,
-    input  logic                                            alloc_en,
-    input  logic           [        QUEUE_W-1:0]            alloc_queue,
+    output logic                                                 alloc_ready,
+    output tag_t                                                 alloc_tag,
+    input  logic                                                 alloc_en,
+    input  logic           [        QUEUE_W-1:0]                 alloc_queue,
     // expectation, known two cycles after allocation
-    input  logic                                            expect_en,
-    input  logic           [        TRACK_W-1:0]            expect_index,
-    input  logic                                            expect_length,
-    input  logic           [         SLOT_W-1:0]            expect_slot,
+    input  logic                                                 expect_en,
+    input  logic           [        TRACK_W-1:0]                 expect_index,
+    input  logic                                                 expect_length,
+    input  logic           [         SLOT_W-1:0]                 expect_slot,
     // in-flight query
-    input  logic           [        QUEUE_W-1:0]            query_queue,
-    output logic           [TRACKER_ENTRIES-1:0]            query_match,
-    output logic                                            query_full,
-    output logic           [TRACKER_ENTRIES-1:0]            in_flight,
+    input  logic           [        QUEUE_W-1:0]                 query_queue,
+    output logic           [TRACKER_ENTRIES-1:0]                 query_match,
+    output logic                                                 query_full,
+    output logic           [TRACKER_ENTRIES-1:0]                 in_flight,
     // waiting head
-    input  logic                                            mark_en,
-    input  logic           [        QUEUE_W-1:0]            mark_queue,
-    input  logic           [         SLOT_W-1:0]            mark_slot,
+    input  logic                                                 mark_en,
+    input  logic           [        QUEUE_W-1:0]                 mark_queue,
+    input  logic           [         SLOT_W-1:0]                 mark_slot,
     // queues held at four in flight
-    input  logic           [          SUB_W-1:0]            full_sub,
-    output logic           [        CLASSES-1:0]            class_full,
-    input  logic                                            hold_en,
-    input  logic           [        CLASSES-1:0]            hold_mask,
-    input  logic           [        CLASSES-1:0][LEN_W-1:0] hold_length,
+    input  logic           [          SUB_W-1:0]                 full_sub,
+    output logic           [        CLASSES-1:0]                 class_full,
+    output logic           [        CLASSES-1:0][INFLIGHT_W-1:0] class_inflight,
+    input  logic                                                 hold_en,
+    input  logic           [        CLASSES-1:0]                 hold_mask,
+    input  logic           [        CLASSES-1:0][     LEN_W-1:0] hold_length,
+    input  logic           [        CLASSES-1:0][    SLOT_W-1:0] hold_slot,
     // queue-manager responses
-    input  logic                                            rsp_valid,
-    input  qm_rsp_t                                         rsp,
-    output logic                                            rsp_matched,
-    output logic                                            rsp_err_valid,
-    output err_cause_e                                      rsp_err_cause,
-    output logic           [        QUEUE_W-1:0]            rsp_err_queue,
-    output logic                                            timeout_err_valid,
-    output logic           [        QUEUE_W-1:0]            timeout_err_queue,
+    input  logic                                                 rsp_valid,
+    input  qm_rsp_t                                              rsp,
+    output logic                                                 rsp_matched,
+    output logic                                                 rsp_err_valid,
+    output err_cause_e                                           rsp_err_cause,
+    output logic           [        QUEUE_W-1:0]                 rsp_err_queue,
+    output logic                                                 timeout_err_valid,
+    output logic           [        QUEUE_W-1:0]                 timeout_err_queue,
     // fills
-    output logic                                            fill_valid,
-    output fill_t                                           fill,
-    output logic                                            fill_activate,
-    output logic                                            fill_write,
-    output logic           [          LEN_W-1:0]            fill_activate_length,
-    input  logic                                            fill_take,
+    output logic                                                 fill_valid,
+    output fill_t                                                fill,
+    output logic                                                 fill_activate,
+    output logic                                                 fill_write,
+    output logic           [          LEN_W-1:0]                 fill_activate_length,
+    output logic           [         SLOT_W-1:0]                 fill_activate_slot,
+    output logic           [     INFLIGHT_W-1:0]                 fill_inflight,
+    input  logic                                                 fill_take,
     // indirect read
-    input  logic           [TRACKER_ENTRIES-1:0]            ind_select,
-    output tracker_entry_t                                  ind_entry
+    input  logic           [TRACKER_ENTRIES-1:0]                 ind_select,
+    output tracker_entry_t                                       ind_entry
 );
 
   localparam int unsigned ENTRIES = TRACKER_ENTRIES;
@@ -77,6 +81,8 @@ module vhq_qtab_tracker
   logic         [ ENTRIES-1:0]               waiting_q;
   logic         [ ENTRIES-1:0]               hold_q;
   logic         [ ENTRIES-1:0][   LEN_W-1:0] hold_length_q;
+  logic         [ ENTRIES-1:0][  SLOT_W-1:0] hold_slot_q;
+  logic         [ ENTRIES-1:0]               fill_members;
   logic         [ ENTRIES-1:0]               expired_q;
   logic         [ ENTRIES-1:0]               timed_out_q;
   logic         [ ENTRIES-1:0][CYCLES_W-1:0] stamp_q;
@@ -166,6 +172,18 @@ module vhq_qtab_tracker
       end
     end
     return level[0];
+  endfunction
+
+  function automatic logic [INFLIGHT_W-1:0] count_of(
+      input logic [INFLIGHT_PER_QUEUE-1:0] thermometer);
+    logic [INFLIGHT_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < INFLIGHT_PER_QUEUE; k++) begin
+      if (thermometer[k]) begin
+        count = INFLIGHT_W'(k + 1);
+      end
+    end
+    return count;
   endfunction
 
   // Lowest set bit as {found, index}, by a tree of six 2:1 levels
@@ -397,15 +415,27 @@ module vhq_qtab_tracker
   assign fill_write = |(expect_q & candidate_q);
   assign fill_activate = |((waiting_q | hold_q) & candidate_q);
 
+  // A waiting head is the slot being filled. A held queue's head was valid
+  // when it was held and stays in place while it is held.
   always_comb begin
     fill_activate_length = '0;
+    fill_activate_slot   = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       fill_activate_length |= hold_length_q[entry] & {LEN_W{candidate_q[entry]}};
+      fill_activate_slot |= hold_slot_q[entry] & {SLOT_W{candidate_q[entry]}};
     end
     if (|(waiting_q & candidate_q)) begin
       fill_activate_length = candidate_fill_q.length;
+      fill_activate_slot   = candidate_fill_q.slot;
     end
   end
+
+  // Dequeues in flight on the candidate's queue, the candidate included
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_fill_members
+    assign fill_members[entry] = in_flight[entry] && (queue_q[entry] == candidate_fill_q.queue);
+  end
+
+  assign fill_inflight = count_of(at_least(fill_members));
 
   // ---------------------------------------------------------------------------
   // Held queues
@@ -430,7 +460,10 @@ module vhq_qtab_tracker
       assign members[entry] = sub_match_q[entry] && in_flight[entry] &&
           (queue_q[entry][CLASS_W-1:0] == CLASS_W'(cls));
     end
-    assign class_full[cls] = at_least(members) [INFLIGHT_PER_QUEUE-1];
+    logic [INFLIGHT_PER_QUEUE-1:0] thermometer;
+    assign thermometer = at_least(members);
+    assign class_full[cls] = thermometer[INFLIGHT_PER_QUEUE-1];
+    assign class_inflight[cls] = count_of(thermometer);
   end
 
   // The first entry of a held queue to leave announces it, and the others
@@ -543,6 +576,7 @@ module vhq_qtab_tracker
 
       if (do_hold) begin
         hold_length_q[entry] <= hold_length[queue_q[entry][CLASS_W-1:0]];
+        hold_slot_q[entry]   <= hold_slot[queue_q[entry][CLASS_W-1:0]];
       end
 
       if (do_response) begin

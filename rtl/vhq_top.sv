@@ -117,6 +117,7 @@ module vhq_top
   logic                               qtab_csel_event_valid;
   logic                               qtab_csel_event_ready;
   sub_event_t                         qtab_csel_event;
+  queue_ahead_t [CLASSES-1:0]         qtab_csel_ahead;
   logic                               port_csel_reselect_valid;
   logic                               port_csel_reselect_ready;
   reselect_t                          port_csel_reselect;
@@ -230,6 +231,7 @@ module vhq_top
     .qtab_csel_event_valid (qtab_csel_event_valid),
     .qtab_csel_event_ready (qtab_csel_event_ready),
     .qtab_csel_event       (qtab_csel_event),
+    .qtab_csel_ahead       (qtab_csel_ahead),
     .reconcile_length      (reconcile_length),
     .rsp_timeout_cycles    (rsp_timeout_cycles),
     .integ_qtab_scrub_valid(1'b0),
@@ -243,6 +245,11 @@ module vhq_top
     .qtab_errlog_rec       (err_rec[int'(SRC_QTAB)]),
     .qtab_errlog_dropped   (err_dropped_count)
   );
+
+  // The class selector takes the look-ahead once it keeps the views' rows
+  logic unused_ahead;
+
+  assign unused_ahead = ^qtab_csel_ahead;
 
   // ---------------------------------------------------------------------------
   // Class selector

@@ -75,33 +75,34 @@ module tb_qtab;
   // Unit under test
   // ---------------------------------------------------------------------------
 
-  logic                      qtab_init_done;
-  logic                      enq_valid;
-  logic                      enq_ready;
-  enq_t                      enq;
-  logic                      rsp_valid;
-  qm_rsp_t                   rsp;
-  logic                      deq_valid;
-  logic                      deq_ready;
-  deq_cmd_t                  deq;
-  logic                      decide_valid;
-  logic                      decide_ready;
-  decide_t                   decide;
-  logic                      event_valid;
-  logic                      event_ready;
-  sub_event_t                event_data;
-  logic       [   LEN_W-1:0] reconcile_length;
-  logic       [CYCLES_W-1:0] rsp_timeout_cycles;
-  logic                      scrub_valid;
-  logic                      scrub_ready;
-  logic       [   SUB_W-1:0] scrub_row;
-  logic                      ind_valid;
-  ind_req_t                  ind_req;
-  logic                      ind_rsp_valid;
-  ind_rsp_t                  ind_rsp;
-  logic                      errlog_valid;
-  err_rec_t                  errlog_rec;
-  logic       [        15:0] errlog_dropped;
+  logic                        qtab_init_done;
+  logic                        enq_valid;
+  logic                        enq_ready;
+  enq_t                        enq;
+  logic                        rsp_valid;
+  qm_rsp_t                     rsp;
+  logic                        deq_valid;
+  logic                        deq_ready;
+  deq_cmd_t                    deq;
+  logic                        decide_valid;
+  logic                        decide_ready;
+  decide_t                     decide;
+  logic                        event_valid;
+  logic                        event_ready;
+  sub_event_t                  event_data;
+  queue_ahead_t [ CLASSES-1:0] event_ahead;
+  logic         [   LEN_W-1:0] reconcile_length;
+  logic         [CYCLES_W-1:0] rsp_timeout_cycles;
+  logic                        scrub_valid;
+  logic                        scrub_ready;
+  logic         [   SUB_W-1:0] scrub_row;
+  logic                        ind_valid;
+  ind_req_t                    ind_req;
+  logic                        ind_rsp_valid;
+  ind_rsp_t                    ind_rsp;
+  logic                        errlog_valid;
+  err_rec_t                    errlog_rec;
+  logic         [        15:0] errlog_dropped;
 
   vhq_qtab #(
       .NUM_SUBS(NUM_SUBS)
@@ -125,6 +126,7 @@ module tb_qtab;
       .qtab_csel_event_valid (event_valid),
       .qtab_csel_event_ready (event_ready),
       .qtab_csel_event       (event_data),
+      .qtab_csel_ahead       (event_ahead),
       .reconcile_length      (reconcile_length),
       .rsp_timeout_cycles    (rsp_timeout_cycles),
       .integ_qtab_scrub_valid(scrub_valid),
@@ -465,8 +467,48 @@ module tb_qtab;
   // Class selector and decision driver
   // ---------------------------------------------------------------------------
 
-  sub_event_t event_sample;
-  deq_cmd_t   deq_sample;
+  sub_event_t                 event_sample;
+  queue_ahead_t [CLASSES-1:0] ahead_sample;
+  deq_cmd_t                   deq_sample;
+
+  // Checks the look-ahead of one queue: the frame number of its head, the
+  // count in flight and every frame given behind the head.
+  task automatic check_ahead(input int unsigned queue, input queue_ahead_t ahead,
+                             input string where);
+    int unsigned frame;
+    if (ahead.head_seq != SLOT_W'(decided[queue])) begin
+      fail($sformatf(
+           "%s: queue %0d head frame %0d mod 4, model %0d",
+           where,
+           queue,
+           ahead.head_seq,
+           decided[queue]
+           ));
+    end
+    if (ahead.inflight > INFLIGHT_W'(INFLIGHT_PER_QUEUE)) begin
+      fail($sformatf("%s: queue %0d with %0d dequeues in flight", where, queue, ahead.inflight));
+    end
+    for (int i = 0; i < AHEAD_FRAMES; i++) begin
+      frame = decided[queue] + 1 + i;
+      if (!ahead.ahead[i].valid) begin
+        continue;
+      end
+      if (frame >= enqueued[queue]) begin
+        fail($sformatf("%s: queue %0d gives frame %0d of %0d", where, queue, frame, enqueued[queue]
+             ));
+      end else if (!((ahead.ahead[i].length == LEN_W'(frame_length[queue][frame])) ||
+                     (frame_reconcile[queue][frame] && (ahead.ahead[i].length == reconcile_length)))) begin
+        fail($sformatf(
+             "%s: queue %0d frame %0d length %0d, model %0d",
+             where,
+             queue,
+             frame,
+             ahead.ahead[i].length,
+             frame_length[queue][frame]
+             ));
+      end
+    end
+  endtask
 
   task automatic take_event();
     int unsigned sub;
@@ -500,6 +542,7 @@ module tb_qtab;
         fail("activation view does not carry its head");
       end
       check_head(queue, event_sample.decide.length, "activation");
+      check_ahead(queue, ahead_sample[cls], "activation");
       known_valid[sub][cls]  = 1'b1;
       known_length[sub][cls] = event_sample.decide.length;
     end else if (event_sample.kind == SUB_EV_SERVED) begin
@@ -516,6 +559,10 @@ module tb_qtab;
         end
         if (event_sample.view[k].head_valid) begin
           check_head(queue, event_sample.view[k].head_length, "view");
+        end
+        check_ahead(queue, ahead_sample[k], "view");
+        if ((k == int'(event_sample.decide.cls)) && (ahead_sample[k].inflight == '0)) begin
+          fail($sformatf("view of queue %0d without its own dequeue in flight", queue));
         end
         if ((cfg.fill_limit != 0) && event_sample.view[k].backlogged &&
             !event_sample.view[k].head_valid && (in_flight[queue] < INFLIGHT_PER_QUEUE) &&
@@ -819,6 +866,7 @@ module tb_qtab;
     deq_done        = deq_valid && deq_ready;
     event_done      = event_valid && event_ready;
     event_sample    = event_data;
+    ahead_sample    = event_ahead;
     deq_sample      = deq;
     rsp_now         = rsp_valid;
     rsp_now_payload = rsp;
@@ -1434,7 +1482,10 @@ module tb_qtab;
     repeat (cycles) begin
       stray = '{
           queue: QUEUE_W'($urandom_range(NUM_QUEUES - 1)),
-          tag: '{gen: 1'($urandom_range(1)), index: TRACK_W'($urandom_range(TRACKER_ENTRIES - 1))},
+          tag: '{
+              gen: 1'($urandom_range(1)),
+              index: TRACK_W'($urandom_range(TRACKER_ENTRIES - 1))
+          },
           length_valid: 1'b0,
           length: '0
       };
@@ -1450,7 +1501,7 @@ module tb_qtab;
     int unsigned raised;
     int unsigned lost;
     raised = expect_unmatched + expect_range;
-    lost = raised - records_seen();
+    lost   = raised - records_seen();
     $display("MEASURE %s_records_raised %0d", phase, raised);
     $display("MEASURE %s_records_lost %0d", phase, lost);
     if (lost == 0) begin
