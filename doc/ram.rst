@@ -221,7 +221,8 @@ of the flop array, from the testbench. The product has no error injection
 port.
 
 The tests below run on each shape of Section 1.7 from a random initial
-state. A separate test drives the encoder and decoder alone with every single
+state, except ``busy``, which runs on the 32 x 40, 16 x 100 and 32 x 200
+shapes. A separate test drives the encoder and decoder alone with every single
 and double error at every segment width from 1 to 64 bits.
 
 ==========  ===================================================================
@@ -246,6 +247,9 @@ Test        Stimulus and check
             access in the first cycle
 ``stress``  random traffic with correctable flips made in mid-traffic, every
             read checked against the reference rows
+``busy``    the same with user writes in seven cycles of eight, so the repair
+            slots fill and held repairs meet writes to their rows (both are
+            counted and must occur)
 ==========  ===================================================================
 
 The checker bound to every instance asserts the rules below.

@@ -121,6 +121,16 @@ module tb_ram;
   int unsigned reads_checked;
   int unsigned reads_corrected;
 
+  int unsigned slots_full_cycles;
+  int unsigned repairs_cancelled;
+
+  always @(posedge clk) begin
+    if (init_done) begin
+      slots_full_cycles += (&dut.repair_valid_q);
+      repairs_cancelled += $countones(dut.repair_cancel);
+    end
+  end
+
   logic        pending_valid;
   addr_t       pending_addr;
   word_t       pending_data;
@@ -504,8 +514,10 @@ module tb_ram;
   endtask
 
   // Random traffic with bit flips that stay correctable. A flipped row may
-  // be flagged until it is written, and its data must always read back.
-  task automatic test_stress(input int unsigned cycles);
+  // be flagged until it is written, and its data must always read back. With
+  // busy set, user writes take seven cycles in eight, so repairs fill their
+  // slots and meet writes to their rows.
+  task automatic test_stress(input int unsigned cycles, input logic busy = 1'b0);
     addr_t       recent    [4];
     addr_t       row;
     addr_t       read_addr;
@@ -518,7 +530,7 @@ module tb_ram;
     end
 
     repeat (cycles) begin
-      if ($urandom_range(7) == 0) begin
+      if ($urandom_range(busy ? 3 : 7) == 0) begin
         row = random_addr();
         if (!damaged[row]) begin
           damaged[row] = 1'b1;
@@ -535,8 +547,9 @@ module tb_ram;
         end
       end
       read_addr = ($urandom_range(1) != 0) ? recent[$urandom_range(3)] : random_addr();
-      cycle($urandom_range(3) != 0, read_addr, $urandom_range(2) == 0, ($urandom_range(3
-            ) == 0) ? recent[$urandom_range(3)] : random_addr(), random_word());
+      cycle($urandom_range(3) != 0, read_addr, busy ? ($urandom_range(7) != 0) : ($urandom_range(
+            2) == 0), ($urandom_range(3) == 0) ? recent[$urandom_range(3)] : random_addr(),
+            random_word());
     end
     idle(1);
   endtask
@@ -558,6 +571,8 @@ module tb_ram;
     string test_name;
 
     errors = 0;
+    slots_full_cycles = 0;
+    repairs_cancelled = 0;
     reads_checked = 0;
     reads_corrected = 0;
     rd_en = 1'b0;
@@ -583,11 +598,18 @@ module tb_ram;
       "repair": test_repair();
       "reset":  test_reset();
       "stress": test_stress(6000);
+      "busy": begin
+        test_stress(6000, 1'b1);
+        if (slots_full_cycles == 0) fail("the repair slots never filled");
+        if (repairs_cancelled == 0) fail("no held repair met a user write");
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
     idle(2);
     $display("tb_ram: %0d reads checked, %0d corrected", reads_checked, reads_corrected);
+    $display("tb_ram: repair slots full in %0d cycles, %0d repairs cancelled", slots_full_cycles,
+             repairs_cancelled);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -335,3 +335,25 @@ ram_tiled_mirror_stress_F     := dv/ram/tb_ram.f
 ram_tiled_mirror_stress_TOP   := tb_ram
 ram_tiled_mirror_stress_SEEDS := 1 2
 ram_tiled_mirror_stress_ARGS  := $(RAM_TILED_MIRROR_G) +test=stress
+
+# -----------------------------------------------------------------------------
+# Repair slots behind a busy write port
+# -----------------------------------------------------------------------------
+
+TESTS += ram_flops_busy
+ram_flops_busy_F     := dv/ram/tb_ram.f
+ram_flops_busy_TOP   := tb_ram
+ram_flops_busy_SEEDS := 1 2
+ram_flops_busy_ARGS  := $(RAM_FLOPS_G) +test=busy
+
+TESTS += ram_flops_mirror_busy
+ram_flops_mirror_busy_F     := dv/ram/tb_ram.f
+ram_flops_mirror_busy_TOP   := tb_ram
+ram_flops_mirror_busy_SEEDS := 1 2
+ram_flops_mirror_busy_ARGS  := $(RAM_FLOPS_MIRROR_G) +test=busy
+
+TESTS += ram_wide_mirror_busy
+ram_wide_mirror_busy_F     := dv/ram/tb_ram.f
+ram_wide_mirror_busy_TOP   := tb_ram
+ram_wide_mirror_busy_SEEDS := 1 2
+ram_wide_mirror_busy_ARGS  := $(RAM_WIDE_MIRROR_G) +test=busy
