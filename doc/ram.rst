@@ -62,9 +62,13 @@ the read returns the old row. Both ports may be used in every cycle.
 ``rd_data`` and the flags come from the storage through the decoder without
 a register, so the consumer gets the rest of the cycle. By the synthesis
 estimate at the slow corner, the 2048 x 400 mirrored wrapper delivers them
-about 1.2 ns after the clock edge and needs ``wr_en``, ``wr_addr`` and
-``wr_data`` about 1.25 ns before it, out of 2.353 ns. Logic on either side
-must fit in the remaining 1.1 ns.
+about 1.2 ns after the clock edge, and it meets the 2.353 ns clock (with
+14 ps to spare) when ``wr_en``, ``wr_addr`` and ``wr_data`` arrive 0.7 ns
+after the edge, the input delay that the constraints set. Logic after the
+read port must therefore fit in the remaining 1.1 ns, and logic before the
+write port in 0.7 ns. The figures come from ``make synth-unit
+UNIT=vhq_ram_1r1w FLIST=rtl/vhq_ram.f PARAMS="DEPTH=2048 WIDTH=400
+MIRROR=1"``.
 
 1.3 Error correction
 ====================
