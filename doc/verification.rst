@@ -143,7 +143,11 @@ its head was chosen when it became backlogged again.
 
 The DWRR check keeps each deficit as a range. A round that began before a
 commit may credit the quantum from before it, so the first credit of each
-subscriber after a commit may use either quantum. A pause since a
+subscriber after a commit may use either quantum. The interface
+specification does not say whether a commit of new quanta keeps the order of
+the group's ring, so until each subscriber of such a group has been credited
+once after the commit, the model does not check the order of visits or where
+a visit ended. A pause since a
 subscriber's last command may have re-headed or deferred it, and the
 interface specification does not say whether a deferral keeps the deficit,
 so after such a pause the visit may end early and the deficit may restart
@@ -330,10 +334,10 @@ Test                                Stimulus                                    
                                     of class 2 or 3 of 4 to 43 cycles at every  deficits, fluid measure only     dwrr_pause_in_visit
                                     offset 0 to 63, twice, two subscribers
                                     hold one class, two hold both
-``top_dr14_commit``                 as ``top_dr14_activation``, with a commit   conservation, DWRR deficits      decision_in_commit_window
-                                    of new quanta and group weights written at  across each commit
-                                    every offset 0 to 63 (reduced build of 128
-                                    subscribers)
+``top_dr14_commit``                 as ``top_dr14_activation``, with a commit   conservation, DWRR deficits      decision_in_commit_window,
+                                    of new quanta and group weights written     across each commit               event_N_before_command
+                                    twice at every offset 0 to 63 (reduced
+                                    build of 128 subscribers)
 ``top_pfc_toggle_dwrr``             8 subscribers of one DWRR group with        DWRR fairness, PFC rule, drain   decision_near_pause,
                                     quanta 600 to 1,800, classes 2 to 4 kept                                     dwrr_pause_in_visit
                                     backlogged, each class paused and released
@@ -399,9 +403,10 @@ command of group 0. The group decides every 22 to 60 cycles, so the window
 spans its next decision and every offset before that choice. Each test counts
 the distance from every event to the next command of the group and fails
 unless every distance from 0 to the decision latency plus two was hit, so one
-event fell in the cycle the group was chosen. For a commit the distance is
-taken from the write of ``COMMIT``, which the bank swap follows by the check
-of every row. In ``top_dr14_pause`` the fluid reference is a measure only,
+event fell in the cycle the group was chosen. ``top_dr14_commit`` writes
+``COMMIT`` at every offset twice, with 128 commits in all. The bank swap follows
+the write by the check of every row and cannot be seen at the ports, so there
+the distances are cover points only. In ``top_dr14_pause`` the fluid reference is a measure only,
 because a subscriber deferred while its only class is paused is not paid back
 for the rounds it missed. ``top_r2_6_small_among_large`` ends in a block
 reset, because its 2,032 large frames would take six million cycles to
@@ -432,8 +437,9 @@ ONLY=top``.
 Test                                Result    Failing check
 ==================================  ========  =========================================
 ``top_smoke``                       pass
-``top_uc1_dwrr_rate``               fail      2.0005 cycles per decision over 100,000
-                                              decisions against 2.00
+``top_uc1_dwrr_rate``               fail      2.0006 cycles per decision over 100,000
+                                              decisions against 2.00, DWRR within
+                                              0.09 of the bound over whole rounds
 ``top_vt_wrap``                     pass
 ``top_small_quantum``               pass
 ``top_back_to_back_port``           pass
@@ -453,24 +459,27 @@ Test                                Result    Failing check
 ``top_dr01_lone_reactivate``        pass
 ``top_dr02_no_double_serve``        pass
 ``top_dr03_quantum_above_frame``    pass
-``top_dr05_tiny_quantum``           pass      0.76 ns to spare on the lead check
+``top_dr05_tiny_quantum``           fail      ports 1 and 2 run 4,019 ns ahead of the
+                                              wire against a 4,000-ns lead window,
+                                              port 0 at 1.077 of line rate
 ``top_dr07_rate_change``            pass
 ``top_dr10_idle_restart``           pass
 ``top_blocked_group_vt``            pass
 ``top_blocked_class_vt``            pass
-``top_line_rate_group``             fail      22.0 cycles per decision against 11.42
+``top_line_rate_group``             fail      22.01 cycles per decision against 11.42
 ``top_line_rate_sub``               fail      22.0 cycles per decision against 11.42
 ``top_line_rate_300``               fail      22.0 cycles per decision against 11.42
 ``top_dr14_activation``             pass
-``top_dr14_pause``                  pass      fluid measure 1.07 of the DWRR bound
+``top_dr14_pause``                  pass      fluid measure 0.67 of the DWRR bound
 ``top_dr14_commit``                 pass
-``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.61 of the bound, 0.50
+``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.42 of the bound, 0.43
                                               over whole rounds
 ``top_dr16_quantum_raise``          fail      no large frame sent in 40,000 cycles
                                               after the commit, lag 40,512 bytes
                                               against 36,864
-``top_r2_6_small_among_large``      fail      3,070 cycles between the small
-                                              sender's frames against 11.42
+``top_r2_6_small_among_large``      fail      22.0 cycles between the small sender's
+                                              frames against 11.42 (the group's
+                                              turnaround), other ports 11.0
 ``top_uc1_mixed``                   fail      heap engines not built: WF2Q+ groups are
                                               served by DWRR
 ``top_r2_5_mass_eligible``          fail      22.0 cycles per decision against 11.42
@@ -478,7 +487,7 @@ Test                                Result    Failing check
                                               fluid bound
 ``top_heap_back_to_back``           fail      heap engines not built: 22.0 cycles
                                               per decision, replay and fluid bound
-``top_heap_weight_change``          fail      heap engines not built: share 0.252
+``top_heap_weight_change``          fail      heap engines not built: share 0.240
                                               against 0.333
 ``top_heap_ninth_group``            fail      no status bit named for a refused move,
                                               WF2Q+ groups served by DWRR

@@ -97,6 +97,7 @@ package vhq_tb_pkg;
     int        group_subs           [     GROUPS_MAX] [           $];
     int        quantum_max          [       SUBS_MAX];
     bit        credit_either        [       SUBS_MAX];
+    bit        order_either         [       SUBS_MAX];
     int        profile_shadow       [ CLASS_PROFILES] [FAIR_CLASSES];
     int        profile_active       [ CLASS_PROFILES] [FAIR_CLASSES];
     port_row_t port_shadow          [      PORTS_MAX];
@@ -210,6 +211,7 @@ package vhq_tb_pkg;
         sub_old[s]    = sub_shadow[s];
         quantum_max[s] = 0;
         credit_either[s] = 1'b0;
+        order_either[s] = 1'b0;
       end
       foreach (group_recip_shadow[g]) begin
         group_recip_shadow[g] = 0;
@@ -323,6 +325,16 @@ package vhq_tb_pkg;
         group_subs[sub_active[s].group].push_back(s);
         if (sub_active[s].quantum != sub_old[s].quantum) credit_either[s] = 1'b1;
         if (sub_active[s].quantum > quantum_max[s]) quantum_max[s] = sub_active[s].quantum;
+      end
+
+      // The interface does not say whether a commit of new quanta keeps the
+      // order of the group's ring, so every subscriber of such a group may see
+      // it change once.
+      foreach (group_subs[g]) begin
+        bit changed;
+        changed = 1'b0;
+        foreach (group_subs[g][i]) if (credit_either[group_subs[g][i]]) changed = 1'b1;
+        if (changed) foreach (group_subs[g][i]) order_either[group_subs[g][i]] = 1'b1;
       end
       profile_active = profile_shadow;
       port_active = port_shadow;
@@ -732,7 +744,7 @@ package vhq_tb_pkg;
         // the previous visit must have ended because its deficit no longer
         // covered this frame, and no other subscriber came back since
         if (sub_idle_dwrr[sub] == 1'b0 && sub_last_visit[sub] >= 0 && !sub_maybe_idle[sub] &&
-            !reselected) begin
+            !reselected && !order_either[sub]) begin
           if (deficit_lo[sub] >= length)
             fail($sformatf(
                  "group %0d left subscriber %0d with deficit %0d, which covered its next frame of %0d bytes",
@@ -754,7 +766,10 @@ package vhq_tb_pkg;
         end
         note_visit(group, sub);
         group_run_sub[group] = sub;
-        if (!window) credit_either[sub] = 1'b0;
+        if (!window) begin
+          credit_either[sub] = 1'b0;
+          order_either[sub]  = 1'b0;
+        end
         hit("dwrr_visit");
       end else if (deficit_lo[sub] < length && !group_has_other(group, sub)) begin
         // alone in its ring: the next round credits it again, and where the
