@@ -354,6 +354,14 @@ Commit against decisions in flight             a decision uses the bank that
                                                was active in the cycle its
                                                group was chosen, to its end
 Write of a shadow row during a commit          held until the commit ends
+Late indirect answer and a later access        the later access ends only with
+                                               its own answer, and the late
+                                               answer is dropped and counted in
+                                               ``IND_STALE``
+Access to a unit that still owes a late        sent in the cycle after that
+answer                                         answer arrives, and the wait
+                                               counts toward its 256-cycle
+                                               time-out
 =============================================  ================================
 
 7 Registers

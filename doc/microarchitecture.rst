@@ -45,8 +45,9 @@ the register is still full as an overflow.
 
 RAM-backed registers are reached through an indirect request
 (``csr_<unit>_ind_valid`` with ``ind_req_t``, a one-cycle pulse) and a response
-(``<unit>_csr_ind_valid`` with ``ind_rsp_t``, a one-cycle pulse). The CSR unit
-has at most one request outstanding in the whole block.
+(``<unit>_csr_ind_valid`` with ``ind_rsp_t``, a one-cycle pulse). The register file
+has at most one access open. ``vhq_ind_route`` in the top sends each unit one
+request at a time and returns the access's tag with each answer.
 
 1.2 Lanes
 =========
