@@ -399,10 +399,11 @@ Test                        Stimulus and check
 ``port_random``             random weights, tiers, rates, pauses, XOFF and swaps
 ``port_tier``               committed group against two excess groups
 ``port_errors``             out-of-order records and a backlog count underflow
-``port_serve``              records returned from the class selector's copy of each
-                            decision, both streams ready at random (40% and 60%),
-                            every frame decided once and the queue table never
-                            first
+``port_serve``              records returned 2 to 13 cycles after the class
+                            selector takes each decision, both streams ready at
+                            random (40% and 60%), so some records return before
+                            the queue table has taken the decision, every frame
+                            decided once and the queue table never first
 ``port_loop``               lone group with 64-byte frames, record returned six
                             cycles after the class selector takes the decision
 ``port_buffer``             single frames added at random to 32 groups, records

@@ -175,6 +175,7 @@ module tb_port;
   logic            [             39:0]      model_last           [  NG];
   pending_t                                 records              [   $];
   decide_t                                  served_copies        [   $];
+  longint unsigned                          records_ahead_of_view = 0;
   int unsigned                              backlog              [  NG] [ 8];
   logic            [GROUP_W+CLASS_W:0]      backlog_events       [   $];
   int unsigned                              next_sub = 0;
@@ -568,6 +569,8 @@ module tb_port;
             finish_rounding[g] = stamp_rounding(rec.head.length, r);
           end
           GROUP_EV_SERVED: begin
+            if (served_copies.size() != 0 && served_copies[0].group == rec.group)
+              records_ahead_of_view++;
             // stamps of the head just served
             if (dut.group_q[g].start != model_start[g] || dut.group_q[g].finish != model_finish[g])
               fail($sformatf(

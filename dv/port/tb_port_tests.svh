@@ -784,7 +784,7 @@ task automatic test_serve();
   loop_from_serve = 1'b1;
   ready_percent = 60;
   serve_ready_percent = 40;
-  served_delay_min = 5;
+  served_delay_min = 1;
   served_delay_max = 12;
   for (int p = 0; p < 8; p++) begin
     lead_ns[0][p] = 20000;
@@ -797,8 +797,11 @@ task automatic test_serve();
   end
   while (decisions < total && cyc < 80000) @(posedge clk);
   wait_cycles(100);
-  $display("MEASURE serve decisions %0d of %0d in %0d cycles", decisions, total, cyc);
+  $display("MEASURE serve decisions %0d of %0d in %0d cycles, %0d records ahead of their view",
+           decisions, total, cyc, records_ahead_of_view);
   if (decisions != total) fail($sformatf("%0d of %0d frames decided", decisions, total));
+  if (records_ahead_of_view == 0)
+    fail("no group record came back before the queue table took its decision");
   if (served_copies.size() != 0) fail("a decision never reached the queue table");
   if (!all_idle()) fail("groups still in flight after the drain");
   for (int g = 0; g < NG; g++) if (active[g]) fail($sformatf("group %0d still active", g));
