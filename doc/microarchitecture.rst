@@ -435,11 +435,12 @@ Stream                  From      To        Payload              Pass
 ``csel_dwrr_head``      vhq_csel  vhq_dwrr  ``sub_head_t``       loop (``SUB_EV_SERVED``)
 ``dwrr_port_head``      vhq_dwrr  vhq_port  ``group_head_t``     loop (``GROUP_EV_SERVED``)
 ``port_qtab_decide``    vhq_port  vhq_qtab  ``decide_t``         view
-``qtab_csel_event``     vhq_qtab  vhq_csel  ``sub_look_t``       view and activations, new type
+``qtab_csel_event``     vhq_qtab  vhq_csel  ``sub_event_t``      view and activations
 ======================  ========  ========  ===================  =============================
 
-``sub_look_t`` is ``sub_event_t`` with a ``queue_ahead_t`` for every class.
-The table below gives the fields of ``queue_ahead_t``.
+Every record of ``qtab_csel_event`` comes with ``qtab_csel_ahead``, a
+``queue_ahead_t`` for every class, valid with it (``sub_look_t`` holds the
+two together). The table below gives the fields of ``queue_ahead_t``.
 
 ============  ======  ==========================================================
 Field         Bits    Meaning
