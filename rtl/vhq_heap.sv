@@ -47,6 +47,7 @@ module vhq_heap
   localparam int unsigned FREE_ADDR_W = $clog2(ENTRIES);
   localparam int unsigned OPQ_DEPTH = 4;
   localparam int unsigned OPQ_W = $clog2(OPQ_DEPTH + 1);
+  localparam int unsigned OPQ_INDEX_W = $clog2(OPQ_DEPTH);
   localparam int unsigned SWEEP_W = SUB_INDEX_W + 1;
   localparam int unsigned SOURCES = HEAP_LEVELS + 1;
 
@@ -180,6 +181,9 @@ module vhq_heap
   logic              [     OPQ_DEPTH-1:0]      opq_report_q;
   logic              [         OPQ_W-1:0]      opq_count_q;
   logic                                        opq_issue;
+  heap_op_t          [     OPQ_DEPTH-1:0]      opq_next;
+  logic              [     OPQ_DEPTH-1:0]      opq_report_next;
+  logic              [         OPQ_W-1:0]      opq_count_next;
   logic                                        settled;
 
   // tree and free list
@@ -188,9 +192,9 @@ module vhq_heap
   logic                                        old_valid;
   slot_state_e                                 old_state;
   heap_node_t                                  old_node;
-  logic              [ HEAP_LEVELS-1:0]        level_corrected;
-  logic              [ HEAP_LEVELS-1:0]        level_lost;
-  logic              [ HEAP_LEVELS-1:0][INDEX_W-1:0] level_row;
+  logic              [ HEAP_LEVELS-1:1]        level_corrected;
+  logic              [ HEAP_LEVELS-1:1]        level_lost;
+  logic              [ HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
   logic                                        free_init_done;
   logic                                        free_alloc_valid;
   heap_pos_t                                   free_alloc_pos;
@@ -220,6 +224,8 @@ module vhq_heap
   // errors
   logic              [     SOURCES-1:0]        source_corrected;
   logic              [     SOURCES-1:0]        source_lost;
+  logic                                        error_found;
+  err_rec_t                                    error_next;
   logic              [     SOURCES-1:0][10:0]  source_row;
 
   // ---------------------------------------------------------------------------
@@ -757,40 +763,41 @@ module vhq_heap
   assign opq_issue = (opq_count_q != '0) && !sweep_busy_q;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
+  always_comb begin
+    opq_next       = opq_q;
+    opq_report_next = opq_report_q;
+    opq_count_next = opq_count_q;
+    if (opq_issue) begin
+      for (int slot = 0; slot < OPQ_DEPTH - 1; slot++) begin
+        opq_next[slot]        = opq_next[slot+1];
+        opq_report_next[slot] = opq_report_next[slot+1];
+      end
+      opq_count_next = opq_count_next - 1'b1;
+    end
+    if (commit) begin
+      for (int index = 0; index < 2; index++) begin
+        if (index < int'(commit_ops)) begin
+          opq_next[OPQ_INDEX_W'(opq_count_next)]        = commit_op[index];
+          opq_report_next[OPQ_INDEX_W'(opq_count_next)] = report_next;
+          opq_count_next                  = opq_count_next + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      opq_count_q  <= '0;
-      opq_q        <= '0;
-      opq_report_q <= '0;
+      opq_count_q <= '0;
     end else if (sweep_start) begin
       opq_count_q <= '0;
     end else begin
-      heap_op_t [OPQ_DEPTH-1:0] queue;
-      logic [OPQ_DEPTH-1:0] report;
-      logic [OPQ_W-1:0] count;
-      queue  = opq_q;
-      report = opq_report_q;
-      count  = opq_count_q;
-      if (opq_issue) begin
-        for (int slot = 0; slot < OPQ_DEPTH - 1; slot++) begin
-          queue[slot]  = queue[slot+1];
-          report[slot] = report[slot+1];
-        end
-        count = count - 1'b1;
-      end
-      if (commit) begin
-        for (int index = 0; index < 2; index++) begin
-          if (index < int'(commit_ops)) begin
-            queue[count]  = commit_op[index];
-            report[count] = report_next;
-            count         = count + 1'b1;
-          end
-        end
-      end
-      opq_q        <= queue;
-      opq_report_q <= report;
-      opq_count_q  <= count;
+      opq_count_q <= opq_count_next;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    opq_q        <= opq_next;
+    opq_report_q <= opq_report_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -927,41 +934,43 @@ module vhq_heap
     assign source_row[level+1]       = 11'(level_row[level]);
   end
 
+  always_comb begin
+    error_found = 1'b0;
+    error_next  = '0;
+    error_next.source = SRC_HEAP;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (!error_found && source_lost[source]) begin
+        error_found      = 1'b1;
+        error_next.cause = ERR_RAM_UNCORRECTED;
+        error_next.ram   = 4'(source);
+        error_next.index = {3'(ENGINE), source_row[source]};
+      end
+    end
+    for (int source = 0; source < SOURCES; source++) begin
+      if (!error_found && source_corrected[source]) begin
+        error_found      = 1'b1;
+        error_next.cause = ERR_RAM_CORRECTED;
+        error_next.ram   = 4'(source);
+        error_next.index = {3'(ENGINE), source_row[source]};
+      end
+    end
+    if (!error_found && (drop_record || (commit && event_error))) begin
+      error_found      = 1'b1;
+      error_next.cause = ERR_GROUP_EVENT;
+      error_next.ram   = '0;
+      error_next.index = {3'(ENGINE), 11'(drop_record ? csel_heap_head.decide.sub :
+                                          exec_event_q.record.decide.sub)};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       heap_errlog_valid <= 1'b0;
       heap_errlog_rec   <= '0;
     end else begin
-      logic found;
-      found             = 1'b0;
-      heap_errlog_valid <= 1'b0;
-      for (int source = 0; source < SOURCES; source++) begin
-        if (!found && source_lost[source]) begin
-          found                  = 1'b1;
-          heap_errlog_valid      <= 1'b1;
-          heap_errlog_rec.cause  <= ERR_RAM_UNCORRECTED;
-          heap_errlog_rec.source <= SRC_HEAP;
-          heap_errlog_rec.ram    <= 4'(source);
-          heap_errlog_rec.index  <= {3'(ENGINE), source_row[source]};
-        end
-      end
-      for (int source = 0; source < SOURCES; source++) begin
-        if (!found && source_corrected[source]) begin
-          found                  = 1'b1;
-          heap_errlog_valid      <= 1'b1;
-          heap_errlog_rec.cause  <= ERR_RAM_CORRECTED;
-          heap_errlog_rec.source <= SRC_HEAP;
-          heap_errlog_rec.ram    <= 4'(source);
-          heap_errlog_rec.index  <= {3'(ENGINE), source_row[source]};
-        end
-      end
-      if (!found && (drop_record || (commit && event_error))) begin
-        heap_errlog_valid      <= 1'b1;
-        heap_errlog_rec.cause  <= ERR_GROUP_EVENT;
-        heap_errlog_rec.source <= SRC_HEAP;
-        heap_errlog_rec.ram    <= '0;
-        heap_errlog_rec.index  <= {3'(ENGINE), 11'(drop_record ? csel_heap_head.decide.sub :
-                                                   exec_event_q.record.decide.sub)};
+      heap_errlog_valid <= error_found;
+      if (error_found) begin
+        heap_errlog_rec <= error_next;
       end
     end
   end

@@ -116,14 +116,10 @@ package vhq_heap_pkg;
   localparam int unsigned MAP_W = $bits(heap_map_t);
 
   // ---------------------------------------------------------------------------
-  // RAM numbers in error records
+  // Error source
   // ---------------------------------------------------------------------------
 
-  localparam logic [3:0] RAM_MAP = 4'd0;
-  localparam logic [3:0] RAM_FREE = 4'd1;
-  localparam logic [3:0] RAM_LEVEL_BASE = 4'd1;
-
-  // The package has no heap source yet; see the datasheet.
+  // Heap engines report as source 6 until the shared package names it.
   localparam err_source_e SRC_HEAP = err_source_e'(4'd6);
 
   // ---------------------------------------------------------------------------
@@ -131,49 +127,13 @@ package vhq_heap_pkg;
   // ---------------------------------------------------------------------------
   // Ties keep the left operand, so every minimum below is deterministic.
 
-  function automatic logic finish_less(input heap_sum_t a, input heap_sum_t b);
-    if (!a.valid) begin
-      return 1'b0;
-    end
-    if (!b.valid) begin
-      return 1'b1;
-    end
-    if (a.node.tier != b.node.tier) begin
-      return a.node.tier == TIER_COMMITTED;
-    end
-    return stamp_before(a.node.finish, b.node.finish);
-  endfunction
+  typedef struct packed {
+    logic               valid;
+    tier_e              tier;
+    logic [STAMP_W-1:0] stamp;
+  } heap_order_t;
 
-  function automatic logic start_less(input heap_sum_t a, input heap_sum_t b);
-    if (!a.valid) begin
-      return 1'b0;
-    end
-    if (!b.valid) begin
-      return 1'b1;
-    end
-    if (a.node.tier != b.node.tier) begin
-      return a.node.tier == TIER_COMMITTED;
-    end
-    return stamp_before(a.node.start, b.node.start);
-  endfunction
-
-  function automatic heap_sum_t finish_min(input heap_sum_t a, input heap_sum_t b);
-    return finish_less(b, a) ? b : a;
-  endfunction
-
-  function automatic heap_sum_t start_min(input heap_sum_t a, input heap_sum_t b);
-    return start_less(b, a) ? b : a;
-  endfunction
-
-  function automatic heap_key_t key_of(input heap_sum_t a);
-    heap_key_t result;
-    result.valid = a.valid;
-    result.tier  = a.node.tier;
-    result.start = a.node.start;
-    return result;
-  endfunction
-
-  function automatic logic key_less(input heap_key_t a, input heap_key_t b);
+  function automatic logic order_less(input heap_order_t a, input heap_order_t b);
     if (!a.valid) begin
       return 1'b0;
     end
@@ -183,25 +143,49 @@ package vhq_heap_pkg;
     if (a.tier != b.tier) begin
       return a.tier == TIER_COMMITTED;
     end
-    return stamp_before(a.start, b.start);
+    return stamp_before(a.stamp, b.stamp);
+  endfunction
+
+  function automatic heap_sum_t finish_min(input heap_sum_t a, input heap_sum_t b);
+    heap_order_t a_order;
+    heap_order_t b_order;
+    a_order = '{valid: a.valid, tier: a.node.tier, stamp: a.node.finish};
+    b_order = '{valid: b.valid, tier: b.node.tier, stamp: b.node.finish};
+    return order_less(b_order, a_order) ? b : a;
+  endfunction
+
+  function automatic heap_sum_t start_min(input heap_sum_t a, input heap_sum_t b);
+    heap_order_t a_order;
+    heap_order_t b_order;
+    a_order = '{valid: a.valid, tier: a.node.tier, stamp: a.node.start};
+    b_order = '{valid: b.valid, tier: b.node.tier, stamp: b.node.start};
+    return order_less(b_order, a_order) ? b : a;
   endfunction
 
   function automatic heap_key_t key_min(input heap_key_t a, input heap_key_t b);
-    return key_less(b, a) ? b : a;
+    heap_order_t a_order;
+    heap_order_t b_order;
+    a_order = '{valid: a.valid, tier: a.tier, stamp: a.start};
+    b_order = '{valid: b.valid, tier: b.tier, stamp: b.start};
+    return order_less(b_order, a_order) ? b : a;
   endfunction
 
   // The two smallest waiting keys of both sides: the loser of the first
   // compare meets the winner's own second.
   function automatic heap_mins_t mins_merge(input heap_mins_t a, input heap_mins_t b);
     heap_mins_t result;
+    heap_key_t  a_key;
+    heap_key_t  b_key;
     result.eligible = finish_min(a.eligible, b.eligible);
     result.bound    = finish_min(a.bound, b.bound);
-    if (start_less(b.waiting, a.waiting)) begin
+    a_key = '{valid: a.waiting.valid, tier: a.waiting.node.tier, start: a.waiting.node.start};
+    b_key = '{valid: b.waiting.valid, tier: b.waiting.node.tier, start: b.waiting.node.start};
+    if (start_min(a.waiting, b.waiting) != a.waiting) begin
       result.waiting      = b.waiting;
-      result.waiting_next = key_min(key_of(a.waiting), b.waiting_next);
+      result.waiting_next = key_min(a_key, b.waiting_next);
     end else begin
       result.waiting      = a.waiting;
-      result.waiting_next = key_min(a.waiting_next, key_of(b.waiting));
+      result.waiting_next = key_min(a.waiting_next, b_key);
     end
     return result;
   endfunction

@@ -26,9 +26,9 @@ module vhq_heap_tree
     // root minima
     output heap_mins_t                          root_mins,
     // RAM errors, one flag pair per level RAM
-    output logic        [LEVELS-1:0]            level_corrected,
-    output logic        [LEVELS-1:0]            level_lost,
-    output logic        [LEVELS-1:0][INDEX_W-1:0] level_row
+    output logic        [LEVELS-1:1]            level_corrected,
+    output logic        [LEVELS-1:1]            level_lost,
+    output logic        [LEVELS-1:1][INDEX_W-1:0] level_row
 );
 
   localparam int unsigned DEEPEST = LEVELS - 1;
@@ -56,13 +56,13 @@ module vhq_heap_tree
   pass_t       [STEPS-1:0]              step_out_pass;
 
   // level RAM ports, indexed by level
-  logic        [LEVELS-1:0]             level_rd_en;
-  logic        [LEVELS-1:0][INDEX_W-1:0] level_rd_row;
-  heap_row_t   [LEVELS-1:0]             level_rd_data;
-  logic        [LEVELS-1:0]             level_wr_en;
-  logic        [LEVELS-1:0][INDEX_W-1:0] level_wr_row;
-  heap_row_t   [LEVELS-1:0]             level_wr_data;
-  logic        [LEVELS-1:0]             level_init_done;
+  logic        [LEVELS-1:1]             level_rd_en;
+  logic        [LEVELS-1:1][INDEX_W-1:0] level_rd_row;
+  heap_row_t   [LEVELS-1:1]             level_rd_data;
+  logic        [LEVELS-1:1]             level_wr_en;
+  logic        [LEVELS-1:1][INDEX_W-1:0] level_wr_row;
+  heap_row_t   [LEVELS-1:1]             level_wr_data;
+  logic        [LEVELS-1:1]             level_init_done;
   logic        [LEVELS-1:0]             level_old_valid;
   slot_state_e [LEVELS-1:0]             level_old_state;
   heap_node_t  [LEVELS-1:0]             level_old_node;
@@ -282,17 +282,6 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
   // Level RAMs
   // ---------------------------------------------------------------------------
-
-  assign level_rd_en[0]   = 1'b0;
-  assign level_rd_row[0]  = '0;
-  assign level_wr_en[0]   = 1'b0;
-  assign level_wr_row[0]  = '0;
-  assign level_wr_data[0] = '0;
-  assign level_rd_data[0] = '0;
-  assign level_init_done[0] = 1'b1;
-  assign level_corrected[0] = 1'b0;
-  assign level_lost[0]      = 1'b0;
-  assign level_row[0]       = '0;
 
   for (genvar level = 1; level < LEVELS; level++) begin : g_level
     localparam int unsigned ROWS = level_rows(level);

@@ -36,9 +36,9 @@ module vhq_heap_chk
     input heap_map_t                                       map_ram_wr_data,
     // tree
     input logic                                            tree_busy,
-    input logic          [                HEAP_LEVELS-1:0] level_wr_en,
-    input logic          [HEAP_LEVELS-1:0][    INDEX_W-1:0] level_wr_row,
-    input heap_row_t     [                HEAP_LEVELS-1:0] level_wr_data,
+    input logic          [                HEAP_LEVELS-1:1] level_wr_en,
+    input logic          [HEAP_LEVELS-1:1][    INDEX_W-1:0] level_wr_row,
+    input heap_row_t     [                HEAP_LEVELS-1:1] level_wr_data,
     input heap_entry_t                                     root_q
 );
 
@@ -115,9 +115,10 @@ module vhq_heap_chk
         node = (level == 0) ? root_q : tree_shadow[level_base(level) + index];
         for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
           children[lane] = tree_shadow[level_base(level + 1) + index * ROW_ENTRIES + lane];
-          if (finish_less(children[lane].mins.eligible, node.mins.eligible) ||
-              start_less(children[lane].mins.waiting, node.mins.waiting) ||
-              finish_less(children[lane].mins.bound, node.mins.bound)) begin
+          if ((finish_min(node.mins.eligible, children[lane].mins.eligible) !=
+               node.mins.eligible) ||
+              (start_min(node.mins.waiting, children[lane].mins.waiting) != node.mins.waiting) ||
+              (finish_min(node.mins.bound, children[lane].mins.bound) != node.mins.bound)) begin
             return 1'b0;
           end
         end

@@ -1,0 +1,319 @@
+.. ============================================================================
+.. heap.rst
+.. Heap engine datasheet
+.. ============================================================================
+
+===============
+1 Heap engine
+===============
+
+1.1 Design
+==========
+
+``vhq_heap`` schedules the subscribers of one group by WF2Q+ as Bennett and
+Zhang define it: the next head is the child with the smallest finish among
+the children whose start has reached the group's virtual time V at the moment
+of the choice. The top level holds ``NUM_HEAPS`` engines (eight at full size,
+two in the reduced build, one in the tiny build), each bound at run time to
+one group.
+
+Every child of the group sits in one entry of a 4-ary tree of 341 entries
+(21 in the tiny build) with levels of 1, 4, 16, 64 and 256 entries. The
+entries of a level are stored four to a row, one level per RAM, and the root
+is a register. An entry keeps its child and head (class, length, tier, start
+and finish) in one place from activation until the child leaves, so every
+change is a write to one known position. The position of each child is held
+in the child-to-slot map.
+
+Each entry also holds the minima of its subtree, recomputed from its own
+child and the row of its four children whenever that path is written:
+
+* the eligible heap, the smallest (tier, finish) among eligible entries;
+* the waiting heap, the smallest (tier, start) among waiting entries, and the
+  (tier, start) of the next waiting entry after it;
+* the waiting bound, the smallest (tier, finish) among waiting entries.
+
+Both heaps are therefore 4-ary trees ordered by their own keys at every
+level, interleaved in the same rows, and the root register holds the eligible
+root, the waiting root and the exact waiting bound. Minima that are not valid
+are all zero. Keys compare the tier first (committed before excess) and then
+the 32-bit stamp by the sign of the difference, and ties keep the left
+operand, so every minimum is deterministic.
+
+The group's committed head is an entry in the HEAD state, which belongs to
+neither heap. V, the head's position and its node are kept in flops beside
+the root.
+
+1.2 Ports and parameters
+========================
+
+The table below gives the ports. Every port is synchronous to ``clk``, and
+``rst_n`` is the block's synchronized active-low reset.
+
+==============================  =========  ==================================================
+Port                            Direction  Behaviour
+==============================  =========  ==================================================
+``heap_init_done``              out        high once the map, tree and free-position RAMs
+                                           are cleared
+``reconf_heap_bind_valid``      in         the engine is bound to a group
+``reconf_heap_bind_group``      in         the bound group
+``heap_reconf_clearing``        out        high during reset clearing and a binding sweep
+``heap_reconf_children``        out        children held, head included (0 to 341)
+``csel_heap_head``              in         ``sub_head_t`` records of the bound group,
+                                           valid/ready
+``heap_port_head``              out        ``group_head_t`` records, valid/ready
+``integ_heap_delete_sub``       in         deletion of a child through the map,
+                                           valid/ready
+``heap_integ_delete_done``      out        one-cycle pulse per deletion, with ``_found``
+                                           and the removed ``_node`` (``heap_node_t``)
+``heap_integ_quarantine``       out        an uncorrectable read was seen since the binding
+``heap_errlog_valid/rec``       out        ``err_rec_t`` error records
+==============================  =========  ==================================================
+
+The parameters are ``NUM_SUBS`` (map rows), ``HEAP_LEVELS`` (5 at full size,
+3 in the tiny build) and ``ENGINE`` (the engine number in error records).
+
+A change of the binding, or of its valid, starts a sweep that writes every
+map row and every tree row to zero, restarts V at zero and takes
+``NUM_SUBS`` cycles, during which no input is taken. The reconfiguration
+manager changes a binding only while the engine holds no child, and a record
+of any other group is dropped with ``ERR_GROUP_EVENT``.
+
+1.3 Records
+===========
+
+The engine takes the same record stream as the DWRR engine and answers each
+record as the table below gives. L is ``decide.length``, Δ is
+``stamps.finish - stamps.start`` of the record (the service of the new head,
+length times the reciprocal weight, formed by the class selector), and S and
+F are the start and finish that the engine holds for the head.
+
+==================  ============================  ==========================================  =================
+Record              Condition                     Action                                      Record sent
+==================  ============================  ==========================================  =================
+SUB_EV_ACTIVATE     group has a head              child inserted, eligible when its start     none
+                                                  has reached V, waiting otherwise
+SUB_EV_ACTIVATE     group has no head             child becomes the head, V = its start       GROUP_EV_ACTIVATE
+SUB_EV_SERVED       next head valid               V + L, child restamped to (F, F + Δ),       GROUP_EV_SERVED
+                                                  choice (1.4)
+SUB_EV_SERVED       next head invalid             child leaves with last stamp F, V + L,      GROUP_EV_SERVED
+                                                  choice
+SUB_EV_RESELECT     head valid                    child restamped to (S, S + Δ), choice       GROUP_EV_RESELECT
+SUB_EV_RESELECT     head invalid                  child leaves with last stamp S, choice      GROUP_EV_RESELECT
+==================  ============================  ==========================================  =================
+
+A newly active child starts at max(last stamp, V), compared over 40 bits (the
+8 epoch bits above the 32-bit value), and a child with no last stamp since
+the binding starts at V. The last stamp is the finish of a child that went
+idle and the start of a child that was deferred or deleted, so a child that
+returns from a deferral or a block starts at max(start, V). The map holds
+the last stamp with its epoch, so the engine needs nothing from the class
+selector but Δ. The class selector's own start, its epoch and the
+``recip_weight``, ``quantum`` and ``quantum_recip`` fields are not used.
+
+Every SUB_EV_SERVED and SUB_EV_RESELECT gives exactly one record, and records
+leave in the order their events arrived. A head that is not valid is all
+zero. A served record or reselect that does not name the head, or arrives
+while the group has no head, is answered with the unchanged head and
+``ERR_GROUP_EVENT``, and so is an activation of a child already held or of a
+342nd child, which is dropped.
+
+1.4 Choice
+==========
+
+Only the children of the lowest backlogged tier take part, so an excess
+child is chosen only while no committed child is backlogged, eligible or
+waiting. The served child's next head and the roots are compared with
+V' = V + L. When no child of that tier has a start at or behind V', V jumps
+to the smallest start of that tier (the served child or the waiting root),
+as the immediate jump of design review finding DR-01 requires. The
+candidates are then:
+
+* the eligible root;
+* the served child's next head, when its start has reached V';
+* the owner of the waiting bound, when its start has reached V', since it is
+  the smallest (tier, finish) of every waiting child;
+* otherwise the waiting root, when it is the only waiting child whose start
+  has reached V' (the next waiting key has not).
+
+The candidate with the smallest (tier, finish) is the head. When several
+waiting children have reached V', the bound's owner has not, and the bound
+is smaller than the best candidate, a waiting child might beat it. The
+waiting root then moves to the eligible heap, V' is kept, and the choice is
+made again once the roots have settled. No choice is made on a partial
+transfer, which is the mass-eligibility rule of finding R2-5. Many children
+that reach V' with one start cost no transfer, because the smallest finish
+among them is the bound's owner.
+
+The served child goes back into its own entry as eligible or waiting (or
+as the head), the chosen entry becomes the head, and V becomes V'.
+
+1.5 Pipeline and timing
+=======================
+
+A served record or reselect is taken straight into the order stage when the
+roots are settled and no older event is in the engine. Every compare of the
+choice is made there in parallel, each the sign of a sum of at most four
+stamps, and the next cycle selects the head, loads the group record and
+queues the tree passes. The record is therefore valid two cycles after its
+input was taken, as the head-choice loop of the microarchitecture document
+(section 3.5) asks. An activation or a deletion first reads its map row, one
+every two cycles, and commits two cycles later.
+
+A pass writes one entry (its node and state, or the state alone) and climbs
+to the root one level a cycle: it reads a level's row in the cycle it writes
+the level below and writes it in the next. A pass one cycle behind reads a
+row in the cycle the pass ahead writes it and takes the written row by
+forwarding, so passes issue every cycle, and back-to-back extracts and
+inserts in one engine see each other. The roots change ``HEAP_LEVELS`` + 1
+cycles after a pass issues. A choice waits until the op queue is empty and
+no pass is in flight.
+
+Each level RAM is read at most once and written at most once per cycle, by
+passes only. Like the DWRR banks, the heap RAMs are private to the engine and
+are not split into decision and event lanes. A cycle with no pass leaves both
+ports of every level RAM free, which is where the scrubber and the auditor
+will read. The map is read by activations and deletions and written at their
+commit and when a child leaves, at most once each per cycle.
+
+The figures below were measured by ``make test ONLY=heap`` at full size.
+
+=====================================================  ==========================================
+Figure                                                 Value
+=====================================================  ==========================================
+Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
+settled, no transfer                                   without a transfer)
+Served records, one group, next record 8 cycles        mean 2.1 and 2.2 cycles; 29 and 60 of
+after each group record                                3,001 records needed transfers
+                                                       (``heap_loop.1``, ``heap_loop.2``)
+Roots settled after a group record                     within 7 cycles (the next record of
+                                                       ``heap_loop`` always found them settled)
+Passes                                                 one per cycle
+Activations into a group with a head                   one per two cycles
+Mass eligibility, 298 children reach V with one start  no transfer, longest record 11 cycles
+                                                       (``heap_mass_one``)
+Worst case, the bound's owner one start later          298 transfers before one choice, 2,382
+                                                       cycles, 8.0 cycles per transferred child
+                                                       (``heap_mass_worst``)
+=====================================================  ==========================================
+
+Each transfer waits for its pass to reach the root, because the next
+waiting root is known only then. The worst case is therefore 8 cycles per
+transferred child against the 2 cycles of the architecture plan's budget
+table.
+
+1.6 Entries and RAMs
+====================
+
+An entry is a ``heap_entry_t`` of 444 bits: state (2), node (93), the
+eligible, waiting and bound minima (105 each, with valid and position) and
+the next waiting key (34). A row holds four entries, 1,776 bits, stored with
+its check bits as 1,999. The RAMs of one engine are listed below, each behind
+``vhq_ram_1r1w`` with SECDED, with the storage that the wrapper chooses at
+full size.
+
+========  ======================  ==========  ==============================  =====
+RAM       Rows                    Data bits   Full-size storage               ``ram``
+========  ======================  ==========  ==============================  =====
+map       ``NUM_SUBS``            53          16 register files of 128 x 64   0
+free      341 (21 tiny)           11          3 register files of 128 x 64    1
+level 1   1                       1,776       flops                           2
+level 2   4                       1,776       44 register files of 32 x 46    3
+level 3   16                      1,776       44 register files of 32 x 46    4
+level 4   64                      1,776       88 register files of 32 x 46    5
+========  ======================  ==========  ==============================  =====
+
+A map row holds ``present``, the position (level and index), ``known`` and
+the last stamp with its epoch. The free positions are handed out in order
+until each has been used once and then from a FIFO of released positions.
+
+1.7 Errors and quarantine
+=========================
+
+Corrected and uncorrectable reads are reported with ``ERR_RAM_CORRECTED`` or
+``ERR_RAM_UNCORRECTED``. ``ram`` is the number in the table above and
+``index`` carries the engine number in its top three bits and the row below.
+One record is sent per cycle, uncorrectable first, then the lowest RAM
+number, then ``ERR_GROUP_EVENT``. The source number is 6, which the shared
+package does not yet name. Any uncorrectable read sets
+``heap_integ_quarantine``, which stays high until the engine is bound again;
+the engine itself goes on with the data it read.
+
+A deletion names a subscriber. When the map holds it and it is not the
+head, its entry is emptied, its position is freed, its last stamp becomes
+its start, and ``heap_integ_delete_node`` returns its node. Otherwise
+``heap_integ_delete_found`` is low. A deletion is taken only while no record
+is offered.
+
+1.8 Verification
+================
+
+The unit testbench ``tb_heap`` plays the class selector and the port stage
+and checks every group record against its own WF2Q+ model of the group,
+which keeps unwrapped 64-bit stamps, applies the rules of sections 1.3 and
+1.4, and accepts any child of the smallest (tier, finish) when finishes tie.
+Deletions are checked against the model's stamps. The tests are listed
+below, each from a random initial state and under the cycle watchdog.
+
+======================  ==================================================================
+Test                    Stimulus and check
+======================  ==================================================================
+heap_random             64 subscribers, random weights, activations, served records,
+                        reselects, deferrals and deletions, port ready 70% of cycles
+heap_back_to_back       served records as soon as the group record returns, port always
+                        ready, activations between them
+heap_loop               16 backlogged subscribers, each served record 8 cycles after the
+                        previous group record; records without a transfer in 2 cycles
+heap_tiers              half the subscribers in the excess tier
+heap_wrap               reciprocal weights near 2^24, stamps wrap past 2^32 many times
+heap_full               every one of the 341 entries used, one activation beyond refused
+                        with ``ERR_GROUP_EVENT``
+heap_mass_one           298 children reach V with one start
+heap_mass_worst         as above, with the bound's owner one start later
+heap_errors             one flipped bit in the level 1 row reported as corrected, two as
+                        uncorrectable with quarantine
+heap_reduced            ``heap_random`` with ``NUM_SUBS`` = 128
+heap_tiny               ``heap_random`` in the tiny build (4 subscribers, 21 entries)
+heap_tiny_full          every entry of the tiny build used
+======================  ==================================================================
+
+The checker ``vhq_heap_chk`` asserts the output handshake, that no input is
+taken while the engine clears, heap order at every level of every heap
+(each entry's minima are exactly those of its own child and its children's
+row, checked whenever the tree has settled after a change), that a pass
+never gives a child a second entry, that at most one entry is the head, and,
+once every queued pass has issued, that each held entry is the one its map
+row names, that each present map row names an entry holding its child, that
+the head is that entry, and that the child count matches.
+
+``make formal`` runs two bounded proofs of the tiny build, whose register
+files are modelled with the four rows it addresses.
+
+================  =====  ======================================================
+Proof             Depth  Property
+================  =====  ======================================================
+``heap_order``    13     heap order at every level after arbitrary passes, one
+                         a cycle, with stamps of eight values
+``heap_member``   32     each child held by at most one entry, and by exactly
+                         the entry its map row names while it is active, under
+                         arbitrary records and deletions
+================  =====  ======================================================
+
+The clearing after reset uses most of each depth, which leaves five cycles
+of arbitrary input in each proof.
+
+1.9 Limits
+==========
+
+* The last stamps of idle children age only through activations. A child
+  idle while V advances by more than 2^39 would start behind V, and the
+  scrubber must raise idle last stamps to V, as it does for the port stage.
+* The committed head cannot be deleted through the map. It leaves by a
+  reselect with no head.
+* Each pass step holds the SECDED correction of a row, the forwarding mux
+  and a merge of five minima (three compare levels) in one cycle, and the
+  order stage holds four-input sums. Synthesis has not been run on the unit.
+* Every minimum carries its whole node, so a row is 1,776 bits and one
+  engine takes 195 register-file tiles (180 in the reduced build). Minima
+  that carry only their key and position would take about two thirds of
+  that, at the cost of a read of the chosen entry.
