@@ -137,11 +137,12 @@ picoseconds (low 32 bits, compared by sign).
 
 A decided frame starts at the later of the port's paced time and ``tod_ns`` of
 the decision cycle, so a port that has been idle restarts exactly at the time
-of day. The time of day is captured with the decision and converted to
-picoseconds beside the multiplier. Idle ports are also pulled up to a copy of
-the time of day that is two cycles late. This keeps the arbitration order fair
-and every paced time within range of the sign compare, and it never sets the
-start of a frame.
+of day. The time of day is registered and then converted to picoseconds, so
+the converted copy is two cycles behind ``tod_ns``. The decision takes it
+two cycles after it is made, when it holds ``tod_ns`` of the decision cycle.
+Idle ports are also pulled up to the converted copy. This keeps the
+arbitration order fair and every paced time within range of the sign compare,
+and it never sets the start of a frame.
 
 The byte times are listed below.
 

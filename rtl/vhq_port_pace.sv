@@ -76,19 +76,18 @@ module vhq_port_pace
   // a whole number of nanoseconds. Only the low 32 bits are kept and compared
   // by sign, which holds while a port is paced less than 2 ms ahead.
 
-  logic [PACE_W-1:0] tod_coarse_q;
-  logic [PACE_W-1:0] tod_fine_q;
+  // The input is registered before the conversion, which is one three-input
+  // sum, to keep the input delay of tod_ns off the adder.
+  logic [PACE_W-1:0] tod_ns_q;
   logic [PACE_W-1:0] tod_ps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tod_coarse_q <= '0;
-      tod_fine_q   <= '0;
-      tod_ps_q     <= '0;
+      tod_ns_q <= '0;
+      tod_ps_q <= '0;
     end else begin
-      tod_coarse_q <= (PACE_W'(tod_ns) << 10) - (PACE_W'(tod_ns) << 4);
-      tod_fine_q   <= PACE_W'(tod_ns) << 3;
-      tod_ps_q     <= tod_coarse_q - tod_fine_q;
+      tod_ns_q <= PACE_W'(tod_ns);
+      tod_ps_q <= (tod_ns_q << 10) - (tod_ns_q << 4) - (tod_ns_q << 3);
     end
   end
 
@@ -138,9 +137,6 @@ module vhq_port_pace
   logic                    wire_s3_valid_q;
   logic [PORT_INDEX_W-1:0] wire_s3_port_q;
   logic [      WIRE_W-1:0] wire_s3_ps_q;
-  logic [      PACE_W-1:0] start_s1_coarse_q;
-  logic [      PACE_W-1:0] start_s1_fine_q;
-  logic [      PACE_W-1:0] start_s2_now_q;
   logic [      PACE_W-1:0] start_s2_paced;
   logic [      PACE_W-1:0] start_s3_base_q;
 
@@ -200,29 +196,16 @@ module vhq_port_pace
   // ---------------------------------------------------------------------------
   // Start of the decided frame
   // ---------------------------------------------------------------------------
-  // The time of day is taken in the decision cycle and converted beside the
-  // multiplier, so a port that fell behind restarts from tod_ns at its
-  // decision and not from the older copy that pulls idle ports up. The paced
-  // time of the port is stable from the cycle after its decision.
+  // The converted time of day is two cycles behind tod_ns, so in stage 2 it
+  // holds the time of day of the decision cycle. A port that fell behind
+  // therefore restarts from tod_ns at its decision. The paced time of the
+  // port is stable from the cycle after its decision.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_s1_coarse_q <= '0;
-      start_s1_fine_q   <= '0;
-      start_s2_now_q    <= '0;
-      start_s3_base_q   <= '0;
-    end else begin
-      if (decide_pace_fire) begin
-        start_s1_coarse_q <= (PACE_W'(tod_ns) << 10) - (PACE_W'(tod_ns) << 4);
-        start_s1_fine_q   <= PACE_W'(tod_ns) << 3;
-      end
-      if (wire_s1_valid_q) begin
-        start_s2_now_q <= start_s1_coarse_q - start_s1_fine_q;
-      end
-      if (wire_s2_valid_q) begin
-        start_s3_base_q <= stamp_before(start_s2_paced, start_s2_now_q) ? start_s2_now_q :
-            start_s2_paced;
-      end
+      start_s3_base_q <= '0;
+    end else if (wire_s2_valid_q) begin
+      start_s3_base_q <= stamp_before(start_s2_paced, tod_ps_q) ? tod_ps_q : start_s2_paced;
     end
   end
 
