@@ -434,18 +434,18 @@ Largest stamp rounding of a group                46 bytes
 Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
-Synthesis, slow corner, 16 ports of 16 groups    435,000 cells, 97,000
+Synthesis, slow corner, 16 ports of 16 groups    436,000 cells, 97,000
 (``make synth-unit UNIT=vhq_port``               registers, 70,500 um2,
-``FLIST=rtl/vhq_port.f``)                        +24 ps estimated slack,
-                                                 -35 ps netlist slack
+``FLIST=rtl/vhq_port.f``)                        +7 ps estimated slack,
+                                                 +54 ps netlist slack
 ===============================================  ==============================
 
-The worst path by the estimate runs from ``dwrr_port_head`` through the
-input buffer into the early candidate of the record's port. The worst
-netlist path runs from ``tod_ns`` into the conversion of the decision's time
-of day to picoseconds (``u_pace.start_s1_coarse_q``), and the next one is in
-the stamp multiplier of the record pipeline (``vhq_tstamp``, ``part_hi_s1``).
-The ready of ``dwrr_port_head`` comes from the buffer count alone. The
+The worst path by the estimate runs from the idle-finish sweep index to its
+compare with V (``sweep_s1_behind_q``), and the next ones from the stamp
+pipeline output into the candidate of the written group's port. The worst
+netlist path runs from ``dwrr_port_head`` through the input buffer to the
+bank of the group's update (``group_update_bank_q``). The ready of
+``dwrr_port_head`` comes from the buffer count alone. The
 lone-group figure includes the testbench's update pass of 3 to 10 cycles. The activation figure includes a wait for the group's previous
 record, which stays in the update pipeline for five cycles.
 
