@@ -98,18 +98,25 @@ the scrubber port (``integ_qtab_scrub_*``), which reads the three tables at its
 row and logs what the RAMs corrected. In the other slots an indirect read goes
 first, then an enqueue, and the scrubber takes any slot left idle. An enqueue
 never uses the scrubber's slot, even when the scrubber has no request, so the
-enqueue grant does not depend on the scrubber's input.
+enqueue grant does not depend on the scrubber's input. A scrub request is
+taken no earlier than the cycle after it is raised, so the read enable does
+not wait for the scrubber's input.
 
 The head cache takes two writes per cycle. The lane write carries the pop of
 a decision at *t* + 2 and the fill of an enqueue at *r* + 4, which never
 waits. The second write carries one fill from the tracker (a response or a
-time-out) in any cycle, on another slot RAM than the lane write. Waiting fills
-are written in turn, starting after the entry written last. A tracker fill
-also waits while one of these holds:
+time-out) in any cycle, on another slot RAM than the lane write. A tracker
+fill is taken from the tracker in one cycle and written in the next, so the
+take decides only the tracker entry and the activation. Waiting fills are
+taken in turn, starting after the entry taken last. A tracker fill is not
+taken while one of these holds:
 
-* the lane write uses its slot RAM;
-* it belongs to the subscriber of the served record or of the enqueue fill of
-  this cycle, whose mark or hold it would miss;
+* the lane write of the next cycle can use its slot RAM, that is, an enqueue
+  fills that slot or a decision pops any slot of its class;
+* it belongs to the subscriber of the served record of this cycle or of the
+  next, whose view would miss its write or whose mark would miss its entry;
+* it belongs to the subscriber of the enqueue fill of this cycle, whose hold
+  it would miss;
 * it sends an activation, and the served record, an enqueue activation or the
   lack of a class selector place holds the event FIFO.
 
@@ -133,8 +140,9 @@ below follow from the lane timing.
   longer, the head is reported waiting and is announced by an activation
   after the served record.
 * A decision read at *t* sees every enqueue read before *t* and every fill
-  written up to *t* + 3. A tracker fill is never written at *t* + 4 on the
-  decided subscriber, so the mark set then finds its entry. An enqueue fill
+  written up to *t* + 3, which includes every tracker fill taken up to
+  *t* + 2. A tracker fill of the decided subscriber is never taken at *t* + 3
+  or *t* + 4, so the mark set at *t* + 4 finds its entry. An enqueue fill
   lands at most three cycles after the next decision read, so a decision never
   reports a head as waiting when its enqueue came first.
 * A fill written after *t* + 3 is not in the view. It is announced by an
@@ -303,7 +311,8 @@ Table               Row                       Data
 
 A tracker read is answered in the second cycle after the request, a table
 read in the third cycle after its event slot. A head-cache read does not see
-an enqueue fill written in the cycle of its read.
+an enqueue fill written in the cycle of its read, nor a tracker fill taken in
+the cycle after its read.
 
 1.7 Throughput and latency
 ==========================
@@ -391,19 +400,29 @@ FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2 with the macros.
 Build                Slack     Slack     Area      Cells     Registers
                      estimate  netlist
 ===================  ========  ========  ========  ========  =========
-``NUM_SUBS=2048``    2.8       33.4      359,018   112,038   15,809
+``NUM_SUBS=2048``    3.4       60.0      364,399   147,511   24,492
 ===================  ========  ========  ========  ========  =========
 
 The netlist has no buffer trees, so high fan-out and long chains cost more
-there than in the estimate. Four structures keep the unit within the clock
-on both. The grants and the issue run from a local copy of ``lane_event``
-that toggles with it. The tracker searches its entries by trees of 2:1
-levels, and the decision, the response and the indirect read select an entry
-by a one-hot register. The read flags of the RAMs are registered before the
-error record is built, and the nonzero test of the counts moves from the
-capture to the update. The head-cache merges of the served view compare the
-two write sources directly, so the tracker fill's take decides only the
-last gate.
+there than in the estimate, and synthesis spends any slack the estimate
+leaves on area. The structures below keep the unit within the clock on both.
+
+* The grants and the issue run from a local copy of ``lane_event`` that
+  toggles with it, and a scrub request is taken from a register.
+* The tracker searches its entries by trees of 2:1 levels, and the fill
+  candidate's fields travel with its search. The decision's count, the
+  response and the indirect read select entries through one-hot registers,
+  and each entry keeps its class one-hot and its match with the queue to be
+  marked.
+* The read flags of the RAMs are registered before the error record is
+  built, and the nonzero test of the counts moves from the capture to the
+  update.
+* The update takes its class, its head slots and the popped slot from
+  registers loaded at the capture, and the result just ahead is kept for the
+  class of the operation behind it.
+* A tracker fill is written in the cycle after it is taken, so the head-cache
+  write and the view's merges start from registers. The event FIFOs write
+  their free slot in every cycle, so their slots do not wait for the push.
 
 1.10 Formal proofs
 ==================

@@ -153,6 +153,7 @@ module vhq_qtab
   logic           [                2:0]                   event_phase_q;
   logic                                                   scrub_turn;
   logic                                                   scrub_grant;
+  logic                                                   scrub_pending_q;
   logic                                                   ind_grant;
   logic                                                   enq_grant;
 
@@ -168,6 +169,10 @@ module vhq_qtab
   queue_counts_t  [        CLASSES-1:0]                   counts_s2_q;
   logic           [        CLASSES-1:0]                   backlog_s2_q;
   head_slot_t     [          BANKS-1:0]                   head_s2_q;
+  queue_counts_t                                          selected_s2_q;
+  logic           [     HEAD_SLOTS-1:0]                   popped_onehot_s2_q;
+  head_slot_t     [     HEAD_SLOTS-1:0]                   selected_head_s2_q;
+  queue_counts_t                                          result_selected_q;
   logic                                                   counts_forward_s2_q;
   logic                                                   backlog_forward_s2_q;
 
@@ -232,7 +237,7 @@ module vhq_qtab
   logic                                                   event_pop;
   logic                                                   activate_push;
   logic                                                   mark_en;
-  logic           [        QUEUE_W-1:0]                   mark_queue;
+  logic           [        QUEUE_W-1:0]                   mark_next_queue;
   logic           [         SLOT_W-1:0]                   mark_slot;
 
   // dequeue commands
@@ -333,7 +338,7 @@ module vhq_qtab
       .query_full          (query_full),
       .in_flight           (in_flight),
       .mark_en             (mark_en),
-      .mark_queue          (mark_queue),
+      .mark_next_queue     (mark_next_queue),
       .mark_slot           (mark_slot),
       .full_sub            (full_sub),
       .class_full          (class_full),
@@ -465,11 +470,22 @@ module vhq_qtab
     end
   end
 
+  // A scrub request is taken from the cycle after it is raised. It stays
+  // valid until it is taken, so the registered copy never grants a request
+  // that was withdrawn, and the read enable does not wait for the input.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pending_q <= 1'b0;
+    end else begin
+      scrub_pending_q <= integ_qtab_scrub_valid && !scrub_grant;
+    end
+  end
+
   assign scrub_turn = (event_phase_q == SCRUB_TURN);
-  assign scrub_grant = lane_event_q && store_init_done && integ_qtab_scrub_valid &&
+  assign scrub_grant = lane_event_q && store_init_done && scrub_pending_q &&
       (scrub_turn || (!ind_pending && !enq_wants));
   assign ind_grant = lane_event_q && store_init_done && ind_pending &&
-      !(scrub_turn && integ_qtab_scrub_valid);
+      !(scrub_turn && scrub_pending_q);
   assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending;
   assign integ_qtab_scrub_ready = scrub_grant;
 
@@ -548,6 +564,9 @@ module vhq_qtab
       counts_s2_q          <= counts_capture;
       backlog_s2_q         <= backlog_capture;
       head_s2_q            <= head_capture;
+      selected_s2_q        <= counts_capture[op_s1_q.cls];
+      selected_head_s2_q   <= head_capture[HEAD_SLOTS*op_s1_q.cls+:HEAD_SLOTS];
+      popped_onehot_s2_q   <= HEAD_SLOTS'(1) << counts_capture[op_s1_q.cls].head_seq;
       counts_forward_s2_q  <= result_load && (op_s2_q.row == op_s1_q.row);
       backlog_forward_s2_q <= result_load && (op_s2_q.backlog_row == op_s1_q.backlog_row);
     end
@@ -573,15 +592,25 @@ module vhq_qtab
     assign class_onehot[cls] = (op_s2_q.cls == CLASS_W'(cls));
   end
 
-  assign counts_selected = counts_s2[op_s2_q.cls];
+  // The class is chosen as the row is captured, and the result just ahead
+  // is kept for the class of the operation behind it, so the adders start
+  // from registers.
+  assign counts_selected = counts_forward_s2_q ? result_selected_q : selected_s2_q;
 
   // Head sequences change only in the decision lane, so the first capture
   // already holds them for a decision.
-  assign popped_slot     = counts_s2_q[op_s2_q.cls].head_seq;
-  assign popped_length   = head_s2_q[{op_s2_q.cls, popped_slot}].length;
-  assign bytes_sum       = {1'b0, counts_selected.bytes} + (BYTES_W + 1)'(op_s2_q.length);
-  assign bytes_left      = {1'b0, counts_selected.bytes} - (BYTES_W + 1)'(popped_length);
-  assign count_overflow  = (&counts_selected.packets) || bytes_sum[BYTES_W];
+  assign popped_slot     = selected_s2_q.head_seq;
+  // The popped slot is also kept one-hot, which spares the head sequence a
+  // wide select in front of the byte count.
+  always_comb begin
+    popped_length = '0;
+    for (int slot = 0; slot < HEAD_SLOTS; slot++) begin
+      popped_length |= selected_head_s2_q[slot].length & {LEN_W{popped_onehot_s2_q[slot]}};
+    end
+  end
+  assign bytes_sum      = {1'b0, counts_selected.bytes} + (BYTES_W + 1)'(op_s2_q.length);
+  assign bytes_left     = {1'b0, counts_selected.bytes} - (BYTES_W + 1)'(popped_length);
+  assign count_overflow = (&counts_selected.packets) || bytes_sum[BYTES_W];
 
   always_comb begin
     counts_updated  = counts_selected;
@@ -628,11 +657,12 @@ module vhq_qtab
 
   always_ff @(posedge clk) begin
     if (result_load) begin
-      result_row_q         <= op_s2_q.row;
-      result_counts_q      <= counts_new;
-      result_nonzero_q     <= nonzero_updated;
+      result_row_q <= op_s2_q.row;
+      result_counts_q <= counts_new;
+      result_selected_q <= (op_s1_q.cls == op_s2_q.cls) ? counts_updated : counts_s2[op_s1_q.cls];
+      result_nonzero_q <= nonzero_updated;
       result_backlog_row_q <= op_s2_q.backlog_row;
-      result_backlog_q     <= backlog_new;
+      result_backlog_q <= backlog_new;
     end
   end
 
@@ -671,6 +701,8 @@ module vhq_qtab
       .served_valid         (dec_s2),
       .served_decide        (op_s2_q.decide),
       .served_popped_slot   (popped_slot),
+      .next_pop_valid       (op_s1_valid_q && (op_s1_q.kind == OP_DECIDE)),
+      .next_pop_cls         (op_s1_q.cls),
       .served_nonzero       (nonzero_updated),
       .served_slot          (head_slot_s2),
       .served_row           (head_s2_q),
@@ -699,7 +731,7 @@ module vhq_qtab
       .fill_wr_bank         (fill_wr_bank),
       .fill_wr_data         (fill_wr_data),
       .mark_en              (mark_en),
-      .mark_queue           (mark_queue),
+      .mark_next_queue      (mark_next_queue),
       .mark_slot            (mark_slot),
       .served_push          (served_push),
       .full_sub             (full_sub),

@@ -19,6 +19,9 @@ module vhq_qtab_event
     input  logic                                                    served_valid,
     input  decide_t                                                 served_decide,
     input  logic         [            SLOT_W-1:0]                   served_popped_slot,
+    // decision reading in this cycle, to pop in the next
+    input  logic                                                    next_pop_valid,
+    input  logic         [           CLASS_W-1:0]                   next_pop_cls,
     input  logic         [           CLASSES-1:0]                   served_nonzero,
     input  logic         [           CLASSES-1:0][      SLOT_W-1:0] served_slot,
     input  head_slot_t   [CLASSES*HEAD_SLOTS-1:0]                   served_row,
@@ -51,7 +54,7 @@ module vhq_qtab_event
     output head_slot_t                                              fill_wr_data,
     // waiting head of the served queue
     output logic                                                    mark_en,
-    output logic         [           QUEUE_W-1:0]                   mark_queue,
+    output logic         [           QUEUE_W-1:0]                   mark_next_queue,
     output logic         [            SLOT_W-1:0]                   mark_slot,
     // queues with four in flight, from the tracker one cycle after full_sub
     output logic                                                    served_push,
@@ -95,6 +98,14 @@ module vhq_qtab_event
   logic                                         enq_fill_write;
   logic                                         enq_hold;
   logic                                         enq_announce;
+
+  // tracker fill, written one cycle after it is taken
+  logic                                         fill_write_now;
+  logic                                         fill_conflict;
+  logic                                         fill_wr_valid_q;
+  logic         [  ROW_W-1:0]                   fill_wr_row_q;
+  logic         [ BANK_W-1:0]                   fill_wr_bank_q;
+  head_slot_t                                   fill_wr_data_q;
 
   // views
   logic                                         view_valid_q;
@@ -178,7 +189,8 @@ module vhq_qtab_event
 
   // The lane write is the pop of a decision or the fill of an enqueue, which
   // always has its slot four cycles after its read. A fill from the tracker
-  // is written in any cycle, to another bank.
+  // is written in any cycle, to another bank, one cycle after it is taken,
+  // so that the take decides only the tracker and the event FIFO.
   always_comb begin
     lane_wr_any  = 1'b0;
     lane_wr_row  = ROW_W'(served_decide.sub);
@@ -194,22 +206,48 @@ module vhq_qtab_event
     end
   end
 
-  assign fill_wr_row = ROW_W'(fill.queue[QUEUE_W-1:CLASS_W]);
-  assign fill_wr_bank = {fill.queue[CLASS_W-1:0], fill.slot};
-  assign fill_wr_data = '{valid: 1'b1, length: fill.length};
-  assign fill_wr_any = fill_take && fill_write;
+  // The lane write of the next cycle is known now, but for the slot of a
+  // pop, so a fill keeps off every slot of the class being popped.
+  assign fill_conflict = fill_write &&
+      ((enq_s3_valid_q && enq_s3_q.fill &&
+        ({enq_s3_q.cls, enq_s3_q.slot} == {fill.queue[CLASS_W-1:0], fill.slot})) ||
+       (next_pop_valid && (next_pop_cls == fill.queue[CLASS_W-1:0])));
 
-  // A tracker fill stays off the subscriber whose served record or enqueue
-  // fill is in this cycle, because the mark or hold set now would miss it.
-  // Its activation needs the event FIFO, which a served record or an enqueue
-  // activation may hold.
-  assign fill_take = fill_valid &&
+  // A tracker fill stays off the subscriber whose served record is in this
+  // cycle or the next, and off the subscriber of this cycle's enqueue fill,
+  // because the view would miss its write or the mark or hold set then would
+  // miss its entry. Its activation needs the event FIFO, which a served
+  // record or an enqueue activation may hold.
+  assign fill_take = fill_valid && !fill_conflict &&
       (!fill_activate ||
        (credit_q > (COUNT_W'(take_enqueue) + COUNT_W'(take_decision)))) &&
-      !(lane_wr_any && fill_write && (lane_wr_bank == fill_wr_bank)) &&
       !(push_served_q && (fill.queue[QUEUE_W-1:CLASS_W] == push_decide_q.sub)) &&
-      !(enq_s4_valid_q && (fill_wr_row == enq_s4_q.row)) &&
+      !(view_valid_q && (fill.queue[QUEUE_W-1:CLASS_W] == view_decide_q.sub)) &&
+      !(enq_s4_valid_q && (ROW_W'(fill.queue[QUEUE_W-1:CLASS_W]) == enq_s4_q.row)) &&
       !(fill_activate && (push_served_q || (enq_fill_write && enq_s4_q.activate)));
+
+  assign fill_write_now = fill_take && fill_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wr_valid_q <= 1'b0;
+    end else begin
+      fill_wr_valid_q <= fill_write_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_write_now) begin
+      fill_wr_row_q  <= ROW_W'(fill.queue[QUEUE_W-1:CLASS_W]);
+      fill_wr_bank_q <= {fill.queue[CLASS_W-1:0], fill.slot};
+      fill_wr_data_q <= '{valid: 1'b1, length: fill.length};
+    end
+  end
+
+  assign fill_wr_any  = fill_wr_valid_q;
+  assign fill_wr_row  = fill_wr_row_q;
+  assign fill_wr_bank = fill_wr_bank_q;
+  assign fill_wr_data = fill_wr_data_q;
 
   // ---------------------------------------------------------------------------
   // View
@@ -297,10 +335,10 @@ module vhq_qtab_event
     end
   end
 
-  assign served_push = push_served_q;
-  assign mark_en     = push_served_q && push_waiting_q;
-  assign mark_queue  = {push_decide_q.sub, push_decide_q.cls};
-  assign mark_slot   = push_slot_q;
+  assign served_push     = push_served_q;
+  assign mark_en         = push_served_q && push_waiting_q;
+  assign mark_next_queue = {view_decide_q.sub, view_decide_q.cls};
+  assign mark_slot       = push_slot_q;
 
   // ---------------------------------------------------------------------------
   // Queues held at four in flight
@@ -309,7 +347,7 @@ module vhq_qtab_event
   // The tracker counts the subscriber's queues one cycle after it is given
   // the subscriber: the served view in event-lane cycles, the enqueue fill in
   // decision-lane cycles.
-  assign full_sub    = lane_event ? view_decide_q.sub : SUB_W'(enq_s3_q.row);
+  assign full_sub        = lane_event ? view_decide_q.sub : SUB_W'(enq_s3_q.row);
 
   // A queue with four dequeues in flight is reported without its head and
   // held until one of them leaves the tracker.

@@ -48,8 +48,10 @@ module vhq_qtab_fifo #(
     end
   end
 
+  // The free slot under the write pointer takes the data in every cycle, so
+  // the slots do not wait for a late push. Only the pointers follow it.
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (count_q != COUNT_W'(DEPTH)) begin
       slot_q[write_pointer_q] <= push_data;
     end
   end

@@ -27,7 +27,7 @@ module vhq_qtab_tracker
     output logic           [TRACKER_ENTRIES-1:0]                 in_flight,
     // waiting head
     input  logic                                                 mark_en,
-    input  logic           [        QUEUE_W-1:0]                 mark_queue,
+    input  logic           [        QUEUE_W-1:0]                 mark_next_queue,
     input  logic           [         SLOT_W-1:0]                 mark_slot,
     // queues held at four in flight
     input  logic           [          SUB_W-1:0]                 full_sub,
@@ -62,6 +62,13 @@ module vhq_qtab_tracker
 
   localparam int unsigned ENTRIES = TRACKER_ENTRIES;
 
+  // Result of the candidate search
+  typedef struct packed {
+    logic               found;
+    logic [TRACK_W-1:0] index;
+    fill_t              fill;
+  } fill_pick_t;
+
   typedef enum logic [1:0] {
     ENTRY_FREE  = 2'd0,
     ENTRY_OUT   = 2'd1,
@@ -83,6 +90,8 @@ module vhq_qtab_tracker
   logic         [ ENTRIES-1:0][   LEN_W-1:0] hold_length_q;
   logic         [ ENTRIES-1:0][  SLOT_W-1:0] hold_slot_q;
   logic         [ ENTRIES-1:0]               fill_members;
+  logic         [ ENTRIES-1:0][ CLASSES-1:0] class_q;
+  logic         [ ENTRIES-1:0]               mark_match_q;
   logic         [ ENTRIES-1:0]               expired_q;
   logic         [ ENTRIES-1:0]               timed_out_q;
   logic         [ ENTRIES-1:0][CYCLES_W-1:0] stamp_q;
@@ -136,6 +145,9 @@ module vhq_qtab_tracker
   logic                                      candidate_load;
   fill_t                                     candidate_fill_q;
   fill_t                                     candidate_fill_next;
+  fill_t        [ ENTRIES-1:0]               candidate_fields;
+  fill_pick_t                                candidate_after;
+  fill_pick_t                                candidate_any;
 
   // state writes this cycle
   logic         [ ENTRIES-1:0]               state_write;
@@ -200,6 +212,26 @@ module vhq_qtab_tracker
       end
     end
     return {found[0], index[0]};
+  endfunction
+
+  // The same tree carrying each entry's fill fields with its index
+  function automatic fill_pick_t lowest_fill(input logic [ENTRIES-1:0] vector,
+                                             input fill_t [ENTRIES-1:0] fields);
+    logic  [ENTRIES-1:0]              found;
+    logic  [ENTRIES-1:0][TRACK_W-1:0] index;
+    fill_t [ENTRIES-1:0]              payload;
+    found   = vector;
+    index   = '0;
+    payload = fields;
+    for (int level = 0; level < TRACK_W; level++) begin
+      for (int node = 0; node < (ENTRIES >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        index[node][level] = !found[2*node];
+        payload[node] = found[2*node] ? payload[2*node] : payload[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return '{found: found[0], index: index[0], fill: payload[0]};
   endfunction
 
   // Lowest set bit of vector among those in first, else lowest of vector
@@ -366,27 +398,34 @@ module vhq_qtab_tracker
 
   assign candidate_load = !candidate_valid_q || fill_take;
 
-  // The candidate is kept as a one-hot vector. It stays in place when no
-  // entry waits, so the search goes on after the entry written last.
+  // The candidate is kept as a one-hot vector, empty while no entry waits.
+  // Its index stays in place then, so the search goes on after the entry
+  // taken last.
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_pending
-    assign candidate_pending[entry] = (state_q[entry] == ENTRY_FILL) &&
-        !(candidate_valid_q && candidate_q[entry]);
+    assign candidate_pending[entry] = (state_q[entry] == ENTRY_FILL) && !candidate_q[entry];
   end
 
-  assign candidate_pick = pick(candidate_pending, above(candidate_index_q, 1'b0));
+  // The fields travel with the search, so no select follows it.
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_fields
+    assign candidate_fields[entry] = '{
+            queue: queue_q[entry],
+            slot: slot_q[entry],
+            length: fill_length_q[entry]
+        };
+  end
+
+  assign candidate_after = lowest_fill(
+      candidate_pending & above(candidate_index_q, 1'b0), candidate_fields
+  );
+  assign candidate_any = lowest_fill(candidate_pending, candidate_fields);
+  assign {candidate_pick, candidate_fill_next} = candidate_after.found ?
+      candidate_after : candidate_any;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_candidate_next
     assign candidate_next[entry] = candidate_pick[TRACK_W] &&
         (candidate_pick[TRACK_W-1:0] == TRACK_W'(entry));
   end
 
-  always_comb begin
-    candidate_fill_next = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      candidate_fill_next |= fill_t'({queue_q[entry], slot_q[entry], fill_length_q[entry]}) &
-          {$bits(fill_t) {candidate_next[entry]}};
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,8 +434,8 @@ module vhq_qtab_tracker
       candidate_index_q <= '0;
     end else if (candidate_load) begin
       candidate_valid_q <= candidate_pick[TRACK_W];
+      candidate_q       <= candidate_next;
       if (candidate_pick[TRACK_W]) begin
-        candidate_q       <= candidate_next;
         candidate_index_q <= candidate_pick[TRACK_W-1:0];
       end
     end
@@ -454,11 +493,19 @@ module vhq_qtab_tracker
     sub_match_q <= sub_match;
   end
 
+  // The served queue is known one cycle before its mark, so the entries are
+  // compared with it then. An entry allocated meanwhile has no expected
+  // length yet and cannot be marked.
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_mark_match
+    always_ff @(posedge clk) begin
+      mark_match_q[entry] <= (queue_q[entry] == mark_next_queue);
+    end
+  end
+
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class_full
     logic [ENTRIES-1:0] members;
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_member
-      assign members[entry] = sub_match_q[entry] && in_flight[entry] &&
-          (queue_q[entry][CLASS_W-1:0] == CLASS_W'(cls));
+      assign members[entry] = sub_match_q[entry] && in_flight[entry] && class_q[entry][cls];
     end
     logic [INFLIGHT_PER_QUEUE-1:0] thermometer;
     assign thermometer = at_least(members);
@@ -495,11 +542,11 @@ module vhq_qtab_tracker
     assign do_response = rsp_act && (rsp_s2_q.tag.index == INDEX);
     assign do_timeout = timeout_act && (timeout_pick_q == INDEX);
     assign do_fill = fill_take && candidate_q[entry];
-    assign do_mark     = mark_en && in_flight[entry] && expect_q[entry] &&
-        (queue_q[entry] == mark_queue) && (slot_q[entry] == mark_slot);
+    assign do_mark     = mark_en && in_flight[entry] && expect_q[entry] && mark_match_q[entry] &&
+        (slot_q[entry] == mark_slot);
 
     assign do_hold = hold_en && sub_match_q[entry] && in_flight[entry] &&
-        hold_mask[queue_q[entry][CLASS_W-1:0]];
+        (|(hold_mask & class_q[entry]));
     assign held = hold_q[entry] || do_hold;
 
     assign state_write[entry] = do_alloc || do_response || do_timeout || do_fill;
@@ -564,6 +611,7 @@ module vhq_qtab_tracker
     always_ff @(posedge clk) begin
       if (do_alloc) begin
         queue_q[entry]    <= alloc_queue;
+        class_q[entry]    <= CLASSES'(1) << alloc_queue[CLASS_W-1:0];
         stamp_q[entry]    <= now_q;
         deadline_q[entry] <= now_q + rsp_timeout_cycles;
       end else if (do_timeout || do_fill) begin
@@ -575,8 +623,14 @@ module vhq_qtab_tracker
       end
 
       if (do_hold) begin
-        hold_length_q[entry] <= hold_length[queue_q[entry][CLASS_W-1:0]];
-        hold_slot_q[entry]   <= hold_slot[queue_q[entry][CLASS_W-1:0]];
+        hold_length_q[entry] <= '0;
+        hold_slot_q[entry]   <= '0;
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if (class_q[entry][cls]) begin
+            hold_length_q[entry] <= hold_length[cls];
+            hold_slot_q[entry]   <= hold_slot[cls];
+          end
+        end
       end
 
       if (do_response) begin

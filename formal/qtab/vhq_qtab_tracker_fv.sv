@@ -6,64 +6,64 @@
 module vhq_qtab_tracker_fv
   import vhq_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic           [       CYCLES_W-1:0]    rsp_timeout_cycles,
-    input logic           [          LEN_W-1:0]    reconcile_length,
-    input logic                                    alloc_en,
-    input logic           [        QUEUE_W-1:0]    alloc_queue,
-    input logic                                    expect_en,
-    input logic           [        TRACK_W-1:0]    expect_index,
-    input logic                                    expect_length,
-    input logic           [         SLOT_W-1:0]    expect_slot,
-    input logic                                    mark_en,
-    input logic           [        QUEUE_W-1:0]    mark_queue,
-    input logic           [         SLOT_W-1:0]    mark_slot,
-    input logic           [          SUB_W-1:0]    full_sub,
-    input logic                                    hold_en,
-    input logic           [        CLASSES-1:0]    hold_mask,
-    input logic           [CLASSES-1:0][LEN_W-1:0] hold_length,
-    input logic                                    rsp_valid,
-    input qm_rsp_t                                 rsp,
-    input logic                                    fill_take,
-    input logic           [TRACKER_ENTRIES-1:0]    ind_select,
-    input logic           [        QUEUE_W-1:0]    watch_queue
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic    [       CYCLES_W-1:0]            rsp_timeout_cycles,
+    input logic    [          LEN_W-1:0]            reconcile_length,
+    input logic                                     alloc_en,
+    input logic    [        QUEUE_W-1:0]            alloc_queue,
+    input logic                                     expect_en,
+    input logic    [        TRACK_W-1:0]            expect_index,
+    input logic                                     expect_length,
+    input logic    [         SLOT_W-1:0]            expect_slot,
+    input logic                                     mark_en,
+    input logic    [        QUEUE_W-1:0]            mark_next_queue,
+    input logic    [         SLOT_W-1:0]            mark_slot,
+    input logic    [          SUB_W-1:0]            full_sub,
+    input logic                                     hold_en,
+    input logic    [        CLASSES-1:0]            hold_mask,
+    input logic    [        CLASSES-1:0][LEN_W-1:0] hold_length,
+    input logic                                     rsp_valid,
+    input qm_rsp_t                                  rsp,
+    input logic                                     fill_take,
+    input logic    [TRACKER_ENTRIES-1:0]            ind_select,
+    input logic    [        QUEUE_W-1:0]            watch_queue
 );
 
   localparam int unsigned NUM_SUBS = 4;
   localparam int unsigned QUEUES = NUM_SUBS * CLASSES;
 
-  logic                                      alloc_ready;
-  tag_t                                      alloc_tag;
-  logic           [TRACKER_ENTRIES-1:0]      query_match;
-  logic                                      query_full;
-  logic           [TRACKER_ENTRIES-1:0]      in_flight;
-  logic           [        CLASSES-1:0]      class_full;
-  logic                                      rsp_matched;
-  logic                                      rsp_err_valid;
-  err_cause_e                                rsp_err_cause;
-  logic           [        QUEUE_W-1:0]      rsp_err_queue;
-  logic                                      timeout_err_valid;
-  logic           [        QUEUE_W-1:0]      timeout_err_queue;
-  logic                                      fill_valid;
-  fill_t                                     fill;
-  logic                                      fill_activate;
-  logic                                      fill_write;
-  logic           [          LEN_W-1:0]      fill_activate_length;
-  tracker_entry_t                            ind_entry;
+  logic                                  alloc_ready;
+  tag_t                                  alloc_tag;
+  logic           [ TRACKER_ENTRIES-1:0] query_match;
+  logic                                  query_full;
+  logic           [ TRACKER_ENTRIES-1:0] in_flight;
+  logic           [         CLASSES-1:0] class_full;
+  logic                                  rsp_matched;
+  logic                                  rsp_err_valid;
+  err_cause_e                            rsp_err_cause;
+  logic           [         QUEUE_W-1:0] rsp_err_queue;
+  logic                                  timeout_err_valid;
+  logic           [         QUEUE_W-1:0] timeout_err_queue;
+  logic                                  fill_valid;
+  fill_t                                 fill;
+  logic                                  fill_activate;
+  logic                                  fill_write;
+  logic           [           LEN_W-1:0] fill_activate_length;
+  tracker_entry_t                        ind_entry;
 
   // any queue of the four-subscriber build, chosen in the first cycle
-  logic [QUEUE_W-1:0] watched;
+  logic           [         QUEUE_W-1:0] watched;
 
   // The harness alone starts from a known value, to hold reset in the
   // first cycle.
-  logic       started_q = 1'b0;
-  logic [1:0] rsp_valid_past_q;
-  logic [TRACKER_ENTRIES-1:0] watched_match;
-  logic [INFLIGHT_PER_QUEUE:0] watched_at_least;
-  logic [TRACKER_ENTRIES-1:0] expired_idle;
-  logic snapshot_current;
-  logic select_current;
+  logic                                  started_q = 1'b0;
+  logic           [                 1:0] rsp_valid_past_q;
+  logic           [ TRACKER_ENTRIES-1:0] watched_match;
+  logic           [INFLIGHT_PER_QUEUE:0] watched_at_least;
+  logic           [ TRACKER_ENTRIES-1:0] expired_idle;
+  logic                                  snapshot_current;
+  logic                                  select_current;
 
   vhq_qtab_tracker u_tracker (
       .clk                 (clk),
@@ -83,7 +83,7 @@ module vhq_qtab_tracker_fv
       .query_full          (query_full),
       .in_flight           (in_flight),
       .mark_en             (mark_en),
-      .mark_queue          (mark_queue),
+      .mark_next_queue     (mark_next_queue),
       .mark_slot           (mark_slot),
       .full_sub            (full_sub),
       .class_full          (class_full),
@@ -148,7 +148,8 @@ module vhq_qtab_tracker_fv
 
   // Saturating count of the watched queue's dequeues in flight, built as a
   // thermometer in the shape of the tracker's own count, up to five.
-  function automatic logic [INFLIGHT_PER_QUEUE:0] at_least(input logic [TRACKER_ENTRIES-1:0] vector);
+  function automatic logic [INFLIGHT_PER_QUEUE:0] at_least(
+      input logic [TRACKER_ENTRIES-1:0] vector);
     logic [TRACKER_ENTRIES-1:0][INFLIGHT_PER_QUEUE:0] level;
     logic [INFLIGHT_PER_QUEUE:0] low;
     logic [INFLIGHT_PER_QUEUE:0] high;
@@ -157,7 +158,7 @@ module vhq_qtab_tracker_fv
     end
     for (int width = TRACKER_ENTRIES / 2; width >= 1; width = width / 2) begin
       for (int pair = 0; pair < width; pair++) begin
-        low  = level[2*pair];
+        low = level[2*pair];
         high = level[2*pair+1];
         level[pair] = low | high;
         for (int k = 1; k <= INFLIGHT_PER_QUEUE; k++) begin
