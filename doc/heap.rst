@@ -286,21 +286,21 @@ once every queued pass has issued, that each held entry is the one its map
 row names, that each present map row names an entry holding its child, that
 the head is that entry, and that the child count matches.
 
-``make formal`` runs two bounded proofs of the tiny build, whose register
-files are modelled with the four rows it addresses.
+``make formal`` runs two bounded proofs of the tiny build. The RAM wrapper
+is replaced by a model whose rows are cleared at reset and which corrects no
+error, since no bit is flipped in the proofs. Each proof takes about two
+minutes.
 
 ================  =====  ======================================================
 Proof             Depth  Property
 ================  =====  ======================================================
-``heap_order``    13     heap order at every level after arbitrary passes, one
-                         a cycle, with stamps of eight values
-``heap_member``   32     each child held by at most one entry, and by exactly
+``heap_order``    11     heap order at every level after up to seven arbitrary
+                         passes, one a cycle, with stamps of eight values
+``heap_member``   20     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
-                         arbitrary records and deletions
+                         arbitrary records and deletions from the end of the
+                         binding sweep (eight cycles after reset)
 ================  =====  ======================================================
-
-The clearing after reset uses most of each depth, which leaves five cycles
-of arbitrary input in each proof.
 
 1.9 Limits
 ==========

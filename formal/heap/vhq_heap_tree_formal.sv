@@ -5,7 +5,6 @@
 
 module vhq_heap_tree_formal
   import vhq_pkg::*;
-  import vhq_ram_pkg::*;
   import vhq_heap_pkg::*;
 #(
     parameter int unsigned LEVELS = 3
@@ -85,45 +84,20 @@ module vhq_heap_tree_formal
   // ---------------------------------------------------------------------------
   // Heap order at every level, once no pass is in flight
   // ---------------------------------------------------------------------------
-  // The rows are read from the level RAMs, whose data bits are stored in
-  // place below the check bits. A node's minima must never order after a
-  // child's, and an eligible or waiting entry must be covered by its own
-  // minima.
+  // The rows are read from the level RAMs. A node's minima must never order
+  // after a child's, and an eligible or waiting entry must be covered by its
+  // own minima.
 
   heap_entry_t [ENTRIES-1:0] tree;
-  heap_row_t                 level_one;
-  heap_row_t   [3:0]         level_two;
-
-  // The root row is small enough for flops, and level 2 is tiled in register
-  // files, one column group per tile.
-  localparam int unsigned STORED_W = stored_width(ROW_W);
-  localparam store_kind_e TWO_KIND = store_kind(4, STORED_W);
-  localparam int unsigned TWO_COLS = store_cols(TWO_KIND);
-  localparam int unsigned TWO_TILES = ceil_div(STORED_W, TWO_COLS);
-
-  assign level_one = u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[0][ROW_W-1:0];
-
-  logic [3:0][TWO_TILES*TWO_COLS-1:0] level_two_stored;
-
-  for (genvar tile = 0; tile < TWO_TILES; tile++) begin : g_tile
-    for (genvar row = 0; row < 4; row++) begin : g_row
-      assign level_two_stored[row][tile*TWO_COLS+:TWO_COLS] =
-          u_tree.g_level[2].u_ram.g_copy[0].u_array.g_tiles.g_row[0].g_col[tile].g_macro.u_macro.mem[
-          row];
-    end
-  end
 
   always_comb begin
-    for (int row = 0; row < 4; row++) begin
-      level_two[row] = level_two_stored[row][ROW_W-1:0];
-    end
     tree[0] = u_tree.root_q;
     for (int index = 0; index < 4; index++) begin
-      tree[1+index] = level_one[index];
+      tree[1+index] = u_tree.g_level[1].u_ram.row_q[0][index*ENTRY_W+:ENTRY_W];
     end
     for (int row = 0; row < 4; row++) begin
       for (int index = 0; index < 4; index++) begin
-        tree[5+4*row+index] = level_two[row][index];
+        tree[5+4*row+index] = u_tree.g_level[2].u_ram.row_q[row][index*ENTRY_W+:ENTRY_W];
       end
     end
   end
