@@ -14,12 +14,13 @@ share the subscriber by WF2Q+ with a virtual time of their own. The row is
 read, updated and written back by a six-stage pipeline that takes one record
 per cycle. Decision-lane cycles carry served records and reselects, and
 event-lane cycles carry activations, restores of deferred subscribers and
-table accesses.
+table accesses. Served records of the head-choice loop also take event-lane
+cycles that no event source claims.
 
 1.1 Class row
 =============
 
-The class row is held in one ``vhq_ram_1r1w`` of ``NUM_SUBS`` rows and 704
+The class row is held in one ``vhq_ram_1r1w`` of ``NUM_SUBS`` rows and 720
 bits (``class_row_t`` in ``vhq_csel_pkg``). The RAM clears every row after
 reset, so every subscriber starts idle with all stamps and its virtual time at
 zero. Extended stamps carry an 8-bit epoch above the 32-bit value.
@@ -29,6 +30,7 @@ The table below gives the fields from the most significant bit down.
 =====================  =========  =====================================================
 Field                  Bits       Contents
 =====================  =========  =====================================================
+``head_seq[7:0]``      719:704    frame number of each class head, modulo 4
 ``fair[5:0]``          703:272    start (32) and extended finish (40) of classes 7 to 2
 ``deferred``           271        subscriber has left its group until a class is allowed
 ``listed``             270        subscriber has an entry in a deferred list
@@ -80,6 +82,10 @@ Restore          V is updated with zero. A deferred subscriber takes a head
                  among its allowed classes, and any other subscriber is left
                  as it is.
 ===============  ==============================================================
+
+Every served record advances ``head_seq`` of its class by one, and an
+activation that announces a class sets it from the ``head_seq`` of the
+class's look-ahead.
 
 The subscriber virtual time is updated as V = max(V + L, smallest start of an
 announced shared class that the port allows). When no such class has a start
@@ -170,7 +176,62 @@ every subscriber whose decision missed the new class. A walk of ``n`` entries
 takes at least ``n`` event-lane slots, and longer while activations and table
 accesses share the lane.
 
-1.5 Outputs
+1.5 Head-choice loop
+====================
+
+The port stage sends each decision on ``port_csel_serve`` (a loop record),
+and the queue table sends the view of the same decision later on
+``qtab_csel_event``, with the frames behind every class head on
+``qtab_csel_ahead``. Every view is written into the look-ahead RAM (a
+``vhq_ram_1r1w`` of ``NUM_SUBS`` rows of 400 bits) in the cycle it is taken,
+without the class-row pipeline. A loop record reads the look-ahead row with
+the class row in stage 0. In stage 1 it proceeds with the frame behind its
+served head as the next head of the class when all of the following hold:
+
+* no view of an earlier decision of its group was owed when it was taken;
+* the look-ahead ``head_seq`` of the class equals the row's ``head_seq``;
+* ``ahead[0]`` of the class is valid;
+* the view shows at most two dequeues of the queue in flight;
+* the look-ahead row has no uncorrectable error.
+
+A record that proceeds is applied as a served record whose view holds that
+frame for its class, and its view later only refreshes the look-ahead. Any
+other record parks in one of four slots and keeps its output-queue entry.
+``port_csel_serve_ready`` is low while the parked records and the record in
+stage 1 fill the four slots. A parked record is completed by its own view,
+which enters the pipeline as the served record of the queue table does
+today. A record that parked because an earlier view of its group was owed
+reads the look-ahead again once that view is in, unless its own view comes
+first. The record is taken in cycle s0 and its head leaves five cycles later
+when it proceeds, as for any served record.
+
+Each group counts the loop records taken whose view has not been taken (two
+bits a group). Views of one group arrive in decision order, so the view of
+a parked record is found by counting. A view of a group whose loop record
+waits at ``port_csel_serve`` or is in stage 1 waits, because that record may
+still park. A ``SUB_EV_SERVED`` record on ``qtab_csel_event`` for a group
+that owes no view is a served record with its own view, as the queue table
+sends them while the port stage does not drive ``port_csel_serve``.
+
+The table below gives the order in which a cycle is granted. A decision-lane
+cycle alternates served records and reselects when both wait.
+
+==============================  ============================================
+Source                          Cycles
+==============================  ============================================
+served record of the queue      decision lane
+table, no view owed
+view that completes a parked    decision lane, or an event-lane cycle that no
+record                          event source claims
+parked record that tries again  as above, after a completing view
+loop record                     as above, after both
+view that only refreshes        any cycle, without a pipeline slot
+==============================  ============================================
+
+Errors of the look-ahead RAM are not logged. An uncorrectable row only
+makes the record park.
+
+1.6 Outputs
 ===========
 
 Every served record and every reselect produces one ``csel_dwrr_head`` record.
@@ -200,7 +261,7 @@ the group, the class and the direction. The group is the served record's group
 for a served record and the configured group for an activation. At most one
 change is reported per cycle, so the port stage takes it without a ready.
 
-1.6 Pipeline and timing
+1.7 Pipeline and timing
 =======================
 
 The table below lists the pipeline stages.
@@ -208,9 +269,11 @@ The table below lists the pipeline stages.
 =====  ==================================================================
 Stage  Work
 =====  ==================================================================
-0      lane and hazard check, arbitration, row and configuration reads
-1      RAM read data, configuration data, class reciprocal select, head
-       lengths of the multiplies, V + L, lag of each class behind V
+0      lane and hazard check, arbitration, row, look-ahead and configuration
+       reads
+1      RAM read data, configuration data, class reciprocal select, look-ahead
+       check of a loop record, head lengths of the multiplies, V + L, lag of
+       each class behind V
 2      class update, activation start, first multiply stage, blocked-class
        starts and finishes
 3      multiply sums, start order, start against V + L
@@ -223,11 +286,14 @@ The stages are divided among the modules below.
 =====================  ==============================================================
 Module                 Contents
 =====================  ==============================================================
-``vhq_csel``           class-row RAM, stage 0, stages 1 and 5, table access, error log
-``vhq_csel_stamp``     stages 2 and 3, class and subscriber multiplies
+``vhq_csel``           class-row RAM, stage 0, stage-1 and stage-5 registers, table
+                       access, error log
+``vhq_csel_stamp``     stage-1 work on the row, stages 2 and 3, class and subscriber
+                       multiplies
 ``vhq_csel_choose``    stage 4 (``choose_class`` of ``vhq_csel_pkg`` is the head choice)
 ``vhq_csel_outq``      output queue and its reservations
-``vhq_csel_defer``     deferred lists and walks
+``vhq_csel_defer``     deferred lists and walks, views owed per group, parking slots,
+                       look-ahead RAM and the stage-1 check of a loop record
 ``vhq_tstamp``         two-stage multiply, shared with the port stage
 =====================  ==============================================================
 
@@ -276,23 +342,25 @@ pessimistic and serve to rank paths.
 =============================================  ============
 Figure                                         Value
 =============================================  ============
-WNS, estimate                                  37 ps
-WNS, netlist                                   -159 ps
-TNS, netlist                                   -14,604 ps
-worst multiply path, netlist                   -5 ps
-cells                                          59,455
-registers                                      9,743
-area                                           70,202 um2
+WNS, estimate                                  16 ps
+WNS, netlist                                   -195 ps
+TNS, netlist                                   -33,267 ps
+worst multiply path, netlist                   70 ps
+cells                                          86,391
+registers                                      14,907
+area                                           109,539 um2
 =============================================  ============
 
 Before the stage-1 work was added, the same target gave -2 ps by the
 estimate, and the multiply paths were the worst of the unit in the netlist at
--111 ps (-101 ps on V + L). The worst netlist paths left start at the record
-ports. The path from ``qtab_csel_event`` through the row hazard check and
-the restore grant to the deferred-list counters is -159 ps, and the path from
-``port_csel_allowed`` through the head choice to the row write is -74 ps.
+-111 ps (-101 ps on V + L). The look-ahead RAM and the loop bookkeeping of
+section 1.5 added about 27,000 cells and 39,000 um2. The worst netlist paths
+left are the path from ``qtab_csel_event`` through the row hazard check and
+the restore grant to the deferred-list counters (-195 ps), and the stage-4
+path from the blocked-class finishes through the head choice to the row
+write (-185 ps).
 
-1.7 Stamp pipeline
+1.8 Stamp pipeline
 ==================
 
 ``vhq_tstamp`` computes the finish stamp in two stages, with a valid bit and a
@@ -311,10 +379,10 @@ The extended-stamp type and the virtual-time steps (``ext_before``,
 ``ext_activation_start``, ``ext_advance`` and ``ext_ahead_of``) are functions
 of ``vhq_stamp_pkg``, so the port stage applies the same rules.
 
-1.8 Table access and errors
+1.9 Table access and errors
 ===========================
 
-Table ``TBL_CLASS_ROW`` reads or writes a whole class row, in the low 704 bits
+Table ``TBL_CLASS_ROW`` reads or writes a whole class row, in the low 720 bits
 of the data, through the event lane. A row number at or above ``NUM_SUBS``,
 another table or a request before the rows are cleared is answered with the
 error flag set in the next cycle. A read that meets an uncorrectable RAM error
@@ -347,8 +415,8 @@ RAM    Read by              Index
 A link error that meets a row error in the same cycle is logged in the next
 cycle without a row error.
 
-1.9 Verification
-================
+1.10 Verification
+=================
 
 The unit testbench (``dv/csel``) drives the selector directly and checks every
 head record, backlog pulse and, through table reads, every class row against a
@@ -357,9 +425,12 @@ epoch arithmetic of the design is compared with the exact result. It also
 keeps the deferred lists and checks every restore against the front of its
 port's list. The testbench flags a subscriber announced twice to its group
 and, after every drain, a deferred subscriber whose port allows one of its
-classes. Every test starts from a random register state. The checker
-``vhq_csel_chk`` holds the handshake, lane, hazard, queue, head-choice and
-deferral assertions.
+classes. For a loop record that proceeds, it checks the rule of section 1.5
+against the last view it sent, and applies the record with the true frame
+behind the served head, so a stale look-ahead shows as a wrong length. Every
+test starts from a random register state. The checker ``vhq_csel_chk`` holds
+the handshake, lane, hazard, queue, head-choice, loop and deferral
+assertions.
 
 The table below lists the tests and their results.
 
@@ -394,4 +465,8 @@ Test                    Stimulus                                          Result
                         five listed rows and an idle row, under traffic   whole, 5 restores per seed
                         on ten other subscribers, and during the walk
                         that restores three of them
+``csel_loop``           loop records on eight subscribers, two to a       pass, 469 to 532 proceeded,
+                        group, with full, slow and partial look-ahead,    214 to 239 parked, 52 to 54
+                        beside served records of the queue table on the   tried again per seed, head
+                        other eight, then a reset with views owed         5 cycles after the record
 ======================  ================================================  ===========================

@@ -20,6 +20,11 @@ module vhq_csel
     input  logic                                               qtab_csel_event_valid,
     output logic                                               qtab_csel_event_ready,
     input  sub_event_t                                         qtab_csel_event,
+    input  queue_ahead_t   [  CLASSES-1:0]                     qtab_csel_ahead,
+    // served records of the head-choice loop
+    input  logic                                               port_csel_serve_valid,
+    output logic                                               port_csel_serve_ready,
+    input  decide_t                                            port_csel_serve,
     // reselects from the port stage
     input  logic                                               port_csel_reselect_valid,
     output logic                                               port_csel_reselect_ready,
@@ -55,7 +60,6 @@ module vhq_csel
   localparam int unsigned OUTQ_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(OUTQ_DEPTH + 1);
   localparam int unsigned HAZARD_STAGES = 5;
-  localparam int unsigned PORT_SHIFT = $clog2(GROUPS_PER_PORT_MAX);
 
   typedef enum logic [1:0] {
     SOURCE_ACTIVATE = 2'd0,
@@ -68,118 +72,141 @@ module vhq_csel
   // ---------------------------------------------------------------------------
 
   // class-row RAM
-  logic                                          ram_rd_en;
-  logic           [   ROW_ADDR_W-1:0]            ram_rd_addr;
-  class_row_t                                    ram_rd_data;
-  logic                                          ram_rd_corrected;
-  logic                                          ram_rd_uncorrectable;
-  logic                                          ram_wr_en;
-  logic           [   ROW_ADDR_W-1:0]            ram_wr_addr;
-  class_row_t                                    ram_wr_data;
-  logic                                          ram_init_done;
+  logic                                         ram_rd_en;
+  logic          [   ROW_ADDR_W-1:0]            ram_rd_addr;
+  class_row_t                                   ram_rd_data;
+  logic                                         ram_rd_corrected;
+  logic                                         ram_rd_uncorrectable;
+  logic                                         ram_wr_en;
+  logic          [   ROW_ADDR_W-1:0]            ram_wr_addr;
+  class_row_t                                   ram_wr_data;
+  logic                                         ram_init_done;
 
   // entry and arbitration
-  logic                                          event_activate;
-  logic                                          event_busy;
-  logic                                          reselect_busy;
-  logic                                          table_busy;
-  logic                                          restore_busy;
-  logic                                          event_go;
-  logic                                          reselect_go;
-  logic                                          table_go;
-  logic                                          restore_go;
-  logic                                          activate_go;
-  logic                                          grant_served;
-  logic                                          grant_activate;
-  logic                                          grant_reselect;
-  logic                                          grant_table;
-  logic                                          grant_restore;
-  logic                                          prefer_reselect_q;
-  event_source_e                                 event_last_q;
-  logic                                          init_done;
-  logic                                          credit_free;
-  logic                                          valid_s0;
-  op_t                                           op_s0;
+  logic                                         event_activate;
+  logic                                         event_busy;
+  logic                                         reselect_busy;
+  logic                                         table_busy;
+  logic                                         restore_busy;
+  logic                                         event_go;
+  logic                                         reselect_go;
+  logic                                         table_go;
+  logic                                         restore_go;
+  logic                                         activate_go;
+  logic                                         grant_served;
+  logic                                         grant_activate;
+  logic                                         grant_reselect;
+  logic                                         grant_table;
+  logic                                         grant_restore;
+  logic                                         prefer_reselect_q;
+  event_source_e                                event_last_q;
+  logic                                         init_done;
+  logic                                         credit_free;
+  logic                                         valid_s0;
+  op_t                                          op_s0;
+
+  // head-choice loop
+  logic                                         serve_writing;
+  logic                                         retry_writing;
+  logic                                         look_init_done;
+  logic                                         event_view;
+  logic                                         view_owed;
+  logic                                         view_wakes;
+  logic                                         view_hold;
+  logic                                         view_refresh;
+  logic                                         view_taken;
+  logic                                         wake_go;
+  logic                                         serve_go;
+  logic                                         serve_busy;
+  logic                                         serve_owed;
+  logic                                         grant_serve;
+  logic                                         grant_wake;
+  logic                                         grant_retry;
+  logic                                         retry_valid;
+  decide_t                                      retry_decide;
+  logic                                         retry_go;
+  logic                                         retry_busy;
+  logic                                         event_idle;
+  logic                                         park_full;
+  logic                                         park_s1;
+  logic          [        LEN_W-1:0]            look_length_s1;
+  op_t                                          op_next_s1;
 
   // deferred lists
-  logic                                          defer_init_done;
-  logic                                          restore_valid;
-  logic           [       PORT_W-1:0]            restore_port;
-  logic           [        SUB_W-1:0]            restore_sub;
-  logic                                          defer_walking;
-  logic                                          defer_rd_corrected;
-  logic                                          defer_rd_uncorrectable;
-  logic           [        SUB_W-1:0]            defer_rd_sub;
+  logic                                         defer_init_done;
+  logic                                         restore_valid;
+  logic          [       PORT_W-1:0]            restore_port;
+  logic          [        SUB_W-1:0]            restore_sub;
+  logic                                         defer_walking;
+  logic                                         defer_rd_corrected;
+  logic                                         defer_rd_uncorrectable;
+  logic          [        SUB_W-1:0]            defer_rd_sub;
 
   // hazards and credits
-  logic           [HAZARD_STAGES-1:0]            inflight_valid_q;
-  logic           [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q;
-  logic           [     CREDIT_W-1:0]            credit_used_q;
-  logic                                          credit_take;
+  logic          [HAZARD_STAGES-1:0]            inflight_valid_q;
+  logic          [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q;
+  logic          [     CREDIT_W-1:0]            credit_used_q;
+  logic                                         credit_take;
 
   // stages 1 and 2
-  logic                                          valid_s1;
-  op_t                                           op_s1;
-  logic                                          valid_s2;
-  op_t                                           op_s2;
-  class_row_t                                    row_s2;
-  sub_cfg_t                                      cfg_s2;
-  class_profile_t                                profile_s1;
-  logic           [      RECIP_W-1:0]            class_recip_s1;
-  logic                                          corrected_s2;
-  logic           [       PORT_W-1:0]            port_s2;
-  logic           [      CLASSES-1:0]            allowed_s2;
-  logic                                          uncorrectable_s2;
+  logic                                         valid_s1;
+  op_t                                          op_s1;
+  logic                                         valid_s2;
+  op_t                                          op_s2;
+  class_row_t                                   row_s2;
+  sub_cfg_t                                     cfg_s2;
+  logic                                         corrected_s2;
+  logic                                         uncorrectable_s2;
 
   // stage 4
-  logic                                          valid_s4;
-  op_t                                           op_s4;
-  sub_cfg_t                                      cfg_s4;
-  class_row_t                                    row_s4;
-  logic           [      CLASSES-1:0]            announced_old_s4;
-  logic           [ FAIR_CLASSES-1:0]            behind_s4;
-  logic           [ FAIR_CLASSES-1:0]            min_start_s4;
-  logic           [ FAIR_CLASSES-1:0]            unblocked_s4;
-  ext_stamp_t     [ FAIR_CLASSES-1:0]            start_ext_s4;
-  ext_stamp_t                                    advanced_s4;
-  ext_stamp_t                                    sub_base_s4;
-  ext_stamp_t     [      CLASSES-1:0]            sub_finish_s4;
-  logic           [       PORT_W-1:0]            config_port_s4;
-  logic           [      GROUP_W-1:0]            group_s4;
-  logic           [      CLASSES-1:0]            candidates_s4;
-  logic                                          choice_valid_s4;
-  logic           [      CLASS_W-1:0]            choice_cls_s4;
-  logic                                          emit_s4;
-  class_row_t                                    row_new_s4;
-  sub_head_t                                     head_out_s4;
-  logic                                          backlog_change_s4;
-  logic                                          from_config_s4;
-  logic                                          append_s4;
+  logic                                         valid_s4;
+  op_t                                          op_s4;
+  sub_cfg_t                                     cfg_s4;
+  class_row_t                                   row_s4;
+  logic          [      CLASSES-1:0]            announced_old_s4;
+  logic          [ FAIR_CLASSES-1:0]            behind_s4;
+  logic          [ FAIR_CLASSES-1:0]            min_start_s4;
+  logic          [ FAIR_CLASSES-1:0]            unblocked_s4;
+  ext_stamp_t    [ FAIR_CLASSES-1:0]            start_ext_s4;
+  ext_stamp_t                                   advanced_s4;
+  ext_stamp_t                                   sub_base_s4;
+  ext_stamp_t    [      CLASSES-1:0]            sub_finish_s4;
+  logic          [       PORT_W-1:0]            config_port_s4;
+  logic          [      GROUP_W-1:0]            group_s4;
+  logic          [      CLASSES-1:0]            candidates_s4;
+  logic                                         choice_valid_s4;
+  logic          [      CLASS_W-1:0]            choice_cls_s4;
+  logic                                         emit_s4;
+  class_row_t                                   row_new_s4;
+  sub_head_t                                    head_out_s4;
+  logic                                         backlog_change_s4;
+  logic                                         from_config_s4;
+  logic                                         append_s4;
 
   // stage 5
-  logic                                          valid_s5;
-  op_t                                           op_s5;
-  class_row_t                                    row_new_s5;
-  sub_head_t                                     head_out_s5;
-  logic                                          emit_s5;
-  logic                                          drop_s5;
-  logic                                          append_s5;
-  logic           [       PORT_W-1:0]            append_port_s5;
-  logic                                          backlog_valid_q;
-  logic           [      GROUP_W-1:0]            backlog_group_q;
-  logic           [      CLASS_W-1:0]            backlog_cls_q;
-  logic                                          backlog_up_q;
-  logic           [     CREDIT_W-1:0]            outq_count;
+  logic                                         valid_s5;
+  op_t                                          op_s5;
+  class_row_t                                   row_new_s5;
+  sub_head_t                                    head_out_s5;
+  logic                                         emit_s5;
+  logic                                         drop_s5;
+  logic                                         append_s5;
+  logic          [       PORT_W-1:0]            append_port_s5;
+  logic                                         backlog_valid_q;
+  logic          [      GROUP_W-1:0]            backlog_group_q;
+  logic          [      CLASS_W-1:0]            backlog_cls_q;
+  logic                                         backlog_up_q;
+  logic          [     CREDIT_W-1:0]            outq_count;
 
   // table access
-  logic                                          table_request;
-  logic                                          table_refuse;
-  logic                                          table_pending_q;
-  logic                                          table_write_q;
-  logic           [        SUB_W-1:0]            table_row_q;
-  class_row_t                                    table_data_q;
-  logic                                          table_error_q;
-  logic                                          table_refused_q;
+  logic                                         table_request;
+  logic                                         table_refuse;
+  logic                                         table_pending_q;
+  logic                                         table_write_q;
+  logic          [        SUB_W-1:0]            table_row_q;
+  class_row_t                                   table_data_q;
+  logic                                         table_error_q;
+  logic                                         table_refused_q;
 
   // ---------------------------------------------------------------------------
   // Class-row RAM
@@ -203,7 +230,8 @@ module vhq_csel
       .init_done       (ram_init_done)
   );
 
-  assign init_done      = ram_init_done && defer_init_done;
+  assign init_done = ram_init_done && defer_init_done && look_init_done;
+
   assign csel_init_done = init_done;
 
   // ---------------------------------------------------------------------------
@@ -229,7 +257,34 @@ module vhq_csel
       .defer_walking         (defer_walking),
       .defer_rd_corrected    (defer_rd_corrected),
       .defer_rd_uncorrectable(defer_rd_uncorrectable),
-      .defer_rd_sub          (defer_rd_sub)
+      .defer_rd_sub          (defer_rd_sub),
+      .loop_take             (grant_serve),
+      .loop_take_group       (port_csel_serve.group),
+      .loop_query_group      (port_csel_serve.group),
+      .loop_query_owed       (serve_owed),
+      .view_take             (view_taken),
+      .view_take_group       (qtab_csel_event.decide.group),
+      .view_query_group      (qtab_csel_event.decide.group),
+      .view_query_owed       (view_owed),
+      .view_query_wakes      (view_wakes),
+      .look_init_done        (look_init_done),
+      .view_take_sub         (qtab_csel_event.decide.sub),
+      .view_take_ahead       (qtab_csel_ahead),
+      .look_read             (grant_serve || grant_retry),
+      .look_read_sub         (grant_retry ? retry_decide.sub : port_csel_serve.sub),
+      .serve_sub             (port_csel_serve.sub),
+      .serve_writing         (serve_writing),
+      .retry_writing         (retry_writing),
+      .loop_s1               (valid_s1 && op_s1.loop),
+      .loop_decide_s1        (op_s1.decide),
+      .loop_behind_s1        (op_s1.behind),
+      .loop_head_seq_s1      (ram_rd_data.head_seq[op_s1.decide.cls]),
+      .park_s1               (park_s1),
+      .look_length_s1        (look_length_s1),
+      .park_full             (park_full),
+      .retry_valid           (retry_valid),
+      .retry_decide          (retry_decide),
+      .retry_take            (grant_retry)
   );
 
   // ---------------------------------------------------------------------------
@@ -244,29 +299,65 @@ module vhq_csel
     reselect_busy = 1'b0;
     table_busy    = 1'b0;
     restore_busy  = 1'b0;
+    serve_busy    = 1'b0;
+    retry_busy    = 1'b0;
     for (int stage = 0; stage < HAZARD_STAGES; stage++) begin
       event_busy |= inflight_valid_q[stage] &&
           (inflight_sub_q[stage] == qtab_csel_event.decide.sub);
       reselect_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_reselect.sub);
       table_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == table_row_q);
       restore_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == restore_sub);
+      serve_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_serve.sub);
+      retry_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == retry_decide.sub);
     end
   end
 
   assign event_activate = (qtab_csel_event.kind == SUB_EV_ACTIVATE);
 
+  // A view of a decision whose loop record has been taken only refreshes the
+  // look-ahead, unless it completes a parked record. A view that no loop
+  // record waits for is a served record of its own, as the queue table sends
+  // them while the port's decisions do not reach the class selector. Views of
+  // a group wait while a loop record of the group waits at the port or is in
+  // stage 1, where it may still park.
+  assign event_view = (qtab_csel_event.kind == SUB_EV_SERVED);
+  assign view_hold = (valid_s1 && op_s1.loop &&
+                     (op_s1.decide.group == qtab_csel_event.decide.group)) ||
+      (port_csel_serve_valid && (port_csel_serve.group == qtab_csel_event.decide.group));
+  assign view_refresh = init_done && qtab_csel_event_valid && event_view && view_owed &&
+      !view_wakes && !view_hold;
+
   assign event_go = init_done && qtab_csel_event_valid && credit_free &&
-      (event_activate == lane_event) && !event_busy;
+      (event_activate == lane_event) && !event_busy && !(event_view && view_owed);
+  assign wake_go = init_done && qtab_csel_event_valid && event_view && view_owed && view_wakes &&
+      !view_hold && !event_busy;
+  assign retry_go = init_done && retry_valid && !retry_busy && !retry_writing;
+  assign serve_go = init_done && port_csel_serve_valid && credit_free && !park_full &&
+      !serve_busy && !serve_writing;
   assign reselect_go = init_done && port_csel_reselect_valid && credit_free &&
       !lane_event && !reselect_busy;
   assign table_go = table_pending_q && lane_event && !table_busy;
   assign restore_go = init_done && restore_valid && credit_free && lane_event && !restore_busy;
-  assign activate_go = lane_event && event_go;
+  // An activation never depends on the views owed, which keeps the group
+  // lookup off the event-lane grants.
+  assign activate_go = init_done && qtab_csel_event_valid && credit_free && lane_event &&
+      event_activate && !event_busy;
+  assign event_idle = lane_event && !activate_go && !table_go && !restore_go;
 
-  // The decision lane alternates its two sources when both are waiting. The
-  // event lane serves its three sources in turn after the last one granted.
+  // The decision lane alternates served records and reselects when both are
+  // waiting. Views that complete records go before new loop records, because
+  // they are older. Served records also take event-lane cycles that no event
+  // source claims. The event lane serves its three sources in turn after the
+  // last one granted.
   assign grant_served = !lane_event && event_go && !(reselect_go && prefer_reselect_q);
-  assign grant_reselect = reselect_go && !(event_go && !prefer_reselect_q);
+  assign grant_wake = (!lane_event || event_idle) && wake_go &&
+      !(!lane_event && reselect_go && prefer_reselect_q);
+  assign grant_retry = (!lane_event || event_idle) && retry_go && !wake_go &&
+      !(!lane_event && (event_go || (reselect_go && prefer_reselect_q)));
+  assign grant_serve = (!lane_event || event_idle) && serve_go && !wake_go && !retry_go &&
+      !(!lane_event && (event_go || (reselect_go && prefer_reselect_q)));
+  assign grant_reselect = reselect_go &&
+      !((event_go || wake_go || retry_go || serve_go) && !prefer_reselect_q);
 
   always_comb begin
     grant_activate = 1'b0;
@@ -291,7 +382,9 @@ module vhq_csel
     endcase
   end
 
-  assign qtab_csel_event_ready = grant_served || grant_activate;
+  assign view_taken = qtab_csel_event_valid && event_view && qtab_csel_event_ready;
+  assign qtab_csel_event_ready = grant_served || grant_activate || grant_wake || view_refresh;
+  assign port_csel_serve_ready = grant_serve;
   assign port_csel_reselect_ready = grant_reselect;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,8 +392,9 @@ module vhq_csel
       prefer_reselect_q <= 1'b0;
       event_last_q      <= SOURCE_RESTORE;
     end else begin
-      if (grant_served || grant_reselect) begin
-        prefer_reselect_q <= grant_served;
+      if (!lane_event && (grant_served || grant_wake || grant_retry || grant_serve ||
+                          grant_reselect)) begin
+        prefer_reselect_q <= !grant_reselect;
       end
       if (grant_activate) begin
         event_last_q <= SOURCE_ACTIVATE;
@@ -315,8 +409,8 @@ module vhq_csel
   always_comb begin
     op_s0             = '0;
     op_s0.decide.tier = TIER_COMMITTED;
-    if (grant_served || grant_activate) begin
-      op_s0.kind = grant_served ? OP_SERVED : OP_ACTIVATE;
+    if (grant_served || grant_wake || grant_activate) begin
+      op_s0.kind = grant_activate ? OP_ACTIVATE : OP_SERVED;
       op_s0.decide = qtab_csel_event.decide;
       op_s0.next_valid = qtab_csel_event.view[qtab_csel_event.decide.cls].head_valid;
       op_s0.next_length = qtab_csel_event.view[qtab_csel_event.decide.cls].head_length;
@@ -325,7 +419,19 @@ module vhq_csel
         op_s0.decide.cfg_bank = active_bank;
         op_s0.next_valid      = 1'b1;
         op_s0.next_length     = qtab_csel_event.decide.length;
+        op_s0.next_seq        = qtab_csel_ahead[qtab_csel_event.decide.cls].head_seq;
       end
+    end else if (grant_retry) begin
+      op_s0.kind                           = OP_SERVED;
+      op_s0.decide                         = retry_decide;
+      op_s0.class_select[retry_decide.cls] = 1'b1;
+      op_s0.loop                           = 1'b1;
+    end else if (grant_serve) begin
+      op_s0.kind                              = OP_SERVED;
+      op_s0.decide                            = port_csel_serve;
+      op_s0.class_select[port_csel_serve.cls] = 1'b1;
+      op_s0.loop                              = 1'b1;
+      op_s0.behind                            = serve_owed;
     end else if (grant_reselect) begin
       op_s0.kind            = OP_RESELECT;
       op_s0.decide.group    = port_csel_reselect.group;
@@ -344,8 +450,8 @@ module vhq_csel
     end
   end
 
-  assign valid_s0    = grant_served || grant_activate || grant_reselect || grant_table ||
-      grant_restore;
+  assign valid_s0    = grant_served || grant_wake || grant_retry || grant_serve || grant_activate ||
+      grant_reselect || grant_table || grant_restore;
 
   assign ram_rd_en = valid_s0;
   assign ram_rd_addr = ROW_ADDR_W'(op_s0.decide.sub);
@@ -372,7 +478,10 @@ module vhq_csel
 
   // Every record that can produce a head reserves a queue entry on entry. An
   // activation or restore that sends nothing returns its entry in stage 5.
-  assign credit_take = grant_served || grant_activate || grant_reselect || grant_restore;
+  // A parked record keeps its entry, so the view that completes it takes
+  // none.
+  assign credit_take = grant_served || grant_serve || grant_activate || grant_reselect ||
+      grant_restore;
 
   // ---------------------------------------------------------------------------
   // Stages 1 and 2: row and configuration read
@@ -384,7 +493,7 @@ module vhq_csel
       valid_s2 <= 1'b0;
     end else begin
       valid_s1 <= valid_s0;
-      valid_s2 <= valid_s1;
+      valid_s2 <= valid_s1 && !park_s1;
     end
   end
 
@@ -394,21 +503,17 @@ module vhq_csel
     end
   end
 
-  // The class reciprocal is selected here to keep the profile mux out of the
-  // multiply stage.
   always_comb begin
-    profile_s1     = reconf_class_profile[op_s1.decide.cfg_bank][reconf_csel_subcfg.class_profile];
-    class_recip_s1 = '0;
-    for (int index = 0; index < FAIR_CLASSES; index++) begin
-      if (op_s1.decide.cls == CLASS_W'(index + STRICT_CLASSES)) begin
-        class_recip_s1 = profile_s1.recip_weight[index];
-      end
+    op_next_s1 = op_s1;
+    if (op_s1.loop) begin
+      op_next_s1.next_valid  = 1'b1;
+      op_next_s1.next_length = look_length_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      op_s2            <= op_s1;
+      op_s2            <= op_next_s1;
       row_s2           <= ram_rd_data;
       cfg_s2           <= reconf_csel_subcfg;
       corrected_s2     <= ram_rd_corrected;
@@ -420,45 +525,33 @@ module vhq_csel
   // Stages 2 to 4: stamps and virtual-time tests
   // ---------------------------------------------------------------------------
 
-  // Allowed classes for the re-stamp of blocked classes, from the same port
-  // as the head choice
-  assign port_s2 = (op_s2.kind == OP_SERVED) ? op_s2.decide.port :
-      PORT_W'(cfg_s2.group >> PORT_SHIFT);
-
-  always_comb begin
-    allowed_s2 = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port_s2 == PORT_W'(port)) begin
-        allowed_s2 = port_csel_allowed[port];
-      end
-    end
-  end
-
-  vhq_csel_stamp u_stamp (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .valid_s1        (valid_s1),
-      .op_s1           (op_s1),
-      .row_s1          (ram_rd_data),
-      .valid_s2        (valid_s2),
-      .op_s2           (op_s2),
-      .row_s2          (row_s2),
-      .cfg_s2          (cfg_s2),
-      .class_recip_s1  (class_recip_s1),
-      .sub_recip_s1    (reconf_csel_subcfg.recip_weight),
-      .allowed_s2      (allowed_s2),
-      .valid_s4        (valid_s4),
-      .op_s4           (op_s4),
-      .cfg_s4          (cfg_s4),
-      .row_s4          (row_s4),
-      .announced_old_s4(announced_old_s4),
-      .behind_s4       (behind_s4),
-      .min_start_s4    (min_start_s4),
-      .unblocked_s4    (unblocked_s4),
-      .start_ext_s4    (start_ext_s4),
-      .advanced_s4     (advanced_s4),
-      .sub_base_s4     (sub_base_s4),
-      .sub_finish_s4   (sub_finish_s4)
+  vhq_csel_stamp #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_stamp (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .valid_s1            (valid_s1),
+      .op_s1               (op_next_s1),
+      .row_s1              (ram_rd_data),
+      .valid_s2            (valid_s2),
+      .op_s2               (op_s2),
+      .row_s2              (row_s2),
+      .cfg_s2              (cfg_s2),
+      .cfg_s1              (reconf_csel_subcfg),
+      .reconf_class_profile(reconf_class_profile),
+      .port_csel_allowed   (port_csel_allowed),
+      .valid_s4            (valid_s4),
+      .op_s4               (op_s4),
+      .cfg_s4              (cfg_s4),
+      .row_s4              (row_s4),
+      .announced_old_s4    (announced_old_s4),
+      .behind_s4           (behind_s4),
+      .min_start_s4        (min_start_s4),
+      .unblocked_s4        (unblocked_s4),
+      .start_ext_s4        (start_ext_s4),
+      .advanced_s4         (advanced_s4),
+      .sub_base_s4         (sub_base_s4),
+      .sub_finish_s4       (sub_finish_s4)
   );
 
   // ---------------------------------------------------------------------------

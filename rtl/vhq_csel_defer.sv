@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_csel_defer.sv
-// Per-port deferred subscriber lists and restore walks
+// Deferred lists, parked loop records and their look-ahead
 // =============================================================================
 
 module vhq_csel_defer
@@ -9,26 +9,57 @@ module vhq_csel_defer
     parameter int unsigned NUM_SUBS  = 2048,
     parameter int unsigned NUM_PORTS = 16
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              lane_event,
-    output logic                              defer_init_done,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      lane_event,
+    output logic                                      defer_init_done,
     // allowed classes per port
-    input  logic [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed,
+    input  logic         [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed,
     // append from stage 5
-    input  logic                              defer_append,
-    input  logic [   PORT_W-1:0]              defer_append_port,
-    input  logic [    SUB_W-1:0]              defer_append_sub,
+    input  logic                                      defer_append,
+    input  logic         [   PORT_W-1:0]              defer_append_port,
+    input  logic         [    SUB_W-1:0]              defer_append_sub,
     // restore candidate for the next event slot
-    output logic                              defer_restore_valid,
-    output logic [   PORT_W-1:0]              defer_restore_port,
-    output logic [    SUB_W-1:0]              defer_restore_sub,
-    input  logic                              defer_restore_take,
-    output logic                              defer_walking,
+    output logic                                      defer_restore_valid,
+    output logic         [   PORT_W-1:0]              defer_restore_port,
+    output logic         [    SUB_W-1:0]              defer_restore_sub,
+    input  logic                                      defer_restore_take,
+    output logic                                      defer_walking,
     // next-pointer RAM errors
-    output logic                              defer_rd_corrected,
-    output logic                              defer_rd_uncorrectable,
-    output logic [    SUB_W-1:0]              defer_rd_sub
+    output logic                                      defer_rd_corrected,
+    output logic                                      defer_rd_uncorrectable,
+    output logic         [    SUB_W-1:0]              defer_rd_sub,
+    // loop records taken and views owed per group
+    input  logic                                      loop_take,
+    input  logic         [  GROUP_W-1:0]              loop_take_group,
+    input  logic         [  GROUP_W-1:0]              loop_query_group,
+    output logic                                      loop_query_owed,
+    input  logic                                      view_take,
+    input  logic         [  GROUP_W-1:0]              view_take_group,
+    input  logic         [  GROUP_W-1:0]              view_query_group,
+    output logic                                      view_query_owed,
+    output logic                                      view_query_wakes,
+    // look-ahead rows, written one cycle after their view is taken
+    output logic                                      look_init_done,
+    input  logic         [    SUB_W-1:0]              view_take_sub,
+    input  queue_ahead_t [  CLASSES-1:0]              view_take_ahead,
+    input  logic                                      look_read,
+    input  logic         [    SUB_W-1:0]              look_read_sub,
+    input  logic         [    SUB_W-1:0]              serve_sub,
+    output logic                                      serve_writing,
+    output logic                                      retry_writing,
+    // loop record in stage 1, which proceeds or parks
+    input  logic                                      loop_s1,
+    input  decide_t                                   loop_decide_s1,
+    input  logic                                      loop_behind_s1,
+    input  logic         [   SLOT_W-1:0]              loop_head_seq_s1,
+    output logic                                      park_s1,
+    output logic         [    LEN_W-1:0]              look_length_s1,
+    output logic                                      park_full,
+    // parked records that try the look-ahead again
+    output logic                                      retry_valid,
+    output decide_t                                   retry_decide,
+    input  logic                                      retry_take
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -244,13 +275,216 @@ module vhq_csel_defer
     end
   end
 
-  assign defer_restore_valid    = candidate_valid_q;
-  assign defer_restore_port     = PORT_W'(candidate_port_q);
-  assign defer_restore_sub      = candidate_sub_q;
-  assign defer_walking          = (|port_walking) || candidate_valid_q;
+  assign defer_restore_valid = candidate_valid_q;
+  assign defer_restore_port  = PORT_W'(candidate_port_q);
+  assign defer_restore_sub   = candidate_sub_q;
+  assign defer_walking       = (|port_walking) || candidate_valid_q;
 
-  assign defer_rd_corrected     = load_pending_q && next_rd_corrected;
+  // ---------------------------------------------------------------------------
+  // Views owed per group
+  // ---------------------------------------------------------------------------
+
+  // A group owes one view for every loop record taken, and at most two of its
+  // decisions are in flight. Views of one group arrive in decision order.
+  localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT_MAX;
+  localparam int unsigned GROUP_INDEX_W = $clog2(NUM_GROUPS);
+  localparam int unsigned OWED_W = $clog2(LOOP_PASSES_MAX + 1);
+  localparam int unsigned PARK_COUNT_W = $clog2(LOOP_PARK_SLOTS + 1);
+
+  typedef struct packed {
+    logic valid;
+    logic behind;
+    logic retry;
+  } park_slot_t;
+
+  logic       [     NUM_GROUPS-1:0][OWED_W-1:0] owed_q;
+  logic       [     NUM_GROUPS-1:0]             owed_take;
+  logic       [     NUM_GROUPS-1:0]             owed_give;
+  park_slot_t [LOOP_PARK_SLOTS-1:0]             slot_q;
+  decide_t    [LOOP_PARK_SLOTS-1:0]             slot_decide_q;
+  logic       [LOOP_PARK_SLOTS-1:0]             slot_view;
+  logic       [LOOP_PARK_SLOTS-1:0]             slot_free;
+  logic       [LOOP_PARK_SLOTS-1:0]             slot_fill;
+  logic       [LOOP_PARK_SLOTS-1:0]             slot_retry;
+  logic       [   PARK_COUNT_W-1:0]             slots_used;
+
+  function automatic logic [GROUP_INDEX_W-1:0] group_index(input logic [GROUP_W-1:0] group);
+    return GROUP_INDEX_W'(group);
+  endfunction
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      owed_take[group] = loop_take && (group_index(loop_take_group) == GROUP_INDEX_W'(group));
+      owed_give[group] = view_take && (group_index(view_take_group) == GROUP_INDEX_W'(group)) &&
+          (owed_q[group] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (owed_take[group] != owed_give[group]) begin
+          owed_q[group] <= owed_take[group] ? owed_q[group] + 1'b1 : owed_q[group] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign loop_query_owed = (owed_q[group_index(loop_query_group)] != '0);
+  assign view_query_owed = (owed_q[group_index(view_query_group)] != '0);
+
+  // ---------------------------------------------------------------------------
+  // Parking slots
+  // ---------------------------------------------------------------------------
+
+  // A parked record waits for its own view. A slot whose record is not behind
+  // an earlier view of its group is woken by the next view of the group, and
+  // every other slot of the group moves one view closer. A record that parked
+  // behind an earlier view tries the look-ahead again once that view is in,
+  // unless its own view completes it first.
+  always_comb begin
+    view_query_wakes = 1'b0;
+    slots_used       = '0;
+    for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+      view_query_wakes |= slot_q[slot].valid && !slot_q[slot].behind &&
+          (slot_decide_q[slot].group == view_query_group);
+      slot_view[slot] = view_take && slot_q[slot].valid &&
+          (slot_decide_q[slot].group == view_take_group);
+      slot_free[slot] = slot_view[slot] && !slot_q[slot].behind;
+      slots_used += PARK_COUNT_W'(slot_q[slot].valid);
+    end
+  end
+
+  always_comb begin
+    logic placed;
+    placed    = 1'b0;
+    slot_fill = '0;
+    for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+      if (park_s1 && !placed && !slot_q[slot].valid) begin
+        slot_fill[slot] = 1'b1;
+        placed          = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found        = 1'b0;
+    slot_retry   = '0;
+    retry_decide = slot_decide_q[0];
+    for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+      if (!found && slot_q[slot].valid && slot_q[slot].retry) begin
+        found            = 1'b1;
+        slot_retry[slot] = 1'b1;
+        retry_decide     = slot_decide_q[slot];
+      end
+    end
+    retry_valid = found;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+        if (slot_fill[slot]) begin
+          slot_q[slot].valid  <= 1'b1;
+          slot_q[slot].behind <= loop_behind_s1;
+          slot_q[slot].retry  <= 1'b0;
+        end else if (slot_free[slot] || (retry_take && slot_retry[slot])) begin
+          slot_q[slot].valid <= 1'b0;
+        end else if (slot_view[slot]) begin
+          slot_q[slot].behind <= 1'b0;
+          slot_q[slot].retry  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+      if (slot_fill[slot]) begin
+        slot_decide_q[slot] <= loop_decide_s1;
+      end
+    end
+  end
+
+  // The record in stage 1 may still park, so it holds a slot as well.
+  assign park_full = (slots_used + PARK_COUNT_W'(loop_s1)) >= PARK_COUNT_W'(LOOP_PARK_SLOTS);
+
+  // ---------------------------------------------------------------------------
+  // Look-ahead RAM
+  // ---------------------------------------------------------------------------
+
+  // A loop record does not read a row in the cycle that row is written,
+  // because the read would return the row before the view.
+  logic                       look_wr_q;
+  logic         [  SUB_W-1:0] look_wr_sub_q;
+  queue_ahead_t [CLASSES-1:0] look_wr_data_q;
+  queue_ahead_t [CLASSES-1:0] look_rd_data;
+  logic                       look_rd_corrected;
+  logic                       look_rd_uncorrectable;
+  queue_ahead_t               look_s1;
+  logic                       look_usable_s1;
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_SUBS),
+      .WIDTH ($bits(queue_ahead_t) * CLASSES),
+      .MIRROR(0)
+  ) u_look (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (look_read),
+      .rd_addr         (ROW_ADDR_W'(look_read_sub)),
+      .rd_data         (look_rd_data),
+      .rd_corrected    (look_rd_corrected),
+      .rd_uncorrectable(look_rd_uncorrectable),
+      .wr_en           (look_wr_q),
+      .wr_addr         (ROW_ADDR_W'(look_wr_sub_q)),
+      .wr_data         (look_wr_data_q),
+      .init_done       (look_init_done)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_wr_q <= 1'b0;
+    end else begin
+      look_wr_q <= view_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (view_take) begin
+      look_wr_sub_q  <= view_take_sub;
+      look_wr_data_q <= view_take_ahead;
+    end
+  end
+
+  assign serve_writing = look_wr_q && (look_wr_sub_q == serve_sub);
+  assign retry_writing = look_wr_q && (look_wr_sub_q == retry_decide.sub);
+
+  // A loop record proceeds with the frame behind its served head when the
+  // look-ahead holds the view of the subscriber's last decision, that frame
+  // is known and the queue cannot be held. Otherwise it parks until its own
+  // view arrives and completes it.
+  assign look_s1 = look_rd_data[loop_decide_s1.cls];
+  assign look_usable_s1 = !loop_behind_s1 && !look_rd_uncorrectable &&
+      (look_s1.head_seq == loop_head_seq_s1) && look_s1.ahead[0].valid &&
+      (look_s1.inflight <= INFLIGHT_W'(INFLIGHT_PER_QUEUE - 2));
+  assign park_s1 = loop_s1 && !look_usable_s1;
+  assign look_length_s1 = look_s1.ahead[0].length;
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign defer_rd_corrected = load_pending_q && next_rd_corrected;
   assign defer_rd_uncorrectable = load_pending_q && next_rd_uncorrectable;
-  assign defer_rd_sub           = load_sub_q;
+  assign defer_rd_sub = load_sub_q;
+
+  logic unused_look;
+  assign unused_look = look_rd_corrected;
 
 endmodule

@@ -23,6 +23,7 @@ package vhq_csel_pkg;
   // one of its classes. A listed subscriber has an entry in its port's
   // deferred list, which can outlive the deferral.
   typedef struct packed {
+    logic [CLASSES-1:0][SLOT_W-1:0]   head_seq;
     class_stamps_t [FAIR_CLASSES-1:0] fair;
     logic                             deferred;
     logic                             listed;
@@ -48,7 +49,10 @@ package vhq_csel_pkg;
   } op_kind_e;
 
   // A served record keeps only the view of its own class. An activation
-  // carries its length as a valid next head.
+  // carries its length as a valid next head and the frame number of that
+  // head. A loop record comes from the port without a view and takes its next
+  // head from the look-ahead in stage 1, or parks. Behind is set when a view
+  // of an earlier decision of its group was still owed when it was taken.
   typedef struct packed {
     op_kind_e           kind;
     decide_t            decide;
@@ -56,6 +60,9 @@ package vhq_csel_pkg;
     logic [CLASSES-1:0] class_select;
     logic               next_valid;
     logic [LEN_W-1:0]   next_length;
+    logic [SLOT_W-1:0]  next_seq;
+    logic               loop;
+    logic               behind;
   } op_t;
 
   // Fair class index of a class number (classes 2 to 7 map to 0 to 5)

@@ -7,34 +7,36 @@ module vhq_csel_stamp
   import vhq_pkg::*;
   import vhq_stamp_pkg::*;
   import vhq_csel_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
+#(
+    parameter int unsigned NUM_PORTS = 16
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
     // stage 1 input
-    input  logic                          valid_s1,
-    input  op_t                           op_s1,
-    input  class_row_t                    row_s1,
-    input  logic       [     RECIP_W-1:0] class_recip_s1,
-    input  logic       [     RECIP_W-1:0] sub_recip_s1,
+    input  logic                                                  valid_s1,
+    input  op_t                                                   op_s1,
+    input  class_row_t                                            row_s1,
+    input  sub_cfg_t                                              cfg_s1,
+    input  class_profile_t [             1:0][CLASS_PROFILES-1:0] reconf_class_profile,
+    input  logic           [   NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed,
     // stage 2 input
-    input  logic                          valid_s2,
-    input  op_t                           op_s2,
-    input  class_row_t                    row_s2,
-    input  sub_cfg_t                      cfg_s2,
-    input  logic       [     CLASSES-1:0] allowed_s2,
+    input  logic                                                  valid_s2,
+    input  op_t                                                   op_s2,
+    input  class_row_t                                            row_s2,
+    input  sub_cfg_t                                              cfg_s2,
     // stage 4 output
-    output logic                          valid_s4,
-    output op_t                           op_s4,
-    output sub_cfg_t                      cfg_s4,
-    output class_row_t                    row_s4,
-    output logic       [     CLASSES-1:0] announced_old_s4,
-    output logic       [FAIR_CLASSES-1:0] behind_s4,
-    output logic       [FAIR_CLASSES-1:0] min_start_s4,
-    output logic       [FAIR_CLASSES-1:0] unblocked_s4,
-    output ext_stamp_t [FAIR_CLASSES-1:0] start_ext_s4,
-    output ext_stamp_t                    advanced_s4,
-    output ext_stamp_t                    sub_base_s4,
-    output ext_stamp_t [     CLASSES-1:0] sub_finish_s4
+    output logic                                                  valid_s4,
+    output op_t                                                   op_s4,
+    output sub_cfg_t                                              cfg_s4,
+    output class_row_t                                            row_s4,
+    output logic           [     CLASSES-1:0]                     announced_old_s4,
+    output logic           [FAIR_CLASSES-1:0]                     behind_s4,
+    output logic           [FAIR_CLASSES-1:0]                     min_start_s4,
+    output logic           [FAIR_CLASSES-1:0]                     unblocked_s4,
+    output ext_stamp_t     [FAIR_CLASSES-1:0]                     start_ext_s4,
+    output ext_stamp_t                                            advanced_s4,
+    output ext_stamp_t                                            sub_base_s4,
+    output ext_stamp_t     [     CLASSES-1:0]                     sub_finish_s4
 );
 
   localparam int unsigned LANES = CLASSES + 1;
@@ -49,6 +51,28 @@ module vhq_csel_stamp
     logic [CLASS_W-1:0] stamped_index;
     ext_stamp_t         advanced;
   } carry_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: class reciprocal
+  // ---------------------------------------------------------------------------
+
+  // The class reciprocal is selected here to keep the profile mux out of the
+  // multiply stage.
+  class_profile_t               profile_s1;
+  logic           [RECIP_W-1:0] class_recip_s1;
+  logic           [RECIP_W-1:0] sub_recip_s1;
+
+  always_comb begin
+    profile_s1     = reconf_class_profile[op_s1.decide.cfg_bank][cfg_s1.class_profile];
+    class_recip_s1 = '0;
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      if (op_s1.decide.cls == CLASS_W'(index + STRICT_CLASSES)) begin
+        class_recip_s1 = profile_s1.recip_weight[index];
+      end
+    end
+  end
+
+  assign sub_recip_s1 = cfg_s1.recip_weight;
 
   // ---------------------------------------------------------------------------
   // Stage 1: lengths, V + L and lag of each class
@@ -111,6 +135,29 @@ module vhq_csel_stamp
   end
 
   // ---------------------------------------------------------------------------
+  // Stage 2: allowed classes
+  // ---------------------------------------------------------------------------
+
+  // Allowed classes for the re-stamp of blocked classes, from the same port
+  // as the head choice
+  localparam int unsigned PORT_SHIFT = $clog2(GROUPS_PER_PORT_MAX);
+
+  logic [ PORT_W-1:0] port_s2;
+  logic [CLASSES-1:0] allowed_s2;
+
+  assign port_s2 = (op_s2.kind == OP_SERVED) ? op_s2.decide.port :
+      PORT_W'(cfg_s2.group >> PORT_SHIFT);
+
+  always_comb begin
+    allowed_s2 = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_s2 == PORT_W'(port)) begin
+        allowed_s2 = port_csel_allowed[port];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 2: served or activated class
   // ---------------------------------------------------------------------------
 
@@ -144,9 +191,17 @@ module vhq_csel_stamp
     stamped_s2              = 1'b0;
     class_start_s2          = class_finish_s2;
 
+    // The head frame number moves on with every service of the class and is
+    // set by the activation that announces it.
     for (int cls = 0; cls < CLASSES; cls++) begin
       if (op_s2.class_select[cls]) begin
         row_next_s2.announced[cls] = op_s2.next_valid;
+      end
+      if (op_s2.class_select[cls] && (op_s2.kind == OP_SERVED)) begin
+        row_next_s2.head_seq[cls] = row_s2.head_seq[cls] + 1'b1;
+      end
+      if (op_s2.class_select[cls] && (op_s2.kind == OP_ACTIVATE) && !row_s2.announced[cls]) begin
+        row_next_s2.head_seq[cls] = op_s2.next_seq;
       end
     end
 
@@ -371,6 +426,6 @@ module vhq_csel_stamp
   // ---------------------------------------------------------------------------
 
   logic unused_fields;
-  assign unused_fields = ^{lane_start_s4, advanced_s3.epoch, op_s1, row_s1};
+  assign unused_fields = ^{lane_start_s4, advanced_s3.epoch, op_s1, row_s1, cfg_s1};
 
 endmodule

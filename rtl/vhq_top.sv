@@ -246,14 +246,13 @@ module vhq_top
     .qtab_errlog_dropped   (err_dropped_count)
   );
 
-  // The class selector takes the look-ahead once it keeps the views' rows
-  logic unused_ahead;
-
-  assign unused_ahead = ^qtab_csel_ahead;
-
   // ---------------------------------------------------------------------------
   // Class selector
   // ---------------------------------------------------------------------------
+
+  // The port stage sends no loop records yet, so every served record comes
+  // from the queue table with its view.
+  logic unused_csel_serve_ready;
 
   vhq_csel #(
     .NUM_SUBS (NUM_SUBS),
@@ -267,6 +266,10 @@ module vhq_top
     .qtab_csel_event_valid   (qtab_csel_event_valid),
     .qtab_csel_event_ready   (qtab_csel_event_ready),
     .qtab_csel_event         (qtab_csel_event),
+    .qtab_csel_ahead         (qtab_csel_ahead),
+    .port_csel_serve_valid   (1'b0),
+    .port_csel_serve_ready   (unused_csel_serve_ready),
+    .port_csel_serve         ('0),
     .port_csel_reselect_valid(port_csel_reselect_valid),
     .port_csel_reselect_ready(port_csel_reselect_ready),
     .port_csel_reselect      (port_csel_reselect),

@@ -30,6 +30,10 @@ module tb_csel;
   logic                                               qtab_csel_event_valid;
   logic                                               qtab_csel_event_ready;
   sub_event_t                                         qtab_csel_event;
+  queue_ahead_t   [  CLASSES-1:0]                     qtab_csel_ahead;
+  logic                                               port_csel_serve_valid;
+  logic                                               port_csel_serve_ready;
+  decide_t                                            port_csel_serve;
   logic                                               port_csel_reselect_valid;
   logic                                               port_csel_reselect_ready;
   reselect_t                                          port_csel_reselect;
@@ -78,6 +82,10 @@ module tb_csel;
       .qtab_csel_event_valid   (qtab_csel_event_valid),
       .qtab_csel_event_ready   (qtab_csel_event_ready),
       .qtab_csel_event         (qtab_csel_event),
+      .qtab_csel_ahead         (qtab_csel_ahead),
+      .port_csel_serve_valid   (port_csel_serve_valid),
+      .port_csel_serve_ready   (port_csel_serve_ready),
+      .port_csel_serve         (port_csel_serve),
       .port_csel_reselect_valid(port_csel_reselect_valid),
       .port_csel_reselect_ready(port_csel_reselect_ready),
       .port_csel_reselect      (port_csel_reselect),
@@ -471,20 +479,40 @@ module tb_csel;
   // Traffic source (queue table and port stage roles)
   // ---------------------------------------------------------------------------
 
-  int         world_queue         [NUM_SUBS] [CLASSES] [$];
-  bit         world_announced     [NUM_SUBS] [CLASSES];
-  head_t      received_head       [NUM_SUBS];
-  bit         locked              [NUM_SUBS];
-  bit         in_group            [NUM_SUBS];
-  int         restores_seen;
-  int         writes_stale;
-  sub_event_t event_q             [       $];
-  reselect_t  reselect_q          [       $];
-  int         gap_percent;
-  int         ready_percent;
-  int         bank_toggle_percent;
-  longint     served_bytes        [NUM_SUBS] [CLASSES];
-  int         served_order        [       $];
+  int                         world_queue         [NUM_SUBS] [CLASSES] [$];
+  bit                         world_announced     [NUM_SUBS] [CLASSES];
+  head_t                      received_head       [NUM_SUBS];
+  bit                         locked              [NUM_SUBS];
+  bit                         in_group            [NUM_SUBS];
+  int                         restores_seen;
+  int                         writes_stale;
+  sub_event_t                 event_q             [       $];
+  queue_ahead_t [CLASSES-1:0] event_ahead_q       [       $];
+  int                         event_gate_q        [       $];
+  int                         world_seq           [NUM_SUBS] [CLASSES];
+  int                         views_owed          [NUM_SUBS];
+  decide_t                    serve_q             [       $];
+  sub_event_t                 loop_record         [NUM_SUBS];
+  int                         serves_pushed;
+  int                         serves_taken;
+  int                         ahead_fill_percent;
+  int                         loop_fast;
+  int                         loop_parked;
+  int                         loop_retries;
+  int                         view_gap_percent;
+  queue_ahead_t [CLASSES-1:0] last_view_ahead     [NUM_SUBS];
+  int                         loop_seq            [NUM_SUBS];
+  int                         owed_at_take        [NUM_SUBS];
+  bit                         event_send;
+  longint                     loop_take_cycle     [NUM_SUBS];
+  bit                         loop_was_parked     [NUM_SUBS];
+  int                         loop_latency_max;
+  reselect_t                  reselect_q          [       $];
+  int                         gap_percent;
+  int                         ready_percent;
+  int                         bank_toggle_percent;
+  longint                     served_bytes        [NUM_SUBS] [CLASSES];
+  int                         served_order        [       $];
 
   function automatic int random_length();
     int pick;
@@ -505,6 +533,36 @@ module tb_csel;
     return view;
   endfunction
 
+  // Frames behind every class head, as the head cache would hold them. A slot
+  // is left unfilled, or the queue shown with three dequeues in flight, at
+  // random, so that loop records also park.
+  function automatic queue_ahead_t [CLASSES-1:0] world_ahead(input int sub);
+    queue_ahead_t [CLASSES-1:0] ahead;
+    ahead = '0;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      ahead[cls].head_seq = SLOT_W'(world_seq[sub][cls]);
+      ahead[cls].inflight = ($urandom_range(0, 99) < ahead_fill_percent) ?
+          INFLIGHT_W'($urandom_range(0, 2)) : INFLIGHT_W'(3);
+      for (int index = 0; index < AHEAD_FRAMES; index++) begin
+        if (world_queue[sub][cls].size() > index + 1 && $urandom_range(
+                0, 99
+            ) < ahead_fill_percent) begin
+          ahead[cls].ahead[index].valid  = 1'b1;
+          ahead[cls].ahead[index].length = LEN_W'(world_queue[sub][cls][index+1]);
+        end
+      end
+    end
+    return ahead;
+  endfunction
+
+  // Records of the queue table in push order. A view waits until the loop
+  // record of its decision has been taken.
+  function automatic void push_event(input sub_event_t record, input int gate);
+    event_q.push_back(record);
+    event_ahead_q.push_back(world_ahead(record.decide.sub));
+    event_gate_q.push_back(gate);
+  endfunction
+
   function automatic void enqueue(input int sub, input int cls, input int length);
     sub_event_t record;
     world_queue[sub][cls].push_back(length);
@@ -516,7 +574,7 @@ module tb_csel;
       record.decide.cls         = CLASS_W'(cls);
       record.decide.length      = LEN_W'(world_queue[sub][cls][0]);
       record.view               = world_view(sub);
-      event_q.push_back(record);
+      push_event(record, -1);
     end
   endfunction
 
@@ -545,6 +603,7 @@ module tb_csel;
            length
            ));
     end
+    world_seq[sub][head.cls] = (world_seq[sub][head.cls] + 1) % HEAD_SLOTS;
     if (world_queue[sub][head.cls].size() == 0) world_announced[sub][head.cls] = 1'b0;
     served_bytes[sub][head.cls] += length;
     served_order.push_back(int'(head.cls));
@@ -559,7 +618,69 @@ module tb_csel;
     record.decide.cfg_bank = bank;
     record.view            = world_view(sub);
     locked[sub]            = 1'b1;
-    event_q.push_back(record);
+    push_event(record, -1);
+  endfunction
+
+  // Serves the received head through the loop. The decision goes to the
+  // class selector at once, and its view follows through the queue table.
+  function automatic int group_owed(input int sub);
+    int owed;
+    owed = 0;
+    for (int other = 0; other < NUM_SUBS; other++) begin
+      if (cfg_table[0][other].group == cfg_table[0][sub].group) owed += views_owed[other];
+    end
+    return owed;
+  endfunction
+
+  // The port decides a group again only after its loop record has returned,
+  // and a third time only after the view of the first decision is in.
+  function automatic bit can_serve_loop(input int sub);
+    int owed;
+    owed = 0;
+    for (int other = 0; other < NUM_SUBS; other++) begin
+      if (cfg_table[0][other].group == cfg_table[0][sub].group) begin
+        owed += views_owed[other];
+        if (other != sub && locked[other]) return 1'b0;
+      end
+    end
+    return can_serve(sub) && (owed < LOOP_PASSES_MAX);
+  endfunction
+
+  function automatic void serve_loop(input int sub, input logic bank, input bit refill);
+    sub_event_t record;
+    head_t      head;
+    int         length;
+    head = received_head[sub];
+    if (refill) world_queue[sub][head.cls].push_back(random_length());
+    length = world_queue[sub][head.cls].pop_front();
+    if (length != int'(head.length)) begin
+      fail($sformatf(
+           "sub %0d class %0d: committed length %0d but the queue head is %0d",
+           sub,
+           head.cls,
+           head.length,
+           length
+           ));
+    end
+    loop_seq[sub] = world_seq[sub][head.cls];
+    world_seq[sub][head.cls] = (world_seq[sub][head.cls] + 1) % HEAD_SLOTS;
+    if (world_queue[sub][head.cls].size() == 0) world_announced[sub][head.cls] = 1'b0;
+    record                 = '0;
+    record.kind            = SUB_EV_SERVED;
+    record.decide.group    = cfg_table[bank][sub].group;
+    record.decide.port     = PORT_W'(port_of(cfg_table[bank][sub].group));
+    record.decide.sub      = SUB_W'(sub);
+    record.decide.cls      = head.cls;
+    record.decide.length   = head.length;
+    record.decide.tier     = TIER_COMMITTED;
+    record.decide.cfg_bank = bank;
+    record.view            = world_view(sub);
+    locked[sub]            = 1'b1;
+    loop_record[sub]       = record;
+    views_owed[sub]++;
+    serve_q.push_back(record.decide);
+    push_event(record, serves_pushed);
+    serves_pushed++;
   endfunction
 
   function automatic void reselect(input int sub, input logic [CLASSES-1:0] allowed,
@@ -581,6 +702,8 @@ module tb_csel;
 
   bit       event_fired;
   bit       reselect_fired;
+  bit       serve_fired;
+  bit       event_enters;
   longint   cycle;
   longint   last_progress;
   longint   event_transfer_cycle;
@@ -601,10 +724,33 @@ module tb_csel;
                    csel_port_backlog_valid)) begin
       fail("stream active in reset");
     end
-    event_fired    = qtab_csel_event_valid && qtab_csel_event_ready;
+    event_fired = qtab_csel_event_valid && qtab_csel_event_ready;
     reselect_fired = port_csel_reselect_valid && port_csel_reselect_ready;
-    if (event_fired && reselect_fired) begin
+    serve_fired = port_csel_serve_valid && port_csel_serve_ready;
+    event_enters   = event_fired && ((qtab_csel_event.kind == SUB_EV_ACTIVATE) ||
+                                     dut.grant_served || dut.grant_wake);
+    if (int'(event_enters) + int'(reselect_fired) + int'(serve_fired) > 1) begin
       fail($sformatf("two records taken in one cycle"));
+    end
+    if (rst_n && dut.grant_retry) loop_retries++;
+    if (serve_fired) begin
+      serves_taken++;
+      loop_take_cycle[port_csel_serve.sub] = cycle;
+      loop_was_parked[port_csel_serve.sub] = 1'b0;
+      owed_at_take[port_csel_serve.sub] = group_owed(int'(port_csel_serve.sub)) - 1;
+    end
+
+    // A loop record that proceeds in stage 1 was taken before any record in
+    // stage 0 now, so it is applied first.
+    if (rst_n && dut.valid_s1 && dut.op_s1.loop) begin
+      if (dut.park_s1) begin
+        loop_parked++;
+        loop_was_parked[dut.op_s1.decide.sub] = 1'b1;
+      end else begin
+        loop_fast++;
+        check_proceed(int'(dut.op_s1.decide.sub), int'(dut.op_s1.decide.cls));
+        model_served(loop_record[dut.op_s1.decide.sub]);
+      end
     end
     if (event_fired || reselect_fired) begin
       last_progress = cycle;
@@ -617,7 +763,9 @@ module tb_csel;
       if (qtab_csel_event.kind == SUB_EV_ACTIVATE) begin
         model_activate(qtab_csel_event, active_bank);
       end else begin
-        model_served(qtab_csel_event);
+        if (dut.grant_served || dut.grant_wake) model_served(qtab_csel_event);
+        last_view_ahead[qtab_csel_event.decide.sub] = qtab_csel_ahead;
+        if (views_owed[qtab_csel_event.decide.sub] > 0) views_owed[qtab_csel_event.decide.sub]--;
       end
     end
     if (reselect_fired) begin
@@ -652,11 +800,23 @@ module tb_csel;
     if (!rst_n) begin
       qtab_csel_event_valid    <= 1'b0;
       port_csel_reselect_valid <= 1'b0;
+      port_csel_serve_valid    <= 1'b0;
     end else if (!qtab_csel_event_valid || event_fired) begin
       qtab_csel_event_valid <= 1'b0;
-      if (event_q.size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
+      event_send = (event_q.size() > 0) && ($urandom_range(0, 99) >= gap_percent) &&
+          ($urandom_range(0, 99) >= view_gap_percent);
+      if (event_send && (event_gate_q[0] < serves_taken)) begin
         qtab_csel_event_valid <= 1'b1;
         qtab_csel_event       <= event_q.pop_front();
+        qtab_csel_ahead       <= event_ahead_q.pop_front();
+        void'(event_gate_q.pop_front());
+      end
+    end
+    if (rst_n && (!port_csel_serve_valid || serve_fired)) begin
+      port_csel_serve_valid <= 1'b0;
+      if (serve_q.size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
+        port_csel_serve_valid <= 1'b1;
+        port_csel_serve       <= serve_q.pop_front();
       end
     end
     if (rst_n && (!port_csel_reselect_valid || reselect_fired)) begin
@@ -668,11 +828,25 @@ module tb_csel;
     end
     event_fired          <= 1'b0;
     reselect_fired       <= 1'b0;
+    serve_fired          <= 1'b0;
     csel_dwrr_head_ready <= ($urandom_range(0, 99) < ready_percent);
     if ($urandom_range(0, 99) < bank_toggle_percent) begin
       active_bank <= !active_bank;
     end
   end
+
+  // A loop record may proceed only on the view of its subscriber's last
+  // decision, with the frame behind its head known and at most two dequeues
+  // of the queue in flight. A record that tried again had its earlier view
+  // taken in the meantime.
+  function automatic void check_proceed(input int sub, input int cls);
+    queue_ahead_t ahead;
+    ahead = last_view_ahead[sub][cls];
+    if ((owed_at_take[sub] != 0 && !loop_was_parked[sub]) || int'(ahead.head_seq) != loop_seq[sub] ||
+        !ahead.ahead[0].valid || ahead.inflight > 2) begin
+      fail($sformatf("sub %0d class %0d proceeded without a usable look-ahead", sub, cls));
+    end
+  endfunction
 
   function automatic void check_head(input sub_head_t seen);
     expect_t   item;
@@ -720,6 +894,12 @@ module tb_csel;
     end
     sub = seen.decide.sub;
     heads_seen[seen.kind]++;
+    if (seen.kind == SUB_EV_SERVED && loop_take_cycle[sub] >= 0) begin
+      if (int'(cycle - loop_take_cycle[sub]) > loop_latency_max && !loop_was_parked[sub]) begin
+        loop_latency_max = int'(cycle - loop_take_cycle[sub]);
+      end
+      loop_take_cycle[sub] = -1;
+    end
     if (!seen.head.valid) heads_invalid[seen.kind]++;
     unique case (seen.kind)
       SUB_EV_SERVED: begin
@@ -773,11 +953,16 @@ module tb_csel;
       received_head[sub] = '0;
       locked[sub]        = 1'b0;
       in_group[sub]      = 1'b0;
+      views_owed[sub]    = 0;
       for (int cls = 0; cls < CLASSES; cls++) begin
         world_queue[sub][cls].delete();
         world_announced[sub][cls] = 1'b0;
+        world_seq[sub][cls]       = 0;
       end
     end
+    serve_q.delete();
+    serves_pushed = 0;
+    serves_taken  = 0;
   endfunction
 
   // Backdoor flip of one stored bit of a row. Row bits below 46 sit in the
@@ -797,6 +982,7 @@ module tb_csel;
 
   task automatic drain();
     while (event_q.size() > 0 || reselect_q.size() > 0 || qtab_csel_event_valid ||
+           serve_q.size() > 0 || port_csel_serve_valid ||
            port_csel_reselect_valid || expect_q.size() > 0 || dut.defer_walking ||
            (dut.inflight_valid_q != '0) || (dut.u_defer.allowed_prev_q != port_csel_allowed)) begin
       @(posedge clk);
@@ -1622,6 +1808,115 @@ module tb_csel;
              restores_seen, heads_seen[SUB_EV_SERVED]);
   endtask
 
+  // Served records of the head-choice loop on subscribers 0 to 7, two to a
+  // group, with views that arrive late and look-ahead that is full, partial
+  // or missing. Subscribers 8 to 15 take their served records from the queue
+  // table meanwhile.
+  task automatic loop_traffic(input int operations, input int reselect_percent, input bit refill);
+    for (int count = 0; count < operations; count++) begin
+      int sub;
+      int pick;
+      sub  = $urandom_range(0, NUM_SUBS - 1);
+      pick = $urandom_range(0, 99);
+      if (pick < 40) begin
+        enqueue(sub, $urandom_range(0, CLASSES - 1), random_length());
+      end else if (sub < NUM_SUBS / 2) begin
+        if (can_serve_loop(sub)) begin
+          if (pick < 100 - reselect_percent) serve_loop(sub, logic'($urandom_range(0, 1)), refill);
+          else reselect(sub, CLASSES'($urandom()), logic'($urandom_range(0, 1)));
+        end
+      end else if (can_serve(sub)) begin
+        serve(sub, logic'($urandom_range(0, 1)), 1'b0);
+      end
+      if ($urandom_range(0, 2) == 0) @(negedge clk);
+      if (event_q.size() > 8) begin
+        while (event_q.size() > 2) @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic test_loop();
+    int fast_before;
+    int latency;
+    int owed_at_reset;
+    // Loop subscribers share groups in pairs, so views of one group belong
+    // to different subscribers.
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        cfg_table[bank][sub].group = GROUP_W'((sub < NUM_SUBS / 2) ? sub / 2 : sub);
+      end
+    end
+    loop_latency_max = 0;
+
+    // Deep queues and full look-ahead: nearly every record proceeds.
+    ahead_fill_percent = 100;
+    gap_percent = 10;
+    ready_percent = 100;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      for (int count = 0; count < 6; count++)
+      enqueue(sub, $urandom_range(0, CLASSES - 1), random_length());
+    end
+    drain();
+    fast_before = loop_fast;
+    loop_traffic(1500, 0, 1'b1);
+    drain();
+    check_all_rows();
+    latency = loop_latency_max;
+    if (latency > 6) fail($sformatf("a loop record took %0d cycles to its head", latency));
+    if (loop_fast - fast_before < 50) begin
+      fail($sformatf("only %0d loop records proceeded on full look-ahead", loop_fast - fast_before
+           ));
+    end
+
+    // Slow views: the group's next decision often finds the view of the one
+    // before still owed, parks and tries again once it is in.
+    view_gap_percent = 70;
+    loop_traffic(1500, 0, 1'b1);
+    drain();
+    check_all_rows();
+    view_gap_percent = 0;
+
+    // Partial look-ahead, reselects and backpressure: records park and are
+    // completed by their views.
+    ahead_fill_percent = 60;
+    ready_percent = 60;
+    loop_traffic(2500, 15, 1'b0);
+    serve_everything();
+    check_all_rows();
+    $display("MEASURE csel_loop proceeded=%0d parked=%0d retried=%0d take_to_head_cycles=%0d",
+             loop_fast, loop_parked, loop_retries, latency);
+    if (loop_retries < 10) fail($sformatf("only %0d parked records tried again", loop_retries));
+    if (loop_parked < 50) fail($sformatf("only %0d loop records parked", loop_parked));
+
+    // Reset with loop records parked and views owed, then the loop again
+    ahead_fill_percent = 60;
+    view_gap_percent   = 50;
+    loop_traffic(300, 0, 1'b1);
+    @(negedge clk);
+    owed_at_reset = 0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) owed_at_reset += views_owed[sub];
+    $display("MEASURE csel_loop views_owed_at_reset=%0d", owed_at_reset);
+    rst_n = 1'b0;
+    event_q.delete();
+    event_ahead_q.delete();
+    event_gate_q.delete();
+    reselect_q.delete();
+    expect_q.delete();
+    backlog_q.delete();
+    model_reset();
+    world_reset();
+    for (int sub = 0; sub < NUM_SUBS; sub++) loop_take_cycle[sub] = -1;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!csel_init_done) @(negedge clk);
+    check_all_rows();
+    view_gap_percent = 0;
+    loop_traffic(600, 10, 1'b1);
+    serve_everything();
+    check_all_rows();
+  endtask
+
   // A class blocked while its sibling is served neither holds V back nor
   // falls behind it, so it returns at V and shares from there.
   task automatic test_block_return();
@@ -1730,7 +2025,7 @@ module tb_csel;
       record.decide.sub    = SUB_W'(sub);
       record.decide.cls    = CLASS_W'(2);
       record.decide.length = LEN_W'(77);
-      event_q.push_back(record);
+      push_event(record, -1);
       drain();
       check_row(sub);
     end
@@ -1795,6 +2090,8 @@ module tb_csel;
       @(negedge clk);
       rst_n = 1'b0;
       event_q.delete();
+      event_ahead_q.delete();
+      event_gate_q.delete();
       reselect_q.delete();
       expect_q.delete();
       backlog_q.delete();
@@ -1863,10 +2160,17 @@ module tb_csel;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    cycle                    = 0;
-    errors                   = 0;
-    restores_seen            = 0;
-    writes_stale             = 0;
+    cycle              = 0;
+    errors             = 0;
+    restores_seen      = 0;
+    writes_stale       = 0;
+    ahead_fill_percent = 100;
+    loop_fast          = 0;
+    loop_parked        = 0;
+    loop_retries       = 0;
+    view_gap_percent   = 0;
+    loop_latency_max   = 0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) loop_take_cycle[sub] = -1;
     last_progress            = 0;
     first_transfer_cycle     = -1;
     transfer_count           = 0;
@@ -1880,6 +2184,9 @@ module tb_csel;
     active_bank              = 1'b0;
     qtab_csel_event_valid    = 1'b0;
     qtab_csel_event          = '0;
+    qtab_csel_ahead          = '0;
+    port_csel_serve_valid    = 1'b0;
+    port_csel_serve          = '0;
     port_csel_reselect_valid = 1'b0;
     port_csel_reselect       = '0;
     csel_dwrr_head_ready     = 1'b0;
@@ -1917,6 +2224,7 @@ module tb_csel;
       "defer_restore": test_defer_restore();
       "block_return":  test_block_return();
       "table_defer":   test_table_defer();
+      "loop":          test_loop();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
 

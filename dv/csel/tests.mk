@@ -4,7 +4,7 @@
 # =============================================================================
 
 CSEL_TESTS := strict share wrap dr01 dr10 allowed reselect bank b2b random reset ecc \
-              defer_restore block_return table_defer
+              defer_restore block_return table_defer loop
 
 TESTS += $(addprefix csel_,$(CSEL_TESTS))
 

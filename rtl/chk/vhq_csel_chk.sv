@@ -18,6 +18,9 @@ module vhq_csel_chk
     input logic                                      qtab_csel_event_valid,
     input logic                                      qtab_csel_event_ready,
     input sub_event_t                                qtab_csel_event,
+    input logic                                      port_csel_serve_valid,
+    input logic                                      port_csel_serve_ready,
+    input decide_t                                   port_csel_serve,
     input logic                                      port_csel_reselect_valid,
     input logic                                      port_csel_reselect_ready,
     input reselect_t                                 port_csel_reselect,
@@ -28,6 +31,15 @@ module vhq_csel_chk
     input logic                                      csel_csr_ind_valid,
     // internals
     input logic                                      ram_init_done,
+    input logic                                      grant_served,
+    input logic                                      grant_wake,
+    input logic                                      grant_serve,
+    input logic                                      grant_retry,
+    input logic                                      park_s1,
+    input logic                                      view_taken,
+    input logic                                      view_hold,
+    input logic                                      valid_s1,
+    input op_t                                       op_s1,
     input logic                                      valid_s0,
     input op_t                                       op_s0,
     input logic       [HAZARD_STAGES-1:0]            inflight_valid_q,
@@ -91,7 +103,8 @@ module vhq_csel_chk
   else $error("control output unknown");
 
   a_ready_after_init :
-  assert property (qtab_csel_event_ready || port_csel_reselect_ready |-> ram_init_done)
+  assert property (qtab_csel_event_ready || port_csel_reselect_ready || port_csel_serve_ready |->
+                   ram_init_done)
   else $error("record taken before the class rows were cleared");
 
   // ---------------------------------------------------------------------------
@@ -99,9 +112,13 @@ module vhq_csel_chk
   // ---------------------------------------------------------------------------
 
   a_event_lane :
-  assert property (qtab_csel_event_valid && qtab_csel_event_ready |->
-                   ((qtab_csel_event.kind == SUB_EV_ACTIVATE) == lane_event))
-  else $error("queue-table record taken in the wrong lane");
+  assert property (qtab_csel_event_valid && qtab_csel_event_ready &&
+                   (qtab_csel_event.kind == SUB_EV_ACTIVATE) |-> lane_event)
+  else $error("activation taken in the decision lane");
+
+  a_served_lane :
+  assert property (grant_served |-> !lane_event)
+  else $error("served record of the queue table taken in the event lane");
 
   a_reselect_lane :
   assert property (port_csel_reselect_valid && port_csel_reselect_ready |-> !lane_event)
@@ -168,6 +185,29 @@ module vhq_csel_chk
   assert property (valid_s5 && (op_s5.kind != OP_TABLE) && row_new_s5.head.valid |->
                    row_new_s5.head.sub == op_s5.decide.sub)
   else $error("committed head names another subscriber");
+
+  // ---------------------------------------------------------------------------
+  // Head-choice loop
+  // ---------------------------------------------------------------------------
+
+  a_serve_hold :
+  assert property (port_csel_serve_valid && !port_csel_serve_ready |=>
+                   port_csel_serve_valid && $stable(
+      port_csel_serve
+  ))
+  else $error("loop record changed or dropped before transfer");
+
+  a_one_served :
+  assert property ($onehot0({grant_served, grant_wake, grant_retry, grant_serve}))
+  else $error("two served records entered in one cycle");
+
+  a_view_not_held :
+  assert property (view_taken && !grant_served |-> !view_hold)
+  else $error("view taken while a loop record of its group may still park");
+
+  a_park_loop :
+  assert property (park_s1 |-> valid_s1 && op_s1.loop)
+  else $error("a record other than a loop record parked");
 
   // ---------------------------------------------------------------------------
   // Deferral
