@@ -272,6 +272,9 @@ heap_mass_one           298 children reach V with one start
 heap_mass_worst         as above, with the bound's owner one start later
 heap_errors             one flipped bit in the level 1 row reported as corrected, two as
                         uncorrectable with quarantine
+heap_rebind             the group drains, the engine is unbound and bound to another group,
+                        a record of the old group is dropped with one ``ERR_GROUP_EVENT``,
+                        and traffic starts again from V = 0 with no last stamps
 heap_reduced            ``heap_random`` with ``NUM_SUBS`` = 128
 heap_tiny               ``heap_random`` in the tiny build (4 subscribers, 21 entries)
 heap_tiny_full          every entry of the tiny build used

@@ -12,7 +12,8 @@ module tb_heap;
 
   localparam realtime HALF_PERIOD = 1.176ns;
   localparam int unsigned ENTRIES = heap_entries(HEAP_LEVELS);
-  localparam int unsigned GROUP = 37;
+  localparam int unsigned GROUP_FIRST = 37;
+  localparam int unsigned GROUP_SECOND = 200;
   localparam longint STAMP_MOD = 64'h1_0000_0000;
 
   // ---------------------------------------------------------------------------
@@ -95,6 +96,7 @@ module tb_heap;
   int unsigned length_max;
   longint      cycle_limit;
   int          errors;
+  int unsigned group_now;
   int unsigned serve_percent;
   int unsigned serve_gap;
   longint      record_cycle;
@@ -354,7 +356,7 @@ module tb_heap;
     longint      delta;
     record = '0;
     record.kind = kind;
-    record.decide.group = GROUP_W'(GROUP);
+    record.decide.group = GROUP_W'(group_now);
     record.decide.sub = SUB_W'(sub);
     record.decide.length = LEN_W'(served_length);
     record.decide.cfg_bank = 1'($urandom);
@@ -405,7 +407,11 @@ module tb_heap;
     if (rst_n) begin
       // record handshake
       if (csel_heap_head_valid && csel_heap_head_ready) begin
-        model_record(csel_heap_head);
+        if (stray_pending) begin
+          records_at_stray = records_seen;
+        end else begin
+          model_record(csel_heap_head);
+        end
         void'(send_queue.pop_front());
       end
 
@@ -463,7 +469,7 @@ module tb_heap;
       return;
     end
     item = expected.pop_front();
-    if ((record.kind != item.kind) || (record.group != GROUP_W'(GROUP)) ||
+    if ((record.kind != item.kind) || (record.group != GROUP_W'(group_now)) ||
         (record.cfg_bank != item.cfg_bank)) begin
       $display("TEST FAILED: record kind %0d group %0d bank %0d, expected kind %0d", record.kind,
                record.group, record.cfg_bank, item.kind);
@@ -622,6 +628,7 @@ module tb_heap;
   bit          expect_errors;
   bit          overflow_wanted;
   bit          overflow_sent;
+  bit          stray_pending;
 
   always @(posedge clk) begin
     if (rst_n && heap_errlog_valid) begin
@@ -754,6 +761,70 @@ module tb_heap;
     run_traffic();
   endtask
 
+  // The group drains, the engine is unbound and bound to another group,
+  // which starts from V = 0 with no last stamps, and a record of the old
+  // group is then dropped with an error record.
+  task automatic run_rebind();
+    activate_percent = 0;
+    reselect_percent = 0;
+    delete_percent   = 0;
+    serves_wanted    = serves_done + 100000;
+    while ((cycle < cycle_limit) && ((model_children != 0) || port_locked ||
+                                     (send_queue.size() != 0) || port_head_valid)) begin
+      @(posedge clk);
+      stimulus_step();
+    end
+    repeat (20) @(posedge clk);
+    if (heap_reconf_children != '0) begin
+      $display("TEST FAILED: %0d children after the drain", heap_reconf_children);
+      errors++;
+    end
+    reconf_heap_bind_valid <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    wait (!heap_reconf_clearing);
+    @(posedge clk);
+    group_now = GROUP_SECOND;
+    reconf_heap_bind_valid <= 1'b1;
+    reconf_heap_bind_group <= GROUP_W'(group_now);
+    @(posedge clk);
+    @(posedge clk);
+    if (!heap_reconf_clearing) begin
+      $display("TEST FAILED: no sweep after the binding changed");
+      errors++;
+    end
+    wait (!heap_reconf_clearing);
+    @(posedge clk);
+    configure_subs();
+    expect_errors = 1'b1;
+    group_now = GROUP_FIRST;
+    send_queue.push_back(make_record(SUB_EV_SERVED, 0, 1'b0, 64));
+    group_now = GROUP_SECOND;
+    // the stray record is taken without a model update
+    stray_pending = 1'b1;
+    while (send_queue.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    stray_pending = 1'b0;
+    if ((group_errors_seen != 1) || (records_seen != records_before_stray())) begin
+      $display("TEST FAILED: stray record gave %0d group errors", group_errors_seen);
+      errors++;
+    end
+    expect_errors = 1'b0;
+    activate_percent = 30;
+    reselect_percent = 8;
+    delete_percent   = 10;
+    serves_wanted    = serves_done + 1000;
+    run_traffic();
+  endtask
+
+  int unsigned records_at_stray;
+
+  function automatic int unsigned records_before_stray();
+    return records_at_stray;
+  endfunction
+
   function automatic bit all_idle(int unsigned light, bit worst);
     for (int sub = 1; sub <= light; sub++) begin
       if (model_state[sub] != CHILD_IDLE) begin
@@ -776,6 +847,7 @@ module tb_heap;
     reconf_heap_bind_valid  = 1'b0;
     reconf_heap_bind_group  = '0;
     errors                  = 0;
+    group_now               = GROUP_FIRST;
     cycle                   = 0;
     latency_max             = 0;
     record_cycle            = 0;
@@ -788,6 +860,7 @@ module tb_heap;
     expect_errors           = 1'b0;
     overflow_wanted         = 1'b0;
     overflow_sent           = 1'b0;
+    stray_pending           = 1'b0;
 
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "random";
@@ -844,6 +917,9 @@ module tb_heap;
       "errors": begin
         serves_wanted = 300;
       end
+      "rebind": begin
+        serves_wanted = 1000;
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -856,7 +932,7 @@ module tb_heap;
     wait (heap_init_done);
     @(posedge clk);
     reconf_heap_bind_valid <= 1'b1;
-    reconf_heap_bind_group <= GROUP_W'(GROUP);
+    reconf_heap_bind_group <= GROUP_W'(group_now);
     @(posedge clk);
     wait (!heap_reconf_clearing);
     @(posedge clk);
@@ -865,6 +941,10 @@ module tb_heap;
       run_mass(test_name == "mass_worst");
     end else begin
       run_traffic();
+    end
+
+    if (test_name == "rebind") begin
+      run_rebind();
     end
 
     if (test_name == "errors") begin

@@ -77,3 +77,9 @@ heap_loop_F     := $(HEAP_F)
 heap_loop_TOP   := $(HEAP_TOP)
 heap_loop_SEEDS := 1 2
 heap_loop_ARGS  := +test=loop
+
+TESTS += heap_rebind
+heap_rebind_F     := $(HEAP_F)
+heap_rebind_TOP   := $(HEAP_TOP)
+heap_rebind_SEEDS := 1 2
+heap_rebind_ARGS  := +test=rebind
