@@ -139,6 +139,21 @@ module vhq_dwrr
   logic         [ BLOCK_ENTRIES-1:0]                     can_send_p5;
   logic         [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5;
   logic         [       ROUND_W-1:0]                     lag_new_p5;
+  logic         [       ROUND_W-1:0]                     due_new_p5;
+  tier_e                                                 walk_ring_p4;
+  walk_mode_e                                            walk_mode_p4;
+  logic         [       STACK_W-1:0]                     walk_source_p4;
+  logic         [       ROUND_W-1:0]                     round_next_p4;
+  slot_list_t                                            walk_top_p4;
+  logic         [       STACK_W-1:0]                     pass_stack_p4;
+  logic                                                  pass_empty_p4;
+  tier_e                                                 walk_ring_p5;
+  walk_mode_e                                            walk_mode_p5;
+  logic         [       STACK_W-1:0]                     walk_source_p5;
+  logic         [       ROUND_W-1:0]                     round_next_p5;
+  slot_list_t                                            walk_top_p5;
+  logic         [       STACK_W-1:0]                     pass_stack_p5;
+  logic                                                  pass_empty_p5;
   group_state_t                                          state_next_p5;
   logic                                                  recirc_next_p5;
   logic                                                  push_valid_p5;
@@ -680,11 +695,42 @@ module vhq_dwrr
       .entry_new_p2(entry_new_pipe[2]),
       .valid_p3    (valid_pipe[3]),
       .valid_p4    (valid_pipe[4]),
+      .base_new_p4 (entry_new_pipe[4].due),
       .entry_p5    (entry_p5),
       .can_send_p5 (can_send_p5),
       .deficit_p5  (deficit_p5),
-      .lag_new_p5  (lag_new_p5)
+      .lag_new_p5  (lag_new_p5),
+      .due_new_p5  (due_new_p5)
   );
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: walk target
+  // ---------------------------------------------------------------------------
+
+  vhq_dwrr_target u_target (
+      .rings     (state_pipe[4].ring),
+      .file      (file_pipe[4]),
+      .file_ring (op_pipe[4].next.tier),
+      .walk_ring (walk_ring_p4),
+      .mode      (walk_mode_p4),
+      .source    (walk_source_p4),
+      .round_next(round_next_p4),
+      .top       (walk_top_p4),
+      .pass_stack(pass_stack_p4),
+      .pass_empty(pass_empty_p4)
+  );
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[4]) begin
+      walk_ring_p5   <= walk_ring_p4;
+      walk_mode_p5   <= walk_mode_p4;
+      walk_source_p5 <= walk_source_p4;
+      round_next_p5  <= round_next_p4;
+      walk_top_p5    <= walk_top_p4;
+      pass_stack_p5  <= pass_stack_p4;
+      pass_empty_p5  <= pass_empty_p4;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 5: wheel update
@@ -698,8 +744,16 @@ module vhq_dwrr
       .file        (file_p5),
       .file_ring   (op_p5.next.tier),
       .file_entry  (entry_new_p5),
+      .file_due    (due_new_p5),
       .file_lag    (lag_new_p5),
       .walk        (walk_p5),
+      .walk_ring   (walk_ring_p5),
+      .mode        (walk_mode_p5),
+      .source      (walk_source_p5),
+      .round_next  (round_next_p5),
+      .top         (walk_top_p5),
+      .pass_stack  (pass_stack_p5),
+      .pass_empty  (pass_empty_p5),
       .block       (block_addr_p5),
       .link_next   (link_next_p5),
       .entry       (entry_p5),

@@ -15,11 +15,13 @@ module vhq_dwrr_credit
     // stage 3 and 4 enables
     input  logic                                                valid_p3,
     input  logic                                                valid_p4,
+    input  logic        [      ROUND_W-1:0]                     base_new_p4,
     // stage 5: results
     output ring_entry_t [BLOCK_ENTRIES-1:0]                     entry_p5,
     output logic        [BLOCK_ENTRIES-1:0]                     can_send_p5,
     output logic        [BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5,
-    output logic        [      ROUND_W-1:0]                     lag_new_p5
+    output logic        [      ROUND_W-1:0]                     lag_new_p5,
+    output logic        [      ROUND_W-1:0]                     due_new_p5
 );
 
   localparam int unsigned NEED_SUM_W = LEN_W + QRECIP_W;
@@ -108,6 +110,7 @@ module vhq_dwrr_credit
     if (valid_p4) begin
       entry_p5   <= entry_p4;
       lag_new_p5 <= ROUND_W'(need_new_p4) + ROUND_W'(1);
+      due_new_p5 <= base_new_p4 + ROUND_W'(need_new_p4) + ROUND_W'(1);
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         can_send_p5[pos] <= credit_p4[pos] > PRODUCT_W'(shortfall_p4[pos]);
         deficit_p5[pos] <= deficit_saturate(

@@ -15,8 +15,17 @@ module vhq_dwrr_wheel
     input  logic                                                file,
     input  tier_e                                               file_ring,
     input  ring_entry_t                                         file_entry,
+    input  logic        [       ROUND_W-1:0]                    file_due,
     input  logic        [       ROUND_W-1:0]                    file_lag,
     input  logic                                                walk,
+    // walk target found in stage 4
+    input  tier_e                                               walk_ring,
+    input  walk_mode_e                                          mode,
+    input  logic        [       STACK_W-1:0]                    source,
+    input  logic        [       ROUND_W-1:0]                    round_next,
+    input  slot_list_t                                          top,
+    input  logic        [       STACK_W-1:0]                    pass_stack,
+    input  logic                                                pass_empty,
     // block read for the walk
     input  logic        [       BLOCK_W-1:0]                    block,
     input  logic        [       BLOCK_W-1:0]                    link_next,
@@ -50,16 +59,7 @@ module vhq_dwrr_wheel
   logic         [      STACK_W-1:0]                 file_stack;
   logic                                             file_empty;
   ring_entry_t                                      filed;
-  tier_e                                            walk_ring;
   ring_state_t                                      ring_walk;
-  walk_mode_e                                       mode;
-  logic         [      STACK_W-1:0]                 source;
-  logic         [      ROUND_W-1:0]                 round_next;
-  logic         [WHEEL_INDEX_W:0]                   fine_hit;
-  logic         [WHEEL_INDEX_W:0]                   coarse_hit;
-  logic         [     PERIOD_W-1:0]                 coarse_period;
-  logic         [WHEEL_INDEX_W-1:0]                 coarse_index;
-  slot_list_t                                       top;
   logic         [ BLOCK_ENTRIES-1:0]                considered;
   logic         [ BLOCK_ENTRIES-1:0]                sendable;
   logic                                             found;
@@ -68,6 +68,7 @@ module vhq_dwrr_wheel
   logic         [ BLOCK_ENTRIES-1:0][STACK_W-1:0]   dest;
   logic         [ BLOCK_ENTRIES-1:0]                run;
   logic                                             walk_blocked;
+  logic                                             filed_first;
   logic                                             walk_done;
 
   // appends gathered before they are placed
@@ -151,7 +152,7 @@ module vhq_dwrr_wheel
     end
 
     filed      = file_entry;
-    filed.due  = file_entry.due + file_lag;
+    filed.due  = file_due;
     filed.lag  = file_lag;
     file_stack = stack_for(state.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W], filed.due);
     file_empty = !state.ring[file_ring].map[file_stack];
@@ -164,52 +165,28 @@ module vhq_dwrr_wheel
   // ---------------------------------------------------------------------------
   // Walk target
   // ---------------------------------------------------------------------------
-  // The committed ring is walked while it holds entries. The walk takes the
-  // first occupied fine slot from the current round, else the next occupied
-  // coarse slot, which is spliced when uniform and cascaded otherwise.
+  // The target was found in stage 4 without the filed entry. An entry filed
+  // into the walked ring ahead of that slot comes first in walk order, and
+  // the walk then waits for a pass of its own.
 
-  assign walk_ring = (after_file.ring[TIER_COMMITTED].count != '0) ? TIER_COMMITTED : TIER_EXCESS;
   assign ring_walk = after_file.ring[walk_ring];
-  assign fine_hit = first_from(
-      ring_walk.map[WHEEL_SLOTS-1:0], ring_walk.round[WHEEL_INDEX_W-1:0], 1'b0
-  );
-  assign coarse_hit = first_from(
-      ring_walk.map[STACKS-1:WHEEL_SLOTS],
-      ring_walk.round[WHEEL_INDEX_W+:WHEEL_INDEX_W] + 1'b1,
-      1'b1
-  );
-  assign coarse_period = ring_walk.round[ROUND_W-1:WHEEL_INDEX_W] + 1'b1
-      + PERIOD_W'(coarse_hit[WHEEL_INDEX_W-1:0]);
-  assign coarse_index = coarse_period[WHEEL_INDEX_W-1:0];
 
   always_comb begin
-    mode       = WALK_NONE;
-    source     = '0;
-    round_next = ring_walk.round;
-    if (ring_walk.cascading) begin
-      mode   = WALK_CASCADE;
-      source = {1'b1, ring_walk.round[WHEEL_INDEX_W+:WHEEL_INDEX_W]};
-    end else if (fine_hit[WHEEL_INDEX_W]) begin
-      mode = WALK_FINE;
-      source = {1'b0, ring_walk.round[WHEEL_INDEX_W-1:0] + fine_hit[WHEEL_INDEX_W-1:0]};
-      round_next = {ring_walk.round[ROUND_W-1:WHEEL_INDEX_W], source[WHEEL_INDEX_W-1:0]};
-    end else if (coarse_hit[WHEEL_INDEX_W]) begin
-      source = {1'b1, coarse_index};
-      if (far_slot(ring_walk.first_due[coarse_index][ROUND_W-1:WHEEL_INDEX_W], coarse_period)) begin
-        mode       = WALK_SKIP;
-        round_next = {coarse_period, WHEEL_INDEX_W'(0)};
-      end else if (ring_walk.uniform[coarse_index]
-          && (ring_walk.first_due[coarse_index][ROUND_W-1:WHEEL_INDEX_W] == coarse_period)) begin
-        mode       = WALK_SPLICE;
-        round_next = ring_walk.first_due[coarse_index];
-      end else begin
-        mode       = WALK_CASCADE;
-        round_next = {coarse_period, WHEEL_INDEX_W'(0)};
+    logic [WHEEL_INDEX_W-1:0] first;
+    first = ring_walk.round[WHEEL_INDEX_W+:WHEEL_INDEX_W] + 1'b1;
+    filed_first = 1'b0;
+    if (file && (file_ring == walk_ring)) begin
+      if (mode == WALK_NONE) begin
+        filed_first = 1'b1;
+      end else if (!file_stack[WHEEL_INDEX_W]) begin
+        filed_first = source[WHEEL_INDEX_W]
+            || (file_stack[WHEEL_INDEX_W-1:0] < source[WHEEL_INDEX_W-1:0]);
+      end else if (source[WHEEL_INDEX_W]) begin
+        filed_first = (file_stack[WHEEL_INDEX_W-1:0] - first)
+            < (source[WHEEL_INDEX_W-1:0] - first);
       end
     end
   end
-
-  assign top = ring_walk.lists[source];
 
   // ---------------------------------------------------------------------------
   // Block examination
@@ -264,7 +241,8 @@ module vhq_dwrr_wheel
   // own.
   always_comb begin
     walk_blocked = 1'b0;
-    if ((mode == WALK_NONE) || ((mode != WALK_SKIP) && (block != top.head_block))) begin
+    if ((mode == WALK_NONE) || filed_first
+        || ((mode != WALK_SKIP) && (block != top.head_block))) begin
       walk_blocked = 1'b1;
     end
     if (file) begin
@@ -297,7 +275,7 @@ module vhq_dwrr_wheel
     push_ring  = file_ring;
     push_stack = file_stack;
     push_empty = file_empty;
-    recirc     = walk && (mode != WALK_NONE) && walk_blocked;
+    recirc     = walk && ((mode != WALK_NONE) || filed_first) && walk_blocked;
 
     if (file) begin
       push_count    = (POS_W + 1)'(1);
@@ -359,8 +337,8 @@ module vhq_dwrr_wheel
           end
           if (|passed) begin
             push_ring  = walk_ring;
-            push_stack = stack_for(round_next[ROUND_W-1:WHEEL_INDEX_W], round_next + 1'b1);
-            push_empty = !ring.map[stack_for(round_next[ROUND_W-1:WHEEL_INDEX_W], round_next + 1'b1)];
+            push_stack = pass_stack;
+            push_empty = pass_empty;
             ring.map[push_stack] = 1'b1;
           end
           for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
@@ -466,6 +444,7 @@ module vhq_dwrr_wheel
 
   logic unused_fields;
   assign unused_fields = ^{op.kind, op.out_kind, op.group, op.cfg_bank, op.served_length,
-                           op.next.valid, op.next.length, op.quantum_recip};
+                           op.next.valid, op.next.length, op.quantum_recip, file_entry.due,
+                           file_entry.lag};
 
 endmodule
