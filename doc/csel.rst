@@ -228,8 +228,8 @@ loop record                     as above, after both
 view that only refreshes        any cycle, without a pipeline slot
 ==============================  ============================================
 
-Errors of the look-ahead RAM are not logged. An uncorrectable row only
-makes the record park.
+A loop record whose look-ahead row has an uncorrectable error parks. Read
+errors of the look-ahead RAM are logged as RAM 2 (section 1.9).
 
 1.6 Outputs
 ===========
@@ -410,10 +410,12 @@ RAM    Read by              Index
 =====  ===================  ==================================
 0      every record         subscriber of the record
 1      a list walk          subscriber whose link was read
+2      a loop record        subscriber of the record
 =====  ===================  ==================================
 
 A link error that meets a row error in the same cycle is logged in the next
-cycle without a row error.
+cycle without a row error. A look-ahead error waits in the same way behind a
+link error and behind a row error.
 
 1.10 Verification
 =================
@@ -453,7 +455,7 @@ Test                    Stimulus                                          Result
 ``csel_reset``          resets in mid-traffic, record waiting at the      pass
                         release
 ``csel_ecc``            single and double bit flips, table write of a     pass
-                        row
+                        row, a flip in a look-ahead row
 ``csel_block_return``   class 3 blocked for 60 frames of class 2 at       pass, 20 of 40 frames, at
                         equal weight, then allowed                        most 2 in a row
 ``csel_defer_restore``  deferral and restore by a walk, restore by an     pass, 98 to 108 deferrals

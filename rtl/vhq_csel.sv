@@ -141,6 +141,7 @@ module vhq_csel
   logic                                         defer_rd_corrected;
   logic                                         defer_rd_uncorrectable;
   logic          [        SUB_W-1:0]            defer_rd_sub;
+  logic                                         defer_rd_look;
 
   // hazards and credits
   logic          [HAZARD_STAGES-1:0]            inflight_valid_q;
@@ -258,6 +259,7 @@ module vhq_csel
       .defer_rd_corrected    (defer_rd_corrected),
       .defer_rd_uncorrectable(defer_rd_uncorrectable),
       .defer_rd_sub          (defer_rd_sub),
+      .defer_rd_look         (defer_rd_look),
       .loop_take             (grant_serve),
       .loop_take_group       (port_csel_serve.group),
       .loop_query_group      (port_csel_serve.group),
@@ -700,16 +702,19 @@ module vhq_csel
   // Error log
   // ---------------------------------------------------------------------------
 
-  // The class-row RAM is RAM 0 and the list RAM is RAM 1. A list error that
-  // meets a row error waits in a holding register for the next free cycle.
+  // The class-row RAM is RAM 0, the list RAM is RAM 1 and the look-ahead RAM
+  // is RAM 2. A list or look-ahead error that meets a row error waits in a
+  // holding register for the next free cycle.
   localparam logic [3:0] RAM_CLASS_ROW = 4'd0;
   localparam logic [3:0] RAM_DEFER_LIST = 4'd1;
+  localparam logic [3:0] RAM_LOOK_AHEAD = 4'd2;
 
   logic             log_row;
   logic             log_list;
   logic             list_error_now;
   logic             list_hold_q;
   logic             list_hold_lost_q;
+  logic             list_hold_look_q;
   logic [SUB_W-1:0] list_hold_sub_q;
   logic [SUB_W-1:0] errlog_sub_q;
   logic [      3:0] errlog_ram_q;
@@ -732,6 +737,7 @@ module vhq_csel
     if (list_error_now && (!list_hold_q || log_list)) begin
       list_hold_sub_q  <= defer_rd_sub;
       list_hold_lost_q <= defer_rd_uncorrectable;
+      list_hold_look_q <= defer_rd_look;
     end
   end
 
@@ -742,7 +748,8 @@ module vhq_csel
       csel_errlog_rec.cause <= uncorrectable_s2 ? ERR_RAM_UNCORRECTED : ERR_RAM_CORRECTED;
     end else if (log_list) begin
       errlog_sub_q <= list_hold_q ? list_hold_sub_q : defer_rd_sub;
-      errlog_ram_q <= RAM_DEFER_LIST;
+      errlog_ram_q <= (list_hold_q ? list_hold_look_q : defer_rd_look) ? RAM_LOOK_AHEAD :
+          RAM_DEFER_LIST;
       csel_errlog_rec.cause <= (list_hold_q ? list_hold_lost_q : defer_rd_uncorrectable) ?
           ERR_RAM_UNCORRECTED : ERR_RAM_CORRECTED;
     end

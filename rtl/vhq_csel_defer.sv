@@ -29,6 +29,7 @@ module vhq_csel_defer
     output logic                                      defer_rd_corrected,
     output logic                                      defer_rd_uncorrectable,
     output logic         [    SUB_W-1:0]              defer_rd_sub,
+    output logic                                      defer_rd_look,
     // loop records taken and views owed per group
     input  logic                                      loop_take,
     input  logic         [  GROUP_W-1:0]              loop_take_group,
@@ -480,11 +481,43 @@ module vhq_csel_defer
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign defer_rd_corrected = load_pending_q && next_rd_corrected;
-  assign defer_rd_uncorrectable = load_pending_q && next_rd_uncorrectable;
-  assign defer_rd_sub = load_sub_q;
+  // Read errors of the look-ahead RAM leave on the same outputs as those of
+  // the link RAM. One that meets a link error waits a cycle in a holding
+  // register.
+  logic             list_error_now;
+  logic             look_error_now;
+  logic             look_out;
+  logic             look_lost;
+  logic             look_hold_q;
+  logic             look_hold_lost_q;
+  logic [SUB_W-1:0] look_hold_sub_q;
 
-  logic unused_look;
-  assign unused_look = look_rd_corrected;
+  assign list_error_now = load_pending_q && (next_rd_corrected || next_rd_uncorrectable);
+  assign look_error_now = loop_s1 && (look_rd_corrected || look_rd_uncorrectable);
+  assign look_out = !list_error_now && (look_hold_q || look_error_now);
+  assign look_lost = look_hold_q ? look_hold_lost_q : look_rd_uncorrectable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_hold_q <= 1'b0;
+    end else begin
+      look_hold_q <= look_out ? (look_hold_q && look_error_now) : (look_hold_q || look_error_now);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_error_now && (!look_hold_q || look_out)) begin
+      look_hold_sub_q  <= loop_decide_s1.sub;
+      look_hold_lost_q <= look_rd_uncorrectable;
+    end
+  end
+
+  assign defer_rd_look = look_out;
+  assign defer_rd_corrected = list_error_now ? (load_pending_q && next_rd_corrected) :
+      (look_out && !look_lost);
+  assign defer_rd_uncorrectable = list_error_now ? (load_pending_q && next_rd_uncorrectable) :
+      (look_out && look_lost);
+  assign defer_rd_sub = list_error_now ? load_sub_q :
+      (look_hold_q ? look_hold_sub_q : loop_decide_s1.sub);
 
 endmodule

@@ -967,6 +967,11 @@ module tb_csel;
 
   // Backdoor flip of one stored bit of a row. Row bits below 46 sit in the
   // first register-file column of the reduced build.
+  task automatic flip_look_bit(input int row, input int bit_index);
+    dut.u_defer.u_look.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[row][bit_index] =
+        !dut.u_defer.u_look.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[row][bit_index];
+  endtask
+
   task automatic flip_bit(input int row, input int bit_index);
     dut.u_ram.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[row][bit_index] =
         !dut.u_ram.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[row][bit_index];
@@ -2140,6 +2145,20 @@ module tb_csel;
     table_access(NUM_SUBS, 1'b0, '0, 1'b1, row);
     wait_cycles(8);
     if (errlog_q.size() != 0) fail("error log records missing");
+
+    // A look-ahead row read by a loop record is corrected and logged as RAM 2.
+    sub = 9;
+    for (int count = 0; count < 3; count++) enqueue(sub, 3, random_length());
+    drain();
+    serve_loop(sub, 1'b0, 1'b0);
+    drain();
+    flip_look_bit(sub, 5);
+    record = '{cause: ERR_RAM_CORRECTED, source: SRC_CSEL, ram: 4'd2, index: QUEUE_W'(sub)};
+    errlog_q.push_back(record);
+    serve_loop(sub, 1'b0, 1'b0);
+    drain();
+    check_row(sub);
+    if (errlog_q.size() != 0) fail("look-ahead error record missing");
     random_traffic(400, 15, 1'b0);
   endtask
 
