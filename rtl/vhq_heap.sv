@@ -12,34 +12,34 @@ module vhq_heap
     parameter int unsigned HEAP_LEVELS = 5,
     parameter int unsigned ENGINE      = 0
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    output logic                heap_init_done,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    output logic                      heap_init_done,
     // binding
-    input  logic                reconf_heap_bind_valid,
-    input  logic [ GROUP_W-1:0] reconf_heap_bind_group,
-    output logic                heap_reconf_clearing,
-    output logic [ COUNT_W-1:0] heap_reconf_children,
+    input  logic                      reconf_heap_bind_valid,
+    input  logic        [GROUP_W-1:0] reconf_heap_bind_group,
+    output logic                      heap_reconf_clearing,
+    output logic        [COUNT_W-1:0] heap_reconf_children,
     // subscriber records of the bound group
-    input  logic                csel_heap_head_valid,
-    output logic                csel_heap_head_ready,
-    input  sub_head_t           csel_heap_head,
+    input  logic                      csel_heap_head_valid,
+    output logic                      csel_heap_head_ready,
+    input  sub_head_t                 csel_heap_head,
     // group records
-    output logic                heap_port_head_valid,
-    input  logic                heap_port_head_ready,
-    output group_head_t         heap_port_head,
+    output logic                      heap_port_head_valid,
+    input  logic                      heap_port_head_ready,
+    output group_head_t               heap_port_head,
     // deletion through the map
-    input  logic                integ_heap_delete_valid,
-    output logic                integ_heap_delete_ready,
-    input  logic [   SUB_W-1:0] integ_heap_delete_sub,
-    output logic                heap_integ_delete_done,
-    output logic                heap_integ_delete_found,
-    output heap_node_t          heap_integ_delete_node,
+    input  logic                      integ_heap_delete_valid,
+    output logic                      integ_heap_delete_ready,
+    input  logic        [  SUB_W-1:0] integ_heap_delete_sub,
+    output logic                      heap_integ_delete_done,
+    output logic                      heap_integ_delete_found,
+    output heap_node_t                heap_integ_delete_node,
     // integrity
-    output logic                heap_integ_quarantine,
+    output logic                      heap_integ_quarantine,
     // errors
-    output logic                heap_errlog_valid,
-    output err_rec_t            heap_errlog_rec
+    output logic                      heap_errlog_valid,
+    output err_rec_t                  heap_errlog_rec
 );
 
   localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -75,166 +75,165 @@ module vhq_heap
   // ---------------------------------------------------------------------------
 
   // group state
-  logic                                        bound_valid_q;
-  logic              [     GROUP_W-1:0]        bound_group_q;
-  ext_stamp_t                                  vtime_q;
-  logic                                        head_valid_q;
-  heap_pos_t                                   head_pos_q;
-  heap_node_t                                  head_node_q;
-  logic              [     COUNT_W-1:0]        children_q;
-  logic                                        quarantine_q;
-  logic                                        init_done_q;
+  logic                                             bound_valid_q;
+  logic              [    GROUP_W-1:0]              bound_group_q;
+  ext_stamp_t                                       vtime_q;
+  logic                                             head_valid_q;
+  heap_pos_t                                        head_pos_q;
+  heap_node_t                                       head_node_q;
+  logic              [    COUNT_W-1:0]              children_q;
+  logic                                             quarantine_q;
+  logic                                             init_done_q;
 
   // clear sweep
-  logic                                        sweep_busy_q;
-  logic              [     SWEEP_W-1:0]        sweep_row_q;
-  logic                                        sweep_start;
-  logic                                        sweep_row_write;
+  logic                                             sweep_busy_q;
+  logic              [    SWEEP_W-1:0]              sweep_row_q;
+  logic                                             sweep_start;
+  logic                                             sweep_row_write;
 
   // accept
-  logic                                        open_q;
-  logic                                        record_bound;
-  logic                                        record_direct;
-  logic                                        take_direct;
-  logic                                        accept_read;
-  logic                                        accept_record;
-  logic                                        accept_delete;
-  logic                                        drop_record;
-  event_t                                      input_event;
-  event_t                                      read_input;
+  logic                                             open_q;
+  logic                                             record_bound;
+  logic                                             record_direct;
+  logic                                             take_direct;
+  logic                                             accept_read;
+  logic                                             accept_record;
+  logic                                             accept_delete;
+  logic                                             drop_record;
+  event_t                                           input_event;
+  event_t                                           read_input;
 
   // map read and hold
-  logic                                        read_valid_q;
-  event_t                                      read_event_q;
-  logic                                        hold_valid_q;
-  event_t                                      hold_event_q;
-  heap_map_t                                   hold_map_q;
-  heap_map_t                                   read_map;
-  logic                                        take_read;
-  logic                                        take_hold;
+  logic                                             read_valid_q;
+  event_t                                           read_event_q;
+  logic                                             hold_valid_q;
+  event_t                                           hold_event_q;
+  heap_map_t                                        hold_map_q;
+  heap_map_t                                        read_map;
+  logic                                             take_read;
+  logic                                             take_hold;
 
   // execute stage
-  logic                                        exec_valid_q;
-  event_t                                      exec_event_q;
-  heap_map_t                                   exec_map_q;
-  step_e                                       exec_step_q;
-  logic                                        exec_done;
-  logic                                        exec_idle;
-  logic                                        advance_done_q;
-  logic                                        event_bad_q;
+  logic                                             exec_valid_q;
+  event_t                                           exec_event_q;
+  heap_map_t                                        exec_map_q;
+  step_e                                            exec_step_q;
+  logic                                             exec_done;
+  logic                                             exec_idle;
+  logic                                             advance_done_q;
+  logic                                             event_bad_q;
 
   // activation stamps
-  logic              [     STAMP_W-1:0]        activate_service;
-  logic                                        last_behind_q;
-  logic              [     STAMP_W-1:0]        finish_last_q;
-  logic              [     STAMP_W-1:0]        finish_now_q;
-  heap_node_t                                  activate_node;
-  ext_stamp_t                                  activate_start;
-  logic                                        activate_eligible;
+  logic              [    STAMP_W-1:0]              activate_service;
+  logic                                             last_behind_q;
+  logic              [    STAMP_W-1:0]              finish_last_q;
+  logic              [    STAMP_W-1:0]              finish_now_q;
+  heap_node_t                                       activate_node;
+  ext_stamp_t                                       activate_start;
+  logic                                             activate_eligible;
 
   // choice
-  logic                                        order_en;
-  event_t                                      order_event;
-  logic              [       LEN_W-1:0]        order_advance;
-  heap_node_t                                  order_child;
-  logic              [     STAMP_W-1:0]        order_service;
-  heap_mins_t                                  root_mins;
-  heap_node_t                                  child_node;
-  heap_sum_t                                   choice_eligible;
-  heap_sum_t                                   choice_waiting;
-  heap_sum_t                                   choice_bound;
-  ext_stamp_t                                  vtime_next;
-  logic                                        child_eligible;
-  logic                                        pick_bound;
-  logic                                        pick_waiting;
-  logic                                        pick_child;
-  logic                                        pick_eligible;
-  logic                                        transfer;
-  logic                                        child_valid;
+  logic                                             order_en;
+  event_t                                           order_event;
+  logic              [      LEN_W-1:0]              order_advance;
+  heap_node_t                                       order_child;
+  logic              [    STAMP_W-1:0]              order_service;
+  heap_mins_t                                       root_mins;
+  heap_node_t                                       child_node;
+  heap_sum_t                                        choice_eligible;
+  heap_sum_t                                        choice_waiting;
+  heap_sum_t                                        choice_bound;
+  ext_stamp_t                                       vtime_next;
+  logic                                             child_eligible;
+  logic                                             pick_bound;
+  logic                                             pick_waiting;
+  logic                                             pick_child;
+  logic                                             pick_eligible;
+  logic                                             transfer;
+  logic                                             child_valid;
 
   // commit
-  logic                                        commit;
-  logic                                        commit_room;
-  logic              [               1:0]      commit_ops;
-  heap_op_t          [               1:0]      commit_op;
-  logic                                        report_next;
-  logic                                        new_head_valid;
-  heap_pos_t                                   new_head_pos;
-  heap_node_t                                  new_head_node;
-  logic                                        head_write;
-  logic                                        emit;
-  group_event_kind_e                           emit_kind;
-  logic                                        map_wr_en;
-  logic              [ SUB_INDEX_W-1:0]        map_wr_sub;
-  heap_map_t                                   map_wr_data;
-  logic                                        map_write;
-  logic                                        release_pos;
-  logic                                        release_fire;
-  heap_pos_t                                   release_pos_at;
-  logic                                        alloc;
-  logic                                        vtime_write;
-  ext_stamp_t                                  vtime_write_value;
-  logic                                        event_error;
+  logic                                             commit;
+  logic                                             commit_room;
+  logic              [            1:0]              commit_ops;
+  heap_op_t          [            1:0]              commit_op;
+  logic                                             report_next;
+  logic                                             new_head_valid;
+  heap_pos_t                                        new_head_pos;
+  heap_node_t                                       new_head_node;
+  logic                                             head_write;
+  logic                                             emit;
+  group_event_kind_e                                emit_kind;
+  logic                                             map_wr_en;
+  logic              [SUB_INDEX_W-1:0]              map_wr_sub;
+  heap_map_t                                        map_wr_data;
+  logic                                             map_write;
+  logic                                             release_pos;
+  logic                                             release_fire;
+  heap_pos_t                                        release_pos_at;
+  logic                                             alloc;
+  logic                                             vtime_write;
+  ext_stamp_t                                       vtime_write_value;
+  logic                                             event_error;
 
   // op queue
-  heap_op_t          [     OPQ_DEPTH-1:0]      opq_q;
-  logic              [     OPQ_DEPTH-1:0]      opq_report_q;
-  logic              [         OPQ_W-1:0]      opq_count_q;
-  logic                                        opq_issue;
-  heap_op_t          [     OPQ_DEPTH-1:0]      opq_next;
-  logic              [     OPQ_DEPTH-1:0]      opq_report_next;
-  logic              [         OPQ_W-1:0]      opq_count_next;
-  logic                                        settled;
+  heap_op_t          [  OPQ_DEPTH-1:0]              opq_q;
+  logic              [  OPQ_DEPTH-1:0]              opq_report_q;
+  logic              [      OPQ_W-1:0]              opq_count_q;
+  logic                                             opq_issue;
+  heap_op_t          [  OPQ_DEPTH-1:0]              opq_next;
+  logic              [  OPQ_DEPTH-1:0]              opq_report_next;
+  logic              [      OPQ_W-1:0]              opq_count_next;
+  logic                                             settled;
 
   // tree and free list
-  logic                                        tree_init_done;
-  logic                                        tree_busy;
-  logic                                        old_valid;
-  slot_state_e                                 old_state;
-  heap_node_t                                  old_node;
-  logic              [ HEAP_LEVELS-1:1]        level_corrected;
-  logic              [ HEAP_LEVELS-1:1]        level_lost;
-  logic              [ HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
-  logic                                        free_init_done;
-  logic                                        free_alloc_valid;
-  heap_pos_t                                   free_alloc_pos;
-  logic                                        free_corrected;
-  logic                                        free_lost;
-  logic              [ FREE_ADDR_W-1:0]        free_row;
+  logic                                             tree_init_done;
+  logic                                             tree_busy;
+  logic                                             old_valid;
+  slot_state_e                                      old_state;
+  heap_node_t                                       old_node;
+  logic              [HEAP_LEVELS-1:1]              level_corrected;
+  logic              [HEAP_LEVELS-1:1]              level_lost;
+  logic              [HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
+  logic                                             free_init_done;
+  logic                                             free_alloc_valid;
+  heap_pos_t                                        free_alloc_pos;
+  logic                                             free_corrected;
+  logic                                             free_lost;
+  logic              [FREE_ADDR_W-1:0]              free_row;
 
   // map RAM
-  logic                                        map_rd_en;
-  logic              [ SUB_INDEX_W-1:0]        map_rd_sub;
-  logic              [       MAP_W-1:0]        map_rd_data;
-  logic                                        map_corrected;
-  logic                                        map_lost;
-  logic                                        map_init_done;
-  logic                                        map_ram_wr_en;
-  logic              [ SUB_INDEX_W-1:0]        map_ram_wr_sub;
-  heap_map_t                                   map_ram_wr_data;
-  logic              [ SUB_INDEX_W-1:0]        map_rd_sub_q;
-  logic                                        map_wr_en_q;
-  logic              [ SUB_INDEX_W-1:0]        map_wr_sub_q;
-  heap_map_t                                   map_wr_data_q;
+  logic                                             map_rd_en;
+  logic              [SUB_INDEX_W-1:0]              map_rd_sub;
+  logic              [      MAP_W-1:0]              map_rd_data;
+  logic                                             map_corrected;
+  logic                                             map_lost;
+  logic                                             map_init_done;
+  logic                                             map_ram_wr_en;
+  logic              [SUB_INDEX_W-1:0]              map_ram_wr_sub;
+  heap_map_t                                        map_ram_wr_data;
+  logic              [SUB_INDEX_W-1:0]              map_rd_sub_q;
+  logic                                             map_wr_en_q;
+  logic              [SUB_INDEX_W-1:0]              map_wr_sub_q;
+  heap_map_t                                        map_wr_data_q;
 
   // output
-  logic                                        out_valid_q;
-  group_head_t                                 out_head_q;
+  logic                                             out_valid_q;
+  group_head_t                                      out_head_q;
 
   // errors
-  logic              [     SOURCES-1:0]        source_corrected;
-  logic              [     SOURCES-1:0]        source_lost;
-  logic                                        error_found;
-  err_rec_t                                    error_next;
-  logic              [     SOURCES-1:0][10:0]  source_row;
+  logic              [    SOURCES-1:0]              source_corrected;
+  logic              [    SOURCES-1:0]              source_lost;
+  logic                                             error_found;
+  err_rec_t                                         error_next;
+  logic              [    SOURCES-1:0][       10:0] source_row;
 
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
 
   function automatic logic [SUB_W-1:0] map_sub_of(input event_t event_in);
-    return (event_in.kind == KIND_ACTIVATE) ? event_in.record.head.sub :
-        event_in.record.decide.sub;
+    return (event_in.kind == KIND_ACTIVATE) ? event_in.record.head.sub : event_in.record.decide.sub;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -311,19 +310,19 @@ module vhq_heap
   end
 
   assign accept_record = csel_heap_head_valid && csel_heap_head_ready;
-  assign drop_record   = accept_record && !record_bound;
-  assign take_direct   = accept_record && record_bound && record_direct;
+  assign drop_record = accept_record && !record_bound;
+  assign take_direct = accept_record && record_bound && record_direct;
   assign integ_heap_delete_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold) &&
       !csel_heap_head_valid;
   assign accept_delete = integ_heap_delete_valid && integ_heap_delete_ready;
-  assign accept_read   = (accept_record && record_bound && !record_direct) || accept_delete;
+  assign accept_read = (accept_record && record_bound && !record_direct) || accept_delete;
 
   always_comb begin
     read_input = input_event;
     if (!accept_record) begin
-      read_input                    = '0;
-      read_input.kind               = KIND_DELETE;
-      read_input.record.decide.sub  = integ_heap_delete_sub;
+      read_input                   = '0;
+      read_input.kind              = KIND_DELETE;
+      read_input.record.decide.sub = integ_heap_delete_sub;
     end
   end
 
@@ -393,8 +392,9 @@ module vhq_heap
     if (read_valid_q && !take_read) begin
       hold_event_q <= read_event_q;
       hold_map_q   <= read_map;
-    end else if (hold_valid_q && map_write &&
-                 (map_wr_sub == SUB_INDEX_W'(map_sub_of(hold_event_q)))) begin
+    end else if (hold_valid_q && map_write && (map_wr_sub == SUB_INDEX_W'(map_sub_of(
+            hold_event_q
+        )))) begin
       hold_map_q <= map_wr_data;
     end
   end
@@ -458,8 +458,9 @@ module vhq_heap
       exec_map_q   <= read_map;
     end else if (take_hold) begin
       exec_event_q <= hold_event_q;
-      exec_map_q   <= (map_write && (map_wr_sub == SUB_INDEX_W'(map_sub_of(hold_event_q)))) ?
-          map_wr_data : hold_map_q;
+      exec_map_q <= (map_write && (map_wr_sub == SUB_INDEX_W'(map_sub_of(
+          hold_event_q
+      )))) ? map_wr_data : hold_map_q;
     end
   end
 
@@ -635,8 +636,7 @@ module vhq_heap
         // served or re-headed committed head
         default: begin
           if (exec_step_q == STEP_COMMIT) begin
-            emit_kind = (exec_event_q.kind == KIND_RESELECT) ? GROUP_EV_RESELECT :
-                GROUP_EV_SERVED;
+            emit_kind = (exec_event_q.kind == KIND_RESELECT) ? GROUP_EV_RESELECT : GROUP_EV_SERVED;
             if (event_bad_q) begin
               event_error = 1'b1;
               emit        = 1'b1;
@@ -653,13 +653,15 @@ module vhq_heap
               commit_op[0].node       = child_node;
               if (!child_valid) begin
                 commit_op[0].state = SLOT_EMPTY;
-                release_pos        = 1'b1;
-                release_pos_at     = head_pos_q;
-                map_wr_en          = 1'b1;
-                map_wr_sub         = SUB_INDEX_W'(head_node_q.child);
-                map_wr_data.known  = 1'b1;
-                map_wr_data.last   = ext_near(vtime_q, (exec_event_q.kind == KIND_SERVED) ?
-                                              head_node_q.finish : head_node_q.start);
+                release_pos = 1'b1;
+                release_pos_at = head_pos_q;
+                map_wr_en = 1'b1;
+                map_wr_sub = SUB_INDEX_W'(head_node_q.child);
+                map_wr_data.known = 1'b1;
+                map_wr_data.last = ext_near(
+                  vtime_q,
+                  (exec_event_q.kind == KIND_SERVED) ? head_node_q.finish : head_node_q.start
+                );
               end else if (pick_child) begin
                 commit_op[0].state = SLOT_HEAD;
               end else begin
@@ -688,8 +690,8 @@ module vhq_heap
                 new_head_pos  = head_pos_q;
                 new_head_node = child_node;
               end
-              vtime_write    = 1'b1;
-              emit           = 1'b1;
+              vtime_write = 1'b1;
+              emit        = 1'b1;
             end
           end
         end
@@ -764,9 +766,9 @@ module vhq_heap
   assign settled = (opq_count_q == '0) && !tree_busy;
 
   always_comb begin
-    opq_next       = opq_q;
+    opq_next        = opq_q;
     opq_report_next = opq_report_q;
-    opq_count_next = opq_count_q;
+    opq_count_next  = opq_count_q;
     if (opq_issue) begin
       for (int slot = 0; slot < OPQ_DEPTH - 1; slot++) begin
         opq_next[slot]        = opq_next[slot+1];
@@ -779,7 +781,7 @@ module vhq_heap
         if (index < int'(commit_ops)) begin
           opq_next[OPQ_INDEX_W'(opq_count_next)]        = commit_op[index];
           opq_report_next[OPQ_INDEX_W'(opq_count_next)] = report_next;
-          opq_count_next                  = opq_count_next + 1'b1;
+          opq_count_next                                = opq_count_next + 1'b1;
         end
       end
     end
@@ -841,7 +843,7 @@ module vhq_heap
       .free_row        (free_row)
   );
 
-  assign map_ram_wr_en = sweep_row_write || map_write;
+  assign map_ram_wr_en   = sweep_row_write || map_write;
   assign map_ram_wr_sub  = sweep_row_write ? SUB_INDEX_W'(sweep_row_q) : map_wr_sub;
   assign map_ram_wr_data = sweep_row_write ? '0 : map_wr_data;
 
@@ -904,7 +906,7 @@ module vhq_heap
       heap_integ_delete_done  <= 1'b0;
       heap_integ_delete_found <= 1'b0;
     end else begin
-      heap_integ_delete_done  <= exec_done && (exec_event_q.kind == KIND_DELETE);
+      heap_integ_delete_done <= exec_done && (exec_event_q.kind == KIND_DELETE);
       heap_integ_delete_found <= exec_done && (exec_event_q.kind == KIND_DELETE) &&
           (exec_step_q == STEP_OLD);
     end
@@ -936,7 +938,7 @@ module vhq_heap
 
   always_comb begin
     error_found = 1'b0;
-    error_next  = '0;
+    error_next = '0;
     error_next.source = SRC_HEAP;
     for (int source = 0; source < SOURCES; source++) begin
       if (!error_found && source_lost[source]) begin
@@ -955,11 +957,12 @@ module vhq_heap
       end
     end
     if (!error_found && (drop_record || (commit && event_error))) begin
-      error_found      = 1'b1;
+      error_found = 1'b1;
       error_next.cause = ERR_GROUP_EVENT;
-      error_next.ram   = '0;
-      error_next.index = {3'(ENGINE), 11'(drop_record ? csel_heap_head.decide.sub :
-                                          exec_event_q.record.decide.sub)};
+      error_next.ram = '0;
+      error_next.index = {
+        3'(ENGINE), 11'(drop_record ? csel_heap_head.decide.sub : exec_event_q.record.decide.sub)
+      };
     end
   end
 

@@ -38,36 +38,36 @@ module vhq_heap_choose
   // level ahead of the adder, so no finish or advanced V is formed before a
   // compare.
 
-  heap_sum_t          top_eligible;
-  heap_sum_t          top_waiting;
-  heap_sum_t          top_bound;
-  heap_key_t          top_next;
-  tier_e              tier_low;
-  logic [STAMP_W-1:0] child_finish;
-  logic [STAMP_W-1:0] base_value;
+  heap_sum_t                top_eligible;
+  heap_sum_t                top_waiting;
+  heap_sum_t                top_bound;
+  heap_key_t                top_next;
+  tier_e                    tier_low;
+  logic       [STAMP_W-1:0] child_finish;
+  logic       [STAMP_W-1:0] base_value;
 
-  logic               child_valid_q;
-  ext_stamp_t         base_q;
-  logic               eligible_in_q;
-  logic               waiting_in_q;
-  logic               child_in_q;
-  logic               bound_in_q;
-  logic               child_before_waiting_q;
-  logic               waiting_before_child_q;
-  logic               base_before_child_q;
-  logic               base_before_waiting_q;
-  logic               base_before_bound_q;
-  logic               waiting_before_bound_q;
-  logic               child_before_bound_q;
-  logic               child_less_eligible_q;
-  logic               bound_less_eligible_q;
-  logic               bound_less_child_q;
-  logic               next_in_q;
-  logic               base_before_next_q;
-  logic               child_before_next_q;
-  logic               waiting_before_next_q;
-  logic               waiting_less_eligible_q;
-  logic               waiting_less_child_q;
+  logic                     child_valid_q;
+  ext_stamp_t               base_q;
+  logic                     eligible_in_q;
+  logic                     waiting_in_q;
+  logic                     child_in_q;
+  logic                     bound_in_q;
+  logic                     child_before_waiting_q;
+  logic                     waiting_before_child_q;
+  logic                     base_before_child_q;
+  logic                     base_before_waiting_q;
+  logic                     base_before_bound_q;
+  logic                     waiting_before_bound_q;
+  logic                     child_before_bound_q;
+  logic                     child_less_eligible_q;
+  logic                     bound_less_eligible_q;
+  logic                     bound_less_child_q;
+  logic                     next_in_q;
+  logic                     base_before_next_q;
+  logic                     child_before_next_q;
+  logic                     waiting_before_next_q;
+  logic                     waiting_less_eligible_q;
+  logic                     waiting_less_child_q;
 
   assign top_eligible = order_roots.eligible;
   assign top_waiting  = order_roots.waiting;
@@ -87,33 +87,33 @@ module vhq_heap_choose
 
   always_ff @(posedge clk) begin
     if (order_en) begin
-      child_valid_q          <= order_child_valid;
-      child_node             <= order_child;
-      child_node.finish      <= child_finish;
-      base_q                 <= ext_advance(order_vtime, order_advance);
-      eligible_in_q          <= top_eligible.valid && (top_eligible.node.tier == tier_low);
-      waiting_in_q           <= top_waiting.valid && (top_waiting.node.tier == tier_low);
-      bound_in_q             <= top_bound.valid && (top_bound.node.tier == tier_low);
-      child_in_q             <= order_child_valid && (order_child.tier == tier_low);
-      child_before_waiting_q <= stamp_before(order_child.start, top_waiting.node.start);
-      waiting_before_child_q <= stamp_before(top_waiting.node.start, order_child.start);
-      base_before_child_q    <= stamp_before(base_value, order_child.start);
-      base_before_waiting_q  <= stamp_before(base_value, top_waiting.node.start);
-      base_before_bound_q    <= stamp_before(base_value, top_bound.node.start);
-      waiting_before_bound_q <= stamp_before(top_waiting.node.start, top_bound.node.start);
-      child_before_bound_q   <= stamp_before(order_child.start, top_bound.node.start);
-      child_less_eligible_q  <= stamp_before(child_finish, top_eligible.node.finish);
-      bound_less_eligible_q  <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
-      bound_less_child_q     <= stamp_before(top_bound.node.finish, child_finish);
-      next_in_q              <= top_next.valid && (top_next.tier == tier_low);
-      base_before_next_q     <= stamp_before(base_value, top_next.start);
-      child_before_next_q    <= stamp_before(order_child.start, top_next.start);
-      waiting_before_next_q  <= stamp_before(top_waiting.node.start, top_next.start);
+      child_valid_q           <= order_child_valid;
+      child_node              <= order_child;
+      child_node.finish       <= child_finish;
+      base_q                  <= ext_advance(order_vtime, order_advance);
+      eligible_in_q           <= top_eligible.valid && (top_eligible.node.tier == tier_low);
+      waiting_in_q            <= top_waiting.valid && (top_waiting.node.tier == tier_low);
+      bound_in_q              <= top_bound.valid && (top_bound.node.tier == tier_low);
+      child_in_q              <= order_child_valid && (order_child.tier == tier_low);
+      child_before_waiting_q  <= stamp_before(order_child.start, top_waiting.node.start);
+      waiting_before_child_q  <= stamp_before(top_waiting.node.start, order_child.start);
+      base_before_child_q     <= stamp_before(base_value, order_child.start);
+      base_before_waiting_q   <= stamp_before(base_value, top_waiting.node.start);
+      base_before_bound_q     <= stamp_before(base_value, top_bound.node.start);
+      waiting_before_bound_q  <= stamp_before(top_waiting.node.start, top_bound.node.start);
+      child_before_bound_q    <= stamp_before(order_child.start, top_bound.node.start);
+      child_less_eligible_q   <= stamp_before(child_finish, top_eligible.node.finish);
+      bound_less_eligible_q   <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
+      bound_less_child_q      <= stamp_before(top_bound.node.finish, child_finish);
+      next_in_q               <= top_next.valid && (top_next.tier == tier_low);
+      base_before_next_q      <= stamp_before(base_value, top_next.start);
+      child_before_next_q     <= stamp_before(order_child.start, top_next.start);
+      waiting_before_next_q   <= stamp_before(top_waiting.node.start, top_next.start);
       waiting_less_eligible_q <= stamp_before(top_waiting.node.finish, top_eligible.node.finish);
-      waiting_less_child_q   <= stamp_before(top_waiting.node.finish, child_finish);
-      choice_eligible        <= top_eligible;
-      choice_waiting         <= top_waiting;
-      choice_bound           <= top_bound;
+      waiting_less_child_q    <= stamp_before(top_waiting.node.finish, child_finish);
+      choice_eligible         <= top_eligible;
+      choice_waiting          <= top_waiting;
+      choice_bound            <= top_bound;
     end
   end
 
@@ -146,8 +146,8 @@ module vhq_heap_choose
   always_comb begin
     vtime_next = base_q;
     if (jump) begin
-      vtime_next = ext_ahead_of(base_q, jump_to_child ? child_node.start :
-                                                        choice_waiting.node.start);
+      vtime_next =
+          ext_ahead_of(base_q, jump_to_child ? child_node.start : choice_waiting.node.start);
     end
   end
 

@@ -177,7 +177,7 @@ package vhq_heap_pkg;
     heap_key_t  a_key;
     heap_key_t  b_key;
     result.eligible = finish_min(a.eligible, b.eligible);
-    result.bound    = finish_min(a.bound, b.bound);
+    result.bound = finish_min(a.bound, b.bound);
     a_key = '{valid: a.waiting.valid, tier: a.waiting.node.tier, start: a.waiting.node.start};
     b_key = '{valid: b.waiting.valid, tier: b.waiting.node.tier, start: b.waiting.node.start};
     if (start_min(a.waiting, b.waiting) != a.waiting) begin

@@ -9,25 +9,25 @@ module vhq_heap_tree
 #(
     parameter int unsigned LEVELS = 5
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    output logic                                tree_init_done,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    output logic                                  tree_init_done,
     // passes, at most one a cycle
-    input  logic                                op_valid,
-    input  heap_op_t                            op,
-    input  logic                                op_report,
-    output logic                                tree_busy,
+    input  logic                                  op_valid,
+    input  heap_op_t                              op,
+    input  logic                                  op_report,
+    output logic                                  tree_busy,
     // previous contents of a reported entry
-    output logic                                old_valid,
-    output slot_state_e                         old_state,
-    output heap_node_t                          old_node,
+    output logic                                  old_valid,
+    output slot_state_e                           old_state,
+    output heap_node_t                            old_node,
     // clear sweep
-    input  logic                                clear_start,
+    input  logic                                  clear_start,
     // root minima
-    output heap_mins_t                          root_mins,
+    output heap_mins_t                            root_mins,
     // RAM errors, one flag pair per level RAM
-    output logic        [LEVELS-1:1]            level_corrected,
-    output logic        [LEVELS-1:1]            level_lost,
+    output logic        [LEVELS-1:1]              level_corrected,
+    output logic        [LEVELS-1:1]              level_lost,
     output logic        [LEVELS-1:1][INDEX_W-1:0] level_row
 );
 
@@ -47,33 +47,33 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
 
   // pass steps, one per RAM level (step 0 is the deepest level)
-  logic        [STEPS-1:0]              step_write_valid;
-  logic                                 root_valid_q;
-  pass_t                                root_pass_q;
-  logic        [STEPS-1:0]              step_read_valid;
-  pass_t       [STEPS-1:0]              step_read_pass;
-  logic        [STEPS-1:0]              step_out_valid;
-  pass_t       [STEPS-1:0]              step_out_pass;
+  logic        [  STEPS-1:0]              step_write_valid;
+  logic                                   root_valid_q;
+  pass_t                                  root_pass_q;
+  logic        [  STEPS-1:0]              step_read_valid;
+  pass_t       [  STEPS-1:0]              step_read_pass;
+  logic        [  STEPS-1:0]              step_out_valid;
+  pass_t       [  STEPS-1:0]              step_out_pass;
 
   // level RAM ports, indexed by level
-  logic        [LEVELS-1:1]             level_rd_en;
-  logic        [LEVELS-1:1][INDEX_W-1:0] level_rd_row;
-  heap_row_t   [LEVELS-1:1]             level_rd_data;
-  logic        [LEVELS-1:1]             level_wr_en;
-  logic        [LEVELS-1:1][INDEX_W-1:0] level_wr_row;
-  heap_row_t   [LEVELS-1:1]             level_wr_data;
-  logic        [LEVELS-1:1]             level_init_done;
-  logic        [LEVELS-1:0]             level_old_valid;
-  slot_state_e [LEVELS-1:0]             level_old_state;
-  heap_node_t  [LEVELS-1:0]             level_old_node;
+  logic        [ LEVELS-1:1]              level_rd_en;
+  logic        [ LEVELS-1:1][INDEX_W-1:0] level_rd_row;
+  heap_row_t   [ LEVELS-1:1]              level_rd_data;
+  logic        [ LEVELS-1:1]              level_wr_en;
+  logic        [ LEVELS-1:1][INDEX_W-1:0] level_wr_row;
+  heap_row_t   [ LEVELS-1:1]              level_wr_data;
+  logic        [ LEVELS-1:1]              level_init_done;
+  logic        [ LEVELS-1:0]              level_old_valid;
+  slot_state_e [ LEVELS-1:0]              level_old_state;
+  heap_node_t  [ LEVELS-1:0]              level_old_node;
 
   // root
-  heap_entry_t                          root_q;
-  heap_entry_t                          root_next;
+  heap_entry_t                            root_q;
+  heap_entry_t                            root_next;
 
   // clear sweep
-  logic                                 clear_busy_q;
-  logic        [CLEAR_W-1:0]            clear_row_q;
+  logic                                   clear_busy_q;
+  logic        [CLEAR_W-1:0]              clear_row_q;
 
   // ---------------------------------------------------------------------------
   // Path helpers
@@ -97,18 +97,18 @@ module vhq_heap_tree
   for (genvar step = 0; step < STEPS; step++) begin : g_step
     localparam int unsigned LEVEL = DEEPEST - step;
 
-    logic        touch_self;
-    logic        touch_children;
-    logic [INDEX_W-1:0] node_index;
-    logic [LANE_W-1:0]  node_lane;
-    heap_row_t   row_in;
-    heap_row_t   row_out;
-    heap_entry_t entry;
-    heap_pos_t   node_pos;
+    logic                      touch_self;
+    logic                      touch_children;
+    logic        [INDEX_W-1:0] node_index;
+    logic        [ LANE_W-1:0] node_lane;
+    heap_row_t                 row_in;
+    heap_row_t                 row_out;
+    heap_entry_t               entry;
+    heap_pos_t                 node_pos;
 
-    logic               write_valid_q;
-    pass_t              write_pass_q;
-    logic [LEVEL_W-1:0] entry_level;
+    logic                      write_valid_q;
+    pass_t                     write_pass_q;
+    logic        [LEVEL_W-1:0] entry_level;
 
     if (step == 0) begin : g_first
       assign step_read_valid[step] = op_valid;
@@ -126,7 +126,9 @@ module vhq_heap_tree
     assign entry_level = step_read_pass[step].op.pos.level;
     assign level_rd_en[LEVEL] = step_read_valid[step] && (32'(entry_level) + 1 >= LEVEL);
     assign level_rd_row[LEVEL] = (32'(entry_level) + 1 == LEVEL) ?
-        step_read_pass[step].op.pos.index : (path_index(step_read_pass[step].op.pos, LEVEL) >> 2);
+        step_read_pass[step].op.pos.index : (path_index(
+        step_read_pass[step].op.pos, LEVEL
+    ) >> 2);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -164,19 +166,18 @@ module vhq_heap_tree
           entry.node = write_pass_q.op.node;
         end
       end
-      entry.mins = mins_merge(mins_own(entry.state, node_pos, entry.node),
-                              write_pass_q.below);
+      entry.mins = mins_merge(mins_own(entry.state, node_pos, entry.node), write_pass_q.below);
       row_out[node_lane] = entry;
     end
 
-    assign level_wr_en[LEVEL]   = write_valid_q && touch_self;
-    assign level_wr_row[LEVEL]  = node_index >> 2;
+    assign level_wr_en[LEVEL] = write_valid_q && touch_self;
+    assign level_wr_row[LEVEL] = node_index >> 2;
     assign level_wr_data[LEVEL] = row_out;
 
     assign level_old_valid[LEVEL] = write_valid_q && write_pass_q.report &&
         (32'(write_pass_q.op.pos.level) == LEVEL);
     assign level_old_state[LEVEL] = row_in[node_lane].state;
-    assign level_old_node[LEVEL]  = row_in[node_lane].node;
+    assign level_old_node[LEVEL] = row_in[node_lane].node;
 
     assign step_out_valid[step] = write_valid_q;
     always_comb begin
@@ -236,7 +237,7 @@ module vhq_heap_tree
 
   assign level_old_valid[0] = root_valid_q && root_pass_q.report && (root_pass_q.op.pos.level == '0);
   assign level_old_state[0] = root_q.state;
-  assign level_old_node[0]  = root_q.node;
+  assign level_old_node[0] = root_q.node;
 
   // ---------------------------------------------------------------------------
   // Reported entry
@@ -276,8 +277,7 @@ module vhq_heap_tree
     end
   end
 
-  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q ||
-      clear_busy_q;
+  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || clear_busy_q;
 
   // ---------------------------------------------------------------------------
   // Level RAMs
@@ -287,13 +287,13 @@ module vhq_heap_tree
     localparam int unsigned ROWS = level_rows(level);
     localparam int unsigned ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic              ram_wr_en;
-    logic [ADDR_W-1:0] ram_wr_addr;
-    logic [ ROW_W-1:0] ram_wr_data;
-    logic [ ROW_W-1:0] ram_rd_data;
-    logic [ADDR_W-1:0] ram_rd_addr_q;
-    logic              forward_q;
-    heap_row_t         forward_row_q;
+    logic                   ram_wr_en;
+    logic      [ADDR_W-1:0] ram_wr_addr;
+    logic      [ ROW_W-1:0] ram_wr_data;
+    logic      [ ROW_W-1:0] ram_rd_data;
+    logic      [ADDR_W-1:0] ram_rd_addr_q;
+    logic                   forward_q;
+    heap_row_t              forward_row_q;
 
     // A clear sweep writes empty rows over every level at once.
     always_comb begin

@@ -117,15 +117,15 @@ module tb_heap;
     CHILD_AWAY
   } child_state_e;
 
-  child_state_e model_state [NUM_SUBS];
-  longint       model_start [NUM_SUBS];
-  longint       model_finish[NUM_SUBS];
-  tier_e        model_tier  [NUM_SUBS];
-  int unsigned  model_cls   [NUM_SUBS];
-  int unsigned  model_length[NUM_SUBS];
-  bit           model_known [NUM_SUBS];
-  longint       model_last  [NUM_SUBS];
-  bit           model_wait  [NUM_SUBS];
+  child_state_e model_state    [NUM_SUBS];
+  longint       model_start    [NUM_SUBS];
+  longint       model_finish   [NUM_SUBS];
+  tier_e        model_tier     [NUM_SUBS];
+  int unsigned  model_cls      [NUM_SUBS];
+  int unsigned  model_length   [NUM_SUBS];
+  bit           model_known    [NUM_SUBS];
+  longint       model_last     [NUM_SUBS];
+  bit           model_wait     [NUM_SUBS];
   longint       model_vtime;
   int           model_head;
   int unsigned  model_children;
@@ -212,14 +212,14 @@ module tb_heap;
       end
     end
     forever begin
-      int     bound;
-      int     top;
-      int     best;
-      int     crossed;
+      int bound;
+      int top;
+      int best;
+      int crossed;
       crossed = 0;
       bound = -1;
-      top   = -1;
-      best  = -1;
+      top = -1;
+      best = -1;
       for (int sub = 0; sub < subs_used; sub++) begin
         if (model_state[sub] != CHILD_BACKLOG) begin
           continue;
@@ -320,7 +320,7 @@ module tb_heap;
           model_state[sub] = (record.kind == SUB_EV_SERVED) ? CHILD_IDLE : CHILD_AWAY;
           model_children--;
         end
-        item.kind = (record.kind == SUB_EV_SERVED) ? GROUP_EV_SERVED : GROUP_EV_RESELECT;
+        item.kind  = (record.kind == SUB_EV_SERVED) ? GROUP_EV_SERVED : GROUP_EV_RESELECT;
         lock_cycle = cycle;
         model_choose(advance, item.choices);
         item.transfers = model_transfers(record.head.valid ? sub : -1);
@@ -333,11 +333,11 @@ module tb_heap;
   // Subscriber traffic (class selector side)
   // ---------------------------------------------------------------------------
 
-  int unsigned sub_backlog[NUM_SUBS];
-  int unsigned sub_recip  [NUM_SUBS];
+  int unsigned sub_backlog   [NUM_SUBS];
+  int unsigned sub_recip     [NUM_SUBS];
   longint      sub_csel_start[NUM_SUBS];
-  bit          sub_away   [NUM_SUBS];
-  bit          sub_excess [NUM_SUBS];
+  bit          sub_away      [NUM_SUBS];
+  bit          sub_excess    [NUM_SUBS];
 
   typedef struct {
     int unsigned sub;
@@ -346,8 +346,8 @@ module tb_heap;
     longint      finish;
   } delete_t;
 
-  sub_head_t   send_queue[$];
-  delete_t     pending_delete[$];
+  sub_head_t send_queue    [$];
+  delete_t   pending_delete[$];
 
   function automatic sub_head_t make_record(sub_event_kind_e kind, int unsigned sub, bit valid,
                                             int unsigned served_length);
@@ -561,8 +561,8 @@ module tb_heap;
       end else begin
         serves_done++;
         sub_backlog[sub]--;
-        send_queue.push_back(make_record(SUB_EV_SERVED, sub, sub_backlog[sub] != 0,
-                                         port_head.length));
+        send_queue.push_back(make_record(SUB_EV_SERVED, sub, sub_backlog[sub] != 0, port_head.length
+                             ));
       end
     end
 
@@ -570,8 +570,9 @@ module tb_heap;
     if ((send_queue.size() == 0) && ($urandom % 100 < activate_percent)) begin
       int unsigned sub;
       sub = $urandom % subs_used;
-      if (((model_state[sub] == CHILD_IDLE) || (model_state[sub] == CHILD_AWAY)) &&
-          !is_pending(sub)) begin
+      if (((model_state[sub] == CHILD_IDLE) || (model_state[sub] == CHILD_AWAY)) && !is_pending(
+              sub
+          )) begin
         if (model_children + send_queue.size() < ENTRIES) begin
           push_activate(sub);
         end else if (overflow_wanted && (model_children == ENTRIES)) begin
@@ -684,14 +685,14 @@ module tb_heap;
 
   task automatic configure_subs();
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
-      model_state[sub]  = CHILD_IDLE;
-      model_known[sub]  = 1'b0;
-      model_wait[sub]   = 1'b0;
-      model_last[sub]   = 0;
-      sub_backlog[sub]  = 0;
-      sub_away[sub]     = 1'b0;
-      sub_recip[sub]    = recip_min + ($urandom % (recip_max - recip_min + 1));
-      sub_excess[sub]   = ($urandom % 100) < excess_percent;
+      model_state[sub] = CHILD_IDLE;
+      model_known[sub] = 1'b0;
+      model_wait[sub]  = 1'b0;
+      model_last[sub]  = 0;
+      sub_backlog[sub] = 0;
+      sub_away[sub]    = 1'b0;
+      sub_recip[sub]   = recip_min + ($urandom % (recip_max - recip_min + 1));
+      sub_excess[sub]  = ($urandom % 100) < excess_percent;
     end
     model_vtime    = 0;
     model_head     = -1;
@@ -724,7 +725,7 @@ module tb_heap;
   task automatic run_mass(bit worst);
     int unsigned light;
     int unsigned blocker;
-    light   = subs_used - 2;
+    light = subs_used - 2;
     blocker = subs_used - 1;
     length_max = 64;
     activate_percent = 0;
@@ -741,7 +742,9 @@ module tb_heap;
       push_activate(blocker);
       sub_backlog[blocker] = 1;
     end
-    while ((cycle < cycle_limit) && !all_idle(light, worst)) begin
+    while ((cycle < cycle_limit) && !all_idle(
+        light, worst
+    )) begin
       @(posedge clk);
       stimulus_step();
     end
@@ -898,8 +901,8 @@ module tb_heap;
         excess_percent = 50;
       end
       "wrap": begin
-        recip_min  = 1 << 23;
-        recip_max  = (1 << 24) - 1;
+        recip_min = 1 << 23;
+        recip_max = (1 << 24) - 1;
         serves_wanted = 4000;
       end
       "full": begin
@@ -1003,13 +1006,13 @@ module tb_heap;
       errors++;
     end
     if (serves_done < serves_wanted) begin
-      $display("TEST FAILED: %0d of %0d serves in %0d cycles", serves_done, serves_wanted,
-               cycle);
+      $display("TEST FAILED: %0d of %0d serves in %0d cycles", serves_done, serves_wanted, cycle);
       errors++;
     end
-    $display("serves %0d records %0d (%0d with transfers) children %0d, turnaround mean %0.1f max %0d cycles",
-             serves_done, records_seen, transfer_records, model_children,
-             (latency_count != 0) ? real'(latency_sum) / latency_count : 0.0, latency_max);
+    $display(
+        "serves %0d records %0d (%0d with transfers) children %0d, turnaround mean %0.1f max %0d cycles",
+        serves_done, records_seen, transfer_records, model_children,
+        (latency_count != 0) ? real'(latency_sum) / latency_count : 0.0, latency_max);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -10,12 +10,12 @@ module vhq_heap_formal
     parameter int unsigned NUM_SUBS    = 4,
     parameter int unsigned HEAP_LEVELS = 3
 ) (
-    input logic                 clk,
-    input logic                 csel_heap_head_valid,
-    input sub_head_t            csel_heap_head,
-    input logic                 heap_port_head_ready,
-    input logic                 integ_heap_delete_valid,
-    input logic [    SUB_W-1:0] integ_heap_delete_sub
+    input logic                  clk,
+    input logic                  csel_heap_head_valid,
+    input sub_head_t             csel_heap_head,
+    input logic                  heap_port_head_ready,
+    input logic                  integ_heap_delete_valid,
+    input logic      [SUB_W-1:0] integ_heap_delete_sub
 );
 
   localparam int unsigned ENTRIES = heap_entries(HEAP_LEVELS);
@@ -36,19 +36,19 @@ module vhq_heap_formal
 
   assign rst_n = reset_count_q == 2'd3;
 
-  logic        csel_heap_head_ready;
-  logic        heap_port_head_valid;
-  group_head_t heap_port_head;
-  logic        integ_heap_delete_ready;
-  logic        heap_init_done;
-  logic        heap_reconf_clearing;
-  logic [COUNT_W-1:0] heap_reconf_children;
-  logic        heap_integ_delete_done;
-  logic        heap_integ_delete_found;
-  heap_node_t  heap_integ_delete_node;
-  logic        heap_integ_quarantine;
-  logic        heap_errlog_valid;
-  err_rec_t    heap_errlog_rec;
+  logic                      csel_heap_head_ready;
+  logic                      heap_port_head_valid;
+  group_head_t               heap_port_head;
+  logic                      integ_heap_delete_ready;
+  logic                      heap_init_done;
+  logic                      heap_reconf_clearing;
+  logic        [COUNT_W-1:0] heap_reconf_children;
+  logic                      heap_integ_delete_done;
+  logic                      heap_integ_delete_found;
+  heap_node_t                heap_integ_delete_node;
+  logic                      heap_integ_quarantine;
+  logic                      heap_errlog_valid;
+  err_rec_t                  heap_errlog_rec;
 
   vhq_heap #(
       .NUM_SUBS   (NUM_SUBS),
@@ -95,10 +95,10 @@ module vhq_heap_formal
   end
 
   // Producers hold a record until it is taken.
-  logic       head_hold_q = 1'b0;
-  sub_head_t  head_held_q;
-  logic       delete_hold_q = 1'b0;
-  logic [SUB_W-1:0] delete_held_q;
+  logic                  head_hold_q = 1'b0;
+  sub_head_t             head_held_q;
+  logic                  delete_hold_q = 1'b0;
+  logic      [SUB_W-1:0] delete_held_q;
 
   always_ff @(posedge clk) begin
     head_hold_q   <= csel_heap_head_valid && !csel_heap_head_ready;
@@ -120,8 +120,8 @@ module vhq_heap_formal
   // Membership from the passes issued
   // ---------------------------------------------------------------------------
 
-  slot_state_e [ENTRIES-1:0]             slot_state;
-  logic        [ENTRIES-1:0][SUB_W-1:0] slot_child;
+  slot_state_e [ ENTRIES-1:0]            slot_state;
+  logic        [ ENTRIES-1:0][SUB_W-1:0] slot_child;
   heap_map_t   [NUM_SUBS-1:0]            map_shadow;
 
   function automatic int unsigned linear(input heap_pos_t pos);
@@ -178,17 +178,22 @@ module vhq_heap_formal
     map_ok = 1'b1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (slot_state[entry] != SLOT_EMPTY) begin
-        if (!map_shadow[SUB_INDEX_W'(slot_child[entry])].present ||
-            (linear(map_shadow[SUB_INDEX_W'(slot_child[entry])].pos) != entry)) begin
+        if (!map_shadow[SUB_INDEX_W'(slot_child[entry])].present || (linear(
+                map_shadow[SUB_INDEX_W'(slot_child[entry])].pos
+            ) != entry)) begin
           map_ok = 1'b0;
         end
       end
     end
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       if (map_shadow[sub].present) begin
-        if ((linear(map_shadow[sub].pos) >= ENTRIES) ||
-            (slot_state[linear(map_shadow[sub].pos)] == SLOT_EMPTY) ||
-            (32'(slot_child[linear(map_shadow[sub].pos)]) != sub)) begin
+        if ((linear(
+                map_shadow[sub].pos
+            ) >= ENTRIES) || (slot_state[linear(
+                map_shadow[sub].pos
+            )] == SLOT_EMPTY) || (32'(slot_child[linear(
+                map_shadow[sub].pos
+            )]) != sub)) begin
           map_ok = 1'b0;
         end
       end

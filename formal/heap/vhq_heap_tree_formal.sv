@@ -32,15 +32,15 @@ module vhq_heap_tree_formal
 
   assign rst_n = reset_count_q == 2'd3;
 
-  logic                          tree_init_done;
-  logic                          tree_busy;
-  logic                          old_valid;
-  slot_state_e                   old_state;
-  heap_node_t                    old_node;
-  heap_mins_t                    root_mins;
-  logic [LEVELS-1:0]             level_corrected;
-  logic [LEVELS-1:0]             level_lost;
-  logic [LEVELS-1:0][INDEX_W-1:0] level_row;
+  logic                                  tree_init_done;
+  logic                                  tree_busy;
+  logic                                  old_valid;
+  slot_state_e                           old_state;
+  heap_node_t                            old_node;
+  heap_mins_t                            root_mins;
+  logic        [LEVELS-1:0]              level_corrected;
+  logic        [LEVELS-1:0]              level_lost;
+  logic        [LEVELS-1:0][INDEX_W-1:0] level_row;
 
   vhq_heap_tree #(
       .LEVELS(LEVELS)
@@ -119,13 +119,16 @@ module vhq_heap_tree_formal
       own.valid = 1'b1;
       own.pos   = '0;
       own.node  = tree[entry].node;
-      if ((tree[entry].state == SLOT_ELIGIBLE) &&
-          order_less(finish_order(own), finish_order(tree[entry].mins.eligible))) begin
+      if ((tree[entry].state == SLOT_ELIGIBLE) && order_less(
+              finish_order(own), finish_order(tree[entry].mins.eligible)
+          )) begin
         order_ok = 1'b0;
       end
-      if ((tree[entry].state == SLOT_WAITING) &&
-          (order_less(start_order(own), start_order(tree[entry].mins.waiting)) ||
-           order_less(finish_order(own), finish_order(tree[entry].mins.bound)))) begin
+      if ((tree[entry].state == SLOT_WAITING) && (order_less(
+              start_order(own), start_order(tree[entry].mins.waiting)
+          ) || order_less(
+              finish_order(own), finish_order(tree[entry].mins.bound)
+          ))) begin
         order_ok = 1'b0;
       end
     end
@@ -135,9 +138,13 @@ module vhq_heap_tree_formal
         heap_mins_t below;
         above = tree[parent].mins;
         below = tree[4*parent+1+lane].mins;
-        if (order_less(finish_order(below.eligible), finish_order(above.eligible)) ||
-            order_less(start_order(below.waiting), start_order(above.waiting)) ||
-            order_less(finish_order(below.bound), finish_order(above.bound))) begin
+        if (order_less(
+                finish_order(below.eligible), finish_order(above.eligible)
+            ) || order_less(
+                start_order(below.waiting), start_order(above.waiting)
+            ) || order_less(
+                finish_order(below.bound), finish_order(above.bound)
+            )) begin
           order_ok = 1'b0;
         end
       end

@@ -10,36 +10,36 @@ module vhq_heap_chk
     parameter int unsigned NUM_SUBS    = 2048,
     parameter int unsigned HEAP_LEVELS = 5
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            init_done_q,
+    input logic                                                               clk,
+    input logic                                                               rst_n,
+    input logic                                                               init_done_q,
     // streams
-    input logic                                            csel_heap_head_valid,
-    input logic                                            csel_heap_head_ready,
-    input logic                                            heap_port_head_valid,
-    input logic                                            heap_port_head_ready,
-    input group_head_t                                     heap_port_head,
-    input logic                                            heap_reconf_clearing,
+    input logic                                                               csel_heap_head_valid,
+    input logic                                                               csel_heap_head_ready,
+    input logic                                                               heap_port_head_valid,
+    input logic                                                               heap_port_head_ready,
+    input group_head_t                                                        heap_port_head,
+    input logic                                                               heap_reconf_clearing,
     // engine state
-    input logic                                            sweep_start,
-    input logic                                            sweep_busy_q,
-    input logic                                            opq_issue,
-    input heap_op_t                                        opq_head,
-    input logic                                            ops_queued,
-    input logic                                            delete_open,
-    input logic                                            head_valid_q,
-    input heap_pos_t                                       head_pos_q,
-    input heap_node_t                                      head_node_q,
-    input logic          [                    COUNT_W-1:0] children_q,
-    input logic                                            map_ram_wr_en,
-    input logic          [$clog2(NUM_SUBS > 1 ? NUM_SUBS : 2)-1:0] map_ram_wr_sub,
-    input heap_map_t                                       map_ram_wr_data,
+    input logic                                                               sweep_start,
+    input logic                                                               sweep_busy_q,
+    input logic                                                               opq_issue,
+    input heap_op_t                                                           opq_head,
+    input logic                                                               ops_queued,
+    input logic                                                               delete_open,
+    input logic                                                               head_valid_q,
+    input heap_pos_t                                                          head_pos_q,
+    input heap_node_t                                                         head_node_q,
+    input logic        [                            COUNT_W-1:0]              children_q,
+    input logic                                                               map_ram_wr_en,
+    input logic        [$clog2(NUM_SUBS > 1 ? NUM_SUBS : 2)-1:0]              map_ram_wr_sub,
+    input heap_map_t                                                          map_ram_wr_data,
     // tree
-    input logic                                            tree_busy,
-    input logic          [                HEAP_LEVELS-1:1] level_wr_en,
-    input logic          [HEAP_LEVELS-1:1][    INDEX_W-1:0] level_wr_row,
-    input heap_row_t     [                HEAP_LEVELS-1:1] level_wr_data,
-    input heap_entry_t                                     root_q
+    input logic                                                               tree_busy,
+    input logic        [                        HEAP_LEVELS-1:1]              level_wr_en,
+    input logic        [                        HEAP_LEVELS-1:1][INDEX_W-1:0] level_wr_row,
+    input heap_row_t   [                        HEAP_LEVELS-1:1]              level_wr_data,
+    input heap_entry_t                                                        root_q
 );
 
   localparam int unsigned ENTRIES = heap_entries(HEAP_LEVELS);
@@ -95,7 +95,7 @@ module vhq_heap_chk
       for (int level = 1; level < HEAP_LEVELS; level++) begin
         if (level_wr_en[level]) begin
           for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
-            tree_shadow[level_base(level) + level_wr_row[level] * ROW_ENTRIES + lane] <=
+            tree_shadow[level_base(level)+level_wr_row[level]*ROW_ENTRIES+lane] <=
                 level_wr_data[level][lane];
           end
         end
@@ -112,18 +112,21 @@ module vhq_heap_chk
         heap_row_t   children;
         heap_pos_t   pos;
         heap_mins_t  expect_mins;
-        node = (level == 0) ? root_q : tree_shadow[level_base(level) + index];
+        node = (level == 0) ? root_q : tree_shadow[level_base(level)+index];
         for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
-          children[lane] = tree_shadow[level_base(level + 1) + index * ROW_ENTRIES + lane];
-          if ((finish_min(node.mins.eligible, children[lane].mins.eligible) !=
-               node.mins.eligible) ||
-              (start_min(node.mins.waiting, children[lane].mins.waiting) != node.mins.waiting) ||
-              (finish_min(node.mins.bound, children[lane].mins.bound) != node.mins.bound)) begin
+          children[lane] = tree_shadow[level_base(level+1)+index*ROW_ENTRIES+lane];
+          if ((finish_min(
+                  node.mins.eligible, children[lane].mins.eligible
+              ) != node.mins.eligible) || (start_min(
+                  node.mins.waiting, children[lane].mins.waiting
+              ) != node.mins.waiting) || (finish_min(
+                  node.mins.bound, children[lane].mins.bound
+              ) != node.mins.bound)) begin
             return 1'b0;
           end
         end
-        pos.level = LEVEL_W'(level);
-        pos.index = INDEX_W'(index);
+        pos.level   = LEVEL_W'(level);
+        pos.index   = INDEX_W'(index);
         expect_mins = mins_merge(mins_own(node.state, pos, node.node), row_mins(children));
         if (expect_mins != node.mins) begin
           return 1'b0;
@@ -133,7 +136,7 @@ module vhq_heap_chk
     for (int index = 0; index < (1 << (2 * DEEPEST)); index++) begin
       heap_entry_t leaf;
       heap_pos_t   pos;
-      leaf = tree_shadow[level_base(DEEPEST) + index];
+      leaf = tree_shadow[level_base(DEEPEST)+index];
       pos.level = LEVEL_W'(DEEPEST);
       pos.index = INDEX_W'(index);
       if (leaf.mins != mins_own(leaf.state, pos, leaf.node)) begin
@@ -172,12 +175,12 @@ module vhq_heap_chk
   // Membership, from the passes the engine issues
   // ---------------------------------------------------------------------------
 
-  slot_state_e slot_state[ENTRIES];
-  int unsigned slot_child[ENTRIES];
+  slot_state_e slot_state [ ENTRIES];
+  int unsigned slot_child [ ENTRIES];
   int unsigned child_slots[NUM_SUBS];
   int unsigned slots_used;
   int unsigned head_slots;
-  heap_map_t   map_shadow[NUM_SUBS];
+  heap_map_t   map_shadow [NUM_SUBS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || sweep_start) begin
@@ -206,10 +209,8 @@ module vhq_heap_chk
         child_slots[new_child] <= child_slots[new_child] + 1 -
             ((slot_state[entry] != SLOT_EMPTY) && (old_child == new_child));
       end
-      slots_used <= slots_used + (opq_head.state != SLOT_EMPTY) -
-          (slot_state[entry] != SLOT_EMPTY);
-      head_slots <= head_slots + (opq_head.state == SLOT_HEAD) -
-          (slot_state[entry] == SLOT_HEAD);
+      slots_used <= slots_used + (opq_head.state != SLOT_EMPTY) - (slot_state[entry] != SLOT_EMPTY);
+      head_slots <= head_slots + (opq_head.state == SLOT_HEAD) - (slot_state[entry] == SLOT_HEAD);
     end
   end
 
@@ -242,12 +243,12 @@ module vhq_heap_chk
 
   // Once every queued pass has issued, the group state, the count and the map
   // agree with the tree. One entry and one map row are checked per cycle.
-  logic                 settled_view;
-  int unsigned          scan_entry_q;
-  int unsigned          scan_sub_q;
-  logic                 entry_ok;
-  logic                 sub_ok;
-  logic                 head_ok;
+  logic        settled_view;
+  int unsigned scan_entry_q;
+  int unsigned scan_sub_q;
+  logic        entry_ok;
+  logic        sub_ok;
+  logic        head_ok;
 
   assign settled_view = !ops_queued && !delete_open && !sweep_busy_q && !sweep_start;
 
@@ -262,17 +263,17 @@ module vhq_heap_chk
   end
 
   always_comb begin
-    heap_map_t row;
+    heap_map_t   row;
     int unsigned child;
-    child    = slot_child[scan_entry_q];
-    row      = map_shadow[child];
+    child = slot_child[scan_entry_q];
+    row = map_shadow[child];
     entry_ok = (slot_state[scan_entry_q] == SLOT_EMPTY) ||
         (row.present && (linear(row.pos) == scan_entry_q));
-    row      = map_shadow[scan_sub_q];
-    sub_ok   = !row.present || ((linear(row.pos) < ENTRIES) &&
-        (slot_state[linear(row.pos)] != SLOT_EMPTY) &&
-        (slot_child[linear(row.pos)] == scan_sub_q));
-    head_ok  = (head_valid_q == (head_slots == 1)) &&
+    row = map_shadow[scan_sub_q];
+    sub_ok = !row.present ||
+        ((linear(row.pos) < ENTRIES) && (slot_state[linear(row.pos)] != SLOT_EMPTY) &&
+         (slot_child[linear(row.pos)] == scan_sub_q));
+    head_ok = (head_valid_q == (head_slots == 1)) &&
         (!head_valid_q || ((slot_state[linear(head_pos_q)] == SLOT_HEAD) &&
                            (slot_child[linear(head_pos_q)] == int'(head_node_q.child))));
   end
