@@ -242,12 +242,16 @@ Stage  Work
        the entry to file
 2      shortfalls of the block entries and of the filed entry
 3      credit = lag x quantum per entry, first half of the lag multiply
-4      compare credit with shortfall, second half of the lag multiply
+4      compare credit with shortfall, second half of the lag multiply and
+       due round of the filed entry, walk target (ring, slot, mode and list
+       pointers) from the group row without the filed entry
 5      file, walk, splice, skip or cascade step, appends, new group row
 6      bank, link, owner and group writes, free list, output
 =====  ===================================================================
 
-A walk that finds no head, a skip and every cascade step re-enter stage 0 in
+An entry filed into the walked ring ahead of the stage-4 target comes first
+in walk order, so the walk then waits for a pass of its own. A walk that
+finds no head, a skip and every cascade step re-enter stage 0 in
 the cycle stage 6 writes. The RAMs return the old row in that case, so the
 written row, entries and link are forwarded into the reads.
 
@@ -283,6 +287,13 @@ entry for frames up to 9,216 bytes. A smaller quantum q costs an entry one
 skip or cascade step per 15 periods of its wait, that is about
 9,216 / (240 q) extra accesses for a jumbo frame, and a final cascade when
 its period comes.
+
+Synthesis of the full build (``make BUILD=build/dwrr synth-unit UNIT=vhq_dwrr
+FLIST=rtl/vhq_dwrr.f``) meets 2,353 ps at the ASAP7 slow corner by the
+synthesis tool's layout estimate (80 ps of slack), with 167,414 cells of
+which 36,606 are registers and 120,205 um2 of area. The netlist timing
+before layout is 409 ps short, on the path from the next head's tier through
+the wheel update of stage 5 to the new group row.
 
 1.10 Quantum changes
 ====================
@@ -393,6 +404,19 @@ Assertion                     Rule
 ``a_activate_idle``           SUB_EV_ACTIVATE names an idle subscriber
 ============================  ==================================================
 
+The proof ``formal/dwrr/dwrr_member.sby`` (``make formal``) checks the
+membership rule of ``a_one_wheel_position`` and ``a_active_present_once`` as
+immediate assertions on an engine of four subscribers in one group. The
+class selector and the port stage are modelled by the harness: joiners are
+idle subscribers, served and re-selected events name the group's head, and
+an event is offered only when no record of its group is outstanding.
+Lengths and quanta come from small tables (64, 200, 1,500 and 9,216 bytes,
+quanta of 1, 64, 700 and 20,000 bytes). The RAMs are a behavioural model with
+the wrapper's read and write timing, cleared at reset and without error
+correction, which the RAM unit's own tests cover. The proof is bounded at
+depth 20 from reset, which covers about three operations. It took 113 s of
+processor time (181 s of wall time on a loaded machine).
+
 1.13 Limits
 ===========
 
@@ -410,4 +434,4 @@ The group row is 2,505 bits wide and is read and written by every operation,
 which is most of the engine's storage after the entry banks. The owner RAM
 is written at every allocation but read only by TBL_RING, and the rebuild
 sequencer that reclaims blocks cut off by a broken link is not part of this
-unit. The formal proof of wheel membership is not built.
+unit. The membership proof is bounded at depth 20 and uses a RAM model.
