@@ -183,11 +183,11 @@ Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record 8 cycles        mean 2.1 and 2.2 cycles; 29 and 60 of
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.2 cycles; 27 and 65 of
 after each group record                                3,001 records needed transfers
                                                        (``heap_loop.1``, ``heap_loop.2``)
-Roots settled after a group record                     within 7 cycles (the next record of
-                                                       ``heap_loop`` always found them settled)
+Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
+                                                       next record taken 7 cycles later)
 Passes                                                 one per cycle
 Activations into a group with a head                   one per two cycles
 Mass eligibility, 298 children reach V with one start  no transfer, longest record 11 cycles
@@ -262,8 +262,10 @@ heap_random             64 subscribers, random weights, activations, served reco
                         reselects, deferrals and deletions, port ready 70% of cycles
 heap_back_to_back       served records as soon as the group record returns, port always
                         ready, activations between them
-heap_loop               16 backlogged subscribers, each served record 8 cycles after the
-                        previous group record; records without a transfer in 2 cycles
+heap_loop               16 backlogged subscribers, each served record taken 8 cycles after
+                        the previous group record; records without a transfer in 2 cycles
+heap_loop_tight         as ``heap_loop`` with each served record taken 7 cycles after the
+                        previous group record
 heap_tiers              half the subscribers in the excess tier
 heap_wrap               reciprocal weights near 2^24, stamps wrap past 2^32 many times
 heap_full               every one of the 341 entries used, one activation beyond refused

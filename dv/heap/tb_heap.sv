@@ -894,7 +894,7 @@ module tb_heap;
         delete_percent   = 0;
         ready_percent    = 100;
         serve_percent    = 100;
-        serve_gap        = 8;
+        serve_gap        = 7;
         fast_limit       = 2;
       end
       "tiers": begin
@@ -928,6 +928,7 @@ module tb_heap;
         $finish;
       end
     endcase
+    void'($value$plusargs("gap=%d", serve_gap));
     configure_subs();
 
     repeat (5) @(posedge clk);

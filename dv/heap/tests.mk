@@ -83,3 +83,9 @@ heap_rebind_F     := $(HEAP_F)
 heap_rebind_TOP   := $(HEAP_TOP)
 heap_rebind_SEEDS := 1 2
 heap_rebind_ARGS  := +test=rebind
+
+TESTS += heap_loop_tight
+heap_loop_tight_F     := $(HEAP_F)
+heap_loop_tight_TOP   := $(HEAP_TOP)
+heap_loop_tight_SEEDS := 1 2
+heap_loop_tight_ARGS  := +test=loop +gap=6
