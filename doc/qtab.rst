@@ -445,7 +445,7 @@ Proof                                Result                   Properties
                                                               names an outstanding dequeue
                                                               of the tag's generation and of
                                                               the response's queue
-``formal/qtab/tracker_count.sby``    bounded, depth 12 from   at most four dequeues of the
+``formal/qtab/tracker_count.sby``    bounded, depth 16 from   at most four dequeues of the
                                      reset                    watched queue in flight
 ===================================  =======================  ===============================
 
@@ -457,4 +457,6 @@ not close within the three minutes a proof may take, because counting 64
 entries is hard for the solvers, so it is bounded. Both properties are also
 asserted in the checker in every simulation (``a_response_answered``,
 ``a_match_outstanding``, ``a_four_in_flight`` and ``a_queue_at_most_four``).
+``make formal`` took 22 s for the match proof and 115 s for the count proof
+on a loaded 8-core machine.
 
