@@ -82,7 +82,6 @@ module vhq_heap
   heap_pos_t                                        head_pos_q;
   heap_node_t                                       head_node_q;
   logic              [    COUNT_W-1:0]              children_q;
-  logic                                             quarantine_q;
   logic                                             init_done_q;
 
   // clear sweep
@@ -170,6 +169,8 @@ module vhq_heap
   logic                                             map_write;
   logic                                             release_pos;
   logic                                             release_fire;
+  logic                                             release_fire_q;
+  heap_pos_t                                        release_pos_q;
   heap_pos_t                                        release_pos_at;
   logic                                             alloc;
   logic                                             vtime_write;
@@ -224,8 +225,6 @@ module vhq_heap
   // errors
   logic              [    SOURCES-1:0]              source_corrected;
   logic              [    SOURCES-1:0]              source_lost;
-  logic                                             error_found;
-  err_rec_t                                         error_next;
   logic              [    SOURCES-1:0][       10:0] source_row;
 
   // ---------------------------------------------------------------------------
@@ -727,6 +726,20 @@ module vhq_heap
   assign map_write    = map_wr_en && (commit || (exec_event_q.kind == KIND_DELETE));
   assign release_fire = release_pos && (commit || (exec_event_q.kind == KIND_DELETE));
 
+  // A freed position is pushed a cycle after the commit, which keeps the
+  // choice off the free list's write path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_fire_q <= 1'b0;
+      release_pos_q  <= '0;
+    end else begin
+      release_fire_q <= release_fire && !sweep_start;
+      if (release_fire) begin
+        release_pos_q <= release_pos_at;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Group state
   // ---------------------------------------------------------------------------
@@ -836,8 +849,8 @@ module vhq_heap
       .free_alloc_valid(free_alloc_valid),
       .free_alloc_pos  (free_alloc_pos),
       .free_alloc      (commit && alloc),
-      .free_release    (release_fire),
-      .free_release_pos(release_pos_at),
+      .free_release    (release_fire_q),
+      .free_release_pos(release_pos_q),
       .free_corrected  (free_corrected),
       .free_lost       (free_lost),
       .free_row        (free_row)
@@ -921,8 +934,6 @@ module vhq_heap
   // ---------------------------------------------------------------------------
   // Errors and quarantine
   // ---------------------------------------------------------------------------
-  // One record per cycle: an uncorrectable read first, then the lowest RAM.
-  // Any uncorrectable read quarantines the bound group until it is rebound.
 
   assign source_corrected[0] = map_corrected;
   assign source_lost[0]      = map_lost;
@@ -936,59 +947,22 @@ module vhq_heap
     assign source_row[level+1]       = 11'(level_row[level]);
   end
 
-  always_comb begin
-    error_found = 1'b0;
-    error_next = '0;
-    error_next.source = SRC_HEAP;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (!error_found && source_lost[source]) begin
-        error_found      = 1'b1;
-        error_next.cause = ERR_RAM_UNCORRECTED;
-        error_next.ram   = 4'(source);
-        error_next.index = {3'(ENGINE), source_row[source]};
-      end
-    end
-    for (int source = 0; source < SOURCES; source++) begin
-      if (!error_found && source_corrected[source]) begin
-        error_found      = 1'b1;
-        error_next.cause = ERR_RAM_CORRECTED;
-        error_next.ram   = 4'(source);
-        error_next.index = {3'(ENGINE), source_row[source]};
-      end
-    end
-    if (!error_found && (drop_record || (commit && event_error))) begin
-      error_found = 1'b1;
-      error_next.cause = ERR_GROUP_EVENT;
-      error_next.ram = '0;
-      error_next.index = {
-        3'(ENGINE), 11'(drop_record ? csel_heap_head.decide.sub : exec_event_q.record.decide.sub)
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      heap_errlog_valid <= 1'b0;
-      heap_errlog_rec   <= '0;
-    end else begin
-      heap_errlog_valid <= error_found;
-      if (error_found) begin
-        heap_errlog_rec <= error_next;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quarantine_q <= 1'b0;
-    end else if (sweep_start) begin
-      quarantine_q <= 1'b0;
-    end else if (|source_lost) begin
-      quarantine_q <= 1'b1;
-    end
-  end
-
-  assign heap_integ_quarantine = quarantine_q;
+  vhq_heap_report #(
+      .SOURCES(SOURCES),
+      .ENGINE (ENGINE)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(sweep_start),
+      .source_corrected(source_corrected),
+      .source_lost(source_lost),
+      .source_row(source_row),
+      .event_refused(drop_record || (commit && event_error)),
+      .event_sub(drop_record ? csel_heap_head.decide.sub : exec_event_q.record.decide.sub),
+      .heap_errlog_valid(heap_errlog_valid),
+      .heap_errlog_rec(heap_errlog_rec),
+      .heap_integ_quarantine(heap_integ_quarantine)
+  );
 
   logic unused_fields;
   assign unused_fields = ^{old_state, exec_event_q.record.quantum, exec_event_q.record.recip_weight,
