@@ -269,7 +269,10 @@ to 65,535. A quantum of zero is taken as one byte.
      input  logic [TOD_W-1:0]                     tod_ns,
      input  logic [NUM_PORTS-1:0]                 port_xoff,
      input  logic [NUM_PORTS-1:0][CLASSES-1:0]    pfc_pause,
-     // decisions
+     // decisions, to the class selector and the queue table
+     output logic                                 port_csel_serve_valid,
+     input  logic                                 port_csel_serve_ready,
+     output decide_t                              port_csel_serve,
      output logic                                 port_qtab_decide_valid,
      input  logic                                 port_qtab_decide_ready,
      output decide_t                              port_qtab_decide,
