@@ -282,6 +282,13 @@ heap_tiny               ``heap_random`` in the tiny build (4 subscribers, 21 ent
 heap_tiny_full          every entry of the tiny build used
 ======================  ==================================================================
 
+The testbench ``tb_heap_free`` checks the free-position list on its own
+(``heap_free`` at full size, ``heap_free_tiny`` with 21 entries). It releases
+positions in any cycle and allocates every other cycle at most, as the
+list's ports allow, in phases that drain and refill it, and checks that no
+position is handed out twice, that one is offered within three cycles while
+any is free, and that all of them can be handed out at the end.
+
 The checker ``vhq_heap_chk`` asserts the output handshake, that no input is
 taken while the engine clears, heap order at every level of every heap
 (each entry's minima are exactly those of its own child and its children's

@@ -89,3 +89,15 @@ heap_loop_tight_F     := $(HEAP_F)
 heap_loop_tight_TOP   := $(HEAP_TOP)
 heap_loop_tight_SEEDS := 1 2
 heap_loop_tight_ARGS  := +test=loop +gap=6
+
+TESTS += heap_free
+heap_free_F     := dv/heap/tb_heap_free.f
+heap_free_TOP   := tb_heap_free
+heap_free_SEEDS := 1 2
+heap_free_ARGS  :=
+
+TESTS += heap_free_tiny
+heap_free_tiny_F     := dv/heap/tb_heap_free.f
+heap_free_tiny_TOP   := tb_heap_free
+heap_free_tiny_SEEDS := 1
+heap_free_tiny_ARGS  := -G LEVELS=3
