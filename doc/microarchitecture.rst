@@ -476,12 +476,21 @@ of a decision never reaches the class selector before its served record.
 3.3 Class selector
 ------------------
 
-The class selector takes ``port_csel_serve`` ahead of reselects, in a
-decision-lane cycle or in an event-lane cycle that no event operation claims,
-so a served record waits one cycle only when it arrives in an event-lane cycle
-that an activation, a restore or a table access uses. It takes a view from ``qtab_csel_event`` in any cycle, without the
-class-row pipeline, so ``qtab_csel_event_ready`` is low only while an
-activation at the head of the stream waits for its event lane. It keeps three new tables:
+The class selector takes ``port_csel_serve`` into an input buffer of four
+records in the cycle it is offered, and ``port_csel_serve_ready`` is low only
+while the buffer and the parking slots are full. A record leaves the buffer
+ahead of reselects, in a decision-lane cycle or in an event-lane cycle that no
+event operation claims, once no operation of its subscriber is in the
+pipeline. The buffer keeps a subscriber hazard off the port's decision
+register. Held there, the hazard would hold every later decision, and the
+views that wait for the held record would hold the queue table's commands
+through the class selector's FIFO.
+
+The class selector takes a view from ``qtab_csel_event`` in any cycle, without
+the class-row pipeline. A view of a group whose served record is still in the
+buffer or in stage 1 waits until the record has proceeded or parked, so
+``qtab_csel_event_ready`` is low only then and while an activation at the head
+of the stream waits for its event lane. It keeps three new tables:
 
 * the look-ahead RAM, one row per subscriber holding the ``queue_ahead_t`` of
   all eight classes from its last view, written by every view without a read
