@@ -481,7 +481,8 @@ records in the cycle it is offered, and ``port_csel_serve_ready`` is low only
 while the buffer and the parking slots are full. A record leaves the buffer
 ahead of reselects, in a decision-lane cycle or in an event-lane cycle that no
 event operation claims, once no operation of its subscriber is in the
-pipeline. The buffer keeps a subscriber hazard off the port's decision
+pipeline, and an empty buffer passes a record straight to stage 0. The buffer
+keeps a subscriber hazard off the port's decision
 register. Held there, the hazard would hold every later decision, and the
 views that wait for the held record would hold the queue table's commands
 through the class selector's FIFO.
