@@ -165,7 +165,11 @@ to the root one level a cycle: it reads a level's row in the cycle it writes
 the level below and writes it in the next. A pass one cycle behind reads a
 row in the cycle the pass ahead writes it and takes the written row by
 forwarding, so passes issue every cycle, and back-to-back extracts and
-inserts in one engine see each other. The roots change ``HEAP_LEVELS`` + 1
+inserts in one engine see each other. In each step the path entry's own
+minimum is merged with the minima of the rows below, and its three siblings
+are merged straight from the row beside it. The two results travel up
+unmerged and are merged from registers while the next row is read, so a step
+holds the row's correction and two compare levels. The roots change ``HEAP_LEVELS`` + 1
 cycles after a pass issues. A choice waits until the op queue is empty and
 no pass is in flight.
 
@@ -322,9 +326,12 @@ Proof             Depth  Property
   scrubber must raise idle last stamps to V, as it does for the port stage.
 * The committed head cannot be deleted through the map. It leaves by a
   reselect with no head.
-* Each pass step holds the SECDED correction of a row, the forwarding mux
-  and a merge of five minima (three compare levels) in one cycle, and the
-  order stage holds four-input sums. Synthesis has not been run on the unit.
+* ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
+  meets 2,353 ps at the ASAP7 slow corner by the synthesis tool's layout
+  estimate (30.6 ps to spare), with 269,722 cells of which 45,772 are
+  registers. Timed on the netlist alone it misses by 243.5 ps on the pass
+  step from the level-1 row to the root register: the row's correction, the
+  forwarding mux and two compare levels of 32-bit stamps in one cycle.
 * Every minimum carries its whole node, so a row is 1,776 bits and one
   engine takes 195 register-file tiles (180 in the reduced build). Minima
   that carry only their key and position would take about two thirds of

@@ -39,7 +39,8 @@ module vhq_heap_tree
   typedef struct packed {
     heap_op_t   op;
     logic       report;
-    heap_mins_t below;
+    heap_mins_t below_node;
+    heap_mins_t below_rest;
   } pass_t;
 
   // ---------------------------------------------------------------------------
@@ -104,6 +105,10 @@ module vhq_heap_tree
     heap_row_t                 row_in;
     heap_row_t                 row_out;
     heap_entry_t               entry;
+    heap_mins_t                below;
+    heap_mins_t                siblings;
+    heap_mins_t                children_low;
+    heap_mins_t                children_high;
     heap_pos_t                 node_pos;
 
     logic                      write_valid_q;
@@ -166,8 +171,29 @@ module vhq_heap_tree
           entry.node = write_pass_q.op.node;
         end
       end
-      entry.mins = mins_merge(mins_own(entry.state, node_pos, entry.node), write_pass_q.below);
+      entry.mins = mins_merge(mins_own(entry.state, node_pos, entry.node), below);
       row_out[node_lane] = entry;
+    end
+
+    // The minima of the rows below arrive as two halves, which are merged
+    // from their registers while the row is read.
+    assign below = mins_merge(write_pass_q.below_node, write_pass_q.below_rest);
+
+    // The three siblings of the path entry are merged straight from the RAM,
+    // beside the entry's own merge, and travel up unmerged.
+    always_comb begin
+      heap_mins_t low_pair;
+      heap_mins_t high_pair;
+      low_pair  = mins_merge(row_in[0].mins, row_in[1].mins);
+      high_pair = mins_merge(row_in[2].mins, row_in[3].mins);
+      unique case (node_lane)
+        2'd0:    siblings = mins_merge(row_in[1].mins, high_pair);
+        2'd1:    siblings = mins_merge(row_in[0].mins, high_pair);
+        2'd2:    siblings = mins_merge(low_pair, row_in[3].mins);
+        default: siblings = mins_merge(low_pair, row_in[2].mins);
+      endcase
+      children_low  = low_pair;
+      children_high = high_pair;
     end
 
     assign level_wr_en[LEVEL] = write_valid_q && touch_self;
@@ -183,11 +209,14 @@ module vhq_heap_tree
     always_comb begin
       step_out_pass[step] = write_pass_q;
       if (touch_self) begin
-        step_out_pass[step].below = row_mins(row_out);
+        step_out_pass[step].below_node = entry.mins;
+        step_out_pass[step].below_rest = siblings;
       end else if (touch_children) begin
-        step_out_pass[step].below = row_mins(row_in);
+        step_out_pass[step].below_node = children_low;
+        step_out_pass[step].below_rest = children_high;
       end else begin
-        step_out_pass[step].below = '0;
+        step_out_pass[step].below_node = '0;
+        step_out_pass[step].below_rest = '0;
       end
     end
 
@@ -220,7 +249,13 @@ module vhq_heap_tree
         root_next.node = root_pass_q.op.node;
       end
     end
-    root_next.mins = mins_merge(mins_own(root_next.state, '0, root_next.node), root_pass_q.below);
+    root_next.mins = mins_merge(
+      mins_own(
+        root_next.state, '0, root_next.node
+      ),
+      mins_merge(
+        root_pass_q.below_node, root_pass_q.below_rest)
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

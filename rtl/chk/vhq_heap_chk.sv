@@ -103,8 +103,26 @@ module vhq_heap_chk
     end
   end
 
-  // Heap order at every level: each node's minima are exactly those of its
-  // own entry and its children, so none is above a child's.
+  // Keys of a node's minima. Ties may be won by either entry, so positions
+  // and nodes behind equal keys are not compared.
+  typedef struct packed {
+    heap_order_t eligible;
+    heap_order_t waiting;
+    heap_key_t   waiting_next;
+    heap_order_t bound;
+  } mins_key_t;
+
+  function automatic mins_key_t mins_key(input heap_mins_t mins);
+    mins_key_t result;
+    result.eligible = '{mins.eligible.valid, mins.eligible.node.tier, mins.eligible.node.finish};
+    result.waiting = '{mins.waiting.valid, mins.waiting.node.tier, mins.waiting.node.start};
+    result.waiting_next = mins.waiting_next;
+    result.bound = '{mins.bound.valid, mins.bound.node.tier, mins.bound.node.finish};
+    return result;
+  endfunction
+
+  // Heap order at every level: the keys of each node's minima are exactly
+  // those of its own entry and its children, so none is above a child's.
   function automatic logic order_holds();
     for (int level = 0; level < DEEPEST; level++) begin
       for (int index = 0; index < (1 << (2 * level)); index++) begin
@@ -128,7 +146,7 @@ module vhq_heap_chk
         pos.level   = LEVEL_W'(level);
         pos.index   = INDEX_W'(index);
         expect_mins = mins_merge(mins_own(node.state, pos, node.node), row_mins(children));
-        if (expect_mins != node.mins) begin
+        if (mins_key(expect_mins) != mins_key(node.mins)) begin
           return 1'b0;
         end
       end
@@ -139,7 +157,7 @@ module vhq_heap_chk
       leaf = tree_shadow[level_base(DEEPEST)+index];
       pos.level = LEVEL_W'(DEEPEST);
       pos.index = INDEX_W'(index);
-      if (leaf.mins != mins_own(leaf.state, pos, leaf.node)) begin
+      if (mins_key(leaf.mins) != mins_key(mins_own(leaf.state, pos, leaf.node))) begin
         return 1'b0;
       end
     end
