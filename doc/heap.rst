@@ -115,8 +115,8 @@ Every SUB_EV_SERVED and SUB_EV_RESELECT gives exactly one record, and records
 leave in the order their events arrived. A head that is not valid is all
 zero. A served record or reselect that does not name the head, or arrives
 while the group has no head, is answered with the unchanged head and
-``ERR_GROUP_EVENT``, and so is an activation of a child already held or of a
-342nd child, which is dropped.
+``ERR_GROUP_EVENT``. An activation of a child already held, or of a 342nd
+child, is dropped with ``ERR_GROUP_EVENT``.
 
 1.4 Choice
 ==========
@@ -169,9 +169,9 @@ inserts in one engine see each other. In each step the path entry's own
 minimum is merged with the minima of the rows below, and its three siblings
 are merged straight from the row beside it. The two results travel up
 unmerged and are merged from registers while the next row is read, so a step
-holds the row's correction and two compare levels. The roots change ``HEAP_LEVELS`` + 1
-cycles after a pass issues. A choice waits until the op queue is empty and
-no pass is in flight.
+holds the row's correction and two compare levels. The roots change
+``HEAP_LEVELS`` + 1 cycles after a pass issues. A choice waits until the op
+queue is empty and no pass is in flight.
 
 Each level RAM is read at most once and written at most once per cycle, by
 passes only. Like the DWRR banks, the heap RAMs are private to the engine and
@@ -192,8 +192,6 @@ after each group record                                3,001 records needed tran
                                                        (``heap_loop.1``, ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
                                                        next record taken 7 cycles later)
-Passes                                                 one per cycle
-Activations into a group with a head                   one per two cycles
 Mass eligibility, 298 children reach V with one start  no transfer, longest record 11 cycles
                                                        (``heap_mass_one``)
 Worst case, the bound's owner one start later          298 transfers before one choice, 2,382
