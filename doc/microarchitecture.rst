@@ -186,6 +186,11 @@ first, which are left out below.
      input  logic                                   qtab_csel_event_valid,
      output logic                                   qtab_csel_event_ready,
      input  sub_event_t                             qtab_csel_event,
+     input  queue_ahead_t [CLASSES-1:0]             qtab_csel_ahead,
+     // served records of the head-choice loop
+     input  logic                                   port_csel_serve_valid,
+     output logic                                   port_csel_serve_ready,
+     input  decide_t                                port_csel_serve,
      // reselects from the port stage
      input  logic                                   port_csel_reselect_valid,
      output logic                                   port_csel_reselect_ready,
