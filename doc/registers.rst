@@ -362,7 +362,10 @@ commit runs as follows while ``COMMIT_BUSY`` is set.
    in flight finish on the bank they started with.
 3. Once no operation uses the old bank, the new active bank is copied into the
    new shadow bank, so the shadow again matches what is active.
-4. ``COMMIT_BUSY`` falls and ``IRQ_STATUS.COMMIT_DONE`` is set.
+4. Every group then takes the mode of its new active row, as described in
+   Section 7.8. The step ends when each group has been visited once and
+   every idle group is in its mode.
+5. ``COMMIT_BUSY`` falls and ``IRQ_STATUS.COMMIT_DONE`` is set.
 
 The check and the copy each take at least as many cycles as the larger of
 ``NUM_SUBS`` and the number of groups, and the copy waits for operations on
@@ -417,7 +420,11 @@ Code   Source          Unit
 3      ``PORT``        group and port stage
 4      ``RECONF``      configuration banks
 5      ``CSR``         register file
+6      ``HEAP``        heap engines (``INDEX`` bits 13:11 give the engine)
 =====  ==============  ================================================
+
+Each heap engine has a holding register of its own, and so does the engine
+binding, whose records carry the code of ``RECONF``.
 
 The causes are listed below.
 
@@ -434,6 +441,8 @@ Code   Cause                 Meaning
 8      ``RSP_LENGTH``        a response lacked an expected length
 9      ``QUEUE_RANGE``       a queue outside the build
 10     ``GROUP_EVENT``       a group record out of order in the port stage
+11     ``NO_ENGINE``         a WF2Q+ group found no free heap engine
+                             (Section 7.8)
 =====  ====================  ==============================================
 
 For source ``RECONF``, ``RAM`` bits 1:0 give the table (0 ``SUB_CFG``, 1
@@ -443,3 +452,50 @@ bank and ``INDEX`` gives the row. Physical bank b is active while
 cycle, in this order of priority: a refused commit, a RAM read error of the
 subscriber table, one of the group table, a flop row lost by the copy, and a
 repaired flop copy. A lower-priority event in the same cycle is not reported.
+
+7.8 Group modes and heap engines
+--------------------------------
+
+Each group is scheduled by the DWRR engine or by one of the ``NUM_HEAPS``
+heap engines, according to the ``MODE`` field of its active row. Engines are
+bound to groups by the block, one group per engine, so the ``HEAP`` field of
+``GROUP_CFG`` is not used. The mode is read from each group row as the
+commit copies it (step 3 of Section 7.6), and the block then proceeds as
+below.
+
+==============================  ============================================
+Case                            Outcome
+==============================  ============================================
+WF2Q+ group in DWRR, an engine  the lowest free engine is bound to the group
+is free                         and cleared (``NUM_SUBS`` cycles), and the
+                                group moves to it as soon as it is idle
+WF2Q+ group in DWRR, no engine  the group stays in DWRR, and one record of
+is free                         cause ``NO_ENGINE`` (source ``RECONF``,
+                                ``RAM`` 8, ``INDEX`` the group) is logged
+                                for each commit that finds it so. It takes
+                                the next engine to become free
+DWRR group on an engine         the group moves to DWRR as soon as it is
+                                idle, and the engine is cleared and freed
+==============================  ============================================
+
+A group is idle when no subscriber of it is held by its engine and the port
+stage has taken every group record that engine owes it. Such a group changes
+engine without a migration, so no frame is lost or sent twice. A group that
+is backlogged when its mode changes keeps its engine until it is next idle,
+because the migration of a backlogged group is not built. A commit waits for
+idle groups (step 4 of Section 7.6), never for backlogged ones.
+
+A group on a heap engine holds at most as many active subscribers as the
+heap has entries (341 with five levels). The move of a group that is about to exceed it to
+DWRR is part of the migration and is not built, so software must keep a
+WF2Q+ group within that limit.
+
+7.9 Configuration taken by an operation
+---------------------------------------
+
+Every operation takes its configuration from the bank that was active when it
+started: a decision and its whole loop pass from the bank captured by the
+port stage, and an activation from the bank the class selector read when it
+took it. A weight changed by a commit while its subscriber is being stamped
+therefore takes effect at the subscriber's next operation. The stamp in
+progress uses the old weight, and the finish it gives is kept.

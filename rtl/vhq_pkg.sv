@@ -343,7 +343,8 @@ package vhq_pkg;
     ERR_CFG_SHADOW_BAD  = 5'd7,
     ERR_RSP_LENGTH      = 5'd8,
     ERR_QUEUE_RANGE     = 5'd9,
-    ERR_GROUP_EVENT     = 5'd10
+    ERR_GROUP_EVENT     = 5'd10,
+    ERR_NO_ENGINE       = 5'd11
   } err_cause_e;
 
   typedef enum logic [3:0] {
@@ -362,7 +363,11 @@ package vhq_pkg;
     logic [QUEUE_W-1:0]  index;
   } err_rec_t;
 
-  localparam int unsigned ERR_SOURCES = 6;
+  // Heap engine e reports on source ERR_HEAP_FIRST + e, and engine binding
+  // on ERR_BIND with the code of SRC_RECONF
+  localparam int unsigned ERR_HEAP_FIRST = 6;
+  localparam int unsigned ERR_BIND = ERR_HEAP_FIRST + HEAPS_MAX;
+  localparam int unsigned ERR_SOURCES = ERR_BIND + 1;
 
   // ---------------------------------------------------------------------------
   // Wrap-safe stamp arithmetic

@@ -25,6 +25,10 @@ module vhq_reconf
     input  logic                                             port_reconf_grpcfg_bank,
     input  logic           [GROUP_W-1:0]                     port_reconf_grpcfg_group,
     output group_cfg_t                                       reconf_port_grpcfg,
+    // group rows of the new active bank, as the commit copies them
+    output logic                                             reconf_bind_cfg_valid,
+    output logic           [GROUP_W-1:0]                     reconf_bind_cfg_group,
+    output group_mode_e                                      reconf_bind_cfg_mode,
     // class profiles and port configuration, both banks
     output class_profile_t [        1:0][CLASS_PROFILES-1:0] reconf_class_profile,
     output port_cfg_t      [        1:0][     NUM_PORTS-1:0] reconf_port_cfg,
@@ -471,6 +475,11 @@ module vhq_reconf
   assign sub_wr_data = seq_copy_sub ? sub_seq_data : ind_data_q[SUB_BITS-1:0];
 
   assign group_wr_en = (ind_write_ok && (ind_kind == KIND_GROUP)) || seq_copy_group;
+
+  // The mode is the top bit of a group row
+  assign reconf_bind_cfg_valid = seq_copy_group;
+  assign reconf_bind_cfg_group = GROUP_W'(group_seq_row);
+  assign reconf_bind_cfg_mode  = group_mode_e'(group_seq_data[GROUP_BITS-1]);
   assign group_wr_addr = seq_copy_group ? group_seq_row : GROUP_ADDR_W'(ind_row_q);
   assign group_wr_data = seq_copy_group ? group_seq_data : ind_data_q[GROUP_BITS-1:0];
 

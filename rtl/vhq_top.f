@@ -24,6 +24,14 @@ rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
 rtl/vhq_dwrr.sv
+rtl/vhq_heap_pkg.sv
+rtl/vhq_heap_tree.sv
+rtl/vhq_heap_free.sv
+rtl/vhq_heap_choose.sv
+rtl/vhq_heap_report.sv
+rtl/vhq_heap.sv
+rtl/vhq_mode_route.sv
+rtl/vhq_head_merge.sv
 rtl/vhq_port_pkg.sv
 rtl/vhq_port_select.sv
 rtl/vhq_port_pace.sv
@@ -45,6 +53,7 @@ rtl/vhq_reconf_ram.sv
 rtl/vhq_reconf_flops.sv
 rtl/vhq_reconf_seq.sv
 rtl/vhq_reconf.sv
+rtl/vhq_reconf_bind.sv
 rtl/vhq_ind_route.sv
 rtl/vhq_csr.sv
 rtl/vhq_top.sv

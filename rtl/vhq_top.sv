@@ -68,6 +68,7 @@ module vhq_top
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
   localparam int unsigned IND_TAG_W  = 4;
   localparam int unsigned IND_DROP_W = 3;
+  localparam int unsigned HEAP_COUNT_W = vhq_heap_pkg::COUNT_W;
 
   // ---------------------------------------------------------------------------
   // Reset and lanes
@@ -80,6 +81,7 @@ module vhq_top
   logic csel_init_done;
   logic dwrr_init_done;
   logic reconf_init_done;
+  logic [NUM_HEAPS-1:0] heap_init_done;
 
   vhq_rst_sync u_rst_sync (
     .clk       (clk),
@@ -100,7 +102,8 @@ module vhq_top
     if (!rst_sync_n) begin
       init_done <= 1'b0;
     end else begin
-      init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done;
+      init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done &&
+          (&heap_init_done);
     end
   end
 
@@ -125,9 +128,15 @@ module vhq_top
   logic                               csel_dwrr_head_valid;
   logic                               csel_dwrr_head_ready;
   sub_head_t                          csel_dwrr_head;
+  logic                               route_dwrr_head_valid;
+  logic                               route_dwrr_head_ready;
+  sub_head_t                          route_dwrr_head;
   logic                               dwrr_port_head_valid;
   logic                               dwrr_port_head_ready;
   group_head_t                        dwrr_port_head;
+  logic                               merge_port_head_valid;
+  logic                               merge_port_head_ready;
+  group_head_t                        merge_port_head;
   logic                               csel_port_backlog_valid;
   logic [GROUP_W-1:0]                 csel_port_backlog_group;
   logic [CLASS_W-1:0]                 csel_port_backlog_cls;
@@ -190,6 +199,12 @@ module vhq_top
   logic                           reconf_csr_commit_busy;
   logic                           reconf_csr_commit_done;
   logic                           reconf_csr_commit_refused;
+  logic                           reconf_bind_commit_busy;
+  logic                           reconf_bind_commit_done;
+  logic                           reconf_bind_cfg_valid;
+  logic     [GROUP_W-1:0]         reconf_bind_cfg_group;
+  group_mode_e                    reconf_bind_cfg_mode;
+  logic     [15:0]                bind_refused_count;
 
   // ---------------------------------------------------------------------------
   // Queue table
@@ -305,9 +320,9 @@ module vhq_top
     .clk                 (clk),
     .rst_n               (rst_sync_n),
     .dwrr_init_done      (dwrr_init_done),
-    .csel_dwrr_head_valid(csel_dwrr_head_valid),
-    .csel_dwrr_head_ready(csel_dwrr_head_ready),
-    .csel_dwrr_head      (csel_dwrr_head),
+    .csel_dwrr_head_valid(route_dwrr_head_valid),
+    .csel_dwrr_head_ready(route_dwrr_head_ready),
+    .csel_dwrr_head      (route_dwrr_head),
     .dwrr_port_head_valid(dwrr_port_head_valid),
     .dwrr_port_head_ready(dwrr_port_head_ready),
     .dwrr_port_head      (dwrr_port_head),
@@ -317,6 +332,131 @@ module vhq_top
     .dwrr_csr_ind        (dwrr_csr_ind),
     .dwrr_errlog_valid   (err_valid[int'(SRC_DWRR)]),
     .dwrr_errlog_rec     (err_rec[int'(SRC_DWRR)])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Heap engines
+  // ---------------------------------------------------------------------------
+
+  logic                                   bind_route_valid;
+  logic                                   bind_route_ready;
+  logic        [GROUP_W-1:0]              bind_route_group;
+  logic                                   bind_route_heap;
+  logic        [HEAP_W-1:0]               bind_route_engine;
+  logic        [NUM_GROUPS-1:0]           route_heap_mode;
+  logic        [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine;
+  logic        [NUM_GROUPS-1:0]           route_group_quiet;
+  logic        [NUM_GROUPS-1:0][SUB_W:0]  route_group_active;
+  logic        [NUM_HEAPS-1:0]            route_heap_head_valid;
+  logic        [NUM_HEAPS-1:0]            route_heap_head_ready;
+  sub_head_t                              route_heap_head;
+  logic        [NUM_HEAPS-1:0]            heap_merge_head_valid;
+  logic        [NUM_HEAPS-1:0]            heap_merge_head_ready;
+  group_head_t [NUM_HEAPS-1:0]            heap_merge_head;
+  logic                                   merge_route_taken;
+  logic        [GROUP_W-1:0]              merge_route_group;
+  logic        [NUM_HEAPS-1:0]            reconf_heap_bind_valid;
+  logic        [NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group;
+  logic        [NUM_HEAPS-1:0]            heap_reconf_clearing;
+  logic        [NUM_HEAPS-1:0][HEAP_COUNT_W-1:0] heap_reconf_children;
+  logic        [NUM_HEAPS-1:0]            heap_quarantine;
+  logic        [NUM_HEAPS-1:0]            heap_delete_ready;
+  logic        [NUM_HEAPS-1:0]            heap_delete_done;
+  logic        [NUM_HEAPS-1:0]            heap_delete_found;
+  vhq_heap_pkg::heap_node_t [NUM_HEAPS-1:0] heap_delete_node;
+
+  // Automatic mode and the status registers of the engines are not built
+  logic unused_bind;
+
+  assign unused_bind = ^{route_group_active, heap_reconf_children, heap_quarantine,
+                         bind_refused_count};
+
+  vhq_mode_route #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_HEAPS (NUM_HEAPS)
+  ) u_mode_route (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .csel_route_head_valid(csel_dwrr_head_valid),
+    .csel_route_head_ready(csel_dwrr_head_ready),
+    .csel_route_head      (csel_dwrr_head),
+    .route_dwrr_head_valid(route_dwrr_head_valid),
+    .route_dwrr_head_ready(route_dwrr_head_ready),
+    .route_dwrr_head      (route_dwrr_head),
+    .route_heap_head_valid(route_heap_head_valid),
+    .route_heap_head_ready(route_heap_head_ready),
+    .route_heap_head      (route_heap_head),
+    .merge_route_taken    (merge_route_taken),
+    .merge_route_group    (merge_route_group),
+    .bind_route_valid     (bind_route_valid),
+    .bind_route_ready     (bind_route_ready),
+    .bind_route_group     (bind_route_group),
+    .bind_route_heap      (bind_route_heap),
+    .bind_route_engine    (bind_route_engine),
+    .route_heap_mode      (route_heap_mode),
+    .route_heap_engine    (route_heap_engine),
+    .route_group_quiet    (route_group_quiet),
+    .route_group_active   (route_group_active)
+  );
+
+  for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap
+    vhq_heap #(
+      .NUM_SUBS   (NUM_SUBS),
+      .HEAP_LEVELS(HEAP_LEVELS),
+      .ENGINE     (engine)
+    ) u_heap (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .heap_init_done         (heap_init_done[engine]),
+      .reconf_heap_bind_valid (reconf_heap_bind_valid[engine]),
+      .reconf_heap_bind_group (reconf_heap_bind_group[engine]),
+      .heap_reconf_clearing   (heap_reconf_clearing[engine]),
+      .heap_reconf_children   (heap_reconf_children[engine]),
+      .csel_heap_head_valid   (route_heap_head_valid[engine]),
+      .csel_heap_head_ready   (route_heap_head_ready[engine]),
+      .csel_heap_head         (route_heap_head),
+      .heap_port_head_valid   (heap_merge_head_valid[engine]),
+      .heap_port_head_ready   (heap_merge_head_ready[engine]),
+      .heap_port_head         (heap_merge_head[engine]),
+      .integ_heap_delete_valid(1'b0),
+      .integ_heap_delete_ready(heap_delete_ready[engine]),
+      .integ_heap_delete_sub  ('0),
+      .heap_integ_delete_done (heap_delete_done[engine]),
+      .heap_integ_delete_found(heap_delete_found[engine]),
+      .heap_integ_delete_node (heap_delete_node[engine]),
+      .heap_integ_quarantine  (heap_quarantine[engine]),
+      .heap_errlog_valid      (err_valid[ERR_HEAP_FIRST+engine]),
+      .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine])
+    );
+  end
+
+  for (genvar engine = NUM_HEAPS; engine < HEAPS_MAX; engine++) begin : g_no_heap
+    assign err_valid[ERR_HEAP_FIRST+engine] = 1'b0;
+    assign err_rec[ERR_HEAP_FIRST+engine]   = '0;
+  end
+
+  // Deletions wait for the integrity unit
+  logic unused_heap_delete;
+
+  assign unused_heap_delete = ^{heap_delete_ready, heap_delete_done, heap_delete_found,
+                                heap_delete_node};
+
+  vhq_head_merge #(
+    .NUM_HEAPS(NUM_HEAPS)
+  ) u_head_merge (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .dwrr_merge_head_valid(dwrr_port_head_valid),
+    .dwrr_merge_head_ready(dwrr_port_head_ready),
+    .dwrr_merge_head      (dwrr_port_head),
+    .heap_merge_head_valid(heap_merge_head_valid),
+    .heap_merge_head_ready(heap_merge_head_ready),
+    .heap_merge_head      (heap_merge_head),
+    .merge_port_head_valid(merge_port_head_valid),
+    .merge_port_head_ready(merge_port_head_ready),
+    .merge_port_head      (merge_port_head),
+    .merge_route_taken    (merge_route_taken),
+    .merge_route_group    (merge_route_group)
   );
 
   // ---------------------------------------------------------------------------
@@ -345,9 +485,9 @@ module vhq_top
     .port_csel_reselect_ready(port_csel_reselect_ready),
     .port_csel_reselect      (port_csel_reselect),
     .port_csel_allowed       (port_csel_allowed),
-    .dwrr_port_head_valid    (dwrr_port_head_valid),
-    .dwrr_port_head_ready    (dwrr_port_head_ready),
-    .dwrr_port_head          (dwrr_port_head),
+    .dwrr_port_head_valid    (merge_port_head_valid),
+    .dwrr_port_head_ready    (merge_port_head_ready),
+    .dwrr_port_head          (merge_port_head),
     .csel_port_backlog_valid (csel_port_backlog_valid),
     .csel_port_backlog_group (csel_port_backlog_group),
     .csel_port_backlog_cls   (csel_port_backlog_cls),
@@ -394,12 +534,15 @@ module vhq_top
     .port_reconf_grpcfg_bank  (port_reconf_grpcfg_bank),
     .port_reconf_grpcfg_group (port_reconf_grpcfg_group),
     .reconf_port_grpcfg       (reconf_port_grpcfg),
+    .reconf_bind_cfg_valid    (reconf_bind_cfg_valid),
+    .reconf_bind_cfg_group    (reconf_bind_cfg_group),
+    .reconf_bind_cfg_mode     (reconf_bind_cfg_mode),
     .reconf_class_profile     (reconf_class_profile),
     .reconf_port_cfg          (reconf_port_cfg),
     .port_reconf_bank_busy    (port_reconf_bank_busy),
     .csr_reconf_commit        (csr_reconf_commit),
-    .reconf_csr_commit_busy   (reconf_csr_commit_busy),
-    .reconf_csr_commit_done   (reconf_csr_commit_done),
+    .reconf_csr_commit_busy   (reconf_bind_commit_busy),
+    .reconf_csr_commit_done   (reconf_bind_commit_done),
     .reconf_csr_commit_refused(reconf_csr_commit_refused),
     .csr_reconf_ind_valid     (csr_reconf_ind_valid),
     .csr_reconf_ind           (csr_ind),
@@ -407,6 +550,35 @@ module vhq_top
     .reconf_csr_ind           (reconf_csr_ind),
     .reconf_errlog_valid      (err_valid[int'(SRC_RECONF)]),
     .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)])
+  );
+
+  vhq_reconf_bind #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_HEAPS (NUM_HEAPS)
+  ) u_reconf_bind (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .reconf_bind_cfg_valid  (reconf_bind_cfg_valid),
+    .reconf_bind_cfg_group  (reconf_bind_cfg_group),
+    .reconf_bind_cfg_mode   (reconf_bind_cfg_mode),
+    .reconf_bind_commit_busy(reconf_bind_commit_busy),
+    .reconf_bind_commit_done(reconf_bind_commit_done),
+    .bind_csr_commit_busy   (reconf_csr_commit_busy),
+    .bind_csr_commit_done   (reconf_csr_commit_done),
+    .bind_route_valid       (bind_route_valid),
+    .bind_route_ready       (bind_route_ready),
+    .bind_route_group       (bind_route_group),
+    .bind_route_heap        (bind_route_heap),
+    .bind_route_engine      (bind_route_engine),
+    .route_heap_mode        (route_heap_mode),
+    .route_heap_engine      (route_heap_engine),
+    .route_group_quiet      (route_group_quiet),
+    .reconf_heap_bind_valid (reconf_heap_bind_valid),
+    .reconf_heap_bind_group (reconf_heap_bind_group),
+    .heap_reconf_clearing   (heap_reconf_clearing),
+    .bind_refused_count     (bind_refused_count),
+    .bind_errlog_valid      (err_valid[ERR_BIND]),
+    .bind_errlog_rec        (err_rec[ERR_BIND])
   );
 
   // ---------------------------------------------------------------------------

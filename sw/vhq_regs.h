@@ -203,6 +203,7 @@
 #define VHQ_ERR_RSP_LENGTH       8u
 #define VHQ_ERR_QUEUE_RANGE      9u
 #define VHQ_ERR_GROUP_EVENT      10u
+#define VHQ_ERR_NO_ENGINE        11u
 
 #define VHQ_SRC_QTAB             0u
 #define VHQ_SRC_CSEL             1u
@@ -210,8 +211,11 @@
 #define VHQ_SRC_PORT             3u
 #define VHQ_SRC_RECONF           4u
 #define VHQ_SRC_CSR              5u
+#define VHQ_SRC_HEAP             6u
 
-/* RAM field of a RECONF record */
+/* RAM field of a RECONF record, and the engine of a HEAP record */
+#define VHQ_RECONF_RAM_BINDING     8u
+#define VHQ_HEAP_REC_ENGINE(index) (((uint32_t)(index) >> 11) & 0x7u)
 #define VHQ_RECONF_RAM_TABLE(ram)  ((uint32_t)(ram) & 0x3u)
 #define VHQ_RECONF_RAM_BANK(ram)   (((uint32_t)(ram) >> 2) & 0x1u)
 

@@ -1,0 +1,534 @@
+// =============================================================================
+// tb_reconf.sv
+// Mode router, record merge and engine binding testbench
+// =============================================================================
+
+module tb_reconf;
+  import vhq_pkg::*;
+
+  localparam int unsigned NUM_GROUPS = 16;
+  localparam int unsigned NUM_HEAPS = 2;
+  localparam int unsigned ENGINES = NUM_HEAPS + 1;
+  localparam int unsigned CLEAR_CYCLES = 40;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  logic                                      csel_route_head_valid;
+  logic                                      csel_route_head_ready;
+  sub_head_t                                 csel_route_head;
+  logic                                      route_dwrr_head_valid;
+  logic                                      route_dwrr_head_ready;
+  sub_head_t                                 route_dwrr_head;
+  logic        [ NUM_HEAPS-1:0]              route_heap_head_valid;
+  logic        [ NUM_HEAPS-1:0]              route_heap_head_ready;
+  sub_head_t                                 route_heap_head;
+  logic                                      merge_route_taken;
+  logic        [   GROUP_W-1:0]              merge_route_group;
+  logic                                      bind_route_valid;
+  logic                                      bind_route_ready;
+  logic        [   GROUP_W-1:0]              bind_route_group;
+  logic                                      bind_route_heap;
+  logic        [    HEAP_W-1:0]              bind_route_engine;
+  logic        [NUM_GROUPS-1:0]              route_heap_mode;
+  logic        [NUM_GROUPS-1:0][HEAP_W-1:0]  route_heap_engine;
+  logic        [NUM_GROUPS-1:0]              route_group_quiet;
+  logic        [NUM_GROUPS-1:0][SUB_W:0]     route_group_active;
+  logic                                      dwrr_merge_head_valid;
+  logic                                      dwrr_merge_head_ready;
+  group_head_t                               dwrr_merge_head;
+  logic        [ NUM_HEAPS-1:0]              heap_merge_head_valid;
+  logic        [ NUM_HEAPS-1:0]              heap_merge_head_ready;
+  group_head_t [ NUM_HEAPS-1:0]              heap_merge_head;
+  logic                                      merge_port_head_valid;
+  logic                                      merge_port_head_ready;
+  group_head_t                               merge_port_head;
+  logic                                      reconf_bind_cfg_valid;
+  logic        [   GROUP_W-1:0]              reconf_bind_cfg_group;
+  group_mode_e                               reconf_bind_cfg_mode;
+  logic                                      reconf_bind_commit_busy;
+  logic                                      reconf_bind_commit_done;
+  logic                                      bind_csr_commit_busy;
+  logic                                      bind_csr_commit_done;
+  logic        [ NUM_HEAPS-1:0]              reconf_heap_bind_valid;
+  logic        [ NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group;
+  logic        [ NUM_HEAPS-1:0]              heap_reconf_clearing;
+  logic        [          15:0]              bind_refused_count;
+  logic                                      bind_errlog_valid;
+  err_rec_t                                  bind_errlog_rec;
+
+  vhq_mode_route #(
+      .NUM_GROUPS(NUM_GROUPS),
+      .NUM_HEAPS (NUM_HEAPS)
+  ) u_mode_route (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .csel_route_head_valid(csel_route_head_valid),
+      .csel_route_head_ready(csel_route_head_ready),
+      .csel_route_head      (csel_route_head),
+      .route_dwrr_head_valid(route_dwrr_head_valid),
+      .route_dwrr_head_ready(route_dwrr_head_ready),
+      .route_dwrr_head      (route_dwrr_head),
+      .route_heap_head_valid(route_heap_head_valid),
+      .route_heap_head_ready(route_heap_head_ready),
+      .route_heap_head      (route_heap_head),
+      .merge_route_taken    (merge_route_taken),
+      .merge_route_group    (merge_route_group),
+      .bind_route_valid     (bind_route_valid),
+      .bind_route_ready     (bind_route_ready),
+      .bind_route_group     (bind_route_group),
+      .bind_route_heap      (bind_route_heap),
+      .bind_route_engine    (bind_route_engine),
+      .route_heap_mode      (route_heap_mode),
+      .route_heap_engine    (route_heap_engine),
+      .route_group_quiet    (route_group_quiet),
+      .route_group_active   (route_group_active)
+  );
+
+  vhq_head_merge #(
+      .NUM_HEAPS(NUM_HEAPS)
+  ) u_head_merge (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .dwrr_merge_head_valid(dwrr_merge_head_valid),
+      .dwrr_merge_head_ready(dwrr_merge_head_ready),
+      .dwrr_merge_head      (dwrr_merge_head),
+      .heap_merge_head_valid(heap_merge_head_valid),
+      .heap_merge_head_ready(heap_merge_head_ready),
+      .heap_merge_head      (heap_merge_head),
+      .merge_port_head_valid(merge_port_head_valid),
+      .merge_port_head_ready(merge_port_head_ready),
+      .merge_port_head      (merge_port_head),
+      .merge_route_taken    (merge_route_taken),
+      .merge_route_group    (merge_route_group)
+  );
+
+  vhq_reconf_bind #(
+      .NUM_GROUPS(NUM_GROUPS),
+      .NUM_HEAPS (NUM_HEAPS)
+  ) u_reconf_bind (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .reconf_bind_cfg_valid  (reconf_bind_cfg_valid),
+      .reconf_bind_cfg_group  (reconf_bind_cfg_group),
+      .reconf_bind_cfg_mode   (reconf_bind_cfg_mode),
+      .reconf_bind_commit_busy(reconf_bind_commit_busy),
+      .reconf_bind_commit_done(reconf_bind_commit_done),
+      .bind_csr_commit_busy   (bind_csr_commit_busy),
+      .bind_csr_commit_done   (bind_csr_commit_done),
+      .bind_route_valid       (bind_route_valid),
+      .bind_route_ready       (bind_route_ready),
+      .bind_route_group       (bind_route_group),
+      .bind_route_heap        (bind_route_heap),
+      .bind_route_engine      (bind_route_engine),
+      .route_heap_mode        (route_heap_mode),
+      .route_heap_engine      (route_heap_engine),
+      .route_group_quiet      (route_group_quiet),
+      .reconf_heap_bind_valid (reconf_heap_bind_valid),
+      .reconf_heap_bind_group (reconf_heap_bind_group),
+      .heap_reconf_clearing   (heap_reconf_clearing),
+      .bind_refused_count     (bind_refused_count),
+      .bind_errlog_valid      (bind_errlog_valid),
+      .bind_errlog_rec        (bind_errlog_rec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engine models
+  // ---------------------------------------------------------------------------
+  // Engine 0 is the DWRR engine and engine 1 + e heap engine e. Each keeps
+  // its subscribers per group and owes a group record for every served
+  // record and reselect and for an activation into an empty group. The
+  // record's length field carries its sequence number within the group.
+
+  int          failures;
+  int          held      [ENGINES][NUM_GROUPS];
+  group_head_t owed      [ENGINES][$];
+  int          owed_delay[ENGINES][$];
+  int          next_seq  [NUM_GROUPS];
+  int          want_seq  [NUM_GROUPS];
+  int          ready_percent;
+  int          delivered;
+  int          clear_left[NUM_HEAPS];
+  logic        bound_seen[NUM_HEAPS];
+  logic [GROUP_W-1:0] group_seen[NUM_HEAPS];
+
+  function automatic void fail(input string text);
+    failures++;
+    $error("%s", text);
+  endfunction
+
+  function automatic void engine_take(input int engine, input sub_head_t record);
+    int          group;
+    group_head_t out;
+    logic        owes;
+    group = int'(record.decide.group);
+    owes  = (record.kind != SUB_EV_ACTIVATE) || (held[engine][group] == 0);
+    if (record.kind == SUB_EV_ACTIVATE) held[engine][group]++;
+    else if (!record.head.valid) held[engine][group]--;
+    if (held[engine][group] < 0) fail($sformatf("engine %0d lost a child of group %0d", engine, group));
+    if (engine > 0 && (!bound_seen[engine-1] || group_seen[engine-1] != GROUP_W'(group)))
+      fail($sformatf("heap engine %0d took a record of group %0d it is not bound to", engine - 1,
+                     group));
+    if (engine > 0 && clear_left[engine-1] != 0)
+      fail($sformatf("heap engine %0d took a record while clearing", engine - 1));
+    if (owes) begin
+      out             = '0;
+      out.group       = record.decide.group;
+      out.head.valid  = held[engine][group] != 0;
+      out.head.length = LEN_W'(next_seq[group]);
+      next_seq[group]++;
+      owed[engine].push_back(out);
+      owed_delay[engine].push_back($urandom_range(0, 6));
+    end
+  endfunction
+
+  // Engine inputs, with random backpressure
+  logic dwrr_in_ready_q;
+  logic [NUM_HEAPS-1:0] heap_in_ready_q;
+
+  always_ff @(posedge clk) begin
+    dwrr_in_ready_q <= $urandom_range(0, 99) < 80;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      heap_in_ready_q[engine] <= $urandom_range(0, 99) < 80;
+    end
+  end
+
+  assign route_dwrr_head_ready = dwrr_in_ready_q;
+  assign route_heap_head_ready = heap_in_ready_q;
+
+  // Engine outputs, in order per engine
+  always_comb begin
+    dwrr_merge_head_valid = owed[0].size() != 0 && owed_delay[0][0] == 0;
+    dwrr_merge_head       = (owed[0].size() != 0) ? owed[0][0] : '0;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      heap_merge_head_valid[engine] = owed[engine+1].size() != 0 && owed_delay[engine+1][0] == 0;
+      heap_merge_head[engine]       = (owed[engine+1].size() != 0) ? owed[engine+1][0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    merge_port_head_ready <= $urandom_range(0, 99) < ready_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (route_dwrr_head_valid && route_dwrr_head_ready) engine_take(0, route_dwrr_head);
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        if (route_heap_head_valid[engine] && route_heap_head_ready[engine])
+          engine_take(engine + 1, route_heap_head);
+      end
+      if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
+        void'(owed[0].pop_front());
+        void'(owed_delay[0].pop_front());
+      end
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        if (heap_merge_head_valid[engine] && heap_merge_head_ready[engine]) begin
+          void'(owed[engine+1].pop_front());
+          void'(owed_delay[engine+1].pop_front());
+        end
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (owed_delay[engine].size() != 0 && owed_delay[engine][0] > 0) owed_delay[engine][0]--;
+      end
+
+      // port stage: every record in order within its group
+      if (merge_port_head_valid && merge_port_head_ready) begin
+        int group;
+        group = int'(merge_port_head.group);
+        if (int'(merge_port_head.head.length) != want_seq[group])
+          fail($sformatf("group %0d record %0d arrived, %0d expected", group,
+                         merge_port_head.head.length, want_seq[group]));
+        want_seq[group] = int'(merge_port_head.head.length) + 1;
+        delivered++;
+      end
+    end
+  end
+
+  // Clearing after every change of binding
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        clear_left[engine] = 0;
+        bound_seen[engine] = 1'b0;
+        group_seen[engine] = '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        if (clear_left[engine] > 0) clear_left[engine]--;
+        if (reconf_heap_bind_valid[engine] != bound_seen[engine] ||
+            (reconf_heap_bind_valid[engine] && reconf_heap_bind_group[engine] != group_seen[engine]))
+        begin
+          if (held[engine+1][int'(group_seen[engine])] != 0 && bound_seen[engine])
+            fail($sformatf("heap engine %0d unbound while it holds children", engine));
+          bound_seen[engine] = reconf_heap_bind_valid[engine];
+          group_seen[engine] = reconf_heap_bind_group[engine];
+          clear_left[engine] = CLEAR_CYCLES;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      heap_reconf_clearing[engine] = clear_left[engine] != 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class selector model
+  // ---------------------------------------------------------------------------
+  // A group takes a served record or a reselect only when nothing is owed to
+  // it, as the port stage's lock gives. Activations come at any time.
+
+  int model_active[NUM_GROUPS];
+  int model_owed  [NUM_GROUPS];
+  int group_weight;
+  logic traffic_on;
+
+  function automatic sub_head_t draw_record(output logic found);
+    sub_head_t record;
+    int        group;
+    record = '0;
+    found  = 1'b0;
+    for (int attempt = 0; attempt < 8 && !found; attempt++) begin
+      group = $urandom_range(0, NUM_GROUPS - 1);
+      record.decide.group = GROUP_W'(group);
+      record.head.sub     = SUB_W'($urandom);
+      if (model_active[group] < 6 && $urandom_range(0, 99) < group_weight) begin
+        record.kind       = SUB_EV_ACTIVATE;
+        record.head.valid = 1'b1;
+        found             = 1'b1;
+      end else if (model_active[group] > 0 && model_owed[group] == 0) begin
+        record.kind       = ($urandom_range(0, 9) == 0) ? SUB_EV_RESELECT : SUB_EV_SERVED;
+        record.head.valid = $urandom_range(0, 2) != 0;
+        found             = 1'b1;
+      end
+    end
+    return record;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csel_route_head_valid <= 1'b0;
+      csel_route_head       <= '0;
+    end else begin
+      if (csel_route_head_valid && csel_route_head_ready) begin
+        int group;
+        group = int'(csel_route_head.decide.group);
+        if (csel_route_head.kind == SUB_EV_ACTIVATE) begin
+          if (model_active[group] == 0) model_owed[group]++;
+          model_active[group]++;
+        end else begin
+          model_owed[group]++;
+          if (!csel_route_head.head.valid) model_active[group]--;
+        end
+        csel_route_head_valid <= 1'b0;
+      end
+      if (!(csel_route_head_valid && !csel_route_head_ready) && traffic_on &&
+          $urandom_range(0, 99) < 70) begin
+        logic      found;
+        sub_head_t record;
+        record = draw_record(found);
+        csel_route_head_valid <= found;
+        csel_route_head       <= record;
+      end
+      if (merge_port_head_valid && merge_port_head_ready) begin
+        model_owed[int'(merge_port_head.group)]--;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commits
+  // ---------------------------------------------------------------------------
+
+  group_mode_e modes[NUM_GROUPS];
+  logic        done_seen;
+  logic        busy_seen;
+
+  // The commit outputs are sampled at the clock, as the register file does
+  always @(posedge clk) begin
+    if (bind_csr_commit_done) done_seen <= 1'b1;
+    busy_seen <= bind_csr_commit_busy;
+  end
+
+  task automatic commit(input int heap_groups);
+    int pick[$];
+    int waited;
+    for (int group = 0; group < NUM_GROUPS; group++) modes[group] = MODE_DWRR;
+    for (int count = 0; count < heap_groups; count++) begin
+      int group;
+      do group = $urandom_range(0, NUM_GROUPS - 1); while (modes[group] == MODE_WF2QP);
+      modes[group] = MODE_WF2QP;
+    end
+    @(negedge clk);
+    reconf_bind_commit_busy = 1'b1;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      reconf_bind_cfg_valid = 1'b1;
+      reconf_bind_cfg_group = GROUP_W'(group);
+      reconf_bind_cfg_mode  = modes[group];
+      @(negedge clk);
+    end
+    reconf_bind_cfg_valid   = 1'b0;
+    reconf_bind_commit_busy = 1'b0;
+    reconf_bind_commit_done = 1'b1;
+    done_seen               = 1'b0;
+    @(negedge clk);
+    reconf_bind_commit_done = 1'b0;
+    waited = 0;
+    while (!done_seen && waited < 20000) begin
+      @(negedge clk);
+      if (!done_seen && !busy_seen) fail("commit not busy before its done");
+      waited++;
+    end
+    if (!done_seen) fail("commit never done");
+  endtask
+
+  // Every idle group is in its mode, as far as the engines go round
+  task automatic check_modes(input int heap_groups, input logic all_idle);
+    int on_heap;
+    on_heap = 0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (route_heap_mode[group]) on_heap++;
+      if (route_heap_mode[group] && modes[group] == MODE_DWRR && route_group_quiet[group])
+        fail($sformatf("idle DWRR group %0d still on a heap engine", group));
+    end
+    if (all_idle && on_heap != ((heap_groups < NUM_HEAPS) ? heap_groups : NUM_HEAPS))
+      fail($sformatf("%0d groups on engines, %0d WF2Q+ groups for %0d engines", on_heap,
+                     heap_groups, NUM_HEAPS));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+
+  int refusals;
+
+  always @(posedge clk) begin
+    if (rst_n && bind_errlog_valid) begin
+      refusals++;
+      if (bind_errlog_rec.cause != ERR_NO_ENGINE || bind_errlog_rec.source != SRC_RECONF)
+        fail("refusal record with the wrong cause or source");
+    end
+  end
+
+  task automatic drain();
+    int waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (waited < 5000) begin
+      logic busy;
+      busy = csel_route_head_valid;
+      for (int engine = 0; engine < ENGINES; engine++) if (owed[engine].size() != 0) busy = 1'b1;
+      if (!busy) break;
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 5000) fail("records still owed after traffic stopped");
+  endtask
+
+  // Remove every child so that the groups go idle
+  task automatic empty_groups();
+    int waited;
+    waited = 0;
+    group_weight = 0;
+    traffic_on   = 1'b1;
+    while (waited < 20000) begin
+      int left;
+      left = 0;
+      for (int group = 0; group < NUM_GROUPS; group++) left += model_active[group];
+      if (left == 0) break;
+      @(negedge clk);
+      waited++;
+    end
+    drain();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (!route_group_quiet[group]) fail($sformatf("group %0d not quiet when empty", group));
+    end
+  endtask
+
+  initial begin
+    string test;
+    int    rounds;
+    failures                = 0;
+    delivered               = 0;
+    refusals                = 0;
+    ready_percent           = 70;
+    group_weight            = 50;
+    traffic_on              = 1'b0;
+    reconf_bind_cfg_valid   = 1'b0;
+    reconf_bind_cfg_group   = '0;
+    reconf_bind_cfg_mode    = MODE_DWRR;
+    reconf_bind_commit_busy = 1'b0;
+    reconf_bind_commit_done = 1'b0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      next_seq[group]     = 0;
+      want_seq[group]     = 0;
+      model_active[group] = 0;
+      model_owed[group]   = 0;
+      for (int engine = 0; engine < ENGINES; engine++) held[engine][group] = 0;
+    end
+    if (!$value$plusargs("test=%s", test)) test = "modes";
+    rounds = 6;
+    void'($value$plusargs("rounds=%d", rounds));
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    case (test)
+      // commits between idle periods: every idle group takes its mode
+      "modes": begin
+        for (int round = 0; round < rounds; round++) begin
+          int heap_groups;
+          int refused_before;
+          heap_groups    = $urandom_range(0, NUM_HEAPS + 2);
+          refused_before = refusals;
+          commit(heap_groups);
+          check_modes(heap_groups, 1'b1);
+          if (heap_groups > NUM_HEAPS && refusals == refused_before)
+            fail("no refusal record for a WF2Q+ group without an engine");
+          group_weight = 50;
+          traffic_on   = 1'b1;
+          repeat (2000) @(negedge clk);
+          empty_groups();
+        end
+      end
+      // commits under traffic: busy groups keep their engine, nothing is
+      // lost or reordered
+      "traffic": begin
+        traffic_on = 1'b1;
+        for (int round = 0; round < rounds; round++) begin
+          int heap_groups;
+          heap_groups   = $urandom_range(0, NUM_HEAPS + 1);
+          ready_percent = $urandom_range(20, 100);
+          commit(heap_groups);
+          check_modes(heap_groups, 1'b0);
+          repeat ($urandom_range(100, 1500)) @(negedge clk);
+          if (round % 2 == 1) empty_groups();
+          group_weight = 50;
+          traffic_on   = 1'b1;
+        end
+        empty_groups();
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    $display("RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d", test,
+             delivered, refusals, bind_refused_count);
+    if (delivered == 0) fail("no record delivered");
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+# =============================================================================
+# tests.mk
+# Mode router, record merge and engine binding tests
+# =============================================================================
+
+RECONF_F   := dv/reconf/tb_reconf.f
+RECONF_TOP := tb_reconf
+
+TESTS += reconf_modes
+reconf_modes_F     := $(RECONF_F)
+reconf_modes_TOP   := $(RECONF_TOP)
+reconf_modes_SEEDS := 1 2 3
+reconf_modes_ARGS  := +test=modes +rounds=6
+
+TESTS += reconf_traffic
+reconf_traffic_F     := $(RECONF_F)
+reconf_traffic_TOP   := $(RECONF_TOP)
+reconf_traffic_SEEDS := 1 2 3
+reconf_traffic_ARGS  := +test=traffic +rounds=8

@@ -1,0 +1,60 @@
+// =============================================================================
+// vhq_reconf_bind_checks.sv
+// Binds the router, merge and binding checkers
+// =============================================================================
+
+bind vhq_mode_route vhq_mode_route_chk #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_HEAPS (NUM_HEAPS)
+) u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .csel_route_head_valid(csel_route_head_valid),
+    .csel_route_head_ready(csel_route_head_ready),
+    .route_dwrr_head_valid(route_dwrr_head_valid),
+    .route_heap_head_valid(route_heap_head_valid),
+    .merge_route_taken    (merge_route_taken),
+    .merge_route_group    (merge_route_group),
+    .bind_route_valid     (bind_route_valid),
+    .bind_route_ready     (bind_route_ready),
+    .bind_route_group     (bind_route_group),
+    .route_group_quiet    (route_group_quiet),
+    .active_q             (active_q),
+    .pending_q            (pending_q),
+    .in_taken             (in_taken),
+    .in_leaves            (in_leaves),
+    .mode_heap_q          (mode_heap_q),
+    .in_group_full        (csel_route_head.decide.group)
+);
+
+bind vhq_head_merge vhq_head_merge_chk #(
+    .NUM_HEAPS(NUM_HEAPS)
+) u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .source_valid         (source_valid),
+    .grant                (grant),
+    .merge_port_head_valid(merge_port_head_valid),
+    .merge_port_head_ready(merge_port_head_ready),
+    .merge_port_head      (merge_port_head)
+);
+
+bind vhq_reconf_bind vhq_reconf_bind_chk #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_HEAPS (NUM_HEAPS)
+) u_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .bound_q                (bound_q),
+    .reconf_heap_bind_group (reconf_heap_bind_group),
+    .heap_reconf_clearing   (heap_reconf_clearing),
+    .route_heap_mode        (route_heap_mode),
+    .route_heap_engine      (route_heap_engine),
+    .bind_route_valid       (bind_route_valid),
+    .bind_route_ready       (bind_route_ready),
+    .bind_route_heap        (bind_route_heap),
+    .bind_route_engine      (bind_route_engine),
+    .reconf_bind_commit_done(reconf_bind_commit_done),
+    .bind_csr_commit_done   (bind_csr_commit_done),
+    .done_wait_q            (done_wait_q)
+);

@@ -1,0 +1,67 @@
+// =============================================================================
+// vhq_mode_route_chk.sv
+// Mode router and record merge assertions
+// =============================================================================
+
+module vhq_mode_route_chk
+  import vhq_pkg::*;
+#(
+    parameter int unsigned NUM_GROUPS = 256,
+    parameter int unsigned NUM_HEAPS  = 8
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  csel_route_head_valid,
+    input logic                                  csel_route_head_ready,
+    input logic                                  route_dwrr_head_valid,
+    input logic      [NUM_HEAPS-1:0]             route_heap_head_valid,
+    input logic                                  merge_route_taken,
+    input logic      [  GROUP_W-1:0]             merge_route_group,
+    input logic                                  bind_route_valid,
+    input logic                                  bind_route_ready,
+    input logic      [  GROUP_W-1:0]             bind_route_group,
+    input logic      [NUM_GROUPS-1:0]            route_group_quiet,
+    input logic      [NUM_GROUPS-1:0][SUB_W:0]   active_q,
+    input logic      [NUM_GROUPS-1:0][2:0]       pending_q,
+    input logic                                  in_taken,
+    input logic                                  in_leaves,
+    input logic      [NUM_GROUPS-1:0]            mode_heap_q,
+    input logic      [  GROUP_W-1:0]             in_group_full
+);
+
+  localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+
+  logic [GROUP_INDEX_W-1:0] in_group;
+  logic [GROUP_INDEX_W-1:0] out_group;
+  logic [GROUP_INDEX_W-1:0] flip_group;
+
+  assign in_group   = GROUP_INDEX_W'(in_group_full);
+  assign out_group  = GROUP_INDEX_W'(merge_route_group);
+  assign flip_group = GROUP_INDEX_W'(bind_route_group);
+
+  // Each record goes to exactly one engine
+  a_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csel_route_head_valid |-> $onehot({route_heap_head_valid, route_dwrr_head_valid}));
+
+  // Counts never wrap
+  a_no_record_unowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_route_taken |-> pending_q[out_group] != '0);
+  a_no_child_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_taken && in_leaves |-> active_q[in_group] != '0);
+  a_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_taken |-> pending_q[in_group] != '1);
+
+  // A mode changes only for a quiet group with no record at the input
+  a_flip_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bind_route_valid && bind_route_ready |-> route_group_quiet[flip_group] &&
+        !(csel_route_head_valid && (in_group == flip_group)));
+  a_flip_only_then :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $changed(mode_heap_q) |-> $past(bind_route_valid && bind_route_ready));
+
+endmodule

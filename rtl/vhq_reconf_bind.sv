@@ -1,0 +1,300 @@
+// =============================================================================
+// vhq_reconf_bind.sv
+// Heap engine binding and group mode changes
+// =============================================================================
+
+module vhq_reconf_bind
+  import vhq_pkg::*;
+#(
+    parameter int unsigned NUM_GROUPS = 256,
+    parameter int unsigned NUM_HEAPS  = 8
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // configured modes, from the rows of each commit's bank copy
+    input  logic                                   reconf_bind_cfg_valid,
+    input  logic        [   GROUP_W-1:0]           reconf_bind_cfg_group,
+    input  group_mode_e                            reconf_bind_cfg_mode,
+    // commit
+    input  logic                                   reconf_bind_commit_busy,
+    input  logic                                   reconf_bind_commit_done,
+    output logic                                   bind_csr_commit_busy,
+    output logic                                   bind_csr_commit_done,
+    // router
+    output logic                                   bind_route_valid,
+    input  logic                                   bind_route_ready,
+    output logic        [   GROUP_W-1:0]           bind_route_group,
+    output logic                                   bind_route_heap,
+    output logic        [    HEAP_W-1:0]           bind_route_engine,
+    input  logic        [NUM_GROUPS-1:0]           route_heap_mode,
+    input  logic        [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
+    input  logic        [NUM_GROUPS-1:0]           route_group_quiet,
+    // heap engines
+    output logic        [ NUM_HEAPS-1:0]           reconf_heap_bind_valid,
+    output logic        [ NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group,
+    input  logic        [ NUM_HEAPS-1:0]           heap_reconf_clearing,
+    // status
+    output logic        [          15:0]           bind_refused_count,
+    // errors
+    output logic                                   bind_errlog_valid,
+    output err_rec_t                               bind_errlog_rec
+);
+
+  localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned ENGINE_INDEX_W = (NUM_HEAPS > 1) ? $clog2(NUM_HEAPS) : 1;
+  localparam logic [3:0] RAM_BINDING = 4'd8;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_GROUPS-1:0]                    cfg_heap_q;
+  logic [NUM_GROUPS-1:0]                    refused_q;
+  logic [ NUM_HEAPS-1:0]                    bound_q;
+  logic [ NUM_HEAPS-1:0][GROUP_INDEX_W-1:0] bound_group_q;
+  logic [ NUM_HEAPS-1:0]                    fresh_q;
+  logic [ NUM_HEAPS-1:0]                    engine_free;
+  logic [ NUM_HEAPS-1:0]                    engine_waits;
+  logic [15:0]                              refused_count_q;
+
+  // group scan
+  logic [GROUP_INDEX_W-1:0]                 scan_q;
+  logic                                     scan_reserved;
+  logic                                     scan_wants;
+  logic                                     free_any;
+  logic [ENGINE_INDEX_W-1:0]                free_engine;
+  logic                                     bind_new;
+  logic                                     refuse;
+
+  // engine walk
+  logic [ENGINE_INDEX_W-1:0]                walk_q;
+  logic [GROUP_INDEX_W-1:0]                 walk_group;
+  logic                                     walk_settled;
+  logic                                     walk_in_heap;
+  logic                                     walk_wants_heap;
+  logic                                     walk_release;
+  logic                                     walk_cancel;
+
+  // commit
+  logic                                     mode_change;
+  logic                                     mode_changed_q;
+  logic                                     done_hold;
+  logic                                     done_wait_q;
+  logic [GROUP_INDEX_W:0]                   done_scan_q;
+
+  logic                                     cfg_here;
+  logic [GROUP_INDEX_W-1:0]                 cfg_group;
+
+  // Reduced builds use only the low group bits
+  logic                                     unused_group_bits;
+  assign unused_group_bits = ^reconf_bind_cfg_group;
+
+  assign cfg_group = GROUP_INDEX_W'(reconf_bind_cfg_group);
+  assign cfg_here  = reconf_bind_cfg_valid;
+
+  // ---------------------------------------------------------------------------
+  // Configured modes
+  // ---------------------------------------------------------------------------
+  // Every commit copies each group row of the new active bank, so the mode is
+  // taken here row by row. A group refused an engine is reported again after
+  // its row is copied by a later commit.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_heap_q <= '0;
+    end else if (cfg_here) begin
+      cfg_heap_q[cfg_group] <= reconf_bind_cfg_mode == MODE_WF2QP;
+    end
+  end
+
+  assign mode_change = cfg_here && (cfg_heap_q[cfg_group] != (reconf_bind_cfg_mode == MODE_WF2QP));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_changed_q <= 1'b0;
+    end else if (reconf_bind_commit_done) begin
+      mode_changed_q <= 1'b0;
+    end else if (mode_change) begin
+      mode_changed_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine state
+  // ---------------------------------------------------------------------------
+  // An engine clears its map after every change of binding. It is counted
+  // busy from the change until its clearing flag has been seen and fallen.
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      engine_free[engine] = !bound_q[engine] && !fresh_q[engine] && !heap_reconf_clearing[engine];
+    end
+  end
+
+  always_comb begin
+    free_any    = 1'b0;
+    free_engine = '0;
+    for (int engine = NUM_HEAPS - 1; engine >= 0; engine--) begin
+      if (engine_free[engine]) begin
+        free_any    = 1'b1;
+        free_engine = ENGINE_INDEX_W'(engine);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group scan
+  // ---------------------------------------------------------------------------
+  // One group a cycle. A WF2Q+ group still in DWRR without an engine takes
+  // the lowest free engine, or is refused and stays in DWRR.
+
+  always_comb begin
+    scan_reserved = 1'b0;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      if (bound_q[engine] && (bound_group_q[engine] == scan_q)) begin
+        scan_reserved = 1'b1;
+      end
+    end
+  end
+
+  assign scan_wants = cfg_heap_q[scan_q] && !route_heap_mode[scan_q] && !scan_reserved;
+  assign bind_new   = scan_wants && free_any;
+  assign refuse     = scan_wants && !free_any && !refused_q[scan_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q          <= '0;
+      refused_q       <= '0;
+      refused_count_q <= '0;
+    end else begin
+      scan_q <= (32'(scan_q) == NUM_GROUPS - 1) ? '0 : scan_q + 1'b1;
+      if (refuse) begin
+        refused_q[scan_q] <= 1'b1;
+        refused_count_q   <= refused_count_q + ((refused_count_q != '1) ? 16'd1 : 16'd0);
+      end
+      if (cfg_here) begin
+        refused_q[cfg_group] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine walk
+  // ---------------------------------------------------------------------------
+  // One bound engine a cycle, once it has cleared. Its group is moved to the
+  // engine, or back to DWRR, when the router finds the group quiet, and an
+  // engine whose group no longer wants it is released.
+
+  assign walk_group      = bound_group_q[walk_q];
+  assign walk_settled    = bound_q[walk_q] && !fresh_q[walk_q] && !heap_reconf_clearing[walk_q];
+  assign walk_in_heap    = route_heap_mode[walk_group] &&
+      (route_heap_engine[walk_group] == HEAP_W'(walk_q));
+  assign walk_wants_heap = cfg_heap_q[walk_group];
+
+  assign bind_route_valid  = walk_settled && (walk_in_heap != walk_wants_heap);
+  assign bind_route_group  = GROUP_W'(walk_group);
+  assign bind_route_heap   = walk_wants_heap;
+  assign bind_route_engine = HEAP_W'(walk_q);
+
+  assign walk_release = bind_route_valid && bind_route_ready && !walk_wants_heap;
+  assign walk_cancel  = walk_settled && !walk_in_heap && !walk_wants_heap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q        <= '0;
+      bound_q       <= '0;
+      bound_group_q <= '0;
+      fresh_q       <= '0;
+    end else begin
+      walk_q <= (32'(walk_q) == NUM_HEAPS - 1) ? '0 : walk_q + 1'b1;
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        if (fresh_q[engine] && heap_reconf_clearing[engine]) begin
+          fresh_q[engine] <= 1'b0;
+        end
+      end
+      if (bind_new) begin
+        bound_q[free_engine]       <= 1'b1;
+        bound_group_q[free_engine] <= scan_q;
+        fresh_q[free_engine]       <= 1'b1;
+      end
+      if (walk_release || walk_cancel) begin
+        bound_q[walk_q] <= 1'b0;
+        fresh_q[walk_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      reconf_heap_bind_valid[engine] = bound_q[engine];
+      reconf_heap_bind_group[engine] = GROUP_W'(bound_group_q[engine]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit completion
+  // ---------------------------------------------------------------------------
+  // A commit that changes a mode, or finds an engine still settling, is
+  // reported done once every quiet group has reached its mode and every group
+  // has been scanned since the engines last settled, so a group waiting for
+  // an engine that was being cleared has taken it. Any other commit is done
+  // as soon as its copy is. A group that stays busy keeps its old mode and
+  // does not hold the commit.
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      logic [GROUP_INDEX_W-1:0] group;
+      logic                     in_heap;
+      group   = bound_group_q[engine];
+      in_heap = route_heap_mode[group] && (route_heap_engine[group] == HEAP_W'(engine));
+      engine_waits[engine] = fresh_q[engine] || heap_reconf_clearing[engine] ||
+          (bound_q[engine] && (in_heap != cfg_heap_q[group]) && route_group_quiet[group]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_wait_q <= 1'b0;
+      done_scan_q <= '0;
+    end else if (done_hold) begin
+      done_wait_q <= 1'b1;
+      done_scan_q <= '0;
+    end else if (done_wait_q) begin
+      if (engine_waits != '0) begin
+        done_scan_q <= '0;
+      end else if (32'(done_scan_q) <= NUM_GROUPS) begin
+        done_scan_q <= done_scan_q + 1'b1;
+      end else begin
+        done_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign done_hold = reconf_bind_commit_done &&
+      (mode_changed_q || mode_change || (engine_waits != '0));
+
+  assign bind_csr_commit_busy = reconf_bind_commit_busy || done_wait_q;
+  assign bind_csr_commit_done = (reconf_bind_commit_done && !done_hold) ||
+      (done_wait_q && (32'(done_scan_q) > NUM_GROUPS) && (engine_waits == '0));
+  assign bind_refused_count   = refused_count_q;
+
+  // ---------------------------------------------------------------------------
+  // Error record
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_errlog_valid <= 1'b0;
+      bind_errlog_rec   <= '0;
+    end else begin
+      bind_errlog_valid <= refuse;
+      if (refuse) begin
+        bind_errlog_rec.cause  <= ERR_NO_ENGINE;
+        bind_errlog_rec.source <= SRC_RECONF;
+        bind_errlog_rec.ram    <= RAM_BINDING;
+        bind_errlog_rec.index  <= QUEUE_W'(scan_q);
+      end
+    end
+  end
+
+endmodule
