@@ -89,19 +89,6 @@ module vhq_dwrr
   logic                                                  valid_p1;
   dwrr_op_t                                              op_p1;
   group_state_t                                          state_p1;
-  ring_state_t                                           ring_next_p1;
-  logic         [ WHEEL_INDEX_W-1:0]                     period_next_p1;
-  logic         [      PERIOD_W-1:0]                     period_full_next_p1;
-  logic                                                  served_p1;
-  logic                                                  charge_p1;
-  tier_e                                                 next_tier_p1;
-  logic                                                  committed_waiting_p1;
-  logic                                                  tier_blocked_p1;
-  logic                                                  credit_room_p1;
-  logic         [         LEN_W-1:0]                     charge_length_p1;
-  logic signed  [WORK_DEFICIT_W+2:0]                     stay_margin_p1;
-  logic signed  [WORK_DEFICIT_W+2:0]                     credit_margin_p1;
-  logic signed  [WORK_DEFICIT_W+1:0]                     remainder_wide_p1;
   logic         [WORK_DEFICIT_W-1:0]                     remainder_p1;
   logic                                                  plan_walk_p1;
   logic                                                  plan_file_p1;
@@ -449,106 +436,17 @@ module vhq_dwrr
   // ---------------------------------------------------------------------------
   // Stage 1: plan the operation
   // ---------------------------------------------------------------------------
-  // A head that gives way is credited one more round at once when it would
-  // be the only entry of that round: its own slot and the next are empty, or
-  // the next round starts a period whose coarse slot is due later.
 
-  assign served_p1 = (op_p1.kind == OP_SERVED) || (op_p1.kind == OP_RESELECT);
-  assign charge_p1 = (op_p1.kind == OP_SERVED);
-  assign charge_length_p1 = charge_p1 ? op_p1.served_length : '0;
-  assign next_tier_p1 = op_p1.next.tier;
-  assign committed_waiting_p1 = (state_p1.ring[TIER_COMMITTED].count != '0);
-  assign tier_blocked_p1 = (next_tier_p1 == TIER_EXCESS) && committed_waiting_p1;
-  assign ring_next_p1 = state_p1.ring[next_tier_p1];
-  assign period_full_next_p1 = ring_next_p1.round[ROUND_W-1:WHEEL_INDEX_W] + 1'b1;
-  assign period_next_p1 = period_full_next_p1[WHEEL_INDEX_W-1:0];
-  assign credit_room_p1 = !ring_next_p1.map[{1'b0, ring_next_p1.round[WHEEL_INDEX_W-1:0]}]
-      && ((ring_next_p1.round[WHEEL_INDEX_W-1:0] != '1) ?
-      !ring_next_p1.map[{1'b0, ring_next_p1.round[WHEEL_INDEX_W-1:0] + 1'b1}] :
-      (!ring_next_p1.map[{1'b1, period_next_p1}]
-      || far_slot(ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W],
-                  period_full_next_p1)
-      || (ring_next_p1.uniform[period_next_p1]
-      && (ring_next_p1.first_due[period_next_p1] > {period_full_next_p1, WHEEL_INDEX_W'(0)})
-      && (ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W] == period_full_next_p1))));
-
-  assign remainder_wide_p1 = $signed(
-      {2'b00, state_p1.head_deficit}
-  ) - $signed(
-      {{(WORK_DEFICIT_W + 2 - LEN_W) {1'b0}}, charge_length_p1}
+  vhq_dwrr_plan u_plan (
+      .op_p1         (op_p1),
+      .state_p1      (state_p1),
+      .plan_walk_p1  (plan_walk_p1),
+      .plan_file_p1  (plan_file_p1),
+      .plan_output_p1(plan_output_p1),
+      .plan_head_p1  (plan_head_p1),
+      .plan_entry_p1 (plan_entry_p1),
+      .remainder_p1  (remainder_p1)
   );
-  assign remainder_p1 = remainder_wide_p1[WORK_DEFICIT_W+1] ? '0 :
-      remainder_wide_p1[WORK_DEFICIT_W-1:0];
-  assign stay_margin_p1 = $signed(
-      {3'b000, state_p1.head_deficit}
-  ) - $signed(
-      {{(WORK_DEFICIT_W + 3 - LEN_W) {1'b0}}, charge_length_p1}
-  ) - $signed(
-      {{(WORK_DEFICIT_W + 3 - LEN_W) {1'b0}}, op_p1.next.length}
-  );
-  assign credit_margin_p1 = stay_margin_p1 + $signed(
-      {{(WORK_DEFICIT_W + 3 - QUANTUM_W) {1'b0}}, op_p1.quantum}
-  );
-
-  always_comb begin
-    plan_walk_p1   = 1'b0;
-    plan_file_p1   = 1'b0;
-    plan_output_p1 = 1'b1;
-    plan_head_p1   = HEAD_KEEP;
-
-    unique case (op_p1.kind)
-      OP_ACTIVATE: begin
-        if (state_p1.head_valid) begin
-          plan_file_p1   = 1'b1;
-          plan_output_p1 = 1'b0;
-        end else if (op_p1.quantum >= QUANTUM_W'(op_p1.next.length)) begin
-          plan_head_p1 = HEAD_NEW;
-        end else begin
-          plan_file_p1 = 1'b1;
-          plan_walk_p1 = 1'b1;
-          plan_head_p1 = HEAD_CLEAR;
-        end
-      end
-      OP_WALK: begin
-        plan_walk_p1 = 1'b1;
-      end
-      default: begin
-        plan_head_p1 = HEAD_CLEAR;
-        plan_walk_p1 = 1'b1;
-        if (served_p1 && op_p1.next.valid && state_p1.head_valid) begin
-          if (!tier_blocked_p1 && !stay_margin_p1[WORK_DEFICIT_W+2]) begin
-            plan_head_p1 = HEAD_STAY;
-            plan_walk_p1 = 1'b0;
-          end else if (!tier_blocked_p1 && credit_room_p1
-              && !credit_margin_p1[WORK_DEFICIT_W+2]) begin
-            plan_head_p1 = HEAD_CREDIT;
-            plan_walk_p1 = 1'b0;
-          end else begin
-            plan_file_p1 = 1'b1;
-          end
-        end
-      end
-    endcase
-  end
-
-  // A joiner counts as credited up to the round before the current one, and
-  // a head that gives way as credited for the current round.
-  always_comb begin
-    plan_entry_p1        = '0;
-    plan_entry_p1.sub    = (op_p1.kind == OP_ACTIVATE) ? op_p1.next.sub : state_p1.head_sub;
-    plan_entry_p1.cls    = op_p1.next.cls;
-    plan_entry_p1.length = op_p1.next.length;
-    if (op_p1.kind == OP_ACTIVATE) begin
-      plan_entry_p1.deficit = '0;
-      plan_entry_p1.due     = ring_next_p1.round - 1'b1;
-    end else begin
-      plan_entry_p1.deficit = (remainder_p1[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
-          remainder_p1[DEFICIT_W-1:0];
-      plan_entry_p1.due = ring_next_p1.round;
-    end
-    plan_entry_p1.quantum       = op_p1.quantum;
-    plan_entry_p1.quantum_recip = op_p1.quantum_recip;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -942,6 +840,6 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           ring_next_p1, op_p6};
+                           op_p6};
 
 endmodule
