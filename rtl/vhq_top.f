@@ -19,6 +19,7 @@ rtl/vhq_dwrr_pkg.sv
 rtl/vhq_dwrr_free.sv
 rtl/vhq_dwrr_outq.sv
 rtl/vhq_dwrr_credit.sv
+rtl/vhq_dwrr_plan.sv
 rtl/vhq_dwrr_target.sv
 rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
