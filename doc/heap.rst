@@ -310,7 +310,7 @@ Proof             Depth  Property
 ================  =====  ======================================================
 ``heap_order``    11     heap order at every level after up to seven arbitrary
                          passes, one a cycle, with stamps of eight values
-``heap_member``   20     each child held by at most one entry, and by exactly
+``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
                          binding sweep (eight cycles after reset)

@@ -2,14 +2,14 @@
 # heap_member.sby
 # Single membership of every child, 21-entry engine
 # =============================================================================
-# Bounded proof of depth 20 from reset. The RAMs are the model of formal/heap
+# Bounded proof of depth 24 from reset. The RAMs are the model of formal/heap
 # (cleared at reset, no error correction). The binding sweep ends eight
-# cycles after reset, and the 12 cycles left hold about four records or
+# cycles after reset, and the 16 cycles left hold about six records or
 # deletions.
 
 [options]
 mode bmc
-depth 20
+depth 24
 
 [engines]
 abc bmc3
