@@ -483,12 +483,12 @@ of a decision never reaches the class selector before its served record.
 
 The class selector takes ``port_csel_serve`` into an input buffer of four
 records in the cycle it is offered, and ``port_csel_serve_ready`` is low only
-while the buffer and the parking slots are full. A record leaves the buffer
+while the buffer is full. A record leaves the buffer
 ahead of reselects, in a decision-lane cycle or in an event-lane cycle that no
 event operation claims, once no operation of its subscriber is in the
-pipeline, and an empty buffer passes a record straight to stage 0. The buffer
-keeps a subscriber hazard off the port's decision
-register. Held there, the hazard would hold every later decision, and the
+pipeline, and an empty buffer passes a record straight to stage 0. The
+buffer keeps a subscriber hazard and full parking slots off the port's
+decision register. Held there, they would hold every later decision, and the
 views that wait for the held record would hold the queue table's commands
 through the class selector's FIFO.
 
@@ -525,9 +525,9 @@ look-ahead does not suffice waits for its own view, which is the next view of
 its subscriber, and takes the status of class ``c`` from it: a valid head
 keeps the class announced with that length, while a waiting, held or empty
 queue drops the announcement and sends the backlog pulse, as a served record
-does today. Up to four records wait in parking slots, and
-``port_csel_serve_ready`` is low while all four are full. A view that wakes a
-record is forwarded to it in the cycle it is written.
+does today. Up to four records wait in parking slots, and the input buffer
+holds its head record while all four are full. A view that wakes a record is
+forwarded to it in the cycle it is written.
 
 A served record runs through the existing pipeline (section 1.6 of the class
 selector datasheet) and its ``csel_dwrr_head`` is valid five cycles after it
