@@ -119,7 +119,7 @@ formal: $(addprefix formal-,$(SBY_RUNS))
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
 
-MUTANT_UNITS ?= ram csel dwrr regs port qtab
+MUTANT_UNITS ?= ram csel dwrr regs port qtab heap
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then dv/mutants/run.sh $(MUTANT_UNITS); \
