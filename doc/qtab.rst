@@ -78,8 +78,9 @@ Cycle      Action
            view
 *t* + 3    counts and backlog written, a fill in this cycle merged into the
            view
-*t* + 4    ``SUB_EV_SERVED`` written to the class selector FIFO, waiting entry
-           marked in the tracker, queues at four in flight held
+*t* + 4    ``SUB_EV_SERVED`` written to the class selector FIFO with the fill
+           of the tracker's write register merged into its heads, waiting
+           entry marked in the tracker, queues at four in flight held
 *t* + 5    ``qtab_csel_event_valid`` (when the FIFO was empty)
 =========  ====================================================================
 
@@ -106,15 +107,16 @@ The head cache takes two writes per cycle. The lane write carries the pop of
 a decision at *t* + 2 and the fill of an enqueue at *r* + 4, which never
 waits. The second write carries one fill from the tracker (a response or a
 time-out) in any cycle, on another slot RAM than the lane write. A tracker
-fill is taken from the tracker in one cycle and written in the next, so the
-take decides only the tracker entry and the activation. Waiting fills are
+fill is taken from the tracker into a write register in one cycle and written
+from it in a later one, so the take decides only the tracker entry and the
+activation. The register writes in the cycle after the take unless the lane
+write uses the same slot RAM, and then it waits a cycle. Waiting fills are
 taken in turn, starting after the entry taken last. A tracker fill is not
 taken while one of these holds:
 
-* the lane write of the next cycle can use its slot RAM, that is, an enqueue
-  fills that slot or a decision pops any slot of its class;
-* it belongs to the subscriber of the served record of this cycle or of the
-  next, whose view would miss its write or whose mark would miss its entry;
+* it writes the head cache and the write register keeps an earlier fill;
+* it belongs to the subscriber of the served record of this cycle, whose
+  mark would miss its entry;
 * it belongs to the subscriber of the enqueue fill of this cycle, whose hold
   it would miss;
 * it sends an activation, and the served record, an enqueue activation or the
@@ -140,12 +142,13 @@ below follow from the lane timing.
   longer, the head is reported waiting and is announced by an activation
   after the served record.
 * A decision read at *t* sees every enqueue read before *t* and every fill
-  written up to *t* + 3, which includes every tracker fill taken up to
-  *t* + 2. A tracker fill of the decided subscriber is never taken at *t* + 3
-  or *t* + 4, so the mark set at *t* + 4 finds its entry. An enqueue fill
+  taken up to *t* + 3. A tracker fill still in the write register at *t* + 4
+  joins the record as it is pushed. A tracker fill of the decided subscriber
+  is never taken at *t* + 4, so the mark set then finds its entry.
+  An enqueue fill
   lands at most three cycles after the next decision read, so a decision never
   reports a head as waiting when its enqueue came first.
-* A fill written after *t* + 3 is not in the view. It is announced by an
+* A fill taken after *t* + 3 is not in the view. It is announced by an
   activation, which leaves the FIFO after the served record.
 
 A queue is announced to the class selector while it is backlogged, its head
@@ -193,7 +196,9 @@ Field             Served record
 ================  ============================================================
 
 The slots behind the head come from the row that the view reads, with the
-fills of cycles *t* + 2 and *t* + 3 merged as for the head. The popped slot of
+writes of cycles *t* + 2 and *t* + 3 merged as for the head. A tracker fill
+still in the write register at *t* + 4 joins the head but not the slots behind
+it, which then show it as not filled. The popped slot of
 the served class is therefore empty unless a fill for the frame four behind
 the new head lands in those cycles. An activation gives only its own class.
 Its ``head_seq`` is the frame number of the announced head, ``inflight`` is
@@ -311,8 +316,8 @@ Table               Row                       Data
 
 A tracker read is answered in the second cycle after the request, a table
 read in the third cycle after its event slot. A head-cache read does not see
-an enqueue fill written in the cycle of its read, nor a tracker fill taken in
-the cycle after its read.
+an enqueue fill written in the cycle of its read, nor a tracker fill that is
+written after the cycle following its read.
 
 1.7 Throughput and latency
 ==========================
@@ -391,21 +396,25 @@ Test                         Stimulus
 1.9 Timing
 ==========
 
-The unit meets 425 MHz at the slow corner with the full-size build, both by
-the layout estimate and on the netlist timed with an ideal clock. The table
-below gives the figures of ``make synth-unit UNIT=vhq_qtab
-FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2 with the macros.
+The unit meets 425 MHz at the slow corner with the full-size build by the
+layout estimate. On the netlist timed with an ideal clock it misses by
+20.6 ps at one endpoint, the fill candidate's fields at the end of the
+tracker's search. The table below gives the figures of ``make synth-unit
+UNIT=vhq_qtab FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2
+with the macros.
 
 ===================  ========  ========  ========  ========  =========
 Build                Slack     Slack     Area      Cells     Registers
                      estimate  netlist
 ===================  ========  ========  ========  ========  =========
-``NUM_SUBS=2048``    3.4       60.0      364,399   147,511   24,492
+``NUM_SUBS=2048``    3.3       -20.6     364,440   147,478   24,492
 ===================  ========  ========  ========  ========  =========
 
 The netlist has no buffer trees, so high fan-out and long chains cost more
 there than in the estimate, and synthesis spends any slack the estimate
-leaves on area. The structures below keep the unit within the clock on both.
+leaves on area. The netlist slack therefore moves between runs of small
+changes (from -20.6 ps to 64.4 ps in the last two). The structures below
+keep the paths short.
 
 * The grants and the issue run from a local copy of ``lane_event`` that
   toggles with it, and a scrub request is taken from a register.
@@ -420,8 +429,8 @@ leaves on area. The structures below keep the unit within the clock on both.
 * The update takes its class, its head slots and the popped slot from
   registers loaded at the capture, and the result just ahead is kept for the
   class of the operation behind it.
-* A tracker fill is written in the cycle after it is taken, so the head-cache
-  write and the view's merges start from registers. The event FIFOs write
+* A tracker fill is written from a register after it is taken, so the
+  head-cache write and the view's merges start from registers. The event FIFOs write
   their free slot in every cycle, so their slots do not wait for the push.
 
 1.10 Formal proofs

@@ -701,8 +701,6 @@ module vhq_qtab
       .served_valid         (dec_s2),
       .served_decide        (op_s2_q.decide),
       .served_popped_slot   (popped_slot),
-      .next_pop_valid       (op_s1_valid_q && (op_s1_q.kind == OP_DECIDE)),
-      .next_pop_cls         (op_s1_q.cls),
       .served_nonzero       (nonzero_updated),
       .served_slot          (head_slot_s2),
       .served_row           (head_s2_q),

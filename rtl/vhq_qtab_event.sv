@@ -19,9 +19,6 @@ module vhq_qtab_event
     input  logic                                                    served_valid,
     input  decide_t                                                 served_decide,
     input  logic         [            SLOT_W-1:0]                   served_popped_slot,
-    // decision reading in this cycle, to pop in the next
-    input  logic                                                    next_pop_valid,
-    input  logic         [           CLASS_W-1:0]                   next_pop_cls,
     input  logic         [           CLASSES-1:0]                   served_nonzero,
     input  logic         [           CLASSES-1:0][      SLOT_W-1:0] served_slot,
     input  head_slot_t   [CLASSES*HEAD_SLOTS-1:0]                   served_row,
@@ -101,7 +98,8 @@ module vhq_qtab_event
 
   // tracker fill, written one cycle after it is taken
   logic                                         fill_write_now;
-  logic                                         fill_conflict;
+  logic                                         fill_wr_now;
+  logic                                         fill_wr_free;
   logic                                         fill_wr_valid_q;
   logic         [  ROW_W-1:0]                   fill_wr_row_q;
   logic         [ BANK_W-1:0]                   fill_wr_bank_q;
@@ -130,6 +128,8 @@ module vhq_qtab_event
   sub_look_t                                    look_push_data;
   sub_look_t                                    look_pop_data;
   logic         [CLASSES-1:0]                   served_hold_mask;
+  logic         [CLASSES-1:0]                   push_hit;
+  class_view_t  [CLASSES-1:0]                   push_head;
 
   // activations and credits
   logic         [  SUB_W-1:0]                   activate_sub;
@@ -206,23 +206,19 @@ module vhq_qtab_event
     end
   end
 
-  // The lane write of the next cycle is known now, but for the slot of a
-  // pop, so a fill keeps off every slot of the class being popped.
-  assign fill_conflict = fill_write &&
-      ((enq_s3_valid_q && enq_s3_q.fill &&
-        ({enq_s3_q.cls, enq_s3_q.slot} == {fill.queue[CLASS_W-1:0], fill.slot})) ||
-       (next_pop_valid && (next_pop_cls == fill.queue[CLASS_W-1:0])));
+  // A taken fill waits in the write register while the lane write uses its
+  // slot RAM, and the register takes no other fill meanwhile.
+  assign fill_wr_now = fill_wr_valid_q && !(lane_wr_any && (lane_wr_bank == fill_wr_bank_q));
+  assign fill_wr_free = !fill_wr_valid_q || fill_wr_now;
 
   // A tracker fill stays off the subscriber whose served record is in this
-  // cycle or the next, and off the subscriber of this cycle's enqueue fill,
-  // because the view would miss its write or the mark or hold set then would
-  // miss its entry. Its activation needs the event FIFO, which a served
-  // record or an enqueue activation may hold.
-  assign fill_take = fill_valid && !fill_conflict &&
+  // cycle and off the subscriber of this cycle's enqueue fill, because the
+  // mark or hold set now would miss its entry. Its activation needs the event
+  // FIFO, which a served record or an enqueue activation may hold.
+  assign fill_take = fill_valid && (!fill_write || fill_wr_free) &&
       (!fill_activate ||
        (credit_q > (COUNT_W'(take_enqueue) + COUNT_W'(take_decision)))) &&
       !(push_served_q && (fill.queue[QUEUE_W-1:CLASS_W] == push_decide_q.sub)) &&
-      !(view_valid_q && (fill.queue[QUEUE_W-1:CLASS_W] == view_decide_q.sub)) &&
       !(enq_s4_valid_q && (ROW_W'(fill.queue[QUEUE_W-1:CLASS_W]) == enq_s4_q.row)) &&
       !(fill_activate && (push_served_q || (enq_fill_write && enq_s4_q.activate)));
 
@@ -231,7 +227,7 @@ module vhq_qtab_event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_wr_valid_q <= 1'b0;
-    end else begin
+    end else if (fill_wr_free) begin
       fill_wr_valid_q <= fill_write_now;
     end
   end
@@ -244,7 +240,7 @@ module vhq_qtab_event
     end
   end
 
-  assign fill_wr_any  = fill_wr_valid_q;
+  assign fill_wr_any  = fill_wr_now;
   assign fill_wr_row  = fill_wr_row_q;
   assign fill_wr_bank = fill_wr_bank_q;
   assign fill_wr_data = fill_wr_data_q;
@@ -336,7 +332,7 @@ module vhq_qtab_event
   end
 
   assign served_push     = push_served_q;
-  assign mark_en         = push_served_q && push_waiting_q;
+  assign mark_en         = push_served_q && push_waiting_q && !push_hit[push_decide_q.cls];
   assign mark_next_queue = {view_decide_q.sub, view_decide_q.cls};
   assign mark_slot       = push_slot_q;
 
@@ -352,11 +348,26 @@ module vhq_qtab_event
   // A queue with four dequeues in flight is reported without its head and
   // held until one of them leaves the tracker.
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_hold
-    assign served_hold_mask[cls] = push_view_q[cls].head_valid && class_full[cls];
-    assign push_view[cls] = '{
+    // A fill taken up to the view's last cycle and not yet written is in the
+    // write register, and it joins the head of the record pushed now.
+    assign push_hit[cls] = fill_wr_valid_q && push_view_q[cls].backlogged &&
+        (fill_wr_bank == {CLASS_W'(cls), push_slots_q[cls]}) &&
+        (fill_wr_row == ROW_W'(push_decide_q.sub));
+    assign push_head[cls] = '{
             backlogged: push_view_q[cls].backlogged,
-            head_valid: push_view_q[cls].head_valid && !class_full[cls],
-            head_length: push_view_q[cls].head_length
+            head_valid: push_view_q[cls].head_valid || push_hit[cls],
+            head_length:
+            push_hit[cls]
+            ?
+            clamp_length(fill_wr_data.length)
+            :
+            push_view_q[cls].head_length
+        };
+    assign served_hold_mask[cls] = push_head[cls].head_valid && class_full[cls];
+    assign push_view[cls] = '{
+            backlogged: push_head[cls].backlogged,
+            head_valid: push_head[cls].head_valid && !class_full[cls],
+            head_length: push_head[cls].head_length
         };
     assign push_ahead[cls] = '{
             head_seq: push_ahead_q[cls].head_seq,
@@ -374,7 +385,7 @@ module vhq_qtab_event
     hold_en   = (push_served_q && (|served_hold_mask)) || enq_hold;
     hold_mask = served_hold_mask;
     for (int cls = 0; cls < CLASSES; cls++) begin
-      hold_length[cls] = push_view_q[cls].head_length;
+      hold_length[cls] = push_head[cls].head_length;
     end
     hold_slot = push_slots_q;
     if (lane_event) begin
