@@ -114,7 +114,37 @@ Test                Stimulus and check
 
 Both tests pass on three seeds (``make BUILD=build/reconf test ONLY=reconf``).
 
-1.6 Limits
+1.6 Results at the top level
+============================
+
+The WF2Q+ tests of the top-level testbench were run on the integrated block
+with ``make BUILD=build/reconf test ONLY=top``. The table below gives their
+results. Every run bound its WF2Q+ groups to engines at the commit, and no
+run lost or repeated a frame.
+
+==========================  =======  ==============================================
+Test                        Result   Figure
+==========================  =======  ==============================================
+``top_heap_weight_change``  pass     subscriber 0 share 0.3335 against 0.333
+``top_r2_5_mixed_weight``   pass     no WF2Q+ order violation, 18.0 cycles per
+                                     decision (line rate 11.42, not a pass rule)
+``top_r2_5_mass_eligible``  fail     18.0 cycles per decision against 11.42, no
+                                     WF2Q+ order violation
+``top_heap_back_to_back``   fail     20.9 cycles per decision against 11.42, no
+                                     WF2Q+ order violation
+``top_uc1_mixed``           fail     2.010 cycles per decision against 2.00, WF2Q+
+                                     shares within 0.673 of the bound, and one
+                                     class order error in a DWRR group
+``top_heap_ninth_group``    fail     the ninth group stays in DWRR and is logged
+                                     with cause ``NO_ENGINE``, which the test does
+                                     not expect, and no status bit names it
+==========================  =======  ==============================================
+
+The decision spacing of a lone WF2Q+ group is that of the serial update pass,
+because the head-choice loop of the microarchitecture document (section 3) is
+not yet closed through the class selector.
+
+1.7 Limits
 ==========
 
 The items below are not built.
