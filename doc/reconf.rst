@@ -140,9 +140,10 @@ Test                        Result   Figure
                                      not expect, and no status bit names it
 ==========================  =======  ==============================================
 
-The decision spacing of a lone WF2Q+ group is that of the serial update pass,
-because the head-choice loop of the microarchitecture document (section 3) is
-not yet closed through the class selector.
+A lone WF2Q+ group is decided no faster than a lone DWRR group
+(``top_line_rate_group`` fails in the same way), so the spacing comes from the
+head-choice loop as a whole and not from the router or the merge, which add no
+cycle.
 
 1.7 Limits
 ==========
