@@ -140,10 +140,9 @@ Test                        Result   Figure
                                      not expect, and no status bit names it
 ==========================  =======  ==============================================
 
-A lone WF2Q+ group is decided no faster than a lone DWRR group
-(``top_line_rate_group`` fails in the same way), so the spacing comes from the
-head-choice loop as a whole and not from the router or the merge, which add no
-cycle.
+A lone DWRR group is decided every 22.0 cycles in the same run
+(``top_line_rate_group``), so the spacing comes from the head-choice loop as a
+whole and not from the router or the merge, which add no cycle.
 
 1.7 Limits
 ==========
