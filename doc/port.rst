@@ -19,8 +19,13 @@ The stage is built from the modules below.
 =========================  ===================================================
 Module                     Contents
 =========================  ===================================================
-``vhq_port``               group table, virtual times, arbiter, decision
-                           register, readout and error record
+``vhq_port``               allowed classes, idle finish aging, selection
+                           trees, virtual times and error record
+``vhq_port_table``         group table, update pending flags, group status
+                           and configuration banks in use
+``vhq_port_decide``        port arbiter, decision register and the two
+                           decision streams
+``vhq_port_readout``       ``TBL_GROUP_STATE`` readout
 ``vhq_port_select``        pipelined comparator trees of one port
 ``vhq_port_pace``          paced wire times, lead window, arbitration order
 ``vhq_port_update``        checks and stamps of ``dwrr_port_head`` records

@@ -8,4 +8,7 @@ rtl/vhq_port_backlog.sv
 rtl/vhq_port_update.sv
 rtl/vhq_port_reselect.sv
 rtl/vhq_port_recent.sv
+rtl/vhq_port_table.sv
+rtl/vhq_port_decide.sv
+rtl/vhq_port_readout.sv
 rtl/vhq_port.sv

@@ -62,8 +62,6 @@ module vhq_port
   localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
   localparam int unsigned PORT_INDEX_W = $clog2(NUM_PORTS);
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
-  localparam int unsigned HOLD_CYCLES = LOCAL_W + 1;
-  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
   localparam int unsigned PACE_W = 32;
   localparam int unsigned FRAME_W = LEN_W + 1;
 
@@ -80,9 +78,7 @@ module vhq_port
   // ---------------------------------------------------------------------------
 
   group_state_t [NUM_GROUPS-1:0]              group_q;
-  logic         [NUM_GROUPS-1:0][ HOLD_W-1:0] group_hold_q;
   logic         [NUM_GROUPS-1:0]              group_update_pending_q;
-  logic         [NUM_GROUPS-1:0]              group_update_bank_q;
   logic         [NUM_GROUPS-1:0][CLASSES-1:0] group_backlog_mask;
   logic         [NUM_GROUPS-1:0]              group_blocked;
   logic         [NUM_GROUPS-1:0]              group_settled;
@@ -149,90 +145,48 @@ module vhq_port
   assign port_csel_allowed = port_allowed;
 
   // ---------------------------------------------------------------------------
-  // Group status
+  // Group table
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_blocked[g] = !port_allowed[g/GROUPS_PER_PORT][group_q[g].head.cls];
-      group_settled[g] = group_hold_q[g] == '0;
-      group_unsettled[g] = !group_settled[g] || group_update_pending_q[g];
-      group_idle_free[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].locked &&
-                  !group_q[g].reselect_pending && !group_update_pending_q[g];
-      group_servable[g] = group_idle_free[g] && !group_blocked[g];
-      group_upcoming[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].reselect_pending &&
-                          (group_q[g].locked || group_update_pending_q[g]);
-      group_selectable[g] = group_servable[g] && group_settled[g];
-      group_reselect_need[g] = group_idle_free[g] && group_settled[g] && group_blocked[g] &&
-                               ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT]) != '0);
-    end
-  end
+  vhq_port_table #(
+      .NUM_PORTS      (NUM_PORTS),
+      .GROUPS_PER_PORT(GROUPS_PER_PORT)
+  ) u_table (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .active_bank           (active_bank),
+      .port_allowed          (port_allowed),
+      .group_backlog_mask    (group_backlog_mask),
+      .update_start_s0       (update_start_s0),
+      .update_group_s0       (head_group),
+      .update_kind_s0        (record.kind),
+      .update_bank_s0        (record.cfg_bank),
+      .update_valid_s4       (update_valid_s4),
+      .update_kind_s4        (update_s4.kind),
+      .update_group_s4       (update_s4.group),
+      .update_head_s4        (update_s4.head),
+      .update_idle_finish_s4 (update_s4.idle_finish),
+      .update_start_s4       (update_start_s4),
+      .update_finish_s4      (update_finish_s4),
+      .decide_lock           (decide_lock),
+      .reselect_issue        (reselect_issue),
+      .sweep_write           (sweep_write),
+      .sweep_vtime           (sweep_s1_vtime_q),
+      .buffer_bank_busy      (buffer_bank_busy),
+      .group_q               (group_q),
+      .group_update_pending_q(group_update_pending_q),
+      .update_write          (update_write),
+      .group_blocked         (group_blocked),
+      .group_settled         (group_settled),
+      .group_unsettled       (group_unsettled),
+      .group_idle_free       (group_idle_free),
+      .group_servable        (group_servable),
+      .group_upcoming        (group_upcoming),
+      .group_selectable      (group_selectable),
+      .group_reselect_need   (group_reselect_need),
+      .port_reconf_bank_busy (port_reconf_bank_busy)
+  );
 
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        group_q[g]      <= '0;
-        group_hold_q[g] <= '0;
-      end else begin
-        if (update_write[g]) begin
-          unique case (update_s4.kind)
-            GROUP_EV_SERVED: begin
-              if (update_s4.head.valid) begin
-                group_q[g].head   <= update_s4.head;
-                group_q[g].start  <= update_start_s4;
-                group_q[g].finish <= update_finish_s4;
-              end else begin
-                group_q[g].head.valid  <= 1'b0;
-                group_q[g].backlogged  <= 1'b0;
-                group_q[g].last_finish <= update_s4.idle_finish;
-              end
-            end
-            GROUP_EV_ACTIVATE: begin
-              group_q[g].head       <= update_s4.head;
-              group_q[g].start      <= update_start_s4;
-              group_q[g].finish     <= update_finish_s4;
-              group_q[g].backlogged <= 1'b1;
-            end
-            default: begin
-              group_q[g].reselect_pending <= 1'b0;
-              if (update_s4.head.valid) begin
-                group_q[g].head   <= update_s4.head;
-                group_q[g].finish <= update_finish_s4;
-              end
-            end
-          endcase
-        end
-
-        // The lock is released when the SERVED record is taken. The update
-        // pending flag keeps the group out of the trees until it is written,
-        // and the early candidate below may lock it again before that.
-        if (update_start_s0 && (head_group == GROUP_W'(g)) &&
-            (record.kind == GROUP_EV_SERVED)) begin
-          group_q[g].locked <= 1'b0;
-        end
-
-        if (decide_lock[g]) begin
-          group_q[g].locked    <= 1'b1;
-          group_q[g].lock_bank <= active_bank;
-        end
-
-        if (reselect_issue[g]) begin
-          group_q[g].reselect_pending <= 1'b1;
-        end
-
-        if (sweep_write[g]) begin
-          group_q[g].last_finish <= sweep_s1_vtime_q;
-        end
-
-        // Results of the trees still in flight predate the write
-        if (update_write[g]) begin
-          group_hold_q[g] <= HOLD_W'(HOLD_CYCLES);
-        end else if (group_hold_q[g] != '0) begin
-          group_hold_q[g] <= group_hold_q[g] - 1'b1;
-        end
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Class backlog counts
@@ -296,28 +250,6 @@ module vhq_port
       .update_error_s0         (update_error_s0),
       .update_error_range_s0   (update_error_range_s0)
   );
-
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      update_write[g] = update_valid_s4 && (update_s4.group == GROUP_W'(g));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_update_pending_q <= '0;
-      group_update_bank_q    <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (update_start_s0 && (head_group == GROUP_W'(g))) begin
-          group_update_pending_q[g] <= 1'b1;
-          group_update_bank_q[g]    <= record.cfg_bank;
-        end else if (update_write[g]) begin
-          group_update_pending_q[g] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Idle finish aging
@@ -543,90 +475,41 @@ module vhq_port
   // ---------------------------------------------------------------------------
   // Port arbiter and decision
   // ---------------------------------------------------------------------------
-  // A decision is loaded only into an empty output register, so decisions
-  // are at least two cycles apart and the registered readiness above always
-  // sees the lock and pacing of the one before. The register feeds both
-  // streams and is empty once each has taken the decision.
 
-  logic    [   NUM_PORTS-1:0] arb_request;
-  logic    [   NUM_PORTS-1:0] arb_grant;
-  logic    [PORT_INDEX_W-1:0] arb_port;
-  logic                       decide_fire;
-  decide_t                    decide_q;
-  logic                       decide_serve_valid_q;
-  logic                       decide_view_valid_q;
-  logic                       decide_serve_take;
-  logic                       decide_view_take;
+  logic                    decide_fire;
+  logic [PORT_INDEX_W-1:0] arb_port;
 
-  always_comb begin
-    arb_request = cand_ready_q & ~port_xoff;
-    arb_port = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      arb_grant[i] = arb_request[i];
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        if ((j != i) && arb_request[j] && !pace_port_earlier_q[i][j]) begin
-          arb_grant[i] = 1'b0;
-        end
-      end
-      if (arb_grant[i]) begin
-        arb_port = arb_port | PORT_INDEX_W'(i);
-      end
-    end
-  end
-
-  assign decide_fire = sched_enable && !decide_serve_valid_q && !decide_view_valid_q &&
-                       (arb_request != '0);
-
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      decide_lock[g] = decide_fire && (cand_group_q[arb_port] == GROUP_W'(g));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decide_serve_valid_q <= 1'b0;
-      decide_view_valid_q  <= 1'b0;
-      decide_q             <= '0;
-      vtime_add_valid_q    <= 1'b0;
-      vtime_add_port_q     <= '0;
-      vtime_add_length_q   <= '0;
-      vtime_add_jump_q     <= 1'b0;
-      vtime_add_target_q   <= '0;
-    end else begin
-      vtime_add_valid_q <= decide_fire;
-      if (decide_fire) begin
-        decide_serve_valid_q <= 1'b1;
-        decide_view_valid_q  <= 1'b1;
-        decide_q.group       <= cand_group_q[arb_port];
-        decide_q.port        <= PORT_W'(arb_port);
-        decide_q.sub         <= cand_head_q[arb_port].sub;
-        decide_q.cls         <= cand_head_q[arb_port].cls;
-        decide_q.length      <= cand_head_q[arb_port].length;
-        decide_q.tier        <= cand_head_q[arb_port].tier;
-        decide_q.cfg_bank    <= active_bank;
-        vtime_add_port_q     <= arb_port;
-        vtime_add_length_q   <= cand_head_q[arb_port].length;
-        vtime_add_jump_q     <= cand_jump_q[arb_port];
-        vtime_add_target_q   <= cand_target_q[arb_port];
-      end else begin
-        if (decide_serve_take) decide_serve_valid_q <= 1'b0;
-        if (decide_view_take) decide_view_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // The queue table sees a decision no earlier than the cycle in which the
-  // class selector takes it, so the view of a decision never reaches the
-  // class selector ahead of its served record.
-  assign decide_serve_take = decide_serve_valid_q && port_csel_serve_ready;
-  assign decide_view_take = port_qtab_decide_valid && port_qtab_decide_ready;
-
-  assign port_csel_serve_valid = decide_serve_valid_q;
-  assign port_csel_serve = decide_q;
-  assign port_qtab_decide_valid = decide_view_valid_q &&
-                                  (!decide_serve_valid_q || port_csel_serve_ready);
-  assign port_qtab_decide = decide_q;
+  vhq_port_decide #(
+      .NUM_PORTS      (NUM_PORTS),
+      .GROUPS_PER_PORT(GROUPS_PER_PORT),
+      .PORT_INDEX_W   (PORT_INDEX_W)
+  ) u_decide (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_enable          (sched_enable),
+      .active_bank           (active_bank),
+      .port_xoff             (port_xoff),
+      .cand_ready_q          (cand_ready_q),
+      .cand_group_q          (cand_group_q),
+      .cand_head_q           (cand_head_q),
+      .cand_jump_q           (cand_jump_q),
+      .cand_target_q         (cand_target_q),
+      .pace_port_earlier_q   (pace_port_earlier_q),
+      .decide_fire           (decide_fire),
+      .arb_port              (arb_port),
+      .decide_lock           (decide_lock),
+      .vtime_add_valid_q     (vtime_add_valid_q),
+      .vtime_add_port_q      (vtime_add_port_q),
+      .vtime_add_length_q    (vtime_add_length_q),
+      .vtime_add_jump_q      (vtime_add_jump_q),
+      .vtime_add_target_q    (vtime_add_target_q),
+      .port_csel_serve_valid (port_csel_serve_valid),
+      .port_csel_serve_ready (port_csel_serve_ready),
+      .port_csel_serve       (port_csel_serve),
+      .port_qtab_decide_valid(port_qtab_decide_valid),
+      .port_qtab_decide_ready(port_qtab_decide_ready),
+      .port_qtab_decide      (port_qtab_decide)
+  );
 
   vhq_port_pace #(
       .NUM_PORTS   (NUM_PORTS),
@@ -673,81 +556,32 @@ module vhq_port
   );
 
   // ---------------------------------------------------------------------------
-  // Configuration bank in use
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    port_reconf_bank_busy = buffer_bank_busy;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (group_q[g].locked) port_reconf_bank_busy[group_q[g].lock_bank] = 1'b1;
-      if (group_update_pending_q[g]) port_reconf_bank_busy[group_update_bank_q[g]] = 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Group state readout
   // ---------------------------------------------------------------------------
 
-  logic                       ind_in_range;
-  logic         [GROUP_W-1:0] ind_group;
-  logic         [  ROW_W-1:0] ind_row;
-  group_state_t               ind_state;
-  logic         [       31:0] ind_head_word;
-  logic         [       31:0] ind_flag_word;
-
-  assign ind_in_range = csr_port_ind.row < IND_ROW_W'(NUM_GROUPS);
-  assign ind_group = ind_in_range ? GROUP_W'(csr_port_ind.row) : '0;
-  assign ind_row = row_of(ind_group);
-  assign ind_state = group_q[ind_row];
-  assign ind_head_word = {
-    ind_state.head.valid,
-    2'b0,
-    ind_state.head.tier,
-    ind_state.head.cls,
-    ind_state.head.sub,
-    ind_state.head.length
-  };
-  assign ind_flag_word = {
-    16'b0,
-    group_backlog_mask[ind_row],
-    ind_state.backlogged,
-    ind_state.locked,
-    ind_state.lock_bank,
-    ind_state.reselect_pending,
-    group_blocked[ind_row],
-    group_update_pending_q[ind_row],
-    !group_settled[ind_row],
-    1'b0
-  };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_csr_ind_valid <= 1'b0;
-      port_csr_ind       <= '0;
-    end else begin
-      port_csr_ind_valid <= csr_port_ind_valid;
-      if (csr_port_ind_valid) begin
-        port_csr_ind.error         <= !ind_in_range || csr_port_ind.write ||
-                                      (csr_port_ind.table_id != TBL_GROUP_STATE);
-        port_csr_ind.data <= '0;
-        port_csr_ind.data[31:0] <= ind_state.start;
-        port_csr_ind.data[63:32] <= ind_state.finish;
-        port_csr_ind.data[103:64] <= ind_state.last_finish;
-        port_csr_ind.data[159:128] <= ind_head_word;
-        port_csr_ind.data[191:160] <= ind_flag_word;
-        port_csr_ind.data[231:192] <= port_vtime_q[port_of(ind_group)];
-        port_csr_ind.data[287:256] <= pace_port_time_q[port_of(ind_group)];
-      end
-    end
-  end
+  vhq_port_readout #(
+      .NUM_PORTS      (NUM_PORTS),
+      .GROUPS_PER_PORT(GROUPS_PER_PORT),
+      .PACE_W         (PACE_W)
+  ) u_readout (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .csr_port_ind_valid    (csr_port_ind_valid),
+      .csr_port_ind          (csr_port_ind),
+      .group_q               (group_q),
+      .group_backlog_mask    (group_backlog_mask),
+      .group_blocked         (group_blocked),
+      .group_update_pending_q(group_update_pending_q),
+      .group_settled         (group_settled),
+      .port_vtime_q          (port_vtime_q),
+      .pace_port_time_q      (pace_port_time_q),
+      .port_csr_ind_valid    (port_csr_ind_valid),
+      .port_csr_ind          (port_csr_ind)
+  );
 
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
-
-  logic unused_inputs;
-
-  assign unused_inputs = ^csr_port_ind.data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
