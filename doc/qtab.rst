@@ -396,30 +396,29 @@ Test                         Stimulus
 1.9 Timing
 ==========
 
-The unit meets 425 MHz at the slow corner with the full-size build by the
-layout estimate. On the netlist timed with an ideal clock it misses by
-20.6 ps at one endpoint, the fill candidate's fields at the end of the
-tracker's search. The table below gives the figures of ``make synth-unit
-UNIT=vhq_qtab FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2
-with the macros.
+The unit meets 425 MHz at the slow corner with the full-size build, both by
+the layout estimate and on the netlist timed with an ideal clock. The table
+below gives the figures of ``make synth-unit UNIT=vhq_qtab
+FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2 with the macros.
 
 ===================  ========  ========  ========  ========  =========
 Build                Slack     Slack     Area      Cells     Registers
                      estimate  netlist
 ===================  ========  ========  ========  ========  =========
-``NUM_SUBS=2048``    3.3       -20.6     364,440   147,478   24,492
+``NUM_SUBS=2048``    0.3       60.7      364,441   147,500   24,492
 ===================  ========  ========  ========  ========  =========
 
 The netlist has no buffer trees, so high fan-out and long chains cost more
 there than in the estimate, and synthesis spends any slack the estimate
 leaves on area. The netlist slack therefore moves between runs of small
-changes (from -20.6 ps to 64.4 ps in the last two). The structures below
+changes (from -20.6 ps to 64.4 ps in earlier runs). The structures below
 keep the paths short.
 
 * The grants and the issue run from a local copy of ``lane_event`` that
   toggles with it, and a scrub request is taken from a register.
 * The tracker searches its entries by trees of 2:1 levels, and the fill
-  candidate's fields travel with its search. The decision's count, the
+  candidate's fields travel with its search. The start of a search is
+  compared in two halves, so no index bit reaches every entry. The decision's count, the
   response and the indirect read select entries through one-hot registers,
   and each entry keeps its class one-hot and its match with the queue to be
   marked.

@@ -242,12 +242,26 @@ module vhq_qtab_tracker
     return preferred[TRACK_W] ? preferred : lowest(vector);
   endfunction
 
-  // Entries above an index, or from it on
+  // Entries above an index, or from it on. The index is split in two
+  // halves whose comparisons each reach only the entries of one half.
   function automatic logic [ENTRIES-1:0] above(input logic [TRACK_W-1:0] index,
                                                input logic inclusive);
+    localparam int unsigned HALF_W = TRACK_W / 2;
+    localparam int unsigned PARTS = 1 << HALF_W;
     logic [ENTRIES-1:0] mask;
+    logic [  PARTS-1:0] high_above;
+    logic [  PARTS-1:0] high_equal;
+    logic [  PARTS-1:0] low_above;
+    logic [  PARTS-1:0] low_equal;
+    for (int part = 0; part < PARTS; part++) begin
+      high_above[part] = HALF_W'(part) > index[TRACK_W-1:HALF_W];
+      high_equal[part] = HALF_W'(part) == index[TRACK_W-1:HALF_W];
+      low_above[part]  = HALF_W'(part) > index[HALF_W-1:0];
+      low_equal[part]  = HALF_W'(part) == index[HALF_W-1:0];
+    end
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      mask[entry] = (TRACK_W'(entry) > index) || (inclusive && (TRACK_W'(entry) == index));
+      mask[entry] = high_above[entry/PARTS] || (high_equal[entry/PARTS] &&
+          (low_above[entry%PARTS] || (inclusive && low_equal[entry%PARTS])));
     end
     return mask;
   endfunction
