@@ -9,7 +9,8 @@
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second review of the plan added the cases R2-1 to R2-6. Each row gives
+show. A second review of the plan added the cases R2-1 to R2-6, and a review
+of the revised plan added DR-13 to DR-17. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A
 test named in the last column passes on the design unless the column says
 otherwise, and "not covered" means that no test exists yet.
@@ -127,9 +128,50 @@ The table below holds the cases of the second review that held for the plan.
      - Hundreds of children become eligible at once, and the waiting heap moves one per two cycles, so the choice is late or not the smallest finish.
      - high, WF2Q+ broken
      - A start-ordered tree that keeps the smallest finish of each subtree, with one pipelined descent per choice.
-     - not built yet (heap engines); rule in the interface specification (4.8), planned test ``top_r2_5_mass_eligible``
+     - heap unit tests of mass eligibility (``make test ONLY=heap``); ``top_r2_5_mass_eligible`` and ``top_r2_5_mixed_weight`` fail, because the head-choice loop is not yet closed at the top and WF2Q+ groups are bound only when idle
    * - R2-6
      - One small-frame subscriber among 2,047 large-frame subscribers with 64-byte quanta makes every DWRR walk pass about 2,047 entries, so the port idles.
      - high, rate missed
-     - Entries filed by the round in which they can next send, found with a hierarchical bitmap.
-     - ``dwrr_r2_6_small_among_large`` fails (3,105-cycle turnaround against 12); still open
+     - Entries filed by the round in which they can next send on a two-level round wheel, found with occupancy bitmaps and a priority encoder.
+     - ``dwrr_r2_6_small_among_large`` (6 cycles at worst against 12), ``dwrr_tiny_quantum``; ``top_r2_6_small_among_large`` fails on the group turnaround, not on this case
+
+1.3 Review of the revised plan
+==============================
+
+The table below holds the findings on the revised plan (successor heads,
+mass eligibility and the round wheel).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - Heads of one group are produced one from the other, so with the loop at about 18 cycles one subscriber alone on a 25 Gb/s port settles near 16 Gb/s of 64-byte frames.
+     - high, line rate missed
+     - The head-choice loop closes in 9 cycles (10 for a heap group) with the queue table taken off it (microarchitecture section 3, timing section 2).
+     - ``port_loop``, ``csel_loop`` for the parts; ``top_line_rate_group``, ``top_line_rate_sub``, ``top_line_rate_300`` and ``top_turnaround_latency`` fail, because the loop is not yet closed at the top
+   * - DR-14
+     - A successor chosen by re-inserting the committed head and advancing V is discarded when PFC pauses its class, but nothing is undone.
+     - high, order and membership broken
+     - No successor is promoted. The loop applies every service in decision order in the unit that owns the state and chooses the next head from that state, and look-ahead state is never a committed head.
+     - ``top_dr14_activation``, ``top_dr14_pause``, ``top_dr14_commit``, ``top_pfc_toggle_dwrr``
+   * - DR-15
+     - The waiting heap's finish bound ignored tier, so an excess eligible top was sent before a committed child just reached in the waiting heap.
+     - medium, committed before excess broken
+     - The bound is the smallest (tier, finish), compared in that order.
+     - heap unit tests (``make test ONLY=heap``); tiers at the top wait for the shaper
+   * - DR-16
+     - A DWRR entry filed 143 rounds ahead with a 64-byte quantum is credited 143 x 9,216 bytes after a commit of 9,216-byte quanta.
+     - high, DWRR bound missed
+     - Each entry keeps the quantum it was filed with, so no commit over-credits it. The refile of a group's wheel at the new quantum is not built, so an entry filed far ahead falls behind after a commit that raises quanta.
+     - ``top_dr16_quantum_raise`` fails on the late entry
+   * - DR-17
+     - Rebuilt ring entries have no head length, so they cannot be filed by round after a rebuild.
+     - high, rebuild and DWRR figures missed
+     - A mirrored head-length table read in the rebuild scan.
+     - not covered, the rebuild sequencer is not built
