@@ -221,9 +221,10 @@ restarts at V.
 After a decision the served group cannot be chosen until its update pass
 finishes. The pass re-stamps the served class, chooses the subscriber's next
 head among its classes, moves the subscriber in the group's structure,
-chooses the group's next head and re-stamps the group. The target for the
-whole pass is 10 cycles, so that one group can hold a 25 Gb/s port at line
-rate with 64-byte frames.
+chooses the group's next head and re-stamps the group. One backlogged group,
+or one backlogged subscriber alone in its group, must be decided at the line
+rate of a 25 Gb/s port with 64-byte frames, which is one decision every
+11.42 cycles, in DWRR and in WF2Q+ mode.
 
 4.4 Timing of a decision
 ------------------------
@@ -265,8 +266,16 @@ and then moves to the tail with the remainder. Its deficit is cleared when it
 goes idle. A subscriber is idle when none of its queues has a visible head,
 which includes a queue whose head length is still awaited or which has four
 commands outstanding. A quantum below the frame size delays no decision with
-empty rounds. A quantum of zero is taken as one byte. Heap engines (WF2Q+
-groups) are not built yet, so the group mode field is ignored.
+empty rounds. A quantum of zero is taken as one byte.
+
+A group in WF2Q+ mode is served by a heap engine instead: among its
+backlogged subscribers whose start has reached the group's virtual time at
+the moment of the choice, the one with the smallest (tier, finish) is chosen,
+with the stamps and virtual-time rules of Section 4.2 and subscriber weights
+from the subscriber configuration. A group takes the mode of its active
+configuration row when it is idle, and a group set to WF2Q+ is bound to a
+free engine then. Section 7.8 gives the binding rules, including a group
+that finds no engine free.
 
 4.7 Fairness bounds
 -------------------
@@ -289,8 +298,9 @@ Strict        no frame of a lower class is committed while a higher class of
 4.8 Tiers, gates and heap groups
 --------------------------------
 
-The shaper, the gate unit and the heap engines are not built yet. The rules
-below bind them when they are, and the test plan holds their cases.
+The shaper and the gate unit are not built yet. The rules below bind them
+when they are, and the heap engines now, and the test plan holds their
+cases.
 
 * Committed traffic goes before excess traffic at every level. Each tier has
   its own start test, and an excess child is served only when no servable
