@@ -58,18 +58,25 @@ ps. Areas are in um2 and include the macros.
 Design            Cells    Registers  Macros  Area      WNS       WNS      TNS       Shortest
                                                         estimate  netlist  netlist   period
 ================  =======  =========  ======  ========  ========  =======  ========  ========
-``vhq_ram_1r1w``  15176    469        256     72541     13        238      0         1904
-``vhq_qtab``      113924   15534      1248    359230    4         -261     -56876    (1295)
-``vhq_csel``      46871    7304       208     63993     4         -228     -9165     1299
-``vhq_dwrr``      218064   58401      143     76454     15        -186     -1276     1312
-``vhq_port``      434248   96772      0       70438     5         -19      -19       (1409)
-``vhq_csr``       4731     1206       0       812       733       864      0         558
+``vhq_ram_1r1w``  20165    1705       256     73229     14        119      0         (1904)
+``vhq_qtab``      147500   24492      n/r     364441    0         61       0         (1295)
+``vhq_csel``      86391    14907      n/r     109539    16        -196     -33267    (1299)
+``vhq_dwrr``      167414   36606      345     120205    81        -409     -289062   (1312)
+``vhq_heap``      269722   n/r        180     n/r       31        -244     n/r       n/r
+``vhq_port``      435516   96745      0       70492     7         54       0         (1409)
+``vhq_csr``       4731     1226       0       834       530       407      0         (558)
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
 ``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)
 ================  =======  =========  ======  ========  ========  =======  ========  ========
 
 A shortest period in parentheses was measured before the last changes to
-that unit and was not run again.
+that unit and was not run again. The ``vhq_top`` row is from the top before
+the round wheel, the heap engines and the head-choice loop changes, and was
+not run again. ``n/r`` marks a figure that was not read from its run. The
+``vhq_heap`` row is from the reduced build (128 subscribers, one engine), and
+the ``vhq_dwrr`` row from the engine before its stage-1 plan moved into a
+module of its own. Synthesis spends the slack of the estimate on area, so
+the netlist figures move by up to 300 ps between small RTL changes.
 
 The table below gives the target that measured each row. The shortest
 period comes from the same target with ``TRADEOFF=3`` added. Every design
@@ -84,6 +91,7 @@ Design            Target
 ``vhq_qtab``      ``make synth-unit UNIT=vhq_qtab FLIST=rtl/vhq_qtab.f``
 ``vhq_csel``      ``make synth-unit UNIT=vhq_csel FLIST=rtl/vhq_csel.f``
 ``vhq_dwrr``      ``make synth-unit UNIT=vhq_dwrr FLIST=rtl/vhq_dwrr.f``
+``vhq_heap``      ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
 ``vhq_port``      ``make synth-unit UNIT=vhq_port FLIST=rtl/vhq_port.f``
 ``vhq_csr``       ``make synth-unit UNIT=vhq_csr FLIST=rtl/vhq_regs.f``
 ``vhq_reconf``    ``make synth-unit UNIT=vhq_reconf FLIST=rtl/vhq_regs.f``
@@ -152,22 +160,26 @@ vhq_top         271    ``port_xoff`` (port)                         ``u_port.gro
 1.4 Findings
 ============
 
-No design needs an RTL change to meet the clock at synthesis. The paths
-below are the ones to watch in layout, where the estimate can move by a few
-percent.
+Every unit meets the clock by the layout estimate. The paths below miss on
+the netlist with an ideal clock and are the ones to watch in layout, where
+the estimate can move by a few percent.
 
-* In ``vhq_qtab`` the flags of the head RAM wrappers are ORed over all banks
-  and reach the error queues and the counts capture in the cycle of the
-  read. This is the worst path of the top. A register on the flags before
-  the error merge takes the error queues off the read.
-* In ``vhq_port`` the ready of ``dwrr_port_head`` depends on its payload
-  (range check and pending-update lookup by group). In the top the path
-  starts at the output queue of ``vhq_dwrr`` and crosses both units.
-* In ``vhq_csel`` the class profile is chosen from both banks in the same
-  cycle as the reciprocal multiply.
+* In ``vhq_dwrr`` the next head's tier reaches the stage-5 wheel update
+  (-409 ps).
+* In ``vhq_heap`` one tree-update step holds a row's error correction, the
+  forwarding select and two compare levels (-244 ps).
+* In ``vhq_csel`` the event stream reaches the deferred-list counters
+  through the hazard check and restore grant (-196 ps), and in stage 4 a
+  blocked class's finish reaches the row write through the head choice
+  (-185 ps).
 * Every design has nets over the slew limit (320 ps for cells, 227 ps at
   macro pins) where buffer trees are left to placement. Placement must
   repair them.
+
+The earlier findings are resolved: the queue table registers its head-RAM
+flags before the error merge, the port stage buffers group records so that
+its ready no longer depends on the record, and the class selector selects
+its class profile in stage 1, ahead of the multiply.
 
 2 Head-choice loop
 ==================
