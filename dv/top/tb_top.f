@@ -6,4 +6,6 @@ dv/top/vhq_tb_qm.sv
 dv/top/vhq_tb_mac.sv
 dv/top/vhq_tb_axi.sv
 +incdir+dv/top
+rtl/chk/vhq_succ_chk.sv
+dv/top/vhq_top_bind.sv
 dv/top/tb_top.sv
