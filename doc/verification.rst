@@ -480,25 +480,51 @@ Test                                Result    Failing check
 ``top_r2_6_small_among_large``      fail      22.0 cycles between the small sender's
                                               frames against 11.42 (the group's
                                               turnaround), other ports 11.0
-``top_uc1_mixed``                   fail      heap engines not built: WF2Q+ groups are
-                                              served by DWRR
-``top_r2_5_mass_eligible``          fail      22.0 cycles per decision against 11.42
-``top_r2_5_mixed_weight``           fail      heap engines not built: replay and
-                                              fluid bound
-``top_heap_back_to_back``           fail      heap engines not built: 22.0 cycles
-                                              per decision, replay and fluid bound
-``top_heap_weight_change``          fail      heap engines not built: share 0.240
-                                              against 0.333
-``top_heap_ninth_group``            fail      no status bit named for a refused move,
-                                              WF2Q+ groups served by DWRR
+``top_uc1_mixed``                   fail      2.010 cycles per decision against 2.00,
+                                              one class-order error in a DWRR group
+``top_r2_5_mass_eligible``          fail      18.0 cycles per decision against 11.42
+``top_r2_5_mixed_weight``           pass      no WF2Q+ order violation
+``top_heap_back_to_back``           fail      20.9 cycles per decision against 11.42,
+                                              no WF2Q+ order violation
+``top_heap_weight_change``          pass      share 0.3335 against 0.333
+``top_heap_ninth_group``            fail      no status bit named for a refused move
 ==================================  ========  =========================================
 
 No test yet covers the units that are not built or not wired at the top:
 shaping, time-aware gates, statistics counters and the repair of RAM errors
-under traffic (use case 2). The WF2Q+ tests run, and fail, while the heap
-engines are not built. The checks of the
-reference model do not depend on them, so the same tests extend to those
-units once they are enabled by configuration.
+under traffic (use case 2). The checks of the reference model do not depend
+on them, so the same tests extend to those units once they are enabled by
+configuration. The top-level testbench also binds the head-choice loop
+checker (``rtl/chk/vhq_succ_chk.sv``), which asserts one loop pass per
+group, at most two passes per group, views in decision order, and that every
+decided head is the head its group's last record returned.
+
+5.1 Proofs
+==========
+
+The proofs below run in ``make formal``. Each runs on its unit, or on a
+module of it, at a small size. The DWRR and heap proofs use a behavioural RAM
+model with the wrapper's timing and no error correction.
+
+===========================  =======================================  ======================
+Proof                        Property                                 Depth
+===========================  =======================================  ======================
+``qtab/tracker_match``       every response is matched to an          unbounded (induction)
+                             outstanding dequeue of its tag and
+                             queue, or logged as unmatched
+``qtab/tracker_count``       at most four dequeues of one queue in    16 cycles from reset
+                             flight
+``dwrr/dwrr_member``         each subscriber at most once in its      20 cycles from reset
+                             group's wheel or as its head, exactly
+                             once while active (four subscribers)
+``heap/heap_order``          heap order at every level (21 entries)   11 cycles from reset
+``heap/heap_member``         each child exactly once in its heaps     24 cycles from reset
+                             while active (21 entries)
+===========================  =======================================  ======================
+
+The queue table's unit tests also include ``qtab_errlog_flood``, which loses
+error records to full queues and checks the count of lost records exactly
+and at saturation.
 
 4.1 Planned cases for units not built
 =====================================
