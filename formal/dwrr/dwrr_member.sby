@@ -3,7 +3,7 @@
 # Single wheel membership of every subscriber, four-subscriber engine
 # =============================================================================
 # Bounded proof of depth 20 from reset, with four subscribers in one group.
-# The RAMs are the behavioural model of formal/dwrr (cleared at reset, no
+# The RAMs are the behavioural model of formal/common (cleared at reset, no
 # error correction), so the engine is ready four cycles after reset, and the
 # 16 cycles left hold about three operations of six cycles.
 
@@ -23,7 +23,7 @@ opt_clean
 
 [files]
 rtl/vhq_pkg.sv
-formal/dwrr/vhq_ram_1r1w_fv.sv
+formal/common/vhq_ram_1r1w_fv.sv
 rtl/vhq_dwrr_pkg.sv
 rtl/vhq_dwrr_free.sv
 rtl/vhq_dwrr_outq.sv

@@ -2,7 +2,7 @@
 # heap_member.sby
 # Single membership of every child, 21-entry engine
 # =============================================================================
-# Bounded proof of depth 24 from reset. The RAMs are the model of formal/heap
+# Bounded proof of depth 24 from reset. The RAMs are the model of formal/common
 # (cleared at reset, no error correction). The binding sweep ends eight
 # cycles after reset, and the 16 cycles left hold about six records or
 # deletions.
@@ -22,7 +22,7 @@ prep -top vhq_heap_formal
 rtl/vhq_pkg.sv
 rtl/vhq_stamp_pkg.sv
 rtl/vhq_heap_pkg.sv
-formal/heap/vhq_ram_1r1w_fv.sv
+formal/common/vhq_ram_1r1w_fv.sv
 rtl/vhq_heap_tree.sv
 rtl/vhq_heap_free.sv
 rtl/vhq_heap_choose.sv

@@ -2,7 +2,7 @@
 # heap_order.sby
 # Heap order at every level of the 21-entry tree
 # =============================================================================
-# Bounded proof of depth 11 from reset. The RAMs are the model of formal/heap
+# Bounded proof of depth 11 from reset. The RAMs are the model of formal/common
 # (cleared at reset, no error correction), so passes may start four cycles
 # after reset, and the 7 cycles left hold up to 7 passes, one a cycle, each
 # overlapping the next.
@@ -22,6 +22,6 @@ prep -top vhq_heap_tree_formal
 rtl/vhq_pkg.sv
 rtl/vhq_stamp_pkg.sv
 rtl/vhq_heap_pkg.sv
-formal/heap/vhq_ram_1r1w_fv.sv
+formal/common/vhq_ram_1r1w_fv.sv
 rtl/vhq_heap_tree.sv
 formal/heap/vhq_heap_tree_formal.sv
