@@ -26,14 +26,14 @@ ELAB_BUILDS := $(BUILDS) reduced tiny
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# Each dv/<area>/tests.mk adds names to TESTS and sets NAME_F, NAME_TOP,
+# Each dv/<area>/tests*.mk adds names to TESTS and sets NAME_F, NAME_TOP,
 # NAME_SEEDS and NAME_ARGS; ONLY=csel runs the tests whose names start with
 # csel_. dv/known_failures.txt lists tests that fail today
 # and are tracked in the known-issues list; they are run and reported but do
 # not fail the target.
 
 TESTS :=
-include $(sort $(wildcard dv/*/tests.mk))
+include $(sort $(wildcard dv/*/tests*.mk))
 ifdef ONLY
 TESTS := $(filter $(addsuffix _%,$(ONLY)),$(TESTS))
 endif

@@ -75,6 +75,23 @@ Offset   Name                Access  Reset         Meaning
 =======  ==================  ======  ============  ================================
 
 ``IND_DATA[n]`` is at offset 0x100 + 4n and holds row bits 32n + 31 to 32n.
+
+Offsets 0x200 to 0x3FF are decoded by the units, each in its own range, as
+the table below shows. Their registers are listed with each unit. An offset
+in a range that names no register, or in the range of a unit that is not in
+the build, is unmapped.
+
+=============  ============================================  ===============
+Offsets        Unit                                          Section
+=============  ============================================  ===============
+0x200–0x23F    statistics                                    7.13
+0x240–0x2BF    gates                                         7.11
+0x2C0–0x2FF    shaper                                        7.12
+0x300–0x37F    integrity                                     7.10
+0x380–0x3BF    group modes and heap engines                  7.8
+0x3C0–0x3FF    decision path                                 none yet
+=============  ============================================  ===============
+
 Every other offset in 0x000 to 0xFFFF is unmapped.
 
 7.3 Register fields
@@ -115,7 +132,23 @@ Bits   Cause                Reset  Set when
 1      ``ERRLOG_OVERFLOW``  0      a record is lost and counted as an overflow
 2      ``COMMIT_DONE``      0      a commit finishes its copy (Section 7.6)
 3      ``COMMIT_REFUSED``   0      a commit is refused (Section 7.6)
+4      ``CORRECTED``        0      a RAM row was corrected (Section 7.10)
+5      ``UNCORRECTED``      0      a RAM row could not be corrected
+6      ``AUDIT``            0      the auditor found a fault
+7      ``WATCHDOG``         0      a node waited past the watchdog limit
+8      ``PROTOCOL``         0      a queue-manager response was unmatched or
+                                   missing
+9      ``REBUILT``          0      a quarantined group was rebuilt
+10     ``GATE_SWITCH``      0      a new gate list took over (Section 7.11)
+11     ``GATE_ERROR``       0      a gate list could not be used
+12     ``SHAPER``           0      a shaper event (Section 7.12)
+13     ``MODE_MOVED``       0      a group changed discipline (Section 7.8)
+14     ``MODE_REFUSED``     0      a move to WF2Q+ found no free engine
+15     ``STATS``            0      a statistics row was cleared after an error
 =====  ===================  =====  ================================================
+
+Causes 4 to 15 are raised by the units that own them. A cause whose unit is
+not in the build is never set.
 
 ``COMMIT`` (0x014)
 
@@ -268,8 +301,27 @@ current access. The rules below complete this.
 Tables 0 to 7 are the configuration banks. Tables 0 to 3 are the shadow bank,
 which software writes and which a commit makes active. Tables 4 to 7 are the
 active bank as the scheduler sees it, and are read only. Tables 8 to 14
-belong to other units and are described with them. Table ids 15 to 31 have
-no unit and fail at once with ``ERROR``.
+belong to other units and are described with them, and so do tables 15 to
+25, listed below. An access to a table of a unit that is not in the build
+times out (Section 7.4). Table ids 26 to 31 have no unit and fail at once
+with ``ERROR``.
+
+====  ======================  ======================================  =======
+Id    Name                    Unit                                    Section
+====  ======================  ======================================  =======
+15    ``SHAPER_PROF``         shaper, shadow profiles                 7.12
+16    ``SHAPER_PROF_ACT``     shaper, active profiles                 7.12
+17    ``SHAPER_STATE``        shaper, bucket state                    7.12
+18    ``GATE_LIST``           gates, shadow lists                     7.11
+19    ``GATE_LIST_ACT``       gates, running lists                    7.11
+20    ``GATE_PORT``           gates, per-port times                   7.11
+21    ``STATS``               statistics counters                     7.13
+22    ``HEAD_LENGTH``         integrity, head-length mirror           7.10
+23    ``INTEG``               integrity, location bits                7.10
+24    ``HEAP_BIND``           engine binding                          7.8
+25    ``HEAP``                heap engine rows                        7.8
+====  ======================  ======================================  =======
+
 
 The table below lists the configuration tables. ``NUM_GROUPS`` is
 ``NUM_PORTS * GROUPS_PER_PORT``.
@@ -421,6 +473,10 @@ Code   Source          Unit
 4      ``RECONF``      configuration banks
 5      ``CSR``         register file
 6      ``HEAP``        heap engines (``INDEX`` bits 13:11 give the engine)
+7      ``SHAPER``      shaper
+8      ``GATE``        gates
+9      ``STATS``       statistics
+10     ``INTEG``       integrity unit
 =====  ==============  ================================================
 
 Each heap engine has a holding register of its own, and so does the engine
@@ -443,6 +499,16 @@ Code   Cause                 Meaning
 10     ``GROUP_EVENT``       a group record out of order in the port stage
 11     ``NO_ENGINE``         a WF2Q+ group found no free heap engine
                              (Section 7.8)
+12     ``AUDIT``             the auditor found a fault (Section 7.10)
+13     ``WATCHDOG``          a node waited past the watchdog limit
+14     ``REBUILD``           a group was quarantined and rebuilt
+15     ``RAM_REPAIRED``      a RAM row was repaired from its other copy
+18     ``MOVE_REFUSED``      a mode move was refused (Section 7.8)
+19     ``MIGRATION``         a migration event (Section 7.8)
+21     ``GATE_LIST``         a gate list could not be used (Section 7.11)
+22     ``GATE_FIT``          a gated head did not fit its window
+24     ``SHAPER_WHEEL``      a shaper wheel event (Section 7.12)
+27     ``STATS_CLEARED``     a statistics row was cleared (Section 7.13)
 =====  ====================  ==============================================
 
 For source ``RECONF``, ``RAM`` bits 1:0 give the table (0 ``SUB_CFG``, 1

@@ -61,7 +61,11 @@ module vhq_csr
     input  logic                      errlog_csr_irq_error,
     input  logic                      errlog_csr_irq_overflow,
     output logic                      csr_errlog_pop,
-    output logic                      csr_errlog_clear_overflow
+    output logic                      csr_errlog_clear_overflow,
+    // registers decoded by the units, and their interrupt causes
+    output unit_reg_req_t             csr_unit_reg,
+    input  unit_reg_rsp_t             unit_csr_reg,
+    input  logic     [IRQ_CAUSES-1:0] unit_csr_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -86,12 +90,13 @@ module vhq_csr
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_CMD = 16'h0084;
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_STALE = 16'h0088;
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_DATA = 16'h0100;
+  localparam logic [AXI_ADDR_W-1:0] ADDR_UNIT = 16'h0200;
 
   localparam logic [AXI_DATA_W-1:0] ID_VALUE = 32'h5648_5101;
 
   localparam int unsigned WORD_SEL_W = $clog2(IND_WORDS);
   localparam int unsigned IND_DATA_SPAN = IND_WORDS * AXI_DATA_W / 8;
-  localparam int unsigned IRQ_CAUSES = 4;
+  localparam int unsigned UNIT_SPAN = 4 << UNIT_REG_W;
   localparam int unsigned IND_TIMER_W = 8;
   localparam int unsigned TABLE_W = $bits(table_e);
   localparam int unsigned COUNT_W = 16;
@@ -115,21 +120,19 @@ module vhq_csr
     REG_IND_ADDR,
     REG_IND_CMD,
     REG_IND_STALE,
-    REG_IND_DATA
+    REG_IND_DATA,
+    REG_UNIT
   } reg_e;
 
-  // Interrupt cause bits
-  typedef struct packed {
-    logic commit_refused;
-    logic commit_done;
-    logic errlog_overflow;
-    logic error;
-  } irq_bits_t;
+  typedef logic [IRQ_CAUSES-1:0] irq_bits_t;
 
   // Bits [1:0] of an address are ignored
   function automatic reg_e decode(input logic [AXI_ADDR_W-1:2] address);
     logic [AXI_ADDR_W-1:0] word;
     word = {address, 2'b00};
+    if (word >= ADDR_UNIT && word < ADDR_UNIT + AXI_ADDR_W'(UNIT_SPAN)) begin
+      return REG_UNIT;
+    end
     if (word >= ADDR_IND_DATA && word < ADDR_IND_DATA + AXI_ADDR_W'(IND_DATA_SPAN)) begin
       return REG_IND_DATA;
     end
@@ -242,7 +245,8 @@ module vhq_csr
       w_strb_q <= s_axi_wstrb;
     end
     if (write_fire) begin
-      b_resp_q <= (write_reg == REG_NONE) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      b_resp_q <= (write_reg == REG_NONE || (write_reg == REG_UNIT && !unit_csr_reg.write_hit)) ?
+          AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end
 
@@ -350,10 +354,13 @@ module vhq_csr
   irq_bits_t irq_raise;
   irq_bits_t irq_clear;
 
-  assign irq_raise.error = errlog_csr_irq_error;
-  assign irq_raise.errlog_overflow = errlog_csr_irq_overflow;
-  assign irq_raise.commit_done = reconf_csr_commit_done;
-  assign irq_raise.commit_refused = reconf_csr_commit_refused;
+  always_comb begin
+    irq_raise                      = unit_csr_irq;
+    irq_raise[IRQ_CAUSE_ERROR]           = errlog_csr_irq_error;
+    irq_raise[IRQ_CAUSE_ERRLOG_OVERFLOW] = errlog_csr_irq_overflow;
+    irq_raise[IRQ_CAUSE_COMMIT_DONE]     = reconf_csr_commit_done;
+    irq_raise[IRQ_CAUSE_COMMIT_REFUSED]  = reconf_csr_commit_refused;
+  end
   assign irq_clear = write_irq_status ? irq_bits_t'(write_bits[IRQ_CAUSES-1:0]) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -568,6 +575,7 @@ module vhq_csr
       REG_IND_STALE:      read_data[COUNT_W-1:0] = ind_stale_q;
       REG_ERRLOG_DROPPED: read_data[COUNT_W-1:0] = err_dropped_count;
       REG_IND_DATA:       read_data = ind_data_q[read_word];
+      REG_UNIT:           read_data = unit_csr_reg.read_data;
       default:            read_data = '0;
     endcase
   end
@@ -597,9 +605,22 @@ module vhq_csr
     end
     if (ar_held_q) begin
       r_data_q <= read_data;
-      r_resp_q <= (read_reg == REG_NONE) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      r_resp_q <= (read_reg == REG_NONE || (read_reg == REG_UNIT && !unit_csr_reg.read_hit)) ?
+          AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Unit register window
+  // ---------------------------------------------------------------------------
+  // A unit sees a write in the cycle it fires and decodes a read address
+  // while the read is held, answering in the same cycle.
+
+  assign csr_unit_reg.write_valid = write_fire && (write_reg == REG_UNIT);
+  assign csr_unit_reg.write_addr  = aw_addr_q[2+:UNIT_REG_W];
+  assign csr_unit_reg.write_data  = w_data_q;
+  assign csr_unit_reg.write_strb  = w_strb_q;
+  assign csr_unit_reg.read_addr   = ar_addr_q[2+:UNIT_REG_W];
 
   assign s_axi_rvalid = r_valid_q;
   assign s_axi_rdata  = r_data_q;

@@ -116,13 +116,6 @@ package vhq_heap_pkg;
   localparam int unsigned MAP_W = $bits(heap_map_t);
 
   // ---------------------------------------------------------------------------
-  // Error source
-  // ---------------------------------------------------------------------------
-
-  // Heap engines report as source 6 until the shared package names it.
-  localparam err_source_e SRC_HEAP = err_source_e'(4'd6);
-
-  // ---------------------------------------------------------------------------
   // Key order
   // ---------------------------------------------------------------------------
   // Ties keep the left operand, so every minimum below is deterministic.

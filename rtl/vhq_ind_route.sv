@@ -7,7 +7,7 @@ module vhq_ind_route
   import vhq_pkg::*;
 #(
     parameter int unsigned IND_TAG_W = 4,
-    localparam int unsigned DROP_W = 3
+    localparam int unsigned DROP_W = 4
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -39,20 +39,45 @@ module vhq_ind_route
     // configuration banks
     output logic                     csr_reconf_ind_valid,
     input  logic                     reconf_csr_ind_valid,
-    input  ind_rsp_t                 reconf_csr_ind
+    input  ind_rsp_t                 reconf_csr_ind,
+    // shaper
+    output logic                     csr_shaper_ind_valid,
+    input  logic                     shaper_csr_ind_valid,
+    input  ind_rsp_t                 shaper_csr_ind,
+    // gates
+    output logic                     csr_gate_ind_valid,
+    input  logic                     gate_csr_ind_valid,
+    input  ind_rsp_t                 gate_csr_ind,
+    // statistics
+    output logic                     csr_stats_ind_valid,
+    input  logic                     stats_csr_ind_valid,
+    input  ind_rsp_t                 stats_csr_ind,
+    // integrity
+    output logic                     csr_integ_ind_valid,
+    input  logic                     integ_csr_ind_valid,
+    input  ind_rsp_t                 integ_csr_ind,
+    // heap engines and their binding
+    output logic                     csr_mode_ind_valid,
+    input  logic                     mode_csr_ind_valid,
+    input  ind_rsp_t                 mode_csr_ind
 );
 
-  // Five units, and the error answer for a table that no unit holds
-  typedef enum logic [2:0] {
+  // Ten units, and the error answer for a table that no unit holds
+  typedef enum logic [3:0] {
     UNIT_QTAB,
     UNIT_CSEL,
     UNIT_DWRR,
     UNIT_PORT,
     UNIT_RECONF,
+    UNIT_SHAPER,
+    UNIT_GATE,
+    UNIT_STATS,
+    UNIT_INTEG,
+    UNIT_MODE,
     UNIT_NONE
   } unit_e;
 
-  localparam int unsigned UNITS = 6;
+  localparam int unsigned UNITS = 11;
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -94,6 +119,11 @@ module vhq_ind_route
       TBL_CLASS_ROW: request_unit = UNIT_CSEL;
       TBL_RING: request_unit = UNIT_DWRR;
       TBL_GROUP_STATE: request_unit = UNIT_PORT;
+      TBL_SHAPER_PROF, TBL_SHAPER_PROF_ACT, TBL_SHAPER_STATE: request_unit = UNIT_SHAPER;
+      TBL_GATE_LIST, TBL_GATE_LIST_ACT, TBL_GATE_PORT: request_unit = UNIT_GATE;
+      TBL_STATS: request_unit = UNIT_STATS;
+      TBL_HEAD_LENGTH, TBL_INTEG: request_unit = UNIT_INTEG;
+      TBL_HEAP_BIND, TBL_HEAP: request_unit = UNIT_MODE;
       default: request_unit = UNIT_NONE;
     endcase
   end
@@ -121,6 +151,11 @@ module vhq_ind_route
   assign csr_dwrr_ind_valid   = send_onehot[UNIT_DWRR];
   assign csr_port_ind_valid   = send_onehot[UNIT_PORT];
   assign csr_reconf_ind_valid = send_onehot[UNIT_RECONF];
+  assign csr_shaper_ind_valid = send_onehot[UNIT_SHAPER];
+  assign csr_gate_ind_valid   = send_onehot[UNIT_GATE];
+  assign csr_stats_ind_valid  = send_onehot[UNIT_STATS];
+  assign csr_integ_ind_valid  = send_onehot[UNIT_INTEG];
+  assign csr_mode_ind_valid   = send_onehot[UNIT_MODE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,6 +229,11 @@ module vhq_ind_route
   assign rsp_valid[UNIT_DWRR]   = dwrr_csr_ind_valid;
   assign rsp_valid[UNIT_PORT]   = port_csr_ind_valid;
   assign rsp_valid[UNIT_RECONF] = reconf_csr_ind_valid;
+  assign rsp_valid[UNIT_SHAPER] = shaper_csr_ind_valid;
+  assign rsp_valid[UNIT_GATE]   = gate_csr_ind_valid;
+  assign rsp_valid[UNIT_STATS]  = stats_csr_ind_valid;
+  assign rsp_valid[UNIT_INTEG]  = integ_csr_ind_valid;
+  assign rsp_valid[UNIT_MODE]   = mode_csr_ind_valid;
   assign rsp_valid[UNIT_NONE]   = none_valid_q;
 
   assign rsp[UNIT_QTAB]         = qtab_csr_ind;
@@ -201,6 +241,11 @@ module vhq_ind_route
   assign rsp[UNIT_DWRR]         = dwrr_csr_ind;
   assign rsp[UNIT_PORT]         = port_csr_ind;
   assign rsp[UNIT_RECONF]       = reconf_csr_ind;
+  assign rsp[UNIT_SHAPER]       = shaper_csr_ind;
+  assign rsp[UNIT_GATE]         = gate_csr_ind;
+  assign rsp[UNIT_STATS]        = stats_csr_ind;
+  assign rsp[UNIT_INTEG]        = integ_csr_ind;
+  assign rsp[UNIT_MODE]         = mode_csr_ind;
   assign rsp[UNIT_NONE]         = '{error: 1'b1, data: '0};
 
   // One answer per cycle goes on, that of the unit sent to last when it is

@@ -314,7 +314,18 @@ package vhq_pkg;
     TBL_TRACKER       = 5'd11,
     TBL_CLASS_ROW     = 5'd12,
     TBL_RING          = 5'd13,
-    TBL_GROUP_STATE   = 5'd14
+    TBL_GROUP_STATE   = 5'd14,
+    TBL_SHAPER_PROF   = 5'd15,
+    TBL_SHAPER_PROF_ACT = 5'd16,
+    TBL_SHAPER_STATE  = 5'd17,
+    TBL_GATE_LIST     = 5'd18,
+    TBL_GATE_LIST_ACT = 5'd19,
+    TBL_GATE_PORT     = 5'd20,
+    TBL_STATS         = 5'd21,
+    TBL_HEAD_LENGTH   = 5'd22,
+    TBL_INTEG         = 5'd23,
+    TBL_HEAP_BIND     = 5'd24,
+    TBL_HEAP          = 5'd25
   } table_e;
 
   typedef struct packed {
@@ -344,7 +355,17 @@ package vhq_pkg;
     ERR_RSP_LENGTH      = 5'd8,
     ERR_QUEUE_RANGE     = 5'd9,
     ERR_GROUP_EVENT     = 5'd10,
-    ERR_NO_ENGINE       = 5'd11
+    ERR_NO_ENGINE       = 5'd11,
+    ERR_AUDIT           = 5'd12,
+    ERR_WATCHDOG        = 5'd13,
+    ERR_REBUILD         = 5'd14,
+    ERR_RAM_REPAIRED    = 5'd15,
+    ERR_MOVE_REFUSED    = 5'd18,
+    ERR_MIGRATION       = 5'd19,
+    ERR_GATE_LIST       = 5'd21,
+    ERR_GATE_FIT        = 5'd22,
+    ERR_SHAPER_WHEEL    = 5'd24,
+    ERR_STATS_CLEARED   = 5'd27
   } err_cause_e;
 
   typedef enum logic [3:0] {
@@ -353,7 +374,12 @@ package vhq_pkg;
     SRC_DWRR   = 4'd2,
     SRC_PORT   = 4'd3,
     SRC_RECONF = 4'd4,
-    SRC_CSR    = 4'd5
+    SRC_CSR    = 4'd5,
+    SRC_HEAP   = 4'd6,
+    SRC_SHAPER = 4'd7,
+    SRC_GATE   = 4'd8,
+    SRC_STATS  = 4'd9,
+    SRC_INTEG  = 4'd10
   } err_source_e;
 
   typedef struct packed {
@@ -367,7 +393,73 @@ package vhq_pkg;
   // on ERR_BIND with the code of SRC_RECONF
   localparam int unsigned ERR_HEAP_FIRST = 6;
   localparam int unsigned ERR_BIND = ERR_HEAP_FIRST + HEAPS_MAX;
-  localparam int unsigned ERR_SOURCES = ERR_BIND + 1;
+  localparam int unsigned ERR_SHAPER = ERR_BIND + 1;
+  localparam int unsigned ERR_GATE = ERR_BIND + 2;
+  localparam int unsigned ERR_STATS = ERR_BIND + 3;
+  localparam int unsigned ERR_INTEG = ERR_BIND + 4;
+  localparam int unsigned ERR_SOURCES = ERR_BIND + 5;
+
+  // ---------------------------------------------------------------------------
+  // Unit register window
+  // ---------------------------------------------------------------------------
+  // Offsets 0x200 to 0x3FF are decoded by the units that own them. The word
+  // index below is (offset - 0x200) / 4.
+
+  localparam int unsigned UNIT_REG_W = 7;
+  localparam logic [UNIT_REG_W-1:0] UREG_STATS_BASE = 7'd0;
+  localparam logic [UNIT_REG_W-1:0] UREG_GATE_BASE = 7'd16;
+  localparam logic [UNIT_REG_W-1:0] UREG_SHAPER_BASE = 7'd48;
+  localparam logic [UNIT_REG_W-1:0] UREG_INTEG_BASE = 7'd64;
+  localparam logic [UNIT_REG_W-1:0] UREG_MODE_BASE = 7'd96;
+  localparam logic [UNIT_REG_W-1:0] UREG_LOOP_BASE = 7'd112;
+
+  typedef struct packed {
+    logic                    write_valid;
+    logic [UNIT_REG_W-1:0]   write_addr;
+    logic [AXI_DATA_W-1:0]   write_data;
+    logic [AXI_DATA_W/8-1:0] write_strb;
+    logic [UNIT_REG_W-1:0]   read_addr;
+  } unit_reg_req_t;
+
+  // Every field is a function of the request in the same cycle, and zero
+  // outside the unit's own words, so the answers of all units are ORed.
+  typedef struct packed {
+    logic                  write_hit;
+    logic                  read_hit;
+    logic [AXI_DATA_W-1:0] read_data;
+  } unit_reg_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Interrupt causes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned IRQ_CAUSES = 16;
+  localparam int unsigned IRQ_CAUSE_ERROR = 0;
+  localparam int unsigned IRQ_CAUSE_ERRLOG_OVERFLOW = 1;
+  localparam int unsigned IRQ_CAUSE_COMMIT_DONE = 2;
+  localparam int unsigned IRQ_CAUSE_COMMIT_REFUSED = 3;
+  localparam int unsigned IRQ_CAUSE_CORRECTED = 4;
+  localparam int unsigned IRQ_CAUSE_UNCORRECTED = 5;
+  localparam int unsigned IRQ_CAUSE_AUDIT = 6;
+  localparam int unsigned IRQ_CAUSE_WATCHDOG = 7;
+  localparam int unsigned IRQ_CAUSE_PROTOCOL = 8;
+  localparam int unsigned IRQ_CAUSE_REBUILT = 9;
+  localparam int unsigned IRQ_CAUSE_GATE_SWITCH = 10;
+  localparam int unsigned IRQ_CAUSE_GATE_ERROR = 11;
+  localparam int unsigned IRQ_CAUSE_SHAPER = 12;
+  localparam int unsigned IRQ_CAUSE_MODE_MOVED = 13;
+  localparam int unsigned IRQ_CAUSE_MODE_REFUSED = 14;
+  localparam int unsigned IRQ_CAUSE_STATS = 15;
+  localparam int unsigned IRQ_CAUSE_UNIT_FIRST = IRQ_CAUSE_CORRECTED;
+
+  // ---------------------------------------------------------------------------
+  // Statistics charge
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    logic [LEN_W-1:0]   length;
+  } stats_charge_t;
 
   // ---------------------------------------------------------------------------
   // Wrap-safe stamp arithmetic

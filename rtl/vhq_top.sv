@@ -67,7 +67,7 @@ module vhq_top
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
   localparam int unsigned IND_TAG_W  = 4;
-  localparam int unsigned IND_DROP_W = 3;
+  localparam int unsigned IND_DROP_W = 4;
   localparam int unsigned HEAP_COUNT_W = vhq_heap_pkg::COUNT_W;
 
   // ---------------------------------------------------------------------------
@@ -205,6 +205,37 @@ module vhq_top
   logic     [GROUP_W-1:0]         reconf_bind_cfg_group;
   group_mode_e                    reconf_bind_cfg_mode;
   logic     [15:0]                bind_refused_count;
+
+  // Unit registers, tables and interrupt causes
+  unit_reg_req_t                  csr_unit_reg;
+  unit_reg_rsp_t                  unit_csr_reg;
+  logic     [IRQ_CAUSES-1:0]      unit_csr_irq;
+  logic                           csr_shaper_ind_valid;
+  logic                           shaper_csr_ind_valid;
+  ind_rsp_t                       shaper_csr_ind;
+  logic                           csr_gate_ind_valid;
+  logic                           gate_csr_ind_valid;
+  ind_rsp_t                       gate_csr_ind;
+  logic                           csr_stats_ind_valid;
+  logic                           stats_csr_ind_valid;
+  ind_rsp_t                       stats_csr_ind;
+  logic                           csr_integ_ind_valid;
+  logic                           integ_csr_ind_valid;
+  ind_rsp_t                       integ_csr_ind;
+  logic                           csr_mode_ind_valid;
+  logic                           mode_csr_ind_valid;
+  ind_rsp_t                       mode_csr_ind;
+  unit_reg_rsp_t                  stats_csr_reg;
+  unit_reg_rsp_t                  gate_csr_reg;
+  unit_reg_rsp_t                  shaper_csr_reg;
+  unit_reg_rsp_t                  integ_csr_reg;
+  unit_reg_rsp_t                  mode_csr_reg;
+  unit_reg_rsp_t                  loop_csr_reg;
+  logic     [IRQ_CAUSES-1:0]      stats_csr_irq;
+  logic     [IRQ_CAUSES-1:0]      gate_csr_irq;
+  logic     [IRQ_CAUSES-1:0]      shaper_csr_irq;
+  logic     [IRQ_CAUSES-1:0]      integ_csr_irq;
+  logic     [IRQ_CAUSES-1:0]      mode_csr_irq;
 
   // ---------------------------------------------------------------------------
   // Queue table
@@ -612,7 +643,22 @@ module vhq_top
     .port_csr_ind        (port_csr_ind),
     .csr_reconf_ind_valid(csr_reconf_ind_valid),
     .reconf_csr_ind_valid(reconf_csr_ind_valid),
-    .reconf_csr_ind      (reconf_csr_ind)
+    .reconf_csr_ind      (reconf_csr_ind),
+    .csr_shaper_ind_valid(csr_shaper_ind_valid),
+    .shaper_csr_ind_valid(shaper_csr_ind_valid),
+    .shaper_csr_ind      (shaper_csr_ind),
+    .csr_gate_ind_valid  (csr_gate_ind_valid),
+    .gate_csr_ind_valid  (gate_csr_ind_valid),
+    .gate_csr_ind        (gate_csr_ind),
+    .csr_stats_ind_valid (csr_stats_ind_valid),
+    .stats_csr_ind_valid (stats_csr_ind_valid),
+    .stats_csr_ind       (stats_csr_ind),
+    .csr_integ_ind_valid (csr_integ_ind_valid),
+    .integ_csr_ind_valid (integ_csr_ind_valid),
+    .integ_csr_ind       (integ_csr_ind),
+    .csr_mode_ind_valid  (csr_mode_ind_valid),
+    .mode_csr_ind_valid  (mode_csr_ind_valid),
+    .mode_csr_ind        (mode_csr_ind)
   );
 
   // ---------------------------------------------------------------------------
@@ -689,7 +735,65 @@ module vhq_top
     .errlog_csr_irq_error     (errlog_csr_irq_error),
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
-    .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
+    .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+    .csr_unit_reg             (csr_unit_reg),
+    .unit_csr_reg             (unit_csr_reg),
+    .unit_csr_irq             (unit_csr_irq)
   );
+
+  assign unit_csr_reg = stats_csr_reg | gate_csr_reg | shaper_csr_reg | integ_csr_reg |
+      mode_csr_reg | loop_csr_reg;
+  assign unit_csr_irq = stats_csr_irq | gate_csr_irq | shaper_csr_irq | integ_csr_irq |
+      mode_csr_irq;
+
+  // ---------------------------------------------------------------------------
+  // Units not in this build
+  // ---------------------------------------------------------------------------
+
+  // Statistics
+  assign stats_csr_reg       = '0;
+  assign stats_csr_irq       = '0;
+  assign stats_csr_ind_valid = 1'b0;
+  assign stats_csr_ind       = '0;
+  assign err_valid[ERR_STATS] = 1'b0;
+  assign err_rec[ERR_STATS]   = '0;
+
+  // Gates
+  assign gate_csr_reg       = '0;
+  assign gate_csr_irq       = '0;
+  assign gate_csr_ind_valid = 1'b0;
+  assign gate_csr_ind       = '0;
+  assign err_valid[ERR_GATE] = 1'b0;
+  assign err_rec[ERR_GATE]   = '0;
+
+  // Shaper
+  assign shaper_csr_reg       = '0;
+  assign shaper_csr_irq       = '0;
+  assign shaper_csr_ind_valid = 1'b0;
+  assign shaper_csr_ind       = '0;
+  assign err_valid[ERR_SHAPER] = 1'b0;
+  assign err_rec[ERR_SHAPER]   = '0;
+
+  // Integrity
+  assign integ_csr_reg       = '0;
+  assign integ_csr_irq       = '0;
+  assign integ_csr_ind_valid = 1'b0;
+  assign integ_csr_ind       = '0;
+  assign err_valid[ERR_INTEG] = 1'b0;
+  assign err_rec[ERR_INTEG]   = '0;
+
+  // Heap engine tables and mode policy
+  assign mode_csr_reg       = '0;
+  assign mode_csr_irq       = '0;
+  assign mode_csr_ind_valid = 1'b0;
+  assign mode_csr_ind       = '0;
+
+  // Decision path
+  assign loop_csr_reg = '0;
+
+  logic unused_unit_requests;
+
+  assign unused_unit_requests = ^{csr_unit_reg, csr_shaper_ind_valid, csr_gate_ind_valid, csr_stats_ind_valid,
+                                  csr_integ_ind_valid, csr_mode_ind_valid};
 
 endmodule

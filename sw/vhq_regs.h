@@ -63,7 +63,19 @@
 #define VHQ_IRQ_ERRLOG_OVERFLOW          (1u << 1)
 #define VHQ_IRQ_COMMIT_DONE              (1u << 2)
 #define VHQ_IRQ_COMMIT_REFUSED           (1u << 3)
-#define VHQ_IRQ_ALL                      0xFu
+#define VHQ_IRQ_CORRECTED                (1u << 4)
+#define VHQ_IRQ_UNCORRECTED              (1u << 5)
+#define VHQ_IRQ_AUDIT                    (1u << 6)
+#define VHQ_IRQ_WATCHDOG                 (1u << 7)
+#define VHQ_IRQ_PROTOCOL                 (1u << 8)
+#define VHQ_IRQ_REBUILT                  (1u << 9)
+#define VHQ_IRQ_GATE_SWITCH              (1u << 10)
+#define VHQ_IRQ_GATE_ERROR               (1u << 11)
+#define VHQ_IRQ_SHAPER                   (1u << 12)
+#define VHQ_IRQ_MODE_MOVED               (1u << 13)
+#define VHQ_IRQ_MODE_REFUSED             (1u << 14)
+#define VHQ_IRQ_STATS                    (1u << 15)
+#define VHQ_IRQ_ALL                      0xFFFFu
 
 /* COMMIT */
 #define VHQ_COMMIT_START                 (1u << 0)
@@ -126,6 +138,17 @@
 #define VHQ_TBL_CLASS_ROW        12u
 #define VHQ_TBL_RING             13u
 #define VHQ_TBL_GROUP_STATE      14u
+#define VHQ_TBL_SHAPER_PROF      15u
+#define VHQ_TBL_SHAPER_PROF_ACT  16u
+#define VHQ_TBL_SHAPER_STATE     17u
+#define VHQ_TBL_GATE_LIST        18u
+#define VHQ_TBL_GATE_LIST_ACT    19u
+#define VHQ_TBL_GATE_PORT        20u
+#define VHQ_TBL_STATS            21u
+#define VHQ_TBL_HEAD_LENGTH      22u
+#define VHQ_TBL_INTEG            23u
+#define VHQ_TBL_HEAP_BIND        24u
+#define VHQ_TBL_HEAP             25u
 
 /* Active table of a shadow table */
 #define VHQ_TBL_ACTIVE(shadow)   ((shadow) + 4u)

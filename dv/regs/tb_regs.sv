@@ -22,7 +22,7 @@ module tb_regs
   localparam int unsigned ROW_BITS = ROW_WORDS * 32;
   localparam int unsigned UNIT_SOURCES = 5;
   localparam int unsigned IND_TAG_W = 4;
-  localparam int unsigned IND_DROP_W = 3;
+  localparam int unsigned IND_DROP_W = 4;
 
   // Register offsets
   localparam logic [15:0] ID = 16'h0000;
@@ -197,7 +197,10 @@ module tb_regs
       .errlog_csr_irq_error     (errlog_csr_irq_error),
       .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
       .csr_errlog_pop           (csr_errlog_pop),
-      .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
+      .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+      .csr_unit_reg             (),
+      .unit_csr_reg             ('0),
+      .unit_csr_irq             ('0)
   );
 
   vhq_errlog u_errlog (
@@ -363,7 +366,22 @@ module tb_regs
       .port_csr_ind        ('0),
       .csr_reconf_ind_valid(csr_reconf_ind_valid),
       .reconf_csr_ind_valid(reconf_csr_ind_valid),
-      .reconf_csr_ind      (reconf_csr_ind)
+      .reconf_csr_ind      (reconf_csr_ind),
+      .csr_shaper_ind_valid(),
+      .shaper_csr_ind_valid(1'b0),
+      .shaper_csr_ind      ('0),
+      .csr_gate_ind_valid  (),
+      .gate_csr_ind_valid  (1'b0),
+      .gate_csr_ind        ('0),
+      .csr_stats_ind_valid (),
+      .stats_csr_ind_valid (1'b0),
+      .stats_csr_ind       ('0),
+      .csr_integ_ind_valid (),
+      .integ_csr_ind_valid (1'b0),
+      .integ_csr_ind       ('0),
+      .csr_mode_ind_valid  (),
+      .mode_csr_ind_valid  (1'b0),
+      .mode_csr_ind        ('0)
   );
 
   // ---------------------------------------------------------------------------
@@ -838,7 +856,7 @@ module tb_regs
     axi_write(CTRL, 32'h0);
     expect_read(CTRL, 32'h0);
     axi_write(IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_read(IRQ_ENABLE, 32'hF);
+    expect_read(IRQ_ENABLE, 32'hFFFF);
     axi_write(IRQ_ENABLE, 32'h0);
     axi_write(RECONCILE_LEN, 32'hFFFF_FFFF);
     expect_read(RECONCILE_LEN, 32'h3FFF);

@@ -657,6 +657,11 @@ module tb_top
     foreach (sub_bytes[s]) sub_bytes[s] = 0;
   endfunction
 
+  `include "tb_top_tests_reconf.svh"
+  `include "tb_top_tests_stats.svh"
+  `include "tb_top_tests_gate.svh"
+  `include "tb_top_tests_shaper.svh"
+  `include "tb_top_tests_integ.svh"
   `include "tb_top_tests.svh"
 
   // ---------------------------------------------------------------------------

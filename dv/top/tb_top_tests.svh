@@ -1775,6 +1775,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic run_test(input string name);
+  bit found;
   case (name)
     "smoke":                    test_smoke();
     "uc1_dwrr_rate":            test_uc1_dwrr_rate();
@@ -1816,6 +1817,14 @@ task automatic run_test(input string name);
     "heap_back_to_back":        test_heap_back_to_back();
     "heap_weight_change":       test_heap_weight_change();
     "heap_ninth_group":         test_heap_ninth_group();
-    default:                    tb_fail({"unknown test ", name});
+    default: begin
+      found = 1'b0;
+      if (!found) run_test_reconf(name, found);
+      if (!found) run_test_stats(name, found);
+      if (!found) run_test_gate(name, found);
+      if (!found) run_test_shaper(name, found);
+      if (!found) run_test_integ(name, found);
+      if (!found) tb_fail({"unknown test ", name});
+    end
   endcase
 endtask

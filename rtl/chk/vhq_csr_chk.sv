@@ -30,8 +30,8 @@ module vhq_csr_chk
     input logic                  ind_csr_valid,
     input logic                  ind_busy_q,
     input logic                  ind_waiting_q,
-    input logic [           3:0] irq_status_q,
-    input logic [           3:0] irq_enable_q
+    input logic [IRQ_CAUSES-1:0] irq_status_q,
+    input logic [IRQ_CAUSES-1:0] irq_enable_q
 );
 
   // ---------------------------------------------------------------------------

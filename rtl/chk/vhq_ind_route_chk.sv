@@ -5,8 +5,8 @@
 
 module vhq_ind_route_chk #(
     parameter int unsigned IND_TAG_W = 4,
-    localparam int unsigned UNITS = 6,
-    localparam int unsigned DROP_W = 3
+    localparam int unsigned UNITS = 11,
+    localparam int unsigned DROP_W = 4
 ) (
     input logic                             clk,
     input logic                             rst_n,
