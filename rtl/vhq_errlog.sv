@@ -159,7 +159,8 @@ module vhq_errlog
   vhq_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (ENTRY_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_ram (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -9,6 +9,7 @@ module vhq_ram_1r1w
     parameter  int unsigned DEPTH  = 2048,
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned MIRROR = 0,
+    parameter  int unsigned SCRUB  = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -48,7 +49,10 @@ module vhq_ram_1r1w
   logic [    STORED_W-1:0]               store_wr_word;
 
   // read pipeline
+  logic                                  array_rd_en;
+  logic [      ADDR_W-1:0]               array_rd_addr;
   logic                                  rd_valid_q;
+  logic                                  read_valid_q;
   logic [      ADDR_W-1:0]               rd_addr_q;
   logic                                  rd_collide_q;
   logic [      COPIES-1:0][STORED_W-1:0] copy_rd_word;
@@ -59,6 +63,12 @@ module vhq_ram_1r1w
   logic [    SEGMENTS-1:0]               segment_lost;
   logic                                  word_error;
   logic                                  word_lost;
+  logic                                  read_corrected;
+
+  // scrub
+  logic                                  scrub_rd_en;
+  logic [      ADDR_W-1:0]               scrub_row;
+  logic                                  scrub_valid_q;
 
   // repair
   logic [REPAIR_SLOTS-1:0]               repair_valid_q;
@@ -140,8 +150,8 @@ module vhq_ram_1r1w
     ) u_array (
         .clk    (clk),
         .rst_n  (rst_n),
-        .rd_en  (rd_en),
-        .rd_addr(rd_addr),
+        .rd_en  (array_rd_en),
+        .rd_addr(array_rd_addr),
         .rd_data(copy_rd_word[copy]),
         .wr_en  (store_wr_en),
         .wr_addr(store_wr_addr),
@@ -193,8 +203,12 @@ module vhq_ram_1r1w
     end
   end
 
+  // The user flags follow user reads only. Scrub reads feed the repair slots
+  // and the scrub counts.
   assign word_error       = |segment_error;
   assign word_lost        = |segment_lost;
+  assign read_valid_q     = rd_valid_q || scrub_valid_q;
+  assign read_corrected   = read_valid_q && word_error && !word_lost;
   assign rd_corrected     = rd_valid_q && word_error && !word_lost;
   assign rd_uncorrectable = rd_valid_q && word_lost;
 
@@ -208,26 +222,97 @@ module vhq_ram_1r1w
       rd_collide_q <= 1'b0;
     end else begin
       rd_valid_q   <= rd_en;
-      rd_collide_q <= rd_en && wr_en && (wr_addr == rd_addr);
+      rd_collide_q <= array_rd_en && wr_en && (wr_addr == array_rd_addr);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_addr_q <= '0;
-    end else if (rd_en) begin
-      rd_addr_q <= rd_addr;
+    end else if (array_rd_en) begin
+      rd_addr_q <= array_rd_addr;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Background scrub
+  // ---------------------------------------------------------------------------
+
+  if (SCRUB != 0) begin : g_scrub
+    localparam int unsigned COUNT_W = 16;
+
+    logic [ ADDR_W-1:0] scrub_row_q;
+    logic [COUNT_W-1:0] scrub_passes_q;
+    logic [COUNT_W-1:0] scrub_corrected_q;
+    logic [COUNT_W-1:0] scrub_lost_q;
+    logic [ ADDR_W-1:0] scrub_lost_row_q;
+    logic               scrub_lost_seen_q;
+
+    // Scrub reads take the read port in every cycle the user leaves it idle
+    assign scrub_rd_en   = init_done_q && !rd_en;
+    assign scrub_row     = scrub_row_q;
+    assign array_rd_en   = rd_en || scrub_rd_en;
+    assign array_rd_addr = rd_en ? rd_addr : scrub_row_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_row_q   <= '0;
+        scrub_valid_q <= 1'b0;
+      end else begin
+        scrub_valid_q <= scrub_rd_en;
+        if (scrub_rd_en) begin
+          scrub_row_q <= (scrub_row_q == LAST_ROW) ? '0 : scrub_row_q + 1'b1;
+        end
+      end
+    end
+
+    // Reports, counted here until the owners take them
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_passes_q    <= '0;
+        scrub_corrected_q <= '0;
+        scrub_lost_q      <= '0;
+        scrub_lost_row_q  <= '0;
+        scrub_lost_seen_q <= 1'b0;
+      end else begin
+        if (scrub_rd_en && (scrub_row_q == LAST_ROW) && (scrub_passes_q != '1)) begin
+          scrub_passes_q <= scrub_passes_q + 1'b1;
+        end
+        if (scrub_valid_q && word_error && !word_lost && (scrub_corrected_q != '1)) begin
+          scrub_corrected_q <= scrub_corrected_q + 1'b1;
+        end
+        if (scrub_valid_q && word_lost) begin
+          scrub_lost_row_q  <= rd_addr_q;
+          scrub_lost_seen_q <= 1'b1;
+          if (scrub_lost_q != '1) begin
+            scrub_lost_q <= scrub_lost_q + 1'b1;
+          end
+        end
+      end
+    end
+
+    logic unused_scrub_report;
+    assign unused_scrub_report = ^{scrub_row, scrub_lost_row_q, scrub_lost_seen_q};
+
+  end else begin : g_no_scrub
+    assign scrub_rd_en   = 1'b0;
+    assign scrub_row     = '0;
+    assign scrub_valid_q = 1'b0;
+    assign array_rd_en   = rd_en;
+    assign array_rd_addr = rd_addr;
+
+    logic unused_scrub;
+    assign unused_scrub = scrub_rd_en ^ (^scrub_row);
   end
 
   // ---------------------------------------------------------------------------
   // Repair slots
   // ---------------------------------------------------------------------------
 
-  // A corrected word is kept unless a user write to the row has landed since
-  // the read sampled it, a slot already holds the row, or every slot is full.
-  // The slots hold different rows, so their order is free and the lowest goes
-  // first.
+  // A corrected word, from a user or a scrub read, is kept unless a user
+  // write to the row has landed since the read sampled it, a slot already
+  // holds the row, or every slot is full. The slots hold different rows, so
+  // their order is free and the lowest goes first.
   assign repair_first = repair_valid_q & (~repair_valid_q + 1'b1);
   assign repair_empty = ~repair_valid_q & (repair_valid_q + 1'b1);
 
@@ -238,7 +323,7 @@ module vhq_ram_1r1w
     end
   end
 
-  assign repair_request = rd_corrected && !rd_collide_q && !(wr_en && (wr_addr == rd_addr_q)) &&
+  assign repair_request = read_corrected && !rd_collide_q && !(wr_en && (wr_addr == rd_addr_q)) &&
       !(|repair_held);
   assign repair_capture = repair_request ? repair_empty : '0;
 

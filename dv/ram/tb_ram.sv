@@ -9,6 +9,7 @@ module tb_ram;
   parameter int unsigned DEPTH = 32;
   parameter int unsigned WIDTH = 40;
   parameter int unsigned MIRROR = 0;
+  parameter int unsigned SCRUB = 0;
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned SEGMENTS = segment_count(WIDTH);
@@ -21,6 +22,7 @@ module tb_ram;
   localparam int unsigned COL_TILES = ceil_div(STORED_W, TILE_COLS);
   localparam realtime HALF_PERIOD = 1.176ns;
   localparam int unsigned REPAIR_WAIT = 3;
+  localparam int unsigned REPAIR_SLOTS_TB = 4;
 
   typedef logic [WIDTH-1:0] word_t;
   typedef logic [ADDR_W-1:0] addr_t;
@@ -56,7 +58,8 @@ module tb_ram;
   vhq_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
-      .MIRROR(MIRROR)
+      .MIRROR(MIRROR),
+      .SCRUB (SCRUB)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -115,8 +118,8 @@ module tb_ram;
   // Reference rows and checks
   // ---------------------------------------------------------------------------
 
-  word_t       model                  [DEPTH];
-  logic        damaged                [DEPTH];
+  word_t       model             [DEPTH];
+  logic        damaged           [DEPTH];
   int unsigned errors;
   int unsigned reads_checked;
   int unsigned reads_corrected;
@@ -131,13 +134,13 @@ module tb_ram;
     end
   end
 
-  logic        pending_valid;
-  addr_t       pending_addr;
-  word_t       pending_data;
-  logic        pending_check_data;
-  logic        pending_corrected;
-  logic        pending_corrected_free;
-  logic        pending_uncorrectable;
+  logic  pending_valid;
+  addr_t pending_addr;
+  word_t pending_data;
+  logic  pending_check_data;
+  logic  pending_corrected;
+  logic  pending_corrected_free;
+  logic  pending_uncorrectable;
 
   function automatic word_t random_word();
     word_t value;
@@ -547,8 +550,8 @@ module tb_ram;
         end
       end
       read_addr = ($urandom_range(1) != 0) ? recent[$urandom_range(3)] : random_addr();
-      cycle($urandom_range(3) != 0, read_addr, busy ? ($urandom_range(7) != 0) : ($urandom_range(
-            2) == 0), ($urandom_range(3) == 0) ? recent[$urandom_range(3)] : random_addr(),
+      cycle($urandom_range(3) != 0, read_addr, busy ? ($urandom_range(7) != 0) : ($urandom_range(2
+            ) == 0), ($urandom_range(3) == 0) ? recent[$urandom_range(3)] : random_addr(),
             random_word());
     end
     idle(1);
@@ -561,6 +564,176 @@ module tb_ram;
     #($urandom_range(2000) * 1ps);
     reset_and_init(3);
     test_init();
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Background scrub
+  // ---------------------------------------------------------------------------
+
+  int unsigned scrub_passes;
+  int unsigned scrub_corrected;
+  int unsigned scrub_lost;
+  addr_t       scrub_lost_row;
+
+  if (SCRUB != 0) begin : g_scrub_probe
+    always_comb begin
+      scrub_passes    = dut.g_scrub.scrub_passes_q;
+      scrub_corrected = dut.g_scrub.scrub_corrected_q;
+      scrub_lost      = dut.g_scrub.scrub_lost_q;
+      scrub_lost_row  = dut.g_scrub.scrub_lost_row_q;
+    end
+  end else begin : g_no_scrub_probe
+    assign scrub_passes    = 0;
+    assign scrub_corrected = 0;
+    assign scrub_lost      = 0;
+    assign scrub_lost_row  = '0;
+  end
+
+  function automatic logic repair_holds(input addr_t addr);
+    for (int slot = 0; slot < REPAIR_SLOTS_TB; slot++) begin
+      if (dut.repair_valid_q[slot] && (dut.repair_addr_q[slot] == addr)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Single flips and double flips on distinct rows, found by the scrub alone
+  // with the read port idle, then read back through the port.
+  task automatic scrub_idle_pass();
+    addr_t       rows             [$];
+    addr_t       row;
+    int unsigned singles;
+    int unsigned doubles;
+    int unsigned passes_before;
+    int unsigned corrected_before;
+    int unsigned lost_before;
+    int unsigned segment;
+    int unsigned lost_last;
+    addr_t       lost_rows        [$];
+
+    singles = (DEPTH >= 32) ? 8 : DEPTH / 4;
+    doubles = (DEPTH >= 32) ? 4 : DEPTH / 8;
+    while (rows.size() < singles + doubles) begin
+      row = random_addr();
+      if (!(row inside {rows})) rows.push_back(row);
+    end
+    foreach (rows[index]) write_row(rows[index], random_word());
+    idle(REPAIR_WAIT);
+
+    passes_before    = scrub_passes;
+    corrected_before = scrub_corrected;
+    lost_before      = scrub_lost;
+    lost_last        = scrub_lost;
+
+    foreach (rows[index]) begin
+      if (index < singles) begin
+        flip($urandom_range(COPIES - 1), rows[index], $urandom_range(STORED_W - 1));
+      end else begin
+        segment = $urandom_range(SEGMENTS - 1);
+        flip(0, rows[index], segment_data_lsb(WIDTH, segment));
+        flip(0, rows[index], segment_check_lsb(WIDTH, segment));
+      end
+    end
+
+    // One whole pass and its write-backs, with no user access at all
+    repeat (DEPTH + REPAIR_WAIT + 1) begin
+      cycle(1'b0, '0, 1'b0, '0, '0);
+      if (scrub_lost != lost_last) begin
+        lost_rows.push_back(scrub_lost_row);
+        lost_last = scrub_lost;
+      end
+    end
+
+    if (scrub_passes == passes_before) fail("no scrub pass in DEPTH idle cycles");
+    if (scrub_corrected - corrected_before != singles + ((MIRROR != 0) ? doubles : 0)) begin
+      fail($sformatf(
+           "scrub corrected %0d rows, expected %0d",
+           scrub_corrected - corrected_before,
+           singles + ((MIRROR != 0) ? doubles : 0)
+           ));
+    end
+    // A lost row next to the pointer is read twice in DEPTH + 4 cycles
+    if ((scrub_lost - lost_before) < ((MIRROR != 0) ? 0 : doubles)) begin
+      fail($sformatf("scrub lost %0d rows, expected %0d", scrub_lost - lost_before, doubles));
+    end
+    foreach (lost_rows[index]) begin
+      if ((MIRROR != 0) || !(lost_rows[index] inside {rows[singles:$]})) begin
+        fail($sformatf("scrub reported row %0d as lost", lost_rows[index]));
+      end
+    end
+
+    foreach (rows[index]) begin
+      if ((index < singles) || (MIRROR != 0)) begin
+        read_row(rows[index]);
+      end else begin
+        read_row(rows[index], 1'b0, 1'b1);
+        if (!(rows[index] inside {lost_rows})) begin
+          fail($sformatf("row %0d not reported as lost", rows[index]));
+        end
+        write_row(rows[index], random_word());
+        read_row(rows[index]);
+      end
+    end
+  endtask
+
+  // User reads in three cycles of four leave the scrub one read in four, so a
+  // pass takes 4 DEPTH cycles.
+  task automatic scrub_busy_pass();
+    int unsigned first;
+    longint      start_time;
+    longint      pass_cycles;
+    longint      waited;
+
+    first  = scrub_passes;
+    waited = 0;
+    while ((scrub_passes == first) && (waited < 8 * DEPTH)) begin
+      cycle(waited % 4 != 0, random_addr(), $urandom_range(1) != 0, random_addr(), random_word());
+      waited++;
+    end
+    start_time = waited;
+    first = scrub_passes;
+    while ((scrub_passes == first) && (waited < 16 * DEPTH)) begin
+      cycle(waited % 4 != 0, random_addr(), $urandom_range(1) != 0, random_addr(), random_word());
+      waited++;
+    end
+    pass_cycles = waited - start_time;
+    $display("tb_ram: scrub pass of %0d rows took %0d cycles with reads in 3 cycles of 4", DEPTH,
+             pass_cycles);
+    if ((pass_cycles < 4 * DEPTH - 4) || (pass_cycles > 4 * DEPTH + 4)) begin
+      fail($sformatf("scrub pass took %0d cycles, expected %0d", pass_cycles, 4 * DEPTH));
+    end
+  endtask
+
+  // A repair held behind user writes is dropped when the row is written.
+  task automatic scrub_repair_vs_write();
+    addr_t  row;
+    addr_t  busy_addr;
+    longint waited;
+
+    row = random_addr();
+    busy_addr = (row == 0) ? addr_t'(DEPTH - 1) : addr_t'(0);
+    write_row(row, random_word());
+    damage(row);
+    waited = 0;
+    while (!repair_holds(
+        row
+    ) && (waited < 2 * DEPTH + 4)) begin
+      cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+      waited++;
+    end
+    if (!repair_holds(row)) fail($sformatf("scrub never queued a repair of row %0d", row));
+    repeat (3) cycle(1'b0, '0, 1'b1, busy_addr, random_word());
+    write_row(row, random_word());
+    idle(REPAIR_WAIT);
+    read_row(row);
+  endtask
+
+  task automatic test_scrub();
+    if (SCRUB == 0) fail("the scrub test needs SCRUB=1");
+    scrub_idle_pass();
+    scrub_repair_vs_write();
+    scrub_busy_pass();
+    scrub_idle_pass();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -596,6 +769,7 @@ module tb_ram;
       "single": test_single();
       "double": test_double();
       "repair": test_repair();
+      "scrub":  test_scrub();
       "reset":  test_reset();
       "stress": test_stress(6000);
       "busy": begin

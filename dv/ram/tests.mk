@@ -357,3 +357,45 @@ ram_wide_mirror_busy_F     := dv/ram/tb_ram.f
 ram_wide_mirror_busy_TOP   := tb_ram
 ram_wide_mirror_busy_SEEDS := 1 2
 ram_wide_mirror_busy_ARGS  := $(RAM_WIDE_MIRROR_G) +test=busy
+
+# -----------------------------------------------------------------------------
+# Background scrub
+# -----------------------------------------------------------------------------
+# Every shape with SCRUB=1: a pass with the port idle finds single and double
+# flips alone, a held repair is dropped by a write to its row, and a pass under
+# reads in three cycles of four takes 4 DEPTH cycles. The random traffic tests
+# run again with the scrub taking every idle read.
+
+define RAM_SCRUB_TESTS
+TESTS += ram_$(1)_scrub
+ram_$(1)_scrub_F     := dv/ram/tb_ram.f
+ram_$(1)_scrub_TOP   := tb_ram
+ram_$(1)_scrub_SEEDS := 1 2
+ram_$(1)_scrub_ARGS  := $$(RAM_$(2)_G) -G SCRUB=1 +test=scrub
+endef
+
+$(eval $(call RAM_SCRUB_TESTS,flops,FLOPS))
+$(eval $(call RAM_SCRUB_TESTS,flops_mirror,FLOPS_MIRROR))
+$(eval $(call RAM_SCRUB_TESTS,deep,DEEP))
+$(eval $(call RAM_SCRUB_TESTS,wide,WIDE))
+$(eval $(call RAM_SCRUB_TESTS,wide_mirror,WIDE_MIRROR))
+$(eval $(call RAM_SCRUB_TESTS,odd,ODD))
+$(eval $(call RAM_SCRUB_TESTS,tiled_mirror,TILED_MIRROR))
+
+TESTS += ram_flops_scrub_busy
+ram_flops_scrub_busy_F     := dv/ram/tb_ram.f
+ram_flops_scrub_busy_TOP   := tb_ram
+ram_flops_scrub_busy_SEEDS := 1 2
+ram_flops_scrub_busy_ARGS  := $(RAM_FLOPS_G) -G SCRUB=1 +test=busy
+
+TESTS += ram_wide_mirror_scrub_stress
+ram_wide_mirror_scrub_stress_F     := dv/ram/tb_ram.f
+ram_wide_mirror_scrub_stress_TOP   := tb_ram
+ram_wide_mirror_scrub_stress_SEEDS := 1 2
+ram_wide_mirror_scrub_stress_ARGS  := $(RAM_WIDE_MIRROR_G) -G SCRUB=1 +test=stress
+
+TESTS += ram_odd_scrub_rw
+ram_odd_scrub_rw_F     := dv/ram/tb_ram.f
+ram_odd_scrub_rw_TOP   := tb_ram
+ram_odd_scrub_rw_SEEDS := 1 2
+ram_odd_scrub_rw_ARGS  := $(RAM_ODD_G) -G SCRUB=1 +test=rw

@@ -18,6 +18,8 @@ module vhq_ram_1r1w_chk #(
     input logic                          wr_en,
     input logic [ADDR_W-1:0]             wr_addr,
     input logic                          init_done,
+    input logic                          scrub_rd_en,
+    input logic [ADDR_W-1:0]             scrub_row,
     input logic [ SLOTS-1:0]             repair_valid_q,
     input logic [ SLOTS-1:0][ADDR_W-1:0] repair_addr_q,
     input logic [ SLOTS-1:0]             repair_fire
@@ -105,6 +107,26 @@ module vhq_ram_1r1w_chk #(
   a_flags_after_read :
   assert property ((rd_corrected || rd_uncorrectable) |-> $past(rd_en))
   else $error("read flag without a read");
+
+  // ---------------------------------------------------------------------------
+  // Scrub
+  // ---------------------------------------------------------------------------
+
+  a_scrub_port_idle :
+  assert property (scrub_rd_en |-> !rd_en && init_done)
+  else $error("scrub read beside a user read or before init_done");
+
+  a_scrub_row_range :
+  assert property (scrub_row <= ADDR_W'(DEPTH - 1))
+  else $error("scrub row %0d past the last row", scrub_row);
+
+  logic [ADDR_W-1:0] scrub_next;
+
+  assign scrub_next = (scrub_row == ADDR_W'(DEPTH - 1)) ? '0 : scrub_row + 1'b1;
+
+  a_scrub_advance :
+  assert property (scrub_rd_en |=> scrub_row == $past(scrub_next))
+  else $error("scrub row did not advance by one");
 
   // ---------------------------------------------------------------------------
   // Repair
