@@ -1,0 +1,101 @@
+// =============================================================================
+// vhq_shaper_chk.sv
+// Assertions for the shaper unit
+// =============================================================================
+
+module vhq_shaper_chk
+  import vhq_pkg::*;
+  import vhq_shaper_pkg::*;
+#(
+    parameter  int unsigned NUM_SUBS    = 2048,
+    parameter  int unsigned NUM_GROUPS  = 256,
+    parameter  bit          CHARGE_FREE = 1'b0,
+    localparam int unsigned ELEMS       = 2 * NUM_SUBS + NUM_GROUPS,
+    localparam int unsigned ELEM_W      = $clog2(ELEMS)
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        charge_valid,
+    input logic                        charge_ready,
+    input shaper_charge_t              charge,
+    input logic                        return_valid,
+    input logic                        return_ready,
+    input shaper_return_t              return_node,
+    input logic                        issue_valid,
+    input logic                        file_overrun,
+    input logic           [ ELEMS-1:0] pending,
+    input logic           [      15:0] filed_count,
+    input logic                        entry_insert,
+    input logic                        entry_refile,
+    input logic           [ELEM_W-1:0] entry_elem,
+    input logic           [ELEM_W-1:0] return_elem,
+    input logic                        csr_ind_valid,
+    input logic                        ind_answer_valid,
+    input logic                        ind_idle
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Streams
+  // ---------------------------------------------------------------------------
+
+  a_charge_held :
+  assert property (charge_valid && !charge_ready |=> charge_valid && $stable(charge))
+  else $error("charge changed before it was taken");
+
+  // In the top the charge input taps decisions that cannot wait.
+  if (CHARGE_FREE) begin : g_charge_free
+    a_charge_taken :
+    assert property (charge_valid |-> charge_ready)
+    else $error("decision not charged");
+  end
+
+  a_return_held :
+  assert property (return_valid && !return_ready |=> return_valid && $stable(return_node))
+  else $error("return changed before it was taken");
+
+  a_issue_spacing :
+  assert property (issue_valid |=> !issue_valid)
+  else $error("bucket operations closer than two cycles");
+
+  a_no_overrun :
+  assert property (!file_overrun)
+  else $error("wheel filing lost");
+
+  // ---------------------------------------------------------------------------
+  // Wheel conservation
+  // ---------------------------------------------------------------------------
+
+  a_insert_new :
+  assert property (entry_insert && !entry_refile |-> !pending[entry_elem])
+  else $error("node filed twice");
+
+  a_refile_pending :
+  assert property (entry_insert && entry_refile |-> pending[entry_elem])
+  else $error("refiled node is not on the wheel");
+
+  a_return_once :
+  assert property (return_valid && return_ready |-> pending[return_elem])
+  else $error("node returned that is not on the wheel");
+
+  a_count :
+  assert property ($countones(pending) == int'(filed_count))
+  else $error("wheel count differs from its pending nodes");
+
+  // ---------------------------------------------------------------------------
+  // Indirect access
+  // ---------------------------------------------------------------------------
+
+  a_request_idle :
+  assert property (csr_ind_valid |-> ind_idle)
+  else $error("indirect request while one is open");
+
+  a_answer_owed :
+  assert property (ind_answer_valid |-> !ind_idle || csr_ind_valid)
+  else $error("indirect answer without a request");
+
+endmodule

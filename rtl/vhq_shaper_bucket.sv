@@ -1,0 +1,492 @@
+// =============================================================================
+// vhq_shaper_bucket.sv
+// Token bucket charge pipeline with forwarding
+// =============================================================================
+
+module vhq_shaper_bucket
+  import vhq_pkg::*;
+  import vhq_shaper_pkg::*;
+#(
+    parameter int unsigned NUM_SUBS   = 2048,
+    parameter int unsigned NUM_GROUPS = 256
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    output logic                                                       bucket_init_done,
+    // operations, at most one every two cycles
+    input  logic                                                       op_valid,
+    input  bucket_op_e                                                 op_kind,
+    input  logic                                                       op_has_sub,
+    input  logic                                                       op_has_group,
+    input  logic           [           SUB_W-1:0]                      op_sub,
+    input  logic           [         GROUP_W-1:0]                      op_group,
+    input  logic           [          PORT_W-1:0]                      op_port,
+    input  logic           [           LEN_W-1:0]                      op_length,
+    input  logic                                                       op_bank,
+    input  logic           [           NOW_W-1:0]                      op_now,
+    // profile numbers, one cycle after the operation
+    input  logic           [SHAPER_PROFILE_W-1:0]                      sub_profile,
+    input  logic           [SHAPER_PROFILE_W-1:0]                      group_profile,
+    input  profile_rate_t  [                 1:0][SHAPER_PROFILES-1:0] profile_rates,
+    // answers and filings
+    output logic                                                       answer_valid,
+    output shaper_answer_t                                             answer,
+    output logic                                                       sub_file_valid,
+    output wheel_filing_t                                              sub_file,
+    output logic                                                       group_file_valid,
+    output wheel_filing_t                                              group_file,
+    // state read back
+    output logic                                                       read_valid,
+    output sub_bucket_t                                                read_sub_state,
+    output logic           [           TAT_W-1:0]                      read_group_state,
+    // RAM errors
+    output logic           [                 1:0]                      ram_corrected,
+    output logic           [                 1:0]                      ram_uncorrectable,
+    output logic           [           SUB_W-1:0]                      ram_error_sub,
+    output logic           [         GROUP_W-1:0]                      ram_error_group
+);
+
+  localparam int unsigned SUB_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
+  localparam int unsigned GROUP_ADDR_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned STAGES = 13;
+  localparam int unsigned FIRST_RESULT = 7;
+  localparam int unsigned LAST_RESULT = 12;
+  localparam int unsigned FORWARDS = LAST_RESULT - FIRST_RESULT + 1;
+  localparam int unsigned TIME_LO_W = BYTE_TIME_W / 2;
+  localparam int unsigned TIME_HI_W = BYTE_TIME_W - TIME_LO_W;
+  localparam int unsigned PART_W = LEN_W + TIME_HI_W;
+
+  typedef struct packed {
+    bucket_op_e         kind;
+    logic               has_sub;
+    logic               has_group;
+    logic [SUB_W-1:0]   sub;
+    logic [GROUP_W-1:0] group;
+    logic [PORT_W-1:0]  port;
+    logic [LEN_W-1:0]   length;
+    logic               bank;
+    logic [NOW_W-1:0]   now;
+  } stage_op_t;
+
+  typedef struct packed {
+    logic sub_shaped;
+    logic group_shaped;
+    logic committed_on;
+    logic peak_on;
+    logic group_on;
+  } stage_flags_t;
+
+  typedef struct packed {
+    logic [TAT_W-1:0] committed;
+    logic [TAT_W-1:0] peak;
+    logic [TAT_W-1:0] group;
+  } stage_tat_t;
+
+  typedef struct packed {
+    logic [NOW_W-1:0] committed;
+    logic [NOW_W-1:0] peak;
+    logic [NOW_W-1:0] group;
+  } stage_time_t;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  logic          [              STAGES-1:1]             valid_q;
+  stage_op_t     [              STAGES-1:1]             op_q;
+  stage_op_t                                            op_in;
+
+  // stage 1
+  sub_bucket_t                                          sub_rd_data;
+  logic          [               TAT_W-1:0]             group_rd_data;
+  logic                                                 sub_rd_corrected;
+  logic                                                 sub_rd_uncorrectable;
+  logic                                                 group_rd_corrected;
+  logic                                                 group_rd_uncorrectable;
+  logic                                                 sub_init_done;
+  logic                                                 group_init_done;
+  stage_tat_t                                           ram_tat;
+
+  // stages 2 to 6
+  stage_tat_t                                           tat_s2;
+  stage_tat_t                                           tat_s3;
+  stage_tat_t                                           tat_s4;
+  stage_tat_t                                           tat_s5;
+  logic          [    SHAPER_PROFILE_W-1:0]             sub_profile_s2;
+  logic          [    SHAPER_PROFILE_W-1:0]             group_profile_s2;
+  profile_rate_t                                        sub_rate;
+  bucket_rate_t                                         group_rate;
+  bucket_rate_t  [                     2:0]             rate_s3;
+  stage_flags_t                                         flags_s3;
+  stage_flags_t                                         flags_s4;
+  stage_flags_t                                         flags_s5;
+  stage_flags_t                                         flags_s6;
+  stage_flags_t                                         flags_s7;
+  logic          [                     2:0][PART_W-1:0] part_lo_s4;
+  logic          [                     2:0][PART_W-1:0] part_hi_s4;
+  logic          [                     2:0][ NOW_W-1:0] limit_s4;
+  logic          [                     2:0][ NOW_W-1:0] limit_s5;
+  logic          [                     2:0][ NOW_W-1:0] limit_s6;
+  logic          [                     2:0][ NOW_W-1:0] limit_s7;
+  logic          [                     2:0][ TAU_W-1:0] tau_s4;
+  logic          [                     2:0][ TAU_W-1:0] tau_s5;
+  logic          [                     2:0][ TAU_W-1:0] tau_s6;
+  logic          [                     2:0][ TAU_W-1:0] tau_s7;
+  logic          [                     2:0][COST_W-1:0] cost_s5;
+  logic          [                     2:0][COST_W-1:0] cost_s6;
+
+  // forwarding
+  stage_tat_t    [LAST_RESULT:FIRST_RESULT]             result_q;
+  logic          [            FORWARDS-1:0]             sub_match;
+  logic          [            FORWARDS-1:0]             group_match;
+  logic          [            FORWARDS-1:0]             sub_pick_s5;
+  logic          [            FORWARDS-1:0]             group_pick_s5;
+  stage_tat_t                                           tat_forward;
+  stage_tat_t                                           tat_s6;
+  logic          [                     2:0]             at_or_after_now_s6;
+  logic                                                 conforming_s6;
+  stage_tat_t                                           tat_new;
+  logic          [               TAT_W-1:0]             now_tat;
+
+  // stages 7 and 8
+  logic          [                     2:0]             left_s8;
+  stage_time_t                                          ready_s8;
+  stage_flags_t                                         flags_s8;
+  logic                                                 unused_flags;
+  shaper_tier_e                                         tier_s8;
+  logic                                                 return_committed_s8;
+  logic                                                 later_s8;
+
+  // ---------------------------------------------------------------------------
+  // Operation pipeline
+  // ---------------------------------------------------------------------------
+
+  assign op_in.kind      = op_kind;
+  assign op_in.has_sub   = op_has_sub;
+  assign op_in.has_group = op_has_group;
+  assign op_in.sub       = op_sub;
+  assign op_in.group     = op_group;
+  assign op_in.port      = op_port;
+  assign op_in.length    = op_length;
+  assign op_in.bank      = op_bank;
+  assign op_in.now       = op_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:1], op_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_q[1].kind      <= op_in.kind;
+    op_q[1].has_sub   <= op_in.has_sub && op_valid;
+    op_q[1].has_group <= op_in.has_group && op_valid;
+    op_q[1].sub       <= op_in.sub;
+    op_q[1].group     <= op_in.group;
+    op_q[1].port      <= op_in.port;
+    op_q[1].length    <= op_in.length;
+    op_q[1].bank      <= op_in.bank;
+    op_q[1].now       <= op_in.now;
+    for (int stage = 2; stage < STAGES; stage++) begin
+      op_q[stage].kind      <= op_q[stage-1].kind;
+      op_q[stage].has_sub   <= op_q[stage-1].has_sub;
+      op_q[stage].has_group <= op_q[stage-1].has_group;
+      op_q[stage].sub       <= op_q[stage-1].sub;
+      op_q[stage].group     <= op_q[stage-1].group;
+      op_q[stage].port      <= op_q[stage-1].port;
+      op_q[stage].length    <= op_q[stage-1].length;
+      op_q[stage].bank      <= op_q[stage-1].bank;
+      op_q[stage].now       <= op_q[stage-1].now;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bucket RAMs
+  // ---------------------------------------------------------------------------
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_SUBS),
+      .WIDTH ($bits(sub_bucket_t)),
+      .MIRROR(0)
+  ) u_sub_ram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (op_valid && op_has_sub),
+      .rd_addr         (SUB_ADDR_W'(op_sub)),
+      .rd_data         (sub_rd_data),
+      .rd_corrected    (sub_rd_corrected),
+      .rd_uncorrectable(sub_rd_uncorrectable),
+      .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_sub),
+      .wr_addr         (SUB_ADDR_W'(op_q[FIRST_RESULT].sub)),
+      .wr_data         ({result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed}),
+      .init_done       (sub_init_done)
+  );
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_GROUPS),
+      .WIDTH (TAT_W),
+      .MIRROR(0)
+  ) u_group_ram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (op_valid && op_has_group),
+      .rd_addr         (GROUP_ADDR_W'(op_group)),
+      .rd_data         (group_rd_data),
+      .rd_corrected    (group_rd_corrected),
+      .rd_uncorrectable(group_rd_uncorrectable),
+      .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_group),
+      .wr_addr         (GROUP_ADDR_W'(op_q[FIRST_RESULT].group)),
+      .wr_data         (result_q[FIRST_RESULT].group),
+      .init_done       (group_init_done)
+  );
+
+  assign bucket_init_done  = sub_init_done && group_init_done;
+
+  assign ram_corrected     = {group_rd_corrected, sub_rd_corrected};
+  assign ram_uncorrectable = {group_rd_uncorrectable, sub_rd_uncorrectable};
+  assign ram_error_sub     = op_q[1].sub;
+  assign ram_error_group   = op_q[1].group;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: bucket rows and profile numbers
+  // ---------------------------------------------------------------------------
+
+  // A row that cannot be read restarts as a full bucket.
+  assign now_tat           = {op_q[1].now, BYTE_FRAC_W'(0)};
+
+  always_comb begin
+    ram_tat.committed = sub_rd_uncorrectable ? now_tat : sub_rd_data.committed;
+    ram_tat.peak      = sub_rd_uncorrectable ? now_tat : sub_rd_data.peak;
+    ram_tat.group     = group_rd_uncorrectable ? now_tat : group_rd_data;
+  end
+
+  always_ff @(posedge clk) begin
+    tat_s2           <= ram_tat;
+    sub_profile_s2   <= sub_profile;
+    group_profile_s2 <= group_profile;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: profile rates
+  // ---------------------------------------------------------------------------
+
+  assign sub_rate   = profile_rates[op_q[2].bank][sub_profile_s2];
+  assign group_rate = profile_rates[op_q[2].bank][group_profile_s2].peak;
+
+  always_ff @(posedge clk) begin
+    tat_s3                <= tat_s2;
+    rate_s3[0]            <= sub_rate.committed;
+    rate_s3[1]            <= sub_rate.peak;
+    rate_s3[2]            <= group_rate;
+    flags_s3.sub_shaped   <= (sub_profile_s2 != '0) && (op_q[2].kind == OP_CHARGE);
+    flags_s3.group_shaped <= (group_profile_s2 != '0) && (op_q[2].kind == OP_CHARGE);
+    flags_s3.committed_on <= (sub_rate.committed.byte_time != '0);
+    flags_s3.peak_on      <= (sub_rate.peak.byte_time != '0);
+    flags_s3.group_on     <= (group_rate.byte_time != '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: partial products and token limits
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    tat_s4   <= tat_s3;
+    flags_s4 <= flags_s3;
+    for (int bucket = 0; bucket < 3; bucket++) begin
+      part_lo_s4[bucket] <= PART_W'(op_q[3].length) *
+          PART_W'(rate_s3[bucket].byte_time[TIME_LO_W-1:0]);
+      part_hi_s4[bucket] <= PART_W'(op_q[3].length) *
+          PART_W'(rate_s3[bucket].byte_time[BYTE_TIME_W-1:TIME_LO_W]);
+      limit_s4[bucket] <= op_q[3].now + NOW_W'(rate_s3[bucket].tau);
+      tau_s4[bucket] <= rate_s3[bucket].tau;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: costs and forwarding choice
+  // ---------------------------------------------------------------------------
+
+  // The op in stage 6 and the results in stages 7 to 11 move one stage on
+  // before this op reads them, so the youngest match is chosen here.
+  always_comb begin
+    for (int slot = 0; slot < FORWARDS; slot++) begin
+      sub_match[slot] = valid_q[FIRST_RESULT-1+slot] &&
+          op_q[FIRST_RESULT-1+slot].has_sub && op_q[4].has_sub &&
+          (op_q[FIRST_RESULT-1+slot].sub == op_q[4].sub);
+      group_match[slot] = valid_q[FIRST_RESULT-1+slot] &&
+          op_q[FIRST_RESULT-1+slot].has_group && op_q[4].has_group &&
+          (op_q[FIRST_RESULT-1+slot].group == op_q[4].group);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tat_s5        <= tat_s4;
+    flags_s5      <= flags_s4;
+    limit_s5      <= limit_s4;
+    tau_s5        <= tau_s4;
+    sub_pick_s5   <= sub_match & (~sub_match + 1'b1);
+    group_pick_s5 <= group_match & (~group_match + 1'b1);
+    for (int bucket = 0; bucket < 3; bucket++) begin
+      cost_s5[bucket] <= COST_W'(part_lo_s4[bucket]) + (COST_W'(part_hi_s4[bucket]) << TIME_LO_W);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: forwarded state and compares
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    tat_forward = tat_s5;
+    for (int slot = 0; slot < FORWARDS; slot++) begin
+      if (sub_pick_s5[slot]) begin
+        tat_forward.committed = result_q[FIRST_RESULT+slot].committed;
+        tat_forward.peak      = result_q[FIRST_RESULT+slot].peak;
+      end
+      if (group_pick_s5[slot]) begin
+        tat_forward.group = result_q[FIRST_RESULT+slot].group;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tat_s6                <= tat_forward;
+    flags_s6              <= flags_s5;
+    limit_s6              <= limit_s5;
+    tau_s6                <= tau_s5;
+    cost_s6               <= cost_s5;
+    at_or_after_now_s6[0] <= !now_before(tat_forward.committed[TAT_W-1-:NOW_W], op_q[5].now);
+    at_or_after_now_s6[1] <= !now_before(tat_forward.peak[TAT_W-1-:NOW_W], op_q[5].now);
+    at_or_after_now_s6[2] <= !now_before(tat_forward.group[TAT_W-1-:NOW_W], op_q[5].now);
+    conforming_s6         <= !now_before(limit_s5[0], tat_forward.committed[TAT_W-1-:NOW_W]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: charge
+  // ---------------------------------------------------------------------------
+
+  // A frame is charged to the committed bucket only when it had committed
+  // tokens, so excess traffic never eats into the committed rate.
+  always_comb begin
+    logic [TAT_W-1:0] now_stage;
+    logic [TAT_W-1:0] base_committed;
+    logic [TAT_W-1:0] base_peak;
+    logic [TAT_W-1:0] base_group;
+
+    now_stage = {op_q[6].now, BYTE_FRAC_W'(0)};
+    base_committed = at_or_after_now_s6[0] ? tat_s6.committed : now_stage;
+    base_peak = at_or_after_now_s6[1] ? tat_s6.peak : now_stage;
+    base_group = at_or_after_now_s6[2] ? tat_s6.group : now_stage;
+
+    tat_new.committed = base_committed +
+        ((flags_s6.sub_shaped && flags_s6.committed_on && conforming_s6) ?
+        TAT_W'(cost_s6[0]) : '0);
+    tat_new.peak = base_peak + (flags_s6.sub_shaped ? TAT_W'(cost_s6[1]) : '0);
+    tat_new.group = base_group + (flags_s6.group_shaped ? TAT_W'(cost_s6[2]) : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    result_q[FIRST_RESULT] <= tat_new;
+    flags_s7               <= flags_s6;
+    limit_s7               <= limit_s6;
+    tau_s7                 <= tau_s6;
+    for (int stage = FIRST_RESULT + 1; stage <= LAST_RESULT; stage++) begin
+      result_q[stage] <= result_q[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: tokens left and ready times
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    flags_s8 <= flags_s7;
+    left_s8[0] <= flags_s7.committed_on && !now_before(
+        limit_s7[0], result_q[FIRST_RESULT].committed[TAT_W-1-:NOW_W]
+    );
+    left_s8[1] <= !flags_s7.peak_on || !now_before(
+        limit_s7[1], result_q[FIRST_RESULT].peak[TAT_W-1-:NOW_W]
+    );
+    left_s8[2] <= !flags_s7.group_on || !now_before(
+        limit_s7[2], result_q[FIRST_RESULT].group[TAT_W-1-:NOW_W]
+    );
+    ready_s8.committed <= result_q[FIRST_RESULT].committed[TAT_W-1-:NOW_W] - NOW_W'(tau_s7[0]);
+    ready_s8.peak <= result_q[FIRST_RESULT].peak[TAT_W-1-:NOW_W] - NOW_W'(tau_s7[1]);
+    ready_s8.group <= result_q[FIRST_RESULT].group[TAT_W-1-:NOW_W] - NOW_W'(tau_s7[2]);
+  end
+
+  assign read_valid       = valid_q[FIRST_RESULT] && (op_q[FIRST_RESULT].kind == OP_READ);
+  assign read_sub_state   = {result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed};
+  assign read_group_state = result_q[FIRST_RESULT].group;
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: tier and filings
+  // ---------------------------------------------------------------------------
+
+  assign unused_flags     = flags_s8.peak_on ^ flags_s8.group_on;
+
+  always_comb begin
+    if (!flags_s8.sub_shaped) begin
+      tier_s8 = SHAPER_TIER_COMMITTED;
+    end else if (!left_s8[1]) begin
+      tier_s8 = SHAPER_TIER_SHAPED;
+    end else if (left_s8[0]) begin
+      tier_s8 = SHAPER_TIER_COMMITTED;
+    end else begin
+      tier_s8 = SHAPER_TIER_EXCESS;
+    end
+    return_committed_s8 = left_s8[0] ||
+        (flags_s8.committed_on && !now_before(ready_s8.peak, ready_s8.committed));
+    later_s8 = flags_s8.committed_on && !return_committed_s8;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid     <= 1'b0;
+      sub_file_valid   <= 1'b0;
+      group_file_valid <= 1'b0;
+    end else begin
+      answer_valid <= valid_q[8] && (op_q[8].kind == OP_CHARGE);
+      sub_file_valid   <= valid_q[8] && flags_s8.sub_shaped &&
+          ((tier_s8 == SHAPER_TIER_SHAPED) ||
+           ((tier_s8 == SHAPER_TIER_EXCESS) && flags_s8.committed_on));
+      group_file_valid <= valid_q[8] && flags_s8.group_shaped && !left_s8[2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      answer.group              <= op_q[8].group;
+      answer.port               <= op_q[8].port;
+      answer.sub                <= op_q[8].sub;
+      answer.tier               <= tier_s8;
+      answer.group_shaped       <= flags_s8.group_shaped && !left_s8[2];
+      answer.peak_ready_ns      <= ready_s8.peak;
+      answer.committed_ready_ns <= ready_s8.committed;
+      answer.group_ready_ns     <= ready_s8.group;
+
+      sub_file.node             <= op_q[8].sub;
+      if (tier_s8 == SHAPER_TIER_SHAPED) begin
+        sub_file.kind        <= ELEM_SUB_UNSHAPED;
+        sub_file.due         <= ready_s8.peak[NOW_W-1:SLOT_SHIFT];
+        sub_file.tier        <= return_committed_s8 ? TIER_COMMITTED : TIER_EXCESS;
+        sub_file.later_valid <= later_s8;
+      end else begin
+        sub_file.kind        <= ELEM_SUB_COMMITTED;
+        sub_file.due         <= ready_s8.committed[NOW_W-1:SLOT_SHIFT];
+        sub_file.tier        <= TIER_COMMITTED;
+        sub_file.later_valid <= 1'b0;
+      end
+      sub_file.later_due     <= ready_s8.committed[NOW_W-1:SLOT_SHIFT];
+
+      group_file.kind        <= ELEM_GROUP;
+      group_file.node        <= SUB_W'(op_q[8].group);
+      group_file.due         <= ready_s8.group[NOW_W-1:SLOT_SHIFT];
+      group_file.tier        <= TIER_COMMITTED;
+      group_file.later_valid <= 1'b0;
+      group_file.later_due   <= '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,144 @@
+// =============================================================================
+// vhq_shaper_pkg.sv
+// Shaper formats, streams and wheel geometry
+// =============================================================================
+
+package vhq_shaper_pkg;
+
+  import vhq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Profiles
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SHAPER_PROFILES = 1 << SHAPER_PROFILE_W;
+  localparam int unsigned BYTE_TIME_W = 28;
+  localparam int unsigned BYTE_FRAC_W = 12;
+  localparam int unsigned BURST_W = 24;
+  localparam int unsigned TAU_W = 31;
+  localparam int unsigned TAU_PRODUCT_W = BURST_W + BYTE_TIME_W - BYTE_FRAC_W;
+
+  // Burst times saturate at 2^30 ns so that a bucket never runs more than
+  // 2^31 ns ahead of the time of day, where the wrapped compare would invert.
+  localparam logic [TAU_W-1:0] TAU_MAX = TAU_W'(1 << 30);
+
+  typedef struct packed {
+    logic [BURST_W-1:0]     burst;
+    logic [BYTE_TIME_W-1:0] byte_time;
+  } bucket_cfg_t;
+
+  typedef struct packed {
+    bucket_cfg_t peak;
+    bucket_cfg_t committed;
+  } shaper_profile_t;
+
+  typedef struct packed {
+    logic [TAU_W-1:0]       tau;
+    logic [BYTE_TIME_W-1:0] byte_time;
+  } bucket_rate_t;
+
+  typedef struct packed {
+    bucket_rate_t peak;
+    bucket_rate_t committed;
+  } profile_rate_t;
+
+  localparam int unsigned PROFILE_ROW_W = $bits(shaper_profile_t);
+
+  // ---------------------------------------------------------------------------
+  // Buckets
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NOW_W = 32;
+  localparam int unsigned TAT_W = NOW_W + BYTE_FRAC_W;
+  localparam int unsigned COST_W = LEN_W + BYTE_TIME_W;
+
+  typedef struct packed {
+    logic [TAT_W-1:0] peak;
+    logic [TAT_W-1:0] committed;
+  } sub_bucket_t;
+
+  typedef enum logic [1:0] {
+    OP_CHARGE = 2'd0,
+    OP_CHECK  = 2'd1,
+    OP_READ   = 2'd2
+  } bucket_op_e;
+
+  // ---------------------------------------------------------------------------
+  // Streams
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    SHAPER_TIER_COMMITTED = 2'd0,
+    SHAPER_TIER_EXCESS    = 2'd1,
+    SHAPER_TIER_SHAPED    = 2'd2
+  } shaper_tier_e;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [PORT_W-1:0]  port;
+    logic [SUB_W-1:0]   sub;
+    logic [LEN_W-1:0]   length;
+    logic               cfg_bank;
+  } shaper_charge_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [PORT_W-1:0]  port;
+    logic [SUB_W-1:0]   sub;
+    shaper_tier_e       tier;
+    logic               group_shaped;
+    logic [NOW_W-1:0]   peak_ready_ns;
+    logic [NOW_W-1:0]   committed_ready_ns;
+    logic [NOW_W-1:0]   group_ready_ns;
+  } shaper_answer_t;
+
+  typedef enum logic [1:0] {
+    RETURN_SUB_COMMITTED = 2'd0,
+    RETURN_SUB_UNSHAPED  = 2'd1,
+    RETURN_GROUP         = 2'd2
+  } shaper_return_kind_e;
+
+  typedef struct packed {
+    shaper_return_kind_e kind;
+    logic [SUB_W-1:0]    node;
+    tier_e               tier;
+  } shaper_return_t;
+
+  // ---------------------------------------------------------------------------
+  // Timing wheel
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned WHEEL_SLOTS = 1024;
+  localparam int unsigned WHEEL_INDEX_W = $clog2(WHEEL_SLOTS);
+  localparam int unsigned SLOT_SHIFT = 9;
+  localparam int unsigned DUE_W = NOW_W - SLOT_SHIFT;
+
+  typedef enum logic [1:0] {
+    ELEM_SUB_COMMITTED = 2'd0,
+    ELEM_SUB_UNSHAPED  = 2'd1,
+    ELEM_GROUP         = 2'd2
+  } elem_kind_e;
+
+  typedef struct packed {
+    elem_kind_e       kind;
+    logic [SUB_W-1:0] node;
+    logic [DUE_W-1:0] due;
+    tier_e            tier;
+    logic             later_valid;
+    logic [DUE_W-1:0] later_due;
+  } wheel_filing_t;
+
+  // Slot numbers compare by the sign of their difference
+  function automatic logic due_before(input logic [DUE_W-1:0] a, input logic [DUE_W-1:0] b);
+    logic [DUE_W-1:0] difference;
+    difference = a - b;
+    return difference[DUE_W-1];
+  endfunction
+
+  function automatic logic now_before(input logic [NOW_W-1:0] a, input logic [NOW_W-1:0] b);
+    logic [NOW_W-1:0] difference;
+    difference = a - b;
+    return difference[NOW_W-1];
+  endfunction
+
+endpackage
