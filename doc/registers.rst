@@ -565,3 +565,55 @@ port stage, and an activation from the bank the class selector read when it
 took it. A weight changed by a commit while its subscriber is being stamped
 therefore takes effect at the subscriber's next operation. The stamp in
 progress uses the old weight, and the finish it gives is kept.
+
+7.13 Statistics
+---------------
+
+The statistics unit keeps a dequeued byte count and a dequeued frame count
+for every queue, both 64 bits wide, charged by every decision. Its registers
+are listed below. Without the unit (``STATS_EN`` = 0) every offset from 0x200
+to 0x23F is unmapped.
+
+=======  =================  ======  ============  ================================
+Offset   Name               Access  Reset         Meaning
+=======  =================  ======  ============  ================================
+0x200    ``STATS_CTRL``     RW      0x00000001    counting and clear on read
+0x204    ``STATS_CLEARED``  RO      0x00000000    rows cleared after an error
+0x208    ``STATS_QUEUES``   RO      see below     queues counted
+=======  =================  ======  ============  ================================
+
+The fields are given below.
+
+==================  =====  ===================  ======  ===============================
+Register            Bits   Field                Access  Meaning
+==================  =====  ===================  ======  ===============================
+``STATS_CTRL``      0      ``COUNT_ENABLE``     RW      decisions are counted while set
+``STATS_CTRL``      1      ``CLEAR_ON_READ``    RW      a read of ``TBL_STATS`` also
+                                                        clears the row
+``STATS_CLEARED``   15:0   ``COUNT``            RO      rows found uncorrectable and
+                                                        cleared, saturating at 0xFFFF
+``STATS_QUEUES``    15:0   ``COUNT``            RO      ``NUM_SUBS * 8`` (16,384 at full
+                                                        size)
+==================  =====  ===================  ======  ===============================
+
+``STATS_CLEARED`` is cleared only by reset. Table 21 (``TBL_STATS``) has one
+row per queue, row ``q`` for queue ``q``, in the format below.
+
+=======  =============  =====================================================
+Bits     Field          Meaning
+=======  =============  =====================================================
+63:0     ``BYTES``      bytes of every frame decided for the queue
+127:64   ``PACKETS``    frames decided for the queue
+=======  =============  =====================================================
+
+A read returns both counts as they stood at one instant, also under traffic,
+and clears the row in the same step when ``CLEAR_ON_READ`` is set. A write
+loads both counts from ``IND_DATA``, so writing zeros clears the row. An
+access is answered within 8 cycles. A row at or above ``STATS_QUEUES`` fails
+with ``ERROR``. Both counts wrap at 2^64.
+
+A row found uncorrectable is cleared. The frame being charged is then counted
+from zero, or the read that found it fails with ``ERROR``. Either way one
+record of cause ``STATS_CLEARED`` (source ``STATS``, ``RAM`` 0, ``INDEX`` the
+queue) is logged, ``IRQ_STATUS.STATS`` is set and ``STATS_CLEARED`` counts
+one.

@@ -245,4 +245,28 @@
 #define VHQ_ERRLOG_DEPTH         32u
 #define VHQ_IND_TIMEOUT_CYCLES   256u
 
+/* ----------------------------------------------------------------------------
+ * Statistics
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_STATS_CTRL                   0x200u
+#define VHQ_STATS_CLEARED                0x204u
+#define VHQ_STATS_QUEUES                 0x208u
+
+#define VHQ_STATS_CTRL_RESET             0x1u
+#define VHQ_STATS_CTRL_COUNT_ENABLE      (1u << 0)
+#define VHQ_STATS_CTRL_CLEAR_ON_READ     (1u << 1)
+#define VHQ_STATS_CLEARED_COUNT(v)       ((uint32_t)(v) & 0xFFFFu)
+
+/* STATS, 128 bits: row q holds queue q */
+#define VHQ_STATS_BITS                   128u
+#define VHQ_STATS_BYTES_LSB              0u
+#define VHQ_STATS_BYTES_W                64u
+#define VHQ_STATS_PACKETS_LSB            64u
+#define VHQ_STATS_PACKETS_W              64u
+
+#define VHQ_ERR_STATS_CLEARED            27u
+#define VHQ_SRC_STATS                    9u
+
 #endif /* VHQ_REGS_H */
