@@ -95,6 +95,7 @@ package vhq_tb_pkg;
     int        group_heap_shadow    [     GROUPS_MAX];
     int        group_heap_active    [     GROUPS_MAX];
     int        group_subs           [     GROUPS_MAX] [           $];
+    bit        group_unchecked      [     GROUPS_MAX];
     int        quantum_max          [       SUBS_MAX];
     bit        credit_either        [       SUBS_MAX];
     bit        order_either         [       SUBS_MAX];
@@ -140,6 +141,12 @@ package vhq_tb_pkg;
     int        group_revisit_prev   [     GROUPS_MAX];
     int        sub_last_visit       [       SUBS_MAX];
 
+    // dequeued totals per queue, and the byte total after each frame
+    longint    queue_packets        [     QUEUES_MAX];
+    longint    queue_bytes          [     QUEUES_MAX];
+    longint    queue_prefix         [     QUEUES_MAX] [           $];
+    bit        keep_prefix;
+
     // counters
     longint    cycle;
     longint    tod_ps;
@@ -171,6 +178,7 @@ package vhq_tb_pkg;
       reconcile_len   = 64;
       max_len         = int'(LEN_MAX);
       dwrr_check_en   = 1'b0;
+      keep_prefix     = 1'b0;
       strict_check_en = 1'b1;
       pace_check_en   = 1'b1;
       log_fd          = 0;
@@ -221,6 +229,7 @@ package vhq_tb_pkg;
         group_wf2q_old[g]     = 1'b0;
         group_heap_shadow[g]  = 0;
         group_heap_active[g]  = 0;
+        group_unchecked[g]    = 1'b0;
         group_subs[g].delete();
       end
       foreach (profile_shadow[p, c]) begin
@@ -242,6 +251,9 @@ package vhq_tb_pkg;
         frames[q].delete();
         recent_retire[q].delete();
         head_since[q] = 0;
+        queue_packets[q] = 0;
+        queue_bytes[q] = 0;
+        queue_prefix[q].delete();
       end
       open_cmds.delete();
       next_frame_id = 0;
@@ -533,6 +545,9 @@ package vhq_tb_pkg;
       f = frames[queue].pop_front();
       length = f.length;
       head_since[queue] = cycle;
+      queue_packets[queue]++;
+      queue_bytes[queue] += f.length;
+      if (keep_prefix) queue_prefix[queue].push_back(queue_bytes[queue]);
 
       cmd.queue = queue;
       cmd.tag = tag;
@@ -596,7 +611,8 @@ package vhq_tb_pkg;
 
       // DWRR rounds and deficits
       // WF2Q+ groups are replayed from the decision log instead
-      if (dwrr_check_en && !group_wf2q_active[group] && !(window && group_wf2q_old[group]))
+      if (dwrr_check_en && !group_wf2q_active[group] && !(window && group_wf2q_old[group]) &&
+          !group_unchecked[group])
         check_dwrr(group, sub, f.sched_lo, window);
 
       // subscriber bookkeeping
