@@ -2,3 +2,15 @@
 # tests_reconf.mk
 # Top-level tests of mode changes and migration
 # =============================================================================
+
+TESTS += top_uc5_mode_switch
+top_uc5_mode_switch_F               := $(TOP_TB_F)
+top_uc5_mode_switch_TOP             := $(TOP_TB_TOP)
+top_uc5_mode_switch_SEEDS           := 1
+top_uc5_mode_switch_ARGS            := +test=uc5_mode_switch +outdir=$(BUILD)/top/top_uc5_mode_switch
+
+TESTS += top_uc5_weights_rates
+top_uc5_weights_rates_F             := $(TOP_TB_F)
+top_uc5_weights_rates_TOP           := $(TOP_TB_TOP)
+top_uc5_weights_rates_SEEDS         := 1
+top_uc5_weights_rates_ARGS          := +test=uc5_weights_rates +outdir=$(BUILD)/top/top_uc5_weights_rates
