@@ -1,7 +1,5 @@
--f rtl/vhq_ram.f
+-f rtl/vhq_stats.f
 -f rtl/vhq_macros.f
-rtl/vhq_stats_regs.sv
-rtl/vhq_stats.sv
 rtl/chk/vhq_ram_1r1w_chk.sv
 rtl/chk/vhq_stats_chk.sv
 dv/ram/vhq_ram_bind.sv
