@@ -101,6 +101,8 @@ module vhq_stats
   stats_queue_t                            queue5_q;
   stats_entry_t                            entry2_q;
   logic                                    lost2_q;
+  logic                                    forward2_q;
+  logic                                    chain2_q;
   stats_half_t                             low3_q;
   stats_half_t                             before_low3_q;
   stats_half_t                             high_in3_q;
@@ -304,9 +306,11 @@ module vhq_stats
 
   always_ff @(posedge clk) begin
     if (valid1_q) begin
-      op2_q    <= op1_q;
-      entry2_q <= entry1;
-      lost2_q  <= read_lost && !forward1_from4 && !forward1_from5 && (op1_q.kind != OP_LOAD);
+      op2_q      <= op1_q;
+      entry2_q   <= entry1;
+      lost2_q    <= read_lost && !forward1_from4 && !forward1_from5 && (op1_q.kind != OP_LOAD);
+      forward2_q <= valid3_q && (queue3_q == op1_q.target);
+      chain2_q   <= valid2_q && (op2_q.target == op1_q.target);
     end
   end
 
@@ -316,8 +320,10 @@ module vhq_stats
   // A row that could not be corrected counts from zero, unless a newer value
   // of the queue reaches this stage and replaces it anyway.
 
-  assign forward2_from4 = valid4_q && (queue4_q == op2_q.target);
-  assign chain2         = valid3_q && (queue3_q == op2_q.target);
+  // The matches with the two operations ahead are taken a cycle early, off
+  // the path into the adders.
+  assign forward2_from4 = forward2_q;
+  assign chain2         = chain2_q;
   assign lost2          = lost2_q && !forward2_from4 && !chain2;
 
   always_comb begin
