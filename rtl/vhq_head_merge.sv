@@ -24,7 +24,18 @@ module vhq_head_merge
     output group_head_t                          merge_port_head,
     // records taken, for the router's counts
     output logic                                 merge_route_taken,
-    output logic        [  GROUP_W-1:0]          merge_route_group
+    output logic        [  GROUP_W-1:0]          merge_route_group,
+    output group_head_t                          merge_route_head,
+    // records of a migrating group
+    input  logic                                 move_divert,
+    input  logic        [  GROUP_W-1:0]          move_group,
+    input  logic                                 move_from_heap,
+    input  logic        [   HEAP_W-1:0]          move_from_engine,
+    input  logic                                 move_to_heap,
+    input  logic        [   HEAP_W-1:0]          move_to_engine,
+    input  logic                                 move_carried_seen,
+    output logic                                 merge_move_valid,
+    output group_head_t                          merge_move_head
 );
 
   // Source 0 is the DWRR engine, source 1 + e is heap engine e
@@ -34,6 +45,9 @@ module vhq_head_merge
   // Signals
   // ---------------------------------------------------------------------------
 
+  logic        [SOURCES-1:0] offer_valid;
+  logic        [SOURCES-1:0] divert_valid;
+  logic        [SOURCES-1:0] divert_pick;
   logic        [SOURCES-1:0] source_valid;
   group_head_t [SOURCES-1:0] source_head;
   logic        [SOURCES-1:0] turn_q;
@@ -42,8 +56,45 @@ module vhq_head_merge
   logic        [SOURCES-1:0] grant_free;
   logic                      take;
 
-  assign source_valid = {heap_merge_head_valid, dwrr_merge_head_valid};
-  assign source_head  = {heap_merge_head, dwrr_merge_head};
+  assign offer_valid = {heap_merge_head_valid, dwrr_merge_head_valid};
+  assign source_head = {heap_merge_head, dwrr_merge_head};
+
+  // ---------------------------------------------------------------------------
+  // Migration records
+  // ---------------------------------------------------------------------------
+  // Records of a migrating group from its old engine answer the migration and
+  // never reach the port stage, and so does the first record of the group
+  // from its new engine, the activation of the head the port stage already
+  // holds. One is taken per cycle, lowest source first.
+
+  logic [SOURCES-1:0] from_source;
+  logic [SOURCES-1:0] to_source;
+
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      from_source[source] = (source == 0) ? !move_from_heap :
+          (move_from_heap && (move_from_engine == HEAP_W'(source - 1)));
+      to_source[source]   = (source == 0) ? !move_to_heap :
+          (move_to_heap && (move_to_engine == HEAP_W'(source - 1)));
+      divert_valid[source] = offer_valid[source] && move_divert &&
+          (source_head[source].group == move_group) &&
+          (from_source[source] || (to_source[source] && !move_carried_seen &&
+           (source_head[source].kind == GROUP_EV_ACTIVATE)));
+    end
+  end
+
+  assign divert_pick      = divert_valid & (~divert_valid + 1'b1);
+  assign source_valid     = offer_valid & ~divert_valid;
+  assign merge_move_valid = divert_valid != '0;
+
+  always_comb begin
+    merge_move_head = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (divert_pick[source]) begin
+        merge_move_head = source_head[source];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Choice
@@ -72,8 +123,9 @@ module vhq_head_merge
     end
   end
 
-  assign dwrr_merge_head_ready = grant[0] && merge_port_head_ready;
-  assign heap_merge_head_ready = grant[SOURCES-1:1] & {NUM_HEAPS{merge_port_head_ready}};
+  assign dwrr_merge_head_ready = (grant[0] && merge_port_head_ready) || divert_pick[0];
+  assign heap_merge_head_ready = (grant[SOURCES-1:1] & {NUM_HEAPS{merge_port_head_ready}}) |
+      divert_pick[SOURCES-1:1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,5 +143,6 @@ module vhq_head_merge
 
   assign merge_route_taken = take;
   assign merge_route_group = merge_port_head.group;
+  assign merge_route_head  = merge_port_head;
 
 endmodule

@@ -20,6 +20,12 @@ module vhq_reconf
     input  logic                                             csel_reconf_subcfg_bank,
     input  logic           [  SUB_W-1:0]                     csel_reconf_subcfg_sub,
     output sub_cfg_t                                         reconf_csel_subcfg,
+    // subscriber table, active bank, for group migration
+    input  logic                                             move_reconf_subcfg_rd_en = 1'b0,
+    input  logic           [  SUB_W-1:0]                     move_reconf_subcfg_sub = '0,
+    output logic                                             reconf_move_subcfg_grant,
+    output logic                                             reconf_move_subcfg_valid,
+    output sub_cfg_t                                         reconf_move_subcfg,
     // group table
     input  logic                                             port_reconf_grpcfg_rd_en,
     input  logic                                             port_reconf_grpcfg_bank,
@@ -111,6 +117,7 @@ module vhq_reconf
   logic          [   SUB_ADDR_W-1:0]                                       sub_wr_addr;
   logic          [     SUB_BITS-1:0]                                       sub_wr_data;
   logic          [     SUB_BITS-1:0]                                       sub_unit_data;
+  logic          [     SUB_BITS-1:0]                                       sub_move_data;
   logic                                                                    sub_err_valid;
   logic                                                                    sub_err_lost;
   logic                                                                    sub_err_bank;
@@ -138,6 +145,9 @@ module vhq_reconf
   logic                                                                    group_err_bank;
   logic          [ GROUP_ADDR_W-1:0]                                       group_err_row;
   logic                                                                    group_init_done;
+  logic                                                                    group_aux_grant;
+  logic                                                                    group_aux_valid;
+  logic          [   GROUP_BITS-1:0]                                       group_aux_data;
 
   // flop tables
   logic          [              1:0][CLASS_PROFILES-1:0][PROFILE_BITS-1:0] profile_data;
@@ -198,6 +208,12 @@ module vhq_reconf
       .ind_rd_valid        (sub_ind_valid),
       .ind_rd_data         (sub_ind_data),
       .ind_rd_uncorrectable(sub_ind_lost),
+      .aux_rd_en           (move_reconf_subcfg_rd_en && init_done),
+      .aux_rd_bank         (active_bank_q),
+      .aux_rd_addr         (SUB_ADDR_W'(move_reconf_subcfg_sub)),
+      .aux_rd_grant        (reconf_move_subcfg_grant),
+      .aux_rd_valid        (reconf_move_subcfg_valid),
+      .aux_rd_data         (sub_move_data),
       .seq_rd_en           (sub_seq_rd_en),
       .seq_rd_bank         (seq_bank),
       .seq_rd_addr         (seq_sub_row),
@@ -234,6 +250,12 @@ module vhq_reconf
       .ind_rd_valid        (group_ind_valid),
       .ind_rd_data         (group_ind_data),
       .ind_rd_uncorrectable(group_ind_lost),
+      .aux_rd_en           (1'b0),
+      .aux_rd_bank         (1'b0),
+      .aux_rd_addr         ('0),
+      .aux_rd_grant        (group_aux_grant),
+      .aux_rd_valid        (group_aux_valid),
+      .aux_rd_data         (group_aux_data),
       .seq_rd_en           (group_seq_rd_en),
       .seq_rd_bank         (seq_bank),
       .seq_rd_addr         (seq_group_row),
@@ -254,10 +276,16 @@ module vhq_reconf
 
   // Reduced builds use only the low address bits
   logic unused_address_bits;
-  assign unused_address_bits = ^{csel_reconf_subcfg_sub, port_reconf_grpcfg_group};
+  assign unused_address_bits = ^{csel_reconf_subcfg_sub, port_reconf_grpcfg_group,
+                                 move_reconf_subcfg_sub};
+
+  // The group table has no migration reader
+  logic unused_group_aux;
+  assign unused_group_aux = ^{group_aux_grant, group_aux_valid, group_aux_data};
 
   assign reconf_csel_subcfg  = sub_cfg_t'(sub_unit_data);
   assign reconf_port_grpcfg  = group_cfg_t'(group_unit_data);
+  assign reconf_move_subcfg  = sub_cfg_t'(sub_move_data);
 
   // ---------------------------------------------------------------------------
   // Class profiles and port configuration

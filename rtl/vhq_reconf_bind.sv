@@ -36,6 +36,8 @@ module vhq_reconf_bind
     // status
     output logic        [          15:0]           bind_refused_count,
     // errors
+    input  logic                                   move_errlog_valid,
+    input  err_rec_t                               move_errlog_rec,
     output logic                                   bind_errlog_valid,
     output err_rec_t                               bind_errlog_rec
 );
@@ -287,12 +289,14 @@ module vhq_reconf_bind
       bind_errlog_valid <= 1'b0;
       bind_errlog_rec   <= '0;
     end else begin
-      bind_errlog_valid <= refuse;
+      bind_errlog_valid <= refuse || move_errlog_valid;
       if (refuse) begin
         bind_errlog_rec.cause  <= ERR_NO_ENGINE;
         bind_errlog_rec.source <= SRC_RECONF;
         bind_errlog_rec.ram    <= RAM_BINDING;
         bind_errlog_rec.index  <= QUEUE_W'(scan_q);
+      end else if (move_errlog_valid) begin
+        bind_errlog_rec <= move_errlog_rec;
       end
     end
   end

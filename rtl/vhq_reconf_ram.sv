@@ -24,6 +24,13 @@ module vhq_reconf_ram #(
     output logic              ind_rd_valid,
     output logic [ WIDTH-1:0] ind_rd_data,
     output logic              ind_rd_uncorrectable,
+    // migration read
+    input  logic              aux_rd_en,
+    input  logic              aux_rd_bank,
+    input  logic [ADDR_W-1:0] aux_rd_addr,
+    output logic              aux_rd_grant,
+    output logic              aux_rd_valid,
+    output logic [ WIDTH-1:0] aux_rd_data,
     // sequencer read, lowest priority
     input  logic              seq_rd_en,
     input  logic              seq_rd_bank,
@@ -53,6 +60,7 @@ module vhq_reconf_ram #(
 
   logic [BANKS-1:0]             unit_hit;
   logic [BANKS-1:0]             ind_hit;
+  logic [BANKS-1:0]             aux_hit;
   logic [BANKS-1:0]             seq_hit;
   logic [BANKS-1:0]             bank_rd_en;
   logic [BANKS-1:0][ADDR_W-1:0] bank_rd_addr;
@@ -69,18 +77,24 @@ module vhq_reconf_ram #(
   end
 
   assign ind_rd_grant = ind_rd_en && !unit_hit[ind_rd_bank];
+  assign aux_rd_grant = aux_rd_en && !unit_hit[aux_rd_bank] &&
+      !(ind_rd_grant && (ind_rd_bank == aux_rd_bank));
   assign seq_rd_grant = seq_rd_en && !unit_hit[seq_rd_bank] &&
-      !(ind_rd_grant && (ind_rd_bank == seq_rd_bank));
+      !(ind_rd_grant && (ind_rd_bank == seq_rd_bank)) &&
+      !(aux_rd_grant && (aux_rd_bank == seq_rd_bank));
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       ind_hit[bank] = ind_rd_grant && (ind_rd_bank == bank[0]);
+      aux_hit[bank] = aux_rd_grant && (aux_rd_bank == bank[0]);
       seq_hit[bank] = seq_rd_grant && (seq_rd_bank == bank[0]);
-      bank_rd_en[bank] = unit_hit[bank] || ind_hit[bank] || seq_hit[bank];
+      bank_rd_en[bank] = unit_hit[bank] || ind_hit[bank] || aux_hit[bank] || seq_hit[bank];
       if (unit_hit[bank]) begin
         bank_rd_addr[bank] = unit_rd_addr;
       end else if (ind_hit[bank]) begin
         bank_rd_addr[bank] = ind_rd_addr;
+      end else if (aux_hit[bank]) begin
+        bank_rd_addr[bank] = aux_rd_addr;
       end else begin
         bank_rd_addr[bank] = seq_rd_addr;
       end
@@ -121,6 +135,8 @@ module vhq_reconf_ram #(
   logic                          unit_bank_q;
   logic                          ind_valid_q;
   logic                          ind_bank_q;
+  logic                          aux_valid_q;
+  logic                          aux_bank_q;
   logic                          seq_valid_q;
   logic                          seq_bank_q;
   logic [ADDR_W-1:0]             seq_row_q;
@@ -132,6 +148,8 @@ module vhq_reconf_ram #(
       unit_bank_q  <= 1'b0;
       ind_valid_q  <= 1'b0;
       ind_bank_q   <= 1'b0;
+      aux_valid_q  <= 1'b0;
+      aux_bank_q   <= 1'b0;
       seq_valid_q  <= 1'b0;
       seq_bank_q   <= 1'b0;
       seq_row_q    <= '0;
@@ -139,6 +157,7 @@ module vhq_reconf_ram #(
       bank_row_q   <= '0;
     end else begin
       ind_valid_q  <= ind_rd_grant;
+      aux_valid_q  <= aux_rd_grant;
       seq_valid_q  <= seq_rd_grant;
       bank_valid_q <= bank_rd_en;
       if (unit_rd_en) begin
@@ -146,6 +165,9 @@ module vhq_reconf_ram #(
       end
       if (ind_rd_grant) begin
         ind_bank_q <= ind_rd_bank;
+      end
+      if (aux_rd_grant) begin
+        aux_bank_q <= aux_rd_bank;
       end
       if (seq_rd_grant) begin
         seq_bank_q <= seq_rd_bank;
@@ -161,6 +183,8 @@ module vhq_reconf_ram #(
 
   assign unit_rd_data         = bank_rd_data[unit_bank_q];
   assign ind_rd_valid         = ind_valid_q;
+  assign aux_rd_valid         = aux_valid_q;
+  assign aux_rd_data          = bank_rd_data[aux_bank_q];
   assign seq_rd_valid         = seq_valid_q;
   assign seq_rd_row           = seq_row_q;
 

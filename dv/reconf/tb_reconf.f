@@ -1,5 +1,8 @@
-rtl/vhq_pkg.sv
+-f rtl/vhq_macros.f
+-f rtl/vhq_ram.f
+rtl/vhq_tstamp.sv
 rtl/vhq_mode_route.sv
+rtl/vhq_mode_move.sv
 rtl/vhq_head_merge.sv
 rtl/vhq_reconf_bind.sv
 rtl/chk/vhq_mode_route_chk.sv

@@ -65,6 +65,33 @@ module tb_reconf;
   logic        [          15:0]              bind_refused_count;
   logic                                      bind_errlog_valid;
   err_rec_t                                  bind_errlog_rec;
+  group_head_t                               merge_route_head;
+  logic                                      route_move_start;
+  logic        [   GROUP_W-1:0]              route_move_group;
+  logic                                      route_move_from_heap;
+  logic        [    HEAP_W-1:0]              route_move_from_engine;
+  logic                                      route_move_to_heap;
+  logic        [    HEAP_W-1:0]              route_move_to_engine;
+  logic                                      route_move_owed_none;
+  logic                                      move_busy;
+  logic        [   GROUP_W-1:0]              move_group;
+  logic                                      move_divert;
+  logic                                      move_carried;
+  logic                                      move_carried_seen;
+  logic                                      move_done;
+  logic                                      move_from_heap;
+  logic        [    HEAP_W-1:0]              move_from_engine;
+  logic                                      move_to_heap;
+  logic        [    HEAP_W-1:0]              move_to_engine;
+  logic                                      move_route_valid;
+  logic                                      move_route_ready;
+  sub_head_t                                 move_route_head;
+  logic                                      move_route_heap;
+  logic        [    HEAP_W-1:0]              move_route_engine;
+  logic                                      merge_move_valid;
+  group_head_t                               merge_move_head;
+  logic                                      move_errlog_valid;
+  err_rec_t                                  move_errlog_rec;
 
   vhq_mode_route #(
       .NUM_GROUPS(NUM_GROUPS),
@@ -88,6 +115,24 @@ module tb_reconf;
       .bind_route_group     (bind_route_group),
       .bind_route_heap      (bind_route_heap),
       .bind_route_engine    (bind_route_engine),
+      .route_move_start     (route_move_start),
+      .route_move_group     (route_move_group),
+      .route_move_from_heap (route_move_from_heap),
+      .route_move_from_engine(route_move_from_engine),
+      .route_move_to_heap   (route_move_to_heap),
+      .route_move_to_engine (route_move_to_engine),
+      .route_move_owed_none (route_move_owed_none),
+      .move_busy            (move_busy),
+      .move_group           (move_group),
+      .move_carried         (move_carried),
+      .move_done            (move_done),
+      .move_to_heap         (move_to_heap),
+      .move_to_engine       (move_to_engine),
+      .move_route_valid     (move_route_valid),
+      .move_route_ready     (move_route_ready),
+      .move_route_head      (move_route_head),
+      .move_route_heap      (move_route_heap),
+      .move_route_engine    (move_route_engine),
       .route_heap_mode      (route_heap_mode),
       .route_heap_engine    (route_heap_engine),
       .route_group_quiet    (route_group_quiet),
@@ -109,7 +154,17 @@ module tb_reconf;
       .merge_port_head_ready(merge_port_head_ready),
       .merge_port_head      (merge_port_head),
       .merge_route_taken    (merge_route_taken),
-      .merge_route_group    (merge_route_group)
+      .merge_route_group    (merge_route_group),
+      .merge_route_head     (merge_route_head),
+      .move_divert          (move_divert),
+      .move_group           (move_group),
+      .move_from_heap       (move_from_heap),
+      .move_from_engine     (move_from_engine),
+      .move_to_heap         (move_to_heap),
+      .move_to_engine       (move_to_engine),
+      .move_carried_seen    (move_carried_seen),
+      .merge_move_valid     (merge_move_valid),
+      .merge_move_head      (merge_move_head)
   );
 
   vhq_reconf_bind #(
@@ -137,20 +192,102 @@ module tb_reconf;
       .reconf_heap_bind_group (reconf_heap_bind_group),
       .heap_reconf_clearing   (heap_reconf_clearing),
       .bind_refused_count     (bind_refused_count),
+      .move_errlog_valid      (move_errlog_valid),
+      .move_errlog_rec        (move_errlog_rec),
       .bind_errlog_valid      (bind_errlog_valid),
       .bind_errlog_rec        (bind_errlog_rec)
   );
+
+  logic                                      active_bank;
+  logic                                      move_reconf_rd_en;
+  logic        [     SUB_W-1:0]              move_reconf_sub;
+  logic                                      reconf_move_grant;
+  logic                                      reconf_move_valid;
+  sub_cfg_t                                  reconf_move_subcfg;
+  logic        [          15:0]              move_last_cycles;
+  logic        [       SUB_W:0]              move_last_children;
+
+  assign active_bank = 1'b0;
+
+  vhq_mode_move #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_mode_move (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .active_bank           (active_bank),
+      .route_move_start      (route_move_start),
+      .route_move_group      (route_move_group),
+      .route_move_from_heap  (route_move_from_heap),
+      .route_move_from_engine(route_move_from_engine),
+      .route_move_to_heap    (route_move_to_heap),
+      .route_move_to_engine  (route_move_to_engine),
+      .route_move_owed_none  (route_move_owed_none),
+      .move_busy             (move_busy),
+      .move_group            (move_group),
+      .move_divert           (move_divert),
+      .move_carried          (move_carried),
+      .move_carried_seen     (move_carried_seen),
+      .move_from_heap        (move_from_heap),
+      .move_from_engine      (move_from_engine),
+      .move_done             (move_done),
+      .move_to_heap          (move_to_heap),
+      .move_to_engine        (move_to_engine),
+      .move_route_valid      (move_route_valid),
+      .move_route_ready      (move_route_ready),
+      .move_route_head       (move_route_head),
+      .move_route_heap       (move_route_heap),
+      .move_route_engine     (move_route_engine),
+      .merge_move_valid      (merge_move_valid),
+      .merge_move_head       (merge_move_head),
+      .merge_move_taken      (merge_route_taken),
+      .merge_move_taken_head (merge_route_head),
+      .move_reconf_rd_en     (move_reconf_rd_en),
+      .move_reconf_sub       (move_reconf_sub),
+      .reconf_move_grant     (reconf_move_grant),
+      .reconf_move_valid     (reconf_move_valid),
+      .reconf_move_subcfg    (reconf_move_subcfg),
+      .move_last_cycles      (move_last_cycles),
+      .move_last_children    (move_last_children),
+      .move_errlog_valid     (move_errlog_valid),
+      .move_errlog_rec       (move_errlog_rec)
+  );
+
+  // Subscriber table: a read is granted at random and answered in the next
+  // cycle with a row drawn from the subscriber number
+  logic grant_roll;
+
+  always_ff @(posedge clk) begin
+    grant_roll         <= $urandom_range(0, 99) < 70;
+    reconf_move_valid  <= move_reconf_rd_en && grant_roll && rst_n;
+    reconf_move_subcfg <= '0;
+    reconf_move_subcfg.recip_weight  <= RECIP_W'(256 + move_reconf_sub);
+    reconf_move_subcfg.quantum       <= QUANTUM_W'(64 + move_reconf_sub);
+    reconf_move_subcfg.quantum_recip <= QRECIP_W'(move_reconf_sub);
+  end
+
+  assign reconf_move_grant = move_reconf_rd_en && grant_roll;
 
   // ---------------------------------------------------------------------------
   // Engine models
   // ---------------------------------------------------------------------------
   // Engine 0 is the DWRR engine and engine 1 + e heap engine e. Each keeps
-  // its subscribers per group and owes a group record for every served
-  // record and reselect and for an activation into an empty group. The
-  // record's length field carries its sequence number within the group.
+  // the subscribers of every group in a list whose front is the group's head,
+  // and owes a group record for every served record and reselect and for an
+  // activation into an empty group. A served record or reselect must name
+  // the head. A head that stays goes to the back of the list, and one that
+  // leaves is removed. Records for the port stage carry their sequence number
+  // within the group in the length field. Records that answer the migration
+  // carry no number.
+
+  localparam logic [LEN_W-1:0] UNNUMBERED = '1;
 
   int          failures;
   int          held      [ENGINES][NUM_GROUPS];
+  int          children  [ENGINES][NUM_GROUPS][$];
+  int          moved_children;
+  int          model_active[NUM_GROUPS];
+  int          model_owed  [NUM_GROUPS];
+  head_t       port_head   [NUM_GROUPS];
   group_head_t owed      [ENGINES][$];
   int          owed_delay[ENGINES][$];
   int          next_seq  [NUM_GROUPS];
@@ -166,14 +303,30 @@ module tb_reconf;
     $error("%s", text);
   endfunction
 
-  function automatic void engine_take(input int engine, input sub_head_t record);
+  function automatic void engine_take(input int engine, input sub_head_t record,
+                                      input logic from_move, input logic numbered);
     int          group;
     group_head_t out;
     logic        owes;
     group = int'(record.decide.group);
     owes  = (record.kind != SUB_EV_ACTIVATE) || (held[engine][group] == 0);
-    if (record.kind == SUB_EV_ACTIVATE) held[engine][group]++;
-    else if (!record.head.valid) held[engine][group]--;
+    if (record.kind == SUB_EV_ACTIVATE) begin
+      held[engine][group]++;
+      children[engine][group].push_back(int'(record.head.sub));
+      if (from_move) moved_children++;
+      if (from_move && (int'(record.recip_weight) != 256 + int'(record.head.sub) ||
+                        int'(record.quantum) != 64 + int'(record.head.sub)))
+        fail($sformatf("subscriber %0d moved with the row of another", record.head.sub));
+    end else if (children[engine][group].size() == 0 ||
+                 children[engine][group][0] != int'(record.decide.sub)) begin
+      fail($sformatf("engine %0d took a record of subscriber %0d of group %0d, not its head",
+                     engine, record.decide.sub, group));
+    end else begin
+      int head;
+      head = children[engine][group].pop_front();
+      if (record.head.valid) children[engine][group].push_back(head);
+      else held[engine][group]--;
+    end
     if (held[engine][group] < 0) fail($sformatf("engine %0d lost a child of group %0d", engine, group));
     if (engine > 0 && (!bound_seen[engine-1] || group_seen[engine-1] != GROUP_W'(group)))
       fail($sformatf("heap engine %0d took a record of group %0d it is not bound to", engine - 1,
@@ -181,14 +334,28 @@ module tb_reconf;
     if (engine > 0 && clear_left[engine-1] != 0)
       fail($sformatf("heap engine %0d took a record while clearing", engine - 1));
     if (owes) begin
-      out             = '0;
-      out.group       = record.decide.group;
-      out.head.valid  = held[engine][group] != 0;
-      out.head.length = LEN_W'(next_seq[group]);
-      next_seq[group]++;
+      out            = '0;
+      out.kind       = (record.kind == SUB_EV_ACTIVATE) ? GROUP_EV_ACTIVATE :
+          (record.kind == SUB_EV_RESELECT) ? GROUP_EV_RESELECT : GROUP_EV_SERVED;
+      out.group      = record.decide.group;
+      out.head.valid = held[engine][group] != 0;
+      out.head.sub   = (held[engine][group] != 0) ? SUB_W'(children[engine][group][0]) : '0;
+      if (numbered) begin
+        out.head.length = LEN_W'(next_seq[group]);
+        next_seq[group]++;
+        model_owed[group]++;
+      end else begin
+        out.head.length = UNNUMBERED;
+      end
       owed[engine].push_back(out);
       owed_delay[engine].push_back($urandom_range(0, 6));
     end
+  endfunction
+
+  // A record from the migration is answered to the port stage only when it
+  // activates a child into an empty destination after the carried head
+  function automatic logic record_numbered(input sub_head_t record, input logic from_move);
+    return !from_move || ((record.kind == SUB_EV_ACTIVATE) && move_carried);
   endfunction
 
   // Engine inputs, with random backpressure
@@ -221,10 +388,14 @@ module tb_reconf;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (route_dwrr_head_valid && route_dwrr_head_ready) engine_take(0, route_dwrr_head);
+      logic from_move;
+      from_move = u_mode_route.use_move;
+      if (route_dwrr_head_valid && route_dwrr_head_ready)
+        engine_take(0, route_dwrr_head, from_move, record_numbered(route_dwrr_head, from_move));
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
         if (route_heap_head_valid[engine] && route_heap_head_ready[engine])
-          engine_take(engine + 1, route_heap_head);
+          engine_take(engine + 1, route_heap_head, from_move,
+                      record_numbered(route_heap_head, from_move));
       end
       if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
         void'(owed[0].pop_front());
@@ -244,6 +415,8 @@ module tb_reconf;
       if (merge_port_head_valid && merge_port_head_ready) begin
         int group;
         group = int'(merge_port_head.group);
+        port_head[group] = merge_port_head.head;
+        model_owed[group]--;
         if (int'(merge_port_head.head.length) != want_seq[group])
           fail($sformatf("group %0d record %0d arrived, %0d expected", group,
                          merge_port_head.head.length, want_seq[group]));
@@ -289,10 +462,13 @@ module tb_reconf;
   // A group takes a served record or a reselect only when nothing is owed to
   // it, as the port stage's lock gives. Activations come at any time.
 
-  int model_active[NUM_GROUPS];
-  int model_owed  [NUM_GROUPS];
-  int group_weight;
-  logic traffic_on;
+  // A served record or reselect names the head the port stage holds. Every
+  // activation brings a subscriber that no engine holds.
+
+  int    next_sub;
+  int    max_children;
+  int    group_weight;
+  logic  traffic_on;
 
   function automatic sub_head_t draw_record(output logic found);
     sub_head_t record;
@@ -302,14 +478,17 @@ module tb_reconf;
     for (int attempt = 0; attempt < 8 && !found; attempt++) begin
       group = $urandom_range(0, NUM_GROUPS - 1);
       record.decide.group = GROUP_W'(group);
-      record.head.sub     = SUB_W'($urandom);
-      if (model_active[group] < 6 && $urandom_range(0, 99) < group_weight) begin
+      if (model_active[group] < max_children && $urandom_range(0, 99) < group_weight) begin
         record.kind       = SUB_EV_ACTIVATE;
         record.head.valid = 1'b1;
+        record.head.sub   = SUB_W'(next_sub);
         found             = 1'b1;
-      end else if (model_active[group] > 0 && model_owed[group] == 0) begin
+      end else if (model_active[group] > 0 && model_owed[group] == 0 &&
+                   port_head[group].valid) begin
         record.kind       = ($urandom_range(0, 9) == 0) ? SUB_EV_RESELECT : SUB_EV_SERVED;
+        record.decide.sub = port_head[group].sub;
         record.head.valid = $urandom_range(0, 2) != 0;
+        record.head.sub   = port_head[group].sub;
         found             = 1'b1;
       end
     end
@@ -325,10 +504,11 @@ module tb_reconf;
         int group;
         group = int'(csel_route_head.decide.group);
         if (csel_route_head.kind == SUB_EV_ACTIVATE) begin
-          if (model_active[group] == 0) model_owed[group]++;
           model_active[group]++;
+          next_sub = (next_sub + 1) % SUBS_MAX;
         end else begin
-          model_owed[group]++;
+          // the port stage holds no head until the answer arrives
+          port_head[group].valid = 1'b0;
           if (!csel_route_head.head.valid) model_active[group]--;
         end
         csel_route_head_valid <= 1'b0;
@@ -340,9 +520,6 @@ module tb_reconf;
         record = draw_record(found);
         csel_route_head_valid <= found;
         csel_route_head       <= record;
-      end
-      if (merge_port_head_valid && merge_port_head_ready) begin
-        model_owed[int'(merge_port_head.group)]--;
       end
     end
   end
@@ -407,6 +584,42 @@ module tb_reconf;
                      heap_groups, NUM_HEAPS));
   endtask
 
+  // Busy groups migrate, so every group reaches its mode as far as the
+  // engines go round
+  task automatic wait_settled(input int heap_groups);
+    int waited;
+    int on_heap;
+    int wrong;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      on_heap = 0;
+      wrong   = 0;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (route_heap_mode[group]) on_heap++;
+        if (route_heap_mode[group] && modes[group] == MODE_DWRR) wrong++;
+      end
+    end while ((wrong != 0 || on_heap != ((heap_groups < NUM_HEAPS) ? heap_groups : NUM_HEAPS) ||
+                move_busy) && waited < 40000);
+    if (waited >= 40000)
+      fail($sformatf("groups not in their modes after %0d cycles: %0d on engines, %0d wrong",
+                     waited, on_heap, wrong));
+  endtask
+
+  // Every child is in exactly one engine, the one its group is routed to
+  task automatic check_children();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int routed;
+      routed = route_heap_mode[group] ? 1 + int'(route_heap_engine[group]) : 0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (engine != routed && held[engine][group] != 0 && !(move_busy && move_group == group))
+          fail($sformatf("engine %0d holds %0d children of group %0d, routed to engine %0d",
+                         engine, held[engine][group], group, routed));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -460,6 +673,9 @@ module tb_reconf;
     string test;
     int    rounds;
     failures                = 0;
+    moved_children          = 0;
+    next_sub                = 0;
+    max_children            = 6;
     delivered               = 0;
     refusals                = 0;
     ready_percent           = 70;
@@ -475,6 +691,7 @@ module tb_reconf;
       want_seq[group]     = 0;
       model_active[group] = 0;
       model_owed[group]   = 0;
+      port_head[group]    = '0;
       for (int engine = 0; engine < ENGINES; engine++) held[engine][group] = 0;
     end
     if (!$value$plusargs("test=%s", test)) test = "modes";
@@ -503,8 +720,8 @@ module tb_reconf;
           empty_groups();
         end
       end
-      // commits under traffic: busy groups keep their engine, nothing is
-      // lost or reordered
+      // commits under traffic: busy groups migrate, nothing is lost or
+      // reordered
       "traffic": begin
         traffic_on = 1'b1;
         for (int round = 0; round < rounds; round++) begin
@@ -513,18 +730,40 @@ module tb_reconf;
           ready_percent = $urandom_range(20, 100);
           commit(heap_groups);
           check_modes(heap_groups, 1'b0);
+          wait_settled(heap_groups);
+          check_children();
           repeat ($urandom_range(100, 1500)) @(negedge clk);
           if (round % 2 == 1) empty_groups();
           group_weight = 50;
           traffic_on   = 1'b1;
         end
         empty_groups();
+        if (moved_children == 0) fail("no child was migrated");
+      end
+      // large groups moved back and forth under traffic, the engines always
+      // enough for the WF2Q+ groups
+      "move": begin
+        max_children = 40;
+        group_weight = 80;
+        traffic_on   = 1'b1;
+        repeat (3000) @(negedge clk);
+        for (int round = 0; round < rounds; round++) begin
+          ready_percent = $urandom_range(30, 100);
+          commit(NUM_HEAPS);
+          wait_settled(NUM_HEAPS);
+          check_children();
+          repeat ($urandom_range(200, 2000)) @(negedge clk);
+        end
+        empty_groups();
+        if (moved_children < 40 * rounds)
+          fail($sformatf("only %0d children migrated in %0d rounds", moved_children, rounds));
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
+    check_children();
 
-    $display("RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d", test,
-             delivered, refusals, bind_refused_count);
+    $display("RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d, %0d children migrated",
+             test, delivered, refusals, bind_refused_count, moved_children);
     if (delivered == 0) fail("no record delivered");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);

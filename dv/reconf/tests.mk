@@ -17,3 +17,9 @@ reconf_traffic_F     := $(RECONF_F)
 reconf_traffic_TOP   := $(RECONF_TOP)
 reconf_traffic_SEEDS := 1 2 3
 reconf_traffic_ARGS  := +test=traffic +rounds=8
+
+TESTS += reconf_move
+reconf_move_F     := $(RECONF_F)
+reconf_move_TOP   := $(RECONF_TOP)
+reconf_move_SEEDS := 1 2 3
+reconf_move_ARGS  := +test=move +rounds=8

@@ -24,7 +24,15 @@ bind vhq_mode_route vhq_mode_route_chk #(
     .in_taken             (in_taken),
     .in_leaves            (in_leaves),
     .mode_heap_q          (mode_heap_q),
-    .in_group_full        (csel_route_head.decide.group)
+    .in_group_full        (out_head.decide.group),
+    .csel_group_full      (csel_route_head.decide.group),
+    .move_busy            (move_busy),
+    .move_group           (move_group),
+    .move_done            (move_done),
+    .move_route_valid     (move_route_valid),
+    .hold_push            (hold_push),
+    .in_hold              (in_hold),
+    .hold_count_q         (hold_count_q)
 );
 
 bind vhq_head_merge vhq_head_merge_chk #(

@@ -3,13 +3,112 @@
 // Top-level tests of mode changes and migration
 // =============================================================================
 
-task automatic run_test_reconf(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "uc5_mode_switch":   test_uc5_mode_switch();
-    "uc5_weights_rates": test_uc5_weights_rates();
-    default: found = 1'b0;
-  endcase
+// -----------------------------------------------------------------------------
+// Migration helpers
+// -----------------------------------------------------------------------------
+
+// Waits for the router to move a group to the given mode, and returns the
+// migration's cycle count and children as the migration unit reports them.
+task automatic wait_group_mode(input int group, input bit wf2q, input int limit,
+                               output longint waited);
+  waited = 0;
+  while (u_dut.route_heap_mode[group] != wf2q && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (u_dut.route_heap_mode[group] != wf2q)
+    tb_fail($sformatf("group %0d did not reach mode %0d within %0d cycles", group, wf2q, limit));
+endtask
+
+// Longest run of cycles without a decision for the group, between two cycles
+function automatic longint longest_gap(input int group, input longint from_cycle,
+                                       input longint to_cycle);
+  longint last;
+  longint gap;
+  last = from_cycle;
+  gap  = 0;
+  foreach (decisions[i]) begin
+    if (decisions[i].cycle < from_cycle || decisions[i].cycle > to_cycle) continue;
+    if (ref_model.sub_active[decisions[i].queue / CLASSES].group != group) continue;
+    if (decisions[i].cycle - last > gap) gap = decisions[i].cycle - last;
+    last = decisions[i].cycle;
+  end
+  if (to_cycle - last > gap) gap = to_cycle - last;
+  return gap;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Backlogged group moved both ways
+// -----------------------------------------------------------------------------
+
+task automatic test_move_both_ways();
+  int     movers[$];
+  int     others[$];
+  int     everyone[$];
+  int     queues[$];
+  int     children;
+  longint waited;
+  longint began;
+  longint gap_before;
+  longint gap_during;
+  int     marks[2];
+  string  names[2];
+  names = '{"to_wf2q", "to_dwrr"};
+
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 512);
+  cfg_group(1, 512);
+  cfg_sub_range(0, 300, 0, 1024);
+  cfg_sub_range(300, 4, 1, 1024);
+  commit();
+  for (int s = 0; s < 300; s++) movers.push_back(s);
+  for (int s = 300; s < 304; s++) others.push_back(s);
+  everyone = {movers, others};
+  queues_of(everyone, 8'h04, queues);
+  keep_decisions = 1'b1;
+  fast_responses();
+  load_frames(everyone, 8'h04, 2, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+
+  fork
+    refill(queues, 2, 1000000, 64, 200);
+    begin
+      wait_decisions(900, 200000);
+      for (int pass = 0; pass < 2; pass++) begin
+        bit wf2q;
+        wf2q = (pass == 0);
+        began = cycle;
+        gap_before = longest_gap(1, cycle - 6000, cycle);
+        cfg_group(0, 512, wf2q, 0);
+        commit();
+        wait_group_mode(0, wf2q, 200000, waited);
+        children = int'(u_dut.move_last_children);
+        measure($sformatf("move_%0s_cycles", names[pass]), real'(u_dut.move_last_cycles),
+                "cycles", "stated");
+        measure($sformatf("move_%0s_children", names[pass]), real'(children), "children", "300");
+        if (children != 300)
+          tb_fail($sformatf("the migration %0s moved %0d children, not 300", names[pass],
+                            children));
+        gap_during = longest_gap(1, began, cycle);
+        measure($sformatf("group1_gap_%0s", names[pass]), real'(gap_during), "cycles",
+                $sformatf("<= %0d", gap_before + 200));
+        if (gap_during > gap_before + 200)
+          tb_fail($sformatf("group 1 waited %0d cycles during the migration %0s, %0d before",
+                            gap_during, names[pass], gap_before));
+        marks[pass] = decisions.size();
+        wait_decisions(900, 200000);
+        if (longest_gap(0, cycle - 3000, cycle) > 3000)
+          tb_fail($sformatf("group 0 made no decision after the migration %0s", names[pass]));
+      end
+    end
+  join_any
+  disable fork;
+  sched_enable(1'b1);
+  wait_drain(400000);
+  check_error_log();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -431,4 +530,18 @@ task automatic test_uc5_weights_rates();
   uc5_weights_run(1'b1, seen);
   compare_gaps(watched, base, seen, "changes");
   wait_drain(400000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+
+task automatic run_test_reconf(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "move_both_ways": test_move_both_ways();
+    "uc5_mode_switch":   test_uc5_mode_switch();
+    "uc5_weights_rates": test_uc5_weights_rates();
+    default: found = 1'b0;
+  endcase
 endtask

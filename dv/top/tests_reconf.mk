@@ -14,3 +14,9 @@ top_uc5_weights_rates_F             := $(TOP_TB_F)
 top_uc5_weights_rates_TOP           := $(TOP_TB_TOP)
 top_uc5_weights_rates_SEEDS         := 1
 top_uc5_weights_rates_ARGS          := +test=uc5_weights_rates +outdir=$(BUILD)/top/top_uc5_weights_rates
+
+TESTS += top_move_both_ways
+top_move_both_ways_F                := $(TOP_TB_F)
+top_move_both_ways_TOP              := $(TOP_TB_TOP)
+top_move_both_ways_SEEDS            := 1
+top_move_both_ways_ARGS             := +test=move_both_ways +outdir=$(BUILD)/top/top_move_both_ways

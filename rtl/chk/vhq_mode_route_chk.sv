@@ -26,23 +26,45 @@ module vhq_mode_route_chk
     input logic                                  in_taken,
     input logic                                  in_leaves,
     input logic      [NUM_GROUPS-1:0]            mode_heap_q,
-    input logic      [  GROUP_W-1:0]             in_group_full
+    input logic      [  GROUP_W-1:0]             in_group_full,
+    input logic      [  GROUP_W-1:0]             csel_group_full,
+    input logic                                  move_busy,
+    input logic      [  GROUP_W-1:0]             move_group,
+    input logic                                  move_done,
+    input logic                                  move_route_valid,
+    input logic                                  hold_push,
+    input logic                                  in_hold,
+    input logic      [2:0]                       hold_count_q
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
 
   logic [GROUP_INDEX_W-1:0] in_group;
+  logic [GROUP_INDEX_W-1:0] csel_group;
   logic [GROUP_INDEX_W-1:0] out_group;
   logic [GROUP_INDEX_W-1:0] flip_group;
+  logic [GROUP_INDEX_W-1:0] moving_group;
 
-  assign in_group   = GROUP_INDEX_W'(in_group_full);
-  assign out_group  = GROUP_INDEX_W'(merge_route_group);
-  assign flip_group = GROUP_INDEX_W'(bind_route_group);
+  assign in_group     = GROUP_INDEX_W'(in_group_full);
+  assign csel_group   = GROUP_INDEX_W'(csel_group_full);
+  assign out_group    = GROUP_INDEX_W'(merge_route_group);
+  assign flip_group   = GROUP_INDEX_W'(bind_route_group);
+  assign moving_group = GROUP_INDEX_W'(move_group);
 
-  // Each record goes to exactly one engine
+  // Each record goes to at most one engine, and a record of a group that is
+  // not migrating is never held
   a_one_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-    csel_route_head_valid |-> $onehot({route_heap_head_valid, route_dwrr_head_valid}));
+    $onehot0({route_heap_head_valid, route_dwrr_head_valid}));
+  a_hold_only_moving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_hold |-> csel_group == moving_group);
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_push |-> hold_count_q < 3'd4);
+  a_move_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_route_valid |-> move_busy);
 
   // Counts never wrap
   a_no_record_unowed :
@@ -62,6 +84,9 @@ module vhq_mode_route_chk
         !(csel_route_head_valid && (in_group == flip_group)));
   a_flip_only_then :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $changed(mode_heap_q) |-> $past(bind_route_valid && bind_route_ready));
+    $changed(mode_heap_q) |-> $past((bind_route_valid && bind_route_ready) || move_done));
+  a_flip_not_moving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bind_route_valid && bind_route_ready |-> !(move_busy && (flip_group == moving_group)));
 
 endmodule

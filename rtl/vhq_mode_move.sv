@@ -1,0 +1,387 @@
+// =============================================================================
+// vhq_mode_move.sv
+// Migration of a backlogged group between engines
+// =============================================================================
+
+module vhq_mode_move
+  import vhq_pkg::*;
+#(
+    parameter int unsigned NUM_GROUPS = 256
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  active_bank,
+    // start, from the router
+    input  logic                  route_move_start,
+    input  logic      [GROUP_W-1:0] route_move_group,
+    input  logic                  route_move_from_heap,
+    input  logic      [ HEAP_W-1:0] route_move_from_engine,
+    input  logic                  route_move_to_heap,
+    input  logic      [ HEAP_W-1:0] route_move_to_engine,
+    input  logic                  route_move_owed_none,
+    // migration state, to the router and the merge
+    output logic                  move_busy,
+    output logic      [GROUP_W-1:0] move_group,
+    output logic                  move_divert,
+    output logic                  move_carried,
+    output logic                  move_carried_seen,
+    output logic                  move_from_heap,
+    output logic      [ HEAP_W-1:0] move_from_engine,
+    output logic                  move_done,
+    output logic                  move_to_heap,
+    output logic      [ HEAP_W-1:0] move_to_engine,
+    // records for the engines
+    output logic                  move_route_valid,
+    input  logic                  move_route_ready,
+    output sub_head_t             move_route_head,
+    output logic                  move_route_heap,
+    output logic      [ HEAP_W-1:0] move_route_engine,
+    // group records of the migrating group
+    input  logic                  merge_move_valid,
+    input  group_head_t           merge_move_head,
+    // group records taken by the port stage
+    input  logic                  merge_move_taken,
+    input  group_head_t           merge_move_taken_head,
+    // subscriber table
+    output logic                  move_reconf_rd_en,
+    output logic      [  SUB_W-1:0] move_reconf_sub,
+    input  logic                  reconf_move_grant,
+    input  logic                  reconf_move_valid,
+    input  sub_cfg_t              reconf_move_subcfg,
+    // figures of the last migration
+    output logic      [       15:0] move_last_cycles,
+    output logic      [ SUB_W:0]    move_last_children,
+    // errors
+    output logic                  move_errlog_valid,
+    output err_rec_t              move_errlog_rec
+);
+
+  localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam logic [3:0] RAM_LAST_HEAD = 4'd9;
+
+  typedef enum logic [3:0] {
+    MOVE_IDLE,
+    MOVE_OWED,
+    MOVE_LOOKUP,
+    MOVE_HEAD,
+    MOVE_RESELECT,
+    MOVE_READ,
+    MOVE_CONFIG,
+    MOVE_STAMP,
+    MOVE_ACTIVATE,
+    MOVE_WAIT,
+    MOVE_CLOSE
+  } move_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  move_state_e                   state_q;
+  logic        [  GROUP_W-1:0]   group_q;
+  logic                          from_heap_q;
+  logic        [   HEAP_W-1:0]   from_engine_q;
+  logic                          to_heap_q;
+  logic        [   HEAP_W-1:0]   to_engine_q;
+  head_t                         child_q;
+  sub_cfg_t                      config_q;
+  logic                          reply_valid_q;
+  head_t                         reply_head_q;
+  logic                          carried_seen_q;
+  logic                          head_missing_q;
+  logic        [          15:0]  cycles_q;
+  logic        [      SUB_W:0]   children_q;
+  logic                          head_missing;
+
+  // last head per group
+  logic                          last_wr_en;
+  logic        [GROUP_INDEX_W-1:0] last_wr_group;
+  head_t                         last_wr_head;
+  logic                          last_rd_en;
+  head_t                         last_rd_head;
+  logic                          last_rd_corrected;
+  logic                          last_rd_lost;
+  logic                          last_init_done;
+
+  // finish stamp of the moved child
+  logic                          stamp_in_valid;
+  logic                          stamp_out_valid;
+  logic        [  STAMP_W-1:0]   stamp_start;
+  logic        [  STAMP_W-1:0]   stamp_finish;
+  logic                          unused_stamp;
+
+  // Reduced builds use only the low group bits
+  logic                          unused_group_bits;
+  assign unused_group_bits = ^{merge_move_taken_head.group, merge_move_taken_head.cfg_bank,
+                               merge_move_head.group, merge_move_head.cfg_bank,
+                               last_rd_corrected, last_init_done, config_q.group,
+                               config_q.class_profile, config_q.shaper_profile, stamp_start};
+
+  // ---------------------------------------------------------------------------
+  // Last head taken by the port stage
+  // ---------------------------------------------------------------------------
+  // The port stage keeps its committed head when a reselect answer carries no
+  // head, so such a record leaves the row as it was.
+
+  assign last_wr_en    = merge_move_taken &&
+      !((merge_move_taken_head.kind == GROUP_EV_RESELECT) && !merge_move_taken_head.head.valid);
+  assign last_wr_group = GROUP_INDEX_W'(merge_move_taken_head.group);
+  assign last_wr_head  = merge_move_taken_head.head;
+  assign last_rd_en    = state_q == MOVE_LOOKUP;
+
+  vhq_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH($bits(head_t))
+  ) u_last_head (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (last_rd_en),
+      .rd_addr         (GROUP_INDEX_W'(group_q)),
+      .rd_data         (last_rd_head),
+      .rd_corrected    (last_rd_corrected),
+      .rd_uncorrectable(last_rd_lost),
+      .wr_en           (last_wr_en),
+      .wr_addr         (last_wr_group),
+      .wr_data         (last_wr_head),
+      .init_done       (last_init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Finish stamp
+  // ---------------------------------------------------------------------------
+
+  assign stamp_in_valid = (state_q == MOVE_CONFIG) && reconf_move_valid;
+
+  vhq_tstamp #(
+      .START_W  (STAMP_W),
+      .LANES    (1),
+      .PAYLOAD_W(1)
+  ) u_stamp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (stamp_in_valid),
+      .in_start   ('0),
+      .in_length  (child_q.length),
+      .in_recip   (reconf_move_subcfg.recip_weight),
+      .in_payload (1'b0),
+      .out_valid  (stamp_out_valid),
+      .out_start  (stamp_start),
+      .out_finish (stamp_finish),
+      .out_payload(unused_stamp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Drain replies
+  // ---------------------------------------------------------------------------
+  // The source answers each reselect with the group's next head. The
+  // destination answers the carried head's activation once, and that record
+  // is dropped because the port stage already holds the head.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reply_valid_q  <= 1'b0;
+      reply_head_q   <= '0;
+      carried_seen_q <= 1'b0;
+    end else begin
+      if (merge_move_valid && (merge_move_head.kind == GROUP_EV_RESELECT)) begin
+        reply_valid_q <= 1'b1;
+        reply_head_q  <= merge_move_head.head;
+      end else if ((state_q == MOVE_WAIT) && reply_valid_q) begin
+        reply_valid_q <= 1'b0;
+      end
+      if (merge_move_valid && (merge_move_head.kind == GROUP_EV_ACTIVATE)) begin
+        carried_seen_q <= 1'b1;
+      end else if (state_q == MOVE_IDLE) begin
+        carried_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  // Each child is taken off the source by a reselect without a head, which
+  // the source answers with the group's next head, and is activated in the
+  // destination with a cleared state. The committed head goes first, so it
+  // is also the destination's head.
+
+  assign head_missing = (state_q == MOVE_HEAD) && !last_rd_head.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= MOVE_IDLE;
+      group_q       <= '0;
+      from_heap_q   <= 1'b0;
+      from_engine_q <= '0;
+      to_heap_q     <= 1'b0;
+      to_engine_q   <= '0;
+      child_q       <= '0;
+      config_q      <= '0;
+      cycles_q      <= '0;
+      children_q    <= '0;
+    end else begin
+      if (state_q != MOVE_IDLE) begin
+        cycles_q <= cycles_q + ((cycles_q != '1) ? 16'd1 : 16'd0);
+      end
+      unique case (state_q)
+        MOVE_IDLE: begin
+          if (route_move_start) begin
+            state_q       <= MOVE_OWED;
+            group_q       <= route_move_group;
+            from_heap_q   <= route_move_from_heap;
+            from_engine_q <= route_move_from_engine;
+            to_heap_q     <= route_move_to_heap;
+            to_engine_q   <= route_move_to_engine;
+            cycles_q      <= 16'd1;
+            children_q    <= '0;
+          end
+        end
+        MOVE_OWED: begin
+          if (route_move_owed_none) begin
+            state_q <= MOVE_LOOKUP;
+          end
+        end
+        MOVE_LOOKUP: begin
+          state_q <= MOVE_HEAD;
+        end
+        MOVE_HEAD: begin
+          child_q <= last_rd_head;
+          state_q <= head_missing ? MOVE_CLOSE : MOVE_RESELECT;
+        end
+        MOVE_RESELECT: begin
+          if (move_route_ready) begin
+            state_q <= MOVE_READ;
+          end
+        end
+        MOVE_READ: begin
+          if (reconf_move_grant) begin
+            state_q <= MOVE_CONFIG;
+          end
+        end
+        MOVE_CONFIG: begin
+          if (reconf_move_valid) begin
+            config_q <= reconf_move_subcfg;
+            state_q  <= MOVE_STAMP;
+          end
+        end
+        MOVE_STAMP: begin
+          if (stamp_out_valid) begin
+            state_q <= MOVE_ACTIVATE;
+          end
+        end
+        MOVE_ACTIVATE: begin
+          if (move_route_ready) begin
+            children_q <= children_q + 1'b1;
+            state_q    <= MOVE_WAIT;
+          end
+        end
+        MOVE_WAIT: begin
+          if (reply_valid_q) begin
+            if (reply_head_q.valid) begin
+              child_q <= reply_head_q;
+              state_q <= MOVE_RESELECT;
+            end else begin
+              state_q <= MOVE_CLOSE;
+            end
+          end
+        end
+        MOVE_CLOSE: begin
+          if (carried_seen_q || head_missing_q) begin
+            state_q <= MOVE_IDLE;
+          end
+        end
+        default: state_q <= MOVE_IDLE;
+      endcase
+    end
+  end
+
+  // A group with children but no committed head at the port stage cannot be
+  // drained from its head, so it is left where it is and reported.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_missing_q <= 1'b0;
+    end else if (state_q == MOVE_HEAD) begin
+      head_missing_q <= head_missing;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records for the engines
+  // ---------------------------------------------------------------------------
+
+  // The stamp pipeline holds its last result, so the finish stays valid
+  // until the activation leaves.
+  always_comb begin
+    move_route_head                 = '0;
+    move_route_head.decide.group    = group_q;
+    move_route_head.decide.port     = group_q[GROUP_W-1-:PORT_W];
+    move_route_head.decide.sub      = child_q.sub;
+    move_route_head.decide.cls      = child_q.cls;
+    move_route_head.decide.tier     = child_q.tier;
+    move_route_head.decide.cfg_bank = active_bank;
+    if (state_q == MOVE_ACTIVATE) begin
+      move_route_head.kind          = SUB_EV_ACTIVATE;
+      move_route_head.decide.length = child_q.length;
+      move_route_head.head          = child_q;
+      move_route_head.stamps.start  = '0;
+      move_route_head.stamps.finish = stamp_finish;
+      move_route_head.recip_weight  = config_q.recip_weight;
+      move_route_head.quantum       = config_q.quantum;
+      move_route_head.quantum_recip = config_q.quantum_recip;
+    end else begin
+      move_route_head.kind          = SUB_EV_RESELECT;
+    end
+  end
+
+  assign move_route_valid  = (state_q == MOVE_RESELECT) || (state_q == MOVE_ACTIVATE);
+  assign move_route_heap   = (state_q == MOVE_ACTIVATE) ? to_heap_q : from_heap_q;
+  assign move_route_engine = (state_q == MOVE_ACTIVATE) ? to_engine_q : from_engine_q;
+
+  assign move_reconf_rd_en = state_q == MOVE_READ;
+  assign move_reconf_sub   = child_q.sub;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  assign move_busy      = state_q != MOVE_IDLE;
+  assign move_group     = group_q;
+  assign move_divert    = (state_q != MOVE_IDLE) && (state_q != MOVE_OWED);
+  assign move_carried   = (state_q != MOVE_IDLE) && (children_q != '0);
+  assign move_done      = (state_q == MOVE_CLOSE) && carried_seen_q && !head_missing_q;
+  assign move_carried_seen = carried_seen_q;
+  assign move_from_heap    = from_heap_q;
+  assign move_from_engine  = from_engine_q;
+  assign move_to_heap   = to_heap_q;
+  assign move_to_engine = to_engine_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_last_cycles   <= '0;
+      move_last_children <= '0;
+    end else if (move_done) begin
+      move_last_cycles   <= cycles_q;
+      move_last_children <= children_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error record
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_errlog_valid <= 1'b0;
+      move_errlog_rec   <= '0;
+    end else begin
+      move_errlog_valid <= head_missing || ((state_q == MOVE_HEAD) && last_rd_lost);
+      if (state_q == MOVE_HEAD) begin
+        move_errlog_rec.cause  <= ERR_MIGRATION;
+        move_errlog_rec.source <= SRC_RECONF;
+        move_errlog_rec.ram    <= RAM_LAST_HEAD;
+        move_errlog_rec.index  <= QUEUE_W'(group_q);
+      end
+    end
+  end
+
+endmodule
