@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+# =============================================================================
+# shaping.py
+# Shaped subscriber rates from the decision log
+# =============================================================================
+"""Measure each shaped subscriber's rate from the decision log.
+
+The test writes shaping.csv beside the decision log, one row per subscriber
+with the rate it must receive in bits per second. Every whole window after
+the start time is measured, and each subscriber's rate in every window must
+lie within the tolerance of its target.
+"""
+
+import argparse
+import csv
+import os
+import sys
+
+import numpy as np
+
+
+# -----------------------------------------------------------------------------
+# Input
+# -----------------------------------------------------------------------------
+
+def read_columns(path, names):
+    with open(path, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    return {name: np.array([int(row[name]) for row in rows], dtype=np.int64) for name in names}
+
+
+def read_targets(path):
+    targets = {}
+    with open(path, newline="") as handle:
+        for row in csv.DictReader(handle):
+            targets[int(row["subscriber"])] = (int(row["rate_bps"]), row["kind"])
+    return targets
+
+
+# -----------------------------------------------------------------------------
+# Rates
+# -----------------------------------------------------------------------------
+
+def window_rates(times, subs, lengths, sub, start_ns, window_ns, windows, overhead):
+    """Rate of one subscriber in each window, in bits per second."""
+    chosen = subs == sub
+    edges = start_ns + window_ns * np.arange(windows + 1, dtype=np.int64)
+    index = np.searchsorted(edges, times[chosen], side="right") - 1
+    inside = (index >= 0) & (index < windows)
+    bits = np.zeros(windows)
+    np.add.at(bits, index[inside], 8.0 * (lengths[chosen][inside] + overhead))
+    return bits / (window_ns * 1e-9)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("directory", help="test build folder with the decision log")
+    parser.add_argument("--start-ns", type=int, required=True,
+                        help="time of day at which the first window opens")
+    parser.add_argument("--window-us", type=float, default=200.0)
+    parser.add_argument("--tolerance", type=float, default=0.01)
+    parser.add_argument("--overhead", type=int, default=0,
+                        help="bytes counted per frame beside its length")
+    args = parser.parse_args()
+
+    log = read_columns(os.path.join(args.directory, "decisions.csv"),
+                       ["tod_ns", "subscriber", "length"])
+    targets = read_targets(os.path.join(args.directory, "shaping.csv"))
+    if len(log["tod_ns"]) == 0 or not targets:
+        print("shaping: empty decision log or no targets")
+        return 1
+
+    window_ns = int(round(args.window_us * 1000))
+    windows = int((log["tod_ns"].max() - args.start_ns) // window_ns)
+    if windows < 1:
+        print(f"shaping: the log ends before one {args.window_us} us window")
+        return 1
+
+    failures = 0
+    worst = 0.0
+    print(f"{'sub':>6} {'kind':>10} {'target Gb/s':>12} {'lowest':>10} {'highest':>10} "
+          f"{'error':>8}")
+    for sub in sorted(targets):
+        rate, kind = targets[sub]
+        rates = window_rates(log["tod_ns"], log["subscriber"], log["length"], sub,
+                             args.start_ns, window_ns, windows, args.overhead)
+        error = np.max(np.abs(rates - rate)) / rate
+        worst = max(worst, error)
+        verdict = "" if error <= args.tolerance else "  FAIL"
+        print(f"{sub:>6} {kind:>10} {rate / 1e9:>12.4f} {rates.min() / 1e9:>10.4f} "
+              f"{rates.max() / 1e9:>10.4f} {100 * error:>7.3f}%{verdict}")
+        if verdict:
+            failures += 1
+    print(f"MEASURE shaping worst_rate_error={100 * worst:.3f} % target <= "
+          f"{100 * args.tolerance:.1f} % over {args.window_us} us")
+    print(f"shaping: {len(targets)} subscribers, {windows} windows of {args.window_us} us, "
+          f"{failures} outside {100 * args.tolerance:.1f}%")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
