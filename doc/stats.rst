@@ -59,6 +59,10 @@ queue table (``port_qtab_decide``), taken when its valid and ready are both
 high, with queue ``sub * 8 + cls`` and the decision's length. Charges that
 arrive while ``COUNT_ENABLE`` is low are dropped.
 
+The length is the one the frame was scheduled with. A frame whose length lies
+outside 64 to 9,216 bytes therefore counts with its clamped length, and a
+frame whose head length was reconciled counts ``RECONCILE_LEN``.
+
 1.3 Pipeline
 ============
 
