@@ -52,6 +52,9 @@ module vhq_shaper
   localparam int unsigned DRAIN_CYCLES = 16;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned REG_WORDS = 9;
+  localparam int unsigned CHARGE_DEPTH = 8;
+  localparam int unsigned CHARGE_INDEX_W = $clog2(CHARGE_DEPTH);
+  localparam int unsigned CHARGE_COUNT_W = $clog2(CHARGE_DEPTH + 1);
 
   // register words, counted from UREG_SHAPER_BASE
   localparam logic [3:0] REG_CTRL = 4'd0;
@@ -87,8 +90,11 @@ module vhq_shaper
   logic                                                        init_done_q;
 
   // charge buffer and issue
-  shaper_charge_t  [                 1:0]                      charge_q;
-  logic            [                 1:0]                      charge_count_q;
+  shaper_charge_t  [    CHARGE_DEPTH-1:0]                      charge_q;
+  shaper_charge_t                                              charge_head;
+  logic            [  CHARGE_COUNT_W-1:0]                      charge_count_q;
+  logic            [  CHARGE_INDEX_W-1:0]                      charge_read_q;
+  logic            [  CHARGE_INDEX_W-1:0]                      charge_write_q;
   logic                                                        charge_take;
   logic                                                        issued_q;
   logic                                                        issue_slot;
@@ -193,25 +199,32 @@ module vhq_shaper
   // Charge buffer
   // ---------------------------------------------------------------------------
 
-  assign charge_ready = (charge_count_q != 2'd2);
+  // Armed commands of the gates can come one per cycle for a few cycles, so
+  // the buffer holds a burst while charges issue every second cycle.
+  assign charge_ready = (charge_count_q != CHARGE_COUNT_W'(CHARGE_DEPTH));
   assign charge_take = charge_valid && charge_ready;
+  assign charge_head = charge_q[charge_read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_count_q <= '0;
+      charge_read_q  <= '0;
+      charge_write_q <= '0;
     end else begin
-      charge_count_q <= charge_count_q + 2'(charge_take) - 2'(issue_charge);
+      charge_count_q <= charge_count_q + CHARGE_COUNT_W'(charge_take) -
+          CHARGE_COUNT_W'(issue_charge);
+      if (charge_take) begin
+        charge_write_q <= charge_write_q + 1'b1;
+      end
+      if (issue_charge) begin
+        charge_read_q <= charge_read_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_charge) begin
-      charge_q[0] <= (charge_count_q == 2'd2) ? charge_q[1] : charge;
-    end else if (charge_take && (charge_count_q == 2'd0)) begin
-      charge_q[0] <= charge;
-    end
-    if (charge_take && (charge_count_q == (issue_charge ? 2'd2 : 2'd1))) begin
-      charge_q[1] <= charge;
+    if (charge_take) begin
+      charge_q[charge_write_q] <= charge;
     end
   end
 
@@ -220,7 +233,7 @@ module vhq_shaper
   // ---------------------------------------------------------------------------
 
   assign issue_slot = init_done_q && !issued_q;
-  assign issue_charge = issue_slot && (charge_count_q != 2'd0);
+  assign issue_charge = issue_slot && (charge_count_q != '0);
   assign issue_read   = issue_slot && !issue_charge && (ind_state_q == IND_STATE_READ) &&
       !ind_started_q;
   assign issue_check = issue_slot && !issue_charge && !issue_read && sweep_due_q;
@@ -232,13 +245,13 @@ module vhq_shaper
     issue_has_group = (sweep_row_q < ROW_W'(NUM_GROUPS));
     issue_sub       = SUB_W'(sweep_row_q);
     issue_group     = GROUP_W'(sweep_row_q);
-    issue_length    = charge_q[0].length + (overhead_q ? LEN_W'(WIRE_OVERHEAD_BYTES) : '0);
+    issue_length    = charge_head.length + (overhead_q ? LEN_W'(WIRE_OVERHEAD_BYTES) : '0);
     if (issue_charge) begin
       issue_kind      = OP_CHARGE;
       issue_has_sub   = 1'b1;
       issue_has_group = 1'b1;
-      issue_sub       = charge_q[0].sub;
-      issue_group     = charge_q[0].group;
+      issue_sub       = charge_head.sub;
+      issue_group     = charge_head.group;
     end else if (issue_read) begin
       issue_kind      = OP_READ;
       issue_has_sub   = ind_row_sub;
@@ -323,9 +336,9 @@ module vhq_shaper
       .cfg_write_hold      (commit_busy || copy_wanted_q),
       .cfg_write_dropped   (map_write_dropped),
       .lookup_valid        (issue_charge),
-      .lookup_bank         (charge_q[0].cfg_bank),
-      .lookup_sub          (charge_q[0].sub),
-      .lookup_group        (charge_q[0].group),
+      .lookup_bank         (charge_head.cfg_bank),
+      .lookup_sub          (charge_head.sub),
+      .lookup_group        (charge_head.group),
       .lookup_sub_profile  (sub_profile),
       .lookup_group_profile(group_profile),
       .ram_corrected       (map_corrected),
@@ -349,9 +362,9 @@ module vhq_shaper
       .op_has_group     (issue_has_group),
       .op_sub           (issue_sub),
       .op_group         (issue_group),
-      .op_port          (charge_q[0].port),
+      .op_port          (charge_head.port),
       .op_length        (issue_length),
-      .op_bank          (charge_q[0].cfg_bank),
+      .op_bank          (charge_head.cfg_bank),
       .op_now           (tod_ns[NOW_W-1:0]),
       .sub_profile      (sub_profile),
       .group_profile    (group_profile),

@@ -144,6 +144,8 @@ module vhq_shaper_bucket
   stage_tat_t                                           tat_forward;
   stage_tat_t                                           tat_s6;
   logic          [                     2:0]             at_or_after_now_s6;
+  logic          [                     2:0]             far_ahead_s6;
+  logic          [                     2:0][ NOW_W-1:0] lead;
   logic                                                 conforming_s6;
   stage_tat_t                                           tat_new;
   logic          [               TAT_W-1:0]             now_tat;
@@ -350,16 +352,26 @@ module vhq_shaper_bucket
     end
   end
 
+  always_comb begin
+    lead[0] = tat_forward.committed[TAT_W-1-:NOW_W] - op_q[5].now;
+    lead[1] = tat_forward.peak[TAT_W-1-:NOW_W] - op_q[5].now;
+    lead[2] = tat_forward.group[TAT_W-1-:NOW_W] - op_q[5].now;
+  end
+
+  // A bucket 0x6000_0000 ns (1.61 s) or more ahead takes no more cost. Only
+  // frames sent after their node was shaped get there, and stopping them
+  // keeps the wrapped compare of every bucket valid.
   always_ff @(posedge clk) begin
-    tat_s6                <= tat_forward;
-    flags_s6              <= flags_s5;
-    limit_s6              <= limit_s5;
-    tau_s6                <= tau_s5;
-    cost_s6               <= cost_s5;
-    at_or_after_now_s6[0] <= !now_before(tat_forward.committed[TAT_W-1-:NOW_W], op_q[5].now);
-    at_or_after_now_s6[1] <= !now_before(tat_forward.peak[TAT_W-1-:NOW_W], op_q[5].now);
-    at_or_after_now_s6[2] <= !now_before(tat_forward.group[TAT_W-1-:NOW_W], op_q[5].now);
-    conforming_s6         <= !now_before(limit_s5[0], tat_forward.committed[TAT_W-1-:NOW_W]);
+    tat_s6        <= tat_forward;
+    flags_s6      <= flags_s5;
+    limit_s6      <= limit_s5;
+    tau_s6        <= tau_s5;
+    cost_s6       <= cost_s5;
+    conforming_s6 <= !now_before(limit_s5[0], tat_forward.committed[TAT_W-1-:NOW_W]);
+    for (int bucket = 0; bucket < 3; bucket++) begin
+      at_or_after_now_s6[bucket] <= !lead[bucket][NOW_W-1];
+      far_ahead_s6[bucket]       <= (lead[bucket][NOW_W-1-:3] == 3'b011);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -380,10 +392,12 @@ module vhq_shaper_bucket
     base_group = at_or_after_now_s6[2] ? tat_s6.group : now_stage;
 
     tat_new.committed = base_committed +
-        ((flags_s6.sub_shaped && flags_s6.committed_on && conforming_s6) ?
+        ((flags_s6.sub_shaped && flags_s6.committed_on && conforming_s6 && !far_ahead_s6[0]) ?
         TAT_W'(cost_s6[0]) : '0);
-    tat_new.peak = base_peak + (flags_s6.sub_shaped ? TAT_W'(cost_s6[1]) : '0);
-    tat_new.group = base_group + (flags_s6.group_shaped ? TAT_W'(cost_s6[2]) : '0);
+    tat_new.peak = base_peak +
+        ((flags_s6.sub_shaped && !far_ahead_s6[1]) ? TAT_W'(cost_s6[1]) : '0);
+    tat_new.group = base_group +
+        ((flags_s6.group_shaped && !far_ahead_s6[2]) ? TAT_W'(cost_s6[2]) : '0);
   end
 
   always_ff @(posedge clk) begin

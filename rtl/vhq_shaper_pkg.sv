@@ -15,12 +15,12 @@ package vhq_shaper_pkg;
   localparam int unsigned BYTE_TIME_W = 28;
   localparam int unsigned BYTE_FRAC_W = 12;
   localparam int unsigned BURST_W = 24;
-  localparam int unsigned TAU_W = 31;
+  localparam int unsigned TAU_W = 30;
   localparam int unsigned TAU_PRODUCT_W = BURST_W + BYTE_TIME_W - BYTE_FRAC_W;
 
-  // Burst times saturate at 2^30 ns so that a bucket never runs more than
-  // 2^31 ns ahead of the time of day, where the wrapped compare would invert.
-  localparam logic [TAU_W-1:0] TAU_MAX = TAU_W'(1 << 30);
+  // Burst times saturate at 2^29 ns. With the largest frame cost (0.6 s) a
+  // conforming bucket then stays below the 1.61 s lead at which charges stop.
+  localparam logic [TAU_W-1:0] TAU_MAX = TAU_W'(1 << 29);
 
   typedef struct packed {
     logic [BURST_W-1:0]     burst;

@@ -28,18 +28,19 @@ module vhq_shaper_prof
   // Burst time of a written row
   // ---------------------------------------------------------------------------
 
-  logic                                                      valid_s1;
-  logic                                                      valid_s2;
-  logic            [SHAPER_PROFILE_W-1:0]                    row_s1;
-  logic            [SHAPER_PROFILE_W-1:0]                    row_s2;
-  shaper_profile_t                                           profile_s1;
-  shaper_profile_t                                           profile_s2;
-  logic            [                 1:0][       PART_W-1:0] part_lo_s1;
-  logic            [                 1:0][       PART_W-1:0] part_hi_s1;
-  logic            [                 1:0][    PRODUCT_W-1:0] product_s2;
-  logic            [                 1:0][TAU_PRODUCT_W-1:0] whole_ns;
-  logic            [                 1:0][        TAU_W-1:0] tau_new;
-  bucket_cfg_t     [                 1:0]                    bucket_s1;
+  logic                                                                          valid_s1;
+  logic                                                                          valid_s2;
+  logic            [SHAPER_PROFILE_W-1:0]                                        row_s1;
+  logic            [SHAPER_PROFILE_W-1:0]                                        row_s2;
+  shaper_profile_t                                                               profile_s1;
+  shaper_profile_t                                                               profile_s2;
+  logic            [                 1:0][         PART_W-1:0]                   part_lo_s1;
+  logic            [                 1:0][         PART_W-1:0]                   part_hi_s1;
+  logic            [                 1:0][      PRODUCT_W-1:0]                   product_s2;
+  logic            [                 1:0][  TAU_PRODUCT_W-1:0]                   whole_ns;
+  logic            [                 1:0][          TAU_W-1:0]                   tau_new;
+  bucket_cfg_t     [                 1:0]                                        bucket_s1;
+  logic            [                 1:0][SHAPER_PROFILES-1:0][1:0][BURST_W-1:0] bursts_q;
 
   assign bucket_s1[0] = write_profile.committed;
   assign bucket_s1[1] = write_profile.peak;
@@ -93,7 +94,9 @@ module vhq_shaper_prof
   // ---------------------------------------------------------------------------
 
   // The copy moves every active row into the shadow bank in one cycle. A
-  // write never meets it, because writes are held while a commit runs.
+  // write never meets it, because writes are held while a commit runs. Only
+  // the bursts are kept beside the rates, and a row read back is put together
+  // from both.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar row = 0; row < SHAPER_PROFILES; row++) begin : g_row
       logic row_write;
@@ -105,19 +108,25 @@ module vhq_shaper_prof
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          profile_rows[bank][row]  <= '0;
+          bursts_q[bank][row]      <= '0;
           profile_rates[bank][row] <= '0;
         end else if (row_copy) begin
-          profile_rows[bank][row]  <= profile_rows[!bank][row];
+          bursts_q[bank][row]      <= bursts_q[!bank][row];
           profile_rates[bank][row] <= profile_rates[!bank][row];
         end else if (row_write) begin
-          profile_rows[bank][row]                      <= profile_s2;
+          bursts_q[bank][row] <= {profile_s2.peak.burst, profile_s2.committed.burst};
           profile_rates[bank][row].committed.byte_time <= profile_s2.committed.byte_time;
-          profile_rates[bank][row].committed.tau       <= tau_new[0];
-          profile_rates[bank][row].peak.byte_time      <= profile_s2.peak.byte_time;
-          profile_rates[bank][row].peak.tau            <= tau_new[1];
+          profile_rates[bank][row].committed.tau <= tau_new[0];
+          profile_rates[bank][row].peak.byte_time <= profile_s2.peak.byte_time;
+          profile_rates[bank][row].peak.tau <= tau_new[1];
         end
       end
+
+      assign profile_rows[bank][row].committed.byte_time =
+          profile_rates[bank][row].committed.byte_time;
+      assign profile_rows[bank][row].committed.burst = bursts_q[bank][row][0];
+      assign profile_rows[bank][row].peak.byte_time = profile_rates[bank][row].peak.byte_time;
+      assign profile_rows[bank][row].peak.burst = bursts_q[bank][row][1];
     end
   end
 

@@ -188,10 +188,14 @@ module tb_shaper;
     return (((a - b) & DUE_MASK) >> (DUE_W - 1)) != 0;
   endfunction
 
+  function automatic bit far_ahead(input longint tat, input longint now);
+    return ((((tat >> BYTE_FRAC_W) - now) & NOW_MASK) >> (NOW_W - 3)) == 3;
+  endfunction
+
   function automatic longint tau_of(input longint burst, input longint byte_time);
     longint whole;
     whole = (burst * byte_time) >> BYTE_FRAC_W;
-    return (whole >= (64'd1 << 30)) ? (64'd1 << 30) : whole;
+    return (whole >= (64'd1 << 29)) ? (64'd1 << 29) : whole;
   endfunction
 
   function automatic int elem_of(input int kind, input int node);
@@ -253,13 +257,13 @@ module tb_shaper;
         TAT_MASK;
 
     base = before32(tat_peak[op.sub] >> BYTE_FRAC_W, now) ? (now << BYTE_FRAC_W) : tat_peak[op.sub];
-    tat_peak[op.sub] = (base + ((sub_number != 0) ? wire_bytes * sub_profile.peak.byte_time : 0)) &
-        TAT_MASK;
+    tat_peak[op.sub] = (base + ((sub_number != 0 && !far_ahead(tat_peak[op.sub], now)) ?
+                                wire_bytes * sub_profile.peak.byte_time : 0)) & TAT_MASK;
 
     base = before32(tat_group[op.group] >> BYTE_FRAC_W, now) ? (now << BYTE_FRAC_W) :
         tat_group[op.group];
-    tat_group[op.group] = (base + ((group_number != 0) ?
-        wire_bytes * group_profile.peak.byte_time : 0)) & TAT_MASK;
+    tat_group[op.group] = (base + ((group_number != 0 && !far_ahead(tat_group[op.group], now)) ?
+                                   wire_bytes * group_profile.peak.byte_time : 0)) & TAT_MASK;
 
     left_committed = (sub_profile.committed.byte_time != 0) &&
         !before32(limit_committed, tat_committed[op.sub] >> BYTE_FRAC_W);

@@ -328,6 +328,37 @@ task automatic test_rate(input int length_max);
   drain(200000);
 endtask
 
+// Charges one per cycle, as armed gate commands come, then a subscriber sent
+// far past its peak rate until its bucket stops taking cost.
+task automatic test_far();
+  ind_rsp_t    rsp;
+  longint      lead;
+  reset_block(64'd6_000_000);
+  write_profile(1, 0, 0, byte_time_of(10.0), 0);
+  map_write(1'b0, 5, 1);
+  commit();
+
+  for (int sub = 8; sub < 14; sub++) begin
+    send_charge(sub, sub % NUM_GROUPS, 64);
+  end
+  repeat (40) @(posedge clk);
+
+  for (int frame = 0; frame < 300; frame++) begin
+    send_charge(5, 5, 9216);
+  end
+  repeat (40) @(posedge clk);
+  ind_access(TBL_SHAPER_STATE, 5, 1'b0, '0, rsp);
+  lead = ((longint'(rsp.data[2*TAT_W-1:TAT_W+BYTE_FRAC_W]) - longint'(tod_ns[NOW_W-1:0])) &
+          NOW_MASK);
+  $display("MEASURE lead of the peak bucket %0d ns", lead);
+  if (lead < 64'h6000_0000 - 64'd100_000 || lead > 64'h6000_0000 + 64'd7_400_000) begin
+    fail($sformatf("peak bucket %0d ns ahead", lead));
+  end
+  if (answer_queue.size() != 0) begin
+    fail("charges left without answers");
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "basic":        test_basic(64'd1_000_000, 3000);
@@ -338,6 +369,7 @@ task automatic run_test(input string name);
     "state":        test_state();
     "rate":         test_rate(1518);
     "rate_small":   test_rate(256);
+    "far":          test_far();
     default:        fail($sformatf("unknown test %s", name));
   endcase
 endtask

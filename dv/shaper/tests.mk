@@ -53,3 +53,9 @@ shaper_rate_small_F     := $(SHAPER_F)
 shaper_rate_small_TOP   := $(SHAPER_TOP)
 shaper_rate_small_SEEDS := 1 2
 shaper_rate_small_ARGS  := +test=rate_small +late_slots=3
+
+TESTS += shaper_far
+shaper_far_F     := $(SHAPER_F)
+shaper_far_TOP   := $(SHAPER_TOP)
+shaper_far_SEEDS := 1
+shaper_far_ARGS  := +test=far +late_slots=64
