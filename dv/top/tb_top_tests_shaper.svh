@@ -3,9 +3,115 @@
 // Top-level tests of shaping
 // =============================================================================
 
+// -----------------------------------------------------------------------------
+// Shaper registers and rows
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] SHAPER_REG_FILED   = 16'h02C8;
+localparam logic [15:0] SHAPER_REG_CHARGES = 16'h02DC;
+localparam int          SHAPER_STATE_WORDS = 3;
+localparam int          SHAPER_TAT_W       = 44;
+localparam int          SHAPER_FRAC_W      = 12;
+localparam int          SHAPER_TIME_W      = 28;
+localparam int          SHAPER_BURST_W     = 24;
+localparam int          SHAPER_PROF_BITS   = 2 * (SHAPER_TIME_W + SHAPER_BURST_W);
+
+// Byte times in 1/4096 ns: 8,000 ns per byte at 1 Mb/s
+localparam longint SHAPER_TIME_1M = 64'd32_768_000;
+localparam longint SHAPER_TIME_2M = 64'd16_384_000;
+
+// -----------------------------------------------------------------------------
+// Bucket state after a known number of frames
+// -----------------------------------------------------------------------------
+
+// Subscriber 0 is shaped at 1 Mb/s committed and 2 Mb/s peak with no burst, so
+// its first frame takes the committed bucket and every frame the peak bucket,
+// because the decision path does not hold shaped subscribers back yet.
+// Both buckets start from the time of the first charge, which the difference
+// of the two cancels.
+task automatic test_shaper_state();
+  int                              subs         [$];
+  sub_cfg_t                        sub_row;
+  logic [SHAPER_PROF_BITS-1:0]     profile;
+  logic [IND_DATA_W-1:0]           state;
+  logic [31:0]                     value;
+  longint                          start_ns;
+  longint                          end_ns;
+  longint                          wire_bytes;
+  longint                          tat_committed;
+  longint                          tat_peak;
+  longint                          first_ns;
+  longint                          mask;
+  int                              frames;
+  int                              length;
+
+  frames = plusarg_int("frames", 24);
+  length = 200;
+  mask   = (64'd1 << SHAPER_TAT_W) - 1;
+
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_10G, 4000);
+  spread_subs('{0}, 1, 2, 10000, subs);
+
+  // committed byte time, committed burst, peak byte time, peak burst
+  profile = {SHAPER_BURST_W'(0), SHAPER_TIME_W'(SHAPER_TIME_2M), SHAPER_BURST_W'(0),
+             SHAPER_TIME_W'(SHAPER_TIME_1M)};
+  table_write(TBL_SHAPER_PROF, 1, IND_DATA_W'(profile), SHAPER_PROF_BITS);
+
+  sub_row                = '0;
+  sub_row.group          = GROUP_W'(0);
+  sub_row.recip_weight   = RECIP_W'(256);
+  sub_row.quantum        = QUANTUM_W'(10000);
+  sub_row.quantum_recip  = QRECIP_W'(quantum_reciprocal(10000));
+  sub_row.shaper_profile = SHAPER_PROFILE_W'(1);
+  table_write(TBL_SUB_CFG, subs[0], IND_DATA_W'(sub_row), $bits(sub_cfg_t));
+  commit();
+  sched_enable(1'b1);
+  fast_responses();
+
+  start_ns = longint'(tod_ns[31:0]);
+  for (int frame = 0; frame < frames; frame++) u_qm.store(subs[0] * CLASSES + 2, length);
+  wait_drain(200000);
+  end_ns = longint'(tod_ns[31:0]);
+
+  table_access(TBL_SHAPER_STATE, subs[0], '0, SHAPER_STATE_WORDS, 1'b0, state);
+  tat_committed = longint'(state[SHAPER_TAT_W-1:0]);
+  tat_peak      = longint'(state[2*SHAPER_TAT_W-1:SHAPER_TAT_W]);
+  wire_bytes    = length + WIRE_OVERHEAD_BYTES;
+
+  if (((tat_peak - tat_committed) & mask) !=
+      ((frames * wire_bytes * SHAPER_TIME_2M - wire_bytes * SHAPER_TIME_1M) & mask))
+    tb_fail($sformatf("peak and committed state 0x%011h 0x%011h after %0d frames", tat_peak,
+                      tat_committed, frames));
+  first_ns = ((tat_committed - wire_bytes * SHAPER_TIME_1M) & mask) >> SHAPER_FRAC_W;
+  if (first_ns < start_ns || first_ns > end_ns)
+    tb_fail($sformatf("first charge at %0d ns, outside %0d to %0d ns", first_ns, start_ns,
+                      end_ns));
+  // Peak tokens come back first, so only the peak return is filed yet, and
+  // the committed one follows it.
+  if (state[2*SHAPER_TAT_W+1:2*SHAPER_TAT_W] !== 2'b10)
+    tb_fail($sformatf("subscriber 0 wheel bits %b, expected 10",
+                      state[2*SHAPER_TAT_W+1:2*SHAPER_TAT_W]));
+  measure("first_charge_delay", real'(first_ns - start_ns), "ns", "none");
+
+  reg_read(SHAPER_REG_CHARGES, value);
+  if (value != 32'(frames)) tb_fail($sformatf("%0d charges for %0d frames", value, frames));
+  reg_read(SHAPER_REG_FILED, value);
+  if (value != 32'd1) tb_fail($sformatf("%0d nodes on the wheel, expected 1", value));
+
+  // the unshaped subscriber and its group keep no debt
+  table_access(TBL_SHAPER_STATE, subs[1], '0, SHAPER_STATE_WORDS, 1'b0, state);
+  if (state[2*SHAPER_TAT_W+1:2*SHAPER_TAT_W] !== 2'b00)
+    tb_fail("unshaped subscriber 1 is on the wheel");
+  if ((longint'(state[SHAPER_TAT_W-1:SHAPER_FRAC_W]) - longint'(tod_ns[31:0])) > 0)
+    tb_fail("unshaped subscriber 1 was charged");
+endtask
+
 task automatic run_test_shaper(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "shaper_state": test_shaper_state();
     default: found = 1'b0;
   endcase
 endtask
