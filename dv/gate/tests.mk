@@ -1,0 +1,37 @@
+# =============================================================================
+# tests.mk
+# Gate unit tests
+# =============================================================================
+
+GATE_TB_F   := dv/gate/tb_gate.f
+GATE_TB_TOP := tb_gate
+
+TESTS += gate_walk
+gate_walk_F     := $(GATE_TB_F)
+gate_walk_TOP   := $(GATE_TB_TOP)
+gate_walk_SEEDS := 1 2 3
+gate_walk_ARGS  := +test=walk
+
+TESTS += gate_swap
+gate_swap_F     := $(GATE_TB_F)
+gate_swap_TOP   := $(GATE_TB_TOP)
+gate_swap_SEEDS := 1 2
+gate_swap_ARGS  := +test=swap
+
+TESTS += gate_fit_example
+gate_fit_example_F     := $(GATE_TB_F)
+gate_fit_example_TOP   := $(GATE_TB_TOP)
+gate_fit_example_SEEDS := 1
+gate_fit_example_ARGS  := +test=fit_example
+
+TESTS += gate_min_interval
+gate_min_interval_F     := $(GATE_TB_F)
+gate_min_interval_TOP   := $(GATE_TB_TOP)
+gate_min_interval_SEEDS := 1 2
+gate_min_interval_ARGS  := +test=min_interval
+
+TESTS += gate_regs
+gate_regs_F     := $(GATE_TB_F)
+gate_regs_TOP   := $(GATE_TB_TOP)
+gate_regs_SEEDS := 1
+gate_regs_ARGS  := +test=regs

@@ -1,0 +1,230 @@
+// =============================================================================
+// vhq_gate_window.sv
+// Per-class open windows, open masks and lead announcements
+// =============================================================================
+
+module vhq_gate_window
+  import vhq_pkg::*;
+  import vhq_gate_pkg::*;
+#(
+    parameter  int unsigned NUM_PORTS  = 16,
+    localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic         [   GTIME_W-1:0]                   tod_ns,
+    input  logic         [ NUM_PORTS-1:0][LATENCY_NS_W-1:0] port_latency_ns,
+    input  logic         [ HORIZON_W-1:0]                   lead_ns,
+    input  logic         [ NUM_PORTS-1:0]                   port_free,
+    // walker
+    input  logic                                            win_valid,
+    input  logic         [PORT_IDX_W-1:0]                   win_port,
+    input  win_update_t                                     win_update,
+    output logic                                            win_stall,
+    output logic         [ NUM_PORTS-1:0][     GTIME_W-1:0] wire_time_q,
+    // port stage
+    output logic         [ NUM_PORTS-1:0]                   gate_port_gated,
+    output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_open,
+    output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_lead,
+    output gate_window_t [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_window
+);
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  logic         [  GTIME_W-1:0]              tod_q;
+  logic         [NUM_PORTS-1:0][GTIME_W-1:0] lead_time_q;
+  logic         [NUM_PORTS-1:0][GTIME_W-1:0] lead_end_q;
+
+  gate_window_t [NUM_PORTS-1:0][CLASSES-1:0] first_q;
+  gate_window_t [NUM_PORTS-1:0][CLASSES-1:0] second_q;
+  logic         [NUM_PORTS-1:0][CLASSES-1:0] tail_open_q;
+
+  gate_window_t [NUM_PORTS-1:0][CLASSES-1:0] live;
+  logic         [NUM_PORTS-1:0][CLASSES-1:0] live_open;
+  logic         [NUM_PORTS-1:0][CLASSES-1:0] live_lead;
+  logic         [NUM_PORTS-1:0][CLASSES-1:0] retire;
+
+  gate_window_t [  CLASSES-1:0]              cmd_first;
+  gate_window_t [  CLASSES-1:0]              cmd_second;
+  logic         [  CLASSES-1:0]              cmd_tail;
+  logic         [  CLASSES-1:0]              cmd_new;
+  logic         [NUM_PORTS-1:0]              cmd_hit;
+
+  // ---------------------------------------------------------------------------
+  // Wire time of each port
+  // ---------------------------------------------------------------------------
+
+  // The time of day is registered once, and each port adds its transmit
+  // latency in the next stage, so window compares see tod_ns two cycles late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tod_q <= '0;
+    end else begin
+      tod_q <= tod_ns;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wire
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lead_time_q[port] <= '0;
+        wire_time_q[port] <= '0;
+        lead_end_q[port]  <= '0;
+      end else begin
+        lead_time_q[port] <= GTIME_W'(port_latency_ns[port]) + GTIME_W'(lead_ns);
+        wire_time_q[port] <= tod_q + GTIME_W'(port_latency_ns[port]);
+        lead_end_q[port]  <= tod_q + lead_time_q[port];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Live window, open and lead
+  // ---------------------------------------------------------------------------
+
+  // The first window stays in its slot until its close is known and passed,
+  // so a window whose end the walker has not reached yet is never dropped.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        logic first_live;
+
+        first_live = first_q[port][cls].valid &&
+            stamp_before(wire_time_q[port], first_q[port][cls].close_time);
+        live[port][cls] = first_live ? first_q[port][cls] : second_q[port][cls];
+        live_open[port][cls] = live[port][cls].valid &&
+            stamp_not_after(live[port][cls].open_time, wire_time_q[port]) &&
+            stamp_before(wire_time_q[port], live[port][cls].close_time);
+        live_lead[port][cls] = live[port][cls].valid &&
+            stamp_before(wire_time_q[port], live[port][cls].open_time) &&
+            stamp_not_after(live[port][cls].open_time, lead_end_q[port]);
+        retire[port][cls] = first_q[port][cls].valid && first_q[port][cls].close_known &&
+            !first_live && !cmd_hit[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        gate_port_gated[port]  <= 1'b0;
+        gate_port_open[port]   <= '1;
+        gate_port_lead[port]   <= '0;
+        gate_port_window[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        gate_port_gated[port] <= !port_free[port];
+        gate_port_open[port]  <= port_free[port] ? '1 : live_open[port];
+        gate_port_lead[port]  <= port_free[port] ? '0 : live_lead[port];
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          gate_port_window[port][cls] <= port_free[port] ? '0 : live[port][cls];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walker updates
+  // ---------------------------------------------------------------------------
+
+  // An entry that opens a class while both slots hold windows is refused, and
+  // the walker tries it again on its next visit.
+  always_comb begin
+    cmd_first  = first_q[win_port];
+    cmd_second = second_q[win_port];
+    cmd_tail   = tail_open_q[win_port];
+    cmd_new    = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cmd_hit[port] = win_valid && (win_update.cmd != WIN_NONE) && (win_port == PORT_IDX_W'(port));
+    end
+
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      cmd_new[cls] = win_update.gates[cls] && !tail_open_q[win_port][cls];
+    end
+    win_stall = win_valid && (win_update.cmd == WIN_ENTRY) &&
+        |(cmd_new & cmd_valid_mask(first_q[win_port]) & cmd_valid_mask(second_q[win_port]));
+
+    unique case (win_update.cmd)
+      WIN_ENTRY: begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if (win_update.gates[cls]) begin
+            if (tail_open_q[win_port][cls]) begin
+              if (second_q[win_port][cls].valid) begin
+                cmd_second[cls].close_time = win_update.end_time;
+              end else begin
+                cmd_first[cls].close_time = win_update.end_time;
+              end
+            end else if (!first_q[win_port][cls].valid) begin
+              cmd_first[cls] = '{1'b1, 1'b0, win_update.start_time, win_update.end_time};
+            end else begin
+              cmd_second[cls] = '{1'b1, 1'b0, win_update.start_time, win_update.end_time};
+            end
+          end else if (tail_open_q[win_port][cls]) begin
+            if (second_q[win_port][cls].valid) begin
+              cmd_second[cls].close_known = 1'b1;
+            end else begin
+              cmd_first[cls].close_known = 1'b1;
+            end
+          end
+        end
+        cmd_tail = win_update.gates;
+      end
+      WIN_START: begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          cmd_first[cls] = '{
+              win_update.gates[cls],
+              1'b0,
+              win_update.start_time,
+              win_update.end_time
+          };
+        end
+        cmd_second = '0;
+        cmd_tail   = win_update.gates;
+      end
+      WIN_CLEAR: begin
+        cmd_first  = '0;
+        cmd_second = '0;
+        cmd_tail   = '0;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  function automatic logic [CLASSES-1:0] cmd_valid_mask(input gate_window_t [CLASSES-1:0] slots);
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      cmd_valid_mask[cls] = slots[cls].valid;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Window slots
+  // ---------------------------------------------------------------------------
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slots
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_q[port]     <= '0;
+        second_q[port]    <= '0;
+        tail_open_q[port] <= '0;
+      end else if (cmd_hit[port]) begin
+        if (!win_stall) begin
+          first_q[port]     <= cmd_first;
+          second_q[port]    <= cmd_second;
+          tail_open_q[port] <= cmd_tail;
+        end
+      end else begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          if (retire[port][cls]) begin
+            first_q[port][cls]  <= second_q[port][cls];
+            second_q[port][cls] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
