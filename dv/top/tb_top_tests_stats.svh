@@ -315,6 +315,160 @@ task automatic test_stats_absent();
 endtask
 
 // -----------------------------------------------------------------------------
+// Counters against the reference model
+// -----------------------------------------------------------------------------
+
+// One snapshot under traffic, checked at once against the model's log of the
+// queue. The unit charges at the decision, which the model sees only when the
+// command leaves, so a snapshot may count a few frames the model has not yet
+// seen. It may never count fewer than the model had before the read began.
+task automatic stats_model_snapshot(input int queue, inout int moving);
+  longint count_before;
+  longint bytes;
+  longint packets;
+  longint expected;
+  int     waited;
+  count_before = ref_model.queue_packets[queue];
+  stats_read(queue, bytes, packets);
+  waited = 0;
+  while (ref_model.queue_packets[queue] < packets && waited < 64) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (packets < count_before || packets > ref_model.queue_packets[queue]) begin
+    tb_fail($sformatf(
+            "snapshot of queue %0d counts %0d frames, the model had %0d before the read and %0d after",
+            queue,
+            packets,
+            count_before,
+            ref_model.queue_packets[queue]
+            ));
+    return;
+  end
+  expected = (packets == 0) ? 0 : ref_model.queue_prefix[queue][packets-1];
+  if (bytes != expected)
+    tb_fail($sformatf(
+            "snapshot of queue %0d: %0d bytes with %0d frames, the model's first %0d frames hold %0d",
+            queue,
+            bytes,
+            packets,
+            packets,
+            expected
+            ));
+  if (packets != 0 && packets < ref_model.queue_packets[queue]) moving++;
+endtask
+
+// Use case 1 traffic with modes mixed (group 0 of ports 0 to 7 on a heap
+// engine), lengths of 64 to 1,518 bytes and the queue manager at 24 cycles.
+// Port 15 carries one subscriber of 64-byte frames, decided every few
+// cycles, so that half the snapshots, which are taken of its queue, race its
+// charges. The other half are of random queues. Every queue of the build is
+// read once the traffic has drained.
+task automatic test_stats_model();
+  int  subs     [$];
+  int  queues   [$];
+  int  ports    [$];
+  int  per_group;
+  int  hot_queue;
+  int  count;
+  int  snapshots;
+  int  moving;
+  int  mismatches;
+  bit  stop;
+  int  recip    [4];
+  count = plusarg_int("decisions", 12000);
+  recip = '{512, 1024, 2048, 2048};
+  start_block();
+
+  // a build whose unit does not answer stops here, not after 2,048 time-outs
+  begin
+    logic [31:0] queue_count;
+    reg_read(STATS_REG_QUEUES, queue_count);
+    if (queue_count != 32'(NUM_SUBS * CLASSES)) begin
+      tb_fail($sformatf("STATS_QUEUES reads %0d, the build has %0d queues", queue_count,
+                        NUM_SUBS * CLASSES));
+      return;
+    end
+  end
+
+  cfg_equal_profile(0);
+  for (int p = 0; p < PORTS_MAX; p++) begin
+    cfg_port(p, RATE_25G, 65535);
+    if (p < PORTS_MAX - 1) ports.push_back(p);
+  end
+  per_group = NUM_SUBS / (2 * PORTS_MAX);
+  spread_subs(ports, 2, per_group, 2048, subs);
+  for (int p = 0; p < 8; p++) begin
+    int first;
+    first = p * 2 * per_group;
+    cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
+    for (int k = 0; k < 4; k++) cfg_sub(first + k, p * GROUPS_PER_PORT_MAX, 2048, 0, recip[k]);
+    for (int k = 4; k < per_group; k++) cfg_sub(first + k, p * GROUPS_PER_PORT_MAX + 1, 2048);
+  end
+  cfg_group((PORTS_MAX - 1) * GROUPS_PER_PORT_MAX, 256);
+  cfg_sub(subs.size(), (PORTS_MAX - 1) * GROUPS_PER_PORT_MAX, 2048);
+  hot_queue = subs.size() * CLASSES + 2;
+  commit();
+  u_qm.latency_min = 24;
+  u_qm.latency_max = 24;
+  ref_model.max_len = 1518;
+  ref_model.keep_prefix = 1'b1;
+  queues_of(subs, 8'hFF, queues);
+  load_frames(subs, 8'hFF, 4, 64, 1518);
+  load_frames('{hot_queue / CLASSES}, 8'h04, 8, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  stop = 1'b0;
+  snapshots = 0;
+  moving = 0;
+  fork
+    begin
+      refill(queues, 4, longint'(count), 64, 1518);
+      stop = 1'b1;
+    end
+    while (!stop) begin
+      @(posedge clk);
+      if (u_qm.held(hot_queue) + count_waiting(hot_queue) < 8 && u_qm.waiting() <= 8)
+        u_qm.store(hot_queue, 64);
+    end
+    while (!stop) begin
+      stats_model_snapshot(snapshots % 2 ? hot_queue : queues[$urandom_range(queues.size() - 1)],
+                           moving);
+      snapshots++;
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+  join
+  wait_drain(400000);
+  repeat (16) @(posedge clk);
+  measure("snapshots_while_moving", real'(moving), "snapshots", $sformatf(
+          "> 0 of %0d", snapshots));
+  if (moving == 0) tb_fail("no snapshot was taken while its queue was moving");
+
+  // every queue of the build, sent or not
+  mismatches = 0;
+  for (int q = 0; q < NUM_SUBS * CLASSES; q++) begin
+    longint bytes;
+    longint packets;
+    stats_read(q, bytes, packets);
+    if (bytes != ref_model.queue_bytes[q] || packets != ref_model.queue_packets[q]) begin
+      mismatches++;
+      if (mismatches <= 5)
+        tb_fail($sformatf(
+                "queue %0d counts %0d bytes %0d frames, the model %0d bytes %0d frames",
+                q,
+                bytes,
+                packets,
+                ref_model.queue_bytes[q],
+                ref_model.queue_packets[q]
+                ));
+    end
+  end
+  measure("queues_differing_from_model", real'(mismatches), "queues", $sformatf(
+          "0 of %0d", NUM_SUBS * CLASSES));
+  if (mismatches > 5) tb_fail($sformatf("%0d queues differ from the model", mismatches));
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -324,6 +478,7 @@ task automatic run_test_stats(input string name, output bit found);
     "stats_counters": test_stats_counters();
     "stats_window":   test_stats_window();
     "stats_absent":   test_stats_absent();
+    "stats_model":    test_stats_model();
     default: found = 1'b0;
   endcase
 endtask

@@ -21,3 +21,10 @@ top_stats_absent_F         := $(TOP_TB_F)
 top_stats_absent_TOP       := $(TOP_TB_TOP)
 top_stats_absent_SEEDS     := 1
 top_stats_absent_ARGS      := +test=stats_absent +outdir=$(BUILD)/top/top_stats_absent
+
+TESTS += top_stats_model
+top_stats_model_F          := $(TOP_TB_F)
+top_stats_model_TOP        := $(TOP_TB_TOP)
+top_stats_model_SEEDS      := 1
+top_stats_model_ARGS       := +test=stats_model +decisions=12000 -GNUM_SUBS=256 \
+                              +outdir=$(BUILD)/top/top_stats_model
