@@ -121,6 +121,7 @@ module vhq_shaper_wheel
   elem_row_t                   walk_row_q;
   logic                        walk_due;
   logic                        walk_need_insert;
+  logic                        walk_later_due;
   logic                        walk_inserted_q;
   logic                        walk_returned_q;
   logic                        walk_advance;
@@ -314,8 +315,13 @@ module vhq_shaper_wheel
 
   // A node is due when its slot is no later than the one walked. Any other
   // node was filed a whole turn or more ahead and goes back into this slot.
+  // A peak return whose committed tokens are due as well comes back in the
+  // committed tier and files nothing.
   assign walk_due = !due_before(walk_slot_q, walk_row_q.filing.due);
-  assign walk_need_insert = !walk_due || walk_row_q.filing.later_valid;
+  assign walk_later_due = walk_row_q.filing.later_valid && !due_before(
+      walk_slot_q, walk_row_q.filing.later_due
+  );
+  assign walk_need_insert = !walk_due || (walk_row_q.filing.later_valid && !walk_later_due);
 
   // The committed filing that follows a return waits until the return is
   // taken, so a charge never sees the node pending after its return.
@@ -408,7 +414,7 @@ module vhq_shaper_wheel
     if (return_load) begin
       return_elem_q <= walk_elem_q;
       return_q.node <= walk_row_q.filing.node;
-      return_q.tier <= walk_row_q.filing.tier;
+      return_q.tier <= walk_later_due ? TIER_COMMITTED : walk_row_q.filing.tier;
       unique case (walk_row_q.filing.kind)
         ELEM_SUB_COMMITTED: return_q.kind <= RETURN_SUB_COMMITTED;
         ELEM_SUB_UNSHAPED:  return_q.kind <= RETURN_SUB_UNSHAPED;

@@ -156,6 +156,7 @@ module tb_shaper;
   int             answers_checked;
   int             returns_checked;
   longint         late_slots;
+  longint         delay_max;
 
   // the testbench as the decision path, for the rate test
   typedef struct {
@@ -386,6 +387,8 @@ module tb_shaper;
       longint        latest;
       model_filing_t held;
       model_filing_t later;
+      longint        delay;
+      bit            later_due;
       kind = (return_node.kind == RETURN_SUB_COMMITTED) ? 0 :
           (return_node.kind == RETURN_SUB_UNSHAPED) ? 1 : 2;
       elem = elem_of(kind, int'(return_node.node));
@@ -405,7 +408,11 @@ module tb_shaper;
       if (first < 0) begin
         fail($sformatf("return of kind %0d node %0d that was not filed", kind, return_node.node));
       end else begin
-        held = filings[elem][first];
+        held  = filings[elem][first];
+        delay = (longint'(tod_ns[NOW_W-1:0]) - (held.due << SLOT_SHIFT)) & NOW_MASK;
+        if (delay > delay_max) begin
+          delay_max = delay;
+        end
         if (!before_due(held.due, slot)) begin
           fail($sformatf(
                "return of kind %0d node %0d in slot %0d, not after its due slot %0d",
@@ -424,7 +431,9 @@ module tb_shaper;
                latest
                ));
         end
-        if (kind == 1 && (return_node.tier == TIER_COMMITTED) != held.tier_committed) begin
+        later_due = held.later_valid && !before_due(slot - 1, held.later_due);
+        if (kind == 1 && (return_node.tier == TIER_COMMITTED) != (held.tier_committed || later_due))
+        begin
           fail($sformatf("return tier of node %0d", return_node.node));
         end
         for (int index = filings[elem].size() - 1; index >= 0; index--) begin
@@ -432,7 +441,7 @@ module tb_shaper;
             filings[elem].delete(index);
           end
         end
-        if (kind == 1 && held.later_valid) begin
+        if (kind == 1 && held.later_valid && !later_due) begin
           later       = make_filing(held.later_due, 1'b1, 1'b0, 0);
           later.entry = cycle + 1;
           filings[elem_of(0, int'(return_node.node))].push_back(later);
@@ -698,6 +707,7 @@ module tb_shaper;
     errors          = 0;
     answers_checked = 0;
     returns_checked = 0;
+    delay_max       = 0;
     tod_step_ps     = 2353;
     if (!$value$plusargs("late_slots=%d", late_slots)) begin
       late_slots = 3;
@@ -707,6 +717,7 @@ module tb_shaper;
     end
     run_test(name);
     $display("answers checked %0d, returns checked %0d", answers_checked, returns_checked);
+    $display("MEASURE return after the start of the due slot, at most %0d ns", delay_max);
     if (errors == 0 && answers_checked > 0) begin
       $display("TEST PASSED");
     end else begin
