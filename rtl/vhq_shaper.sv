@@ -608,9 +608,9 @@ module vhq_shaper
         shaper_errlog_rec.index <= '0;
       end else begin
         shaper_errlog_valid <= 1'b0;
-        if (map_write_dropped) begin
-          shaper_csr_irq[IRQ_CAUSE_SHAPER] <= 1'b1;
-        end
+      end
+      if (map_write_dropped) begin
+        shaper_csr_irq[IRQ_CAUSE_SHAPER] <= 1'b1;
       end
     end
   end

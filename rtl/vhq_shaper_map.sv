@@ -184,10 +184,10 @@ module vhq_shaper_map
       if (copy_write_q && (shadow_bank == 1'(bank))) begin
         sub_wr_en[bank]     = (copy_write_row_q < ROW_W'(NUM_SUBS));
         sub_wr_addr[bank]   = SUB_ADDR_W'(copy_write_row_q);
-        sub_wr_data[bank]   = sub_rd_data[active_bank];
+        sub_wr_data[bank]   = sub_uncorrectable[active_bank] ? '0 : sub_rd_data[active_bank];
         group_wr_en[bank]   = (copy_write_row_q < ROW_W'(NUM_GROUPS));
         group_wr_addr[bank] = GROUP_ADDR_W'(copy_write_row_q);
-        group_wr_data[bank] = group_rd_data[active_bank];
+        group_wr_data[bank] = group_uncorrectable[active_bank] ? '0 : group_rd_data[active_bank];
       end else if (held_pop && (shadow_bank == 1'(bank))) begin
         sub_wr_en[bank] = !next_write.group && ({1'b0, next_write.row} < (SUB_W + 1)'(NUM_SUBS));
         sub_wr_addr[bank] = SUB_ADDR_W'(next_write.row);
@@ -249,10 +249,12 @@ module vhq_shaper_map
     end
   end
 
-  assign lookup_sub_profile   = sub_rd_data[lookup_bank_q];
-  assign lookup_group_profile = group_rd_data[lookup_bank_q];
+  // A row that cannot be read leaves its node unshaped.
+  assign lookup_sub_profile = sub_uncorrectable[lookup_bank_q] ? '0 : sub_rd_data[lookup_bank_q];
+  assign lookup_group_profile = group_uncorrectable[lookup_bank_q] ? '0 :
+      group_rd_data[lookup_bank_q];
 
-  assign ram_corrected        = {group_corrected, sub_corrected};
-  assign ram_uncorrectable    = {group_uncorrectable, sub_uncorrectable};
+  assign ram_corrected = {group_corrected, sub_corrected};
+  assign ram_uncorrectable = {group_uncorrectable, sub_uncorrectable};
 
 endmodule

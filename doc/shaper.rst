@@ -1,0 +1,395 @@
+.. ============================================================================
+.. shaper.rst
+.. Shaper unit datasheet
+.. ============================================================================
+
+==========
+1 Shaper
+==========
+
+1.1 Design
+==========
+
+``vhq_shaper`` keeps a committed and a peak token bucket for every
+subscriber and a peak bucket for every group, and a timing wheel of 1,024
+slots that hands a shaped node back when its tokens recover. It is charged
+once per decision and answers with the tier of the subscriber and whether
+the group is shaped.
+
+Each bucket is held as a theoretical arrival time (TAT) in nanoseconds, 32
+integer and 12 fractional bits, rather than as a token count. A bucket with
+byte time T (ns per byte) and burst B bytes has the burst time
+τ = B × T, and at time t it holds B − (TAT − t) / T tokens, or B when TAT is
+behind t. A charge of L bytes at time t sets
+
+    TAT = max(TAT, t) + (L + 20) × T
+
+so the refill is lazy: nothing is touched between charges, and the time of
+day at the charge settles every refill at once. The 20 bytes of preamble and
+gap are counted by default, as the port pacing counts them
+(``WIRE_OVERHEAD_BYTES``), and ``SHAPER_CTRL.WIRE_OVERHEAD`` can leave them
+out. A bucket has tokens while TAT ≤ t + τ. Its balance may fall below zero
+by one frame, so a node that has tokens sends its next head whatever its
+length, and the debt delays the next frame instead. Every byte is charged,
+so the long-run rate is exact.
+
+A charge is applied to the buckets as follows.
+
+==================  ==========================================================
+Bucket              Charged with the frame when
+==================  ==========================================================
+subscriber peak     the subscriber has a profile other than 0
+subscriber          the subscriber has a profile other than 0, its committed
+committed           byte time is not 0, and it had committed tokens before
+                    the charge, so excess traffic never uses committed tokens
+group peak          the group has a profile other than 0
+==================  ==========================================================
+
+After the charge the subscriber's tier is decided as below. Profile 0
+leaves a node unshaped. A committed byte time of 0 gives a profile no
+committed rate, and a peak byte time of 0 gives it no peak limit.
+
+==========================================  ==================================
+State after the charge                      Tier
+==========================================  ==================================
+profile 0                                   committed
+no peak tokens                              shaped
+peak tokens and committed tokens            committed
+peak tokens and no committed tokens         excess
+==========================================  ==================================
+
+The answer also carries three ready times (the low 32 bits of ns): the time
+at which the peak bucket has tokens again (TAT − τ), the same for the
+committed bucket, and the same for the group. A group without peak tokens
+is shaped. Shaped nodes and excess subscribers are filed on the wheel, as
+Section 1.5 describes.
+
+1.2 Formats
+===========
+
+A profile holds two buckets, each with the fields below. Section 7.12 of
+the register map gives the bit positions.
+
+==============  =====  =============================================================
+Field           Bits   Meaning
+==============  =====  =============================================================
+``BYTE_TIME``   28     ns per byte in units of 2^-12 ns, 32,768,000 / (rate in Mb/s)
+``BURST``       24     bytes
+==============  =====  =============================================================
+
+One Mb/s is a byte time of 32,768,000 and 25 Gb/s one of 1,311, so every
+rate of the specification fits, down to 0.122 Mb/s. Rounding the byte time
+to a unit costs at most 0.015% of the rate at 10 Gb/s and 0.04% at 25 Gb/s,
+far inside the 1% of use case 4. The burst time τ is computed when the row is
+written and saturates at 2^29 ns (537 ms). A conforming bucket therefore
+never runs more than 1.14 s ahead of the time of day, and the 32-bit
+compares stay valid. A bucket that has run 0x6000_0000 ns (1.61 s) or more
+ahead takes no further cost. Only frames sent after their node was shaped
+can get there.
+
+A bucket left idle falls behind the time of day. The unit refreshes every
+row to max(TAT, t) in a background sweep (one row every 64 cycles, 2,048
+subscriber rows in 0.31 ms), so no row ever falls 2^31 ns behind.
+
+For a shaped subscriber to reach its rate exactly, its burst must cover one
+maximum frame plus what arrives during a late return, which is the rate
+times 1 µs (Section 1.5). At 10 Gb/s that is 9,236 + 1,250 bytes for jumbo
+frames. A smaller burst loses the time a return is late.
+
+1.3 Ports
+=========
+
+The table below lists the ports of ``vhq_shaper`` besides ``clk`` and
+``rst_n``. The parameters are ``NUM_SUBS`` and ``NUM_GROUPS``.
+
+=========================  ===  ====================  =========================================
+Port                       Dir  Type                  Meaning
+=========================  ===  ====================  =========================================
+``shaper_init_done``       out  1                     RAMs cleared after reset
+``tod_ns``                 in   64                    time of day, low 32 bits used
+``active_bank``            in   1                     configuration bank in use
+``commit_busy``            in   1                     a commit is being checked or copied
+``bank_busy``              in   2                     an operation still uses the bank
+``cfg_write_*``            in   valid, group, row,    ``SHAPER_PROFILE`` written to a shadow
+                                profile               ``SUB_CFG`` or ``GROUP_CFG`` row
+``charge_*``               in   ``shaper_charge_t``   valid/ready: group, port, subscriber,
+                                                      length, cfg_bank
+``answer_*``               out  ``shaper_answer_t``   valid only: group, port, subscriber,
+                                                      tier, group_shaped, three ready times
+``return_*``               out  ``shaper_return_t``   valid/ready: kind, node, tier
+``csr_shaper_reg``         in   ``unit_reg_req_t``    register window, words 48 to 63
+``shaper_csr_reg``         out  ``unit_reg_rsp_t``    register answers
+``shaper_csr_irq``         out  16                    ``IRQ_CAUSE_SHAPER`` pulses
+``csr_shaper_ind*``        in   ``ind_req_t``         tables 15 to 17
+``shaper_csr_ind*``        out  ``ind_rsp_t``         table answers
+``shaper_errlog_*``        out  ``err_rec_t``         error records, source ``SHAPER``
+=========================  ===  ====================  =========================================
+
+A charge is taken while ``charge_ready`` is high. An eight-entry buffer
+holds charges that arrive faster than one every two cycles, so a burst of
+armed gate commands is taken whole. Answers leave in charge order, 10 cycles
+after the charge when the buffer is empty, and have no ready. The return
+kinds are listed below.
+
+=========================  ===================================================
+Kind                       Meaning
+=========================  ===================================================
+``RETURN_SUB_COMMITTED``   the excess subscriber ``node`` has committed tokens
+                           again
+``RETURN_SUB_UNSHAPED``    the shaped subscriber ``node`` has peak tokens
+                           again, and comes back in tier ``tier``
+``RETURN_GROUP``           the shaped group ``node`` has peak tokens again
+=========================  ===================================================
+
+1.4 Charge pipeline
+===================
+
+One bucket operation starts every two cycles at most. Charges go first, then
+reads of ``TBL_SHAPER_STATE``, then the sweep. An operation reads the
+subscriber row and the group row at its start and writes them back in stage
+7, so up to three older operations on the same node are still in flight when
+it reads. Their results sit in a chain of registers for stages 7 to 12, and
+the youngest one that matches replaces the RAM value in stage 5. The stages
+are listed below.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+0      bucket rows and profile numbers read
+1      rows registered, an uncorrectable row taken as a full bucket
+2      profile rates chosen by bank and profile number
+3      length times byte time as two 14 x 14 partial products, t + τ added
+4      partial products added, youngest matching operation chosen
+5      forwarded TAT compared with t and with t + τ
+6      max(TAT, t) plus cost, the new TAT
+7      rows written, tokens left compared, ready times subtracted
+8      tier and filings formed, answer registered
+=====  ==========================================================================
+
+Each stage holds one 32-bit add or compare, or one multiplier half. The TAT
+add in stage 6 is 44 bits wide with a 12-bit fraction.
+
+1.5 Timing wheel
+================
+
+The wheel has 1,024 slots of 2^9 ns (512 ns), so its horizon is 524,288 ns.
+Each slot is a linked list. Its head pointer sits in a 1,024-row RAM, and
+every node that can be filed has a fixed element row in a second RAM
+(``2 × NUM_SUBS + NUM_GROUPS`` rows) that holds the next pointer, the due
+slot, the return tier and an optional second due slot. Both RAMs carry
+SECDED. A pending bit per element says that the node is on the wheel.
+
+A charge files at most two nodes, and they are filed as below.
+
+======================  ==============================  ========================
+Answer                  Element filed                   Due slot
+======================  ==============================  ========================
+tier excess             committed element of the        committed ready time
+                        subscriber
+tier shaped             peak element of the subscriber  peak ready time
+group shaped            element of the group            group ready time
+======================  ==============================  ========================
+
+A peak element returns in the committed tier when the committed ready time
+is no later than the peak one, or when committed tokens remain. Otherwise it
+returns in the excess tier and carries the committed ready time, and the
+wheel files the committed element for that time as the return is taken. A
+filing of a node that is already pending is merged into the one on the wheel,
+which then returns first. Every filed node is therefore returned exactly
+once.
+
+A filing goes into the list of its due slot, or of the next slot to be walked
+when that is later. The walk takes a slot once the time of day has passed its
+end, detaches the whole list in one access and visits one node every three
+cycles. A due node is returned. A node that is due one or more turns later
+was filed beyond the horizon and goes back into the same slot for the next
+turn. A node is never returned before the end of its due slot. With returns
+taken at once, a node is returned by the end of the slot after its due slot
+plus three cycles for each node ahead of it in that slot. The unit tests
+measured at most 803 ns after the start of the due slot.
+
+Charge filings take the list pipeline before the walk, so charges never
+wait. Under a long run of charges that file two nodes each, the walk falls
+behind the time of day, which ``SHAPER_WHEEL_LAG`` shows, and catches up at
+about four cycles per empty slot.
+
+1.6 Profiles and banks
+======================
+
+The 64 profiles are held in flops, a shadow and an active bank that follow
+``active_bank``. A write to ``TBL_SHAPER_PROF`` goes to the shadow bank and
+computes τ on its way (three cycles). When the banks swap, the unit waits
+until ``bank_busy`` shows no operation on the old bank and 16 more cycles,
+so no charge of the old bank is left in its buffer or pipeline. It then
+copies the new active bank into the new shadow.
+
+The profile numbers are taken from ``SHAPER_PROFILE`` of ``SUB_CFG`` and
+``GROUP_CFG``. The unit keeps its own banked copy of these fields in four
+small RAMs, written from the same indirect writes that reach the
+configuration tables and copied after a swap at one row per free cycle (at
+most ``2 × NUM_SUBS`` cycles). Writes that arrive during a commit or during
+that copy wait in a buffer of four. ``SHAPER_STATUS.COPY_BUSY`` shows the
+copy, and software must not write more than four ``SUB_CFG`` or
+``GROUP_CFG`` rows while it is set. A write that finds the buffer full is
+lost and counted in ``SHAPER_DROPPED.MAP``.
+
+Profile writes also wait while a commit or the copy runs. Such a write can
+end by the 256-cycle time-out of the register file and still be carried out
+later, as for the configuration tables.
+
+1.7 Integration
+===============
+
+The decision path does not act on answers or returns yet. In the top, the
+charge stream taps every decision on ``port_qtab_decide``, the answers are
+left open and returns are taken at once, so the buckets, the wheel and the
+registers work while scheduling ignores shaping. Each unit must do the
+following to put shaping into effect. Answers and returns are in decision
+order and node order respectively, and a return is only a hint, because the
+tier of every frame is settled when it is charged.
+
+Port stage (``vhq_port``). It sends the charge of each decision it issues,
+as the top does now. On an answer with ``group_shaped`` it marks the group
+shaped, which takes the group out of the choice as a block does, and on
+``RETURN_GROUP`` it clears the mark and starts the group at max(start, V).
+It takes the group's tier from its committed head, so committed groups go
+before excess groups at the port. ``RETURN_GROUP`` for a group that is not
+marked is dropped.
+
+Class selector (``vhq_csel``). It pairs each served record with the answer
+of the same decision (answers come in decision order) before it sends the
+record on, writes the answer's tier into the head, and marks a shaped
+subscriber so that the group structure leaves it out. On
+``RETURN_SUB_UNSHAPED`` it restamps the subscriber at max(start, V) and
+sends an activation in the return's tier. On ``RETURN_SUB_COMMITTED`` it
+sends a re-key to the committed tier for a subscriber held in the excess
+tier, and drops it for any other subscriber.
+
+DWRR engine (``vhq_dwrr``). It files a served subscriber in the ring of the
+record's tier, keeps a marked shaped subscriber out of both rings without
+clearing its deficit, moves a re-keyed subscriber from the excess ring to the
+committed ring, and serves the committed ring before the excess ring.
+
+Heap engines (``vhq_heap``). They insert a served child with the record's
+tier in its key, keep a marked shaped child out of both heaps, and re-key a
+child by a delete through the child-to-slot map and an insert with the
+committed tier. The existing choice by (tier, finish) then serves committed
+children first.
+
+The top routes ``RETURN_GROUP`` to the port stage and the subscriber returns
+to the class selector, with ``return_ready`` from the one that takes each.
+
+1.8 Errors and interrupt
+========================
+
+The unit reports the records below on source ``SHAPER``. ``RAM`` codes are 0
+subscriber buckets, 1 group buckets, 2 slot heads, 3 elements and 4 profile
+numbers.
+
+=====================  ========================================================
+Cause                  Event
+=====================  ========================================================
+``RAM_CORRECTED``      a row of any shaper RAM was corrected
+``RAM_UNCORRECTED``    a bucket row was lost and restarts full, or a profile
+                       number row was lost and reads as profile 0
+``SHAPER_WHEEL``       a slot head or element row was lost, whose nodes stay
+                       pending, or a filing was lost
+=====================  ========================================================
+
+``IRQ_STATUS.SHAPER`` is set with every ``SHAPER_WHEEL`` record and when a
+profile-number write is lost. Causes 25 and 26 are reserved.
+
+1.9 Verification
+================
+
+The unit testbench (``dv/shaper``) drives a 32-subscriber, 8-group unit and
+checks every answer against its own model of the buckets, computed with the
+same integer arithmetic. A model of the wheel checks that every return was
+filed, comes after the end of its due slot and in the right tier, and that
+no filed node is left when the test drains. The testbench also acts as the
+decision path: it holds shaped subscribers and groups until they return,
+and sends a few charges to shaped subscribers on purpose to merge filings.
+The checker ``vhq_shaper_chk`` holds the stream rules, the two-cycle spacing
+of bucket operations, and the wheel's conservation (a node is filed only
+when not pending, returned only when pending, and the count equals the
+pending bits).
+
+The tests are listed below, each run by ``make test ONLY=shaper``.
+
+=======================  ===================================================================
+Test                     What it covers
+=======================  ===================================================================
+``shaper_basic``         random profiles and traffic, frames up to 9,216 bytes, random
+                         return ready, merged filings
+``shaper_tod_wrap``      the same across the wrap of the 32 kept bits of the time of day
+``shaper_horizon``       10 and 20 Mb/s buckets, recovery beyond the horizon, re-filing
+``shaper_many_returns``  every node due in the same slots with returns held back
+``shaper_rate_change``   profile and profile-number commits under traffic
+``shaper_state``         profile and state tables, the wheel bits and counters
+``shaper_rate``          use case 4 with frames of 64 to 1,518 bytes
+``shaper_rate_small``    use case 4 with frames of 64 to 256 bytes
+``shaper_far``           charges one per cycle, and a bucket pushed past the 1.61 s lead
+=======================  ===================================================================
+
+Use case 4 is measured on four subscribers with committed and peak rates of
+1 and 2, 2.5 and 5, 4 and 8, and 5 and 10 Gb/s, over 200 µs after 50 µs of
+warm-up. A rate is the bytes of all frames but the last, divided by the time
+from the first frame to the last. The table below gives the largest errors
+of the runs (``make test ONLY=shaper``, seeds 1 and 2).
+
+=======================  ===============  ===============  ======
+Test                     Committed rates  Peak rates       Target
+=======================  ===============  ===============  ======
+``shaper_rate``          +0.81%, -0.22%   +0.19%, -0.10%   1%
+``shaper_rate_small``    +0.30%, -0.08%   +0.15%, -0.17%   1%
+=======================  ===============  ===============  ======
+
+The error comes from where the window starts and ends. A committed frame of
+a peak-shaped subscriber waits for peak tokens, up to one frame time at the
+peak rate, so with 1,518-byte frames at 1 and 2 Gb/s one frame at either end
+of the window is worth 3%. Seeds 3, 6 and 7 of ``shaper_rate``, run by hand,
+miss 1% on the committed rate of the 1 Gb/s subscriber for that reason (up
+to 1.39%), and the other subscribers stay within 1%.
+
+The top-level test ``top_shaper_state`` shapes one subscriber at 1 Mb/s
+committed and 2 Mb/s peak, sends 24 frames of 200 bytes through the whole
+block and reads its row of ``TBL_SHAPER_STATE``. The difference of the two
+buckets must equal 24 peak costs less one committed cost exactly, the first
+charge must fall inside the traffic, and the wheel must hold the
+subscriber's peak element only.
+
+No formal proof covers the unit, and no error injection into its RAMs has
+been run.
+
+1.10 Synthesis
+==============
+
+``make synth-unit UNIT=vhq_shaper FLIST=rtl/vhq_shaper.f`` at full size gives
+the figures below.
+
+=================  ==========
+Figure             Value
+=================  ==========
+Cells              157,339
+Registers          37,967
+Area               65,454 um2
+WNS estimate       +1.7 ps
+WNS netlist        -297 ps
+=================  ==========
+
+The worst netlist paths run from the length register through the three
+multiplier halves of stage 3. The profile banks in flops hold about 21,000
+of the registers.
+
+1.11 Limits
+===========
+
+* The decision path does not act on shaping yet (Section 1.7).
+* The profile numbers are a second copy of two fields of the configuration
+  tables, fed by the indirect writes. A read port on those tables would
+  remove the copy and its buffer limit.
+* A slot head or element row lost to a double-bit error strands its nodes,
+  which stay pending and are never filed again. Nothing audits the wheel.
+* ``shaper_init_done`` is not part of the block's ``INIT_DONE`` yet, so the
+  unit relies on its RAMs (4,352 element rows at full size) clearing before
+  the first decision, which the commit that must come first makes sure of.
