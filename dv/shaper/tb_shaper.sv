@@ -588,6 +588,7 @@ module tb_shaper;
   endtask
 
   task automatic reset_block(input longint start_ns);
+    int init_cycles;
     rst_n                = 1'b0;
     tod_ps               = start_ns * 1000;
     tod_ns               = TOD_W'(start_ns);
@@ -623,8 +624,17 @@ module tb_shaper;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    init_cycles = 0;
     while (!shaper_init_done) begin
       @(posedge clk);
+      init_cycles++;
+    end
+
+    // the deepest RAM holds one element row per node of the wheel
+    if (init_cycles < ELEMS) begin
+      fail($sformatf(
+           "initialization over after %0d cycles, before %0d rows were cleared", init_cycles, ELEMS
+           ));
     end
   endtask
 
