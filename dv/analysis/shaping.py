@@ -6,9 +6,9 @@
 """Measure each shaped subscriber's rate from the decision log.
 
 The test writes shaping.csv beside the decision log, one row per subscriber
-with the rate it must receive in bits per second. Every whole window after
-the start time is measured, and each subscriber's rate in every window must
-lie within the tolerance of its target.
+with the rate it must receive in bits per second. Every whole window between
+the start and end times is measured, and each subscriber's rate in every
+window must lie within the tolerance of its target.
 """
 
 import argparse
@@ -42,14 +42,24 @@ def read_targets(path):
 # -----------------------------------------------------------------------------
 
 def window_rates(times, subs, lengths, sub, start_ns, window_ns, windows, overhead):
-    """Rate of one subscriber in each window, in bits per second."""
+    """Rate of one subscriber in each window, in bits per second.
+
+    A window's rate is the bits of its frames but the last over the time from
+    its first frame to its last, so a frame that straddles an edge of the
+    window costs nothing. A window with fewer than two frames has rate 0.
+    """
     chosen = subs == sub
-    edges = start_ns + window_ns * np.arange(windows + 1, dtype=np.int64)
-    index = np.searchsorted(edges, times[chosen], side="right") - 1
-    inside = (index >= 0) & (index < windows)
-    bits = np.zeros(windows)
-    np.add.at(bits, index[inside], 8.0 * (lengths[chosen][inside] + overhead))
-    return bits / (window_ns * 1e-9)
+    sent = times[chosen]
+    bits = 8.0 * (lengths[chosen] + overhead)
+    rates = np.zeros(windows)
+    for window in range(windows):
+        begin = start_ns + window * window_ns
+        inside = np.nonzero((sent >= begin) & (sent < begin + window_ns))[0]
+        if len(inside) < 2 or sent[inside[-1]] == sent[inside[0]]:
+            continue
+        span_ns = sent[inside[-1]] - sent[inside[0]]
+        rates[window] = bits[inside[:-1]].sum() / (span_ns * 1e-9)
+    return rates
 
 
 def main():
@@ -57,6 +67,8 @@ def main():
     parser.add_argument("directory", help="test build folder with the decision log")
     parser.add_argument("--start-ns", type=int, required=True,
                         help="time of day at which the first window opens")
+    parser.add_argument("--end-ns", type=int, default=None,
+                        help="time of day after which no window may end")
     parser.add_argument("--window-us", type=float, default=200.0)
     parser.add_argument("--tolerance", type=float, default=0.01)
     parser.add_argument("--overhead", type=int, default=0,
@@ -71,7 +83,9 @@ def main():
         return 1
 
     window_ns = int(round(args.window_us * 1000))
-    windows = int((log["tod_ns"].max() - args.start_ns) // window_ns)
+    end_ns = log["tod_ns"].max() if args.end_ns is None else min(args.end_ns,
+                                                                  log["tod_ns"].max())
+    windows = int((end_ns - args.start_ns) // window_ns)
     if windows < 1:
         print(f"shaping: the log ends before one {args.window_us} us window")
         return 1

@@ -112,6 +112,115 @@ task automatic run_test_shaper(input string name, output bit found);
   found = 1'b1;
   case (name)
     "shaper_state": test_shaper_state();
+    "uc4_shaping": test_uc4_shaping();
     default: found = 1'b0;
   endcase
+endtask
+
+// -----------------------------------------------------------------------------
+// Use case 4: committed and peak rates
+// -----------------------------------------------------------------------------
+
+localparam longint UC4_BYTE_TIME_1M = 64'd32_768_000;
+localparam int UC4_MAX_FRAME = 1518;
+
+// Profile row with both buckets. Each burst covers one maximum frame with its
+// preamble and gap plus 2 µs at the bucket's rate, so a return that is late
+// by up to a wheel slot and a walk costs no rate.
+task automatic uc4_profile(input int profile, input int committed_mbps, input int peak_mbps);
+  logic [IND_DATA_W-1:0] row;
+  longint                committed_time;
+  longint                peak_time;
+  committed_time = (UC4_BYTE_TIME_1M + committed_mbps / 2) / committed_mbps;
+  peak_time      = (UC4_BYTE_TIME_1M + peak_mbps / 2) / peak_mbps;
+  row            = '0;
+  row[27:0]      = 28'(committed_time);
+  row[51:28]     = 24'(UC4_MAX_FRAME + WIRE_OVERHEAD_BYTES + committed_mbps / 4);
+  row[79:52]     = 28'(peak_time);
+  row[103:80]    = 24'(UC4_MAX_FRAME + WIRE_OVERHEAD_BYTES + peak_mbps / 4);
+  table_write(TBL_SHAPER_PROF, profile, row, 104);
+endtask
+
+task automatic uc4_sub(input int sub, input int group, input int recip, input int profile);
+  sub_cfg_t row;
+  row                = '0;
+  row.group          = GROUP_W'(group);
+  row.recip_weight   = RECIP_W'(recip);
+  row.quantum        = QUANTUM_W'(2048);
+  row.quantum_recip  = QRECIP_W'(quantum_reciprocal(2048));
+  row.shaper_profile = SHAPER_PROFILE_W'(profile);
+  table_write(TBL_SUB_CFG, sub, IND_DATA_W'(row), $bits(sub_cfg_t));
+  ref_model.set_sub(sub, group, recip, 2048, 0);
+endtask
+
+// Port 0 (25 Gb/s) holds DWRR group 0 with four subscribers shaped at peak
+// rates of 1, 2, 5 and 10 Gb/s (committed at half), 18 Gb/s in all, so each
+// must receive its peak rate. Port 1 (25 Gb/s) holds WF2Q+ group 16 with four
+// subscribers committed at 1, 2.5, 4 and 6 Gb/s (peak at twice) beside an
+// unshaped subscriber that always has committed traffic, so excess is never
+// served and each must receive its committed rate. Rates are measured over
+// 200 µs windows after 50 µs of warm-up, with the 20 bytes of preamble and
+// gap that the buckets count.
+task automatic test_uc4_shaping();
+  int     subs      [$];
+  int     queues    [$];
+  int     peak      [4];
+  int     committed [4];
+  longint start_ns;
+  longint end_ns;
+  int     fd;
+  int     rc;
+  int     windows;
+  peak      = '{1000, 2000, 5000, 10000};
+  committed = '{1000, 2500, 4000, 6000};
+  windows   = plusarg_int("windows", 2);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_group(GROUPS_PER_PORT_MAX, 256, 1'b1);
+  for (int k = 0; k < 4; k++) begin
+    uc4_profile(1 + k, peak[k] / 2, peak[k]);
+    uc4_profile(5 + k, committed[k], 2 * committed[k]);
+    uc4_sub(k, 0, 1024, 1 + k);
+    uc4_sub(4 + k, GROUPS_PER_PORT_MAX, 1280, 5 + k);
+  end
+  uc4_sub(8, GROUPS_PER_PORT_MAX, 1280, 0);
+  for (int s = 0; s < 9; s++) subs.push_back(s);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC4_MAX_FRAME;
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, 64, UC4_MAX_FRAME);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  start_ns = longint'(tod_ns) + 50_000;
+  end_ns   = start_ns + longint'(windows) * 200_000;
+  fork
+    refill(queues, 4, 64'd1 << 40, 64, UC4_MAX_FRAME);
+    while (longint'(tod_ns) < end_ns + 1000) @(posedge clk);
+  join_any
+  disable fork;
+  wait_drain(800000);
+
+  fd = $fopen({out_dir, "/shaping.csv"}, "w");
+  if (fd == 0) begin
+    tb_fail({"cannot write ", out_dir, "/shaping.csv"});
+    return;
+  end
+  $fdisplay(fd, "subscriber,rate_bps,kind");
+  for (int k = 0; k < 4; k++) begin
+    $fdisplay(fd, "%0d,%0d,peak", k, longint'(peak[k]) * 1_000_000);
+    $fdisplay(fd, "%0d,%0d,committed", 4 + k, longint'(committed[k]) * 1_000_000);
+  end
+  $fclose(fd);
+  $fflush(ref_model.log_fd);
+  rc = $system($sformatf(
+               "python3 dv/analysis/shaping.py %0s --start-ns %0d --end-ns %0d --window-us 200 --tolerance 0.01 --overhead %0d",
+               out_dir,
+               start_ns,
+               end_ns,
+               WIRE_OVERHEAD_BYTES
+               ));
+  if (rc != 0) tb_fail($sformatf("shaped rates outside 1%% (analysis status %0d)", rc));
 endtask
