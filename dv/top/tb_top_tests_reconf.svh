@@ -134,6 +134,13 @@ function automatic void group_gaps(input longint from_cycle, input longint to_cy
   foreach (last[g]) if (to_cycle - last[g] > gaps[g]) gaps[g] = to_cycle - last[g];
 endfunction
 
+function automatic longint group_gap(input int group, input longint from_cycle,
+                                     input longint to_cycle);
+  longint gaps[GROUPS_MAX];
+  group_gaps(from_cycle, to_cycle, gaps);
+  return gaps[group];
+endfunction
+
 // A group counts as stalled when its longest gap grows past twice the gap of
 // the run without the change, plus 64 cycles for the decision latency and the
 // random response times.
@@ -243,11 +250,17 @@ endtask
 // One commit of group 0's row, then the move it asks for. A commit that keeps
 // the mode must move nothing.
 task automatic uc5_mode_commit(input bit wf2q, input bit moves);
-  bit moved;
+  bit     moved;
+  longint started;
   cfg_group(UC5_SWITCHED, 512, wf2q);
+  started = cycle;
   commit();
   if (moves) begin
     wait_irq(IRQ_MODE_MOVED, UC5_SPAN / 2, moved);
+    measure($sformatf("move_to_%0s_cycles", wf2q ? "wf2q" : "dwrr"), real'(cycle - started),
+            "cycles", "from the commit write to MODE_MOVED seen, not a pass rule");
+    measure($sformatf("group%0d_longest_gap_to_%0s", UC5_SWITCHED, wf2q ? "wf2q" : "dwrr"),
+            real'(group_gap(UC5_SWITCHED, started, cycle)), "cycles", "not a pass rule");
     if (!moved)
       tb_fail($sformatf(
               "group %0d did not report its move to %0s within %0d cycles",

@@ -141,7 +141,9 @@ package vhq_tb_pkg;
     int        group_revisit_prev   [     GROUPS_MAX];
     int        sub_last_visit       [       SUBS_MAX];
 
-    // dequeued totals per queue, and the byte total after each frame
+    // Dequeued totals per queue, and the byte total after each frame, in the
+    // lengths the frames were scheduled with. A frame whose response may have
+    // lost its length counts the lower bound of its scheduled length.
     longint    queue_packets        [     QUEUES_MAX];
     longint    queue_bytes          [     QUEUES_MAX];
     longint    queue_prefix         [     QUEUES_MAX] [           $];
@@ -546,7 +548,7 @@ package vhq_tb_pkg;
       length = f.length;
       head_since[queue] = cycle;
       queue_packets[queue]++;
-      queue_bytes[queue] += f.length;
+      queue_bytes[queue] += f.sched_lo;
       if (keep_prefix) queue_prefix[queue].push_back(queue_bytes[queue]);
 
       cmd.queue = queue;
