@@ -86,20 +86,30 @@ module vhq_gate_window
 
   // The first window stays in its slot until its close is known and passed,
   // so a window whose end the walker has not reached yet is never dropped.
+  // Both slots are compared in parallel and the live one is chosen after.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int cls = 0; cls < CLASSES; cls++) begin
         logic first_live;
+        logic first_started;
+        logic first_near;
+        logic second_live;
+        logic second_started;
+        logic second_near;
 
         first_live = first_q[port][cls].valid &&
             stamp_before(wire_time_q[port], first_q[port][cls].close_time);
+        first_started = stamp_not_after(first_q[port][cls].open_time, wire_time_q[port]);
+        first_near = stamp_not_after(first_q[port][cls].open_time, lead_end_q[port]);
+        second_live = second_q[port][cls].valid &&
+            stamp_before(wire_time_q[port], second_q[port][cls].close_time);
+        second_started = stamp_not_after(second_q[port][cls].open_time, wire_time_q[port]);
+        second_near = stamp_not_after(second_q[port][cls].open_time, lead_end_q[port]);
+
         live[port][cls] = first_live ? first_q[port][cls] : second_q[port][cls];
-        live_open[port][cls] = live[port][cls].valid &&
-            stamp_not_after(live[port][cls].open_time, wire_time_q[port]) &&
-            stamp_before(wire_time_q[port], live[port][cls].close_time);
-        live_lead[port][cls] = live[port][cls].valid &&
-            stamp_before(wire_time_q[port], live[port][cls].open_time) &&
-            stamp_not_after(live[port][cls].open_time, lead_end_q[port]);
+        live_open[port][cls] = first_live ? first_started : (second_live && second_started);
+        live_lead[port][cls] = first_live ? (!first_started && first_near) :
+            (second_q[port][cls].valid && !second_started && second_near);
         retire[port][cls] = first_q[port][cls].valid && first_q[port][cls].close_known &&
             !first_live && !cmd_hit[port];
       end

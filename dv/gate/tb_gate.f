@@ -11,5 +11,7 @@ rtl/vhq_gate_window.sv
 rtl/vhq_gate_walk.sv
 rtl/vhq_gate_fit.sv
 rtl/vhq_gate.sv
+rtl/chk/vhq_gate_chk.sv
+dv/gate/vhq_gate_bind.sv
 dv/gate/vhq_gate_model_pkg.sv
 dv/gate/tb_gate.sv

@@ -35,3 +35,19 @@ gate_regs_F     := $(GATE_TB_F)
 gate_regs_TOP   := $(GATE_TB_TOP)
 gate_regs_SEEDS := 1
 gate_regs_ARGS  := +test=regs
+
+# -----------------------------------------------------------------------------
+# Registers and tables through the top, with and without gates
+# -----------------------------------------------------------------------------
+
+TESTS += gate_top_regs
+gate_top_regs_F     := dv/gate/tb_gate_top.f
+gate_top_regs_TOP   := tb_gate_top
+gate_top_regs_SEEDS := 1
+gate_top_regs_ARGS  := -G GATES_EN=1
+
+TESTS += gate_absent
+gate_absent_F     := dv/gate/tb_gate_top.f
+gate_absent_TOP   := tb_gate_top
+gate_absent_SEEDS := 1
+gate_absent_ARGS  := -G GATES_EN=0

@@ -1,0 +1,330 @@
+.. ============================================================================
+.. gate.rst
+.. Time-aware gate unit datasheet
+.. ============================================================================
+
+=============
+1 Gate unit
+=============
+
+1.1 Design
+==========
+
+``vhq_gate`` runs a gate control list on every port and turns it into eight
+class gates. A list has up to 256 entries, each holding the gate states of
+the eight classes and an interval in ns, and it repeats with the cycle time
+of the port. Every port has two lists: software writes the shadow list and a
+base time, and the running list drives the gates. A requested list takes
+over at the first cycle boundary of the running list at or after its base
+time, and the two lists then swap roles.
+
+The lists are not searched when a decision needs them. A walker reads each
+running list one entry at a time, ahead of the time of day, and files every
+class's open windows in per-class slots. For each port and class the unit
+therefore holds the state of the gate, the time the current window closes
+and the time the next window opens. From these it drives the open mask, a
+lead announcement of each opening and the fit check of the port stage.
+
+All times of the unit are at the wire. A frame decided at ``tod_ns`` reaches
+the wire ``TX_LATENCY_NS`` later (``PORT_CFG`` of the active bank), so every
+compare uses the wire time ``tod_ns + TX_LATENCY_NS`` of the port. Window
+times are the low 32 bits of ns and compare by the sign of their difference.
+
+The unit is built from the modules below.
+
+=====================  ======================================================
+Module                 Contents
+=====================  ======================================================
+``vhq_gate``           unit registers, indirect tables, list RAMs
+``vhq_gate_walk``      visit slots, walker pipeline, takeover, error records
+``vhq_gate_window``    window slots, open mask, lead announcement
+``vhq_gate_fit``       pipelined fit check
+``vhq_gate_pkg``       entry, window and register definitions
+=====================  ======================================================
+
+1.2 Ports and parameters
+========================
+
+The ports of ``vhq_gate`` are listed below. Registers and tables are
+described in the register map (Section 7.11).
+
+===========================  ===  ==============  ===================================
+Port                         Dir  Width           Meaning
+===========================  ===  ==============  ===================================
+``gate_init_done``           out  1               both list RAMs are cleared
+``tod_ns``                   in   64              time of day
+``active_bank``              in   1               configuration bank in use
+``reconf_port_cfg``          in   2 x NUM_PORTS   ``PORT_CFG`` rows of both banks
+``csr_unit_reg``             in   struct          unit register request
+``gate_csr_reg``             out  struct          register answer, same cycle
+``gate_csr_irq``             out  16              ``GATE_SWITCH`` and ``GATE_ERROR``
+``csr_gate_ind``             in   struct          table request, with its valid
+``gate_csr_ind``             out  struct          table answer, with its valid
+``gate_errlog_valid/rec``    out  1, struct       error records, source ``GATE``
+``gate_port_gated``          out  NUM_PORTS       the port runs a list
+``gate_port_open``           out  NUM_PORTS x 8   the class gate is open
+``gate_port_lead``           out  NUM_PORTS x 8   the class opens within the lead
+``gate_port_open_time``      out  NUM_PORTS x 8   opening of the class's window
+                                  x 32
+``gate_port_close_time``     out  NUM_PORTS x 8   close of the class's window
+                                  x 32
+``port_gate_fit_*``          in   see 1.6         fit request
+``gate_port_fit_*``          out  see 1.6         fit answer
+===========================  ===  ==============  ===================================
+
+``NUM_PORTS`` is the only parameter (16 in the full build). The list RAMs
+are two ``vhq_ram_1r1w`` of ``NUM_PORTS`` x 256 rows of 40 bits, one for each
+physical list, with SECDED on every row. They clear themselves after reset
+in ``NUM_PORTS`` x 256 cycles, and list accesses wait until then.
+
+1.3 Lists and takeover
+======================
+
+A list entry holds the gate states in bits 7:0 (bit c open for class c) and
+the interval in ns in bits 39:8. Entries run in order from entry 0. The
+last entry (``LENGTH`` - 1) runs to the end of the cycle, and an entry that
+reaches past the end of the cycle is cut there. An entry of interval 0 is
+skipped.
+
+A list is started by writing the shadow entries (table ``GATE_LIST``), the
+base time, cycle time and length of the port (table ``GATE_PORT``), and
+then the port's bit of ``GATE_CHANGE``. The takeover time is chosen as
+follows.
+
+* On a port that runs a list, the new list starts at the first cycle
+  boundary of the running list at or after the base time.
+* On a port without a list, or one that has stopped (1.8), the list starts
+  at its base time. The base time must still be in the future when the
+  walker takes the request, which it does once the base time is within the
+  horizon of ``tod_ns``. Otherwise the request is refused.
+
+``GATE_PENDING`` is set from the request until the wire time of the port
+reaches the takeover time. ``GATE_BANK`` then shows the new physical list,
+``IRQ_STATUS.GATE_SWITCH`` is raised and the ``TAKE_TIME`` field of
+``GATE_PORT`` holds the takeover time. While a change is pending, writes to
+the port's shadow list and its ``GATE_PORT`` row fail with ``ERROR``,
+because the walker may already be reading them. After the takeover the
+shadow list holds the list that ran before, not a copy of the new one.
+
+The walker decides on the boundary when it reaches it, which is up to the
+horizon ahead of the wire time. A base time less than ``GATE_HORIZON`` ahead
+of the request can therefore miss a boundary that the walker has already
+passed and take over one cycle later, and ``TAKE_TIME`` gives the boundary
+actually used. A request with a length of 0 or above 256, or a cycle time
+of 0, is refused at once. A request for a port whose change is pending is
+ignored.
+
+1.4 Walker
+==========
+
+The walker visits the ports in turn, one port per cycle, in a round of
+``max(NUM_PORTS + 1, 8)`` cycles (17 cycles, 40 ns at 425 MHz, in the full
+build). The slot after the last port belongs to table reads. A visit reads
+one entry and takes it through a five-stage pipeline, which finds the entry's
+start and end at the wire and then files it in the window slots. So the
+walker advances each list by at most one entry per round.
+
+A visit files its entry unless one of the two limits below holds it, in
+which case the next visit tries the same entry again.
+
+* Horizon. An entry that starts more than ``GATE_HORIZON`` after ``tod_ns``
+  waits. The horizon sets how far the walker runs ahead of time.
+* Window slots. Every class has two slots, the current or next window and
+  the one after it. An entry that would open a third window for any class
+  waits until the first window of that class has closed.
+
+The walker keeps ahead of the wire time as long as the entries, taken over
+any stretch of the horizon, last longer on average than one round. Entries
+shorter than a round are walked correctly, and a run of them only uses up
+the lead that the walker had. When the walker reaches an entry after its
+end has passed at the wire, it sets the port's bit of ``GATE_LATE`` and
+logs one ``GATE_LATE`` record. A late walker can only miss openings: a gate
+never opens outside a window of the list, and a known close is never later
+than the list's close. The walker catches up when the list allows it. A list
+whose entries are all shorter than a round (for example 256 entries of 1 ns)
+stays late, and its gates open only for windows the walker reaches in time.
+
+1.5 Windows, open mask and lead
+===============================
+
+A window of a class is one run of consecutive entries in which the class is
+open, also across a cycle boundary or a takeover. Its open time is known as
+soon as the walker files its first entry. Its close time is known once the
+walker has filed the entry that closes the class. Until then the slot holds
+the end of the last filed entry, which is earlier than the real close.
+
+The outputs are registered and follow ``tod_ns`` three cycles late. For each
+port and class they are formed as follows.
+
+========================  ==================================================
+Output                    Value
+========================  ==================================================
+``gate_port_open``        the wire time lies in a filed window
+``gate_port_lead``        the class is closed and its next filed window
+                          opens within ``GATE_LEAD`` ns of the wire time
+``gate_port_open_time``   open time of the window in use (the open window,
+                          or the next one while the class is closed)
+``gate_port_close_time``  close time of that window, or the end of the last
+                          filed entry while its close is not known
+========================  ==================================================
+
+A port without a list has every gate open and announces nothing, and
+``gate_port_gated`` is low. When a port takes its first list, every class
+has an open window from that moment to the base time, so a frame that would
+cross the start of the list is caught by the fit check.
+
+1.6 Fit check
+=============
+
+A gated frame may start only if its wire occupancy ends before its class
+closes, as the reference document "A gate can switch on time while a
+previous frame is still on the wire" shows in its section "A 15 µs guard
+band has different margins at 1 Gb/s and 100 Mb/s". The occupancy is the
+frame length plus 8 bytes of preamble and 12 of gap, at the port's active
+rate. The frame reaches the wire at ``now + TX_LATENCY_NS``. If its class is
+closed then, the frame is taken to start at the opening of the next window.
+The frame fits when
+
+``(close - start) x 1000 >= (length + 20) x byte_ps``
+
+where ``start`` is the later of the wire time and the window's open time,
+``close`` is the window's close time (both in ns) and ``byte_ps`` is the
+byte time in ps (80,000, 8,000, 800 or 320). A frame that ends exactly at the
+close fits. A frame on a port without a list always fits, and a frame of a
+class with no filed window never does.
+
+The request and answer signals are listed below. An answer comes exactly 6
+cycles after its request, and a request can be made in every cycle. The
+window is sampled in the cycle of the request.
+
+==========================  ===  =======  ======================================
+Signal                      Dir  Width    Meaning
+==========================  ===  =======  ======================================
+``port_gate_fit_valid``     in   1        request
+``port_gate_fit_port``      in   4        port
+``port_gate_fit_class``     in   3        class of the head
+``port_gate_fit_length``    in   14       head length in bytes
+``port_gate_fit_rate``      in   2        active rate of the port
+``port_gate_fit_latency``   in   16       ``TX_LATENCY_NS`` of the port
+``port_gate_fit_now``       in   32       ``tod_ns`` of the decision, low bits
+``gate_port_fit_valid``     out  1        answer
+``gate_port_fit``           out  1        the frame fits
+``gate_port_fit_port``      out  4        port of the request
+``gate_port_fit_class``     out  3        class of the request
+==========================  ===  =======  ======================================
+
+The pipeline takes the window and forms the wire time and the byte count in
+stage 1, the frame start and two partial products in stage 2, the slack and
+the product in stage 3, the clamped slack and the wire time in ps in stage 4,
+the two sides of the compare in stage 5 and the answer in stage 6. Slack
+above 2^21 ns is clamped, which is longer than any frame at 100 Mb/s.
+
+The worked example of the reference document gives the results below
+(``make run-gate_fit_example.1``). A 1,522-byte frame takes 12,336 bit times
+on the wire.
+
+===============  ========  ======================  ==========================
+Window           Rate      Answer                  Margin
+===============  ========  ======================  ==========================
+15,000 ns        1 Gb/s    fits                    2,664 ns to spare
+15,000 ns        100 Mb/s  refused                 108,360 ns short
+12,336 ns        1 Gb/s    fits                    ends at the close
+12,335 ns        1 Gb/s    refused                 1 ns short
+===============  ========  ======================  ==========================
+
+1.7 Integration
+===============
+
+The port stage does not yet take the outputs of the unit. The top level
+instantiates the unit with its registers and tables working, and leaves the
+nets ``gate_port_gated``, ``gate_port_open``, ``gate_port_lead``,
+``gate_port_open_time``, ``gate_port_close_time`` and the fit answer
+unconnected, with the fit request tied off. Until the port stage takes them
+every class counts as open. The port stage must do the following.
+
+1. A class is allowed on a port while its gate is open and its PFC pause is
+   low (``gate_port_open`` and not ``pfc_pause``), in place of the open mask
+   that reads all ones today.
+2. Every decision of a gated class is checked for fit at decision time, from
+   the head length and the port's active rate and transmit latency, so a
+   rate change takes effect at the next decision (design review DR-07). The
+   request carries ``tod_ns`` of the decision.
+3. A head that fails the fit check is blocked until its class window
+   changes, that is until ``gate_port_open_time`` or
+   ``gate_port_close_time`` of its class changes. Its group leaves the
+   choice, a reselect excludes the class, and the port's paced wire time is
+   not held by the blocked head (second review R2-1).
+4. During the lead (``gate_port_lead``) the port stage runs the reselects
+   and deferrals that the coming mask needs and arms the port with the
+   command that will be best at the opening, without side effects. The fit
+   check can be asked before the opening, and then answers for the frame
+   starting at the opening.
+5. At the opening (the wire time reaching ``gate_port_open_time``) armed
+   commands issue ahead of lane decisions, one per cycle. An armed command
+   that no longer fits is withdrawn by unlocking its group, since nothing
+   has been changed.
+
+The answer of the fit check comes 6 cycles after the request, so the port
+stage must either request it for a head in advance, when the head becomes
+the group's candidate, or hold the decision for those cycles. A window
+filed or closed by the walker in those cycles is not seen by the answer.
+
+1.8 Errors and interrupts
+=========================
+
+The unit reports on source ``GATE`` (8). ``INDEX`` holds the port in bits
+11:8 and the list entry in bits 7:0, and ``RAM`` is 0 for a list row and 1
+for a ``GATE_PORT`` row. The records are listed below.
+
+=====  ====================  =====  =====================================  ===========
+Cause  Name                  RAM    Event                                  Interrupt
+=====  ====================  =====  =====================================  ===========
+5      ``RAM_CORRECTED``     0      the walker corrected a list row        none
+21     ``GATE_LIST``         0      a running list row could not be        ``GATE_ERROR``
+                                    corrected, and the port stopped
+21     ``GATE_LIST``         1      a change request was refused           ``GATE_ERROR``
+23     ``GATE_LATE``         0      the walker fell behind the wire time   ``GATE_ERROR``
+=====  ====================  =====  =====================================  ===========
+
+A port that stops on an uncorrectable row closes every gate of the port and
+sets its bit of ``GATE_HALTED``. It stays closed until a new list takes
+over, which is requested as for a port without a list. One record is
+reported per cycle. A refused request waits in a holding register while the
+walker reports, and a second refused request in that time is not reported.
+Cause 22 (``GATE_FIT``) is left to the port stage.
+
+1.9 Verification
+================
+
+The unit testbench (``dv/gate``) runs the unit with four ports against its
+own model of the schedule, which computes the gate states, windows and fit
+answers from the lists and takeover rules of this datasheet. Every cycle it
+checks each port and class: the open mask exactly, every known close and
+next opening exactly, a close not yet known as never later than the model's,
+and each lead announcement. Random fit requests are checked to never admit a
+frame that crosses its close, and to match the model exactly when the window
+was known. The checker ``vhq_gate_chk`` holds the fit rule as concurrent
+SVA, and SymbiYosys proves the same rule on ``vhq_gate_fit`` with two ports
+(``make formal``, proof ``gate/fit_rule``, bounded to depth 10, which covers
+every request because the pipeline keeps no state beyond 6 cycles).
+
+The tests are listed below with their results (``make test ONLY=gate``).
+
+=====================  ===================================================  ======
+Test                   Case                                                 Result
+=====================  ===================================================  ======
+``gate_walk``          random lists of 1 to 12 entries on four ports,       pass
+                       cut and stretched cycles, many cycles each
+``gate_swap``          three rounds of takeovers per port while the lists   pass
+                       run, refused shadow writes, running list readback
+``gate_fit_example``   the worked example at both rates and the exact edge  pass
+``gate_min_interval``  1 ns and 0 ns entries among 700 ns ones, and a list  pass
+                       of 256 entries of 1 ns that sets ``GATE_LATE``
+``gate_regs``          registers, strobes, unmapped words, refused          pass
+                       requests, table limits
+=====================  ===================================================  ======
+
+The build without gates (``GATES_EN`` = 0) is covered by ``make lint`` and
+``make elab``, which read it without the unit. No top-level gate test and no
+test of a corrected or uncorrectable list row has been run, and the unit has
+not been synthesized on its own.
