@@ -194,6 +194,7 @@ module tb_gate;
           end else if (!loose[port] && rtl_open != model_open) begin
             fail($sformatf("port %0d class %0d closed at %0d, open in the model", port, cls, wire_at));
           end
+          if (loose[port]) continue;
 
           if (rtl_open) begin
             model_close = model.next_change(port, cls, wire_at, 1'b0);
@@ -252,6 +253,7 @@ module tb_gate;
     int           rate;
     longint       wire_now;
     bit           gated;
+    bit           loose;
     gate_window_t window;
   } fit_ask_t;
 
@@ -274,6 +276,7 @@ module tb_gate;
     ask.rate              = rate;
     ask.wire_now          = now_time + latency[port];
     ask.gated             = gate_port_gated[port];
+    ask.loose             = loose[port];
     ask.window            = u_dut.gate_port_window[port][cls];
     fit_asked.push_back(ask);
     @(negedge clk);
@@ -297,6 +300,7 @@ module tb_gate;
           fail("fit answer for another port or class");
         expect_fit = !ask.gated || model.fits(ask.port, ask.cls, ask.wire_now, ask.length,
                                               ask.rate);
+        if (ask.loose) expect_fit = gate_port_fit;
         if (gate_port_fit) count_fit_yes++;
         else count_fit_no++;
         if (gate_port_fit && !expect_fit) begin
@@ -731,6 +735,99 @@ module tb_gate;
     $display("regs: OPEN word 0 reads 0x%08h", data);
   endtask
 
+  // A list row that cannot be corrected stops its port, and a corrected one
+  // does not
+  task automatic test_halt();
+    list_t       list[NUM_PORTS];
+    list_t       again;
+    longint      take[NUM_PORTS];
+    longint      last_take;
+    longint      restart_base;
+    logic [31:0] data;
+    int          errors_before;
+    bit          seen_list;
+    bit          seen_corrected;
+
+    last_take = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      list[port] = make_list($urandom_range(6, 3), 300, 1200);
+      schedule(port, list[port], now_ns() + horizon_ns + 1000, take[port]);
+      if (take[port] > last_take) last_take = take[port];
+    end
+    check_on   = 1'b1;
+    fit_random = 1'b1;
+    wait_until(last_take + 20_000);
+
+    // two bits of port 0's second entry, one bit of port 1's first
+    errors_before = irq_error_count;
+    loose[0] = 1'b1;
+    flip(u_dut.wire_bank_q[0], 0 * GATE_ENTRIES + 1, 0);
+    flip(u_dut.wire_bank_q[0], 0 * GATE_ENTRIES + 1, 1);
+    flip(u_dut.wire_bank_q[1], 1 * GATE_ENTRIES + 0, 3);
+    wait_until(now_ns() + 2 * (list[0].cycle_time + list[1].cycle_time) + horizon_ns);
+
+    reg_read(GREG_HALTED, data);
+    if (data[NUM_PORTS-1:0] != NUM_PORTS'(1)) fail($sformatf("GATE_HALTED reads 0x%0h", data));
+    if (gate_port_open[0] != '0) fail("a stopped port has an open gate");
+    seen_list      = 1'b0;
+    seen_corrected = 1'b0;
+    foreach (errlog[i]) begin
+      if (errlog[i].cause == ERR_GATE_LIST && errlog[i].ram == GATE_RAM_LIST &&
+          errlog[i].index == QUEUE_W'(1)) seen_list = 1'b1;
+      if (errlog[i].cause == ERR_RAM_CORRECTED && errlog[i].index == QUEUE_W'(256))
+        seen_corrected = 1'b1;
+    end
+    if (!seen_list) fail("no GATE_LIST record for the bad row");
+    if (!seen_corrected) fail("no RAM_CORRECTED record for the corrected row");
+    if (irq_error_count == errors_before) fail("no error interrupt for the bad row");
+
+    // a new list restarts the stopped port at its base time
+    again        = make_list(3, 400, 900);
+    restart_base = now_ns() + horizon_ns + 2000;
+    load_list(0, again);
+    port_write(0, restart_base, again.cycle_time, again.gates.size());
+    reg_write(GREG_CHANGE, 32'h1);
+    model.restart(0, restart_base, again.cycle_time, again.gates.size(), again.gates,
+                  again.interval);
+    wait_until(restart_base + 1000);
+    loose[0] = 1'b0;
+    wait_until(restart_base + 40_000);
+    reg_read(GREG_HALTED, data);
+    if (data != 0) fail($sformatf("GATE_HALTED reads 0x%0h after the restart", data));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RAM backdoor
+  // ---------------------------------------------------------------------------
+
+  // The lists of four ports sit in 128-row register files
+  localparam int unsigned TILE_ROWS = 128;
+  localparam int unsigned ROW_TILES = NUM_PORTS * GATE_ENTRIES / TILE_ROWS;
+
+  event        flip_event;
+  int unsigned flip_bank;
+  int unsigned flip_row;
+  int unsigned flip_bit;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_backdoor
+    for (genvar tile = 0; tile < ROW_TILES; tile++) begin : g_tile
+      always @(flip_event) begin
+        if (flip_bank == bank && flip_row / TILE_ROWS == tile) begin
+          u_dut.g_bank[bank].u_list_ram.g_copy[0].u_array.g_tiles.g_row[tile].g_col[0].g_macro.u_macro.mem[
+              flip_row%TILE_ROWS][flip_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic flip(input int unsigned bank, input int unsigned row, input int unsigned bit_index);
+    flip_bank = bank;
+    flip_row  = row;
+    flip_bit  = bit_index;
+    ->flip_event;
+    #1ps;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -757,6 +854,7 @@ module tb_gate;
       "fit_example":  test_fit_example();
       "min_interval": test_min_interval();
       "regs":         test_regs();
+      "halt":         test_halt();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

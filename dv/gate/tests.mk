@@ -51,3 +51,9 @@ gate_absent_F     := dv/gate/tb_gate_top.f
 gate_absent_TOP   := tb_gate_top
 gate_absent_SEEDS := 1
 gate_absent_ARGS  := -G GATES_EN=0
+
+TESTS += gate_halt
+gate_halt_F     := $(GATE_TB_F)
+gate_halt_TOP   := $(GATE_TB_TOP)
+gate_halt_SEEDS := 1 2
+gate_halt_ARGS  := +test=halt

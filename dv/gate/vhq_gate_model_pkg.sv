@@ -103,6 +103,20 @@ package vhq_gate_model_pkg;
       return take;
     endfunction
 
+    // A port that stopped on a bad row takes its next list at the base time
+    function void restart(input int port, input longint base, input longint cycle_time,
+                          input int length, input byte gates[$], input longint interval[$]);
+      gate_run run;
+      run            = new();
+      run.take_time  = base;
+      run.cycle_time = cycle_time;
+      run.length     = length;
+      run.gates      = gates;
+      run.interval   = interval;
+      run.build();
+      runs[port].push_back(run);
+    endfunction
+
     // Gate states at t and the time they next may change
     function void states_at(input int port, input longint t, output byte states,
                             output longint span_end);

@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 8
 
 [engines]
 smtbmc bitwuzla
