@@ -6,6 +6,323 @@
 task automatic run_test_gate(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "uc3_gate_fit":  test_uc3_gate_fit();
+    "uc3_six_ports": test_uc3_six_ports();
     default: found = 1'b0;
   endcase
+endtask
+
+// -----------------------------------------------------------------------------
+// Use case 3: gate windows at the top level
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] UC3_REG_GATE_LEAD    = 16'h0240;
+localparam logic [15:0] UC3_REG_GATE_CHANGE  = 16'h0248;
+localparam logic [15:0] UC3_REG_GATE_PENDING = 16'h024C;
+localparam logic [15:0] UC3_REG_GATE_ACTIVE  = 16'h0254;
+localparam int UC3_GATED_CLASS = 7;
+localparam int UC3_TAGGED_FRAME = 1522;
+localparam longint UC3_CYCLE_NS = 50_000;
+localparam int UC3_GATE_ROW_BITS = 40;
+localparam int UC3_PORT_ROW_BITS = 246;
+localparam int UC3_START_CYCLES = 8;
+
+typedef struct {
+  logic [7:0] gates;
+  int         interval_ns;
+} uc3_entry_t;
+
+// Command times of the decision list, in ps of the time of day the decision
+// saw, and the port's active rate then. The model takes the time at the
+// rising edge, so it is read back at the falling edge that follows.
+longint uc3_command_ps  [$];
+rate_e  uc3_command_rate[$];
+bit     uc3_watch_on;
+
+task automatic uc3_watch();
+  while (uc3_watch_on) begin
+    @(negedge clk);
+    while (uc3_command_ps.size() < decisions.size()) begin
+      uc3_command_rate.push_back(ref_model.port_active[decisions[uc3_command_ps.size()].port].rate);
+      uc3_command_ps.push_back(ref_model.tod_ps);
+    end
+  end
+endtask
+
+// Every port gets the same list: classes 0 to 6 open for 20 µs, a 5 µs guard
+// band with every gate closed, the gated class alone for 15 µs, and classes 0
+// to 6 again to the end of the 50 µs cycle.
+function automatic void uc3_list(output uc3_entry_t entries[$]);
+  entries.delete();
+  entries.push_back('{gates: 8'h7F, interval_ns: 20_000});
+  entries.push_back('{gates: 8'h00, interval_ns: 5_000});
+  entries.push_back('{gates: 8'h80, interval_ns: 15_000});
+  entries.push_back('{gates: 8'h7F, interval_ns: 10_000});
+endfunction
+
+localparam longint UC3_OPEN_OFFSET_NS = 25_000;
+localparam longint UC3_CLOSE_OFFSET_NS = 40_000;
+
+task automatic uc3_start_lists(input int ports[$], input longint base_ns);
+  uc3_entry_t            entries[$];
+  logic [IND_DATA_W-1:0] row;
+  logic [31:0]           active;
+  logic [31:0]           pending;
+  logic [31:0]           mask;
+  int                    polls;
+  uc3_list(entries);
+  mask = '0;
+  foreach (ports[i]) begin
+    foreach (entries[e]) begin
+      row        = '0;
+      row[7:0]   = entries[e].gates;
+      row[39:8]  = 32'(entries[e].interval_ns);
+      table_write(TBL_GATE_LIST, ports[i] * 256 + e, row, UC3_GATE_ROW_BITS);
+    end
+    row         = '0;
+    row[63:0]   = 64'(base_ns);
+    row[95:64]  = 32'(UC3_CYCLE_NS);
+    row[104:96] = 9'(entries.size());
+    table_write(TBL_GATE_PORT, ports[i], row, UC3_PORT_ROW_BITS);
+    mask[ports[i]] = 1'b1;
+  end
+  reg_write(UC3_REG_GATE_CHANGE, mask);
+
+  // the lists take over at their base time, when the change stops pending
+  polls = 0;
+  do begin
+    reg_read(UC3_REG_GATE_PENDING, pending);
+    polls++;
+  end while ((pending & mask) != 0 && polls < 100000);
+  reg_read(UC3_REG_GATE_ACTIVE, active);
+  if ((pending & mask) != 0 || (active & mask) != mask)
+    tb_fail($sformatf("GATE_PENDING 0x%04h and GATE_ACTIVE 0x%04h after the base time, 0x%04h requested",
+                      pending[15:0], active[15:0], mask[15:0]));
+  if (longint'(tod_ns) < base_ns)
+    tb_fail($sformatf("the lists took over at %0d ns, before their base time %0d ns", tod_ns,
+                      base_ns));
+endtask
+
+// Opening and close of the gated class's window that holds or follows a time
+function automatic void uc3_window(input longint base_ns, input longint at_ns,
+                                   output longint open_ns, output longint close_ns);
+  longint turn;
+  turn = (at_ns - base_ns) / UC3_CYCLE_NS;
+  if (at_ns - base_ns < 0) turn = 0;
+  open_ns  = base_ns + turn * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
+  close_ns = base_ns + turn * UC3_CYCLE_NS + UC3_CLOSE_OFFSET_NS;
+  if (at_ns >= close_ns) begin
+    open_ns  += UC3_CYCLE_NS;
+    close_ns += UC3_CYCLE_NS;
+  end
+endfunction
+
+// Every command of the gated class must come inside its window and leave the
+// wire by the close. The decision can be DECIDE_LATENCY cycles older than the
+// command, so the start is taken as early as that allows.
+task automatic uc3_check_fit(input int first, input longint base_ns, output int checked);
+  checked = 0;
+  for (int i = first; i < decisions.size() && i < uc3_command_ps.size(); i++) begin
+    longint command_ns;
+    longint start_ns;
+    longint end_ns;
+    longint open_ns;
+    longint close_ns;
+    rate_e  rate;
+    if (decisions[i].queue % CLASSES != UC3_GATED_CLASS) continue;
+    command_ns = uc3_command_ps[i] / 1000;
+    rate       = uc3_command_rate[i];
+    uc3_window(base_ns, command_ns - 3, open_ns, close_ns);
+    start_ns = command_ns - (DECIDE_LATENCY * CLOCK_PS) / 1000;
+    if (start_ns < open_ns) start_ns = open_ns;
+    end_ns = start_ns + wire_ps(decisions[i].length, rate) / 1000;
+    checked++;
+    if (command_ns < open_ns - 3)
+      tb_fail($sformatf(
+              "port %0d sent gated queue %0d at %0d ns, before its window opened at %0d ns",
+              decisions[i].port,
+              decisions[i].queue,
+              command_ns,
+              open_ns
+              ));
+    else if (end_ns > close_ns)
+      tb_fail($sformatf(
+              "port %0d sent a %0d-byte frame of the gated class at %0d ns that ends at %0d ns, after the close at %0d ns",
+              decisions[i].port,
+              decisions[i].length,
+              command_ns,
+              end_ns,
+              close_ns
+              ));
+  end
+endtask
+
+// The 1,522-byte tagged frame takes 12,336 ns with its preamble and gap at
+// 1 Gb/s and fits the 15 µs window. At 100 Mb/s it takes 123,360 ns and is
+// refused in every window, until the port is set back to 1 Gb/s and it leaves
+// at the next opening.
+task automatic test_uc3_gate_fit();
+  int     subs [$];
+  int     queue;
+  int     mark;
+  int     checked;
+  longint base_ns;
+  longint open_ns;
+  longint close_ns;
+  longint delay_ns;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_1G, 2000);
+  spread_subs('{0}, 1, 1, 16000, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  fast_responses();
+  queue = subs[0] * CLASSES + UC3_GATED_CLASS;
+  reg_write(UC3_REG_GATE_LEAD, 32'd2000);
+  base_ns = longint'(tod_ns) + 100_000;
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  uc3_start_lists('{0}, base_ns);
+  sched_enable(1'b1);
+
+  // 1 Gb/s: stored while the class is closed, sent at the opening
+  uc3_window(base_ns, longint'(tod_ns), open_ns, close_ns);
+  if (open_ns - longint'(tod_ns) < 5_000) begin
+    open_ns += UC3_CYCLE_NS;
+    close_ns += UC3_CYCLE_NS;
+  end
+  while (longint'(tod_ns) < open_ns - 5_000) @(posedge clk);
+  mark = decisions.size();
+  u_qm.store(queue, UC3_TAGGED_FRAME);
+  while (decisions.size() == mark && longint'(tod_ns) < close_ns + UC3_CYCLE_NS) @(posedge clk);
+  repeat (2) @(negedge clk);
+  if (decisions.size() == mark) begin
+    tb_fail("the tagged frame was not sent at 1 Gb/s");
+  end else begin
+    delay_ns = uc3_command_ps[mark] / 1000 - open_ns;
+    measure("start_after_opening_1g", real'(delay_ns), "ns", $sformatf(
+            "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0,
+            UC3_START_CYCLES));
+    if (delay_ns * 1000 > UC3_START_CYCLES * CLOCK_PS)
+      tb_fail($sformatf("the tagged frame left %0d ns after its window opened", delay_ns));
+  end
+
+  // 100 Mb/s: refused in three windows
+  cfg_port(0, RATE_100M, 2000);
+  commit();
+  mark = decisions.size();
+  u_qm.store(queue, UC3_TAGGED_FRAME);
+  uc3_window(base_ns, longint'(tod_ns), open_ns, close_ns);
+  while (longint'(tod_ns) < close_ns + 2 * UC3_CYCLE_NS) @(posedge clk);
+  measure("frames_sent_at_100m", real'(decisions.size() - mark), "frames", "0");
+  if (decisions.size() != mark)
+    tb_fail("the tagged frame was sent into a 15 us window at 100 Mb/s");
+
+  // back to 1 Gb/s: it leaves at the next opening
+  cfg_port(0, RATE_1G, 2000);
+  commit();
+  uc3_window(base_ns, longint'(tod_ns), open_ns, close_ns);
+  while (decisions.size() == mark && longint'(tod_ns) < close_ns + UC3_CYCLE_NS) @(posedge clk);
+  if (decisions.size() == mark) tb_fail("the tagged frame was not sent after the return to 1 Gb/s");
+  wait_drain(200000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  uc3_check_fit(0, base_ns, checked);
+  measure("gated_frames_checked", real'(checked), "frames", "2");
+  if (checked != 2) tb_fail($sformatf("%0d frames of the gated class, 2 sent", checked));
+endtask
+
+// Six 10 Gb/s ports run the same list from one base time, so their gated
+// windows open at the same instant. Each port has one subscriber with a
+// backlog of 1,522-byte frames in the gated class and one with frames of 64
+// to 1,518 bytes in class 2. At every opening each port's first gated frame
+// must start within 8 cycles.
+task automatic test_uc3_six_ports();
+  int     ports   [$];
+  int     subs    [$];
+  int     queues  [$];
+  int     gated   [$];
+  int     turns;
+  int     checked;
+  longint base_ns;
+  longint worst[PORTS_MAX];
+  ports = '{0, 1, 2, 3, 4, 5};
+  turns = plusarg_int("turns", 4);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports(ports, RATE_10G, 2000);
+  spread_subs(ports, 1, 2, 16000, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  fast_responses();
+  foreach (ports[i]) begin
+    gated.push_back(subs[2*i] * CLASSES + UC3_GATED_CLASS);
+    queues.push_back(subs[2*i+1] * CLASSES + 2);
+  end
+  reg_write(UC3_REG_GATE_LEAD, 32'd2000);
+  base_ns = longint'(tod_ns) + 100_000;
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  uc3_start_lists(ports, base_ns);
+  sched_enable(1'b1);
+
+  // the inner fork keeps the command watch out of the disable
+  fork
+    begin
+      fork
+        refill(queues, 4, 64'd1 << 40, 64, 1518);
+        refill(gated, 16, 64'd1 << 40, UC3_TAGGED_FRAME, UC3_TAGGED_FRAME);
+        while (longint'(tod_ns) < base_ns + (turns + 1) * UC3_CYCLE_NS) @(posedge clk);
+      join_any
+      disable fork;
+    end
+  join
+  wait_drain(800000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  @(negedge clk);
+
+  // first gated command of each port after each opening
+  foreach (worst[p]) worst[p] = -1;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint open_ns;
+    open_ns = base_ns + turn * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
+    foreach (ports[i]) begin
+      longint delay_ns;
+      delay_ns = -1;
+      for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+        if (decisions[d].port != ports[i] || decisions[d].queue % CLASSES != UC3_GATED_CLASS)
+          continue;
+        if (uc3_command_ps[d] / 1000 < open_ns - 3) continue;
+        delay_ns = uc3_command_ps[d] / 1000 - open_ns;
+        break;
+      end
+      if (delay_ns < 0 || delay_ns > UC3_CYCLE_NS / 2) begin
+        tb_fail($sformatf("port %0d sent no gated frame in the window opening at %0d ns",
+                          ports[i], open_ns));
+        continue;
+      end
+      if (delay_ns > worst[ports[i]]) worst[ports[i]] = delay_ns;
+    end
+  end
+  foreach (ports[i]) begin
+    measure($sformatf("port%0d_worst_start_after_opening", ports[i]), real'(worst[ports[i]]),
+            "ns", $sformatf("<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0,
+                            UC3_START_CYCLES));
+    if (worst[ports[i]] * 1000 > UC3_START_CYCLES * CLOCK_PS)
+      tb_fail($sformatf("port %0d started a gated frame %0d ns after its window opened",
+                        ports[i], worst[ports[i]]));
+  end
+  uc3_check_fit(0, base_ns, checked);
+  measure("gated_frames_checked", real'(checked), "frames", "> 0");
 endtask

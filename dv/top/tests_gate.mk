@@ -2,3 +2,15 @@
 # tests_gate.mk
 # Top-level tests of the time-aware gates
 # =============================================================================
+
+TESTS += top_uc3_gate_fit
+top_uc3_gate_fit_F      := $(TOP_TB_F)
+top_uc3_gate_fit_TOP    := $(TOP_TB_TOP)
+top_uc3_gate_fit_SEEDS  := 1
+top_uc3_gate_fit_ARGS   := +test=uc3_gate_fit +outdir=$(BUILD)/top/top_uc3_gate_fit
+
+TESTS += top_uc3_six_ports
+top_uc3_six_ports_F     := $(TOP_TB_F)
+top_uc3_six_ports_TOP   := $(TOP_TB_TOP)
+top_uc3_six_ports_SEEDS := 1
+top_uc3_six_ports_ARGS  := +test=uc3_six_ports +outdir=$(BUILD)/top/top_uc3_six_ports
