@@ -205,7 +205,7 @@ module vhq_mode_move
   // destination with a cleared state. The committed head goes first, so it
   // is also the destination's head.
 
-  assign head_missing = (state_q == MOVE_HEAD) && !last_rd_head.valid;
+  assign head_missing = (state_q == MOVE_HEAD) && (!last_rd_head.valid || last_rd_lost);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,8 +295,9 @@ module vhq_mode_move
     end
   end
 
-  // A group with children but no committed head at the port stage cannot be
-  // drained from its head, so it is left where it is and reported.
+  // A group with children but no committed head at the port stage, or whose
+  // head row cannot be read, cannot be drained from its head, so it is left
+  // where it is and reported.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_missing_q <= 1'b0;
@@ -374,7 +375,7 @@ module vhq_mode_move
       move_errlog_valid <= 1'b0;
       move_errlog_rec   <= '0;
     end else begin
-      move_errlog_valid <= head_missing || ((state_q == MOVE_HEAD) && last_rd_lost);
+      move_errlog_valid <= head_missing;
       if (state_q == MOVE_HEAD) begin
         move_errlog_rec.cause  <= ERR_MIGRATION;
         move_errlog_rec.source <= SRC_RECONF;

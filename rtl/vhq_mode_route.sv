@@ -6,8 +6,9 @@
 module vhq_mode_route
   import vhq_pkg::*;
 #(
-    parameter  int unsigned NUM_GROUPS = 256,
-    parameter  int unsigned NUM_HEAPS  = 8,
+    parameter  int unsigned NUM_GROUPS   = 256,
+    parameter  int unsigned NUM_HEAPS    = 8,
+    parameter  int unsigned HEAP_ENTRIES = 341,
     localparam int unsigned ACTIVE_W   = SUB_W + 1,
     localparam int unsigned PENDING_W  = 3
 ) (
@@ -42,9 +43,12 @@ module vhq_mode_route
     output logic                                  route_move_to_heap,
     output logic      [    HEAP_W-1:0]            route_move_to_engine,
     output logic                                  route_move_owed_none,
+    output logic                                  route_guard_valid,
+    output logic      [   GROUP_W-1:0]            route_guard_group,
     input  logic                                  move_busy,
     input  logic      [   GROUP_W-1:0]            move_group,
     input  logic                                  move_carried,
+    input  logic                                  move_carried_seen,
     input  logic                                  move_done,
     input  logic                                  move_to_heap,
     input  logic      [    HEAP_W-1:0]            move_to_engine,
@@ -76,6 +80,7 @@ module vhq_mode_route
   // input record
   logic      [GROUP_INDEX_W-1:0]             in_group;
   logic                                      in_moving;
+  logic                                      in_guarded;
   logic                                      in_hold;
   logic                                      in_heap;
   logic      [       HEAP_W-1:0]             in_engine;
@@ -127,22 +132,54 @@ module vhq_mode_route
   // Input record
   // ---------------------------------------------------------------------------
   // Records of a migrating group wait in the hold buffer until the
-  // destination holds the committed head, and go to the destination from
-  // then on. Held records leave first, and later records of the group queue
-  // behind them.
+  // destination has answered the activation of the committed head, and go to
+  // the destination from then on. A heap engine checks a served record
+  // against a head it has committed, so the record must not overtake that
+  // activation. Held records leave first, and later records of the group
+  // queue behind them.
 
-  assign in_moving = csel_route_head_valid && (in_group == moving_group) &&
+  assign in_moving  = csel_route_head_valid && (in_group == moving_group) &&
       (move_busy || (hold_count_q != '0));
-  assign in_hold   = in_moving && ((move_busy && !move_carried) || (hold_count_q != '0));
-  assign in_heap   = (in_moving && move_busy) ? move_to_heap : mode_heap_q[in_group];
-  assign in_engine = (in_moving && move_busy) ? move_to_engine : engine_q[in_group];
+  assign in_heap    = (in_moving && move_busy) ? move_to_heap : mode_heap_q[in_group];
+  assign in_engine  = (in_moving && move_busy) ? move_to_engine : engine_q[in_group];
+  assign in_guarded = csel_route_head_valid && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
+      in_heap && (active_q[in_group] >= ACTIVE_W'(HEAP_ENTRIES));
+  assign in_hold    = in_moving &&
+      ((move_busy && !move_carried_seen) || (hold_count_q != '0) || in_guarded);
+
+  // ---------------------------------------------------------------------------
+  // Heap size guard
+  // ---------------------------------------------------------------------------
+  // An activation that would take a heap past its size is never sent to it.
+  // The group is migrated to DWRR first, and the activation waits in the hold
+  // buffer until the DWRR engine holds the committed head. Until the
+  // migration starts, which needs the migration unit to be free, the input
+  // waits.
+
+  logic hold_guarded;
+  logic guard_from_input;
+  logic guard_from_hold;
+  logic guard_start;
+  logic [GROUP_INDEX_W-1:0] guard_group;
+
+  assign hold_guarded     = (hold_q[hold_read_q].kind == SUB_EV_ACTIVATE) &&
+      (move_busy ? move_to_heap : mode_heap_q[hold_group]) &&
+      (active_q[hold_group] >= ACTIVE_W'(HEAP_ENTRIES));
+  assign guard_from_hold  = !move_busy && (hold_count_q != '0) && hold_guarded;
+  assign guard_from_input = !move_busy && (hold_count_q == '0) && in_guarded && !in_moving;
+  assign guard_start      = guard_from_hold || guard_from_input;
+  assign guard_group      = guard_from_hold ? hold_group : in_group;
+
+  assign route_guard_valid = guard_start;
+  assign route_guard_group = GROUP_W'(guard_group);
 
   // ---------------------------------------------------------------------------
   // Hold buffer
   // ---------------------------------------------------------------------------
 
   assign hold_push    = in_hold && (32'(hold_count_q) < HOLD_DEPTH);
-  assign hold_release = (hold_count_q != '0) && (!move_busy || move_carried);
+  assign hold_release = (hold_count_q != '0) && (!move_busy || move_carried_seen) &&
+      !hold_guarded;
   assign hold_pop     = use_release && out_ready;
 
   always_ff @(posedge clk) begin
@@ -177,7 +214,8 @@ module vhq_mode_route
 
   assign use_release = hold_release;
   assign use_move    = !use_release && move_route_valid;
-  assign use_input   = !use_release && !use_move && csel_route_head_valid && !in_hold;
+  assign use_input   = !use_release && !use_move && csel_route_head_valid && !in_hold &&
+      !in_guarded;
 
   always_comb begin
     out_valid = 1'b0;
@@ -306,14 +344,21 @@ module vhq_mode_route
         !(csel_route_head_valid && (in_group == flip_group)) && !flip_blocked;
   end
 
-  assign route_move_start       = bind_route_valid && !bind_route_ready && !move_busy &&
+  // A group enters a heap only with room for one more activation, which can
+  // reach its old engine in the cycle the migration starts.
+  logic bind_start;
+
+  assign bind_start = bind_route_valid && !bind_route_ready && !move_busy &&
       (hold_count_q == '0) && (active_q[flip_group] != '0) &&
-      (mode_heap_q[flip_group] != bind_route_heap);
-  assign route_move_group       = bind_route_group;
-  assign route_move_from_heap   = mode_heap_q[flip_group];
-  assign route_move_from_engine = engine_q[flip_group];
-  assign route_move_to_heap     = bind_route_heap;
-  assign route_move_to_engine   = bind_route_engine;
+      (mode_heap_q[flip_group] != bind_route_heap) &&
+      !(bind_route_heap && (active_q[flip_group] >= ACTIVE_W'(HEAP_ENTRIES - 1)));
+
+  assign route_move_start       = guard_start || bind_start;
+  assign route_move_group       = guard_start ? GROUP_W'(guard_group) : bind_route_group;
+  assign route_move_from_heap   = guard_start ? mode_heap_q[guard_group] : mode_heap_q[flip_group];
+  assign route_move_from_engine = guard_start ? engine_q[guard_group] : engine_q[flip_group];
+  assign route_move_to_heap     = !guard_start && bind_route_heap;
+  assign route_move_to_engine   = guard_start ? '0 : bind_route_engine;
   assign route_move_owed_none   = pending_q[moving_group] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -272,9 +272,10 @@ package vhq_pkg;
     logic [SHAPER_PROFILE_W-1:0] shaper_profile;
   } sub_cfg_t;
 
-  typedef enum logic {
-    MODE_DWRR  = 1'b0,
-    MODE_WF2QP = 1'b1
+  typedef enum logic [1:0] {
+    MODE_DWRR  = 2'd0,
+    MODE_WF2QP = 2'd1,
+    MODE_AUTO  = 2'd2
   } group_mode_e;
 
   typedef struct packed {

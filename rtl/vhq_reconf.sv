@@ -507,7 +507,7 @@ module vhq_reconf
   // The mode is the top bit of a group row
   assign reconf_bind_cfg_valid = seq_copy_group;
   assign reconf_bind_cfg_group = GROUP_W'(group_seq_row);
-  assign reconf_bind_cfg_mode  = group_mode_e'(group_seq_data[GROUP_BITS-1]);
+  assign reconf_bind_cfg_mode  = group_mode_e'(group_seq_data[GROUP_BITS-1-:$bits(group_mode_e)]);
   assign group_wr_addr = seq_copy_group ? group_seq_row : GROUP_ADDR_W'(ind_row_q);
   assign group_wr_data = seq_copy_group ? group_seq_data : ind_data_q[GROUP_BITS-1:0];
 

@@ -6,8 +6,11 @@
 module vhq_reconf_bind
   import vhq_pkg::*;
 #(
-    parameter int unsigned NUM_GROUPS = 256,
-    parameter int unsigned NUM_HEAPS  = 8
+    parameter  int unsigned NUM_GROUPS   = 256,
+    parameter  int unsigned NUM_HEAPS    = 8,
+    parameter  int unsigned HEAP_ENTRIES = 341,
+    localparam int unsigned ACTIVE_W     = SUB_W + 1,
+    localparam int unsigned LEVEL_W      = 9
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -29,12 +32,30 @@ module vhq_reconf_bind
     input  logic        [NUM_GROUPS-1:0]           route_heap_mode,
     input  logic        [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
     input  logic        [NUM_GROUPS-1:0]           route_group_quiet,
+    input  logic        [NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active,
+    // groups moved off a heap that was about to overflow
+    input  logic                                   route_guard_valid,
+    input  logic        [   GROUP_W-1:0]           route_guard_group,
+    // migration in progress
+    input  logic                                   move_busy,
+    input  logic                                   move_to_heap,
+    input  logic        [    HEAP_W-1:0]           move_to_engine,
+    // automatic mode thresholds
+    input  logic        [   LEVEL_W-1:0]           regs_bind_low,
+    input  logic        [   LEVEL_W-1:0]           regs_bind_high,
     // heap engines
     output logic        [ NUM_HEAPS-1:0]           reconf_heap_bind_valid,
     output logic        [ NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group,
     input  logic        [ NUM_HEAPS-1:0]           heap_reconf_clearing,
     // status
     output logic        [          15:0]           bind_refused_count,
+    output logic                                   bind_refuse_valid,
+    output logic        [   GROUP_W-1:0]           bind_refuse_group,
+    output logic        [NUM_GROUPS-1:0]           bind_group_waiting,
+    output logic        [NUM_GROUPS-1:0]           bind_group_wants,
+    output logic        [NUM_GROUPS-1:0]           bind_group_guarded,
+    output group_mode_e [NUM_GROUPS-1:0]           bind_group_mode,
+    output logic        [ NUM_HEAPS-1:0]           bind_engine_bound,
     // errors
     input  logic                                   move_errlog_valid,
     input  err_rec_t                               move_errlog_rec,
@@ -50,7 +71,9 @@ module vhq_reconf_bind
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic [NUM_GROUPS-1:0]                    cfg_heap_q;
+  group_mode_e [NUM_GROUPS-1:0]             cfg_mode_q;
+  logic [NUM_GROUPS-1:0]                    want_q;
+  logic [NUM_GROUPS-1:0]                    guard_q;
   logic [NUM_GROUPS-1:0]                    refused_q;
   logic [ NUM_HEAPS-1:0]                    bound_q;
   logic [ NUM_HEAPS-1:0][GROUP_INDEX_W-1:0] bound_group_q;
@@ -86,13 +109,27 @@ module vhq_reconf_bind
 
   logic                                     cfg_here;
   logic [GROUP_INDEX_W-1:0]                 cfg_group;
+  group_mode_e                              cfg_mode;
+  logic [GROUP_INDEX_W-1:0]                 guard_group;
+
+  // policy
+  logic [ACTIVE_W-1:0]                      scan_active;
+  logic                                     scan_low;
+  logic                                     scan_high;
+  logic                                     scan_fits;
+  logic                                     scan_want;
 
   // Reduced builds use only the low group bits
   logic                                     unused_group_bits;
-  assign unused_group_bits = ^reconf_bind_cfg_group;
+  assign unused_group_bits = ^{reconf_bind_cfg_group, route_guard_group};
 
-  assign cfg_group = GROUP_INDEX_W'(reconf_bind_cfg_group);
-  assign cfg_here  = reconf_bind_cfg_valid;
+  assign cfg_group   = GROUP_INDEX_W'(reconf_bind_cfg_group);
+  assign cfg_here    = reconf_bind_cfg_valid;
+  assign guard_group = GROUP_INDEX_W'(route_guard_group);
+
+  // The reserved mode value is taken as DWRR
+  assign cfg_mode = ((reconf_bind_cfg_mode == MODE_WF2QP) || (reconf_bind_cfg_mode == MODE_AUTO)) ?
+      reconf_bind_cfg_mode : MODE_DWRR;
 
   // ---------------------------------------------------------------------------
   // Configured modes
@@ -103,13 +140,61 @@ module vhq_reconf_bind
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_heap_q <= '0;
+      cfg_mode_q <= '0;
     end else if (cfg_here) begin
-      cfg_heap_q[cfg_group] <= reconf_bind_cfg_mode == MODE_WF2QP;
+      cfg_mode_q[cfg_group] <= cfg_mode;
     end
   end
 
-  assign mode_change = cfg_here && (cfg_heap_q[cfg_group] != (reconf_bind_cfg_mode == MODE_WF2QP));
+  assign mode_change = cfg_here && (cfg_mode_q[cfg_group] != cfg_mode);
+
+  // ---------------------------------------------------------------------------
+  // Mode policy
+  // ---------------------------------------------------------------------------
+  // Each group is visited by the group scan. A WF2Q+ group wants its engine
+  // unless the router moved it to DWRR to keep its heap within size, and then
+  // wants it back once its active count falls to the low threshold. An
+  // automatic group wants an engine from the low threshold down and gives it
+  // up above the high one. An automatic group with no active child stays
+  // where it is, so idle groups do not take the engines.
+
+  assign scan_active = route_group_active[scan_q];
+  assign scan_low    = (scan_active <= ACTIVE_W'(regs_bind_low)) &&
+      (scan_active <= ACTIVE_W'(regs_bind_high));
+  assign scan_high   = scan_active > ACTIVE_W'(regs_bind_high);
+  assign scan_fits   = scan_active < ACTIVE_W'(HEAP_ENTRIES);
+
+  always_comb begin
+    unique case (cfg_mode_q[scan_q])
+      MODE_WF2QP: scan_want = !guard_q[scan_q] || scan_low;
+      MODE_AUTO:  scan_want = want_q[scan_q] ? !scan_high && scan_fits :
+          scan_low && (scan_active != '0);
+      default:    scan_want = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_q  <= '0;
+      guard_q <= '0;
+    end else begin
+      want_q[scan_q] <= scan_want;
+      if (scan_low || (cfg_mode_q[scan_q] == MODE_DWRR)) begin
+        guard_q[scan_q] <= 1'b0;
+      end
+      if (cfg_here) begin
+        unique case (cfg_mode)
+          MODE_WF2QP: want_q[cfg_group] <= !guard_q[cfg_group];
+          MODE_AUTO:  want_q[cfg_group] <= want_q[cfg_group];
+          default:    want_q[cfg_group] <= 1'b0;
+        endcase
+      end
+      if (route_guard_valid) begin
+        want_q[guard_group]  <= 1'b0;
+        guard_q[guard_group] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +244,7 @@ module vhq_reconf_bind
     end
   end
 
-  assign scan_wants = cfg_heap_q[scan_q] && !route_heap_mode[scan_q] && !scan_reserved;
+  assign scan_wants = want_q[scan_q] && !route_heap_mode[scan_q] && !scan_reserved;
   assign bind_new   = scan_wants && free_any;
   assign refuse     = scan_wants && !free_any && !refused_q[scan_q];
 
@@ -173,6 +258,9 @@ module vhq_reconf_bind
       if (refuse) begin
         refused_q[scan_q] <= 1'b1;
         refused_count_q   <= refused_count_q + ((refused_count_q != '1) ? 16'd1 : 16'd0);
+      end
+      if (bind_new || !want_q[scan_q]) begin
+        refused_q[scan_q] <= 1'b0;
       end
       if (cfg_here) begin
         refused_q[cfg_group] <= 1'b0;
@@ -191,7 +279,7 @@ module vhq_reconf_bind
   assign walk_settled    = bound_q[walk_q] && !fresh_q[walk_q] && !heap_reconf_clearing[walk_q];
   assign walk_in_heap    = route_heap_mode[walk_group] &&
       (route_heap_engine[walk_group] == HEAP_W'(walk_q));
-  assign walk_wants_heap = cfg_heap_q[walk_group];
+  assign walk_wants_heap = want_q[walk_group];
 
   assign bind_route_valid  = walk_settled && (walk_in_heap != walk_wants_heap);
   assign bind_route_group  = GROUP_W'(walk_group);
@@ -199,7 +287,10 @@ module vhq_reconf_bind
   assign bind_route_engine = HEAP_W'(walk_q);
 
   assign walk_release = bind_route_valid && bind_route_ready && !walk_wants_heap;
-  assign walk_cancel  = walk_settled && !walk_in_heap && !walk_wants_heap;
+  // An engine that a migration is filling is kept, whatever its group wants
+  // by then, and is released once the group has arrived and left again.
+  assign walk_cancel  = walk_settled && !walk_in_heap && !walk_wants_heap &&
+      !(move_busy && move_to_heap && (move_to_engine == HEAP_W'(walk_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +341,7 @@ module vhq_reconf_bind
       group   = bound_group_q[engine];
       in_heap = route_heap_mode[group] && (route_heap_engine[group] == HEAP_W'(engine));
       engine_waits[engine] = fresh_q[engine] || heap_reconf_clearing[engine] ||
-          (bound_q[engine] && (in_heap != cfg_heap_q[group]) && route_group_quiet[group]);
+          (bound_q[engine] && (in_heap != want_q[group]) && route_group_quiet[group]);
     end
   end
 
@@ -279,6 +370,13 @@ module vhq_reconf_bind
   assign bind_csr_commit_done = (reconf_bind_commit_done && !done_hold) ||
       (done_wait_q && (32'(done_scan_q) > NUM_GROUPS) && (engine_waits == '0));
   assign bind_refused_count   = refused_count_q;
+  assign bind_refuse_valid    = refuse;
+  assign bind_refuse_group    = GROUP_W'(scan_q);
+  assign bind_group_waiting   = refused_q;
+  assign bind_group_wants     = want_q;
+  assign bind_group_guarded   = guard_q;
+  assign bind_group_mode      = cfg_mode_q;
+  assign bind_engine_bound    = bound_q;
 
   // ---------------------------------------------------------------------------
   // Error record
@@ -291,7 +389,8 @@ module vhq_reconf_bind
     end else begin
       bind_errlog_valid <= refuse || move_errlog_valid;
       if (refuse) begin
-        bind_errlog_rec.cause  <= ERR_NO_ENGINE;
+        bind_errlog_rec.cause  <= (cfg_mode_q[scan_q] == MODE_AUTO) ? ERR_MOVE_REFUSED :
+            ERR_NO_ENGINE;
         bind_errlog_rec.source <= SRC_RECONF;
         bind_errlog_rec.ram    <= RAM_BINDING;
         bind_errlog_rec.index  <= QUEUE_W'(scan_q);

@@ -10,6 +10,7 @@ module tb_reconf;
   localparam int unsigned NUM_HEAPS = 2;
   localparam int unsigned ENGINES = NUM_HEAPS + 1;
   localparam int unsigned CLEAR_CYCLES = 40;
+  localparam int unsigned HEAP_ENTRIES = 12;
 
   logic clk;
   logic rst_n;
@@ -92,10 +93,22 @@ module tb_reconf;
   group_head_t                               merge_move_head;
   logic                                      move_errlog_valid;
   err_rec_t                                  move_errlog_rec;
+  logic                                      route_guard_valid;
+  logic        [   GROUP_W-1:0]              route_guard_group;
+  logic        [           8:0]              regs_bind_low;
+  logic        [           8:0]              regs_bind_high;
+  logic                                      bind_refuse_valid;
+  logic        [   GROUP_W-1:0]              bind_refuse_group;
+  logic        [NUM_GROUPS-1:0]              bind_group_waiting;
+  logic        [NUM_GROUPS-1:0]              bind_group_wants;
+  logic        [NUM_GROUPS-1:0]              bind_group_guarded;
+  group_mode_e [NUM_GROUPS-1:0]              bind_group_mode;
+  logic        [ NUM_HEAPS-1:0]              bind_engine_bound;
 
   vhq_mode_route #(
-      .NUM_GROUPS(NUM_GROUPS),
-      .NUM_HEAPS (NUM_HEAPS)
+      .NUM_GROUPS  (NUM_GROUPS),
+      .NUM_HEAPS   (NUM_HEAPS),
+      .HEAP_ENTRIES(HEAP_ENTRIES)
   ) u_mode_route (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -122,9 +135,12 @@ module tb_reconf;
       .route_move_to_heap   (route_move_to_heap),
       .route_move_to_engine (route_move_to_engine),
       .route_move_owed_none (route_move_owed_none),
+      .route_guard_valid    (route_guard_valid),
+      .route_guard_group    (route_guard_group),
       .move_busy            (move_busy),
       .move_group           (move_group),
       .move_carried         (move_carried),
+      .move_carried_seen    (move_carried_seen),
       .move_done            (move_done),
       .move_to_heap         (move_to_heap),
       .move_to_engine       (move_to_engine),
@@ -168,8 +184,9 @@ module tb_reconf;
   );
 
   vhq_reconf_bind #(
-      .NUM_GROUPS(NUM_GROUPS),
-      .NUM_HEAPS (NUM_HEAPS)
+      .NUM_GROUPS  (NUM_GROUPS),
+      .NUM_HEAPS   (NUM_HEAPS),
+      .HEAP_ENTRIES(HEAP_ENTRIES)
   ) u_reconf_bind (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -188,10 +205,25 @@ module tb_reconf;
       .route_heap_mode        (route_heap_mode),
       .route_heap_engine      (route_heap_engine),
       .route_group_quiet      (route_group_quiet),
+      .route_group_active     (route_group_active),
+      .route_guard_valid      (route_guard_valid),
+      .route_guard_group      (route_guard_group),
+      .move_busy              (move_busy),
+      .move_to_heap           (move_to_heap),
+      .move_to_engine         (move_to_engine),
+      .regs_bind_low          (regs_bind_low),
+      .regs_bind_high         (regs_bind_high),
       .reconf_heap_bind_valid (reconf_heap_bind_valid),
       .reconf_heap_bind_group (reconf_heap_bind_group),
       .heap_reconf_clearing   (heap_reconf_clearing),
       .bind_refused_count     (bind_refused_count),
+      .bind_refuse_valid      (bind_refuse_valid),
+      .bind_refuse_group      (bind_refuse_group),
+      .bind_group_waiting     (bind_group_waiting),
+      .bind_group_wants       (bind_group_wants),
+      .bind_group_guarded     (bind_group_guarded),
+      .bind_group_mode        (bind_group_mode),
+      .bind_engine_bound      (bind_engine_bound),
       .move_errlog_valid      (move_errlog_valid),
       .move_errlog_rec        (move_errlog_rec),
       .bind_errlog_valid      (bind_errlog_valid),
@@ -328,6 +360,9 @@ module tb_reconf;
       else held[engine][group]--;
     end
     if (held[engine][group] < 0) fail($sformatf("engine %0d lost a child of group %0d", engine, group));
+    if (engine > 0 && held[engine][group] > HEAP_ENTRIES)
+      fail($sformatf("heap engine %0d holds %0d children of group %0d, past its size", engine - 1,
+                     held[engine][group], group));
     if (engine > 0 && (!bound_seen[engine-1] || group_seen[engine-1] != GROUP_W'(group)))
       fail($sformatf("heap engine %0d took a record of group %0d it is not bound to", engine - 1,
                      group));
@@ -538,14 +573,14 @@ module tb_reconf;
     busy_seen <= bind_csr_commit_busy;
   end
 
-  task automatic commit(input int heap_groups);
+  task automatic commit(input int heap_groups, input group_mode_e heap_mode = MODE_WF2QP);
     int pick[$];
     int waited;
     for (int group = 0; group < NUM_GROUPS; group++) modes[group] = MODE_DWRR;
     for (int count = 0; count < heap_groups; count++) begin
       int group;
-      do group = $urandom_range(0, NUM_GROUPS - 1); while (modes[group] == MODE_WF2QP);
-      modes[group] = MODE_WF2QP;
+      do group = $urandom_range(0, NUM_GROUPS - 1); while (modes[group] != MODE_DWRR);
+      modes[group] = heap_mode;
     end
     @(negedge clk);
     reconf_bind_commit_busy = 1'b1;
@@ -625,14 +660,47 @@ module tb_reconf;
   // ---------------------------------------------------------------------------
 
   int refusals;
+  int guards;
 
   always @(posedge clk) begin
     if (rst_n && bind_errlog_valid) begin
       refusals++;
-      if (bind_errlog_rec.cause != ERR_NO_ENGINE || bind_errlog_rec.source != SRC_RECONF)
+      if (!(bind_errlog_rec.cause inside {ERR_NO_ENGINE, ERR_MOVE_REFUSED}) ||
+          bind_errlog_rec.source != SRC_RECONF)
         fail("refusal record with the wrong cause or source");
+      if ((bind_errlog_rec.cause == ERR_MOVE_REFUSED) !=
+          (modes[int'(bind_errlog_rec.index)] == MODE_AUTO))
+        fail($sformatf("group %0d refused with cause %0d in mode %0d", bind_errlog_rec.index,
+                       bind_errlog_rec.cause, modes[int'(bind_errlog_rec.index)]));
     end
+    if (rst_n && route_guard_valid) guards++;
   end
+
+  // Automatic groups sit where their active counts put them, once the counts
+  // hold still: on an engine at most the high threshold, and in DWRR from the
+  // low threshold down only while no engine is free
+  task automatic check_auto();
+    int free_engines;
+    int waited;
+    waited = 0;
+    while (waited < 8 * NUM_GROUPS || move_busy) begin
+      @(negedge clk);
+      waited++;
+    end
+    free_engines = NUM_HEAPS;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) if (bind_engine_bound[engine]) free_engines--;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int active;
+      active = int'(route_group_active[group]);
+      if (modes[group] != MODE_AUTO) continue;
+      if (route_heap_mode[group] && active > int'(regs_bind_high))
+        fail($sformatf("automatic group %0d on an engine with %0d children", group, active));
+      if (!route_heap_mode[group] && active != 0 && active <= int'(regs_bind_low) &&
+          free_engines != 0)
+        fail($sformatf("automatic group %0d in DWRR with %0d children and %0d engines free",
+                       group, active, free_engines));
+    end
+  endtask
 
   task automatic drain();
     int waited;
@@ -673,6 +741,9 @@ module tb_reconf;
     string test;
     int    rounds;
     failures                = 0;
+    guards                  = 0;
+    regs_bind_low           = 9'd3;
+    regs_bind_high          = 9'd6;
     moved_children          = 0;
     next_sub                = 0;
     max_children            = 6;
@@ -743,7 +814,7 @@ module tb_reconf;
       // large groups moved back and forth under traffic, the engines always
       // enough for the WF2Q+ groups
       "move": begin
-        max_children = 40;
+        max_children = HEAP_ENTRIES - 2;
         group_weight = 80;
         traffic_on   = 1'b1;
         repeat (3000) @(negedge clk);
@@ -755,15 +826,47 @@ module tb_reconf;
           repeat ($urandom_range(200, 2000)) @(negedge clk);
         end
         empty_groups();
-        if (moved_children < 40 * rounds)
+        if (moved_children < 4 * rounds)
           fail($sformatf("only %0d children migrated in %0d rounds", moved_children, rounds));
+      end
+      // WF2Q+ groups grown past the heap size are moved to DWRR first and come
+      // back at the low threshold
+      "guard": begin
+        max_children = 3 * HEAP_ENTRIES;
+        commit(NUM_HEAPS);
+        for (int round = 0; round < rounds; round++) begin
+          group_weight = 90;
+          traffic_on   = 1'b1;
+          repeat ($urandom_range(1000, 3000)) @(negedge clk);
+          group_weight = 5;
+          repeat ($urandom_range(1000, 3000)) @(negedge clk);
+          check_children();
+        end
+        empty_groups();
+        wait_settled(NUM_HEAPS);
+        if (guards == 0) fail("no group was moved off a full heap");
+      end
+      // automatic groups follow their active counts
+      "auto": begin
+        max_children = HEAP_ENTRIES;
+        commit(NUM_GROUPS, MODE_AUTO);
+        for (int round = 0; round < rounds; round++) begin
+          group_weight = $urandom_range(10, 90);
+          traffic_on   = 1'b1;
+          repeat ($urandom_range(500, 2000)) @(negedge clk);
+          drain();
+          check_auto();
+          check_children();
+        end
+        empty_groups();
+        if (moved_children == 0) fail("no child was migrated");
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
     check_children();
 
-    $display("RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d, %0d children migrated",
-             test, delivered, refusals, bind_refused_count, moved_children);
+    $display("RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d, %0d children migrated, %0d heap guards",
+             test, delivered, refusals, bind_refused_count, moved_children, guards);
     if (delivered == 0) fail("no record delivered");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);

@@ -23,3 +23,15 @@ reconf_move_F     := $(RECONF_F)
 reconf_move_TOP   := $(RECONF_TOP)
 reconf_move_SEEDS := 1 2 3
 reconf_move_ARGS  := +test=move +rounds=8
+
+TESTS += reconf_guard
+reconf_guard_F     := $(RECONF_F)
+reconf_guard_TOP   := $(RECONF_TOP)
+reconf_guard_SEEDS := 1 2 3
+reconf_guard_ARGS  := +test=guard +rounds=6
+
+TESTS += reconf_auto
+reconf_auto_F     := $(RECONF_F)
+reconf_auto_TOP   := $(RECONF_TOP)
+reconf_auto_SEEDS := 1 2 3
+reconf_auto_ARGS  := +test=auto +rounds=8

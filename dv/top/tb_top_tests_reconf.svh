@@ -17,8 +17,21 @@ task automatic wait_group_mode(input int group, input bit wf2q, input int limit,
     waited++;
   end
   if (u_dut.route_heap_mode[group] != wf2q)
-    tb_fail($sformatf("group %0d did not reach mode %0d within %0d cycles", group, wf2q, limit));
+    tb_fail($sformatf("group %0d did not reach mode %0d within %0d cycles (%0d active, wants %0d, moving %0d)",
+                      group, wf2q, limit, u_dut.route_group_active[group],
+                      u_dut.bind_group_wants[group], u_dut.move_busy));
 endtask
+
+// Cycles of the last migration before the new engine answered the carried
+// head, while the group's records were held
+longint move_held_cycles;
+longint move_held_run;
+
+always @(posedge clk) begin
+  if (u_dut.route_move_start) move_held_run <= 0;
+  else if (u_dut.move_busy && !u_dut.move_carried_seen) move_held_run <= move_held_run + 1;
+  if (u_dut.move_done) move_held_cycles <= move_held_run;
+end
 
 // Longest run of cycles without a decision for the group, between two cycles
 function automatic longint longest_gap(input int group, input longint from_cycle,
@@ -89,6 +102,8 @@ task automatic test_move_both_ways();
         measure($sformatf("move_%0s_cycles", names[pass]), real'(u_dut.move_last_cycles),
                 "cycles", "stated");
         measure($sformatf("move_%0s_children", names[pass]), real'(children), "children", "300");
+        measure($sformatf("move_%0s_held_cycles", names[pass]), real'(move_held_cycles), "cycles",
+                "stated");
         if (children != 300)
           tb_fail($sformatf("the migration %0s moved %0d children, not 300", names[pass],
                             children));
@@ -108,7 +123,6 @@ task automatic test_move_both_ways();
   disable fork;
   sched_enable(1'b1);
   wait_drain(400000);
-  check_error_log();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -205,10 +219,14 @@ endtask
 localparam int UC5_SWITCHED = 0;
 localparam int UC5_BIG_SUBS = 300;
 localparam int UC5_SPAN = 25000;
+localparam int UC5_WARM = 10000;
 
 // Port 0 carries group 0 (300 subscribers, half the port) beside WF2Q+ group 1
 // and DWRR groups 2 and 3. Ports 1 to 3 carry groups 0 and 1 of their own,
-// and group 16 is WF2Q+. Every subscriber sends class 2 only.
+// and group 16 is WF2Q+. Every subscriber sends class 2 only. Group 0's
+// subscribers have equal quanta, and the even ones twice the weight of the
+// odd ones, so the even half takes 2/3 of the group's bytes in WF2Q+ and
+// about half in DWRR, where the ring holds them in turn.
 task automatic uc5_mode_setup(output int queues[$], output int others[$]);
   int subs[$];
   int sub;
@@ -216,7 +234,9 @@ task automatic uc5_mode_setup(output int queues[$], output int others[$]);
   cfg_equal_profile(0);
   cfg_ports('{0, 1, 2, 3}, RATE_25G, 2000);
   cfg_group(UC5_SWITCHED, 512);
-  cfg_sub_range(0, UC5_BIG_SUBS, UC5_SWITCHED, 256, 0, 256 * UC5_BIG_SUBS);
+  cfg_sub_range(0, UC5_BIG_SUBS, UC5_SWITCHED, 256, 0, 256 * UC5_BIG_SUBS * 3 / 2);
+  for (int s = 0; s < UC5_BIG_SUBS; s += 2)
+    cfg_sub(s, UC5_SWITCHED, 256, 0, 256 * UC5_BIG_SUBS * 3 / 4);
   for (int s = 0; s < UC5_BIG_SUBS; s++) subs.push_back(s);
   sub = UC5_BIG_SUBS;
   for (int g = 1; g < 4; g++) begin
@@ -249,7 +269,7 @@ endtask
 
 // One commit of group 0's row, then the move it asks for. A commit that keeps
 // the mode must move nothing.
-task automatic uc5_mode_commit(input bit wf2q, input bit moves);
+task automatic uc5_mode_commit(input bit wf2q, input bit moves, output longint moved_cycle);
   bit     moved;
   longint started;
   cfg_group(UC5_SWITCHED, 512, wf2q);
@@ -257,6 +277,7 @@ task automatic uc5_mode_commit(input bit wf2q, input bit moves);
   commit();
   if (moves) begin
     wait_irq(IRQ_MODE_MOVED, UC5_SPAN / 2, moved);
+    moved_cycle = cycle;
     measure($sformatf("move_to_%0s_cycles", wf2q ? "wf2q" : "dwrr"), real'(cycle - started),
             "cycles", "from the commit write to MODE_MOVED seen, not a pass rule");
     measure($sformatf("group%0d_longest_gap_to_%0s", UC5_SWITCHED, wf2q ? "wf2q" : "dwrr"),
@@ -269,35 +290,68 @@ task automatic uc5_mode_commit(input bit wf2q, input bit moves);
               UC5_SPAN / 2
               ));
   end else begin
+    moved_cycle = cycle;
     wait_irq(IRQ_MODE_MOVED, 200, moved);
     if (moved) tb_fail("a commit that changed no mode raised MODE_MOVED");
   end
 endtask
 
+// Share of group 0's bytes taken by its even subscribers between two cycles
+function automatic real uc5_even_share(input longint from_cycle, input longint to_cycle);
+  longint even;
+  longint all;
+  even = 0;
+  all  = 0;
+  foreach (decisions[i]) begin
+    if (decisions[i].group != UC5_SWITCHED) continue;
+    if (decisions[i].cycle < from_cycle || decisions[i].cycle > to_cycle) continue;
+    all += decisions[i].length;
+    if ((decisions[i].queue / CLASSES) % 2 == 0) even += decisions[i].length;
+  end
+  return (all == 0) ? 0.0 : real'(even) / real'(all);
+endfunction
+
+// Checks that group 0 shares as its mode should between two cycles
+task automatic uc5_check_mode_share(input string phase, input bit wf2q, input longint from_cycle,
+                                    input longint to_cycle);
+  real share;
+  share = uc5_even_share(from_cycle, to_cycle);
+  measure($sformatf("even_share_%0s", phase), share, "of group 0's bytes",
+          wf2q ? "0.60 to 0.73 (2/3 in WF2Q+)" : "0.35 to 0.65 (1/2 in DWRR)");
+  if (wf2q ? (share < 0.60 || share > 0.73) : (share < 0.35 || share > 0.65))
+    tb_fail($sformatf("the even half of group 0 took %0.3f of its bytes %0s, as if not in %0s",
+                      share, phase, wf2q ? "WF2Q+" : "DWRR"));
+endtask
+
 // Two commits of group 0's row UC5_SPAN cycles apart, DWRR to WF2Q+ and back
 // when `switch_mode` is set and DWRR twice otherwise. Gives the longest gap of
-// every group over both spans.
+// every group over both spans, and checks group 0's shares in each mode.
 task automatic uc5_mode_run(input bit switch_mode, output longint gaps[GROUPS_MAX],
                             output int others[$]);
   int     queues[$];
   longint from_cycle;
   longint to_cycle;
+  longint first_move;
+  longint second_move;
   uc5_mode_setup(queues, others);
   sched_enable(1'b1);
   fork
     refill(queues, 3, 64'd1 << 40, 64, 200);
     begin
-      repeat (3000) @(posedge clk);
+      repeat (UC5_WARM) @(posedge clk);
       from_cycle = cycle;
-      uc5_mode_commit(switch_mode, switch_mode);
+      uc5_mode_commit(switch_mode, switch_mode, first_move);
       while (cycle < from_cycle + UC5_SPAN) @(posedge clk);
-      uc5_mode_commit(1'b0, switch_mode);
+      uc5_mode_commit(1'b0, switch_mode, second_move);
       while (cycle < from_cycle + 2 * UC5_SPAN) @(posedge clk);
       to_cycle = cycle;
     end
   join_any
   disable fork;
   group_gaps(from_cycle, to_cycle, gaps);
+  uc5_check_mode_share("before_the_commits", 1'b0, from_cycle - UC5_WARM + 2000, from_cycle);
+  uc5_check_mode_share("between_the_commits", switch_mode, first_move + 2000,
+                       from_cycle + UC5_SPAN);
 endtask
 
 task automatic test_uc5_mode_switch();
@@ -546,6 +600,252 @@ task automatic test_uc5_weights_rates();
 endtask
 
 // -----------------------------------------------------------------------------
+// Mode registers
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] MODE_REG_STATUS    = 16'h0380;
+localparam logic [15:0] MODE_REG_REFUSED   = 16'h0384;
+localparam logic [15:0] MODE_REG_THRESHOLD = 16'h0388;
+localparam logic [15:0] MODE_REG_MOVES     = 16'h038C;
+localparam logic [15:0] MODE_REG_MOVE_LAST = 16'h0390;
+localparam logic [15:0] MODE_REG_ENGINES   = 16'h0394;
+
+task automatic cfg_group_mode(input int group, input int recip, input group_mode_e mode);
+  group_cfg_t row;
+  row              = '0;
+  row.mode         = mode;
+  row.recip_weight = RECIP_W'(recip);
+  table_write(TBL_GROUP_CFG, group, IND_DATA_W'(row), $bits(group_cfg_t));
+  ref_model.set_group(group, recip, mode == MODE_WF2QP, 0);
+endtask
+
+task automatic read_binding(input int group, output logic [31:0] row);
+  logic [IND_DATA_W-1:0] data;
+  table_access(TBL_HEAP_BIND, group, '0, 1, 1'b0, data);
+  row = data[31:0];
+endtask
+
+// Keeps the listed queues at a depth while the flag is set
+task automatic refill_while(input int queues[$], input int depth, ref bit enable);
+  while (enable) begin
+    @(posedge clk);
+    if (u_qm.waiting() > 8) continue;
+    foreach (queues[i]) begin
+      if (u_qm.held(queues[i]) + count_waiting(queues[i]) < depth) begin
+        u_qm.store(queues[i], draw_length(64, 200));
+        if (u_qm.waiting() > 8) break;
+      end
+    end
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// A ninth WF2Q+ group without an engine
+// -----------------------------------------------------------------------------
+
+task automatic test_mode_no_engine();
+  int          subs[$];
+  logic [31:0] value;
+  logic [31:0] row;
+  logic [31:0] irq_status;
+  int          engines_seen;
+  start_block();
+  cfg_equal_profile(0);
+  for (int p = 0; p < 9; p++) begin
+    cfg_port(p, RATE_25G, 2000);
+    cfg_group(p * GROUPS_PER_PORT_MAX, 256, 1'b1, p % 8);
+    for (int k = 0; k < 4; k++) begin
+      cfg_sub(p * 4 + k, p * GROUPS_PER_PORT_MAX, 512 * (k + 1), 0, 256 * 4);
+      subs.push_back(p * 4 + k);
+    end
+  end
+  ref_model.set_group(8 * GROUPS_PER_PORT_MAX, 256, 1'b0, 0);
+  commit();
+
+  // status, count, interrupt and the binding rows
+  reg_read(MODE_REG_STATUS, value);
+  measure("mode_status_no_engine", real'(value[0]), "", "1");
+  if (!value[0]) tb_fail($sformatf("MODE_STATUS 0x%08h does not report the refused group", value));
+  if (value[23:16] != 8'(8 * GROUPS_PER_PORT_MAX))
+    tb_fail($sformatf("MODE_STATUS 0x%08h names group %0d, not %0d", value, value[23:16],
+                      8 * GROUPS_PER_PORT_MAX));
+  reg_read(MODE_REG_REFUSED, value);
+  measure("mode_refused_count", real'(value[15:0]), "", "1");
+  if (value[15:0] != 16'd1) tb_fail($sformatf("MODE_REFUSED counts %0d refusals, not 1", value[15:0]));
+  reg_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_CAUSE_MODE_REFUSED])
+    tb_fail($sformatf("IRQ_STATUS 0x%08h lacks the refused move", irq_status));
+  if (!irq_status[IRQ_CAUSE_MODE_MOVED])
+    tb_fail($sformatf("IRQ_STATUS 0x%08h lacks the moved groups", irq_status));
+  reg_write(REG_IRQ_STATUS, (32'(1) << IRQ_CAUSE_MODE_REFUSED) | (32'(1) << IRQ_CAUSE_MODE_MOVED));
+  engines_seen = 0;
+  for (int p = 0; p < 9; p++) begin
+    read_binding(p * GROUPS_PER_PORT_MAX, row);
+    if (row[5:4] != 2'(MODE_WF2QP) || !row[6])
+      tb_fail($sformatf("binding row of group %0d is 0x%08h", p * GROUPS_PER_PORT_MAX, row));
+    if (p < 8) begin
+      if (!row[0] || row[7]) tb_fail($sformatf("group %0d has no engine (row 0x%08h)",
+                                               p * GROUPS_PER_PORT_MAX, row));
+      engines_seen |= 1 << row[3:1];
+    end else if (row[0] || !row[7]) begin
+      tb_fail($sformatf("the ninth group is not reported waiting (row 0x%08h)", row));
+    end
+  end
+  if (engines_seen != 8'hFF) tb_fail($sformatf("engines bound 0x%02h, not all eight", engines_seen));
+  reg_read(MODE_REG_ENGINES, value);
+  if (value[7:0] != 8'hFF) tb_fail($sformatf("MODE_ENGINES 0x%08h does not show eight bound", value));
+
+  // the error log holds the refusal
+  errlog_collect();
+  measure("errlog_no_engine", real'(errlog_count[ERR_NO_ENGINE]), "records", "1");
+  if (errlog_count[ERR_NO_ENGINE] != 1)
+    tb_fail($sformatf("%0d NO_ENGINE records, not 1", errlog_count[ERR_NO_ENGINE]));
+
+  // The record is accounted for here, so the closing check of the log, which
+  // expects none, does not count it again.
+  errlog_count[ERR_NO_ENGINE] = 0;
+
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 200;
+  fast_responses();
+  load_frames(subs, 8'h04, 40, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  wait_drain(200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --wf2q-subs";
+endtask
+
+// -----------------------------------------------------------------------------
+// An automatic group follows its active count
+// -----------------------------------------------------------------------------
+
+task automatic test_mode_auto();
+  int          steady[$];
+  int          burst[$];
+  int          everyone[$];
+  int          steady_queues[$];
+  int          burst_queues[$];
+  bit          steady_on;
+  bit          burst_on;
+  longint      waited;
+  logic [31:0] value;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group_mode(0, 512, MODE_AUTO);
+  cfg_group(1, 512);
+  cfg_sub_range(0, 300, 0, 1024);
+  cfg_sub_range(300, 4, 1, 1024);
+  commit();
+  reg_read(MODE_REG_THRESHOLD, value);
+  if (value[8:0] != 9'd64 || value[24:16] != 9'd256)
+    tb_fail($sformatf("MODE_THRESHOLD resets to 0x%08h", value));
+  for (int s = 0; s < 30; s++) steady.push_back(s);
+  for (int s = 300; s < 304; s++) steady.push_back(s);
+  for (int s = 30; s < 300; s++) burst.push_back(s);
+  everyone = {steady, burst};
+  queues_of(steady, 8'h04, steady_queues);
+  queues_of(burst, 8'h04, burst_queues);
+  keep_decisions = 1'b1;
+  fast_responses();
+  load_frames(everyone, 8'h04, 2, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  steady_on = 1'b1;
+  burst_on  = 1'b1;
+
+  fork
+    refill_while(steady_queues, 2, steady_on);
+    refill_while(burst_queues, 2, burst_on);
+  join_none
+
+  // 300 active children stay in DWRR
+  wait_decisions(1500, 200000);
+  if (u_dut.route_heap_mode[0]) tb_fail("the automatic group left DWRR with 300 children");
+
+  // down to 34 children: to a heap engine
+  burst_on = 1'b0;
+  wait_group_mode(0, 1'b1, 400000, waited);
+  measure("auto_to_wf2q_children", real'(u_dut.move_last_children), "children", "<= 64");
+  wait_decisions(500, 200000);
+
+  // back up to 300: to DWRR
+  burst_on = 1'b1;
+  fork
+    refill_while(burst_queues, 2, burst_on);
+  join_none
+  wait_group_mode(0, 1'b0, 400000, waited);
+  measure("auto_to_dwrr_children", real'(u_dut.move_last_children), "children", "> 256");
+  wait_decisions(500, 200000);
+  steady_on = 1'b0;
+  burst_on  = 1'b0;
+  repeat (4) @(posedge clk);
+
+  reg_read(MODE_REG_MOVES, value);
+  measure("mode_moves", real'(value[15:0]), "migrations", ">= 2");
+  if (value[15:0] < 16'd2) tb_fail($sformatf("MODE_MOVES counts %0d migrations", value[15:0]));
+  wait_drain(400000);
+endtask
+
+// -----------------------------------------------------------------------------
+// A WF2Q+ group that outgrows its heap
+// -----------------------------------------------------------------------------
+
+task automatic test_mode_guard();
+  int          subs[$];
+  int          first[$];
+  int          queues[$];
+  int          first_queues[$];
+  bit          first_on;
+  bit          all_on;
+  longint      waited;
+  logic [31:0] value;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 256, 1'b1, 0);
+  cfg_sub_range(0, 360, 0, 1024, 0, 256);
+  commit();
+  for (int s = 0; s < 360; s++) subs.push_back(s);
+  for (int s = 0; s < 40; s++) first.push_back(s);
+  queues_of(subs, 8'h04, queues);
+  queues_of(first, 8'h04, first_queues);
+  keep_decisions = 1'b1;
+  fast_responses();
+  load_frames(first, 8'h04, 2, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  if (!u_dut.route_heap_mode[0]) tb_fail("the WF2Q+ group has no engine");
+  first_on = 1'b1;
+  all_on   = 1'b1;
+
+  fork
+    refill_while(first_queues, 2, first_on);
+  join_none
+  wait_decisions(300, 100000);
+
+  // 360 subscribers: the group leaves its heap before the 342nd child
+  fork
+    refill_while(queues, 2, all_on);
+  join_none
+  wait_group_mode(0, 1'b0, 400000, waited);
+  reg_read(MODE_REG_REFUSED, value);
+  measure("heap_guard_moves", real'(value[31:16]), "", ">= 1");
+  if (value[31:16] == 16'd0) tb_fail("MODE_REFUSED counts no move off a full heap");
+  wait_decisions(2000, 400000);
+
+  // down to 40: back to its engine
+  all_on = 1'b0;
+  wait_group_mode(0, 1'b1, 400000, waited);
+  wait_decisions(300, 200000);
+  first_on = 1'b0;
+  repeat (4) @(posedge clk);
+  wait_drain(400000);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -553,6 +853,9 @@ task automatic run_test_reconf(input string name, output bit found);
   found = 1'b1;
   case (name)
     "move_both_ways": test_move_both_ways();
+    "mode_no_engine": test_mode_no_engine();
+    "mode_auto":      test_mode_auto();
+    "mode_guard":     test_mode_guard();
     "uc5_mode_switch":   test_uc5_mode_switch();
     "uc5_weights_rates": test_uc5_weights_rates();
     default: found = 1'b0;

@@ -20,3 +20,21 @@ top_move_both_ways_F                := $(TOP_TB_F)
 top_move_both_ways_TOP              := $(TOP_TB_TOP)
 top_move_both_ways_SEEDS            := 1
 top_move_both_ways_ARGS             := +test=move_both_ways +outdir=$(BUILD)/top/top_move_both_ways
+
+TESTS += top_mode_no_engine
+top_mode_no_engine_F                := $(TOP_TB_F)
+top_mode_no_engine_TOP              := $(TOP_TB_TOP)
+top_mode_no_engine_SEEDS            := 1
+top_mode_no_engine_ARGS             := +test=mode_no_engine +outdir=$(BUILD)/top/top_mode_no_engine
+
+TESTS += top_mode_auto
+top_mode_auto_F                     := $(TOP_TB_F)
+top_mode_auto_TOP                   := $(TOP_TB_TOP)
+top_mode_auto_SEEDS                 := 1
+top_mode_auto_ARGS                  := +test=mode_auto +outdir=$(BUILD)/top/top_mode_auto
+
+TESTS += top_mode_guard
+top_mode_guard_F                    := $(TOP_TB_F)
+top_mode_guard_TOP                  := $(TOP_TB_TOP)
+top_mode_guard_SEEDS                := 1
+top_mode_guard_ARGS                 := +test=mode_guard +outdir=$(BUILD)/top/top_mode_guard
