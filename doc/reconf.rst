@@ -11,28 +11,29 @@
 ==========
 
 Every group is scheduled either by the DWRR engine or by one heap engine.
-Three modules in the top carry this choice:
+Five modules in the top carry this choice:
 
 * ``vhq_mode_route`` sends each ``sub_head_t`` record from the class selector
   to the DWRR engine or to the group's heap engine, by a flop table of mode
-  and engine per group;
+  and engine per group, and holds the records of a migrating group;
 * ``vhq_head_merge`` merges the ``group_head_t`` records of all engines into
-  the port stage's input;
-* ``vhq_reconf_bind`` binds heap engines to groups from the mode of each
-  group's active configuration row and changes a group's entry in the
-  router's table.
+  the port stage's input, and passes the records that answer a migration to
+  the migration unit;
+* ``vhq_mode_move`` migrates a backlogged group from one engine to another;
+* ``vhq_reconf_bind`` keeps the configured mode of every group, decides which
+  engine each group wants, and binds heap engines to groups;
+* ``vhq_mode_regs`` holds the thresholds, counts and status of the register
+  document (section 7.8) and answers table 24.
 
 The router and the merge are combinational on the record path, so the
 head-choice loop keeps the cycle count of the timing document (section 2).
 A heap engine's two-cycle step is the only difference between a DWRR group
 and a WF2Q+ group in the loop.
 
-A group changes engine only while it is quiet: no subscriber of the group is
-held by its engine, and every group record that engine owes the group has
-been taken by the port stage. Records of one group then always come from one
-engine, which keeps them in order, so the merge may take the engines in any
-order. Register-visible behaviour is given in the register document, section
-7.8.
+Records of one group always reach the port stage from one engine at a time,
+which keeps them in order, so the merge may take the engines in any order.
+An idle group changes engine at once. A backlogged group is migrated
+(section 1.5) and changes engine when its last subscriber has moved.
 
 1.2 Router
 ==========
@@ -52,13 +53,19 @@ Record taken                           Active count     Group record owed
 =====================================  ===============  ====================
 
 Every group record taken by the port stage lowers the owed count by one. A
-group is quiet when both counts are zero. A mode change is taken only for a
-quiet group, and not in a cycle in which the router's input holds a record
-of that group, because such a record is routed by the old mode.
+group is quiet when both counts are zero. An idle group's mode changes only
+when it is quiet, and not in a cycle in which the router's input holds a
+record of that group, because such a record is routed by the old mode.
+
+While a group migrates, a record sent to its new engine reports by a third
+count, the children already in the new engine, because the old engine may
+still hold the rest. The migration's own records are not counted.
 
 The active count is 12 bits and the owed count 3 bits, in flops, 3,840 bits
 for 256 groups. The payload of every heap engine's input is the router's
-input record, and only the valids differ.
+output record, and only the valids differ. The router's output takes, in
+order of priority, a held record being released, a record of the migration
+unit, and the input record.
 
 1.3 Merge
 =========
@@ -67,6 +74,10 @@ Sources take turns, starting after the source served last. A record offered
 to the port stage and not taken stays granted until it is taken, so the port
 stage sees a stable record under a high valid. The DWRR engine is source 0
 and heap engine e is source 1 + e.
+
+While a group migrates, its records from the old engine and the first record
+from its new engine are taken by the migration unit and never offered to the
+port stage. One such record is taken per cycle.
 
 1.4 Binding
 ===========
@@ -78,28 +89,113 @@ configured mode of every group and works in two loops that run every cycle.
 =================  =========================================================
 Loop               Work per cycle
 =================  =========================================================
-Group scan         one group: a WF2Q+ group in DWRR without an engine takes
-                   the lowest free engine, or is refused (one error record
-                   and one count per commit)
+Group scan         one group: its wanted engine is updated by the policy of
+                   section 1.6, and a group that wants a heap engine, has
+                   none and is in DWRR takes the lowest free engine or is
+                   refused (one error record and one count)
 Engine walk        one bound engine that has finished clearing: its group is
-                   moved to it, or back to DWRR, if the router finds the
-                   group quiet, and an engine whose group no longer wants
-                   it is released
+                   asked to move to it, or back to DWRR, and an engine whose
+                   group no longer wants it and has left it is released
 =================  =========================================================
 
 A heap engine clears its map whenever its binding changes, which takes about
 ``NUM_SUBS`` cycles, and is neither free nor ready for its group until the
-clearing ends. The commit's done is held until every group has been scanned
-once after the engines last settled and no quiet group waits for its move.
+clearing ends. An engine that a migration is filling is never released. The
+commit's done is held until every group has been scanned once after the
+engines last settled and no quiet group waits for its move. Migrations do
+not hold the commit.
 
-1.5 Verification
+1.5 Migration
+=============
+
+The router starts a migration when the engine walk asks to move a group
+that is not quiet, or when an activation would take a heap past its size
+(section 1.6). One group migrates at a time. Each subscriber is taken off the
+old engine by a reselect without a head, which both engines answer with the
+group's next head, and is activated in the new engine with a cleared state:
+a heap engine starts it at the group's virtual time V and gives it the finish
+start + length x reciprocal weight, and the DWRR engine files it on the wheel
+of its tier with no deficit. Neither engine needed a change for this.
+
+The steps are listed below.
+
+1. The group's records from the class selector go to a four-record hold
+   buffer. The unit waits until the port stage has taken every record the
+   old engine owes the group.
+2. The group's committed head is read from a table of the last head the port
+   stage took for each group (one RAM row of 31 bits per group).
+3. The committed head is taken off the old engine, its subscriber row is read
+   from the active bank of the subscriber table and its finish stamp formed,
+   and it is activated in the new engine. The new engine's answer to that
+   activation is dropped, because the port stage already holds that head.
+4. From that answer on, the group's records go to the new engine, the held
+   ones first, so the port stage keeps serving the group while the rest of
+   its subscribers move.
+5. Step 3 is repeated for each head the old engine names, until it names none.
+   The router then flips the group's mode, and the engine walk releases the
+   old heap engine.
+
+No record of the group is lost or repeated, because every subscriber is held
+by exactly one engine at every step, and activations that arrive during the
+migration join the new engine. Other groups keep being decided throughout.
+The router's input waits only when the hold buffer is full, which takes four
+records of the migrating group within the few cycles of steps 1 to 3.
+
+The figures below were measured by ``make run-top_move_both_ways.1`` on a
+group of 300 backlogged subscribers on a 25 Gb/s port, beside a DWRR group of
+four subscribers on the same port.
+
+=========================================  ========================  ========================
+Figure                                     DWRR to WF2Q+             WF2Q+ to DWRR
+=========================================  ========================  ========================
+Migration time, 300 subscribers            2,404 cycles (5.7 us)     2,699 cycles (6.4 us)
+Cycles per subscriber                      8.0                       9.0
+Cycles the group's records were held       13                        15
+Longest wait of the other group during     84 cycles (78 and 72      84 cycles
+the migration                              before)
+=========================================  ========================  ========================
+
+The time per subscriber is the old engine's answer to a reselect (the DWRR
+pipeline and its wheel walk, or the heap's choice) plus the issue of two
+records, and is set by the engines, not by the migration unit.
+
+1.6 Mode policy
+===============
+
+The configured mode is DWRR, WF2Q+ or automatic (``GROUP_CFG.MODE``, register
+document section 7.5). The group scan turns it into the engine the group
+wants, from the group's active count A and the thresholds ``LOW`` and
+``HIGH`` of ``MODE_THRESHOLD``.
+
+=========  =================================================================
+Mode       Wanted engine
+=========  =================================================================
+DWRR       DWRR
+WF2Q+      a heap engine, except after a move to DWRR for size, until A
+           falls to ``LOW``
+automatic  a heap engine from A <= ``LOW`` (A at least 1) until A > ``HIGH``
+           or a move for size, DWRR otherwise
+=========  =================================================================
+
+A heap never overflows. An activation that would take a heap group past the
+heap's size (341 with five levels) is held in the router, and the group is
+migrated to DWRR before the activation goes on. Until the migration unit is
+free, the router's input waits. A group enters a heap engine only while its
+active count is below the heap's size.
+
+1.7 Verification
 ================
 
-The unit testbench ``dv/reconf`` drives the three modules with models of the
-engines that follow the rules of section 1.2, random backpressure on every
-stream and a port stage that checks the order of the records of each group.
-The checkers ``vhq_mode_route_chk``, ``vhq_head_merge_chk`` and
-``vhq_reconf_bind_chk`` are bound in. The table below lists the tests.
+The unit testbench ``dv/reconf`` drives the router, the merge, the migration
+unit and the binding with models of the engines and of the subscriber table,
+random backpressure on every stream and a port stage that checks the order
+of the records of each group. Each engine model keeps the subscribers of each
+group in a list whose front is the head, and fails a served record or
+reselect that does not name its head, a heap that passes its size, and an
+engine unbound while it holds a subscriber. The checkers
+``vhq_mode_route_chk``, ``vhq_head_merge_chk`` and ``vhq_reconf_bind_chk``
+are bound in. The table below lists the tests, which pass on three seeds each
+(``make test ONLY=reconf``).
 
 ==================  =========================================================
 Test                Stimulus and check
@@ -108,19 +204,42 @@ Test                Stimulus and check
                     two WF2Q+ groups more than engines: every idle group
                     reaches its mode and each refusal is logged
 ``reconf_traffic``  commits under traffic on 16 groups with two engines:
-                    busy groups keep their engine, no record is lost or
-                    reordered, no engine is released while it holds children
+                    every group reaches its mode, no record is lost or
+                    reordered, every subscriber stays in one engine
+``reconf_move``     groups of up to 10 subscribers moved back and forth
+                    under traffic, 233 to 297 subscribers moved per run
+``reconf_guard``    WF2Q+ groups grown to three times a 12-entry heap: no
+                    heap passes its size, and groups come back at ``LOW``
+``reconf_auto``     automatic groups at thresholds 3 and 6: a group on an
+                    engine has at most ``HIGH`` children, and one in DWRR at
+                    or below ``LOW`` only when no engine is free
 ==================  =========================================================
 
-Both tests pass on three seeds (``make BUILD=build/reconf test ONLY=reconf``).
-
-1.6 Results at the top level
+1.8 Results at the top level
 ============================
 
-The WF2Q+ tests of the top-level testbench were run on the integrated block
-with ``make BUILD=build/reconf test ONLY=top``. The table below gives their
-results. Every run bound its WF2Q+ groups to engines at the commit, and no
-run lost or repeated a frame.
+The tests below run on the integrated block (``make test ONLY=top``) and
+pass.
+
+==========================  =======================================================
+Test                        Check
+==========================  =======================================================
+``top_move_both_ways``      300 backlogged subscribers moved to WF2Q+ and back
+                            under traffic, no frame lost or repeated, figures of
+                            section 1.5
+``top_mode_no_engine``      nine WF2Q+ groups for eight engines: the ninth is
+                            refused, ``MODE_STATUS.NO_ENGINE``, ``MODE_REFUSED``,
+                            ``MODE_REFUSED`` interrupt, table 24 rows and one
+                            ``NO_ENGINE`` record
+``top_mode_auto``           an automatic group of 300 stays in DWRR, moves to
+                            WF2Q+ at 36 active subscribers and back at 262
+``top_mode_guard``          a WF2Q+ group grown to 360 subscribers leaves its
+                            heap before the 342nd, and returns at 40
+==========================  =======================================================
+
+The WF2Q+ tests that were run earlier on the integrated block gave the
+results below, with every WF2Q+ group bound to an engine at its commit and no
+frame lost or repeated.
 
 ==========================  =======  ==============================================
 Test                        Result   Figure
@@ -135,28 +254,20 @@ Test                        Result   Figure
 ``top_uc1_mixed``           fail     2.010 cycles per decision against 2.00, WF2Q+
                                      shares within 0.673 of the bound, and one
                                      class order error in a DWRR group
-``top_heap_ninth_group``    fail     the ninth group stays in DWRR and is logged
-                                     with cause ``NO_ENGINE``, which the test does
-                                     not expect, and no status bit names it
 ==========================  =======  ==============================================
 
 A lone DWRR group is decided every 22.0 cycles in the same run
 (``top_line_rate_group``), so the spacing comes from the head-choice loop as a
 whole and not from the router or the merge, which add no cycle.
 
-1.7 Limits
+1.9 Limits
 ==========
 
 The items below are not built.
 
-* The migration of a backlogged group between DWRR and a heap engine. A
-  backlogged group keeps its engine until it is next idle. The migration
-  needs a way to list and empty a group's children in the DWRR engine and in
-  a heap engine, which neither offers.
-* Automatic mode on active-count thresholds. The router's active count per
-  group (``route_group_active``) is the count it would use.
-* The move of a WF2Q+ group to DWRR before its heap passes 341 children. A
-  heap engine refuses the activation that would pass its size and logs it.
-* A register table of the bindings and the quarantine flags of the engines,
-  and a register for the count of refusals (``bind_refused_count``). These
-  need a table or register in the register file.
+* The refiling of a DWRR group's wheel at a commit that changes its quanta
+  (``top_dr16_quantum_raise`` fails). An entry keeps the quantum it was filed
+  with.
+* The rows of the heap engines through table 25.
+* A migration from one heap engine to another. A group moves between a heap
+  engine and DWRR only.
