@@ -24,6 +24,8 @@ Parameter   Default  Meaning
 ``DEPTH``   2048     rows, any value from 2 up
 ``WIDTH``   64       data bits per row
 ``MIRROR``  0        1 keeps two copies of every row
+``SCRUB``   0        1 reads the next scrub row in every cycle without a user
+                     read (Section 1.6)
 ==========  =======  ==========================================================
 
 The ports are listed below. ``ADDR_W`` is ``$clog2(DEPTH)``.
@@ -52,8 +54,9 @@ Port                    Dir    Width       Meaning
 
 A read issued with ``rd_en`` in cycle *n* returns the row in ``rd_data`` in
 cycle *n* + 1, already corrected, with its flags beside it. The flags are low
-in every cycle that does not follow a read. ``rd_data`` holds its value until
-the next read returns but carries no meaning in between.
+in every cycle that does not follow a user read. ``rd_data`` is valid only in
+the cycle after ``rd_en``. With ``SCRUB`` set it changes in the cycle after
+every scrub read, so a consumer must capture the row when it returns.
 
 A write with ``wr_en`` in cycle *n* is seen by a read issued in cycle *n* + 1
 or later. When a read and a write of the same row fall in the same cycle,
@@ -151,7 +154,121 @@ A read of the row in the cycle of the write-back still returns the old row,
 corrected and flagged. An uncorrectable row is never written back. It stays
 flagged until the owner writes the row.
 
-1.6 Initialization
+1.6 Background scrub
+====================
+
+With ``SCRUB`` set to 1 the wrapper reads a row of its own in every cycle after
+``init_done`` in which ``rd_en`` is low. The scrub row starts at 0 after reset
+and advances by one row, wrapping after ``DEPTH - 1``, with each scrub read. A
+scrub pass therefore visits every row in ``DEPTH`` idle read cycles. The read
+address goes through one two-input multiplexer selected by ``rd_en``, and a
+wrapper with ``SCRUB`` at 0 has none.
+
+A scrub read is decoded as a user read. A corrected row enters the repair slots
+of Section 1.5 under the same rules, so it is written back only in a cycle
+without a user write and is dropped when the owner writes the row first. A
+mirrored row that one copy cannot supply is thus rewritten from the other copy.
+The user flags stay low after a scrub read.
+
+What a scrub read finds is kept inside the wrapper in the counters below, which
+saturate at 0xFFFF. They are not yet on ports, because every instance would
+then have to connect them. The testbench reads them by hierarchy.
+
+=====================================  ==========================================
+Signal (in ``g_scrub``)                Meaning
+=====================================  ==========================================
+``scrub_passes_q``                     whole passes
+``scrub_corrected_q``                  scrub reads that were corrected
+``scrub_lost_q``                       scrub reads that were uncorrectable
+``scrub_lost_row_q``                   row of the last uncorrectable scrub read
+=====================================  ==========================================
+
+The instances below have ``SCRUB`` set. Every other RAM is scrubbed only by
+the reads of its owner, and the queue table's RAMs through the scrub port of
+the integrity unit.
+
+==============================  ===============================================
+Instance                        Unit
+==============================  ===============================================
+``u_errlog.u_ram``              error log
+``u_integ.u_watch.u_backlog``   integrity unit, backlog counts
+==============================  ===============================================
+
+1.7 Scrub pass per RAM
+======================
+
+A scrub pass takes ``DEPTH`` divided by the share of cycles in which the read
+port is free, and the specification requires every row within 65,536 cycles.
+The table below gives that share and the longest pass for each RAM under
+use-case-1 traffic (every port at 25 Gb/s, all queues backlogged, DWRR groups,
+responses at 24 cycles), measured by ``make run-top_integ_scrub_survey.1``
+over 120,000 cycles. The survey counts the idle read cycles of each wrapper
+whether or not its ``SCRUB`` is set, so it gives the pass that the scrub would
+make. Heap engines were idle in this traffic, and WF2Q+ load was not surveyed.
+
+==========================  =====  ==========  ============  ===================
+RAM                         Depth  Free reads  Longest pass  Bound
+==========================  =====  ==========  ============  ===================
+queue table, three tables   2048   0.037       32,560        32,768 by its port
+class row                   2048   0.53        4,106         none
+deferred next, look-ahead   2048   1.00        2,048         none
+DWRR group state            256    0.54        530           none
+DWRR banks 0 to 3, link     2056   0.54        4,136         none
+DWRR owner                  2056   1.00        2,056         none
+DWRR free list              2056   0.99        2,082         none
+heap map                    2048   1.00        2,048         none
+heap free list              341    1.00        341           none
+heap levels 1 to 4          1-64   1.00        64            none
+subscriber bank, active     2048   0.53        4,106         none
+group bank, active          256    0.54        512           none
+banks, shadow               all    1.00        depth         none
+error log                   32     1.00        32            none
+integrity backlog counts    256    0.99        268           none
+integrity age               256    0.00        256           256 by its sweep
+==========================  =====  ==========  ============  ===================
+
+The queue table reads its three tables together in almost every cycle, so a
+wrapper scrub would need about 55,000 cycles at the share measured here, and
+more under heavier event traffic. Its tables are scrubbed instead through the
+unit's scrub port, which owns one event-lane cycle in eight. A pass of 2,048
+rows takes at most 32,768 cycles, and the longest one measured is the figure
+in the table (``scrub_pass_qtab_port``). The age RAM of the watchdog is read
+in every cycle by its own sweep, which visits each row once in 256 cycles and
+rewrites it.
+
+Every other RAM has no reserved read cycle. Its pass is bounded only while its
+owner leaves the read port idle, so a unit that can read in every cycle (the
+DWRR engine walking its rings, the class selector in both lanes) must give the
+wrapper one read cycle in a fixed number to meet the specification. One cycle
+in 16 bounds a pass of 2,056 rows at 32,896 cycles.
+
+1.8 Testbench backdoor
+======================
+
+A testbench flips stored bits directly in the storage of a copy. A flop array
+is ``<wrapper>.g_copy[c].u_array.g_flops.u_flops.mem[row][bit]``. A macro grid
+is ``<wrapper>.g_copy[c].u_array.g_tiles.g_row[r].g_col[k].g_macro.u_macro``
+``.mem[row % R][bit % C]`` with ``r = row / R`` and ``k = bit / C``, where R and
+C are the rows and columns of the macro (32 and 46, or 128 and 64, chosen as
+in Section 1.10). Copy ``c`` is 0, or 1 for copy B of a mirrored RAM. Stored
+bit ``bit`` counts data bits first and check bits above them, as in Section
+1.3. A flip of one data bit of a segment is corrected, and two flips in one
+segment (a data bit and a check bit, for example) are uncorrectable in that
+copy.
+
+The instances flipped by the top-level and integrity unit tests are listed
+below, with ``u_dut`` the design in ``tb_top`` (``dut`` in ``tb_integ``).
+
+=================================================  ==========  ===============
+Wrapper                                            Storage     First tile
+=================================================  ==========  ===============
+``u_dut.u_qtab.u_store.u_counts``                  128 x 64    rows 0-127
+``u_dut.u_csel.u_ram``                             128 x 64    rows 0-127
+``u_dut.u_integ.u_watch.u_age``                    128 x 64    rows 0-127
+``u_dut.u_integ.u_watch.u_backlog``                128 x 64    rows 0-127
+=================================================  ==========  ===============
+
+1.9 Initialization
 ==================
 
 While ``init_done`` is low the wrapper writes the all-zero row to one row per
@@ -162,8 +279,8 @@ high until the next reset. No read or write may be issued before
 ``init_done`` is high. Every row then reads as zero with no flag. The first
 access may be made in the cycle in which ``init_done`` is first seen high.
 
-1.7 Storage
-===========
+1.10 Storage
+============
 
 A copy of at most 4,096 stored bits (``DEPTH`` times the stored width) is a
 flop array with a registered read. The rows have no reset because the
@@ -208,23 +325,23 @@ Shape              Mirror  Stored  Storage                  Tiles per copy
 2048 x 400         1       455     ``fakeregfile_128x64``   16 deep, 8 wide
 =================  ======  ======  =======================  ===================
 
-1.8 Reset synchronizer
-======================
+1.11 Reset synchronizer
+=======================
 
 ``vhq_rst_sync`` is the only place where the release of ``rst_n`` is brought
 onto ``clk``. It asserts its output as soon as ``rst_n`` falls and releases it
 on the second rising edge of ``clk`` after ``rst_n`` rises. Every unit,
 including the RAM wrappers, takes its reset from this output.
 
-1.9 Verification
-================
+1.12 Verification
+=================
 
 The testbench writes and reads through the ports and keeps its own copy of
 every row. Bit errors are made by flipping bits of a macro's ``mem`` array, or
 of the flop array, from the testbench. The product has no error injection
 port.
 
-The tests below run on each shape of Section 1.7 from a random initial
+The tests below run on each shape of Section 1.10 from a random initial
 state, except ``busy``, which runs on the 32 x 40, 16 x 100 and 32 x 200
 shapes. A separate test drives the encoder and decoder alone with every single
 and double error at every segment width from 1 to 64 bits.
@@ -254,7 +371,15 @@ Test        Stimulus and check
 ``busy``    the same with user writes in seven cycles of eight, so the repair
             slots fill and held repairs meet writes to their rows (both are
             counted and must occur)
+``scrub``   with ``SCRUB`` set: single and double flips on distinct rows found
+            by one pass with the ports idle, counted and then read back
+            (repaired, or still flagged when lost), a queued scrub repair
+            dropped by a write to its row, and a pass under user reads in
+            three cycles of four taking 4 ``DEPTH`` cycles
 ==========  ===================================================================
+
+The ``scrub`` test runs on every shape. ``busy`` (32 x 40), ``stress``
+(32 x 200) and ``rw`` (300 x 70) run again with ``SCRUB`` set.
 
 The checker bound to every instance asserts the rules below.
 
@@ -276,4 +401,8 @@ Assertion                    Rule
 ``a_repair_one_write``       at most one slot is written back per cycle
 ``a_repair_owned``           only a full slot is written back
 ``a_repair_rows_distinct``   no two full slots hold the same row
+``a_scrub_port_idle``        a scrub read only with ``rd_en`` low and after
+                             ``init_done``
+``a_scrub_row_range``        the scrub row is below ``DEPTH``
+``a_scrub_advance``          each scrub read moves the row on by one, wrapping
 ===========================  ==================================================

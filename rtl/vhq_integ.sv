@@ -61,6 +61,7 @@ module vhq_integ
   logic                                   last_seen_q;
   logic     [   GROUP_W-1:0]              last_group_q;
   logic     [    LOST_W-1:0]              records_lost_q;
+  logic     [  COUNTERS-1:0]              count_clear_write;
   logic     [  COUNTERS-1:0]              count_clear;
   logic     [  COUNTERS-1:0][COUNT_W-1:0] count_value;
   logic     [  COUNTERS-1:0]              count_saturated;
@@ -236,11 +237,20 @@ module vhq_integ
     end
   end
 
-  // Writing SATURATED as 1 clears the counter and its flag
+  // Writing SATURATED as 1 clears the counter and its flag. The clear is
+  // registered, so the write decode stays off the counter adders.
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_clear
-    assign count_clear[counter] = csr_unit_reg.write_valid &&
+    assign count_clear_write[counter] = csr_unit_reg.write_valid &&
         (csr_unit_reg.write_addr == IREG_COUNT_FIRST + UNIT_REG_W'(counter)) &&
         write_mask[COUNT_SATURATED] && csr_unit_reg.write_data[COUNT_SATURATED];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_clear <= '0;
+    end else begin
+      count_clear <= count_clear_write;
+    end
   end
 
   // ---------------------------------------------------------------------------
