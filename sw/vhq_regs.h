@@ -177,8 +177,8 @@
 #define VHQ_SUB_CFG_GROUP_LSB            74u
 #define VHQ_SUB_CFG_GROUP_W              8u
 
-/* GROUP_CFG, 35 bits */
-#define VHQ_GROUP_CFG_BITS               35u
+/* GROUP_CFG, 34 bits */
+#define VHQ_GROUP_CFG_BITS               34u
 #define VHQ_GROUP_CFG_SHAPER_PROFILE_LSB 0u
 #define VHQ_GROUP_CFG_SHAPER_PROFILE_W   6u
 #define VHQ_GROUP_CFG_HEAP_LSB           6u
@@ -186,10 +186,9 @@
 #define VHQ_GROUP_CFG_RECIP_WEIGHT_LSB   9u
 #define VHQ_GROUP_CFG_RECIP_WEIGHT_W     24u
 #define VHQ_GROUP_CFG_MODE_LSB           33u
-#define VHQ_GROUP_CFG_MODE_W             2u
+#define VHQ_GROUP_CFG_MODE_W             1u
 #define VHQ_GROUP_MODE_DWRR              0u
 #define VHQ_GROUP_MODE_WF2QP             1u
-#define VHQ_GROUP_MODE_AUTO              2u
 
 /* CLASS_PROFILE, 144 bits: weight of class c (2 to 7) */
 #define VHQ_CLASS_PROFILE_BITS           144u
@@ -269,66 +268,6 @@
 
 #define VHQ_ERR_STATS_CLEARED            27u
 #define VHQ_SRC_STATS                    9u
-
-/* ----------------------------------------------------------------------------
- * Gates
- * ----------------------------------------------------------------------------
- */
-
-#define VHQ_GATE_LEAD                    0x240u
-#define VHQ_GATE_HORIZON                 0x244u
-#define VHQ_GATE_CHANGE                  0x248u
-#define VHQ_GATE_PENDING                 0x24Cu
-#define VHQ_GATE_BANK                    0x250u
-#define VHQ_GATE_ACTIVE                  0x254u
-#define VHQ_GATE_LATE                    0x258u
-#define VHQ_GATE_HALTED                  0x25Cu
-#define VHQ_GATE_OPEN(n)                 (0x260u + 4u * (uint32_t)(n))
-
-#define VHQ_GATE_HORIZON_RESET           0x00100000u
-#define VHQ_GATE_NS_MASK                 0x3FFFFFFFu
-#define VHQ_GATE_PORT_BIT(p)             (1u << (p))
-#define VHQ_GATE_OPEN_CLASSES(v, p)      (((uint32_t)(v) >> (8u * ((p) & 3u))) & 0xFFu)
-
-/* GATE_LIST and GATE_LIST_ACT, 40 bits: row p * 256 + e is entry e of port p */
-#define VHQ_GATE_ENTRIES                 256u
-#define VHQ_GATE_LIST_BITS               40u
-#define VHQ_GATE_LIST_ROW(p, e)          ((uint32_t)(p) * VHQ_GATE_ENTRIES + (uint32_t)(e))
-#define VHQ_GATE_LIST_GATES_LSB          0u
-#define VHQ_GATE_LIST_GATES_W            8u
-#define VHQ_GATE_LIST_INTERVAL_LSB       8u
-#define VHQ_GATE_LIST_INTERVAL_W         32u
-
-/* GATE_PORT, 246 bits: row p is port p */
-#define VHQ_GATE_PORT_BITS               246u
-#define VHQ_GATE_PORT_BASE_LSB           0u
-#define VHQ_GATE_PORT_BASE_W             64u
-#define VHQ_GATE_PORT_CYCLE_LSB          64u
-#define VHQ_GATE_PORT_CYCLE_W            32u
-#define VHQ_GATE_PORT_LENGTH_LSB         96u
-#define VHQ_GATE_PORT_LENGTH_W           9u
-#define VHQ_GATE_PORT_TAKE_LSB           128u
-#define VHQ_GATE_PORT_TAKE_W             64u
-#define VHQ_GATE_PORT_RUN_CYCLE_LSB      192u
-#define VHQ_GATE_PORT_RUN_LENGTH_LSB     224u
-#define VHQ_GATE_PORT_PENDING_BIT        240u
-#define VHQ_GATE_PORT_BANK_BIT           241u
-#define VHQ_GATE_PORT_STATE_LSB          242u
-#define VHQ_GATE_PORT_LATE_BIT           244u
-#define VHQ_GATE_PORT_WALK_BANK_BIT      245u
-
-#define VHQ_GATE_STATE_FREE              0u
-#define VHQ_GATE_STATE_RUN               1u
-#define VHQ_GATE_STATE_HALT              2u
-
-#define VHQ_ERR_GATE_LIST                21u
-#define VHQ_ERR_GATE_FIT                 22u
-#define VHQ_ERR_GATE_LATE                23u
-#define VHQ_SRC_GATE                     8u
-#define VHQ_GATE_RAM_LIST                0u
-#define VHQ_GATE_RAM_PORT                1u
-#define VHQ_GATE_REC_PORT(index)         (((uint32_t)(index) >> 8) & 0xFu)
-#define VHQ_GATE_REC_ENTRY(index)        ((uint32_t)(index) & 0xFFu)
 
 /* ----------------------------------------------------------------------------
  * Integrity
