@@ -8,5 +8,6 @@ rtl/vhq_reconf_bind.sv
 rtl/chk/vhq_mode_route_chk.sv
 rtl/chk/vhq_head_merge_chk.sv
 rtl/chk/vhq_reconf_bind_chk.sv
+rtl/chk/vhq_mode_move_chk.sv
 dv/reconf/vhq_reconf_bind_checks.sv
 dv/reconf/tb_reconf.sv

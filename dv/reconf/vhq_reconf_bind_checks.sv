@@ -66,3 +66,22 @@ bind vhq_reconf_bind vhq_reconf_bind_chk #(
     .bind_csr_commit_done   (bind_csr_commit_done),
     .done_wait_q            (done_wait_q)
 );
+
+bind vhq_mode_move vhq_mode_move_chk u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .move_busy        (move_busy),
+    .move_divert      (move_divert),
+    .move_done        (move_done),
+    .move_carried     (move_carried),
+    .move_carried_seen(move_carried_seen),
+    .move_route_valid (move_route_valid),
+    .move_route_ready (move_route_ready),
+    .move_route_head  (move_route_head),
+    .move_route_heap  (move_route_heap),
+    .move_route_engine(move_route_engine),
+    .merge_move_valid (merge_move_valid),
+    .merge_move_head  (merge_move_head),
+    .group_q          (group_q),
+    .reply_valid_q    (reply_valid_q)
+);
