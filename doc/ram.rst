@@ -209,21 +209,21 @@ make. Heap engines were idle in this traffic, and WF2Q+ load was not surveyed.
 ==========================  =====  ==========  ============  ===================
 RAM                         Depth  Free reads  Longest pass  Bound
 ==========================  =====  ==========  ============  ===================
-queue table, three tables   2048   0.037       32,560        32,768 by its port
-class row                   2048   0.53        4,106         none
+queue table, three tables   2048   0.037       32,544        32,768 by its port
+class row                   2048   0.53        4,108         none
 deferred next, look-ahead   2048   1.00        2,048         none
-DWRR group state            256    0.54        530           none
-DWRR banks 0 to 3, link     2056   0.54        4,136         none
+DWRR group state            256    0.54        520           none
+DWRR banks 0 to 3, link     2056   0.54        4,120         none
 DWRR owner                  2056   1.00        2,056         none
 DWRR free list              2056   0.99        2,082         none
 heap map                    2048   1.00        2,048         none
 heap free list              341    1.00        341           none
 heap levels 1 to 4          1-64   1.00        64            none
-subscriber bank, active     2048   0.53        4,106         none
+subscriber bank, active     2048   0.53        4,108         none
 group bank, active          256    0.54        512           none
 banks, shadow               all    1.00        depth         none
 error log                   32     1.00        32            none
-integrity backlog counts    256    0.99        268           none
+integrity backlog counts    256    0.99        269           none
 integrity age               256    0.00        256           256 by its sweep
 ==========================  =====  ==========  ============  ===================
 
