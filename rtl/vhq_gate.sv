@@ -87,7 +87,9 @@ module vhq_gate
   logic                                                   win_valid;
   logic         [       PORT_IDX_W-1:0]                   win_port;
   win_update_t                                            win_update;
-  logic                                                   win_stall;
+  logic         [       PORT_IDX_W-1:0]                   query_port;
+  logic         [          CLASSES-1:0]                   query_gates;
+  logic                                                   query_stall;
   logic         [        NUM_PORTS-1:0][     GTIME_W-1:0] wire_time_q;
   list_state_e  [        NUM_PORTS-1:0]                   list_state_q;
   logic         [        NUM_PORTS-1:0]                   walk_bank_q;
@@ -372,7 +374,9 @@ module vhq_gate
       .win_valid            (win_valid),
       .win_port             (win_port),
       .win_update           (win_update),
-      .win_stall            (win_stall),
+      .query_port           (query_port),
+      .query_gates          (query_gates),
+      .query_stall          (query_stall),
       .wire_time_q          (wire_time_q),
       .list_state_q         (list_state_q),
       .walk_bank_q          (walk_bank_q),
@@ -400,7 +404,9 @@ module vhq_gate
       .win_valid       (win_valid),
       .win_port        (win_port),
       .win_update      (win_update),
-      .win_stall       (win_stall),
+      .query_port      (query_port),
+      .query_gates     (query_gates),
+      .query_stall     (query_stall),
       .wire_time_q     (wire_time_q),
       .gate_port_gated (gate_port_gated),
       .gate_port_open  (gate_port_open),

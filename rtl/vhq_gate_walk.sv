@@ -33,7 +33,9 @@ module vhq_gate_walk
     output logic                                          win_valid,
     output logic         [PORT_IDX_W-1:0]                 win_port,
     output win_update_t                                   win_update,
-    input  logic                                          win_stall,
+    output logic         [PORT_IDX_W-1:0]                 query_port,
+    output logic         [   CLASSES-1:0]                 query_gates,
+    input  logic                                          query_stall,
     input  logic         [ NUM_PORTS-1:0][   GTIME_W-1:0] wire_time_q,
     // status
     output list_state_e  [ NUM_PORTS-1:0]                 list_state_q,
@@ -107,6 +109,11 @@ module vhq_gate_walk
     logic                  swap_due;
     logic                  take_due;
     logic                  base_passed;
+    logic [INTERVAL_W-1:0] cycle_time;
+    logic [GTIME_W-1:0]    cycle_start_lo;
+    logic [HALF_W-1:0]     cycle_end_lo;
+    logic [INTERVAL_W-1:0] shadow_cycle;
+    logic [HALF_W-1:0]     shadow_base_lo;
   } visit_c_t;
 
   typedef struct packed {
@@ -121,6 +128,10 @@ module vhq_gate_walk
     logic [CLASSES-1:0]    gates;
     logic [GTIME_W-1:0]    start_time;
     logic [GTIME_W-1:0]    end_time;
+    logic                  stall;
+    logic [HALF_W:0]       next_end_keep;
+    logic [HALF_W:0]       next_end_swap;
+    logic [HALF_W:0]       next_end_take;
     logic                  corrected;
     logic                  uncorrectable;
     logic                  swap_due;
@@ -173,7 +184,6 @@ module vhq_gate_walk
   logic                                          decide_entry;
   logic                                          decide_advance;
   logic                                          decide_swap;
-  logic         [INTERVAL_W-1:0]                 decide_cycle;
   logic         [      HALF_W:0]                 decide_end_lo;
   logic         [    HALF_W-1:0]                 end_hi_base;
   logic                                          end_hi_valid_q;
@@ -335,13 +345,23 @@ module vhq_gate_walk
         visit_c_q.swap_due <= visit_b_q.swap_due;
         visit_c_q.take_due <= visit_b_q.take_due;
         visit_c_q.base_passed <= visit_b_q.base_passed;
+        visit_c_q.cycle_time <= visit_b_q.cycle_time;
+        visit_c_q.cycle_start_lo <= cycle_start_q[visit_b_q.port][GTIME_W-1:0];
+        visit_c_q.cycle_end_lo <= cycle_end_q[visit_b_q.port][HALF_W-1:0];
+        visit_c_q.shadow_cycle <= shadow[visit_b_q.port].cycle_time;
+        visit_c_q.shadow_base_lo <= shadow[visit_b_q.port].base_time[HALF_W-1:0];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage D: entry times at the wire
+  // Stage D: entry times at the wire, slot check, next cycle ends
   // ---------------------------------------------------------------------------
+
+  // Slots are only freed between this stage and the next, so a check that
+  // passes here still passes at the decision.
+  assign query_port  = visit_c_q.port;
+  assign query_gates = visit_c_q.gates;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,8 +377,13 @@ module vhq_gate_walk
         visit_d_q.wrap <= visit_c_q.wrap;
         visit_d_q.empty <= visit_c_q.empty;
         visit_d_q.gates <= visit_c_q.gates;
-        visit_d_q.start_time <= cycle_start_q[visit_c_q.port][GTIME_W-1:0] + visit_c_q.offset;
-        visit_d_q.end_time <= cycle_start_q[visit_c_q.port][GTIME_W-1:0] + visit_c_q.end_offset;
+        visit_d_q.start_time <= visit_c_q.cycle_start_lo + visit_c_q.offset;
+        visit_d_q.end_time <= visit_c_q.cycle_start_lo + visit_c_q.end_offset;
+        visit_d_q.stall <= query_stall;
+        visit_d_q.next_end_keep <= {1'b0, visit_c_q.cycle_end_lo} + {1'b0, visit_c_q.cycle_time};
+        visit_d_q.next_end_swap <= {1'b0, visit_c_q.cycle_end_lo} + {1'b0, visit_c_q.shadow_cycle};
+        visit_d_q.next_end_take <= {1'b0, visit_c_q.shadow_base_lo} +
+            {1'b0, visit_c_q.shadow_cycle};
         visit_d_q.corrected <= visit_c_q.corrected;
         visit_d_q.uncorrectable <= visit_c_q.uncorrectable;
         visit_d_q.swap_due <= visit_c_q.swap_due;
@@ -393,12 +418,13 @@ module vhq_gate_walk
             win_update.cmd = WIN_CLEAR;
           end else if (!decide_beyond) begin
             decide_entry = !visit_d_q.empty;
-            decide_swap = visit_d_q.wrap && visit_d_q.pending && visit_d_q.swap_due && !win_stall;
-            win_update.cmd = visit_d_q.empty ? WIN_NONE : WIN_ENTRY;
+            decide_swap = visit_d_q.wrap && visit_d_q.pending && visit_d_q.swap_due &&
+                !visit_d_q.stall;
+            win_update.cmd = (visit_d_q.empty || visit_d_q.stall) ? WIN_NONE : WIN_ENTRY;
             win_update.start_time = visit_d_q.start_time;
             win_update.end_time = visit_d_q.end_time;
             win_update.gates = visit_d_q.gates;
-            decide_advance = !win_stall;
+            decide_advance = !visit_d_q.stall;
           end
         end
         default: begin
@@ -421,13 +447,11 @@ module vhq_gate_walk
 
   // Cycle end of the next cycle, low half now and high half in the next stage
   always_comb begin
-    decide_cycle = decide_swap ? decide_shadow.cycle_time : run_cycle_q[visit_d_q.port];
     if (decide_take) begin
-      decide_end_lo = {1'b0, decide_shadow.base_time[HALF_W-1:0]} +
-          {1'b0, decide_shadow.cycle_time};
-      end_hi_base = decide_shadow.base_time[TOD_W-1:HALF_W];
+      decide_end_lo = visit_d_q.next_end_take;
+      end_hi_base   = decide_shadow.base_time[TOD_W-1:HALF_W];
     end else begin
-      decide_end_lo = {1'b0, cycle_end_q[visit_d_q.port][HALF_W-1:0]} + {1'b0, decide_cycle};
+      decide_end_lo = decide_swap ? visit_d_q.next_end_swap : visit_d_q.next_end_keep;
       end_hi_base   = cycle_end_q[visit_d_q.port][TOD_W-1:HALF_W];
     end
   end

@@ -20,7 +20,9 @@ module vhq_gate_window
     input  logic                                            win_valid,
     input  logic         [PORT_IDX_W-1:0]                   win_port,
     input  win_update_t                                     win_update,
-    output logic                                            win_stall,
+    input  logic         [PORT_IDX_W-1:0]                   query_port,
+    input  logic         [   CLASSES-1:0]                   query_gates,
+    output logic                                            query_stall,
     output logic         [ NUM_PORTS-1:0][     GTIME_W-1:0] wire_time_q,
     // port stage
     output logic         [ NUM_PORTS-1:0]                   gate_port_gated,
@@ -51,6 +53,7 @@ module vhq_gate_window
   logic         [  CLASSES-1:0]              cmd_tail;
   logic         [  CLASSES-1:0]              cmd_new;
   logic         [NUM_PORTS-1:0]              cmd_hit;
+  logic                                      win_stall;
 
   // ---------------------------------------------------------------------------
   // Wire time of each port
@@ -203,6 +206,12 @@ module vhq_gate_window
       end
     endcase
   end
+
+  assign query_stall = |(query_gates & ~tail_open_q[query_port] & cmd_valid_mask(
+      first_q[query_port]
+  ) & cmd_valid_mask(
+      second_q[query_port]
+  ));
 
   function automatic logic [CLASSES-1:0] cmd_valid_mask(input gate_window_t [CLASSES-1:0] slots);
     for (int cls = 0; cls < CLASSES; cls++) begin

@@ -467,6 +467,7 @@ module tb_gate;
     logic [31:0] data;
     rst_n                 = 1'b0;
     tod_ns                = 64'(1_000_000 + $urandom_range(1000));
+    if (test_name == "far_base") tod_ns = (64'(1) << 32) - 64'(40_000 + $urandom_range(1000));
     csr_unit_reg          = '0;
     csr_gate_ind_valid    = 1'b0;
     csr_gate_ind          = '0;
@@ -796,6 +797,44 @@ module tb_gate;
     if (data != 0) fail($sformatf("GATE_HALTED reads 0x%0h after the restart", data));
   endtask
 
+  // The time of day crosses 2^32 ns, a base time lies 2^33 ns ahead, and a
+  // list is replaced across the crossing
+  task automatic test_far_base();
+    list_t       list[3];
+    list_t       next;
+    longint      take[3];
+    longint      swap_take;
+    longint      later_take;
+    logic [31:0] data;
+
+    for (int port = 0; port < 3; port++) list[port] = make_list($urandom_range(6, 2), 300, 1500);
+    schedule(0, list[0], now_ns() + (longint'(1) << 33), take[0]);
+    schedule(1, list[1], (longint'(1) << 32) + 5_000, take[1]);
+    schedule(2, list[2], now_ns() + horizon_ns + 500, take[2]);
+    check_on   = 1'b1;
+    fit_random = 1'b1;
+    wait_until(take[2] + 5_000);
+
+    next = make_list($urandom_range(5, 1), 300, 1500);
+    schedule(2, next, (longint'(1) << 32) + 12_000, swap_take);
+    wait_until(swap_take + 30_000);
+
+    // A list is taken only once its base time is within the horizon
+    schedule(3, list[2], now_ns() + 20 * horizon_ns, later_take);
+    wait_cycles(200);
+    reg_read(GREG_ACTIVE, data);
+    if (data[3]) fail("a list was taken before its base time came within the horizon");
+
+    reg_read(GREG_ACTIVE, data);
+    if (data[2:0] != 3'b110) fail($sformatf("GATE_ACTIVE reads 0x%0h", data));
+    reg_read(GREG_PENDING, data);
+    if (data[2:0] != 3'b001) fail($sformatf("GATE_PENDING reads 0x%0h", data));
+    wait_until(later_take + 5_000);
+    reg_read(GREG_ACTIVE, data);
+    if (!data[3]) fail("a list was not taken at its base time");
+    if (gate_port_open[0] != '1) fail("a port waiting for a far base time has a closed gate");
+  endtask
+
   // ---------------------------------------------------------------------------
   // RAM backdoor
   // ---------------------------------------------------------------------------
@@ -855,6 +894,7 @@ module tb_gate;
       "min_interval": test_min_interval();
       "regs":         test_regs();
       "halt":         test_halt();
+      "far_base":     test_far_base();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -57,3 +57,9 @@ gate_halt_F     := $(GATE_TB_F)
 gate_halt_TOP   := $(GATE_TB_TOP)
 gate_halt_SEEDS := 1 2
 gate_halt_ARGS  := +test=halt
+
+TESTS += gate_far_base
+gate_far_base_F     := $(GATE_TB_F)
+gate_far_base_TOP   := $(GATE_TB_TOP)
+gate_far_base_SEEDS := 1
+gate_far_base_ARGS  := +test=far_base
