@@ -203,7 +203,8 @@ Test                         Check
                              the groups of a 25 Gb/s port never
 ``top_integ_scrub_survey``   idle read cycles of 25 RAMs and the queue-table
                              scrub pass under use-case-1 traffic (RAM wrapper
-                             datasheet, Section 1.7)
+                             datasheet, Section 1.7), and the same with eight
+                             WF2Q+ groups (``top_integ_scrub_survey_mixed``)
 ===========================  ==================================================
 
 1.7 Timing

@@ -204,7 +204,8 @@ use-case-1 traffic (every port at 25 Gb/s, all queues backlogged, DWRR groups,
 responses at 24 cycles), measured by ``make run-top_integ_scrub_survey.1``
 over 120,000 cycles. The survey counts the idle read cycles of each wrapper
 whether or not its ``SCRUB`` is set, so it gives the pass that the scrub would
-make. Heap engines were idle in this traffic, and WF2Q+ load was not surveyed.
+make. Heap engines were idle in this traffic. The WF2Q+ load is given after
+the table.
 
 ==========================  =====  ==========  ============  ===================
 RAM                         Depth  Free reads  Longest pass  Bound
@@ -226,6 +227,13 @@ error log                   32     1.00        32            none
 integrity backlog counts    256    0.99        269           none
 integrity age               256    0.00        256           256 by its sweep
 ==========================  =====  ==========  ============  ===================
+
+The same survey with the first group of ports 0 to 7 in WF2Q+, four
+subscribers each (``make run-top_integ_scrub_survey_mixed.1``), found 0.94 and
+0.97 of the reads of heap levels 1 and 2 free (passes of 3 and 6 cycles) and
+0.74 of the DWRR reads free (3,206 cycles for the banks). Four children use only
+the first two heap levels, so the map, the free list and the deeper levels
+stayed idle, and a heap at its full 341 children was not surveyed.
 
 The queue table reads its three tables together in almost every cycle, so a
 wrapper scrub would need about 55,000 cycles at the share measured here, and
