@@ -107,7 +107,7 @@ because the walker may already be reading them. After the takeover the
 shadow list holds the list that ran before, not a copy of the new one.
 
 The walker decides on the boundary when it reaches it, which is up to the
-horizon ahead of the wire time. A base time less than ``GATE_HORIZON`` ahead
+horizon ahead of the time of day. A base time less than ``GATE_HORIZON`` ahead
 of the request can therefore miss a boundary that the walker has already
 passed and take over one cycle later, and ``TAKE_TIME`` gives the boundary
 actually used. A request with a length of 0 or above 256, or a cycle time
@@ -121,8 +121,8 @@ The walker visits the ports in turn, one port per cycle, in a round of
 ``max(NUM_PORTS + 1, 8)`` cycles (17 cycles, 40 ns at 425 MHz, in the full
 build). The slot after the last port belongs to table reads. A visit reads
 one entry and takes it through a five-stage pipeline, which finds the entry's
-start and end at the wire and then files it in the window slots. So the
-walker advances each list by at most one entry per round.
+start and end at the wire and then files it in the window slots. The walker
+therefore advances each list by at most one entry per round.
 
 A visit files its entry unless one of the two limits below holds it, in
 which case the next visit tries the same entry again.
@@ -131,7 +131,9 @@ which case the next visit tries the same entry again.
   waits. The horizon sets how far the walker runs ahead of time.
 * Window slots. Every class has two slots, the current or next window and
   the one after it. An entry that would open a third window for any class
-  waits until the first window of that class has closed.
+  waits until the first window of that class has closed. The slots are
+  checked one stage before the decision, so a slot freed in that cycle is
+  used at the next visit.
 
 The walker keeps ahead of the wire time as long as the entries, taken over
 any stretch of the horizon, last longer on average than one round. Entries
@@ -303,28 +305,65 @@ checks each port and class: the open mask exactly, every known close and
 next opening exactly, a close not yet known as never later than the model's,
 and each lead announcement. Random fit requests are checked to never admit a
 frame that crosses its close, and to match the model exactly when the window
-was known. The checker ``vhq_gate_chk`` holds the fit rule as concurrent
-SVA, and SymbiYosys proves the same rule on ``vhq_gate_fit`` with two ports
-(``make formal``, proof ``gate/fit_rule``, bounded to depth 10, which covers
-every request because the pipeline keeps no state beyond 6 cycles).
+was known. On a port that has stopped or runs a late list only the first of
+these holds, and the testbench checks only that a gate never opens outside a
+window of the list. The checker ``vhq_gate_chk`` holds the fit rule as
+concurrent SVA, and SymbiYosys proves the same rule on ``vhq_gate_fit`` with
+two ports by k-induction at depth 8 (``make formal``, proof
+``gate/fit_rule``, 84 s).
 
-The tests are listed below with their results (``make test ONLY=gate``).
+The tests are listed below with their results (``make test ONLY=gate`` and
+``make run-top_gate_swap_traffic.1``).
 
-=====================  ===================================================  ======
-Test                   Case                                                 Result
-=====================  ===================================================  ======
-``gate_walk``          random lists of 1 to 12 entries on four ports,       pass
-                       cut and stretched cycles, many cycles each
-``gate_swap``          three rounds of takeovers per port while the lists   pass
-                       run, refused shadow writes, running list readback
-``gate_fit_example``   the worked example at both rates and the exact edge  pass
-``gate_min_interval``  1 ns and 0 ns entries among 700 ns ones, and a list  pass
-                       of 256 entries of 1 ns that sets ``GATE_LATE``
-``gate_regs``          registers, strobes, unmapped words, refused          pass
-                       requests, table limits
-=====================  ===================================================  ======
+=========================  ===============================================  ======
+Test                       Case                                             Result
+=========================  ===============================================  ======
+``gate_walk``              random lists of 1 to 12 entries on four ports,   pass
+                           cut and stretched cycles, many cycles each
+``gate_swap``              three rounds of takeovers per port while the     pass
+                           lists run, refused shadow writes, running list
+                           readback
+``gate_fit_example``       the worked example at both rates and the exact   pass
+                           edge
+``gate_min_interval``      1 ns and 0 ns entries among 700 ns ones, and a   pass
+                           list of 256 entries of 1 ns that sets
+                           ``GATE_LATE``
+``gate_halt``              an uncorrectable row stops its port, a           pass
+                           corrected one does not, and a new list restarts
+                           the port
+``gate_far_base``          the time of day crossing 2^32 ns, a base time    pass
+                           2^33 ns ahead, a list taken only within the
+                           horizon
+``gate_regs``              registers, strobes, unmapped words, refused      pass
+                           requests, table limits
+``gate_top_regs``          registers and tables through the top level       pass
+``gate_absent``            the build without gates: every gate word         pass
+                           unmapped, tables 18 to 20 fail, nets idle
+``top_gate_swap_traffic``  four ports take lists and replace them at base   pass
+                           times under traffic, no frame is lost or sent
+                           twice, and the open mask follows the new lists
+=========================  ===============================================  ======
 
-The build without gates (``GATES_EN`` = 0) is covered by ``make lint`` and
-``make elab``, which read it without the unit. No top-level gate test and no
-test of a corrected or uncorrectable list row has been run, and the unit has
-not been synthesized on its own.
+The top-level test does not send traffic through the gates, because the port
+stage does not take them yet. The mutant rows of the unit are caught by
+``gate_walk`` (the walker reading only idle ports) and ``gate_far_base`` (the
+low half of the horizon compare).
+
+The unit was synthesized alone at full size with ``make synth-unit
+UNIT=vhq_gate FLIST=rtl/vhq_gate.f``, with the results below. The lists sit
+in register-file macros, which are not counted in the area.
+
+=====================  ==============================================
+Figure                 Value
+=====================  ==============================================
+Clock period           2,353 ps
+Slack, estimate        +13.5 ps
+Slack, netlist         -13.6 ps, on the sum of ``tod_ns`` and the lead
+                       that ends the lead window
+Cells                  161,664
+Registers              35,218
+Area                   44,449 µm²
+=====================  ==============================================
+
+The netlist path is a 32-bit add from a register of high fan-out, which
+synthesis built as a ripple adder. It has not been placed and routed.
