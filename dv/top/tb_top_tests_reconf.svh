@@ -846,6 +846,237 @@ task automatic test_mode_guard();
 endtask
 
 // -----------------------------------------------------------------------------
+// Automatic mode and the heap size guard
+// -----------------------------------------------------------------------------
+
+localparam int ROLE_OFF = 0;
+localparam int ROLE_STEADY = 1;
+localparam int ROLE_TOGGLE = 2;
+localparam int HEAP_ENTRIES_FULL = 341;
+
+// Role of each subscriber of the group under test, and what the binding
+// monitor last read
+int          auto_role   [SUBS_MAX];
+bit          auto_run;
+logic [31:0] auto_binding;
+longint      auto_moves;
+longint      auto_guarded;
+int          auto_active_min;
+int          auto_active_max;
+int          auto_heap_overfull;
+
+// A steady subscriber keeps three frames of class 2. A toggling one gets a
+// single frame now and then, so it is active about half the time.
+task automatic auto_traffic(input int subs);
+  while (auto_run) begin
+    @(posedge clk);
+    if (u_qm.waiting() > 8) continue;
+    for (int s = 0; s < subs; s++) begin
+      int queue;
+      queue = s * CLASSES + 2;
+      if (auto_role[s] == ROLE_STEADY && u_qm.held(queue) + count_waiting(queue) < 3)
+        u_qm.store(queue, draw_length(64, 200));
+      else if (auto_role[s] == ROLE_TOGGLE && u_qm.held(queue) + count_waiting(queue) == 0 &&
+               $urandom_range(1499) == 0)
+        u_qm.store(queue, draw_length(64, 200));
+    end
+  end
+endtask
+
+// The only register user while traffic runs: samples the binding row of the
+// group and the move counts every few hundred cycles. A migrating group may
+// count more children than its heap holds, because new ones join DWRR.
+task automatic auto_monitor(input int group);
+  logic [31:0] moves;
+  logic [31:0] refused;
+  while (auto_run) begin
+    int active;
+    read_binding(group, auto_binding);
+    reg_read(MODE_REG_MOVES, moves);
+    reg_read(MODE_REG_REFUSED, refused);
+    auto_moves   = longint'(moves[15:0]) + longint'(moves[31:16]);
+    auto_guarded = longint'(refused[31:16]);
+    active       = int'(auto_binding[21:10]);
+    if (active < auto_active_min) auto_active_min = active;
+    if (active > auto_active_max) auto_active_max = active;
+    if (auto_binding[0] && !auto_binding[9] && active > HEAP_ENTRIES_FULL) auto_heap_overfull++;
+    repeat (300) @(posedge clk);
+  end
+endtask
+
+function automatic void auto_roles(input int first, input int last, input int role);
+  for (int s = first; s <= last; s++) auto_role[s] = role;
+endfunction
+
+function automatic void auto_window_start();
+  auto_active_min = 1 << 30;
+  auto_active_max = -1;
+endfunction
+
+// Runs one phase and gives the moves made in it
+task automatic auto_phase(input string name, input longint cycles, output longint moves);
+  longint moves_before;
+  moves_before = auto_moves;
+  auto_window_start();
+  repeat (cycles) @(posedge clk);
+  repeat (400) @(posedge clk);
+  moves = auto_moves - moves_before;
+  $display("PHASE %0s %0s: %0d moves, active %0d to %0d, binding 0x%06h", test_name, name, moves,
+           auto_active_min, auto_active_max, auto_binding);
+endtask
+
+// Group 0 in automatic mode with LOW 16 and HIGH 48, 60 subscribers and group
+// 1 beside it on port 0. The active count is held above HIGH, then made to
+// wander around HIGH in DWRR, around LOW, and around HIGH again. The group
+// may move only once when it first falls to LOW and once when it first rises
+// above HIGH, never while its count wanders afterwards.
+task automatic test_auto_mode_hysteresis();
+  int          subs[$];
+  longint      moves;
+  longint      moves_before;
+  logic [31:0] value;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 320);
+  cfg_sub_range(0, 60, 0, 512, 0, 256 * 64);
+  cfg_group(1, 1280);
+  cfg_sub_range(60, 4, 1, 512, 0, 1024);
+  commit();
+  reg_write(MODE_REG_THRESHOLD, (32'd48 << 16) | 32'd16);
+  reg_read(MODE_REG_THRESHOLD, value);
+  if (value != ((32'd48 << 16) | 32'd16)) tb_fail($sformatf("MODE_THRESHOLD reads 0x%08h", value));
+  keep_decisions = 1'b1;
+  ref_model.group_unchecked[0] = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 200;
+  foreach (auto_role[s]) auto_role[s] = ROLE_OFF;
+  auto_roles(0, 63, ROLE_STEADY);
+  for (int s = 0; s < 64; s++) subs.push_back(s);
+  load_frames(subs, 8'h04, 3, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+
+  // automatic mode with 60 active children stays in DWRR
+  cfg_group_mode(0, 320, MODE_AUTO);
+  commit();
+  sched_enable(1'b1);
+  auto_run = 1'b1;
+  auto_moves = 0;
+  fork
+    auto_traffic(64);
+    auto_monitor(0);
+    begin
+      auto_phase("above_high", 20000, moves);
+      if (moves != 0 || auto_binding[0])
+        tb_fail($sformatf("the group moved %0d times with 60 active children", moves));
+
+      // around HIGH in DWRR: inside the hysteresis band
+      auto_roles(50, 59, ROLE_OFF);
+      auto_roles(46, 49, ROLE_TOGGLE);
+      auto_phase("around_high_in_dwrr", 30000, moves);
+      if (moves != 0 || auto_binding[0])
+        tb_fail($sformatf("the group moved %0d times between LOW and HIGH", moves));
+
+      // around LOW: one move to a heap engine
+      auto_roles(14, 49, ROLE_OFF);
+      auto_roles(14, 17, ROLE_TOGGLE);
+      auto_phase("around_low", 40000, moves);
+      measure("moves_around_low", real'(moves), "moves", "1");
+      if (moves != 1 || !auto_binding[0])
+        tb_fail($sformatf("the group moved %0d times around LOW and ends with binding 0x%06h",
+                          moves, auto_binding));
+      if (auto_active_min > 16 || auto_active_max <= 16)
+        tb_fail($sformatf("the active count ran %0d to %0d, not around LOW", auto_active_min,
+                          auto_active_max));
+
+      // above HIGH once, then around it: one move back to DWRR
+      moves_before = auto_moves;
+      auto_roles(0, 49, ROLE_STEADY);
+      repeat (4000) @(posedge clk);
+      auto_roles(46, 49, ROLE_TOGGLE);
+      auto_phase("around_high", 40000, moves);
+      moves = auto_moves - moves_before;
+      measure("moves_around_high", real'(moves), "moves", "1");
+      if (moves != 1 || auto_binding[0])
+        tb_fail($sformatf("the group moved %0d times around HIGH and ends with binding 0x%06h",
+                          moves, auto_binding));
+      if (auto_active_min > 48 || auto_active_max <= 48)
+        tb_fail($sformatf("the active count ran %0d to %0d, not around HIGH", auto_active_min,
+                          auto_active_max));
+      auto_run = 1'b0;
+    end
+  join
+  wait_drain(400000);
+endtask
+
+// Group 0 in WF2Q+ mode with 400 subscribers. With 300 active it stays on its
+// heap engine. When the other 100 become active it must move to DWRR before
+// its heap passes 341 children, and once its count falls to LOW (64) it must
+// return to a heap engine. Nothing may be lost or sent twice throughout.
+task automatic test_heap_grow_past_341();
+  int     subs[$];
+  longint moves;
+  longint guarded;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 320, 1'b1);
+  cfg_sub_range(0, 400, 0, 512, 0, 256 * 400);
+  cfg_group(1, 1280);
+  cfg_sub_range(400, 4, 1, 512, 0, 1024);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.group_unchecked[0] = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 200;
+  foreach (auto_role[s]) auto_role[s] = ROLE_OFF;
+  auto_roles(0, 299, ROLE_STEADY);
+  auto_roles(400, 403, ROLE_STEADY);
+  sched_enable(1'b1);
+  auto_run = 1'b1;
+  auto_moves = 0;
+  auto_heap_overfull = 0;
+  fork
+    auto_traffic(404);
+    auto_monitor(0);
+    begin
+      auto_phase("300_active", 20000, moves);
+      if (!auto_binding[0] || auto_active_max < 250)
+        tb_fail($sformatf("with 300 active children the binding row reads 0x%06h", auto_binding));
+      guarded = auto_guarded;
+
+      // 400 active: moved to DWRR first
+      auto_roles(300, 399, ROLE_STEADY);
+      auto_phase("400_active", 40000, moves);
+      measure("guard_moves", real'(auto_guarded - guarded), "moves", "1");
+      measure("heap_samples_past_341", real'(auto_heap_overfull), "samples", "0");
+      if (auto_guarded - guarded != 1 || auto_binding[0] || !auto_binding[8])
+        tb_fail($sformatf(
+                "after growing to 400 children GUARDED rose by %0d and the binding row reads 0x%06h",
+                auto_guarded - guarded,
+                auto_binding
+                ));
+      if (auto_heap_overfull != 0)
+        tb_fail($sformatf("%0d samples saw the heap engine hold more than 341 children",
+                          auto_heap_overfull));
+      if (auto_active_max <= HEAP_ENTRIES_FULL)
+        tb_fail($sformatf("the active count reached only %0d", auto_active_max));
+
+      // down to 40: back to a heap engine
+      auto_roles(40, 399, ROLE_OFF);
+      auto_phase("40_active", 60000, moves);
+      measure("moves_back_to_heap", real'(moves), "moves", "1");
+      if (moves != 1 || !auto_binding[0])
+        tb_fail($sformatf("with 40 children the group moved %0d times and reads 0x%06h", moves,
+                          auto_binding));
+      auto_run = 1'b0;
+    end
+  join
+  wait_drain(400000);
+endtask
+
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -858,6 +1089,8 @@ task automatic run_test_reconf(input string name, output bit found);
     "mode_guard":     test_mode_guard();
     "uc5_mode_switch":   test_uc5_mode_switch();
     "uc5_weights_rates": test_uc5_weights_rates();
+    "auto_mode_hysteresis": test_auto_mode_hysteresis();
+    "heap_grow_past_341": test_heap_grow_past_341();
     default: found = 1'b0;
   endcase
 endtask

@@ -38,3 +38,15 @@ top_mode_guard_F                    := $(TOP_TB_F)
 top_mode_guard_TOP                  := $(TOP_TB_TOP)
 top_mode_guard_SEEDS                := 1
 top_mode_guard_ARGS                 := +test=mode_guard +outdir=$(BUILD)/top/top_mode_guard
+
+TESTS += top_auto_mode_hysteresis
+top_auto_mode_hysteresis_F          := $(TOP_TB_F)
+top_auto_mode_hysteresis_TOP        := $(TOP_TB_TOP)
+top_auto_mode_hysteresis_SEEDS      := 1
+top_auto_mode_hysteresis_ARGS       := +test=auto_mode_hysteresis +outdir=$(BUILD)/top/top_auto_mode_hysteresis
+
+TESTS += top_heap_grow_past_341
+top_heap_grow_past_341_F            := $(TOP_TB_F)
+top_heap_grow_past_341_TOP          := $(TOP_TB_TOP)
+top_heap_grow_past_341_SEEDS        := 1
+top_heap_grow_past_341_ARGS         := +test=heap_grow_past_341 +outdir=$(BUILD)/top/top_heap_grow_past_341
