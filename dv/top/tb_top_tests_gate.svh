@@ -8,6 +8,7 @@ task automatic run_test_gate(input string name, output bit found);
   case (name)
     "uc3_gate_fit":  test_uc3_gate_fit();
     "uc3_six_ports": test_uc3_six_ports();
+    "gate_swap_traffic": test_gate_swap_traffic();
     default: found = 1'b0;
   endcase
 endtask
@@ -325,4 +326,153 @@ task automatic test_uc3_six_ports();
   end
   uc3_check_fit(0, base_ns, checked);
   measure("gated_frames_checked", real'(checked), "frames", "> 0");
+endtask
+
+// -----------------------------------------------------------------------------
+// Use case 5: lists replaced at base times under traffic
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] GATE_REG_HORIZON = 16'h0244;
+localparam logic [15:0] GATE_REG_BANK = 16'h0250;
+localparam logic [15:0] GATE_REG_OPEN = 16'h0260;
+localparam int GATE_IRQ_SWITCH_BIT = 10;
+
+typedef struct {
+  byte    gates[$];
+  longint interval[$];
+  longint cycle_time;
+} gate_list_t;
+
+task automatic gate_load(input int port, input gate_list_t list, input longint base);
+  logic [IND_DATA_W-1:0] row;
+  foreach (list.gates[entry]) begin
+    row = IND_DATA_W'({32'(list.interval[entry]), list.gates[entry]});
+    table_write(TBL_GATE_LIST, port * 256 + entry, row, UC3_GATE_ROW_BITS);
+  end
+  row = IND_DATA_W'({9'(list.gates.size()), 32'(list.cycle_time), 64'(base)});
+  table_write(TBL_GATE_PORT, port, row, UC3_PORT_ROW_BITS);
+endtask
+
+task automatic gate_take_time(input int port, output longint take);
+  logic [IND_DATA_W-1:0] row;
+  table_access(TBL_GATE_PORT, port, '0, 8, 1'b0, row);
+  take = longint'(row[191:128]);
+endtask
+
+// Gate states of a list at time t, for a list that took over at take
+function automatic byte gate_states_at(input gate_list_t list, input longint take,
+                                       input longint t, output bit near_edge);
+  longint offset;
+  longint start;
+  byte    states;
+  offset    = (t - take) % list.cycle_time;
+  start     = 0;
+  states    = 0;
+  near_edge = (list.cycle_time - offset < 20);
+  foreach (list.gates[entry]) begin
+    longint stop;
+    stop = (entry == list.gates.size() - 1) ? list.cycle_time : start + list.interval[entry];
+    if (offset >= start && offset < stop) states = list.gates[entry];
+    if (offset >= start && offset - start < 20) near_edge = 1'b1;
+    start = stop;
+  end
+  return states;
+endfunction
+
+// The port stage does not take the gates yet, so traffic runs as without
+// them while the lists start and are replaced.
+task automatic test_gate_swap_traffic();
+  int          subs [$];
+  gate_list_t  first;
+  gate_list_t  second;
+  longint      base [4];
+  longint      take [4];
+  longint      read_take;
+  longint      last_take;
+  logic [31:0] value;
+  int          samples;
+
+  start_block();
+  if (!u_dut.GATES_EN) tb_fail("the build has no gate unit");
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1, 2, 3}, RATE_10G, 4000);
+  spread_subs('{0, 1, 2, 3}, 1, 2, 10000, subs);
+  commit();
+  sched_enable(1'b1);
+  ref_model.dwrr_check_en = 1'b1;
+  fast_responses();
+  reg_write(GATE_REG_HORIZON, 32'd20000);
+
+  first.gates      = '{8'hFF, 8'h0F, 8'hF0};
+  first.interval   = '{2000, 1500, 1000};
+  first.cycle_time = 4500;
+  second.gates     = '{8'h01, 8'hFE};
+  second.interval  = '{700, 900};
+  second.cycle_time = 1600;
+
+  for (int port = 0; port < 4; port++) begin
+    base[port] = longint'(tod_ns) + 40_000 + port * 100;
+    gate_load(port, first, base[port]);
+  end
+  reg_write(UC3_REG_GATE_CHANGE, 32'hF);
+  load_frames(subs, 8'hFF, 6, 64, 1518);
+  while (longint'(tod_ns) < base[3] + 10_000) @(posedge clk);
+  reg_read(UC3_REG_GATE_ACTIVE, value);
+  if (value[3:0] != 4'hF) tb_fail($sformatf("GATE_ACTIVE reads 0x%08h", value));
+  reg_read(REG_IRQ_STATUS, value);
+  if (!value[GATE_IRQ_SWITCH_BIT]) tb_fail("no GATE_SWITCH after the first lists");
+  reg_write(REG_IRQ_STATUS, 32'(1) << GATE_IRQ_SWITCH_BIT);
+
+  // every list replaced while it runs and traffic flows
+  last_take = 0;
+  for (int port = 0; port < 4; port++) begin
+    longint new_base;
+    new_base = longint'(tod_ns) + 30_000 + port * 333;
+    gate_load(port, second, new_base);
+    take[port] = base[port] +
+        ((new_base - base[port] + first.cycle_time - 1) / first.cycle_time) * first.cycle_time;
+    if (take[port] > last_take) last_take = take[port];
+  end
+  reg_write(UC3_REG_GATE_CHANGE, 32'hF);
+  reg_read(UC3_REG_GATE_PENDING, value);
+  if (value[3:0] != 4'hF) tb_fail($sformatf("GATE_PENDING reads 0x%08h", value));
+  load_frames(subs, 8'hFF, 6, 64, 1518);
+  while (longint'(tod_ns) < last_take + 5_000) @(posedge clk);
+
+  for (int port = 0; port < 4; port++) begin
+    gate_take_time(port, read_take);
+    if (read_take != take[port])
+      tb_fail($sformatf("port %0d took over at %0d, expected %0d", port, read_take, take[port]));
+  end
+  reg_read(UC3_REG_GATE_PENDING, value);
+  if (value[3:0] != 0) tb_fail($sformatf("GATE_PENDING reads 0x%08h after the takeover", value));
+  reg_read(GATE_REG_BANK, value);
+  if (value[3:0] != 0) tb_fail($sformatf("GATE_BANK reads 0x%08h after two lists", value));
+  reg_read(REG_IRQ_STATUS, value);
+  if (!value[GATE_IRQ_SWITCH_BIT]) tb_fail("no GATE_SWITCH after the replacement");
+
+  // the open mask follows the new lists, read while no port changes state
+  samples = 0;
+  repeat (300) begin
+    longint before_ns;
+    longint after_ns;
+    before_ns = longint'(tod_ns) - 20;
+    reg_read(GATE_REG_OPEN, value);
+    after_ns = longint'(tod_ns);
+    for (int port = 0; port < 4; port++) begin
+      bit  near_edge;
+      byte states;
+      byte states_after;
+      states       = gate_states_at(second, take[port], before_ns, near_edge);
+      states_after = gate_states_at(second, take[port], after_ns, near_edge);
+      if (states == states_after && after_ns - before_ns < 700) begin
+        samples++;
+        if (value[8*port+:8] != states)
+          tb_fail($sformatf("port %0d gates 0x%02h between %0d and %0d, list gives 0x%02h", port,
+                            value[8*port+:8], before_ns, after_ns, states));
+      end
+    end
+  end
+  if (samples == 0) tb_fail("no gate sample away from an edge");
+  wait_drain(400000);
 endtask

@@ -3,6 +3,12 @@
 # Top-level tests of the time-aware gates
 # =============================================================================
 
+TESTS += top_gate_swap_traffic
+top_gate_swap_traffic_F    := $(TOP_TB_F)
+top_gate_swap_traffic_TOP  := $(TOP_TB_TOP)
+top_gate_swap_traffic_SEEDS := 1
+top_gate_swap_traffic_ARGS := +test=gate_swap_traffic +outdir=$(BUILD)/top/top_gate_swap_traffic
+
 TESTS += top_uc3_gate_fit
 top_uc3_gate_fit_F      := $(TOP_TB_F)
 top_uc3_gate_fit_TOP    := $(TOP_TB_TOP)
