@@ -334,6 +334,8 @@ Test                       Case                                             Resu
 ``gate_far_base``          the time of day crossing 2^32 ns, a base time    pass
                            2^33 ns ahead, a list taken only within the
                            horizon
+``gate_reset``             reset while lists run and fits are asked, an     pass
+                           access in the first cycle after it, new lists
 ``gate_regs``              registers, strobes, unmapped words, refused      pass
                            requests, table limits
 ``gate_top_regs``          registers and tables through the top level       pass

@@ -835,6 +835,58 @@ module tb_gate;
     if (gate_port_open[0] != '1) fail("a port waiting for a far base time has a closed gate");
   endtask
 
+  // Reset while lists run and fit requests flow, an access in the first cycle
+  // after it, and new lists after it
+  task automatic test_reset();
+    list_t           list;
+    longint          take;
+    longint          last_take;
+    logic [31:0]     data;
+    ind_rsp_t        answer;
+    logic [IND_DATA_W-1:0] row;
+
+    last_take = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      list = make_list($urandom_range(8, 1), 200, 1500);
+      schedule(port, list, now_ns() + horizon_ns + 1000, take);
+      if (take > last_take) last_take = take;
+    end
+    check_on   = 1'b1;
+    fit_random = 1'b1;
+    wait_until(last_take + 20_000);
+
+    check_on   = 1'b0;
+    fit_random = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    fit_asked.delete();
+    rst_n = 1'b1;
+    reg_read(GREG_HORIZON, data);
+    if (data != 32'(HORIZON_RESET)) fail($sformatf("GATE_HORIZON reads 0x%08h after reset", data));
+    reg_read(GREG_ACTIVE, data);
+    if (data != 0) fail("a list runs after reset");
+    if (gate_port_open != '1 || gate_port_gated != '0) fail("gates not open after reset");
+    ind_access(TBL_GATE_PORT, 1, 1'b0, '0, answer);
+    if (answer.error || answer.data != '0) fail("port row not cleared by reset");
+    while (!gate_init_done) @(negedge clk);
+
+    model = new(NUM_PORTS);
+    reg_write(GREG_HORIZON, 32'(horizon_ns));
+    reg_write(GREG_LEAD, 32'(lead_ns));
+    last_take = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      list = make_list($urandom_range(8, 1), 200, 1500);
+      schedule(port, list, now_ns() + horizon_ns + 1000, take);
+      if (take > last_take) last_take = take;
+    end
+    check_on   = 1'b1;
+    fit_random = 1'b1;
+    wait_until(last_take + 40_000);
+    port_read(0, row);
+    if (row[243:242] != 2'd1) fail("port 0 not running after the new list");
+  endtask
+
   // ---------------------------------------------------------------------------
   // RAM backdoor
   // ---------------------------------------------------------------------------
@@ -895,6 +947,7 @@ module tb_gate;
       "regs":         test_regs();
       "halt":         test_halt();
       "far_base":     test_far_base();
+      "reset":        test_reset();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -63,3 +63,9 @@ gate_far_base_F     := $(GATE_TB_F)
 gate_far_base_TOP   := $(GATE_TB_TOP)
 gate_far_base_SEEDS := 1
 gate_far_base_ARGS  := +test=far_base
+
+TESTS += gate_reset
+gate_reset_F     := $(GATE_TB_F)
+gate_reset_TOP   := $(GATE_TB_TOP)
+gate_reset_SEEDS := 1 2
+gate_reset_ARGS  := +test=reset
