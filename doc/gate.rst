@@ -155,8 +155,9 @@ soon as the walker files its first entry. Its close time is known once the
 walker has filed the entry that closes the class. Until then the slot holds
 the end of the last filed entry, which is earlier than the real close.
 
-The outputs are registered and follow ``tod_ns`` three cycles late. For each
-port and class they are formed as follows.
+The outputs are registered, and those of a clock edge reflect ``tod_ns`` as
+sampled two edges before. For each port and class they are formed as
+follows.
 
 ========================  ==================================================
 Output                    Value
