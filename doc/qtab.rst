@@ -191,8 +191,8 @@ Field             Served record
 ``inflight``      dequeues of the queue in flight, counted by the tracker in
                   the cycle of the push, the decision's own included
 ``ahead[i]``      head-cache slot of frame ``head_seq + 1 + i``, with the
-                  length as the slot holds it (not clamped), valid when the
-                  queue holds that frame and its slot is filled
+                  length clamped as for the head, valid when the queue holds
+                  that frame and its slot is filled
 ================  ============================================================
 
 The slots behind the head come from the row that the view reads, with the

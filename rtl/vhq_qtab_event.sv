@@ -315,7 +315,7 @@ module vhq_qtab_event
       assign slot = view_row[{CLASS_W'(cls), view_slot_q[cls]+SLOT_W'(frame+1)}];
       assign view_ahead[cls].ahead[frame] = '{
               valid: view_frames_q[cls][frame] && slot.valid,
-              length: slot.length
+              length: clamp_length(slot.length)
           };
     end
   end

@@ -476,6 +476,8 @@ module tb_qtab;
   task automatic check_ahead(input int unsigned queue, input queue_ahead_t ahead,
                              input string where);
     int unsigned frame;
+    int unsigned want;
+    int unsigned want_reconcile;
     if (ahead.head_seq != SLOT_W'(decided[queue])) begin
       fail($sformatf(
            "%s: queue %0d head frame %0d mod 4, model %0d",
@@ -496,15 +498,20 @@ module tb_qtab;
       if (frame >= enqueued[queue]) begin
         fail($sformatf("%s: queue %0d gives frame %0d of %0d", where, queue, frame, enqueued[queue]
              ));
-      end else if (!((ahead.ahead[i].length == LEN_W'(frame_length[queue][frame])) ||
-                     (frame_reconcile[queue][frame] && (ahead.ahead[i].length == reconcile_length)))) begin
+        continue;
+      end
+      want = clamp(frame_length[queue][frame]);
+      want_reconcile = clamp(reconcile_length);
+      if (!((ahead.ahead[i].length == LEN_W'(want)) ||
+            (frame_reconcile[queue][frame] && (ahead.ahead[i].length == LEN_W'(want_reconcile)))))
+      begin
         fail($sformatf(
              "%s: queue %0d frame %0d length %0d, model %0d",
              where,
              queue,
              frame,
              ahead.ahead[i].length,
-             frame_length[queue][frame]
+             want
              ));
       end
     end
