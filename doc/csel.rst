@@ -196,22 +196,33 @@ served head as the next head of the class when all of the following hold:
 
 A record that proceeds is applied as a served record whose view holds that
 frame for its class, and its view later only refreshes the look-ahead. Any
-other record parks in one of four slots and keeps its output-queue entry.
-``port_csel_serve_ready`` is low while the parked records and the record in
-stage 1 fill the four slots. A parked record is completed by its own view,
-which enters the pipeline as the served record of the queue table does
-today. A record that parked because an earlier view of its group was owed
-reads the look-ahead again once that view is in, unless its own view comes
-first. The record is taken in cycle s0 and its head leaves five cycles later
-when it proceeds, as for any served record.
+other record parks in one of four slots and keeps its output-queue entry. A
+parked record is completed by its own view, which enters the pipeline as a
+served record of the queue table would. A record that parked because an
+earlier view of its group was owed reads the look-ahead again once that view
+is in, unless its own view comes first. A record enters stage 0 in cycle s0
+and its head leaves five cycles later when it proceeds, as for any served
+record.
 
-Each group counts the loop records taken whose view has not been taken (two
-bits a group). Views of one group arrive in decision order, so the view of
-a parked record is found by counting. A view of a group whose loop record
-waits at ``port_csel_serve`` or is in stage 1 waits, because that record may
-still park. A ``SUB_EV_SERVED`` record on ``qtab_csel_event`` for a group
-that owes no view is a served record with its own view, as the queue table
-sends them while the port stage does not drive ``port_csel_serve``.
+Loop records are taken into an input buffer of four records, and
+``port_csel_serve_ready`` is low only while the buffer is full (and before
+the class rows are cleared). The oldest record enters stage 0 when its
+subscriber is clear, an output-queue entry is free and a parking slot is
+free, and an empty buffer hands the offered record straight to stage 0. A
+subscriber hazard or full parking slots therefore hold the buffer, not the
+port's decision register, and the views that wait for a held record do not
+hold the queue table's commands.
+
+Each group counts the loop records that have entered stage 0 and whose view
+has not been taken (two bits a group). Views of one group arrive in decision
+order, so the view of a parked record is found by counting. A view waits
+while a loop record of its group is in stage 1, where it may still park,
+and while a record of its group is about to enter stage 0. A view of a
+group that owes no view while a record of the group is buffered is the view
+of that record, and it waits until the record has entered. A
+``SUB_EV_SERVED`` record for a group that owes no view and has none
+buffered is a served record with its own view, which is how the queue
+table's records are taken when ``port_csel_serve`` is not driven.
 
 The table below gives the order in which a cycle is granted. A decision-lane
 cycle alternates served records and reselects when both wait.
@@ -306,10 +317,14 @@ Each source waits for its own lane. In the decision lane, served records and
 reselects alternate when both are waiting. In the event lane, activations,
 table accesses and restores are served in turn after the one granted last.
 The row is written in stage 5, and a read of the same row in that cycle
-returns the old data. A record whose subscriber is in stages 1 to 5 therefore
-stalls until the write has landed (no bypass). The group lock keeps served
-records and reselects of one subscriber apart, so the stall is seen only when
-an activation or a restore meets another record of its own subscriber.
+returns the old data. Stage 1 therefore takes the row from the stage-5 write
+when it is the same subscriber, and from the write of the cycle before when
+the record read the RAM in that cycle. A record whose subscriber is in stages
+1 to 3 stalls, so two records of one subscriber enter at least four cycles
+apart. An indirect table access stalls while its row is anywhere in stages 1
+to 5 and is never forwarded to. The group lock keeps served records and
+reselects of one subscriber apart, so the stall is seen only when an
+activation or a restore meets another record of its own subscriber.
 
 Output records pass through an 8-entry queue that is bypassed when empty. A
 record that can produce a head reserves an entry when it is taken, and the
@@ -325,7 +340,6 @@ Figure                                         Value
 record taken to ``csel_dwrr_head_valid``       5 cycles
 records taken, both lanes busy                 1 per cycle
 records taken per lane                         1 per 2 cycles
-stall of a record behind its own subscriber    up to 5 cycles
 =============================================  ===========
 
 The row leaves the RAM early in stage 1, so the work that needs only the

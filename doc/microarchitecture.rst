@@ -483,20 +483,27 @@ of a decision never reaches the class selector before its served record.
 
 The class selector takes ``port_csel_serve`` into an input buffer of four
 records in the cycle it is offered, and ``port_csel_serve_ready`` is low only
-while the buffer is full. A record leaves the buffer
-ahead of reselects, in a decision-lane cycle or in an event-lane cycle that no
-event operation claims, once no operation of its subscriber is in the
-pipeline, and an empty buffer passes a record straight to stage 0. The
+while the buffer is full. A record leaves the buffer in a decision-lane cycle,
+taking turns with reselects when both wait, or in an event-lane cycle that no
+event operation claims. It leaves once no operation of its subscriber is in
+stages 1 to 3, and an empty buffer passes a record straight to stage 0. The
 buffer keeps a subscriber hazard and full parking slots off the port's
 decision register. Held there, they would hold every later decision, and the
 views that wait for the held record would hold the queue table's commands
 through the class selector's FIFO.
 
+Stage 1 takes the class row from the row write of stage 5, or from the write
+of the cycle before, when that write is of its own subscriber. Two records of
+one subscriber therefore enter stage 0 four cycles apart instead of six,
+which shortens the wait of an activation behind a record of its own
+subscriber.
+
 The class selector takes a view from ``qtab_csel_event`` in any cycle, without
-the class-row pipeline. A view of a group whose served record is still in the
-buffer or in stage 1 waits until the record has proceeded or parked, so
-``qtab_csel_event_ready`` is low only then and while an activation at the head
-of the stream waits for its event lane. It keeps three new tables:
+the class-row pipeline. A view waits while a served record of its group is in
+stage 1 or about to enter stage 0, and the view of a buffered record waits
+until that record has entered. ``qtab_csel_event_ready`` is low only then and
+while an activation at the head of the stream waits for its event lane. It
+keeps three new tables:
 
 * the look-ahead RAM, one row per subscriber holding the ``queue_ahead_t`` of
   all eight classes from its last view, written by every view without a read
@@ -504,9 +511,9 @@ of the stream waits for its event lane. It keeps three new tables:
 * in the class row, the ``head_seq`` of every announced class (16 bits),
   set by an activation and advanced by one with every served record of the
   class;
-* per group, the number of served records taken whose view has not been
-  taken (two bits a group, in flops). The port makes sure that a record is
-  taken no later than its view.
+* per group, the number of served records that have entered stage 0 and
+  whose view has not been taken (two bits a group, in flops). The port makes
+  sure that a record is taken no later than its view.
 
 A served record reads the class row and the look-ahead row in the same cycle.
 It may use the look-ahead only when the views of all earlier decisions of its

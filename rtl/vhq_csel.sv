@@ -60,6 +60,9 @@ module vhq_csel
   localparam int unsigned OUTQ_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(OUTQ_DEPTH + 1);
   localparam int unsigned HAZARD_STAGES = 5;
+  localparam int unsigned FORWARD_STAGES = 2;
+  localparam int unsigned SERVE_SLOTS = 4;
+  localparam int unsigned SERVE_COUNT_W = $clog2(SERVE_SLOTS + 1);
 
   typedef enum logic [1:0] {
     SOURCE_ACTIVATE = 2'd0,
@@ -105,6 +108,18 @@ module vhq_csel
   logic                                         valid_s0;
   op_t                                          op_s0;
 
+  // serve input buffer
+  logic          [  SERVE_SLOTS-1:0]            serve_held_q;
+  decide_t       [  SERVE_SLOTS-1:0]            serve_slot_q;
+  logic          [  SERVE_SLOTS-1:0]            serve_held_next;
+  decide_t       [  SERVE_SLOTS-1:0]            serve_slot_next;
+  logic          [SERVE_COUNT_W-1:0]            serve_count;
+  logic                                         serve_valid;
+  decide_t                                      serve_head;
+  logic                                         serve_push;
+  logic                                         serve_pop;
+  logic                                         view_buffered;
+
   // head-choice loop
   logic                                         serve_writing;
   logic                                         retry_writing;
@@ -148,6 +163,16 @@ module vhq_csel
   logic          [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q;
   logic          [     CREDIT_W-1:0]            credit_used_q;
   logic                                         credit_take;
+
+  // row forwarding into stage 1
+  logic                                         written_q;
+  logic          [        SUB_W-1:0]            written_sub_q;
+  class_row_t                                   written_row_q;
+  logic                                         forward_s5;
+  logic                                         forward_written;
+  class_row_t                                   row_s1;
+  logic                                         corrected_s1;
+  logic                                         uncorrectable_s1;
 
   // stages 1 and 2
   logic                                         valid_s1;
@@ -261,8 +286,8 @@ module vhq_csel
       .defer_rd_sub          (defer_rd_sub),
       .defer_rd_look         (defer_rd_look),
       .loop_take             (grant_serve),
-      .loop_take_group       (port_csel_serve.group),
-      .loop_query_group      (port_csel_serve.group),
+      .loop_take_group       (serve_head.group),
+      .loop_query_group      (serve_head.group),
       .loop_query_owed       (serve_owed),
       .view_take             (view_taken),
       .view_take_group       (qtab_csel_event.decide.group),
@@ -273,14 +298,14 @@ module vhq_csel
       .view_take_sub         (qtab_csel_event.decide.sub),
       .view_take_ahead       (qtab_csel_ahead),
       .look_read             (grant_serve || grant_retry),
-      .look_read_sub         (grant_retry ? retry_decide.sub : port_csel_serve.sub),
-      .serve_sub             (port_csel_serve.sub),
+      .look_read_sub         (grant_retry ? retry_decide.sub : serve_head.sub),
+      .serve_sub             (serve_head.sub),
       .serve_writing         (serve_writing),
       .retry_writing         (retry_writing),
       .loop_s1               (valid_s1 && op_s1.loop),
       .loop_decide_s1        (op_s1.decide),
       .loop_behind_s1        (op_s1.behind),
-      .loop_head_seq_s1      (ram_rd_data.head_seq[op_s1.decide.cls]),
+      .loop_head_seq_s1      (row_s1.head_seq[op_s1.decide.cls]),
       .park_s1               (park_s1),
       .look_length_s1        (look_length_s1),
       .park_full             (park_full),
@@ -290,12 +315,77 @@ module vhq_csel
   );
 
   // ---------------------------------------------------------------------------
+  // Serve input buffer
+  // ---------------------------------------------------------------------------
+
+  // The port's decision register is freed whenever a slot is free, so a
+  // subscriber hazard or full parking slots stall this buffer and not every
+  // later decision. An empty buffer hands the offered record straight to
+  // stage 0. Slot 0 is the oldest record.
+  always_comb begin
+    serve_count = '0;
+    for (int slot = 0; slot < SERVE_SLOTS; slot++) begin
+      serve_count += SERVE_COUNT_W'(serve_held_q[slot]);
+    end
+  end
+
+  assign port_csel_serve_ready = init_done && !serve_held_q[SERVE_SLOTS-1];
+  assign serve_valid = serve_held_q[0] || port_csel_serve_valid;
+  assign serve_head = serve_held_q[0] ? serve_slot_q[0] : port_csel_serve;
+  assign serve_pop = grant_serve && serve_held_q[0];
+  assign serve_push = port_csel_serve_valid && port_csel_serve_ready &&
+      !(grant_serve && !serve_held_q[0]);
+
+  always_comb begin
+    serve_held_next = serve_held_q;
+    serve_slot_next = serve_slot_q;
+    if (serve_pop) begin
+      serve_held_next = serve_held_q >> 1;
+      for (int slot = 0; slot < SERVE_SLOTS - 1; slot++) begin
+        serve_slot_next[slot] = serve_slot_q[slot+1];
+      end
+    end
+    if (serve_push) begin
+      for (int slot = 0; slot < SERVE_SLOTS; slot++) begin
+        if (32'(slot) == 32'(serve_count) - 32'(serve_pop)) begin
+          serve_held_next[slot] = 1'b1;
+          serve_slot_next[slot] = port_csel_serve;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serve_held_q <= '0;
+    end else begin
+      serve_held_q <= serve_held_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (serve_push || serve_pop) begin
+      serve_slot_q <= serve_slot_next;
+    end
+  end
+
+  // A view with no record owed belongs to a record still in the buffer.
+  always_comb begin
+    view_buffered = 1'b0;
+    for (int slot = 0; slot < SERVE_SLOTS; slot++) begin
+      view_buffered |= serve_held_q[slot] &&
+          (serve_slot_q[slot].group == qtab_csel_event.decide.group);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 0: lanes, hazards and arbitration
   // ---------------------------------------------------------------------------
 
-  // A record whose subscriber is still in stages 1 to 5 waits until its row
-  // has been written, because the write lands in stage 5 and a read in the
-  // same cycle returns the old row.
+  // A record whose subscriber is in stages 1 to 3 waits. One in stage 4 or 5
+  // writes its row by the time the new record reaches stage 1, which takes
+  // the row from the write instead of the RAM. An indirect access waits for
+  // every stage to stay off the forwarding path.
   always_comb begin
     event_busy    = 1'b0;
     reselect_busy = 1'b0;
@@ -303,14 +393,16 @@ module vhq_csel
     restore_busy  = 1'b0;
     serve_busy    = 1'b0;
     retry_busy    = 1'b0;
-    for (int stage = 0; stage < HAZARD_STAGES; stage++) begin
+    for (int stage = 0; stage < HAZARD_STAGES - FORWARD_STAGES; stage++) begin
       event_busy |= inflight_valid_q[stage] &&
           (inflight_sub_q[stage] == qtab_csel_event.decide.sub);
       reselect_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_reselect.sub);
-      table_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == table_row_q);
       restore_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == restore_sub);
-      serve_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_serve.sub);
+      serve_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == serve_head.sub);
       retry_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == retry_decide.sub);
+    end
+    for (int stage = 0; stage < HAZARD_STAGES; stage++) begin
+      table_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == table_row_q);
     end
   end
 
@@ -319,22 +411,23 @@ module vhq_csel
   // A view of a decision whose loop record has been taken only refreshes the
   // look-ahead, unless it completes a parked record. A view that no loop
   // record waits for is a served record of its own, as the queue table sends
-  // them while the port's decisions do not reach the class selector. Views of
-  // a group wait while a loop record of the group waits at the port or is in
-  // stage 1, where it may still park.
+  // them while the port's decisions do not reach the class selector. A view
+  // waits while its own record is buffered, while a record of its group may
+  // enter stage 0 and while one is in stage 1, where it may still park.
   assign event_view = (qtab_csel_event.kind == SUB_EV_SERVED);
   assign view_hold = (valid_s1 && op_s1.loop &&
                      (op_s1.decide.group == qtab_csel_event.decide.group)) ||
-      (port_csel_serve_valid && (port_csel_serve.group == qtab_csel_event.decide.group));
+      (serve_go && (serve_head.group == qtab_csel_event.decide.group)) ||
+      (view_buffered && !view_owed);
   assign view_refresh = init_done && qtab_csel_event_valid && event_view && view_owed &&
       !view_wakes && !view_hold;
 
   assign event_go = init_done && qtab_csel_event_valid && credit_free &&
-      (event_activate == lane_event) && !event_busy && !(event_view && view_owed);
+      (event_activate == lane_event) && !event_busy && !(event_view && (view_owed || view_hold));
   assign wake_go = init_done && qtab_csel_event_valid && event_view && view_owed && view_wakes &&
       !view_hold && !event_busy;
   assign retry_go = init_done && retry_valid && !retry_busy && !retry_writing;
-  assign serve_go = init_done && port_csel_serve_valid && credit_free && !park_full &&
+  assign serve_go = init_done && serve_valid && credit_free && !park_full &&
       !serve_busy && !serve_writing;
   assign reselect_go = init_done && port_csel_reselect_valid && credit_free &&
       !lane_event && !reselect_busy;
@@ -386,7 +479,6 @@ module vhq_csel
 
   assign view_taken = qtab_csel_event_valid && event_view && qtab_csel_event_ready;
   assign qtab_csel_event_ready = grant_served || grant_activate || grant_wake || view_refresh;
-  assign port_csel_serve_ready = grant_serve;
   assign port_csel_reselect_ready = grant_reselect;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -429,11 +521,11 @@ module vhq_csel
       op_s0.class_select[retry_decide.cls] = 1'b1;
       op_s0.loop                           = 1'b1;
     end else if (grant_serve) begin
-      op_s0.kind                              = OP_SERVED;
-      op_s0.decide                            = port_csel_serve;
-      op_s0.class_select[port_csel_serve.cls] = 1'b1;
-      op_s0.loop                              = 1'b1;
-      op_s0.behind                            = serve_owed;
+      op_s0.kind                         = OP_SERVED;
+      op_s0.decide                       = serve_head;
+      op_s0.class_select[serve_head.cls] = 1'b1;
+      op_s0.loop                         = 1'b1;
+      op_s0.behind                       = serve_owed;
     end else if (grant_reselect) begin
       op_s0.kind            = OP_RESELECT;
       op_s0.decide.group    = port_csel_reselect.group;
@@ -505,6 +597,36 @@ module vhq_csel
     end
   end
 
+  // Row forwarding
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 1'b0;
+    end else begin
+      written_q <= ram_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_en) begin
+      written_sub_q <= op_s5.decide.sub;
+      written_row_q <= ram_wr_data;
+    end
+  end
+
+  assign forward_s5 = ram_wr_en && (op_s5.decide.sub == op_s1.decide.sub);
+  assign forward_written = written_q && (written_sub_q == op_s1.decide.sub);
+
+  always_comb begin
+    row_s1           = ram_rd_data;
+    corrected_s1     = ram_rd_corrected;
+    uncorrectable_s1 = ram_rd_uncorrectable;
+    if (forward_s5 || forward_written) begin
+      row_s1           = forward_s5 ? ram_wr_data : written_row_q;
+      corrected_s1     = 1'b0;
+      uncorrectable_s1 = 1'b0;
+    end
+  end
+
   always_comb begin
     op_next_s1 = op_s1;
     if (op_s1.loop) begin
@@ -516,10 +638,10 @@ module vhq_csel
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       op_s2            <= op_next_s1;
-      row_s2           <= ram_rd_data;
+      row_s2           <= row_s1;
       cfg_s2           <= reconf_csel_subcfg;
-      corrected_s2     <= ram_rd_corrected;
-      uncorrectable_s2 <= ram_rd_uncorrectable;
+      corrected_s2     <= corrected_s1;
+      uncorrectable_s2 <= uncorrectable_s1;
     end
   end
 
@@ -534,7 +656,7 @@ module vhq_csel
       .rst_n               (rst_n),
       .valid_s1            (valid_s1),
       .op_s1               (op_next_s1),
-      .row_s1              (ram_rd_data),
+      .row_s1              (row_s1),
       .valid_s2            (valid_s2),
       .op_s2               (op_s2),
       .row_s2              (row_s2),

@@ -703,6 +703,7 @@ module tb_csel;
   bit       event_fired;
   bit       reselect_fired;
   bit       serve_fired;
+  bit       serve_enters;
   bit       event_enters;
   longint   cycle;
   longint   last_progress;
@@ -727,17 +728,20 @@ module tb_csel;
     event_fired = qtab_csel_event_valid && qtab_csel_event_ready;
     reselect_fired = port_csel_reselect_valid && port_csel_reselect_ready;
     serve_fired = port_csel_serve_valid && port_csel_serve_ready;
+    serve_enters = rst_n && dut.grant_serve;
     event_enters   = event_fired && ((qtab_csel_event.kind == SUB_EV_ACTIVATE) ||
                                      dut.grant_served || dut.grant_wake);
-    if (int'(event_enters) + int'(reselect_fired) + int'(serve_fired) > 1) begin
+    if (int'(event_enters) + int'(reselect_fired) + int'(serve_enters) > 1) begin
       fail($sformatf("two records taken in one cycle"));
     end
     if (rst_n && dut.grant_retry) loop_retries++;
-    if (serve_fired) begin
-      serves_taken++;
-      loop_take_cycle[port_csel_serve.sub] = cycle;
-      loop_was_parked[port_csel_serve.sub] = 1'b0;
-      owed_at_take[port_csel_serve.sub] = group_owed(int'(port_csel_serve.sub)) - 1;
+    // A served record may wait in the input buffer, so its take is counted
+    // when it enters stage 0.
+    if (serve_fired) serves_taken++;
+    if (serve_enters) begin
+      loop_take_cycle[dut.serve_head.sub] = cycle;
+      loop_was_parked[dut.serve_head.sub] = 1'b0;
+      owed_at_take[dut.serve_head.sub] = group_owed(int'(dut.serve_head.sub)) - 1;
     end
 
     // A loop record that proceeds in stage 1 was taken before any record in
@@ -987,7 +991,7 @@ module tb_csel;
 
   task automatic drain();
     while (event_q.size() > 0 || reselect_q.size() > 0 || qtab_csel_event_valid ||
-           serve_q.size() > 0 || port_csel_serve_valid ||
+           serve_q.size() > 0 || port_csel_serve_valid || (dut.serve_held_q != '0) ||
            port_csel_reselect_valid || expect_q.size() > 0 || dut.defer_walking ||
            (dut.inflight_valid_q != '0) || (dut.u_defer.allowed_prev_q != port_csel_allowed)) begin
       @(posedge clk);
@@ -1536,6 +1540,7 @@ module tb_csel;
       fail($sformatf("reselect left the allowed classes"));
     check_row(sub);
     enqueue(sub, 1, 333);
+    drain();
     reselect(sub, 8'b0001_0010, 1'b1);
     drain();
     if (received_head[sub].cls != 1) fail($sformatf("reselect did not take strict class 1"));

@@ -128,9 +128,12 @@ module vhq_csel_chk
   assert property (valid_s0 && (op_s0.kind == OP_TABLE) |-> lane_event)
   else $error("table access in the decision lane");
 
+  // Stages 4 and 5 forward their row write into stage 1, except to a table
+  // access.
   for (genvar stage = 0; stage < HAZARD_STAGES; stage++) begin : g_hazard
     a_row_free :
-    assert property (valid_s0 && inflight_valid_q[stage] |->
+    assert property (valid_s0 && inflight_valid_q[stage] &&
+                     ((stage < HAZARD_STAGES - 2) || (op_s0.kind == OP_TABLE)) |->
                      (inflight_sub_q[stage] != op_s0.decide.sub))
     else $error("row read while an older record of the subscriber is in stage %0d", stage + 1);
   end
