@@ -116,7 +116,9 @@ leave in the order their events arrived. A head that is not valid is all
 zero. A served record or reselect that does not name the head, or arrives
 while the group has no head, is answered with the unchanged head and
 ``ERR_GROUP_EVENT``. An activation of a child already held, or of a 342nd
-child, is dropped with ``ERR_GROUP_EVENT``.
+child, is dropped with ``ERR_GROUP_EVENT``. The router never sends a 342nd
+activation: it migrates the group to DWRR first (group mode datasheet,
+section 1.6).
 
 1.4 Choice
 ==========
