@@ -5,5 +5,6 @@
 
 bind vhq_csel vhq_csel_chk #(
     .OUTQ_DEPTH   (OUTQ_DEPTH),
-    .HAZARD_STAGES(HAZARD_STAGES)
+    .HAZARD_STAGES(HAZARD_STAGES),
+    .SERVE_SLOTS  (SERVE_SLOTS)
 ) u_chk (.*);

@@ -9,6 +9,7 @@ module vhq_csel_chk
 #(
     parameter  int unsigned OUTQ_DEPTH    = 8,
     parameter  int unsigned HAZARD_STAGES = 5,
+    parameter  int unsigned SERVE_SLOTS   = 4,
     localparam int unsigned COUNT_W       = $clog2(OUTQ_DEPTH + 1)
 ) (
     input logic                                      clk,
@@ -31,6 +32,8 @@ module vhq_csel_chk
     input logic                                      csel_csr_ind_valid,
     // internals
     input logic                                      ram_init_done,
+    input logic                                      init_done,
+    input logic       [  SERVE_SLOTS-1:0]            serve_held_q,
     input logic                                      grant_served,
     input logic                                      grant_wake,
     input logic                                      grant_serve,
@@ -199,6 +202,14 @@ module vhq_csel_chk
       port_csel_serve
   ))
   else $error("loop record changed or dropped before transfer");
+
+  a_serve_ready_free :
+  assert property (init_done && !port_csel_serve_ready |-> serve_held_q[SERVE_SLOTS-1])
+  else $error("loop record refused while the input buffer has a free slot");
+
+  a_serve_slots_packed :
+  assert property ((serve_held_q & (serve_held_q + 1'b1)) == '0)
+  else $error("input buffer slots not filled from the oldest");
 
   a_one_served :
   assert property ($onehot0({grant_served, grant_wake, grant_retry, grant_serve}))
