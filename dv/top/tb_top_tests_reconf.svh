@@ -22,16 +22,21 @@ task automatic wait_group_mode(input int group, input bit wf2q, input int limit,
                       u_dut.bind_group_wants[group], u_dut.move_busy));
 endtask
 
-// Cycles of the last migration before the new engine answered the carried
-// head, while the group's records were held
+// Counts the cycles of each migration before the new engine answered the
+// carried head, while the group's records were held. It runs as a thread of
+// the test, so the other tests keep their random streams.
 longint move_held_cycles;
-longint move_held_run;
 
-always @(posedge clk) begin
-  if (u_dut.route_move_start) move_held_run <= 0;
-  else if (u_dut.move_busy && !u_dut.move_carried_seen) move_held_run <= move_held_run + 1;
-  if (u_dut.move_done) move_held_cycles <= move_held_run;
-end
+task automatic count_held_cycles();
+  longint run;
+  run = 0;
+  forever begin
+    @(posedge clk);
+    if (u_dut.route_move_start) run = 0;
+    else if (u_dut.move_busy && !u_dut.move_carried_seen) run++;
+    if (u_dut.move_done) move_held_cycles = run;
+  end
+endtask
 
 // Longest run of cycles without a decision for the group, between two cycles
 function automatic longint longest_gap(input int group, input longint from_cycle,
@@ -87,6 +92,7 @@ task automatic test_move_both_ways();
   sched_enable(1'b1);
 
   fork
+    count_held_cycles();
     refill(queues, 2, 1000000, 64, 200);
     begin
       wait_decisions(900, 200000);
@@ -639,6 +645,72 @@ task automatic refill_while(input int queues[$], input int depth, ref bit enable
   end
 endtask
 
+// An indirect access to the group mode tables that is expected to end with
+// ERROR
+task automatic expect_ind_error(input table_e table_id, input int row, input bit write);
+  logic [31:0] status;
+  int          polls;
+  reg_write(REG_IND_ADDR, (32'(table_id) << IND_ADDR_TABLE_LSB) | 32'(row[15:0]));
+  reg_write(REG_IND_CMD, write ? (32'(1) << IND_CMD_WRITE) : (32'(1) << IND_CMD_READ));
+  polls = 0;
+  do begin
+    reg_read(REG_IND_CMD, status);
+    polls++;
+  end while (status[IND_CMD_BUSY] && polls < 2000);
+  if (status[IND_CMD_BUSY] || !status[IND_CMD_DONE] || !status[IND_CMD_ERROR])
+    tb_fail($sformatf("table %0d row %0d %0s ended with IND_CMD 0x%08h, not an error", table_id,
+                      row, write ? "write" : "read", status));
+endtask
+
+// -----------------------------------------------------------------------------
+// Mode registers and table accesses
+// -----------------------------------------------------------------------------
+
+task automatic test_mode_regs();
+  logic [31:0] value;
+  logic [31:0] row;
+  logic [15:0] words[5];
+  start_block();
+
+  // thresholds: a high threshold past the heap is taken as the heap size
+  reg_read(MODE_REG_THRESHOLD, value);
+  if (value != 32'h0100_0040) tb_fail($sformatf("MODE_THRESHOLD resets to 0x%08h", value));
+  reg_write(MODE_REG_THRESHOLD, 32'h01FF_0010);
+  reg_read(MODE_REG_THRESHOLD, value);
+  if (value != 32'h0155_0010)
+    tb_fail($sformatf("MODE_THRESHOLD reads 0x%08h after 0x01FF0010, not 0x01550010", value));
+  reg_write(MODE_REG_THRESHOLD, 32'h00C8_0020);
+  reg_read(MODE_REG_THRESHOLD, value);
+  if (value != 32'h00C8_0020) tb_fail($sformatf("MODE_THRESHOLD reads 0x%08h", value));
+
+  // read-only words keep their values
+  reg_write(MODE_REG_STATUS, 32'hFFFF_FFFF);
+  reg_write(MODE_REG_REFUSED, 32'hFFFF_FFFF);
+  words = '{MODE_REG_STATUS, MODE_REG_REFUSED, MODE_REG_MOVES, MODE_REG_MOVE_LAST,
+            MODE_REG_ENGINES};
+  foreach (words[i]) begin
+    reg_read(words[i], value);
+    if (value != 0) tb_fail($sformatf("register 0x%03h reads 0x%08h after reset", words[i], value));
+  end
+
+  // binding rows, and the accesses that must fail
+  cfg_group_mode(3, 256, MODE_AUTO);
+  cfg_group_mode(4, 256, MODE_WF2QP);
+  commit();
+  read_binding(3, row);
+  if (row[5:4] != 2'(MODE_AUTO) || row[0] || row[6])
+    tb_fail($sformatf("idle automatic group 3 has binding row 0x%08h", row));
+  read_binding(4, row);
+  if (row[5:4] != 2'(MODE_WF2QP) || !row[0] || !row[6])
+    tb_fail($sformatf("WF2Q+ group 4 has binding row 0x%08h", row));
+  reg_read(MODE_REG_MOVES, value);
+  if (value[31:16] != 16'd1) tb_fail($sformatf("MODE_MOVES reads 0x%08h after one idle move", value));
+  expect_ind_error(TBL_HEAP_BIND, 3, 1'b1);
+  expect_ind_error(TBL_HEAP_BIND, GROUPS_MAX, 1'b0);
+  expect_ind_error(TBL_HEAP, 0, 1'b0);
+  measure("mode_register_checks", 1.0, "", "1");
+endtask
+
 // -----------------------------------------------------------------------------
 // A ninth WF2Q+ group without an engine
 // -----------------------------------------------------------------------------
@@ -1085,6 +1157,7 @@ task automatic run_test_reconf(input string name, output bit found);
   case (name)
     "move_both_ways": test_move_both_ways();
     "mode_no_engine": test_mode_no_engine();
+    "mode_regs":      test_mode_regs();
     "mode_auto":      test_mode_auto();
     "mode_guard":     test_mode_guard();
     "uc5_mode_switch":   test_uc5_mode_switch();

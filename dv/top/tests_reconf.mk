@@ -39,6 +39,12 @@ top_mode_guard_TOP                  := $(TOP_TB_TOP)
 top_mode_guard_SEEDS                := 1
 top_mode_guard_ARGS                 := +test=mode_guard +outdir=$(BUILD)/top/top_mode_guard
 
+TESTS += top_mode_regs
+top_mode_regs_F                     := $(TOP_TB_F)
+top_mode_regs_TOP                   := $(TOP_TB_TOP)
+top_mode_regs_SEEDS                 := 1
+top_mode_regs_ARGS                  := +test=mode_regs +outdir=$(BUILD)/top/top_mode_regs
+
 TESTS += top_auto_mode_hysteresis
 top_auto_mode_hysteresis_F          := $(TOP_TB_F)
 top_auto_mode_hysteresis_TOP        := $(TOP_TB_TOP)
