@@ -358,8 +358,14 @@ buckets must equal 24 peak costs less one committed cost exactly, the first
 charge must fall inside the traffic, and the wheel must hold the
 subscriber's peak element only.
 
-No formal proof covers the unit, and no error injection into its RAMs has
-been run.
+The bounded proof ``formal/shaper/wheel_return.sby`` (``make formal``,
+depth 32, about 3 minutes) runs the wheel alone with five nodes on two slots
+and a time of day that moves up to one slot every 7 cycles. It proves that
+no filing is lost at the input, that the count equals the pending bits, and
+that every return names a pending node and comes after its due slot, through
+re-filing past the horizon and a walk that runs behind. It does not prove
+that a node is returned in time, which only the simulation checks. No error
+injection into the shaper RAMs has been run.
 
 1.10 Synthesis
 ==============

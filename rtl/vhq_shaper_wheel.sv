@@ -9,6 +9,7 @@ module vhq_shaper_wheel
 #(
     parameter  int unsigned NUM_SUBS   = 2048,
     parameter  int unsigned NUM_GROUPS = 256,
+    parameter  int unsigned SLOTS      = WHEEL_SLOTS,
     localparam int unsigned ELEMS      = 2 * NUM_SUBS + NUM_GROUPS
 ) (
     input  logic                               clk,
@@ -40,6 +41,7 @@ module vhq_shaper_wheel
 );
 
   localparam int unsigned ELEM_W = $clog2(ELEMS);
+  localparam int unsigned INDEX_W = $clog2(SLOTS);
 
   typedef struct packed {
     logic              valid;
@@ -52,10 +54,10 @@ module vhq_shaper_wheel
   } elem_row_t;
 
   typedef struct packed {
-    logic                     detach;
-    logic [WHEEL_INDEX_W-1:0] index;
-    logic [ELEM_W-1:0]        elem;
-    wheel_filing_t            filing;
+    logic               detach;
+    logic [INDEX_W-1:0] index;
+    logic [ELEM_W-1:0]  elem;
+    wheel_filing_t      filing;
   } head_op_t;
 
   typedef enum logic [2:0] {
@@ -201,13 +203,13 @@ module vhq_shaper_wheel
     insert_target   = due_before(insert_filing.due, cursor_q) ? cursor_q : insert_filing.due;
 
     entry_op.detach = detach_take;
-    entry_op.index  = detach_take ? cursor_q[WHEEL_INDEX_W-1:0] : insert_target[WHEEL_INDEX_W-1:0];
+    entry_op.index  = detach_take ? cursor_q[INDEX_W-1:0] : insert_target[INDEX_W-1:0];
     entry_op.elem   = insert_elem;
     entry_op.filing = insert_filing;
     entry_valid     = detach_take || (insert_valid && !insert_merged);
   end
 
-  assign unused_target = ^insert_target[DUE_W-1:WHEEL_INDEX_W];
+  assign unused_target = ^insert_target[DUE_W-1:INDEX_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,7 +228,7 @@ module vhq_shaper_wheel
   // ---------------------------------------------------------------------------
 
   vhq_ram_1r1w #(
-      .DEPTH (WHEEL_SLOTS),
+      .DEPTH (SLOTS),
       .WIDTH ($bits(slot_head_t)),
       .MIRROR(0)
   ) u_head_ram (
@@ -473,7 +475,7 @@ module vhq_shaper_wheel
   assign returned_count = returned_count_q;
   assign refiled_count = refiled_count_q;
   assign merged_count = merged_count_q;
-  assign cursor_index = cursor_q[WHEEL_INDEX_W-1:0];
+  assign cursor_index = WHEEL_INDEX_W'(cursor_q[INDEX_W-1:0]);
   assign cursor_lag = now_slot - cursor_q;
 
   // ---------------------------------------------------------------------------
