@@ -335,21 +335,23 @@ Use case 4 is measured on four subscribers with committed and peak rates of
 1 and 2, 2.5 and 5, 4 and 8, and 5 and 10 Gb/s, over 200 µs after 50 µs of
 warm-up. A rate is the bytes of all frames but the last, divided by the time
 from the first frame to the last. The table below gives the largest errors
-of the runs (``make test ONLY=shaper``, seeds 1 and 2).
+of the runs (``make test ONLY=shaper``: seeds 1 to 4 of ``shaper_rate``, 1
+and 2 of ``shaper_rate_small``).
 
 =======================  ===============  ===============  ======
 Test                     Committed rates  Peak rates       Target
 =======================  ===============  ===============  ======
-``shaper_rate``          +0.81%, -0.22%   +0.19%, -0.10%   1%
+``shaper_rate``          +1.39%, -0.28%   +0.19%, -0.23%   1%
 ``shaper_rate_small``    +0.30%, -0.08%   +0.15%, -0.17%   1%
 =======================  ===============  ===============  ======
 
 The error comes from where the window starts and ends. A committed frame of
 a peak-shaped subscriber waits for peak tokens, up to one frame time at the
 peak rate, so with 1,518-byte frames at 1 and 2 Gb/s one frame at either end
-of the window is worth 3%. Seeds 3, 6 and 7 of ``shaper_rate``, run by hand,
-miss 1% on the committed rate of the 1 Gb/s subscriber for that reason (up
-to 1.39%), and the other subscribers stay within 1%.
+of the window is worth 3%. Seed 3 of ``shaper_rate`` misses 1% on the
+committed rate of the 1 Gb/s subscriber for that reason (1.39%), and so do
+seeds 6 and 7 when run by hand. The other subscribers stay within 1%, and
+with frames of up to 256 bytes every subscriber does.
 
 The top-level test ``top_shaper_state`` shapes one subscriber at 1 Mb/s
 committed and 2 Mb/s peak, sends 24 frames of 200 bytes through the whole

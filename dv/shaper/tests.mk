@@ -45,7 +45,7 @@ shaper_state_ARGS  := +test=state +late_slots=64
 TESTS += shaper_rate
 shaper_rate_F     := $(SHAPER_F)
 shaper_rate_TOP   := $(SHAPER_TOP)
-shaper_rate_SEEDS := 1 2
+shaper_rate_SEEDS := 1 2 3 4
 shaper_rate_ARGS  := +test=rate +late_slots=3
 
 TESTS += shaper_rate_small
