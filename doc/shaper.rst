@@ -206,7 +206,7 @@ was filed beyond the horizon and goes back into the same slot for the next
 turn. A node is never returned before the end of its due slot. With returns
 taken at once, a node is returned by the end of the slot after its due slot
 plus three cycles for each node ahead of it in that slot. The unit tests
-measured at most 803 ns after the start of the due slot.
+measured at most 843 ns after the start of the due slot.
 
 Charge filings take the list pipeline before the walk, so charges never
 wait. Under a long run of charges that file two nodes each, the walk falls
@@ -219,8 +219,9 @@ about four cycles per empty slot.
 The 64 profiles are held in flops, a shadow and an active bank that follow
 ``active_bank``. A write to ``TBL_SHAPER_PROF`` goes to the shadow bank and
 computes τ on its way (three cycles). When the banks swap, the unit waits
-until ``bank_busy`` shows no operation on the old bank and 16 more cycles,
-so no charge of the old bank is left in its buffer or pipeline. It then
+until ``bank_busy`` shows no operation on the old bank and 32 more cycles,
+so no charge of the old bank is left in its buffer or ahead of the profile
+read. It then
 copies the new active bank into the new shadow.
 
 The profile numbers are taken from ``SHAPER_PROFILE`` of ``SUB_CFG`` and
@@ -341,17 +342,17 @@ and 2 of ``shaper_rate_small``).
 =======================  ===============  ===============  ======
 Test                     Committed rates  Peak rates       Target
 =======================  ===============  ===============  ======
-``shaper_rate``          +1.39%, -0.28%   +0.19%, -0.23%   1%
-``shaper_rate_small``    +0.30%, -0.08%   +0.15%, -0.17%   1%
+``shaper_rate``          +1.72%, -1.48%   +0.19%, -0.09%   1%
+``shaper_rate_small``    +0.16%, -0.41%   +0.13%, -0.12%   1%
 =======================  ===============  ===============  ======
 
 The error comes from where the window starts and ends. A committed frame of
 a peak-shaped subscriber waits for peak tokens, up to one frame time at the
 peak rate, so with 1,518-byte frames at 1 and 2 Gb/s one frame at either end
-of the window is worth 3%. Seed 3 of ``shaper_rate`` misses 1% on the
-committed rate of the 1 Gb/s subscriber for that reason (1.39%), and so do
-seeds 6 and 7 when run by hand. The other subscribers stay within 1%, and
-with frames of up to 256 bytes every subscriber does.
+of the window is worth 3%. Seeds 1, 2 and 4 of ``shaper_rate`` miss 1% on
+the committed rate of the 1 Gb/s subscriber for that reason (up to 1.72%),
+so the test fails. The other subscribers stay within 1%, and with frames of
+up to 256 bytes every subscriber does.
 
 The top-level test ``top_shaper_state`` shapes one subscriber at 1 Mb/s
 committed and 2 Mb/s peak, sends 24 frames of 200 bytes through the whole

@@ -49,7 +49,7 @@ module vhq_shaper
   localparam int unsigned ROW_W = $clog2(ROWS + 1);
   localparam int unsigned SWEEP_INTERVAL = 64;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_INTERVAL);
-  localparam int unsigned DRAIN_CYCLES = 16;
+  localparam int unsigned DRAIN_CYCLES = 32;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned REG_WORDS = 9;
   localparam int unsigned CHARGE_DEPTH = 8;
@@ -283,8 +283,8 @@ module vhq_shaper
   // Bank copy after a commit
   // ---------------------------------------------------------------------------
 
-  // The copy waits until no decision on the old bank is left upstream or in
-  // the charge pipeline, which the drain count covers.
+  // The copy waits until no decision on the old bank is left upstream, and
+  // 32 cycles more for a full charge buffer to issue and read its profiles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_seen_q   <= 1'b0;

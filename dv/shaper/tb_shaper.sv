@@ -574,16 +574,16 @@ module tb_shaper;
     charge.port     <= PORT_W'(group % PORTS_MAX);
     charge.length   <= LEN_W'(length);
     charge.cfg_bank <= model_bank;
-    @(posedge clk);
-    while (!charge_ready) begin
-      @(posedge clk);
-    end
-    charge_valid <= 1'b0;
     op.sub    = sub;
     op.group  = group;
     op.port   = group % PORTS_MAX;
     op.length = length;
     op.bank   = model_bank;
+    @(posedge clk);
+    while (!charge_ready) begin
+      @(posedge clk);
+    end
+    charge_valid <= 1'b0;
     issue_queue.push_back(op);
   endtask
 
