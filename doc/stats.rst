@@ -198,16 +198,25 @@ the lengths the reference model gives those commands. Table reads taken
 under traffic must show bytes equal to the sum of the lengths of as many
 frames of their queue as they count. ``top_stats_window`` checks the
 registers, a load, a read, a clear on read and ``COUNT_ENABLE``, and
-``top_stats_absent`` checks the build without the unit. The results are
+``top_stats_absent`` checks the build without the unit. ``top_stats_model``
+compares every queue with the reference model's own totals. The results are
 given below.
 
-=========================================  ======  ===========================
-Run                                        Result  Figure
-=========================================  ======  ===========================
-``make test ONLY=stats`` (11 runs)         pass
-``make run-top_stats_counters.1``          pass    1,040 queues read, 444
-                                                   snapshots, 77 of them
-                                                   while their queue moved
-``make run-top_stats_window.1``            pass
-``make run-top_stats_absent_nostats.1``    pass
-=========================================  ======  ===========================
+============================================  ======  ===========================
+Run                                           Result  Figure
+============================================  ======  ===========================
+``make test ONLY=stats`` (11 runs)            pass
+``make run-top_stats_counters.1``             pass    1,040 queues read, 444
+                                                      snapshots, 77 of them
+                                                      while their queue moved
+``make run-top_stats_window.1``               pass
+``make run-top_stats_model.1``                pass    no queue differs, 383 of
+                                                      964 snapshots while their
+                                                      queue moved
+``make run-top_stats_counters_nogates.1``     pass
+``make run-top_stats_absent_nostats.1``       pass
+============================================  ======  ===========================
+
+The top-level runs were made with the unit's checker bound into the
+top-level testbench, and the runs of the builds without gates or statistics
+with the build's parameters passed to the testbench.
