@@ -1033,7 +1033,11 @@ task automatic test_auto_mode_hysteresis();
   commit();
   sched_enable(1'b1);
   auto_run = 1'b1;
-  auto_moves = 0;
+  begin
+    logic [31:0] moves_now;
+    reg_read(MODE_REG_MOVES, moves_now);
+    auto_moves = longint'(moves_now[15:0]) + longint'(moves_now[31:16]);
+  end
   fork
     auto_traffic(64);
     auto_monitor(0);
@@ -1106,15 +1110,20 @@ task automatic test_heap_grow_past_341();
   auto_roles(400, 403, ROLE_STEADY);
   sched_enable(1'b1);
   auto_run = 1'b1;
-  auto_moves = 0;
+  begin
+    logic [31:0] moves_now;
+    reg_read(MODE_REG_MOVES, moves_now);
+    auto_moves = longint'(moves_now[15:0]) + longint'(moves_now[31:16]);
+  end
   auto_heap_overfull = 0;
   fork
     auto_traffic(404);
     auto_monitor(0);
     begin
       auto_phase("300_active", 20000, moves);
-      if (!auto_binding[0] || auto_active_max < 250)
-        tb_fail($sformatf("with 300 active children the binding row reads 0x%06h", auto_binding));
+      if (moves != 0 || !auto_binding[0] || auto_active_max < 250)
+        tb_fail($sformatf("with 300 active children the group moved %0d times and reads 0x%06h",
+                          moves, auto_binding));
       guarded = auto_guarded;
 
       // 400 active: moved to DWRR first
