@@ -313,6 +313,15 @@ module tb_reconf;
 
   localparam logic [LEN_W-1:0] UNNUMBERED = '1;
 
+  // A heap engine commits an activation a few cycles after taking it, and
+  // checks a served record or reselect against the heads it has committed
+  localparam int unsigned HEAP_COMMIT_CYCLES = 4;
+
+  longint      tb_cycle;
+  longint      head_ready_cycle[ENGINES][NUM_GROUPS];
+
+  always @(posedge clk) tb_cycle <= tb_cycle + 1;
+
   int          failures;
   int          held      [ENGINES][NUM_GROUPS];
   int          children  [ENGINES][NUM_GROUPS][$];
@@ -342,7 +351,11 @@ module tb_reconf;
     logic        owes;
     group = int'(record.decide.group);
     owes  = (record.kind != SUB_EV_ACTIVATE) || (held[engine][group] == 0);
+    if (engine > 0 && record.kind != SUB_EV_ACTIVATE && tb_cycle < head_ready_cycle[engine][group])
+      fail($sformatf("heap engine %0d took a record of group %0d before its head's activation committed",
+                     engine - 1, group));
     if (record.kind == SUB_EV_ACTIVATE) begin
+      if (held[engine][group] == 0) head_ready_cycle[engine][group] = tb_cycle + HEAP_COMMIT_CYCLES;
       held[engine][group]++;
       children[engine][group].push_back(int'(record.head.sub));
       if (from_move) moved_children++;
@@ -383,7 +396,9 @@ module tb_reconf;
         out.head.length = UNNUMBERED;
       end
       owed[engine].push_back(out);
-      owed_delay[engine].push_back($urandom_range(0, 6));
+      owed_delay[engine].push_back(((engine > 0) && (record.kind == SUB_EV_ACTIVATE)) ?
+                                   HEAP_COMMIT_CYCLES + $urandom_range(0, 6) :
+                                   $urandom_range(0, 6));
     end
   endfunction
 
@@ -741,6 +756,7 @@ module tb_reconf;
     string test;
     int    rounds;
     failures                = 0;
+    tb_cycle                = 0;
     guards                  = 0;
     regs_bind_low           = 9'd3;
     regs_bind_high          = 9'd6;
@@ -763,7 +779,10 @@ module tb_reconf;
       model_active[group] = 0;
       model_owed[group]   = 0;
       port_head[group]    = '0;
-      for (int engine = 0; engine < ENGINES; engine++) held[engine][group] = 0;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        held[engine][group]             = 0;
+        head_ready_cycle[engine][group] = 0;
+      end
     end
     if (!$value$plusargs("test=%s", test)) test = "modes";
     rounds = 6;
