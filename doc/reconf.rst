@@ -181,7 +181,8 @@ A heap never overflows. An activation that would take a heap group past the
 heap's size (341 with five levels) is held in the router, and the group is
 migrated to DWRR before the activation goes on. Until the migration unit is
 free, the router's input waits. A group enters a heap engine only while its
-active count is below the heap's size.
+active count is at most the heap's size less two, which leaves room for an
+activation that reaches the old engine in the cycle the migration starts.
 
 1.7 Verification
 ================
