@@ -379,11 +379,12 @@ the figures below.
 =================  ==========
 Figure             Value
 =================  ==========
-Cells              157,339
-Registers          37,967
-Area               65,454 um2
-WNS estimate       +1.7 ps
-WNS netlist        -297 ps
+Cells              157,320
+Registers          37,970
+Macros             142 (``fakeregfile_128x64``)
+Area               65,459 um2
+WNS estimate       +15.6 ps
+WNS netlist        -240.5 ps
 =================  ==========
 
 The worst netlist paths run from the length register through the three
