@@ -499,6 +499,7 @@ module tb_csel;
   int                         loop_fast;
   int                         loop_parked;
   int                         loop_retries;
+  int                         serve_held_max;
   int                         view_gap_percent;
   queue_ahead_t [CLASSES-1:0] last_view_ahead     [NUM_SUBS];
   int                         loop_seq            [NUM_SUBS];
@@ -735,6 +736,9 @@ module tb_csel;
       fail($sformatf("two records taken in one cycle"));
     end
     if (rst_n && dut.grant_retry) loop_retries++;
+    if (rst_n && ($countones(dut.serve_held_q) > serve_held_max)) begin
+      serve_held_max = $countones(dut.serve_held_q);
+    end
     // A served record may wait in the input buffer, so its take is counted
     // when it enters stage 0.
     if (serve_fired) serves_taken++;
@@ -1923,6 +1927,27 @@ module tb_csel;
     check_all_rows();
     view_gap_percent = 0;
     loop_traffic(600, 10, 1'b1);
+    serve_everything();
+    check_all_rows();
+
+    // Full input buffer: activations of the other subscribers take every
+    // output credit while the output is held, so one loop record of each
+    // group waits in the buffer and the port is refused.
+    for (int sub = 0; sub < NUM_SUBS / 2; sub++) enqueue(sub, 2 + sub % 6, random_length());
+    drain();
+    serve_held_max = 0;
+    ready_percent  = 0;
+    for (int sub = NUM_SUBS / 2; sub < NUM_SUBS; sub++) enqueue(sub, 2 + sub % 6, random_length());
+    wait_cycles(60);
+    for (int sub = 0; sub < NUM_SUBS / 2; sub++) begin
+      if (can_serve_loop(sub)) serve_loop(sub, 1'b0, 1'b0);
+    end
+    wait_cycles(60);
+    $display("MEASURE csel_loop buffered_max=%0d", serve_held_max);
+    if (serve_held_max < 4) begin
+      fail($sformatf("input buffer held at most %0d records", serve_held_max));
+    end
+    ready_percent = 100;
     serve_everything();
     check_all_rows();
   endtask
