@@ -454,8 +454,8 @@ The table below lists the tests and their results.
 Test                    Stimulus                                          Result
 ======================  ================================================  ===========================
 ``csel_strict``         classes 0, 1 and shared classes backlogged        pass
-``csel_share``          one subscriber, weights 3:1:2:6:4:8, 3,000        pass, worst lag 8,357 and
-                        frames                                            8,479 bytes against 9,216
+``csel_share``          one subscriber, weights 3:1:2:6:4:8, 3,000        pass, worst lag 8,284 and
+                        frames                                            8,290 bytes against 9,216
 ``csel_wrap``           reciprocals near 2^24, stamps past 2^32           pass
 ``csel_dr01``           lone re-activation with start above V             pass
 ``csel_dr10``           idle finish 2^31 and more than 2^32 behind V      pass
@@ -472,8 +472,8 @@ Test                    Stimulus                                          Result
                         row, a flip in a look-ahead row
 ``csel_block_return``   class 3 blocked for 60 frames of class 2 at       pass, 20 of 40 frames, at
                         equal weight, then allowed                        most 2 in a row
-``csel_defer_restore``  deferral and restore by a walk, restore by an     pass, 98 to 108 deferrals
-                        activation with a stale entry, activation in a    and 132 to 170 restores
+``csel_defer_restore``  deferral and restore by a walk, restore by an     pass, 99 to 110 deferrals
+                        activation with a stale entry, activation in a    and 128 to 145 restores
                         blocked class, four subscribers deferred on one   per seed
                         port and one on another, a walk that restores
                         none, then sparse random masks
@@ -481,8 +481,9 @@ Test                    Stimulus                                          Result
                         five listed rows and an idle row, under traffic   whole, 5 restores per seed
                         on ten other subscribers, and during the walk
                         that restores three of them
-``csel_loop``           loop records on eight subscribers, two to a       pass, 469 to 532 proceeded,
-                        group, with full, slow and partial look-ahead,    214 to 239 parked, 52 to 54
+``csel_loop``           loop records on eight subscribers, two to a       pass, 431 to 518 proceeded,
+                        group, with full, slow and partial look-ahead,    201 to 251 parked, 53 to 56
                         beside served records of the queue table on the   tried again per seed, head
-                        other eight, then a reset with views owed         5 cycles after the record
+                        other eight, then a reset with views owed, and    5 cycles after the record,
+                        the output held until the input buffer is full    input buffer full (4)
 ======================  ================================================  ===========================
