@@ -389,6 +389,16 @@ Test        Stimulus and check
 The ``scrub`` test runs on every shape. ``busy`` (32 x 40), ``stress``
 (32 x 200) and ``rw`` (300 x 70) run again with ``SCRUB`` set.
 
+A bounded proof, ``formal/ram/ram_scrub.sby`` (``make formal``), runs the
+wrapper with ``SCRUB`` set at 4 x 4 bits and a flop model that lets the solver
+flip any one stored bit of every read. It proves to a depth of 16 cycles, which
+covers reset, the sweep and ten cycles of traffic, that every user read returns
+the last user write of its row and is never uncorrectable, and that the flags
+stay low after a cycle without a user read. A repair that wrote an older row
+over a newer write would break the first property, and with the cancel on a
+pending write removed, or the check of a write in the return cycle, the proof
+fails at step 10 or 9. It takes about four minutes.
+
 The checker bound to every instance asserts the rules below.
 
 ===========================  ==================================================
