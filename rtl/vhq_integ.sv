@@ -1,6 +1,6 @@
 // =============================================================================
 // vhq_integ.sv
-// Integrity unit: scrub requests, counters, watchdog, registers
+// Integrity unit with scrub requests, counters and registers
 // =============================================================================
 
 module vhq_integ

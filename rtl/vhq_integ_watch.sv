@@ -227,9 +227,9 @@ module vhq_integ_watch
   // ---------------------------------------------------------------------------
   // Waiting windows
   // ---------------------------------------------------------------------------
-  // Between two visits of its group, a group collects whether it was served
-  // and whether it was ever not waiting: without backlog in a class that is
-  // free of pause, or on a port in XOFF.
+  // Between two visits a group collects whether it was served and whether it
+  // was ever not waiting. It is not waiting while its port is in XOFF or it
+  // has no backlog in a class free of pause.
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int unsigned PORT = group / GROUPS_PER_PORT;
