@@ -23,6 +23,13 @@ reduced_G   := NUM_SUBS=128 NUM_HEAPS=2
 tiny_G      := NUM_SUBS=4 NUM_HEAPS=1 HEAP_LEVELS=3
 ELAB_BUILDS := $(BUILDS) reduced tiny
 
+# Top-level tests run again on the builds without an optional unit, each as
+# <test>_<build> with the build's parameters. doc/verification.rst says why
+# the other tests are left to the default build.
+TEST_BUILDS   := nogates nostats
+nogates_TESTS := top_smoke top_regs_first_cycle top_stats_counters
+nostats_TESTS := top_smoke top_regs_first_cycle top_stats_absent
+
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
@@ -34,6 +41,15 @@ ELAB_BUILDS := $(BUILDS) reduced tiny
 
 TESTS :=
 include $(sort $(wildcard dv/*/tests*.mk))
+
+define BUILD_TEST
+TESTS += $(1)_$(2)
+$(1)_$(2)_F     := $$($(1)_F)
+$(1)_$(2)_TOP   := $$($(1)_TOP)
+$(1)_$(2)_SEEDS := $$($(1)_SEEDS)
+$(1)_$(2)_ARGS  := $$(subst /$(1),/$(1)_$(2),$$($(1)_ARGS)) $$(addprefix -G,$$($(2)_G))
+endef
+$(foreach b,$(TEST_BUILDS),$(foreach t,$($(b)_TESTS),$(eval $(call BUILD_TEST,$(t),$(b)))))
 ifdef ONLY
 TESTS := $(filter $(addsuffix _%,$(ONLY)),$(TESTS))
 endif
@@ -119,7 +135,7 @@ formal: $(addprefix formal-,$(SBY_RUNS))
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
 
-MUTANT_UNITS ?= ram csel dwrr regs port qtab heap
+MUTANT_UNITS ?= ram csel dwrr regs port qtab heap gate shaper
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then dv/mutants/run.sh $(MUTANT_UNITS); \

@@ -330,11 +330,11 @@ The table below lists the configuration tables. ``NUM_GROUPS`` is
 Id    Name                Bank    Rows              Row bits  Access
 ====  ==================  ======  ================  ========  ======
 0     ``SUB_CFG``         shadow  ``NUM_SUBS``      82        RW
-1     ``GROUP_CFG``       shadow  ``NUM_GROUPS``    34        RW
+1     ``GROUP_CFG``       shadow  ``NUM_GROUPS``    35        RW
 2     ``CLASS_PROFILE``   shadow  16                144       RW
 3     ``PORT_CFG``        shadow  ``NUM_PORTS``     34        RW
 4     ``SUB_CFG_ACT``     active  ``NUM_SUBS``      82        RO
-5     ``GROUP_CFG_ACT``   active  ``NUM_GROUPS``    34        RO
+5     ``GROUP_CFG_ACT``   active  ``NUM_GROUPS``    35        RO
 6     ``CLASS_PROF_ACT``  active  16                144       RO
 7     ``PORT_CFG_ACT``    active  ``NUM_PORTS``     34        RO
 ====  ==================  ======  ================  ========  ======
@@ -363,7 +363,8 @@ Bits     Field                Meaning
 5:0      ``SHAPER_PROFILE``   shaper profile of the group
 8:6      ``HEAP``             heap engine of a WF2Q+ group
 32:9     ``RECIP_WEIGHT``     reciprocal weight of the group at its port
-33       ``MODE``             0 DWRR, 1 WF2Q+
+34:33    ``MODE``             0 DWRR, 1 WF2Q+, 2 automatic (Section 7.8),
+                              3 taken as DWRR
 =======  ===================  ==============================================
 
 ``CLASS_PROFILE``, sixteen rows. Field ``RECIP_WEIGHT[c]`` holds the
@@ -461,6 +462,9 @@ before any other source moves two records, so a source whose records arrive
 at least as many cycles apart as there are sources reporting loses none
 while the log has room.
 
+The integrity unit counts the records by cause as they arrive, and raises
+the interrupt causes 4 to 9 from them (Section 7.10).
+
 The sources are listed below.
 
 =====  ==============  ================================================
@@ -500,7 +504,8 @@ Code   Cause                 Meaning
 11     ``NO_ENGINE``         a WF2Q+ group found no free heap engine
                              (Section 7.8)
 12     ``AUDIT``             the auditor found a fault (Section 7.10)
-13     ``WATCHDOG``          a node waited past the watchdog limit
+13     ``WATCHDOG``          a group waited past the watchdog limit
+                             (Section 7.10)
 14     ``REBUILD``           a group was quarantined and rebuilt
 15     ``RAM_REPAIRED``      a RAM row was repaired from its other copy
 18     ``MOVE_REFUSED``      a mode move was refused (Section 7.8)
@@ -523,38 +528,119 @@ repaired flop copy. A lower-priority event in the same cycle is not reported.
 --------------------------------
 
 Each group is scheduled by the DWRR engine or by one of the ``NUM_HEAPS``
-heap engines, according to the ``MODE`` field of its active row. Engines are
-bound to groups by the block, one group per engine, so the ``HEAP`` field of
-``GROUP_CFG`` is not used. The mode is read from each group row as the
-commit copies it (step 3 of Section 7.6), and the block then proceeds as
-below.
+heap engines. The ``MODE`` field of its active row asks for DWRR, for WF2Q+
+or for automatic mode, and the block binds engines to groups, one group per
+engine, so the ``HEAP`` field of ``GROUP_CFG`` is not used. The mode is read
+from each group row as the commit copies it (step 3 of Section 7.6).
 
-==============================  ============================================
-Case                            Outcome
-==============================  ============================================
-WF2Q+ group in DWRR, an engine  the lowest free engine is bound to the group
-is free                         and cleared (``NUM_SUBS`` cycles), and the
-                                group moves to it as soon as it is idle
-WF2Q+ group in DWRR, no engine  the group stays in DWRR, and one record of
-is free                         cause ``NO_ENGINE`` (source ``RECONF``,
-                                ``RAM`` 8, ``INDEX`` the group) is logged
-                                for each commit that finds it so. It takes
-                                the next engine to become free
-DWRR group on an engine         the group moves to DWRR as soon as it is
-                                idle, and the engine is cleared and freed
-==============================  ============================================
+A group whose engine is to change is moved as follows. An idle group (no
+subscriber held by its engine, and every group record of that engine taken
+by the port stage) changes engine at once. A backlogged group is migrated:
+its records are held for a few cycles while its committed head is carried to
+the new engine, after which the new engine serves it while its other
+subscribers are taken from the old engine one at a time. One group migrates
+at a time, other groups are served throughout, and no frame is lost or sent
+twice. A subscriber moved to a heap engine starts at the group's virtual time
+and finishes at its start plus its head length times its reciprocal weight.
+A subscriber moved to DWRR is filed on the wheel of its tier with its
+deficit cleared. Both take the weight and quantum of the active bank at the
+time of the move.
 
-A group is idle when no subscriber of it is held by its engine and the port
-stage has taken every group record that engine owes it. Such a group changes
-engine without a migration, so no frame is lost or sent twice. A group that
-is backlogged when its mode changes keeps its engine until it is next idle,
-because the migration of a backlogged group is not built. A commit waits for
-idle groups (step 4 of Section 7.6), never for backlogged ones.
+The table below gives the engine each mode asks for. A is the number of
+active subscribers of the group, HEAP_ENTRIES the size of a heap (341 with
+five levels, 21 with three), and ``LOW`` and ``HIGH`` the fields of
+``MODE_THRESHOLD``.
 
-A group on a heap engine holds at most as many active subscribers as the
-heap has entries (341 with five levels). The move of a group that is about to exceed it to
-DWRR is part of the migration and is not built, so software must keep a
-WF2Q+ group within that limit.
+=========  =================================================================
+Mode       Engine asked for
+=========  =================================================================
+DWRR       the DWRR engine
+WF2Q+      a heap engine. A group whose next activation would take its heap
+           past HEAP_ENTRIES is migrated to DWRR first and asks for an engine
+           again once A falls to ``LOW``
+automatic  a heap engine once A falls to ``LOW`` (and A is at least 1), the
+           DWRR engine once A rises above ``HIGH``. A group that is to grow
+           past HEAP_ENTRIES on its heap is migrated to DWRR as for WF2Q+
+=========  =================================================================
+
+A group that asks for a heap engine takes the lowest free engine, which is
+cleared (``NUM_SUBS`` cycles) before the group moves to it. A group enters a
+heap engine only while A is at most HEAP_ENTRIES - 2, which leaves room for
+an activation that reaches the old engine as the move starts. When no engine
+is free the group stays in DWRR, ``MODE_STATUS.NO_ENGINE`` is set while it
+waits, ``MODE_REFUSED.REFUSED`` counts the refusal and
+``IRQ_STATUS.MODE_REFUSED`` is set. One error record (source ``RECONF``, ``RAM`` 8, ``INDEX`` the group)
+is logged, of cause ``NO_ENGINE`` for a WF2Q+ group and ``MOVE_REFUSED`` for
+an automatic group. A WF2Q+ group is reported once for each commit that
+finds it refused, and an automatic group each time it asks again. The group
+takes the next engine to become free. Every completed change of engine sets
+``IRQ_STATUS.MODE_MOVED``. A group that has no committed head at the port
+stage when its migration would start stays where it is and is reported with
+cause ``MIGRATION`` (``RAM`` 9).
+
+A commit waits for idle groups to reach their engines (step 4 of Section
+7.6), never for migrations, whose end is signalled by ``MODE_MOVED``. An
+activation of a group that must leave a full heap while another group is
+migrating waits at the input of the group structures until that migration
+ends.
+
+The table below lists the registers of the group modes at offsets 0x380 to
+0x3BF. Writes to read-only registers are ignored.
+
+=======  ==================  ======  ============  ================================
+Offset   Name                Access  Reset         Meaning
+=======  ==================  ======  ============  ================================
+0x380    ``MODE_STATUS``     RO      0x00000000    refusals and the migration
+0x384    ``MODE_REFUSED``    RO      0x00000000    refusal and heap-size counts
+0x388    ``MODE_THRESHOLD``  RW      0x01000040    automatic mode thresholds
+0x38C    ``MODE_MOVES``      RO      0x00000000    migrations and idle moves
+0x390    ``MODE_MOVE_LAST``  RO      0x00000000    figures of the last migration
+0x394    ``MODE_ENGINES``    RO      0x00000000    engine states
+=======  ==================  ======  ============  ================================
+
+Their fields are given below. Counts saturate at 0xFFFF.
+
+====================  =====  ===================  ===============================================
+Register              Bits   Field                Meaning
+====================  =====  ===================  ===============================================
+``MODE_STATUS``       0      ``NO_ENGINE``        a group asks for a heap engine and none is free
+``MODE_STATUS``       1      ``MOVING``           a migration is in progress
+``MODE_STATUS``       15:8   ``MOVING_GROUP``     group of the current or last migration
+``MODE_STATUS``       23:16  ``REFUSED_GROUP``    group of the last refusal
+``MODE_REFUSED``      15:0   ``REFUSED``          refusals for want of an engine
+``MODE_REFUSED``      31:16  ``GUARDED``          migrations to DWRR to keep a heap within size
+``MODE_THRESHOLD``    8:0    ``LOW``              low threshold, reset 64
+``MODE_THRESHOLD``    24:16  ``HIGH``             high threshold, reset 256 (the heap size in a
+                                                  build whose heap is smaller). A value above the
+                                                  heap size is taken as the heap size
+``MODE_MOVES``        15:0   ``MIGRATIONS``       migrations completed
+``MODE_MOVES``        31:16  ``IDLE_MOVES``       idle groups moved
+``MODE_MOVE_LAST``    15:0   ``CYCLES``           cycles from start to end of the last migration
+``MODE_MOVE_LAST``    27:16  ``CHILDREN``         subscribers moved by the last migration
+``MODE_ENGINES``      7:0    ``BOUND``            engine e is bound to a group (bit e)
+``MODE_ENGINES``      15:8   ``CLEARING``         engine e is clearing
+``MODE_ENGINES``      23:16  ``QUARANTINE``       engine e saw an uncorrectable read
+====================  =====  ===================  ===============================================
+
+``LOW`` should be below ``HIGH``. A group enters a heap only while A is at
+or below both, so no value makes a group move back and forth.
+
+Table 24 (``HEAP_BIND``) is read only and has one row per group, of 22 bits,
+laid out as below. Table 25 (``HEAP``) cannot be read in this build, and
+every access to it ends with ``ERROR``, as does a write to table 24.
+
+=======  ================  ====================================================
+Bits     Field             Meaning
+=======  ================  ====================================================
+0        ``HEAP``          the group is scheduled by a heap engine
+3:1      ``ENGINE``        that engine
+5:4      ``MODE``          configured mode of the active row
+6        ``WANTS_HEAP``    the mode asks for a heap engine now
+7        ``WAITING``       refused for want of an engine and not yet bound
+8        ``GUARDED``       moved to DWRR to keep its heap within size
+9        ``MOVING``        the group is migrating
+21:10    ``ACTIVE``        active subscribers (A)
+=======  ================  ====================================================
 
 7.9 Configuration taken by an operation
 ---------------------------------------
@@ -565,6 +651,258 @@ port stage, and an activation from the bank the class selector read when it
 took it. A weight changed by a commit while its subscriber is being stamped
 therefore takes effect at the subscriber's next operation. The stamp in
 progress uses the old weight, and the finish it gives is kept.
+
+7.10 Integrity
+--------------
+
+The integrity unit answers the words below (offsets 0x300 to 0x37F). An
+offset of the range that is not listed is unmapped. Writes to read-only
+registers are ignored. Its operation is described in the integrity unit
+datasheet.
+
+=========  ====================  ======  ==========  ================================
+Offset     Register              Access  Reset       Meaning
+=========  ====================  ======  ==========  ================================
+0x300      ``INTEG_CTRL``        RW      0x00000001  scrub enable
+0x304      ``WATCHDOG_LIMIT``    RW      0x00000000  starvation limit in cycles
+0x308      ``QTAB_SCRUB``        RO      0x00000000  queue-table scrub position
+0x30C      ``WATCHDOG_LAST``     RO      0x00000000  last group reported
+0x310      ``RECORDS_LOST``      RO      0x00000000  records of the unit lost
+0x320      ``COUNT[0]``          RW      0x00000000  ``CORRECTED`` records
+0x324      ``COUNT[1]``          RW      0x00000000  ``UNCORRECTED`` records
+0x328      ``COUNT[2]``          RW      0x00000000  ``REPAIRED`` records
+0x32C      ``COUNT[3]``          RW      0x00000000  ``UNMATCHED`` records
+0x330      ``COUNT[4]``          RW      0x00000000  ``TIMEOUT`` records
+0x334      ``COUNT[5]``          RW      0x00000000  ``RSP_LENGTH`` records
+0x338      ``COUNT[6]``          RW      0x00000000  ``WATCHDOG`` records
+0x33C      ``COUNT[7]``          RW      0x00000000  ``AUDIT`` records
+=========  ====================  ======  ==========  ================================
+
+The fields are listed below. Byte strobes apply to every writable field.
+
+====================  =====  ================  ======  =================================
+Register              Bits   Field             Access  Meaning
+====================  =====  ================  ======  =================================
+``INTEG_CTRL``        0      ``QTAB_SCRUB``    RW      the queue table is scrubbed
+``WATCHDOG_LIMIT``    22:0   ``LIMIT``         RW      cycles a waiting group may go
+                                                       without a decision, 0 is off
+``QTAB_SCRUB``        15:0   ``PASSES``        RO      whole passes, saturating
+``QTAB_SCRUB``        26:16  ``ROW``           RO      next row to scrub
+``WATCHDOG_LAST``     7:0    ``GROUP``         RO      group of the last report
+``WATCHDOG_LAST``     31     ``SEEN``          RO      a group has been reported
+``RECORDS_LOST``      15:0   ``COUNT``         RO      records lost in a cycle shared
+                                                       with another, saturating
+``COUNT[n]``          23:0   ``COUNT``         RO      records of the cause, stops at
+                                                       0xFFFFFF
+``COUNT[n]``          31     ``SATURATED``     RW1C    a record could not be counted.
+                                                       Writing 1 clears ``COUNT`` and
+                                                       ``SATURATED`` one cycle later
+====================  =====  ================  ======  =================================
+
+A group is reported after it has waited at least ``LIMIT`` cycles and at most
+``LIMIT`` + 514 cycles, where waiting means backlog in a class free of PFC
+pause on a port without XOFF and no decision. The counters see each record as
+it enters the error log, including records that the log then loses as
+overflows, and count them three cycles later. ``CORRECTED`` and ``REPAIRED``
+raise ``IRQ_STATUS.CORRECTED``, ``UNCORRECTED`` raises ``UNCORRECTED``, the
+three response causes raise ``PROTOCOL``, ``WATCHDOG`` raises ``WATCHDOG``,
+``AUDIT`` raises ``AUDIT`` and a ``REBUILD`` record raises ``REBUILT``, one
+cycle after the record.
+
+Tables 22 (``HEAD_LENGTH``) and 23 (``INTEG``) are not built. The unit answers
+every access to them with an error in the cycle after the request reaches it,
+so the access ends with ``ERROR``.
+
+7.11 Gates
+----------
+
+The gate unit answers the words below (offsets 0x240 to 0x2BF). An offset
+of the range that is not listed is unmapped. Writes to read-only registers
+are ignored, and byte strobes apply to every writable field. Bit p of a
+per-port register belongs to port p. The unit is described in the gate unit
+datasheet.
+
+=============  ==================  ======  ==========  ===============================
+Offset         Register            Access  Reset       Meaning
+=============  ==================  ======  ==========  ===============================
+0x240          ``GATE_LEAD``       RW      0x00000000  lead of opening announcements
+0x244          ``GATE_HORIZON``    RW      0x00100000  how far the walker runs ahead
+0x248          ``GATE_CHANGE``     WO      0x00000000  change requests
+0x24C          ``GATE_PENDING``    RO      0x00000000  changes under way
+0x250          ``GATE_BANK``       RO      0x00000000  physical list running
+0x254          ``GATE_ACTIVE``     RO      0x00000000  ports that run a list
+0x258          ``GATE_LATE``       W1C     0x00000000  ports whose walker fell behind
+0x25C          ``GATE_HALTED``     RO      0x00000000  ports stopped on a bad list row
+0x260–0x26C    ``GATE_OPEN[0:3]``  RO      0xFFFFFFFF  open gates
+=============  ==================  ======  ==========  ===============================
+
+The fields are listed below.
+
+==================  =====  ============  ======  =======================================
+Register            Bits   Field         Access  Meaning
+==================  =====  ============  ======  =======================================
+``GATE_LEAD``       29:0   ``NS``        RW      an opening is announced this many ns
+                                                 ahead at the wire
+``GATE_HORIZON``    29:0   ``NS``        RW      the walker starts no entry more than
+                                                 this many ns after ``tod_ns``
+``GATE_CHANGE``     15:0   ``PORT``      WO      1 requests the shadow list of the port
+``GATE_PENDING``    15:0   ``PORT``      RO      a change is requested and has not yet
+                                                 taken over at the wire
+``GATE_BANK``       15:0   ``PORT``      RO      physical list (0 or 1) running at the
+                                                 wire
+``GATE_ACTIVE``     15:0   ``PORT``      RO      the port runs a list
+``GATE_LATE``       15:0   ``PORT``      W1C     the walker reached an entry after its
+                                                 end
+``GATE_HALTED``     15:0   ``PORT``      RO      a list row could not be read and the
+                                                 port's gates are closed
+``GATE_OPEN[n]``    31:0   ``CLASSES``   RO      byte k holds the open gates of port
+                                                 4n + k, bit c for class c
+==================  =====  ============  ======  =======================================
+
+``GATE_HORIZON`` must exceed the longest wire time of a frame on a gated
+port, including the transmit latency, because a frame decided before the
+walker takes a first list is not checked against its start. The reset value
+(1,048,576 ns) covers a 9,216-byte frame at 100 Mb/s (738.9 µs). A change
+request for a port that is pending is ignored. A request whose
+``GATE_PORT`` row has a length of 0 or above 256 or a cycle time of 0 is
+refused with a ``GATE_LIST`` record. A port without a list has every gate
+open.
+
+Tables 18 to 20 belong to the gate unit. ``LIST_ROWS`` is ``NUM_PORTS`` x
+256, and row p x 256 + e of a list table is entry e of port p.
+
+====  ==================  ==================  ========  ====================================
+Id    Name                Rows                Row bits  Access
+====  ==================  ==================  ========  ====================================
+18    ``GATE_LIST``       ``LIST_ROWS``       40        RW, writes fail while the port's
+                                                        change is pending
+19    ``GATE_LIST_ACT``   ``LIST_ROWS``       40        RO, the list running at the wire
+20    ``GATE_PORT``       ``NUM_PORTS``       246       RW fields fail while the port's
+                                                        change is pending
+====  ==================  ==================  ========  ====================================
+
+``GATE_LIST`` and ``GATE_LIST_ACT``, one row per list entry
+
+=======  ================  ==================================================
+Bits     Field             Meaning
+=======  ================  ==================================================
+7:0      ``GATES``         bit c is 1 when class c is open
+39:8     ``INTERVAL_NS``   length of the entry in ns, 0 skips the entry
+=======  ================  ==================================================
+
+``GATE_PORT``, one row per port
+
+=======  ==================  ======  ========================================
+Bits     Field               Access  Meaning
+=======  ==================  ======  ========================================
+63:0     ``BASE_TIME``       RW      base time of the shadow list in ns
+95:64    ``CYCLE_TIME``      RW      cycle time of the shadow list in ns
+104:96   ``LENGTH``          RW      entries of the shadow list, 1 to 256
+191:128  ``TAKE_TIME``       RO      takeover time of the last list taken
+223:192  ``RUN_CYCLE_TIME``  RO      cycle time of the walked list
+232:224  ``RUN_LENGTH``      RO      entries of the walked list
+240      ``PENDING``         RO      as ``GATE_PENDING``
+241      ``BANK``            RO      as ``GATE_BANK``
+243:242  ``STATE``           RO      0 no list, 1 running, 2 halted
+244      ``LATE``            RO      as ``GATE_LATE``
+245      ``WALK_BANK``       RO      physical list the walker reads
+=======  ==================  ======  ========================================
+
+A list access answers within one walker round (``max(NUM_PORTS + 1, 8)``
+cycles) once the list RAMs are cleared, and a ``GATE_PORT`` access in the
+cycle after the request. A read of a list row that cannot be corrected
+fails with ``ERROR``. The unit adds cause 23 (``GATE_LATE``, the walker
+reached an entry of a running list after its end) to the causes of Section
+7.7. Cause 22 (``GATE_FIT``) is not raised by the unit.
+
+7.12 Shaper
+-----------
+
+The shaper answers the words below (offsets 0x2C0 to 0x2FF). An offset of
+the range that is not listed is unmapped, and writes to read-only registers
+are ignored. Its operation is described in the shaper datasheet.
+
+=========  ======================  ======  ==========  ==================================
+Offset     Register                Access  Reset       Meaning
+=========  ======================  ======  ==========  ==================================
+0x2C0      ``SHAPER_CTRL``         RW      0x00000001  charge options
+0x2C4      ``SHAPER_STATUS``       RO      0x00000000  profile copy and wheel position
+0x2C8      ``SHAPER_WHEEL_FILED``  RO      0x00000000  nodes on the timing wheel
+0x2CC      ``SHAPER_WHEEL_LAG``    RO      0x00000000  slots the wheel is behind
+0x2D0      ``SHAPER_RETURNS``      RO      0x00000000  nodes returned
+0x2D4      ``SHAPER_REFILES``      RO      0x00000000  nodes filed again past the horizon
+0x2D8      ``SHAPER_MERGED``       RO      0x00000000  filings merged into a pending node
+0x2DC      ``SHAPER_CHARGES``      RO      0x00000000  charges taken
+0x2E0      ``SHAPER_DROPPED``      RO      0x00000000  writes and filings lost
+=========  ======================  ======  ==========  ==================================
+
+The fields are listed below. The counts of 0x2D0 to 0x2DC wrap at 2^32.
+
+========================  =====  ===================  ======  ==============================
+Register                  Bits   Field                Access  Meaning
+========================  =====  ===================  ======  ==============================
+``SHAPER_CTRL``           0      ``WIRE_OVERHEAD``    RW      a charge counts the 20 bytes
+                                                              of preamble and gap
+``SHAPER_STATUS``         0      ``COPY_BUSY``        RO      profiles or profile numbers
+                                                              are copied after a commit
+``SHAPER_STATUS``         25:16  ``CURSOR``           RO      next slot the wheel walks
+``SHAPER_WHEEL_FILED``    15:0   ``COUNT``            RO      nodes filed and not returned
+``SHAPER_WHEEL_LAG``      22:0   ``SLOTS``            RO      passed slots not yet walked
+``SHAPER_DROPPED``        15:0   ``MAP``              RO      profile-number writes lost,
+                                                              saturating
+``SHAPER_DROPPED``        31:16  ``FILINGS``          RO      wheel filings lost,
+                                                              saturating
+========================  =====  ===================  ======  ==============================
+
+Tables 15 to 17 belong to the shaper. Table 15 is written by software and
+made active by a commit, and tables 16 and 17 are read only.
+
+====  ======================  ================================  ========  ======
+Id    Name                    Rows                              Row bits  Access
+====  ======================  ================================  ========  ======
+15    ``SHAPER_PROF``         64                                104       RW
+16    ``SHAPER_PROF_ACT``     64                                104       RO
+17    ``SHAPER_STATE``        ``NUM_SUBS`` + ``NUM_GROUPS``     90        RO
+====  ======================  ================================  ========  ======
+
+``SHAPER_PROF`` and ``SHAPER_PROF_ACT``, one row per profile. The byte time is
+in units of 2^-12 ns, 32,768,000 divided by the rate in Mb/s. A byte time of
+0 gives no committed rate or no peak limit. Profile 0 leaves a node unshaped
+whatever its row holds.
+
+=======  ===========================  =============================================
+Bits     Field                        Meaning
+=======  ===========================  =============================================
+27:0     ``COMMITTED_BYTE_TIME``      committed bucket, ns per byte
+51:28    ``COMMITTED_BURST``          committed bucket depth in bytes
+79:52    ``PEAK_BYTE_TIME``           peak bucket, ns per byte
+103:80   ``PEAK_BURST``               peak bucket depth in bytes
+=======  ===========================  =============================================
+
+A write to ``SHAPER_PROF`` waits while a commit or the copy after it runs,
+and may then end by time-out and still be carried out.
+
+``SHAPER_STATE``. Row s below ``NUM_SUBS`` is subscriber s, and row
+``NUM_SUBS`` + g is group g. A bucket is read as its theoretical arrival time
+in ns with 12 fractional bits, brought up to the time of day when it is
+behind it. The bucket holds ``BURST`` − (TAT − ``tod_ns``) / byte time bytes
+while that is less than ``BURST``.
+
+============  =======  ======================  ========================================
+Row           Bits     Field                   Meaning
+============  =======  ======================  ========================================
+subscriber    43:0     ``COMMITTED_TAT``       committed bucket
+subscriber    87:44    ``PEAK_TAT``            peak bucket
+subscriber    88       ``COMMITTED_FILED``     on the wheel for its committed tokens
+subscriber    89       ``PEAK_FILED``          on the wheel for its peak tokens
+group         43:0     ``PEAK_TAT``            group peak bucket
+group         44       ``FILED``               on the wheel for its peak tokens
+============  =======  ======================  ========================================
+
+``SHAPER_PROFILE`` of ``SUB_CFG`` and ``GROUP_CFG`` selects the profile. The
+shaper keeps its own copy of these fields, written by the same indirect
+writes, and no more than four such writes may be made while
+``SHAPER_STATUS.COPY_BUSY`` is set.
 
 7.13 Statistics
 ---------------
@@ -610,7 +948,9 @@ A read returns both counts as they stood at one instant, also under traffic,
 and clears the row in the same step when ``CLEAR_ON_READ`` is set. A write
 loads both counts from ``IND_DATA``, so writing zeros clears the row. An
 access is answered within 8 cycles. A row at or above ``STATS_QUEUES`` fails
-with ``ERROR``. Both counts wrap at 2^64.
+with ``ERROR``. Both counts wrap at 2^64. ``BYTES`` adds the length each
+frame was scheduled with, which is the clamped length for a frame outside 64
+to 9,216 bytes and ``RECONCILE_LEN`` for a reconciled head.
 
 A row found uncorrectable is cleared. The frame being charged is then counted
 from zero, or the read that found it fails with ``ERROR``. Either way one

@@ -187,10 +187,28 @@ its class profile in stage 1, ahead of the multiply.
 The head-choice loop of the microarchitecture document (section 3) is built
 to close in 9 cycles, against the 11.4 cycles of one 64-byte frame at
 25 Gb/s (26.9 ns of wire time with preamble and gap, at 2,353 ps a cycle).
-These figures are the design budget and have not been measured. The loop is
-measured by ``make run-top_turnaround_latency.1``, which today measures the
-serial pass of section 1.3 of that document at 22 cycles against its limit of
-10, and fails.
+The budget below has not been met as a whole. The top still ties off the
+port stage's serve stream, so the tests below measure the serial pass of
+section 1.3 of that document.
+
+The table below gives the decision spacing of one group alone on a 25 Gb/s
+port of 64-byte frames, measured on the serial pass. Each test needs 11.42
+cycles or less.
+
+=============================  ===================  =====================================
+Test                           Cycles per decision  Make target
+=============================  ===================  =====================================
+``top_turnaround_latency``     22.0                 ``make run-top_turnaround_latency.1``
+``top_line_rate_group``        22.01                ``make run-top_line_rate_group.1``
+``top_line_rate_sub``          22.00                ``make run-top_line_rate_sub.1``
+``top_line_rate_300``          22.00                ``make run-top_line_rate_300.1``
+=============================  ===================  =====================================
+
+The class selector's part of the loop is complete. It takes the port's
+decisions through its input buffer, and a record that finds its next frame in
+the look-ahead leaves stage 5 five cycles after it enters stage 0, as the
+budget below assumes. The DWRR engine's ring candidate and fast path are not
+built, so its step is longer than the one cycle of the budget.
 
 2.1 Loop budget
 ===============
@@ -274,3 +292,73 @@ The length is in time when t+4+R is at most t+2P+3, which is R at most 2P - 1
 cycles. At P = 11.4 this is 21 cycles, so responses of 22 to 24 cycles, which
 the queue-manager protocol allows, make a single queue that holds a 25 Gb/s
 port of 64-byte frames wait for its own view every other frame.
+
+3 Full build
+============
+
+The default build at full size was synthesized by ``make synth`` with
+``SYN_THREADS=2``, under the set-up of Section 1.1. The top then held every
+unit: the queue table, class selector, DWRR engine, eight heap engines with
+their mode router and mover, port stage, configuration banks and binding,
+register file, error log, statistics, gates, shaper and integrity unit. The
+run took 19.5 minutes and 9.1 GB. Its figures are given below.
+
+============  =========================================================
+Figure        Value
+============  =========================================================
+Cells         3,432,740
+Registers     637,606
+Macros        2,703 ``fakeregfile_128x64``, 1,408 ``fakeregfile_32x46``
+Area          1,372,408 um2
+WNS estimate  -502 ps
+WNS netlist   -810 ps
+TNS netlist   -4,247,401 ps
+============  =========================================================
+
+The build misses the clock by the estimate. Its worst estimated path runs in
+the DWRR engine from ``op_p5`` to ``state_next_p6`` (-502 ps). The worst input
+path, from ``tod_ns`` to the register file's read data, misses by 36 ps, and
+the worst output path, from the dequeue FIFO to ``deq_port``, meets with
+13 ps. Once one path is out of reach, synthesis lowers its aim for the whole
+clock, so other paths can miss by as much as the worst. A negative figure
+below therefore ranks a unit but does not prove a fault of its own, and each
+unit's own run (Section 1.2) decides.
+
+The table below gives the worst netlist slack of each unit, taken at the
+unit's registers and macro pins. Each figure comes from the same run, with a
+timing report per unit that ends at the cells whose names carry the unit's
+instance. The synthesis script does not write that report, so it was added
+to the run by hand. ``make synth`` gives the same netlist and the figures
+above.
+
+===================  =====  ==================================================  =========================================
+Unit                 Slack  Endpoint                                            Start
+===================  =====  ==================================================  =========================================
+heap engines         -810   ``g_heap[2].u_heap.u_choose.waiting_less_child_q``  ``u_mode_route.hold_read_q[0]``
+DWRR engine          -655   ``u_dwrr.state_next_p6``                            ``u_dwrr.round_next_p5``
+mode router          -544   ``u_mode_route.active_q``                           ``u_mode_route.hold_read_q[0]``
+class selector       -383   ``u_csel.u_defer.list_q``                           ``u_qtab.u_event.u_fifo.read_pointer_q``
+shaper               -363   ``u_shaper.u_bucket.part_hi_s4``                    ``u_shaper.u_bucket.op_q``
+configuration banks  -267   ``u_reconf.u_sub_ram...rd_collide_q``               ``u_qtab.u_event.u_fifo.read_pointer_q``
+engine binding       -256   ``u_reconf_bind.want_q``                            ``u_reconf.u_group_ram...rd_tile_q``
+port stage           -232   ``u_port.u_recent.recent_early_q``                  ``u_dwrr.u_outq.rd_ptr_q``
+gates                -211   ``g_gates.u_gate.u_walk.visit_d_q``                 ``g_gates.u_gate.u_walk.visit_c_q``
+mode mover           -206   ``u_mode_move.u_stamp.part_hi_s1``                  ``u_reconf.u_sub_ram`` macro ``rclk``
+register file        -93    ``u_csr.ind_stale_q``                               ``u_ind_route.last_unit_q``
+integrity            -68    ``u_integ.u_watch.u_backlog`` macro ``wdata_in``    ``u_integ.u_watch.u_backlog.init_done_q``
+error log            40     ``u_errlog.overflow_q``                             ``u_errlog.turn_q``
+queue table          92     ``u_qtab.selected_head_s2_q``                       ``u_qtab.selected_s2_q``
+statistics           192    ``g_stats.u_stats.g_ram[0].u_ram.repair_data_q``    ``g_stats.u_stats.g_ram[0]...rd_tile_q``
+mode registers       201    ``u_mode_regs.flips_q``                             ``u_port.sweep_index_q``
+record merge         894    ``u_head_merge.turn_q``                             ``u_dwrr.u_outq.rd_ptr_q``
+indirect routing     1247   ``u_ind_route.unit_tag_q``                          ``u_csr.ind_table_q``
+===================  =====  ==================================================  =========================================
+
+Several worst paths cross from one unit into another: the class selector,
+configuration banks and engine binding end paths that start in the queue
+table's event FIFO or a configuration RAM, and the heap engines end the
+mode router's read hold. The statistics unit alone, by ``make synth-unit
+UNIT=vhq_stats FLIST=rtl/vhq_stats.f``, meets the clock by the estimate
+(12 ps) in 111,438 um2 with 384 macros. Its netlist misses by 90 ps in the
+repair capture of one class RAM's wrapper, and by 4 ps in its own adder
+stage.

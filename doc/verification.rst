@@ -552,3 +552,29 @@ one small-frame subscriber among many large-frame subscribers with small
 quanta is covered at unit level by ``dwrr_r2_6_small_among_large`` and at the
 top by ``top_r2_6_small_among_large``, and the mass-eligibility case by
 ``top_r2_5_mass_eligible``.
+
+4.2 Builds
+==========
+
+``make test`` runs every test on the default build and the tests below again
+on the builds without gates (``GATES_EN`` = 0) and without statistics
+(``STATS_EN`` = 0), each under the name ``<test>_<build>`` with the build's
+parameters passed to the testbench. The other tests do not depend on either
+unit and run on the default build only, to keep the time of a run small.
+
+============================  =========  =========  ==========
+Test                          default    nogates    nostats
+============================  =========  =========  ==========
+``top_smoke``                 yes        yes        yes
+``top_regs_first_cycle``      yes        yes        yes
+``top_stats_counters``        yes        yes        no
+``top_stats_window``          yes        no         no
+``top_stats_model``           yes        no         no
+``top_stats_absent``          no         no         yes
+============================  =========  =========  ==========
+
+The statistics tests do not apply to the build without statistics, because
+they read the unit's table and registers. ``top_stats_absent`` applies only
+to that build, because it checks that the unit's words are unmapped and its
+table times out. The gate tests in ``tests_gate.mk`` do not apply to the
+build without gates, because they need the gate unit's table and windows.

@@ -72,8 +72,6 @@ package vhq_gate_pkg;
   // Errors and registers
   // ---------------------------------------------------------------------------
 
-  localparam err_cause_e ERR_GATE_LATE = err_cause_e'(5'd23);
-
   localparam logic [3:0] GATE_RAM_LIST = 4'd0;
   localparam logic [3:0] GATE_RAM_PORT = 4'd1;
 

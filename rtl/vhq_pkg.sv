@@ -365,6 +365,7 @@ package vhq_pkg;
     ERR_MIGRATION       = 5'd19,
     ERR_GATE_LIST       = 5'd21,
     ERR_GATE_FIT        = 5'd22,
+    ERR_GATE_LATE       = 5'd23,
     ERR_SHAPER_WHEEL    = 5'd24,
     ERR_STATS_CLEARED   = 5'd27
   } err_cause_e;

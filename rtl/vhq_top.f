@@ -32,6 +32,8 @@ rtl/vhq_heap_choose.sv
 rtl/vhq_heap_report.sv
 rtl/vhq_heap.sv
 rtl/vhq_mode_route.sv
+rtl/vhq_mode_move.sv
+rtl/vhq_mode_regs.sv
 rtl/vhq_head_merge.sv
 rtl/vhq_port_pkg.sv
 rtl/vhq_port_select.sv
@@ -60,4 +62,21 @@ rtl/vhq_reconf.sv
 rtl/vhq_reconf_bind.sv
 rtl/vhq_ind_route.sv
 rtl/vhq_csr.sv
+rtl/vhq_gate_pkg.sv
+rtl/vhq_gate_window.sv
+rtl/vhq_gate_walk.sv
+rtl/vhq_gate_fit.sv
+rtl/vhq_gate.sv
+rtl/vhq_stats_regs.sv
+rtl/vhq_stats.sv
+rtl/vhq_integ_pkg.sv
+rtl/vhq_integ_count.sv
+rtl/vhq_integ_watch.sv
+rtl/vhq_integ.sv
+rtl/vhq_shaper_pkg.sv
+rtl/vhq_shaper_prof.sv
+rtl/vhq_shaper_map.sv
+rtl/vhq_shaper_bucket.sv
+rtl/vhq_shaper_wheel.sv
+rtl/vhq_shaper.sv
 rtl/vhq_top.sv

@@ -82,6 +82,8 @@ module vhq_top
   logic dwrr_init_done;
   logic reconf_init_done;
   logic [NUM_HEAPS-1:0] heap_init_done;
+  logic gate_init_done;
+  logic shaper_init_done;
 
   vhq_rst_sync u_rst_sync (
     .clk       (clk),
@@ -103,7 +105,8 @@ module vhq_top
       init_done <= 1'b0;
     end else begin
       init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done &&
-          (&heap_init_done);
+          (&heap_init_done) && gate_init_done &&
+          shaper_init_done;
     end
   end
 
@@ -222,6 +225,9 @@ module vhq_top
   logic                           csr_integ_ind_valid;
   logic                           integ_csr_ind_valid;
   ind_rsp_t                       integ_csr_ind;
+  logic                           integ_qtab_scrub_valid;
+  logic                           integ_qtab_scrub_ready;
+  logic     [SUB_W-1:0]           integ_qtab_scrub_row;
   logic                           csr_mode_ind_valid;
   logic                           mode_csr_ind_valid;
   ind_rsp_t                       mode_csr_ind;
@@ -280,9 +286,9 @@ module vhq_top
     .qtab_csel_ahead       (qtab_csel_ahead),
     .reconcile_length      (reconcile_length),
     .rsp_timeout_cycles    (rsp_timeout_cycles),
-    .integ_qtab_scrub_valid(1'b0),
-    .integ_qtab_scrub_ready(),
-    .integ_qtab_scrub_row  ('0),
+    .integ_qtab_scrub_valid(integ_qtab_scrub_valid),
+    .integ_qtab_scrub_ready(integ_qtab_scrub_ready),
+    .integ_qtab_scrub_row  (integ_qtab_scrub_row),
     .csr_qtab_ind_valid    (csr_qtab_ind_valid),
     .csr_qtab_ind          (csr_ind),
     .qtab_csr_ind_valid    (qtab_csr_ind_valid),
@@ -396,15 +402,64 @@ module vhq_top
   logic        [NUM_HEAPS-1:0]            heap_delete_found;
   vhq_heap_pkg::heap_node_t [NUM_HEAPS-1:0] heap_delete_node;
 
-  // Automatic mode and the status registers of the engines are not built
+  // migration and mode policy
+  localparam int unsigned HEAP_ENTRIES = vhq_heap_pkg::heap_entries(HEAP_LEVELS);
+
+  logic                                   route_guard_valid;
+  logic        [GROUP_W-1:0]              route_guard_group;
+  logic        [8:0]                      regs_bind_low;
+  logic        [8:0]                      regs_bind_high;
+  logic                                   bind_refuse_valid;
+  logic        [GROUP_W-1:0]              bind_refuse_group;
+  logic        [NUM_GROUPS-1:0]           bind_group_waiting;
+  logic        [NUM_GROUPS-1:0]           bind_group_wants;
+  logic        [NUM_GROUPS-1:0]           bind_group_guarded;
+  group_mode_e [NUM_GROUPS-1:0]           bind_group_mode;
+  logic        [NUM_HEAPS-1:0]            bind_engine_bound;
+  logic                                   route_move_start;
+  logic        [GROUP_W-1:0]              route_move_group;
+  logic                                   route_move_from_heap;
+  logic        [HEAP_W-1:0]               route_move_from_engine;
+  logic                                   route_move_to_heap;
+  logic        [HEAP_W-1:0]               route_move_to_engine;
+  logic                                   route_move_owed_none;
+  logic                                   move_busy;
+  logic        [GROUP_W-1:0]              move_group;
+  logic                                   move_divert;
+  logic                                   move_carried;
+  logic                                   move_carried_seen;
+  logic                                   move_from_heap;
+  logic        [HEAP_W-1:0]               move_from_engine;
+  logic                                   move_done;
+  logic                                   move_to_heap;
+  logic        [HEAP_W-1:0]               move_to_engine;
+  logic                                   move_route_valid;
+  logic                                   move_route_ready;
+  sub_head_t                              move_route_head;
+  logic                                   move_route_heap;
+  logic        [HEAP_W-1:0]               move_route_engine;
+  logic                                   merge_move_valid;
+  group_head_t                            merge_move_head;
+  group_head_t                            merge_route_head;
+  logic                                   move_reconf_rd_en;
+  logic        [SUB_W-1:0]                move_reconf_sub;
+  logic                                   reconf_move_grant;
+  logic                                   reconf_move_valid;
+  sub_cfg_t                               reconf_move_subcfg;
+  logic        [15:0]                     move_last_cycles;
+  logic        [SUB_W:0]                  move_last_children;
+  logic                                   move_errlog_valid;
+  err_rec_t                               move_errlog_rec;
+
+  // The engines' child counts are not read
   logic unused_bind;
 
-  assign unused_bind = ^{route_group_active, heap_reconf_children, heap_quarantine,
-                         bind_refused_count};
+  assign unused_bind = ^heap_reconf_children;
 
   vhq_mode_route #(
-    .NUM_GROUPS(NUM_GROUPS),
-    .NUM_HEAPS (NUM_HEAPS)
+    .NUM_GROUPS  (NUM_GROUPS),
+    .NUM_HEAPS   (NUM_HEAPS),
+    .HEAP_ENTRIES(HEAP_ENTRIES)
   ) u_mode_route (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
@@ -424,10 +479,74 @@ module vhq_top
     .bind_route_group     (bind_route_group),
     .bind_route_heap      (bind_route_heap),
     .bind_route_engine    (bind_route_engine),
+    .route_move_start     (route_move_start),
+    .route_move_group     (route_move_group),
+    .route_move_from_heap (route_move_from_heap),
+    .route_move_from_engine(route_move_from_engine),
+    .route_move_to_heap   (route_move_to_heap),
+    .route_move_to_engine (route_move_to_engine),
+    .route_move_owed_none (route_move_owed_none),
+    .route_guard_valid    (route_guard_valid),
+    .route_guard_group    (route_guard_group),
+    .move_busy            (move_busy),
+    .move_group           (move_group),
+    .move_carried         (move_carried),
+    .move_carried_seen    (move_carried_seen),
+    .move_done            (move_done),
+    .move_to_heap         (move_to_heap),
+    .move_to_engine       (move_to_engine),
+    .move_route_valid     (move_route_valid),
+    .move_route_ready     (move_route_ready),
+    .move_route_head      (move_route_head),
+    .move_route_heap      (move_route_heap),
+    .move_route_engine    (move_route_engine),
     .route_heap_mode      (route_heap_mode),
     .route_heap_engine    (route_heap_engine),
     .route_group_quiet    (route_group_quiet),
     .route_group_active   (route_group_active)
+  );
+
+  vhq_mode_move #(
+    .NUM_GROUPS(NUM_GROUPS)
+  ) u_mode_move (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .active_bank           (active_bank),
+    .route_move_start      (route_move_start),
+    .route_move_group      (route_move_group),
+    .route_move_from_heap  (route_move_from_heap),
+    .route_move_from_engine(route_move_from_engine),
+    .route_move_to_heap    (route_move_to_heap),
+    .route_move_to_engine  (route_move_to_engine),
+    .route_move_owed_none  (route_move_owed_none),
+    .move_busy             (move_busy),
+    .move_group            (move_group),
+    .move_divert           (move_divert),
+    .move_carried          (move_carried),
+    .move_carried_seen     (move_carried_seen),
+    .move_from_heap        (move_from_heap),
+    .move_from_engine      (move_from_engine),
+    .move_done             (move_done),
+    .move_to_heap          (move_to_heap),
+    .move_to_engine        (move_to_engine),
+    .move_route_valid      (move_route_valid),
+    .move_route_ready      (move_route_ready),
+    .move_route_head       (move_route_head),
+    .move_route_heap       (move_route_heap),
+    .move_route_engine     (move_route_engine),
+    .merge_move_valid      (merge_move_valid),
+    .merge_move_head       (merge_move_head),
+    .merge_move_taken      (merge_route_taken),
+    .merge_move_taken_head (merge_route_head),
+    .move_reconf_rd_en     (move_reconf_rd_en),
+    .move_reconf_sub       (move_reconf_sub),
+    .reconf_move_grant     (reconf_move_grant),
+    .reconf_move_valid     (reconf_move_valid),
+    .reconf_move_subcfg    (reconf_move_subcfg),
+    .move_last_cycles      (move_last_cycles),
+    .move_last_children    (move_last_children),
+    .move_errlog_valid     (move_errlog_valid),
+    .move_errlog_rec       (move_errlog_rec)
   );
 
   for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap
@@ -487,7 +606,17 @@ module vhq_top
     .merge_port_head_ready(merge_port_head_ready),
     .merge_port_head      (merge_port_head),
     .merge_route_taken    (merge_route_taken),
-    .merge_route_group    (merge_route_group)
+    .merge_route_group    (merge_route_group),
+    .merge_route_head     (merge_route_head),
+    .move_divert          (move_divert),
+    .move_group           (move_group),
+    .move_from_heap       (move_from_heap),
+    .move_from_engine     (move_from_engine),
+    .move_to_heap         (move_to_heap),
+    .move_to_engine       (move_to_engine),
+    .move_carried_seen    (move_carried_seen),
+    .merge_move_valid     (merge_move_valid),
+    .merge_move_head      (merge_move_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -561,6 +690,11 @@ module vhq_top
     .csel_reconf_subcfg_bank  (csel_reconf_subcfg_bank),
     .csel_reconf_subcfg_sub   (csel_reconf_subcfg_sub),
     .reconf_csel_subcfg       (reconf_csel_subcfg),
+    .move_reconf_subcfg_rd_en (move_reconf_rd_en),
+    .move_reconf_subcfg_sub   (move_reconf_sub),
+    .reconf_move_subcfg_grant (reconf_move_grant),
+    .reconf_move_subcfg_valid (reconf_move_valid),
+    .reconf_move_subcfg       (reconf_move_subcfg),
     .port_reconf_grpcfg_rd_en (port_reconf_grpcfg_rd_en),
     .port_reconf_grpcfg_bank  (port_reconf_grpcfg_bank),
     .port_reconf_grpcfg_group (port_reconf_grpcfg_group),
@@ -584,8 +718,9 @@ module vhq_top
   );
 
   vhq_reconf_bind #(
-    .NUM_GROUPS(NUM_GROUPS),
-    .NUM_HEAPS (NUM_HEAPS)
+    .NUM_GROUPS  (NUM_GROUPS),
+    .NUM_HEAPS   (NUM_HEAPS),
+    .HEAP_ENTRIES(HEAP_ENTRIES)
   ) u_reconf_bind (
     .clk                    (clk),
     .rst_n                  (rst_sync_n),
@@ -604,10 +739,27 @@ module vhq_top
     .route_heap_mode        (route_heap_mode),
     .route_heap_engine      (route_heap_engine),
     .route_group_quiet      (route_group_quiet),
+    .route_group_active     (route_group_active),
+    .route_guard_valid      (route_guard_valid),
+    .route_guard_group      (route_guard_group),
+    .move_busy              (move_busy),
+    .move_to_heap           (move_to_heap),
+    .move_to_engine         (move_to_engine),
+    .regs_bind_low          (regs_bind_low),
+    .regs_bind_high         (regs_bind_high),
     .reconf_heap_bind_valid (reconf_heap_bind_valid),
     .reconf_heap_bind_group (reconf_heap_bind_group),
     .heap_reconf_clearing   (heap_reconf_clearing),
     .bind_refused_count     (bind_refused_count),
+    .bind_refuse_valid      (bind_refuse_valid),
+    .bind_refuse_group      (bind_refuse_group),
+    .bind_group_waiting     (bind_group_waiting),
+    .bind_group_wants       (bind_group_wants),
+    .bind_group_guarded     (bind_group_guarded),
+    .bind_group_mode        (bind_group_mode),
+    .bind_engine_bound      (bind_engine_bound),
+    .move_errlog_valid      (move_errlog_valid),
+    .move_errlog_rec        (move_errlog_rec),
     .bind_errlog_valid      (err_valid[ERR_BIND]),
     .bind_errlog_rec        (err_rec[ERR_BIND])
   );
@@ -751,42 +903,274 @@ module vhq_top
   // ---------------------------------------------------------------------------
 
   // Statistics
-  assign stats_csr_reg       = '0;
-  assign stats_csr_irq       = '0;
-  assign stats_csr_ind_valid = 1'b0;
-  assign stats_csr_ind       = '0;
-  assign err_valid[ERR_STATS] = 1'b0;
-  assign err_rec[ERR_STATS]   = '0;
+  if (STATS_EN) begin : g_stats
+    logic          decide_charge_valid;
+    stats_charge_t decide_charge;
+
+    assign decide_charge_valid   = port_qtab_decide_valid && port_qtab_decide_ready;
+    assign decide_charge.queue   = {port_qtab_decide.sub, port_qtab_decide.cls};
+    assign decide_charge.length  = port_qtab_decide.length;
+
+    vhq_stats #(
+      .NUM_SUBS(NUM_SUBS)
+    ) u_stats (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .port_stats_charge_valid(decide_charge_valid),
+      .port_stats_charge      (decide_charge),
+      .csr_stats_ind_valid    (csr_stats_ind_valid),
+      .csr_stats_ind          (csr_ind),
+      .stats_csr_ind_valid    (stats_csr_ind_valid),
+      .stats_csr_ind          (stats_csr_ind),
+      .csr_stats_reg          (csr_unit_reg),
+      .stats_csr_reg          (stats_csr_reg),
+      .stats_csr_irq          (stats_csr_irq),
+      .stats_errlog_valid     (err_valid[ERR_STATS]),
+      .stats_errlog_rec       (err_rec[ERR_STATS])
+    );
+  end else begin : g_no_stats
+    assign stats_csr_reg        = '0;
+    assign stats_csr_irq        = '0;
+    assign stats_csr_ind_valid  = 1'b0;
+    assign stats_csr_ind        = '0;
+    assign err_valid[ERR_STATS] = 1'b0;
+    assign err_rec[ERR_STATS]   = '0;
+  end
 
   // Gates
-  assign gate_csr_reg       = '0;
-  assign gate_csr_irq       = '0;
-  assign gate_csr_ind_valid = 1'b0;
-  assign gate_csr_ind       = '0;
-  assign err_valid[ERR_GATE] = 1'b0;
-  assign err_rec[ERR_GATE]   = '0;
+  // The port stage does not take the gate nets yet. Its owner connects the
+  // open mask, the windows, the lead announcement and the fit check, and
+  // drives the fit request in place of the ties below.
+  logic [NUM_PORTS-1:0]                                  gate_port_gated;
+  logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_open;
+  logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_lead;
+  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time;
+  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_close_time;
+  logic                                                  port_gate_fit_valid;
+  logic [PORT_W-1:0]                                     port_gate_fit_port;
+  logic [CLASS_W-1:0]                                    port_gate_fit_class;
+  logic [LEN_W-1:0]                                      port_gate_fit_length;
+  rate_e                                                 port_gate_fit_rate;
+  logic [LATENCY_NS_W-1:0]                               port_gate_fit_latency;
+  logic [vhq_gate_pkg::GTIME_W-1:0]                      port_gate_fit_now;
+  logic                                                  gate_port_fit_valid;
+  logic                                                  gate_port_fit;
+  logic [PORT_W-1:0]                                     gate_port_fit_port;
+  logic [CLASS_W-1:0]                                    gate_port_fit_class;
+  logic                                                  unused_gate;
 
+  assign port_gate_fit_valid   = 1'b0;
+  assign port_gate_fit_port    = '0;
+  assign port_gate_fit_class   = '0;
+  assign port_gate_fit_length  = '0;
+  assign port_gate_fit_rate    = RATE_100M;
+  assign port_gate_fit_latency = '0;
+  assign port_gate_fit_now     = tod_ns[vhq_gate_pkg::GTIME_W-1:0];
+
+  if (GATES_EN) begin : g_gates
+    localparam int unsigned GATE_PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+    vhq_gate #(
+      .NUM_PORTS(NUM_PORTS)
+    ) u_gate (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .gate_init_done       (gate_init_done),
+      .tod_ns               (tod_ns),
+      .active_bank          (active_bank),
+      .reconf_port_cfg      (reconf_port_cfg),
+      .csr_unit_reg         (csr_unit_reg),
+      .gate_csr_reg         (gate_csr_reg),
+      .gate_csr_irq         (gate_csr_irq),
+      .csr_gate_ind_valid   (csr_gate_ind_valid),
+      .csr_gate_ind         (csr_ind),
+      .gate_csr_ind_valid   (gate_csr_ind_valid),
+      .gate_csr_ind         (gate_csr_ind),
+      .gate_errlog_valid    (err_valid[ERR_GATE]),
+      .gate_errlog_rec      (err_rec[ERR_GATE]),
+      .gate_port_gated      (gate_port_gated),
+      .gate_port_open       (gate_port_open),
+      .gate_port_lead       (gate_port_lead),
+      .gate_port_open_time  (gate_port_open_time),
+      .gate_port_close_time (gate_port_close_time),
+      .port_gate_fit_valid  (port_gate_fit_valid),
+      .port_gate_fit_port   (port_gate_fit_port[GATE_PORT_W-1:0]),
+      .port_gate_fit_class  (port_gate_fit_class),
+      .port_gate_fit_length (port_gate_fit_length),
+      .port_gate_fit_rate   (port_gate_fit_rate),
+      .port_gate_fit_latency(port_gate_fit_latency),
+      .port_gate_fit_now    (port_gate_fit_now),
+      .gate_port_fit_valid  (gate_port_fit_valid),
+      .gate_port_fit        (gate_port_fit),
+      .gate_port_fit_port   (gate_port_fit_port[GATE_PORT_W-1:0]),
+      .gate_port_fit_class  (gate_port_fit_class)
+    );
+
+    if (GATE_PORT_W < PORT_W) begin : g_fit_port_high
+      assign gate_port_fit_port[PORT_W-1:GATE_PORT_W] = '0;
+    end
+  end else begin : g_no_gates
+    assign gate_init_done       = 1'b1;
+    assign gate_port_gated      = '0;
+    assign gate_port_open       = '1;
+    assign gate_port_lead       = '0;
+    assign gate_port_open_time  = '0;
+    assign gate_port_close_time = '0;
+    assign gate_port_fit_valid  = 1'b0;
+    assign gate_port_fit        = 1'b0;
+    assign gate_port_fit_port   = '0;
+    assign gate_port_fit_class  = '0;
+    assign gate_csr_reg         = '0;
+    assign gate_csr_irq         = '0;
+    assign gate_csr_ind_valid   = 1'b0;
+    assign gate_csr_ind         = '0;
+    assign err_valid[ERR_GATE]  = 1'b0;
+    assign err_rec[ERR_GATE]    = '0;
+  end
+
+  assign unused_gate = ^{gate_port_gated, gate_port_open, gate_port_lead,
+                         gate_port_open_time, gate_port_close_time, gate_port_fit_valid,
+                         gate_port_fit, gate_port_fit_port, gate_port_fit_class,
+                         port_gate_fit_valid, port_gate_fit_port, port_gate_fit_class,
+                         port_gate_fit_length, port_gate_fit_rate, port_gate_fit_latency,
+                         port_gate_fit_now};
+
+  // ---------------------------------------------------------------------------
   // Shaper
-  assign shaper_csr_reg       = '0;
-  assign shaper_csr_irq       = '0;
-  assign shaper_csr_ind_valid = 1'b0;
-  assign shaper_csr_ind       = '0;
-  assign err_valid[ERR_SHAPER] = 1'b0;
-  assign err_rec[ERR_SHAPER]   = '0;
+  // ---------------------------------------------------------------------------
+
+  // Every decision is charged. The decision path does not act on the answers
+  // and returns yet, so returns are taken as they come.
+  vhq_shaper_pkg::shaper_charge_t  decide_shaper_charge;
+  logic                            decide_shaper_charge_ready;
+  logic                            shaper_answer_valid;
+  vhq_shaper_pkg::shaper_answer_t  shaper_answer;
+  logic                            shaper_return_valid;
+  vhq_shaper_pkg::shaper_return_t  shaper_return;
+  logic                            csr_shaper_cfg_write;
+  logic                            unused_shaper;
+
+  assign decide_shaper_charge.group    = port_qtab_decide.group;
+  assign decide_shaper_charge.port     = port_qtab_decide.port;
+  assign decide_shaper_charge.sub      = port_qtab_decide.sub;
+  assign decide_shaper_charge.length   = port_qtab_decide.length;
+  assign decide_shaper_charge.cfg_bank = port_qtab_decide.cfg_bank;
+
+  assign csr_shaper_cfg_write = csr_reconf_ind_valid && csr_ind.write &&
+      ((csr_ind.table_id == TBL_SUB_CFG) || (csr_ind.table_id == TBL_GROUP_CFG));
+
+  vhq_shaper #(
+      .NUM_SUBS  (NUM_SUBS),
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_shaper (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .shaper_init_done    (shaper_init_done),
+      .tod_ns              (tod_ns),
+      .active_bank         (active_bank),
+      .commit_busy         (reconf_csr_commit_busy),
+      .bank_busy           (port_reconf_bank_busy),
+      .cfg_write_valid     (csr_shaper_cfg_write),
+      .cfg_write_group     (csr_ind.table_id == TBL_GROUP_CFG),
+      .cfg_write_row       (SUB_W'(csr_ind.row)),
+      .cfg_write_profile   (csr_ind.data[SHAPER_PROFILE_W-1:0]),
+      .charge_valid        (port_qtab_decide_valid && port_qtab_decide_ready),
+      .charge_ready        (decide_shaper_charge_ready),
+      .charge              (decide_shaper_charge),
+      .answer_valid        (shaper_answer_valid),
+      .answer              (shaper_answer),
+      .return_valid        (shaper_return_valid),
+      .return_ready        (1'b1),
+      .return_node         (shaper_return),
+      .csr_shaper_reg      (csr_unit_reg),
+      .shaper_csr_reg      (shaper_csr_reg),
+      .shaper_csr_irq      (shaper_csr_irq),
+      .csr_shaper_ind_valid(csr_shaper_ind_valid),
+      .csr_shaper_ind      (csr_ind),
+      .shaper_csr_ind_valid(shaper_csr_ind_valid),
+      .shaper_csr_ind      (shaper_csr_ind),
+      .shaper_errlog_valid (err_valid[ERR_SHAPER]),
+      .shaper_errlog_rec   (err_rec[ERR_SHAPER])
+  );
+
+  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer_valid,
+                           shaper_answer, shaper_return_valid, shaper_return};
 
   // Integrity
-  assign integ_csr_reg       = '0;
-  assign integ_csr_irq       = '0;
-  assign integ_csr_ind_valid = 1'b0;
-  assign integ_csr_ind       = '0;
-  assign err_valid[ERR_INTEG] = 1'b0;
-  assign err_rec[ERR_INTEG]   = '0;
+  logic unused_integ_init_done;
+
+  vhq_integ #(
+    .NUM_SUBS       (NUM_SUBS),
+    .NUM_PORTS      (NUM_PORTS),
+    .GROUPS_PER_PORT(GROUPS_PER_PORT)
+  ) u_integ (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .init_done              (init_done),
+    .integ_init_done        (unused_integ_init_done),
+    .csr_unit_reg           (csr_unit_reg),
+    .integ_csr_reg          (integ_csr_reg),
+    .integ_csr_irq          (integ_csr_irq),
+    .csr_integ_ind_valid    (csr_integ_ind_valid),
+    .csr_integ_ind          (csr_ind),
+    .integ_csr_ind_valid    (integ_csr_ind_valid),
+    .integ_csr_ind          (integ_csr_ind),
+    .err_valid              (err_valid),
+    .err_rec                (err_rec),
+    .integ_errlog_valid     (err_valid[ERR_INTEG]),
+    .integ_errlog_rec       (err_rec[ERR_INTEG]),
+    .integ_qtab_scrub_valid (integ_qtab_scrub_valid),
+    .integ_qtab_scrub_ready (integ_qtab_scrub_ready),
+    .integ_qtab_scrub_row   (integ_qtab_scrub_row),
+    .port_qtab_decide_valid (port_qtab_decide_valid),
+    .port_qtab_decide_ready (port_qtab_decide_ready),
+    .port_qtab_decide       (port_qtab_decide),
+    .csel_port_backlog_valid(csel_port_backlog_valid),
+    .csel_port_backlog_group(csel_port_backlog_group),
+    .csel_port_backlog_cls  (csel_port_backlog_cls),
+    .csel_port_backlog_up   (csel_port_backlog_up),
+    .port_xoff              (port_xoff[NUM_PORTS-1:0]),
+    .pfc_pause              (pfc_pause[NUM_PORTS-1:0])
+  );
 
   // Heap engine tables and mode policy
-  assign mode_csr_reg       = '0;
-  assign mode_csr_irq       = '0;
-  assign mode_csr_ind_valid = 1'b0;
-  assign mode_csr_ind       = '0;
+  vhq_mode_regs #(
+    .NUM_GROUPS  (NUM_GROUPS),
+    .NUM_HEAPS   (NUM_HEAPS),
+    .HEAP_ENTRIES(HEAP_ENTRIES)
+  ) u_mode_regs (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .csr_mode_reg        (csr_unit_reg),
+    .mode_csr_reg        (mode_csr_reg),
+    .mode_csr_irq        (mode_csr_irq),
+    .csr_mode_ind_valid  (csr_mode_ind_valid),
+    .csr_mode_ind        (csr_ind),
+    .mode_csr_ind_valid  (mode_csr_ind_valid),
+    .mode_csr_ind        (mode_csr_ind),
+    .regs_bind_low       (regs_bind_low),
+    .regs_bind_high      (regs_bind_high),
+    .bind_route_flip     (bind_route_valid && bind_route_ready),
+    .move_done           (move_done),
+    .route_guard_valid   (route_guard_valid),
+    .bind_refuse_valid   (bind_refuse_valid),
+    .bind_refuse_group   (bind_refuse_group),
+    .bind_refused_count  (bind_refused_count),
+    .bind_group_waiting  (bind_group_waiting),
+    .bind_group_wants    (bind_group_wants),
+    .bind_group_guarded  (bind_group_guarded),
+    .bind_group_mode     (bind_group_mode),
+    .bind_engine_bound   (bind_engine_bound),
+    .heap_reconf_clearing(heap_reconf_clearing),
+    .heap_quarantine     (heap_quarantine),
+    .route_heap_mode     (route_heap_mode),
+    .route_heap_engine   (route_heap_engine),
+    .route_group_active  (route_group_active),
+    .move_busy           (move_busy),
+    .move_group          (move_group),
+    .move_last_cycles    (move_last_cycles),
+    .move_last_children  (move_last_children)
+  );
 
   // Decision path
   assign loop_csr_reg = '0;

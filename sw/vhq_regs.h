@@ -177,8 +177,8 @@
 #define VHQ_SUB_CFG_GROUP_LSB            74u
 #define VHQ_SUB_CFG_GROUP_W              8u
 
-/* GROUP_CFG, 34 bits */
-#define VHQ_GROUP_CFG_BITS               34u
+/* GROUP_CFG, 35 bits */
+#define VHQ_GROUP_CFG_BITS               35u
 #define VHQ_GROUP_CFG_SHAPER_PROFILE_LSB 0u
 #define VHQ_GROUP_CFG_SHAPER_PROFILE_W   6u
 #define VHQ_GROUP_CFG_HEAP_LSB           6u
@@ -186,9 +186,10 @@
 #define VHQ_GROUP_CFG_RECIP_WEIGHT_LSB   9u
 #define VHQ_GROUP_CFG_RECIP_WEIGHT_W     24u
 #define VHQ_GROUP_CFG_MODE_LSB           33u
-#define VHQ_GROUP_CFG_MODE_W             1u
+#define VHQ_GROUP_CFG_MODE_W             2u
 #define VHQ_GROUP_MODE_DWRR              0u
 #define VHQ_GROUP_MODE_WF2QP             1u
+#define VHQ_GROUP_MODE_AUTO              2u
 
 /* CLASS_PROFILE, 144 bits: weight of class c (2 to 7) */
 #define VHQ_CLASS_PROFILE_BITS           144u
@@ -270,6 +271,66 @@
 #define VHQ_SRC_STATS                    9u
 
 /* ----------------------------------------------------------------------------
+ * Gates
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_GATE_LEAD                    0x240u
+#define VHQ_GATE_HORIZON                 0x244u
+#define VHQ_GATE_CHANGE                  0x248u
+#define VHQ_GATE_PENDING                 0x24Cu
+#define VHQ_GATE_BANK                    0x250u
+#define VHQ_GATE_ACTIVE                  0x254u
+#define VHQ_GATE_LATE                    0x258u
+#define VHQ_GATE_HALTED                  0x25Cu
+#define VHQ_GATE_OPEN(n)                 (0x260u + 4u * (uint32_t)(n))
+
+#define VHQ_GATE_HORIZON_RESET           0x00100000u
+#define VHQ_GATE_NS_MASK                 0x3FFFFFFFu
+#define VHQ_GATE_PORT_BIT(p)             (1u << (p))
+#define VHQ_GATE_OPEN_CLASSES(v, p)      (((uint32_t)(v) >> (8u * ((p) & 3u))) & 0xFFu)
+
+/* GATE_LIST and GATE_LIST_ACT, 40 bits: row p * 256 + e is entry e of port p */
+#define VHQ_GATE_ENTRIES                 256u
+#define VHQ_GATE_LIST_BITS               40u
+#define VHQ_GATE_LIST_ROW(p, e)          ((uint32_t)(p) * VHQ_GATE_ENTRIES + (uint32_t)(e))
+#define VHQ_GATE_LIST_GATES_LSB          0u
+#define VHQ_GATE_LIST_GATES_W            8u
+#define VHQ_GATE_LIST_INTERVAL_LSB       8u
+#define VHQ_GATE_LIST_INTERVAL_W         32u
+
+/* GATE_PORT, 246 bits: row p is port p */
+#define VHQ_GATE_PORT_BITS               246u
+#define VHQ_GATE_PORT_BASE_LSB           0u
+#define VHQ_GATE_PORT_BASE_W             64u
+#define VHQ_GATE_PORT_CYCLE_LSB          64u
+#define VHQ_GATE_PORT_CYCLE_W            32u
+#define VHQ_GATE_PORT_LENGTH_LSB         96u
+#define VHQ_GATE_PORT_LENGTH_W           9u
+#define VHQ_GATE_PORT_TAKE_LSB           128u
+#define VHQ_GATE_PORT_TAKE_W             64u
+#define VHQ_GATE_PORT_RUN_CYCLE_LSB      192u
+#define VHQ_GATE_PORT_RUN_LENGTH_LSB     224u
+#define VHQ_GATE_PORT_PENDING_BIT        240u
+#define VHQ_GATE_PORT_BANK_BIT           241u
+#define VHQ_GATE_PORT_STATE_LSB          242u
+#define VHQ_GATE_PORT_LATE_BIT           244u
+#define VHQ_GATE_PORT_WALK_BANK_BIT      245u
+
+#define VHQ_GATE_STATE_FREE              0u
+#define VHQ_GATE_STATE_RUN               1u
+#define VHQ_GATE_STATE_HALT              2u
+
+#define VHQ_ERR_GATE_LIST                21u
+#define VHQ_ERR_GATE_FIT                 22u
+#define VHQ_ERR_GATE_LATE                23u
+#define VHQ_SRC_GATE                     8u
+#define VHQ_GATE_RAM_LIST                0u
+#define VHQ_GATE_RAM_PORT                1u
+#define VHQ_GATE_REC_PORT(index)         (((uint32_t)(index) >> 8) & 0xFu)
+#define VHQ_GATE_REC_ENTRY(index)        ((uint32_t)(index) & 0xFFu)
+
+/* ----------------------------------------------------------------------------
  * Integrity
  * ----------------------------------------------------------------------------
  */
@@ -306,5 +367,51 @@
 #define VHQ_INTEG_RAM_NONE               0u
 #define VHQ_INTEG_RAM_BACKLOG            1u
 #define VHQ_INTEG_RAM_AGE                2u
+
+/* ----------------------------------------------------------------------------
+ * Group modes and heap engines
+ * ----------------------------------------------------------------------------
+ */
+
+#define VHQ_MODE_STATUS                  0x380u
+#define VHQ_MODE_REFUSED                 0x384u
+#define VHQ_MODE_THRESHOLD               0x388u
+#define VHQ_MODE_MOVES                   0x38Cu
+#define VHQ_MODE_MOVE_LAST               0x390u
+#define VHQ_MODE_ENGINES                 0x394u
+
+#define VHQ_MODE_THRESHOLD_RESET         0x01000040u
+#define VHQ_MODE_STATUS_NO_ENGINE        (1u << 0)
+#define VHQ_MODE_STATUS_MOVING           (1u << 1)
+#define VHQ_MODE_STATUS_MOVING_GROUP(v)  (((uint32_t)(v) >> 8) & 0xFFu)
+#define VHQ_MODE_STATUS_REFUSED_GROUP(v) (((uint32_t)(v) >> 16) & 0xFFu)
+#define VHQ_MODE_REFUSED_COUNT(v)        ((uint32_t)(v) & 0xFFFFu)
+#define VHQ_MODE_GUARDED_COUNT(v)        (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define VHQ_MODE_LOW(v)                  ((uint32_t)(v) & 0x1FFu)
+#define VHQ_MODE_HIGH(v)                 (((uint32_t)(v) >> 16) & 0x1FFu)
+#define VHQ_MODE_THRESHOLDS(low, high)   (((uint32_t)(low) & 0x1FFu) | (((uint32_t)(high) & 0x1FFu) << 16))
+#define VHQ_MODE_MIGRATIONS(v)           ((uint32_t)(v) & 0xFFFFu)
+#define VHQ_MODE_IDLE_MOVES(v)           (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define VHQ_MODE_LAST_CYCLES(v)          ((uint32_t)(v) & 0xFFFFu)
+#define VHQ_MODE_LAST_CHILDREN(v)        (((uint32_t)(v) >> 16) & 0xFFFu)
+#define VHQ_MODE_ENGINES_BOUND(v)        ((uint32_t)(v) & 0xFFu)
+#define VHQ_MODE_ENGINES_CLEARING(v)     (((uint32_t)(v) >> 8) & 0xFFu)
+#define VHQ_MODE_ENGINES_QUARANTINE(v)   (((uint32_t)(v) >> 16) & 0xFFu)
+
+/* HEAP_BIND, 22 bits: row g is group g */
+#define VHQ_HEAP_BIND_BITS               22u
+#define VHQ_HEAP_BIND_HEAP               (1u << 0)
+#define VHQ_HEAP_BIND_ENGINE(v)          (((uint32_t)(v) >> 1) & 0x7u)
+#define VHQ_HEAP_BIND_MODE(v)            (((uint32_t)(v) >> 4) & 0x3u)
+#define VHQ_HEAP_BIND_WANTS_HEAP         (1u << 6)
+#define VHQ_HEAP_BIND_WAITING            (1u << 7)
+#define VHQ_HEAP_BIND_GUARDED            (1u << 8)
+#define VHQ_HEAP_BIND_MOVING             (1u << 9)
+#define VHQ_HEAP_BIND_ACTIVE(v)          (((uint32_t)(v) >> 10) & 0xFFFu)
+
+#define VHQ_ERR_MOVE_REFUSED             18u
+#define VHQ_ERR_MIGRATION                19u
+#define VHQ_RECONF_RAM_BINDING           8u
+#define VHQ_RECONF_RAM_LAST_HEAD         9u
 
 #endif /* VHQ_REGS_H */

@@ -7,5 +7,10 @@ dv/top/vhq_tb_mac.sv
 dv/top/vhq_tb_axi.sv
 +incdir+dv/top
 rtl/chk/vhq_succ_chk.sv
+rtl/chk/vhq_shaper_chk.sv
 dv/top/vhq_top_bind.sv
+rtl/chk/vhq_stats_chk.sv
+dv/stats/vhq_stats_bind.sv
+rtl/chk/vhq_gate_chk.sv
+dv/gate/vhq_gate_bind.sv
 dv/top/tb_top.sv

@@ -10,7 +10,9 @@ module tb_top
   import vhq_tb_pkg::*;
   import vhq_tb_regs_pkg::*;
 #(
-    parameter int unsigned NUM_SUBS = 2048
+    parameter int unsigned NUM_SUBS = 2048,
+    parameter bit          GATES_EN = 1'b1,
+    parameter bit          STATS_EN = 1'b1
 );
 
   // ---------------------------------------------------------------------------
@@ -69,7 +71,9 @@ module tb_top
   logic                                 irq;
 
   vhq_top #(
-      .NUM_SUBS(NUM_SUBS)
+      .NUM_SUBS(NUM_SUBS),
+      .GATES_EN(GATES_EN),
+      .STATS_EN(STATS_EN)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -18,7 +18,6 @@ lint_off -rule SYMRSVDWORD -file "*/vhq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/vhq_top.sv" -match "*NUM_CLASSES*"
 lint_off -rule UNUSEDPARAM -file "*/vhq_top.sv" -match "*NUM_HEAPS*"
 lint_off -rule UNUSEDPARAM -file "*/vhq_top.sv" -match "*HEAP_LEVELS*"
-lint_off -rule UNUSEDPARAM -file "*/vhq_top.sv" -match "*STATS_EN*"
 
 // The scrubber port of the queue table waits for the integrity unit, so its
 // ready output is left open.
