@@ -110,9 +110,9 @@ module vhq_mode_move
   logic        [  STAMP_W-1:0]   stamp_finish;
   logic                          unused_stamp;
 
-  // Reduced builds use only the low group bits
-  logic                          unused_group_bits;
-  assign unused_group_bits = ^{merge_move_taken_head.group, merge_move_taken_head.cfg_bank,
+  // Fields the migration does not use
+  logic                          unused_fields;
+  assign unused_fields = ^{merge_move_taken_head.group, merge_move_taken_head.cfg_bank,
                                merge_move_head.group, merge_move_head.cfg_bank,
                                last_rd_corrected, last_init_done, config_q.group,
                                config_q.class_profile, config_q.shaper_profile, stamp_start};
