@@ -84,6 +84,7 @@ module vhq_top
   logic [NUM_HEAPS-1:0] heap_init_done;
   logic gate_init_done;
   logic shaper_init_done;
+  logic integ_init_done;
 
   vhq_rst_sync u_rst_sync (
     .clk       (clk),
@@ -106,7 +107,7 @@ module vhq_top
     end else begin
       init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done &&
           (&heap_init_done) && gate_init_done &&
-          shaper_init_done;
+          shaper_init_done && integ_init_done;
     end
   end
 
@@ -1097,8 +1098,6 @@ module vhq_top
                            shaper_answer, shaper_return_valid, shaper_return};
 
   // Integrity
-  logic unused_integ_init_done;
-
   vhq_integ #(
     .NUM_SUBS       (NUM_SUBS),
     .NUM_PORTS      (NUM_PORTS),
@@ -1107,7 +1106,7 @@ module vhq_top
     .clk                    (clk),
     .rst_n                  (rst_sync_n),
     .init_done              (init_done),
-    .integ_init_done        (unused_integ_init_done),
+    .integ_init_done        (integ_init_done),
     .csr_unit_reg           (csr_unit_reg),
     .integ_csr_reg          (integ_csr_reg),
     .integ_csr_irq          (integ_csr_irq),

@@ -43,3 +43,5 @@ bind vhq_shaper vhq_shaper_chk #(
     .ind_answer_valid(ind_answer_valid),
     .ind_idle        (ind_state_q == IND_IDLE)
 );
+
+bind vhq_integ vhq_integ_chk #(.NUM_SUBS(NUM_SUBS)) u_integ_chk (.*);
