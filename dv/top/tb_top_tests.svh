@@ -1754,10 +1754,14 @@ task automatic test_heap_ninth_group();
   // the model keeps the ninth group in DWRR
   ref_model.set_group(8 * GROUPS_PER_PORT_MAX, 256, 1'b0, 0);
   commit();
-  reg_read(REG_STATUS, status);
-  tb_fail($sformatf(
-          "the interface names no status bit for a WF2Q+ group refused for want of an engine (STATUS 0x%08h)",
-          status));
+  // MODE_STATUS bit 0 reports a group refused for want of an engine
+  reg_read(16'h0380, status);
+  if (!status[0])
+    tb_fail($sformatf("MODE_STATUS 0x%08h does not report the refused group", status));
+  errlog_collect();
+  if (errlog_count[ERR_NO_ENGINE] != 1)
+    tb_fail($sformatf("%0d NO_ENGINE records, not 1", errlog_count[ERR_NO_ENGINE]));
+  errlog_count[ERR_NO_ENGINE] = 0;
   keep_decisions = 1'b1;
   ref_model.dwrr_check_en = 1'b1;
   ref_model.max_len = 200;
