@@ -74,7 +74,8 @@ Stage  Work
 =====  =========================================================================
 0      issue: a held charge, otherwise a held table access, and the RAM read
 1      read data of the queue's class, with the values of operations *k* - 3
-       and *k* - 4 forwarded when they hold the same queue
+       and *k* - 4 forwarded when they hold the same queue, and the source
+       of each stage 2 input decoded one-hot
 2      low halves: the value of operation *k* - 2 forwarded, or the low result
        of operation *k* - 1 taken, when they hold the same queue, then bytes
        plus length and frames plus one
@@ -220,3 +221,29 @@ Run                                           Result  Figure
 The top-level runs were made with the unit's checker bound into the
 top-level testbench, and the runs of the builds without gates or statistics
 with the build's parameters passed to the testbench.
+
+1.8 Synthesis
+=============
+
+The unit was synthesized alone at full size by ``make synth-unit
+UNIT=vhq_stats FLIST=rtl/vhq_stats.f``. The results are given below.
+``TRADEOFF=3`` added to the same target gives the shortest period.
+
+=====================  ==============================================
+Figure                 Value
+=====================  ==============================================
+Clock period           2,353 ps
+Slack, estimate        +1.2 ps
+Slack, netlist         +74.3 ps
+Shortest period        1,144 ps
+Cells                  40,354
+Registers              5,882
+Area                   111,436 um2, with the 384 macros
+=====================  ==============================================
+
+The worst paths by both measures lie in the RAM wrappers, from a read tile
+register to the repair capture. The unit's own worst netlist path is the
+stage 2 low-half add, at +293 ps, which missed by 4 ps while its sources
+were chosen by a priority of three registered matches. The wrapper path
+missed the netlist by 90 ps in the same target before that change, so its
+margin depends on how synthesis spends the slack of the estimate.

@@ -65,6 +65,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_heap``      269722   n/r        180     n/r       31        -244     n/r       n/r
 ``vhq_port``      435516   96745      0       70492     7         54       0         (1409)
 ``vhq_csr``       4731     1226       0       834       530       407      0         (558)
+``vhq_stats``     40354    5882       384     111436    1         74       0         1144
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
 ``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)
 ================  =======  =========  ======  ========  ========  =======  ========  ========
@@ -94,6 +95,7 @@ Design            Target
 ``vhq_heap``      ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
 ``vhq_port``      ``make synth-unit UNIT=vhq_port FLIST=rtl/vhq_port.f``
 ``vhq_csr``       ``make synth-unit UNIT=vhq_csr FLIST=rtl/vhq_regs.f``
+``vhq_stats``     ``make synth-unit UNIT=vhq_stats FLIST=rtl/vhq_stats.f``
 ``vhq_reconf``    ``make synth-unit UNIT=vhq_reconf FLIST=rtl/vhq_regs.f``
 ``vhq_top``       ``make synth``
 ================  ==============================================================================================

@@ -62,6 +62,14 @@ module vhq_stats
     logic [LEN_W-1:0] length;
   } stats_op_t;
 
+  typedef struct packed {
+    logic low_chain;
+    logic low_forward;
+    logic low_ram;
+    logic high_forward;
+    logic high_ram;
+  } stage2_pick_t;
+
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -103,6 +111,7 @@ module vhq_stats
   logic                                    lost2_q;
   logic                                    forward2_q;
   logic                                    chain2_q;
+  stage2_pick_t [        1:0]              pick2_q;
   stats_half_t                             low3_q;
   stats_half_t                             before_low3_q;
   stats_half_t                             high_in3_q;
@@ -128,8 +137,11 @@ module vhq_stats
   logic                                    forward2_from4;
   logic                                    chain2;
   logic                                    lost2;
-  stats_entry_t                            entry2;
+  logic                                    forward1_from3;
+  logic                                    chain1_from2;
+  logic                                    lost1;
   stats_half_t                             low_in2;
+  stats_half_t                             high_in2;
   stats_half_t                             low2;
   logic         [        1:0]              carry2;
   stats_half_t                             high_in3;
@@ -304,13 +316,26 @@ module vhq_stats
     end
   end
 
+  assign lost1 = read_lost && !forward1_from4 && !forward1_from5 && (op1_q.kind != OP_LOAD);
+  assign forward1_from3 = valid3_q && (queue3_q == op1_q.target);
+  assign chain1_from2 = valid2_q && (op2_q.target == op1_q.target);
+
+  // The stage 2 selects are one-hot, with a copy for bytes and one for
+  // packets, because they fan out to the 64-bit inputs of the adders.
   always_ff @(posedge clk) begin
     if (valid1_q) begin
       op2_q      <= op1_q;
       entry2_q   <= entry1;
-      lost2_q    <= read_lost && !forward1_from4 && !forward1_from5 && (op1_q.kind != OP_LOAD);
-      forward2_q <= valid3_q && (queue3_q == op1_q.target);
-      chain2_q   <= valid2_q && (op2_q.target == op1_q.target);
+      lost2_q    <= lost1;
+      forward2_q <= forward1_from3;
+      chain2_q   <= chain1_from2;
+      for (int counter = 0; counter < 2; counter++) begin
+        pick2_q[counter].low_chain    <= chain1_from2;
+        pick2_q[counter].low_forward  <= !chain1_from2 && forward1_from3;
+        pick2_q[counter].low_ram      <= !chain1_from2 && !forward1_from3 && !lost1;
+        pick2_q[counter].high_forward <= forward1_from3;
+        pick2_q[counter].high_ram     <= !forward1_from3 && !(lost1 && !chain1_from2);
+      end
     end
   end
 
@@ -327,22 +352,16 @@ module vhq_stats
   assign lost2          = lost2_q && !forward2_from4 && !chain2;
 
   always_comb begin
-    if (forward2_from4) begin
-      entry2 = entry4_q;
-    end else if (lost2) begin
-      entry2 = '0;
-    end else begin
-      entry2 = entry2_q;
-    end
-  end
-
-  always_comb begin
-    if (chain2) begin
-      low_in2 = low3_q;
-    end else begin
-      low_in2.bytes   = entry2.bytes[HALF_W-1:0];
-      low_in2.packets = entry2.packets[HALF_W-1:0];
-    end
+    low_in2.bytes = ({HALF_W{pick2_q[0].low_chain}} & low3_q.bytes) |
+        ({HALF_W{pick2_q[0].low_forward}} & entry4_q.bytes[HALF_W-1:0]) |
+        ({HALF_W{pick2_q[0].low_ram}} & entry2_q.bytes[HALF_W-1:0]);
+    low_in2.packets = ({HALF_W{pick2_q[1].low_chain}} & low3_q.packets) |
+        ({HALF_W{pick2_q[1].low_forward}} & entry4_q.packets[HALF_W-1:0]) |
+        ({HALF_W{pick2_q[1].low_ram}} & entry2_q.packets[HALF_W-1:0]);
+    high_in2.bytes = ({HALF_W{pick2_q[0].high_forward}} & entry4_q.bytes[COUNTER_W-1:HALF_W]) |
+        ({HALF_W{pick2_q[0].high_ram}} & entry2_q.bytes[COUNTER_W-1:HALF_W]);
+    high_in2.packets = ({HALF_W{pick2_q[1].high_forward}} & entry4_q.packets[COUNTER_W-1:HALF_W]) |
+        ({HALF_W{pick2_q[1].high_ram}} & entry2_q.packets[COUNTER_W-1:HALF_W]);
   end
 
   always_comb begin
@@ -375,16 +394,15 @@ module vhq_stats
 
   always_ff @(posedge clk) begin
     if (valid2_q) begin
-      kind3_q            <= op2_q.kind;
-      clear3_q           <= op2_q.clear;
-      queue3_q           <= op2_q.target;
-      low3_q             <= low2;
-      before_low3_q      <= low_in2;
-      carry3_q           <= carry2;
-      chain3_q           <= chain2;
-      lost3_q            <= lost2;
-      high_in3_q.bytes   <= entry2.bytes[COUNTER_W-1:HALF_W];
-      high_in3_q.packets <= entry2.packets[COUNTER_W-1:HALF_W];
+      kind3_q       <= op2_q.kind;
+      clear3_q      <= op2_q.clear;
+      queue3_q      <= op2_q.target;
+      low3_q        <= low2;
+      before_low3_q <= low_in2;
+      carry3_q      <= carry2;
+      chain3_q      <= chain2;
+      lost3_q       <= lost2;
+      high_in3_q    <= high_in2;
     end
   end
 
