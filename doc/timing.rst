@@ -64,7 +64,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_dwrr``      167414   36606      345     120205    81        -409     -289062   (1312)
 ``vhq_heap``      269722   n/r        180     n/r       31        -244     n/r       n/r
 ``vhq_port``      435516   96745      0       70492     7         54       0         (1409)
-``vhq_csr``       4731     1226       0       834       530       407      0         (558)
+``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
 ``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)

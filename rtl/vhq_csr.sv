@@ -392,6 +392,7 @@ module vhq_csr
   logic                   ind_open;
   logic                   ind_current;
   logic [ IND_DROP_W-1:0] ind_stale;
+  logic [ IND_DROP_W-1:0] ind_stale_add_q;
   logic [      COUNT_W:0] ind_stale_sum;
   logic                   ind_busy;
   logic                   ind_start;
@@ -500,15 +501,21 @@ module vhq_csr
   assign csr_ind_tag = ind_tag_q;
   assign csr_ind_open = ind_open;
 
-  // Stale answers, dropped here or by the routing, saturating
+  // Stale answers, dropped here or by the routing, saturating. They are
+  // counted a cycle after they arrive, which keeps the answer path of the
+  // routing out of the count adder.
   assign ind_stale = ind_csr_dropped + IND_DROP_W'(ind_csr_valid && !ind_response);
-  assign ind_stale_sum = {1'b0, ind_stale_q} + (COUNT_W + 1)'(ind_stale);
+  assign ind_stale_sum = {1'b0, ind_stale_q} + (COUNT_W + 1)'(ind_stale_add_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ind_stale_q <= '0;
-    end else if (ind_stale != '0) begin
-      ind_stale_q <= ind_stale_sum[COUNT_W] ? '1 : ind_stale_sum[COUNT_W-1:0];
+      ind_stale_add_q <= '0;
+      ind_stale_q     <= '0;
+    end else begin
+      ind_stale_add_q <= ind_stale;
+      if (ind_stale_add_q != '0) begin
+        ind_stale_q <= ind_stale_sum[COUNT_W] ? '1 : ind_stale_sum[COUNT_W-1:0];
+      end
     end
   end
 
@@ -517,6 +524,7 @@ module vhq_csr
   // ---------------------------------------------------------------------------
 
   logic                  ar_held_q;
+  logic                  ar_unit_q;
   logic [AXI_ADDR_W-1:2] ar_addr_q;
   logic                  r_valid_q;
   logic [AXI_DATA_W-1:0] r_data_q;
@@ -575,7 +583,6 @@ module vhq_csr
       REG_IND_STALE:      read_data[COUNT_W-1:0] = ind_stale_q;
       REG_ERRLOG_DROPPED: read_data[COUNT_W-1:0] = err_dropped_count;
       REG_IND_DATA:       read_data = ind_data_q[read_word];
-      REG_UNIT:           read_data = unit_csr_reg.read_data;
       default:            read_data = '0;
     endcase
   end
@@ -599,13 +606,16 @@ module vhq_csr
     end
   end
 
+  // A unit answer is chosen by a select decoded at the address transfer, so
+  // the answers, which can carry time of day, meet only the last multiplexer.
   always_ff @(posedge clk) begin
     if (ar_take) begin
       ar_addr_q <= s_axi_araddr[AXI_ADDR_W-1:2];
+      ar_unit_q <= (decode(s_axi_araddr[AXI_ADDR_W-1:2]) == REG_UNIT);
     end
     if (ar_held_q) begin
-      r_data_q <= read_data;
-      r_resp_q <= (read_reg == REG_NONE || (read_reg == REG_UNIT && !unit_csr_reg.read_hit)) ?
+      r_data_q <= ar_unit_q ? unit_csr_reg.read_data : read_data;
+      r_resp_q <= (read_reg == REG_NONE || (ar_unit_q && !unit_csr_reg.read_hit)) ?
           AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end
