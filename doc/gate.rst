@@ -155,9 +155,10 @@ soon as the walker files its first entry. Its close time is known once the
 walker has filed the entry that closes the class. Until then the slot holds
 the end of the last filed entry, which is earlier than the real close.
 
-The outputs are registered, and those of a clock edge reflect ``tod_ns`` as
-sampled two edges before. For each port and class they are formed as
-follows.
+The outputs are registered, and those of a clock edge reflect ``tod_ns`` and
+the active bank's ``TX_LATENCY_NS`` as sampled two edges before. The lead
+window takes ``TX_LATENCY_NS`` one edge earlier still. For each port and class
+the outputs are formed as follows.
 
 ========================  ==================================================
 Output                    Value
@@ -353,20 +354,27 @@ stage does not take them yet. The mutant rows of the unit are caught by
 low half of the horizon compare).
 
 The unit was synthesized alone at full size with ``make synth-unit
-UNIT=vhq_gate FLIST=rtl/vhq_gate.f``, with the results below. The lists sit
-in register-file macros, which are not counted in the area.
+UNIT=vhq_gate FLIST=rtl/vhq_gate.f``, with the results below. The area
+includes the 64 register-file macros of the lists (17,612 µm²).
+``TRADEOFF=3`` added to the same target gives the shortest period.
 
 =====================  ==============================================
 Figure                 Value
 =====================  ==============================================
 Clock period           2,353 ps
-Slack, estimate        +13.5 ps
-Slack, netlist         -13.6 ps, on the sum of ``tod_ns`` and the lead
-                       that ends the lead window
-Cells                  161,664
-Registers              35,218
-Area                   44,449 µm²
+Slack, estimate        +17.7 ps, from a list RAM read to the entry end
+                       of walker stage B
+Slack, netlist         +107.7 ps, from the indirect write data to a list
+                       RAM macro
+Shortest period        1,112 ps
+Cells                  162,340
+Registers              35,522
+Area                   44,605 µm²
 =====================  ==============================================
 
-The netlist path is a 32-bit add from a register of high fan-out, which
-synthesis built as a ripple adder. It has not been placed and routed.
+The sums behind the time of day (wire time, lead end and the wire time of a
+fit request) are split into halves, with the high half summed with and
+without the low carry, because a single 32-bit carry chain behind a register
+that reaches every port missed the netlist clock. The walker's late check
+takes the wire time by a one-hot port register for the same reason. The
+unit has not been placed and routed.

@@ -66,6 +66,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_port``      435516   96745      0       70492     7         54       0         (1409)
 ``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
+``vhq_gate``      162340   35522      64      44605     18        108      0         1112
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
 ``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)
 ================  =======  =========  ======  ========  ========  =======  ========  ========
@@ -96,6 +97,7 @@ Design            Target
 ``vhq_port``      ``make synth-unit UNIT=vhq_port FLIST=rtl/vhq_port.f``
 ``vhq_csr``       ``make synth-unit UNIT=vhq_csr FLIST=rtl/vhq_regs.f``
 ``vhq_stats``     ``make synth-unit UNIT=vhq_stats FLIST=rtl/vhq_stats.f``
+``vhq_gate``      ``make synth-unit UNIT=vhq_gate FLIST=rtl/vhq_gate.f``
 ``vhq_reconf``    ``make synth-unit UNIT=vhq_reconf FLIST=rtl/vhq_regs.f``
 ``vhq_top``       ``make synth``
 ================  ==============================================================================================

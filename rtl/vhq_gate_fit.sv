@@ -99,22 +99,25 @@ module vhq_gate_fit
     logic [PS_W-1:0]       wire_scaled;
   } fit_e_t;
 
-  fit_a_t                 fit_a_q;
-  fit_b_t                 fit_b_q;
-  fit_c_t                 fit_c_q;
-  fit_d_t                 fit_d_q;
-  fit_e_t                 fit_e_q;
-  logic   [    ODD_W-1:0] rate_odd;
-  logic   [  SHIFT_W-1:0] rate_shift;
-  logic   [PRODUCT_W-1:0] product_high;
-  logic   [PRODUCT_W-1:0] product_sum;
-  logic   [     PS_W-1:0] slack_wide;
-  logic   [     PS_W-1:0] slack_by_1024;
-  logic   [     PS_W-1:0] slack_by_16;
-  logic   [     PS_W-1:0] slack_by_8;
-  logic   [     PS_W-1:0] wire_ps;
-  logic                   slack_negative;
-  logic                   slack_large;
+  fit_a_t                            fit_a_q;
+  fit_b_t                            fit_b_q;
+  fit_c_t                            fit_c_q;
+  fit_d_t                            fit_d_q;
+  fit_e_t                            fit_e_q;
+  logic   [               ODD_W-1:0] rate_odd;
+  logic   [             SHIFT_W-1:0] rate_shift;
+  logic   [           PRODUCT_W-1:0] product_high;
+  logic   [           PRODUCT_W-1:0] product_sum;
+  logic   [                PS_W-1:0] slack_wide;
+  logic   [                PS_W-1:0] slack_by_1024;
+  logic   [                PS_W-1:0] slack_by_16;
+  logic   [                PS_W-1:0] slack_by_8;
+  logic   [                PS_W-1:0] wire_ps;
+  logic                              slack_negative;
+  logic                              slack_large;
+  logic   [          LATENCY_NS_W:0] wire_now_lo;
+  (* keep *)
+  logic   [GTIME_W-LATENCY_NS_W-1:0] wire_now_hi_carry;
 
   // ---------------------------------------------------------------------------
   // Byte time as odd factor and shift
@@ -146,6 +149,12 @@ module vhq_gate_fit
   // Stage A: window, wire time of day, frame bytes on the wire
   // ---------------------------------------------------------------------------
 
+  // The time of day comes from a port late in the cycle, so the latency is
+  // added to its low bits only and the high bits take a kept increment chosen
+  // by the carry, instead of one 32-bit carry chain.
+  assign wire_now_lo = {1'b0, port_gate_fit_now[LATENCY_NS_W-1:0]} + {1'b0, port_gate_fit_latency};
+  assign wire_now_hi_carry = port_gate_fit_now[GTIME_W-1:LATENCY_NS_W] + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_a_q <= '0;
@@ -156,7 +165,10 @@ module vhq_gate_fit
         fit_a_q.cls <= port_gate_fit_class;
         fit_a_q.gated <= gate_port_gated[port_gate_fit_port];
         fit_a_q.window <= gate_port_window[port_gate_fit_port][port_gate_fit_class];
-        fit_a_q.wire_now <= port_gate_fit_now + GTIME_W'(port_gate_fit_latency);
+        fit_a_q.wire_now <= {
+          wire_now_lo[LATENCY_NS_W] ? wire_now_hi_carry : port_gate_fit_now[GTIME_W-1:LATENCY_NS_W],
+          wire_now_lo[LATENCY_NS_W-1:0]
+        };
         fit_a_q.wire_bytes <= WIRE_BYTES_W'(port_gate_fit_length) + WIRE_BYTES_W'(WIRE_OVERHEAD_BYTES);
         fit_a_q.odd <= rate_odd;
         fit_a_q.shift <= rate_shift;

@@ -54,6 +54,7 @@ module vhq_gate_walk
 );
 
   localparam int unsigned HALF_W = TOD_W / 2;
+  localparam int unsigned STAMP_HALF_W = GTIME_W / 2;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -143,65 +144,72 @@ module vhq_gate_walk
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic         [   VISIT_W-1:0]                 slot_q;
-  logic         [     TOD_W-1:0]                 tod_q;
-  logic         [    HALF_W-1:0]                 horizon_lo_q;
-  logic                                          horizon_carry_q;
-  logic         [    HALF_W-1:0]                 tod_hi_delay_q;
-  logic         [     TOD_W-1:0]                 horizon_end_q;
+  logic         [     VISIT_W-1:0]                 slot_q;
+  logic         [       TOD_W-1:0]                 tod_q;
+  logic         [      HALF_W-1:0]                 horizon_lo_q;
+  logic                                            horizon_carry_q;
+  logic         [      HALF_W-1:0]                 tod_hi_delay_q;
+  logic         [       TOD_W-1:0]                 horizon_end_q;
 
-  list_state_e  [ NUM_PORTS-1:0]                 state_q;
-  logic         [ NUM_PORTS-1:0]                 pending_q;
-  logic         [ NUM_PORTS-1:0]                 take_valid_q;
-  logic         [ NUM_PORTS-1:0][   ENTRY_W-1:0] entry_q;
-  logic         [ NUM_PORTS-1:0][INTERVAL_W-1:0] offset_q;
-  logic         [ NUM_PORTS-1:0][     TOD_W-1:0] cycle_start_q;
-  logic         [ NUM_PORTS-1:0][     TOD_W-1:0] cycle_end_q;
+  list_state_e  [   NUM_PORTS-1:0]                 state_q;
+  logic         [   NUM_PORTS-1:0]                 pending_q;
+  logic         [   NUM_PORTS-1:0]                 take_valid_q;
+  logic         [   NUM_PORTS-1:0][   ENTRY_W-1:0] entry_q;
+  logic         [   NUM_PORTS-1:0][INTERVAL_W-1:0] offset_q;
+  logic         [   NUM_PORTS-1:0][     TOD_W-1:0] cycle_start_q;
+  logic         [   NUM_PORTS-1:0][     TOD_W-1:0] cycle_end_q;
 
-  visit_a_t                                      visit_a_q;
-  visit_b_t                                      visit_b_q;
-  visit_c_t                                      visit_c_q;
-  visit_d_t                                      visit_d_q;
+  visit_a_t                                        visit_a_q;
+  visit_b_t                                        visit_b_q;
+  visit_c_t                                        visit_c_q;
+  visit_d_t                                        visit_d_q;
+  logic         [   NUM_PORTS-1:0]                 visit_d_port_q;
 
-  logic                                          visit_now;
-  logic         [PORT_IDX_W-1:0]                 visit_port;
-  logic         [      HALF_W:0]                 swap_lo;
-  logic         [      HALF_W:0]                 take_lo;
-  logic         [      HALF_W:0]                 passed_lo;
-  logic         [      HALF_W:0]                 swap_hi;
-  logic         [      HALF_W:0]                 take_hi;
-  logic         [      HALF_W:0]                 passed_hi;
-  logic         [  INTERVAL_W:0]                 end_limit;
-  logic                                          end_clipped;
+  logic                                            visit_now;
+  logic         [  PORT_IDX_W-1:0]                 visit_port;
+  logic         [        HALF_W:0]                 swap_lo;
+  logic         [        HALF_W:0]                 take_lo;
+  logic         [        HALF_W:0]                 passed_lo;
+  logic         [        HALF_W:0]                 swap_hi;
+  logic         [        HALF_W:0]                 take_hi;
+  logic         [        HALF_W:0]                 passed_hi;
+  logic         [    INTERVAL_W:0]                 end_limit;
+  logic                                            end_clipped;
 
   // decision stage
-  gate_shadow_t                                  decide_shadow;
-  logic                                          decide_beyond;
-  logic                                          decide_late;
-  logic                                          decide_halt;
-  logic                                          decide_take;
-  logic                                          decide_refuse;
-  logic                                          decide_entry;
-  logic                                          decide_advance;
-  logic                                          decide_swap;
-  logic         [      HALF_W:0]                 decide_end_lo;
-  logic         [    HALF_W-1:0]                 end_hi_base;
-  logic                                          end_hi_valid_q;
-  logic         [PORT_IDX_W-1:0]                 end_hi_port_q;
-  logic         [    HALF_W-1:0]                 end_hi_base_q;
-  logic                                          end_hi_carry_q;
+  gate_shadow_t                                    decide_shadow;
+  logic                                            decide_beyond;
+  logic                                            decide_late;
+  logic         [     GTIME_W-1:0]                 decide_wire_time;
+  logic                                            late_lo_borrow;
+  (* keep *)
+  logic         [STAMP_HALF_W-1:0]                 late_hi;
+  (* keep *)
+  logic         [STAMP_HALF_W-1:0]                 late_hi_borrow;
+  logic                                            decide_halt;
+  logic                                            decide_take;
+  logic                                            decide_refuse;
+  logic                                            decide_entry;
+  logic                                            decide_advance;
+  logic                                            decide_swap;
+  logic         [        HALF_W:0]                 decide_end_lo;
+  logic         [      HALF_W-1:0]                 end_hi_base;
+  logic                                            end_hi_valid_q;
+  logic         [  PORT_IDX_W-1:0]                 end_hi_port_q;
+  logic         [      HALF_W-1:0]                 end_hi_base_q;
+  logic                                            end_hi_carry_q;
 
   // requests, takeovers and errors
-  logic         [ NUM_PORTS-1:0]                 request_ok;
-  logic         [ NUM_PORTS-1:0]                 request_bad;
-  logic         [ NUM_PORTS-1:0]                 wire_take;
-  logic                                          refuse_hold_q;
-  logic         [PORT_IDX_W-1:0]                 refuse_port_q;
-  logic                                          refuse_port_valid;
-  logic         [PORT_IDX_W-1:0]                 refuse_port;
-  logic                                          decide_err_valid;
-  logic                                          hold_emit;
-  err_rec_t                                      decide_err_rec;
+  logic         [   NUM_PORTS-1:0]                 request_ok;
+  logic         [   NUM_PORTS-1:0]                 request_bad;
+  logic         [   NUM_PORTS-1:0]                 wire_take;
+  logic                                            refuse_hold_q;
+  logic         [  PORT_IDX_W-1:0]                 refuse_port_q;
+  logic                                            refuse_port_valid;
+  logic         [  PORT_IDX_W-1:0]                 refuse_port;
+  logic                                            decide_err_valid;
+  logic                                            hold_emit;
+  err_rec_t                                        decide_err_rec;
 
   // ---------------------------------------------------------------------------
   // Time of day and horizon
@@ -365,10 +373,12 @@ module vhq_gate_walk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      visit_d_q <= '0;
+      visit_d_q      <= '0;
+      visit_d_port_q <= '0;
     end else begin
       visit_d_q.valid <= visit_c_q.valid;
       if (visit_c_q.valid) begin
+        visit_d_port_q <= NUM_PORTS'(1) << visit_c_q.port;
         visit_d_q.port <= visit_c_q.port;
         visit_d_q.state <= visit_c_q.state;
         visit_d_q.pending <= visit_c_q.pending;
@@ -399,7 +409,24 @@ module vhq_gate_walk
 
   assign decide_shadow = shadow[visit_d_q.port];
   assign decide_beyond = stamp_before(horizon_end_q[GTIME_W-1:0], visit_d_q.start_time);
-  assign decide_late   = !stamp_before(wire_time_q[visit_d_q.port], visit_d_q.end_time);
+
+  // The late check takes the wire time by a one-hot port register, and splits
+  // the wrapped compare into halves with both high differences kept, so the
+  // port select and one 32-bit borrow chain do not sit in front of the error
+  // record.
+  always_comb begin
+    decide_wire_time = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      decide_wire_time |= {GTIME_W{visit_d_port_q[port]}} & wire_time_q[port];
+    end
+  end
+
+  assign late_lo_borrow = decide_wire_time[STAMP_HALF_W-1:0] < visit_d_q.end_time[STAMP_HALF_W-1:0];
+  assign late_hi = decide_wire_time[GTIME_W-1:STAMP_HALF_W] -
+      visit_d_q.end_time[GTIME_W-1:STAMP_HALF_W];
+  assign late_hi_borrow = decide_wire_time[GTIME_W-1:STAMP_HALF_W] -
+      visit_d_q.end_time[GTIME_W-1:STAMP_HALF_W] - 1'b1;
+  assign decide_late = late_lo_borrow ? !late_hi_borrow[STAMP_HALF_W-1] : !late_hi[STAMP_HALF_W-1];
 
   always_comb begin
     decide_halt    = 1'b0;

@@ -35,25 +35,31 @@ module vhq_gate_window
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic         [  GTIME_W-1:0]              tod_q;
-  logic         [NUM_PORTS-1:0][GTIME_W-1:0] lead_time_q;
-  logic         [NUM_PORTS-1:0][GTIME_W-1:0] lead_end_q;
+  localparam int unsigned HALF_W = GTIME_W / 2;
 
-  gate_window_t [NUM_PORTS-1:0][CLASSES-1:0] first_q;
-  gate_window_t [NUM_PORTS-1:0][CLASSES-1:0] second_q;
-  logic         [NUM_PORTS-1:0][CLASSES-1:0] tail_open_q;
+  (* keep *)
+  logic         [             GTIME_W-1:0]                   tod_q;
+  (* keep *)
+  logic         [GTIME_W-LATENCY_NS_W-1:0]                   tod_hi_carry;
+  logic         [           NUM_PORTS-1:0][     GTIME_W-1:0] lead_time_q;
+  logic         [           NUM_PORTS-1:0][LATENCY_NS_W-1:0] latency_q;
+  logic         [           NUM_PORTS-1:0][     GTIME_W-1:0] lead_end_q;
 
-  gate_window_t [NUM_PORTS-1:0][CLASSES-1:0] live;
-  logic         [NUM_PORTS-1:0][CLASSES-1:0] live_open;
-  logic         [NUM_PORTS-1:0][CLASSES-1:0] live_lead;
-  logic         [NUM_PORTS-1:0][CLASSES-1:0] retire;
+  gate_window_t [           NUM_PORTS-1:0][     CLASSES-1:0] first_q;
+  gate_window_t [           NUM_PORTS-1:0][     CLASSES-1:0] second_q;
+  logic         [           NUM_PORTS-1:0][     CLASSES-1:0] tail_open_q;
 
-  gate_window_t [  CLASSES-1:0]              cmd_first;
-  gate_window_t [  CLASSES-1:0]              cmd_second;
-  logic         [  CLASSES-1:0]              cmd_tail;
-  logic         [  CLASSES-1:0]              cmd_new;
-  logic         [NUM_PORTS-1:0]              cmd_hit;
-  logic                                      win_stall;
+  gate_window_t [           NUM_PORTS-1:0][     CLASSES-1:0] live;
+  logic         [           NUM_PORTS-1:0][     CLASSES-1:0] live_open;
+  logic         [           NUM_PORTS-1:0][     CLASSES-1:0] live_lead;
+  logic         [           NUM_PORTS-1:0][     CLASSES-1:0] retire;
+
+  gate_window_t [             CLASSES-1:0]                   cmd_first;
+  gate_window_t [             CLASSES-1:0]                   cmd_second;
+  logic         [             CLASSES-1:0]                   cmd_tail;
+  logic         [             CLASSES-1:0]                   cmd_new;
+  logic         [           NUM_PORTS-1:0]                   cmd_hit;
+  logic                                                      win_stall;
 
   // ---------------------------------------------------------------------------
   // Wire time of each port
@@ -61,6 +67,8 @@ module vhq_gate_window
 
   // The time of day is registered once, and each port adds its transmit
   // latency in the next stage, so window compares see tod_ns two cycles late.
+  // The register is kept apart from the walker's copy of tod_ns, which would
+  // otherwise drive the horizon sum beside every port of this module.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tod_q <= '0;
@@ -69,16 +77,42 @@ module vhq_gate_window
     end
   end
 
+  // The latency is registered first, because the bank select reaches every
+  // port. The sums behind tod_q are split, with kept high sums chosen by the
+  // low carry, because tod_q also reaches every port and a single 32-bit
+  // carry chain behind it misses the clock. The latency only meets the low
+  // bits of the wire time, so one increment serves every port.
+  assign tod_hi_carry = tod_q[GTIME_W-1:LATENCY_NS_W] + 1'b1;
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wire
+    logic [LATENCY_NS_W:0] wire_time_lo;
+    logic [HALF_W:0] lead_end_lo;
+    (* keep *)
+    logic [HALF_W-1:0] lead_end_hi;
+    (* keep *)
+    logic [HALF_W-1:0] lead_end_hi_carry;
+
+    assign wire_time_lo = {1'b0, tod_q[LATENCY_NS_W-1:0]} + {1'b0, latency_q[port]};
+    assign lead_end_lo = {1'b0, tod_q[HALF_W-1:0]} + {1'b0, lead_time_q[port][HALF_W-1:0]};
+    assign lead_end_hi = tod_q[GTIME_W-1:HALF_W] + lead_time_q[port][GTIME_W-1:HALF_W];
+    assign lead_end_hi_carry = tod_q[GTIME_W-1:HALF_W] + lead_time_q[port][GTIME_W-1:HALF_W] + 1'b1;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        latency_q[port]   <= '0;
         lead_time_q[port] <= '0;
         wire_time_q[port] <= '0;
         lead_end_q[port]  <= '0;
       end else begin
-        lead_time_q[port] <= GTIME_W'(port_latency_ns[port]) + GTIME_W'(lead_ns);
-        wire_time_q[port] <= tod_q + GTIME_W'(port_latency_ns[port]);
-        lead_end_q[port]  <= tod_q + lead_time_q[port];
+        latency_q[port] <= port_latency_ns[port];
+        lead_time_q[port] <= GTIME_W'(latency_q[port]) + GTIME_W'(lead_ns);
+        wire_time_q[port] <= {
+          wire_time_lo[LATENCY_NS_W] ? tod_hi_carry : tod_q[GTIME_W-1:LATENCY_NS_W],
+          wire_time_lo[LATENCY_NS_W-1:0]
+        };
+        lead_end_q[port] <= {
+          lead_end_lo[HALF_W] ? lead_end_hi_carry : lead_end_hi, lead_end_lo[HALF_W-1:0]
+        };
       end
     end
   end
