@@ -158,16 +158,18 @@ Stage  Work
 0      bucket rows and profile numbers read
 1      rows registered, an uncorrectable row taken as a full bucket
 2      profile rates chosen by bank and profile number
-3      length times byte time as two 14 x 14 partial products, t + τ added
-4      partial products added, youngest matching operation chosen
-5      forwarded TAT compared with t and with t + τ
+3      length times byte time as four 14 x 7 partial products, t + τ added
+4      partial products added in pairs, youngest matching operation chosen
+5      forwarded TAT compared with t and with t + τ, pairs added into the cost
 6      max(TAT, t) plus cost, the new TAT
 7      rows written, tokens left compared, ready times subtracted
 8      tier and filings formed, answer registered
 =====  ==========================================================================
 
-Each stage holds one 32-bit add or compare, or one multiplier half. The TAT
-add in stage 6 is 44 bits wide with a 12-bit fraction.
+Each stage holds one add or compare of up to 32 bits, or one multiplier
+slice. The TAT add in stage 6 is 44 bits wide with a 12-bit fraction. It is
+built as two halves, and the high half is summed with and without the low
+carry, so no 44-bit carry chain is left in the stage.
 
 1.5 Timing wheel
 ================
@@ -199,14 +201,15 @@ which then returns first. Every filed node is therefore returned exactly
 once.
 
 A filing goes into the list of its due slot, or of the next slot to be walked
-when that is later. The walk takes a slot once the time of day has passed its
-end, detaches the whole list in one access and visits one node every three
-cycles. A due node is returned. A node that is due one or more turns later
-was filed beyond the horizon and goes back into the same slot for the next
-turn. A node is never returned before the end of its due slot. With returns
+when that is later. The walk takes a slot once the time of day, registered
+once inside the wheel, has passed its end. It detaches the whole list in one
+access and visits one node every three cycles. A due node is returned. A node
+that is due one or more turns later was filed beyond the horizon and goes
+back into the same slot for the next turn. A node is never returned before the end of its due slot. With returns
 taken at once, a node is returned by the end of the slot after its due slot
 plus three cycles for each node ahead of it in that slot. The unit tests
-measured at most 843 ns after the start of the due slot.
+(``make test ONLY=shaper``) measured at most 1,139 ns after the start of the
+due slot, apart from ``shaper_many_returns``, which holds returns back.
 
 Charge filings take the list pipeline before the walk, so charges never
 wait. Under a long run of charges that file two nodes each, the walk falls
@@ -218,7 +221,8 @@ about four cycles per empty slot.
 
 The 64 profiles are held in flops, a shadow and an active bank that follow
 ``active_bank``. A write to ``TBL_SHAPER_PROF`` goes to the shadow bank and
-computes τ on its way (three cycles). When the banks swap, the unit waits
+computes τ on its way, one bit of the byte time per cycle, so the write
+takes 30 cycles. When the banks swap, the unit waits
 until ``bank_busy`` shows no operation on the old bank and 32 more cycles,
 so no charge of the old bank is left in its buffer or ahead of the profile
 read. It then
@@ -342,16 +346,16 @@ and 2 of ``shaper_rate_small``).
 =======================  ===============  ===============  ======
 Test                     Committed rates  Peak rates       Target
 =======================  ===============  ===============  ======
-``shaper_rate``          +1.72%, -1.48%   +0.19%, -0.09%   1%
-``shaper_rate_small``    +0.16%, -0.41%   +0.13%, -0.12%   1%
+``shaper_rate``          +1.26%, -0.41%   +0.18%, -0.17%   1%
+``shaper_rate_small``    +0.17%, -0.01%   +0.21%, -0.10%   1%
 =======================  ===============  ===============  ======
 
 The error comes from where the window starts and ends. A committed frame of
 a peak-shaped subscriber waits for peak tokens, up to one frame time at the
 peak rate, so with 1,518-byte frames at 1 and 2 Gb/s one frame at either end
-of the window is worth 3%. Seeds 1, 2 and 4 of ``shaper_rate`` miss 1% on
-the committed rate of the 1 Gb/s subscriber for that reason (up to 1.72%),
-so the test fails. The other subscribers stay within 1%, and with frames of
+of the window is worth 3%. Seed 1 of ``shaper_rate`` misses 1% on the
+committed rate of the 1 Gb/s subscriber for that reason (1.26%), so the
+test fails. The other subscribers stay within 1%, and with frames of
 up to 256 bytes every subscriber does.
 
 The top-level test ``top_shaper_state`` shapes one subscriber at 1 Mb/s
@@ -374,22 +378,29 @@ injection into the shaper RAMs has been run.
 ==============
 
 ``make synth-unit UNIT=vhq_shaper FLIST=rtl/vhq_shaper.f`` at full size gives
-the figures below.
+the figures below. ``TRADEOFF=3`` added to the same target gives the shortest
+period.
 
 =================  ==========
 Figure             Value
 =================  ==========
-Cells              157,320
-Registers          37,970
+Cells              156,183
+Registers          38,062
 Macros             142 (``fakeregfile_128x64``)
-Area               65,459 um2
-WNS estimate       +15.6 ps
-WNS netlist        -240.5 ps
+Area               65,234 um2
+WNS estimate       +22.7 ps
+WNS netlist        +127.5 ps
+Shortest period    1,216 ps
 =================  ==========
 
-The worst netlist paths run from the length register through the three
-multiplier halves of stage 3. The profile banks in flops hold about 21,000
-of the registers.
+The worst estimated path runs in the wheel from the filing buffer to the
+filed count. The worst netlist path is the indirect answer capture, from the
+request port. The profile banks in flops hold about 21,000 of the registers.
+
+Each multiplier slice of stage 3 takes its own copy of the length, kept
+apart in synthesis, so no single register drives all twelve slices. The τ of
+a profile write is multiplied out serially (Section 1.6), because a parallel
+multiplier in the write path did not meet the clock on the netlist.
 
 1.11 Limits
 ===========

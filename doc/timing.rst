@@ -67,6 +67,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
 ``vhq_gate``      162340   35522      64      44605     18        108      0         1112
+``vhq_shaper``    156183   38062      142     65234     23        128      0         1216
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
 ``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)
 ================  =======  =========  ======  ========  ========  =======  ========  ========
@@ -98,6 +99,7 @@ Design            Target
 ``vhq_csr``       ``make synth-unit UNIT=vhq_csr FLIST=rtl/vhq_regs.f``
 ``vhq_stats``     ``make synth-unit UNIT=vhq_stats FLIST=rtl/vhq_stats.f``
 ``vhq_gate``      ``make synth-unit UNIT=vhq_gate FLIST=rtl/vhq_gate.f``
+``vhq_shaper``    ``make synth-unit UNIT=vhq_shaper FLIST=rtl/vhq_shaper.f``
 ``vhq_reconf``    ``make synth-unit UNIT=vhq_reconf FLIST=rtl/vhq_regs.f``
 ``vhq_top``       ``make synth``
 ================  ==============================================================================================
@@ -362,7 +364,10 @@ Several worst paths cross from one unit into another: the class selector,
 configuration banks and engine binding end paths that start in the queue
 table's event FIFO or a configuration RAM, and the heap engines end the
 mode router's read hold. The statistics unit alone, by ``make synth-unit
-UNIT=vhq_stats FLIST=rtl/vhq_stats.f``, meets the clock by the estimate
-(12 ps) in 111,438 um2 with 384 macros. Its netlist misses by 90 ps in the
-repair capture of one class RAM's wrapper, and by 4 ps in its own adder
-stage.
+UNIT=vhq_stats FLIST=rtl/vhq_stats.f``, now meets the clock by the
+estimate and on the netlist (Section 1.2). The gates, shaper, statistics and
+register file were changed after this run. At unit level the gates' walker
+stage D and the shaper's multiplier stage meet the netlist by about 150 ps,
+and the register file counts stale answers a cycle after they arrive and
+takes unit answers through its last read multiplexer. The full build was not
+run again.

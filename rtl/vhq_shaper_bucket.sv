@@ -52,9 +52,12 @@ module vhq_shaper_bucket
   localparam int unsigned FIRST_RESULT = 7;
   localparam int unsigned LAST_RESULT = 12;
   localparam int unsigned FORWARDS = LAST_RESULT - FIRST_RESULT + 1;
-  localparam int unsigned TIME_LO_W = BYTE_TIME_W / 2;
-  localparam int unsigned TIME_HI_W = BYTE_TIME_W - TIME_LO_W;
-  localparam int unsigned PART_W = LEN_W + TIME_HI_W;
+  localparam int unsigned SLICES = 4;
+  localparam int unsigned SLICE_W = BYTE_TIME_W / SLICES;
+  localparam int unsigned PART_W = LEN_W + SLICE_W;
+  localparam int unsigned PAIR_W = LEN_W + 2 * SLICE_W;
+  localparam int unsigned TAT_LO_W = TAT_W / 2;
+  localparam int unsigned TAT_HI_W = TAT_W - TAT_LO_W;
 
   typedef struct packed {
     bucket_op_e         kind;
@@ -92,72 +95,79 @@ module vhq_shaper_bucket
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic          [              STAGES-1:1]             valid_q;
-  stage_op_t     [              STAGES-1:1]             op_q;
-  stage_op_t                                            op_in;
+  logic          [              STAGES-1:1]                         valid_q;
+  stage_op_t     [              STAGES-1:1]                         op_q;
+  stage_op_t                                                        op_in;
 
   // stage 1
-  sub_bucket_t                                          sub_rd_data;
-  logic          [               TAT_W-1:0]             group_rd_data;
-  logic                                                 sub_rd_corrected;
-  logic                                                 sub_rd_uncorrectable;
-  logic                                                 group_rd_corrected;
-  logic                                                 group_rd_uncorrectable;
-  logic                                                 sub_init_done;
-  logic                                                 group_init_done;
-  stage_tat_t                                           ram_tat;
+  sub_bucket_t                                                      sub_rd_data;
+  logic          [               TAT_W-1:0]                         group_rd_data;
+  logic                                                             sub_rd_corrected;
+  logic                                                             sub_rd_uncorrectable;
+  logic                                                             group_rd_corrected;
+  logic                                                             group_rd_uncorrectable;
+  logic                                                             sub_init_done;
+  logic                                                             group_init_done;
+  stage_tat_t                                                       ram_tat;
 
   // stages 2 to 6
-  stage_tat_t                                           tat_s2;
-  stage_tat_t                                           tat_s3;
-  stage_tat_t                                           tat_s4;
-  stage_tat_t                                           tat_s5;
-  logic          [    SHAPER_PROFILE_W-1:0]             sub_profile_s2;
-  logic          [    SHAPER_PROFILE_W-1:0]             group_profile_s2;
-  profile_rate_t                                        sub_rate;
-  bucket_rate_t                                         group_rate;
-  bucket_rate_t  [                     2:0]             rate_s3;
-  stage_flags_t                                         flags_s3;
-  stage_flags_t                                         flags_s4;
-  stage_flags_t                                         flags_s5;
-  stage_flags_t                                         flags_s6;
-  stage_flags_t                                         flags_s7;
-  logic          [                     2:0][PART_W-1:0] part_lo_s4;
-  logic          [                     2:0][PART_W-1:0] part_hi_s4;
-  logic          [                     2:0][ NOW_W-1:0] limit_s4;
-  logic          [                     2:0][ NOW_W-1:0] limit_s5;
-  logic          [                     2:0][ NOW_W-1:0] limit_s6;
-  logic          [                     2:0][ NOW_W-1:0] limit_s7;
-  logic          [                     2:0][ TAU_W-1:0] tau_s4;
-  logic          [                     2:0][ TAU_W-1:0] tau_s5;
-  logic          [                     2:0][ TAU_W-1:0] tau_s6;
-  logic          [                     2:0][ TAU_W-1:0] tau_s7;
-  logic          [                     2:0][COST_W-1:0] cost_s5;
-  logic          [                     2:0][COST_W-1:0] cost_s6;
+  stage_tat_t                                                       tat_s2;
+  stage_tat_t                                                       tat_s3;
+  stage_tat_t                                                       tat_s4;
+  stage_tat_t                                                       tat_s5;
+  logic          [    SHAPER_PROFILE_W-1:0]                         sub_profile_s2;
+  logic          [    SHAPER_PROFILE_W-1:0]                         group_profile_s2;
+  profile_rate_t                                                    sub_rate;
+  bucket_rate_t                                                     group_rate;
+  bucket_rate_t  [                     2:0]                         rate_s3;
+  (* keep *)
+  logic          [                     2:0][SLICES-1:0][ LEN_W-1:0] length_s3;
+  stage_flags_t                                                     flags_s3;
+  stage_flags_t                                                     flags_s4;
+  stage_flags_t                                                     flags_s5;
+  stage_flags_t                                                     flags_s6;
+  stage_flags_t                                                     flags_s7;
+  logic          [                     2:0][SLICES-1:0][PART_W-1:0] part_s4;
+  logic          [                     2:0][       1:0][PAIR_W-1:0] pair_s5;
+  logic          [                     2:0][ NOW_W-1:0]             limit_s4;
+  logic          [                     2:0][ NOW_W-1:0]             limit_s5;
+  logic          [                     2:0][ NOW_W-1:0]             limit_s6;
+  logic          [                     2:0][ NOW_W-1:0]             limit_s7;
+  logic          [                     2:0][ TAU_W-1:0]             tau_s4;
+  logic          [                     2:0][ TAU_W-1:0]             tau_s5;
+  logic          [                     2:0][ TAU_W-1:0]             tau_s6;
+  logic          [                     2:0][ TAU_W-1:0]             tau_s7;
+  logic          [                     2:0][COST_W-1:0]             cost_s6;
 
   // forwarding
-  stage_tat_t    [LAST_RESULT:FIRST_RESULT]             result_q;
-  logic          [            FORWARDS-1:0]             sub_match;
-  logic          [            FORWARDS-1:0]             group_match;
-  logic          [            FORWARDS-1:0]             sub_pick_s5;
-  logic          [            FORWARDS-1:0]             group_pick_s5;
-  stage_tat_t                                           tat_forward;
-  stage_tat_t                                           tat_s6;
-  logic          [                     2:0]             at_or_after_now_s6;
-  logic          [                     2:0]             far_ahead_s6;
-  logic          [                     2:0][ NOW_W-1:0] lead;
-  logic                                                 conforming_s6;
-  stage_tat_t                                           tat_new;
-  logic          [               TAT_W-1:0]             now_tat;
+  stage_tat_t    [LAST_RESULT:FIRST_RESULT]                         result_q;
+  logic          [            FORWARDS-1:0]                         sub_match;
+  logic          [            FORWARDS-1:0]                         group_match;
+  logic          [            FORWARDS-1:0]                         sub_pick_s5;
+  logic          [            FORWARDS-1:0]                         group_pick_s5;
+  stage_tat_t                                                       tat_forward;
+  stage_tat_t                                                       tat_s6;
+  logic          [                     2:0]                         at_or_after_now_s6;
+  logic          [                     2:0]                         far_ahead_s6;
+  logic          [                     2:0][ NOW_W-1:0]             lead;
+  logic                                                             conforming_s6;
+  stage_tat_t                                                       tat_new;
+  logic          [               TAT_W-1:0]                         now_s6;
+  logic          [                     2:0][ TAT_W-1:0]             tat_each_s6;
+  logic          [                     2:0][ TAT_W-1:0]             sum_tat_s6;
+  logic          [                     2:0][ TAT_W-1:0]             sum_now_s6;
+  logic          [                     2:0][ TAT_W-1:0]             tat_next_s6;
+  logic          [                     2:0]                         charge_s6;
+  logic          [               TAT_W-1:0]                         now_tat;
 
   // stages 7 and 8
-  logic          [                     2:0]             left_s8;
-  stage_time_t                                          ready_s8;
-  stage_flags_t                                         flags_s8;
-  logic                                                 unused_flags;
-  shaper_tier_e                                         tier_s8;
-  logic                                                 return_committed_s8;
-  logic                                                 later_s8;
+  logic          [                     2:0]                         left_s8;
+  stage_time_t                                                      ready_s8;
+  stage_flags_t                                                     flags_s8;
+  logic                                                             unused_flags;
+  shaper_tier_e                                                     tier_s8;
+  logic                                                             return_committed_s8;
+  logic                                                             later_s8;
 
   // ---------------------------------------------------------------------------
   // Operation pipeline
@@ -289,6 +299,16 @@ module vhq_shaper_bucket
     flags_s3.group_on     <= (group_rate.byte_time != '0);
   end
 
+  // Every multiplier slice gets its own kept copy of the length, because a
+  // single register would drive all twelve of them.
+  always_ff @(posedge clk) begin
+    for (int bucket = 0; bucket < 3; bucket++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        length_s3[bucket][slice] <= op_q[2].length;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 3: partial products and token limits
   // ---------------------------------------------------------------------------
@@ -297,17 +317,17 @@ module vhq_shaper_bucket
     tat_s4   <= tat_s3;
     flags_s4 <= flags_s3;
     for (int bucket = 0; bucket < 3; bucket++) begin
-      part_lo_s4[bucket] <= PART_W'(op_q[3].length) *
-          PART_W'(rate_s3[bucket].byte_time[TIME_LO_W-1:0]);
-      part_hi_s4[bucket] <= PART_W'(op_q[3].length) *
-          PART_W'(rate_s3[bucket].byte_time[BYTE_TIME_W-1:TIME_LO_W]);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        part_s4[bucket][slice] <= PART_W'(length_s3[bucket][slice]) *
+            PART_W'(rate_s3[bucket].byte_time[slice*SLICE_W+:SLICE_W]);
+      end
       limit_s4[bucket] <= op_q[3].now + NOW_W'(rate_s3[bucket].tau);
-      tau_s4[bucket] <= rate_s3[bucket].tau;
+      tau_s4[bucket]   <= rate_s3[bucket].tau;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: costs and forwarding choice
+  // Stage 4: slice pairs and forwarding choice
   // ---------------------------------------------------------------------------
 
   // The op in stage 6 and the results in stages 7 to 11 move one stage on
@@ -331,12 +351,15 @@ module vhq_shaper_bucket
     sub_pick_s5   <= sub_match & (~sub_match + 1'b1);
     group_pick_s5 <= group_match & (~group_match + 1'b1);
     for (int bucket = 0; bucket < 3; bucket++) begin
-      cost_s5[bucket] <= COST_W'(part_lo_s4[bucket]) + (COST_W'(part_hi_s4[bucket]) << TIME_LO_W);
+      for (int pair = 0; pair < 2; pair++) begin
+        pair_s5[bucket][pair] <= PAIR_W'(part_s4[bucket][2*pair]) +
+            (PAIR_W'(part_s4[bucket][2*pair+1]) << SLICE_W);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: forwarded state and compares
+  // Stage 5: forwarded state, compares and costs
   // ---------------------------------------------------------------------------
 
   always_comb begin
@@ -366,11 +389,12 @@ module vhq_shaper_bucket
     flags_s6      <= flags_s5;
     limit_s6      <= limit_s5;
     tau_s6        <= tau_s5;
-    cost_s6       <= cost_s5;
     conforming_s6 <= !now_before(limit_s5[0], tat_forward.committed[TAT_W-1-:NOW_W]);
     for (int bucket = 0; bucket < 3; bucket++) begin
+      cost_s6[bucket] <= COST_W'(pair_s5[bucket][0]) +
+          (COST_W'(pair_s5[bucket][1]) << (2 * SLICE_W));
       at_or_after_now_s6[bucket] <= !lead[bucket][NOW_W-1];
-      far_ahead_s6[bucket]       <= (lead[bucket][NOW_W-1-:3] == 3'b011);
+      far_ahead_s6[bucket] <= (lead[bucket][NOW_W-1-:3] == 3'b011);
     end
   end
 
@@ -379,26 +403,60 @@ module vhq_shaper_bucket
   // ---------------------------------------------------------------------------
 
   // A frame is charged to the committed bucket only when it had committed
-  // tokens, so excess traffic never eats into the committed rate.
-  always_comb begin
-    logic [TAT_W-1:0] now_stage;
-    logic [TAT_W-1:0] base_committed;
-    logic [TAT_W-1:0] base_peak;
-    logic [TAT_W-1:0] base_group;
+  // tokens, so excess traffic never eats into the committed rate. Both sums
+  // are formed before the charge and base selects, and each is split into
+  // halves whose high sums are kept and chosen by the low carry. Synthesis
+  // otherwise builds one 44-bit carry chain that misses the clock.
+  assign now_s6 = {op_q[6].now, BYTE_FRAC_W'(0)};
+  assign tat_each_s6[0] = tat_s6.committed;
+  assign tat_each_s6[1] = tat_s6.peak;
+  assign tat_each_s6[2] = tat_s6.group;
 
-    now_stage = {op_q[6].now, BYTE_FRAC_W'(0)};
-    base_committed = at_or_after_now_s6[0] ? tat_s6.committed : now_stage;
-    base_peak = at_or_after_now_s6[1] ? tat_s6.peak : now_stage;
-    base_group = at_or_after_now_s6[2] ? tat_s6.group : now_stage;
+  assign charge_s6[0]   = flags_s6.sub_shaped && flags_s6.committed_on && conforming_s6 &&
+      !far_ahead_s6[0];
+  assign charge_s6[1] = flags_s6.sub_shaped && !far_ahead_s6[1];
+  assign charge_s6[2] = flags_s6.group_shaped && !far_ahead_s6[2];
 
-    tat_new.committed = base_committed +
-        ((flags_s6.sub_shaped && flags_s6.committed_on && conforming_s6 && !far_ahead_s6[0]) ?
-        TAT_W'(cost_s6[0]) : '0);
-    tat_new.peak = base_peak +
-        ((flags_s6.sub_shaped && !far_ahead_s6[1]) ? TAT_W'(cost_s6[1]) : '0);
-    tat_new.group = base_group +
-        ((flags_s6.group_shaped && !far_ahead_s6[2]) ? TAT_W'(cost_s6[2]) : '0);
+  for (genvar bucket = 0; bucket < 3; bucket++) begin : g_charge
+    logic [TAT_W-1:0] cost;
+    logic [1:0] pick;
+    logic [TAT_LO_W:0] tat_lo;
+    logic [TAT_LO_W:0] now_lo;
+    (* keep *)
+    logic [TAT_HI_W-1:0] tat_hi;
+    (* keep *)
+    logic [TAT_HI_W-1:0] tat_hi_carry;
+    (* keep *)
+    logic [TAT_HI_W-1:0] now_hi;
+    (* keep *)
+    logic [TAT_HI_W-1:0] now_hi_carry;
+
+    assign cost = TAT_W'(cost_s6[bucket]);
+    assign tat_lo = {1'b0, tat_each_s6[bucket][TAT_LO_W-1:0]} + {1'b0, cost[TAT_LO_W-1:0]};
+    assign tat_hi = tat_each_s6[bucket][TAT_W-1:TAT_LO_W] + cost[TAT_W-1:TAT_LO_W];
+    assign tat_hi_carry = tat_each_s6[bucket][TAT_W-1:TAT_LO_W] + cost[TAT_W-1:TAT_LO_W] + 1'b1;
+    assign now_lo = {1'b0, now_s6[TAT_LO_W-1:0]} + {1'b0, cost[TAT_LO_W-1:0]};
+    assign now_hi = now_s6[TAT_W-1:TAT_LO_W] + cost[TAT_W-1:TAT_LO_W];
+    assign now_hi_carry = now_s6[TAT_W-1:TAT_LO_W] + cost[TAT_W-1:TAT_LO_W] + 1'b1;
+
+    assign sum_tat_s6[bucket] = {tat_lo[TAT_LO_W] ? tat_hi_carry : tat_hi, tat_lo[TAT_LO_W-1:0]};
+    assign sum_now_s6[bucket] = {now_lo[TAT_LO_W] ? now_hi_carry : now_hi, now_lo[TAT_LO_W-1:0]};
+
+    assign pick = {charge_s6[bucket], at_or_after_now_s6[bucket]};
+
+    always_comb begin
+      unique case (pick)
+        2'b11:   tat_next_s6[bucket] = sum_tat_s6[bucket];
+        2'b10:   tat_next_s6[bucket] = sum_now_s6[bucket];
+        2'b01:   tat_next_s6[bucket] = tat_each_s6[bucket];
+        default: tat_next_s6[bucket] = now_s6;
+      endcase
+    end
   end
+
+  assign tat_new.committed = tat_next_s6[0];
+  assign tat_new.peak      = tat_next_s6[1];
+  assign tat_new.group     = tat_next_s6[2];
 
   always_ff @(posedge clk) begin
     result_q[FIRST_RESULT] <= tat_new;

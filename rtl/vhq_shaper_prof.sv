@@ -19,75 +19,79 @@ module vhq_shaper_prof
     output profile_rate_t   [                 1:0][SHAPER_PROFILES-1:0] profile_rates
 );
 
-  localparam int unsigned TIME_LO_W = BYTE_TIME_W / 2;
-  localparam int unsigned TIME_HI_W = BYTE_TIME_W - TIME_LO_W;
-  localparam int unsigned PART_W = BURST_W + TIME_HI_W;
   localparam int unsigned PRODUCT_W = BURST_W + BYTE_TIME_W;
+  localparam int unsigned STEP_W = $clog2(BYTE_TIME_W);
 
   // ---------------------------------------------------------------------------
   // Burst time of a written row
   // ---------------------------------------------------------------------------
 
-  logic                                                                          valid_s1;
-  logic                                                                          valid_s2;
-  logic            [SHAPER_PROFILE_W-1:0]                                        row_s1;
-  logic            [SHAPER_PROFILE_W-1:0]                                        row_s2;
-  shaper_profile_t                                                               profile_s1;
-  shaper_profile_t                                                               profile_s2;
-  logic            [                 1:0][         PART_W-1:0]                   part_lo_s1;
-  logic            [                 1:0][         PART_W-1:0]                   part_hi_s1;
-  logic            [                 1:0][      PRODUCT_W-1:0]                   product_s2;
+  logic                                                                          busy_q;
+  logic                                                                          done_q;
+  logic            [          STEP_W-1:0]                                        step_q;
+  logic            [SHAPER_PROFILE_W-1:0]                                        row_q;
+  shaper_profile_t                                                               profile_q;
+  bucket_cfg_t     [                 1:0]                                        bucket_q;
+  logic            [                 1:0][      PRODUCT_W-1:0]                   product_q;
+  logic            [                 1:0][          BURST_W:0]                   partial_sum;
   logic            [                 1:0][  TAU_PRODUCT_W-1:0]                   whole_ns;
   logic            [                 1:0][          TAU_W-1:0]                   tau_new;
-  bucket_cfg_t     [                 1:0]                                        bucket_s1;
   logic            [                 1:0][SHAPER_PROFILES-1:0][1:0][BURST_W-1:0] bursts_q;
 
-  assign bucket_s1[0] = write_profile.committed;
-  assign bucket_s1[1] = write_profile.peak;
-
+  // The burst time is multiplied out one byte-time bit per cycle, because a
+  // full 24 x 28 multiplier in the write path missed the clock. Profile
+  // writes are rare and answered through the indirect interface, so the 28
+  // extra cycles cost nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-      valid_s2 <= 1'b0;
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
+      step_q <= '0;
     end else begin
-      valid_s1 <= write_valid;
-      valid_s2 <= valid_s1;
+      done_q <= busy_q && (step_q == STEP_W'(BYTE_TIME_W - 1));
+      if (write_valid) begin
+        busy_q <= 1'b1;
+        step_q <= '0;
+      end else if (busy_q) begin
+        busy_q <= (step_q != STEP_W'(BYTE_TIME_W - 1));
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  assign bucket_q[0] = profile_q.committed;
+  assign bucket_q[1] = profile_q.peak;
+
+  // Shift-and-add step
+  always_comb begin
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      partial_sum[bucket] = {1'b0, product_q[bucket][PRODUCT_W-1:BYTE_TIME_W]} +
+          (product_q[bucket][0] ? {1'b0, bucket_q[bucket].burst} : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
-      row_s1     <= write_row;
-      profile_s1 <= write_profile;
+      row_q        <= write_row;
+      profile_q    <= write_profile;
+      product_q[0] <= {BURST_W'(0), write_profile.committed.byte_time};
+      product_q[1] <= {BURST_W'(0), write_profile.peak.byte_time};
+    end else if (busy_q) begin
       for (int bucket = 0; bucket < 2; bucket++) begin
-        part_lo_s1[bucket] <= PART_W'(bucket_s1[bucket].burst) *
-            PART_W'(bucket_s1[bucket].byte_time[TIME_LO_W-1:0]);
-        part_hi_s1[bucket] <= PART_W'(bucket_s1[bucket].burst) *
-            PART_W'(bucket_s1[bucket].byte_time[BYTE_TIME_W-1:TIME_LO_W]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      row_s2     <= row_s1;
-      profile_s2 <= profile_s1;
-      for (int bucket = 0; bucket < 2; bucket++) begin
-        product_s2[bucket] <= PRODUCT_W'(part_lo_s1[bucket]) +
-            (PRODUCT_W'(part_hi_s1[bucket]) << TIME_LO_W);
+        product_q[bucket] <= {partial_sum[bucket], product_q[bucket][BYTE_TIME_W-1:1]};
       end
     end
   end
 
   always_comb begin
     for (int bucket = 0; bucket < 2; bucket++) begin
-      whole_ns[bucket] = product_s2[bucket][PRODUCT_W-1:BYTE_FRAC_W];
+      whole_ns[bucket] = product_q[bucket][PRODUCT_W-1:BYTE_FRAC_W];
       tau_new[bucket] = (whole_ns[bucket] >= TAU_PRODUCT_W'(TAU_MAX)) ? TAU_MAX :
           TAU_W'(whole_ns[bucket]);
     end
   end
 
-  assign write_done = valid_s2;
+  assign write_done = done_q;
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -102,9 +106,8 @@ module vhq_shaper_prof
       logic row_write;
       logic row_copy;
 
-      assign row_write = valid_s2 && (row_s2 == SHAPER_PROFILE_W'(row)) &&
-          (active_bank != 1'(bank));
-      assign row_copy = copy_valid && (active_bank != 1'(bank));
+      assign row_write = done_q && (row_q == SHAPER_PROFILE_W'(row)) && (active_bank != 1'(bank));
+      assign row_copy  = copy_valid && (active_bank != 1'(bank));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -114,10 +117,10 @@ module vhq_shaper_prof
           bursts_q[bank][row]      <= bursts_q[!bank][row];
           profile_rates[bank][row] <= profile_rates[!bank][row];
         end else if (row_write) begin
-          bursts_q[bank][row] <= {profile_s2.peak.burst, profile_s2.committed.burst};
-          profile_rates[bank][row].committed.byte_time <= profile_s2.committed.byte_time;
+          bursts_q[bank][row] <= {profile_q.peak.burst, profile_q.committed.burst};
+          profile_rates[bank][row].committed.byte_time <= profile_q.committed.byte_time;
           profile_rates[bank][row].committed.tau <= tau_new[0];
-          profile_rates[bank][row].peak.byte_time <= profile_s2.peak.byte_time;
+          profile_rates[bank][row].peak.byte_time <= profile_q.peak.byte_time;
           profile_rates[bank][row].peak.tau <= tau_new[1];
         end
       end

@@ -79,6 +79,7 @@ module vhq_shaper_wheel
   logic                        buffer_pick;
 
   // head pipeline
+  logic           [ DUE_W-1:0] now_slot_q;
   logic                        started_q;
   logic           [ DUE_W-1:0] cursor_q;
   logic                        walk_insert_valid;
@@ -211,13 +212,23 @@ module vhq_shaper_wheel
 
   assign unused_target = ^insert_target[DUE_W-1:INDEX_W];
 
+  // The slot time is registered here before the walk compares it, because
+  // the time of day reaches every unit late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_slot_q <= '0;
+    end else begin
+      now_slot_q <= now_slot;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
       cursor_q  <= '0;
     end else if (!started_q) begin
       started_q <= head_init_done && elem_init_done;
-      cursor_q  <= now_slot;
+      cursor_q  <= now_slot_q;
     end else if (detach_take) begin
       cursor_q <= cursor_q + 1'b1;
     end
@@ -311,7 +322,7 @@ module vhq_shaper_wheel
   // ---------------------------------------------------------------------------
 
   assign detach_request = started_q && (walk_state_q == WALK_IDLE) && due_before(
-      cursor_q, now_slot
+      cursor_q, now_slot_q
   );
   assign detach_done = h2_valid_q && h2_q.detach;
 
@@ -476,7 +487,7 @@ module vhq_shaper_wheel
   assign refiled_count = refiled_count_q;
   assign merged_count = merged_count_q;
   assign cursor_index = WHEEL_INDEX_W'(cursor_q[INDEX_W-1:0]);
-  assign cursor_lag = now_slot - cursor_q;
+  assign cursor_lag = now_slot_q - cursor_q;
 
   // ---------------------------------------------------------------------------
   // RAM errors
