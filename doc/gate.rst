@@ -362,19 +362,21 @@ includes the 64 register-file macros of the lists (17,612 µm²).
 Figure                 Value
 =====================  ==============================================
 Clock period           2,353 ps
-Slack, estimate        +17.7 ps, from a list RAM read to the entry end
+Slack, estimate        +14.2 ps, from a list RAM read to the entry end
                        of walker stage B
-Slack, netlist         +107.7 ps, from the indirect write data to a list
-                       RAM macro
-Shortest period        1,112 ps
-Cells                  162,340
+Slack, netlist         +99.6 ps, from the window's time of day to the
+                       lead end
+Shortest period        1,134 ps
+Cells                  163,111
 Registers              35,522
-Area                   44,605 µm²
+Area                   44,664 µm²
 =====================  ==============================================
 
 The sums behind the time of day (wire time, lead end and the wire time of a
 fit request) are split into halves, with the high half summed with and
 without the low carry, because a single 32-bit carry chain behind a register
-that reaches every port missed the netlist clock. The walker's late check
-takes the wire time by a one-hot port register for the same reason. The
-unit has not been placed and routed.
+that reaches every port missed the netlist clock. The entry times and next
+cycle ends of walker stage D are split in the same way, because that stage
+missed by 211 ps in the full build (Timing, Section 3). The walker's late
+check takes the wire time by a one-hot port register and splits its compare
+the same way. The unit has not been placed and routed.

@@ -66,7 +66,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_port``      435516   96745      0       70492     7         54       0         (1409)
 ``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
-``vhq_gate``      162340   35522      64      44605     18        108      0         1112
+``vhq_gate``      163111   35522      64      44664     14        100      0         1134
 ``vhq_shaper``    156183   38062      142     65234     23        128      0         1216
 ``vhq_reconf``    74532    12389      136     49560     28        144      0         1995
 ``vhq_top``       928348   196769     1751    629386    27        -169     -27292    (1623)
@@ -366,8 +366,9 @@ table's event FIFO or a configuration RAM, and the heap engines end the
 mode router's read hold. The statistics unit alone, by ``make synth-unit
 UNIT=vhq_stats FLIST=rtl/vhq_stats.f``, now meets the clock by the
 estimate and on the netlist (Section 1.2). The gates, shaper, statistics and
-register file were changed after this run. At unit level the gates' walker
-stage D and the shaper's multiplier stage meet the netlist by about 150 ps,
-and the register file counts stale answers a cycle after they arrive and
-takes unit answers through its last read multiplexer. The full build was not
+register file were changed after this run. The gates' walker stage D now
+splits its sums into carry-selected halves, the shaper's multiplier stage
+meets its unit netlist by 149 ps, and the register file counts stale answers
+a cycle after they arrive and takes unit answers through its last read
+multiplexer. The full build was not
 run again.

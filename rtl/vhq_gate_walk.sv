@@ -181,6 +181,9 @@ module vhq_gate_walk
   logic                                            decide_beyond;
   logic                                            decide_late;
   logic         [     GTIME_W-1:0]                 decide_wire_time;
+  logic         [             4:0][   GTIME_W-1:0] sum_d_a;
+  logic         [             4:0][   GTIME_W-1:0] sum_d_b;
+  logic         [             4:0][     GTIME_W:0] sum_d;
   logic                                            late_lo_borrow;
   (* keep *)
   logic         [STAMP_HALF_W-1:0]                 late_hi;
@@ -371,6 +374,34 @@ module vhq_gate_walk
   assign query_port  = visit_c_q.port;
   assign query_gates = visit_c_q.gates;
 
+  // Stage D sums, each split into halves with the high half kept and summed
+  // with and without the low carry, so no 32-bit carry chain is left here
+  assign sum_d_a[0]  = visit_c_q.cycle_start_lo;
+  assign sum_d_b[0]  = visit_c_q.offset;
+  assign sum_d_a[1]  = visit_c_q.cycle_start_lo;
+  assign sum_d_b[1]  = visit_c_q.end_offset;
+  assign sum_d_a[2]  = visit_c_q.cycle_end_lo;
+  assign sum_d_b[2]  = visit_c_q.cycle_time;
+  assign sum_d_a[3]  = visit_c_q.cycle_end_lo;
+  assign sum_d_b[3]  = visit_c_q.shadow_cycle;
+  assign sum_d_a[4]  = visit_c_q.shadow_base_lo;
+  assign sum_d_b[4]  = visit_c_q.shadow_cycle;
+
+  for (genvar sum = 0; sum < 5; sum++) begin : g_sum_d
+    logic [STAMP_HALF_W:0] low;
+    (* keep *)
+    logic [STAMP_HALF_W:0] high;
+    (* keep *)
+    logic [STAMP_HALF_W:0] high_carry;
+
+    assign low = {1'b0, sum_d_a[sum][STAMP_HALF_W-1:0]} + {1'b0, sum_d_b[sum][STAMP_HALF_W-1:0]};
+    assign high = {1'b0, sum_d_a[sum][GTIME_W-1:STAMP_HALF_W]} +
+        {1'b0, sum_d_b[sum][GTIME_W-1:STAMP_HALF_W]};
+    assign high_carry = {1'b0, sum_d_a[sum][GTIME_W-1:STAMP_HALF_W]} +
+        {1'b0, sum_d_b[sum][GTIME_W-1:STAMP_HALF_W]} + 1'b1;
+    assign sum_d[sum] = {low[STAMP_HALF_W] ? high_carry : high, low[STAMP_HALF_W-1:0]};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_d_q      <= '0;
@@ -387,13 +418,12 @@ module vhq_gate_walk
         visit_d_q.wrap <= visit_c_q.wrap;
         visit_d_q.empty <= visit_c_q.empty;
         visit_d_q.gates <= visit_c_q.gates;
-        visit_d_q.start_time <= visit_c_q.cycle_start_lo + visit_c_q.offset;
-        visit_d_q.end_time <= visit_c_q.cycle_start_lo + visit_c_q.end_offset;
+        visit_d_q.start_time <= sum_d[0][GTIME_W-1:0];
+        visit_d_q.end_time <= sum_d[1][GTIME_W-1:0];
         visit_d_q.stall <= query_stall;
-        visit_d_q.next_end_keep <= {1'b0, visit_c_q.cycle_end_lo} + {1'b0, visit_c_q.cycle_time};
-        visit_d_q.next_end_swap <= {1'b0, visit_c_q.cycle_end_lo} + {1'b0, visit_c_q.shadow_cycle};
-        visit_d_q.next_end_take <= {1'b0, visit_c_q.shadow_base_lo} +
-            {1'b0, visit_c_q.shadow_cycle};
+        visit_d_q.next_end_keep <= sum_d[2];
+        visit_d_q.next_end_swap <= sum_d[3];
+        visit_d_q.next_end_take <= sum_d[4];
         visit_d_q.corrected <= visit_c_q.corrected;
         visit_d_q.uncorrectable <= visit_c_q.uncorrectable;
         visit_d_q.swap_due <= visit_c_q.swap_due;
