@@ -311,6 +311,7 @@ module vhq_csel_stamp
   ext_stamp_t                                      vtime_s3;
   ext_stamp_t                                      advanced_s3;
   logic       [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] start_before_s3;
+  logic       [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] start_equal_s3;
   logic       [FAIR_CLASSES-1:0]                   behind_s3;
   logic       [FAIR_CLASSES-1:0]                   min_start_s3;
   ext_stamp_t [FAIR_CLASSES-1:0]                   start_ext_s3;
@@ -362,16 +363,21 @@ module vhq_csel_stamp
     end
   end
 
-  // Only pairs with the later index first are compared. Ties go to the
-  // lower class.
+  // Only pairs with the later index first are compared
   always_comb begin
     start_before_s3 = '0;
+    start_equal_s3  = '0;
     for (int later = 1; later < FAIR_CLASSES; later++) begin
       for (int earlier = 0; earlier < later; earlier++) begin
         start_before_s3[later][earlier] = stamp_before(start_s3[later], start_s3[earlier]);
+        start_equal_s3[later][earlier]  = (start_s3[later] == start_s3[earlier]);
       end
     end
   end
+
+  // Every class tied on the smallest start is marked, because a jump of V
+  // onto that start makes all of them eligible. Their extended starts are
+  // equal, so the marks can be ORed into V in stage 4.
 
   always_comb begin
     for (int index = 0; index < FAIR_CLASSES; index++) begin
@@ -380,7 +386,8 @@ module vhq_csel_stamp
       min_start_s3[index] = unblocked_s3[index];
       for (int other = 0; other < FAIR_CLASSES; other++) begin
         if (other < index) begin
-          min_start_s3[index] &= !unblocked_s3[other] || start_before_s3[index][other];
+          min_start_s3[index] &= !unblocked_s3[other] || start_before_s3[index][other] ||
+              start_equal_s3[index][other];
         end else if (other > index) begin
           min_start_s3[index] &= !unblocked_s3[other] || !start_before_s3[other][index];
         end

@@ -1294,6 +1294,35 @@ module tb_csel;
     check_row(sub);
   endtask
 
+  // Classes 3 and 4 tie on start after the first service of each, ahead of
+  // V, and class 4 has the smaller finish. V jumps onto the tied start, which
+  // makes both eligible, so class 4 must win.
+  task automatic test_tie();
+    int sub;
+    int want[$] = '{3, 4, 4, 3};
+    sub = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg_table[bank][sub].class_profile = '0;
+      profile_table[bank][0].recip_weight[1] = RECIP_W'(8192);
+      profile_table[bank][0].recip_weight[2] = RECIP_W'(4096);
+    end
+    enqueue(sub, 3, 500);
+    enqueue(sub, 3, 1500);
+    enqueue(sub, 4, 1000);
+    enqueue(sub, 4, 100);
+    drain();
+
+    served_order.delete();
+    while (received_head[sub].valid) begin
+      serve(sub, active_bank, 1'b0);
+      wait_head(sub);
+    end
+    if (served_order != want) begin
+      fail($sformatf("sub %0d served classes %p, want %p", sub, served_order, want));
+    end
+    check_row(sub);
+  endtask
+
   task automatic random_traffic(input int operations, input int reselect_percent,
                                 input bit random_allowed, input int cls_low = 0,
                                 input int cls_high = CLASSES - 1, input int mask_period = 400,
@@ -2260,6 +2289,7 @@ module tb_csel;
     unique case (test_name)
       "strict":        test_strict();
       "share":         test_share();
+      "tie":           test_tie();
       "wrap":          test_wrap();
       "dr01":          test_dr01();
       "dr10":          test_dr10();

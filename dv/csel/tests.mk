@@ -3,7 +3,7 @@
 # Class selector unit tests
 # =============================================================================
 
-CSEL_TESTS := strict share wrap dr01 dr10 allowed reselect bank b2b random reset ecc \
+CSEL_TESTS := strict share tie wrap dr01 dr10 allowed reselect bank b2b random reset ecc \
               defer_restore block_return table_defer loop
 
 TESTS += $(addprefix csel_,$(CSEL_TESTS))
