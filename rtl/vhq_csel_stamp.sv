@@ -311,7 +311,6 @@ module vhq_csel_stamp
   ext_stamp_t                                      vtime_s3;
   ext_stamp_t                                      advanced_s3;
   logic       [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] start_before_s3;
-  logic       [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] start_equal_s3;
   logic       [FAIR_CLASSES-1:0]                   behind_s3;
   logic       [FAIR_CLASSES-1:0]                   min_start_s3;
   ext_stamp_t [FAIR_CLASSES-1:0]                   start_ext_s3;
@@ -362,6 +361,8 @@ module vhq_csel_stamp
       restamp_finish_s4 <= restamp_finish_s3;
     end
   end
+
+  logic [FAIR_CLASSES-1:0][FAIR_CLASSES-1:0] start_equal_s3;
 
   // Only pairs with the later index first are compared
   always_comb begin
