@@ -130,9 +130,10 @@ port of the configured group.
 
 Class 0 is chosen when it is a candidate, then class 1. Otherwise the shared
 candidates whose start is at or behind the updated V are eligible, and the
-eligible class with the smallest finish is chosen. When blocking leaves no
-eligible candidate, the candidate with the smallest finish is chosen. Equal
-finishes go to the lower class. All stamps are compared by the sign of their
+eligible class with the smallest finish is chosen. When V jumps, every class
+whose start equals the new V is eligible, not only the lowest of them. When
+blocking leaves no eligible candidate, the candidate with the smallest finish
+is chosen. Equal finishes go to the lower class. All stamps are compared by the sign of their
 32-bit difference, and the fifteen pairs of starts and of finishes are
 compared in parallel.
 
@@ -456,6 +457,8 @@ Test                    Stimulus                                          Result
 ``csel_strict``         classes 0, 1 and shared classes backlogged        pass
 ``csel_share``          one subscriber, weights 3:1:2:6:4:8, 3,000        pass, worst lag 8,284 and
                         frames                                            8,290 bytes against 9,216
+``csel_tie``            classes 3 and 4 tied on a start ahead of V, the   pass
+                        higher class with the smaller finish
 ``csel_wrap``           reciprocals near 2^24, stamps past 2^32           pass
 ``csel_dr01``           lone re-activation with start above V             pass
 ``csel_dr10``           idle finish 2^31 and more than 2^32 behind V      pass
