@@ -370,5 +370,4 @@ register file were changed after this run. The gates' walker stage D now
 splits its sums into carry-selected halves, the shaper's multiplier stage
 meets its unit netlist by 149 ps, and the register file counts stale answers
 a cycle after they arrive and takes unit answers through its last read
-multiplexer. The full build was not
-run again.
+multiplexer. The full build was not run again.
