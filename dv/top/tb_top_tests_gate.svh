@@ -9,6 +9,7 @@ task automatic run_test_gate(input string name, output bit found);
     "uc3_gate_fit":  test_uc3_gate_fit();
     "uc3_six_ports": test_uc3_six_ports();
     "gate_swap_traffic": test_gate_swap_traffic();
+    "uc3_pfc_gate":  test_uc3_pfc_gate();
     default: found = 1'b0;
   endcase
 endtask
@@ -18,6 +19,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 localparam logic [15:0] UC3_REG_GATE_LEAD    = 16'h0240;
+localparam logic [15:0] UC3_REG_GATE_HORIZON = 16'h0244;
 localparam logic [15:0] UC3_REG_GATE_CHANGE  = 16'h0248;
 localparam logic [15:0] UC3_REG_GATE_PENDING = 16'h024C;
 localparam logic [15:0] UC3_REG_GATE_ACTIVE  = 16'h0254;
@@ -33,6 +35,17 @@ typedef struct {
   int         interval_ns;
 } uc3_entry_t;
 
+// Change requests and the horizon, told to the model as they are written
+task automatic gate_request(input logic [31:0] mask);
+  reg_write(UC3_REG_GATE_CHANGE, mask);
+  ref_model.gate_change(mask[PORTS_MAX-1:0]);
+endtask
+
+task automatic gate_set_horizon(input longint horizon_ns);
+  reg_write(UC3_REG_GATE_HORIZON, 32'(horizon_ns));
+  ref_model.gate_horizon_ns = horizon_ns;
+endtask
+
 // Command times of the decision list, in ps of the time of day the decision
 // saw, and the port's active rate then. The model takes the time at the
 // rising edge, so it is read back at the falling edge that follows.
@@ -44,7 +57,14 @@ task automatic uc3_watch();
   while (uc3_watch_on) begin
     @(negedge clk);
     while (uc3_command_ps.size() < decisions.size()) begin
-      uc3_command_rate.push_back(ref_model.port_active[decisions[uc3_command_ps.size()].port].rate);
+      int    port;
+      rate_e rate;
+      port = decisions[uc3_command_ps.size()].port;
+      rate = ref_model.port_active[port].rate;
+      if (ref_model.in_commit_window(ref_model.cycle) &&
+          rate_byte_ps(ref_model.port_old[port].rate) < rate_byte_ps(rate))
+        rate = ref_model.port_old[port].rate;
+      uc3_command_rate.push_back(rate);
       uc3_command_ps.push_back(ref_model.tod_ps);
     end
   end
@@ -79,15 +99,17 @@ task automatic uc3_start_lists(input int ports[$], input longint base_ns);
       row[7:0]   = entries[e].gates;
       row[39:8]  = 32'(entries[e].interval_ns);
       table_write(TBL_GATE_LIST, ports[i] * 256 + e, row, UC3_GATE_ROW_BITS);
+      ref_model.gate_list_write(ports[i], e, entries[e].gates, entries[e].interval_ns);
     end
     row         = '0;
     row[63:0]   = 64'(base_ns);
     row[95:64]  = 32'(UC3_CYCLE_NS);
     row[104:96] = 9'(entries.size());
     table_write(TBL_GATE_PORT, ports[i], row, UC3_PORT_ROW_BITS);
+    ref_model.gate_port_write(ports[i], base_ns, UC3_CYCLE_NS, entries.size());
     mask[ports[i]] = 1'b1;
   end
-  reg_write(UC3_REG_GATE_CHANGE, mask);
+  gate_request(mask);
 
   // the lists take over at their base time, when the change stops pending
   polls = 0;
@@ -179,6 +201,7 @@ task automatic test_uc3_gate_fit();
   keep_decisions = 1'b1;
   ref_model.max_len = UC3_TAGGED_FRAME;
   fast_responses();
+  ref_model.gate_start_check_en = 1'b1;
   queue = subs[0] * CLASSES + UC3_GATED_CLASS;
   reg_write(UC3_REG_GATE_LEAD, 32'd2000);
   base_ns = longint'(tod_ns) + 100_000;
@@ -266,6 +289,7 @@ task automatic test_uc3_six_ports();
     gated.push_back(subs[2*i] * CLASSES + UC3_GATED_CLASS);
     queues.push_back(subs[2*i+1] * CLASSES + 2);
   end
+  ref_model.gate_start_check_en = 1'b1;
   reg_write(UC3_REG_GATE_LEAD, 32'd2000);
   base_ns = longint'(tod_ns) + 100_000;
   uc3_command_ps.delete();
@@ -329,6 +353,108 @@ task automatic test_uc3_six_ports();
 endtask
 
 // -----------------------------------------------------------------------------
+// Use case 3: PFC and gates together
+// -----------------------------------------------------------------------------
+
+localparam int UC3_RSP_LATENCY_MIN = 1100;
+localparam int UC3_RSP_LATENCY_MAX = 1600;
+localparam int UC3_RSP_TIMEOUT = 4000;
+localparam longint UC3_COMMIT_AHEAD_NS = 10;
+
+// Port 0 runs the use-case list at 10 Gb/s with two subscribers in one DWRR
+// group: one holds a deep backlog of 1,522-byte frames in the gated class,
+// the other frames of 64 to 1,518 bytes in classes 0 and 2. PFC pauses
+// toggle on classes 2 and 7 throughout. Responses take 1,100 to 1,600
+// cycles, longer than two gated frames at 10 Gb/s, so the last gated command
+// of every window still waits for its length response when its class closes.
+// At one opening the port is committed from 10 Gb/s to 1 Gb/s.
+task automatic test_uc3_pfc_gate();
+  int     subs    [$];
+  int     gated   [$];
+  int     others  [$];
+  int     turns;
+  int     checked;
+  int     in_flight;
+  longint base_ns;
+  longint open_ns;
+  longint commit_ns;
+  logic [PORTS_MAX-1:0][CLASSES-1:0] pauses;
+  turns = plusarg_int("turns", 4);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_10G, 2000);
+  spread_subs('{0}, 1, 2, 16000, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.gate_start_check_en = 1'b1;
+  set_rsp_timeout(UC3_RSP_TIMEOUT);
+  u_qm.latency_min = UC3_RSP_LATENCY_MIN;
+  u_qm.latency_max = UC3_RSP_LATENCY_MAX;
+  gated.push_back(subs[0] * CLASSES + UC3_GATED_CLASS);
+  others.push_back(subs[1] * CLASSES + 0);
+  others.push_back(subs[1] * CLASSES + 2);
+  reg_write(UC3_REG_GATE_LEAD, 32'd2000);
+  base_ns = longint'(tod_ns) + 100_000;
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  uc3_start_lists('{0}, base_ns);
+  pauses = '0;
+  pauses[0][2] = 1'b1;
+  pauses[0][UC3_GATED_CLASS] = 1'b1;
+  u_mac.configure('0, pauses, 50, 400, 200, 2000);
+  sched_enable(1'b1);
+
+  fork
+    begin
+      fork
+        refill(others, 4, 64'd1 << 40, 64, 1518);
+        refill(gated, 8, 64'd1 << 40, UC3_TAGGED_FRAME, UC3_TAGGED_FRAME);
+        begin
+          // rate commit landing on the gated opening of the second turn
+          cfg_port(0, RATE_1G, 2000);
+          open_ns = base_ns + 2 * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
+          while (longint'(tod_ns) < open_ns - UC3_COMMIT_AHEAD_NS) @(posedge clk);
+          commit_ns = longint'(tod_ns);
+          commit();
+          measure("commit_before_opening", real'(open_ns - commit_ns), "ns",
+                  $sformatf("<= %0d", UC3_COMMIT_AHEAD_NS + 3));
+          while (longint'(tod_ns) < base_ns + (turns + 1) * UC3_CYCLE_NS) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  u_mac.stop();
+  wait_drain(800000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  @(negedge clk);
+
+  // gated commands whose length response was still due at the close
+  in_flight = 0;
+  for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+    longint command_ns;
+    longint window_open_ns;
+    longint close_ns;
+    if (decisions[d].queue % CLASSES != UC3_GATED_CLASS) continue;
+    command_ns = uc3_command_ps[d] / 1000;
+    uc3_window(base_ns, command_ns - 3, window_open_ns, close_ns);
+    if (close_ns - command_ns < (UC3_RSP_LATENCY_MIN * CLOCK_PS) / 1000) in_flight++;
+  end
+  measure("gated_responses_due_at_close", real'(in_flight), "commands", "> 0");
+  if (in_flight == 0) tb_fail("no gated command had its response due at a close");
+  uc3_check_fit(0, base_ns, checked);
+  measure("gated_frames_checked", real'(checked), "frames", "> 0");
+  if (checked == 0) tb_fail("no frame of the gated class was sent");
+endtask
+
+// -----------------------------------------------------------------------------
 // Use case 5: lists replaced at base times under traffic
 // -----------------------------------------------------------------------------
 
@@ -348,9 +474,11 @@ task automatic gate_load(input int port, input gate_list_t list, input longint b
   foreach (list.gates[entry]) begin
     row = IND_DATA_W'({32'(list.interval[entry]), list.gates[entry]});
     table_write(TBL_GATE_LIST, port * 256 + entry, row, UC3_GATE_ROW_BITS);
+    ref_model.gate_list_write(port, entry, list.gates[entry], list.interval[entry]);
   end
   row = IND_DATA_W'({9'(list.gates.size()), 32'(list.cycle_time), 64'(base)});
   table_write(TBL_GATE_PORT, port, row, UC3_PORT_ROW_BITS);
+  ref_model.gate_port_write(port, base, list.cycle_time, list.gates.size());
 endtask
 
 task automatic gate_take_time(input int port, output longint take);
@@ -379,8 +507,8 @@ function automatic byte gate_states_at(input gate_list_t list, input longint tak
   return states;
 endfunction
 
-// The port stage does not take the gates yet, so traffic runs as without
-// them while the lists start and are replaced.
+// Traffic of every class runs while the lists start and are replaced, and
+// the model holds each command to the list running at its wire time.
 task automatic test_gate_swap_traffic();
   int          subs [$];
   gate_list_t  first;
@@ -401,7 +529,7 @@ task automatic test_gate_swap_traffic();
   sched_enable(1'b1);
   ref_model.dwrr_check_en = 1'b1;
   fast_responses();
-  reg_write(GATE_REG_HORIZON, 32'd20000);
+  gate_set_horizon(20000);
 
   first.gates      = '{8'hFF, 8'h0F, 8'hF0};
   first.interval   = '{2000, 1500, 1000};
@@ -414,7 +542,7 @@ task automatic test_gate_swap_traffic();
     base[port] = longint'(tod_ns) + 40_000 + port * 100;
     gate_load(port, first, base[port]);
   end
-  reg_write(UC3_REG_GATE_CHANGE, 32'hF);
+  gate_request(32'hF);
   load_frames(subs, 8'hFF, 6, 64, 1518);
   while (longint'(tod_ns) < base[3] + 10_000) @(posedge clk);
   reg_read(UC3_REG_GATE_ACTIVE, value);
@@ -433,7 +561,7 @@ task automatic test_gate_swap_traffic();
         ((new_base - base[port] + first.cycle_time - 1) / first.cycle_time) * first.cycle_time;
     if (take[port] > last_take) last_take = take[port];
   end
-  reg_write(UC3_REG_GATE_CHANGE, 32'hF);
+  gate_request(32'hF);
   reg_read(UC3_REG_GATE_PENDING, value);
   if (value[3:0] != 4'hF) tb_fail($sformatf("GATE_PENDING reads 0x%08h", value));
   load_frames(subs, 8'hFF, 6, 64, 1518);

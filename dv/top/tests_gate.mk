@@ -20,3 +20,9 @@ top_uc3_six_ports_F     := $(TOP_TB_F)
 top_uc3_six_ports_TOP   := $(TOP_TB_TOP)
 top_uc3_six_ports_SEEDS := 1
 top_uc3_six_ports_ARGS  := +test=uc3_six_ports +outdir=$(BUILD)/top/top_uc3_six_ports
+
+TESTS += top_uc3_pfc_gate
+top_uc3_pfc_gate_F      := $(TOP_TB_F)
+top_uc3_pfc_gate_TOP    := $(TOP_TB_TOP)
+top_uc3_pfc_gate_SEEDS  := 1
+top_uc3_pfc_gate_ARGS   := +test=uc3_pfc_gate +outdir=$(BUILD)/top/top_uc3_pfc_gate

@@ -15,6 +15,12 @@ package vhq_tb_pkg;
   localparam longint CLOCK_PS = 2353;
   localparam int DECIDE_LATENCY = 6;
   localparam int PAUSE_SETTLE = 2;
+  localparam int GATE_SETTLE = 2;
+  localparam int GATE_START_CYCLES = 8;
+  localparam int GATE_ENTRIES = 256;
+  localparam longint GATE_HORIZON_RESET = 64'h0010_0000;
+  localparam longint GATE_TAKE_MARGIN_NS = 100;
+  localparam longint GATE_EDGE_SLACK_NS = 3;
   localparam int EVENT_LATENCY = 8;
   localparam int TIMEOUT_SLACK = 8;
   localparam longint PACE_SLACK_PS = 4000;
@@ -65,7 +71,27 @@ package vhq_tb_pkg;
   typedef struct {
     rate_e rate;
     int    lead_ns;
+    int    latency_ns;
   } port_row_t;
+
+  // A list as it runs from its takeover. The port counts as gated from
+  // gated_ns, and where the takeover boundary is not certain the gate checks
+  // rest until unsure_ns.
+  typedef struct {
+    longint take_ns;
+    longint gated_ns;
+    longint unsure_ns;
+    longint cycle_ns;
+    byte    gates[$];
+    longint interval[$];
+  } gate_run_t;
+
+  typedef struct {
+    int     port;
+    longint open_ns;
+    byte    opened;
+    longint deadline_ps;
+  } gate_start_t;
 
   // ---------------------------------------------------------------------------
   // Reference model
@@ -121,6 +147,19 @@ package vhq_tb_pkg;
     longint    last_class_pause     [      PORTS_MAX] [     CLASSES];
     longint    last_stall_cycle;
     longint    stall_cycles         [              $];
+
+    // gate lists, as programmed
+    byte       gate_shadow_gates    [      PORTS_MAX] [   GATE_ENTRIES];
+    longint    gate_shadow_interval [      PORTS_MAX] [   GATE_ENTRIES];
+    longint    gate_shadow_base     [      PORTS_MAX];
+    longint    gate_shadow_cycle    [      PORTS_MAX];
+    int        gate_shadow_length   [      PORTS_MAX];
+    gate_run_t gate_runs            [      PORTS_MAX] [           $];
+    longint    gate_horizon_ns;
+    bit        gate_start_check_en;
+    bit        gate_edge_open       [      PORTS_MAX] [     CLASSES];
+    longint    gate_edge_ns         [      PORTS_MAX] [     CLASSES];
+    gate_start_t gate_starts        [              $];
 
     // pacing
     longint    paced_ps             [      PORTS_MAX];
@@ -183,6 +222,7 @@ package vhq_tb_pkg;
       keep_prefix     = 1'b0;
       strict_check_en = 1'b1;
       pace_check_en   = 1'b1;
+      gate_start_check_en = 1'b0;
       log_fd          = 0;
       enq_fd          = 0;
       fail_count      = 0;
@@ -239,12 +279,32 @@ package vhq_tb_pkg;
         profile_active[p][c] = 0;
       end
       foreach (port_shadow[p]) begin
-        port_shadow[p] = '{rate: RATE_100M, lead_ns: 0};
+        port_shadow[p] = '{rate: RATE_100M, lead_ns: 0, latency_ns: 0};
         port_active[p] = port_shadow[p];
         port_old[p]    = port_shadow[p];
       end
       commit_start = -1;
       commit_end   = -1;
+      clear_gates();
+    endfunction
+
+    function void clear_gates();
+      foreach (gate_shadow_base[p]) begin
+        for (int e = 0; e < GATE_ENTRIES; e++) begin
+          gate_shadow_gates[p][e]    = 0;
+          gate_shadow_interval[p][e] = 0;
+        end
+        gate_shadow_base[p]   = 0;
+        gate_shadow_cycle[p]  = 0;
+        gate_shadow_length[p] = 0;
+        gate_runs[p].delete();
+        for (int c = 0; c < CLASSES; c++) begin
+          gate_edge_open[p][c] = 1'b1;
+          gate_edge_ns[p][c]   = -NEVER;
+        end
+      end
+      gate_horizon_ns = GATE_HORIZON_RESET;
+      gate_starts.delete();
     endfunction
 
     // Block reset: everything outstanding is forgotten, tables are zero.
@@ -319,8 +379,8 @@ package vhq_tb_pkg;
       profile_shadow[profile][class_index] = recip;
     endfunction
 
-    function void set_port(int port, rate_e rate, int lead_ns);
-      port_shadow[port] = '{rate: rate, lead_ns: lead_ns};
+    function void set_port(int port, rate_e rate, int lead_ns, int latency_ns = 0);
+      port_shadow[port] = '{rate: rate, lead_ns: lead_ns, latency_ns: latency_ns};
     endfunction
 
     // The bank swap lands somewhere between the commit write and commit-done,
@@ -369,6 +429,354 @@ package vhq_tb_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Gate lists
+    // -------------------------------------------------------------------------
+
+    function longint now_wire_ns(int port);
+      return tod_ps / 1000 + longint'(port_active[port].latency_ns);
+    endfunction
+
+    function longint cycle_ns(longint at_cycle);
+      return (tod_ps - (cycle - at_cycle) * CLOCK_PS) / 1000;
+    endfunction
+
+    function bit gate_pending(int port);
+      return gate_runs[port].size() != 0 && gate_runs[port][$].take_ns > now_wire_ns(port);
+    endfunction
+
+    // Shadow writes fail while a change is pending, so they are dropped here too.
+    function void gate_list_write(int port, int entry, byte gates, longint interval_ns);
+      if (gate_pending(port)) return;
+      gate_shadow_gates[port][entry]    = gates;
+      gate_shadow_interval[port][entry] = interval_ns;
+    endfunction
+
+    function void gate_port_write(int port, longint base_ns, longint cycle_time_ns, int length);
+      if (gate_pending(port)) return;
+      gate_shadow_base[port]   = base_ns;
+      gate_shadow_cycle[port]  = cycle_time_ns;
+      gate_shadow_length[port] = length;
+    endfunction
+
+    // Called once the GATE_CHANGE write has been answered. A first list on a
+    // port counts as gated only once the walker must have taken it, and a
+    // later list whose base time was within the horizon of the request may
+    // take the next boundary, so the checks rest for one cycle there.
+    function void gate_change(logic [PORTS_MAX-1:0] mask);
+      longint now_ns;
+      now_ns = tod_ps / 1000;
+      for (int p = 0; p < PORTS_MAX; p++) begin
+        gate_run_t run;
+        longint    base_ns;
+        if (!mask[p] || gate_pending(p)) continue;
+        if (gate_shadow_length[p] < 1 || gate_shadow_length[p] > GATE_ENTRIES ||
+            gate_shadow_cycle[p] <= 0) begin
+          hit("gate_change_refused");
+          continue;
+        end
+        base_ns = gate_shadow_base[p];
+        run.cycle_ns = gate_shadow_cycle[p];
+        for (int e = 0; e < gate_shadow_length[p]; e++) begin
+          run.gates.push_back(gate_shadow_gates[p][e]);
+          run.interval.push_back(gate_shadow_interval[p][e]);
+        end
+        if (gate_runs[p].size() == 0) begin
+          if (base_ns <= now_wire_ns(p) + GATE_TAKE_MARGIN_NS) begin
+            hit("gate_change_late_base");
+            continue;
+          end
+          run.take_ns   = base_ns;
+          run.gated_ns  = ((base_ns - gate_horizon_ns > now_ns) ? base_ns - gate_horizon_ns : now_ns)
+              + GATE_TAKE_MARGIN_NS;
+          run.unsure_ns = -NEVER;
+        end else begin
+          gate_run_t running;
+          longint    turns;
+          running = gate_runs[p][$];
+          turns = (base_ns <= running.take_ns) ? 0 :
+              (base_ns - running.take_ns + running.cycle_ns - 1) / running.cycle_ns;
+          run.take_ns   = running.take_ns + turns * running.cycle_ns;
+          run.gated_ns  = running.gated_ns;
+          run.unsure_ns = (base_ns - now_ns < gate_horizon_ns + GATE_TAKE_MARGIN_NS) ?
+              run.take_ns + running.cycle_ns + GATE_TAKE_MARGIN_NS : -NEVER;
+          for (int e = 0; e < GATE_ENTRIES; e++) begin
+            gate_shadow_gates[p][e]    = (e < running.gates.size()) ? running.gates[e] : 8'h00;
+            gate_shadow_interval[p][e] = (e < running.gates.size()) ? running.interval[e] : 0;
+          end
+        end
+        gate_runs[p].push_back(run);
+        for (int c = 0; c < CLASSES; c++) gate_edge_ns[p][c] = -NEVER;
+        hit("gate_list_taken");
+      end
+    endfunction
+
+    // Index of the list running at wire time t, or -1 before the first one
+    function int gate_run_at(int port, longint t);
+      for (int k = gate_runs[port].size() - 1; k >= 0; k--)
+      if (gate_runs[port][k].take_ns <= t) return k;
+      return -1;
+    endfunction
+
+    function bit gate_gated_from(int port, longint t);
+      return gate_runs[port].size() != 0 && t >= gate_runs[port][0].gated_ns;
+    endfunction
+
+    function bit gate_unsure(int port, longint t_from, longint t_to);
+      for (int k = 1; k < gate_runs[port].size(); k++)
+      if (gate_runs[port][k].unsure_ns >= t_from &&
+          gate_runs[port][k].take_ns - gate_runs[port][k-1].cycle_ns <= t_to)
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Gates of a list at offset o of its cycle
+    function byte gate_states(gate_run_t run, longint offset);
+      longint start;
+      start = 0;
+      foreach (run.gates[e]) begin
+        longint stop;
+        if (start >= run.cycle_ns) break;
+        stop = (e == run.gates.size() - 1) ? run.cycle_ns : start + run.interval[e];
+        if (stop > run.cycle_ns) stop = run.cycle_ns;
+        if (offset >= start && offset < stop) return run.gates[e];
+        start = stop;
+      end
+      return 8'h00;
+    endfunction
+
+    // Before its first list takes over, a gated port has every class open.
+    function bit gate_open_at(int port, int cls, longint t);
+      int  k;
+      byte states;
+      if (!gate_gated_from(port, t)) return 1'b1;
+      k = gate_run_at(port, t);
+      if (k < 0) return 1'b1;
+      states = gate_states(
+          gate_runs[port][k], (t - gate_runs[port][k].take_ns) % gate_runs[port][k].cycle_ns
+      );
+      return states[cls];
+    endfunction
+
+    // First wire time after t at which the class changes state, or NEVER
+    function longint gate_next_change(int port, int cls, longint t);
+      bit now_open;
+      now_open = gate_open_at(port, cls, t);
+      if (gate_runs[port].size() == 0) return NEVER;
+      if (t < gate_runs[port][0].gated_ns) t = gate_runs[port][0].gated_ns;
+      for (int hop = 0; hop <= gate_runs[port].size(); hop++) begin
+        int     k;
+        longint limit;
+        k = gate_run_at(port, t);
+        limit = (k + 1 < gate_runs[port].size()) ? gate_runs[port][k+1].take_ns : NEVER;
+        if (k >= 0) begin
+          gate_run_t run;
+          longint    turn;
+          run  = gate_runs[port][k];
+          turn = (t - run.take_ns) / run.cycle_ns;
+          for (longint n = turn; n <= turn + 2; n++) begin
+            longint cycle_start;
+            longint start;
+            cycle_start = run.take_ns + n * run.cycle_ns;
+            start = 0;
+            foreach (run.gates[e]) begin
+              longint stop;
+              if (start >= run.cycle_ns) break;
+              stop = (e == run.gates.size() - 1) ? run.cycle_ns : start + run.interval[e];
+              if (stop > run.cycle_ns) stop = run.cycle_ns;
+              if (cycle_start + start >= limit) break;
+              if (stop > start && cycle_start + stop > t && run.gates[e][cls] != now_open)
+                return (cycle_start + start > t) ? cycle_start + start : t;
+              start = stop;
+            end
+          end
+        end
+        if (limit == NEVER) return NEVER;
+        if (gate_open_at(port, cls, limit) != now_open) return limit;
+        t = limit;
+      end
+      return NEVER;
+    endfunction
+
+    // Window holding t, or the next one while the class is closed
+    function void gate_window(int port, int cls, longint t, output longint open_ns,
+                              output longint close_ns);
+      if (gate_open_at(port, cls, t)) open_ns = t;
+      else open_ns = gate_next_change(port, cls, t);
+      close_ns = (open_ns >= NEVER) ? NEVER : gate_next_change(port, cls, open_ns);
+    endfunction
+
+    // The class stays open and its list certain over the whole span
+    function bit gate_quiet(int port, int cls, longint t_from, longint t_to);
+      if (gate_runs[port].size() == 0 || t_to < gate_runs[port][0].gated_ns) return 1'b1;
+      if (gate_unsure(port, t_from, t_to)) return 1'b0;
+      return gate_open_at(port, cls, t_from) && gate_next_change(port, cls, t_from) > t_to;
+    endfunction
+
+    // A gate may have kept the head of the queue from the choice since the
+    // given time: its class was closed, or too close to its end for the head.
+    function bit gate_may_hold(int port, int queue, longint since_ns);
+      longint reach_ps;
+      if (gate_runs[port].size() == 0) return 1'b0;
+      if (frames[queue].size() == 0) return 1'b0;
+      reach_ps = wire_ps(frames[queue][0].sched_lo, port_active[port].rate);
+      if (in_commit_window(cycle) && wire_ps(frames[queue][0].sched_lo, port_old[port].rate) > reach_ps)
+        reach_ps = wire_ps(frames[queue][0].sched_lo, port_old[port].rate);
+      return !gate_quiet(
+          port,
+          queue % CLASSES,
+          since_ns + longint'(port_active[port].latency_ns) - 1,
+          now_wire_ns(port) + reach_ps / 1000 + 1
+      );
+    endfunction
+
+    // A closed class is treated like a paused one, and a gated frame must
+    // leave the wire by its class's close. The decision may be older than
+    // the command, so the earliest decision time it allows is used.
+    function void check_gate(int queue, int port, int cls, int length, bit window);
+      longint now_ns;
+      longint low_ns;
+      longint need_ps;
+      longint t;
+      longint seen_start;
+      longint seen_close;
+      bit     fits;
+      int     allowance;
+      now_ns = now_wire_ns(port);
+      allowance = GATE_SETTLE + DECIDE_LATENCY + stall_cycles.size();
+      low_ns = now_ns - (longint'(allowance) * CLOCK_PS) / 1000 - 1;
+      if (!gate_gated_from(port, low_ns)) return;
+      if (gate_unsure(port, low_ns, now_ns)) begin
+        hit("gate_take_unsure");
+        return;
+      end
+      hit("gate_decision_checked");
+
+      if (!gate_open_at(port, cls, low_ns) &&
+          gate_next_change(port, cls, low_ns) > now_ns + GATE_EDGE_SLACK_NS) begin
+        fail($sformatf(
+             "queue %0d (class %0d) served on port %0d at wire time %0d ns while its gate was closed",
+             queue,
+             cls,
+             port,
+             now_ns
+             ));
+        return;
+      end
+
+      need_ps = wire_ps(length, port_active[port].rate);
+      if (window && wire_ps(length, port_old[port].rate) < need_ps)
+        need_ps = wire_ps(length, port_old[port].rate);
+      fits = 1'b0;
+      t = low_ns;
+      seen_start = low_ns;
+      seen_close = low_ns;
+      for (int w = 0; w < 3 && !fits; w++) begin
+        longint open_ns;
+        longint close_ns;
+        gate_window(port, cls, t, open_ns, close_ns);
+        if (open_ns > now_ns + GATE_EDGE_SLACK_NS) break;
+        seen_start = (open_ns > low_ns) ? open_ns : low_ns;
+        seen_close = close_ns;
+        if (close_ns >= NEVER || (close_ns - seen_start) * 1000 >= need_ps) fits = 1'b1;
+        t = close_ns;
+      end
+      if (!fits)
+        fail($sformatf(
+             "port %0d started a %0d-byte frame of class %0d at %0d ns that needs %0d ns, and its class closes at %0d ns",
+             port,
+             length,
+             cls,
+             seen_start,
+             need_ps / 1000,
+             seen_close
+             ));
+      if (fits) hit("gate_fit_held");
+    endfunction
+
+    // Openings of gated classes, and the start each one owes
+    function void track_gates();
+      if (!gate_start_check_en) return;
+      for (int p = 0; p < PORTS_MAX; p++) begin
+        byte    opened;
+        longint open_ns;
+        longint now_ns;
+        if (gate_runs[p].size() == 0) continue;
+        now_ns = now_wire_ns(p);
+        opened = 0;
+        open_ns = -NEVER;
+        for (int c = 0; c < CLASSES; c++) begin
+          bit state;
+          if (gate_edge_ns[p][c] > now_ns) continue;
+          state = gate_open_at(p, c, now_ns);
+          if (state && !gate_edge_open[p][c] && gate_edge_ns[p][c] > -NEVER) begin
+            opened[c] = 1'b1;
+            if (gate_edge_ns[p][c] > open_ns) open_ns = gate_edge_ns[p][c];
+          end
+          gate_edge_open[p][c] = state;
+          gate_edge_ns[p][c]   = gate_next_change(p, c, now_ns);
+        end
+        if (opened != 0 && gate_start_owed(p, opened, open_ns)) begin
+          gate_starts.push_back('{port: p, open_ns: open_ns, opened: opened,
+                                  deadline_ps: (open_ns - longint'(port_active[p].latency_ns)) * 1000
+                                  + GATE_START_CYCLES * CLOCK_PS});
+          hit("gate_start_owed");
+        end
+      end
+      for (int i = gate_starts.size() - 1; i >= 0; i--) begin
+        if (gate_starts[i].deadline_ps >= tod_ps) continue;
+        fail($sformatf(
+             "port %0d started no frame of classes 0x%02h within %0d cycles of their opening at %0d ns",
+             gate_starts[i].port,
+             gate_starts[i].opened,
+             GATE_START_CYCLES,
+             gate_starts[i].open_ns
+             ));
+        gate_starts.delete(i);
+      end
+    endfunction
+
+    // A start is owed only where nothing else could hold the port: no pause,
+    // stall or commit nearby, the port's pacing idle, and a head of an
+    // opened class visible well before the opening that fits its window.
+    function bit gate_start_owed(int port, byte opened, longint open_ns);
+      if (last_pause_cycle[port] >= cycle - 64 || last_stall_cycle >= cycle - 64) return 1'b0;
+      if (in_commit_window(cycle) || in_commit_window(cycle - 64)) return 1'b0;
+      if (open_cmds.size() + INFLIGHT_PER_QUEUE >= TRACKER_ENTRIES) return 1'b0;
+      if (paced_ps[port] > (open_ns - longint'(port_active[port].latency_ns)) * 1000) return 1'b0;
+      for (int s = 0; s < num_subs; s++) begin
+        if (sub_active[s].quantum == 0 && sub_active[s].recip == 0) continue;
+        if (sub_active[s].group / GROUPS_PER_PORT_MAX != port) continue;
+        for (int c = 0; c < CLASSES; c++) begin
+          int     q;
+          longint open_at;
+          longint close_at;
+          q = s * CLASSES + c;
+          if (!opened[c] || frames[q].size() == 0) continue;
+          if (head_visible(q) + 2 * EVENT_LATENCY > cycle) continue;
+          if (queue_maybe_full(q, cycle - 64)) continue;
+          gate_window(port, c, open_ns, open_at, close_at);
+          if (close_at < NEVER && (close_at - open_at) * 1000 <
+              wire_ps(frames[q][0].length, port_active[port].rate) + 4 * CLOCK_PS)
+            continue;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void note_gate_start(int port, int cls);
+      for (int i = gate_starts.size() - 1; i >= 0; i--) begin
+        if (gate_starts[i].port != port || !gate_starts[i].opened[cls]) continue;
+        if (tod_ps < (gate_starts[i].open_ns - longint'(port_active[port].latency_ns) -
+                      GATE_EDGE_SLACK_NS) * 1000)
+          continue;
+        hit("gate_start_met");
+        gate_starts.delete(i);
+      end
+    endfunction
+
+
+    // -------------------------------------------------------------------------
     // Input sampling
     // -------------------------------------------------------------------------
 
@@ -393,6 +801,7 @@ package vhq_tb_pkg;
       end
       while (stall_cycles.size() != 0 && stall_cycles[0] < cycle - 256)
       void'(stall_cycles.pop_front());
+      track_gates();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -539,6 +948,10 @@ package vhq_tb_pkg;
                cycle - pause_since[port][cls]
                ));
       end
+
+      // gates
+      check_gate(queue, port, cls, frames[queue][0].sched_lo, window);
+      note_gate_start(port, cls);
 
       // strict priority inside the subscriber
       if (strict_check_en) check_strict(sub, cls, port);
@@ -714,6 +1127,7 @@ package vhq_tb_pkg;
         v = head_visible(sub * CLASSES + h);
         if (v == NEVER) continue;
         if (last_pause_cycle[port] >= v - 16) continue;
+        if (gate_may_hold(port, sub * CLASSES + h, cycle_ns(v - 16))) continue;
         if (queue_maybe_full(sub * CLASSES + h, choice_lb - EVENT_LATENCY)) continue;
         hit("strict_rule_checked");
         if (v + EVENT_LATENCY <= choice_lb)
@@ -835,7 +1249,9 @@ package vhq_tb_pkg;
       for (int c = 0; c < CLASSES; c++) begin
         if (frames[sub*CLASSES+c].size() == 0) continue;
         any = 1'b1;
-        if (last_class_pause[port][c] < sub_last_issue[sub] - 2 * DECIDE_LATENCY) return 1'b0;
+        if (last_class_pause[port][c] < sub_last_issue[sub] - 2 * DECIDE_LATENCY &&
+            !gate_may_hold(port, sub * CLASSES + c, cycle_ns(sub_last_issue[sub] - 2 * DECIDE_LATENCY)))
+          return 1'b0;
       end
       return any;
     endfunction
@@ -862,14 +1278,21 @@ package vhq_tb_pkg;
       return 1'b0;
     endfunction
 
-    // Another subscriber of the group has had a visible head for a while
+    // Another subscriber of the group has had a visible head for a while, and
+    // no gate held it since the subscriber's last command
     function bit group_has_other(int group, int sub);
+      int     port;
+      longint since_ns;
+      port = group / GROUPS_PER_PORT_MAX;
+      since_ns = cycle_ns(sub_last_issue[sub] - 2 * DECIDE_LATENCY);
       foreach (group_subs[group][i]) begin
         int s;
         s = group_subs[group][i];
         if (s == sub) continue;
         for (int c = 0; c < CLASSES; c++)
-        if (head_visible(s * CLASSES + c) + EVENT_LATENCY <= cycle) return 1'b1;
+        if (head_visible(s * CLASSES + c) + EVENT_LATENCY <= cycle &&
+            !gate_may_hold(port, s * CLASSES + c, since_ns))
+          return 1'b1;
       end
       return 1'b0;
     endfunction
