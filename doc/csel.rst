@@ -375,6 +375,12 @@ the restore grant to the deferred-list counters (-195 ps), and the stage-4
 path from the blocked-class finishes through the head choice to the row
 write (-185 ps).
 
+With the tie marks of stage 3 (section 1.3), the same target gives an
+estimate of 28 ps, 91,724 cells, 15,826 registers and 110,169 um2. The
+netlist WNS is -311 ps (TNS -34,350 ps) on the same deferred-list path, and
+the stage-4 head-choice path is at -162 ps. No register of the stage-3 start
+order is among the 100 worst endpoints.
+
 1.8 Stamp pipeline
 ==================
 

@@ -51,6 +51,8 @@ module vhq_csel_chk
     input op_t                                       op_s4,
     input class_row_t                                row_s4,
     input logic       [      CLASSES-1:0]            candidates_s4,
+    input logic       [ FAIR_CLASSES-1:0]            unblocked_s4,
+    input class_row_t                                row_new_s4,
     input logic                                      choice_valid_s4,
     input logic       [      CLASS_W-1:0]            choice_cls_s4,
     input logic                                      valid_s5,
@@ -191,6 +193,33 @@ module vhq_csel_chk
   assert property (valid_s5 && (op_s5.kind != OP_TABLE) && row_new_s5.head.valid |->
                    row_new_s5.head.sub == op_s5.decide.sub)
   else $error("committed head names another subscriber");
+
+  // Every shared candidate whose start has reached the new V is eligible,
+  // including all of those tied on the start that V jumped to. Candidates the
+  // port blocked when the record was stamped are left out, because the port
+  // may allow them again before stage 4.
+  logic [FAIR_CLASSES-1:0] fair_reached_s4;
+  logic [FAIR_CLASSES-1:0] fair_beaten_s4;
+  logic [     CLASS_W-1:0] fair_chosen_s4;
+  logic                    fair_checked_s4;
+
+  always_comb begin
+    fair_chosen_s4 = choice_cls_s4 - CLASS_W'(STRICT_CLASSES);
+    for (int index = 0; index < FAIR_CLASSES; index++) begin
+      fair_reached_s4[index] = candidates_s4[index+STRICT_CLASSES] &&
+          stamp_not_after(row_new_s4.fair[index].start, row_new_s4.vtime.value);
+      fair_beaten_s4[index] = fair_reached_s4[index] && stamp_before(
+          row_new_s4.fair[index].finish.value, row_new_s4.fair[fair_chosen_s4].finish.value);
+    end
+  end
+
+  assign fair_checked_s4 = valid_s4 && (op_s4.kind != OP_TABLE) && choice_valid_s4 &&
+      !candidates_s4[0] && !candidates_s4[1] && (fair_reached_s4 != '0) &&
+      ((candidates_s4[CLASSES-1:STRICT_CLASSES] & ~unblocked_s4) == '0);
+
+  a_fair_choice :
+  assert property (fair_checked_s4 |-> fair_reached_s4[fair_chosen_s4] && (fair_beaten_s4 == '0))
+  else $error("class %0d chosen although an eligible class has a smaller finish", choice_cls_s4);
 
   // ---------------------------------------------------------------------------
   // Head-choice loop
