@@ -1242,18 +1242,29 @@ package vhq_tb_pkg;
       if (sub_idle_dwrr[sub]) group_run_sub[group] = -1;
     endfunction
 
+    // A class whose queue may have held four outstanding commands since the
+    // last command was not visible either, so it gives no re-head.
     function bit sub_may_defer(int sub, int port);
-      bit any;
+      bit     any;
+      bit     held;
+      longint since;
       if (sub_last_issue[sub] < 0) return 1'b0;
+      since = sub_last_issue[sub] - 2 * DECIDE_LATENCY;
       any = 1'b0;
+      held = 1'b0;
       for (int c = 0; c < CLASSES; c++) begin
-        if (frames[sub*CLASSES+c].size() == 0) continue;
+        int q;
+        q = sub * CLASSES + c;
+        if (frames[q].size() == 0) continue;
+        if (queue_maybe_full(q, since - EVENT_LATENCY)) begin
+          held = 1'b1;
+          continue;
+        end
         any = 1'b1;
-        if (last_class_pause[port][c] < sub_last_issue[sub] - 2 * DECIDE_LATENCY &&
-            !gate_may_hold(port, sub * CLASSES + c, cycle_ns(sub_last_issue[sub] - 2 * DECIDE_LATENCY)))
+        if (last_class_pause[port][c] < since && !gate_may_hold(port, q, cycle_ns(since)))
           return 1'b0;
       end
-      return any;
+      return any || held;
     endfunction
 
     // Visits are numbered per group. A subscriber that comes back raises the
