@@ -464,7 +464,8 @@ Test                    Stimulus                                          Result
 ``csel_share``          one subscriber, weights 3:1:2:6:4:8, 3,000        pass, worst lag 8,284 and
                         frames                                            8,290 bytes against 9,216
 ``csel_tie``            classes 3 and 4 tied on a start ahead of V, the   pass
-                        higher class with the smaller finish
+                        higher class with the smaller finish, served by
+                        the queue table and through the loop
 ``csel_wrap``           reciprocals near 2^24, stamps past 2^32           pass
 ``csel_dr01``           lone re-activation with start above V             pass
 ``csel_dr10``           idle finish 2^31 and more than 2^32 behind V      pass

@@ -1296,31 +1296,40 @@ module tb_csel;
 
   // Classes 3 and 4 tie on start after the first service of each, ahead of
   // V, and class 4 has the smaller finish. V jumps onto the tied start, which
-  // makes both eligible, so class 4 must win.
+  // makes both eligible, so class 4 must win. Subscriber 0 is served by the
+  // queue table and subscriber 1 through the loop.
   task automatic test_tie();
-    int sub;
     int want[$] = '{3, 4, 4, 3};
-    sub = 0;
-    for (int bank = 0; bank < 2; bank++) begin
-      cfg_table[bank][sub].class_profile = '0;
-      profile_table[bank][0].recip_weight[1] = RECIP_W'(8192);
-      profile_table[bank][0].recip_weight[2] = RECIP_W'(4096);
+    ahead_fill_percent = 100;
+    for (int sub = 0; sub < 2; sub++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg_table[bank][sub].class_profile = '0;
+        profile_table[bank][0].recip_weight[1] = RECIP_W'(8192);
+        profile_table[bank][0].recip_weight[2] = RECIP_W'(4096);
+      end
+      enqueue(sub, 3, 500);
+      enqueue(sub, 3, 1500);
+      enqueue(sub, 4, 1000);
+      enqueue(sub, 4, 100);
     end
-    enqueue(sub, 3, 500);
-    enqueue(sub, 3, 1500);
-    enqueue(sub, 4, 1000);
-    enqueue(sub, 4, 100);
     drain();
 
-    served_order.delete();
-    while (received_head[sub].valid) begin
-      serve(sub, active_bank, 1'b0);
-      wait_head(sub);
+    for (int sub = 0; sub < 2; sub++) begin
+      served_order.delete();
+      while (received_head[sub].valid) begin
+        if (sub == 0) begin
+          serve(sub, active_bank, 1'b0);
+        end else begin
+          served_order.push_back(int'(received_head[sub].cls));
+          serve_loop(sub, active_bank, 1'b0);
+        end
+        wait_head(sub);
+      end
+      if (served_order != want) begin
+        fail($sformatf("sub %0d served classes %p, want %p", sub, served_order, want));
+      end
+      check_row(sub);
     end
-    if (served_order != want) begin
-      fail($sformatf("sub %0d served classes %p, want %p", sub, served_order, want));
-    end
-    check_row(sub);
   endtask
 
   task automatic random_traffic(input int operations, input int reselect_percent,
