@@ -121,10 +121,23 @@ endtask
 task automatic check_error_log();
   int expected[32];
   int slack[32];
+  int dropped;
+  logic [31:0] value;
+  int waited;
   errlog_stop = 1'b1;
   repeat (ref_model.rsp_timeout + 64) @(posedge clk);
+  // late and repeated responses still held by the queue manager come first
+  waited = 0;
+  while (u_qm.responses.size() != 0 && waited < 4 * ref_model.rsp_timeout) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (64) @(posedge clk);
   ref_model.retire_timeouts(cycle, 0);
   errlog_collect();
+  // records the queue table lost before the log (ERRLOG_DROPPED) may be missing
+  reg_read(16'h0044, value);
+  dropped = int'(value[15:0]);
   foreach (expected[c]) begin
     expected[c] = 0;
     slack[c] = 0;
@@ -136,13 +149,14 @@ task automatic check_error_log();
   expected[ERR_LEN_INVALID]   = int'(ref_model.exp_len_invalid);
   expected[ERR_QUEUE_RANGE]   = int'(ref_model.exp_range);
   $display(
-      "ERRLOG %0s: timeouts %0d/%0d, unmatched %0d/%0d, missing lengths %0d/%0d..%0d, overflows %0d",
+      "ERRLOG %0s: timeouts %0d/%0d, unmatched %0d/%0d, missing lengths %0d/%0d..%0d, overflows %0d, dropped %0d",
       test_name, errlog_count[ERR_RSP_TIMEOUT], expected[ERR_RSP_TIMEOUT],
       errlog_count[ERR_RSP_UNMATCHED], expected[ERR_RSP_UNMATCHED], errlog_count[ERR_RSP_LENGTH],
-      expected[ERR_RSP_LENGTH], expected[ERR_RSP_LENGTH] + slack[ERR_RSP_LENGTH], errlog_overflows);
+      expected[ERR_RSP_LENGTH], expected[ERR_RSP_LENGTH] + slack[ERR_RSP_LENGTH], errlog_overflows,
+      dropped);
   for (int c = 1; c < 32; c++) begin
     if (errlog_count[c] > expected[c] + slack[c] ||
-        errlog_count[c] + errlog_overflows < expected[c])
+        errlog_count[c] + errlog_overflows + dropped < expected[c])
       tb_fail($sformatf(
               "error log holds %0d records of cause %0d, expected %0d to %0d",
               errlog_count[c],
@@ -373,9 +387,11 @@ task automatic test_weight_change();
   subs = '{0, 1};
   commit();
   keep_decisions = 1'b1;
-  load_frames('{0}, 8'hFC, 100, 200, 200);
-  load_frames('{0}, 8'h04, 60, 200, 200);
-  load_frames('{1}, 8'hFC, 60, 200, 200);
+  // Enough frames that every class stays backlogged through the window, at
+  // any decision rate during the commit
+  load_frames('{0}, 8'hFC, 200, 200, 200);
+  load_frames('{0}, 8'h04, 160, 200, 200);
+  load_frames('{1}, 8'hFC, 120, 200, 200);
   while (u_qm.waiting() != 0) @(posedge clk);
   sched_enable(1'b1);
   wait_decisions(150, 100000);

@@ -45,3 +45,41 @@ bind vhq_shaper vhq_shaper_chk #(
 );
 
 bind vhq_integ vhq_integ_chk #(.NUM_SUBS(NUM_SUBS)) u_integ_chk (.*);
+
+bind vhq_top vhq_slot_mon #(
+    .NUM_PORTS      (NUM_PORTS),
+    .GROUPS_PER_PORT(GROUPS_PER_PORT)
+) u_slot_mon (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .lane_event          (lane_event),
+    .qtab_issue          (u_qtab.dec_issue),
+    .qtab_hold_valid     (u_qtab.dec_hold_valid_q),
+    .qtab_limit_ok       (u_qtab.limit_ok_q),
+    .qtab_alloc_ready    (u_qtab.alloc_ready),
+    .qtab_deq_full       (u_qtab.deq_count == u_qtab.DEQ_COUNT_W'(u_qtab.DEQ_DEPTH)),
+    .qtab_credit_empty   (u_qtab.credit_q == '0),
+    .sched_enable        (sched_enable),
+    .decide_fire         (u_port.u_decide.decide_fire),
+    .decide_valid        (port_csel_serve_valid || port_qtab_decide_valid),
+    .serve_valid         (port_csel_serve_valid),
+    .serve_ready         (port_csel_serve_ready),
+    .port_xoff           (port_xoff[NUM_PORTS-1:0]),
+    .cand_ready          (u_port.cand_ready_q),
+    .port_open           (u_port.pace_port_open),
+    .group_state         (u_port.group_q),
+    .group_update_pending(u_port.group_update_pending_q),
+    .group_settled       (u_port.group_settled),
+    .group_blocked       (u_port.group_blocked),
+    .group_selectable    (u_port.group_selectable),
+    .head_valid          (merge_port_head_valid),
+    .head_ready          (merge_port_head_ready),
+    .csel_event_valid    (qtab_csel_event_valid),
+    .csel_event_ready    (qtab_csel_event_ready),
+    .csel_event_activate (qtab_csel_event.kind == vhq_pkg::SUB_EV_ACTIVATE),
+    .csel_event_busy     (u_csel.event_busy),
+    .csel_credit_free    (u_csel.credit_free),
+    .csel_reselect_grant (u_csel.grant_reselect),
+    .dwrr_head_valid     (csel_dwrr_head_valid),
+    .dwrr_head_ready     (csel_dwrr_head_ready)
+);
