@@ -98,6 +98,12 @@ Engine walk        one bound engine that has finished clearing: its group is
                    group no longer wants it and has left it is released
 =================  =========================================================
 
+In the same step ``vhq_reconf`` passes every subscriber row of the new active
+bank to the DWRR engine (``reconf_dwrr_subcfg_valid``), which refiles the
+wheels of the groups whose quanta changed (DWRR document, section 1.10). The
+commit sequencer ends the copy once and then holds the commit's done while
+``dwrr_reconf_refile_busy`` is high.
+
 A heap engine clears its map whenever its binding changes, which takes about
 ``NUM_SUBS`` cycles, and is neither free nor ready for its group until the
 clearing ends. An engine that a migration is filling is never released. The
@@ -266,9 +272,6 @@ whole and not from the router or the merge, which add no cycle.
 
 The items below are not built.
 
-* The refiling of a DWRR group's wheel at a commit that changes its quanta
-  (``top_dr16_quantum_raise`` fails). An entry keeps the quantum it was filed
-  with.
 * The rows of the heap engines through table 25.
 * A migration from one heap engine to another. A group moves between a heap
   engine and DWRR only.

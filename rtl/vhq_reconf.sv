@@ -39,6 +39,11 @@ module vhq_reconf
     output class_profile_t [        1:0][CLASS_PROFILES-1:0] reconf_class_profile,
     output port_cfg_t      [        1:0][     NUM_PORTS-1:0] reconf_port_cfg,
     input  logic           [        1:0]                     port_reconf_bank_busy,
+    // subscriber rows of the new active bank, as the commit copies them
+    output logic                                             reconf_dwrr_subcfg_valid,
+    output logic           [  SUB_W-1:0]                     reconf_dwrr_subcfg_sub,
+    output sub_cfg_t                                         reconf_dwrr_subcfg,
+    input  logic                                             dwrr_reconf_refile_busy = 1'b0,
     // commit
     input  logic                                             csr_reconf_commit,
     output logic                                             reconf_csr_commit_busy,
@@ -505,6 +510,9 @@ module vhq_reconf
   assign group_wr_en = (ind_write_ok && (ind_kind == KIND_GROUP)) || seq_copy_group;
 
   // The mode is the top bit of a group row
+  assign reconf_dwrr_subcfg_valid = seq_copy_sub;
+  assign reconf_dwrr_subcfg_sub = SUB_W'(sub_seq_row);
+  assign reconf_dwrr_subcfg = sub_cfg_t'(sub_seq_data);
   assign reconf_bind_cfg_valid = seq_copy_group;
   assign reconf_bind_cfg_group = GROUP_W'(group_seq_row);
   assign reconf_bind_cfg_mode  = group_mode_e'(group_seq_data[GROUP_BITS-1-:$bits(group_mode_e)]);
@@ -593,6 +601,7 @@ module vhq_reconf
       .rst_n                    (rst_n),
       .init_done                (init_done),
       .csr_reconf_commit        (csr_reconf_commit),
+      .dwrr_reconf_refile_busy  (dwrr_reconf_refile_busy),
       .port_reconf_bank_busy    (port_reconf_bank_busy),
       .bad_any                  (bad_any),
       .bad_ref                  (bad_ref),

@@ -17,6 +17,7 @@ module vhq_reconf_seq
     input  logic                             init_done,
     input  logic                             csr_reconf_commit,
     input  logic          [             1:0] port_reconf_bank_busy,
+    input  logic                             dwrr_reconf_refile_busy,
     // rows known to be bad before the check
     input  logic                             bad_any,
     input  row_ref_t                         bad_ref,
@@ -62,6 +63,7 @@ module vhq_reconf_seq
   logic                             check_lost;
   row_ref_t                         check_ref;
   logic                             commit_done;
+  logic                             copied_q;
 
   assign shadow_bank     = !active_bank_q;
 
@@ -72,7 +74,7 @@ module vhq_reconf_seq
   // copy can supply. The banks then swap, and once the old bank has no
   // operation left, COPY brings the new shadow up to the new active bank.
 
-  assign reading         = (state_q == ST_CHECK) || (state_q == ST_COPY);
+  assign reading         = (state_q == ST_CHECK) || ((state_q == ST_COPY) && !copied_q);
   assign seq_bank        = (state_q == ST_CHECK) ? shadow_bank : active_bank_q;
   assign sub_seq_rd_en   = reading && !sub_all_q;
   assign group_seq_rd_en = reading && !group_all_q;
@@ -152,9 +154,21 @@ module vhq_reconf_seq
         end
       end
       ST_DRAIN: copy_flops = !port_reconf_bank_busy[shadow_bank];
-      ST_COPY:  commit_done = quiet;
+      ST_COPY:  commit_done = (quiet || copied_q) && !dwrr_reconf_refile_busy;
       default:  ;
     endcase
+  end
+
+  // The copy ends once, and the commit then waits for the DWRR engine to
+  // refile the groups whose quanta it changed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copied_q <= 1'b0;
+    end else if (state_q != ST_COPY) begin
+      copied_q <= 1'b0;
+    end else if (quiet) begin
+      copied_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
