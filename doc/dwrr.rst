@@ -38,16 +38,20 @@ reads the group row and one block, and writes them back in stage 6.
 The module header is the one given in the microarchitecture document
 (section 2.3). The table below gives the behaviour of each port.
 
-=========================  =========  ==============================================
-Port                       Direction  Behaviour
-=========================  =========  ==============================================
-``dwrr_init_done``         out        high once every RAM has been cleared
-``csel_dwrr_head``         in         ``sub_head_t`` events, valid/ready
-``dwrr_port_head``         out        ``group_head_t`` records, valid/ready
-``csr_dwrr_ind``           in         TBL_RING read requests (one-cycle pulse)
-``dwrr_csr_ind``           out        response, one-cycle pulse
-``dwrr_errlog_valid/rec``  out        RAM error records, source ``SRC_DWRR``
-=========================  =========  ==============================================
+=============================  =========  ==============================================
+Port                           Direction  Behaviour
+=============================  =========  ==============================================
+``dwrr_init_done``             out        high once every RAM has been cleared
+``csel_dwrr_head``             in         ``sub_head_t`` events, valid/ready
+``dwrr_port_head``             out        ``group_head_t`` records, valid/ready
+``csr_dwrr_ind``               in         TBL_RING read requests (one-cycle pulse)
+``dwrr_csr_ind``               out        response, one-cycle pulse
+``reconf_dwrr_subcfg_*``       in         subscriber rows of the new active bank, one
+                                          per cycle while a commit copies them
+``dwrr_reconf_refile_busy``    out        high from a changed row until every group
+                                          it marked has been refiled
+``dwrr_errlog_valid/rec``      out        RAM error records, source ``SRC_DWRR``
+=============================  =========  ==============================================
 
 The parameters and the sizes derived from them are listed below.
 
@@ -212,17 +216,20 @@ Every RAM sits behind ``vhq_ram_1r1w`` with SECDED and no mirror. The table
 below gives the full build, with the register file macros the wrapper
 chooses.
 
-=============  ======  ==========  ===========  ==========================  ======
-RAM            Rows    Data bits   Stored bits  Macros (fakeregfile_128x64)  Count
-=============  ======  ==========  ===========  ==========================  ======
-Entry banks    2,056   116 (x 4)   132 (x 4)    17 deep, 3 wide, 4 banks    204
-Group state    256     2,505       2,824        2 deep, 45 wide             90
-Link           2,056   12          18           17 deep, 1 wide             17
-Owner          2,056   9           14           17 deep, 1 wide             17
-Free list      2,056   12          18           17 deep, 1 wide             17
-=============  ======  ==========  ===========  ==========================  ======
+=============  ======  ==========  ===========  ===========================  ======
+RAM            Rows    Data bits   Stored bits  Macros (fakeregfile_128x64)   Count
+=============  ======  ==========  ===========  ===========================  ======
+Entry banks    2,056   116 (x 4)   132 (x 4)    17 deep, 3 wide, 4 banks     204
+Group state    256     2,505       2,824        2 deep, 45 wide              90
+Link           2,056   12          18           17 deep, 1 wide              17
+Owner          2,056   9           14           17 deep, 1 wide              17
+Free list      2,056   12          18           17 deep, 1 wide              17
+Quanta         2,048   48          55           16 deep, 1 wide              16
+=============  ======  ==========  ===========  ===========================  ======
 
-This is 1,663,112 data bits in 345 macros (94,944 um2 of macro area). A
+This is 1,761,416 data bits in 361 macros. The quanta RAM was added after the
+last synthesis run, so its 16 macros follow from the wrapper's sizing rule
+and were not synthesized. A
 group row holds the head (47 bits) and two wheels of 1,229 bits: round
 counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
 flags (16) and earliest due rounds (16 x 16), and 32 list pointers of head
@@ -261,19 +268,19 @@ parking slots, so other groups go on. ``csel_dwrr_head_ready`` is low only
 while every slot is full. The figures below were measured by the unit tests
 (``make BUILD=build/dwrr run-<test>.1``).
 
-===================================================  ==========================  ================================
-Figure                                               Value                       Test
-===================================================  ==========================  ================================
-SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      6 cycles worst, 6.00 mean   dwrr_r2_6_small_among_large
+===================================================  ===========================  ================================
+Figure                                               Value                        Test
+===================================================  ===========================  ================================
+SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      6 cycles worst, 6.00 mean    dwrr_r2_6_small_among_large
 64-byte frames among 2,047 of 9,216 bytes, 64-byte   (bound 12)
 quanta, three periods of 144 rounds
-Mean turnaround, events paced one per two cycles     6.12 cycles (bound 7)       dwrr_turnaround
-SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.10 cycles         dwrr_throughput
-Longest wait, 300 subscribers, quantum 8 B,          1,194 cycles                dwrr_small_quantum
+Mean turnaround, events paced one per two cycles     6.12 cycles (bound 7)        dwrr_turnaround
+SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.10 cycles          dwrr_throughput
+Longest wait, 300 subscribers, quantum 8 B,          1,194 cycles                 dwrr_small_quantum
 9,216-byte frames                                    (bound 1,916)
-Longest wait of other groups meanwhile               14 cycles (bound 60)        dwrr_small_quantum
-Quanta 1 to 63 B beside 9,216-byte frames            14.8 cycles mean, 102 worst dwrr_tiny_quantum
-===================================================  ==========================  ================================
+Longest wait of other groups meanwhile               14 cycles (bound 60)         dwrr_small_quantum
+Quanta 1 to 63 B beside 9,216-byte frames            14.8 cycles mean, 102 worst  dwrr_tiny_quantum
+===================================================  ===========================  ================================
 
 The 12-cycle bound comes from a 25 Gb/s port sending 64-byte frames. With 20
 bytes of preamble and gap a frame takes 26.9 ns, which is 11.4 cycles at
@@ -299,15 +306,70 @@ the wheel update of stage 5 to the new group row.
 ====================
 
 Every entry keeps the quantum and the lag it was filed with, and is credited
-lag x quantum from them when it is taken. A commit of new quanta therefore
-never credits an entry at a quantum it was not filed with (the failing case
-of finding DR-16 is avoided). The new quantum takes effect at the
-subscriber's next event. An entry filed far ahead at a small quantum keeps
-its due round after a commit of larger quanta, so its service over the rounds
-after the commit can fall behind the bound until it is taken. The refile of
-a changed group that the architecture asks for (each entry credited the
-rounds elapsed at its old quantum and filed again with the new one, while the
-group is held) is not built, see section 1.13.
+lag x quantum from them when it is taken, so it is never credited at a
+quantum it was not filed with. A commit that changes quanta refiles the
+wheels of the groups concerned (``vhq_dwrr_refile``), so that an entry filed
+far ahead at a small quantum does not keep its due round after the quanta
+are raised (finding DR-16).
+
+While a commit copies the new active bank, the configuration banks pass every
+subscriber row to the engine. A quanta RAM of one row per subscriber keeps the
+group, quantum and reciprocal last committed. Each arriving row is compared
+with it and written over it. A row whose quantum or reciprocal differs, or
+whose old row reads back uncorrectable, marks both its new and its old group,
+because an entry stays on the wheel of the group it was filed in. The commit
+reports done only after every marked group has been refiled (register
+document, section 7.6). The first commit after reset marks every configured
+group, and refiles wheels that are still empty.
+
+One group is refiled at a time, the lowest marked one that has no operation
+in flight. It is held from its first refile step to its last, so its events
+wait in the parking slots, and other groups go on. Each step is one
+operation of the six-stage pipeline. It takes the head entry of one slot and
+files the entry that the step before took. The taken entry, due in round d
+with lag n in a ring at round R, has been credited up to round c = d - n. It
+is credited e = R - 1 - c rounds at its old quantum (none when c >= R - 1)
+by the credit multiply of stages 3 and 4. It is filed with its new quantum
+from the quanta RAM as credited up to round max(c, R - 1). The rounds from R on
+are therefore credited at the new quantum, and no entry is credited twice.
+Because e is below the rounds the entry still needed, the entry never covers
+its frame at that point and the file path gives it a lag of one or more.
+
+The slots are visited from committed slot 0 to excess slot 31. The tail of a
+slot when the walk reaches it marks the last entry to take, so entries filed
+back into the same slot are not taken again. An entry filed into a later slot
+is taken once more and is filed where it already is, because the group's
+rounds do not move while it is held.
+
+A refile of n entries takes n + 2 steps (one that reads the group row first
+and one that files the last entry), plus one for each entry that lands in a
+later slot, so at most 2n + 2 steps. A step takes seven cycles (six stages and
+the issue after the write-back). Refile steps issue ahead of parked events
+and new events, at most one in seven cycles, and never while a walk re-enters.
+Other groups therefore lose at most one issue cycle in seven while a refile
+runs. The figures below were measured by the unit tests
+(``make BUILD=build/refile run-<test>.1``), from the last copied row to the
+end of the refile.
+
+================================================  ===============  ====================
+Figure                                            Value            Test
+================================================  ===============  ====================
+Refile of two groups of 3 subscribers, 64-byte    66 cycles        dwrr_refile
+quanta raised to 9,216 bytes
+Refile of three groups of 312 subscribers less    2,209 cycles     dwrr_refile_large
+their heads, 300 filed 144 rounds ahead           (7.1 per entry)
+Bytes sent by another subscriber of the group     9,216 at most    dwrr_refile,
+after a raise, before a large sender's first                       dwrr_refile_large
+frame (bound: rounds the frame needs, plus one,
+times the quantum, plus 9,216)
+================================================  ===============  ====================
+
+At the top level (``make BUILD=build/refile run-top_dr16_quantum_raise.1``)
+no group sends more than one large frame in a row after the commit of
+9,216-byte quanta. The test still fails, because one port holds one of its
+six large frames 40,000 cycles after the commit. A round of 289 decisions
+takes about 6,750 cycles there, at the head-choice loop's rate of 23 cycles
+per decision, against the 3,800 cycles the test allows for.
 
 1.11 Indirect access and errors
 ===============================
@@ -382,7 +444,22 @@ dwrr_r2_6_small_among_large   one group of 2,048 subscribers with 64-byte quanta
                               joining with no deficit before the first decision, every
                               SUB_EV_SERVED to GROUP_EV_SERVED within 12 cycles over two
                               periods of 144 rounds at least
+dwrr_refile                   four groups of one 9,216-byte sender and two 64-byte senders,
+                              quanta of 64 bytes raised to 9,216 in groups 0 and 1 after
+                              300 decisions, then group 0 lowered to 64 and group 2 raised
+                              to 1,500, records checked against the model's refile, the
+                              bound of section 1.10 after each raise, fairness after the
+                              last commit
+dwrr_refile_large             300 senders of 9,216-byte frames in group 0, six ordinary
+                              subscribers in group 1 and six in the excess tier of group
+                              2, quanta of 64 bytes raised to 9,216 after 1,000 decisions,
+                              checks as dwrr_refile
 ============================  ==============================================================
+
+A quanta commit in the testbench waits until no record is outstanding, sends
+every subscriber row, and waits for ``dwrr_reconf_refile_busy`` to fall. The
+model then refiles the changed groups by the rule of section 1.10, so every
+later record is compared exactly.
 
 The checker ``vhq_dwrr_chk`` asserts the handshake rules of both streams,
 one GROUP_EV_SERVED per SUB_EV_SERVED, and the rules below on shadow copies
@@ -402,7 +479,13 @@ Assertion                     Rule
 ``a_block_ownership``         every allocation takes a free block, every bank
                               write and release matches the block's owner
 ``a_activate_idle``           SUB_EV_ACTIVATE names an idle subscriber
+``a_refile_block``            a refile step reads the head block of the slot it
+                              takes from
 ============================  ==================================================
+
+A group held by a refile counts as having an operation in the engine for
+``a_active_present_once`` and ``a_head_while_backlogged``, because the entry
+taken by one step is off the wheel until the next step files it.
 
 The proof ``formal/dwrr/dwrr_member.sby`` (``make formal``) checks the
 membership rule of ``a_one_wheel_position`` and ``a_active_present_once`` as
@@ -414,16 +497,22 @@ Lengths and quanta come from small tables (64, 200, 1,500 and 9,216 bytes,
 quanta of 1, 64, 700 and 20,000 bytes). The RAMs are a behavioural model with
 the wrapper's read and write timing, cleared at reset and without error
 correction, which the RAM unit's own tests cover. The proof is bounded at
-depth 20 from reset, which covers about three operations. It took 100 s of
-processor time (184 s of wall time on a loaded machine).
+depth 20 from reset, which covers about three operations. It took 91 s of
+processor time (112 s of wall time on a loaded machine).
 
 1.13 Limits
 ===========
 
-The refile of a group whose quanta change at a commit (section 1.10) is not
-built, and neither is its test. The engine learns a new quantum only from the
-subscriber's next event, so the refile needs a scan of the group's new quanta
-from the configuration banks.
+Events of a group being refiled wait in the parking slots, as behind a
+cascade. Four activations of that group fill them, and the input then waits
+for the end of the refile, up to 7 (2n + 2) cycles for n entries.
+
+Read errors of the quanta RAM are corrected but not reported, and an
+uncorrectable row only marks its groups for a refile. A refile takes every
+entry of the group, including those whose quanta did not change. The
+membership proof does not drive the commit rows, so it does
+not cover the refile. The group's head keeps its deficit and takes the new
+quantum at its next event.
 
 A non-uniform cascade holds its group for up to n accesses of six cycles. A
 sender of small frames among many subscribers whose large frames fall due in

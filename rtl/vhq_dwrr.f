@@ -14,4 +14,5 @@ rtl/vhq_dwrr_target.sv
 rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
+rtl/vhq_dwrr_refile.sv
 rtl/vhq_dwrr.sv

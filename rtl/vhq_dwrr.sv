@@ -9,23 +9,28 @@ module vhq_dwrr
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    output logic        dwrr_init_done,
-    input  logic        csel_dwrr_head_valid,
-    output logic        csel_dwrr_head_ready,
-    input  sub_head_t   csel_dwrr_head,
-    output logic        dwrr_port_head_valid,
-    input  logic        dwrr_port_head_ready,
-    output group_head_t dwrr_port_head,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    output logic                    dwrr_init_done,
+    input  logic                    csel_dwrr_head_valid,
+    output logic                    csel_dwrr_head_ready,
+    input  sub_head_t               csel_dwrr_head,
+    output logic                    dwrr_port_head_valid,
+    input  logic                    dwrr_port_head_ready,
+    output group_head_t             dwrr_port_head,
     // indirect access (TBL_RING)
-    input  logic        csr_dwrr_ind_valid,
-    input  ind_req_t    csr_dwrr_ind,
-    output logic        dwrr_csr_ind_valid,
-    output ind_rsp_t    dwrr_csr_ind,
+    input  logic                    csr_dwrr_ind_valid,
+    input  ind_req_t                csr_dwrr_ind,
+    output logic                    dwrr_csr_ind_valid,
+    output ind_rsp_t                dwrr_csr_ind,
+    // subscriber rows copied by a commit
+    input  logic                    reconf_dwrr_subcfg_valid = 1'b0,
+    input  logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
+    input  sub_cfg_t                reconf_dwrr_subcfg = '0,
+    output logic                    dwrr_reconf_refile_busy,
     // errors
-    output logic        dwrr_errlog_valid,
-    output err_rec_t    dwrr_errlog_rec
+    output logic                    dwrr_errlog_valid,
+    output err_rec_t                dwrr_errlog_rec
 );
 
   import vhq_dwrr_pkg::*;
@@ -229,6 +234,35 @@ module vhq_dwrr
   logic         [       BLOCK_W-1:0]                     ind_block_q;
   logic                                                  ind_read;
 
+  // refile
+  logic                                                  refile_init_done;
+  logic                                                  refile_request;
+  logic                                                  issue_refile;
+  dwrr_op_t                                              refile_op;
+  logic         [       BLOCK_W-1:0]                     refile_block;
+  logic         [    NUM_GROUPS-1:0]                     refile_hold;
+  logic         [    NUM_GROUPS-1:0]                     group_held;
+  ring_entry_t                                           refile_entry_p1;
+  logic         [         POS_W-1:0]                     refile_pos_p1;
+  ring_entry_t                                           refile_source_p1;
+  ring_state_t                                           refile_ring_p1;
+  logic         [       ROUND_W-1:0]                     refile_remain_p2;
+  logic         [       ROUND_W-1:0]                     refile_credited_p2;
+  logic         [       ROUND_W-1:0]                     refile_before_p2;
+  logic         [         ROUND_W:0]                     refile_behind_p2;
+  logic         [       ROUND_W-1:0]                     refile_base_p2;
+  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     credit_entry_p2;
+  logic         [               5:2][         POS_W-1:0] refile_pos_pipe;
+  logic         [               5:3][       ROUND_W-1:0] refile_base_pipe;
+  logic         [WORK_DEFICIT_W-1:0]                     refile_deficit_p5;
+  ring_entry_t                                           refile_taken_p6;
+  logic         [         POS_W-1:0]                     refile_taken_pos_p6;
+  tier_e                                                 target_ring_p4;
+  walk_mode_e                                            target_mode_p4;
+  logic         [       STACK_W-1:0]                     target_source_p4;
+  logic         [       ROUND_W-1:0]                     target_round_p4;
+  slot_list_t                                            target_top_p4;
+
   // fields this engine does not read
   logic                                                  unused_fields;
 
@@ -241,7 +275,7 @@ module vhq_dwrr
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= (&bank_init_done) && link_init_done && owner_init_done && free_init_done
-          && group_init_done;
+          && group_init_done && refile_init_done;
     end
   end
 
@@ -267,13 +301,23 @@ module vhq_dwrr
   assign walk_again = valid_p6 && recirc_p6;
   assign issue_walk = walk_again;
 
-  assign issue_park = park_found && !walk_again && issue_room;
-  assign event_direct = !walk_again && !issue_park && issue_room && !group_busy_q[event_group]
-      && !park_same_group;
+  assign issue_refile = refile_request && !walk_again && issue_room;
+  assign issue_park = park_found && !walk_again && !issue_refile && issue_room;
+  assign event_direct = !walk_again && !issue_refile && !issue_park && issue_room
+      && !group_held[event_group] && !park_same_group;
+  assign group_held = group_busy_q | refile_hold;
   assign csel_dwrr_head_ready = init_done_q && !park_full;
   assign issue_event = csel_dwrr_head_valid && csel_dwrr_head_ready && event_direct;
   assign park_event = csel_dwrr_head_valid && csel_dwrr_head_ready && !event_direct;
-  assign issue_group = issue_park ? GROUP_INDEX_W'(park_pick_op.group) : event_group;
+  always_comb begin
+    if (issue_refile) begin
+      issue_group = GROUP_INDEX_W'(refile_op.group);
+    end else if (issue_park) begin
+      issue_group = GROUP_INDEX_W'(park_pick_op.group);
+    end else begin
+      issue_group = event_group;
+    end
+  end
 
   always_comb begin
     event_op = '0;
@@ -329,7 +373,7 @@ module vhq_dwrr
       .park_query_group(event_group),
       .park_holds_group(park_same_group),
       .park_full       (park_full),
-      .group_busy_q    (group_busy_q),
+      .group_busy_q    (group_held),
       .park_found      (park_found),
       .park_pick_op    (park_pick_op),
       .park_pop        (issue_park),
@@ -344,13 +388,15 @@ module vhq_dwrr
     if (!rst_n) begin
       valid_p1 <= 1'b0;
     end else begin
-      valid_p1 <= issue_walk || issue_park || issue_event;
+      valid_p1 <= issue_walk || issue_refile || issue_park || issue_event;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_walk) begin
       op_p1 <= walk_op;
+    end else if (issue_refile) begin
+      op_p1 <= refile_op;
     end else if (issue_park || issue_event) begin
       op_p1 <= issue_park ? park_pick_op : event_op;
     end
@@ -361,7 +407,8 @@ module vhq_dwrr
       group_busy_q <= '0;
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        if ((issue_park || issue_event) && (issue_group == GROUP_INDEX_W'(group))) begin
+        if ((issue_refile || issue_park || issue_event)
+            && (issue_group == GROUP_INDEX_W'(group))) begin
           group_busy_q[group] <= 1'b1;
         end else if (op_done && (GROUP_INDEX_W'(op_p6.group) == GROUP_INDEX_W'(group))) begin
           group_busy_q[group] <= 1'b0;
@@ -378,10 +425,18 @@ module vhq_dwrr
   // RAM returns the old row on a same-cycle write, so the written row, entries
   // and link are forwarded into the reads.
 
-  assign group_rd_en = issue_walk || issue_park || issue_event;
+  assign group_rd_en = issue_walk || issue_refile || issue_park || issue_event;
   assign group_rd_group = issue_walk ? GROUP_INDEX_W'(op_p6.group) : issue_group;
   assign block_rd_en = group_rd_en;
-  assign block_rd_block = issue_walk ? walk_block_p6 : walk_block_q[issue_group];
+  always_comb begin
+    if (issue_walk) begin
+      block_rd_block = walk_block_p6;
+    end else if (issue_refile) begin
+      block_rd_block = refile_block;
+    end else begin
+      block_rd_block = walk_block_q[issue_group];
+    end
+  end
 
   vhq_ram_1r1w #(
       .DEPTH (NUM_GROUPS),
@@ -438,15 +493,104 @@ module vhq_dwrr
   // ---------------------------------------------------------------------------
 
   vhq_dwrr_plan u_plan (
-      .op_p1         (op_p1),
-      .state_p1      (state_p1),
-      .plan_walk_p1  (plan_walk_p1),
-      .plan_file_p1  (plan_file_p1),
-      .plan_output_p1(plan_output_p1),
-      .plan_head_p1  (plan_head_p1),
-      .plan_entry_p1 (plan_entry_p1),
-      .remainder_p1  (remainder_p1)
+      .op_p1          (op_p1),
+      .state_p1       (state_p1),
+      .refile_entry_p1(refile_entry_p1),
+      .plan_walk_p1   (plan_walk_p1),
+      .plan_file_p1   (plan_file_p1),
+      .plan_output_p1 (plan_output_p1),
+      .plan_head_p1   (plan_head_p1),
+      .plan_entry_p1  (plan_entry_p1),
+      .remainder_p1   (remainder_p1)
   );
+
+  // ---------------------------------------------------------------------------
+  // Refile of a changed group
+  // ---------------------------------------------------------------------------
+  // A refile step takes the head entry of one slot and files the entry that
+  // the step before took. The taken entry is credited at its old quantum for
+  // the rounds before the current one that it has not been credited yet, and
+  // is then filed as credited up to the round before the current one, so the
+  // rounds from the current one on are credited at the new quantum. A head
+  // that gave way in the current round has had its credit for it, and keeps
+  // its credited round.
+
+  vhq_dwrr_refile #(
+      .NUM_SUBS  (NUM_SUBS),
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_refile (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .refile_init_done        (refile_init_done),
+      .reconf_dwrr_subcfg_valid(reconf_dwrr_subcfg_valid),
+      .reconf_dwrr_subcfg_sub  (reconf_dwrr_subcfg_sub),
+      .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
+      .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
+      .group_busy_q            (group_busy_q),
+      .refile_request          (refile_request),
+      .refile_issue            (issue_refile),
+      .refile_op               (refile_op),
+      .refile_block            (refile_block),
+      .refile_hold             (refile_hold),
+      .refile_entry_p1         (refile_entry_p1),
+      .refile_done_p6          (valid_p6 && op_p6.refile),
+      .op_p6                   (op_p6),
+      .state_final_p6          (state_final_p6),
+      .refile_taken_p6         (refile_taken_p6),
+      .refile_taken_block_p6   (pop_block_p6),
+      .refile_taken_pos_p6     (refile_taken_pos_p6)
+  );
+
+  assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
+  assign refile_pos_p1 = refile_ring_p1.lists[op_p1.refile_stack].head_pos;
+  assign refile_source_p1 = block_entry_p1[refile_pos_p1];
+
+  always_ff @(posedge clk) begin
+    if (valid_p1) begin
+      refile_pos_pipe[2]  <= refile_pos_p1;
+      refile_remain_p2    <= refile_source_p1.due - refile_ring_p1.round;
+      refile_credited_p2  <= refile_source_p1.due - refile_source_p1.lag;
+      refile_before_p2    <= refile_ring_p1.round - 1'b1;
+    end
+  end
+
+  // lag - (due - round) - 1 rounds are owed, none when it is negative
+  assign refile_behind_p2 = {1'b0, bank_entry_p2[refile_pos_pipe[2]].lag}
+      - {1'b0, refile_remain_p2} - 1'b1;
+  assign refile_base_p2 = refile_behind_p2[ROUND_W] ? refile_credited_p2 : refile_before_p2;
+
+  always_comb begin
+    credit_entry_p2 = bank_entry_p2;
+    if (op_pipe[2].refile) begin
+      credit_entry_p2[refile_pos_pipe[2]].lag = refile_behind_p2[ROUND_W] ? '0 :
+          refile_behind_p2[ROUND_W-1:0];
+    end
+  end
+
+  assign refile_deficit_p5 = deficit_p5[refile_pos_pipe[5]];
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[2]) begin
+      refile_pos_pipe[3]  <= refile_pos_pipe[2];
+      refile_base_pipe[3] <= refile_base_p2;
+    end
+    if (valid_pipe[3]) begin
+      refile_pos_pipe[4]  <= refile_pos_pipe[3];
+      refile_base_pipe[4] <= refile_base_pipe[3];
+    end
+    if (valid_pipe[4]) begin
+      refile_pos_pipe[5]  <= refile_pos_pipe[4];
+      refile_base_pipe[5] <= refile_base_pipe[4];
+    end
+    if (valid_p5) begin
+      refile_taken_pos_p6     <= refile_pos_pipe[5];
+      refile_taken_p6         <= entry_p5[refile_pos_pipe[5]];
+      refile_taken_p6.deficit <= refile_deficit_p5[WORK_DEFICIT_W-1:DEFICIT_W] != '0 ? '1 :
+          refile_deficit_p5[DEFICIT_W-1:0];
+      refile_taken_p6.due     <= refile_base_pipe[5];
+      refile_taken_p6.lag     <= '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -589,7 +733,7 @@ module vhq_dwrr
   vhq_dwrr_credit u_credit (
       .clk         (clk),
       .valid_p2    (valid_pipe[2]),
-      .entry_p2    (bank_entry_p2),
+      .entry_p2    (credit_entry_p2),
       .entry_new_p2(entry_new_pipe[2]),
       .valid_p3    (valid_pipe[3]),
       .valid_p4    (valid_pipe[4]),
@@ -609,14 +753,30 @@ module vhq_dwrr
       .rings     (state_pipe[4].ring),
       .file      (file_pipe[4]),
       .file_ring (op_pipe[4].next.tier),
-      .walk_ring (walk_ring_p4),
-      .mode      (walk_mode_p4),
-      .source    (walk_source_p4),
-      .round_next(round_next_p4),
-      .top       (walk_top_p4),
+      .walk_ring (target_ring_p4),
+      .mode      (target_mode_p4),
+      .source    (target_source_p4),
+      .round_next(target_round_p4),
+      .top       (target_top_p4),
       .pass_stack(pass_stack_p4),
       .pass_empty(pass_empty_p4)
   );
+
+  // a refile step takes the slot its controller names
+  always_comb begin
+    walk_ring_p4   = target_ring_p4;
+    walk_mode_p4   = target_mode_p4;
+    walk_source_p4 = target_source_p4;
+    round_next_p4  = target_round_p4;
+    walk_top_p4    = target_top_p4;
+    if (op_pipe[4].refile) begin
+      walk_ring_p4   = op_pipe[4].refile_ring;
+      walk_mode_p4   = op_pipe[4].refile_pop ? WALK_REFILE : WALK_NONE;
+      walk_source_p4 = op_pipe[4].refile_stack;
+      round_next_p4  = state_pipe[4].ring[op_pipe[4].refile_ring].round;
+      walk_top_p4    = state_pipe[4].ring[op_pipe[4].refile_ring].lists[op_pipe[4].refile_stack];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[4]) begin
@@ -840,6 +1000,6 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6};
+                           op_p6, refile_source_p1, refile_ring_p1};
 
 endmodule

@@ -120,6 +120,11 @@ package vhq_dwrr_pkg;
     head_t                next;
     logic [QUANTUM_W-1:0] quantum;
     logic [QRECIP_W-1:0]  quantum_recip;
+    logic                 refile;
+    logic                 refile_pop;
+    logic                 refile_file;
+    tier_e                refile_ring;
+    logic [STACK_W-1:0]   refile_stack;
   } dwrr_op_t;
 
   // Group head changes decided before the walk
@@ -137,8 +142,16 @@ package vhq_dwrr_pkg;
     WALK_FINE    = 3'd1,
     WALK_SPLICE  = 3'd2,
     WALK_CASCADE = 3'd3,
-    WALK_SKIP    = 3'd4
+    WALK_SKIP    = 3'd4,
+    WALK_REFILE  = 3'd5
   } walk_mode_e;
+
+  // Quantum of a subscriber as last committed, kept for the refile
+  typedef struct packed {
+    logic [GROUP_W-1:0]   group;
+    logic [QUANTUM_W-1:0] quantum;
+    logic [QRECIP_W-1:0]  quantum_recip;
+  } refile_quantum_t;
 
   // ---------------------------------------------------------------------------
   // Wheel helpers

@@ -9,6 +9,7 @@ module vhq_dwrr_plan
 (
     input  dwrr_op_t                         op_p1,
     input  group_state_t                     state_p1,
+    input  ring_entry_t                      refile_entry_p1,
     output logic                             plan_walk_p1,
     output logic                             plan_file_p1,
     output logic                             plan_output_p1,
@@ -82,6 +83,15 @@ module vhq_dwrr_plan
     plan_head_p1   = HEAD_KEEP;
 
     unique case (op_p1.kind)
+      OP_WALK: begin
+        if (op_p1.refile) begin
+          plan_walk_p1   = op_p1.refile_pop;
+          plan_file_p1   = op_p1.refile_file;
+          plan_output_p1 = 1'b0;
+        end else begin
+          plan_walk_p1 = 1'b1;
+        end
+      end
       OP_ACTIVATE: begin
         if (state_p1.head_valid) begin
           plan_file_p1   = 1'b1;
@@ -93,9 +103,6 @@ module vhq_dwrr_plan
           plan_walk_p1 = 1'b1;
           plan_head_p1 = HEAD_CLEAR;
         end
-      end
-      OP_WALK: begin
-        plan_walk_p1 = 1'b1;
       end
       default: begin
         plan_head_p1 = HEAD_CLEAR;
@@ -133,12 +140,16 @@ module vhq_dwrr_plan
     end
     plan_entry_p1.quantum       = op_p1.quantum;
     plan_entry_p1.quantum_recip = op_p1.quantum_recip;
+    if (op_p1.refile) begin
+      plan_entry_p1 = refile_entry_p1;
+    end
   end
 
   // the ring fields the plan does not read
   logic unused_fields;
   assign unused_fields = ^{ring_next_p1.count, ring_next_p1.cascading, ring_next_p1.lists,
-                           op_p1.out_kind, op_p1.group, op_p1.cfg_bank, state_p1.head_cls,
+                           op_p1.out_kind, op_p1.group, op_p1.cfg_bank, op_p1.refile_ring,
+                           op_p1.refile_stack, state_p1.head_cls,
                            state_p1.head_length, state_p1.head_tier,
                            state_p1.ring[TIER_EXCESS]};
 

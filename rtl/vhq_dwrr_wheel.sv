@@ -241,11 +241,13 @@ module vhq_dwrr_wheel
   // own.
   always_comb begin
     walk_blocked = 1'b0;
-    if ((mode == WALK_NONE) || filed_first
+    if (mode == WALK_REFILE) begin
+      walk_blocked = (block != top.head_block);
+    end else if ((mode == WALK_NONE) || filed_first
         || ((mode != WALK_SKIP) && (block != top.head_block))) begin
       walk_blocked = 1'b1;
     end
-    if (file) begin
+    if (file && (mode != WALK_REFILE)) begin
       if ((mode == WALK_CASCADE) || (mode == WALK_SKIP) || (|passed)
           || ((file_ring == walk_ring) && (file_stack == source)
           && ((mode == WALK_SPLICE) || file_empty))) begin
@@ -275,7 +277,8 @@ module vhq_dwrr_wheel
     push_ring  = file_ring;
     push_stack = file_stack;
     push_empty = file_empty;
-    recirc     = walk && ((mode != WALK_NONE) || filed_first) && walk_blocked;
+    recirc     = walk && (mode != WALK_REFILE) && ((mode != WALK_NONE) || filed_first)
+        && walk_blocked;
 
     if (file) begin
       push_count    = (POS_W + 1)'(1);
@@ -292,6 +295,13 @@ module vhq_dwrr_wheel
       recirc = 1'b1;
     end else if (walk_done) begin
       unique case (mode)
+        WALK_REFILE: begin
+          // the head entry of the slot leaves, to be filed by the next step
+          stop = (POS_W + 1)'(top.head_pos) + 1'b1;
+          pop_mask[top.head_pos] = 1'b1;
+          ring.count = ring.count - 1'b1;
+          recirc = 1'b0;
+        end
         WALK_CASCADE: begin
           if (!ring.cascading) begin
             ring.round     = round_next;
@@ -444,7 +454,8 @@ module vhq_dwrr_wheel
 
   logic unused_fields;
   assign unused_fields = ^{op.kind, op.out_kind, op.group, op.cfg_bank, op.served_length,
-                           op.next.valid, op.next.length, op.quantum_recip, file_entry.due,
-                           file_entry.lag};
+                           op.next.valid, op.next.length, op.quantum_recip, op.refile,
+                           op.refile_pop, op.refile_file, op.refile_ring, op.refile_stack,
+                           file_entry.due, file_entry.lag};
 
 endmodule

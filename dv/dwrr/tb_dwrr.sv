@@ -39,6 +39,10 @@ module tb_dwrr;
   ind_rsp_t    dwrr_csr_ind;
   logic        dwrr_errlog_valid;
   err_rec_t    dwrr_errlog_rec;
+  logic        reconf_dwrr_subcfg_valid;
+  logic [SUB_W-1:0] reconf_dwrr_subcfg_sub;
+  sub_cfg_t    reconf_dwrr_subcfg;
+  logic        dwrr_reconf_refile_busy;
 
   initial begin
     clk = 1'b0;
@@ -62,6 +66,10 @@ module tb_dwrr;
       .csr_dwrr_ind        (csr_dwrr_ind),
       .dwrr_csr_ind_valid  (dwrr_csr_ind_valid),
       .dwrr_csr_ind        (dwrr_csr_ind),
+      .reconf_dwrr_subcfg_valid(reconf_dwrr_subcfg_valid),
+      .reconf_dwrr_subcfg_sub  (reconf_dwrr_subcfg_sub),
+      .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
+      .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
       .dwrr_errlog_valid   (dwrr_errlog_valid),
       .dwrr_errlog_rec     (dwrr_errlog_rec)
   );
@@ -334,6 +342,30 @@ module tb_dwrr;
       end
     end
     return model_credits[sub];
+  endfunction
+
+  // Refile of a group at a quantum commit. Each entry is credited at its old
+  // quantum for the rounds before the current one that it has not had yet,
+  // and is filed again with its new quantum as credited up to the round
+  // before the current one, or up to its own credited round when that is
+  // later.
+  function automatic void model_refile(int unsigned group, int unsigned quantum_new[NUM_SUBS]);
+    for (int tier = 0; tier < 2; tier++) begin
+      foreach (model_ring[group][tier][index]) begin
+        automatic model_entry_t entry = model_ring[group][tier][index];
+        automatic longint credited = entry.due - entry.lag;
+        automatic longint base = model_round[group][tier] - 1;
+        if (credited >= base) begin
+          base = credited;
+        end
+        entry.deficit += (base - credited) * entry.quantum;
+        model_credits[entry.sub] += base - credited;
+        entry.quantum = (quantum_new[entry.sub] == 0) ? 1 : quantum_new[entry.sub];
+        entry.lag = lag_estimate(entry.length, entry.deficit, entry.quantum);
+        entry.due = base + entry.lag;
+        model_ring[group][tier][index] = entry;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -680,6 +712,7 @@ module tb_dwrr;
           return 1'b1;
         end
         sub_bytes[sub] += group_head[group].length;
+        check_refile_bound(sub);
         decisions++;
         if (served_first == 0) begin
           served_first = cycle;
@@ -752,6 +785,10 @@ module tb_dwrr;
       repeat (50) @(posedge clk);
     end
     while (decisions < decisions_wanted) begin
+      if ((commit_decisions.size() != 0) && (decisions >= commit_decisions[0])) begin
+        void'(commit_decisions.pop_front());
+        refile_commit(commit_count++);
+      end
       if (pick_event(event_out)) begin
         send_event(event_out);
         repeat (event_gap) @(posedge clk);
@@ -767,6 +804,138 @@ module tb_dwrr;
       end
     end
     csel_dwrr_head_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Quantum commits
+  // ---------------------------------------------------------------------------
+  // A commit waits until no record is outstanding and the engine is idle,
+  // sends every subscriber row as the configuration banks copy them, and
+  // waits for the refile. The model then refiles every group in which a
+  // quantum changed, so that the records that follow are checked exactly.
+
+  int unsigned commit_decisions[$];
+  int unsigned commit_count;
+  int unsigned commit_quantum  [NUM_SUBS];
+  longint      commit_bytes    [NUM_SUBS];
+  bit          commit_watch    [NUM_SUBS];
+  longint      refile_cycles_max;
+  longint      refile_sent_max;
+  int unsigned refile_watched;
+  int unsigned refile_served;
+
+  task automatic quiesce();
+    forever begin
+      automatic bit outstanding = 1'b0;
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        if (expected[group].size() != 0) begin
+          outstanding = 1'b1;
+        end
+      end
+      // engine internals, used only to find an idle moment
+      if (!outstanding && !csel_dwrr_head_valid && (u_dut.group_busy_q == '0)
+          && (u_dut.park_valid == '0)) begin
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic commit_quanta(int unsigned quantum_new[NUM_SUBS]);
+    bit     changed[NUM_GROUPS];
+    longint started;
+    quiesce();
+    foreach (changed[group]) begin
+      changed[group] = 1'b0;
+    end
+    for (int unsigned sub = 0; sub < NUM_SUBS; sub++) begin
+      if (quantum_new[sub] != sub_quantum[sub]) begin
+        changed[sub_group[sub]] = 1'b1;
+      end
+    end
+    for (int unsigned sub = 0; sub < NUM_SUBS; sub++) begin
+      reconf_dwrr_subcfg_valid <= 1'b1;
+      reconf_dwrr_subcfg_sub <= SUB_W'(sub);
+      reconf_dwrr_subcfg <= '0;
+      reconf_dwrr_subcfg.group <= GROUP_W'(sub_group[sub]);
+      reconf_dwrr_subcfg.quantum <= QUANTUM_W'(quantum_new[sub]);
+      reconf_dwrr_subcfg.quantum_recip <= (quantum_new[sub] == 0) ? '1 :
+          recip_of(quantum_new[sub]);
+      @(posedge clk);
+    end
+    reconf_dwrr_subcfg_valid <= 1'b0;
+    started = cycle;
+    @(posedge clk);
+    while (dwrr_reconf_refile_busy) begin
+      @(posedge clk);
+      if (cycle - started > STALL_LIMIT) begin
+        $fatal(1, "TEST FAILED: refile still busy after %0d cycles", STALL_LIMIT);
+      end
+    end
+    if (cycle - started > refile_cycles_max) begin
+      refile_cycles_max = cycle - started;
+    end
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (changed[group]) begin
+        model_refile(group, quantum_new);
+      end
+    end
+    for (int unsigned sub = 0; sub < NUM_SUBS; sub++) begin
+      sub_quantum[sub]  = quantum_new[sub];
+      commit_bytes[sub] = sub_bytes[sub];
+      commit_watch[sub] = (quantum_new[sub] > commit_quantum[sub])
+          && (sub_length_min[sub] == LEN_LIMIT) && (commit_count > 1);
+      commit_quantum[sub] = quantum_new[sub];
+      if (commit_watch[sub]) begin
+        refile_watched++;
+      end
+    end
+    baseline_taken = 1'b0;
+    last_progress  = cycle;
+  endtask
+
+  // After a commit that raises its quantum, a large sender's first frame
+  // leaves before any subscriber of its group has had the rounds that the
+  // frame needs at the new quantum plus one.
+  function automatic void check_refile_bound(int unsigned sub);
+    if (!commit_watch[sub]) begin
+      return;
+    end
+    commit_watch[sub] = 1'b0;
+    refile_served++;
+    for (int unsigned other = 0; other < subs_used; other++) begin
+      if ((sub_group[other] == sub_group[sub]) && (other != sub)) begin
+        automatic longint sent = sub_bytes[other] - commit_bytes[other];
+        automatic longint rounds = (LEN_LIMIT + sub_quantum[sub] - 1) / sub_quantum[sub] + 1;
+        if (sent > rounds * sub_quantum[other] + LEN_LIMIT) begin
+          fail($sformatf("refile: sub %0d sent %0d bytes after the commit before sub %0d",
+                         other, sent, sub));
+        end
+        if (sent > refile_sent_max) begin
+          refile_sent_max = sent;
+        end
+      end
+    end
+  endfunction
+
+  // Commits of the refile tests: every quantum 64 bytes at the start, groups
+  // 0 and 1 (every group of refile_large) raised to 9,216 bytes while their
+  // large senders are filed far ahead, then group 0 lowered to 64 bytes and
+  // group 2 raised to 1,500.
+  task automatic refile_commit(int unsigned step);
+    int unsigned quantum_new[NUM_SUBS];
+    for (int unsigned sub = 0; sub < NUM_SUBS; sub++) begin
+      quantum_new[sub] = sub_quantum[sub];
+      unique case (step)
+        0: quantum_new[sub] = 64;
+        1: if ((sub_group[sub] < 2) || (test_name == "refile_large")) quantum_new[sub] = 9216;
+        default: begin
+          if (sub_group[sub] == 0) quantum_new[sub] = 64;
+          if (sub_group[sub] == 2) quantum_new[sub] = 1500;
+        end
+      endcase
+    end
+    commit_quanta(quantum_new);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -923,6 +1092,36 @@ module tb_dwrr;
         decisions_wanted = 3 * (144 + NUM_SUBS - 1);
         cycle_limit = 150000;
       end
+      "refile": begin
+        // Group k holds subscriber k with 9,216-byte frames and two with
+        // 64-byte frames, all with 64-byte quanta at first, so the large
+        // senders are filed about 144 rounds ahead when the quanta change.
+        endless = 1'b1;
+        activate_first = 1'b1;
+        groups_used = 4;
+        subs_used = 12;
+        quantum_min = 64;
+        quantum_max = 64;
+        length_min = 64;
+        length_max = 64;
+        jumbo_percent = 0;
+        decisions_wanted = 6000;
+        commit_decisions = '{300, 3000};
+      end
+      "refile_large": begin
+        // 300 large senders in group 0 and six ordinary subscribers in each
+        // of groups 1 and 2, so the commit refiles about 300 entries spread
+        // over the coarse slots.
+        endless = 1'b1;
+        activate_first = 1'b1;
+        groups_used = 3;
+        subs_used = 312;
+        quantum_min = 64;
+        quantum_max = 64;
+        jumbo_percent = 0;
+        decisions_wanted = 3000;
+        commit_decisions = '{1000};
+      end
       "tiny_quantum": begin
         // Subscriber k has a quantum of k + 1 bytes, so every quantum from 1
         // to 63 bytes meets frames up to 9,216 bytes.
@@ -1036,6 +1235,11 @@ module tb_dwrr;
     baseline_taken = 1'b0;
     errors_expected = 1'b0;
     error_records = 0;
+    commit_count = 0;
+    refile_cycles_max = 0;
+    refile_sent_max = 0;
+    refile_watched = 0;
+    refile_served = 0;
     configure();
     $display("tb_dwrr: test %s, %0d subscribers in %0d groups", test_name, subs_used, groups_used);
 
@@ -1055,16 +1259,34 @@ module tb_dwrr;
       if (test_name == "tiny_quantum") begin
         sub_quantum[sub] = (sub % 63) + 1;
       end
+      if ((test_name == "refile") && (sub < groups_used)) begin
+        sub_length_min[sub] = LEN_LIMIT;
+        sub_length_max[sub] = LEN_LIMIT;
+      end
+      if (test_name == "refile_large") begin
+        sub_group[sub] = (sub < 300) ? 0 : ((sub < 306) ? 1 : 2);
+        if (sub < 300) begin
+          sub_length_min[sub] = LEN_LIMIT;
+          sub_length_max[sub] = LEN_LIMIT;
+        end
+      end
       if (test_name == "small_among_large") begin
         sub_length_min[sub] = (sub == 0) ? 64 : LEN_LIMIT;
         sub_length_max[sub] = sub_length_min[sub];
       end
       sub_tier[sub] = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
+      // group 2 in the excess tier alone, so the refile walks both rings and
+      // the group's own rounds stay fair
+      if ((test_name == "refile_large") && (sub_group[sub] == 2)) begin
+        sub_tier[sub] = TIER_EXCESS;
+      end
       sub_backlog[sub] = draw(1, backlog_max);
       sub_active[sub] = 1'b0;
       sub_wake[sub] = draw(0, idle_max / 4);
       sub_bytes[sub] = 0;
       model_credits[sub] = 0;
+      commit_quantum[sub] = 0;
+      commit_watch[sub] = 1'b0;
     end
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       group_head_valid[group] = 1'b0;
@@ -1080,6 +1302,9 @@ module tb_dwrr;
     csel_dwrr_head = '0;
     csr_dwrr_ind_valid = 1'b0;
     csr_dwrr_ind = '0;
+    reconf_dwrr_subcfg_valid = 1'b0;
+    reconf_dwrr_subcfg_sub = '0;
+    reconf_dwrr_subcfg = '0;
     dwrr_port_head_ready = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1088,6 +1313,9 @@ module tb_dwrr;
     end
     last_progress = cycle;
 
+    if (commit_decisions.size() != 0) begin
+      refile_commit(commit_count++);
+    end
     drive_events();
     while (1) begin
       automatic bit pending = 1'b0;
@@ -1112,6 +1340,15 @@ module tb_dwrr;
 
     if (endless) begin
       check_fairness();
+    end
+    if (commit_count != 0) begin
+      $display("MEASURE dwrr_refile test=%s commits=%0d refile_cycles_max=%0d watched=%0d served=%0d sent_before_max=%0d",
+               test_name, commit_count, refile_cycles_max, refile_watched, refile_served,
+               refile_sent_max);
+      if ((refile_watched == 0) || (refile_served != refile_watched)) begin
+        fail($sformatf("refile: %0d of %0d large senders served after their commit",
+                       refile_served, refile_watched));
+      end
     end
     $display("MEASURE dwrr_decisions test=%s decisions=%0d events=%0d cycles=%0d", test_name,
              decisions, events_in, served_last - served_first);

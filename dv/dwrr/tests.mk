@@ -107,3 +107,15 @@ dwrr_r2_6_small_among_large_F     := $(DWRR_F)
 dwrr_r2_6_small_among_large_TOP   := $(DWRR_TOP)
 dwrr_r2_6_small_among_large_SEEDS := 1
 dwrr_r2_6_small_among_large_ARGS  := +test=small_among_large
+
+TESTS += dwrr_refile
+dwrr_refile_F     := $(DWRR_F)
+dwrr_refile_TOP   := $(DWRR_TOP)
+dwrr_refile_SEEDS := 1 2
+dwrr_refile_ARGS  := +test=refile
+
+TESTS += dwrr_refile_large
+dwrr_refile_large_F     := $(DWRR_F)
+dwrr_refile_large_TOP   := $(DWRR_TOP)
+dwrr_refile_large_SEEDS := 1
+dwrr_refile_large_ARGS  := +test=refile_large

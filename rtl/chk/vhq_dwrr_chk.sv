@@ -37,7 +37,12 @@ module vhq_dwrr_chk
     input logic         [      BLOCK_W-1:0]              free_push_block,
     input logic         [              3:0]              park_valid,
     input logic                                          park_event,
-    input logic         [              3:0]              outq_count
+    input logic         [              3:0]              outq_count,
+    input logic         [   NUM_GROUPS-1:0]              refile_hold,
+    input logic         [      BLOCK_W-1:0]              block_addr_p5,
+    input walk_mode_e                                    walk_mode_p5,
+    input slot_list_t                                    walk_top_p5,
+    input logic                                          valid_p5
 );
 
   localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
@@ -156,7 +161,7 @@ module vhq_dwrr_chk
   assign event_in = csel_dwrr_head_valid && csel_dwrr_head_ready;
   assign event_group = GROUP_INDEX_W'(csel_dwrr_head.decide.group);
   assign done_group = GROUP_INDEX_W'(op_p6.group);
-  assign op_done = valid_p6 && !recirc_p6;
+  assign op_done = valid_p6 && !recirc_p6 && !op_p6.refile;
 
   always_comb begin
     in_wheel_next    = in_wheel_q;
@@ -262,7 +267,8 @@ module vhq_dwrr_chk
       automatic logic [GROUP_INDEX_W-1:0] group = active_q[sub] ? active_group_q[sub] :
           wheel_group_q[sub];
       automatic logic as_head = head_valid_q[group] && (head_sub_q[group] == SUB_W'(sub));
-      if ((pending_q[group] == '0) && (active_q[sub] != (in_wheel_q[sub] || as_head))) begin
+      if ((pending_q[group] == '0) && !refile_hold[group]
+          && (active_q[sub] != (in_wheel_q[sub] || as_head))) begin
         presence_error = 1'b1;
       end
       if (active_q[sub] && in_wheel_q[sub] && (wheel_group_q[sub] != active_group_q[sub])) begin
@@ -291,7 +297,7 @@ module vhq_dwrr_chk
     headless_with_entries = 1'b0;
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       if (in_wheel_q[sub] && (pending_q[wheel_group_q[sub]] == '0)
-          && !head_valid_q[wheel_group_q[sub]]) begin
+          && !refile_hold[wheel_group_q[sub]] && !head_valid_q[wheel_group_q[sub]]) begin
         headless_with_entries = 1'b1;
       end
     end
@@ -299,6 +305,11 @@ module vhq_dwrr_chk
 
   a_head_while_backlogged :
   assert property (@(posedge clk) disable iff (!rst_n) !headless_with_entries);
+
+  // A refile step reads the head block of the slot it takes from
+  a_refile_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_p5 && (walk_mode_p5 == WALK_REFILE) |-> block_addr_p5 == walk_top_p5.head_block);
 
   logic unused_fields;
   assign unused_fields = ^{op_p6, state_final_p6, pop_owner, push_valid_p6};
