@@ -168,8 +168,8 @@ mass eligibility and the round wheel).
    * - DR-16
      - A DWRR entry filed 143 rounds ahead with a 64-byte quantum is credited 143 x 9,216 bytes after a commit of 9,216-byte quanta.
      - high, DWRR bound missed
-     - Each entry keeps the quantum it was filed with, so no commit over-credits it. The refile of a group's wheel at the new quantum is not built, so an entry filed far ahead falls behind after a commit that raises quanta.
-     - ``top_dr16_quantum_raise`` fails on the late entry
+     - Each entry keeps the quantum it was filed with, so no commit over-credits it. A commit that changes a group's quanta refiles that group's wheel while only that group is held. Each entry is credited the rounds elapsed at its old quantum and filed again with the new one. The commit reports done after the refile.
+     - unit tests ``dwrr_refile`` and ``dwrr_refile_large`` pass (``make test ONLY=dwrr``). ``top_dr16_quantum_raise`` sends at most one large frame in a row after the commit, but fails because port 3 still holds one of its six large frames 40,000 cycles after it. A round of 289 decisions takes about 6,750 cycles there, at the head-choice loop's 23 cycles per decision.
    * - DR-17
      - Rebuilt ring entries have no head length, so they cannot be filed by round after a rebuild.
      - high, rebuild and DWRR figures missed
