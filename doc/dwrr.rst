@@ -295,12 +295,14 @@ skip or cascade step per 15 periods of its wait, that is about
 9,216 / (240 q) extra accesses for a jumbo frame, and a final cascade when
 its period comes.
 
-Synthesis of the full build (``make BUILD=build/dwrr synth-unit UNIT=vhq_dwrr
-FLIST=rtl/vhq_dwrr.f``) meets 2,353 ps at the ASAP7 slow corner by the
-synthesis tool's layout estimate (80 ps of slack), with 167,414 cells of
-which 36,606 are registers and 120,205 um2 of area. The netlist timing
-before layout is 409 ps short, on the path from the next head's tier through
-the wheel update of stage 5 to the new group row.
+Synthesis of the full build with the refile (``make BUILD=build/refile
+synth-unit UNIT=vhq_dwrr FLIST=rtl/vhq_dwrr.f``) misses 2,353 ps at the
+ASAP7 slow corner by 72 ps on the synthesis tool's layout estimate, with
+179,856 cells of which 37,471 are registers and 125,964 um2 of area. The
+netlist timing before layout is 452 ps short. Both worst paths run from the
+next head's tier through the wheel update of stage 5 to the new group row,
+which was already the worst path before the refile (80 ps of slack on the
+estimate, 409 ps short on the netlist, 167,414 cells).
 
 1.10 Quantum changes
 ====================

@@ -244,12 +244,12 @@ module vhq_dwrr
   logic         [    NUM_GROUPS-1:0]                     group_held;
   ring_entry_t                                           refile_entry_p1;
   logic         [         POS_W-1:0]                     refile_pos_p1;
-  ring_entry_t                                           refile_source_p1;
   ring_state_t                                           refile_ring_p1;
-  logic         [       ROUND_W-1:0]                     refile_remain_p2;
+  logic         [       ROUND_W-1:0]                     refile_round_p2;
+  ring_entry_t                                           refile_source_p2;
   logic         [       ROUND_W-1:0]                     refile_credited_p2;
   logic         [       ROUND_W-1:0]                     refile_before_p2;
-  logic         [         ROUND_W:0]                     refile_behind_p2;
+  logic         [       ROUND_W-1:0]                     refile_behind_p2;
   logic         [       ROUND_W-1:0]                     refile_base_p2;
   ring_entry_t  [ BLOCK_ENTRIES-1:0]                     credit_entry_p2;
   logic         [               5:2][         POS_W-1:0] refile_pos_pipe;
@@ -543,27 +543,28 @@ module vhq_dwrr
 
   assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
   assign refile_pos_p1 = refile_ring_p1.lists[op_p1.refile_stack].head_pos;
-  assign refile_source_p1 = block_entry_p1[refile_pos_p1];
 
   always_ff @(posedge clk) begin
     if (valid_p1) begin
-      refile_pos_pipe[2]  <= refile_pos_p1;
-      refile_remain_p2    <= refile_source_p1.due - refile_ring_p1.round;
-      refile_credited_p2  <= refile_source_p1.due - refile_source_p1.lag;
-      refile_before_p2    <= refile_ring_p1.round - 1'b1;
+      refile_pos_pipe[2] <= refile_pos_p1;
+      refile_round_p2    <= refile_ring_p1.round;
     end
   end
 
-  // lag - (due - round) - 1 rounds are owed, none when it is negative
-  assign refile_behind_p2 = {1'b0, bank_entry_p2[refile_pos_pipe[2]].lag}
-      - {1'b0, refile_remain_p2} - 1'b1;
-  assign refile_base_p2 = refile_behind_p2[ROUND_W] ? refile_credited_p2 : refile_before_p2;
+  // Round - 1 - (due - lag) rounds are owed, none when it is negative. The sum
+  // wraps with the round counters, and its top bit is the sign because lags
+  // and waits stay below 2^15 rounds (9,216 at a one-byte quantum).
+  assign refile_source_p2 = bank_entry_p2[refile_pos_pipe[2]];
+  assign refile_behind_p2 = refile_round_p2 + refile_source_p2.lag - refile_source_p2.due - 1'b1;
+  assign refile_credited_p2 = refile_source_p2.due - refile_source_p2.lag;
+  assign refile_before_p2 = refile_round_p2 - 1'b1;
+  assign refile_base_p2 = refile_behind_p2[ROUND_W-1] ? refile_credited_p2 : refile_before_p2;
 
   always_comb begin
     credit_entry_p2 = bank_entry_p2;
     if (op_pipe[2].refile) begin
-      credit_entry_p2[refile_pos_pipe[2]].lag = refile_behind_p2[ROUND_W] ? '0 :
-          refile_behind_p2[ROUND_W-1:0];
+      credit_entry_p2[refile_pos_pipe[2]].lag = refile_behind_p2[ROUND_W-1] ? '0 :
+          refile_behind_p2;
     end
   end
 
@@ -1000,6 +1001,6 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p1, refile_ring_p1};
+                           op_p6, refile_source_p2, refile_ring_p1};
 
 endmodule
