@@ -499,8 +499,8 @@ Lengths and quanta come from small tables (64, 200, 1,500 and 9,216 bytes,
 quanta of 1, 64, 700 and 20,000 bytes). The RAMs are a behavioural model with
 the wrapper's read and write timing, cleared at reset and without error
 correction, which the RAM unit's own tests cover. The proof is bounded at
-depth 20 from reset, which covers about three operations. It took 91 s of
-processor time (112 s of wall time on a loaded machine).
+depth 20 from reset, which covers about three operations. It took 117 s of
+processor time (120 s of wall time on a loaded machine).
 
 1.13 Limits
 ===========
