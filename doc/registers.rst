@@ -414,7 +414,11 @@ commit runs as follows while ``COMMIT_BUSY`` is set.
    activation that starts from then on uses the new bank. Operations already
    in flight finish on the bank they started with.
 3. Once no operation uses the old bank, the new active bank is copied into the
-   new shadow bank, so the shadow again matches what is active.
+   new shadow bank, so the shadow again matches what is active. While the
+   copy runs, the DWRR engine compares each subscriber's quantum with the one
+   last committed and refiles the wheel of every group whose quanta changed
+   (DWRR datasheet, section 1.10). The step ends when the copy is done and
+   every such group has been refiled.
 4. Every group then takes the mode of its new active row, as described in
    Section 7.8. The step ends when each group has been visited once and
    every idle group is in its mode.
@@ -422,7 +426,8 @@ commit runs as follows while ``COMMIT_BUSY`` is set.
 
 The check and the copy each take at least as many cycles as the larger of
 ``NUM_SUBS`` and the number of groups, and the copy waits for operations on
-the old bank to finish. A commit requested while ``COMMIT_BUSY`` is set or
+the old bank to finish. A refile adds about seven cycles per wheel entry of
+the changed groups. A commit requested while ``COMMIT_BUSY`` is set or
 before ``INIT_DONE`` is ignored.
 
 A commit is refused while the shadow bank holds a row that cannot be trusted.
