@@ -48,7 +48,7 @@ The table below holds the findings of the first review.
      - A subscriber charged into the excess tier keeps its excess key until served again and starves behind committed traffic.
      - medium, shaping bound missed
      - It is also filed on the wheel for its committed recovery and re-keyed on return.
-     - not covered, the shaper is not built
+     - unit level only: ``shaper_many_returns`` and ``shaper_rate`` file an excess subscriber for its committed recovery and return it in the committed tier; the re-key in heaps and rings is not built, so not covered at the top
    * - DR-05
      - With an 8-byte quantum and 9,216-byte frames, 300 subscribers need 1,152 empty rounds before any can send.
      - medium, rate missed
@@ -88,7 +88,7 @@ The table below holds the findings of the first review.
      - A broken ring link cut off the blocks behind it for good.
      - medium, resource leak
      - Per-block owner bits let the rebuild reclaim them.
-     - not covered, the rebuild sequencer is not built (owner bits are stored)
+     - not covered, the rebuild sequencer is not built (owner bits are stored; its design is in the integrity datasheet)
 
 1.2 Second review
 =================
@@ -118,7 +118,7 @@ The table below holds the cases of the second review that held for the plan.
      - A peak-shaped subscriber stays backlogged while V runs ahead, until the 32-bit comparison inverts and it waits for hundreds of milliseconds.
      - medium, service stops
      - A node that returns from the wheel, a deferral or a block starts at max(start, V) and is re-stamped.
-     - not built yet (shaper); rule in the interface specification (4.8), planned test ``top_r2_3_shaped_return``
+     - not covered: the shaper is built but the decision path does not act on its returns yet; rule in the interface specification (4.8), planned test ``top_r2_3_shaped_return``
    * - R2-4
      - A committed child that is not yet eligible by start lets an excess child be served, so committed rates are missed.
      - high, rate missed
@@ -174,4 +174,4 @@ mass eligibility and the round wheel).
      - Rebuilt ring entries have no head length, so they cannot be filed by round after a rebuild.
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
-     - not covered, the rebuild sequencer is not built
+     - not covered, the rebuild sequencer and the head-length mirror are not built
