@@ -157,11 +157,12 @@ specification: one lost response holds one tracker entry only.
 
 A port whose ``port_xoff`` is high receives no new decision from the second
 cycle after ``port_xoff`` rises. A class is allowed on a port while its
-``pfc_pause`` bit is low (and, with ``GATES_EN``, while its gate is open). A
-class whose pause bit has been high for two cycles is not served by a new
-decision on that port. A decision already taken is issued as a command even if
-a pause rises meanwhile, and a command is never withdrawn. Until the gate unit
-is built, every class counts as open in every build.
+``pfc_pause`` bit is low and, with ``GATES_EN``, while its gate is open. A
+class whose pause bit has been high, or whose gate has been closed, for two
+cycles is not served by a new decision on that port. A decision already taken
+is issued as a command even if a pause rises meanwhile, and a command is never
+withdrawn. A port without a gate control list, and every port of the build
+without gates, has every gate open.
 
 3.5 AXI4-Lite
 -------------
@@ -298,18 +299,19 @@ Strict        no frame of a lower class is committed while a higher class of
 4.8 Tiers, gates and heap groups
 --------------------------------
 
-The shaper and the gate unit are not built yet. The rules below bind them
-when they are, and the heap engines now, and the test plan holds their
-cases.
+The shaper is not built yet. The rules below bind it when it is, and the
+gate unit and the heap engines now, and the test plan holds their cases.
 
 * Committed traffic goes before excess traffic at every level. Each tier has
   its own start test, and an excess child is served only when no servable
   committed child is backlogged, including a committed child that is not yet
   eligible by start.
 * A gated frame may start only if its wire time plus the port's transmit
-  latency ends before its class closes. A head that fails this fit is blocked
-  until its class window changes, so its group leaves the choice and a
-  reselect excludes the class. It never holds its port's earliest wire time.
+  latency ends before its class closes. A head that fails this fit blocks its
+  class on the port until the class window changes, so its group leaves the
+  choice and a reselect excludes the class. It never holds its port's earliest
+  wire time. A port that runs a gate control list is decided only when its
+  wire is free, without its lead window.
 * A node that returns from the timing wheel, a deferral or a block starts at
   ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
   is inserted or compared.

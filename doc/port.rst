@@ -30,6 +30,7 @@ Module                     Contents
 ``vhq_port_pace``          paced wire times, lead window, arbitration order
 ``vhq_port_update``        checks and stamps of ``dwrr_port_head`` records
 ``vhq_port_reselect``      reselect requests for blocked heads
+``vhq_port_gate``          fit checks and fit blocks of gated ports
 ``vhq_port_backlog``       per-(group, class) backlog counts
 ``vhq_port_recent``        recently updated groups beside the trees and the
                            decision candidate of each port
@@ -242,10 +243,10 @@ RESELECT, head invalid  head kept, reselect no longer pending
 1.7 Blocking
 ============
 
-A class is allowed on a port while its PFC pause is low and its gate is open
-(``port_csel_allowed``). Until the gate unit is added every gate reads open.
-The pause input is registered, so a pause takes effect two cycles after it is
-raised.
+A class is allowed on a port while its PFC pause is low, its gate is open
+and it is not blocked by a refused fit (``port_csel_allowed``). The pause and
+the open mask are registered, so either takes effect two cycles after it
+changes.
 
 A group whose head class is not allowed is skipped. When the group has
 backlog in an allowed class (its class-backlog mask and the allowed mask
@@ -258,6 +259,24 @@ subscribers belong to the group structure, which sees ``port_csel_allowed``.
 Class-backlog changes are registered on entry together with the count they
 change, so the mask follows ``csel_port_backlog`` one cycle late. A change to
 the count written in the same cycle takes the written value.
+
+On a port that runs a gate control list (``gate_port_gated``) every
+candidate must pass the fit check of the gate unit before it is decided. A
+port whose candidate has no valid answer is not ready, and the candidates
+that need a check are sent one per cycle, round robin over the ports. A check
+is asked for the frame reaching the wire 64 ns after ``tod_ns``, plus the
+transmit latency, and its pass is kept while ``tod_ns`` has moved less than
+32 ns since the request, while the candidate is unchanged and while the
+close of its class is unchanged. An expired pass sends the candidate back for
+a new check. A gated port is ready only when its paced wire time has reached
+the time of day, since a frame decided inside the lead window would start
+after the time that was checked.
+
+A refused answer blocks the class of the head on its port until the open or
+close time of the class window changes from the values sampled with the
+request. The blocked class is taken out of the allowed mask, so the group
+leaves the choice and is reselected like a paused head. Smaller frames of the
+same class in other groups of the port wait for the same change.
 
 ``port_reconf_bank_busy[b]`` is high while a locked group's decision, a
 record waiting in the input buffer or a record in the update pipeline uses
@@ -351,8 +370,9 @@ decision is taken by the queue table, or by the class selector in the
 head-choice loop tests, keeps its own stamp, pacing and virtual-time model,
 and checks every decision against it. Unless a test says otherwise the class
 selector is always ready. The checker ``vhq_port_chk`` holds the handshake
-rules, one decision in flight per group, no decision for an XOFF port or for
-a locked group, the two-cycle spacing, each decision taken once by each
+rules, one decision in flight per group, no decision for an XOFF port, for
+a locked group or for a class blocked by a refused fit, one fit check at a
+time per port, the two-cycle spacing, each decision taken once by each
 stream with the class selector first, and a virtual time that never moves
 back.
 
@@ -361,6 +381,12 @@ frame is added, must be at most ``tod_ns`` of the decision cycle plus the lead
 window, with no tolerance. The model restarts an idle port at ``tod_ns`` of
 its decision, and while the port is busy its paced time in the design must
 equal the model to the picosecond.
+
+In ``port_gate`` every frame of the gated class must start inside its window
+and end by its close at the wire, taking ``tod_ns`` of the decision cycle as
+its start. The model of the gate unit drives the windows from ``tod_ns`` of
+the same cycle and answers each fit request 6 cycles later by the rule of the
+gate unit (Gate unit, Section 1.6).
 
 Shares are checked against a GPS fluid reference with the exact weights
 (256 / reciprocal weight). The bound is one maximum frame plus the stamp
@@ -415,6 +441,10 @@ Test                        Stimulus and check
 ``port_buffer``             single frames added at random to 32 groups, records
                             returned at once, so activations wait behind their
                             group's idle record and the input buffer fills
+``port_gate``               a gated and an open class on one port at 10 Gb/s,
+                            a 5 µs window every 20 µs and fit answers from a
+                            model of the gate unit, then the 1,522-byte frame
+                            in 15 µs windows at 1 Gb/s and 100 Mb/s
 ==========================  ========================================================
 
 The measured results are listed below.
@@ -439,6 +469,12 @@ Largest stamp rounding of a group                46 bytes
 Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
+Gated port, opening to the first decision of     41 ns (17.4 cycles)
+a waiting class (``make run-port_gate.1``)
+Gated port, fit refusals in six 5 µs windows     6, no frame crossing its close
+(``make run-port_gate.1``)
+Gated port, 1,522-byte frame, 15 µs window       sent at 1 Gb/s, refused in
+(``make run-port_gate.1``)                       4 windows at 100 Mb/s
 Synthesis, slow corner, 16 ports of 16 groups    436,000 cells, 97,000
 (``make synth-unit UNIT=vhq_port``               registers, 70,500 um2,
 ``FLIST=rtl/vhq_port.f``)                        +7 ps estimated slack,

@@ -4,6 +4,7 @@ rtl/vhq_port_pkg.sv
 rtl/vhq_tstamp.sv
 rtl/vhq_port_select.sv
 rtl/vhq_port_pace.sv
+rtl/vhq_port_gate.sv
 rtl/vhq_port_backlog.sv
 rtl/vhq_port_update.sv
 rtl/vhq_port_reselect.sv

@@ -10,52 +10,69 @@ module vhq_port
 #(
     parameter int unsigned NUM_PORTS       = 16,
     parameter int unsigned GROUPS_PER_PORT = 16,
-    parameter int unsigned GATES_EN        = 1
+    parameter int unsigned GATES_EN        = 1,
+    parameter int unsigned GATE_TIME_W     = 32
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       sched_enable,
-    input  logic                                       active_bank,
-    input  logic        [    TOD_W-1:0]                tod_ns,
-    input  logic        [NUM_PORTS-1:0]                port_xoff,
-    input  logic        [NUM_PORTS-1:0][  CLASSES-1:0] pfc_pause,
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic                                                           sched_enable,
+    input  logic                                                           active_bank,
+    input  logic        [       TOD_W-1:0]                                 tod_ns,
+    input  logic        [   NUM_PORTS-1:0]                                 port_xoff,
+    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  pfc_pause,
+    // gates
+    input  logic        [   NUM_PORTS-1:0]                                 gate_port_gated,
+    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  gate_port_open,
+    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0][GATE_TIME_W-1:0] gate_port_open_time,
+    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0][GATE_TIME_W-1:0] gate_port_close_time,
+    output logic                                                           port_gate_fit_valid,
+    output logic        [      PORT_W-1:0]                                 port_gate_fit_port,
+    output logic        [     CLASS_W-1:0]                                 port_gate_fit_class,
+    output logic        [       LEN_W-1:0]                                 port_gate_fit_length,
+    output rate_e                                                          port_gate_fit_rate,
+    output logic        [LATENCY_NS_W-1:0]                                 port_gate_fit_latency,
+    output logic        [ GATE_TIME_W-1:0]                                 port_gate_fit_now,
+    input  logic                                                           gate_port_fit_valid,
+    input  logic                                                           gate_port_fit,
+    input  logic        [      PORT_W-1:0]                                 gate_port_fit_port,
+    input  logic        [     CLASS_W-1:0]                                 gate_port_fit_class,
     // decisions, to the class selector for the head-choice loop and to the
     // queue table for the command and the view
-    output logic                                       port_csel_serve_valid,
-    input  logic                                       port_csel_serve_ready,
-    output decide_t                                    port_csel_serve,
-    output logic                                       port_qtab_decide_valid,
-    input  logic                                       port_qtab_decide_ready,
-    output decide_t                                    port_qtab_decide,
+    output logic                                                           port_csel_serve_valid,
+    input  logic                                                           port_csel_serve_ready,
+    output decide_t                                                        port_csel_serve,
+    output logic                                                           port_qtab_decide_valid,
+    input  logic                                                           port_qtab_decide_ready,
+    output decide_t                                                        port_qtab_decide,
     // reselects
-    output logic                                       port_csel_reselect_valid,
-    input  logic                                       port_csel_reselect_ready,
-    output reselect_t                                  port_csel_reselect,
-    output logic        [NUM_PORTS-1:0][  CLASSES-1:0] port_csel_allowed,
+    output logic                                                           port_csel_reselect_valid,
+    input  logic                                                           port_csel_reselect_ready,
+    output reselect_t                                                      port_csel_reselect,
+    output logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  port_csel_allowed,
     // group heads
-    input  logic                                       dwrr_port_head_valid,
-    output logic                                       dwrr_port_head_ready,
-    input  group_head_t                                dwrr_port_head,
+    input  logic                                                           dwrr_port_head_valid,
+    output logic                                                           dwrr_port_head_ready,
+    input  group_head_t                                                    dwrr_port_head,
     // class backlog changes
-    input  logic                                       csel_port_backlog_valid,
-    input  logic        [  GROUP_W-1:0]                csel_port_backlog_group,
-    input  logic        [  CLASS_W-1:0]                csel_port_backlog_cls,
-    input  logic                                       csel_port_backlog_up,
+    input  logic                                                           csel_port_backlog_valid,
+    input  logic        [     GROUP_W-1:0]                                 csel_port_backlog_group,
+    input  logic        [     CLASS_W-1:0]                                 csel_port_backlog_cls,
+    input  logic                                                           csel_port_backlog_up,
     // configuration
-    output logic                                       port_reconf_grpcfg_rd_en,
-    output logic                                       port_reconf_grpcfg_bank,
-    output logic        [  GROUP_W-1:0]                port_reconf_grpcfg_group,
-    input  group_cfg_t                                 reconf_port_grpcfg,
-    input  port_cfg_t   [          1:0][NUM_PORTS-1:0] reconf_port_cfg,
-    output logic        [          1:0]                port_reconf_bank_busy,
+    output logic                                                           port_reconf_grpcfg_rd_en,
+    output logic                                                           port_reconf_grpcfg_bank,
+    output logic        [     GROUP_W-1:0]                                 port_reconf_grpcfg_group,
+    input  group_cfg_t                                                     reconf_port_grpcfg,
+    input  port_cfg_t   [             1:0][NUM_PORTS-1:0]                  reconf_port_cfg,
+    output logic        [             1:0]                                 port_reconf_bank_busy,
     // indirect access (TBL_GROUP_STATE)
-    input  logic                                       csr_port_ind_valid,
-    input  ind_req_t                                   csr_port_ind,
-    output logic                                       port_csr_ind_valid,
-    output ind_rsp_t                                   port_csr_ind,
+    input  logic                                                           csr_port_ind_valid,
+    input  ind_req_t                                                       csr_port_ind,
+    output logic                                                           port_csr_ind_valid,
+    output ind_rsp_t                                                       port_csr_ind,
     // errors
-    output logic                                       port_errlog_valid,
-    output err_rec_t                                   port_errlog_rec
+    output logic                                                           port_errlog_valid,
+    output err_rec_t                                                       port_errlog_rec
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -119,11 +136,14 @@ module vhq_port
   // ---------------------------------------------------------------------------
   // Allowed classes
   // ---------------------------------------------------------------------------
-  // The gate unit is not built yet, so every gate reads open. Its open mask
-  // joins here when it is added.
+  // The open mask is registered like the pause, so a gate and a pause both
+  // act two cycles after they change.
 
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] pfc_pause_q;
-  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_port_open;
+  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_open_q;
+  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_fit_block_q;
+  logic         [ NUM_PORTS-1:0]              gate_gated_q;
+  logic         [ NUM_PORTS-1:0]              gate_fit_pass;
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] port_allowed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,14 +154,7 @@ module vhq_port
     end
   end
 
-  if (GATES_EN != 0) begin : g_gates
-    // gate unit open mask
-    assign gate_port_open = '1;
-  end else begin : g_no_gates
-    assign gate_port_open = '1;
-  end
-
-  assign port_allowed      = ~pfc_pause_q & gate_port_open;
+  assign port_allowed      = ~pfc_pause_q & gate_open_q & ~gate_fit_block_q;
   assign port_csel_allowed = port_allowed;
 
   // ---------------------------------------------------------------------------
@@ -478,6 +491,9 @@ module vhq_port
 
   logic                    decide_fire;
   logic [PORT_INDEX_W-1:0] arb_port;
+  logic [   NUM_PORTS-1:0] cand_decide_ready;
+
+  assign cand_decide_ready = cand_ready_q & gate_fit_pass;
 
   vhq_port_decide #(
       .NUM_PORTS      (NUM_PORTS),
@@ -489,7 +505,7 @@ module vhq_port
       .sched_enable          (sched_enable),
       .active_bank           (active_bank),
       .port_xoff             (port_xoff),
-      .cand_ready_q          (cand_ready_q),
+      .cand_ready_q          (cand_decide_ready),
       .cand_group_q          (cand_group_q),
       .cand_head_q           (cand_head_q),
       .cand_jump_q           (cand_jump_q),
@@ -525,10 +541,76 @@ module vhq_port
       .decide_pace_fire   (decide_fire),
       .decide_pace_port   (arb_port),
       .decide_pace_bytes  (cand_bytes_q[arb_port]),
+      .pace_port_gated    (gate_gated_q),
       .pace_port_open     (pace_port_open),
       .pace_port_earlier_q(pace_port_earlier_q),
       .pace_port_time_q   (pace_port_time_q)
   );
+
+  // ---------------------------------------------------------------------------
+  // Gates
+  // ---------------------------------------------------------------------------
+
+  if (GATES_EN != 0) begin : g_gates
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gate_open_q <= '1;
+      end else begin
+        gate_open_q <= gate_port_open;
+      end
+    end
+
+    vhq_port_gate #(
+        .NUM_PORTS   (NUM_PORTS),
+        .PORT_INDEX_W(PORT_INDEX_W),
+        .GTIME_W     (GATE_TIME_W)
+    ) u_gate (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .tod_ns               (tod_ns),
+        .active_bank          (active_bank),
+        .reconf_port_cfg      (reconf_port_cfg),
+        .gate_port_gated      (gate_port_gated),
+        .gate_port_open_time  (gate_port_open_time),
+        .gate_port_close_time (gate_port_close_time),
+        .port_gate_fit_valid  (port_gate_fit_valid),
+        .port_gate_fit_port   (port_gate_fit_port),
+        .port_gate_fit_class  (port_gate_fit_class),
+        .port_gate_fit_length (port_gate_fit_length),
+        .port_gate_fit_rate   (port_gate_fit_rate),
+        .port_gate_fit_latency(port_gate_fit_latency),
+        .port_gate_fit_now    (port_gate_fit_now),
+        .gate_port_fit_valid  (gate_port_fit_valid),
+        .gate_port_fit        (gate_port_fit),
+        .gate_port_fit_port   (gate_port_fit_port),
+        .gate_port_fit_class  (gate_port_fit_class),
+        .cand_ready_q         (cand_ready_q),
+        .cand_group_q         (cand_group_q),
+        .cand_head_q          (cand_head_q),
+        .decide_fire          (decide_fire),
+        .arb_port             (arb_port),
+        .gate_gated_q         (gate_gated_q),
+        .gate_fit_pass        (gate_fit_pass),
+        .gate_fit_block_q     (gate_fit_block_q)
+    );
+  end else begin : g_no_gates
+    logic unused_gates;
+
+    assign gate_open_q = '1;
+    assign gate_gated_q = '0;
+    assign gate_fit_pass = '1;
+    assign gate_fit_block_q = '0;
+    assign port_gate_fit_valid = 1'b0;
+    assign port_gate_fit_port = '0;
+    assign port_gate_fit_class = '0;
+    assign port_gate_fit_length = '0;
+    assign port_gate_fit_rate = RATE_100M;
+    assign port_gate_fit_latency = '0;
+    assign port_gate_fit_now = '0;
+    assign unused_gates = ^{gate_port_gated, gate_port_open, gate_port_open_time,
+                            gate_port_close_time, gate_port_fit_valid, gate_port_fit,
+                            gate_port_fit_port, gate_port_fit_class};
+  end
 
   // ---------------------------------------------------------------------------
   // Reselects

@@ -20,6 +20,7 @@ module vhq_port_pace
     input  logic                                        decide_pace_fire,
     input  logic      [PORT_INDEX_W-1:0]                decide_pace_port,
     input  logic      [     FRAME_W-1:0]                decide_pace_bytes,
+    input  logic      [   NUM_PORTS-1:0]                pace_port_gated,
     // state seen by the arbiter
     output logic      [   NUM_PORTS-1:0]                pace_port_open,
     output logic      [   NUM_PORTS-1:0][NUM_PORTS-1:0] pace_port_earlier_q,
@@ -299,10 +300,12 @@ module vhq_port_pace
 
   assign unused_tod = ^tod_ns[TOD_W-1:PACE_W];
 
+  // A gated port is decided only once its wire is free, so its frame starts at
+  // the wire time that the fit check was asked for.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       pace_port_open[p] = !pace_busy_q[p] && !start_q[0] &&
-          stamp_not_after(pace_port_time_q[p], limit_ps_q[p]);
+          stamp_not_after(pace_port_time_q[p], pace_port_gated[p] ? tod_ps_q : limit_ps_q[p]);
     end
   end
 

@@ -34,6 +34,21 @@ module tb_port;
   logic        [  TOD_W-1:0]         tod_ns;
   logic        [     NP-1:0]         port_xoff;
   logic        [     NP-1:0][   7:0] pfc_pause;
+  logic        [     NP-1:0][   7:0] gate_port_open;
+  logic        [     NP-1:0]         gate_port_gated;
+  logic        [     NP-1:0][7:0][31:0] gate_port_open_time;
+  logic        [     NP-1:0][7:0][31:0] gate_port_close_time;
+  logic                              port_gate_fit_valid;
+  logic        [ PORT_W-1:0]         port_gate_fit_port;
+  logic        [CLASS_W-1:0]         port_gate_fit_class;
+  logic        [  LEN_W-1:0]         port_gate_fit_length;
+  rate_e                             port_gate_fit_rate;
+  logic        [LATENCY_NS_W-1:0]    port_gate_fit_latency;
+  logic        [         31:0]       port_gate_fit_now;
+  logic                              gate_port_fit_valid;
+  logic                              gate_port_fit;
+  logic        [ PORT_W-1:0]         gate_port_fit_port;
+  logic        [CLASS_W-1:0]         gate_port_fit_class;
   logic                              port_csel_serve_valid;
   logic                              port_csel_serve_ready;
   decide_t                           port_csel_serve;
@@ -76,6 +91,21 @@ module tb_port;
       .tod_ns                  (tod_ns),
       .port_xoff               (port_xoff),
       .pfc_pause               (pfc_pause),
+      .gate_port_gated         (gate_port_gated),
+      .gate_port_open          (gate_port_open),
+      .gate_port_open_time     (gate_port_open_time),
+      .gate_port_close_time    (gate_port_close_time),
+      .port_gate_fit_valid     (port_gate_fit_valid),
+      .port_gate_fit_port      (port_gate_fit_port),
+      .port_gate_fit_class     (port_gate_fit_class),
+      .port_gate_fit_length    (port_gate_fit_length),
+      .port_gate_fit_rate      (port_gate_fit_rate),
+      .port_gate_fit_latency   (port_gate_fit_latency),
+      .port_gate_fit_now       (port_gate_fit_now),
+      .gate_port_fit_valid     (gate_port_fit_valid),
+      .gate_port_fit           (gate_port_fit),
+      .gate_port_fit_port      (gate_port_fit_port),
+      .gate_port_fit_class     (gate_port_fit_class),
       .port_csel_serve_valid   (port_csel_serve_valid),
       .port_csel_serve_ready   (port_csel_serve_ready),
       .port_csel_serve         (port_csel_serve),
@@ -200,6 +230,7 @@ module tb_port;
   logic            [             39:0]      vtime_seen           [  NP];
   logic            [             31:0]      vtime_hist           [HIST] [NP];
   logic            [           NP-1:0][7:0] pause_hist           [HIST];
+  logic            [           NP-1:0][7:0] gate_hist            [HIST];
   longint unsigned                          epoch_steps = 0;
   longint unsigned                          first_decide_at      [  NG];
   longint unsigned                          bank_changed_at = 0;
@@ -378,6 +409,7 @@ module tb_port;
     if (!active[h] || !announced[h] || in_flight[h] || reselect_out[h] || frames[h].size() == 0 || changed_at[h] + 24 >= cyc)
       return 1'b0;
     for (int k = 0; k < 12; k++) if (pause_hist[(cyc-k)%HIST][p][frames[h][0].cls]) return 1'b0;
+    for (int k = 0; k < 12; k++) if (!gate_hist[(cyc-k)%HIST][p][frames[h][0].cls]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -491,6 +523,7 @@ module tb_port;
       cyc <= cyc + 1;
       for (int p = 0; p < NP; p++) vtime_hist[cyc%HIST][p] = vtime_now[p][31:0];
       pause_hist[cyc%HIST] = pfc_pause;
+      gate_hist[cyc%HIST] = gate_port_open & ~dut.gate_fit_block_q;
 
       // virtual time never moves back
       for (int p = 0; p < NP; p++) begin
@@ -502,7 +535,10 @@ module tb_port;
         end
       end
 
-      if (dut.decide_fire) check_fire(dut.arb_port, dut.cand_group_q[dut.arb_port]);
+      if (dut.decide_fire) begin
+        check_gate(dut.arb_port, dut.cand_group_q[dut.arb_port]);
+        check_fire(dut.arb_port, dut.cand_group_q[dut.arb_port]);
+      end
 
       // Both streams carry each decision once, the class selector's first
       if (port_csel_serve_valid && port_csel_serve_ready) begin
@@ -644,6 +680,136 @@ module tb_port;
     tod_ns <= (tod_ps + CLOCK_PS) / 1000;
   end
 
+  // ---------------------------------------------------------------------------
+  // Gate model
+  // ---------------------------------------------------------------------------
+  // One gated port runs a list in which class gate_class is open for
+  // gate_window_ns at gate_offset_ns of every gate_cycle_ns, and every other
+  // class is open with a close at the end of the next cycle. The outputs follow
+  // tod_ns of the same cycle, and each fit request is answered 6 cycles later
+  // by the rule of the gate unit.
+
+  localparam int unsigned FIT_CYCLES = 6;
+
+  typedef struct {
+    logic            fit;
+    logic [PORT_W-1:0]  port;
+    logic [CLASS_W-1:0] cls;
+    longint unsigned due;
+  } fit_answer_t;
+
+  int unsigned     gate_port = 10;
+  int unsigned     gate_class = 5;
+  longint unsigned gate_cycle_ns = 20000;
+  longint unsigned gate_offset_ns = 3000;
+  longint unsigned gate_window_ns = 5000;
+  bit              gate_on = 1'b0;
+  fit_answer_t     fit_answers[$];
+  longint unsigned fit_requests = 0;
+  longint unsigned fit_refused = 0;
+  longint unsigned gated_sent = 0;
+  longint unsigned gated_checked = 0;
+  longint unsigned window_seen_ns = 0;
+  bit              opening_backlog = 1'b0;
+  longint unsigned opening_worst_ns = 0;
+
+  task automatic gate_window(longint unsigned wire_ns, int unsigned c, output logic is_open,
+                             output longint unsigned open_ns, output longint unsigned close_ns);
+    longint unsigned cycle_start;
+    cycle_start = wire_ns - (wire_ns % gate_cycle_ns);
+    if (c != gate_class) begin
+      is_open  = 1'b1;
+      open_ns  = cycle_start;
+      close_ns = cycle_start + 2 * gate_cycle_ns;
+    end else if (wire_ns < cycle_start + gate_offset_ns) begin
+      is_open  = 1'b0;
+      open_ns  = cycle_start + gate_offset_ns;
+      close_ns = open_ns + gate_window_ns;
+    end else if (wire_ns < cycle_start + gate_offset_ns + gate_window_ns) begin
+      is_open  = 1'b1;
+      open_ns  = cycle_start + gate_offset_ns;
+      close_ns = open_ns + gate_window_ns;
+    end else begin
+      is_open  = 1'b0;
+      open_ns  = cycle_start + gate_cycle_ns + gate_offset_ns;
+      close_ns = open_ns + gate_window_ns;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 8; c++) begin
+      logic            is_open;
+      longint unsigned open_ns;
+      longint unsigned close_ns;
+      gate_window(64'(tod_ns), c, is_open, open_ns, close_ns);
+      gate_port_open[gate_port][c]       <= !gate_on || is_open;
+      gate_port_open_time[gate_port][c]  <= gate_on ? open_ns[31:0] : '0;
+      gate_port_close_time[gate_port][c] <= gate_on ? close_ns[31:0] : '0;
+    end
+    gate_port_gated[gate_port] <= gate_on;
+
+    if (port_gate_fit_valid) begin
+      fit_answer_t     answer;
+      longint unsigned start_ns;
+      logic [31:0]     open_ns;
+      logic [31:0]     close_ns;
+      fit_requests++;
+      if (port_gate_fit_port != PORT_W'(gate_port)) fail("fit request for a port without a list");
+      open_ns  = gate_port_open_time[port_gate_fit_port][port_gate_fit_class];
+      close_ns = gate_port_close_time[port_gate_fit_port][port_gate_fit_class];
+      start_ns = 64'(port_gate_fit_now) + 64'(port_gate_fit_latency);
+      if (stamp_before(start_ns[31:0], open_ns)) start_ns = 64'(open_ns);
+      answer.fit = !stamp_before(close_ns, start_ns[31:0]) &&
+                   (64'(close_ns - start_ns[31:0]) * 1000 >=
+                    64'(port_gate_fit_length + WIRE_OVERHEAD_BYTES) *
+                    rate_byte_ps(port_gate_fit_rate));
+      if (!answer.fit) fit_refused++;
+      answer.port  = port_gate_fit_port;
+      answer.cls   = port_gate_fit_class;
+      answer.due   = cyc + FIT_CYCLES;
+      fit_answers.push_back(answer);
+    end
+    gate_port_fit_valid <= 1'b0;
+    if (fit_answers.size() != 0 && fit_answers[0].due <= cyc + 1) begin
+      gate_port_fit_valid <= 1'b1;
+      gate_port_fit       <= fit_answers[0].fit;
+      gate_port_fit_port  <= fit_answers[0].port;
+      gate_port_fit_class <= fit_answers[0].cls;
+      void'(fit_answers.pop_front());
+    end
+  end
+
+  // A frame of the gated class must start inside its window and end by its
+  // close, both at the wire.
+  task automatic check_gate(int unsigned p, int unsigned g);
+    logic            is_open;
+    longint unsigned open_ns;
+    longint unsigned close_ns;
+    longint unsigned start_ns;
+    longint unsigned wire_ps;
+    if (!gate_on || p != gate_port) return;
+    gated_checked++;
+    if (frames[g][0].cls != gate_class) return;
+    start_ns = 64'(tod_ns);
+    wire_ps = 64'(frames[g][0].length + WIRE_OVERHEAD_BYTES) * rate_byte_ps(rate[active_bank][p]);
+    gate_window(start_ns, gate_class, is_open, open_ns, close_ns);
+    gated_sent++;
+
+    // first frame of a window that was backlogged at its opening
+    if (is_open && open_ns != window_seen_ns) begin
+      window_seen_ns = open_ns;
+      if (opening_backlog && start_ns - open_ns > opening_worst_ns)
+        opening_worst_ns = start_ns - open_ns;
+    end
+
+    if (!is_open)
+      fail($sformatf("class %0d started at %0d ns outside its window (opens %0d ns)", gate_class,
+                     start_ns, open_ns));
+    else if (start_ns * 1000 + wire_ps > close_ns * 1000)
+      fail($sformatf("class %0d frame of %0d bytes started at %0d ns crosses its close at %0d ns",
+                     gate_class, frames[g][0].length, start_ns, close_ns));
+  endtask
+
   function automatic logic vtime_before(logic [39:0] a, logic [39:0] b);
     logic [39:0] difference;
     difference = a - b;
@@ -709,6 +875,14 @@ module tb_port;
     active_bank = 1'b0;
     port_xoff = '0;
     pfc_pause = '0;
+    gate_port_open = '1;
+    gate_port_gated = '0;
+    gate_port_open_time = '0;
+    gate_port_close_time = '0;
+    gate_port_fit_valid = 1'b0;
+    gate_port_fit = 1'b0;
+    gate_port_fit_port = '0;
+    gate_port_fit_class = '0;
     port_qtab_decide_ready = 1'b0;
     port_csel_serve_ready = 1'b0;
     port_csel_reselect_ready = 1'b0;

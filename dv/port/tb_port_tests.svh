@@ -873,6 +873,89 @@ task automatic test_buffer();
   if (!all_idle()) fail("groups still in flight after the drain");
 endtask
 
+// -----------------------------------------------------------------------------
+// Gates
+// -----------------------------------------------------------------------------
+
+// A gated class shares its port with an open class. Frames of 64 to 1,518
+// bytes at 10 Gb/s meet a 5 us window, so the ones near its close are
+// refused. Then one 1,522-byte frame meets a 15 us window at 1 Gb/s and is
+// refused at 100 Mb/s.
+task automatic test_gate();
+  int unsigned gated_group = 160;
+  int unsigned open_group = 161;
+  longint unsigned open_before;
+  longint unsigned sent_before;
+  longint unsigned first_open;
+  rate[0][gate_port] = RATE_10G;
+  rate[1][gate_port] = RATE_10G;
+  lead_ns[0][gate_port] = 2000;
+  lead_ns[1][gate_port] = 2000;
+  setup_group(gated_group, 1024, 1'b1, 64, 1518, 1'b0);
+  setup_group(open_group, 1024, 1'b1, 64, 1518, 1'b0);
+  class_choice[gated_group].delete();
+  class_choice[gated_group].push_back(gate_class);
+  class_choice[open_group].delete();
+  class_choice[open_group].push_back(2);
+  gate_on = 1'b1;
+  wait_cycles(10);
+  fill_group(gated_group, 3);
+  fill_group(open_group, 3);
+  wait_cycles(6 * 20000000 / CLOCK_PS);
+  $display("MEASURE gate random fit_requests %0d refused %0d gated_frames %0d port_frames %0d",
+           fit_requests, fit_refused, gated_sent, gated_checked);
+
+  // opening to the first gated decision, with a backlog waiting and the wire
+  // free
+  refill[open_group] = 1'b0;
+  frame_min[gated_group] = 64;
+  frame_max[gated_group] = 64;
+  opening_backlog = 1'b1;
+  window_seen_ns = 0;
+  wait_cycles(4 * 20000000 / CLOCK_PS);
+  opening_backlog = 1'b0;
+  $display("MEASURE gate opening_to_first_decision_worst_ns %0d cycles %0.1f", opening_worst_ns,
+           real'(opening_worst_ns) * 1000.0 / real'(CLOCK_PS));
+  if (gated_sent < 20) fail("the gated class sent fewer than 20 frames in six windows");
+  if (fit_refused == 0) fail("no frame was refused at a close");
+  if (gated_checked - gated_sent < 50) fail("the open class was held by the gated one");
+
+  // the worked example, 15 us window every 40 us
+  refill[gated_group] = 1'b0;
+  refill[open_group] = 1'b0;
+  while (frames[gated_group].size() != 0 || frames[open_group].size() != 0 ||
+         in_flight[gated_group] || in_flight[open_group] || records_left() != 0)
+    @(posedge clk);
+  gate_cycle_ns = 40000;
+  gate_window_ns = 15000;
+  rate[0][gate_port] = RATE_1G;
+  rate[1][gate_port] = RATE_1G;
+  frame_min[gated_group] = 1522;
+  frame_max[gated_group] = 1522;
+  wait_cycles(10);
+  sent_before = gated_sent;
+  fill_group(gated_group, 1);
+  wait_cycles(2 * 40000000 / CLOCK_PS);
+  if (gated_sent != sent_before + 1) fail("the 1,522-byte frame was not sent at 1 Gb/s");
+  rate[0][gate_port] = RATE_100M;
+  rate[1][gate_port] = RATE_100M;
+  wait_cycles(10);
+  sent_before = gated_sent;
+  open_before = fit_refused;
+  fill_group(gated_group, 1);
+  wait_cycles(3 * 40000000 / CLOCK_PS);
+  $display("MEASURE gate example_100m frames_sent %0d refusals %0d", gated_sent - sent_before,
+           fit_refused - open_before);
+  if (gated_sent != sent_before) fail("the 1,522-byte frame was sent at 100 Mb/s");
+  if (fit_refused - open_before < 2)
+    fail("the frame at 100 Mb/s was refused in fewer than two windows");
+  rate[0][gate_port] = RATE_1G;
+  rate[1][gate_port] = RATE_1G;
+  first_open = cyc;
+  while (gated_sent == sent_before && cyc < first_open + 2 * 40000000 / CLOCK_PS) @(posedge clk);
+  if (gated_sent == sent_before) fail("the frame was not sent after the return to 1 Gb/s");
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -886,6 +969,7 @@ task automatic run_test(string name);
     "pacing":       test_pacing();
     "lead":         test_lead();
     "xoff_pfc":     test_xoff_pfc();
+    "gate":         test_gate();
     "latency":      test_latency();
     "backpressure": test_backpressure();
     "random":       test_random();

@@ -39,7 +39,13 @@ module vhq_port_chk
     input logic         [                    TOD_W-1:0]                tod_ns,
     input logic                                                        active_bank,
     input port_cfg_t    [                          1:0][NUM_PORTS-1:0] reconf_port_cfg,
-    input logic         [                NUM_PORTS-1:0][         31:0] pace_port_time_q
+    input logic         [                NUM_PORTS-1:0][         31:0] pace_port_time_q,
+    input head_t        [                NUM_PORTS-1:0]                cand_head_q,
+    input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_fit_block_q,
+    input logic                                                        port_gate_fit_valid,
+    input logic         [                   PORT_W-1:0]                port_gate_fit_port,
+    input logic                                                        gate_port_fit_valid,
+    input logic         [                   PORT_W-1:0]                gate_port_fit_port
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -204,6 +210,39 @@ module vhq_port_chk
   decide_group_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_fire |-> !group_in_flight_q[cand_group_q[arb_port]]);
+
+  // ---------------------------------------------------------------------------
+  // Gates
+  // ---------------------------------------------------------------------------
+
+  decide_not_fit_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_fire |-> !gate_fit_block_q[arb_port][cand_head_q[arb_port].cls]);
+
+  // One fit check per port at a time, and no answer without its request
+  logic [NUM_PORTS-1:0] fit_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_open_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_gate_fit_valid && (32'(port_gate_fit_port) == 32'(p))) begin
+          fit_open_q[p] <= 1'b1;
+        end else if (gate_port_fit_valid && (32'(gate_port_fit_port) == 32'(p))) begin
+          fit_open_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  fit_request_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_gate_fit_valid |-> !fit_open_q[port_gate_fit_port]);
+
+  fit_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gate_port_fit_valid |-> fit_open_q[gate_port_fit_port]);
 
   // ---------------------------------------------------------------------------
   // Virtual time
