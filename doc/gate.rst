@@ -239,39 +239,54 @@ Window           Rate      Answer                  Margin
 1.7 Integration
 ===============
 
-The port stage does not yet take the outputs of the unit. The top level
-instantiates the unit with its registers and tables working, and leaves the
-nets ``gate_port_gated``, ``gate_port_open``, ``gate_port_lead``,
-``gate_port_open_time``, ``gate_port_close_time`` and the fit answer
-unconnected, with the fit request tied off. Until the port stage takes them
-every class counts as open. The port stage must do the following.
+The port stage takes the open mask, the windows and the fit check of the
+unit, and acts on them as described in Group and port stage, Section 1.7.
+The port stage is built as follows.
 
-1. A class is allowed on a port while its gate is open and its PFC pause is
-   low (``gate_port_open`` and not ``pfc_pause``), in place of the open mask
-   that reads all ones today.
-2. Every decision of a gated class is checked for fit at decision time, from
-   the head length and the port's active rate and transmit latency, so a
-   rate change takes effect at the next decision (design review DR-07). The
-   request carries ``tod_ns`` of the decision.
-3. A head that fails the fit check is blocked until its class window
-   changes, that is until ``gate_port_open_time`` or
-   ``gate_port_close_time`` of its class changes. Its group leaves the
+1. A class is allowed on a port while its gate is open, its PFC pause is low
+   and it is not blocked by a refused fit (``gate_port_open``, ``pfc_pause``).
+   The open mask is registered in the port stage like the pause. A port
+   without a list has every gate open, as in the build without gates.
+2. Every candidate of a port that runs a list is sent to the fit check before
+   it can be decided, with the head length and the port's active rate and
+   transmit latency, so a rate change takes effect at the next check (design
+   review DR-07). The request carries ``tod_ns`` plus 64 ns, and the answer
+   holds while ``tod_ns`` has moved less than 32 ns since the request. Such a
+   port is decided only when its wire is free, without its lead window, so
+   the frame never starts later than the time that was checked.
+3. A refused head blocks its class on its port until ``gate_port_open_time``
+   or ``gate_port_close_time`` of the class changes. Its group leaves the
    choice, a reselect excludes the class, and the port's paced wire time is
-   not held by the blocked head (second review R2-1).
-4. During the lead (``gate_port_lead``) the port stage runs the reselects
-   and deferrals that the coming mask needs and arms the port with the
-   command that will be best at the opening, without side effects. The fit
-   check can be asked before the opening, and then answers for the frame
-   starting at the opening.
-5. At the opening (the wire time reaching ``gate_port_open_time``) armed
-   commands issue ahead of lane decisions, one per cycle. An armed command
-   that no longer fits is withdrawn by unlocking its group, since nothing
-   has been changed.
+   not held by the blocked head (second review R2-1). No ``GATE_FIT`` record
+   is logged, because a refusal at the close is part of normal operation.
 
-The answer of the fit check comes 6 cycles after the request, so the port
-stage must either request it for a head in advance, when the head becomes
-the group's candidate, or hold the decision for those cycles. A window
-filed or closed by the walker in those cycles is not seen by the answer.
+Armed decisions at the opening (``gate_port_lead``) are not built, so a
+gated class starts after the fit check of its first frame, which is asked
+once the open mask has reached the port stage. ``gate_port_lead`` is not
+used.
+
+The use case 3 results through the top level are listed below. The target
+for the start after an opening is 8 cycles (18.8 ns), which is not met
+without armed decisions.
+
+====================================  ===================================  ================================
+Case                                  Result                               Make target
+====================================  ===================================  ================================
+1,522-byte frame, 15 µs window,       sent, 53 ns (22.5 cycles) after      ``make run-top_uc3_gate_fit.1``
+1 Gb/s                                the opening
+The same frame at 100 Mb/s            refused in every window, 0 sent      ``make run-top_uc3_gate_fit.1``
+Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
+Six 10 Gb/s ports opening together,   55 to 124 ns on ports 1 to 5, no     ``make run-top_uc3_six_ports.1``
+latest first gated start              gated frame on port 0
+====================================  ===================================  ================================
+
+Port 0 of the six-port case sends no gated frame. Its group holds a head of
+class 2 while only class 7 is open, and the reselect for that head's
+subscriber returns no head, although the group's other subscriber holds
+class 7 backlog. The reselect is repeated until class 2 opens, and the class
+selector then activates the group again while the port stage still holds the
+kept head, which is logged as an out-of-order group event (cause 10). The
+same happens with the open mask alone, without the fit check.
 
 1.8 Errors and interrupts
 =========================

@@ -237,8 +237,14 @@ SERVED, head valid      start = old finish, finish = start + length x recip,
 SERVED, head invalid    group idle, last finish kept with its epoch
 ACTIVATE                start = max(last finish, V), finish from the head
 RESELECT, head valid    head replaced, finish re-stamped from the same start
-RESELECT, head invalid  head kept, reselect no longer pending
+RESELECT, head invalid  group idle, last finish = start kept with its epoch,
+                        reselect no longer pending
 ======================  ==========================================================
+
+A reselect answered without a head means that the deferral emptied the group
+structure while a subscriber of the group was being restored. The group goes
+idle so that the restore's activation is taken and starts it again at
+``max(last finish, V)``.
 
 1.7 Blocking
 ============

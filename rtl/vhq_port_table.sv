@@ -111,6 +111,13 @@ module vhq_port_table
               if (update_head_s4.valid) begin
                 group_q[g].head   <= update_head_s4;
                 group_q[g].finish <= update_finish_s4;
+              end else begin
+                // An answer without a head means the deferral emptied the
+                // group structure. The group goes idle with its start as last
+                // finish, so the activation of a restored subscriber is taken.
+                group_q[g].head.valid  <= 1'b0;
+                group_q[g].backlogged  <= 1'b0;
+                group_q[g].last_finish <= update_idle_finish_s4;
               end
             end
           endcase

@@ -24,6 +24,7 @@ rtl/vhq_dwrr_target.sv
 rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
+rtl/vhq_dwrr_refile.sv
 rtl/vhq_dwrr.sv
 rtl/vhq_heap_pkg.sv
 rtl/vhq_heap_tree.sv
@@ -38,6 +39,7 @@ rtl/vhq_head_merge.sv
 rtl/vhq_port_pkg.sv
 rtl/vhq_port_select.sv
 rtl/vhq_port_pace.sv
+rtl/vhq_port_gate.sv
 rtl/vhq_port_backlog.sv
 rtl/vhq_port_update.sv
 rtl/vhq_port_reselect.sv

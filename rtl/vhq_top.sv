@@ -303,10 +303,6 @@ module vhq_top
   // Class selector
   // ---------------------------------------------------------------------------
 
-  // The port stage sends no loop records yet, so every served record comes
-  // from the queue table with its view.
-  logic unused_csel_serve_ready;
-
   vhq_csel #(
     .NUM_SUBS (NUM_SUBS),
     .NUM_PORTS(NUM_PORTS)
@@ -320,9 +316,9 @@ module vhq_top
     .qtab_csel_event_ready   (qtab_csel_event_ready),
     .qtab_csel_event         (qtab_csel_event),
     .qtab_csel_ahead         (qtab_csel_ahead),
-    .port_csel_serve_valid   (1'b0),
-    .port_csel_serve_ready   (unused_csel_serve_ready),
-    .port_csel_serve         ('0),
+    .port_csel_serve_valid   (port_csel_serve_valid),
+    .port_csel_serve_ready   (port_csel_serve_ready),
+    .port_csel_serve         (port_csel_serve),
     .port_csel_reselect_valid(port_csel_reselect_valid),
     .port_csel_reselect_ready(port_csel_reselect_ready),
     .port_csel_reselect      (port_csel_reselect),
@@ -351,25 +347,34 @@ module vhq_top
   // DWRR engine
   // ---------------------------------------------------------------------------
 
+  logic             reconf_dwrr_subcfg_valid;
+  logic [SUB_W-1:0] reconf_dwrr_subcfg_sub;
+  sub_cfg_t         reconf_dwrr_subcfg;
+  logic             dwrr_reconf_refile_busy;
+
   vhq_dwrr #(
     .NUM_SUBS  (NUM_SUBS),
     .NUM_GROUPS(NUM_GROUPS)
   ) u_dwrr (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .dwrr_init_done      (dwrr_init_done),
-    .csel_dwrr_head_valid(route_dwrr_head_valid),
-    .csel_dwrr_head_ready(route_dwrr_head_ready),
-    .csel_dwrr_head      (route_dwrr_head),
-    .dwrr_port_head_valid(dwrr_port_head_valid),
-    .dwrr_port_head_ready(dwrr_port_head_ready),
-    .dwrr_port_head      (dwrr_port_head),
-    .csr_dwrr_ind_valid  (csr_dwrr_ind_valid),
-    .csr_dwrr_ind        (csr_ind),
-    .dwrr_csr_ind_valid  (dwrr_csr_ind_valid),
-    .dwrr_csr_ind        (dwrr_csr_ind),
-    .dwrr_errlog_valid   (err_valid[int'(SRC_DWRR)]),
-    .dwrr_errlog_rec     (err_rec[int'(SRC_DWRR)])
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .dwrr_init_done          (dwrr_init_done),
+    .csel_dwrr_head_valid    (route_dwrr_head_valid),
+    .csel_dwrr_head_ready    (route_dwrr_head_ready),
+    .csel_dwrr_head          (route_dwrr_head),
+    .dwrr_port_head_valid    (dwrr_port_head_valid),
+    .dwrr_port_head_ready    (dwrr_port_head_ready),
+    .dwrr_port_head          (dwrr_port_head),
+    .csr_dwrr_ind_valid      (csr_dwrr_ind_valid),
+    .csr_dwrr_ind            (csr_ind),
+    .dwrr_csr_ind_valid      (dwrr_csr_ind_valid),
+    .dwrr_csr_ind            (dwrr_csr_ind),
+    .reconf_dwrr_subcfg_valid(reconf_dwrr_subcfg_valid),
+    .reconf_dwrr_subcfg_sub  (reconf_dwrr_subcfg_sub),
+    .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
+    .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
+    .dwrr_errlog_valid       (err_valid[int'(SRC_DWRR)]),
+    .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)])
   );
 
   // ---------------------------------------------------------------------------
@@ -624,6 +629,24 @@ module vhq_top
   // Group and port stage
   // ---------------------------------------------------------------------------
 
+  // The gate nets are declared with the gate unit below, so they reach the
+  // port stage through these links.
+  logic [NUM_PORTS-1:0]                                          gate_port_gated_link;
+  logic [NUM_PORTS-1:0][CLASSES-1:0]                             gate_port_open_link;
+  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time_link;
+  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_close_time_link;
+  logic                                                          port_gate_fit_valid_link;
+  logic [PORT_W-1:0]                                             port_gate_fit_port_link;
+  logic [CLASS_W-1:0]                                            port_gate_fit_class_link;
+  logic [LEN_W-1:0]                                              port_gate_fit_length_link;
+  rate_e                                                         port_gate_fit_rate_link;
+  logic [LATENCY_NS_W-1:0]                                       port_gate_fit_latency_link;
+  logic [vhq_gate_pkg::GTIME_W-1:0]                              port_gate_fit_now_link;
+  logic                                                          gate_port_fit_valid_link;
+  logic                                                          gate_port_fit_link;
+  logic [PORT_W-1:0]                                             gate_port_fit_port_link;
+  logic [CLASS_W-1:0]                                            gate_port_fit_class_link;
+
   vhq_port #(
     .NUM_PORTS      (NUM_PORTS),
     .GROUPS_PER_PORT(GROUPS_PER_PORT),
@@ -636,6 +659,21 @@ module vhq_top
     .tod_ns                  (tod_ns),
     .port_xoff               (port_xoff[NUM_PORTS-1:0]),
     .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
+    .gate_port_gated         (gate_port_gated_link),
+    .gate_port_open          (gate_port_open_link),
+    .gate_port_open_time     (gate_port_open_time_link),
+    .gate_port_close_time    (gate_port_close_time_link),
+    .port_gate_fit_valid     (port_gate_fit_valid_link),
+    .port_gate_fit_port      (port_gate_fit_port_link),
+    .port_gate_fit_class     (port_gate_fit_class_link),
+    .port_gate_fit_length    (port_gate_fit_length_link),
+    .port_gate_fit_rate      (port_gate_fit_rate_link),
+    .port_gate_fit_latency   (port_gate_fit_latency_link),
+    .port_gate_fit_now       (port_gate_fit_now_link),
+    .gate_port_fit_valid     (gate_port_fit_valid_link),
+    .gate_port_fit           (gate_port_fit_link),
+    .gate_port_fit_port      (gate_port_fit_port_link),
+    .gate_port_fit_class     (gate_port_fit_class_link),
     .port_csel_serve_valid   (port_csel_serve_valid),
     .port_csel_serve_ready   (port_csel_serve_ready),
     .port_csel_serve         (port_csel_serve),
@@ -666,13 +704,6 @@ module vhq_top
     .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
     .port_errlog_rec         (err_rec[int'(SRC_PORT)])
   );
-
-  // The class selector still takes its served records from the queue table,
-  // so the decisions of the head-choice loop are dropped until it takes them.
-  logic unused_serve;
-
-  assign port_csel_serve_ready = 1'b1;
-  assign unused_serve          = ^{port_csel_serve_valid, port_csel_serve};
 
   // ---------------------------------------------------------------------------
   // Configuration banks
@@ -706,6 +737,10 @@ module vhq_top
     .reconf_class_profile     (reconf_class_profile),
     .reconf_port_cfg          (reconf_port_cfg),
     .port_reconf_bank_busy    (port_reconf_bank_busy),
+    .reconf_dwrr_subcfg_valid (reconf_dwrr_subcfg_valid),
+    .reconf_dwrr_subcfg_sub   (reconf_dwrr_subcfg_sub),
+    .reconf_dwrr_subcfg       (reconf_dwrr_subcfg),
+    .dwrr_reconf_refile_busy  (dwrr_reconf_refile_busy),
     .csr_reconf_commit        (csr_reconf_commit),
     .reconf_csr_commit_busy   (reconf_bind_commit_busy),
     .reconf_csr_commit_done   (reconf_bind_commit_done),
@@ -939,9 +974,8 @@ module vhq_top
   end
 
   // Gates
-  // The port stage does not take the gate nets yet. Its owner connects the
-  // open mask, the windows, the lead announcement and the fit check, and
-  // drives the fit request in place of the ties below.
+  // The port stage takes the open mask, the windows and the fit check. The
+  // lead announcement waits for armed decisions, which are not built.
   logic [NUM_PORTS-1:0]                                  gate_port_gated;
   logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_open;
   logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_lead;
@@ -960,13 +994,21 @@ module vhq_top
   logic [CLASS_W-1:0]                                    gate_port_fit_class;
   logic                                                  unused_gate;
 
-  assign port_gate_fit_valid   = 1'b0;
-  assign port_gate_fit_port    = '0;
-  assign port_gate_fit_class   = '0;
-  assign port_gate_fit_length  = '0;
-  assign port_gate_fit_rate    = RATE_100M;
-  assign port_gate_fit_latency = '0;
-  assign port_gate_fit_now     = tod_ns[vhq_gate_pkg::GTIME_W-1:0];
+  assign port_gate_fit_valid        = port_gate_fit_valid_link;
+  assign port_gate_fit_port         = port_gate_fit_port_link;
+  assign port_gate_fit_class        = port_gate_fit_class_link;
+  assign port_gate_fit_length       = port_gate_fit_length_link;
+  assign port_gate_fit_rate         = port_gate_fit_rate_link;
+  assign port_gate_fit_latency      = port_gate_fit_latency_link;
+  assign port_gate_fit_now          = port_gate_fit_now_link;
+  assign gate_port_gated_link       = gate_port_gated;
+  assign gate_port_open_link        = gate_port_open;
+  assign gate_port_open_time_link   = gate_port_open_time;
+  assign gate_port_close_time_link  = gate_port_close_time;
+  assign gate_port_fit_valid_link   = gate_port_fit_valid;
+  assign gate_port_fit_link         = gate_port_fit;
+  assign gate_port_fit_port_link    = gate_port_fit_port;
+  assign gate_port_fit_class_link   = gate_port_fit_class;
 
   if (GATES_EN) begin : g_gates
     localparam int unsigned GATE_PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -1029,12 +1071,8 @@ module vhq_top
     assign err_rec[ERR_GATE]    = '0;
   end
 
-  assign unused_gate = ^{gate_port_gated, gate_port_open, gate_port_lead,
-                         gate_port_open_time, gate_port_close_time, gate_port_fit_valid,
-                         gate_port_fit, gate_port_fit_port, gate_port_fit_class,
-                         port_gate_fit_valid, port_gate_fit_port, port_gate_fit_class,
-                         port_gate_fit_length, port_gate_fit_rate, port_gate_fit_latency,
-                         port_gate_fit_now};
+
+  assign unused_gate = ^gate_port_lead;
 
   // ---------------------------------------------------------------------------
   // Shaper

@@ -535,8 +535,8 @@ task automatic test_gate_swap_traffic();
   first.interval   = '{2000, 1500, 1000};
   first.cycle_time = 4500;
   second.gates     = '{8'h01, 8'hFE};
-  second.interval  = '{700, 900};
-  second.cycle_time = 1600;
+  second.interval  = '{1400, 1800};
+  second.cycle_time = 3200;
 
   for (int port = 0; port < 4; port++) begin
     base[port] = longint'(tod_ns) + 40_000 + port * 100;
