@@ -299,8 +299,11 @@ Strict        no frame of a lower class is committed while a higher class of
 4.8 Tiers, gates and heap groups
 --------------------------------
 
-The shaper is not built yet. The rules below bind it when it is, and the
-gate unit and the heap engines now, and the test plan holds their cases.
+The shaper is built and charged by every decision, but the decision path
+does not act on its tiers and returns yet. The rules below bind it when it
+does, and the gate unit and the heap engines now, and the test plan holds
+their cases. Armed decisions at a gate's opening are not built, so a gated
+class starts later than 8 cycles after its opening.
 
 * Committed traffic goes before excess traffic at every level. Each tier has
   its own start test, and an excess child is served only when no servable

@@ -399,7 +399,7 @@ its decisions are spaced by the group's turnaround alone (from one command of
 the group to its next), which must not exceed the same 11.42 cycles.
 
 The successor tests place an event at every cycle offset from 0 to 63 after a
-command of group 0. The group decides every 22 to 60 cycles, so the window
+command of group 0. The group decides every 14 to 60 cycles, so the window
 spans its next decision and every offset before that choice. Each test counts
 the distance from every event to the next command of the group and fails
 unless every distance from 0 to the decision latency plus two was hit, so one
@@ -418,9 +418,118 @@ The WF2Q+ tests (``top_uc1_mixed``, ``top_r2_5_*`` and ``top_heap_*``)
 configure groups through ``GROUP_CFG.MODE`` and ``GROUP_CFG.HEAP``. Their
 subscribers are replayed and compared with the fluid reference at the
 subscriber level, whose bound is one maximum frame plus one byte per frame
-served. The interface specification does not name the status bit of a move to
-WF2Q+ refused for want of an engine, so ``top_heap_ninth_group`` fails that
-check until it does.
+served. ``top_heap_ninth_group`` checks ``MODE_STATUS.NO_ENGINE`` and the
+single ``NO_ENGINE`` record of a move to WF2Q+ refused for want of an engine.
+
+4.1 Planned cases for units not built
+=====================================
+
+The cases below belong to units that are not built or not acted on by the
+decision path yet. Each becomes a
+directed test at the top level when its unit joins, and the rule it checks is
+stated in Section 4.8 of the interface specification.
+
+============================  ===============================================  ===============================
+Planned test                  Stimulus                                         Check
+============================  ===============================================  ===============================
+``top_r2_1_gate_fit``         port 0 at 100 Mb/s, its best group heads a       other ports keep their decision
+                              1,522-byte class 3 frame, class 3 opens for      rate, and other groups of port
+                              15 us; other ports and groups backlogged         0 with fitting frames are served
+``top_r2_3_shaped_return``    subscribers A and B on a 25 Gb/s port, equal     A receives its 1 Gb/s after
+                              weights, A shaped to 1 Gb/s, run past 2^31 of    V has moved past 2^31
+                              virtual time
+``top_r2_4_committed_first``  A with an 8 Gb/s committed rate and B with       A receives 8 Gb/s within 1 %
+                              excess only, equal weights, 10 Gb/s port
+============================  ===============================================  ===============================
+
+The case of a blocked group or class that holds its port's virtual time is
+covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
+one small-frame subscriber among many large-frame subscribers with small
+quanta is covered at unit level by ``dwrr_r2_6_small_among_large`` and at the
+top by ``top_r2_6_small_among_large``, and the mass-eligibility case by
+``top_r2_5_mass_eligible``.
+
+4.2 Builds
+==========
+
+``make test`` runs every test on the default build and the tests below again
+on the builds without gates (``GATES_EN`` = 0) and without statistics
+(``STATS_EN`` = 0), each under the name ``<test>_<build>`` with the build's
+parameters passed to the testbench. The other tests do not depend on either
+unit and run on the default build only, to keep the time of a run small.
+
+============================  =========  =========  ==========
+Test                          default    nogates    nostats
+============================  =========  =========  ==========
+``top_smoke``                 yes        yes        yes
+``top_regs_first_cycle``      yes        yes        yes
+``top_stats_counters``        yes        yes        no
+``top_stats_window``          yes        no         no
+``top_stats_model``           yes        no         no
+``top_stats_absent``          no         no         yes
+============================  =========  =========  ==========
+
+The statistics tests do not apply to the build without statistics, because
+they read the unit's table and registers. ``top_stats_absent`` applies only
+to that build, because it checks that the unit's words are unmapped and its
+table times out. The gate tests in ``tests_gate.mk`` do not apply to the
+build without gates, because they need the gate unit's table and windows.
+
+4.3 Tests of the later units
+============================
+
+The tests below exercise the group modes, the statistics, the gates, the
+shaper and the integrity unit through the top. Their unit testbenches
+(``dv/reconf``, ``dv/stats``, ``dv/gate``, ``dv/shaper``, ``dv/integ`` and
+``dv/ram``) each have a model of their own and are described in the unit
+datasheets.
+
+================================  ================================================================
+Test                              Stimulus and check
+================================  ================================================================
+``top_uc5_mode_switch``           300 backlogged subscribers switched DWRR to WF2Q+ and back under
+                                  traffic; conservation, each mode seen in the group's shares, no
+                                  other group's longest gap above twice its value without the switch
+``top_uc5_weights_rates``         three commits of group weights, quanta, heap weights and a port
+                                  rate while every group is backlogged; shares follow the model's
+                                  active configuration, unchanged groups not stalled
+``top_move_both_ways``            the same move timed, with a four-subscriber DWRR group beside it
+``top_mode_no_engine``,           refused moves, automatic thresholds, the move to DWRR before a
+``top_mode_auto``,                heap passes 341 children, and the group mode registers
+``top_mode_guard``,
+``top_mode_regs``
+``top_auto_mode_hysteresis``      an automatic group's active count wanders around each threshold;
+                                  one move per crossing, none inside the band
+``top_heap_grow_past_341``        a WF2Q+ group grows from 300 to 400 children and back to 40; no
+                                  engine above 341 outside a migration
+``top_stats_counters``,           statistics counters against the observed commands and the
+``top_stats_window``,             model's per-queue totals, snapshots under traffic, the window
+``top_stats_model``,              registers, and the unit's absence in the build without it
+``top_stats_absent``
+``top_shaper_state``              a subscriber's bucket state read after a known number of frames
+``top_uc4_shaping``               subscribers shaped at committed and peak rates of 1 to 10 Gb/s,
+                                  rates measured over 200 us windows by ``dv/analysis/shaping.py``
+``top_gate_swap_traffic``         gate lists taken and replaced at base times under traffic
+``top_uc3_gate_fit``              the 1,522-byte tagged frame in a 15 us window at 1 Gb/s, then at
+                                  100 Mb/s; start within 8 cycles of the opening, no frame across a
+                                  close
+``top_uc3_six_ports``             six ports whose gated windows open at one instant
+``top_uc3_pfc_gate``              PFC on classes 2 and 7 with gates, responses still due at a close,
+                                  and a rate commit 8 to 10 ns before an opening
+``top_integ_single_flip``         single-bit flips under traffic; decision count equal to a run
+                                  without flips
+``top_integ_double_flip``         double-bit flips in one copy of a busy row and in both copies of
+                                  an idle row; found within one scrub pass, time printed
+``top_integ_protocol``            unmatched and missing responses under traffic; logged, counted,
+                                  interrupt raised
+``top_integ_watchdog``            a starved group on a 100 Mb/s port reported by the watchdog
+``top_integ_scrub_survey``,       scrub pass per RAM under use-case-1 traffic, DWRR only and with
+``top_integ_scrub_survey_mixed``  WF2Q+ groups
+================================  ================================================================
+
+The reference model knows the gate lists as the tests program them: a closed
+class counts as paused, every gated decision is held to its class's close,
+and on the tests that ask for it an opening owes a start within 8 cycles.
 
 5 Status
 ========
@@ -526,55 +635,3 @@ The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
 and at saturation.
 
-4.1 Planned cases for units not built
-=====================================
-
-The cases below belong to units that are not built yet. Each becomes a
-directed test at the top level when its unit joins, and the rule it checks is
-stated in Section 4.8 of the interface specification.
-
-============================  ===============================================  ===============================
-Planned test                  Stimulus                                         Check
-============================  ===============================================  ===============================
-``top_r2_1_gate_fit``         port 0 at 100 Mb/s, its best group heads a       other ports keep their decision
-                              1,522-byte class 3 frame, class 3 opens for      rate, and other groups of port
-                              15 us; other ports and groups backlogged         0 with fitting frames are served
-``top_r2_3_shaped_return``    subscribers A and B on a 25 Gb/s port, equal     A receives its 1 Gb/s after
-                              weights, A shaped to 1 Gb/s, run past 2^31 of    V has moved past 2^31
-                              virtual time
-``top_r2_4_committed_first``  A with an 8 Gb/s committed rate and B with       A receives 8 Gb/s within 1 %
-                              excess only, equal weights, 10 Gb/s port
-============================  ===============================================  ===============================
-
-The case of a blocked group or class that holds its port's virtual time is
-covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
-one small-frame subscriber among many large-frame subscribers with small
-quanta is covered at unit level by ``dwrr_r2_6_small_among_large`` and at the
-top by ``top_r2_6_small_among_large``, and the mass-eligibility case by
-``top_r2_5_mass_eligible``.
-
-4.2 Builds
-==========
-
-``make test`` runs every test on the default build and the tests below again
-on the builds without gates (``GATES_EN`` = 0) and without statistics
-(``STATS_EN`` = 0), each under the name ``<test>_<build>`` with the build's
-parameters passed to the testbench. The other tests do not depend on either
-unit and run on the default build only, to keep the time of a run small.
-
-============================  =========  =========  ==========
-Test                          default    nogates    nostats
-============================  =========  =========  ==========
-``top_smoke``                 yes        yes        yes
-``top_regs_first_cycle``      yes        yes        yes
-``top_stats_counters``        yes        yes        no
-``top_stats_window``          yes        no         no
-``top_stats_model``           yes        no         no
-``top_stats_absent``          no         no         yes
-============================  =========  =========  ==========
-
-The statistics tests do not apply to the build without statistics, because
-they read the unit's table and registers. ``top_stats_absent`` applies only
-to that build, because it checks that the unit's words are unmapped and its
-table times out. The gate tests in ``tests_gate.mk`` do not apply to the
-build without gates, because they need the gate unit's table and windows.
