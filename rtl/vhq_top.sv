@@ -1069,8 +1069,14 @@ module vhq_top
     assign gate_csr_ind         = '0;
     assign err_valid[ERR_GATE]  = 1'b0;
     assign err_rec[ERR_GATE]    = '0;
-  end
 
+    // No fit requests are answered without gates
+    logic unused_fit_request;
+
+    assign unused_fit_request = ^{port_gate_fit_valid, port_gate_fit_port, port_gate_fit_class,
+                                  port_gate_fit_length, port_gate_fit_rate, port_gate_fit_latency,
+                                  port_gate_fit_now};
+  end
 
   assign unused_gate = ^gate_port_lead;
 
