@@ -546,14 +546,12 @@ ONLY=top``.
 Test                                Result    Failing check
 ==================================  ========  =========================================
 ``top_smoke``                       pass
-``top_uc1_dwrr_rate``               fail      2.0006 cycles per decision over 100,000
-                                              decisions against 2.00, DWRR within
-                                              0.09 of the bound over whole rounds
+``top_uc1_dwrr_rate``               pass
 ``top_vt_wrap``                     pass
 ``top_small_quantum``               pass
 ``top_back_to_back_port``           pass
-``top_turnaround_latency``          fail      group turnaround 22 cycles against 11.42,
-                                              decision latency 4 cycles meets 6
+``top_turnaround_latency``          fail      group turnaround 14.0 cycles against
+                                              11.42, decision latency 4 cycles meets 6
 ``top_weight_change``               pass
 ``top_pfc_xoff``                    pass
 ``top_pfc_small``                   pass
@@ -568,45 +566,77 @@ Test                                Result    Failing check
 ``top_dr01_lone_reactivate``        pass
 ``top_dr02_no_double_serve``        pass
 ``top_dr03_quantum_above_frame``    pass
-``top_dr05_tiny_quantum``           fail      ports 1 and 2 run 4,019 ns ahead of the
-                                              wire against a 4,000-ns lead window,
-                                              port 0 at 1.077 of line rate
+``top_dr05_tiny_quantum``           fail      ports run past their 4,000-ns lead window
+                                              (decision to command latency at start-
+                                              up), utilisation 1.077
 ``top_dr07_rate_change``            pass
 ``top_dr10_idle_restart``           pass
 ``top_blocked_group_vt``            pass
 ``top_blocked_class_vt``            pass
-``top_line_rate_group``             fail      22.01 cycles per decision against 11.42
-``top_line_rate_sub``               fail      22.0 cycles per decision against 11.42
-``top_line_rate_300``               fail      22.0 cycles per decision against 11.42
+``top_line_rate_group``             fail      14.01 cycles per decision against 11.42
+``top_line_rate_sub``               fail      14.0 cycles per decision against 11.42
+``top_line_rate_300``               fail      14.06 cycles per decision against 11.42
 ``top_dr14_activation``             pass
-``top_dr14_pause``                  pass      fluid measure 0.67 of the DWRR bound
+``top_dr14_pause``                  pass
 ``top_dr14_commit``                 pass
-``top_pfc_toggle_dwrr``             pass      DWRR deviation 0.42 of the bound, 0.43
-                                              over whole rounds
-``top_dr16_quantum_raise``          fail      no large frame sent in 40,000 cycles
-                                              after the commit, lag 40,512 bytes
-                                              against 36,864
-``top_r2_6_small_among_large``      fail      22.0 cycles between the small sender's
-                                              frames against 11.42 (the group's
-                                              turnaround), other ports 11.0
-``top_uc1_mixed``                   fail      2.010 cycles per decision against 2.00,
-                                              one class-order error in a DWRR group
-``top_r2_5_mass_eligible``          fail      18.0 cycles per decision against 11.42
-``top_r2_5_mixed_weight``           pass      no WF2Q+ order violation
-``top_heap_back_to_back``           fail      20.9 cycles per decision against 11.42,
-                                              no WF2Q+ order violation
-``top_heap_weight_change``          pass      share 0.3335 against 0.333
-``top_heap_ninth_group``            fail      no status bit named for a refused move
+``top_pfc_toggle_dwrr``             pass
+``top_dr16_quantum_raise``          pass
+``top_r2_6_small_among_large``      fail      the small sender's frames follow the
+                                              group's 14-cycle turnaround against 11.42
+``top_uc1_mixed``                   pass
+``top_r2_5_mass_eligible``          fail      decision spacing above 11.42 cycles
+                                              (group turnaround)
+``top_r2_5_mixed_weight``           pass
+``top_heap_back_to_back``           fail      decision spacing above 11.42 cycles, no
+                                              WF2Q+ order violation
+``top_heap_weight_change``          pass
+``top_heap_ninth_group``            pass
+``top_uc5_mode_switch``             pass
+``top_uc5_weights_rates``           pass
+``top_move_both_ways``              pass
+``top_mode_no_engine``              pass
+``top_mode_auto``                   pass
+``top_mode_guard``                  pass
+``top_mode_regs``                   pass
+``top_auto_mode_hysteresis``        pass
+``top_heap_grow_past_341``          pass
+``top_stats_counters``              pass
+``top_stats_window``                pass
+``top_stats_model``                 pass
+``top_gate_swap_traffic``           fail      DWRR deficit check of the model while
+                                              lists are swapped
+``top_uc3_gate_fit``                fail      first gated start 53 ns after the opening
+                                              against 18.8 ns (armed decisions not
+                                              built)
+``top_uc3_six_ports``               fail      gated starts 55 to 124 ns after the
+                                              opening against 18.8 ns
+``top_uc3_pfc_gate``                fail      gated starts later than 8 cycles after
+                                              the opening
+``top_shaper_state``                pass
+``top_uc4_shaping``                 fail      nothing is shaped, the decision path does
+                                              not act on the shaper
+``top_integ_single_flip``           pass
+``top_integ_double_flip``           pass
+``top_integ_protocol``              pass
+``top_integ_watchdog``              pass
+``top_integ_scrub_survey``          pass
+``top_integ_scrub_survey_mixed``    pass
 ==================================  ========  =========================================
 
-No test yet covers the units that are not built or not wired at the top:
-shaping, time-aware gates, statistics counters and the repair of RAM errors
-under traffic (use case 2). The checks of the reference model do not depend
-on them, so the same tests extend to those units once they are enabled by
-configuration. The top-level testbench also binds the head-choice loop
-checker (``rtl/chk/vhq_succ_chk.sv``), which asserts one loop pass per
+Every test above ran in one ``make ci`` pass on the design as it stands,
+except ``top_stats_window`` and ``top_stats_model``, whose results are from
+separate runs of the same tests. The statistics, gate, shaper, mode and
+integrity tests of Section 4.3 run against units that are built and wired at
+the top, but the decision path does not act on the shaper yet and the port
+stage does not arm decisions at a gate's opening, so ``top_uc4_shaping`` and
+the use-case-3 start checks fail. The quarantine and rebuild of a damaged
+group (use case 2, second to fourth bullets) have no test because the
+sequencer is not built. The top-level testbench also binds the head-choice
+loop checker (``rtl/chk/vhq_succ_chk.sv``), which asserts one loop pass per
 group, at most two passes per group, views in decision order, and that every
-decided head is the head its group's last record returned.
+decided head is the head its group's last record returned, the empty-slot
+monitor (``rtl/chk/vhq_slot_mon.sv``), and the checkers of the statistics,
+gate, shaper and integrity units.
 
 5.1 Proofs
 ==========
@@ -629,7 +659,19 @@ Proof                        Property                                 Depth
 ``heap/heap_order``          heap order at every level (21 entries)   11 cycles from reset
 ``heap/heap_member``         each child exactly once in its heaps     24 cycles from reset
                              while active (21 entries)
+``gate/fit_rule``            no gated frame is admitted whose wire    unbounded (induction,
+                             occupancy ends after its class closes    depth 8), 2 ports
+``shaper/wheel_return``      no filing lost, count equals pending     32 cycles from reset
+                             bits, every return pending and after
+                             its due slot (not timely return)
+``ram/ram_scrub``            a read returns the last write, with      16 cycles from reset
+                             one-bit read faults and the background
+                             scrub running
 ===========================  =======================================  ======================
+
+The DWRR membership proof ties off the commit rows, so it does not cover the
+refile of a group at a quantum commit. The starvation bound of a backlogged,
+unshaped, ungated child has no proof yet.
 
 The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
