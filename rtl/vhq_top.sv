@@ -629,23 +629,23 @@ module vhq_top
   // Group and port stage
   // ---------------------------------------------------------------------------
 
-  // The gate nets are declared with the gate unit below, so they reach the
-  // port stage through these links.
-  logic [NUM_PORTS-1:0]                                          gate_port_gated_link;
-  logic [NUM_PORTS-1:0][CLASSES-1:0]                             gate_port_open_link;
-  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time_link;
-  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_close_time_link;
-  logic                                                          port_gate_fit_valid_link;
-  logic [PORT_W-1:0]                                             port_gate_fit_port_link;
-  logic [CLASS_W-1:0]                                            port_gate_fit_class_link;
-  logic [LEN_W-1:0]                                              port_gate_fit_length_link;
-  rate_e                                                         port_gate_fit_rate_link;
-  logic [LATENCY_NS_W-1:0]                                       port_gate_fit_latency_link;
-  logic [vhq_gate_pkg::GTIME_W-1:0]                              port_gate_fit_now_link;
-  logic                                                          gate_port_fit_valid_link;
-  logic                                                          gate_port_fit_link;
-  logic [PORT_W-1:0]                                             gate_port_fit_port_link;
-  logic [CLASS_W-1:0]                                            gate_port_fit_class_link;
+  // Gate nets, driven by the gate unit below
+  logic [NUM_PORTS-1:0]                                  gate_port_gated;
+  logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_open;
+  logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_lead;
+  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time;
+  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_close_time;
+  logic                                                  port_gate_fit_valid;
+  logic [PORT_W-1:0]                                     port_gate_fit_port;
+  logic [CLASS_W-1:0]                                    port_gate_fit_class;
+  logic [LEN_W-1:0]                                      port_gate_fit_length;
+  rate_e                                                 port_gate_fit_rate;
+  logic [LATENCY_NS_W-1:0]                               port_gate_fit_latency;
+  logic [vhq_gate_pkg::GTIME_W-1:0]                      port_gate_fit_now;
+  logic                                                  gate_port_fit_valid;
+  logic                                                  gate_port_fit;
+  logic [PORT_W-1:0]                                     gate_port_fit_port;
+  logic [CLASS_W-1:0]                                    gate_port_fit_class;
 
   vhq_port #(
     .NUM_PORTS      (NUM_PORTS),
@@ -659,21 +659,21 @@ module vhq_top
     .tod_ns                  (tod_ns),
     .port_xoff               (port_xoff[NUM_PORTS-1:0]),
     .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
-    .gate_port_gated         (gate_port_gated_link),
-    .gate_port_open          (gate_port_open_link),
-    .gate_port_open_time     (gate_port_open_time_link),
-    .gate_port_close_time    (gate_port_close_time_link),
-    .port_gate_fit_valid     (port_gate_fit_valid_link),
-    .port_gate_fit_port      (port_gate_fit_port_link),
-    .port_gate_fit_class     (port_gate_fit_class_link),
-    .port_gate_fit_length    (port_gate_fit_length_link),
-    .port_gate_fit_rate      (port_gate_fit_rate_link),
-    .port_gate_fit_latency   (port_gate_fit_latency_link),
-    .port_gate_fit_now       (port_gate_fit_now_link),
-    .gate_port_fit_valid     (gate_port_fit_valid_link),
-    .gate_port_fit           (gate_port_fit_link),
-    .gate_port_fit_port      (gate_port_fit_port_link),
-    .gate_port_fit_class     (gate_port_fit_class_link),
+    .gate_port_gated         (gate_port_gated),
+    .gate_port_open          (gate_port_open),
+    .gate_port_open_time     (gate_port_open_time),
+    .gate_port_close_time    (gate_port_close_time),
+    .port_gate_fit_valid     (port_gate_fit_valid),
+    .port_gate_fit_port      (port_gate_fit_port),
+    .port_gate_fit_class     (port_gate_fit_class),
+    .port_gate_fit_length    (port_gate_fit_length),
+    .port_gate_fit_rate      (port_gate_fit_rate),
+    .port_gate_fit_latency   (port_gate_fit_latency),
+    .port_gate_fit_now       (port_gate_fit_now),
+    .gate_port_fit_valid     (gate_port_fit_valid),
+    .gate_port_fit           (gate_port_fit),
+    .gate_port_fit_port      (gate_port_fit_port),
+    .gate_port_fit_class     (gate_port_fit_class),
     .port_csel_serve_valid   (port_csel_serve_valid),
     .port_csel_serve_ready   (port_csel_serve_ready),
     .port_csel_serve         (port_csel_serve),
@@ -976,39 +976,7 @@ module vhq_top
   // Gates
   // The port stage takes the open mask, the windows and the fit check. The
   // lead announcement waits for armed decisions, which are not built.
-  logic [NUM_PORTS-1:0]                                  gate_port_gated;
-  logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_open;
-  logic [NUM_PORTS-1:0][CLASSES-1:0]                     gate_port_lead;
-  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time;
-  logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_close_time;
-  logic                                                  port_gate_fit_valid;
-  logic [PORT_W-1:0]                                     port_gate_fit_port;
-  logic [CLASS_W-1:0]                                    port_gate_fit_class;
-  logic [LEN_W-1:0]                                      port_gate_fit_length;
-  rate_e                                                 port_gate_fit_rate;
-  logic [LATENCY_NS_W-1:0]                               port_gate_fit_latency;
-  logic [vhq_gate_pkg::GTIME_W-1:0]                      port_gate_fit_now;
-  logic                                                  gate_port_fit_valid;
-  logic                                                  gate_port_fit;
-  logic [PORT_W-1:0]                                     gate_port_fit_port;
-  logic [CLASS_W-1:0]                                    gate_port_fit_class;
   logic                                                  unused_gate;
-
-  assign port_gate_fit_valid        = port_gate_fit_valid_link;
-  assign port_gate_fit_port         = port_gate_fit_port_link;
-  assign port_gate_fit_class        = port_gate_fit_class_link;
-  assign port_gate_fit_length       = port_gate_fit_length_link;
-  assign port_gate_fit_rate         = port_gate_fit_rate_link;
-  assign port_gate_fit_latency      = port_gate_fit_latency_link;
-  assign port_gate_fit_now          = port_gate_fit_now_link;
-  assign gate_port_gated_link       = gate_port_gated;
-  assign gate_port_open_link        = gate_port_open;
-  assign gate_port_open_time_link   = gate_port_open_time;
-  assign gate_port_close_time_link  = gate_port_close_time;
-  assign gate_port_fit_valid_link   = gate_port_fit_valid;
-  assign gate_port_fit_link         = gate_port_fit;
-  assign gate_port_fit_port_link    = gate_port_fit_port;
-  assign gate_port_fit_class_link   = gate_port_fit_class;
 
   if (GATES_EN) begin : g_gates
     localparam int unsigned GATE_PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
