@@ -135,8 +135,8 @@ task automatic check_error_log();
   repeat (64) @(posedge clk);
   ref_model.retire_timeouts(cycle, 0);
   errlog_collect();
-  // records the queue table lost before the log (ERRLOG_DROPPED) may be missing
-  reg_read(16'h0044, value);
+  // records the queue table lost before the log may be missing
+  reg_read(REG_ERRLOG_DROPPED, value);
   dropped = int'(value[15:0]);
   foreach (expected[c]) begin
     expected[c] = 0;
@@ -1771,7 +1771,7 @@ task automatic test_heap_ninth_group();
   ref_model.set_group(8 * GROUPS_PER_PORT_MAX, 256, 1'b0, 0);
   commit();
   // MODE_STATUS bit 0 reports a group refused for want of an engine
-  reg_read(16'h0380, status);
+  reg_read(MODE_REG_STATUS, status);
   if (!status[0])
     tb_fail($sformatf("MODE_STATUS 0x%08h does not report the refused group", status));
   errlog_collect();

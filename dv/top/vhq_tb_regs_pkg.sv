@@ -22,6 +22,7 @@ package vhq_tb_regs_pkg;
   localparam logic [15:0] REG_ERRLOG_REC = 16'h0038;
   localparam logic [15:0] REG_ERRLOG_TIME_LO = 16'h003C;
   localparam logic [15:0] REG_ERRLOG_TIME_HI = 16'h0040;
+  localparam logic [15:0] REG_ERRLOG_DROPPED = 16'h0044;
   localparam logic [15:0] REG_IND_ADDR = 16'h0080;
   localparam logic [15:0] REG_IND_CMD = 16'h0084;
   localparam logic [15:0] REG_IND_DATA = 16'h0100;
