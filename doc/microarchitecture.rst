@@ -89,6 +89,17 @@ A ``SUB_EV_RESELECT`` whose head is invalid removes the subscriber from its
 DWRR group and drops its deficit. The class selector restores it later with
 ``SUB_EV_ACTIVATE``.
 
+Shaping reaches the group structures through the same stream. A
+``SUB_EV_SERVED`` or ``SUB_EV_ACTIVATE`` record with ``shaped`` set names a
+subscriber that the shaper has filed on its timing wheel: the structure keeps
+it out (a DWRR subscriber keeps its deficit) and chooses the group's next head
+without it. The class selector brings it back with ``SUB_EV_ACTIVATE`` in the
+tier of its return. ``SUB_EV_REKEY`` moves a subscriber held in the excess
+tier to the committed tier (a move between the group's two wheels, or a delete
+through the child-to-slot map and an insert) and is dropped for a subscriber
+that is not held in the excess tier. ``head.tier`` of every record is the tier
+that the shaper gave the subscriber's last charge.
+
 Records of one group leave each unit in the order they entered it. The lock
 makes sure that at most one ``SERVED`` record per group is in the chain.
 

@@ -186,7 +186,8 @@ package vhq_pkg;
   typedef enum logic [1:0] {
     SUB_EV_SERVED   = 2'd0,
     SUB_EV_ACTIVATE = 2'd1,
-    SUB_EV_RESELECT = 2'd2
+    SUB_EV_RESELECT = 2'd2,
+    SUB_EV_REKEY    = 2'd3
   } sub_event_kind_e;
 
   // Queue table to class selector, one ordered stream
@@ -202,10 +203,12 @@ package vhq_pkg;
     logic [STAMP_W-1:0] finish;
   } stamps_t;
 
-  // Class selector to the group structure (DWRR ring or heap engine)
+  // Class selector to the group structure (DWRR ring or heap engine). A
+  // shaped subscriber is kept out of the structure until its return.
   typedef struct packed {
     sub_event_kind_e        kind;
     decide_t                decide;
+    logic                   shaped;
     head_t                  head;
     stamps_t                stamps;
     logic [RECIP_W-1:0]     recip_weight;

@@ -137,4 +137,17 @@ package vhq_ram_pkg;
     return (kind == STORE_RF_32X46) ? RF_32X46_COLS : RF_128X64_COLS;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Background scrub report, one pulse per row read by the scrubber
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SCRUB_ROW_W = 16;
+
+  typedef struct packed {
+    logic                   corrected;
+    logic                   uncorrectable;
+    logic                   pass_done;
+    logic [SCRUB_ROW_W-1:0] row;
+  } scrub_report_t;
+
 endpackage
