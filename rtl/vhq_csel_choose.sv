@@ -214,6 +214,7 @@ module vhq_csel_choose
 
   always_comb begin
     head_out_s4.decide = op_s4.decide;
+    head_out_s4.shaped = 1'b0;
     unique case (op_s4.kind)
       OP_ACTIVATE: head_out_s4.kind = SUB_EV_ACTIVATE;
       OP_RESTORE:  head_out_s4.kind = SUB_EV_ACTIVATE;

@@ -997,7 +997,7 @@ module vhq_dwrr
   // The free list is sized so that it never runs dry. The checker watches
   // free_pop_valid and the parking slots.
 
-  assign unused_fields = ^{csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
+  assign unused_fields = ^{csel_dwrr_head.shaped, csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
