@@ -54,11 +54,12 @@ Field                  Bits    Meaning
 ``locked``             1       a decision for the group is in flight
 ``lock_bank``          1       configuration bank captured by that decision
 ``reselect_pending``   1       a reselect for the head is in flight
+``shaped``             1       the shaper has the group on its wheel
 =====================  ======  ===============================================
 
-A group is servable when it is backlogged, unlocked, has no reselect or
-update in flight and its head class is allowed on its port. It is eligible
-when it is servable and its start has reached V.
+A group is servable when it is backlogged, unlocked, not shaped, has no
+reselect or update in flight and its head class is allowed on its port. It is
+eligible when it is servable and its start has reached V.
 
 1.2 Group selection
 ===================
@@ -287,6 +288,20 @@ same class in other groups of the port wait for the same change.
 ``port_reconf_bank_busy[b]`` is high while a locked group's decision, a
 record waiting in the input buffer or a record in the update pipeline uses
 bank b.
+
+A shaper answer with ``group_shaped`` (``shaper_port_mark_valid``) marks its
+group shaped. The answer arrives while the group is still locked, because
+the class selector sends the SERVED record only with its answer. A shaped
+group leaves the choice as a blocked group does, takes no part in the V jump
+and is not reselected, but its records are applied as usual, so it keeps its
+head and stamps. ``RETURN_GROUP`` (``shaper_port_return_valid``, always
+ready) is dropped for a group that is not marked. For a marked group the
+table is read in the next cycle, and in the cycle after that the mark is
+cleared and a backlogged group whose start is behind V is restarted at V,
+with its finish moved by the same amount. A group written, locked or with a
+record in flight meanwhile keeps its stamps. The compare is the 32-bit sign
+compare of the start, so a group that stays shaped while its port's V moves
+by 2^31 or more can restart behind V.
 
 1.8 Group state readout
 =======================

@@ -53,6 +53,12 @@ module vhq_port
     input  logic                                                           dwrr_port_head_valid,
     output logic                                                           dwrr_port_head_ready,
     input  group_head_t                                                    dwrr_port_head,
+    // shaped groups
+    input  logic                                                           shaper_port_mark_valid,
+    input  logic        [     GROUP_W-1:0]                                 shaper_port_mark_group,
+    input  logic                                                           shaper_port_return_valid,
+    output logic                                                           shaper_port_return_ready,
+    input  logic        [     GROUP_W-1:0]                                 shaper_port_return_group,
     // class backlog changes
     input  logic                                                           csel_port_backlog_valid,
     input  logic        [     GROUP_W-1:0]                                 csel_port_backlog_group,
@@ -107,6 +113,12 @@ module vhq_port
   logic         [NUM_GROUPS-1:0]              group_reselect_need;
   logic         [NUM_GROUPS-1:0]              select_finish_reached;
   logic         [ NUM_PORTS-1:0][VTIME_W-1:0] port_vtime_q;
+  logic         [NUM_GROUPS-1:0]              shaped_mark;
+  logic         [NUM_GROUPS-1:0]              shaped_clear;
+  logic         [NUM_GROUPS-1:0]              restart_write;
+  logic         [   STAMP_W-1:0]              restart_start;
+  logic         [   STAMP_W-1:0]              restart_finish;
+  logic         [NUM_GROUPS-1:0]              group_shaped_q;
 
   logic         [NUM_GROUPS-1:0]              update_write;
   logic         [NUM_GROUPS-1:0]              decide_lock;
@@ -197,6 +209,12 @@ module vhq_port
       .group_upcoming        (group_upcoming),
       .group_selectable      (group_selectable),
       .group_reselect_need   (group_reselect_need),
+      .shaped_mark           (shaped_mark),
+      .shaped_clear          (shaped_clear),
+      .restart_write         (restart_write),
+      .restart_start         (restart_start),
+      .restart_finish        (restart_finish),
+      .group_shaped_q        (group_shaped_q),
       .port_reconf_bank_busy (port_reconf_bank_busy)
   );
 
@@ -301,6 +319,83 @@ module vhq_port
                        !group_update_pending_q[g] && !update_write[g];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Shaped groups
+  // ---------------------------------------------------------------------------
+  // A group answered shaped leaves the choice until the shaper returns it. A
+  // return for an unmarked group is dropped. A backlogged group restarts at
+  // max(start, V) with its finish moved by the same amount, so it neither
+  // catches up on the service it missed nor keeps a start far behind V. The
+  // mark is cleared with that write, two cycles after the return, so the
+  // trees never see the old start.
+
+  logic               restart_s1_valid_q;
+  logic [GROUP_W-1:0] restart_s1_group_q;
+  logic               restart_s2_valid_q;
+  logic               restart_s2_move_q;
+  logic [GROUP_W-1:0] restart_s2_group_q;
+  logic [STAMP_W-1:0] restart_s2_vtime_q;
+  logic [STAMP_W-1:0] restart_s2_delta_q;
+  logic [STAMP_W-1:0] restart_s2_finish_q;
+  logic               restart_s1_backlogged;
+  logic [STAMP_W-1:0] restart_s1_start;
+  logic [STAMP_W-1:0] restart_s1_finish;
+  logic [STAMP_W-1:0] restart_s1_vtime;
+
+  assign shaper_port_return_ready = 1'b1;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      shaped_mark[g]  = shaper_port_mark_valid && (shaper_port_mark_group == GROUP_W'(g));
+      shaped_clear[g] = restart_s2_valid_q && (restart_s2_group_q == GROUP_W'(g));
+    end
+  end
+
+  assign restart_s1_backlogged = group_q[row_of(restart_s1_group_q)].backlogged &&
+      group_q[row_of(restart_s1_group_q)].head.valid;
+  assign restart_s1_start = group_q[row_of(restart_s1_group_q)].start;
+  assign restart_s1_finish = group_q[row_of(restart_s1_group_q)].finish;
+  assign restart_s1_vtime = port_vtime_q[port_of(restart_s1_group_q)][STAMP_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_s1_valid_q <= 1'b0;
+      restart_s2_valid_q <= 1'b0;
+      restart_s2_move_q  <= 1'b0;
+    end else begin
+      restart_s1_valid_q <= shaper_port_return_valid &&
+          group_shaped_q[row_of(shaper_port_return_group)];
+      restart_s2_valid_q <= restart_s1_valid_q;
+      restart_s2_move_q <= restart_s1_valid_q && restart_s1_backlogged &&
+          !update_write[row_of(restart_s1_group_q)] &&
+          stamp_before(restart_s1_start, restart_s1_vtime);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shaper_port_return_valid) begin
+      restart_s1_group_q <= shaper_port_return_group;
+    end
+    if (restart_s1_valid_q) begin
+      restart_s2_group_q  <= restart_s1_group_q;
+      restart_s2_vtime_q  <= restart_s1_vtime;
+      restart_s2_delta_q  <= restart_s1_vtime - restart_s1_start;
+      restart_s2_finish_q <= restart_s1_finish;
+    end
+  end
+
+  // A group that was written or decided meanwhile keeps what it has
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      restart_write[g] = restart_s2_move_q && (restart_s2_group_q == GROUP_W'(g)) &&
+          !update_write[g] && !group_q[g].locked && !group_update_pending_q[g] &&
+          !decide_lock[g];
+    end
+  end
+
+  assign restart_start  = restart_s2_vtime_q;
+  assign restart_finish = restart_s2_finish_q + restart_s2_delta_q;
 
   // ---------------------------------------------------------------------------
   // Per-port selection trees
@@ -477,6 +572,7 @@ module vhq_port
       .table_upcoming      (group_upcoming),
       .table_unsettled     (group_unsettled),
       .table_selectable    (group_selectable),
+      .table_shaped        (group_shaped_q),
       .cand_ready_q        (cand_ready_q),
       .cand_group_q        (cand_group_q),
       .cand_head_q         (cand_head_q),

@@ -55,6 +55,7 @@ module vhq_port_recent
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_upcoming,
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_unsettled,
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_selectable,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_shaped,
     // candidates
     output logic         [                NUM_PORTS-1:0]              cand_ready_q,
     output logic         [                NUM_PORTS-1:0][GROUP_W-1:0] cand_group_q,
@@ -172,6 +173,7 @@ module vhq_port_recent
     logic    [GROUPS_PER_PORT-1:0] group_upcoming;
     logic    [GROUPS_PER_PORT-1:0] group_unsettled;
     logic    [GROUPS_PER_PORT-1:0] group_selectable;
+    logic    [GROUPS_PER_PORT-1:0] group_shaped;
     logic                          ready_q;
     logic    [        GROUP_W-1:0] chosen_q;
     head_t                         head_q;
@@ -199,6 +201,7 @@ module vhq_port_recent
     assign group_upcoming       = table_upcoming[FIRST+:GROUPS_PER_PORT];
     assign group_unsettled      = table_unsettled[FIRST+:GROUPS_PER_PORT];
     assign group_selectable     = table_selectable[FIRST+:GROUPS_PER_PORT];
+    assign group_shaped         = table_shaped[FIRST+:GROUPS_PER_PORT];
 
     // tree result
     logic               best_ok;
@@ -273,6 +276,7 @@ module vhq_port_recent
 
     assign fresh_before_best = stamp_before(fresh.finish, select_best_finish[p]);
     assign fresh_live = fresh_alone && fresh.valid && port_allowed[p][fresh.head.cls] &&
+                        !group_shaped[fresh_index] &&
                         (write_valid ? write_free :
                                        group_settling[fresh_index] && group_idle_free[fresh_index]);
     assign fresh_ahead = !select_best_valid[p] || (fresh.head.tier < select_best_tier[p]) ||
@@ -286,6 +290,7 @@ module vhq_port_recent
 
     assign early_take = early_alone && recent_early.valid && group_update_pending[early_index] &&
                         !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
+                        !group_shaped[early_index] &&
                         !fresh_live &&
                         (early_only ||
                          (!select_best_valid[p] && (!select_first_valid[p] || early_first)));

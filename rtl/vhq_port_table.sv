@@ -34,6 +34,13 @@ module vhq_port_table
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              sweep_write,
     input  logic              [                  VTIME_W-1:0]              sweep_vtime,
     input  logic              [                          1:0]              buffer_bank_busy,
+    // shaped groups
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              shaped_mark,
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              shaped_clear,
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              restart_write,
+    input  logic              [                  STAMP_W-1:0]              restart_start,
+    input  logic              [                  STAMP_W-1:0]              restart_finish,
+    output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_shaped_q,
     // table and status
     output group_state_t      [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_q,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_update_pending_q,
@@ -67,10 +74,10 @@ module vhq_port_table
       group_settled[g] = group_hold_q[g] == '0;
       group_unsettled[g] = !group_settled[g] || group_update_pending_q[g];
       group_idle_free[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].locked &&
-                  !group_q[g].reselect_pending && !group_update_pending_q[g];
+                  !group_q[g].reselect_pending && !group_update_pending_q[g] && !group_shaped_q[g];
       group_servable[g] = group_idle_free[g] && !group_blocked[g];
       group_upcoming[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].reselect_pending &&
-                          (group_q[g].locked || group_update_pending_q[g]);
+                          (group_q[g].locked || group_update_pending_q[g]) && !group_shaped_q[g];
       group_selectable[g] = group_servable[g] && group_settled[g];
       group_reselect_need[g] = group_idle_free[g] && group_settled[g] && group_blocked[g] &&
                                ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT]) != '0);
@@ -144,13 +151,30 @@ module vhq_port_table
           group_q[g].last_finish <= sweep_vtime;
         end
 
+        if (restart_write[g]) begin
+          group_q[g].start  <= restart_start;
+          group_q[g].finish <= restart_finish;
+        end
+
         // Results of the trees still in flight predate the write
-        if (update_write[g]) begin
+        if (update_write[g] || restart_write[g]) begin
           group_hold_q[g] <= HOLD_W'(HOLD_CYCLES);
         end else if (group_hold_q[g] != '0) begin
           group_hold_q[g] <= group_hold_q[g] - 1'b1;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shaped groups
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_shaped_q <= '0;
+    end else begin
+      group_shaped_q <= (group_shaped_q | shaped_mark) & ~shaped_clear;
     end
   end
 

@@ -138,6 +138,14 @@ module vhq_top
   logic                               dwrr_port_head_valid;
   logic                               dwrr_port_head_ready;
   group_head_t                        dwrr_port_head;
+  logic                               shaper_answer_valid;
+  vhq_shaper_pkg::shaper_answer_t     shaper_answer;
+  logic                               shaper_return_valid;
+  logic                               shaper_return_ready;
+  vhq_shaper_pkg::shaper_return_t     shaper_return;
+  logic                               shaper_return_group;
+  logic                               shaper_csel_return_ready;
+  logic                               shaper_port_return_ready;
   logic                               merge_port_head_valid;
   logic                               merge_port_head_ready;
   group_head_t                        merge_port_head;
@@ -687,6 +695,11 @@ module vhq_top
     .dwrr_port_head_valid    (merge_port_head_valid),
     .dwrr_port_head_ready    (merge_port_head_ready),
     .dwrr_port_head          (merge_port_head),
+    .shaper_port_mark_valid  (shaper_answer_valid && shaper_answer.group_shaped),
+    .shaper_port_mark_group  (shaper_answer.group),
+    .shaper_port_return_valid(shaper_return_valid && shaper_return_group),
+    .shaper_port_return_ready(shaper_port_return_ready),
+    .shaper_port_return_group(GROUP_W'(shaper_return.node)),
     .csel_port_backlog_valid (csel_port_backlog_valid),
     .csel_port_backlog_group (csel_port_backlog_group),
     .csel_port_backlog_cls   (csel_port_backlog_cls),
@@ -1052,14 +1065,12 @@ module vhq_top
   // Shaper
   // ---------------------------------------------------------------------------
 
-  // Every decision is charged. The decision path does not act on the answers
-  // and returns yet, so returns are taken as they come.
+  // Every decision is charged. The port stage marks the groups that answers
+  // name shaped and takes the group returns. The class selector does not act
+  // on the answers and subscriber returns yet, so those are taken as they
+  // come.
   vhq_shaper_pkg::shaper_charge_t  decide_shaper_charge;
   logic                            decide_shaper_charge_ready;
-  logic                            shaper_answer_valid;
-  vhq_shaper_pkg::shaper_answer_t  shaper_answer;
-  logic                            shaper_return_valid;
-  vhq_shaper_pkg::shaper_return_t  shaper_return;
   logic                            csr_shaper_cfg_write;
   logic                            unused_shaper;
 
@@ -1093,7 +1104,7 @@ module vhq_top
       .answer_valid        (shaper_answer_valid),
       .answer              (shaper_answer),
       .return_valid        (shaper_return_valid),
-      .return_ready        (1'b1),
+      .return_ready        (shaper_return_ready),
       .return_node         (shaper_return),
       .csr_shaper_reg      (csr_unit_reg),
       .shaper_csr_reg      (shaper_csr_reg),
@@ -1106,8 +1117,13 @@ module vhq_top
       .shaper_errlog_rec   (err_rec[ERR_SHAPER])
   );
 
-  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer_valid,
-                           shaper_answer, shaper_return_valid, shaper_return};
+  assign shaper_return_group = (shaper_return.kind == vhq_shaper_pkg::RETURN_GROUP);
+  assign shaper_return_ready = shaper_return_group ? shaper_port_return_ready :
+      shaper_csel_return_ready;
+
+  assign shaper_csel_return_ready = 1'b1;
+
+  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer, shaper_return.tier};
 
   // Integrity
   vhq_integ #(
