@@ -13,9 +13,11 @@ Classes 0 and 1 are strict priority, in that order, over classes 2 to 7, which
 share the subscriber by WF2Q+ with a virtual time of their own. The row is
 read, updated and written back by a six-stage pipeline that takes one record
 per cycle. Decision-lane cycles carry served records and reselects, and
-event-lane cycles carry activations, restores of deferred subscribers and
-table accesses. Served records of the head-choice loop also take event-lane
-cycles that no event source claims.
+event-lane cycles carry activations, restores of deferred subscribers, the
+shaper's subscriber returns and table accesses. Served records of the
+head-choice loop also take event-lane cycles that no event source claims.
+Every served record leaves with the shaper's answer for its decision
+(section 1.7).
 
 1.1 Class row
 =============
@@ -202,8 +204,8 @@ parked record is completed by its own view, which enters the pipeline as a
 served record of the queue table would. A record that parked because an
 earlier view of its group was owed reads the look-ahead again once that view
 is in, unless its own view comes first. A record enters stage 0 in cycle s0
-and its head leaves five cycles later when it proceeds, as for any served
-record.
+and its head leaves six cycles later when it proceeds and its answer is in,
+as for any served record.
 
 Loop records are taken into an input buffer of four records, and
 ``port_csel_serve_ready`` is low only while the buffer is full (and before
@@ -241,7 +243,7 @@ view that only refreshes        any cycle, without a pipeline slot
 ==============================  ============================================
 
 A loop record whose look-ahead row has an uncorrectable error parks. Read
-errors of the look-ahead RAM are logged as RAM 2 (section 1.9).
+errors of the look-ahead RAM are logged as RAM 2 (section 1.10).
 
 1.6 Outputs
 ===========
@@ -249,7 +251,9 @@ errors of the look-ahead RAM are logged as RAM 2 (section 1.9).
 Every served record and every reselect produces one ``csel_dwrr_head`` record.
 An activation produces one when the subscriber had no committed head or
 returns from a deferral, and a restore produces one when the subscriber
-returns. The table below gives the contents by kind.
+returns. A shaper return produces one as section 1.7 gives, and an activation
+of a shaped subscriber produces none. The table below gives the contents by
+kind.
 
 ===================  ==========================================  ================================
 Kind                 ``decide``                                  ``head``
@@ -262,7 +266,14 @@ Kind                 ``decide``                                  ``head``
                      class and length of the new head)
 ``SUB_EV_RESELECT``  group, port, sub and bank of the reselect,  new head, invalid for a deferral
                      with class and length of the new head
+``SUB_EV_REKEY``     group and port from the configuration,      the committed head, in tier
+                     class and length of the committed head      committed
 ===================  ==========================================  ================================
+
+``head.tier`` is the tier of the subscriber's last answer, and ``shaped`` is
+set only on the served record whose answer was shaped. The unshaped return's
+activation carries the tier of the return in ``head.tier`` and in
+``decide.tier``.
 
 Every record also carries the subscriber stamps (32-bit values), and the
 quantum and quantum reciprocal from the subscriber configuration. A record
@@ -273,7 +284,76 @@ the group, the class and the direction. The group is the served record's group
 for a served record and the configured group for an activation. At most one
 change is reported per cycle, so the port stage takes it without a ready.
 
-1.7 Pipeline and timing
+1.7 Shaping
+===========
+
+The shaper answers every decision in decision order on
+``shaper_csel_answer`` (valid only, no ready), and the selector pairs each
+served record with the answer of its decision before the record leaves. The
+pairing takes place in an output register behind the output queue, so the
+row update, the head choice and the stamps are finished while the answer is
+still on its way, and only the leaving record waits for it. A head leaves one
+cycle after both the record and its answer have reached the register stage.
+An answer that arrives in the cycle its record reaches the register stage is
+taken at once, without a slot.
+
+Answers wait in 16 slots. Records of one group leave in decision order, but a
+parked loop record lets records of other groups pass it, so a record takes the
+oldest answer held for its own group. Each slot counts the older answers of
+its group, and the one with none ahead is taken. An answer is held from its
+arrival until its record leaves, and at most 13 records are taken and not yet
+sent (four in the input buffer, eight reserved in the output queue and one in
+the register), so the slots never fill. The unit tests held at most nine. In
+the block a decision is charged when the queue table takes it, one cycle or
+more after the selector, and the answer follows 10 cycles after the charge,
+so the head of a record that proceeds waits about five cycles for it.
+
+The selector keeps two bits per subscriber in flops: shaped, set from a
+shaped answer until the unshaped return, and excess, the tier of the last
+charge. Both are read and written as records leave the register stage, so
+every record sees the state left by the records ahead of it. The effect of
+each record is given below.
+
+======================  ============================================================
+Record                  Effect at the output
+======================  ============================================================
+Served, answer          ``head.tier`` and excess from the answer
+committed or excess
+Served, answer shaped   ``shaped`` set on the record and in the subscriber's state,
+                        so the group structure leaves the subscriber out
+Activation, restore     ``head.tier`` from excess. The activation of a shaped
+                        subscriber is not sent, and the subscriber keeps the head
+                        chosen for it
+Reselect                ``head.tier`` from excess
+Unshaped return         shaped cleared and excess set from the return's tier. An
+                        activation in that tier is sent when the subscriber was
+                        shaped, holds a head and is not deferred
+Committed return        a re-key is sent when the subscriber is not shaped, holds a
+                        head, is not deferred and is in the excess tier, which is
+                        then cleared. Otherwise nothing is sent
+======================  ============================================================
+
+Subscriber returns arrive on ``shaper_csel_return`` (valid/ready) and are
+held in a register, so that the subscriber compares start from a flop, and
+the stream is ready while the register is empty. A held return enters the
+pipeline as an event-lane source, in turn with activations, table accesses
+and restores. It waits while an answer of the same subscriber is held, so
+the record that answer belongs to leaves first. A return is
+applied to the row as a restore is: V is updated with zero, and blocked
+classes behind V are moved up to it. An unshaped subscriber that holds a head
+is re-headed among all its announced classes, as an activation would be,
+because classes announced while it was shaped took no part in the choice. Its
+start is kept and its finish recomputed from the new head. The group
+structure starts it at max(start, V) from its own last stamp with the epoch
+bits, as for any activation. A return always sends an entry into the output
+queue, which only updates the subscriber's state when nothing is sent.
+
+A subscriber that goes idle while shaped is not activated twice. An
+activation before the return chooses a head and sends nothing, and the return
+then activates the subscriber once. A return that finds no head only clears
+the mark, and the next activation is sent as usual.
+
+1.8 Pipeline and timing
 =======================
 
 The table below lists the pipeline stages.
@@ -291,6 +371,7 @@ Stage  Work
 3      multiply sums, start order, start against V + L
 4      finish order, V jump, head choice, deferral decision
 5      row write, head into the output queue, backlog pulse, list append
+6      answer paired, tier and shaped mark written, output register
 =====  ==================================================================
 
 The stages are divided among the modules below.
@@ -304,6 +385,7 @@ Module                 Contents
                        multiplies
 ``vhq_csel_choose``    stage 4 (``choose_class`` of ``vhq_csel_pkg`` is the head choice)
 ``vhq_csel_outq``      output queue and its reservations
+``vhq_csel_shape``     answer slots, subscriber shaping state and output register
 ``vhq_csel_defer``     deferred lists and walks, views owed per group, parking slots,
                        look-ahead RAM and the stage-1 check of a loop record
 ``vhq_tstamp``         two-stage multiply, shared with the port stage
@@ -316,7 +398,8 @@ stage holds the partial products and the next a single three-input add.
 
 Each source waits for its own lane. In the decision lane, served records and
 reselects alternate when both are waiting. In the event lane, activations,
-table accesses and restores are served in turn after the one granted last.
+table accesses, restores and shaper returns are served in turn after the one
+granted last.
 The row is written in stage 5, and a read of the same row in that cycle
 returns the old data. Stage 1 therefore takes the row from the stage-5 write
 when it is the same subscriber, and from the write of the cycle before when
@@ -327,18 +410,19 @@ to 5 and is never forwarded to. The group lock keeps served records and
 reselects of one subscriber apart, so the stall is seen only when an
 activation or a restore meets another record of its own subscriber.
 
-Output records pass through an 8-entry queue that is bypassed when empty. A
-record that can produce a head reserves an entry when it is taken, and the
-reservation is returned by an activation or a restore that sends nothing.
-When ``csel_dwrr_head_ready`` is held low, the selector stops taking records
-once eight are reserved.
+Output records pass through an 8-entry queue that is bypassed when empty, and
+then through the output register of section 1.7. A record that can produce a
+head reserves an entry when it is taken, and the reservation is returned by an
+activation or a restore that sends nothing. When ``csel_dwrr_head_ready`` is
+held low, the selector stops taking records once eight are reserved.
 
 The table below gives the timing measured in the unit testbench.
 
 =============================================  ===========
 Figure                                         Value
 =============================================  ===========
-record taken to ``csel_dwrr_head_valid``       5 cycles
+record taken to ``csel_dwrr_head_valid``,      6 cycles
+answer already in
 records taken, both lanes busy                 1 per cycle
 records taken per lane                         1 per 2 cycles
 =============================================  ===========
@@ -381,7 +465,15 @@ netlist WNS is -311 ps (TNS -34,350 ps) on the same deferred-list path, and
 the stage-4 head-choice path is at -162 ps. No register of the stage-3 start
 order is among the 100 worst endpoints.
 
-1.8 Stamp pipeline
+With the shaping stage of section 1.7, the same target gives an estimate of
+29 ps, 116,515 cells, 20,700 registers and 113,630 um2. The netlist WNS is
+-188 ps (TNS -11,983 ps), still on the deferred-list path from
+``qtab_csel_event``. The subscriber bits take 4,096 of the new registers. No
+endpoint of the shaping stage or of the return grant is among the 100 worst,
+which reach down to -56 ps. Before the return register of section 1.7 was
+added, the return's subscriber compares led the list at -150 ps.
+
+1.9 Stamp pipeline
 ==================
 
 ``vhq_tstamp`` computes the finish stamp in two stages, with a valid bit and a
@@ -400,8 +492,8 @@ The extended-stamp type and the virtual-time steps (``ext_before``,
 ``ext_activation_start``, ``ext_advance`` and ``ext_ahead_of``) are functions
 of ``vhq_stamp_pkg``, so the port stage applies the same rules.
 
-1.9 Table access and errors
-===========================
+1.10 Table access and errors
+============================
 
 Table ``TBL_CLASS_ROW`` reads or writes a whole class row, in the low 720 bits
 of the data, through the event lane. A row number at or above ``NUM_SUBS``,
@@ -438,7 +530,7 @@ A link error that meets a row error in the same cycle is logged in the next
 cycle without a row error. A look-ahead error waits in the same way behind a
 link error and behind a row error.
 
-1.10 Verification
+1.11 Verification
 =================
 
 The unit testbench (``dv/csel``) drives the selector directly and checks every
@@ -450,10 +542,18 @@ port's list. The testbench flags a subscriber announced twice to its group
 and, after every drain, a deferred subscriber whose port allows one of its
 classes. For a loop record that proceeds, it checks the rule of section 1.5
 against the last view it sent, and applies the record with the true frame
-behind the served head, so a stale look-ahead shows as a wrong length. Every
-test starts from a random register state. The checker ``vhq_csel_chk`` holds
-the handshake, lane, hazard, queue, head-choice, loop and deferral
-assertions.
+behind the served head, so a stale look-ahead shows as a wrong length. The
+testbench also plays the shaper. It answers every served record in the order
+the selector took it, up to 20 cycles late, with a tier drawn when the record
+was taken, returns every shaped subscriber once and tells some excess
+subscribers that their committed tokens are back. The model applies the
+answers and returns in record order, so the tier, the shaped mark and every
+activation and re-key are checked. The testbench flags a served or re-keyed
+subscriber that its group does not hold and a shaped subscriber that is
+activated before its return. Every test starts from a random register state.
+The checker ``vhq_csel_chk`` holds the handshake, lane, hazard, queue,
+head-choice, loop and deferral assertions, and ``vhq_csel_shape_chk`` the
+answer slots and the shaping state.
 
 The table below lists the tests and their results.
 
@@ -491,9 +591,24 @@ Test                    Stimulus                                          Result
                         five listed rows and an idle row, under traffic   whole, 5 restores per seed
                         on ten other subscribers, and during the walk
                         that restores three of them
-``csel_loop``           loop records on eight subscribers, two to a       pass, 431 to 518 proceeded,
-                        group, with full, slow and partial look-ahead,    201 to 251 parked, 53 to 56
+``csel_loop``           loop records on eight subscribers, two to a       pass, 420 to 440 proceeded,
+                        group, with full, slow and partial look-ahead,    193 to 225 parked, 33 to 41
                         beside served records of the queue table on the   tried again per seed, head
-                        other eight, then a reset with views owed, and    5 cycles after the record,
+                        other eight, then a reset with views owed, and    6 cycles after the record,
                         the output held until the input buffer is full    input buffer full (4)
+                        (a group each for the loop subscribers)
+``csel_shape_pair``     committed and excess answers up to 20 cycles      pass, 8 to 9 answers held
+                        late on the traffic of ``csel_loop``, then the
+                        output held
+``csel_shape_mark``     a quarter of the answers shaped, returns from 0   pass, 219 and 427 unshaped
+                        to 300 cycles after the answer, a subscriber      returns, 2 to 3 activations
+                        shaped with its last frame and activated while    held back, returns waiting
+                        it waits, then returns at once with the output    for their answers in 2,341
+                        held                                              to 2,830 cycles
+``csel_shape_wrap``     the traffic of ``csel_wrap`` with 30% of the      pass, V past 2^32, 233 and
+                        answers shaped                                    237 unshaped returns
+``csel_shape_rekey``    60% excess answers, each with a committed         pass, 652 to 658 re-keys,
+                        return up to 150 cycles later                     151 to 156 returns dropped
 ======================  ================================================  ===========================
+
+The shaping tests run with ``make test ONLY=csel``, two seeds each.

@@ -7,6 +7,7 @@ module vhq_csel
   import vhq_pkg::*;
   import vhq_stamp_pkg::*;
   import vhq_csel_pkg::*;
+  import vhq_shaper_pkg::*;
 #(
     parameter int unsigned NUM_SUBS  = 2048,
     parameter int unsigned NUM_PORTS = 16
@@ -37,6 +38,12 @@ module vhq_csel
     output logic           [    SUB_W-1:0]                     csel_reconf_subcfg_sub,
     input  sub_cfg_t                                           reconf_csel_subcfg,
     input  class_profile_t [          1:0][CLASS_PROFILES-1:0] reconf_class_profile,
+    // shaper answers and subscriber returns
+    input  logic                                               shaper_csel_answer_valid,
+    input  shaper_answer_t                                     shaper_csel_answer,
+    input  logic                                               shaper_csel_return_valid,
+    output logic                                               shaper_csel_return_ready,
+    input  shaper_return_t                                     shaper_csel_return,
     // group structure
     output logic                                               csel_dwrr_head_valid,
     input  logic                                               csel_dwrr_head_ready,
@@ -63,11 +70,14 @@ module vhq_csel
   localparam int unsigned FORWARD_STAGES = 2;
   localparam int unsigned SERVE_SLOTS = 4;
   localparam int unsigned SERVE_COUNT_W = $clog2(SERVE_SLOTS + 1);
+  localparam int unsigned ANSWER_SLOTS = 16;
+  localparam int unsigned EVENT_SOURCES = 4;
 
   typedef enum logic [1:0] {
     SOURCE_ACTIVATE = 2'd0,
     SOURCE_TABLE    = 2'd1,
-    SOURCE_RESTORE  = 2'd2
+    SOURCE_RESTORE  = 2'd2,
+    SOURCE_RETURN   = 2'd3
   } event_source_e;
 
   // ---------------------------------------------------------------------------
@@ -91,16 +101,24 @@ module vhq_csel
   logic                                         reselect_busy;
   logic                                         table_busy;
   logic                                         restore_busy;
+  logic                                         return_busy;
   logic                                         event_go;
   logic                                         reselect_go;
   logic                                         table_go;
   logic                                         restore_go;
+  logic                                         return_go;
+  logic                                         return_owed;
+  logic                                         return_held_q;
+  shaper_return_t                               return_q;
   logic                                         activate_go;
   logic                                         grant_served;
   logic                                         grant_activate;
   logic                                         grant_reselect;
   logic                                         grant_table;
   logic                                         grant_restore;
+  logic                                         grant_return;
+  logic          [EVENT_SOURCES-1:0]            event_request;
+  logic          [EVENT_SOURCES-1:0]            event_grant;
   logic                                         prefer_reselect_q;
   event_source_e                                event_last_q;
   logic                                         init_done;
@@ -203,6 +221,7 @@ module vhq_csel
   logic                                         choice_valid_s4;
   logic          [      CLASS_W-1:0]            choice_cls_s4;
   logic                                         emit_s4;
+  logic                                         send_s4;
   class_row_t                                   row_new_s4;
   sub_head_t                                    head_out_s4;
   logic                                         backlog_change_s4;
@@ -215,6 +234,11 @@ module vhq_csel
   class_row_t                                   row_new_s5;
   sub_head_t                                    head_out_s5;
   logic                                         emit_s5;
+  logic                                         send_s5;
+  out_entry_t                                   entry_s5;
+  logic                                         queue_valid;
+  logic                                         queue_ready;
+  out_entry_t                                   queue_entry;
   logic                                         drop_s5;
   logic                                         append_s5;
   logic          [       PORT_W-1:0]            append_port_s5;
@@ -391,6 +415,7 @@ module vhq_csel
     reselect_busy = 1'b0;
     table_busy    = 1'b0;
     restore_busy  = 1'b0;
+    return_busy   = 1'b0;
     serve_busy    = 1'b0;
     retry_busy    = 1'b0;
     for (int stage = 0; stage < HAZARD_STAGES - FORWARD_STAGES; stage++) begin
@@ -398,6 +423,7 @@ module vhq_csel
           (inflight_sub_q[stage] == qtab_csel_event.decide.sub);
       reselect_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_reselect.sub);
       restore_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == restore_sub);
+      return_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == return_q.node);
       serve_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == serve_head.sub);
       retry_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == retry_decide.sub);
     end
@@ -433,16 +459,18 @@ module vhq_csel
       !lane_event && !reselect_busy;
   assign table_go = table_pending_q && lane_event && !table_busy;
   assign restore_go = init_done && restore_valid && credit_free && lane_event && !restore_busy;
+  assign return_go = init_done && return_held_q && credit_free && lane_event && !return_busy &&
+      !return_owed;
   // An activation never depends on the views owed, which keeps the group
   // lookup off the event-lane grants.
   assign activate_go = init_done && qtab_csel_event_valid && credit_free && lane_event &&
       event_activate && !event_busy;
-  assign event_idle = lane_event && !activate_go && !table_go && !restore_go;
+  assign event_idle = lane_event && !activate_go && !table_go && !restore_go && !return_go;
 
   // The decision lane alternates served records and reselects when both are
   // waiting. Views that complete records go before new loop records, because
   // they are older. Served records also take event-lane cycles that no event
-  // source claims. The event lane serves its three sources in turn after the
+  // source claims. The event lane serves its four sources in turn after the
   // last one granted.
   assign grant_served = !lane_event && event_go && !(reselect_go && prefer_reselect_q);
   assign grant_wake = (!lane_event || event_idle) && wake_go &&
@@ -454,32 +482,48 @@ module vhq_csel
   assign grant_reselect = reselect_go &&
       !((event_go || wake_go || retry_go || serve_go) && !prefer_reselect_q);
 
+  assign event_request = {return_go, restore_go, table_go, activate_go};
+
   always_comb begin
-    grant_activate = 1'b0;
-    grant_table    = 1'b0;
-    grant_restore  = 1'b0;
-    unique case (event_last_q)
-      SOURCE_ACTIVATE: begin
-        grant_table    = table_go;
-        grant_restore  = restore_go && !table_go;
-        grant_activate = activate_go && !table_go && !restore_go;
+    logic [1:0] source;
+    event_grant = '0;
+    for (int step = 1; step <= EVENT_SOURCES; step++) begin
+      source = 2'(event_last_q) + 2'(step);
+      if (event_request[source] && (event_grant == '0)) begin
+        event_grant[source] = 1'b1;
       end
-      SOURCE_TABLE: begin
-        grant_restore  = restore_go;
-        grant_activate = activate_go && !restore_go;
-        grant_table    = table_go && !restore_go && !activate_go;
-      end
-      default: begin
-        grant_activate = activate_go;
-        grant_table    = table_go && !activate_go;
-        grant_restore  = restore_go && !activate_go && !table_go;
-      end
-    endcase
+    end
   end
+
+  assign grant_activate = event_grant[SOURCE_ACTIVATE];
+  assign grant_table    = event_grant[SOURCE_TABLE];
+  assign grant_restore  = event_grant[SOURCE_RESTORE];
+  assign grant_return   = event_grant[SOURCE_RETURN];
 
   assign view_taken = qtab_csel_event_valid && event_view && qtab_csel_event_ready;
   assign qtab_csel_event_ready = grant_served || grant_activate || grant_wake || view_refresh;
   assign port_csel_reselect_ready = grant_reselect;
+
+  // A return is held in a register before it competes, so that its subscriber
+  // compares start from a flop. Returns use event-lane cycles only, so taking
+  // one every other cycle costs nothing.
+  assign shaper_csel_return_ready = !return_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_held_q <= 1'b0;
+    end else if (grant_return) begin
+      return_held_q <= 1'b0;
+    end else if (shaper_csel_return_valid) begin
+      return_held_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shaper_csel_return_valid && !return_held_q) begin
+      return_q <= shaper_csel_return;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -496,6 +540,8 @@ module vhq_csel
         event_last_q <= SOURCE_TABLE;
       end else if (grant_restore) begin
         event_last_q <= SOURCE_RESTORE;
+      end else if (grant_return) begin
+        event_last_q <= SOURCE_RETURN;
       end
     end
   end
@@ -538,6 +584,16 @@ module vhq_csel
       op_s0.decide.port     = restore_port;
       op_s0.decide.sub      = restore_sub;
       op_s0.decide.cfg_bank = active_bank;
+    end else if (grant_return) begin
+      op_s0.kind            = OP_RETURN;
+      op_s0.decide.sub      = return_q.node;
+      op_s0.decide.cfg_bank = active_bank;
+      if (return_q.kind == RETURN_SUB_UNSHAPED) begin
+        op_s0.origin      = ORIGIN_UNSHAPED;
+        op_s0.decide.tier = return_q.tier;
+      end else begin
+        op_s0.origin = ORIGIN_COMMITTED;
+      end
     end else begin
       op_s0.kind       = OP_TABLE;
       op_s0.decide.sub = table_row_q;
@@ -545,7 +601,7 @@ module vhq_csel
   end
 
   assign valid_s0    = grant_served || grant_wake || grant_retry || grant_serve || grant_activate ||
-      grant_reselect || grant_table || grant_restore;
+      grant_reselect || grant_table || grant_restore || grant_return;
 
   assign ram_rd_en = valid_s0;
   assign ram_rd_addr = ROW_ADDR_W'(op_s0.decide.sub);
@@ -575,7 +631,7 @@ module vhq_csel
   // A parked record keeps its entry, so the view that completes it takes
   // none.
   assign credit_take = grant_served || grant_serve || grant_activate || grant_reselect ||
-      grant_restore;
+      grant_restore || grant_return;
 
   // ---------------------------------------------------------------------------
   // Stages 1 and 2: row and configuration read
@@ -704,6 +760,7 @@ module vhq_csel
       .row_new_s4       (row_new_s4),
       .head_out_s4      (head_out_s4),
       .emit_s4          (emit_s4),
+      .send_s4          (send_s4),
       .from_config_s4   (from_config_s4),
       .append_s4        (append_s4),
       .config_port_s4   (config_port_s4),
@@ -734,6 +791,7 @@ module vhq_csel
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       op_s5          <= op_s4;
+      send_s5        <= send_s4;
       append_port_s5 <= config_port_s4;
       row_new_s5     <= row_new_s4;
       head_out_s5    <= head_out_s4;
@@ -752,22 +810,48 @@ module vhq_csel
   assign ram_wr_addr = ROW_ADDR_W'(op_s5.decide.sub);
   assign ram_wr_data = (op_s5.kind == OP_TABLE) ? table_data_q : row_new_s5;
 
+  assign entry_s5.origin = op_s5.origin;
+  assign entry_s5.send   = send_s5;
+  assign entry_s5.head   = head_out_s5;
+
   vhq_csel_outq #(
       .DEPTH(OUTQ_DEPTH),
-      .WIDTH($bits(sub_head_t))
+      .WIDTH($bits(out_entry_t))
   ) u_outq (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (emit_s5),
-      .in_data     (head_out_s5),
-      .out_valid   (csel_dwrr_head_valid),
-      .out_ready   (csel_dwrr_head_ready),
-      .out_data    (csel_dwrr_head),
+      .in_data     (entry_s5),
+      .out_valid   (queue_valid),
+      .out_ready   (queue_ready),
+      .out_data    (queue_entry),
       .count       (outq_count),
       .reserve     (credit_take),
       .unreserve   (drop_s5),
       .reserve_free(credit_free),
       .reserved    (credit_used_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shaper answers and output register
+  // ---------------------------------------------------------------------------
+
+  vhq_csel_shape #(
+      .NUM_SUBS    (NUM_SUBS),
+      .ANSWER_SLOTS(ANSWER_SLOTS)
+  ) u_shape (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .shaper_csel_answer_valid(shaper_csel_answer_valid),
+      .shaper_csel_answer      (shaper_csel_answer),
+      .return_sub              (return_q.node),
+      .return_owed             (return_owed),
+      .queue_valid             (queue_valid),
+      .queue_entry             (queue_entry),
+      .queue_ready             (queue_ready),
+      .csel_dwrr_head_valid    (csel_dwrr_head_valid),
+      .csel_dwrr_head_ready    (csel_dwrr_head_ready),
+      .csel_dwrr_head          (csel_dwrr_head)
   );
 
   assign csel_port_backlog_valid = backlog_valid_q;

@@ -33,6 +33,7 @@ module vhq_csel_choose
     output class_row_t                                 row_new_s4,
     output sub_head_t                                  head_out_s4,
     output logic                                       emit_s4,
+    output logic                                       send_s4,
     output logic                                       from_config_s4,
     output logic                                       append_s4,
     output logic       [      PORT_W-1:0]              config_port_s4,
@@ -60,6 +61,8 @@ module vhq_csel_choose
   logic                                       defer_s4;
   logic                                       return_s4;
   logic                                       unlist_s4;
+  logic                                       present_s4;
+  logic                                       unshaped_s4;
 
   // ---------------------------------------------------------------------------
   // Virtual time
@@ -89,7 +92,8 @@ module vhq_csel_choose
 
   // Deferral uses the configured port throughout, so the list that holds a
   // subscriber is always the one walked when its port gains a class.
-  assign from_config_s4 = (op_s4.kind == OP_ACTIVATE) || (op_s4.kind == OP_RESTORE);
+  assign from_config_s4 = (op_s4.kind == OP_ACTIVATE) || (op_s4.kind == OP_RESTORE) ||
+      (op_s4.kind == OP_RETURN);
   assign group_s4 = from_config_s4 ? cfg_s4.group : op_s4.decide.group;
   assign config_port_s4 = PORT_W'(cfg_s4.group >> PORT_SHIFT);
   assign port_s4 = (op_s4.kind == OP_SERVED) ? op_s4.decide.port : config_port_s4;
@@ -113,9 +117,10 @@ module vhq_csel_choose
   assign choice_allowed_s4 = ((op_s4.kind == OP_RESELECT) && reselect_open_s4) ?
       reselect_mask_s4 : port_allowed_s4;
 
-  // A deferred subscriber returns only with an allowed class.
+  // A deferred subscriber returns only with an allowed class. One that
+  // returns from the shaper's wheel is re-headed as an activation would be.
   assign choice_fall_back_s4 = (op_s4.kind == OP_SERVED) ||
-      ((op_s4.kind == OP_ACTIVATE) && !row_s4.deferred);
+      (((op_s4.kind == OP_ACTIVATE) || (op_s4.kind == OP_RETURN)) && !row_s4.deferred);
 
   // ---------------------------------------------------------------------------
   // Head choice
@@ -146,6 +151,16 @@ module vhq_csel_choose
   // committed head. A reselect without an allowed class keeps the blocked
   // head and defers the subscriber, which an activation or a restore brings
   // back once one of its classes is allowed.
+  //
+  // A return always sends an entry, because the output stage applies it to
+  // the subscriber's shaping state in order with the records ahead of it. It
+  // is sent on only for a subscriber that holds a head and is not deferred.
+  // An unshaped subscriber is re-headed from all its classes, since classes
+  // announced while it waited took no part in the choice.
+  assign present_s4  = row_s4.head.valid && !row_s4.deferred;
+  assign unshaped_s4 = (op_s4.kind == OP_RETURN) && (op_s4.origin == ORIGIN_UNSHAPED);
+  assign send_s4     = (op_s4.kind != OP_RETURN) || present_s4;
+
   always_comb begin
     take_head_s4 = 1'b0;
     emit_s4      = 1'b0;
@@ -165,6 +180,10 @@ module vhq_csel_choose
       OP_RESTORE: begin
         take_head_s4 = row_s4.deferred && choice_valid_s4;
         emit_s4      = row_s4.deferred && choice_valid_s4;
+      end
+      OP_RETURN: begin
+        take_head_s4 = unshaped_s4 && present_s4 && choice_valid_s4;
+        emit_s4      = 1'b1;
       end
       default: begin
       end
@@ -219,17 +238,29 @@ module vhq_csel_choose
       OP_ACTIVATE: head_out_s4.kind = SUB_EV_ACTIVATE;
       OP_RESTORE:  head_out_s4.kind = SUB_EV_ACTIVATE;
       OP_RESELECT: head_out_s4.kind = SUB_EV_RESELECT;
+      OP_RETURN:   head_out_s4.kind = unshaped_s4 ? SUB_EV_ACTIVATE : SUB_EV_REKEY;
       default:     head_out_s4.kind = SUB_EV_SERVED;
     endcase
     if (from_config_s4) begin
       head_out_s4.decide.group = cfg_s4.group;
       head_out_s4.decide.port  = config_port_s4;
     end
-    if ((op_s4.kind == OP_RESELECT) || (op_s4.kind == OP_RESTORE)) begin
+    if ((op_s4.kind == OP_RESELECT) || (op_s4.kind == OP_RESTORE) || unshaped_s4) begin
       head_out_s4.decide.cls    = choice_head_s4.cls;
       head_out_s4.decide.length = choice_head_s4.length;
     end
-    head_out_s4.head          = choice_head_s4;
+    head_out_s4.head = choice_head_s4;
+
+    // A re-key names the head that the group structure holds
+    if (op_s4.kind == OP_RETURN) begin
+      if (!unshaped_s4) begin
+        head_out_s4.head          = row_s4.head;
+        head_out_s4.decide.cls    = row_s4.head.cls;
+        head_out_s4.decide.length = row_s4.head.length;
+      end
+      head_out_s4.head.valid = present_s4;
+      head_out_s4.head.tier  = op_s4.decide.tier;
+    end
     head_out_s4.stamps.start  = row_new_s4.sub.start.value;
     head_out_s4.stamps.finish = row_new_s4.sub.finish.value;
     head_out_s4.recip_weight  = cfg_s4.recip_weight;

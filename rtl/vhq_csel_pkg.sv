@@ -45,16 +45,26 @@ package vhq_csel_pkg;
     OP_ACTIVATE = 3'd1,
     OP_RESELECT = 3'd2,
     OP_TABLE    = 3'd3,
-    OP_RESTORE  = 3'd4
+    OP_RESTORE  = 3'd4,
+    OP_RETURN   = 3'd5
   } op_kind_e;
+
+  // Subscriber returns of the shaper's wheel
+  typedef enum logic [1:0] {
+    ORIGIN_RECORD    = 2'd0,
+    ORIGIN_UNSHAPED  = 2'd1,
+    ORIGIN_COMMITTED = 2'd2
+  } origin_e;
 
   // A served record keeps only the view of its own class. An activation
   // carries its length as a valid next head and the frame number of that
   // head. A loop record comes from the port without a view and takes its next
   // head from the look-ahead in stage 1, or parks. Behind is set when a view
-  // of an earlier decision of its group was still owed when it was taken.
+  // of an earlier decision of its group was still owed when it was taken. A
+  // return carries its kind in origin and its tier in decide.tier.
   typedef struct packed {
     op_kind_e           kind;
+    origin_e            origin;
     decide_t            decide;
     logic [CLASSES-1:0] allowed;
     logic [CLASSES-1:0] class_select;
@@ -64,6 +74,14 @@ package vhq_csel_pkg;
     logic               loop;
     logic               behind;
   } op_t;
+
+  // Output queue entry. The shaping state of the subscriber is applied when
+  // the entry leaves, and an entry without send only updates that state.
+  typedef struct packed {
+    origin_e   origin;
+    logic      send;
+    sub_head_t head;
+  } out_entry_t;
 
   // Fair class index of a class number (classes 2 to 7 map to 0 to 5)
   function automatic logic [CLASS_W-1:0] fair_index(input logic [CLASS_W-1:0] cls);

@@ -270,9 +270,10 @@ module vhq_csel_stamp
   ext_stamp_t                        sub_base_s2;
   carry_t                            carry_s4;
 
-  // A reselected or returning subscriber keeps the start of its unserved head.
+  // A reselected, restored or unshaped subscriber keeps the start of its
+  // unserved head.
   assign sub_base_s2 = ((op_s2.kind == OP_RESELECT) || (op_s2.kind == OP_RESTORE) ||
-      row_s2.deferred) ? row_s2.sub.start : row_s2.sub.finish;
+      (op_s2.kind == OP_RETURN) || row_s2.deferred) ? row_s2.sub.start : row_s2.sub.finish;
 
   always_comb begin
     lane_start_s2[CLASS_LANE]  = class_start_s2;

@@ -8,11 +8,13 @@ rtl/vhq_ram_flops.sv
 rtl/vhq_ram_array.sv
 rtl/vhq_ram_1r1w.sv
 rtl/vhq_stamp_pkg.sv
+rtl/vhq_shaper_pkg.sv
 rtl/vhq_csel_pkg.sv
 rtl/vhq_tstamp.sv
 rtl/vhq_csel_stamp.sv
 rtl/vhq_csel_choose.sv
 rtl/vhq_csel_outq.sv
+rtl/vhq_csel_shape.sv
 rtl/vhq_csel_defer.sv
 rtl/vhq_csel.sv
 rtl/vhq_dwrr_pkg.sv
@@ -75,7 +77,6 @@ rtl/vhq_integ_pkg.sv
 rtl/vhq_integ_count.sv
 rtl/vhq_integ_watch.sv
 rtl/vhq_integ.sv
-rtl/vhq_shaper_pkg.sv
 rtl/vhq_shaper_prof.sv
 rtl/vhq_shaper_map.sv
 rtl/vhq_shaper_bucket.sv

@@ -336,6 +336,11 @@ module vhq_top
     .csel_reconf_subcfg_sub  (csel_reconf_subcfg_sub),
     .reconf_csel_subcfg      (reconf_csel_subcfg),
     .reconf_class_profile    (reconf_class_profile),
+    .shaper_csel_answer_valid(shaper_answer_valid),
+    .shaper_csel_answer      (shaper_answer),
+    .shaper_csel_return_valid(shaper_return_valid && !shaper_return_group),
+    .shaper_csel_return_ready(shaper_csel_return_ready),
+    .shaper_csel_return      (shaper_return),
     .csel_dwrr_head_valid    (csel_dwrr_head_valid),
     .csel_dwrr_head_ready    (csel_dwrr_head_ready),
     .csel_dwrr_head          (csel_dwrr_head),
@@ -1065,10 +1070,10 @@ module vhq_top
   // Shaper
   // ---------------------------------------------------------------------------
 
-  // Every decision is charged. The port stage marks the groups that answers
-  // name shaped and takes the group returns. The class selector does not act
-  // on the answers and subscriber returns yet, so those are taken as they
-  // come.
+  // Every decision is charged, and every answer reaches both the class
+  // selector, which pairs it with the served record, and the port stage,
+  // which marks a shaped group. Group returns go to the port stage and
+  // subscriber returns to the class selector.
   vhq_shaper_pkg::shaper_charge_t  decide_shaper_charge;
   logic                            decide_shaper_charge_ready;
   logic                            csr_shaper_cfg_write;
@@ -1121,9 +1126,9 @@ module vhq_top
   assign shaper_return_ready = shaper_return_group ? shaper_port_return_ready :
       shaper_csel_return_ready;
 
-  assign shaper_csel_return_ready = 1'b1;
-
-  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer, shaper_return.tier};
+  // Decisions come at most one per cycle and the charge buffer holds eight,
+  // so a charge always finds room. The shaper's checker asserts it.
+  assign unused_shaper = decide_shaper_charge_ready;
 
   // Integrity
   vhq_integ #(

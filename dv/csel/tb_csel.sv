@@ -7,6 +7,7 @@ module tb_csel;
   import vhq_pkg::*;
   import vhq_stamp_pkg::*;
   import vhq_csel_pkg::*;
+  import vhq_shaper_pkg::*;
 
   localparam int unsigned NUM_SUBS = 16;
   localparam int unsigned NUM_PORTS = 16;
@@ -43,6 +44,11 @@ module tb_csel;
   logic           [    SUB_W-1:0]                     csel_reconf_subcfg_sub;
   sub_cfg_t                                           reconf_csel_subcfg;
   class_profile_t [          1:0][CLASS_PROFILES-1:0] reconf_class_profile;
+  logic                                               shaper_csel_answer_valid;
+  shaper_answer_t                                     shaper_csel_answer;
+  logic                                               shaper_csel_return_valid;
+  logic                                               shaper_csel_return_ready;
+  shaper_return_t                                     shaper_csel_return;
   logic                                               csel_dwrr_head_valid;
   logic                                               csel_dwrr_head_ready;
   sub_head_t                                          csel_dwrr_head;
@@ -95,6 +101,11 @@ module tb_csel;
       .csel_reconf_subcfg_sub  (csel_reconf_subcfg_sub),
       .reconf_csel_subcfg      (reconf_csel_subcfg),
       .reconf_class_profile    (reconf_class_profile),
+      .shaper_csel_answer_valid(shaper_csel_answer_valid),
+      .shaper_csel_answer      (shaper_csel_answer),
+      .shaper_csel_return_valid(shaper_csel_return_valid),
+      .shaper_csel_return_ready(shaper_csel_return_ready),
+      .shaper_csel_return      (shaper_csel_return),
       .csel_dwrr_head_valid    (csel_dwrr_head_valid),
       .csel_dwrr_head_ready    (csel_dwrr_head_ready),
       .csel_dwrr_head          (csel_dwrr_head),
@@ -153,6 +164,8 @@ module tb_csel;
   longint m_sub_finish [ NUM_SUBS];
   bit     m_deferred   [ NUM_SUBS];
   bit     m_listed     [ NUM_SUBS];
+  bit     m_shaped     [ NUM_SUBS];
+  bit     m_excess     [ NUM_SUBS];
   int     m_list       [NUM_PORTS] [      $];
 
   typedef struct {
@@ -200,6 +213,8 @@ module tb_csel;
       m_sub_finish[sub]  = 0;
       m_deferred[sub]    = 1'b0;
       m_listed[sub]      = 1'b0;
+      m_shaped[sub]      = 1'b0;
+      m_excess[sub]      = 1'b0;
     end
     for (int port = 0; port < NUM_PORTS; port++) m_list[port].delete();
   endfunction
@@ -229,7 +244,8 @@ module tb_csel;
     decide.cfg_bank  = bank;
     item.head        = model_output(SUB_EV_ACTIVATE, decide, sub, 1'b1, cfg);
     item.full_decide = 1'b1;
-    expect_q.push_back(item);
+    if (!m_shaped[sub]) expect_q.push_back(item);
+    else suppressed_seen++;
     return 1'b1;
   endfunction
 
@@ -346,7 +362,7 @@ module tb_csel;
     result.head.sub      = SUB_W'(sub);
     result.head.cls      = CLASS_W'(m_head_cls[sub]);
     result.head.length   = LEN_W'(m_head_length[sub]);
-    result.head.tier     = TIER_COMMITTED;
+    result.head.tier     = m_excess[sub] ? TIER_EXCESS : TIER_COMMITTED;
     result.stamps.start  = STAMP_W'(m_sub_start[sub]);
     result.stamps.finish = STAMP_W'(m_sub_finish[sub]);
     result.recip_weight  = cfg.recip_weight;
@@ -391,7 +407,9 @@ module tb_csel;
     end else begin
       m_head_valid[sub] = 1'b0;
     end
+    model_answer(sub);
     item.head        = model_output(SUB_EV_SERVED, record.decide, sub, choice >= 0, cfg);
+    item.head.shaped = m_shaped[sub];
     item.full_decide = 1'b1;
     expect_q.push_back(item);
   endfunction
@@ -436,7 +454,8 @@ module tb_csel;
         decide.cfg_bank  = bank;
         item.head        = model_output(SUB_EV_ACTIVATE, decide, sub, 1'b1, cfg);
         item.full_decide = 1'b1;
-        expect_q.push_back(item);
+        if (!m_shaped[sub]) expect_q.push_back(item);
+        else suppressed_seen++;
       end
     end
   endfunction
@@ -702,6 +721,7 @@ module tb_csel;
   // ---------------------------------------------------------------------------
 
   bit       event_fired;
+  bit       return_fired;
   bit       reselect_fired;
   bit       serve_fired;
   bit       serve_enters;
@@ -739,9 +759,17 @@ module tb_csel;
     if (rst_n && ($countones(dut.serve_held_q) > serve_held_max)) begin
       serve_held_max = $countones(dut.serve_held_q);
     end
+    return_fired = shaper_csel_return_valid && shaper_csel_return_ready;
+    if (rst_n && dut.return_held_q && dut.return_owed) returns_held++;
+    if (rst_n && ($countones(dut.u_shape.slot_valid_q) > answers_held_max)) begin
+      answers_held_max = $countones(dut.u_shape.slot_valid_q);
+    end
     // A served record may wait in the input buffer, so its take is counted
     // when it enters stage 0.
-    if (serve_fired) serves_taken++;
+    if (serve_fired) begin
+      serves_taken++;
+      draw_answer(port_csel_serve);
+    end
     if (serve_enters) begin
       loop_take_cycle[dut.serve_head.sub] = cycle;
       loop_was_parked[dut.serve_head.sub] = 1'b0;
@@ -771,6 +799,7 @@ module tb_csel;
       if (qtab_csel_event.kind == SUB_EV_ACTIVATE) begin
         model_activate(qtab_csel_event, active_bank);
       end else begin
+        if (dut.grant_served) draw_answer(qtab_csel_event.decide);
         if (dut.grant_served || dut.grant_wake) model_served(qtab_csel_event);
         last_view_ahead[qtab_csel_event.decide.sub] = qtab_csel_ahead;
         if (views_owed[qtab_csel_event.decide.sub] > 0) views_owed[qtab_csel_event.decide.sub]--;
@@ -782,6 +811,10 @@ module tb_csel;
     if (rst_n && dut.grant_restore) begin
       restores_seen++;
       model_restore(int'(dut.restore_port), int'(dut.restore_sub), active_bank);
+    end
+    if (rst_n && dut.grant_return) begin
+      last_progress = cycle;
+      model_shaper_return(dut.return_q, active_bank);
     end
 
     if (csel_dwrr_head_valid && csel_dwrr_head_ready) begin
@@ -827,6 +860,25 @@ module tb_csel;
         port_csel_serve       <= serve_q.pop_front();
       end
     end
+    shaper_csel_answer_valid <= 1'b0;
+    if (rst_n && answer_q.size() > 0 && answer_q[0].due <= cycle) begin
+      shaper_csel_answer_valid <= 1'b1;
+      shaper_csel_answer       <= answer_q.pop_front().answer;
+    end
+    if (!rst_n || !shaper_csel_return_valid || return_fired) begin
+      shaper_csel_return_valid <= 1'b0;
+      if (rst_n) begin
+        foreach (return_q[index]) begin
+          if (return_q[index].due <= cycle) begin
+            shaper_csel_return_valid <= 1'b1;
+            shaper_csel_return       <= return_q[index].node;
+            return_q.delete(index);
+            break;
+          end
+        end
+      end
+    end
+    return_fired <= 1'b0;
     if (rst_n && (!port_csel_reselect_valid || reselect_fired)) begin
       port_csel_reselect_valid <= 1'b0;
       if (reselect_q.size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
@@ -842,6 +894,147 @@ module tb_csel;
       active_bank <= !active_bank;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Shaper role
+  // ---------------------------------------------------------------------------
+  // Every served record is answered in the order the class selector took it,
+  // after a random delay. The tier is drawn when the record is taken, so the
+  // model applies it in the order the design does. A shaped subscriber is
+  // returned once, and an excess one may be told that its committed tokens
+  // are back, both after the answer.
+
+  typedef struct {
+    shaper_answer_t answer;
+    longint         due;
+  } answer_item_t;
+
+  typedef struct {
+    shaper_return_t node;
+    longint         due;
+  } return_item_t;
+
+  answer_item_t answer_q       [$];
+  return_item_t return_q       [$];
+  shaper_tier_e tier_drawn     [NUM_SUBS] [$];
+  int           answer_delay_max;
+  int           return_delay_min;
+  int           return_delay_max;
+  int           shaped_percent;
+  int           excess_percent;
+  int           committed_return_percent;
+  int           answers_held_max;
+  int           returns_held;
+  int           returns_seen   [3];
+  int           rekeys_seen;
+  int           suppressed_seen;
+
+  // Tier of a served record, drawn when the record is taken
+  function automatic void draw_answer(input decide_t decide);
+    answer_item_t item;
+    return_item_t later;
+    int           pick;
+    longint       last_due;
+    pick                          = $urandom_range(0, 99);
+    item.answer                   = '0;
+    item.answer.group             = decide.group;
+    item.answer.port              = decide.port;
+    item.answer.sub               = decide.sub;
+    item.answer.tier              = (pick < shaped_percent) ? SHAPER_TIER_SHAPED :
+        (pick < shaped_percent + excess_percent) ? SHAPER_TIER_EXCESS : SHAPER_TIER_COMMITTED;
+    last_due                      = (answer_q.size() > 0) ? answer_q[$].due : cycle;
+    item.due                      = cycle + longint'($urandom_range(0, answer_delay_max));
+    if (item.due <= last_due) item.due = last_due + 1;
+    answer_q.push_back(item);
+    tier_drawn[decide.sub].push_back(item.answer.tier);
+    later.node = '0;
+    later.node.node = decide.sub;
+    later.due = item.due + longint'($urandom_range(return_delay_min, return_delay_max));
+    if (item.answer.tier == SHAPER_TIER_SHAPED) begin
+      later.node.kind = RETURN_SUB_UNSHAPED;
+      later.node.tier = tier_e'($urandom_range(0, 1));
+      return_q.push_back(later);
+    end else if (item.answer.tier == SHAPER_TIER_EXCESS &&
+                 $urandom_range(0, 99) < committed_return_percent) begin
+      later.node.kind = RETURN_SUB_COMMITTED;
+      later.node.tier = TIER_COMMITTED;
+      return_q.push_back(later);
+    end
+  endfunction
+
+  // The answer takes effect when its record is applied
+  function automatic void model_answer(input int sub);
+    shaper_tier_e tier;
+    if (tier_drawn[sub].size() == 0) begin
+      fail($sformatf("served record of sub %0d applied before it was answered", sub));
+      return;
+    end
+    tier = tier_drawn[sub].pop_front();
+    if (tier == SHAPER_TIER_SHAPED) begin
+      if (m_shaped[sub]) fail($sformatf("sub %0d served while shaped", sub));
+      m_shaped[sub] = 1'b1;
+    end else begin
+      m_excess[sub] = (tier == SHAPER_TIER_EXCESS);
+    end
+  endfunction
+
+  // A return is re-stamped like a restore. An unshaped subscriber that holds a
+  // head is re-headed from all its classes and activated in the return's
+  // tier. A re-key is sent only for a subscriber held in the excess tier.
+  function automatic void model_shaper_return(input shaper_return_t node, input logic bank);
+    int       sub;
+    int       port;
+    int       choice;
+    bit       present;
+    sub_cfg_t cfg;
+    decide_t  decide;
+    expect_t  item;
+    sub  = node.node;
+    cfg  = cfg_table[bank][sub];
+    port = port_of(cfg.group);
+    model_restamp(sub, port, -1);
+    model_vtime(sub, 0, port);
+    present         = m_head_valid[sub] && !m_deferred[sub];
+    decide          = '0;
+    decide.group    = cfg.group;
+    decide.port     = PORT_W'(port);
+    decide.sub      = SUB_W'(sub);
+    decide.cfg_bank = bank;
+    returns_seen[node.kind]++;
+    if (node.kind == RETURN_SUB_UNSHAPED) begin
+      if (present) begin
+        choice = model_choose(sub, allowed_table[port], 1'b1);
+        model_take_head(sub, choice, m_sub_start[sub], cfg.recip_weight);
+      end
+      if (m_shaped[sub]) begin
+        m_shaped[sub] = 1'b0;
+        m_excess[sub] = (node.tier == TIER_EXCESS);
+        if (present) begin
+          decide.cls       = CLASS_W'(m_head_cls[sub]);
+          decide.length    = LEN_W'(m_head_length[sub]);
+          decide.tier      = node.tier;
+          item.head        = model_output(SUB_EV_ACTIVATE, decide, sub, 1'b1, cfg);
+          item.full_decide = 1'b1;
+          expect_q.push_back(item);
+        end
+      end
+    end else if (!m_shaped[sub]) begin
+      if (m_excess[sub] && present) begin
+        m_excess[sub]    = 1'b0;
+        decide.cls       = CLASS_W'(m_head_cls[sub]);
+        decide.length    = LEN_W'(m_head_length[sub]);
+        item.head        = model_output(SUB_EV_REKEY, decide, sub, 1'b1, cfg);
+        item.full_decide = 1'b1;
+        expect_q.push_back(item);
+      end
+      m_excess[sub] = 1'b0;
+    end
+  endfunction
+
+  function automatic bit shaper_idle();
+    return answer_q.size() == 0 && return_q.size() == 0 && !shaper_csel_return_valid &&
+        !dut.return_held_q;
+  endfunction
 
   // A loop record may proceed only on the view of its subscriber's last
   // decision, with the frame behind its head known and at most two dequeues
@@ -913,12 +1106,19 @@ module tb_csel;
       SUB_EV_SERVED: begin
         locked[sub] = 1'b0;
         received_head[sub] = seen.head;
-        in_group[sub] = seen.head.valid;
+        in_group[sub] = seen.head.valid && !seen.shaped;
       end
       SUB_EV_ACTIVATE: begin
         if (in_group[sub]) fail($sformatf("sub %0d announced twice to its group", sub));
         received_head[sub] = seen.head;
         in_group[sub] = 1'b1;
+      end
+      SUB_EV_REKEY: begin
+        if (!in_group[sub] || received_head[sub].tier != TIER_EXCESS) begin
+          fail($sformatf("re-key of sub %0d, which its group does not hold in the excess tier", sub));
+        end
+        received_head[sub].tier = TIER_COMMITTED;
+        rekeys_seen++;
       end
       default: begin
         locked[sub] = 1'b0;
@@ -971,6 +1171,9 @@ module tb_csel;
     serve_q.delete();
     serves_pushed = 0;
     serves_taken  = 0;
+    answer_q.delete();
+    return_q.delete();
+    for (int sub = 0; sub < NUM_SUBS; sub++) tier_drawn[sub].delete();
   endfunction
 
   // Backdoor flip of one stored bit of a row. Row bits below 46 sit in the
@@ -997,6 +1200,7 @@ module tb_csel;
     while (event_q.size() > 0 || reselect_q.size() > 0 || qtab_csel_event_valid ||
            serve_q.size() > 0 || port_csel_serve_valid || (dut.serve_held_q != '0) ||
            port_csel_reselect_valid || expect_q.size() > 0 || dut.defer_walking ||
+           !shaper_idle() || (dut.u_shape.slot_valid_q != '0) ||
            (dut.inflight_valid_q != '0) || (dut.u_defer.allowed_prev_q != port_csel_allowed)) begin
       @(posedge clk);
       if (cycle - last_progress > STALL_LIMIT) begin
@@ -1899,6 +2103,7 @@ module tb_csel;
       end
     end
     loop_latency_max = 0;
+    answer_delay_max = 0;
 
     // Deep queues and full look-ahead: nearly every record proceeds.
     ahead_fill_percent = 100;
@@ -1914,7 +2119,7 @@ module tb_csel;
     drain();
     check_all_rows();
     latency = loop_latency_max;
-    if (latency > 6) fail($sformatf("a loop record took %0d cycles to its head", latency));
+    if (latency > 7) fail($sformatf("a loop record took %0d cycles to its head", latency));
     if (loop_fast - fast_before < 50) begin
       fail($sformatf("only %0d loop records proceeded on full look-ahead", loop_fast - fast_before
            ));
@@ -1969,10 +2174,15 @@ module tb_csel;
     check_all_rows();
 
     // Full input buffer: activations of the other subscribers take every
-    // output credit while the output is held, so one loop record of each
-    // group waits in the buffer and the port is refused.
+    // output credit but one while the output is held, so one loop record
+    // enters and the others wait in the buffer until the port is refused.
+    // The loop subscribers take a group each here, so that eight decisions
+    // can be in flight.
     for (int sub = 0; sub < NUM_SUBS / 2; sub++) enqueue(sub, 2 + sub % 6, random_length());
     drain();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int sub = 0; sub < NUM_SUBS / 2; sub++) cfg_table[bank][sub].group = GROUP_W'(sub);
+    end
     serve_held_max = 0;
     ready_percent  = 0;
     for (int sub = NUM_SUBS / 2; sub < NUM_SUBS; sub++) enqueue(sub, 2 + sub % 6, random_length());
@@ -2086,6 +2296,7 @@ module tb_csel;
     longint cycles;
     gap_percent = 0;
     ready_percent = 100;
+    answer_delay_max = 0;
     sub = 4;
     enqueue(sub, 2, 1200);
     drain();
@@ -2124,7 +2335,7 @@ module tb_csel;
     serve(sub, 1'b0, 1'b0);
     drain();
     $display("MEASURE csel_latency served_to_head_valid_cycles=%0d", latency_seen);
-    if (latency_seen > 7) fail($sformatf("latency %0d cycles", latency_seen));
+    if (latency_seen > 8) fail($sformatf("latency %0d cycles", latency_seen));
     serve_everything();
 
     // Throughput: alternating served and activation records of other subscribers
@@ -2240,6 +2451,160 @@ module tb_csel;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Shaping
+  // ---------------------------------------------------------------------------
+
+  task automatic shape_report(input string name);
+    string line;
+    line = $sformatf("MEASURE %s answers_held_max=%0d returns_held=%0d", name, answers_held_max,
+                     returns_held);
+    line = {
+      line,
+      $sformatf(
+          " unshaped=%0d committed=%0d rekeys=%0d held_activations=%0d",
+          returns_seen[RETURN_SUB_UNSHAPED],
+          returns_seen[RETURN_SUB_COMMITTED],
+          rekeys_seen,
+          suppressed_seen
+      )
+    };
+    $display("%s", line);
+  endtask
+
+  // Every shaped subscriber must have been returned once the shaper is idle.
+  function automatic void check_unshaped();
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      if (m_shaped[sub]) fail($sformatf("sub %0d still shaped after the drain", sub));
+      if (dut.u_shape.sub_shaped_q[sub]) fail($sformatf("sub %0d still marked shaped", sub));
+    end
+  endfunction
+
+  // Answers of committed and excess tiers, late by up to 20 cycles, on loop
+  // records that park and pass each other and on served records of the
+  // queue table, then a phase with the output held so that answers pile up.
+  task automatic test_shape_pair();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        cfg_table[bank][sub].group = GROUP_W'((sub < NUM_SUBS / 2) ? sub / 2 : sub);
+      end
+    end
+    excess_percent     = 40;
+    answer_delay_max   = 20;
+    ahead_fill_percent = 60;
+    view_gap_percent   = 30;
+    ready_percent      = 80;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      for (int count = 0; count < 4; count++)
+      enqueue(sub, $urandom_range(0, CLASSES - 1), random_length());
+    end
+    drain();
+    loop_traffic(2500, 10, 1'b1);
+    drain();
+    check_all_rows();
+    ready_percent = 10;
+    loop_traffic(800, 0, 1'b1);
+    ready_percent = 80;
+    serve_everything();
+    check_all_rows();
+    shape_report("csel_shape_pair");
+    if (answers_held_max < 6) fail($sformatf("at most %0d answers were held", answers_held_max));
+  endtask
+
+  // Shaped answers on a quarter of the served records. A shaped subscriber
+  // leaves its group, activations meanwhile send nothing, and its return
+  // activates it once in the return's tier, or only clears the mark when it
+  // went idle. Returns come from at once to 300 cycles after the answer, so
+  // some find the answer still held and wait.
+  task automatic test_shape_mark();
+    int sub;
+    shaped_percent           = 25;
+    excess_percent           = 25;
+    committed_return_percent = 30;
+    random_traffic(1500, 10, 1'b1);
+    loop_traffic(1500, 10, 1'b0);
+    serve_everything();
+    check_all_rows();
+    check_unshaped();
+
+    // A subscriber shaped with its last frame, a frame that arrives while it
+    // waits, then its return
+    sub            = 5;
+    shaped_percent = 100;
+    enqueue(sub, 3, 300);
+    drain();
+    return_delay_min = 200;
+    serve(sub, active_bank, 1'b0);
+    wait_cycles(40);
+    if (in_group[sub]) fail("shaped subscriber kept in its group");
+    enqueue(sub, 6, 500);
+    enqueue(sub, 0, 200);
+    shaped_percent = 0;
+    drain();
+    return_delay_min = 0;
+    if (!in_group[sub] || received_head[sub].cls != 0) begin
+      fail($sformatf("returned subscriber head class %0d, in group %0d",
+                     received_head[sub].cls, in_group[sub]));
+    end
+    serve_everything();
+
+    // Output held while shaped answers and their returns arrive at once
+    shaped_percent   = 50;
+    return_delay_max = 0;
+    ready_percent    = 5;
+    random_traffic(600, 0, 1'b0);
+    ready_percent = 70;
+    serve_everything();
+    check_all_rows();
+    check_unshaped();
+    shape_report("csel_shape_mark");
+    if (returns_seen[RETURN_SUB_UNSHAPED] < 50) fail("too few unshaped returns");
+    if (returns_held == 0) fail("no return waited for its answer");
+  endtask
+
+  // Stamps near 2^32 with few shared classes, so V and the subscriber
+  // stamps pass the wrap while subscribers are shaped. Each return is
+  // re-stamped from the extended stamps of the row. Every class stays
+  // allowed, because the testbench also serves blocked heads, whose starts
+  // run ahead of V by more than 2^31 at these weights.
+  task automatic test_shape_wrap();
+    longint vtime_max;
+    config_random(RECIP_MAX - (RECIP_MAX >> 3), RECIP_MAX);
+    shaped_percent   = 30;
+    return_delay_max = 600;
+    random_traffic(1200, 5, 1'b0, 3, 4);
+    random_traffic(600, 5, 1'b0);
+    serve_everything();
+    check_all_rows();
+    check_unshaped();
+    vtime_max = 0;
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      if (m_vtime[sub] > vtime_max) vtime_max = m_vtime[sub];
+    end
+    $display("MEASURE csel_shape_wrap vtime_max=%0d wraps=%0d", vtime_max, vtime_max >> STAMP_W);
+    shape_report("csel_shape_wrap");
+    if (vtime_max < (64'd1 << STAMP_W)) fail("V never passed 2^32");
+    if (returns_seen[RETURN_SUB_UNSHAPED] < 50) fail("too few unshaped returns");
+  endtask
+
+  // Excess answers with committed returns. A return re-keys a subscriber
+  // held in the excess tier and is dropped for one that is idle, shaped,
+  // deferred or already committed.
+  task automatic test_shape_rekey();
+    excess_percent           = 60;
+    shaped_percent           = 10;
+    committed_return_percent = 100;
+    return_delay_max         = 150;
+    random_traffic(2000, 15, 1'b1);
+    loop_traffic(1000, 10, 1'b1);
+    serve_everything();
+    check_all_rows();
+    check_unshaped();
+    shape_report("csel_shape_rekey");
+    if (rekeys_seen < 50) fail($sformatf("only %0d re-keys", rekeys_seen));
+    if (returns_seen[RETURN_SUB_COMMITTED] - rekeys_seen < 20) fail("too few dropped returns");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -2266,6 +2631,21 @@ module tb_csel;
     heads_invalid            = '{default: 0};
     gap_percent              = 20;
     ready_percent            = 70;
+    answer_delay_max         = 12;
+    return_delay_min         = 0;
+    return_delay_max         = 300;
+    shaped_percent           = 0;
+    excess_percent           = 0;
+    committed_return_percent = 0;
+    answers_held_max         = 0;
+    returns_held             = 0;
+    returns_seen             = '{default: 0};
+    rekeys_seen              = 0;
+    suppressed_seen          = 0;
+    shaper_csel_answer_valid = 1'b0;
+    shaper_csel_answer       = '0;
+    shaper_csel_return_valid = 1'b0;
+    shaper_csel_return       = '0;
     bank_toggle_percent      = 0;
     rst_n                    = 1'b0;
     active_bank              = 1'b0;
@@ -2313,6 +2693,10 @@ module tb_csel;
       "block_return":  test_block_return();
       "table_defer":   test_table_defer();
       "loop":          test_loop();
+      "shape_pair":    test_shape_pair();
+      "shape_mark":    test_shape_mark();
+      "shape_wrap":    test_shape_wrap();
+      "shape_rekey":   test_shape_rekey();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
 

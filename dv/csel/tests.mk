@@ -4,7 +4,8 @@
 # =============================================================================
 
 CSEL_TESTS := strict share tie wrap dr01 dr10 allowed reselect bank b2b random reset ecc \
-              defer_restore block_return table_defer loop
+              defer_restore block_return table_defer loop shape_pair shape_mark shape_wrap \
+              shape_rekey
 
 TESTS += $(addprefix csel_,$(CSEL_TESTS))
 

@@ -8,3 +8,8 @@ bind vhq_csel vhq_csel_chk #(
     .HAZARD_STAGES(HAZARD_STAGES),
     .SERVE_SLOTS  (SERVE_SLOTS)
 ) u_chk (.*);
+
+bind vhq_csel_shape vhq_csel_shape_chk #(
+    .NUM_SUBS    (NUM_SUBS),
+    .ANSWER_SLOTS(ANSWER_SLOTS)
+) u_chk (.*);
