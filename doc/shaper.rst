@@ -245,44 +245,45 @@ later, as for the configuration tables.
 1.7 Integration
 ===============
 
-The decision path does not act on answers or returns yet. In the top, the
-charge stream taps every decision on ``port_qtab_decide``, the answers are
-left open and returns are taken at once, so the buckets, the wheel and the
-registers work while scheduling ignores shaping. Each unit must do the
-following to put shaping into effect. Answers and returns are in decision
-order and node order respectively, and a return is only a hint, because the
-tier of every frame is settled when it is charged.
+The top charges every decision as the queue table takes it from the port
+stage, and every charge finds room in the buffer. Each answer goes both to
+the class selector and to the port stage. Returns are routed by kind, with
+``return_ready`` taken from the unit that receives each one, as below.
 
-Port stage (``vhq_port``). It sends the charge of each decision it issues,
-as the top does now. On an answer with ``group_shaped`` it marks the group
-shaped, which takes the group out of the choice as a block does, and on
-``RETURN_GROUP`` it clears the mark and starts the group at max(start, V).
-It takes the group's tier from its committed head, so committed groups go
-before excess groups at the port. ``RETURN_GROUP`` for a group that is not
-marked is dropped.
+========================  ==============  ==============================================
+Answer or return          Taken by        Action
+========================  ==============  ==============================================
+answer                    class selector  paired with the served record of its
+                                          decision, tier written into the head,
+                                          ``shaped`` set for a shaped subscriber
+answer with               port stage      group marked shaped, out of the choice
+``group_shaped``
+``RETURN_SUB_UNSHAPED``   class selector  subscriber re-headed and activated in the
+                                          return's tier, or the mark cleared when it
+                                          went idle
+``RETURN_SUB_COMMITTED``  class selector  re-key for a subscriber held in the excess
+                                          tier, dropped otherwise
+``RETURN_GROUP``          port stage      mark cleared and a backlogged group started at
+                                          max(start, V), dropped for a group not marked
+========================  ==============  ==============================================
 
-Class selector (``vhq_csel``). It pairs each served record with the answer
-of the same decision (answers come in decision order) before it sends the
-record on, writes the answer's tier into the head, and marks a shaped
-subscriber so that the group structure leaves it out. On
-``RETURN_SUB_UNSHAPED`` it restamps the subscriber at max(start, V) and
-sends an activation in the return's tier. On ``RETURN_SUB_COMMITTED`` it
-sends a re-key to the committed tier for a subscriber held in the excess
-tier, and drops it for any other subscriber.
+A return is only a hint, because the tier of every frame is settled when it
+is charged. The class selector holds a subscriber return while an answer of
+the same subscriber is still waiting for its record, so the return is applied
+after every answer that came before it. Every answer reaches the port stage
+before the group's SERVED record does, because that record leaves the class
+selector only with its answer. The class selector datasheet (Section 1.7)
+and the port stage datasheet (Section 1.7) give the details.
 
-DWRR engine (``vhq_dwrr``). It files a served subscriber in the ring of the
-record's tier, keeps a marked shaped subscriber out of both rings without
-clearing its deficit, moves a re-keyed subscriber from the excess ring to the
-committed ring, and serves the committed ring before the excess ring.
-
-Heap engines (``vhq_heap``). They insert a served child with the record's
-tier in its key, keep a marked shaped child out of both heaps, and re-key a
-child by a delete through the child-to-slot map and an insert with the
-committed tier. The existing choice by (tier, finish) then serves committed
-children first.
-
-The top routes ``RETURN_GROUP`` to the port stage and the subscriber returns
-to the class selector, with ``return_ready`` from the one that takes each.
+The group structures act on the subscriber records as follows. The DWRR
+engine files a served subscriber in the ring of ``head.tier``, keeps a
+subscriber marked ``shaped`` out of both rings without clearing its deficit,
+moves a re-keyed subscriber from the excess ring to the committed ring and
+serves the committed ring first. The heap engines insert a served child with
+``head.tier`` in its key, keep a marked child out of both heaps and re-key a
+child by a delete through the child-to-slot map and an insert in the
+committed tier. Both start a returning subscriber at max(start, V) from their
+own last stamp, as for any activation.
 
 1.8 Errors and interrupt
 ========================
@@ -405,7 +406,9 @@ multiplier in the write path did not meet the clock on the netlist.
 1.11 Limits
 ===========
 
-* The decision path does not act on shaping yet (Section 1.7).
+* A group marked shaped restarts at max(start, V) by the 32-bit compare of
+  its start, so a group held for more than 2^31 bytes of its port's virtual
+  time can restart behind V.
 * The profile numbers are a second copy of two fields of the configuration
   tables, fed by the indirect writes. A read port on those tables would
   remove the copy and its buffer limit.
