@@ -78,6 +78,7 @@ module vhq_ind_route
   } unit_e;
 
   localparam int unsigned UNITS = 11;
+  localparam int unsigned UNIT_CODES = 2 ** $bits(unit_e);
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -94,6 +95,7 @@ module vhq_ind_route
   unit_e                                last_unit_q;
 
   logic     [ UNITS-1:0]                unit_busy_q;
+  logic     [UNIT_CODES-1:0]            unit_busy_code;
   logic     [ UNITS-1:0]                unit_live_q;
   logic     [ UNITS-1:0][IND_TAG_W-1:0] unit_tag_q;
   logic     [ UNITS-1:0]                unit_reuse;
@@ -102,6 +104,7 @@ module vhq_ind_route
   logic     [ UNITS-1:0]                rsp_valid;
   ind_rsp_t [ UNITS-1:0]                rsp;
   logic     [ UNITS-1:0]                rsp_live;
+  logic     [UNIT_CODES-1:0]            rsp_live_code;
   logic     [ UNITS-1:0]                rsp_lower;
   logic     [ UNITS-1:0]                rsp_pick;
   logic     [DROP_W-1:0]                rsp_count;
@@ -136,8 +139,10 @@ module vhq_ind_route
   // and is dropped if its own access times out first. The register file keeps
   // the request stable while the access is open.
 
-  assign request_free = !unit_busy_q[request_unit];
-  assign held_send    = held_q && csr_ind_open && !unit_busy_q[held_unit_q];
+  // Indexed over every code of unit_e, so no read passes the vector's end
+  assign unit_busy_code = UNIT_CODES'(unit_busy_q);
+  assign request_free   = !unit_busy_code[request_unit];
+  assign held_send      = held_q && csr_ind_open && !unit_busy_code[held_unit_q];
   assign send         = (csr_ind_valid && request_free) || (!csr_ind_valid && held_send);
   assign send_unit    = csr_ind_valid ? request_unit : held_unit_q;
 
@@ -251,6 +256,7 @@ module vhq_ind_route
   // One answer per cycle goes on, that of the unit sent to last when it is
   // there, because any other answer in the same cycle is stale.
   assign rsp_live               = rsp_valid & unit_live_q;
+  assign rsp_live_code          = UNIT_CODES'(rsp_live);
 
   always_comb begin
     rsp_lower = '0;
@@ -261,7 +267,7 @@ module vhq_ind_route
 
   always_comb begin
     rsp_pick = rsp_live & ~rsp_lower;
-    if (rsp_live[last_unit_q]) begin
+    if (rsp_live_code[last_unit_q]) begin
       rsp_pick = '0;
       rsp_pick[last_unit_q] = 1'b1;
     end

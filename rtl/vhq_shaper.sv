@@ -141,6 +141,7 @@ module vhq_shaper
   sub_bucket_t                                                 read_sub_state;
   logic            [           TAT_W-1:0]                      read_group_state;
   logic            [           ELEMS-1:0]                      pending;
+  logic            [2**$clog2(ELEMS)-1:0]                      pending_code;
   logic            [   $clog2(ELEMS)-1:0]                      pending_committed;
   logic            [   $clog2(ELEMS)-1:0]                      pending_unshaped;
   logic            [   $clog2(ELEMS)-1:0]                      pending_group;
@@ -419,6 +420,8 @@ module vhq_shaper
   assign ind_row_sub = (ind_req_q.row < IND_ROW_W'(NUM_SUBS));
   assign ind_row_group = !ind_row_sub && (ind_req_q.row < IND_ROW_W'(NUM_SUBS + NUM_GROUPS));
 
+  // Indexed over every code of an element number, so no read passes the end
+  assign pending_code = (2**$clog2(ELEMS))'(pending);
   assign pending_committed = $clog2(ELEMS)'(ind_req_q.row);
   assign pending_unshaped = $clog2(ELEMS)'(ind_req_q.row) + $clog2(ELEMS)'(NUM_SUBS);
   assign pending_group = $clog2(ELEMS)'(ind_req_q.row) + $clog2(ELEMS)'(NUM_SUBS);
@@ -461,10 +464,10 @@ module vhq_shaper
       ind_answer_valid = 1'b1;
       if (ind_row_sub) begin
         ind_answer.data = IND_DATA_W'({
-          pending[pending_unshaped], pending[pending_committed], read_sub_state
+          pending_code[pending_unshaped], pending_code[pending_committed], read_sub_state
         });
       end else begin
-        ind_answer.data = IND_DATA_W'({pending[pending_group], read_group_state});
+        ind_answer.data = IND_DATA_W'({pending_code[pending_group], read_group_state});
       end
     end
   end

@@ -138,6 +138,7 @@ module vhq_shaper_wheel
   logic                        return_load;
 
   logic           [ ELEMS-1:0] pending_q;
+  logic [2**ELEM_W-1:0]        pending_code;
   logic           [      15:0] filed_count_q;
   logic           [      31:0] returned_count_q;
   logic           [      31:0] refiled_count_q;
@@ -151,6 +152,9 @@ module vhq_shaper_wheel
       default:            return ELEM_W'(2 * NUM_SUBS) + ELEM_W'(node);
     endcase
   endfunction
+
+  // Indexed over every code of an element number, so no read passes the end
+  assign pending_code = (2**ELEM_W)'(pending_q);
 
   // ---------------------------------------------------------------------------
   // Charge filings
@@ -200,7 +204,7 @@ module vhq_shaper_wheel
       insert_refile = walk_insert_refile;
     end
     insert_elem     = elem_of(insert_filing.kind, insert_filing.node);
-    insert_merged   = insert_valid && !insert_refile && pending_q[insert_elem];
+    insert_merged   = insert_valid && !insert_refile && pending_code[insert_elem];
     insert_target   = due_before(insert_filing.due, cursor_q) ? cursor_q : insert_filing.due;
 
     entry_op.detach = detach_take;
