@@ -176,7 +176,7 @@ report_cell_usage                         > $out/cells.rpt
 report_memories                           > $out/memories.rpt
 report_estimate -path_count 4             > $out/estimate.rpt
 report_checks -path_count $paths          > $out/paths.rpt
-report_checks -path_count 100 -format end > $out/endpoints.rpt
+report_checks -path_count 20000 -format end > $out/endpoints.rpt
 report_check_types                        > $out/drv.rpt
 
 # -----------------------------------------------------------------------------
