@@ -102,6 +102,31 @@ SUB_EV_RESELECT     head valid                    child restamped to (S, S + Δ)
 SUB_EV_RESELECT     head invalid                  child leaves with last stamp S, choice      GROUP_EV_RESELECT
 ==================  ============================  ==========================================  =================
 
+The tier of every inserted or restamped child is ``head.tier`` of its record.
+Shaping adds the records below. A record marked ``shaped`` names a child that
+the shaper holds on its timing wheel, which is kept out of both heaps until
+the class selector activates it again.
+
+==================  ============================  ==========================================  =================
+Record              Condition                     Action                                      Record sent
+==================  ============================  ==========================================  =================
+SUB_EV_SERVED       ``shaped`` = 1                as next head invalid: the child leaves      GROUP_EV_SERVED
+                                                  with last stamp F, V + L, choice
+SUB_EV_ACTIVATE     ``shaped`` = 1                dropped, the map row is left as it is       none
+SUB_EV_REKEY        child in a heap (not the      child deleted through the map and           none
+                    head)                         inserted again in its own entry with the
+                                                  committed tier, its stamps and its
+                                                  eligible or waiting state
+SUB_EV_REKEY        otherwise                     dropped                                     none
+==================  ============================  ==========================================  =================
+
+``head.sub`` names the child of a re-key, as it does for an activation. A
+re-key of a child that is already committed writes its entry back
+unchanged. The re-key reads the map like a deletion, waits for the roots to
+settle, empties the entry by a pass that reports the old node, and queues the
+insert when that report arrives. Its map row keeps the same position, so no
+position is freed or allocated.
+
 A newly active child starts at max(last stamp, V), compared over 40 bits (the
 8 epoch bits above the 32-bit value), and a child with no last stamp since
 the binding starts at V. The last stamp is the finish of a child that went
@@ -110,6 +135,13 @@ returns from a deferral or a block starts at max(start, V). The map holds
 the last stamp with its epoch, so the engine needs nothing from the class
 selector but Δ. The class selector's own start, its epoch and the
 ``recip_weight``, ``quantum`` and ``quantum_recip`` fields are not used.
+
+A child that returns from the shaper is handled the same way. It left with
+last stamp F, the start of its next head, and its activation starts it at
+max(F, V) over the 40-bit stamps (design review R2-3). This engine is
+therefore the only unit that applies that rule to a heap group. The class
+selector also restamps a returning subscriber, but only its own start
+changes, which this engine ignores, and Δ stays the same.
 
 Every SUB_EV_SERVED and SUB_EV_RESELECT gives exactly one record, and records
 leave in the order their events arrived. A head that is not valid is all
@@ -125,7 +157,9 @@ section 1.6).
 
 Only the children of the lowest backlogged tier take part, so an excess
 child is chosen only while no committed child is backlogged, eligible or
-waiting. The served child's next head and the roots are compared with
+waiting (design review R2-4). A committed child whose start is still ahead
+of V therefore wins over excess children that have reached V, and V jumps to
+its start. The served child's next head and the roots are compared with
 V' = V + L. When no child of that tier has a start at or behind V', V jumps
 to the smallest start of that tier (the served child or the waiting root),
 as the immediate jump of design review finding DR-01 requires. The
@@ -259,32 +293,39 @@ which keeps unwrapped 64-bit stamps, applies the rules of sections 1.3 and
 Deletions are checked against the model's stamps. The tests are listed
 below, each from a random initial state and under the cycle watchdog.
 
-======================  ==================================================================
-Test                    Stimulus and check
-======================  ==================================================================
-heap_random             64 subscribers, random weights, activations, served records,
-                        reselects, deferrals and deletions, port ready 70% of cycles
-heap_back_to_back       served records as soon as the group record returns, port always
-                        ready, activations between them
-heap_loop               16 backlogged subscribers, each served record taken 8 cycles after
-                        the previous group record; records without a transfer in 2 cycles
-heap_loop_tight         as ``heap_loop`` with each served record taken 7 cycles after the
-                        previous group record
-heap_tiers              half the subscribers in the excess tier
-heap_wrap               reciprocal weights near 2^24, stamps wrap past 2^32 many times
-heap_full               every one of the 341 entries used, one activation beyond refused
-                        with ``ERR_GROUP_EVENT``
-heap_mass_one           298 children reach V with one start
-heap_mass_worst         as above, with the bound's owner one start later
-heap_errors             one flipped bit in the level 1 row reported as corrected, two as
-                        uncorrectable with quarantine
-heap_rebind             the group drains, the engine is unbound and bound to another group,
-                        a record of the old group is dropped with one ``ERR_GROUP_EVENT``,
-                        and traffic starts again from V = 0 with no last stamps
-heap_reduced            ``heap_random`` with ``NUM_SUBS`` = 128
-heap_tiny               ``heap_random`` in the tiny build (4 subscribers, 21 entries)
-heap_tiny_full          every entry of the tiny build used
-======================  ==================================================================
+=============================  ==================================================================
+Test                           Stimulus and check
+=============================  ==================================================================
+heap_random                    64 subscribers, random weights, activations, served records,
+                               reselects, deferrals and deletions, port ready 70% of cycles
+heap_back_to_back              served records as soon as the group record returns, port always
+                               ready, activations between them
+heap_loop                      16 backlogged subscribers, each served record taken 8 cycles after
+                               the previous group record; records without a transfer in 2 cycles
+heap_loop_tight                as ``heap_loop`` with each served record taken 7 cycles after the
+                               previous group record
+heap_tiers                     half the subscribers in the excess tier
+heap_wrap                      reciprocal weights near 2^24, stamps wrap past 2^32 many times
+heap_full                      every one of the 341 entries used, one activation beyond refused
+                               with ``ERR_GROUP_EVENT``
+heap_mass_one                  298 children reach V with one start
+heap_mass_worst                as above, with the bound's owner one start later
+heap_errors                    one flipped bit in the level 1 row reported as corrected, two as
+                               uncorrectable with quarantine
+heap_rebind                    the group drains, the engine is unbound and bound to another group,
+                               a record of the old group is dropped with one ``ERR_GROUP_EVENT``,
+                               and traffic starts again from V = 0 with no last stamps
+heap_reduced                   ``heap_random`` with ``NUM_SUBS`` = 128
+heap_tiny                      ``heap_random`` in the tiny build (4 subscribers, 21 entries)
+heap_tiny_full                 every entry of the tiny build used
+heap_shaping                   ``heap_random`` at 50% excess, with 20% of served records
+                               shaped, returns in either tier, shaped activations of idle
+                               children, and re-keys of children in every state
+heap_r2_4_committed_waiting    one committed child with a reciprocal weight 2,000 times that
+                               of seven excess children, so its start is ahead of V at most
+                               of its services while excess children have reached V, and at
+                               least one such choice counted
+=============================  ==================================================================
 
 The testbench ``tb_heap_free`` checks the free-position list on its own
 (``heap_free`` at full size, ``heap_free_tiny`` with 21 entries). It releases

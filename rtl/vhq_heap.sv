@@ -51,11 +51,12 @@ module vhq_heap
   localparam int unsigned SWEEP_W = SUB_INDEX_W + 1;
   localparam int unsigned SOURCES = HEAP_LEVELS + 1;
 
-  typedef enum logic [1:0] {
-    KIND_SERVED   = 2'd0,
-    KIND_ACTIVATE = 2'd1,
-    KIND_RESELECT = 2'd2,
-    KIND_DELETE   = 2'd3
+  typedef enum logic [2:0] {
+    KIND_SERVED   = 3'd0,
+    KIND_ACTIVATE = 3'd1,
+    KIND_RESELECT = 3'd2,
+    KIND_DELETE   = 3'd3,
+    KIND_REKEY    = 3'd4
   } kind_e;
 
   typedef struct packed {
@@ -176,6 +177,7 @@ module vhq_heap
   logic                                             vtime_write;
   ext_stamp_t                                       vtime_write_value;
   logic                                             event_error;
+  logic                                             exec_unlink;
 
   // op queue
   heap_op_t          [  OPQ_DEPTH-1:0]              opq_q;
@@ -232,7 +234,8 @@ module vhq_heap
   // ---------------------------------------------------------------------------
 
   function automatic logic [SUB_W-1:0] map_sub_of(input event_t event_in);
-    return (event_in.kind == KIND_ACTIVATE) ? event_in.record.head.sub : event_in.record.decide.sub;
+    return ((event_in.kind == KIND_ACTIVATE) || (event_in.kind == KIND_REKEY)) ?
+        event_in.record.head.sub : event_in.record.decide.sub;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -287,7 +290,8 @@ module vhq_heap
 
   assign open_q = init_done_q && !sweep_busy_q && !sweep_start;
   assign record_bound = bound_valid_q && (csel_heap_head.decide.group == bound_group_q);
-  assign record_direct = csel_heap_head.kind != SUB_EV_ACTIVATE;
+  assign record_direct = (csel_heap_head.kind == SUB_EV_SERVED)
+      || (csel_heap_head.kind == SUB_EV_RESELECT);
   assign exec_idle = !exec_valid_q || exec_done;
 
   always_comb begin
@@ -296,6 +300,7 @@ module vhq_heap
     unique case (csel_heap_head.kind)
       SUB_EV_ACTIVATE: input_event.kind = KIND_ACTIVATE;
       SUB_EV_RESELECT: input_event.kind = KIND_RESELECT;
+      SUB_EV_REKEY:    input_event.kind = KIND_REKEY;
       default:         input_event.kind = KIND_SERVED;
     endcase
   end
@@ -428,7 +433,7 @@ module vhq_heap
           exec_step_q <= (exec_event_q.kind == KIND_ACTIVATE) ? STEP_COMMIT : STEP_ORDER;
         end
         STEP_ORDER: begin
-          if (exec_event_q.kind == KIND_DELETE) begin
+          if (exec_unlink) begin
             if (commit) begin
               exec_step_q <= STEP_OLD;
             end
@@ -529,14 +534,14 @@ module vhq_heap
   assign order_service = order_event.record.stamps.finish - order_event.record.stamps.start;
   assign order_advance = ((order_event.kind == KIND_SERVED) && !(take_direct ? 1'b0 :
       advance_done_q)) ? order_event.record.decide.length : '0;
-  assign child_valid = exec_event_q.record.head.valid;
+  assign child_valid = exec_event_q.record.head.valid && !exec_event_q.record.shaped;
 
   vhq_heap_choose u_choose (
       .clk                (clk),
       .order_en           (order_en),
       .order_vtime        (vtime_q),
       .order_advance      (order_advance),
-      .order_child_valid  (order_event.record.head.valid),
+      .order_child_valid  (order_event.record.head.valid && !order_event.record.shaped),
       .order_child        (order_child),
       .order_child_service(order_service),
       .order_roots        (root_mins),
@@ -582,7 +587,7 @@ module vhq_heap
 
         // activation: a new child, or the head of an idle group
         KIND_ACTIVATE: begin
-          if (exec_step_q == STEP_COMMIT) begin
+          if ((exec_step_q == STEP_COMMIT) && !exec_event_q.record.shaped) begin
             if (event_bad_q) begin
               event_error = 1'b1;
             end else begin
@@ -612,8 +617,9 @@ module vhq_heap
           end
         end
 
-        // deletion of a child that is not the head
-        KIND_DELETE: begin
+        // deletion of a child that is not the head, and the first half of a
+        // re-key
+        KIND_DELETE, KIND_REKEY: begin
           if ((exec_step_q == STEP_ORDER) && settled && !event_bad_q) begin
             commit_ops              = 2'd1;
             commit_op[0].pos        = exec_map_q.pos;
@@ -621,7 +627,17 @@ module vhq_heap
             commit_op[0].state      = SLOT_EMPTY;
             report_next             = 1'b1;
           end
-          if ((exec_step_q == STEP_OLD) && old_valid) begin
+
+          // A re-keyed child goes back into its own entry in the committed
+          // tier, with its stamps and state, so its map row stays as it is.
+          if ((exec_step_q == STEP_OLD) && old_valid && (exec_event_q.kind == KIND_REKEY)) begin
+            commit_ops              = 2'd1;
+            commit_op[0].pos        = exec_map_q.pos;
+            commit_op[0].write_node = 1'b1;
+            commit_op[0].node       = old_node;
+            commit_op[0].node.tier  = TIER_COMMITTED;
+            commit_op[0].state      = old_state;
+          end else if ((exec_step_q == STEP_OLD) && old_valid) begin
             map_wr_en           = 1'b1;
             map_wr_sub          = SUB_INDEX_W'(exec_event_q.record.decide.sub);
             map_wr_data.present = 1'b0;
@@ -701,9 +717,10 @@ module vhq_heap
   // A released position reaches the allocator a cycle later.
   assign commit_room = (32'(opq_count_q) + 32'(commit_ops) <= OPQ_DEPTH) &&
       (!emit || !out_valid_q || heap_port_head_ready) && (!alloc || free_alloc_valid);
+  assign exec_unlink = (exec_event_q.kind == KIND_DELETE) || (exec_event_q.kind == KIND_REKEY);
   assign commit = exec_valid_q && commit_room &&
-      ((exec_step_q == STEP_COMMIT) ||
-       ((exec_event_q.kind == KIND_DELETE) && (exec_step_q == STEP_ORDER) && settled));
+      ((exec_step_q == STEP_COMMIT) || (exec_unlink && (exec_step_q == STEP_ORDER) && settled)
+      || ((exec_event_q.kind == KIND_REKEY) && (exec_step_q == STEP_OLD) && old_valid));
 
   always_comb begin
     exec_done = 1'b0;
@@ -712,6 +729,10 @@ module vhq_heap
         KIND_DELETE: begin
           exec_done = ((exec_step_q == STEP_ORDER) && settled && event_bad_q) ||
               ((exec_step_q == STEP_OLD) && old_valid);
+        end
+        KIND_REKEY: begin
+          exec_done = ((exec_step_q == STEP_ORDER) && settled && event_bad_q) ||
+              ((exec_step_q == STEP_OLD) && old_valid && commit);
         end
         KIND_ACTIVATE: begin
           exec_done = commit;
@@ -965,7 +986,7 @@ module vhq_heap
   );
 
   logic unused_fields;
-  assign unused_fields = ^{old_state, exec_event_q.record.quantum, exec_event_q.record.recip_weight,
+  assign unused_fields = ^{exec_event_q.record.quantum, exec_event_q.record.recip_weight,
                            exec_event_q.record.quantum_recip, choice_bound.valid,
                            choice_eligible.valid, choice_waiting.valid};
 

@@ -89,6 +89,9 @@ module tb_heap;
   int unsigned reselect_percent;
   int unsigned defer_percent;
   int unsigned delete_percent;
+  int unsigned shaped_percent;
+  int unsigned rekey_percent;
+  int unsigned return_percent;
   int unsigned ready_percent;
   int unsigned excess_percent;
   int unsigned recip_min;
@@ -114,7 +117,8 @@ module tb_heap;
     CHILD_IDLE,
     CHILD_BACKLOG,
     CHILD_HEAD,
-    CHILD_AWAY
+    CHILD_AWAY,
+    CHILD_SHAPED
   } child_state_e;
 
   child_state_e model_state    [NUM_SUBS];
@@ -129,6 +133,12 @@ module tb_heap;
   longint       model_vtime;
   int           model_head;
   int unsigned  model_children;
+  int unsigned  rekeys_sent;
+  int unsigned  rekeys_moved;
+  int unsigned  shaped_out;
+  int unsigned  returns_sent;
+  int unsigned  waiting_over_excess;
+  bit           committed_waiting;
 
   // acceptable heads of the next record, in arrival order
   typedef struct {
@@ -259,6 +269,27 @@ module tb_heap;
     return moves;
   endfunction
 
+  // A backlogged child of the tier whose start has reached, or is ahead of, V
+  function automatic bit tier_reached(tier_e tier, longint vtime);
+    for (int sub = 0; sub < subs_used; sub++) begin
+      if ((model_state[sub] == CHILD_BACKLOG) && (model_tier[sub] == tier) &&
+          (model_start[sub] <= vtime)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit tier_ahead(tier_e tier, longint vtime);
+    for (int sub = 0; sub < subs_used; sub++) begin
+      if ((model_state[sub] == CHILD_BACKLOG) && (model_tier[sub] == tier) &&
+          (model_start[sub] > vtime)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void model_set_head(int sub, sub_head_t record);
     model_cls[sub]    = record.head.cls;
     model_length[sub] = record.head.length;
@@ -272,9 +303,18 @@ module tb_heap;
     item.cfg_bank = record.decide.cfg_bank;
     delta = delta_of(record);
     unique case (record.kind)
+      // a re-key moves a backlogged excess child to the committed tier
+      SUB_EV_REKEY: begin
+        sub = record.head.sub;
+        rekeys_sent++;
+        if ((model_state[sub] == CHILD_BACKLOG) && (model_tier[sub] == TIER_EXCESS)) begin
+          model_tier[sub] = TIER_COMMITTED;
+          rekeys_moved++;
+        end
+      end
       SUB_EV_ACTIVATE: begin
         sub = record.head.sub;
-        if (model_children >= ENTRIES) begin
+        if ((model_children >= ENTRIES) || record.shaped) begin
           return;
         end
         model_set_head(sub, record);
@@ -310,7 +350,7 @@ module tb_heap;
           advance = record.decide.length;
           model_start[sub] = model_finish[sub];
         end
-        if (record.head.valid) begin
+        if (record.head.valid && !record.shaped) begin
           model_set_head(sub, record);
           model_finish[sub] = model_start[sub] + delta;
           model_state[sub]  = CHILD_BACKLOG;
@@ -318,12 +358,21 @@ module tb_heap;
           model_known[sub] = 1'b1;
           model_last[sub]  = (record.kind == SUB_EV_SERVED) ? model_finish[sub] : model_start[sub];
           model_state[sub] = (record.kind == SUB_EV_SERVED) ? CHILD_IDLE : CHILD_AWAY;
+          if (record.shaped) begin
+            model_state[sub] = CHILD_SHAPED;
+          end
           model_children--;
         end
         item.kind  = (record.kind == SUB_EV_SERVED) ? GROUP_EV_SERVED : GROUP_EV_RESELECT;
         lock_cycle = cycle;
+        committed_waiting = tier_ahead(TIER_COMMITTED, model_vtime + advance)
+            && tier_reached(TIER_EXCESS, model_vtime + advance)
+            && !tier_reached(TIER_COMMITTED, model_vtime + advance);
         model_choose(advance, item.choices);
-        item.transfers = model_transfers(record.head.valid ? sub : -1);
+        item.transfers = model_transfers((record.head.valid && !record.shaped) ? sub : -1);
+        if (committed_waiting && (item.choices.size() != 0)) begin
+          waiting_over_excess++;
+        end
         expected.push_back(item);
       end
     endcase
@@ -563,6 +612,10 @@ module tb_heap;
         sub_backlog[sub]--;
         send_queue.push_back(make_record(SUB_EV_SERVED, sub, sub_backlog[sub] != 0, port_head.length
                              ));
+        if ((shaped_percent != 0) && (sub_backlog[sub] != 0) && ($urandom % 100 < shaped_percent)) begin
+          send_queue[$].shaped = 1'b1;
+          shaped_out++;
+        end
       end
     end
 
@@ -582,6 +635,33 @@ module tb_heap;
           overflow_sent   = 1'b1;
           send_queue.push_back(make_record(SUB_EV_ACTIVATE, sub, 1'b1, 0));
         end
+      end
+    end
+
+    // returns from the shaper in either tier, and activations that the
+    // shaper holds back
+    if ((return_percent != 0) && (send_queue.size() == 0) && ($urandom % 100 < return_percent)) begin
+      int unsigned sub;
+      sub = $urandom % subs_used;
+      if ((model_state[sub] == CHILD_SHAPED) && (model_children < ENTRIES)) begin
+        sub_excess[sub] = ($urandom % 100) < excess_percent;
+        send_queue.push_back(make_record(SUB_EV_ACTIVATE, sub, 1'b1, 0));
+        returns_sent++;
+      end else if ((model_state[sub] == CHILD_IDLE) && !is_pending(sub) && ($urandom % 4 == 0)) begin
+        send_queue.push_back(make_record(SUB_EV_ACTIVATE, sub, 1'b1, 0));
+        send_queue[$].shaped = 1'b1;
+      end
+    end
+
+    // re-keys, held in the excess tier or not
+    if ((rekey_percent != 0) && (send_queue.size() == 0) && !port_locked &&
+        (expected.size() == 0) && ($urandom % 100 < rekey_percent)) begin
+      int unsigned sub;
+      sub = $urandom % subs_used;
+      send_queue.push_back(make_record(SUB_EV_REKEY, sub, 1'b1, 0));
+      send_queue[$].head.tier = TIER_COMMITTED;
+      if (model_state[sub] == CHILD_BACKLOG) begin
+        sub_excess[sub] = 1'b0;
       end
     end
 
@@ -672,6 +752,9 @@ module tb_heap;
     reselect_percent = 8;
     defer_percent    = 40;
     delete_percent   = 10;
+    shaped_percent   = 0;
+    rekey_percent    = 0;
+    return_percent   = 0;
     ready_percent    = 70;
     excess_percent   = 0;
     recip_min        = 256;
@@ -693,6 +776,13 @@ module tb_heap;
       sub_away[sub]    = 1'b0;
       sub_recip[sub]   = recip_min + ($urandom % (recip_max - recip_min + 1));
       sub_excess[sub]  = ($urandom % 100) < excess_percent;
+    end
+    if (test_name == "committed_waiting") begin
+      sub_excess[0] = 1'b0;
+      sub_recip[0]  = 256 * 2000;
+      for (int sub = 1; sub < NUM_SUBS; sub++) begin
+        sub_recip[sub] = 256;
+      end
     end
     model_vtime    = 0;
     model_head     = -1;
@@ -860,6 +950,11 @@ module tb_heap;
     port_locked             = 1'b0;
     serves_done             = 0;
     transfer_records        = 0;
+    rekeys_sent             = 0;
+    rekeys_moved            = 0;
+    shaped_out              = 0;
+    returns_sent            = 0;
+    waiting_over_excess     = 0;
     expect_errors           = 1'b0;
     overflow_wanted         = 1'b0;
     overflow_sent           = 1'b0;
@@ -899,6 +994,24 @@ module tb_heap;
       end
       "tiers": begin
         excess_percent = 50;
+      end
+      // Served children are shaped out and come back in either tier, and
+      // re-keys name children in every state.
+      "shaping": begin
+        excess_percent = 50;
+        shaped_percent = 20;
+        return_percent = 30;
+        rekey_percent  = 10;
+      end
+      // One heavy committed child among light excess children, so that its
+      // next start is often ahead of V while excess children have reached V.
+      "committed_waiting": begin
+        subs_used        = (NUM_SUBS < 8) ? NUM_SUBS : 8;
+        excess_percent   = 100;
+        backlog_max      = 100000;
+        reselect_percent = 0;
+        delete_percent   = 0;
+        activate_percent = 100;
       end
       "wrap": begin
         recip_min = 1 << 23;
@@ -1009,6 +1122,22 @@ module tb_heap;
     if (serves_done < serves_wanted) begin
       $display("TEST FAILED: %0d of %0d serves in %0d cycles", serves_done, serves_wanted, cycle);
       errors++;
+    end
+    if (test_name == "shaping") begin
+      $display("MEASURE heap_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d", shaped_out,
+               returns_sent, rekeys_sent, rekeys_moved);
+      if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0) ||
+          (rekeys_moved == rekeys_sent)) begin
+        $display("TEST FAILED: shaping cases not all reached");
+        errors++;
+      end
+    end
+    if (test_name == "committed_waiting") begin
+      $display("MEASURE heap_committed_waiting choices=%0d", waiting_over_excess);
+      if (waiting_over_excess == 0) begin
+        $display("TEST FAILED: no waiting committed child was chosen over an eligible excess child");
+        errors++;
+      end
     end
     $display(
         "serves %0d records %0d (%0d with transfers) children %0d, turnaround mean %0.1f max %0d cycles",

@@ -101,3 +101,15 @@ heap_free_tiny_F     := dv/heap/tb_heap_free.f
 heap_free_tiny_TOP   := tb_heap_free
 heap_free_tiny_SEEDS := 1
 heap_free_tiny_ARGS  := -G LEVELS=3
+
+TESTS += heap_shaping
+heap_shaping_F     := $(HEAP_F)
+heap_shaping_TOP   := $(HEAP_TOP)
+heap_shaping_SEEDS := 1 2 3
+heap_shaping_ARGS  := +test=shaping
+
+TESTS += heap_r2_4_committed_waiting
+heap_r2_4_committed_waiting_F     := $(HEAP_F)
+heap_r2_4_committed_waiting_TOP   := $(HEAP_TOP)
+heap_r2_4_committed_waiting_SEEDS := 1 2
+heap_r2_4_committed_waiting_ARGS  := +test=committed_waiting

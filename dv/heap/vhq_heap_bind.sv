@@ -21,7 +21,7 @@ bind vhq_heap vhq_heap_chk #(
     .opq_issue(opq_issue),
     .opq_head(opq_q[0]),
     .ops_queued(opq_count_q != '0),
-    .delete_open(exec_valid_q && (exec_event_q.kind == KIND_DELETE) && (exec_step_q == STEP_OLD)),
+    .delete_open(exec_valid_q && exec_unlink && (exec_step_q == STEP_OLD)),
     .head_valid_q(head_valid_q),
     .head_pos_q(head_pos_q),
     .head_node_q(head_node_q),
