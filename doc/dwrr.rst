@@ -16,7 +16,9 @@ group's committed head by Shreedhar and Varghese's deficit round robin. A
 subscriber that gives way or joins is filed under the round in which it is
 next credited, so the engine never reads an entry that cannot send in the
 current round (the case of a small sender among large ones, second review
-R2-6).
+R2-6). A subscriber is filed on the wheel of the tier that the shaper gave
+its last charge, and one that the shaper holds is kept off both wheels with
+its deficit saved until it returns (section 1.7).
 
 Each wheel has 16 fine slots, one per round of the current period of 16
 rounds, and 16 coarse slots, one per period for the next 16 periods. A slot
@@ -74,7 +76,7 @@ every slot is empty.
 1.3 Wheel entry
 ===============
 
-Each bank row holds one ``ring_entry_t`` of 116 bits, listed below from the
+Each bank row holds one ``ring_entry_t`` of 117 bits, listed below from the
 most significant field.
 
 =================  ====  =====================================================
@@ -88,6 +90,8 @@ Field              Bits  Meaning
 ``lag``            16    rounds it is credited in round ``due``
 ``quantum``        16    quantum (bytes per round) it was filed with
 ``quantum_recip``  24    reciprocal of the quantum, see section 1.6
+``generation``     1     the subscriber's generation when the entry was filed,
+                         see section 1.7
 =================  ====  =====================================================
 
 1.4 Round wheel
@@ -209,6 +213,47 @@ SUB_EV_SERVED gives exactly one GROUP_EV_SERVED. Records of one group leave
 in the order their events arrived. Records of different groups can overtake
 one another.
 
+The shaper's answers reach the engine through the class selector. The tier
+of every filed subscriber is ``head.tier`` of its record, and the table
+below gives the events that shaping adds. S is the deficit saved for the
+subscriber, zero when none is saved. Activations without ``shaped`` follow
+the table above with these changes.
+
+==================  ==============================  ==========================================  =================
+Event               Condition                       Action                                      Record sent
+==================  ==============================  ==========================================  =================
+SUB_EV_SERVED       ``shaped`` = 1,                 head leaves, D - L saved as S, walk         GROUP_EV_SERVED
+                    ``head.valid`` = 1
+SUB_EV_ACTIVATE     ``shaped`` = 1                  none, S kept                                none
+SUB_EV_ACTIVATE     group has a head                file with deficit S on the wheel of         none
+                                                    ``head.tier``, S cleared
+SUB_EV_ACTIVATE     group empty, S + quantum >= N   subscriber becomes head with                GROUP_EV_ACTIVATE
+                                                    D = S + quantum, S cleared
+SUB_EV_ACTIVATE     group empty, S + quantum < N    file with deficit S, walk, S cleared        GROUP_EV_ACTIVATE
+SUB_EV_REKEY        held in the excess ring, no     file on the committed ring as a joiner      none
+                    stale entry left                with deficit 0
+SUB_EV_REKEY        otherwise                       dropped                                     none
+==================  ==============================  ==========================================  =================
+
+A re-key names its subscriber in ``head.sub``, and the record's head must be
+the one the subscriber was filed with, because the new entry takes its class
+and length from it. A re-key of the group's head is dropped, and the head's
+next SUB_EV_SERVED files it in the tier that record carries.
+
+The saved RAM holds one row per subscriber (a valid bit and a 16-bit
+deficit). It is read when an event issues and written in stage 6. Three
+flops per subscriber follow the write-back stage: held in the excess ring,
+stale entry left, and generation. A re-key cannot take the held entry out
+of its slot, so the entry is left in place and the subscriber's generation
+is inverted. The new entry carries the new generation. In stage 2 the
+generation of each entry of the block read is compared with its
+subscriber's, and the walk of stage 5 drops a stale entry that it meets
+ahead of the new head. Cascades and refiles move stale entries like any
+other. A stale entry stays in the excess ring's entry count until it is
+dropped, and the walk passes rounds that hold only stale entries. Because
+the generation is one bit, a second re-key of the subscriber is dropped
+while its stale entry is still on the wheel.
+
 1.8 Storage
 ===========
 
@@ -219,16 +264,18 @@ chooses.
 =============  ======  ==========  ===========  ===========================  ======
 RAM            Rows    Data bits   Stored bits  Macros (fakeregfile_128x64)   Count
 =============  ======  ==========  ===========  ===========================  ======
-Entry banks    2,056   116 (x 4)   132 (x 4)    17 deep, 3 wide, 4 banks     204
+Entry banks    2,056   117 (x 4)   133 (x 4)    17 deep, 3 wide, 4 banks     204
 Group state    256     2,505       2,824        2 deep, 45 wide              90
 Link           2,056   12          18           17 deep, 1 wide              17
 Owner          2,056   9           14           17 deep, 1 wide              17
 Free list      2,056   12          18           17 deep, 1 wide              17
 Quanta         2,048   48          55           16 deep, 1 wide              16
+Saved          2,048   17          23           16 deep, 1 wide              16
 =============  ======  ==========  ===========  ===========================  ======
 
-This is 1,761,416 data bits in 361 macros. The quanta RAM was added after the
-last synthesis run, so its 16 macros follow from the wrapper's sizing rule
+This is 1,804,456 data bits in 377 macros, and 6,144 flops hold the three
+marks of every subscriber. The quanta and saved RAMs were added after the
+last synthesis run, so their macros follow from the wrapper's sizing rule
 and were not synthesized. A
 group row holds the head (47 bits) and two wheels of 1,229 bits: round
 counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
@@ -384,10 +431,10 @@ another table or a row past the last block is answered with ``error`` set.
 ==========  =========  =============================
 Bits        Width      Content
 ==========  =========  =============================
-484 to 476  9          owner (group, tier)
-475 to 464  12         next block
-463 to 348  116        entry at position 3
-347 to 0    348        entries at positions 2 to 0
+488 to 480  9          owner (group, tier)
+479 to 468  12         next block
+467 to 351  117        entry at position 3
+350 to 0    351        entries at positions 2 to 0
 ==========  =========  =============================
 
 Corrected and uncorrectable reads are reported with ``ERR_RAM_CORRECTED`` or
@@ -456,7 +503,22 @@ dwrr_refile_large             300 senders of 9,216-byte frames in group 0, six o
                               subscribers in group 1 and six in the excess tier of group
                               2, quanta of 64 bytes raised to 9,216 after 1,000 decisions,
                               checks as dwrr_refile
+dwrr_shaping                  4 groups of 48 subscribers, half in the excess tier, 15% of
+                              served records shaped, returns in either tier, shaped
+                              activations of idle subscribers, re-keys of subscribers held
+                              in the excess ring, of heads and of others, each case reached
+                              and at least one stale entry dropped
+dwrr_r2_4_committed_waiting   one committed subscriber with 9,216-byte frames and a 64-byte
+                              quantum beside seven excess subscribers with 1,500-byte
+                              quanta, the committed entry chosen while excess entries wait
 ============================  ==============================================================
+
+The model keeps the entry that a re-key leaves behind, marked stale, in the
+excess ring. It passes a round that holds only stale entries and drops them,
+as the engine does, and never offers a stale entry as a candidate. The
+testbench sends a re-key only for a subscriber of a group with no record
+outstanding and without a stale entry in the model, because the engine may
+drop such an entry earlier than the model does.
 
 A quanta commit in the testbench waits until no record is outstanding, sends
 every subscriber row, and waits for ``dwrr_reconf_refile_busy`` to fall. The
@@ -472,7 +534,11 @@ Assertion                     Rule
 ============================  ==================================================
 ``a_one_wheel_position``      an entry is appended only when its subscriber is
                               on no wheel, taken only from its own group's
-                              wheel, and never on a wheel while it is head
+                              wheel, and never on a wheel while it is head.
+                              An entry of another generation than its
+                              subscriber's is stale: a re-key makes at most
+                              one, from an entry held in the excess ring,
+                              and a stale entry is only moved or dropped
 ``a_active_present_once``     while no event of its group is in the engine, an
                               active subscriber is exactly once on its group's
                               wheel or its group's head, an idle one neither
@@ -515,6 +581,15 @@ entry of the group, including those whose quanta did not change. The
 membership proof does not drive the commit rows, so it does
 not cover the refile. The group's head keeps its deficit and takes the new
 quantum at its next event.
+
+A re-keyed subscriber joins the committed ring with no deficit, because the
+deficit of its excess entry cannot be read without searching the slot. It
+loses less than one frame of credit. A re-key is also dropped while an
+earlier re-key's stale entry of the same subscriber is still on the wheel,
+and the group record keeps the head's excess tier until the head's next
+event. Read errors of the saved RAM are corrected but not reported, and an
+uncorrectable row is taken as no saved deficit. The membership proof sends
+neither shaped records nor re-keys.
 
 A non-uniform cascade holds its group for up to n accesses of six cycles. A
 sender of small frames among many subscribers whose large frames fall due in

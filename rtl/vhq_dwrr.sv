@@ -42,6 +42,7 @@ module vhq_dwrr
   localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
   localparam int unsigned BLOCK_ADDR_W = $clog2(BLOCKS);
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGES = 6;
@@ -263,6 +264,30 @@ module vhq_dwrr
   logic         [       ROUND_W-1:0]                     target_round_p4;
   slot_list_t                                            target_top_p4;
 
+  // shaping: per-subscriber wheel marks and saved deficits
+  logic         [      NUM_SUBS-1:0]                     sub_excess_q;
+  logic         [      NUM_SUBS-1:0]                     sub_stale_q;
+  logic         [      NUM_SUBS-1:0]                     sub_generation_q;
+  logic         [    SUB_INDEX_W-1:0]                    issue_sub;
+  logic                                                  saved_rd_en;
+  logic         [       SAVED_W-1:0]                     saved_rd_data;
+  logic                                                  saved_rd_corrected;
+  logic                                                  saved_rd_uncorrectable;
+  logic                                                  saved_init_done;
+  logic                                                  saved_wr_en;
+  saved_deficit_t                                        saved_wr_data;
+  saved_deficit_t                                        saved_p1;
+  logic                                                  rekey_held_p1;
+  logic         [ BLOCK_ENTRIES-1:0]                     stale_p2;
+  logic         [               5:3][BLOCK_ENTRIES-1:0]  stale_pipe;
+  logic         [ BLOCK_ENTRIES-1:0]                     drop_mask_p5;
+  logic         [ BLOCK_ENTRIES-1:0]                     drop_mask_p6;
+  logic         [ BLOCK_ENTRIES-1:0][       SUB_W-1:0]   drop_sub_p6;
+  logic                                                  file_p6;
+  logic         [         SUB_W-1:0]                     file_sub_p6;
+  tier_e                                                 file_ring_p6;
+  logic         [WORK_DEFICIT_W-1:0]                     remainder_p6;
+
   // fields this engine does not read
   logic                                                  unused_fields;
 
@@ -275,7 +300,7 @@ module vhq_dwrr
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= (&bank_init_done) && link_init_done && owner_init_done && free_init_done
-          && group_init_done && refile_init_done;
+          && group_init_done && refile_init_done && saved_init_done;
     end
   end
 
@@ -330,6 +355,11 @@ module vhq_dwrr
         event_op.kind     = OP_RESELECT;
         event_op.out_kind = GROUP_EV_RESELECT;
       end
+      SUB_EV_REKEY: begin
+        event_op.kind     = OP_ACTIVATE;
+        event_op.out_kind = GROUP_EV_ACTIVATE;
+        event_op.rekey    = 1'b1;
+      end
       default: begin
         event_op.kind     = OP_SERVED;
         event_op.out_kind = GROUP_EV_SERVED;
@@ -341,6 +371,11 @@ module vhq_dwrr
     event_op.next          = csel_dwrr_head.head;
     event_op.quantum       = csel_dwrr_head.quantum;
     event_op.quantum_recip = csel_dwrr_head.quantum_recip;
+    event_op.shaped        = csel_dwrr_head.shaped;
+    if (csel_dwrr_head.kind == SUB_EV_REKEY) begin
+      event_op.next.tier = TIER_COMMITTED;
+      event_op.shaped    = 1'b0;
+    end
 
     // A zero quantum is taken as one byte, so that a misconfigured subscriber
     // cannot hold its group in an endless walk.
@@ -496,6 +531,8 @@ module vhq_dwrr
       .op_p1          (op_p1),
       .state_p1       (state_p1),
       .refile_entry_p1(refile_entry_p1),
+      .saved_p1       (saved_p1),
+      .rekey_held_p1  (rekey_held_p1),
       .plan_walk_p1   (plan_walk_p1),
       .plan_file_p1   (plan_file_p1),
       .plan_output_p1 (plan_output_p1),
@@ -630,6 +667,22 @@ module vhq_dwrr
         link_next_pipe[stage]   <= link_next_pipe[stage-1];
         block_addr_pipe[stage]  <= block_addr_pipe[stage-1];
       end
+    end
+
+    // A filed entry takes its subscriber's generation, and a re-key the next
+    // one. A refiled entry keeps its own.
+    if (valid_pipe[2] && !op_pipe[2].refile) begin
+      entry_new_pipe[3].generation <= sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)]
+          ^ op_pipe[2].rekey;
+    end
+    if (valid_pipe[2]) begin
+      stale_pipe[3] <= stale_p2;
+    end
+    if (valid_pipe[3]) begin
+      stale_pipe[4] <= stale_pipe[3];
+    end
+    if (valid_pipe[4]) begin
+      stale_pipe[5] <= stale_pipe[4];
     end
     if (valid_pipe[4]) begin
       op_p5          <= op_pipe[4];
@@ -817,6 +870,7 @@ module vhq_dwrr
       .link_next   (link_next_p5),
       .entry       (entry_p5),
       .can_send    (can_send_p5),
+      .stale       (stale_pipe[5]),
       .deficit     (deficit_p5),
       .state_next  (state_next_p5),
       .recirc      (recirc_next_p5),
@@ -831,6 +885,7 @@ module vhq_dwrr
       .bank_wr_new (bank_wr_new_p5),
       .bank_wr_data(bank_wr_data_p5),
       .pop_mask    (pop_mask_p5),
+      .drop_mask   (drop_mask_p5),
       .pop_free    (pop_free_p5)
   );
 
@@ -861,6 +916,14 @@ module vhq_dwrr
       pop_mask_p6     <= pop_mask_p5;
       pop_free_p6     <= pop_free_p5;
       pop_block_p6    <= block_addr_p5;
+      drop_mask_p6    <= drop_mask_p5;
+      file_p6         <= file_p5 && !op_p5.refile;
+      file_sub_p6     <= entry_new_p5.sub;
+      file_ring_p6    <= op_p5.next.tier;
+      remainder_p6    <= remainder_p5;
+      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+        drop_sub_p6[pos] <= entry_p5[pos].sub;
+      end
     end
   end
 
@@ -992,15 +1055,98 @@ module vhq_dwrr
   assign owner_rd_en = ind_read;
 
   // ---------------------------------------------------------------------------
+  // Shaping
+  // ---------------------------------------------------------------------------
+  // A subscriber marked shaped leaves the wheels, and its deficit waits in the
+  // saved RAM until its activation. A re-key files a subscriber held in the
+  // excess ring on the committed ring at once and leaves its old entry
+  // behind as stale: the subscriber's generation moves on, and the walk drops
+  // the entry when it meets it. A second re-key waits for that drop.
+
+  assign issue_sub = issue_park ? SUB_INDEX_W'(park_pick_op.next.sub) :
+      SUB_INDEX_W'(csel_dwrr_head.head.sub);
+  assign saved_rd_en = issue_park || issue_event;
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_SUBS),
+      .WIDTH (SAVED_W),
+      .MIRROR(0)
+  ) u_saved (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (saved_rd_en),
+      .rd_addr         (issue_sub),
+      .rd_data         (saved_rd_data),
+      .rd_corrected    (saved_rd_corrected),
+      .rd_uncorrectable(saved_rd_uncorrectable),
+      .wr_en           (saved_wr_en),
+      .wr_addr         (SUB_INDEX_W'(op_p6.next.sub)),
+      .wr_data         (saved_wr_data),
+      .init_done       (saved_init_done)
+  );
+
+  // An uncorrectable row is taken as no saved deficit.
+  assign saved_p1 = saved_rd_uncorrectable ? '0 : saved_deficit_t'(saved_rd_data);
+  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)]
+      && !sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
+
+  // A shaped service saves the remainder, and an activation takes it back.
+  always_comb begin
+    saved_wr_en   = 1'b0;
+    saved_wr_data = '0;
+    if (valid_p6 && (op_p6.kind == OP_SERVED) && op_p6.shaped && op_p6.next.valid) begin
+      saved_wr_en           = 1'b1;
+      saved_wr_data.valid   = 1'b1;
+      saved_wr_data.deficit = (remainder_p6[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
+          remainder_p6[DEFICIT_W-1:0];
+    end else if (valid_p6 && (op_p6.kind == OP_ACTIVATE) && !op_p6.rekey && !op_p6.shaped) begin
+      saved_wr_en = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      stale_p2[pos] = bank_entry_p2[pos].generation
+          != sub_generation_q[SUB_INDEX_W'(bank_entry_p2[pos].sub)];
+    end
+  end
+
+  // Marks follow the write-back. A filed subscriber is held in the ring it
+  // was filed in, and the head is held in neither.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_excess_q     <= '0;
+      sub_stale_q      <= '0;
+      sub_generation_q <= '0;
+    end else if (valid_p6) begin
+      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+        if (drop_mask_p6[pos]) begin
+          sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])] <= 1'b0;
+        end
+      end
+      if (file_p6 && op_p6.rekey) begin
+        sub_stale_q[SUB_INDEX_W'(file_sub_p6)]      <= 1'b1;
+        sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= !sub_generation_q[SUB_INDEX_W'(file_sub_p6)];
+      end
+      if (file_p6) begin
+        sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
+      end
+      if (state_next_p6.head_valid) begin
+        sub_excess_q[SUB_INDEX_W'(state_next_p6.head_sub)] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Unused fields
   // ---------------------------------------------------------------------------
   // The free list is sized so that it never runs dry. The checker watches
   // free_pop_valid and the parking slots.
 
-  assign unused_fields = ^{csel_dwrr_head.shaped, csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
+  assign unused_fields = ^{csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p2, refile_ring_p1};
+                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected};
 
 endmodule

@@ -48,7 +48,8 @@ package vhq_dwrr_pkg;
   // Wheel entry, one per bank row
   // ---------------------------------------------------------------------------
   // An entry filed with deficit d is credited lag x quantum when it is taken
-  // in round due.
+  // in round due. An entry whose generation differs from its subscriber's was
+  // left behind by a re-key and is dropped when the walk meets it.
 
   typedef struct packed {
     logic [SUB_W-1:0]     sub;
@@ -59,9 +60,18 @@ package vhq_dwrr_pkg;
     logic [ROUND_W-1:0]   lag;
     logic [QUANTUM_W-1:0] quantum;
     logic [QRECIP_W-1:0]  quantum_recip;
+    logic                 generation;
   } ring_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(ring_entry_t);
+
+  // Deficit kept for a subscriber that the shaper holds off the wheels
+  typedef struct packed {
+    logic                 valid;
+    logic [DEFICIT_W-1:0] deficit;
+  } saved_deficit_t;
+
+  localparam int unsigned SAVED_W = $bits(saved_deficit_t);
 
   // ---------------------------------------------------------------------------
   // Group state, one row of the group RAM
@@ -120,6 +130,8 @@ package vhq_dwrr_pkg;
     head_t                next;
     logic [QUANTUM_W-1:0] quantum;
     logic [QRECIP_W-1:0]  quantum_recip;
+    logic                 rekey;
+    logic                 shaped;
     logic                 refile;
     logic                 refile_pop;
     logic                 refile_file;

@@ -10,6 +10,8 @@ module vhq_dwrr_plan
     input  dwrr_op_t                         op_p1,
     input  group_state_t                     state_p1,
     input  ring_entry_t                      refile_entry_p1,
+    input  saved_deficit_t                   saved_p1,
+    input  logic                             rekey_held_p1,
     output logic                             plan_walk_p1,
     output logic                             plan_file_p1,
     output logic                             plan_output_p1,
@@ -31,6 +33,8 @@ module vhq_dwrr_plan
   logic signed [WORK_DEFICIT_W+2:0]  stay_margin_p1;
   logic signed [WORK_DEFICIT_W+2:0]  credit_margin_p1;
   logic signed [WORK_DEFICIT_W+1:0]  remainder_wide_p1;
+  logic        [     DEFICIT_W-1:0]  saved_deficit_p1;
+  logic signed [WORK_DEFICIT_W+1:0]  join_margin_p1;
 
   // ---------------------------------------------------------------------------
   // Stay, credit or give way
@@ -63,8 +67,24 @@ module vhq_dwrr_plan
   ) - $signed(
       {{(WORK_DEFICIT_W + 2 - LEN_W) {1'b0}}, charge_length_p1}
   );
-  assign remainder_p1 = remainder_wide_p1[WORK_DEFICIT_W+1] ? '0 :
-      remainder_wide_p1[WORK_DEFICIT_W-1:0];
+  // A subscriber back from the shaper joins with the deficit it left with.
+  assign saved_deficit_p1 = saved_p1.valid ? saved_p1.deficit : '0;
+  assign join_margin_p1 = $signed(
+      {{(WORK_DEFICIT_W + 2 - DEFICIT_W) {1'b0}}, saved_deficit_p1}
+  ) + $signed(
+      {{(WORK_DEFICIT_W + 2 - QUANTUM_W) {1'b0}}, op_p1.quantum}
+  ) - $signed(
+      {{(WORK_DEFICIT_W + 2 - LEN_W) {1'b0}}, op_p1.next.length}
+  );
+
+  always_comb begin
+    if (op_p1.kind == OP_ACTIVATE) begin
+      remainder_p1 = WORK_DEFICIT_W'(saved_deficit_p1);
+    end else begin
+      remainder_p1 = remainder_wide_p1[WORK_DEFICIT_W+1] ? '0 :
+          remainder_wide_p1[WORK_DEFICIT_W-1:0];
+    end
+  end
   assign stay_margin_p1 = $signed(
       {3'b000, state_p1.head_deficit}
   ) - $signed(
@@ -93,10 +113,14 @@ module vhq_dwrr_plan
         end
       end
       OP_ACTIVATE: begin
-        if (state_p1.head_valid) begin
+        if (op_p1.rekey || op_p1.shaped) begin
+          // a re-key files only a subscriber held in the excess ring
+          plan_file_p1   = op_p1.rekey && rekey_held_p1 && state_p1.head_valid;
+          plan_output_p1 = 1'b0;
+        end else if (state_p1.head_valid) begin
           plan_file_p1   = 1'b1;
           plan_output_p1 = 1'b0;
-        end else if (op_p1.quantum >= QUANTUM_W'(op_p1.next.length)) begin
+        end else if (!join_margin_p1[WORK_DEFICIT_W+1]) begin
           plan_head_p1 = HEAD_NEW;
         end else begin
           plan_file_p1 = 1'b1;
@@ -107,7 +131,7 @@ module vhq_dwrr_plan
       default: begin
         plan_head_p1 = HEAD_CLEAR;
         plan_walk_p1 = 1'b1;
-        if (served_p1 && op_p1.next.valid && state_p1.head_valid) begin
+        if (served_p1 && op_p1.next.valid && !op_p1.shaped && state_p1.head_valid) begin
           if (!tier_blocked_p1 && !stay_margin_p1[WORK_DEFICIT_W+2]) begin
             plan_head_p1 = HEAD_STAY;
             plan_walk_p1 = 1'b0;
@@ -131,7 +155,7 @@ module vhq_dwrr_plan
     plan_entry_p1.cls    = op_p1.next.cls;
     plan_entry_p1.length = op_p1.next.length;
     if (op_p1.kind == OP_ACTIVATE) begin
-      plan_entry_p1.deficit = '0;
+      plan_entry_p1.deficit = op_p1.rekey ? '0 : saved_deficit_p1;
       plan_entry_p1.due     = ring_next_p1.round - 1'b1;
     end else begin
       plan_entry_p1.deficit = (remainder_p1[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :

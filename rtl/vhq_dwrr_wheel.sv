@@ -31,6 +31,7 @@ module vhq_dwrr_wheel
     input  logic        [       BLOCK_W-1:0]                    link_next,
     input  ring_entry_t [ BLOCK_ENTRIES-1:0]                    entry,
     input  logic        [ BLOCK_ENTRIES-1:0]                    can_send,
+    input  logic        [ BLOCK_ENTRIES-1:0]                    stale,
     input  logic        [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit,
     // new state, the top block of the pushed stack still to be allocated
     output group_state_t                                        state_next,
@@ -48,6 +49,7 @@ module vhq_dwrr_wheel
     output ring_entry_t [ BLOCK_ENTRIES-1:0]                    bank_wr_data,
     // entries taken from the block
     output logic        [ BLOCK_ENTRIES-1:0]                    pop_mask,
+    output logic        [ BLOCK_ENTRIES-1:0]                    drop_mask,
     output logic                                                pop_free
 );
 
@@ -65,6 +67,8 @@ module vhq_dwrr_wheel
   logic                                             found;
   logic         [        POS_W-1:0]                 chosen;
   logic         [ BLOCK_ENTRIES-1:0]                passed;
+  logic         [ BLOCK_ENTRIES-1:0]                leading;
+  logic         [        POS_W:0]                   dropped;
   logic         [ BLOCK_ENTRIES-1:0][STACK_W-1:0]   dest;
   logic         [ BLOCK_ENTRIES-1:0]                run;
   logic                                             walk_blocked;
@@ -124,8 +128,7 @@ module vhq_dwrr_wheel
         after_file.head_tier   = op.next.tier;
         unique case (head_action)
           HEAD_STAY:   after_file.head_deficit = remainder;
-          HEAD_CREDIT: after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
-          default:     after_file.head_deficit = WORK_DEFICIT_W'(op.quantum);
+          default:     after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
         endcase
       end
       HEAD_CLEAR: begin
@@ -193,7 +196,8 @@ module vhq_dwrr_wheel
   // ---------------------------------------------------------------------------
   // The first entry that covers its frame becomes the head. Entries ahead of
   // it fell one round short through the reciprocal and are filed one round
-  // later. A cascade takes the run of entries that share a destination.
+  // later, and stale entries ahead of it are dropped. A cascade takes the run
+  // of entries that share a destination, stale or not.
 
   always_comb begin
     for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
@@ -202,7 +206,7 @@ module vhq_dwrr_wheel
     end
   end
 
-  assign sendable = considered & can_send;
+  assign sendable = considered & can_send & ~stale;
   assign found = |sendable;
 
   always_comb begin
@@ -215,8 +219,11 @@ module vhq_dwrr_wheel
   end
 
   always_comb begin
+    dropped = '0;
     for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
-      passed[pos] = considered[pos] && (!found || (POS_W'(pos) < chosen));
+      leading[pos] = considered[pos] && (!found || (POS_W'(pos) < chosen));
+      passed[pos]  = leading[pos] && !stale[pos];
+      dropped      = dropped + (POS_W + 1)'(leading[pos] && stale[pos]);
     end
   end
 
@@ -270,6 +277,7 @@ module vhq_dwrr_wheel
 
     state_next = after_file;
     pop_mask   = '0;
+    drop_mask  = '0;
     pop_free   = 1'b0;
     head_new   = 1'b0;
     push_count = '0;
@@ -331,6 +339,8 @@ module vhq_dwrr_wheel
             slot = {1'b0, round_next[WHEEL_INDEX_W-1:0]};
           end
           ring.round = round_next;
+          ring.count = ring.count - COUNT_W'(dropped);
+          drop_mask = leading & stale;
           if (found) begin
             stop = (POS_W + 1)'(chosen) + 1'b1;
             ring.count = ring.count - 1'b1;
@@ -341,7 +351,7 @@ module vhq_dwrr_wheel
             state_next.head_tier    = walk_ring;
             state_next.head_deficit = deficit[chosen];
           end
-          pop_mask = passed;
+          pop_mask = leading;
           if (found) begin
             pop_mask[chosen] = 1'b1;
           end
@@ -454,6 +464,7 @@ module vhq_dwrr_wheel
 
   logic unused_fields;
   assign unused_fields = ^{op.kind, op.out_kind, op.group, op.cfg_bank, op.served_length,
+                           op.rekey, op.shaped,
                            op.next.valid, op.next.length, op.quantum_recip, op.refile,
                            op.refile_pop, op.refile_file, op.refile_ring, op.refile_stack,
                            file_entry.due, file_entry.lag};

@@ -91,6 +91,8 @@ module tb_dwrr;
   int unsigned idle_max;
   int unsigned excess_percent;
   int unsigned reselect_percent;
+  int unsigned shaped_percent;
+  int unsigned rekey_percent;
   int unsigned ready_percent;
   int unsigned wait_bound;
   int unsigned wait_bound_other;
@@ -113,6 +115,7 @@ module tb_dwrr;
   tier_e       sub_tier         [  NUM_SUBS];
   int unsigned sub_backlog      [  NUM_SUBS];
   bit          sub_active       [  NUM_SUBS];
+  bit          sub_shaped       [  NUM_SUBS];
   int unsigned sub_wake         [  NUM_SUBS];
   longint      sub_bytes        [  NUM_SUBS];
 
@@ -142,6 +145,7 @@ module tb_dwrr;
     int unsigned quantum;
     longint      due;
     longint      lag;
+    bit          stale;
   } model_entry_t;
 
   class model_choice;
@@ -155,6 +159,14 @@ module tb_dwrr;
   model_entry_t model_head   [NUM_GROUPS];
   tier_e        model_tier   [NUM_GROUPS];
   longint       model_credits[  NUM_SUBS];
+  longint       model_saved  [  NUM_SUBS];
+  int unsigned  rekeys_sent;
+  int unsigned  rekeys_moved;
+  int unsigned  rekeys_held_head;
+  int unsigned  shaped_out;
+  int unsigned  returns_sent;
+  int unsigned  stale_dropped;
+  int unsigned  committed_over_excess;
   model_choice  model_choices[NUM_GROUPS] [$];
 
   // Rounds a filed entry waits, from the quantum's reciprocal as the engine
@@ -198,8 +210,15 @@ module tb_dwrr;
     if (tier < 0) begin
       return choice;
     end
+    // A round that holds only stale entries is passed, and the entries are
+    // dropped, as the engine's walk does.
     forever begin
       bit short_found;
+      bit live_found;
+      if (model_ring[group][tier].size() == 0) begin
+        model_round[group][tier] = first;
+        return choice;
+      end
       first = -1;
       foreach (model_ring[group][tier][index]) begin
         if ((first < 0) || (model_ring[group][tier][index].due < first)) begin
@@ -207,19 +226,30 @@ module tb_dwrr;
         end
       end
       short_found = 1'b0;
+      live_found = 1'b0;
       foreach (model_ring[group][tier][index]) begin
-        if ((model_ring[group][tier][index].due == first) && !covers(model_ring[group][tier][index])) begin
-          model_ring[group][tier][index].due++;
-          model_ring[group][tier][index].lag++;
-          short_found = 1'b1;
+        if ((model_ring[group][tier][index].due == first) && !model_ring[group][tier][index].stale) begin
+          live_found = 1'b1;
+          if (!covers(model_ring[group][tier][index])) begin
+            model_ring[group][tier][index].due++;
+            model_ring[group][tier][index].lag++;
+            short_found = 1'b1;
+          end
         end
       end
-      if (!short_found) begin
+      if (!live_found) begin
+        for (int index = model_ring[group][tier].size() - 1; index >= 0; index--) begin
+          if (model_ring[group][tier][index].due == first) begin
+            model_ring[group][tier].delete(index);
+            stale_dropped++;
+          end
+        end
+      end else if (!short_found) begin
         break;
       end
     end
     foreach (model_ring[group][tier][index]) begin
-      if (model_ring[group][tier][index].due == first) begin
+      if ((model_ring[group][tier][index].due == first) && !model_ring[group][tier][index].stale) begin
         choice.candidates.push_back(model_ring[group][tier][index]);
       end
     end
@@ -230,7 +260,7 @@ module tb_dwrr;
 
   function automatic void model_take(int unsigned group, int tier, int unsigned sub);
     foreach (model_ring[group][tier][index]) begin
-      if (model_ring[group][tier][index].sub == sub) begin
+      if ((model_ring[group][tier][index].sub == sub) && !model_ring[group][tier][index].stale) begin
         model_entry_t entry;
         entry = model_ring[group][tier][index];
         model_ring[group][tier].delete(index);
@@ -266,6 +296,25 @@ module tb_dwrr;
     return 1'b0;
   endfunction
 
+  // Position of a subscriber's live entry in one ring, or -1
+  function automatic int model_held(int unsigned group, int tier, int unsigned sub);
+    foreach (model_ring[group][tier][index]) begin
+      if ((model_ring[group][tier][index].sub == sub) && !model_ring[group][tier][index].stale) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit model_has_stale(int unsigned group, int unsigned sub);
+    foreach (model_ring[group][1][index]) begin
+      if ((model_ring[group][1][index].sub == sub) && model_ring[group][1][index].stale) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void model_event(sub_head_t event_in, output bit emits,
                                       output group_head_t record, output model_choice choice);
     int unsigned  group;
@@ -276,14 +325,32 @@ module tb_dwrr;
     entry.quantum = (event_in.quantum == 0) ? 1 : event_in.quantum;
     entry.length = event_in.head.length;
     entry.cls = event_in.head.cls;
-    if (event_in.kind == SUB_EV_ACTIVATE) begin
+    entry.stale = 1'b0;
+    if (event_in.kind == SUB_EV_REKEY) begin
+      int held;
+      emits = 1'b0;
+      held = model_held(group, 1, event_in.head.sub);
+      rekeys_sent++;
+      if ((held >= 0) && !model_has_stale(group, event_in.head.sub) && model_valid[group]) begin
+        model_ring[group][1][held].stale = 1'b1;
+        entry.sub = event_in.head.sub;
+        entry.deficit = 0;
+        model_file(group, 0, entry, 1'b1);
+        rekeys_moved++;
+      end else if (model_valid[group] && (model_head[group].sub == event_in.head.sub)) begin
+        rekeys_held_head++;
+      end
+    end else if ((event_in.kind == SUB_EV_ACTIVATE) && event_in.shaped) begin
+      emits = 1'b0;
+    end else if (event_in.kind == SUB_EV_ACTIVATE) begin
       entry.sub = event_in.head.sub;
-      entry.deficit = 0;
+      entry.deficit = (model_saved[entry.sub] >= 0) ? model_saved[entry.sub] : 0;
+      model_saved[entry.sub] = -1;
       if (model_valid[group]) begin
         model_file(group, event_in.head.tier, entry, 1'b1);
         emits = 1'b0;
-      end else if (entry.quantum >= entry.length) begin
-        entry.deficit = entry.quantum;
+      end else if (entry.deficit + entry.quantum >= entry.length) begin
+        entry.deficit += entry.quantum;
         model_credits[entry.sub]++;
         model_valid[group] = 1'b1;
         model_head[group] = entry;
@@ -304,6 +371,9 @@ module tb_dwrr;
       end
       if (!event_in.head.valid) begin
         choice = model_choose(group);
+      end else if (event_in.shaped) begin
+        model_saved[model_head[group].sub] = (remainder > 65535) ? 65535 : remainder;
+        choice = model_choose(group);
       end else begin
         blocked = (event_in.head.tier == TIER_EXCESS) && (model_ring[group][0].size() != 0);
         entry.sub = model_head[group].sub;
@@ -319,7 +389,7 @@ module tb_dwrr;
     end
     record = '0;
     unique case (event_in.kind)
-      SUB_EV_ACTIVATE: record.kind = GROUP_EV_ACTIVATE;
+      SUB_EV_ACTIVATE, SUB_EV_REKEY: record.kind = GROUP_EV_ACTIVATE;
       SUB_EV_RESELECT: record.kind = GROUP_EV_RESELECT;
       default:         record.kind = GROUP_EV_SERVED;
     endcase
@@ -334,7 +404,7 @@ module tb_dwrr;
     for (int unsigned group = 0; group < groups_used; group++) begin
       for (int tier = 0; tier < 2; tier++) begin
         foreach (model_ring[group][tier][index]) begin
-          if (model_ring[group][tier][index].sub == sub) begin
+          if ((model_ring[group][tier][index].sub == sub) && !model_ring[group][tier][index].stale) begin
             return model_credits[sub] + model_round[group][tier]
                 - (model_ring[group][tier][index].due - model_ring[group][tier][index].lag);
           end
@@ -544,6 +614,10 @@ module tb_dwrr;
         if (want.head.valid && dwrr_port_head.head.valid && (choice != null)) begin
           void'(model_follow(group, choice, dwrr_port_head.head.sub));
         end
+        if (want.head.valid && (model_tier[group] == TIER_COMMITTED)
+            && (model_ring[group][1].size() != 0)) begin
+          committed_over_excess++;
+        end
         if (want.head.valid) begin
           want.head.sub    = SUB_W'(model_head[group].sub);
           want.head.cls    = CLASS_W'(model_head[group].cls);
@@ -681,10 +755,25 @@ module tb_dwrr;
     bit want_activate;
     want_activate = ($urandom % 4) == 0;
     start = $urandom % NUM_SUBS;
+    if ((rekey_percent != 0) && ($urandom % 100 < rekey_percent) && pick_rekey(event_out)) begin
+      return 1'b1;
+    end
     if (want_activate) begin
       for (int unsigned step = 0; step < subs_used; step++) begin
         automatic int unsigned sub = (start + step) % subs_used;
         if (!sub_active[sub] && (sub_wake[sub] <= cycle)) begin
+          // a return from the shaper comes back in either tier
+          if (sub_shaped[sub]) begin
+            sub_shaped[sub] = 1'b0;
+            sub_tier[sub] = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
+            returns_sent++;
+          end else if ((shaped_percent != 0) && ($urandom % 8 == 0)) begin
+            // an activation that the shaper holds back leaves the subscriber idle
+            event_out = make_event(SUB_EV_ACTIVATE, sub_group[sub], sub, 0, make_head(sub));
+            event_out.shaped = 1'b1;
+            sub_wake[sub] = cycle + draw(0, idle_max);
+            return 1'b1;
+          end
           sub_active[sub] = 1'b1;
           event_out = make_event(SUB_EV_ACTIVATE, sub_group[sub], sub, 0, make_head(sub));
           return 1'b1;
@@ -725,6 +814,18 @@ module tb_dwrr;
         if (!endless) begin
           sub_backlog[sub]--;
         end
+        if ((shaped_percent != 0) && (endless || (sub_backlog[sub] != 0))
+            && ($urandom % 100 < shaped_percent)) begin
+          // the shaper files the subscriber on its wheel
+          next = make_head(sub);
+          event_out = make_event(SUB_EV_SERVED, group, sub, group_head[group].length, next);
+          event_out.shaped = 1'b1;
+          sub_active[sub] = 1'b0;
+          sub_shaped[sub] = 1'b1;
+          sub_wake[sub] = cycle + draw(0, idle_max);
+          shaped_out++;
+          return 1'b1;
+        end
         if (endless || (sub_backlog[sub] != 0)) begin
           next = make_head(sub);
         end else begin
@@ -740,6 +841,31 @@ module tb_dwrr;
     return 1'b0;
   endfunction
 
+  // A re-key names a subscriber of a settled group in any state, except one
+  // whose earlier re-key left an entry that the engine may not have dropped
+  // yet. Its head is the one the subscriber was filed with.
+  function automatic bit pick_rekey(output sub_head_t event_out);
+    int unsigned sub;
+    int unsigned group;
+    int          held;
+    head_t       next;
+    sub = $urandom % subs_used;
+    group = sub_group[sub];
+    if (group_locked[group] || (expected[group].size() != 0) || model_has_stale(group, sub)) begin
+      return 1'b0;
+    end
+    next = make_head(sub);
+    next.tier = TIER_COMMITTED;
+    held = model_held(group, 1, sub);
+    if (held >= 0) begin
+      next.cls    = CLASS_W'(model_ring[group][1][held].cls);
+      next.length = LEN_W'(model_ring[group][1][held].length);
+    end
+    event_out = make_event(SUB_EV_REKEY, group, sub, 0, next);
+    sub_tier[sub] = TIER_COMMITTED;
+    return 1'b1;
+  endfunction
+
   task automatic send_event(sub_head_t event_out);
     bit          emits;
     group_head_t record;
@@ -750,7 +876,7 @@ module tb_dwrr;
     while (!csel_dwrr_head_ready) begin
       @(posedge clk);
     end
-    if (event_out.kind != SUB_EV_ACTIVATE) begin
+    if ((event_out.kind != SUB_EV_ACTIVATE) && (event_out.kind != SUB_EV_REKEY)) begin
       group_sent_at[event_out.decide.group] = cycle;
     end
     model_event(event_out, emits, record, choice);
@@ -1029,6 +1155,8 @@ module tb_dwrr;
     idle_max         = 200;
     excess_percent   = 0;
     reselect_percent = 0;
+    shaped_percent   = 0;
+    rekey_percent    = 0;
     ready_percent    = 100;
     wait_bound       = 0;
     wait_bound_other = 0;
@@ -1196,6 +1324,31 @@ module tb_dwrr;
         reselect_percent = 20;
         excess_percent = 25;
       end
+      // Subscriber 0 is committed with 9,216-byte frames and a 64-byte
+      // quantum, so its entry waits about 144 rounds while the excess
+      // subscribers beside it could send in every round.
+      "committed_waiting": begin
+        groups_used = 1;
+        subs_used = 8;
+        quantum_min = 1500;
+        quantum_max = 1500;
+        jumbo_percent = 0;
+        excess_percent = 100;
+        idle_max = 20;
+        decisions_wanted = 1500;
+      end
+      // Served subscribers are shaped out and return in either tier, and
+      // re-keys name subscribers held in the excess ring, the head and others.
+      "shaping": begin
+        groups_used = 4;
+        subs_used = 48;
+        excess_percent = 50;
+        shaped_percent = 15;
+        rekey_percent = 10;
+        reselect_percent = 5;
+        idle_max = 100;
+        ready_percent = 70;
+      end
       default: begin
         groups_used = 16;
         subs_used = 128;
@@ -1240,6 +1393,13 @@ module tb_dwrr;
     refile_sent_max = 0;
     refile_watched = 0;
     refile_served = 0;
+    rekeys_sent = 0;
+    rekeys_moved = 0;
+    rekeys_held_head = 0;
+    shaped_out = 0;
+    returns_sent = 0;
+    stale_dropped = 0;
+    committed_over_excess = 0;
     configure();
     $display("tb_dwrr: test %s, %0d subscribers in %0d groups", test_name, subs_used, groups_used);
 
@@ -1270,11 +1430,19 @@ module tb_dwrr;
           sub_length_max[sub] = LEN_LIMIT;
         end
       end
+      if ((test_name == "committed_waiting") && (sub == 0)) begin
+        sub_quantum[sub] = 64;
+        sub_length_min[sub] = LEN_LIMIT;
+        sub_length_max[sub] = LEN_LIMIT;
+      end
       if (test_name == "small_among_large") begin
         sub_length_min[sub] = (sub == 0) ? 64 : LEN_LIMIT;
         sub_length_max[sub] = sub_length_min[sub];
       end
       sub_tier[sub] = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
+      if ((test_name == "committed_waiting") && (sub == 0)) begin
+        sub_tier[sub] = TIER_COMMITTED;
+      end
       // group 2 in the excess tier alone, so the refile walks both rings and
       // the group's own rounds stay fair
       if ((test_name == "refile_large") && (sub_group[sub] == 2)) begin
@@ -1282,6 +1450,8 @@ module tb_dwrr;
       end
       sub_backlog[sub] = draw(1, backlog_max);
       sub_active[sub] = 1'b0;
+      sub_shaped[sub] = 1'b0;
+      model_saved[sub] = -1;
       sub_wake[sub] = draw(0, idle_max / 4);
       sub_bytes[sub] = 0;
       model_credits[sub] = 0;
@@ -1383,6 +1553,22 @@ module tb_dwrr;
       $display(
           "MEASURE dwrr_wait test=%s small_quantum_group_max=%0d bound=%0d other_groups_max=%0d bound=%0d",
           test_name, wait_max_slow, wait_bound, wait_max_other, wait_bound_other);
+    end
+    if (test_name == "committed_waiting") begin
+      $display("MEASURE dwrr_committed_waiting heads=%0d", committed_over_excess);
+      if (committed_over_excess == 0) begin
+        fail("no committed head was chosen over a waiting excess entry");
+      end
+    end
+    if (test_name == "shaping") begin
+      $display(
+          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d head=%0d stale_dropped=%0d",
+          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_held_head, stale_dropped);
+      if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0)
+          || (rekeys_held_head == 0) || (rekeys_sent == rekeys_moved + rekeys_held_head)
+          || (stale_dropped == 0)) begin
+        fail("shaping: not every case was reached");
+      end
     end
     $display("MEASURE dwrr_stays test=%s head_kept=%0d of %0d", test_name, stays, decisions);
     $display("MEASURE dwrr_parked test=%s events_parked=%0d", test_name, parked);

@@ -119,3 +119,15 @@ dwrr_refile_large_F     := $(DWRR_F)
 dwrr_refile_large_TOP   := $(DWRR_TOP)
 dwrr_refile_large_SEEDS := 1
 dwrr_refile_large_ARGS  := +test=refile_large
+
+TESTS += dwrr_shaping
+dwrr_shaping_F     := $(DWRR_F)
+dwrr_shaping_TOP   := $(DWRR_TOP)
+dwrr_shaping_SEEDS := 1 2 3
+dwrr_shaping_ARGS  := +test=shaping
+
+TESTS += dwrr_r2_4_committed_waiting
+dwrr_r2_4_committed_waiting_F     := $(DWRR_F)
+dwrr_r2_4_committed_waiting_TOP   := $(DWRR_TOP)
+dwrr_r2_4_committed_waiting_SEEDS := 1 2
+dwrr_r2_4_committed_waiting_ARGS  := +test=committed_waiting

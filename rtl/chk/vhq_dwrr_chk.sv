@@ -131,11 +131,20 @@ module vhq_dwrr_chk
   // ---------------------------------------------------------------------------
   // Shadow copies of the subscriber in every block position and of the owner
   // of every block follow the write-back stage. A subscriber is active from
-  // its SUB_EV_ACTIVATE until an event leaves it without a head. While no
-  // event of its group is in the engine, an active subscriber is exactly once
-  // in its group's wheel or its group's head, and an idle one in neither.
+  // its SUB_EV_ACTIVATE until an event leaves it without a head or shaped.
+  // While no event of its group is in the engine, an active subscriber is
+  // exactly once in its group's wheel or its group's head, and an idle one in
+  // neither. An entry whose generation is not its subscriber's is stale: a
+  // re-key leaves at most one behind, in the excess ring.
 
   logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
+  logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0]            slot_generation_q;
+  logic [NUM_SUBS-1:0]                             generation_q;
+  logic [NUM_SUBS-1:0]                             generation_next;
+  logic [NUM_SUBS-1:0]                             stale_q;
+  logic [NUM_SUBS-1:0]                             stale_next;
+  tier_e [NUM_SUBS-1:0]                            wheel_ring_q;
+  tier_e [NUM_SUBS-1:0]                            wheel_ring_next;
   logic [BLOCKS-1:0][OWNER_W:0]                    owner_q;
   logic [NUM_SUBS-1:0]                             in_wheel_q;
   logic [NUM_SUBS-1:0]                             in_wheel_next;
@@ -166,6 +175,9 @@ module vhq_dwrr_chk
   always_comb begin
     in_wheel_next    = in_wheel_q;
     wheel_group_next = wheel_group_q;
+    wheel_ring_next  = wheel_ring_q;
+    generation_next  = generation_q;
+    stale_next       = stale_q;
     owner_next       = owner_q;
     membership_error = 1'b0;
     ownership_error  = 1'b0;
@@ -174,10 +186,17 @@ module vhq_dwrr_chk
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         if (pop_mask_p6[pos]) begin
           automatic logic [SUB_W-1:0] sub = slot_sub_q[pop_block_p6][pos];
-          if (!in_wheel_next[sub] || (wheel_group_next[sub] != done_group)) begin
-            membership_error = 1'b1;
+          if (slot_generation_q[pop_block_p6][pos] != generation_next[sub]) begin
+            if (!stale_next[sub]) begin
+              membership_error = 1'b1;
+            end
+            stale_next[sub] = 1'b0;
+          end else begin
+            if (!in_wheel_next[sub] || (wheel_group_next[sub] != done_group)) begin
+              membership_error = 1'b1;
+            end
+            in_wheel_next[sub] = 1'b0;
           end
-          in_wheel_next[sub] = 1'b0;
         end
       end
       if (free_pop) begin
@@ -188,11 +207,29 @@ module vhq_dwrr_chk
       end
       for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
         if (bank_wr_en[bank]) begin
-          if (in_wheel_next[bank_wr_data_p6[bank].sub]) begin
+          automatic logic [SUB_W-1:0] sub = bank_wr_data_p6[bank].sub;
+          automatic logic generation = bank_wr_data_p6[bank].generation;
+          if (op_p6.rekey) begin
+            // the held excess entry turns stale and the subscriber moves on
+            if (!in_wheel_next[sub] || (wheel_ring_next[sub] != TIER_EXCESS) || stale_next[sub]
+                || (generation == generation_next[sub]) || (push_ring_p6 != TIER_COMMITTED)) begin
+              membership_error = 1'b1;
+            end
+            stale_next[sub]      = 1'b1;
+            generation_next[sub] = generation;
+          end else if (generation != generation_next[sub]) begin
+            if (stale_next[sub]) begin
+              membership_error = 1'b1;
+            end
+            stale_next[sub] = 1'b1;
+          end else if (in_wheel_next[sub]) begin
             membership_error = 1'b1;
           end
-          in_wheel_next[bank_wr_data_p6[bank].sub] = 1'b1;
-          wheel_group_next[bank_wr_data_p6[bank].sub] = done_group;
+          if (generation == generation_next[sub]) begin
+            in_wheel_next[sub]   = 1'b1;
+            wheel_ring_next[sub] = push_ring_p6;
+          end
+          wheel_group_next[sub] = done_group;
           if (owner_next[bank_wr_block[bank]] != push_owner) begin
             ownership_error = 1'b1;
           end
@@ -214,6 +251,9 @@ module vhq_dwrr_chk
     if (!rst_n) begin
       in_wheel_q    <= '0;
       wheel_group_q <= '0;
+      wheel_ring_q  <= '0;
+      generation_q  <= '0;
+      stale_q       <= '0;
       head_valid_q  <= '0;
       head_sub_q    <= '0;
       for (int block = 0; block < BLOCKS; block++) begin
@@ -222,6 +262,9 @@ module vhq_dwrr_chk
     end else begin
       in_wheel_q    <= in_wheel_next;
       wheel_group_q <= wheel_group_next;
+      wheel_ring_q  <= wheel_ring_next;
+      generation_q  <= generation_next;
+      stale_q       <= stale_next;
       owner_q       <= owner_next;
       if (valid_p6) begin
         head_valid_q[done_group] <= state_final_p6.head_valid;
@@ -233,7 +276,8 @@ module vhq_dwrr_chk
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
       if (bank_wr_en[bank]) begin
-        slot_sub_q[bank_wr_block[bank]][bank] <= bank_wr_data_p6[bank].sub;
+        slot_sub_q[bank_wr_block[bank]][bank]        <= bank_wr_data_p6[bank].sub;
+        slot_generation_q[bank_wr_block[bank]][bank] <= bank_wr_data_p6[bank].generation;
       end
     end
   end
@@ -252,9 +296,12 @@ module vhq_dwrr_chk
       end
       if (event_in) begin
         if (csel_dwrr_head.kind == SUB_EV_ACTIVATE) begin
-          active_q[csel_dwrr_head.head.sub]       <= 1'b1;
-          active_group_q[csel_dwrr_head.head.sub] <= event_group;
-        end else if (!csel_dwrr_head.head.valid) begin
+          if (!csel_dwrr_head.shaped) begin
+            active_q[csel_dwrr_head.head.sub]       <= 1'b1;
+            active_group_q[csel_dwrr_head.head.sub] <= event_group;
+          end
+        end else if ((csel_dwrr_head.kind != SUB_EV_REKEY)
+            && (!csel_dwrr_head.head.valid || csel_dwrr_head.shaped)) begin
           active_q[csel_dwrr_head.decide.sub] <= 1'b0;
         end
       end
