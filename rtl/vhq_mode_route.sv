@@ -109,6 +109,7 @@ module vhq_mode_route
   // counts
   logic                                      in_taken;
   logic      [GROUP_INDEX_W-1:0]             count_group;
+  logic                                      in_served;
   logic                                      in_joins;
   logic                                      in_leaves;
   logic                                      in_reports;
@@ -143,7 +144,7 @@ module vhq_mode_route
   assign in_heap    = (in_moving && move_busy) ? move_to_heap : mode_heap_q[in_group];
   assign in_engine  = (in_moving && move_busy) ? move_to_engine : engine_q[in_group];
   assign in_guarded = csel_route_head_valid && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
-      in_heap && (active_q[in_group] >= ACTIVE_W'(HEAP_ENTRIES));
+      !csel_route_head.shaped && in_heap && (active_q[in_group] >= ACTIVE_W'(HEAP_ENTRIES));
   assign in_hold    = in_moving &&
       ((move_busy && !move_carried_seen) || (hold_count_q != '0) || in_guarded);
 
@@ -163,7 +164,7 @@ module vhq_mode_route
   logic [GROUP_INDEX_W-1:0] guard_group;
 
   assign hold_guarded     = (hold_q[hold_read_q].kind == SUB_EV_ACTIVATE) &&
-      (move_busy ? move_to_heap : mode_heap_q[hold_group]) &&
+      !hold_q[hold_read_q].shaped && (move_busy ? move_to_heap : mode_heap_q[hold_group]) &&
       (active_q[hold_group] >= ACTIVE_W'(HEAP_ENTRIES));
   assign guard_from_hold  = !move_busy && (hold_count_q != '0) && hold_guarded;
   assign guard_from_input = !move_busy && (hold_count_q == '0) && in_guarded && !in_moving;
@@ -268,8 +269,10 @@ module vhq_mode_route
   // Active children and records owed per group
   // ---------------------------------------------------------------------------
   // Both engines send a group record for every served record and reselect,
-  // and for an activation into an empty group. A group with no child and no
-  // record owed has nothing left in either engine, so its mode can change.
+  // and for an activation into an empty group. A shaped activation and a
+  // re-key send none and leave the count as it is, and a shaped service takes
+  // its child out. A group with no child and no record owed has nothing left
+  // in either engine, so its mode can change.
   //
   // While a group migrates, its records to the destination report by the
   // destination's own child count. The migration's records move children
@@ -287,10 +290,11 @@ module vhq_mode_route
   assign move_taken   = use_move && out_ready;
   assign count_group  = GROUP_INDEX_W'(out_head.decide.group);
   assign dest_here    = move_busy && (count_group == moving_group);
-  assign in_joins     = out_head.kind == SUB_EV_ACTIVATE;
-  assign in_leaves    = (out_head.kind != SUB_EV_ACTIVATE) && !out_head.head.valid;
-  assign in_reports   = !in_joins ||
-      (dest_here ? (dest_active_q == '0) : (active_q[count_group] == '0));
+  assign in_served    = (out_head.kind == SUB_EV_SERVED) || (out_head.kind == SUB_EV_RESELECT);
+  assign in_joins     = (out_head.kind == SUB_EV_ACTIVATE) && !out_head.shaped;
+  assign in_leaves    = in_served && (!out_head.head.valid || out_head.shaped);
+  assign in_reports   = in_served || (in_joins &&
+      (dest_here ? (dest_active_q == '0) : (active_q[count_group] == '0)));
   assign move_reports = move_taken && in_joins && move_carried && (dest_active_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
