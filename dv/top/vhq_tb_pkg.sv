@@ -27,6 +27,17 @@ package vhq_tb_pkg;
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
   localparam int MAX_FAIL_PRINT = 20;
 
+  // Shaping. A charge takes the time of day some cycles after its decision,
+  // and a return may come a wheel slot and a walk after the bucket's ready
+  // time, so the tier checks allow both. A node decided again within the
+  // answer time of its last charge may not have been marked yet.
+  localparam int SHAPER_PROFILES = 64;
+  localparam longint SHAPER_FRAC = 4096;
+  localparam longint SHAPER_TAU_MAX_NS = 64'd1 << 29;
+  localparam int SHAPER_CHARGE_CYCLES = 32;
+  localparam longint SHAPER_RETURN_SLACK_NS = 2000;
+  localparam int GROUP_LOCK_CYCLES = 40;
+
   function automatic int clamp_length(input int length);
     if (length < int'(LEN_MIN)) return int'(LEN_MIN);
     if (length > int'(LEN_MAX)) return int'(LEN_MAX);
@@ -92,6 +103,28 @@ package vhq_tb_pkg;
     byte    opened;
     longint deadline_ps;
   } gate_start_t;
+
+  // Byte times in 2^-12 ns, bursts in bytes
+  typedef struct {
+    longint committed_time;
+    longint committed_burst;
+    longint peak_time;
+    longint peak_burst;
+  } shaper_profile_t;
+
+  typedef enum {
+    SHAPE_COMMITTED,
+    SHAPE_EXCESS,
+    SHAPE_SHAPED,
+    SHAPE_UNSURE
+  } shape_tier_e;
+
+  // Token answers where the charge time is known only as a range
+  typedef enum {
+    TOKENS_NONE,
+    TOKENS_SOME,
+    TOKENS_UNSURE
+  } tokens_e;
 
   // ---------------------------------------------------------------------------
   // Reference model
@@ -161,6 +194,27 @@ package vhq_tb_pkg;
     longint    gate_edge_ns         [      PORTS_MAX] [     CLASSES];
     gate_start_t gate_starts        [              $];
 
+    // shaping: profiles by bank, buckets as TAT ranges in 2^-12 ns
+    bit              shaper_check_en;
+    bit              head_known_check_en;
+    int              shaper_overhead;
+    shaper_profile_t shaper_shadow        [SHAPER_PROFILES];
+    shaper_profile_t shaper_active        [SHAPER_PROFILES];
+    int              sub_shaper_shadow    [       SUBS_MAX];
+    int              sub_shaper_active    [       SUBS_MAX];
+    int              group_shaper_shadow  [     GROUPS_MAX];
+    int              group_shaper_active  [     GROUPS_MAX];
+    longint          committed_tat_lo     [       SUBS_MAX];
+    longint          committed_tat_hi     [       SUBS_MAX];
+    longint          peak_tat_lo          [       SUBS_MAX];
+    longint          peak_tat_hi          [       SUBS_MAX];
+    longint          group_tat_lo         [     GROUPS_MAX];
+    longint          group_tat_hi         [     GROUPS_MAX];
+    shape_tier_e     sub_tier             [       SUBS_MAX];
+    longint          group_last_issue     [     GROUPS_MAX];
+    longint          group_prev_issue     [     GROUPS_MAX];
+    longint          tier_decisions       [              4];
+
     // pacing
     longint    paced_ps             [      PORTS_MAX];
     longint    port_bytes           [      PORTS_MAX];
@@ -223,6 +277,9 @@ package vhq_tb_pkg;
       strict_check_en = 1'b1;
       pace_check_en   = 1'b1;
       gate_start_check_en = 1'b0;
+      shaper_check_en = 1'b0;
+      head_known_check_en = 1'b0;
+      shaper_overhead = WIRE_OVERHEAD_BYTES;
       log_fd          = 0;
       enq_fd          = 0;
       fail_count      = 0;
@@ -286,6 +343,7 @@ package vhq_tb_pkg;
       commit_start = -1;
       commit_end   = -1;
       clear_gates();
+      clear_shaper_config();
     endfunction
 
     function void clear_gates();
@@ -358,6 +416,7 @@ package vhq_tb_pkg;
       exp_range            = 0;
       first_decision_cycle = -1;
       last_decision_cycle  = -1;
+      clear_shaper_state();
       clear_config();
     endfunction
 
@@ -412,6 +471,7 @@ package vhq_tb_pkg;
       end
       profile_active = profile_shadow;
       port_active = port_shadow;
+      commit_shaper();
       commit_start = at_cycle;
       commit_end = NEVER;
     endfunction
@@ -777,6 +837,279 @@ package vhq_tb_pkg;
 
 
     // -------------------------------------------------------------------------
+    // Shaping
+    // -------------------------------------------------------------------------
+
+    function void clear_shaper_config();
+      foreach (shaper_shadow[p]) begin
+        shaper_shadow[p] = '{committed_time: 0, committed_burst: 0, peak_time: 0, peak_burst: 0};
+        shaper_active[p] = shaper_shadow[p];
+      end
+      foreach (sub_shaper_shadow[s]) begin
+        sub_shaper_shadow[s] = 0;
+        sub_shaper_active[s] = 0;
+      end
+      foreach (group_shaper_shadow[g]) begin
+        group_shaper_shadow[g] = 0;
+        group_shaper_active[g] = 0;
+      end
+    endfunction
+
+    // Buckets start full, which a TAT of zero gives at any later time.
+    function void clear_shaper_state();
+      foreach (committed_tat_lo[s]) begin
+        committed_tat_lo[s] = 0;
+        committed_tat_hi[s] = 0;
+        peak_tat_lo[s]      = 0;
+        peak_tat_hi[s]      = 0;
+        sub_tier[s]         = SHAPE_COMMITTED;
+      end
+      foreach (group_tat_lo[g]) begin
+        group_tat_lo[g]     = 0;
+        group_tat_hi[g]     = 0;
+        group_last_issue[g] = -1;
+        group_prev_issue[g] = -1;
+      end
+      foreach (tier_decisions[t]) tier_decisions[t] = 0;
+      shaper_overhead = WIRE_OVERHEAD_BYTES;
+    endfunction
+
+    function void set_shaper_profile(int profile, longint committed_time, longint committed_burst,
+                                     longint peak_time, longint peak_burst);
+      shaper_shadow[profile] = '{committed_time: committed_time, committed_burst: committed_burst,
+                                 peak_time: peak_time, peak_burst: peak_burst};
+    endfunction
+
+    function void set_sub_shaper(int sub, int profile);
+      sub_shaper_shadow[sub] = profile;
+    endfunction
+
+    function void set_group_shaper(int group, int profile);
+      group_shaper_shadow[group] = profile;
+    endfunction
+
+    function void commit_shaper();
+      shaper_active       = shaper_shadow;
+      sub_shaper_active   = sub_shaper_shadow;
+      group_shaper_active = group_shaper_shadow;
+    endfunction
+
+    // Burst time in 2^-12 ns, saturated as the profile write does
+    function longint burst_time(longint burst, longint byte_time);
+      longint tau;
+      tau = burst * byte_time;
+      if (tau > SHAPER_TAU_MAX_NS * SHAPER_FRAC) tau = SHAPER_TAU_MAX_NS * SHAPER_FRAC;
+      return tau;
+    endfunction
+
+    function tokens_e bucket_tokens(longint tat_lo, longint tat_hi, longint tau, longint t_lo,
+                                    longint t_hi);
+      if (tat_hi <= t_lo + tau) return TOKENS_SOME;
+      if (tat_lo > t_hi + tau) return TOKENS_NONE;
+      return TOKENS_UNSURE;
+    endfunction
+
+    function void bucket_charge(inout longint tat_lo, inout longint tat_hi, input longint cost,
+                                input longint t_lo, input longint t_hi, input tokens_e taken);
+      if (taken == TOKENS_NONE) return;
+      if (taken == TOKENS_SOME) tat_lo = ((tat_lo > t_lo) ? tat_lo : t_lo) + cost;
+      tat_hi = ((tat_hi > t_hi) ? tat_hi : t_hi) + cost;
+    endfunction
+
+    // Time at which a bucket has tokens again, in ns, at its earliest
+    function longint ready_lo_ns(longint tat_lo, longint tau);
+      return (tat_lo - tau) / SHAPER_FRAC;
+    endfunction
+
+    function longint ready_hi_ns(longint tat_hi, longint tau);
+      return (tat_hi - tau + SHAPER_FRAC - 1) / SHAPER_FRAC;
+    endfunction
+
+    function longint committed_ready_ns(int sub, bit latest);
+      shaper_profile_t prof;
+      prof = shaper_active[sub_shaper_active[sub]];
+      if (prof.committed_time == 0) return NEVER;
+      if (latest)
+        return ready_hi_ns(committed_tat_hi[sub],
+                           burst_time(prof.committed_burst, prof.committed_time));
+      return ready_lo_ns(committed_tat_lo[sub], burst_time(prof.committed_burst, prof.committed_time));
+    endfunction
+
+    // The subscriber's head is surely in the committed tier at time t: its
+    // last charge left it committed, or it was excess and its committed
+    // return must have been taken by then.
+    function bit sub_committed_sure(int sub, longint t_ns);
+      if (sub_shaper_active[sub] == 0) return 1'b1;
+      case (sub_tier[sub])
+        SHAPE_COMMITTED: return 1'b1;
+        SHAPE_EXCESS: return committed_ready_ns(sub, 1'b1) + SHAPER_RETURN_SLACK_NS <= t_ns;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // The subscriber is surely in the excess tier at time t, because its
+    // committed tokens cannot have come back yet
+    function bit sub_excess_sure(int sub, longint t_ns);
+      if (sub_shaper_active[sub] == 0 || sub_tier[sub] != SHAPE_EXCESS) return 1'b0;
+      return committed_ready_ns(sub, 1'b0) > t_ns;
+    endfunction
+
+    // A committed subscriber of the group, backlogged with a visible head
+    // well before the given cycle and not charged since, other than the one
+    // excluded
+    function int committed_waiting(int group, int excluded, longint at_cycle);
+      longint at_ns;
+      at_ns = cycle_ns(at_cycle);
+      foreach (group_subs[group][i]) begin
+        int s;
+        s = group_subs[group][i];
+        if (s == excluded || sub_last_issue[s] >= at_cycle) continue;
+        if (!sub_committed_sure(s, at_ns)) continue;
+        if (sub_visible_before(s, at_cycle - EVENT_LATENCY)) return s;
+      end
+      return -1;
+    endfunction
+
+    // A group with its own profile may be held by its peak bucket, which the
+    // check leaves to the bucket's own rule.
+    function bit group_unshaped(int group);
+      return group_shaper_active[group] == 0;
+    endfunction
+
+    // Committed before excess, at the subscriber and the group level. A
+    // group's head may have been chosen as a successor one pass early, so
+    // the choice is taken as the decision before its previous one. Groups
+    // are compared at the port at the decision itself.
+    function void check_tier_order(int sub, int group, int port, longint t_hi_ns);
+      longint choice_cycle;
+      int     waiting;
+      if (!sub_excess_sure(sub, t_hi_ns)) return;
+      if (last_pause_cycle[port] >= cycle - 256 || gate_runs[port].size() != 0) return;
+      if (in_commit_window(cycle) || in_commit_window(cycle - 256)) return;
+      hit("tier_excess_served");
+
+      if (group_prev_issue[group] >= 0) begin
+        choice_cycle = group_prev_issue[group] - DECIDE_LATENCY;
+        waiting = committed_waiting(group, sub, choice_cycle);
+        hit("tier_subscriber_checked");
+        if (waiting >= 0)
+          fail($sformatf(
+               "group %0d served excess subscriber %0d while committed subscriber %0d was backlogged",
+               group,
+               sub,
+               waiting
+               ));
+      end
+
+      for (int g = port * GROUPS_PER_PORT_MAX; g < (port + 1) * GROUPS_PER_PORT_MAX; g++) begin
+        if (g == group || group_prev_issue[g] < 0 || !group_unshaped(g)) continue;
+        if (group_last_issue[g] + GROUP_LOCK_CYCLES >
+            cycle - DECIDE_LATENCY - stall_cycles.size())
+          continue;
+        choice_cycle = group_prev_issue[g] - DECIDE_LATENCY;
+        waiting = committed_waiting(g, -1, choice_cycle);
+        hit("tier_group_checked");
+        if (waiting >= 0)
+          fail($sformatf(
+               "port %0d served group %0d with an excess head while group %0d had committed subscriber %0d backlogged",
+               port,
+               group,
+               g,
+               waiting
+               ));
+      end
+    endfunction
+
+    // Charge of one decision. A bucket surely without tokens must not be
+    // charged, because its node was held on the wheel until they returned.
+    function void shaper_decision(int sub, int group, int port, int length, bit window);
+      shaper_profile_t prof;
+      longint          t_lo;
+      longint          t_hi;
+      longint          t_hi_ns;
+      longint          cost;
+      longint          tau;
+      tokens_e         peak_before;
+      tokens_e         committed_before;
+      tokens_e         peak_after;
+      tokens_e         committed_after;
+      shape_tier_e     tier;
+      bit              group_settled;
+      bit              sub_settled;
+
+      t_lo = ((tod_ps - longint'(DECIDE_LATENCY + stall_cycles.size()) * CLOCK_PS) / 1000) *
+          SHAPER_FRAC;
+      t_hi_ns = (tod_ps + longint'(SHAPER_CHARGE_CYCLES) * CLOCK_PS) / 1000 + 1;
+      t_hi = t_hi_ns * SHAPER_FRAC;
+      cost = longint'(length + shaper_overhead);
+      group_settled = group_last_issue[group] < cycle - SHAPER_CHARGE_CYCLES;
+      sub_settled = sub_last_issue[sub] < cycle - SHAPER_CHARGE_CYCLES;
+      if (shaper_check_en && !window) check_tier_order(sub, group, port, t_hi_ns);
+
+      // group peak bucket
+      if (group_shaper_active[group] != 0 && shaper_active[group_shaper_active[group]].peak_time != 0)
+      begin
+        prof = shaper_active[group_shaper_active[group]];
+        tau  = burst_time(prof.peak_burst, prof.peak_time);
+        peak_before = bucket_tokens(group_tat_lo[group], group_tat_hi[group], tau, t_lo, t_hi);
+        if (shaper_check_en && !window && group_settled && peak_before == TOKENS_NONE)
+          fail($sformatf(
+               "group %0d served %0d ns before its peak tokens returned",
+               group,
+               ready_lo_ns(group_tat_lo[group], tau) - t_hi_ns
+               ));
+        bucket_charge(group_tat_lo[group], group_tat_hi[group], cost * prof.peak_time, t_lo, t_hi,
+                      TOKENS_SOME);
+      end
+      group_prev_issue[group] = group_last_issue[group];
+      group_last_issue[group] = cycle;
+
+      // subscriber buckets
+      if (sub_shaper_active[sub] == 0) begin
+        sub_tier[sub] = SHAPE_COMMITTED;
+        tier_decisions[int'(SHAPE_COMMITTED)]++;
+        return;
+      end
+      prof = shaper_active[sub_shaper_active[sub]];
+      peak_before = TOKENS_SOME;
+      if (prof.peak_time != 0) begin
+        tau = burst_time(prof.peak_burst, prof.peak_time);
+        peak_before = bucket_tokens(peak_tat_lo[sub], peak_tat_hi[sub], tau, t_lo, t_hi);
+        if (shaper_check_en && !window && sub_settled && peak_before == TOKENS_NONE)
+          fail($sformatf(
+               "subscriber %0d served %0d ns before its peak tokens returned",
+               sub,
+               ready_lo_ns(peak_tat_lo[sub], tau) - t_hi_ns
+               ));
+        bucket_charge(peak_tat_lo[sub], peak_tat_hi[sub], cost * prof.peak_time, t_lo, t_hi,
+                      TOKENS_SOME);
+        peak_after = bucket_tokens(peak_tat_lo[sub], peak_tat_hi[sub], tau, t_lo, t_hi);
+      end else begin
+        peak_after = TOKENS_SOME;
+      end
+
+      // excess traffic never takes committed tokens
+      committed_after = TOKENS_NONE;
+      if (prof.committed_time != 0) begin
+        tau = burst_time(prof.committed_burst, prof.committed_time);
+        committed_before = bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo,
+                                         t_hi);
+        bucket_charge(committed_tat_lo[sub], committed_tat_hi[sub], cost * prof.committed_time,
+                      t_lo, t_hi, committed_before);
+        committed_after = bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo,
+                                        t_hi);
+      end
+
+      if (peak_after == TOKENS_NONE) tier = SHAPE_SHAPED;
+      else if (peak_after == TOKENS_UNSURE) tier = SHAPE_UNSURE;
+      else if (committed_after == TOKENS_SOME) tier = SHAPE_COMMITTED;
+      else if (committed_after == TOKENS_NONE) tier = SHAPE_EXCESS;
+      else tier = SHAPE_UNSURE;
+      sub_tier[sub] = tier;
+      tier_decisions[int'(tier)]++;
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Input sampling
     // -------------------------------------------------------------------------
 
@@ -955,6 +1288,11 @@ package vhq_tb_pkg;
 
       // strict priority inside the subscriber
       if (strict_check_en) check_strict(sub, cls, port);
+
+      // head length known, tiers and buckets
+      if (head_known_check_en && frames[queue][0].known_cycle == NEVER)
+        fail($sformatf("queue %0d served while the length of its head was still awaited", queue));
+      shaper_decision(sub, group, port, frames[queue][0].sched_lo, window);
 
       // take the head
       f = frames[queue].pop_front();
