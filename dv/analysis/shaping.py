@@ -6,9 +6,10 @@
 """Measure each shaped subscriber's rate from the decision log.
 
 The test writes shaping.csv beside the decision log, one row per subscriber
-with the rate it must receive in bits per second. Every whole window between
-the start and end times is measured, and each subscriber's rate in every
-window must lie within the tolerance of its target.
+with the rate it must receive in bits per second. A row whose kind starts
+with "group" names a group instead, whose rate is that of all its
+subscribers. Every whole window between the start and end times is measured,
+and each rate in every window must lie within the tolerance of its target.
 """
 
 import argparse
@@ -41,14 +42,14 @@ def read_targets(path):
 # Rates
 # -----------------------------------------------------------------------------
 
-def window_rates(times, subs, lengths, sub, start_ns, window_ns, windows, overhead):
-    """Rate of one subscriber in each window, in bits per second.
+def window_rates(times, nodes, lengths, node, start_ns, window_ns, windows, overhead):
+    """Rate of one subscriber or group in each window, in bits per second.
 
     A window's rate is the bits of its frames but the last over the time from
     its first frame to its last, so a frame that straddles an edge of the
     window costs nothing. A window with fewer than two frames has rate 0.
     """
-    chosen = subs == sub
+    chosen = nodes == node
     sent = times[chosen]
     bits = 8.0 * (lengths[chosen] + overhead)
     rates = np.zeros(windows)
@@ -76,7 +77,7 @@ def main():
     args = parser.parse_args()
 
     log = read_columns(os.path.join(args.directory, "decisions.csv"),
-                       ["tod_ns", "subscriber", "length"])
+                       ["tod_ns", "subscriber", "group", "length"])
     targets = read_targets(os.path.join(args.directory, "shaping.csv"))
     if len(log["tod_ns"]) == 0 or not targets:
         print("shaping: empty decision log or no targets")
@@ -92,16 +93,17 @@ def main():
 
     failures = 0
     worst = 0.0
-    print(f"{'sub':>6} {'kind':>10} {'target Gb/s':>12} {'lowest':>10} {'highest':>10} "
+    print(f"{'node':>6} {'kind':>10} {'target Gb/s':>12} {'lowest':>10} {'highest':>10} "
           f"{'error':>8}")
-    for sub in sorted(targets):
-        rate, kind = targets[sub]
-        rates = window_rates(log["tod_ns"], log["subscriber"], log["length"], sub,
+    for node in sorted(targets):
+        rate, kind = targets[node]
+        nodes = log["group"] if kind.startswith("group") else log["subscriber"]
+        rates = window_rates(log["tod_ns"], nodes, log["length"], node,
                              args.start_ns, window_ns, windows, args.overhead)
         error = np.max(np.abs(rates - rate)) / rate
         worst = max(worst, error)
         verdict = "" if error <= args.tolerance else "  FAIL"
-        print(f"{sub:>6} {kind:>10} {rate / 1e9:>12.4f} {rates.min() / 1e9:>10.4f} "
+        print(f"{node:>6} {kind:>10} {rate / 1e9:>12.4f} {rates.min() / 1e9:>10.4f} "
               f"{rates.max() / 1e9:>10.4f} {100 * error:>7.3f}%{verdict}")
         if verdict:
             failures += 1

@@ -113,6 +113,10 @@ task automatic run_test_shaper(input string name, output bit found);
   case (name)
     "shaper_state": test_shaper_state();
     "uc4_shaping": test_uc4_shaping();
+    "r2_4_committed_first": test_r2_4_committed_first();
+    "r2_3_shaped_return": test_r2_3_shaped_return();
+    "uc4_group_peak": test_uc4_group_peak();
+    "uc4_peak_competing": test_uc4_peak_competing();
     default: found = 1'b0;
   endcase
 endtask
@@ -223,4 +227,375 @@ task automatic test_uc4_shaping();
                WIRE_OVERHEAD_BYTES
                ));
   if (rc != 0) tb_fail($sformatf("shaped rates outside 1%% (analysis status %0d)", rc));
+endtask
+
+// -----------------------------------------------------------------------------
+// Shaped configuration, told to the model
+// -----------------------------------------------------------------------------
+
+localparam longint SHAPE_BYTE_TIME_1M = 64'd32_768_000;
+localparam int SHAPE_EXCESS_ONLY = 63;
+
+// A rate of 0 Mb/s gives a byte time of 0: no committed rate, or no peak
+// limit.
+function automatic longint shape_byte_time(input int rate_mbps);
+  if (rate_mbps == 0) return 0;
+  return (SHAPE_BYTE_TIME_1M + rate_mbps / 2) / rate_mbps;
+endfunction
+
+task automatic shape_profile(input int profile, input int committed_mbps,
+                             input int committed_burst, input int peak_mbps,
+                             input int peak_burst);
+  logic [IND_DATA_W-1:0] row;
+  longint                committed_time;
+  longint                peak_time;
+  committed_time = shape_byte_time(committed_mbps);
+  peak_time      = shape_byte_time(peak_mbps);
+  row            = '0;
+  row[27:0]      = 28'(committed_time);
+  row[51:28]     = 24'(committed_burst);
+  row[79:52]     = 28'(peak_time);
+  row[103:80]    = 24'(peak_burst);
+  table_write(TBL_SHAPER_PROF, profile, row, 104);
+  ref_model.set_shaper_profile(profile, committed_time, committed_burst, peak_time, peak_burst);
+endtask
+
+task automatic shape_sub(input int sub, input int group, input int recip, input int quantum,
+                         input int profile);
+  sub_cfg_t row;
+  row                = '0;
+  row.group          = GROUP_W'(group);
+  row.recip_weight   = RECIP_W'(recip);
+  row.quantum        = QUANTUM_W'(quantum);
+  row.quantum_recip  = QRECIP_W'(quantum_reciprocal(quantum));
+  row.shaper_profile = SHAPER_PROFILE_W'(profile);
+  table_write(TBL_SUB_CFG, sub, IND_DATA_W'(row), $bits(sub_cfg_t));
+  ref_model.set_sub(sub, group, recip, quantum, 0);
+  ref_model.set_sub_shaper(sub, profile);
+endtask
+
+task automatic shape_group(input int group, input int recip, input bit wf2q, input int profile);
+  group_cfg_t row;
+  row                = '0;
+  row.mode           = wf2q ? MODE_WF2QP : MODE_DWRR;
+  row.recip_weight   = RECIP_W'(recip);
+  row.shaper_profile = SHAPER_PROFILE_W'(profile);
+  table_write(TBL_GROUP_CFG, group, IND_DATA_W'(row), $bits(group_cfg_t));
+  ref_model.set_group(group, recip, wf2q, 0);
+  ref_model.set_group_shaper(group, profile);
+endtask
+
+// Burst of one maximum frame with its preamble and gap, plus 2 us at the rate
+task automatic shape_rate_profile(input int profile, input int committed_mbps,
+                                  input int peak_mbps, input int max_frame);
+  shape_profile(profile, committed_mbps, max_frame + WIRE_OVERHEAD_BYTES + committed_mbps / 4,
+                peak_mbps, max_frame + WIRE_OVERHEAD_BYTES + peak_mbps / 4);
+endtask
+
+task automatic shape_targets(input int nodes[$], input longint rates_mbps[$],
+                             input string kinds[$]);
+  int fd;
+  fd = $fopen({out_dir, "/shaping.csv"}, "w");
+  if (fd == 0) begin
+    tb_fail({"cannot write ", out_dir, "/shaping.csv"});
+    return;
+  end
+  $fdisplay(fd, "subscriber,rate_bps,kind");
+  foreach (nodes[i]) $fdisplay(fd, "%0d,%0d,%0s", nodes[i], rates_mbps[i] * 1_000_000, kinds[i]);
+  $fclose(fd);
+endtask
+
+task automatic shape_measure(input longint start_ns, input longint end_ns,
+                             input int window_us);
+  int rc;
+  $fflush(ref_model.log_fd);
+  rc = $system($sformatf(
+               "python3 dv/analysis/shaping.py %0s --start-ns %0d --end-ns %0d --window-us %0d --tolerance 0.01 --overhead %0d",
+               out_dir,
+               start_ns,
+               end_ns,
+               window_us,
+               WIRE_OVERHEAD_BYTES
+               ));
+  if (rc != 0) tb_fail($sformatf("shaped rates outside 1%% (analysis status %0d)", rc));
+endtask
+
+task automatic shape_run(input int queues[$], input longint until_ns, input int length_min,
+                         input int length_max);
+  fork
+    refill(queues, 4, 64'd1 << 40, length_min, length_max);
+    while (longint'(tod_ns) < until_ns) @(posedge clk);
+  join_any
+  disable fork;
+endtask
+
+function automatic void shape_report_tiers();
+  $display("TIERS %0s: committed %0d excess %0d shaped %0d unsure %0d", test_name,
+           ref_model.tier_decisions[int'(SHAPE_COMMITTED)],
+           ref_model.tier_decisions[int'(SHAPE_EXCESS)],
+           ref_model.tier_decisions[int'(SHAPE_SHAPED)],
+           ref_model.tier_decisions[int'(SHAPE_UNSURE)]);
+endfunction
+
+// -----------------------------------------------------------------------------
+// Committed before excess (second review R2-4)
+// -----------------------------------------------------------------------------
+
+// Three 1 Gb/s ports paced with no lead window, so a group's update pass ends
+// long before its port is ready again. Subscribers of profiles 1 and 2 are
+// committed at 300 and 200 Mb/s and turn excess once their committed tokens
+// are spent, and profile 63 has no committed rate and no peak limit, so its
+// subscribers are always excess.
+//   port 0: DWRR group 0, two committed subscribers and two excess ones
+//   port 1: WF2Q+ group 16, a committed subscriber of weight 1/8 beside an
+//           excess one of weight 0.8, so the committed one is often not yet
+//           eligible by start
+//   port 2: group 32 with one committed subscriber and weight 1/8, group 33
+//           with one excess subscriber and weight 1
+// The model checks every decision of an excess subscriber against the tiers
+// of its group and of the other groups of its port.
+task automatic test_r2_4_committed_first();
+  int     subs  [$];
+  int     queues[$];
+  longint until_ns;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1, 2}, RATE_1G, 0);
+  shape_profile(1, 300, 3000, 0, 0);
+  shape_profile(2, 200, 3000, 0, 0);
+  shape_profile(SHAPE_EXCESS_ONLY, 0, 0, 0, 0);
+
+  shape_group(0, 256, 1'b0, 0);
+  shape_sub(0, 0, 256, 2048, 1);
+  shape_sub(1, 0, 256, 2048, 2);
+  shape_sub(2, 0, 256, 2048, SHAPE_EXCESS_ONLY);
+  shape_sub(3, 0, 256, 2048, SHAPE_EXCESS_ONLY);
+
+  shape_group(GROUPS_PER_PORT_MAX, 256, 1'b1, 0);
+  shape_sub(4, GROUPS_PER_PORT_MAX, 2048, 2048, 1);
+  shape_sub(5, GROUPS_PER_PORT_MAX, 320, 2048, SHAPE_EXCESS_ONLY);
+
+  shape_group(2 * GROUPS_PER_PORT_MAX, 2048, 1'b0, 0);
+  shape_group(2 * GROUPS_PER_PORT_MAX + 1, 256, 1'b0, 0);
+  shape_sub(6, 2 * GROUPS_PER_PORT_MAX, 256, 2048, 1);
+  shape_sub(7, 2 * GROUPS_PER_PORT_MAX + 1, 256, 2048, SHAPE_EXCESS_ONLY);
+  for (int s = 0; s < 8; s++) subs.push_back(s);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = 1518;
+  fast_responses();
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, 64, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  until_ns = longint'(tod_ns) + longint'(plusarg_int("run_us", 600)) * 1000;
+  shape_run(queues, until_ns, 64, 1518);
+  wait_drain(800000);
+
+  shape_report_tiers();
+  measure("excess_decisions_checked", real'(ref_model.cover_count.exists(
+          "tier_subscriber_checked") ? ref_model.cover_count["tier_subscriber_checked"] : 0),
+          "decisions", "> 0");
+  if (!ref_model.cover_count.exists("tier_subscriber_checked") ||
+      !ref_model.cover_count.exists("tier_group_checked"))
+    tb_fail("no excess decision was checked at both levels");
+endtask
+
+// -----------------------------------------------------------------------------
+// Shaped return after the virtual time wrapped (second review R2-3)
+// -----------------------------------------------------------------------------
+
+localparam int R2_3_UNSHAPED_RECIP = 24'hFF_FFFF;
+localparam longint R2_3_STAMP_HALF = 64'd1 << 31;
+
+// One WF2Q+ group on a 25 Gb/s port. Subscriber 0 is shaped to 1 Gb/s
+// committed and peak with frames of 2,000 to 4,000 bytes, so it waits at
+// least 16 us on the wheel after each frame. Subscriber 1 is unshaped with
+// the largest reciprocal weight, so each of its 1,518-byte frames moves the
+// group's virtual time by about 2^26.6 and the virtual time passes the
+// shaped child's stamps by 2^31 or more during every wait. The shaped child
+// must keep 1 Gb/s over 600 us.
+task automatic test_r2_3_shaped_return();
+  int     subs  [$];
+  int     queues[$];
+  int     nodes [$];
+  longint rates [$];
+  string  kinds [$];
+  longint start_ns;
+  longint end_ns;
+  longint advance;
+  longint worst;
+  int     wrapped;
+  int     waits;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  shape_rate_profile(1, 1000, 1000, 4000);
+  shape_group(0, 256, 1'b1, 0);
+  shape_sub(0, 0, 256, 2048, 1);
+  shape_sub(1, 0, R2_3_UNSHAPED_RECIP, 2048, 0);
+  subs = '{0, 1};
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = 4000;
+  fast_responses();
+  load_frames('{0}, 8'h04, 4, 2000, 4000);
+  load_frames('{1}, 8'h04, 4, 1518, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  start_ns = longint'(tod_ns) + 50_000;
+  end_ns   = start_ns + longint'(plusarg_int("window_us", 600)) * 1000;
+  fork
+    refill('{0 * CLASSES + 2}, 4, 64'd1 << 40, 2000, 4000);
+    refill('{1 * CLASSES + 2}, 4, 64'd1 << 40, 1518, 1518);
+    while (longint'(tod_ns) < end_ns + 1000) @(posedge clk);
+  join_any
+  disable fork;
+  wait_drain(800000);
+
+  // virtual time the unshaped child's stamps moved between shaped frames
+  advance = 0;
+  worst   = 0;
+  wrapped = 0;
+  waits   = 0;
+  foreach (decisions[i]) begin
+    if (decisions[i].queue / CLASSES == 1) begin
+      advance += (longint'(decisions[i].length) * R2_3_UNSHAPED_RECIP) >> 8;
+    end else begin
+      if (waits > 0 && advance >= R2_3_STAMP_HALF) wrapped++;
+      if (advance > worst) worst = advance;
+      advance = 0;
+      waits++;
+    end
+  end
+  measure("shaped_returns_past_half_range", real'(wrapped), "returns", $sformatf(
+          "> 0 of %0d", waits - 1));
+  measure("largest_stamp_advance_during_wait", real'(worst) / real'(R2_3_STAMP_HALF),
+          "x 2^31", "> 1");
+  if (wrapped == 0) tb_fail("the virtual time never passed 2^31 during a shaped wait");
+
+  nodes = '{0};
+  rates = '{1000};
+  kinds = '{"peak"};
+  shape_targets(nodes, rates, kinds);
+  shape_measure(start_ns, end_ns, plusarg_int("window_us", 600));
+endtask
+
+// -----------------------------------------------------------------------------
+// Use case 4: group peak rate and shaped subscribers beside other traffic
+// -----------------------------------------------------------------------------
+
+// Port 0 (25 Gb/s) holds DWRR group 0, held to 5 Gb/s by its own peak
+// bucket, with three unshaped subscribers, and DWRR group 1 with two
+// unshaped subscribers that take the rest of the port. Group 0 must receive
+// 5 Gb/s within 1% over each 200 us window.
+task automatic test_uc4_group_peak();
+  int     subs  [$];
+  int     queues[$];
+  int     nodes [$];
+  longint rates [$];
+  string  kinds [$];
+  longint start_ns;
+  longint end_ns;
+  int     windows;
+  windows = plusarg_int("windows", 2);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  shape_rate_profile(1, 0, 5000, 1518);
+  shape_group(0, 256, 1'b0, 1);
+  shape_group(1, 256, 1'b0, 0);
+  for (int s = 0; s < 3; s++) shape_sub(s, 0, 256, 2048, 0);
+  for (int s = 3; s < 5; s++) shape_sub(s, 1, 256, 2048, 0);
+  for (int s = 0; s < 5; s++) subs.push_back(s);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = 1518;
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, 64, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  start_ns = longint'(tod_ns) + 50_000;
+  end_ns   = start_ns + longint'(windows) * 200_000;
+  shape_run(queues, end_ns + 1000, 64, 1518);
+  wait_drain(800000);
+
+  nodes = '{0};
+  rates = '{5000};
+  kinds = '{"group_peak"};
+  shape_targets(nodes, rates, kinds);
+  shape_measure(start_ns, end_ns, 200);
+endtask
+
+// Port 0 (25 Gb/s): DWRR group 0 with four subscribers shaped at peak rates
+// of 1, 2, 5 and 10 Gb/s (committed at half) beside subscriber 4, which is
+// always excess and unlimited, so the excess share left to the shaped
+// subscribers covers their peaks and each must receive its peak rate.
+// Port 1 (25 Gb/s): WF2Q+ group 16 of weight 2 with four subscribers
+// committed at 1, 2.5, 4 and 6 Gb/s (peak at twice) beside DWRR group 17 of
+// weight 1/2, whose one unshaped subscriber is always backlogged and
+// committed. Group 16 takes the port only with a committed head, so each of
+// its subscribers must receive its committed rate.
+task automatic test_uc4_peak_competing();
+  int     subs     [$];
+  int     queues   [$];
+  int     nodes    [$];
+  longint rates    [$];
+  string  kinds    [$];
+  int     peak     [4];
+  int     committed[4];
+  longint start_ns;
+  longint end_ns;
+  int     windows;
+  peak      = '{1000, 2000, 5000, 10000};
+  committed = '{1000, 2500, 4000, 6000};
+  windows   = plusarg_int("windows", 2);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 2000);
+  shape_profile(SHAPE_EXCESS_ONLY, 0, 0, 0, 0);
+  shape_group(0, 256, 1'b0, 0);
+  shape_group(GROUPS_PER_PORT_MAX, 128, 1'b1, 0);
+  shape_group(GROUPS_PER_PORT_MAX + 1, 512, 1'b0, 0);
+  for (int k = 0; k < 4; k++) begin
+    shape_rate_profile(1 + k, peak[k] / 2, peak[k], 1518);
+    shape_rate_profile(5 + k, committed[k], 2 * committed[k], 1518);
+    shape_sub(k, 0, 256, 2048, 1 + k);
+    shape_sub(5 + k, GROUPS_PER_PORT_MAX, 1280, 2048, 5 + k);
+  end
+  shape_sub(4, 0, 256, 2048, SHAPE_EXCESS_ONLY);
+  shape_sub(9, GROUPS_PER_PORT_MAX + 1, 256, 2048, 0);
+  for (int s = 0; s < 10; s++) subs.push_back(s);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = 1518;
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, 64, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  start_ns = longint'(tod_ns) + 50_000;
+  end_ns   = start_ns + longint'(windows) * 200_000;
+  shape_run(queues, end_ns + 1000, 64, 1518);
+  wait_drain(800000);
+
+  for (int k = 0; k < 4; k++) begin
+    nodes.push_back(k);
+    rates.push_back(peak[k]);
+    kinds.push_back("peak");
+  end
+  for (int k = 0; k < 4; k++) begin
+    nodes.push_back(5 + k);
+    rates.push_back(committed[k]);
+    kinds.push_back("committed");
+  end
+  shape_targets(nodes, rates, kinds);
+  shape_measure(start_ns, end_ns, 200);
 endtask

@@ -14,3 +14,30 @@ top_uc4_shaping_F      := $(TOP_TB_F)
 top_uc4_shaping_TOP    := $(TOP_TB_TOP)
 top_uc4_shaping_SEEDS  := 1
 top_uc4_shaping_ARGS   := +test=uc4_shaping +outdir=$(BUILD)/top/top_uc4_shaping
+
+TESTS += top_r2_4_committed_first
+top_r2_4_committed_first_F     := $(TOP_TB_F)
+top_r2_4_committed_first_TOP   := $(TOP_TB_TOP)
+top_r2_4_committed_first_SEEDS := 1
+top_r2_4_committed_first_ARGS  := +test=r2_4_committed_first \
+                                  +outdir=$(BUILD)/top/top_r2_4_committed_first
+
+TESTS += top_r2_3_shaped_return
+top_r2_3_shaped_return_F       := $(TOP_TB_F)
+top_r2_3_shaped_return_TOP     := $(TOP_TB_TOP)
+top_r2_3_shaped_return_SEEDS   := 1
+top_r2_3_shaped_return_ARGS    := +test=r2_3_shaped_return \
+                                  +outdir=$(BUILD)/top/top_r2_3_shaped_return
+
+TESTS += top_uc4_group_peak
+top_uc4_group_peak_F           := $(TOP_TB_F)
+top_uc4_group_peak_TOP         := $(TOP_TB_TOP)
+top_uc4_group_peak_SEEDS       := 1
+top_uc4_group_peak_ARGS        := +test=uc4_group_peak +outdir=$(BUILD)/top/top_uc4_group_peak
+
+TESTS += top_uc4_peak_competing
+top_uc4_peak_competing_F       := $(TOP_TB_F)
+top_uc4_peak_competing_TOP     := $(TOP_TB_TOP)
+top_uc4_peak_competing_SEEDS   := 1
+top_uc4_peak_competing_ARGS    := +test=uc4_peak_competing \
+                                  +outdir=$(BUILD)/top/top_uc4_peak_competing
