@@ -10,6 +10,10 @@ task automatic run_test_gate(input string name, output bit found);
     "uc3_six_ports": test_uc3_six_ports();
     "gate_swap_traffic": test_gate_swap_traffic();
     "uc3_pfc_gate":  test_uc3_pfc_gate();
+    "r2_1_gate_fit": test_r2_1_gate_fit();
+    "gate_close_in_flight": test_gate_close_in_flight();
+    "gate_pfc_rules": test_gate_pfc_rules();
+    "gate_rate_commit_opening": test_gate_rate_commit_opening();
     default: found = 1'b0;
   endcase
 endtask
@@ -603,4 +607,378 @@ task automatic test_gate_swap_traffic();
   end
   if (samples == 0) tb_fail("no gate sample away from an edge");
   wait_drain(400000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Refused fit beside other groups and ports (second review R2-1)
+// -----------------------------------------------------------------------------
+
+localparam longint R2_1_CYCLE_NS = 50_000;
+localparam longint R2_1_GATED_NS = 15_000;
+localparam int R2_1_GATED_CLASS = 3;
+localparam real R2_1_LINE_SHARE = 0.95;
+
+// Port 0 runs at 100 Mb/s with class 3 alone open for 15 us and every other
+// class for the remaining 35 us of each 50 us cycle. Group 0 holds a class-3
+// head of 1,522 bytes, which needs 123 us and is refused in every window.
+// Group 1 on the same port sends class-2 frames of 64 to 150 bytes, which
+// fit, and must be served in every class-2 window. Ports 1 to 3 run at
+// 25 Gb/s with a backlog of class-2 frames and must keep their line rate.
+// Port 0 then moves to 1 Gb/s so that the held frame leaves.
+task automatic test_r2_1_gate_fit();
+  int          subs     [$];
+  int          others   [$];
+  int          queues   [$];
+  int          fitting    [$];
+  gate_list_t  list;
+  longint      base_ns;
+  longint      until_ns;
+  logic [31:0] pending;
+  int          first;
+  int          last;
+  int          turns;
+  int          missed;
+  int          polls;
+  turns = plusarg_int("turns", 8);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_100M, 2000);
+  cfg_ports('{1, 2, 3}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_group(1, 256);
+  cfg_sub(0, 0, 16000);
+  cfg_sub(1, 1, 16000);
+  spread_subs('{1, 2, 3}, 1, 2, 16000, others, 2);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  fast_responses();
+  list.gates      = '{8'(1 << R2_1_GATED_CLASS), ~8'(1 << R2_1_GATED_CLASS)};
+  list.interval   = '{R2_1_GATED_NS, R2_1_CYCLE_NS - R2_1_GATED_NS};
+  list.cycle_time = R2_1_CYCLE_NS;
+  base_ns = longint'(tod_ns) + 100_000;
+  gate_load(0, list, base_ns);
+  gate_request(32'h1);
+  polls = 0;
+  do begin
+    reg_read(UC3_REG_GATE_PENDING, pending);
+    polls++;
+  end while (pending[0] && polls < 100000);
+  if (pending[0]) tb_fail("the list of port 0 never took over");
+
+  u_qm.store(0 * CLASSES + R2_1_GATED_CLASS, UC3_TAGGED_FRAME);
+  fitting.push_back(1 * CLASSES + 2);
+  queues_of(others, 8'h04, queues);
+  load_frames(others, 8'h04, 4, 64, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  first = decisions.size();
+  until_ns = base_ns + longint'(turns + 1) * R2_1_CYCLE_NS;
+  fork
+    refill(queues, 4, 64'd1 << 40, 64, 1518);
+    refill(fitting, 4, 64'd1 << 40, 64, 150);
+    while (longint'(tod_ns) < until_ns) @(posedge clk);
+  join_any
+  disable fork;
+  last = decisions.size() - 1;
+
+  // group 1 in every class-2 window of the run
+  missed = 0;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint open_cycle;
+    longint close_cycle;
+    int     served;
+    open_cycle  = cycle - (longint'(tod_ns) - (base_ns + turn * R2_1_CYCLE_NS + R2_1_GATED_NS)) *
+        1000 / CLOCK_PS;
+    close_cycle = open_cycle + (R2_1_CYCLE_NS - R2_1_GATED_NS) * 1000 / CLOCK_PS;
+    served = 0;
+    for (int i = first; i <= last; i++)
+      if (decisions[i].group == 1 && decisions[i].cycle >= open_cycle &&
+          decisions[i].cycle < close_cycle)
+        served++;
+    if (served == 0) missed++;
+  end
+  measure("class2_windows_without_group1", real'(missed), "windows", $sformatf("0 of %0d",
+                                                                                turns));
+  if (missed != 0) tb_fail($sformatf("group 1 was not served in %0d class-2 windows", missed));
+  for (int i = first; i <= last; i++)
+    if (decisions[i].group == 0) tb_fail("the 1,522-byte class-3 frame was sent at 100 Mb/s");
+
+  for (int p = 1; p <= 3; p++) begin
+    real used;
+    used = port_utilisation(p, first, last, RATE_25G);
+    measure($sformatf("port%0d_utilisation", p), used, "of line rate", $sformatf(
+            ">= %0.2f", R2_1_LINE_SHARE));
+    if (used < R2_1_LINE_SHARE) tb_fail($sformatf("port %0d used %0.3f of line rate", p, used));
+  end
+
+  // the held frame leaves once it fits
+  cfg_port(0, RATE_1G, 2000);
+  commit();
+  wait_drain(800000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Gate closing while a length response is in flight
+// -----------------------------------------------------------------------------
+
+localparam int GATE_FLIGHT_LATENCY_MIN = 1100;
+localparam int GATE_FLIGHT_LATENCY_MAX = 1600;
+
+// Port 0 (10 Gb/s) runs the use-case list. Subscriber 0 holds 60 frames of
+// 64 to 1,522 bytes in the gated class, stored before the run so every head
+// past the fourth waits for its length from a response. Responses take 1,100
+// to 1,600 cycles, longer than the frames they follow, so the class closes
+// while the queue's head length is still awaited. No head may be served
+// before its length is known, and no gated frame may cross the close.
+task automatic test_gate_close_in_flight();
+  int     subs  [$];
+  int     checked;
+  int     due;
+  int     awaited;
+  int     queue;
+  longint base_ns;
+  longint last_close_ns;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_10G, 2000);
+  spread_subs('{0}, 1, 2, 16000, subs);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  ref_model.head_known_check_en = 1'b1;
+  set_rsp_timeout(UC3_RSP_TIMEOUT);
+  u_qm.latency_min = GATE_FLIGHT_LATENCY_MIN;
+  u_qm.latency_max = GATE_FLIGHT_LATENCY_MAX;
+  queue = subs[0] * CLASSES + UC3_GATED_CLASS;
+  for (int n = 0; n < 60; n++) u_qm.store(queue, draw_length(64, UC3_TAGGED_FRAME));
+  load_frames('{subs[1]}, 8'h04, 40, 64, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+
+  base_ns = longint'(tod_ns) + 100_000;
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  uc3_start_lists('{0}, base_ns);
+  sched_enable(1'b1);
+
+  // heads still awaited at each close
+  awaited = 0;
+  last_close_ns = base_ns + UC3_CLOSE_OFFSET_NS;
+  while (!(u_qm.idle() && ref_model.backlog() == 0) &&
+         longint'(tod_ns) < base_ns + 40 * UC3_CYCLE_NS) begin
+    @(posedge clk);
+    if (longint'(tod_ns) >= last_close_ns) begin
+      if (ref_model.frames[queue].size() != 0 && ref_model.frames[queue][0].known_cycle == NEVER)
+        awaited++;
+      last_close_ns += UC3_CYCLE_NS;
+    end
+  end
+  wait_drain(800000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  @(negedge clk);
+
+  due = 0;
+  for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+    longint command_ns;
+    longint open_ns;
+    longint close_ns;
+    if (decisions[d].queue != queue) continue;
+    command_ns = uc3_command_ps[d] / 1000;
+    uc3_window(base_ns, command_ns - 3, open_ns, close_ns);
+    if (close_ns - command_ns < (GATE_FLIGHT_LATENCY_MIN * CLOCK_PS) / 1000) due++;
+  end
+  measure("gated_responses_due_at_close", real'(due), "commands", "> 0");
+  measure("closes_with_head_awaited", real'(awaited), "closes", "> 0");
+  if (due == 0) tb_fail("no gated command had its response due at a close");
+  if (awaited == 0) tb_fail("no close found the gated head waiting for its length");
+  uc3_check_fit(0, base_ns, checked);
+  measure("gated_frames_checked", real'(checked), "frames", "60");
+  if (checked != 60) tb_fail($sformatf("%0d gated frames sent of 60", checked));
+endtask
+
+// -----------------------------------------------------------------------------
+// PFC and gates together
+// -----------------------------------------------------------------------------
+
+// Ports 0 and 1 (10 Gb/s) each hold a subscriber with a backlog of large
+// frames and one with classes 0 and 2. Port 0 runs the use-case list, with
+// the large frames in the gated class, and port 1 runs none, with them in
+// class 6. PFC pauses toggle on those classes and on class 2. The model
+// holds every decision to the pause rule, the gate state and the fit, with no
+// rate change and no start-time bound, so the verdict rests on the rules
+// alone.
+task automatic test_gate_pfc_rules();
+  int     subs   [$];
+  int     gated  [$];
+  int     others [$];
+  int     turns;
+  int     checked;
+  longint base_ns;
+  logic [PORTS_MAX-1:0][CLASSES-1:0] pauses;
+  turns = plusarg_int("turns", 6);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_10G, 2000);
+  spread_subs('{0, 1}, 1, 2, 16000, subs);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  fast_responses();
+  gated.push_back(subs[0] * CLASSES + UC3_GATED_CLASS);
+  gated.push_back(subs[2] * CLASSES + 6);
+  for (int p = 0; p < 2; p++) begin
+    others.push_back(subs[2*p+1] * CLASSES + 0);
+    others.push_back(subs[2*p+1] * CLASSES + 2);
+  end
+  base_ns = longint'(tod_ns) + 100_000;
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  uc3_start_lists('{0}, base_ns);
+  pauses = '0;
+  pauses[0][2] = 1'b1;
+  pauses[0][UC3_GATED_CLASS] = 1'b1;
+  pauses[1][2] = 1'b1;
+  pauses[1][6] = 1'b1;
+  u_mac.configure('0, pauses, 50, 400, 200, 2000);
+  sched_enable(1'b1);
+
+  fork
+    begin
+      fork
+        refill(others, 4, 64'd1 << 40, 64, 1518);
+        refill(gated, 8, 64'd1 << 40, 64, UC3_TAGGED_FRAME);
+        while (longint'(tod_ns) < base_ns + (turns + 1) * UC3_CYCLE_NS) @(posedge clk);
+      join_any
+      disable fork;
+    end
+  join
+  u_mac.stop();
+  wait_drain(800000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  @(negedge clk);
+
+  uc3_check_fit(0, base_ns, checked);
+  measure("gated_frames_checked", real'(checked), "frames", "> 0");
+  if (checked == 0) tb_fail("no frame of the gated class was sent");
+  if (!ref_model.cover_count.exists("decision_near_pause") ||
+      !ref_model.cover_count.exists("gate_fit_held"))
+    tb_fail("no decision was taken near a pause on a gated port");
+endtask
+
+// -----------------------------------------------------------------------------
+// Port rate committed at a gate opening
+// -----------------------------------------------------------------------------
+
+// Port 0 runs the use-case list at 100 Mb/s with a backlog of 1,522-byte
+// frames in the gated class, which only fit at 1 Gb/s, and short frames in
+// class 2. A commit to 1 Gb/s is timed so that its bank swap falls at the
+// opening of turn 2, and the gated frame must then leave in that window. A
+// commit back to 100 Mb/s is timed the same way at the opening of turn 4,
+// after which no gated frame may leave until the port returns to 1 Gb/s at
+// turn 6. The build has 256 subscribers so that a commit takes well under a
+// window.
+task automatic test_gate_rate_commit_opening();
+  int     subs   [$];
+  int     fitting  [$];
+  int     queue;
+  int     checked;
+  int     sent;
+  longint base_ns;
+  longint open_ns;
+  longint close_ns;
+  longint begin_ns;
+  longint commit_ns;
+  longint done_ns;
+  longint down_done_ns;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_100M, 2000);
+  spread_subs('{0}, 1, 2, 16000, subs);
+  begin_ns = longint'(tod_ns);
+  commit();
+  commit_ns = longint'(tod_ns) - begin_ns;
+  measure("commit_time", real'(commit_ns), "ns", "none");
+
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  fast_responses();
+  queue = subs[0] * CLASSES + UC3_GATED_CLASS;
+  fitting.push_back(subs[1] * CLASSES + 2);
+  for (int n = 0; n < 4; n++) u_qm.store(queue, UC3_TAGGED_FRAME);
+  base_ns = longint'(tod_ns) + 100_000;
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  uc3_start_lists('{0}, base_ns);
+  sched_enable(1'b1);
+
+  fork
+    begin
+      fork
+        refill(fitting, 4, 64'd1 << 40, 64, 100);
+        begin
+          // up at the opening of turn 2, down at the opening of turn 4
+          for (int turn = 2; turn <= 4; turn += 2) begin
+            open_ns = base_ns + turn * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
+            cfg_port(0, (turn == 2) ? RATE_1G : RATE_100M, 2000);
+            while (longint'(tod_ns) < open_ns - commit_ns / 2) @(posedge clk);
+            begin_ns = longint'(tod_ns);
+            commit();
+            done_ns = longint'(tod_ns);
+            measure($sformatf("turn%0d_commit_start_before_opening", turn),
+                    real'(open_ns - begin_ns), "ns", "> 0");
+            measure($sformatf("turn%0d_commit_done_after_opening", turn), real'(done_ns - open_ns),
+                    "ns", "> 0");
+            if (begin_ns > open_ns || done_ns < open_ns)
+              tb_fail($sformatf("the commit of turn %0d ran from %0d to %0d ns, not across the opening at %0d ns",
+                                turn, begin_ns, done_ns, open_ns));
+            if (turn == 4) down_done_ns = done_ns;
+          end
+          while (longint'(tod_ns) < base_ns + 6 * UC3_CYCLE_NS) @(posedge clk);
+          cfg_port(0, RATE_1G, 2000);
+          commit();
+          while (longint'(tod_ns) < base_ns + 8 * UC3_CYCLE_NS) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  wait_drain(800000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  @(negedge clk);
+
+  // one gated frame in the window of turn 2, none from the down commit to turn 6
+  open_ns  = base_ns + 2 * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
+  close_ns = base_ns + 2 * UC3_CYCLE_NS + UC3_CLOSE_OFFSET_NS;
+  sent = 0;
+  for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+    longint command_ns;
+    if (decisions[d].queue != queue) continue;
+    command_ns = uc3_command_ps[d] / 1000;
+    if (command_ns >= open_ns - 3 && command_ns <= close_ns) sent++;
+    if (command_ns > down_done_ns && command_ns < base_ns + 6 * UC3_CYCLE_NS)
+      tb_fail($sformatf("a gated frame left at %0d ns while port 0 ran at 100 Mb/s", command_ns));
+  end
+  measure("gated_frames_after_rate_up", real'(sent), "frames", "1");
+  if (sent != 1) tb_fail($sformatf("%0d gated frames in the window of the commit to 1 Gb/s", sent));
+  uc3_check_fit(0, base_ns, checked);
+  measure("gated_frames_checked", real'(checked), "frames", "4");
+  if (checked != 4) tb_fail($sformatf("%0d gated frames sent of 4", checked));
 endtask

@@ -26,3 +26,29 @@ top_uc3_pfc_gate_F      := $(TOP_TB_F)
 top_uc3_pfc_gate_TOP    := $(TOP_TB_TOP)
 top_uc3_pfc_gate_SEEDS  := 1
 top_uc3_pfc_gate_ARGS   := +test=uc3_pfc_gate +outdir=$(BUILD)/top/top_uc3_pfc_gate
+
+TESTS += top_r2_1_gate_fit
+top_r2_1_gate_fit_F     := $(TOP_TB_F)
+top_r2_1_gate_fit_TOP   := $(TOP_TB_TOP)
+top_r2_1_gate_fit_SEEDS := 1
+top_r2_1_gate_fit_ARGS  := +test=r2_1_gate_fit +outdir=$(BUILD)/top/top_r2_1_gate_fit
+
+TESTS += top_gate_close_in_flight
+top_gate_close_in_flight_F     := $(TOP_TB_F)
+top_gate_close_in_flight_TOP   := $(TOP_TB_TOP)
+top_gate_close_in_flight_SEEDS := 1
+top_gate_close_in_flight_ARGS  := +test=gate_close_in_flight \
+                                  +outdir=$(BUILD)/top/top_gate_close_in_flight
+
+TESTS += top_gate_pfc_rules
+top_gate_pfc_rules_F     := $(TOP_TB_F)
+top_gate_pfc_rules_TOP   := $(TOP_TB_TOP)
+top_gate_pfc_rules_SEEDS := 1
+top_gate_pfc_rules_ARGS  := +test=gate_pfc_rules +outdir=$(BUILD)/top/top_gate_pfc_rules
+
+TESTS += top_gate_rate_commit_opening
+top_gate_rate_commit_opening_F     := $(TOP_TB_F)
+top_gate_rate_commit_opening_TOP   := $(TOP_TB_TOP)
+top_gate_rate_commit_opening_SEEDS := 1
+top_gate_rate_commit_opening_ARGS  := +test=gate_rate_commit_opening -GNUM_SUBS=256 \
+                                      +outdir=$(BUILD)/top/top_gate_rate_commit_opening
