@@ -479,6 +479,172 @@ task automatic run_test_stats(input string name, output bit found);
     "stats_window":   test_stats_window();
     "stats_absent":   test_stats_absent();
     "stats_model":    test_stats_model();
+    "stats_wrap_model": test_stats_wrap_model();
     default: found = 1'b0;
   endcase
+endtask
+
+// -----------------------------------------------------------------------------
+// Counters loaded near the wrap, against the reference model
+// -----------------------------------------------------------------------------
+
+localparam longint STATS_LOW_WRAP = 64'h0000_0001_0000_0000;
+
+// A snapshot under traffic, less the value the row was loaded with, checked
+// against the model as in the test above
+task automatic stats_wrap_snapshot(input int queue, input longint loaded_bytes,
+                                   input longint loaded_packets, inout int moving);
+  longint count_before;
+  longint bytes;
+  longint packets;
+  longint expected;
+  int     waited;
+  count_before = ref_model.queue_packets[queue];
+  stats_read(queue, bytes, packets);
+  bytes   -= loaded_bytes;
+  packets -= loaded_packets;
+  waited = 0;
+  while (ref_model.queue_packets[queue] < packets && waited < 64) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (packets < count_before || packets > ref_model.queue_packets[queue]) begin
+    tb_fail($sformatf("snapshot of queue %0d counts %0d frames past its load, the model %0d to %0d",
+                      queue, packets, count_before, ref_model.queue_packets[queue]));
+    return;
+  end
+  expected = (packets == 0) ? 0 : ref_model.queue_prefix[queue][packets-1];
+  if (bytes != expected)
+    tb_fail($sformatf("snapshot of queue %0d: %0d bytes past its load with %0d frames, model %0d",
+                      queue, bytes, packets, expected));
+  if (packets != 0 && packets < ref_model.queue_packets[queue]) moving++;
+endtask
+
+// The traffic of the test above, with every row of a configured queue loaded
+// a few frames below 2^32 in both counts, so that the low halves carry into
+// the high halves under traffic. The hot queue is loaded a few frames below
+// 2^64 and wraps. Snapshots of the hot queue and of random queues are taken
+// while the traffic runs, and every row of the build is compared with the
+// model's totals at the end.
+task automatic test_stats_wrap_model();
+  int     subs          [$];
+  int     queues        [$];
+  int     ports         [$];
+  longint loaded_bytes  [int];
+  longint loaded_packets[int];
+  int     per_group;
+  int     hot_queue;
+  int     count;
+  int     snapshots;
+  int     moving;
+  int     mismatches;
+  int     carried;
+  bit     stop;
+  int     recip         [4];
+  count = plusarg_int("decisions", 12000);
+  recip = '{512, 1024, 2048, 2048};
+  start_block();
+  begin
+    logic [31:0] queue_count;
+    reg_read(STATS_REG_QUEUES, queue_count);
+    if (queue_count != 32'(NUM_SUBS * CLASSES)) begin
+      tb_fail($sformatf("STATS_QUEUES reads %0d, the build has %0d queues", queue_count,
+                        NUM_SUBS * CLASSES));
+      return;
+    end
+  end
+
+  cfg_equal_profile(0);
+  for (int p = 0; p < PORTS_MAX; p++) begin
+    cfg_port(p, RATE_25G, 65535);
+    if (p < PORTS_MAX - 1) ports.push_back(p);
+  end
+  per_group = NUM_SUBS / (2 * PORTS_MAX);
+  spread_subs(ports, 2, per_group, 2048, subs);
+  for (int p = 0; p < 8; p++) begin
+    int first;
+    first = p * 2 * per_group;
+    cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
+    for (int k = 0; k < 4; k++) cfg_sub(first + k, p * GROUPS_PER_PORT_MAX, 2048, 0, recip[k]);
+    for (int k = 4; k < per_group; k++) cfg_sub(first + k, p * GROUPS_PER_PORT_MAX + 1, 2048);
+  end
+  cfg_group((PORTS_MAX - 1) * GROUPS_PER_PORT_MAX, 256);
+  cfg_sub(subs.size(), (PORTS_MAX - 1) * GROUPS_PER_PORT_MAX, 2048);
+  hot_queue = subs.size() * CLASSES + 2;
+  commit();
+
+  // rows loaded below the carry
+  queues_of(subs, 8'hFF, queues);
+  foreach (queues[i]) begin
+    loaded_bytes[queues[i]]   = STATS_LOW_WRAP - longint'(draw_length(1, 3000));
+    loaded_packets[queues[i]] = STATS_LOW_WRAP - longint'($urandom_range(1, 6));
+  end
+  loaded_bytes[hot_queue]   = -64'd2000;
+  loaded_packets[hot_queue] = -64'd20;
+  foreach (loaded_bytes[q]) stats_load(q, loaded_bytes[q], loaded_packets[q]);
+
+  u_qm.latency_min = 24;
+  u_qm.latency_max = 24;
+  ref_model.max_len = 1518;
+  ref_model.keep_prefix = 1'b1;
+  keep_decisions = 1'b1;
+  load_frames(subs, 8'hFF, 4, 64, 1518);
+  load_frames('{hot_queue / CLASSES}, 8'h04, 8, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  stop = 1'b0;
+  snapshots = 0;
+  moving = 0;
+  fork
+    begin
+      refill(queues, 4, longint'(count), 64, 1518);
+      stop = 1'b1;
+    end
+    while (!stop) begin
+      @(posedge clk);
+      if (u_qm.held(hot_queue) + count_waiting(hot_queue) < 8 && u_qm.waiting() <= 8)
+        u_qm.store(hot_queue, 64);
+    end
+    while (!stop) begin
+      int queue;
+      queue = snapshots % 2 ? hot_queue : queues[$urandom_range(queues.size() - 1)];
+      stats_wrap_snapshot(queue, loaded_bytes[queue], loaded_packets[queue], moving);
+      snapshots++;
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+  join
+  wait_drain(400000);
+  repeat (16) @(posedge clk);
+  measure("snapshots_while_moving", real'(moving), "snapshots", $sformatf(
+          "> 0 of %0d", snapshots));
+  if (moving == 0) tb_fail("no snapshot was taken while its queue was moving");
+
+  // every queue of the build, less its load
+  mismatches = 0;
+  carried = 0;
+  for (int q = 0; q < NUM_SUBS * CLASSES; q++) begin
+    longint bytes;
+    longint packets;
+    longint base_bytes;
+    longint base_packets;
+    base_bytes   = loaded_bytes.exists(q) ? loaded_bytes[q] : 0;
+    base_packets = loaded_packets.exists(q) ? loaded_packets[q] : 0;
+    stats_read(q, bytes, packets);
+    if (loaded_bytes.exists(q) && bytes[63:32] != base_bytes[63:32]) carried++;
+    if (bytes - base_bytes != ref_model.queue_bytes[q] ||
+        packets - base_packets != ref_model.queue_packets[q]) begin
+      mismatches++;
+      if (mismatches <= 5)
+        tb_fail($sformatf(
+                "queue %0d counts 0x%016h bytes 0x%016h frames, loaded 0x%016h 0x%016h, model %0d bytes %0d frames",
+                q, bytes, packets, base_bytes, base_packets, ref_model.queue_bytes[q],
+                ref_model.queue_packets[q]));
+    end
+  end
+  measure("rows_carried_past_low_half", real'(carried), "rows", $sformatf(
+          "> 0 of %0d", loaded_bytes.size()));
+  measure("queues_differing_from_model", real'(mismatches), "queues", $sformatf(
+          "0 of %0d", NUM_SUBS * CLASSES));
+  if (carried == 0) tb_fail("no byte count carried out of its low half");
+  if (mismatches > 5) tb_fail($sformatf("%0d queues differ from the model", mismatches));
 endtask

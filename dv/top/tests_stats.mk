@@ -28,3 +28,10 @@ top_stats_model_TOP        := $(TOP_TB_TOP)
 top_stats_model_SEEDS      := 1
 top_stats_model_ARGS       := +test=stats_model +decisions=12000 -GNUM_SUBS=256 \
                               +outdir=$(BUILD)/top/top_stats_model
+
+TESTS += top_stats_wrap_model
+top_stats_wrap_model_F     := $(TOP_TB_F)
+top_stats_wrap_model_TOP   := $(TOP_TB_TOP)
+top_stats_wrap_model_SEEDS := 1
+top_stats_wrap_model_ARGS  := +test=stats_wrap_model +decisions=12000 -GNUM_SUBS=256 \
+                              +outdir=$(BUILD)/top/top_stats_wrap_model
