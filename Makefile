@@ -135,7 +135,7 @@ formal: $(addprefix formal-,$(SBY_RUNS))
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI.
 
-MUTANT_UNITS ?= ram csel dwrr regs port qtab heap gate shaper integ
+MUTANT_UNITS ?= ram csel dwrr regs port qtab heap gate shaper integ stats reconf
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then dv/mutants/run.sh $(MUTANT_UNITS); \
