@@ -871,7 +871,9 @@ package vhq_tb_pkg;
       end
     endfunction
 
-    // Fill the carried slot after a response or a time-out
+    // Fill the carried slot after a response or a time-out. A command that
+    // surely expected a length has its carried frame scheduled with exactly
+    // the reconcile length once the length is lost.
     function void reconcile(cmd_t cmd, longint at_cycle, bit length_lost);
       int q;
       q = cmd.queue;
@@ -880,7 +882,7 @@ package vhq_tb_pkg;
         if (frames[q][i].id == cmd.carry_id) begin
           if (frames[q][i].known_cycle == NEVER || frames[q][i].known_cycle < at_cycle)
             frames[q][i].known_cycle = at_cycle;
-          if (length_lost && reconcile_len < frames[q][i].sched_lo)
+          if (length_lost && (cmd.expect_sure || reconcile_len < frames[q][i].sched_lo))
             frames[q][i].sched_lo = reconcile_len;
           return;
         end
@@ -1395,5 +1397,76 @@ package vhq_tb_pkg;
     endfunction
 
   endclass
+
+  // ---------------------------------------------------------------------------
+  // Integrity checks
+  // ---------------------------------------------------------------------------
+
+  localparam int INTEG_STORED_MAX = 256;
+  localparam int INTEG_DETECT_LIMIT = 65536;
+  localparam int INTEG_REBUILD_LIMIT = 4096;
+  localparam int INTEG_LOSS_PERCENT = 10;
+
+  typedef logic [INTEG_STORED_MAX-1:0] integ_row_t;
+
+  // Stored form of a row of `width` data bits: the data in place and the
+  // check bits of every segment above it, segment 0 first
+  function automatic integ_row_t integ_encode(input integ_row_t data, input int unsigned width);
+    integ_row_t row;
+    row = '0;
+    for (int unsigned i = 0; i < width; i++) row[i] = data[i];
+    for (int unsigned s = 0; s < vhq_ram_pkg::segment_count(width); s++) begin
+      int unsigned                          lsb;
+      int unsigned                          bits;
+      int unsigned                          checks;
+      int unsigned                          check_lsb;
+      logic        [vhq_ram_pkg::CHECK_MAX-1:0] check;
+      lsb       = vhq_ram_pkg::segment_data_lsb(width, s);
+      bits      = vhq_ram_pkg::segment_data_width(width, s);
+      checks    = vhq_ram_pkg::segment_check_width(width, s);
+      check_lsb = vhq_ram_pkg::segment_check_lsb(width, s);
+      check     = '0;
+      for (int unsigned i = 0; i < bits; i++)
+        if (data[lsb+i]) check ^= vhq_ram_pkg::secded_column(checks, i);
+      for (int unsigned k = 0; k < checks; k++) row[check_lsb+k] = check[k];
+    end
+    return row;
+  endfunction
+
+  function automatic bit integ_row_clean(input integ_row_t row, input int unsigned width);
+    integ_row_t stored_mask;
+    stored_mask = (integ_row_t'(1) << vhq_ram_pkg::stored_width(width)) - 1;
+    return integ_encode(row, width) == (row & stored_mask);
+  endfunction
+
+  // Decisions per port in [from_cycle, to_cycle) from parallel lists of
+  // decision cycles and ports
+  function automatic void integ_port_counts(input longint cycles[$], input int ports[$],
+                                            input longint from_cycle, input longint to_cycle,
+                                            output longint counts[PORTS_MAX]);
+    foreach (counts[p]) counts[p] = 0;
+    foreach (cycles[i])
+      if (cycles[i] >= from_cycle && cycles[i] < to_cycle) counts[ports[i]]++;
+  endfunction
+
+  // Ports other than `fault_port` that lost more than INTEG_LOSS_PERCENT of
+  // the decisions of the run without the fault, one line each
+  function automatic int integ_port_losses(input longint clean[PORTS_MAX],
+                                           input longint faulted[PORTS_MAX], input int fault_port,
+                                           output string lines[$]);
+    int over;
+    over = 0;
+    lines.delete();
+    foreach (clean[p]) begin
+      string mark;
+      bit    lost;
+      lost = p != fault_port && faulted[p] * 100 < clean[p] * (100 - INTEG_LOSS_PERCENT);
+      mark = (p == fault_port) ? " (faulted port)" : (lost ? " (over the limit)" : "");
+      lines.push_back($sformatf("port %0d: %0d decisions without the fault, %0d with it%0s", p,
+                                clean[p], faulted[p], mark));
+      if (lost) over++;
+    end
+    return over;
+  endfunction
 
 endpackage
