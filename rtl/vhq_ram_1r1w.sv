@@ -25,7 +25,8 @@ module vhq_ram_1r1w
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
     // status
-    output logic              init_done
+    output logic              init_done,
+    output scrub_report_t     scrub_report
 );
 
   localparam int unsigned SEGMENTS = segment_count(WIDTH);
@@ -61,14 +62,17 @@ module vhq_ram_1r1w
   logic [      COPIES-1:0][SEGMENTS-1:0] copy_uncorrectable;
   logic [    SEGMENTS-1:0]               segment_error;
   logic [    SEGMENTS-1:0]               segment_lost;
+  logic [    SEGMENTS-1:0]               segment_repaired;
   logic                                  word_error;
   logic                                  word_lost;
+  logic                                  word_repaired;
   logic                                  read_corrected;
 
   // scrub
   logic                                  scrub_rd_en;
   logic [      ADDR_W-1:0]               scrub_row;
   logic                                  scrub_valid_q;
+  logic                                  scrub_last_q;
 
   // repair
   logic [REPAIR_SLOTS-1:0]               repair_valid_q;
@@ -191,6 +195,8 @@ module vhq_ram_1r1w
       assign use_b = copy_uncorrectable[0][segment] && !copy_uncorrectable[1][segment];
       assign segment_lost[segment] = copy_uncorrectable[0][segment] &&
           copy_uncorrectable[1][segment];
+      assign segment_repaired[segment] = copy_uncorrectable[0][segment] ^
+          copy_uncorrectable[1][segment];
       assign segment_error[segment] = copy_corrected[0][segment] ||
           copy_corrected[1][segment] || copy_uncorrectable[0][segment] ||
           copy_uncorrectable[1][segment];
@@ -198,6 +204,7 @@ module vhq_ram_1r1w
           copy_rd_data[1][DATA_LSB+:DATA_W] : copy_rd_data[0][DATA_LSB+:DATA_W];
     end else begin : g_single
       assign segment_lost[segment] = copy_uncorrectable[0][segment];
+      assign segment_repaired[segment] = 1'b0;
       assign segment_error[segment] = copy_corrected[0][segment] || copy_uncorrectable[0][segment];
       assign rd_data[DATA_LSB+:DATA_W] = copy_rd_data[0][DATA_LSB+:DATA_W];
     end
@@ -207,6 +214,7 @@ module vhq_ram_1r1w
   // and the scrub counts.
   assign word_error       = |segment_error;
   assign word_lost        = |segment_lost;
+  assign word_repaired    = |segment_repaired;
   assign read_valid_q     = rd_valid_q || scrub_valid_q;
   assign read_corrected   = read_valid_q && word_error && !word_lost;
   assign rd_corrected     = rd_valid_q && word_error && !word_lost;
@@ -239,14 +247,7 @@ module vhq_ram_1r1w
   // ---------------------------------------------------------------------------
 
   if (SCRUB != 0) begin : g_scrub
-    localparam int unsigned COUNT_W = 16;
-
-    logic [ ADDR_W-1:0] scrub_row_q;
-    logic [COUNT_W-1:0] scrub_passes_q;
-    logic [COUNT_W-1:0] scrub_corrected_q;
-    logic [COUNT_W-1:0] scrub_lost_q;
-    logic [ ADDR_W-1:0] scrub_lost_row_q;
-    logic               scrub_lost_seen_q;
+    logic [ADDR_W-1:0] scrub_row_q;
 
     // Scrub reads take the read port in every cycle the user leaves it idle
     assign scrub_rd_en   = init_done_q && !rd_en;
@@ -258,51 +259,49 @@ module vhq_ram_1r1w
       if (!rst_n) begin
         scrub_row_q   <= '0;
         scrub_valid_q <= 1'b0;
+        scrub_last_q  <= 1'b0;
       end else begin
         scrub_valid_q <= scrub_rd_en;
+        scrub_last_q  <= scrub_rd_en && (scrub_row_q == LAST_ROW);
         if (scrub_rd_en) begin
           scrub_row_q <= (scrub_row_q == LAST_ROW) ? '0 : scrub_row_q + 1'b1;
         end
       end
     end
 
-    // Reports, counted here until the owners take them
+    // Report of the row read back, registered because it crosses the block to
+    // the integrity unit. A mirrored segment lost in one copy sets both flags:
+    // it is taken from the other copy and repaired like a corrected row.
+    scrub_report_t scrub_report_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        scrub_passes_q    <= '0;
-        scrub_corrected_q <= '0;
-        scrub_lost_q      <= '0;
-        scrub_lost_row_q  <= '0;
-        scrub_lost_seen_q <= 1'b0;
+        scrub_report_q <= '0;
       end else begin
-        if (scrub_rd_en && (scrub_row_q == LAST_ROW) && (scrub_passes_q != '1)) begin
-          scrub_passes_q <= scrub_passes_q + 1'b1;
-        end
-        if (scrub_valid_q && word_error && !word_lost && (scrub_corrected_q != '1)) begin
-          scrub_corrected_q <= scrub_corrected_q + 1'b1;
-        end
-        if (scrub_valid_q && word_lost) begin
-          scrub_lost_row_q  <= rd_addr_q;
-          scrub_lost_seen_q <= 1'b1;
-          if (scrub_lost_q != '1) begin
-            scrub_lost_q <= scrub_lost_q + 1'b1;
-          end
-        end
+        scrub_report_q.corrected     <= scrub_valid_q && word_error && !word_lost;
+        scrub_report_q.uncorrectable <= scrub_valid_q && (word_lost || word_repaired);
+        scrub_report_q.pass_done     <= scrub_last_q;
+        scrub_report_q.row           <= SCRUB_ROW_W'(rd_addr_q);
       end
     end
 
-    logic unused_scrub_report;
-    assign unused_scrub_report = ^{scrub_row, scrub_lost_row_q, scrub_lost_seen_q};
+    assign scrub_report = scrub_report_q;
+
+    // the bound checker follows scrub_row
+    logic unused_scrub_row;
+    assign unused_scrub_row = ^scrub_row;
 
   end else begin : g_no_scrub
     assign scrub_rd_en   = 1'b0;
     assign scrub_row     = '0;
     assign scrub_valid_q = 1'b0;
+    assign scrub_last_q  = 1'b0;
     assign array_rd_en   = rd_en;
     assign array_rd_addr = rd_addr;
+    assign scrub_report  = '0;
 
     logic unused_scrub;
-    assign unused_scrub = scrub_rd_en ^ (^scrub_row);
+    assign unused_scrub = scrub_rd_en ^ (^scrub_row) ^ scrub_last_q ^ word_repaired;
   end
 
   // ---------------------------------------------------------------------------

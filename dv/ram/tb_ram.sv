@@ -43,6 +43,7 @@ module tb_ram;
   addr_t wr_addr;
   word_t wr_data;
   logic  init_done;
+  scrub_report_t scrub_report;
 
   initial begin
     clk = 1'b0;
@@ -71,7 +72,8 @@ module tb_ram;
       .wr_en           (wr_en),
       .wr_addr         (wr_addr),
       .wr_data         (wr_data),
-      .init_done       (init_done)
+      .init_done       (init_done),
+      .scrub_report    (scrub_report)
   );
 
   // ---------------------------------------------------------------------------
@@ -573,21 +575,44 @@ module tb_ram;
 
   int unsigned scrub_passes;
   int unsigned scrub_corrected;
+  int unsigned scrub_repaired;
   int unsigned scrub_lost;
   addr_t       scrub_lost_row;
+  addr_t       scrub_repaired_rows[$];
 
-  if (SCRUB != 0) begin : g_scrub_probe
-    always_comb begin
-      scrub_passes    = dut.g_scrub.scrub_passes_q;
-      scrub_corrected = dut.g_scrub.scrub_corrected_q;
-      scrub_lost      = dut.g_scrub.scrub_lost_q;
-      scrub_lost_row  = dut.g_scrub.scrub_lost_row_q;
+  // Counts from the report port
+  initial begin
+    scrub_passes    = 0;
+    scrub_corrected = 0;
+    scrub_repaired  = 0;
+    scrub_lost      = 0;
+    scrub_lost_row  = '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      scrub_passes    <= 0;
+      scrub_corrected <= 0;
+      scrub_repaired  <= 0;
+      scrub_lost      <= 0;
+    end else begin
+      if ($isunknown(scrub_report)) fail("scrub report unknown");
+      if (SCRUB == 0 && scrub_report != '0) fail("scrub report without SCRUB");
+      if (scrub_report.row >= DEPTH && scrub_report != '0) begin
+        fail($sformatf("scrub report of row %0d", scrub_report.row));
+      end
+      scrub_passes <= scrub_passes + scrub_report.pass_done;
+      if (scrub_report.corrected) scrub_corrected <= scrub_corrected + 1;
+      if (scrub_report.corrected && scrub_report.uncorrectable) begin
+        scrub_repaired <= scrub_repaired + 1;
+        scrub_repaired_rows.push_back(addr_t'(scrub_report.row));
+        if (MIRROR == 0) fail("repair from the other copy reported without a mirror");
+      end
+      if (scrub_report.uncorrectable && !scrub_report.corrected) begin
+        scrub_lost     <= scrub_lost + 1;
+        scrub_lost_row <= addr_t'(scrub_report.row);
+      end
     end
-  end else begin : g_no_scrub_probe
-    assign scrub_passes    = 0;
-    assign scrub_corrected = 0;
-    assign scrub_lost      = 0;
-    assign scrub_lost_row  = '0;
   end
 
   function automatic logic repair_holds(input addr_t addr);
@@ -607,6 +632,7 @@ module tb_ram;
     int unsigned passes_before;
     int unsigned corrected_before;
     int unsigned lost_before;
+    int unsigned repaired_before;
     int unsigned segment;
     int unsigned lost_last;
     addr_t       lost_rows        [$];
@@ -624,6 +650,8 @@ module tb_ram;
     corrected_before = scrub_corrected;
     lost_before      = scrub_lost;
     lost_last        = scrub_lost;
+    repaired_before  = scrub_repaired;
+    scrub_repaired_rows.delete();
 
     foreach (rows[index]) begin
       if (index < singles) begin
@@ -651,6 +679,19 @@ module tb_ram;
            scrub_corrected - corrected_before,
            singles + ((MIRROR != 0) ? doubles : 0)
            ));
+    end
+    // Doubles of a mirrored RAM lie in one copy and come back as repaired
+    if (scrub_repaired - repaired_before != ((MIRROR != 0) ? doubles : 0)) begin
+      fail($sformatf(
+           "scrub repaired %0d rows from the other copy, expected %0d",
+           scrub_repaired - repaired_before,
+           (MIRROR != 0) ? doubles : 0
+           ));
+    end
+    foreach (scrub_repaired_rows[index]) begin
+      if (!(scrub_repaired_rows[index] inside {rows[singles:$]})) begin
+        fail($sformatf("scrub reported row %0d as repaired", scrub_repaired_rows[index]));
+      end
     end
     // A lost row next to the pointer is read twice in DEPTH + 4 cycles
     if ((scrub_lost - lost_before) < ((MIRROR != 0) ? 0 : doubles)) begin

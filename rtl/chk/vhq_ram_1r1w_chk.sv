@@ -3,7 +3,9 @@
 // Assertions for the RAM wrapper
 // =============================================================================
 
-module vhq_ram_1r1w_chk #(
+module vhq_ram_1r1w_chk
+  import vhq_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH   = 2048,
     parameter  int unsigned SLOTS   = 4,
     localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
@@ -20,6 +22,7 @@ module vhq_ram_1r1w_chk #(
     input logic                          init_done,
     input logic                          scrub_rd_en,
     input logic [ADDR_W-1:0]             scrub_row,
+    input scrub_report_t                 scrub_report,
     input logic [ SLOTS-1:0]             repair_valid_q,
     input logic [ SLOTS-1:0][ADDR_W-1:0] repair_addr_q,
     input logic [ SLOTS-1:0]             repair_fire
@@ -127,6 +130,24 @@ module vhq_ram_1r1w_chk #(
   a_scrub_advance :
   assert property (scrub_rd_en |=> scrub_row == $past(scrub_next))
   else $error("scrub row did not advance by one");
+
+  a_scrub_report_known :
+  assert property (!$isunknown(scrub_report))
+  else $error("scrub report unknown");
+
+  a_scrub_report_after_read :
+  assert property ((scrub_report.corrected || scrub_report.uncorrectable ||
+                    scrub_report.pass_done) |-> $past(scrub_rd_en, 2) &&
+                       (scrub_report.row == SCRUB_ROW_W'($past(scrub_row, 2))))
+  else $error("scrub report without a scrub read of its row");
+
+  a_scrub_pass_done :
+  assert property (scrub_report.pass_done |-> scrub_report.row == SCRUB_ROW_W'(DEPTH - 1))
+  else $error("scrub pass ended before the last row");
+
+  a_scrub_pass_wrap :
+  assert property (scrub_rd_en && (scrub_row == ADDR_W'(DEPTH - 1)) |-> ##2 scrub_report.pass_done)
+  else $error("scrub pointer wrapped without pass_done");
 
   // ---------------------------------------------------------------------------
   // Repair
