@@ -53,7 +53,8 @@ module vhq_csel
     output ind_rsp_t                                           csel_csr_ind,
     // errors
     output logic                                               csel_errlog_valid,
-    output err_rec_t                                           csel_errlog_rec
+    output err_rec_t                                           csel_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [2:0] csel_integ_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -241,7 +242,8 @@ module vhq_csel
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
       .WIDTH (CLASS_ROW_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -253,7 +255,8 @@ module vhq_csel
       .wr_en           (ram_wr_en),
       .wr_addr         (ram_wr_addr),
       .wr_data         (ram_wr_data),
-      .init_done       (ram_init_done)
+      .init_done       (ram_init_done),
+      .scrub_report    (csel_integ_scrub[0])
   );
 
   assign init_done = ram_init_done && defer_init_done && look_init_done;
@@ -311,7 +314,8 @@ module vhq_csel
       .park_full             (park_full),
       .retry_valid           (retry_valid),
       .retry_decide          (retry_decide),
-      .retry_take            (grant_retry)
+      .retry_take            (grant_retry),
+      .defer_scrub           (csel_integ_scrub[2:1])
   );
 
   // ---------------------------------------------------------------------------

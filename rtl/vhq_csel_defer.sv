@@ -60,7 +60,8 @@ module vhq_csel_defer
     // parked records that try the look-ahead again
     output logic                                      retry_valid,
     output decide_t                                   retry_decide,
-    input  logic                                      retry_take
+    input  logic                                      retry_take,
+    output vhq_ram_pkg::scrub_report_t [1:0] defer_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -119,7 +120,8 @@ module vhq_csel_defer
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
       .WIDTH (SUB_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_next (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -131,7 +133,8 @@ module vhq_csel_defer
       .wr_en           (next_wr_en),
       .wr_addr         (next_wr_addr),
       .wr_data         (next_wr_data),
-      .init_done       (defer_init_done)
+      .init_done       (defer_init_done),
+      .scrub_report    (defer_scrub[0])
   );
 
   assign append_index    = PORT_INDEX_W'(defer_append_port);
@@ -433,7 +436,8 @@ module vhq_csel_defer
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
       .WIDTH ($bits(queue_ahead_t) * CLASSES),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_look (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -445,7 +449,8 @@ module vhq_csel_defer
       .wr_en           (look_wr_q),
       .wr_addr         (ROW_ADDR_W'(look_wr_sub_q)),
       .wr_data         (look_wr_data_q),
-      .init_done       (look_init_done)
+      .init_done       (look_init_done),
+      .scrub_report    (defer_scrub[1])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
