@@ -30,7 +30,8 @@ module vhq_dwrr
     output logic                    dwrr_reconf_refile_busy,
     // errors
     output logic                    dwrr_errlog_valid,
-    output err_rec_t                dwrr_errlog_rec
+    output err_rec_t                dwrr_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [8:0] dwrr_integ_scrub
 );
 
   import vhq_dwrr_pkg::*;
@@ -441,7 +442,8 @@ module vhq_dwrr
   vhq_ram_1r1w #(
       .DEPTH (NUM_GROUPS),
       .WIDTH (GROUP_STATE_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_group (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -453,7 +455,8 @@ module vhq_dwrr
       .wr_en           (valid_p6),
       .wr_addr         (GROUP_INDEX_W'(op_p6.group)),
       .wr_data         (state_final_p6),
-      .init_done       (group_init_done)
+      .init_done       (group_init_done),
+      .scrub_report    (dwrr_integ_scrub[RAM_ID_GROUP])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -538,7 +541,8 @@ module vhq_dwrr
       .state_final_p6          (state_final_p6),
       .refile_taken_p6         (refile_taken_p6),
       .refile_taken_block_p6   (pop_block_p6),
-      .refile_taken_pos_p6     (refile_taken_pos_p6)
+      .refile_taken_pos_p6     (refile_taken_pos_p6),
+      .refile_scrub            (dwrr_integ_scrub[8])
   );
 
   assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
@@ -654,7 +658,8 @@ module vhq_dwrr
     vhq_ram_1r1w #(
         .DEPTH (BLOCKS),
         .WIDTH (ENTRY_W),
-        .MIRROR(0)
+        .MIRROR(0),
+        .SCRUB (1)
     ) u_bank (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -666,14 +671,16 @@ module vhq_dwrr
         .wr_en           (bank_wr_en[bank]),
         .wr_addr         (BLOCK_ADDR_W'(bank_wr_block[bank])),
         .wr_data         (bank_wr_data_p6[bank]),
-        .init_done       (bank_init_done[bank])
+        .init_done       (bank_init_done[bank]),
+        .scrub_report    (dwrr_integ_scrub[bank])
     );
   end
 
   vhq_ram_1r1w #(
       .DEPTH (BLOCKS),
       .WIDTH (BLOCK_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_link (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -685,13 +692,15 @@ module vhq_dwrr
       .wr_en           (link_wr_en),
       .wr_addr         (BLOCK_ADDR_W'(push_block_p6)),
       .wr_data         (free_pop_block),
-      .init_done       (link_init_done)
+      .init_done       (link_init_done),
+      .scrub_report    (dwrr_integ_scrub[RAM_ID_LINK])
   );
 
   vhq_ram_1r1w #(
       .DEPTH (BLOCKS),
       .WIDTH (OWNER_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_owner (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -703,7 +712,8 @@ module vhq_dwrr
       .wr_en           (free_pop),
       .wr_addr         (BLOCK_ADDR_W'(free_pop_block)),
       .wr_data         (owner_wr_data),
-      .init_done       (owner_init_done)
+      .init_done       (owner_init_done),
+      .scrub_report    (dwrr_integ_scrub[RAM_ID_OWNER])
   );
 
   vhq_dwrr_free #(
@@ -720,7 +730,8 @@ module vhq_dwrr
       .free_push_block      (free_push_block),
       .free_rd_corrected    (free_rd_corrected),
       .free_rd_uncorrectable(free_rd_uncorrectable),
-      .free_rd_row          (free_rd_row)
+      .free_rd_row          (free_rd_row),
+      .free_scrub           (dwrr_integ_scrub[RAM_ID_FREE])
   );
 
   always_ff @(posedge clk) begin

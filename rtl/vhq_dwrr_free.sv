@@ -23,7 +23,8 @@ module vhq_dwrr_free
     // errors
     output logic               free_rd_corrected,
     output logic               free_rd_uncorrectable,
-    output logic [BLOCK_W-1:0] free_rd_row
+    output logic [BLOCK_W-1:0] free_rd_row,
+    output vhq_ram_pkg::scrub_report_t free_scrub
 );
 
   localparam int unsigned ADDR_W = $clog2(BLOCKS);
@@ -63,7 +64,8 @@ module vhq_dwrr_free
   vhq_ram_1r1w #(
       .DEPTH (BLOCKS),
       .WIDTH (BLOCK_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -75,7 +77,8 @@ module vhq_dwrr_free
       .wr_en           (free_push),
       .wr_addr         (ram_wr_ptr_q),
       .wr_data         (free_push_block),
-      .init_done       (ram_init_done)
+      .init_done       (ram_init_done),
+      .scrub_report    (free_scrub)
   );
 
   assign free_init_done = ram_init_done;

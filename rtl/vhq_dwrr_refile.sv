@@ -35,7 +35,8 @@ module vhq_dwrr_refile
     input  group_state_t                  state_final_p6,
     input  ring_entry_t                   refile_taken_p6,
     input  logic         [   BLOCK_W-1:0] refile_taken_block_p6,
-    input  logic         [     POS_W-1:0] refile_taken_pos_p6
+    input  logic         [     POS_W-1:0] refile_taken_pos_p6,
+    output vhq_ram_pkg::scrub_report_t refile_scrub
 );
 
   localparam int unsigned ROW_W = $bits(refile_quantum_t);
@@ -110,7 +111,8 @@ module vhq_dwrr_refile
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
       .WIDTH (ROW_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_quantum (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -122,7 +124,8 @@ module vhq_dwrr_refile
       .wr_en           (stream_valid_q),
       .wr_addr         (stream_sub_q),
       .wr_data         (stream_row_q),
-      .init_done       (refile_init_done)
+      .init_done       (refile_init_done),
+      .scrub_report    (refile_scrub)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
