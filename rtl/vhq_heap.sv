@@ -39,7 +39,8 @@ module vhq_heap
     output logic                      heap_integ_quarantine,
     // errors
     output logic                      heap_errlog_valid,
-    output err_rec_t                  heap_errlog_rec
+    output err_rec_t                  heap_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub
 );
 
   localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -836,7 +837,8 @@ module vhq_heap
       .root_mins      (root_mins),
       .level_corrected(level_corrected),
       .level_lost     (level_lost),
-      .level_row      (level_row)
+      .level_row      (level_row),
+      .level_scrub    (heap_integ_scrub[HEAP_LEVELS:2])
   );
 
   vhq_heap_free #(
@@ -853,7 +855,8 @@ module vhq_heap
       .free_release_pos(release_pos_q),
       .free_corrected  (free_corrected),
       .free_lost       (free_lost),
-      .free_row        (free_row)
+      .free_row        (free_row),
+      .free_scrub      (heap_integ_scrub[1])
   );
 
   assign map_ram_wr_en   = sweep_row_write || map_write;
@@ -862,7 +865,8 @@ module vhq_heap
 
   vhq_ram_1r1w #(
       .DEPTH(NUM_SUBS),
-      .WIDTH(MAP_W)
+      .WIDTH(MAP_W),
+      .SCRUB(1)
   ) u_map (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -874,7 +878,8 @@ module vhq_heap
       .wr_en           (map_ram_wr_en),
       .wr_addr         (map_ram_wr_sub),
       .wr_data         (map_ram_wr_data),
-      .init_done       (map_init_done)
+      .init_done       (map_init_done),
+      .scrub_report    (heap_integ_scrub[0])
   );
 
   // ---------------------------------------------------------------------------

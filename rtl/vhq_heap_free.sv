@@ -25,7 +25,8 @@ module vhq_heap_free
     // errors
     output logic                   free_corrected,
     output logic                   free_lost,
-    output logic      [ADDR_W-1:0] free_row
+    output logic      [ADDR_W-1:0] free_row,
+    output vhq_ram_pkg::scrub_report_t free_scrub
 );
 
   localparam int unsigned POS_W = $bits(heap_pos_t);
@@ -133,7 +134,8 @@ module vhq_heap_free
 
   vhq_ram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(POS_W)
+      .WIDTH(POS_W),
+      .SCRUB(1)
   ) u_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -145,7 +147,8 @@ module vhq_heap_free
       .wr_en           (store),
       .wr_addr         (tail_q),
       .wr_data         (free_release_pos),
-      .init_done       (free_init_done)
+      .init_done       (free_init_done),
+      .scrub_report    (free_scrub)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -28,7 +28,8 @@ module vhq_heap_tree
     // RAM errors, one flag pair per level RAM
     output logic        [LEVELS-1:1]              level_corrected,
     output logic        [LEVELS-1:1]              level_lost,
-    output logic        [LEVELS-1:1][INDEX_W-1:0] level_row
+    output logic        [LEVELS-1:1][INDEX_W-1:0] level_row,
+    output vhq_ram_pkg::scrub_report_t [LEVELS-1:1] level_scrub
 );
 
   localparam int unsigned DEEPEST = LEVELS - 1;
@@ -345,7 +346,8 @@ module vhq_heap_tree
 
     vhq_ram_1r1w #(
         .DEPTH(ROWS),
-        .WIDTH(ROW_W)
+        .WIDTH(ROW_W),
+        .SCRUB(1)
     ) u_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -357,7 +359,8 @@ module vhq_heap_tree
         .wr_en           (ram_wr_en),
         .wr_addr         (ram_wr_addr),
         .wr_data         (ram_wr_data),
-        .init_done       (level_init_done[level])
+        .init_done       (level_init_done[level]),
+        .scrub_report    (level_scrub[level])
     );
 
     // Passes one cycle apart read a row in the cycle the pass ahead writes it,
