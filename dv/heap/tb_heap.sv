@@ -42,6 +42,7 @@ module tb_heap;
   logic                      heap_integ_quarantine;
   logic                      heap_errlog_valid;
   err_rec_t                  heap_errlog_rec;
+  vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub;
 
   initial begin
     clk = 1'b0;
@@ -74,7 +75,8 @@ module tb_heap;
       .heap_integ_delete_node (heap_integ_delete_node),
       .heap_integ_quarantine  (heap_integ_quarantine),
       .heap_errlog_valid      (heap_errlog_valid),
-      .heap_errlog_rec        (heap_errlog_rec)
+      .heap_errlog_rec        (heap_errlog_rec),
+      .heap_integ_scrub       (heap_integ_scrub)
   );
 
   // ---------------------------------------------------------------------------
@@ -630,6 +632,13 @@ module tb_heap;
   bit          overflow_wanted;
   bit          overflow_sent;
   bit          stray_pending;
+
+  // A flipped row that the scrub reaches first is repaired before any read
+  always @(posedge clk) begin
+    foreach (heap_integ_scrub[ram]) begin
+      if (rst_n && heap_integ_scrub[ram].corrected) corrected_seen++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && heap_errlog_valid) begin
