@@ -42,7 +42,8 @@ module vhq_gate
     output logic                                                         gate_port_fit_valid,
     output logic                                                         gate_port_fit,
     output logic          [  PORT_IDX_W-1:0]                             gate_port_fit_port,
-    output logic          [     CLASS_W-1:0]                             gate_port_fit_class
+    output logic          [     CLASS_W-1:0]                             gate_port_fit_class,
+    output vhq_ram_pkg::scrub_report_t [1:0] gate_integ_scrub
 );
 
   localparam int unsigned LIST_ROWS = NUM_PORTS * GATE_ENTRIES;
@@ -317,7 +318,8 @@ module vhq_gate
     vhq_ram_1r1w #(
         .DEPTH (LIST_ROWS),
         .WIDTH (GATE_ENTRY_W),
-        .MIRROR(0)
+        .MIRROR(0),
+        .SCRUB (1)
     ) u_list_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -329,7 +331,8 @@ module vhq_gate
         .wr_en           (ram_wr_en[bank]),
         .wr_addr         (ram_wr_addr),
         .wr_data         (ram_wr_data),
-        .init_done       (ram_init_done[bank])
+        .init_done       (ram_init_done[bank]),
+        .scrub_report    (gate_integ_scrub[bank])
     );
   end
 

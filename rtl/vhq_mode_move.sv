@@ -53,7 +53,8 @@ module vhq_mode_move
     output logic      [ SUB_W:0]    move_last_children,
     // errors
     output logic                  move_errlog_valid,
-    output err_rec_t              move_errlog_rec
+    output err_rec_t              move_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t move_integ_scrub
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -131,7 +132,8 @@ module vhq_mode_move
 
   vhq_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
-      .WIDTH($bits(head_t))
+      .WIDTH($bits(head_t)),
+      .SCRUB(1)
   ) u_last_head (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -143,7 +145,8 @@ module vhq_mode_move
       .wr_en           (last_wr_en),
       .wr_addr         (last_wr_group),
       .wr_data         (last_wr_head),
-      .init_done       (last_init_done)
+      .init_done       (last_init_done),
+      .scrub_report    (move_integ_scrub)
   );
 
   // ---------------------------------------------------------------------------

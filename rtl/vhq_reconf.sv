@@ -56,7 +56,8 @@ module vhq_reconf
     output ind_rsp_t                                         reconf_csr_ind,
     // errors
     output logic                                             reconf_errlog_valid,
-    output err_rec_t                                         reconf_errlog_rec
+    output err_rec_t                                         reconf_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [3:0] reconf_integ_scrub
 );
 
   // ---------------------------------------------------------------------------
@@ -234,7 +235,8 @@ module vhq_reconf
       .err_valid           (sub_err_valid),
       .err_uncorrectable   (sub_err_lost),
       .err_bank            (sub_err_bank),
-      .err_row             (sub_err_row)
+      .err_row             (sub_err_row),
+      .bank_scrub          (reconf_integ_scrub[1:0])
   );
 
   vhq_reconf_ram #(
@@ -276,7 +278,8 @@ module vhq_reconf
       .err_valid           (group_err_valid),
       .err_uncorrectable   (group_err_lost),
       .err_bank            (group_err_bank),
-      .err_row             (group_err_row)
+      .err_row             (group_err_row),
+      .bank_scrub          (reconf_integ_scrub[3:2])
   );
 
   // Reduced builds use only the low address bits

@@ -49,7 +49,8 @@ module vhq_reconf_ram #(
     output logic              err_valid,
     output logic              err_uncorrectable,
     output logic              err_bank,
-    output logic [ADDR_W-1:0] err_row
+    output logic [ADDR_W-1:0] err_row,
+    output vhq_ram_pkg::scrub_report_t [1:0] bank_scrub
 );
 
   localparam int unsigned BANKS = 2;
@@ -110,7 +111,8 @@ module vhq_reconf_ram #(
     vhq_ram_1r1w #(
         .DEPTH (DEPTH),
         .WIDTH (WIDTH),
-        .MIRROR(1)
+        .MIRROR(1),
+        .SCRUB (1)
     ) u_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -122,7 +124,8 @@ module vhq_reconf_ram #(
         .wr_en           (bank_wr_en[bank]),
         .wr_addr         (wr_addr),
         .wr_data         (wr_data),
-        .init_done       (bank_init_done[bank])
+        .init_done       (bank_init_done[bank]),
+        .scrub_report    (bank_scrub[bank])
     );
   end
 

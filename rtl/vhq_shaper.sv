@@ -41,7 +41,8 @@ module vhq_shaper
     output ind_rsp_t                              shaper_csr_ind,
     // errors
     output logic                                  shaper_errlog_valid,
-    output err_rec_t                              shaper_errlog_rec
+    output err_rec_t                              shaper_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [7:0] shaper_integ_scrub
 );
 
   localparam int unsigned ELEMS = 2 * NUM_SUBS + NUM_GROUPS;
@@ -342,7 +343,8 @@ module vhq_shaper
       .lookup_sub_profile  (sub_profile),
       .lookup_group_profile(group_profile),
       .ram_corrected       (map_corrected),
-      .ram_uncorrectable   (map_uncorrectable)
+      .ram_uncorrectable   (map_uncorrectable),
+      .map_scrub           (shaper_integ_scrub[7:4])
   );
 
   // ---------------------------------------------------------------------------
@@ -381,7 +383,8 @@ module vhq_shaper
       .ram_corrected    (bucket_corrected),
       .ram_uncorrectable(bucket_uncorrectable),
       .ram_error_sub    (bucket_error_sub),
-      .ram_error_group  (bucket_error_group)
+      .ram_error_group  (bucket_error_group),
+      .bucket_scrub     (shaper_integ_scrub[1:0])
   );
 
   vhq_shaper_wheel #(
@@ -409,7 +412,8 @@ module vhq_shaper
       .cursor_lag       (cursor_lag),
       .ram_corrected    (wheel_corrected),
       .ram_uncorrectable(wheel_uncorrectable),
-      .ram_error_index  (wheel_error_index)
+      .ram_error_index  (wheel_error_index),
+      .wheel_scrub      (shaper_integ_scrub[3:2])
   );
 
   // ---------------------------------------------------------------------------

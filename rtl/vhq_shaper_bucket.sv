@@ -43,7 +43,8 @@ module vhq_shaper_bucket
     output logic           [                 1:0]                      ram_corrected,
     output logic           [                 1:0]                      ram_uncorrectable,
     output logic           [           SUB_W-1:0]                      ram_error_sub,
-    output logic           [         GROUP_W-1:0]                      ram_error_group
+    output logic           [         GROUP_W-1:0]                      ram_error_group,
+    output vhq_ram_pkg::scrub_report_t [1:0] bucket_scrub
 );
 
   localparam int unsigned SUB_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -221,7 +222,8 @@ module vhq_shaper_bucket
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
       .WIDTH ($bits(sub_bucket_t)),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_sub_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -233,13 +235,15 @@ module vhq_shaper_bucket
       .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_sub),
       .wr_addr         (SUB_ADDR_W'(op_q[FIRST_RESULT].sub)),
       .wr_data         ({result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed}),
-      .init_done       (sub_init_done)
+      .init_done       (sub_init_done),
+      .scrub_report    (bucket_scrub[0])
   );
 
   vhq_ram_1r1w #(
       .DEPTH (NUM_GROUPS),
       .WIDTH (TAT_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_group_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -251,7 +255,8 @@ module vhq_shaper_bucket
       .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_group),
       .wr_addr         (GROUP_ADDR_W'(op_q[FIRST_RESULT].group)),
       .wr_data         (result_q[FIRST_RESULT].group),
-      .init_done       (group_init_done)
+      .init_done       (group_init_done),
+      .scrub_report    (bucket_scrub[1])
   );
 
   assign bucket_init_done  = sub_init_done && group_init_done;

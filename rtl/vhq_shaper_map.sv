@@ -32,7 +32,8 @@ module vhq_shaper_map
     output logic [SHAPER_PROFILE_W-1:0] lookup_group_profile,
     // RAM errors
     output logic [                 3:0] ram_corrected,
-    output logic [                 3:0] ram_uncorrectable
+    output logic [                 3:0] ram_uncorrectable,
+    output vhq_ram_pkg::scrub_report_t [3:0] map_scrub
 );
 
   localparam int unsigned SUB_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -203,7 +204,8 @@ module vhq_shaper_map
     vhq_ram_1r1w #(
         .DEPTH (NUM_SUBS),
         .WIDTH (SHAPER_PROFILE_W),
-        .MIRROR(0)
+        .MIRROR(0),
+        .SCRUB (1)
     ) u_sub_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -215,13 +217,15 @@ module vhq_shaper_map
         .wr_en           (sub_wr_en[bank]),
         .wr_addr         (sub_wr_addr[bank]),
         .wr_data         (sub_wr_data[bank]),
-        .init_done       (sub_init_done[bank])
+        .init_done       (sub_init_done[bank]),
+        .scrub_report    (map_scrub[bank])
     );
 
     vhq_ram_1r1w #(
         .DEPTH (NUM_GROUPS),
         .WIDTH (SHAPER_PROFILE_W),
-        .MIRROR(0)
+        .MIRROR(0),
+        .SCRUB (1)
     ) u_group_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -233,7 +237,8 @@ module vhq_shaper_map
         .wr_en           (group_wr_en[bank]),
         .wr_addr         (group_wr_addr[bank]),
         .wr_data         (group_wr_data[bank]),
-        .init_done       (group_init_done[bank])
+        .init_done       (group_init_done[bank]),
+        .scrub_report    (map_scrub[2+bank])
     );
   end
 

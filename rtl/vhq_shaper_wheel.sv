@@ -37,7 +37,8 @@ module vhq_shaper_wheel
     // RAM errors
     output logic           [              1:0] ram_corrected,
     output logic           [              1:0] ram_uncorrectable,
-    output logic           [        SUB_W+1:0] ram_error_index
+    output logic           [        SUB_W+1:0] ram_error_index,
+    output vhq_ram_pkg::scrub_report_t [1:0] wheel_scrub
 );
 
   localparam int unsigned ELEM_W = $clog2(ELEMS);
@@ -241,7 +242,8 @@ module vhq_shaper_wheel
   vhq_ram_1r1w #(
       .DEPTH (SLOTS),
       .WIDTH ($bits(slot_head_t)),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_head_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -253,7 +255,8 @@ module vhq_shaper_wheel
       .wr_en           (h2_valid_q),
       .wr_addr         (h2_q.index),
       .wr_data         (h2_new_head),
-      .init_done       (head_init_done)
+      .init_done       (head_init_done),
+      .scrub_report    (wheel_scrub[0])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,7 +303,8 @@ module vhq_shaper_wheel
   vhq_ram_1r1w #(
       .DEPTH (ELEMS),
       .WIDTH ($bits(elem_row_t)),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_elem_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -312,7 +316,8 @@ module vhq_shaper_wheel
       .wr_en           (h2_valid_q && !h2_q.detach),
       .wr_addr         (h2_q.elem),
       .wr_data         ({h2_old_head_q, h2_q.filing}),
-      .init_done       (elem_init_done)
+      .init_done       (elem_init_done),
+      .scrub_report    (wheel_scrub[1])
   );
 
   assign wheel_init_done = head_init_done && elem_init_done;

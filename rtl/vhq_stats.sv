@@ -24,7 +24,8 @@ module vhq_stats
     output logic          [IRQ_CAUSES-1:0] stats_csr_irq,
     // errors
     output logic                           stats_errlog_valid,
-    output err_rec_t                       stats_errlog_rec
+    output err_rec_t                       stats_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [CLASSES-1:0] stats_integ_scrub
 );
 
   localparam int unsigned ROW_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -167,7 +168,8 @@ module vhq_stats
     vhq_ram_1r1w #(
         .DEPTH (NUM_SUBS),
         .WIDTH (ENTRY_W),
-        .MIRROR(0)
+        .MIRROR(0),
+        .SCRUB (1)
     ) u_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -179,7 +181,8 @@ module vhq_stats
         .wr_en           (ram_wr_en[cls]),
         .wr_addr         (queue4_q.row),
         .wr_data         (entry4_q),
-        .init_done       (ram_init_done[cls])
+        .init_done       (ram_init_done[cls]),
+        .scrub_report    (stats_integ_scrub[cls])
     );
   end
 
