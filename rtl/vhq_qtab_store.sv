@@ -85,6 +85,10 @@ module vhq_qtab_store
   logic          [  BANK_W-1:0]            last_fill_bank_q;
   head_slot_t                              last_fill_data_q;
 
+  // The scrub port of the integrity unit covers these RAMs, so their wrappers
+  // run without a scrub of their own.
+  vhq_ram_pkg::scrub_report_t [BANKS+1:0]   unused_scrub_report;
+
   assign init_done = counts_init_done && backlog_init_done && (&head_init_done);
 
   // ---------------------------------------------------------------------------
@@ -106,7 +110,8 @@ module vhq_qtab_store
       .wr_en           (counts_wr_en),
       .wr_addr         (counts_wr_row),
       .wr_data         (counts_wr_data),
-      .init_done       (counts_init_done)
+      .init_done       (counts_init_done),
+      .scrub_report    (unused_scrub_report[BANKS])
   );
 
   // ---------------------------------------------------------------------------
@@ -144,7 +149,8 @@ module vhq_qtab_store
         .wr_en           (head_wr_en[bank]),
         .wr_addr         (head_wr_row[bank]),
         .wr_data         (head_wr_data[bank]),
-        .init_done       (head_init_done[bank])
+        .init_done       (head_init_done[bank]),
+        .scrub_report    (unused_scrub_report[bank])
     );
   end
 
@@ -168,7 +174,8 @@ module vhq_qtab_store
       .wr_en           (backlog_wr_en),
       .wr_addr         (backlog_wr_row),
       .wr_data         (backlog_wr_data),
-      .init_done       (backlog_init_done)
+      .init_done       (backlog_init_done),
+      .scrub_report    (unused_scrub_report[BANKS+1])
   );
 
   // ---------------------------------------------------------------------------
