@@ -5,6 +5,7 @@
 
 module vhq_errlog
   import vhq_pkg::*;
+  import vhq_ram_pkg::*;
 #(
     parameter int unsigned DEPTH = 32
 ) (
@@ -23,7 +24,9 @@ module vhq_errlog
     output logic                       errlog_csr_irq_error,
     output logic                       errlog_csr_irq_overflow,
     input  logic                       csr_errlog_pop,
-    input  logic                       csr_errlog_clear_overflow
+    input  logic                       csr_errlog_clear_overflow,
+    // scrub report of the log RAM
+    output scrub_report_t              errlog_integ_scrub
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -172,7 +175,8 @@ module vhq_errlog
       .wr_en           (ram_wr_en),
       .wr_addr         (wr_ptr_q),
       .wr_data         (grant_entry),
-      .init_done       (ram_init_done)
+      .init_done       (ram_init_done),
+      .scrub_report    (errlog_integ_scrub)
   );
 
   // The log keeps no record of its own RAM errors

@@ -5,6 +5,7 @@
 
 module vhq_integ
   import vhq_pkg::*;
+  import vhq_ram_pkg::*;
   import vhq_integ_pkg::*;
 #(
     parameter int unsigned NUM_SUBS        = 2048,
@@ -29,6 +30,8 @@ module vhq_integ
     input  err_rec_t      [ERR_SOURCES-1:0]              err_rec,
     output logic                                         integ_errlog_valid,
     output err_rec_t                                     integ_errlog_rec,
+    // scrub reports of every state RAM
+    input  scrub_report_t [ SCRUB_RAMS-1:0]              ram_integ_scrub,
     // queue table scrub
     output logic                                         integ_qtab_scrub_valid,
     input  logic                                         integ_qtab_scrub_ready,
@@ -78,6 +81,13 @@ module vhq_integ
   logic                                   age_ram_valid;
   err_rec_t                               age_ram_rec;
   logic     [           1:0]              records_dropped;
+  scrub_report_t [SCRUB_RAMS-1:0]         scrub_report;
+  scrub_report_t [SCRUB_INTEG_RAMS-1:0]   watch_scrub;
+  logic                                   scrub_rec_valid;
+  err_rec_t                               scrub_rec;
+  logic                                   scrub_rec_taken;
+  logic                                   scrub_dropped;
+  logic     [           2:0]              records_lost_add;
 
   assign integ_init_done = watch_init_done;
 
@@ -148,7 +158,8 @@ module vhq_integ
       .backlog_ram_valid      (backlog_ram_valid),
       .backlog_ram_rec        (backlog_ram_rec),
       .age_ram_valid          (age_ram_valid),
-      .age_ram_rec            (age_ram_rec)
+      .age_ram_rec            (age_ram_rec),
+      .watch_scrub            (watch_scrub)
   );
 
   logic unused_decide;
@@ -157,23 +168,55 @@ module vhq_integ
                            port_qtab_decide.cfg_bank};
 
   // ---------------------------------------------------------------------------
+  // Scrub reports
+  // ---------------------------------------------------------------------------
+
+  // The unit's own RAMs report here, not through the input vector
+  always_comb begin
+    scrub_report = ram_integ_scrub;
+    scrub_report[SCRUB_INTEG+:SCRUB_INTEG_RAMS] = watch_scrub;
+  end
+
+  logic unused_own_scrub;
+  assign unused_own_scrub = ^ram_integ_scrub[SCRUB_INTEG+:SCRUB_INTEG_RAMS];
+
+  vhq_integ_scrub u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ram_scrub      (scrub_report),
+      .scrub_rec_valid(scrub_rec_valid),
+      .scrub_rec      (scrub_rec),
+      .scrub_rec_taken(scrub_rec_taken),
+      .scrub_dropped  (scrub_dropped)
+  );
+
+  // ---------------------------------------------------------------------------
   // Records of the unit
   // ---------------------------------------------------------------------------
   // One record per cycle: a watchdog report first, then the age RAM, then the
-  // backlog RAM. A record that loses is counted in RECORDS_LOST.
+  // backlog RAM. A record that loses is counted in RECORDS_LOST. A scrub
+  // record waits for a cycle without the others.
 
   always_comb begin
-    integ_errlog_valid = watch_report_valid || age_ram_valid || backlog_ram_valid;
+    integ_errlog_valid = watch_report_valid || age_ram_valid || backlog_ram_valid ||
+        scrub_rec_valid;
     if (watch_report_valid) begin
       integ_errlog_rec = watch_report_rec;
     end else if (age_ram_valid) begin
       integ_errlog_rec = age_ram_rec;
-    end else begin
+    end else if (backlog_ram_valid) begin
       integ_errlog_rec = backlog_ram_rec;
+    end else begin
+      integ_errlog_rec = scrub_rec;
     end
   end
 
+  assign scrub_rec_taken = scrub_rec_valid && !watch_report_valid && !age_ram_valid &&
+      !backlog_ram_valid;
+
   assign records_dropped = 2'(watch_report_valid) + 2'(age_ram_valid) + 2'(backlog_ram_valid);
+  assign records_lost_add = ((records_dropped > 2'd1) ? 3'(records_dropped - 2'd1) : 3'd0) +
+      3'(scrub_dropped);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,8 +224,8 @@ module vhq_integ
       last_seen_q    <= 1'b0;
       last_group_q   <= '0;
     end else begin
-      if ((records_dropped > 2'd1) && (records_lost_q != '1)) begin
-        records_lost_q <= records_lost_q + LOST_W'(records_dropped - 2'd1);
+      if ((records_lost_add != '0) && (records_lost_q != '1)) begin
+        records_lost_q <= records_lost_q + LOST_W'(records_lost_add);
       end
       if (watch_report_valid) begin
         last_seen_q  <= 1'b1;

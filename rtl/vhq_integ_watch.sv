@@ -5,6 +5,7 @@
 
 module vhq_integ_watch
   import vhq_pkg::*;
+  import vhq_ram_pkg::*;
   import vhq_integ_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS       = 16,
@@ -30,7 +31,9 @@ module vhq_integ_watch
     output logic                                  backlog_ram_valid,
     output err_rec_t                              backlog_ram_rec,
     output logic                                  age_ram_valid,
-    output err_rec_t                              age_ram_rec
+    output err_rec_t                              age_ram_rec,
+    // scrub reports, backlog then age
+    output scrub_report_t [SCRUB_INTEG_RAMS-1:0]  watch_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -131,7 +134,8 @@ module vhq_integ_watch
       .wr_en           (write_valid_q),
       .wr_addr         (ROW_ADDR_W'(write_group_q)),
       .wr_data         (write_row_q),
-      .init_done       (backlog_init_done)
+      .init_done       (backlog_init_done),
+      .scrub_report    (watch_scrub[0])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,7 +281,8 @@ module vhq_integ_watch
   vhq_ram_1r1w #(
       .DEPTH (NUM_GROUPS),
       .WIDTH (AGE_ROW_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_age (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -289,7 +294,8 @@ module vhq_integ_watch
       .wr_en           (update_valid_q),
       .wr_addr         (update_group_q),
       .wr_data         (update_row_q),
-      .init_done       (age_init_done)
+      .init_done       (age_init_done),
+      .scrub_report    (watch_scrub[1])
   );
 
   assign sweep_rd_en = age_init_done && (32'(sweep_q) < NUM_GROUPS);

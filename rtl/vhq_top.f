@@ -74,6 +74,7 @@ rtl/vhq_stats.sv
 rtl/vhq_integ_pkg.sv
 rtl/vhq_integ_count.sv
 rtl/vhq_integ_watch.sv
+rtl/vhq_integ_scrub.sv
 rtl/vhq_integ.sv
 rtl/vhq_shaper_pkg.sv
 rtl/vhq_shaper_prof.sv

@@ -245,6 +245,43 @@ module vhq_top
   logic     [IRQ_CAUSES-1:0]      mode_csr_irq;
 
   // ---------------------------------------------------------------------------
+  // Scrub reports
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned HEAP_SCRUB_FIRST = vhq_integ_pkg::SCRUB_HEAP;
+  localparam int unsigned HEAP_SCRUB_RAMS = vhq_integ_pkg::SCRUB_HEAP_RAMS;
+
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_CSEL_RAMS-1:0]   csel_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_DWRR_RAMS-1:0]   dwrr_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_RECONF_RAMS-1:0] reconf_integ_scrub;
+  vhq_ram_pkg::scrub_report_t                                        move_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_SHAPER_RAMS-1:0] shaper_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_GATE_RAMS-1:0]   gate_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_STATS_RAMS-1:0]  stats_integ_scrub;
+  vhq_ram_pkg::scrub_report_t                                        errlog_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [NUM_HEAPS-1:0][HEAP_LEVELS:0]          heap_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_RAMS-1:0]        ram_integ_scrub;
+
+  always_comb begin
+    ram_integ_scrub = '0;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_CSEL+:vhq_integ_pkg::SCRUB_CSEL_RAMS] = csel_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_DWRR+:vhq_integ_pkg::SCRUB_DWRR_RAMS] = dwrr_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_RECONF+:vhq_integ_pkg::SCRUB_RECONF_RAMS] =
+        reconf_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_MOVE] = move_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_SHAPER+:vhq_integ_pkg::SCRUB_SHAPER_RAMS] =
+        shaper_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_GATE+:vhq_integ_pkg::SCRUB_GATE_RAMS] = gate_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_STATS+:vhq_integ_pkg::SCRUB_STATS_RAMS] =
+        stats_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_ERRLOG] = errlog_integ_scrub;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      ram_integ_scrub[HEAP_SCRUB_FIRST+engine*HEAP_SCRUB_RAMS+:HEAP_LEVELS+1] =
+          heap_integ_scrub[engine];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Queue table
   // ---------------------------------------------------------------------------
 
@@ -340,7 +377,8 @@ module vhq_top
     .csel_csr_ind_valid      (csel_csr_ind_valid),
     .csel_csr_ind            (csel_csr_ind),
     .csel_errlog_valid       (err_valid[int'(SRC_CSEL)]),
-    .csel_errlog_rec         (err_rec[int'(SRC_CSEL)])
+    .csel_errlog_rec         (err_rec[int'(SRC_CSEL)]),
+    .csel_integ_scrub        (csel_integ_scrub)
   );
 
   // ---------------------------------------------------------------------------
@@ -374,7 +412,8 @@ module vhq_top
     .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
     .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
     .dwrr_errlog_valid       (err_valid[int'(SRC_DWRR)]),
-    .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)])
+    .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)]),
+    .dwrr_integ_scrub        (dwrr_integ_scrub)
   );
 
   // ---------------------------------------------------------------------------
@@ -552,7 +591,8 @@ module vhq_top
     .move_last_cycles      (move_last_cycles),
     .move_last_children    (move_last_children),
     .move_errlog_valid     (move_errlog_valid),
-    .move_errlog_rec       (move_errlog_rec)
+    .move_errlog_rec       (move_errlog_rec),
+    .move_integ_scrub      (move_integ_scrub)
   );
 
   for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap
@@ -582,7 +622,8 @@ module vhq_top
       .heap_integ_delete_node (heap_delete_node[engine]),
       .heap_integ_quarantine  (heap_quarantine[engine]),
       .heap_errlog_valid      (err_valid[ERR_HEAP_FIRST+engine]),
-      .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine])
+      .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine]),
+      .heap_integ_scrub       (heap_integ_scrub[engine])
     );
   end
 
@@ -750,7 +791,8 @@ module vhq_top
     .reconf_csr_ind_valid     (reconf_csr_ind_valid),
     .reconf_csr_ind           (reconf_csr_ind),
     .reconf_errlog_valid      (err_valid[int'(SRC_RECONF)]),
-    .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)])
+    .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)]),
+    .reconf_integ_scrub       (reconf_integ_scrub)
   );
 
   vhq_reconf_bind #(
@@ -870,7 +912,8 @@ module vhq_top
     .errlog_csr_irq_error     (errlog_csr_irq_error),
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
-    .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
+    .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+    .errlog_integ_scrub       (errlog_integ_scrub)
   );
 
   vhq_csr #(
@@ -962,7 +1005,8 @@ module vhq_top
       .stats_csr_reg          (stats_csr_reg),
       .stats_csr_irq          (stats_csr_irq),
       .stats_errlog_valid     (err_valid[ERR_STATS]),
-      .stats_errlog_rec       (err_rec[ERR_STATS])
+      .stats_errlog_rec       (err_rec[ERR_STATS]),
+      .stats_integ_scrub      (stats_integ_scrub)
     );
   end else begin : g_no_stats
     assign stats_csr_reg        = '0;
@@ -971,6 +1015,7 @@ module vhq_top
     assign stats_csr_ind        = '0;
     assign err_valid[ERR_STATS] = 1'b0;
     assign err_rec[ERR_STATS]   = '0;
+    assign stats_integ_scrub    = '0;
   end
 
   // Gates
@@ -1014,7 +1059,8 @@ module vhq_top
       .gate_port_fit_valid  (gate_port_fit_valid),
       .gate_port_fit        (gate_port_fit),
       .gate_port_fit_port   (gate_port_fit_port[GATE_PORT_W-1:0]),
-      .gate_port_fit_class  (gate_port_fit_class)
+      .gate_port_fit_class  (gate_port_fit_class),
+      .gate_integ_scrub     (gate_integ_scrub)
     );
 
     if (GATE_PORT_W < PORT_W) begin : g_fit_port_high
@@ -1022,6 +1068,7 @@ module vhq_top
     end
   end else begin : g_no_gates
     assign gate_init_done       = 1'b1;
+    assign gate_integ_scrub     = '0;
     assign gate_port_gated      = '0;
     assign gate_port_open       = '1;
     assign gate_port_lead       = '0;
@@ -1103,7 +1150,8 @@ module vhq_top
       .shaper_csr_ind_valid(shaper_csr_ind_valid),
       .shaper_csr_ind      (shaper_csr_ind),
       .shaper_errlog_valid (err_valid[ERR_SHAPER]),
-      .shaper_errlog_rec   (err_rec[ERR_SHAPER])
+      .shaper_errlog_rec   (err_rec[ERR_SHAPER]),
+      .shaper_integ_scrub  (shaper_integ_scrub)
   );
 
   assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer_valid,
@@ -1141,7 +1189,8 @@ module vhq_top
     .csel_port_backlog_cls  (csel_port_backlog_cls),
     .csel_port_backlog_up   (csel_port_backlog_up),
     .port_xoff              (port_xoff[NUM_PORTS-1:0]),
-    .pfc_pause              (pfc_pause[NUM_PORTS-1:0])
+    .pfc_pause              (pfc_pause[NUM_PORTS-1:0]),
+    .ram_integ_scrub        (ram_integ_scrub)
   );
 
   // Heap engine tables and mode policy

@@ -48,6 +48,7 @@ module tb_integ;
   logic                                         backlog_up;
   logic          [  NUM_PORTS-1:0]              port_xoff;
   logic          [  NUM_PORTS-1:0][CLASSES-1:0] pfc_pause;
+  vhq_ram_pkg::scrub_report_t [SCRUB_RAMS-1:0]  ram_scrub;
 
   initial begin
     clk = 1'b0;
@@ -88,6 +89,7 @@ module tb_integ;
       .err_rec                (err_rec),
       .integ_errlog_valid     (integ_errlog_valid),
       .integ_errlog_rec       (integ_errlog_rec),
+      .ram_integ_scrub        (ram_scrub),
       .integ_qtab_scrub_valid (scrub_valid),
       .integ_qtab_scrub_ready (scrub_ready),
       .integ_qtab_scrub_row   (scrub_row),
@@ -671,6 +673,164 @@ module tb_integ;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Scrub reports of the state RAMs
+  // ---------------------------------------------------------------------------
+  // Random findings on every place outside the unit's own two. Every record
+  // must match a finding still open on its place, with source, RAM and index
+  // from the table of the datasheet. A finding is either logged or counted in
+  // RECORDS_LOST, and scrub records are at least 32 cycles apart.
+
+  typedef struct {
+    err_cause_e cause;
+    int         row;
+  } finding_t;
+
+  finding_t scrub_open[SCRUB_RAMS][$];
+  int       scrub_sent;
+  int       scrub_logged;
+  int       scrub_skipped;
+  longint   scrub_last_record;
+  bit       scrub_check;
+
+  // Origin of a place, written out from the datasheet table
+  function automatic void scrub_expected(input int place, input int row, output err_source_e source,
+                                         output logic [3:0] ram, output int index);
+    int offset;
+    index = row;
+    if (place < 3) begin
+      source = SRC_CSEL;
+      ram    = 4'(place);
+    end else if (place < 12) begin
+      source = SRC_DWRR;
+      ram    = 4'(place - 3);
+    end else if (place < 16) begin
+      source = SRC_RECONF;
+      ram    = (place == 12) ? 4'd0 : (place == 13) ? 4'd4 : (place == 14) ? 4'd1 : 4'd5;
+    end else if (place == 16) begin
+      source = SRC_RECONF;
+      ram    = 4'd9;
+    end else if (place < 25) begin
+      source = SRC_SHAPER;
+      ram    = 4'(place - 17);
+    end else if (place < 27) begin
+      source = SRC_GATE;
+      ram    = 4'(place - 25 + 2);
+    end else if (place < 35) begin
+      source = SRC_STATS;
+      ram    = 4'd0;
+      index  = (row % 2048) * 8 + (place - 27);
+    end else if (place == 35) begin
+      source = SRC_INTEG;
+      ram    = 4'd3;
+    end else if (place < 38) begin
+      source = SRC_INTEG;
+      ram    = 4'(place - 35);
+    end else begin
+      offset = place - 38;
+      source = SRC_HEAP;
+      ram    = 4'(offset % 6);
+      index  = (offset / 6) * 2048 + row % 2048;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (scrub_check && integ_errlog_valid &&
+        integ_errlog_rec.cause inside {ERR_RAM_CORRECTED, ERR_RAM_UNCORRECTED, ERR_RAM_REPAIRED} &&
+        !(integ_errlog_rec.source == SRC_INTEG && integ_errlog_rec.ram inside {IRAM_BACKLOG,
+                                                                               IRAM_AGE})) begin
+      bit matched;
+      matched = 1'b0;
+      if (scrub_last_record >= 0 && cycle - scrub_last_record < 32) begin
+        fail($sformatf("scrub records %0d cycles apart", cycle - scrub_last_record));
+      end
+      scrub_last_record = cycle;
+      for (int place = 0; place < SCRUB_RAMS && !matched; place++) begin
+        for (int item = 0; item < scrub_open[place].size() && !matched; item++) begin
+          err_source_e source;
+          logic [3:0]  ram;
+          int          index;
+          scrub_expected(place, scrub_open[place][item].row, source, ram, index);
+          if (integ_errlog_rec.source == source && integ_errlog_rec.ram == ram &&
+              int'(integ_errlog_rec.index) == index &&
+              integ_errlog_rec.cause == scrub_open[place][item].cause) begin
+            // the findings passed over were dropped
+            repeat (item + 1) void'(scrub_open[place].pop_front());
+            scrub_skipped += item;
+            matched = 1'b1;
+          end
+        end
+      end
+      if (!matched) fail($sformatf("scrub record %p matches no finding", integ_errlog_rec));
+      scrub_logged++;
+    end
+  end
+
+  task automatic scrub_send(input int place, input int kind, input int row);
+    finding_t finding;
+    @(negedge clk);
+    ram_scrub[place].corrected     = (kind != 2);
+    ram_scrub[place].uncorrectable = (kind != 0);
+    ram_scrub[place].row           = 16'(row);
+    finding.cause = (kind == 0) ? ERR_RAM_CORRECTED : (kind == 1) ? ERR_RAM_REPAIRED :
+        ERR_RAM_UNCORRECTED;
+    finding.row = row;
+    scrub_open[place].push_back(finding);
+    scrub_sent++;
+    @(negedge clk);
+    ram_scrub[place] = '0;
+  endtask
+
+  task automatic test_scrub_reports();
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    int          place;
+    int          open_left;
+    scrub_sent        = 0;
+    scrub_logged      = 0;
+    scrub_skipped     = 0;
+    scrub_last_record = -1;
+    scrub_check       = 1'b1;
+    reg_read(IREG_RECORDS_LOST, lost_before);
+
+    // one finding on every outside place, with pass ends beside them
+    for (int round = 0; round < 2; round++) begin
+      for (place = 0; place < SCRUB_RAMS; place++) begin
+        if (place inside {[SCRUB_INTEG:SCRUB_INTEG+SCRUB_INTEG_RAMS-1]}) continue;
+        @(negedge clk);
+        ram_scrub[(place + 7) % SCRUB_RAMS].pass_done = 1'b1;
+        scrub_send(place, $urandom_range(2), $urandom_range(4095));
+      end
+      repeat (40 * SCRUB_RAMS) @(posedge clk);
+    end
+
+    // bursts on a few places, so findings meet full pending registers
+    repeat (200) begin
+      do place = $urandom_range(SCRUB_RAMS - 1);
+      while (place inside {[SCRUB_INTEG:SCRUB_INTEG+SCRUB_INTEG_RAMS-1]});
+      scrub_send(place, $urandom_range(2), $urandom_range(4095));
+      repeat ($urandom_range(20)) @(negedge clk);
+    end
+    repeat (40 * SCRUB_RAMS) @(posedge clk);
+
+    reg_read(IREG_RECORDS_LOST, lost_after);
+    $display("tb_integ: %0d scrub findings, %0d logged, %0d lost", scrub_sent, scrub_logged,
+             lost_after[15:0] - lost_before[15:0]);
+    if (scrub_logged + int'(lost_after[15:0] - lost_before[15:0]) != scrub_sent) begin
+      fail($sformatf("%0d findings, %0d logged and %0d lost", scrub_sent, scrub_logged,
+                     lost_after[15:0] - lost_before[15:0]));
+    end
+    if (lost_after == lost_before) fail("no finding met a full pending register");
+    // the findings dropped are the ones passed over or left without a record
+    open_left = 0;
+    foreach (scrub_open[index]) open_left += scrub_open[index].size();
+    if (open_left + scrub_skipped != int'(lost_after[15:0] - lost_before[15:0])) begin
+      fail($sformatf("%0d findings passed over and %0d left without a record", scrub_skipped,
+                     open_left));
+    end
+    scrub_check = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -695,6 +855,8 @@ module tb_integ;
     backlog_up = 1'b0;
     port_xoff = '0;
     pfc_pause = '0;
+    ram_scrub = '0;
+    scrub_check = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "counters";
     reset_block();
 
@@ -704,6 +866,7 @@ module tb_integ;
       "scrub": test_scrub();
       "watchdog": test_watchdog();
       "ram_errors": test_ram_errors();
+      "scrub_reports": test_scrub_reports();
       "reset": begin
         fork
           test_counters();

@@ -3,7 +3,7 @@
 # Integrity unit tests
 # =============================================================================
 
-INTEG_TESTS := counters regs scrub watchdog ram_errors reset
+INTEG_TESTS := counters regs scrub watchdog ram_errors scrub_reports reset
 
 define INTEG_TEST
 TESTS += integ_$(1)

@@ -25,7 +25,3 @@ lint_off -rule PINCONNECTEMPTY -file "*/vhq_top.sv" -match "*integ_qtab_scrub_re
 
 // The synchronized reset is meant to drive asynchronous resets downstream.
 lint_off -rule SYNCASYNCNET -file "*/vhq_rst_sync.sv"
-
-// The scrub reports of the RAM wrappers are connected unit by unit, and the
-// ports not yet connected are left open until the integrity unit takes them.
-lint_off -rule PINMISSING -match "*scrub*"
