@@ -486,12 +486,373 @@ task automatic test_integ_scrub_survey(input bit mixed = 1'b0);
 endtask
 
 // -----------------------------------------------------------------------------
+// Wrapper scrub of every state RAM
+// -----------------------------------------------------------------------------
+// One RAM of each kind per unit (heap engine 0 for the heap engines) is
+// flipped in its last row, which use-case-1 traffic from subscriber 0 leaves
+// idle. The flip is found by a scrub read, by a user read or by a user write
+// of the row, and the watch below keeps the first of these with its cycle.
+
+localparam int SCRUB_TB_RAMS = 44;
+
+string  scrub_name        [SCRUB_TB_RAMS];
+int     scrub_slot        [SCRUB_TB_RAMS];
+int     scrub_depth       [SCRUB_TB_RAMS];
+int     scrub_copies      [SCRUB_TB_RAMS];
+bit     scrub_armed       [SCRUB_TB_RAMS];
+longint scrub_planted     [SCRUB_TB_RAMS];
+longint scrub_found       [SCRUB_TB_RAMS];
+string  scrub_how         [SCRUB_TB_RAMS];
+longint scrub_logged      [SCRUB_TB_RAMS];
+bit     scrub_undo_on_find;
+longint scrub_pass_start  [SCRUB_TB_RAMS];
+longint scrub_pass_longest[SCRUB_TB_RAMS];
+int     scrub_pass_count  [SCRUB_TB_RAMS];
+event   scrub_flip_event  [SCRUB_TB_RAMS];
+int     scrub_flip_copy   [SCRUB_TB_RAMS];
+bit     scrub_flip_double [SCRUB_TB_RAMS];
+
+function automatic void integ_scrub_watch(input int id, input vhq_ram_pkg::scrub_report_t report,
+                                          input logic read_corrected, input logic read_lost,
+                                          input int read_row, input logic write_en,
+                                          input int write_row);
+  int row;
+  row = scrub_depth[id] - 1;
+  if (report.pass_done) begin
+    if (scrub_pass_start[id] >= 0 && cycle - scrub_pass_start[id] > scrub_pass_longest[id])
+      scrub_pass_longest[id] = cycle - scrub_pass_start[id];
+    scrub_pass_start[id] = cycle;
+    scrub_pass_count[id]++;
+  end
+  if (!scrub_armed[id]) return;
+  if ((report.corrected || report.uncorrectable) && int'(report.row) == row) begin
+    scrub_how[id] = !report.uncorrectable ? "scrub corrected" :
+        report.corrected ? "scrub repaired" : "scrub lost";
+  end else if ((read_corrected || read_lost) && read_row == row) begin
+    scrub_how[id] = read_lost ? "read lost" : "read corrected";
+  end else if (write_en && write_row == row) begin
+    scrub_how[id] = "rewritten";
+  end else begin
+    return;
+  end
+  scrub_found[id] = cycle - scrub_planted[id];
+  scrub_armed[id] = 1'b0;
+  if (scrub_undo_on_find && scrub_how[id] != "rewritten" && scrub_how[id] != "scrub repaired")
+    ->scrub_flip_event[id];
+endfunction
+
+function automatic logic [QUEUE_W-1:0] integ_scrub_index(input int id);
+  vhq_integ_pkg::scrub_origin_t origin;
+  logic [QUEUE_W-1:0]           row;
+  origin = vhq_integ_pkg::SCRUB_ORIGIN[scrub_slot[id]];
+  row    = QUEUE_W'(scrub_depth[id] - 1);
+  case (origin.index)
+    vhq_integ_pkg::SCRUB_INDEX_ENGINE: return {origin.engine, row[QUEUE_W-4:0]};
+    vhq_integ_pkg::SCRUB_INDEX_CLASS:  return {row[QUEUE_W-4:0], origin.engine};
+    default:                           return row;
+  endcase
+endfunction
+
+// Scrub records of the integrity unit as they enter the error log
+always @(posedge clk) begin
+  if (u_dut.err_valid[ERR_INTEG]) begin
+    for (int id = 0; id < SCRUB_TB_RAMS; id++) begin
+      vhq_integ_pkg::scrub_origin_t origin;
+      origin = vhq_integ_pkg::SCRUB_ORIGIN[scrub_slot[id]];
+      if (scrub_logged[id] < 0 && scrub_planted[id] >= 0 &&
+          u_dut.err_rec[ERR_INTEG].source == origin.source &&
+          u_dut.err_rec[ERR_INTEG].ram == origin.ram &&
+          u_dut.err_rec[ERR_INTEG].index == integ_scrub_index(id) &&
+          u_dut.err_rec[ERR_INTEG].cause inside {ERR_RAM_CORRECTED, ERR_RAM_UNCORRECTED,
+                                                 ERR_RAM_REPAIRED})
+        scrub_logged[id] = cycle - scrub_planted[id];
+    end
+  end
+end
+
+// The flip toggles data bit 0 of the last row, and bit 1 as well for a double
+// flip. Both lie in the first column of macros.
+`define INTEG_SCRUB_RAM(ID, NAME, SLOT, PATH, COPIES) \
+  initial begin \
+    scrub_name[ID]   = NAME; \
+    scrub_slot[ID]   = SLOT; \
+    scrub_depth[ID]  = PATH.DEPTH; \
+    scrub_copies[ID] = COPIES; \
+  end \
+  always @(posedge clk) \
+    integ_scrub_watch(ID, PATH.scrub_report, PATH.rd_corrected, PATH.rd_uncorrectable, \
+                      int'(PATH.rd_addr_q), PATH.wr_en, int'(PATH.wr_addr));
+
+`define INTEG_SCRUB_FLOPS(ID, NAME, SLOT, PATH, COPIES) \
+  `INTEG_SCRUB_RAM(ID, NAME, SLOT, PATH, COPIES) \
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_scrub_flip_``ID \
+    always @(scrub_flip_event[ID]) begin \
+      if (scrub_flip_copy[ID] == copy) begin \
+        PATH.g_copy[copy].u_array.g_flops.u_flops.mem[scrub_depth[ID] - 1][0] ^= 1'b1; \
+        if (scrub_flip_double[ID]) \
+          PATH.g_copy[copy].u_array.g_flops.u_flops.mem[scrub_depth[ID] - 1][1] ^= 1'b1; \
+      end \
+    end \
+  end
+
+`define INTEG_SCRUB_GRID(ID, NAME, SLOT, PATH, COPIES, TILE, TILE_ROWS) \
+  `INTEG_SCRUB_RAM(ID, NAME, SLOT, PATH, COPIES) \
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_scrub_flip_``ID \
+    always @(scrub_flip_event[ID]) begin \
+      if (scrub_flip_copy[ID] == copy) begin \
+        PATH.g_copy[copy].u_array.g_tiles.g_row[TILE].g_col[0].g_macro.u_macro.mem[ \
+            (scrub_depth[ID] - 1) % TILE_ROWS][0] ^= 1'b1; \
+        if (scrub_flip_double[ID]) \
+          PATH.g_copy[copy].u_array.g_tiles.g_row[TILE].g_col[0].g_macro.u_macro.mem[ \
+              (scrub_depth[ID] - 1) % TILE_ROWS][1] ^= 1'b1; \
+      end \
+    end \
+  end
+
+`INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0,
+                 u_dut.u_csel.u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1,
+                 u_dut.u_csel.u_defer.u_next, 1, 15, 128)
+`INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2,
+                 u_dut.u_csel.u_defer.u_look, 1, 15, 128)
+`INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0,
+                 u_dut.u_dwrr.g_bank[0].u_bank, 1, 16, 128)
+`INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1,
+                 u_dut.u_dwrr.g_bank[1].u_bank, 1, 16, 128)
+`INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2,
+                 u_dut.u_dwrr.g_bank[2].u_bank, 1, 16, 128)
+`INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3,
+                 u_dut.u_dwrr.g_bank[3].u_bank, 1, 16, 128)
+`INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4,
+                 u_dut.u_dwrr.u_link, 1, 16, 128)
+`INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5,
+                 u_dut.u_dwrr.u_owner, 1, 16, 128)
+`INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6,
+                 u_dut.u_dwrr.u_free.u_ram, 1, 16, 128)
+`INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7,
+                 u_dut.u_dwrr.u_group, 1, 1, 128)
+`INTEG_SCRUB_GRID(11, "DWRR quantum", vhq_integ_pkg::SCRUB_DWRR + 8,
+                 u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
+`INTEG_SCRUB_GRID(12, "subscriber bank 0", vhq_integ_pkg::SCRUB_RECONF + 0,
+                 u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
+`INTEG_SCRUB_GRID(13, "subscriber bank 1", vhq_integ_pkg::SCRUB_RECONF + 1,
+                 u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
+`INTEG_SCRUB_GRID(14, "group bank 0", vhq_integ_pkg::SCRUB_RECONF + 2,
+                 u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
+`INTEG_SCRUB_GRID(15, "group bank 1", vhq_integ_pkg::SCRUB_RECONF + 3,
+                 u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
+`INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE,
+                 u_dut.u_mode_move.u_last_head, 1, 1, 128)
+`INTEG_SCRUB_GRID(17, "sub buckets", vhq_integ_pkg::SCRUB_SHAPER + 0,
+                 u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(18, "group buckets", vhq_integ_pkg::SCRUB_SHAPER + 1,
+                 u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
+`INTEG_SCRUB_GRID(19, "wheel slots", vhq_integ_pkg::SCRUB_SHAPER + 2,
+                 u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
+`INTEG_SCRUB_GRID(20, "wheel elements", vhq_integ_pkg::SCRUB_SHAPER + 3,
+                 u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
+`INTEG_SCRUB_GRID(21, "sub map 0", vhq_integ_pkg::SCRUB_SHAPER + 4,
+                 u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(22, "sub map 1", vhq_integ_pkg::SCRUB_SHAPER + 5,
+                 u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
+`INTEG_SCRUB_FLOPS(23, "group map 0", vhq_integ_pkg::SCRUB_SHAPER + 6,
+                  u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
+`INTEG_SCRUB_FLOPS(24, "group map 1", vhq_integ_pkg::SCRUB_SHAPER + 7,
+                  u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
+`INTEG_SCRUB_GRID(25, "gate list 0", vhq_integ_pkg::SCRUB_GATE + 0,
+                 u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
+`INTEG_SCRUB_GRID(26, "gate list 1", vhq_integ_pkg::SCRUB_GATE + 1,
+                 u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
+`INTEG_SCRUB_GRID(27, "statistics 0", vhq_integ_pkg::SCRUB_STATS + 0,
+                 u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(28, "statistics 1", vhq_integ_pkg::SCRUB_STATS + 1,
+                 u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(29, "statistics 2", vhq_integ_pkg::SCRUB_STATS + 2,
+                 u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(30, "statistics 3", vhq_integ_pkg::SCRUB_STATS + 3,
+                 u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(31, "statistics 4", vhq_integ_pkg::SCRUB_STATS + 4,
+                 u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(32, "statistics 5", vhq_integ_pkg::SCRUB_STATS + 5,
+                 u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(33, "statistics 6", vhq_integ_pkg::SCRUB_STATS + 6,
+                 u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
+`INTEG_SCRUB_GRID(34, "statistics 7", vhq_integ_pkg::SCRUB_STATS + 7,
+                 u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
+`INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG,
+                  u_dut.u_errlog.u_ram, 1)
+`INTEG_SCRUB_GRID(36, "integ backlog", vhq_integ_pkg::SCRUB_INTEG + 0,
+                 u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
+`INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1,
+                 u_dut.u_integ.u_watch.u_age, 1, 1, 128)
+`INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0,
+                 u_dut.g_heap[0].u_heap.u_map, 1, 15, 128)
+`INTEG_SCRUB_GRID(39, "heap 0 free list", vhq_integ_pkg::SCRUB_HEAP + 1,
+                 u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
+`INTEG_SCRUB_FLOPS(40, "heap 0 level 1", vhq_integ_pkg::SCRUB_HEAP + 2,
+                  u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
+`INTEG_SCRUB_GRID(41, "heap 0 level 2", vhq_integ_pkg::SCRUB_HEAP + 3,
+                 u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
+`INTEG_SCRUB_GRID(42, "heap 0 level 3", vhq_integ_pkg::SCRUB_HEAP + 4,
+                 u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
+`INTEG_SCRUB_GRID(43, "heap 0 level 4", vhq_integ_pkg::SCRUB_HEAP + 5,
+                 u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
+
+`undef INTEG_SCRUB_GRID
+`undef INTEG_SCRUB_FLOPS
+`undef INTEG_SCRUB_RAM
+
+task automatic integ_scrub_clear();
+  for (int id = 0; id < SCRUB_TB_RAMS; id++) begin
+    scrub_armed[id]        = 1'b0;
+    scrub_planted[id]      = -1;
+    scrub_found[id]        = -1;
+    scrub_logged[id]       = -1;
+    scrub_how[id]          = "not found";
+    scrub_pass_start[id]   = -1;
+    scrub_pass_longest[id] = 0;
+    scrub_pass_count[id]   = 0;
+  end
+endtask
+
+task automatic integ_scrub_plant(input bit double_flip);
+  for (int id = 0; id < SCRUB_TB_RAMS; id++) begin
+    scrub_flip_copy[id]   = 0;
+    scrub_flip_double[id] = double_flip;
+    scrub_planted[id]     = cycle;
+    scrub_armed[id]       = 1'b1;
+    ->scrub_flip_event[id];
+  end
+endtask
+
+// The run goes on for hold cycles from the plant, or longer until every flip
+// is found, so that each RAM makes whole passes to be timed.
+task automatic integ_scrub_wait(input longint limit, input longint hold);
+  longint start;
+  bit     waiting;
+  start = cycle;
+  do begin
+    @(posedge clk);
+    waiting = 1'b0;
+    foreach (scrub_armed[id]) waiting |= scrub_armed[id];
+  end while ((waiting && cycle - start < limit) || cycle - start < hold);
+  // scrub records follow the finds at one per 32 cycles
+  repeat (64 * SCRUB_TB_RAMS) @(posedge clk);
+endtask
+
+// The log holds fewer records than the flips make, so it is read twice and
+// the records of the flips are taken out of the closing check.
+task automatic integ_scrub_collect();
+  errlog_collect();
+  repeat (1000) @(posedge clk);
+  errlog_collect();
+  errlog_count[ERR_RAM_CORRECTED]   = 0;
+  errlog_count[ERR_RAM_UNCORRECTED] = 0;
+  errlog_count[ERR_RAM_REPAIRED]    = 0;
+endtask
+
+// Every flip must be found within the specification's pass of 65,536 cycles,
+// and a flip found by the scrub must reach the log as a record.
+task automatic integ_scrub_report(input string kind);
+  longint slowest;
+  slowest = 0;
+  for (int id = 0; id < SCRUB_TB_RAMS; id++) begin
+    $display({"SCRUB %0s: %0s, depth %0d, %0s after %0d cycles, logged after %0d, ",
+              "longest pass %0d in %0d"}, kind, scrub_name[id], scrub_depth[id], scrub_how[id],
+             scrub_found[id], scrub_logged[id], scrub_pass_longest[id], scrub_pass_count[id]);
+    if (scrub_found[id] < 0 || scrub_found[id] > 65536)
+      tb_fail($sformatf("%0s flip in %0s not found within 65,536 cycles", kind, scrub_name[id]));
+    else if (scrub_found[id] > slowest) slowest = scrub_found[id];
+    if (scrub_how[id].substr(0, 4) == "scrub" && scrub_logged[id] < 0)
+      tb_fail($sformatf("%0s flip in %0s found by the scrub but not logged", kind,
+                        scrub_name[id]));
+    if (kind == "double" && scrub_copies[id] == 1 && scrub_how[id] inside {"scrub corrected",
+                                                                           "read corrected"})
+      tb_fail($sformatf("double flip in %0s reported as corrected", scrub_name[id]));
+    if (kind == "double" && scrub_copies[id] == 2 && scrub_how[id] inside {"scrub lost",
+                                                                           "read lost"})
+      tb_fail($sformatf("double flip in one copy of %0s reported as lost", scrub_name[id]));
+    if (scrub_pass_count[id] >= 2)
+      measure({"scrub_pass_", scrub_name[id]}, real'(scrub_pass_longest[id]), "cycles",
+              "<= 65536");
+  end
+  measure({"scrub_", kind, "_found_slowest"}, real'(slowest), "cycles", "<= 65536");
+endtask
+
+// Decisions of a use-case-1 window, with single flips planted in every RAM at
+// cycle 1,000. The run goes on past the window until every flip is found.
+task automatic integ_scrub_window(input int seed, input int cycles, input bit with_flips,
+                                  output longint decisions_made);
+  int     queues[$];
+  longint first;
+  process::self().srandom(seed);
+  integ_uc1_setup(0, queues);
+  integ_scrub_clear();
+  sched_enable(1'b1);
+  first = ref_model.dequeued;
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  for (int step = 0; step < cycles; step++) begin
+    @(posedge clk);
+    if (with_flips && step == 1000) integ_scrub_plant(1'b0);
+  end
+  decisions_made = ref_model.dequeued - first;
+  if (with_flips) integ_scrub_wait(65536, 0);
+  disable fork;
+endtask
+
+task automatic test_integ_scrub_single();
+  longint clean;
+  longint flipped;
+  int     window;
+  window = plusarg_int("window", 20000);
+  scrub_undo_on_find = 1'b0;
+  integ_scrub_window(13, 300, 1'b0, clean);
+  integ_scrub_window(13, window, 1'b0, clean);
+  integ_scrub_window(13, window, 1'b1, flipped);
+  measure("scrub_decisions_without_flips", real'(clean), "decisions", "equal with flips");
+  measure("scrub_decisions_with_flips", real'(flipped), "decisions", "equal without flips");
+  if (clean != flipped)
+    tb_fail($sformatf("%0d decisions with single flips in every RAM, %0d without", flipped,
+                      clean));
+  integ_scrub_report("single");
+  wait_drain(400000);
+  errlog_collect();
+  if (errlog_count[ERR_RAM_UNCORRECTED] != 0) tb_fail("a single-bit flip was uncorrectable");
+  integ_scrub_collect();
+endtask
+
+// Double flips in copy 0 of every RAM under use-case-1 traffic. A lost row is
+// flipped back as soon as it is found, so the traffic never reads it.
+task automatic test_integ_scrub_double();
+  int queues[$];
+  integ_uc1_setup(0, queues);
+  integ_scrub_clear();
+  scrub_undo_on_find = 1'b1;
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  integ_scrub_plant(1'b1);
+  integ_scrub_wait(65536, plusarg_int("scrub_hold", 65536));
+  disable fork;
+  scrub_undo_on_find = 1'b0;
+  integ_scrub_report("double");
+  wait_drain(400000);
+  integ_scrub_collect();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
 task automatic run_test_integ(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "integ_scrub_single": test_integ_scrub_single();
+    "integ_scrub_double": test_integ_scrub_double();
     "integ_single_flip":  test_integ_single_flip();
     "integ_double_flip":  test_integ_double_flip();
     "integ_protocol":     test_integ_protocol();

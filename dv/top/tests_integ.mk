@@ -39,3 +39,15 @@ top_integ_scrub_survey_mixed_TOP   := $(TOP_TB_TOP)
 top_integ_scrub_survey_mixed_SEEDS := 1
 top_integ_scrub_survey_mixed_ARGS  := +test=integ_scrub_survey_mixed \
                                       +outdir=$(BUILD)/top/top_integ_scrub_survey_mixed
+
+TESTS += top_integ_scrub_single
+top_integ_scrub_single_F     := $(TOP_TB_F)
+top_integ_scrub_single_TOP   := $(TOP_TB_TOP)
+top_integ_scrub_single_SEEDS := 1
+top_integ_scrub_single_ARGS  := +test=integ_scrub_single +outdir=$(BUILD)/top/top_integ_scrub_single
+
+TESTS += top_integ_scrub_double
+top_integ_scrub_double_F     := $(TOP_TB_F)
+top_integ_scrub_double_TOP   := $(TOP_TB_TOP)
+top_integ_scrub_double_SEEDS := 1
+top_integ_scrub_double_ARGS  := +test=integ_scrub_double +outdir=$(BUILD)/top/top_integ_scrub_double
