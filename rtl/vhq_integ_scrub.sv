@@ -69,8 +69,19 @@ module vhq_integ_scrub
   end
 
   // A finding that meets a full slot is dropped and counted, and the next pass
-  // finds the row again.
-  assign scrub_dropped = |(report_flagged & pending_valid_q & ~pending_take);
+  // finds the row again. The count is registered to keep the sweep decode off
+  // the RECORDS_LOST adder.
+  logic dropped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else begin
+      dropped_q <= |(report_flagged & pending_valid_q & ~pending_take);
+    end
+  end
+
+  assign scrub_dropped = dropped_q;
 
   // ---------------------------------------------------------------------------
   // Slot sweep
