@@ -9,20 +9,22 @@
 
 The integrity unit (``vhq_integ``) keeps the state RAMs of the block clean and
 tells software about every error found. It drives the scrub port of the queue
-table, counts the error records that enter the error log by cause, turns them
-into interrupt causes, and watches for groups that wait too long for a
-decision. Every state RAM corrects single-bit errors on its read path (see the
-RAM wrapper datasheet, Section 1.3), so a corrected error costs no decision.
-The auditor, the quarantine and rebuild sequencer and the head-length mirror
-are not built (Section 1.8).
+table, logs what the background scrub of every other state RAM finds, counts
+the error records that enter the error log by cause, turns them into interrupt
+causes, and watches for groups that wait too long for a decision. Every
+state RAM corrects single-bit errors on its read path (see the RAM wrapper
+datasheet, Section 1.3), so a corrected error costs no decision. The auditor,
+the quarantine and rebuild sequencer and the head-length mirror are not built
+(Section 1.9).
 
-The unit is split into three modules.
+The unit is split into four modules.
 
 ======================  ========================================================
 Module                  Contents
 ======================  ========================================================
 ``vhq_integ``           registers, queue-table scrub requests, record mux,
                         indirect tables
+``vhq_integ_scrub``     scrub reports of the state RAMs into records
 ``vhq_integ_count``     per-cause counters and interrupt causes
 ``vhq_integ_watch``     backlog counts per (group, class), waiting windows, age
                         sweep
@@ -49,6 +51,7 @@ Port                          Dir  Meaning
 ``integ_qtab_scrub_valid``    out  scrub request to the queue table
 ``integ_qtab_scrub_ready``    in   request taken
 ``integ_qtab_scrub_row``      out  subscriber row to scrub
+``ram_integ_scrub``           in   scrub report of every state RAM
 ``port_qtab_decide_*``        in   decisions, valid, ready and ``decide_t``
 ``csel_port_backlog_*``       in   class backlog changes per (group, class)
 ``port_xoff``, ``pfc_pause``  in   pause levels per port and class
@@ -68,7 +71,67 @@ takes at most 2,048 x 16 = 32,768 cycles, and a double-bit error in any row of
 these tables is logged within one pass. Clearing the enable lets the waiting
 request be taken and raises no further one.
 
-1.3 Error counters and interrupt causes
+1.3 Scrub reports of the state RAMs
+===================================
+
+Every state RAM outside the queue table runs the wrapper's background scrub
+(RAM wrapper datasheet, Section 1.6). Each wrapper reports the row it has just
+read back on a ``scrub_report_t``, and the reports of all wrappers reach the
+unit as one vector, ``ram_integ_scrub``, in the order of the table below. The
+unit's own backlog and age RAMs fill their two places from inside the unit, so
+the top ties those two inputs low. Places of heap engines, statistics or gates
+that are not built are tied low as well.
+
+=====  ======  ==========  ===========================================  ==============
+First  Places  Source      RAM codes                                    ``INDEX``
+=====  ======  ==========  ===========================================  ==============
+0      3       ``CSEL``    0 class row, 1 deferred next, 2 look-ahead   row
+3      9       ``DWRR``    0 to 3 banks, 4 link, 5 owner, 6 free list,  row
+                           7 group state, 8 quantum
+12     4       ``RECONF``  0 and 4 subscriber banks 0 and 1, 1 and 5    row
+                           group banks 0 and 1
+16     1       ``RECONF``  9 last head of the mode move                 group
+17     8       ``SHAPER``  0 subscriber buckets, 1 group buckets,       row
+                           2 slot heads, 3 elements, 4 and 5
+                           subscriber map banks, 6 and 7 group map
+                           banks
+25     2       ``GATE``    2 and 3 list banks 0 and 1                   row
+27     8       ``STATS``   0, one place per class                       queue
+35     1       ``INTEG``   3 error log                                  row
+36     2       ``INTEG``   1 backlog counts, 2 watchdog age             group
+38     48      ``HEAP``    per engine, 0 map, 1 free list, 2 to 5       engine and row
+                           levels 1 to 4
+=====  ======  ==========  ===========================================  ==============
+
+The RAM codes follow the unit's own records where the unit has one for the
+RAM. ``INDEX`` of a heap record holds the engine in bits 13:11 and the row
+below, and a statistics record names the queue (row times 8 plus the class).
+
+A report with either flag set is held in a pending register of its place,
+which keeps the row and what was found. A sweep visits one place per cycle
+and turns the first pending finding it meets into a record with the cause
+below. The record waits until no watchdog or RAM record of the unit's own
+takes the unit's error log input, and the sweep then rests for 32 cycles, so
+the unit's holding register in the error log is empty before the next record.
+A finding that meets a full pending register is dropped and counted in
+``RECORDS_LOST``. The next pass finds the row again, since the wrapper does
+not write back a lost row and a corrected row left behind by a full repair
+queue stays damaged.
+
+=================================  ===================  ====================
+Report flags                       Cause                Counter
+=================================  ===================  ====================
+``corrected``                      ``RAM_CORRECTED``    ``CORRECTED``
+``corrected`` and
+``uncorrectable``                  ``RAM_REPAIRED``     ``REPAIRED``
+``uncorrectable``                  ``RAM_UNCORRECTED``  ``UNCORRECTED``
+=================================  ===================  ====================
+
+A record takes 34 cycles of the sweep, so a finding waits at most
+86 x 34 = 2,924 cycles when every place holds one, and a few cycles when it is
+alone. ``pass_done`` is not used by the unit.
+
+1.4 Error counters and interrupt causes
 =======================================
 
 The unit sees every record as it enters the error log, before the holding
@@ -97,7 +160,7 @@ never wrong without saying so. Writing 1 to ``SATURATED`` clears the count and
 the bit in the cycle after the write, and records that reach the counter in
 that cycle start the new count.
 
-1.4 Starvation watchdog
+1.5 Starvation watchdog
 =======================
 
 A group is waiting while it has backlog in at least one class whose PFC pause
@@ -128,13 +191,15 @@ built, a group is waiting only while a class with backlog also has its gate
 open, and a shaped group is not waiting. Both need a per-group level from the
 shaper and a per-(port, class) open level from the gate unit.
 
-1.5 Records of the unit
+1.6 Records of the unit
 =======================
 
 The unit reports on its own source (``INTEG``), one record per cycle. The
 ``RAM`` field names the table below. When two records meet in a cycle, the
 watchdog report goes first, then the age RAM and then the backlog RAM, and the
-one that loses is counted in ``RECORDS_LOST``.
+one that loses is counted in ``RECORDS_LOST``. A scrub record (Section 1.3)
+waits for a cycle that none of these takes, and carries the source of the unit
+that owns the RAM.
 
 =====  ==================  ============================================
 RAM    Table               Causes and ``INDEX``
@@ -152,7 +217,7 @@ The indirect tables of the unit (22 ``HEAD_LENGTH`` and 23 ``INTEG``) belong to
 parts that are not built. Every access to them ends with ``ERROR`` in the cycle
 after the request.
 
-1.6 Verification
+1.7 Verification
 ================
 
 The unit testbench (``dv/integ``) drives the unit alone with a model of the
@@ -164,29 +229,45 @@ a wait that passes the limit by more than 520 cycles unreported. The checker
 indirect answer, the interrupt bits and that a counter never falls or leaves
 saturation without a clear. The tests below each run with two seeds.
 
-===============  ===============================================================
-Test             Stimulus and check
-===============  ===============================================================
-``counters``     random records on every source for 3,000 cycles, counters
-                 read and cleared under traffic, one counter driven past
-                 0xFFFFFF from a backdoor start value
-``regs``         reset values, byte strobes, every word of the unit window
-                 (hits only on its own words), tables 22 and 23 refused
-``scrub``        the scrub handshake against a random ready, rows and passes
-                 read back, the enable cleared and set again
-``watchdog``     back-to-back backlog changes of one group read back as the
-                 class bits, then random backlog, decisions, XOFF and PFC
-                 over all groups with limits of 1,000, 300 and 0
-``ram_errors``   single and double flips in the age RAM and single flips in
-                 the backlog RAM, each logged with its RAM and row
-``reset``        reset in mid-traffic, then the counters and the scrub again
-===============  ===============================================================
+=================  =============================================================
+Test               Stimulus and check
+=================  =============================================================
+``counters``       random records on every source for 3,000 cycles, counters
+                   read and cleared under traffic, one counter driven past
+                   0xFFFFFF from a backdoor start value
+``regs``           reset values, byte strobes, every word of the unit window
+                   (hits only on its own words), tables 22 and 23 refused
+``scrub``          the scrub handshake against a random ready, rows and passes
+                   read back, the enable cleared and set again
+``watchdog``       back-to-back backlog changes of one group read back as the
+                   class bits, then random backlog, decisions, XOFF and PFC
+                   over all groups with limits of 1,000, 300 and 0
+``ram_errors``     single and double flips in the age RAM and single flips in
+                   the backlog RAM, each logged with its RAM and row
+``scrub_reports``  findings of every kind on every place of
+                   ``ram_integ_scrub``, then bursts on a few places, each
+                   record matched to a finding by source, RAM, ``INDEX`` and
+                   cause, records at least 32 cycles apart, and every finding
+                   either logged or counted in ``RECORDS_LOST``
+``reset``          reset in mid-traffic, then the counters and the scrub again
+=================  =============================================================
 
 The top-level tests below use the full design (``make run-<test>.1``).
 
 ===========================  ==================================================
 Test                         Check
 ===========================  ==================================================
+``top_integ_scrub_single``   two windows of 20,000 cycles of use-case-1
+                             traffic from reset, the second with a single-bit
+                             flip in the last row of 44 RAMs (one of each kind
+                             per unit), make the same number of decisions, and
+                             every flip is found within 65,536 cycles and
+                             logged when the scrub found it
+``top_integ_scrub_double``   a double flip in copy 0 of the last row of the
+                             same 44 RAMs under use-case-1 traffic, each found
+                             within 65,536 cycles as lost (repaired for the
+                             mirrored banks) and logged, with the detection
+                             cycles and the longest pass of every RAM printed
 ``top_integ_single_flip``    two windows of 20,000 cycles of use-case-1
                              traffic from reset, the second with ten single-bit
                              flips into the counts and class-row RAMs, make the
@@ -207,24 +288,26 @@ Test                         Check
                              WF2Q+ groups (``top_integ_scrub_survey_mixed``)
 ===========================  ==================================================
 
-1.7 Timing
+1.8 Timing
 ==========
 
 ``make synth-unit UNIT=vhq_integ FLIST=rtl/vhq_integ.f`` gives the figures
 below at the full size. The longest path runs from the backlog RAM's read data
-through the count step into the row register of the next stage.
+through the count step into the row register of the next stage. The pending
+registers and the sweep of Section 1.3 add about 5,400 cells and 1,300
+registers.
 
 =========================  ==================
 Figure                     Value
 =========================  ==================
-Slack, layout estimate     +12 ps
-Slack, netlist             +110 ps
-Cells                      17,471
-Registers                  3,956
-Cell area                  4,402 um2
+Slack, layout estimate     +22 ps
+Slack, netlist             +139 ps
+Cells                      22,878
+Registers                  5,277
+Cell area                  5,280 um2
 =========================  ==================
 
-1.8 Not built
+1.9 Not built
 =============
 
 The parts below are described here with the hooks they need in other units.

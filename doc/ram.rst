@@ -47,6 +47,8 @@ Port                    Dir    Width       Meaning
 ``wr_addr``             in     ``ADDR_W``  write row
 ``wr_data``             in     ``WIDTH``   write data
 ``init_done``           out    1           every row has been cleared
+``scrub_report``        out    19          what the last scrub read found
+                                           (Section 1.6)
 ======================  =====  ==========  ====================================
 
 1.2 Reads and writes
@@ -170,85 +172,111 @@ without a user write and is dropped when the owner writes the row first. A
 mirrored row that one copy cannot supply is thus rewritten from the other copy.
 The user flags stay low after a scrub read.
 
-What a scrub read finds is kept inside the wrapper in the counters below, which
-saturate at 0xFFFF. They are not yet on ports, because every instance would
-then have to connect them. The testbench reads them by hierarchy.
+``scrub_report`` (``scrub_report_t`` of ``vhq_ram_pkg``) names the row and
+what the decoder found. It comes from a register, two cycles after the scrub
+read, so that it can cross the block to the integrity unit. Its flags are low
+in every cycle that does not follow a scrub read in this way, and a wrapper
+with ``SCRUB`` at 0 drives the whole report low. The fields are listed below.
 
-=====================================  ==========================================
-Signal (in ``g_scrub``)                Meaning
-=====================================  ==========================================
-``scrub_passes_q``                     whole passes
-``scrub_corrected_q``                  scrub reads that were corrected
-``scrub_lost_q``                       scrub reads that were uncorrectable
-``scrub_lost_row_q``                   row of the last uncorrectable scrub read
-=====================================  ==========================================
+===================  =====  ===================================================
+Field                Bits   Meaning
+===================  =====  ===================================================
+``corrected``        1      the row was corrected, or a segment was taken from
+                            the other copy
+``uncorrectable``    1      a segment could not be corrected in at least one
+                            copy
+``pass_done``        1      the row is ``DEPTH - 1``, so a pass has ended
+``row``              16     the row read
+===================  =====  ===================================================
 
-The instances below have ``SCRUB`` set. Every other RAM is scrubbed only by
-the reads of its owner, and the queue table's RAMs through the scrub port of
-the integrity unit.
+The two flags combine as shown below. A repaired row is one of a mirrored RAM
+that was uncorrectable in one copy and good in the other.
 
-==============================  ===============================================
-Instance                        Unit
-==============================  ===============================================
-``u_errlog.u_ram``              error log
-``u_integ.u_watch.u_backlog``   integrity unit, backlog counts
-==============================  ===============================================
+===============  ===================  ==============  ==========================
+``corrected``    ``uncorrectable``    Finding         Written back
+===============  ===================  ==============  ==========================
+0                0                    clean           no
+1                0                    corrected       yes, through the slots
+1                1                    repaired        yes, through the slots
+0                1                    lost            no
+===============  ===================  ==============  ==========================
+
+A corrected or repaired row is reported even when the repair slots are full or
+a user write cancels the write-back. The row is then repaired by the write or
+found again by the next pass. The integrity unit turns every finding into an
+error record (integrity unit datasheet, Section 1.3).
 
 1.7 Scrub pass per RAM
 ======================
 
-A scrub pass takes ``DEPTH`` divided by the share of cycles in which the read
-port is free, and the specification requires every row within 65,536 cycles.
-The table below gives that share and the longest pass for each RAM under
-use-case-1 traffic (every port at 25 Gb/s, all queues backlogged, DWRR groups,
-responses at 24 cycles), measured by ``make run-top_integ_scrub_survey.1``
-over 120,000 cycles. The survey counts the idle read cycles of each wrapper
-whether or not its ``SCRUB`` is set, so it gives the pass that the scrub would
-make. Heap engines were idle in this traffic. The WF2Q+ load is given after
-the table.
-
-==========================  =====  ==========  ============  ===================
-RAM                         Depth  Free reads  Longest pass  Bound
-==========================  =====  ==========  ============  ===================
-queue table, three tables   2048   0.037       32,544        32,768 by its port
-class row                   2048   0.53        4,108         none
-deferred next, look-ahead   2048   1.00        2,048         none
-DWRR group state            256    0.54        520           none
-DWRR banks 0 to 3, link     2056   0.54        4,120         none
-DWRR owner                  2056   1.00        2,056         none
-DWRR free list              2056   0.99        2,082         none
-heap map                    2048   1.00        2,048         none
-heap free list              341    1.00        341           none
-heap levels 1 to 4          1-64   1.00        64            none
-subscriber bank, active     2048   0.53        4,108         none
-group bank, active          256    0.54        512           none
-banks, shadow               all    1.00        depth         none
-error log                   32     1.00        32            none
-integrity backlog counts    256    0.99        269           none
-integrity age               256    0.00        256           256 by its sweep
-==========================  =====  ==========  ============  ===================
-
-The same survey with the first group of ports 0 to 7 in WF2Q+, four
-subscribers each (``make run-top_integ_scrub_survey_mixed.1``), found 0.94 and
-0.97 of the reads of heap levels 1 and 2 free (passes of 3 and 6 cycles) and
-0.74 of the DWRR reads free (3,206 cycles for the banks). Four children use only
-the first two heap levels, so the map, the free list and the deeper levels
-stayed idle, and a heap at its full 341 children was not surveyed.
-
-The queue table reads its three tables together in almost every cycle, so a
-wrapper scrub would need about 55,000 cycles at the share measured here, and
-more under heavier event traffic. Its tables are scrubbed instead through the
-unit's scrub port, which owns one event-lane cycle in eight. A pass of 2,048
-rows takes at most 32,768 cycles, and the longest one measured is the figure
-in the table (``scrub_pass_qtab_port``). The age RAM of the watchdog is read
+The specification requires every row of every state RAM to be visited within
+65,536 cycles. A wrapper scrub pass takes ``DEPTH`` idle read cycles, so a RAM
+meets the limit while its owner leaves at least ``DEPTH`` / 65,536 of the read
+cycles idle. That share is given in the Share column below. The queue table
+reads its three tables together in almost every cycle, and its RAMs are
+scrubbed instead through the unit's scrub port, which owns one event-lane cycle
+in eight (integrity unit datasheet, Section 1.2). The watchdog age RAM is read
 in every cycle by its own sweep, which visits each row once in 256 cycles and
-rewrites it.
+rewrites it. Every other state RAM has ``SCRUB`` set.
 
-Every other RAM has no reserved read cycle. Its pass is bounded only while its
-owner leaves the read port idle, so a unit that can read in every cycle (the
-DWRR engine walking its rings, the class selector in both lanes) must give the
-wrapper one read cycle in a fixed number to meet the specification. One cycle
-in 16 bounds a pass of 2,056 rows at 32,896 cycles.
+The table below lists every state RAM of the full build. A heap engine's RAMs
+are given once for all eight engines, and the four DWRR banks, the eight
+statistics RAMs and the two banks of each configuration table once for all.
+The computed pass is ``DEPTH`` divided by the share of idle reads measured by
+``make run-top_integ_scrub_survey.1`` under use-case-1 traffic (every port at
+25 Gb/s, all queues backlogged, DWRR groups, responses at 24 cycles), where the
+survey covers the RAM. The measured pass is the longest time between two
+``pass_done`` pulses in ``make run-top_integ_scrub_double.1``, which runs the
+same traffic for 65,536 cycles after planting its flips. The queue table's
+pass is that of its scrub port, computed from its reserved cycle and measured
+by the survey (``scrub_pass_qtab_port``). A RAM that the survey does not cover
+has no computed pass. The bound column gives the pass that the design
+guarantees whatever the traffic.
+
+=========================  =====  ======  ==========  ========  ========  ==================
+RAM                        Depth  Share   Free reads  Computed  Measured  Bound
+=========================  =====  ======  ==========  ========  ========  ==================
+queue table, three tables  2048   3.1 %   0.037       32,768    32,544    32,768 by its port
+class row                  2048   3.1 %   0.53        3,864     4,272     none
+deferred next              2048   3.1 %   1.00        2,048     2,048     none
+look-ahead                 2048   3.1 %   1.00        2,048     4,096     none
+DWRR group state           256    0.4 %   0.54        474       522       none
+DWRR banks 0 to 3, link    2056   3.1 %   0.54        3,807     4,146     none
+DWRR owner                 2056   3.1 %   1.00        2,056     2,056     none
+DWRR free list             2056   3.1 %   0.99        2,077     2,080     none
+DWRR quantum               2048   3.1 %                         2,048     none
+subscriber banks           2048   3.1 %   0.53        3,864     4,272     none
+group banks                256    0.4 %   0.54        474       514       none
+mode move last head        256    0.4 %                         256       none
+shaper subscriber buckets  2048   3.1 %                         4,096     none
+shaper group buckets       256    0.4 %                         512       none
+shaper slot heads          1024   1.6 %                         1,029     none
+shaper elements            4352   6.6 %                         4,352     none
+shaper subscriber map      2048   3.1 %                         4,096     none
+shaper group map           256    0.4 %                         512       none
+gate lists                 4096   6.3 %                         4,096     none
+statistics                 2048   3.1 %                         3,778     none
+error log                  32     0.05 %  1.00        32        32        none
+integrity backlog counts   256    0.4 %   0.99        259       269       none
+integrity age              256    0.4 %   0.00                            256 by its sweep
+heap map                   2048   3.1 %   1.00        2,048     2,048     none
+heap free list             341    0.5 %   1.00        341       341       none
+heap levels 1 to 4         1-64   0.1 %   1.00        64        64        none
+=========================  =====  ======  ==========  ========  ========  ==================
+
+The heap engines were idle in this traffic, so their passes equal their depth.
+The survey with the first group of ports 0 to 7 in WF2Q+, four subscribers
+each (``make run-top_integ_scrub_survey_mixed.1``), found 0.94 and 0.97 of the
+reads of heap levels 1 and 2 free (passes of 3 and 6 cycles) and 0.74 of the
+DWRR reads free (3,206 cycles for the banks). Four children use only the first
+two heap levels, so a heap at its full 341 children was not surveyed.
+
+A RAM with no bound meets the specification only while its owner leaves read
+cycles idle. The class selector can read its class row in both lanes of every
+cycle, and the DWRR engine can read its banks, link and group RAMs in every
+cycle, so these two units need a reserved read cycle (one event-lane cycle in
+eight for the class row, one issue cycle in 16 for the DWRR engine) to bound
+their passes at 32,768 and 32,896 cycles. Neither reservation is built.
 
 1.8 Testbench backdoor
 ======================
@@ -259,22 +287,51 @@ is ``<wrapper>.g_copy[c].u_array.g_tiles.g_row[r].g_col[k].g_macro.u_macro``
 ``.mem[row % R][bit % C]`` with ``r = row / R`` and ``k = bit / C``, where R and
 C are the rows and columns of the macro (32 and 46, or 128 and 64, chosen as
 in Section 1.10). Copy ``c`` is 0, or 1 for copy B of a mirrored RAM. Stored
-bit ``bit`` counts data bits first and check bits above them, as in Section
-1.3. A flip of one data bit of a segment is corrected, and two flips in one
-segment (a data bit and a check bit, for example) are uncorrectable in that
-copy.
+bit ``bit`` counts data bits first and check bits above them (Section 1.3). A
+flip of one data bit of a segment is corrected, and two flips in one segment
+(two data bits, or a data bit and a check bit) are uncorrectable in that copy.
 
-The instances flipped by the top-level and integrity unit tests are listed
-below, with ``u_dut`` the design in ``tb_top`` (``dut`` in ``tb_integ``).
+The table below gives the storage of every wrapper of the full build, below
+``u_dut`` in ``tb_top``. The same names hold below ``dut`` in ``tb_integ`` for
+the two RAMs of the integrity unit. Heap engine 0 stands for all eight
+(``g_heap[e]``).
 
-=================================================  ==========  ===============
-Wrapper                                            Storage     First tile
-=================================================  ==========  ===============
-``u_dut.u_qtab.u_store.u_counts``                  128 x 64    rows 0-127
-``u_dut.u_csel.u_ram``                             128 x 64    rows 0-127
-``u_dut.u_integ.u_watch.u_age``                    128 x 64    rows 0-127
-``u_dut.u_integ.u_watch.u_backlog``                128 x 64    rows 0-127
-=================================================  ==========  ===============
+==============================================  =====  ======  ======  ========  =======
+Wrapper                                         Depth  Stored  Mirror  Storage   Tiles
+==============================================  =====  ======  ======  ========  =======
+``u_qtab.u_store.u_counts``                     2048   432     yes     128 x 64  16 x 7
+``u_qtab.u_store.u_backlog``                    256    13      yes     flops     1 x 1
+``u_qtab.u_store.g_head[b].u_head``             2048   21      yes     128 x 64  16 x 1
+``u_csel.u_ram``                                2048   816     no      128 x 64  16 x 13
+``u_csel.u_defer.u_next``                       2048   16      no      128 x 64  16 x 1
+``u_csel.u_defer.u_look``                       2048   455     no      128 x 64  16 x 8
+``u_dwrr.u_group``                              256    2824    no      128 x 64  2 x 45
+``u_dwrr.u_refile.u_quantum``                   2048   55      no      128 x 64  16 x 1
+``u_dwrr.u_link``                               2056   18      no      128 x 64  17 x 1
+``u_dwrr.u_owner``                              2056   14      no      128 x 64  17 x 1
+``u_dwrr.u_free.u_ram``                         2056   18      no      128 x 64  17 x 1
+``u_dwrr.g_bank[k].u_bank``                     2056   132     no      128 x 64  17 x 3
+``u_mode_move.u_last_head``                     256    37      no      128 x 64  2 x 1
+``u_reconf.u_sub_ram.g_bank[b].u_ram``          2048   96      yes     128 x 64  16 x 2
+``u_reconf.u_group_ram.g_bank[b].u_ram``        256    42      yes     128 x 64  2 x 1
+``u_errlog.u_ram``                              32     105     no      flops     1 x 1
+``u_shaper.u_map.g_bank[b].u_sub_ram``          2048   11      no      128 x 64  16 x 1
+``u_shaper.u_map.g_bank[b].u_group_ram``        256    11      no      flops     1 x 1
+``u_shaper.u_bucket.u_sub_ram``                 2048   102     no      128 x 64  16 x 2
+``u_shaper.u_bucket.u_group_ram``               256    51      no      128 x 64  2 x 1
+``u_shaper.u_wheel.u_head_ram``                 1024   20      no      128 x 64  8 x 1
+``u_shaper.u_wheel.u_elem_ram``                 4352   89      no      128 x 64  34 x 2
+``u_integ.u_watch.u_backlog``                   256    110     no      128 x 64  2 x 2
+``u_integ.u_watch.u_age``                       256    23      no      128 x 64  2 x 1
+``g_heap[0].u_heap.u_tree.g_level[1].u_ram``    1      1999    no      flops     1 x 1
+``g_heap[0].u_heap.u_tree.g_level[2].u_ram``    4      1999    no      32 x 46   1 x 44
+``g_heap[0].u_heap.u_tree.g_level[3].u_ram``    16     1999    no      32 x 46   1 x 44
+``g_heap[0].u_heap.u_tree.g_level[4].u_ram``    64     1999    no      32 x 46   2 x 44
+``g_heap[0].u_heap.u_free.u_ram``               341    16      no      128 x 64  3 x 1
+``g_heap[0].u_heap.u_map``                      2048   60      no      128 x 64  16 x 1
+``g_stats.u_stats.g_ram[c].u_ram``              2048   144     no      128 x 64  16 x 3
+``g_gates.u_gate.g_bank[b].u_list_ram``         4096   47      no      128 x 64  32 x 1
+==============================================  =====  ======  ======  ========  =======
 
 1.9 Initialization
 ==================
@@ -380,10 +437,12 @@ Test        Stimulus and check
             slots fill and held repairs meet writes to their rows (both are
             counted and must occur)
 ``scrub``   with ``SCRUB`` set: single and double flips on distinct rows found
-            by one pass with the ports idle, counted and then read back
-            (repaired, or still flagged when lost), a queued scrub repair
-            dropped by a write to its row, and a pass under user reads in
-            three cycles of four taking 4 ``DEPTH`` cycles
+            by one pass with the ports idle and counted from
+            ``scrub_report`` (corrected, repaired from the other copy when
+            mirrored, or lost, each with its row), then read back clean, or
+            still flagged when lost, a queued scrub repair dropped by a write
+            to its row, and a pass under user reads in three cycles of four
+            taking 4 ``DEPTH`` cycles between ``pass_done`` pulses
 ==========  ===================================================================
 
 The ``scrub`` test runs on every shape. ``busy`` (32 x 40), ``stress``
@@ -401,26 +460,32 @@ fails at step 10 or 9. It takes about four minutes.
 
 The checker bound to every instance asserts the rules below.
 
-===========================  ==================================================
-Assertion                    Rule
-===========================  ==================================================
-``a_no_access_before_init``  no read or write while ``init_done`` is low
-``a_enables_known``          ``rd_en`` and ``wr_en`` are never unknown
-``a_rd_addr_known``          the read row is known when ``rd_en`` is high
-``a_wr_addr_known``          the write row is known when ``wr_en`` is high
-``a_rd_addr_range``          the read row is below ``DEPTH``
-``a_wr_addr_range``          the write row is below ``DEPTH``
-``a_init_busy``              ``init_done`` stays low for ``DEPTH`` cycles
-``a_init_done``              ``init_done`` is high after ``DEPTH`` cycles
-``a_flags_exclusive``        the two flags are never high together
-``a_flags_after_read``       a flag is high only in the cycle after a read
-``a_repair_after_init``      no repair is held during the sweep
-``a_repair_port_free``       a write-back never meets a user write
-``a_repair_one_write``       at most one slot is written back per cycle
-``a_repair_owned``           only a full slot is written back
-``a_repair_rows_distinct``   no two full slots hold the same row
-``a_scrub_port_idle``        a scrub read only with ``rd_en`` low and after
-                             ``init_done``
-``a_scrub_row_range``        the scrub row is below ``DEPTH``
-``a_scrub_advance``          each scrub read moves the row on by one, wrapping
-===========================  ==================================================
+=============================  ==================================================
+Assertion                      Rule
+=============================  ==================================================
+``a_no_access_before_init``    no read or write while ``init_done`` is low
+``a_enables_known``            ``rd_en`` and ``wr_en`` are never unknown
+``a_rd_addr_known``            the read row is known when ``rd_en`` is high
+``a_wr_addr_known``            the write row is known when ``wr_en`` is high
+``a_rd_addr_range``            the read row is below ``DEPTH``
+``a_wr_addr_range``            the write row is below ``DEPTH``
+``a_init_busy``                ``init_done`` stays low for ``DEPTH`` cycles
+``a_init_done``                ``init_done`` is high after ``DEPTH`` cycles
+``a_flags_exclusive``          the two flags are never high together
+``a_flags_after_read``         a flag is high only in the cycle after a read
+``a_repair_after_init``        no repair is held during the sweep
+``a_repair_port_free``         a write-back never meets a user write
+``a_repair_one_write``         at most one slot is written back per cycle
+``a_repair_owned``             only a full slot is written back
+``a_repair_rows_distinct``     no two full slots hold the same row
+``a_scrub_port_idle``          a scrub read only with ``rd_en`` low and after
+                               ``init_done``
+``a_scrub_row_range``          the scrub row is below ``DEPTH``
+``a_scrub_advance``            each scrub read moves the row on by one, wrapping
+``a_scrub_report_known``       the scrub report is never unknown
+``a_scrub_report_after_read``  a flag or ``pass_done`` only two cycles after
+                               a scrub read, with the row of that read
+``a_scrub_pass_done``          ``pass_done`` only with the last row
+``a_scrub_pass_wrap``          a scrub read of the last row is followed by
+                               ``pass_done`` two cycles later
+=============================  ==================================================
