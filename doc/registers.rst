@@ -696,7 +696,8 @@ Register              Bits   Field             Access  Meaning
 ``WATCHDOG_LAST``     7:0    ``GROUP``         RO      group of the last report
 ``WATCHDOG_LAST``     31     ``SEEN``          RO      a group has been reported
 ``RECORDS_LOST``      15:0   ``COUNT``         RO      records lost in a cycle shared
-                                                       with another, saturating
+                                                       with another, and scrub
+                                                       findings dropped, saturating
 ``COUNT[n]``          23:0   ``COUNT``         RO      records of the cause, stops at
                                                        0xFFFFFF
 ``COUNT[n]``          31     ``SATURATED``     RW1C    a record could not be counted.
