@@ -36,7 +36,7 @@ package vhq_tb_pkg;
   localparam longint SHAPER_TAU_MAX_NS = 64'd1 << 29;
   localparam int SHAPER_CHARGE_CYCLES = 32;
   localparam longint SHAPER_RETURN_SLACK_NS = 2000;
-  localparam int GROUP_LOCK_CYCLES = 40;
+  localparam int GROUP_LOCK_CYCLES = 64;
 
   function automatic int clamp_length(input int length);
     if (length < int'(LEN_MIN)) return int'(LEN_MIN);
@@ -211,6 +211,7 @@ package vhq_tb_pkg;
     longint          group_tat_lo         [     GROUPS_MAX];
     longint          group_tat_hi         [     GROUPS_MAX];
     shape_tier_e     sub_tier             [       SUBS_MAX];
+    shape_tier_e     sub_prev_tier        [       SUBS_MAX];
     longint          group_last_issue     [     GROUPS_MAX];
     longint          group_prev_issue     [     GROUPS_MAX];
     longint          tier_decisions       [              4];
@@ -863,6 +864,7 @@ package vhq_tb_pkg;
         peak_tat_lo[s]      = 0;
         peak_tat_hi[s]      = 0;
         sub_tier[s]         = SHAPE_COMMITTED;
+        sub_prev_tier[s]    = SHAPE_COMMITTED;
       end
       foreach (group_tat_lo[g]) begin
         group_tat_lo[g]     = 0;
@@ -954,18 +956,24 @@ package vhq_tb_pkg;
       return committed_ready_ns(sub, 1'b0) > t_ns;
     endfunction
 
-    // A committed subscriber of the group, backlogged with a visible head
-    // well before the given cycle and not charged since, other than the one
-    // excluded
-    function int committed_waiting(int group, int excluded, longint at_cycle);
-      longint at_ns;
-      at_ns = cycle_ns(at_cycle);
+    // A committed subscriber of the group with a visible head before the
+    // visibility cycle, other than the one excluded. One charged since the
+    // choice counts only when it was committed both before and after that
+    // charge, so a head chosen on either side of it was committed.
+    function int committed_waiting(int group, int excluded, longint choice_cycle,
+                                   longint visible_cycle);
+      longint choice_ns;
+      choice_ns = cycle_ns(choice_cycle);
       foreach (group_subs[group][i]) begin
         int s;
         s = group_subs[group][i];
-        if (s == excluded || sub_last_issue[s] >= at_cycle) continue;
-        if (!sub_committed_sure(s, at_ns)) continue;
-        if (sub_visible_before(s, at_cycle - EVENT_LATENCY)) return s;
+        if (s == excluded) continue;
+        if (sub_last_issue[s] >= choice_cycle) begin
+          if (sub_tier[s] != SHAPE_COMMITTED || sub_prev_tier[s] != SHAPE_COMMITTED) continue;
+        end else if (!sub_committed_sure(s, choice_ns)) begin
+          continue;
+        end
+        if (sub_visible_before(s, visible_cycle)) return s;
       end
       return -1;
     endfunction
@@ -978,8 +986,9 @@ package vhq_tb_pkg;
 
     // Committed before excess, at the subscriber and the group level. A
     // group's head may have been chosen as a successor one pass early, so
-    // the choice is taken as the decision before its previous one. Groups
-    // are compared at the port at the decision itself.
+    // its choice is taken as the decision before its previous one. Another
+    // group on the port is compared by its head once its last update pass
+    // and any activation after it must have ended.
     function void check_tier_order(int sub, int group, int port, longint t_hi_ns);
       longint choice_cycle;
       int     waiting;
@@ -990,7 +999,7 @@ package vhq_tb_pkg;
 
       if (group_prev_issue[group] >= 0) begin
         choice_cycle = group_prev_issue[group] - DECIDE_LATENCY;
-        waiting = committed_waiting(group, sub, choice_cycle);
+        waiting = committed_waiting(group, sub, choice_cycle, choice_cycle - EVENT_LATENCY);
         hit("tier_subscriber_checked");
         if (waiting >= 0)
           fail($sformatf(
@@ -1002,12 +1011,14 @@ package vhq_tb_pkg;
       end
 
       for (int g = port * GROUPS_PER_PORT_MAX; g < (port + 1) * GROUPS_PER_PORT_MAX; g++) begin
-        if (g == group || group_prev_issue[g] < 0 || !group_unshaped(g)) continue;
+        if (g == group || group_last_issue[g] < 0 || !group_unshaped(g)) continue;
         if (group_last_issue[g] + GROUP_LOCK_CYCLES >
             cycle - DECIDE_LATENCY - stall_cycles.size())
           continue;
-        choice_cycle = group_prev_issue[g] - DECIDE_LATENCY;
-        waiting = committed_waiting(g, -1, choice_cycle);
+        choice_cycle = ((group_prev_issue[g] >= 0) ? group_prev_issue[g] : group_last_issue[g]) -
+            DECIDE_LATENCY;
+        waiting = committed_waiting(g, -1, choice_cycle,
+                                    group_last_issue[g] + GROUP_LOCK_CYCLES / 4 - EVENT_LATENCY);
         hit("tier_group_checked");
         if (waiting >= 0)
           fail($sformatf(
@@ -1065,6 +1076,7 @@ package vhq_tb_pkg;
       group_last_issue[group] = cycle;
 
       // subscriber buckets
+      sub_prev_tier[sub] = sub_tier[sub];
       if (sub_shaper_active[sub] == 0) begin
         sub_tier[sub] = SHAPE_COMMITTED;
         tier_decisions[int'(SHAPE_COMMITTED)]++;
