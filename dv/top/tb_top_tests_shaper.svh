@@ -353,7 +353,9 @@ endfunction
 //   port 2: group 32 with one committed subscriber and weight 1/8, group 33
 //           with one excess subscriber and weight 1
 // The model checks every decision of an excess subscriber against the tiers
-// of its group and of the other groups of its port.
+// of its group and of the other groups of its port. A subscriber whose
+// committed tokens come back must be re-keyed and served before the excess
+// ones (design-review finding DR-04), which the same check covers.
 task automatic test_r2_4_committed_first();
   int     subs  [$];
   int     queues[$];
@@ -401,6 +403,8 @@ task automatic test_r2_4_committed_first();
   if (!ref_model.cover_count.exists("tier_subscriber_checked") ||
       !ref_model.cover_count.exists("tier_group_checked"))
     tb_fail("no excess decision was checked at both levels");
+  if (!ref_model.cover_count.exists("tier_committed_after_return"))
+    tb_fail("no subscriber came back from the excess tier to committed tokens");
 endtask
 
 // -----------------------------------------------------------------------------

@@ -1110,7 +1110,10 @@ package vhq_tb_pkg;
                       t_lo, t_hi, committed_before);
         committed_after = bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo,
                                         t_hi);
+        if (sub_prev_tier[sub] == SHAPE_EXCESS && committed_before == TOKENS_SOME)
+          hit("tier_committed_after_return");
       end
+      if (sub_prev_tier[sub] == SHAPE_SHAPED && peak_before == TOKENS_SOME) hit("peak_return_served");
 
       if (peak_after == TOKENS_NONE) tier = SHAPE_SHAPED;
       else if (peak_after == TOKENS_UNSURE) tier = SHAPE_UNSURE;
