@@ -23,7 +23,12 @@ module vhq_integ_chk
     input logic                                        csel_port_backlog_valid,
     input logic          [  COUNTERS-1:0]              count_clear,
     input logic          [  COUNTERS-1:0][COUNT_W-1:0] count_value,
-    input logic          [  COUNTERS-1:0]              count_saturated
+    input logic          [  COUNTERS-1:0]              count_saturated,
+    input logic                                        scrub_rec_valid,
+    input err_rec_t                                    scrub_rec,
+    input logic                                        scrub_rec_taken,
+    input logic                                        integ_errlog_valid,
+    input err_rec_t                                    integ_errlog_rec
 );
 
   localparam logic [IRQ_CAUSES-1:0] OWN_CAUSES = IRQ_CAUSES'((1 << IRQ_CAUSE_CORRECTED) |
@@ -99,5 +104,27 @@ module vhq_integ_chk
                      count_saturated[counter] && (count_value[counter] == '1))
     else $error("counter %0d dropped its saturation flag", counter);
   end
+
+  // ---------------------------------------------------------------------------
+  // Scrub records
+  // ---------------------------------------------------------------------------
+
+  a_scrub_rec_cause :
+  assert property (scrub_rec_valid |-> scrub_rec.cause inside {ERR_RAM_CORRECTED,
+                                                               ERR_RAM_UNCORRECTED,
+                                                               ERR_RAM_REPAIRED})
+  else $error("scrub record of cause %0d", scrub_rec.cause);
+
+  a_scrub_rec_held :
+  assert property (scrub_rec_valid && !scrub_rec_taken |=> scrub_rec_valid && $stable(scrub_rec))
+  else $error("scrub record changed before it was taken");
+
+  a_scrub_rec_sent :
+  assert property (scrub_rec_taken |-> integ_errlog_valid && (integ_errlog_rec == scrub_rec))
+  else $error("scrub record taken but not sent");
+
+  a_scrub_rec_gap :
+  assert property (scrub_rec_taken |=> !scrub_rec_valid [* SCRUB_RECORD_GAP - 1])
+  else $error("scrub records closer than the gap");
 
 endmodule
