@@ -486,6 +486,1284 @@ task automatic test_integ_scrub_survey(input bit mixed = 1'b0);
 endtask
 
 // -----------------------------------------------------------------------------
+// Stored-row backdoor
+// -----------------------------------------------------------------------------
+// Rows are read, written or flipped in the storage of one copy, with data and
+// check bits as stored. At full size every RAM below is a grid of 128 x 64
+// register files except the heap root, which is a flop array, so the
+// references are elaborated only when NUM_SUBS is 2,048.
+
+typedef enum int {
+  BACKDOOR_RING_BANK,
+  BACKDOOR_RING_LINK,
+  BACKDOOR_HEAP_MAP,
+  BACKDOOR_HEAP_ROOT,
+  BACKDOOR_SUB_BANK,
+  BACKDOOR_GROUP_BANK,
+  BACKDOOR_STATS
+} backdoor_ram_e;
+
+typedef enum int {
+  BACKDOOR_READ,
+  BACKDOOR_WRITE,
+  BACKDOOR_FLIP
+} backdoor_op_e;
+
+localparam int RING_ENTRY_W = 116;
+localparam int RING_SUB_LSB = 105;
+localparam int RING_LINK_W = 12;
+localparam int HEAP_MAP_W = 53;
+localparam int HEAP_ROW_W = 1776;
+localparam int SUB_CFG_W = 82;
+localparam int GROUP_CFG_W = 35;
+localparam int STATS_ROW_W = 128;
+
+backdoor_ram_e backdoor_ram;
+backdoor_op_e  backdoor_op;
+int            backdoor_index;
+int            backdoor_row;
+int            backdoor_width;
+int            backdoor_stored;
+int            backdoor_bit;
+int            backdoor_second_bit;
+integ_row_t    backdoor_data;
+int            backdoor_hits;
+int            backdoor_misfits;
+event          backdoor_go;
+
+`define INTEG_TILE_CELL(WRAPPER, COPY) \
+  WRAPPER.g_copy[COPY].u_array.g_tiles.g_row[tile_row].g_col[tile_col].g_macro.u_macro.mem[ \
+      backdoor_row % 128][b % 64]
+
+`define INTEG_BACKDOOR_GRID(NAME, RAM, INDEX, WRAPPER, COPY, TILE_ROWS, TILE_COLS) \
+  for (genvar tile_row = 0; tile_row < TILE_ROWS; tile_row++) begin : NAME \
+    for (genvar tile_col = 0; tile_col < TILE_COLS; tile_col++) begin : g_col \
+      always @(backdoor_go) begin \
+        if (backdoor_ram == RAM && backdoor_index == INDEX && backdoor_row / 128 == tile_row) begin \
+          backdoor_hits++; \
+          if (WRAPPER.WIDTH != backdoor_width || backdoor_row >= WRAPPER.DEPTH || \
+              vhq_ram_pkg::store_kind(WRAPPER.DEPTH, backdoor_stored) != \
+              vhq_ram_pkg::STORE_RF_128X64) begin \
+            backdoor_misfits++; \
+          end else begin \
+            for (int b = 64 * tile_col; b < 64 * tile_col + 64 && b < backdoor_stored; b++) begin \
+              case (backdoor_op) \
+                BACKDOOR_READ:  backdoor_data[b] = `INTEG_TILE_CELL(WRAPPER, COPY); \
+                BACKDOOR_WRITE: `INTEG_TILE_CELL(WRAPPER, COPY) = backdoor_data[b]; \
+                default: \
+                  if (b == backdoor_bit || b == backdoor_second_bit) \
+                    `INTEG_TILE_CELL(WRAPPER, COPY) ^= 1'b1; \
+              endcase \
+            end \
+          end \
+        end \
+      end \
+    end \
+  end
+
+if (NUM_SUBS == SUBS_MAX) begin : g_backdoor
+  for (genvar bank = 0; bank < 4; bank++) begin : g_ring
+    `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_RING_BANK, bank, u_dut.u_dwrr.g_bank[bank].u_bank, 0,
+                         17, 3)
+  end
+  `INTEG_BACKDOOR_GRID(g_link, BACKDOOR_RING_LINK, 0, u_dut.u_dwrr.u_link, 0, 17, 1)
+
+  for (genvar engine = 0; engine < HEAPS_MAX; engine++) begin : g_heap
+    `INTEG_BACKDOOR_GRID(g_map, BACKDOOR_HEAP_MAP, engine, u_dut.g_heap[engine].u_heap.u_map, 0,
+                         16, 1)
+
+    // the root level is one row of flops, flipped only
+    always @(backdoor_go) begin
+      if (backdoor_ram == BACKDOOR_HEAP_ROOT && backdoor_index == engine) begin
+        backdoor_hits++;
+        if (u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.WIDTH != backdoor_width ||
+            backdoor_op != BACKDOOR_FLIP || backdoor_row != 0)
+          backdoor_misfits++;
+        else begin
+          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
+              0][backdoor_bit] ^= 1'b1;
+          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
+              0][backdoor_second_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_cfg
+    for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+      `INTEG_BACKDOOR_GRID(g_sub, BACKDOOR_SUB_BANK, 2 * bank + copy,
+                           u_dut.u_reconf.u_sub_ram.g_bank[bank].u_ram, copy, 16, 2)
+      `INTEG_BACKDOOR_GRID(g_group, BACKDOOR_GROUP_BANK, 2 * bank + copy,
+                           u_dut.u_reconf.u_group_ram.g_bank[bank].u_ram, copy, 2, 1)
+    end
+  end
+
+  if (STATS_EN) begin : g_stats
+    for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
+      `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_STATS, class_index,
+                           u_dut.g_stats.u_stats.g_ram[class_index].u_ram, 0, 16, 3)
+    end
+  end
+end
+
+`undef INTEG_BACKDOOR_GRID
+`undef INTEG_TILE_CELL
+
+// The storage is touched between clock edges, away from the RAM ports. A
+// flip inverts two bits at once, so no read can repair the first alone.
+task automatic backdoor(input backdoor_ram_e ram, input int index, input int row,
+                        input int width, input backdoor_op_e op, inout integ_row_t data,
+                        input bit same_edge = 1'b0);
+  int columns;
+  if (NUM_SUBS != SUBS_MAX) begin
+    tb_fail("the RAM backdoor needs NUM_SUBS at 2,048");
+    return;
+  end
+  if (!same_edge) @(negedge clk);
+  backdoor_ram        = ram;
+  backdoor_op         = op;
+  backdoor_index      = index;
+  backdoor_row        = row;
+  backdoor_width      = width;
+  backdoor_stored     = int'(vhq_ram_pkg::stored_width(width));
+  backdoor_bit        = 3;
+  backdoor_second_bit = 10;
+  backdoor_data       = data;
+  backdoor_hits       = 0;
+  backdoor_misfits    = 0;
+  ->backdoor_go;
+  #0;
+  columns = (ram == BACKDOOR_HEAP_ROOT) ? 1 : (backdoor_stored + 63) / 64;
+  if (backdoor_hits != columns || backdoor_misfits != 0)
+    tb_fail($sformatf("backdoor %0s %0d row %0d reached %0d of %0d tile columns, %0d misfits",
+                      ram.name(), index, row, backdoor_hits, columns, backdoor_misfits));
+  data = backdoor_data;
+endtask
+
+// Bits 3 and 10 lie in segment 0 of every row here, which then cannot be
+// corrected in that copy.
+task automatic backdoor_double_flip(input backdoor_ram_e ram, input int index, input int row,
+                                    input int width);
+  integ_row_t unused;
+  unused = '0;
+  backdoor(ram, index, row, width, BACKDOOR_FLIP, unused);
+endtask
+
+task automatic backdoor_read(input backdoor_ram_e ram, input int index, input int row,
+                             input int width, output integ_row_t data, output bit clean,
+                             input bit same_edge = 1'b0);
+  data = '0;
+  backdoor(ram, index, row, width, BACKDOOR_READ, data, same_edge);
+  clean = integ_row_clean(data, width);
+endtask
+
+// A consistent code word, so no read flags it. Written in the time step of
+// the read that came before it, so no write of the design falls between.
+task automatic backdoor_write(input backdoor_ram_e ram, input int index, input int row,
+                              input int width, input integ_row_t data);
+  integ_row_t stored;
+  stored = integ_encode(data, width);
+  backdoor(ram, index, row, width, BACKDOOR_WRITE, stored, 1'b1);
+endtask
+
+// -----------------------------------------------------------------------------
+// Ring and heap watches
+// -----------------------------------------------------------------------------
+
+// next write of an entry of a marked subscriber into a DWRR bank
+bit ring_seek_on;
+bit ring_seek_sub      [SUBS_MAX];
+int ring_seek_bank;
+int ring_seek_row;
+int ring_seek_found_sub;
+
+// writes by the design to a row with a planted fault
+backdoor_ram_e rewrite_ram;
+int            rewrite_index;
+int            rewrite_row;
+bit            rewrite_on;
+bit            rewrite_seen;
+
+for (genvar bank = 0; bank < 4; bank++) begin : g_ring_watch
+  always @(posedge clk) begin
+    if (u_dut.u_dwrr.g_bank[bank].u_bank.wr_en) begin
+      if (ring_seek_on &&
+          ring_seek_sub[int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_data[RING_SUB_LSB+:SUB_W])]) begin
+        ring_seek_on        = 1'b0;
+        ring_seek_bank      = bank;
+        ring_seek_row       = int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_addr);
+        ring_seek_found_sub =
+            int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_data[RING_SUB_LSB+:SUB_W]);
+      end
+      if (rewrite_on && rewrite_ram == BACKDOOR_RING_BANK && rewrite_index == bank &&
+          int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_addr) == rewrite_row)
+        rewrite_seen = 1'b1;
+    end
+  end
+end
+
+always @(posedge clk) begin
+  if (rewrite_on && rewrite_ram == BACKDOOR_RING_LINK && u_dut.u_dwrr.u_link.wr_en &&
+      int'(u_dut.u_dwrr.u_link.wr_addr) == rewrite_row)
+    rewrite_seen = 1'b1;
+end
+
+for (genvar engine = 0; engine < HEAPS_MAX; engine++) begin : g_map_watch
+  always @(posedge clk) begin
+    if (rewrite_on && rewrite_ram == BACKDOOR_HEAP_MAP && rewrite_index == engine &&
+        u_dut.g_heap[engine].u_heap.u_map.wr_en &&
+        int'(u_dut.g_heap[engine].u_heap.u_map.wr_addr) == rewrite_row)
+      rewrite_seen = 1'b1;
+  end
+end
+
+function automatic void ring_seek_arm(input int subs[$]);
+  foreach (ring_seek_sub[s]) ring_seek_sub[s] = 1'b0;
+  foreach (subs[i]) ring_seek_sub[subs[i]] = 1'b1;
+  ring_seek_bank = -1;
+  ring_seek_on   = 1'b1;
+endfunction
+
+task automatic ring_seek(input int subs[$], input longint limit, output int bank, output int row,
+                         output int sub);
+  longint start;
+  ring_seek_arm(subs);
+  start = cycle;
+  while (ring_seek_on && cycle - start < limit) @(posedge clk);
+  ring_seek_on = 1'b0;
+  bank = ring_seek_bank;
+  row  = ring_seek_row;
+  sub  = ring_seek_found_sub;
+  if (bank < 0) tb_fail($sformatf("no ring entry of the marked subscribers written in %0d cycles",
+                                  limit));
+endtask
+
+// -----------------------------------------------------------------------------
+// Record watches
+// -----------------------------------------------------------------------------
+// A watch takes the first record that enters the log with its cause and, where
+// not -1, its source, RAM and index. Records after `record_trace_from` are
+// kept as text for the run's report.
+
+typedef struct {
+  int     cause;
+  int     source;
+  int     ram;
+  int     index;
+  longint seen;
+} record_watch_t;
+
+record_watch_t record_watches     [$];
+longint        record_trace_from;
+string         record_trace       [$];
+
+initial record_trace_from = -1;
+
+always @(posedge clk) begin
+  for (int source = 0; source < ERR_SOURCES; source++) begin
+    if (!u_dut.err_valid[source]) continue;
+    foreach (record_watches[w]) begin
+      if (record_watches[w].seen >= 0) continue;
+      if (int'(u_dut.err_rec[source].cause) != record_watches[w].cause) continue;
+      if (record_watches[w].source >= 0 &&
+          int'(u_dut.err_rec[source].source) != record_watches[w].source)
+        continue;
+      if (record_watches[w].ram >= 0 && int'(u_dut.err_rec[source].ram) != record_watches[w].ram)
+        continue;
+      if (record_watches[w].index >= 0 &&
+          int'(u_dut.err_rec[source].index) != record_watches[w].index)
+        continue;
+      record_watches[w].seen = cycle;
+    end
+    if (record_trace_from >= 0 && record_trace.size() < 24)
+      record_trace.push_back($sformatf(
+                             "cycle %0d (+%0d): cause %0d source %0d ram %0d index %0d",
+                             cycle,
+                             cycle - record_trace_from,
+                             u_dut.err_rec[source].cause,
+                             u_dut.err_rec[source].source,
+                             u_dut.err_rec[source].ram,
+                             u_dut.err_rec[source].index
+                             ));
+  end
+end
+
+function automatic int watch_record(input int cause, input int source, input int ram,
+                                    input int index);
+  record_watches.push_back('{cause: cause, source: source, ram: ram, index: index, seen: -1});
+  return record_watches.size() - 1;
+endfunction
+
+function automatic void watch_clear();
+  record_watches.delete();
+  record_trace.delete();
+  record_trace_from = -1;
+endfunction
+
+task automatic watch_wait(input int watch, input longint until_cycle);
+  while (record_watches[watch].seen < 0 && cycle < until_cycle) @(posedge clk);
+endtask
+
+function automatic void trace_print();
+  foreach (record_trace[i]) $display("INTEG %0s record %0s", test_name, record_trace[i]);
+endfunction
+
+// Records a fault explains are checked by its test and taken off the closing
+// log check.
+function automatic void errlog_forget_faults();
+  errlog_count[ERR_RAM_CORRECTED]   = 0;
+  errlog_count[ERR_RAM_UNCORRECTED] = 0;
+  errlog_count[ERR_RAM_REPAIRED]    = 0;
+  errlog_count[ERR_AUDIT]           = 0;
+  errlog_count[ERR_WATCHDOG]        = 0;
+  errlog_count[ERR_REBUILD]         = 0;
+endfunction
+
+// Error log collection that ends cleanly between runs, never inside an
+// AXI access
+bit integ_poll_run;
+bit integ_poll_busy;
+
+task automatic integ_poll();
+  while (integ_poll_run) begin
+    repeat (400) @(posedge clk);
+    if (integ_poll_run) errlog_collect();
+  end
+  integ_poll_busy = 1'b0;
+endtask
+
+task automatic integ_poll_start();
+  integ_poll_run  = 1'b1;
+  integ_poll_busy = 1'b1;
+  fork
+    integ_poll();
+  join_none
+endtask
+
+task automatic integ_poll_stop();
+  integ_poll_run = 1'b0;
+  wait (!integ_poll_busy);
+endtask
+
+// -----------------------------------------------------------------------------
+// Use case 2 at the top level
+// -----------------------------------------------------------------------------
+// Use-case-1 traffic with modes mixed, every port at 10 Gb/s, runs twice
+// from reset with the same seed, once clean and once with a fault planted
+// after the warm-up. The fault must be found within one scrub pass and its
+// group rebuilt within 4,096 cycles after that, and every other port must
+// keep 90% of the decisions of the clean run over the window that starts
+// at the fault.
+
+typedef enum int {
+  UC2_RING_FLIP,
+  UC2_HEAP_FLIP,
+  UC2_RING_LINK,
+  UC2_HEAP_LINK
+} uc2_fault_e;
+
+// port 9 group 0 is DWRR (subscribers 72 to 75), port 3 group 0 is WF2Q+
+// (subscribers 24 to 27)
+localparam int UC2_RING_PORT = 9;
+localparam int UC2_HEAP_PORT = 3;
+localparam int UC2_WARM_CYCLES = 3000;
+localparam int UC2_EXTRA_FRAMES = 18;
+
+// A link pointing into the upper half of the blocks, which the traffic here
+// never allocates
+task automatic ring_link_break(input int block, output bit planted);
+  integ_row_t link;
+  bit         clean;
+  backdoor_read(BACKDOOR_RING_LINK, 0, block, RING_LINK_W, link, clean);
+  planted = clean;
+  if (!clean) begin
+    tb_fail($sformatf("link row %0d is not a clean code word before the fault", block));
+    return;
+  end
+  link[RING_LINK_W-1:0] ^= 12'h400;
+  backdoor_write(BACKDOOR_RING_LINK, 0, block, RING_LINK_W, link);
+endtask
+
+// The map row of one child copied over that of another, a valid code word
+// that points the second child at the first child's slot
+task automatic heap_map_break(input int engine, input int from_sub, input int to_sub,
+                              output bit planted);
+  integ_row_t from_row;
+  integ_row_t to_row;
+  bit         from_clean;
+  bit         to_clean;
+  backdoor_read(BACKDOOR_HEAP_MAP, engine, from_sub, HEAP_MAP_W, from_row, from_clean);
+  backdoor_read(BACKDOOR_HEAP_MAP, engine, to_sub, HEAP_MAP_W, to_row, to_clean, 1'b1);
+  planted = from_clean && to_clean;
+  if (!planted) begin
+    tb_fail($sformatf("map rows %0d and %0d of engine %0d are not clean code words", from_sub,
+                      to_sub, engine));
+    return;
+  end
+  backdoor_write(BACKDOOR_HEAP_MAP, engine, to_sub, HEAP_MAP_W, from_row);
+endtask
+
+// True when any position of the block holds an entry of the listed
+// subscribers, which a freed block may still show
+task automatic ring_block_holds(input int block, input int subs[$], output bit holds);
+  integ_row_t entry;
+  bit         clean;
+  holds = 1'b0;
+  for (int bank = 0; bank < 4; bank++) begin
+    backdoor_read(BACKDOOR_RING_BANK, bank, block, RING_ENTRY_W, entry, clean);
+    if (clean && int'(entry[RING_SUB_LSB+:SUB_W]) inside {subs}) holds = 1'b1;
+  end
+endtask
+
+// A broken link is put back each time the design rewrites its row, until the
+// fault is reported, so the auditor sees it as a lasting fault.
+task automatic uc2_keep_link(input uc2_fault_e fault, input int engine, input int subs[$],
+                             input int found_watch, input longint until_cycle,
+                             output int plants);
+  bit planted;
+  plants = 1;
+  while (record_watches[found_watch].seen < 0 && cycle < until_cycle) begin
+    @(posedge clk);
+    if (!rewrite_seen) continue;
+    rewrite_seen = 1'b0;
+    if (fault == UC2_RING_LINK) begin
+      bit holds;
+      ring_block_holds(rewrite_row, subs, holds);
+      if (!holds) begin
+        int bank;
+        int sub;
+        rewrite_on = 1'b0;
+        ring_seek(subs, 4000, bank, rewrite_row, sub);
+        if (bank < 0) break;
+        rewrite_on = 1'b1;
+      end
+      ring_link_break(rewrite_row, planted);
+    end else begin
+      heap_map_break(engine, subs[0], subs[1], planted);
+    end
+    plants++;
+  end
+  rewrite_on = 1'b0;
+endtask
+
+task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int window,
+                       output longint counts[PORTS_MAX], output longint found,
+                       output longint rebuilt);
+  int          queues [$];
+  int          subs   [$];
+  int          port;
+  int          group;
+  int          engine;
+  int          bank;
+  int          row;
+  int          sub;
+  int          found_watch;
+  int          rebuild_watch;
+  int          plants;
+  bit          planted;
+  logic [31:0] binding;
+  longint      planted_at;
+  longint      at_plant[PORTS_MAX];
+
+  process::self().srandom(11);
+  integ_uc1_setup(0, queues, 1'b1);
+  watch_clear();
+  ref_model.strict_check_en = 1'b0;
+  port  = (fault inside {UC2_RING_FLIP, UC2_RING_LINK}) ? UC2_RING_PORT : UC2_HEAP_PORT;
+  group = port * GROUPS_PER_PORT_MAX;
+  for (int k = 0; k < 4; k++) subs.push_back(port * 8 + k);
+
+  // At 25 Gb/s on every port the block runs at its decision rate, and the
+  // last ports take what the first leave, so their counts swing with any
+  // change of timing. At 10 Gb/s with a 2 us lead each port is paced by its
+  // own wire instead. Every queue is loaded deep enough to stay backlogged
+  // over the window.
+  for (int p = 0; p < PORTS_MAX; p++) cfg_port(p, RATE_10G, 2000);
+  commit();
+  for (int n = 0; n < UC2_EXTRA_FRAMES; n++)
+    foreach (queues[i]) u_qm.store(queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+
+  // deficits restart in a rebuilt ring
+  ref_model.group_unchecked[group] = 1'b1;
+  sched_enable(1'b1);
+  integ_poll_start();
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (UC2_WARM_CYCLES) @(posedge clk);
+  read_binding(group, binding);
+  engine = int'(binding[3:1]);
+  if ((port == UC2_HEAP_PORT) != binding[0])
+    tb_fail($sformatf("group %0d binding 0x%08h after the warm-up", group, binding));
+
+  // plant
+  found_watch = -1;
+  planted     = 1'b0;
+  case (fault)
+    UC2_RING_FLIP, UC2_RING_LINK: begin
+      ring_seek(subs, 4000, bank, row, sub);
+      if (with_fault && bank >= 0) begin
+        if (fault == UC2_RING_FLIP) begin
+          backdoor_double_flip(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W);
+          planted     = 1'b1;
+          found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_DWRR, bank, row);
+        end else begin
+          ring_link_break(row, planted);
+          found_watch = watch_record(ERR_AUDIT, -1, -1, group);
+        end
+        $display("INTEG %0s: fault in ring block %0d (bank %0d, subscriber %0d) of group %0d",
+                 test_name, row, bank, sub, group);
+      end
+    end
+    UC2_HEAP_FLIP: begin
+      if (with_fault) begin
+        backdoor_double_flip(BACKDOOR_HEAP_ROOT, engine, 0, HEAP_ROW_W);
+        planted     = 1'b1;
+        found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 2,
+                                   engine << (QUEUE_W - HEAP_W));
+      end else @(negedge clk);
+    end
+    default: begin
+      if (with_fault) begin
+        heap_map_break(engine, subs[0], subs[1], planted);
+        found_watch = watch_record(ERR_AUDIT, -1, -1, group);
+        row         = subs[1];
+      end else @(negedge clk);
+    end
+  endcase
+  planted_at        = cycle;
+  record_trace_from = cycle;
+  rebuild_watch     = watch_record(ERR_REBUILD, -1, -1, group);
+  at_plant          = ref_model.port_decisions;
+
+  // window, with a broken link held in place
+  plants = planted ? 1 : 0;
+  if (planted && fault inside {UC2_RING_LINK, UC2_HEAP_LINK}) begin
+    rewrite_ram   = (fault == UC2_RING_LINK) ? BACKDOOR_RING_LINK : BACKDOOR_HEAP_MAP;
+    rewrite_index = engine;
+    rewrite_row   = row;
+    rewrite_seen  = 1'b0;
+    rewrite_on    = 1'b1;
+    fork
+      uc2_keep_link(fault, engine, subs, found_watch, planted_at + INTEG_DETECT_LIMIT, plants);
+    join_none
+  end
+  repeat (window) @(posedge clk);
+  foreach (counts[p]) counts[p] = ref_model.port_decisions[p] - at_plant[p];
+
+  // detection and rebuild past the window
+  found   = -1;
+  rebuilt = -1;
+  if (planted) begin
+    watch_wait(found_watch, planted_at + INTEG_DETECT_LIMIT + 64);
+    if (record_watches[found_watch].seen >= 0) begin
+      found = record_watches[found_watch].seen - planted_at;
+      watch_wait(rebuild_watch, record_watches[found_watch].seen + INTEG_REBUILD_LIMIT + 64);
+    end
+    if (record_watches[rebuild_watch].seen >= 0 && found >= 0)
+      rebuilt = record_watches[rebuild_watch].seen - record_watches[found_watch].seen;
+    wait (!rewrite_on);
+    $display("INTEG %0s: fault planted %0d times, found after %0d cycles, rebuilt %0d cycles later",
+             test_name, plants, found, rebuilt);
+    trace_print();
+  end
+  rewrite_on = 1'b0;
+  integ_poll_stop();
+  disable fork;
+endtask
+
+task automatic test_integ_uc2(input uc2_fault_e fault);
+  longint clean  [PORTS_MAX];
+  longint faulted[PORTS_MAX];
+  longint found;
+  longint rebuilt;
+  longint unused;
+  string  lines  [$];
+  int     window;
+  int     fault_port;
+  int     over;
+  real    kept;
+  window     = plusarg_int("window", 16384);
+  fault_port = (fault inside {UC2_RING_FLIP, UC2_RING_LINK}) ? UC2_RING_PORT : UC2_HEAP_PORT;
+
+  // a short run first, so both compared runs start from a reset
+  integ_uc1_window(11, 300, 1'b0, unused);
+  uc2_run(fault, 1'b0, window, clean, found, rebuilt);
+  uc2_run(fault, 1'b1, window, faulted, found, rebuilt);
+
+  measure("fault_found", real'(found), "cycles", "<= 65536");
+  measure("group_rebuilt", real'(rebuilt), "cycles", "<= 4096 after found");
+  if (found < 0 || found > INTEG_DETECT_LIMIT)
+    tb_fail($sformatf("fault not reported within %0d cycles", INTEG_DETECT_LIMIT));
+  else if (rebuilt < 0 || rebuilt > INTEG_REBUILD_LIMIT)
+    tb_fail($sformatf("group not rebuilt within %0d cycles of the report", INTEG_REBUILD_LIMIT));
+
+  over = integ_port_losses(clean, faulted, fault_port, lines);
+  foreach (lines[i]) $display("INTEG %0s %0s", test_name, lines[i]);
+  kept = 1.0;
+  foreach (clean[p])
+    if (p != fault_port && clean[p] > 0 && real'(faulted[p]) / real'(clean[p]) < kept)
+      kept = real'(faulted[p]) / real'(clean[p]);
+  measure("other_ports_decisions_kept", kept, "of the clean run", ">= 0.90");
+  if (over != 0)
+    tb_fail($sformatf("%0d other ports lost more than %0d%% of their decisions over %0d cycles",
+                      over, INTEG_LOSS_PERCENT, window));
+
+  // no queue lost or served twice: the model takes every frame back
+  wait_drain(100000);
+  errlog_collect();
+  errlog_forget_faults();
+endtask
+
+// -----------------------------------------------------------------------------
+// Rebuild of the R2-6 group
+// -----------------------------------------------------------------------------
+// Subscribers 0 to 2,046 send 9,216-byte frames and subscriber 2,047 sends
+// 64-byte frames, all in group 0 with 64-byte quanta. A double flip in a
+// ring block of a large sender must lead to a rebuild, after which the small
+// sender's next head comes within the 12 cycles of R2-6 plus the decision
+// latency. The large frames would take millions of cycles to drain, so the
+// run ends in a block reset.
+task automatic test_integ_dr17_rebuild();
+  int     large_subs[$];
+  int     sender;
+  int     queue;
+  int     bank;
+  int     row;
+  int     sub;
+  int     found_watch;
+  int     rebuild_watch;
+  longint planted_at;
+  longint found;
+  longint rebuilt;
+  longint next_head;
+  longint waited;
+  sender = SUBS_MAX - 1;
+  queue  = sender * CLASSES + 2;
+  start_block();
+  watch_clear();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_sub_range(0, SUBS_MAX, 0, 64);
+  commit();
+  keep_decisions = 1'b1;
+  decisions.delete();
+
+  // the small sender is the first head, the large ones join behind it
+  u_qm.store(queue, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  // the first large entry filed is the one flipped later
+  for (int s = 0; s < sender; s++) large_subs.push_back(s);
+  ring_seek_arm(large_subs);
+  foreach (large_subs[i]) u_qm.store(large_subs[i] * CLASSES + 2, 9216);
+  for (int n = 0; n < 400; n++) u_qm.store(queue, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  integ_poll_start();
+
+  waited = 0;
+  while (ref_model.port_decisions[0] < 10 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  ring_seek_on = 1'b0;
+  bank = ring_seek_bank;
+  row  = ring_seek_row;
+  sub  = ring_seek_found_sub;
+  $display("INTEG %0s: %0d decisions on port 0 before the flip", test_name,
+           ref_model.port_decisions[0]);
+  if (bank < 0) tb_fail("no ring entry of a large sender was written");
+  else begin
+    integ_row_t entry;
+    bit         clean;
+    backdoor_read(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, entry, clean);
+    if (!clean || int'(entry[RING_SUB_LSB+:SUB_W]) == sender) begin
+      tb_fail($sformatf("ring bank %0d row %0d no longer holds a large sender's entry", bank,
+                        row));
+      bank = -1;
+    end
+  end
+  if (bank >= 0) begin
+    backdoor_double_flip(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W);
+    planted_at        = cycle;
+    record_trace_from = cycle;
+    found_watch       = watch_record(ERR_RAM_UNCORRECTED, SRC_DWRR, bank, row);
+    rebuild_watch     = watch_record(ERR_REBUILD, -1, -1, 0);
+    $display("INTEG %0s: double flip in ring block %0d (bank %0d, subscriber %0d)", test_name,
+             row, bank, sub);
+    watch_wait(found_watch, planted_at + INTEG_DETECT_LIMIT + 64);
+    found = (record_watches[found_watch].seen < 0) ? -1 :
+        record_watches[found_watch].seen - planted_at;
+    rebuilt = -1;
+    if (found >= 0) begin
+      watch_wait(rebuild_watch, record_watches[found_watch].seen + INTEG_REBUILD_LIMIT + 64);
+      if (record_watches[rebuild_watch].seen >= 0)
+        rebuilt = record_watches[rebuild_watch].seen - record_watches[found_watch].seen;
+    end
+
+    // the small sender's first command after the rebuild
+    next_head = -1;
+    if (rebuilt >= 0) begin
+      longint rebuilt_at;
+      rebuilt_at = record_watches[rebuild_watch].seen;
+      repeat (200) @(posedge clk);
+      foreach (decisions[i])
+        if (next_head < 0 && decisions[i].cycle >= rebuilt_at && decisions[i].queue == queue)
+          next_head = decisions[i].cycle - rebuilt_at;
+    end
+    trace_print();
+    measure("ring_flip_found", real'(found), "cycles", "<= 65536");
+    measure("group_rebuilt", real'(rebuilt), "cycles", "<= 4096 after found");
+    measure("sender_next_head", real'(next_head), "cycles",
+            $sformatf("<= %0d after the rebuild", 12 + DECIDE_LATENCY));
+    if (found < 0 || found > INTEG_DETECT_LIMIT)
+      tb_fail($sformatf("double flip not reported within %0d cycles", INTEG_DETECT_LIMIT));
+    else if (rebuilt < 0 || rebuilt > INTEG_REBUILD_LIMIT)
+      tb_fail($sformatf("group 0 not rebuilt within %0d cycles of the report",
+                        INTEG_REBUILD_LIMIT));
+    else if (next_head < 0 || next_head > 12 + DECIDE_LATENCY)
+      tb_fail($sformatf("small sender's next head %0d cycles after the rebuild", next_head));
+  end
+
+  integ_poll_stop();
+  sched_enable(1'b0);
+  repeat (200) @(posedge clk);
+  apply_reset();
+  wait_init_done();
+endtask
+
+// -----------------------------------------------------------------------------
+// Child left out of its ring
+// -----------------------------------------------------------------------------
+// Under use-case-1 traffic, the ring entry of subscriber 85 (port 10, group
+// 161) is rewritten as a valid entry of subscriber 84 of the same group, so
+// subscriber 85 stays backlogged with no place in the ring and subscriber 84
+// is listed twice. The watchdog (limit 20,000 cycles) or the auditor must
+// report group 161, the group must be rebuilt and subscriber 85 served
+// again, and no queue may be served beyond its frames meanwhile. The entry
+// is planted again while the subscriber is still served from a copy the
+// engine held.
+task automatic test_integ_starved_child();
+  int          queues[$];
+  int          victim_subs[$];
+  int          group;
+  int          kept_sub;
+  int          victim;
+  int          bank;
+  int          row;
+  int          sub;
+  int          plants;
+  int          watchdog_watch;
+  int          audit_watch;
+  int          rebuild_watch;
+  longint      planted_at;
+  longint      found_at;
+  longint      found;
+  longint      rebuilt;
+  longint      served_again;
+  longint      victim_packets;
+  integ_row_t  entry;
+  bit          clean;
+  group    = 10 * GROUPS_PER_PORT_MAX + 1;
+  kept_sub = 84;
+  victim   = 85;
+  victim_subs.push_back(victim);
+  integ_uc1_setup(0, queues);
+  watch_clear();
+  ref_model.group_unchecked[group] = 1'b1;
+  reg_write(integ_reg(vhq_integ_pkg::IREG_WATCHDOG_LIMIT), 32'd20000);
+  sched_enable(1'b1);
+  integ_poll_start();
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (UC2_WARM_CYCLES) @(posedge clk);
+
+  watchdog_watch = watch_record(ERR_WATCHDOG, -1, -1, group);
+  audit_watch    = watch_record(ERR_AUDIT, -1, -1, group);
+  rebuild_watch  = watch_record(ERR_REBUILD, -1, -1, group);
+  plants         = 0;
+  planted_at     = -1;
+  found_at       = -1;
+  while (found_at < 0 && plants < 16 && (planted_at < 0 || cycle - planted_at < 20000)) begin
+    ring_seek(victim_subs, 20000, bank, row, sub);
+    if (bank < 0) break;
+    backdoor_read(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, entry, clean);
+    if (!clean) begin
+      tb_fail($sformatf("ring bank %0d row %0d is not a clean code word", bank, row));
+      break;
+    end
+    entry[RING_SUB_LSB+:SUB_W] = SUB_W'(kept_sub);
+    backdoor_write(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, entry);
+    plants++;
+    planted_at        = cycle;
+    record_trace_from = cycle;
+    victim_packets    = 0;
+    for (int c = 0; c < CLASSES; c++) victim_packets += ref_model.queue_packets[victim*CLASSES+c];
+
+    // served after the plant settled: the engine still held the victim
+    forever begin
+      longint now_packets;
+      @(posedge clk);
+      if (record_watches[watchdog_watch].seen >= 0) found_at = record_watches[watchdog_watch].seen;
+      if (record_watches[audit_watch].seen >= 0 &&
+          (found_at < 0 || record_watches[audit_watch].seen < found_at))
+        found_at = record_watches[audit_watch].seen;
+      if (found_at >= 0 || cycle - planted_at >= INTEG_DETECT_LIMIT + 64) break;
+      now_packets = 0;
+      for (int c = 0; c < CLASSES; c++) now_packets += ref_model.queue_packets[victim*CLASSES+c];
+      if (cycle - planted_at > 64 && now_packets != victim_packets) break;
+      victim_packets = now_packets;
+    end
+  end
+
+  found   = (found_at < 0) ? -1 : found_at - planted_at;
+  rebuilt = -1;
+  served_again = -1;
+  if (found_at >= 0) begin
+    watch_wait(rebuild_watch, found_at + INTEG_REBUILD_LIMIT + 64);
+    if (record_watches[rebuild_watch].seen >= 0) begin
+      longint start_packets;
+      rebuilt = record_watches[rebuild_watch].seen - found_at;
+      start_packets = 0;
+      for (int c = 0; c < CLASSES; c++) start_packets += ref_model.queue_packets[victim*CLASSES+c];
+      for (int waited = 0; waited < INTEG_REBUILD_LIMIT && served_again < 0; waited++) begin
+        longint now_packets;
+        @(posedge clk);
+        now_packets = 0;
+        for (int c = 0; c < CLASSES; c++)
+          now_packets += ref_model.queue_packets[victim*CLASSES+c];
+        if (now_packets != start_packets) served_again = cycle - record_watches[rebuild_watch].seen;
+      end
+    end
+  end
+  $display("INTEG %0s: entry planted %0d times, watchdog at %0d, auditor at %0d", test_name,
+           plants, record_watches[watchdog_watch].seen, record_watches[audit_watch].seen);
+  trace_print();
+  measure("starved_child_found", real'(found), "cycles", "<= 65536");
+  measure("group_rebuilt", real'(rebuilt), "cycles", "<= 4096 after found");
+  measure("starved_child_served_again", real'(served_again), "cycles", "after the rebuild");
+  if (found < 0 || found > INTEG_DETECT_LIMIT)
+    tb_fail($sformatf("starved subscriber %0d not reported within %0d cycles", victim,
+                      INTEG_DETECT_LIMIT));
+  else if (rebuilt < 0 || rebuilt > INTEG_REBUILD_LIMIT)
+    tb_fail($sformatf("group %0d not rebuilt within %0d cycles of the report", group,
+                      INTEG_REBUILD_LIMIT));
+  else if (served_again < 0)
+    tb_fail($sformatf("subscriber %0d not served after the rebuild", victim));
+
+  integ_poll_stop();
+  disable fork;
+  reg_write(integ_reg(vhq_integ_pkg::IREG_WATCHDOG_LIMIT), 32'd0);
+  wait_drain(100000);
+  errlog_collect();
+  errlog_forget_faults();
+endtask
+
+// -----------------------------------------------------------------------------
+// Configuration bank and statistics flips
+// -----------------------------------------------------------------------------
+
+typedef struct {
+  string         what;
+  backdoor_ram_e ram;
+  int            bank;
+  int            copy;
+  int            row;
+  int            width;
+  table_e        table_id;
+} cfg_flip_t;
+
+// Double flips in one copy of an active subscriber row, a shadow subscriber
+// row and an active group row, under use-case-1 traffic. Each is repaired
+// from the other copy and reported by the configuration banks within one
+// scrub pass, and every row reads back as written.
+task automatic test_integ_cfg_flip();
+  int                    queues[$];
+  cfg_flip_t             flips[3];
+  logic [31:0]           status;
+  int                    active;
+  logic [IND_DATA_W-1:0] written[3];
+  logic [IND_DATA_W-1:0] after;
+  integ_row_t            copy_rows[2];
+  bit                    copy_clean[2];
+  integ_uc1_setup(0, queues);
+  watch_clear();
+  reg_read(REG_STATUS, status);
+  active = int'(status[STATUS_ACTIVE_BANK]);
+
+  // subscriber 20 and group 33 carry traffic on port 2
+  flips[0] = '{"active subscriber row", BACKDOOR_SUB_BANK, active, 0, 20, SUB_CFG_W,
+               TBL_SUB_CFG_ACT};
+  flips[1] = '{"shadow subscriber row", BACKDOOR_SUB_BANK, 1 - active, 1, 21, SUB_CFG_W,
+               TBL_SUB_CFG};
+  flips[2] = '{"active group row", BACKDOOR_GROUP_BANK, active, 1, 33, GROUP_CFG_W,
+               TBL_GROUP_CFG_ACT};
+  foreach (flips[i])
+    table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0,
+                 written[i]);
+
+  sched_enable(1'b1);
+  integ_poll_start();
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  record_trace_from = cycle;
+
+  foreach (flips[i]) begin
+    int     corrected_watch;
+    int     repaired_watch;
+    int     seen_watch;
+    longint planted_at;
+    longint found;
+    corrected_watch = watch_record(ERR_RAM_CORRECTED, SRC_RECONF, -1, flips[i].row);
+    repaired_watch  = watch_record(ERR_RAM_REPAIRED, SRC_RECONF, -1, flips[i].row);
+    backdoor_double_flip(flips[i].ram, 2 * flips[i].bank + flips[i].copy, flips[i].row,
+                         flips[i].width);
+    planted_at = cycle;
+    while (record_watches[corrected_watch].seen < 0 && record_watches[repaired_watch].seen < 0 &&
+           cycle - planted_at < INTEG_DETECT_LIMIT + 64)
+      @(posedge clk);
+    seen_watch = (record_watches[corrected_watch].seen >= 0) ? corrected_watch : repaired_watch;
+    found = (record_watches[seen_watch].seen < 0) ? -1 :
+        record_watches[seen_watch].seen - planted_at;
+    measure({flips[i].what, "_found"}, real'(found), "cycles", "<= 65536");
+    if (found < 0) begin
+      tb_fail($sformatf("%0s %0d: no record within one scrub pass", flips[i].what, flips[i].row));
+
+      // an indirect read reaches the row
+      table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0, after);
+      repeat (8) @(posedge clk);
+      if (record_watches[corrected_watch].seen < 0 && record_watches[repaired_watch].seen < 0)
+        tb_fail($sformatf("%0s %0d: no record after an indirect read", flips[i].what,
+                          flips[i].row));
+    end
+    $display("INTEG %0s: %0s %0d in bank %0d copy %0d, record after %0d cycles", test_name,
+             flips[i].what, flips[i].row, flips[i].bank, flips[i].copy, found);
+  end
+  repeat (64) @(posedge clk);
+
+  // both copies repaired and every row as written
+  foreach (flips[i]) begin
+    for (int copy = 0; copy < 2; copy++)
+      backdoor_read(flips[i].ram, 2 * flips[i].bank + copy, flips[i].row, flips[i].width,
+                    copy_rows[copy], copy_clean[copy]);
+    if (!copy_clean[0] || !copy_clean[1] || copy_rows[0] != copy_rows[1])
+      tb_fail($sformatf("%0s %0d: copies not repaired (clean %0b %0b)", flips[i].what,
+                        flips[i].row, copy_clean[0], copy_clean[1]));
+    table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0, after);
+    if (after != written[i])
+      tb_fail($sformatf("%0s %0d reads 0x%0h, was 0x%0h", flips[i].what, flips[i].row, after,
+                        written[i]));
+  end
+  trace_print();
+
+  // a repaired shadow row refuses no commit
+  commit();
+  integ_poll_stop();
+  disable fork;
+  wait_drain(100000);
+  errlog_collect();
+  errlog_forget_faults();
+endtask
+
+// Double flips in the statistics row of a busy queue (class 0, so the strict
+// priority serves it under this load), found by its next charge, and of an
+// idle queue, found by a table read that fails. Each row is
+// cleared and logged once, and the busy row then holds only the frames
+// charged from the clear on.
+task automatic test_integ_stats_flip();
+  int                    queues[$];
+  int                    busy_queue;
+  int                    idle_queue;
+  int                    busy_watch;
+  int                    idle_watch;
+  longint                planted_at;
+  longint                found_at;
+  longint                found;
+  longint                bytes;
+  longint                packets;
+  longint                late;
+  longint                early;
+  longint                tail_bytes;
+  logic [31:0]           value;
+  logic [31:0]           irq_status;
+  logic [IND_DATA_W-1:0] row;
+  int                    taken;
+  int                    neighbours[$];
+  busy_queue = 30 * CLASSES;
+  idle_queue = 1500 * CLASSES;
+  integ_uc1_setup(0, queues);
+  watch_clear();
+  keep_decisions = 1'b1;
+  decisions.delete();
+  sched_enable(1'b1);
+  integ_poll_start();
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  record_trace_from = cycle;
+
+  // busy queue: cleared by the charge that finds it
+  busy_watch = watch_record(ERR_STATS_CLEARED, SRC_STATS, 0, busy_queue);
+  backdoor_double_flip(BACKDOOR_STATS, busy_queue % CLASSES, busy_queue / CLASSES, STATS_ROW_W);
+  planted_at = cycle;
+  watch_wait(busy_watch, planted_at + INTEG_DETECT_LIMIT + 64);
+  found_at = record_watches[busy_watch].seen;
+  found = (found_at < 0) ? -1 : found_at - planted_at;
+  measure("busy_row_found", real'(found), "cycles", "<= 65536");
+  if (found < 0) tb_fail($sformatf("statistics row of queue %0d not cleared", busy_queue));
+
+  // idle queue: the read that finds it fails and leaves the row at zero
+  idle_watch = watch_record(ERR_STATS_CLEARED, SRC_STATS, 0, idle_queue);
+  backdoor_double_flip(BACKDOOR_STATS, idle_queue % CLASSES, idle_queue / CLASSES, STATS_ROW_W);
+  reg_write(REG_IND_ADDR, (32'(TBL_STATS) << IND_ADDR_TABLE_LSB) | 32'(idle_queue));
+  reg_write(REG_IND_CMD, 32'(1) << IND_CMD_READ);
+  taken = 0;
+  do begin
+    reg_read(REG_IND_CMD, value);
+    taken++;
+  end while (value[IND_CMD_BUSY] && taken < 2000);
+  if (!value[IND_CMD_ERROR])
+    tb_fail($sformatf("read of the damaged row of queue %0d ended with IND_CMD 0x%08h",
+                      idle_queue, value));
+  repeat (16) @(posedge clk);
+  if (record_watches[idle_watch].seen < 0)
+    tb_fail($sformatf("statistics row of queue %0d not logged", idle_queue));
+  stats_read(idle_queue, bytes, packets);
+  if (bytes != 0 || packets != 0)
+    tb_fail($sformatf("cleared row of queue %0d reads %0d bytes, %0d frames", idle_queue, bytes,
+                      packets));
+
+  integ_poll_stop();
+  disable fork;
+  wait_drain(100000);
+
+  // the busy row counts the frames of one charge on from the clear
+  stats_read(busy_queue, bytes, packets);
+  late  = 0;
+  early = 0;
+  foreach (decisions[i]) begin
+    if (decisions[i].queue != busy_queue) continue;
+    if (decisions[i].cycle >= planted_at - 32) early++;
+    if (found_at >= 0 && decisions[i].cycle >= found_at) late++;
+  end
+  tail_bytes = 0;
+  taken = 0;
+  for (int i = decisions.size() - 1; i >= 0 && taken < packets; i--) begin
+    if (decisions[i].queue != busy_queue) continue;
+    tail_bytes += decisions[i].length;
+    taken++;
+  end
+  $display("INTEG %0s: queue %0d row holds %0d frames, %0d bytes; %0d frames after the flip, %0d after the record",
+           test_name, busy_queue, packets, bytes, early, late);
+  if (packets < late || packets > early || bytes != tail_bytes)
+    tb_fail($sformatf("queue %0d row holds %0d frames and %0d bytes, expected %0d to %0d frames",
+                      busy_queue, packets, bytes, late, early));
+
+  // neighbouring rows of the same RAM keep their counts
+  for (int s = 28; s < 33; s++) if (s != 30) neighbours.push_back(s * CLASSES);
+  stats_check_totals(neighbours);
+
+  reg_read(STATS_REG_CLEARED, value);
+  if (value[15:0] != 16'd2) tb_fail($sformatf("STATS_CLEARED reads %0d, 2 expected", value[15:0]));
+  reg_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_STATS_BIT]) tb_fail("IRQ_STATUS.STATS not set");
+  trace_print();
+  errlog_collect();
+  if (errlog_count[ERR_STATS_CLEARED] != 2)
+    tb_fail($sformatf("%0d STATS_CLEARED records in the log, 2 expected",
+                      errlog_count[ERR_STATS_CLEARED]));
+  errlog_count[ERR_STATS_CLEARED] = 0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Response faults under traffic
+// -----------------------------------------------------------------------------
+
+typedef struct {
+  int     queue;
+  int     tag;
+  longint xfer_cycle;
+  int     carried_length;
+  longint timeout_at;
+} withheld_t;
+
+// Withholds the queue manager's response to the next command of the queue
+// that expects a length, as if it were lost.
+task automatic withhold_response(input int queue, input longint limit, output withheld_t lost);
+  longint start;
+  lost.queue      = queue;
+  lost.tag        = -1;
+  lost.timeout_at = -1;
+  start           = cycle;
+  while (lost.tag < 0 && cycle - start < limit) begin
+    int tag;
+    @(posedge clk);
+    if (!(deq_valid && deq_ready && int'(deq_queue) == queue)) continue;
+    tag = int'(deq_tag);
+    @(negedge clk);
+    foreach (ref_model.open_cmds[i]) begin
+      if (ref_model.open_cmds[i].tag != tag || !ref_model.open_cmds[i].expect_sure) continue;
+      for (int f = 0; f < ref_model.frames[queue].size(); f++)
+        if (ref_model.frames[queue][f].id == ref_model.open_cmds[i].carry_id)
+          lost.carried_length = ref_model.frames[queue][f].length;
+      for (int r = u_qm.responses.size() - 1; r >= 0; r--)
+        if (u_qm.responses[r].tag == tag && !u_qm.responses[r].fault) begin
+          u_qm.responses.delete(r);
+          lost.tag        = tag;
+          lost.xfer_cycle = cycle;
+        end
+    end
+  end
+  if (lost.tag < 0) tb_fail($sformatf("no command of queue %0d expecting a length to withhold",
+                                      queue));
+endtask
+
+// An entry is free, or taken again by a younger command
+task automatic check_tracker_free(input withheld_t lost, input string when);
+  logic [IND_DATA_W-1:0] data;
+  tracker_entry_t        entry;
+  table_access(TBL_TRACKER, lost.tag % TRACKER_ENTRIES, '0, 1, 1'b0, data);
+  entry = tracker_entry_t'(data[$bits(tracker_entry_t)-1:0]);
+  $display("INTEG %0s: tracker entry %0d %0s: valid %0b queue %0d age %0d", test_name,
+           lost.tag % TRACKER_ENTRIES, when, entry.valid, entry.queue, entry.age);
+  if (entry.valid && int'(entry.queue) == lost.queue &&
+      int'(entry.age) >= ref_model.rsp_timeout)
+    tb_fail($sformatf("tracker entry %0d of queue %0d still held %0s",
+                      lost.tag % TRACKER_ENTRIES, lost.queue, when));
+endtask
+
+// Under use-case-1 traffic with the 1,024-cycle time-out, the responses to a
+// command of queue 40 and one of queue 48 (class 0 of subscribers 5 and 6)
+// that expect a length are withheld. The late response of queue 48 is sent
+// while its entry is fenced, and a response with a tag that is not
+// outstanding comes for queue 56. Each is
+// logged and counted, the tracker entries come free, and the carried slots
+// are filled with RECONCILE_LEN (1,500 bytes, above every frame here), which
+// the statistics rows show. Both queues go on.
+task automatic test_integ_reconcile();
+  int          queues[$];
+  withheld_t   lost[2];
+  int          timeout_watch[2];
+  int          late_watch;
+  int          stray_watch;
+  int          stray_tag;
+  int          after_timeout[2];
+  int          count;
+  bit          saturated;
+  logic [31:0] irq_status;
+  integ_uc1_setup(0, queues);
+  watch_clear();
+  set_rsp_timeout(1024);
+  set_reconcile_len(1500);
+  keep_decisions = 1'b1;
+  decisions.delete();
+  sched_enable(1'b1);
+  integ_poll_start();
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  record_trace_from = cycle;
+
+  // two lost responses
+  foreach (lost[k]) begin
+    withhold_response(40 + 8 * k, 8000, lost[k]);
+    timeout_watch[k] = watch_record(ERR_RSP_TIMEOUT, SRC_QTAB, -1, lost[k].queue);
+  end
+  foreach (lost[k]) begin
+    longint taken;
+    if (lost[k].tag < 0) continue;
+    watch_wait(timeout_watch[k], lost[k].xfer_cycle + ref_model.rsp_timeout + 64);
+    lost[k].timeout_at = record_watches[timeout_watch[k]].seen;
+    taken = (lost[k].timeout_at < 0) ? -1 : lost[k].timeout_at - lost[k].xfer_cycle;
+    measure($sformatf("queue%0d_timeout_logged", lost[k].queue), real'(taken), "cycles",
+            "1024 to 1048 after the transfer");
+    if (taken < ref_model.rsp_timeout - DECIDE_LATENCY ||
+        taken > ref_model.rsp_timeout + TIMEOUT_SLACK + 16)
+      tb_fail($sformatf("queue %0d time-out logged %0d cycles after the transfer",
+                        lost[k].queue, taken));
+  end
+
+  // the late response frees the fenced entry of queue 48
+  late_watch = watch_record(ERR_RSP_UNMATCHED, SRC_QTAB, -1, lost[1].queue);
+  if (lost[1].timeout_at >= 0) begin
+    repeat (64) @(posedge clk);
+    u_qm.inject(lost[1].queue, lost[1].tag);
+    watch_wait(late_watch, cycle + 64);
+    if (record_watches[late_watch].seen < 0)
+      tb_fail($sformatf("late response of queue %0d not logged as unmatched", lost[1].queue));
+    check_tracker_free(lost[1], "after its late response");
+  end
+
+  // a response with a tag nobody waits for
+  stray_tag = -1;
+  for (int tag = 0; tag < 2 * TRACKER_ENTRIES && stray_tag < 0; tag++) begin
+    bit used;
+    used = u_qm.tag_in_use(tag);
+    foreach (ref_model.open_cmds[i]) if (ref_model.open_cmds[i].tag == tag) used = 1'b1;
+    if (!used) stray_tag = tag;
+  end
+  stray_watch = watch_record(ERR_RSP_UNMATCHED, SRC_QTAB, -1, 56);
+  u_qm.inject(56, stray_tag);
+  watch_wait(stray_watch, cycle + 64);
+  if (record_watches[stray_watch].seen < 0) tb_fail("stray response not logged as unmatched");
+
+  // the fence of queue 40 runs out
+  if (lost[0].timeout_at >= 0) begin
+    while (cycle < lost[0].xfer_cycle + 2 * ref_model.rsp_timeout + 64) @(posedge clk);
+    check_tracker_free(lost[0], "after its fence");
+  end
+  repeat (3000) @(posedge clk);
+  integ_poll_stop();
+  disable fork;
+  wait_drain(100000);
+  trace_print();
+
+  // both queues went on, and their reconciled frames were charged 1,500 bytes
+  foreach (lost[k]) begin
+    longint bytes;
+    longint packets;
+    longint sent_bytes;
+    longint sent_packets;
+    if (lost[k].timeout_at < 0) continue;
+    after_timeout[k] = 0;
+    sent_bytes       = 0;
+    sent_packets     = 0;
+    foreach (decisions[i]) begin
+      if (decisions[i].queue != lost[k].queue) continue;
+      sent_bytes += decisions[i].length;
+      sent_packets++;
+      if (decisions[i].cycle > lost[k].timeout_at) after_timeout[k]++;
+    end
+    stats_read(lost[k].queue, bytes, packets);
+    $display("INTEG %0s: queue %0d sent %0d frames, %0d after its time-out; %0d bytes charged, %0d sent, carried frame %0d bytes",
+             test_name, lost[k].queue, sent_packets, after_timeout[k], bytes, sent_bytes,
+             lost[k].carried_length);
+    if (after_timeout[k] == 0)
+      tb_fail($sformatf("queue %0d made no decision after its time-out", lost[k].queue));
+    if (packets != sent_packets ||
+        bytes != sent_bytes - lost[k].carried_length + ref_model.reconcile_len)
+      tb_fail($sformatf("queue %0d charged %0d frames and %0d bytes, %0d and %0d expected",
+                        lost[k].queue, packets, bytes, sent_packets,
+                        sent_bytes - lost[k].carried_length + ref_model.reconcile_len));
+  end
+
+  reg_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_PROTOCOL]) tb_fail("IRQ_STATUS.PROTOCOL not set");
+  integ_read_count(vhq_integ_pkg::CNT_TIMEOUT, count, saturated);
+  if (count != 2) tb_fail($sformatf("TIMEOUT counter reads %0d, 2 expected", count));
+  integ_read_count(vhq_integ_pkg::CNT_UNMATCHED, count, saturated);
+  if (count != 2) tb_fail($sformatf("UNMATCHED counter reads %0d, 2 expected", count));
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -498,6 +1776,15 @@ task automatic run_test_integ(input string name, output bit found);
     "integ_watchdog":     test_integ_watchdog();
     "integ_scrub_survey": test_integ_scrub_survey();
     "integ_scrub_survey_mixed": test_integ_scrub_survey(1'b1);
+    "integ_uc2_ring_flip":      test_integ_uc2(UC2_RING_FLIP);
+    "integ_uc2_heap_flip":      test_integ_uc2(UC2_HEAP_FLIP);
+    "integ_uc2_ring_link":      test_integ_uc2(UC2_RING_LINK);
+    "integ_uc2_heap_link":      test_integ_uc2(UC2_HEAP_LINK);
+    "integ_dr17_rebuild":       test_integ_dr17_rebuild();
+    "integ_starved_child":      test_integ_starved_child();
+    "integ_cfg_flip":           test_integ_cfg_flip();
+    "integ_stats_flip":         test_integ_stats_flip();
+    "integ_reconcile":          test_integ_reconcile();
     default:              found = 1'b0;
   endcase
 endtask

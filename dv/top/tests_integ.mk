@@ -39,3 +39,57 @@ top_integ_scrub_survey_mixed_TOP   := $(TOP_TB_TOP)
 top_integ_scrub_survey_mixed_SEEDS := 1
 top_integ_scrub_survey_mixed_ARGS  := +test=integ_scrub_survey_mixed \
                                       +outdir=$(BUILD)/top/top_integ_scrub_survey_mixed
+
+TESTS += top_integ_uc2_ring_flip
+top_integ_uc2_ring_flip_F     := $(TOP_TB_F)
+top_integ_uc2_ring_flip_TOP   := $(TOP_TB_TOP)
+top_integ_uc2_ring_flip_SEEDS := 1
+top_integ_uc2_ring_flip_ARGS  := +test=integ_uc2_ring_flip +outdir=$(BUILD)/top/top_integ_uc2_ring_flip
+
+TESTS += top_integ_uc2_heap_flip
+top_integ_uc2_heap_flip_F     := $(TOP_TB_F)
+top_integ_uc2_heap_flip_TOP   := $(TOP_TB_TOP)
+top_integ_uc2_heap_flip_SEEDS := 1
+top_integ_uc2_heap_flip_ARGS  := +test=integ_uc2_heap_flip +outdir=$(BUILD)/top/top_integ_uc2_heap_flip
+
+TESTS += top_integ_uc2_ring_link
+top_integ_uc2_ring_link_F     := $(TOP_TB_F)
+top_integ_uc2_ring_link_TOP   := $(TOP_TB_TOP)
+top_integ_uc2_ring_link_SEEDS := 1
+top_integ_uc2_ring_link_ARGS  := +test=integ_uc2_ring_link +outdir=$(BUILD)/top/top_integ_uc2_ring_link
+
+TESTS += top_integ_uc2_heap_link
+top_integ_uc2_heap_link_F     := $(TOP_TB_F)
+top_integ_uc2_heap_link_TOP   := $(TOP_TB_TOP)
+top_integ_uc2_heap_link_SEEDS := 1
+top_integ_uc2_heap_link_ARGS  := +test=integ_uc2_heap_link +outdir=$(BUILD)/top/top_integ_uc2_heap_link
+
+TESTS += top_integ_dr17_rebuild
+top_integ_dr17_rebuild_F      := $(TOP_TB_F)
+top_integ_dr17_rebuild_TOP    := $(TOP_TB_TOP)
+top_integ_dr17_rebuild_SEEDS  := 1
+top_integ_dr17_rebuild_ARGS   := +test=integ_dr17_rebuild +outdir=$(BUILD)/top/top_integ_dr17_rebuild
+
+TESTS += top_integ_starved_child
+top_integ_starved_child_F     := $(TOP_TB_F)
+top_integ_starved_child_TOP   := $(TOP_TB_TOP)
+top_integ_starved_child_SEEDS := 1
+top_integ_starved_child_ARGS  := +test=integ_starved_child +outdir=$(BUILD)/top/top_integ_starved_child
+
+TESTS += top_integ_cfg_flip
+top_integ_cfg_flip_F          := $(TOP_TB_F)
+top_integ_cfg_flip_TOP        := $(TOP_TB_TOP)
+top_integ_cfg_flip_SEEDS      := 1
+top_integ_cfg_flip_ARGS       := +test=integ_cfg_flip +outdir=$(BUILD)/top/top_integ_cfg_flip
+
+TESTS += top_integ_stats_flip
+top_integ_stats_flip_F        := $(TOP_TB_F)
+top_integ_stats_flip_TOP      := $(TOP_TB_TOP)
+top_integ_stats_flip_SEEDS    := 1
+top_integ_stats_flip_ARGS     := +test=integ_stats_flip +outdir=$(BUILD)/top/top_integ_stats_flip
+
+TESTS += top_integ_reconcile
+top_integ_reconcile_F         := $(TOP_TB_F)
+top_integ_reconcile_TOP       := $(TOP_TB_TOP)
+top_integ_reconcile_SEEDS     := 1
+top_integ_reconcile_ARGS      := +test=integ_reconcile +outdir=$(BUILD)/top/top_integ_reconcile
