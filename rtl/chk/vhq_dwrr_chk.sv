@@ -311,6 +311,105 @@ module vhq_dwrr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_p5 && (walk_mode_p5 == WALK_REFILE) |-> block_addr_p5 == walk_top_p5.head_block);
 
+  // ---------------------------------------------------------------------------
+  // Service of a waiting subscriber
+  // ---------------------------------------------------------------------------
+  // Every completed pass gets a sequence number. A committed subscriber whose
+  // quantum covers its head waits from the pass that files it until it is
+  // made head again. Meanwhile no other subscriber of its group starts a
+  // second visit unless it left the group after the wait began, and the
+  // visit under way when the wait begins counts as the first. A refile of the
+  // group ends every wait in it unchecked, because it may credit again.
+
+  logic [31:0]                   pass_seq_q;
+  logic [NUM_GROUPS-1:0][31:0]   refile_epoch_q;
+  logic [NUM_SUBS-1:0]           waiting_q;
+  logic [NUM_SUBS-1:0][31:0]     wait_start_q;
+  logic [NUM_SUBS-1:0][31:0]     wait_epoch_q;
+  logic [NUM_SUBS-1:0][31:0]     visit_end_q;
+  logic [NUM_SUBS-1:0][31:0]     leave_q;
+  logic                          pass_done;
+  logic                          old_head_valid;
+  logic [SUB_W-1:0]              old_head_sub;
+  logic                          head_event;
+  logic                          head_leaves;
+  logic                          head_ends;
+  logic                          new_visit;
+  logic                          joiner_waits;
+  logic                          covered;
+  logic                          visit_error;
+
+  assign pass_done = valid_p6 && !op_p6.refile;
+  assign old_head_valid = head_valid_q[done_group];
+  assign old_head_sub = head_sub_q[done_group];
+  assign head_event = (op_p6.kind == OP_SERVED) || (op_p6.kind == OP_RESELECT);
+  assign head_leaves = head_event && !op_p6.next.valid;
+  assign head_ends = old_head_valid
+      && (!state_final_p6.head_valid || (state_final_p6.head_sub != old_head_sub));
+  assign new_visit = state_final_p6.head_valid
+      && (!old_head_valid || (state_final_p6.head_sub != old_head_sub));
+  assign joiner_waits = (op_p6.kind == OP_ACTIVATE)
+      && !(state_final_p6.head_valid && (state_final_p6.head_sub == op_p6.next.sub));
+  assign covered = (op_p6.next.tier == TIER_COMMITTED)
+      && (op_p6.quantum >= QUANTUM_W'(op_p6.next.length));
+
+  always_comb begin
+    visit_error = 1'b0;
+    if (pass_done && new_visit) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        if (waiting_q[sub] && (SUB_W'(sub) != state_final_p6.head_sub)
+            && (active_group_q[sub] == done_group)
+            && (wait_epoch_q[sub] == refile_epoch_q[done_group])
+            && (leave_q[state_final_p6.head_sub] < wait_start_q[sub])
+            && (wait_start_q[sub] < visit_end_q[state_final_p6.head_sub])) begin
+          visit_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_seq_q     <= 32'd1;
+      refile_epoch_q <= '0;
+      waiting_q      <= '0;
+      wait_start_q   <= '0;
+      wait_epoch_q   <= '0;
+      visit_end_q    <= '0;
+      leave_q        <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (refile_hold[group]) begin
+          refile_epoch_q[group] <= refile_epoch_q[group] + 1'b1;
+        end
+      end
+      if (pass_done) begin
+        pass_seq_q <= pass_seq_q + 1'b1;
+        if (head_ends) begin
+          visit_end_q[old_head_sub] <= pass_seq_q;
+          if (head_leaves) begin
+            leave_q[old_head_sub] <= pass_seq_q;
+          end else if (head_event) begin
+            waiting_q[old_head_sub]    <= covered;
+            wait_start_q[old_head_sub] <= pass_seq_q;
+            wait_epoch_q[old_head_sub] <= refile_epoch_q[done_group];
+          end
+        end
+        if (joiner_waits) begin
+          waiting_q[op_p6.next.sub]    <= covered;
+          wait_start_q[op_p6.next.sub] <= pass_seq_q;
+          wait_epoch_q[op_p6.next.sub] <= refile_epoch_q[done_group];
+        end
+        if (new_visit) begin
+          waiting_q[state_final_p6.head_sub] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_waiting_served :
+  assert property (@(posedge clk) disable iff (!rst_n) !visit_error);
+
   logic unused_fields;
   assign unused_fields = ^{op_p6, state_final_p6, pop_owner, push_valid_p6};
 
