@@ -656,6 +656,12 @@ Proof                        Property                                 Depth
 ``dwrr/dwrr_member``         each subscriber at most once in its      20 cycles from reset
                              group's wheel or as its head, exactly
                              once while active (four subscribers)
+``dwrr/dwrr_progress``       a waiting subscriber is made head        28 cycles from reset
+                             before another that stayed in the
+                             group starts a second visit, every new
+                             head follows round order, every event
+                             answered within 12 cycles (four
+                             subscribers)
 ``heap/heap_order``          heap order at every level (21 entries)   11 cycles from reset
 ``heap/heap_member``         each child exactly once in its heaps     24 cycles from reset
                              while active (21 entries)
@@ -670,8 +676,81 @@ Proof                        Property                                 Depth
 ===========================  =======================================  ======================
 
 The DWRR membership proof ties off the commit rows, so it does not cover the
-refile of a group at a quantum commit. The starvation bound of a backlogged,
-unshaped, ungated child has no proof yet.
+refile of a group at a quantum commit.
+
+The progress proof (``dwrr/dwrr_progress``) gives the service bound of a
+backlogged, unshaped, ungated child for the DWRR engine. Its harness plays
+the class selector for one group of four committed subscribers: joiners are
+idle subscribers, served and re-selected events name the head and may leave
+it without a frame, frames are 64, 200, 1,500 or 9,216 bytes, and quanta are
+9,216 or 20,000 bytes, so one credit covers any head. The port stage is
+always ready. A served or re-selected event is offered only while no record
+is outstanding, and joiners also while the group's first record is. The
+harness asserts three rules.
+
+* Every event that owes a record is answered within 12 cycles.
+* Every new head is the one that deficit round robin by rounds names: a
+  joiner is due in the current round, a head that gives way in the next, and
+  entries of one round leave in the order they were filed.
+* While a watched subscriber (any of the four, chosen at reset) is active and
+  not the head, no other subscriber starts a second visit unless it left the
+  group and joined again during the wait. The visit under way when the wait
+  begins counts as the first.
+
+A visit ends when the deficit no longer covers the next frame, so a
+backlogged subscriber of a group of n subscribers is made head again after
+at most n - 1 visits of others, each of at most (quantum + 9,215) / 64
+frames.
+
+The proof is bounded at depth 28 from reset. Cover runs of the same harness
+show how far that reaches: the first head chosen after a served event
+appears at cycle 21, and a watched subscriber is made head after a wait
+that spans another subscriber's visit at cycle 27. A choice among two or
+more filed entries, and a second visit during a wait, need more than 28
+cycles, so within the proof the round order is checked on single entries
+only, and no run is long enough to break the visit rule. The depth is not larger because the
+solver time doubled with each cycle past 28 with the SAT engine and with
+both SMT engines tried (Bitwuzla, Yices). The rules are therefore carried
+by simulation as well: ``a_waiting_served`` in ``rtl/chk/vhq_dwrr_chk.sv``
+asserts the visit rule for every committed subscriber whose quantum covers
+its head, in every group of the DWRR unit tests, and ends the waits of a
+group that is refiled. All 35 runs of ``make test ONLY=dwrr`` passed with
+it. The proof took 199 s of processor time (321 s of wall time on a loaded
+machine) with ``make formal``.
+
+The exemption is needed. A subscriber that leaves its group and joins again
+is filed into the current round, ahead of a subscriber that gave way into the
+next one. Two subscribers that go idle after every frame, each activated again
+while the other is the head, can therefore keep a backlogged third subscriber
+of their group waiting for as long as they keep doing so. Deficit round robin
+as Shreedhar and Varghese define it appends a returning flow behind the
+waiting ones, so the bound holds there without the exemption. No test of the
+project drives this pattern yet.
+
+5.2 Mutants
+===========
+
+``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` whose unit is
+listed in ``MUTANT_UNITS`` in a copy of the tree and runs the test named in
+the row, and ``dv/mutants/README.rst`` gives the share of each unit. The
+statistics unit and the mode units joined with the rows below, drawn with
+``draw.sh`` and committed before any run. Each was killed by the test named,
+and each run took the time given (``dv/mutants/run.sh stats reconf``, copy of
+the tree included).
+
+=====  ======  ===========================  =====================================  ===============================  ======
+Row    Unit    Line                         Fault                                  Killing test                     Time
+=====  ======  ===========================  =====================================  ===============================  ======
+M35    stats   ``vhq_stats.sv`` 477         answers sent for charges, not reads    ``stats_back_to_back.1``         1.6 s
+M36    stats   ``vhq_stats.sv`` 489         a refused request answered as good     ``stats_regs.1``                 0.5 s
+M37    reconf  ``vhq_reconf.sv`` 573        an unreadable row is never marked      ``regs_copy_unreadable.1``       0.7 s
+M38    reconf  ``vhq_mode_route.sv`` 290    other records counted as joins        ``reconf_modes.1``               0.8 s
+=====  ======  ===========================  =====================================  ===============================  ======
+
+The statistics tests kill M35 in every test and M36 only in ``stats_regs``,
+which sends requests to another table and past the last row. M37 lies in the register bank, which
+only the register unit's testbench builds, so its killing test is taken from
+there. No row of these units survived, so no waiver was needed.
 
 The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
