@@ -744,7 +744,7 @@ Row    Unit    Line                         Fault                               
 M35    stats   ``vhq_stats.sv`` 477         answers sent for charges, not reads    ``stats_back_to_back.1``         1.6 s
 M36    stats   ``vhq_stats.sv`` 489         a refused request answered as good     ``stats_regs.1``                 0.5 s
 M37    reconf  ``vhq_reconf.sv`` 573        an unreadable row is never marked      ``regs_copy_unreadable.1``       0.7 s
-M38    reconf  ``vhq_mode_route.sv`` 290    other records counted as joins        ``reconf_modes.1``               0.8 s
+M38    reconf  ``vhq_mode_route.sv`` 290    other records counted as joins         ``reconf_modes.1``               0.8 s
 =====  ======  ===========================  =====================================  ===============================  ======
 
 The statistics tests kill M35 in every test and M36 only in ``stats_regs``,
