@@ -566,122 +566,6 @@ always @(posedge clk) begin
           u_dut.err_rec[ERR_INTEG].cause inside {ERR_RAM_CORRECTED, ERR_RAM_UNCORRECTED,
                                                  ERR_RAM_REPAIRED})
         scrub_logged[id] = cycle - scrub_planted[id];
-// Stored-row backdoor
-// -----------------------------------------------------------------------------
-// Rows are read, written or flipped in the storage of one copy, with data and
-// check bits as stored. At full size every RAM below is a grid of 128 x 64
-// register files except the heap root, which is a flop array, so the
-// references are elaborated only when NUM_SUBS is 2,048.
-
-typedef enum int {
-  BACKDOOR_RING_BANK,
-  BACKDOOR_RING_LINK,
-  BACKDOOR_HEAP_MAP,
-  BACKDOOR_HEAP_ROOT,
-  BACKDOOR_SUB_BANK,
-  BACKDOOR_GROUP_BANK,
-  BACKDOOR_STATS
-} backdoor_ram_e;
-
-typedef enum int {
-  BACKDOOR_READ,
-  BACKDOOR_WRITE,
-  BACKDOOR_FLIP
-} backdoor_op_e;
-
-localparam int RING_ENTRY_W = 116;
-localparam int RING_SUB_LSB = 105;
-localparam int RING_LINK_W = 12;
-localparam int HEAP_MAP_W = 53;
-localparam int HEAP_ROW_W = 1776;
-localparam int SUB_CFG_W = 82;
-localparam int GROUP_CFG_W = 35;
-localparam int STATS_ROW_W = 128;
-
-backdoor_ram_e backdoor_ram;
-backdoor_op_e  backdoor_op;
-int            backdoor_index;
-int            backdoor_row;
-int            backdoor_width;
-int            backdoor_stored;
-int            backdoor_bit;
-int            backdoor_second_bit;
-integ_row_t    backdoor_data;
-int            backdoor_hits;
-int            backdoor_misfits;
-event          backdoor_go;
-
-`define INTEG_TILE_CELL(WRAPPER, COPY) \
-  WRAPPER.g_copy[COPY].u_array.g_tiles.g_row[tile_row].g_col[tile_col].g_macro.u_macro.mem[ \
-      backdoor_row % 128][b % 64]
-
-`define INTEG_BACKDOOR_GRID(NAME, RAM, INDEX, WRAPPER, COPY, TILE_ROWS, TILE_COLS) \
-  for (genvar tile_row = 0; tile_row < TILE_ROWS; tile_row++) begin : NAME \
-    for (genvar tile_col = 0; tile_col < TILE_COLS; tile_col++) begin : g_col \
-      always @(backdoor_go) begin \
-        if (backdoor_ram == RAM && backdoor_index == INDEX && backdoor_row / 128 == tile_row) begin \
-          backdoor_hits++; \
-          if (WRAPPER.WIDTH != backdoor_width || backdoor_row >= WRAPPER.DEPTH || \
-              vhq_ram_pkg::store_kind(WRAPPER.DEPTH, backdoor_stored) != \
-              vhq_ram_pkg::STORE_RF_128X64) begin \
-            backdoor_misfits++; \
-          end else begin \
-            for (int b = 64 * tile_col; b < 64 * tile_col + 64 && b < backdoor_stored; b++) begin \
-              case (backdoor_op) \
-                BACKDOOR_READ:  backdoor_data[b] = `INTEG_TILE_CELL(WRAPPER, COPY); \
-                BACKDOOR_WRITE: `INTEG_TILE_CELL(WRAPPER, COPY) = backdoor_data[b]; \
-                default: \
-                  if (b == backdoor_bit || b == backdoor_second_bit) \
-                    `INTEG_TILE_CELL(WRAPPER, COPY) ^= 1'b1; \
-              endcase \
-            end \
-          end \
-        end \
-      end \
-    end \
-  end
-
-if (NUM_SUBS == SUBS_MAX) begin : g_backdoor
-  for (genvar bank = 0; bank < 4; bank++) begin : g_ring
-    `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_RING_BANK, bank, u_dut.u_dwrr.g_bank[bank].u_bank, 0,
-                         17, 3)
-  end
-  `INTEG_BACKDOOR_GRID(g_link, BACKDOOR_RING_LINK, 0, u_dut.u_dwrr.u_link, 0, 17, 1)
-
-  for (genvar engine = 0; engine < HEAPS_MAX; engine++) begin : g_heap
-    `INTEG_BACKDOOR_GRID(g_map, BACKDOOR_HEAP_MAP, engine, u_dut.g_heap[engine].u_heap.u_map, 0,
-                         16, 1)
-
-    // the root level is one row of flops, flipped only
-    always @(backdoor_go) begin
-      if (backdoor_ram == BACKDOOR_HEAP_ROOT && backdoor_index == engine) begin
-        backdoor_hits++;
-        if (u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.WIDTH != backdoor_width ||
-            backdoor_op != BACKDOOR_FLIP || backdoor_row != 0)
-          backdoor_misfits++;
-        else begin
-          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
-              0][backdoor_bit] ^= 1'b1;
-          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
-              0][backdoor_second_bit] ^= 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_cfg
-    for (genvar copy = 0; copy < 2; copy++) begin : g_copy
-      `INTEG_BACKDOOR_GRID(g_sub, BACKDOOR_SUB_BANK, 2 * bank + copy,
-                           u_dut.u_reconf.u_sub_ram.g_bank[bank].u_ram, copy, 16, 2)
-      `INTEG_BACKDOOR_GRID(g_group, BACKDOOR_GROUP_BANK, 2 * bank + copy,
-                           u_dut.u_reconf.u_group_ram.g_bank[bank].u_ram, copy, 2, 1)
-    end
-  end
-
-  if (STATS_EN) begin : g_stats
-    for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
-      `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_STATS, class_index,
-                           u_dut.g_stats.u_stats.g_ram[class_index].u_ram, 0, 16, 3)
     end
   end
 end
@@ -947,6 +831,140 @@ task automatic test_integ_scrub_double();
   integ_scrub_clear();
   scrub_undo_on_find = 1'b1;
   sched_enable(1'b1);
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  integ_scrub_plant(1'b1);
+  integ_scrub_wait(65536, plusarg_int("scrub_hold", 65536));
+  disable fork;
+  scrub_undo_on_find = 1'b0;
+  integ_scrub_report("double");
+  wait_drain(400000);
+  integ_scrub_collect();
+endtask
+
+// -----------------------------------------------------------------------------
+// Stored-row backdoor
+// -----------------------------------------------------------------------------
+// Rows are read, written or flipped in the storage of one copy, with data and
+// check bits as stored. At full size every RAM below is a grid of 128 x 64
+// register files except the heap root, which is a flop array, so the
+// references are elaborated only when NUM_SUBS is 2,048.
+
+typedef enum int {
+  BACKDOOR_RING_BANK,
+  BACKDOOR_RING_LINK,
+  BACKDOOR_HEAP_MAP,
+  BACKDOOR_HEAP_ROOT,
+  BACKDOOR_SUB_BANK,
+  BACKDOOR_GROUP_BANK,
+  BACKDOOR_STATS
+} backdoor_ram_e;
+
+typedef enum int {
+  BACKDOOR_READ,
+  BACKDOOR_WRITE,
+  BACKDOOR_FLIP
+} backdoor_op_e;
+
+localparam int RING_ENTRY_W = 116;
+localparam int RING_SUB_LSB = 105;
+localparam int RING_LINK_W = 12;
+localparam int HEAP_MAP_W = 53;
+localparam int HEAP_ROW_W = 1776;
+localparam int SUB_CFG_W = 82;
+localparam int GROUP_CFG_W = 35;
+localparam int STATS_ROW_W = 128;
+
+backdoor_ram_e backdoor_ram;
+backdoor_op_e  backdoor_op;
+int            backdoor_index;
+int            backdoor_row;
+int            backdoor_width;
+int            backdoor_stored;
+int            backdoor_bit;
+int            backdoor_second_bit;
+integ_row_t    backdoor_data;
+int            backdoor_hits;
+int            backdoor_misfits;
+event          backdoor_go;
+
+`define INTEG_TILE_CELL(WRAPPER, COPY) \
+  WRAPPER.g_copy[COPY].u_array.g_tiles.g_row[tile_row].g_col[tile_col].g_macro.u_macro.mem[ \
+      backdoor_row % 128][b % 64]
+
+`define INTEG_BACKDOOR_GRID(NAME, RAM, INDEX, WRAPPER, COPY, TILE_ROWS, TILE_COLS) \
+  for (genvar tile_row = 0; tile_row < TILE_ROWS; tile_row++) begin : NAME \
+    for (genvar tile_col = 0; tile_col < TILE_COLS; tile_col++) begin : g_col \
+      always @(backdoor_go) begin \
+        if (backdoor_ram == RAM && backdoor_index == INDEX && backdoor_row / 128 == tile_row) begin \
+          backdoor_hits++; \
+          if (WRAPPER.WIDTH != backdoor_width || backdoor_row >= WRAPPER.DEPTH || \
+              vhq_ram_pkg::store_kind(WRAPPER.DEPTH, backdoor_stored) != \
+              vhq_ram_pkg::STORE_RF_128X64) begin \
+            backdoor_misfits++; \
+          end else begin \
+            for (int b = 64 * tile_col; b < 64 * tile_col + 64 && b < backdoor_stored; b++) begin \
+              case (backdoor_op) \
+                BACKDOOR_READ:  backdoor_data[b] = `INTEG_TILE_CELL(WRAPPER, COPY); \
+                BACKDOOR_WRITE: `INTEG_TILE_CELL(WRAPPER, COPY) = backdoor_data[b]; \
+                default: \
+                  if (b == backdoor_bit || b == backdoor_second_bit) \
+                    `INTEG_TILE_CELL(WRAPPER, COPY) ^= 1'b1; \
+              endcase \
+            end \
+          end \
+        end \
+      end \
+    end \
+  end
+
+if (NUM_SUBS == SUBS_MAX) begin : g_backdoor
+  for (genvar bank = 0; bank < 4; bank++) begin : g_ring
+    `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_RING_BANK, bank, u_dut.u_dwrr.g_bank[bank].u_bank, 0,
+                         17, 3)
+  end
+  `INTEG_BACKDOOR_GRID(g_link, BACKDOOR_RING_LINK, 0, u_dut.u_dwrr.u_link, 0, 17, 1)
+
+  for (genvar engine = 0; engine < HEAPS_MAX; engine++) begin : g_heap
+    `INTEG_BACKDOOR_GRID(g_map, BACKDOOR_HEAP_MAP, engine, u_dut.g_heap[engine].u_heap.u_map, 0,
+                         16, 1)
+
+    // the root level is one row of flops, flipped only
+    always @(backdoor_go) begin
+      if (backdoor_ram == BACKDOOR_HEAP_ROOT && backdoor_index == engine) begin
+        backdoor_hits++;
+        if (u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.WIDTH != backdoor_width ||
+            backdoor_op != BACKDOOR_FLIP || backdoor_row != 0)
+          backdoor_misfits++;
+        else begin
+          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
+              0][backdoor_bit] ^= 1'b1;
+          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
+              0][backdoor_second_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_cfg
+    for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+      `INTEG_BACKDOOR_GRID(g_sub, BACKDOOR_SUB_BANK, 2 * bank + copy,
+                           u_dut.u_reconf.u_sub_ram.g_bank[bank].u_ram, copy, 16, 2)
+      `INTEG_BACKDOOR_GRID(g_group, BACKDOOR_GROUP_BANK, 2 * bank + copy,
+                           u_dut.u_reconf.u_group_ram.g_bank[bank].u_ram, copy, 2, 1)
+    end
+  end
+
+  if (STATS_EN) begin : g_stats
+    for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
+      `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_STATS, class_index,
+                           u_dut.g_stats.u_stats.g_ram[class_index].u_ram, 0, 16, 3)
+    end
+  end
+end
+
 `undef INTEG_BACKDOOR_GRID
 `undef INTEG_TILE_CELL
 
@@ -1753,13 +1771,6 @@ task automatic test_integ_cfg_flip();
     refill(queues, 6, 64'd1_000_000_000, 64, 200);
   join_none
   repeat (2000) @(posedge clk);
-  integ_scrub_plant(1'b1);
-  integ_scrub_wait(65536, plusarg_int("scrub_hold", 65536));
-  disable fork;
-  scrub_undo_on_find = 1'b0;
-  integ_scrub_report("double");
-  wait_drain(400000);
-  integ_scrub_collect();
   record_trace_from = cycle;
 
   foreach (flips[i]) begin
