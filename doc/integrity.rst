@@ -227,7 +227,9 @@ decisions and pause levels, and fails a report that comes before the limit or
 a wait that passes the limit by more than 520 cycles unreported. The checker
 ``vhq_integ_chk`` asserts the scrub handshake, the register window, the
 indirect answer, the interrupt bits and that a counter never falls or leaves
-saturation without a clear. The tests below each run with two seeds.
+saturation without a clear. It also asserts that a scrub record holds until it
+is sent, is sent as it was held, carries a RAM cause and follows the previous
+one by at least 31 idle cycles. The tests below each run with two seeds.
 
 =================  =============================================================
 Test               Stimulus and check
