@@ -39,8 +39,8 @@ module vhq_integ_scrub
   found_e [SCRUB_RAMS-1:0]                  pending_found_q;
   logic   [SCRUB_RAMS-1:0][    QUEUE_W-1:0] pending_row_q;
   logic   [SCRUB_RAMS-1:0]                  pending_take;
-  logic   [    SWEEP_W-1:0]                  slot_q;
-  logic                                     slot_pick;
+  logic   [    SWEEP_W-1:0]                  place_q;
+  logic                                     place_pick;
   logic                                     out_valid_q;
   err_rec_t                                 out_rec_q;
   logic   [     GAP_W-1:0]                  gap_q;
@@ -68,7 +68,7 @@ module vhq_integ_scrub
     assign unused_report = ^{ram_scrub[ram].pass_done, ram_scrub[ram].row[SCRUB_ROW_W-1:QUEUE_W]};
   end
 
-  // A finding that meets a full slot is dropped and counted, and the next pass
+  // A finding that meets a full pending register is dropped and counted, and the next pass
   // finds the row again. The count is registered to keep the sweep decode off
   // the RECORDS_LOST adder.
   logic dropped_q;
@@ -84,24 +84,24 @@ module vhq_integ_scrub
   assign scrub_dropped = dropped_q;
 
   // ---------------------------------------------------------------------------
-  // Slot sweep
+  // Place sweep
   // ---------------------------------------------------------------------------
-  // The sweep visits one slot per cycle while no record waits and the gap
+  // The sweep visits one place per cycle while no record waits and the gap
   // after the last record has run out. The gap keeps the unit's holding
   // register in the error log from being overrun by scrub records.
 
-  assign slot_pick = pending_valid_q[slot_q] && !out_valid_q && (gap_q == '0);
+  assign place_pick = pending_valid_q[place_q] && !out_valid_q && (gap_q == '0);
 
   always_comb begin
     pending_take = '0;
-    pending_take[slot_q] = slot_pick;
+    pending_take[place_q] = place_pick;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q <= '0;
+      place_q <= '0;
     end else if (!out_valid_q && (gap_q == '0)) begin
-      slot_q <= (slot_q == LAST_SWEEP) ? '0 : slot_q + 1'b1;
+      place_q <= (place_q == LAST_SWEEP) ? '0 : place_q + 1'b1;
     end
   end
 
@@ -127,13 +127,13 @@ module vhq_integ_scrub
     return rec;
   endfunction
 
-  err_rec_t slot_rec;
+  err_rec_t place_rec;
 
   always_comb begin
-    slot_rec = '0;
+    place_rec = '0;
     for (int ram = 0; ram < SCRUB_RAMS; ram++) begin
-      if (slot_q == SWEEP_W'(ram)) begin
-        slot_rec = make_record(ram, pending_found_q[ram], pending_row_q[ram]);
+      if (place_q == SWEEP_W'(ram)) begin
+        place_rec = make_record(ram, pending_found_q[ram], pending_row_q[ram]);
       end
     end
   end
@@ -144,9 +144,9 @@ module vhq_integ_scrub
       out_rec_q   <= '0;
       gap_q       <= '0;
     end else begin
-      if (slot_pick) begin
+      if (place_pick) begin
         out_valid_q <= 1'b1;
-        out_rec_q   <= slot_rec;
+        out_rec_q   <= place_rec;
       end else if (scrub_rec_taken) begin
         out_valid_q <= 1'b0;
       end
