@@ -755,11 +755,13 @@ endtask
 // and a flip found by the scrub must reach the log as a record.
 task automatic integ_scrub_report(input string kind);
   longint slowest;
+  string  line;
   slowest = 0;
   for (int id = 0; id < SCRUB_TB_RAMS; id++) begin
-    $display({"SCRUB %0s: %0s, depth %0d, %0s after %0d cycles, logged after %0d, ",
-              "longest pass %0d in %0d"}, kind, scrub_name[id], scrub_depth[id], scrub_how[id],
-             scrub_found[id], scrub_logged[id], scrub_pass_longest[id], scrub_pass_count[id]);
+    line = $sformatf("SCRUB %0s: %0s, depth %0d, %0s after %0d cycles,", kind, scrub_name[id],
+                     scrub_depth[id], scrub_how[id], scrub_found[id]);
+    $display("%0s logged after %0d, longest pass %0d in %0d", line, scrub_logged[id],
+             scrub_pass_longest[id], scrub_pass_count[id]);
     if (scrub_found[id] < 0 || scrub_found[id] > 65536)
       tb_fail($sformatf("%0s flip in %0s not found within 65,536 cycles", kind, scrub_name[id]));
     else if (scrub_found[id] > slowest) slowest = scrub_found[id];
