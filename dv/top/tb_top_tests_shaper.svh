@@ -117,6 +117,7 @@ task automatic run_test_shaper(input string name, output bit found);
     "r2_3_shaped_return": test_r2_3_shaped_return();
     "uc4_group_peak": test_uc4_group_peak();
     "uc4_peak_competing": test_uc4_peak_competing();
+    "shaper_model_state": test_shaper_model_state();
     default: found = 1'b0;
   endcase
 endtask
@@ -602,4 +603,100 @@ task automatic test_uc4_peak_competing();
   end
   shape_targets(nodes, rates, kinds);
   shape_measure(start_ns, end_ns, 200);
+endtask
+
+// -----------------------------------------------------------------------------
+// Bucket state against the model
+// -----------------------------------------------------------------------------
+
+localparam longint SHAPE_TAT_RANGE = 64'd1 << 44;
+
+// A bucket read back lies in the model's range for its TAT, or at the time
+// of the read when the bucket is behind it. Both are compared modulo the 44
+// bits of the row.
+function automatic bit shape_tat_matches(input longint value, input longint tat_lo,
+                                         input longint tat_hi, input longint read_lo,
+                                         input longint read_hi);
+  longint lower;
+  longint upper;
+  longint delta;
+  lower = (tat_lo < read_lo) ? tat_lo : read_lo;
+  upper = (tat_hi > read_hi) ? tat_hi : read_hi;
+  if (tat_lo >= read_hi) lower = tat_lo;
+  if (tat_hi <= read_lo) upper = read_hi;
+  delta = (value - lower) & (SHAPE_TAT_RANGE - 1);
+  return delta <= upper - lower;
+endfunction
+
+task automatic shape_check_bucket(input string name, input longint value, input longint tat_lo,
+                                  input longint tat_hi, input longint read_lo,
+                                  input longint read_hi, inout int compared);
+  compared++;
+  $display("BUCKET %0s %0s: 0x%011h read, model 0x%011h to 0x%011h, read at 0x%011h", test_name,
+           name, value, tat_lo & (SHAPE_TAT_RANGE - 1), tat_hi & (SHAPE_TAT_RANGE - 1),
+           read_lo & (SHAPE_TAT_RANGE - 1));
+  if (!shape_tat_matches(value, tat_lo, tat_hi, read_lo, read_hi))
+    tb_fail($sformatf("%0s TAT 0x%011h outside the model's range", name, value));
+endtask
+
+// Port 0 (25 Gb/s) holds DWRR group 0 with four shaped subscribers of
+// different profiles and a group profile, and DWRR group 1 with an
+// unshaped subscriber. Traffic runs for 100 us and drains. Every bucket is
+// then read from the state table and compared with the model, which decides
+// for each charge whether the committed bucket is taken. The decision path
+// need not act on shaping for this, because every decision is charged.
+task automatic test_shaper_model_state();
+  int                    subs  [$];
+  int                    queues[$];
+  logic [IND_DATA_W-1:0] state;
+  longint                read_lo;
+  longint                read_hi;
+  int                    compared;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  shape_profile(1, 1000, 3000, 2000, 5000);
+  shape_profile(2, 0, 0, 500, 2000);
+  shape_profile(3, 300, 4000, 0, 0);
+  shape_profile(4, 5000, 20000, 10000, 1538);
+  shape_profile(5, 0, 0, 20000, 9000);
+  shape_group(0, 256, 1'b0, 5);
+  shape_group(1, 256, 1'b0, 0);
+  for (int s = 0; s < 4; s++) shape_sub(s, 0, 256, 2048, 1 + s);
+  shape_sub(4, 1, 256, 2048, 0);
+  for (int s = 0; s < 5; s++) subs.push_back(s);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.max_len = 1518;
+  fast_responses();
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, 64, 1518);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  shape_run(queues, longint'(tod_ns) + 100_000, 64, 1518);
+  wait_drain(400000);
+  repeat (64) @(posedge clk);
+
+  compared = 0;
+  for (int s = 0; s < 4; s++) begin
+    read_lo = longint'(tod_ns) * SHAPER_FRAC;
+    table_access(TBL_SHAPER_STATE, s, '0, SHAPER_STATE_WORDS, 1'b0, state);
+    read_hi = (longint'(tod_ns) + 1) * SHAPER_FRAC;
+    if (ref_model.shaper_active[1 + s].committed_time != 0)
+      shape_check_bucket($sformatf("subscriber %0d committed", s),
+                         longint'(state[SHAPER_TAT_W-1:0]), ref_model.committed_tat_lo[s],
+                         ref_model.committed_tat_hi[s], read_lo, read_hi, compared);
+    if (ref_model.shaper_active[1 + s].peak_time != 0)
+      shape_check_bucket($sformatf("subscriber %0d peak", s),
+                         longint'(state[2*SHAPER_TAT_W-1:SHAPER_TAT_W]), ref_model.peak_tat_lo[s],
+                         ref_model.peak_tat_hi[s], read_lo, read_hi, compared);
+  end
+  read_lo = longint'(tod_ns) * SHAPER_FRAC;
+  table_access(TBL_SHAPER_STATE, NUM_SUBS, '0, SHAPER_STATE_WORDS, 1'b0, state);
+  read_hi = (longint'(tod_ns) + 1) * SHAPER_FRAC;
+  shape_check_bucket("group 0 peak", longint'(state[SHAPER_TAT_W-1:0]), ref_model.group_tat_lo[0],
+                     ref_model.group_tat_hi[0], read_lo, read_hi, compared);
+  measure("buckets_compared", real'(compared), "buckets", "7");
+  shape_report_tiers();
 endtask

@@ -41,3 +41,10 @@ top_uc4_peak_competing_TOP     := $(TOP_TB_TOP)
 top_uc4_peak_competing_SEEDS   := 1
 top_uc4_peak_competing_ARGS    := +test=uc4_peak_competing \
                                   +outdir=$(BUILD)/top/top_uc4_peak_competing
+
+TESTS += top_shaper_model_state
+top_shaper_model_state_F       := $(TOP_TB_F)
+top_shaper_model_state_TOP     := $(TOP_TB_TOP)
+top_shaper_model_state_SEEDS   := 1
+top_shaper_model_state_ARGS    := +test=shaper_model_state \
+                                  +outdir=$(BUILD)/top/top_shaper_model_state
