@@ -234,6 +234,7 @@ endtask
 // Shaped configuration, told to the model
 // -----------------------------------------------------------------------------
 
+localparam logic [15:0] SHAPE_REG_CTRL = 16'h02C0;
 localparam longint SHAPE_BYTE_TIME_1M = 64'd32_768_000;
 localparam int SHAPE_EXCESS_ONLY = 63;
 
@@ -645,6 +646,7 @@ endtask
 // then read from the state table and compared with the model, which decides
 // for each charge whether the committed bucket is taken. The decision path
 // need not act on shaping for this, because every decision is charged.
+// With +overhead=0 the charges leave out the preamble and gap.
 task automatic test_shaper_model_state();
   int                    subs  [$];
   int                    queues[$];
@@ -653,6 +655,10 @@ task automatic test_shaper_model_state();
   longint                read_hi;
   int                    compared;
   start_block();
+  if (plusarg_int("overhead", 1) == 0) begin
+    reg_write(SHAPE_REG_CTRL, 32'h0);
+    ref_model.shaper_overhead = 0;
+  end
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
   shape_profile(1, 1000, 3000, 2000, 5000);

@@ -48,3 +48,10 @@ top_shaper_model_state_TOP     := $(TOP_TB_TOP)
 top_shaper_model_state_SEEDS   := 1
 top_shaper_model_state_ARGS    := +test=shaper_model_state \
                                   +outdir=$(BUILD)/top/top_shaper_model_state
+
+TESTS += top_shaper_model_state_bare
+top_shaper_model_state_bare_F     := $(TOP_TB_F)
+top_shaper_model_state_bare_TOP   := $(TOP_TB_TOP)
+top_shaper_model_state_bare_SEEDS := 1
+top_shaper_model_state_bare_ARGS  := +test=shaper_model_state +overhead=0 \
+                                     +outdir=$(BUILD)/top/top_shaper_model_state_bare
