@@ -131,11 +131,20 @@ module vhq_dwrr_chk
   // ---------------------------------------------------------------------------
   // Shadow copies of the subscriber in every block position and of the owner
   // of every block follow the write-back stage. A subscriber is active from
-  // its SUB_EV_ACTIVATE until an event leaves it without a head. While no
-  // event of its group is in the engine, an active subscriber is exactly once
-  // in its group's wheel or its group's head, and an idle one in neither.
+  // its SUB_EV_ACTIVATE until an event leaves it without a head or shaped.
+  // While no event of its group is in the engine, an active subscriber is
+  // exactly once in its group's wheel or its group's head, and an idle one in
+  // neither. An entry whose generation is not its subscriber's is stale: a
+  // re-key leaves at most one behind, in the excess ring.
 
   logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
+  logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0]            slot_generation_q;
+  logic [NUM_SUBS-1:0]                             generation_q;
+  logic [NUM_SUBS-1:0]                             generation_next;
+  logic [NUM_SUBS-1:0]                             stale_q;
+  logic [NUM_SUBS-1:0]                             stale_next;
+  tier_e [NUM_SUBS-1:0]                            wheel_ring_q;
+  tier_e [NUM_SUBS-1:0]                            wheel_ring_next;
   logic [BLOCKS-1:0][OWNER_W:0]                    owner_q;
   logic [NUM_SUBS-1:0]                             in_wheel_q;
   logic [NUM_SUBS-1:0]                             in_wheel_next;
@@ -166,6 +175,9 @@ module vhq_dwrr_chk
   always_comb begin
     in_wheel_next    = in_wheel_q;
     wheel_group_next = wheel_group_q;
+    wheel_ring_next  = wheel_ring_q;
+    generation_next  = generation_q;
+    stale_next       = stale_q;
     owner_next       = owner_q;
     membership_error = 1'b0;
     ownership_error  = 1'b0;
@@ -174,10 +186,17 @@ module vhq_dwrr_chk
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         if (pop_mask_p6[pos]) begin
           automatic logic [SUB_W-1:0] sub = slot_sub_q[pop_block_p6][pos];
-          if (!in_wheel_next[sub] || (wheel_group_next[sub] != done_group)) begin
-            membership_error = 1'b1;
+          if (slot_generation_q[pop_block_p6][pos] != generation_next[sub]) begin
+            if (!stale_next[sub]) begin
+              membership_error = 1'b1;
+            end
+            stale_next[sub] = 1'b0;
+          end else begin
+            if (!in_wheel_next[sub] || (wheel_group_next[sub] != done_group)) begin
+              membership_error = 1'b1;
+            end
+            in_wheel_next[sub] = 1'b0;
           end
-          in_wheel_next[sub] = 1'b0;
         end
       end
       if (free_pop) begin
@@ -188,11 +207,29 @@ module vhq_dwrr_chk
       end
       for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
         if (bank_wr_en[bank]) begin
-          if (in_wheel_next[bank_wr_data_p6[bank].sub]) begin
+          automatic logic [SUB_W-1:0] sub = bank_wr_data_p6[bank].sub;
+          automatic logic generation = bank_wr_data_p6[bank].generation;
+          if (op_p6.rekey) begin
+            // the held excess entry turns stale and the subscriber moves on
+            if (!in_wheel_next[sub] || (wheel_ring_next[sub] != TIER_EXCESS) || stale_next[sub]
+                || (generation == generation_next[sub]) || (push_ring_p6 != TIER_COMMITTED)) begin
+              membership_error = 1'b1;
+            end
+            stale_next[sub]      = 1'b1;
+            generation_next[sub] = generation;
+          end else if (generation != generation_next[sub]) begin
+            if (stale_next[sub]) begin
+              membership_error = 1'b1;
+            end
+            stale_next[sub] = 1'b1;
+          end else if (in_wheel_next[sub]) begin
             membership_error = 1'b1;
           end
-          in_wheel_next[bank_wr_data_p6[bank].sub] = 1'b1;
-          wheel_group_next[bank_wr_data_p6[bank].sub] = done_group;
+          if (generation == generation_next[sub]) begin
+            in_wheel_next[sub]   = 1'b1;
+            wheel_ring_next[sub] = push_ring_p6;
+          end
+          wheel_group_next[sub] = done_group;
           if (owner_next[bank_wr_block[bank]] != push_owner) begin
             ownership_error = 1'b1;
           end
@@ -214,6 +251,9 @@ module vhq_dwrr_chk
     if (!rst_n) begin
       in_wheel_q    <= '0;
       wheel_group_q <= '0;
+      wheel_ring_q  <= '0;
+      generation_q  <= '0;
+      stale_q       <= '0;
       head_valid_q  <= '0;
       head_sub_q    <= '0;
       for (int block = 0; block < BLOCKS; block++) begin
@@ -222,6 +262,9 @@ module vhq_dwrr_chk
     end else begin
       in_wheel_q    <= in_wheel_next;
       wheel_group_q <= wheel_group_next;
+      wheel_ring_q  <= wheel_ring_next;
+      generation_q  <= generation_next;
+      stale_q       <= stale_next;
       owner_q       <= owner_next;
       if (valid_p6) begin
         head_valid_q[done_group] <= state_final_p6.head_valid;
@@ -233,7 +276,8 @@ module vhq_dwrr_chk
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
       if (bank_wr_en[bank]) begin
-        slot_sub_q[bank_wr_block[bank]][bank] <= bank_wr_data_p6[bank].sub;
+        slot_sub_q[bank_wr_block[bank]][bank]        <= bank_wr_data_p6[bank].sub;
+        slot_generation_q[bank_wr_block[bank]][bank] <= bank_wr_data_p6[bank].generation;
       end
     end
   end
@@ -252,9 +296,12 @@ module vhq_dwrr_chk
       end
       if (event_in) begin
         if (csel_dwrr_head.kind == SUB_EV_ACTIVATE) begin
-          active_q[csel_dwrr_head.head.sub]       <= 1'b1;
-          active_group_q[csel_dwrr_head.head.sub] <= event_group;
-        end else if (!csel_dwrr_head.head.valid) begin
+          if (!csel_dwrr_head.shaped) begin
+            active_q[csel_dwrr_head.head.sub]       <= 1'b1;
+            active_group_q[csel_dwrr_head.head.sub] <= event_group;
+          end
+        end else if ((csel_dwrr_head.kind != SUB_EV_REKEY)
+            && (!csel_dwrr_head.head.valid || csel_dwrr_head.shaped)) begin
           active_q[csel_dwrr_head.decide.sub] <= 1'b0;
         end
       end
@@ -310,6 +357,105 @@ module vhq_dwrr_chk
   a_refile_block :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_p5 && (walk_mode_p5 == WALK_REFILE) |-> block_addr_p5 == walk_top_p5.head_block);
+
+  // ---------------------------------------------------------------------------
+  // Service of a waiting subscriber
+  // ---------------------------------------------------------------------------
+  // Every completed pass gets a sequence number. A committed subscriber whose
+  // quantum covers its head waits from the pass that files it until it is
+  // made head again. Meanwhile no other subscriber of its group starts a
+  // second visit unless it left the group after the wait began, and the
+  // visit under way when the wait begins counts as the first. A refile of the
+  // group ends every wait in it unchecked, because it may credit again.
+
+  logic [31:0]                   pass_seq_q;
+  logic [NUM_GROUPS-1:0][31:0]   refile_epoch_q;
+  logic [NUM_SUBS-1:0]           waiting_q;
+  logic [NUM_SUBS-1:0][31:0]     wait_start_q;
+  logic [NUM_SUBS-1:0][31:0]     wait_epoch_q;
+  logic [NUM_SUBS-1:0][31:0]     visit_end_q;
+  logic [NUM_SUBS-1:0][31:0]     leave_q;
+  logic                          pass_done;
+  logic                          old_head_valid;
+  logic [SUB_W-1:0]              old_head_sub;
+  logic                          head_event;
+  logic                          head_leaves;
+  logic                          head_ends;
+  logic                          new_visit;
+  logic                          joiner_waits;
+  logic                          covered;
+  logic                          visit_error;
+
+  assign pass_done = valid_p6 && !op_p6.refile;
+  assign old_head_valid = head_valid_q[done_group];
+  assign old_head_sub = head_sub_q[done_group];
+  assign head_event = (op_p6.kind == OP_SERVED) || (op_p6.kind == OP_RESELECT);
+  assign head_leaves = head_event && !op_p6.next.valid;
+  assign head_ends = old_head_valid
+      && (!state_final_p6.head_valid || (state_final_p6.head_sub != old_head_sub));
+  assign new_visit = state_final_p6.head_valid
+      && (!old_head_valid || (state_final_p6.head_sub != old_head_sub));
+  assign joiner_waits = (op_p6.kind == OP_ACTIVATE)
+      && !(state_final_p6.head_valid && (state_final_p6.head_sub == op_p6.next.sub));
+  assign covered = (op_p6.next.tier == TIER_COMMITTED)
+      && (op_p6.quantum >= QUANTUM_W'(op_p6.next.length));
+
+  always_comb begin
+    visit_error = 1'b0;
+    if (pass_done && new_visit) begin
+      for (int sub = 0; sub < NUM_SUBS; sub++) begin
+        if (waiting_q[sub] && (SUB_W'(sub) != state_final_p6.head_sub)
+            && (active_group_q[sub] == done_group)
+            && (wait_epoch_q[sub] == refile_epoch_q[done_group])
+            && (leave_q[state_final_p6.head_sub] < wait_start_q[sub])
+            && (wait_start_q[sub] < visit_end_q[state_final_p6.head_sub])) begin
+          visit_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_seq_q     <= 32'd1;
+      refile_epoch_q <= '0;
+      waiting_q      <= '0;
+      wait_start_q   <= '0;
+      wait_epoch_q   <= '0;
+      visit_end_q    <= '0;
+      leave_q        <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (refile_hold[group]) begin
+          refile_epoch_q[group] <= refile_epoch_q[group] + 1'b1;
+        end
+      end
+      if (pass_done) begin
+        pass_seq_q <= pass_seq_q + 1'b1;
+        if (head_ends) begin
+          visit_end_q[old_head_sub] <= pass_seq_q;
+          if (head_leaves) begin
+            leave_q[old_head_sub] <= pass_seq_q;
+          end else if (head_event) begin
+            waiting_q[old_head_sub]    <= covered;
+            wait_start_q[old_head_sub] <= pass_seq_q;
+            wait_epoch_q[old_head_sub] <= refile_epoch_q[done_group];
+          end
+        end
+        if (joiner_waits) begin
+          waiting_q[op_p6.next.sub]    <= covered;
+          wait_start_q[op_p6.next.sub] <= pass_seq_q;
+          wait_epoch_q[op_p6.next.sub] <= refile_epoch_q[done_group];
+        end
+        if (new_visit) begin
+          waiting_q[state_final_p6.head_sub] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_waiting_served :
+  assert property (@(posedge clk) disable iff (!rst_n) !visit_error);
 
   logic unused_fields;
   assign unused_fields = ^{op_p6, state_final_p6, pop_owner, push_valid_p6};
