@@ -342,14 +342,29 @@ skip or cascade step per 15 periods of its wait, that is about
 9,216 / (240 q) extra accesses for a jumbo frame, and a final cascade when
 its period comes.
 
-Synthesis of the full build with the refile (``make BUILD=build/refile
-synth-unit UNIT=vhq_dwrr FLIST=rtl/vhq_dwrr.f``) misses 2,353 ps at the
-ASAP7 slow corner by 72 ps on the synthesis tool's layout estimate, with
-179,856 cells of which 37,471 are registers and 125,964 um2 of area. The
-netlist timing before layout is 452 ps short. Both worst paths run from the
-next head's tier through the wheel update of stage 5 to the new group row,
-which was already the worst path before the refile (80 ps of slack on the
-estimate, 409 ps short on the netlist, 167,414 cells).
+The synthesis figures of the full build at the ASAP7 slow corner (period
+2,353 ps) are listed below, each from ``make BUILD=build/<name> SYN_THREADS=2
+synth-unit UNIT=vhq_dwrr FLIST=rtl/vhq_dwrr.f``. Slack is given on the
+synthesis tool's layout estimate and on the netlist before layout.
+
+==========================================  ==========  ==========  =========  ==========  ==========
+Design                                      Estimate    Netlist     Cells      Registers   um2
+==========================================  ==========  ==========  =========  ==========  ==========
+before the refile                           +80 ps      -409 ps     167,414    not kept    not kept
+with the refile                             -72 ps      -452 ps     179,856    37,471      125,964
+with shaping                                -232 ps     -560 ps     225,217    43,958      136,773
+with shaping and the compare tree           +55 ps      -278 ps     223,746    43,958      136,540
+==========================================  ==========  ==========  =========  ==========  ==========
+
+The compare tree finds the earliest due round of a coarse slot from the
+distances of all pushed entries at once, where one compare followed
+another before. The worst netlist paths of the last run still run from the
+next head's tier
+(``op_p5.next.tier``) through the wheel update of stage 5 to the earliest
+due round of a coarse slot in the new group row. On the estimate the worst
+paths are spread over stage 1 (group row to the plan), stage 4 (walk target)
+and stage 5, all within 70 ps of each other. Shaping adds the saved RAM,
+6,144 flops of marks and the generation compares of stage 2.
 
 1.10 Quantum changes
 ====================

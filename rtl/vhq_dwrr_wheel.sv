@@ -438,26 +438,49 @@ module vhq_dwrr_wheel
         state_next.ring[push_ring].lists[push_stack].head_pos = '0;
       end
 
-      // a coarse slot keeps its earliest due round, and stays uniform while
-      // every entry is due in that round
+      // A coarse slot keeps its earliest due round, and stays uniform while
+      // every entry is due in that round. Every distance from the current
+      // round is formed at once, and the earliest is found by a tree of
+      // compares rather than by one compare after another.
       if (push_stack[WHEEL_INDEX_W]) begin
         automatic logic [WHEEL_INDEX_W-1:0] index = push_stack[WHEEL_INDEX_W-1:0];
         automatic logic [ROUND_W-1:0] round = state_next.ring[push_ring].round;
         automatic logic [ROUND_W-1:0] first = push_empty ? push_entry[0].due :
             state_next.ring[push_ring].first_due[index];
         automatic logic keep = push_empty || state_next.ring[push_ring].uniform[index];
+        automatic logic [ROUND_W-1:0] first_distance = first - round;
+        automatic logic [BLOCK_ENTRIES-1:0] pushed;
+        automatic logic [BLOCK_ENTRIES-1:0][ROUND_W-1:0] distance;
+        automatic logic low_second;
+        automatic logic high_second;
+        automatic logic high_first;
+        automatic logic [ROUND_W-1:0] low_due;
+        automatic logic [ROUND_W-1:0] low_distance;
+        automatic logic [ROUND_W-1:0] high_due;
+        automatic logic [ROUND_W-1:0] high_distance;
+        automatic logic [ROUND_W-1:0] pushed_due;
+        automatic logic [ROUND_W-1:0] pushed_distance;
         for (int entry_index = 0; entry_index < BLOCK_ENTRIES; entry_index++) begin
-          if ((POS_W + 1)'(entry_index) < push_count) begin
-            if (push_entry[entry_index].due != first) begin
-              keep = 1'b0;
-            end
-            if ((push_entry[entry_index].due - round) < (first - round)) begin
-              first = push_entry[entry_index].due;
-            end
+          pushed[entry_index]   = (POS_W + 1)'(entry_index) < push_count;
+          distance[entry_index] = push_entry[entry_index].due - round;
+          if (pushed[entry_index] && (push_entry[entry_index].due != first)) begin
+            keep = 1'b0;
           end
         end
+
+        // pairs, then the pushed entries, then the slot's old earliest round
+        low_second      = pushed[1] && (distance[1] < distance[0]);
+        low_due         = low_second ? push_entry[1].due : push_entry[0].due;
+        low_distance    = low_second ? distance[1] : distance[0];
+        high_second     = pushed[3] && (distance[3] < distance[2]);
+        high_due        = high_second ? push_entry[3].due : push_entry[2].due;
+        high_distance   = high_second ? distance[3] : distance[2];
+        high_first      = pushed[2] && (high_distance < low_distance);
+        pushed_due      = high_first ? high_due : low_due;
+        pushed_distance = high_first ? high_distance : low_distance;
         state_next.ring[push_ring].uniform[index]   = keep;
-        state_next.ring[push_ring].first_due[index] = first;
+        state_next.ring[push_ring].first_due[index] = (pushed_distance < first_distance) ?
+            pushed_due : first;
       end
     end
   end
