@@ -72,7 +72,9 @@ module vhq_port
     output ind_rsp_t                                                       port_csr_ind,
     // errors
     output logic                                                           port_errlog_valid,
-    output err_rec_t                                                       port_errlog_rec
+    output err_rec_t                                                       port_errlog_rec,
+    // groups held out of the choice while they are rebuilt
+    input  logic        [NUM_PORTS*GROUPS_PER_PORT-1:0]                    integ_port_quarantine = '0
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -170,6 +172,7 @@ module vhq_port
       .active_bank           (active_bank),
       .port_allowed          (port_allowed),
       .group_backlog_mask    (group_backlog_mask),
+      .group_quarantine      (integ_port_quarantine),
       .update_start_s0       (update_start_s0),
       .update_group_s0       (head_group),
       .update_kind_s0        (record.kind),

@@ -15,6 +15,7 @@ module vhq_port_table
     input  logic                                                           active_bank,
     input  logic              [                NUM_PORTS-1:0][CLASSES-1:0] port_allowed,
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0][CLASSES-1:0] group_backlog_mask,
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_quarantine,
     // record taken by the update pass
     input  logic                                                           update_start_s0,
     input  logic              [                  GROUP_W-1:0]              update_group_s0,
@@ -67,7 +68,7 @@ module vhq_port_table
       group_settled[g] = group_hold_q[g] == '0;
       group_unsettled[g] = !group_settled[g] || group_update_pending_q[g];
       group_idle_free[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].locked &&
-                  !group_q[g].reselect_pending && !group_update_pending_q[g];
+                  !group_q[g].reselect_pending && !group_update_pending_q[g] && !group_quarantine[g];
       group_servable[g] = group_idle_free[g] && !group_blocked[g];
       group_upcoming[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].reselect_pending &&
                           (group_q[g].locked || group_update_pending_q[g]);
