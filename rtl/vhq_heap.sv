@@ -37,6 +37,7 @@ module vhq_heap
     output heap_node_t                heap_integ_delete_node,
     // integrity
     output logic                      heap_integ_quarantine,
+    input  logic                      integ_heap_flush = 1'b0,
     // errors
     output logic                      heap_errlog_valid,
     output err_rec_t                  heap_errlog_rec
@@ -251,8 +252,10 @@ module vhq_heap
 
   assign heap_init_done = init_done_q;
 
+  // A rebuild flush runs the same sweep once the engine is quiet.
   assign sweep_start = init_done_q && !sweep_busy_q &&
-      ((reconf_heap_bind_valid != bound_valid_q) ||
+      ((integ_heap_flush && settled && !read_valid_q && !hold_valid_q && !exec_valid_q) ||
+       (reconf_heap_bind_valid != bound_valid_q) ||
        (reconf_heap_bind_valid && (reconf_heap_bind_group != bound_group_q)));
 
   always_ff @(posedge clk or negedge rst_n) begin
