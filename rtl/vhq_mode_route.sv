@@ -61,7 +61,8 @@ module vhq_mode_route
     output logic      [NUM_GROUPS-1:0]            route_heap_mode,
     output logic      [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
     output logic      [NUM_GROUPS-1:0]            route_group_quiet,
-    output logic      [NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active
+    output logic      [NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active,
+    output logic                                  route_hold_empty
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -386,5 +387,6 @@ module vhq_mode_route
   assign route_heap_mode    = mode_heap_q;
   assign route_heap_engine  = engine_q;
   assign route_group_active = active_q;
+  assign route_hold_empty   = hold_count_q == '0;
 
 endmodule
