@@ -15,4 +15,5 @@ rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
 rtl/vhq_dwrr_refile.sv
+rtl/vhq_dwrr_flush.sv
 rtl/vhq_dwrr.sv

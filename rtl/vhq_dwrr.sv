@@ -28,6 +28,15 @@ module vhq_dwrr
     input  logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
     input  sub_cfg_t                reconf_dwrr_subcfg = '0,
     output logic                    dwrr_reconf_refile_busy,
+    // rebuild: group flush and block owner lookup
+    input  logic                    integ_dwrr_flush_valid = 1'b0,
+    input  logic        [GROUP_W-1:0] integ_dwrr_flush_group = '0,
+    output logic                    dwrr_integ_flush_done,
+    input  logic                    integ_dwrr_owner_valid = 1'b0,
+    input  logic        [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
+    output logic                    dwrr_integ_owner_valid,
+    output logic        [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
+    output logic                    dwrr_integ_owner_lost,
     // errors
     output logic                    dwrr_errlog_valid,
     output err_rec_t                dwrr_errlog_rec
@@ -234,6 +243,17 @@ module vhq_dwrr
   logic         [       BLOCK_W-1:0]                     ind_block_q;
   logic                                                  ind_read;
 
+  // rebuild flush
+  logic         [    NUM_GROUPS-1:0]                     flush_hold;
+  logic                                                  flush_group_clear;
+  logic         [ GROUP_INDEX_W-1:0]                     flush_group_index;
+  logic                                                  flush_owner_rd_en;
+  logic         [       BLOCK_W-1:0]                     flush_owner_block;
+  logic                                                  flush_owner_read_q;
+  logic                                                  flush_push;
+  logic         [       BLOCK_W-1:0]                     flush_push_block;
+  logic                                                  engine_push;
+
   // refile
   logic                                                  refile_init_done;
   logic                                                  refile_request;
@@ -305,7 +325,7 @@ module vhq_dwrr
   assign issue_park = park_found && !walk_again && !issue_refile && issue_room;
   assign event_direct = !walk_again && !issue_refile && !issue_park && issue_room
       && !group_held[event_group] && !park_same_group;
-  assign group_held = group_busy_q | refile_hold;
+  assign group_held = group_busy_q | refile_hold | flush_hold;
   assign csel_dwrr_head_ready = init_done_q && !park_full;
   assign issue_event = csel_dwrr_head_valid && csel_dwrr_head_ready && event_direct;
   assign park_event = csel_dwrr_head_valid && csel_dwrr_head_ready && !event_direct;
@@ -450,9 +470,9 @@ module vhq_dwrr
       .rd_data         (group_rd_data),
       .rd_corrected    (group_rd_corrected),
       .rd_uncorrectable(group_rd_uncorrectable),
-      .wr_en           (valid_p6),
-      .wr_addr         (GROUP_INDEX_W'(op_p6.group)),
-      .wr_data         (state_final_p6),
+      .wr_en           (valid_p6 || flush_group_clear),
+      .wr_addr         (flush_group_clear ? flush_group_index : GROUP_INDEX_W'(op_p6.group)),
+      .wr_data         (flush_group_clear ? '0 : state_final_p6),
       .init_done       (group_init_done)
   );
 
@@ -695,8 +715,8 @@ module vhq_dwrr
   ) u_owner (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_en           (owner_rd_en),
-      .rd_addr         (BLOCK_ADDR_W'(ind_block_q)),
+      .rd_en           (owner_rd_en || flush_owner_rd_en),
+      .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q : flush_owner_block)),
       .rd_data         (owner_rd_data),
       .rd_corrected    (owner_rd_corrected),
       .rd_uncorrectable(owner_rd_uncorrectable),
@@ -876,8 +896,9 @@ module vhq_dwrr
   assign free_pop = valid_p6 && push_valid_p6 && push_new_p6;
   assign link_wr_en = free_pop && !push_empty_p6;
   assign owner_wr_data = {op_p6.group, push_ring_p6};
-  assign free_push = valid_p6 && pop_free_p6;
-  assign free_push_block = pop_block_p6;
+  assign engine_push = valid_p6 && pop_free_p6;
+  assign free_push = engine_push || flush_push;
+  assign free_push_block = engine_push ? pop_block_p6 : flush_push_block;
 
   always_comb begin
     state_final_p6 = state_next_p6;
@@ -977,8 +998,8 @@ module vhq_dwrr
       .bank_rd_uncorrectable (bank_rd_uncorrectable),
       .link_rd_corrected     (link_rd_corrected),
       .link_rd_uncorrectable (link_rd_uncorrectable),
-      .owner_rd_corrected    (owner_rd_corrected),
-      .owner_rd_uncorrectable(owner_rd_uncorrectable),
+      .owner_rd_corrected    (owner_rd_corrected && !flush_owner_read_q),
+      .owner_rd_uncorrectable(owner_rd_uncorrectable && !flush_owner_read_q),
       .free_rd_corrected     (free_rd_corrected),
       .free_rd_uncorrectable (free_rd_uncorrectable),
       .free_rd_row           (free_rd_row),
@@ -990,6 +1011,52 @@ module vhq_dwrr
   );
 
   assign owner_rd_en = ind_read;
+
+  // ---------------------------------------------------------------------------
+  // Rebuild flush
+  // ---------------------------------------------------------------------------
+
+  vhq_dwrr_flush #(
+      .NUM_GROUPS(NUM_GROUPS),
+      .BLOCKS    (BLOCKS),
+      .PARK_SLOTS(PARK_SLOTS)
+  ) u_flush (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .integ_dwrr_flush_valid(integ_dwrr_flush_valid),
+      .integ_dwrr_flush_group(integ_dwrr_flush_group),
+      .dwrr_integ_flush_done (dwrr_integ_flush_done),
+      .integ_dwrr_owner_valid(integ_dwrr_owner_valid),
+      .integ_dwrr_owner_block(integ_dwrr_owner_block),
+      .dwrr_integ_owner_valid(dwrr_integ_owner_valid),
+      .dwrr_integ_owner      (dwrr_integ_owner),
+      .dwrr_integ_owner_lost (dwrr_integ_owner_lost),
+      .group_busy            (group_busy_q),
+      .park_valid            (park_valid),
+      .flush_hold            (flush_hold),
+      .group_write_busy      (valid_p6),
+      .flush_group_clear     (flush_group_clear),
+      .flush_group_index     (flush_group_index),
+      .owner_port_busy       (ind_read),
+      .flush_owner_rd_en     (flush_owner_rd_en),
+      .flush_owner_block     (flush_owner_block),
+      .owner_rd_data         (owner_rd_data),
+      .owner_rd_uncorrectable(owner_rd_uncorrectable),
+      .free_pop              (free_pop),
+      .free_pop_block        (free_pop_block),
+      .free_push_engine      (engine_push),
+      .free_push_engine_block(pop_block_p6),
+      .flush_push            (flush_push),
+      .flush_push_block      (flush_push_block)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_owner_read_q <= 1'b0;
+    end else begin
+      flush_owner_read_q <= flush_owner_rd_en && !ind_read;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Unused fields

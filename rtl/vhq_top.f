@@ -25,6 +25,7 @@ rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
 rtl/vhq_dwrr_refile.sv
+rtl/vhq_dwrr_flush.sv
 rtl/vhq_dwrr.sv
 rtl/vhq_heap_pkg.sv
 rtl/vhq_heap_tree.sv
