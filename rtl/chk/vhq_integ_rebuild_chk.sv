@@ -1,0 +1,95 @@
+// =============================================================================
+// vhq_integ_rebuild_chk.sv
+// Quarantine and rebuild sequencer assertions
+// =============================================================================
+
+module vhq_integ_rebuild_chk
+  import vhq_pkg::*;
+#(
+    parameter int unsigned NUM_SUBS   = 2048,
+    parameter int unsigned NUM_GROUPS = 256
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [NUM_GROUPS-1:0] rebuild_port_quarantine,
+    input logic                  move_busy,
+    input logic                  route_move_start,
+    input logic                  rebuild_busy,
+    input logic [   GROUP_W-1:0] rebuild_group,
+    input logic                  rebuild_divert,
+    input logic                  rebuild_route_valid,
+    input logic                  rebuild_route_ready,
+    input sub_head_t             rebuild_route_head,
+    input logic                  rebuild_dwrr_flush_valid,
+    input logic                  integ_errlog_valid,
+    input logic                  rebuild_errlog_valid
+);
+
+  localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
+
+  // One group at a time, quarantined for the whole rebuild
+  a_one_quarantine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(rebuild_port_quarantine));
+  a_quarantine_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rebuild_port_quarantine != '0) == rebuild_busy);
+  a_quarantine_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_busy |-> rebuild_port_quarantine[GROUP_INDEX_W'(rebuild_group)]);
+
+  // A rebuild and a migration never share the router
+  a_not_beside_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(rebuild_busy) |-> !move_busy);
+  a_no_move_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_busy |-> !route_move_start);
+
+  // Inserts are activations of the group, held until taken, and only
+  // after the flush has started
+  a_insert_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_route_valid |-> rebuild_busy && rebuild_divert &&
+        (rebuild_route_head.kind == SUB_EV_ACTIVATE) && rebuild_route_head.head.valid &&
+        (rebuild_route_head.decide.group == rebuild_group) &&
+        (rebuild_route_head.decide.sub == rebuild_route_head.head.sub));
+  a_insert_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_route_valid && !rebuild_route_ready |=> rebuild_route_valid &&
+        $stable(rebuild_route_head));
+
+  a_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_dwrr_flush_valid |=> !rebuild_dwrr_flush_valid);
+
+  // Records never collide with the integrity unit's own
+  a_record_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_errlog_valid |-> !integ_errlog_valid);
+
+  // ---------------------------------------------------------------------------
+  // Each subscriber inserted at most once per rebuild
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_SUBS-1:0] inserted_q;
+  logic                insert_again;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inserted_q <= '0;
+    end else if (!rebuild_busy) begin
+      inserted_q <= '0;
+    end else if (rebuild_route_valid && rebuild_route_ready) begin
+      inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)] <= 1'b1;
+    end
+  end
+
+  assign insert_again = rebuild_route_valid && rebuild_route_ready &&
+      inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)];
+
+  a_insert_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !insert_again);
+
+endmodule
