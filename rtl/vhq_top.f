@@ -76,6 +76,9 @@ rtl/vhq_integ_pkg.sv
 rtl/vhq_integ_count.sv
 rtl/vhq_integ_watch.sv
 rtl/vhq_integ.sv
+rtl/vhq_integ_rebuild_pkg.sv
+rtl/vhq_head_mirror.sv
+rtl/vhq_integ_rebuild.sv
 rtl/vhq_shaper_pkg.sv
 rtl/vhq_shaper_prof.sv
 rtl/vhq_shaper_map.sv

@@ -85,6 +85,8 @@ module vhq_top
   logic gate_init_done;
   logic shaper_init_done;
   logic integ_init_done;
+  logic rebuild_init_done;
+  logic mirror_init_done;
 
   vhq_rst_sync u_rst_sync (
     .clk       (clk),
@@ -107,7 +109,7 @@ module vhq_top
     end else begin
       init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done &&
           (&heap_init_done) && gate_init_done &&
-          shaper_init_done && integ_init_done;
+          shaper_init_done && integ_init_done && rebuild_init_done && mirror_init_done;
     end
   end
 
@@ -236,6 +238,7 @@ module vhq_top
   unit_reg_rsp_t                  gate_csr_reg;
   unit_reg_rsp_t                  shaper_csr_reg;
   unit_reg_rsp_t                  integ_csr_reg;
+  unit_reg_rsp_t                  rebuild_csr_reg;
   unit_reg_rsp_t                  mode_csr_reg;
   unit_reg_rsp_t                  loop_csr_reg;
   logic     [IRQ_CAUSES-1:0]      stats_csr_irq;
@@ -351,6 +354,14 @@ module vhq_top
   logic [SUB_W-1:0] reconf_dwrr_subcfg_sub;
   sub_cfg_t         reconf_dwrr_subcfg;
   logic             dwrr_reconf_refile_busy;
+  logic             rebuild_dwrr_flush_valid;
+  logic [GROUP_W-1:0] rebuild_dwrr_flush_group;
+  logic             dwrr_rebuild_flush_done;
+  logic             rebuild_dwrr_owner_valid;
+  logic [vhq_dwrr_pkg::BLOCK_W-1:0] rebuild_dwrr_owner_block;
+  logic             dwrr_rebuild_owner_valid;
+  logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_rebuild_owner;
+  logic             dwrr_rebuild_owner_lost;
 
   vhq_dwrr #(
     .NUM_SUBS  (NUM_SUBS),
@@ -373,6 +384,14 @@ module vhq_top
     .reconf_dwrr_subcfg_sub  (reconf_dwrr_subcfg_sub),
     .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
     .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
+    .integ_dwrr_flush_valid  (rebuild_dwrr_flush_valid),
+    .integ_dwrr_flush_group  (rebuild_dwrr_flush_group),
+    .dwrr_integ_flush_done   (dwrr_rebuild_flush_done),
+    .integ_dwrr_owner_valid  (rebuild_dwrr_owner_valid),
+    .integ_dwrr_owner_block  (rebuild_dwrr_owner_block),
+    .dwrr_integ_owner_valid  (dwrr_rebuild_owner_valid),
+    .dwrr_integ_owner        (dwrr_rebuild_owner),
+    .dwrr_integ_owner_lost   (dwrr_rebuild_owner_lost),
     .dwrr_errlog_valid       (err_valid[int'(SRC_DWRR)]),
     .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)])
   );
@@ -403,6 +422,7 @@ module vhq_top
   logic        [NUM_HEAPS-1:0]            heap_reconf_clearing;
   logic        [NUM_HEAPS-1:0][HEAP_COUNT_W-1:0] heap_reconf_children;
   logic        [NUM_HEAPS-1:0]            heap_quarantine;
+  logic        [NUM_HEAPS-1:0]            rebuild_heap_flush;
   logic        [NUM_HEAPS-1:0]            heap_delete_ready;
   logic        [NUM_HEAPS-1:0]            heap_delete_done;
   logic        [NUM_HEAPS-1:0]            heap_delete_found;
@@ -456,6 +476,56 @@ module vhq_top
   logic        [SUB_W:0]                  move_last_children;
   logic                                   move_errlog_valid;
   err_rec_t                               move_errlog_rec;
+  logic                                   route_hold_empty;
+
+  // group moves seen by the router and the merge: a migration, or a rebuild
+  // that takes the migration's place while it runs
+  logic                                   rebuild_busy;
+  logic        [GROUP_W-1:0]              rebuild_group;
+  logic                                   rebuild_divert;
+  logic                                   rebuild_heap;
+  logic        [HEAP_W-1:0]               rebuild_engine;
+  logic                                   rebuild_route_valid;
+  sub_head_t                              rebuild_route_head;
+  logic                                   group_move_busy;
+  logic        [GROUP_W-1:0]              group_move_group;
+  logic                                   group_move_divert;
+  logic                                   group_move_carried;
+  logic                                   group_move_carried_seen;
+  logic                                   group_move_done;
+  logic                                   group_move_from_heap;
+  logic        [HEAP_W-1:0]               group_move_from_engine;
+  logic                                   group_move_to_heap;
+  logic        [HEAP_W-1:0]               group_move_to_engine;
+  logic                                   group_move_route_valid;
+  logic                                   group_move_route_ready;
+  sub_head_t                              group_move_route_head;
+  logic                                   group_move_route_heap;
+  logic        [HEAP_W-1:0]               group_move_route_engine;
+  logic                                   group_move_answer_valid;
+  logic                                   rebuild_reconf_rd_en;
+  logic        [SUB_W-1:0]                rebuild_reconf_sub;
+  logic                                   group_reconf_rd_en;
+  logic        [SUB_W-1:0]                group_reconf_sub;
+
+  assign group_move_busy         = move_busy || rebuild_busy;
+  assign group_move_group        = rebuild_busy ? rebuild_group : move_group;
+  assign group_move_divert       = rebuild_busy ? rebuild_divert : move_divert;
+  assign group_move_carried      = !rebuild_busy && move_carried;
+  assign group_move_carried_seen = !rebuild_busy && move_carried_seen;
+  assign group_move_done         = !rebuild_busy && move_done;
+  assign group_move_from_heap    = rebuild_busy ? rebuild_heap : move_from_heap;
+  assign group_move_from_engine  = rebuild_busy ? rebuild_engine : move_from_engine;
+  assign group_move_to_heap      = rebuild_busy ? rebuild_heap : move_to_heap;
+  assign group_move_to_engine    = rebuild_busy ? rebuild_engine : move_to_engine;
+  assign group_move_route_valid  = rebuild_busy ? rebuild_route_valid : move_route_valid;
+  assign group_move_route_head   = rebuild_busy ? rebuild_route_head : move_route_head;
+  assign group_move_route_heap   = rebuild_busy ? rebuild_heap : move_route_heap;
+  assign group_move_route_engine = rebuild_busy ? rebuild_engine : move_route_engine;
+  assign move_route_ready        = !rebuild_busy && group_move_route_ready;
+  assign merge_move_valid        = !rebuild_busy && group_move_answer_valid;
+  assign group_reconf_rd_en      = rebuild_busy ? rebuild_reconf_rd_en : move_reconf_rd_en;
+  assign group_reconf_sub        = rebuild_busy ? rebuild_reconf_sub : move_reconf_sub;
 
   // The engines' child counts are not read
   logic unused_bind;
@@ -494,22 +564,23 @@ module vhq_top
     .route_move_owed_none (route_move_owed_none),
     .route_guard_valid    (route_guard_valid),
     .route_guard_group    (route_guard_group),
-    .move_busy            (move_busy),
-    .move_group           (move_group),
-    .move_carried         (move_carried),
-    .move_carried_seen    (move_carried_seen),
-    .move_done            (move_done),
-    .move_to_heap         (move_to_heap),
-    .move_to_engine       (move_to_engine),
-    .move_route_valid     (move_route_valid),
-    .move_route_ready     (move_route_ready),
-    .move_route_head      (move_route_head),
-    .move_route_heap      (move_route_heap),
-    .move_route_engine    (move_route_engine),
+    .move_busy            (group_move_busy),
+    .move_group           (group_move_group),
+    .move_carried         (group_move_carried),
+    .move_carried_seen    (group_move_carried_seen),
+    .move_done            (group_move_done),
+    .move_to_heap         (group_move_to_heap),
+    .move_to_engine       (group_move_to_engine),
+    .move_route_valid     (group_move_route_valid),
+    .move_route_ready     (group_move_route_ready),
+    .move_route_head      (group_move_route_head),
+    .move_route_heap      (group_move_route_heap),
+    .move_route_engine    (group_move_route_engine),
     .route_heap_mode      (route_heap_mode),
     .route_heap_engine    (route_heap_engine),
     .route_group_quiet    (route_group_quiet),
-    .route_group_active   (route_group_active)
+    .route_group_active   (route_group_active),
+    .route_hold_empty     (route_hold_empty)
   );
 
   vhq_mode_move #(
@@ -581,6 +652,7 @@ module vhq_top
       .heap_integ_delete_found(heap_delete_found[engine]),
       .heap_integ_delete_node (heap_delete_node[engine]),
       .heap_integ_quarantine  (heap_quarantine[engine]),
+      .integ_heap_flush       (rebuild_heap_flush[engine]),
       .heap_errlog_valid      (err_valid[ERR_HEAP_FIRST+engine]),
       .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine])
     );
@@ -614,20 +686,23 @@ module vhq_top
     .merge_route_taken    (merge_route_taken),
     .merge_route_group    (merge_route_group),
     .merge_route_head     (merge_route_head),
-    .move_divert          (move_divert),
-    .move_group           (move_group),
-    .move_from_heap       (move_from_heap),
-    .move_from_engine     (move_from_engine),
-    .move_to_heap         (move_to_heap),
-    .move_to_engine       (move_to_engine),
-    .move_carried_seen    (move_carried_seen),
-    .merge_move_valid     (merge_move_valid),
+    .move_divert          (group_move_divert),
+    .move_group           (group_move_group),
+    .move_from_heap       (group_move_from_heap),
+    .move_from_engine     (group_move_from_engine),
+    .move_to_heap         (group_move_to_heap),
+    .move_to_engine       (group_move_to_engine),
+    .move_carried_seen    (group_move_carried_seen),
+    .merge_move_valid     (group_move_answer_valid),
     .merge_move_head      (merge_move_head)
   );
 
   // ---------------------------------------------------------------------------
   // Group and port stage
   // ---------------------------------------------------------------------------
+
+  // Groups held out of the choice while they are rebuilt
+  logic [NUM_GROUPS-1:0] rebuild_port_quarantine;
 
   // Gate nets, driven by the gate unit below
   logic [NUM_PORTS-1:0]                                  gate_port_gated;
@@ -702,7 +777,8 @@ module vhq_top
     .port_csr_ind_valid      (port_csr_ind_valid),
     .port_csr_ind            (port_csr_ind),
     .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
-    .port_errlog_rec         (err_rec[int'(SRC_PORT)])
+    .port_errlog_rec         (err_rec[int'(SRC_PORT)]),
+    .integ_port_quarantine   (rebuild_port_quarantine)
   );
 
   // ---------------------------------------------------------------------------
@@ -722,8 +798,8 @@ module vhq_top
     .csel_reconf_subcfg_bank  (csel_reconf_subcfg_bank),
     .csel_reconf_subcfg_sub   (csel_reconf_subcfg_sub),
     .reconf_csel_subcfg       (reconf_csel_subcfg),
-    .move_reconf_subcfg_rd_en (move_reconf_rd_en),
-    .move_reconf_subcfg_sub   (move_reconf_sub),
+    .move_reconf_subcfg_rd_en (group_reconf_rd_en),
+    .move_reconf_subcfg_sub   (group_reconf_sub),
     .reconf_move_subcfg_grant (reconf_move_grant),
     .reconf_move_subcfg_valid (reconf_move_valid),
     .reconf_move_subcfg       (reconf_move_subcfg),
@@ -930,7 +1006,7 @@ module vhq_top
   );
 
   assign unit_csr_reg = stats_csr_reg | gate_csr_reg | shaper_csr_reg | integ_csr_reg |
-      mode_csr_reg | loop_csr_reg;
+      rebuild_csr_reg | mode_csr_reg | loop_csr_reg;
   assign unit_csr_irq = stats_csr_irq | gate_csr_irq | shaper_csr_irq | integ_csr_irq |
       mode_csr_irq;
 
@@ -1110,6 +1186,11 @@ module vhq_top
                            shaper_answer, shaper_return_valid, shaper_return};
 
   // Integrity
+  logic     integ_errlog_valid;
+  err_rec_t integ_errlog_rec;
+  logic     rebuild_errlog_valid;
+  err_rec_t rebuild_errlog_rec;
+
   vhq_integ #(
     .NUM_SUBS       (NUM_SUBS),
     .NUM_PORTS      (NUM_PORTS),
@@ -1128,8 +1209,8 @@ module vhq_top
     .integ_csr_ind          (integ_csr_ind),
     .err_valid              (err_valid),
     .err_rec                (err_rec),
-    .integ_errlog_valid     (err_valid[ERR_INTEG]),
-    .integ_errlog_rec       (err_rec[ERR_INTEG]),
+    .integ_errlog_valid     (integ_errlog_valid),
+    .integ_errlog_rec       (integ_errlog_rec),
     .integ_qtab_scrub_valid (integ_qtab_scrub_valid),
     .integ_qtab_scrub_ready (integ_qtab_scrub_ready),
     .integ_qtab_scrub_row   (integ_qtab_scrub_row),
@@ -1142,6 +1223,103 @@ module vhq_top
     .csel_port_backlog_up   (csel_port_backlog_up),
     .port_xoff              (port_xoff[NUM_PORTS-1:0]),
     .pfc_pause              (pfc_pause[NUM_PORTS-1:0])
+  );
+
+  // Rebuild records use the integrity unit's slot in cycles it leaves free
+  assign err_valid[ERR_INTEG] = integ_errlog_valid || rebuild_errlog_valid;
+  assign err_rec[ERR_INTEG]   = integ_errlog_valid ? integ_errlog_rec : rebuild_errlog_rec;
+
+  // Head-length mirror, written from every record the group structures take
+  localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
+  localparam int unsigned MIRROR_ROW_W = (MIRROR_ROWS > 1) ? $clog2(MIRROR_ROWS) : 1;
+
+  logic                                   route_mirror_valid;
+  logic                                   rebuild_mirror_rd_en;
+  logic [MIRROR_ROW_W-1:0]                rebuild_mirror_row;
+  vhq_integ_rebuild_pkg::mirror_slot_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0]
+                                          mirror_rebuild_slots;
+  logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_lost;
+  logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_corrected;
+  logic                                   unused_mirror;
+
+  // Corrected mirror reads are repaired by the RAM wrapper and not reported
+  assign unused_mirror = ^mirror_rebuild_corrected;
+
+  assign route_mirror_valid = (route_dwrr_head_valid && route_dwrr_head_ready) ||
+      ((route_heap_head_valid & route_heap_head_ready) != '0);
+
+  vhq_head_mirror #(
+    .NUM_SUBS(NUM_SUBS)
+  ) u_head_mirror (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .mirror_init_done        (mirror_init_done),
+    .route_mirror_valid      (route_mirror_valid),
+    .route_mirror_head       (route_dwrr_head),
+    .rebuild_mirror_rd_en    (rebuild_mirror_rd_en),
+    .rebuild_mirror_row      (rebuild_mirror_row),
+    .mirror_rebuild_slots    (mirror_rebuild_slots),
+    .mirror_rebuild_lost     (mirror_rebuild_lost),
+    .mirror_rebuild_corrected(mirror_rebuild_corrected)
+  );
+
+  // Quarantine and rebuild
+  vhq_integ_rebuild #(
+    .NUM_SUBS  (NUM_SUBS),
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_HEAPS (NUM_HEAPS)
+  ) u_integ_rebuild (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .active_bank             (active_bank),
+    .rebuild_init_done       (rebuild_init_done),
+    .csr_unit_reg            (csr_unit_reg),
+    .rebuild_csr_reg         (rebuild_csr_reg),
+    .err_valid               (err_valid),
+    .err_rec                 (err_rec),
+    .integ_errlog_valid      (integ_errlog_valid),
+    .rebuild_errlog_valid    (rebuild_errlog_valid),
+    .rebuild_errlog_rec      (rebuild_errlog_rec),
+    .route_heap_mode         (route_heap_mode),
+    .route_heap_engine       (route_heap_engine),
+    .reconf_heap_bind_valid  (reconf_heap_bind_valid),
+    .reconf_heap_bind_group  (reconf_heap_bind_group),
+    .rebuild_port_quarantine (rebuild_port_quarantine),
+    .move_busy               (move_busy),
+    .route_move_start        (route_move_start),
+    .route_hold_empty        (route_hold_empty),
+    .route_move_owed_none    (route_move_owed_none),
+    .rebuild_busy            (rebuild_busy),
+    .rebuild_group           (rebuild_group),
+    .rebuild_divert          (rebuild_divert),
+    .rebuild_heap            (rebuild_heap),
+    .rebuild_engine          (rebuild_engine),
+    .rebuild_route_valid     (rebuild_route_valid),
+    .rebuild_route_ready     (group_move_route_ready),
+    .rebuild_route_head      (rebuild_route_head),
+    .merge_move_valid        (group_move_answer_valid),
+    .merge_move_head         (merge_move_head),
+    .merge_route_taken       (merge_route_taken),
+    .merge_route_head        (merge_route_head),
+    .rebuild_reconf_rd_en    (rebuild_reconf_rd_en),
+    .rebuild_reconf_sub      (rebuild_reconf_sub),
+    .reconf_rebuild_grant    (reconf_move_grant),
+    .reconf_rebuild_valid    (reconf_move_valid),
+    .reconf_rebuild_subcfg   (reconf_move_subcfg),
+    .rebuild_mirror_rd_en    (rebuild_mirror_rd_en),
+    .rebuild_mirror_row      (rebuild_mirror_row),
+    .mirror_rebuild_slots    (mirror_rebuild_slots),
+    .mirror_rebuild_lost     (mirror_rebuild_lost),
+    .rebuild_dwrr_flush_valid(rebuild_dwrr_flush_valid),
+    .rebuild_dwrr_flush_group(rebuild_dwrr_flush_group),
+    .dwrr_rebuild_flush_done (dwrr_rebuild_flush_done),
+    .rebuild_dwrr_owner_valid(rebuild_dwrr_owner_valid),
+    .rebuild_dwrr_owner_block(rebuild_dwrr_owner_block),
+    .dwrr_rebuild_owner_valid(dwrr_rebuild_owner_valid),
+    .dwrr_rebuild_owner      (dwrr_rebuild_owner),
+    .dwrr_rebuild_owner_lost (dwrr_rebuild_owner_lost),
+    .rebuild_heap_flush      (rebuild_heap_flush),
+    .heap_reconf_clearing    (heap_reconf_clearing)
   );
 
   // Heap engine tables and mode policy

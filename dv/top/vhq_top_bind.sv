@@ -46,6 +46,11 @@ bind vhq_shaper vhq_shaper_chk #(
 
 bind vhq_integ vhq_integ_chk #(.NUM_SUBS(NUM_SUBS)) u_integ_chk (.*);
 
+bind vhq_integ_rebuild vhq_integ_rebuild_chk #(
+    .NUM_SUBS  (NUM_SUBS),
+    .NUM_GROUPS(NUM_GROUPS)
+) u_rebuild_chk (.*);
+
 bind vhq_top vhq_slot_mon #(
     .NUM_PORTS      (NUM_PORTS),
     .GROUPS_PER_PORT(GROUPS_PER_PORT)
