@@ -486,6 +486,207 @@ task automatic test_integ_scrub_survey(input bit mixed = 1'b0);
 endtask
 
 // -----------------------------------------------------------------------------
+// Quarantine and rebuild
+// -----------------------------------------------------------------------------
+
+function automatic logic [15:0] rebuild_reg(input logic [UNIT_REG_W-1:0] word);
+  return 16'(32'h200 + 4 * int'(word));
+endfunction
+
+// Group 48 (port 3) is a DWRR group of use-case-1 traffic, and heap engine 0
+// holds group 0 (port 0) in the mixed set-up.
+localparam int REBUILD_DWRR_GROUP = 3 * GROUPS_PER_PORT_MAX;
+localparam int REBUILD_HEAP_GROUP = 0;
+
+// The bank is tiled with register files of 128 rows, so only blocks below
+// 128 are reached by this path. Stored bits 2 and 5 hold data bits of the
+// entry's quantum reciprocal.
+task automatic flip_dwrr_block(input int block);
+  if (block > 127) tb_fail($sformatf("block %0d outside the first tile", block));
+  u_dut.u_dwrr.g_bank[0].u_bank.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[
+      block][2] ^= 1'b1;
+  u_dut.u_dwrr.g_bank[0].u_bank.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[
+      block][5] ^= 1'b1;
+endtask
+
+// Level 1 of heap engine 0 is held in flops. Stored bits 1 and 2 are data
+// bits of the first entry's waiting bound.
+task automatic flip_heap_level(input int bit_index);
+  u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[0][
+      bit_index] ^= 1'b1;
+endtask
+
+// Use-case-1 traffic for a window from reset, with or without a double-bit
+// flip in the structure of one group 2,000 cycles in. Decisions per port are
+// counted over the window, and with the flip the cycles to the error record
+// and from it to the rebuild record are returned.
+task automatic integ_rebuild_window(input bit heap, input bit with_fault, input int cycles,
+                                    output longint decisions[PORTS_MAX], output longint found,
+                                    output longint rebuilt);
+  int     queues[$];
+  longint first[PORTS_MAX];
+  int     block;
+  process::self().srandom(23);
+  integ_uc1_setup(0, queues, heap);
+  if (heap) ref_model.strict_check_en = 1'b0;
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  foreach (first[p]) first[p] = ref_model.port_decisions[p];
+  found   = -1;
+  rebuilt = -1;
+  fork
+    begin
+      if (with_fault) begin
+        if (heap) begin
+          flip_heap_level(1);
+          flip_heap_level(2);
+          integ_wait_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 0, longint'(cycles), found);
+        end else begin
+          block = int'(u_dut.u_dwrr.walk_block_q[REBUILD_DWRR_GROUP]);
+          flip_dwrr_block(block);
+          integ_wait_record(ERR_RAM_UNCORRECTED, SRC_DWRR, block, longint'(cycles), found);
+        end
+        if (found >= 0)
+          integ_wait_record(ERR_REBUILD, SRC_INTEG, heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP,
+                            longint'(cycles), rebuilt);
+        // A rebuilt DWRR group starts every subscriber with a cleared deficit,
+        // as a migration does, so the model's deficits restart there.
+        if (rebuilt >= 0 && !heap) begin
+          foreach (ref_model.group_subs[REBUILD_DWRR_GROUP][i])
+            ref_model.sub_idle_dwrr[ref_model.group_subs[REBUILD_DWRR_GROUP][i]] = 1'b1;
+          ref_model.group_run_sub[REBUILD_DWRR_GROUP] = -1;
+        end
+      end
+    end
+    repeat (cycles) @(posedge clk);
+  join
+  foreach (decisions[p]) decisions[p] = ref_model.port_decisions[p] - first[p];
+  disable fork;
+endtask
+
+// A double-bit flip in a DWRR block or a heap level is found, the group is
+// quarantined and rebuilt, no frame is lost or sent twice, and every other
+// port keeps at least 90% of the decisions it makes without the flip.
+task automatic test_integ_rebuild(input bit heap);
+  longint      clean[PORTS_MAX];
+  longint      faulty[PORTS_MAX];
+  longint      found;
+  longint      rebuilt;
+  longint      unused_found;
+  longint      unused_rebuilt;
+  logic [31:0] irq_status;
+  logic [31:0] last;
+  logic [31:0] cycles;
+  logic [31:0] children;
+  int          fault_port;
+  int          window;
+  window     = plusarg_int("window", 20000);
+  fault_port = heap ? REBUILD_HEAP_GROUP / GROUPS_PER_PORT_MAX :
+      REBUILD_DWRR_GROUP / GROUPS_PER_PORT_MAX;
+
+  // a short run first, so both compared runs start from a reset
+  integ_rebuild_window(heap, 1'b0, 300, clean, unused_found, unused_rebuilt);
+  integ_rebuild_window(heap, 1'b0, window, clean, unused_found, unused_rebuilt);
+  integ_rebuild_window(heap, 1'b1, window, faulty, found, rebuilt);
+
+  $display("INTEG %0s: error record %0d cycles after the flip, rebuild record %0d cycles later",
+           test_name, found, rebuilt);
+  measure("rebuild_fault_found", real'(found), "cycles", "<= 65536");
+  measure("rebuild_after_detection", real'(rebuilt), "cycles", "<= 4096");
+  if (found < 0) tb_fail("the flipped row was not reported");
+  else if (rebuilt < 0) tb_fail("the group was not rebuilt");
+  else if (rebuilt > 4096) tb_fail($sformatf("rebuild took %0d cycles", rebuilt));
+
+  for (int p = 0; p < PORTS_MAX; p++) begin
+    $display("INTEG %0s: port %0d decisions %0d without the flip, %0d with it", test_name, p,
+             clean[p], faulty[p]);
+    if (p != fault_port && faulty[p] * 10 < clean[p] * 9)
+      tb_fail($sformatf("port %0d lost more than 10%% of its decisions", p));
+  end
+
+  wait_drain(400000);
+  reg_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_REBUILT]) tb_fail("IRQ_STATUS.REBUILT not set");
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_LAST), last);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CHILDREN), children);
+  $display("INTEG %0s: REBUILD_LAST 0x%08h, %0d cycles, %0d subscribers inserted", test_name,
+           last, cycles, children);
+  if (!last[vhq_integ_rebuild_pkg::LAST_SEEN] ||
+      int'(last[7:0]) != (heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP))
+    tb_fail($sformatf("REBUILD_LAST reads 0x%08h", last));
+  errlog_collect();
+  errlog_count[ERR_RAM_UNCORRECTED] = 0;
+  errlog_count[ERR_RAM_CORRECTED]   = 0;
+  errlog_count[ERR_REBUILD]         = 0;
+endtask
+
+// One group as large as its structure allows (2,048 DWRR subscribers, or
+// the 341 children of a full heap engine) on a 100 Mb/s port, so it stays
+// backlogged, rebuilt on a register request. The time is taken from the
+// request to the rebuild record.
+task automatic test_integ_rebuild_time(input bit heap);
+  int          subs;
+  longint      waited;
+  longint      asked;
+  longint      called;
+  longint      rebuilt;
+  logic [31:0] children;
+  logic [31:0] cycles;
+  subs = heap ? vhq_heap_pkg::heap_entries(5) : NUM_SUBS;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_100M, 4000);
+  if (heap) cfg_group(0, 256, 1'b1, 0);
+  else cfg_group(0, 256);
+  cfg_sub_range(0, subs, 0, 2048);
+  commit();
+  repeat (3 * NUM_SUBS) @(posedge clk);
+  for (int n = 0; n < 2; n++)
+    for (int s = 0; s < subs; s++) u_qm.store(s * CLASSES + 2, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  waited = 0;
+  while (int'(u_dut.route_group_active[0]) < subs && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("INTEG %0s: %0d subscribers active in group 0 after %0d cycles", test_name,
+           int'(u_dut.route_group_active[0]), waited);
+  if (heap != u_dut.route_heap_mode[0]) tb_fail("group 0 is not in the mode the test set");
+
+  asked = cycle;
+  reg_write(rebuild_reg(vhq_integ_rebuild_pkg::RREG_START), 32'h8000_0000);
+  called = cycle;
+  integ_wait_record(ERR_REBUILD, SRC_INTEG, 0, 100000, rebuilt);
+  if (rebuilt >= 0) rebuilt += called - asked;
+  if (!heap) begin
+    foreach (ref_model.group_subs[0][i]) ref_model.sub_idle_dwrr[ref_model.group_subs[0][i]] = 1'b1;
+    ref_model.group_run_sub[0] = -1;
+  end
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CHILDREN), children);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
+  $display("INTEG %0s: rebuild of %0d subscribers in %0d cycles (%0d in REBUILD_CYCLES)",
+           test_name, children, rebuilt, cycles);
+  measure(heap ? "rebuild_full_heap" : "rebuild_dwrr_2048", real'(rebuilt), "cycles",
+          "<= 4096");
+  if (rebuilt < 0) tb_fail("the group was not rebuilt");
+  else if (rebuilt > 4096) tb_fail($sformatf("rebuild took %0d cycles", rebuilt));
+  if (int'(children) < subs - 4)
+    tb_fail($sformatf("%0d of %0d subscribers inserted", children, subs));
+
+  // the rest drains at 25 Gb/s
+  cfg_port(0, RATE_25G, 4000);
+  commit();
+  wait_drain(400000);
+  errlog_collect();
+  errlog_count[ERR_REBUILD] = 0;
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -496,6 +697,11 @@ task automatic run_test_integ(input string name, output bit found);
     "integ_double_flip":  test_integ_double_flip();
     "integ_protocol":     test_integ_protocol();
     "integ_watchdog":     test_integ_watchdog();
+    // rebuild and audit
+    "integ_rebuild_dwrr": test_integ_rebuild(1'b0);
+    "integ_rebuild_heap": test_integ_rebuild(1'b1);
+    "integ_rebuild_time_dwrr": test_integ_rebuild_time(1'b0);
+    "integ_rebuild_time_heap": test_integ_rebuild_time(1'b1);
     "integ_scrub_survey": test_integ_scrub_survey();
     "integ_scrub_survey_mixed": test_integ_scrub_survey(1'b1);
     default:              found = 1'b0;

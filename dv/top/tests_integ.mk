@@ -27,6 +27,33 @@ top_integ_watchdog_TOP       := $(TOP_TB_TOP)
 top_integ_watchdog_SEEDS     := 1
 top_integ_watchdog_ARGS      := +test=integ_watchdog +outdir=$(BUILD)/top/top_integ_watchdog
 
+# rebuild and audit
+TESTS += top_integ_rebuild_dwrr
+top_integ_rebuild_dwrr_F     := $(TOP_TB_F)
+top_integ_rebuild_dwrr_TOP   := $(TOP_TB_TOP)
+top_integ_rebuild_dwrr_SEEDS := 1
+top_integ_rebuild_dwrr_ARGS  := +test=integ_rebuild_dwrr +outdir=$(BUILD)/top/top_integ_rebuild_dwrr
+
+TESTS += top_integ_rebuild_heap
+top_integ_rebuild_heap_F     := $(TOP_TB_F)
+top_integ_rebuild_heap_TOP   := $(TOP_TB_TOP)
+top_integ_rebuild_heap_SEEDS := 1
+top_integ_rebuild_heap_ARGS  := +test=integ_rebuild_heap +outdir=$(BUILD)/top/top_integ_rebuild_heap
+
+TESTS += top_integ_rebuild_time_dwrr
+top_integ_rebuild_time_dwrr_F     := $(TOP_TB_F)
+top_integ_rebuild_time_dwrr_TOP   := $(TOP_TB_TOP)
+top_integ_rebuild_time_dwrr_SEEDS := 1
+top_integ_rebuild_time_dwrr_ARGS  := +test=integ_rebuild_time_dwrr \
+                                     +outdir=$(BUILD)/top/top_integ_rebuild_time_dwrr
+
+TESTS += top_integ_rebuild_time_heap
+top_integ_rebuild_time_heap_F     := $(TOP_TB_F)
+top_integ_rebuild_time_heap_TOP   := $(TOP_TB_TOP)
+top_integ_rebuild_time_heap_SEEDS := 1
+top_integ_rebuild_time_heap_ARGS  := +test=integ_rebuild_time_heap \
+                                     +outdir=$(BUILD)/top/top_integ_rebuild_time_heap
+
 TESTS += top_integ_scrub_survey
 top_integ_scrub_survey_F     := $(TOP_TB_F)
 top_integ_scrub_survey_TOP   := $(TOP_TB_TOP)
