@@ -898,7 +898,8 @@ event          backdoor_go;
   for (genvar tile_row = 0; tile_row < TILE_ROWS; tile_row++) begin : NAME \
     for (genvar tile_col = 0; tile_col < TILE_COLS; tile_col++) begin : g_col \
       always @(backdoor_go) begin \
-        if (backdoor_ram == RAM && backdoor_index == INDEX && backdoor_row / 128 == tile_row) begin \
+        if (backdoor_ram == RAM && backdoor_index == INDEX && \
+            backdoor_row / 128 == tile_row) begin \
           backdoor_hits++; \
           if (WRAPPER.WIDTH != backdoor_width || backdoor_row >= WRAPPER.DEPTH || \
               vhq_ram_pkg::store_kind(WRAPPER.DEPTH, backdoor_stored) != \
@@ -1728,6 +1729,7 @@ endtask
 
 typedef struct {
   string         what;
+  string         key;
   backdoor_ram_e ram;
   int            bank;
   int            copy;
@@ -1755,12 +1757,12 @@ task automatic test_integ_cfg_flip();
   active = int'(status[STATUS_ACTIVE_BANK]);
 
   // subscriber 20 and group 33 carry traffic on port 2
-  flips[0] = '{"active subscriber row", BACKDOOR_SUB_BANK, active, 0, 20, SUB_CFG_W,
-               TBL_SUB_CFG_ACT};
-  flips[1] = '{"shadow subscriber row", BACKDOOR_SUB_BANK, 1 - active, 1, 21, SUB_CFG_W,
-               TBL_SUB_CFG};
-  flips[2] = '{"active group row", BACKDOOR_GROUP_BANK, active, 1, 33, GROUP_CFG_W,
-               TBL_GROUP_CFG_ACT};
+  flips[0] = '{"active subscriber row", "active_sub_row", BACKDOOR_SUB_BANK, active, 0, 20,
+               SUB_CFG_W, TBL_SUB_CFG_ACT};
+  flips[1] = '{"shadow subscriber row", "shadow_sub_row", BACKDOOR_SUB_BANK, 1 - active, 1, 21,
+               SUB_CFG_W, TBL_SUB_CFG};
+  flips[2] = '{"active group row", "active_group_row", BACKDOOR_GROUP_BANK, active, 1, 33,
+               GROUP_CFG_W, TBL_GROUP_CFG_ACT};
   foreach (flips[i])
     table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0,
                  written[i]);
@@ -1790,7 +1792,7 @@ task automatic test_integ_cfg_flip();
     seen_watch = (record_watches[corrected_watch].seen >= 0) ? corrected_watch : repaired_watch;
     found = (record_watches[seen_watch].seen < 0) ? -1 :
         record_watches[seen_watch].seen - planted_at;
-    measure({flips[i].what, "_found"}, real'(found), "cycles", "<= 65536");
+    measure({flips[i].key, "_found"}, real'(found), "cycles", "<= 65536");
     if (found < 0) begin
       tb_fail($sformatf("%0s %0d: no record within one scrub pass", flips[i].what, flips[i].row));
 
@@ -1919,7 +1921,7 @@ task automatic test_integ_stats_flip();
     tail_bytes += decisions[i].length;
     taken++;
   end
-  $display("INTEG %0s: queue %0d row holds %0d frames, %0d bytes; %0d frames after the flip, %0d after the record",
+  $display("INTEG %0s: queue %0d row holds %0d frames, %0d bytes; frames from flip %0d, record %0d",
            test_name, busy_queue, packets, bytes, early, late);
   if (packets < late || packets > early || bytes != tail_bytes)
     tb_fail($sformatf("queue %0d row holds %0d frames and %0d bytes, expected %0d to %0d frames",
@@ -1939,6 +1941,9 @@ task automatic test_integ_stats_flip();
     tb_fail($sformatf("%0d STATS_CLEARED records in the log, 2 expected",
                       errlog_count[ERR_STATS_CLEARED]));
   errlog_count[ERR_STATS_CLEARED] = 0;
+
+  // a scrub read may meet a flipped row before its owner does
+  errlog_forget_faults();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -2102,9 +2107,10 @@ task automatic test_integ_reconcile();
       if (decisions[i].cycle > lost[k].timeout_at) after_timeout[k]++;
     end
     stats_read(lost[k].queue, bytes, packets);
-    $display("INTEG %0s: queue %0d sent %0d frames, %0d after its time-out; %0d bytes charged, %0d sent, carried frame %0d bytes",
-             test_name, lost[k].queue, sent_packets, after_timeout[k], bytes, sent_bytes,
-             lost[k].carried_length);
+    $display("INTEG %0s: queue %0d sent %0d frames (%0d after its time-out), charged %0d bytes",
+             test_name, lost[k].queue, sent_packets, after_timeout[k], bytes);
+    $display("INTEG %0s: queue %0d sent %0d bytes, its reconciled frame held %0d bytes", test_name,
+             lost[k].queue, sent_bytes, lost[k].carried_length);
     if (after_timeout[k] == 0)
       tb_fail($sformatf("queue %0d made no decision after its time-out", lost[k].queue));
     if (packets != sent_packets ||
