@@ -28,9 +28,19 @@ module vhq_dwrr
     input  logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
     input  sub_cfg_t                reconf_dwrr_subcfg = '0,
     output logic                    dwrr_reconf_refile_busy,
+    // rebuild: group flush and block owner lookup
+    input  logic                    integ_dwrr_flush_valid = 1'b0,
+    input  logic        [GROUP_W-1:0] integ_dwrr_flush_group = '0,
+    output logic                    dwrr_integ_flush_done,
+    input  logic                    integ_dwrr_owner_valid = 1'b0,
+    input  logic        [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
+    output logic                    dwrr_integ_owner_valid,
+    output logic        [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
+    output logic                    dwrr_integ_owner_lost,
     // errors
     output logic                    dwrr_errlog_valid,
-    output err_rec_t                dwrr_errlog_rec
+    output err_rec_t                dwrr_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [8:0] dwrr_integ_scrub
 );
 
   import vhq_dwrr_pkg::*;
@@ -42,6 +52,7 @@ module vhq_dwrr
   localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
   localparam int unsigned BLOCK_ADDR_W = $clog2(BLOCKS);
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGES = 6;
@@ -234,6 +245,17 @@ module vhq_dwrr
   logic         [       BLOCK_W-1:0]                     ind_block_q;
   logic                                                  ind_read;
 
+  // rebuild flush
+  logic         [    NUM_GROUPS-1:0]                     flush_hold;
+  logic                                                  flush_group_clear;
+  logic         [ GROUP_INDEX_W-1:0]                     flush_group_index;
+  logic                                                  flush_owner_rd_en;
+  logic         [       BLOCK_W-1:0]                     flush_owner_block;
+  logic                                                  flush_owner_read_q;
+  logic                                                  flush_push;
+  logic         [       BLOCK_W-1:0]                     flush_push_block;
+  logic                                                  engine_push;
+
   // refile
   logic                                                  refile_init_done;
   logic                                                  refile_request;
@@ -263,6 +285,30 @@ module vhq_dwrr
   logic         [       ROUND_W-1:0]                     target_round_p4;
   slot_list_t                                            target_top_p4;
 
+  // shaping: per-subscriber wheel marks and saved deficits
+  logic         [      NUM_SUBS-1:0]                     sub_excess_q;
+  logic         [      NUM_SUBS-1:0]                     sub_stale_q;
+  logic         [      NUM_SUBS-1:0]                     sub_generation_q;
+  logic         [    SUB_INDEX_W-1:0]                    issue_sub;
+  logic                                                  saved_rd_en;
+  logic         [       SAVED_W-1:0]                     saved_rd_data;
+  logic                                                  saved_rd_corrected;
+  logic                                                  saved_rd_uncorrectable;
+  logic                                                  saved_init_done;
+  logic                                                  saved_wr_en;
+  saved_deficit_t                                        saved_wr_data;
+  saved_deficit_t                                        saved_p1;
+  logic                                                  rekey_held_p1;
+  logic         [ BLOCK_ENTRIES-1:0]                     stale_p2;
+  logic         [               5:3][BLOCK_ENTRIES-1:0]  stale_pipe;
+  logic         [ BLOCK_ENTRIES-1:0]                     drop_mask_p5;
+  logic         [ BLOCK_ENTRIES-1:0]                     drop_mask_p6;
+  logic         [ BLOCK_ENTRIES-1:0][       SUB_W-1:0]   drop_sub_p6;
+  logic                                                  file_p6;
+  logic         [         SUB_W-1:0]                     file_sub_p6;
+  tier_e                                                 file_ring_p6;
+  logic         [WORK_DEFICIT_W-1:0]                     remainder_p6;
+
   // fields this engine does not read
   logic                                                  unused_fields;
 
@@ -275,7 +321,7 @@ module vhq_dwrr
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= (&bank_init_done) && link_init_done && owner_init_done && free_init_done
-          && group_init_done && refile_init_done;
+          && group_init_done && refile_init_done && saved_init_done;
     end
   end
 
@@ -305,7 +351,7 @@ module vhq_dwrr
   assign issue_park = park_found && !walk_again && !issue_refile && issue_room;
   assign event_direct = !walk_again && !issue_refile && !issue_park && issue_room
       && !group_held[event_group] && !park_same_group;
-  assign group_held = group_busy_q | refile_hold;
+  assign group_held = group_busy_q | refile_hold | flush_hold;
   assign csel_dwrr_head_ready = init_done_q && !park_full;
   assign issue_event = csel_dwrr_head_valid && csel_dwrr_head_ready && event_direct;
   assign park_event = csel_dwrr_head_valid && csel_dwrr_head_ready && !event_direct;
@@ -330,6 +376,11 @@ module vhq_dwrr
         event_op.kind     = OP_RESELECT;
         event_op.out_kind = GROUP_EV_RESELECT;
       end
+      SUB_EV_REKEY: begin
+        event_op.kind     = OP_ACTIVATE;
+        event_op.out_kind = GROUP_EV_ACTIVATE;
+        event_op.rekey    = 1'b1;
+      end
       default: begin
         event_op.kind     = OP_SERVED;
         event_op.out_kind = GROUP_EV_SERVED;
@@ -341,6 +392,11 @@ module vhq_dwrr
     event_op.next          = csel_dwrr_head.head;
     event_op.quantum       = csel_dwrr_head.quantum;
     event_op.quantum_recip = csel_dwrr_head.quantum_recip;
+    event_op.shaped        = csel_dwrr_head.shaped;
+    if (csel_dwrr_head.kind == SUB_EV_REKEY) begin
+      event_op.next.tier = TIER_COMMITTED;
+      event_op.shaped    = 1'b0;
+    end
 
     // A zero quantum is taken as one byte, so that a misconfigured subscriber
     // cannot hold its group in an endless walk.
@@ -441,7 +497,8 @@ module vhq_dwrr
   vhq_ram_1r1w #(
       .DEPTH (NUM_GROUPS),
       .WIDTH (GROUP_STATE_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_group (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -450,10 +507,11 @@ module vhq_dwrr
       .rd_data         (group_rd_data),
       .rd_corrected    (group_rd_corrected),
       .rd_uncorrectable(group_rd_uncorrectable),
-      .wr_en           (valid_p6),
-      .wr_addr         (GROUP_INDEX_W'(op_p6.group)),
-      .wr_data         (state_final_p6),
-      .init_done       (group_init_done)
+      .wr_en           (valid_p6 || flush_group_clear),
+      .wr_addr         (flush_group_clear ? flush_group_index : GROUP_INDEX_W'(op_p6.group)),
+      .wr_data         (flush_group_clear ? '0 : state_final_p6),
+      .init_done       (group_init_done),
+      .scrub_report    (dwrr_integ_scrub[RAM_ID_GROUP])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -496,6 +554,8 @@ module vhq_dwrr
       .op_p1          (op_p1),
       .state_p1       (state_p1),
       .refile_entry_p1(refile_entry_p1),
+      .saved_p1       (saved_p1),
+      .rekey_held_p1  (rekey_held_p1),
       .plan_walk_p1   (plan_walk_p1),
       .plan_file_p1   (plan_file_p1),
       .plan_output_p1 (plan_output_p1),
@@ -538,7 +598,8 @@ module vhq_dwrr
       .state_final_p6          (state_final_p6),
       .refile_taken_p6         (refile_taken_p6),
       .refile_taken_block_p6   (pop_block_p6),
-      .refile_taken_pos_p6     (refile_taken_pos_p6)
+      .refile_taken_pos_p6     (refile_taken_pos_p6),
+      .refile_scrub            (dwrr_integ_scrub[8])
   );
 
   assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
@@ -631,6 +692,22 @@ module vhq_dwrr
         block_addr_pipe[stage]  <= block_addr_pipe[stage-1];
       end
     end
+
+    // A filed entry takes its subscriber's generation, and a re-key the next
+    // one. A refiled entry keeps its own.
+    if (valid_pipe[2] && !op_pipe[2].refile) begin
+      entry_new_pipe[3].generation <= sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)]
+          ^ op_pipe[2].rekey;
+    end
+    if (valid_pipe[2]) begin
+      stale_pipe[3] <= stale_p2;
+    end
+    if (valid_pipe[3]) begin
+      stale_pipe[4] <= stale_pipe[3];
+    end
+    if (valid_pipe[4]) begin
+      stale_pipe[5] <= stale_pipe[4];
+    end
     if (valid_pipe[4]) begin
       op_p5          <= op_pipe[4];
       state_p5       <= state_pipe[4];
@@ -654,7 +731,8 @@ module vhq_dwrr
     vhq_ram_1r1w #(
         .DEPTH (BLOCKS),
         .WIDTH (ENTRY_W),
-        .MIRROR(0)
+        .MIRROR(0),
+        .SCRUB (1)
     ) u_bank (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -666,14 +744,16 @@ module vhq_dwrr
         .wr_en           (bank_wr_en[bank]),
         .wr_addr         (BLOCK_ADDR_W'(bank_wr_block[bank])),
         .wr_data         (bank_wr_data_p6[bank]),
-        .init_done       (bank_init_done[bank])
+        .init_done       (bank_init_done[bank]),
+        .scrub_report    (dwrr_integ_scrub[bank])
     );
   end
 
   vhq_ram_1r1w #(
       .DEPTH (BLOCKS),
       .WIDTH (BLOCK_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_link (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -685,25 +765,28 @@ module vhq_dwrr
       .wr_en           (link_wr_en),
       .wr_addr         (BLOCK_ADDR_W'(push_block_p6)),
       .wr_data         (free_pop_block),
-      .init_done       (link_init_done)
+      .init_done       (link_init_done),
+      .scrub_report    (dwrr_integ_scrub[RAM_ID_LINK])
   );
 
   vhq_ram_1r1w #(
       .DEPTH (BLOCKS),
       .WIDTH (OWNER_W),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_owner (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_en           (owner_rd_en),
-      .rd_addr         (BLOCK_ADDR_W'(ind_block_q)),
+      .rd_en           (owner_rd_en || flush_owner_rd_en),
+      .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q : flush_owner_block)),
       .rd_data         (owner_rd_data),
       .rd_corrected    (owner_rd_corrected),
       .rd_uncorrectable(owner_rd_uncorrectable),
       .wr_en           (free_pop),
       .wr_addr         (BLOCK_ADDR_W'(free_pop_block)),
       .wr_data         (owner_wr_data),
-      .init_done       (owner_init_done)
+      .init_done       (owner_init_done),
+      .scrub_report    (dwrr_integ_scrub[RAM_ID_OWNER])
   );
 
   vhq_dwrr_free #(
@@ -720,7 +803,8 @@ module vhq_dwrr
       .free_push_block      (free_push_block),
       .free_rd_corrected    (free_rd_corrected),
       .free_rd_uncorrectable(free_rd_uncorrectable),
-      .free_rd_row          (free_rd_row)
+      .free_rd_row          (free_rd_row),
+      .free_scrub           (dwrr_integ_scrub[RAM_ID_FREE])
   );
 
   always_ff @(posedge clk) begin
@@ -817,6 +901,7 @@ module vhq_dwrr
       .link_next   (link_next_p5),
       .entry       (entry_p5),
       .can_send    (can_send_p5),
+      .stale       (stale_pipe[5]),
       .deficit     (deficit_p5),
       .state_next  (state_next_p5),
       .recirc      (recirc_next_p5),
@@ -831,6 +916,7 @@ module vhq_dwrr
       .bank_wr_new (bank_wr_new_p5),
       .bank_wr_data(bank_wr_data_p5),
       .pop_mask    (pop_mask_p5),
+      .drop_mask   (drop_mask_p5),
       .pop_free    (pop_free_p5)
   );
 
@@ -861,6 +947,14 @@ module vhq_dwrr
       pop_mask_p6     <= pop_mask_p5;
       pop_free_p6     <= pop_free_p5;
       pop_block_p6    <= block_addr_p5;
+      drop_mask_p6    <= drop_mask_p5;
+      file_p6         <= file_p5 && !op_p5.refile;
+      file_sub_p6     <= entry_new_p5.sub;
+      file_ring_p6    <= op_p5.next.tier;
+      remainder_p6    <= remainder_p5;
+      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+        drop_sub_p6[pos] <= entry_p5[pos].sub;
+      end
     end
   end
 
@@ -876,8 +970,9 @@ module vhq_dwrr
   assign free_pop = valid_p6 && push_valid_p6 && push_new_p6;
   assign link_wr_en = free_pop && !push_empty_p6;
   assign owner_wr_data = {op_p6.group, push_ring_p6};
-  assign free_push = valid_p6 && pop_free_p6;
-  assign free_push_block = pop_block_p6;
+  assign engine_push = valid_p6 && pop_free_p6;
+  assign free_push = engine_push || flush_push;
+  assign free_push_block = engine_push ? pop_block_p6 : flush_push_block;
 
   always_comb begin
     state_final_p6 = state_next_p6;
@@ -977,8 +1072,8 @@ module vhq_dwrr
       .bank_rd_uncorrectable (bank_rd_uncorrectable),
       .link_rd_corrected     (link_rd_corrected),
       .link_rd_uncorrectable (link_rd_uncorrectable),
-      .owner_rd_corrected    (owner_rd_corrected),
-      .owner_rd_uncorrectable(owner_rd_uncorrectable),
+      .owner_rd_corrected    (owner_rd_corrected && !flush_owner_read_q),
+      .owner_rd_uncorrectable(owner_rd_uncorrectable && !flush_owner_read_q),
       .free_rd_corrected     (free_rd_corrected),
       .free_rd_uncorrectable (free_rd_uncorrectable),
       .free_rd_row           (free_rd_row),
@@ -992,15 +1087,144 @@ module vhq_dwrr
   assign owner_rd_en = ind_read;
 
   // ---------------------------------------------------------------------------
+  // Shaping
+  // ---------------------------------------------------------------------------
+  // A subscriber marked shaped leaves the wheels, and its deficit waits in the
+  // saved RAM until its activation. A re-key files a subscriber held in the
+  // excess ring on the committed ring at once and leaves its old entry
+  // behind as stale: the subscriber's generation moves on, and the walk drops
+  // the entry when it meets it. A second re-key waits for that drop.
+
+  assign issue_sub = issue_park ? SUB_INDEX_W'(park_pick_op.next.sub) :
+      SUB_INDEX_W'(csel_dwrr_head.head.sub);
+  assign saved_rd_en = issue_park || issue_event;
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_SUBS),
+      .WIDTH (SAVED_W),
+      .MIRROR(0)
+  ) u_saved (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (saved_rd_en),
+      .rd_addr         (issue_sub),
+      .rd_data         (saved_rd_data),
+      .rd_corrected    (saved_rd_corrected),
+      .rd_uncorrectable(saved_rd_uncorrectable),
+      .wr_en           (saved_wr_en),
+      .wr_addr         (SUB_INDEX_W'(op_p6.next.sub)),
+      .wr_data         (saved_wr_data),
+      .init_done       (saved_init_done)
+  );
+
+  // An uncorrectable row is taken as no saved deficit.
+  assign saved_p1 = saved_rd_uncorrectable ? '0 : saved_deficit_t'(saved_rd_data);
+  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)]
+      && !sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
+
+  // A shaped service saves the remainder, and an activation takes it back.
+  always_comb begin
+    saved_wr_en   = 1'b0;
+    saved_wr_data = '0;
+    if (valid_p6 && (op_p6.kind == OP_SERVED) && op_p6.shaped && op_p6.next.valid) begin
+      saved_wr_en           = 1'b1;
+      saved_wr_data.valid   = 1'b1;
+      saved_wr_data.deficit = (remainder_p6[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
+          remainder_p6[DEFICIT_W-1:0];
+    end else if (valid_p6 && (op_p6.kind == OP_ACTIVATE) && !op_p6.rekey && !op_p6.shaped) begin
+      saved_wr_en = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      stale_p2[pos] = bank_entry_p2[pos].generation
+          != sub_generation_q[SUB_INDEX_W'(bank_entry_p2[pos].sub)];
+    end
+  end
+
+  // Marks follow the write-back. A filed subscriber is held in the ring it
+  // was filed in, and the head is held in neither.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_excess_q     <= '0;
+      sub_stale_q      <= '0;
+      sub_generation_q <= '0;
+    end else if (valid_p6) begin
+      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+        if (drop_mask_p6[pos]) begin
+          sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])] <= 1'b0;
+        end
+      end
+      if (file_p6 && op_p6.rekey) begin
+        sub_stale_q[SUB_INDEX_W'(file_sub_p6)]      <= 1'b1;
+        sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= !sub_generation_q[SUB_INDEX_W'(file_sub_p6)];
+      end
+      if (file_p6) begin
+        sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
+      end
+      if (state_next_p6.head_valid) begin
+        sub_excess_q[SUB_INDEX_W'(state_next_p6.head_sub)] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rebuild flush
+  // ---------------------------------------------------------------------------
+
+  vhq_dwrr_flush #(
+      .NUM_GROUPS(NUM_GROUPS),
+      .BLOCKS    (BLOCKS),
+      .PARK_SLOTS(PARK_SLOTS)
+  ) u_flush (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .integ_dwrr_flush_valid(integ_dwrr_flush_valid),
+      .integ_dwrr_flush_group(integ_dwrr_flush_group),
+      .dwrr_integ_flush_done (dwrr_integ_flush_done),
+      .integ_dwrr_owner_valid(integ_dwrr_owner_valid),
+      .integ_dwrr_owner_block(integ_dwrr_owner_block),
+      .dwrr_integ_owner_valid(dwrr_integ_owner_valid),
+      .dwrr_integ_owner      (dwrr_integ_owner),
+      .dwrr_integ_owner_lost (dwrr_integ_owner_lost),
+      .group_busy            (group_busy_q),
+      .park_valid            (park_valid),
+      .flush_hold            (flush_hold),
+      .group_write_busy      (valid_p6),
+      .flush_group_clear     (flush_group_clear),
+      .flush_group_index     (flush_group_index),
+      .owner_port_busy       (ind_read),
+      .flush_owner_rd_en     (flush_owner_rd_en),
+      .flush_owner_block     (flush_owner_block),
+      .owner_rd_data         (owner_rd_data),
+      .owner_rd_uncorrectable(owner_rd_uncorrectable),
+      .free_pop              (free_pop),
+      .free_pop_block        (free_pop_block),
+      .free_push_engine      (engine_push),
+      .free_push_engine_block(pop_block_p6),
+      .flush_push            (flush_push),
+      .flush_push_block      (flush_push_block)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_owner_read_q <= 1'b0;
+    end else begin
+      flush_owner_read_q <= flush_owner_rd_en && !ind_read;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Unused fields
   // ---------------------------------------------------------------------------
   // The free list is sized so that it never runs dry. The checker watches
   // free_pop_valid and the parking slots.
 
-  assign unused_fields = ^{csel_dwrr_head.shaped, csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
+  assign unused_fields = ^{csel_dwrr_head.stamps, csel_dwrr_head.recip_weight, csel_dwrr_head.decide.port,
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p2, refile_ring_p1};
+                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected};
 
 endmodule

@@ -41,7 +41,8 @@ module vhq_shaper
     output ind_rsp_t                              shaper_csr_ind,
     // errors
     output logic                                  shaper_errlog_valid,
-    output err_rec_t                              shaper_errlog_rec
+    output err_rec_t                              shaper_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [7:0] shaper_integ_scrub
 );
 
   localparam int unsigned ELEMS = 2 * NUM_SUBS + NUM_GROUPS;
@@ -141,6 +142,7 @@ module vhq_shaper
   sub_bucket_t                                                 read_sub_state;
   logic            [           TAT_W-1:0]                      read_group_state;
   logic            [           ELEMS-1:0]                      pending;
+  logic            [2**$clog2(ELEMS)-1:0]                      pending_code;
   logic            [   $clog2(ELEMS)-1:0]                      pending_committed;
   logic            [   $clog2(ELEMS)-1:0]                      pending_unshaped;
   logic            [   $clog2(ELEMS)-1:0]                      pending_group;
@@ -342,7 +344,8 @@ module vhq_shaper
       .lookup_sub_profile  (sub_profile),
       .lookup_group_profile(group_profile),
       .ram_corrected       (map_corrected),
-      .ram_uncorrectable   (map_uncorrectable)
+      .ram_uncorrectable   (map_uncorrectable),
+      .map_scrub           (shaper_integ_scrub[7:4])
   );
 
   // ---------------------------------------------------------------------------
@@ -381,7 +384,8 @@ module vhq_shaper
       .ram_corrected    (bucket_corrected),
       .ram_uncorrectable(bucket_uncorrectable),
       .ram_error_sub    (bucket_error_sub),
-      .ram_error_group  (bucket_error_group)
+      .ram_error_group  (bucket_error_group),
+      .bucket_scrub     (shaper_integ_scrub[1:0])
   );
 
   vhq_shaper_wheel #(
@@ -409,7 +413,8 @@ module vhq_shaper
       .cursor_lag       (cursor_lag),
       .ram_corrected    (wheel_corrected),
       .ram_uncorrectable(wheel_uncorrectable),
-      .ram_error_index  (wheel_error_index)
+      .ram_error_index  (wheel_error_index),
+      .wheel_scrub      (shaper_integ_scrub[3:2])
   );
 
   // ---------------------------------------------------------------------------
@@ -419,6 +424,8 @@ module vhq_shaper
   assign ind_row_sub = (ind_req_q.row < IND_ROW_W'(NUM_SUBS));
   assign ind_row_group = !ind_row_sub && (ind_req_q.row < IND_ROW_W'(NUM_SUBS + NUM_GROUPS));
 
+  // Indexed over every code of an element number, so no read passes the end
+  assign pending_code = (2**$clog2(ELEMS))'(pending);
   assign pending_committed = $clog2(ELEMS)'(ind_req_q.row);
   assign pending_unshaped = $clog2(ELEMS)'(ind_req_q.row) + $clog2(ELEMS)'(NUM_SUBS);
   assign pending_group = $clog2(ELEMS)'(ind_req_q.row) + $clog2(ELEMS)'(NUM_SUBS);
@@ -461,10 +468,10 @@ module vhq_shaper
       ind_answer_valid = 1'b1;
       if (ind_row_sub) begin
         ind_answer.data = IND_DATA_W'({
-          pending[pending_unshaped], pending[pending_committed], read_sub_state
+          pending_code[pending_unshaped], pending_code[pending_committed], read_sub_state
         });
       end else begin
-        ind_answer.data = IND_DATA_W'({pending[pending_group], read_group_state});
+        ind_answer.data = IND_DATA_W'({pending_code[pending_group], read_group_state});
       end
     end
   end

@@ -37,7 +37,8 @@ module vhq_shaper_wheel
     // RAM errors
     output logic           [              1:0] ram_corrected,
     output logic           [              1:0] ram_uncorrectable,
-    output logic           [        SUB_W+1:0] ram_error_index
+    output logic           [        SUB_W+1:0] ram_error_index,
+    output vhq_ram_pkg::scrub_report_t [1:0] wheel_scrub
 );
 
   localparam int unsigned ELEM_W = $clog2(ELEMS);
@@ -138,6 +139,7 @@ module vhq_shaper_wheel
   logic                        return_load;
 
   logic           [ ELEMS-1:0] pending_q;
+  logic [2**ELEM_W-1:0]        pending_code;
   logic           [      15:0] filed_count_q;
   logic           [      31:0] returned_count_q;
   logic           [      31:0] refiled_count_q;
@@ -151,6 +153,9 @@ module vhq_shaper_wheel
       default:            return ELEM_W'(2 * NUM_SUBS) + ELEM_W'(node);
     endcase
   endfunction
+
+  // Indexed over every code of an element number, so no read passes the end
+  assign pending_code = (2**ELEM_W)'(pending_q);
 
   // ---------------------------------------------------------------------------
   // Charge filings
@@ -200,7 +205,7 @@ module vhq_shaper_wheel
       insert_refile = walk_insert_refile;
     end
     insert_elem     = elem_of(insert_filing.kind, insert_filing.node);
-    insert_merged   = insert_valid && !insert_refile && pending_q[insert_elem];
+    insert_merged   = insert_valid && !insert_refile && pending_code[insert_elem];
     insert_target   = due_before(insert_filing.due, cursor_q) ? cursor_q : insert_filing.due;
 
     entry_op.detach = detach_take;
@@ -241,7 +246,8 @@ module vhq_shaper_wheel
   vhq_ram_1r1w #(
       .DEPTH (SLOTS),
       .WIDTH ($bits(slot_head_t)),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_head_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -253,7 +259,8 @@ module vhq_shaper_wheel
       .wr_en           (h2_valid_q),
       .wr_addr         (h2_q.index),
       .wr_data         (h2_new_head),
-      .init_done       (head_init_done)
+      .init_done       (head_init_done),
+      .scrub_report    (wheel_scrub[0])
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,7 +307,8 @@ module vhq_shaper_wheel
   vhq_ram_1r1w #(
       .DEPTH (ELEMS),
       .WIDTH ($bits(elem_row_t)),
-      .MIRROR(0)
+      .MIRROR(0),
+      .SCRUB (1)
   ) u_elem_ram (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -312,7 +320,8 @@ module vhq_shaper_wheel
       .wr_en           (h2_valid_q && !h2_q.detach),
       .wr_addr         (h2_q.elem),
       .wr_data         ({h2_old_head_q, h2_q.filing}),
-      .init_done       (elem_init_done)
+      .init_done       (elem_init_done),
+      .scrub_report    (wheel_scrub[1])
   );
 
   assign wheel_init_done = head_init_done && elem_init_done;

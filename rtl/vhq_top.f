@@ -27,6 +27,7 @@ rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
 rtl/vhq_dwrr_refile.sv
+rtl/vhq_dwrr_flush.sv
 rtl/vhq_dwrr.sv
 rtl/vhq_heap_pkg.sv
 rtl/vhq_heap_tree.sv
@@ -76,7 +77,11 @@ rtl/vhq_stats.sv
 rtl/vhq_integ_pkg.sv
 rtl/vhq_integ_count.sv
 rtl/vhq_integ_watch.sv
+rtl/vhq_integ_scrub.sv
 rtl/vhq_integ.sv
+rtl/vhq_integ_rebuild_pkg.sv
+rtl/vhq_head_mirror.sv
+rtl/vhq_integ_rebuild.sv
 rtl/vhq_shaper_prof.sv
 rtl/vhq_shaper_map.sv
 rtl/vhq_shaper_bucket.sv
