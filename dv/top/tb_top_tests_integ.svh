@@ -609,94 +609,100 @@ end
     end \
   end
 
-`INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0,
-                 u_dut.u_csel.u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1,
-                 u_dut.u_csel.u_defer.u_next, 1, 15, 128)
-`INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2,
-                 u_dut.u_csel.u_defer.u_look, 1, 15, 128)
-`INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0,
-                 u_dut.u_dwrr.g_bank[0].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1,
-                 u_dut.u_dwrr.g_bank[1].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2,
-                 u_dut.u_dwrr.g_bank[2].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3,
-                 u_dut.u_dwrr.g_bank[3].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4,
-                 u_dut.u_dwrr.u_link, 1, 16, 128)
-`INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5,
-                 u_dut.u_dwrr.u_owner, 1, 16, 128)
-`INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6,
-                 u_dut.u_dwrr.u_free.u_ram, 1, 16, 128)
-`INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7,
-                 u_dut.u_dwrr.u_group, 1, 1, 128)
-`INTEG_SCRUB_GRID(11, "DWRR quantum", vhq_integ_pkg::SCRUB_DWRR + 8,
-                 u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
-`INTEG_SCRUB_GRID(12, "subscriber bank 0", vhq_integ_pkg::SCRUB_RECONF + 0,
-                 u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
-`INTEG_SCRUB_GRID(13, "subscriber bank 1", vhq_integ_pkg::SCRUB_RECONF + 1,
-                 u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
-`INTEG_SCRUB_GRID(14, "group bank 0", vhq_integ_pkg::SCRUB_RECONF + 2,
-                 u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
-`INTEG_SCRUB_GRID(15, "group bank 1", vhq_integ_pkg::SCRUB_RECONF + 3,
-                 u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
-`INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE,
-                 u_dut.u_mode_move.u_last_head, 1, 1, 128)
-`INTEG_SCRUB_GRID(17, "sub buckets", vhq_integ_pkg::SCRUB_SHAPER + 0,
-                 u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(18, "group buckets", vhq_integ_pkg::SCRUB_SHAPER + 1,
-                 u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
-`INTEG_SCRUB_GRID(19, "wheel slots", vhq_integ_pkg::SCRUB_SHAPER + 2,
-                 u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
-`INTEG_SCRUB_GRID(20, "wheel elements", vhq_integ_pkg::SCRUB_SHAPER + 3,
-                 u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
-`INTEG_SCRUB_GRID(21, "sub map 0", vhq_integ_pkg::SCRUB_SHAPER + 4,
-                 u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(22, "sub map 1", vhq_integ_pkg::SCRUB_SHAPER + 5,
-                 u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
-`INTEG_SCRUB_FLOPS(23, "group map 0", vhq_integ_pkg::SCRUB_SHAPER + 6,
-                  u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
-`INTEG_SCRUB_FLOPS(24, "group map 1", vhq_integ_pkg::SCRUB_SHAPER + 7,
-                  u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
-`INTEG_SCRUB_GRID(25, "gate list 0", vhq_integ_pkg::SCRUB_GATE + 0,
-                 u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
-`INTEG_SCRUB_GRID(26, "gate list 1", vhq_integ_pkg::SCRUB_GATE + 1,
-                 u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
-`INTEG_SCRUB_GRID(27, "statistics 0", vhq_integ_pkg::SCRUB_STATS + 0,
-                 u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(28, "statistics 1", vhq_integ_pkg::SCRUB_STATS + 1,
-                 u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(29, "statistics 2", vhq_integ_pkg::SCRUB_STATS + 2,
-                 u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(30, "statistics 3", vhq_integ_pkg::SCRUB_STATS + 3,
-                 u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(31, "statistics 4", vhq_integ_pkg::SCRUB_STATS + 4,
-                 u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(32, "statistics 5", vhq_integ_pkg::SCRUB_STATS + 5,
-                 u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(33, "statistics 6", vhq_integ_pkg::SCRUB_STATS + 6,
-                 u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(34, "statistics 7", vhq_integ_pkg::SCRUB_STATS + 7,
-                 u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
-`INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG,
-                  u_dut.u_errlog.u_ram, 1)
-`INTEG_SCRUB_GRID(36, "integ backlog", vhq_integ_pkg::SCRUB_INTEG + 0,
-                 u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
-`INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1,
-                 u_dut.u_integ.u_watch.u_age, 1, 1, 128)
-`INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0,
-                 u_dut.g_heap[0].u_heap.u_map, 1, 15, 128)
-`INTEG_SCRUB_GRID(39, "heap 0 free list", vhq_integ_pkg::SCRUB_HEAP + 1,
-                 u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
-`INTEG_SCRUB_FLOPS(40, "heap 0 level 1", vhq_integ_pkg::SCRUB_HEAP + 2,
-                  u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
-`INTEG_SCRUB_GRID(41, "heap 0 level 2", vhq_integ_pkg::SCRUB_HEAP + 3,
-                 u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
-`INTEG_SCRUB_GRID(42, "heap 0 level 3", vhq_integ_pkg::SCRUB_HEAP + 4,
-                 u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
-`INTEG_SCRUB_GRID(43, "heap 0 level 4", vhq_integ_pkg::SCRUB_HEAP + 5,
-                 u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
+// The paths and tiles below are those of the full build, so the RAMs are
+// watched only there.
+localparam bit SCRUB_TB_FULL = (NUM_SUBS == 2048) && GATES_EN && STATS_EN;
+
+if (SCRUB_TB_FULL) begin : g_scrub_rams
+  `INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0,
+                   u_dut.u_csel.u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1,
+                   u_dut.u_csel.u_defer.u_next, 1, 15, 128)
+  `INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2,
+                   u_dut.u_csel.u_defer.u_look, 1, 15, 128)
+  `INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0,
+                   u_dut.u_dwrr.g_bank[0].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1,
+                   u_dut.u_dwrr.g_bank[1].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2,
+                   u_dut.u_dwrr.g_bank[2].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3,
+                   u_dut.u_dwrr.g_bank[3].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4,
+                   u_dut.u_dwrr.u_link, 1, 16, 128)
+  `INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5,
+                   u_dut.u_dwrr.u_owner, 1, 16, 128)
+  `INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6,
+                   u_dut.u_dwrr.u_free.u_ram, 1, 16, 128)
+  `INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7,
+                   u_dut.u_dwrr.u_group, 1, 1, 128)
+  `INTEG_SCRUB_GRID(11, "DWRR quantum", vhq_integ_pkg::SCRUB_DWRR + 8,
+                   u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
+  `INTEG_SCRUB_GRID(12, "subscriber bank 0", vhq_integ_pkg::SCRUB_RECONF + 0,
+                   u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
+  `INTEG_SCRUB_GRID(13, "subscriber bank 1", vhq_integ_pkg::SCRUB_RECONF + 1,
+                   u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
+  `INTEG_SCRUB_GRID(14, "group bank 0", vhq_integ_pkg::SCRUB_RECONF + 2,
+                   u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
+  `INTEG_SCRUB_GRID(15, "group bank 1", vhq_integ_pkg::SCRUB_RECONF + 3,
+                   u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
+  `INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE,
+                   u_dut.u_mode_move.u_last_head, 1, 1, 128)
+  `INTEG_SCRUB_GRID(17, "sub buckets", vhq_integ_pkg::SCRUB_SHAPER + 0,
+                   u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(18, "group buckets", vhq_integ_pkg::SCRUB_SHAPER + 1,
+                   u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
+  `INTEG_SCRUB_GRID(19, "wheel slots", vhq_integ_pkg::SCRUB_SHAPER + 2,
+                   u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
+  `INTEG_SCRUB_GRID(20, "wheel elements", vhq_integ_pkg::SCRUB_SHAPER + 3,
+                   u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
+  `INTEG_SCRUB_GRID(21, "sub map 0", vhq_integ_pkg::SCRUB_SHAPER + 4,
+                   u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(22, "sub map 1", vhq_integ_pkg::SCRUB_SHAPER + 5,
+                   u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
+  `INTEG_SCRUB_FLOPS(23, "group map 0", vhq_integ_pkg::SCRUB_SHAPER + 6,
+                    u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
+  `INTEG_SCRUB_FLOPS(24, "group map 1", vhq_integ_pkg::SCRUB_SHAPER + 7,
+                    u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
+  `INTEG_SCRUB_GRID(25, "gate list 0", vhq_integ_pkg::SCRUB_GATE + 0,
+                   u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
+  `INTEG_SCRUB_GRID(26, "gate list 1", vhq_integ_pkg::SCRUB_GATE + 1,
+                   u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
+  `INTEG_SCRUB_GRID(27, "statistics 0", vhq_integ_pkg::SCRUB_STATS + 0,
+                   u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(28, "statistics 1", vhq_integ_pkg::SCRUB_STATS + 1,
+                   u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(29, "statistics 2", vhq_integ_pkg::SCRUB_STATS + 2,
+                   u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(30, "statistics 3", vhq_integ_pkg::SCRUB_STATS + 3,
+                   u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(31, "statistics 4", vhq_integ_pkg::SCRUB_STATS + 4,
+                   u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(32, "statistics 5", vhq_integ_pkg::SCRUB_STATS + 5,
+                   u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(33, "statistics 6", vhq_integ_pkg::SCRUB_STATS + 6,
+                   u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(34, "statistics 7", vhq_integ_pkg::SCRUB_STATS + 7,
+                   u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG,
+                    u_dut.u_errlog.u_ram, 1)
+  `INTEG_SCRUB_GRID(36, "integ backlog", vhq_integ_pkg::SCRUB_INTEG + 0,
+                   u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
+  `INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1,
+                   u_dut.u_integ.u_watch.u_age, 1, 1, 128)
+  `INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0,
+                   u_dut.g_heap[0].u_heap.u_map, 1, 15, 128)
+  `INTEG_SCRUB_GRID(39, "heap 0 free list", vhq_integ_pkg::SCRUB_HEAP + 1,
+                   u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
+  `INTEG_SCRUB_FLOPS(40, "heap 0 level 1", vhq_integ_pkg::SCRUB_HEAP + 2,
+                    u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
+  `INTEG_SCRUB_GRID(41, "heap 0 level 2", vhq_integ_pkg::SCRUB_HEAP + 3,
+                   u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
+  `INTEG_SCRUB_GRID(42, "heap 0 level 3", vhq_integ_pkg::SCRUB_HEAP + 4,
+                   u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
+  `INTEG_SCRUB_GRID(43, "heap 0 level 4", vhq_integ_pkg::SCRUB_HEAP + 5,
+                   u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
+end
 
 `undef INTEG_SCRUB_GRID
 `undef INTEG_SCRUB_FLOPS
@@ -808,6 +814,7 @@ task automatic test_integ_scrub_single();
   longint clean;
   longint flipped;
   int     window;
+  if (!SCRUB_TB_FULL) tb_fail("the scrub tests need the full build");
   window = plusarg_int("window", 20000);
   scrub_undo_on_find = 1'b0;
   integ_scrub_window(13, 300, 1'b0, clean);
@@ -829,6 +836,7 @@ endtask
 // flipped back as soon as it is found, so the traffic never reads it.
 task automatic test_integ_scrub_double();
   int queues[$];
+  if (!SCRUB_TB_FULL) tb_fail("the scrub tests need the full build");
   integ_uc1_setup(0, queues);
   integ_scrub_clear();
   scrub_undo_on_find = 1'b1;
