@@ -338,15 +338,15 @@ held in a register, so that the subscriber compares start from a flop, and
 the stream is ready while the register is empty. A held return enters the
 pipeline as an event-lane source, in turn with activations, table accesses
 and restores. It waits while an answer of the same subscriber is held, so
-the record that answer belongs to leaves first. A return is
-applied to the row as a restore is: V is updated with zero, and blocked
-classes behind V are moved up to it. An unshaped subscriber that holds a head
-is re-headed among all its announced classes, as an activation would be,
-because classes announced while it was shaped took no part in the choice. Its
-start is kept and its finish recomputed from the new head. The group
-structure starts it at max(start, V) from its own last stamp with the epoch
-bits, as for any activation. A return always sends an entry into the output
-queue, which only updates the subscriber's state when nothing is sent.
+the record that answer belongs to leaves first. A return is applied to the
+row as a restore is, so V is updated with zero and blocked classes behind V
+are moved up to it. An unshaped subscriber that holds a head is re-headed
+among all its announced classes, as an activation would be, because classes
+announced while it was shaped took no part in the choice. Its start is kept
+and its finish recomputed from the new head. The group structure starts it at
+max(start, V) from its own last stamp with the epoch bits, as for any
+activation. A return always sends an entry into the output queue, which only
+updates the subscriber's state when nothing is sent.
 
 A subscriber that goes idle while shaped is not activated twice. An
 activation before the return chooses a head and sends nothing, and the return
