@@ -275,6 +275,7 @@ module vhq_dwrr
   logic                                                  saved_rd_corrected;
   logic                                                  saved_rd_uncorrectable;
   logic                                                  saved_init_done;
+  vhq_ram_pkg::scrub_report_t                            saved_scrub;
   logic                                                  saved_wr_en;
   saved_deficit_t                                        saved_wr_data;
   saved_deficit_t                                        saved_p1;
@@ -1093,7 +1094,8 @@ module vhq_dwrr
       .wr_en           (saved_wr_en),
       .wr_addr         (SUB_INDEX_W'(op_p6.next.sub)),
       .wr_data         (saved_wr_data),
-      .init_done       (saved_init_done)
+      .init_done       (saved_init_done),
+      .scrub_report    (saved_scrub)
   );
 
   // An uncorrectable row is taken as no saved deficit.
@@ -1158,6 +1160,7 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected};
+                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected,
+                           saved_scrub};
 
 endmodule

@@ -366,7 +366,9 @@ module vhq_dwrr_chk
   // made head again. Meanwhile no other subscriber of its group starts a
   // second visit unless it left the group after the wait began, and the
   // visit under way when the wait begins counts as the first. A refile of the
-  // group ends every wait in it unchecked, because it may credit again.
+  // group ends every wait in it unchecked, because it may credit again. A
+  // shaped head leaves the group, and a re-key that files its subscriber on
+  // the committed wheel starts a wait as an activation does.
 
   logic [31:0]                   pass_seq_q;
   logic [NUM_GROUPS-1:0][31:0]   refile_epoch_q;
@@ -390,12 +392,13 @@ module vhq_dwrr_chk
   assign old_head_valid = head_valid_q[done_group];
   assign old_head_sub = head_sub_q[done_group];
   assign head_event = (op_p6.kind == OP_SERVED) || (op_p6.kind == OP_RESELECT);
-  assign head_leaves = head_event && !op_p6.next.valid;
+  assign head_leaves = head_event && (!op_p6.next.valid || op_p6.shaped);
   assign head_ends = old_head_valid
       && (!state_final_p6.head_valid || (state_final_p6.head_sub != old_head_sub));
   assign new_visit = state_final_p6.head_valid
       && (!old_head_valid || (state_final_p6.head_sub != old_head_sub));
-  assign joiner_waits = (op_p6.kind == OP_ACTIVATE)
+  assign joiner_waits = (op_p6.kind == OP_ACTIVATE) && !op_p6.shaped
+      && (!op_p6.rekey || push_valid_p6)
       && !(state_final_p6.head_valid && (state_final_p6.head_sub == op_p6.next.sub));
   assign covered = (op_p6.next.tier == TIER_COMMITTED)
       && (op_p6.quantum >= QUANTUM_W'(op_p6.next.length));
@@ -458,6 +461,6 @@ module vhq_dwrr_chk
   assert property (@(posedge clk) disable iff (!rst_n) !visit_error);
 
   logic unused_fields;
-  assign unused_fields = ^{op_p6, state_final_p6, pop_owner, push_valid_p6};
+  assign unused_fields = ^{op_p6, state_final_p6, pop_owner};
 
 endmodule
