@@ -200,10 +200,11 @@ module vhq_heap_formal
     end
   end
 
-  // A deletion writes its map row after its pass has issued (kind 3 is a
-  // deletion, step 3 waits for the entry it removed).
+  // A deletion writes its map row, and a re-key refills the entry it
+  // emptied, only after its pass has issued (step 3 waits for the entry
+  // removed).
   assign settled_view = (u_dut.opq_count_q == '0) && !u_dut.sweep_busy_q &&
-      !(u_dut.exec_valid_q && (u_dut.exec_event_q.kind == 2'd3) && (u_dut.exec_step_q == 2'd3));
+      !(u_dut.exec_valid_q && u_dut.exec_unlink && (u_dut.exec_step_q == 2'd3));
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
