@@ -609,94 +609,100 @@ end
     end \
   end
 
-`INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0,
-                 u_dut.u_csel.u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1,
-                 u_dut.u_csel.u_defer.u_next, 1, 15, 128)
-`INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2,
-                 u_dut.u_csel.u_defer.u_look, 1, 15, 128)
-`INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0,
-                 u_dut.u_dwrr.g_bank[0].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1,
-                 u_dut.u_dwrr.g_bank[1].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2,
-                 u_dut.u_dwrr.g_bank[2].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3,
-                 u_dut.u_dwrr.g_bank[3].u_bank, 1, 16, 128)
-`INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4,
-                 u_dut.u_dwrr.u_link, 1, 16, 128)
-`INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5,
-                 u_dut.u_dwrr.u_owner, 1, 16, 128)
-`INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6,
-                 u_dut.u_dwrr.u_free.u_ram, 1, 16, 128)
-`INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7,
-                 u_dut.u_dwrr.u_group, 1, 1, 128)
-`INTEG_SCRUB_GRID(11, "DWRR quantum", vhq_integ_pkg::SCRUB_DWRR + 8,
-                 u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
-`INTEG_SCRUB_GRID(12, "subscriber bank 0", vhq_integ_pkg::SCRUB_RECONF + 0,
-                 u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
-`INTEG_SCRUB_GRID(13, "subscriber bank 1", vhq_integ_pkg::SCRUB_RECONF + 1,
-                 u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
-`INTEG_SCRUB_GRID(14, "group bank 0", vhq_integ_pkg::SCRUB_RECONF + 2,
-                 u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
-`INTEG_SCRUB_GRID(15, "group bank 1", vhq_integ_pkg::SCRUB_RECONF + 3,
-                 u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
-`INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE,
-                 u_dut.u_mode_move.u_last_head, 1, 1, 128)
-`INTEG_SCRUB_GRID(17, "sub buckets", vhq_integ_pkg::SCRUB_SHAPER + 0,
-                 u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(18, "group buckets", vhq_integ_pkg::SCRUB_SHAPER + 1,
-                 u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
-`INTEG_SCRUB_GRID(19, "wheel slots", vhq_integ_pkg::SCRUB_SHAPER + 2,
-                 u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
-`INTEG_SCRUB_GRID(20, "wheel elements", vhq_integ_pkg::SCRUB_SHAPER + 3,
-                 u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
-`INTEG_SCRUB_GRID(21, "sub map 0", vhq_integ_pkg::SCRUB_SHAPER + 4,
-                 u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(22, "sub map 1", vhq_integ_pkg::SCRUB_SHAPER + 5,
-                 u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
-`INTEG_SCRUB_FLOPS(23, "group map 0", vhq_integ_pkg::SCRUB_SHAPER + 6,
-                  u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
-`INTEG_SCRUB_FLOPS(24, "group map 1", vhq_integ_pkg::SCRUB_SHAPER + 7,
-                  u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
-`INTEG_SCRUB_GRID(25, "gate list 0", vhq_integ_pkg::SCRUB_GATE + 0,
-                 u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
-`INTEG_SCRUB_GRID(26, "gate list 1", vhq_integ_pkg::SCRUB_GATE + 1,
-                 u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
-`INTEG_SCRUB_GRID(27, "statistics 0", vhq_integ_pkg::SCRUB_STATS + 0,
-                 u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(28, "statistics 1", vhq_integ_pkg::SCRUB_STATS + 1,
-                 u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(29, "statistics 2", vhq_integ_pkg::SCRUB_STATS + 2,
-                 u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(30, "statistics 3", vhq_integ_pkg::SCRUB_STATS + 3,
-                 u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(31, "statistics 4", vhq_integ_pkg::SCRUB_STATS + 4,
-                 u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(32, "statistics 5", vhq_integ_pkg::SCRUB_STATS + 5,
-                 u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(33, "statistics 6", vhq_integ_pkg::SCRUB_STATS + 6,
-                 u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
-`INTEG_SCRUB_GRID(34, "statistics 7", vhq_integ_pkg::SCRUB_STATS + 7,
-                 u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
-`INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG,
-                  u_dut.u_errlog.u_ram, 1)
-`INTEG_SCRUB_GRID(36, "integ backlog", vhq_integ_pkg::SCRUB_INTEG + 0,
-                 u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
-`INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1,
-                 u_dut.u_integ.u_watch.u_age, 1, 1, 128)
-`INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0,
-                 u_dut.g_heap[0].u_heap.u_map, 1, 15, 128)
-`INTEG_SCRUB_GRID(39, "heap 0 free list", vhq_integ_pkg::SCRUB_HEAP + 1,
-                 u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
-`INTEG_SCRUB_FLOPS(40, "heap 0 level 1", vhq_integ_pkg::SCRUB_HEAP + 2,
-                  u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
-`INTEG_SCRUB_GRID(41, "heap 0 level 2", vhq_integ_pkg::SCRUB_HEAP + 3,
-                 u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
-`INTEG_SCRUB_GRID(42, "heap 0 level 3", vhq_integ_pkg::SCRUB_HEAP + 4,
-                 u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
-`INTEG_SCRUB_GRID(43, "heap 0 level 4", vhq_integ_pkg::SCRUB_HEAP + 5,
-                 u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
+// The paths and tiles below are those of the full build, so the RAMs are
+// watched only there.
+localparam bit SCRUB_TB_FULL = (NUM_SUBS == 2048) && GATES_EN && STATS_EN;
+
+if (SCRUB_TB_FULL) begin : g_scrub_rams
+  `INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0,
+                   u_dut.u_csel.u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1,
+                   u_dut.u_csel.u_defer.u_next, 1, 15, 128)
+  `INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2,
+                   u_dut.u_csel.u_defer.u_look, 1, 15, 128)
+  `INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0,
+                   u_dut.u_dwrr.g_bank[0].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1,
+                   u_dut.u_dwrr.g_bank[1].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2,
+                   u_dut.u_dwrr.g_bank[2].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3,
+                   u_dut.u_dwrr.g_bank[3].u_bank, 1, 16, 128)
+  `INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4,
+                   u_dut.u_dwrr.u_link, 1, 16, 128)
+  `INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5,
+                   u_dut.u_dwrr.u_owner, 1, 16, 128)
+  `INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6,
+                   u_dut.u_dwrr.u_free.u_ram, 1, 16, 128)
+  `INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7,
+                   u_dut.u_dwrr.u_group, 1, 1, 128)
+  `INTEG_SCRUB_GRID(11, "DWRR quantum", vhq_integ_pkg::SCRUB_DWRR + 8,
+                   u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
+  `INTEG_SCRUB_GRID(12, "subscriber bank 0", vhq_integ_pkg::SCRUB_RECONF + 0,
+                   u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
+  `INTEG_SCRUB_GRID(13, "subscriber bank 1", vhq_integ_pkg::SCRUB_RECONF + 1,
+                   u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
+  `INTEG_SCRUB_GRID(14, "group bank 0", vhq_integ_pkg::SCRUB_RECONF + 2,
+                   u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
+  `INTEG_SCRUB_GRID(15, "group bank 1", vhq_integ_pkg::SCRUB_RECONF + 3,
+                   u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
+  `INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE,
+                   u_dut.u_mode_move.u_last_head, 1, 1, 128)
+  `INTEG_SCRUB_GRID(17, "sub buckets", vhq_integ_pkg::SCRUB_SHAPER + 0,
+                   u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(18, "group buckets", vhq_integ_pkg::SCRUB_SHAPER + 1,
+                   u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
+  `INTEG_SCRUB_GRID(19, "wheel slots", vhq_integ_pkg::SCRUB_SHAPER + 2,
+                   u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
+  `INTEG_SCRUB_GRID(20, "wheel elements", vhq_integ_pkg::SCRUB_SHAPER + 3,
+                   u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
+  `INTEG_SCRUB_GRID(21, "sub map 0", vhq_integ_pkg::SCRUB_SHAPER + 4,
+                   u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(22, "sub map 1", vhq_integ_pkg::SCRUB_SHAPER + 5,
+                   u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
+  `INTEG_SCRUB_FLOPS(23, "group map 0", vhq_integ_pkg::SCRUB_SHAPER + 6,
+                    u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
+  `INTEG_SCRUB_FLOPS(24, "group map 1", vhq_integ_pkg::SCRUB_SHAPER + 7,
+                    u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
+  `INTEG_SCRUB_GRID(25, "gate list 0", vhq_integ_pkg::SCRUB_GATE + 0,
+                   u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
+  `INTEG_SCRUB_GRID(26, "gate list 1", vhq_integ_pkg::SCRUB_GATE + 1,
+                   u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
+  `INTEG_SCRUB_GRID(27, "statistics 0", vhq_integ_pkg::SCRUB_STATS + 0,
+                   u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(28, "statistics 1", vhq_integ_pkg::SCRUB_STATS + 1,
+                   u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(29, "statistics 2", vhq_integ_pkg::SCRUB_STATS + 2,
+                   u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(30, "statistics 3", vhq_integ_pkg::SCRUB_STATS + 3,
+                   u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(31, "statistics 4", vhq_integ_pkg::SCRUB_STATS + 4,
+                   u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(32, "statistics 5", vhq_integ_pkg::SCRUB_STATS + 5,
+                   u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(33, "statistics 6", vhq_integ_pkg::SCRUB_STATS + 6,
+                   u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(34, "statistics 7", vhq_integ_pkg::SCRUB_STATS + 7,
+                   u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG,
+                    u_dut.u_errlog.u_ram, 1)
+  `INTEG_SCRUB_GRID(36, "integ backlog", vhq_integ_pkg::SCRUB_INTEG + 0,
+                   u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
+  `INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1,
+                   u_dut.u_integ.u_watch.u_age, 1, 1, 128)
+  `INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0,
+                   u_dut.g_heap[0].u_heap.u_map, 1, 15, 128)
+  `INTEG_SCRUB_GRID(39, "heap 0 free list", vhq_integ_pkg::SCRUB_HEAP + 1,
+                   u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
+  `INTEG_SCRUB_FLOPS(40, "heap 0 level 1", vhq_integ_pkg::SCRUB_HEAP + 2,
+                    u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
+  `INTEG_SCRUB_GRID(41, "heap 0 level 2", vhq_integ_pkg::SCRUB_HEAP + 3,
+                   u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
+  `INTEG_SCRUB_GRID(42, "heap 0 level 3", vhq_integ_pkg::SCRUB_HEAP + 4,
+                   u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
+  `INTEG_SCRUB_GRID(43, "heap 0 level 4", vhq_integ_pkg::SCRUB_HEAP + 5,
+                   u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
+end
 
 `undef INTEG_SCRUB_GRID
 `undef INTEG_SCRUB_FLOPS
@@ -808,6 +814,7 @@ task automatic test_integ_scrub_single();
   longint clean;
   longint flipped;
   int     window;
+  if (!SCRUB_TB_FULL) tb_fail("the scrub tests need the full build");
   window = plusarg_int("window", 20000);
   scrub_undo_on_find = 1'b0;
   integ_scrub_window(13, 300, 1'b0, clean);
@@ -829,6 +836,7 @@ endtask
 // flipped back as soon as it is found, so the traffic never reads it.
 task automatic test_integ_scrub_double();
   int queues[$];
+  if (!SCRUB_TB_FULL) tb_fail("the scrub tests need the full build");
   integ_uc1_setup(0, queues);
   integ_scrub_clear();
   scrub_undo_on_find = 1'b1;
@@ -900,7 +908,8 @@ event          backdoor_go;
   for (genvar tile_row = 0; tile_row < TILE_ROWS; tile_row++) begin : NAME \
     for (genvar tile_col = 0; tile_col < TILE_COLS; tile_col++) begin : g_col \
       always @(backdoor_go) begin \
-        if (backdoor_ram == RAM && backdoor_index == INDEX && backdoor_row / 128 == tile_row) begin \
+        if (backdoor_ram == RAM && backdoor_index == INDEX && \
+            backdoor_row / 128 == tile_row) begin \
           backdoor_hits++; \
           if (WRAPPER.WIDTH != backdoor_width || backdoor_row >= WRAPPER.DEPTH || \
               vhq_ram_pkg::store_kind(WRAPPER.DEPTH, backdoor_stored) != \
@@ -1730,6 +1739,7 @@ endtask
 
 typedef struct {
   string         what;
+  string         key;
   backdoor_ram_e ram;
   int            bank;
   int            copy;
@@ -1757,12 +1767,12 @@ task automatic test_integ_cfg_flip();
   active = int'(status[STATUS_ACTIVE_BANK]);
 
   // subscriber 20 and group 33 carry traffic on port 2
-  flips[0] = '{"active subscriber row", BACKDOOR_SUB_BANK, active, 0, 20, SUB_CFG_W,
-               TBL_SUB_CFG_ACT};
-  flips[1] = '{"shadow subscriber row", BACKDOOR_SUB_BANK, 1 - active, 1, 21, SUB_CFG_W,
-               TBL_SUB_CFG};
-  flips[2] = '{"active group row", BACKDOOR_GROUP_BANK, active, 1, 33, GROUP_CFG_W,
-               TBL_GROUP_CFG_ACT};
+  flips[0] = '{"active subscriber row", "active_sub_row", BACKDOOR_SUB_BANK, active, 0, 20,
+               SUB_CFG_W, TBL_SUB_CFG_ACT};
+  flips[1] = '{"shadow subscriber row", "shadow_sub_row", BACKDOOR_SUB_BANK, 1 - active, 1, 21,
+               SUB_CFG_W, TBL_SUB_CFG};
+  flips[2] = '{"active group row", "active_group_row", BACKDOOR_GROUP_BANK, active, 1, 33,
+               GROUP_CFG_W, TBL_GROUP_CFG_ACT};
   foreach (flips[i])
     table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0,
                  written[i]);
@@ -1792,7 +1802,7 @@ task automatic test_integ_cfg_flip();
     seen_watch = (record_watches[corrected_watch].seen >= 0) ? corrected_watch : repaired_watch;
     found = (record_watches[seen_watch].seen < 0) ? -1 :
         record_watches[seen_watch].seen - planted_at;
-    measure({flips[i].what, "_found"}, real'(found), "cycles", "<= 65536");
+    measure({flips[i].key, "_found"}, real'(found), "cycles", "<= 65536");
     if (found < 0) begin
       tb_fail($sformatf("%0s %0d: no record within one scrub pass", flips[i].what, flips[i].row));
 
@@ -1921,7 +1931,7 @@ task automatic test_integ_stats_flip();
     tail_bytes += decisions[i].length;
     taken++;
   end
-  $display("INTEG %0s: queue %0d row holds %0d frames, %0d bytes; %0d frames after the flip, %0d after the record",
+  $display("INTEG %0s: queue %0d row holds %0d frames, %0d bytes; frames from flip %0d, record %0d",
            test_name, busy_queue, packets, bytes, early, late);
   if (packets < late || packets > early || bytes != tail_bytes)
     tb_fail($sformatf("queue %0d row holds %0d frames and %0d bytes, expected %0d to %0d frames",
@@ -1941,6 +1951,9 @@ task automatic test_integ_stats_flip();
     tb_fail($sformatf("%0d STATS_CLEARED records in the log, 2 expected",
                       errlog_count[ERR_STATS_CLEARED]));
   errlog_count[ERR_STATS_CLEARED] = 0;
+
+  // a scrub read may meet a flipped row before its owner does
+  errlog_forget_faults();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -2104,9 +2117,10 @@ task automatic test_integ_reconcile();
       if (decisions[i].cycle > lost[k].timeout_at) after_timeout[k]++;
     end
     stats_read(lost[k].queue, bytes, packets);
-    $display("INTEG %0s: queue %0d sent %0d frames, %0d after its time-out; %0d bytes charged, %0d sent, carried frame %0d bytes",
-             test_name, lost[k].queue, sent_packets, after_timeout[k], bytes, sent_bytes,
-             lost[k].carried_length);
+    $display("INTEG %0s: queue %0d sent %0d frames (%0d after its time-out), charged %0d bytes",
+             test_name, lost[k].queue, sent_packets, after_timeout[k], bytes);
+    $display("INTEG %0s: queue %0d sent %0d bytes, its reconciled frame held %0d bytes", test_name,
+             lost[k].queue, sent_bytes, lost[k].carried_length);
     if (after_timeout[k] == 0)
       tb_fail($sformatf("queue %0d made no decision after its time-out", lost[k].queue));
     if (packets != sent_packets ||
@@ -2125,6 +2139,207 @@ task automatic test_integ_reconcile();
 endtask
 
 // -----------------------------------------------------------------------------
+// Quarantine and rebuild
+// -----------------------------------------------------------------------------
+
+function automatic logic [15:0] rebuild_reg(input logic [UNIT_REG_W-1:0] word);
+  return 16'(32'h200 + 4 * int'(word));
+endfunction
+
+// Group 48 (port 3) is a DWRR group of use-case-1 traffic, and heap engine 0
+// holds group 0 (port 0) in the mixed set-up.
+localparam int REBUILD_DWRR_GROUP = 3 * GROUPS_PER_PORT_MAX;
+localparam int REBUILD_HEAP_GROUP = 0;
+
+// The bank is tiled with register files of 128 rows, so only blocks below
+// 128 are reached by this path. Stored bits 2 and 5 hold data bits of the
+// entry's quantum reciprocal.
+task automatic flip_dwrr_block(input int block);
+  if (block > 127) tb_fail($sformatf("block %0d outside the first tile", block));
+  u_dut.u_dwrr.g_bank[0].u_bank.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[
+      block][2] ^= 1'b1;
+  u_dut.u_dwrr.g_bank[0].u_bank.g_copy[0].u_array.g_tiles.g_row[0].g_col[0].g_macro.u_macro.mem[
+      block][5] ^= 1'b1;
+endtask
+
+// Level 1 of heap engine 0 is held in flops. Stored bits 1 and 2 are data
+// bits of the first entry's waiting bound.
+task automatic flip_heap_level(input int bit_index);
+  u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[0][
+      bit_index] ^= 1'b1;
+endtask
+
+// Use-case-1 traffic for a window from reset, with or without a double-bit
+// flip in the structure of one group 2,000 cycles in. Decisions per port are
+// counted over the window, and with the flip the cycles to the error record
+// and from it to the rebuild record are returned.
+task automatic integ_rebuild_window(input bit heap, input bit with_fault, input int cycles,
+                                    output longint decisions[PORTS_MAX], output longint found,
+                                    output longint rebuilt);
+  int     queues[$];
+  longint first[PORTS_MAX];
+  int     block;
+  process::self().srandom(23);
+  integ_uc1_setup(0, queues, heap);
+  if (heap) ref_model.strict_check_en = 1'b0;
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, 64'd1_000_000_000, 64, 200);
+  join_none
+  repeat (2000) @(posedge clk);
+  foreach (first[p]) first[p] = ref_model.port_decisions[p];
+  found   = -1;
+  rebuilt = -1;
+  fork
+    begin
+      if (with_fault) begin
+        if (heap) begin
+          flip_heap_level(1);
+          flip_heap_level(2);
+          integ_wait_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 0, longint'(cycles), found);
+        end else begin
+          block = int'(u_dut.u_dwrr.walk_block_q[REBUILD_DWRR_GROUP]);
+          flip_dwrr_block(block);
+          integ_wait_record(ERR_RAM_UNCORRECTED, SRC_DWRR, block, longint'(cycles), found);
+        end
+        if (found >= 0)
+          integ_wait_record(ERR_REBUILD, SRC_INTEG, heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP,
+                            longint'(cycles), rebuilt);
+        // A rebuilt DWRR group starts every subscriber with a cleared deficit,
+        // as a migration does, so the model's deficits restart there.
+        if (rebuilt >= 0 && !heap) begin
+          foreach (ref_model.group_subs[REBUILD_DWRR_GROUP][i])
+            ref_model.sub_idle_dwrr[ref_model.group_subs[REBUILD_DWRR_GROUP][i]] = 1'b1;
+          ref_model.group_run_sub[REBUILD_DWRR_GROUP] = -1;
+        end
+      end
+    end
+    repeat (cycles) @(posedge clk);
+  join
+  foreach (decisions[p]) decisions[p] = ref_model.port_decisions[p] - first[p];
+  disable fork;
+endtask
+
+// A double-bit flip in a DWRR block or a heap level is found, the group is
+// quarantined and rebuilt, no frame is lost or sent twice, and every other
+// port keeps at least 90% of the decisions it makes without the flip.
+task automatic test_integ_rebuild(input bit heap);
+  longint      clean[PORTS_MAX];
+  longint      faulty[PORTS_MAX];
+  longint      found;
+  longint      rebuilt;
+  longint      unused_found;
+  longint      unused_rebuilt;
+  logic [31:0] irq_status;
+  logic [31:0] last;
+  logic [31:0] cycles;
+  logic [31:0] children;
+  int          fault_port;
+  int          window;
+  window     = plusarg_int("window", 20000);
+  fault_port = heap ? REBUILD_HEAP_GROUP / GROUPS_PER_PORT_MAX :
+      REBUILD_DWRR_GROUP / GROUPS_PER_PORT_MAX;
+
+  // a short run first, so both compared runs start from a reset
+  integ_rebuild_window(heap, 1'b0, 300, clean, unused_found, unused_rebuilt);
+  integ_rebuild_window(heap, 1'b0, window, clean, unused_found, unused_rebuilt);
+  integ_rebuild_window(heap, 1'b1, window, faulty, found, rebuilt);
+
+  $display("INTEG %0s: error record %0d cycles after the flip, rebuild record %0d cycles later",
+           test_name, found, rebuilt);
+  measure("rebuild_fault_found", real'(found), "cycles", "<= 65536");
+  measure("rebuild_after_detection", real'(rebuilt), "cycles", "<= 4096");
+  if (found < 0) tb_fail("the flipped row was not reported");
+  else if (rebuilt < 0) tb_fail("the group was not rebuilt");
+  else if (rebuilt > 4096) tb_fail($sformatf("rebuild took %0d cycles", rebuilt));
+
+  for (int p = 0; p < PORTS_MAX; p++) begin
+    $display("INTEG %0s: port %0d decisions %0d without the flip, %0d with it", test_name, p,
+             clean[p], faulty[p]);
+    if (p != fault_port && faulty[p] * 10 < clean[p] * 9)
+      tb_fail($sformatf("port %0d lost more than 10%% of its decisions", p));
+  end
+
+  wait_drain(400000);
+  reg_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_REBUILT]) tb_fail("IRQ_STATUS.REBUILT not set");
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_LAST), last);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CHILDREN), children);
+  $display("INTEG %0s: REBUILD_LAST 0x%08h, %0d cycles, %0d subscribers inserted", test_name,
+           last, cycles, children);
+  if (!last[vhq_integ_rebuild_pkg::LAST_SEEN] ||
+      int'(last[7:0]) != (heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP))
+    tb_fail($sformatf("REBUILD_LAST reads 0x%08h", last));
+  errlog_collect();
+  errlog_count[ERR_RAM_UNCORRECTED] = 0;
+  errlog_count[ERR_RAM_CORRECTED]   = 0;
+  errlog_count[ERR_REBUILD]         = 0;
+endtask
+
+// One group as large as its structure allows (2,048 DWRR subscribers, or
+// the 341 children of a full heap engine) on a 100 Mb/s port, so it stays
+// backlogged, rebuilt on a register request. The time is taken from the
+// request to the rebuild record.
+task automatic test_integ_rebuild_time(input bit heap);
+  int          subs;
+  longint      waited;
+  longint      asked;
+  longint      called;
+  longint      rebuilt;
+  logic [31:0] children;
+  logic [31:0] cycles;
+  subs = heap ? vhq_heap_pkg::heap_entries(5) : NUM_SUBS;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_100M, 4000);
+  if (heap) cfg_group(0, 256, 1'b1, 0);
+  else cfg_group(0, 256);
+  cfg_sub_range(0, subs, 0, 2048);
+  commit();
+  repeat (3 * NUM_SUBS) @(posedge clk);
+  for (int n = 0; n < 2; n++)
+    for (int s = 0; s < subs; s++) u_qm.store(s * CLASSES + 2, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  waited = 0;
+  while (int'(u_dut.route_group_active[0]) < subs && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("INTEG %0s: %0d subscribers active in group 0 after %0d cycles", test_name,
+           int'(u_dut.route_group_active[0]), waited);
+  if (heap != u_dut.route_heap_mode[0]) tb_fail("group 0 is not in the mode the test set");
+
+  asked = cycle;
+  reg_write(rebuild_reg(vhq_integ_rebuild_pkg::RREG_START), 32'h8000_0000);
+  called = cycle;
+  integ_wait_record(ERR_REBUILD, SRC_INTEG, 0, 100000, rebuilt);
+  if (rebuilt >= 0) rebuilt += called - asked;
+  if (!heap) begin
+    foreach (ref_model.group_subs[0][i]) ref_model.sub_idle_dwrr[ref_model.group_subs[0][i]] = 1'b1;
+    ref_model.group_run_sub[0] = -1;
+  end
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CHILDREN), children);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
+  $display("INTEG %0s: rebuild of %0d subscribers in %0d cycles (%0d in REBUILD_CYCLES)",
+           test_name, children, rebuilt, cycles);
+  measure(heap ? "rebuild_full_heap" : "rebuild_dwrr_2048", real'(rebuilt), "cycles",
+          "<= 4096");
+  if (rebuilt < 0) tb_fail("the group was not rebuilt");
+  else if (rebuilt > 4096) tb_fail($sformatf("rebuild took %0d cycles", rebuilt));
+  if (int'(children) < subs - 4)
+    tb_fail($sformatf("%0d of %0d subscribers inserted", children, subs));
+
+  // the rest drains at 25 Gb/s
+  cfg_port(0, RATE_25G, 4000);
+  commit();
+  wait_drain(400000);
+  errlog_collect();
+  errlog_count[ERR_REBUILD] = 0;
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -2137,6 +2352,11 @@ task automatic run_test_integ(input string name, output bit found);
     "integ_double_flip":  test_integ_double_flip();
     "integ_protocol":     test_integ_protocol();
     "integ_watchdog":     test_integ_watchdog();
+    // rebuild and audit
+    "integ_rebuild_dwrr": test_integ_rebuild(1'b0);
+    "integ_rebuild_heap": test_integ_rebuild(1'b1);
+    "integ_rebuild_time_dwrr": test_integ_rebuild_time(1'b0);
+    "integ_rebuild_time_heap": test_integ_rebuild_time(1'b1);
     "integ_scrub_survey": test_integ_scrub_survey();
     "integ_scrub_survey_mixed": test_integ_scrub_survey(1'b1);
     "integ_uc2_ring_flip":      test_integ_uc2(UC2_RING_FLIP);
