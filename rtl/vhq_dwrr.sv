@@ -296,8 +296,30 @@ module vhq_dwrr
   assign out_reserved = (OUT_COUNT_W + 3)'(outq_count) + (OUT_COUNT_W + 3)'($countones(
       stage_valid
   ));
-  assign issue_room = init_done_q && !ind_pending_q
+
+  // Scrub slot: once in 16 cycles nothing but a returning walk issues until
+  // the block and group RAMs have had an idle read, which their wrapper scrub
+  // takes.
+  logic [3:0] scrub_turn_q;
+  logic       scrub_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_turn_q <= '0;
+      scrub_owed_q <= 1'b0;
+    end else begin
+      scrub_turn_q <= scrub_turn_q + 1'b1;
+      if (scrub_turn_q == '1) begin
+        scrub_owed_q <= 1'b1;
+      end else if (!block_rd_en && !ind_read) begin
+        scrub_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign issue_room = init_done_q && !ind_pending_q && !scrub_owed_q
       && (out_reserved < (OUT_COUNT_W + 3)'(OUT_DEPTH));
+
   assign event_group = GROUP_INDEX_W'(csel_dwrr_head.decide.group);
   assign walk_again = valid_p6 && recirc_p6;
   assign issue_walk = walk_again;
