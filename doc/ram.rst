@@ -240,8 +240,8 @@ queue table, three tables  2048   3.1 %   0.037       32,768    32,544    32,768
 class row                  2048   3.1 %   0.53        3,864     4,272     none
 deferred next              2048   3.1 %   1.00        2,048     2,048     none
 look-ahead                 2048   3.1 %   1.00        2,048     4,096     none
-DWRR group state           256    0.4 %   0.54        474       522       none
-DWRR banks 0 to 3, link    2056   3.1 %   0.54        3,807     4,146     none
+DWRR group state           256    0.4 %   0.54        474       522       4,096 by its slot
+DWRR banks 0 to 3, link    2056   3.1 %   0.54        3,807     4,146     32,896 by its slot
 DWRR owner                 2056   3.1 %   1.00        2,056     2,056     none
 DWRR free list             2056   3.1 %   0.99        2,077     2,080     none
 DWRR quantum               2048   3.1 %                         2,048     none
@@ -271,12 +271,16 @@ reads of heap levels 1 and 2 free (passes of 3 and 6 cycles) and 0.74 of the
 DWRR reads free (3,206 cycles for the banks). Four children use only the first
 two heap levels, so a heap at its full 341 children was not surveyed.
 
+The DWRR engine can read its banks, link and group RAMs in every cycle, so it
+keeps a scrub slot. Once in 16 cycles nothing but a walk that returns from the
+end of its pipeline issues, until a cycle passes without a block read, and the
+wrappers scrub in that cycle. The bound in the table holds when no walk returns
+at a slot, and each returning walk adds one cycle to its slot.
+
 A RAM with no bound meets the specification only while its owner leaves read
 cycles idle. The class selector can read its class row in both lanes of every
-cycle, and the DWRR engine can read its banks, link and group RAMs in every
-cycle, so these two units need a reserved read cycle (one event-lane cycle in
-eight for the class row, one issue cycle in 16 for the DWRR engine) to bound
-their passes at 32,768 and 32,896 cycles. Neither reservation is built.
+cycle, so it needs one event-lane cycle in eight kept from its event sources to
+bound the pass at 32,768 cycles. That slot is not built.
 
 1.8 Testbench backdoor
 ======================
