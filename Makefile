@@ -142,6 +142,61 @@ mutants:
 	else echo "mutants: no unit has joined yet"; fi
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# The top-level testbench is built by Verilator with line coverage, whose
+# points also take each arm of every if and case, and the default build's
+# top-level tests run on it at their first seed. A run that does not finish
+# fails the target, and so does a figure below the specification's 90 %.
+# Whether a test's checks pass is left to the simulator's own runs (make
+# test), so a run that finishes with failed checks still counts.
+# dv/coverage/exclusions.txt gives each excluded line and its reason.
+#
+# The model is compiled at -O0, because the testbench's timed tasks give some
+# 300 MB of C++ that the optimizer takes hours over. --x-initial-edge lets the
+# reset at time zero reach the asynchronous flops, as it does in four states.
+
+COV_DIR        := $(BUILD)/coverage
+COV_BIN        := $(COV_DIR)/obj/tb_top_cov
+COV_TARGET     := 90
+COV_WALL       ?= 1800
+COV_FLAGS      := --binary --timing --assert --coverage-line --x-assign unique --x-initial unique \
+                  --x-initial-edge -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --output-groups 0 \
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COVERAGE_TESTS ?= $(foreach t,$(filter top_%,$(TESTS)),$(if $(findstring -G,$($(t)_ARGS)),,$(t)))
+COV_RUNS       := $(addprefix cov-run-,$(COVERAGE_TESTS))
+
+.PHONY: coverage $(COV_RUNS)
+
+$(COV_BIN): $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv rtl/macros/*.sv dv/top/*.sv dv/top/*.svh dv/top/*.f)
+	@mkdir -p $(COV_DIR)
+	@echo "coverage: building the top-level testbench"
+	@verilator $(COV_FLAGS) --top-module tb_top -f dv/top/tb_top.f --Mdir $(COV_DIR)/obj \
+	  --build-jobs 2 -o tb_top_cov > $(COV_DIR)/build.log 2>&1 || { tail -20 $(COV_DIR)/build.log; exit 1; }
+
+$(COV_RUNS): cov-run-%: $(COV_BIN)
+	@log=$(COV_DIR)/$*.log; rm -f $(COV_DIR)/$*.dat; \
+	timeout $(COV_WALL) $(COV_BIN) +verilator+seed+$(firstword $($*_SEEDS)) +verilator+rand+reset+2 \
+	  +verilator+error+limit+100000 +verilator+coverage+file+$(COV_DIR)/$*.dat $($*_ARGS) > $$log 2>&1; \
+	rc=$$?; \
+	if [ ! -s $(COV_DIR)/$*.dat ]; then r="INCOMPLETE (no coverage written, exit $$rc)"; \
+	elif [ $$rc != 0 ]; then r="INCOMPLETE (exit $$rc)"; \
+	elif grep -q 'TEST PASSED' $$log; then r="complete, checks passed"; \
+	elif grep -q 'TEST FAILED' $$log; then r="complete, checks failed"; \
+	else r="INCOMPLETE (no verdict)"; fi; \
+	echo "$$r" > $(COV_DIR)/$*.result; printf '%-40s %s\n' "$*" "$$r"
+
+coverage: $(COV_RUNS)
+	@fail=0; for t in $(COVERAGE_TESTS); do r=$$(cat $(COV_DIR)/$$t.result 2>/dev/null); \
+	  case "$$r" in complete*) ;; *) echo "coverage: $$t did not complete"; fail=1;; esac; \
+	done; exit $$fail
+	@verilator_coverage --write-info $(COV_DIR)/merged.info \
+	  $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COVERAGE_TESTS))) > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; exit 1; }
+	@python3 dv/coverage/report.py $(COV_DIR)/merged.info --exclude dv/coverage/exclusions.txt \
+	  --target $(COV_TARGET) --uncovered $(COV_DIR)/uncovered.txt
+
+# -----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # -----------------------------------------------------------------------------
 
