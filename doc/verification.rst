@@ -752,6 +752,50 @@ which sends requests to another table and past the last row. M37 lies in the reg
 only the register unit's testbench builds, so its killing test is taken from
 there. No row of these units survived, so no waiver was needed.
 
+5.3 Coverage
+============
+
+``make coverage`` builds the top-level testbench with Verilator's line
+coverage, runs the default build's top-level tests on it at their first seed
+(``COVERAGE_TESTS`` names a subset), merges the counts and reports the line
+and branch coverage of ``rtl/`` against the specification's 90 %. Verilator
+counts each arm of every ``if`` and ``case`` as a branch point. The bound
+checkers and the macro models are excluded, as ``dv/coverage/exclusions.txt``
+lists with its reasons, and no line of the design is excluded. A run that
+does not finish, or a figure below 90 %, fails the target. Whether a test's
+checks pass is judged by the simulator's own runs (``make test``), so a run
+that finishes with failed checks still counts.
+
+The figures below were measured with ``make BUILD=build/proofs coverage
+COVERAGE_TESTS="top_smoke top_regs_first_cycle top_mode_regs
+top_shaper_state"``. Both are below the target, so the target fails.
+
+===========================================  ==================  ==================
+Tests                                        Lines               Branches
+===========================================  ==================  ==================
+``top_smoke``, ``top_regs_first_cycle``,     84.2 % (5,503 of    79.2 % (2,606 of
+``top_mode_regs``, ``top_shaper_state``      6,537)              3,292)
+===========================================  ==================  ==================
+
+The full list was not run. Verilating the testbench took 21 minutes of
+processor time and compiling the model 37 minutes, on a shared machine with
+a load of about 55. The testbench's timed tasks give some 300 MB of C++, so
+the model is compiled at -O0, and it then runs at 150 to 260 ns of simulated
+time per second: ``top_smoke`` took 343 s, and the four tests above took
+8.5 minutes with two at a time. The other tests simulate far longer, so
+the whole list does not fit the CI budget at this speed, and the target is
+not part of ``make ci``.
+
+The measured model was built without ``--x-initial-edge``, so the reset at
+time zero did not reach the asynchronous flops and every run failed the
+testbench's check that outputs stay low during reset, at cycle 1 only. The
+target now passes that option, which makes Verilator see the edge as a
+four-state simulator does, but no build with it has run yet. On this subset
+the files furthest below the target are the group move of the mode units
+(``vhq_mode_move``, 45.5 % of lines and 34.0 % of branches), the DWRR walk
+target (``vhq_dwrr_target``, 41.7 % and 50.0 %) and the gate fit
+(``vhq_gate_fit``, 49.5 % and 62.1 %), whose tests were not in the subset.
+
 The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
 and at saturation.
