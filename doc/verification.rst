@@ -794,7 +794,8 @@ four-state simulator does, but no build with it has run yet. On this subset
 the files furthest below the target are the group move of the mode units
 (``vhq_mode_move``, 45.5 % of lines and 34.0 % of branches), the DWRR walk
 target (``vhq_dwrr_target``, 41.7 % and 50.0 %) and the gate fit
-(``vhq_gate_fit``, 49.5 % and 62.1 %), whose tests were not in the subset.
+(``vhq_gate_fit``, 49.5 % and 62.1 %). None of the four tests moves a group,
+uses quanta small enough to cascade a wheel, or opens a gated window.
 
 The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
