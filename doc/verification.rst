@@ -794,8 +794,9 @@ four-state simulator does, but no build with it has run yet. On this subset
 the files furthest below the target are the group move of the mode units
 (``vhq_mode_move``, 45.5 % of lines and 34.0 % of branches), the DWRR walk
 target (``vhq_dwrr_target``, 41.7 % and 50.0 %) and the gate fit
-(``vhq_gate_fit``, 49.5 % and 62.1 %). None of the four tests moves a group,
-uses quanta small enough to cascade a wheel, or opens a gated window.
+(``vhq_gate_fit``, 49.5 % and 62.1 %). The subset holds none of the tests
+aimed at group moves, small quanta or gated windows (``top_move_both_ways``,
+``top_small_quantum``, ``top_uc3_gate_fit`` and the like).
 
 The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
