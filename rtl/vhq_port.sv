@@ -23,6 +23,7 @@ module vhq_port
     // gates
     input  logic        [   NUM_PORTS-1:0]                                 gate_port_gated,
     input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  gate_port_open,
+    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  gate_port_lead,
     input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0][GATE_TIME_W-1:0] gate_port_open_time,
     input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0][GATE_TIME_W-1:0] gate_port_close_time,
     output logic                                                           port_gate_fit_valid,
@@ -110,6 +111,8 @@ module vhq_port
 
   logic         [NUM_GROUPS-1:0]              update_write;
   logic         [NUM_GROUPS-1:0]              decide_lock;
+  logic         [NUM_GROUPS-1:0]              table_lock;
+  logic         [NUM_GROUPS-1:0]              table_unlock;
   logic         [NUM_GROUPS-1:0]              reselect_issue;
   logic         [NUM_GROUPS-1:0]              sweep_write;
   logic         [   VTIME_W-1:0]              sweep_s1_vtime_q;
@@ -137,11 +140,22 @@ module vhq_port
   // Allowed classes
   // ---------------------------------------------------------------------------
   // The open mask is registered like the pause, so a gate and a pause both
-  // act two cycles after they change.
+  // act two cycles after they change. A class in the lead of its opening
+  // counts as allowed, so the heads, reselects and restores that the opening
+  // needs are made before it. A gated port decides only heads whose class is
+  // open, and a head of a class in its lead arms the port instead.
+  //
+  // A refused fit blocks the class only in the refused group. The class
+  // selector still sees the class as closed until the window changes,
+  // because its reselect falls back to the port's mask and would otherwise
+  // hand the refused head straight back.
 
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] pfc_pause_q;
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_open_q;
+  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_lead_q;
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_fit_block_q;
+  logic         [NUM_GROUPS-1:0]              group_fit_block_q;
+  logic         [NUM_GROUPS-1:0][CLASS_W-1:0] group_fit_cls_q;
   logic         [ NUM_PORTS-1:0]              gate_gated_q;
   logic         [ NUM_PORTS-1:0]              gate_fit_pass;
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] port_allowed;
@@ -154,8 +168,8 @@ module vhq_port
     end
   end
 
-  assign port_allowed      = ~pfc_pause_q & gate_open_q & ~gate_fit_block_q;
-  assign port_csel_allowed = port_allowed;
+  assign port_allowed      = ~pfc_pause_q & (gate_open_q | gate_lead_q);
+  assign port_csel_allowed = port_allowed & ~gate_fit_block_q;
 
   // ---------------------------------------------------------------------------
   // Group table
@@ -169,6 +183,8 @@ module vhq_port
       .rst_n                 (rst_n),
       .active_bank           (active_bank),
       .port_allowed          (port_allowed),
+      .group_fit_block_q     (group_fit_block_q),
+      .group_fit_cls_q       (group_fit_cls_q),
       .group_backlog_mask    (group_backlog_mask),
       .update_start_s0       (update_start_s0),
       .update_group_s0       (head_group),
@@ -181,7 +197,8 @@ module vhq_port
       .update_idle_finish_s4 (update_s4.idle_finish),
       .update_start_s4       (update_start_s4),
       .update_finish_s4      (update_finish_s4),
-      .decide_lock           (decide_lock),
+      .decide_lock           (table_lock),
+      .arm_unlock            (table_unlock),
       .reselect_issue        (reselect_issue),
       .sweep_write           (sweep_write),
       .sweep_vtime           (sweep_s1_vtime_q),
@@ -424,6 +441,7 @@ module vhq_port
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] pace_port_earlier_q;
   logic  [NUM_PORTS-1:0][   PACE_W-1:0] pace_port_time_q;
   logic  [NUM_PORTS-1:0]                cand_ready_q;
+  logic  [NUM_PORTS-1:0]                cand_valid_q;
   logic  [NUM_PORTS-1:0][  GROUP_W-1:0] cand_group_q;
   head_t [NUM_PORTS-1:0]                cand_head_q;
   logic  [NUM_PORTS-1:0][  FRAME_W-1:0] cand_bytes_q;
@@ -478,6 +496,7 @@ module vhq_port
       .table_unsettled     (group_unsettled),
       .table_selectable    (group_selectable),
       .cand_ready_q        (cand_ready_q),
+      .cand_valid_q        (cand_valid_q),
       .cand_group_q        (cand_group_q),
       .cand_head_q         (cand_head_q),
       .cand_bytes_q        (cand_bytes_q),
@@ -489,11 +508,50 @@ module vhq_port
   // Port arbiter and decision
   // ---------------------------------------------------------------------------
 
-  logic                    decide_fire;
-  logic [PORT_INDEX_W-1:0] arb_port;
-  logic [   NUM_PORTS-1:0] cand_decide_ready;
+  logic                                  decide_fire;
+  logic  [PORT_INDEX_W-1:0]              arb_port;
+  logic  [   NUM_PORTS-1:0]              decide_ready;
+  logic  [   NUM_PORTS-1:0][GROUP_W-1:0] decide_group;
+  head_t [   NUM_PORTS-1:0]              decide_head;
+  logic  [   NUM_PORTS-1:0][FRAME_W-1:0] decide_bytes;
+  logic  [   NUM_PORTS-1:0]              decide_jump;
+  logic  [   NUM_PORTS-1:0][STAMP_W-1:0] decide_target;
+  logic  [   NUM_PORTS-1:0]              arm_lock;
+  logic  [   NUM_PORTS-1:0]              arm_release;
+  logic  [   NUM_PORTS-1:0]              arm_held;
+  logic  [   NUM_PORTS-1:0]              arm_ready_q;
+  logic  [   NUM_PORTS-1:0][GROUP_W-1:0] arm_group_q;
+  head_t [   NUM_PORTS-1:0]              arm_head_q;
+  logic  [   NUM_PORTS-1:0][FRAME_W-1:0] arm_bytes_q;
+  logic  [   NUM_PORTS-1:0]              arm_jump_q;
+  logic  [   NUM_PORTS-1:0][STAMP_W-1:0] arm_target_q;
 
-  assign cand_decide_ready = cand_ready_q & gate_fit_pass;
+  // Armed commands go ahead of every other decision
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (arm_ready_q != '0) begin
+        decide_ready[p] = arm_ready_q[p];
+      end else begin
+        decide_ready[p] = cand_ready_q[p] && gate_fit_pass[p] && !arm_held[p];
+      end
+      decide_group[p]  = arm_held[p] ? arm_group_q[p] : cand_group_q[p];
+      decide_head[p]   = arm_held[p] ? arm_head_q[p] : cand_head_q[p];
+      decide_bytes[p]  = arm_held[p] ? arm_bytes_q[p] : cand_bytes_q[p];
+      decide_jump[p]   = arm_held[p] ? arm_jump_q[p] : cand_jump_q[p];
+      decide_target[p] = arm_held[p] ? arm_target_q[p] : cand_target_q[p];
+    end
+  end
+
+  // Arming locks the group and withdrawal unlocks it
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [PORT_INDEX_W-1:0] port;
+
+      port = port_of(GROUP_W'(g));
+      table_lock[g] = decide_lock[g] || (arm_lock[port] && (arm_group_q[port] == GROUP_W'(g)));
+      table_unlock[g] = arm_release[port] && (arm_group_q[port] == GROUP_W'(g));
+    end
+  end
 
   vhq_port_decide #(
       .NUM_PORTS      (NUM_PORTS),
@@ -505,11 +563,11 @@ module vhq_port
       .sched_enable          (sched_enable),
       .active_bank           (active_bank),
       .port_xoff             (port_xoff),
-      .cand_ready_q          (cand_decide_ready),
-      .cand_group_q          (cand_group_q),
-      .cand_head_q           (cand_head_q),
-      .cand_jump_q           (cand_jump_q),
-      .cand_target_q         (cand_target_q),
+      .cand_ready_q          (decide_ready),
+      .cand_group_q          (decide_group),
+      .cand_head_q           (decide_head),
+      .cand_jump_q           (decide_jump),
+      .cand_target_q         (decide_target),
       .pace_port_earlier_q   (pace_port_earlier_q),
       .decide_fire           (decide_fire),
       .arb_port              (arb_port),
@@ -540,7 +598,7 @@ module vhq_port
       .reconf_port_cfg    (reconf_port_cfg),
       .decide_pace_fire   (decide_fire),
       .decide_pace_port   (arb_port),
-      .decide_pace_bytes  (cand_bytes_q[arb_port]),
+      .decide_pace_bytes  (decide_bytes[arb_port]),
       .pace_port_gated    (gate_gated_q),
       .pace_port_open     (pace_port_open),
       .pace_port_earlier_q(pace_port_earlier_q),
@@ -555,15 +613,19 @@ module vhq_port
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         gate_open_q <= '1;
+        gate_lead_q <= '0;
       end else begin
         gate_open_q <= gate_port_open;
+        gate_lead_q <= gate_port_lead;
       end
     end
 
     vhq_port_gate #(
-        .NUM_PORTS   (NUM_PORTS),
-        .PORT_INDEX_W(PORT_INDEX_W),
-        .GTIME_W     (GATE_TIME_W)
+        .NUM_PORTS      (NUM_PORTS),
+        .GROUPS_PER_PORT(GROUPS_PER_PORT),
+        .PORT_INDEX_W   (PORT_INDEX_W),
+        .GTIME_W        (GATE_TIME_W),
+        .FRAME_W        (FRAME_W)
     ) u_gate (
         .clk                  (clk),
         .rst_n                (rst_n),
@@ -585,21 +647,51 @@ module vhq_port
         .gate_port_fit_port   (gate_port_fit_port),
         .gate_port_fit_class  (gate_port_fit_class),
         .cand_ready_q         (cand_ready_q),
+        .cand_valid_q         (cand_valid_q),
         .cand_group_q         (cand_group_q),
         .cand_head_q          (cand_head_q),
+        .cand_bytes_q         (cand_bytes_q),
+        .cand_jump_q          (cand_jump_q),
+        .cand_target_q        (cand_target_q),
         .decide_fire          (decide_fire),
         .arb_port             (arb_port),
+        .gate_open_q          (gate_open_q),
+        .pfc_pause_q          (pfc_pause_q),
+        .pace_port_open       (pace_port_open),
         .gate_gated_q         (gate_gated_q),
         .gate_fit_pass        (gate_fit_pass),
-        .gate_fit_block_q     (gate_fit_block_q)
+        .gate_fit_block_q     (gate_fit_block_q),
+        .group_fit_block_q    (group_fit_block_q),
+        .group_fit_cls_q      (group_fit_cls_q),
+        .arm_lock             (arm_lock),
+        .arm_release          (arm_release),
+        .arm_held             (arm_held),
+        .arm_ready_q          (arm_ready_q),
+        .arm_group_q          (arm_group_q),
+        .arm_head_q           (arm_head_q),
+        .arm_bytes_q          (arm_bytes_q),
+        .arm_jump_q           (arm_jump_q),
+        .arm_target_q         (arm_target_q)
     );
   end else begin : g_no_gates
     logic unused_gates;
 
     assign gate_open_q = '1;
+    assign gate_lead_q = '0;
     assign gate_gated_q = '0;
+    assign arm_lock = '0;
+    assign arm_release = '0;
+    assign arm_held = '0;
+    assign arm_ready_q = '0;
+    assign arm_group_q = '0;
+    assign arm_head_q = '0;
+    assign arm_bytes_q = '0;
+    assign arm_jump_q = '0;
+    assign arm_target_q = '0;
     assign gate_fit_pass = '1;
     assign gate_fit_block_q = '0;
+    assign group_fit_block_q = '0;
+    assign group_fit_cls_q = '0;
     assign port_gate_fit_valid = 1'b0;
     assign port_gate_fit_port = '0;
     assign port_gate_fit_class = '0;
@@ -607,7 +699,7 @@ module vhq_port
     assign port_gate_fit_rate = RATE_100M;
     assign port_gate_fit_latency = '0;
     assign port_gate_fit_now = '0;
-    assign unused_gates = ^{gate_port_gated, gate_port_open, gate_port_open_time,
+    assign unused_gates = ^{cand_valid_q, gate_port_gated, gate_port_open, gate_port_lead, gate_port_open_time,
                             gate_port_close_time, gate_port_fit_valid, gate_port_fit,
                             gate_port_fit_port, gate_port_fit_class};
   end
@@ -617,6 +709,14 @@ module vhq_port
   // ---------------------------------------------------------------------------
 
   logic [GROUP_W-1:0] reselect_group;
+  logic [CLASSES-1:0] reselect_excluded;
+
+  // A reselect of a group whose head was refused leaves out the refused class
+  assign reselect_excluded = group_fit_block_q[row_of(
+      reselect_group
+  )] ? CLASSES'(1) << group_fit_cls_q[row_of(
+      reselect_group
+  )] : '0;
 
   vhq_port_reselect #(
       .NUM_PORTS      (NUM_PORTS),
@@ -629,6 +729,7 @@ module vhq_port
       .cand_ready              (cand_ready_q),
       .cand_group              (cand_group_q),
       .port_allowed            (port_allowed),
+      .reselect_excluded       (reselect_excluded),
       .reselect_sub            (group_q[row_of(reselect_group)].head.sub),
       .reselect_group          (reselect_group),
       .reselect_issue          (reselect_issue),

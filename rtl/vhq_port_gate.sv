@@ -6,9 +6,12 @@
 module vhq_port_gate
   import vhq_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS    = 16,
-    parameter int unsigned PORT_INDEX_W = 4,
-    parameter int unsigned GTIME_W      = 32
+    parameter int unsigned NUM_PORTS       = 16,
+    parameter int unsigned GROUPS_PER_PORT = 16,
+    parameter int unsigned PORT_INDEX_W    = 4,
+    parameter int unsigned GTIME_W         = 32,
+    parameter int unsigned FRAME_W         = LEN_W + 1,
+    parameter int unsigned NUM_GROUPS      = NUM_PORTS * GROUPS_PER_PORT
 ) (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
@@ -33,65 +36,123 @@ module vhq_port_gate
     input  logic      [     CLASS_W-1:0]                             gate_port_fit_class,
     // candidates and decisions
     input  logic      [   NUM_PORTS-1:0]                             cand_ready_q,
+    input  logic      [   NUM_PORTS-1:0]                             cand_valid_q,
     input  logic      [   NUM_PORTS-1:0][  GROUP_W-1:0]              cand_group_q,
     input  head_t     [   NUM_PORTS-1:0]                             cand_head_q,
+    input  logic      [   NUM_PORTS-1:0][  FRAME_W-1:0]              cand_bytes_q,
+    input  logic      [   NUM_PORTS-1:0]                             cand_jump_q,
+    input  logic      [   NUM_PORTS-1:0][  STAMP_W-1:0]              cand_target_q,
     input  logic                                                     decide_fire,
     input  logic      [PORT_INDEX_W-1:0]                             arb_port,
+    // port state at the opening
+    input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_open_q,
+    input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              pfc_pause_q,
+    input  logic      [   NUM_PORTS-1:0]                             pace_port_open,
     // to the decision
     output logic      [   NUM_PORTS-1:0]                             gate_gated_q,
     output logic      [   NUM_PORTS-1:0]                             gate_fit_pass,
-    output logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_fit_block_q
+    output logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_fit_block_q,
+    output logic      [  NUM_GROUPS-1:0]                             group_fit_block_q,
+    output logic      [  NUM_GROUPS-1:0][  CLASS_W-1:0]              group_fit_cls_q,
+    // armed commands
+    output logic      [   NUM_PORTS-1:0]                             arm_lock,
+    output logic      [   NUM_PORTS-1:0]                             arm_release,
+    output logic      [   NUM_PORTS-1:0]                             arm_held,
+    output logic      [   NUM_PORTS-1:0]                             arm_ready_q,
+    output logic      [   NUM_PORTS-1:0][  GROUP_W-1:0]              arm_group_q,
+    output head_t     [   NUM_PORTS-1:0]                             arm_head_q,
+    output logic      [   NUM_PORTS-1:0][  FRAME_W-1:0]              arm_bytes_q,
+    output logic      [   NUM_PORTS-1:0]                             arm_jump_q,
+    output logic      [   NUM_PORTS-1:0][  STAMP_W-1:0]              arm_target_q
 );
 
   // A check is made for a start FIT_AHEAD_NS after the request, and its pass
   // is dropped once the time of day has moved FIT_LIFE_NS, so a decision
   // taken from a pass never starts later than the start that was checked. The
-  // difference covers the three cycles by which the age compare lags tod_ns.
+  // difference covers the four cycles by which the age compare lags tod_ns.
   localparam logic [GTIME_W-1:0] FIT_AHEAD_NS = GTIME_W'(64);
   localparam logic [GTIME_W-1:0] FIT_LIFE_NS = GTIME_W'(32);
 
+  // The age of a pass is kept in AGE_W bits. It is compared in every cycle
+  // while the pass lasts and grows by at most 3 ns a cycle, so it cannot wrap
+  // before the pass is dropped.
+  localparam int unsigned AGE_W = 8;
+
+  // An armed frame is checked for a start ARM_SLACK_NS after its opening, and
+  // it is withdrawn once the time of day passes its issue time by
+  // ARM_LATE_NS. The gap covers the two cycles by which the compare lags
+  // tod_ns.
+  //
+  // The armed decision is taken ARM_EARLY_NS before the issue time. The
+  // compare lags tod_ns by two cycles (at least 4 ns) and a decision reaches
+  // the dequeue output three cycles (7 ns) later at the earliest, so the
+  // command never leaves before the opening and usually leaves within a
+  // cycle of it.
+  localparam logic [LATENCY_NS_W-1:0] ARM_SLACK_NS = LATENCY_NS_W'(32);
+  localparam logic [GTIME_W-1:0] ARM_EARLY_NS = GTIME_W'(10);
+  localparam logic [GTIME_W-1:0] ARM_LATE_NS = GTIME_W'(24);
+
   typedef enum logic [1:0] {
-    FIT_IDLE = 2'd0,
-    FIT_WAIT = 2'd1,
-    FIT_PASS = 2'd2
+    FIT_IDLE  = 2'd0,
+    FIT_WAIT  = 2'd1,
+    FIT_PASS  = 2'd2,
+    FIT_ARMED = 2'd3
   } fit_state_e;
 
-  fit_state_e [NUM_PORTS-1:0]              fit_state_q;
-  logic       [NUM_PORTS-1:0][GROUP_W-1:0] fit_group_q;
-  head_t      [NUM_PORTS-1:0]              fit_head_q;
-  logic       [NUM_PORTS-1:0][GTIME_W-1:0] fit_tod_q;
-  logic       [NUM_PORTS-1:0][GTIME_W-1:0] fit_open_q;
-  logic       [NUM_PORTS-1:0][GTIME_W-1:0] fit_close_q;
-  logic       [NUM_PORTS-1:0][GTIME_W-1:0] fit_age_q;
-  logic       [NUM_PORTS-1:0]              fit_same_q;
-  logic       [NUM_PORTS-1:0]              fit_pass_q;
-  logic       [NUM_PORTS-1:0]              fit_pass_seen_q;
-  logic       [NUM_PORTS-1:0]              cand_match;
-  logic       [NUM_PORTS-1:0]              pass_lost;
-  logic       [NUM_PORTS-1:0]              fit_want;
-  logic       [NUM_PORTS-1:0]              fit_grant;
-  logic       [NUM_PORTS-1:0]              grant_next_q;
-  logic       [  GTIME_W-1:0]              tod_low;
+  fit_state_e [NUM_PORTS-1:0]                   fit_state_q;
+  logic       [NUM_PORTS-1:0]                   fit_arming_q;
+  logic       [NUM_PORTS-1:0][     GROUP_W-1:0] fit_group_q;
+  head_t      [NUM_PORTS-1:0]                   fit_head_q;
+  logic       [NUM_PORTS-1:0][     FRAME_W-1:0] fit_bytes_q;
+  rate_e      [NUM_PORTS-1:0]                   fit_rate_q;
+  logic       [NUM_PORTS-1:0][LATENCY_NS_W-1:0] fit_latency_q;
+  logic       [NUM_PORTS-1:0][       AGE_W-1:0] fit_tod_q;
+  logic       [NUM_PORTS-1:0][     GTIME_W-1:0] fit_open_q;
+  logic       [NUM_PORTS-1:0][     GTIME_W-1:0] fit_close_q;
+  logic       [NUM_PORTS-1:0][       AGE_W-1:0] fit_age_q;
+  logic       [NUM_PORTS-1:0]                   fit_same_q;
+  logic       [NUM_PORTS-1:0]                   fit_pass_q;
+  logic       [NUM_PORTS-1:0]                   fit_pass_seen_q;
+  logic       [NUM_PORTS-1:0]                   cand_match;
+  logic       [NUM_PORTS-1:0]                   cand_arming;
+  logic       [NUM_PORTS-1:0]                   cand_blocked_q;
+  logic       [NUM_PORTS-1:0]                   refused_q;
+  logic       [NUM_PORTS-1:0]                   pass_lost;
+  logic       [NUM_PORTS-1:0]                   fit_want;
+  logic       [NUM_PORTS-1:0]                   fit_grant;
+  logic       [NUM_PORTS-1:0]                   grant_next_q;
+  logic       [NUM_PORTS-1:0][     GTIME_W-1:0] cand_open_time;
+  logic       [  GTIME_W-1:0]                   tod_low;
+  logic       [  GTIME_W-1:0]                   tod_low_q;
 
   assign tod_low = tod_ns[GTIME_W-1:0];
 
+  // The age and arming compares take a registered copy of the time of day,
+  // because the time of day arrives late in the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_gated_q <= '0;
+      tod_low_q    <= '0;
     end else begin
       gate_gated_q <= gate_port_gated;
+      tod_low_q    <= tod_low;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Request arbiter
   // ---------------------------------------------------------------------------
+  // A candidate whose class is not open yet holds a head of a class in its
+  // lead, and its check is asked for the opening to arm the port. Arming
+  // does not wait for the wire, which must be free by the opening.
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cand_match[p] = (cand_group_q[p] == fit_group_q[p]) && (cand_head_q[p] == fit_head_q[p]);
-      fit_want[p] = gate_gated_q[p] && cand_ready_q[p] && (fit_state_q[p] == FIT_IDLE) &&
-                    !gate_fit_block_q[p][cand_head_q[p].cls];
+      cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls];
+      cand_open_time[p] = gate_port_open_time[p][cand_head_q[p].cls];
+      fit_want[p] = gate_gated_q[p] && (cand_arming[p] ? cand_valid_q[p] : cand_ready_q[p]) &&
+                    (fit_state_q[p] == FIT_IDLE) && !cand_blocked_q[p] && !refused_q[p];
     end
   end
 
@@ -114,6 +175,9 @@ module vhq_port_gate
   // ---------------------------------------------------------------------------
   // Fit request
   // ---------------------------------------------------------------------------
+  // An arming check sends the opening as its time and the slack as its
+  // latency, so the gate unit checks a start ARM_SLACK_NS after the opening
+  // without an add here.
 
   logic [PORT_INDEX_W-1:0] grant_port;
 
@@ -136,12 +200,17 @@ module vhq_port_gate
     end else begin
       port_gate_fit_valid <= fit_want != '0;
       if (fit_want != '0) begin
-        port_gate_fit_port    <= PORT_W'(grant_port);
-        port_gate_fit_class   <= cand_head_q[grant_port].cls;
-        port_gate_fit_length  <= cand_head_q[grant_port].length;
-        port_gate_fit_rate    <= reconf_port_cfg[active_bank][grant_port].rate;
-        port_gate_fit_latency <= reconf_port_cfg[active_bank][grant_port].tx_latency_ns;
-        port_gate_fit_now     <= tod_low + FIT_AHEAD_NS;
+        port_gate_fit_port   <= PORT_W'(grant_port);
+        port_gate_fit_class  <= cand_head_q[grant_port].cls;
+        port_gate_fit_length <= cand_head_q[grant_port].length;
+        port_gate_fit_rate   <= reconf_port_cfg[active_bank][grant_port].rate;
+        if (cand_arming[grant_port]) begin
+          port_gate_fit_latency <= ARM_SLACK_NS;
+          port_gate_fit_now     <= cand_open_time[grant_port];
+        end else begin
+          port_gate_fit_latency <= reconf_port_cfg[active_bank][grant_port].tx_latency_ns;
+          port_gate_fit_now     <= tod_low + FIT_AHEAD_NS;
+        end
       end
     end
   end
@@ -151,46 +220,76 @@ module vhq_port_gate
   // ---------------------------------------------------------------------------
 
   logic [NUM_PORTS-1:0] answer_port;
+  logic [NUM_PORTS-1:0] arm_keep_q;
+  logic [NUM_PORTS-1:0] decide_port;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       answer_port[p] = gate_port_fit_valid && (gate_port_fit_port == PORT_W'(p)) &&
                        (fit_state_q[p] == FIT_WAIT);
+      decide_port[p] = decide_fire && (arb_port == PORT_INDEX_W'(p));
+      arm_lock[p] = answer_port[p] && fit_arming_q[p] && gate_port_fit && cand_match[p] &&
+                    gate_gated_q[p];
+      arm_held[p] = fit_state_q[p] == FIT_ARMED;
+      arm_release[p] = arm_held[p] && !arm_keep_q[p];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) fit_state_q[p] <= FIT_IDLE;
-      fit_group_q <= '0;
-      fit_head_q  <= '0;
-      fit_tod_q   <= '0;
-      fit_open_q  <= '0;
-      fit_close_q <= '0;
+      fit_arming_q  <= '0;
+      fit_group_q   <= '0;
+      fit_head_q    <= '0;
+      fit_bytes_q   <= '0;
+      fit_rate_q    <= '0;
+      fit_latency_q <= '0;
+      fit_tod_q     <= '0;
+      fit_open_q    <= '0;
+      fit_close_q   <= '0;
+      arm_jump_q    <= '0;
+      arm_target_q  <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!gate_gated_q[p]) begin
+        if (fit_state_q[p] == FIT_ARMED) begin
+          if (decide_port[p] || arm_release[p]) fit_state_q[p] <= FIT_IDLE;
+        end else if (!gate_gated_q[p]) begin
           fit_state_q[p] <= FIT_IDLE;
         end else if (fit_grant[p]) begin
           fit_state_q[p] <= FIT_WAIT;
+        end else if (arm_lock[p]) begin
+          fit_state_q[p] <= FIT_ARMED;
         end else if (answer_port[p]) begin
-          fit_state_q[p] <= (gate_port_fit && cand_match[p]) ? FIT_PASS : FIT_IDLE;
+          fit_state_q[p] <= (gate_port_fit && cand_match[p] && !fit_arming_q[p]) ? FIT_PASS :
+                                                                                   FIT_IDLE;
         end else if ((fit_state_q[p] == FIT_PASS) &&
-                     (!cand_match[p] || pass_lost[p] ||
-                      (decide_fire && (arb_port == PORT_INDEX_W'(p))))) begin
+                     (!cand_match[p] || pass_lost[p] || decide_port[p])) begin
           fit_state_q[p] <= FIT_IDLE;
         end
 
         if (fit_grant[p]) begin
-          fit_group_q[p] <= cand_group_q[p];
-          fit_head_q[p]  <= cand_head_q[p];
-          fit_tod_q[p]   <= tod_low;
-          fit_open_q[p]  <= gate_port_open_time[p][cand_head_q[p].cls];
-          fit_close_q[p] <= gate_port_close_time[p][cand_head_q[p].cls];
+          fit_arming_q[p]  <= cand_arming[p];
+          fit_group_q[p]   <= cand_group_q[p];
+          fit_head_q[p]    <= cand_head_q[p];
+          fit_bytes_q[p]   <= cand_bytes_q[p];
+          fit_rate_q[p]    <= reconf_port_cfg[active_bank][p].rate;
+          fit_latency_q[p] <= reconf_port_cfg[active_bank][p].tx_latency_ns;
+          fit_tod_q[p]     <= tod_low[AGE_W-1:0];
+          fit_open_q[p]    <= cand_open_time[p];
+          fit_close_q[p]   <= gate_port_close_time[p][cand_head_q[p].cls];
+        end
+
+        if (arm_lock[p]) begin
+          arm_jump_q[p]   <= cand_jump_q[p];
+          arm_target_q[p] <= cand_target_q[p];
         end
       end
     end
   end
+
+  assign arm_group_q = fit_group_q;
+  assign arm_head_q  = fit_head_q;
+  assign arm_bytes_q = fit_bytes_q;
 
   // ---------------------------------------------------------------------------
   // Pass
@@ -209,10 +308,10 @@ module vhq_port_gate
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         fit_pass_seen_q[p] <= fit_state_q[p] == FIT_PASS;
-        fit_age_q[p] <= tod_low - fit_tod_q[p];
+        fit_age_q[p] <= tod_low_q[AGE_W-1:0] - fit_tod_q[p];
         fit_same_q[p] <= gate_port_close_time[p][fit_head_q[p].cls] == fit_close_q[p];
         fit_pass_q[p] <= (fit_state_q[p] == FIT_PASS) && fit_same_q[p] &&
-                         (fit_age_q[p] < FIT_LIFE_NS);
+                         (fit_age_q[p] < AGE_W'(FIT_LIFE_NS));
       end
     end
   end
@@ -235,14 +334,72 @@ module vhq_port_gate
   end
 
   // ---------------------------------------------------------------------------
+  // Armed commands
+  // ---------------------------------------------------------------------------
+  // The issue time is the opening less the port's transmit latency. The
+  // command holds while its window, rate and latency are those it was checked
+  // with and the time of day has not passed the issue time by ARM_LATE_NS.
+  // Issue and withdrawal are decided from the same registered terms, so a
+  // command that issues is never withdrawn in the same cycle.
+
+  logic [NUM_PORTS-1:0][GTIME_W-1:0] arm_ahead_q;
+  logic [NUM_PORTS-1:0][GTIME_W-1:0] arm_fire_time_q;
+  logic [NUM_PORTS-1:0][GTIME_W-1:0] arm_late_time_q;
+  logic [NUM_PORTS-1:0]              arm_window_same_q;
+  logic [NUM_PORTS-1:0]              arm_cfg_same_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_ahead_q       <= '0;
+      arm_fire_time_q   <= '0;
+      arm_late_time_q   <= '0;
+      arm_window_same_q <= '0;
+      arm_cfg_same_q    <= '0;
+      arm_keep_q        <= '0;
+      arm_ready_q       <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic keep;
+        logic due;
+
+        arm_ahead_q[p] <= GTIME_W'(fit_latency_q[p]) + ARM_EARLY_NS;
+        arm_fire_time_q[p] <= fit_open_q[p] - arm_ahead_q[p];
+        arm_late_time_q[p] <= arm_fire_time_q[p] + ARM_EARLY_NS + ARM_LATE_NS;
+        arm_window_same_q[p] <=
+            (gate_port_open_time[p][fit_head_q[p].cls] == fit_open_q[p]) &&
+            (gate_port_close_time[p][fit_head_q[p].cls] == fit_close_q[p]);
+        arm_cfg_same_q[p] <= (reconf_port_cfg[active_bank][p].rate == fit_rate_q[p]) &&
+                             (reconf_port_cfg[active_bank][p].tx_latency_ns == fit_latency_q[p]);
+
+        keep = gate_gated_q[p] && arm_window_same_q[p] && arm_cfg_same_q[p] &&
+            !stamp_before(arm_late_time_q[p], tod_low_q);
+        due = stamp_not_after(arm_fire_time_q[p], tod_low_q);
+        arm_keep_q[p] <= keep;
+        arm_ready_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
+                          keep && due && !pfc_pause_q[p][fit_head_q[p].cls] && pace_port_open[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Fit blocks
   // ---------------------------------------------------------------------------
-  // A refused class stays out of the choice until its window changes. The
-  // window of the request is kept, so a window that changed during the check
-  // releases the block at once.
+  // A refused head blocks its class in its own group until the class window
+  // of the port changes. The window of the request is kept per port and
+  // class, so a window that changed during the check releases the block at
+  // once, and every group blocked in one window is released together.
+
+  localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
 
   logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] block_open_q;
   logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] block_close_q;
+  logic [NUM_PORTS-1:0]                           refused;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      refused[p] = answer_port[p] && !gate_port_fit;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,7 +409,7 @@ module vhq_port_gate
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < CLASSES; c++) begin
-          if (answer_port[p] && !gate_port_fit && (gate_port_fit_class == CLASS_W'(c))) begin
+          if (refused[p] && (gate_port_fit_class == CLASS_W'(c))) begin
             gate_fit_block_q[p][c] <= 1'b1;
             block_open_q[p][c]     <= fit_open_q[p];
             block_close_q[p][c]    <= fit_close_q[p];
@@ -262,6 +419,40 @@ module vhq_port_gate
             gate_fit_block_q[p][c] <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_fit_block_q <= '0;
+      group_fit_cls_q   <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (refused[g/GROUPS_PER_PORT] && (fit_group_q[g/GROUPS_PER_PORT] == GROUP_W'(g))) begin
+          group_fit_block_q[g] <= 1'b1;
+          group_fit_cls_q[g]   <= fit_head_q[g/GROUPS_PER_PORT].cls;
+        end else if (!gate_fit_block_q[g/GROUPS_PER_PORT][group_fit_cls_q[g]]) begin
+          group_fit_block_q[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A refused candidate is not asked again while the block reaches the
+  // trees. The look-up is registered to keep it off the request arbiter, and
+  // the refusal itself covers the cycle before the look-up sees the block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_blocked_q <= '0;
+      refused_q      <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int unsigned row;
+
+        row = p * GROUPS_PER_PORT + 32'(cand_group_q[p][LOCAL_W-1:0]);
+        cand_blocked_q[p] <= group_fit_block_q[row] && (group_fit_cls_q[row] == cand_head_q[p].cls);
+        refused_q[p] <= refused[p];
       end
     end
   end

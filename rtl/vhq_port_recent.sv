@@ -57,6 +57,7 @@ module vhq_port_recent
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_selectable,
     // candidates
     output logic         [                NUM_PORTS-1:0]              cand_ready_q,
+    output logic         [                NUM_PORTS-1:0]              cand_valid_q,
     output logic         [                NUM_PORTS-1:0][GROUP_W-1:0] cand_group_q,
     output head_t        [                NUM_PORTS-1:0]              cand_head_q,
     output logic         [                NUM_PORTS-1:0][FRAME_W-1:0] cand_bytes_q,
@@ -173,6 +174,7 @@ module vhq_port_recent
     logic    [GROUPS_PER_PORT-1:0] group_unsettled;
     logic    [GROUPS_PER_PORT-1:0] group_selectable;
     logic                          ready_q;
+    logic                          valid_q;
     logic    [        GROUP_W-1:0] chosen_q;
     head_t                         head_q;
     logic    [        FRAME_W-1:0] bytes_q;
@@ -300,17 +302,24 @@ module vhq_port_recent
     // the only add here is on the tree side, ahead of the late source select.
     assign tree_bytes = FRAME_W'(wire_bytes(group_head[index].length));
 
+    // The candidate is kept valid apart from the pacing, because a port is
+    // armed whether or not its wire is free.
+    logic chosen;
+
+    assign chosen = early_take || fresh_take || ((best_ok || jump_ok) && group_selectable[index]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ready_q  <= 1'b0;
+        valid_q  <= 1'b0;
         chosen_q <= '0;
         head_q   <= '0;
         bytes_q  <= '0;
         jump_q   <= 1'b0;
         target_q <= '0;
       end else begin
-        ready_q <= (early_take || fresh_take ||
-                         ((best_ok || jump_ok) && group_selectable[index])) && port_open[p];
+        ready_q <= chosen && port_open[p];
+        valid_q <= chosen;
         chosen_q <= {GROUP_HIGH_W'(p), early_take ? early_index : fresh_take ? fresh_index : index};
         head_q <= early_take ? recent_early.head : fresh_take ? fresh.head : group_head[index];
         bytes_q <= early_take ? FRAME_W'(recent_early.bytes) :
@@ -327,6 +336,7 @@ module vhq_port_recent
     assign unused_finish = ^recent_early.finish;
 
     assign cand_ready_q[p] = ready_q;
+    assign cand_valid_q[p] = valid_q;
     assign cand_group_q[p] = chosen_q;
     assign cand_head_q[p] = head_q;
     assign cand_bytes_q[p] = bytes_q;

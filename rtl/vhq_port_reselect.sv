@@ -17,6 +17,7 @@ module vhq_port_reselect
     input  logic      [                NUM_PORTS-1:0]              cand_ready,
     input  logic      [                NUM_PORTS-1:0][GROUP_W-1:0] cand_group,
     input  logic      [                NUM_PORTS-1:0][CLASSES-1:0] port_allowed,
+    input  logic      [                  CLASSES-1:0]              reselect_excluded,
     // head subscriber of reselect_group
     input  logic      [                    SUB_W-1:0]              reselect_sub,
     output logic      [                  GROUP_W-1:0]              reselect_group,
@@ -102,7 +103,7 @@ module vhq_port_reselect
         reselect_q.group    <= reselect_group;
         reselect_q.port     <= PORT_W'(found_port);
         reselect_q.sub      <= reselect_sub;
-        reselect_q.allowed  <= port_allowed[found_port];
+        reselect_q.allowed  <= port_allowed[found_port] & ~reselect_excluded;
         reselect_q.cfg_bank <= active_bank;
       end else if (port_csel_reselect_ready) begin
         valid_q <= 1'b0;

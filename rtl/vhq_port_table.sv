@@ -14,6 +14,8 @@ module vhq_port_table
     input  logic                                                           rst_n,
     input  logic                                                           active_bank,
     input  logic              [                NUM_PORTS-1:0][CLASSES-1:0] port_allowed,
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_fit_block_q,
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0][CLASS_W-1:0] group_fit_cls_q,
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0][CLASSES-1:0] group_backlog_mask,
     // record taken by the update pass
     input  logic                                                           update_start_s0,
@@ -30,6 +32,7 @@ module vhq_port_table
     input  logic              [                  STAMP_W-1:0]              update_finish_s4,
     // flag changes
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              decide_lock,
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              arm_unlock,
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              reselect_issue,
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              sweep_write,
     input  logic              [                  VTIME_W-1:0]              sweep_vtime,
@@ -56,6 +59,7 @@ module vhq_port_table
 
   logic [NUM_GROUPS-1:0][HOLD_W-1:0] group_hold_q;
   logic [NUM_GROUPS-1:0]             group_update_bank_q;
+  logic [NUM_GROUPS-1:0]             group_fit_refused;
 
   // ---------------------------------------------------------------------------
   // Group status
@@ -63,7 +67,9 @@ module vhq_port_table
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_blocked[g] = !port_allowed[g/GROUPS_PER_PORT][group_q[g].head.cls];
+      group_fit_refused[g] = group_fit_block_q[g] && (group_fit_cls_q[g] == group_q[g].head.cls);
+      group_blocked[g] = !port_allowed[g/GROUPS_PER_PORT][group_q[g].head.cls] ||
+                         group_fit_refused[g];
       group_settled[g] = group_hold_q[g] == '0;
       group_unsettled[g] = !group_settled[g] || group_update_pending_q[g];
       group_idle_free[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].locked &&
@@ -73,7 +79,8 @@ module vhq_port_table
                           (group_q[g].locked || group_update_pending_q[g]);
       group_selectable[g] = group_servable[g] && group_settled[g];
       group_reselect_need[g] = group_idle_free[g] && group_settled[g] && group_blocked[g] &&
-                               ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT]) != '0);
+                               ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT] &
+                                 ~(group_fit_block_q[g] ? CLASSES'(1) << group_fit_cls_q[g] : '0)) != '0);
     end
   end
 
@@ -128,6 +135,12 @@ module vhq_port_table
         // and the early candidate may lock it again before that.
         if (update_start_s0 && (update_group_s0 == GROUP_W'(g)) &&
             (update_kind_s0 == GROUP_EV_SERVED)) begin
+          group_q[g].locked <= 1'b0;
+        end
+
+        // A withdrawn armed command had no side effect, so its group is
+        // simply unlocked
+        if (arm_unlock[g]) begin
           group_q[g].locked <= 1'b0;
         end
 

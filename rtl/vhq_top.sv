@@ -661,6 +661,7 @@ module vhq_top
     .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
     .gate_port_gated         (gate_port_gated),
     .gate_port_open          (gate_port_open),
+    .gate_port_lead          (gate_port_lead),
     .gate_port_open_time     (gate_port_open_time),
     .gate_port_close_time    (gate_port_close_time),
     .port_gate_fit_valid     (port_gate_fit_valid),
@@ -974,9 +975,8 @@ module vhq_top
   end
 
   // Gates
-  // The port stage takes the open mask, the windows and the fit check. The
-  // lead announcement waits for armed decisions, which are not built.
-  logic                                                  unused_gate;
+  // The port stage takes the open mask, the lead announcement, the windows
+  // and the fit check.
 
   if (GATES_EN) begin : g_gates
     localparam int unsigned GATE_PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -1045,8 +1045,6 @@ module vhq_top
                                   port_gate_fit_length, port_gate_fit_rate, port_gate_fit_latency,
                                   port_gate_fit_now};
   end
-
-  assign unused_gate = ^gate_port_lead;
 
   // ---------------------------------------------------------------------------
   // Shaper

@@ -35,6 +35,7 @@ module tb_port;
   logic        [     NP-1:0]         port_xoff;
   logic        [     NP-1:0][   7:0] pfc_pause;
   logic        [     NP-1:0][   7:0] gate_port_open;
+  logic        [     NP-1:0][   7:0] gate_port_lead;
   logic        [     NP-1:0]         gate_port_gated;
   logic        [     NP-1:0][7:0][31:0] gate_port_open_time;
   logic        [     NP-1:0][7:0][31:0] gate_port_close_time;
@@ -93,6 +94,7 @@ module tb_port;
       .pfc_pause               (pfc_pause),
       .gate_port_gated         (gate_port_gated),
       .gate_port_open          (gate_port_open),
+      .gate_port_lead          (gate_port_lead),
       .gate_port_open_time     (gate_port_open_time),
       .gate_port_close_time    (gate_port_close_time),
       .port_gate_fit_valid     (port_gate_fit_valid),
@@ -404,6 +406,10 @@ module tb_port;
                 d.cfg_bank, $urandom_range(served_delay_max, served_delay_min));
   endtask
 
+  longint unsigned armed_issued = 0;
+  longint unsigned armed_locks = 0;
+  longint unsigned armed_releases = 0;
+
   // Backlogged, unlocked and allowed, with no change for a while
   function automatic bit stable_servable(int unsigned h, int unsigned p);
     if (!active[h] || !announced[h] || in_flight[h] || reselect_out[h] || frames[h].size() == 0 || changed_at[h] + 24 >= cyc)
@@ -423,7 +429,10 @@ module tb_port;
     if (pause_hist[(cyc-2)%HIST][p][frames[g][0].cls])
       fail($sformatf("decision for paused class %0d on port %0d", frames[g][0].cls, p));
     // a group ahead of V is taken only with a jump to the smallest start
-    if (!stamp_not_after(model_start[g], vtime_now[p][31:0])) begin
+    // An armed command was chosen when the port was armed, ahead of the
+    // groups served since, so only the gate rules hold for it.
+    if (dut.arm_held[p]) armed_issued++;
+    if (!dut.arm_held[p] && !stamp_not_after(model_start[g], vtime_now[p][31:0])) begin
       for (int i = 0; i < GPP; i++) begin
         int unsigned h;
         h = p * GPP + i;
@@ -444,7 +453,7 @@ module tb_port;
     for (int i = 0; i < GPP; i++) begin
       int unsigned h;
       h = p * GPP + i;
-      if (h != g && stable_servable(h, p)) begin
+      if (h != g && !dut.arm_held[p] && stable_servable(h, p)) begin
         if (stamp_not_after(model_start[h], vtime_hist[(cyc-12)%HIST][p]) && key_before(h, g))
           fail($sformatf(
                "port %0d chose group %0d over eligible group %0d with a smaller key", p, g, h));
@@ -523,7 +532,7 @@ module tb_port;
       cyc <= cyc + 1;
       for (int p = 0; p < NP; p++) vtime_hist[cyc%HIST][p] = vtime_now[p][31:0];
       pause_hist[cyc%HIST] = pfc_pause;
-      gate_hist[cyc%HIST] = gate_port_open & ~dut.gate_fit_block_q;
+      gate_hist[cyc%HIST] = gate_port_open & ~dut.g_gates.u_gate.gate_fit_block_q;
 
       // virtual time never moves back
       for (int p = 0; p < NP; p++) begin
@@ -535,9 +544,14 @@ module tb_port;
         end
       end
 
+      for (int p = 0; p < NP; p++) begin
+        if (dut.arm_lock[p]) armed_locks++;
+        if (dut.arm_release[p]) armed_releases++;
+      end
+
       if (dut.decide_fire) begin
-        check_gate(dut.arb_port, dut.cand_group_q[dut.arb_port]);
-        check_fire(dut.arb_port, dut.cand_group_q[dut.arb_port]);
+        check_gate(dut.arb_port, dut.decide_group[dut.arb_port]);
+        check_fire(dut.arb_port, dut.decide_group[dut.arb_port]);
       end
 
       // Both streams carry each decision once, the class selector's first
@@ -703,6 +717,7 @@ module tb_port;
   longint unsigned gate_cycle_ns = 20000;
   longint unsigned gate_offset_ns = 3000;
   longint unsigned gate_window_ns = 5000;
+  longint unsigned gate_lead_ns = 0;
   bit              gate_on = 1'b0;
   fit_answer_t     fit_answers[$];
   longint unsigned fit_requests = 0;
@@ -743,6 +758,8 @@ module tb_port;
       longint unsigned close_ns;
       gate_window(64'(tod_ns), c, is_open, open_ns, close_ns);
       gate_port_open[gate_port][c]       <= !gate_on || is_open;
+      gate_port_lead[gate_port][c]       <= gate_on && !is_open &&
+                                            (open_ns - 64'(tod_ns) <= gate_lead_ns);
       gate_port_open_time[gate_port][c]  <= gate_on ? open_ns[31:0] : '0;
       gate_port_close_time[gate_port][c] <= gate_on ? close_ns[31:0] : '0;
     end
@@ -790,7 +807,11 @@ module tb_port;
     if (!gate_on || p != gate_port) return;
     gated_checked++;
     if (frames[g][0].cls != gate_class) return;
+    // An armed decision is taken ahead of its opening, and its frame starts
+    // when the command leaves the queue table, three cycles later at the
+    // earliest.
     start_ns = 64'(tod_ns);
+    if (dut.arm_held[p]) start_ns = (tod_ps + 3 * CLOCK_PS) / 1000;
     wire_ps = 64'(frames[g][0].length + WIRE_OVERHEAD_BYTES) * rate_byte_ps(rate[active_bank][p]);
     gate_window(start_ns, gate_class, is_open, open_ns, close_ns);
     gated_sent++;
@@ -876,6 +897,7 @@ module tb_port;
     port_xoff = '0;
     pfc_pause = '0;
     gate_port_open = '1;
+    gate_port_lead = '0;
     gate_port_gated = '0;
     gate_port_open_time = '0;
     gate_port_close_time = '0;

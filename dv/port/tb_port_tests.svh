@@ -956,6 +956,186 @@ task automatic test_gate();
   if (gated_sent == sent_before) fail("the frame was not sent after the return to 1 Gb/s");
 endtask
 
+// -----------------------------------------------------------------------------
+// Armed decisions
+// -----------------------------------------------------------------------------
+
+localparam int unsigned ARM_GATED_GROUP = 160;
+localparam int unsigned ARM_OPEN_GROUP = 161;
+localparam int unsigned ARM_START_CYCLES = 3;
+
+// Opening of the gated class after the time of day
+function automatic longint unsigned arm_next_open_ns();
+  longint unsigned now_ns;
+  longint unsigned open_ns;
+  now_ns  = 64'(tod_ns);
+  open_ns = now_ns - (now_ns % gate_cycle_ns) + gate_offset_ns;
+  if (open_ns <= now_ns) open_ns += gate_cycle_ns;
+  return open_ns;
+endfunction
+
+task automatic arm_setup(rate_e port_rate, int unsigned gated_bytes, bit with_open_group);
+  rate[0][gate_port] = port_rate;
+  rate[1][gate_port] = port_rate;
+  lead_ns[0][gate_port] = 2000;
+  lead_ns[1][gate_port] = 2000;
+  setup_group(ARM_GATED_GROUP, 1024, 1'b1, gated_bytes, gated_bytes, 1'b0);
+  class_choice[ARM_GATED_GROUP].delete();
+  class_choice[ARM_GATED_GROUP].push_back(gate_class);
+  if (with_open_group) begin
+    setup_group(ARM_OPEN_GROUP, 1024, 1'b1, 64, 1518, 1'b0);
+    class_choice[ARM_OPEN_GROUP].delete();
+    class_choice[ARM_OPEN_GROUP].push_back(2);
+  end
+  gate_lead_ns = 2000;
+  gate_on = 1'b1;
+  wait_cycles(10);
+  fill_group(ARM_GATED_GROUP, 3);
+  if (with_open_group) fill_group(ARM_OPEN_GROUP, 3);
+endtask
+
+// Waits until the gated port is armed ahead of the next opening
+task automatic arm_wait_armed(output longint unsigned open_ns);
+  open_ns = arm_next_open_ns();
+  while (!dut.arm_held[gate_port] && 64'(tod_ns) < open_ns) @(posedge clk);
+  if (!dut.arm_held[gate_port])
+    fail($sformatf("the port was not armed before the opening at %0d ns", open_ns));
+endtask
+
+// A gated class with a 64-byte backlog held over the closed part of the
+// cycle, beside an open class on the same port. Each opening is announced
+// 2 us ahead, longer than a 1,518-byte frame of the open class, and the first gated frame of every window must be decided
+// within ARM_START_CYCLES of the opening.
+task automatic test_arm();
+  arm_setup(RATE_10G, 64, 1'b1);
+  wait_cycles(20000000 / CLOCK_PS);
+  opening_backlog = 1'b1;
+  window_seen_ns = arm_next_open_ns() - gate_cycle_ns;
+  wait_cycles(6 * 20000000 / CLOCK_PS);
+  opening_backlog = 1'b0;
+  $display("MEASURE arm opening_to_first_decision_worst_ns %0d cycles %0.1f", opening_worst_ns,
+           real'(opening_worst_ns) * 1000.0 / real'(CLOCK_PS));
+  $display("MEASURE arm locks %0d issued %0d withdrawn %0d gated_frames %0d port_frames %0d",
+           armed_locks, armed_issued, armed_releases, gated_sent, gated_checked);
+  if (armed_issued < 6) fail("fewer than six armed commands issued in six windows");
+  if (opening_worst_ns * 1000 > ARM_START_CYCLES * CLOCK_PS)
+    fail($sformatf("a gated window started %0d ns after its opening", opening_worst_ns));
+  if (gated_checked - gated_sent < 50) fail("the open class was held by the gated one");
+endtask
+
+// An armed 1,522-byte frame at 1 Gb/s no longer fits once the port moves to
+// 100 Mb/s before the opening. The command is withdrawn, its group unlocked
+// and the class refused for that window, and the frame leaves at the first
+// opening after the return to 1 Gb/s.
+task automatic test_arm_withdraw();
+  longint unsigned open_ns;
+  longint unsigned releases;
+  longint unsigned sent;
+  gate_cycle_ns  = 40000;
+  gate_window_ns = 15000;
+  arm_setup(RATE_1G, 1522, 1'b0);
+  refill[ARM_GATED_GROUP] = 1'b0;
+  arm_wait_armed(open_ns);
+  if (!dut.group_q[ARM_GATED_GROUP].locked) fail("the armed group is not locked");
+  releases = armed_releases;
+  sent = gated_sent;
+  rate[0][gate_port] = RATE_100M;
+  rate[1][gate_port] = RATE_100M;
+  while (64'(tod_ns) < open_ns + gate_window_ns) @(posedge clk);
+  $display("MEASURE arm_withdraw withdrawn %0d sent_in_window %0d refused %0d",
+           armed_releases - releases, gated_sent - sent, fit_refused);
+  if (armed_releases == releases) fail("the armed command was not withdrawn after the rate change");
+  if (gated_sent != sent) fail("the frame was sent at 100 Mb/s");
+  if (dut.group_q[ARM_GATED_GROUP].locked && !dut.arm_held[gate_port])
+    fail("the withdrawn group stayed locked");
+  if (fit_refused == 0) fail("the frame was not refused at 100 Mb/s");
+  rate[0][gate_port] = RATE_1G;
+  rate[1][gate_port] = RATE_1G;
+  open_ns = arm_next_open_ns();
+  window_seen_ns = open_ns - gate_cycle_ns;
+  opening_backlog = 1'b1;
+  while (gated_sent == sent && 64'(tod_ns) < open_ns + gate_cycle_ns) @(posedge clk);
+  opening_backlog = 1'b0;
+  if (gated_sent == sent) fail("the frame was not sent after the return to 1 Gb/s");
+  else if (opening_worst_ns * 1000 > ARM_START_CYCLES * CLOCK_PS)
+    fail($sformatf("the frame left %0d ns after the opening", opening_worst_ns));
+endtask
+
+// The gated class is paused from before an armed opening to 200 ns after it.
+// The command waits and is withdrawn once its check no longer holds, no
+// decision is made for the paused class, and its frames leave in the same
+// window after the pause.
+task automatic test_arm_pause();
+  longint unsigned open_ns;
+  longint unsigned releases;
+  longint unsigned sent;
+  longint unsigned held_cycles;
+  arm_setup(RATE_10G, 64, 1'b1);
+  wait_cycles(20000000 / CLOCK_PS);
+  arm_wait_armed(open_ns);
+  releases = armed_releases;
+  sent = gated_sent;
+  pfc_pause[gate_port][gate_class] <= 1'b1;
+  held_cycles = 0;
+  while (64'(tod_ns) < open_ns + 200) begin
+    @(posedge clk);
+    if (dut.arm_held[gate_port] && 64'(tod_ns) >= open_ns) held_cycles++;
+  end
+  pfc_pause[gate_port][gate_class] <= 1'b0;
+  $display("MEASURE arm_pause held_after_pause_cycles %0d withdrawn %0d sent_in_pause %0d",
+           held_cycles, armed_releases - releases, gated_sent - sent);
+  if (armed_releases == releases) fail("the waiting command was never withdrawn");
+  if (gated_sent != sent) fail("a gated frame was decided while its class was paused");
+  while (gated_sent == sent && 64'(tod_ns) < open_ns + gate_window_ns) @(posedge clk);
+  if (gated_sent == sent) fail("the gated class sent nothing after the pause in its window");
+  wait_cycles(2 * 20000000 / CLOCK_PS);
+  if (gated_checked - gated_sent < 20) fail("the open class was held by the gated one");
+endtask
+
+// Two groups of the gated class share the port at 1 Gb/s. One holds
+// 1,518-byte frames that never fit the 5 us window, the other 64-byte frames
+// that do. The refused head blocks only its own group, which is checked once
+// per window, and the other group keeps sending in the same window until its
+// own head is refused at the close.
+task automatic test_fit_block();
+  int unsigned     large_group = 160;
+  int unsigned     small_group = 161;
+  longint unsigned small_sent;
+  longint unsigned large_sent;
+  longint unsigned refused_before;
+  int unsigned     windows;
+  rate[0][gate_port] = RATE_1G;
+  rate[1][gate_port] = RATE_1G;
+  lead_ns[0][gate_port] = 2000;
+  lead_ns[1][gate_port] = 2000;
+  setup_group(large_group, 1024, 1'b1, 1518, 1518, 1'b0);
+  setup_group(small_group, 1024, 1'b1, 64, 64, 1'b0);
+  class_choice[large_group].delete();
+  class_choice[large_group].push_back(gate_class);
+  class_choice[small_group].delete();
+  class_choice[small_group].push_back(gate_class);
+  gate_on = 1'b1;
+  wait_cycles(10);
+  fill_group(large_group, 3);
+  fill_group(small_group, 3);
+  wait_cycles(20000000 / CLOCK_PS);
+  small_sent = 0;
+  large_sent = 0;
+  refused_before = fit_refused;
+  windows = 4;
+  repeat (windows * 20000000 / CLOCK_PS) begin
+    @(posedge clk);
+    if (dut.decide_fire && dut.decide_group[dut.arb_port] == GROUP_W'(small_group)) small_sent++;
+    if (dut.decide_fire && dut.decide_group[dut.arb_port] == GROUP_W'(large_group)) large_sent++;
+  end
+  $display("MEASURE fit_block small_frames %0d large_frames %0d refusals %0d windows %0d",
+           small_sent, large_sent, fit_refused - refused_before, windows);
+  if (large_sent != 0) fail("a 1,518-byte frame was sent into a 5 us window at 1 Gb/s");
+  if (small_sent < windows * 4) fail("the group of small frames was held by the refused group");
+  if (fit_refused - refused_before > 2 * windows + 1)
+    fail("a refused head was checked more than once per window");
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -970,6 +1150,10 @@ task automatic run_test(string name);
     "lead":         test_lead();
     "xoff_pfc":     test_xoff_pfc();
     "gate":         test_gate();
+    "arm":          test_arm();
+    "arm_withdraw": test_arm_withdraw();
+    "arm_pause":    test_arm_pause();
+    "fit_block":    test_fit_block();
     "latency":      test_latency();
     "backpressure": test_backpressure();
     "random":       test_random();

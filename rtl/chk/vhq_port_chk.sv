@@ -33,15 +33,18 @@ module vhq_port_chk
     input logic                                                        update_error_s0,
     input logic                                                        decide_fire,
     input logic         [        $clog2(NUM_PORTS)-1:0]                arb_port,
-    input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] cand_group_q,
+    input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] decide_group,
+    input head_t        [                NUM_PORTS-1:0]                decide_head,
+    input logic         [                NUM_PORTS-1:0]                arm_held,
+    input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_open_q,
     input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]                group_q,
     input logic         [                NUM_PORTS-1:0][  VTIME_W-1:0] port_vtime_q,
     input logic         [                    TOD_W-1:0]                tod_ns,
     input logic                                                        active_bank,
     input port_cfg_t    [                          1:0][NUM_PORTS-1:0] reconf_port_cfg,
     input logic         [                NUM_PORTS-1:0][         31:0] pace_port_time_q,
-    input head_t        [                NUM_PORTS-1:0]                cand_head_q,
-    input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_fit_block_q,
+    input logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]                group_fit_block_q,
+    input logic         [NUM_PORTS*GROUPS_PER_PORT-1:0][  CLASS_W-1:0] group_fit_cls_q,
     input logic                                                        port_gate_fit_valid,
     input logic         [                   PORT_W-1:0]                port_gate_fit_port,
     input logic                                                        gate_port_fit_valid,
@@ -134,10 +137,11 @@ module vhq_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> sched_enable);
 
   // The candidate was registered before the last decision locked its group,
-  // so this holds only through the two-cycle spacing.
+  // so this holds only through the two-cycle spacing. An armed command holds
+  // the lock of its group from the arming.
   decide_group_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_fire |-> !group_q[cand_group_q[arb_port]].locked);
+    decide_fire |-> !group_q[decide_group[arb_port]].locked || arm_held[arb_port]);
 
   decide_port_of_group :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,7 +202,7 @@ module vhq_port_chk
       group_in_flight_q <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (decide_fire && (32'(cand_group_q[arb_port]) == 32'(g))) begin
+        if (decide_fire && (32'(decide_group[arb_port]) == 32'(g))) begin
           group_in_flight_q[g] <= 1'b1;
         end else if (served_taken && (32'(record.group) == 32'(g))) begin
           group_in_flight_q[g] <= 1'b0;
@@ -209,7 +213,7 @@ module vhq_port_chk
 
   decide_group_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_fire |-> !group_in_flight_q[cand_group_q[arb_port]]);
+    decide_fire |-> !group_in_flight_q[decide_group[arb_port]]);
 
   // ---------------------------------------------------------------------------
   // Gates
@@ -217,7 +221,18 @@ module vhq_port_chk
 
   decide_not_fit_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    decide_fire |-> !gate_fit_block_q[arb_port][cand_head_q[arb_port].cls]);
+    decide_fire |-> !(group_fit_block_q[decide_group[arb_port]] &&
+                      (group_fit_cls_q[decide_group[arb_port]] == decide_head[arb_port].cls)));
+
+  // Only an open class is decided, armed or not
+  decide_class_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_fire |-> gate_open_q[arb_port][decide_head[arb_port].cls] || arm_held[arb_port]);
+
+  // An armed port decides nothing but its armed command
+  decide_armed_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_fire && arm_held[arb_port] |-> group_q[decide_group[arb_port]].locked);
 
   // One fit check per port at a time, and no answer without its request
   logic [NUM_PORTS-1:0] fit_open_q;
