@@ -239,54 +239,71 @@ Window           Rate      Answer                  Margin
 1.7 Integration
 ===============
 
-The port stage takes the open mask, the windows and the fit check of the
-unit, and acts on them as described in Group and port stage, Section 1.7.
-The port stage is built as follows.
+The port stage takes the open mask, the lead announcement, the windows and
+the fit check of the unit, and acts on them as described in Group and port
+stage, Sections 1.7 and 1.8. The port stage is built as follows.
 
-1. A class is allowed on a port while its gate is open, its PFC pause is low
-   and it is not blocked by a refused fit (``gate_port_open``, ``pfc_pause``).
-   The open mask is registered in the port stage like the pause. A port
-   without a list has every gate open, as in the build without gates.
-2. Every candidate of a port that runs a list is sent to the fit check before
-   it can be decided, with the head length and the port's active rate and
-   transmit latency, so a rate change takes effect at the next check (design
-   review DR-07). The request carries ``tod_ns`` plus 64 ns, and the answer
-   holds while ``tod_ns`` has moved less than 32 ns since the request. Such a
-   port is decided only when its wire is free, without its lead window, so
-   the frame never starts later than the time that was checked.
-3. A refused head blocks its class on its port until ``gate_port_open_time``
-   or ``gate_port_close_time`` of the class changes. Its group leaves the
-   choice, a reselect excludes the class, and the port's paced wire time is
-   not held by the blocked head (second review R2-1). No ``GATE_FIT`` record
-   is logged, because a refusal at the close is part of normal operation.
+1. A class is allowed on a port while its PFC pause is low and its gate is
+   open or announced within the lead (``gate_port_open``, ``gate_port_lead``,
+   ``pfc_pause``). The heads, reselects and restores of the group structure
+   therefore follow the coming mask during the lead. A port without a list
+   has every gate open, as in the build without gates.
+2. Every candidate of a port that runs a list, whose class is open, is sent
+   to the fit check before it can be decided, with the head length and the
+   port's active rate and transmit latency, so a rate change takes effect at
+   the next check (design review DR-07). The request carries ``tod_ns`` plus
+   64 ns, and the answer holds while ``tod_ns`` has moved less than 32 ns
+   since the request. Such a port is decided only when its wire is free,
+   without its lead window, so the frame never starts later than the time
+   that was checked.
+3. A candidate whose class is in its lead arms the port (design review
+   DR-09). Its check is asked with ``gate_port_open_time`` of the class as the
+   time of day and 32 ns as the latency, so the frame is checked for a start
+   32 ns after the opening at the active rate. A passed check locks the group
+   and holds the command without any other effect. The decision is taken
+   10 ns before the opening less ``TX_LATENCY_NS``, ahead of every other
+   decision, and its command leaves the queue table at the opening or one
+   decision slot after it. A command that cannot issue within 24 ns of its
+   issue time (pause, XOFF, busy wire), or whose window, rate or latency
+   changes, is withdrawn by unlocking its group.
+4. A refused head blocks its class in its own group until
+   ``gate_port_open_time`` or ``gate_port_close_time`` of the class changes.
+   Its group leaves the choice, a reselect excludes the class, and the port's
+   paced wire time is not held by the blocked head (second review R2-1).
+   Heads of the same class already committed in other groups are still
+   checked, while the class selector treats the class as closed. No
+   ``GATE_FIT`` record is logged, because a refusal at the close is part of
+   normal operation.
 
-Armed decisions at the opening (``gate_port_lead``) are not built, so a
-gated class starts after the fit check of its first frame, which is asked
-once the open mask has reached the port stage. ``gate_port_lead`` is not
-used.
+Armed commands are decided one per decision slot, which is every second
+cycle. When several ports open at one instant, the k-th of them starts about
+2(k - 1) cycles after the first, in the order of their paced wire times.
+Three ports therefore start within 8 cycles, and a fourth to sixteenth port
+follows at the same spacing. Six ports within 8 cycles need armed commands
+to issue one per cycle, taking the event lane of the queue table and the
+class selector's serve stream in those cycles, which is not built.
 
 The use case 3 results through the top level are listed below. The target
-for the start after an opening is 8 cycles (18.8 ns), which is not met
-without armed decisions.
+for the start after an opening is 8 cycles (18.8 ns).
 
 ====================================  ===================================  ================================
 Case                                  Result                               Make target
 ====================================  ===================================  ================================
-1,522-byte frame, 15 µs window,       sent, 53 ns (22.5 cycles) after      ``make run-top_uc3_gate_fit.1``
-1 Gb/s                                the opening
+1,522-byte frame, 15 µs window,       sent by an armed command, 6 ns       ``make run-top_uc3_gate_fit.1``
+1 Gb/s, 2 µs lead                     (2.6 cycles) after the opening
 The same frame at 100 Mb/s            refused in every window, 0 sent      ``make run-top_uc3_gate_fit.1``
 Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
-Six 10 Gb/s ports opening together,   55 to 124 ns on ports 1 to 5, no     ``make run-top_uc3_six_ports.1``
-latest first gated start              gated frame on port 0
+Six 10 Gb/s ports opening together,   6, 11, 15, 20, 25 and 29 ns on       ``make run-top_uc3_six_ports.1``
+latest first start of each port       ports 0 to 5 (target met on ports
+                                      0 to 2 only)
+PFC pauses on the gated class and     passes, no gated frame crosses its   ``make run-top_uc3_pfc_gate.1``
+a rate commit 8 ns before an          close and every owed start is made
+opening
 ====================================  ===================================  ================================
 
-Port 0 of the six-port case sends no gated frame. Its group holds a head of
-class 2 while only class 7 is open, and the reselect for that head's
-subscriber returns no head, although the group's other subscriber holds
-class 7 backlog. The reselect is repeated until class 2 opens, and the class
-selector then activates the group again while the port stage still holds the
-kept head, which is logged as an out-of-order group event (cause 10). The
-same happens with the open mask alone, without the fit check.
+The six-port case fails on ports 3 to 5, at the openings of the gated class
+and of the other classes alike, because armed commands share the decision
+lane as described above.
 
 1.8 Errors and interrupts
 =========================
@@ -358,13 +375,17 @@ Test                       Case                                             Resu
 ``gate_top_regs``          registers and tables through the top level       pass
 ``gate_absent``            the build without gates: every gate word         pass
                            unmapped, tables 18 to 20 fail, nets idle
-``top_gate_swap_traffic``  four ports take lists and replace them at base   pass
+``top_gate_swap_traffic``  four ports take lists and replace them at base   fails
                            times under traffic, no frame is lost or sent
                            twice, and the open mask follows the new lists
 =========================  ===============================================  ======
 
-The top-level test does not send traffic through the gates, because the port
-stage does not take them yet. The mutant rows of the unit are caught by
+``top_gate_swap_traffic`` fails on DWRR deficit checks of the reference
+model, which does not follow a subscriber that is deferred when its classes
+close or are refused and restored into an empty group (README, known
+issues). Every gate check of the test passes.
+
+The mutant rows of the unit are caught by
 ``gate_walk`` (the walker reading only idle ports) and ``gate_far_base`` (the
 low half of the horizon compare).
 

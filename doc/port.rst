@@ -249,10 +249,13 @@ idle so that the restore's activation is taken and starts it again at
 1.7 Blocking
 ============
 
-A class is allowed on a port while its PFC pause is low, its gate is open
-and it is not blocked by a refused fit (``port_csel_allowed``). The pause and
-the open mask are registered, so either takes effect two cycles after it
-changes.
+A class is allowed on a port while its PFC pause is low and its gate is open
+or announced to open within the lead. The pause, the open mask and the lead
+mask are registered, so each takes effect two cycles after it changes.
+Counting a class in its lead as allowed makes the heads, reselects and
+restores that an opening needs before it. A gated port decides a head only
+once its class is open, and a head whose class is only in its lead arms the
+port instead (Section 1.8).
 
 A group whose head class is not allowed is skipped. When the group has
 backlog in an allowed class (its class-backlog mask and the allowed mask
@@ -278,17 +281,82 @@ a new check. A gated port is ready only when its paced wire time has reached
 the time of day, since a frame decided inside the lead window would start
 after the time that was checked.
 
-A refused answer blocks the class of the head on its port until the open or
-close time of the class window changes from the values sampled with the
-request. The blocked class is taken out of the allowed mask, so the group
-leaves the choice and is reselected like a paused head. Smaller frames of the
-same class in other groups of the port wait for the same change.
+A refused answer blocks the refused class in the group of the head until the
+open or close time of the class window changes from the values sampled with
+the request. The group leaves the choice while its head is of that class, its
+reselect leaves the class out of the allowed mask it sends, and the port's
+paced wire time is not held by the refused head. Every group refused in one
+window of a class is released together when the window changes.
+
+The class selector sees the allowed classes less the refused ones
+(``port_csel_allowed``) until the window changes, because its reselect falls
+back to the port's mask when the reselect's own mask leaves the subscriber
+nothing. A subscriber whose backlog is all in the refused class is therefore
+deferred, and no new head of that class is chosen on the port. Heads of the
+class already committed in other groups are still checked and decided in
+that window, so a small frame is not held by a large one in another group.
 
 ``port_reconf_bank_busy[b]`` is high while a locked group's decision, a
 record waiting in the input buffer or a record in the update pipeline uses
-bank b.
+bank b. An armed group counts as locked with the bank of its arming, so a
+commit waits for at most the lead and ``ARM_LATE_NS`` after the opening.
 
-1.8 Group state readout
+1.8 Armed decisions
+===================
+
+A gated port whose candidate holds a head of a class in its lead is armed
+ahead of the opening. The check of the head is asked with the opening as its
+time of day and ``ARM_SLACK_NS`` (32 ns) as its latency, so the gate unit
+checks a start 32 ns after the opening at the port's active rate. Arming
+does not wait for the port's wire to be free. When the check passes and the
+candidate is still the head that was checked, the group is locked and the
+command is held in the port's check state. Nothing else changes, and the
+port takes no other decision until the command issues or is withdrawn. A
+refused check blocks the head as described in Section 1.7.
+
+The issue time is the opening less ``TX_LATENCY_NS``. The armed decision is
+taken ``ARM_EARLY_NS`` (10 ns) before it, ahead of every other decision of
+the stage, and reaches the dequeue output three cycles later at the
+earliest, so its command never leaves before the opening. Its counts,
+tracker entry and update pass follow as for any decision. The conditions on
+an armed command are listed below. They are taken from ``tod_ns`` of two
+cycles before and registered together, so an issue and a withdrawal never
+fall in the same cycle.
+
+==========================================  ==============================
+Condition                                   Action
+==========================================  ==============================
+time of day at the issue time less 10 ns,   decided
+wire free, class not paused, port not XOFF
+class paused, port XOFF or wire busy        waits
+time of day 24 ns past the issue time       withdrawn
+(``ARM_LATE_NS``)
+window of the class changed, rate or        withdrawn
+transmit latency of the active bank
+changed, port no longer gated
+==========================================  ==============================
+
+A withdrawn command unlocks its group, which had no side effect, and the
+group returns to the choice through the normal fit check. A command that
+waits past 24 ns no longer matches its check, because its frame would start
+later than the start that was checked, so a pause or XOFF at the opening
+leads to a withdrawal and a decision through the normal check once the
+class is allowed again.
+
+Armed decisions go through the decision register of the stage, so they are
+at least two cycles apart. When several ports open at one instant they issue
+in the order of their paced wire times, and the k-th port starts about
+2(k - 1) cycles after the first. More than six ports continue at the same
+spacing, so the sixteenth of sixteen ports starts about 30 cycles after the
+first. The queue table takes decisions only in decision-lane cycles, which
+sets this spacing.
+
+The wire of the port must be free at the opening. The lead (``GATE_LEAD``)
+should cover the longest frame of the classes open before the opening, or
+the list must close those classes early enough, otherwise a frame decided
+before the arming delays the armed command past 24 ns and it is withdrawn.
+
+1.9 Group state readout
 =======================
 
 An indirect read of ``TBL_GROUP_STATE`` (row = group) returns the fields
@@ -310,8 +378,8 @@ Bits         Field
 287:256      paced wire time of the port (ps, low 32 bits)
 ===========  =============================================================
 
-1.9 Errors
-==========
+1.10 Errors
+===========
 
 Errors are reported on ``port_errlog_valid`` with source ``SRC_PORT`` and
 the group as index. The causes are listed below. A record with cause 10 is
@@ -332,7 +400,7 @@ Cause                              Event
                                    unrequested group
 =================================  ===========================================
 
-1.10 Empty decision slots
+1.11 Empty decision slots
 =========================
 
 The monitor ``vhq_slot_mon`` is bound into the top and names the cause of
@@ -367,7 +435,7 @@ groups are all locked or being written, ``S`` a port whose free groups are
 settling, ``t`` a port whose servable group is not yet in the tree results,
 ``B`` a port whose groups are all blocked and ``r`` a reselect in flight.
 
-1.11 Verification
+1.12 Verification
 =================
 
 The unit testbench (``dv/port``) plays the queue table, the class selector
@@ -377,10 +445,11 @@ head-choice loop tests, keeps its own stamp, pacing and virtual-time model,
 and checks every decision against it. Unless a test says otherwise the class
 selector is always ready. The checker ``vhq_port_chk`` holds the handshake
 rules, one decision in flight per group, no decision for an XOFF port, for
-a locked group or for a class blocked by a refused fit, one fit check at a
-time per port, the two-cycle spacing, each decision taken once by each
-stream with the class selector first, and a virtual time that never moves
-back.
+a locked group other than an armed one, for a closed class other than an
+armed one or for a head blocked by a refused fit, nothing but its armed
+command on an armed port, one fit check at a time per port, the two-cycle
+spacing, each decision taken once by each stream with the class selector
+first, and a virtual time that never moves back.
 
 At every decision of every test the paced time of the port, before the new
 frame is added, must be at most ``tod_ns`` of the decision cycle plus the lead
@@ -388,9 +457,10 @@ window, with no tolerance. The model restarts an idle port at ``tod_ns`` of
 its decision, and while the port is busy its paced time in the design must
 equal the model to the picosecond.
 
-In ``port_gate`` every frame of the gated class must start inside its window
-and end by its close at the wire, taking ``tod_ns`` of the decision cycle as
-its start. The model of the gate unit drives the windows from ``tod_ns`` of
+In ``port_gate`` and the ``port_arm`` tests every frame of the gated class
+must start inside its window and end by its close at the wire, taking
+``tod_ns`` of the decision cycle as its start, or three cycles later for an
+armed decision. The model of the gate unit drives the windows from ``tod_ns`` of
 the same cycle and answers each fit request 6 cycles later by the rule of the
 gate unit (Gate unit, Section 1.6).
 
@@ -451,6 +521,19 @@ Test                        Stimulus and check
                             a 5 µs window every 20 µs and fit answers from a
                             model of the gate unit, then the 1,522-byte frame
                             in 15 µs windows at 1 Gb/s and 100 Mb/s
+``port_arm``                the same port with 64-byte gated frames and a lead of
+                            2 µs, every window opened by an armed command, start
+                            within 3 cycles of the opening
+``port_arm_withdraw``       a 1,522-byte frame armed at 1 Gb/s, rate moved to
+                            100 Mb/s before the opening, command withdrawn, group
+                            unlocked, frame refused, then sent at the first opening
+                            after the return to 1 Gb/s
+``port_arm_pause``          gated class paused from before an armed opening to
+                            200 ns after it, no decision while paused, command
+                            withdrawn, frames sent in the same window afterwards
+``port_fit_block``          two groups of the gated class at 1 Gb/s, 1,518-byte
+                            frames that never fit a 5 µs window and 64-byte frames
+                            that do, the small frames still sent in every window
 ==========================  ========================================================
 
 The measured results are listed below.
@@ -475,24 +558,31 @@ Largest stamp rounding of a group                46 bytes
 Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
-Gated port, opening to the first decision of     41 ns (17.4 cycles)
-a waiting class (``make run-port_gate.1``)
+Gated port without a lead, opening to the first  41 ns (17.4 cycles)
+decision of a waiting class
+(``make run-port_gate.1``)
 Gated port, fit refusals in six 5 µs windows     6, no frame crossing its close
 (``make run-port_gate.1``)
 Gated port, 1,522-byte frame, 15 µs window       sent at 1 Gb/s, refused in
 (``make run-port_gate.1``)                       4 windows at 100 Mb/s
-Synthesis, slow corner, 16 ports of 16 groups    436,000 cells, 97,000
-(``make synth-unit UNIT=vhq_port``               registers, 70,500 um2,
-``FLIST=rtl/vhq_port.f``)                        +7 ps estimated slack,
-                                                 +54 ps netlist slack
+Armed port, opening to the first decision of     3 ns (1.3 cycles), taken at the
+a waiting class, 2 µs lead                       command three cycles after the
+(``make run-port_arm.1``)                        decision
+Refused 1,518-byte head beside a group of        28 small frames in 4 windows,
+64-byte frames of the same class                 8 refusals
+(``make run-port_fit_block.1``)
+Synthesis, slow corner, 16 ports of 16 groups    511,000 cells, 111,000
+with the gate logic                              registers, 82,600 um2,
+(``make synth-unit UNIT=vhq_port``               +90 ps estimated slack,
+``FLIST=rtl/vhq_port.f``)                        -42 ps netlist slack
 ===============================================  ==============================
 
-The worst path by the estimate runs from the idle-finish sweep index to its
-compare with V (``sweep_s1_behind_q``), and the next ones from the stamp
+The worst path by the estimate runs from ``active_bank`` to the lead-window
+compare of the pacing (``lead_coarse_q``), and the next ones from the stamp
 pipeline output into the candidate of the written group's port. The worst
-netlist path runs from ``dwrr_port_head`` through the input buffer to the
-bank of the group's update (``group_update_bank_q``). The ready of
-``dwrr_port_head`` comes from the buffer count alone. The
+netlist path runs from the gated flags through the fit request arbiter and
+the arming select to ``port_gate_fit_latency`` (Timing, Section 1.4). The
+ready of ``dwrr_port_head`` comes from the buffer count alone. The
 lone-group figure includes the testbench's update pass of 3 to 10 cycles. The activation figure includes a wait for the group's previous
 record, which stays in the update pipeline for five cycles.
 

@@ -63,7 +63,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_csel``      86391    14907      n/r     109539    16        -196     -33267    (1299)
 ``vhq_dwrr``      167414   36606      345     120205    81        -409     -289062   (1312)
 ``vhq_heap``      269722   n/r        180     n/r       31        -244     n/r       n/r
-``vhq_port``      435516   96745      0       70492     7         54       0         (1409)
+``vhq_port``      510603   110771     0       82575     90        -42      -182      n/r
 ``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
 ``vhq_gate``      163111   35522      64      44664     14        100      0         1134
@@ -75,7 +75,10 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 A shortest period in parentheses was measured before the last changes to
 that unit and was not run again. The ``vhq_top`` row is from the top before
 the round wheel, the heap engines and the head-choice loop changes, and was
-not run again. ``n/r`` marks a figure that was not read from its run. The
+not run again. ``n/r`` marks a figure that was not read from its run, or a
+run that was not made. The ``vhq_port`` row is the first run that includes
+the gate logic of the port stage (fit checks, fit blocks and armed
+decisions), with ``SYN_THREADS=2``. The
 ``vhq_heap`` row is from the reduced build (128 subscribers, one engine), and
 the ``vhq_dwrr`` row from the engine before its stage-1 plan moved into a
 module of its own. Synthesis spends the slack of the estimate on area, so
@@ -178,6 +181,14 @@ the estimate can move by a few percent.
   through the hazard check and restore grant (-196 ps), and in stage 4 a
   blocked class's finish reaches the row write through the head choice
   (-185 ps).
+* In ``vhq_port`` the fit request of the gate logic reaches
+  ``port_gate_fit_latency`` from the gated flags through the request
+  arbiter, the grant and the select between an arming check and a normal
+  one (-42 ps). It is the only path of the unit that misses on the netlist.
+  If it misses in layout, the arming select of each port can be registered
+  ahead of the grant. The sum behind the age of a fit pass, which started at
+  the time-of-day input, is cut to 8 bits from a registered copy of the time
+  of day, because it missed the estimate by 10 ps at 32 bits.
 * Every design has nets over the slew limit (320 ps for cells, 227 ps at
   macro pins) where buffer trees are left to placement. Placement must
   repair them.
