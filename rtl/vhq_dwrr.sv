@@ -295,6 +295,7 @@ module vhq_dwrr
   logic                                                  saved_rd_corrected;
   logic                                                  saved_rd_uncorrectable;
   logic                                                  saved_init_done;
+  vhq_ram_pkg::scrub_report_t                            saved_scrub;
   logic                                                  saved_wr_en;
   saved_deficit_t                                        saved_wr_data;
   saved_deficit_t                                        saved_p1;
@@ -341,8 +342,30 @@ module vhq_dwrr
   assign out_reserved = (OUT_COUNT_W + 3)'(outq_count) + (OUT_COUNT_W + 3)'($countones(
       stage_valid
   ));
-  assign issue_room = init_done_q && !ind_pending_q
+
+  // Scrub slot: once in 16 cycles nothing but a returning walk issues until
+  // the block and group RAMs have had an idle read, which their wrapper scrub
+  // takes.
+  logic [3:0] scrub_turn_q;
+  logic       scrub_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_turn_q <= '0;
+      scrub_owed_q <= 1'b0;
+    end else begin
+      scrub_turn_q <= scrub_turn_q + 1'b1;
+      if (scrub_turn_q == '1) begin
+        scrub_owed_q <= 1'b1;
+      end else if (!block_rd_en && !ind_read) begin
+        scrub_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign issue_room = init_done_q && !ind_pending_q && !scrub_owed_q
       && (out_reserved < (OUT_COUNT_W + 3)'(OUT_DEPTH));
+
   assign event_group = GROUP_INDEX_W'(csel_dwrr_head.decide.group);
   assign walk_again = valid_p6 && recirc_p6;
   assign issue_walk = walk_again;
@@ -1114,7 +1137,8 @@ module vhq_dwrr
       .wr_en           (saved_wr_en),
       .wr_addr         (SUB_INDEX_W'(op_p6.next.sub)),
       .wr_data         (saved_wr_data),
-      .init_done       (saved_init_done)
+      .init_done       (saved_init_done),
+      .scrub_report    (saved_scrub)
   );
 
   // An uncorrectable row is taken as no saved deficit.
@@ -1225,6 +1249,7 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected};
+                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected,
+                           saved_scrub};
 
 endmodule
