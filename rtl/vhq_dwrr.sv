@@ -683,9 +683,9 @@ module vhq_dwrr
         .rd_data         (bank_rd_data[bank]),
         .rd_corrected    (bank_rd_corrected[bank]),
         .rd_uncorrectable(bank_rd_uncorrectable[bank]),
-        .wr_en           (bank_wr_en[bank]),
-        .wr_addr         (BLOCK_ADDR_W'(bank_wr_block[bank])),
-        .wr_data         (bank_wr_data_p6[bank]),
+        .wr_en           (bank_wr_en[bank] || flush_push),
+        .wr_addr         (BLOCK_ADDR_W'(flush_push ? flush_push_block : bank_wr_block[bank])),
+        .wr_data         (flush_push ? '0 : bank_wr_data_p6[bank]),
         .init_done       (bank_init_done[bank])
     );
   end
@@ -702,9 +702,9 @@ module vhq_dwrr
       .rd_data         (link_rd_data),
       .rd_corrected    (link_rd_corrected),
       .rd_uncorrectable(link_rd_uncorrectable),
-      .wr_en           (link_wr_en),
-      .wr_addr         (BLOCK_ADDR_W'(push_block_p6)),
-      .wr_data         (free_pop_block),
+      .wr_en           (link_wr_en || flush_push),
+      .wr_addr         (BLOCK_ADDR_W'(flush_push ? flush_push_block : push_block_p6)),
+      .wr_data         (flush_push ? '0 : free_pop_block),
       .init_done       (link_init_done)
   );
 
@@ -943,6 +943,8 @@ module vhq_dwrr
       walk_block_q <= '0;
     end else if (valid_p6) begin
       walk_block_q[GROUP_INDEX_W'(op_p6.group)] <= walk_block_p6;
+    end else if (flush_group_clear) begin
+      walk_block_q[flush_group_index] <= '0;
     end
   end
 

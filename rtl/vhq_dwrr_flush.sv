@@ -52,8 +52,7 @@ module vhq_dwrr_flush
     FLUSH_DRAIN,
     FLUSH_CLEAR,
     FLUSH_WALK,
-    FLUSH_LAST,
-    FLUSH_DONE
+    FLUSH_LAST
   } flush_state_e;
 
   // ---------------------------------------------------------------------------
@@ -64,12 +63,16 @@ module vhq_dwrr_flush
   logic         [GROUP_INDEX_W-1:0] group_q;
   logic         [      BLOCK_W-1:0] walk_block_q;
   logic         [       BLOCKS-1:0] in_use_q;
+  logic         [       BLOCKS-1:0] stale_q;
+  logic                             request_waiting_q;
+  logic         [GROUP_INDEX_W-1:0] request_group_q;
 
   // owner reads in flight, one cycle
   logic                             walk_read;
   logic                             walk_read_q;
   logic         [      BLOCK_W-1:0] walk_read_block_q;
   logic                             walk_read_used_q;
+  logic                             walk_stale;
   logic                             lookup_read;
   logic                             lookup_wait_q;
   logic         [      BLOCK_W-1:0] lookup_block_q;
@@ -104,13 +107,32 @@ module vhq_dwrr_flush
     end
   end
 
+  // A block that was in use when the group row was cleared and has not been
+  // handed out since is stale. Only stale blocks are reclaimed, so the walk
+  // can run while the group is filled again with new blocks.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else if (flush_group_clear) begin
+      stale_q <= in_use_q;
+    end else begin
+      for (int block = 0; block < BLOCKS; block++) begin
+        if ((free_pop && (free_pop_block == BLOCK_W'(block))) ||
+            (flush_push && (flush_push_block == BLOCK_W'(block)))) begin
+          stale_q[block] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   // The rebuild holds every new record of the group upstream, so the group
   // is flushed once its last operation has left the pipeline and the parking
-  // slots are empty. It is then held while its row is cleared and every block
-  // it owns goes back to the free list.
+  // slots are empty. It is held while its row is cleared and is done then.
+  // The walk that gives its blocks back runs on behind it, and a request
+  // that arrives meanwhile waits for the walk to end.
 
   assign walk_read = (state_q == FLUSH_WALK) && !owner_port_busy && (reclaim_count_q == '0) &&
       !lookup_wait_q;
@@ -123,8 +145,9 @@ module vhq_dwrr_flush
     end else begin
       unique case (state_q)
         FLUSH_IDLE: begin
-          if (integ_dwrr_flush_valid) begin
-            group_q <= GROUP_INDEX_W'(integ_dwrr_flush_group);
+          if (integ_dwrr_flush_valid || request_waiting_q) begin
+            group_q <= request_waiting_q ? request_group_q :
+                GROUP_INDEX_W'(integ_dwrr_flush_group);
             state_q <= FLUSH_DRAIN;
           end
         end
@@ -149,34 +172,52 @@ module vhq_dwrr_flush
         end
         FLUSH_LAST: begin
           if (!walk_read_q && (reclaim_count_q == '0)) begin
-            state_q <= FLUSH_DONE;
+            state_q <= FLUSH_IDLE;
           end
-        end
-        FLUSH_DONE: begin
-          state_q <= FLUSH_IDLE;
         end
         default: state_q <= FLUSH_IDLE;
       endcase
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_waiting_q <= 1'b0;
+      request_group_q   <= '0;
+    end else if (integ_dwrr_flush_valid && (state_q != FLUSH_IDLE)) begin
+      request_waiting_q <= 1'b1;
+      request_group_q   <= GROUP_INDEX_W'(integ_dwrr_flush_group);
+    end else if (state_q == FLUSH_IDLE) begin
+      request_waiting_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     flush_hold = '0;
-    if ((state_q != FLUSH_IDLE) && (state_q != FLUSH_DRAIN)) begin
+    if (state_q == FLUSH_CLEAR) begin
       flush_hold[group_q] = 1'b1;
     end
   end
 
   assign flush_group_clear     = (state_q == FLUSH_CLEAR) && !group_write_busy;
   assign flush_group_index     = group_q;
-  assign dwrr_integ_flush_done = state_q == FLUSH_DONE;
+  assign dwrr_integ_flush_done = flush_group_clear;
 
   // ---------------------------------------------------------------------------
   // Owner reads
   // ---------------------------------------------------------------------------
   // A block popped in the cycle of its owner read has its owner written in
-  // that cycle, and the read returns the old one. Its use bit is taken at
-  // the read for that reason, before the pop sets it.
+  // that cycle, and the read returns the old one. Its stale bit is taken at
+  // the read for that reason, before the pop clears it.
+
+  always_comb begin
+    walk_stale = 1'b0;
+    for (int block = 0; block < BLOCKS; block++) begin
+      if (walk_block_q == BLOCK_W'(block)) begin
+        walk_stale = stale_q[block];
+      end
+    end
+  end
 
   assign lookup_read       = lookup_wait_q && !owner_port_busy;
   assign flush_owner_rd_en = walk_read || lookup_read;
@@ -190,7 +231,7 @@ module vhq_dwrr_flush
       lookup_read_q    <= 1'b0;
     end else begin
       walk_read_q      <= walk_read;
-      walk_read_used_q <= walk_read && in_use_q[walk_block_q];
+      walk_read_used_q <= walk_read && walk_stale;
       lookup_read_q    <= lookup_read;
       if (integ_dwrr_owner_valid) begin
         lookup_wait_q <= 1'b1;
@@ -216,9 +257,11 @@ module vhq_dwrr_flush
   // ---------------------------------------------------------------------------
   // Reclaim
   // ---------------------------------------------------------------------------
-  // The engine's own release takes the free list's push port first. A block
-  // whose owner row cannot be read is left out of the free list. Reads stop
-  // while a block waits, so at most two are ever held.
+  // A block goes back in a cycle without a write-back, and its bank and link
+  // rows are written to zero then, so that a row that was damaged is not
+  // read again by the next owner. A block whose owner row cannot be read is
+  // left out of the free list. Reads stop while a block waits, so at most two
+  // are ever held.
 
   assign reclaim_found = walk_read_q && walk_read_used_q && !owner_rd_uncorrectable &&
       (GROUP_INDEX_W'(owner_rd_data[OWNER_W-1:1]) == group_q);
@@ -240,7 +283,7 @@ module vhq_dwrr_flush
     end
   end
 
-  assign flush_push       = (reclaim_count_q != '0) && !free_push_engine;
+  assign flush_push       = (reclaim_count_q != '0) && !group_write_busy;
   assign flush_push_block = reclaim_block_q[0];
 
 endmodule
