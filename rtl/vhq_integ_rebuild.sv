@@ -182,6 +182,7 @@ module vhq_integ_rebuild
   logic                                     record_mirror;
   logic                                     record_last_head;
 
+  logic                                     engine_clearing;
   logic                                     unused_inputs;
   assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
                            merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
@@ -302,6 +303,15 @@ module vhq_integ_rebuild
     end
   end
 
+  always_comb begin
+    engine_clearing = 1'b0;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      if (engine_q == HEAP_W'(engine)) begin
+        engine_clearing = heap_reconf_clearing[engine];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -348,12 +358,12 @@ module vhq_integ_rebuild
           state_q         <= REBUILD_FLUSH;
         end
         REBUILD_FLUSH: begin
-          if (!heap_q || heap_reconf_clearing[engine_q]) begin
+          if (!heap_q || engine_clearing) begin
             state_q <= REBUILD_CLEARING;
           end
         end
         REBUILD_CLEARING: begin
-          if (heap_q ? !heap_reconf_clearing[engine_q] : dwrr_rebuild_flush_done) begin
+          if (heap_q ? !engine_clearing : dwrr_rebuild_flush_done) begin
             state_q <= REBUILD_INSERT;
           end
         end
@@ -407,8 +417,9 @@ module vhq_integ_rebuild
 
   always_comb begin
     rebuild_heap_flush = '0;
-    if ((state_q == REBUILD_FLUSH) && heap_q) begin
-      rebuild_heap_flush[engine_q] = 1'b1;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      rebuild_heap_flush[engine] = (state_q == REBUILD_FLUSH) && heap_q &&
+          (engine_q == HEAP_W'(engine));
     end
   end
 
@@ -460,7 +471,7 @@ module vhq_integ_rebuild
     end else begin
       scan_read_q <= rebuild_mirror_rd_en;
       if ((state_q == REBUILD_CLEARING) &&
-          (heap_q ? !heap_reconf_clearing[engine_q] : dwrr_rebuild_flush_done)) begin
+          (heap_q ? !engine_clearing : dwrr_rebuild_flush_done)) begin
         scan_active_q <= carried_q.valid;
         scan_row_q    <= '0;
       end else if (state_q == REBUILD_CLOSE) begin
@@ -502,7 +513,7 @@ module vhq_integ_rebuild
       candidate_q       <= '0;
     end else begin
       if ((state_q == REBUILD_CLEARING) &&
-          (heap_q ? !heap_reconf_clearing[engine_q] : dwrr_rebuild_flush_done)) begin
+          (heap_q ? !engine_clearing : dwrr_rebuild_flush_done)) begin
         candidate_valid_q <= carried_q.valid;
         candidate_q       <= carried_q;
       end else if (scan_pop) begin
