@@ -581,6 +581,7 @@ task automatic test_integ_rebuild(input bit heap);
   logic [31:0] last;
   logic [31:0] cycles;
   logic [31:0] children;
+  logic [31:0] count;
   int          fault_port;
   int          window;
   window     = plusarg_int("window", 20000);
@@ -613,8 +614,10 @@ task automatic test_integ_rebuild(input bit heap);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_LAST), last);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CHILDREN), children);
-  $display("INTEG %0s: REBUILD_LAST 0x%08h, %0d cycles, %0d subscribers inserted", test_name,
-           last, cycles, children);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_COUNT), count);
+  $display("INTEG %0s: REBUILD_LAST 0x%08h, %0d cycles, %0d subscribers inserted, %0d rebuilds",
+           test_name, last, cycles, children, count);
+  if (count != 1) tb_fail($sformatf("%0d rebuilds after one flip", count));
   if (!last[vhq_integ_rebuild_pkg::LAST_SEEN] ||
       int'(last[7:0]) != (heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP))
     tb_fail($sformatf("REBUILD_LAST reads 0x%08h", last));
