@@ -13,20 +13,27 @@ table, counts the error records that enter the error log by cause, turns them
 into interrupt causes, and watches for groups that wait too long for a
 decision. Every state RAM corrects single-bit errors on its read path (see the
 RAM wrapper datasheet, Section 1.3), so a corrected error costs no decision.
-The auditor, the quarantine and rebuild sequencer and the head-length mirror
-are not built (Section 1.8).
+A group whose structure is found damaged is quarantined and rebuilt from
+the head-length mirror (Sections 1.8 and 1.9). The auditor is not built
+(Section 1.10).
 
-The unit is split into three modules.
+The unit is split into the modules below. The rebuild sequencer and the
+mirror are placed in the top beside ``vhq_integ``, because they sit on the
+record path between the router, the engines and the merge.
 
-======================  ========================================================
-Module                  Contents
-======================  ========================================================
-``vhq_integ``           registers, queue-table scrub requests, record mux,
-                        indirect tables
-``vhq_integ_count``     per-cause counters and interrupt causes
-``vhq_integ_watch``     backlog counts per (group, class), waiting windows, age
-                        sweep
-======================  ========================================================
+=========================  =====================================================
+Module                     Contents
+=========================  =====================================================
+``vhq_integ``              registers, queue-table scrub requests, record mux,
+                           indirect tables
+``vhq_integ_count``        per-cause counters and interrupt causes
+``vhq_integ_watch``        backlog counts per (group, class), waiting windows,
+                           age sweep
+``vhq_integ_rebuild``      requests, quarantine, rebuild sequence, last head
+                           per group, rebuild registers
+``vhq_head_mirror``        head-length mirror (table 22)
+``vhq_dwrr_flush``         group flush and block reclaim, inside the DWRR engine
+=========================  =====================================================
 
 1.1 Ports
 =========
@@ -142,7 +149,13 @@ RAM    Table               Causes and ``INDEX``
 0      none                ``WATCHDOG``, the group
 1      backlog counts      ``RAM_CORRECTED``, ``RAM_UNCORRECTED``, the group
 2      watchdog age        ``RAM_CORRECTED``, ``RAM_UNCORRECTED``, the group
+3      none                ``REBUILD``, the group
+4      head-length mirror  ``RAM_UNCORRECTED``, the mirror row
+5      last head           ``RAM_UNCORRECTED``, the group
 =====  ==================  ============================================
+
+The rebuild sequencer sends its records (RAM 3 to 5) in the unit's slot of
+the error log in cycles in which ``vhq_integ`` sends none.
 
 An uncorrectable age row restarts the age of its group. An uncorrectable
 backlog row is used as read, so the class bits of that group can be wrong
@@ -201,6 +214,15 @@ Test                         Check
 ``top_integ_watchdog``       two groups of a 100 Mb/s port with 1,518-byte
                              frames reported against a limit of 20,000 cycles,
                              the groups of a 25 Gb/s port never
+``top_integ_rebuild_dwrr``   a double-bit flip in the head block of a DWRR
+                             group of use-case-1 traffic, found and rebuilt,
+                             every frame sent once, and decisions per port
+                             over 20,000 cycles against a run without the flip
+``top_integ_rebuild_heap``   the same with a double-bit flip in level 1 of the
+                             heap engine of a WF2Q+ group
+``top_integ_rebuild_time_``  one group of 2,048 DWRR subscribers (``dwrr``) or
+``dwrr``, ``_heap``          341 heap children (``heap``) on a 100 Mb/s port,
+                             rebuilt on a register request and timed
 ``top_integ_scrub_survey``   idle read cycles of 25 RAMs and the queue-table
                              scrub pass under use-case-1 traffic (RAM wrapper
                              datasheet, Section 1.7), and the same with eight
@@ -224,11 +246,146 @@ Registers                  3,956
 Cell area                  4,402 um2
 =========================  ==================
 
-1.8 Not built
-=============
+1.8 Quarantine and rebuild
+==========================
 
-The parts below are described here with the hooks they need in other units.
-None of them is in the RTL.
+A group is rebuilt when its structure reads an uncorrectable row, when
+software asks for it (``REBUILD_START``), or when the watchdog reports it
+and ``REBUILD_CTRL.WATCHDOG`` is set. The sequencer takes the requests from
+the records that enter the error log, as listed below, and keeps one pending
+bit per group. Groups are rebuilt one at a time, lowest first.
+
+=====================================  ========================================
+Record                                 Group rebuilt
+=====================================  ========================================
+``RAM_UNCORRECTED``, source ``DWRR``,  the owner of the block in ``INDEX``,
+RAM 0 to 4 (banks, link)               read from the DWRR owner RAM
+``RAM_UNCORRECTED``, source ``DWRR``,  ``INDEX``
+RAM 7 (group state)
+``RAM_UNCORRECTED``, source ``HEAP``,  the group bound to the engine in the
+RAM 0 to 5                             top three bits of ``INDEX``
+``WATCHDOG``, source ``INTEG``         ``INDEX``, with ``CTRL.WATCHDOG`` set
+=====================================  ========================================
+
+A report of the group that arrives before its flush has ended is taken as
+the same fault. An uncorrectable owner or free-list row of the DWRR engine
+names no group and starts no rebuild.
+
+The sequencer takes the router and the merge in the place of the migration
+unit, as a migration whose source and destination are the group's own
+engine, so the two never run at once. A rebuild starts only while no
+migration runs and the router's hold buffer is empty. Its steps are listed
+below.
+
+1. The group is quarantined: the port stage leaves it out of its choice and
+   goes on with its other groups. The router holds the group's new records
+   in its hold buffer.
+2. The sequencer waits until the port stage has taken every record that the
+   engine owes the group, and reads the head that the port stage holds from
+   a table of the last head taken per group.
+3. The structure is flushed. The DWRR engine clears the group row and gives
+   every block that the group owns back to the free list, including blocks
+   cut off by a broken link. A heap engine runs its binding sweep, which
+   clears the map and the tree.
+4. The held head is activated first, so that it is the structure's head
+   again, and the engine's answer to it is dropped at the merge because the
+   port stage already holds that head.
+5. The mirror is read one row of eight subscribers at a time. Every other
+   subscriber that it shows in the group is activated, one a cycle at most,
+   with its subscriber row of the active bank.
+6. The quarantine ends, the held records go to the engine, and a record of
+   cause ``REBUILD`` raises ``IRQ_STATUS.REBUILT``.
+
+The router's hold buffer has four places, as for a migration. A fifth
+record of the group that arrives during the rebuild, which can only be an
+activation because the group makes no decision, holds the router's input
+until the rebuild ends.
+
+Each subscriber is re-stamped by the migration rules. A DWRR subscriber
+joins the wheel of its tier with no deficit and is filed by its shortfall
+from the head length in the mirror. A heap child starts at the group's
+virtual time with the finish start + length x reciprocal weight. No queue is
+lost or served twice, because a decision already issued for the group finds
+the same head in the rebuilt structure, and the mirror holds exactly the
+subscribers that the structure held before the fault (Section 1.9). A group
+whose port stage holds no head had no subscriber in its structure, and is
+flushed without a scan (``REBUILD_LAST.HEADLESS``).
+
+The DWRR flush waits until the group has no operation in the pipeline and
+the parking slots are empty, holds the group for one cycle and writes its
+row to zero, which ends the flush. It then reads the owner RAM from block 0
+to the last, one row a cycle, while the group is filled again. A block goes
+back to the free list when its owner is the group and it is stale, that is,
+it was in use when the row was cleared and has not been handed out since.
+An in-use bit per block is set when the free list hands the block out and
+cleared when it takes it back, because the owner RAM keeps the last owner
+of a free block, and the stale bits are a copy of them taken at the clear.
+A block goes back in a cycle without a write-back of the pipeline, and its
+four bank rows and its link row are written to zero in that cycle, so that a
+damaged row is not read again by the block's next owner. The group's next
+walk block is reset with its row for the same reason. A flush asked for
+while the walk runs starts when it ends.
+
+The times below were measured at the top level (``make run-<test>.1``),
+from the error record or the register write to the ``REBUILD`` record.
+
+====================================  ============  ========  ===============================
+Case                                  Subscribers   Cycles    Test
+====================================  ============  ========  ===============================
+DWRR group, double flip in a block    4             531       ``top_integ_rebuild_dwrr``
+Heap group, double flip in level 1    4             2,574     ``top_integ_rebuild_heap``
+Full heap engine                      341           3,166     ``top_integ_rebuild_time_heap``
+DWRR group of 2,048 subscribers       2,048         14,324    ``top_integ_rebuild_time_dwrr``
+====================================  ============  ========  ===============================
+
+A heap flush takes one cycle per subscriber row (2,048 at full size), and
+the scan two cycles per mirror row (512). A DWRR activation into a
+non-empty group holds the group for one pass of the six-stage pipeline, so
+the DWRR engine takes one insert in seven cycles, and a 2,048-subscriber
+group misses the 4,096-cycle target by a factor of 3.5. Appending four
+entries per access, as the bank layout allows, would be needed to meet it.
+The other ports kept at least 96% of their decisions during both fault
+tests, against at least 90% required.
+
+The registers of the sequencer are listed in the register document
+(Section 7.10).
+
+1.9 Head-length mirror
+======================
+
+The mirror holds, for every subscriber, whether its group's structure holds
+it, its group, and the class, length and tier of its head. It is written
+from every record that an engine takes from the router, so it follows the
+structure in the order the structure sees its records, including the
+records of a migration and of a rebuild. A slot is written as listed below.
+A re-key record leaves the slot as it is.
+
+=====================  ===========================================
+Record                 Slot
+=====================  ===========================================
+``SUB_EV_ACTIVATE``    held, unless ``shaped`` is set
+``SUB_EV_SERVED``      held while the next head is valid and
+                       ``shaped`` is clear
+``SUB_EV_RESELECT``    held while the new head is valid
+=====================  ===========================================
+
+A row holds eight slots of 27 bits. Each slot position is a RAM of its own
+with SECDED and two copies, so a record writes its slot without reading the
+row, and an error in one slot does not spoil the other seven. A slot that
+neither copy can correct is skipped by the scan and reported (RAM 4). The
+class selector needs no port of its own for the mirror.
+
+The mirror takes the place of the queue table's class-backlog bitmap in the
+scan. A subscriber with backlog can be out of its structure (deferred,
+shaped, or with an activation still on its way to the engine), so only the
+records that the engine has taken tell which subscribers the rebuilt
+structure must hold.
+
+Table 22 (``HEAD_LENGTH``) is not yet readable through the indirect
+interface.
+
+1.10 Not built
+==============
 
 Auditor. It walks every heap and ring against per-subscriber location bits
 (table 23), checking order, membership and counts, and reports ``AUDIT``. The
@@ -236,19 +393,5 @@ location bits are set and cleared by the group structures on every insert and
 removal, so the heap engines and the DWRR engine must report each insert and
 removal (subscriber, group, structure) on a stream to the unit, and must give
 the auditor a read slot of their level and bank RAMs. The watchdog starts an
-audit of the group it reports.
-
-Quarantine and rebuild sequencer. A damaged group is made ineligible, its
-structure is freed and it is rebuilt from the queue table within 4,096
-cycles, which raises ``REBUILT``. The heap engines already have the delete
-port ``integ_heap_delete_*`` and a quarantine flag, tied off in the top. The
-DWRR engine needs a matching port to free a group's ring, and per-block owner
-bits (its owner RAM) to reclaim blocks cut off by a broken link. The port
-stage needs a per-group quarantine input that keeps the group out of the
-comparator tree.
-
-Head-length mirror (table 22). A mirrored table of eight subscribers per row,
-with SECDED per slot, written whenever a subscriber's head changes and read
-in the rebuild scan, so each rebuilt ring entry is filed on the round wheel by
-its shortfall at once. The class selector must send every head change
-(subscriber, length) to the unit.
+audit of the group it reports. The mirror of Section 1.9 already follows
+membership from the record stream and can serve as the location bits.

@@ -681,6 +681,12 @@ Offset     Register              Access  Reset       Meaning
 0x334      ``COUNT[5]``          RW      0x00000000  ``RSP_LENGTH`` records
 0x338      ``COUNT[6]``          RW      0x00000000  ``WATCHDOG`` records
 0x33C      ``COUNT[7]``          RW      0x00000000  ``AUDIT`` records
+0x340      ``REBUILD_CTRL``      RW      0x00000001  rebuild enables
+0x344      ``REBUILD_START``     WO      0x00000000  rebuild request
+0x348      ``REBUILD_LAST``      RO      0x00000000  last group rebuilt
+0x34C      ``REBUILD_CYCLES``    RO      0x00000000  length of the last rebuild
+0x350      ``REBUILD_COUNT``     RO      0x00000000  rebuilds done
+0x354      ``REBUILD_CHILDREN``  RO      0x00000000  subscribers of the last rebuild
 =========  ====================  ======  ==========  ================================
 
 The fields are listed below. Byte strobes apply to every writable field.
@@ -702,6 +708,22 @@ Register              Bits   Field             Access  Meaning
 ``COUNT[n]``          31     ``SATURATED``     RW1C    a record could not be counted.
                                                        Writing 1 clears ``COUNT`` and
                                                        ``SATURATED`` one cycle later
+``REBUILD_CTRL``      0      ``ENABLE``        RW      uncorrectable rows of a group
+                                                       structure start a rebuild
+``REBUILD_CTRL``      1      ``WATCHDOG``      RW      a watchdog report starts a
+                                                       rebuild of its group
+``REBUILD_START``     7:0    ``GROUP``         WO      group to rebuild
+``REBUILD_START``     31     ``REQUEST``       WO      writing 1 asks for the rebuild;
+                                                       bytes 0 and 3 must be written
+``REBUILD_LAST``      7:0    ``GROUP``         RO      group of the last rebuild
+``REBUILD_LAST``      30     ``HEADLESS``      RO      the port stage held no head, so
+                                                       the group was only flushed
+``REBUILD_LAST``      31     ``SEEN``          RO      a rebuild has ended
+``REBUILD_CYCLES``    19:0   ``CYCLES``        RO      cycles from the start of the last
+                                                       rebuild to its record, saturating
+``REBUILD_COUNT``     15:0   ``COUNT``         RO      rebuilds ended, saturating
+``REBUILD_CHILDREN``  11:0   ``COUNT``         RO      subscribers activated by the last
+                                                       rebuild, the held head included
 ====================  =====  ================  ======  =================================
 
 A group is reported after it has waited at least ``LIMIT`` cycles and at most
@@ -714,9 +736,14 @@ three response causes raise ``PROTOCOL``, ``WATCHDOG`` raises ``WATCHDOG``,
 ``AUDIT`` raises ``AUDIT`` and a ``REBUILD`` record raises ``REBUILT``, one
 cycle after the record.
 
-Tables 22 (``HEAD_LENGTH``) and 23 (``INTEG``) are not built. The unit answers
-every access to them with an error in the cycle after the request reaches it,
-so the access ends with ``ERROR``.
+A rebuild quarantines one group at a time and ends with a ``REBUILD`` record
+(integrity unit datasheet, Section 1.8). A request for a group already
+waiting is merged with it.
+
+Table 22 (``HEAD_LENGTH``) is kept by the head-length mirror but has no
+indirect read path yet, and table 23 (``INTEG``) is not built. The unit
+answers every access to them with an error in the cycle after the request
+reaches it, so the access ends with ``ERROR``.
 
 7.11 Gates
 ----------

@@ -367,6 +367,29 @@
 #define VHQ_INTEG_RAM_NONE               0u
 #define VHQ_INTEG_RAM_BACKLOG            1u
 #define VHQ_INTEG_RAM_AGE                2u
+#define VHQ_INTEG_RAM_REBUILD            3u
+#define VHQ_INTEG_RAM_MIRROR             4u
+#define VHQ_INTEG_RAM_LAST_HEAD          5u
+
+/* Quarantine and rebuild */
+#define VHQ_REBUILD_CTRL                 0x340u
+#define VHQ_REBUILD_START                0x344u
+#define VHQ_REBUILD_LAST                 0x348u
+#define VHQ_REBUILD_CYCLES               0x34Cu
+#define VHQ_REBUILD_COUNT                0x350u
+#define VHQ_REBUILD_CHILDREN             0x354u
+
+#define VHQ_REBUILD_CTRL_RESET           0x1u
+#define VHQ_REBUILD_CTRL_ENABLE          (1u << 0)
+#define VHQ_REBUILD_CTRL_WATCHDOG        (1u << 1)
+#define VHQ_REBUILD_START_REQUEST        (1u << 31)
+#define VHQ_REBUILD_START_GROUP(g)       ((uint32_t)(g) & 0xFFu)
+#define VHQ_REBUILD_LAST_GROUP(v)        ((uint32_t)(v) & 0xFFu)
+#define VHQ_REBUILD_LAST_HEADLESS        (1u << 30)
+#define VHQ_REBUILD_LAST_SEEN            (1u << 31)
+#define VHQ_REBUILD_CYCLES_VALUE(v)      ((uint32_t)(v) & 0xFFFFFu)
+#define VHQ_REBUILD_COUNT_VALUE(v)       ((uint32_t)(v) & 0xFFFFu)
+#define VHQ_REBUILD_CHILDREN_VALUE(v)    ((uint32_t)(v) & 0xFFFu)
 
 /* ----------------------------------------------------------------------------
  * Group modes and heap engines
