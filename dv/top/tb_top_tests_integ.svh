@@ -870,8 +870,8 @@ typedef enum int {
   BACKDOOR_FLIP
 } backdoor_op_e;
 
-localparam int RING_ENTRY_W = 116;
-localparam int RING_SUB_LSB = 105;
+localparam int RING_ENTRY_W = 117;
+localparam int RING_SUB_LSB = RING_ENTRY_W - SUB_W;
 localparam int RING_LINK_W = 12;
 localparam int HEAP_MAP_W = 53;
 localparam int HEAP_ROW_W = 1776;
@@ -1046,8 +1046,23 @@ int            rewrite_row;
 bit            rewrite_on;
 bit            rewrite_seen;
 
+// A user read of the engine names a live entry as well as a write does, and
+// its data is valid in the cycle after the read.
 for (genvar bank = 0; bank < 4; bank++) begin : g_ring_watch
+  bit read_last;
+  int read_row;
+
   always @(posedge clk) begin
+    if (ring_seek_on && read_last &&
+        ring_seek_sub[int'(u_dut.u_dwrr.g_bank[bank].u_bank.rd_data[RING_SUB_LSB+:SUB_W])]) begin
+      ring_seek_on        = 1'b0;
+      ring_seek_bank      = bank;
+      ring_seek_row       = read_row;
+      ring_seek_found_sub = int'(u_dut.u_dwrr.g_bank[bank].u_bank.rd_data[RING_SUB_LSB+:SUB_W]);
+    end
+    read_last = u_dut.u_dwrr.g_bank[bank].u_bank.rd_en;
+    read_row  = int'(u_dut.u_dwrr.g_bank[bank].u_bank.rd_addr);
+
     if (u_dut.u_dwrr.g_bank[bank].u_bank.wr_en) begin
       if (ring_seek_on &&
           ring_seek_sub[int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_data[RING_SUB_LSB+:SUB_W])]) begin
@@ -1417,6 +1432,7 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   // detection and rebuild past the window
   found   = -1;
   rebuilt = -1;
+  if (with_fault && !planted) tb_fail("the fault could not be planted");
   if (planted) begin
     watch_wait(found_watch, planted_at + INTEG_DETECT_LIMIT + 64);
     if (record_watches[found_watch].seen >= 0) begin
