@@ -741,16 +741,18 @@ the tree included).
 =====  ======  ===========================  =====================================  ===============================  ======
 Row    Unit    Line                         Fault                                  Killing test                     Time
 =====  ======  ===========================  =====================================  ===============================  ======
-M35    stats   ``vhq_stats.sv`` 477         answers sent for charges, not reads    ``stats_back_to_back.1``         1.6 s
-M36    stats   ``vhq_stats.sv`` 489         a refused request answered as good     ``stats_regs.1``                 0.5 s
-M37    reconf  ``vhq_reconf.sv`` 573        an unreadable row is never marked      ``regs_copy_unreadable.1``       0.7 s
-M38    reconf  ``vhq_mode_route.sv`` 290    other records counted as joins         ``reconf_modes.1``               0.8 s
+M35    stats   ``vhq_stats.sv`` 480         answers sent for charges, not reads    ``stats_back_to_back.1``         1.6 s
+M36    stats   ``vhq_stats.sv`` 492         a refused request answered as good     ``stats_regs.1``                 0.5 s
+M37    reconf  ``vhq_reconf.sv`` 576        an unreadable row is never marked      ``regs_copy_unreadable.1``       0.7 s
+M38    reconf  ``vhq_mode_route.sv`` 295    other records counted as joins         ``reconf_modes.1``               0.8 s
 =====  ======  ===========================  =====================================  ===============================  ======
 
 The statistics tests kill M35 in every test and M36 only in ``stats_regs``,
 which sends requests to another table and past the last row. M37 lies in the register bank, which
 only the register unit's testbench builds, so its killing test is taken from
-there. No row of these units survived, so no waiver was needed.
+there. The lines of all four moved when shaping reached the units, and M38's
+line gained a term for shaped records, so each row follows its line with the
+same operator. No row of these units survived, so no waiver was needed.
 
 5.3 Coverage
 ============
