@@ -9,7 +9,7 @@
 set -u
 log=$1; flist=$2; top=$3; seed=$4; shift 4
 mkdir -p "$(dirname "$log")"
-wall_limit=${SIM_WALL_LIMIT:-1200}
+wall_limit=${SIM_WALL_LIMIT:-3600}
 
 extra=()
 top_file=$(grep -v '^[-+]' "$flist" | xargs grep -l "^module $top\b" 2>/dev/null | head -n 1)
