@@ -603,7 +603,11 @@ loses less than one frame of credit. A re-key is also dropped while an
 earlier re-key's stale entry of the same subscriber is still on the wheel,
 and the group record keeps the head's excess tier until the head's next
 event. Read errors of the saved RAM are corrected but not reported, and an
-uncorrectable row is taken as no saved deficit. The membership proof sends
+uncorrectable row is taken as no saved deficit. The saved RAM is not
+scrubbed. A flush clears the excess mark of every subscriber, so re-keys are
+dropped until each subscriber is filed again. A stale entry that a flush
+removes leaves its subscriber's stale mark set, and every later re-key of
+that subscriber is dropped, its next filing taking the committed tier. The membership proof sends
 neither shaped records nor re-keys.
 
 A non-uniform cascade holds its group for up to n accesses of six cycles. A

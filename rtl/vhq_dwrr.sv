@@ -1146,27 +1146,37 @@ module vhq_dwrr
   end
 
   // Marks follow the write-back. A filed subscriber is held in the ring it
-  // was filed in, and the head is held in neither.
+  // was filed in, and the head is held in neither. A flush empties a group
+  // whose subscribers are not known here, so every excess mark is cleared,
+  // and a re-key then waits for its subscriber's next filing. Stale marks are
+  // kept, because a stale entry of another group that matched its
+  // subscriber's generation again would be served twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sub_excess_q     <= '0;
       sub_stale_q      <= '0;
       sub_generation_q <= '0;
-    end else if (valid_p6) begin
-      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
-        if (drop_mask_p6[pos]) begin
-          sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])] <= 1'b0;
+    end else begin
+      if (flush_group_clear) begin
+        sub_excess_q <= '0;
+      end
+      if (valid_p6) begin
+        for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+          if (drop_mask_p6[pos]) begin
+            sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])] <= 1'b0;
+          end
         end
-      end
-      if (file_p6 && op_p6.rekey) begin
-        sub_stale_q[SUB_INDEX_W'(file_sub_p6)]      <= 1'b1;
-        sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= !sub_generation_q[SUB_INDEX_W'(file_sub_p6)];
-      end
-      if (file_p6) begin
-        sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
-      end
-      if (state_next_p6.head_valid) begin
-        sub_excess_q[SUB_INDEX_W'(state_next_p6.head_sub)] <= 1'b0;
+        if (file_p6 && op_p6.rekey) begin
+          sub_stale_q[SUB_INDEX_W'(file_sub_p6)] <= 1'b1;
+          sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <=
+              !sub_generation_q[SUB_INDEX_W'(file_sub_p6)];
+        end
+        if (file_p6) begin
+          sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
+        end
+        if (state_next_p6.head_valid) begin
+          sub_excess_q[SUB_INDEX_W'(state_next_p6.head_sub)] <= 1'b0;
+        end
       end
     end
   end
