@@ -7,6 +7,7 @@ module vhq_ram_1r1w #(
     parameter  int unsigned DEPTH  = 2048,
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned MIRROR = 0,
+    parameter  int unsigned SCRUB  = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -19,7 +20,8 @@ module vhq_ram_1r1w #(
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
-    output logic              init_done
+    output logic              init_done,
+    output vhq_ram_pkg::scrub_report_t scrub_report
 );
 
   // The rows are cleared by the reset, as the wrapper's sweep leaves them, and
@@ -47,6 +49,7 @@ module vhq_ram_1r1w #(
   end
 
   assign init_done        = init_done_q;
+  assign scrub_report     = '0;
   assign rd_corrected     = 1'b0;
   assign rd_uncorrectable = 1'b0;
 
