@@ -342,8 +342,30 @@ module vhq_dwrr
   assign out_reserved = (OUT_COUNT_W + 3)'(outq_count) + (OUT_COUNT_W + 3)'($countones(
       stage_valid
   ));
-  assign issue_room = init_done_q && !ind_pending_q
+
+  // Scrub slot: once in 16 cycles nothing but a returning walk issues until
+  // the block and group RAMs have had an idle read, which their wrapper scrub
+  // takes.
+  logic [3:0] scrub_turn_q;
+  logic       scrub_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_turn_q <= '0;
+      scrub_owed_q <= 1'b0;
+    end else begin
+      scrub_turn_q <= scrub_turn_q + 1'b1;
+      if (scrub_turn_q == '1) begin
+        scrub_owed_q <= 1'b1;
+      end else if (!block_rd_en && !ind_read) begin
+        scrub_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign issue_room = init_done_q && !ind_pending_q && !scrub_owed_q
       && (out_reserved < (OUT_COUNT_W + 3)'(OUT_DEPTH));
+
   assign event_group = GROUP_INDEX_W'(csel_dwrr_head.decide.group);
   assign walk_again = valid_p6 && recirc_p6;
   assign issue_walk = walk_again;
@@ -742,9 +764,9 @@ module vhq_dwrr
         .rd_data         (bank_rd_data[bank]),
         .rd_corrected    (bank_rd_corrected[bank]),
         .rd_uncorrectable(bank_rd_uncorrectable[bank]),
-        .wr_en           (bank_wr_en[bank]),
-        .wr_addr         (BLOCK_ADDR_W'(bank_wr_block[bank])),
-        .wr_data         (bank_wr_data_p6[bank]),
+        .wr_en           (bank_wr_en[bank] || flush_push),
+        .wr_addr         (BLOCK_ADDR_W'(flush_push ? flush_push_block : bank_wr_block[bank])),
+        .wr_data         (flush_push ? '0 : bank_wr_data_p6[bank]),
         .init_done       (bank_init_done[bank]),
         .scrub_report    (dwrr_integ_scrub[bank])
     );
@@ -763,9 +785,9 @@ module vhq_dwrr
       .rd_data         (link_rd_data),
       .rd_corrected    (link_rd_corrected),
       .rd_uncorrectable(link_rd_uncorrectable),
-      .wr_en           (link_wr_en),
-      .wr_addr         (BLOCK_ADDR_W'(push_block_p6)),
-      .wr_data         (free_pop_block),
+      .wr_en           (link_wr_en || flush_push),
+      .wr_addr         (BLOCK_ADDR_W'(flush_push ? flush_push_block : push_block_p6)),
+      .wr_data         (flush_push ? '0 : free_pop_block),
       .init_done       (link_init_done),
       .scrub_report    (dwrr_integ_scrub[RAM_ID_LINK])
   );
@@ -1018,6 +1040,8 @@ module vhq_dwrr
       walk_block_q <= '0;
     end else if (valid_p6) begin
       walk_block_q[GROUP_INDEX_W'(op_p6.group)] <= walk_block_p6;
+    end else if (flush_group_clear) begin
+      walk_block_q[flush_group_index] <= '0;
     end
   end
 

@@ -878,8 +878,8 @@ typedef enum int {
   BACKDOOR_FLIP
 } backdoor_op_e;
 
-localparam int RING_ENTRY_W = 116;
-localparam int RING_SUB_LSB = 105;
+localparam int RING_ENTRY_W = 117;
+localparam int RING_SUB_LSB = RING_ENTRY_W - SUB_W;
 localparam int RING_LINK_W = 12;
 localparam int HEAP_MAP_W = 53;
 localparam int HEAP_ROW_W = 1776;
@@ -1054,8 +1054,23 @@ int            rewrite_row;
 bit            rewrite_on;
 bit            rewrite_seen;
 
+// A user read of the engine names a live entry as well as a write does, and
+// its data is valid in the cycle after the read.
 for (genvar bank = 0; bank < 4; bank++) begin : g_ring_watch
+  bit read_last;
+  int read_row;
+
   always @(posedge clk) begin
+    if (ring_seek_on && read_last &&
+        ring_seek_sub[int'(u_dut.u_dwrr.g_bank[bank].u_bank.rd_data[RING_SUB_LSB+:SUB_W])]) begin
+      ring_seek_on        = 1'b0;
+      ring_seek_bank      = bank;
+      ring_seek_row       = read_row;
+      ring_seek_found_sub = int'(u_dut.u_dwrr.g_bank[bank].u_bank.rd_data[RING_SUB_LSB+:SUB_W]);
+    end
+    read_last = u_dut.u_dwrr.g_bank[bank].u_bank.rd_en;
+    read_row  = int'(u_dut.u_dwrr.g_bank[bank].u_bank.rd_addr);
+
     if (u_dut.u_dwrr.g_bank[bank].u_bank.wr_en) begin
       if (ring_seek_on &&
           ring_seek_sub[int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_data[RING_SUB_LSB+:SUB_W])]) begin
@@ -1425,6 +1440,7 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   // detection and rebuild past the window
   found   = -1;
   rebuilt = -1;
+  if (with_fault && !planted) tb_fail("the fault could not be planted");
   if (planted) begin
     watch_wait(found_watch, planted_at + INTEG_DETECT_LIMIT + 64);
     if (record_watches[found_watch].seen >= 0) begin
@@ -2234,6 +2250,7 @@ task automatic test_integ_rebuild(input bit heap);
   logic [31:0] last;
   logic [31:0] cycles;
   logic [31:0] children;
+  logic [31:0] count;
   int          fault_port;
   int          window;
   window     = plusarg_int("window", 20000);
@@ -2266,8 +2283,10 @@ task automatic test_integ_rebuild(input bit heap);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_LAST), last);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CHILDREN), children);
-  $display("INTEG %0s: REBUILD_LAST 0x%08h, %0d cycles, %0d subscribers inserted", test_name,
-           last, cycles, children);
+  reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_COUNT), count);
+  $display("INTEG %0s: REBUILD_LAST 0x%08h, %0d cycles, %0d subscribers inserted, %0d rebuilds",
+           test_name, last, cycles, children, count);
+  if (count != 1) tb_fail($sformatf("%0d rebuilds after one flip", count));
   if (!last[vhq_integ_rebuild_pkg::LAST_SEEN] ||
       int'(last[7:0]) != (heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP))
     tb_fail($sformatf("REBUILD_LAST reads 0x%08h", last));
