@@ -715,8 +715,8 @@ by simulation as well: ``a_waiting_served`` in ``rtl/chk/vhq_dwrr_chk.sv``
 asserts the visit rule for every committed subscriber whose quantum covers
 its head, in every group of the DWRR unit tests, and ends the waits of a
 group that is refiled. All 35 runs of ``make test ONLY=dwrr`` passed with
-it. The proof took 199 s of processor time (321 s of wall time on a loaded
-machine) with ``make formal``.
+it. The proof took 216 s of processor time (708 s of wall time on a loaded
+machine) with ``make formal-dwrr/dwrr_progress``.
 
 The exemption is needed. A subscriber that leaves its group and joins again
 is filed into the current round, ahead of a subscriber that gave way into the

@@ -3,10 +3,13 @@
 // Behavioural RAM wrapper model for proofs
 // =============================================================================
 
-module vhq_ram_1r1w #(
+module vhq_ram_1r1w
+  import vhq_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 2048,
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned MIRROR = 0,
+    parameter  int unsigned SCRUB  = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -19,12 +22,13 @@ module vhq_ram_1r1w #(
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
-    output logic              init_done
+    output logic              init_done,
+    output scrub_report_t     scrub_report
 );
 
   // The rows are cleared by the reset, as the wrapper's sweep leaves them, and
   // a read returns the old row on a same-cycle write, as the wrapper does.
-  // Error correction is left out, since no bit is flipped here.
+  // Error correction and the scrub are left out, since no bit is flipped here.
   logic [DEPTH-1:0][WIDTH-1:0] row_q;
   logic                        init_done_q;
 
@@ -49,8 +53,9 @@ module vhq_ram_1r1w #(
   assign init_done        = init_done_q;
   assign rd_corrected     = 1'b0;
   assign rd_uncorrectable = 1'b0;
+  assign scrub_report     = '0;
 
   logic unused_mirror;
-  assign unused_mirror = (MIRROR != 0);
+  assign unused_mirror = (MIRROR != 0) || (SCRUB != 0);
 
 endmodule

@@ -15,7 +15,7 @@ depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -G NUM_GROUPS=1 --top vhq_dwrr_formal vhq_pkg.sv vhq_ram_1r1w_fv.sv vhq_dwrr_pkg.sv vhq_dwrr_free.sv vhq_dwrr_outq.sv vhq_dwrr_credit.sv vhq_dwrr_plan.sv vhq_dwrr_target.sv vhq_dwrr_wheel.sv vhq_dwrr_park.sv vhq_dwrr_report.sv vhq_dwrr_refile.sv vhq_dwrr_flush.sv vhq_dwrr.sv vhq_dwrr_formal.sv
+read_slang -G NUM_GROUPS=1 --top vhq_dwrr_formal vhq_pkg.sv vhq_ram_pkg.sv vhq_ram_1r1w_fv.sv vhq_dwrr_pkg.sv vhq_dwrr_free.sv vhq_dwrr_outq.sv vhq_dwrr_credit.sv vhq_dwrr_plan.sv vhq_dwrr_target.sv vhq_dwrr_wheel.sv vhq_dwrr_park.sv vhq_dwrr_report.sv vhq_dwrr_refile.sv vhq_dwrr_flush.sv vhq_dwrr.sv vhq_dwrr_formal.sv
 hierarchy -top vhq_dwrr_formal
 proc
 flatten
@@ -23,6 +23,7 @@ opt_clean
 
 [files]
 rtl/vhq_pkg.sv
+rtl/vhq_ram_pkg.sv
 formal/common/vhq_ram_1r1w_fv.sv
 rtl/vhq_dwrr_pkg.sv
 rtl/vhq_dwrr_free.sv

@@ -15,11 +15,12 @@ depth 11
 abc bmc3
 
 [script]
-read_slang --top vhq_heap_tree_formal vhq_pkg.sv vhq_stamp_pkg.sv vhq_heap_pkg.sv vhq_ram_1r1w_fv.sv vhq_heap_tree.sv vhq_heap_tree_formal.sv
+read_slang --top vhq_heap_tree_formal vhq_pkg.sv vhq_ram_pkg.sv vhq_stamp_pkg.sv vhq_heap_pkg.sv vhq_ram_1r1w_fv.sv vhq_heap_tree.sv vhq_heap_tree_formal.sv
 prep -top vhq_heap_tree_formal
 
 [files]
 rtl/vhq_pkg.sv
+rtl/vhq_ram_pkg.sv
 rtl/vhq_stamp_pkg.sv
 rtl/vhq_heap_pkg.sv
 formal/common/vhq_ram_1r1w_fv.sv

@@ -17,7 +17,7 @@ depth 32
 smtbmc bitwuzla
 
 [script]
-read_slang --top vhq_shaper_wheel_fv vhq_pkg.sv vhq_ram_1r1w_fv.sv vhq_shaper_pkg.sv vhq_shaper_wheel.sv vhq_shaper_wheel_fv.sv
+read_slang --top vhq_shaper_wheel_fv vhq_pkg.sv vhq_ram_pkg.sv vhq_ram_1r1w_fv.sv vhq_shaper_pkg.sv vhq_shaper_wheel.sv vhq_shaper_wheel_fv.sv
 hierarchy -top vhq_shaper_wheel_fv
 proc
 flatten
@@ -25,6 +25,7 @@ opt_clean
 
 [files]
 rtl/vhq_pkg.sv
+rtl/vhq_ram_pkg.sv
 formal/common/vhq_ram_1r1w_fv.sv
 rtl/vhq_shaper_pkg.sv
 rtl/vhq_shaper_wheel.sv
