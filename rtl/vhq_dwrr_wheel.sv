@@ -31,6 +31,7 @@ module vhq_dwrr_wheel
     input  logic        [       BLOCK_W-1:0]                    link_next,
     input  ring_entry_t [ BLOCK_ENTRIES-1:0]                    entry,
     input  logic        [ BLOCK_ENTRIES-1:0]                    can_send,
+    input  logic        [ BLOCK_ENTRIES-1:0]                    stale,
     input  logic        [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit,
     // new state, the top block of the pushed stack still to be allocated
     output group_state_t                                        state_next,
@@ -48,6 +49,7 @@ module vhq_dwrr_wheel
     output ring_entry_t [ BLOCK_ENTRIES-1:0]                    bank_wr_data,
     // entries taken from the block
     output logic        [ BLOCK_ENTRIES-1:0]                    pop_mask,
+    output logic        [ BLOCK_ENTRIES-1:0]                    drop_mask,
     output logic                                                pop_free
 );
 
@@ -65,6 +67,8 @@ module vhq_dwrr_wheel
   logic                                             found;
   logic         [        POS_W-1:0]                 chosen;
   logic         [ BLOCK_ENTRIES-1:0]                passed;
+  logic         [ BLOCK_ENTRIES-1:0]                leading;
+  logic         [        POS_W:0]                   dropped;
   logic         [ BLOCK_ENTRIES-1:0][STACK_W-1:0]   dest;
   logic         [ BLOCK_ENTRIES-1:0]                run;
   logic                                             walk_blocked;
@@ -124,8 +128,7 @@ module vhq_dwrr_wheel
         after_file.head_tier   = op.next.tier;
         unique case (head_action)
           HEAD_STAY:   after_file.head_deficit = remainder;
-          HEAD_CREDIT: after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
-          default:     after_file.head_deficit = WORK_DEFICIT_W'(op.quantum);
+          default:     after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
         endcase
       end
       HEAD_CLEAR: begin
@@ -193,7 +196,8 @@ module vhq_dwrr_wheel
   // ---------------------------------------------------------------------------
   // The first entry that covers its frame becomes the head. Entries ahead of
   // it fell one round short through the reciprocal and are filed one round
-  // later. A cascade takes the run of entries that share a destination.
+  // later, and stale entries ahead of it are dropped. A cascade takes the run
+  // of entries that share a destination, stale or not.
 
   always_comb begin
     for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
@@ -202,7 +206,7 @@ module vhq_dwrr_wheel
     end
   end
 
-  assign sendable = considered & can_send;
+  assign sendable = considered & can_send & ~stale;
   assign found = |sendable;
 
   always_comb begin
@@ -215,8 +219,11 @@ module vhq_dwrr_wheel
   end
 
   always_comb begin
+    dropped = '0;
     for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
-      passed[pos] = considered[pos] && (!found || (POS_W'(pos) < chosen));
+      leading[pos] = considered[pos] && (!found || (POS_W'(pos) < chosen));
+      passed[pos]  = leading[pos] && !stale[pos];
+      dropped      = dropped + (POS_W + 1)'(leading[pos] && stale[pos]);
     end
   end
 
@@ -270,6 +277,7 @@ module vhq_dwrr_wheel
 
     state_next = after_file;
     pop_mask   = '0;
+    drop_mask  = '0;
     pop_free   = 1'b0;
     head_new   = 1'b0;
     push_count = '0;
@@ -331,6 +339,8 @@ module vhq_dwrr_wheel
             slot = {1'b0, round_next[WHEEL_INDEX_W-1:0]};
           end
           ring.round = round_next;
+          ring.count = ring.count - COUNT_W'(dropped);
+          drop_mask = leading & stale;
           if (found) begin
             stop = (POS_W + 1)'(chosen) + 1'b1;
             ring.count = ring.count - 1'b1;
@@ -341,7 +351,7 @@ module vhq_dwrr_wheel
             state_next.head_tier    = walk_ring;
             state_next.head_deficit = deficit[chosen];
           end
-          pop_mask = passed;
+          pop_mask = leading;
           if (found) begin
             pop_mask[chosen] = 1'b1;
           end
@@ -428,32 +438,56 @@ module vhq_dwrr_wheel
         state_next.ring[push_ring].lists[push_stack].head_pos = '0;
       end
 
-      // a coarse slot keeps its earliest due round, and stays uniform while
-      // every entry is due in that round
+      // A coarse slot keeps its earliest due round, and stays uniform while
+      // every entry is due in that round. Every distance from the current
+      // round is formed at once, and the earliest is found by a tree of
+      // compares rather than by one compare after another.
       if (push_stack[WHEEL_INDEX_W]) begin
         automatic logic [WHEEL_INDEX_W-1:0] index = push_stack[WHEEL_INDEX_W-1:0];
         automatic logic [ROUND_W-1:0] round = state_next.ring[push_ring].round;
         automatic logic [ROUND_W-1:0] first = push_empty ? push_entry[0].due :
             state_next.ring[push_ring].first_due[index];
         automatic logic keep = push_empty || state_next.ring[push_ring].uniform[index];
+        automatic logic [ROUND_W-1:0] first_distance = first - round;
+        automatic logic [BLOCK_ENTRIES-1:0] pushed;
+        automatic logic [BLOCK_ENTRIES-1:0][ROUND_W-1:0] distance;
+        automatic logic low_second;
+        automatic logic high_second;
+        automatic logic high_first;
+        automatic logic [ROUND_W-1:0] low_due;
+        automatic logic [ROUND_W-1:0] low_distance;
+        automatic logic [ROUND_W-1:0] high_due;
+        automatic logic [ROUND_W-1:0] high_distance;
+        automatic logic [ROUND_W-1:0] pushed_due;
+        automatic logic [ROUND_W-1:0] pushed_distance;
         for (int entry_index = 0; entry_index < BLOCK_ENTRIES; entry_index++) begin
-          if ((POS_W + 1)'(entry_index) < push_count) begin
-            if (push_entry[entry_index].due != first) begin
-              keep = 1'b0;
-            end
-            if ((push_entry[entry_index].due - round) < (first - round)) begin
-              first = push_entry[entry_index].due;
-            end
+          pushed[entry_index]   = (POS_W + 1)'(entry_index) < push_count;
+          distance[entry_index] = push_entry[entry_index].due - round;
+          if (pushed[entry_index] && (push_entry[entry_index].due != first)) begin
+            keep = 1'b0;
           end
         end
+
+        // pairs, then the pushed entries, then the slot's old earliest round
+        low_second      = pushed[1] && (distance[1] < distance[0]);
+        low_due         = low_second ? push_entry[1].due : push_entry[0].due;
+        low_distance    = low_second ? distance[1] : distance[0];
+        high_second     = pushed[3] && (distance[3] < distance[2]);
+        high_due        = high_second ? push_entry[3].due : push_entry[2].due;
+        high_distance   = high_second ? distance[3] : distance[2];
+        high_first      = pushed[2] && (high_distance < low_distance);
+        pushed_due      = high_first ? high_due : low_due;
+        pushed_distance = high_first ? high_distance : low_distance;
         state_next.ring[push_ring].uniform[index]   = keep;
-        state_next.ring[push_ring].first_due[index] = first;
+        state_next.ring[push_ring].first_due[index] = (pushed_distance < first_distance) ?
+            pushed_due : first;
       end
     end
   end
 
   logic unused_fields;
   assign unused_fields = ^{op.kind, op.out_kind, op.group, op.cfg_bank, op.served_length,
+                           op.rekey, op.shaped,
                            op.next.valid, op.next.length, op.quantum_recip, op.refile,
                            op.refile_pop, op.refile_file, op.refile_ring, op.refile_stack,
                            file_entry.due, file_entry.lag};

@@ -74,7 +74,12 @@ module vhq_head_mirror
   logic [MIRROR_SLOTS-1:0] slot_init_done;
 
   for (genvar slot = 0; slot < MIRROR_SLOTS; slot++) begin : g_slot
-    logic [DATA_W-1:0] slot_rd_data;
+    logic [DATA_W-1:0]          slot_rd_data;
+    vhq_ram_pkg::scrub_report_t slot_scrub;
+    logic                       unused_scrub;
+
+    // The mirror RAMs are not scrubbed in the background
+    assign unused_scrub = ^slot_scrub;
 
     vhq_ram_1r1w #(
         .DEPTH (ROWS),
@@ -91,7 +96,8 @@ module vhq_head_mirror
         .wr_en           (write_valid && (write_slot == 3'(slot))),
         .wr_addr         (write_row),
         .wr_data         (write_data),
-        .init_done       (slot_init_done[slot])
+        .init_done       (slot_init_done[slot]),
+        .scrub_report    (slot_scrub)
     );
 
     assign mirror_rebuild_slots[slot] = mirror_slot_t'(slot_rd_data);

@@ -141,6 +141,7 @@ module vhq_integ_rebuild
   logic                                     last_rd_corrected;
   logic                                     last_rd_lost;
   logic                                     last_init_done;
+  vhq_ram_pkg::scrub_report_t               last_scrub;
 
   // scan
   logic                                     scan_active_q;
@@ -184,7 +185,7 @@ module vhq_integ_rebuild
 
   logic                                     engine_clearing;
   logic                                     unused_inputs;
-  assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
+  assign unused_inputs = ^{last_rd_corrected, stamp_start, last_scrub, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
                            merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
                            reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile};
 
@@ -292,7 +293,8 @@ module vhq_integ_rebuild
       .wr_en           (last_wr_en),
       .wr_addr         (GROUP_INDEX_W'(merge_route_head.group)),
       .wr_data         (merge_route_head.head),
-      .init_done       (last_init_done)
+      .init_done       (last_init_done),
+      .scrub_report    (last_scrub)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

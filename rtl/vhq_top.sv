@@ -140,6 +140,14 @@ module vhq_top
   logic                               dwrr_port_head_valid;
   logic                               dwrr_port_head_ready;
   group_head_t                        dwrr_port_head;
+  logic                               shaper_answer_valid;
+  vhq_shaper_pkg::shaper_answer_t     shaper_answer;
+  logic                               shaper_return_valid;
+  logic                               shaper_return_ready;
+  vhq_shaper_pkg::shaper_return_t     shaper_return;
+  logic                               shaper_return_group;
+  logic                               shaper_csel_return_ready;
+  logic                               shaper_port_return_ready;
   logic                               merge_port_head_valid;
   logic                               merge_port_head_ready;
   group_head_t                        merge_port_head;
@@ -248,6 +256,43 @@ module vhq_top
   logic     [IRQ_CAUSES-1:0]      mode_csr_irq;
 
   // ---------------------------------------------------------------------------
+  // Scrub reports
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned HEAP_SCRUB_FIRST = vhq_integ_pkg::SCRUB_HEAP;
+  localparam int unsigned HEAP_SCRUB_RAMS = vhq_integ_pkg::SCRUB_HEAP_RAMS;
+
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_CSEL_RAMS-1:0]   csel_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_DWRR_RAMS-1:0]   dwrr_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_RECONF_RAMS-1:0] reconf_integ_scrub;
+  vhq_ram_pkg::scrub_report_t                                        move_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_SHAPER_RAMS-1:0] shaper_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_GATE_RAMS-1:0]   gate_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_STATS_RAMS-1:0]  stats_integ_scrub;
+  vhq_ram_pkg::scrub_report_t                                        errlog_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [NUM_HEAPS-1:0][HEAP_LEVELS:0]          heap_integ_scrub;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_pkg::SCRUB_RAMS-1:0]        ram_integ_scrub;
+
+  always_comb begin
+    ram_integ_scrub = '0;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_CSEL+:vhq_integ_pkg::SCRUB_CSEL_RAMS] = csel_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_DWRR+:vhq_integ_pkg::SCRUB_DWRR_RAMS] = dwrr_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_RECONF+:vhq_integ_pkg::SCRUB_RECONF_RAMS] =
+        reconf_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_MOVE] = move_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_SHAPER+:vhq_integ_pkg::SCRUB_SHAPER_RAMS] =
+        shaper_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_GATE+:vhq_integ_pkg::SCRUB_GATE_RAMS] = gate_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_STATS+:vhq_integ_pkg::SCRUB_STATS_RAMS] =
+        stats_integ_scrub;
+    ram_integ_scrub[vhq_integ_pkg::SCRUB_ERRLOG] = errlog_integ_scrub;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      ram_integ_scrub[HEAP_SCRUB_FIRST+engine*HEAP_SCRUB_RAMS+:HEAP_LEVELS+1] =
+          heap_integ_scrub[engine];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Queue table
   // ---------------------------------------------------------------------------
 
@@ -331,6 +376,11 @@ module vhq_top
     .csel_reconf_subcfg_sub  (csel_reconf_subcfg_sub),
     .reconf_csel_subcfg      (reconf_csel_subcfg),
     .reconf_class_profile    (reconf_class_profile),
+    .shaper_csel_answer_valid(shaper_answer_valid),
+    .shaper_csel_answer      (shaper_answer),
+    .shaper_csel_return_valid(shaper_return_valid && !shaper_return_group),
+    .shaper_csel_return_ready(shaper_csel_return_ready),
+    .shaper_csel_return      (shaper_return),
     .csel_dwrr_head_valid    (csel_dwrr_head_valid),
     .csel_dwrr_head_ready    (csel_dwrr_head_ready),
     .csel_dwrr_head          (csel_dwrr_head),
@@ -343,7 +393,8 @@ module vhq_top
     .csel_csr_ind_valid      (csel_csr_ind_valid),
     .csel_csr_ind            (csel_csr_ind),
     .csel_errlog_valid       (err_valid[int'(SRC_CSEL)]),
-    .csel_errlog_rec         (err_rec[int'(SRC_CSEL)])
+    .csel_errlog_rec         (err_rec[int'(SRC_CSEL)]),
+    .csel_integ_scrub        (csel_integ_scrub)
   );
 
   // ---------------------------------------------------------------------------
@@ -393,7 +444,8 @@ module vhq_top
     .dwrr_integ_owner        (dwrr_rebuild_owner),
     .dwrr_integ_owner_lost   (dwrr_rebuild_owner_lost),
     .dwrr_errlog_valid       (err_valid[int'(SRC_DWRR)]),
-    .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)])
+    .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)]),
+    .dwrr_integ_scrub        (dwrr_integ_scrub)
   );
 
   // ---------------------------------------------------------------------------
@@ -623,7 +675,8 @@ module vhq_top
     .move_last_cycles      (move_last_cycles),
     .move_last_children    (move_last_children),
     .move_errlog_valid     (move_errlog_valid),
-    .move_errlog_rec       (move_errlog_rec)
+    .move_errlog_rec       (move_errlog_rec),
+    .move_integ_scrub      (move_integ_scrub)
   );
 
   for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap
@@ -654,7 +707,8 @@ module vhq_top
       .heap_integ_quarantine  (heap_quarantine[engine]),
       .integ_heap_flush       (rebuild_heap_flush[engine]),
       .heap_errlog_valid      (err_valid[ERR_HEAP_FIRST+engine]),
-      .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine])
+      .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine]),
+      .heap_integ_scrub       (heap_integ_scrub[engine])
     );
   end
 
@@ -762,6 +816,11 @@ module vhq_top
     .dwrr_port_head_valid    (merge_port_head_valid),
     .dwrr_port_head_ready    (merge_port_head_ready),
     .dwrr_port_head          (merge_port_head),
+    .shaper_port_mark_valid  (shaper_answer_valid && shaper_answer.group_shaped),
+    .shaper_port_mark_group  (shaper_answer.group),
+    .shaper_port_return_valid(shaper_return_valid && shaper_return_group),
+    .shaper_port_return_ready(shaper_port_return_ready),
+    .shaper_port_return_group(GROUP_W'(shaper_return.node)),
     .csel_port_backlog_valid (csel_port_backlog_valid),
     .csel_port_backlog_group (csel_port_backlog_group),
     .csel_port_backlog_cls   (csel_port_backlog_cls),
@@ -826,7 +885,8 @@ module vhq_top
     .reconf_csr_ind_valid     (reconf_csr_ind_valid),
     .reconf_csr_ind           (reconf_csr_ind),
     .reconf_errlog_valid      (err_valid[int'(SRC_RECONF)]),
-    .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)])
+    .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)]),
+    .reconf_integ_scrub       (reconf_integ_scrub)
   );
 
   vhq_reconf_bind #(
@@ -946,7 +1006,8 @@ module vhq_top
     .errlog_csr_irq_error     (errlog_csr_irq_error),
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
-    .csr_errlog_clear_overflow(csr_errlog_clear_overflow)
+    .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+    .errlog_integ_scrub       (errlog_integ_scrub)
   );
 
   vhq_csr #(
@@ -1038,7 +1099,8 @@ module vhq_top
       .stats_csr_reg          (stats_csr_reg),
       .stats_csr_irq          (stats_csr_irq),
       .stats_errlog_valid     (err_valid[ERR_STATS]),
-      .stats_errlog_rec       (err_rec[ERR_STATS])
+      .stats_errlog_rec       (err_rec[ERR_STATS]),
+      .stats_integ_scrub      (stats_integ_scrub)
     );
   end else begin : g_no_stats
     assign stats_csr_reg        = '0;
@@ -1047,6 +1109,7 @@ module vhq_top
     assign stats_csr_ind        = '0;
     assign err_valid[ERR_STATS] = 1'b0;
     assign err_rec[ERR_STATS]   = '0;
+    assign stats_integ_scrub    = '0;
   end
 
   // Gates
@@ -1090,7 +1153,8 @@ module vhq_top
       .gate_port_fit_valid  (gate_port_fit_valid),
       .gate_port_fit        (gate_port_fit),
       .gate_port_fit_port   (gate_port_fit_port[GATE_PORT_W-1:0]),
-      .gate_port_fit_class  (gate_port_fit_class)
+      .gate_port_fit_class  (gate_port_fit_class),
+      .gate_integ_scrub     (gate_integ_scrub)
     );
 
     if (GATE_PORT_W < PORT_W) begin : g_fit_port_high
@@ -1098,6 +1162,7 @@ module vhq_top
     end
   end else begin : g_no_gates
     assign gate_init_done       = 1'b1;
+    assign gate_integ_scrub     = '0;
     assign gate_port_gated      = '0;
     assign gate_port_open       = '1;
     assign gate_port_lead       = '0;
@@ -1128,14 +1193,12 @@ module vhq_top
   // Shaper
   // ---------------------------------------------------------------------------
 
-  // Every decision is charged. The decision path does not act on the answers
-  // and returns yet, so returns are taken as they come.
+  // Every decision is charged, and every answer reaches both the class
+  // selector, which pairs it with the served record, and the port stage,
+  // which marks a shaped group. Group returns go to the port stage and
+  // subscriber returns to the class selector.
   vhq_shaper_pkg::shaper_charge_t  decide_shaper_charge;
   logic                            decide_shaper_charge_ready;
-  logic                            shaper_answer_valid;
-  vhq_shaper_pkg::shaper_answer_t  shaper_answer;
-  logic                            shaper_return_valid;
-  vhq_shaper_pkg::shaper_return_t  shaper_return;
   logic                            csr_shaper_cfg_write;
   logic                            unused_shaper;
 
@@ -1169,7 +1232,7 @@ module vhq_top
       .answer_valid        (shaper_answer_valid),
       .answer              (shaper_answer),
       .return_valid        (shaper_return_valid),
-      .return_ready        (1'b1),
+      .return_ready        (shaper_return_ready),
       .return_node         (shaper_return),
       .csr_shaper_reg      (csr_unit_reg),
       .shaper_csr_reg      (shaper_csr_reg),
@@ -1179,11 +1242,17 @@ module vhq_top
       .shaper_csr_ind_valid(shaper_csr_ind_valid),
       .shaper_csr_ind      (shaper_csr_ind),
       .shaper_errlog_valid (err_valid[ERR_SHAPER]),
-      .shaper_errlog_rec   (err_rec[ERR_SHAPER])
+      .shaper_errlog_rec   (err_rec[ERR_SHAPER]),
+      .shaper_integ_scrub  (shaper_integ_scrub)
   );
 
-  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer_valid,
-                           shaper_answer, shaper_return_valid, shaper_return};
+  assign shaper_return_group = (shaper_return.kind == vhq_shaper_pkg::RETURN_GROUP);
+  assign shaper_return_ready = shaper_return_group ? shaper_port_return_ready :
+      shaper_csel_return_ready;
+
+  // Decisions come at most one per cycle and the charge buffer holds eight,
+  // so a charge always finds room. The shaper's checker asserts it.
+  assign unused_shaper = decide_shaper_charge_ready;
 
   // Integrity
   logic     integ_errlog_valid;
@@ -1222,7 +1291,8 @@ module vhq_top
     .csel_port_backlog_cls  (csel_port_backlog_cls),
     .csel_port_backlog_up   (csel_port_backlog_up),
     .port_xoff              (port_xoff[NUM_PORTS-1:0]),
-    .pfc_pause              (pfc_pause[NUM_PORTS-1:0])
+    .pfc_pause              (pfc_pause[NUM_PORTS-1:0]),
+    .ram_integ_scrub        (ram_integ_scrub)
   );
 
   // Rebuild records use the integrity unit's slot in cycles it leaves free

@@ -367,9 +367,9 @@
 #define VHQ_INTEG_RAM_NONE               0u
 #define VHQ_INTEG_RAM_BACKLOG            1u
 #define VHQ_INTEG_RAM_AGE                2u
-#define VHQ_INTEG_RAM_REBUILD            3u
-#define VHQ_INTEG_RAM_MIRROR             4u
-#define VHQ_INTEG_RAM_LAST_HEAD          5u
+#define VHQ_INTEG_RAM_REBUILD            4u
+#define VHQ_INTEG_RAM_MIRROR             5u
+#define VHQ_INTEG_RAM_LAST_HEAD          6u
 
 /* Quarantine and rebuild */
 #define VHQ_REBUILD_CTRL                 0x340u
