@@ -14,8 +14,9 @@ the error records that enter the error log by cause, turns them into interrupt
 causes, and watches for groups that wait too long for a decision. Every
 state RAM corrects single-bit errors on its read path (see the RAM wrapper
 datasheet, Section 1.3), so a corrected error costs no decision. A group
-whose structure is found damaged is quarantined and rebuilt from the queue
-table and the head-length mirror. The auditor is not built.
+whose structure is found damaged is quarantined and rebuilt from the
+head-length mirror (Sections 1.9 and 1.10). The auditor is not built
+(Section 1.11).
 
 The unit is split into the modules below. The rebuild sequencer and the
 mirror are placed in the top beside ``vhq_integ``, because they sit on the
@@ -213,12 +214,12 @@ RAM    Table               Causes and ``INDEX``
 0      none                ``WATCHDOG``, the group
 1      backlog counts      ``RAM_CORRECTED``, ``RAM_UNCORRECTED``, the group
 2      watchdog age        ``RAM_CORRECTED``, ``RAM_UNCORRECTED``, the group
-3      none                ``REBUILD``, the group
-4      head-length mirror  ``RAM_UNCORRECTED``, the mirror row
-5      last head           ``RAM_UNCORRECTED``, the group
+4      none                ``REBUILD``, the group
+5      head-length mirror  ``RAM_UNCORRECTED``, the mirror row
+6      last head           ``RAM_UNCORRECTED``, the group
 =====  ==================  ============================================
 
-The rebuild sequencer sends its records (RAM 3 to 5) in the unit's slot of
+The rebuild sequencer sends its records (RAM 4 to 6) in the unit's slot of
 the error log in cycles in which ``vhq_integ`` sends none.
 
 An uncorrectable age row restarts the age of its group. An uncorrectable
@@ -330,7 +331,6 @@ Registers                  5,277
 Cell area                  5,280 um2
 =========================  ==================
 
-=======
 1.9 Quarantine and rebuild
 ==========================
 
@@ -457,7 +457,7 @@ Record                 Slot
 A row holds eight slots of 27 bits. Each slot position is a RAM of its own
 with SECDED and two copies, so a record writes its slot without reading the
 row, and an error in one slot does not spoil the other seven. A slot that
-neither copy can correct is skipped by the scan and reported (RAM 4). The
+neither copy can correct is skipped by the scan and reported (RAM 5). The
 class selector needs no port of its own for the mirror.
 
 The mirror takes the place of the queue table's class-backlog bitmap in the

@@ -32,9 +32,9 @@ package vhq_integ_rebuild_pkg;
   // RAM field of the rebuild's records (source INTEG)
   // ---------------------------------------------------------------------------
 
-  localparam logic [3:0] IRAM_REBUILD   = 4'd3;
-  localparam logic [3:0] IRAM_MIRROR    = 4'd4;
-  localparam logic [3:0] IRAM_LAST_HEAD = 4'd5;
+  localparam logic [3:0] IRAM_REBUILD   = 4'd4;
+  localparam logic [3:0] IRAM_MIRROR    = 4'd5;
+  localparam logic [3:0] IRAM_LAST_HEAD = 4'd6;
 
   // ---------------------------------------------------------------------------
   // Head-length mirror
