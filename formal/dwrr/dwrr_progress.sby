@@ -16,7 +16,7 @@ depth 28
 abc bmc3
 
 [script]
-read_slang --top vhq_dwrr_progress_fv vhq_pkg.sv vhq_ram_pkg.sv vhq_ram_1r1w_fv.sv vhq_dwrr_pkg.sv vhq_dwrr_free.sv vhq_dwrr_outq.sv vhq_dwrr_credit.sv vhq_dwrr_plan.sv vhq_dwrr_target.sv vhq_dwrr_wheel.sv vhq_dwrr_park.sv vhq_dwrr_report.sv vhq_dwrr_refile.sv vhq_dwrr.sv vhq_dwrr_progress_fv.sv
+read_slang --top vhq_dwrr_progress_fv vhq_pkg.sv vhq_ram_pkg.sv vhq_ram_1r1w_fv.sv vhq_dwrr_pkg.sv vhq_dwrr_free.sv vhq_dwrr_outq.sv vhq_dwrr_credit.sv vhq_dwrr_plan.sv vhq_dwrr_target.sv vhq_dwrr_wheel.sv vhq_dwrr_park.sv vhq_dwrr_report.sv vhq_dwrr_refile.sv vhq_dwrr_flush.sv vhq_dwrr.sv vhq_dwrr_progress_fv.sv
 prep -top vhq_dwrr_progress_fv
 
 [files]
@@ -33,5 +33,6 @@ rtl/vhq_dwrr_wheel.sv
 rtl/vhq_dwrr_park.sv
 rtl/vhq_dwrr_report.sv
 rtl/vhq_dwrr_refile.sv
+rtl/vhq_dwrr_flush.sv
 rtl/vhq_dwrr.sv
 formal/dwrr/vhq_dwrr_progress_fv.sv
