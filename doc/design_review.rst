@@ -48,7 +48,7 @@ The table below holds the findings of the first review.
      - A subscriber charged into the excess tier keeps its excess key until served again and starves behind committed traffic.
      - medium, shaping bound missed
      - It is also filed on the wheel for its committed recovery and re-keyed on return.
-     - unit level only: ``shaper_many_returns`` and ``shaper_rate`` file an excess subscriber for its committed recovery and return it in the committed tier; the re-key in heaps and rings is not built, so not covered at the top
+     - ``shaper_many_returns``, ``csel_shape_rekey``, ``dwrr_shaping``, ``heap_shaping``, ``top_uc4_shaping``; ``top_r2_4_committed_first`` fails, because the DWRR engine drops a re-key for its group's head and for a subscriber whose older excess entry is still on the wheel
    * - DR-05
      - With an 8-byte quantum and 9,216-byte frames, 300 subscribers need 1,152 empty rounds before any can send.
      - medium, rate missed
@@ -58,12 +58,12 @@ The table below holds the findings of the first review.
      - A late response for a retired dequeue was matched to the next dequeue of its queue, so the real response went unmatched and a slot was never filled.
      - high, queue stuck
      - Commands carry a tag (tracker index and generation bit). A stale, repeated or mismatched tag is unmatched, logged and dropped. A timed-out index is held for one more time-out.
-     - ``qtab_dr06_late_response``, ``qtab_protocol_cases``, ``top_lost_late_dup``, Murphi model ``vhq_qm_protocol``
+     - ``qtab_dr06_late_response``, ``qtab_protocol_cases``, ``top_lost_late_dup``, ``top_integ_reconcile``, Murphi model ``vhq_qm_protocol``
    * - DR-07
      - A gated head kept a wire time computed at 1 Gb/s after the port moved to 100 Mb/s.
      - high, gate rule broken
      - The wire time is computed at each decision from the length and the active rate.
-     - ``port_dr07``, ``top_dr07_rate_change``; the gate fit itself is not built
+     - ``port_dr07``, ``top_dr07_rate_change``, ``gate_fit_example``, ``top_uc3_gate_fit``, ``top_gate_rate_commit_opening``
    * - DR-08
      - The shadow bank served as the active bank's mirror, so a repair could make staged values live or lose a staged write.
      - high, commit not atomic
@@ -73,7 +73,7 @@ The table below holds the findings of the first review.
      - Reselects after a gate opening cost one update pass each, so the first gated frame started after about 11k cycles.
      - high, 8-cycle start missed
      - Openings are announced ahead. Reselects run during the lead and armed commands issue at the opening, one per cycle.
-     - not covered, the gate unit is not built
+     - ``port_arm``, ``port_arm_withdraw``, ``port_arm_pause``, ``top_uc3_gate_fit`` (one port starts within 3 cycles); ``top_uc3_six_ports`` fails, because armed commands issue one per decision slot of two cycles, so the fourth to sixth ports start 20 to 29 ns after the opening
    * - DR-10
      - A child at the smallest weight gains up to 2^30 per frame when V jumps, so an idle finish falls over 2^31 behind and re-activates far in the future.
      - medium, WF2Q+ bound missed
@@ -88,7 +88,7 @@ The table below holds the findings of the first review.
      - A broken ring link cut off the blocks behind it for good.
      - medium, resource leak
      - Per-block owner bits let the rebuild reclaim them.
-     - not covered, the rebuild sequencer is not built (owner bits are stored; its design is in the integrity datasheet)
+     - ``top_integ_rebuild_dwrr`` (the flush reclaims a group's blocks through the owner RAM); ``top_integ_uc2_ring_link`` fails, because the auditor that finds a consistent but broken link is not built
 
 1.2 Second review
 =================
@@ -108,7 +108,7 @@ The table below holds the cases of the second review that held for the plan.
      - A gated head that fails the fit check is chosen again every slot, and its port keeps the earliest wire time, so every other port starves.
      - high, starvation
      - A failed fit blocks the head until its class window changes. The group leaves the choice and a reselect excludes the class.
-     - not built yet; rule in the interface specification (4.8), planned test ``top_r2_1_gate_fit``
+     - ``port_fit_block``, ``top_r2_1_gate_fit``, ``top_uc3_gate_fit``
    * - R2-2
      - A blocked or shaped group holds the port's virtual time, because V jumps only when no group is eligible by start, so the port idles while another group is backlogged and allowed.
      - high, port idles
@@ -118,12 +118,12 @@ The table below holds the cases of the second review that held for the plan.
      - A peak-shaped subscriber stays backlogged while V runs ahead, until the 32-bit comparison inverts and it waits for hundreds of milliseconds.
      - medium, service stops
      - A node that returns from the wheel, a deferral or a block starts at max(start, V) and is re-stamped.
-     - not covered: the shaper is built but the decision path does not act on its returns yet; rule in the interface specification (4.8), planned test ``top_r2_3_shaped_return``
+     - ``csel_shape_wrap``, ``heap_shaping``, ``top_r2_3_shaped_return``
    * - R2-4
      - A committed child that is not yet eligible by start lets an excess child be served, so committed rates are missed.
      - high, rate missed
      - Each tier has its own start test. An excess child is served only when no servable committed child is backlogged.
-     - ``port_tier`` at the port level; subscriber level waits for the shaper and heaps, planned test ``top_r2_4_committed_first``
+     - ``port_tier``, ``dwrr_r2_4_committed_waiting``, ``heap_r2_4_committed_waiting``; ``top_r2_4_committed_first`` fails on dropped DWRR re-keys (see DR-04)
    * - R2-5
      - Hundreds of children become eligible at once, and the waiting heap moves one per two cycles, so the choice is late or not the smallest finish.
      - high, WF2Q+ broken
@@ -164,7 +164,7 @@ mass eligibility and the round wheel).
      - The waiting heap's finish bound ignored tier, so an excess eligible top was sent before a committed child just reached in the waiting heap.
      - medium, committed before excess broken
      - The bound is the smallest (tier, finish), compared in that order.
-     - heap unit tests (``make test ONLY=heap``); tiers at the top wait for the shaper
+     - heap unit tests (``make test ONLY=heap``), ``heap_r2_4_committed_waiting``
    * - DR-16
      - A DWRR entry filed 143 rounds ahead with a 64-byte quantum is credited 143 x 9,216 bytes after a commit of 9,216-byte quanta.
      - high, DWRR bound missed
@@ -174,4 +174,4 @@ mass eligibility and the round wheel).
      - Rebuilt ring entries have no head length, so they cannot be filed by round after a rebuild.
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
-     - not covered, the rebuild sequencer and the head-length mirror are not built
+     - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
