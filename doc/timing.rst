@@ -382,3 +382,49 @@ splits its sums into carry-selected halves, the shaper's multiplier stage
 meets its unit netlist by 149 ps, and the register file counts stale answers
 a cycle after they arrive and takes unit answers through its last read
 multiplexer. The full build was not run again.
+
+3.1 Second full build
+---------------------
+
+The default build was synthesized again by ``make synth`` after shaping took
+effect in the decision path and the scrub reports, armed decisions, the
+rebuild sequencer and the head-length mirror were added. The run took 23
+minutes on a loaded machine. The synthesis script now lists up to 20,000
+failing endpoints, so the misses can be counted per unit. Its figures are
+given below.
+
+============  =========================================================
+Figure        Value
+============  =========================================================
+Cells         3,769,118
+Registers     689,879
+Area          1,473,150 um2
+WNS estimate  -490 ps
+WNS netlist   -1,126 ps
+TNS netlist   -13,466,994 ps
+============  =========================================================
+
+The worst estimated path runs in the DWRR engine's refile unit, from
+``pending_q`` to ``start_group_q`` (a search of 256 pending bits). The table
+below gives the worst netlist slack of each unit among the 20,000 endpoints
+listed, with the number of those endpoints that it holds.
+
+===================  ======  =========  ==================================================
+Unit                 Slack   Endpoints  Start of the worst path
+===================  ======  =========  ==================================================
+heap engines         -1,126  11,493     ``u_mode_route.hold_read_q``
+mode router          -842    3,034      ``u_mode_route.hold_read_q``
+DWRR engine          -769    1,851      ``u_dwrr.op_p5``
+class selector       -661    778        ``u_qtab`` event FIFO
+head-length mirror   -658    1,471      ``u_mode_route.hold_read_q``
+configuration banks  -550    502        ``u_qtab`` event FIFO
+rebuild sequencer    -492    254        ``u_mode_route.hold_read_q``
+mode mover           -454    16         ``u_reconf`` subscriber RAM
+port stage           -377    601        ``u_dwrr`` output queue
+===================  ======  =========  ==================================================
+
+Most failing endpoints start at the mode router's read hold, which now feeds
+the heap engines, the head-length mirror and the rebuild sequencer in the
+same cycle. A register stage on the router's record output would take these
+paths apart, at one cycle of heap latency on the head-choice loop. It was
+not built, and the full build misses 425 MHz after this second attempt.
