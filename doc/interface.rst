@@ -299,11 +299,8 @@ Strict        no frame of a lower class is committed while a higher class of
 4.8 Tiers, gates and heap groups
 --------------------------------
 
-The shaper is built and charged by every decision, but the decision path
-does not act on its tiers and returns yet. The rules below bind it when it
-does, and the gate unit and the heap engines now, and the test plan holds
-their cases. Armed decisions at a gate's opening are not built, so a gated
-class starts later than 8 cycles after its opening.
+The rules below bind the shaper, the gate unit, the group structures and
+the port stage, and the test plan holds their cases.
 
 * Committed traffic goes before excess traffic at every level. Each tier has
   its own start test, and an excess child is served only when no servable
@@ -311,10 +308,12 @@ class starts later than 8 cycles after its opening.
   eligible by start.
 * A gated frame may start only if its wire time plus the port's transmit
   latency ends before its class closes. A head that fails this fit blocks its
-  class on the port until the class window changes, so its group leaves the
-  choice and a reselect excludes the class. It never holds its port's earliest
-  wire time. A port that runs a gate control list is decided only when its
-  wire is free, without its lead window.
+  class in its own group until the class window changes, so its group leaves
+  the choice and a reselect excludes the class. It never holds its port's
+  earliest wire time. A port that runs a gate control list is decided only
+  when its wire is free, without its lead window, except for a command armed
+  during the lead of an opening, which issues at the opening (the port
+  stage's datasheet, Section 1.8).
 * A node that returns from the timing wheel, a deferral or a block starts at
   ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
   is inserted or compared.

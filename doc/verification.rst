@@ -421,13 +421,13 @@ subscriber level, whose bound is one maximum frame plus one byte per frame
 served. ``top_heap_ninth_group`` checks ``MODE_STATUS.NO_ENGINE`` and the
 single ``NO_ENGINE`` record of a move to WF2Q+ refused for want of an engine.
 
-4.1 Planned cases for units not built
-=====================================
+4.1 Cases planned before their units
+===================================
 
-The cases below belong to units that are not built or not acted on by the
-decision path yet. Each becomes a
-directed test at the top level when its unit joins, and the rule it checks is
-stated in Section 4.8 of the interface specification.
+The cases below were planned before their units joined the top. Each is now
+a directed test at the top level (``tests_gate.mk`` and ``tests_shaper.mk``),
+and the rule it checks is stated in Section 4.8 of the interface
+specification.
 
 ============================  ===============================================  ===============================
 Planned test                  Stimulus                                         Check
@@ -627,11 +627,9 @@ Every test above ran in one ``make ci`` pass on the design as it stands,
 except ``top_stats_window`` and ``top_stats_model``, whose results are from
 separate runs of the same tests. The statistics, gate, shaper, mode and
 integrity tests of Section 4.3 run against units that are built and wired at
-the top, but the decision path does not act on the shaper yet and the port
-stage does not arm decisions at a gate's opening, so ``top_uc4_shaping`` and
-the use-case-3 start checks fail. The quarantine and rebuild of a damaged
-group (use case 2, second to fourth bullets) have no test because the
-sequencer is not built. The top-level testbench also binds the head-choice
+the top, and the decision path acts on the shaper and arms decisions at a
+gate's opening. The tests that still fail are listed with their reasons in
+the README's known issues. The top-level testbench also binds the head-choice
 loop checker (``rtl/chk/vhq_succ_chk.sv``), which asserts one loop pass per
 group, at most two passes per group, views in decision order, and that every
 decided head is the head its group's last record returned, the empty-slot
