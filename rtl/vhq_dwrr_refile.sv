@@ -202,7 +202,8 @@ module vhq_dwrr_refile
     refile_op.next.tier    = held_ring_q;
   end
 
-  assign refile_block = block_q;
+  // The opening step reads no block, and block_q is not loaded before it.
+  assign refile_block = active_q ? block_q : '0;
 
   always_comb begin
     refile_hold = '0;
