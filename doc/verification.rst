@@ -634,11 +634,13 @@ loop checker (``rtl/chk/vhq_succ_chk.sv``), which asserts one loop pass per
 group, at most two passes per group, views in decision order, and that every
 decided head is the head its group's last record returned, the empty-slot
 monitor (``rtl/chk/vhq_slot_mon.sv``), and the checkers of the queue table,
-class selector, heap engines, port stage, RAM wrapper, mode router and
+class selector, port stage, RAM wrapper, mode router and
 mover, record merge, engine binding, configuration banks, register file,
 error log, indirect routing, statistics, gates, shaper and integrity unit.
-The DWRR engine's checker runs in its own testbench only, because its
-membership model does not follow a group flush of the rebuild sequencer.
+The checkers of the DWRR and heap engines run in their own testbenches
+only. The DWRR checker's membership model does not follow a group flush of
+the rebuild sequencer, and the heap checker's order assertion fires on a
+level that a test corrupts on purpose before the rebuild repairs it.
 
 5.1 Proofs
 ==========

@@ -19,8 +19,6 @@ dv/gate/vhq_gate_bind.sv
 rtl/chk/vhq_csel_chk.sv
 rtl/chk/vhq_csel_shape_chk.sv
 dv/csel/vhq_csel_bind.sv
-rtl/chk/vhq_heap_chk.sv
-dv/heap/vhq_heap_bind.sv
 rtl/chk/vhq_port_chk.sv
 dv/port/vhq_port_bind.sv
 rtl/chk/vhq_qtab_chk.sv
