@@ -169,10 +169,7 @@ module vhq_integ_rebuild
   logic           [      STAMP_W-1:0]       stamp_start;
   logic           [      STAMP_W-1:0]       stamp_finish;
   feed_payload_t                            stamp_out_payload;
-  sub_head_t      [   FEED_DEPTH-1:0]       feed_q;
   logic           [       FEED_W-1:0]       feed_count_q;
-  logic           [$clog2(FEED_DEPTH)-1:0]  feed_read_q;
-  logic           [$clog2(FEED_DEPTH)-1:0]  feed_write_q;
   sub_head_t                                feed_push_head;
   logic                                     feed_pop;
   logic                                     feed_idle;
@@ -607,28 +604,24 @@ module vhq_integ_rebuild
   assign feed_pop  = rebuild_route_valid && rebuild_route_ready;
   assign feed_idle = (feed_count_q == '0) && (inflight_q == '0);
 
-  always_ff @(posedge clk) begin
-    if (stamp_out_valid) begin
-      feed_q[feed_write_q] <= feed_push_head;
-    end
-  end
+  vhq_qtab_fifo #(
+      .DEPTH(FEED_DEPTH),
+      .WIDTH($bits(sub_head_t))
+  ) u_feed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stamp_out_valid),
+      .push_data(feed_push_head),
+      .pop_valid(rebuild_route_valid),
+      .pop_ready(rebuild_route_ready),
+      .pop_data (rebuild_route_head),
+      .count    (feed_count_q)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      feed_count_q <= '0;
-      feed_read_q  <= '0;
-      feed_write_q <= '0;
-      children_q   <= '0;
+      children_q <= '0;
     end else begin
-      if (stamp_out_valid) begin
-        feed_write_q <= feed_write_q + 1'b1;
-      end
-      if (feed_pop) begin
-        feed_read_q <= feed_read_q + 1'b1;
-      end
-      if (stamp_out_valid != feed_pop) begin
-        feed_count_q <= stamp_out_valid ? feed_count_q + 1'b1 : feed_count_q - 1'b1;
-      end
       if (start) begin
         children_q <= '0;
       end else if (feed_pop && (children_q != '1)) begin
@@ -637,8 +630,6 @@ module vhq_integ_rebuild
     end
   end
 
-  assign rebuild_route_valid = feed_count_q != '0;
-  assign rebuild_route_head  = feed_q[feed_read_q];
 
   // ---------------------------------------------------------------------------
   // Records
