@@ -141,9 +141,9 @@ package vhq_pkg;
   } fill_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [QUEUE_W-1:0] queue;
-    logic               expect_length;
+    logic                valid;
+    logic [QUEUE_W-1:0]  queue;
+    logic                expect_length;
     logic [CYCLES_W-1:0] age;
   } tracker_entry_t;
 
@@ -192,10 +192,10 @@ package vhq_pkg;
 
   // Queue table to class selector, one ordered stream
   typedef struct packed {
-    sub_event_kind_e                kind;
-    decide_t                        decide;
-    logic [CLASSES-1:0]             allowed;
-    class_view_t [CLASSES-1:0]      view;
+    sub_event_kind_e           kind;
+    decide_t                   decide;
+    logic [CLASSES-1:0]        allowed;
+    class_view_t [CLASSES-1:0] view;
   } sub_event_t;
 
   typedef struct packed {
@@ -206,14 +206,14 @@ package vhq_pkg;
   // Class selector to the group structure (DWRR ring or heap engine). A
   // shaped subscriber is kept out of the structure until its return.
   typedef struct packed {
-    sub_event_kind_e        kind;
-    decide_t                decide;
-    logic                   shaped;
-    head_t                  head;
-    stamps_t                stamps;
-    logic [RECIP_W-1:0]     recip_weight;
-    logic [QUANTUM_W-1:0]   quantum;
-    logic [QRECIP_W-1:0]    quantum_recip;
+    sub_event_kind_e      kind;
+    decide_t              decide;
+    logic                 shaped;
+    head_t                head;
+    stamps_t              stamps;
+    logic [RECIP_W-1:0]   recip_weight;
+    logic [QUANTUM_W-1:0] quantum;
+    logic [QRECIP_W-1:0]  quantum_recip;
   } sub_head_t;
 
   typedef enum logic [1:0] {
@@ -263,6 +263,31 @@ package vhq_pkg;
   } sub_look_t;
 
   // ---------------------------------------------------------------------------
+  // Subscriber location
+  // ---------------------------------------------------------------------------
+
+  // Where a backlogged subscriber is held. Scans of the class-backlog bitmap
+  // (rebuild and migration) file only LOC_UNFILED subscribers, and the
+  // auditor checks each structure against LOC_STRUCT and LOC_HEAD.
+  typedef enum logic [2:0] {
+    LOC_UNFILED  = 3'd0,
+    LOC_STRUCT   = 3'd1,
+    LOC_HEAD     = 3'd2,
+    LOC_WHEEL    = 3'd3,
+    LOC_DEFERRED = 3'd4
+  } sub_loc_e;
+
+  localparam int unsigned LOC_ROW_SUBS = 8;
+  localparam int unsigned LOC_ROWS_MAX = SUBS_MAX / LOC_ROW_SUBS;
+
+  // One change of a subscriber's location
+  typedef struct packed {
+    logic [SUB_W-1:0]   sub;
+    logic [GROUP_W-1:0] group;
+    sub_loc_e           loc;
+  } loc_event_t;
+
+  // ---------------------------------------------------------------------------
   // Configuration rows
   // ---------------------------------------------------------------------------
 
@@ -289,9 +314,7 @@ package vhq_pkg;
   } group_cfg_t;
 
   // Reciprocal weights of the shared classes 2 to 7
-  typedef struct packed {
-    logic [FAIR_CLASSES-1:0][RECIP_W-1:0] recip_weight;
-  } class_profile_t;
+  typedef struct packed {logic [FAIR_CLASSES-1:0][RECIP_W-1:0] recip_weight;} class_profile_t;
 
   typedef struct packed {
     rate_e                   rate;
@@ -304,44 +327,44 @@ package vhq_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [4:0] {
-    TBL_SUB_CFG       = 5'd0,
-    TBL_GROUP_CFG     = 5'd1,
-    TBL_CLASS_PROFILE = 5'd2,
-    TBL_PORT_CFG      = 5'd3,
-    TBL_SUB_CFG_ACT   = 5'd4,
-    TBL_GROUP_CFG_ACT = 5'd5,
-    TBL_CLASS_PROF_ACT = 5'd6,
-    TBL_PORT_CFG_ACT  = 5'd7,
-    TBL_COUNTS        = 5'd8,
-    TBL_HEAD_CACHE    = 5'd9,
-    TBL_BACKLOG       = 5'd10,
-    TBL_TRACKER       = 5'd11,
-    TBL_CLASS_ROW     = 5'd12,
-    TBL_RING          = 5'd13,
-    TBL_GROUP_STATE   = 5'd14,
-    TBL_SHAPER_PROF   = 5'd15,
+    TBL_SUB_CFG         = 5'd0,
+    TBL_GROUP_CFG       = 5'd1,
+    TBL_CLASS_PROFILE   = 5'd2,
+    TBL_PORT_CFG        = 5'd3,
+    TBL_SUB_CFG_ACT     = 5'd4,
+    TBL_GROUP_CFG_ACT   = 5'd5,
+    TBL_CLASS_PROF_ACT  = 5'd6,
+    TBL_PORT_CFG_ACT    = 5'd7,
+    TBL_COUNTS          = 5'd8,
+    TBL_HEAD_CACHE      = 5'd9,
+    TBL_BACKLOG         = 5'd10,
+    TBL_TRACKER         = 5'd11,
+    TBL_CLASS_ROW       = 5'd12,
+    TBL_RING            = 5'd13,
+    TBL_GROUP_STATE     = 5'd14,
+    TBL_SHAPER_PROF     = 5'd15,
     TBL_SHAPER_PROF_ACT = 5'd16,
-    TBL_SHAPER_STATE  = 5'd17,
-    TBL_GATE_LIST     = 5'd18,
-    TBL_GATE_LIST_ACT = 5'd19,
-    TBL_GATE_PORT     = 5'd20,
-    TBL_STATS         = 5'd21,
-    TBL_HEAD_LENGTH   = 5'd22,
-    TBL_INTEG         = 5'd23,
-    TBL_HEAP_BIND     = 5'd24,
-    TBL_HEAP          = 5'd25
+    TBL_SHAPER_STATE    = 5'd17,
+    TBL_GATE_LIST       = 5'd18,
+    TBL_GATE_LIST_ACT   = 5'd19,
+    TBL_GATE_PORT       = 5'd20,
+    TBL_STATS           = 5'd21,
+    TBL_HEAD_LENGTH     = 5'd22,
+    TBL_INTEG           = 5'd23,
+    TBL_HEAP_BIND       = 5'd24,
+    TBL_HEAP            = 5'd25
   } table_e;
 
   typedef struct packed {
-    table_e                 table_id;
-    logic [IND_ROW_W-1:0]   row;
-    logic                   write;
-    logic [IND_DATA_W-1:0]  data;
+    table_e                table_id;
+    logic [IND_ROW_W-1:0]  row;
+    logic                  write;
+    logic [IND_DATA_W-1:0] data;
   } ind_req_t;
 
   typedef struct packed {
-    logic                   error;
-    logic [IND_DATA_W-1:0]  data;
+    logic                  error;
+    logic [IND_DATA_W-1:0] data;
   } ind_rsp_t;
 
   // ---------------------------------------------------------------------------
@@ -388,10 +411,10 @@ package vhq_pkg;
   } err_source_e;
 
   typedef struct packed {
-    err_cause_e          cause;
-    err_source_e         source;
-    logic [3:0]          ram;
-    logic [QUEUE_W-1:0]  index;
+    err_cause_e         cause;
+    err_source_e        source;
+    logic [3:0]         ram;
+    logic [QUEUE_W-1:0] index;
   } err_rec_t;
 
   // Heap engine e reports on source ERR_HEAP_FIRST + e, and engine binding
