@@ -325,6 +325,15 @@ Test                                Stimulus                                    
 ``top_line_rate_300``               one DWRR group of 300 subscribers alone on  as ``top_line_rate_group``       dwrr_visit
                                     a 25 Gb/s port, 64-byte frames and quanta,
                                     10,000 decisions
+``top_dr20_lone_quantum``           one subscriber alone in its group on a 25   as ``top_line_rate_group``       dwrr_alone_in_ring
+                                    Gb/s port, class 2 only, 64-byte quantum
+                                    and frames, 10,000 decisions
+``top_dr20_pair_quantum``           two such subscribers in one group           as ``top_line_rate_group``       dwrr_visit
+``top_dr18_rejoin_turns``           subscribers 0 and 1 go idle and rejoin in   at most one visit and one        dwrr_visit
+                                    turn with two 64-byte frames each, 200      quantum plus one frame of each
+                                    times, beside subscriber 2 kept             joiner between two visits of
+                                    backlogged, 256-byte quanta                 subscriber 2, DWRR deficits and
+                                                                                fairness
 ``top_dr14_activation``             group 0 of 4 busy subscribers beside a      conservation, strict rule, DWRR  strict_rule_checked,
                                     second group on one port, at every offset   deficits and fairness            event_N_before_command
                                     0 to 63 from a command of group 0, a new
@@ -352,10 +361,22 @@ Test                                Stimulus                                    
                                     one of 64-byte frames in group 0, 64-byte   after its tenth at line rate,
                                     quanta, ports 1 to 5 kept busy by three     ports 1 to 5 at line rate, no
                                     groups each                                 large frame before round 144
+``top_r2_6_sender_last``            R2-6 from idle: 2,047 subscribers of        at most one large frame before   (none)
+                                    9,216-byte frames activated first, the      the small sender, its first
+                                    64-byte sender last, 64-byte quanta,        command at most 12 cycles after
+                                    65-us lead window                           the first, its 120 frames at
+                                                                                line rate with no large frame
 ``top_uc1_mixed``                   as ``top_uc1_dwrr_rate``, with group 0 of   decision rate as                 tracker_48_or_more, dwrr_visit
                                     ports 0 to 7 in WF2Q+ mode on engines 0 to  ``top_uc1_dwrr_rate``, DWRR
                                     7 and subscriber shares 1/2, 1/4, 1/8, 1/8  fairness, WF2Q+ subscriber
                                                                                 fairness
+``top_uc1_mixed_large``             as ``top_uc1_mixed``, with 32, 64, 100,     decision rate as                 dwrr_visit
+                                    150, 200, 250, 300 and 300 subscribers in   ``top_uc1_dwrr_rate``, DWRR
+                                    the eight WF2Q+ groups (weights 1, 2 and 4  fairness, WF2Q+ subscriber
+                                    in turn), class 2 only                      fairness
+``top_uc1_mixed_jumbo``             the same mix with frames of 64 to 9,216     DWRR and WF2Q+ subscriber        dwrr_visit
+                                    bytes, two deep, 4,000 frames refilled,     fairness (the wire sets the
+                                    9,216-byte quanta                           rate)
 ``top_r2_5_mass_eligible``          300 equal subscribers of one WF2Q+ group    line rate over all but the       (none)
                                     alone on a 25 Gb/s port, 12 frames of 64    first 100 decisions, subscriber
                                     bytes each, all starting at V = 0           replay and fairness
@@ -502,6 +523,23 @@ Test                              Stimulus and check
                                   one move per crossing, none inside the band
 ``top_heap_grow_past_341``        a WF2Q+ group grows from 300 to 400 children and back to 40; no
                                   engine above 341 outside a migration
+``top_dr22_two_overflow``         two WF2Q+ groups of 300 active grow to 400 in the same cycle; both
+                                  move to DWRR, and no other group's longest gap exceeds twice its
+                                  value in the run in which only the first group grows
+``top_dr22_move_with_joiners``    a DWRR group of 300 backlogged subscribers moved to WF2Q+ (``LOW``
+                                  320, ``HIGH`` 341) while 60 idle ones activate; the move turns
+                                  back to DWRR, the group is served throughout
+``top_dr22_forced_400``           a WF2Q+ commit of a DWRR group with 400 backlogged subscribers;
+                                  ``MODE_STATUS.HIGH_REFUSED`` and ``HIGH_GROUP``, one count in
+                                  ``MODE_HELD``, the group stays in DWRR
+``top_move_commit_race``          group 0 of 120 subscribers moved to WF2Q+ 16 times, each time with
+                                  a weight commit written later into the move (reduced build);
+                                  conservation, then equal shares within twice one frame plus the
+                                  stamp rounding
+``top_dr23_rebuild``,             a group with a subscriber shaped to 2 Gb/s and one deferred by
+``top_dr23_move``                 PFC, rebuilt or moved to WF2Q+; the shaped rate within 5% before
+                                  and after, the deferred subscriber's share after its restore
+                                  within 10% of its peer's
 ``top_stats_counters``,           statistics counters against the observed commands and the
 ``top_stats_window``,             model's per-queue totals, snapshots under traffic, the window
 ``top_stats_model``,              registers, and the unit's absence in the build without it
@@ -525,6 +563,9 @@ Test                              Stimulus and check
 ``top_integ_watchdog``            a starved group on a 100 Mb/s port reported by the watchdog
 ``top_integ_scrub_survey``,       scrub pass per RAM under use-case-1 traffic, DWRR only and with
 ``top_integ_scrub_survey_mixed``  WF2Q+ groups
+``top_integ_scrub_double``        double-bit flips in copy 0 of every RAM under use-case-1 traffic;
+                                  found within one scrub pass, and every rebuild record restarts the
+                                  model's deficits of its group
 ================================  ================================================================
 
 The reference model knows the gate lists as the tests program them: a closed

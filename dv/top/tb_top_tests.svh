@@ -1144,6 +1144,144 @@ task automatic test_line_rate_300();
   line_rate_case(300, 8'h04, 64);
 endtask
 
+// DR-20: a quantum of one frame makes the head give way after every frame,
+// so the next head must come from the next round without a wait
+task automatic test_dr20_lone_quantum();
+  line_rate_case(1, 8'h04, 64);
+endtask
+
+task automatic test_dr20_pair_quantum();
+  line_rate_case(2, 8'h04, 64);
+endtask
+
+// -----------------------------------------------------------------------------
+// Rejoining subscribers
+// -----------------------------------------------------------------------------
+
+localparam int REJOIN_QUANTUM = 256;
+localparam int REJOIN_FRAMES = 2;
+localparam int REJOIN_STEADY = 2;
+
+// Longest service of each rejoining subscriber between two visits of the
+// backlogged one, as runs and bytes, from the decisions of group 0
+task automatic rejoin_check(input int steady, input int joiners[2], input int first_index);
+  int     runs          [2];
+  longint bytes         [2];
+  int     most_runs     [2];
+  longint most_bytes    [2];
+  int     previous;
+  int     steady_visits;
+  previous = -1;
+  steady_visits = 0;
+  foreach (runs[j]) begin
+    runs[j] = 0;
+    bytes[j] = 0;
+    most_runs[j] = 0;
+    most_bytes[j] = 0;
+  end
+  for (int i = first_index; i < decisions.size(); i++) begin
+    int sub;
+    if (decisions[i].group != 0) continue;
+    sub = decisions[i].queue / CLASSES;
+    if (sub == steady) begin
+      if (previous != steady) begin
+        steady_visits++;
+        foreach (runs[j]) begin
+          runs[j]  = 0;
+          bytes[j] = 0;
+        end
+      end
+    end else begin
+      foreach (joiners[j]) begin
+        if (sub != joiners[j]) continue;
+        if (previous != sub) runs[j]++;
+        bytes[j] += decisions[i].length;
+        if (runs[j] > most_runs[j]) most_runs[j] = runs[j];
+        if (bytes[j] > most_bytes[j]) most_bytes[j] = bytes[j];
+      end
+    end
+    previous = sub;
+  end
+  measure("steady_visits", real'(steady_visits), "visits", "> 0");
+  if (steady_visits < 2)
+    tb_fail($sformatf("backlogged subscriber %0d visited %0d times", steady, steady_visits));
+  foreach (joiners[j]) begin
+    measure($sformatf("sub%0d_visits_between_steady_visits", joiners[j]), real'(most_runs[j]),
+            "visits", "<= 1");
+    measure($sformatf("sub%0d_bytes_between_steady_visits", joiners[j]), real'(most_bytes[j]),
+            "bytes", $sformatf("<= %0d", REJOIN_QUANTUM + 64));
+    if (most_runs[j] > 1 || most_bytes[j] > REJOIN_QUANTUM + 64)
+      tb_fail($sformatf(
+              "subscriber %0d had %0d visits (%0d bytes) between two visits of subscriber %0d",
+              joiners[j],
+              most_runs[j],
+              most_bytes[j],
+              steady
+              ));
+  end
+endtask
+
+// DR-18: subscribers 0 and 1 go idle and rejoin in turn, each with two
+// frames, while subscriber 2 stays backlogged. Each joiner is stored once the
+// other has been served its first frame, so it is filed while the other is
+// still the head. Every rejoin is filed behind the backlogged subscriber's
+// next round, so that subscriber is visited between any two visits of
+// either joiner.
+task automatic test_dr18_rejoin_turns();
+  int     joiners[2];
+  int     queues [$];
+  int     count;
+  int     first;
+  int     turn;
+  longint waited;
+  count   = plusarg_int("rejoins", 200);
+  joiners = '{0, 1};
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_sub_range(0, 3, 0, REJOIN_QUANTUM);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 64;
+  queues = '{REJOIN_STEADY * CLASSES + 2};
+  for (int n = 0; n < 16; n++) u_qm.store(queues[0], 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  first = decisions.size();
+  turn  = 0;
+  fork
+    refill(queues, 16, 64'd1_000_000_000, 64, 64);
+    begin
+      for (int n = 0; n < count; n++) begin
+        int queue;
+        queue = joiners[turn] * CLASSES + 2;
+        for (int f = 0; f < REJOIN_FRAMES; f++) u_qm.store(queue, 64);
+        // the next joiner arrives while this one still has a frame to send
+        waited = 0;
+        while ((u_qm.waiting() != 0 || ref_model.frames[queue].size() > 1) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 20000) begin
+          tb_fail($sformatf(
+                  "subscriber %0d not served within 20,000 cycles of rejoining", joiners[turn]));
+          break;
+        end
+        turn = 1 - turn;
+      end
+    end
+  join_any
+  disable fork;
+  rejoin_check(REJOIN_STEADY, joiners, first);
+  wait_drain(100000);
+
+  // subscribers that go idle leave no run of whole rounds
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr";
+endtask
+
 // -----------------------------------------------------------------------------
 // Discarded successors
 // -----------------------------------------------------------------------------
@@ -1550,6 +1688,92 @@ task automatic test_r2_6_small_among_large();
   wait_init_done();
 endtask
 
+// R2-6 from idle: the 2,047 large senders are activated first, so the first
+// of them becomes the group's head and the others are filed 144 rounds
+// further on, and the small sender activates last, one round after the
+// head. The head is sent first, and the small sender must follow it and then
+// hold the port at line rate. The engine's 12 cycles from a served head to
+// the next one cannot be seen at the ports, so the gap between the two first
+// commands is taken instead, which adds the class and port stages to it.
+// The lead window is the largest, so the jumbo frame's wire time does not
+// hold the second decision.
+localparam int R2_6_SENDER = 2047;
+localparam int R2_6_FIRST_GAP = 12;
+
+task automatic test_r2_6_sender_last();
+  int     count;
+  int     first;
+  int     sender_queue;
+  int     jumbo_before;
+  int     jumbo_during;
+  int     taken;
+  longint waited;
+  count = plusarg_int("decisions", 120);
+  sender_queue = R2_6_SENDER * CLASSES + 2;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_25G, 65535);
+  cfg_group(0, 256);
+  cfg_sub_range(0, R2_6_SENDER + 1, 0, 64);
+  commit();
+  keep_decisions = 1'b1;
+
+  // every large sender visible before the small one is stored
+  for (int s = 0; s < R2_6_SENDER; s++) u_qm.store(s * CLASSES + 2, 9216);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (40) @(posedge clk);
+  for (int n = 0; n < count + 40; n++) u_qm.store(sender_queue, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (40) @(posedge clk);
+  sched_enable(1'b1);
+
+  waited = 0;
+  while (ref_model.port_decisions[0] < count + 2 && waited < longint'(count) * 60 + 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+
+  // commands before and among the small sender's first frames
+  first = -1;
+  jumbo_before = 0;
+  jumbo_during = 0;
+  taken = 0;
+  foreach (decisions[i]) begin
+    if (decisions[i].port != 0) continue;
+    if (decisions[i].queue == sender_queue) begin
+      if (first < 0) first = i;
+      taken++;
+    end else if (first < 0) jumbo_before++;
+    else if (taken < count) jumbo_during++;
+  end
+  measure("large_frames_before_sender", real'(jumbo_before), "frames", "<= 1");
+  measure("large_frames_among_sender_frames", real'(jumbo_during), "frames", "0");
+  if (first < 0) tb_fail("the small sender was never served");
+  else begin
+    if (jumbo_before > 1)
+      tb_fail($sformatf("%0d large frames went ahead of the small sender", jumbo_before));
+    if (jumbo_during != 0)
+      tb_fail($sformatf("%0d large frames among the small sender's first %0d", jumbo_during, count
+              ));
+    if (first > 0) begin
+      measure("first_to_sender_cycles", real'(decisions[first].cycle - decisions[0].cycle),
+              "cycles", $sformatf("<= %0d", R2_6_FIRST_GAP));
+      if (decisions[first].cycle - decisions[0].cycle > R2_6_FIRST_GAP)
+        tb_fail($sformatf(
+                "the small sender's first command came %0d cycles after the large head's",
+                decisions[first].cycle - decisions[0].cycle
+                ));
+    end
+    check_line_rate(0, first, count, "small_sender");
+  end
+
+  // the large frames would take 6 million cycles to drain
+  sched_enable(1'b0);
+  repeat (200) @(posedge clk);
+  apply_reset();
+  wait_init_done();
+endtask
+
 // -----------------------------------------------------------------------------
 // WF2Q+ subscriber groups
 // -----------------------------------------------------------------------------
@@ -1611,6 +1835,118 @@ task automatic test_uc1_mixed();
   wait_drain(200000);
   run_fairness  = 1'b1;
   fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
+endtask
+
+// Use case 1 with large heaps: group 0 of ports 0 to 7 is a WF2Q+ group on
+// engines 0 to 7 with 32 to 300 subscribers, whose weights are 1, 2 and 4 in
+// turn. Group 1 of those ports holds four DWRR subscribers, and ports 8 to 15
+// hold two DWRR groups of 36. Every subscriber keeps class 2 backlogged.
+localparam int UC1_LARGE_DWRR_SUBS = 36;
+
+function automatic void uc1_large_sizes(output int sizes[8]);
+  sizes = '{32, 64, 100, 150, 200, 250, 300, 300};
+endfunction
+
+// Reciprocal weight of a subscriber of weight 1 << (k % 3) in a group of n
+// such subscribers, rounded up so the shares sum to at most one
+function automatic int uc1_large_recip(input int k, input int n);
+  int total;
+  total = 0;
+  for (int i = 0; i < n; i++) total += 1 << (i % 3);
+  return (256 * total + (1 << (k % 3)) - 1) / (1 << (k % 3));
+endfunction
+
+task automatic uc1_large_setup(input int quantum, output int queues[$]);
+  int sizes[8];
+  int sub;
+  uc1_large_sizes(sizes);
+  start_block();
+  cfg_equal_profile(0);
+  for (int p = 0; p < PORTS_MAX; p++) cfg_port(p, RATE_25G, 65535);
+  sub = 0;
+  queues.delete();
+  for (int p = 0; p < 8; p++) begin
+    cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
+    for (int k = 0; k < sizes[p]; k++) begin
+      cfg_sub(sub, p * GROUPS_PER_PORT_MAX, quantum, 0, uc1_large_recip(k, sizes[p]));
+      queues.push_back(sub * CLASSES + 2);
+      sub++;
+    end
+    cfg_group(p * GROUPS_PER_PORT_MAX + 1, 512);
+    cfg_sub_range(sub, 4, p * GROUPS_PER_PORT_MAX + 1, quantum);
+    for (int k = 0; k < 4; k++) queues.push_back((sub + k) * CLASSES + 2);
+    sub += 4;
+  end
+  for (int p = 8; p < PORTS_MAX; p++) begin
+    for (int g = 0; g < 2; g++) begin
+      cfg_group(p * GROUPS_PER_PORT_MAX + g, 512);
+      cfg_sub_range(sub, UC1_LARGE_DWRR_SUBS, p * GROUPS_PER_PORT_MAX + g, quantum);
+      for (int k = 0; k < UC1_LARGE_DWRR_SUBS; k++) queues.push_back((sub + k) * CLASSES + 2);
+      sub += UC1_LARGE_DWRR_SUBS;
+    end
+  end
+  commit();
+  u_qm.latency_min = 24;
+  u_qm.latency_max = 24;
+  ref_model.dwrr_check_en = 1'b1;
+endtask
+
+// The decision rate of use case 1 with the large heaps, 64 to 200 bytes
+task automatic test_uc1_mixed_large();
+  int     queues              [$];
+  int     count;
+  int     warm;
+  longint first_cycle;
+  longint last_cycle;
+  real    cycles_per_decision;
+  count = plusarg_int("decisions", 100000);
+  warm  = 1000;
+  uc1_large_setup(2048, queues);
+  ref_model.max_len = 200;
+  for (int n = 0; n < plusarg_int("preload", 6); n++)
+    foreach (queues[i]) u_qm.store(queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, longint'(count + warm + 1000), 64, 200);
+    begin
+      wait_decisions(warm, 100000);
+      first_cycle = cycle;
+      wait_decisions(count, longint'(count) * 8);
+      last_cycle = cycle;
+    end
+  join
+  cycles_per_decision = real'(last_cycle - first_cycle) / real'(count);
+  measure("cycles_per_decision", cycles_per_decision, "cycles", $sformatf(
+          "<= 2.00 over %0d decisions", count));
+  if (cycles_per_decision > 2.0 + 2.0 / real'(count))
+    tb_fail($sformatf(
+            "%0.3f cycles per decision over %0d decisions, one every 2 required",
+            cycles_per_decision,
+            count
+            ));
+  wait_drain(200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
+endtask
+
+// The same mix with frames of 64 to 9,216 bytes, two deep. The wire sets
+// the rate here, so only fairness is checked, and the quanta are raised to
+// the largest frame for the model's deficit checks.
+task automatic test_uc1_mixed_jumbo();
+  int queues[$];
+  int count;
+  count = plusarg_int("decisions", 4000);
+  uc1_large_setup(int'(LEN_MAX), queues);
+  ref_model.max_len = int'(LEN_MAX);
+  for (int n = 0; n < 2; n++)
+    foreach (queues[i]) u_qm.store(queues[i], draw_length(64, int'(LEN_MAX)));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  refill(queues, 2, longint'(count), 64, int'(LEN_MAX));
+  wait_drain(longint'(queues.size()) * 2000 + 200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --wf2q-subs";
 endtask
 
 // One WF2Q+ group alone on a 25 Gb/s port, every subscriber loaded with
@@ -1825,13 +2161,19 @@ task automatic run_test(input string name);
     "line_rate_group":          test_line_rate_group();
     "line_rate_sub":            test_line_rate_sub();
     "line_rate_300":            test_line_rate_300();
+    "dr20_lone_quantum":        test_dr20_lone_quantum();
+    "dr20_pair_quantum":        test_dr20_pair_quantum();
+    "dr18_rejoin_turns":        test_dr18_rejoin_turns();
     "dr14_activation":          test_dr14_activation();
     "dr14_pause":               test_dr14_pause();
     "dr14_commit":              test_dr14_commit();
     "pfc_toggle_dwrr":          test_pfc_toggle_dwrr();
     "dr16_quantum_raise":       test_dr16_quantum_raise();
     "r2_6_small_among_large":   test_r2_6_small_among_large();
+    "r2_6_sender_last":         test_r2_6_sender_last();
     "uc1_mixed":                test_uc1_mixed();
+    "uc1_mixed_large":          test_uc1_mixed_large();
+    "uc1_mixed_jumbo":          test_uc1_mixed_jumbo();
     "r2_5_mass_eligible":       test_r2_5_mass_eligible();
     "r2_5_mixed_weight":        test_r2_5_mixed_weight();
     "heap_back_to_back":        test_heap_back_to_back();

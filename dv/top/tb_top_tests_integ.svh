@@ -81,6 +81,51 @@ task automatic integ_wait_record(input err_cause_e cause, input err_source_e sou
 endtask
 
 // -----------------------------------------------------------------------------
+// Rebuilt DWRR groups
+// -----------------------------------------------------------------------------
+// A rebuilt DWRR group starts every subscriber with a cleared deficit, as a
+// migration does, so the model's deficits of the group restart at its
+// rebuild record. The subscriber in its visit is the head the port stage
+// holds through the rebuild, and the integrity datasheet does not say
+// whether its deficit survives, so its visit may go on or start again with
+// a fresh quantum.
+
+bit integ_rebuild_follow;
+int integ_rebuilds_followed;
+
+initial begin
+  integ_rebuild_follow    = 1'b0;
+  integ_rebuilds_followed = 0;
+end
+
+function automatic void integ_model_rebuilt(input int group);
+  int held;
+  held = ref_model.group_run_sub[group];
+  foreach (ref_model.group_subs[group][i]) begin
+    if (ref_model.group_subs[group][i] != held)
+      ref_model.sub_idle_dwrr[ref_model.group_subs[group][i]] = 1'b1;
+  end
+  if (held >= 0) begin
+    ref_model.deficit_hi[held] += ref_model.sub_active[held].quantum;
+    ref_model.order_either[held] = 1'b1;
+  end
+  $display("INTEG %0s: rebuild record of group %0d at cycle %0d, head in its visit %0d",
+           test_name, group, cycle, held);
+  integ_rebuilds_followed++;
+endfunction
+
+always @(posedge clk) begin
+  if (integ_rebuild_follow) begin
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      if (u_dut.err_valid[source] && u_dut.err_rec[source].cause == ERR_REBUILD &&
+          u_dut.err_rec[source].source == SRC_INTEG &&
+          int'(u_dut.err_rec[source].index) < GROUPS_MAX)
+        integ_model_rebuilt(int'(u_dut.err_rec[source].index));
+    end
+  end
+end
+
+// -----------------------------------------------------------------------------
 // Use-case-1 traffic
 // -----------------------------------------------------------------------------
 
@@ -840,6 +885,7 @@ task automatic test_integ_scrub_double();
   integ_uc1_setup(0, queues);
   integ_scrub_clear();
   scrub_undo_on_find = 1'b1;
+  integ_rebuild_follow = 1'b1;
   sched_enable(1'b1);
   fork
     refill(queues, 6, 64'd1_000_000_000, 64, 200);
@@ -851,7 +897,15 @@ task automatic test_integ_scrub_double();
   scrub_undo_on_find = 1'b0;
   integ_scrub_report("double");
   wait_drain(400000);
+  integ_rebuild_follow = 1'b0;
   integ_scrub_collect();
+
+  // rebuild records are checked against the ones the model followed
+  measure("rebuilds_followed", real'(integ_rebuilds_followed), "groups", "every rebuild record");
+  if (errlog_count[ERR_REBUILD] > integ_rebuilds_followed)
+    tb_fail($sformatf("%0d rebuild records in the log, %0d seen as they were made",
+                      errlog_count[ERR_REBUILD], integ_rebuilds_followed));
+  errlog_count[ERR_REBUILD] = 0;
 endtask
 
 // -----------------------------------------------------------------------------
@@ -2221,13 +2275,7 @@ task automatic integ_rebuild_window(input bit heap, input bit with_fault, input 
         if (found >= 0)
           integ_wait_record(ERR_REBUILD, SRC_INTEG, heap ? REBUILD_HEAP_GROUP : REBUILD_DWRR_GROUP,
                             longint'(cycles), rebuilt);
-        // A rebuilt DWRR group starts every subscriber with a cleared deficit,
-        // as a migration does, so the model's deficits restart there.
-        if (rebuilt >= 0 && !heap) begin
-          foreach (ref_model.group_subs[REBUILD_DWRR_GROUP][i])
-            ref_model.sub_idle_dwrr[ref_model.group_subs[REBUILD_DWRR_GROUP][i]] = 1'b1;
-          ref_model.group_run_sub[REBUILD_DWRR_GROUP] = -1;
-        end
+        if (rebuilt >= 0 && !heap) integ_model_rebuilt(REBUILD_DWRR_GROUP);
       end
     end
     repeat (cycles) @(posedge clk);

@@ -1158,6 +1158,518 @@ endtask
 
 
 // -----------------------------------------------------------------------------
+// Heaps that overflow together, and moves that meet the heap size
+// -----------------------------------------------------------------------------
+
+localparam int DR22_GROUP_A = 0;
+localparam int DR22_GROUP_B = GROUPS_PER_PORT_MAX;
+localparam int DR22_SUBS = 400;
+localparam int DR22_FIRST = 300;
+localparam int DR22_OTHERS = 2 * DR22_SUBS;
+localparam int DR22_WINDOW = 12000;
+localparam int DR22_DEPTH = 2;
+localparam logic [15:0] MODE_REG_HELD = 16'h0398;
+localparam int MODE_STATUS_HIGH_REFUSED = 2;
+
+// Groups 0 (port 0) and 16 (port 1) are WF2Q+ on engines 0 and 1 with 400
+// subscribers each. Groups 1 and 17 beside them, and groups 32, 33, 48 and
+// 49 on ports 2 and 3 (33 on engine 2), hold four subscribers each.
+task automatic dr22_setup(output int others[$]);
+  int sub;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1, 2, 3}, RATE_25G, 2000);
+  cfg_group(DR22_GROUP_A, 512, 1'b1, 0);
+  cfg_sub_range(0, DR22_SUBS, DR22_GROUP_A, 512, 0, 256 * DR22_SUBS);
+  cfg_group(DR22_GROUP_B, 512, 1'b1, 1);
+  cfg_sub_range(DR22_SUBS, DR22_SUBS, DR22_GROUP_B, 512, 0, 256 * DR22_SUBS);
+  others = '{1, 17, 32, 33, 48, 49};
+  sub = DR22_OTHERS;
+  foreach (others[i]) begin
+    cfg_group(others[i], 512, others[i] == 33, 2);
+    cfg_sub_range(sub, 4, others[i], 512, 0, 1024);
+    sub += 4;
+  end
+  commit();
+  irq_clear_all();
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.group_unchecked[DR22_GROUP_A] = 1'b1;
+  ref_model.group_unchecked[DR22_GROUP_B] = 1'b1;
+  ref_model.max_len = 200;
+  foreach (auto_role[s]) auto_role[s] = ROLE_OFF;
+endtask
+
+// Steady subscribers keep DR22_DEPTH frames of class 2
+task automatic dr22_traffic(input int subs);
+  while (auto_run) begin
+    @(posedge clk);
+    if (u_qm.waiting() > 8) continue;
+    for (int s = 0; s < subs; s++) begin
+      int queue;
+      queue = s * CLASSES + 2;
+      if (auto_role[s] == ROLE_STEADY && u_qm.held(queue) + count_waiting(queue) < DR22_DEPTH)
+        u_qm.store(queue, draw_length(64, 200));
+    end
+  end
+endtask
+
+// One run: 300 subscribers of each heap group steady, then the other 100 of
+// group A, and of group B too when `both` is set, in the same cycle. Gives
+// the longest gap of every group over the window from that cycle.
+task automatic dr22_run(input bit both, output longint gaps[GROUPS_MAX], output int others[$]);
+  longint        started;
+  logic   [31:0] refused_before;
+  logic   [31:0] refused_after;
+  logic   [31:0] row;
+  dr22_setup(others);
+  auto_roles(0, DR22_FIRST - 1, ROLE_STEADY);
+  auto_roles(DR22_SUBS, DR22_SUBS + DR22_FIRST - 1, ROLE_STEADY);
+  auto_roles(DR22_OTHERS, DR22_OTHERS + 4 * others.size() - 1, ROLE_STEADY);
+  sched_enable(1'b1);
+  auto_run = 1'b1;
+  fork
+    dr22_traffic(DR22_OTHERS + 4 * others.size());
+    begin
+      wait_decisions(4000, 100000);
+      reg_read(MODE_REG_REFUSED, refused_before);
+      started = cycle;
+      auto_roles(DR22_FIRST, DR22_SUBS - 1, ROLE_STEADY);
+      if (both) auto_roles(DR22_SUBS + DR22_FIRST, 2 * DR22_SUBS - 1, ROLE_STEADY);
+      repeat (DR22_WINDOW) @(posedge clk);
+      group_gaps(started, cycle, gaps);
+      auto_run = 1'b0;
+    end
+  join
+  reg_read(MODE_REG_REFUSED, refused_after);
+  measure($sformatf("guarded_moves_%0s", both ? "both" : "one"),
+          real'(refused_after[31:16] - refused_before[31:16]), "moves", both ? "2" : "1");
+  if (refused_after[31:16] - refused_before[31:16] != (both ? 2 : 1))
+    tb_fail($sformatf(
+            "GUARDED rose by %0d with %0s overflowing",
+            refused_after[31:16] - refused_before[31:16],
+            both ? "both groups" : "one group"
+            ));
+  for (int n = 0; n < (both ? 2 : 1); n++) begin
+    int group;
+    group = n == 0 ? DR22_GROUP_A : DR22_GROUP_B;
+    read_binding(group, row);
+    if (row[0] || !row[8])
+      tb_fail($sformatf("group %0d passed 341 children and its binding row reads 0x%06h", group, row
+              ));
+  end
+endtask
+
+// DR-22: groups A and B pass 341 children within one migration time. Every
+// other group's longest gap over the window is compared with the same run
+// in which only group A overflows.
+task automatic test_dr22_two_overflow();
+  longint base  [GROUPS_MAX];
+  longint seen  [GROUPS_MAX];
+  int     others[         $];
+  dr22_run(1'b0, base, others);
+  end_first_run("group A alone");
+  dr22_run(1'b1, seen, others);
+  compare_gaps(others, base, seen, "second overflow");
+  wait_drain(400000);
+endtask
+
+// Writes the mode thresholds so a WF2Q+ group of up to 340 subscribers may
+// enter a heap
+task automatic dr22_thresholds(input int low, input int high);
+  reg_write(MODE_REG_THRESHOLD, (32'(high) << 16) | 32'(low));
+endtask
+
+// DR-22: group A with 300 backlogged subscribers is moved to WF2Q+, and its 60
+// idle subscribers activate while the move runs. The count passes 341, so
+// the move must turn back to DWRR rather than wait behind itself, and the
+// group must keep being served.
+task automatic test_dr22_move_with_joiners();
+  int            others  [$];
+  logic   [31:0] status;
+  logic   [31:0] row;
+  logic   [31:0] held;
+  longint        started;
+  longint        polls;
+  dr22_setup(others);
+  dr22_thresholds(DR22_FIRST + 20, HEAP_ENTRIES_FULL);
+  cfg_group(DR22_GROUP_A, 512);
+  cfg_group(DR22_GROUP_B, 512);
+  commit();
+  auto_roles(0, DR22_FIRST - 1, ROLE_STEADY);
+  auto_roles(DR22_OTHERS, DR22_OTHERS + 4 * others.size() - 1, ROLE_STEADY);
+  sched_enable(1'b1);
+  auto_run = 1'b1;
+  fork
+    dr22_traffic(DR22_OTHERS + 4 * others.size());
+    begin
+      wait_decisions(3000, 100000);
+      cfg_group(DR22_GROUP_A, 512, 1'b1, 0);
+      commit();
+
+      // the joiners start as soon as the move is seen
+      polls = 0;
+      do begin
+        reg_read(MODE_REG_STATUS, status);
+        polls++;
+      end while (!status[1] && polls < 400);
+      measure("move_seen_after_polls", real'(polls), "polls", "stated");
+      if (!status[1]) tb_fail("MODE_STATUS.MOVING never rose after the move to WF2Q+");
+      started = cycle;
+      auto_roles(DR22_FIRST, DR22_FIRST + 59, ROLE_STEADY);
+      repeat (DR22_WINDOW) @(posedge clk);
+      measure("group0_longest_gap", real'(group_gap(DR22_GROUP_A, started, cycle)), "cycles",
+              "<= 3000");
+      if (group_gap(DR22_GROUP_A, started, cycle) > 3000)
+        tb_fail($sformatf(
+                "group %0d went %0d cycles without a decision after its joiners",
+                DR22_GROUP_A,
+                group_gap(
+                    DR22_GROUP_A, started, cycle
+                )
+                ));
+      auto_run = 1'b0;
+    end
+  join
+  reg_read(MODE_REG_STATUS, status);
+  read_binding(DR22_GROUP_A, row);
+  reg_read(MODE_REG_HELD, held);
+  $display("DR22 %0s: MODE_STATUS 0x%08h, binding row 0x%06h, MODE_HELD 0x%08h", test_name, status,
+           row, held);
+  if (status[1]) tb_fail("the move is still running at the end of the window");
+  if (row[0])
+    tb_fail($sformatf(
+            "group %0d holds a heap engine with 360 active (row 0x%06h)", DR22_GROUP_A, row));
+  measure("moves_turned_around", real'(held[31:16]), "moves", "1");
+  if (held[31:16] != 16'd1)
+    tb_fail($sformatf("MODE_HELD counts %0d turned moves, not 1", held[31:16]));
+  wait_drain(400000);
+endtask
+
+// A WF2Q+ commit of group A with 400 backlogged subscribers, above the high
+// threshold: the group stays in DWRR and is reported in MODE_STATUS.
+task automatic test_dr22_forced_400();
+  int          others [$];
+  logic [31:0] status;
+  logic [31:0] row;
+  logic [31:0] held;
+  dr22_setup(others);
+  cfg_group(DR22_GROUP_A, 512);
+  cfg_group(DR22_GROUP_B, 512);
+  commit();
+  auto_roles(0, DR22_SUBS - 1, ROLE_STEADY);
+  auto_roles(DR22_OTHERS, DR22_OTHERS + 4 * others.size() - 1, ROLE_STEADY);
+  sched_enable(1'b1);
+  auto_run = 1'b1;
+  fork
+    dr22_traffic(DR22_OTHERS + 4 * others.size());
+    begin
+      wait_decisions(4000, 100000);
+      cfg_group(DR22_GROUP_A, 512, 1'b1, 0);
+      ref_model.set_group(DR22_GROUP_A, 512, 1'b0, 0);
+      commit();
+      repeat (2000) @(posedge clk);
+      reg_read(MODE_REG_STATUS, status);
+      read_binding(DR22_GROUP_A, row);
+      reg_read(MODE_REG_HELD, held);
+      repeat (4000) @(posedge clk);
+      auto_run = 1'b0;
+    end
+  join
+  $display("DR22 %0s: MODE_STATUS 0x%08h, binding row 0x%06h, MODE_HELD 0x%08h", test_name, status,
+           row, held);
+  measure("mode_status_high_refused", real'(status[MODE_STATUS_HIGH_REFUSED]), "", "1");
+  if (!status[MODE_STATUS_HIGH_REFUSED] || int'(status[31:24]) != DR22_GROUP_A)
+    tb_fail($sformatf(
+            "MODE_STATUS 0x%08h does not report group %0d held above HIGH", status, DR22_GROUP_A));
+  if (held[15:0] != 16'd1)
+    tb_fail($sformatf("MODE_HELD counts %0d refusals above HIGH, not 1", held[15:0]));
+  if (row[0] || !row[6] || row[7])
+    tb_fail($sformatf("binding row of group %0d reads 0x%06h", DR22_GROUP_A, row));
+  wait_drain(400000);
+endtask
+
+// -----------------------------------------------------------------------------
+// A commit that lands while a group moves
+// -----------------------------------------------------------------------------
+
+localparam int RACE_SUBS = 120;
+localparam int RACE_OTHER_GROUP = GROUPS_PER_PORT_MAX;
+localparam int RACE_POINTS = 16;
+localparam int RACE_SHARE_DECISIONS = 3000;
+
+// Weights of group 0: set 0 gives every subscriber an equal share, set 1
+// gives the even subscribers twice the weight of the odd ones
+task automatic race_weights(input int set);
+  for (int s = 0; s < RACE_SUBS; s++)
+    cfg_sub(s, 0, 512, 0,
+            (set == 0 || s % 2 == 1) ? 256 * RACE_SUBS * 3 / 2 : 256 * RACE_SUBS * 3 / 4);
+endtask
+
+// Commit write to COMMIT_DONE, in cycles
+task automatic race_commit(output longint took);
+  longint started;
+  started = cycle;
+  commit();
+  took = cycle - started;
+endtask
+
+task automatic race_move(input bit wf2q, input string what);
+  bit     moved;
+  longint unused;
+  cfg_group(0, 512, wf2q, 0);
+  race_commit(unused);
+  wait_irq(IRQ_MODE_MOVED, 40000, moved);
+  if (!moved)
+    tb_fail($sformatf("group 0 did not report its move to %0s (%0s)", wf2q ? "WF2Q+" : "DWRR", what
+            ));
+endtask
+
+// Group 0 (120 subscribers, reduced build) is moved to WF2Q+ again and again,
+// and each time a second commit that swaps its weights is written at a later
+// offset from the first commit's end, so that over the sweep the bank swap
+// lands throughout the move. Nothing may be lost or sent twice, and after
+// the sweep the group shares by the weights of the last commit.
+task automatic test_move_commit_race();
+  int            subs    [$];
+  int            queues  [$];
+  bit            traffic;
+  logic   [31:0] last;
+  longint        latency;
+  longint        window;
+  longint        unused;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 2000);
+  cfg_group(0, 512);
+  race_weights(0);
+  cfg_group(RACE_OTHER_GROUP, 512);
+  cfg_sub_range(RACE_SUBS, 4, RACE_OTHER_GROUP, 512, 0, 1024);
+  commit();
+  irq_clear_all();
+  for (int s = 0; s < RACE_SUBS + 4; s++) subs.push_back(s);
+  queues_of(subs, 8'h04, queues);
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.group_unchecked[0] = 1'b1;
+  ref_model.max_len = 200;
+  u_axi.skew_max = 0;
+  load_frames(subs, 8'h04, 2, 64, 200);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  traffic = 1'b1;
+  fork
+    refill_while(queues, 2, traffic);
+    begin
+      wait_decisions(1000, 100000);
+
+      // one move to learn its length and the commit latency
+      race_move(1'b1, "first move");
+      reg_read(MODE_REG_MOVE_LAST, last);
+      window = longint'(last[15:0]);
+      race_move(1'b0, "first move back");
+      race_weights(0);
+      race_commit(latency);
+      measure("move_cycles", real'(window), "cycles", "stated");
+      measure("commit_cycles", real'(latency), "cycles", "stated");
+
+      for (int point = 0; point < RACE_POINTS; point++) begin
+        longint offset;
+        bit     moved;
+        offset = window * point / RACE_POINTS;
+        cfg_group(0, 512, 1'b1, 0);
+        race_commit(unused);
+        race_weights(point % 2 == 0 ? 1 : 0);
+        repeat (offset) @(posedge clk);
+        ref_model.hit($sformatf("commit_%0d_of_%0d_into_move", point, RACE_POINTS));
+        race_commit(unused);
+        wait_irq(IRQ_MODE_MOVED, 40000, moved);
+        if (!moved)
+          tb_fail($sformatf("sweep point %0d: the move to WF2Q+ was not reported", point));
+        if (point != RACE_POINTS - 1) race_move(1'b0, $sformatf("sweep point %0d", point));
+      end
+      traffic = 1'b0;
+    end
+  join
+
+  // The last point left weights of set 0 in WF2Q+, so the shares are equal.
+  // Over a window with arbitrary ends each child stays within twice one
+  // maximum frame plus one byte per frame of its fluid share, and a child
+  // held twice would take about twice its share.
+  begin
+    longint sub_bytes_seen[RACE_SUBS];
+    longint all_bytes;
+    longint frames_each;
+    longint bound;
+    longint worst;
+    int     mark;
+    foreach (queues[i]) for (int n = 0; n < 30; n++) u_qm.store(queues[i], draw_length(64, 200));
+    wait_decisions(200, 40000);
+    mark = decisions.size();
+    wait_decisions(RACE_SHARE_DECISIONS, longint'(RACE_SHARE_DECISIONS) * 40);
+    foreach (sub_bytes_seen[s]) sub_bytes_seen[s] = 0;
+    all_bytes   = 0;
+    frames_each = 0;
+    for (int i = mark; i < decisions.size(); i++) begin
+      if (decisions[i].group != 0) continue;
+      all_bytes += decisions[i].length;
+      sub_bytes_seen[decisions[i].queue/CLASSES] += decisions[i].length;
+      frames_each++;
+    end
+    frames_each = frames_each / RACE_SUBS + 1;
+    bound = 2 * (ref_model.max_len + frames_each);
+    worst = 0;
+    foreach (sub_bytes_seen[s]) begin
+      longint deviation;
+      deviation = sub_bytes_seen[s] - all_bytes / RACE_SUBS;
+      if (deviation < 0) deviation = -deviation;
+      if (deviation > worst) worst = deviation;
+    end
+    measure("worst_share_deviation_after_sweep", real'(worst), "bytes", $sformatf("<= %0d", bound));
+    if (worst > bound)
+      tb_fail($sformatf(
+              "a subscriber of group 0 was %0d bytes off its equal share of %0d bytes",
+              worst,
+              all_bytes / RACE_SUBS
+              ));
+  end
+  wait_drain(200000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Scans that meet a shaped and a deferred subscriber
+// -----------------------------------------------------------------------------
+
+localparam int DR23_SHAPED = 0;
+localparam int DR23_DEFERRED = 1;
+localparam int DR23_PEER = 2;
+localparam int DR23_PEAK_MBPS = 2000;
+localparam int DR23_PAUSED_CLASS = 3;
+localparam longint DR23_RATE_NS = 25000;
+localparam real DR23_RATE_TOLERANCE = 0.05;
+
+// Rate of one subscriber's frames with their preamble and gap, in Mb/s, over
+// the decisions from `from_ns` of the time of day for `span_ns`
+function automatic real dr23_rate(input int sub, input longint from_ns, input longint span_ns);
+  longint bytes;
+  bytes = 0;
+  foreach (decisions[i]) begin
+    longint at_ns;
+    at_ns = ref_model.cycle_ns(decisions[i].cycle);
+    if (decisions[i].queue / CLASSES != sub || at_ns < from_ns || at_ns >= from_ns + span_ns)
+      continue;
+    bytes += decisions[i].length + WIRE_OVERHEAD_BYTES;
+  end
+  return real'(bytes) * 8.0 * 1000.0 / real'(span_ns);
+endfunction
+
+task automatic dr23_check_rate(input string phase, input longint from_ns);
+  real rate;
+  rate = dr23_rate(DR23_SHAPED, from_ns, DR23_RATE_NS);
+  measure($sformatf("shaped_rate_%0s", phase), rate, "Mb/s", $sformatf(
+          "%0d within %0.0f%%", DR23_PEAK_MBPS, DR23_RATE_TOLERANCE * 100.0));
+  if (rate > DR23_PEAK_MBPS * (1.0 + DR23_RATE_TOLERANCE) ||
+      rate < DR23_PEAK_MBPS * (1.0 - DR23_RATE_TOLERANCE))
+    tb_fail($sformatf(
+            "shaped subscriber %0d sent %0.1f Mb/s %0s, shaped to %0d",
+            DR23_SHAPED,
+            rate,
+            phase,
+            DR23_PEAK_MBPS
+            ));
+endtask
+
+// DR-23: group 0 on port 0 holds subscriber 0 shaped to 2 Gb/s, so it is
+// mostly on the timing wheel, subscriber 1 whose only class is paused, so it
+// is deferred, and subscribers 2 and 3 backlogged. The group is rebuilt or
+// moved to WF2Q+ while both are held. Afterwards the shaped rate must be
+// unchanged, and once the pause ends the deferred subscriber must take the
+// share of one subscriber, not of two.
+task automatic dr23_case(input bit move);
+  int     queues      [$];
+  bit     traffic;
+  longint measured_ns;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  shape_rate_profile(1, DR23_PEAK_MBPS, DR23_PEAK_MBPS, 200);
+  cfg_group(0, 256);
+  shape_sub(DR23_SHAPED, 0, 1024, 512, 1);
+  for (int s = 1; s < 4; s++) cfg_sub(s, 0, 512, 0, 1024);
+  commit();
+  irq_clear_all();
+  keep_decisions = 1'b1;
+  ref_model.max_len = 200;
+  queues = '{
+      DR23_SHAPED * CLASSES + 2,
+      DR23_DEFERRED * CLASSES + DR23_PAUSED_CLASS,
+      DR23_PEER * CLASSES + 2,
+      3 * CLASSES + 2
+  };
+  u_mac.pause_force[0][DR23_PAUSED_CLASS] = 1'b1;
+  foreach (queues[i]) for (int n = 0; n < 3; n++) u_qm.store(queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  traffic = 1'b1;
+  fork
+    refill_while(queues, 3, traffic);
+    begin
+      repeat (4000) @(posedge clk);
+      measured_ns = longint'(tod_ns);
+      while (longint'(tod_ns) < measured_ns + DR23_RATE_NS) @(posedge clk);
+      dr23_check_rate("before", measured_ns);
+
+      if (move) begin
+        bit moved;
+        cfg_group(0, 256, 1'b1, 0);
+        commit();
+        wait_irq(IRQ_MODE_MOVED, 40000, moved);
+        if (!moved) tb_fail("group 0 did not report its move to WF2Q+");
+      end else begin
+        longint rebuilt;
+        reg_write(rebuild_reg(vhq_integ_rebuild_pkg::RREG_START), 32'h8000_0000);
+        integ_wait_record(ERR_REBUILD, SRC_INTEG, 0, 40000, rebuilt);
+        if (rebuilt < 0) tb_fail("group 0 was not rebuilt");
+        else integ_model_rebuilt(0);
+      end
+
+      measured_ns = longint'(tod_ns);
+      while (longint'(tod_ns) < measured_ns + DR23_RATE_NS) @(posedge clk);
+      dr23_check_rate("after", measured_ns);
+
+      // the deferred subscriber is restored and shares with its peer
+      u_mac.pause_force[0][DR23_PAUSED_CLASS] = 1'b0;
+      repeat (1000) @(posedge clk);
+      measured_ns = longint'(tod_ns);
+      while (longint'(tod_ns) < measured_ns + DR23_RATE_NS) @(posedge clk);
+      begin
+        real restored;
+        real peer;
+        restored = dr23_rate(DR23_DEFERRED, measured_ns, DR23_RATE_NS);
+        peer     = dr23_rate(DR23_PEER, measured_ns, DR23_RATE_NS);
+        measure("restored_to_peer_ratio", restored / peer, "", "1.00 within 10%");
+        if (restored > peer * 1.1 || restored < peer * 0.9)
+          tb_fail($sformatf(
+                  "the restored subscriber sent %0.1f Mb/s beside its peer's %0.1f", restored, peer
+                  ));
+      end
+      traffic = 1'b0;
+    end
+  join
+  errlog_collect();
+  errlog_count[ERR_REBUILD] = 0;
+  wait_drain(200000);
+endtask
+
+task automatic test_dr23_rebuild();
+  dr23_case(1'b0);
+endtask
+
+task automatic test_dr23_move();
+  dr23_case(1'b1);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 
@@ -1173,6 +1685,12 @@ task automatic run_test_reconf(input string name, output bit found);
     "uc5_weights_rates": test_uc5_weights_rates();
     "auto_mode_hysteresis": test_auto_mode_hysteresis();
     "heap_grow_past_341": test_heap_grow_past_341();
+    "dr22_two_overflow": test_dr22_two_overflow();
+    "dr22_move_with_joiners": test_dr22_move_with_joiners();
+    "dr22_forced_400": test_dr22_forced_400();
+    "move_commit_race": test_move_commit_race();
+    "dr23_rebuild": test_dr23_rebuild();
+    "dr23_move": test_dr23_move();
     default: found = 1'b0;
   endcase
 endtask

@@ -175,6 +175,24 @@ top_line_rate_300_TOP               := $(TOP_TB_TOP)
 top_line_rate_300_SEEDS             := 1
 top_line_rate_300_ARGS              := +test=line_rate_300 +outdir=$(BUILD)/top/top_line_rate_300
 
+TESTS += top_dr20_lone_quantum
+top_dr20_lone_quantum_F             := $(TOP_TB_F)
+top_dr20_lone_quantum_TOP           := $(TOP_TB_TOP)
+top_dr20_lone_quantum_SEEDS         := 1
+top_dr20_lone_quantum_ARGS          := +test=dr20_lone_quantum +outdir=$(BUILD)/top/top_dr20_lone_quantum
+
+TESTS += top_dr20_pair_quantum
+top_dr20_pair_quantum_F             := $(TOP_TB_F)
+top_dr20_pair_quantum_TOP           := $(TOP_TB_TOP)
+top_dr20_pair_quantum_SEEDS         := 1
+top_dr20_pair_quantum_ARGS          := +test=dr20_pair_quantum +outdir=$(BUILD)/top/top_dr20_pair_quantum
+
+TESTS += top_dr18_rejoin_turns
+top_dr18_rejoin_turns_F             := $(TOP_TB_F)
+top_dr18_rejoin_turns_TOP           := $(TOP_TB_TOP)
+top_dr18_rejoin_turns_SEEDS         := 1
+top_dr18_rejoin_turns_ARGS          := +test=dr18_rejoin_turns +outdir=$(BUILD)/top/top_dr18_rejoin_turns
+
 TESTS += top_dr14_activation
 top_dr14_activation_F               := $(TOP_TB_F)
 top_dr14_activation_TOP             := $(TOP_TB_TOP)
@@ -211,12 +229,32 @@ top_r2_6_small_among_large_TOP      := $(TOP_TB_TOP)
 top_r2_6_small_among_large_SEEDS    := 1
 top_r2_6_small_among_large_ARGS     := +test=r2_6_small_among_large +outdir=$(BUILD)/top/top_r2_6_small_among_large
 
+TESTS += top_r2_6_sender_last
+top_r2_6_sender_last_F              := $(TOP_TB_F)
+top_r2_6_sender_last_TOP            := $(TOP_TB_TOP)
+top_r2_6_sender_last_SEEDS          := 1
+top_r2_6_sender_last_ARGS           := +test=r2_6_sender_last +outdir=$(BUILD)/top/top_r2_6_sender_last
+
 TESTS += top_uc1_mixed
 top_uc1_mixed_F                     := $(TOP_TB_F)
 top_uc1_mixed_TOP                   := $(TOP_TB_TOP)
 top_uc1_mixed_SEEDS                 := 1
 top_uc1_mixed_ARGS                  := +test=uc1_mixed +decisions=100000 +preload=110 \
                                        +outdir=$(BUILD)/top/top_uc1_mixed
+
+TESTS += top_uc1_mixed_large
+top_uc1_mixed_large_F               := $(TOP_TB_F)
+top_uc1_mixed_large_TOP             := $(TOP_TB_TOP)
+top_uc1_mixed_large_SEEDS           := 1
+top_uc1_mixed_large_ARGS            := +test=uc1_mixed_large +decisions=100000 \
+                                       +outdir=$(BUILD)/top/top_uc1_mixed_large
+
+TESTS += top_uc1_mixed_jumbo
+top_uc1_mixed_jumbo_F               := $(TOP_TB_F)
+top_uc1_mixed_jumbo_TOP             := $(TOP_TB_TOP)
+top_uc1_mixed_jumbo_SEEDS           := 1
+top_uc1_mixed_jumbo_ARGS            := +test=uc1_mixed_jumbo +decisions=4000 \
+                                       +outdir=$(BUILD)/top/top_uc1_mixed_jumbo
 
 TESTS += top_r2_5_mass_eligible
 top_r2_5_mass_eligible_F            := $(TOP_TB_F)

@@ -56,3 +56,39 @@ top_heap_grow_past_341_F            := $(TOP_TB_F)
 top_heap_grow_past_341_TOP          := $(TOP_TB_TOP)
 top_heap_grow_past_341_SEEDS        := 1
 top_heap_grow_past_341_ARGS         := +test=heap_grow_past_341 +outdir=$(BUILD)/top/top_heap_grow_past_341
+
+TESTS += top_dr22_two_overflow
+top_dr22_two_overflow_F             := $(TOP_TB_F)
+top_dr22_two_overflow_TOP           := $(TOP_TB_TOP)
+top_dr22_two_overflow_SEEDS         := 1
+top_dr22_two_overflow_ARGS          := +test=dr22_two_overflow +outdir=$(BUILD)/top/top_dr22_two_overflow
+
+TESTS += top_dr22_move_with_joiners
+top_dr22_move_with_joiners_F        := $(TOP_TB_F)
+top_dr22_move_with_joiners_TOP      := $(TOP_TB_TOP)
+top_dr22_move_with_joiners_SEEDS    := 1
+top_dr22_move_with_joiners_ARGS     := +test=dr22_move_with_joiners +outdir=$(BUILD)/top/top_dr22_move_with_joiners
+
+TESTS += top_dr22_forced_400
+top_dr22_forced_400_F               := $(TOP_TB_F)
+top_dr22_forced_400_TOP             := $(TOP_TB_TOP)
+top_dr22_forced_400_SEEDS           := 1
+top_dr22_forced_400_ARGS            := +test=dr22_forced_400 +outdir=$(BUILD)/top/top_dr22_forced_400
+
+TESTS += top_move_commit_race
+top_move_commit_race_F              := $(TOP_TB_F)
+top_move_commit_race_TOP            := $(TOP_TB_TOP)
+top_move_commit_race_SEEDS          := 1
+top_move_commit_race_ARGS           := +test=move_commit_race +outdir=$(BUILD)/top/top_move_commit_race -GNUM_SUBS=128
+
+TESTS += top_dr23_rebuild
+top_dr23_rebuild_F                  := $(TOP_TB_F)
+top_dr23_rebuild_TOP                := $(TOP_TB_TOP)
+top_dr23_rebuild_SEEDS              := 1
+top_dr23_rebuild_ARGS               := +test=dr23_rebuild +outdir=$(BUILD)/top/top_dr23_rebuild
+
+TESTS += top_dr23_move
+top_dr23_move_F                     := $(TOP_TB_F)
+top_dr23_move_TOP                   := $(TOP_TB_TOP)
+top_dr23_move_SEEDS                 := 1
+top_dr23_move_ARGS                  := +test=dr23_move +outdir=$(BUILD)/top/top_dr23_move
