@@ -269,6 +269,14 @@ which includes a queue whose head length is still awaited or which has four
 commands outstanding. A quantum below the frame size delays no decision with
 empty rounds. A quantum of zero is taken as one byte.
 
+A subscriber deferred in a DWRR group (Section 4.5) leaves the group's ring
+and its deficit is dropped. Its restore is handled as a subscriber that has
+just become backlogged: it is credited its quantum when it next reaches the
+front of the ring, and in a group with no other backlogged subscriber it
+becomes the head at once with a deficit of one quantum. A restore therefore
+starts a new visit, also when no other subscriber was served while the
+subscriber was deferred.
+
 A group in WF2Q+ mode is served by a heap engine instead: among its
 backlogged subscribers whose start has reached the group's virtual time at
 the moment of the choice, the one with the smallest (tier, finish) is chosen,

@@ -17,6 +17,7 @@ package vhq_tb_pkg;
   localparam int PAUSE_SETTLE = 2;
   localparam int GATE_SETTLE = 2;
   localparam int GATE_START_CYCLES = 8;
+  localparam int GATE_START_PORTS = 6;
   localparam int GATE_ENTRIES = 256;
   localparam longint GATE_HORIZON_RESET = 64'h0010_0000;
   localparam longint GATE_TAKE_MARGIN_NS = 100;
@@ -193,6 +194,7 @@ package vhq_tb_pkg;
     bit        gate_edge_open       [      PORTS_MAX] [     CLASSES];
     longint    gate_edge_ns         [      PORTS_MAX] [     CLASSES];
     gate_start_t gate_starts        [              $];
+    int          gate_open_ports    [        longint];
 
     // shaping: profiles by bank, buckets as TAT ranges in 2^-12 ns
     bit              shaper_check_en;
@@ -364,6 +366,7 @@ package vhq_tb_pkg;
       end
       gate_horizon_ns = GATE_HORIZON_RESET;
       gate_starts.delete();
+      gate_open_ports.delete();
     endfunction
 
     // Block reset: everything outstanding is forgotten, tables are zero.
@@ -776,6 +779,12 @@ package vhq_tb_pkg;
           gate_edge_open[p][c] = state;
           gate_edge_ns[p][c]   = gate_next_change(p, c, now_ns);
         end
+        if (opened != 0) begin
+          longint issue_ps;
+          issue_ps = (open_ns - longint'(port_active[p].latency_ns)) * 1000;
+          if (gate_open_ports.exists(issue_ps)) gate_open_ports[issue_ps]++;
+          else gate_open_ports[issue_ps] = 1;
+        end
         if (opened != 0 && gate_start_owed(p, opened, open_ns)) begin
           gate_starts.push_back('{port: p, open_ns: open_ns, opened: opened,
                                   deadline_ps: (open_ns - longint'(port_active[p].latency_ns)) * 1000
@@ -783,17 +792,38 @@ package vhq_tb_pkg;
           hit("gate_start_owed");
         end
       end
+
+      // Ports that open at one instant start one after another, so at any
+      // time no more owed starts may be pending than ports still in time.
       for (int i = gate_starts.size() - 1; i >= 0; i--) begin
+        longint issue_ps;
+        int     ports;
+        int     late;
+        int     pending;
         if (gate_starts[i].deadline_ps >= tod_ps) continue;
+        issue_ps = gate_starts[i].deadline_ps - GATE_START_CYCLES * CLOCK_PS;
+        ports = gate_open_ports.exists(issue_ps) ? gate_open_ports[issue_ps] : 1;
+        late = 0;
+        for (int rank = 1; rank <= ports; rank++)
+          if (issue_ps + longint'(gate_start_bound(rank)) * CLOCK_PS < tod_ps) late++;
+        pending = 0;
+        foreach (gate_starts[j]) if (gate_starts[j].deadline_ps == gate_starts[i].deadline_ps) pending++;
+        if (pending <= ports - late) continue;
         fail($sformatf(
-             "port %0d started no frame of classes 0x%02h within %0d cycles of their opening at %0d ns",
+             "port %0d started no frame of classes 0x%02h within %0d cycles of their opening at %0d ns, where %0d ports opened",
              gate_starts[i].port,
              gate_starts[i].opened,
-             GATE_START_CYCLES,
-             gate_starts[i].open_ns
+             (tod_ps - issue_ps) / CLOCK_PS,
+             gate_starts[i].open_ns,
+             ports
              ));
         gate_starts.delete(i);
       end
+    endfunction
+
+    // Start bound of the k-th port to start among ports opening at once
+    function int gate_start_bound(int rank);
+      return GATE_START_CYCLES + ((rank > GATE_START_PORTS) ? rank - GATE_START_PORTS : 0);
     endfunction
 
     // A start is owed only where nothing else could hold the port: no pause,
@@ -1245,6 +1275,7 @@ package vhq_tb_pkg;
       int     expected_port;
       int     old_port;
       bit     window;
+      bit     defer_possible;
       longint now_ps;
 
       length = 0;
@@ -1310,6 +1341,9 @@ package vhq_tb_pkg;
       if (head_known_check_en && frames[queue][0].known_cycle == NEVER)
         fail($sformatf("queue %0d served while the length of its head was still awaited", queue));
       shaper_decision(sub, group, port, frames[queue][0].sched_lo, window);
+
+      // deferral is judged while the served frame is still in its queue
+      defer_possible = dwrr_check_en && sub_may_defer(sub, port);
 
       // take the head
       f = frames[queue].pop_front();
@@ -1383,7 +1417,7 @@ package vhq_tb_pkg;
       // WF2Q+ groups are replayed from the decision log instead
       if (dwrr_check_en && !group_wf2q_active[group] && !(window && group_wf2q_old[group]) &&
           !group_unchecked[group])
-        check_dwrr(group, sub, f.sched_lo, window);
+        check_dwrr(group, sub, f.sched_lo, window, defer_possible);
 
       // subscriber bookkeeping
       sub_last_issue[sub] = cycle;
@@ -1502,15 +1536,15 @@ package vhq_tb_pkg;
     // -------------------------------------------------------------------------
 
     // Deficits are tracked as a range, because the model cannot tell exactly
-    // whether a subscriber went idle (deficit cleared) around a decision. A
-    // round that began before a commit may credit the quantum from before it,
-    // so the first credit of each subscriber after a commit may use either.
-    function void check_dwrr(int group, int sub, int length, bit window);
+    // whether a subscriber went idle (deficit cleared) or was deferred around
+    // a decision. A round that began before a commit may credit the quantum
+    // from before it, so the first credit of each subscriber after a commit
+    // may use either.
+    function void check_dwrr(int group, int sub, int length, bit window, bit reselected);
       longint quantum_lo;
       longint quantum_hi;
       longint fresh;
       bit     new_visit;
-      bit     reselected;
       quantum_lo = sub_active[sub].quantum;
       quantum_hi = quantum_lo;
       if (window || credit_either[sub]) begin
@@ -1519,13 +1553,18 @@ package vhq_tb_pkg;
       end
       new_visit = group_run_sub[group] != sub;
 
-      // A subscriber whose backlogged classes were all paused since its last
-      // command may have been deferred. A deferral ends its visit early, and
-      // the interface does not say whether the deficit survives it, so both
-      // are allowed. A re-head within allowed classes keeps the visit.
-      reselected = sub_may_defer(sub, group / GROUPS_PER_PORT_MAX);
+      // A subscriber whose backlogged classes were all paused or gated since
+      // its last command may have been deferred. A deferral drops the deficit
+      // and the restore starts a new visit with one quantum, also when no
+      // other subscriber was served meanwhile. A re-head within allowed
+      // classes keeps the visit, so either outcome is allowed.
       if (reselected) hit("dwrr_pause_in_visit");
       if (new_visit && reselected && !sub_idle_dwrr[sub]) deficit_lo[sub] = 0;
+      if (!new_visit && reselected && !sub_idle_dwrr[sub]) begin
+        if (quantum_lo < deficit_lo[sub]) deficit_lo[sub] = quantum_lo;
+        if (quantum_hi > deficit_hi[sub]) deficit_hi[sub] = quantum_hi;
+        hit("dwrr_restore_same_visit");
+      end
 
       if (new_visit) begin
         // the previous visit must have ended because its deficit no longer
@@ -1598,15 +1637,20 @@ package vhq_tb_pkg;
     endfunction
 
     // A class whose queue may have held four outstanding commands since the
-    // last command was not visible either, so it gives no re-head.
+    // last command was not visible either, so it gives no re-head. A head
+    // that arrived after that command may have come after the deferral, so it
+    // neither rules one out nor holds the subscriber.
     function bit sub_may_defer(int sub, int port);
       bit     any;
       bit     held;
+      bit     recent;
+      bit     allowed;
       longint since;
       if (sub_last_issue[sub] < 0) return 1'b0;
       since = sub_last_issue[sub] - 2 * DECIDE_LATENCY;
       any = 1'b0;
       held = 1'b0;
+      recent = 1'b0;
       for (int c = 0; c < CLASSES; c++) begin
         int q;
         q = sub * CLASSES + c;
@@ -1615,10 +1659,15 @@ package vhq_tb_pkg;
           held = 1'b1;
           continue;
         end
+        allowed = last_class_pause[port][c] < since && !gate_may_hold(port, q, cycle_ns(since));
+        if (allowed && (frames[q][0].enq_cycle > since || frames[q][0].known_cycle > since)) begin
+          recent = 1'b1;
+          continue;
+        end
         any = 1'b1;
-        if (last_class_pause[port][c] < since && !gate_may_hold(port, q, cycle_ns(since)))
-          return 1'b0;
+        if (allowed) return 1'b0;
       end
+      if (recent && !any) return 1'b0;
       return any || held;
     endfunction
 
