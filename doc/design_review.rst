@@ -10,7 +10,7 @@
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan added the cases R2-1 to R2-6, and a review
-of the revised plan added DR-13 to DR-17. Each row gives
+of the revised plan added DR-13 to DR-17 and DR-24. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A
 test named in the last column passes on the design unless the column says
 otherwise, and "not covered" means that no test exists yet.
@@ -73,7 +73,7 @@ The table below holds the findings of the first review.
      - Reselects after a gate opening cost one update pass each, so the first gated frame started after about 11k cycles.
      - high, 8-cycle start missed
      - Openings are announced ahead. Reselects run during the lead and armed commands issue at the opening, one per cycle.
-     - ``port_arm``, ``port_arm_withdraw``, ``port_arm_pause``, ``top_uc3_gate_fit`` (one port starts within 3 cycles); ``top_uc3_six_ports`` fails, because armed commands issue one per decision slot of two cycles, so the fourth to sixth ports start 20 to 29 ns after the opening
+     - ``port_arm``, ``port_arm_withdraw``, ``port_arm_pause``, ``top_uc3_gate_fit`` (one port starts within 3 cycles); ``top_uc3_six_ports`` fails, because armed commands issue one per decision slot of two cycles, so the fourth to sixth ports start 20 to 29 ns after the opening; ``top_uc3_sixteen_ports`` fails, with the eighth to sixteenth of sixteen ports starting 76 to 133 ns after the opening against 8 cycles plus one per port beyond the sixth; ``top_gate_opening_burst`` covers enqueues and responses in the cycles of the armed commands
    * - DR-10
      - A child at the smallest weight gains up to 2^30 per frame when V jumps, so an idle finish falls over 2^31 behind and re-activates far in the future.
      - medium, WF2Q+ bound missed
@@ -108,7 +108,7 @@ The table below holds the cases of the second review that held for the plan.
      - A gated head that fails the fit check is chosen again every slot, and its port keeps the earliest wire time, so every other port starves.
      - high, starvation
      - A failed fit blocks the head until its class window changes. The group leaves the choice and a reselect excludes the class.
-     - ``port_fit_block``, ``top_r2_1_gate_fit``, ``top_uc3_gate_fit``
+     - ``port_fit_block``, ``top_r2_1_gate_fit`` (another group of the port with fitting class-3 frames is served in every window in which the long frame is refused), ``top_uc3_gate_fit``
    * - R2-2
      - A blocked or shaped group holds the port's virtual time, because V jumps only when no group is eligible by start, so the port idles while another group is backlogged and allowed.
      - high, port idles
@@ -175,3 +175,8 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
+   * - DR-24
+     - An armed command whose class is paused at the opening kept its group locked, holding the group's other classes for the window.
+     - medium, service lost
+     - A paused, XOFF or unfit armed command is withdrawn and the group reselects.
+     - ``top_gate_dr24_armed_paused`` fails: the class that opens beside the paused one starts 110 ns after the opening against 8 cycles

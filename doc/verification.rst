@@ -516,6 +516,19 @@ Test                              Stimulus and check
 ``top_uc3_six_ports``             six ports whose gated windows open at one instant
 ``top_uc3_pfc_gate``              PFC on classes 2 and 7 with gates, responses still due at a close,
                                   and a rate commit 8 to 10 ns before an opening
+``top_uc3_sixteen_ports``         sixteen ports whose gated windows open at one instant; the k-th
+                                  port to start does so within 8 cycles for k up to 6 and 8 + (k - 6)
+                                  cycles beyond
+``top_gate_opening_burst``        six ports opening at one instant under a burst of held responses
+                                  and 64 enqueues, a tenth of the held commands losing their
+                                  response; nothing lost, every time-out logged, queue-table scrub at
+                                  one row per 16 cycles
+``top_gate_dr24_armed_paused``    the armed class paused after the arming, with backlog in a class
+                                  that opens at the same instant, on the same subscriber and on
+                                  another one of the group; that class starts within 8 cycles
+``top_gate_line_rate``            a gated class of eight DWRR subscribers on a 25 Gb/s port with
+                                  64-byte frames inside a 30 us window; at most 11.42 cycles per
+                                  decision over at least 500, with the model on
 ``top_integ_single_flip``         single-bit flips under traffic; decision count equal to a run
                                   without flips
 ``top_integ_double_flip``         double-bit flips in one copy of a busy row and in both copies of
@@ -530,6 +543,10 @@ Test                              Stimulus and check
 The reference model knows the gate lists as the tests program them: a closed
 class counts as paused, every gated decision is held to its class's close,
 and on the tests that ask for it an opening owes a start within 8 cycles.
+Where several ports open at one instant, the k-th of them to start owes it
+within 8 + max(0, k - 6) cycles. A DWRR subscriber that may have been
+deferred since its last frame may restart its visit with one quantum, as the
+interface specification (Section 4.6) states.
 
 5 Status
 ========
@@ -603,8 +620,7 @@ Test                                Result    Failing check
 ``top_stats_counters``              pass
 ``top_stats_window``                pass
 ``top_stats_model``                 pass
-``top_gate_swap_traffic``           fail      DWRR deficit check of the model while
-                                              lists are swapped
+``top_gate_swap_traffic``           pass
 ``top_uc3_gate_fit``                fail      first gated start 53 ns after the opening
                                               against 18.8 ns (armed decisions not
                                               built)
@@ -612,6 +628,13 @@ Test                                Result    Failing check
                                               opening against 18.8 ns
 ``top_uc3_pfc_gate``                fail      gated starts later than 8 cycles after
                                               the opening
+``top_uc3_sixteen_ports``           fail      eighth to sixteenth starts 76 to 133 ns
+                                              after the opening, against 8 cycles plus
+                                              one per port beyond the sixth
+``top_gate_dr24_armed_paused``      fail      the class opening beside the paused armed
+                                              class starts 110 ns after the opening
+``top_gate_line_rate``              fail      29.10 cycles per decision inside the
+                                              window against 11.42
 ``top_shaper_state``                pass
 ``top_uc4_shaping``                 fail      nothing is shaped, the decision path does
                                               not act on the shaper

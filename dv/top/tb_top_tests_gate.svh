@@ -6,14 +6,18 @@
 task automatic run_test_gate(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "uc3_gate_fit":  test_uc3_gate_fit();
+    "uc3_gate_fit": test_uc3_gate_fit();
     "uc3_six_ports": test_uc3_six_ports();
     "gate_swap_traffic": test_gate_swap_traffic();
-    "uc3_pfc_gate":  test_uc3_pfc_gate();
+    "uc3_pfc_gate": test_uc3_pfc_gate();
     "r2_1_gate_fit": test_r2_1_gate_fit();
     "gate_close_in_flight": test_gate_close_in_flight();
     "gate_pfc_rules": test_gate_pfc_rules();
     "gate_rate_commit_opening": test_gate_rate_commit_opening();
+    "uc3_sixteen_ports": test_uc3_sixteen_ports();
+    "gate_dr24_armed_paused": test_gate_dr24_armed_paused();
+    "gate_line_rate": test_gate_line_rate();
+    "gate_opening_burst": test_gate_opening_burst();
     default: found = 1'b0;
   endcase
 endtask
@@ -22,11 +26,11 @@ endtask
 // Use case 3: gate windows at the top level
 // -----------------------------------------------------------------------------
 
-localparam logic [15:0] UC3_REG_GATE_LEAD    = 16'h0240;
+localparam logic [15:0] UC3_REG_GATE_LEAD = 16'h0240;
 localparam logic [15:0] UC3_REG_GATE_HORIZON = 16'h0244;
-localparam logic [15:0] UC3_REG_GATE_CHANGE  = 16'h0248;
+localparam logic [15:0] UC3_REG_GATE_CHANGE = 16'h0248;
 localparam logic [15:0] UC3_REG_GATE_PENDING = 16'h024C;
-localparam logic [15:0] UC3_REG_GATE_ACTIVE  = 16'h0254;
+localparam logic [15:0] UC3_REG_GATE_ACTIVE = 16'h0254;
 localparam int UC3_GATED_CLASS = 7;
 localparam int UC3_TAGGED_FRAME = 1522;
 localparam longint UC3_CYCLE_NS = 50_000;
@@ -53,9 +57,9 @@ endtask
 // Command times of the decision list, in ps of the time of day the decision
 // saw, and the port's active rate then. The model takes the time at the
 // rising edge, so it is read back at the falling edge that follows.
-longint uc3_command_ps  [$];
-rate_e  uc3_command_rate[$];
-bit     uc3_watch_on;
+longint uc3_command_ps[$];
+rate_e uc3_command_rate[$];
+bit uc3_watch_on;
 
 task automatic uc3_watch();
   while (uc3_watch_on) begin
@@ -65,8 +69,13 @@ task automatic uc3_watch();
       rate_e rate;
       port = decisions[uc3_command_ps.size()].port;
       rate = ref_model.port_active[port].rate;
-      if (ref_model.in_commit_window(ref_model.cycle) &&
-          rate_byte_ps(ref_model.port_old[port].rate) < rate_byte_ps(rate))
+      if (ref_model.in_commit_window(
+              ref_model.cycle
+          ) && rate_byte_ps(
+              ref_model.port_old[port].rate
+          ) < rate_byte_ps(
+              rate
+          ))
         rate = ref_model.port_old[port].rate;
       uc3_command_rate.push_back(rate);
       uc3_command_ps.push_back(ref_model.tod_ps);
@@ -89,19 +98,19 @@ localparam longint UC3_OPEN_OFFSET_NS = 25_000;
 localparam longint UC3_CLOSE_OFFSET_NS = 40_000;
 
 task automatic uc3_start_lists(input int ports[$], input longint base_ns);
-  uc3_entry_t            entries[$];
-  logic [IND_DATA_W-1:0] row;
-  logic [31:0]           active;
-  logic [31:0]           pending;
-  logic [31:0]           mask;
-  int                    polls;
+  uc3_entry_t                  entries [$];
+  logic       [IND_DATA_W-1:0] row;
+  logic       [          31:0] active;
+  logic       [          31:0] pending;
+  logic       [          31:0] mask;
+  int                          polls;
   uc3_list(entries);
   mask = '0;
   foreach (ports[i]) begin
     foreach (entries[e]) begin
-      row        = '0;
-      row[7:0]   = entries[e].gates;
-      row[39:8]  = 32'(entries[e].interval_ns);
+      row       = '0;
+      row[7:0]  = entries[e].gates;
+      row[39:8] = 32'(entries[e].interval_ns);
       table_write(TBL_GATE_LIST, ports[i] * 256 + e, row, UC3_GATE_ROW_BITS);
       ref_model.gate_list_write(ports[i], e, entries[e].gates, entries[e].interval_ns);
     end
@@ -123,11 +132,15 @@ task automatic uc3_start_lists(input int ports[$], input longint base_ns);
   end while ((pending & mask) != 0 && polls < 100000);
   reg_read(UC3_REG_GATE_ACTIVE, active);
   if ((pending & mask) != 0 || (active & mask) != mask)
-    tb_fail($sformatf("GATE_PENDING 0x%04h and GATE_ACTIVE 0x%04h after the base time, 0x%04h requested",
-                      pending[15:0], active[15:0], mask[15:0]));
+    tb_fail($sformatf(
+            "GATE_PENDING 0x%04h and GATE_ACTIVE 0x%04h after the base time, 0x%04h requested",
+            pending[15:0],
+            active[15:0],
+            mask[15:0]
+            ));
   if (longint'(tod_ns) < base_ns)
-    tb_fail($sformatf("the lists took over at %0d ns, before their base time %0d ns", tod_ns,
-                      base_ns));
+    tb_fail($sformatf(
+            "the lists took over at %0d ns, before their base time %0d ns", tod_ns, base_ns));
 endtask
 
 // Opening and close of the gated class's window that holds or follows a time
@@ -139,7 +152,7 @@ function automatic void uc3_window(input longint base_ns, input longint at_ns,
   open_ns  = base_ns + turn * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
   close_ns = base_ns + turn * UC3_CYCLE_NS + UC3_CLOSE_OFFSET_NS;
   if (at_ns >= close_ns) begin
-    open_ns  += UC3_CYCLE_NS;
+    open_ns += UC3_CYCLE_NS;
     close_ns += UC3_CYCLE_NS;
   end
 endfunction
@@ -189,7 +202,7 @@ endtask
 // refused in every window, until the port is set back to 1 Gb/s and it leaves
 // at the next opening.
 task automatic test_uc3_gate_fit();
-  int     subs [$];
+  int     subs     [$];
   int     queue;
   int     mark;
   int     checked;
@@ -234,8 +247,8 @@ task automatic test_uc3_gate_fit();
   end else begin
     delay_ns = uc3_command_ps[mark] / 1000 - open_ns;
     measure("start_after_opening_1g", real'(delay_ns), "ns", $sformatf(
-            "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0,
-            UC3_START_CYCLES));
+            "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES
+            ));
     if (delay_ns * 1000 > UC3_START_CYCLES * CLOCK_PS)
       tb_fail($sformatf("the tagged frame left %0d ns after its window opened", delay_ns));
   end
@@ -271,14 +284,14 @@ endtask
 // to 1,518 bytes in class 2. At every opening each port's first gated frame
 // must start within 8 cycles.
 task automatic test_uc3_six_ports();
-  int     ports   [$];
-  int     subs    [$];
-  int     queues  [$];
-  int     gated   [$];
+  int     ports   [        $];
+  int     subs    [        $];
+  int     queues  [        $];
+  int     gated   [        $];
   int     turns;
   int     checked;
   longint base_ns;
-  longint worst[PORTS_MAX];
+  longint worst   [PORTS_MAX];
   ports = '{0, 1, 2, 3, 4, 5};
   turns = plusarg_int("turns", 4);
   start_block();
@@ -337,20 +350,23 @@ task automatic test_uc3_six_ports();
         break;
       end
       if (delay_ns < 0 || delay_ns > UC3_CYCLE_NS / 2) begin
-        tb_fail($sformatf("port %0d sent no gated frame in the window opening at %0d ns",
-                          ports[i], open_ns));
+        tb_fail($sformatf(
+                "port %0d sent no gated frame in the window opening at %0d ns", ports[i], open_ns));
         continue;
       end
       if (delay_ns > worst[ports[i]]) worst[ports[i]] = delay_ns;
     end
   end
   foreach (ports[i]) begin
-    measure($sformatf("port%0d_worst_start_after_opening", ports[i]), real'(worst[ports[i]]),
-            "ns", $sformatf("<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0,
-                            UC3_START_CYCLES));
+    measure($sformatf("port%0d_worst_start_after_opening", ports[i]), real'(worst[ports[i]]), "ns",
+            $sformatf(
+            "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES
+            ));
     if (worst[ports[i]] * 1000 > UC3_START_CYCLES * CLOCK_PS)
-      tb_fail($sformatf("port %0d started a gated frame %0d ns after its window opened",
-                        ports[i], worst[ports[i]]));
+      tb_fail(
+          $sformatf(
+          "port %0d started a gated frame %0d ns after its window opened", ports[i], worst[ports[i]]
+          ));
   end
   uc3_check_fit(0, base_ns, checked);
   measure("gated_frames_checked", real'(checked), "frames", "> 0");
@@ -373,16 +389,16 @@ localparam longint UC3_COMMIT_AHEAD_NS = 10;
 // of every window still waits for its length response when its class closes.
 // At one opening the port is committed from 10 Gb/s to 1 Gb/s.
 task automatic test_uc3_pfc_gate();
-  int     subs    [$];
-  int     gated   [$];
-  int     others  [$];
-  int     turns;
-  int     checked;
-  int     in_flight;
-  longint base_ns;
-  longint open_ns;
-  longint commit_ns;
-  logic [PORTS_MAX-1:0][CLASSES-1:0] pauses;
+  int                                  subs      [$];
+  int                                  gated     [$];
+  int                                  others    [$];
+  int                                  turns;
+  int                                  checked;
+  int                                  in_flight;
+  longint                              base_ns;
+  longint                              open_ns;
+  longint                              commit_ns;
+  logic   [PORTS_MAX-1:0][CLASSES-1:0] pauses;
   turns = plusarg_int("turns", 4);
   start_block();
   cfg_equal_profile(0);
@@ -426,8 +442,8 @@ task automatic test_uc3_pfc_gate();
           while (longint'(tod_ns) < open_ns - UC3_COMMIT_AHEAD_NS) @(posedge clk);
           commit_ns = longint'(tod_ns);
           commit();
-          measure("commit_before_opening", real'(open_ns - commit_ns), "ns",
-                  $sformatf("<= %0d", UC3_COMMIT_AHEAD_NS + 3));
+          measure("commit_before_opening", real'(open_ns - commit_ns), "ns", $sformatf(
+                  "<= %0d", UC3_COMMIT_AHEAD_NS + 3));
           while (longint'(tod_ns) < base_ns + (turns + 1) * UC3_CYCLE_NS) @(posedge clk);
         end
       join_any
@@ -492,8 +508,8 @@ task automatic gate_take_time(input int port, output longint take);
 endtask
 
 // Gate states of a list at time t, for a list that took over at take
-function automatic byte gate_states_at(input gate_list_t list, input longint take,
-                                       input longint t, output bit near_edge);
+function automatic byte gate_states_at(input gate_list_t list, input longint take, input longint t,
+                                       output bit near_edge);
   longint offset;
   longint start;
   byte    states;
@@ -514,15 +530,15 @@ endfunction
 // Traffic of every class runs while the lists start and are replaced, and
 // the model holds each command to the list running at its wire time.
 task automatic test_gate_swap_traffic();
-  int          subs [$];
-  gate_list_t  first;
-  gate_list_t  second;
-  longint      base [4];
-  longint      take [4];
-  longint      read_take;
-  longint      last_take;
-  logic [31:0] value;
-  int          samples;
+  int                subs      [$];
+  gate_list_t        first;
+  gate_list_t        second;
+  longint            base      [4];
+  longint            take      [4];
+  longint            read_take;
+  longint            last_take;
+  logic       [31:0] value;
+  int                samples;
 
   start_block();
   if (!u_dut.GATES_EN) tb_fail("the build has no gate unit");
@@ -535,11 +551,11 @@ task automatic test_gate_swap_traffic();
   fast_responses();
   gate_set_horizon(20000);
 
-  first.gates      = '{8'hFF, 8'h0F, 8'hF0};
-  first.interval   = '{2000, 1500, 1000};
-  first.cycle_time = 4500;
-  second.gates     = '{8'h01, 8'hFE};
-  second.interval  = '{1400, 1800};
+  first.gates       = '{8'hFF, 8'h0F, 8'hF0};
+  first.interval    = '{2000, 1500, 1000};
+  first.cycle_time  = 4500;
+  second.gates      = '{8'h01, 8'hFE};
+  second.interval   = '{1400, 1800};
   second.cycle_time = 3200;
 
   for (int port = 0; port < 4; port++) begin
@@ -600,8 +616,14 @@ task automatic test_gate_swap_traffic();
       if (states == states_after && after_ns - before_ns < 700) begin
         samples++;
         if (value[8*port+:8] != states)
-          tb_fail($sformatf("port %0d gates 0x%02h between %0d and %0d, list gives 0x%02h", port,
-                            value[8*port+:8], before_ns, after_ns, states));
+          tb_fail($sformatf(
+                  "port %0d gates 0x%02h between %0d and %0d, list gives 0x%02h",
+                  port,
+                  value[8*port+:8],
+                  before_ns,
+                  after_ns,
+                  states
+                  ));
       end
     end
   end
@@ -626,19 +648,19 @@ localparam real R2_1_LINE_SHARE = 0.95;
 // 25 Gb/s with a backlog of class-2 frames and must keep their line rate.
 // Port 0 then moves to 1 Gb/s so that the held frame leaves.
 task automatic test_r2_1_gate_fit();
-  int          subs     [$];
-  int          others   [$];
-  int          queues   [$];
-  int          fitting    [$];
-  gate_list_t  list;
-  longint      base_ns;
-  longint      until_ns;
-  logic [31:0] pending;
-  int          first;
-  int          last;
-  int          turns;
-  int          missed;
-  int          polls;
+  int                subs     [$];
+  int                others   [$];
+  int                queues   [$];
+  int                fitting  [$];
+  gate_list_t        list;
+  longint            base_ns;
+  longint            until_ns;
+  logic       [31:0] pending;
+  int                first;
+  int                last;
+  int                turns;
+  int                missed;
+  int                polls;
   turns = plusarg_int("turns", 8);
   start_block();
   cfg_equal_profile(0);
@@ -657,7 +679,7 @@ task automatic test_r2_1_gate_fit();
   list.gates      = '{8'(1 << R2_1_GATED_CLASS), ~8'(1 << R2_1_GATED_CLASS)};
   list.interval   = '{R2_1_GATED_NS, R2_1_CYCLE_NS - R2_1_GATED_NS};
   list.cycle_time = R2_1_CYCLE_NS;
-  base_ns = longint'(tod_ns) + 100_000;
+  base_ns         = longint'(tod_ns) + 100_000;
   gate_load(0, list, base_ns);
   gate_request(32'h1);
   polls = 0;
@@ -681,7 +703,7 @@ task automatic test_r2_1_gate_fit();
     while (longint'(tod_ns) < until_ns) @(posedge clk);
   join_any
   disable fork;
-  last = decisions.size() - 1;
+  last   = decisions.size() - 1;
 
   // group 1 in every class-2 window of the run
   missed = 0;
@@ -694,13 +716,12 @@ task automatic test_r2_1_gate_fit();
     close_cycle = open_cycle + (R2_1_CYCLE_NS - R2_1_GATED_NS) * 1000 / CLOCK_PS;
     served = 0;
     for (int i = first; i <= last; i++)
-      if (decisions[i].group == 1 && decisions[i].cycle >= open_cycle &&
+    if (decisions[i].group == 1 && decisions[i].cycle >= open_cycle &&
           decisions[i].cycle < close_cycle)
-        served++;
+      served++;
     if (served == 0) missed++;
   end
-  measure("class2_windows_without_group1", real'(missed), "windows", $sformatf("0 of %0d",
-                                                                                turns));
+  measure("class2_windows_without_group1", real'(missed), "windows", $sformatf("0 of %0d", turns));
   if (missed != 0) tb_fail($sformatf("group 1 was not served in %0d class-2 windows", missed));
   for (int i = first; i <= last; i++)
     if (decisions[i].group == 0) tb_fail("the 1,522-byte class-3 frame was sent at 100 Mb/s");
@@ -733,7 +754,7 @@ localparam int GATE_FLIGHT_LATENCY_MAX = 1600;
 // while the queue's head length is still awaited. No head may be served
 // before its length is known, and no gated frame may cross the close.
 task automatic test_gate_close_in_flight();
-  int     subs  [$];
+  int     subs          [$];
   int     checked;
   int     due;
   int     awaited;
@@ -815,13 +836,13 @@ endtask
 // rate change and no start-time bound, so the verdict rests on the rules
 // alone.
 task automatic test_gate_pfc_rules();
-  int     subs   [$];
-  int     gated  [$];
-  int     others [$];
-  int     turns;
-  int     checked;
-  longint base_ns;
-  logic [PORTS_MAX-1:0][CLASSES-1:0] pauses;
+  int                                  subs    [$];
+  int                                  gated   [$];
+  int                                  others  [$];
+  int                                  turns;
+  int                                  checked;
+  longint                              base_ns;
+  logic   [PORTS_MAX-1:0][CLASSES-1:0] pauses;
   turns = plusarg_int("turns", 6);
   start_block();
   cfg_equal_profile(0);
@@ -873,8 +894,11 @@ task automatic test_gate_pfc_rules();
   uc3_check_fit(0, base_ns, checked);
   measure("gated_frames_checked", real'(checked), "frames", "> 0");
   if (checked == 0) tb_fail("no frame of the gated class was sent");
-  if (!ref_model.cover_count.exists("decision_near_pause") ||
-      !ref_model.cover_count.exists("gate_fit_held"))
+  if (!ref_model.cover_count.exists(
+          "decision_near_pause"
+      ) || !ref_model.cover_count.exists(
+          "gate_fit_held"
+      ))
     tb_fail("no decision was taken near a pause on a gated port");
 endtask
 
@@ -891,8 +915,8 @@ endtask
 // turn 6. The build has 256 subscribers so that a commit takes well under a
 // window.
 task automatic test_gate_rate_commit_opening();
-  int     subs   [$];
-  int     fitting  [$];
+  int     subs         [$];
+  int     fitting      [$];
   int     queue;
   int     checked;
   int     sent;
@@ -946,8 +970,13 @@ task automatic test_gate_rate_commit_opening();
             measure($sformatf("turn%0d_commit_done_after_opening", turn), real'(done_ns - open_ns),
                     "ns", "> 0");
             if (begin_ns > open_ns || done_ns < open_ns)
-              tb_fail($sformatf("the commit of turn %0d ran from %0d to %0d ns, not across the opening at %0d ns",
-                                turn, begin_ns, done_ns, open_ns));
+              tb_fail($sformatf(
+                      "the commit of turn %0d ran from %0d to %0d ns, not across the opening at %0d ns",
+                      turn,
+                      begin_ns,
+                      done_ns,
+                      open_ns
+                      ));
             if (turn == 4) down_done_ns = done_ns;
           end
           while (longint'(tod_ns) < base_ns + 6 * UC3_CYCLE_NS) @(posedge clk);
@@ -965,7 +994,7 @@ task automatic test_gate_rate_commit_opening();
   @(negedge clk);
 
   // one gated frame in the window of turn 2, none from the down commit to turn 6
-  open_ns  = base_ns + 2 * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
+  open_ns = base_ns + 2 * UC3_CYCLE_NS + UC3_OPEN_OFFSET_NS;
   close_ns = base_ns + 2 * UC3_CYCLE_NS + UC3_CLOSE_OFFSET_NS;
   sent = 0;
   for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
@@ -981,4 +1010,503 @@ task automatic test_gate_rate_commit_opening();
   uc3_check_fit(0, base_ns, checked);
   measure("gated_frames_checked", real'(checked), "frames", "4");
   if (checked != 4) tb_fail($sformatf("%0d gated frames sent of 4", checked));
+endtask
+
+// -----------------------------------------------------------------------------
+// Openings on many ports
+// -----------------------------------------------------------------------------
+
+localparam longint MANY_CYCLE_NS = 8_000;
+localparam longint MANY_OPEN_OFFSET_NS = 5_000;
+localparam int MANY_LEAD_NS = 2000;
+localparam longint MANY_BASE_FIXED_NS = 8_000;
+localparam longint MANY_BASE_PER_PORT_NS = 2_000;
+
+// Classes 0 to 6 open for 3 us, a 2 us guard band with every gate closed and
+// the gated class alone for the last 3 us of the 8 us cycle
+function automatic void many_list(output gate_list_t list);
+  list.gates      = '{8'h7F, 8'h00, 8'(1 << UC3_GATED_CLASS)};
+  list.interval   = '{3_000, 2_000, 3_000};
+  list.cycle_time = MANY_CYCLE_NS;
+endfunction
+
+// Base time far enough ahead for the lists of the given number of ports
+function automatic longint many_base_ns(input int ports);
+  return longint'(tod_ns) + MANY_BASE_FIXED_NS + longint'(ports) * MANY_BASE_PER_PORT_NS;
+endfunction
+
+// Loads one list on every listed port and waits for the takeover. Long
+// tables go in without random AXI delays.
+task automatic gate_start_ports(input int ports[$], input gate_list_t list, input longint base_ns);
+  logic        [31:0] mask;
+  logic        [31:0] pending;
+  int unsigned        skew;
+  int unsigned        hold;
+  int                 polls;
+  skew = u_axi.skew_max;
+  hold = u_axi.hold_percent;
+  u_axi.skew_max = 0;
+  u_axi.hold_percent = 0;
+  mask = '0;
+  foreach (ports[i]) begin
+    gate_load(ports[i], list, base_ns);
+    mask[ports[i]] = 1'b1;
+  end
+  u_axi.skew_max = skew;
+  u_axi.hold_percent = hold;
+  if (longint'(tod_ns) >= base_ns)
+    tb_fail($sformatf("lists written by %0d ns, after their base time %0d ns", tod_ns, base_ns));
+  gate_request(mask);
+  polls = 0;
+  do begin
+    reg_read(UC3_REG_GATE_PENDING, pending);
+    polls++;
+  end while ((pending & mask) != 0 && polls < 100000);
+  if ((pending & mask) != 0)
+    tb_fail($sformatf("GATE_PENDING 0x%04h after the base time", pending[15:0]));
+endtask
+
+// First command of a class on a port at or after an opening, in ns after it,
+// or -1 when none came within the window
+function automatic longint first_start_ns(input int port, input int cls, input longint open_ns,
+                                          input longint window_ns);
+  for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+    if (decisions[d].port != port || decisions[d].queue % CLASSES != cls) continue;
+    if (uc3_command_ps[d] / 1000 < open_ns - GATE_EDGE_SLACK_NS) continue;
+    if (uc3_command_ps[d] / 1000 > open_ns + window_ns) return -1;
+    return uc3_command_ps[d] / 1000 - open_ns;
+  end
+  return -1;
+endfunction
+
+// Sixteen 10 Gb/s ports run one list from one base time, so their gated
+// windows open at the same instant. Each port has a subscriber with a
+// backlog of 1,522-byte frames in the gated class and one with frames of 64
+// to 1,518 bytes in class 2. At every opening the first six ports to start
+// must do so within 8 cycles and every further port one cycle later than the
+// port before it, so the sixteenth starts within 18 cycles.
+task automatic test_uc3_sixteen_ports();
+  int         ports   [        $];
+  int         subs    [        $];
+  int         queues  [        $];
+  int         gated   [        $];
+  int         turns;
+  int         checked;
+  gate_list_t list;
+  longint     base_ns;
+  longint     worst   [PORTS_MAX];
+  turns = plusarg_int("turns", 3);
+  for (int p = 0; p < PORTS_MAX; p++) ports.push_back(p);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports(ports, RATE_10G, MANY_LEAD_NS);
+  spread_subs(ports, 1, 2, 16000, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  fast_responses();
+  foreach (ports[i]) begin
+    gated.push_back(subs[2*i] * CLASSES + UC3_GATED_CLASS);
+    queues.push_back(subs[2*i+1] * CLASSES + 2);
+  end
+  ref_model.gate_start_check_en = 1'b1;
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  base_ns = many_base_ns(ports.size());
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  many_list(list);
+  gate_start_ports(ports, list, base_ns);
+  sched_enable(1'b1);
+
+  // the inner fork keeps the command watch out of the disable
+  fork
+    begin
+      fork
+        refill(queues, 4, 64'd1 << 40, 64, 1518);
+        refill(gated, 3, 64'd1 << 40, UC3_TAGGED_FRAME, UC3_TAGGED_FRAME);
+        while (longint'(tod_ns) < base_ns + (turns + 1) * MANY_CYCLE_NS) @(posedge clk);
+      join_any
+      disable fork;
+    end
+  join
+  wait_drain(400000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  @(negedge clk);
+
+  // k-th port to start after each opening, against its own bound
+  foreach (worst[k]) worst[k] = -1;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint open_ns;
+    longint delays  [$];
+    open_ns = base_ns + turn * MANY_CYCLE_NS + MANY_OPEN_OFFSET_NS;
+    foreach (ports[i]) begin
+      longint delay_ns;
+      delay_ns = first_start_ns(ports[i], UC3_GATED_CLASS, open_ns, MANY_CYCLE_NS / 4);
+      if (delay_ns < 0)
+        tb_fail($sformatf(
+                "port %0d sent no gated frame in the window opening at %0d ns", ports[i], open_ns));
+      else delays.push_back(delay_ns);
+    end
+    delays.sort();
+    foreach (delays[k]) begin
+      if (delays[k] > worst[k]) worst[k] = delays[k];
+      if (delays[k] * 1000 > ref_model.gate_start_bound(k + 1) * CLOCK_PS)
+        tb_fail($sformatf(
+                "start %0d of the opening at %0d ns came %0d ns after it, bound %0d cycles",
+                k + 1,
+                open_ns,
+                delays[k],
+                ref_model.gate_start_bound(
+                    k + 1
+                )
+                ));
+    end
+  end
+  foreach (ports[k])
+    measure($sformatf("start%0d_worst_after_opening", k + 1), real'(worst[k]), "ns", $sformatf(
+            "<= %0.1f (%0d cycles)",
+            real'(ref_model.gate_start_bound(
+                k + 1
+            ) * CLOCK_PS) / 1000.0,
+            ref_model.gate_start_bound(
+                k + 1
+            )
+            ));
+
+  // the model holds every command to its window and fit
+  checked = 0;
+  foreach (decisions[d]) if (decisions[d].queue % CLASSES == UC3_GATED_CLASS) checked++;
+  measure("gated_frames_checked", real'(checked), "frames", "> 0");
+  if (checked == 0) tb_fail("no frame of the gated class was sent");
+endtask
+
+// -----------------------------------------------------------------------------
+// Armed class paused at the opening (DR-24)
+// -----------------------------------------------------------------------------
+
+localparam longint DR24_CYCLE_NS = 10_000;
+localparam longint DR24_CLOSED_NS = 5_000;
+localparam longint DR24_PAUSE_AHEAD_NS = 300;
+localparam longint DR24_PAUSE_HELD_NS = 1_500;
+localparam int DR24_OTHER_CLASS = 2;
+
+// Port 0 (10 Gb/s) runs a list in which classes 2 and 7 open together after
+// 5 us with every gate closed. In each turn a 1,522-byte class-7 frame is
+// stored first while the gates are closed, so it is the committed head of
+// its subscriber and group and the port is armed with it in the lead. Short
+// class-2 frames follow, on the same subscriber in the odd turns and on a
+// second subscriber of the group in the even ones. PFC pauses class 7 after
+// the arming and releases it 1.5 us after the opening. The armed command
+// must be withdrawn and the group served in class 2, whose gate has just
+// opened, within 8 cycles of the opening.
+task automatic test_gate_dr24_armed_paused();
+  int         subs     [$];
+  int         turns;
+  int         late;
+  gate_list_t list;
+  longint     base_ns;
+  longint     worst_ns;
+  turns = plusarg_int("turns", 4);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_10G, MANY_LEAD_NS);
+  spread_subs('{0}, 1, 2, 16000, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.gate_start_check_en = 1'b1;
+  fast_responses();
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  list.gates      = '{8'h00, 8'((1 << UC3_GATED_CLASS) | (1 << DR24_OTHER_CLASS))};
+  list.interval   = '{DR24_CLOSED_NS, DR24_CYCLE_NS - DR24_CLOSED_NS};
+  list.cycle_time = DR24_CYCLE_NS;
+  base_ns         = many_base_ns(1);
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  gate_start_ports('{0}, list, base_ns);
+  sched_enable(1'b1);
+
+  worst_ns = -1;
+  late = 0;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint closed_ns;
+    longint open_ns;
+    longint delay_ns;
+    int     other;
+    closed_ns = base_ns + turn * DR24_CYCLE_NS;
+    open_ns   = closed_ns + DR24_CLOSED_NS;
+    other     = (turn % 2 == 1) ? subs[0] : subs[1];
+
+    // class 7 first, then class 2, both while every gate is closed
+    while (longint'(tod_ns) < closed_ns + 200) @(posedge clk);
+    if (ref_model.backlog() != 0)
+      tb_fail($sformatf("%0d frames left from the turn before", ref_model.backlog()));
+    u_qm.store(subs[0] * CLASSES + UC3_GATED_CLASS, UC3_TAGGED_FRAME);
+    repeat (200) @(posedge clk);
+    for (int n = 0; n < 4; n++)
+    u_qm.store(other * CLASSES + DR24_OTHER_CLASS, draw_length(64, 256));
+
+    // pause after the arming, release after the opening
+    while (longint'(tod_ns) < open_ns - DR24_PAUSE_AHEAD_NS) @(posedge clk);
+    @(negedge clk);
+    u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b1;
+    while (longint'(tod_ns) < open_ns + DR24_PAUSE_HELD_NS) @(posedge clk);
+    @(negedge clk);
+    u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b0;
+    repeat (2) @(negedge clk);
+
+    delay_ns = first_start_ns(0, DR24_OTHER_CLASS, open_ns, DR24_PAUSE_HELD_NS);
+    if (delay_ns < 0) begin
+      tb_fail($sformatf(
+              "turn %0d: class %0d was not served before the pause ended", turn, DR24_OTHER_CLASS));
+      late++;
+      continue;
+    end
+    if (delay_ns > worst_ns) worst_ns = delay_ns;
+    if (delay_ns * 1000 > UC3_START_CYCLES * CLOCK_PS) begin
+      tb_fail($sformatf(
+              "turn %0d: class %0d started %0d ns after the opening at %0d ns",
+              turn,
+              DR24_OTHER_CLASS,
+              delay_ns,
+              open_ns
+              ));
+      late++;
+    end
+  end
+  wait_drain(200000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  measure("other_class_worst_start_after_opening", real'(worst_ns), "ns", $sformatf(
+          "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES));
+  measure("late_turns", real'(late), "turns", $sformatf("0 of %0d", turns));
+endtask
+
+// -----------------------------------------------------------------------------
+// Gated class at line rate
+// -----------------------------------------------------------------------------
+
+localparam longint LINE_GATED_CLOSED_NS = 10_000;
+localparam longint LINE_GATED_OPEN_NS = 30_000;
+localparam int LINE_GATED_WARM = 20;
+
+// Port 0 runs at 25 Gb/s with class 7 open for 30 us of every 40 us. One
+// DWRR group of eight subscribers holds 64-byte frames in class 7, stored
+// while the class is closed, and the port must decide them at line rate,
+// one every 11.42 cycles, inside the window. The spacing is taken over the
+// decisions of the window after the first 20.
+task automatic test_gate_line_rate();
+  int         subs        [$];
+  int         count;
+  int         last;
+  int         per_queue;
+  gate_list_t list;
+  longint     base_ns;
+  longint     open_ns;
+  longint     close_cycle;
+  real        spacing;
+  real        limit;
+  count = plusarg_int("decisions", 500);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, MANY_LEAD_NS);
+  cfg_group(0, 256);
+  cfg_sub_range(0, 8, 0, 256);
+  for (int s = 0; s < 8; s++) subs.push_back(s);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.gate_start_check_en = 1'b1;
+  ref_model.max_len = 64;
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  list.gates      = '{8'h00, 8'(1 << UC3_GATED_CLASS)};
+  list.interval   = '{LINE_GATED_CLOSED_NS, LINE_GATED_OPEN_NS};
+  list.cycle_time = LINE_GATED_CLOSED_NS + LINE_GATED_OPEN_NS;
+  base_ns         = many_base_ns(1);
+  open_ns         = base_ns + LINE_GATED_CLOSED_NS;
+  gate_start_ports('{0}, list, base_ns);
+
+  // stored while the class is closed
+  per_queue = (count + 3 * LINE_GATED_WARM) / subs.size() + 1;
+  load_frames(subs, 8'(1 << UC3_GATED_CLASS), per_queue, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  if (longint'(tod_ns) >= open_ns) tb_fail("the frames were stored after the opening");
+  sched_enable(1'b1);
+  while (longint'(tod_ns) < open_ns) @(posedge clk);
+  if (decisions.size() != 0) tb_fail("a frame of the closed class was sent");
+  while (longint'(tod_ns) < open_ns + LINE_GATED_OPEN_NS) @(posedge clk);
+  close_cycle = cycle;
+
+  // spacing inside the window
+  last = -1;
+  foreach (decisions[i]) if (decisions[i].cycle < close_cycle) last = i;
+  limit   = line_rate_cycles(64);
+  spacing = 0.0;
+  if (last - LINE_GATED_WARM > 0)
+    spacing = real'(decisions[last].cycle - decisions[LINE_GATED_WARM].cycle) /
+        real'(last - LINE_GATED_WARM);
+  measure("gated_port0_cycles_per_decision", spacing, "cycles", $sformatf(
+          "<= %0.2f over at least %0d decisions", limit, count));
+  measure("decisions_in_window", real'(last + 1), "decisions", $sformatf(">= %0d", count));
+  if (last - LINE_GATED_WARM < count)
+    tb_fail($sformatf("%0d decisions in the 30 us window, %0d needed", last + 1, count));
+  // the pacer rounds the lead window to whole nanoseconds
+  if (spacing == 0.0 || spacing > limit * 1.001)
+    tb_fail($sformatf(
+            "gated decisions %0.3f cycles apart, line rate is one every %0.3f", spacing, limit));
+  wait_drain(200000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Queue-manager traffic across a six-port opening
+// -----------------------------------------------------------------------------
+
+localparam longint BURST_HOLD_NS = 150;
+localparam longint BURST_RELEASE_NS = 4;
+localparam longint BURST_ENQ_AHEAD_NS = 60;
+localparam longint BURST_SPAN_NS = 30;
+localparam int BURST_ENQUEUES = 64;
+localparam int BURST_LOSE_PERCENT = 10;
+localparam int BURST_MIN_EVENTS = 8;
+localparam int SCRUB_CYCLES_PER_ROW = 16;
+
+// Six 10 Gb/s ports open their gated windows at one instant as in
+// top_uc3_sixteen_ports, while ten ungated 25 Gb/s ports send 64-byte
+// frames. Before each opening the queue manager holds its responses for
+// 150 ns and releases them 4 ns before the opening, so a burst of responses,
+// one a cycle, falls on the cycles of the armed commands. A batch of 64
+// enqueues is stored just before the opening, and a tenth of the commands
+// taken during the hold lose their response. Every enqueue and response
+// must be taken in time, every lost response must time out and be logged,
+// and the queue-table scrub must keep its rate of one row per 16 cycles.
+task automatic test_gate_opening_burst();
+  int                gated_ports   [$];
+  int                plain_ports   [$];
+  int                subs          [$];
+  int                plain_subs    [$];
+  int                queues        [$];
+  int                gated         [$];
+  int                plain         [$];
+  int                turns;
+  int                responses_seen[$];
+  int                enqueues_seen [$];
+  gate_list_t        list;
+  longint            base_ns;
+  logic       [31:0] scrub_before;
+  logic       [31:0] scrub_after;
+  longint            scrub_from;
+  longint            scrub_to;
+  longint            rows;
+  longint            rows_owed;
+  turns = plusarg_int("turns", 3);
+  for (int p = 0; p < 6; p++) gated_ports.push_back(p);
+  for (int p = 6; p < PORTS_MAX; p++) plain_ports.push_back(p);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports(gated_ports, RATE_10G, MANY_LEAD_NS);
+  cfg_ports(plain_ports, RATE_25G, MANY_LEAD_NS);
+  spread_subs(gated_ports, 1, 2, 16000, subs);
+  spread_subs(plain_ports, 1, 2, 16000, plain_subs, subs.size());
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  u_qm.latency_min = 8;
+  u_qm.latency_max = 24;
+  foreach (gated_ports[i]) begin
+    gated.push_back(subs[2*i] * CLASSES + UC3_GATED_CLASS);
+    queues.push_back(subs[2*i+1] * CLASSES + 2);
+  end
+  queues_of(plain_subs, 8'h04, plain);
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  base_ns = many_base_ns(gated_ports.size());
+  many_list(list);
+  gate_start_ports(gated_ports, list, base_ns);
+  sched_enable(1'b1);
+
+  fork
+    begin
+      fork
+        refill(queues, 4, 64'd1 << 40, 64, 1518);
+        refill(gated, 3, 64'd1 << 40, UC3_TAGGED_FRAME, UC3_TAGGED_FRAME);
+        refill(plain, 4, 64'd1 << 40, 64, 64);
+        begin
+          while (longint'(tod_ns) < base_ns + MANY_CYCLE_NS) @(posedge clk);
+          reg_read(integ_reg(vhq_integ_pkg::IREG_QTAB_SCRUB), scrub_before);
+          scrub_from = cycle;
+          for (int turn = 1; turn <= turns; turn++) begin
+            longint open_ns;
+            int     responses;
+            int     enqueues;
+            open_ns = base_ns + turn * MANY_CYCLE_NS + MANY_OPEN_OFFSET_NS;
+
+            // responses held, then released onto the opening
+            while (longint'(tod_ns) < open_ns - BURST_HOLD_NS) @(posedge clk);
+            @(negedge clk);
+            u_qm.rsp_hold = 1'b1;
+            u_qm.lose_percent = BURST_LOSE_PERCENT;
+            while (longint'(tod_ns) < open_ns - BURST_ENQ_AHEAD_NS) @(negedge clk);
+            for (int n = 0; n < BURST_ENQUEUES; n++) u_qm.store(plain[n%plain.size()], 64);
+            while (longint'(tod_ns) < open_ns - BURST_RELEASE_NS) @(negedge clk);
+            u_qm.rsp_hold = 1'b0;
+            u_qm.lose_percent = 0;
+
+            // events seen in the cycles of the armed commands
+            responses = 0;
+            enqueues = 0;
+            while (longint'(tod_ns) < open_ns + BURST_SPAN_NS) begin
+              @(negedge clk);
+              if (rsp_valid) responses++;
+              if (enq_valid) enqueues++;
+            end
+            responses_seen.push_back(responses);
+            enqueues_seen.push_back(enqueues);
+          end
+          reg_read(integ_reg(vhq_integ_pkg::IREG_QTAB_SCRUB), scrub_after);
+          scrub_to = cycle;
+          while (longint'(tod_ns) < base_ns + (turns + 1) * MANY_CYCLE_NS) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  u_qm.rsp_hold = 1'b0;
+  u_qm.lose_percent = 0;
+  wait_drain(400000);
+
+  // the stimulus must land on the openings
+  foreach (responses_seen[t]) begin
+    measure($sformatf("turn%0d_responses_at_opening", t + 1), real'(responses_seen[t]), "responses",
+            $sformatf(">= %0d", BURST_MIN_EVENTS));
+    measure($sformatf("turn%0d_enqueues_at_opening", t + 1), real'(enqueues_seen[t]), "cycles",
+            $sformatf(">= %0d", BURST_MIN_EVENTS));
+    if (responses_seen[t] < BURST_MIN_EVENTS || enqueues_seen[t] < BURST_MIN_EVENTS)
+      tb_fail($sformatf(
+              "turn %0d: %0d responses and %0d enqueue cycles at the opening",
+              t + 1,
+              responses_seen[t],
+              enqueues_seen[t]
+              ));
+  end
+  measure("responses_lost", real'(u_qm.count_lost), "responses", "> 0, each timed out");
+  if (u_qm.count_lost == 0) tb_fail("no response was lost at an opening");
+
+  // scrub rate across the openings, less one row for the reads
+  rows = longint'(scrub_after[15:0] - scrub_before[15:0]) * NUM_SUBS +
+      longint'(scrub_after[26:16]) - longint'(scrub_before[26:16]);
+  rows_owed = (scrub_to - scrub_from) / SCRUB_CYCLES_PER_ROW - 1;
+  measure("scrub_rows", real'(rows), "rows", $sformatf(
+          ">= %0d in %0d cycles", rows_owed, scrub_to - scrub_from));
+  if (rows < rows_owed)
+    tb_fail($sformatf(
+            "the queue-table scrub advanced %0d rows in %0d cycles", rows, scrub_to - scrub_from));
 endtask

@@ -52,3 +52,22 @@ top_gate_rate_commit_opening_TOP   := $(TOP_TB_TOP)
 top_gate_rate_commit_opening_SEEDS := 1
 top_gate_rate_commit_opening_ARGS  := +test=gate_rate_commit_opening -GNUM_SUBS=256 \
                                       +outdir=$(BUILD)/top/top_gate_rate_commit_opening
+
+TESTS += top_uc3_sixteen_ports
+top_uc3_sixteen_ports_F     := $(TOP_TB_F)
+top_uc3_sixteen_ports_TOP   := $(TOP_TB_TOP)
+top_uc3_sixteen_ports_SEEDS := 1
+top_uc3_sixteen_ports_ARGS  := +test=uc3_sixteen_ports +outdir=$(BUILD)/top/top_uc3_sixteen_ports
+
+TESTS += top_gate_dr24_armed_paused
+top_gate_dr24_armed_paused_F     := $(TOP_TB_F)
+top_gate_dr24_armed_paused_TOP   := $(TOP_TB_TOP)
+top_gate_dr24_armed_paused_SEEDS := 1
+top_gate_dr24_armed_paused_ARGS  := +test=gate_dr24_armed_paused \
+                                    +outdir=$(BUILD)/top/top_gate_dr24_armed_paused
+
+TESTS += top_gate_line_rate
+top_gate_line_rate_F     := $(TOP_TB_F)
+top_gate_line_rate_TOP   := $(TOP_TB_TOP)
+top_gate_line_rate_SEEDS := 1
+top_gate_line_rate_ARGS  := +test=gate_line_rate +outdir=$(BUILD)/top/top_gate_line_rate

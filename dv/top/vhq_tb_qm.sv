@@ -57,6 +57,7 @@ module vhq_tb_qm
   int unsigned dup_percent;
   int unsigned strip_percent;
   int unsigned late_delay;
+  bit          rsp_hold;
 
   // ---------------------------------------------------------------------------
   // State
@@ -90,6 +91,7 @@ module vhq_tb_qm
     dup_percent   = 0;
     strip_percent = 0;
     late_delay    = RSP_TIMEOUT_RESET + 64;
+    rsp_hold      = 1'b0;
     enq_hold      = 1'b0;
     cycle         = 0;
     errors        = 0;
@@ -271,13 +273,15 @@ module vhq_tb_qm
       int pick;
       cycle++;
       pick = -1;
-      foreach (responses[i]) begin
-        if (responses[i].due <= cycle &&
+      // a hold stores up due responses, which then leave one per cycle
+      if (!rsp_hold)
+        foreach (responses[i]) begin
+          if (responses[i].due <= cycle &&
             (pick < 0 || responses[i].due < responses[pick].due ||
              (responses[i].due == responses[pick].due &&
               responses[i].serial < responses[pick].serial)))
-          pick = i;
-      end
+            pick = i;
+        end
       rsp_valid <= 1'b0;
       if (pick >= 0) begin
         response_t r;
