@@ -175,3 +175,39 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
+
+1.4 Review after the second landing
+===================================
+
+The table below holds the findings of the review after the second landing
+that the top-level tests of this section cover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - Two DWRR subscribers that go idle and rejoin in turn are filed in the current round, ahead of a backlogged third that gave way into the next one, and hold it back.
+     - high, starvation
+     - A joiner is filed at the tail of round current + max(1, n), with n from its shortfall at zero deficit.
+     - ``top_dr18_rejoin_turns`` (not yet run with its present stimulus)
+   * - DR-20
+     - A lone subscriber whose quantum equals its frame gives way every frame, and its next head waits for the filing, the encoder and a block read.
+     - high, line rate missed
+     - A second candidate per ring from the next occupied round, and the old head itself when it is filed earlier.
+     - ``top_dr20_lone_quantum``, ``top_dr20_pair_quantum``, expected to fail with the head-choice loop as it stands
+   * - DR-22
+     - A group that reaches 341 while another migration runs holds every group, and a move to WF2Q+ that fills its own heap waits behind itself.
+     - high, stall and hang
+     - An overflowing group waits on its own, moves to WF2Q+ take joiners in the source ring, are refused above the high threshold and turn around at 341.
+     - ``top_dr22_two_overflow``, ``top_dr22_move_with_joiners``, ``top_dr22_forced_400`` (not yet run)
+   * - DR-23
+     - A rebuild or move scan files a subscriber held on the timing wheel or a deferred list, which later returns and holds two entries.
+     - high, duplicate membership
+     - Scans read each subscriber's location and file only unfiled subscribers.
+     - ``top_dr23_rebuild``, ``top_dr23_move`` (not yet run)

@@ -527,15 +527,15 @@ Test                              Stimulus and check
                                   move to DWRR, and no other group's longest gap exceeds twice its
                                   value in the run in which only the first group grows
 ``top_dr22_move_with_joiners``    a DWRR group of 300 backlogged subscribers moved to WF2Q+ (``LOW``
-                                  320, ``HIGH`` 341) while 60 idle ones activate; the move turns
-                                  back to DWRR, the group is served throughout
+                                  320, ``HIGH`` 341) while 60 idle ones activate; the group ends in
+                                  DWRR and is served throughout
 ``top_dr22_forced_400``           a WF2Q+ commit of a DWRR group with 400 backlogged subscribers;
                                   ``MODE_STATUS.HIGH_REFUSED`` and ``HIGH_GROUP``, one count in
                                   ``MODE_HELD``, the group stays in DWRR
-``top_move_commit_race``          group 0 of 120 subscribers moved to WF2Q+ 16 times, each time with
-                                  a weight commit written later into the move (reduced build);
-                                  conservation, then equal shares within twice one frame plus the
-                                  stamp rounding
+``top_move_commit_race``          group 0 of 40 subscribers moved to WF2Q+ 16 times, each time with
+                                  a commit of new weights written later into the move (reduced
+                                  build); conservation, then equal shares within twice one frame
+                                  plus the stamp rounding
 ``top_dr23_rebuild``,             a group with a subscriber shaped to 2 Gb/s and one deferred by
 ``top_dr23_move``                 PFC, rebuilt or moved to WF2Q+; the shaped rate within 5% before
                                   and after, the deferred subscriber's share after its restore

@@ -1848,7 +1848,8 @@ function automatic void uc1_large_sizes(output int sizes[8]);
 endfunction
 
 // Reciprocal weight of a subscriber of weight 1 << (k % 3) in a group of n
-// such subscribers, rounded up so the shares sum to at most one
+// subscribers whose weights are 1, 2 and 4 in turn, rounded up so the shares
+// sum to at most one
 function automatic int uc1_large_recip(input int k, input int n);
   int total;
   total = 0;
@@ -1867,10 +1868,15 @@ task automatic uc1_large_setup(input int quantum, output int queues[$]);
   queues.delete();
   for (int p = 0; p < 8; p++) begin
     cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
-    for (int k = 0; k < sizes[p]; k++) begin
-      cfg_sub(sub, p * GROUPS_PER_PORT_MAX, quantum, 0, uc1_large_recip(k, sizes[p]));
-      queues.push_back(sub * CLASSES + 2);
-      sub++;
+    // subscribers of one weight are numbered together, so each weight is
+    // one range of rows
+    for (int shift = 0; shift < 3; shift++) begin
+      int count;
+      count = (sizes[p] + 2 - shift) / 3;
+      cfg_sub_range(sub, count, p * GROUPS_PER_PORT_MAX, quantum, 0,
+                    uc1_large_recip(shift, sizes[p]));
+      for (int k = 0; k < count; k++) queues.push_back((sub + k) * CLASSES + 2);
+      sub += count;
     end
     cfg_group(p * GROUPS_PER_PORT_MAX + 1, 512);
     cfg_sub_range(sub, 4, p * GROUPS_PER_PORT_MAX + 1, quantum);
