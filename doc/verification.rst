@@ -506,7 +506,8 @@ Test                              Stimulus and check
 ``top_stats_window``,             model's per-queue totals, snapshots under traffic, the window
 ``top_stats_model``,              registers, and the unit's absence in the build without it
 ``top_stats_absent``
-``top_shaper_state``              a subscriber's bucket state read after a known number of frames
+``top_shaper_state``              a subscriber's bucket state read after one frame shaped to 1 Mb/s
+                                  committed and 2 Mb/s peak with no burst
 ``top_uc4_shaping``               subscribers shaped at committed and peak rates of 1 to 10 Gb/s,
                                   rates measured over 200 us windows by ``dv/analysis/shaping.py``
 ``top_gate_swap_traffic``         gate lists taken and replaced at base times under traffic

@@ -7,14 +7,14 @@
 // Shaper registers and rows
 // -----------------------------------------------------------------------------
 
-localparam logic [15:0] SHAPER_REG_FILED   = 16'h02C8;
+localparam logic [15:0] SHAPER_REG_FILED = 16'h02C8;
 localparam logic [15:0] SHAPER_REG_CHARGES = 16'h02DC;
-localparam int          SHAPER_STATE_WORDS = 3;
-localparam int          SHAPER_TAT_W       = 44;
-localparam int          SHAPER_FRAC_W      = 12;
-localparam int          SHAPER_TIME_W      = 28;
-localparam int          SHAPER_BURST_W     = 24;
-localparam int          SHAPER_PROF_BITS   = 2 * (SHAPER_TIME_W + SHAPER_BURST_W);
+localparam int SHAPER_STATE_WORDS = 3;
+localparam int SHAPER_TAT_W = 44;
+localparam int SHAPER_FRAC_W = 12;
+localparam int SHAPER_TIME_W = 28;
+localparam int SHAPER_BURST_W = 24;
+localparam int SHAPER_PROF_BITS = 2 * (SHAPER_TIME_W + SHAPER_BURST_W);
 
 // Byte times in 1/4096 ns: 8,000 ns per byte at 1 Mb/s
 localparam longint SHAPER_TIME_1M = 64'd32_768_000;
@@ -25,16 +25,17 @@ localparam longint SHAPER_TIME_2M = 64'd16_384_000;
 // -----------------------------------------------------------------------------
 
 // Subscriber 0 is shaped at 1 Mb/s committed and 2 Mb/s peak with no burst, so
-// its first frame takes the committed bucket and every frame the peak bucket,
-// because the decision path does not hold shaped subscribers back yet.
-// Both buckets start from the time of the first charge, which the difference
-// of the two cancels.
+// its first frame takes both buckets and leaves it without peak tokens. A
+// second frame would wait about 880 us on the wheel for them, and its charge
+// would then start from its return rather than from the peak state, so the
+// test sends one frame. Both buckets start from the time of the first charge,
+// which the difference of the two cancels.
 task automatic test_shaper_state();
-  int                              subs         [$];
+  int                              subs          [$];
   sub_cfg_t                        sub_row;
-  logic [SHAPER_PROF_BITS-1:0]     profile;
-  logic [IND_DATA_W-1:0]           state;
-  logic [31:0]                     value;
+  logic     [SHAPER_PROF_BITS-1:0] profile;
+  logic     [      IND_DATA_W-1:0] state;
+  logic     [                31:0] value;
   longint                          start_ns;
   longint                          end_ns;
   longint                          wire_bytes;
@@ -45,7 +46,7 @@ task automatic test_shaper_state();
   int                              frames;
   int                              length;
 
-  frames = plusarg_int("frames", 24);
+  frames = plusarg_int("frames", 1);
   length = 200;
   mask   = (64'd1 << SHAPER_TAT_W) - 1;
 
@@ -55,8 +56,12 @@ task automatic test_shaper_state();
   spread_subs('{0}, 1, 2, 10000, subs);
 
   // committed byte time, committed burst, peak byte time, peak burst
-  profile = {SHAPER_BURST_W'(0), SHAPER_TIME_W'(SHAPER_TIME_2M), SHAPER_BURST_W'(0),
-             SHAPER_TIME_W'(SHAPER_TIME_1M)};
+  profile = {
+    SHAPER_BURST_W'(0),
+    SHAPER_TIME_W'(SHAPER_TIME_2M),
+    SHAPER_BURST_W'(0),
+    SHAPER_TIME_W'(SHAPER_TIME_1M)
+  };
   table_write(TBL_SHAPER_PROF, 1, IND_DATA_W'(profile), SHAPER_PROF_BITS);
 
   sub_row                = '0;
@@ -82,17 +87,18 @@ task automatic test_shaper_state();
 
   if (((tat_peak - tat_committed) & mask) !=
       ((frames * wire_bytes * SHAPER_TIME_2M - wire_bytes * SHAPER_TIME_1M) & mask))
-    tb_fail($sformatf("peak and committed state 0x%011h 0x%011h after %0d frames", tat_peak,
-                      tat_committed, frames));
+    tb_fail(
+        $sformatf(
+        "peak and committed state 0x%011h 0x%011h after %0d frames", tat_peak, tat_committed, frames
+        ));
   first_ns = ((tat_committed - wire_bytes * SHAPER_TIME_1M) & mask) >> SHAPER_FRAC_W;
   if (first_ns < start_ns || first_ns > end_ns)
-    tb_fail($sformatf("first charge at %0d ns, outside %0d to %0d ns", first_ns, start_ns,
-                      end_ns));
+    tb_fail($sformatf("first charge at %0d ns, outside %0d to %0d ns", first_ns, start_ns, end_ns));
   // Peak tokens come back first, so only the peak return is filed yet, and
   // the committed one follows it.
   if (state[2*SHAPER_TAT_W+1:2*SHAPER_TAT_W] !== 2'b10)
-    tb_fail($sformatf("subscriber 0 wheel bits %b, expected 10",
-                      state[2*SHAPER_TAT_W+1:2*SHAPER_TAT_W]));
+    tb_fail($sformatf(
+            "subscriber 0 wheel bits %b, expected 10", state[2*SHAPER_TAT_W+1:2*SHAPER_TAT_W]));
   measure("first_charge_delay", real'(first_ns - start_ns), "ns", "none");
 
   reg_read(SHAPER_REG_CHARGES, value);
@@ -133,9 +139,9 @@ localparam int UC4_MAX_FRAME = 1518;
 // preamble and gap plus 2 µs at the bucket's rate, so a return that is late
 // by up to a wheel slot and a walk costs no rate.
 task automatic uc4_profile(input int profile, input int committed_mbps, input int peak_mbps);
-  logic [IND_DATA_W-1:0] row;
-  longint                committed_time;
-  longint                peak_time;
+  logic   [IND_DATA_W-1:0] row;
+  longint                  committed_time;
+  longint                  peak_time;
   committed_time = (UC4_BYTE_TIME_1M + committed_mbps / 2) / committed_mbps;
   peak_time      = (UC4_BYTE_TIME_1M + peak_mbps / 2) / peak_mbps;
   row            = '0;
@@ -167,10 +173,10 @@ endtask
 // 200 µs windows after 50 µs of warm-up, with the 20 bytes of preamble and
 // gap that the buckets count.
 task automatic test_uc4_shaping();
-  int     subs      [$];
-  int     queues    [$];
-  int     peak      [4];
-  int     committed [4];
+  int     subs     [$];
+  int     queues   [$];
+  int     peak     [4];
+  int     committed[4];
   longint start_ns;
   longint end_ns;
   int     fd;
@@ -220,13 +226,15 @@ task automatic test_uc4_shaping();
   end
   $fclose(fd);
   $fflush(ref_model.log_fd);
-  rc = $system($sformatf(
-               "python3 dv/analysis/shaping.py %0s --start-ns %0d --end-ns %0d --window-us 200 --tolerance 0.01 --overhead %0d",
-               out_dir,
-               start_ns,
-               end_ns,
-               WIRE_OVERHEAD_BYTES
-               ));
+  rc = $system(
+      $sformatf(
+          "python3 dv/analysis/shaping.py %0s --start-ns %0d --end-ns %0d --window-us 200 --tolerance 0.01 --overhead %0d",
+          out_dir,
+          start_ns,
+          end_ns,
+          WIRE_OVERHEAD_BYTES
+      )
+  );
   if (rc != 0) tb_fail($sformatf("shaped rates outside 1%% (analysis status %0d)", rc));
 endtask
 
@@ -245,12 +253,11 @@ function automatic longint shape_byte_time(input int rate_mbps);
   return (SHAPE_BYTE_TIME_1M + rate_mbps / 2) / rate_mbps;
 endfunction
 
-task automatic shape_profile(input int profile, input int committed_mbps,
-                             input int committed_burst, input int peak_mbps,
-                             input int peak_burst);
-  logic [IND_DATA_W-1:0] row;
-  longint                committed_time;
-  longint                peak_time;
+task automatic shape_profile(input int profile, input int committed_mbps, input int committed_burst,
+                             input int peak_mbps, input int peak_burst);
+  logic   [IND_DATA_W-1:0] row;
+  longint                  committed_time;
+  longint                  peak_time;
   committed_time = shape_byte_time(committed_mbps);
   peak_time      = shape_byte_time(peak_mbps);
   row            = '0;
@@ -288,8 +295,8 @@ task automatic shape_group(input int group, input int recip, input bit wf2q, inp
 endtask
 
 // Burst of one maximum frame with its preamble and gap, plus 2 us at the rate
-task automatic shape_rate_profile(input int profile, input int committed_mbps,
-                                  input int peak_mbps, input int max_frame);
+task automatic shape_rate_profile(input int profile, input int committed_mbps, input int peak_mbps,
+                                  input int max_frame);
   shape_profile(profile, committed_mbps, max_frame + WIRE_OVERHEAD_BYTES + committed_mbps / 4,
                 peak_mbps, max_frame + WIRE_OVERHEAD_BYTES + peak_mbps / 4);
 endtask
@@ -307,18 +314,19 @@ task automatic shape_targets(input int nodes[$], input longint rates_mbps[$],
   $fclose(fd);
 endtask
 
-task automatic shape_measure(input longint start_ns, input longint end_ns,
-                             input int window_us);
+task automatic shape_measure(input longint start_ns, input longint end_ns, input int window_us);
   int rc;
   $fflush(ref_model.log_fd);
-  rc = $system($sformatf(
-               "python3 dv/analysis/shaping.py %0s --start-ns %0d --end-ns %0d --window-us %0d --tolerance 0.01 --overhead %0d",
-               out_dir,
-               start_ns,
-               end_ns,
-               window_us,
-               WIRE_OVERHEAD_BYTES
-               ));
+  rc = $system(
+      $sformatf(
+          "python3 dv/analysis/shaping.py %0s --start-ns %0d --end-ns %0d --window-us %0d --tolerance 0.01 --overhead %0d",
+          out_dir,
+          start_ns,
+          end_ns,
+          window_us,
+          WIRE_OVERHEAD_BYTES
+      )
+  );
   if (rc != 0) tb_fail($sformatf("shaped rates outside 1%% (analysis status %0d)", rc));
 endtask
 
@@ -332,11 +340,10 @@ task automatic shape_run(input int queues[$], input longint until_ns, input int 
 endtask
 
 function automatic void shape_report_tiers();
-  $display("TIERS %0s: committed %0d excess %0d shaped %0d unsure %0d", test_name,
-           ref_model.tier_decisions[int'(SHAPE_COMMITTED)],
-           ref_model.tier_decisions[int'(SHAPE_EXCESS)],
-           ref_model.tier_decisions[int'(SHAPE_SHAPED)],
-           ref_model.tier_decisions[int'(SHAPE_UNSURE)]);
+  $display(
+      "TIERS %0s: committed %0d excess %0d shaped %0d unsure %0d", test_name,
+      ref_model.tier_decisions[int'(SHAPE_COMMITTED)], ref_model.tier_decisions[int'(SHAPE_EXCESS)],
+      ref_model.tier_decisions[int'(SHAPE_SHAPED)], ref_model.tier_decisions[int'(SHAPE_UNSURE)]);
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -359,8 +366,8 @@ endfunction
 // committed tokens come back must be re-keyed and served before the excess
 // ones (design-review finding DR-04), which the same check covers.
 task automatic test_r2_4_committed_first();
-  int     subs  [$];
-  int     queues[$];
+  int     subs     [$];
+  int     queues   [$];
   longint until_ns;
   start_block();
   cfg_equal_profile(0);
@@ -399,11 +406,13 @@ task automatic test_r2_4_committed_first();
   wait_drain(800000);
 
   shape_report_tiers();
-  measure("excess_decisions_checked", real'(ref_model.cover_count.exists(
-          "tier_subscriber_checked") ? ref_model.cover_count["tier_subscriber_checked"] : 0),
-          "decisions", "> 0");
-  if (!ref_model.cover_count.exists("tier_subscriber_checked") ||
-      !ref_model.cover_count.exists("tier_group_checked"))
+  measure("excess_decisions_checked", real'(ref_model.cover_count.exists("tier_subscriber_checked"
+          ) ? ref_model.cover_count["tier_subscriber_checked"] : 0), "decisions", "> 0");
+  if (!ref_model.cover_count.exists(
+          "tier_subscriber_checked"
+      ) || !ref_model.cover_count.exists(
+          "tier_group_checked"
+      ))
     tb_fail("no excess decision was checked at both levels");
   if (!ref_model.cover_count.exists("tier_committed_after_return"))
     tb_fail("no subscriber came back from the excess tier to committed tokens");
@@ -424,11 +433,11 @@ localparam longint R2_3_STAMP_HALF = 64'd1 << 31;
 // shaped child's stamps by 2^31 or more during every wait. The shaped child
 // must keep 1 Gb/s over 600 us.
 task automatic test_r2_3_shaped_return();
-  int     subs  [$];
-  int     queues[$];
-  int     nodes [$];
-  longint rates [$];
-  string  kinds [$];
+  int     subs     [$];
+  int     queues   [$];
+  int     nodes    [$];
+  longint rates    [$];
+  string  kinds    [$];
   longint start_ns;
   longint end_ns;
   longint advance;
@@ -480,8 +489,8 @@ task automatic test_r2_3_shaped_return();
   end
   measure("shaped_returns_past_half_range", real'(wrapped), "returns", $sformatf(
           "> 0 of %0d", waits - 1));
-  measure("largest_stamp_advance_during_wait", real'(worst) / real'(R2_3_STAMP_HALF),
-          "x 2^31", "> 1");
+  measure("largest_stamp_advance_during_wait", real'(worst) / real'(R2_3_STAMP_HALF), "x 2^31",
+          "> 1");
   if (wrapped == 0) tb_fail("the virtual time never passed 2^31 during a shaped wait");
 
   nodes = '{0};
@@ -500,11 +509,11 @@ endtask
 // unshaped subscribers that take the rest of the port. Group 0 must receive
 // 5 Gb/s within 1% over each 200 us window.
 task automatic test_uc4_group_peak();
-  int     subs  [$];
-  int     queues[$];
-  int     nodes [$];
-  longint rates [$];
-  string  kinds [$];
+  int     subs     [$];
+  int     queues   [$];
+  int     nodes    [$];
+  longint rates    [$];
+  string  kinds    [$];
   longint start_ns;
   longint end_ns;
   int     windows;
@@ -648,12 +657,12 @@ endtask
 // need not act on shaping for this, because every decision is charged.
 // With +overhead=0 the charges leave out the preamble and gap.
 task automatic test_shaper_model_state();
-  int                    subs  [$];
-  int                    queues[$];
-  logic [IND_DATA_W-1:0] state;
-  longint                read_lo;
-  longint                read_hi;
-  int                    compared;
+  int                      subs     [$];
+  int                      queues   [$];
+  logic   [IND_DATA_W-1:0] state;
+  longint                  read_lo;
+  longint                  read_hi;
+  int                      compared;
   start_block();
   if (plusarg_int("overhead", 1) == 0) begin
     reg_write(SHAPE_REG_CTRL, 32'h0);
@@ -689,11 +698,11 @@ task automatic test_shaper_model_state();
     read_lo = longint'(tod_ns) * SHAPER_FRAC;
     table_access(TBL_SHAPER_STATE, s, '0, SHAPER_STATE_WORDS, 1'b0, state);
     read_hi = (longint'(tod_ns) + 1) * SHAPER_FRAC;
-    if (ref_model.shaper_active[1 + s].committed_time != 0)
+    if (ref_model.shaper_active[1+s].committed_time != 0)
       shape_check_bucket($sformatf("subscriber %0d committed", s),
                          longint'(state[SHAPER_TAT_W-1:0]), ref_model.committed_tat_lo[s],
                          ref_model.committed_tat_hi[s], read_lo, read_hi, compared);
-    if (ref_model.shaper_active[1 + s].peak_time != 0)
+    if (ref_model.shaper_active[1+s].peak_time != 0)
       shape_check_bucket($sformatf("subscriber %0d peak", s),
                          longint'(state[2*SHAPER_TAT_W-1:SHAPER_TAT_W]), ref_model.peak_tat_lo[s],
                          ref_model.peak_tat_hi[s], read_lo, read_hi, compared);
