@@ -332,8 +332,8 @@ Test                                Stimulus                                    
 ``top_dr18_rejoin_turns``           subscribers 0 and 1 go idle and rejoin in   at most one visit and one        dwrr_visit
                                     turn with two 64-byte frames each, 200      quantum plus one frame of each
                                     times, beside subscriber 2 kept             joiner between two visits of
-                                    backlogged, 256-byte quanta                 subscriber 2, DWRR deficits and
-                                                                                fairness
+                                    backlogged in classes 2 to 5, 256-byte      subscriber 2, DWRR deficits and
+                                    quanta                                      fairness
 ``top_dr14_activation``             group 0 of 4 busy subscribers beside a      conservation, strict rule, DWRR  strict_rule_checked,
                                     second group on one port, at every offset   deficits and fairness            event_N_before_command
                                     0 to 63 from a command of group 0, a new

@@ -1222,11 +1222,11 @@ task automatic rejoin_check(input int steady, input int joiners[2], input int fi
 endtask
 
 // DR-18: subscribers 0 and 1 go idle and rejoin in turn, each with two
-// frames, while subscriber 2 stays backlogged. Each joiner is stored once the
-// other has been served its first frame, so it is filed while the other is
-// still the head. Every rejoin is filed behind the backlogged subscriber's
-// next round, so that subscriber is visited between any two visits of
-// either joiner.
+// frames, while subscriber 2 stays backlogged in classes 2 to 5. Each joiner
+// is stored once the other has been served its first frame, so it is filed
+// while the other is still the head. Every rejoin is filed behind the
+// backlogged subscriber's next round, so that subscriber is visited between
+// any two visits of either joiner.
 task automatic test_dr18_rejoin_turns();
   int     joiners[2];
   int     queues [$];
@@ -1245,14 +1245,17 @@ task automatic test_dr18_rejoin_turns();
   keep_decisions = 1'b1;
   ref_model.dwrr_check_en = 1'b1;
   ref_model.max_len = 64;
-  queues = '{REJOIN_STEADY * CLASSES + 2};
-  for (int n = 0; n < 16; n++) u_qm.store(queues[0], 64);
+  // A queue with four commands outstanding has no visible head, so the
+  // backlogged subscriber spreads its frames over four classes and never
+  // goes idle itself.
+  queues_of('{REJOIN_STEADY}, 8'h3C, queues);
+  load_frames('{REJOIN_STEADY}, 8'h3C, 4, 64, 64);
   while (u_qm.waiting() != 0) @(posedge clk);
   sched_enable(1'b1);
   first = decisions.size();
   turn  = 0;
   fork
-    refill(queues, 16, 64'd1_000_000_000, 64, 64);
+    refill(queues, 4, 64'd1_000_000_000, 64, 64);
     begin
       for (int n = 0; n < count; n++) begin
         int queue;
