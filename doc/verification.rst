@@ -617,6 +617,12 @@ Test                                Result    Failing check
 ``top_line_rate_group``             fail      14.01 cycles per decision against 11.42
 ``top_line_rate_sub``               fail      14.0 cycles per decision against 11.42
 ``top_line_rate_300``               fail      14.06 cycles per decision against 11.42
+``top_dr20_lone_quantum``           fail      20.0 cycles per decision against 11.42
+                                              (500 decisions, not the registered 10,000)
+``top_dr20_pair_quantum``           not run
+``top_dr18_rejoin_turns``           fail      joiners took 100 visits each between two
+                                              visits of the backlogged subscriber (one-
+                                              class form of the test)
 ``top_dr14_activation``             pass
 ``top_dr14_pause``                  pass
 ``top_dr14_commit``                 pass
@@ -624,7 +630,10 @@ Test                                Result    Failing check
 ``top_dr16_quantum_raise``          pass
 ``top_r2_6_small_among_large``      fail      the small sender's frames follow the
                                               group's 14-cycle turnaround against 11.42
+``top_r2_6_sender_last``            not run
 ``top_uc1_mixed``                   pass
+``top_uc1_mixed_large``             not run
+``top_uc1_mixed_jumbo``             not run
 ``top_r2_5_mass_eligible``          fail      decision spacing above 11.42 cycles
                                               (group turnaround)
 ``top_r2_5_mixed_weight``           pass
@@ -641,6 +650,12 @@ Test                                Result    Failing check
 ``top_mode_regs``                   pass
 ``top_auto_mode_hysteresis``        pass
 ``top_heap_grow_past_341``          pass
+``top_dr22_two_overflow``           not run
+``top_dr22_move_with_joiners``      not run
+``top_dr22_forced_400``             not run
+``top_move_commit_race``            not run
+``top_dr23_rebuild``                not run
+``top_dr23_move``                   not run
 ``top_stats_counters``              pass
 ``top_stats_window``                pass
 ``top_stats_model``                 pass
@@ -662,11 +677,15 @@ Test                                Result    Failing check
 ``top_integ_watchdog``              pass
 ``top_integ_scrub_survey``          pass
 ``top_integ_scrub_survey_mixed``    pass
+``top_integ_scrub_double``          pass      with ``+scrub_hold=0``; the registered
+                                              65,536-cycle hold not rerun
 ==================================  ========  =========================================
 
 Every test above ran in one ``make ci`` pass on the design as it stands,
 except ``top_stats_window`` and ``top_stats_model``, whose results are from
-separate runs of the same tests. The statistics, gate, shaper, mode and
+separate runs of the same tests, and the tests of DR-18, DR-20, DR-22, DR-23,
+the large heaps, the commit inside a move and R2-6 from idle, which were run
+alone as the table states or not at all. The statistics, gate, shaper, mode and
 integrity tests of Section 4.3 run against units that are built and wired at
 the top, and the decision path acts on the shaper and arms decisions at a
 gate's opening. The tests that still fail are listed with their reasons in
