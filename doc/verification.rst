@@ -290,14 +290,19 @@ Test                                Stimulus                                    
                                                                                                                  decision_near_pause
 ``top_reset_mid_traffic``           reset between edges under traffic, then a   write taken, reset values,       reset_applied, enqueue_held
                                     write and an enqueue in the first cycle     ``QUEUE_RANGE`` record, traffic
-                                    (reduced build of 128 subscribers)          after reset
+                                    after power-up and after the later reset    after reset, first accepted
+                                    (reduced build of 128 subscribers)          configuration write and first
+                                                                                decision within 16 cycles of
+                                                                                their power-up figures
 ``top_lost_late_dup``               2% lost, 2% late, 3% duplicated, 3%         error log counts, nothing lost   command_timed_out,
                                     without length, time-out 300                or served twice                  response_unmatched,
                                                                                                                  response_length_missing,
                                                                                                                  response_queue_mismatch
 ``top_regs_first_cycle``            register accesses from the first cycle      reset values, busy indirect      (none)
                                     after reset, unmapped addresses, byte       access, ``SLVERR``, read and
-                                    strobes, a read and a write in one cycle    write ordering
+                                    strobes, a read and a write in one cycle,   write ordering, start-up
+                                    then a later reset with a write in its      figures as in
+                                    first cycle                                 ``top_reset_mid_traffic``
 ``top_dr01_lone_reactivate``        one group and one subscriber of low         every re-activation served       dwrr_alone_in_ring
                                     weight, single frames 50 cycles apart       within 2,000 cycles, class
                                                                                 replay

@@ -579,11 +579,127 @@ task automatic test_deq_backpressure();
   wait_drain(400000);
 endtask
 
-task automatic test_reset_mid_traffic();
-  int          subs  [$];
+// -----------------------------------------------------------------------------
+// Start-up time after a reset
+// -----------------------------------------------------------------------------
+
+localparam int RESET_START_SLACK = 16;
+localparam int RESET_POLL_LIMIT = 20000;
+localparam int RESET_START_QUANTUM = 4000;
+
+// Cycles from a release to the end of the first configuration write that the
+// block takes. IND_CMD is polled until it is no longer busy, and one
+// subscriber row is then written, without random AXI delays.
+task automatic reset_first_config(input longint release_cycle, output longint cycles);
+  sub_cfg_t    row;
+  logic [31:0] status;
+  int          polls;
+  int unsigned skew;
+  int unsigned hold;
+  skew = u_axi.skew_max;
+  hold = u_axi.hold_percent;
+  u_axi.skew_max = 0;
+  u_axi.hold_percent = 0;
+  polls = 0;
+  do begin
+    reg_read(REG_IND_CMD, status);
+    polls++;
+  end while (status[IND_CMD_BUSY] && polls < RESET_POLL_LIMIT);
+  row               = '0;
+  row.group         = GROUP_W'(0);
+  row.recip_weight  = RECIP_W'(256);
+  row.quantum       = QUANTUM_W'(RESET_START_QUANTUM);
+  row.quantum_recip = QRECIP_W'(quantum_reciprocal(RESET_START_QUANTUM));
+  table_write(TBL_SUB_CFG, 0, IND_DATA_W'(row), $bits(sub_cfg_t));
+  ref_model.set_sub(0, 0, 256, RESET_START_QUANTUM, 0);
+  cycles = cycle - release_cycle;
+  u_axi.skew_max = skew;
+  u_axi.hold_percent = hold;
+endtask
+
+// Cycles from a release to the first decision of a fixed set-up that follows
+// the first configuration write: port 0, group 0, a commit, the enable and
+// one frame of subscriber 0. The scheduler is disabled again at the end.
+task automatic reset_first_decision(input longint release_cycle, output longint cycles);
+  int unsigned skew;
+  int unsigned hold;
+  longint      waited;
+  longint      dequeued_before;
+  skew = u_axi.skew_max;
+  hold = u_axi.hold_percent;
+  u_axi.skew_max = 0;
+  u_axi.hold_percent = 0;
+  wait_init_done();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_25G, 8000);
+  cfg_group(0, 256);
+  commit();
+  sched_enable(1'b1);
+  dequeued_before = ref_model.dequeued;
+  u_qm.store(0 * CLASSES + 2, 300);
+  waited = 0;
+  while (ref_model.dequeued == dequeued_before && waited < RESET_POLL_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles = cycle - release_cycle;
+  if (ref_model.dequeued == dequeued_before) tb_fail("no decision after the start-up set-up");
+  wait_drain(100000);
+  sched_enable(1'b0);
+  u_axi.skew_max = skew;
+  u_axi.hold_percent = hold;
+endtask
+
+// Both start-up figures of a later reset against those after power-up
+task automatic reset_compare(input longint config_power_up, input longint decision_power_up,
+                             input longint config_later, input longint decision_later);
+  measure("first_config_after_power_up", real'(config_power_up), "cycles", "none");
+  measure("first_config_after_later_reset", real'(config_later), "cycles", $sformatf(
+          "within %0d of power-up", RESET_START_SLACK));
+  measure("first_decision_after_power_up", real'(decision_power_up), "cycles", "none");
+  measure("first_decision_after_later_reset", real'(decision_later), "cycles", $sformatf(
+          "within %0d of power-up", RESET_START_SLACK));
+  if (config_later - config_power_up > RESET_START_SLACK ||
+      config_power_up - config_later > RESET_START_SLACK)
+    tb_fail($sformatf("first configuration write %0d cycles after power-up, %0d after a later reset",
+                      config_power_up, config_later));
+  if (decision_later - decision_power_up > RESET_START_SLACK ||
+      decision_power_up - decision_later > RESET_START_SLACK)
+    tb_fail($sformatf("first decision %0d cycles after power-up, %0d after a later reset",
+                      decision_power_up, decision_later));
+endtask
+
+// The first cycle after a release: a register write and an enqueue. The
+// enqueue names a queue outside a reduced build, because a subscriber must
+// have a quantum before its first frame and the tables are still clearing.
+// The start-up figures follow.
+task automatic reset_first_cycle_traffic(input longint release_cycle, output longint config_cycles,
+                                         output longint decision_cycles);
   logic [31:0] value;
   logic [ 1:0] resp;
-  start_block();
+  if (NUM_SUBS * CLASSES <= QUEUES_MAX - 1) u_qm.store(QUEUES_MAX - 1, 300);
+  else tb_fail("this test needs a reduced build (NUM_SUBS below 2048)");
+  u_axi.write(REG_RECONCILE_LEN, 32'd777, resp);
+  if (resp != AXI_RESP_OKAY) tb_fail("write in the first cycle after reset was refused");
+  reg_read(REG_RECONCILE_LEN, value);
+  if (value != 32'd777) tb_fail($sformatf("RECONCILE_LEN reads %0d after writing 777", value));
+  ref_model.reconcile_len = 777;
+  reg_read(REG_CTRL, value);
+  if (value[CTRL_SCHED_ENABLE]) tb_fail("SCHED_ENABLE survived the reset");
+  reset_first_config(release_cycle, config_cycles);
+  reset_first_decision(release_cycle, decision_cycles);
+endtask
+
+task automatic test_reset_mid_traffic();
+  int          subs  [$];
+  longint      release_cycle;
+  longint      config_power_up;
+  longint      decision_power_up;
+  longint      config_later;
+  longint      decision_later;
+  apply_reset();
+  release_cycle = cycle;
+  reset_first_cycle_traffic(release_cycle, config_power_up, decision_power_up);
   cfg_equal_profile(0);
   cfg_ports('{0, 1, 2, 3}, RATE_25G, 8000);
   spread_subs('{0, 1, 2, 3}, 1, 2, 4000, subs);
@@ -603,20 +719,8 @@ task automatic test_reset_mid_traffic();
   errlog_overflows = 0;
   rst_n <= 1'b1;
   @(posedge clk);
-
-  // The first cycle after the release: a register write and an enqueue. The
-  // enqueue names a queue outside a reduced build, because a subscriber must
-  // have a quantum before its first frame and the tables are still clearing.
-  if (NUM_SUBS * CLASSES <= QUEUES_MAX - 1) u_qm.store(QUEUES_MAX - 1, 300);
-  else tb_fail("this test needs a reduced build (NUM_SUBS below 2048)");
-  u_axi.write(REG_RECONCILE_LEN, 32'd777, resp);
-  if (resp != AXI_RESP_OKAY) tb_fail("write in the first cycle after reset was refused");
-  reg_read(REG_RECONCILE_LEN, value);
-  if (value != 32'd777) tb_fail($sformatf("RECONCILE_LEN reads %0d after writing 777", value));
-  ref_model.reconcile_len = 777;
-  reg_read(REG_CTRL, value);
-  if (value[CTRL_SCHED_ENABLE]) tb_fail("SCHED_ENABLE survived the reset");
-  wait_init_done();
+  release_cycle = cycle;
+  reset_first_cycle_traffic(release_cycle, config_later, decision_later);
 
   cfg_equal_profile(0);
   cfg_ports('{0, 1, 2, 3}, RATE_25G, 8000);
@@ -625,6 +729,7 @@ task automatic test_reset_mid_traffic();
   sched_enable(1'b1);
   load_frames(subs, 8'hFF, 4, 64, 1518);
   wait_drain(400000);
+  reset_compare(config_power_up, decision_power_up, config_later, decision_later);
 endtask
 
 task automatic test_lost_late_dup();
@@ -655,11 +760,17 @@ task automatic test_regs_first_cycle();
   logic [31:0] old_value;
   logic [1:0] resp;
   logic [IND_DATA_W-1:0] unused;
+  longint release_cycle;
+  longint config_power_up;
+  longint decision_power_up;
+  longint config_later;
+  longint decision_later;
   rst_n = 1'b0;
   repeat (6) @(posedge clk);
   ref_model.reset_state();
   rst_n <= 1'b1;
   @(posedge clk);
+  release_cycle = cycle;
 
   // a response during the sweep is ignored
   u_qm.inject(5, 3);
@@ -716,7 +827,8 @@ task automatic test_regs_first_cycle();
     tb_fail($sformatf(
             "unmapped read of 0x%04h answered %0d with 0x%08h", REG_UNMAPPED_HIGH, resp, value));
 
-  wait_init_done();
+  reset_first_config(release_cycle, config_power_up);
+  reset_first_decision(release_cycle, decision_power_up);
 
   // a response to nothing after the sweep is logged as unmatched
   u_qm.inject(7, 9);
@@ -766,6 +878,18 @@ task automatic test_regs_first_cycle();
       tb_fail($sformatf("RSP_TIMEOUT reads %0d, wrote %0d", value, 100 + i));
   end
   reg_write(REG_RSP_TIMEOUT, RSP_TIMEOUT_RESET);
+
+  // a later reset, with a write in its first cycle
+  apply_reset();
+  release_cycle = cycle;
+  u_axi.write(REG_RSP_TIMEOUT, 32'd555, resp);
+  if (resp != AXI_RESP_OKAY) tb_fail("write in the first cycle after a later reset was refused");
+  reg_read(REG_RSP_TIMEOUT, value);
+  if (value != 32'd555) tb_fail($sformatf("RSP_TIMEOUT reads %0d after writing 555", value));
+  reset_first_config(release_cycle, config_later);
+  reset_first_decision(release_cycle, decision_later);
+  reg_write(REG_RSP_TIMEOUT, RSP_TIMEOUT_RESET);
+  reset_compare(config_power_up, decision_power_up, config_later, decision_later);
 endtask
 
 // -----------------------------------------------------------------------------
