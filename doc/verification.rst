@@ -641,6 +641,9 @@ Test                                Result    Failing check
                                               class starts 110 ns after the opening
 ``top_gate_line_rate``              fail      29.10 cycles per decision inside the
                                               window against 11.42
+``top_gate_opening_burst``          pass      15 responses and 15 enqueue cycles in
+                                              each opening, 7 responses lost and timed
+                                              out, scrub 560 rows in 8,938 cycles
 ``top_shaper_state``                pass
 ``top_uc4_shaping``                 fail      nothing is shaped, the decision path does
                                               not act on the shaper

@@ -71,3 +71,9 @@ top_gate_line_rate_F     := $(TOP_TB_F)
 top_gate_line_rate_TOP   := $(TOP_TB_TOP)
 top_gate_line_rate_SEEDS := 1
 top_gate_line_rate_ARGS  := +test=gate_line_rate +outdir=$(BUILD)/top/top_gate_line_rate
+
+TESTS += top_gate_opening_burst
+top_gate_opening_burst_F     := $(TOP_TB_F)
+top_gate_opening_burst_TOP   := $(TOP_TB_TOP)
+top_gate_opening_burst_SEEDS := 1
+top_gate_opening_burst_ARGS  := +test=gate_opening_burst +outdir=$(BUILD)/top/top_gate_opening_burst
