@@ -290,14 +290,19 @@ Test                                Stimulus                                    
                                                                                                                  decision_near_pause
 ``top_reset_mid_traffic``           reset between edges under traffic, then a   write taken, reset values,       reset_applied, enqueue_held
                                     write and an enqueue in the first cycle     ``QUEUE_RANGE`` record, traffic
-                                    (reduced build of 128 subscribers)          after reset
+                                    after power-up and after the later reset    after reset, first accepted
+                                    (reduced build of 128 subscribers)          configuration write and first
+                                                                                decision within 16 cycles of
+                                                                                their power-up figures
 ``top_lost_late_dup``               2% lost, 2% late, 3% duplicated, 3%         error log counts, nothing lost   command_timed_out,
                                     without length, time-out 300                or served twice                  response_unmatched,
                                                                                                                  response_length_missing,
                                                                                                                  response_queue_mismatch
 ``top_regs_first_cycle``            register accesses from the first cycle      reset values, busy indirect      (none)
                                     after reset, unmapped addresses, byte       access, ``SLVERR``, read and
-                                    strobes, a read and a write in one cycle    write ordering
+                                    strobes, a read and a write in one cycle,   write ordering, start-up
+                                    then a later reset with a write in its      figures as in
+                                    first cycle                                 ``top_reset_mid_traffic``
 ``top_dr01_lone_reactivate``        one group and one subscriber of low         every re-activation served       dwrr_alone_in_ring
                                     weight, single frames 50 cycles apart       within 2,000 cycles, class
                                                                                 replay
@@ -332,8 +337,8 @@ Test                                Stimulus                                    
 ``top_dr18_rejoin_turns``           subscribers 0 and 1 go idle and rejoin in   at most one visit and one        dwrr_visit
                                     turn with two 64-byte frames each, 200      quantum plus one frame of each
                                     times, beside subscriber 2 kept             joiner between two visits of
-                                    backlogged, 256-byte quanta                 subscriber 2, DWRR deficits and
-                                                                                fairness
+                                    backlogged in classes 2 to 5, 256-byte      subscriber 2, DWRR deficits and
+                                    quanta                                      fairness
 ``top_dr14_activation``             group 0 of 4 busy subscribers beside a      conservation, strict rule, DWRR  strict_rule_checked,
                                     second group on one port, at every offset   deficits and fairness            event_N_before_command
                                     0 to 63 from a command of group 0, a new
@@ -635,6 +640,12 @@ Test                                Result    Failing check
 ``top_line_rate_group``             fail      14.01 cycles per decision against 11.42
 ``top_line_rate_sub``               fail      14.0 cycles per decision against 11.42
 ``top_line_rate_300``               fail      14.06 cycles per decision against 11.42
+``top_dr20_lone_quantum``           fail      20.0 cycles per decision against 11.42
+                                              (500 decisions, not the registered 10,000)
+``top_dr20_pair_quantum``           not run
+``top_dr18_rejoin_turns``           fail      joiners took 100 visits each between two
+                                              visits of the backlogged subscriber (one-
+                                              class form of the test)
 ``top_dr14_activation``             pass
 ``top_dr14_pause``                  pass
 ``top_dr14_commit``                 pass
@@ -642,7 +653,10 @@ Test                                Result    Failing check
 ``top_dr16_quantum_raise``          pass
 ``top_r2_6_small_among_large``      fail      the small sender's frames follow the
                                               group's 14-cycle turnaround against 11.42
+``top_r2_6_sender_last``            not run
 ``top_uc1_mixed``                   pass
+``top_uc1_mixed_large``             not run
+``top_uc1_mixed_jumbo``             not run
 ``top_r2_5_mass_eligible``          fail      decision spacing above 11.42 cycles
                                               (group turnaround)
 ``top_r2_5_mixed_weight``           pass
@@ -659,6 +673,12 @@ Test                                Result    Failing check
 ``top_mode_regs``                   pass
 ``top_auto_mode_hysteresis``        pass
 ``top_heap_grow_past_341``          pass
+``top_dr22_two_overflow``           not run
+``top_dr22_move_with_joiners``      not run
+``top_dr22_forced_400``             not run
+``top_move_commit_race``            not run
+``top_dr23_rebuild``                not run
+``top_dr23_move``                   not run
 ``top_stats_counters``              pass
 ``top_stats_window``                pass
 ``top_stats_model``                 pass
@@ -677,6 +697,9 @@ Test                                Result    Failing check
                                               class starts 110 ns after the opening
 ``top_gate_line_rate``              fail      29.10 cycles per decision inside the
                                               window against 11.42
+``top_gate_opening_burst``          pass      15 responses and 15 enqueue cycles in
+                                              each opening, 7 responses lost and timed
+                                              out, scrub 560 rows in 8,938 cycles
 ``top_shaper_state``                pass
 ``top_uc4_shaping``                 fail      nothing is shaped, the decision path does
                                               not act on the shaper
@@ -686,11 +709,15 @@ Test                                Result    Failing check
 ``top_integ_watchdog``              pass
 ``top_integ_scrub_survey``          pass
 ``top_integ_scrub_survey_mixed``    pass
+``top_integ_scrub_double``          pass      with ``+scrub_hold=0``; the registered
+                                              65,536-cycle hold not rerun
 ==================================  ========  =========================================
 
 Every test above ran in one ``make ci`` pass on the design as it stands,
 except ``top_stats_window`` and ``top_stats_model``, whose results are from
-separate runs of the same tests. The statistics, gate, shaper, mode and
+separate runs of the same tests, and the tests of DR-18, DR-20, DR-22, DR-23,
+the large heaps, the commit inside a move and R2-6 from idle, which were run
+alone as the table states or not at all. The statistics, gate, shaper, mode and
 integrity tests of Section 4.3 run against units that are built and wired at
 the top, and the decision path acts on the shaper and arms decisions at a
 gate's opening. The tests that still fail are listed with their reasons in
