@@ -619,7 +619,8 @@ Test                                Result    Failing check
 ``top_line_rate_300``               fail      14.06 cycles per decision against 11.42
 ``top_dr20_lone_quantum``           fail      20.0 cycles per decision against 11.42
                                               (500 decisions, not the registered 10,000)
-``top_dr20_pair_quantum``           not run
+``top_dr20_pair_quantum``           fail      20.24 cycles per decision against 11.42
+                                              (500 decisions)
 ``top_dr18_rejoin_turns``           fail      joiners took 100 visits each between two
                                               visits of the backlogged subscriber (one-
                                               class form of the test)
