@@ -641,6 +641,9 @@ Test                                Result    Failing check
                                               class starts 110 ns after the opening
 ``top_gate_line_rate``              fail      29.10 cycles per decision inside the
                                               window against 11.42
+``top_r2_1_gate_fit``               pass      run with ``+turns=2``: group 2 served in
+                                              every class-3 window beside the refused
+                                              frame, group 1 in every class-2 window
 ``top_gate_opening_burst``          pass      15 responses and 15 enqueue cycles in
                                               each opening, 7 responses lost and timed
                                               out, scrub 560 rows in 8,938 cycles

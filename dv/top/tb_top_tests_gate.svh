@@ -643,15 +643,18 @@ localparam real R2_1_LINE_SHARE = 0.95;
 // Port 0 runs at 100 Mb/s with class 3 alone open for 15 us and every other
 // class for the remaining 35 us of each 50 us cycle. Group 0 holds a class-3
 // head of 1,522 bytes, which needs 123 us and is refused in every window.
-// Group 1 on the same port sends class-2 frames of 64 to 150 bytes, which
-// fit, and must be served in every class-2 window. Ports 1 to 3 run at
-// 25 Gb/s with a backlog of class-2 frames and must keep their line rate.
-// Port 0 then moves to 1 Gb/s so that the held frame leaves.
+// Group 2 on the same port sends class-3 frames of 64 to 100 bytes, which
+// fit, and must be served inside every class-3 window in which the long
+// frame is refused. Group 1 sends class-2 frames of 64 to 150 bytes and must
+// be served in every class-2 window. Ports 1 to 3 run at 25 Gb/s with a
+// backlog of class-2 frames and must keep their line rate. Port 0 then moves
+// to 1 Gb/s so that the held frame leaves.
 task automatic test_r2_1_gate_fit();
-  int                subs     [$];
-  int                others   [$];
-  int                queues   [$];
-  int                fitting  [$];
+  int                subs         [$];
+  int                others       [$];
+  int                queues       [$];
+  int                fitting      [$];
+  int                fitting_gated[$];
   gate_list_t        list;
   longint            base_ns;
   longint            until_ns;
@@ -660,6 +663,7 @@ task automatic test_r2_1_gate_fit();
   int                last;
   int                turns;
   int                missed;
+  int                missed_gated;
   int                polls;
   turns = plusarg_int("turns", 8);
   start_block();
@@ -668,9 +672,11 @@ task automatic test_r2_1_gate_fit();
   cfg_ports('{1, 2, 3}, RATE_25G, 2000);
   cfg_group(0, 256);
   cfg_group(1, 256);
+  cfg_group(2, 256);
   cfg_sub(0, 0, 16000);
   cfg_sub(1, 1, 16000);
-  spread_subs('{1, 2, 3}, 1, 2, 16000, others, 2);
+  cfg_sub(2, 2, 16000);
+  spread_subs('{1, 2, 3}, 1, 2, 16000, others, 3);
   commit();
 
   keep_decisions = 1'b1;
@@ -691,6 +697,7 @@ task automatic test_r2_1_gate_fit();
 
   u_qm.store(0 * CLASSES + R2_1_GATED_CLASS, UC3_TAGGED_FRAME);
   fitting.push_back(1 * CLASSES + 2);
+  fitting_gated.push_back(2 * CLASSES + R2_1_GATED_CLASS);
   queues_of(others, 8'h04, queues);
   load_frames(others, 8'h04, 4, 64, 1518);
   while (u_qm.waiting() != 0) @(posedge clk);
@@ -700,6 +707,7 @@ task automatic test_r2_1_gate_fit();
   fork
     refill(queues, 4, 64'd1 << 40, 64, 1518);
     refill(fitting, 4, 64'd1 << 40, 64, 150);
+    refill(fitting_gated, 2, 64'd1 << 40, 64, 100);
     while (longint'(tod_ns) < until_ns) @(posedge clk);
   join_any
   disable fork;
@@ -723,6 +731,28 @@ task automatic test_r2_1_gate_fit();
   end
   measure("class2_windows_without_group1", real'(missed), "windows", $sformatf("0 of %0d", turns));
   if (missed != 0) tb_fail($sformatf("group 1 was not served in %0d class-2 windows", missed));
+
+  // group 2 in every class-3 window, beside the refused head of group 0
+  missed_gated = 0;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint open_cycle;
+    longint close_cycle;
+    int     served;
+    open_cycle = cycle - (longint'(tod_ns) - (base_ns + turn * R2_1_CYCLE_NS)) * 1000 / CLOCK_PS;
+    close_cycle = open_cycle + R2_1_GATED_NS * 1000 / CLOCK_PS;
+    served = 0;
+    for (int i = first; i <= last; i++)
+    if (decisions[i].group == 2 && decisions[i].cycle >= open_cycle &&
+          decisions[i].cycle < close_cycle)
+      served++;
+    if (served == 0) missed_gated++;
+  end
+  measure("class3_windows_without_group2", real'(missed_gated), "windows", $sformatf(
+          "0 of %0d", turns));
+  if (missed_gated != 0)
+    tb_fail(
+        $sformatf(
+        "group 2 was not served in %0d class-3 windows with the long frame refused", missed_gated));
   for (int i = first; i <= last; i++)
     if (decisions[i].group == 0) tb_fail("the 1,522-byte class-3 frame was sent at 100 Mb/s");
 
