@@ -11,18 +11,20 @@ module vhq_head_mirror
     localparam int unsigned ROWS     = mirror_rows(NUM_SUBS),
     localparam int unsigned ROW_W    = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    output logic                               mirror_init_done,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    output logic                                          mirror_init_done,
     // records taken by the group structures
-    input  logic                               route_mirror_valid,
-    input  sub_head_t                          route_mirror_head,
+    input  logic                                          route_mirror_valid,
+    input  sub_head_t                                     route_mirror_head,
     // scan reads, data in the next cycle
-    input  logic                               rebuild_mirror_rd_en,
-    input  logic      [ROW_W-1:0]              rebuild_mirror_row,
-    output mirror_slot_t [MIRROR_SLOTS-1:0]    mirror_rebuild_slots,
-    output logic      [MIRROR_SLOTS-1:0]       mirror_rebuild_lost,
-    output logic      [MIRROR_SLOTS-1:0]       mirror_rebuild_corrected
+    input  logic                                          rebuild_mirror_rd_en,
+    input  logic                       [       ROW_W-1:0] rebuild_mirror_row,
+    output mirror_slot_t               [MIRROR_SLOTS-1:0] mirror_rebuild_slots,
+    output logic                       [MIRROR_SLOTS-1:0] mirror_rebuild_lost,
+    output logic                       [MIRROR_SLOTS-1:0] mirror_rebuild_corrected,
+    // background scrub of every slot RAM
+    output vhq_ram_pkg::scrub_report_t [MIRROR_SLOTS-1:0] mirror_loc_scrub
 );
 
   localparam int unsigned DATA_W = $bits(mirror_slot_t);
@@ -34,11 +36,11 @@ module vhq_head_mirror
   // a served record or reselect without a head. A record marked shaped takes
   // it out, and a re-key leaves the slot as it is.
 
-  logic                         write_valid;
-  logic         [ ROW_W-1:0]    write_row;
-  logic         [       2:0]    write_slot;
-  mirror_slot_t                 write_data;
-  logic                         unused_fields;
+  logic                     write_valid;
+  logic         [ROW_W-1:0] write_row;
+  logic         [      2:0] write_slot;
+  mirror_slot_t             write_data;
+  logic                     unused_fields;
 
   assign unused_fields = ^{route_mirror_head.decide.port, route_mirror_head.decide.cls,
                            route_mirror_head.decide.length, route_mirror_head.decide.tier,
@@ -55,15 +57,14 @@ module vhq_head_mirror
     write_valid       = route_mirror_valid;
     unique case (route_mirror_head.kind)
       SUB_EV_ACTIVATE: write_data.member = !route_mirror_head.shaped;
-      SUB_EV_SERVED:   write_data.member = route_mirror_head.head.valid &&
-          !route_mirror_head.shaped;
+      SUB_EV_SERVED: write_data.member = route_mirror_head.head.valid && !route_mirror_head.shaped;
       SUB_EV_RESELECT: write_data.member = route_mirror_head.head.valid;
-      default:         write_valid = 1'b0;
+      default: write_valid = 1'b0;
     endcase
   end
 
-  assign write_row       = ROW_W'(route_mirror_head.decide.sub >> 3);
-  assign write_slot      = route_mirror_head.decide.sub[2:0];
+  assign write_row  = ROW_W'(route_mirror_head.decide.sub >> 3);
+  assign write_slot = route_mirror_head.decide.sub[2:0];
 
   // ---------------------------------------------------------------------------
   // Slot RAMs
@@ -74,17 +75,13 @@ module vhq_head_mirror
   logic [MIRROR_SLOTS-1:0] slot_init_done;
 
   for (genvar slot = 0; slot < MIRROR_SLOTS; slot++) begin : g_slot
-    logic [DATA_W-1:0]          slot_rd_data;
-    vhq_ram_pkg::scrub_report_t slot_scrub;
-    logic                       unused_scrub;
-
-    // The mirror RAMs are not scrubbed in the background
-    assign unused_scrub = ^slot_scrub;
+    logic [DATA_W-1:0] slot_rd_data;
 
     vhq_ram_1r1w #(
         .DEPTH (ROWS),
         .WIDTH (DATA_W),
-        .MIRROR(1)
+        .MIRROR(1),
+        .SCRUB (1)
     ) u_ram (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -97,7 +94,7 @@ module vhq_head_mirror
         .wr_addr         (write_row),
         .wr_data         (write_data),
         .init_done       (slot_init_done[slot]),
-        .scrub_report    (slot_scrub)
+        .scrub_report    (mirror_loc_scrub[slot])
     );
 
     assign mirror_rebuild_slots[slot] = mirror_slot_t'(slot_rd_data);

@@ -14,72 +14,77 @@ module vhq_integ_rebuild
     localparam int unsigned ROW_W         = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          active_bank,
-    output logic                                          rebuild_init_done,
+    input logic clk,
+    input logic rst_n,
+    input logic active_bank,
+    output logic rebuild_init_done,
     // registers
-    input  unit_reg_req_t                                 csr_unit_reg,
-    output unit_reg_rsp_t                                 rebuild_csr_reg,
+    input unit_reg_req_t csr_unit_reg,
+    output unit_reg_rsp_t rebuild_csr_reg,
     // records entering the error log
-    input  logic            [ERR_SOURCES-1:0]             err_valid,
-    input  err_rec_t        [ERR_SOURCES-1:0]             err_rec,
+    input logic [ERR_SOURCES-1:0] err_valid,
+    input err_rec_t [ERR_SOURCES-1:0] err_rec,
     // own records, in cycles the integrity unit leaves free
-    input  logic                                          integ_errlog_valid,
-    output logic                                          rebuild_errlog_valid,
-    output err_rec_t                                      rebuild_errlog_rec,
+    input logic integ_errlog_valid,
+    output logic rebuild_errlog_valid,
+    output err_rec_t rebuild_errlog_rec,
     // engine of each group and group of each heap engine
-    input  logic            [ NUM_GROUPS-1:0]             route_heap_mode,
-    input  logic            [ NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
-    input  logic            [  NUM_HEAPS-1:0]             reconf_heap_bind_valid,
-    input  logic            [  NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group,
+    input logic [NUM_GROUPS-1:0] route_heap_mode,
+    input logic [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
+    input logic [NUM_HEAPS-1:0] reconf_heap_bind_valid,
+    input logic [NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group,
     // port stage
-    output logic            [ NUM_GROUPS-1:0]             rebuild_port_quarantine,
+    output logic [NUM_GROUPS-1:0] rebuild_port_quarantine,
     // router and merge, taken over from the migration unit while busy
-    input  logic                                          move_busy,
-    input  logic                                          route_move_start,
-    input  logic                                          route_hold_empty,
-    input  logic                                          route_move_owed_none,
-    output logic                                          rebuild_busy,
-    output logic            [    GROUP_W-1:0]             rebuild_group,
-    output logic                                          rebuild_divert,
-    output logic                                          rebuild_heap,
-    output logic            [     HEAP_W-1:0]             rebuild_engine,
-    output logic                                          rebuild_route_valid,
-    input  logic                                          rebuild_route_ready,
-    output sub_head_t                                     rebuild_route_head,
-    input  logic                                          merge_move_valid,
-    input  group_head_t                                   merge_move_head,
-    input  logic                                          merge_route_taken,
-    input  group_head_t                                   merge_route_head,
+    input logic move_busy,
+    input logic route_move_start,
+    input logic route_hold_empty,
+    input logic route_move_owed_none,
+    output logic rebuild_busy,
+    output logic [GROUP_W-1:0] rebuild_group,
+    output logic rebuild_divert,
+    output logic rebuild_heap,
+    output logic [HEAP_W-1:0] rebuild_engine,
+    output logic rebuild_route_valid,
+    input logic rebuild_route_ready,
+    output sub_head_t rebuild_route_head,
+    input logic merge_move_valid,
+    input group_head_t merge_move_head,
+    input logic merge_route_taken,
+    input group_head_t merge_route_head,
     // subscriber table
-    output logic                                          rebuild_reconf_rd_en,
-    output logic            [      SUB_W-1:0]             rebuild_reconf_sub,
-    input  logic                                          reconf_rebuild_grant,
-    input  logic                                          reconf_rebuild_valid,
-    input  sub_cfg_t                                      reconf_rebuild_subcfg,
+    output logic rebuild_reconf_rd_en,
+    output logic [SUB_W-1:0] rebuild_reconf_sub,
+    input logic reconf_rebuild_grant,
+    input logic reconf_rebuild_valid,
+    input sub_cfg_t reconf_rebuild_subcfg,
     // head-length mirror
-    output logic                                          rebuild_mirror_rd_en,
-    output logic            [      ROW_W-1:0]             rebuild_mirror_row,
-    input  mirror_slot_t    [MIRROR_SLOTS-1:0]            mirror_rebuild_slots,
-    input  logic            [MIRROR_SLOTS-1:0]            mirror_rebuild_lost,
+    output logic rebuild_mirror_rd_en,
+    output logic [ROW_W-1:0] rebuild_mirror_row,
+    input mirror_slot_t [MIRROR_SLOTS-1:0] mirror_rebuild_slots,
+    input logic [MIRROR_SLOTS-1:0] mirror_rebuild_lost,
     // DWRR engine
-    output logic                                          rebuild_dwrr_flush_valid,
-    output logic            [    GROUP_W-1:0]             rebuild_dwrr_flush_group,
-    input  logic                                          dwrr_rebuild_flush_done,
-    output logic                                          rebuild_dwrr_owner_valid,
-    output logic            [vhq_dwrr_pkg::BLOCK_W-1:0]   rebuild_dwrr_owner_block,
-    input  logic                                          dwrr_rebuild_owner_valid,
-    input  logic            [vhq_dwrr_pkg::OWNER_W-1:0]   dwrr_rebuild_owner,
-    input  logic                                          dwrr_rebuild_owner_lost,
+    output logic rebuild_dwrr_flush_valid,
+    output logic [GROUP_W-1:0] rebuild_dwrr_flush_group,
+    input logic dwrr_rebuild_flush_done,
+    output logic rebuild_dwrr_owner_valid,
+    output logic [vhq_dwrr_pkg::BLOCK_W-1:0] rebuild_dwrr_owner_block,
+    input logic dwrr_rebuild_owner_valid,
+    input logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_rebuild_owner,
+    input logic dwrr_rebuild_owner_lost,
     // heap engines
-    output logic            [  NUM_HEAPS-1:0]             rebuild_heap_flush,
-    input  logic            [  NUM_HEAPS-1:0]             heap_reconf_clearing
+    output logic [NUM_HEAPS-1:0] rebuild_heap_flush,
+    input logic [NUM_HEAPS-1:0] heap_reconf_clearing,
+    // background scrub of the last-head RAM
+    output vhq_ram_pkg::scrub_report_t rebuild_loc_scrub
 );
 
-  localparam logic [3:0] DWRR_RAM_LINK  = 4'd4;
+  localparam logic [3:0] DWRR_RAM_LINK = 4'd4;
+  localparam logic [3:0] DWRR_RAM_FREE = 4'd6;
   localparam logic [3:0] DWRR_RAM_GROUP = 4'd7;
-  localparam logic [3:0] HEAP_RAM_LAST  = 4'd5;
+  localparam logic [3:0] HEAP_RAM_LAST = 4'd5;
+  localparam int unsigned ANSWER_TIMEOUT = 1024;
+  localparam int unsigned ANSWER_WAIT_W = $clog2(ANSWER_TIMEOUT + 1);
   localparam int unsigned FEED_DEPTH = 4;
   localparam int unsigned FEED_W = $clog2(FEED_DEPTH + 1);
 
@@ -106,83 +111,83 @@ module vhq_integ_rebuild
   // Signals
   // ---------------------------------------------------------------------------
 
-  rebuild_state_e                           state_q;
-  logic           [GROUP_INDEX_W-1:0]       group_q;
-  logic                                     heap_q;
-  logic           [       HEAP_W-1:0]       engine_q;
-  head_t                                    carried_q;
-  logic                                     answer_seen_q;
-  logic           [     REBUILD_CYCLES_W-1:0]       cycles_q;
-  logic           [   CHILDREN_W-1:0]       children_q;
+  rebuild_state_e                             state_q;
+  logic           [        GROUP_INDEX_W-1:0] group_q;
+  logic                                       heap_q;
+  logic           [               HEAP_W-1:0] engine_q;
+  head_t                                      carried_q;
+  logic                                       answer_seen_q;
+  logic           [        ANSWER_WAIT_W-1:0] answer_wait_q;
+  logic           [     REBUILD_CYCLES_W-1:0] cycles_q;
+  logic           [           CHILDREN_W-1:0] children_q;
 
   // registers
-  logic                                     enable_q;
-  logic                                     watchdog_q;
-  logic           [GROUP_INDEX_W-1:0]       last_group_q;
-  logic                                     last_headless_q;
-  logic                                     last_seen_q;
-  logic           [     REBUILD_CYCLES_W-1:0]       last_cycles_q;
-  logic           [      REBUILD_COUNT_W-1:0]       count_q;
-  logic           [   CHILDREN_W-1:0]       last_children_q;
+  logic                                       enable_q;
+  logic                                       watchdog_q;
+  logic           [        GROUP_INDEX_W-1:0] last_group_q;
+  logic                                       last_headless_q;
+  logic                                       last_seen_q;
+  logic           [     REBUILD_CYCLES_W-1:0] last_cycles_q;
+  logic           [      REBUILD_COUNT_W-1:0] count_q;
+  logic           [           CHILDREN_W-1:0] last_children_q;
 
   // requests
-  logic           [   NUM_GROUPS-1:0]       pending_q;
-  logic           [   NUM_GROUPS-1:0]       request_set;
-  logic                                     lookup_valid;
+  logic           [           NUM_GROUPS-1:0] pending_q;
+  logic           [           NUM_GROUPS-1:0] request_set;
+  logic                                       lookup_valid;
   logic           [vhq_dwrr_pkg::BLOCK_W-1:0] lookup_block;
-  logic                                     pick_valid;
-  logic           [GROUP_INDEX_W-1:0]       pick_group;
-  logic                                     start;
+  logic                                       pick_valid;
+  logic           [        GROUP_INDEX_W-1:0] pick_group;
+  logic                                       start;
 
   // last head taken by the port stage
-  logic                                     last_wr_en;
-  logic                                     last_rd_en;
-  head_t                                    last_rd_head;
-  logic                                     last_rd_corrected;
-  logic                                     last_rd_lost;
-  logic                                     last_init_done;
-  vhq_ram_pkg::scrub_report_t               last_scrub;
+  logic                                       last_wr_en;
+  logic                                       last_rd_en;
+  head_t                                      last_rd_head;
+  logic                                       last_rd_corrected;
+  logic                                       last_rd_lost;
+  logic                                       last_init_done;
 
   // scan
-  logic                                     scan_active_q;
-  logic           [          ROW_W:0]       scan_row_q;
-  logic                                     scan_read_q;
-  logic           [          ROW_W:0]       scan_taken_row_q;
-  logic           [ MIRROR_SLOTS-1:0]       scan_mask_q;
-  mirror_slot_t   [ MIRROR_SLOTS-1:0]       scan_slots_q;
-  logic           [ MIRROR_SLOTS-1:0]       scan_match;
-  logic           [ MIRROR_SLOTS-1:0]       scan_lost;
-  logic           [ MIRROR_SLOTS-1:0]       scan_pick;
-  logic           [              2:0]       scan_pick_index;
-  logic                                     scan_pop;
-  logic                                     scan_done;
+  logic                                       scan_active_q;
+  logic           [                  ROW_W:0] scan_row_q;
+  logic                                       scan_read_q;
+  logic           [                  ROW_W:0] scan_taken_row_q;
+  logic           [         MIRROR_SLOTS-1:0] scan_mask_q;
+  mirror_slot_t   [         MIRROR_SLOTS-1:0] scan_slots_q;
+  logic           [         MIRROR_SLOTS-1:0] scan_match;
+  logic           [         MIRROR_SLOTS-1:0] scan_lost;
+  logic           [         MIRROR_SLOTS-1:0] scan_pick;
+  logic           [                      2:0] scan_pick_index;
+  logic                                       scan_pop;
+  logic                                       scan_done;
 
   // candidate, subscriber row read, stamp and feed queue
-  logic                                     candidate_valid_q;
-  head_t                                    candidate_q;
-  logic                                     candidate_read;
-  logic                                     read_wait_q;
-  head_t                                    read_head_q;
-  logic           [       FEED_W-1:0]       inflight_q;
-  feed_payload_t                            stamp_in_payload;
-  logic                                     stamp_out_valid;
-  logic           [      STAMP_W-1:0]       stamp_start;
-  logic           [      STAMP_W-1:0]       stamp_finish;
-  feed_payload_t                            stamp_out_payload;
-  logic           [       FEED_W-1:0]       feed_count_q;
-  sub_head_t                                feed_push_head;
-  logic                                     feed_pop;
-  logic                                     feed_idle;
+  logic                                       candidate_valid_q;
+  head_t                                      candidate_q;
+  logic                                       candidate_read;
+  logic                                       read_wait_q;
+  head_t                                      read_head_q;
+  logic           [               FEED_W-1:0] inflight_q;
+  feed_payload_t                              stamp_in_payload;
+  logic                                       stamp_out_valid;
+  logic           [              STAMP_W-1:0] stamp_start;
+  logic           [              STAMP_W-1:0] stamp_finish;
+  feed_payload_t                              stamp_out_payload;
+  logic           [               FEED_W-1:0] feed_count_q;
+  sub_head_t                                  feed_push_head;
+  logic                                       feed_pop;
+  logic                                       feed_idle;
 
   // records
-  logic                                     record_valid_q;
-  err_rec_t                                 record_q;
-  logic                                     record_mirror;
-  logic                                     record_last_head;
+  logic                                       record_valid_q;
+  err_rec_t                                   record_q;
+  logic                                       record_mirror;
+  logic                                       record_last_head;
 
-  logic                                     engine_clearing;
-  logic                                     unused_inputs;
-  assign unused_inputs = ^{last_rd_corrected, stamp_start, last_scrub, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
+  logic                                       engine_clearing;
+  logic                                       unused_inputs;
+  assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
                            merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
                            reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile};
 
@@ -206,6 +211,8 @@ module vhq_integ_rebuild
           end else if (err_rec[source].ram <= DWRR_RAM_LINK) begin
             lookup_valid = 1'b1;
             lookup_block = vhq_dwrr_pkg::BLOCK_W'(err_rec[source].index);
+          end else if (err_rec[source].ram <= DWRR_RAM_FREE) begin
+            request_set = request_set | ~route_heap_mode;
           end
         end
         if ((err_rec[source].source == SRC_HEAP) && (err_rec[source].ram <= HEAP_RAM_LAST)) begin
@@ -218,6 +225,10 @@ module vhq_integ_rebuild
         end
       end
       if (err_valid[source] && watchdog_q && (err_rec[source].cause == ERR_WATCHDOG) &&
+          (err_rec[source].source == SRC_INTEG)) begin
+        request_set[GROUP_INDEX_W'(err_rec[source].index)] = 1'b1;
+      end
+      if (err_valid[source] && enable_q && (err_rec[source].cause == ERR_AUDIT) &&
           (err_rec[source].source == SRC_INTEG)) begin
         request_set[GROUP_INDEX_W'(err_rec[source].index)] = 1'b1;
       end
@@ -278,7 +289,8 @@ module vhq_integ_rebuild
 
   vhq_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
-      .WIDTH($bits(head_t))
+      .WIDTH($bits(head_t)),
+      .SCRUB(1)
   ) u_last_head (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -291,7 +303,7 @@ module vhq_integ_rebuild
       .wr_addr         (GROUP_INDEX_W'(merge_route_head.group)),
       .wr_data         (merge_route_head.head),
       .init_done       (last_init_done),
-      .scrub_report    (last_scrub)
+      .scrub_report    (rebuild_loc_scrub)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,12 +335,12 @@ module vhq_integ_rebuild
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= REBUILD_IDLE;
-      group_q    <= '0;
-      heap_q     <= 1'b0;
-      engine_q   <= '0;
-      carried_q  <= '0;
-      cycles_q   <= '0;
+      state_q   <= REBUILD_IDLE;
+      group_q   <= '0;
+      heap_q    <= 1'b0;
+      engine_q  <= '0;
+      carried_q <= '0;
+      cycles_q  <= '0;
     end else begin
       if ((state_q != REBUILD_IDLE) && (cycles_q != '1)) begin
         cycles_q <= cycles_q + 1'b1;
@@ -372,7 +384,7 @@ module vhq_integ_rebuild
           end
         end
         REBUILD_ANSWER: begin
-          if (answer_seen_q) begin
+          if (answer_seen_q || (answer_wait_q == ANSWER_WAIT_W'(ANSWER_TIMEOUT))) begin
             state_q <= REBUILD_CLOSE;
           end
         end
@@ -398,6 +410,18 @@ module vhq_integ_rebuild
     end
   end
 
+  // The engine's answer to the held head is not waited for beyond the
+  // time-out, so a lost answer cannot hold the group in quarantine.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_wait_q <= '0;
+    end else if (state_q != REBUILD_ANSWER) begin
+      answer_wait_q <= '0;
+    end else if (answer_wait_q != ANSWER_WAIT_W'(ANSWER_TIMEOUT)) begin
+      answer_wait_q <= answer_wait_q + 1'b1;
+    end
+  end
+
   always_comb begin
     rebuild_port_quarantine = '0;
     if (state_q != REBUILD_IDLE) begin
@@ -405,10 +429,10 @@ module vhq_integ_rebuild
     end
   end
 
-  assign rebuild_busy   = state_q != REBUILD_IDLE;
-  assign rebuild_group  = GROUP_W'(group_q);
+  assign rebuild_busy = state_q != REBUILD_IDLE;
+  assign rebuild_group = GROUP_W'(group_q);
   assign rebuild_divert = (state_q != REBUILD_IDLE) && (state_q != REBUILD_OWED);
-  assign rebuild_heap   = heap_q;
+  assign rebuild_heap = heap_q;
   assign rebuild_engine = engine_q;
 
   assign rebuild_dwrr_flush_valid = (state_q == REBUILD_FLUSH) && !heap_q;
@@ -437,7 +461,7 @@ module vhq_integ_rebuild
     for (int slot = 0; slot < MIRROR_SLOTS; slot++) begin
       logic [SUB_W-1:0] sub;
       sub = SUB_W'((int'(scan_taken_row_q) * MIRROR_SLOTS) + slot);
-      scan_lost[slot]  = mirror_rebuild_lost[slot];
+      scan_lost[slot] = mirror_rebuild_lost[slot];
       scan_match[slot] = !mirror_rebuild_lost[slot] && mirror_rebuild_slots[slot].member &&
           (GROUP_INDEX_W'(mirror_rebuild_slots[slot].group) == group_q) &&
           ((32'(scan_taken_row_q) * MIRROR_SLOTS + slot) < NUM_SUBS) &&
@@ -481,7 +505,7 @@ module vhq_integ_rebuild
         scan_taken_row_q <= scan_row_q;
       end
       if (scan_read_q) begin
-        scan_mask_q  <= scan_match;
+        scan_mask_q <= scan_match;
       end else if (scan_pop) begin
         scan_mask_q <= scan_mask_q & ~scan_pick;
       end
@@ -516,13 +540,12 @@ module vhq_integ_rebuild
         candidate_valid_q <= carried_q.valid;
         candidate_q       <= carried_q;
       end else if (scan_pop) begin
-        candidate_valid_q   <= 1'b1;
-        candidate_q.valid   <= 1'b1;
-        candidate_q.sub     <= SUB_W'((int'(scan_taken_row_q) * MIRROR_SLOTS) +
-                                      int'(scan_pick_index));
-        candidate_q.cls     <= scan_slots_q[scan_pick_index].cls;
-        candidate_q.length  <= scan_slots_q[scan_pick_index].length;
-        candidate_q.tier    <= scan_slots_q[scan_pick_index].tier;
+        candidate_valid_q <= 1'b1;
+        candidate_q.valid <= 1'b1;
+        candidate_q.sub <= SUB_W'((int'(scan_taken_row_q) * MIRROR_SLOTS) + int'(scan_pick_index));
+        candidate_q.cls <= scan_slots_q[scan_pick_index].cls;
+        candidate_q.length <= scan_slots_q[scan_pick_index].length;
+        candidate_q.tier <= scan_slots_q[scan_pick_index].tier;
       end else if (candidate_read) begin
         candidate_valid_q <= 1'b0;
       end
@@ -705,9 +728,8 @@ module vhq_integ_rebuild
   endfunction
 
   always_comb begin
-    rebuild_csr_reg.write_hit = csr_unit_reg.write_valid &&
-        known_register(csr_unit_reg.write_addr);
-    rebuild_csr_reg.read_hit  = known_register(csr_unit_reg.read_addr);
+    rebuild_csr_reg.write_hit = csr_unit_reg.write_valid && known_register(csr_unit_reg.write_addr);
+    rebuild_csr_reg.read_hit = known_register(csr_unit_reg.read_addr);
     rebuild_csr_reg.read_data = '0;
     unique case (csr_unit_reg.read_addr)
       RREG_CTRL: begin
@@ -715,7 +737,7 @@ module vhq_integ_rebuild
         rebuild_csr_reg.read_data[CTRL_WATCHDOG] = watchdog_q;
       end
       RREG_LAST: begin
-        rebuild_csr_reg.read_data[GROUP_W-1:0]  = GROUP_W'(last_group_q);
+        rebuild_csr_reg.read_data[GROUP_W-1:0]   = GROUP_W'(last_group_q);
         rebuild_csr_reg.read_data[LAST_HEADLESS] = last_headless_q;
         rebuild_csr_reg.read_data[LAST_SEEN]     = last_seen_q;
       end

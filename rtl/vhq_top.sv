@@ -1293,9 +1293,14 @@ module vhq_top
     .ram_integ_scrub        (ram_integ_scrub)
   );
 
-  // Rebuild records use the integrity unit's slot in cycles it leaves free
-  assign err_valid[ERR_INTEG] = integ_errlog_valid || rebuild_errlog_valid;
-  assign err_rec[ERR_INTEG]   = integ_errlog_valid ? integ_errlog_rec : rebuild_errlog_rec;
+  // Rebuild and location records use the integrity unit's slot in cycles it
+  // leaves free
+  logic     loc_errlog_valid;
+  err_rec_t loc_errlog_rec;
+
+  assign err_valid[ERR_INTEG] = integ_errlog_valid || rebuild_errlog_valid || loc_errlog_valid;
+  assign err_rec[ERR_INTEG]   = integ_errlog_valid ? integ_errlog_rec :
+      rebuild_errlog_valid ? rebuild_errlog_rec : loc_errlog_rec;
 
   // Head-length mirror, written from every record the group structures take
   localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
@@ -1309,6 +1314,8 @@ module vhq_top
   logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_lost;
   logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_corrected;
   logic                                   unused_mirror;
+  vhq_ram_pkg::scrub_report_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_loc_scrub;
+  vhq_ram_pkg::scrub_report_t             rebuild_loc_scrub;
 
   // Corrected mirror reads are repaired by the RAM wrapper and not reported
   assign unused_mirror = ^mirror_rebuild_corrected;
@@ -1328,7 +1335,44 @@ module vhq_top
     .rebuild_mirror_row      (rebuild_mirror_row),
     .mirror_rebuild_slots    (mirror_rebuild_slots),
     .mirror_rebuild_lost     (mirror_rebuild_lost),
-    .mirror_rebuild_corrected(mirror_rebuild_corrected)
+    .mirror_rebuild_corrected(mirror_rebuild_corrected),
+    .mirror_loc_scrub        (mirror_loc_scrub)
+  );
+
+  // Subscriber locations, read by the move scan
+  logic                            move_loc_rd_valid;
+  logic [SUB_W-4:0]                move_loc_rd_row;
+  sub_loc_e [LOC_ROW_SUBS-1:0]     loc_move_rd_data;
+  logic                            loc_init_done;
+  logic                            unused_loc;
+
+  // The mode mover does not read the table yet
+  assign move_loc_rd_valid = 1'b0;
+  assign move_loc_rd_row   = '0;
+  assign unused_loc        = ^{loc_move_rd_data, loc_init_done};
+
+  vhq_integ_loc #(
+    .NUM_SUBS(NUM_SUBS)
+  ) u_integ_loc (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .loc_init_done    (loc_init_done),
+    .csel_loc_valid   (csel_dwrr_head_valid && csel_dwrr_head_ready),
+    .csel_loc_head    (csel_dwrr_head),
+    .merge_loc_valid  (merge_route_taken),
+    .merge_loc_head   (merge_route_head),
+    .rebuild_busy     (rebuild_busy),
+    .rebuild_group    (rebuild_group),
+    .move_busy        (move_busy),
+    .move_group       (move_group),
+    .move_loc_rd_valid(move_loc_rd_valid),
+    .move_loc_rd_row  (move_loc_rd_row),
+    .loc_move_rd_data (loc_move_rd_data),
+    .mirror_loc_scrub (mirror_loc_scrub),
+    .rebuild_loc_scrub(rebuild_loc_scrub),
+    .errlog_slot_free (!integ_errlog_valid && !rebuild_errlog_valid),
+    .loc_errlog_valid (loc_errlog_valid),
+    .loc_errlog_rec   (loc_errlog_rec)
   );
 
   // Quarantine and rebuild
@@ -1387,7 +1431,8 @@ module vhq_top
     .dwrr_rebuild_owner      (dwrr_rebuild_owner),
     .dwrr_rebuild_owner_lost (dwrr_rebuild_owner_lost),
     .rebuild_heap_flush      (rebuild_heap_flush),
-    .heap_reconf_clearing    (heap_reconf_clearing)
+    .heap_reconf_clearing    (heap_reconf_clearing),
+    .rebuild_loc_scrub       (rebuild_loc_scrub)
   );
 
   // Heap engine tables and mode policy

@@ -18,14 +18,14 @@ module tb_head_mirror;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           rst_sync_n;
-  logic                           mirror_init_done;
-  logic                           record_valid;
-  sub_head_t                      record;
-  logic                           read_en;
-  logic         [ROW_W-1:0]       read_row;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            rst_sync_n;
+  logic                            mirror_init_done;
+  logic                            record_valid;
+  sub_head_t                       record;
+  logic                            read_en;
+  logic         [       ROW_W-1:0] read_row;
   mirror_slot_t [MIRROR_SLOTS-1:0] read_slots;
   logic         [MIRROR_SLOTS-1:0] read_lost;
   logic         [MIRROR_SLOTS-1:0] read_corrected;
@@ -41,6 +41,8 @@ module tb_head_mirror;
       .rst_sync_n(rst_sync_n)
   );
 
+  vhq_ram_pkg::scrub_report_t [MIRROR_SLOTS-1:0] mirror_scrub;
+
   vhq_head_mirror #(
       .NUM_SUBS(NUM_SUBS)
   ) u_dut (
@@ -53,7 +55,8 @@ module tb_head_mirror;
       .rebuild_mirror_row      (read_row),
       .mirror_rebuild_slots    (read_slots),
       .mirror_rebuild_lost     (read_lost),
-      .mirror_rebuild_corrected(read_corrected)
+      .mirror_rebuild_corrected(read_corrected),
+      .mirror_loc_scrub        (mirror_scrub)
   );
 
   // ---------------------------------------------------------------------------
@@ -62,13 +65,13 @@ module tb_head_mirror;
   // Each slot as the last record of its subscriber left it. A read returns
   // the slots as they stood before the cycle of the read.
 
-  mirror_slot_t model    [NUM_SUBS];
-  mirror_slot_t snapshot [MIRROR_SLOTS];
+  mirror_slot_t model         [    NUM_SUBS];
+  mirror_slot_t snapshot      [MIRROR_SLOTS];
   bit           read_q;
   int           errors;
   int           reads_checked;
   int           members_seen;
-  bit           expect_lost [MIRROR_SLOTS];
+  bit           expect_lost   [MIRROR_SLOTS];
   bit           expect_fixed;
 
   function automatic mirror_slot_t slot_of(input sub_head_t head, input mirror_slot_t old,
@@ -97,7 +100,7 @@ module tb_head_mirror;
     read_q <= read_en;
     if (read_en) begin
       for (int slot = 0; slot < MIRROR_SLOTS; slot++)
-        snapshot[slot] = model[int'(read_row) * MIRROR_SLOTS + slot];
+      snapshot[slot] = model[int'(read_row)*MIRROR_SLOTS+slot];
     end
     if (record_valid) begin
       bit write;
@@ -128,19 +131,19 @@ module tb_head_mirror;
   // ---------------------------------------------------------------------------
 
   task automatic random_record();
-    record                  = '0;
-    record.kind             = sub_event_kind_e'($urandom_range(3));
-    record.decide.sub       = SUB_W'($urandom_range(NUM_SUBS - 1));
-    record.decide.group     = GROUP_W'($urandom_range(7));
-    record.decide.length    = LEN_W'($urandom);
-    record.shaped           = ($urandom_range(9) == 0);
-    record.head.valid       = ($urandom_range(3) != 0);
-    record.head.sub         = record.decide.sub;
-    record.head.cls         = CLASS_W'($urandom);
-    record.head.length      = LEN_W'($urandom_range(64, 9216));
-    record.head.tier        = tier_e'($urandom_range(1));
-    record.stamps           = {$urandom, $urandom};
-    record.quantum          = QUANTUM_W'($urandom);
+    record               = '0;
+    record.kind          = sub_event_kind_e'($urandom_range(3));
+    record.decide.sub    = SUB_W'($urandom_range(NUM_SUBS - 1));
+    record.decide.group  = GROUP_W'($urandom_range(7));
+    record.decide.length = LEN_W'($urandom);
+    record.shaped        = ($urandom_range(9) == 0);
+    record.head.valid    = ($urandom_range(3) != 0);
+    record.head.sub      = record.decide.sub;
+    record.head.cls      = CLASS_W'($urandom);
+    record.head.length   = LEN_W'($urandom_range(64, 9216));
+    record.head.tier     = tier_e'($urandom_range(1));
+    record.stamps        = {$urandom, $urandom};
+    record.quantum       = QUANTUM_W'($urandom);
   endtask
 
   task automatic traffic(input int count);
@@ -170,11 +173,13 @@ module tb_head_mirror;
     u_dut.g_slot[SLOT].u_ram.g_copy[COPY].u_array.g_flops.u_flops.mem[row][bit_index] ^= 1'b1
 
   task automatic flip(input int slot, input int copy, input int row, input int bit_index);
-    case ({slot, copy})
-      {32'd0, 32'd0}: `MIRROR_FLIP(0, 0);
-      {32'd1, 32'd1}: `MIRROR_FLIP(1, 1);
-      {32'd5, 32'd0}: `MIRROR_FLIP(5, 0);
-      {32'd5, 32'd1}: `MIRROR_FLIP(5, 1);
+    case ({
+      slot, copy
+    })
+      {32'd0, 32'd0} : `MIRROR_FLIP(0, 0);
+      {32'd1, 32'd1} : `MIRROR_FLIP(1, 1);
+      {32'd5, 32'd0} : `MIRROR_FLIP(5, 0);
+      {32'd5, 32'd1} : `MIRROR_FLIP(5, 1);
       default: begin
         errors++;
         $error("no flip path for slot %0d copy %0d", slot, copy);

@@ -10,6 +10,7 @@ rtl/chk/vhq_succ_chk.sv
 rtl/chk/vhq_shaper_chk.sv
 rtl/chk/vhq_integ_chk.sv
 rtl/chk/vhq_integ_rebuild_chk.sv
+rtl/chk/vhq_integ_loc_chk.sv
 rtl/chk/vhq_slot_mon.sv
 dv/top/vhq_top_bind.sv
 rtl/chk/vhq_stats_chk.sv

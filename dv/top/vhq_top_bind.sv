@@ -46,6 +46,8 @@ bind vhq_shaper vhq_shaper_chk #(
 
 bind vhq_integ vhq_integ_chk #(.NUM_SUBS(NUM_SUBS)) u_integ_chk (.*);
 
+bind vhq_integ_loc vhq_integ_loc_chk #(.NUM_SUBS(NUM_SUBS)) u_loc_chk (.*);
+
 bind vhq_integ_rebuild vhq_integ_rebuild_chk #(
     .NUM_SUBS  (NUM_SUBS),
     .NUM_GROUPS(NUM_GROUPS)

@@ -1,0 +1,459 @@
+// =============================================================================
+// vhq_integ_loc.sv
+// Subscriber location table and head membership audit
+// =============================================================================
+
+module vhq_integ_loc
+  import vhq_pkg::*;
+#(
+    parameter  int unsigned NUM_SUBS      = 2048,
+    localparam int unsigned ROWS          = (NUM_SUBS + LOC_ROW_SUBS - 1) / LOC_ROW_SUBS,
+    localparam int unsigned ROW_W         = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned SCAN_ROW_W    = SUB_W - 3,
+    localparam int unsigned MIRROR_PLACES = LOC_ROW_SUBS
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    output logic                                           loc_init_done,
+    // class selector records taken by the router
+    input  logic                                           csel_loc_valid,
+    input  sub_head_t                                      csel_loc_head,
+    // group records taken by the port stage
+    input  logic                                           merge_loc_valid,
+    input  group_head_t                                    merge_loc_head,
+    // groups taken over by a rebuild or a migration
+    input  logic                                           rebuild_busy,
+    input  logic                       [      GROUP_W-1:0] rebuild_group,
+    input  logic                                           move_busy,
+    input  logic                       [      GROUP_W-1:0] move_group,
+    // move scan, data two cycles after the request
+    input  logic                                           move_loc_rd_valid,
+    input  logic                       [   SCAN_ROW_W-1:0] move_loc_rd_row,
+    output sub_loc_e                   [ LOC_ROW_SUBS-1:0] loc_move_rd_data,
+    // scrub reports of the head-length mirror
+    input  vhq_ram_pkg::scrub_report_t [MIRROR_PLACES-1:0] mirror_loc_scrub,
+    // scrub report of the sequencer's last-head RAM
+    input  vhq_ram_pkg::scrub_report_t                     rebuild_loc_scrub,
+    // records, sent in cycles the integrity unit and the sequencer leave free
+    input  logic                                           errlog_slot_free,
+    output logic                                           loc_errlog_valid,
+    output err_rec_t                                       loc_errlog_rec
+);
+
+  localparam int unsigned COPIES = 2;
+  localparam int unsigned PLACES = COPIES * LOC_ROW_SUBS + MIRROR_PLACES + 1;
+  localparam int unsigned PLACE_W = $clog2(PLACES);
+  localparam int unsigned PENDING_DEPTH = 4;
+  localparam int unsigned PENDING_W = $clog2(PENDING_DEPTH);
+  localparam int unsigned RECORD_GAP = 32;
+  localparam int unsigned GAP_W = $clog2(RECORD_GAP + 1);
+  localparam int unsigned PLACE_MIRROR = COPIES * LOC_ROW_SUBS;
+  localparam int unsigned PLACE_LAST_HEAD = PLACE_MIRROR + MIRROR_PLACES;
+  localparam logic [3:0] IRAM_MIRROR = 4'd5;
+  localparam logic [3:0] IRAM_LAST_HEAD = 4'd6;
+  localparam logic [3:0] IRAM_LOC = 4'd7;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    sub_loc_e           loc;
+  } loc_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(loc_entry_t);
+
+  typedef struct packed {
+    logic [SUB_W-1:0] sub;
+    loc_entry_t       entry;
+  } loc_write_t;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  // class selector writes
+  logic                                                                        csel_write;
+  loc_write_t                                                                  csel_write_rec;
+
+  // head writes, waiting for a free slot RAM
+  loc_write_t                 [PENDING_DEPTH-1:0]                              pending_q;
+  logic                       [PENDING_DEPTH-1:0]                              pending_valid_q;
+  logic                       [    PENDING_W-1:0]                              pending_head_q;
+  logic                       [    PENDING_W-1:0]                              pending_tail_q;
+  logic                                                                        pending_push;
+  logic                                                                        pending_pop;
+  loc_write_t                                                                  pending_first;
+
+  // slot RAMs
+  logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_wr_en;
+  logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0][ROW_W-1:0] slot_wr_row;
+  loc_entry_t                 [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_wr_data;
+  logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_rd_en;
+  logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0][ROW_W-1:0] slot_rd_row;
+  loc_entry_t                 [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_rd_data;
+  logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_rd_lost;
+  logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_init_done;
+  vhq_ram_pkg::scrub_report_t [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_scrub;
+
+  // move scan
+  loc_entry_t                 [ LOC_ROW_SUBS-1:0]                              move_rd_q;
+
+  // head check
+  logic                                                                        check_start;
+  logic                                                                        check_valid_q;
+  logic                       [        SUB_W-1:0]                              check_sub_q;
+  logic                       [      GROUP_W-1:0]                              check_group_q;
+  logic                                                                        forward_valid_q;
+  loc_write_t                                                                  forward_q;
+  loc_entry_t                                                                  check_entry;
+  logic                                                                        check_lost;
+  logic                                                                        check_pending;
+  logic                                                                        check_fault;
+
+  // records
+  logic                                                                        audit_valid_q;
+  logic                       [      GROUP_W-1:0]                              audit_group_q;
+  vhq_ram_pkg::scrub_report_t [       PLACES-1:0]                              place_scrub;
+  logic                                                                        finding_pick_valid;
+  logic                       [      PLACE_W-1:0]                              finding_pick;
+  logic                                                                        finding_valid_q;
+  err_rec_t                                                                    finding_q;
+  logic                       [        GAP_W-1:0]                              gap_q;
+  logic                                                                        send;
+  logic                                                                        send_audit;
+
+  logic                                                                        unused_fields;
+  assign unused_fields = ^{csel_loc_head.decide.port, csel_loc_head.decide.cls,
+                           csel_loc_head.decide.length, csel_loc_head.decide.tier,
+                           csel_loc_head.decide.cfg_bank, csel_loc_head.head.sub,
+                           csel_loc_head.head.cls, csel_loc_head.head.length,
+                           csel_loc_head.head.tier, csel_loc_head.stamps,
+                           csel_loc_head.recip_weight, csel_loc_head.quantum,
+                           csel_loc_head.quantum_recip, merge_loc_head.kind,
+                           merge_loc_head.cfg_bank, merge_loc_head.head.cls,
+                           merge_loc_head.head.length, merge_loc_head.head.tier};
+
+  // ---------------------------------------------------------------------------
+  // Location from the class selector records
+  // ---------------------------------------------------------------------------
+  // A reselect that finds no class has put the subscriber on its port's
+  // deferred list, and a served record without a head has left it idle.
+
+  always_comb begin
+    csel_write                 = csel_loc_valid;
+    csel_write_rec.sub         = csel_loc_head.decide.sub;
+    csel_write_rec.entry.group = csel_loc_head.decide.group;
+    csel_write_rec.entry.loc   = LOC_UNFILED;
+    unique case (csel_loc_head.kind)
+      SUB_EV_ACTIVATE: begin
+        csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
+      end
+      SUB_EV_SERVED: begin
+        if (csel_loc_head.head.valid) begin
+          csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
+        end
+      end
+      SUB_EV_RESELECT: begin
+        if (!csel_loc_head.head.valid) begin
+          csel_write_rec.entry.loc = LOC_DEFERRED;
+        end else begin
+          csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
+        end
+      end
+      default: csel_write = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head writes
+  // ---------------------------------------------------------------------------
+  // A head write gives way to a class selector write of the same slot RAM
+  // and waits here. The two never name the same subscriber within a few
+  // cycles, because a served record follows its decision.
+
+  assign pending_first = pending_q[pending_head_q];
+  assign pending_pop   = pending_valid_q[pending_head_q] &&
+      !(csel_write && (csel_write_rec.sub[2:0] == pending_first.sub[2:0]));
+  assign pending_push = check_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+    end else begin
+      if (pending_pop) begin
+        pending_valid_q[pending_head_q] <= 1'b0;
+        pending_head_q                  <= pending_head_q + 1'b1;
+      end
+      if (pending_push) begin
+        pending_valid_q[pending_tail_q] <= 1'b1;
+        pending_tail_q                  <= pending_tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_push) begin
+      pending_q[pending_tail_q] <= '{
+          sub: check_sub_q,
+          entry: '{group: check_group_q, loc: LOC_HEAD}
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot RAMs
+  // ---------------------------------------------------------------------------
+  // Both copies take every write. Copy 0 answers the move scan and copy 1
+  // the head check, so neither read waits for the other.
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+        slot_wr_en[copy][slot]   = 1'b0;
+        slot_wr_row[copy][slot]  = ROW_W'(csel_write_rec.sub >> 3);
+        slot_wr_data[copy][slot] = csel_write_rec.entry;
+        if (csel_write && (csel_write_rec.sub[2:0] == 3'(slot))) begin
+          slot_wr_en[copy][slot] = 1'b1;
+        end else if (pending_pop && (pending_first.sub[2:0] == 3'(slot))) begin
+          slot_wr_en[copy][slot]   = 1'b1;
+          slot_wr_row[copy][slot]  = ROW_W'(pending_first.sub >> 3);
+          slot_wr_data[copy][slot] = pending_first.entry;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      slot_rd_en[0][slot]  = move_loc_rd_valid;
+      slot_rd_row[0][slot] = ROW_W'(move_loc_rd_row);
+      slot_rd_en[1][slot]  = check_start && (merge_loc_head.head.sub[2:0] == 3'(slot));
+      slot_rd_row[1][slot] = ROW_W'(merge_loc_head.head.sub >> 3);
+    end
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    for (genvar slot = 0; slot < LOC_ROW_SUBS; slot++) begin : g_slot
+      logic [ENTRY_W-1:0] rd_data;
+      logic               rd_corrected;
+      logic               unused_corrected;
+
+      // Corrected reads are repaired by the wrapper and found by the scrub
+      assign unused_corrected = rd_corrected;
+
+      vhq_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(ENTRY_W),
+          .SCRUB(1)
+      ) u_ram (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .rd_en           (slot_rd_en[copy][slot]),
+          .rd_addr         (slot_rd_row[copy][slot]),
+          .rd_data         (rd_data),
+          .rd_corrected    (rd_corrected),
+          .rd_uncorrectable(slot_rd_lost[copy][slot]),
+          .wr_en           (slot_wr_en[copy][slot]),
+          .wr_addr         (slot_wr_row[copy][slot]),
+          .wr_data         (slot_wr_data[copy][slot]),
+          .init_done       (slot_init_done[copy][slot]),
+          .scrub_report    (slot_scrub[copy][slot])
+      );
+
+      assign slot_rd_data[copy][slot] = loc_entry_t'(rd_data);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loc_init_done <= 1'b0;
+    end else begin
+      loc_init_done <= &slot_init_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Move scan answer
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_rd_q <= '0;
+    end else begin
+      move_rd_q <= slot_rd_data[0];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      loc_move_rd_data[slot] = move_rd_q[slot].loc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head check
+  // ---------------------------------------------------------------------------
+  // Every head that the port stage takes from a group structure must be a
+  // subscriber filed in that group's structure. The write issued in the
+  // cycle of the read is not in the read data and is forwarded, and a head
+  // write still waiting counts as a head. Groups held by a rebuild or a
+  // migration are not checked.
+
+  assign check_start = merge_loc_valid && merge_loc_head.head.valid &&
+      !(rebuild_busy && (merge_loc_head.group == rebuild_group)) &&
+      !(move_busy && (merge_loc_head.group == move_group));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q   <= 1'b0;
+      forward_valid_q <= 1'b0;
+    end else begin
+      check_valid_q   <= check_start;
+      forward_valid_q <= csel_write || pending_pop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_sub_q   <= '0;
+      check_group_q <= '0;
+    end else if (check_start) begin
+      check_sub_q   <= merge_loc_head.head.sub;
+      check_group_q <= merge_loc_head.group;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_q <= '0;
+    end else if (csel_write || pending_pop) begin
+      forward_q <= csel_write ? csel_write_rec : pending_first;
+    end
+  end
+
+  always_comb begin
+    check_entry   = '0;
+    check_lost    = 1'b0;
+    check_pending = 1'b0;
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      if (check_sub_q[2:0] == 3'(slot)) begin
+        check_entry = slot_rd_data[1][slot];
+        check_lost  = slot_rd_lost[1][slot];
+      end
+    end
+    if (forward_valid_q && (forward_q.sub == check_sub_q)) begin
+      check_entry = forward_q.entry;
+      check_lost  = 1'b0;
+    end
+    for (int place = 0; place < PENDING_DEPTH; place++) begin
+      if (pending_valid_q[place] && (pending_q[place].sub == check_sub_q) &&
+          !(pending_pop && (PENDING_W'(place) == pending_head_q))) begin
+        check_pending = 1'b1;
+      end
+    end
+  end
+
+  assign check_fault = check_valid_q && !check_lost &&
+      (check_pending || (check_entry.loc != LOC_STRUCT) || (check_entry.group != check_group_q));
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  // One audit finding waits at a time, and a finding that meets it is the
+  // same fault or is found again. RAM findings of the table and the mirror
+  // are taken from the scrub reports one at a time, and a record is sent at
+  // most once in 32 cycles so that the unit's holding register in the error
+  // log is empty.
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+        place_scrub[copy*LOC_ROW_SUBS+slot] = slot_scrub[copy][slot];
+      end
+    end
+    for (int slot = 0; slot < MIRROR_PLACES; slot++) begin
+      place_scrub[PLACE_MIRROR+slot] = mirror_loc_scrub[slot];
+    end
+    place_scrub[PLACE_LAST_HEAD] = rebuild_loc_scrub;
+  end
+
+  always_comb begin
+    finding_pick_valid = 1'b0;
+    finding_pick       = '0;
+    for (int place = PLACES - 1; place >= 0; place--) begin
+      if (place_scrub[place].corrected || place_scrub[place].uncorrectable) begin
+        finding_pick_valid = 1'b1;
+        finding_pick       = PLACE_W'(place);
+      end
+    end
+  end
+
+  assign send       = errlog_slot_free && (gap_q == '0) && (audit_valid_q || finding_valid_q);
+  assign send_audit = audit_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      audit_valid_q <= 1'b0;
+      audit_group_q <= '0;
+    end else if (send && send_audit) begin
+      audit_valid_q <= 1'b0;
+    end else if (check_fault && !audit_valid_q) begin
+      audit_valid_q <= 1'b1;
+      audit_group_q <= check_group_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finding_valid_q <= 1'b0;
+      finding_q       <= '0;
+    end else if (send && !send_audit) begin
+      finding_valid_q <= 1'b0;
+    end else if (finding_pick_valid && !finding_valid_q) begin
+      vhq_ram_pkg::scrub_report_t report;
+      report = place_scrub[finding_pick];
+      finding_valid_q  <= 1'b1;
+      finding_q.source <= SRC_INTEG;
+      if (finding_pick == PLACE_W'(PLACE_LAST_HEAD)) begin
+        finding_q.ram <= IRAM_LAST_HEAD;
+      end else if (finding_pick >= PLACE_W'(PLACE_MIRROR)) begin
+        finding_q.ram <= IRAM_MIRROR;
+      end else begin
+        finding_q.ram <= IRAM_LOC;
+      end
+      finding_q.index <= QUEUE_W'(report.row);
+      if (report.corrected && report.uncorrectable) begin
+        finding_q.cause <= ERR_RAM_REPAIRED;
+      end else if (report.uncorrectable) begin
+        finding_q.cause <= ERR_RAM_UNCORRECTED;
+      end else begin
+        finding_q.cause <= ERR_RAM_CORRECTED;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (send) begin
+      gap_q <= GAP_W'(RECORD_GAP);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
+
+  assign loc_errlog_valid = send;
+
+  always_comb begin
+    loc_errlog_rec = finding_q;
+    if (send_audit) begin
+      loc_errlog_rec = '{
+          cause: ERR_AUDIT,
+          source: SRC_INTEG,
+          ram: IRAM_LOC,
+          index: QUEUE_W'(audit_group_q)
+      };
+    end
+  end
+
+endmodule
