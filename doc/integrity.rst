@@ -15,8 +15,10 @@ causes, and watches for groups that wait too long for a decision. Every
 state RAM corrects single-bit errors on its read path (see the RAM wrapper
 datasheet, Section 1.3), so a corrected error costs no decision. A group
 whose structure is found damaged is quarantined and rebuilt from the
-head-length mirror (Sections 1.9 and 1.10). The auditor is not built
-(Section 1.11).
+head-length mirror (Sections 1.9 and 1.10). A location table follows where
+every subscriber is held and checks each head that a group structure gives
+the port stage (Section 1.11). The structure walk of the auditor is not built
+(Section 1.12).
 
 The unit is split into the modules below. The rebuild sequencer and the
 mirror are placed in the top beside ``vhq_integ``, because they sit on the
@@ -34,6 +36,8 @@ Module                     Contents
 ``vhq_integ_rebuild``      requests, quarantine, rebuild sequence, last head
                            per group, rebuild registers
 ``vhq_head_mirror``        head-length mirror (table 22)
+``vhq_integ_loc``          location table (table 23), head audit, records of
+                           the table, the mirror and the last-head RAM
 ``vhq_dwrr_flush``         group flush and block reclaim, inside the DWRR engine
 =========================  =====================================================
 
@@ -347,14 +351,19 @@ Record                                 Group rebuilt
 RAM 0 to 4 (banks, link)               read from the DWRR owner RAM
 ``RAM_UNCORRECTED``, source ``DWRR``,  ``INDEX``
 RAM 7 (group state)
+``RAM_UNCORRECTED``, source ``DWRR``,  every DWRR group
+RAM 5 or 6 (owner, free list)
 ``RAM_UNCORRECTED``, source ``HEAP``,  the group bound to the engine in the
 RAM 0 to 5                             top three bits of ``INDEX``
 ``WATCHDOG``, source ``INTEG``         ``INDEX``, with ``CTRL.WATCHDOG`` set
+``AUDIT``, source ``INTEG``            ``INDEX``
 =====================================  ========================================
 
 A report of the group that arrives before its flush has ended is taken as
 the same fault. An uncorrectable owner or free-list row of the DWRR engine
-names no group and starts no rebuild.
+names no group, so every group in DWRR mode is rebuilt, lowest first. The
+rebuilds reclaim the blocks of every group through the owner bits, but a
+free block whose free-list entry was lost stays out of use until reset.
 
 The sequencer takes the router and the merge in the place of the migration
 unit, as a migration whose source and destination are the group's own
@@ -374,7 +383,9 @@ below.
    clears the map and the tree.
 4. The held head is activated first, so that it is the structure's head
    again, and the engine's answer to it is dropped at the merge because the
-   port stage already holds that head.
+   port stage already holds that head. The sequencer waits at most 1,024
+   cycles for that answer after the scan, so a lost answer cannot hold the
+   group in quarantine.
 5. The mirror is read one row of eight subscribers at a time. Every other
    subscriber that it shows in the group is activated, one a cycle at most,
    with its subscriber row of the active bank.
@@ -458,6 +469,8 @@ A row holds eight slots of 27 bits. Each slot position is a RAM of its own
 with SECDED and two copies, so a record writes its slot without reading the
 row, and an error in one slot does not spoil the other seven. A slot that
 neither copy can correct is skipped by the scan and reported (RAM 5). The
+slot RAMs and the sequencer's last-head RAM are scrubbed in the background,
+and their findings are logged by the location table (Section 1.11). The
 class selector needs no port of its own for the mirror.
 
 The mirror takes the place of the queue table's class-backlog bitmap in the
@@ -469,14 +482,75 @@ structure must hold.
 Table 22 (``HEAD_LENGTH``) is not yet readable through the indirect
 interface.
 
-1.11 Not built
+1.11 Location table and head audit
+==================================
+
+The location table (``vhq_integ_loc``, table 23) holds, for every
+subscriber, the group and the place where the block holds it, as a
+``sub_loc_e``. It follows the records that the router takes from the class
+selector and the heads that the port stage takes from the group structures,
+as listed below. A re-key record leaves the entry as it is.
+
+=====================  ======================  ==============================
+Record                 Condition               Location
+=====================  ======================  ==============================
+``SUB_EV_ACTIVATE``    ``shaped`` clear        ``LOC_STRUCT``
+``SUB_EV_ACTIVATE``    ``shaped`` set          ``LOC_WHEEL``
+``SUB_EV_SERVED``      next head, not shaped   ``LOC_STRUCT``
+``SUB_EV_SERVED``      next head, shaped       ``LOC_WHEEL``
+``SUB_EV_SERVED``      no next head            ``LOC_UNFILED``
+``SUB_EV_RESELECT``    new head                ``LOC_STRUCT`` or ``LOC_WHEEL``
+``SUB_EV_RESELECT``    no head (deferred)      ``LOC_DEFERRED``
+group record taken     head valid              ``LOC_HEAD``
+=====================  ======================  ==============================
+
+An entry is 11 bits (group and location). Each of the eight slot positions
+of a row is a RAM with SECDED, written without a read, and the table is kept
+in two copies written together. Copy 0 answers the move scan and copy 1 the
+head check, so neither waits for the other. A head write that meets a class
+selector write of the same slot RAM waits in a queue of four. Every slot RAM
+is scrubbed in the background.
+
+The move scan of the mode mover reads one row of eight subscribers through
+the port below. The request is always taken, and the answer comes two
+cycles later. A slot that cannot be corrected is returned as read.
+
+=======================  ===  ======================  ==========================
+Port                     Dir  Width                   Meaning
+=======================  ===  ======================  ==========================
+``move_loc_rd_valid``    in   1                       read request, cycle t
+``move_loc_rd_row``      in   ``SUB_W`` - 3           row, subscribers row x 8
+                                                      to row x 8 + 7
+``loc_move_rd_data``     out  8 x ``sub_loc_e``       locations, cycle t + 2
+=======================  ===  ======================  ==========================
+
+Every head that the port stage takes from a group structure is read from
+copy 1 in the cycle it is taken and checked in the next. The subscriber must
+be filed as ``LOC_STRUCT`` in the group of the record. A head of another
+group, of a subscriber that is idle, deferred, shaped or already the port
+stage's head, is an audit finding. The write of the cycle of the read is
+forwarded, and a head write still waiting counts as a head. Groups held by a
+rebuild or a migration are not checked, and a row that cannot be corrected
+is not checked either. A finding is logged as cause ``AUDIT``, source
+``INTEG``, RAM 7, ``INDEX`` the group, and with ``REBUILD_CTRL.ENABLE`` set
+the sequencer rebuilds the group.
+
+The module also logs the scrub findings of its own RAMs (RAM 7, ``INDEX``
+the row), of the mirror (RAM 5) and of the last-head RAM (RAM 6), with the
+causes of Section 1.3. It holds one audit finding and one RAM finding at a
+time and sends a record at most once in 32 cycles, in a cycle that neither
+the unit nor the sequencer uses. A finding that meets a full register is
+dropped. An audit finding is found again at the group's next bad head, and a
+RAM finding at the next scrub pass.
+
+Table 23 has no indirect read path yet.
+
+1.12 Not built
 ==============
 
-Auditor. It walks every heap and ring against per-subscriber location bits
-(table 23), checking order, membership and counts, and reports ``AUDIT``. The
-location bits are set and cleared by the group structures on every insert and
-removal, so the heap engines and the DWRR engine must report each insert and
-removal (subscriber, group, structure) on a stream to the unit, and must give
-the auditor a read slot of their level and bank RAMs. The watchdog starts an
-audit of the group it reports. The mirror of Section 1.10 already follows
-membership from the record stream and can serve as the location bits.
+Auditor walk. The head check finds a subscriber taken from a structure that
+does not hold it, but not a subscriber listed twice while it is filed, a
+subscriber lost from its structure, or a broken heap order. A walk of every
+heap and ring against the location table, and per-group counts from the
+engines to compare with the table, are needed for those. The watchdog does
+not yet start an audit of the group it reports.

@@ -45,7 +45,14 @@ module vhq_integ
     input  logic          [    CLASS_W-1:0]              csel_port_backlog_cls,
     input  logic                                         csel_port_backlog_up,
     input  logic          [  NUM_PORTS-1:0]              port_xoff,
-    input  logic          [  NUM_PORTS-1:0][CLASSES-1:0] pfc_pause
+    input  logic          [  NUM_PORTS-1:0][CLASSES-1:0] pfc_pause,
+    // gates and shaped groups, for the watchdog
+    input  logic          [  NUM_PORTS-1:0]              gate_integ_gated = '0,
+    input  logic          [  NUM_PORTS-1:0][CLASSES-1:0] gate_integ_open = '0,
+    input  logic                                         shaper_integ_mark_valid = 1'b0,
+    input  logic          [    GROUP_W-1:0]              shaper_integ_mark_group = '0,
+    input  logic                                         shaper_integ_return_valid = 1'b0,
+    input  logic          [    GROUP_W-1:0]              shaper_integ_return_group = '0
 );
 
   localparam int unsigned PASSES_W = 16;
@@ -56,38 +63,38 @@ module vhq_integ
   // ---------------------------------------------------------------------------
 
   // registers
-  logic                                   scrub_enable_q;
-  logic     [   LIMIT_W-1:0]              limit_q;
-  logic     [  PASSES_W-1:0]              scrub_passes_q;
-  logic     [     SUB_W-1:0]              scrub_row_q;
-  logic                                   scrub_valid_q;
-  logic                                   last_seen_q;
-  logic     [   GROUP_W-1:0]              last_group_q;
-  logic     [    LOST_W-1:0]              records_lost_q;
-  logic     [  COUNTERS-1:0]              count_clear_write;
-  logic     [  COUNTERS-1:0]              count_clear;
-  logic     [  COUNTERS-1:0][COUNT_W-1:0] count_value;
-  logic     [  COUNTERS-1:0]              count_saturated;
-  logic     [AXI_DATA_W-1:0]              write_mask;
-  logic                                   write_ctrl;
-  logic                                   write_limit;
+  logic                                              scrub_enable_q;
+  logic          [         LIMIT_W-1:0]              limit_q;
+  logic          [        PASSES_W-1:0]              scrub_passes_q;
+  logic          [           SUB_W-1:0]              scrub_row_q;
+  logic                                              scrub_valid_q;
+  logic                                              last_seen_q;
+  logic          [         GROUP_W-1:0]              last_group_q;
+  logic          [          LOST_W-1:0]              records_lost_q;
+  logic          [        COUNTERS-1:0]              count_clear_write;
+  logic          [        COUNTERS-1:0]              count_clear;
+  logic          [        COUNTERS-1:0][COUNT_W-1:0] count_value;
+  logic          [        COUNTERS-1:0]              count_saturated;
+  logic          [      AXI_DATA_W-1:0]              write_mask;
+  logic                                              write_ctrl;
+  logic                                              write_limit;
 
   // watchdog
-  logic                                   watch_init_done;
-  logic                                   watch_report_valid;
-  err_rec_t                               watch_report_rec;
-  logic                                   backlog_ram_valid;
-  err_rec_t                               backlog_ram_rec;
-  logic                                   age_ram_valid;
-  err_rec_t                               age_ram_rec;
-  logic     [           1:0]              records_dropped;
-  scrub_report_t [SCRUB_RAMS-1:0]         scrub_report;
-  scrub_report_t [SCRUB_INTEG_RAMS-1:0]   watch_scrub;
-  logic                                   scrub_rec_valid;
-  err_rec_t                               scrub_rec;
-  logic                                   scrub_rec_taken;
-  logic                                   scrub_dropped;
-  logic     [           2:0]              records_lost_add;
+  logic                                              watch_init_done;
+  logic                                              watch_report_valid;
+  err_rec_t                                          watch_report_rec;
+  logic                                              backlog_ram_valid;
+  err_rec_t                                          backlog_ram_rec;
+  logic                                              age_ram_valid;
+  err_rec_t                                          age_ram_rec;
+  logic          [                 1:0]              records_dropped;
+  scrub_report_t [      SCRUB_RAMS-1:0]              scrub_report;
+  scrub_report_t [SCRUB_INTEG_RAMS-1:0]              watch_scrub;
+  logic                                              scrub_rec_valid;
+  err_rec_t                                          scrub_rec;
+  logic                                              scrub_rec_taken;
+  logic                                              scrub_dropped;
+  logic          [                 2:0]              records_lost_add;
 
   assign integ_init_done = watch_init_done;
 
@@ -141,25 +148,31 @@ module vhq_integ
       .NUM_PORTS      (NUM_PORTS),
       .GROUPS_PER_PORT(GROUPS_PER_PORT)
   ) u_watch (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .watch_init_done        (watch_init_done),
-      .watchdog_limit         (limit_q),
-      .decide_valid           (port_qtab_decide_valid && port_qtab_decide_ready),
-      .decide_group           (port_qtab_decide.group),
-      .csel_port_backlog_valid(csel_port_backlog_valid),
-      .csel_port_backlog_group(csel_port_backlog_group),
-      .csel_port_backlog_cls  (csel_port_backlog_cls),
-      .csel_port_backlog_up   (csel_port_backlog_up),
-      .port_xoff              (port_xoff),
-      .pfc_pause              (pfc_pause),
-      .watch_report_valid     (watch_report_valid),
-      .watch_report_rec       (watch_report_rec),
-      .backlog_ram_valid      (backlog_ram_valid),
-      .backlog_ram_rec        (backlog_ram_rec),
-      .age_ram_valid          (age_ram_valid),
-      .age_ram_rec            (age_ram_rec),
-      .watch_scrub            (watch_scrub)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .watch_init_done          (watch_init_done),
+      .watchdog_limit           (limit_q),
+      .decide_valid             (port_qtab_decide_valid && port_qtab_decide_ready),
+      .decide_group             (port_qtab_decide.group),
+      .csel_port_backlog_valid  (csel_port_backlog_valid),
+      .csel_port_backlog_group  (csel_port_backlog_group),
+      .csel_port_backlog_cls    (csel_port_backlog_cls),
+      .csel_port_backlog_up     (csel_port_backlog_up),
+      .port_xoff                (port_xoff),
+      .pfc_pause                (pfc_pause),
+      .gate_integ_gated         (gate_integ_gated),
+      .gate_integ_open          (gate_integ_open),
+      .shaper_integ_mark_valid  (shaper_integ_mark_valid),
+      .shaper_integ_mark_group  (shaper_integ_mark_group),
+      .shaper_integ_return_valid(shaper_integ_return_valid),
+      .shaper_integ_return_group(shaper_integ_return_group),
+      .watch_report_valid       (watch_report_valid),
+      .watch_report_rec         (watch_report_rec),
+      .backlog_ram_valid        (backlog_ram_valid),
+      .backlog_ram_rec          (backlog_ram_rec),
+      .age_ram_valid            (age_ram_valid),
+      .age_ram_rec              (age_ram_rec),
+      .watch_scrub              (watch_scrub)
   );
 
   logic unused_decide;

@@ -12,28 +12,34 @@ module vhq_integ_watch
     parameter  int unsigned GROUPS_PER_PORT = 16,
     localparam int unsigned NUM_GROUPS      = NUM_PORTS * GROUPS_PER_PORT
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    output logic                                  watch_init_done,
-    input  logic     [  LIMIT_W-1:0]              watchdog_limit,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    output logic                                              watch_init_done,
+    input  logic          [         LIMIT_W-1:0]              watchdog_limit,
     // decisions and backlog changes
-    input  logic                                  decide_valid,
-    input  logic     [  GROUP_W-1:0]              decide_group,
-    input  logic                                  csel_port_backlog_valid,
-    input  logic     [  GROUP_W-1:0]              csel_port_backlog_group,
-    input  logic     [  CLASS_W-1:0]              csel_port_backlog_cls,
-    input  logic                                  csel_port_backlog_up,
-    input  logic     [NUM_PORTS-1:0]              port_xoff,
-    input  logic     [NUM_PORTS-1:0][CLASSES-1:0] pfc_pause,
+    input  logic                                              decide_valid,
+    input  logic          [         GROUP_W-1:0]              decide_group,
+    input  logic                                              csel_port_backlog_valid,
+    input  logic          [         GROUP_W-1:0]              csel_port_backlog_group,
+    input  logic          [         CLASS_W-1:0]              csel_port_backlog_cls,
+    input  logic                                              csel_port_backlog_up,
+    input  logic          [       NUM_PORTS-1:0]              port_xoff,
+    input  logic          [       NUM_PORTS-1:0][CLASSES-1:0] pfc_pause,
+    input  logic          [       NUM_PORTS-1:0]              gate_integ_gated,
+    input  logic          [       NUM_PORTS-1:0][CLASSES-1:0] gate_integ_open,
+    input  logic                                              shaper_integ_mark_valid,
+    input  logic          [         GROUP_W-1:0]              shaper_integ_mark_group,
+    input  logic                                              shaper_integ_return_valid,
+    input  logic          [         GROUP_W-1:0]              shaper_integ_return_group,
     // records
-    output logic                                  watch_report_valid,
-    output err_rec_t                              watch_report_rec,
-    output logic                                  backlog_ram_valid,
-    output err_rec_t                              backlog_ram_rec,
-    output logic                                  age_ram_valid,
-    output err_rec_t                              age_ram_rec,
+    output logic                                              watch_report_valid,
+    output err_rec_t                                          watch_report_rec,
+    output logic                                              backlog_ram_valid,
+    output err_rec_t                                          backlog_ram_rec,
+    output logic                                              age_ram_valid,
+    output err_rec_t                                          age_ram_rec,
     // scrub reports, backlog then age
-    output scrub_report_t [SCRUB_INTEG_RAMS-1:0]  watch_scrub
+    output scrub_report_t [SCRUB_INTEG_RAMS-1:0]              watch_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -77,6 +83,7 @@ module vhq_integ_watch
 
   // waiting windows
   logic         [NUM_GROUPS-1:0]              group_waiting;
+  logic         [NUM_GROUPS-1:0]              group_shaped_q;
   logic         [NUM_GROUPS-1:0]              served_seen_q;
   logic         [NUM_GROUPS-1:0]              blocked_seen_q;
   logic         [NUM_GROUPS-1:0]              visit_clear;
@@ -235,10 +242,32 @@ module vhq_integ_watch
   // was ever not waiting. It is not waiting while its port is in XOFF or it
   // has no backlog in a class free of pause.
 
+  // A shaped group is marked by the shaper's answer and cleared by its
+  // return, as the port stage does, and a gated port allows only its open
+  // classes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_shaped_q <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (shaper_integ_mark_valid && (shaper_integ_mark_group == GROUP_W'(group))) begin
+          group_shaped_q[group] <= 1'b1;
+        end else if (shaper_integ_return_valid &&
+                     (shaper_integ_return_group == GROUP_W'(group))) begin
+          group_shaped_q[group] <= 1'b0;
+        end
+      end
+    end
+  end
+
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int unsigned PORT = group / GROUPS_PER_PORT;
 
-    assign group_waiting[group] = !port_xoff[PORT] && |(mask_q[group] & ~pfc_pause[PORT]);
+    logic [CLASSES-1:0] class_allowed;
+
+    assign class_allowed = ~pfc_pause[PORT] & (gate_integ_gated[PORT] ? gate_integ_open[PORT] : '1);
+    assign group_waiting[group] = !port_xoff[PORT] && !group_shaped_q[group] &&
+        |(mask_q[group] & class_allowed);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

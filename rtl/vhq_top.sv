@@ -1290,6 +1290,13 @@ module vhq_top
     .csel_port_backlog_up   (csel_port_backlog_up),
     .port_xoff              (port_xoff[NUM_PORTS-1:0]),
     .pfc_pause              (pfc_pause[NUM_PORTS-1:0]),
+    .gate_integ_gated       (gate_port_gated),
+    .gate_integ_open        (gate_port_open),
+    .shaper_integ_mark_valid(shaper_answer_valid && shaper_answer.group_shaped),
+    .shaper_integ_mark_group(shaper_answer.group),
+    .shaper_integ_return_valid(shaper_return_valid && shaper_return_group &&
+                               shaper_port_return_ready),
+    .shaper_integ_return_group(GROUP_W'(shaper_return.node)),
     .ram_integ_scrub        (ram_integ_scrub)
   );
 
