@@ -741,8 +741,9 @@ A rebuild quarantines one group at a time and ends with a ``REBUILD`` record
 (integrity unit datasheet, Section 1.8). A request for a group already
 waiting is merged with it.
 
-Table 22 (``HEAD_LENGTH``) is kept by the head-length mirror but has no
-indirect read path yet, and table 23 (``INTEG``) is not built. The unit
+Table 22 (``HEAD_LENGTH``) is kept by the head-length mirror and table 23
+(``INTEG``) by the location table (integrity unit datasheet, Section 1.11),
+but neither has an indirect read path yet. The unit
 answers every access to them with an error in the cycle after the request
 reaches it, so the access ends with ``ERROR``.
 

@@ -370,6 +370,15 @@
 #define VHQ_INTEG_RAM_REBUILD            4u
 #define VHQ_INTEG_RAM_MIRROR             5u
 #define VHQ_INTEG_RAM_LAST_HEAD          6u
+#define VHQ_INTEG_RAM_LOCATION           7u
+
+/* Subscriber locations of table 23, eight subscribers per row */
+#define VHQ_LOC_UNFILED                  0u
+#define VHQ_LOC_STRUCT                   1u
+#define VHQ_LOC_HEAD                     2u
+#define VHQ_LOC_WHEEL                    3u
+#define VHQ_LOC_DEFERRED                 4u
+#define VHQ_LOC_ROW_SUBS                 8u
 
 /* Quarantine and rebuild */
 #define VHQ_REBUILD_CTRL                 0x340u
