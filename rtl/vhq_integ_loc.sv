@@ -55,6 +55,8 @@ module vhq_integ_loc
 
   typedef struct packed {
     logic [GROUP_W-1:0] group;
+    logic [CLASS_W-1:0] cls;
+    logic [LEN_W-1:0]   length;
     sub_loc_e           loc;
   } loc_entry_t;
 
@@ -80,6 +82,8 @@ module vhq_integ_loc
   logic                       [    PENDING_W-1:0]                              pending_tail_q;
   logic                                                                        pending_push;
   logic                                                                        pending_pop;
+  logic                                                                        pending_write;
+  logic                       [PENDING_DEPTH-1:0]                              pending_live_q;
   loc_write_t                                                                  pending_first;
 
   // slot RAMs
@@ -101,6 +105,8 @@ module vhq_integ_loc
   logic                                                                        check_valid_q;
   logic                       [        SUB_W-1:0]                              check_sub_q;
   logic                       [      GROUP_W-1:0]                              check_group_q;
+  logic                       [      CLASS_W-1:0]                              check_cls_q;
+  logic                       [        LEN_W-1:0]                              check_length_q;
   logic                                                                        forward_valid_q;
   loc_write_t                                                                  forward_q;
   loc_entry_t                                                                  check_entry;
@@ -124,24 +130,25 @@ module vhq_integ_loc
   assign unused_fields = ^{csel_loc_head.decide.port, csel_loc_head.decide.cls,
                            csel_loc_head.decide.length, csel_loc_head.decide.tier,
                            csel_loc_head.decide.cfg_bank, csel_loc_head.head.sub,
-                           csel_loc_head.head.cls, csel_loc_head.head.length,
                            csel_loc_head.head.tier, csel_loc_head.stamps,
                            csel_loc_head.recip_weight, csel_loc_head.quantum,
                            csel_loc_head.quantum_recip, merge_loc_head.kind,
-                           merge_loc_head.cfg_bank, merge_loc_head.head.cls,
-                           merge_loc_head.head.length, merge_loc_head.head.tier};
+                           merge_loc_head.cfg_bank, merge_loc_head.head.tier};
 
   // ---------------------------------------------------------------------------
   // Location from the class selector records
   // ---------------------------------------------------------------------------
   // A reselect that finds no class has put the subscriber on its port's
-  // deferred list, and a served record without a head has left it idle.
+  // deferred list, and a served record without a head has left it idle. A
+  // re-key files the subscriber again with the head it carries.
 
   always_comb begin
-    csel_write                 = csel_loc_valid;
-    csel_write_rec.sub         = csel_loc_head.decide.sub;
-    csel_write_rec.entry.group = csel_loc_head.decide.group;
-    csel_write_rec.entry.loc   = LOC_UNFILED;
+    csel_write                  = csel_loc_valid;
+    csel_write_rec.sub          = csel_loc_head.decide.sub;
+    csel_write_rec.entry.group  = csel_loc_head.decide.group;
+    csel_write_rec.entry.cls    = csel_loc_head.head.cls;
+    csel_write_rec.entry.length = csel_loc_head.head.length;
+    csel_write_rec.entry.loc    = LOC_UNFILED;
     unique case (csel_loc_head.kind)
       SUB_EV_ACTIVATE: begin
         csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
@@ -158,7 +165,7 @@ module vhq_integ_loc
           csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
         end
       end
-      default: csel_write = 1'b0;
+      default: csel_write_rec.entry.loc = LOC_STRUCT;
     endcase
   end
 
@@ -166,26 +173,34 @@ module vhq_integ_loc
   // Head writes
   // ---------------------------------------------------------------------------
   // A head write gives way to a class selector write of the same slot RAM
-  // and waits here. The two never name the same subscriber within a few
-  // cycles, because a served record follows its decision.
+  // and waits here. A class selector write of the same subscriber is newer,
+  // so it cancels the waiting head write.
 
   assign pending_first = pending_q[pending_head_q];
-  assign pending_pop   = pending_valid_q[pending_head_q] &&
-      !(csel_write && (csel_write_rec.sub[2:0] == pending_first.sub[2:0]));
+  assign pending_pop = pending_valid_q[pending_head_q] && (!pending_live_q[pending_head_q] ||
+      !(csel_write && (csel_write_rec.sub[2:0] == pending_first.sub[2:0])));
+  assign pending_write = pending_pop && pending_live_q[pending_head_q];
   assign pending_push = check_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid_q <= '0;
+      pending_live_q  <= '0;
       pending_head_q  <= '0;
       pending_tail_q  <= '0;
     end else begin
+      for (int place = 0; place < PENDING_DEPTH; place++) begin
+        if (csel_write && (pending_q[place].sub == csel_write_rec.sub)) begin
+          pending_live_q[place] <= 1'b0;
+        end
+      end
       if (pending_pop) begin
         pending_valid_q[pending_head_q] <= 1'b0;
         pending_head_q                  <= pending_head_q + 1'b1;
       end
       if (pending_push) begin
         pending_valid_q[pending_tail_q] <= 1'b1;
+        pending_live_q[pending_tail_q]  <= !(csel_write && (csel_write_rec.sub == check_sub_q));
         pending_tail_q                  <= pending_tail_q + 1'b1;
       end
     end
@@ -195,7 +210,12 @@ module vhq_integ_loc
     if (pending_push) begin
       pending_q[pending_tail_q] <= '{
           sub: check_sub_q,
-          entry: '{group: check_group_q, loc: LOC_HEAD}
+          entry: '{
+              group: check_group_q,
+              cls: check_cls_q,
+              length: check_length_q,
+              loc: LOC_HEAD
+          }
       };
     end
   end
@@ -214,7 +234,7 @@ module vhq_integ_loc
         slot_wr_data[copy][slot] = csel_write_rec.entry;
         if (csel_write && (csel_write_rec.sub[2:0] == 3'(slot))) begin
           slot_wr_en[copy][slot] = 1'b1;
-        end else if (pending_pop && (pending_first.sub[2:0] == 3'(slot))) begin
+        end else if (pending_write && (pending_first.sub[2:0] == 3'(slot))) begin
           slot_wr_en[copy][slot]   = 1'b1;
           slot_wr_row[copy][slot]  = ROW_W'(pending_first.sub >> 3);
           slot_wr_data[copy][slot] = pending_first.entry;
@@ -309,24 +329,28 @@ module vhq_integ_loc
       forward_valid_q <= 1'b0;
     end else begin
       check_valid_q   <= check_start;
-      forward_valid_q <= csel_write || pending_pop;
+      forward_valid_q <= csel_write || pending_write;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_sub_q   <= '0;
-      check_group_q <= '0;
+      check_sub_q    <= '0;
+      check_group_q  <= '0;
+      check_cls_q    <= '0;
+      check_length_q <= '0;
     end else if (check_start) begin
-      check_sub_q   <= merge_loc_head.head.sub;
-      check_group_q <= merge_loc_head.group;
+      check_sub_q    <= merge_loc_head.head.sub;
+      check_group_q  <= merge_loc_head.group;
+      check_cls_q    <= merge_loc_head.head.cls;
+      check_length_q <= merge_loc_head.head.length;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       forward_q <= '0;
-    end else if (csel_write || pending_pop) begin
+    end else if (csel_write || pending_write) begin
       forward_q <= csel_write ? csel_write_rec : pending_first;
     end
   end
@@ -346,7 +370,7 @@ module vhq_integ_loc
       check_lost  = 1'b0;
     end
     for (int place = 0; place < PENDING_DEPTH; place++) begin
-      if (pending_valid_q[place] && (pending_q[place].sub == check_sub_q) &&
+      if (pending_valid_q[place] && pending_live_q[place] && (pending_q[place].sub == check_sub_q) &&
           !(pending_pop && (PENDING_W'(place) == pending_head_q))) begin
         check_pending = 1'b1;
       end
@@ -354,7 +378,8 @@ module vhq_integ_loc
   end
 
   assign check_fault = check_valid_q && !check_lost &&
-      (check_pending || (check_entry.loc != LOC_STRUCT) || (check_entry.group != check_group_q));
+      (check_pending || (check_entry.loc != LOC_STRUCT) || (check_entry.group != check_group_q) ||
+       (check_entry.cls != check_cls_q) || (check_entry.length != check_length_q));
 
   // ---------------------------------------------------------------------------
   // Records

@@ -14,3 +14,15 @@ integ_$(1)_ARGS  := +test=$(1)
 endef
 
 $(foreach t,$(INTEG_TESTS),$(eval $(call INTEG_TEST,$(t))))
+
+LOC_TESTS := move audit
+
+define LOC_TEST
+TESTS += integ_loc_$(1)
+integ_loc_$(1)_F     := dv/integ/tb_integ_loc.f
+integ_loc_$(1)_TOP   := tb_integ_loc
+integ_loc_$(1)_SEEDS := 1 2
+integ_loc_$(1)_ARGS  := +test=$(1)
+endef
+
+$(foreach t,$(LOC_TESTS),$(eval $(call LOC_TEST,$(t))))

@@ -1,0 +1,327 @@
+// =============================================================================
+// tb_integ_loc.sv
+// Unit testbench of the location table and head audit
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_integ_loc;
+  import vhq_pkg::*;
+
+  localparam int unsigned NUM_SUBS = 64;
+  localparam int unsigned ROWS = NUM_SUBS / LOC_ROW_SUBS;
+  localparam int unsigned RECORDS = 20000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic                                          clk;
+  logic                                          rst_n;
+  logic                                          rst_sync_n;
+  logic                                          loc_init_done;
+  logic                                          csel_valid;
+  sub_head_t                                     csel_head;
+  logic                                          merge_valid;
+  group_head_t                                   merge_head;
+  logic                                          rebuild_busy;
+  logic                                          move_busy;
+  logic                                          read_valid;
+  logic                       [       SUB_W-4:0] read_row;
+  sub_loc_e                   [LOC_ROW_SUBS-1:0] read_data;
+  vhq_ram_pkg::scrub_report_t [LOC_ROW_SUBS-1:0] mirror_scrub;
+  vhq_ram_pkg::scrub_report_t                    last_scrub;
+  logic                                          slot_free;
+  logic                                          errlog_valid;
+  err_rec_t                                      errlog_rec;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.176 clk = !clk;
+  end
+
+  vhq_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  vhq_integ_loc #(
+      .NUM_SUBS(NUM_SUBS)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .loc_init_done    (loc_init_done),
+      .csel_loc_valid   (csel_valid),
+      .csel_loc_head    (csel_head),
+      .merge_loc_valid  (merge_valid),
+      .merge_loc_head   (merge_head),
+      .rebuild_busy     (rebuild_busy),
+      .rebuild_group    (GROUP_W'(7)),
+      .move_busy        (move_busy),
+      .move_group       (GROUP_W'(6)),
+      .move_loc_rd_valid(read_valid),
+      .move_loc_rd_row  (read_row),
+      .loc_move_rd_data (read_data),
+      .mirror_loc_scrub (mirror_scrub),
+      .rebuild_loc_scrub(last_scrub),
+      .errlog_slot_free (slot_free),
+      .loc_errlog_valid (errlog_valid),
+      .loc_errlog_rec   (errlog_rec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  // Locations as the class selector records left them. A read sees the table
+  // before the writes of its own cycle and answers two cycles later.
+
+  sub_loc_e model            [NUM_SUBS];
+  sub_loc_e snapshot         [       2] [LOC_ROW_SUBS];
+  bit       pending          [       2];
+  int       errors;
+  int       reads_checked;
+  int       audits;
+  int       last_audit_group;
+
+  function automatic sub_loc_e loc_of(input sub_head_t head);
+    case (head.kind)
+      SUB_EV_ACTIVATE: return head.shaped ? LOC_WHEEL : LOC_STRUCT;
+      SUB_EV_SERVED: return !head.head.valid ? LOC_UNFILED : (head.shaped ? LOC_WHEEL : LOC_STRUCT);
+      SUB_EV_RESELECT:
+      return !head.head.valid ? LOC_DEFERRED : (head.shaped ? LOC_WHEEL : LOC_STRUCT);
+      default: return LOC_STRUCT;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (pending[1]) begin
+      reads_checked++;
+      foreach (snapshot[1][slot]) begin
+        if (read_data[slot] != snapshot[1][slot]) begin
+          errors++;
+          $error("slot %0d reads %s, expected %s", slot, read_data[slot].name(),
+                 snapshot[1][slot].name());
+        end
+      end
+    end
+    pending[1]  = pending[0];
+    snapshot[1] = snapshot[0];
+    pending[0]  = read_valid;
+    if (read_valid) begin
+      foreach (snapshot[0][slot]) snapshot[0][slot] = model[int'(read_row)*LOC_ROW_SUBS+slot];
+    end
+    if (csel_valid) model[int'(csel_head.decide.sub)] = loc_of(csel_head);
+    if (errlog_valid) begin
+      if (errlog_rec.cause == ERR_AUDIT) begin
+        audits++;
+        last_audit_group = int'(errlog_rec.index);
+      end else begin
+        errors++;
+        $error("unexpected record %p", errlog_rec);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  task automatic idle();
+    csel_valid  = 1'b0;
+    merge_valid = 1'b0;
+    read_valid  = 1'b0;
+  endtask
+
+  function automatic sub_head_t csel_record(input sub_event_kind_e kind, input int sub,
+                                            input int group, input bit head_valid, input bit shaped,
+                                            input int cls, input int length);
+    sub_head_t head;
+    head              = '0;
+    head.kind         = kind;
+    head.decide.sub   = SUB_W'(sub);
+    head.decide.group = GROUP_W'(group);
+    head.shaped       = shaped;
+    head.head.valid   = head_valid;
+    head.head.sub     = SUB_W'(sub);
+    head.head.cls     = CLASS_W'(cls);
+    head.head.length  = LEN_W'(length);
+    return head;
+  endfunction
+
+  task automatic send_csel(input sub_head_t head);
+    @(negedge clk);
+    csel_valid = 1'b1;
+    csel_head  = head;
+    @(negedge clk);
+    csel_valid = 1'b0;
+  endtask
+
+  task automatic send_head(input int sub, input int group, input int cls, input int length);
+    @(negedge clk);
+    merge_valid            = 1'b1;
+    merge_head             = '0;
+    merge_head.kind        = GROUP_EV_SERVED;
+    merge_head.group       = GROUP_W'(group);
+    merge_head.head.valid  = 1'b1;
+    merge_head.head.sub    = SUB_W'(sub);
+    merge_head.head.cls    = CLASS_W'(cls);
+    merge_head.head.length = LEN_W'(length);
+    @(negedge clk);
+    merge_valid = 1'b0;
+  endtask
+
+  // Random class selector records and move reads, checked against the model
+  task automatic test_move();
+    for (int n = 0; n < RECORDS; n++) begin
+      @(negedge clk);
+      csel_valid = ($urandom_range(2) != 0);
+      csel_head = csel_record(
+          sub_event_kind_e'($urandom_range(
+              3
+          )),
+          $urandom_range(
+              NUM_SUBS - 1
+          ),
+          $urandom_range(
+              15
+          ),
+          $urandom_range(
+              3
+          ) != 0,
+          $urandom_range(
+              5
+          ) == 0,
+          $urandom_range(
+              7
+          ),
+          $urandom_range(
+              64, 9216)
+      );
+      read_valid = ($urandom_range(1) == 0);
+      read_row = (SUB_W - 3)'($urandom_range(ROWS - 1));
+    end
+    idle();
+    repeat (4) @(negedge clk);
+    if (reads_checked < RECORDS / 4) begin
+      errors++;
+      $error("only %0d reads checked", reads_checked);
+    end
+    if (audits != 0) begin
+      errors++;
+      $error("%0d audit records without heads", audits);
+    end
+  endtask
+
+  task automatic expect_audit(input int earlier, input int group, input string what);
+    repeat (40) @(negedge clk);
+    if (audits != earlier + 1 || last_audit_group != group) begin
+      errors++;
+      $error("%s: %0d audit records (group %0d), expected one for group %0d", what,
+             audits - earlier, last_audit_group, group);
+    end
+    repeat (40) @(negedge clk);
+  endtask
+
+  task automatic expect_none(input int earlier, input string what);
+    repeat (40) @(negedge clk);
+    if (audits != earlier) begin
+      errors++;
+      $error("%s: %0d audit records, expected none", what, audits - earlier);
+    end
+  endtask
+
+  // Heads filed as the records left them pass, every other head is reported
+  task automatic test_audit();
+    int earlier;
+
+    // a filed subscriber taken as head, served and filed again, taken again
+    send_csel(csel_record(SUB_EV_ACTIVATE, 9, 3, 1'b1, 1'b0, 2, 100));
+    earlier = audits;
+    send_head(9, 3, 2, 100);
+    send_csel(csel_record(SUB_EV_SERVED, 9, 3, 1'b1, 1'b0, 4, 300));
+    send_head(9, 3, 4, 300);
+    expect_none(earlier, "filed heads");
+
+    // the same head again while the port stage holds it
+    earlier = audits;
+    send_head(9, 3, 4, 300);
+    expect_audit(earlier, 3, "head taken twice");
+
+    // idle, deferred and shaped subscribers
+    send_csel(csel_record(SUB_EV_SERVED, 9, 3, 1'b0, 1'b0, 0, 0));
+    earlier = audits;
+    send_head(9, 3, 4, 300);
+    expect_audit(earlier, 3, "idle subscriber");
+    send_csel(csel_record(SUB_EV_RESELECT, 10, 4, 1'b0, 1'b0, 0, 0));
+    earlier = audits;
+    send_head(10, 4, 0, 0);
+    expect_audit(earlier, 4, "deferred subscriber");
+    send_csel(csel_record(SUB_EV_ACTIVATE, 11, 5, 1'b1, 1'b1, 1, 64));
+    earlier = audits;
+    send_head(11, 5, 1, 64);
+    expect_audit(earlier, 5, "shaped subscriber");
+
+    // another group, and a stale head of a filed subscriber
+    send_csel(csel_record(SUB_EV_ACTIVATE, 12, 8, 1'b1, 1'b0, 3, 200));
+    earlier = audits;
+    send_head(12, 9, 3, 200);
+    expect_audit(earlier, 9, "head of another group");
+    send_csel(csel_record(SUB_EV_ACTIVATE, 13, 8, 1'b1, 1'b0, 3, 200));
+    earlier = audits;
+    send_head(13, 8, 5, 200);
+    expect_audit(earlier, 8, "stale head");
+
+    // groups under rebuild or migration are not checked
+    rebuild_busy = 1'b1;
+    move_busy    = 1'b1;
+    earlier      = audits;
+    send_head(20, 7, 0, 64);
+    send_head(21, 6, 0, 64);
+    expect_none(earlier, "rebuild and migration");
+    rebuild_busy = 1'b0;
+    move_busy    = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    string test;
+    int seed;
+    if (!$value$plusargs("test=%s", test)) test = "move";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors        = 0;
+    reads_checked = 0;
+    audits        = 0;
+    pending       = '{default: 1'b0};
+    foreach (model[sub]) model[sub] = LOC_UNFILED;
+    idle();
+    rebuild_busy = 1'b0;
+    move_busy    = 1'b0;
+    mirror_scrub = '0;
+    last_scrub   = '0;
+    slot_free    = 1'b1;
+    csel_head    = '0;
+    merge_head   = '0;
+    read_row     = '0;
+    rst_n        = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    wait (loc_init_done);
+    @(negedge clk);
+    case (test)
+      "move":  test_move();
+      "audit": test_audit();
+      default: begin
+        errors++;
+        $error("unknown test %s", test);
+      end
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
