@@ -38,6 +38,7 @@ Module                     Contents
 ``vhq_head_mirror``        head-length mirror (table 22)
 ``vhq_integ_loc``          location table (table 23), head audit, records of
                            the table, the mirror and the last-head RAM
+``vhq_integ_repeat``       repeat filter of the DWRR engine's records
 ``vhq_dwrr_flush``         group flush and block reclaim, inside the DWRR engine
 =========================  =====================================================
 
@@ -364,6 +365,12 @@ the same fault. An uncorrectable owner or free-list row of the DWRR engine
 names no group, so every group in DWRR mode is rebuilt, lowest first. The
 rebuilds reclaim the blocks of every group through the owner bits, but a
 free block whose free-list entry was lost stays out of use until reset.
+
+The DWRR engine reads a lost row again on every visit until the row is
+rewritten, so its records pass a repeat filter (``vhq_integ_repeat``) in the
+top before they reach the error log, the counters and the sequencer. An
+uncorrectable record of the same RAM and ``INDEX`` as the last one kept is
+dropped until a rebuild ends or 65,536 cycles have passed.
 
 The sequencer takes the router and the merge in the place of the migration
 unit, as a migration whose source and destination are the group's own

@@ -72,6 +72,8 @@ module vhq_integ_loc
   // ---------------------------------------------------------------------------
 
   // class selector writes
+  logic                                                                        csel_in;
+  loc_write_t                                                                  csel_rec_in;
   logic                                                                        csel_write;
   loc_write_t                                                                  csel_write_rec;
 
@@ -143,30 +145,48 @@ module vhq_integ_loc
   // re-key files the subscriber again with the head it carries.
 
   always_comb begin
-    csel_write                  = csel_loc_valid;
-    csel_write_rec.sub          = csel_loc_head.decide.sub;
-    csel_write_rec.entry.group  = csel_loc_head.decide.group;
-    csel_write_rec.entry.cls    = csel_loc_head.head.cls;
-    csel_write_rec.entry.length = csel_loc_head.head.length;
-    csel_write_rec.entry.loc    = LOC_UNFILED;
+    csel_in                  = csel_loc_valid;
+    csel_rec_in.sub          = csel_loc_head.decide.sub;
+    csel_rec_in.entry.group  = csel_loc_head.decide.group;
+    csel_rec_in.entry.cls    = csel_loc_head.head.cls;
+    csel_rec_in.entry.length = csel_loc_head.head.length;
+    csel_rec_in.entry.loc    = LOC_UNFILED;
     unique case (csel_loc_head.kind)
       SUB_EV_ACTIVATE: begin
-        csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
+        csel_rec_in.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
       end
       SUB_EV_SERVED: begin
         if (csel_loc_head.head.valid) begin
-          csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
+          csel_rec_in.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
         end
       end
       SUB_EV_RESELECT: begin
         if (!csel_loc_head.head.valid) begin
-          csel_write_rec.entry.loc = LOC_DEFERRED;
+          csel_rec_in.entry.loc = LOC_DEFERRED;
         end else begin
-          csel_write_rec.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
+          csel_rec_in.entry.loc = csel_loc_head.shaped ? LOC_WHEEL : LOC_STRUCT;
         end
       end
-      default: csel_write_rec.entry.loc = LOC_STRUCT;
+      default: csel_rec_in.entry.loc = LOC_STRUCT;
     endcase
+  end
+
+  // The record is registered before it is written, because the write feeds
+  // the SECDED encoder of every slot RAM.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csel_write <= 1'b0;
+    end else begin
+      csel_write <= csel_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csel_write_rec <= '0;
+    end else if (csel_in) begin
+      csel_write_rec <= csel_rec_in;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -200,7 +220,7 @@ module vhq_integ_loc
       end
       if (pending_push) begin
         pending_valid_q[pending_tail_q] <= 1'b1;
-        pending_live_q[pending_tail_q]  <= !(csel_write && (csel_write_rec.sub == check_sub_q));
+        pending_live_q[pending_tail_q]  <= 1'b1;
         pending_tail_q                  <= pending_tail_q + 1'b1;
       end
     end
@@ -314,9 +334,10 @@ module vhq_integ_loc
   // Head check
   // ---------------------------------------------------------------------------
   // Every head that the port stage takes from a group structure must be a
-  // subscriber filed in that group's structure. The write issued in the
-  // cycle of the read is not in the read data and is forwarded, and a head
-  // write still waiting counts as a head. Groups held by a rebuild or a
+  // subscriber filed in that group's structure with that head. The writes of
+  // the cycle of the read and of the next cycle (the class selector record
+  // taken with the head) are not in the read data and are forwarded, and a
+  // head write still waiting counts as a head. Groups held by a rebuild or a
   // migration are not checked.
 
   assign check_start = merge_loc_valid && merge_loc_head.head.valid &&
@@ -369,9 +390,13 @@ module vhq_integ_loc
       check_entry = forward_q.entry;
       check_lost  = 1'b0;
     end
+    if (csel_write && (csel_write_rec.sub == check_sub_q)) begin
+      check_entry = csel_write_rec.entry;
+      check_lost  = 1'b0;
+    end
     for (int place = 0; place < PENDING_DEPTH; place++) begin
-      if (pending_valid_q[place] && pending_live_q[place] && (pending_q[place].sub == check_sub_q) &&
-          !(pending_pop && (PENDING_W'(place) == pending_head_q))) begin
+      if (pending_valid_q[place] && pending_live_q[place] &&
+          (pending_q[place].sub == check_sub_q)) begin
         check_pending = 1'b1;
       end
     end

@@ -414,6 +414,9 @@ module vhq_top
   logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_rebuild_owner;
   logic             dwrr_rebuild_owner_lost;
 
+  logic     dwrr_repeat_valid;
+  err_rec_t dwrr_repeat_rec;
+
   vhq_dwrr #(
     .NUM_SUBS  (NUM_SUBS),
     .NUM_GROUPS(NUM_GROUPS)
@@ -443,8 +446,8 @@ module vhq_top
     .dwrr_integ_owner_valid  (dwrr_rebuild_owner_valid),
     .dwrr_integ_owner        (dwrr_rebuild_owner),
     .dwrr_integ_owner_lost   (dwrr_rebuild_owner_lost),
-    .dwrr_errlog_valid       (err_valid[int'(SRC_DWRR)]),
-    .dwrr_errlog_rec         (err_rec[int'(SRC_DWRR)]),
+    .dwrr_errlog_valid       (dwrr_repeat_valid),
+    .dwrr_errlog_rec         (dwrr_repeat_rec),
     .dwrr_integ_scrub        (dwrr_integ_scrub)
   );
 
@@ -1308,6 +1311,17 @@ module vhq_top
   assign err_valid[ERR_INTEG] = integ_errlog_valid || rebuild_errlog_valid || loc_errlog_valid;
   assign err_rec[ERR_INTEG]   = integ_errlog_valid ? integ_errlog_rec :
       rebuild_errlog_valid ? rebuild_errlog_rec : loc_errlog_rec;
+
+  // A lost DWRR row is logged once until its rebuild
+  vhq_integ_repeat u_dwrr_repeat (
+    .clk         (clk),
+    .rst_n       (rst_sync_n),
+    .source_valid(dwrr_repeat_valid),
+    .source_rec  (dwrr_repeat_rec),
+    .rebuild_done(rebuild_errlog_valid && (rebuild_errlog_rec.cause == ERR_REBUILD)),
+    .repeat_valid(err_valid[int'(SRC_DWRR)]),
+    .repeat_rec  (err_rec[int'(SRC_DWRR)])
+  );
 
   // Head-length mirror, written from every record the group structures take
   localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);

@@ -73,16 +73,19 @@ module tb_integ_loc;
   // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
-  // Locations as the class selector records left them. A read sees the table
-  // before the writes of its own cycle and answers two cycles later.
+  // Locations as the class selector records left them. A record is written
+  // one cycle after it is taken, a read sees the table before the writes of
+  // its own cycle, and the answer comes two cycles later.
 
-  sub_loc_e model            [NUM_SUBS];
-  sub_loc_e snapshot         [       2] [LOC_ROW_SUBS];
-  bit       pending          [       2];
-  int       errors;
-  int       reads_checked;
-  int       audits;
-  int       last_audit_group;
+  bit        csel_valid_d;
+  sub_head_t csel_head_d;
+  sub_loc_e  model            [NUM_SUBS];
+  sub_loc_e  snapshot         [       2] [LOC_ROW_SUBS];
+  bit        pending          [       2];
+  int        errors;
+  int        reads_checked;
+  int        audits;
+  int        last_audit_group;
 
   function automatic sub_loc_e loc_of(input sub_head_t head);
     case (head.kind)
@@ -111,7 +114,9 @@ module tb_integ_loc;
     if (read_valid) begin
       foreach (snapshot[0][slot]) snapshot[0][slot] = model[int'(read_row)*LOC_ROW_SUBS+slot];
     end
-    if (csel_valid) model[int'(csel_head.decide.sub)] = loc_of(csel_head);
+    if (csel_valid_d) model[int'(csel_head_d.decide.sub)] = loc_of(csel_head_d);
+    csel_valid_d = csel_valid;
+    csel_head_d  = csel_head;
     if (errlog_valid) begin
       if (errlog_rec.cause == ERR_AUDIT) begin
         audits++;
@@ -296,6 +301,7 @@ module tb_integ_loc;
     reads_checked = 0;
     audits        = 0;
     pending       = '{default: 1'b0};
+    csel_valid_d  = 1'b0;
     foreach (model[sub]) model[sub] = LOC_UNFILED;
     idle();
     rebuild_busy = 1'b0;

@@ -1,0 +1,3 @@
+-f rtl/vhq_ram.f
+-f rtl/vhq_macros.f
+rtl/vhq_integ_loc.sv
