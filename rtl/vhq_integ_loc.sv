@@ -44,7 +44,6 @@ module vhq_integ_loc
   localparam int unsigned PLACES = COPIES * LOC_ROW_SUBS + MIRROR_PLACES + 1;
   localparam int unsigned PLACE_W = $clog2(PLACES);
   localparam int unsigned PENDING_DEPTH = 4;
-  localparam int unsigned PENDING_W = $clog2(PENDING_DEPTH);
   localparam int unsigned RECORD_GAP = 32;
   localparam int unsigned GAP_W = $clog2(RECORD_GAP + 1);
   localparam int unsigned PLACE_MIRROR = COPIES * LOC_ROW_SUBS;
@@ -73,6 +72,7 @@ module vhq_integ_loc
 
   // class selector writes
   logic                                                                        csel_in;
+  logic                       [ LOC_ROW_SUBS-1:0]                              csel_slot_write;
   loc_write_t                                                                  csel_rec_in;
   logic                                                                        csel_write;
   loc_write_t                                                                  csel_write_rec;
@@ -80,8 +80,10 @@ module vhq_integ_loc
   // head writes, waiting for a free slot RAM
   loc_write_t                 [PENDING_DEPTH-1:0]                              pending_q;
   logic                       [PENDING_DEPTH-1:0]                              pending_valid_q;
-  logic                       [    PENDING_W-1:0]                              pending_head_q;
-  logic                       [    PENDING_W-1:0]                              pending_tail_q;
+  loc_write_t                 [PENDING_DEPTH-1:0]                              pending_next;
+  logic                       [PENDING_DEPTH-1:0]                              pending_valid_next;
+  logic                       [PENDING_DEPTH-1:0]                              pending_live_next;
+  loc_write_t                                                                  pending_in;
   logic                                                                        pending_push;
   logic                                                                        pending_pop;
   logic                                                                        pending_write;
@@ -172,12 +174,16 @@ module vhq_integ_loc
   end
 
   // The record is registered before it is written, because the write feeds
-  // the SECDED encoder of every slot RAM.
+  // the SECDED encoder of every slot RAM. The slot is decoded ahead as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csel_write <= 1'b0;
+      csel_write      <= 1'b0;
+      csel_slot_write <= '0;
     end else begin
       csel_write <= csel_in;
+      for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+        csel_slot_write[slot] <= csel_in && (csel_rec_in.sub[2:0] == 3'(slot));
+      end
     end
   end
 
@@ -196,39 +202,41 @@ module vhq_integ_loc
   // and waits here. A class selector write of the same subscriber is newer,
   // so it cancels the waiting head write.
 
-  assign pending_first = pending_q[pending_head_q];
-  assign pending_pop = pending_valid_q[pending_head_q] && (!pending_live_q[pending_head_q] ||
-      !(csel_write && (csel_write_rec.sub[2:0] == pending_first.sub[2:0])));
-  assign pending_write = pending_pop && pending_live_q[pending_head_q];
+  // The queue shifts toward place 0 on a pop, so the waiting write is read
+  // without a pointer.
+  assign pending_first = pending_q[0];
+  assign pending_pop = pending_valid_q[0] && (!pending_live_q[0] ||
+      !csel_slot_write[pending_first.sub[2:0]]);
+  assign pending_write = pending_pop && pending_live_q[0];
   assign pending_push = check_valid_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid_q <= '0;
-      pending_live_q  <= '0;
-      pending_head_q  <= '0;
-      pending_tail_q  <= '0;
-    end else begin
-      for (int place = 0; place < PENDING_DEPTH; place++) begin
-        if (csel_write && (pending_q[place].sub == csel_write_rec.sub)) begin
-          pending_live_q[place] <= 1'b0;
-        end
+  always_comb begin
+    logic placed;
+    for (int place = 0; place < PENDING_DEPTH; place++) begin
+      pending_live_next[place] = pending_live_q[place] &&
+          !(csel_write && (pending_q[place].sub == csel_write_rec.sub));
+    end
+    pending_valid_next = pending_valid_q;
+    pending_next       = pending_q;
+    if (pending_pop) begin
+      pending_valid_next = pending_valid_q >> 1;
+      pending_live_next  = pending_live_next >> 1;
+      for (int place = 0; place < PENDING_DEPTH - 1; place++) begin
+        pending_next[place] = pending_q[place+1];
       end
-      if (pending_pop) begin
-        pending_valid_q[pending_head_q] <= 1'b0;
-        pending_head_q                  <= pending_head_q + 1'b1;
-      end
-      if (pending_push) begin
-        pending_valid_q[pending_tail_q] <= 1'b1;
-        pending_live_q[pending_tail_q]  <= 1'b1;
-        pending_tail_q                  <= pending_tail_q + 1'b1;
+    end
+    placed = 1'b0;
+    for (int place = 0; place < PENDING_DEPTH; place++) begin
+      if (pending_push && !placed && !pending_valid_next[place]) begin
+        placed                    = 1'b1;
+        pending_valid_next[place] = 1'b1;
+        pending_live_next[place]  = 1'b1;
+        pending_next[place]       = pending_in;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pending_push) begin
-      pending_q[pending_tail_q] <= '{
+  assign pending_in = '{
           sub: check_sub_q,
           entry: '{
               group: check_group_q,
@@ -237,6 +245,20 @@ module vhq_integ_loc
               loc: LOC_HEAD
           }
       };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+      pending_live_q  <= '0;
+    end else begin
+      pending_valid_q <= pending_valid_next;
+      pending_live_q  <= pending_live_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_push || pending_pop) begin
+      pending_q <= pending_next;
     end
   end
 
@@ -252,7 +274,7 @@ module vhq_integ_loc
         slot_wr_en[copy][slot]   = 1'b0;
         slot_wr_row[copy][slot]  = ROW_W'(csel_write_rec.sub >> 3);
         slot_wr_data[copy][slot] = csel_write_rec.entry;
-        if (csel_write && (csel_write_rec.sub[2:0] == 3'(slot))) begin
+        if (csel_slot_write[slot]) begin
           slot_wr_en[copy][slot] = 1'b1;
         end else if (pending_write && (pending_first.sub[2:0] == 3'(slot))) begin
           slot_wr_en[copy][slot]   = 1'b1;

@@ -277,6 +277,31 @@ module tb_integ_loc;
     send_head(13, 8, 5, 200);
     expect_audit(earlier, 8, "stale head");
 
+    // a head write that waits behind class selector writes of its slot RAM
+    // still lands, and a newer record of its subscriber cancels it
+    send_csel(csel_record(SUB_EV_ACTIVATE, 25, 3, 1'b1, 1'b0, 1, 500));
+    send_csel(csel_record(SUB_EV_ACTIVATE, 33, 3, 1'b1, 1'b0, 1, 600));
+    earlier = audits;
+    @(negedge clk);
+    merge_valid            = 1'b1;
+    merge_head             = '0;
+    merge_head.group       = GROUP_W'(3);
+    merge_head.head.valid  = 1'b1;
+    merge_head.head.sub    = SUB_W'(25);
+    merge_head.head.cls    = CLASS_W'(1);
+    merge_head.head.length = LEN_W'(500);
+    csel_valid             = 1'b1;
+    csel_head              = csel_record(SUB_EV_ACTIVATE, 17, 3, 1'b1, 1'b0, 0, 64);
+    @(negedge clk);
+    merge_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    csel_head = csel_record(SUB_EV_SERVED, 33, 3, 1'b1, 1'b0, 2, 700);
+    @(negedge clk);
+    csel_valid = 1'b0;
+    expect_none(earlier, "filed head behind writes of its slot");
+    send_head(25, 3, 1, 500);
+    expect_audit(earlier, 3, "waiting head write");
+
     // groups under rebuild or migration are not checked
     rebuild_busy = 1'b1;
     move_busy    = 1'b1;
