@@ -72,7 +72,6 @@ module vhq_integ_loc
 
   // class selector writes
   logic                                                                        csel_in;
-  logic                       [ LOC_ROW_SUBS-1:0]                              csel_slot_write;
   loc_write_t                                                                  csel_rec_in;
   logic                                                                        csel_write;
   loc_write_t                                                                  csel_write_rec;
@@ -174,16 +173,12 @@ module vhq_integ_loc
   end
 
   // The record is registered before it is written, because the write feeds
-  // the SECDED encoder of every slot RAM. The slot is decoded ahead as well.
+  // the SECDED encoder of every slot RAM.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csel_write      <= 1'b0;
-      csel_slot_write <= '0;
+      csel_write <= 1'b0;
     end else begin
       csel_write <= csel_in;
-      for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
-        csel_slot_write[slot] <= csel_in && (csel_rec_in.sub[2:0] == 3'(slot));
-      end
     end
   end
 
@@ -206,7 +201,7 @@ module vhq_integ_loc
   // without a pointer.
   assign pending_first = pending_q[0];
   assign pending_pop = pending_valid_q[0] && (!pending_live_q[0] ||
-      !csel_slot_write[pending_first.sub[2:0]]);
+      !(csel_write && (csel_write_rec.sub[2:0] == pending_first.sub[2:0])));
   assign pending_write = pending_pop && pending_live_q[0];
   assign pending_push = check_valid_q;
 
@@ -274,7 +269,7 @@ module vhq_integ_loc
         slot_wr_en[copy][slot]   = 1'b0;
         slot_wr_row[copy][slot]  = ROW_W'(csel_write_rec.sub >> 3);
         slot_wr_data[copy][slot] = csel_write_rec.entry;
-        if (csel_slot_write[slot]) begin
+        if (csel_write && (csel_write_rec.sub[2:0] == 3'(slot))) begin
           slot_wr_en[copy][slot] = 1'b1;
         end else if (pending_write && (pending_first.sub[2:0] == 3'(slot))) begin
           slot_wr_en[copy][slot]   = 1'b1;
