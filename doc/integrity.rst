@@ -336,6 +336,22 @@ Registers                  5,277
 Cell area                  5,280 um2
 =========================  ==================
 
+``make synth-unit UNIT=vhq_integ_loc FLIST=rtl/vhq_integ_loc.f
+PARAMS="NUM_SUBS=2048"`` gives the figures below for the location table. The
+longest path runs from the registered class selector record through the
+write select of the head-write queue into the SECDED encoder of a slot RAM.
+The netlist misses the period by 22 ps, while the layout estimate meets it.
+
+=========================  ==================
+Figure                     Value
+=========================  ==================
+Slack, layout estimate     +62 ps
+Slack, netlist             -22 ps
+Cells                      18,475
+Registers                  3,315
+Cell area                  11,481 um2
+=========================  ==================
+
 1.9 Quarantine and rebuild
 ==========================
 
