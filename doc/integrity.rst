@@ -369,7 +369,7 @@ RAM 0 to 4 (banks, link)               read from the DWRR owner RAM
 ``RAM_UNCORRECTED``, source ``DWRR``,  ``INDEX``
 RAM 7 (group state)
 ``RAM_UNCORRECTED``, source ``DWRR``,  every DWRR group
-RAM 5 or 6 (owner, free list)
+RAM 5 (owner)
 ``RAM_UNCORRECTED``, source ``HEAP``,  the group bound to the engine in the
 RAM 0 to 5                             top three bits of ``INDEX``
 ``WATCHDOG``, source ``INTEG``         ``INDEX``, with ``CTRL.WATCHDOG`` set
@@ -377,10 +377,11 @@ RAM 0 to 5                             top three bits of ``INDEX``
 =====================================  ========================================
 
 A report of the group that arrives before its flush has ended is taken as
-the same fault. An uncorrectable owner or free-list row of the DWRR engine
-names no group, so every group in DWRR mode is rebuilt, lowest first. The
-rebuilds reclaim the blocks of every group through the owner bits, but a
-free block whose free-list entry was lost stays out of use until reset.
+the same fault. An uncorrectable owner row of the DWRR engine names no
+group, so every group in DWRR mode is rebuilt, lowest first. An
+uncorrectable free-list row damages no group and starts no rebuild, because
+a rebuild cannot return the lost entry, and that block stays out of use
+until reset.
 
 The DWRR engine reads a lost row again on every visit until the row is
 rewritten, so its records pass a repeat filter (``vhq_integ_repeat``) in the
@@ -406,7 +407,9 @@ below.
    clears the map and the tree.
 4. The held head is activated first, so that it is the structure's head
    again, and the engine's answer to it is dropped at the merge because the
-   port stage already holds that head. The sequencer waits at most 1,024
+   port stage already holds that head. The held head keeps its deficit
+   across the rebuild (a top-level run measured it), so its visit goes on.
+   The sequencer waits at most 1,024
    cycles for that answer after the scan, so a lost answer cannot hold the
    group in quarantine.
 5. The mirror is read one row of eight subscribers at a time. Every other

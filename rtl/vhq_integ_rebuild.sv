@@ -80,7 +80,7 @@ module vhq_integ_rebuild
 );
 
   localparam logic [3:0] DWRR_RAM_LINK = 4'd4;
-  localparam logic [3:0] DWRR_RAM_FREE = 4'd6;
+  localparam logic [3:0] DWRR_RAM_OWNER = 4'd5;
   localparam logic [3:0] DWRR_RAM_GROUP = 4'd7;
   localparam logic [3:0] HEAP_RAM_LAST = 4'd5;
   localparam int unsigned ANSWER_TIMEOUT = 1024;
@@ -211,7 +211,8 @@ module vhq_integ_rebuild
           end else if (err_rec[source].ram <= DWRR_RAM_LINK) begin
             lookup_valid = 1'b1;
             lookup_block = vhq_dwrr_pkg::BLOCK_W'(err_rec[source].index);
-          end else if (err_rec[source].ram <= DWRR_RAM_FREE) begin
+          end else if (err_rec[source].ram == DWRR_RAM_OWNER) begin
+            // The owner is lost, so every DWRR group is rebuilt
             request_set = request_set | ~route_heap_mode;
           end
         end
