@@ -130,6 +130,16 @@ module vhq_integ_loc
   logic                                                                        send_audit;
 
   logic                                                                        unused_fields;
+  logic                                                                        unused_reports;
+
+  // A lost slot is answered to the move scan as read, and pass ends are not
+  // used
+  always_comb begin
+    unused_reports = ^slot_rd_lost[0];
+    for (int place = 0; place < PLACES; place++) begin
+      unused_reports = unused_reports ^ place_scrub[place].pass_done;
+    end
+  end
   assign unused_fields = ^{csel_loc_head.decide.port, csel_loc_head.decide.cls,
                            csel_loc_head.decide.length, csel_loc_head.decide.tier,
                            csel_loc_head.decide.cfg_bank, csel_loc_head.head.sub,
@@ -477,8 +487,6 @@ module vhq_integ_loc
     end else if (send && !send_audit) begin
       finding_valid_q <= 1'b0;
     end else if (finding_pick_valid && !finding_valid_q) begin
-      vhq_ram_pkg::scrub_report_t report;
-      report = place_scrub[finding_pick];
       finding_valid_q  <= 1'b1;
       finding_q.source <= SRC_INTEG;
       if (finding_pick == PLACE_W'(PLACE_LAST_HEAD)) begin
@@ -488,10 +496,10 @@ module vhq_integ_loc
       end else begin
         finding_q.ram <= IRAM_LOC;
       end
-      finding_q.index <= QUEUE_W'(report.row);
-      if (report.corrected && report.uncorrectable) begin
+      finding_q.index <= QUEUE_W'(place_scrub[finding_pick].row);
+      if (place_scrub[finding_pick].corrected && place_scrub[finding_pick].uncorrectable) begin
         finding_q.cause <= ERR_RAM_REPAIRED;
-      end else if (report.uncorrectable) begin
+      end else if (place_scrub[finding_pick].uncorrectable) begin
         finding_q.cause <= ERR_RAM_UNCORRECTED;
       end else begin
         finding_q.cause <= ERR_RAM_CORRECTED;
