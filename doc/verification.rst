@@ -621,9 +621,9 @@ Test                                Result    Failing check
                                               (500 decisions, not the registered 10,000)
 ``top_dr20_pair_quantum``           fail      20.24 cycles per decision against 11.42
                                               (500 decisions)
-``top_dr18_rejoin_turns``           fail      joiners took 100 visits each between two
-                                              visits of the backlogged subscriber (one-
-                                              class form of the test)
+``top_dr18_rejoin_turns``           fail      joiners took 30 visits each between two
+                                              visits of the backlogged subscriber (60
+                                              rejoins, not the registered 200)
 ``top_dr14_activation``             pass
 ``top_dr14_pause``                  pass
 ``top_dr14_commit``                 pass
