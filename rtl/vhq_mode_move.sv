@@ -8,53 +8,54 @@ module vhq_mode_move
 #(
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  active_bank,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     active_bank,
     // start, from the router
-    input  logic                  route_move_start,
-    input  logic      [GROUP_W-1:0] route_move_group,
-    input  logic                  route_move_from_heap,
-    input  logic      [ HEAP_W-1:0] route_move_from_engine,
-    input  logic                  route_move_to_heap,
-    input  logic      [ HEAP_W-1:0] route_move_to_engine,
-    input  logic                  route_move_owed_none,
+    input  logic                                     route_move_start,
+    input  logic                       [GROUP_W-1:0] route_move_group,
+    input  logic                                     route_move_from_heap,
+    input  logic                       [ HEAP_W-1:0] route_move_from_engine,
+    input  logic                                     route_move_to_heap,
+    input  logic                       [ HEAP_W-1:0] route_move_to_engine,
+    input  logic                                     route_move_owed_none,
     // migration state, to the router and the merge
-    output logic                  move_busy,
-    output logic      [GROUP_W-1:0] move_group,
-    output logic                  move_divert,
-    output logic                  move_carried,
-    output logic                  move_carried_seen,
-    output logic                  move_from_heap,
-    output logic      [ HEAP_W-1:0] move_from_engine,
-    output logic                  move_done,
-    output logic                  move_to_heap,
-    output logic      [ HEAP_W-1:0] move_to_engine,
+    output logic                                     move_busy,
+    output logic                       [GROUP_W-1:0] move_group,
+    output logic                                     move_divert,
+    output logic                                     move_carried,
+    output logic                                     move_carried_seen,
+    output logic                                     move_from_heap,
+    output logic                       [ HEAP_W-1:0] move_from_engine,
+    output logic                                     move_done,
+    output logic                                     move_to_heap,
+    output logic                       [ HEAP_W-1:0] move_to_engine,
     // records for the engines
-    output logic                  move_route_valid,
-    input  logic                  move_route_ready,
-    output sub_head_t             move_route_head,
-    output logic                  move_route_heap,
-    output logic      [ HEAP_W-1:0] move_route_engine,
+    output logic                                     move_route_valid,
+    input  logic                                     move_route_ready,
+    output sub_head_t                                move_route_head,
+    output logic                                     move_route_heap,
+    output logic                       [ HEAP_W-1:0] move_route_engine,
     // group records of the migrating group
-    input  logic                  merge_move_valid,
-    input  group_head_t           merge_move_head,
+    input  logic                                     merge_move_valid,
+    input  group_head_t                              merge_move_head,
     // group records taken by the port stage
-    input  logic                  merge_move_taken,
-    input  group_head_t           merge_move_taken_head,
+    input  logic                                     merge_move_taken,
+    input  group_head_t                              merge_move_taken_head,
     // subscriber table
-    output logic                  move_reconf_rd_en,
-    output logic      [  SUB_W-1:0] move_reconf_sub,
-    input  logic                  reconf_move_grant,
-    input  logic                  reconf_move_valid,
-    input  sub_cfg_t              reconf_move_subcfg,
+    output logic                                     move_reconf_rd_en,
+    output logic                                     move_reconf_bank,
+    output logic                       [  SUB_W-1:0] move_reconf_sub,
+    input  logic                                     reconf_move_grant,
+    input  logic                                     reconf_move_valid,
+    input  sub_cfg_t                                 reconf_move_subcfg,
     // figures of the last migration
-    output logic      [       15:0] move_last_cycles,
-    output logic      [ SUB_W:0]    move_last_children,
+    output logic                       [       15:0] move_last_cycles,
+    output logic                       [    SUB_W:0] move_last_children,
     // errors
-    output logic                  move_errlog_valid,
-    output err_rec_t              move_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t move_integ_scrub
+    output logic                                     move_errlog_valid,
+    output err_rec_t                                 move_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t               move_integ_scrub
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -78,41 +79,42 @@ module vhq_mode_move
   // Signals
   // ---------------------------------------------------------------------------
 
-  move_state_e                   state_q;
-  logic        [  GROUP_W-1:0]   group_q;
-  logic                          from_heap_q;
-  logic        [   HEAP_W-1:0]   from_engine_q;
-  logic                          to_heap_q;
-  logic        [   HEAP_W-1:0]   to_engine_q;
-  head_t                         child_q;
-  sub_cfg_t                      config_q;
-  logic                          reply_valid_q;
-  head_t                         reply_head_q;
-  logic                          carried_seen_q;
-  logic                          head_missing_q;
-  logic        [          15:0]  cycles_q;
-  logic        [      SUB_W:0]   children_q;
-  logic                          head_missing;
+  move_state_e                     state_q;
+  logic        [      GROUP_W-1:0] group_q;
+  logic                            bank_q;
+  logic                            from_heap_q;
+  logic        [       HEAP_W-1:0] from_engine_q;
+  logic                            to_heap_q;
+  logic        [       HEAP_W-1:0] to_engine_q;
+  head_t                           child_q;
+  sub_cfg_t                        config_q;
+  logic                            reply_valid_q;
+  head_t                           reply_head_q;
+  logic                            carried_seen_q;
+  logic                            head_missing_q;
+  logic        [             15:0] cycles_q;
+  logic        [          SUB_W:0] children_q;
+  logic                            head_missing;
 
   // last head per group
-  logic                          last_wr_en;
+  logic                            last_wr_en;
   logic        [GROUP_INDEX_W-1:0] last_wr_group;
-  head_t                         last_wr_head;
-  logic                          last_rd_en;
-  head_t                         last_rd_head;
-  logic                          last_rd_corrected;
-  logic                          last_rd_lost;
-  logic                          last_init_done;
+  head_t                           last_wr_head;
+  logic                            last_rd_en;
+  head_t                           last_rd_head;
+  logic                            last_rd_corrected;
+  logic                            last_rd_lost;
+  logic                            last_init_done;
 
   // finish stamp of the moved child
-  logic                          stamp_in_valid;
-  logic                          stamp_out_valid;
-  logic        [  STAMP_W-1:0]   stamp_start;
-  logic        [  STAMP_W-1:0]   stamp_finish;
-  logic                          unused_stamp;
+  logic                            stamp_in_valid;
+  logic                            stamp_out_valid;
+  logic        [      STAMP_W-1:0] stamp_start;
+  logic        [      STAMP_W-1:0] stamp_finish;
+  logic                            unused_stamp;
 
   // Fields the migration does not use
-  logic                          unused_fields;
+  logic                            unused_fields;
   assign unused_fields = ^{merge_move_taken_head.group, merge_move_taken_head.cfg_bank,
                                merge_move_head.group, merge_move_head.cfg_bank,
                                last_rd_corrected, last_init_done, config_q.group,
@@ -127,8 +129,8 @@ module vhq_mode_move
   assign last_wr_en    = merge_move_taken &&
       !((merge_move_taken_head.kind == GROUP_EV_RESELECT) && !merge_move_taken_head.head.valid);
   assign last_wr_group = GROUP_INDEX_W'(merge_move_taken_head.group);
-  assign last_wr_head  = merge_move_taken_head.head;
-  assign last_rd_en    = state_q == MOVE_LOOKUP;
+  assign last_wr_head = merge_move_taken_head.head;
+  assign last_rd_en = state_q == MOVE_LOOKUP;
 
   vhq_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
@@ -214,6 +216,7 @@ module vhq_mode_move
     if (!rst_n) begin
       state_q       <= MOVE_IDLE;
       group_q       <= '0;
+      bank_q        <= 1'b0;
       from_heap_q   <= 1'b0;
       from_engine_q <= '0;
       to_heap_q     <= 1'b0;
@@ -231,6 +234,7 @@ module vhq_mode_move
           if (route_move_start) begin
             state_q       <= MOVE_OWED;
             group_q       <= route_move_group;
+            bank_q        <= active_bank;
             from_heap_q   <= route_move_from_heap;
             from_engine_q <= route_move_from_engine;
             to_heap_q     <= route_move_to_heap;
@@ -322,7 +326,7 @@ module vhq_mode_move
     move_route_head.decide.sub      = child_q.sub;
     move_route_head.decide.cls      = child_q.cls;
     move_route_head.decide.tier     = child_q.tier;
-    move_route_head.decide.cfg_bank = active_bank;
+    move_route_head.decide.cfg_bank = bank_q;
     if (state_q == MOVE_ACTIVATE) begin
       move_route_head.kind          = SUB_EV_ACTIVATE;
       move_route_head.decide.length = child_q.length;
@@ -333,7 +337,7 @@ module vhq_mode_move
       move_route_head.quantum       = config_q.quantum;
       move_route_head.quantum_recip = config_q.quantum_recip;
     end else begin
-      move_route_head.kind          = SUB_EV_RESELECT;
+      move_route_head.kind = SUB_EV_RESELECT;
     end
   end
 
@@ -341,23 +345,27 @@ module vhq_mode_move
   assign move_route_heap   = (state_q == MOVE_ACTIVATE) ? to_heap_q : from_heap_q;
   assign move_route_engine = (state_q == MOVE_ACTIVATE) ? to_engine_q : from_engine_q;
 
+  // A commit during the migration changes neither the bank its rows are read
+  // from nor the bank its records name, so a moved child's weight and bank
+  // always agree.
   assign move_reconf_rd_en = state_q == MOVE_READ;
+  assign move_reconf_bank  = bank_q;
   assign move_reconf_sub   = child_q.sub;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
 
-  assign move_busy      = state_q != MOVE_IDLE;
-  assign move_group     = group_q;
-  assign move_divert    = (state_q != MOVE_IDLE) && (state_q != MOVE_OWED);
-  assign move_carried   = (state_q != MOVE_IDLE) && (children_q != '0);
-  assign move_done      = (state_q == MOVE_CLOSE) && carried_seen_q && !head_missing_q;
+  assign move_busy         = state_q != MOVE_IDLE;
+  assign move_group        = group_q;
+  assign move_divert       = (state_q != MOVE_IDLE) && (state_q != MOVE_OWED);
+  assign move_carried      = (state_q != MOVE_IDLE) && (children_q != '0);
+  assign move_done         = (state_q == MOVE_CLOSE) && carried_seen_q && !head_missing_q;
   assign move_carried_seen = carried_seen_q;
   assign move_from_heap    = from_heap_q;
   assign move_from_engine  = from_engine_q;
-  assign move_to_heap   = to_heap_q;
-  assign move_to_engine = to_engine_q;
+  assign move_to_heap      = to_heap_q;
+  assign move_to_engine    = to_engine_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,123 +12,190 @@ module vhq_mode_route
     localparam int unsigned ACTIVE_W   = SUB_W + 1,
     localparam int unsigned PENDING_W  = 3
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // records from the class selector
-    input  logic                                  csel_route_head_valid,
-    output logic                                  csel_route_head_ready,
-    input  sub_head_t                             csel_route_head,
+    input  logic                                     csel_route_head_valid,
+    output logic                                     csel_route_head_ready,
+    input  sub_head_t                                csel_route_head,
     // DWRR engine
-    output logic                                  route_dwrr_head_valid,
-    input  logic                                  route_dwrr_head_ready,
-    output sub_head_t                             route_dwrr_head,
+    output logic                                     route_dwrr_head_valid,
+    input  logic                                     route_dwrr_head_ready,
+    output sub_head_t                                route_dwrr_head,
     // heap engines, one payload for all
-    output logic      [ NUM_HEAPS-1:0]            route_heap_head_valid,
-    input  logic      [ NUM_HEAPS-1:0]            route_heap_head_ready,
-    output sub_head_t                             route_heap_head,
+    output logic      [ NUM_HEAPS-1:0]               route_heap_head_valid,
+    input  logic      [ NUM_HEAPS-1:0]               route_heap_head_ready,
+    output sub_head_t                                route_heap_head,
     // group records taken by the port stage
-    input  logic                                  merge_route_taken,
-    input  logic      [   GROUP_W-1:0]            merge_route_group,
+    input  logic                                     merge_route_taken,
+    input  logic      [   GROUP_W-1:0]               merge_route_group,
     // mode changes
-    input  logic                                  bind_route_valid,
-    output logic                                  bind_route_ready,
-    input  logic      [   GROUP_W-1:0]            bind_route_group,
-    input  logic                                  bind_route_heap,
-    input  logic      [    HEAP_W-1:0]            bind_route_engine,
+    input  logic                                     bind_route_valid,
+    output logic                                     bind_route_ready,
+    input  logic      [   GROUP_W-1:0]               bind_route_group,
+    input  logic                                     bind_route_heap,
+    input  logic      [    HEAP_W-1:0]               bind_route_engine,
     // migration of a backlogged group
-    output logic                                  route_move_start,
-    output logic      [   GROUP_W-1:0]            route_move_group,
-    output logic                                  route_move_from_heap,
-    output logic      [    HEAP_W-1:0]            route_move_from_engine,
-    output logic                                  route_move_to_heap,
-    output logic      [    HEAP_W-1:0]            route_move_to_engine,
-    output logic                                  route_move_owed_none,
-    output logic                                  route_guard_valid,
-    output logic      [   GROUP_W-1:0]            route_guard_group,
-    input  logic                                  move_busy,
-    input  logic      [   GROUP_W-1:0]            move_group,
-    input  logic                                  move_carried,
-    input  logic                                  move_carried_seen,
-    input  logic                                  move_done,
-    input  logic                                  move_to_heap,
-    input  logic      [    HEAP_W-1:0]            move_to_engine,
-    input  logic                                  move_route_valid,
-    output logic                                  move_route_ready,
-    input  sub_head_t                             move_route_head,
-    input  logic                                  move_route_heap,
-    input  logic      [    HEAP_W-1:0]            move_route_engine,
+    output logic                                     route_move_start,
+    output logic      [   GROUP_W-1:0]               route_move_group,
+    output logic                                     route_move_from_heap,
+    output logic      [    HEAP_W-1:0]               route_move_from_engine,
+    output logic                                     route_move_to_heap,
+    output logic      [    HEAP_W-1:0]               route_move_to_engine,
+    output logic                                     route_move_owed_none,
+    output logic                                     route_guard_valid,
+    output logic      [   GROUP_W-1:0]               route_guard_group,
+    input  logic                                     move_busy,
+    input  logic      [   GROUP_W-1:0]               move_group,
+    input  logic                                     move_carried,
+    input  logic                                     move_carried_seen,
+    input  logic                                     move_done,
+    input  logic                                     move_to_heap,
+    input  logic      [    HEAP_W-1:0]               move_to_engine,
+    input  logic                                     move_route_valid,
+    output logic                                     move_route_ready,
+    input  sub_head_t                                move_route_head,
+    input  logic                                     move_route_heap,
+    input  logic      [    HEAP_W-1:0]               move_route_engine,
     // group state
-    output logic      [NUM_GROUPS-1:0]            route_heap_mode,
-    output logic      [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
-    output logic      [NUM_GROUPS-1:0]            route_group_quiet,
+    output logic      [NUM_GROUPS-1:0]               route_heap_mode,
+    output logic      [NUM_GROUPS-1:0][  HEAP_W-1:0] route_heap_engine,
+    output logic      [NUM_GROUPS-1:0]               route_group_quiet,
     output logic      [NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active,
-    output logic                                  route_hold_empty
+    output logic                                     route_hold_empty,
+    // every record taken, one cycle later
+    output logic                                     route_mirror_valid,
+    output sub_head_t                                route_mirror_head
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int unsigned HOLD_DEPTH = 4;
-  localparam int unsigned HOLD_INDEX_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned HEAP_OUT_DEPTH = 2;
+  localparam int unsigned HEAP_OUT_COUNT_W = $clog2(HEAP_OUT_DEPTH + 1);
+
+  // Record to the heap engines, with its engine and whether the migration sent it
+  typedef struct packed {
+    sub_head_t         head;
+    logic [HEAP_W-1:0] engine;
+    logic              move;
+  } heap_out_t;
+
+  // Record taken, for the counts and the head-length mirror
+  typedef struct packed {
+    logic      move;
+    logic      dest;
+    logic      carried;
+    sub_head_t head;
+  } taken_t;
 
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic      [NUM_GROUPS-1:0]                mode_heap_q;
-  logic      [NUM_GROUPS-1:0][   HEAP_W-1:0] engine_q;
-  logic      [NUM_GROUPS-1:0][ ACTIVE_W-1:0] active_q;
-  logic      [NUM_GROUPS-1:0][PENDING_W-1:0] pending_q;
+  logic      [      NUM_GROUPS-1:0]                mode_heap_q;
+  logic      [      NUM_GROUPS-1:0][   HEAP_W-1:0] engine_q;
+  logic      [      NUM_GROUPS-1:0][ ACTIVE_W-1:0] active_q;
+  logic      [      NUM_GROUPS-1:0][PENDING_W-1:0] pending_q;
 
   // input record
-  logic      [GROUP_INDEX_W-1:0]             in_group;
-  logic                                      in_moving;
-  logic                                      in_guarded;
-  logic                                      in_hold;
-  logic                                      in_heap;
-  logic      [       HEAP_W-1:0]             in_engine;
+  logic      [   GROUP_INDEX_W-1:0]                in_group;
+  logic                                            in_moving;
+  logic                                            in_guarded;
+  logic                                            in_hold;
+  logic                                            in_heap;
+  logic      [          HEAP_W-1:0]                in_engine;
 
   // held records of the migrating group
-  sub_head_t [   HOLD_DEPTH-1:0]             hold_q;
-  logic      [ HOLD_INDEX_W-1:0]             hold_read_q;
-  logic      [ HOLD_INDEX_W-1:0]             hold_write_q;
-  logic      [   HOLD_INDEX_W:0]             hold_count_q;
-  logic                                      hold_push;
-  logic                                      hold_pop;
-  logic                                      hold_release;
-  logic      [GROUP_INDEX_W-1:0]             hold_group;
+  logic                                            hold_push;
+  logic                                            hold_pop;
+  logic                                            hold_release;
+  logic                                            hold_valid;
+  sub_head_t                                       hold_head;
+  logic      [    HOLD_COUNT_W-1:0]                hold_count;
+  logic                                            hold_room;
+  logic      [   GROUP_INDEX_W-1:0]                hold_group_q;
+  logic                                            hold_heap_q;
+  logic      [          HEAP_W-1:0]                hold_engine_q;
+
+  // heap output register
+  logic                                            heap_out_push;
+  heap_out_t                                       heap_out_in;
+  logic                                            heap_out_valid;
+  logic                                            heap_out_ready;
+  heap_out_t                                       heap_out;
+  logic      [HEAP_OUT_COUNT_W-1:0]                heap_out_count;
+  logic                                            heap_out_room;
+  logic                                            heap_out_empty;
 
   // output choice
-  logic                                      out_valid;
-  sub_head_t                                 out_head;
-  logic                                      out_heap;
-  logic      [       HEAP_W-1:0]             out_engine;
-  logic                                      out_ready;
-  logic                                      out_normal;
-  logic                                      use_release;
-  logic                                      use_move;
-  logic                                      use_input;
+  logic                                            out_valid;
+  sub_head_t                                       out_head;
+  logic                                            out_heap;
+  logic      [          HEAP_W-1:0]                out_engine;
+  logic                                            out_ready;
+  logic                                            out_normal;
+  logic                                            out_waits;
+  logic                                            use_release;
+  logic                                            use_move;
+  logic                                            use_input;
 
-  // counts
-  logic                                      in_taken;
-  logic      [GROUP_INDEX_W-1:0]             count_group;
-  logic                                      in_served;
-  logic                                      in_joins;
-  logic                                      in_leaves;
-  logic                                      in_reports;
-  logic      [GROUP_INDEX_W-1:0]             out_group;
-  logic      [GROUP_INDEX_W-1:0]             flip_group;
-  logic      [GROUP_INDEX_W-1:0]             moving_group;
-  logic                                      flip;
+  // counts, one cycle after the record is taken
+  logic                                            taken_valid_q;
+  taken_t                                          taken_q;
+  logic                                            in_taken;
+  logic                                            move_taken;
+  logic      [   GROUP_INDEX_W-1:0]                count_group;
+  logic                                            in_served;
+  logic                                            in_joins;
+  logic                                            in_leaves;
+  logic                                            in_reports;
+  logic                                            move_reports;
+  logic      [   GROUP_INDEX_W-1:0]                out_group;
+  logic      [   GROUP_INDEX_W-1:0]                flip_group;
+  logic      [   GROUP_INDEX_W-1:0]                moving_group;
+  logic                                            flip;
 
   // Reduced builds use only the low group bits
-  logic                                      unused_group_bits;
+  logic                                            unused_group_bits;
   assign unused_group_bits = ^{csel_route_head.decide.group, merge_route_group, bind_route_group,
                                move_group};
 
-  assign in_group     = GROUP_INDEX_W'(csel_route_head.decide.group);
-  assign out_group    = GROUP_INDEX_W'(merge_route_group);
-  assign flip_group   = GROUP_INDEX_W'(bind_route_group);
+  assign in_group = GROUP_INDEX_W'(csel_route_head.decide.group);
+  assign out_group = GROUP_INDEX_W'(merge_route_group);
+  assign flip_group = GROUP_INDEX_W'(bind_route_group);
   assign moving_group = GROUP_INDEX_W'(move_group);
-  assign hold_group   = GROUP_INDEX_W'(hold_q[hold_read_q].decide.group);
+
+  // ---------------------------------------------------------------------------
+  // Counts in flight
+  // ---------------------------------------------------------------------------
+  // The counts follow a taken record one cycle later. A decision on a count
+  // in the cycle after a record of the same group was taken adds that record.
+
+  logic                     taken_normal;
+  logic                     taken_joins;
+  logic                     taken_leaves;
+  logic [GROUP_INDEX_W-1:0] taken_group;
+
+  assign taken_group = GROUP_INDEX_W'(taken_q.head.decide.group);
+  assign taken_normal = taken_valid_q && !taken_q.move;
+  assign taken_joins = (taken_q.head.kind == SUB_EV_ACTIVATE) && !taken_q.head.shaped;
+  assign taken_leaves = ((taken_q.head.kind == SUB_EV_SERVED) ||
+                         (taken_q.head.kind == SUB_EV_RESELECT)) &&
+      (!taken_q.head.head.valid || taken_q.head.shaped);
+
+  // A group is full when one more activation would take its heap past its size
+  function automatic logic group_full(input logic [ACTIVE_W-1:0] active, input logic joining,
+                                      input logic leaving);
+    logic [ACTIVE_W-1:0] limit;
+    limit = ACTIVE_W'(HEAP_ENTRIES);
+    if (joining && !leaving) begin
+      limit = ACTIVE_W'(HEAP_ENTRIES - 1);
+    end else if (leaving && !joining) begin
+      limit = ACTIVE_W'(HEAP_ENTRIES + 1);
+    end
+    return active >= limit;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Input record
@@ -140,14 +207,20 @@ module vhq_mode_route
   // activation. Held records leave first, and later records of the group
   // queue behind them.
 
-  assign in_moving  = csel_route_head_valid && (in_group == moving_group) &&
-      (move_busy || (hold_count_q != '0));
-  assign in_heap    = (in_moving && move_busy) ? move_to_heap : mode_heap_q[in_group];
-  assign in_engine  = (in_moving && move_busy) ? move_to_engine : engine_q[in_group];
+  logic in_taken_ahead;
+
+  assign in_taken_ahead = taken_normal && (taken_group == in_group);
+  assign in_moving  = csel_route_head_valid &&
+      ((move_busy && (in_group == moving_group)) ||
+       (!move_busy && hold_valid && (in_group == hold_group_q)));
+  assign in_heap = (in_moving && move_busy) ? move_to_heap : mode_heap_q[in_group];
+  assign in_engine = (in_moving && move_busy) ? move_to_engine : engine_q[in_group];
   assign in_guarded = csel_route_head_valid && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
-      !csel_route_head.shaped && in_heap && (active_q[in_group] >= ACTIVE_W'(HEAP_ENTRIES));
-  assign in_hold    = in_moving &&
-      ((move_busy && !move_carried_seen) || (hold_count_q != '0) || in_guarded);
+      !csel_route_head.shaped && in_heap &&
+      group_full(
+      active_q[in_group], in_taken_ahead && taken_joins, in_taken_ahead && taken_leaves
+  );
+  assign in_hold = in_moving && ((move_busy && !move_carried_seen) || hold_valid || in_guarded);
 
   // ---------------------------------------------------------------------------
   // Heap size guard
@@ -159,18 +232,21 @@ module vhq_mode_route
   // waits.
 
   logic hold_guarded;
+  logic hold_taken_ahead;
   logic guard_from_input;
   logic guard_from_hold;
   logic guard_start;
   logic [GROUP_INDEX_W-1:0] guard_group;
 
-  assign hold_guarded     = (hold_q[hold_read_q].kind == SUB_EV_ACTIVATE) &&
-      !hold_q[hold_read_q].shaped && (move_busy ? move_to_heap : mode_heap_q[hold_group]) &&
-      (active_q[hold_group] >= ACTIVE_W'(HEAP_ENTRIES));
-  assign guard_from_hold  = !move_busy && (hold_count_q != '0) && hold_guarded;
-  assign guard_from_input = !move_busy && (hold_count_q == '0) && in_guarded && !in_moving;
-  assign guard_start      = guard_from_hold || guard_from_input;
-  assign guard_group      = guard_from_hold ? hold_group : in_group;
+  assign hold_taken_ahead = taken_normal && (taken_group == hold_group_q);
+  assign hold_guarded     = (hold_head.kind == SUB_EV_ACTIVATE) && !hold_head.shaped &&
+      hold_heap_q && group_full(
+      active_q[hold_group_q], hold_taken_ahead && taken_joins, hold_taken_ahead && taken_leaves
+  );
+  assign guard_from_hold = !move_busy && hold_valid && hold_guarded;
+  assign guard_from_input = !move_busy && !hold_valid && in_guarded && !in_moving;
+  assign guard_start = guard_from_hold || guard_from_input;
+  assign guard_group = guard_from_hold ? hold_group_q : in_group;
 
   assign route_guard_valid = guard_start;
   assign route_guard_group = GROUP_W'(guard_group);
@@ -178,33 +254,37 @@ module vhq_mode_route
   // ---------------------------------------------------------------------------
   // Hold buffer
   // ---------------------------------------------------------------------------
+  // Only one group is ever held. Its destination is taken from the migration
+  // while one runs and kept afterwards, when it is also the group's mode.
 
-  assign hold_push    = in_hold && (32'(hold_count_q) < HOLD_DEPTH);
-  assign hold_release = (hold_count_q != '0) && (!move_busy || move_carried_seen) &&
-      !hold_guarded;
-  assign hold_pop     = use_release && out_ready;
+  assign hold_room = 32'(hold_count) < HOLD_DEPTH;
+  assign hold_push = in_hold && hold_room;
+  assign hold_release = hold_valid && (!move_busy || move_carried_seen) && !hold_guarded;
+  assign hold_pop = use_release && out_ready;
 
-  always_ff @(posedge clk) begin
-    if (hold_push) begin
-      hold_q[hold_write_q] <= csel_route_head;
-    end
-  end
+  vhq_qtab_fifo #(
+      .DEPTH(HOLD_DEPTH),
+      .WIDTH($bits(sub_head_t))
+  ) u_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (hold_push),
+      .push_data(csel_route_head),
+      .pop_valid(hold_valid),
+      .pop_ready(hold_pop),
+      .pop_data (hold_head),
+      .count    (hold_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_read_q  <= '0;
-      hold_write_q <= '0;
-      hold_count_q <= '0;
-    end else begin
-      if (hold_push) begin
-        hold_write_q <= hold_write_q + 1'b1;
-      end
-      if (hold_pop) begin
-        hold_read_q <= hold_read_q + 1'b1;
-      end
-      if (hold_push != hold_pop) begin
-        hold_count_q <= hold_pop ? hold_count_q - 1'b1 : hold_count_q + 1'b1;
-      end
+      hold_group_q  <= '0;
+      hold_heap_q   <= 1'b0;
+      hold_engine_q <= '0;
+    end else if (move_busy) begin
+      hold_group_q  <= moving_group;
+      hold_heap_q   <= move_to_heap;
+      hold_engine_q <= move_to_engine;
     end
   end
 
@@ -212,59 +292,111 @@ module vhq_mode_route
   // Output choice
   // ---------------------------------------------------------------------------
   // Released records go first, then the migration's own records, then the
-  // input. A migration adds two records per child to the stream.
+  // input. A migration adds two records per child to the stream. A record of
+  // the migration for the DWRR engine waits until the heap output register
+  // is empty, so it never overtakes the reselect sent to a heap before it.
 
   assign use_release = hold_release;
-  assign use_move    = !use_release && move_route_valid;
-  assign use_input   = !use_release && !use_move && csel_route_head_valid && !in_hold &&
-      !in_guarded;
+  assign use_move = !use_release && move_route_valid;
+  assign use_input = !use_release && !use_move && csel_route_head_valid && !in_hold && !in_guarded;
 
   always_comb begin
-    out_valid = 1'b0;
-    out_head  = csel_route_head;
-    out_heap  = in_heap;
+    out_valid  = 1'b0;
+    out_head   = csel_route_head;
+    out_heap   = in_heap;
     out_engine = in_engine;
     if (use_release) begin
       out_valid  = 1'b1;
-      out_head   = hold_q[hold_read_q];
-      out_heap   = move_busy ? move_to_heap : mode_heap_q[hold_group];
-      out_engine = move_busy ? move_to_engine : engine_q[hold_group];
+      out_head   = hold_head;
+      out_heap   = hold_heap_q;
+      out_engine = hold_engine_q;
     end else if (use_move) begin
       out_valid  = 1'b1;
       out_head   = move_route_head;
       out_heap   = move_route_heap;
       out_engine = move_route_engine;
     end else if (use_input) begin
-      out_valid  = 1'b1;
+      out_valid = 1'b1;
     end
   end
 
+  assign out_waits             = use_move && !out_heap && !heap_out_empty;
+  assign out_ready             = out_heap ? heap_out_room : (route_dwrr_head_ready && !out_waits);
+
+  assign route_dwrr_head_valid = out_valid && !out_heap && !out_waits;
+  assign route_dwrr_head       = out_head;
+
+  assign csel_route_head_ready = in_hold ? hold_room : (use_input && out_ready);
+  assign move_route_ready      = use_move && out_ready;
+
+  // ---------------------------------------------------------------------------
+  // Heap output register
+  // ---------------------------------------------------------------------------
+  // Records for the heap engines leave from a two-entry register, which
+  // keeps the router's choice off the engines' inputs at one cycle of heap
+  // latency.
+
+  assign heap_out_push         = out_valid && out_heap && heap_out_room;
+  assign heap_out_in.head      = out_head;
+  assign heap_out_in.engine    = out_engine;
+  assign heap_out_in.move      = use_move;
+  assign heap_out_room         = 32'(heap_out_count) < HEAP_OUT_DEPTH;
+  assign heap_out_empty        = heap_out_count == '0;
+
+  vhq_qtab_fifo #(
+      .DEPTH(HEAP_OUT_DEPTH),
+      .WIDTH($bits(heap_out_t))
+  ) u_heap_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (heap_out_push),
+      .push_data(heap_out_in),
+      .pop_valid(heap_out_valid),
+      .pop_ready(heap_out_ready),
+      .pop_data (heap_out),
+      .count    (heap_out_count)
+  );
+
   always_comb begin
-    out_ready = route_dwrr_head_ready;
-    if (out_heap) begin
-      out_ready = 1'b0;
-      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
-        if (out_engine == HEAP_W'(engine)) begin
-          out_ready = route_heap_head_ready[engine];
-        end
+    route_heap_head_valid = '0;
+    heap_out_ready        = 1'b0;
+    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+      route_heap_head_valid[engine] = heap_out_valid && (heap_out.engine == HEAP_W'(engine));
+      if (heap_out.engine == HEAP_W'(engine)) begin
+        heap_out_ready = route_heap_head_ready[engine];
       end
     end
   end
 
-  always_comb begin
-    route_heap_head_valid = '0;
-    for (int engine = 0; engine < NUM_HEAPS; engine++) begin
-      route_heap_head_valid[engine] = out_valid && out_heap && (out_engine == HEAP_W'(engine));
+  assign route_heap_head = heap_out.head;
+
+  // ---------------------------------------------------------------------------
+  // Taken records
+  // ---------------------------------------------------------------------------
+
+  assign out_normal = out_valid && !use_move;
+  assign in_taken = out_normal && out_ready;
+  assign move_taken = use_move && out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid_q <= 1'b0;
+    end else begin
+      taken_valid_q <= in_taken || move_taken;
     end
   end
 
-  assign route_dwrr_head_valid = out_valid && !out_heap;
-  assign route_dwrr_head       = out_head;
-  assign route_heap_head       = out_head;
+  always_ff @(posedge clk) begin
+    if (in_taken || move_taken) begin
+      taken_q.move    <= use_move;
+      taken_q.dest    <= move_busy && (GROUP_INDEX_W'(out_head.decide.group) == moving_group);
+      taken_q.carried <= move_carried;
+      taken_q.head    <= out_head;
+    end
+  end
 
-  assign csel_route_head_ready = in_hold ? (32'(hold_count_q) < HOLD_DEPTH) :
-      (use_input && out_ready);
-  assign move_route_ready      = use_move && out_ready;
+  assign route_mirror_valid = taken_valid_q;
+  assign route_mirror_head  = taken_q.head;
 
   // ---------------------------------------------------------------------------
   // Active children and records owed per group
@@ -283,20 +415,16 @@ module vhq_mode_route
 
   logic [ACTIVE_W-1:0] dest_active_q;
   logic                dest_here;
-  logic                move_taken;
-  logic                move_reports;
 
-  assign out_normal   = out_valid && !use_move;
-  assign in_taken     = out_normal && out_ready;
-  assign move_taken   = use_move && out_ready;
-  assign count_group  = GROUP_INDEX_W'(out_head.decide.group);
-  assign dest_here    = move_busy && (count_group == moving_group);
-  assign in_served    = (out_head.kind == SUB_EV_SERVED) || (out_head.kind == SUB_EV_RESELECT);
-  assign in_joins     = (out_head.kind == SUB_EV_ACTIVATE) && !out_head.shaped;
-  assign in_leaves    = in_served && (!out_head.head.valid || out_head.shaped);
+  assign count_group = taken_group;
+  assign dest_here = taken_q.dest;
+  assign in_served = (taken_q.head.kind == SUB_EV_SERVED) || (taken_q.head.kind == SUB_EV_RESELECT);
+  assign in_joins = taken_joins;
+  assign in_leaves = taken_leaves;
   assign in_reports   = in_served || (in_joins &&
       (dest_here ? (dest_active_q == '0) : (active_q[count_group] == '0)));
-  assign move_reports = move_taken && in_joins && move_carried && (dest_active_q == '0);
+  assign move_reports = taken_valid_q && taken_q.move && in_joins && taken_q.carried &&
+      (dest_active_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,8 +435,8 @@ module vhq_mode_route
         logic in_here;
         logic out_here;
         logic report_here;
-        in_here     = in_taken && (count_group == GROUP_INDEX_W'(group));
-        out_here    = merge_route_taken && (out_group == GROUP_INDEX_W'(group));
+        in_here = taken_normal && (count_group == GROUP_INDEX_W'(group));
+        out_here = merge_route_taken && (out_group == GROUP_INDEX_W'(group));
         report_here = (in_here && in_reports) ||
             (move_reports && (count_group == GROUP_INDEX_W'(group)));
         if (in_here && (in_joins || in_leaves)) begin
@@ -326,8 +454,8 @@ module vhq_mode_route
       dest_active_q <= '0;
     end else if (route_move_start) begin
       dest_active_q <= '0;
-    end else if ((in_taken && dest_here && (in_joins || in_leaves)) ||
-                 (move_taken && in_joins)) begin
+    end else if ((taken_normal && dest_here && (in_joins || in_leaves)) ||
+                 (taken_valid_q && taken_q.move && in_joins)) begin
       dest_active_q <= in_joins ? dest_active_q + 1'b1 : dest_active_q - 1'b1;
     end
   end
@@ -336,35 +464,44 @@ module vhq_mode_route
   // Mode table
   // ---------------------------------------------------------------------------
   // A quiet group flips at once, but not in a cycle in which the input holds
-  // a record of it, because such a record is routed by the old mode. A group
-  // with children is migrated, and flips when the migration ends.
+  // a record of it, because such a record is routed by the old mode. Records
+  // still in the heap output register or not yet counted also hold the flip.
+  // A group with children is migrated, and flips when the migration ends.
 
   logic flip_blocked;
+  logic flip_counting;
 
-  assign flip_blocked = (move_busy || (hold_count_q != '0)) && (moving_group == flip_group);
+  assign flip_blocked  = (move_busy && (moving_group == flip_group)) ||
+      (hold_valid && (hold_group_q == flip_group));
+  assign flip_counting = taken_valid_q && (taken_group == flip_group);
   assign flip = bind_route_valid && bind_route_ready;
 
   always_comb begin
     bind_route_ready = (active_q[flip_group] == '0) && (pending_q[flip_group] == '0) &&
-        !(csel_route_head_valid && (in_group == flip_group)) && !flip_blocked;
+        !(csel_route_head_valid && (in_group == flip_group)) && !flip_blocked &&
+        !flip_counting && heap_out_empty;
   end
 
   // A group enters a heap only with room for one more activation, which can
   // reach its old engine in the cycle the migration starts.
   logic bind_start;
+  logic bind_too_full;
 
-  assign bind_start = bind_route_valid && !bind_route_ready && !move_busy &&
-      (hold_count_q == '0) && (active_q[flip_group] != '0) &&
-      (mode_heap_q[flip_group] != bind_route_heap) &&
-      !(bind_route_heap && (active_q[flip_group] >= ACTIVE_W'(HEAP_ENTRIES - 1)));
+  assign bind_too_full = group_full(
+      active_q[flip_group] + 1'b1, flip_counting && taken_joins, flip_counting && taken_leaves
+  );
+  assign bind_start    = bind_route_valid && !bind_route_ready && !move_busy && !hold_valid &&
+      (active_q[flip_group] != '0) && (mode_heap_q[flip_group] != bind_route_heap) &&
+      !(bind_route_heap && bind_too_full);
 
-  assign route_move_start       = guard_start || bind_start;
-  assign route_move_group       = guard_start ? GROUP_W'(guard_group) : bind_route_group;
-  assign route_move_from_heap   = guard_start ? mode_heap_q[guard_group] : mode_heap_q[flip_group];
+  assign route_move_start = guard_start || bind_start;
+  assign route_move_group = guard_start ? GROUP_W'(guard_group) : bind_route_group;
+  assign route_move_from_heap = guard_start ? mode_heap_q[guard_group] : mode_heap_q[flip_group];
   assign route_move_from_engine = guard_start ? engine_q[guard_group] : engine_q[flip_group];
-  assign route_move_to_heap     = !guard_start && bind_route_heap;
-  assign route_move_to_engine   = guard_start ? '0 : bind_route_engine;
-  assign route_move_owed_none   = pending_q[moving_group] == '0;
+  assign route_move_to_heap = !guard_start && bind_route_heap;
+  assign route_move_to_engine = guard_start ? '0 : bind_route_engine;
+  assign route_move_owed_none   = (pending_q[moving_group] == '0) &&
+      !(taken_valid_q && (taken_group == moving_group));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,13 +521,14 @@ module vhq_mode_route
 
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      route_group_quiet[group] = (active_q[group] == '0) && (pending_q[group] == '0);
+      route_group_quiet[group] = (active_q[group] == '0) && (pending_q[group] == '0) &&
+          !(taken_valid_q && (taken_group == GROUP_INDEX_W'(group)));
     end
   end
 
   assign route_heap_mode    = mode_heap_q;
   assign route_heap_engine  = engine_q;
   assign route_group_active = active_q;
-  assign route_hold_empty   = hold_count_q == '0;
+  assign route_hold_empty   = !hold_valid && heap_out_empty;
 
 endmodule

@@ -22,6 +22,7 @@ module vhq_reconf
     output sub_cfg_t                                         reconf_csel_subcfg,
     // subscriber table, active bank, for group migration
     input  logic                                             move_reconf_subcfg_rd_en = 1'b0,
+    input  logic                                             move_reconf_subcfg_bank = 1'b0,
     input  logic           [  SUB_W-1:0]                     move_reconf_subcfg_sub = '0,
     output logic                                             reconf_move_subcfg_grant,
     output logic                                             reconf_move_subcfg_valid,
@@ -215,7 +216,7 @@ module vhq_reconf
       .ind_rd_data         (sub_ind_data),
       .ind_rd_uncorrectable(sub_ind_lost),
       .aux_rd_en           (move_reconf_subcfg_rd_en && init_done),
-      .aux_rd_bank         (active_bank_q),
+      .aux_rd_bank         (move_reconf_subcfg_bank),
       .aux_rd_addr         (SUB_ADDR_W'(move_reconf_subcfg_sub)),
       .aux_rd_grant        (reconf_move_subcfg_grant),
       .aux_rd_valid        (reconf_move_subcfg_valid),

@@ -520,6 +520,7 @@ module vhq_top
   group_head_t                            merge_move_head;
   group_head_t                            merge_route_head;
   logic                                   move_reconf_rd_en;
+  logic                                   move_reconf_bank;
   logic        [SUB_W-1:0]                move_reconf_sub;
   logic                                   reconf_move_grant;
   logic                                   reconf_move_valid;
@@ -529,6 +530,8 @@ module vhq_top
   logic                                   move_errlog_valid;
   err_rec_t                               move_errlog_rec;
   logic                                   route_hold_empty;
+  logic                                   route_mirror_valid;
+  sub_head_t                              route_mirror_head;
 
   // group moves seen by the router and the merge: a migration, or a rebuild
   // that takes the migration's place while it runs
@@ -559,6 +562,7 @@ module vhq_top
   logic        [SUB_W-1:0]                rebuild_reconf_sub;
   logic                                   group_reconf_rd_en;
   logic        [SUB_W-1:0]                group_reconf_sub;
+  logic                                   group_reconf_bank;
 
   assign group_move_busy         = move_busy || rebuild_busy;
   assign group_move_group        = rebuild_busy ? rebuild_group : move_group;
@@ -578,6 +582,7 @@ module vhq_top
   assign merge_move_valid        = !rebuild_busy && group_move_answer_valid;
   assign group_reconf_rd_en      = rebuild_busy ? rebuild_reconf_rd_en : move_reconf_rd_en;
   assign group_reconf_sub        = rebuild_busy ? rebuild_reconf_sub : move_reconf_sub;
+  assign group_reconf_bank       = rebuild_busy ? active_bank : move_reconf_bank;
 
   // The engines' child counts are not read
   logic unused_bind;
@@ -632,7 +637,9 @@ module vhq_top
     .route_heap_engine    (route_heap_engine),
     .route_group_quiet    (route_group_quiet),
     .route_group_active   (route_group_active),
-    .route_hold_empty     (route_hold_empty)
+    .route_hold_empty     (route_hold_empty),
+    .route_mirror_valid   (route_mirror_valid),
+    .route_mirror_head    (route_mirror_head)
   );
 
   vhq_mode_move #(
@@ -668,6 +675,7 @@ module vhq_top
     .merge_move_taken      (merge_route_taken),
     .merge_move_taken_head (merge_route_head),
     .move_reconf_rd_en     (move_reconf_rd_en),
+    .move_reconf_bank      (move_reconf_bank),
     .move_reconf_sub       (move_reconf_sub),
     .reconf_move_grant     (reconf_move_grant),
     .reconf_move_valid     (reconf_move_valid),
@@ -859,6 +867,7 @@ module vhq_top
     .csel_reconf_subcfg_sub   (csel_reconf_subcfg_sub),
     .reconf_csel_subcfg       (reconf_csel_subcfg),
     .move_reconf_subcfg_rd_en (group_reconf_rd_en),
+    .move_reconf_subcfg_bank  (group_reconf_bank),
     .move_reconf_subcfg_sub   (group_reconf_sub),
     .reconf_move_subcfg_grant (reconf_move_grant),
     .reconf_move_subcfg_valid (reconf_move_valid),
@@ -1301,7 +1310,6 @@ module vhq_top
   localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
   localparam int unsigned MIRROR_ROW_W = (MIRROR_ROWS > 1) ? $clog2(MIRROR_ROWS) : 1;
 
-  logic                                   route_mirror_valid;
   logic                                   rebuild_mirror_rd_en;
   logic [MIRROR_ROW_W-1:0]                rebuild_mirror_row;
   vhq_integ_rebuild_pkg::mirror_slot_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0]
@@ -1313,9 +1321,6 @@ module vhq_top
   // Corrected mirror reads are repaired by the RAM wrapper and not reported
   assign unused_mirror = ^mirror_rebuild_corrected;
 
-  assign route_mirror_valid = (route_dwrr_head_valid && route_dwrr_head_ready) ||
-      ((route_heap_head_valid & route_heap_head_ready) != '0);
-
   vhq_head_mirror #(
     .NUM_SUBS(NUM_SUBS)
   ) u_head_mirror (
@@ -1323,7 +1328,7 @@ module vhq_top
     .rst_n                   (rst_sync_n),
     .mirror_init_done        (mirror_init_done),
     .route_mirror_valid      (route_mirror_valid),
-    .route_mirror_head       (route_dwrr_head),
+    .route_mirror_head       (route_mirror_head),
     .rebuild_mirror_rd_en    (rebuild_mirror_rd_en),
     .rebuild_mirror_row      (rebuild_mirror_row),
     .mirror_rebuild_slots    (mirror_rebuild_slots),

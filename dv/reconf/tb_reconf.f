@@ -1,6 +1,7 @@
 -f rtl/vhq_macros.f
 -f rtl/vhq_ram.f
 rtl/vhq_tstamp.sv
+rtl/vhq_qtab_fifo.sv
 rtl/vhq_mode_route.sv
 rtl/vhq_mode_move.sv
 rtl/vhq_head_merge.sv

@@ -41,9 +41,9 @@ module tb_reconf;
   logic                                      bind_route_heap;
   logic        [    HEAP_W-1:0]              bind_route_engine;
   logic        [NUM_GROUPS-1:0]              route_heap_mode;
-  logic        [NUM_GROUPS-1:0][HEAP_W-1:0]  route_heap_engine;
+  logic        [NUM_GROUPS-1:0][ HEAP_W-1:0] route_heap_engine;
   logic        [NUM_GROUPS-1:0]              route_group_quiet;
-  logic        [NUM_GROUPS-1:0][SUB_W:0]     route_group_active;
+  logic        [NUM_GROUPS-1:0][    SUB_W:0] route_group_active;
   logic                                      dwrr_merge_head_valid;
   logic                                      dwrr_merge_head_ready;
   group_head_t                               dwrr_merge_head;
@@ -110,49 +110,52 @@ module tb_reconf;
       .NUM_HEAPS   (NUM_HEAPS),
       .HEAP_ENTRIES(HEAP_ENTRIES)
   ) u_mode_route (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .csel_route_head_valid(csel_route_head_valid),
-      .csel_route_head_ready(csel_route_head_ready),
-      .csel_route_head      (csel_route_head),
-      .route_dwrr_head_valid(route_dwrr_head_valid),
-      .route_dwrr_head_ready(route_dwrr_head_ready),
-      .route_dwrr_head      (route_dwrr_head),
-      .route_heap_head_valid(route_heap_head_valid),
-      .route_heap_head_ready(route_heap_head_ready),
-      .route_heap_head      (route_heap_head),
-      .merge_route_taken    (merge_route_taken),
-      .merge_route_group    (merge_route_group),
-      .bind_route_valid     (bind_route_valid),
-      .bind_route_ready     (bind_route_ready),
-      .bind_route_group     (bind_route_group),
-      .bind_route_heap      (bind_route_heap),
-      .bind_route_engine    (bind_route_engine),
-      .route_move_start     (route_move_start),
-      .route_move_group     (route_move_group),
-      .route_move_from_heap (route_move_from_heap),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .csel_route_head_valid (csel_route_head_valid),
+      .csel_route_head_ready (csel_route_head_ready),
+      .csel_route_head       (csel_route_head),
+      .route_dwrr_head_valid (route_dwrr_head_valid),
+      .route_dwrr_head_ready (route_dwrr_head_ready),
+      .route_dwrr_head       (route_dwrr_head),
+      .route_heap_head_valid (route_heap_head_valid),
+      .route_heap_head_ready (route_heap_head_ready),
+      .route_heap_head       (route_heap_head),
+      .merge_route_taken     (merge_route_taken),
+      .merge_route_group     (merge_route_group),
+      .bind_route_valid      (bind_route_valid),
+      .bind_route_ready      (bind_route_ready),
+      .bind_route_group      (bind_route_group),
+      .bind_route_heap       (bind_route_heap),
+      .bind_route_engine     (bind_route_engine),
+      .route_move_start      (route_move_start),
+      .route_move_group      (route_move_group),
+      .route_move_from_heap  (route_move_from_heap),
       .route_move_from_engine(route_move_from_engine),
-      .route_move_to_heap   (route_move_to_heap),
-      .route_move_to_engine (route_move_to_engine),
-      .route_move_owed_none (route_move_owed_none),
-      .route_guard_valid    (route_guard_valid),
-      .route_guard_group    (route_guard_group),
-      .move_busy            (move_busy),
-      .move_group           (move_group),
-      .move_carried         (move_carried),
-      .move_carried_seen    (move_carried_seen),
-      .move_done            (move_done),
-      .move_to_heap         (move_to_heap),
-      .move_to_engine       (move_to_engine),
-      .move_route_valid     (move_route_valid),
-      .move_route_ready     (move_route_ready),
-      .move_route_head      (move_route_head),
-      .move_route_heap      (move_route_heap),
-      .move_route_engine    (move_route_engine),
-      .route_heap_mode      (route_heap_mode),
-      .route_heap_engine    (route_heap_engine),
-      .route_group_quiet    (route_group_quiet),
-      .route_group_active   (route_group_active)
+      .route_move_to_heap    (route_move_to_heap),
+      .route_move_to_engine  (route_move_to_engine),
+      .route_move_owed_none  (route_move_owed_none),
+      .route_guard_valid     (route_guard_valid),
+      .route_guard_group     (route_guard_group),
+      .move_busy             (move_busy),
+      .move_group            (move_group),
+      .move_carried          (move_carried),
+      .move_carried_seen     (move_carried_seen),
+      .move_done             (move_done),
+      .move_to_heap          (move_to_heap),
+      .move_to_engine        (move_to_engine),
+      .move_route_valid      (move_route_valid),
+      .move_route_ready      (move_route_ready),
+      .move_route_head       (move_route_head),
+      .move_route_heap       (move_route_heap),
+      .move_route_engine     (move_route_engine),
+      .route_heap_mode       (route_heap_mode),
+      .route_heap_engine     (route_heap_engine),
+      .route_group_quiet     (route_group_quiet),
+      .route_group_active    (route_group_active),
+      .route_hold_empty      (),
+      .route_mirror_valid    (),
+      .route_mirror_head     ()
   );
 
   vhq_head_merge #(
@@ -230,14 +233,14 @@ module tb_reconf;
       .bind_errlog_rec        (bind_errlog_rec)
   );
 
-  logic                                      active_bank;
-  logic                                      move_reconf_rd_en;
-  logic        [     SUB_W-1:0]              move_reconf_sub;
-  logic                                      reconf_move_grant;
-  logic                                      reconf_move_valid;
-  sub_cfg_t                                  reconf_move_subcfg;
-  logic        [          15:0]              move_last_cycles;
-  logic        [       SUB_W:0]              move_last_children;
+  logic                 active_bank;
+  logic                 move_reconf_rd_en;
+  logic     [SUB_W-1:0] move_reconf_sub;
+  logic                 reconf_move_grant;
+  logic                 reconf_move_valid;
+  sub_cfg_t             reconf_move_subcfg;
+  logic     [     15:0] move_last_cycles;
+  logic     [  SUB_W:0] move_last_children;
 
   assign active_bank = 1'b0;
 
@@ -274,6 +277,7 @@ module tb_reconf;
       .merge_move_taken      (merge_route_taken),
       .merge_move_taken_head (merge_route_head),
       .move_reconf_rd_en     (move_reconf_rd_en),
+      .move_reconf_bank      (),
       .move_reconf_sub       (move_reconf_sub),
       .reconf_move_grant     (reconf_move_grant),
       .reconf_move_valid     (reconf_move_valid),
@@ -289,9 +293,9 @@ module tb_reconf;
   logic grant_roll;
 
   always_ff @(posedge clk) begin
-    grant_roll         <= $urandom_range(0, 99) < 70;
-    reconf_move_valid  <= move_reconf_rd_en && grant_roll && rst_n;
-    reconf_move_subcfg <= '0;
+    grant_roll                       <= $urandom_range(0, 99) < 70;
+    reconf_move_valid                <= move_reconf_rd_en && grant_roll && rst_n;
+    reconf_move_subcfg               <= '0;
     reconf_move_subcfg.recip_weight  <= RECIP_W'(256 + move_reconf_sub);
     reconf_move_subcfg.quantum       <= QUANTUM_W'(64 + move_reconf_sub);
     reconf_move_subcfg.quantum_recip <= QRECIP_W'(move_reconf_sub);
@@ -317,27 +321,27 @@ module tb_reconf;
   // checks a served record or reselect against the heads it has committed
   localparam int unsigned HEAP_COMMIT_CYCLES = 4;
 
-  longint      tb_cycle;
-  longint      head_ready_cycle[ENGINES][NUM_GROUPS];
+  longint tb_cycle;
+  longint head_ready_cycle[ENGINES][NUM_GROUPS];
 
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
-  int          failures;
-  int          held      [ENGINES][NUM_GROUPS];
-  int          children  [ENGINES][NUM_GROUPS][$];
-  int          moved_children;
-  int          model_active[NUM_GROUPS];
-  int          model_owed  [NUM_GROUPS];
-  head_t       port_head   [NUM_GROUPS];
-  group_head_t owed      [ENGINES][$];
-  int          owed_delay[ENGINES][$];
-  int          next_seq  [NUM_GROUPS];
-  int          want_seq  [NUM_GROUPS];
-  int          ready_percent;
-  int          delivered;
-  int          clear_left[NUM_HEAPS];
-  logic        bound_seen[NUM_HEAPS];
-  logic [GROUP_W-1:0] group_seen[NUM_HEAPS];
+  int                        failures;
+  int                        held           [   ENGINES] [NUM_GROUPS];
+  int                        children       [   ENGINES] [NUM_GROUPS] [$];
+  int                        moved_children;
+  int                        model_active   [NUM_GROUPS];
+  int                        model_owed     [NUM_GROUPS];
+  head_t                     port_head      [NUM_GROUPS];
+  group_head_t               owed           [   ENGINES] [         $];
+  int                        owed_delay     [   ENGINES] [         $];
+  int                        next_seq       [NUM_GROUPS];
+  int                        want_seq       [NUM_GROUPS];
+  int                        ready_percent;
+  int                        delivered;
+  int                        clear_left     [ NUM_HEAPS];
+  logic                      bound_seen     [ NUM_HEAPS];
+  logic        [GROUP_W-1:0] group_seen     [ NUM_HEAPS];
 
   function automatic void fail(input string text);
     failures++;
@@ -352,8 +356,11 @@ module tb_reconf;
     group = int'(record.decide.group);
     owes  = (record.kind != SUB_EV_ACTIVATE) || (held[engine][group] == 0);
     if (engine > 0 && record.kind != SUB_EV_ACTIVATE && tb_cycle < head_ready_cycle[engine][group])
-      fail($sformatf("heap engine %0d took a record of group %0d before its head's activation committed",
-                     engine - 1, group));
+      fail($sformatf(
+           "heap engine %0d took a record of group %0d before its head's activation committed",
+           engine - 1,
+           group
+           ));
     if (record.kind == SUB_EV_ACTIVATE) begin
       if (held[engine][group] == 0) head_ready_cycle[engine][group] = tb_cycle + HEAP_COMMIT_CYCLES;
       held[engine][group]++;
@@ -364,30 +371,39 @@ module tb_reconf;
         fail($sformatf("subscriber %0d moved with the row of another", record.head.sub));
     end else if (children[engine][group].size() == 0 ||
                  children[engine][group][0] != int'(record.decide.sub)) begin
-      fail($sformatf("engine %0d took a record of subscriber %0d of group %0d, not its head",
-                     engine, record.decide.sub, group));
+      fail($sformatf(
+           "engine %0d took a record of subscriber %0d of group %0d, not its head",
+           engine,
+           record.decide.sub,
+           group
+           ));
     end else begin
       int head;
       head = children[engine][group].pop_front();
       if (record.head.valid) children[engine][group].push_back(head);
       else held[engine][group]--;
     end
-    if (held[engine][group] < 0) fail($sformatf("engine %0d lost a child of group %0d", engine, group));
+    if (held[engine][group] < 0)
+      fail($sformatf("engine %0d lost a child of group %0d", engine, group));
     if (engine > 0 && held[engine][group] > HEAP_ENTRIES)
-      fail($sformatf("heap engine %0d holds %0d children of group %0d, past its size", engine - 1,
-                     held[engine][group], group));
+      fail($sformatf(
+           "heap engine %0d holds %0d children of group %0d, past its size",
+           engine - 1,
+           held[engine][group],
+           group
+           ));
     if (engine > 0 && (!bound_seen[engine-1] || group_seen[engine-1] != GROUP_W'(group)))
-      fail($sformatf("heap engine %0d took a record of group %0d it is not bound to", engine - 1,
-                     group));
+      fail($sformatf(
+           "heap engine %0d took a record of group %0d it is not bound to", engine - 1, group));
     if (engine > 0 && clear_left[engine-1] != 0)
       fail($sformatf("heap engine %0d took a record while clearing", engine - 1));
     if (owes) begin
-      out            = '0;
+      out = '0;
       out.kind       = (record.kind == SUB_EV_ACTIVATE) ? GROUP_EV_ACTIVATE :
           (record.kind == SUB_EV_RESELECT) ? GROUP_EV_RESELECT : GROUP_EV_SERVED;
-      out.group      = record.decide.group;
+      out.group = record.decide.group;
       out.head.valid = held[engine][group] != 0;
-      out.head.sub   = (held[engine][group] != 0) ? SUB_W'(children[engine][group][0]) : '0;
+      out.head.sub = (held[engine][group] != 0) ? SUB_W'(children[engine][group][0]) : '0;
       if (numbered) begin
         out.head.length = LEN_W'(next_seq[group]);
         next_seq[group]++;
@@ -396,9 +412,9 @@ module tb_reconf;
         out.head.length = UNNUMBERED;
       end
       owed[engine].push_back(out);
-      owed_delay[engine].push_back(((engine > 0) && (record.kind == SUB_EV_ACTIVATE)) ?
-                                   HEAP_COMMIT_CYCLES + $urandom_range(0, 6) :
-                                   $urandom_range(0, 6));
+      owed_delay[engine].push_back(
+          ((engine > 0) && (record.kind == SUB_EV_ACTIVATE)) ? HEAP_COMMIT_CYCLES + $urandom_range(
+          0, 6) : $urandom_range(0, 6));
     end
   endfunction
 
@@ -436,16 +452,24 @@ module tb_reconf;
     merge_port_head_ready <= $urandom_range(0, 99) < ready_percent;
   end
 
+  // Heap records leave the router one cycle or more after its choice, so
+  // whether each is numbered is kept from the cycle of the choice
+  logic heap_out_numbered[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
       logic from_move;
       from_move = u_mode_route.use_move;
+      if (u_mode_route.heap_out_push)
+        heap_out_numbered.push_back(record_numbered(u_mode_route.out_head, from_move));
       if (route_dwrr_head_valid && route_dwrr_head_ready)
         engine_take(0, route_dwrr_head, from_move, record_numbered(route_dwrr_head, from_move));
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
-        if (route_heap_head_valid[engine] && route_heap_head_ready[engine])
-          engine_take(engine + 1, route_heap_head, from_move,
-                      record_numbered(route_heap_head, from_move));
+        if (route_heap_head_valid[engine] && route_heap_head_ready[engine]) begin
+          engine_take(engine + 1, route_heap_head, u_mode_route.heap_out.move,
+                      heap_out_numbered[0]);
+          void'(heap_out_numbered.pop_front());
+        end
       end
       if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
         void'(owed[0].pop_front());
@@ -468,8 +492,12 @@ module tb_reconf;
         port_head[group] = merge_port_head.head;
         model_owed[group]--;
         if (int'(merge_port_head.head.length) != want_seq[group])
-          fail($sformatf("group %0d record %0d arrived, %0d expected", group,
-                         merge_port_head.head.length, want_seq[group]));
+          fail($sformatf(
+               "group %0d record %0d arrived, %0d expected",
+               group,
+               merge_port_head.head.length,
+               want_seq[group]
+               ));
         want_seq[group] = int'(merge_port_head.head.length) + 1;
         delivered++;
       end
@@ -515,10 +543,10 @@ module tb_reconf;
   // A served record or reselect names the head the port stage holds. Every
   // activation brings a subscriber that no engine holds.
 
-  int    next_sub;
-  int    max_children;
-  int    group_weight;
-  logic  traffic_on;
+  int   next_sub;
+  int   max_children;
+  int   group_weight;
+  logic traffic_on;
 
   function automatic sub_head_t draw_record(output logic found);
     sub_head_t record;
@@ -563,8 +591,9 @@ module tb_reconf;
         end
         csel_route_head_valid <= 1'b0;
       end
-      if (!(csel_route_head_valid && !csel_route_head_ready) && traffic_on &&
-          $urandom_range(0, 99) < 70) begin
+      if (!(csel_route_head_valid && !csel_route_head_ready) && traffic_on && $urandom_range(
+              0, 99
+          ) < 70) begin
         logic      found;
         sub_head_t record;
         record = draw_record(found);
@@ -578,7 +607,7 @@ module tb_reconf;
   // Commits
   // ---------------------------------------------------------------------------
 
-  group_mode_e modes[NUM_GROUPS];
+  group_mode_e modes     [NUM_GROUPS];
   logic        done_seen;
   logic        busy_seen;
 
@@ -630,8 +659,10 @@ module tb_reconf;
         fail($sformatf("idle DWRR group %0d still on a heap engine", group));
     end
     if (all_idle && on_heap != ((heap_groups < NUM_HEAPS) ? heap_groups : NUM_HEAPS))
-      fail($sformatf("%0d groups on engines, %0d WF2Q+ groups for %0d engines", on_heap,
-                     heap_groups, NUM_HEAPS));
+      fail(
+          $sformatf(
+          "%0d groups on engines, %0d WF2Q+ groups for %0d engines", on_heap, heap_groups, NUM_HEAPS
+          ));
   endtask
 
   // Busy groups migrate, so every group reaches its mode as far as the
@@ -653,8 +684,12 @@ module tb_reconf;
     end while ((wrong != 0 || on_heap != ((heap_groups < NUM_HEAPS) ? heap_groups : NUM_HEAPS) ||
                 move_busy) && waited < 40000);
     if (waited >= 40000)
-      fail($sformatf("groups not in their modes after %0d cycles: %0d on engines, %0d wrong",
-                     waited, on_heap, wrong));
+      fail($sformatf(
+           "groups not in their modes after %0d cycles: %0d on engines, %0d wrong",
+           waited,
+           on_heap,
+           wrong
+           ));
   endtask
 
   // Every child is in exactly one engine, the one its group is routed to
@@ -664,8 +699,13 @@ module tb_reconf;
       routed = route_heap_mode[group] ? 1 + int'(route_heap_engine[group]) : 0;
       for (int engine = 0; engine < ENGINES; engine++) begin
         if (engine != routed && held[engine][group] != 0 && !(move_busy && move_group == group))
-          fail($sformatf("engine %0d holds %0d children of group %0d, routed to engine %0d",
-                         engine, held[engine][group], group, routed));
+          fail($sformatf(
+               "engine %0d holds %0d children of group %0d, routed to engine %0d",
+               engine,
+               held[engine][group],
+               group,
+               routed
+               ));
       end
     end
   endtask
@@ -685,8 +725,12 @@ module tb_reconf;
         fail("refusal record with the wrong cause or source");
       if ((bind_errlog_rec.cause == ERR_MOVE_REFUSED) !=
           (modes[int'(bind_errlog_rec.index)] == MODE_AUTO))
-        fail($sformatf("group %0d refused with cause %0d in mode %0d", bind_errlog_rec.index,
-                       bind_errlog_rec.cause, modes[int'(bind_errlog_rec.index)]));
+        fail($sformatf(
+             "group %0d refused with cause %0d in mode %0d",
+             bind_errlog_rec.index,
+             bind_errlog_rec.cause,
+             modes[int'(bind_errlog_rec.index)]
+             ));
     end
     if (rst_n && route_guard_valid) guards++;
   end
@@ -703,7 +747,8 @@ module tb_reconf;
       waited++;
     end
     free_engines = NUM_HEAPS;
-    for (int engine = 0; engine < NUM_HEAPS; engine++) if (bind_engine_bound[engine]) free_engines--;
+    for (int engine = 0; engine < NUM_HEAPS; engine++)
+      if (bind_engine_bound[engine]) free_engines--;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       int active;
       active = int'(route_group_active[group]);
@@ -712,8 +757,12 @@ module tb_reconf;
         fail($sformatf("automatic group %0d on an engine with %0d children", group, active));
       if (!route_heap_mode[group] && active != 0 && active <= int'(regs_bind_low) &&
           free_engines != 0)
-        fail($sformatf("automatic group %0d in DWRR with %0d children and %0d engines free",
-                       group, active, free_engines));
+        fail($sformatf(
+             "automatic group %0d in DWRR with %0d children and %0d engines free",
+             group,
+             active,
+             free_engines
+             ));
     end
   endtask
 
@@ -723,7 +772,7 @@ module tb_reconf;
     waited = 0;
     while (waited < 5000) begin
       logic busy;
-      busy = csel_route_head_valid;
+      busy = csel_route_head_valid || !u_mode_route.route_hold_empty || u_mode_route.taken_valid_q;
       for (int engine = 0; engine < ENGINES; engine++) if (owed[engine].size() != 0) busy = 1'b1;
       if (!busy) break;
       @(negedge clk);
@@ -737,7 +786,7 @@ module tb_reconf;
     int waited;
     waited = 0;
     group_weight = 0;
-    traffic_on   = 1'b1;
+    traffic_on = 1'b1;
     while (waited < 20000) begin
       int left;
       left = 0;
@@ -884,8 +933,9 @@ module tb_reconf;
     endcase
     check_children();
 
-    $display("RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d, %0d children migrated, %0d heap guards",
-             test, delivered, refusals, bind_refused_count, moved_children, guards);
+    $display(
+        "RESULT %s: %0d group records delivered, %0d refusals, refusal count %0d, %0d children migrated, %0d heap guards",
+        test, delivered, refusals, bind_refused_count, moved_children, guards);
     if (delivered == 0) fail("no record delivered");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);

@@ -9,32 +9,34 @@ module vhq_mode_route_chk
     parameter int unsigned NUM_GROUPS = 256,
     parameter int unsigned NUM_HEAPS  = 8
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  csel_route_head_valid,
-    input logic                                  csel_route_head_ready,
-    input logic                                  route_dwrr_head_valid,
-    input logic      [NUM_HEAPS-1:0]             route_heap_head_valid,
-    input logic                                  merge_route_taken,
-    input logic      [  GROUP_W-1:0]             merge_route_group,
-    input logic                                  bind_route_valid,
-    input logic                                  bind_route_ready,
-    input logic      [  GROUP_W-1:0]             bind_route_group,
-    input logic      [NUM_GROUPS-1:0]            route_group_quiet,
-    input logic      [NUM_GROUPS-1:0][SUB_W:0]   active_q,
-    input logic      [NUM_GROUPS-1:0][2:0]       pending_q,
-    input logic                                  in_taken,
-    input logic                                  in_leaves,
-    input logic      [NUM_GROUPS-1:0]            mode_heap_q,
-    input logic      [  GROUP_W-1:0]             in_group_full,
-    input logic      [  GROUP_W-1:0]             csel_group_full,
-    input logic                                  move_busy,
-    input logic      [  GROUP_W-1:0]             move_group,
-    input logic                                  move_done,
-    input logic                                  move_route_valid,
-    input logic                                  hold_push,
-    input logic                                  in_hold,
-    input logic      [2:0]                       hold_count_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           csel_route_head_valid,
+    input logic                           csel_route_head_ready,
+    input logic                           route_dwrr_head_valid,
+    input logic [ NUM_HEAPS-1:0]          route_heap_head_valid,
+    input logic                           merge_route_taken,
+    input logic [   GROUP_W-1:0]          merge_route_group,
+    input logic                           report_ahead,
+    input logic                           bind_route_valid,
+    input logic                           bind_route_ready,
+    input logic [   GROUP_W-1:0]          bind_route_group,
+    input logic [NUM_GROUPS-1:0]          route_group_quiet,
+    input logic [NUM_GROUPS-1:0][SUB_W:0] active_q,
+    input logic [NUM_GROUPS-1:0][    2:0] pending_q,
+    input logic                           in_taken,
+    input logic                           in_leaves,
+    input logic [NUM_GROUPS-1:0]          mode_heap_q,
+    input logic [   GROUP_W-1:0]          in_group_full,
+    input logic [   GROUP_W-1:0]          csel_group_full,
+    input logic                           move_busy,
+    input logic [   GROUP_W-1:0]          move_group,
+    input logic                           move_done,
+    input logic                           move_route_valid,
+    input logic                           hold_push,
+    input logic                           in_hold,
+    input logic [   GROUP_W-1:0]          hold_group,
+    input logic [           2:0]          hold_count_q
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -51,31 +53,28 @@ module vhq_mode_route_chk
   assign flip_group   = GROUP_INDEX_W'(bind_route_group);
   assign moving_group = GROUP_INDEX_W'(move_group);
 
-  // Each record goes to at most one engine, and a record of a group that is
-  // not migrating is never held
-  a_one_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({route_heap_head_valid, route_dwrr_head_valid}));
+  // One heap engine at a time takes the shared payload, and a record of a
+  // group that is not migrating is never held
+  a_one_heap :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(route_heap_head_valid));
   a_hold_only_moving :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_hold |-> csel_group == moving_group);
+    in_hold |-> csel_group == (move_busy ? moving_group : GROUP_INDEX_W'(hold_group)));
   a_hold_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_push |-> hold_count_q < 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> hold_count_q < 3'd4);
   a_move_only_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    move_route_valid |-> move_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) move_route_valid |-> move_busy);
 
-  // Counts never wrap
+  // Counts never wrap. A record is counted one cycle after it is taken, and
+  // its engine may answer in that cycle.
   a_no_record_unowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_route_taken |-> pending_q[out_group] != '0);
+    merge_route_taken |-> (pending_q[out_group] != '0) || report_ahead);
   a_no_child_unheld :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_taken && in_leaves |-> active_q[in_group] != '0);
   a_pending_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_taken |-> pending_q[in_group] != '1);
+  assert property (@(posedge clk) disable iff (!rst_n) in_taken |-> pending_q[in_group] != '1);
 
   // A mode changes only for a quiet group with no record at the input
   a_flip_quiet :
@@ -83,8 +82,11 @@ module vhq_mode_route_chk
     bind_route_valid && bind_route_ready |-> route_group_quiet[flip_group] &&
         !(csel_route_head_valid && (in_group == flip_group)));
   a_flip_only_then :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $changed(mode_heap_q) |-> $past((bind_route_valid && bind_route_ready) || move_done));
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      mode_heap_q
+  ) |-> $past(
+      (bind_route_valid && bind_route_ready) || move_done
+  ));
   a_flip_not_moving :
   assert property (@(posedge clk) disable iff (!rst_n)
     bind_route_valid && bind_route_ready |-> !(move_busy && (flip_group == moving_group)));
