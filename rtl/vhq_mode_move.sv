@@ -69,6 +69,7 @@ module vhq_mode_move
     MOVE_RESELECT,
     MOVE_READ,
     MOVE_CONFIG,
+    MOVE_MULTIPLY,
     MOVE_STAMP,
     MOVE_ACTIVATE,
     MOVE_WAIT,
@@ -155,7 +156,9 @@ module vhq_mode_move
   // Finish stamp
   // ---------------------------------------------------------------------------
 
-  assign stamp_in_valid = (state_q == MOVE_CONFIG) && reconf_move_valid;
+  // The stamp takes the registered row, so the RAM's read data does not
+  // reach the multiplier in the cycle it arrives.
+  assign stamp_in_valid = state_q == MOVE_MULTIPLY;
 
   vhq_tstamp #(
       .START_W  (STAMP_W),
@@ -167,7 +170,7 @@ module vhq_mode_move
       .in_valid   (stamp_in_valid),
       .in_start   ('0),
       .in_length  (child_q.length),
-      .in_recip   (reconf_move_subcfg.recip_weight),
+      .in_recip   (config_q.recip_weight),
       .in_payload (1'b0),
       .out_valid  (stamp_out_valid),
       .out_start  (stamp_start),
@@ -268,8 +271,11 @@ module vhq_mode_move
         MOVE_CONFIG: begin
           if (reconf_move_valid) begin
             config_q <= reconf_move_subcfg;
-            state_q  <= MOVE_STAMP;
+            state_q  <= MOVE_MULTIPLY;
           end
+        end
+        MOVE_MULTIPLY: begin
+          state_q <= MOVE_STAMP;
         end
         MOVE_STAMP: begin
           if (stamp_out_valid) begin

@@ -12,42 +12,44 @@ module vhq_mode_regs
     localparam int unsigned ACTIVE_W     = SUB_W + 1,
     localparam int unsigned LEVEL_W      = 9
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     // register window
-    input  unit_reg_req_t                          csr_mode_reg,
-    output unit_reg_rsp_t                          mode_csr_reg,
-    output logic          [    IRQ_CAUSES-1:0]     mode_csr_irq,
+    input  unit_reg_req_t                                csr_mode_reg,
+    output unit_reg_rsp_t                                mode_csr_reg,
+    output logic          [IRQ_CAUSES-1:0]               mode_csr_irq,
     // indirect access (TBL_HEAP_BIND, TBL_HEAP)
-    input  logic                                   csr_mode_ind_valid,
-    input  ind_req_t                               csr_mode_ind,
-    output logic                                   mode_csr_ind_valid,
-    output ind_rsp_t                               mode_csr_ind,
+    input  logic                                         csr_mode_ind_valid,
+    input  ind_req_t                                     csr_mode_ind,
+    output logic                                         mode_csr_ind_valid,
+    output ind_rsp_t                                     mode_csr_ind,
     // thresholds
-    output logic          [       LEVEL_W-1:0]     regs_bind_low,
-    output logic          [       LEVEL_W-1:0]     regs_bind_high,
+    output logic          [   LEVEL_W-1:0]               regs_bind_low,
+    output logic          [   LEVEL_W-1:0]               regs_bind_high,
     // events
-    input  logic                                   bind_route_flip,
-    input  logic                                   move_done,
-    input  logic                                   route_guard_valid,
-    input  logic                                   bind_refuse_valid,
-    input  logic          [       GROUP_W-1:0]     bind_refuse_group,
+    input  logic                                         bind_route_flip,
+    input  logic                                         move_done,
+    input  logic                                         route_guard_valid,
+    input  logic                                         bind_refuse_valid,
+    input  logic          [   GROUP_W-1:0]               bind_refuse_group,
+    input  logic                                         bind_high_refuse_valid,
+    input  logic                                         bind_high_held,
     // state
-    input  logic          [          15:0]         bind_refused_count,
-    input  logic          [    NUM_GROUPS-1:0]     bind_group_waiting,
-    input  logic          [    NUM_GROUPS-1:0]     bind_group_wants,
-    input  logic          [    NUM_GROUPS-1:0]     bind_group_guarded,
-    input  group_mode_e   [    NUM_GROUPS-1:0]     bind_group_mode,
-    input  logic          [     NUM_HEAPS-1:0]     bind_engine_bound,
-    input  logic          [     NUM_HEAPS-1:0]     heap_reconf_clearing,
-    input  logic          [     NUM_HEAPS-1:0]     heap_quarantine,
-    input  logic          [    NUM_GROUPS-1:0]     route_heap_mode,
-    input  logic          [    NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
-    input  logic          [    NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active,
-    input  logic                                   move_busy,
-    input  logic          [       GROUP_W-1:0]     move_group,
-    input  logic          [          15:0]         move_last_cycles,
-    input  logic          [       SUB_W:0]         move_last_children
+    input  logic          [          15:0]               bind_refused_count,
+    input  logic          [NUM_GROUPS-1:0]               bind_group_waiting,
+    input  logic          [NUM_GROUPS-1:0]               bind_group_wants,
+    input  logic          [NUM_GROUPS-1:0]               bind_group_guarded,
+    input  group_mode_e   [NUM_GROUPS-1:0]               bind_group_mode,
+    input  logic          [ NUM_HEAPS-1:0]               bind_engine_bound,
+    input  logic          [ NUM_HEAPS-1:0]               heap_reconf_clearing,
+    input  logic          [ NUM_HEAPS-1:0]               heap_quarantine,
+    input  logic          [NUM_GROUPS-1:0]               route_heap_mode,
+    input  logic          [NUM_GROUPS-1:0][  HEAP_W-1:0] route_heap_engine,
+    input  logic          [NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active,
+    input  logic                                         move_busy,
+    input  logic          [   GROUP_W-1:0]               move_group,
+    input  logic          [          15:0]               move_last_cycles,
+    input  logic          [       SUB_W:0]               move_last_children
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -56,29 +58,32 @@ module vhq_mode_regs
   // Words
   // ---------------------------------------------------------------------------
 
-  localparam logic [UNIT_REG_W-1:0] WORD_STATUS    = UREG_MODE_BASE + 7'd0;
-  localparam logic [UNIT_REG_W-1:0] WORD_REFUSED   = UREG_MODE_BASE + 7'd1;
+  localparam logic [UNIT_REG_W-1:0] WORD_STATUS = UREG_MODE_BASE + 7'd0;
+  localparam logic [UNIT_REG_W-1:0] WORD_REFUSED = UREG_MODE_BASE + 7'd1;
   localparam logic [UNIT_REG_W-1:0] WORD_THRESHOLD = UREG_MODE_BASE + 7'd2;
-  localparam logic [UNIT_REG_W-1:0] WORD_MOVES     = UREG_MODE_BASE + 7'd3;
+  localparam logic [UNIT_REG_W-1:0] WORD_MOVES = UREG_MODE_BASE + 7'd3;
   localparam logic [UNIT_REG_W-1:0] WORD_MOVE_LAST = UREG_MODE_BASE + 7'd4;
-  localparam logic [UNIT_REG_W-1:0] WORD_ENGINES   = UREG_MODE_BASE + 7'd5;
+  localparam logic [UNIT_REG_W-1:0] WORD_ENGINES = UREG_MODE_BASE + 7'd5;
+  localparam logic [UNIT_REG_W-1:0] WORD_HELD = UREG_MODE_BASE + 7'd6;
 
-  localparam logic [LEVEL_W-1:0] LOW_RESET  = LEVEL_W'(64);
+  localparam logic [LEVEL_W-1:0] LOW_RESET = LEVEL_W'(64);
   localparam logic [LEVEL_W-1:0] HIGH_RESET = LEVEL_W'((HEAP_ENTRIES < 256) ? HEAP_ENTRIES : 256);
-  localparam logic [LEVEL_W-1:0] HIGH_MAX   = LEVEL_W'(HEAP_ENTRIES);
+  localparam logic [LEVEL_W-1:0] HIGH_MAX = LEVEL_W'(HEAP_ENTRIES);
 
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic [ LEVEL_W-1:0] low_q;
-  logic [ LEVEL_W-1:0] high_q;
-  logic [ LEVEL_W-1:0] high_written;
-  logic [        15:0] moves_q;
-  logic [        15:0] flips_q;
-  logic [        15:0] guards_q;
-  logic [ GROUP_W-1:0] refused_group_q;
-  logic                threshold_write;
+  logic [LEVEL_W-1:0] low_q;
+  logic [LEVEL_W-1:0] high_q;
+  logic [LEVEL_W-1:0] high_written;
+  logic [       15:0] moves_q;
+  logic [       15:0] flips_q;
+  logic [       15:0] guards_q;
+  logic [GROUP_W-1:0] refused_group_q;
+  logic [       15:0] high_refused_q;
+  logic [GROUP_W-1:0] high_group_q;
+  logic               threshold_write;
 
   // ---------------------------------------------------------------------------
   // Thresholds
@@ -118,11 +123,15 @@ module vhq_mode_regs
       flips_q         <= '0;
       guards_q        <= '0;
       refused_group_q <= '0;
+      high_refused_q  <= '0;
+      high_group_q    <= '0;
     end else begin
       if (move_done && (moves_q != '1)) moves_q <= moves_q + 1'b1;
       if (bind_route_flip && (flips_q != '1)) flips_q <= flips_q + 1'b1;
       if (route_guard_valid && (guards_q != '1)) guards_q <= guards_q + 1'b1;
       if (bind_refuse_valid) refused_group_q <= bind_refuse_group;
+      if (bind_high_refuse_valid && (high_refused_q != '1)) high_refused_q <= high_refused_q + 1'b1;
+      if (bind_high_refuse_valid) high_group_q <= bind_refuse_group;
     end
   end
 
@@ -139,7 +148,8 @@ module vhq_mode_regs
   always_comb begin
     mode_csr_reg = '0;
     unique case (csr_mode_reg.write_addr)
-      WORD_STATUS, WORD_REFUSED, WORD_THRESHOLD, WORD_MOVES, WORD_MOVE_LAST, WORD_ENGINES: begin
+      WORD_STATUS, WORD_REFUSED, WORD_THRESHOLD, WORD_MOVES, WORD_MOVE_LAST, WORD_ENGINES,
+          WORD_HELD: begin
         mode_csr_reg.write_hit = csr_mode_reg.write_valid;
       end
       default: begin
@@ -148,11 +158,13 @@ module vhq_mode_regs
     endcase
     unique case (csr_mode_reg.read_addr)
       WORD_STATUS: begin
-        mode_csr_reg.read_hit        = 1'b1;
-        mode_csr_reg.read_data[0]    = bind_group_waiting != '0;
-        mode_csr_reg.read_data[1]    = move_busy;
-        mode_csr_reg.read_data[15:8] = move_group;
+        mode_csr_reg.read_hit         = 1'b1;
+        mode_csr_reg.read_data[0]     = bind_group_waiting != '0;
+        mode_csr_reg.read_data[1]     = move_busy;
+        mode_csr_reg.read_data[2]     = bind_high_held;
+        mode_csr_reg.read_data[15:8]  = move_group;
         mode_csr_reg.read_data[23:16] = refused_group_q;
+        mode_csr_reg.read_data[31:24] = high_group_q;
       end
       WORD_REFUSED: begin
         mode_csr_reg.read_hit  = 1'b1;
@@ -171,6 +183,10 @@ module vhq_mode_regs
         mode_csr_reg.read_hit         = 1'b1;
         mode_csr_reg.read_data[15:0]  = move_last_cycles;
         mode_csr_reg.read_data[27:16] = 12'(move_last_children);
+      end
+      WORD_HELD: begin
+        mode_csr_reg.read_hit        = 1'b1;
+        mode_csr_reg.read_data[15:0] = high_refused_q;
       end
       WORD_ENGINES: begin
         mode_csr_reg.read_hit         = 1'b1;
@@ -193,7 +209,7 @@ module vhq_mode_regs
 
   logic [GROUP_INDEX_W-1:0] row_group;
   logic                     row_in_range;
-  logic [31:0]              row_bits;
+  logic [             31:0] row_bits;
 
   assign row_group    = GROUP_INDEX_W'(csr_mode_ind.row);
   assign row_in_range = 32'(csr_mode_ind.row) < NUM_GROUPS;
@@ -219,7 +235,7 @@ module vhq_mode_regs
       if (csr_mode_ind_valid) begin
         mode_csr_ind.error <= (csr_mode_ind.table_id != TBL_HEAP_BIND) || csr_mode_ind.write ||
             !row_in_range;
-        mode_csr_ind.data  <= IND_DATA_W'(row_bits);
+        mode_csr_ind.data <= IND_DATA_W'(row_bits);
       end
     end
   end

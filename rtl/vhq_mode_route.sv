@@ -483,16 +483,14 @@ module vhq_mode_route
   end
 
   // A group enters a heap only with room for one more activation, which can
-  // reach its old engine in the cycle the migration starts.
+  // reach its old engine in the cycle the migration starts. A group with a
+  // record still to be counted waits a cycle, so its count is exact.
   logic bind_start;
-  logic bind_too_full;
 
-  assign bind_too_full = group_full(
-      active_q[flip_group] + 1'b1, flip_counting && taken_joins, flip_counting && taken_leaves
-  );
-  assign bind_start    = bind_route_valid && !bind_route_ready && !move_busy && !hold_valid &&
-      (active_q[flip_group] != '0) && (mode_heap_q[flip_group] != bind_route_heap) &&
-      !(bind_route_heap && bind_too_full);
+  assign bind_start = bind_route_valid && !bind_route_ready && !move_busy && !hold_valid &&
+      !flip_counting && (active_q[flip_group] != '0) &&
+      (mode_heap_q[flip_group] != bind_route_heap) &&
+      !(bind_route_heap && (active_q[flip_group] >= ACTIVE_W'(HEAP_ENTRIES - 1)));
 
   assign route_move_start = guard_start || bind_start;
   assign route_move_group = guard_start ? GROUP_W'(guard_group) : bind_route_group;

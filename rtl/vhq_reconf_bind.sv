@@ -12,55 +12,57 @@ module vhq_reconf_bind
     localparam int unsigned ACTIVE_W     = SUB_W + 1,
     localparam int unsigned LEVEL_W      = 9
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
     // configured modes, from the rows of each commit's bank copy
-    input  logic                                   reconf_bind_cfg_valid,
-    input  logic        [   GROUP_W-1:0]           reconf_bind_cfg_group,
-    input  group_mode_e                            reconf_bind_cfg_mode,
+    input  logic                                       reconf_bind_cfg_valid,
+    input  logic        [   GROUP_W-1:0]               reconf_bind_cfg_group,
+    input  group_mode_e                                reconf_bind_cfg_mode,
     // commit
-    input  logic                                   reconf_bind_commit_busy,
-    input  logic                                   reconf_bind_commit_done,
-    output logic                                   bind_csr_commit_busy,
-    output logic                                   bind_csr_commit_done,
+    input  logic                                       reconf_bind_commit_busy,
+    input  logic                                       reconf_bind_commit_done,
+    output logic                                       bind_csr_commit_busy,
+    output logic                                       bind_csr_commit_done,
     // router
-    output logic                                   bind_route_valid,
-    input  logic                                   bind_route_ready,
-    output logic        [   GROUP_W-1:0]           bind_route_group,
-    output logic                                   bind_route_heap,
-    output logic        [    HEAP_W-1:0]           bind_route_engine,
-    input  logic        [NUM_GROUPS-1:0]           route_heap_mode,
-    input  logic        [NUM_GROUPS-1:0][HEAP_W-1:0] route_heap_engine,
-    input  logic        [NUM_GROUPS-1:0]           route_group_quiet,
+    output logic                                       bind_route_valid,
+    input  logic                                       bind_route_ready,
+    output logic        [   GROUP_W-1:0]               bind_route_group,
+    output logic                                       bind_route_heap,
+    output logic        [    HEAP_W-1:0]               bind_route_engine,
+    input  logic        [NUM_GROUPS-1:0]               route_heap_mode,
+    input  logic        [NUM_GROUPS-1:0][  HEAP_W-1:0] route_heap_engine,
+    input  logic        [NUM_GROUPS-1:0]               route_group_quiet,
     input  logic        [NUM_GROUPS-1:0][ACTIVE_W-1:0] route_group_active,
     // groups moved off a heap that was about to overflow
-    input  logic                                   route_guard_valid,
-    input  logic        [   GROUP_W-1:0]           route_guard_group,
+    input  logic                                       route_guard_valid,
+    input  logic        [   GROUP_W-1:0]               route_guard_group,
     // migration in progress
-    input  logic                                   move_busy,
-    input  logic                                   move_to_heap,
-    input  logic        [    HEAP_W-1:0]           move_to_engine,
+    input  logic                                       move_busy,
+    input  logic                                       move_to_heap,
+    input  logic        [    HEAP_W-1:0]               move_to_engine,
     // automatic mode thresholds
-    input  logic        [   LEVEL_W-1:0]           regs_bind_low,
-    input  logic        [   LEVEL_W-1:0]           regs_bind_high,
+    input  logic        [   LEVEL_W-1:0]               regs_bind_low,
+    input  logic        [   LEVEL_W-1:0]               regs_bind_high,
     // heap engines
-    output logic        [ NUM_HEAPS-1:0]           reconf_heap_bind_valid,
-    output logic        [ NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group,
-    input  logic        [ NUM_HEAPS-1:0]           heap_reconf_clearing,
+    output logic        [ NUM_HEAPS-1:0]               reconf_heap_bind_valid,
+    output logic        [ NUM_HEAPS-1:0][ GROUP_W-1:0] reconf_heap_bind_group,
+    input  logic        [ NUM_HEAPS-1:0]               heap_reconf_clearing,
     // status
-    output logic        [          15:0]           bind_refused_count,
-    output logic                                   bind_refuse_valid,
-    output logic        [   GROUP_W-1:0]           bind_refuse_group,
-    output logic        [NUM_GROUPS-1:0]           bind_group_waiting,
-    output logic        [NUM_GROUPS-1:0]           bind_group_wants,
-    output logic        [NUM_GROUPS-1:0]           bind_group_guarded,
-    output group_mode_e [NUM_GROUPS-1:0]           bind_group_mode,
-    output logic        [ NUM_HEAPS-1:0]           bind_engine_bound,
+    output logic        [          15:0]               bind_refused_count,
+    output logic                                       bind_refuse_valid,
+    output logic                                       bind_high_refuse_valid,
+    output logic                                       bind_high_held,
+    output logic        [   GROUP_W-1:0]               bind_refuse_group,
+    output logic        [NUM_GROUPS-1:0]               bind_group_waiting,
+    output logic        [NUM_GROUPS-1:0]               bind_group_wants,
+    output logic        [NUM_GROUPS-1:0]               bind_group_guarded,
+    output group_mode_e [NUM_GROUPS-1:0]               bind_group_mode,
+    output logic        [ NUM_HEAPS-1:0]               bind_engine_bound,
     // errors
-    input  logic                                   move_errlog_valid,
-    input  err_rec_t                               move_errlog_rec,
-    output logic                                   bind_errlog_valid,
-    output err_rec_t                               bind_errlog_rec
+    input  logic                                       move_errlog_valid,
+    input  err_rec_t                                   move_errlog_rec,
+    output logic                                       bind_errlog_valid,
+    output err_rec_t                                   bind_errlog_rec
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -71,65 +73,99 @@ module vhq_reconf_bind
   // Signals
   // ---------------------------------------------------------------------------
 
-  group_mode_e [NUM_GROUPS-1:0]             cfg_mode_q;
-  logic [NUM_GROUPS-1:0]                    want_q;
-  logic [NUM_GROUPS-1:0]                    guard_q;
-  logic [NUM_GROUPS-1:0]                    refused_q;
-  logic [ NUM_HEAPS-1:0]                    bound_q;
-  logic [ NUM_HEAPS-1:0][GROUP_INDEX_W-1:0] bound_group_q;
-  logic [ NUM_HEAPS-1:0]                    fresh_q;
-  logic [ NUM_HEAPS-1:0]                    engine_free;
-  logic [ NUM_HEAPS-1:0]                    engine_waits;
-  logic [15:0]                              refused_count_q;
+  group_mode_e [    NUM_GROUPS-1:0]                    cfg_mode_q;
+  logic        [    NUM_GROUPS-1:0]                    want_q;
+  logic        [    NUM_GROUPS-1:0]                    guard_q;
+  logic        [    NUM_GROUPS-1:0]                    refused_q;
+  logic        [    NUM_GROUPS-1:0]                    high_held_q;
+  logic        [     NUM_HEAPS-1:0]                    bound_q;
+  logic        [     NUM_HEAPS-1:0][GROUP_INDEX_W-1:0] bound_group_q;
+  logic        [     NUM_HEAPS-1:0]                    fresh_q;
+  logic        [     NUM_HEAPS-1:0]                    engine_free;
+  logic        [     NUM_HEAPS-1:0]                    engine_waits;
+  logic        [              15:0]                    refused_count_q;
 
   // group scan
-  logic [GROUP_INDEX_W-1:0]                 scan_q;
-  logic                                     scan_reserved;
-  logic                                     scan_wants;
-  logic                                     free_any;
-  logic [ENGINE_INDEX_W-1:0]                free_engine;
-  logic                                     bind_new;
-  logic                                     refuse;
+  logic        [ GROUP_INDEX_W-1:0]                    scan_q;
+  logic                                                scan_reserved;
+  logic                                                scan_wants;
+  logic                                                free_any;
+  logic        [ENGINE_INDEX_W-1:0]                    free_engine;
+  logic                                                bind_new;
+  logic                                                refuse;
+  logic                                                high_refuse;
 
   // engine walk
-  logic [ENGINE_INDEX_W-1:0]                walk_q;
-  logic [GROUP_INDEX_W-1:0]                 walk_group;
-  logic                                     walk_settled;
-  logic                                     walk_in_heap;
-  logic                                     walk_wants_heap;
-  logic                                     walk_release;
-  logic                                     walk_cancel;
+  logic        [ENGINE_INDEX_W-1:0]                    walk_q;
+  logic        [ GROUP_INDEX_W-1:0]                    walk_group;
+  logic                                                walk_settled;
+  logic                                                walk_in_heap;
+  logic                                                walk_wants_heap;
+  logic                                                walk_release;
+  logic                                                walk_cancel;
+  logic                                                walk_over_high;
 
   // commit
-  logic                                     mode_change;
-  logic                                     mode_changed_q;
-  logic                                     done_hold;
-  logic                                     done_wait_q;
-  logic [GROUP_INDEX_W:0]                   done_scan_q;
+  logic                                                mode_change;
+  logic                                                mode_changed_q;
+  logic                                                done_hold;
+  logic                                                done_wait_q;
+  logic        [   GROUP_INDEX_W:0]                    done_scan_q;
 
-  logic                                     cfg_here;
-  logic [GROUP_INDEX_W-1:0]                 cfg_group;
-  group_mode_e                              cfg_mode;
-  logic [GROUP_INDEX_W-1:0]                 guard_group;
+  logic                                                cfg_here;
+  logic        [ GROUP_INDEX_W-1:0]                    cfg_group;
+  group_mode_e                                         cfg_mode;
+  logic        [ GROUP_INDEX_W-1:0]                    guard_group;
 
   // policy
-  logic [ACTIVE_W-1:0]                      scan_active;
-  logic                                     scan_low;
-  logic                                     scan_high;
-  logic                                     scan_fits;
-  logic                                     scan_want;
+  logic        [      ACTIVE_W-1:0]                    scan_active;
+  logic                                                scan_low;
+  logic                                                scan_high;
+  logic                                                scan_fits;
+  logic                                                scan_want;
 
   // Reduced builds use only the low group bits
-  logic                                     unused_group_bits;
+  logic                                                unused_group_bits;
   assign unused_group_bits = ^{reconf_bind_cfg_group, route_guard_group};
 
-  assign cfg_group   = GROUP_INDEX_W'(reconf_bind_cfg_group);
-  assign cfg_here    = reconf_bind_cfg_valid;
+  // ---------------------------------------------------------------------------
+  // Copied rows and commit, registered
+  // ---------------------------------------------------------------------------
+  // The mode comes straight from the group RAM's read mux, so it is
+  // registered before it is decoded over the groups. The commit's busy and
+  // done follow it by the same cycle.
+
+  logic                            copy_valid_q;
+  logic        [GROUP_INDEX_W-1:0] copy_group_q;
+  group_mode_e                     copy_mode_q;
+  logic                            commit_busy_q;
+  logic                            commit_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_valid_q  <= 1'b0;
+      copy_group_q  <= '0;
+      copy_mode_q   <= MODE_DWRR;
+      commit_busy_q <= 1'b0;
+      commit_done_q <= 1'b0;
+    end else begin
+      copy_valid_q  <= reconf_bind_cfg_valid;
+      commit_busy_q <= reconf_bind_commit_busy;
+      commit_done_q <= reconf_bind_commit_done;
+      if (reconf_bind_cfg_valid) begin
+        copy_group_q <= GROUP_INDEX_W'(reconf_bind_cfg_group);
+        copy_mode_q  <= reconf_bind_cfg_mode;
+      end
+    end
+  end
+
+  assign cfg_group = copy_group_q;
+  assign cfg_here = copy_valid_q;
   assign guard_group = GROUP_INDEX_W'(route_guard_group);
 
   // The reserved mode value is taken as DWRR
-  assign cfg_mode = ((reconf_bind_cfg_mode == MODE_WF2QP) || (reconf_bind_cfg_mode == MODE_AUTO)) ?
-      reconf_bind_cfg_mode : MODE_DWRR;
+  assign cfg_mode = ((copy_mode_q == MODE_WF2QP) || (copy_mode_q == MODE_AUTO)) ?
+      copy_mode_q : MODE_DWRR;
 
   // ---------------------------------------------------------------------------
   // Configured modes
@@ -161,15 +197,15 @@ module vhq_reconf_bind
   assign scan_active = route_group_active[scan_q];
   assign scan_low    = (scan_active <= ACTIVE_W'(regs_bind_low)) &&
       (scan_active <= ACTIVE_W'(regs_bind_high));
-  assign scan_high   = scan_active > ACTIVE_W'(regs_bind_high);
-  assign scan_fits   = scan_active < ACTIVE_W'(HEAP_ENTRIES);
+  assign scan_high = scan_active > ACTIVE_W'(regs_bind_high);
+  assign scan_fits = scan_active < ACTIVE_W'(HEAP_ENTRIES);
 
   always_comb begin
     unique case (cfg_mode_q[scan_q])
       MODE_WF2QP: scan_want = !guard_q[scan_q] || scan_low;
-      MODE_AUTO:  scan_want = want_q[scan_q] ? !scan_high && scan_fits :
-          scan_low && (scan_active != '0);
-      default:    scan_want = 1'b0;
+      MODE_AUTO:
+      scan_want = want_q[scan_q] ? !scan_high && scan_fits : scan_low && (scan_active != '0);
+      default: scan_want = 1'b0;
     endcase
   end
 
@@ -199,7 +235,7 @@ module vhq_reconf_bind
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_changed_q <= 1'b0;
-    end else if (reconf_bind_commit_done) begin
+    end else if (commit_done_q) begin
       mode_changed_q <= 1'b0;
     end else if (mode_change) begin
       mode_changed_q <= 1'b1;
@@ -245,8 +281,10 @@ module vhq_reconf_bind
   end
 
   assign scan_wants = want_q[scan_q] && !route_heap_mode[scan_q] && !scan_reserved;
-  assign bind_new   = scan_wants && free_any;
-  assign refuse     = scan_wants && !free_any && !refused_q[scan_q];
+  assign bind_new = scan_wants && !scan_high && free_any;
+  assign refuse = scan_wants && !scan_high && !free_any && !refused_q[scan_q];
+  assign high_refuse = scan_wants && scan_high && (cfg_mode_q[scan_q] == MODE_WF2QP) &&
+      !high_held_q[scan_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,6 +306,21 @@ module vhq_reconf_bind
     end
   end
 
+  // A WF2Q+ group above the high threshold takes no engine and is held in
+  // DWRR until its active count falls to the threshold. Its heap would
+  // otherwise fill while the migration runs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_held_q <= '0;
+    end else begin
+      if (high_refuse) begin
+        high_held_q[scan_q] <= 1'b1;
+      end else if (!(scan_wants && scan_high)) begin
+        high_held_q[scan_q] <= 1'b0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Engine walk
   // ---------------------------------------------------------------------------
@@ -275,15 +328,20 @@ module vhq_reconf_bind
   // engine, or back to DWRR, when the router finds the group quiet, and an
   // engine whose group no longer wants it is released.
 
-  assign walk_group      = bound_group_q[walk_q];
-  assign walk_settled    = bound_q[walk_q] && !fresh_q[walk_q] && !heap_reconf_clearing[walk_q];
+  assign walk_group = bound_group_q[walk_q];
+  assign walk_settled = bound_q[walk_q] && !fresh_q[walk_q] && !heap_reconf_clearing[walk_q];
   assign walk_in_heap    = route_heap_mode[walk_group] &&
       (route_heap_engine[walk_group] == HEAP_W'(walk_q));
   assign walk_wants_heap = want_q[walk_group];
 
-  assign bind_route_valid  = walk_settled && (walk_in_heap != walk_wants_heap);
-  assign bind_route_group  = GROUP_W'(walk_group);
-  assign bind_route_heap   = walk_wants_heap;
+  // A group that has grown past the high threshold while its engine cleared
+  // waits for its count to fall before it moves to the engine.
+  assign walk_over_high  = walk_wants_heap &&
+      (route_group_active[walk_group] > ACTIVE_W'(regs_bind_high));
+
+  assign bind_route_valid = walk_settled && (walk_in_heap != walk_wants_heap) && !walk_over_high;
+  assign bind_route_group = GROUP_W'(walk_group);
+  assign bind_route_heap = walk_wants_heap;
   assign bind_route_engine = HEAP_W'(walk_q);
 
   assign walk_release = bind_route_valid && bind_route_ready && !walk_wants_heap;
@@ -338,7 +396,7 @@ module vhq_reconf_bind
     for (int engine = 0; engine < NUM_HEAPS; engine++) begin
       logic [GROUP_INDEX_W-1:0] group;
       logic                     in_heap;
-      group   = bound_group_q[engine];
+      group = bound_group_q[engine];
       in_heap = route_heap_mode[group] && (route_heap_engine[group] == HEAP_W'(engine));
       engine_waits[engine] = fresh_q[engine] || heap_reconf_clearing[engine] ||
           (bound_q[engine] && (in_heap != want_q[group]) && route_group_quiet[group]);
@@ -363,20 +421,22 @@ module vhq_reconf_bind
     end
   end
 
-  assign done_hold = reconf_bind_commit_done &&
-      (mode_changed_q || mode_change || (engine_waits != '0));
+  assign done_hold = commit_done_q && (mode_changed_q || mode_change || (engine_waits != '0));
 
-  assign bind_csr_commit_busy = reconf_bind_commit_busy || done_wait_q;
-  assign bind_csr_commit_done = (reconf_bind_commit_done && !done_hold) ||
+  assign bind_csr_commit_busy = reconf_bind_commit_busy || commit_busy_q || done_hold ||
+      done_wait_q;
+  assign bind_csr_commit_done = (commit_done_q && !done_hold) ||
       (done_wait_q && (32'(done_scan_q) > NUM_GROUPS) && (engine_waits == '0));
-  assign bind_refused_count   = refused_count_q;
-  assign bind_refuse_valid    = refuse;
-  assign bind_refuse_group    = GROUP_W'(scan_q);
-  assign bind_group_waiting   = refused_q;
-  assign bind_group_wants     = want_q;
-  assign bind_group_guarded   = guard_q;
-  assign bind_group_mode      = cfg_mode_q;
-  assign bind_engine_bound    = bound_q;
+  assign bind_refused_count = refused_count_q;
+  assign bind_refuse_valid = refuse;
+  assign bind_refuse_group = GROUP_W'(scan_q);
+  assign bind_high_refuse_valid = high_refuse;
+  assign bind_high_held = high_held_q != '0;
+  assign bind_group_waiting = refused_q;
+  assign bind_group_wants = want_q;
+  assign bind_group_guarded = guard_q;
+  assign bind_group_mode = cfg_mode_q;
+  assign bind_engine_bound = bound_q;
 
   // ---------------------------------------------------------------------------
   // Error record
@@ -392,8 +452,8 @@ module vhq_reconf_bind
         bind_errlog_rec.cause  <= (cfg_mode_q[scan_q] == MODE_AUTO) ? ERR_MOVE_REFUSED :
             ERR_NO_ENGINE;
         bind_errlog_rec.source <= SRC_RECONF;
-        bind_errlog_rec.ram    <= RAM_BINDING;
-        bind_errlog_rec.index  <= QUEUE_W'(scan_q);
+        bind_errlog_rec.ram <= RAM_BINDING;
+        bind_errlog_rec.index <= QUEUE_W'(scan_q);
       end else if (move_errlog_valid) begin
         bind_errlog_rec <= move_errlog_rec;
       end

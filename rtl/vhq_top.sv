@@ -489,6 +489,8 @@ module vhq_top
   logic        [8:0]                      regs_bind_high;
   logic                                   bind_refuse_valid;
   logic        [GROUP_W-1:0]              bind_refuse_group;
+  logic                                   bind_high_refuse_valid;
+  logic                                   bind_high_held;
   logic        [NUM_GROUPS-1:0]           bind_group_waiting;
   logic        [NUM_GROUPS-1:0]           bind_group_wants;
   logic        [NUM_GROUPS-1:0]           bind_group_guarded;
@@ -935,6 +937,8 @@ module vhq_top
     .bind_refused_count     (bind_refused_count),
     .bind_refuse_valid      (bind_refuse_valid),
     .bind_refuse_group      (bind_refuse_group),
+    .bind_high_refuse_valid (bind_high_refuse_valid),
+    .bind_high_held         (bind_high_held),
     .bind_group_waiting     (bind_group_waiting),
     .bind_group_wants       (bind_group_wants),
     .bind_group_guarded     (bind_group_guarded),
@@ -1417,6 +1421,8 @@ module vhq_top
     .route_guard_valid   (route_guard_valid),
     .bind_refuse_valid   (bind_refuse_valid),
     .bind_refuse_group   (bind_refuse_group),
+    .bind_high_refuse_valid(bind_high_refuse_valid),
+    .bind_high_held      (bind_high_held),
     .bind_refused_count  (bind_refused_count),
     .bind_group_waiting  (bind_group_waiting),
     .bind_group_wants    (bind_group_wants),

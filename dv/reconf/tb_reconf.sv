@@ -100,6 +100,8 @@ module tb_reconf;
   logic                                      bind_refuse_valid;
   logic        [   GROUP_W-1:0]              bind_refuse_group;
   logic        [NUM_GROUPS-1:0]              bind_group_waiting;
+  logic                                      bind_high_refuse_valid;
+  logic                                      bind_high_held;
   logic        [NUM_GROUPS-1:0]              bind_group_wants;
   logic        [NUM_GROUPS-1:0]              bind_group_guarded;
   group_mode_e [NUM_GROUPS-1:0]              bind_group_mode;
@@ -222,6 +224,8 @@ module tb_reconf;
       .bind_refused_count     (bind_refused_count),
       .bind_refuse_valid      (bind_refuse_valid),
       .bind_refuse_group      (bind_refuse_group),
+      .bind_high_refuse_valid (bind_high_refuse_valid),
+      .bind_high_held         (bind_high_held),
       .bind_group_waiting     (bind_group_waiting),
       .bind_group_wants       (bind_group_wants),
       .bind_group_guarded     (bind_group_guarded),
@@ -607,9 +611,26 @@ module tb_reconf;
   // Commits
   // ---------------------------------------------------------------------------
 
-  group_mode_e modes     [NUM_GROUPS];
+  group_mode_e modes         [NUM_GROUPS];
   logic        done_seen;
   logic        busy_seen;
+
+  // No group starts a move to a heap engine above the high threshold
+  int          high_refusals;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (route_move_start && route_move_to_heap &&
+          route_group_active[route_move_group] > (SUB_W + 1)'(regs_bind_high))
+        fail($sformatf(
+             "group %0d starts a move to WF2Q+ with %0d active, above %0d",
+             route_move_group,
+             route_group_active[route_move_group],
+             regs_bind_high
+             ));
+      if (bind_high_refuse_valid) high_refusals++;
+    end
+  end
 
   // The commit outputs are sampled at the clock, as the register file does
   always @(posedge clk) begin
@@ -814,6 +835,7 @@ module tb_reconf;
     max_children            = 6;
     delivered               = 0;
     refusals                = 0;
+    high_refusals           = 0;
     ready_percent           = 70;
     group_weight            = 50;
     traffic_on              = 1'b0;
@@ -883,8 +905,9 @@ module tb_reconf;
       // enough for the WF2Q+ groups
       "move": begin
         max_children = HEAP_ENTRIES - 2;
+        regs_bind_high = 9'(HEAP_ENTRIES - 2);
         group_weight = 80;
-        traffic_on   = 1'b1;
+        traffic_on = 1'b1;
         repeat (3000) @(negedge clk);
         for (int round = 0; round < rounds; round++) begin
           ready_percent = $urandom_range(30, 100);
@@ -913,6 +936,22 @@ module tb_reconf;
         empty_groups();
         wait_settled(NUM_HEAPS);
         if (guards == 0) fail("no group was moved off a full heap");
+      end
+      // WF2Q+ groups committed above the high threshold stay in DWRR until
+      // their counts fall to it
+      "high": begin
+        max_children = HEAP_ENTRIES - 2;
+        group_weight = 95;
+        traffic_on   = 1'b1;
+        repeat (3000) @(negedge clk);
+        commit(NUM_HEAPS);
+        repeat (300) @(negedge clk);
+        if (high_refusals == 0) fail("no WF2Q+ group was refused above the high threshold");
+        group_weight = 5;
+        wait_settled(NUM_HEAPS);
+        if (bind_high_held) fail("a group is still held above the high threshold");
+        check_children();
+        empty_groups();
       end
       // automatic groups follow their active counts
       "auto": begin

@@ -35,3 +35,9 @@ reconf_auto_F     := $(RECONF_F)
 reconf_auto_TOP   := $(RECONF_TOP)
 reconf_auto_SEEDS := 1 2 3
 reconf_auto_ARGS  := +test=auto +rounds=8
+
+TESTS += reconf_high
+reconf_high_F     := $(RECONF_F)
+reconf_high_TOP   := $(RECONF_TOP)
+reconf_high_SEEDS := 1 2 3
+reconf_high_ARGS  := +test=high +rounds=1

@@ -65,7 +65,7 @@ bind vhq_reconf_bind vhq_reconf_bind_chk #(
     .bind_route_ready       (bind_route_ready),
     .bind_route_heap        (bind_route_heap),
     .bind_route_engine      (bind_route_engine),
-    .reconf_bind_commit_done(reconf_bind_commit_done),
+    .reconf_bind_commit_done(commit_done_q),
     .bind_csr_commit_done   (bind_csr_commit_done),
     .done_wait_q            (done_wait_q)
 );
