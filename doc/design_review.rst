@@ -175,3 +175,35 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
+
+1.4 Group modes
+===============
+
+The table below holds the findings on group modes and migrations, with the
+commit that lands during a migration, which the plan's reconfiguration
+section settles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-22
+     - A group that reaches 341 while another migration runs holds the router's input, and every group, for up to about 3,000 cycles. A move to WF2Q+ that fills its own heap waits behind itself.
+     - high, stall under use case 5
+     - An activation that finds its heap full is left unfiled and filed by the group's move to DWRR. During a move to WF2Q+ activations join the source ring. A move to WF2Q+ is refused while the active count is above ``HIGH`` (``MODE_STATUS.HIGH_REFUSED``), and one that passes 341 is turned into a move back to DWRR.
+     - Only the refusal above ``HIGH`` is built, covered by ``reconf_high`` and the start check of the unit testbench. The rest is not built, and the router still holds its input (README, known issues). The top-level cases (two groups passing 341 within one migration time, 300 backlogged subscribers moved to WF2Q+ while 60 idle ones activate, a forced move of 400 backlogged subscribers refused) are not covered yet.
+   * - DR-23
+     - A rebuild or move scan files every subscriber with backlog, including one held on the timing wheel or a deferred list, which later returns and holds two entries.
+     - high, duplicate membership
+     - Each scan reads every subscriber's location and files only unfiled subscribers.
+     - Not built for the move, which does not scan yet. A rebuild and a move of a group with one subscriber on the wheel and one on a deferred list are not covered yet.
+   * - Commit race
+     - A commit that swaps the banks between a moving subscriber's row read and its activation gives the record the new bank with the old row's weight.
+     - medium, weight and bank disagree
+     - A migration captures the active bank when it starts, reads every row from it and names it in every record (reconfiguration document, section 1.5).
+     - Not covered yet.

@@ -25,10 +25,11 @@ Five modules in the top carry this choice:
 * ``vhq_mode_regs`` holds the thresholds, counts and status of the register
   document (section 7.8) and answers table 24.
 
-The router and the merge are combinational on the record path, so the
-head-choice loop keeps the cycle count of the timing document (section 2).
-A heap engine's two-cycle step is the only difference between a DWRR group
-and a WF2Q+ group in the loop.
+The router passes a record to the DWRR engine in the cycle it chooses it,
+and to a heap engine one cycle later, from a two-entry output register. The
+merge is combinational. A WF2Q+ group's head-choice loop is therefore two
+cycles longer than a DWRR group's, one for the heap engine's two-cycle step
+and one for the router's register (timing document, section 2.1).
 
 Records of one group always reach the port stage from one engine at a time,
 which keeps them in order, so the merge may take the engines in any order.
@@ -62,10 +63,25 @@ count, the children already in the new engine, because the old engine may
 still hold the rest. The migration's own records are not counted.
 
 The active count is 12 bits and the owed count 3 bits, in flops, 3,840 bits
-for 256 groups. The payload of every heap engine's input is the router's
-output record, and only the valids differ. The router's output takes, in
-order of priority, a held record being released, a record of the migration
-unit, and the input record.
+for 256 groups. The router's output takes, in order of priority, a held
+record being released, a record of the migration unit, and the input record.
+
+Every record taken is registered once, and that register drives the counts,
+the head-length mirror and nothing else, so the counts follow a record one
+cycle after it is taken. A decision on a group's count in that cycle adds
+the registered record: the heap size guard compares against a limit moved
+by one, and the group is not quiet and owes a record. Records for the heap
+engines leave from a two-entry register (``vhq_qtab_fifo``) with their engine
+index, so the payload of every heap engine's input comes from flops and only
+the valids differ. A record of the migration unit for the DWRR engine waits
+until that register is empty, so it never overtakes a reselect the unit sent
+to a heap engine before it. An idle group's mode also changes only while the
+register is empty.
+
+The hold buffer is a ``vhq_qtab_fifo`` of four records. It holds records of
+one group only, and its destination is taken from the migration while one
+runs and kept after it ends, when it is also the group's mode. No path from
+a held record's group field reaches the count tables.
 
 1.3 Merge
 =========
@@ -83,7 +99,8 @@ port stage. One such record is taken per cycle.
 ===========
 
 ``vhq_reconf`` sends the mode of each group row as the commit copies it into
-the new shadow bank (step 3 of the commit). ``vhq_reconf_bind`` keeps the
+the new shadow bank (step 3 of the commit). ``vhq_reconf_bind`` registers
+the row and the commit's busy and done once before it uses them, keeps the
 configured mode of every group and works in two loops that run every cycle.
 
 =================  =========================================================
@@ -131,8 +148,8 @@ The steps are listed below.
 2. The group's committed head is read from a table of the last head the port
    stage took for each group (one RAM row of 31 bits per group).
 3. The committed head is taken off the old engine, its subscriber row is read
-   from the active bank of the subscriber table and its finish stamp formed,
-   and it is activated in the new engine. The new engine's answer to that
+   from the subscriber table and registered, its finish stamp is formed from
+   the registered row, and it is activated in the new engine. The new engine's answer to that
    activation is dropped, because the port stage already holds that head.
 4. From that answer on, the group's records go to the new engine, the held
    ones first, so the port stage keeps serving the group while the rest of
@@ -140,6 +157,12 @@ The steps are listed below.
 5. Step 3 is repeated for each head the old engine names, until it names none.
    The router then flips the group's mode, and the engine walk releases the
    old heap engine.
+
+The migration captures the active bank when it starts. Every subscriber row
+it reads is read from that bank and every record it sends names that bank,
+even when a commit swaps the banks during the migration. A subscriber whose
+row is read before a commit and whose activation leaves after it therefore
+carries the weight and the bank of the same row.
 
 No record of the group is lost or repeated, because every subscriber is held
 by exactly one engine at every step, and activations that arrive during the
@@ -183,6 +206,13 @@ automatic  a heap engine from A <= ``LOW`` (A at least 1) until A > ``HIGH``
            or a move for size, DWRR otherwise
 =========  =================================================================
 
+A WF2Q+ group whose active count is above ``HIGH`` is refused an engine by
+the group scan and stays in DWRR, with ``MODE_STATUS.HIGH_REFUSED`` set
+(register document, section 7.8). The scan binds it once the count is at or
+below ``HIGH``. The engine walk also keeps a bound engine's group in DWRR
+while its count is above ``HIGH``, which covers a group that grows while its
+engine clears.
+
 A heap never overflows. An activation that would take a heap group past the
 heap's size (341 with five levels) is held in the router, and the group is
 migrated to DWRR before the activation goes on. Until the migration unit is
@@ -220,7 +250,14 @@ Test                Stimulus and check
 ``reconf_auto``     automatic groups at thresholds 3 and 6: a group on an
                     engine has at most ``HIGH`` children, and one in DWRR at
                     or below ``LOW`` only when no engine is free
+``reconf_high``     WF2Q+ groups of up to 10 subscribers committed at
+                    ``HIGH`` 6: at least one is refused, and all reach their
+                    engines once their counts fall
 ==================  =========================================================
+
+In every test, a move to a heap engine that starts with the group's active
+count above ``HIGH`` fails the run. ``reconf_move`` sets ``HIGH`` to 10, the
+heap size less two, because its groups grow to 10 subscribers.
 
 1.8 Results at the top level
 ============================
@@ -275,3 +312,14 @@ The items below are not built.
 * The rows of the heap engines through table 25.
 * A migration from one heap engine to another. A group moves between a heap
   engine and DWRR only.
+* An activation that finds its heap full while another group migrates holds
+  the router's input until that migration ends, and so holds every group.
+  Leaving it unfiled for the group's own move to DWRR needs that move to scan
+  for unfiled subscribers, which is not built.
+* During a move to WF2Q+, activations join the destination heap, and one
+  that would fill it waits in the hold buffer until the move ends and the
+  group is moved back to DWRR. Joining the source ring instead, and turning
+  the move around at 341, are not built.
+* No move scans the subscriber locations. The move side of the location
+  read (``move_loc_rd_valid``, ``move_loc_rd_row``, ``loc_move_rd_data``
+  two cycles later) is not built.

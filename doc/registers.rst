@@ -583,6 +583,15 @@ takes the next engine to become free. Every completed change of engine sets
 stage when its migration would start stays where it is and is reported with
 cause ``MIGRATION`` (``RAM`` 9).
 
+A WF2Q+ group whose active count A is above ``HIGH`` takes no engine and
+stays in DWRR. ``MODE_STATUS.HIGH_REFUSED`` is set while any group is held
+this way, ``MODE_STATUS.HIGH_GROUP`` names the last one and
+``MODE_HELD.HIGH_REFUSED`` counts one refusal for each time a group is found
+above ``HIGH``. No error record is logged. The group takes an engine at the
+first group scan that finds A at or below ``HIGH``. A group whose engine was
+bound while A was at or below ``HIGH`` and which grows past it before the
+engine has cleared keeps the engine and moves to it once A falls back.
+
 A commit waits for idle groups to reach their engines (step 4 of Section
 7.6), never for migrations, whose end is signalled by ``MODE_MOVED``. An
 activation of a group that must leave a full heap while another group is
@@ -601,6 +610,7 @@ Offset   Name                Access  Reset         Meaning
 0x38C    ``MODE_MOVES``      RO      0x00000000    migrations and idle moves
 0x390    ``MODE_MOVE_LAST``  RO      0x00000000    figures of the last migration
 0x394    ``MODE_ENGINES``    RO      0x00000000    engine states
+0x398    ``MODE_HELD``       RO      0x00000000    refusals above ``HIGH``
 =======  ==================  ======  ============  ================================
 
 Their fields are given below. Counts saturate at 0xFFFF.
@@ -610,8 +620,10 @@ Register              Bits   Field                Meaning
 ====================  =====  ===================  ===============================================
 ``MODE_STATUS``       0      ``NO_ENGINE``        a group asks for a heap engine and none is free
 ``MODE_STATUS``       1      ``MOVING``           a migration is in progress
+``MODE_STATUS``       2      ``HIGH_REFUSED``     a WF2Q+ group is held in DWRR because A > ``HIGH``
 ``MODE_STATUS``       15:8   ``MOVING_GROUP``     group of the current or last migration
 ``MODE_STATUS``       23:16  ``REFUSED_GROUP``    group of the last refusal
+``MODE_STATUS``       31:24  ``HIGH_GROUP``       group of the last refusal above ``HIGH``
 ``MODE_REFUSED``      15:0   ``REFUSED``          refusals for want of an engine
 ``MODE_REFUSED``      31:16  ``GUARDED``          migrations to DWRR to keep a heap within size
 ``MODE_THRESHOLD``    8:0    ``LOW``              low threshold, reset 64
@@ -625,6 +637,8 @@ Register              Bits   Field                Meaning
 ``MODE_ENGINES``      7:0    ``BOUND``            engine e is bound to a group (bit e)
 ``MODE_ENGINES``      15:8   ``CLEARING``         engine e is clearing
 ``MODE_ENGINES``      23:16  ``QUARANTINE``       engine e saw an uncorrectable read
+``MODE_HELD``         15:0   ``HIGH_REFUSED``     WF2Q+ groups refused an engine for A > ``HIGH``
+``MODE_HELD``         31:16  reserved             reads 0
 ====================  =====  ===================  ===============================================
 
 ``LOW`` should be below ``HIGH``. A group enters a heap only while A is at

@@ -259,8 +259,15 @@ at most one 32-bit add or compare level, or one of the two stages of a
 multiply, as the class selector's pipeline does today. A heap engine, or a
 DWRR engine that reads the group's head deficit and candidate from its group
 RAM, takes two cycles for its step instead of one, which makes the loop 10
-cycles, and 11 with the wait for the event lane. Every case stays within the
-11.4 cycles of a frame.
+cycles, and 11 with the wait for the event lane.
+
+The mode router passes a record to the DWRR engine in the cycle it takes it,
+and to a heap engine one cycle later, from a two-entry output register that
+keeps its choice off the engines' inputs. A WF2Q+ group's loop is therefore
+11 cycles, and 12 with the wait for the event lane. Every DWRR case stays
+within the 11.4 cycles of a frame, and so does a WF2Q+ group without the
+wait. A WF2Q+ group whose served record waits for the event lane misses by
+0.6 cycles.
 
 2.2 Work off the loop
 =====================
@@ -428,3 +435,28 @@ the heap engines, the head-length mirror and the rebuild sequencer in the
 same cycle. A register stage on the router's record output would take these
 paths apart, at one cycle of heap latency on the head-choice loop. It was
 not built, and the full build misses 425 MHz after this second attempt.
+
+3.2 Changes since the second full build
+---------------------------------------
+
+The changes below were made to the paths of the table above. The full build
+has not been synthesized since, so their effect on the figures of Section
+3.1 is not measured.
+
+===================  ==========================================================
+Unit                 Change
+===================  ==========================================================
+mode router          Records for the heap engines leave from a two-entry
+                     register with their engine index. Every record taken is
+                     registered once, and that register drives the active and
+                     owed counts and the head-length mirror. The hold buffer
+                     is the shared FIFO module, and the held group and its
+                     destination are flops, so no count is read through a
+                     held record's group field.
+mode mover           The subscriber row read for a moved child is registered
+                     before the two-stage stamp multiply, one cycle later.
+engine binding       The group mode copied from the group RAM is registered
+                     before it is decoded over the groups, with the commit's
+                     busy and done delayed by the same cycle.
+===================  ==========================================================
+

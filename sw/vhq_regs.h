@@ -402,12 +402,16 @@
 #define VHQ_MODE_MOVES                   0x38Cu
 #define VHQ_MODE_MOVE_LAST               0x390u
 #define VHQ_MODE_ENGINES                 0x394u
+#define VHQ_MODE_HELD                    0x398u
 
 #define VHQ_MODE_THRESHOLD_RESET         0x01000040u
 #define VHQ_MODE_STATUS_NO_ENGINE        (1u << 0)
 #define VHQ_MODE_STATUS_MOVING           (1u << 1)
+#define VHQ_MODE_STATUS_HIGH_REFUSED     (1u << 2)
 #define VHQ_MODE_STATUS_MOVING_GROUP(v)  (((uint32_t)(v) >> 8) & 0xFFu)
 #define VHQ_MODE_STATUS_REFUSED_GROUP(v) (((uint32_t)(v) >> 16) & 0xFFu)
+#define VHQ_MODE_STATUS_HIGH_GROUP(v)    (((uint32_t)(v) >> 24) & 0xFFu)
+#define VHQ_MODE_HELD_HIGH_REFUSED(v)    ((uint32_t)(v) & 0xFFFFu)
 #define VHQ_MODE_REFUSED_COUNT(v)        ((uint32_t)(v) & 0xFFFFu)
 #define VHQ_MODE_GUARDED_COUNT(v)        (((uint32_t)(v) >> 16) & 0xFFFFu)
 #define VHQ_MODE_LOW(v)                  ((uint32_t)(v) & 0x1FFu)
