@@ -208,11 +208,15 @@ module vhq_mode_route
   // queue behind them.
 
   logic in_taken_ahead;
+  logic hold_mine;
+  logic hold_ok;
+  logic in_parks;
 
   assign in_taken_ahead = taken_normal && (taken_group == in_group);
+  assign hold_mine = hold_valid && (in_group == hold_group_q);
+  assign hold_ok = !hold_valid || hold_mine;
   assign in_moving  = csel_route_head_valid &&
-      ((move_busy && (in_group == moving_group)) ||
-       (!move_busy && hold_valid && (in_group == hold_group_q)));
+      ((move_busy && (in_group == moving_group)) || (!move_busy && hold_mine));
   assign in_heap = (in_moving && move_busy) ? move_to_heap : mode_heap_q[in_group];
   assign in_engine = (in_moving && move_busy) ? move_to_engine : engine_q[in_group];
   assign in_guarded = csel_route_head_valid && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
@@ -220,16 +224,21 @@ module vhq_mode_route
       group_full(
       active_q[in_group], in_taken_ahead && taken_joins, in_taken_ahead && taken_leaves
   );
-  assign in_hold = in_moving && ((move_busy && !move_carried_seen) || hold_valid || in_guarded);
+  assign in_hold = (in_moving && ((move_busy && !move_carried_seen) || hold_mine || in_guarded)) ||
+      in_parks;
 
   // ---------------------------------------------------------------------------
   // Heap size guard
   // ---------------------------------------------------------------------------
   // An activation that would take a heap past its size is never sent to it.
   // The group is migrated to DWRR first, and the activation waits in the hold
-  // buffer until the DWRR engine holds the committed head. Until the
-  // migration starts, which needs the migration unit to be free, the input
-  // waits.
+  // buffer until the DWRR engine holds the committed head.
+  //
+  // While another group migrates and its carried head has been answered, the
+  // hold buffer is free, so the full group's activations are parked there and
+  // its other records go on to its heap. Its migration starts from the hold
+  // buffer when the other one ends. The input waits only when the hold buffer
+  // belongs to another group or is full.
 
   logic hold_guarded;
   logic hold_taken_ahead;
@@ -243,6 +252,9 @@ module vhq_mode_route
       hold_heap_q && group_full(
       active_q[hold_group_q], hold_taken_ahead && taken_joins, hold_taken_ahead && taken_leaves
   );
+  assign in_parks = csel_route_head_valid && move_busy && move_carried_seen &&
+      (in_group != moving_group) && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
+      (hold_mine || (!hold_valid && in_guarded));
   assign guard_from_hold = !move_busy && hold_valid && hold_guarded;
   assign guard_from_input = !move_busy && !hold_valid && in_guarded && !in_moving;
   assign guard_start = guard_from_hold || guard_from_input;
@@ -254,11 +266,12 @@ module vhq_mode_route
   // ---------------------------------------------------------------------------
   // Hold buffer
   // ---------------------------------------------------------------------------
-  // Only one group is ever held. Its destination is taken from the migration
-  // while one runs and kept afterwards, when it is also the group's mode.
+  // Only one group is held at a time. Its destination is taken with its
+  // first record, follows the migration while the group migrates, and is
+  // kept afterwards, when it is also the group's mode.
 
   assign hold_room = 32'(hold_count) < HOLD_DEPTH;
-  assign hold_push = in_hold && hold_room;
+  assign hold_push = in_hold && hold_room && hold_ok;
   assign hold_release = hold_valid && (!move_busy || move_carried_seen) && !hold_guarded;
   assign hold_pop = use_release && out_ready;
 
@@ -281,8 +294,11 @@ module vhq_mode_route
       hold_group_q  <= '0;
       hold_heap_q   <= 1'b0;
       hold_engine_q <= '0;
-    end else if (move_busy) begin
-      hold_group_q  <= moving_group;
+    end else if (hold_push && !hold_valid) begin
+      hold_group_q  <= in_group;
+      hold_heap_q   <= in_heap;
+      hold_engine_q <= in_engine;
+    end else if (move_busy && (hold_group_q == moving_group)) begin
       hold_heap_q   <= move_to_heap;
       hold_engine_q <= move_to_engine;
     end
@@ -326,7 +342,7 @@ module vhq_mode_route
   assign route_dwrr_head_valid = out_valid && !out_heap && !out_waits;
   assign route_dwrr_head       = out_head;
 
-  assign csel_route_head_ready = in_hold ? hold_room : (use_input && out_ready);
+  assign csel_route_head_ready = in_hold ? (hold_room && hold_ok) : (use_input && out_ready);
   assign move_route_ready      = use_move && out_ready;
 
   // ---------------------------------------------------------------------------

@@ -617,6 +617,7 @@ module tb_reconf;
 
   // No group starts a move to a heap engine above the high threshold
   int          high_refusals;
+  int          parked;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -629,6 +630,7 @@ module tb_reconf;
              regs_bind_high
              ));
       if (bind_high_refuse_valid) high_refusals++;
+      if (u_mode_route.in_parks && csel_route_head_ready) parked++;
     end
   end
 
@@ -836,6 +838,7 @@ module tb_reconf;
     delivered               = 0;
     refusals                = 0;
     high_refusals           = 0;
+    parked                  = 0;
     ready_percent           = 70;
     group_weight            = 50;
     traffic_on              = 1'b0;
@@ -936,6 +939,7 @@ module tb_reconf;
         empty_groups();
         wait_settled(NUM_HEAPS);
         if (guards == 0) fail("no group was moved off a full heap");
+        $display("activations parked while another group migrated: %0d", parked);
       end
       // WF2Q+ groups committed above the high threshold stay in DWRR until
       // their counts fall to it
@@ -952,6 +956,26 @@ module tb_reconf;
         if (bind_high_held) fail("a group is still held above the high threshold");
         check_children();
         empty_groups();
+      end
+      // WF2Q+ groups that fill their heaps while another group migrates park
+      // their activations and migrate in turn
+      "park": begin
+        commit(NUM_HEAPS);
+        for (int round = 0; round < rounds; round++) begin
+          max_children = HEAP_ENTRIES - 1;
+          group_weight = 95;
+          traffic_on   = 1'b1;
+          repeat (2000) @(negedge clk);
+          max_children = 3 * HEAP_ENTRIES;
+          repeat ($urandom_range(1000, 3000)) @(negedge clk);
+          group_weight = 5;
+          repeat ($urandom_range(1000, 3000)) @(negedge clk);
+          check_children();
+        end
+        empty_groups();
+        wait_settled(NUM_HEAPS);
+        if (parked == 0) fail("no activation was parked while another group migrated");
+        $display("activations parked while another group migrated: %0d", parked);
       end
       // automatic groups follow their active counts
       "auto": begin

@@ -41,3 +41,9 @@ reconf_high_F     := $(RECONF_F)
 reconf_high_TOP   := $(RECONF_TOP)
 reconf_high_SEEDS := 1 2 3
 reconf_high_ARGS  := +test=high +rounds=1
+
+TESTS += reconf_park
+reconf_park_F     := $(RECONF_F)
+reconf_park_TOP   := $(RECONF_TOP)
+reconf_park_SEEDS := 1 2 3
+reconf_park_ARGS  := +test=park +rounds=4

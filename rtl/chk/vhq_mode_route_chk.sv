@@ -53,13 +53,13 @@ module vhq_mode_route_chk
   assign flip_group   = GROUP_INDEX_W'(bind_route_group);
   assign moving_group = GROUP_INDEX_W'(move_group);
 
-  // One heap engine at a time takes the shared payload, and a record of a
-  // group that is not migrating is never held
+  // One heap engine at a time takes the shared payload, and the hold buffer
+  // holds one group at a time
   a_one_heap :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(route_heap_head_valid));
-  a_hold_only_moving :
+  a_hold_one_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_hold |-> csel_group == (move_busy ? moving_group : GROUP_INDEX_W'(hold_group)));
+    hold_push && (hold_count_q != '0) |-> csel_group == GROUP_INDEX_W'(hold_group));
   a_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> hold_count_q < 3'd4);
   a_move_only_busy :
