@@ -196,7 +196,7 @@ section settles.
      - A group that reaches 341 while another migration runs holds the router's input, and every group, for up to about 3,000 cycles. A move to WF2Q+ that fills its own heap waits behind itself.
      - high, stall under use case 5
      - An activation that finds its heap full is left unfiled and filed by the group's move to DWRR. During a move to WF2Q+ activations join the source ring. A move to WF2Q+ is refused while the active count is above ``HIGH`` (``MODE_STATUS.HIGH_REFUSED``), and one that passes 341 is turned into a move back to DWRR.
-     - Only the refusal above ``HIGH`` is built, covered by ``reconf_high`` and the start check of the unit testbench. The rest is not built, and the router still holds its input (README, known issues). The top-level cases (two groups passing 341 within one migration time, 300 backlogged subscribers moved to WF2Q+ while 60 idle ones activate, a forced move of 400 backlogged subscribers refused) are not covered yet.
+     - The refusal above ``HIGH`` is built, covered by ``reconf_high`` and the start check of the unit testbench. A full group's activations are parked in the router's free hold buffer while another group migrates (``reconf_park``), which is short of leaving them unfiled, and a fifth activation or a second full group still holds the router's input. Joiners in the source ring and the turnaround at 341 are not built (README, known issues). The top-level cases (two groups passing 341 within one migration time, 300 backlogged subscribers moved to WF2Q+ while 60 idle ones activate, a forced move of 400 backlogged subscribers refused) are not covered yet.
    * - DR-23
      - A rebuild or move scan files every subscriber with backlog, including one held on the timing wheel or a deferred list, which later returns and holds two entries.
      - high, duplicate membership

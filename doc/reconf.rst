@@ -215,10 +215,24 @@ engine clears.
 
 A heap never overflows. An activation that would take a heap group past the
 heap's size (341 with five levels) is held in the router, and the group is
-migrated to DWRR before the activation goes on. Until the migration unit is
-free, the router's input waits. A group enters a heap engine only while its
-active count is at most the heap's size less two, which leaves room for an
-activation that reaches the old engine in the cycle the migration starts.
+migrated to DWRR before the activation goes on. A group enters a heap engine
+only while its active count is at most the heap's size less two, which
+leaves room for an activation that reaches the old engine in the cycle the
+migration starts.
+
+When another group is migrating, the full group waits on its own as long as
+it can. Once the migrating group's carried head has been answered, the hold
+buffer is free, and the full group's activations are parked in it while its
+other records go on to its heap. When the migration ends, the full group's
+own migration to DWRR starts from the hold buffer. The router's input waits,
+for every group, in the cases below.
+
+* A heap group fills before the migrating group's carried head has been
+  answered (the first few cycles of a migration).
+* A second full group, or the migrating group's own destination heap, needs
+  the hold buffer while a parked group holds it.
+* A parked group has four activations in the hold buffer and a fifth
+  arrives.
 
 1.7 Verification
 ================
@@ -250,6 +264,10 @@ Test                Stimulus and check
 ``reconf_auto``     automatic groups at thresholds 3 and 6: a group on an
                     engine has at most ``HIGH`` children, and one in DWRR at
                     or below ``LOW`` only when no engine is free
+``reconf_park``     WF2Q+ groups filled to one below the heap size and then
+                    grown past it together: activations are parked while
+                    another group migrates (at least one per run), and every
+                    group is moved and returns
 ``reconf_high``     WF2Q+ groups of up to 10 subscribers committed at
                     ``HIGH`` 6: at least one is refused, and all reach their
                     engines once their counts fall
@@ -312,10 +330,11 @@ The items below are not built.
 * The rows of the heap engines through table 25.
 * A migration from one heap engine to another. A group moves between a heap
   engine and DWRR only.
-* An activation that finds its heap full while another group migrates holds
-  the router's input until that migration ends, and so holds every group.
-  Leaving it unfiled for the group's own move to DWRR needs that move to scan
-  for unfiled subscribers, which is not built.
+* An activation that finds its heap full while another group migrates is
+  parked in the hold buffer rather than left unfiled, so the cases of
+  section 1.6 still hold the router's input. Leaving it unfiled for the
+  group's own move to DWRR needs that move to scan for unfiled subscribers,
+  which is not built.
 * During a move to WF2Q+, activations join the destination heap, and one
   that would fill it waits in the hold buffer until the move ends and the
   group is moved back to DWRR. Joining the source ring instead, and turning

@@ -595,8 +595,11 @@ engine has cleared keeps the engine and moves to it once A falls back.
 A commit waits for idle groups to reach their engines (step 4 of Section
 7.6), never for migrations, whose end is signalled by ``MODE_MOVED``. An
 activation of a group that must leave a full heap while another group is
-migrating waits at the input of the group structures until that migration
-ends.
+migrating waits in the router with the group's later activations, up to
+four, and the group migrates when the other migration ends. The group's
+other records and other groups go on meanwhile. A fifth such activation, a
+second full group, or a group that fills in the first cycles of a migration
+waits at the input of the group structures until the migration ends.
 
 The table below lists the registers of the group modes at offsets 0x380 to
 0x3BF. Writes to read-only registers are ignored.
