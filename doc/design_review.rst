@@ -206,4 +206,4 @@ section settles.
      - A commit that swaps the banks between a moving subscriber's row read and its activation gives the record the new bank with the old row's weight.
      - medium, weight and bank disagree
      - A migration captures the active bank when it starts, reads every row from it and names it in every record (reconfiguration document, section 1.5).
-     - Not covered yet.
+     - The unit testbench swaps the banks at random during migrations and checks the bank and row of every migration record (``make test ONLY=reconf``). A top-level commit during a migration is not covered yet.

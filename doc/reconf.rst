@@ -274,7 +274,9 @@ Test                Stimulus and check
 ==================  =========================================================
 
 In every test, a move to a heap engine that starts with the group's active
-count above ``HIGH`` fails the run. ``reconf_move`` sets ``HIGH`` to 10, the
+count above ``HIGH`` fails the run. The banks are swapped at random, once in
+200 cycles on average, and every record of a migration must name the bank
+in which the migration started and carry that bank's row. ``reconf_move`` sets ``HIGH`` to 10, the
 heap size less two, because its groups grow to 10 subscribers.
 
 1.8 Results at the top level

@@ -239,6 +239,7 @@ module tb_reconf;
 
   logic                 active_bank;
   logic                 move_reconf_rd_en;
+  logic                 move_reconf_bank;
   logic     [SUB_W-1:0] move_reconf_sub;
   logic                 reconf_move_grant;
   logic                 reconf_move_valid;
@@ -246,7 +247,14 @@ module tb_reconf;
   logic     [     15:0] move_last_cycles;
   logic     [  SUB_W:0] move_last_children;
 
-  assign active_bank = 1'b0;
+  // Commits swap the banks at random, also in the middle of a migration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_bank <= 1'b0;
+    end else if ($urandom_range(0, 199) == 0) begin
+      active_bank <= !active_bank;
+    end
+  end
 
   vhq_mode_move #(
       .NUM_GROUPS(NUM_GROUPS)
@@ -281,7 +289,7 @@ module tb_reconf;
       .merge_move_taken      (merge_route_taken),
       .merge_move_taken_head (merge_route_head),
       .move_reconf_rd_en     (move_reconf_rd_en),
-      .move_reconf_bank      (),
+      .move_reconf_bank      (move_reconf_bank),
       .move_reconf_sub       (move_reconf_sub),
       .reconf_move_grant     (reconf_move_grant),
       .reconf_move_valid     (reconf_move_valid),
@@ -297,11 +305,11 @@ module tb_reconf;
   logic grant_roll;
 
   always_ff @(posedge clk) begin
-    grant_roll                       <= $urandom_range(0, 99) < 70;
-    reconf_move_valid                <= move_reconf_rd_en && grant_roll && rst_n;
-    reconf_move_subcfg               <= '0;
-    reconf_move_subcfg.recip_weight  <= RECIP_W'(256 + move_reconf_sub);
-    reconf_move_subcfg.quantum       <= QUANTUM_W'(64 + move_reconf_sub);
+    grant_roll <= $urandom_range(0, 99) < 70;
+    reconf_move_valid <= move_reconf_rd_en && grant_roll && rst_n;
+    reconf_move_subcfg <= '0;
+    reconf_move_subcfg.recip_weight <= RECIP_W'(256 + move_reconf_sub);
+    reconf_move_subcfg.quantum <= QUANTUM_W'(64 + move_reconf_sub + (move_reconf_bank ? 512 : 0));
     reconf_move_subcfg.quantum_recip <= QRECIP_W'(move_reconf_sub);
   end
 
@@ -371,7 +379,8 @@ module tb_reconf;
       children[engine][group].push_back(int'(record.head.sub));
       if (from_move) moved_children++;
       if (from_move && (int'(record.recip_weight) != 256 + int'(record.head.sub) ||
-                        int'(record.quantum) != 64 + int'(record.head.sub)))
+                        int'(record.quantum) != 64 + int'(record.head.sub) +
+                        (record.decide.cfg_bank ? 512 : 0)))
         fail($sformatf("subscriber %0d moved with the row of another", record.head.sub));
     end else if (children[engine][group].size() == 0 ||
                  children[engine][group][0] != int'(record.decide.sub)) begin
@@ -611,13 +620,39 @@ module tb_reconf;
   // Commits
   // ---------------------------------------------------------------------------
 
-  group_mode_e modes         [NUM_GROUPS];
+  group_mode_e modes        [NUM_GROUPS];
   logic        done_seen;
   logic        busy_seen;
 
+  // A migration reads every row from the bank it started in and names that
+  // bank in every record
+  logic        move_bank_tb;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (route_move_start && !move_busy) move_bank_tb <= active_bank;
+      if (move_busy && move_route_valid && move_route_ready) begin
+        if (move_route_head.decide.cfg_bank != move_bank_tb)
+          fail($sformatf(
+               "migration record of group %0d names bank %0d, started in bank %0d",
+               move_route_head.decide.group,
+               move_route_head.decide.cfg_bank,
+               move_bank_tb
+               ));
+        if (move_route_head.kind == SUB_EV_ACTIVATE &&
+            move_route_head.quantum !=
+            QUANTUM_W'(64 + move_route_head.decide.sub + (move_bank_tb ? 512 : 0)))
+          fail($sformatf(
+               "migration of subscriber %0d carries a row of the other bank",
+               move_route_head.decide.sub
+               ));
+      end
+    end
+  end
+
   // No group starts a move to a heap engine above the high threshold
-  int          high_refusals;
-  int          parked;
+  int high_refusals;
+  int parked;
 
   always @(posedge clk) begin
     if (rst_n) begin
