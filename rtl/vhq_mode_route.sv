@@ -106,7 +106,7 @@ module vhq_mode_route
   logic                                            in_heap;
   logic      [          HEAP_W-1:0]                in_engine;
 
-  // held records of the migrating group
+  // held records of the migrating or a parked group
   logic                                            hold_push;
   logic                                            hold_pop;
   logic                                            hold_release;

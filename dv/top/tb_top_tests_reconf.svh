@@ -81,6 +81,8 @@ task automatic test_move_both_ways();
   cfg_sub_range(0, 300, 0, 1024);
   cfg_sub_range(300, 4, 1, 1024);
   commit();
+  // A move to WF2Q+ is refused above HIGH, so HIGH is raised to 340
+  reg_write(16'h0388, 32'h0154_0040);
   for (int s = 0; s < 300; s++) movers.push_back(s);
   for (int s = 300; s < 304; s++) others.push_back(s);
   everyone = {movers, others};
