@@ -460,3 +460,24 @@ engine binding       The group mode copied from the group RAM is registered
                      busy and done delayed by the same cycle.
 ===================  ==========================================================
 
+The router alone was synthesized after the change by ``make synth-unit
+UNIT=vhq_mode_route FLIST=rtl/vhq_mode_route.f``, with the figures below.
+The run fails on its negative estimate.
+
+============  =========================================================
+Figure        Value
+============  =========================================================
+Cells         36,062
+Registers     6,330
+Area          5,539 um2
+WNS estimate  -98 ps
+WNS netlist   +10 ps
+TNS netlist   0 ps
+============  =========================================================
+
+Its worst path no longer starts at the hold buffer. It runs from the class
+selector's record (``csel_route_head``) through the heap size check, which
+reads the group's active count, to the start of a migration
+(``route_move_from_engine``), which the migration unit and the rebuild
+sequencer take in the same cycle.
+
