@@ -74,11 +74,10 @@ module vhq_mode_route
   localparam int unsigned HEAP_OUT_DEPTH = 2;
   localparam int unsigned HEAP_OUT_COUNT_W = $clog2(HEAP_OUT_DEPTH + 1);
 
-  // Record to the heap engines, with its engine and whether the migration sent it
+  // Record to the heap engines, with its engine
   typedef struct packed {
     sub_head_t         head;
     logic [HEAP_W-1:0] engine;
-    logic              move;
   } heap_out_t;
 
   // Record taken, for the counts and the head-length mirror
@@ -355,7 +354,6 @@ module vhq_mode_route
   assign heap_out_push         = out_valid && out_heap && heap_out_room;
   assign heap_out_in.head      = out_head;
   assign heap_out_in.engine    = out_engine;
-  assign heap_out_in.move      = use_move;
   assign heap_out_room         = 32'(heap_out_count) < HEAP_OUT_DEPTH;
   assign heap_out_empty        = heap_out_count == '0;
 

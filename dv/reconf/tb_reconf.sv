@@ -467,21 +467,24 @@ module tb_reconf;
 
   // Heap records leave the router one cycle or more after its choice, so
   // whether each is numbered is kept from the cycle of the choice
-  logic heap_out_numbered[$];
+  logic heap_out_numbered [$];
+  logic heap_out_from_move[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       logic from_move;
       from_move = u_mode_route.use_move;
-      if (u_mode_route.heap_out_push)
+      if (u_mode_route.heap_out_push) begin
         heap_out_numbered.push_back(record_numbered(u_mode_route.out_head, from_move));
+        heap_out_from_move.push_back(from_move);
+      end
       if (route_dwrr_head_valid && route_dwrr_head_ready)
         engine_take(0, route_dwrr_head, from_move, record_numbered(route_dwrr_head, from_move));
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
         if (route_heap_head_valid[engine] && route_heap_head_ready[engine]) begin
-          engine_take(engine + 1, route_heap_head, u_mode_route.heap_out.move,
-                      heap_out_numbered[0]);
+          engine_take(engine + 1, route_heap_head, heap_out_from_move[0], heap_out_numbered[0]);
           void'(heap_out_numbered.pop_front());
+          void'(heap_out_from_move.pop_front());
         end
       end
       if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
