@@ -201,7 +201,7 @@ section settles.
      - A rebuild or move scan files every subscriber with backlog, including one held on the timing wheel or a deferred list, which later returns and holds two entries.
      - high, duplicate membership
      - Each scan reads every subscriber's location and files only unfiled subscribers.
-     - Not built for the move, which does not scan yet. A rebuild and a move of a group with one subscriber on the wheel and one on a deferred list are not covered yet.
+     - A move does not scan. It files only the subscribers that the old engine names in its answers and the activations held in the router, so a subscriber on the wheel or a deferred list is never filed by a move, and the move side of the location read is not built. The rebuild scan belongs to the integrity unit. A rebuild and a move of a group with one subscriber on the wheel and one on a deferred list are not covered yet.
    * - Commit race
      - A commit that swaps the banks between a moving subscriber's row read and its activation gives the record the new bank with the old row's weight.
      - medium, weight and bank disagree
