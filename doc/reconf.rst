@@ -177,11 +177,11 @@ four subscribers on the same port.
 =========================================  ========================  ========================
 Figure                                     DWRR to WF2Q+             WF2Q+ to DWRR
 =========================================  ========================  ========================
-Migration time, 300 subscribers            2,404 cycles (5.7 us)     2,699 cycles (6.4 us)
-Cycles per subscriber                      8.0                       9.0
-Cycles the group's records were held       13                        15
-Longest wait of the other group during     82 cycles (86 in the      76 cycles (84 before)
-the migration                              6,000 cycles before)
+Migration time, 300 subscribers            2,451 cycles (5.8 us)     2,700 cycles (6.4 us)
+Cycles per subscriber                      8.2                       9.0
+Cycles the group's records were held       16                        16
+Longest wait of the other group during     82 cycles                 72 cycles
+the migration
 =========================================  ========================  ========================
 
 The time per subscriber is the old engine's answer to a reselect (the DWRR
