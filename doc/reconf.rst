@@ -301,6 +301,14 @@ Test                        Check
                             heap before the 342nd, and returns at 40
 ==========================  =======================================================
 
+Since the router's output register, the parking of a full group's
+activations and the refusal above ``HIGH`` were added, ``top_move_both_ways``
+and ``top_heap_grow_past_341`` have been run again and pass. The other tests
+of this section and the design-review tests ``top_dr22_two_overflow``,
+``top_dr22_move_with_joiners``, ``top_dr22_forced_400``,
+``top_move_commit_race`` and ``top_dr23_move`` have not been run on this
+design.
+
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
 frame lost or repeated.
