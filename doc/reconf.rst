@@ -303,7 +303,8 @@ Test                        Check
 
 Since the router's output register, the parking of a full group's
 activations and the refusal above ``HIGH`` were added, ``top_move_both_ways``
-and ``top_heap_grow_past_341`` have been run again and pass. The other tests
+and ``top_heap_grow_past_341`` have been run again and pass.
+``top_uc5_mode_switch`` fails (README, known issues). The other tests
 of this section and the design-review tests ``top_dr22_two_overflow``,
 ``top_dr22_move_with_joiners``, ``top_dr22_forced_400``,
 ``top_move_commit_race`` and ``top_dr23_move`` have not been run on this
