@@ -38,6 +38,9 @@ module vhq_heap_choose
   // level ahead of the adder, so no finish or advanced V is formed before a
   // compare.
 
+  heap_sum_t                choice_eligible_q;
+  heap_sum_t                choice_waiting_q;
+  heap_sum_t                choice_bound_q;
   heap_sum_t                top_eligible;
   heap_sum_t                top_waiting;
   heap_sum_t                top_bound;
@@ -56,18 +59,18 @@ module vhq_heap_choose
   logic                     waiting_before_child_q;
   logic                     base_before_child_q;
   logic                     base_before_waiting_q;
-  logic                     base_before_bound_q;
-  logic                     waiting_before_bound_q;
-  logic                     child_before_bound_q;
   logic                     child_less_eligible_q;
   logic                     bound_less_eligible_q;
   logic                     bound_less_child_q;
+  logic                     base_before_bound;
+  logic                     waiting_before_bound;
+  logic                     child_before_bound;
+  logic                     waiting_less_eligible;
+  logic                     waiting_less_child;
   logic                     next_in_q;
   logic                     base_before_next_q;
   logic                     child_before_next_q;
   logic                     waiting_before_next_q;
-  logic                     waiting_less_eligible_q;
-  logic                     waiting_less_child_q;
 
   assign top_eligible = order_roots.eligible;
   assign top_waiting  = order_roots.waiting;
@@ -87,39 +90,62 @@ module vhq_heap_choose
 
   always_ff @(posedge clk) begin
     if (order_en) begin
-      child_valid_q           <= order_child_valid;
-      child_node              <= order_child;
-      child_node.finish       <= child_finish;
-      base_q                  <= ext_advance(order_vtime, order_advance);
-      eligible_in_q           <= top_eligible.valid && (top_eligible.node.tier == tier_low);
-      waiting_in_q            <= top_waiting.valid && (top_waiting.node.tier == tier_low);
-      bound_in_q              <= top_bound.valid && (top_bound.node.tier == tier_low);
-      child_in_q              <= order_child_valid && (order_child.tier == tier_low);
-      child_before_waiting_q  <= stamp_before(order_child.start, top_waiting.node.start);
-      waiting_before_child_q  <= stamp_before(top_waiting.node.start, order_child.start);
-      base_before_child_q     <= stamp_before(base_value, order_child.start);
-      base_before_waiting_q   <= stamp_before(base_value, top_waiting.node.start);
-      base_before_bound_q     <= stamp_before(base_value, top_bound.node.start);
-      waiting_before_bound_q  <= stamp_before(top_waiting.node.start, top_bound.node.start);
-      child_before_bound_q    <= stamp_before(order_child.start, top_bound.node.start);
-      child_less_eligible_q   <= stamp_before(child_finish, top_eligible.node.finish);
-      bound_less_eligible_q   <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
-      bound_less_child_q      <= stamp_before(top_bound.node.finish, child_finish);
-      next_in_q               <= top_next.valid && (top_next.tier == tier_low);
-      base_before_next_q      <= stamp_before(base_value, top_next.start);
-      child_before_next_q     <= stamp_before(order_child.start, top_next.start);
-      waiting_before_next_q   <= stamp_before(top_waiting.node.start, top_next.start);
-      waiting_less_eligible_q <= stamp_before(top_waiting.node.finish, top_eligible.node.finish);
-      waiting_less_child_q    <= stamp_before(top_waiting.node.finish, child_finish);
-      choice_eligible         <= top_eligible;
-      choice_waiting          <= top_waiting;
-      choice_bound            <= top_bound;
+      child_valid_q          <= order_child_valid;
+      child_node             <= order_child;
+      child_node.finish      <= child_finish;
+      base_q                 <= ext_advance(order_vtime, order_advance);
+      eligible_in_q          <= top_eligible.valid && (top_eligible.node.tier == tier_low);
+      waiting_in_q           <= top_waiting.valid && (top_waiting.node.tier == tier_low);
+      bound_in_q             <= top_bound.valid && (top_bound.node.tier == tier_low);
+      child_in_q             <= order_child_valid && (order_child.tier == tier_low);
+      child_before_waiting_q <= stamp_before(order_child.start, top_waiting.node.start);
+      waiting_before_child_q <= stamp_before(top_waiting.node.start, order_child.start);
+      base_before_child_q    <= stamp_before(base_value, order_child.start);
+      base_before_waiting_q  <= stamp_before(base_value, top_waiting.node.start);
+      child_less_eligible_q  <= stamp_before(child_finish, top_eligible.node.finish);
+      bound_less_eligible_q  <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
+      bound_less_child_q     <= stamp_before(top_bound.node.finish, child_finish);
+      next_in_q              <= top_next.valid && (top_next.tier == tier_low);
+      base_before_next_q     <= stamp_before(base_value, top_next.start);
+      child_before_next_q    <= stamp_before(order_child.start, top_next.start);
+      waiting_before_next_q  <= stamp_before(top_waiting.node.start, top_next.start);
+      choice_eligible_q      <= top_eligible;
+      choice_waiting_q       <= top_waiting;
+      choice_bound_q         <= top_bound;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Choice
   // ---------------------------------------------------------------------------
+  // The root nodes are taken from the roots in the choice cycle, as their
+  // reads from the tree may return only then, and so are the compares of the
+  // waiting root's finish and the bound owner's start, which no key holds.
+  // The roots do not change between the order stage and the commit.
+
+  always_comb begin
+    choice_eligible = choice_eligible_q;
+    choice_waiting  = choice_waiting_q;
+    choice_bound    = choice_bound_q;
+    if (choice_eligible_q.valid) begin
+      choice_eligible.node = order_roots.eligible.node;
+    end
+    if (choice_waiting_q.valid) begin
+      choice_waiting.node = order_roots.waiting.node;
+    end
+    if (choice_bound_q.valid) begin
+      choice_bound.node = order_roots.bound.node;
+    end
+  end
+
+  assign base_before_bound = stamp_before(base_q.value, choice_bound.node.start);
+  assign waiting_before_bound = stamp_before(choice_waiting_q.node.start, choice_bound.node.start);
+  assign child_before_bound = stamp_before(child_node.start, choice_bound.node.start);
+  assign waiting_less_eligible = stamp_before(
+      choice_waiting.node.finish, choice_eligible_q.node.finish
+  );
+  assign waiting_less_child = stamp_before(choice_waiting.node.finish, child_node.finish);
+
   // Only the lowest backlogged tier takes part. When none of its children has
   // reached V + L, V jumps to the smallest start of that tier. The waiting
   // root is a candidate when it alone has reached V. The waiting bound is the
@@ -154,17 +180,17 @@ module vhq_heap_choose
   always_comb begin
     if (!jump) begin
       child_eligible   = !base_before_child_q;
-      bound_eligible   = !base_before_bound_q;
+      bound_eligible   = !base_before_bound;
       waiting_eligible = !base_before_waiting_q;
       next_eligible    = !base_before_next_q;
     end else if (jump_to_child) begin
       child_eligible   = 1'b1;
-      bound_eligible   = !child_before_bound_q;
+      bound_eligible   = !child_before_bound;
       waiting_eligible = !child_before_waiting_q;
       next_eligible    = !child_before_next_q;
     end else begin
       child_eligible   = !waiting_before_child_q;
-      bound_eligible   = !waiting_before_bound_q;
+      bound_eligible   = !waiting_before_bound;
       waiting_eligible = 1'b1;
       next_eligible    = !waiting_before_next_q;
     end
@@ -178,8 +204,8 @@ module vhq_heap_choose
   assign waiting_candidate = waiting_in_q && waiting_eligible && waiting_alone && !bound_candidate;
   assign pick_bound = bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
       (!child_candidate || bound_less_child_q);
-  assign pick_waiting = waiting_candidate && (!eligible_in_q || waiting_less_eligible_q) &&
-      (!child_candidate || waiting_less_child_q);
+  assign pick_waiting = waiting_candidate && (!eligible_in_q || waiting_less_eligible) &&
+      (!child_candidate || waiting_less_child);
   assign pick_child = !pick_bound && !pick_waiting && child_candidate &&
       (!eligible_in_q || child_less_eligible_q);
   assign pick_eligible = !pick_bound && !pick_waiting && !pick_child && eligible_in_q;

@@ -60,7 +60,7 @@ package vhq_heap_pkg;
     SLOT_WAITING  = 2'd3
   } slot_state_e;
 
-  // Best entry of a subtree
+  // Best entry of a subtree, with its whole node, as the root gives it
   typedef struct packed {
     logic       valid;
     heap_pos_t  pos;
@@ -74,7 +74,7 @@ package vhq_heap_pkg;
     logic [STAMP_W-1:0] start;
   } heap_key_t;
 
-  // Subtree minima: eligible by (tier, finish), waiting by (tier, start) with
+  // Root minima: eligible by (tier, finish), waiting by (tier, start) with
   // the key of the next waiting entry, and the waiting bound by (tier, finish)
   typedef struct packed {
     heap_sum_t eligible;
@@ -83,16 +83,56 @@ package vhq_heap_pkg;
     heap_sum_t bound;
   } heap_mins_t;
 
+  // ---------------------------------------------------------------------------
+  // Stored minima
+  // ---------------------------------------------------------------------------
+  // A stored minimum holds its key and the code of its entry's position: a
+  // marker bit at 2 x level with the index below it, zero when there is no
+  // minimum. The node behind a minimum is read from its own entry.
+
+  localparam int unsigned CODE_W = 2 * (HEAP_LEVELS_MAX - 1) + 1;
+
+  typedef logic [CODE_W-1:0] heap_code_t;
+
+  typedef struct packed {
+    heap_code_t         code;
+    tier_e              tier;
+    logic [STAMP_W-1:0] stamp;
+  } heap_min_t;
+
+  typedef struct packed {
+    heap_min_t eligible;
+    heap_min_t waiting;
+    heap_key_t waiting_next;
+    heap_min_t bound;
+  } heap_keys_t;
+
   typedef struct packed {
     slot_state_e state;
     heap_node_t  node;
-    heap_mins_t  mins;
+    heap_keys_t  mins;
   } heap_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(heap_entry_t);
   localparam int unsigned ROW_W = ROW_ENTRIES * ENTRY_W;
 
   typedef heap_entry_t [ROW_ENTRIES-1:0] heap_row_t;
+
+  function automatic heap_code_t pos_code(input heap_pos_t pos);
+    return heap_code_t'((CODE_W + INDEX_W)'(1) << (2 * pos.level)) | heap_code_t'(pos.index);
+  endfunction
+
+  function automatic heap_pos_t code_pos(input heap_code_t code);
+    heap_pos_t result;
+    result = '0;
+    for (int unsigned level = 0; level < HEAP_LEVELS_MAX; level++) begin
+      if (code[2*level] && ((code >> (2 * level + 1)) == '0)) begin
+        result.level = LEVEL_W'(level);
+        result.index = INDEX_W'(code & ((CODE_W'(1) << (2 * level)) - 1'b1));
+      end
+    end
+    return result;
+  endfunction
 
   // One pass of the tree: write the node and state, or the state alone
   typedef struct packed {
@@ -139,72 +179,60 @@ package vhq_heap_pkg;
     return stamp_before(a.stamp, b.stamp);
   endfunction
 
-  function automatic heap_sum_t finish_min(input heap_sum_t a, input heap_sum_t b);
-    heap_order_t a_order;
-    heap_order_t b_order;
-    a_order = '{valid: a.valid, tier: a.node.tier, stamp: a.node.finish};
-    b_order = '{valid: b.valid, tier: b.node.tier, stamp: b.node.finish};
-    return order_less(b_order, a_order) ? b : a;
+  function automatic heap_order_t min_order(input heap_min_t value);
+    return '{valid: |value.code, tier: value.tier, stamp: value.stamp};
   endfunction
 
-  function automatic heap_sum_t start_min(input heap_sum_t a, input heap_sum_t b);
-    heap_order_t a_order;
-    heap_order_t b_order;
-    a_order = '{valid: a.valid, tier: a.node.tier, stamp: a.node.start};
-    b_order = '{valid: b.valid, tier: b.node.tier, stamp: b.node.start};
-    return order_less(b_order, a_order) ? b : a;
+  function automatic heap_order_t key_order(input heap_key_t value);
+    return '{valid: value.valid, tier: value.tier, stamp: value.start};
+  endfunction
+
+  function automatic heap_min_t min_pick(input heap_min_t a, input heap_min_t b);
+    return order_less(min_order(b), min_order(a)) ? b : a;
   endfunction
 
   function automatic heap_key_t key_min(input heap_key_t a, input heap_key_t b);
-    heap_order_t a_order;
-    heap_order_t b_order;
-    a_order = '{valid: a.valid, tier: a.tier, stamp: a.start};
-    b_order = '{valid: b.valid, tier: b.tier, stamp: b.start};
-    return order_less(b_order, a_order) ? b : a;
+    return order_less(key_order(b), key_order(a)) ? b : a;
+  endfunction
+
+  function automatic heap_key_t min_key(input heap_min_t value);
+    return '{valid: |value.code, tier: value.tier, start: value.stamp};
   endfunction
 
   // The two smallest waiting keys of both sides: the loser of the first
   // compare meets the winner's own second.
-  function automatic heap_mins_t mins_merge(input heap_mins_t a, input heap_mins_t b);
-    heap_mins_t result;
-    heap_key_t  a_key;
-    heap_key_t  b_key;
-    result.eligible = finish_min(a.eligible, b.eligible);
-    result.bound = finish_min(a.bound, b.bound);
-    a_key = '{valid: a.waiting.valid, tier: a.waiting.node.tier, start: a.waiting.node.start};
-    b_key = '{valid: b.waiting.valid, tier: b.waiting.node.tier, start: b.waiting.node.start};
-    if (start_min(a.waiting, b.waiting) != a.waiting) begin
+  function automatic heap_keys_t keys_merge(input heap_keys_t a, input heap_keys_t b);
+    heap_keys_t result;
+    result.eligible = min_pick(a.eligible, b.eligible);
+    result.bound    = min_pick(a.bound, b.bound);
+    if (order_less(min_order(b.waiting), min_order(a.waiting))) begin
       result.waiting      = b.waiting;
-      result.waiting_next = key_min(a_key, b.waiting_next);
+      result.waiting_next = key_min(min_key(a.waiting), b.waiting_next);
     end else begin
       result.waiting      = a.waiting;
-      result.waiting_next = key_min(a.waiting_next, b_key);
+      result.waiting_next = key_min(a.waiting_next, min_key(b.waiting));
     end
     return result;
   endfunction
 
   // Minima of one entry alone. A minimum that is not valid is all zero, so
   // every merge of such minima is all zero too.
-  function automatic heap_mins_t mins_own(input slot_state_e state, input heap_pos_t pos,
+  function automatic heap_keys_t keys_own(input slot_state_e state, input heap_code_t code,
                                           input heap_node_t node);
-    heap_mins_t result;
+    heap_keys_t result;
     result = '0;
     if (state == SLOT_ELIGIBLE) begin
-      result.eligible.valid = 1'b1;
-      result.eligible.pos   = pos;
-      result.eligible.node  = node;
+      result.eligible = '{code: code, tier: node.tier, stamp: node.finish};
     end
     if (state == SLOT_WAITING) begin
-      result.waiting.valid = 1'b1;
-      result.waiting.pos   = pos;
-      result.waiting.node  = node;
-      result.bound         = result.waiting;
+      result.waiting = '{code: code, tier: node.tier, stamp: node.start};
+      result.bound   = '{code: code, tier: node.tier, stamp: node.finish};
     end
     return result;
   endfunction
 
-  function automatic heap_mins_t row_mins(input heap_row_t row);
-    return mins_merge(mins_merge(row[0].mins, row[1].mins), mins_merge(row[2].mins, row[3].mins));
+  function automatic heap_keys_t row_keys(input heap_row_t row);
+    return keys_merge(keys_merge(row[0].mins, row[1].mins), keys_merge(row[2].mins, row[3].mins));
   endfunction
 
   // ---------------------------------------------------------------------------

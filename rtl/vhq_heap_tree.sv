@@ -9,39 +9,46 @@ module vhq_heap_tree
 #(
     parameter int unsigned LEVELS = 5
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    output logic                                  tree_init_done,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    output logic                                                 tree_init_done,
     // passes, at most one a cycle
-    input  logic                                  op_valid,
-    input  heap_op_t                              op,
-    input  logic                                  op_report,
-    output logic                                  tree_busy,
+    input  logic                                                 op_valid,
+    input  heap_op_t                                             op,
+    input  logic                                                 op_report,
+    output logic                                                 tree_busy,
     // previous contents of a reported entry
-    output logic                                  old_valid,
-    output slot_state_e                           old_state,
-    output heap_node_t                            old_node,
+    output logic                                                 old_valid,
+    output slot_state_e                                          old_state,
+    output heap_node_t                                           old_node,
     // clear sweep
-    input  logic                                  clear_start,
+    input  logic                                                 clear_start,
     // root minima
-    output heap_mins_t                            root_mins,
+    output heap_mins_t                                           root_mins,
     // RAM errors, one flag pair per level RAM
-    output logic        [LEVELS-1:1]              level_corrected,
-    output logic        [LEVELS-1:1]              level_lost,
-    output logic        [LEVELS-1:1][INDEX_W-1:0] level_row,
-    output vhq_ram_pkg::scrub_report_t [LEVELS-1:1] level_scrub
+    output logic                       [LEVELS-1:1]              level_corrected,
+    output logic                       [LEVELS-1:1]              level_lost,
+    output logic                       [LEVELS-1:1][INDEX_W-1:0] level_row,
+    output vhq_ram_pkg::scrub_report_t [LEVELS-1:1]              level_scrub
 );
 
   localparam int unsigned DEEPEST = LEVELS - 1;
   localparam int unsigned STEPS = DEEPEST;
   localparam int unsigned CLEAR_W = (level_rows(DEEPEST) > 1) ? $clog2(level_rows(DEEPEST)) : 1;
   localparam logic [CLEAR_W-1:0] CLEAR_LAST = CLEAR_W'(level_rows(DEEPEST) - 1);
+  localparam heap_code_t ROOT_CODE = heap_code_t'(1);
+
+  // root minima that carry a node: eligible, waiting and bound
+  localparam int unsigned KINDS = 3;
+  localparam int unsigned KIND_WAITING = 0;
+  localparam int unsigned KIND_BOUND = 1;
+  localparam int unsigned KIND_ELIGIBLE = 2;
 
   typedef struct packed {
     heap_op_t   op;
     logic       report;
-    heap_mins_t below_node;
-    heap_mins_t below_rest;
+    heap_keys_t below_node;
+    heap_keys_t below_rest;
   } pass_t;
 
   // ---------------------------------------------------------------------------
@@ -58,6 +65,8 @@ module vhq_heap_tree
   pass_t       [  STEPS-1:0]              step_out_pass;
 
   // level RAM ports, indexed by level
+  logic        [ LEVELS-1:1]              pass_rd_en;
+  logic        [ LEVELS-1:1][INDEX_W-1:0] pass_rd_row;
   logic        [ LEVELS-1:1]              level_rd_en;
   logic        [ LEVELS-1:1][INDEX_W-1:0] level_rd_row;
   heap_row_t   [ LEVELS-1:1]              level_rd_data;
@@ -72,6 +81,28 @@ module vhq_heap_tree
   // root
   heap_entry_t                            root_q;
   heap_entry_t                            root_next;
+  logic                                   passes_idle;
+
+  // nodes behind the root minima
+  heap_keys_t                             below_keys;
+  logic                                   fetch_early;
+  logic                                   fetch_open;
+  heap_code_t  [  KINDS-1:0]              root_code;
+  heap_code_t  [  KINDS-1:0]              want_code;
+  heap_code_t  [  KINDS-1:0]              held_code_q;
+  logic        [  KINDS-1:0]              held_ok_q;
+  heap_node_t  [  KINDS-1:0]              held_node_q;
+  logic        [  KINDS-1:0]              fetch_valid_q;
+  heap_code_t  [  KINDS-1:0]              fetch_code_q;
+  heap_node_t  [  KINDS-1:0]              fetch_node;
+  logic        [  KINDS-1:0]              fetch_stale;
+  logic        [  KINDS-1:0]              fetch_need;
+  logic        [  KINDS-1:0]              fetch_issue;
+  logic        [ LEVELS-1:1]              fetch_rd_en;
+  logic        [ LEVELS-1:1][INDEX_W-1:0] fetch_rd_row;
+  logic        [  KINDS-1:0]              root_found;
+  heap_node_t  [  KINDS-1:0]              root_node;
+  logic                                   roots_whole;
 
   // clear sweep
   logic                                   clear_busy_q;
@@ -106,10 +137,10 @@ module vhq_heap_tree
     heap_row_t                 row_in;
     heap_row_t                 row_out;
     heap_entry_t               entry;
-    heap_mins_t                below;
-    heap_mins_t                siblings;
-    heap_mins_t                children_low;
-    heap_mins_t                children_high;
+    heap_keys_t                below;
+    heap_keys_t                siblings;
+    heap_keys_t                children_low;
+    heap_keys_t                children_high;
     heap_pos_t                 node_pos;
 
     logic                      write_valid_q;
@@ -130,8 +161,8 @@ module vhq_heap_tree
 
     // read cycle
     assign entry_level = step_read_pass[step].op.pos.level;
-    assign level_rd_en[LEVEL] = step_read_valid[step] && (32'(entry_level) + 1 >= LEVEL);
-    assign level_rd_row[LEVEL] = (32'(entry_level) + 1 == LEVEL) ?
+    assign pass_rd_en[LEVEL] = step_read_valid[step] && (32'(entry_level) + 1 >= LEVEL);
+    assign pass_rd_row[LEVEL] = (32'(entry_level) + 1 == LEVEL) ?
         step_read_pass[step].op.pos.index : (path_index(
         step_read_pass[step].op.pos, LEVEL
     ) >> 2);
@@ -172,26 +203,26 @@ module vhq_heap_tree
           entry.node = write_pass_q.op.node;
         end
       end
-      entry.mins = mins_merge(mins_own(entry.state, node_pos, entry.node), below);
+      entry.mins = keys_merge(keys_own(entry.state, pos_code(node_pos), entry.node), below);
       row_out[node_lane] = entry;
     end
 
     // The minima of the rows below arrive as two halves, which are merged
     // from their registers while the row is read.
-    assign below = mins_merge(write_pass_q.below_node, write_pass_q.below_rest);
+    assign below = keys_merge(write_pass_q.below_node, write_pass_q.below_rest);
 
     // The three siblings of the path entry are merged straight from the RAM,
     // beside the entry's own merge, and travel up unmerged.
     always_comb begin
-      heap_mins_t low_pair;
-      heap_mins_t high_pair;
-      low_pair  = mins_merge(row_in[0].mins, row_in[1].mins);
-      high_pair = mins_merge(row_in[2].mins, row_in[3].mins);
+      heap_keys_t low_pair;
+      heap_keys_t high_pair;
+      low_pair  = keys_merge(row_in[0].mins, row_in[1].mins);
+      high_pair = keys_merge(row_in[2].mins, row_in[3].mins);
       unique case (node_lane)
-        2'd0:    siblings = mins_merge(row_in[1].mins, high_pair);
-        2'd1:    siblings = mins_merge(row_in[0].mins, high_pair);
-        2'd2:    siblings = mins_merge(low_pair, row_in[3].mins);
-        default: siblings = mins_merge(low_pair, row_in[2].mins);
+        2'd0:    siblings = keys_merge(row_in[1].mins, high_pair);
+        2'd1:    siblings = keys_merge(row_in[0].mins, high_pair);
+        2'd2:    siblings = keys_merge(low_pair, row_in[3].mins);
+        default: siblings = keys_merge(low_pair, row_in[2].mins);
       endcase
       children_low  = low_pair;
       children_high = high_pair;
@@ -250,11 +281,11 @@ module vhq_heap_tree
         root_next.node = root_pass_q.op.node;
       end
     end
-    root_next.mins = mins_merge(
-      mins_own(
-        root_next.state, '0, root_next.node
+    root_next.mins = keys_merge(
+      keys_own(
+        root_next.state, ROOT_CODE, root_next.node
       ),
-      mins_merge(
+      keys_merge(
         root_pass_q.below_node, root_pass_q.below_rest)
     );
   end
@@ -269,7 +300,180 @@ module vhq_heap_tree
     end
   end
 
-  assign root_mins = root_q.mins;
+  // ---------------------------------------------------------------------------
+  // Nodes behind the root minima
+  // ---------------------------------------------------------------------------
+  // The node behind each root minimum is read from its own entry while no
+  // other pass is in flight. A read is issued in the cycle the last pass
+  // writes the root, for the winners of the rows below it, so the node
+  // returns with the new root. A node that is read is also kept, keyed by its
+  // position, until a pass writes a node there.
+
+  assign root_code[KIND_ELIGIBLE] = root_q.mins.eligible.code;
+  assign root_code[KIND_WAITING] = root_q.mins.waiting.code;
+  assign root_code[KIND_BOUND] = root_q.mins.bound.code;
+
+  assign below_keys = keys_merge(root_pass_q.below_node, root_pass_q.below_rest);
+
+  assign passes_idle = !(|step_read_valid) && !(|step_write_valid) && !root_valid_q &&
+      !clear_busy_q && !clear_start;
+  assign fetch_early = root_valid_q && !(|step_read_valid) && !(|step_write_valid) &&
+      !clear_busy_q && !clear_start;
+  assign fetch_open = passes_idle || fetch_early;
+
+  always_comb begin
+    if (fetch_early) begin
+      want_code[KIND_ELIGIBLE] = below_keys.eligible.code;
+      want_code[KIND_WAITING]  = below_keys.waiting.code;
+      want_code[KIND_BOUND]    = below_keys.bound.code;
+    end else begin
+      want_code = root_code;
+    end
+  end
+
+  // returned nodes
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      heap_pos_t pos;
+      pos = code_pos(fetch_code_q[kind]);
+      fetch_node[kind] = '0;
+      for (int level = 1; level < LEVELS; level++) begin
+        if (32'(pos.level) == level) begin
+          fetch_node[kind] = level_rd_data[level][pos.index[LANE_W-1:0]].node;
+        end
+      end
+      fetch_stale[kind] = op_valid && op.write_node && (pos_code(op.pos) == fetch_code_q[kind]);
+    end
+  end
+
+  // A code is found in the root itself, a kept node or a returned one.
+  function automatic logic code_found(input heap_code_t code);
+    if ((code == '0) || (code == ROOT_CODE)) begin
+      return 1'b1;
+    end
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if ((held_ok_q[kind] && (held_code_q[kind] == code)) ||
+          (fetch_valid_q[kind] && !fetch_stale[kind] && (fetch_code_q[kind] == code))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      root_found[kind] = code_found(root_code[kind]);
+      root_node[kind]  = root_q.node;
+      for (int other = KINDS - 1; other >= 0; other--) begin
+        if (fetch_valid_q[other] && (fetch_code_q[other] == root_code[kind])) begin
+          root_node[kind] = fetch_node[other];
+        end
+      end
+      for (int other = KINDS - 1; other >= 0; other--) begin
+        if (held_ok_q[other] && (held_code_q[other] == root_code[kind])) begin
+          root_node[kind] = held_node_q[other];
+        end
+      end
+      if (root_code[kind] == ROOT_CODE) begin
+        root_node[kind] = root_q.node;
+      end
+    end
+  end
+
+  // One read per level RAM a cycle. Kinds that want the same row share it,
+  // and a kind that wants another row of a busy level waits a cycle.
+  always_comb begin
+    fetch_rd_en  = '0;
+    fetch_rd_row = '0;
+    fetch_issue  = '0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      fetch_need[kind] = fetch_open && !code_found(want_code[kind]);
+    end
+    for (int kind = 0; kind < KINDS; kind++) begin
+      heap_pos_t pos;
+      pos = code_pos(want_code[kind]);
+      for (int level = 1; level < LEVELS; level++) begin
+        if (fetch_need[kind] && (32'(pos.level) == level)) begin
+          if (!fetch_rd_en[level]) begin
+            fetch_rd_en[level]  = 1'b1;
+            fetch_rd_row[level] = pos.index >> 2;
+            fetch_issue[kind]   = 1'b1;
+          end else if (fetch_rd_row[level] == (pos.index >> 2)) begin
+            fetch_issue[kind] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= '0;
+      fetch_code_q  <= '0;
+    end else begin
+      fetch_valid_q <= fetch_issue;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (fetch_issue[kind]) begin
+          fetch_code_q[kind] <= want_code[kind];
+        end
+      end
+    end
+  end
+
+  // A kind keeps the node of its root minimum once it is found elsewhere.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_code_q <= '0;
+      held_ok_q   <= '0;
+      held_node_q <= '0;
+    end else if (clear_start || clear_busy_q) begin
+      held_ok_q <= '0;
+    end else begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (!root_valid_q && root_found[kind] && (root_code[kind] != '0) &&
+            (root_code[kind] != ROOT_CODE) &&
+            !(held_ok_q[kind] && (held_code_q[kind] == root_code[kind]))) begin
+          held_code_q[kind] <= root_code[kind];
+          held_node_q[kind] <= root_node[kind];
+          held_ok_q[kind] <= !(op_valid && op.write_node && (pos_code(op.pos) == root_code[kind]));
+        end else if (op_valid && op.write_node && (held_code_q[kind] == pos_code(op.pos))) begin
+          held_ok_q[kind] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The choice reads the nodes one cycle after the keys, so a read issued
+  // now is in time.
+  always_comb begin
+    roots_whole = &(root_found | fetch_issue);
+  end
+
+  always_comb begin
+    root_mins = '0;
+    root_mins.waiting_next = root_q.mins.waiting_next;
+    if (root_code[KIND_ELIGIBLE] != '0) begin
+      root_mins.eligible.valid = 1'b1;
+      root_mins.eligible.pos = code_pos(root_code[KIND_ELIGIBLE]);
+      root_mins.eligible.node = root_node[KIND_ELIGIBLE];
+      root_mins.eligible.node.tier = root_q.mins.eligible.tier;
+      root_mins.eligible.node.finish = root_q.mins.eligible.stamp;
+    end
+    if (root_code[KIND_WAITING] != '0) begin
+      root_mins.waiting.valid = 1'b1;
+      root_mins.waiting.pos = code_pos(root_code[KIND_WAITING]);
+      root_mins.waiting.node = root_node[KIND_WAITING];
+      root_mins.waiting.node.tier = root_q.mins.waiting.tier;
+      root_mins.waiting.node.start = root_q.mins.waiting.stamp;
+    end
+    if (root_code[KIND_BOUND] != '0) begin
+      root_mins.bound.valid = 1'b1;
+      root_mins.bound.pos = code_pos(root_code[KIND_BOUND]);
+      root_mins.bound.node = root_node[KIND_BOUND];
+      root_mins.bound.node.tier = root_q.mins.bound.tier;
+      root_mins.bound.node.finish = root_q.mins.bound.stamp;
+    end
+  end
 
   assign level_old_valid[0] = root_valid_q && root_pass_q.report && (root_pass_q.op.pos.level == '0);
   assign level_old_state[0] = root_q.state;
@@ -313,7 +517,8 @@ module vhq_heap_tree
     end
   end
 
-  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || clear_busy_q;
+  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || clear_busy_q ||
+      !roots_whole;
 
   // ---------------------------------------------------------------------------
   // Level RAMs
@@ -322,6 +527,10 @@ module vhq_heap_tree
   for (genvar level = 1; level < LEVELS; level++) begin : g_level
     localparam int unsigned ROWS = level_rows(level);
     localparam int unsigned ADDR_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    // a node read takes the port only while no pass is in flight
+    assign level_rd_en[level]  = pass_rd_en[level] || fetch_rd_en[level];
+    assign level_rd_row[level] = pass_rd_en[level] ? pass_rd_row[level] : fetch_rd_row[level];
 
     logic                   ram_wr_en;
     logic      [ADDR_W-1:0] ram_wr_addr;

@@ -33,5 +33,7 @@ bind vhq_heap vhq_heap_chk #(
     .level_wr_en(u_tree.level_wr_en),
     .level_wr_row(u_tree.level_wr_row),
     .level_wr_data(u_tree.level_wr_data),
-    .root_q(u_tree.root_q)
+    .root_q(u_tree.root_q),
+    .root_mins(root_mins),
+    .heap_integ_quarantine(heap_integ_quarantine)
 );

@@ -102,48 +102,42 @@ module vhq_heap_tree_formal
     end
   end
 
-  function automatic heap_order_t finish_order(input heap_sum_t sum);
-    return '{valid: sum.valid, tier: sum.node.tier, stamp: sum.node.finish};
-  endfunction
-
-  function automatic heap_order_t start_order(input heap_sum_t sum);
-    return '{valid: sum.valid, tier: sum.node.tier, stamp: sum.node.start};
+  function automatic heap_entry_t entry_at(input heap_code_t code);
+    heap_pos_t pos;
+    pos = code_pos(code);
+    return tree[heap_entries(32'(pos.level))+32'(pos.index)];
   endfunction
 
   logic order_ok;
+  logic roots_ok;
 
   always_comb begin
     order_ok = 1'b1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      heap_sum_t own;
-      own.valid = 1'b1;
-      own.pos   = '0;
-      own.node  = tree[entry].node;
-      if ((tree[entry].state == SLOT_ELIGIBLE) && order_less(
-              finish_order(own), finish_order(tree[entry].mins.eligible)
-          )) begin
-        order_ok = 1'b0;
-      end
-      if ((tree[entry].state == SLOT_WAITING) && (order_less(
-              start_order(own), start_order(tree[entry].mins.waiting)
+      heap_keys_t own;
+      own = keys_own(tree[entry].state, heap_code_t'(1), tree[entry].node);
+      if (order_less(
+              min_order(own.eligible), min_order(tree[entry].mins.eligible)
           ) || order_less(
-              finish_order(own), finish_order(tree[entry].mins.bound)
-          ))) begin
+              min_order(own.waiting), min_order(tree[entry].mins.waiting)
+          ) || order_less(
+              min_order(own.bound), min_order(tree[entry].mins.bound)
+          )) begin
         order_ok = 1'b0;
       end
     end
     for (int parent = 0; parent < 5; parent++) begin
       for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
-        heap_mins_t above;
-        heap_mins_t below;
+        heap_keys_t above;
+        heap_keys_t below;
         above = tree[parent].mins;
         below = tree[4*parent+1+lane].mins;
         if (order_less(
-                finish_order(below.eligible), finish_order(above.eligible)
+                min_order(below.eligible), min_order(above.eligible)
             ) || order_less(
-                start_order(below.waiting), start_order(above.waiting)
+                min_order(below.waiting), min_order(above.waiting)
             ) || order_less(
-                finish_order(below.bound), finish_order(above.bound)
+                min_order(below.bound), min_order(above.bound)
             )) begin
           order_ok = 1'b0;
         end
@@ -151,9 +145,30 @@ module vhq_heap_tree_formal
     end
   end
 
+  // The root gives the node of the entry that each of its minima names.
+  always_comb begin
+    roots_ok = 1'b1;
+    if (root_mins.eligible.valid && (entry_at(
+            tree[0].mins.eligible.code
+        ).node != root_mins.eligible.node)) begin
+      roots_ok = 1'b0;
+    end
+    if (root_mins.waiting.valid && (entry_at(
+            tree[0].mins.waiting.code
+        ).node != root_mins.waiting.node)) begin
+      roots_ok = 1'b0;
+    end
+    if (root_mins.bound.valid && (entry_at(
+            tree[0].mins.bound.code
+        ).node != root_mins.bound.node)) begin
+      roots_ok = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && tree_init_done && !tree_busy) begin
       assert (order_ok);
+      assert (roots_ok);
     end
   end
 

@@ -39,7 +39,9 @@ module vhq_heap_chk
     input logic        [                        HEAP_LEVELS-1:1]              level_wr_en,
     input logic        [                        HEAP_LEVELS-1:1][INDEX_W-1:0] level_wr_row,
     input heap_row_t   [                        HEAP_LEVELS-1:1]              level_wr_data,
-    input heap_entry_t                                                        root_q
+    input heap_entry_t                                                        root_q,
+    input heap_mins_t                                                         root_mins,
+    input logic                                                               heap_integ_quarantine
 );
 
   localparam int unsigned ENTRIES = heap_entries(HEAP_LEVELS);
@@ -103,8 +105,8 @@ module vhq_heap_chk
     end
   end
 
-  // Keys of a node's minima. Ties may be won by either entry, so positions
-  // and nodes behind equal keys are not compared.
+  // Keys of a node's minima. Ties may be won by either entry, so the
+  // positions behind equal keys are not compared.
   typedef struct packed {
     heap_order_t eligible;
     heap_order_t waiting;
@@ -112,40 +114,48 @@ module vhq_heap_chk
     heap_order_t bound;
   } mins_key_t;
 
-  function automatic mins_key_t mins_key(input heap_mins_t mins);
+  function automatic mins_key_t mins_key(input heap_keys_t mins);
     mins_key_t result;
-    result.eligible = '{mins.eligible.valid, mins.eligible.node.tier, mins.eligible.node.finish};
-    result.waiting = '{mins.waiting.valid, mins.waiting.node.tier, mins.waiting.node.start};
+    result.eligible     = min_order(mins.eligible);
+    result.waiting      = min_order(mins.waiting);
     result.waiting_next = mins.waiting_next;
-    result.bound = '{mins.bound.valid, mins.bound.node.tier, mins.bound.node.finish};
+    result.bound        = min_order(mins.bound);
     return result;
   endfunction
 
+  function automatic heap_entry_t entry_at(input heap_code_t code);
+    heap_pos_t pos;
+    pos = code_pos(code);
+    return (pos.level == '0) ? root_q : tree_shadow[linear(pos)];
+  endfunction
+
   // Heap order at every level: the keys of each node's minima are exactly
-  // those of its own entry and its children, so none is above a child's.
+  // those of its own entry and its children, so none is above a child's, and
+  // each minimum names an entry whose own key it is.
   function automatic logic order_holds();
     for (int level = 0; level < DEEPEST; level++) begin
       for (int index = 0; index < (1 << (2 * level)); index++) begin
         heap_entry_t node;
         heap_row_t   children;
         heap_pos_t   pos;
-        heap_mins_t  expect_mins;
+        heap_keys_t  expect_mins;
         node = (level == 0) ? root_q : tree_shadow[level_base(level)+index];
         for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
           children[lane] = tree_shadow[level_base(level+1)+index*ROW_ENTRIES+lane];
-          if ((finish_min(
-                  node.mins.eligible, children[lane].mins.eligible
-              ) != node.mins.eligible) || (start_min(
-                  node.mins.waiting, children[lane].mins.waiting
-              ) != node.mins.waiting) || (finish_min(
-                  node.mins.bound, children[lane].mins.bound
-              ) != node.mins.bound)) begin
+          if (order_less(
+                  min_order(children[lane].mins.eligible), min_order(node.mins.eligible)
+              ) || order_less(
+                  min_order(children[lane].mins.waiting), min_order(node.mins.waiting)
+              ) || order_less(
+                  min_order(children[lane].mins.bound), min_order(node.mins.bound)
+              )) begin
             return 1'b0;
           end
         end
-        pos.level   = LEVEL_W'(level);
-        pos.index   = INDEX_W'(index);
-        expect_mins = mins_merge(mins_own(node.state, pos, node.node), row_mins(children));
+        pos.level = LEVEL_W'(level);
+        pos.index = INDEX_W'(index);
+        expect_mins =
+            keys_merge(keys_own(node.state, pos_code(pos), node.node), row_keys(children));
         if (mins_key(expect_mins) != mins_key(node.mins)) begin
           return 1'b0;
         end
@@ -157,9 +167,71 @@ module vhq_heap_chk
       leaf = tree_shadow[level_base(DEEPEST)+index];
       pos.level = LEVEL_W'(DEEPEST);
       pos.index = INDEX_W'(index);
-      if (mins_key(leaf.mins) != mins_key(mins_own(leaf.state, pos, leaf.node))) begin
+      if (mins_key(leaf.mins) != mins_key(keys_own(leaf.state, pos_code(pos), leaf.node))) begin
         return 1'b0;
       end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      heap_entry_t node;
+      heap_keys_t  mins;
+      node = (entry == 0) ? root_q : tree_shadow[entry];
+      mins = node.mins;
+      if (((mins.eligible.code != '0) && (min_order(
+              mins.eligible
+          ) != min_order(
+              keys_own(
+                  entry_at(
+                      mins.eligible.code
+                  ).state,
+                  mins.eligible.code,
+                  entry_at(
+                      mins.eligible.code
+                  ).node).eligible
+          ))) || ((mins.waiting.code != '0) && (min_order(
+              mins.waiting
+          ) != min_order(
+              keys_own(
+                  entry_at(
+                      mins.waiting.code
+                  ).state,
+                  mins.waiting.code,
+                  entry_at(
+                      mins.waiting.code
+                  ).node).waiting
+          ))) || ((mins.bound.code != '0) && (min_order(
+              mins.bound
+          ) != min_order(
+              keys_own(
+                  entry_at(
+                      mins.bound.code
+                  ).state,
+                  mins.bound.code,
+                  entry_at(
+                      mins.bound.code
+                  ).node).bound
+          )))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The nodes the root gives are those of the entries its minima name.
+  function automatic logic roots_hold();
+    if (root_mins.eligible.valid && (entry_at(
+            root_q.mins.eligible.code
+        ).node != root_mins.eligible.node)) begin
+      return 1'b0;
+    end
+    if (root_mins.waiting.valid && (entry_at(
+            root_q.mins.waiting.code
+        ).node != root_mins.waiting.node)) begin
+      return 1'b0;
+    end
+    if (root_mins.bound.valid && (entry_at(
+            root_q.mins.bound.code
+        ).node != root_mins.bound.node)) begin
+      return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -186,8 +258,26 @@ module vhq_heap_chk
     end
   end
 
+  // The eligible node may arrive one cycle after the tree settles.
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= !tree_busy && !sweep_busy_q && !sweep_start;
+    end
+  end
+
+  // An uncorrectable read lets the engine go on with the data it read, so the
+  // tree order is checked only while the engine is not quarantined.
+  a_root_nodes :
+  assert property (@(posedge clk) disable iff (!rst_n || heap_integ_quarantine)
+    settled_q && !tree_busy && !sweep_busy_q |-> roots_hold());
+
   a_heap_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_check_q |-> order_ok_q);
+  assert property (@(posedge clk) disable iff (!rst_n || heap_integ_quarantine)
+    order_check_q |-> order_ok_q);
 
   // ---------------------------------------------------------------------------
   // Membership, from the passes the engine issues
