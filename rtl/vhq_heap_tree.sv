@@ -315,10 +315,10 @@ module vhq_heap_tree
 
   assign below_keys = keys_merge(root_pass_q.below_node, root_pass_q.below_rest);
 
+  // The clear start is left out, as it waits for the tree to settle.
   assign passes_idle = !(|step_read_valid) && !(|step_write_valid) && !root_valid_q &&
-      !clear_busy_q && !clear_start;
-  assign fetch_early = root_valid_q && !(|step_read_valid) && !(|step_write_valid) &&
-      !clear_busy_q && !clear_start;
+      !clear_busy_q;
+  assign fetch_early = root_valid_q && !(|step_read_valid) && !(|step_write_valid) && !clear_busy_q;
   assign fetch_open = passes_idle || fetch_early;
 
   always_comb begin
