@@ -175,3 +175,24 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
+
+1.4 Later findings
+==================
+
+The table below holds the findings raised on the design after the revised
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - Heap minima each carry a whole node, so a level row is 1,776 bits and an engine takes 195 register-file tiles, 1,560 for eight.
+     - medium, area
+     - A stored minimum holds its key and a 9-bit position code, so a level row is 1,020 bits and an engine takes 119 tiles (104 in the reduced build). The nodes behind the root minima are read from their entries as the last pass writes the root, and the choice takes them one cycle after the keys. Level-1 minima carry no whole nodes, and the levels are not folded into rows of half the width.
+     - heap unit tests (``make test ONLY=heap``), ``heap_loop_tight``, proof ``heap_order``; the recompute pass against the loop is in the heap datasheet (section 1.5)

@@ -34,11 +34,18 @@ child and the row of its four children whenever that path is written:
 * the waiting bound, the smallest (tier, finish) among waiting entries.
 
 Both heaps are therefore 4-ary trees ordered by their own keys at every
-level, interleaved in the same rows, and the root register holds the eligible
-root, the waiting root and the exact waiting bound. Minima that are not valid
-are all zero. Keys compare the tier first (committed before excess) and then
-the 32-bit stamp by the sign of the difference, and ties keep the left
-operand, so every minimum is deterministic.
+level, interleaved in the same rows. A stored minimum holds only its key
+and the 9-bit code of its entry's position (a marker bit at twice the level,
+with the index below it, and zero for no minimum), so the class, length and
+stamps of a child are stored once, in its own entry. Keys compare the tier
+first (committed before excess) and then the 32-bit stamp by the sign of the
+difference, and ties keep the left operand, so every minimum is
+deterministic.
+
+The root register holds the eligible root, the waiting root and the exact
+waiting bound in the same form. The node behind each of them is read from
+its own entry when a pass changes the root and is kept beside the root
+until a pass writes a node at that position, so a choice reads no RAM.
 
 The group's committed head is an entry in the HEAD state, which belongs to
 neither heap. V, the head's position and its node are kept in flops beside
@@ -189,10 +196,13 @@ as the head), the chosen entry becomes the head, and V becomes V'.
 
 A served record or reselect is taken straight into the order stage when the
 roots are settled and no older event is in the engine. Every compare of the
-choice is made there in parallel, each the sign of a sum of at most four
-stamps, and the next cycle selects the head, loads the group record and
-queues the tree passes. The record is therefore valid two cycles after its
-input was taken, as the head-choice loop of the microarchitecture document
+choice on the root keys is made there in parallel, each the sign of a sum of
+at most four stamps. The next cycle selects the head, loads the group record
+and queues the tree passes. The nodes behind the roots, and the two compares
+that need a stamp no key holds (the waiting root's finish and the bound
+owner's start), are taken in that cycle, because the read of a node may
+return only then. The record is therefore valid two cycles after its input
+was taken, as the head-choice loop of the microarchitecture document
 (section 3.5) asks. An activation or a deletion first reads its map row, one
 every two cycles, and commits two cycles later.
 
@@ -206,11 +216,42 @@ minimum is merged with the minima of the rows below, and its three siblings
 are merged straight from the row beside it. The two results travel up
 unmerged and are merged from registers while the next row is read, so a step
 holds the row's correction and two compare levels. The roots change
-``HEAP_LEVELS`` + 1 cycles after a pass issues. A choice waits until the op
-queue is empty and no pass is in flight.
+``HEAP_LEVELS`` + 1 cycles after a pass issues.
+
+In the cycle the last pass in flight writes the root, the winners of the
+rows below it are known, and the row of each winner that is not yet kept is
+read, one read per level RAM. Winners in one row share the read, and a
+winner in another row of a level already read waits a cycle. The roots are
+settled once the op queue is empty, no pass is in flight, and every root
+minimum's node is kept, has returned or is read in that cycle.
+
+The table below follows one served record through the engine against the
+loop budget of the timing document (section 2.1), in which the record is
+taken at D+6 and the group's next served record arrives at D+16 at the
+earliest.
+
+=======  ====================================================================
+Cycle    Step
+=======  ====================================================================
+D+6      served record taken, compares on the root keys (order stage)
+D+7      head chosen with the root nodes, group record loaded, extract and
+         insert passes queued
+D+8      group record valid, extract pass issued (level-4 row read)
+D+9      insert pass issued
+D+10     insert pass writes level 4
+D+11     insert pass writes level 3
+D+12     insert pass writes level 2
+D+13     insert pass writes level 1
+D+14     insert pass writes the root, node reads issued
+D+15     roots settled (D+16 when three node reads meet in one level RAM)
+D+16     earliest next served record of the group
+=======  ====================================================================
+
+A transfer is one more pass, so each one costs the same six cycles to the
+root and the order stage once more.
 
 Each level RAM is read at most once and written at most once per cycle, by
-passes only. Like the DWRR banks, the heap RAMs are private to the engine and
+passes and node reads. Like the DWRR banks, the heap RAMs are private to the engine and
 are not split into decision and event lanes. A cycle with no pass leaves both
 ports of every level RAM free, which is where the scrubber and the auditor
 will read. The map is read by activations and deletions and written at their
@@ -223,7 +264,7 @@ Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.2 cycles; 27 and 65 of
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 32 and 83 of
 after each group record                                3,001 records needed transfers
                                                        (``heap_loop.1``, ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
@@ -243,23 +284,27 @@ table.
 1.6 Entries and RAMs
 ====================
 
-An entry is a ``heap_entry_t`` of 444 bits: state (2), node (93), the
-eligible, waiting and bound minima (105 each, with valid and position) and
-the next waiting key (34). A row holds four entries, 1,776 bits, stored with
-its check bits as 1,999. The RAMs of one engine are listed below, each behind
-``vhq_ram_1r1w`` with SECDED, with the storage that the wrapper chooses at
-full size.
+An entry is a ``heap_entry_t`` of 255 bits: state (2), node (93), the
+eligible, waiting and bound minima (42 each: position code, tier and stamp)
+and the next waiting key (34). A row holds four entries, 1,020 bits, stored
+with its check bits as 1,148. The RAMs of one engine are listed below, each
+behind ``vhq_ram_1r1w`` with SECDED, with the storage that the wrapper
+chooses at full size.
 
 ========  ======================  ==========  ==============================  =====
 RAM       Rows                    Data bits   Full-size storage               ``ram``
 ========  ======================  ==========  ==============================  =====
 map       ``NUM_SUBS``            53          16 register files of 128 x 64   0
 free      341 (21 tiny)           11          3 register files of 128 x 64    1
-level 1   1                       1,776       flops                           2
-level 2   4                       1,776       44 register files of 32 x 46    3
-level 3   16                      1,776       44 register files of 32 x 46    4
-level 4   64                      1,776       88 register files of 32 x 46    5
+level 1   1                       1,020       flops                           2
+level 2   4                       1,020       25 register files of 32 x 46    3
+level 3   16                      1,020       25 register files of 32 x 46    4
+level 4   64                      1,020       50 register files of 32 x 46    5
 ========  ======================  ==========  ==============================  =====
+
+The root register keeps an entry in the same form. Beside it, each of the
+three root minima keeps the node it last read (93 bits), with the node's
+position code and a valid flag.
 
 A map row holds ``present``, the position (level and index), ``known`` and
 the last stamp with its epoch. The free positions are handed out in order
@@ -337,11 +382,17 @@ any is free, and that all of them can be handed out at the end.
 The checker ``vhq_heap_chk`` asserts the output handshake, that no input is
 taken while the engine clears, heap order at every level of every heap
 (each entry's minima are exactly those of its own child and its children's
-row, checked whenever the tree has settled after a change), that a pass
+row, and each names an entry whose own key it is, checked whenever the tree
+has settled after a change), that every node the root gives is the node of
+the entry its minimum names (from the cycle after the roots settle), that a
+pass
 never gives a child a second entry, that at most one entry is the head, and,
 once every queued pass has issued, that each held entry is the one its map
 row names, that each present map row names an entry holding its child, that
-the head is that entry, and that the child count matches.
+the head is that entry, and that the child count matches. An uncorrectable
+read lets the engine go on with the data it read, so the order and root-node
+assertions are off while ``heap_integ_quarantine`` is high (``heap_errors``
+flips two bits of the level-1 row).
 
 ``make formal`` runs two bounded proofs of the tiny build. The RAM wrapper
 is replaced by a model whose rows are cleared at reset and which corrects no
@@ -367,13 +418,16 @@ Proof             Depth  Property
   scrubber must raise idle last stamps to V, as it does for the port stage.
 * The committed head cannot be deleted through the map. It leaves by a
   reselect with no head.
-* ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
-  meets 2,353 ps at the ASAP7 slow corner by the synthesis tool's layout
-  estimate (30.6 ps to spare), with 269,722 cells of which 45,772 are
-  registers. Timed on the netlist alone it misses by 243.5 ps on the pass
-  step from the level-1 row to the root register: the row's correction, the
-  forwarding mux and two compare levels of 32-bit stamps in one cycle.
-* Every minimum carries its whole node, so a row is 1,776 bits and one
-  engine takes 195 register-file tiles (180 in the reduced build). Minima
-  that carry only their key and position would take about two thirds of
-  that, at the cost of a read of the chosen entry.
+* The pass step from the level-1 row to the root register holds the row's
+  correction, the forwarding mux and two compare levels of 32-bit stamps in
+  one cycle, and the node reads are issued from the merge of the two
+  halves that the root step receives. The step is not split, because a
+  split adds a cycle to every pass and the roots would then settle on the
+  group's next served record. The choice cycle takes the returned nodes
+  through the row's correction into two stamp compares.
+* Level-1 minima carry their key and position like the RAM levels, and
+  levels 2 and 3 use 4 and 16 of the 32 rows of their register files. Holding
+  a level as twice the rows of half the width, read over a two-cycle step,
+  needs passes that issue every two cycles.
+* In the worst case of mass eligibility each transfer costs about 8 cycles,
+  as section 1.5 gives.

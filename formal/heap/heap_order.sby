@@ -2,14 +2,15 @@
 # heap_order.sby
 # Heap order at every level of the 21-entry tree
 # =============================================================================
-# Bounded proof of depth 11 from reset. The RAMs are the model of formal/common
+# Bounded proof of depth 13 from reset. The RAMs are the model of formal/common
 # (cleared at reset, no error correction), so passes may start four cycles
-# after reset, and the 7 cycles left hold up to 7 passes, one a cycle, each
-# overlapping the next.
+# after reset, and the 9 cycles left hold up to 9 passes, one a cycle, each
+# overlapping the next, or fewer passes followed by the reads of the root
+# minima's nodes.
 
 [options]
 mode bmc
-depth 11
+depth 13
 
 [engines]
 abc bmc3
