@@ -62,7 +62,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_qtab``      147500   24492      n/r     364441    0         61       0         (1295)
 ``vhq_csel``      86391    14907      n/r     109539    16        -196     -33267    (1299)
 ``vhq_dwrr``      167414   36606      345     120205    81        -409     -289062   (1312)
-``vhq_heap``      269722   n/r        180     n/r       31        -244     n/r       n/r
+``vhq_heap``      167096   27707      104     32752     -459      -446     -210973   n/r
 ``vhq_port``      510603   110771     0       82575     90        -42      -182      n/r
 ``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
@@ -169,14 +169,19 @@ vhq_top         271    ``port_xoff`` (port)                         ``u_port.gro
 1.4 Findings
 ============
 
-Every unit meets the clock by the layout estimate. The paths below miss on
-the netlist with an ideal clock and are the ones to watch in layout, where
-the estimate can move by a few percent.
+Every unit but ``vhq_heap`` meets the clock by the layout estimate. The
+paths below miss on the netlist with an ideal clock and are the ones to
+watch in layout, where the estimate can move by a few percent.
 
 * In ``vhq_dwrr`` the next head's tier reaches the stage-5 wheel update
   (-409 ps).
-* In ``vhq_heap`` one tree-update step holds a row's error correction, the
-  forwarding select and two compare levels (-244 ps).
+* ``vhq_heap`` misses by the estimate too (-459 ps). The served record's
+  start reaches the order-stage compares from the input with a ripple
+  subtraction (-446 ps on the netlist), and the nodes read from the level
+  RAMs reach the choice, the commit and ``csel_heap_head_ready`` through the
+  row's correction and two stamp compares (-304 ps). The tree-update step
+  from the level-1 row to the root register (-244 ps in the build before
+  the compact rows) is not split.
 * In ``vhq_csel`` the event stream reaches the deferred-list counters
   through the hazard check and restore grant (-196 ps), and in stage 4 a
   blocked class's finish reaches the row write through the head choice

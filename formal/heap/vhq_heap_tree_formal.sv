@@ -165,9 +165,18 @@ module vhq_heap_tree_formal
     end
   end
 
+  // A node read issued in the cycle the tree settles returns in the next.
+  logic settled_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    settled_q <= rst_n && tree_init_done && !tree_busy;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && tree_init_done && !tree_busy) begin
       assert (order_ok);
+    end
+    if (settled_q && !tree_busy) begin
       assert (roots_ok);
     end
   end
