@@ -306,6 +306,29 @@ The root register keeps an entry in the same form. Beside it, each of the
 three root minima keeps the node it last read (93 bits), with the node's
 position code and a valid flag.
 
+The table below sets one engine beside the first build, whose minima each
+carried a whole node. The cells, registers and register files come from
+``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f``, with
+``PARAMS="NUM_SUBS=128"`` for the reduced build, at a period of 2,353 ps
+(``SYN_THREADS=2``).
+
+=====================================  ===========  ============
+Figure                                 First build  Compact rows
+=====================================  ===========  ============
+Level row, data bits                   1,776        1,020
+Level row, stored with check bits      1,999        1,148
+Register files, full size              195          119
+Register files, reduced build          180          104
+Cells, reduced build                   269,722      167,096
+Registers, reduced build               45,772       27,707
+Cells, full size                       not run      170,436
+Registers, full size                   not run      27,766
+Worst slack, reduced, estimate         31 ps        -459 ps
+Worst slack, reduced, netlist          -244 ps      -446 ps
+Worst slack, full size, estimate       not run      -349 ps
+Worst slack, full size, netlist        not run      -391 ps
+=====================================  ===========  ============
+
 A map row holds ``present``, the position (level and index), ``known`` and
 the last stamp with its epoch. The free positions are handed out in order
 until each has been used once and then from a FIFO of released positions.
@@ -418,6 +441,13 @@ Proof             Depth  Property
   scrubber must raise idle last stamps to V, as it does for the port stage.
 * The committed head cannot be deleted through the map. It leaves by a
   reselect with no head.
+* ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
+  misses 2,353 ps at the ASAP7 slow corner, by 459 ps on the synthesis
+  tool's layout estimate and by 446 ps on the netlist alone (349 ps and
+  391 ps at full size, without ``PARAMS``). The served
+  record's start reaches the order-stage compares straight from the input
+  through a ripple subtraction, and the nodes read in the choice cycle reach
+  the commit and ``csel_heap_head_ready`` (-304 ps).
 * The pass step from the level-1 row to the root register holds the row's
   correction, the forwarding mux and two compare levels of 32-bit stamps in
   one cycle, and the node reads are issued from the merge of the two
