@@ -250,6 +250,12 @@ D+16     earliest next served record of the group
 A transfer is one more pass, so each one costs the same six cycles to the
 root and the order stage once more.
 
+At the top, ``top_heap_back_to_back`` measures 18.96 cycles per decision
+against 11.42 for one WF2Q+ group of 16 subscribers. The engine's own step
+is the two cycles above (``heap_loop``), and its roots settle within 7
+cycles of a group record (``heap_loop_tight``), so most of those cycles lie
+outside the engine.
+
 Each level RAM is read at most once and written at most once per cycle, by
 passes and node reads. Like the DWRR banks, the heap RAMs are private to the engine and
 are not split into decision and event lanes. A cycle with no pass leaves both
