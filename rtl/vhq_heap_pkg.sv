@@ -218,15 +218,16 @@ package vhq_heap_pkg;
   // Minima of one entry alone. A minimum that is not valid is all zero, so
   // every merge of such minima is all zero too.
   function automatic heap_keys_t keys_own(input slot_state_e state, input heap_code_t code,
-                                          input heap_node_t node);
+                                          input tier_e tier, input logic [STAMP_W-1:0] start,
+                                          input logic [STAMP_W-1:0] finish);
     heap_keys_t result;
     result = '0;
     if (state == SLOT_ELIGIBLE) begin
-      result.eligible = '{code: code, tier: node.tier, stamp: node.finish};
+      result.eligible = '{code: code, tier: tier, stamp: finish};
     end
     if (state == SLOT_WAITING) begin
-      result.waiting = '{code: code, tier: node.tier, stamp: node.start};
-      result.bound   = '{code: code, tier: node.tier, stamp: node.finish};
+      result.waiting = '{code: code, tier: tier, stamp: start};
+      result.bound   = '{code: code, tier: tier, stamp: finish};
     end
     return result;
   endfunction

@@ -84,7 +84,9 @@ module vhq_heap_tree
   logic                                   passes_idle;
 
   // nodes behind the root minima
-  heap_keys_t                             below_keys;
+  heap_min_t                              below_eligible;
+  heap_min_t                              below_waiting;
+  heap_min_t                              below_bound;
   logic                                   fetch_early;
   logic                                   fetch_open;
   heap_code_t  [  KINDS-1:0]              root_code;
@@ -203,7 +205,12 @@ module vhq_heap_tree
           entry.node = write_pass_q.op.node;
         end
       end
-      entry.mins = keys_merge(keys_own(entry.state, pos_code(node_pos), entry.node), below);
+      entry.mins = keys_merge(
+        keys_own(
+          entry.state, pos_code(node_pos), entry.node.tier, entry.node.start, entry.node.finish
+        ),
+        below
+      );
       row_out[node_lane] = entry;
     end
 
@@ -283,7 +290,7 @@ module vhq_heap_tree
     end
     root_next.mins = keys_merge(
       keys_own(
-        root_next.state, ROOT_CODE, root_next.node
+        root_next.state, ROOT_CODE, root_next.node.tier, root_next.node.start, root_next.node.finish
       ),
       keys_merge(
         root_pass_q.below_node, root_pass_q.below_rest)
@@ -313,7 +320,11 @@ module vhq_heap_tree
   assign root_code[KIND_WAITING] = root_q.mins.waiting.code;
   assign root_code[KIND_BOUND] = root_q.mins.bound.code;
 
-  assign below_keys = keys_merge(root_pass_q.below_node, root_pass_q.below_rest);
+  assign below_eligible = min_pick(
+      root_pass_q.below_node.eligible, root_pass_q.below_rest.eligible
+  );
+  assign below_waiting = min_pick(root_pass_q.below_node.waiting, root_pass_q.below_rest.waiting);
+  assign below_bound = min_pick(root_pass_q.below_node.bound, root_pass_q.below_rest.bound);
 
   // The clear start is left out, as it waits for the tree to settle.
   assign passes_idle = !(|step_read_valid) && !(|step_write_valid) && !root_valid_q &&
@@ -323,9 +334,9 @@ module vhq_heap_tree
 
   always_comb begin
     if (fetch_early) begin
-      want_code[KIND_ELIGIBLE] = below_keys.eligible.code;
-      want_code[KIND_WAITING]  = below_keys.waiting.code;
-      want_code[KIND_BOUND]    = below_keys.bound.code;
+      want_code[KIND_ELIGIBLE] = below_eligible.code;
+      want_code[KIND_WAITING]  = below_waiting.code;
+      want_code[KIND_BOUND]    = below_bound.code;
     end else begin
       want_code = root_code;
     end

@@ -102,6 +102,11 @@ module vhq_heap_tree_formal
     end
   end
 
+  function automatic heap_keys_t entry_keys(input slot_state_e state, input heap_code_t code,
+                                            input heap_node_t node);
+    return keys_own(state, code, node.tier, node.start, node.finish);
+  endfunction
+
   function automatic heap_entry_t entry_at(input heap_code_t code);
     heap_pos_t pos;
     pos = code_pos(code);
@@ -115,7 +120,7 @@ module vhq_heap_tree_formal
     order_ok = 1'b1;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       heap_keys_t own;
-      own = keys_own(tree[entry].state, heap_code_t'(1), tree[entry].node);
+      own = entry_keys(tree[entry].state, heap_code_t'(1), tree[entry].node);
       if (order_less(
               min_order(own.eligible), min_order(tree[entry].mins.eligible)
           ) || order_less(

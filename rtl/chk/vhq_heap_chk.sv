@@ -123,6 +123,11 @@ module vhq_heap_chk
     return result;
   endfunction
 
+  function automatic heap_keys_t entry_keys(input slot_state_e state, input heap_code_t code,
+                                            input heap_node_t node);
+    return keys_own(state, code, node.tier, node.start, node.finish);
+  endfunction
+
   function automatic heap_entry_t entry_at(input heap_code_t code);
     heap_pos_t pos;
     pos = code_pos(code);
@@ -155,7 +160,7 @@ module vhq_heap_chk
         pos.level = LEVEL_W'(level);
         pos.index = INDEX_W'(index);
         expect_mins =
-            keys_merge(keys_own(node.state, pos_code(pos), node.node), row_keys(children));
+            keys_merge(entry_keys(node.state, pos_code(pos), node.node), row_keys(children));
         if (mins_key(expect_mins) != mins_key(node.mins)) begin
           return 1'b0;
         end
@@ -167,7 +172,7 @@ module vhq_heap_chk
       leaf = tree_shadow[level_base(DEEPEST)+index];
       pos.level = LEVEL_W'(DEEPEST);
       pos.index = INDEX_W'(index);
-      if (mins_key(leaf.mins) != mins_key(keys_own(leaf.state, pos_code(pos), leaf.node))) begin
+      if (mins_key(leaf.mins) != mins_key(entry_keys(leaf.state, pos_code(pos), leaf.node))) begin
         return 1'b0;
       end
     end
@@ -179,7 +184,7 @@ module vhq_heap_chk
       if (((mins.eligible.code != '0) && (min_order(
               mins.eligible
           ) != min_order(
-              keys_own(
+              entry_keys(
                   entry_at(
                       mins.eligible.code
                   ).state,
@@ -190,7 +195,7 @@ module vhq_heap_chk
           ))) || ((mins.waiting.code != '0) && (min_order(
               mins.waiting
           ) != min_order(
-              keys_own(
+              entry_keys(
                   entry_at(
                       mins.waiting.code
                   ).state,
@@ -201,7 +206,7 @@ module vhq_heap_chk
           ))) || ((mins.bound.code != '0) && (min_order(
               mins.bound
           ) != min_order(
-              keys_own(
+              entry_keys(
                   entry_at(
                       mins.bound.code
                   ).state,
