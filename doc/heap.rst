@@ -425,18 +425,24 @@ flips two bits of the level-1 row).
 
 ``make formal`` runs two bounded proofs of the tiny build. The RAM wrapper
 is replaced by a model whose rows are cleared at reset and which corrects no
-error, since no bit is flipped in the proofs. Each proof takes about two
-minutes.
+error, since no bit is flipped in the proofs. The results below are from
+``make formal-heap/heap_order`` and ``make formal-heap/heap_member`` on the
+compact rows.
 
 ================  =====  ======================================================
-Proof             Depth  Property
+Proof             Depth  Property and result
 ================  =====  ======================================================
-``heap_order``    11     heap order at every level after up to seven arbitrary
-                         passes, one a cycle, with stamps of eight values
+``heap_order``    13     heap order at every level after up to nine arbitrary
+                         passes, one a cycle, with stamps of eight values, and
+                         from the cycle after the tree settles, the node of
+                         each root minimum equal to its entry's; frames 0 to 10
+                         hold, and frames 11 and 12 were not decided when the
+                         run was stopped, so the proof is not passed
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
-                         binding sweep (eight cycles after reset)
+                         binding sweep (eight cycles after reset); passes in
+                         22 minutes
 ================  =====  ======================================================
 
 1.9 Limits
