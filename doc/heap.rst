@@ -45,7 +45,8 @@ deterministic.
 The root register holds the eligible root, the waiting root and the exact
 waiting bound in the same form. The node behind each of them is read from
 its own entry when a pass changes the root and is kept beside the root
-until a pass writes a node at that position, so a choice reads no RAM.
+until a pass writes a node at that position, so a choice issues no read of
+its own.
 
 The group's committed head is an entry in the HEAD state, which belongs to
 neither heap. V, the head's position and its node are kept in flops beside
