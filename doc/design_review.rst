@@ -187,6 +187,12 @@ mass eligibility and the round wheel).
 The table below holds the findings of the review after the second landing
 that the top-level tests of this section cover.
 
+1.4 Later findings
+==================
+
+The table below holds the findings raised on the design after the revised
+plan.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 30 12 30 22
@@ -221,3 +227,8 @@ that the top-level tests of this section cover.
      - medium, weight and bank disagree
      - A migration captures the active bank when it starts, reads every row from it and names it in every record (reconfiguration document, section 1.5).
      - the bank check of the unit testbench, which swaps the banks at random during migrations (``make test ONLY=reconf``); ``top_move_commit_race`` (not yet run)
+   * - DR-21
+     - Heap minima each carry a whole node, so a level row is 1,776 bits and an engine takes 195 register-file tiles, 1,560 for eight.
+     - medium, area
+     - A stored minimum holds its key and a 9-bit position code, so a level row is 1,020 bits and an engine takes 119 tiles (104 in the reduced build). The nodes behind the root minima are read from their entries as the last pass writes the root, and the choice takes them one cycle after the keys. Level-1 minima carry no whole nodes, and the levels are not folded into rows of half the width.
+     - heap unit tests (``make test ONLY=heap``), ``heap_loop_tight``, proof ``heap_order``; the recompute pass against the loop is in the heap datasheet (section 1.5)
