@@ -138,6 +138,7 @@ module vhq_mode_route
   logic                                            use_release;
   logic                                            use_move;
   logic                                            use_input;
+  logic                                            bind_due;
 
   // counts, one cycle after the record is taken
   logic                                            taken_valid_q;
@@ -313,7 +314,8 @@ module vhq_mode_route
 
   assign use_release = hold_release;
   assign use_move = !use_release && move_route_valid;
-  assign use_input = !use_release && !use_move && csel_route_head_valid && !in_hold && !in_guarded;
+  assign use_input = !use_release && !use_move && csel_route_head_valid && !in_hold && !in_guarded &&
+      !(bind_due && (in_group == flip_group));
 
   always_comb begin
     out_valid  = 1'b0;
@@ -501,10 +503,14 @@ module vhq_mode_route
   // record still to be counted waits a cycle, so its count is exact.
   logic bind_start;
 
-  assign bind_start = bind_route_valid && !bind_route_ready && !move_busy && !hold_valid &&
-      !flip_counting && (active_q[flip_group] != '0) &&
-      (mode_heap_q[flip_group] != bind_route_heap) &&
+  // A busy group that is due to migrate takes no record for a cycle, so its
+  // last record is counted and the migration can start. Without this a group
+  // whose records come back to back would wait for a gap.
+  assign bind_due = bind_route_valid && !bind_route_ready && !move_busy && !hold_valid &&
+      (active_q[flip_group] != '0) && (mode_heap_q[flip_group] != bind_route_heap) &&
       !(bind_route_heap && (active_q[flip_group] >= ACTIVE_W'(HEAP_ENTRIES - 1)));
+
+  assign bind_start = bind_due && !flip_counting;
 
   assign route_move_start = guard_start || bind_start;
   assign route_move_group = guard_start ? GROUP_W'(guard_group) : bind_route_group;
