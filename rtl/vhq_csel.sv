@@ -583,6 +583,7 @@ module vhq_csel
       op_s0.decide.sub      = port_csel_reselect.sub;
       op_s0.decide.cfg_bank = port_csel_reselect.cfg_bank;
       op_s0.allowed         = port_csel_reselect.allowed;
+      op_s0.excluded        = port_csel_reselect.excluded;
     end else if (grant_restore) begin
       op_s0.kind            = OP_RESTORE;
       op_s0.decide.port     = restore_port;

@@ -111,11 +111,12 @@ module vhq_csel_choose
   // allows, or else among all that the port allows now, before it defers. A
   // class allowed after the port stage built the record is then not missed
   // by the restore walk, and a blocked class never takes part in the V jump
-  // that decides eligibility.
+  // that decides eligibility. A class refused by the fit check in the
+  // reselect's own group stays out of both.
   assign reselect_mask_s4 = op_s4.allowed & port_allowed_s4;
   assign reselect_open_s4 = |(row_s4.announced & reselect_mask_s4);
-  assign choice_allowed_s4 = ((op_s4.kind == OP_RESELECT) && reselect_open_s4) ?
-      reselect_mask_s4 : port_allowed_s4;
+  assign choice_allowed_s4 = (op_s4.kind != OP_RESELECT) ? port_allowed_s4 :
+      reselect_open_s4 ? reselect_mask_s4 : (port_allowed_s4 & ~op_s4.excluded);
 
   // A deferred subscriber returns only with an allowed class. One that
   // returns from the shaper's wheel is re-headed as an activation would be.

@@ -67,6 +67,7 @@ package vhq_csel_pkg;
     origin_e            origin;
     decide_t            decide;
     logic [CLASSES-1:0] allowed;
+    logic [CLASSES-1:0] excluded;
     logic [CLASSES-1:0] class_select;
     logic               next_valid;
     logic [LEN_W-1:0]   next_length;

@@ -236,6 +236,7 @@ package vhq_pkg;
     logic [PORT_W-1:0]  port;
     logic [SUB_W-1:0]   sub;
     logic [CLASSES-1:0] allowed;
+    logic [CLASSES-1:0] excluded;
     logic               cfg_bank;
   } reselect_t;
 

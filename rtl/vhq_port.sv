@@ -45,6 +45,7 @@ module vhq_port
     output logic                                                           port_qtab_decide_valid,
     input  logic                                                           port_qtab_decide_ready,
     output decide_t                                                        port_qtab_decide,
+    output logic                                                           port_qtab_decide_armed,
     // reselects
     output logic                                                           port_csel_reselect_valid,
     input  logic                                                           port_csel_reselect_ready,
@@ -159,15 +160,13 @@ module vhq_port
   // needs are made before it. A gated port decides only heads whose class is
   // open, and a head of a class in its lead arms the port instead.
   //
-  // A refused fit blocks the class only in the refused group. The class
-  // selector still sees the class as closed until the window changes,
-  // because its reselect falls back to the port's mask and would otherwise
-  // hand the refused head straight back.
+  // A refused fit blocks the class only in the refused group. The group's
+  // reselect carries the class as excluded, so the class selector never
+  // hands the refused head back, and other groups keep the class.
 
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] pfc_pause_q;
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_open_q;
   logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_lead_q;
-  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_fit_block_q;
   logic         [NUM_GROUPS-1:0]              group_fit_block_q;
   logic         [NUM_GROUPS-1:0][CLASS_W-1:0] group_fit_cls_q;
   logic         [ NUM_PORTS-1:0]              gate_gated_q;
@@ -183,7 +182,7 @@ module vhq_port
   end
 
   assign port_allowed      = ~pfc_pause_q & (gate_open_q | gate_lead_q);
-  assign port_csel_allowed = port_allowed & ~gate_fit_block_q;
+  assign port_csel_allowed = port_allowed;
 
   // ---------------------------------------------------------------------------
   // Group table
@@ -668,6 +667,7 @@ module vhq_port
       .cand_jump_q           (decide_jump),
       .cand_target_q         (decide_target),
       .pace_port_earlier_q   (pace_port_earlier_q),
+      .decide_armed          (arm_ready_q != '0),
       .decide_fire           (decide_fire),
       .arb_port              (arb_port),
       .decide_lock           (decide_lock),
@@ -681,7 +681,8 @@ module vhq_port
       .port_csel_serve       (port_csel_serve),
       .port_qtab_decide_valid(port_qtab_decide_valid),
       .port_qtab_decide_ready(port_qtab_decide_ready),
-      .port_qtab_decide      (port_qtab_decide)
+      .port_qtab_decide      (port_qtab_decide),
+      .port_qtab_decide_armed(port_qtab_decide_armed)
   );
 
   vhq_port_pace #(
@@ -756,10 +757,10 @@ module vhq_port
         .arb_port             (arb_port),
         .gate_open_q          (gate_open_q),
         .pfc_pause_q          (pfc_pause_q),
+        .port_xoff            (port_xoff),
         .pace_port_open       (pace_port_open),
         .gate_gated_q         (gate_gated_q),
         .gate_fit_pass        (gate_fit_pass),
-        .gate_fit_block_q     (gate_fit_block_q),
         .group_fit_block_q    (group_fit_block_q),
         .group_fit_cls_q      (group_fit_cls_q),
         .arm_lock             (arm_lock),
@@ -788,7 +789,6 @@ module vhq_port
     assign arm_jump_q = '0;
     assign arm_target_q = '0;
     assign gate_fit_pass = '1;
-    assign gate_fit_block_q = '0;
     assign group_fit_block_q = '0;
     assign group_fit_cls_q = '0;
     assign port_gate_fit_valid = 1'b0;

@@ -22,6 +22,7 @@ module vhq_port_decide
     input  logic    [                NUM_PORTS-1:0]                cand_jump_q,
     input  logic    [                NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q,
     input  logic    [                NUM_PORTS-1:0][NUM_PORTS-1:0] pace_port_earlier_q,
+    input  logic                                                   decide_armed,
     // decision
     output logic                                                   decide_fire,
     output logic    [             PORT_INDEX_W-1:0]                arb_port,
@@ -38,7 +39,8 @@ module vhq_port_decide
     output decide_t                                                port_csel_serve,
     output logic                                                   port_qtab_decide_valid,
     input  logic                                                   port_qtab_decide_ready,
-    output decide_t                                                port_qtab_decide
+    output decide_t                                                port_qtab_decide,
+    output logic                                                   port_qtab_decide_armed
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -50,6 +52,8 @@ module vhq_port_decide
   logic                    decide_view_valid_q;
   logic                    decide_serve_take;
   logic                    decide_view_take;
+  logic                    decide_armed_q;
+  logic                    decide_free;
 
   // ---------------------------------------------------------------------------
   // Port arbiter
@@ -77,10 +81,16 @@ module vhq_port_decide
   // A decision is loaded only into an empty output register, so decisions
   // are at least two cycles apart and the registered readiness always sees
   // the lock and pacing of the one before. The register feeds both streams
-  // and is empty once each has taken the decision.
+  // and is empty once each has taken the decision. Armed commands are the
+  // exception: each belongs to another port and its group is already
+  // locked, so one is loaded in the cycle in which both streams take the
+  // decision before it.
 
-  assign decide_fire = sched_enable && !decide_serve_valid_q && !decide_view_valid_q &&
-                       (arb_request != '0);
+  assign decide_free = (!decide_serve_valid_q || decide_serve_take) &&
+                       (!decide_view_valid_q || decide_view_take);
+  assign decide_fire = sched_enable && (arb_request != '0) &&
+                       ((!decide_serve_valid_q && !decide_view_valid_q) ||
+                        (decide_armed && decide_free));
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -92,6 +102,7 @@ module vhq_port_decide
     if (!rst_n) begin
       decide_serve_valid_q <= 1'b0;
       decide_view_valid_q  <= 1'b0;
+      decide_armed_q       <= 1'b0;
       decide_q             <= '0;
       vtime_add_valid_q    <= 1'b0;
       vtime_add_port_q     <= '0;
@@ -103,6 +114,7 @@ module vhq_port_decide
       if (decide_fire) begin
         decide_serve_valid_q <= 1'b1;
         decide_view_valid_q  <= 1'b1;
+        decide_armed_q       <= decide_armed;
         decide_q.group       <= cand_group_q[arb_port];
         decide_q.port        <= PORT_W'(arb_port);
         decide_q.sub         <= cand_head_q[arb_port].sub;
@@ -136,5 +148,6 @@ module vhq_port_decide
   assign port_qtab_decide_valid = decide_view_valid_q &&
                                   (!decide_serve_valid_q || port_csel_serve_ready);
   assign port_qtab_decide = decide_q;
+  assign port_qtab_decide_armed = decide_armed_q;
 
 endmodule

@@ -47,11 +47,11 @@ module vhq_port_gate
     // port state at the opening
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_open_q,
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              pfc_pause_q,
+    input  logic      [   NUM_PORTS-1:0]                             port_xoff,
     input  logic      [   NUM_PORTS-1:0]                             pace_port_open,
     // to the decision
     output logic      [   NUM_PORTS-1:0]                             gate_gated_q,
     output logic      [   NUM_PORTS-1:0]                             gate_fit_pass,
-    output logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_fit_block_q,
     output logic      [  NUM_GROUPS-1:0]                             group_fit_block_q,
     output logic      [  NUM_GROUPS-1:0][  CLASS_W-1:0]              group_fit_cls_q,
     // armed commands
@@ -99,31 +99,36 @@ module vhq_port_gate
     FIT_ARMED = 2'd3
   } fit_state_e;
 
-  fit_state_e [NUM_PORTS-1:0]                   fit_state_q;
-  logic       [NUM_PORTS-1:0]                   fit_arming_q;
-  logic       [NUM_PORTS-1:0][     GROUP_W-1:0] fit_group_q;
-  head_t      [NUM_PORTS-1:0]                   fit_head_q;
-  logic       [NUM_PORTS-1:0][     FRAME_W-1:0] fit_bytes_q;
-  rate_e      [NUM_PORTS-1:0]                   fit_rate_q;
-  logic       [NUM_PORTS-1:0][LATENCY_NS_W-1:0] fit_latency_q;
-  logic       [NUM_PORTS-1:0][       AGE_W-1:0] fit_tod_q;
-  logic       [NUM_PORTS-1:0][     GTIME_W-1:0] fit_open_q;
-  logic       [NUM_PORTS-1:0][     GTIME_W-1:0] fit_close_q;
-  logic       [NUM_PORTS-1:0][       AGE_W-1:0] fit_age_q;
-  logic       [NUM_PORTS-1:0]                   fit_same_q;
-  logic       [NUM_PORTS-1:0]                   fit_pass_q;
-  logic       [NUM_PORTS-1:0]                   fit_pass_seen_q;
-  logic       [NUM_PORTS-1:0]                   cand_match;
-  logic       [NUM_PORTS-1:0]                   cand_arming;
-  logic       [NUM_PORTS-1:0]                   cand_blocked_q;
-  logic       [NUM_PORTS-1:0]                   refused_q;
-  logic       [NUM_PORTS-1:0]                   pass_lost;
-  logic       [NUM_PORTS-1:0]                   fit_want;
-  logic       [NUM_PORTS-1:0]                   fit_grant;
-  logic       [NUM_PORTS-1:0]                   grant_next_q;
-  logic       [NUM_PORTS-1:0][     GTIME_W-1:0] cand_open_time;
-  logic       [  GTIME_W-1:0]                   tod_low;
-  logic       [  GTIME_W-1:0]                   tod_low_q;
+  fit_state_e [   NUM_PORTS-1:0]                   fit_state_q;
+  logic       [   NUM_PORTS-1:0]                   fit_arming_q;
+  logic       [   NUM_PORTS-1:0][     GROUP_W-1:0] fit_group_q;
+  head_t      [   NUM_PORTS-1:0]                   fit_head_q;
+  logic       [   NUM_PORTS-1:0][     FRAME_W-1:0] fit_bytes_q;
+  rate_e      [   NUM_PORTS-1:0]                   fit_rate_q;
+  logic       [   NUM_PORTS-1:0][LATENCY_NS_W-1:0] fit_latency_q;
+  logic       [   NUM_PORTS-1:0][       AGE_W-1:0] fit_tod_q;
+  logic       [   NUM_PORTS-1:0][     GTIME_W-1:0] fit_open_q;
+  logic       [   NUM_PORTS-1:0][     GTIME_W-1:0] fit_close_q;
+  logic       [   NUM_PORTS-1:0][       AGE_W-1:0] fit_age_q;
+  logic       [   NUM_PORTS-1:0]                   fit_same_q;
+  logic       [   NUM_PORTS-1:0]                   fit_pass_q;
+  logic       [   NUM_PORTS-1:0]                   fit_pass_seen_q;
+  logic       [   NUM_PORTS-1:0]                   cand_match;
+  logic       [   NUM_PORTS-1:0]                   cand_arming;
+  logic       [   NUM_PORTS-1:0]                   cand_blocked_q;
+  logic       [   NUM_PORTS-1:0]                   refused_q;
+  logic       [   NUM_PORTS-1:0]                   pass_lost;
+  logic       [   NUM_PORTS-1:0]                   fit_want;
+  logic       [   NUM_PORTS-1:0]                   fit_grant;
+  logic       [   NUM_PORTS-1:0]                   grant_next_q;
+  logic       [   NUM_PORTS-1:0][     GTIME_W-1:0] cand_open_time;
+  logic       [     GTIME_W-1:0]                   tod_low;
+  logic       [     GTIME_W-1:0]                   tod_low_q;
+  logic       [   NUM_PORTS-1:0]                   room_want;
+  logic       [   NUM_PORTS-1:0]                   room_grant;
+  logic       [   NUM_PORTS-1:0]                   room_wait_q;
+  logic       [   NUM_PORTS-1:0]                   room_cover;
+  logic       [PORT_INDEX_W-1:0]                   room_port;
 
   assign tod_low = tod_ns[GTIME_W-1:0];
 
@@ -144,15 +149,20 @@ module vhq_port_gate
   // ---------------------------------------------------------------------------
   // A candidate whose class is not open yet holds a head of a class in its
   // lead, and its check is asked for the opening to arm the port. Arming
-  // does not wait for the wire, which must be free by the opening.
+  // does not wait for the wire, which must be free by the opening. A paused
+  // class or an XOFF port is not armed, because the command would be dropped
+  // when due.
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cand_match[p] = (cand_group_q[p] == fit_group_q[p]) && (cand_head_q[p] == fit_head_q[p]);
       cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls];
       cand_open_time[p] = gate_port_open_time[p][cand_head_q[p].cls];
-      fit_want[p] = gate_gated_q[p] && (cand_arming[p] ? cand_valid_q[p] : cand_ready_q[p]) &&
-                    (fit_state_q[p] == FIT_IDLE) && !cand_blocked_q[p] && !refused_q[p];
+      fit_want[p] = gate_gated_q[p] &&
+                    (cand_arming[p] ? (cand_valid_q[p] && !pfc_pause_q[p][cand_head_q[p].cls] &&
+                                       !port_xoff[p]) : cand_ready_q[p]) &&
+                    (fit_state_q[p] == FIT_IDLE) && !cand_blocked_q[p] && !refused_q[p] &&
+                    !room_wait_q[p] && !(room_cover[p] && !cand_arming[p]);
     end
   end
 
@@ -198,7 +208,15 @@ module vhq_port_gate
       port_gate_fit_latency <= '0;
       port_gate_fit_now     <= '0;
     end else begin
-      port_gate_fit_valid <= fit_want != '0;
+      port_gate_fit_valid <= (fit_want != '0) || (room_want != '0);
+      if ((fit_want == '0) && (room_want != '0)) begin
+        port_gate_fit_port    <= PORT_W'(room_port);
+        port_gate_fit_class   <= cand_head_q[room_port].cls;
+        port_gate_fit_length  <= LEN_MAX;
+        port_gate_fit_rate    <= reconf_port_cfg[active_bank][room_port].rate;
+        port_gate_fit_latency <= reconf_port_cfg[active_bank][room_port].tx_latency_ns;
+        port_gate_fit_now     <= tod_low + FIT_AHEAD_NS;
+      end
       if (fit_want != '0) begin
         port_gate_fit_port   <= PORT_W'(grant_port);
         port_gate_fit_class  <= cand_head_q[grant_port].cls;
@@ -221,17 +239,18 @@ module vhq_port_gate
 
   logic [NUM_PORTS-1:0] answer_port;
   logic [NUM_PORTS-1:0] arm_keep_q;
+  logic [NUM_PORTS-1:0] arm_drop_q;
   logic [NUM_PORTS-1:0] decide_port;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       answer_port[p] = gate_port_fit_valid && (gate_port_fit_port == PORT_W'(p)) &&
-                       (fit_state_q[p] == FIT_WAIT);
+                       (fit_state_q[p] == FIT_WAIT) && !room_wait_q[p];
       decide_port[p] = decide_fire && (arb_port == PORT_INDEX_W'(p));
       arm_lock[p] = answer_port[p] && fit_arming_q[p] && gate_port_fit && cand_match[p] &&
                     gate_gated_q[p];
       arm_held[p] = fit_state_q[p] == FIT_ARMED;
-      arm_release[p] = arm_held[p] && !arm_keep_q[p];
+      arm_release[p] = arm_held[p] && (!arm_keep_q[p] || arm_drop_q[p]);
     end
   end
 
@@ -328,8 +347,119 @@ module vhq_port_gate
   // cycle.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      gate_fit_pass[p] = !gate_gated_q[p] || (fit_pass_q[p] && cand_match[p] &&
-                                              (fit_state_q[p] == FIT_PASS));
+      gate_fit_pass[p] = !gate_gated_q[p] || room_cover[p] ||
+                         (fit_pass_q[p] && cand_match[p] && (fit_state_q[p] == FIT_PASS));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window room
+  // ---------------------------------------------------------------------------
+  // A gated port keeps a check of the longest frame (LEN_MAX) in the class of
+  // its candidate. While it passes, every head of that class fits, so the
+  // candidate is decided without waiting for a check of its own, which keeps
+  // the fit answer out of the head-choice loop inside a long window. Near the
+  // close the room check fails and each head is checked as before. A room
+  // check takes only request slots that no head check wants, and a port has
+  // one check of either kind in flight. The pass has the age and window rules
+  // of a head's pass, and a refused room check blocks nothing.
+
+  localparam logic [GTIME_W-1:0] ROOM_REFRESH_NS = GTIME_W'(12);
+
+  logic [NUM_PORTS-1:0]              room_pass_q;
+  logic [NUM_PORTS-1:0]              room_fail_q;
+  logic [NUM_PORTS-1:0][CLASS_W-1:0] room_cls_q;
+  logic [NUM_PORTS-1:0][GTIME_W-1:0] room_close_q;
+  logic [NUM_PORTS-1:0][  AGE_W-1:0] room_tod_q;
+  logic [NUM_PORTS-1:0][  AGE_W-1:0] room_age_q;
+  logic [NUM_PORTS-1:0]              room_same_q;
+  logic [NUM_PORTS-1:0]              room_live_q;
+  logic [NUM_PORTS-1:0]              room_fresh_q;
+  logic [NUM_PORTS-1:0]              room_answer;
+  logic [NUM_PORTS-1:0]              room_next_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      room_answer[p] = gate_port_fit_valid && (gate_port_fit_port == PORT_W'(p)) && room_wait_q[p];
+      room_cover[p] = room_live_q[p] && (room_cls_q[p] == cand_head_q[p].cls) &&
+                      (cand_head_q[p].length <= LEN_MAX);
+      room_want[p] = gate_gated_q[p] && cand_valid_q[p] && gate_open_q[p][cand_head_q[p].cls] &&
+                     (fit_state_q[p] != FIT_WAIT) && !room_wait_q[p] &&
+                     !((room_cls_q[p] == cand_head_q[p].cls) && room_fresh_q[p]);
+    end
+  end
+
+  // Round robin from the port after the last room grant
+  logic [2*NUM_PORTS-1:0] room_wrap;
+  logic [2*NUM_PORTS-1:0] room_first;
+
+  assign room_wrap = {room_want, room_want & ~(room_next_q - NUM_PORTS'(1))};
+  assign room_first = room_wrap & (~room_wrap + 1'b1);
+  assign room_grant = (fit_want != '0) ? '0 :
+      (room_first[NUM_PORTS-1:0] | room_first[2*NUM_PORTS-1:NUM_PORTS]);
+
+  always_comb begin
+    room_port = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (room_grant[p]) room_port = room_port | PORT_INDEX_W'(p);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_next_q  <= NUM_PORTS'(1);
+      room_wait_q  <= '0;
+      room_pass_q  <= '0;
+      room_fail_q  <= '0;
+      room_cls_q   <= '0;
+      room_close_q <= '0;
+      room_tod_q   <= '0;
+    end else begin
+      if (room_grant != '0) begin
+        room_next_q <= {room_grant[NUM_PORTS-2:0], room_grant[NUM_PORTS-1]};
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (room_grant[p]) begin
+          room_wait_q[p]  <= 1'b1;
+          room_pass_q[p]  <= 1'b0;
+          room_fail_q[p]  <= 1'b0;
+          room_cls_q[p]   <= cand_head_q[p].cls;
+          room_close_q[p] <= gate_port_close_time[p][cand_head_q[p].cls];
+          room_tod_q[p]   <= tod_low[AGE_W-1:0];
+        end else if (room_answer[p]) begin
+          room_wait_q[p] <= 1'b0;
+          room_pass_q[p] <= gate_port_fit && gate_gated_q[p];
+          room_fail_q[p] <= !gate_port_fit && gate_gated_q[p];
+        end else if (!gate_gated_q[p]) begin
+          room_pass_q[p] <= 1'b0;
+          room_fail_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The pass is registered like a head's pass. A room check is asked again
+  // once its age reaches ROOM_REFRESH_NS, so a new pass is in place before
+  // the old one lapses at FIT_LIFE_NS. A refused room check is not asked
+  // again until the close of its class changes, because the room only
+  // shrinks as time passes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_age_q   <= '0;
+      room_same_q  <= '0;
+      room_live_q  <= '0;
+      room_fresh_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        room_age_q[p] <= tod_low_q[AGE_W-1:0] - room_tod_q[p];
+        room_same_q[p] <= gate_port_close_time[p][room_cls_q[p]] == room_close_q[p];
+        room_live_q[p] <= room_pass_q[p] && !room_grant[p] && !room_answer[p] && room_same_q[p] &&
+                          (room_age_q[p] < AGE_W'(FIT_LIFE_NS));
+        room_fresh_q[p] <= room_wait_q[p] ||
+                           (room_fail_q[p] && room_same_q[p]) ||
+                           (room_pass_q[p] && room_same_q[p] &&
+                            (room_age_q[p] < AGE_W'(ROOM_REFRESH_NS)));
+      end
     end
   end
 
@@ -339,8 +469,11 @@ module vhq_port_gate
   // The issue time is the opening less the port's transmit latency. The
   // command holds while its window, rate and latency are those it was checked
   // with and the time of day has not passed the issue time by ARM_LATE_NS.
-  // Issue and withdrawal are decided from the same registered terms, so a
-  // command that issues is never withdrawn in the same cycle.
+  // A command whose class is paused or whose port is XOFF when it is due is
+  // dropped at once, so its group can reselect into another open class. Only
+  // a busy wire is waited for. Issue and withdrawal are decided from the same
+  // registered terms, so a command that issues is never withdrawn in the
+  // same cycle.
 
   logic [NUM_PORTS-1:0][GTIME_W-1:0] arm_ahead_q;
   logic [NUM_PORTS-1:0][GTIME_W-1:0] arm_fire_time_q;
@@ -356,11 +489,13 @@ module vhq_port_gate
       arm_window_same_q <= '0;
       arm_cfg_same_q    <= '0;
       arm_keep_q        <= '0;
+      arm_drop_q        <= '0;
       arm_ready_q       <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic keep;
         logic due;
+        logic stopped;
 
         arm_ahead_q[p] <= GTIME_W'(fit_latency_q[p]) + ARM_EARLY_NS;
         arm_fire_time_q[p] <= fit_open_q[p] - arm_ahead_q[p];
@@ -374,9 +509,12 @@ module vhq_port_gate
         keep = gate_gated_q[p] && arm_window_same_q[p] && arm_cfg_same_q[p] &&
             !stamp_before(arm_late_time_q[p], tod_low_q);
         due = stamp_not_after(arm_fire_time_q[p], tod_low_q);
+        stopped = pfc_pause_q[p][fit_head_q[p].cls] || port_xoff[p];
         arm_keep_q[p] <= keep;
+        arm_drop_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
+                         due && stopped;
         arm_ready_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
-                          keep && due && !pfc_pause_q[p][fit_head_q[p].cls] && pace_port_open[p];
+                          keep && due && !stopped && pace_port_open[p];
       end
     end
   end
@@ -391,6 +529,7 @@ module vhq_port_gate
 
   localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
 
+  logic [NUM_PORTS-1:0][CLASSES-1:0]              gate_fit_block_q;
   logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] block_open_q;
   logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] block_close_q;
   logic [NUM_PORTS-1:0]                           refused;

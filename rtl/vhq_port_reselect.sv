@@ -104,6 +104,7 @@ module vhq_port_reselect
         reselect_q.port     <= PORT_W'(found_port);
         reselect_q.sub      <= reselect_sub;
         reselect_q.allowed  <= port_allowed[found_port] & ~reselect_excluded;
+        reselect_q.excluded <= reselect_excluded;
         reselect_q.cfg_bank <= active_bank;
       end else if (port_csel_reselect_ready) begin
         valid_q <= 1'b0;

@@ -29,6 +29,7 @@ module vhq_qtab
     input  logic                        port_qtab_decide_valid,
     output logic                        port_qtab_decide_ready,
     input  decide_t                     port_qtab_decide,
+    input  logic                        port_qtab_decide_armed,
     // class selector
     output logic                        qtab_csel_event_valid,
     input  logic                        qtab_csel_event_ready,
@@ -131,6 +132,14 @@ module vhq_qtab
   logic                                                   dec_accept;
   logic                                                   dec_hold_valid_q;
   decide_t                                                dec_hold_q;
+  logic                                                   dec_hold_armed_q;
+  logic                                                   dec_next_valid_q;
+  decide_t                                                dec_next_q;
+  logic                                                   dec_next_armed_q;
+  logic                                                   dec_behind;
+  logic                                                   dec_lane_ok;
+  logic           [        QUEUE_W-1:0]                   hold_queue;
+  logic           [        QUEUE_W-1:0]                   input_queue;
   logic                                                   limit_ok_q;
   logic           [        QUEUE_W-1:0]                   query_queue;
   logic           [TRACKER_ENTRIES-1:0]                   query_match;
@@ -384,36 +393,76 @@ module vhq_qtab
   // ---------------------------------------------------------------------------
   // Decision input
   // ---------------------------------------------------------------------------
+  // A decision waits in the hold register for its lane. An armed decision
+  // may also take a second register behind a held one, so that the armed
+  // commands of ports opening together leave one per cycle. It must name
+  // another queue than the held decision, because the tracker has not yet
+  // counted that one.
 
-  assign port_qtab_decide_ready = ready_all && !dec_hold_valid_q;
+  assign hold_queue = {dec_hold_q.sub, dec_hold_q.cls};
+  assign input_queue = {port_qtab_decide.sub, port_qtab_decide.cls};
+
+  assign dec_behind = dec_hold_valid_q && !dec_next_valid_q && port_qtab_decide_armed &&
+      (input_queue != hold_queue);
+  assign port_qtab_decide_ready = ready_all && (!dec_hold_valid_q || dec_behind);
   assign dec_accept = port_qtab_decide_valid && port_qtab_decide_ready;
 
-  assign query_queue = dec_hold_valid_q ? {dec_hold_q.sub, dec_hold_q.cls} :
-      {port_qtab_decide.sub, port_qtab_decide.cls};
-
+  // The query looks at the decision that is at the front after this cycle.
   // The per-queue count only falls while a decision waits here, so the
   // registered result may be one cycle late but never too optimistic.
+  always_comb begin
+    query_queue = input_queue;
+    if (dec_issue) begin
+      if (dec_next_valid_q) query_queue = {dec_next_q.sub, dec_next_q.cls};
+    end else if (dec_hold_valid_q) begin
+      query_queue = hold_queue;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_hold_valid_q <= 1'b0;
+      dec_hold_armed_q <= 1'b0;
+      dec_next_valid_q <= 1'b0;
+      dec_next_armed_q <= 1'b0;
       limit_ok_q       <= 1'b0;
     end else begin
-      if (dec_accept) begin
+      if (dec_issue) begin
+        dec_hold_valid_q <= dec_next_valid_q || dec_accept;
+        dec_hold_armed_q <= dec_next_valid_q ? dec_next_armed_q : port_qtab_decide_armed;
+        dec_next_valid_q <= dec_next_valid_q && dec_accept;
+        dec_next_armed_q <= port_qtab_decide_armed;
+      end else if (dec_accept && !dec_hold_valid_q) begin
         dec_hold_valid_q <= 1'b1;
-      end else if (dec_issue) begin
-        dec_hold_valid_q <= 1'b0;
+        dec_hold_armed_q <= port_qtab_decide_armed;
+      end else if (dec_accept) begin
+        dec_next_valid_q <= 1'b1;
+        dec_next_armed_q <= port_qtab_decide_armed;
       end
       limit_ok_q <= !query_full;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dec_accept) begin
+    if (dec_issue) begin
+      dec_hold_q <= dec_next_valid_q ? dec_next_q : port_qtab_decide;
+      if (dec_accept) dec_next_q <= port_qtab_decide;
+    end else if (dec_accept && !dec_hold_valid_q) begin
       dec_hold_q <= port_qtab_decide;
+    end else if (dec_accept) begin
+      dec_next_q <= port_qtab_decide;
     end
   end
 
-  assign dec_issue = !lane_event_q && store_init_done && dec_hold_valid_q && limit_ok_q &&
+  // An armed decision also issues in an event-lane cycle, ahead of the
+  // enqueue, indirect access and scrub of that slot. It leaves the scrubber's
+  // own turn alone, and it waits while an enqueue is two stages ahead,
+  // because that enqueue's fill and the decision's pop would write the head
+  // cache in the same cycle.
+  assign dec_lane_ok = !lane_event_q ||
+      (dec_hold_armed_q && !(scrub_turn && scrub_pending_q) && !enq_s2);
+
+  assign dec_issue = dec_lane_ok && store_init_done && dec_hold_valid_q && limit_ok_q &&
       alloc_ready && (deq_count < DEQ_COUNT_W'(DEQ_DEPTH)) && (credit_q != '0);
 
   // ---------------------------------------------------------------------------
@@ -425,7 +474,7 @@ module vhq_qtab
   // enqueues cannot hold back a port's choice while the class selector is
   // slow.
   assign enq_wants = enq_hold_valid_q && !enq_hold_q.range_bad &&
-      (credit_q > EVENT_COUNT_W'(dec_hold_valid_q));
+      (credit_q > (EVENT_COUNT_W'(dec_hold_valid_q) + EVENT_COUNT_W'(dec_next_valid_q)));
   assign enq_ready = ready_all && (!enq_hold_valid_q || enq_grant || enq_drop);
   assign enq_accept = enq_valid && enq_ready;
 
@@ -482,11 +531,12 @@ module vhq_qtab
   end
 
   assign scrub_turn = (event_phase_q == SCRUB_TURN);
-  assign scrub_grant = lane_event_q && store_init_done && scrub_pending_q &&
+  assign scrub_grant = lane_event_q && store_init_done && scrub_pending_q && !dec_issue &&
       (scrub_turn || (!ind_pending && !enq_wants));
-  assign ind_grant = lane_event_q && store_init_done && ind_pending &&
+  assign ind_grant = lane_event_q && store_init_done && ind_pending && !dec_issue &&
       !(scrub_turn && scrub_pending_q);
-  assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending;
+  assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending &&
+      !dec_issue;
   assign integ_qtab_scrub_ready = scrub_grant;
 
   // ---------------------------------------------------------------------------
@@ -697,7 +747,6 @@ module vhq_qtab
   ) u_event (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .lane_event           (lane_event_q),
       .served_valid         (dec_s2),
       .served_decide        (op_s2_q.decide),
       .served_popped_slot   (popped_slot),

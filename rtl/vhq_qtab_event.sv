@@ -14,7 +14,6 @@ module vhq_qtab_event
 ) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
-    input  logic                                                    lane_event,
     // decision after its update
     input  logic                                                    served_valid,
     input  decide_t                                                 served_decide,
@@ -341,9 +340,9 @@ module vhq_qtab_event
   // ---------------------------------------------------------------------------
 
   // The tracker counts the subscriber's queues one cycle after it is given
-  // the subscriber: the served view in event-lane cycles, the enqueue fill in
-  // decision-lane cycles.
-  assign full_sub        = lane_event ? view_decide_q.sub : SUB_W'(enq_s3_q.row);
+  // the subscriber: the served view or the enqueue fill, which never come in
+  // one cycle because they were read in different cycles.
+  assign full_sub        = view_valid_q ? view_decide_q.sub : SUB_W'(enq_s3_q.row);
 
   // A queue with four dequeues in flight is reported without its head and
   // held until one of them leaves the tracker.
@@ -379,8 +378,7 @@ module vhq_qtab_event
   assign enq_hold     = enq_fill_write && enq_s4_q.activate && class_full[enq_s4_q.cls];
   assign enq_announce = enq_fill_write && enq_s4_q.activate && !class_full[enq_s4_q.cls];
 
-  // Served holds come in decision-lane cycles and enqueue holds in event-lane
-  // cycles.
+  // A served hold and an enqueue hold never come in one cycle.
   always_comb begin
     hold_en   = (push_served_q && (|served_hold_mask)) || enq_hold;
     hold_mask = served_hold_mask;
@@ -388,7 +386,7 @@ module vhq_qtab_event
       hold_length[cls] = push_head[cls].head_length;
     end
     hold_slot = push_slots_q;
-    if (lane_event) begin
+    if (!push_served_q) begin
       hold_mask = '0;
       hold_mask[enq_s4_q.cls] = 1'b1;
       hold_length = {CLASSES{enq_s4_q.length}};

@@ -123,6 +123,7 @@ module vhq_top
   logic                               port_qtab_decide_valid;
   logic                               port_qtab_decide_ready;
   decide_t                            port_qtab_decide;
+  logic                               port_qtab_decide_armed;
   logic                               qtab_csel_event_valid;
   logic                               qtab_csel_event_ready;
   sub_event_t                         qtab_csel_event;
@@ -329,6 +330,7 @@ module vhq_top
     .port_qtab_decide_valid(port_qtab_decide_valid),
     .port_qtab_decide_ready(port_qtab_decide_ready),
     .port_qtab_decide      (port_qtab_decide),
+    .port_qtab_decide_armed(port_qtab_decide_armed),
     .qtab_csel_event_valid (qtab_csel_event_valid),
     .qtab_csel_event_ready (qtab_csel_event_ready),
     .qtab_csel_event       (qtab_csel_event),
@@ -810,6 +812,7 @@ module vhq_top
     .port_qtab_decide_valid  (port_qtab_decide_valid),
     .port_qtab_decide_ready  (port_qtab_decide_ready),
     .port_qtab_decide        (port_qtab_decide),
+    .port_qtab_decide_armed  (port_qtab_decide_armed),
     .port_csel_reselect_valid(port_csel_reselect_valid),
     .port_csel_reselect_ready(port_csel_reselect_ready),
     .port_csel_reselect      (port_csel_reselect),

@@ -711,6 +711,7 @@ module tb_csel;
     record.port     = PORT_W'(port_of(cfg_table[bank][sub].group));
     record.sub      = SUB_W'(sub);
     record.allowed  = allowed;
+    record.excluded = '0;
     record.cfg_bank = bank;
     locked[sub]     = 1'b1;
     reselect_q.push_back(record);

@@ -128,7 +128,8 @@ module vhq_port_chk
     port_qtab_decide_valid && port_csel_serve_valid |-> port_qtab_decide == port_csel_serve);
 
   decide_fire_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |=> !decide_fire);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_fire |=> !decide_fire || arm_held[arb_port]);
 
   decide_not_xoff :
   assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> !port_xoff[arb_port]);

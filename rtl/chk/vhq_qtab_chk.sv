@@ -27,6 +27,7 @@ module vhq_qtab_chk
     input decide_t                             port_qtab_decide,
     input logic          [TRACKER_ENTRIES-1:0] query_match,
     input logic                                dec_hold_valid_q,
+    input logic                                dec_hold_armed_q,
     input logic                                limit_ok_q,
     // class selector
     input logic                                qtab_csel_event_valid,
@@ -168,7 +169,7 @@ module vhq_qtab_chk
   else $error("dequeue FIFO overflow");
 
   a_issue_in_decision_lane :
-  assert property (dec_issue |-> !lane_event)
+  assert property (dec_issue && !dec_hold_armed_q |-> !lane_event)
   else $error("decision issued in the event lane");
 
   // ---------------------------------------------------------------------------
