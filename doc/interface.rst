@@ -314,6 +314,10 @@ the port stage, and the test plan holds their cases.
   when its wire is free, without its lead window, except for a command armed
   during the lead of an opening, which issues at the opening (the port
   stage's datasheet, Section 1.8).
+* A gated class starts within 8 cycles of its opening when up to six ports
+  open at one instant. When seven to sixteen ports open together, each port
+  beyond the sixth starts one cycle later than the one before it, so the
+  k-th port starts within 8 + (k - 6) cycles and the sixteenth within 18.
 * A node that returns from the timing wheel, a deferral or a block starts at
   ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
   is inserted or compared.

@@ -177,7 +177,7 @@ the port stays busy.
 
 A decision is loaded into the output register only when the register is
 empty and ``sched_enable`` is high, so decisions are at least two cycles
-apart. The chosen group is locked in the cycle it is chosen. Readiness is
+apart. Armed decisions are the exception (Section 1.8). The chosen group is locked in the cycle it is chosen. Readiness is
 registered, and since no decision follows in the next cycle it always sees
 the lock and the pacing of the previous one.
 
@@ -282,6 +282,19 @@ a new check. A gated port is ready only when its paced wire time has reached
 the time of day, since a frame decided inside the lead window would start
 after the time that was checked.
 
+Inside a long window the check of each head would sit in the head-choice
+loop, about 10 cycles from a new candidate to its pass. A gated port
+therefore also keeps a window-room check: the longest frame (``LEN_MAX``,
+9,216 bytes) in the class of its candidate, asked like a head's check and
+kept under the same age and close rules. While the room check passes, every
+head of that class fits, and the candidate is decided without a check of its
+own. A room check is asked again once it is 12 ns old, so a new pass is in
+place before the old one lapses. A refused room check is asked again only
+when the close of its class changes, because the room only shrinks with
+time, and near the close each head is checked as before. Room checks take
+only request slots that no head check wants, a port has one check of either
+kind in flight, and a refused room check blocks nothing.
+
 A refused answer blocks the refused class in the group of the head until the
 open or close time of the class window changes from the values sampled with
 the request. The group leaves the choice while its head is of that class, its
@@ -289,13 +302,16 @@ reselect leaves the class out of the allowed mask it sends, and the port's
 paced wire time is not held by the refused head. Every group refused in one
 window of a class is released together when the window changes.
 
-The class selector sees the allowed classes less the refused ones
-(``port_csel_allowed``) until the window changes, because its reselect falls
-back to the port's mask when the reselect's own mask leaves the subscriber
-nothing. A subscriber whose backlog is all in the refused class is therefore
-deferred, and no new head of that class is chosen on the port. Heads of the
-class already committed in other groups are still checked and decided in
-that window, so a small frame is not held by a large one in another group.
+The block holds in the refused group only (second review R2-1). The class
+selector sees the port's allowed classes (``port_csel_allowed``) without the
+refused ones, so other groups of the port go on choosing heads of the class,
+and those that fit are decided in the window. The reselect record carries
+the refused class in its ``excluded`` field, and the class selector leaves
+that class out also where it would fall back to the port's mask. A
+subscriber whose backlog is all in the refused class is therefore deferred,
+and it returns with the next class that the port's mask gains. A block that
+ends because the close moved later, while the class stayed open, does not
+restore such a subscriber before that.
 
 ``port_reconf_bank_busy[b]`` is high while a locked group's decision, a
 record waiting in the input buffer or a record in the update pipeline uses
@@ -323,7 +339,8 @@ A gated port whose candidate holds a head of a class in its lead is armed
 ahead of the opening. The check of the head is asked with the opening as its
 time of day and ``ARM_SLACK_NS`` (32 ns) as its latency, so the gate unit
 checks a start 32 ns after the opening at the port's active rate. Arming
-does not wait for the port's wire to be free. When the check passes and the
+does not wait for the port's wire to be free, and a head whose class is
+paused, or whose port is XOFF, is not armed. When the check passes and the
 candidate is still the head that was checked, the group is locked and the
 command is held in the port's check state. Nothing else changes, and the
 port takes no other decision until the command issues or is withdrawn. A
@@ -343,7 +360,10 @@ Condition                                   Action
 ==========================================  ==============================
 time of day at the issue time less 10 ns,   decided
 wire free, class not paused, port not XOFF
-class paused, port XOFF or wire busy        waits
+class paused, before or at the opening      withdrawn at once
+time of day at the issue time less 10 ns,   withdrawn at once
+port XOFF
+wire busy                                   waits
 time of day 24 ns past the issue time       withdrawn
 (``ARM_LATE_NS``)
 window of the class changed, rate or        withdrawn
@@ -352,19 +372,27 @@ changed, port no longer gated
 ==========================================  ==============================
 
 A withdrawn command unlocks its group, which had no side effect, and the
-group returns to the choice through the normal fit check. A command that
-waits past 24 ns no longer matches its check, because its frame would start
-later than the start that was checked, so a pause or XOFF at the opening
-leads to a withdrawal and a decision through the normal check once the
-class is allowed again.
+group returns to the choice (design review DR-24). A group whose armed
+class is paused has a head that is not allowed, so a reselect moves it to
+its backlog in another class that is open or in its lead, rather than
+holding the group for the window. When the pause rises during the lead, the
+new head is armed in its own right and issues at the opening. After an XOFF the group is decided through the normal fit
+check once the port is on again. A command that waits past 24 ns for a busy
+wire no longer matches its check, because its frame would start later than
+the start that was checked.
 
-Armed decisions go through the decision register of the stage, so they are
-at least two cycles apart. When several ports open at one instant they issue
-in the order of their paced wire times, and the k-th port starts about
-2(k - 1) cycles after the first. More than six ports continue at the same
-spacing, so the sixteenth of sixteen ports starts about 30 cycles after the
-first. The queue table takes decisions only in decision-lane cycles, which
-sets this spacing.
+Armed decisions issue one per cycle. The decision register is loaded with
+an armed decision in the cycle in which both streams take the decision
+before it, and the port stage signals the queue table with
+``port_qtab_decide_armed``. Every other decision still waits for an empty
+register, so it follows two cycles after the one before. Each armed
+decision belongs to another port, and its group was locked at the arming,
+so the registered readiness needs no lock forwarding between them. When
+several ports open at one instant the commands issue in the order of the
+ports' paced wire times, and the k-th port starts about k - 1 cycles after
+the first. The queue table takes armed decisions in event-lane cycles too
+(Queue table, Section 1.2), and the class selector buffers their served
+records in its serve input.
 
 The wire of the port must be free at the opening. The lead (``GATE_LEAD``)
 should cover the longest frame of the classes open before the opening, or

@@ -59,10 +59,10 @@ a copy of the last write when it was written in the cycle of the read. The
 update stage takes the result of the operation just ahead when it touched the
 same row.
 
-The decision pass runs as below. A decision waits in a one-entry input
-register and issues in the next decision-lane cycle *t* in which the tracker
-has a free entry, the dequeue FIFO has space and the class selector FIFO has a
-promised place. The issue also requires fewer than four dequeues of the queue
+The decision pass runs as below. A decision waits in an input register and
+issues in the next decision-lane cycle *t* in which the tracker has a free
+entry, the dequeue FIFO has space and the class selector FIFO has a promised
+place. The issue also requires fewer than four dequeues of the queue
 in flight, but a decision never meets that limit, because a queue at four is
 not announced (section 1.3).
 
@@ -83,6 +83,22 @@ Cycle      Action
            entry marked in the tracker, queues at four in flight held
 *t* + 5    ``qtab_csel_event_valid`` (when the FIFO was empty)
 =========  ====================================================================
+
+A decision marked armed (``port_qtab_decide_armed``) is the command of a
+gated port at its opening. It also issues in an event-lane cycle, ahead of
+the indirect access, the enqueue and the scrub of that slot, so armed
+commands of ports that open together leave one per cycle. It takes the same
+pass as any decision. It leaves the scrubber's own slot alone while a scrub
+request waits, which keeps the scrub pass within its bound, and it waits
+while an enqueue is two stages ahead, because that enqueue's fill (at
+*r* + 4) and the decision's pop (at *t* + 2) would use the lane write in the
+same cycle. An armed decision may enter a second input register behind a
+held decision when it names another queue, since the tracker has not yet
+counted the held one. The limit query then looks at the decision that is at
+the front after each cycle. An enqueue, indirect access or scrub that an
+armed decision displaces takes a later event slot, and a response is taken
+by the tracker in any cycle, so nothing is lost. The tracker's time-outs run
+from the tracker's own counters and are not delayed.
 
 An enqueue is taken into a one-entry register and uses the next event-lane
 cycle *r* that the scrubber does not own. Its counts are updated at *r* + 2 and

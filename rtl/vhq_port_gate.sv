@@ -469,9 +469,9 @@ module vhq_port_gate
   // The issue time is the opening less the port's transmit latency. The
   // command holds while its window, rate and latency are those it was checked
   // with and the time of day has not passed the issue time by ARM_LATE_NS.
-  // A command whose class is paused or whose port is XOFF when it is due is
-  // dropped at once, so its group can reselect into another open class. Only
-  // a busy wire is waited for. Issue and withdrawal are decided from the same
+  // A command whose class is paused, or whose port is XOFF when it is due, is
+  // dropped at once, so its group can reselect into another class before the
+  // opening. Only a busy wire is waited for. Issue and withdrawal are decided from the same
   // registered terms, so a command that issues is never withdrawn in the
   // same cycle.
 
@@ -512,7 +512,7 @@ module vhq_port_gate
         stopped = pfc_pause_q[p][fit_head_q[p].cls] || port_xoff[p];
         arm_keep_q[p] <= keep;
         arm_drop_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
-                         due && stopped;
+                         (pfc_pause_q[p][fit_head_q[p].cls] || (due && port_xoff[p]));
         arm_ready_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
                           keep && due && !stopped && pace_port_open[p];
       end
