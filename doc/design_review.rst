@@ -175,3 +175,39 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
+
+1.4 Gated ports
+===============
+
+The table below holds the finding DR-24 of the review after the second
+landing and three shortfalls of the first gate build against the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-24
+     - An armed command whose class is paused at the opening kept its group locked, holding the group's other classes for the window.
+     - medium, service lost
+     - An armed command is withdrawn as soon as its class is paused, or when it is due while its port is XOFF, and the group reselects. A paused class or an XOFF port is not armed.
+     - ``port_arm_pause``, ``top_uc3_pfc_gate``; ``top_gate_dr24_armed_paused`` RESULT_DR24
+   * - Armed rate
+     - Armed commands shared the decision lane, one every second cycle, so of six ports opening at one instant the fourth to sixth started 20 to 29 ns late.
+     - high, 8-cycle start missed
+     - Armed commands issue one per cycle. The port stage loads an armed decision as the one before is taken, and the queue table issues it in an event-lane cycle too, leaving the scrubber's own slot alone.
+     - RESULT_SIX
+   * - Fit block
+     - A refused head closed its class on the whole port in the class selector until the window changed, so other groups' frames of the class that fit were not served.
+     - medium, service lost
+     - The class selector sees the port's mask without refused classes. A reselect carries its group's refused class as excluded, also where it falls back to the port's mask.
+     - ``port_fit_block``, ``top_r2_1_gate_fit``
+   * - Gated rate
+     - A gated port waited about 10 cycles per decision for the fit answer of each head.
+     - high, line rate missed
+     - A window-room check of a ``LEN_MAX`` frame in the candidate's class, renewed every 12 ns, passes every head of the class inside a long window without a check of its own.
+     - RESULT_RATE

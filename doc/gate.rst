@@ -248,40 +248,43 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
    ``pfc_pause``). The heads, reselects and restores of the group structure
    therefore follow the coming mask during the lead. A port without a list
    has every gate open, as in the build without gates.
-2. Every candidate of a port that runs a list, whose class is open, is sent
-   to the fit check before it can be decided, with the head length and the
-   port's active rate and transmit latency, so a rate change takes effect at
-   the next check (design review DR-07). The request carries ``tod_ns`` plus
-   64 ns, and the answer holds while ``tod_ns`` has moved less than 32 ns
-   since the request. Such a port is decided only when its wire is free,
-   without its lead window, so the frame never starts later than the time
-   that was checked.
+2. Every candidate of a port that runs a list, whose class is open, needs a
+   passed fit check before it can be decided, made with the port's active
+   rate and transmit latency, so a rate change takes effect at the next
+   check (design review DR-07). The request carries ``tod_ns`` plus 64 ns,
+   and the answer holds while ``tod_ns`` has moved less than 32 ns since the
+   request. Such a port is decided only when its wire is free, without its
+   lead window, so the frame never starts later than the time that was
+   checked. The port keeps a window-room check of a ``LEN_MAX`` frame in the
+   class of its candidate, renewed every 12 ns. While it passes, every head
+   of the class is decided on it, so the check stays out of the head-choice
+   loop inside a long window. Near the close each head is checked with its
+   own length.
 3. A candidate whose class is in its lead arms the port (design review
    DR-09). Its check is asked with ``gate_port_open_time`` of the class as the
-   time of day and 32 ns as the latency, so the frame is checked for a start
-   32 ns after the opening at the active rate. A passed check locks the group
+   time of day and 64 ns as the latency, so the frame is checked for a start
+   64 ns after the opening at the active rate. A passed check locks the group
    and holds the command without any other effect. The decision is taken
    10 ns before the opening less ``TX_LATENCY_NS``, ahead of every other
-   decision, and its command leaves the queue table at the opening or one
-   decision slot after it. A command that cannot issue within 24 ns of its
-   issue time (pause, XOFF, busy wire), or whose window, rate or latency
-   changes, is withdrawn by unlocking its group.
+   decision. A command whose class is paused, or whose port is XOFF when it
+   is due, is withdrawn at once by unlocking its group, and the group
+   reselects into another class (design review DR-24). A command kept from
+   issuing for 56 ns by a busy wire, or whose window, rate or latency
+   changes, is withdrawn too.
 4. A refused head blocks its class in its own group until
    ``gate_port_open_time`` or ``gate_port_close_time`` of the class changes.
    Its group leaves the choice, a reselect excludes the class, and the port's
    paced wire time is not held by the blocked head (second review R2-1).
-   Heads of the same class already committed in other groups are still
-   checked, while the class selector treats the class as closed. No
-   ``GATE_FIT`` record is logged, because a refusal at the close is part of
-   normal operation.
+   Other groups of the port keep the class, and their heads that fit are
+   decided in the window. No ``GATE_FIT`` record is logged, because a
+   refusal at the close is part of normal operation.
 
-Armed commands are decided one per decision slot, which is every second
-cycle. When several ports open at one instant, the k-th of them starts about
-2(k - 1) cycles after the first, in the order of their paced wire times.
-Three ports therefore start within 8 cycles, and a fourth to sixteenth port
-follows at the same spacing. Six ports within 8 cycles need armed commands
-to issue one per cycle, taking the event lane of the queue table and the
-class selector's serve stream in those cycles, which is not built.
+Armed commands issue one per cycle. The port stage loads an armed decision
+into its decision register in the cycle in which the one before is taken,
+and the queue table issues armed decisions in event-lane cycles as well as
+decision-lane ones. When several ports open at one instant, the k-th of them
+starts about k - 1 cycles after the first, in the order of their paced wire
+times.
 
 The use case 3 results through the top level are listed below. The target
 for the start after an opening is 8 cycles (18.8 ns).

@@ -337,8 +337,9 @@ by 2^31 or more can restart behind V.
 
 A gated port whose candidate holds a head of a class in its lead is armed
 ahead of the opening. The check of the head is asked with the opening as its
-time of day and ``ARM_SLACK_NS`` (32 ns) as its latency, so the gate unit
-checks a start 32 ns after the opening at the port's active rate. Arming
+time of day and ``ARM_SLACK_NS`` (64 ns) as its latency, so the gate unit
+checks a start 64 ns after the opening at the port's active rate. The slack
+covers sixteen ports that open together and issue one per cycle. Arming
 does not wait for the port's wire to be free, and a head whose class is
 paused, or whose port is XOFF, is not armed. When the check passes and the
 candidate is still the head that was checked, the group is locked and the
@@ -364,7 +365,7 @@ class paused, before or at the opening      withdrawn at once
 time of day at the issue time less 10 ns,   withdrawn at once
 port XOFF
 wire busy                                   waits
-time of day 24 ns past the issue time       withdrawn
+time of day 56 ns past the issue time       withdrawn
 (``ARM_LATE_NS``)
 window of the class changed, rate or        withdrawn
 transmit latency of the active bank
@@ -377,7 +378,7 @@ class is paused has a head that is not allowed, so a reselect moves it to
 its backlog in another class that is open or in its lead, rather than
 holding the group for the window. When the pause rises during the lead, the
 new head is armed in its own right and issues at the opening. After an XOFF the group is decided through the normal fit
-check once the port is on again. A command that waits past 24 ns for a busy
+check once the port is on again. A command that waits past 56 ns for a busy
 wire no longer matches its check, because its frame would start later than
 the start that was checked.
 
@@ -397,7 +398,7 @@ records in its serve input.
 The wire of the port must be free at the opening. The lead (``GATE_LEAD``)
 should cover the longest frame of the classes open before the opening, or
 the list must close those classes early enough, otherwise a frame decided
-before the arming delays the armed command past 24 ns and it is withdrawn.
+before the arming delays the armed command past 56 ns and it is withdrawn.
 
 1.9 Group state readout
 =======================

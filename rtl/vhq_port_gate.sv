@@ -81,16 +81,17 @@ module vhq_port_gate
   // An armed frame is checked for a start ARM_SLACK_NS after its opening, and
   // it is withdrawn once the time of day passes its issue time by
   // ARM_LATE_NS. The gap covers the two cycles by which the compare lags
-  // tod_ns.
+  // tod_ns. The late limit lets the sixteenth of sixteen ports opening
+  // together issue at one command per cycle.
   //
   // The armed decision is taken ARM_EARLY_NS before the issue time. The
   // compare lags tod_ns by two cycles (at least 4 ns) and a decision reaches
   // the dequeue output three cycles (7 ns) later at the earliest, so the
   // command never leaves before the opening and usually leaves within a
   // cycle of it.
-  localparam logic [LATENCY_NS_W-1:0] ARM_SLACK_NS = LATENCY_NS_W'(32);
+  localparam logic [LATENCY_NS_W-1:0] ARM_SLACK_NS = LATENCY_NS_W'(64);
   localparam logic [GTIME_W-1:0] ARM_EARLY_NS = GTIME_W'(10);
-  localparam logic [GTIME_W-1:0] ARM_LATE_NS = GTIME_W'(24);
+  localparam logic [GTIME_W-1:0] ARM_LATE_NS = GTIME_W'(56);
 
   typedef enum logic [1:0] {
     FIT_IDLE  = 2'd0,
