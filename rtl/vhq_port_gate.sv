@@ -363,10 +363,13 @@ module vhq_port_gate
   // close the room check fails and each head is checked as before. A room
   // check takes only request slots that no head check wants, and a port has
   // one check of either kind in flight. The pass has the age and window rules
-  // of a head's pass, and a refused room check blocks nothing.
+  // of a head's pass, and a refused room check blocks nothing. Room checks
+  // are made at 10 and 25 Gb/s only. At 1 Gb/s a 64-byte frame lasts 672 ns,
+  // far longer than a check, and a LEN_MAX frame outlasts most windows.
 
   localparam logic [GTIME_W-1:0] ROOM_REFRESH_NS = GTIME_W'(12);
 
+  logic [NUM_PORTS-1:0]              room_rate_q;
   logic [NUM_PORTS-1:0]              room_pass_q;
   logic [NUM_PORTS-1:0]              room_fail_q;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] room_cls_q;
@@ -384,7 +387,8 @@ module vhq_port_gate
       room_answer[p] = gate_port_fit_valid && (gate_port_fit_port == PORT_W'(p)) && room_wait_q[p];
       room_cover[p] = room_live_q[p] && (room_cls_q[p] == cand_head_q[p].cls) &&
                       (cand_head_q[p].length <= LEN_MAX);
-      room_want[p] = gate_gated_q[p] && cand_valid_q[p] && gate_open_q[p][cand_head_q[p].cls] &&
+      room_want[p] = gate_gated_q[p] && room_rate_q[p] && cand_valid_q[p] &&
+                     gate_open_q[p][cand_head_q[p].cls] &&
                      (fit_state_q[p] != FIT_WAIT) && !room_wait_q[p] &&
                      !((room_cls_q[p] == cand_head_q[p].cls) && room_fresh_q[p]);
     end
@@ -403,6 +407,17 @@ module vhq_port_gate
     room_port = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (room_grant[p]) room_port = room_port | PORT_INDEX_W'(p);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_rate_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        room_rate_q[p] <= (reconf_port_cfg[active_bank][p].rate == RATE_10G) ||
+                          (reconf_port_cfg[active_bank][p].rate == RATE_25G);
+      end
     end
   end
 
