@@ -88,9 +88,9 @@ module vhq_qtab_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  // One counts access per event slot
+  // One counts access per event slot, an armed decision included
   a_one_event_access :
-  assert property ($onehot0({scrub_grant, enq_grant, ind_grant}))
+  assert property ($onehot0({scrub_grant, enq_grant, ind_grant, dec_issue && lane_event_q}))
   else $error("two accesses granted in one event slot");
 
   default disable iff (!rst_n); a_lane_copy :
