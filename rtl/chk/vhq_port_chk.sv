@@ -36,6 +36,7 @@ module vhq_port_chk
     input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] decide_group,
     input head_t        [                NUM_PORTS-1:0]                decide_head,
     input logic         [                NUM_PORTS-1:0]                arm_held,
+    input logic                                                        port_qtab_decide_armed,
     input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_open_q,
     input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]                group_q,
     input logic         [                NUM_PORTS-1:0][  VTIME_W-1:0] port_vtime_q,
@@ -94,11 +95,14 @@ module vhq_port_chk
   // Decision rules
   // ---------------------------------------------------------------------------
 
+  // Armed commands of ports opening together follow each other
   decide_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_transfer |=> !decide_transfer);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_transfer |=> !decide_transfer || port_qtab_decide_armed);
 
   serve_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) serve_transfer |=> !serve_transfer);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    serve_transfer |=> !serve_transfer || port_qtab_decide_armed);
 
   // ---------------------------------------------------------------------------
   // Order of the two streams

@@ -61,9 +61,11 @@ module vhq_stats_chk
   assert property (port_stats_charge_valid |-> (32'(port_stats_charge.queue) < QUEUES))
   else $error("charge of queue %0d outside the build", port_stats_charge.queue);
 
+  // Charges come every second cycle, except for the armed commands of up to
+  // sixteen ports opening together
   a_charge_spacing :
-  assert property (port_stats_charge_valid |=> !port_stats_charge_valid)
-  else $error("charges in two cycles in a row");
+  assert property (not (port_stats_charge_valid [* 17]))
+  else $error("charges in 17 cycles in a row");
 
   // ---------------------------------------------------------------------------
   // Table accesses

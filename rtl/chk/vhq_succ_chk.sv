@@ -44,8 +44,9 @@ module vhq_succ_chk
   // Events
   // ---------------------------------------------------------------------------
 
-  logic decide_valid_q;
-  logic decide_new;
+  logic    decide_valid_q;
+  decide_t decide_q;
+  logic    decide_new;
   logic view_taken;
   logic group_taken;
   logic served_taken;
@@ -54,13 +55,16 @@ module vhq_succ_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_valid_q <= 1'b0;
+      decide_q       <= '0;
     end else begin
       decide_valid_q <= decide_valid;
+      decide_q       <= decide;
     end
   end
 
-  // The register is loaded only when empty, so a rise is one decision
-  assign decide_new = decide_valid && !decide_valid_q;
+  // The register is loaded only when empty, so a rise is one decision.
+  // Armed commands follow each other without a gap, each of another group.
+  assign decide_new = decide_valid && (!decide_valid_q || (decide.group != decide_q.group));
   assign view_taken = view_valid && view_ready && (view.kind == SUB_EV_SERVED);
   assign group_taken = group_valid && group_ready;
   assign served_taken = group_taken && (group_head.kind == GROUP_EV_SERVED);
