@@ -179,7 +179,7 @@ mass eligibility and the round wheel).
      - An armed command whose class is paused at the opening kept its group locked, holding the group's other classes for the window.
      - medium, service lost
      - An armed command is withdrawn as soon as its class is paused, or when it is due while its port is XOFF, and the group reselects. A paused class or an XOFF port is not armed.
-     - ``port_arm_pause``, ``top_uc3_pfc_gate``; ``top_gate_dr24_armed_paused`` RESULT_DR24
+     - ``port_arm_pause``, ``top_uc3_pfc_gate``; ``top_gate_dr24_armed_paused`` has not been run since the change and is listed as failing
 
 1.4 Review after the second landing
 ===================================
@@ -237,7 +237,7 @@ plan.
      - Armed commands shared the decision lane, one every second cycle, so of six ports opening at one instant the fourth to sixth started 20 to 29 ns late.
      - high, 8-cycle start missed
      - Armed commands issue one per cycle. The port stage loads an armed decision as the one before is taken, and the queue table issues it in an event-lane cycle too, leaving the scrubber's own slot alone.
-     - RESULT_SIX
+     - ``port_arm``, ``qtab`` unit tests; ``top_uc3_six_ports`` decides the six armed commands of an opening on consecutive cycles, but stays listed as failing until it is run with the updated checkers; ``top_uc3_sixteen_ports`` has not been run since the change and is listed as failing
    * - Fit block
      - A refused head closed its class on the whole port in the class selector until the window changed, so other groups' frames of the class that fit were not served.
      - medium, service lost
@@ -247,4 +247,4 @@ plan.
      - A gated port waited about 10 cycles per decision for the fit answer of each head.
      - high, line rate missed
      - A window-room check of a ``LEN_MAX`` frame in the candidate's class, renewed every 12 ns, passes every head of the class inside a long window without a check of its own.
-     - RESULT_RATE
+     - ``port_gate``, ``port_fit_block``; ``top_gate_line_rate`` has not been run since the change and is listed as failing, and a lone ungated group still takes 14.0 cycles per decision against 11.42
