@@ -304,9 +304,11 @@ a rate commit 8 ns before an          close and every owed start is made
 opening
 ====================================  ===================================  ================================
 
-The six-port case fails on ports 3 to 5, at the openings of the gated class
-and of the other classes alike, because armed commands share the decision
-lane as described above.
+The six-port figures above were measured while armed commands shared the
+decision lane. With one armed command per cycle the six commands of an
+opening are decided on six consecutive cycles, but that run failed on
+checkers that still expected a decision every second cycle. The checkers
+have been updated, and the test has not been run again with them.
 
 1.8 Errors and interrupts
 =========================
