@@ -237,7 +237,7 @@ plan.
      - Armed commands shared the decision lane, one every second cycle, so of six ports opening at one instant the fourth to sixth started 20 to 29 ns late.
      - high, 8-cycle start missed
      - Armed commands issue one per cycle. The port stage loads an armed decision as the one before is taken, and the queue table issues it in an event-lane cycle too, leaving the scrubber's own slot alone.
-     - ``port_arm``, ``qtab`` unit tests; ``top_uc3_six_ports`` decides the six armed commands of an opening on consecutive cycles, but stays listed as failing until it is run with the updated checkers; ``top_uc3_sixteen_ports`` has not been run since the change and is listed as failing
+     - ``port_arm``, ``qtab`` unit tests; ``top_uc3_six_ports`` starts the six ports 3 to 18 ns after the opening, but stays listed as failing until it is run with the updated checkers; ``top_uc3_sixteen_ports`` has not been run since the change and is listed as failing
    * - Fit block
      - A refused head closed its class on the whole port in the class selector until the window changed, so other groups' frames of the class that fit were not served.
      - medium, service lost

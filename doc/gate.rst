@@ -296,19 +296,21 @@ Case                                  Result                               Make 
 1 Gb/s, 2 µs lead                     (2.6 cycles) after the opening
 The same frame at 100 Mb/s            refused in every window, 0 sent      ``make run-top_uc3_gate_fit.1``
 Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
-Six 10 Gb/s ports opening together,   6, 11, 15, 20, 25 and 29 ns on       ``make run-top_uc3_six_ports.1``
-latest first start of each port       ports 0 to 5 (target met on ports
-                                      0 to 2 only)
+Six 10 Gb/s ports opening together,   3, 6, 9, 13, 15 and 18 ns on ports   ``make run-top_uc3_six_ports.1``
+latest first start of each port       0 to 5 (run failed on checkers
+                                      since updated, see below)
 PFC pauses on the gated class and     passes, no gated frame crosses its   ``make run-top_uc3_pfc_gate.1``
 a rate commit 8 ns before an          close and every owed start is made
 opening
 ====================================  ===================================  ================================
 
-The six-port figures above were measured while armed commands shared the
-decision lane. With one armed command per cycle the six commands of an
-opening are decided on six consecutive cycles, but that run failed on
-checkers that still expected a decision every second cycle. The checkers
-have been updated, and the test has not been run again with them.
+The six-port figures above were measured with one armed command per cycle.
+The six commands of an opening were decided on six consecutive cycles and
+the testbench's own checks passed, but the run failed on the port,
+statistics and successor checkers, which still expected a decision every
+second cycle. The checkers have been updated, and the test has not been run
+again with them, so it stays listed as failing. Before the change the same
+test measured 6, 11, 15, 20, 25 and 29 ns.
 
 1.8 Errors and interrupts
 =========================
