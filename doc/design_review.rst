@@ -178,8 +178,8 @@ mass eligibility and the round wheel).
    * - DR-24
      - An armed command whose class is paused at the opening kept its group locked, holding the group's other classes for the window.
      - medium, service lost
-     - A paused, XOFF or unfit armed command is withdrawn and the group reselects.
-     - ``top_gate_dr24_armed_paused`` fails: the class that opens beside the paused one starts 110 ns after the opening against 8 cycles
+     - An armed command is withdrawn as soon as its class is paused, or when it is due while its port is XOFF, and the group reselects. A paused class or an XOFF port is not armed.
+     - ``port_arm_pause``, ``top_uc3_pfc_gate``; ``top_gate_dr24_armed_paused`` has not been run since the change and is listed as failing
 
 1.4 Review after the second landing
 ===================================
@@ -232,3 +232,35 @@ plan.
      - medium, area
      - A stored minimum holds its key and a 9-bit position code, so a level row is 1,020 bits and an engine takes 119 tiles (104 in the reduced build). The nodes behind the root minima are read from their entries as the last pass writes the root, and the choice takes them one cycle after the keys. Level-1 minima carry no whole nodes, and the levels are not folded into rows of half the width.
      - heap unit tests (``make test ONLY=heap``), ``heap_loop_tight``, proof ``heap_order``; the recompute pass against the loop is in the heap datasheet (section 1.5)
+
+
+1.5 Gated ports
+===============
+
+The table below holds three shortfalls of the first gate build against the
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Armed rate
+     - Armed commands shared the decision lane, one every second cycle, so of six ports opening at one instant the fourth to sixth started 20 to 29 ns late.
+     - high, 8-cycle start missed
+     - Armed commands issue one per cycle. The port stage loads an armed decision as the one before is taken, and the queue table issues it in an event-lane cycle too, leaving the scrubber's own slot alone.
+     - ``port_arm``, ``qtab`` unit tests; ``top_uc3_six_ports`` starts the six ports 3 to 18 ns after the opening, but stays listed as failing until it is run with the updated checkers; ``top_uc3_sixteen_ports`` has not been run since the change and is listed as failing
+   * - Fit block
+     - A refused head closed its class on the whole port in the class selector until the window changed, so other groups' frames of the class that fit were not served.
+     - medium, service lost
+     - The class selector sees the port's mask without refused classes. A reselect carries its group's refused class as excluded, also where it falls back to the port's mask.
+     - ``port_fit_block``, ``top_r2_1_gate_fit``
+   * - Gated rate
+     - A gated port waited about 10 cycles per decision for the fit answer of each head.
+     - high, line rate missed
+     - A window-room check of a ``LEN_MAX`` frame in the candidate's class, renewed every 12 ns, passes every head of the class inside a long window without a check of its own.
+     - ``port_gate``, ``port_fit_block``; ``top_gate_line_rate`` has not been run since the change and is listed as failing, and a lone ungated group still takes 14.0 cycles per decision against 11.42
