@@ -9,38 +9,38 @@ module vhq_dwrr
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    output logic                    dwrr_init_done,
-    input  logic                    csel_dwrr_head_valid,
-    output logic                    csel_dwrr_head_ready,
-    input  sub_head_t               csel_dwrr_head,
-    output logic                    dwrr_port_head_valid,
-    input  logic                    dwrr_port_head_ready,
-    output group_head_t             dwrr_port_head,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    output logic                                                   dwrr_init_done,
+    input  logic                                                   csel_dwrr_head_valid,
+    output logic                                                   csel_dwrr_head_ready,
+    input  sub_head_t                                              csel_dwrr_head,
+    output logic                                                   dwrr_port_head_valid,
+    input  logic                                                   dwrr_port_head_ready,
+    output group_head_t                                            dwrr_port_head,
     // indirect access (TBL_RING)
-    input  logic                    csr_dwrr_ind_valid,
-    input  ind_req_t                csr_dwrr_ind,
-    output logic                    dwrr_csr_ind_valid,
-    output ind_rsp_t                dwrr_csr_ind,
+    input  logic                                                   csr_dwrr_ind_valid,
+    input  ind_req_t                                               csr_dwrr_ind,
+    output logic                                                   dwrr_csr_ind_valid,
+    output ind_rsp_t                                               dwrr_csr_ind,
     // subscriber rows copied by a commit
-    input  logic                    reconf_dwrr_subcfg_valid = 1'b0,
-    input  logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
-    input  sub_cfg_t                reconf_dwrr_subcfg = '0,
-    output logic                    dwrr_reconf_refile_busy,
+    input  logic                                                   reconf_dwrr_subcfg_valid = 1'b0,
+    input  logic                       [                SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
+    input  sub_cfg_t                                               reconf_dwrr_subcfg = '0,
+    output logic                                                   dwrr_reconf_refile_busy,
     // rebuild: group flush and block owner lookup
-    input  logic                    integ_dwrr_flush_valid = 1'b0,
-    input  logic        [GROUP_W-1:0] integ_dwrr_flush_group = '0,
-    output logic                    dwrr_integ_flush_done,
-    input  logic                    integ_dwrr_owner_valid = 1'b0,
-    input  logic        [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
-    output logic                    dwrr_integ_owner_valid,
-    output logic        [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
-    output logic                    dwrr_integ_owner_lost,
+    input  logic                                                   integ_dwrr_flush_valid = 1'b0,
+    input  logic                       [              GROUP_W-1:0] integ_dwrr_flush_group = '0,
+    output logic                                                   dwrr_integ_flush_done,
+    input  logic                                                   integ_dwrr_owner_valid = 1'b0,
+    input  logic                       [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
+    output logic                                                   dwrr_integ_owner_valid,
+    output logic                       [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
+    output logic                                                   dwrr_integ_owner_lost,
     // errors
-    output logic                    dwrr_errlog_valid,
-    output err_rec_t                dwrr_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [8:0] dwrr_integ_scrub
+    output logic                                                   dwrr_errlog_valid,
+    output err_rec_t                                               dwrr_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [                      8:0] dwrr_integ_scrub
 );
 
   import vhq_dwrr_pkg::*;
@@ -63,255 +63,256 @@ module vhq_dwrr
   // ---------------------------------------------------------------------------
 
   // locks and walk blocks
-  logic         [    NUM_GROUPS-1:0]                     group_busy_q;
-  logic         [    NUM_GROUPS-1:0][       BLOCK_W-1:0] walk_block_q;
-  logic                                                  init_done_q;
+  logic                       [    NUM_GROUPS-1:0]                     group_busy_q;
+  logic                       [    NUM_GROUPS-1:0][       BLOCK_W-1:0] walk_block_q;
+  logic                                                                init_done_q;
 
   // issue
-  logic                                                  issue_event;
-  logic                                                  issue_walk;
-  logic         [ GROUP_INDEX_W-1:0]                     event_group;
-  logic                                                  issue_room;
-  logic                                                  issue_park;
-  logic                                                  event_direct;
-  logic                                                  park_event;
-  logic         [ GROUP_INDEX_W-1:0]                     issue_group;
-  logic         [ GROUP_INDEX_W-1:0]                     group_rd_group;
+  logic                                                                issue_event;
+  logic                                                                issue_walk;
+  logic                       [ GROUP_INDEX_W-1:0]                     event_group;
+  logic                                                                issue_room;
+  logic                                                                issue_park;
+  logic                                                                event_direct;
+  logic                                                                park_event;
+  logic                       [ GROUP_INDEX_W-1:0]                     issue_group;
+  logic                       [ GROUP_INDEX_W-1:0]                     group_rd_group;
 
   // read forwarding
-  logic         [ BLOCK_ENTRIES-1:0]                     forward_bank_p1;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     forward_entry_p1;
-  logic                                                  forward_link_p1;
-  logic         [       BLOCK_W-1:0]                     forward_next_p1;
-  logic                                                  forward_group_p1;
-  group_state_t                                          forward_state_p1;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     block_entry_p1;
-  logic         [       BLOCK_W-1:0]                     block_next_p1;
-  logic         [       BLOCK_W-1:0]                     block_addr_p1;
+  logic                       [ BLOCK_ENTRIES-1:0]                     forward_bank_p1;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     forward_entry_p1;
+  logic                                                                forward_link_p1;
+  logic                       [       BLOCK_W-1:0]                     forward_next_p1;
+  logic                                                                forward_group_p1;
+  group_state_t                                                        forward_state_p1;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     block_entry_p1;
+  logic                       [       BLOCK_W-1:0]                     block_next_p1;
+  logic                       [       BLOCK_W-1:0]                     block_addr_p1;
 
   // parked events
-  logic                                                  park_found;
-  logic                                                  park_full;
-  dwrr_op_t                                              park_pick_op;
-  logic         [    PARK_SLOTS-1:0]                     park_valid;
-  logic                                                  park_same_group;
-  dwrr_op_t                                              event_op;
-  dwrr_op_t                                              walk_op;
-  logic         [   OUT_COUNT_W-1:0]                     outq_count;
-  logic         [        STAGES-1:0]                     stage_valid;
-  logic         [   OUT_COUNT_W+2:0]                     out_reserved;
+  logic                                                                park_found;
+  logic                                                                park_full;
+  dwrr_op_t                                                            park_pick_op;
+  logic                       [    PARK_SLOTS-1:0]                     park_valid;
+  logic                                                                park_same_group;
+  dwrr_op_t                                                            event_op;
+  dwrr_op_t                                                            walk_op;
+  logic                       [   OUT_COUNT_W-1:0]                     outq_count;
+  logic                       [        STAGES-1:0]                     stage_valid;
+  logic                       [   OUT_COUNT_W+2:0]                     out_reserved;
 
   // stage 1: plan
-  logic                                                  valid_p1;
-  dwrr_op_t                                              op_p1;
-  group_state_t                                          state_p1;
-  logic         [WORK_DEFICIT_W-1:0]                     remainder_p1;
-  logic                                                  plan_walk_p1;
-  logic                                                  plan_file_p1;
-  logic                                                  plan_output_p1;
-  head_action_e                                          plan_head_p1;
-  ring_entry_t                                           plan_entry_p1;
+  logic                                                                valid_p1;
+  dwrr_op_t                                                            op_p1;
+  group_state_t                                                        state_p1;
+  logic                       [WORK_DEFICIT_W-1:0]                     remainder_p1;
+  logic                                                                plan_walk_p1;
+  logic                                                                plan_file_p1;
+  logic                                                                plan_output_p1;
+  head_action_e                                                        plan_head_p1;
+  ring_entry_t                                                         plan_entry_p1;
+  logic                                                                plan_misnamed_p1;
 
   // stages 2 to 4: context
-  logic         [               4:2]                     valid_pipe;
-  dwrr_op_t     [               4:2]                     op_pipe;
-  group_state_t [               4:2]                     state_pipe;
-  logic         [               4:2]                     walk_pipe;
-  logic         [               4:2]                     file_pipe;
-  logic         [               4:2]                     output_pipe;
-  head_action_e [               4:2]                     head_action_pipe;
-  ring_entry_t  [               4:2]                     entry_new_pipe;
-  logic         [               4:2][WORK_DEFICIT_W-1:0] remainder_pipe;
-  logic         [               4:2][       BLOCK_W-1:0] link_next_pipe;
-  logic         [               4:2][       BLOCK_W-1:0] block_addr_pipe;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_entry_p2;
+  logic                       [               4:2]                     valid_pipe;
+  dwrr_op_t                   [               4:2]                     op_pipe;
+  group_state_t               [               4:2]                     state_pipe;
+  logic                       [               4:2]                     walk_pipe;
+  logic                       [               4:2]                     file_pipe;
+  logic                       [               4:2]                     output_pipe;
+  head_action_e               [               4:2]                     head_action_pipe;
+  ring_entry_t                [               4:2]                     entry_new_pipe;
+  logic                       [               4:2][WORK_DEFICIT_W-1:0] remainder_pipe;
+  logic                       [               4:2][       BLOCK_W-1:0] link_next_pipe;
+  logic                       [               4:2][       BLOCK_W-1:0] block_addr_pipe;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     bank_entry_p2;
 
   // stage 5: wheel
-  logic                                                  valid_p5;
-  dwrr_op_t                                              op_p5;
-  group_state_t                                          state_p5;
-  logic                                                  walk_p5;
-  logic                                                  file_p5;
-  logic                                                  output_p5;
-  head_action_e                                          head_action_p5;
-  ring_entry_t                                           entry_new_p5;
-  logic         [WORK_DEFICIT_W-1:0]                     remainder_p5;
-  logic         [       BLOCK_W-1:0]                     link_next_p5;
-  logic         [       BLOCK_W-1:0]                     block_addr_p5;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     entry_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     can_send_p5;
-  logic         [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5;
-  logic         [       ROUND_W-1:0]                     lag_new_p5;
-  logic         [       ROUND_W-1:0]                     due_new_p5;
-  tier_e                                                 walk_ring_p4;
-  walk_mode_e                                            walk_mode_p4;
-  logic         [       STACK_W-1:0]                     walk_source_p4;
-  logic         [       ROUND_W-1:0]                     round_next_p4;
-  slot_list_t                                            walk_top_p4;
-  logic         [       STACK_W-1:0]                     pass_stack_p4;
-  logic                                                  pass_empty_p4;
-  tier_e                                                 walk_ring_p5;
-  walk_mode_e                                            walk_mode_p5;
-  logic         [       STACK_W-1:0]                     walk_source_p5;
-  logic         [       ROUND_W-1:0]                     round_next_p5;
-  slot_list_t                                            walk_top_p5;
-  logic         [       STACK_W-1:0]                     pass_stack_p5;
-  logic                                                  pass_empty_p5;
-  group_state_t                                          state_next_p5;
-  logic                                                  recirc_next_p5;
-  logic                                                  push_valid_p5;
-  tier_e                                                 push_ring_p5;
-  logic         [       STACK_W-1:0]                     push_stack_p5;
-  logic                                                  push_new_p5;
-  logic         [       BLOCK_W-1:0]                     push_block_p5;
-  logic                                                  push_empty_p5;
-  logic                                                  head_new_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p5;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     pop_mask_p5;
-  logic                                                  pop_free_p5;
+  logic                                                                valid_p5;
+  dwrr_op_t                                                            op_p5;
+  group_state_t                                                        state_p5;
+  logic                                                                walk_p5;
+  logic                                                                file_p5;
+  logic                                                                output_p5;
+  head_action_e                                                        head_action_p5;
+  ring_entry_t                                                         entry_new_p5;
+  logic                       [WORK_DEFICIT_W-1:0]                     remainder_p5;
+  logic                       [       BLOCK_W-1:0]                     link_next_p5;
+  logic                       [       BLOCK_W-1:0]                     block_addr_p5;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     entry_p5;
+  logic                       [ BLOCK_ENTRIES-1:0]                     can_send_p5;
+  logic                       [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5;
+  logic                       [       ROUND_W-1:0]                     lag_new_p5;
+  logic                       [       ROUND_W-1:0]                     due_new_p5;
+  tier_e                                                               walk_ring_p4;
+  walk_mode_e                                                          walk_mode_p4;
+  logic                       [       STACK_W-1:0]                     walk_source_p4;
+  logic                       [       ROUND_W-1:0]                     round_next_p4;
+  slot_list_t                                                          walk_top_p4;
+  logic                       [       STACK_W-1:0]                     pass_stack_p4;
+  logic                                                                pass_empty_p4;
+  tier_e                                                               walk_ring_p5;
+  walk_mode_e                                                          walk_mode_p5;
+  logic                       [       STACK_W-1:0]                     walk_source_p5;
+  logic                       [       ROUND_W-1:0]                     round_next_p5;
+  slot_list_t                                                          walk_top_p5;
+  logic                       [       STACK_W-1:0]                     pass_stack_p5;
+  logic                                                                pass_empty_p5;
+  group_state_t                                                        state_next_p5;
+  logic                                                                recirc_next_p5;
+  logic                                                                push_valid_p5;
+  tier_e                                                               push_ring_p5;
+  logic                       [       STACK_W-1:0]                     push_stack_p5;
+  logic                                                                push_new_p5;
+  logic                       [       BLOCK_W-1:0]                     push_block_p5;
+  logic                                                                push_empty_p5;
+  logic                                                                head_new_p5;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p5;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p5;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p5;
+  logic                       [ BLOCK_ENTRIES-1:0]                     pop_mask_p5;
+  logic                                                                pop_free_p5;
 
   // stage 6: write back
-  logic                                                  valid_p6;
-  dwrr_op_t                                              op_p6;
-  group_state_t                                          state_next_p6;
-  logic                                                  recirc_p6;
-  logic                                                  output_p6;
-  logic                                                  push_valid_p6;
-  tier_e                                                 push_ring_p6;
-  logic         [       STACK_W-1:0]                     push_stack_p6;
-  logic                                                  push_new_p6;
-  logic         [       BLOCK_W-1:0]                     push_block_p6;
-  logic                                                  push_empty_p6;
-  logic                                                  head_new_p6;
-  logic                                                  link_wr_en;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p6;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p6;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p6;
-  logic         [ BLOCK_ENTRIES-1:0]                     pop_mask_p6;
-  logic                                                  pop_free_p6;
-  logic         [       BLOCK_W-1:0]                     pop_block_p6;
-  group_state_t                                          state_final_p6;
-  logic         [       BLOCK_W-1:0]                     walk_block_p6;
-  ring_state_t                                           walk_ring_p6;
-  logic         [ WHEEL_INDEX_W-1:0]                     walk_period_p6;
-  logic         [   WHEEL_INDEX_W:0]                     walk_fine_p6;
-  logic         [   WHEEL_INDEX_W:0]                     walk_coarse_p6;
-  group_head_t                                           out_head_p6;
-  logic                                                  walk_again;
-  logic                                                  op_done;
+  logic                                                                valid_p6;
+  dwrr_op_t                                                            op_p6;
+  group_state_t                                                        state_next_p6;
+  logic                                                                recirc_p6;
+  logic                                                                output_p6;
+  logic                                                                push_valid_p6;
+  tier_e                                                               push_ring_p6;
+  logic                       [       STACK_W-1:0]                     push_stack_p6;
+  logic                                                                push_new_p6;
+  logic                       [       BLOCK_W-1:0]                     push_block_p6;
+  logic                                                                push_empty_p6;
+  logic                                                                head_new_p6;
+  logic                                                                link_wr_en;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p6;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p6;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p6;
+  logic                       [ BLOCK_ENTRIES-1:0]                     pop_mask_p6;
+  logic                                                                pop_free_p6;
+  logic                       [       BLOCK_W-1:0]                     pop_block_p6;
+  group_state_t                                                        state_final_p6;
+  logic                       [       BLOCK_W-1:0]                     walk_block_p6;
+  ring_state_t                                                         walk_ring_p6;
+  logic                       [ WHEEL_INDEX_W-1:0]                     walk_period_p6;
+  logic                       [   WHEEL_INDEX_W:0]                     walk_fine_p6;
+  logic                       [   WHEEL_INDEX_W:0]                     walk_coarse_p6;
+  group_head_t                                                         out_head_p6;
+  logic                                                                walk_again;
+  logic                                                                op_done;
 
   // free list
-  logic                                                  free_init_done;
-  logic                                                  free_pop_valid;
-  logic         [       BLOCK_W-1:0]                     free_pop_block;
-  logic                                                  free_pop;
-  logic                                                  free_push;
-  logic         [       BLOCK_W-1:0]                     free_push_block;
-  logic                                                  free_rd_corrected;
-  logic                                                  free_rd_uncorrectable;
-  logic         [       BLOCK_W-1:0]                     free_rd_row;
+  logic                                                                free_init_done;
+  logic                                                                free_pop_valid;
+  logic                       [       BLOCK_W-1:0]                     free_pop_block;
+  logic                                                                free_pop;
+  logic                                                                free_push;
+  logic                       [       BLOCK_W-1:0]                     free_push_block;
+  logic                                                                free_rd_corrected;
+  logic                                                                free_rd_uncorrectable;
+  logic                       [       BLOCK_W-1:0]                     free_rd_row;
 
   // RAM ports
-  logic                                                  block_rd_en;
-  logic         [       BLOCK_W-1:0]                     block_rd_block;
-  logic         [ BLOCK_ENTRIES-1:0][       ENTRY_W-1:0] bank_rd_data;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_rd_corrected;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_rd_uncorrectable;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_init_done;
-  logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_en;
-  logic         [ BLOCK_ENTRIES-1:0][       BLOCK_W-1:0] bank_wr_block;
-  logic         [       BLOCK_W-1:0]                     link_rd_data;
-  logic                                                  link_rd_corrected;
-  logic                                                  link_rd_uncorrectable;
-  logic                                                  link_init_done;
-  logic                                                  owner_rd_en;
-  logic         [       OWNER_W-1:0]                     owner_rd_data;
-  logic                                                  owner_rd_corrected;
-  logic                                                  owner_rd_uncorrectable;
-  logic                                                  owner_init_done;
-  logic         [       OWNER_W-1:0]                     owner_wr_data;
-  logic         [       BLOCK_W-1:0]                     block_rd_block_q;
-  logic                                                  group_rd_en;
-  logic         [ GROUP_STATE_W-1:0]                     group_rd_data;
-  logic                                                  group_rd_corrected;
-  logic                                                  group_rd_uncorrectable;
-  logic                                                  group_init_done;
-  logic         [ GROUP_INDEX_W-1:0]                     group_rd_row_q;
+  logic                                                                block_rd_en;
+  logic                       [       BLOCK_W-1:0]                     block_rd_block;
+  logic                       [ BLOCK_ENTRIES-1:0][       ENTRY_W-1:0] bank_rd_data;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_rd_corrected;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_rd_uncorrectable;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_init_done;
+  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_en;
+  logic                       [ BLOCK_ENTRIES-1:0][       BLOCK_W-1:0] bank_wr_block;
+  logic                       [       BLOCK_W-1:0]                     link_rd_data;
+  logic                                                                link_rd_corrected;
+  logic                                                                link_rd_uncorrectable;
+  logic                                                                link_init_done;
+  logic                                                                owner_rd_en;
+  logic                       [       OWNER_W-1:0]                     owner_rd_data;
+  logic                                                                owner_rd_corrected;
+  logic                                                                owner_rd_uncorrectable;
+  logic                                                                owner_init_done;
+  logic                       [       OWNER_W-1:0]                     owner_wr_data;
+  logic                       [       BLOCK_W-1:0]                     block_rd_block_q;
+  logic                                                                group_rd_en;
+  logic                       [ GROUP_STATE_W-1:0]                     group_rd_data;
+  logic                                                                group_rd_corrected;
+  logic                                                                group_rd_uncorrectable;
+  logic                                                                group_init_done;
+  logic                       [ GROUP_INDEX_W-1:0]                     group_rd_row_q;
 
   // indirect access
-  logic                                                  ind_pending_q;
-  logic         [       BLOCK_W-1:0]                     ind_block_q;
-  logic                                                  ind_read;
+  logic                                                                ind_pending_q;
+  logic                       [       BLOCK_W-1:0]                     ind_block_q;
+  logic                                                                ind_read;
 
   // rebuild flush
-  logic         [    NUM_GROUPS-1:0]                     flush_hold;
-  logic                                                  flush_group_clear;
-  logic         [ GROUP_INDEX_W-1:0]                     flush_group_index;
-  logic                                                  flush_owner_rd_en;
-  logic         [       BLOCK_W-1:0]                     flush_owner_block;
-  logic                                                  flush_owner_read_q;
-  logic                                                  flush_push;
-  logic         [       BLOCK_W-1:0]                     flush_push_block;
-  logic                                                  engine_push;
+  logic                       [    NUM_GROUPS-1:0]                     flush_hold;
+  logic                                                                flush_group_clear;
+  logic                       [ GROUP_INDEX_W-1:0]                     flush_group_index;
+  logic                                                                flush_owner_rd_en;
+  logic                       [       BLOCK_W-1:0]                     flush_owner_block;
+  logic                                                                flush_owner_read_q;
+  logic                                                                flush_push;
+  logic                       [       BLOCK_W-1:0]                     flush_push_block;
+  logic                                                                engine_push;
 
   // refile
-  logic                                                  refile_init_done;
-  logic                                                  refile_request;
-  logic                                                  issue_refile;
-  dwrr_op_t                                              refile_op;
-  logic         [       BLOCK_W-1:0]                     refile_block;
-  logic         [    NUM_GROUPS-1:0]                     refile_hold;
-  logic         [    NUM_GROUPS-1:0]                     group_held;
-  ring_entry_t                                           refile_entry_p1;
-  logic         [         POS_W-1:0]                     refile_pos_p1;
-  ring_state_t                                           refile_ring_p1;
-  logic         [       ROUND_W-1:0]                     refile_round_p2;
-  ring_entry_t                                           refile_source_p2;
-  logic         [       ROUND_W-1:0]                     refile_credited_p2;
-  logic         [       ROUND_W-1:0]                     refile_before_p2;
-  logic         [       ROUND_W-1:0]                     refile_behind_p2;
-  logic         [       ROUND_W-1:0]                     refile_base_p2;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     credit_entry_p2;
-  logic         [               5:2][         POS_W-1:0] refile_pos_pipe;
-  logic         [               5:3][       ROUND_W-1:0] refile_base_pipe;
-  logic         [WORK_DEFICIT_W-1:0]                     refile_deficit_p5;
-  ring_entry_t                                           refile_taken_p6;
-  logic         [         POS_W-1:0]                     refile_taken_pos_p6;
-  tier_e                                                 target_ring_p4;
-  walk_mode_e                                            target_mode_p4;
-  logic         [       STACK_W-1:0]                     target_source_p4;
-  logic         [       ROUND_W-1:0]                     target_round_p4;
-  slot_list_t                                            target_top_p4;
+  logic                                                                refile_init_done;
+  logic                                                                refile_request;
+  logic                                                                issue_refile;
+  dwrr_op_t                                                            refile_op;
+  logic                       [       BLOCK_W-1:0]                     refile_block;
+  logic                       [    NUM_GROUPS-1:0]                     refile_hold;
+  logic                       [    NUM_GROUPS-1:0]                     group_held;
+  ring_entry_t                                                         refile_entry_p1;
+  logic                       [         POS_W-1:0]                     refile_pos_p1;
+  ring_state_t                                                         refile_ring_p1;
+  logic                       [       ROUND_W-1:0]                     refile_round_p2;
+  ring_entry_t                                                         refile_source_p2;
+  logic                       [       ROUND_W-1:0]                     refile_credited_p2;
+  logic                       [       ROUND_W-1:0]                     refile_before_p2;
+  logic                       [       ROUND_W-1:0]                     refile_behind_p2;
+  logic                       [       ROUND_W-1:0]                     refile_base_p2;
+  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     credit_entry_p2;
+  logic                       [               5:2][         POS_W-1:0] refile_pos_pipe;
+  logic                       [               5:3][       ROUND_W-1:0] refile_base_pipe;
+  logic                       [WORK_DEFICIT_W-1:0]                     refile_deficit_p5;
+  ring_entry_t                                                         refile_taken_p6;
+  logic                       [         POS_W-1:0]                     refile_taken_pos_p6;
+  tier_e                                                               target_ring_p4;
+  walk_mode_e                                                          target_mode_p4;
+  logic                       [       STACK_W-1:0]                     target_source_p4;
+  logic                       [       ROUND_W-1:0]                     target_round_p4;
+  slot_list_t                                                          target_top_p4;
 
   // shaping: per-subscriber wheel marks and saved deficits
-  logic         [      NUM_SUBS-1:0]                     sub_excess_q;
-  logic         [      NUM_SUBS-1:0]                     sub_stale_q;
-  logic         [      NUM_SUBS-1:0]                     sub_generation_q;
-  logic         [    SUB_INDEX_W-1:0]                    issue_sub;
-  logic                                                  saved_rd_en;
-  logic         [       SAVED_W-1:0]                     saved_rd_data;
-  logic                                                  saved_rd_corrected;
-  logic                                                  saved_rd_uncorrectable;
-  logic                                                  saved_init_done;
-  vhq_ram_pkg::scrub_report_t                            saved_scrub;
-  logic                                                  saved_wr_en;
-  saved_deficit_t                                        saved_wr_data;
-  saved_deficit_t                                        saved_p1;
-  logic                                                  rekey_held_p1;
-  logic         [ BLOCK_ENTRIES-1:0]                     stale_p2;
-  logic         [               5:3][BLOCK_ENTRIES-1:0]  stale_pipe;
-  logic         [ BLOCK_ENTRIES-1:0]                     drop_mask_p5;
-  logic         [ BLOCK_ENTRIES-1:0]                     drop_mask_p6;
-  logic         [ BLOCK_ENTRIES-1:0][       SUB_W-1:0]   drop_sub_p6;
-  logic                                                  file_p6;
-  logic         [         SUB_W-1:0]                     file_sub_p6;
-  tier_e                                                 file_ring_p6;
-  logic         [WORK_DEFICIT_W-1:0]                     remainder_p6;
+  logic                       [      NUM_SUBS-1:0]                     sub_excess_q;
+  logic                       [      NUM_SUBS-1:0]                     sub_stale_q;
+  logic                       [      NUM_SUBS-1:0]                     sub_generation_q;
+  logic                       [   SUB_INDEX_W-1:0]                     issue_sub;
+  logic                                                                saved_rd_en;
+  logic                       [       SAVED_W-1:0]                     saved_rd_data;
+  logic                                                                saved_rd_corrected;
+  logic                                                                saved_rd_uncorrectable;
+  logic                                                                saved_init_done;
+  vhq_ram_pkg::scrub_report_t                                          saved_scrub;
+  logic                                                                saved_wr_en;
+  saved_deficit_t                                                      saved_wr_data;
+  saved_deficit_t                                                      saved_p1;
+  logic                                                                rekey_held_p1;
+  logic                       [ BLOCK_ENTRIES-1:0]                     stale_p2;
+  logic                       [               5:3][ BLOCK_ENTRIES-1:0] stale_pipe;
+  logic                       [ BLOCK_ENTRIES-1:0]                     drop_mask_p5;
+  logic                       [ BLOCK_ENTRIES-1:0]                     drop_mask_p6;
+  logic                       [ BLOCK_ENTRIES-1:0][         SUB_W-1:0] drop_sub_p6;
+  logic                                                                file_p6;
+  logic                       [         SUB_W-1:0]                     file_sub_p6;
+  tier_e                                                               file_ring_p6;
+  logic                       [WORK_DEFICIT_W-1:0]                     remainder_p6;
 
   // fields this engine does not read
-  logic                                                  unused_fields;
+  logic                                                                unused_fields;
 
   // ---------------------------------------------------------------------------
   // Initialization
@@ -410,6 +411,7 @@ module vhq_dwrr
       end
     endcase
     event_op.group         = csel_dwrr_head.decide.group;
+    event_op.named_sub     = csel_dwrr_head.decide.sub;
     event_op.cfg_bank      = csel_dwrr_head.decide.cfg_bank;
     event_op.served_length = csel_dwrr_head.decide.length;
     event_op.next          = csel_dwrr_head.head;
@@ -546,7 +548,7 @@ module vhq_dwrr
       for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
         forward_bank_p1[bank] <= bank_wr_en[bank] && (bank_wr_block[bank] == block_rd_block);
       end
-      forward_link_p1 <= link_wr_en && (push_block_p6 == block_rd_block);
+      forward_link_p1  <= link_wr_en && (push_block_p6 == block_rd_block);
       forward_group_p1 <= valid_p6 && (GROUP_INDEX_W'(op_p6.group) == group_rd_group);
     end
   end
@@ -574,17 +576,18 @@ module vhq_dwrr
   // ---------------------------------------------------------------------------
 
   vhq_dwrr_plan u_plan (
-      .op_p1          (op_p1),
-      .state_p1       (state_p1),
-      .refile_entry_p1(refile_entry_p1),
-      .saved_p1       (saved_p1),
-      .rekey_held_p1  (rekey_held_p1),
-      .plan_walk_p1   (plan_walk_p1),
-      .plan_file_p1   (plan_file_p1),
-      .plan_output_p1 (plan_output_p1),
-      .plan_head_p1   (plan_head_p1),
-      .plan_entry_p1  (plan_entry_p1),
-      .remainder_p1   (remainder_p1)
+      .op_p1           (op_p1),
+      .state_p1        (state_p1),
+      .refile_entry_p1 (refile_entry_p1),
+      .saved_p1        (saved_p1),
+      .rekey_held_p1   (rekey_held_p1),
+      .plan_walk_p1    (plan_walk_p1),
+      .plan_file_p1    (plan_file_p1),
+      .plan_output_p1  (plan_output_p1),
+      .plan_head_p1    (plan_head_p1),
+      .plan_entry_p1   (plan_entry_p1),
+      .plan_misnamed_p1(plan_misnamed_p1),
+      .remainder_p1    (remainder_p1)
   );
 
   // ---------------------------------------------------------------------------
@@ -626,7 +629,7 @@ module vhq_dwrr
   );
 
   assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
-  assign refile_pos_p1 = refile_ring_p1.lists[op_p1.refile_stack].head_pos;
+  assign refile_pos_p1  = refile_ring_p1.lists[op_p1.refile_stack].head_pos;
 
   always_ff @(posedge clk) begin
     if (valid_p1) begin
@@ -647,8 +650,7 @@ module vhq_dwrr
   always_comb begin
     credit_entry_p2 = bank_entry_p2;
     if (op_pipe[2].refile) begin
-      credit_entry_p2[refile_pos_pipe[2]].lag = refile_behind_p2[ROUND_W-1] ? '0 :
-          refile_behind_p2;
+      credit_entry_p2[refile_pos_pipe[2]].lag = refile_behind_p2[ROUND_W-1] ? '0 : refile_behind_p2;
     end
   end
 
@@ -668,12 +670,12 @@ module vhq_dwrr
       refile_base_pipe[5] <= refile_base_pipe[4];
     end
     if (valid_p5) begin
-      refile_taken_pos_p6     <= refile_pos_pipe[5];
-      refile_taken_p6         <= entry_p5[refile_pos_pipe[5]];
+      refile_taken_pos_p6 <= refile_pos_pipe[5];
+      refile_taken_p6 <= entry_p5[refile_pos_pipe[5]];
       refile_taken_p6.deficit <= refile_deficit_p5[WORK_DEFICIT_W-1:DEFICIT_W] != '0 ? '1 :
           refile_deficit_p5[DEFICIT_W-1:0];
-      refile_taken_p6.due     <= refile_base_pipe[5];
-      refile_taken_p6.lag     <= '0;
+      refile_taken_p6.due <= refile_base_pipe[5];
+      refile_taken_p6.lag <= '0;
     end
   end
 
@@ -690,6 +692,7 @@ module vhq_dwrr
   always_ff @(posedge clk) begin
     if (valid_p1) begin
       op_pipe[2]          <= op_p1;
+      op_pipe[2].misnamed <= plan_misnamed_p1;
       state_pipe[2]       <= state_p1;
       walk_pipe[2]        <= plan_walk_p1;
       file_pipe[2]        <= plan_file_p1;
@@ -1025,11 +1028,11 @@ module vhq_dwrr
       walk_block_p6 = walk_ring_p6.lists[{1'b1, walk_period_p6}].head_block;
     end else if (walk_fine_p6[WHEEL_INDEX_W]) begin
       walk_block_p6 = walk_ring_p6.lists[{
-        1'b0, walk_ring_p6.round[WHEEL_INDEX_W-1:0] + walk_fine_p6[WHEEL_INDEX_W-1:0]
+        1'b0, walk_ring_p6.round[WHEEL_INDEX_W-1:0]+walk_fine_p6[WHEEL_INDEX_W-1:0]
       }].head_block;
     end else begin
       walk_block_p6 = walk_ring_p6.lists[{
-        1'b1, walk_period_p6 + 1'b1 + walk_coarse_p6[WHEEL_INDEX_W-1:0]
+        1'b1, walk_period_p6+1'b1+walk_coarse_p6[WHEEL_INDEX_W-1:0]
       }].head_block;
     end
   end
@@ -1105,6 +1108,8 @@ module vhq_dwrr
       .group_rd_corrected    (group_rd_corrected),
       .group_rd_uncorrectable(group_rd_uncorrectable),
       .group_rd_row          (BLOCK_W'(group_rd_row_q)),
+      .misnamed_valid        (valid_p6 && op_p6.misnamed),
+      .misnamed_sub          (op_p6.named_sub),
       .dwrr_errlog_valid     (dwrr_errlog_valid),
       .dwrr_errlog_rec       (dwrr_errlog_rec)
   );
@@ -1152,9 +1157,10 @@ module vhq_dwrr
   always_comb begin
     saved_wr_en   = 1'b0;
     saved_wr_data = '0;
-    if (valid_p6 && (op_p6.kind == OP_SERVED) && op_p6.shaped && op_p6.next.valid) begin
-      saved_wr_en           = 1'b1;
-      saved_wr_data.valid   = 1'b1;
+    if (valid_p6 && (op_p6.kind == OP_SERVED) && op_p6.shaped && op_p6.next.valid
+        && !op_p6.misnamed) begin
+      saved_wr_en = 1'b1;
+      saved_wr_data.valid = 1'b1;
       saved_wr_data.deficit = (remainder_p6[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
           remainder_p6[DEFICIT_W-1:0];
     end else if (valid_p6 && (op_p6.kind == OP_ACTIVATE) && !op_p6.rekey && !op_p6.shaped) begin

@@ -28,7 +28,7 @@ package vhq_dwrr_pkg;
   localparam int unsigned RECIP_HALF_W = QRECIP_W / 2;
   localparam int unsigned HALF_PRODUCT_W = LEN_W + RECIP_HALF_W;
 
-  
+
   // Wheel: 16 fine slots of one round each for the current period, and 16
   // coarse slots of one period (16 rounds) each for the next 16 periods
   localparam int unsigned WHEEL_SLOTS = 16;
@@ -89,13 +89,13 @@ package vhq_dwrr_pkg;
   } slot_list_t;
 
   typedef struct packed {
-    logic [ROUND_W-1:0]                          round;
-    logic [COUNT_W-1:0]                          count;
-    logic                                        cascading;
-    logic [STACKS-1:0]                           map;
-    logic [WHEEL_SLOTS-1:0]                      uniform;
-    logic [WHEEL_SLOTS-1:0][ROUND_W-1:0]         first_due;
-    slot_list_t [STACKS-1:0]                     lists;
+    logic [ROUND_W-1:0]                  round;
+    logic [COUNT_W-1:0]                  count;
+    logic                                cascading;
+    logic [STACKS-1:0]                   map;
+    logic [WHEEL_SLOTS-1:0]              uniform;
+    logic [WHEEL_SLOTS-1:0][ROUND_W-1:0] first_due;
+    slot_list_t [STACKS-1:0]             lists;
   } ring_state_t;
 
   typedef struct packed {
@@ -137,6 +137,8 @@ package vhq_dwrr_pkg;
     logic                 refile_file;
     tier_e                refile_ring;
     logic [STACK_W-1:0]   refile_stack;
+    logic [SUB_W-1:0]     named_sub;
+    logic                 misnamed;
   } dwrr_op_t;
 
   // Group head changes decided before the walk
@@ -186,9 +188,8 @@ package vhq_dwrr_pkg;
 
   // Distance from start to the first set bit of map, found flag on top. With
   // wrap the search continues below start.
-  function automatic logic [WHEEL_INDEX_W:0] first_from(input logic [WHEEL_SLOTS-1:0] map,
-                                                        input logic [WHEEL_INDEX_W-1:0] start,
-                                                        input logic wrap);
+  function automatic logic [WHEEL_INDEX_W:0] first_from(
+      input logic [WHEEL_SLOTS-1:0] map, input logic [WHEEL_INDEX_W-1:0] start, input logic wrap);
     logic [WHEEL_SLOTS-1:0] rotated;
     rotated = wrap ? ((map >> start) | (map << (WHEEL_INDEX_W'(WHEEL_SLOTS) - start))) :
         (map >> start);

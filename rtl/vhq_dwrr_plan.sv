@@ -7,34 +7,35 @@ module vhq_dwrr_plan
   import vhq_pkg::*;
   import vhq_dwrr_pkg::*;
 (
-    input  dwrr_op_t                         op_p1,
-    input  group_state_t                     state_p1,
-    input  ring_entry_t                      refile_entry_p1,
-    input  saved_deficit_t                   saved_p1,
-    input  logic                             rekey_held_p1,
-    output logic                             plan_walk_p1,
-    output logic                             plan_file_p1,
-    output logic                             plan_output_p1,
-    output head_action_e                     plan_head_p1,
-    output ring_entry_t                      plan_entry_p1,
-    output logic         [WORK_DEFICIT_W-1:0] remainder_p1
+    input  dwrr_op_t                            op_p1,
+    input  group_state_t                        state_p1,
+    input  ring_entry_t                         refile_entry_p1,
+    input  saved_deficit_t                      saved_p1,
+    input  logic                                rekey_held_p1,
+    output logic                                plan_walk_p1,
+    output logic                                plan_file_p1,
+    output logic                                plan_output_p1,
+    output head_action_e                        plan_head_p1,
+    output ring_entry_t                         plan_entry_p1,
+    output logic                                plan_misnamed_p1,
+    output logic           [WORK_DEFICIT_W-1:0] remainder_p1
 );
 
-  logic                              served_p1;
-  logic                              charge_p1;
-  tier_e                             next_tier_p1;
-  logic                              committed_waiting_p1;
-  logic                              tier_blocked_p1;
-  logic                              credit_room_p1;
-  ring_state_t                       ring_next_p1;
-  logic        [WHEEL_INDEX_W-1:0]   period_next_p1;
-  logic        [     PERIOD_W-1:0]   period_full_next_p1;
-  logic        [        LEN_W-1:0]   charge_length_p1;
-  logic signed [WORK_DEFICIT_W+2:0]  stay_margin_p1;
-  logic signed [WORK_DEFICIT_W+2:0]  credit_margin_p1;
-  logic signed [WORK_DEFICIT_W+1:0]  remainder_wide_p1;
-  logic        [     DEFICIT_W-1:0]  saved_deficit_p1;
-  logic signed [WORK_DEFICIT_W+1:0]  join_margin_p1;
+  logic                             served_p1;
+  logic                             charge_p1;
+  tier_e                            next_tier_p1;
+  logic                             committed_waiting_p1;
+  logic                             tier_blocked_p1;
+  logic                             credit_room_p1;
+  ring_state_t                      ring_next_p1;
+  logic        [ WHEEL_INDEX_W-1:0] period_next_p1;
+  logic        [      PERIOD_W-1:0] period_full_next_p1;
+  logic        [         LEN_W-1:0] charge_length_p1;
+  logic signed [WORK_DEFICIT_W+2:0] stay_margin_p1;
+  logic signed [WORK_DEFICIT_W+2:0] credit_margin_p1;
+  logic signed [WORK_DEFICIT_W+1:0] remainder_wide_p1;
+  logic        [     DEFICIT_W-1:0] saved_deficit_p1;
+  logic signed [WORK_DEFICIT_W+1:0] join_margin_p1;
 
   // ---------------------------------------------------------------------------
   // Stay, credit or give way
@@ -44,6 +45,10 @@ module vhq_dwrr_plan
   // the next round starts a period whose coarse slot is due later.
 
   assign served_p1 = (op_p1.kind == OP_SERVED) || (op_p1.kind == OP_RESELECT);
+
+  // A served or re-selected record that does not name the head is dropped.
+  assign plan_misnamed_p1 = served_p1 && !op_p1.refile
+      && !(state_p1.head_valid && (state_p1.head_sub == op_p1.named_sub));
   assign charge_p1 = (op_p1.kind == OP_SERVED);
   assign charge_length_p1 = charge_p1 ? op_p1.served_length : '0;
   assign next_tier_p1 = op_p1.next.tier;
@@ -56,11 +61,11 @@ module vhq_dwrr_plan
       && ((ring_next_p1.round[WHEEL_INDEX_W-1:0] != '1) ?
       !ring_next_p1.map[{1'b0, ring_next_p1.round[WHEEL_INDEX_W-1:0] + 1'b1}] :
       (!ring_next_p1.map[{1'b1, period_next_p1}]
-      || far_slot(ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W],
-                  period_full_next_p1)
-      || (ring_next_p1.uniform[period_next_p1]
-      && (ring_next_p1.first_due[period_next_p1] > {period_full_next_p1, WHEEL_INDEX_W'(0)})
-      && (ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W] == period_full_next_p1))));
+      || far_slot(
+      ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W], period_full_next_p1
+  ) || (ring_next_p1.uniform[period_next_p1] &&
+        (ring_next_p1.first_due[period_next_p1] > {period_full_next_p1, WHEEL_INDEX_W'(0)}) &&
+        (ring_next_p1.first_due[period_next_p1][ROUND_W-1:WHEEL_INDEX_W] == period_full_next_p1))));
 
   assign remainder_wide_p1 = $signed(
       {2'b00, state_p1.head_deficit}
@@ -131,7 +136,11 @@ module vhq_dwrr_plan
       default: begin
         plan_head_p1 = HEAD_CLEAR;
         plan_walk_p1 = 1'b1;
-        if (served_p1 && op_p1.next.valid && !op_p1.shaped && state_p1.head_valid) begin
+        if (plan_misnamed_p1) begin
+          plan_head_p1   = HEAD_KEEP;
+          plan_walk_p1   = 1'b0;
+          plan_output_p1 = 1'b0;
+        end else if (served_p1 && op_p1.next.valid && !op_p1.shaped && state_p1.head_valid) begin
           if (!tier_blocked_p1 && !stay_margin_p1[WORK_DEFICIT_W+2]) begin
             plan_head_p1 = HEAD_STAY;
             plan_walk_p1 = 1'b0;
@@ -147,8 +156,8 @@ module vhq_dwrr_plan
     endcase
   end
 
-  // A joiner counts as credited up to the round before the current one, and
-  // a head that gives way as credited for the current round.
+  // Joiners and heads that give way count as credited for the current round,
+  // so a joiner lands at the tail of a later round than the current one.
   always_comb begin
     plan_entry_p1        = '0;
     plan_entry_p1.sub    = (op_p1.kind == OP_ACTIVATE) ? op_p1.next.sub : state_p1.head_sub;
@@ -156,7 +165,7 @@ module vhq_dwrr_plan
     plan_entry_p1.length = op_p1.next.length;
     if (op_p1.kind == OP_ACTIVATE) begin
       plan_entry_p1.deficit = op_p1.rekey ? '0 : saved_deficit_p1;
-      plan_entry_p1.due     = ring_next_p1.round - 1'b1;
+      plan_entry_p1.due     = ring_next_p1.round;
     end else begin
       plan_entry_p1.deficit = (remainder_p1[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
           remainder_p1[DEFICIT_W-1:0];
@@ -172,7 +181,7 @@ module vhq_dwrr_plan
   // the ring fields the plan does not read
   logic unused_fields;
   assign unused_fields = ^{ring_next_p1.count, ring_next_p1.cascading, ring_next_p1.lists,
-                           op_p1.out_kind, op_p1.group, op_p1.cfg_bank, op_p1.refile_ring,
+                           op_p1.out_kind, op_p1.misnamed, op_p1.group, op_p1.cfg_bank, op_p1.refile_ring,
                            op_p1.refile_stack, state_p1.head_cls,
                            state_p1.head_length, state_p1.head_tier,
                            state_p1.ring[TIER_EXCESS]};

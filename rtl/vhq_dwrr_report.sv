@@ -38,6 +38,9 @@ module vhq_dwrr_report
     input  logic                                      group_rd_corrected,
     input  logic                                      group_rd_uncorrectable,
     input  logic     [      BLOCK_W-1:0]              group_rd_row,
+    // records that name another subscriber than the head
+    input  logic                                      misnamed_valid,
+    input  logic     [        SUB_W-1:0]              misnamed_sub,
     // errors
     output logic                                      dwrr_errlog_valid,
     output err_rec_t                                  dwrr_errlog_rec
@@ -55,6 +58,9 @@ module vhq_dwrr_report
   err_cause_e                            error_cause;
   logic       [        3:0]              error_ram;
   logic       [BLOCK_W-1:0]              error_row;
+  logic                                  misnamed_pending_q;
+  logic       [  SUB_W-1:0]              misnamed_sub_q;
+  logic                                  misnamed_sent;
   logic                                  unused_fields;
 
   // ---------------------------------------------------------------------------
@@ -130,7 +136,7 @@ module vhq_dwrr_report
     for (int ram = 0; ram < RAMS; ram++) begin
       ram_row[ram] = block_rd_block_q;
     end
-    ram_row[RAM_ID_FREE] = free_rd_row;
+    ram_row[RAM_ID_FREE]  = free_rd_row;
     ram_row[RAM_ID_GROUP] = group_rd_row;
   end
 
@@ -156,17 +162,40 @@ module vhq_dwrr_report
     end
   end
 
+  // A dropped record waits for a cycle without a RAM error. One that is
+  // dropped while another still waits is merged into it.
+  assign misnamed_sent = misnamed_pending_q && !error_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misnamed_pending_q <= 1'b0;
+      misnamed_sub_q     <= '0;
+    end else begin
+      if (misnamed_valid && (!misnamed_pending_q || misnamed_sent)) begin
+        misnamed_pending_q <= 1'b1;
+        misnamed_sub_q     <= misnamed_sub;
+      end else if (misnamed_sent) begin
+        misnamed_pending_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dwrr_errlog_valid <= 1'b0;
       dwrr_errlog_rec   <= '0;
     end else begin
-      dwrr_errlog_valid <= error_found;
+      dwrr_errlog_valid <= error_found || misnamed_sent;
       if (error_found) begin
         dwrr_errlog_rec.cause  <= error_cause;
         dwrr_errlog_rec.source <= SRC_DWRR;
         dwrr_errlog_rec.ram    <= error_ram;
         dwrr_errlog_rec.index  <= QUEUE_W'(error_row);
+      end else if (misnamed_sent) begin
+        dwrr_errlog_rec.cause  <= ERR_GROUP_EVENT;
+        dwrr_errlog_rec.source <= SRC_DWRR;
+        dwrr_errlog_rec.ram    <= '0;
+        dwrr_errlog_rec.index  <= QUEUE_W'(misnamed_sub_q);
       end
     end
   end

@@ -24,25 +24,25 @@ module tb_dwrr;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic        clk;
-  logic        rst_n;
-  logic        dwrr_init_done;
-  logic        csel_dwrr_head_valid;
-  logic        csel_dwrr_head_ready;
-  sub_head_t   csel_dwrr_head;
-  logic        dwrr_port_head_valid;
-  logic        dwrr_port_head_ready;
-  group_head_t dwrr_port_head;
-  logic        csr_dwrr_ind_valid;
-  ind_req_t    csr_dwrr_ind;
-  logic        dwrr_csr_ind_valid;
-  ind_rsp_t    dwrr_csr_ind;
-  logic        dwrr_errlog_valid;
-  err_rec_t    dwrr_errlog_rec;
-  logic        reconf_dwrr_subcfg_valid;
-  logic [SUB_W-1:0] reconf_dwrr_subcfg_sub;
-  sub_cfg_t    reconf_dwrr_subcfg;
-  logic        dwrr_reconf_refile_busy;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    dwrr_init_done;
+  logic                    csel_dwrr_head_valid;
+  logic                    csel_dwrr_head_ready;
+  sub_head_t               csel_dwrr_head;
+  logic                    dwrr_port_head_valid;
+  logic                    dwrr_port_head_ready;
+  group_head_t             dwrr_port_head;
+  logic                    csr_dwrr_ind_valid;
+  ind_req_t                csr_dwrr_ind;
+  logic                    dwrr_csr_ind_valid;
+  ind_rsp_t                dwrr_csr_ind;
+  logic                    dwrr_errlog_valid;
+  err_rec_t                dwrr_errlog_rec;
+  logic                    reconf_dwrr_subcfg_valid;
+  logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub;
+  sub_cfg_t                reconf_dwrr_subcfg;
+  logic                    dwrr_reconf_refile_busy;
 
   initial begin
     clk = 1'b0;
@@ -53,25 +53,25 @@ module tb_dwrr;
       .NUM_SUBS  (NUM_SUBS),
       .NUM_GROUPS(NUM_GROUPS)
   ) u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .dwrr_init_done      (dwrr_init_done),
-      .csel_dwrr_head_valid(csel_dwrr_head_valid),
-      .csel_dwrr_head_ready(csel_dwrr_head_ready),
-      .csel_dwrr_head      (csel_dwrr_head),
-      .dwrr_port_head_valid(dwrr_port_head_valid),
-      .dwrr_port_head_ready(dwrr_port_head_ready),
-      .dwrr_port_head      (dwrr_port_head),
-      .csr_dwrr_ind_valid  (csr_dwrr_ind_valid),
-      .csr_dwrr_ind        (csr_dwrr_ind),
-      .dwrr_csr_ind_valid  (dwrr_csr_ind_valid),
-      .dwrr_csr_ind        (dwrr_csr_ind),
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .dwrr_init_done          (dwrr_init_done),
+      .csel_dwrr_head_valid    (csel_dwrr_head_valid),
+      .csel_dwrr_head_ready    (csel_dwrr_head_ready),
+      .csel_dwrr_head          (csel_dwrr_head),
+      .dwrr_port_head_valid    (dwrr_port_head_valid),
+      .dwrr_port_head_ready    (dwrr_port_head_ready),
+      .dwrr_port_head          (dwrr_port_head),
+      .csr_dwrr_ind_valid      (csr_dwrr_ind_valid),
+      .csr_dwrr_ind            (csr_dwrr_ind),
+      .dwrr_csr_ind_valid      (dwrr_csr_ind_valid),
+      .dwrr_csr_ind            (dwrr_csr_ind),
       .reconf_dwrr_subcfg_valid(reconf_dwrr_subcfg_valid),
       .reconf_dwrr_subcfg_sub  (reconf_dwrr_subcfg_sub),
       .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
       .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
-      .dwrr_errlog_valid   (dwrr_errlog_valid),
-      .dwrr_errlog_rec     (dwrr_errlog_rec)
+      .dwrr_errlog_valid       (dwrr_errlog_valid),
+      .dwrr_errlog_rec         (dwrr_errlog_rec)
   );
 
   // ---------------------------------------------------------------------------
@@ -153,13 +153,13 @@ module tb_dwrr;
     int           ring;
   endclass
 
-  model_entry_t model_ring   [NUM_GROUPS] [2][$];
-  longint       model_round  [NUM_GROUPS] [2];
-  bit           model_valid  [NUM_GROUPS];
-  model_entry_t model_head   [NUM_GROUPS];
-  tier_e        model_tier   [NUM_GROUPS];
-  longint       model_credits[  NUM_SUBS];
-  longint       model_saved  [  NUM_SUBS];
+  model_entry_t model_ring            [NUM_GROUPS] [2] [$];
+  longint       model_round           [NUM_GROUPS] [2];
+  bit           model_valid           [NUM_GROUPS];
+  model_entry_t model_head            [NUM_GROUPS];
+  tier_e        model_tier            [NUM_GROUPS];
+  longint       model_credits         [  NUM_SUBS];
+  longint       model_saved           [  NUM_SUBS];
   int unsigned  rekeys_sent;
   int unsigned  rekeys_moved;
   int unsigned  rekeys_held_head;
@@ -167,7 +167,7 @@ module tb_dwrr;
   int unsigned  returns_sent;
   int unsigned  stale_dropped;
   int unsigned  committed_over_excess;
-  model_choice  model_choices[NUM_GROUPS] [$];
+  model_choice  model_choices         [NUM_GROUPS] [$];
 
   // Rounds a filed entry waits, from the quantum's reciprocal as the engine
   // computes them: never more than needed and at most one short.
@@ -187,15 +187,13 @@ module tb_dwrr;
     return entry.deficit + entry.lag * entry.quantum >= entry.length;
   endfunction
 
-  // Joiners are credited from the current round, a head that gives way from
-  // the next one.
-  function automatic void model_file(int unsigned group, int tier, model_entry_t entry,
-                                     bit joiner);
+  // Joiners and heads that give way are credited from the next round.
+  function automatic void model_file(int unsigned group, int tier, model_entry_t entry);
     if (entry.deficit > 65535) begin
       entry.deficit = 65535;
     end
     entry.lag = lag_estimate(entry.length, entry.deficit, entry.quantum);
-    entry.due = model_round[group][tier] - (joiner ? 1 : 0) + entry.lag;
+    entry.due = model_round[group][tier] + entry.lag;
     model_ring[group][tier].push_back(entry);
   endfunction
 
@@ -226,7 +224,7 @@ module tb_dwrr;
         end
       end
       short_found = 1'b0;
-      live_found = 1'b0;
+      live_found  = 1'b0;
       foreach (model_ring[group][tier][index]) begin
         if ((model_ring[group][tier][index].due == first) && !model_ring[group][tier][index].stale) begin
           live_found = 1'b1;
@@ -270,8 +268,8 @@ module tb_dwrr;
         end
         model_credits[sub] += entry.lag;
         model_valid[group] = 1'b1;
-        model_head[group] = entry;
-        model_tier[group] = tier_e'(tier);
+        model_head[group]  = entry;
+        model_tier[group]  = tier_e'(tier);
         return;
       end
     end
@@ -329,13 +327,13 @@ module tb_dwrr;
     if (event_in.kind == SUB_EV_REKEY) begin
       int held;
       emits = 1'b0;
-      held = model_held(group, 1, event_in.head.sub);
+      held  = model_held(group, 1, event_in.head.sub);
       rekeys_sent++;
       if ((held >= 0) && !model_has_stale(group, event_in.head.sub) && model_valid[group]) begin
         model_ring[group][1][held].stale = 1'b1;
         entry.sub = event_in.head.sub;
         entry.deficit = 0;
-        model_file(group, 0, entry, 1'b1);
+        model_file(group, 0, entry);
         rekeys_moved++;
       end else if (model_valid[group] && (model_head[group].sub == event_in.head.sub)) begin
         rekeys_held_head++;
@@ -347,16 +345,16 @@ module tb_dwrr;
       entry.deficit = (model_saved[entry.sub] >= 0) ? model_saved[entry.sub] : 0;
       model_saved[entry.sub] = -1;
       if (model_valid[group]) begin
-        model_file(group, event_in.head.tier, entry, 1'b1);
+        model_file(group, event_in.head.tier, entry);
         emits = 1'b0;
       end else if (entry.deficit + entry.quantum >= entry.length) begin
         entry.deficit += entry.quantum;
         model_credits[entry.sub]++;
         model_valid[group] = 1'b1;
-        model_head[group] = entry;
-        model_tier[group] = event_in.head.tier;
+        model_head[group]  = entry;
+        model_tier[group]  = event_in.head.tier;
       end else begin
-        model_file(group, event_in.head.tier, entry, 1'b1);
+        model_file(group, event_in.head.tier, entry);
         choice = model_choose(group);
       end
     end else begin
@@ -382,7 +380,7 @@ module tb_dwrr;
           model_head[group] = entry;
           model_tier[group] = event_in.head.tier;
         end else begin
-          model_file(group, event_in.head.tier, entry, 1'b0);
+          model_file(group, event_in.head.tier, entry);
           choice = model_choose(group);
         end
       end
@@ -390,8 +388,8 @@ module tb_dwrr;
     record = '0;
     unique case (event_in.kind)
       SUB_EV_ACTIVATE, SUB_EV_REKEY: record.kind = GROUP_EV_ACTIVATE;
-      SUB_EV_RESELECT: record.kind = GROUP_EV_RESELECT;
-      default:         record.kind = GROUP_EV_SERVED;
+      SUB_EV_RESELECT:               record.kind = GROUP_EV_RESELECT;
+      default:                       record.kind = GROUP_EV_SERVED;
     endcase
     record.group = GROUP_W'(group);
     record.cfg_bank = event_in.decide.cfg_bank;
@@ -765,7 +763,7 @@ module tb_dwrr;
           // a return from the shaper comes back in either tier
           if (sub_shaped[sub]) begin
             sub_shaped[sub] = 1'b0;
-            sub_tier[sub] = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
+            sub_tier[sub]   = (($urandom % 100) < excess_percent) ? TIER_EXCESS : TIER_COMMITTED;
             returns_sent++;
           end else if ((shaped_percent != 0) && ($urandom % 8 == 0)) begin
             // an activation that the shaper holds back leaves the subscriber idle
@@ -849,7 +847,7 @@ module tb_dwrr;
     int unsigned group;
     int          held;
     head_t       next;
-    sub = $urandom % subs_used;
+    sub   = $urandom % subs_used;
     group = sub_group[sub];
     if (group_locked[group] || (expected[group].size() != 0) || model_has_stale(group, sub)) begin
       return 1'b0;
@@ -940,11 +938,11 @@ module tb_dwrr;
   // waits for the refile. The model then refiles every group in which a
   // quantum changed, so that the records that follow are checked exactly.
 
-  int unsigned commit_decisions[$];
+  int unsigned commit_decisions  [       $];
   int unsigned commit_count;
-  int unsigned commit_quantum  [NUM_SUBS];
-  longint      commit_bytes    [NUM_SUBS];
-  bit          commit_watch    [NUM_SUBS];
+  int unsigned commit_quantum    [NUM_SUBS];
+  longint      commit_bytes      [NUM_SUBS];
+  bit          commit_watch      [NUM_SUBS];
   longint      refile_cycles_max;
   longint      refile_sent_max;
   int unsigned refile_watched;
@@ -968,7 +966,7 @@ module tb_dwrr;
   endtask
 
   task automatic commit_quanta(int unsigned quantum_new[NUM_SUBS]);
-    bit     changed[NUM_GROUPS];
+    bit     changed [NUM_GROUPS];
     longint started;
     quiesce();
     foreach (changed[group]) begin
@@ -985,8 +983,7 @@ module tb_dwrr;
       reconf_dwrr_subcfg <= '0;
       reconf_dwrr_subcfg.group <= GROUP_W'(sub_group[sub]);
       reconf_dwrr_subcfg.quantum <= QUANTUM_W'(quantum_new[sub]);
-      reconf_dwrr_subcfg.quantum_recip <= (quantum_new[sub] == 0) ? '1 :
-          recip_of(quantum_new[sub]);
+      reconf_dwrr_subcfg.quantum_recip <= (quantum_new[sub] == 0) ? '1 : recip_of(quantum_new[sub]);
       @(posedge clk);
     end
     reconf_dwrr_subcfg_valid <= 1'b0;
@@ -1007,7 +1004,7 @@ module tb_dwrr;
       end
     end
     for (int unsigned sub = 0; sub < NUM_SUBS; sub++) begin
-      sub_quantum[sub]  = quantum_new[sub];
+      sub_quantum[sub] = quantum_new[sub];
       commit_bytes[sub] = sub_bytes[sub];
       commit_watch[sub] = (quantum_new[sub] > commit_quantum[sub])
           && (sub_length_min[sub] == LEN_LIMIT) && (commit_count > 1);
@@ -1034,8 +1031,8 @@ module tb_dwrr;
         automatic longint sent = sub_bytes[other] - commit_bytes[other];
         automatic longint rounds = (LEN_LIMIT + sub_quantum[sub] - 1) / sub_quantum[sub] + 1;
         if (sent > rounds * sub_quantum[other] + LEN_LIMIT) begin
-          fail($sformatf("refile: sub %0d sent %0d bytes after the commit before sub %0d",
-                         other, sent, sub));
+          fail($sformatf(
+               "refile: sub %0d sent %0d bytes after the commit before sub %0d", other, sent, sub));
         end
         if (sent > refile_sent_max) begin
           refile_sent_max = sent;
@@ -1117,6 +1114,55 @@ module tb_dwrr;
     end
     $display("MEASURE dwrr_errors corrected_row=%0d uncorrectable_row=%0d", u_dut.walk_block_q[0],
              error_row_wanted);
+  endtask
+
+  // A served record that names a subscriber other than the group's head is
+  // dropped without a group record and logged once as ERR_GROUP_EVENT. The
+  // head must be unchanged, so a re-select of it is then answered as usual.
+  task automatic check_group_event();
+    int unsigned group;
+    int unsigned sub;
+    int unsigned waited;
+    head_t       next;
+    group = NUM_GROUPS;
+    for (int unsigned index = 0; index < groups_used; index++) begin
+      if ((group == NUM_GROUPS) && group_head_valid[index]) begin
+        group = index;
+      end
+    end
+    if (group == NUM_GROUPS) begin
+      fail("no group with a head for the misnamed record");
+      return;
+    end
+    sub = (group_head[group].sub + 1) % subs_used;
+    next = make_head(sub);
+    errors_expected = 1'b1;
+    error_cause_wanted = ERR_GROUP_EVENT;
+    error_row_wanted = sub;
+    error_records = 0;
+    csel_dwrr_head_valid <= 1'b1;
+    csel_dwrr_head <= make_event(SUB_EV_SERVED, group, sub, 64, next);
+    @(posedge clk);
+    while (!csel_dwrr_head_ready) begin
+      @(posedge clk);
+    end
+    csel_dwrr_head_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    if (error_records != 1) begin
+      fail($sformatf("misnamed record logged %0d times, want once", error_records));
+    end
+    errors_expected = 1'b0;
+    send_event(make_event(SUB_EV_RESELECT, group, group_head[group].sub, 0, group_head[group]));
+    waited = 0;
+    while ((expected[group].size() != 0) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (expected[group].size() != 0) begin
+      fail("group gave no record after the misnamed one");
+    end
+    $display("MEASURE dwrr_group_event group=%0d named_sub=%0d head_sub=%0d records=%0d", group,
+             sub, group_head[group].sub, error_records);
   endtask
 
   task automatic check_indirect();
@@ -1318,6 +1364,11 @@ module tb_dwrr;
         ready_percent = 30;
         decisions_wanted = 3000;
       end
+      "group_event": begin
+        groups_used = 4;
+        subs_used = 32;
+        decisions_wanted = 1000;
+      end
       "reselect": begin
         groups_used = 8;
         subs_used = 64;
@@ -1504,6 +1555,9 @@ module tb_dwrr;
       end
     end
     check_indirect();
+    if (test_name == "group_event") begin
+      check_group_event();
+    end
     if (errors_expected) begin
       check_errors();
     end
@@ -1512,12 +1566,16 @@ module tb_dwrr;
       check_fairness();
     end
     if (commit_count != 0) begin
-      $display("MEASURE dwrr_refile test=%s commits=%0d refile_cycles_max=%0d watched=%0d served=%0d sent_before_max=%0d",
-               test_name, commit_count, refile_cycles_max, refile_watched, refile_served,
-               refile_sent_max);
+      $display(
+          "MEASURE dwrr_refile test=%s commits=%0d refile_cycles_max=%0d watched=%0d served=%0d sent_before_max=%0d",
+          test_name, commit_count, refile_cycles_max, refile_watched, refile_served,
+          refile_sent_max);
       if ((refile_watched == 0) || (refile_served != refile_watched)) begin
-        fail($sformatf("refile: %0d of %0d large senders served after their commit",
-                       refile_served, refile_watched));
+        fail($sformatf(
+             "refile: %0d of %0d large senders served after their commit",
+             refile_served,
+             refile_watched
+             ));
       end
     end
     $display("MEASURE dwrr_decisions test=%s decisions=%0d events=%0d cycles=%0d", test_name,

@@ -60,6 +60,12 @@ dwrr_backpressure_TOP   := $(DWRR_TOP)
 dwrr_backpressure_SEEDS := 1 2
 dwrr_backpressure_ARGS  := +test=backpressure
 
+TESTS += dwrr_group_event
+dwrr_group_event_F     := $(DWRR_F)
+dwrr_group_event_TOP   := $(DWRR_TOP)
+dwrr_group_event_SEEDS := 1 2
+dwrr_group_event_ARGS  := +test=group_event
+
 TESTS += dwrr_reselect
 dwrr_reselect_F     := $(DWRR_F)
 dwrr_reselect_TOP   := $(DWRR_TOP)

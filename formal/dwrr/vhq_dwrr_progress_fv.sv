@@ -212,17 +212,14 @@ module vhq_dwrr_progress_fv
   // subscriber is active and not the head, no other subscriber that has
   // stayed in the group starts a second visit. The visit under way when the
   // watched subscriber joins or gives way counts as the first. A subscriber
-  // that left and joined again is exempt, because a joiner is filed into the
-  // current round.
+  // that left and joined again is held to the same rule.
 
   logic [   SUB_W-1:0] watch_sub_q;
   logic                watch_active;
   logic                watch_joins;
   logic                watch_served;
   logic [NUM_SUBS-1:0] visited_q;
-  logic [NUM_SUBS-1:0] left_q;
   logic                visit_error;
-  logic                leaving;
   logic [   SUB_W-1:0] visit_sub;
 
   always_ff @(posedge clk) begin
@@ -238,12 +235,10 @@ module vhq_dwrr_progress_fv
       && !(head_valid_q && (head_sub_q == dwrr_port_head.head.sub));
   assign visit_sub = dwrr_port_head.head.sub;
   assign watch_served = new_visit && (visit_sub == watch_sub_q);
-  assign leaving = taken && (offer_event_q.kind != SUB_EV_ACTIVATE) && !offer_event_q.head.valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || watch_served || !(watch_active || watch_joins)) begin
       visited_q <= '0;
-      left_q    <= '0;
     end else begin
       if (watch_joins && head_valid_q && !expect_q) begin
         visited_q[head_sub_q[1:0]] <= 1'b1;
@@ -251,20 +246,17 @@ module vhq_dwrr_progress_fv
       if (new_visit) begin
         visited_q[visit_sub[1:0]] <= 1'b1;
       end
-      if (leaving) begin
-        left_q[offer_event_q.decide.sub[1:0]] <= 1'b1;
-      end
     end
   end
 
   assign visit_error = watch_active && new_visit && (visit_sub != watch_sub_q)
-      && visited_q[visit_sub[1:0]] && !left_q[visit_sub[1:0]];
+      && visited_q[visit_sub[1:0]];
 
   // ---------------------------------------------------------------------------
   // Round order
   // ---------------------------------------------------------------------------
-  // Deficit round robin by rounds: a joiner is due in the current round and a
-  // head that gives way in the next, and within a round entries leave in the
+  // Deficit round robin by rounds: a joiner and a head that gives way are due
+  // in the next round, and within a round entries leave in the
   // order they were filed. Every new head must be the one this order names.
   // A head that stays is not checked here, because that depends on its deficit.
 
@@ -314,7 +306,7 @@ module vhq_dwrr_progress_fv
     expected_sub   = '0;
     if (taken && (offer_event_q.kind == SUB_EV_ACTIVATE) && (active_q != '0)) begin
       filed_next[offer_event_q.head.sub[1:0]] = 1'b1;
-      late_next[offer_event_q.head.sub[1:0]]  = 1'b0;
+      late_next[offer_event_q.head.sub[1:0]]  = 1'b1;
       rank_next[offer_event_q.head.sub[1:0]]  = filed_count(filed_q);
     end
     if (order_check) begin

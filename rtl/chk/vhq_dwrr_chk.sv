@@ -112,6 +112,10 @@ module vhq_dwrr_chk
       if (served_out) begin
         served_open_q[served_out_group] <= 1'b0;
       end
+      // a dropped record closes its service
+      if (valid_p6 && op_p6.misnamed && (op_p6.kind == OP_SERVED)) begin
+        served_open_q[GROUP_INDEX_W'(op_p6.group)] <= 1'b0;
+      end
       if (served_in) begin
         served_open_q[served_in_group] <= 1'b1;
       end
@@ -137,34 +141,34 @@ module vhq_dwrr_chk
   // neither. An entry whose generation is not its subscriber's is stale: a
   // re-key leaves at most one behind, in the excess ring.
 
-  logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
-  logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0]            slot_generation_q;
-  logic [NUM_SUBS-1:0]                             generation_q;
-  logic [NUM_SUBS-1:0]                             generation_next;
-  logic [NUM_SUBS-1:0]                             stale_q;
-  logic [NUM_SUBS-1:0]                             stale_next;
-  tier_e [NUM_SUBS-1:0]                            wheel_ring_q;
-  tier_e [NUM_SUBS-1:0]                            wheel_ring_next;
-  logic [BLOCKS-1:0][OWNER_W:0]                    owner_q;
-  logic [NUM_SUBS-1:0]                             in_wheel_q;
-  logic [NUM_SUBS-1:0]                             in_wheel_next;
-  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          wheel_group_q;
-  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          wheel_group_next;
-  logic [BLOCKS-1:0][OWNER_W:0]                    owner_next;
-  logic [NUM_GROUPS-1:0]                           head_valid_q;
-  logic [NUM_GROUPS-1:0][SUB_W-1:0]                head_sub_q;
-  logic [NUM_SUBS-1:0]                             active_q;
-  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          active_group_q;
-  logic [NUM_GROUPS-1:0][3:0]                      pending_q;
-  logic [OWNER_W:0]                                push_owner;
-  logic [OWNER_W:0]                                pop_owner;
-  logic                                            membership_error;
-  logic                                            ownership_error;
-  logic                                            presence_error;
-  logic                                            event_in;
-  logic [GROUP_INDEX_W-1:0]                        event_group;
-  logic [GROUP_INDEX_W-1:0]                        done_group;
-  logic                                            op_done;
+  logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
+  logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0]            slot_generation_q;
+  logic  [     NUM_SUBS-1:0]                               generation_q;
+  logic  [     NUM_SUBS-1:0]                               generation_next;
+  logic  [     NUM_SUBS-1:0]                               stale_q;
+  logic  [     NUM_SUBS-1:0]                               stale_next;
+  tier_e [     NUM_SUBS-1:0]                               wheel_ring_q;
+  tier_e [     NUM_SUBS-1:0]                               wheel_ring_next;
+  logic  [       BLOCKS-1:0][        OWNER_W:0]            owner_q;
+  logic  [     NUM_SUBS-1:0]                               in_wheel_q;
+  logic  [     NUM_SUBS-1:0]                               in_wheel_next;
+  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            wheel_group_q;
+  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            wheel_group_next;
+  logic  [       BLOCKS-1:0][        OWNER_W:0]            owner_next;
+  logic  [   NUM_GROUPS-1:0]                               head_valid_q;
+  logic  [   NUM_GROUPS-1:0][        SUB_W-1:0]            head_sub_q;
+  logic  [     NUM_SUBS-1:0]                               active_q;
+  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            active_group_q;
+  logic  [   NUM_GROUPS-1:0][              3:0]            pending_q;
+  logic  [        OWNER_W:0]                               push_owner;
+  logic  [        OWNER_W:0]                               pop_owner;
+  logic                                                    membership_error;
+  logic                                                    ownership_error;
+  logic                                                    presence_error;
+  logic                                                    event_in;
+  logic  [GROUP_INDEX_W-1:0]                               event_group;
+  logic  [GROUP_INDEX_W-1:0]                               done_group;
+  logic                                                    op_done;
 
   assign push_owner = {1'b0, op_p6.group, push_ring_p6};
   assign event_in = csel_dwrr_head_valid && csel_dwrr_head_ready;
@@ -311,8 +315,9 @@ module vhq_dwrr_chk
   always_comb begin
     presence_error = 1'b0;
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
-      automatic logic [GROUP_INDEX_W-1:0] group = active_q[sub] ? active_group_q[sub] :
-          wheel_group_q[sub];
+      automatic
+      logic [GROUP_INDEX_W-1:0]
+      group = active_q[sub] ? active_group_q[sub] : wheel_group_q[sub];
       automatic logic as_head = head_valid_q[group] && (head_sub_q[group] == SUB_W'(sub));
       if ((pending_q[group] == '0) && !refile_hold[group]
           && (active_q[sub] != (in_wheel_q[sub] || as_head))) begin
@@ -364,29 +369,28 @@ module vhq_dwrr_chk
   // Every completed pass gets a sequence number. A committed subscriber whose
   // quantum covers its head waits from the pass that files it until it is
   // made head again. Meanwhile no other subscriber of its group starts a
-  // second visit unless it left the group after the wait began, and the
+  // second visit, even one that left the group and joined again, and the
   // visit under way when the wait begins counts as the first. A refile of the
   // group ends every wait in it unchecked, because it may credit again. A
   // shaped head leaves the group, and a re-key that files its subscriber on
   // the committed wheel starts a wait as an activation does.
 
-  logic [31:0]                   pass_seq_q;
-  logic [NUM_GROUPS-1:0][31:0]   refile_epoch_q;
-  logic [NUM_SUBS-1:0]           waiting_q;
-  logic [NUM_SUBS-1:0][31:0]     wait_start_q;
-  logic [NUM_SUBS-1:0][31:0]     wait_epoch_q;
-  logic [NUM_SUBS-1:0][31:0]     visit_end_q;
-  logic [NUM_SUBS-1:0][31:0]     leave_q;
-  logic                          pass_done;
-  logic                          old_head_valid;
-  logic [SUB_W-1:0]              old_head_sub;
-  logic                          head_event;
-  logic                          head_leaves;
-  logic                          head_ends;
-  logic                          new_visit;
-  logic                          joiner_waits;
-  logic                          covered;
-  logic                          visit_error;
+  logic [          31:0]       pass_seq_q;
+  logic [NUM_GROUPS-1:0][31:0] refile_epoch_q;
+  logic [  NUM_SUBS-1:0]       waiting_q;
+  logic [  NUM_SUBS-1:0][31:0] wait_start_q;
+  logic [  NUM_SUBS-1:0][31:0] wait_epoch_q;
+  logic [  NUM_SUBS-1:0][31:0] visit_end_q;
+  logic                        pass_done;
+  logic                        old_head_valid;
+  logic [     SUB_W-1:0]       old_head_sub;
+  logic                        head_event;
+  logic                        head_leaves;
+  logic                        head_ends;
+  logic                        new_visit;
+  logic                        joiner_waits;
+  logic                        covered;
+  logic                        visit_error;
 
   assign pass_done = valid_p6 && !op_p6.refile;
   assign old_head_valid = head_valid_q[done_group];
@@ -410,7 +414,6 @@ module vhq_dwrr_chk
         if (waiting_q[sub] && (SUB_W'(sub) != state_final_p6.head_sub)
             && (active_group_q[sub] == done_group)
             && (wait_epoch_q[sub] == refile_epoch_q[done_group])
-            && (leave_q[state_final_p6.head_sub] < wait_start_q[sub])
             && (wait_start_q[sub] < visit_end_q[state_final_p6.head_sub])) begin
           visit_error = 1'b1;
         end
@@ -426,7 +429,6 @@ module vhq_dwrr_chk
       wait_start_q   <= '0;
       wait_epoch_q   <= '0;
       visit_end_q    <= '0;
-      leave_q        <= '0;
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (refile_hold[group]) begin
@@ -437,9 +439,7 @@ module vhq_dwrr_chk
         pass_seq_q <= pass_seq_q + 1'b1;
         if (head_ends) begin
           visit_end_q[old_head_sub] <= pass_seq_q;
-          if (head_leaves) begin
-            leave_q[old_head_sub] <= pass_seq_q;
-          end else if (head_event) begin
+          if (head_event && !head_leaves) begin
             waiting_q[old_head_sub]    <= covered;
             wait_start_q[old_head_sub] <= pass_seq_q;
             wait_epoch_q[old_head_sub] <= refile_epoch_q[done_group];
