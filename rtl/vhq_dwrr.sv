@@ -57,6 +57,7 @@ module vhq_dwrr
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned STAGES = 6;
   localparam int unsigned PARK_SLOTS = 4;
+  localparam int unsigned OPS_W = $clog2(STAGES + 1);
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -66,6 +67,15 @@ module vhq_dwrr
   logic                       [    NUM_GROUPS-1:0]                     group_busy_q;
   logic                       [    NUM_GROUPS-1:0][       BLOCK_W-1:0] walk_block_q;
   logic                                                                init_done_q;
+  logic                       [    NUM_GROUPS-1:0][         OPS_W-1:0] group_ops_q;
+  logic                       [    NUM_GROUPS-1:0]                     group_filing_q;
+  logic                       [    NUM_GROUPS-1:0]                     group_head_q;
+  logic                       [    NUM_GROUPS-1:0]                     group_file_open;
+  logic                                                                event_files;
+  logic                                                                issue_files;
+  logic                                                                issue_counted;
+  group_state_t                                                        state_fwd_p5;
+  logic                       [               5:1]                     written_pipe;
 
   // issue
   logic                                                                issue_event;
@@ -374,8 +384,15 @@ module vhq_dwrr
   assign issue_refile = refile_request && !walk_again && issue_room;
   assign issue_park = park_found && !walk_again && !issue_refile && issue_room;
   assign event_direct = !walk_again && !issue_refile && !issue_park && issue_room
-      && !group_held[event_group] && !park_same_group;
+      && (!group_held[event_group] || (event_files && group_file_open[event_group]))
+      && !park_same_group;
   assign group_held = group_busy_q | refile_hold | flush_hold;
+
+  // An activation of a group that keeps its head only files its subscriber,
+  // so it may follow other such activations of its group one per cycle. Their
+  // stage 5 takes the group row from the write-back of the one ahead.
+  assign event_files = file_only(event_op, group_head_q[event_group]);
+  assign group_file_open = group_filing_q & group_head_q & ~refile_hold & ~flush_hold;
   assign csel_dwrr_head_ready = init_done_q && !park_full;
   assign issue_event = csel_dwrr_head_valid && csel_dwrr_head_ready && event_direct;
   assign park_event = csel_dwrr_head_valid && csel_dwrr_head_ready && !event_direct;
@@ -455,6 +472,8 @@ module vhq_dwrr
       .park_holds_group(park_same_group),
       .park_full       (park_full),
       .group_busy_q    (group_held),
+      .group_file_open (group_file_open),
+      .group_head_q    (group_head_q),
       .park_found      (park_found),
       .park_pick_op    (park_pick_op),
       .park_pop        (issue_park),
@@ -483,17 +502,53 @@ module vhq_dwrr
     end
   end
 
+  // operations in flight per group
+  assign issue_counted = issue_refile || issue_park || issue_event;
+  always_comb begin
+    if (issue_refile) begin
+      issue_files = 1'b0;
+    end else if (issue_park) begin
+      issue_files = file_only(park_pick_op, group_head_q[issue_group]);
+    end else begin
+      issue_files = event_files;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_busy_q <= '0;
+      group_ops_q    <= '0;
+      group_filing_q <= '0;
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        if ((issue_refile || issue_park || issue_event)
-            && (issue_group == GROUP_INDEX_W'(group))) begin
-          group_busy_q[group] <= 1'b1;
+        if (issue_counted && (issue_group == GROUP_INDEX_W'(group))) begin
+          if (!(op_done && (GROUP_INDEX_W'(op_p6.group) == GROUP_INDEX_W'(group)))) begin
+            group_ops_q[group] <= group_ops_q[group] + 1'b1;
+          end
+          if (!group_busy_q[group]) begin
+            group_filing_q[group] <= issue_files;
+          end
         end else if (op_done && (GROUP_INDEX_W'(op_p6.group) == GROUP_INDEX_W'(group))) begin
-          group_busy_q[group] <= 1'b0;
+          group_ops_q[group] <= group_ops_q[group] - 1'b1;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      group_busy_q[group] = (group_ops_q[group] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_head_q <= '0;
+    end else begin
+      if (valid_p6) begin
+        group_head_q[GROUP_INDEX_W'(op_p6.group)] <= state_final_p6.head_valid;
+      end
+      if (flush_group_clear) begin
+        group_head_q[flush_group_index] <= 1'b0;
       end
     end
   end
@@ -689,11 +744,19 @@ module vhq_dwrr
     end
   end
 
+  // Rows written back while an operation of the same group is on its way
+  // replace the row it read.
+  assign written_pipe[1] = valid_p6 && (op_p6.group == op_p1.group);
+  assign written_pipe[2] = valid_p6 && (op_p6.group == op_pipe[2].group);
+  assign written_pipe[3] = valid_p6 && (op_p6.group == op_pipe[3].group);
+  assign written_pipe[4] = valid_p6 && (op_p6.group == op_pipe[4].group);
+  assign written_pipe[5] = valid_p6 && (op_p6.group == op_p5.group);
+
   always_ff @(posedge clk) begin
     if (valid_p1) begin
       op_pipe[2]          <= op_p1;
       op_pipe[2].misnamed <= plan_misnamed_p1;
-      state_pipe[2]       <= state_p1;
+      state_pipe[2]       <= written_pipe[1] ? state_final_p6 : state_p1;
       walk_pipe[2]        <= plan_walk_p1;
       file_pipe[2]        <= plan_file_p1;
       output_pipe[2]      <= plan_output_p1;
@@ -707,7 +770,7 @@ module vhq_dwrr
     for (int stage = 3; stage <= 4; stage++) begin
       if (valid_pipe[stage-1]) begin
         op_pipe[stage]          <= op_pipe[stage-1];
-        state_pipe[stage]       <= state_pipe[stage-1];
+        state_pipe[stage]       <= written_pipe[stage-1] ? state_final_p6 : state_pipe[stage-1];
         walk_pipe[stage]        <= walk_pipe[stage-1];
         file_pipe[stage]        <= file_pipe[stage-1];
         output_pipe[stage]      <= output_pipe[stage-1];
@@ -736,7 +799,7 @@ module vhq_dwrr
     end
     if (valid_pipe[4]) begin
       op_p5          <= op_pipe[4];
-      state_p5       <= state_pipe[4];
+      state_p5       <= written_pipe[4] ? state_final_p6 : state_pipe[4];
       walk_p5        <= walk_pipe[4];
       file_p5        <= file_pipe[4];
       output_p5      <= output_pipe[4];
@@ -905,9 +968,11 @@ module vhq_dwrr
   // Stage 5: wheel update
   // ---------------------------------------------------------------------------
 
+  assign state_fwd_p5 = written_pipe[5] ? state_final_p6 : state_p5;
+
   vhq_dwrr_wheel u_wheel (
       .op          (op_p5),
-      .state       (state_p5),
+      .state       (state_fwd_p5),
       .head_action (head_action_p5),
       .remainder   (remainder_p5),
       .file        (file_p5),

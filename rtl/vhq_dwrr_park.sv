@@ -21,6 +21,8 @@ module vhq_dwrr_park
     output logic                         park_full,
     // departure
     input  logic     [   NUM_GROUPS-1:0] group_busy_q,
+    input  logic     [   NUM_GROUPS-1:0] group_file_open,
+    input  logic     [   NUM_GROUPS-1:0] group_head_q,
     output logic                         park_found,
     output dwrr_op_t                     park_pick_op,
     input  logic                         park_pop,
@@ -45,7 +47,8 @@ module vhq_dwrr_park
   // Oldest slot whose group is free
   // ---------------------------------------------------------------------------
   // A slot waits behind an older slot of the same group, so the events of one
-  // group leave in arrival order.
+  // group leave in arrival order. An activation that only files may leave
+  // while its group is busy with others of its kind.
 
   always_comb begin
     park_found = 1'b0;
@@ -59,7 +62,11 @@ module vhq_dwrr_park
         end
       end
       if (valid_q[slot] && !older_same_group
-          && !group_busy_q[GROUP_INDEX_W'(op_q[slot].group)]) begin
+          && (!group_busy_q[GROUP_INDEX_W'(op_q[slot].group)]
+          || (group_file_open[GROUP_INDEX_W'(op_q[slot].group)]
+          && file_only(
+              op_q[slot], group_head_q[GROUP_INDEX_W'(op_q[slot].group)]
+          )))) begin
         park_found = 1'b1;
         pick       = INDEX_W'(slot);
       end

@@ -141,6 +141,11 @@ package vhq_dwrr_pkg;
     logic                 misnamed;
   } dwrr_op_t;
 
+  // An activation that files its subscriber beside a kept head
+  function automatic logic file_only(input dwrr_op_t op, input logic head_valid);
+    return (op.kind == OP_ACTIVATE) && !op.rekey && !op.shaped && !op.refile && head_valid;
+  endfunction
+
   // Group head changes decided before the walk
   typedef enum logic [2:0] {
     HEAD_KEEP   = 3'd0,

@@ -892,10 +892,14 @@ module tb_dwrr;
   // Every subscriber joins in number order before the first decision, so all
   // start from a zero deficit in the same round.
   task automatic activate_all();
+    longint started;
+    started = cycle;
     for (int unsigned sub = 0; sub < subs_used; sub++) begin
       sub_active[sub] = 1'b1;
       send_event(make_event(SUB_EV_ACTIVATE, sub_group[sub], sub, 0, make_head(sub)));
     end
+    $display("MEASURE dwrr_activations test=%s count=%0d cycles=%0d", test_name, subs_used,
+             cycle - started);
   endtask
 
   task automatic drive_events();
