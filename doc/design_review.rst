@@ -175,3 +175,33 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
+
+1.4 Review of the first build
+=============================
+
+The table below holds the findings on the DWRR engine of the first build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - Two DWRR subscribers that go idle and join again in turn are filed in the current round, ahead of a third that gave way into the next one, and hold it back. The progress proof and the checker exempted joiners, so neither found it.
+     - high, starvation
+     - A joiner is filed at the tail of round current + max(1, n), with n the rounds its head needs from the deficit it joins with. The proof and the checker hold every subscriber to the same rule.
+     - ``make test ONLY=dwrr`` (the unit model files joiners by the same rule), ``formal/dwrr/dwrr_progress.sby`` and ``a_waiting_served`` of ``vhq_dwrr_chk`` without the exemption
+   * - DR-19
+     - The DWRR engine holds a group for its six-stage pipeline, so a lone group takes 14 cycles per decision and a group of 2,048 subscribers takes one activation per 7 cycles (rebuild in 14,324 cycles against 4,096).
+     - high, line rate and rebuild missed
+     - Activations that only file their subscriber follow one another one per cycle, each taking the group row from the write-back of the one ahead. The one-step head choice from kept candidates is not built.
+     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles); ``top_turnaround_latency`` and the ``top_line_rate_*`` tests fail on the served-to-head step, which still takes 6 cycles
+   * - DR-20
+     - A lone subscriber whose quantum equals its frame gives way every frame and the current round holds no candidate, so the next head waits for the filing, the encoder and a block read.
+     - high, line rate missed
+     - A second candidate per ring from the next occupied round, and the old head itself when it is filed earlier. Not built.
+     - not covered; ``top_line_rate_sub`` fails

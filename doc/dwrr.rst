@@ -32,7 +32,10 @@ The group state (committed head, working deficit, and per ring the round
 counter, entry count, occupancy bitmap, list pointers and coarse slot
 summaries) is one row of the group RAM, read when an operation issues and
 written when it completes. Every event runs through a six-stage pipeline that
-reads the group row and one block, and writes them back in stage 6.
+reads the group row and one block, and writes them back in stage 6. An
+operation holds its group until it writes back, except that activations which
+only file their subscriber beside a kept head follow one another at one per
+cycle (section 1.9).
 
 1.2 Ports and parameters
 ========================
@@ -151,10 +154,14 @@ when the subscriber goes idle. The committed wheel is walked before the
 excess wheel, and a head whose next tier is excess gives way while the
 committed wheel holds entries.
 
-Credits are lazy. A joiner counts as credited up to the round before the
-current one, and a head that gives way as credited for the current round. An
-entry filed with lag n is due n rounds after that and receives n quanta when
-it is taken. Within one round the entries are served in the order they were
+Credits are lazy. A joiner and a head that gives way both count as credited
+for the current round R. An entry filed with lag n is due in round R + n and
+receives n quanta when it is taken. The lag is at least one, so a joiner is
+placed at the tail of round R + max(1, n), behind every entry already filed
+there, where n is the number of rounds its head needs from the deficit it
+joins with (zero unless the shaper saved one). A joiner never enters the
+current round, so two subscribers that go idle and join again in turn cannot
+hold back a third that gave way into the next round (finding DR-18). Within one round the entries are served in the order they were
 filed. The first entry of a block that covers its frame becomes the head (a
 priority encoder over the four positions). Entries ahead of it are short by
 one round because of the reciprocal, and are filed for the next round with
@@ -209,7 +216,10 @@ SUB_EV_RESELECT     ``head.valid`` = 0              subscriber leaves the group,
 A deferred subscriber (SUB_EV_RESELECT with ``head.valid`` = 0) leaves the
 group and its deficit is dropped. The class selector restores it later with
 SUB_EV_ACTIVATE. A record's head is all zero when it is not valid. Every
-SUB_EV_SERVED gives exactly one GROUP_EV_SERVED. Records of one group leave
+SUB_EV_SERVED that names the group's head gives exactly one GROUP_EV_SERVED.
+A SUB_EV_SERVED or SUB_EV_RESELECT whose ``decide.sub`` is not the group's
+head, or that reaches a group without a head, changes nothing, sends no
+record and is logged as ``ERR_GROUP_EVENT`` (section 1.11). Records of one group leave
 in the order their events arrived. Records of different groups can overtake
 one another.
 
@@ -312,21 +322,34 @@ written row, entries and link are forwarded into the reads.
 An event that cannot issue at once (its group has an operation in flight or
 an older parked event, or the issue slot is taken) waits in one of four
 parking slots, so other groups go on. ``csel_dwrr_head_ready`` is low only
-while every slot is full. The figures below were measured by the unit tests
+while every slot is full.
+
+An activation that is neither shaped nor a re-key, of a group that has a
+head, only files its subscriber. Such an activation issues while its group
+has operations in flight, provided all of them are of the same kind, so a
+start-up or a rebuild takes one activation per cycle (finding DR-19). A
+count of operations in flight and a head flag per group decide this at
+issue. These activations leave the head, the round counters and the walk
+alone, so stages 1 to 4 may work from the row read at issue. The row is
+replaced in every stage by the write-back of an older operation of the same
+group, and stage 5 takes the row of the operation in stage 6 directly, with
+the block taken from the free list in that cycle. Any other operation still
+waits until its group has nothing in flight. The figures below were measured by the unit tests
 (``make BUILD=build/dwrr run-<test>.1``).
 
 ===================================================  ===========================  ================================
 Figure                                               Value                        Test
 ===================================================  ===========================  ================================
-SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      6 cycles worst, 6.00 mean    dwrr_r2_6_small_among_large
+SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      12 cycles worst, 6.00 mean   dwrr_r2_6_small_among_large
 64-byte frames among 2,047 of 9,216 bytes, 64-byte   (bound 12)
 quanta, three periods of 144 rounds
-Mean turnaround, events paced one per two cycles     6.12 cycles (bound 7)        dwrr_turnaround
-SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.10 cycles          dwrr_throughput
-Longest wait, 300 subscribers, quantum 8 B,          1,194 cycles                 dwrr_small_quantum
+Activations of 2,048 subscribers of one group        2,187 cycles                 dwrr_r2_6_small_among_large
+Mean turnaround, events paced one per two cycles     6.27 cycles (bound 7)        dwrr_turnaround
+SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.18 cycles          dwrr_throughput
+Longest wait, 300 subscribers, quantum 8 B,          480 cycles                   dwrr_small_quantum
 9,216-byte frames                                    (bound 1,916)
-Longest wait of other groups meanwhile               14 cycles (bound 60)         dwrr_small_quantum
-Quanta 1 to 63 B beside 9,216-byte frames            14.8 cycles mean, 102 worst  dwrr_tiny_quantum
+Longest wait of other groups meanwhile               15 cycles (bound 60)         dwrr_small_quantum
+Quanta 1 to 63 B beside 9,216-byte frames            14.7 cycles mean, 90 worst   dwrr_tiny_quantum
 ===================================================  ===========================  ================================
 
 The 12-cycle bound comes from a 25 Gb/s port sending 64-byte frames. With 20
@@ -457,6 +480,12 @@ Corrected and uncorrectable reads are reported with ``ERR_RAM_CORRECTED`` or
 block number (the group number for the group RAM) as the index. One record
 is sent per cycle, uncorrectable first, then the lowest RAM number.
 
+A record that does not name its group's head (section 1.7) is reported with
+``ERR_GROUP_EVENT``, source ``SRC_DWRR``, RAM number 0 and the named
+subscriber as the index, in the first cycle without a RAM error record. One
+such report waits at a time, and a second record dropped while it waits is
+not reported.
+
 ==========  ==================
 RAM number  RAM
 ==========  ==================
@@ -500,6 +529,10 @@ dwrr_backpressure             ``dwrr_port_head_ready`` high 30% of cycles
 dwrr_reselect                 re-headed and deferred subscribers
 dwrr_errors                   one and two flipped bits in bank 0, reported once each as
                               corrected and uncorrectable, corrected data read back
+dwrr_group_event              after the traffic of 32 subscribers in 4 groups, one
+                              SUB_EV_SERVED that names a subscriber other than the head,
+                              no record and one ``ERR_GROUP_EVENT`` for it, then a
+                              re-select of the real head answered as the model expects
 dwrr_mixed                    all of the above at once
 dwrr_reduced                  ``dwrr_mixed`` with NUM_SUBS = 128
 dwrr_tiny                     ``dwrr_mixed`` with NUM_SUBS = 4
@@ -580,11 +613,31 @@ Lengths and quanta come from small tables (64, 200, 1,500 and 9,216 bytes,
 quanta of 1, 64, 700 and 20,000 bytes). The RAMs are a behavioural model with
 the wrapper's read and write timing, cleared at reset and without error
 correction, which the RAM unit's own tests cover. The proof is bounded at
-depth 20 from reset, which covers about three operations. It took 117 s of
-processor time (120 s of wall time on a loaded machine).
+depth 20 from reset, which covers about three operations. Activations that
+arrive back to back take the path that issues them one per cycle.
+
+The proof ``formal/dwrr/dwrr_progress.sby`` checks service order on an
+engine of four committed subscribers in one group, with quanta of at least
+one maximum frame. Its harness keeps its own deficit round robin by rounds,
+in which joiners and heads that give way are due in the next round, and
+asserts that every new head is the one this order names, that every record
+comes within its bound, and that while one subscriber waits no other
+subscriber starts a second visit. No subscriber is exempt, including one
+that left the group and joined again. The proof is bounded at depth 28 from
+reset, which reaches the first head choice after a service and a wait across
+another subscriber's visit but no second visit, so the service bound itself
+is carried by ``a_waiting_served`` in simulation. Neither proof drives the
+commit rows, so the refile is not in either model.
 
 1.13 Limits
 ===========
+
+A served or re-selected record still waits until its group has nothing in
+flight, and its next head is known only in stage 6. The step from
+SUB_EV_SERVED to GROUP_EV_SERVED therefore takes 6 cycles, and one group
+takes at most one such event in 7 cycles. The kept candidates per ring (the
+next sender of the current round and the first entry of the next occupied
+round) that would give the next head in one step are not built.
 
 Events of a group being refiled wait in the parking slots, as behind a
 cascade. Four activations of that group fill them, and the input then waits

@@ -174,7 +174,10 @@ the netlist with an ideal clock and are the ones to watch in layout, where
 the estimate can move by a few percent.
 
 * In ``vhq_dwrr`` the next head's tier reaches the stage-5 wheel update
-  (-409 ps).
+  (-409 ps). The group row forwarded from stage 6 into stage 5 for
+  activations that follow one another (``state_fwd_p5``) adds a select and
+  the free list's block ahead of that update. It was added after the last
+  synthesis run and has not been synthesized.
 * In ``vhq_heap`` one tree-update step holds a row's error correction, the
   forwarding select and two compare levels (-244 ps).
 * In ``vhq_csel`` the event stream reaches the deferred-list counters
@@ -224,8 +227,9 @@ Test                           Cycles per decision  Make target
 The class selector's part of the loop is complete. It takes the port's
 decisions through its input buffer, and a record that finds its next frame in
 the look-ahead leaves stage 5 five cycles after it enters stage 0, as the
-budget below assumes. The DWRR engine's ring candidate and fast path are not
-built, so its step is longer than the one cycle of the budget.
+budget below assumes. The DWRR engine's ring candidates are not built, so
+its step from served record to group record takes 6 cycles
+(``make run-dwrr_turnaround.1``) against the one cycle of the budget.
 
 2.1 Loop budget
 ===============
