@@ -205,7 +205,7 @@ that the top-level tests of this section cover.
      - The DWRR engine holds a group for its six-stage pipeline, so a lone group takes 14 cycles per decision and a group of 2,048 subscribers takes one activation per 7 cycles (rebuild in 14,324 cycles against 4,096).
      - high, line rate and rebuild missed
      - Activations that only file their subscriber follow one another one per cycle, each taking the group row from the write-back of the one ahead. The one-step head choice from kept candidates is not built.
-     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles); ``top_turnaround_latency`` and the ``top_line_rate_*`` tests fail on the served-to-head step, which still takes 6 cycles
+     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles), ``top_integ_rebuild_time_dwrr`` (2,581 cycles against 4,096); ``top_turnaround_latency`` and the ``top_line_rate_*`` tests fail on the served-to-head step, which still takes 6 cycles
    * - DR-20
      - A lone subscriber whose quantum equals its frame gives way every frame, and its next head waits for the filing, the encoder and a block read.
      - high, line rate missed
