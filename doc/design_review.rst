@@ -203,14 +203,19 @@ plan.
      - Fix
      - Covered by
    * - DR-18
-     - Two DWRR subscribers that go idle and rejoin in turn are filed in the current round, ahead of a backlogged third that gave way into the next one, and hold it back.
+     - Two DWRR subscribers that go idle and rejoin in turn are filed in the current round, ahead of a backlogged third that gave way into the next one, and hold it back. The progress proof and the checker exempted joiners, so neither found it.
      - high, starvation
-     - A joiner is filed at the tail of round current + max(1, n), with n from its shortfall at zero deficit.
-     - ``top_dr18_rejoin_turns`` (not yet run with its present stimulus)
+     - A joiner is filed at the tail of round current + max(1, n), with n the rounds its head needs from the deficit it joins with. The proof and the checker hold every subscriber to the same rule.
+     - ``make test ONLY=dwrr`` (the unit model files joiners by the same rule), ``formal/dwrr/dwrr_progress.sby`` and ``a_waiting_served`` without the exemption; ``top_dr18_rejoin_turns`` (not yet run with its present stimulus)
+   * - DR-19
+     - The DWRR engine holds a group for its six-stage pipeline, so a lone group takes 14 cycles per decision and a group of 2,048 subscribers takes one activation per 7 cycles (rebuild in 14,324 cycles against 4,096).
+     - high, line rate and rebuild missed
+     - Activations that only file their subscriber follow one another one per cycle, each taking the group row from the write-back of the one ahead. The one-step head choice from kept candidates is not built.
+     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles), ``top_integ_rebuild_time_dwrr`` (2,581 cycles against 4,096); ``top_turnaround_latency`` and the ``top_line_rate_*`` tests fail on the served-to-head step, which still takes 6 cycles
    * - DR-20
      - A lone subscriber whose quantum equals its frame gives way every frame, and its next head waits for the filing, the encoder and a block read.
      - high, line rate missed
-     - A second candidate per ring from the next occupied round, and the old head itself when it is filed earlier.
+     - A second candidate per ring from the next occupied round, and the old head itself when it is filed earlier. Not built.
      - ``top_dr20_lone_quantum``, ``top_dr20_pair_quantum``, expected to fail with the head-choice loop as it stands
    * - DR-22
      - A group that reaches 341 while another migration runs holds every group, and a move to WF2Q+ that fills its own heap waits behind itself.
