@@ -237,6 +237,7 @@ module vhq_csel
   logic                                         emit_s5;
   logic                                         send_s5;
   out_entry_t                                   entry_s5;
+  logic                                         unshaped_s5;
   logic                                         queue_valid;
   logic                                         queue_ready;
   out_entry_t                                   queue_entry;
@@ -796,6 +797,7 @@ module vhq_csel
     if (valid_s4) begin
       op_s5          <= op_s4;
       send_s5        <= send_s4;
+      unshaped_s5    <= cfg_s4.shaper_profile == '0;
       append_port_s5 <= config_port_s4;
       row_new_s5     <= row_new_s4;
       head_out_s5    <= head_out_s4;
@@ -814,9 +816,10 @@ module vhq_csel
   assign ram_wr_addr = ROW_ADDR_W'(op_s5.decide.sub);
   assign ram_wr_data = (op_s5.kind == OP_TABLE) ? table_data_q : row_new_s5;
 
-  assign entry_s5.origin = op_s5.origin;
-  assign entry_s5.send   = send_s5;
-  assign entry_s5.head   = head_out_s5;
+  assign entry_s5.origin   = op_s5.origin;
+  assign entry_s5.send     = send_s5;
+  assign entry_s5.unshaped = unshaped_s5;
+  assign entry_s5.head     = head_out_s5;
 
   vhq_csel_outq #(
       .DEPTH(OUTQ_DEPTH),

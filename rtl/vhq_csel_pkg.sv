@@ -76,10 +76,13 @@ package vhq_csel_pkg;
   } op_t;
 
   // Output queue entry. The shaping state of the subscriber is applied when
-  // the entry leaves, and an entry without send only updates that state.
+  // the entry leaves, and an entry without send only updates that state. An
+  // unshaped entry is of a subscriber with shaper profile 0, whose answer is
+  // known before it arrives.
   typedef struct packed {
     origin_e   origin;
     logic      send;
+    logic      unshaped;
     sub_head_t head;
   } out_entry_t;
 

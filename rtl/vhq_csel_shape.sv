@@ -9,28 +9,30 @@ module vhq_csel_shape
   import vhq_shaper_pkg::*;
 #(
     parameter int unsigned NUM_SUBS     = 2048,
-    parameter int unsigned ANSWER_SLOTS = 16
+    parameter int unsigned ANSWER_SLOTS = 16,
+    parameter int unsigned GROUPS       = 1 << GROUP_W
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // shaper answers, one per decision
-    input  logic                 shaper_csel_answer_valid,
-    input  shaper_answer_t       shaper_csel_answer,
+    input  logic                       shaper_csel_answer_valid,
+    input  shaper_answer_t             shaper_csel_answer,
     // subscriber return waiting for entry
-    input  logic [    SUB_W-1:0] return_sub,
-    output logic                 return_owed,
+    input  logic           [SUB_W-1:0] return_sub,
+    output logic                       return_owed,
     // head of the output queue
-    input  logic                 queue_valid,
-    input  out_entry_t           queue_entry,
-    output logic                 queue_ready,
+    input  logic                       queue_valid,
+    input  out_entry_t                 queue_entry,
+    output logic                       queue_ready,
     // group structure
-    output logic                 csel_dwrr_head_valid,
-    input  logic                 csel_dwrr_head_ready,
-    output sub_head_t            csel_dwrr_head
+    output logic                       csel_dwrr_head_valid,
+    input  logic                       csel_dwrr_head_ready,
+    output sub_head_t                  csel_dwrr_head
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
   localparam int unsigned ANSWER_INDEX_W = $clog2(ANSWER_SLOTS);
+  localparam int unsigned SKIP_W = 4;
 
   typedef struct packed {
     logic [GROUP_W-1:0] group;
@@ -43,46 +45,53 @@ module vhq_csel_shape
   // ---------------------------------------------------------------------------
 
   // answer slots
-  logic           [ANSWER_SLOTS-1:0] slot_valid_q;
-  logic           [ANSWER_SLOTS-1:0][ANSWER_INDEX_W-1:0] slot_ahead_q;
-  logic           [ANSWER_INDEX_W-1:0] slot_ahead_new;
-  answer_slot_t   [ANSWER_SLOTS-1:0] slot_q;
-  logic           [ANSWER_SLOTS-1:0] slot_match;
-  logic           [ANSWER_SLOTS-1:0] slot_group_head;
-  logic           [ANSWER_SLOTS-1:0] slot_group_answer;
-  logic           [ANSWER_SLOTS-1:0] slot_consume;
-  logic           [ANSWER_SLOTS-1:0] slot_free;
-  logic           [ANSWER_INDEX_W-1:0] slot_write_index;
-  logic                              slot_write_any;
-  logic                              slot_store;
-  answer_slot_t                      answer_in;
-  answer_slot_t                      answer_stored;
-  shaper_tier_e                      tier_answered;
-  logic                              stored_found;
-  logic                              bypass_found;
+  logic         [  ANSWER_SLOTS-1:0]                     slot_valid_q;
+  logic         [  ANSWER_SLOTS-1:0][ANSWER_INDEX_W-1:0] slot_ahead_q;
+  logic         [ANSWER_INDEX_W-1:0]                     slot_ahead_new;
+  answer_slot_t [  ANSWER_SLOTS-1:0]                     slot_q;
+  logic         [  ANSWER_SLOTS-1:0]                     slot_match;
+  logic         [  ANSWER_SLOTS-1:0]                     slot_group_head;
+  logic         [  ANSWER_SLOTS-1:0]                     slot_group_answer;
+  logic         [  ANSWER_SLOTS-1:0]                     slot_consume;
+  logic         [  ANSWER_SLOTS-1:0]                     slot_free;
+  logic         [ANSWER_INDEX_W-1:0]                     slot_write_index;
+  logic                                                  slot_write_any;
+  logic                                                  slot_store;
+  answer_slot_t                                          answer_in;
+  answer_slot_t                                          answer_stored;
+  shaper_tier_e                                          tier_answered;
+  logic                                                  stored_found;
+  logic                                                  bypass_found;
+
+  // answers of records that left without them
+  logic         [        GROUPS-1:0][        SKIP_W-1:0] skip_q;
+  logic                                                  skip_answer;
+  logic                                                  skip_head;
+  logic                                                  skip_count_up;
 
   // head of the queue
-  sub_head_t                         head;
-  logic                              needs_answer;
-  logic                              paired;
-  logic                              out_free;
-  logic                              take;
-  logic                              send;
-  sub_head_t                         head_out;
+  sub_head_t                                             head;
+  logic                                                  served;
+  logic                                                  needs_answer;
+  logic                                                  paired;
+  logic                                                  out_free;
+  logic                                                  take;
+  logic                                                  send;
+  sub_head_t                                             head_out;
 
   // subscriber state
-  logic           [    NUM_SUBS-1:0] sub_shaped_q;
-  logic           [    NUM_SUBS-1:0] sub_excess_q;
-  logic           [  ROW_ADDR_W-1:0] row;
-  logic                              shaped_now;
-  logic                              excess_now;
-  logic                              shaped_next;
-  logic                              excess_next;
-  tier_e                             tier_held;
+  logic         [      NUM_SUBS-1:0]                     sub_shaped_q;
+  logic         [      NUM_SUBS-1:0]                     sub_excess_q;
+  logic         [    ROW_ADDR_W-1:0]                     row;
+  logic                                                  shaped_now;
+  logic                                                  excess_now;
+  logic                                                  shaped_next;
+  logic                                                  excess_next;
+  tier_e                                                 tier_held;
 
   // output register
-  logic                              out_valid_q;
-  sub_head_t                         out_head_q;
+  logic                                                  out_valid_q;
+  sub_head_t                                             out_head_q;
 
   // ---------------------------------------------------------------------------
   // Answer slots
@@ -94,11 +103,12 @@ module vhq_csel_shape
   // is the oldest.
 
   assign head = queue_entry.head;
-  assign needs_answer = (queue_entry.origin == ORIGIN_RECORD) && (head.kind == SUB_EV_SERVED);
+  assign served = (queue_entry.origin == ORIGIN_RECORD) && (head.kind == SUB_EV_SERVED);
+  assign needs_answer = served && !queue_entry.unshaped;
 
   assign answer_in.group = shaper_csel_answer.group;
-  assign answer_in.sub   = shaper_csel_answer.sub;
-  assign answer_in.tier  = shaper_csel_answer.tier;
+  assign answer_in.sub = shaper_csel_answer.sub;
+  assign answer_in.tier = shaper_csel_answer.tier;
 
   always_comb begin
     answer_stored = '0;
@@ -113,13 +123,13 @@ module vhq_csel_shape
   end
 
   assign stored_found = |slot_match;
-  assign bypass_found = shaper_csel_answer_valid && !stored_found &&
+  assign bypass_found = shaper_csel_answer_valid && !stored_found && !skip_head &&
       (answer_in.group == head.decide.group);
   assign tier_answered = stored_found ? answer_stored.tier : answer_in.tier;
   assign paired = !needs_answer || stored_found || bypass_found;
 
-  assign slot_consume = (take && needs_answer) ? slot_match : '0;
-  assign slot_store = shaper_csel_answer_valid && !(take && needs_answer && bypass_found);
+  assign slot_consume = (take && served) ? slot_match : '0;
+  assign slot_store = shaper_csel_answer_valid && !skip_answer && !(take && served && bypass_found);
   assign slot_free = ~slot_valid_q;
 
   always_comb begin
@@ -165,6 +175,32 @@ module vhq_csel_shape
     end
   end
 
+  // An unshaped record leaves without its answer. It takes the oldest answer
+  // of its group when one is held, and otherwise the group counts one answer
+  // to drop, which is the next to arrive, because answers and records of a
+  // group keep decision order.
+  assign skip_answer   = shaper_csel_answer_valid && (skip_q[answer_in.group] != '0);
+  assign skip_head     = skip_q[head.decide.group] != '0;
+  assign skip_count_up = take && served && !needs_answer && !stored_found && !bypass_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        logic up;
+        logic down;
+        up   = skip_count_up && (head.decide.group == GROUP_W'(g));
+        down = skip_answer && (answer_in.group == GROUP_W'(g));
+        if (up && !down) begin
+          skip_q[g] <= skip_q[g] + 1'b1;
+        end else if (down && !up) begin
+          skip_q[g] <= skip_q[g] - 1'b1;
+        end
+      end
+    end
+  end
+
   // A subscriber return waits while an answer of that subscriber is held, so
   // the record that answer belongs to reaches the output first.
   always_comb begin
@@ -206,7 +242,10 @@ module vhq_csel_shape
       end
       default: begin
         head_out.head.tier = tier_held;
-        if (needs_answer) begin
+        if (served && !needs_answer) begin
+          excess_next        = 1'b0;
+          head_out.head.tier = TIER_COMMITTED;
+        end else if (needs_answer) begin
           if (tier_answered == SHAPER_TIER_SHAPED) begin
             head_out.shaped = 1'b1;
             shaped_next     = 1'b1;

@@ -55,6 +55,7 @@ module vhq_port
     output logic                                                           dwrr_port_head_ready,
     input  group_head_t                                                    dwrr_port_head,
     // shaped groups
+    input  logic                                                           shaper_port_answer_valid,
     input  logic                                                           shaper_port_mark_valid,
     input  logic        [     GROUP_W-1:0]                                 shaper_port_mark_group,
     input  logic                                                           shaper_port_return_valid,
@@ -89,6 +90,7 @@ module vhq_port
   localparam int unsigned PORT_INDEX_W = $clog2(NUM_PORTS);
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
   localparam int unsigned PACE_W = 32;
+  localparam int unsigned ANSWER_OWED_W = 3;
   localparam int unsigned FRAME_W = LEN_W + 1;
 
   function automatic logic [PORT_INDEX_W-1:0] port_of(input logic [GROUP_W-1:0] group);
@@ -149,6 +151,14 @@ module vhq_port
   head_t                                      update_head_s1;
   logic         [   STAMP_W-1:0]              update_start_s1;
   logic                                       update_eligible_s1;
+  logic                                       update_valid_s1;
+  logic                                       update_profiled_s1;
+
+  // shaper answers owed
+  logic [NUM_GROUPS-1:0]                    group_profiled_q;
+  logic [NUM_GROUPS-1:0][ANSWER_OWED_W-1:0] answer_owed_q;
+  logic [NUM_GROUPS-1:0]                    answer_hold;
+  logic [NUM_GROUPS-1:0]                    shaped_or_held;
 
   // ---------------------------------------------------------------------------
   // Allowed classes
@@ -235,6 +245,7 @@ module vhq_port
       .restart_start         (restart_start),
       .restart_finish        (restart_finish),
       .group_shaped_q        (group_shaped_q),
+      .group_answer_hold     (answer_hold),
       .port_reconf_bank_busy (port_reconf_bank_busy)
   );
 
@@ -294,6 +305,8 @@ module vhq_port
       .update_head_s1          (update_head_s1),
       .update_start_s1         (update_start_s1),
       .update_eligible_s1      (update_eligible_s1),
+      .update_valid_s1         (update_valid_s1),
+      .update_profiled_s1      (update_profiled_s1),
       .update_valid_s4         (update_valid_s4),
       .update_s4               (update_s4),
       .update_start_s4         (update_start_s4),
@@ -341,6 +354,46 @@ module vhq_port
   end
 
   // ---------------------------------------------------------------------------
+  // Shaper answers owed
+  // ---------------------------------------------------------------------------
+  // The class selector sends the record of an unshaped subscriber without
+  // waiting for its answer, so a group record can arrive before the answer
+  // that marks the group shaped. A group with a shaper profile is therefore
+  // held out of the choice, as if locked, until the answers of its decisions
+  // are in. Every decision taken by the queue table is charged and answered
+  // in order.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_profiled_q <= '0;
+      answer_owed_q    <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        logic up;
+        logic down;
+        if (update_valid_s1 && (update_group_s1 == GROUP_W'(g))) begin
+          group_profiled_q[g] <= update_profiled_s1;
+        end
+        up   = port_qtab_decide_valid && port_qtab_decide_ready &&
+            (port_qtab_decide.group == GROUP_W'(g));
+        down = shaper_port_answer_valid && (shaper_port_mark_group == GROUP_W'(g));
+        if (up && !down) begin
+          answer_owed_q[g] <= answer_owed_q[g] + 1'b1;
+        end else if (down && !up && (answer_owed_q[g] != '0)) begin
+          answer_owed_q[g] <= answer_owed_q[g] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      answer_hold[g]    = group_profiled_q[g] && (answer_owed_q[g] != '0);
+      shaped_or_held[g] = group_shaped_q[g] || answer_hold[g];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Shaped groups
   // ---------------------------------------------------------------------------
   // A group answered shaped leaves the choice until the shaper returns it. A
@@ -349,19 +402,26 @@ module vhq_port
   // catches up on the service it missed nor keeps a start far behind V. The
   // mark is cleared with that write, two cycles after the return, so the
   // trees never see the old start.
+  //
+  // V can move by 2^31 or more while a group is held, so the start is
+  // compared with its epoch. The epoch is taken against V when the start is
+  // written, while the start still lies within 2^30 of V.
 
   logic               restart_s1_valid_q;
   logic [GROUP_W-1:0] restart_s1_group_q;
   logic               restart_s2_valid_q;
   logic               restart_s2_move_q;
   logic [GROUP_W-1:0] restart_s2_group_q;
-  logic [STAMP_W-1:0] restart_s2_vtime_q;
+  logic [VTIME_W-1:0] restart_s2_vtime_q;
   logic [STAMP_W-1:0] restart_s2_delta_q;
   logic [STAMP_W-1:0] restart_s2_finish_q;
   logic               restart_s1_backlogged;
   logic [STAMP_W-1:0] restart_s1_start;
   logic [STAMP_W-1:0] restart_s1_finish;
-  logic [STAMP_W-1:0] restart_s1_vtime;
+  logic [VTIME_W-1:0] restart_s1_vtime;
+  logic [VTIME_W-1:0] restart_s1_start_ext;
+  logic [NUM_GROUPS-1:0][EPOCH_W-1:0] start_epoch_q;
+  logic [VTIME_W-1:0] update_start_ext_s4;
 
   assign shaper_port_return_ready = 1'b1;
 
@@ -376,7 +436,8 @@ module vhq_port
       group_q[row_of(restart_s1_group_q)].head.valid;
   assign restart_s1_start = group_q[row_of(restart_s1_group_q)].start;
   assign restart_s1_finish = group_q[row_of(restart_s1_group_q)].finish;
-  assign restart_s1_vtime = port_vtime_q[port_of(restart_s1_group_q)][STAMP_W-1:0];
+  assign restart_s1_vtime = port_vtime_q[port_of(restart_s1_group_q)];
+  assign restart_s1_start_ext = {start_epoch_q[row_of(restart_s1_group_q)], restart_s1_start};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,7 +450,7 @@ module vhq_port
       restart_s2_valid_q <= restart_s1_valid_q;
       restart_s2_move_q <= restart_s1_valid_q && restart_s1_backlogged &&
           !update_write[row_of(restart_s1_group_q)] &&
-          stamp_before(restart_s1_start, restart_s1_vtime);
+          ext_before(ext_stamp_t'(restart_s1_start_ext), ext_stamp_t'(restart_s1_vtime));
     end
   end
 
@@ -400,8 +461,26 @@ module vhq_port
     if (restart_s1_valid_q) begin
       restart_s2_group_q  <= restart_s1_group_q;
       restart_s2_vtime_q  <= restart_s1_vtime;
-      restart_s2_delta_q  <= restart_s1_vtime - restart_s1_start;
+      restart_s2_delta_q  <= restart_s1_vtime[STAMP_W-1:0] - restart_s1_start;
       restart_s2_finish_q <= restart_s1_finish;
+    end
+  end
+
+  // Epoch of each start, taken against V when the start is written
+  assign update_start_ext_s4 = vtime_extend(update_start_s4,
+                                            port_vtime_q[port_of(update_s4.group)]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_epoch_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (restart_write[g]) begin
+          start_epoch_q[g] <= restart_s2_vtime_q[VTIME_W-1:STAMP_W];
+        end else if (update_write[g] && (update_s4.kind != GROUP_EV_RESELECT)) begin
+          start_epoch_q[g] <= update_start_ext_s4[VTIME_W-1:STAMP_W];
+        end
+      end
     end
   end
 
@@ -414,7 +493,7 @@ module vhq_port
     end
   end
 
-  assign restart_start  = restart_s2_vtime_q;
+  assign restart_start  = restart_s2_vtime_q[STAMP_W-1:0];
   assign restart_finish = restart_s2_finish_q + restart_s2_delta_q;
 
   // ---------------------------------------------------------------------------
@@ -429,6 +508,7 @@ module vhq_port
   logic  [NUM_PORTS-1:0][LOCAL_W-1:0] select_first_index;
   tier_e [NUM_PORTS-1:0]              select_first_tier;
   logic  [NUM_PORTS-1:0][STAMP_W-1:0] select_first_start;
+  logic  [NUM_PORTS-1:0]              select_first_tie;
   logic  [NUM_PORTS-1:0][        1:0] select_tier_eligible;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_select
@@ -464,6 +544,7 @@ module vhq_port
         .select_first_index_q   (select_first_index[p]),
         .select_first_tier_q    (select_first_tier[p]),
         .select_first_start_q   (select_first_start[p]),
+        .select_first_tie_q     (select_first_tie[p]),
         .select_tier_eligible_q (select_tier_eligible[p]),
         .select_finish_reached_q(select_finish_reached[p*GROUPS_PER_PORT+:GROUPS_PER_PORT])
     );
@@ -585,6 +666,7 @@ module vhq_port
       .select_first_index  (select_first_index),
       .select_first_tier   (select_first_tier),
       .select_first_start  (select_first_start),
+      .select_first_tie    (select_first_tie),
       .select_tier_eligible(select_tier_eligible),
       .table_state         (group_q),
       .table_update_pending(group_update_pending_q),
@@ -593,7 +675,7 @@ module vhq_port
       .table_upcoming      (group_upcoming),
       .table_unsettled     (group_unsettled),
       .table_selectable    (group_selectable),
-      .table_shaped        (group_shaped_q),
+      .table_shaped        (shaped_or_held),
       .cand_ready_q        (cand_ready_q),
       .cand_valid_q        (cand_valid_q),
       .cand_group_q        (cand_group_q),

@@ -46,6 +46,7 @@ module vhq_port_recent
     input  logic         [                NUM_PORTS-1:0][LOCAL_W-1:0] select_first_index,
     input  tier_e        [                NUM_PORTS-1:0]              select_first_tier,
     input  logic         [                NUM_PORTS-1:0][STAMP_W-1:0] select_first_start,
+    input  logic         [                NUM_PORTS-1:0]              select_first_tie,
     input  logic         [                NUM_PORTS-1:0][        1:0] select_tier_eligible,
     // group table and status
     input  group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_state,
@@ -219,6 +220,8 @@ module vhq_port_recent
     // the start that group carries now. A group decided again before its last
     // record was written is still keyed by the start of the frame in flight,
     // and a jump on that result would pass the smaller start of another group.
+    // It is not trusted on a tie of starts either, because the tree broke the
+    // tie on the finish the group had before its record.
     //
     // The group being written in this cycle stands in for the fresh entry,
     // because it can be chosen by the decision that this stage feeds.
@@ -284,9 +287,9 @@ module vhq_port_recent
     assign fresh_ahead = !select_best_valid[p] || (fresh.head.tier < select_best_tier[p]) ||
                          ((fresh.head.tier == select_best_tier[p]) && fresh_before_best);
     assign fresh_first = (select_first_index[p] == fresh_index) &&
-                         (select_first_start[p] == fresh.start);
+                         (select_first_start[p] == fresh.start) && !select_first_tie[p];
     assign early_first = (select_first_index[p] == early_index) &&
-                         (select_first_start[p] == recent_early.start);
+                         (select_first_start[p] == recent_early.start) && !select_first_tie[p];
     assign fresh_jump = !fresh.eligible && !select_best_valid[p] &&
                         (!select_first_valid[p] || fresh_first);
 

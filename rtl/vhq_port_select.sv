@@ -23,11 +23,14 @@ module vhq_port_select
     output logic  [INDEX_W-1:0]              select_best_index_q,
     output tier_e                            select_best_tier_q,
     output logic  [STAMP_W-1:0]              select_best_finish_q,
-    // smallest (tier, start) among servable and upcoming groups
+    // smallest (tier, start, finish) among servable and upcoming groups,
+    // ties to the lower index
     output logic                             select_first_valid_q,
     output logic  [INDEX_W-1:0]              select_first_index_q,
     output tier_e                            select_first_tier_q,
     output logic  [STAMP_W-1:0]              select_first_start_q,
+    // another group shares the first group's tier and start
+    output logic                             select_first_tie_q,
     // some servable or upcoming group of the tier is eligible by start
     output logic  [        1:0]              select_tier_eligible_q,
     // upcoming group whose finish has reached the virtual time
@@ -44,12 +47,39 @@ module vhq_port_select
     logic [STAMP_W-1:0] stamp;
   } node_t;
 
+  typedef struct packed {
+    node_t              node;
+    logic [STAMP_W-1:0] finish;
+    logic               tie;
+  } start_node_t;
+
   function automatic node_t node_min(input node_t left, input node_t right);
     logic left_wins;
     left_wins = left.valid && (!right.valid || (left.tier < right.tier) ||
                                ((left.tier == right.tier) && stamp_not_after(left.stamp,
                                                                              right.stamp)));
     return left_wins ? left : right;
+  endfunction
+
+  // The compares run side by side, so the level stays one compare deep
+  function automatic start_node_t start_min(input start_node_t left, input start_node_t right);
+    logic left_wins;
+    logic tier_less;
+    logic tier_same;
+    logic start_less;
+    logic start_same;
+    logic finish_not_after;
+    tier_less = left.node.tier < right.node.tier;
+    tier_same = left.node.tier == right.node.tier;
+    start_less = stamp_before(left.node.stamp, right.node.stamp);
+    start_same = left.node.stamp == right.node.stamp;
+    finish_not_after = stamp_not_after(left.finish, right.finish);
+    left_wins = left.node.valid &&
+                (!right.node.valid || tier_less ||
+                 (tier_same && (start_less || (start_same && finish_not_after))));
+    start_min = left_wins ? left : right;
+    start_min.tie = (left_wins ? left.tie : right.tie) ||
+                    (left.node.valid && right.node.valid && tier_same && start_same);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -86,11 +116,14 @@ module vhq_port_select
   // Start-tree key, registered with the eligibility bits so that the first
   // compare level starts from a flop
   logic [LEAVES-1:0][STAMP_W-1:0] start_key_s1_q;
+  logic [LEAVES-1:0][STAMP_W-1:0] start_finish_s1_q;
 
   always_ff @(posedge clk) begin
     start_key_s1_q <= '0;
+    start_finish_s1_q <= '0;
     for (int i = 0; i < GROUPS; i++) begin
       start_key_s1_q[i] <= group_upcoming[i] ? group_finish[i] : group_start[i];
+      start_finish_s1_q[i] <= group_finish[i];
     end
   end
 
@@ -101,22 +134,23 @@ module vhq_port_select
   // after the eligibility bits. A group written in between is held out of
   // every decision by its settle counter, so the mismatch is never used.
 
-  node_t [LEAVES-1:0] leaf_finish;
-  node_t [LEAVES-1:0] leaf_start;
+  node_t       [LEAVES-1:0] leaf_finish;
+  start_node_t [LEAVES-1:0] leaf_start;
 
   always_comb begin
     for (int i = 0; i < LEAVES; i++) begin
       leaf_finish[i] = '0;
       leaf_start[i]  = '0;
       if (i < GROUPS) begin
-        leaf_finish[i].valid = eligible_s1_q[i];
-        leaf_finish[i].index = INDEX_W'(i);
-        leaf_finish[i].tier  = group_tier[i];
-        leaf_finish[i].stamp = group_finish[i];
-        leaf_start[i].valid  = servable_s1_q[i] || upcoming_s1_q[i];
-        leaf_start[i].index  = INDEX_W'(i);
-        leaf_start[i].tier   = group_tier[i];
-        leaf_start[i].stamp  = start_key_s1_q[i];
+        leaf_finish[i].valid     = eligible_s1_q[i];
+        leaf_finish[i].index     = INDEX_W'(i);
+        leaf_finish[i].tier      = group_tier[i];
+        leaf_finish[i].stamp     = group_finish[i];
+        leaf_start[i].node.valid = servable_s1_q[i] || upcoming_s1_q[i];
+        leaf_start[i].node.index = INDEX_W'(i);
+        leaf_start[i].node.tier  = group_tier[i];
+        leaf_start[i].node.stamp = start_key_s1_q[i];
+        leaf_start[i].finish     = start_finish_s1_q[i];
       end
     end
   end
@@ -127,10 +161,10 @@ module vhq_port_select
 
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     localparam int unsigned NODES = LEAVES >> level;
-    node_t [2*NODES-1:0] finish_in;
-    node_t [2*NODES-1:0] start_in;
-    node_t [  NODES-1:0] finish_q;
-    node_t [  NODES-1:0] start_q;
+    node_t       [2*NODES-1:0] finish_in;
+    start_node_t [2*NODES-1:0] start_in;
+    node_t       [  NODES-1:0] finish_q;
+    start_node_t [  NODES-1:0] start_q;
 
     if (level == 1) begin : g_first
       assign finish_in = leaf_finish;
@@ -147,7 +181,7 @@ module vhq_port_select
       end else begin
         for (int k = 0; k < NODES; k++) begin
           finish_q[k] <= node_min(finish_in[2*k], finish_in[2*k+1]);
-          start_q[k]  <= node_min(start_in[2*k], start_in[2*k+1]);
+          start_q[k]  <= start_min(start_in[2*k], start_in[2*k+1]);
         end
       end
     end
@@ -184,11 +218,13 @@ module vhq_port_select
   // Results
   // ---------------------------------------------------------------------------
 
-  node_t best_root;
-  node_t first_root;
+  node_t       best_root;
+  start_node_t first_start_root;
+  node_t       first_root;
 
   assign best_root               = g_level[LEVELS].finish_q[0];
-  assign first_root              = g_level[LEVELS].start_q[0];
+  assign first_start_root        = g_level[LEVELS].start_q[0];
+  assign first_root              = first_start_root.node;
 
   assign select_best_valid_q     = best_root.valid;
   assign select_best_index_q     = best_root.index;
@@ -198,8 +234,12 @@ module vhq_port_select
   assign select_first_index_q    = first_root.index;
   assign select_first_tier_q     = first_root.tier;
   assign select_first_start_q    = first_root.stamp;
+  assign select_first_tie_q      = first_start_root.tie;
   assign select_tier_eligible_q  = tier_eligible_q[LEVELS-1];
   assign select_finish_reached_q = upcoming_eligible_s1_q[GROUPS-1:0];
 
+  logic unused_first;
+
+  assign unused_first = ^first_start_root.finish;
 
 endmodule

@@ -45,6 +45,8 @@ module vhq_port_table
     input  logic              [                  STAMP_W-1:0]              restart_start,
     input  logic              [                  STAMP_W-1:0]              restart_finish,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_shaped_q,
+    // shaped profile with the answer of its last decision still out
+    input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_answer_hold,
     // table and status
     output group_state_t      [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_q,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_update_pending_q,
@@ -82,10 +84,12 @@ module vhq_port_table
       group_unsettled[g] = !group_settled[g] || group_update_pending_q[g];
       group_idle_free[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].locked &&
                   !group_q[g].reselect_pending && !group_update_pending_q[g] && !group_shaped_q[g] &&
+                  !group_answer_hold[g] &&
                   !group_quarantine[g];
       group_servable[g] = group_idle_free[g] && !group_blocked[g];
       group_upcoming[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].reselect_pending &&
-                          (group_q[g].locked || group_update_pending_q[g]) && !group_shaped_q[g];
+                          (group_q[g].locked || group_update_pending_q[g] || group_answer_hold[g]) &&
+                          !group_shaped_q[g];
       group_selectable[g] = group_servable[g] && group_settled[g];
       group_reselect_need[g] = group_idle_free[g] && group_settled[g] && group_blocked[g] &&
                                ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT] &

@@ -42,6 +42,9 @@ module vhq_port_update
     output head_t                      update_head_s1,
     output logic         [STAMP_W-1:0] update_start_s1,
     output logic                       update_eligible_s1,
+    // shaper profile of the record's group, with any record
+    output logic                       update_valid_s1,
+    output logic                       update_profiled_s1,
     // table write
     output logic                       update_valid_s4,
     output update_t                    update_s4,
@@ -162,8 +165,16 @@ module vhq_port_update
           apply = 1'b0;
         end
       end
+      // A RESELECT record with no reselect out re-heads a backlogged group
+      // whose structure changed its head or the head's tier (a re-key or a
+      // return). It keeps the start. A locked group drops it, because its
+      // SERVED record brings the head chosen after the change.
       GROUP_EV_RESELECT: begin
-        if (!head_state.reselect_pending || head_state.locked) error = 1'b1;
+        if (head_state.reselect_pending) begin
+          if (head_state.locked) error = 1'b1;
+        end else if (!head_state.backlogged || !record.head.valid) begin
+          error = 1'b1;
+        end
         if (head_state.locked) apply = 1'b0;
       end
       default: begin
@@ -222,10 +233,12 @@ module vhq_port_update
   end
 
   assign update_activate_s1 = valid_s1_q && activate_s1;
+  assign update_valid_s1    = valid_s1_q;
   assign update_group_s1    = update_s1_q.group;
   assign update_head_s1     = update_s1_q.head;
   assign update_start_s1    = start_s1;
   assign update_eligible_s1 = !ext_before(vtime_s1_q, last_finish_s1_q);
+  assign update_profiled_s1 = reconf_port_grpcfg.shaper_profile != '0;
 
   // ---------------------------------------------------------------------------
   // Finish stamp
@@ -271,7 +284,7 @@ module vhq_port_update
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{reconf_port_grpcfg.mode, reconf_port_grpcfg.heap,
-                           reconf_port_grpcfg.shaper_profile, head_state.head, head_state.lock_bank};
+  assign unused_inputs = ^{reconf_port_grpcfg.mode, reconf_port_grpcfg.heap, head_state.head,
+                           head_state.lock_bank};
 
 endmodule

@@ -817,6 +817,7 @@ module vhq_top
     .dwrr_port_head_valid    (merge_port_head_valid),
     .dwrr_port_head_ready    (merge_port_head_ready),
     .dwrr_port_head          (merge_port_head),
+    .shaper_port_answer_valid(shaper_answer_valid),
     .shaper_port_mark_valid  (shaper_answer_valid && shaper_answer.group_shaped),
     .shaper_port_mark_group  (shaper_answer.group),
     .shaper_port_return_valid(shaper_return_valid && shaper_return_group),

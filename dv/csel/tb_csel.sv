@@ -942,6 +942,10 @@ module tb_csel;
     item.answer.sub               = decide.sub;
     item.answer.tier              = (pick < shaped_percent) ? SHAPER_TIER_SHAPED :
         (pick < shaped_percent + excess_percent) ? SHAPER_TIER_EXCESS : SHAPER_TIER_COMMITTED;
+    // A subscriber with shaper profile 0 is always answered committed
+    if (cfg_table[decide.cfg_bank][decide.sub].shaper_profile == '0) begin
+      item.answer.tier = SHAPER_TIER_COMMITTED;
+    end
     last_due                      = (answer_q.size() > 0) ? answer_q[$].due : cycle;
     item.due                      = cycle + longint'($urandom_range(0, answer_delay_max));
     if (item.due <= last_due) item.due = last_due + 1;
@@ -1373,7 +1377,12 @@ module tb_csel;
         cfg_table[bank][sub].quantum        = QUANTUM_W'($urandom());
         cfg_table[bank][sub].quantum_recip  = QRECIP_W'($urandom());
         cfg_table[bank][sub].class_profile  = PROFILE_W'($urandom_range(0, CLASS_PROFILES - 1));
+        // A quarter of the subscribers are unshaped, whose records leave
+        // without their answers
         cfg_table[bank][sub].shaper_profile = SHAPER_PROFILE_W'($urandom());
+        if (cfg_table[bank][sub].shaper_profile[SHAPER_PROFILE_W-1-:2] == '0) begin
+          cfg_table[bank][sub].shaper_profile = '0;
+        end
       end
       for (int profile = 0; profile < CLASS_PROFILES; profile++) begin
         for (int index = 0; index < FAIR_CLASSES; index++) begin
@@ -2529,6 +2538,7 @@ module tb_csel;
     // A subscriber shaped with its last frame, a frame that arrives while it
     // waits, then its return
     sub            = 5;
+    for (int bank = 0; bank < 2; bank++) cfg_table[bank][sub].shaper_profile = 1;
     shaped_percent = 100;
     enqueue(sub, 3, 300);
     drain();

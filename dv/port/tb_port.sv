@@ -56,6 +56,16 @@ module tb_port;
   logic                              port_qtab_decide_valid;
   logic                              port_qtab_decide_ready;
   decide_t                           port_qtab_decide;
+
+  // Every decision is answered by the shaper role a cycle after the queue
+  // table takes it, never shaped
+  logic                              answer_valid_q;
+  logic        [GROUP_W-1:0]         answer_group_q;
+
+  always_ff @(posedge clk) begin
+    answer_valid_q <= rst_n && port_qtab_decide_valid && port_qtab_decide_ready;
+    answer_group_q <= port_qtab_decide.group;
+  end
   logic                              port_csel_reselect_valid;
   logic                              port_csel_reselect_ready;
   reselect_t                         port_csel_reselect;
@@ -118,8 +128,9 @@ module tb_port;
       .port_csel_reselect_ready(port_csel_reselect_ready),
       .port_csel_reselect      (port_csel_reselect),
       .port_csel_allowed       (port_csel_allowed),
+      .shaper_port_answer_valid(answer_valid_q),
       .shaper_port_mark_valid  (1'b0),
-      .shaper_port_mark_group  ('0),
+      .shaper_port_mark_group  (answer_group_q),
       .shaper_port_return_valid(1'b0),
       .shaper_port_return_ready(),
       .shaper_port_return_group('0),
@@ -240,6 +251,7 @@ module tb_port;
   logic            [           NP-1:0][7:0] gate_hist            [HIST];
   longint unsigned                          epoch_steps = 0;
   longint unsigned                          first_decide_at      [  NG];
+  int unsigned                              decide_order         [   $];
   longint unsigned                          bank_changed_at = 0;
   bit                                       window_open = 1'b0;
   bit                                       expect_errors = 1'b0;
@@ -343,6 +355,7 @@ module tb_port;
     g = d.group;
     p = d.port;
     decisions++;
+    decide_order.push_back(g);
     port_decisions[p]++;
     if (first_decide_at[g] == 0) first_decide_at[g] = cyc;
     if (in_flight[g]) fail($sformatf("decide for group %0d already in flight", g));

@@ -729,6 +729,69 @@ task automatic test_random();
            epoch_steps);
 endtask
 
+// Groups 0 and 1 go idle with the same finish while group 2 keeps V behind
+// it. They return under one pause with that finish as their start, ahead of
+// V, and group 1 has the smaller finish. The release puts both into the
+// start tree at once, V jumps onto the tied start, and group 1 must win.
+task automatic test_tie();
+  int unsigned want[$] = '{1, 0};
+  int unsigned lengths[2][2] = '{'{500, 1500}, '{1000, 100}};
+  setup_group(0, 8192, 1'b0, 64, 64, 1'b0);
+  setup_group(1, 4096, 1'b0, 64, 64, 1'b0);
+  setup_group(2, 256, 1'b1, 64, 64, 1'b0);
+  class_choice[2].delete();
+  class_choice[2].push_back(3);
+  lead_ns[0][0] = 65535;
+  lead_ns[1][0] = 65535;
+  fill_group(2, 3);
+  for (int n = 0; n < 2; n++) begin
+    pfc_pause[0][2] <= 1'b1;
+    wait_cycles(2);
+    for (int g = 0; g < 2; g++) begin
+      frame_t frame;
+      frame = new_frame(g);
+      frame.length = lengths[g][n];
+      add_frame(g, frame);
+    end
+    wait_cycles(100);
+    if (n == 1) decide_order.delete();
+    pfc_pause[0][2] <= 1'b0;
+    wait_cycles(2);
+    while (active[0] || active[1]) @(posedge clk);
+    refill[2] = 1'b0;
+    while (!all_idle() || active[2]) @(posedge clk);
+  end
+  $display("MEASURE tie order %p, V %0d", decide_order, vtime_now[0]);
+  if (decide_order != want) fail($sformatf("groups decided %p, want %p", decide_order, want));
+endtask
+
+// A re-key turns the head of an excess group committed while the group waits
+// for its port. The group structure re-heads it with a RESELECT record that
+// has no reselect outstanding, which must be taken without an error and
+// change the head's tier in the table.
+task automatic test_rehead();
+  int unsigned g = 48;
+  logic [IND_DATA_W-1:0] data;
+  setup_group(g, 1024, 1'b0, 64, 256, 1'b1);
+  lead_ns[0][3] = 65535;
+  lead_ns[1][3] = 65535;
+  port_xoff[3] <= 1'b1;
+  wait_cycles(2);
+  fill_group(g, 3);
+  wait_cycles(100);
+  foreach (frames[g][i]) frames[g][i].tier = 0;
+  tier_of[g] = 0;
+  push_record(GROUP_EV_RESELECT, g, head_of(frames[g][0]), active_bank, 1);
+  wait_cycles(50);
+  read_state(g, data);
+  if (data[128+28] != 1'b0) fail("re-headed group kept the excess tier");
+  if (error_records.size() != 0) fail("re-head logged as an error");
+  port_xoff[3] <= 1'b0;
+  wait_cycles(2);
+  while (!all_idle() || active[g]) @(posedge clk);
+  $display("MEASURE rehead served_bytes %0d", served_bytes[g]);
+endtask
+
 task automatic test_tier();
   setup_group(160, 1024, 1'b1, 64, 512, 1'b0);
   setup_group(161, 256, 1'b1, 64, 512, 1'b1);
@@ -1158,6 +1221,8 @@ task automatic run_test(string name);
     "backpressure": test_backpressure();
     "random":       test_random();
     "tier":         test_tier();
+    "tie":          test_tie();
+    "rehead":       test_rehead();
     "errors":       test_errors();
     "serve":        test_serve();
     "loop":         test_loop();

@@ -10,7 +10,9 @@ module vhq_csel_shape_chk
 #(
     parameter  int unsigned NUM_SUBS       = 2048,
     parameter  int unsigned ANSWER_SLOTS   = 16,
-    localparam int unsigned ANSWER_INDEX_W = $clog2(ANSWER_SLOTS)
+    parameter  int unsigned GROUPS         = 1 << GROUP_W,
+    localparam int unsigned ANSWER_INDEX_W = $clog2(ANSWER_SLOTS),
+    localparam int unsigned SKIP_W         = 4
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -25,10 +27,13 @@ module vhq_csel_shape_chk
     input logic                                          bypass_found,
     input logic                                          slot_store,
     input logic                                          slot_write_any,
-    input logic           [  ANSWER_SLOTS-1:0]           slot_valid_q,
-    input logic           [  ANSWER_SLOTS-1:0]           slot_match,
-    input logic           [  ANSWER_SLOTS-1:0]           slot_group_head,
+    input logic           [ANSWER_SLOTS-1:0]             slot_valid_q,
+    input logic           [ANSWER_SLOTS-1:0]             slot_match,
+    input logic           [ANSWER_SLOTS-1:0]             slot_group_head,
     input logic                                          shaped_now,
+    input logic           [      GROUPS-1:0][SKIP_W-1:0] skip_q,
+    input logic                                          skip_count_up,
+    input logic                                          skip_head,
     input sub_head_t                                     head_out,
     input logic                                          csel_dwrr_head_valid,
     input logic                                          csel_dwrr_head_ready,
@@ -43,6 +48,19 @@ module vhq_csel_shape_chk
   // ---------------------------------------------------------------------------
   // Answer slots
   // ---------------------------------------------------------------------------
+
+  a_skip_bounded :
+  assert property (skip_count_up |-> skip_q[queue_entry.head.decide.group] != '1)
+  else $error("answers to drop of group %0d overflow", queue_entry.head.decide.group);
+
+  a_skip_not_stored :
+  assert property (shaper_csel_answer_valid && (skip_q[shaper_csel_answer.group] != '0) |->
+                   !slot_store)
+  else $error("answer of an unshaped record stored");
+
+  a_skip_none_held :
+  assert property (queue_valid && skip_head |-> slot_group_head == '0)
+  else $error("answers held for a group that has answers to drop");
 
   a_answer_kept :
   assert property (slot_store |-> slot_write_any)
@@ -59,8 +77,12 @@ module vhq_csel_shape_chk
   a_answer_sub :
   assert property (take && needs_answer && bypass_found |->
                    shaper_csel_answer.sub == queue_entry.head.decide.sub)
-  else $error("answer for sub %0d paired with the record of sub %0d", shaper_csel_answer.sub,
-              queue_entry.head.decide.sub);
+  else
+    $error(
+        "answer for sub %0d paired with the record of sub %0d",
+        shaper_csel_answer.sub,
+        queue_entry.head.decide.sub
+    );
 
   // ---------------------------------------------------------------------------
   // Records sent on

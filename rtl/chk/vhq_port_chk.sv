@@ -48,7 +48,10 @@ module vhq_port_chk
     input logic                                                        port_gate_fit_valid,
     input logic         [                   PORT_W-1:0]                port_gate_fit_port,
     input logic                                                        gate_port_fit_valid,
-    input logic         [                   PORT_W-1:0]                gate_port_fit_port
+    input logic         [                   PORT_W-1:0]                gate_port_fit_port,
+    input logic                                                        shaper_port_answer_valid,
+    input logic         [                  GROUP_W-1:0]                shaper_port_mark_group,
+    input logic         [NUM_PORTS*GROUPS_PER_PORT-1:0][          2:0] answer_owed_q
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -269,5 +272,22 @@ module vhq_port_chk
         port_vtime_q[p], $past(port_vtime_q[p])
     ));
   end
+
+  // ---------------------------------------------------------------------------
+  // Shaper answers owed
+  // ---------------------------------------------------------------------------
+
+  answer_owed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_qtab_decide_valid && port_qtab_decide_ready |->
+                   answer_owed_q[port_qtab_decide.group] != '1)
+  else $error("answers owed to group %0d overflow", port_qtab_decide.group);
+
+  answer_owed_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shaper_port_answer_valid |-> answer_owed_q[shaper_port_mark_group] != '0 ||
+                   (port_qtab_decide_valid && port_qtab_decide_ready &&
+                    (port_qtab_decide.group == shaper_port_mark_group)))
+  else $error("answer for group %0d with no decision owed", shaper_port_mark_group);
 
 endmodule
