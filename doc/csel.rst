@@ -308,6 +308,20 @@ the block a decision is charged when the queue table takes it, one cycle or
 more after the selector, and the answer follows 10 cycles after the charge,
 so the head of a record that proceeds waits about five cycles for it.
 
+A served record of a subscriber whose configuration has shaper profile 0 does
+not wait, because its answer is known: the subscriber is unshaped and in the
+committed tier. Its head leaves with the committed tier and clears the
+excess bit. The answer still arrives and is dropped. The record takes the
+oldest held answer of its group when there is one, and otherwise its group
+counts one answer to drop (four bits a group), which is the next answer of
+that group to arrive, because answers and records of one group keep decision
+order. A record that waits for its answer does not take an arriving answer
+while its group has answers to drop. The port stage holds a group with a
+shaper profile until the answers of its decisions are in, so the group mark
+still comes before the next decision of the group (port stage datasheet,
+section 1.7). Records of subscribers with a shaper profile still wait for
+their answers.
+
 The selector keeps two bits per subscriber in flops: shaped, set from a
 shaped answer until the unshaped return, and excess, the tier of the last
 charge. Both are read and written as records leave the register stage, so
@@ -546,14 +560,17 @@ behind the served head, so a stale look-ahead shows as a wrong length. The
 testbench also plays the shaper. It answers every served record in the order
 the selector took it, up to 20 cycles late, with a tier drawn when the record
 was taken, returns every shaped subscriber once and tells some excess
-subscribers that their committed tokens are back. The model applies the
+subscribers that their committed tokens are back. A quarter of the
+subscribers have shaper profile 0 and are always answered committed, so their
+records leave without their answers and the answers are dropped. The model
+applies the
 answers and returns in record order, so the tier, the shaped mark and every
 activation and re-key are checked. The testbench flags a served or re-keyed
 subscriber that its group does not hold and a shaped subscriber that is
 activated before its return. Every test starts from a random register state.
 The checker ``vhq_csel_chk`` holds the handshake, lane, hazard, queue,
 head-choice, loop and deferral assertions, and ``vhq_csel_shape_chk`` the
-answer slots and the shaping state.
+answer slots, the answers to drop and the shaping state.
 
 The table below lists the tests and their results.
 
@@ -611,4 +628,8 @@ Test                    Stimulus                                          Result
                         return up to 150 cycles later                     151 to 156 returns dropped
 ======================  ================================================  ===========================
 
-The shaping tests run with ``make test ONLY=csel``, two seeds each.
+The shaping tests run with ``make test ONLY=csel``, two seeds each. The
+results in the table were measured before records of unshaped subscribers
+stopped waiting for their answers. After that change, seed 1 of every test
+and seed 2 of ``csel_shape_pair`` passed (``make run-csel_<test>.1``), and
+the rest of the suite was not run again.

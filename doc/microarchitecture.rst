@@ -438,8 +438,10 @@ frame, and the promoted head might not be the one that the class selector's
 order chooses. The loop above takes no longer than a successor chain, since
 each successor would be computed from the one before in the same steps.
 
-Until the units implement this section, the serial pass of section 1.3 runs
-and the turnaround of a group is 22 cycles.
+The loop is connected at the top. As built, a lone group is decided every 16
+cycles (``make run-top_turnaround_latency.1``): 6 in the class selector, 7 in
+the DWRR engine and 3 in the port stage. Section 2 of the timing document
+follows one decision cycle by cycle.
 
 3.2 Passes and streams
 ----------------------
@@ -547,9 +549,12 @@ does today. Up to four records wait in parking slots, and the input buffer
 holds its head record while all four are full. A view that wakes a record is
 forwarded to it in the cycle it is written.
 
-A served record runs through the existing pipeline (section 1.6 of the class
-selector datasheet) and its ``csel_dwrr_head`` is valid five cycles after it
-is taken, as today. The table below gives what changes in each stage.
+A served record runs through the existing pipeline (section 1.8 of the class
+selector datasheet) and its ``csel_dwrr_head`` is valid six cycles after it
+is taken, from the output register of the shaping stage. A record of a
+subscriber with shaper profile 0 leaves without waiting for the shaper's
+answer, and a record of a shaped subscriber waits for it (class selector
+datasheet, section 1.7). The table below gives what changes in each stage.
 
 =====  =====================================================================
 Stage  Change for a served record
@@ -564,7 +569,7 @@ Stage  Change for a served record
 =====  =====================================================================
 
 A record that waited for its view enters stage 0 again with the view
-forwarded and takes the same five cycles. A parked record leaves its parking
+forwarded and takes the same six cycles. A parked record leaves its parking
 slot in the cycle it re-enters.
 
 3.4 DWRR engine
@@ -639,6 +644,12 @@ the decision. The group stays locked until its ``GROUP_EV_SERVED`` record is tak
 and the record is offered as the port's candidate from the cycle after it is
 taken (rule 4 of the port datasheet), so the group can be decided again two
 cycles after its record.
+
+A group with a shaper profile is held out of the choice until the shaper's
+answers to its decisions are in, because the SERVED record of an unshaped
+subscriber can arrive before the answer that marks the group shaped (port
+stage datasheet, section 1.7). A group without a shaper profile is never
+held, so the loop of an unshaped group does not wait for the shaper.
 
 The port's virtual time, pacing and wire time are updated from the decision
 itself, off the loop. A group's finish needs the multiply of the stamp

@@ -68,7 +68,10 @@ Every port has two comparator trees that run every cycle on the group table.
 One finds the smallest (tier, finish) among eligible groups, and the other the
 smallest (tier, start) among servable groups and groups that are locked or
 being written. A locked group takes part with its finish, which will be its
-next start. The committed tier (0) orders before the excess tier (1). A tree
+next start. The committed tier (0) orders before the excess tier (1). Groups
+of one tier with the same start are ordered by finish and then by index, as
+the class selector orders classes. A locked group takes part in that tie
+with its finish, a lower bound of the finish it will have. A tree
 has one compare level per stage, so with 16 groups a result is five cycles
 old (one eligibility stage and four levels). The start-tree key (start, or
 finish for a locked group) is registered with the eligibility bits, so the
@@ -103,7 +106,10 @@ entry. A tree result counts as naming the held group only when it carries
 the start that the group has now. A group that was decided again before its
 previous record was written is still keyed by the start of the frame in
 flight, which is too small, and a jump on that result would pass the smaller
-start of another group.
+start of another group. For the same reason a tree result that ties another
+group on tier and start does not count as naming the held group, because the
+tree broke the tie on the finish the group had before its write. The start
+tree reports such a tie with its result.
 
 A tree result is used only if its group is still servable and has not been
 written since the result was formed. Every write to a group starts a
@@ -247,6 +253,14 @@ structure while a subscriber of the group was being restored. The group goes
 idle so that the restore's activation is taken and starts it again at
 ``max(last finish, V)``.
 
+A RESELECT record for a group with no reselect outstanding is a re-head. The
+group structure sends it when a re-key or a shaper return changes the
+group's head or the tier of its head. A backlogged, unlocked group takes the
+new head and tier and keeps its start, as in the table above, and no error is
+logged. A locked group drops it without an error, because the SERVED record
+of its decision carries the head chosen after the change. A re-head with an
+invalid head, or for a group that is not backlogged, is an error.
+
 1.7 Blocking
 ============
 
@@ -303,8 +317,16 @@ bank b. An armed group counts as locked with the bank of its arming, so a
 commit waits for at most the lead and ``ARM_LATE_NS`` after the opening.
 
 A shaper answer with ``group_shaped`` (``shaper_port_mark_valid``) marks its
-group shaped. The answer arrives while the group is still locked, because
-the class selector sends the SERVED record only with its answer. A shaped
+group shaped. The class selector sends the SERVED record of a subscriber with
+shaper profile 0 without waiting for its answer, so the record can arrive
+before the answer that marks its group. The port stage therefore counts, per
+group, the decisions taken by the queue table whose answers
+(``shaper_port_answer_valid``) have not arrived, and a group whose
+configuration has a shaper profile other than 0 is held out of the choice
+while the count is not zero. It takes part in the start tree as a locked
+group does. The profile bit is taken from the group configuration read by
+every record of the group. A group without a shaper profile is never held. A
+shaped
 group leaves the choice as a blocked group does, takes no part in the V jump
 and is not reselected, but its records are applied as usual, so it keeps its
 head and stamps. ``RETURN_GROUP`` (``shaper_port_return_valid``, always
@@ -312,9 +334,11 @@ ready) is dropped for a group that is not marked. For a marked group the
 table is read in the next cycle, and in the cycle after that the mark is
 cleared and a backlogged group whose start is behind V is restarted at V,
 with its finish moved by the same amount. A group written, locked or with a
-record in flight meanwhile keeps its stamps. The compare is the 32-bit sign
-compare of the start, so a group that stays shaped while its port's V moves
-by 2^31 or more can restart behind V.
+record in flight meanwhile keeps its stamps. The start is compared with V
+together with its epoch, which is taken against V whenever a SERVED or
+ACTIVATE record or a restart writes the start (eight bits a group), so a
+group that stays shaped while its port's V moves by 2^31 or more still
+restarts at V.
 
 1.8 Armed decisions
 ===================
@@ -464,7 +488,10 @@ a locked group other than an armed one, for a closed class other than an
 armed one or for a head blocked by a refused fit, nothing but its armed
 command on an armed port, one fit check at a time per port, the two-cycle
 spacing, each decision taken once by each stream with the class selector
-first, and a virtual time that never moves back.
+first, a virtual time that never moves back, and a count of shaper answers
+owed per group that neither overflows nor is answered without a decision.
+The testbench answers every decision one cycle after the queue table takes
+it and never marks a group shaped.
 
 At every decision of every test the paced time of the port, before the new
 frame is added, must be at most ``tod_ns`` of the decision cycle plus the lead
@@ -521,6 +548,14 @@ Test                        Stimulus and check
                             low three cycles in four
 ``port_random``             random weights, tiers, rates, pauses, XOFF and swaps
 ``port_tier``               committed group against two excess groups
+``port_tie``                two groups return from idle with the same start
+                            ahead of V and different finishes, released by one
+                            pause, so V jumps onto the tied start with both in
+                            the start tree, and the smaller finish is decided
+                            first
+``port_rehead``             an excess group held by XOFF is re-headed in the
+                            committed tier by a RESELECT record with no
+                            reselect outstanding, no error logged, then drained
 ``port_errors``             out-of-order records and a backlog count underflow
 ``port_serve``              records returned 2 to 13 cycles after the class
                             selector takes each decision, both streams ready at

@@ -270,10 +270,26 @@ answer with               port stage      group marked shaped, out of the choice
 A return is only a hint, because the tier of every frame is settled when it
 is charged. The class selector holds a subscriber return while an answer of
 the same subscriber is still waiting for its record, so the return is applied
-after every answer that came before it. Every answer reaches the port stage
-before the group's SERVED record does, because that record leaves the class
-selector only with its answer. The class selector datasheet (Section 1.7)
-and the port stage datasheet (Section 1.7) give the details.
+after every answer that came before it.
+
+Answers are not waited for in the head-choice loop where the answer is known
+in advance. A served record of a subscriber with shaper profile 0 leaves the
+class selector without its answer, since such a subscriber is always in the
+committed tier, and its answer is dropped when it arrives. The port stage
+counts the answers owed to each group and holds a group with a shaper
+profile out of the choice until they are in, so a group mark is applied
+before the next decision of its group. Records of subscribers with a shaper
+profile still wait for their answers, about five cycles in the block, so the
+rates of use case 4 are produced as before. The class selector datasheet
+(Section 1.7) and the port stage datasheet (Section 1.7) give the details.
+
+An answer for a subscriber's next frame computed when its head is committed,
+from the buckets charged with that head's length, would remove the wait for
+shaped subscribers as well. Only the node's own frames charge its buckets,
+and tokens only grow until the frame is sent, so such an answer errs toward
+holding back. It is not built, because it moves the charge from the decision
+to the commit of the head, and a head replaced by a reselect or a return
+before it is sent would have to be uncharged.
 
 The group structures act on the subscriber records as follows. The DWRR
 engine files a served subscriber in the ring of ``head.tier``, keeps a
@@ -426,9 +442,10 @@ multiplier in the write path did not meet the clock on the netlist.
 1.11 Limits
 ===========
 
-* A group marked shaped restarts at max(start, V) by the 32-bit compare of
-  its start, so a group held for more than 2^31 bytes of its port's virtual
-  time can restart behind V.
+* A group marked shaped restarts at max(start, V) with the epoch of its
+  start, kept for this by the port stage. The epoch has eight bits, so a
+  group held while its port's V moves by 2^39 or more can still restart
+  behind V.
 * The profile numbers are a second copy of two fields of the configuration
   tables, fed by the indirect writes. A read port on those tables would
   remove the copy and its buffer limit.

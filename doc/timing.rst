@@ -204,28 +204,50 @@ its class profile in stage 1, ahead of the multiply.
 The head-choice loop of the microarchitecture document (section 3) is built
 to close in 9 cycles, against the 11.4 cycles of one 64-byte frame at
 25 Gb/s (26.9 ns of wire time with preamble and gap, at 2,353 ps a cycle).
-The budget below has not been met as a whole. The top still ties off the
-port stage's serve stream, so the tests below measure the serial pass of
-section 1.3 of that document.
+The budget below has not been met as a whole. The loop is connected at the
+top: the port stage sends each decision to the class selector, which sends
+the next subscriber head to the group structure, whose group record returns
+to the port stage.
 
 The table below gives the decision spacing of one group alone on a 25 Gb/s
-port of 64-byte frames, measured on the serial pass. Each test needs 11.42
-cycles or less.
+port of 64-byte frames. The test needs 11.42 cycles or less.
 
 =============================  ===================  =====================================
 Test                           Cycles per decision  Make target
 =============================  ===================  =====================================
-``top_turnaround_latency``     22.0                 ``make run-top_turnaround_latency.1``
-``top_line_rate_group``        22.01                ``make run-top_line_rate_group.1``
-``top_line_rate_sub``          22.00                ``make run-top_line_rate_sub.1``
-``top_line_rate_300``          22.00                ``make run-top_line_rate_300.1``
+``top_turnaround_latency``     16.0                 ``make run-top_turnaround_latency.1``
 =============================  ===================  =====================================
 
-The class selector's part of the loop is complete. It takes the port's
-decisions through its input buffer, and a record that finds its next frame in
-the look-ahead leaves stage 5 five cycles after it enters stage 0, as the
-budget below assumes. The DWRR engine's ring candidate and fast path are not
-built, so its step is longer than the one cycle of the budget.
+The table below follows one decision of that test through the loop as built,
+read from the handshakes of the streams between the units. D is the cycle in
+which the port's decision register is loaded.
+
+=======  ==========  ============================================================
+Cycle    Unit        Work
+=======  ==========  ============================================================
+D        vhq_port    decision register loaded, group locked
+D+1      vhq_csel    loop record taken by the empty input buffer into stage 0
+D+2      vhq_csel    stage 1: rows corrected, look-ahead checked
+D+3      vhq_csel    stage 2: class update, first multiply stage
+D+4      vhq_csel    stage 3: multiply sums, starts against V + L
+D+5      vhq_csel    stage 4: finish order, V jump, head choice
+D+6      vhq_csel    stage 5: row written, head into the empty output queue
+D+7      vhq_csel    stage 6: output register, ``csel_dwrr_head`` valid and
+                     taken by the group structure
+D+14     vhq_dwrr    ``dwrr_port_head`` valid, taken by the port stage
+D+15     vhq_port    candidate registered (rule 4 of the port datasheet)
+D+16     vhq_port    next decision register loaded
+=======  ==========  ============================================================
+
+The class selector takes 6 cycles from the loop record to its head, one more
+than the budget below, because the shaping stage of its output registers
+every head. The subscriber in this test has shaper profile 0, so its record
+does not wait for the shaper's answer, which arrives at D+11. A record of a
+subscriber with a shaper profile waits for its answer and leaves at D+12, 20
+cycles a loop in this test. The DWRR engine takes 7 cycles where the budget
+allows 1, because its ring candidate and fast path are not built. The port
+stage takes 3 cycles from the group record to the next decision register, as
+budgeted. With a one-cycle DWRR step the loop would close in 10 cycles.
 
 2.1 Loop budget
 ===============
