@@ -579,11 +579,127 @@ task automatic test_deq_backpressure();
   wait_drain(400000);
 endtask
 
-task automatic test_reset_mid_traffic();
-  int          subs  [$];
+// -----------------------------------------------------------------------------
+// Start-up time after a reset
+// -----------------------------------------------------------------------------
+
+localparam int RESET_START_SLACK = 16;
+localparam int RESET_POLL_LIMIT = 20000;
+localparam int RESET_START_QUANTUM = 4000;
+
+// Cycles from a release to the end of the first configuration write that the
+// block takes. IND_CMD is polled until it is no longer busy, and one
+// subscriber row is then written, without random AXI delays.
+task automatic reset_first_config(input longint release_cycle, output longint cycles);
+  sub_cfg_t    row;
+  logic [31:0] status;
+  int          polls;
+  int unsigned skew;
+  int unsigned hold;
+  skew = u_axi.skew_max;
+  hold = u_axi.hold_percent;
+  u_axi.skew_max = 0;
+  u_axi.hold_percent = 0;
+  polls = 0;
+  do begin
+    reg_read(REG_IND_CMD, status);
+    polls++;
+  end while (status[IND_CMD_BUSY] && polls < RESET_POLL_LIMIT);
+  row               = '0;
+  row.group         = GROUP_W'(0);
+  row.recip_weight  = RECIP_W'(256);
+  row.quantum       = QUANTUM_W'(RESET_START_QUANTUM);
+  row.quantum_recip = QRECIP_W'(quantum_reciprocal(RESET_START_QUANTUM));
+  table_write(TBL_SUB_CFG, 0, IND_DATA_W'(row), $bits(sub_cfg_t));
+  ref_model.set_sub(0, 0, 256, RESET_START_QUANTUM, 0);
+  cycles = cycle - release_cycle;
+  u_axi.skew_max = skew;
+  u_axi.hold_percent = hold;
+endtask
+
+// Cycles from a release to the first decision of a fixed set-up that follows
+// the first configuration write: port 0, group 0, a commit, the enable and
+// one frame of subscriber 0. The scheduler is disabled again at the end.
+task automatic reset_first_decision(input longint release_cycle, output longint cycles);
+  int unsigned skew;
+  int unsigned hold;
+  longint      waited;
+  longint      dequeued_before;
+  skew = u_axi.skew_max;
+  hold = u_axi.hold_percent;
+  u_axi.skew_max = 0;
+  u_axi.hold_percent = 0;
+  wait_init_done();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_25G, 8000);
+  cfg_group(0, 256);
+  commit();
+  sched_enable(1'b1);
+  dequeued_before = ref_model.dequeued;
+  u_qm.store(0 * CLASSES + 2, 300);
+  waited = 0;
+  while (ref_model.dequeued == dequeued_before && waited < RESET_POLL_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  cycles = cycle - release_cycle;
+  if (ref_model.dequeued == dequeued_before) tb_fail("no decision after the start-up set-up");
+  wait_drain(100000);
+  sched_enable(1'b0);
+  u_axi.skew_max = skew;
+  u_axi.hold_percent = hold;
+endtask
+
+// Both start-up figures of a later reset against those after power-up
+task automatic reset_compare(input longint config_power_up, input longint decision_power_up,
+                             input longint config_later, input longint decision_later);
+  measure("first_config_after_power_up", real'(config_power_up), "cycles", "none");
+  measure("first_config_after_later_reset", real'(config_later), "cycles", $sformatf(
+          "within %0d of power-up", RESET_START_SLACK));
+  measure("first_decision_after_power_up", real'(decision_power_up), "cycles", "none");
+  measure("first_decision_after_later_reset", real'(decision_later), "cycles", $sformatf(
+          "within %0d of power-up", RESET_START_SLACK));
+  if (config_later - config_power_up > RESET_START_SLACK ||
+      config_power_up - config_later > RESET_START_SLACK)
+    tb_fail($sformatf("first configuration write %0d cycles after power-up, %0d after a later reset",
+                      config_power_up, config_later));
+  if (decision_later - decision_power_up > RESET_START_SLACK ||
+      decision_power_up - decision_later > RESET_START_SLACK)
+    tb_fail($sformatf("first decision %0d cycles after power-up, %0d after a later reset",
+                      decision_power_up, decision_later));
+endtask
+
+// The first cycle after a release: a register write and an enqueue. The
+// enqueue names a queue outside a reduced build, because a subscriber must
+// have a quantum before its first frame and the tables are still clearing.
+// The start-up figures follow.
+task automatic reset_first_cycle_traffic(input longint release_cycle, output longint config_cycles,
+                                         output longint decision_cycles);
   logic [31:0] value;
   logic [ 1:0] resp;
-  start_block();
+  if (NUM_SUBS * CLASSES <= QUEUES_MAX - 1) u_qm.store(QUEUES_MAX - 1, 300);
+  else tb_fail("this test needs a reduced build (NUM_SUBS below 2048)");
+  u_axi.write(REG_RECONCILE_LEN, 32'd777, resp);
+  if (resp != AXI_RESP_OKAY) tb_fail("write in the first cycle after reset was refused");
+  reg_read(REG_RECONCILE_LEN, value);
+  if (value != 32'd777) tb_fail($sformatf("RECONCILE_LEN reads %0d after writing 777", value));
+  ref_model.reconcile_len = 777;
+  reg_read(REG_CTRL, value);
+  if (value[CTRL_SCHED_ENABLE]) tb_fail("SCHED_ENABLE survived the reset");
+  reset_first_config(release_cycle, config_cycles);
+  reset_first_decision(release_cycle, decision_cycles);
+endtask
+
+task automatic test_reset_mid_traffic();
+  int          subs  [$];
+  longint      release_cycle;
+  longint      config_power_up;
+  longint      decision_power_up;
+  longint      config_later;
+  longint      decision_later;
+  apply_reset();
+  release_cycle = cycle;
+  reset_first_cycle_traffic(release_cycle, config_power_up, decision_power_up);
   cfg_equal_profile(0);
   cfg_ports('{0, 1, 2, 3}, RATE_25G, 8000);
   spread_subs('{0, 1, 2, 3}, 1, 2, 4000, subs);
@@ -603,20 +719,8 @@ task automatic test_reset_mid_traffic();
   errlog_overflows = 0;
   rst_n <= 1'b1;
   @(posedge clk);
-
-  // The first cycle after the release: a register write and an enqueue. The
-  // enqueue names a queue outside a reduced build, because a subscriber must
-  // have a quantum before its first frame and the tables are still clearing.
-  if (NUM_SUBS * CLASSES <= QUEUES_MAX - 1) u_qm.store(QUEUES_MAX - 1, 300);
-  else tb_fail("this test needs a reduced build (NUM_SUBS below 2048)");
-  u_axi.write(REG_RECONCILE_LEN, 32'd777, resp);
-  if (resp != AXI_RESP_OKAY) tb_fail("write in the first cycle after reset was refused");
-  reg_read(REG_RECONCILE_LEN, value);
-  if (value != 32'd777) tb_fail($sformatf("RECONCILE_LEN reads %0d after writing 777", value));
-  ref_model.reconcile_len = 777;
-  reg_read(REG_CTRL, value);
-  if (value[CTRL_SCHED_ENABLE]) tb_fail("SCHED_ENABLE survived the reset");
-  wait_init_done();
+  release_cycle = cycle;
+  reset_first_cycle_traffic(release_cycle, config_later, decision_later);
 
   cfg_equal_profile(0);
   cfg_ports('{0, 1, 2, 3}, RATE_25G, 8000);
@@ -625,6 +729,7 @@ task automatic test_reset_mid_traffic();
   sched_enable(1'b1);
   load_frames(subs, 8'hFF, 4, 64, 1518);
   wait_drain(400000);
+  reset_compare(config_power_up, decision_power_up, config_later, decision_later);
 endtask
 
 task automatic test_lost_late_dup();
@@ -655,11 +760,17 @@ task automatic test_regs_first_cycle();
   logic [31:0] old_value;
   logic [1:0] resp;
   logic [IND_DATA_W-1:0] unused;
+  longint release_cycle;
+  longint config_power_up;
+  longint decision_power_up;
+  longint config_later;
+  longint decision_later;
   rst_n = 1'b0;
   repeat (6) @(posedge clk);
   ref_model.reset_state();
   rst_n <= 1'b1;
   @(posedge clk);
+  release_cycle = cycle;
 
   // a response during the sweep is ignored
   u_qm.inject(5, 3);
@@ -716,7 +827,8 @@ task automatic test_regs_first_cycle();
     tb_fail($sformatf(
             "unmapped read of 0x%04h answered %0d with 0x%08h", REG_UNMAPPED_HIGH, resp, value));
 
-  wait_init_done();
+  reset_first_config(release_cycle, config_power_up);
+  reset_first_decision(release_cycle, decision_power_up);
 
   // a response to nothing after the sweep is logged as unmatched
   u_qm.inject(7, 9);
@@ -766,6 +878,18 @@ task automatic test_regs_first_cycle();
       tb_fail($sformatf("RSP_TIMEOUT reads %0d, wrote %0d", value, 100 + i));
   end
   reg_write(REG_RSP_TIMEOUT, RSP_TIMEOUT_RESET);
+
+  // a later reset, with a write in its first cycle
+  apply_reset();
+  release_cycle = cycle;
+  u_axi.write(REG_RSP_TIMEOUT, 32'd555, resp);
+  if (resp != AXI_RESP_OKAY) tb_fail("write in the first cycle after a later reset was refused");
+  reg_read(REG_RSP_TIMEOUT, value);
+  if (value != 32'd555) tb_fail($sformatf("RSP_TIMEOUT reads %0d after writing 555", value));
+  reset_first_config(release_cycle, config_later);
+  reset_first_decision(release_cycle, decision_later);
+  reg_write(REG_RSP_TIMEOUT, RSP_TIMEOUT_RESET);
+  reset_compare(config_power_up, decision_power_up, config_later, decision_later);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1142,6 +1266,147 @@ endtask
 
 task automatic test_line_rate_300();
   line_rate_case(300, 8'h04, 64);
+endtask
+
+// DR-20: a quantum of one frame makes the head give way after every frame,
+// so the next head must come from the next round without a wait
+task automatic test_dr20_lone_quantum();
+  line_rate_case(1, 8'h04, 64);
+endtask
+
+task automatic test_dr20_pair_quantum();
+  line_rate_case(2, 8'h04, 64);
+endtask
+
+// -----------------------------------------------------------------------------
+// Rejoining subscribers
+// -----------------------------------------------------------------------------
+
+localparam int REJOIN_QUANTUM = 256;
+localparam int REJOIN_FRAMES = 2;
+localparam int REJOIN_STEADY = 2;
+
+// Longest service of each rejoining subscriber between two visits of the
+// backlogged one, as runs and bytes, from the decisions of group 0
+task automatic rejoin_check(input int steady, input int joiners[2], input int first_index);
+  int     runs          [2];
+  longint bytes         [2];
+  int     most_runs     [2];
+  longint most_bytes    [2];
+  int     previous;
+  int     steady_visits;
+  previous = -1;
+  steady_visits = 0;
+  foreach (runs[j]) begin
+    runs[j] = 0;
+    bytes[j] = 0;
+    most_runs[j] = 0;
+    most_bytes[j] = 0;
+  end
+  for (int i = first_index; i < decisions.size(); i++) begin
+    int sub;
+    if (decisions[i].group != 0) continue;
+    sub = decisions[i].queue / CLASSES;
+    if (sub == steady) begin
+      if (previous != steady) begin
+        steady_visits++;
+        foreach (runs[j]) begin
+          runs[j]  = 0;
+          bytes[j] = 0;
+        end
+      end
+    end else begin
+      foreach (joiners[j]) begin
+        if (sub != joiners[j]) continue;
+        if (previous != sub) runs[j]++;
+        bytes[j] += decisions[i].length;
+        if (runs[j] > most_runs[j]) most_runs[j] = runs[j];
+        if (bytes[j] > most_bytes[j]) most_bytes[j] = bytes[j];
+      end
+    end
+    previous = sub;
+  end
+  measure("steady_visits", real'(steady_visits), "visits", "> 0");
+  if (steady_visits < 2)
+    tb_fail($sformatf("backlogged subscriber %0d visited %0d times", steady, steady_visits));
+  foreach (joiners[j]) begin
+    measure($sformatf("sub%0d_visits_between_steady_visits", joiners[j]), real'(most_runs[j]),
+            "visits", "<= 1");
+    measure($sformatf("sub%0d_bytes_between_steady_visits", joiners[j]), real'(most_bytes[j]),
+            "bytes", $sformatf("<= %0d", REJOIN_QUANTUM + 64));
+    if (most_runs[j] > 1 || most_bytes[j] > REJOIN_QUANTUM + 64)
+      tb_fail($sformatf(
+              "subscriber %0d had %0d visits (%0d bytes) between two visits of subscriber %0d",
+              joiners[j],
+              most_runs[j],
+              most_bytes[j],
+              steady
+              ));
+  end
+endtask
+
+// DR-18: subscribers 0 and 1 go idle and rejoin in turn, each with two
+// frames, while subscriber 2 stays backlogged in classes 2 to 5. Each joiner
+// is stored once the other has been served its first frame, so it is filed
+// while the other is still the head. Every rejoin is filed behind the
+// backlogged subscriber's next round, so that subscriber is visited between
+// any two visits of either joiner.
+task automatic test_dr18_rejoin_turns();
+  int     joiners[2];
+  int     queues [$];
+  int     count;
+  int     first;
+  int     turn;
+  longint waited;
+  count   = plusarg_int("rejoins", 200);
+  joiners = '{0, 1};
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_sub_range(0, 3, 0, REJOIN_QUANTUM);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.max_len = 64;
+  // A queue with four commands outstanding has no visible head, so the
+  // backlogged subscriber spreads its frames over four classes and never
+  // goes idle itself.
+  queues_of('{REJOIN_STEADY}, 8'h3C, queues);
+  load_frames('{REJOIN_STEADY}, 8'h3C, 4, 64, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  first = decisions.size();
+  turn  = 0;
+  fork
+    refill(queues, 4, 64'd1_000_000_000, 64, 64);
+    begin
+      for (int n = 0; n < count; n++) begin
+        int queue;
+        queue = joiners[turn] * CLASSES + 2;
+        for (int f = 0; f < REJOIN_FRAMES; f++) u_qm.store(queue, 64);
+        // the next joiner arrives while this one still has a frame to send
+        waited = 0;
+        while ((u_qm.waiting() != 0 || ref_model.frames[queue].size() > 1) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 20000) begin
+          tb_fail($sformatf(
+                  "subscriber %0d not served within 20,000 cycles of rejoining", joiners[turn]));
+          break;
+        end
+        turn = 1 - turn;
+      end
+    end
+  join_any
+  disable fork;
+  rejoin_check(REJOIN_STEADY, joiners, first);
+  wait_drain(100000);
+
+  // subscribers that go idle leave no run of whole rounds
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr";
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1550,6 +1815,92 @@ task automatic test_r2_6_small_among_large();
   wait_init_done();
 endtask
 
+// R2-6 from idle: the 2,047 large senders are activated first, so the first
+// of them becomes the group's head and the others are filed 144 rounds
+// further on, and the small sender activates last, one round after the
+// head. The head is sent first, and the small sender must follow it and then
+// hold the port at line rate. The engine's 12 cycles from a served head to
+// the next one cannot be seen at the ports, so the gap between the two first
+// commands is taken instead, which adds the class and port stages to it.
+// The lead window is the largest, so the jumbo frame's wire time does not
+// hold the second decision.
+localparam int R2_6_SENDER = 2047;
+localparam int R2_6_FIRST_GAP = 12;
+
+task automatic test_r2_6_sender_last();
+  int     count;
+  int     first;
+  int     sender_queue;
+  int     jumbo_before;
+  int     jumbo_during;
+  int     taken;
+  longint waited;
+  count = plusarg_int("decisions", 120);
+  sender_queue = R2_6_SENDER * CLASSES + 2;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(0, RATE_25G, 65535);
+  cfg_group(0, 256);
+  cfg_sub_range(0, R2_6_SENDER + 1, 0, 64);
+  commit();
+  keep_decisions = 1'b1;
+
+  // every large sender visible before the small one is stored
+  for (int s = 0; s < R2_6_SENDER; s++) u_qm.store(s * CLASSES + 2, 9216);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (40) @(posedge clk);
+  for (int n = 0; n < count + 40; n++) u_qm.store(sender_queue, 64);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  repeat (40) @(posedge clk);
+  sched_enable(1'b1);
+
+  waited = 0;
+  while (ref_model.port_decisions[0] < count + 2 && waited < longint'(count) * 60 + 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+
+  // commands before and among the small sender's first frames
+  first = -1;
+  jumbo_before = 0;
+  jumbo_during = 0;
+  taken = 0;
+  foreach (decisions[i]) begin
+    if (decisions[i].port != 0) continue;
+    if (decisions[i].queue == sender_queue) begin
+      if (first < 0) first = i;
+      taken++;
+    end else if (first < 0) jumbo_before++;
+    else if (taken < count) jumbo_during++;
+  end
+  measure("large_frames_before_sender", real'(jumbo_before), "frames", "<= 1");
+  measure("large_frames_among_sender_frames", real'(jumbo_during), "frames", "0");
+  if (first < 0) tb_fail("the small sender was never served");
+  else begin
+    if (jumbo_before > 1)
+      tb_fail($sformatf("%0d large frames went ahead of the small sender", jumbo_before));
+    if (jumbo_during != 0)
+      tb_fail($sformatf("%0d large frames among the small sender's first %0d", jumbo_during, count
+              ));
+    if (first > 0) begin
+      measure("first_to_sender_cycles", real'(decisions[first].cycle - decisions[0].cycle),
+              "cycles", $sformatf("<= %0d", R2_6_FIRST_GAP));
+      if (decisions[first].cycle - decisions[0].cycle > R2_6_FIRST_GAP)
+        tb_fail($sformatf(
+                "the small sender's first command came %0d cycles after the large head's",
+                decisions[first].cycle - decisions[0].cycle
+                ));
+    end
+    check_line_rate(0, first, count, "small_sender");
+  end
+
+  // the large frames would take 6 million cycles to drain
+  sched_enable(1'b0);
+  repeat (200) @(posedge clk);
+  apply_reset();
+  wait_init_done();
+endtask
+
 // -----------------------------------------------------------------------------
 // WF2Q+ subscriber groups
 // -----------------------------------------------------------------------------
@@ -1611,6 +1962,124 @@ task automatic test_uc1_mixed();
   wait_drain(200000);
   run_fairness  = 1'b1;
   fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
+endtask
+
+// Use case 1 with large heaps: group 0 of ports 0 to 7 is a WF2Q+ group on
+// engines 0 to 7 with 32 to 300 subscribers, whose weights are 1, 2 and 4 in
+// turn. Group 1 of those ports holds four DWRR subscribers, and ports 8 to 15
+// hold two DWRR groups of 36. Every subscriber keeps class 2 backlogged.
+localparam int UC1_LARGE_DWRR_SUBS = 36;
+
+function automatic void uc1_large_sizes(output int sizes[8]);
+  sizes = '{32, 64, 100, 150, 200, 250, 300, 300};
+endfunction
+
+// Reciprocal weight of a subscriber of weight 1 << (k % 3) in a group of n
+// subscribers whose weights are 1, 2 and 4 in turn, rounded up so the shares
+// sum to at most one
+function automatic int uc1_large_recip(input int k, input int n);
+  int total;
+  total = 0;
+  for (int i = 0; i < n; i++) total += 1 << (i % 3);
+  return (256 * total + (1 << (k % 3)) - 1) / (1 << (k % 3));
+endfunction
+
+task automatic uc1_large_setup(input int quantum, output int queues[$]);
+  int sizes[8];
+  int sub;
+  uc1_large_sizes(sizes);
+  start_block();
+  cfg_equal_profile(0);
+  for (int p = 0; p < PORTS_MAX; p++) cfg_port(p, RATE_25G, 65535);
+  sub = 0;
+  queues.delete();
+  for (int p = 0; p < 8; p++) begin
+    cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
+    // subscribers of one weight are numbered together, so each weight is
+    // one range of rows
+    for (int shift = 0; shift < 3; shift++) begin
+      int count;
+      count = (sizes[p] + 2 - shift) / 3;
+      cfg_sub_range(sub, count, p * GROUPS_PER_PORT_MAX, quantum, 0,
+                    uc1_large_recip(shift, sizes[p]));
+      for (int k = 0; k < count; k++) queues.push_back((sub + k) * CLASSES + 2);
+      sub += count;
+    end
+    cfg_group(p * GROUPS_PER_PORT_MAX + 1, 512);
+    cfg_sub_range(sub, 4, p * GROUPS_PER_PORT_MAX + 1, quantum);
+    for (int k = 0; k < 4; k++) queues.push_back((sub + k) * CLASSES + 2);
+    sub += 4;
+  end
+  for (int p = 8; p < PORTS_MAX; p++) begin
+    for (int g = 0; g < 2; g++) begin
+      cfg_group(p * GROUPS_PER_PORT_MAX + g, 512);
+      cfg_sub_range(sub, UC1_LARGE_DWRR_SUBS, p * GROUPS_PER_PORT_MAX + g, quantum);
+      for (int k = 0; k < UC1_LARGE_DWRR_SUBS; k++) queues.push_back((sub + k) * CLASSES + 2);
+      sub += UC1_LARGE_DWRR_SUBS;
+    end
+  end
+  commit();
+  u_qm.latency_min = 24;
+  u_qm.latency_max = 24;
+  ref_model.dwrr_check_en = 1'b1;
+endtask
+
+// The decision rate of use case 1 with the large heaps, 64 to 200 bytes
+task automatic test_uc1_mixed_large();
+  int     queues              [$];
+  int     count;
+  int     warm;
+  longint first_cycle;
+  longint last_cycle;
+  real    cycles_per_decision;
+  count = plusarg_int("decisions", 100000);
+  warm  = 1000;
+  uc1_large_setup(2048, queues);
+  ref_model.max_len = 200;
+  for (int n = 0; n < plusarg_int("preload", 6); n++)
+    foreach (queues[i]) u_qm.store(queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  fork
+    refill(queues, 6, longint'(count + warm + 1000), 64, 200);
+    begin
+      wait_decisions(warm, 100000);
+      first_cycle = cycle;
+      wait_decisions(count, longint'(count) * 8);
+      last_cycle = cycle;
+    end
+  join
+  cycles_per_decision = real'(last_cycle - first_cycle) / real'(count);
+  measure("cycles_per_decision", cycles_per_decision, "cycles", $sformatf(
+          "<= 2.00 over %0d decisions", count));
+  if (cycles_per_decision > 2.0 + 2.0 / real'(count))
+    tb_fail($sformatf(
+            "%0.3f cycles per decision over %0d decisions, one every 2 required",
+            cycles_per_decision,
+            count
+            ));
+  wait_drain(200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
+endtask
+
+// The same mix with frames of 64 to 9,216 bytes, two deep. The wire sets
+// the rate here, so only fairness is checked, and the quanta are raised to
+// the largest frame for the model's deficit checks.
+task automatic test_uc1_mixed_jumbo();
+  int queues[$];
+  int count;
+  count = plusarg_int("decisions", 4000);
+  uc1_large_setup(int'(LEN_MAX), queues);
+  ref_model.max_len = int'(LEN_MAX);
+  for (int n = 0; n < 2; n++)
+    foreach (queues[i]) u_qm.store(queues[i], draw_length(64, int'(LEN_MAX)));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  refill(queues, 2, longint'(count), 64, int'(LEN_MAX));
+  wait_drain(longint'(queues.size()) * 2000 + 200000);
+  run_fairness  = 1'b1;
+  fairness_args = "--dwrr --wf2q-subs";
 endtask
 
 // One WF2Q+ group alone on a 25 Gb/s port, every subscriber loaded with
@@ -1825,13 +2294,19 @@ task automatic run_test(input string name);
     "line_rate_group":          test_line_rate_group();
     "line_rate_sub":            test_line_rate_sub();
     "line_rate_300":            test_line_rate_300();
+    "dr20_lone_quantum":        test_dr20_lone_quantum();
+    "dr20_pair_quantum":        test_dr20_pair_quantum();
+    "dr18_rejoin_turns":        test_dr18_rejoin_turns();
     "dr14_activation":          test_dr14_activation();
     "dr14_pause":               test_dr14_pause();
     "dr14_commit":              test_dr14_commit();
     "pfc_toggle_dwrr":          test_pfc_toggle_dwrr();
     "dr16_quantum_raise":       test_dr16_quantum_raise();
     "r2_6_small_among_large":   test_r2_6_small_among_large();
+    "r2_6_sender_last":         test_r2_6_sender_last();
     "uc1_mixed":                test_uc1_mixed();
+    "uc1_mixed_large":          test_uc1_mixed_large();
+    "uc1_mixed_jumbo":          test_uc1_mixed_jumbo();
     "r2_5_mass_eligible":       test_r2_5_mass_eligible();
     "r2_5_mixed_weight":        test_r2_5_mixed_weight();
     "heap_back_to_back":        test_heap_back_to_back();
