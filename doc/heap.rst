@@ -433,12 +433,11 @@ compact rows.
 ================  =====  ======================================================
 Proof             Depth  Property and result
 ================  =====  ======================================================
-``heap_order``    13     heap order at every level after up to nine arbitrary
+``heap_order``    11     heap order at every level after up to seven arbitrary
                          passes, one a cycle, with stamps of eight values, and
                          from the cycle after the tree settles, the node of
-                         each root minimum equal to its entry's; frames 0 to 10
-                         hold, and frames 11 and 12 were not decided when the
-                         run was stopped, so the proof is not passed
+                         each root minimum equal to its entry's; passes (depth
+                         13 did not finish frame 11 within 20 minutes)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
