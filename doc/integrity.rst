@@ -574,17 +574,17 @@ Table 23 has no indirect read path yet.
 The unit testbench ``dv/integ/tb_integ_loc.sv`` drives the table alone, with
 the checker ``vhq_integ_loc_chk`` bound. Each test runs with two seeds.
 
-============  ================================================================
-Test          Stimulus and check
-============  ================================================================
-``loc_move``  20,000 cycles of random class selector records and move-scan
-              reads of a 64-subscriber table, every answer compared two
-              cycles later with a model of the records, and no audit record
-``loc_audit`` heads of filed subscribers pass, and a head taken twice, of an
-              idle, deferred or shaped subscriber, of another group or with a
-              stale class each give one ``AUDIT`` record of its group. Heads of
-              groups under rebuild or migration are not checked
-============  ================================================================
+=============  ===============================================================
+Test           Stimulus and check
+=============  ===============================================================
+``loc_move``   20,000 cycles of random class selector records and move-scan
+               reads of a 64-subscriber table, every answer compared two
+               cycles later with a model of the records, and no audit record
+``loc_audit``  heads of filed subscribers pass, and a head taken twice, of an
+               idle, deferred or shaped subscriber, of another group or with a
+               stale class each give one ``AUDIT`` record of its group. Heads
+               of groups under rebuild or migration are not checked
+=============  ===============================================================
 
 1.12 Not built
 ==============

@@ -448,7 +448,7 @@ served. ``top_heap_ninth_group`` checks ``MODE_STATUS.NO_ENGINE`` and the
 single ``NO_ENGINE`` record of a move to WF2Q+ refused for want of an engine.
 
 4.1 Cases planned before their units
-===================================
+====================================
 
 The cases below were planned before their units joined the top. Each is now
 a directed test at the top level (``tests_gate.mk`` and ``tests_shaper.mk``),
