@@ -8,76 +8,77 @@ module vhq_dwrr_wheel
   import vhq_dwrr_pkg::*;
 (
     // operation
-    input  dwrr_op_t                                            op,
-    input  group_state_t                                        state,
-    input  head_action_e                                        head_action,
-    input  logic        [WORK_DEFICIT_W-1:0]                    remainder,
-    input  logic                                                file,
-    input  tier_e                                               file_ring,
-    input  ring_entry_t                                         file_entry,
-    input  logic        [       ROUND_W-1:0]                    file_due,
-    input  logic        [       ROUND_W-1:0]                    file_lag,
-    input  logic                                                walk,
+    input  dwrr_op_t                                              op,
+    input  group_state_t                                          state,
+    input  head_action_e                                          head_action,
+    input  logic         [WORK_DEFICIT_W-1:0]                     remainder,
+    input  logic                                                  file,
+    input  tier_e                                                 file_ring,
+    input  ring_entry_t                                           file_entry,
+    input  logic         [       ROUND_W-1:0]                     file_due,
+    input  logic         [       ROUND_W-1:0]                     file_lag,
+    input  logic                                                  walk,
     // walk target found in stage 4
-    input  tier_e                                               walk_ring,
-    input  walk_mode_e                                          mode,
-    input  logic        [       STACK_W-1:0]                    source,
-    input  logic        [       ROUND_W-1:0]                    round_next,
-    input  slot_list_t                                          top,
-    input  logic        [       STACK_W-1:0]                    pass_stack,
-    input  logic                                                pass_empty,
+    input  tier_e                                                 walk_ring,
+    input  walk_mode_e                                            mode,
+    input  logic         [       STACK_W-1:0]                     source,
+    input  logic         [       ROUND_W-1:0]                     round_next,
+    input  slot_list_t                                            top,
+    input  logic         [       STACK_W-1:0]                     pass_stack,
+    input  logic                                                  pass_empty,
     // block read for the walk
-    input  logic        [       BLOCK_W-1:0]                    block,
-    input  logic        [       BLOCK_W-1:0]                    link_next,
-    input  ring_entry_t [ BLOCK_ENTRIES-1:0]                    entry,
-    input  logic        [ BLOCK_ENTRIES-1:0]                    can_send,
-    input  logic        [ BLOCK_ENTRIES-1:0]                    stale,
-    input  logic        [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit,
+    input  logic         [       BLOCK_W-1:0]                     block,
+    input  logic         [       BLOCK_W-1:0]                     link_next,
+    input  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     entry,
+    input  logic         [ BLOCK_ENTRIES-1:0]                     can_send,
+    input  logic         [ BLOCK_ENTRIES-1:0]                     stale,
+    input  logic         [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit,
     // new state, the top block of the pushed stack still to be allocated
-    output group_state_t                                        state_next,
-    output logic                                                recirc,
+    output group_state_t                                          state_next,
+    output logic                                                  recirc,
     // pushes onto one stack
-    output logic                                                push_valid,
-    output tier_e                                               push_ring,
-    output logic        [       STACK_W-1:0]                    push_stack,
-    output logic                                                push_new,
-    output logic                                                push_empty,
-    output logic        [       BLOCK_W-1:0]                    push_block,
-    output logic                                                head_new,
-    output logic        [ BLOCK_ENTRIES-1:0]                    bank_wr_en,
-    output logic        [ BLOCK_ENTRIES-1:0]                    bank_wr_new,
-    output ring_entry_t [ BLOCK_ENTRIES-1:0]                    bank_wr_data,
+    output logic                                                  push_valid,
+    output tier_e                                                 push_ring,
+    output logic         [       STACK_W-1:0]                     push_stack,
+    output logic                                                  push_new,
+    output logic                                                  push_empty,
+    output logic         [       BLOCK_W-1:0]                     push_block,
+    output logic                                                  head_new,
+    output logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_en,
+    output logic         [ BLOCK_ENTRIES-1:0]                     bank_wr_new,
+    output ring_entry_t  [ BLOCK_ENTRIES-1:0]                     bank_wr_data,
     // entries taken from the block
-    output logic        [ BLOCK_ENTRIES-1:0]                    pop_mask,
-    output logic        [ BLOCK_ENTRIES-1:0]                    drop_mask,
-    output logic                                                pop_free
+    output logic         [ BLOCK_ENTRIES-1:0]                     pop_mask,
+    output logic         [ BLOCK_ENTRIES-1:0]                     drop_mask,
+    output logic                                                  pop_free
 );
 
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
 
-  group_state_t                                     after_file;
-  logic         [      STACK_W-1:0]                 file_stack;
-  logic                                             file_empty;
-  ring_entry_t                                      filed;
-  ring_state_t                                      ring_walk;
-  logic         [ BLOCK_ENTRIES-1:0]                considered;
-  logic         [ BLOCK_ENTRIES-1:0]                sendable;
-  logic                                             found;
-  logic         [        POS_W-1:0]                 chosen;
-  logic         [ BLOCK_ENTRIES-1:0]                passed;
-  logic         [ BLOCK_ENTRIES-1:0]                leading;
-  logic         [        POS_W:0]                   dropped;
-  logic         [ BLOCK_ENTRIES-1:0][STACK_W-1:0]   dest;
-  logic         [ BLOCK_ENTRIES-1:0]                run;
-  logic                                             walk_blocked;
-  logic                                             filed_first;
-  logic                                             walk_done;
+  group_state_t                                  after_file;
+  logic         [      STACK_W-1:0]              file_stack;
+  logic                                          file_empty;
+  ring_entry_t                                   filed;
+  ring_state_t                                   ring_walk;
+  logic         [BLOCK_ENTRIES-1:0]              considered;
+  logic         [BLOCK_ENTRIES-1:0]              sendable;
+  logic                                          found;
+  logic         [        POS_W-1:0]              chosen;
+  logic         [BLOCK_ENTRIES-1:0]              passed;
+  logic                                          unused_op;
+  logic         [BLOCK_ENTRIES-1:0]              leading;
+  logic         [          POS_W:0]              dropped;
+  logic         [BLOCK_ENTRIES-1:0][STACK_W-1:0] dest;
+  logic         [BLOCK_ENTRIES-1:0]              run;
+  logic                                          walk_blocked;
+  logic                                          filed_first;
+  logic                                          walk_done;
 
   // appends gathered before they are placed
-  logic         [        POS_W:0]                   push_count;
-  ring_entry_t  [ BLOCK_ENTRIES-1:0]                push_entry;
+  logic         [          POS_W:0]              push_count;
+  ring_entry_t  [BLOCK_ENTRIES-1:0]              push_entry;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -127,8 +128,8 @@ module vhq_dwrr_wheel
         after_file.head_length = op.next.length;
         after_file.head_tier   = op.next.tier;
         unique case (head_action)
-          HEAD_STAY:   after_file.head_deficit = remainder;
-          default:     after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
+          HEAD_STAY: after_file.head_deficit = remainder;
+          default:   after_file.head_deficit = remainder + WORK_DEFICIT_W'(op.quantum);
         endcase
       end
       HEAD_CLEAR: begin
@@ -143,8 +144,9 @@ module vhq_dwrr_wheel
     if (head_action == HEAD_CREDIT) begin
       after_file.ring[op.next.tier].round = state.ring[op.next.tier].round + 1'b1;
       if (after_file.ring[op.next.tier].round[WHEEL_INDEX_W-1:0] == '0) begin
-        automatic logic [WHEEL_INDEX_W-1:0] index =
-            after_file.ring[op.next.tier].round[WHEEL_INDEX_W+:WHEEL_INDEX_W];
+        automatic
+        logic [WHEEL_INDEX_W-1:0]
+        index = after_file.ring[op.next.tier].round[WHEEL_INDEX_W+:WHEEL_INDEX_W];
         if (state.ring[op.next.tier].map[{1'b1, index}] && !far_slot(
                 state.ring[op.next.tier].first_due[index][ROUND_W-1:WHEEL_INDEX_W],
                 after_file.ring[op.next.tier].round[ROUND_W-1:WHEEL_INDEX_W]
@@ -172,6 +174,9 @@ module vhq_dwrr_wheel
   // into the walked ring ahead of that slot comes first in walk order, and
   // the walk then waits for a pass of its own.
 
+  // The naming check of an operation is made before the wheel
+  assign unused_op = ^{op.named_sub, op.misnamed};
+
   assign ring_walk = after_file.ring[walk_ring];
 
   always_comb begin
@@ -185,8 +190,7 @@ module vhq_dwrr_wheel
         filed_first = source[WHEEL_INDEX_W]
             || (file_stack[WHEEL_INDEX_W-1:0] < source[WHEEL_INDEX_W-1:0]);
       end else if (source[WHEEL_INDEX_W]) begin
-        filed_first = (file_stack[WHEEL_INDEX_W-1:0] - first)
-            < (source[WHEEL_INDEX_W-1:0] - first);
+        filed_first = (file_stack[WHEEL_INDEX_W-1:0] - first) < (source[WHEEL_INDEX_W-1:0] - first);
       end
     end
   end
@@ -276,17 +280,16 @@ module vhq_dwrr_wheel
     logic same_list;
 
     state_next = after_file;
-    pop_mask   = '0;
-    drop_mask  = '0;
-    pop_free   = 1'b0;
-    head_new   = 1'b0;
+    pop_mask = '0;
+    drop_mask = '0;
+    pop_free = 1'b0;
+    head_new = 1'b0;
     push_count = '0;
     push_entry = '0;
-    push_ring  = file_ring;
+    push_ring = file_ring;
     push_stack = file_stack;
     push_empty = file_empty;
-    recirc     = walk && (mode != WALK_REFILE) && ((mode != WALK_NONE) || filed_first)
-        && walk_blocked;
+    recirc = walk && (mode != WALK_REFILE) && ((mode != WALK_NONE) || filed_first) && walk_blocked;
 
     if (file) begin
       push_count    = (POS_W + 1)'(1);
@@ -340,10 +343,10 @@ module vhq_dwrr_wheel
           end
           ring.round = round_next;
           ring.count = ring.count - COUNT_W'(dropped);
-          drop_mask = leading & stale;
+          drop_mask  = leading & stale;
           if (found) begin
-            stop = (POS_W + 1)'(chosen) + 1'b1;
-            ring.count = ring.count - 1'b1;
+            stop                    = (POS_W + 1)'(chosen) + 1'b1;
+            ring.count              = ring.count - 1'b1;
             state_next.head_valid   = 1'b1;
             state_next.head_sub     = entry[chosen].sub;
             state_next.head_cls     = entry[chosen].cls;
@@ -356,7 +359,7 @@ module vhq_dwrr_wheel
             pop_mask[chosen] = 1'b1;
           end
           if (|passed) begin
-            push_ring  = walk_ring;
+            push_ring = walk_ring;
             push_stack = pass_stack;
             push_empty = pass_empty;
             ring.map[push_stack] = 1'b1;
@@ -366,7 +369,7 @@ module vhq_dwrr_wheel
               push_entry[push_count[POS_W-1:0]]     = entry[pos];
               push_entry[push_count[POS_W-1:0]].due = entry[pos].due + 1'b1;
               push_entry[push_count[POS_W-1:0]].lag = entry[pos].lag + 1'b1;
-              push_count = push_count + 1'b1;
+              push_count                            = push_count + 1'b1;
             end
           end
           recirc = !found;
@@ -395,7 +398,7 @@ module vhq_dwrr_wheel
       end else if (stop == (POS_W + 1)'(BLOCK_ENTRIES)) begin
         pop_free = 1'b1;
         ring.lists[slot].head_block = link_next;
-        ring.lists[slot].head_pos   = '0;
+        ring.lists[slot].head_pos = '0;
       end else begin
         ring.lists[slot].head_pos = stop[POS_W-1:0];
       end
@@ -405,15 +408,16 @@ module vhq_dwrr_wheel
     // Appends fill the tail block from the position after the tail, then a
     // new block from position 0. An empty slot starts in a new block.
     push_valid = (push_count != '0);
-    push_new   = 1'b0;
+    push_new = 1'b0;
     push_block = state_next.ring[push_ring].lists[push_stack].tail_block;
     bank_wr_en = '0;
     bank_wr_new = '0;
     bank_wr_data = '0;
     if (push_valid) begin
       automatic logic [POS_W-1:0] old_pos = state_next.ring[push_ring].lists[push_stack].tail_pos;
-      automatic logic [POS_W:0] room = push_empty ? '0 :
-          (POS_W + 1)'(BLOCK_ENTRIES - 1) - (POS_W + 1)'(old_pos);
+      automatic
+      logic [POS_W:0]
+      room = push_empty ? '0 : (POS_W + 1)'(BLOCK_ENTRIES - 1) - (POS_W + 1)'(old_pos);
       for (int index = 0; index < BLOCK_ENTRIES; index++) begin
         if ((POS_W + 1)'(index) < push_count) begin
           automatic logic [POS_W-1:0] bank;
@@ -429,8 +433,7 @@ module vhq_dwrr_wheel
       end
       if (push_count > room) begin
         push_new = 1'b1;
-        state_next.ring[push_ring].lists[push_stack].tail_pos =
-            POS_W'(push_count - room - 1'b1);
+        state_next.ring[push_ring].lists[push_stack].tail_pos = POS_W'(push_count - room - 1'b1);
       end else begin
         state_next.ring[push_ring].lists[push_stack].tail_pos = old_pos + POS_W'(push_count);
       end
@@ -445,8 +448,9 @@ module vhq_dwrr_wheel
       if (push_stack[WHEEL_INDEX_W]) begin
         automatic logic [WHEEL_INDEX_W-1:0] index = push_stack[WHEEL_INDEX_W-1:0];
         automatic logic [ROUND_W-1:0] round = state_next.ring[push_ring].round;
-        automatic logic [ROUND_W-1:0] first = push_empty ? push_entry[0].due :
-            state_next.ring[push_ring].first_due[index];
+        automatic
+        logic [ROUND_W-1:0]
+        first = push_empty ? push_entry[0].due : state_next.ring[push_ring].first_due[index];
         automatic logic keep = push_empty || state_next.ring[push_ring].uniform[index];
         automatic logic [ROUND_W-1:0] first_distance = first - round;
         automatic logic [BLOCK_ENTRIES-1:0] pushed;
@@ -469,16 +473,16 @@ module vhq_dwrr_wheel
         end
 
         // pairs, then the pushed entries, then the slot's old earliest round
-        low_second      = pushed[1] && (distance[1] < distance[0]);
-        low_due         = low_second ? push_entry[1].due : push_entry[0].due;
-        low_distance    = low_second ? distance[1] : distance[0];
-        high_second     = pushed[3] && (distance[3] < distance[2]);
-        high_due        = high_second ? push_entry[3].due : push_entry[2].due;
-        high_distance   = high_second ? distance[3] : distance[2];
-        high_first      = pushed[2] && (high_distance < low_distance);
-        pushed_due      = high_first ? high_due : low_due;
+        low_second = pushed[1] && (distance[1] < distance[0]);
+        low_due = low_second ? push_entry[1].due : push_entry[0].due;
+        low_distance = low_second ? distance[1] : distance[0];
+        high_second = pushed[3] && (distance[3] < distance[2]);
+        high_due = high_second ? push_entry[3].due : push_entry[2].due;
+        high_distance = high_second ? distance[3] : distance[2];
+        high_first = pushed[2] && (high_distance < low_distance);
+        pushed_due = high_first ? high_due : low_due;
         pushed_distance = high_first ? high_distance : low_distance;
-        state_next.ring[push_ring].uniform[index]   = keep;
+        state_next.ring[push_ring].uniform[index] = keep;
         state_next.ring[push_ring].first_due[index] = (pushed_distance < first_distance) ?
             pushed_due : first;
       end

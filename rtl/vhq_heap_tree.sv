@@ -87,6 +87,7 @@ module vhq_heap_tree
   heap_min_t                              below_eligible;
   heap_min_t                              below_waiting;
   heap_min_t                              below_bound;
+  logic                                   unused_below;
   logic                                   fetch_early;
   logic                                   fetch_open;
   heap_code_t  [  KINDS-1:0]              root_code;
@@ -325,6 +326,7 @@ module vhq_heap_tree
   );
   assign below_waiting = min_pick(root_pass_q.below_node.waiting, root_pass_q.below_rest.waiting);
   assign below_bound = min_pick(root_pass_q.below_node.bound, root_pass_q.below_rest.bound);
+  assign unused_below = ^{below_eligible, below_waiting, below_bound};
 
   // The clear start is left out, as it waits for the tree to settle.
   assign passes_idle = !(|step_read_valid) && !(|step_write_valid) && !root_valid_q &&

@@ -13,77 +13,77 @@ module vhq_port
     parameter int unsigned GATES_EN        = 1,
     parameter int unsigned GATE_TIME_W     = 32
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           sched_enable,
-    input  logic                                                           active_bank,
-    input  logic        [       TOD_W-1:0]                                 tod_ns,
-    input  logic        [   NUM_PORTS-1:0]                                 port_xoff,
-    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  pfc_pause,
+    input logic clk,
+    input logic rst_n,
+    input logic sched_enable,
+    input logic active_bank,
+    input logic [TOD_W-1:0] tod_ns,
+    input logic [NUM_PORTS-1:0] port_xoff,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0] pfc_pause,
     // gates
-    input  logic        [   NUM_PORTS-1:0]                                 gate_port_gated,
-    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  gate_port_open,
-    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  gate_port_lead,
-    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0][GATE_TIME_W-1:0] gate_port_open_time,
-    input  logic        [   NUM_PORTS-1:0][  CLASSES-1:0][GATE_TIME_W-1:0] gate_port_close_time,
-    output logic                                                           port_gate_fit_valid,
-    output logic        [      PORT_W-1:0]                                 port_gate_fit_port,
-    output logic        [     CLASS_W-1:0]                                 port_gate_fit_class,
-    output logic        [       LEN_W-1:0]                                 port_gate_fit_length,
-    output rate_e                                                          port_gate_fit_rate,
-    output logic        [LATENCY_NS_W-1:0]                                 port_gate_fit_latency,
-    output logic        [ GATE_TIME_W-1:0]                                 port_gate_fit_now,
-    input  logic                                                           gate_port_fit_valid,
-    input  logic                                                           gate_port_fit,
-    input  logic        [      PORT_W-1:0]                                 gate_port_fit_port,
-    input  logic        [     CLASS_W-1:0]                                 gate_port_fit_class,
+    input logic [NUM_PORTS-1:0] gate_port_gated,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0][GATE_TIME_W-1:0] gate_port_open_time,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0][GATE_TIME_W-1:0] gate_port_close_time,
+    output logic port_gate_fit_valid,
+    output logic [PORT_W-1:0] port_gate_fit_port,
+    output logic [CLASS_W-1:0] port_gate_fit_class,
+    output logic [LEN_W-1:0] port_gate_fit_length,
+    output rate_e port_gate_fit_rate,
+    output logic [LATENCY_NS_W-1:0] port_gate_fit_latency,
+    output logic [GATE_TIME_W-1:0] port_gate_fit_now,
+    input logic gate_port_fit_valid,
+    input logic gate_port_fit,
+    input logic [PORT_W-1:0] gate_port_fit_port,
+    input logic [CLASS_W-1:0] gate_port_fit_class,
     // decisions, to the class selector for the head-choice loop and to the
     // queue table for the command and the view
-    output logic                                                           port_csel_serve_valid,
-    input  logic                                                           port_csel_serve_ready,
-    output decide_t                                                        port_csel_serve,
-    output logic                                                           port_qtab_decide_valid,
-    input  logic                                                           port_qtab_decide_ready,
-    output decide_t                                                        port_qtab_decide,
-    output logic                                                           port_qtab_decide_armed,
+    output logic port_csel_serve_valid,
+    input logic port_csel_serve_ready,
+    output decide_t port_csel_serve,
+    output logic port_qtab_decide_valid,
+    input logic port_qtab_decide_ready,
+    output decide_t port_qtab_decide,
+    output logic port_qtab_decide_armed,
     // reselects
-    output logic                                                           port_csel_reselect_valid,
-    input  logic                                                           port_csel_reselect_ready,
-    output reselect_t                                                      port_csel_reselect,
-    output logic        [   NUM_PORTS-1:0][  CLASSES-1:0]                  port_csel_allowed,
+    output logic port_csel_reselect_valid,
+    input logic port_csel_reselect_ready,
+    output reselect_t port_csel_reselect,
+    output logic [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed,
     // group heads
-    input  logic                                                           dwrr_port_head_valid,
-    output logic                                                           dwrr_port_head_ready,
-    input  group_head_t                                                    dwrr_port_head,
+    input logic dwrr_port_head_valid,
+    output logic dwrr_port_head_ready,
+    input group_head_t dwrr_port_head,
     // shaped groups
-    input  logic                                                           shaper_port_answer_valid,
-    input  logic                                                           shaper_port_mark_valid,
-    input  logic        [     GROUP_W-1:0]                                 shaper_port_mark_group,
-    input  logic                                                           shaper_port_return_valid,
-    output logic                                                           shaper_port_return_ready,
-    input  logic        [     GROUP_W-1:0]                                 shaper_port_return_group,
+    input logic shaper_port_answer_valid,
+    input logic shaper_port_mark_valid,
+    input logic [GROUP_W-1:0] shaper_port_mark_group,
+    input logic shaper_port_return_valid,
+    output logic shaper_port_return_ready,
+    input logic [GROUP_W-1:0] shaper_port_return_group,
     // class backlog changes
-    input  logic                                                           csel_port_backlog_valid,
-    input  logic        [     GROUP_W-1:0]                                 csel_port_backlog_group,
-    input  logic        [     CLASS_W-1:0]                                 csel_port_backlog_cls,
-    input  logic                                                           csel_port_backlog_up,
+    input logic csel_port_backlog_valid,
+    input logic [GROUP_W-1:0] csel_port_backlog_group,
+    input logic [CLASS_W-1:0] csel_port_backlog_cls,
+    input logic csel_port_backlog_up,
     // configuration
-    output logic                                                           port_reconf_grpcfg_rd_en,
-    output logic                                                           port_reconf_grpcfg_bank,
-    output logic        [     GROUP_W-1:0]                                 port_reconf_grpcfg_group,
-    input  group_cfg_t                                                     reconf_port_grpcfg,
-    input  port_cfg_t   [             1:0][NUM_PORTS-1:0]                  reconf_port_cfg,
-    output logic        [             1:0]                                 port_reconf_bank_busy,
+    output logic port_reconf_grpcfg_rd_en,
+    output logic port_reconf_grpcfg_bank,
+    output logic [GROUP_W-1:0] port_reconf_grpcfg_group,
+    input group_cfg_t reconf_port_grpcfg,
+    input port_cfg_t [1:0][NUM_PORTS-1:0] reconf_port_cfg,
+    output logic [1:0] port_reconf_bank_busy,
     // indirect access (TBL_GROUP_STATE)
-    input  logic                                                           csr_port_ind_valid,
-    input  ind_req_t                                                       csr_port_ind,
-    output logic                                                           port_csr_ind_valid,
-    output ind_rsp_t                                                       port_csr_ind,
+    input logic csr_port_ind_valid,
+    input ind_req_t csr_port_ind,
+    output logic port_csr_ind_valid,
+    output ind_rsp_t port_csr_ind,
     // errors
-    output logic                                                           port_errlog_valid,
-    output err_rec_t                                                       port_errlog_rec,
+    output logic port_errlog_valid,
+    output err_rec_t port_errlog_rec,
     // groups held out of the choice while they are rebuilt
-    input  logic        [NUM_PORTS*GROUPS_PER_PORT-1:0]                    integ_port_quarantine = '0
+    input logic [NUM_PORTS*GROUPS_PER_PORT-1:0] integ_port_quarantine = '0
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -106,60 +106,60 @@ module vhq_port
   // Group table
   // ---------------------------------------------------------------------------
 
-  group_state_t [NUM_GROUPS-1:0]              group_q;
-  logic         [NUM_GROUPS-1:0]              group_update_pending_q;
-  logic         [NUM_GROUPS-1:0][CLASSES-1:0] group_backlog_mask;
-  logic         [NUM_GROUPS-1:0]              group_blocked;
-  logic         [NUM_GROUPS-1:0]              group_settled;
-  logic         [NUM_GROUPS-1:0]              group_unsettled;
-  logic         [NUM_GROUPS-1:0]              group_idle_free;
-  logic         [NUM_GROUPS-1:0]              group_servable;
-  logic         [NUM_GROUPS-1:0]              group_upcoming;
-  logic         [NUM_GROUPS-1:0]              group_selectable;
-  logic         [NUM_GROUPS-1:0]              group_reselect_need;
-  logic         [NUM_GROUPS-1:0]              select_finish_reached;
-  logic         [ NUM_PORTS-1:0][VTIME_W-1:0] port_vtime_q;
-  logic         [NUM_GROUPS-1:0]              shaped_mark;
-  logic         [NUM_GROUPS-1:0]              shaped_clear;
-  logic         [NUM_GROUPS-1:0]              restart_write;
-  logic         [   STAMP_W-1:0]              restart_start;
-  logic         [   STAMP_W-1:0]              restart_finish;
-  logic         [NUM_GROUPS-1:0]              group_shaped_q;
+  group_state_t [NUM_GROUPS-1:0]                    group_q;
+  logic         [NUM_GROUPS-1:0]                    group_update_pending_q;
+  logic         [NUM_GROUPS-1:0][      CLASSES-1:0] group_backlog_mask;
+  logic         [NUM_GROUPS-1:0]                    group_blocked;
+  logic         [NUM_GROUPS-1:0]                    group_settled;
+  logic         [NUM_GROUPS-1:0]                    group_unsettled;
+  logic         [NUM_GROUPS-1:0]                    group_idle_free;
+  logic         [NUM_GROUPS-1:0]                    group_servable;
+  logic         [NUM_GROUPS-1:0]                    group_upcoming;
+  logic         [NUM_GROUPS-1:0]                    group_selectable;
+  logic         [NUM_GROUPS-1:0]                    group_reselect_need;
+  logic         [NUM_GROUPS-1:0]                    select_finish_reached;
+  logic         [ NUM_PORTS-1:0][      VTIME_W-1:0] port_vtime_q;
+  logic         [NUM_GROUPS-1:0]                    shaped_mark;
+  logic         [NUM_GROUPS-1:0]                    shaped_clear;
+  logic         [NUM_GROUPS-1:0]                    restart_write;
+  logic         [   STAMP_W-1:0]                    restart_start;
+  logic         [   STAMP_W-1:0]                    restart_finish;
+  logic         [NUM_GROUPS-1:0]                    group_shaped_q;
 
-  logic         [NUM_GROUPS-1:0]              update_write;
-  logic         [NUM_GROUPS-1:0]              decide_lock;
-  logic         [NUM_GROUPS-1:0]              table_lock;
-  logic         [NUM_GROUPS-1:0]              table_unlock;
-  logic         [NUM_GROUPS-1:0]              reselect_issue;
-  logic         [NUM_GROUPS-1:0]              sweep_write;
-  logic         [   VTIME_W-1:0]              sweep_s1_vtime_q;
-  logic                                       update_valid_s4;
-  logic         [   STAMP_W-1:0]              update_finish_s4;
-  update_t                                    update_s4;
-  logic         [   STAMP_W-1:0]              update_start_s4;
+  logic         [NUM_GROUPS-1:0]                    update_write;
+  logic         [NUM_GROUPS-1:0]                    decide_lock;
+  logic         [NUM_GROUPS-1:0]                    table_lock;
+  logic         [NUM_GROUPS-1:0]                    table_unlock;
+  logic         [NUM_GROUPS-1:0]                    reselect_issue;
+  logic         [NUM_GROUPS-1:0]                    sweep_write;
+  logic         [   VTIME_W-1:0]                    sweep_s1_vtime_q;
+  logic                                             update_valid_s4;
+  logic         [   STAMP_W-1:0]                    update_finish_s4;
+  update_t                                          update_s4;
+  logic         [   STAMP_W-1:0]                    update_start_s4;
 
-  logic                                       record_valid;
-  group_head_t                                record;
-  logic         [           1:0]              buffer_bank_busy;
-  logic         [   GROUP_W-1:0]              head_group;
-  logic                                       update_start_s0;
-  logic         [   STAMP_W-1:0]              update_head_start_s0;
-  logic                                       update_eligible_s0;
-  logic                                       update_error_s0;
-  logic                                       update_error_range_s0;
-  logic                                       update_activate_s1;
-  logic         [   GROUP_W-1:0]              update_group_s1;
-  head_t                                      update_head_s1;
-  logic         [   STAMP_W-1:0]              update_start_s1;
-  logic                                       update_eligible_s1;
-  logic                                       update_valid_s1;
-  logic                                       update_profiled_s1;
+  logic                                             record_valid;
+  group_head_t                                      record;
+  logic         [           1:0]                    buffer_bank_busy;
+  logic         [   GROUP_W-1:0]                    head_group;
+  logic                                             update_start_s0;
+  logic         [   STAMP_W-1:0]                    update_head_start_s0;
+  logic                                             update_eligible_s0;
+  logic                                             update_error_s0;
+  logic                                             update_error_range_s0;
+  logic                                             update_activate_s1;
+  logic         [   GROUP_W-1:0]                    update_group_s1;
+  head_t                                            update_head_s1;
+  logic         [   STAMP_W-1:0]                    update_start_s1;
+  logic                                             update_eligible_s1;
+  logic                                             update_valid_s1;
+  logic                                             update_profiled_s1;
 
   // shaper answers owed
-  logic [NUM_GROUPS-1:0]                    group_profiled_q;
-  logic [NUM_GROUPS-1:0][ANSWER_OWED_W-1:0] answer_owed_q;
-  logic [NUM_GROUPS-1:0]                    answer_hold;
-  logic [NUM_GROUPS-1:0]                    shaped_or_held;
+  logic         [NUM_GROUPS-1:0]                    group_profiled_q;
+  logic         [NUM_GROUPS-1:0][ANSWER_OWED_W-1:0] answer_owed_q;
+  logic         [NUM_GROUPS-1:0]                    answer_hold;
+  logic         [NUM_GROUPS-1:0]                    shaped_or_held;
 
   // ---------------------------------------------------------------------------
   // Allowed classes
@@ -174,14 +174,14 @@ module vhq_port
   // reselect carries the class as excluded, so the class selector never
   // hands the refused head back, and other groups keep the class.
 
-  logic         [ NUM_PORTS-1:0][CLASSES-1:0] pfc_pause_q;
-  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_open_q;
-  logic         [ NUM_PORTS-1:0][CLASSES-1:0] gate_lead_q;
-  logic         [NUM_GROUPS-1:0]              group_fit_block_q;
-  logic         [NUM_GROUPS-1:0][CLASS_W-1:0] group_fit_cls_q;
-  logic         [ NUM_PORTS-1:0]              gate_gated_q;
-  logic         [ NUM_PORTS-1:0]              gate_fit_pass;
-  logic         [ NUM_PORTS-1:0][CLASSES-1:0] port_allowed;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] pfc_pause_q;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_open_q;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_lead_q;
+  logic         [NUM_GROUPS-1:0]                    group_fit_block_q;
+  logic         [NUM_GROUPS-1:0][      CLASS_W-1:0] group_fit_cls_q;
+  logic         [ NUM_PORTS-1:0]                    gate_gated_q;
+  logic         [ NUM_PORTS-1:0]                    gate_fit_pass;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] port_allowed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,21 +406,22 @@ module vhq_port
   // compared with its epoch. The epoch is taken against V when the start is
   // written, while the start still lies within 2^30 of V.
 
-  logic               restart_s1_valid_q;
-  logic [GROUP_W-1:0] restart_s1_group_q;
-  logic               restart_s2_valid_q;
-  logic               restart_s2_move_q;
-  logic [GROUP_W-1:0] restart_s2_group_q;
-  logic [VTIME_W-1:0] restart_s2_vtime_q;
-  logic [STAMP_W-1:0] restart_s2_delta_q;
-  logic [STAMP_W-1:0] restart_s2_finish_q;
-  logic               restart_s1_backlogged;
-  logic [STAMP_W-1:0] restart_s1_start;
-  logic [STAMP_W-1:0] restart_s1_finish;
-  logic [VTIME_W-1:0] restart_s1_vtime;
-  logic [VTIME_W-1:0] restart_s1_start_ext;
+  logic                               restart_s1_valid_q;
+  logic [   GROUP_W-1:0]              restart_s1_group_q;
+  logic                               restart_s2_valid_q;
+  logic                               restart_s2_move_q;
+  logic [   GROUP_W-1:0]              restart_s2_group_q;
+  logic [   VTIME_W-1:0]              restart_s2_vtime_q;
+  logic [   STAMP_W-1:0]              restart_s2_delta_q;
+  logic [   STAMP_W-1:0]              restart_s2_finish_q;
+  logic                               restart_s1_backlogged;
+  logic [   STAMP_W-1:0]              restart_s1_start;
+  logic [   STAMP_W-1:0]              restart_s1_finish;
+  logic [   VTIME_W-1:0]              restart_s1_vtime;
+  logic [   VTIME_W-1:0]              restart_s1_start_ext;
   logic [NUM_GROUPS-1:0][EPOCH_W-1:0] start_epoch_q;
-  logic [VTIME_W-1:0] update_start_ext_s4;
+  logic [   VTIME_W-1:0]              update_start_ext_s4;
+  logic                               unused_start_low;
 
   assign shaper_port_return_ready = 1'b1;
 
@@ -431,8 +432,11 @@ module vhq_port
     end
   end
 
-  assign restart_s1_backlogged = group_q[row_of(restart_s1_group_q)].backlogged &&
-      group_q[row_of(restart_s1_group_q)].head.valid;
+  assign restart_s1_backlogged = group_q[row_of(
+      restart_s1_group_q
+  )].backlogged && group_q[row_of(
+      restart_s1_group_q
+  )].head.valid;
   assign restart_s1_start = group_q[row_of(restart_s1_group_q)].start;
   assign restart_s1_finish = group_q[row_of(restart_s1_group_q)].finish;
   assign restart_s1_vtime = port_vtime_q[port_of(restart_s1_group_q)];
@@ -444,12 +448,15 @@ module vhq_port
       restart_s2_valid_q <= 1'b0;
       restart_s2_move_q  <= 1'b0;
     end else begin
-      restart_s1_valid_q <= shaper_port_return_valid &&
-          group_shaped_q[row_of(shaper_port_return_group)];
+      restart_s1_valid_q <= shaper_port_return_valid && group_shaped_q[row_of(
+          shaper_port_return_group
+      )];
       restart_s2_valid_q <= restart_s1_valid_q;
-      restart_s2_move_q <= restart_s1_valid_q && restart_s1_backlogged &&
-          !update_write[row_of(restart_s1_group_q)] &&
-          ext_before(ext_stamp_t'(restart_s1_start_ext), ext_stamp_t'(restart_s1_vtime));
+      restart_s2_move_q <= restart_s1_valid_q && restart_s1_backlogged && !update_write[row_of(
+          restart_s1_group_q
+      )] && ext_before(
+          ext_stamp_t'(restart_s1_start_ext), ext_stamp_t'(restart_s1_vtime)
+      );
     end
   end
 
@@ -466,8 +473,10 @@ module vhq_port
   end
 
   // Epoch of each start, taken against V when the start is written
-  assign update_start_ext_s4 = vtime_extend(update_start_s4,
-                                            port_vtime_q[port_of(update_s4.group)]);
+  assign update_start_ext_s4 = vtime_extend(
+      update_start_s4, port_vtime_q[port_of(update_s4.group)]
+  );
+  assign unused_start_low = ^update_start_ext_s4[STAMP_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,3 +25,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/vhq_top.sv" -match "*integ_qtab_scrub_re
 
 // The synchronized reset is meant to drive asynchronous resets downstream.
 lint_off -rule SYNCASYNCNET -file "*/vhq_rst_sync.sv"
+
+// The activation test of the DWRR engine takes a whole operation and reads
+// four of its fields.
+lint_off -rule UNUSEDSIGNAL -file "*/vhq_dwrr_pkg.sv" -match "*'op'*"
