@@ -175,23 +175,12 @@ mass eligibility and the round wheel).
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
      - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` fails in its ring-bank backdoor before the fault is planted, and ``top_integ_rebuild_time_dwrr`` measures 14,324 cycles against 4,096 for a 2,048-subscriber DWRR group
-   * - DR-24
-     - An armed command whose class is paused at the opening kept its group locked, holding the group's other classes for the window.
-     - medium, service lost
-     - An armed command is withdrawn as soon as its class is paused, or when it is due while its port is XOFF, and the group reselects. A paused class or an XOFF port is not armed.
-     - ``port_arm_pause``, ``top_uc3_pfc_gate``; ``top_gate_dr24_armed_paused`` has not been run since the change and is listed as failing
 
 1.4 Review after the second landing
 ===================================
 
 The table below holds the findings of the review after the second landing
-that the top-level tests of this section cover.
-
-1.4 Later findings
-==================
-
-The table below holds the findings raised on the design after the revised
-plan.
+and the commit race found with them.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +226,11 @@ plan.
      - medium, area
      - A stored minimum holds its key and a 9-bit position code, so a level row is 1,020 bits and an engine takes 119 tiles (104 in the reduced build). The nodes behind the root minima are read from their entries as the last pass writes the root, and the choice takes them one cycle after the keys. Level-1 minima carry no whole nodes, and the levels are not folded into rows of half the width.
      - heap unit tests (``make test ONLY=heap``), ``heap_loop_tight``, proof ``heap_order``; the recompute pass against the loop is in the heap datasheet (section 1.5)
+   * - DR-24
+     - An armed command whose class is paused at the opening kept its group locked, holding the group's other classes for the window.
+     - medium, service lost
+     - An armed command is withdrawn as soon as its class is paused, or when it is due while its port is XOFF, and the group reselects. A paused class or an XOFF port is not armed.
+     - ``port_arm_pause``, ``top_uc3_pfc_gate``; ``top_gate_dr24_armed_paused`` has not been run since the change and is listed as failing
 
 
 1.5 Gated ports
