@@ -10,6 +10,9 @@ set -u
 log=$1; flist=$2; top=$3; seed=$4; shift 4
 mkdir -p "$(dirname "$log")"
 wall_limit=${SIM_WALL_LIMIT:-3600}
+# make test runs one simulation per core, so each takes one thread unless
+# SIM_THREADS says otherwise; more threads per run oversubscribe the cores.
+threads=${SIM_THREADS:-1}
 
 extra=()
 top_file=$(grep -v '^[-+]' "$flist" | xargs grep -l "^module $top\b" 2>/dev/null | head -n 1)
@@ -19,7 +22,8 @@ if [ -n "$top_file" ] && grep -q '\bclk\b' "$top_file"; then
   extra=(dv/common/vhq_tb_watchdog.sv "$bind_file")
 fi
 
-design=(--timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top")
+design=(--timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top" --threads "$threads"
+  --build-threads "$threads")
 if ! poppy sim "${design[@]}" --lint-only "$@" > "$log" 2>&1; then
   echo "FAIL (compile)"; exit 1
 fi
