@@ -55,7 +55,10 @@ TESTS := $(filter $(addsuffix _%,$(ONLY)),$(TESTS))
 endif
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-TEST_RUNS := $(foreach t,$(TESTS),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
+# Top-level runs take the longest, so they start first and the short unit
+# runs fill the cores behind them.
+TEST_RUNS := $(foreach t,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)),\
+               $(foreach s,$($(t)_SEEDS),$(t).$(s)))
 
 .PHONY: all ci lint lint-verilator lint-slang test elab formal mutants model clean \
         $(addprefix run-,$(TEST_RUNS))
