@@ -1496,7 +1496,9 @@ task automatic test_dr14_activation();
   int     queues[$];
   int     window;
   longint placed[$];
-  window = plusarg_int("window", 64);
+  // 96 placements a pass, so every distance to the next command is hit with
+  // the group's loop at 16 cycles as well as at 14
+  window = plusarg_int("window", 96);
   successor_setup(queues);
   for (int pass = 0; pass < 2; pass++) begin
     for (int offset = 0; offset < window; offset++) begin
