@@ -69,9 +69,9 @@ ci: lint test elab formal mutants
 
 $(addprefix run-,$(TEST_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
-	mkdir -p $(BUILD)/test; \
+	mkdir -p $(BUILD)/test; start=$$(date +%s); \
 	r=$$($(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $($(basename $*)_ARGS)); \
-	echo "$$r" > $(BUILD)/test/$*.result; printf '%-40s %s\n' "$*" "$$r"
+	echo "$$r" > $(BUILD)/test/$*.result; printf '%-40s %-30s %6d s\n' "$*" "$$r" $$(( $$(date +%s) - start ))
 
 test: $(addprefix run-,$(TEST_RUNS))
 	@fail=0; for r in $(TEST_RUNS); do \
@@ -125,8 +125,9 @@ SBY_RUNS  := $(patsubst formal/%.sby,%,$(SBY_FILES))
 
 $(addprefix formal-,$(SBY_RUNS)): formal-%:
 	@mkdir -p $(BUILD)/formal/$(dir $*)
-	@if sby -f -d $(abspath $(BUILD))/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 && \
-	   grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then printf '%-40s PASS\n' "$*"; \
+	@start=$$(date +%s); \
+	if sby -f -d $(abspath $(BUILD))/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 && \
+	   grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then printf '%-40s PASS %6d s\n' "$*" $$(( $$(date +%s) - start )); \
 	 else printf '%-40s FAIL\n' "$*"; tail -5 $(BUILD)/formal/$*.log; exit 1; fi
 
 formal: $(addprefix formal-,$(SBY_RUNS))
