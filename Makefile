@@ -65,7 +65,14 @@ TEST_RUNS := $(foreach t,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)),\
 
 all: lint test elab
 
-ci: lint test elab formal mutants
+# CI runs in three passes so that the memory-heavy lint builds do not meet the
+# top-level simulations. Each pass takes the job slots of the calling make.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint elab formal || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
 
 $(addprefix run-,$(TEST_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
@@ -90,16 +97,27 @@ VLT_FLAGS := --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt
 
 lint: lint-verilator lint-slang
 
-define NL
+# One target per build, so that the builds lint side by side.
+LINT_VLT   := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
+.PHONY: $(LINT_VLT) $(LINT_SLANG)
 
-endef
+lint-verilator: $(LINT_VLT)
 
-lint-verilator:
-	$(foreach b,$(BUILDS),@echo "verilator -Wall: $(b)" && verilator $(VLT_FLAGS) $(addprefix -G,$($(b)_G)) -f $(TOP_F)$(NL))
+lint-slang: $(LINT_SLANG)
 
-lint-slang:
-	$(foreach b,$(BUILDS),@echo "slang: $(b)" && slang --top $(TOP) --quiet $(addprefix -G ,$($(b)_G)) -f $(TOP_F)$(NL))
+$(LINT_VLT): lint-verilator-%:
+	@mkdir -p $(BUILD)/lint; start=$$(date +%s); \
+	if verilator $(VLT_FLAGS) $(addprefix -G,$($*_G)) -f $(TOP_F) > $(BUILD)/lint/verilator-$*.log 2>&1; \
+	then printf '%-40s PASS %6d s\n' "verilator -Wall: $*" $$(( $$(date +%s) - start )); \
+	else printf '%-40s FAIL\n' "verilator -Wall: $*"; tail -30 $(BUILD)/lint/verilator-$*.log; exit 1; fi
+
+$(LINT_SLANG): lint-slang-%:
+	@mkdir -p $(BUILD)/lint; start=$$(date +%s); \
+	if slang --top $(TOP) --quiet $(addprefix -G ,$($*_G)) -f $(TOP_F) > $(BUILD)/lint/slang-$*.log 2>&1; \
+	then printf '%-40s PASS %6d s\n' "slang: $*" $$(( $$(date +%s) - start )); \
+	else printf '%-40s FAIL\n' "slang: $*"; tail -30 $(BUILD)/lint/slang-$*.log; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -107,10 +125,21 @@ lint-slang:
 
 # Synthesis reads the macros as black boxes, so their simulation models leave
 # the file list here.
-elab:
+ELAB_TARGETS := $(addprefix elab-,$(ELAB_BUILDS))
+
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+
+$(BUILD)/elab/rtl.f: $(TOP_F)
 	@mkdir -p $(BUILD)/elab
-	@grep -v 'vhq_macros.f' $(TOP_F) > $(BUILD)/elab/rtl.f
-	$(foreach b,$(ELAB_BUILDS),@echo "elab: $(b)" && $(call ELAB_RUN,$(BUILD)/elab/$(b).log,$(BUILD)/elab/rtl.f,$(TOP),$($(b)_G)) || { tail -20 $(BUILD)/elab/$(b).log; exit 1; }$(NL))
+	@grep -v 'vhq_macros.f' $(TOP_F) > $@
+
+$(ELAB_TARGETS): elab-%: $(BUILD)/elab/rtl.f
+	@start=$$(date +%s); \
+	if $(call ELAB_RUN,$(BUILD)/elab/$*.log,$(BUILD)/elab/rtl.f,$(TOP),$($*_G)); \
+	then printf '%-40s PASS %6d s\n' "elab: $*" $$(( $$(date +%s) - start )); \
+	else printf '%-40s FAIL\n' "elab: $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Formal proofs

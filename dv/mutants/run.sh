@@ -4,40 +4,67 @@
 # Applies each mutant to a copy and runs its test
 # =============================================================================
 # usage: run.sh UNIT...
-# Runs every row of mutants.tsv whose unit is listed. A mutant is killed when
-# its test fails in simulation (an assertion, a check or the cycle watchdog).
+# Runs every row of mutants.tsv whose unit is listed, MUTANT_JOBS rows at a
+# time. A mutant is killed when its test fails in simulation (an assertion, a
+# check or the cycle watchdog).
 # A mutant whose copy does not compile, or whose line has changed, is reported
 # and fails the run so the table gets looked at. Exits non-zero on a survivor.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=${BUILD:-build}/mutants
+jobs=${MUTANT_JOBS:-$(nproc)}
 units=" $* "
-status=0
 mkdir -p "$work"
 
+# One row: applies the mutant to a copy, runs its test, writes one verdict
+# line to $work/<id>.verdict and exits non-zero unless the row is killed or
+# waived.
+run_row() {
+  local id=$1 unit=$2 test=$3 copy result verdict rc=0
+  if [[ "$test" == waived* ]]; then
+    verdict="$id $unit: $test"
+  elif [ "$test" = "-" ]; then
+    verdict="$id $unit: no test named"; rc=1
+  else
+    copy=$work/$id
+    if ! dv/mutants/apply.sh "$id" "$copy"; then
+      verdict="$id $unit: line has changed, the row needs a look"; rc=1
+    else
+      result=$(cd "$copy" && make --no-print-directory "run-$test" 2>&1 | tail -n 1)
+      case "$result" in
+        *"FAIL (compile)"*) verdict="$id $unit: does not build"; rc=1 ;;
+        *"wall-clock"*) verdict="$id $unit: wall-clock time-out, no kill"; rc=1 ;;
+        *PASS*) verdict="$id $unit: SURVIVED ($test)"; rc=1 ;;
+        *FAIL*) verdict="$id $unit: killed by $test" ;;
+        *) verdict="$id $unit: no result ($result)"; rc=1 ;;
+      esac
+    fi
+    rm -rf "$copy"
+  fi
+  echo "$verdict" > "$work/$id.verdict"
+  return $rc
+}
+
+ids=()
 while IFS=$'\t' read -r id unit kind operator file line old new test; do
   [ "$id" = id ] && continue
   [[ "$units" == *" $unit "* ]] || continue
-  if [[ "$test" == waived* ]]; then
-    echo "$id $unit: $test"; continue
-  fi
-  if [ "$test" = "-" ]; then
-    echo "$id $unit: no test named"; status=1; continue
-  fi
-  copy=$work/$id
-  if ! dv/mutants/apply.sh "$id" "$copy"; then
-    echo "$id $unit: line $file:$line has changed, the row needs a look"; status=1
-    rm -rf "$copy"; continue
-  fi
-  result=$(cd "$copy" && make --no-print-directory "run-$test" 2>&1 | tail -n 1)
-  case "$result" in
-    *"FAIL (compile)"*) echo "$id $unit: does not build"; status=1 ;;
-    *"wall-clock"*) echo "$id $unit: wall-clock time-out, no kill"; status=1 ;;
-    *PASS*) echo "$id $unit: SURVIVED ($test)"; status=1 ;;
-    *FAIL*) echo "$id $unit: killed by $test" ;;
-    *) echo "$id $unit: no result ($result)"; status=1 ;;
-  esac
-  rm -rf "$copy"
+  ids+=("$id")
+  rm -f "$work/$id.verdict"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_row "$id" "$unit" "$test" &
 done < "$table"
+wait
+
+status=0
+for id in "${ids[@]}"; do
+  if [ -s "$work/$id.verdict" ]; then
+    cat "$work/$id.verdict"
+    grep -q -E ': (killed by|waived)' "$work/$id.verdict" || status=1
+  else
+    echo "$id: no verdict written"; status=1
+  fi
+done
+echo "${#ids[@]} mutants run"
 exit $status
