@@ -39,7 +39,9 @@ nostats_TESTS := top_smoke top_regs_first_cycle top_stats_absent
 # and are tracked in the known-issues list; they are run and reported but do
 # not fail the target.
 
-TESTS :=
+TESTS       :=
+LONG_TESTS  :=
+FIRST_TESTS :=
 include $(sort $(wildcard dv/*/tests*.mk))
 
 define BUILD_TEST
@@ -55,13 +57,20 @@ TESTS := $(filter $(addsuffix _%,$(ONLY)),$(TESTS))
 endif
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-# Top-level runs take the longest, so they start first and the short unit
-# runs fill the cores behind them.
-TEST_RUNS := $(foreach t,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)),\
-               $(foreach s,$($(t)_SEEDS),$(t).$(s)))
+# Top-level runs take the longest, so they start first, the longest of them
+# (FIRST_TESTS, in the tests.mk files) ahead of the rest, and the short unit
+# runs fill the cores behind them. LONG_TESTS are left to make test-long,
+# outside CI, because together they would take the CI pass past its time
+# limit; doc/verification.rst lists them with their run times.
+CI_TESTS   := $(filter-out $(LONG_TESTS),$(TESTS))
+TOP_FIRST  := $(filter $(FIRST_TESTS),$(CI_TESTS))
+TOP_REST   := $(filter-out $(FIRST_TESTS),$(filter top_%,$(CI_TESTS)))
+runs_of     = $(foreach t,$(1),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
+TEST_RUNS  := $(call runs_of,$(TOP_FIRST) $(TOP_REST) $(filter-out top_%,$(CI_TESTS)))
+LONG_RUNS  := $(call runs_of,$(filter $(LONG_TESTS),$(TESTS)))
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal mutants model clean \
-        $(addprefix run-,$(TEST_RUNS))
+.PHONY: all ci lint lint-verilator lint-slang test test-long elab formal mutants model clean \
+        $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS))
 
 all: lint test elab
 
@@ -74,20 +83,28 @@ ci:
 	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
-$(addprefix run-,$(TEST_RUNS)): run-%:
+$(addprefix run-,$(TEST_RUNS) $(LONG_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
 	mkdir -p $(BUILD)/test; start=$$(date +%s); \
 	r=$$($(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $($(basename $*)_ARGS)); \
 	echo "$$r" > $(BUILD)/test/$*.result; printf '%-40s %-30s %6d s\n' "$*" "$$r" $$(( $$(date +%s) - start ))
 
-test: $(addprefix run-,$(TEST_RUNS))
-	@fail=0; for r in $(TEST_RUNS); do \
+# Grades a list of runs against dv/known_failures.txt.
+define GRADE_RUNS
+	@fail=0; for r in $(1); do \
 	  t=$${r%.*}; res=$$(cat $(BUILD)/test/$$r.result 2>/dev/null || echo "FAIL (no result)"); \
 	  known=0; for k in $(KNOWN_FAIL); do [ "$$k" = "$$t" ] && known=1; done; \
 	  case "$$res" in PASS*) [ $$known = 1 ] && echo "known failure passed: $$r";; \
 	    *) if [ $$known = 1 ]; then echo "known failure: $$r"; else echo "FAILED: $$r"; fail=1; fi;; esac; \
 	done; \
-	echo "$(words $(TEST_RUNS)) test runs"; exit $$fail
+	echo "$(words $(1)) test runs"; exit $$fail
+endef
+
+test: $(addprefix run-,$(TEST_RUNS))
+	$(call GRADE_RUNS,$(TEST_RUNS))
+
+test-long: $(addprefix run-,$(LONG_RUNS))
+	$(call GRADE_RUNS,$(LONG_RUNS))
 
 # -----------------------------------------------------------------------------
 # Lint
