@@ -66,21 +66,24 @@ CI_TESTS   := $(filter-out $(LONG_TESTS),$(TESTS))
 TOP_FIRST  := $(filter $(FIRST_TESTS),$(CI_TESTS))
 TOP_REST   := $(filter-out $(FIRST_TESTS),$(filter top_%,$(CI_TESTS)))
 runs_of     = $(foreach t,$(1),$(foreach s,$($(t)_SEEDS),$(t).$(s)))
-TEST_RUNS  := $(call runs_of,$(TOP_FIRST) $(TOP_REST) $(filter-out top_%,$(CI_TESTS)))
+TOP_RUNS   := $(call runs_of,$(TOP_FIRST) $(TOP_REST))
+UNIT_RUNS  := $(call runs_of,$(filter-out top_%,$(CI_TESTS)))
+TEST_RUNS  := $(TOP_RUNS) $(UNIT_RUNS)
 LONG_RUNS  := $(call runs_of,$(filter $(LONG_TESTS),$(TESTS)))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-long elab formal mutants model clean \
+.PHONY: all ci lint lint-verilator lint-slang test test-unit test-top test-long elab formal mutants model clean \
         $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS))
 
 all: lint test elab
 
-# CI runs in three passes so that the memory-heavy lint builds do not meet the
-# top-level simulations. Each pass takes the job slots of the calling make.
+# CI runs in two passes so that the memory-heavy lint builds do not meet the
+# top-level simulations: first lint, elaboration, proofs, unit tests and
+# mutants, then the top-level tests. Each pass takes the job slots of the
+# calling make.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory lint elab formal || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory MUTANT_JOBS=3 lint elab formal test-unit mutants || status=1; \
+	$(MAKE) --no-print-directory test-top || status=1; \
 	exit $$status
 
 $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS)): run-%:
@@ -102,6 +105,12 @@ endef
 
 test: $(addprefix run-,$(TEST_RUNS))
 	$(call GRADE_RUNS,$(TEST_RUNS))
+
+test-unit: $(addprefix run-,$(UNIT_RUNS))
+	$(call GRADE_RUNS,$(UNIT_RUNS))
+
+test-top: $(addprefix run-,$(TOP_RUNS))
+	$(call GRADE_RUNS,$(TOP_RUNS))
 
 test-long: $(addprefix run-,$(LONG_RUNS))
 	$(call GRADE_RUNS,$(LONG_RUNS))

@@ -242,6 +242,22 @@ top_uc1_mixed_SEEDS                 := 1
 top_uc1_mixed_ARGS                  := +test=uc1_mixed +decisions=100000 +preload=110 \
                                        +outdir=$(BUILD)/top/top_uc1_mixed
 
+# Use case 1 over 10,000 decisions, for CI. The 100,000-decision runs above
+# are in LONG_TESTS.
+TESTS += top_uc1_dwrr_rate_ci
+top_uc1_dwrr_rate_ci_F              := $(TOP_TB_F)
+top_uc1_dwrr_rate_ci_TOP            := $(TOP_TB_TOP)
+top_uc1_dwrr_rate_ci_SEEDS          := 1
+top_uc1_dwrr_rate_ci_ARGS           := +test=uc1_dwrr_rate +decisions=10000 +preload=16 \
+                                       +outdir=$(BUILD)/top/top_uc1_dwrr_rate_ci
+
+TESTS += top_uc1_mixed_ci
+top_uc1_mixed_ci_F                  := $(TOP_TB_F)
+top_uc1_mixed_ci_TOP                := $(TOP_TB_TOP)
+top_uc1_mixed_ci_SEEDS              := 1
+top_uc1_mixed_ci_ARGS               := +test=uc1_mixed +decisions=10000 +preload=16 \
+                                       +outdir=$(BUILD)/top/top_uc1_mixed_ci
+
 TESTS += top_uc1_mixed_large
 top_uc1_mixed_large_F               := $(TOP_TB_F)
 top_uc1_mixed_large_TOP             := $(TOP_TB_TOP)
@@ -285,3 +301,17 @@ top_heap_ninth_group_F              := $(TOP_TB_F)
 top_heap_ninth_group_TOP            := $(TOP_TB_TOP)
 top_heap_ninth_group_SEEDS          := 1
 top_heap_ninth_group_ARGS           := +test=heap_ninth_group +outdir=$(BUILD)/top/top_heap_ninth_group
+
+# -----------------------------------------------------------------------------
+# Run order and CI
+# -----------------------------------------------------------------------------
+# Tests that simulate more than 200,000 cycles run outside CI (make
+# test-long), because the simulator takes 15 to 65 minutes over each.
+# top_uc4_shaping (about 209,000 cycles) is the one use-case-4 acceptance run
+# and stays in CI. FIRST_TESTS start ahead of the other top-level tests.
+LONG_TESTS  += top_uc1_dwrr_rate top_uc1_mixed top_uc1_mixed_large
+LONG_TESTS  += top_integ_uc2_ring_link top_integ_uc2_heap_link
+LONG_TESTS  += top_uc4_group_peak top_uc4_peak_competing top_uc5_mode_switch
+FIRST_TESTS += top_uc4_shaping top_uc1_dwrr_rate_ci top_uc1_mixed_ci top_gate_close_in_flight
+FIRST_TESTS += top_integ_rebuild_heap top_dr20_pair_quantum top_move_both_ways
+FIRST_TESTS += top_move_commit_race top_gate_swap_traffic top_r2_5_mass_eligible
