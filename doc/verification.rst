@@ -904,3 +904,38 @@ The queue table's unit tests also include ``qtab_errlog_flood``, which loses
 error records to full queues and checks the count of lost records exactly
 and at saturation.
 
+
+5.4 Run time and CI
+===================
+
+A top-level test runs at about 180 cycles of the full-size design per second
+of simulator time on one core, and every test first spends some 9,000 cycles
+in reset and table initialization. Run side by side with the lint builds,
+the proofs and the mutants, the whole list took the CI pass past its two-hour
+limit on eight cores, so CI now runs in two passes (lint,
+elaboration, proofs, unit tests and mutants first, then the top-level tests)
+and leaves the tests below to ``make test-long``. Each simulates more than
+200,000 cycles, as measured from the cycle of its last decision in a run of
+this design, except the two marked as not counted, which have the preload of
+``top_uc1_dwrr_rate`` and the 200 µs window of ``top_uc4_group_peak``.
+``top_uc4_shaping`` (about 209,000 cycles) is the one use-case-4 acceptance
+run and stays in CI.
+
+==============================  ===========  =================================
+Test                            Cycles       In CI instead
+==============================  ===========  =================================
+``top_uc1_dwrr_rate``           712,000      ``top_uc1_dwrr_rate_ci`` (10,000
+                                             decisions)
+``top_uc1_mixed``               not counted  ``top_uc1_mixed_ci`` (10,000
+                                             decisions)
+``top_uc1_mixed_large``         333,000      none
+``top_integ_uc2_ring_link``     343,000      none
+``top_integ_uc2_heap_link``     229,000      none
+``top_uc4_group_peak``          205,000      none
+``top_uc4_peak_competing``      not counted  none
+``top_uc5_mode_switch``         205,000      none
+==============================  ===========  =================================
+
+The ``make test-long`` list was not run in full on the design as it stands.
+The results given for these tests in Section 5 and in the README come from
+single runs of each.
