@@ -132,160 +132,161 @@ package vhq_tb_pkg;
   // ---------------------------------------------------------------------------
 
   class vhq_ref_model;
-    int        num_subs;
-    int        num_queues;
-    int        rsp_timeout;
-    int        reconcile_len;
-    int        max_len;
-    bit        dwrr_check_en;
-    bit        strict_check_en;
-    bit        pace_check_en;
-    int        max_print;
-    string     name;
+    int              num_subs;
+    int              num_queues;
+    int              rsp_timeout;
+    int              reconcile_len;
+    int              max_len;
+    bit              dwrr_check_en;
+    bit              strict_check_en;
+    bit              pace_check_en;
+    int              max_print;
+    string           name;
 
     // configuration, shadow and active banks
-    sub_row_t  sub_shadow           [       SUBS_MAX];
-    sub_row_t  sub_active           [       SUBS_MAX];
-    sub_row_t  sub_old              [       SUBS_MAX];
-    int        group_recip_shadow   [     GROUPS_MAX];
-    int        group_recip_active   [     GROUPS_MAX];
-    bit        group_wf2q_shadow    [     GROUPS_MAX];
-    bit        group_wf2q_active    [     GROUPS_MAX];
-    bit        group_wf2q_old       [     GROUPS_MAX];
-    int        group_heap_shadow    [     GROUPS_MAX];
-    int        group_heap_active    [     GROUPS_MAX];
-    int        group_subs           [     GROUPS_MAX] [           $];
-    bit        group_unchecked      [     GROUPS_MAX];
-    int        quantum_max          [       SUBS_MAX];
-    bit        credit_either        [       SUBS_MAX];
-    bit        order_either         [       SUBS_MAX];
-    int        profile_shadow       [ CLASS_PROFILES] [FAIR_CLASSES];
-    int        profile_active       [ CLASS_PROFILES] [FAIR_CLASSES];
-    port_row_t port_shadow          [      PORTS_MAX];
-    port_row_t port_active          [      PORTS_MAX];
-    port_row_t port_old             [      PORTS_MAX];
-    longint    commit_start;
-    longint    commit_end;
+    sub_row_t        sub_shadow               [       SUBS_MAX];
+    sub_row_t        sub_active               [       SUBS_MAX];
+    sub_row_t        sub_old                  [       SUBS_MAX];
+    int              group_recip_shadow       [     GROUPS_MAX];
+    int              group_recip_active       [     GROUPS_MAX];
+    bit              group_wf2q_shadow        [     GROUPS_MAX];
+    bit              group_wf2q_active        [     GROUPS_MAX];
+    bit              group_wf2q_old           [     GROUPS_MAX];
+    int              group_heap_shadow        [     GROUPS_MAX];
+    int              group_heap_active        [     GROUPS_MAX];
+    int              group_subs               [     GROUPS_MAX] [           $];
+    bit              group_unchecked          [     GROUPS_MAX];
+    int              quantum_max              [       SUBS_MAX];
+    bit              credit_either            [       SUBS_MAX];
+    bit              order_either             [       SUBS_MAX];
+    int              profile_shadow           [ CLASS_PROFILES] [FAIR_CLASSES];
+    int              profile_active           [ CLASS_PROFILES] [FAIR_CLASSES];
+    port_row_t       port_shadow              [      PORTS_MAX];
+    port_row_t       port_active              [      PORTS_MAX];
+    port_row_t       port_old                 [      PORTS_MAX];
+    longint          commit_start;
+    longint          commit_end;
 
     // queue and command state
-    frame_t    frames               [     QUEUES_MAX] [           $];
-    longint    head_since           [     QUEUES_MAX];
-    cmd_t      open_cmds            [              $];
-    longint    recent_retire        [     QUEUES_MAX] [           $];
-    int        next_frame_id;
+    frame_t          frames                   [     QUEUES_MAX] [           $];
+    longint          head_since               [     QUEUES_MAX];
+    cmd_t            open_cmds                [              $];
+    cmd_t            timed_out                [              $];
+    longint          recent_retire            [     QUEUES_MAX] [           $];
+    int              next_frame_id;
 
     // pause inputs, as sampled
-    longint    xoff_since           [      PORTS_MAX];
-    longint    pause_since          [      PORTS_MAX] [     CLASSES];
-    longint    last_pause_cycle     [      PORTS_MAX];
-    longint    last_class_pause     [      PORTS_MAX] [     CLASSES];
-    longint    last_stall_cycle;
-    longint    stall_cycles         [              $];
+    longint          xoff_since               [      PORTS_MAX];
+    longint          pause_since              [      PORTS_MAX] [     CLASSES];
+    longint          last_pause_cycle         [      PORTS_MAX];
+    longint          last_class_pause         [      PORTS_MAX] [     CLASSES];
+    longint          last_stall_cycle;
+    longint          stall_cycles             [              $];
 
     // gate lists, as programmed
-    byte       gate_shadow_gates    [      PORTS_MAX] [   GATE_ENTRIES];
-    longint    gate_shadow_interval [      PORTS_MAX] [   GATE_ENTRIES];
-    longint    gate_shadow_base     [      PORTS_MAX];
-    longint    gate_shadow_cycle    [      PORTS_MAX];
-    int        gate_shadow_length   [      PORTS_MAX];
-    gate_run_t gate_runs            [      PORTS_MAX] [           $];
-    longint    gate_horizon_ns;
-    bit        gate_start_check_en;
-    bit        gate_edge_open       [      PORTS_MAX] [     CLASSES];
-    longint    gate_edge_ns         [      PORTS_MAX] [     CLASSES];
-    gate_start_t gate_starts        [              $];
-    int          gate_open_ports    [        longint];
+    byte             gate_shadow_gates        [      PORTS_MAX] [GATE_ENTRIES];
+    longint          gate_shadow_interval     [      PORTS_MAX] [GATE_ENTRIES];
+    longint          gate_shadow_base         [      PORTS_MAX];
+    longint          gate_shadow_cycle        [      PORTS_MAX];
+    int              gate_shadow_length       [      PORTS_MAX];
+    gate_run_t       gate_runs                [      PORTS_MAX] [           $];
+    longint          gate_horizon_ns;
+    bit              gate_start_check_en;
+    bit              gate_edge_open           [      PORTS_MAX] [     CLASSES];
+    longint          gate_edge_ns             [      PORTS_MAX] [     CLASSES];
+    gate_start_t     gate_starts              [              $];
+    int              gate_open_ports[longint];
 
     // shaping: profiles by bank, buckets as TAT ranges in 2^-12 ns
     bit              shaper_check_en;
     bit              head_known_check_en;
     int              shaper_overhead;
-    shaper_profile_t shaper_shadow        [SHAPER_PROFILES];
-    shaper_profile_t shaper_active        [SHAPER_PROFILES];
-    int              sub_shaper_shadow    [       SUBS_MAX];
-    int              sub_shaper_active    [       SUBS_MAX];
-    int              group_shaper_shadow  [     GROUPS_MAX];
-    int              group_shaper_active  [     GROUPS_MAX];
-    longint          committed_tat_lo     [       SUBS_MAX];
-    longint          committed_tat_hi     [       SUBS_MAX];
-    longint          peak_tat_lo          [       SUBS_MAX];
-    longint          peak_tat_hi          [       SUBS_MAX];
-    longint          group_tat_lo         [     GROUPS_MAX];
-    longint          group_tat_hi         [     GROUPS_MAX];
-    shape_tier_e     sub_tier             [       SUBS_MAX];
-    shape_tier_e     sub_prev_tier        [       SUBS_MAX];
-    longint          group_last_issue     [     GROUPS_MAX];
-    longint          group_prev_issue     [     GROUPS_MAX];
-    longint          tier_decisions       [              4];
+    shaper_profile_t shaper_shadow            [SHAPER_PROFILES];
+    shaper_profile_t shaper_active            [SHAPER_PROFILES];
+    int              sub_shaper_shadow        [       SUBS_MAX];
+    int              sub_shaper_active        [       SUBS_MAX];
+    int              group_shaper_shadow      [     GROUPS_MAX];
+    int              group_shaper_active      [     GROUPS_MAX];
+    longint          committed_tat_lo         [       SUBS_MAX];
+    longint          committed_tat_hi         [       SUBS_MAX];
+    longint          peak_tat_lo              [       SUBS_MAX];
+    longint          peak_tat_hi              [       SUBS_MAX];
+    longint          group_tat_lo             [     GROUPS_MAX];
+    longint          group_tat_hi             [     GROUPS_MAX];
+    shape_tier_e     sub_tier                 [       SUBS_MAX];
+    shape_tier_e     sub_prev_tier            [       SUBS_MAX];
+    longint          group_last_issue         [     GROUPS_MAX];
+    longint          group_prev_issue         [     GROUPS_MAX];
+    longint          tier_decisions           [              4];
 
     // pacing
-    longint    paced_ps             [      PORTS_MAX];
-    longint    port_bytes           [      PORTS_MAX];
-    longint    port_decisions       [      PORTS_MAX];
+    longint          paced_ps                 [      PORTS_MAX];
+    longint          port_bytes               [      PORTS_MAX];
+    longint          port_decisions           [      PORTS_MAX];
 
     // strict priority
-    longint    sub_last_issue       [       SUBS_MAX];
-    bit        sub_went_idle        [       SUBS_MAX];
+    longint          sub_last_issue           [       SUBS_MAX];
+    bit              sub_went_idle            [       SUBS_MAX];
 
     // DWRR
-    int        group_run_sub        [     GROUPS_MAX];
-    longint    deficit_lo           [       SUBS_MAX];
-    longint    deficit_hi           [       SUBS_MAX];
-    bit        sub_idle_dwrr        [       SUBS_MAX];
-    bit        sub_maybe_idle       [       SUBS_MAX];
-    int        group_visit_count    [     GROUPS_MAX];
-    int        group_revisit_prev   [     GROUPS_MAX];
-    int        sub_last_visit       [       SUBS_MAX];
+    int              group_run_sub            [     GROUPS_MAX];
+    longint          deficit_lo               [       SUBS_MAX];
+    longint          deficit_hi               [       SUBS_MAX];
+    bit              sub_idle_dwrr            [       SUBS_MAX];
+    bit              sub_maybe_idle           [       SUBS_MAX];
+    int              group_visit_count        [     GROUPS_MAX];
+    int              group_revisit_prev       [     GROUPS_MAX];
+    int              sub_last_visit           [       SUBS_MAX];
 
     // Dequeued totals per queue, and the byte total after each frame, in the
     // lengths the frames were scheduled with. A frame whose response may have
     // lost its length counts the lower bound of its scheduled length.
-    longint    queue_packets        [     QUEUES_MAX];
-    longint    queue_bytes          [     QUEUES_MAX];
-    longint    queue_prefix         [     QUEUES_MAX] [           $];
-    bit        keep_prefix;
+    longint          queue_packets            [     QUEUES_MAX];
+    longint          queue_bytes              [     QUEUES_MAX];
+    longint          queue_prefix             [     QUEUES_MAX] [           $];
+    bit              keep_prefix;
 
     // counters
-    longint    cycle;
-    longint    tod_ps;
-    int        fail_count;
-    longint    enqueued;
-    longint    dequeued;
-    longint    responses;
-    longint    exp_unmatched;
-    longint    exp_timeouts;
-    longint    exp_len_missing;
-    longint    exp_len_invalid;
-    longint    exp_range;
-    longint    first_decision_cycle;
-    longint    last_decision_cycle;
+    longint          cycle;
+    longint          tod_ps;
+    int              fail_count;
+    longint          enqueued;
+    longint          dequeued;
+    longint          responses;
+    longint          exp_unmatched;
+    longint          exp_timeouts;
+    longint          exp_len_missing;
+    longint          exp_len_invalid;
+    longint          exp_range;
+    longint          first_decision_cycle;
+    longint          last_decision_cycle;
 
     // cover points, counted by name
-    longint    cover_count[string];
-    int        last_index_tag       [TRACKER_ENTRIES];
+    longint          cover_count[string];
+    int              last_index_tag           [TRACKER_ENTRIES];
 
     // decision log
-    int        log_fd;
-    int        enq_fd;
+    int              log_fd;
+    int              enq_fd;
 
     function new(string test_name, int subs);
-      name            = test_name;
-      num_subs        = subs;
-      num_queues      = subs * CLASSES;
-      rsp_timeout     = RSP_TIMEOUT_RESET;
-      reconcile_len   = 64;
-      max_len         = int'(LEN_MAX);
-      dwrr_check_en   = 1'b0;
-      keep_prefix     = 1'b0;
-      strict_check_en = 1'b1;
-      pace_check_en   = 1'b1;
+      name                = test_name;
+      num_subs            = subs;
+      num_queues          = subs * CLASSES;
+      rsp_timeout         = RSP_TIMEOUT_RESET;
+      reconcile_len       = 64;
+      max_len             = int'(LEN_MAX);
+      dwrr_check_en       = 1'b0;
+      keep_prefix         = 1'b0;
+      strict_check_en     = 1'b1;
+      pace_check_en       = 1'b1;
       gate_start_check_en = 1'b0;
-      shaper_check_en = 1'b0;
+      shaper_check_en     = 1'b0;
       head_known_check_en = 1'b0;
-      shaper_overhead = WIRE_OVERHEAD_BYTES;
-      log_fd          = 0;
-      enq_fd          = 0;
-      fail_count      = 0;
+      shaper_overhead     = WIRE_OVERHEAD_BYTES;
+      log_fd              = 0;
+      enq_fd              = 0;
+      fail_count          = 0;
       if (!$value$plusargs("max_print=%d", max_print)) max_print = MAX_FAIL_PRINT;
       reset_state();
       clear_config();
@@ -409,12 +410,13 @@ package vhq_tb_pkg;
         group_visit_count[g]  = 0;
         group_revisit_prev[g] = -1;
       end
-      rsp_timeout          = RSP_TIMEOUT_RESET;
-      enqueued             = 0;
-      dequeued             = 0;
-      responses            = 0;
-      exp_unmatched        = 0;
-      exp_timeouts         = 0;
+      rsp_timeout   = RSP_TIMEOUT_RESET;
+      enqueued      = 0;
+      dequeued      = 0;
+      responses     = 0;
+      exp_unmatched = 0;
+      exp_timeouts  = 0;
+      timed_out.delete();
       exp_len_missing      = 0;
       exp_len_invalid      = 0;
       exp_range            = 0;
@@ -477,7 +479,7 @@ package vhq_tb_pkg;
       port_active = port_shadow;
       commit_shaper();
       commit_start = at_cycle;
-      commit_end = NEVER;
+      commit_end   = NEVER;
     endfunction
 
     function void commit_finish(longint at_cycle);
@@ -549,7 +551,7 @@ package vhq_tb_pkg;
             hit("gate_change_late_base");
             continue;
           end
-          run.take_ns   = base_ns;
+          run.take_ns = base_ns;
           run.gated_ns  = ((base_ns - gate_horizon_ns > now_ns) ? base_ns - gate_horizon_ns : now_ns)
               + GATE_TAKE_MARGIN_NS;
           run.unsure_ns = -NEVER;
@@ -559,8 +561,8 @@ package vhq_tb_pkg;
           running = gate_runs[p][$];
           turns = (base_ns <= running.take_ns) ? 0 :
               (base_ns - running.take_ns + running.cycle_ns - 1) / running.cycle_ns;
-          run.take_ns   = running.take_ns + turns * running.cycle_ns;
-          run.gated_ns  = running.gated_ns;
+          run.take_ns = running.take_ns + turns * running.cycle_ns;
+          run.gated_ns = running.gated_ns;
           run.unsure_ns = (base_ns - now_ns < gate_horizon_ns + GATE_TAKE_MARGIN_NS) ?
               run.take_ns + running.cycle_ns + GATE_TAKE_MARGIN_NS : -NEVER;
           for (int e = 0; e < GATE_ENTRIES; e++) begin
@@ -615,9 +617,8 @@ package vhq_tb_pkg;
       if (!gate_gated_from(port, t)) return 1'b1;
       k = gate_run_at(port, t);
       if (k < 0) return 1'b1;
-      states = gate_states(
-          gate_runs[port][k], (t - gate_runs[port][k].take_ns) % gate_runs[port][k].cycle_ns
-      );
+      states = gate_states(gate_runs[port][k],
+                           (t - gate_runs[port][k].take_ns) % gate_runs[port][k].cycle_ns);
       return states[cls];
     endfunction
 
@@ -679,18 +680,39 @@ package vhq_tb_pkg;
     // A gate may have kept the head of the queue from the choice since the
     // given time: its class was closed, or too close to its end for the head.
     function bit gate_may_hold(int port, int queue, longint since_ns);
+      if (frames[queue].size() == 0) return 1'b0;
+      return gate_may_hold_length(port, queue % CLASSES, frames[queue][0].sched_lo, since_ns);
+    endfunction
+
+    function bit gate_may_hold_length(int port, int cls, int length, longint since_ns);
       longint reach_ps;
       if (gate_runs[port].size() == 0) return 1'b0;
-      if (frames[queue].size() == 0) return 1'b0;
-      reach_ps = wire_ps(frames[queue][0].sched_lo, port_active[port].rate);
-      if (in_commit_window(cycle) && wire_ps(frames[queue][0].sched_lo, port_old[port].rate) > reach_ps)
-        reach_ps = wire_ps(frames[queue][0].sched_lo, port_old[port].rate);
+      reach_ps = wire_ps(length, port_active[port].rate);
+      if (in_commit_window(cycle) && wire_ps(length, port_old[port].rate) > reach_ps)
+        reach_ps = wire_ps(length, port_old[port].rate);
       return !gate_quiet(
           port,
-          queue % CLASSES,
+          cls,
           since_ns + longint'(port_active[port].latency_ns) - 1,
-          now_wire_ns(port) + reach_ps / 1000 + 1
+          now_wire_ns(
+              port) + reach_ps / 1000 + 1
       );
+    endfunction
+
+    // A head refused by the fit blocks its class in the whole group until
+    // the window changes, so the longest head of the class in the group
+    // decides whether the class may have been held.
+    function bit group_class_may_hold(int group, int cls, longint since_ns);
+      int longest;
+      longest = 0;
+      foreach (group_subs[group][i]) begin
+        int q;
+        q = group_subs[group][i] * CLASSES + cls;
+        if (frames[q].size() != 0 && frames[q][0].sched_lo > longest)
+          longest = frames[q][0].sched_lo;
+      end
+      if (longest == 0) return 1'b0;
+      return gate_may_hold_length(group / GROUPS_PER_PORT_MAX, cls, longest, since_ns);
     endfunction
 
     // A closed class is treated like a paused one, and a gated frame must
@@ -715,8 +737,11 @@ package vhq_tb_pkg;
       end
       hit("gate_decision_checked");
 
-      if (!gate_open_at(port, cls, low_ns) &&
-          gate_next_change(port, cls, low_ns) > now_ns + GATE_EDGE_SLACK_NS) begin
+      if (!gate_open_at(
+              port, cls, low_ns
+          ) && gate_next_change(
+              port, cls, low_ns
+          ) > now_ns + GATE_EDGE_SLACK_NS) begin
         fail($sformatf(
              "queue %0d (class %0d) served on port %0d at wire time %0d ns while its gate was closed",
              queue,
@@ -765,8 +790,8 @@ package vhq_tb_pkg;
         longint open_ns;
         longint now_ns;
         if (gate_runs[p].size() == 0) continue;
-        now_ns = now_wire_ns(p);
-        opened = 0;
+        now_ns  = now_wire_ns(p);
+        opened  = 0;
         open_ns = -NEVER;
         for (int c = 0; c < CLASSES; c++) begin
           bit state;
@@ -787,8 +812,14 @@ package vhq_tb_pkg;
         end
         if (opened != 0 && gate_start_owed(p, opened, open_ns)) begin
           gate_starts.push_back('{port: p, open_ns: open_ns, opened: opened,
-                                  deadline_ps: (open_ns - longint'(port_active[p].latency_ns)) * 1000
-                                  + GATE_START_CYCLES * CLOCK_PS});
+                                deadline_ps:
+                                (
+                                open_ns - longint'(port_active[p].latency_ns)
+                                ) * 1000 +
+                                GATE_START_CYCLES
+                                *
+                                CLOCK_PS
+                                });
           hit("gate_start_owed");
         end
       end
@@ -805,9 +836,10 @@ package vhq_tb_pkg;
         ports = gate_open_ports.exists(issue_ps) ? gate_open_ports[issue_ps] : 1;
         late = 0;
         for (int rank = 1; rank <= ports; rank++)
-          if (issue_ps + longint'(gate_start_bound(rank)) * CLOCK_PS < tod_ps) late++;
+        if (issue_ps + longint'(gate_start_bound(rank)) * CLOCK_PS < tod_ps) late++;
         pending = 0;
-        foreach (gate_starts[j]) if (gate_starts[j].deadline_ps == gate_starts[i].deadline_ps) pending++;
+        foreach (gate_starts[j])
+        if (gate_starts[j].deadline_ps == gate_starts[i].deadline_ps) pending++;
         if (pending <= ports - late) continue;
         fail($sformatf(
              "port %0d started no frame of classes 0x%02h within %0d cycles of their opening at %0d ns, where %0d ports opened",
@@ -846,8 +878,9 @@ package vhq_tb_pkg;
           if (head_visible(q) + 2 * EVENT_LATENCY > cycle) continue;
           if (queue_maybe_full(q, cycle - 64)) continue;
           gate_window(port, c, open_ns, open_at, close_at);
-          if (close_at < NEVER && (close_at - open_at) * 1000 <
-              wire_ps(frames[q][0].length, port_active[port].rate) + 4 * CLOCK_PS)
+          if (close_at < NEVER && (close_at - open_at) * 1000 < wire_ps(
+                  frames[q][0].length, port_active[port].rate
+              ) + 4 * CLOCK_PS)
             continue;
           return 1'b1;
         end
@@ -908,8 +941,12 @@ package vhq_tb_pkg;
 
     function void set_shaper_profile(int profile, longint committed_time, longint committed_burst,
                                      longint peak_time, longint peak_burst);
-      shaper_shadow[profile] = '{committed_time: committed_time, committed_burst: committed_burst,
-                                 peak_time: peak_time, peak_burst: peak_burst};
+      shaper_shadow[profile] = '{
+          committed_time: committed_time,
+          committed_burst: committed_burst,
+          peak_time: peak_time,
+          peak_burst: peak_burst
+      };
     endfunction
 
     function void set_sub_shaper(int sub, int profile);
@@ -962,9 +999,12 @@ package vhq_tb_pkg;
       prof = shaper_active[sub_shaper_active[sub]];
       if (prof.committed_time == 0) return NEVER;
       if (latest)
-        return ready_hi_ns(committed_tat_hi[sub],
-                           burst_time(prof.committed_burst, prof.committed_time));
-      return ready_lo_ns(committed_tat_lo[sub], burst_time(prof.committed_burst, prof.committed_time));
+        return ready_hi_ns(
+            committed_tat_hi[sub], burst_time(prof.committed_burst, prof.committed_time)
+        );
+      return ready_lo_ns(
+          committed_tat_lo[sub], burst_time(prof.committed_burst, prof.committed_time)
+      );
     endfunction
 
     // The subscriber's head is surely in the committed tier at time t: its
@@ -1042,8 +1082,7 @@ package vhq_tb_pkg;
 
       for (int g = port * GROUPS_PER_PORT_MAX; g < (port + 1) * GROUPS_PER_PORT_MAX; g++) begin
         if (g == group || group_last_issue[g] < 0 || !group_unshaped(g)) continue;
-        if (group_last_issue[g] + GROUP_LOCK_CYCLES >
-            cycle - DECIDE_LATENCY - stall_cycles.size())
+        if (group_last_issue[g] + GROUP_LOCK_CYCLES > cycle - DECIDE_LATENCY - stall_cycles.size())
           continue;
         choice_cycle = ((group_prev_issue[g] >= 0) ? group_prev_issue[g] : group_last_issue[g]) -
             DECIDE_LATENCY;
@@ -1091,13 +1130,15 @@ package vhq_tb_pkg;
       if (group_shaper_active[group] != 0 && shaper_active[group_shaper_active[group]].peak_time != 0)
       begin
         prof = shaper_active[group_shaper_active[group]];
-        tau  = burst_time(prof.peak_burst, prof.peak_time);
+        tau = burst_time(prof.peak_burst, prof.peak_time);
         peak_before = bucket_tokens(group_tat_lo[group], group_tat_hi[group], tau, t_lo, t_hi);
         if (shaper_check_en && !window && group_settled && peak_before == TOKENS_NONE)
           fail($sformatf(
                "group %0d served %0d ns before its peak tokens returned",
                group,
-               ready_lo_ns(group_tat_lo[group], tau) - t_hi_ns
+               ready_lo_ns(
+                   group_tat_lo[group], tau
+               ) - t_hi_ns
                ));
         bucket_charge(group_tat_lo[group], group_tat_hi[group], cost * prof.peak_time, t_lo, t_hi,
                       TOKENS_SOME);
@@ -1121,7 +1162,9 @@ package vhq_tb_pkg;
           fail($sformatf(
                "subscriber %0d served %0d ns before its peak tokens returned",
                sub,
-               ready_lo_ns(peak_tat_lo[sub], tau) - t_hi_ns
+               ready_lo_ns(
+                   peak_tat_lo[sub], tau
+               ) - t_hi_ns
                ));
         bucket_charge(peak_tat_lo[sub], peak_tat_hi[sub], cost * prof.peak_time, t_lo, t_hi,
                       TOKENS_SOME);
@@ -1134,16 +1177,17 @@ package vhq_tb_pkg;
       committed_after = TOKENS_NONE;
       if (prof.committed_time != 0) begin
         tau = burst_time(prof.committed_burst, prof.committed_time);
-        committed_before = bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo,
-                                         t_hi);
+        committed_before =
+            bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo, t_hi);
         bucket_charge(committed_tat_lo[sub], committed_tat_hi[sub], cost * prof.committed_time,
                       t_lo, t_hi, committed_before);
-        committed_after = bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo,
-                                        t_hi);
+        committed_after =
+            bucket_tokens(committed_tat_lo[sub], committed_tat_hi[sub], tau, t_lo, t_hi);
         if (sub_prev_tier[sub] == SHAPE_EXCESS && committed_before == TOKENS_SOME)
           hit("tier_committed_after_return");
       end
-      if (sub_prev_tier[sub] == SHAPE_SHAPED && peak_before == TOKENS_SOME) hit("peak_return_served");
+      if (sub_prev_tier[sub] == SHAPE_SHAPED && peak_before == TOKENS_SOME)
+        hit("peak_return_served");
 
       if (peak_after == TOKENS_NONE) tier = SHAPE_SHAPED;
       else if (peak_after == TOKENS_UNSURE) tier = SHAPE_UNSURE;
@@ -1242,6 +1286,7 @@ package vhq_tb_pkg;
         if (open_cmds[i].transferred && open_cmds[i].xfer_cycle + rsp_timeout <= now + slack) begin
           exp_timeouts++;
           hit("command_timed_out");
+          timed_out.push_back(open_cmds[i]);
           note_retire(open_cmds[i].queue, open_cmds[i].xfer_cycle + rsp_timeout + EVENT_LATENCY);
           reconcile(open_cmds[i], open_cmds[i].xfer_cycle + rsp_timeout + EVENT_LATENCY, 1'b1);
           open_cmds.delete(i);
@@ -1276,6 +1321,7 @@ package vhq_tb_pkg;
       int     old_port;
       bit     window;
       bit     defer_possible;
+      int     rehead_length;
       longint now_ps;
 
       length = 0;
@@ -1342,8 +1388,10 @@ package vhq_tb_pkg;
         fail($sformatf("queue %0d served while the length of its head was still awaited", queue));
       shaper_decision(sub, group, port, frames[queue][0].sched_lo, window);
 
-      // deferral is judged while the served frame is still in its queue
+      // deferral and re-heads are judged while the served frame is still in
+      // its queue
       defer_possible = dwrr_check_en && sub_may_defer(sub, port);
+      rehead_length = dwrr_check_en ? sub_rehead_length(sub, port, cls) : 0;
 
       // take the head
       f = frames[queue].pop_front();
@@ -1417,7 +1465,7 @@ package vhq_tb_pkg;
       // WF2Q+ groups are replayed from the decision log instead
       if (dwrr_check_en && !group_wf2q_active[group] && !(window && group_wf2q_old[group]) &&
           !group_unchecked[group])
-        check_dwrr(group, sub, f.sched_lo, window, defer_possible);
+        check_dwrr(group, sub, f.sched_lo, window, defer_possible, rehead_length);
 
       // subscriber bookkeeping
       sub_last_issue[sub] = cycle;
@@ -1540,7 +1588,8 @@ package vhq_tb_pkg;
     // a decision. A round that began before a commit may credit the quantum
     // from before it, so the first credit of each subscriber after a commit
     // may use either.
-    function void check_dwrr(int group, int sub, int length, bit window, bit reselected);
+    function void check_dwrr(int group, int sub, int length, bit window, bit reselected,
+                             int rehead_length);
       longint quantum_lo;
       longint quantum_hi;
       longint fresh;
@@ -1568,10 +1617,13 @@ package vhq_tb_pkg;
 
       if (new_visit) begin
         // the previous visit must have ended because its deficit no longer
-        // covered this frame, and no other subscriber came back since
+        // covered the head committed then, which is this frame or the head of
+        // a class re-headed since, and no other subscriber came back since
         if (sub_idle_dwrr[sub] == 1'b0 && sub_last_visit[sub] >= 0 && !sub_maybe_idle[sub] &&
             !reselected && !order_either[sub]) begin
-          if (deficit_lo[sub] >= length)
+          if (deficit_lo[sub] >= length && deficit_lo[sub] < rehead_length)
+            hit("dwrr_visit_ended_on_reheaded_class");
+          else if (deficit_lo[sub] >= length)
             fail($sformatf(
                  "group %0d left subscriber %0d with deficit %0d, which covered its next frame of %0d bytes",
                  group,
@@ -1581,7 +1633,8 @@ package vhq_tb_pkg;
                  ));
           if (group_revisit_prev[group] > sub_last_visit[sub])
             fail($sformatf(
-                 "group %0d visited a subscriber twice in one round of subscriber %0d", group, sub));
+                 "group %0d visited a subscriber twice in one round of subscriber %0d", group, sub
+                 ));
         end
         if (sub_idle_dwrr[sub]) begin
           deficit_lo[sub] = quantum_lo;
@@ -1659,7 +1712,8 @@ package vhq_tb_pkg;
           held = 1'b1;
           continue;
         end
-        allowed = last_class_pause[port][c] < since && !gate_may_hold(port, q, cycle_ns(since));
+        allowed = last_class_pause[port][c] < since &&
+            !group_class_may_hold(sub_active[sub].group, c, cycle_ns(since));
         if (allowed && (frames[q][0].enq_cycle > since || frames[q][0].known_cycle > since)) begin
           recent = 1'b1;
           continue;
@@ -1669,6 +1723,29 @@ package vhq_tb_pkg;
       end
       if (recent && !any) return 1'b0;
       return any || held;
+    endfunction
+
+    // The head committed when the last visit ended may belong to a class that
+    // was paused, gated or blocked by the fit since, and the subscriber was
+    // then re-headed to the class served now. The visit may have ended on the
+    // longest such head, which is returned, or 0 when there is none.
+    function int sub_rehead_length(int sub, int port, int cls);
+      int     longest;
+      longint since;
+      longest = 0;
+      if (sub_last_issue[sub] < 0) return 0;
+      since = sub_last_issue[sub] - 2 * DECIDE_LATENCY;
+      for (int c = 0; c < CLASSES; c++) begin
+        int q;
+        q = sub * CLASSES + c;
+        if (c == cls || frames[q].size() == 0) continue;
+        if (last_class_pause[port][c] < since && !group_class_may_hold(
+                sub_active[sub].group, c, cycle_ns(since)
+            ))
+          continue;
+        if (frames[q][0].sched_lo > longest) longest = frames[q][0].sched_lo;
+      end
+      return longest;
     endfunction
 
     // Visits are numbered per group. A subscriber that comes back raises the
@@ -1705,8 +1782,11 @@ package vhq_tb_pkg;
         s = group_subs[group][i];
         if (s == sub) continue;
         for (int c = 0; c < CLASSES; c++)
-        if (head_visible(s * CLASSES + c) + EVENT_LATENCY <= cycle &&
-            !gate_may_hold(port, s * CLASSES + c, since_ns))
+        if (head_visible(
+                s * CLASSES + c
+            ) + EVENT_LATENCY <= cycle && !gate_may_hold(
+                port, s * CLASSES + c, since_ns
+            ))
           return 1'b1;
       end
       return 1'b0;
@@ -1818,10 +1898,10 @@ package vhq_tb_pkg;
     row = '0;
     for (int unsigned i = 0; i < width; i++) row[i] = data[i];
     for (int unsigned s = 0; s < vhq_ram_pkg::segment_count(width); s++) begin
-      int unsigned                          lsb;
-      int unsigned                          bits;
-      int unsigned                          checks;
-      int unsigned                          check_lsb;
+      int unsigned                              lsb;
+      int unsigned                              bits;
+      int unsigned                              checks;
+      int unsigned                              check_lsb;
       logic        [vhq_ram_pkg::CHECK_MAX-1:0] check;
       lsb       = vhq_ram_pkg::segment_data_lsb(width, s);
       bits      = vhq_ram_pkg::segment_data_width(width, s);
@@ -1829,7 +1909,7 @@ package vhq_tb_pkg;
       check_lsb = vhq_ram_pkg::segment_check_lsb(width, s);
       check     = '0;
       for (int unsigned i = 0; i < bits; i++)
-        if (data[lsb+i]) check ^= vhq_ram_pkg::secded_column(checks, i);
+      if (data[lsb+i]) check ^= vhq_ram_pkg::secded_column(checks, i);
       for (int unsigned k = 0; k < checks; k++) row[check_lsb+k] = check[k];
     end
     return row;
@@ -1847,8 +1927,7 @@ package vhq_tb_pkg;
                                             input longint from_cycle, input longint to_cycle,
                                             output longint counts[PORTS_MAX]);
     foreach (counts[p]) counts[p] = 0;
-    foreach (cycles[i])
-      if (cycles[i] >= from_cycle && cycles[i] < to_cycle) counts[ports[i]]++;
+    foreach (cycles[i]) if (cycles[i] >= from_cycle && cycles[i] < to_cycle) counts[ports[i]]++;
   endfunction
 
   // Ports other than `fault_port` that lost more than INTEG_LOSS_PERCENT of
@@ -1864,8 +1943,10 @@ package vhq_tb_pkg;
       bit    lost;
       lost = p != fault_port && faulted[p] * 100 < clean[p] * (100 - INTEG_LOSS_PERCENT);
       mark = (p == fault_port) ? " (faulted port)" : (lost ? " (over the limit)" : "");
-      lines.push_back($sformatf("port %0d: %0d decisions without the fault, %0d with it%0s", p,
-                                clean[p], faulted[p], mark));
+      lines.push_back(
+          $sformatf(
+          "port %0d: %0d decisions without the fault, %0d with it%0s", p, clean[p], faulted[p], mark
+          ));
       if (lost) over++;
     end
     return over;
