@@ -18,6 +18,7 @@ task automatic run_test_gate(input string name, output bit found);
     "gate_dr24_armed_paused": test_gate_dr24_armed_paused();
     "gate_line_rate": test_gate_line_rate();
     "gate_opening_burst": test_gate_opening_burst();
+    "gate_response_burst": test_gate_response_burst();
     default: found = 1'b0;
   endcase
 endtask
@@ -776,13 +777,17 @@ endtask
 
 localparam int GATE_FLIGHT_LATENCY_MIN = 1100;
 localparam int GATE_FLIGHT_LATENCY_MAX = 1600;
+localparam longint GATE_FLIGHT_HOLD_NS = 5_000;
 
 // Port 0 (10 Gb/s) runs the use-case list. Subscriber 0 holds 60 frames of
 // 64 to 1,522 bytes in the gated class, stored before the run so every head
 // past the fourth waits for its length from a response. Responses take 1,100
-// to 1,600 cycles, longer than the frames they follow, so the class closes
-// while the queue's head length is still awaited. No head may be served
-// before its length is known, and no gated frame may cross the close.
+// to 1,600 cycles, and the queue manager holds them over the last 5 us of
+// each gated window and releases them at the close. The queue sends the
+// heads it knows and then waits for a length, so the class closes while the
+// head's length is in flight. The held responses stay within the time-out.
+// No head may be served before its length is known, and no gated frame may
+// cross the close.
 task automatic test_gate_close_in_flight();
   int     subs          [$];
   int     checked;
@@ -818,18 +823,21 @@ task automatic test_gate_close_in_flight();
   uc3_start_lists('{0}, base_ns);
   sched_enable(1'b1);
 
-  // heads still awaited at each close
+  // responses held into each close, and heads still awaited there
   awaited = 0;
   last_close_ns = base_ns + UC3_CLOSE_OFFSET_NS;
   while (!(u_qm.idle() && ref_model.backlog() == 0) &&
          longint'(tod_ns) < base_ns + 40 * UC3_CYCLE_NS) begin
-    @(posedge clk);
+    @(negedge clk);
+    if (longint'(tod_ns) >= last_close_ns - GATE_FLIGHT_HOLD_NS) u_qm.rsp_hold = 1'b1;
     if (longint'(tod_ns) >= last_close_ns) begin
       if (ref_model.frames[queue].size() != 0 && ref_model.frames[queue][0].known_cycle == NEVER)
         awaited++;
+      u_qm.rsp_hold = 1'b0;
       last_close_ns += UC3_CYCLE_NS;
     end
   end
+  u_qm.rsp_hold = 1'b0;
   wait_drain(800000);
   repeat (4) @(posedge clk);
   uc3_watch_on = 1'b0;
@@ -1529,6 +1537,299 @@ task automatic test_gate_opening_burst();
   end
   measure("responses_lost", real'(u_qm.count_lost), "responses", "> 0, each timed out");
   if (u_qm.count_lost == 0) tb_fail("no response was lost at an opening");
+
+  // scrub rate across the openings, less one row for the reads
+  rows = longint'(scrub_after[15:0] - scrub_before[15:0]) * NUM_SUBS +
+      longint'(scrub_after[26:16]) - longint'(scrub_before[26:16]);
+  rows_owed = (scrub_to - scrub_from) / SCRUB_CYCLES_PER_ROW - 1;
+  measure("scrub_rows", real'(rows), "rows", $sformatf(
+          ">= %0d in %0d cycles", rows_owed, scrub_to - scrub_from));
+  if (rows < rows_owed)
+    tb_fail($sformatf(
+            "the queue-table scrub advanced %0d rows in %0d cycles", rows, scrub_to - scrub_from));
+endtask
+
+// -----------------------------------------------------------------------------
+// Responses on the armed commands of a six-port opening
+// -----------------------------------------------------------------------------
+
+localparam longint RBURST_HOLD_AHEAD_NS = 500;
+localparam longint RBURST_RELEASE_NS = 4;
+localparam longint RBURST_ENQ_AHEAD_NS = 20;
+localparam longint RBURST_WATCH_NS = 80;
+localparam longint RBURST_OPEN_SLACK_NS = 10;
+localparam int RBURST_ENQUEUES = 48;
+localparam int RBURST_LOSE_PERCENT = 20;
+localparam int RBURST_TIMEOUT = 2048;
+localparam int RBURST_MIN_IN_SPAN = 4;
+localparam int RBURST_LOG_SLACK = 16;
+
+typedef struct {
+  longint time_ns;
+  int     queue;
+  bit     used;
+} rburst_record_t;
+
+typedef struct {
+  longint time_ns;
+  bit     response;
+  bit     enqueue_offered;
+  bit     enqueue_taken;
+  int     armed_port;
+} rburst_cycle_t;
+
+// Error log records popped with their time, counted as errlog_collect does
+task automatic rburst_collect(ref rburst_record_t records[$]);
+  logic [31:0] status;
+  logic [31:0] record;
+  logic [31:0] time_lo;
+  logic [31:0] time_hi;
+  reg_read(REG_ERRLOG_STATUS, status);
+  errlog_overflows += int'(status[31:16]);
+  if (status[31:16] != 0) reg_write(REG_ERRLOG_POP, 32'(1) << ERRLOG_POP_CLEAR);
+  for (int n = 0; n < int'(status[15:0]); n++) begin
+    reg_read(REG_ERRLOG_REC, record);
+    reg_read(REG_ERRLOG_TIME_LO, time_lo);
+    reg_read(REG_ERRLOG_TIME_HI, time_hi);
+    if (!record[31]) begin
+      tb_fail($sformatf("ERRLOG_REC 0x%08h not valid with %0d entries", record, status[15:0]));
+      break;
+    end
+    errlog_count[record[4:0]]++;
+    if (record[4:0] == ERR_RSP_TIMEOUT && record[11:8] == SRC_QTAB)
+      records.push_back('{time_ns: longint'({time_hi, time_lo}), queue: int'(record[29:16]),
+                        used: 1'b0});
+    reg_write(REG_ERRLOG_POP, 32'(1) << ERRLOG_POP_POP);
+  end
+endtask
+
+// Events of every cycle around one opening
+task automatic rburst_watch(input longint open_ns, input int ports, ref rburst_cycle_t trace[$]);
+  trace.delete();
+  while (longint'(tod_ns) < open_ns - RBURST_OPEN_SLACK_NS) @(negedge clk);
+  while (longint'(tod_ns) < open_ns + RBURST_WATCH_NS) begin
+    rburst_cycle_t c;
+    @(negedge clk);
+    c.time_ns         = longint'(tod_ns);
+    c.response        = rsp_valid;
+    c.enqueue_offered = enq_valid;
+    c.enqueue_taken   = enq_valid && enq_ready;
+    c.armed_port      = -1;
+    if (deq_valid && deq_ready && int'(deq_port) < ports &&
+        int'(deq_queue) % CLASSES == UC3_GATED_CLASS)
+      c.armed_port = int'(deq_port);
+    trace.push_back(c);
+  end
+endtask
+
+// Six 10 Gb/s ports run the list of top_uc3_sixteen_ports from one base
+// time, so their gated windows open at one instant and six armed commands
+// take the event lane's cycles. Each port has a subscriber with a backlog of
+// 1,522-byte frames in the gated class and one with frames of 64 to 256
+// bytes in classes 0 to 6. From 500 ns before classes 0 to 6 close until 4 ns
+// before the gated opening the queue manager holds its responses, and a
+// fifth of the commands taken then lose theirs. The held responses leave one
+// a cycle onto the armed commands, and 48 enqueues are offered from 20 ns
+// before the opening. At each opening every port must send its armed
+// command, with responses and enqueues offered in the cycles between the
+// first and the last of them. The response time-out is 2,048 cycles, so the
+// held responses come well within it. Every lost response must be logged as
+// a time-out within its time-out plus 8 cycles and the log's path of its
+// transfer, no held response may time out, the queue-table scrub must keep
+// one row per 16 cycles, and the model checks that no frame is lost or sent
+// twice and no head is sent before its length is known.
+task automatic test_gate_response_burst();
+  int                    gated_ports  [$];
+  int                    subs         [$];
+  int                    gated        [$];
+  int                    burst_subs   [$];
+  int                    plain        [$];
+  int                    turns;
+  gate_list_t            list;
+  longint                base_ns;
+  rburst_record_t        records      [$];
+  rburst_cycle_t         trace        [$];
+  logic           [31:0] scrub_before;
+  logic           [31:0] scrub_after;
+  longint                scrub_from;
+  longint                scrub_to;
+  longint                rows;
+  longint                rows_owed;
+  longint                held_lost;
+  longint                slowest;
+  longint                fastest;
+  int                    short_turns;
+  turns = plusarg_int("turns", 3);
+  for (int p = 0; p < 6; p++) gated_ports.push_back(p);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports(gated_ports, RATE_10G, MANY_LEAD_NS);
+  spread_subs(gated_ports, 1, 2, 16000, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  ref_model.head_known_check_en = 1'b1;
+  set_rsp_timeout(RBURST_TIMEOUT);
+  u_qm.latency_min = 8;
+  u_qm.latency_max = 24;
+  foreach (gated_ports[i]) begin
+    gated.push_back(subs[2*i] * CLASSES + UC3_GATED_CLASS);
+    burst_subs.push_back(subs[2*i+1]);
+  end
+  queues_of(burst_subs, 8'h7F, plain);
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  base_ns = many_base_ns(gated_ports.size());
+  many_list(list);
+  gate_start_ports(gated_ports, list, base_ns);
+  sched_enable(1'b1);
+
+  short_turns = 0;
+  fork
+    begin
+      fork
+        refill(plain, 6, 64'd1 << 40, 64, 256);
+        refill(gated, 3, 64'd1 << 40, UC3_TAGGED_FRAME, UC3_TAGGED_FRAME);
+        begin
+          while (longint'(tod_ns) < base_ns + MANY_CYCLE_NS) @(posedge clk);
+          reg_read(integ_reg(vhq_integ_pkg::IREG_QTAB_SCRUB), scrub_before);
+          scrub_from = cycle;
+          for (int turn = 1; turn <= turns; turn++) begin
+            longint open_ns;
+            longint first_ns;
+            longint last_ns;
+            bit     armed       [6];
+            int     armed_ports;
+            int     responses;
+            int     offered;
+            int     taken;
+            open_ns = base_ns + turn * MANY_CYCLE_NS + MANY_OPEN_OFFSET_NS;
+
+            // responses held from the end of classes 0 to 6 to the opening
+            while (longint'(tod_ns) < open_ns - 2_000 - RBURST_HOLD_AHEAD_NS) @(negedge clk);
+            u_qm.rsp_hold = 1'b1;
+            u_qm.lose_percent = RBURST_LOSE_PERCENT;
+            while (longint'(tod_ns) < open_ns - RBURST_ENQ_AHEAD_NS) @(negedge clk);
+            u_qm.lose_percent = 0;
+            for (int n = 0; n < RBURST_ENQUEUES; n++) u_qm.store(plain[n%plain.size()], 64);
+            fork
+              rburst_watch(open_ns, gated_ports.size(), trace);
+              begin
+                while (longint'(tod_ns) < open_ns - RBURST_RELEASE_NS) @(negedge clk);
+                u_qm.rsp_hold = 1'b0;
+              end
+            join
+
+            // span of the armed commands, and events inside it
+            foreach (armed[p]) armed[p] = 1'b0;
+            armed_ports = 0;
+            first_ns = -1;
+            last_ns = -1;
+            foreach (trace[i]) begin
+              if (trace[i].armed_port < 0 || armed[trace[i].armed_port]) continue;
+              armed[trace[i].armed_port] = 1'b1;
+              armed_ports++;
+              if (first_ns < 0) first_ns = trace[i].time_ns;
+              last_ns = trace[i].time_ns;
+            end
+            responses = 0;
+            offered = 0;
+            taken = 0;
+            foreach (trace[i]) begin
+              if (trace[i].time_ns < first_ns || trace[i].time_ns > last_ns) continue;
+              if (trace[i].response) responses++;
+              if (trace[i].enqueue_offered) offered++;
+              if (trace[i].enqueue_taken) taken++;
+            end
+            $display(
+                "RBURST %0s turn %0d: %0d ports armed from %0d to %0d ns after the opening, %0d responses, %0d enqueues offered and %0d taken in that span",
+                test_name, turn, armed_ports, first_ns - open_ns, last_ns - open_ns, responses,
+                offered, taken);
+            measure($sformatf("turn%0d_ports_armed", turn), real'(armed_ports), "ports", "6");
+            measure($sformatf("turn%0d_responses_on_armed", turn), real'(responses), "cycles",
+                    $sformatf(">= %0d", RBURST_MIN_IN_SPAN));
+            measure($sformatf("turn%0d_enqueues_on_armed", turn), real'(offered), "cycles",
+                    $sformatf(">= %0d", RBURST_MIN_IN_SPAN));
+            if (armed_ports != gated_ports.size())
+              tb_fail($sformatf(
+                      "turn %0d: %0d ports sent an armed command at the opening", turn, armed_ports
+                      ));
+            if (responses < RBURST_MIN_IN_SPAN || offered < RBURST_MIN_IN_SPAN) short_turns++;
+            rburst_collect(records);
+          end
+          reg_read(integ_reg(vhq_integ_pkg::IREG_QTAB_SCRUB), scrub_after);
+          scrub_to = cycle;
+          repeat (RBURST_TIMEOUT + 64) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  u_qm.rsp_hold = 1'b0;
+  u_qm.lose_percent = 0;
+  wait_drain(400000);
+  if (short_turns != 0)
+    tb_fail($sformatf(
+            "%0d openings without %0d responses and enqueues on the armed commands",
+            short_turns,
+            RBURST_MIN_IN_SPAN
+            ));
+
+  // every lost response timed out and was logged in time, and no other
+  ref_model.retire_timeouts(cycle, 0);
+  rburst_collect(records);
+  held_lost = u_qm.count_lost;
+  measure("responses_lost", real'(held_lost), "responses", "> 0");
+  measure("commands_timed_out", real'(ref_model.timed_out.size()), "commands", $sformatf(
+          "%0d", held_lost));
+  if (held_lost == 0) tb_fail("no response was lost at an opening");
+  if (ref_model.timed_out.size() != held_lost)
+    tb_fail($sformatf(
+            "%0d commands timed out, %0d responses lost", ref_model.timed_out.size(), held_lost));
+  slowest = -1;
+  fastest = -1;
+  foreach (ref_model.timed_out[k]) begin
+    longint xfer_ns;
+    longint low_ns;
+    longint high_ns;
+    int     found;
+    xfer_ns = ref_model.cycle_ns(ref_model.timed_out[k].xfer_cycle);
+    low_ns = xfer_ns + (longint'(RBURST_TIMEOUT - 1) * CLOCK_PS) / 1000;
+    high_ns = xfer_ns + (longint'(RBURST_TIMEOUT + TIMEOUT_SLACK + RBURST_LOG_SLACK) * CLOCK_PS
+        + 999) / 1000;
+    found = -1;
+    foreach (records[r]) begin
+      if (records[r].used || records[r].queue != ref_model.timed_out[k].queue) continue;
+      if (records[r].time_ns < low_ns || records[r].time_ns > high_ns) continue;
+      found = r;
+      break;
+    end
+    if (found < 0) begin
+      tb_fail($sformatf(
+              "no RSP_TIMEOUT record of queue %0d between %0d and %0d ns (transfer at %0d ns)",
+              ref_model.timed_out[k].queue,
+              low_ns,
+              high_ns,
+              xfer_ns
+              ));
+      continue;
+    end
+    records[found].used = 1'b1;
+    if (slowest < 0 || records[found].time_ns - xfer_ns > slowest)
+      slowest = records[found].time_ns - xfer_ns;
+    if (fastest < 0 || records[found].time_ns - xfer_ns < fastest)
+      fastest = records[found].time_ns - xfer_ns;
+  end
+  measure("timeout_logged_first", real'(fastest * 1000 / CLOCK_PS), "cycles", $sformatf(
+          ">= %0d after the transfer", RBURST_TIMEOUT - 1));
+  measure("timeout_logged_last", real'(slowest * 1000 / CLOCK_PS), "cycles", $sformatf(
+          "<= %0d after the transfer", RBURST_TIMEOUT + TIMEOUT_SLACK + RBURST_LOG_SLACK));
+  foreach (records[r])
+    if (!records[r].used)
+      tb_fail($sformatf(
+              "RSP_TIMEOUT record of queue %0d at %0d ns matches no lost response",
+              records[r].queue,
+              records[r].time_ns
+              ));
 
   // scrub rate across the openings, less one row for the reads
   rows = longint'(scrub_after[15:0] - scrub_before[15:0]) * NUM_SUBS +

@@ -77,3 +77,9 @@ top_gate_opening_burst_F     := $(TOP_TB_F)
 top_gate_opening_burst_TOP   := $(TOP_TB_TOP)
 top_gate_opening_burst_SEEDS := 1
 top_gate_opening_burst_ARGS  := +test=gate_opening_burst +outdir=$(BUILD)/top/top_gate_opening_burst
+
+TESTS += top_gate_response_burst
+top_gate_response_burst_F     := $(TOP_TB_F)
+top_gate_response_burst_TOP   := $(TOP_TB_TOP)
+top_gate_response_burst_SEEDS := 1
+top_gate_response_burst_ARGS  := +test=gate_response_burst +outdir=$(BUILD)/top/top_gate_response_burst
