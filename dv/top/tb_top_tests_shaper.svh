@@ -9,6 +9,8 @@
 
 localparam logic [15:0] SHAPER_REG_FILED = 16'h02C8;
 localparam logic [15:0] SHAPER_REG_CHARGES = 16'h02DC;
+localparam logic [15:0] SHAPER_REG_REKEYS = 16'h02E4;
+localparam logic [15:0] PATH_REG_REKEYS = 16'h03C0;
 localparam int SHAPER_STATE_WORDS = 3;
 localparam int SHAPER_TAT_W = 44;
 localparam int SHAPER_FRAC_W = 12;
@@ -364,7 +366,11 @@ endfunction
 // The model checks every decision of an excess subscriber against the tiers
 // of its group and of the other groups of its port. A subscriber whose
 // committed tokens come back must be re-keyed and served before the excess
-// ones (design-review finding DR-04), which the same check covers.
+// ones (design-review finding DR-04), which the same check covers. The
+// re-keys the shaper sent (SHAPER_REKEYS) and the ones the group structures
+// applied (REKEYS of the decision path) must be equal and above zero. The
+// register map gives neither count yet, and a read of an unmapped register
+// fails the test.
 task automatic test_r2_4_committed_first();
   int     subs     [$];
   int     queues   [$];
@@ -416,6 +422,33 @@ task automatic test_r2_4_committed_first();
     tb_fail("no excess decision was checked at both levels");
   if (!ref_model.cover_count.exists("tier_committed_after_return"))
     tb_fail("no subscriber came back from the excess tier to committed tokens");
+  r2_4_rekey_counts();
+endtask
+
+task automatic r2_4_rekey_counts();
+  logic [31:0] sent;
+  logic [31:0] applied;
+  logic [ 1:0] sent_resp;
+  logic [ 1:0] applied_resp;
+  measure("committed_returns_served", real'(ref_model.cover_count.exists(
+          "tier_committed_after_return"
+          ) ? ref_model.cover_count["tier_committed_after_return"] : 0), "decisions", "> 0");
+  u_axi.read(SHAPER_REG_REKEYS, sent, sent_resp);
+  u_axi.read(PATH_REG_REKEYS, applied, applied_resp);
+  if (sent_resp != AXI_RESP_OKAY || applied_resp != AXI_RESP_OKAY) begin
+    tb_fail($sformatf(
+            "no re-key count in the register map (read of 0x%04h answered %0d, of 0x%04h %0d)",
+            SHAPER_REG_REKEYS,
+            sent_resp,
+            PATH_REG_REKEYS,
+            applied_resp
+            ));
+    return;
+  end
+  measure("rekeys_sent", real'(sent), "re-keys", "> 0");
+  measure("rekeys_applied", real'(applied), "re-keys", "equal to sent");
+  if (sent == 0) tb_fail("the shaper sent no re-key");
+  if (applied != sent) tb_fail($sformatf("%0d re-keys sent, %0d applied", sent, applied));
 endtask
 
 // -----------------------------------------------------------------------------
