@@ -17,9 +17,15 @@ task automatic wait_group_mode(input int group, input bit wf2q, input int limit,
     waited++;
   end
   if (u_dut.route_heap_mode[group] != wf2q)
-    tb_fail($sformatf("group %0d did not reach mode %0d within %0d cycles (%0d active, wants %0d, moving %0d)",
-                      group, wf2q, limit, u_dut.route_group_active[group],
-                      u_dut.bind_group_wants[group], u_dut.move_busy));
+    tb_fail($sformatf(
+            "group %0d did not reach mode %0d within %0d cycles (%0d active, wants %0d, moving %0d)",
+            group,
+            wf2q,
+            limit,
+            u_dut.route_group_active[group],
+            u_dut.bind_group_wants[group],
+            u_dut.move_busy
+            ));
 endtask
 
 // Counts the cycles of each migration before the new engine answered the
@@ -47,7 +53,7 @@ function automatic longint longest_gap(input int group, input longint from_cycle
   gap  = 0;
   foreach (decisions[i]) begin
     if (decisions[i].cycle < from_cycle || decisions[i].cycle > to_cycle) continue;
-    if (ref_model.sub_active[decisions[i].queue / CLASSES].group != group) continue;
+    if (ref_model.sub_active[decisions[i].queue/CLASSES].group != group) continue;
     if (decisions[i].cycle - last > gap) gap = decisions[i].cycle - last;
     last = decisions[i].cycle;
   end
@@ -60,17 +66,17 @@ endfunction
 // -----------------------------------------------------------------------------
 
 task automatic test_move_both_ways();
-  int     movers[$];
-  int     others[$];
-  int     everyone[$];
-  int     queues[$];
+  int     movers     [$];
+  int     others     [$];
+  int     everyone   [$];
+  int     queues     [$];
   int     children;
   longint waited;
   longint began;
   longint gap_before;
   longint gap_during;
-  int     marks[2];
-  string  names[2];
+  int     marks      [2];
+  string  names      [2];
   names = '{"to_wf2q", "to_dwrr"};
 
   start_block();
@@ -107,20 +113,24 @@ task automatic test_move_both_ways();
         commit();
         wait_group_mode(0, wf2q, 200000, waited);
         children = int'(u_dut.move_last_children);
-        measure($sformatf("move_%0s_cycles", names[pass]), real'(u_dut.move_last_cycles),
-                "cycles", "stated");
+        measure($sformatf("move_%0s_cycles", names[pass]), real'(u_dut.move_last_cycles), "cycles",
+                "stated");
         measure($sformatf("move_%0s_children", names[pass]), real'(children), "children", "300");
         measure($sformatf("move_%0s_held_cycles", names[pass]), real'(move_held_cycles), "cycles",
                 "stated");
         if (children != 300)
-          tb_fail($sformatf("the migration %0s moved %0d children, not 300", names[pass],
-                            children));
+          tb_fail($sformatf("the migration %0s moved %0d children, not 300", names[pass], children
+                  ));
         gap_during = longest_gap(1, began, cycle);
-        measure($sformatf("group1_gap_%0s", names[pass]), real'(gap_during), "cycles",
-                $sformatf("<= %0d", gap_before + 200));
+        measure($sformatf("group1_gap_%0s", names[pass]), real'(gap_during), "cycles", $sformatf(
+                "<= %0d", gap_before + 200));
         if (gap_during > gap_before + 200)
-          tb_fail($sformatf("group 1 waited %0d cycles during the migration %0s, %0d before",
-                            gap_during, names[pass], gap_before));
+          tb_fail($sformatf(
+                  "group 1 waited %0d cycles during the migration %0s, %0d before",
+                  gap_during,
+                  names[pass],
+                  gap_before
+                  ));
         marks[pass] = decisions.size();
         wait_decisions(900, 200000);
         if (longest_gap(0, cycle - 3000, cycle) > 3000)
@@ -188,8 +198,8 @@ endtask
 
 // Polls IRQ_STATUS until the cause is set and clears it
 task automatic wait_irq(input int cause, input longint limit, output bit seen);
-  logic [31:0] irq_status;
-  longint      started;
+  logic   [31:0] irq_status;
+  longint        started;
   started = cycle;
   seen    = 1'b0;
   do begin
@@ -208,8 +218,8 @@ endtask
 task automatic end_first_run(input string what);
   wait_drain(400000);
   if (ref_model.enqueued != ref_model.dequeued)
-    tb_fail($sformatf("%0s: enqueued %0d, dequeued %0d", what, ref_model.enqueued,
-                      ref_model.dequeued));
+    tb_fail($sformatf(
+            "%0s: enqueued %0d, dequeued %0d", what, ref_model.enqueued, ref_model.dequeued));
   errlog_collect();
   foreach (errlog_count[c])
     if (errlog_count[c] != 0)
@@ -327,8 +337,12 @@ task automatic uc5_check_mode_share(input string phase, input bit wf2q, input lo
   measure($sformatf("even_share_%0s", phase), share, "of group 0's bytes",
           wf2q ? "0.60 to 0.73 (2/3 in WF2Q+)" : "0.35 to 0.65 (1/2 in DWRR)");
   if (wf2q ? (share < 0.60 || share > 0.73) : (share < 0.35 || share > 0.65))
-    tb_fail($sformatf("the even half of group 0 took %0.3f of its bytes %0s, as if not in %0s",
-                      share, phase, wf2q ? "WF2Q+" : "DWRR"));
+    tb_fail($sformatf(
+            "the even half of group 0 took %0.3f of its bytes %0s, as if not in %0s",
+            share,
+            phase,
+            wf2q ? "WF2Q+" : "DWRR"
+            ));
 endtask
 
 // Two commits of group 0's row UC5_SPAN cycles apart, DWRR to WF2Q+ and back
@@ -336,7 +350,7 @@ endtask
 // every group over both spans, and checks group 0's shares in each mode.
 task automatic uc5_mode_run(input bit switch_mode, output longint gaps[GROUPS_MAX],
                             output int others[$]);
-  int     queues[$];
+  int     queues      [$];
   longint from_cycle;
   longint to_cycle;
   longint first_move;
@@ -363,9 +377,9 @@ task automatic uc5_mode_run(input bit switch_mode, output longint gaps[GROUPS_MA
 endtask
 
 task automatic test_uc5_mode_switch();
-  longint base   [GROUPS_MAX];
-  longint seen   [GROUPS_MAX];
-  int     others [$];
+  longint base  [GROUPS_MAX];
+  longint seen  [GROUPS_MAX];
+  int     others[         $];
   uc5_mode_run(1'b0, base, others);
   end_first_run("run without the switch");
   others.delete();
@@ -391,17 +405,29 @@ localparam int UC5_WATCHED[4] = '{32, 33, 48, 49};
 // Values of one step: group weights on port 0, quanta of group 0, weights of
 // group 3 and the rate of port 1. Step 3 is also the starting configuration.
 task automatic uc5_weights_stage(input int step);
-  int    group_recip[4][4];
-  int    quanta     [4][4];
-  int    heap_recip [4][4];
+  int    group_recip[4] [4];
+  int    quanta     [4] [4];
+  int    heap_recip [4] [4];
   rate_e rates      [4];
-  group_recip = '{'{512, 1024, 2048, 2048}, '{2048, 2048, 1024, 512}, '{1024, 1024, 1024, 1024},
-                  '{1024, 1024, 1024, 1024}};
-  quanta      = '{'{256, 512, 768, 1024}, '{1024, 768, 512, 256}, '{512, 512, 512, 512},
-                  '{512, 512, 512, 512}};
-  heap_recip  = '{'{512, 1024, 2048, 2048}, '{2048, 2048, 1024, 512}, '{1024, 1024, 1024, 1024},
-                  '{1024, 1024, 1024, 1024}};
-  rates       = '{RATE_1G, RATE_10G, RATE_25G, RATE_25G};
+  group_recip = '{
+      '{512, 1024, 2048, 2048},
+      '{2048, 2048, 1024, 512},
+      '{1024, 1024, 1024, 1024},
+      '{1024, 1024, 1024, 1024}
+  };
+  quanta = '{
+      '{256, 512, 768, 1024},
+      '{1024, 768, 512, 256},
+      '{512, 512, 512, 512},
+      '{512, 512, 512, 512}
+  };
+  heap_recip = '{
+      '{512, 1024, 2048, 2048},
+      '{2048, 2048, 1024, 512},
+      '{1024, 1024, 1024, 1024},
+      '{1024, 1024, 1024, 1024}
+  };
+  rates = '{RATE_1G, RATE_10G, RATE_25G, RATE_25G};
   for (int g = 0; g < 4; g++) cfg_group(g, group_recip[step][g], g == 3);
   for (int k = 0; k < 4; k++) begin
     cfg_sub(k, 0, quanta[step][k], 0, 1024);
@@ -443,12 +469,7 @@ task automatic check_share(input string what, input longint bytes, input longint
   measure(what, real'(bytes) / real'(total), "of the window", $sformatf("%0.4f", share));
   if (real'(bytes) > expected + real'(bound) || real'(bytes) < expected - real'(bound))
     tb_fail($sformatf(
-            "%0s: %0d of %0d bytes, %0.0f expected within %0d",
-            what,
-            bytes,
-            total,
-            expected,
-            bound
+            "%0s: %0d of %0d bytes, %0.0f expected within %0d", what, bytes, total, expected, bound
             ));
 endtask
 
@@ -457,8 +478,8 @@ endtask
 // over a window that starts and ends at arbitrary decisions, with one more
 // maximum frame for a stamp taken before the commit.
 task automatic uc5_check_shares(input int step, input int first);
-  longint group_bytes_seen[4];
-  longint group_frames    [4];
+  longint group_bytes_seen[ 4];
+  longint group_frames    [ 4];
   longint sub_bytes_seen  [16];
   longint total;
   longint group0_total;
@@ -502,7 +523,8 @@ task automatic uc5_check_shares(input int step, input int first);
   quantum_top = 0;
   for (int s = 0; s < 4; s++) begin
     quantum_sum += ref_model.sub_active[s].quantum;
-    if (ref_model.sub_active[s].quantum > quantum_top) quantum_top = ref_model.sub_active[s].quantum;
+    if (ref_model.sub_active[s].quantum > quantum_top)
+      quantum_top = ref_model.sub_active[s].quantum;
   end
   group0_total = group_bytes_seen[0];
   for (int s = 0; s < 4; s++)
@@ -540,15 +562,16 @@ task automatic wait_port_decisions(input int port, input int count, input longin
     end
   end
   if (seen == count) index = next;
-  else tb_fail($sformatf("port %0d made %0d of %0d decisions in %0d cycles", port, seen, count,
-                         limit));
+  else
+    tb_fail($sformatf("port %0d made %0d of %0d decisions in %0d cycles", port, seen, count, limit
+            ));
 endtask
 
 // Three commits UC5_STEP_SPAN cycles apart, with new values when `change` is
 // set and the starting values again otherwise. Shares and the rate of port 1
 // are checked after every commit in both runs.
 task automatic uc5_weights_run(input bit change, output longint gaps[GROUPS_MAX]);
-  int     queues[$];
+  int     queues     [$];
   longint from_cycle;
   longint to_cycle;
   uc5_weights_setup(queues);
@@ -583,10 +606,10 @@ task automatic uc5_weights_run(input bit change, output longint gaps[GROUPS_MAX]
           rate_first++;
         end
         used = port_utilisation(1, rate_first, decisions.size() - 1, rate);
-        measure($sformatf("step%0d_port1_utilisation", step), used, "of line rate",
-                "0.95 to 1.05");
+        measure($sformatf("step%0d_port1_utilisation", step), used, "of line rate", "0.95 to 1.05");
         if (used < 0.95 || used > 1.05)
-          tb_fail($sformatf("step %0d: port 1 used %0.3f of its rate %0s", step, used, rate.name()));
+          tb_fail($sformatf("step %0d: port 1 used %0.3f of its rate %0s", step, used, rate.name()
+                  ));
       end
       to_cycle = cycle;
     end
@@ -598,7 +621,7 @@ endtask
 task automatic test_uc5_weights_rates();
   longint base   [GROUPS_MAX];
   longint seen   [GROUPS_MAX];
-  int     watched[$];
+  int     watched[         $];
   foreach (UC5_WATCHED[i]) watched.push_back(UC5_WATCHED[i]);
   uc5_weights_run(1'b0, base);
   end_first_run("run without the changes");
@@ -611,12 +634,12 @@ endtask
 // Mode registers
 // -----------------------------------------------------------------------------
 
-localparam logic [15:0] MODE_REG_STATUS    = 16'h0380;
-localparam logic [15:0] MODE_REG_REFUSED   = 16'h0384;
+localparam logic [15:0] MODE_REG_STATUS = 16'h0380;
+localparam logic [15:0] MODE_REG_REFUSED = 16'h0384;
 localparam logic [15:0] MODE_REG_THRESHOLD = 16'h0388;
-localparam logic [15:0] MODE_REG_MOVES     = 16'h038C;
+localparam logic [15:0] MODE_REG_MOVES = 16'h038C;
 localparam logic [15:0] MODE_REG_MOVE_LAST = 16'h0390;
-localparam logic [15:0] MODE_REG_ENGINES   = 16'h0394;
+localparam logic [15:0] MODE_REG_ENGINES = 16'h0394;
 
 task automatic cfg_group_mode(input int group, input int recip, input group_mode_e mode);
   group_cfg_t row;
@@ -660,8 +683,13 @@ task automatic expect_ind_error(input table_e table_id, input int row, input bit
     polls++;
   end while (status[IND_CMD_BUSY] && polls < 2000);
   if (status[IND_CMD_BUSY] || !status[IND_CMD_DONE] || !status[IND_CMD_ERROR])
-    tb_fail($sformatf("table %0d row %0d %0s ended with IND_CMD 0x%08h, not an error", table_id,
-                      row, write ? "write" : "read", status));
+    tb_fail($sformatf(
+            "table %0d row %0d %0s ended with IND_CMD 0x%08h, not an error",
+            table_id,
+            row,
+            write ? "write" : "read",
+            status
+            ));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -671,7 +699,7 @@ endtask
 task automatic test_mode_regs();
   logic [31:0] value;
   logic [31:0] row;
-  logic [15:0] words[5];
+  logic [15:0] words [5];
   start_block();
 
   // thresholds: a high threshold past the heap is taken as the heap size
@@ -688,8 +716,13 @@ task automatic test_mode_regs();
   // read-only words keep their values
   reg_write(MODE_REG_STATUS, 32'hFFFF_FFFF);
   reg_write(MODE_REG_REFUSED, 32'hFFFF_FFFF);
-  words = '{MODE_REG_STATUS, MODE_REG_REFUSED, MODE_REG_MOVES, MODE_REG_MOVE_LAST,
-            MODE_REG_ENGINES};
+  words = '{
+      MODE_REG_STATUS,
+      MODE_REG_REFUSED,
+      MODE_REG_MOVES,
+      MODE_REG_MOVE_LAST,
+      MODE_REG_ENGINES
+  };
   foreach (words[i]) begin
     reg_read(words[i], value);
     if (value != 0) tb_fail($sformatf("register 0x%03h reads 0x%08h after reset", words[i], value));
@@ -706,7 +739,8 @@ task automatic test_mode_regs();
   if (row[5:4] != 2'(MODE_WF2QP) || !row[0] || !row[6])
     tb_fail($sformatf("WF2Q+ group 4 has binding row 0x%08h", row));
   reg_read(MODE_REG_MOVES, value);
-  if (value[31:16] != 16'd1) tb_fail($sformatf("MODE_MOVES reads 0x%08h after one idle move", value));
+  if (value[31:16] != 16'd1)
+    tb_fail($sformatf("MODE_MOVES reads 0x%08h after one idle move", value));
   expect_ind_error(TBL_HEAP_BIND, 3, 1'b1);
   expect_ind_error(TBL_HEAP_BIND, GROUPS_MAX, 1'b0);
   expect_ind_error(TBL_HEAP, 0, 1'b0);
@@ -718,7 +752,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic test_mode_no_engine();
-  int          subs[$];
+  int          subs         [$];
   logic [31:0] value;
   logic [31:0] row;
   logic [31:0] irq_status;
@@ -741,11 +775,14 @@ task automatic test_mode_no_engine();
   measure("mode_status_no_engine", real'(value[0]), "", "1");
   if (!value[0]) tb_fail($sformatf("MODE_STATUS 0x%08h does not report the refused group", value));
   if (value[23:16] != 8'(8 * GROUPS_PER_PORT_MAX))
-    tb_fail($sformatf("MODE_STATUS 0x%08h names group %0d, not %0d", value, value[23:16],
-                      8 * GROUPS_PER_PORT_MAX));
+    tb_fail(
+        $sformatf(
+        "MODE_STATUS 0x%08h names group %0d, not %0d", value, value[23:16], 8 * GROUPS_PER_PORT_MAX
+        ));
   reg_read(MODE_REG_REFUSED, value);
   measure("mode_refused_count", real'(value[15:0]), "", "1");
-  if (value[15:0] != 16'd1) tb_fail($sformatf("MODE_REFUSED counts %0d refusals, not 1", value[15:0]));
+  if (value[15:0] != 16'd1)
+    tb_fail($sformatf("MODE_REFUSED counts %0d refusals, not 1", value[15:0]));
   reg_read(REG_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_CAUSE_MODE_REFUSED])
     tb_fail($sformatf("IRQ_STATUS 0x%08h lacks the refused move", irq_status));
@@ -758,16 +795,18 @@ task automatic test_mode_no_engine();
     if (row[5:4] != 2'(MODE_WF2QP) || !row[6])
       tb_fail($sformatf("binding row of group %0d is 0x%08h", p * GROUPS_PER_PORT_MAX, row));
     if (p < 8) begin
-      if (!row[0] || row[7]) tb_fail($sformatf("group %0d has no engine (row 0x%08h)",
-                                               p * GROUPS_PER_PORT_MAX, row));
+      if (!row[0] || row[7])
+        tb_fail($sformatf("group %0d has no engine (row 0x%08h)", p * GROUPS_PER_PORT_MAX, row));
       engines_seen |= 1 << row[3:1];
     end else if (row[0] || !row[7]) begin
       tb_fail($sformatf("the ninth group is not reported waiting (row 0x%08h)", row));
     end
   end
-  if (engines_seen != 8'hFF) tb_fail($sformatf("engines bound 0x%02h, not all eight", engines_seen));
+  if (engines_seen != 8'hFF)
+    tb_fail($sformatf("engines bound 0x%02h, not all eight", engines_seen));
   reg_read(MODE_REG_ENGINES, value);
-  if (value[7:0] != 8'hFF) tb_fail($sformatf("MODE_ENGINES 0x%08h does not show eight bound", value));
+  if (value[7:0] != 8'hFF)
+    tb_fail($sformatf("MODE_ENGINES 0x%08h does not show eight bound", value));
 
   // the error log holds the refusal
   errlog_collect();
@@ -796,15 +835,15 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic test_mode_auto();
-  int          steady[$];
-  int          burst[$];
-  int          everyone[$];
-  int          steady_queues[$];
-  int          burst_queues[$];
-  bit          steady_on;
-  bit          burst_on;
-  longint      waited;
-  logic [31:0] value;
+  int            steady       [$];
+  int            burst        [$];
+  int            everyone     [$];
+  int            steady_queues[$];
+  int            burst_queues [$];
+  bit            steady_on;
+  bit            burst_on;
+  longint        waited;
+  logic   [31:0] value;
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
@@ -868,14 +907,14 @@ endtask
 // -----------------------------------------------------------------------------
 
 task automatic test_mode_guard();
-  int          subs[$];
-  int          first[$];
-  int          queues[$];
-  int          first_queues[$];
-  bit          first_on;
-  bit          all_on;
-  longint      waited;
-  logic [31:0] value;
+  int            subs        [$];
+  int            first       [$];
+  int            queues      [$];
+  int            first_queues[$];
+  bit            first_on;
+  bit            all_on;
+  longint        waited;
+  logic   [31:0] value;
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
@@ -930,14 +969,14 @@ localparam int HEAP_ENTRIES_FULL = 341;
 
 // Role of each subscriber of the group under test, and what the binding
 // monitor last read
-int          auto_role   [SUBS_MAX];
-bit          auto_run;
+int auto_role[SUBS_MAX];
+bit auto_run;
 logic [31:0] auto_binding;
-longint      auto_moves;
-longint      auto_guarded;
-int          auto_active_min;
-int          auto_active_max;
-int          auto_heap_overfull;
+longint auto_moves;
+longint auto_guarded;
+int auto_active_min;
+int auto_active_max;
+int auto_heap_overfull;
 
 // A steady subscriber keeps three frames of class 2. A toggling one gets a
 // single frame now and then, so it is active about half the time.
@@ -950,8 +989,13 @@ task automatic auto_traffic(input int subs);
       queue = s * CLASSES + 2;
       if (auto_role[s] == ROLE_STEADY && u_qm.held(queue) + count_waiting(queue) < 3)
         u_qm.store(queue, draw_length(64, 200));
-      else if (auto_role[s] == ROLE_TOGGLE && u_qm.held(queue) + count_waiting(queue) == 0 &&
-               $urandom_range(1499) == 0)
+      else if (auto_role[s] == ROLE_TOGGLE && u_qm.held(
+              queue
+          ) + count_waiting(
+              queue
+          ) == 0 && $urandom_range(
+              1499
+          ) == 0)
         u_qm.store(queue, draw_length(64, 200));
     end
   end
@@ -1005,10 +1049,10 @@ endtask
 // may move only once when it first falls to LOW and once when it first rises
 // above HIGH, never while its count wanders afterwards.
 task automatic test_auto_mode_hysteresis();
-  int          subs[$];
-  longint      moves;
-  longint      moves_before;
-  logic [31:0] value;
+  int            subs         [$];
+  longint        moves;
+  longint        moves_before;
+  logic   [31:0] value;
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
@@ -1061,11 +1105,14 @@ task automatic test_auto_mode_hysteresis();
       auto_phase("around_low", 40000, moves);
       measure("moves_around_low", real'(moves), "moves", "1");
       if (moves != 1 || !auto_binding[0])
-        tb_fail($sformatf("the group moved %0d times around LOW and ends with binding 0x%06h",
-                          moves, auto_binding));
+        tb_fail(
+            $sformatf(
+            "the group moved %0d times around LOW and ends with binding 0x%06h", moves, auto_binding
+            ));
       if (auto_active_min > 16 || auto_active_max <= 16)
-        tb_fail($sformatf("the active count ran %0d to %0d, not around LOW", auto_active_min,
-                          auto_active_max));
+        tb_fail($sformatf(
+                "the active count ran %0d to %0d, not around LOW", auto_active_min, auto_active_max
+                ));
 
       // above HIGH once, then around it: one move back to DWRR
       moves_before = auto_moves;
@@ -1076,11 +1123,15 @@ task automatic test_auto_mode_hysteresis();
       moves = auto_moves - moves_before;
       measure("moves_around_high", real'(moves), "moves", "1");
       if (moves != 1 || auto_binding[0])
-        tb_fail($sformatf("the group moved %0d times around HIGH and ends with binding 0x%06h",
-                          moves, auto_binding));
+        tb_fail($sformatf(
+                "the group moved %0d times around HIGH and ends with binding 0x%06h",
+                moves,
+                auto_binding
+                ));
       if (auto_active_min > 48 || auto_active_max <= 48)
-        tb_fail($sformatf("the active count ran %0d to %0d, not around HIGH", auto_active_min,
-                          auto_active_max));
+        tb_fail($sformatf(
+                "the active count ran %0d to %0d, not around HIGH", auto_active_min, auto_active_max
+                ));
       auto_run = 1'b0;
     end
   join
@@ -1092,7 +1143,7 @@ endtask
 // its heap passes 341 children, and once its count falls to LOW (64) it must
 // return to a heap engine. Nothing may be lost or sent twice throughout.
 task automatic test_heap_grow_past_341();
-  int     subs[$];
+  int     subs    [$];
   longint moves;
   longint guarded;
   start_block();
@@ -1124,8 +1175,11 @@ task automatic test_heap_grow_past_341();
     begin
       auto_phase("300_active", 20000, moves);
       if (moves != 0 || !auto_binding[0] || auto_active_max < 250)
-        tb_fail($sformatf("with 300 active children the group moved %0d times and reads 0x%06h",
-                          moves, auto_binding));
+        tb_fail($sformatf(
+                "with 300 active children the group moved %0d times and reads 0x%06h",
+                moves,
+                auto_binding
+                ));
       guarded = auto_guarded;
 
       // 400 active: moved to DWRR first
@@ -1140,8 +1194,8 @@ task automatic test_heap_grow_past_341();
                 auto_binding
                 ));
       if (auto_heap_overfull != 0)
-        tb_fail($sformatf("%0d samples saw the heap engine hold more than 341 children",
-                          auto_heap_overfull));
+        tb_fail($sformatf(
+                "%0d samples saw the heap engine hold more than 341 children", auto_heap_overfull));
       if (auto_active_max <= HEAP_ENTRIES_FULL)
         tb_fail($sformatf("the active count reached only %0d", auto_active_max));
 
@@ -1150,8 +1204,9 @@ task automatic test_heap_grow_past_341();
       auto_phase("40_active", 60000, moves);
       measure("moves_back_to_heap", real'(moves), "moves", "1");
       if (moves != 1 || !auto_binding[0])
-        tb_fail($sformatf("with 40 children the group moved %0d times and reads 0x%06h", moves,
-                          auto_binding));
+        tb_fail($sformatf(
+                "with 40 children the group moved %0d times and reads 0x%06h", moves, auto_binding
+                ));
       auto_run = 1'b0;
     end
   join
@@ -1397,6 +1452,7 @@ localparam int RACE_SUBS = 40;
 localparam int RACE_OTHER_GROUP = GROUPS_PER_PORT_MAX;
 localparam int RACE_POINTS = 16;
 localparam int RACE_SHARE_DECISIONS = 3000;
+localparam int RACE_STORED_FRAMES = (200 + RACE_SHARE_DECISIONS) / RACE_SUBS + 20;
 
 // Weights of group 0: set 0 gives the subscribers shares summing to one,
 // set 1 to one half. Both keep the shares equal, so the final check holds
@@ -1502,10 +1558,16 @@ task automatic test_move_commit_race();
     longint bound;
     longint worst;
     int     mark;
-    foreach (queues[i]) for (int n = 0; n < 30; n++) u_qm.store(queues[i], draw_length(64, 200));
+    foreach (queues[i])
+    for (int n = 0; n < RACE_STORED_FRAMES; n++) u_qm.store(queues[i], draw_length(64, 200));
     wait_decisions(200, 40000);
     mark = decisions.size();
     wait_decisions(RACE_SHARE_DECISIONS, longint'(RACE_SHARE_DECISIONS) * 40);
+
+    // the window holds only while every child of group 0 is backlogged
+    foreach (queues[i])
+    if (queues[i] / CLASSES < RACE_SUBS && ref_model.frames[queues[i]].size() == 0)
+      tb_fail($sformatf("queue %0d ran dry inside the share window", queues[i]));
     foreach (sub_bytes_seen[s]) sub_bytes_seen[s] = 0;
     all_bytes   = 0;
     frames_each = 0;
@@ -1677,21 +1739,21 @@ endtask
 task automatic run_test_reconf(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "move_both_ways": test_move_both_ways();
-    "mode_no_engine": test_mode_no_engine();
-    "mode_regs":      test_mode_regs();
-    "mode_auto":      test_mode_auto();
-    "mode_guard":     test_mode_guard();
-    "uc5_mode_switch":   test_uc5_mode_switch();
-    "uc5_weights_rates": test_uc5_weights_rates();
-    "auto_mode_hysteresis": test_auto_mode_hysteresis();
-    "heap_grow_past_341": test_heap_grow_past_341();
-    "dr22_two_overflow": test_dr22_two_overflow();
+    "move_both_ways":         test_move_both_ways();
+    "mode_no_engine":         test_mode_no_engine();
+    "mode_regs":              test_mode_regs();
+    "mode_auto":              test_mode_auto();
+    "mode_guard":             test_mode_guard();
+    "uc5_mode_switch":        test_uc5_mode_switch();
+    "uc5_weights_rates":      test_uc5_weights_rates();
+    "auto_mode_hysteresis":   test_auto_mode_hysteresis();
+    "heap_grow_past_341":     test_heap_grow_past_341();
+    "dr22_two_overflow":      test_dr22_two_overflow();
     "dr22_move_with_joiners": test_dr22_move_with_joiners();
-    "dr22_forced_400": test_dr22_forced_400();
-    "move_commit_race": test_move_commit_race();
-    "dr23_rebuild": test_dr23_rebuild();
-    "dr23_move": test_dr23_move();
-    default: found = 1'b0;
+    "dr22_forced_400":        test_dr22_forced_400();
+    "move_commit_race":       test_move_commit_race();
+    "dr23_rebuild":           test_dr23_rebuild();
+    "dr23_move":              test_dr23_move();
+    default:                  found = 1'b0;
   endcase
 endtask
