@@ -553,13 +553,18 @@ Test                              Stimulus and check
                                   committed and 2 Mb/s peak with no burst
 ``top_uc4_shaping``               subscribers shaped at committed and peak rates of 1 to 10 Gb/s,
                                   rates measured over 200 us windows by ``dv/analysis/shaping.py``
-``top_gate_swap_traffic``         gate lists taken and replaced at base times under traffic
+``top_gate_swap_traffic``         gate lists taken and replaced at base times under traffic, with
+                                  the DWRR deficit checks on
 ``top_uc3_gate_fit``              the 1,522-byte tagged frame in a 15 us window at 1 Gb/s, then at
                                   100 Mb/s; start within 8 cycles of the opening, no frame across a
                                   close
 ``top_uc3_six_ports``             six ports whose gated windows open at one instant
 ``top_uc3_pfc_gate``              PFC on classes 2 and 7 with gates, responses still due at a close,
                                   and a rate commit 8 to 10 ns before an opening
+``top_gate_close_in_flight``      60 gated frames whose heads past the fourth wait for responses of
+                                  1,100 to 1,600 cycles, held over the last 5 us of each window; at
+                                  least one close with the head's length in flight, no head sent
+                                  before its length is known, no frame across a close
 ``top_uc3_sixteen_ports``         sixteen ports whose gated windows open at one instant; the k-th
                                   port to start does so within 8 cycles for k up to 6 and 8 + (k - 6)
                                   cycles beyond
@@ -567,6 +572,14 @@ Test                              Stimulus and check
                                   and 64 enqueues, a tenth of the held commands losing their
                                   response; nothing lost, every time-out logged, queue-table scrub at
                                   one row per 16 cycles
+``top_gate_response_burst``       six gated ports alone, responses held from 500 ns before classes 0
+                                  to 6 close and released onto the six armed commands, 48 enqueues
+                                  offered across them, a fifth of the held commands losing their
+                                  response; every port armed, at least 4 responses and 4 enqueue
+                                  cycles between the first and last armed command, each lost
+                                  response logged within its 2,048-cycle time-out plus 24 cycles
+                                  of its transfer and no other time-out, queue-table scrub at one
+                                  row per 16 cycles, nothing lost or sent twice
 ``top_gate_dr24_armed_paused``    the armed class paused after the arming, with backlog in a class
                                   that opens at the same instant, on the same subscriber and on
                                   another one of the group; that class starts within 8 cycles
@@ -683,7 +696,9 @@ Test                                Result    Failing check
 ``top_stats_counters``              pass
 ``top_stats_window``                pass
 ``top_stats_model``                 pass
-``top_gate_swap_traffic``           pass
+``top_gate_swap_traffic``           pass      768 frames, 85 DWRR visits checked, one
+                                              ending on the head of a class gated
+                                              since
 ``top_uc3_gate_fit``                fail      first gated start 53 ns after the opening
                                               against 18.8 ns (armed decisions not
                                               built)
