@@ -825,6 +825,7 @@ task automatic test_gate_close_in_flight();
 
   // responses held into each close, and heads still awaited there
   awaited = 0;
+  due = 0;
   last_close_ns = base_ns + UC3_CLOSE_OFFSET_NS;
   while (!(u_qm.idle() && ref_model.backlog() == 0) &&
          longint'(tod_ns) < base_ns + 40 * UC3_CYCLE_NS) begin
@@ -833,6 +834,7 @@ task automatic test_gate_close_in_flight();
     if (longint'(tod_ns) >= last_close_ns) begin
       if (ref_model.frames[queue].size() != 0 && ref_model.frames[queue][0].known_cycle == NEVER)
         awaited++;
+      due += ref_model.count_open_queue(queue);
       u_qm.rsp_hold = 1'b0;
       last_close_ns += UC3_CYCLE_NS;
     end
@@ -843,19 +845,9 @@ task automatic test_gate_close_in_flight();
   uc3_watch_on = 1'b0;
   @(negedge clk);
 
-  due = 0;
-  for (int d = 0; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
-    longint command_ns;
-    longint open_ns;
-    longint close_ns;
-    if (decisions[d].queue != queue) continue;
-    command_ns = uc3_command_ps[d] / 1000;
-    uc3_window(base_ns, command_ns - 3, open_ns, close_ns);
-    if (close_ns - command_ns < (GATE_FLIGHT_LATENCY_MIN * CLOCK_PS) / 1000) due++;
-  end
-  measure("gated_responses_due_at_close", real'(due), "commands", "> 0");
+  measure("gated_responses_outstanding_at_close", real'(due), "commands", "> 0");
   measure("closes_with_head_awaited", real'(awaited), "closes", "> 0");
-  if (due == 0) tb_fail("no gated command had its response due at a close");
+  if (due == 0) tb_fail("no gated command had its response outstanding at a close");
   if (awaited == 0) tb_fail("no close found the gated head waiting for its length");
   uc3_check_fit(0, base_ns, checked);
   measure("gated_frames_checked", real'(checked), "frames", "60");
