@@ -719,6 +719,12 @@ Test                                Result    Failing check
 ``top_gate_opening_burst``          pass      15 responses and 15 enqueue cycles in
                                               each opening, 7 responses lost and timed
                                               out, scrub 560 rows in 8,938 cycles
+``top_gate_response_burst``         pass      six ports armed 3 to 24 ns after each
+                                              opening, 4 to 8 responses and 6 to 10
+                                              enqueue cycles offered between the first
+                                              and last armed command, 5 responses lost
+                                              and logged 2,050 to 2,051 cycles after
+                                              their transfer, 895 frames
 ``top_shaper_state``                pass
 ``top_uc4_shaping``                 fail      nothing is shaped, the decision path does
                                               not act on the shaper
