@@ -468,6 +468,11 @@ Planned test                  Stimulus                                         C
                               excess only, equal weights, 10 Gb/s port
 ============================  ===============================================  ===============================
 
+After its run ``top_r2_4_committed_first`` also reads the re-keys the
+shaper sent (``SHAPER_REKEYS``) and the re-keys the group structures
+applied (``REKEYS``), and fails when they differ, when none was sent, or
+when either register is not mapped.
+
 The case of a blocked group or class that holds its port's virtual time is
 covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
 one small-frame subscriber among many large-frame subscribers with small
