@@ -724,6 +724,10 @@ Test                                Result    Failing check
 ``top_gate_opening_burst``          pass      15 responses and 15 enqueue cycles in
                                               each opening, 7 responses lost and timed
                                               out, scrub 560 rows in 8,938 cycles
+``top_gate_close_in_flight``        pass      4 closes with the head's length in
+                                              flight, 17 gated commands outstanding at
+                                              the closes, 60 gated frames within
+                                              their windows
 ``top_gate_response_burst``         pass      six ports armed 3 to 24 ns after each
                                               opening, 4 to 8 responses and 6 to 10
                                               enqueue cycles offered between the first
