@@ -238,13 +238,17 @@ localparam int UC5_SWITCHED = 0;
 localparam int UC5_BIG_SUBS = 300;
 localparam int UC5_SPAN = 25000;
 localparam int UC5_WARM = 10000;
+localparam int UC5_LOW_THRESHOLD = 64;
+localparam int UC5_HIGH_THRESHOLD = 341;
 
 // Port 0 carries group 0 (300 subscribers, half the port) beside WF2Q+ group 1
 // and DWRR groups 2 and 3. Ports 1 to 3 carry groups 0 and 1 of their own,
 // and group 16 is WF2Q+. Every subscriber sends class 2 only. Group 0's
 // subscribers have equal quanta, and the even ones twice the weight of the
 // odd ones, so the even half takes 2/3 of the group's bytes in WF2Q+ and
-// about half in DWRR, where the ring holds them in turn.
+// about half in DWRR, where the ring holds them in turn. The high mode
+// threshold is raised to 341, because a move to WF2Q+ is refused while the
+// active count is above it and its reset value is 256.
 task automatic uc5_mode_setup(output int queues[$], output int others[$]);
   int subs[$];
   int sub;
@@ -274,6 +278,7 @@ task automatic uc5_mode_setup(output int queues[$], output int others[$]);
       others.push_back(g);
       sub += 4;
     end
+  dr22_thresholds(UC5_LOW_THRESHOLD, UC5_HIGH_THRESHOLD);
   commit();
   irq_clear_all();
   keep_decisions = 1'b1;
