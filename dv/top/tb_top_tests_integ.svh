@@ -109,8 +109,8 @@ function automatic void integ_model_rebuilt(input int group);
     ref_model.deficit_hi[held] += ref_model.sub_active[held].quantum;
     ref_model.order_either[held] = 1'b1;
   end
-  $display("INTEG %0s: rebuild record of group %0d at cycle %0d, head in its visit %0d",
-           test_name, group, cycle, held);
+  $display("INTEG %0s: rebuild record of group %0d at cycle %0d, head in its visit %0d", test_name,
+           group, cycle, held);
   integ_rebuilds_followed++;
 endfunction
 
@@ -133,9 +133,8 @@ end
 // responses at 24 cycles, no random AXI delays and the time of day moved on
 // to a whole second (plus the same 7 ns), so two runs from reset see the same
 // cycles.
-task automatic integ_uc1_setup(input int first_sub, output int queues[$],
-                               input bit mixed = 1'b0);
-  int subs[$];
+task automatic integ_uc1_setup(input int first_sub, output int queues[$], input bit mixed = 1'b0);
+  int subs [$];
   int ports[$];
   int recip[4];
   u_axi.skew_max     = 0;
@@ -156,7 +155,7 @@ task automatic integ_uc1_setup(input int first_sub, output int queues[$],
     for (int p = 0; p < 8; p++) begin
       cfg_group(p * GROUPS_PER_PORT_MAX, 512, 1'b1, p);
       for (int k = 0; k < 4; k++)
-        cfg_sub(first_sub + p * 8 + k, p * GROUPS_PER_PORT_MAX, 2048, 0, recip[k]);
+      cfg_sub(first_sub + p * 8 + k, p * GROUPS_PER_PORT_MAX, 2048, 0, recip[k]);
     end
   end
   commit();
@@ -233,15 +232,15 @@ endtask
 // copy) and both copies of an idle row (uncorrectable), each found within
 // one scrub pass.
 task automatic test_integ_double_flip();
-  int          queues[$];
-  longint      found_busy;
-  longint      found_idle;
-  logic [31:0] irq_status;
-  logic [31:0] scrub;
-  int          count;
-  bit          saturated;
-  int          busy_row;
-  int          idle_row;
+  int            queues     [$];
+  longint        found_busy;
+  longint        found_idle;
+  logic   [31:0] irq_status;
+  logic   [31:0] scrub;
+  int            count;
+  bit            saturated;
+  int            busy_row;
+  int            idle_row;
   busy_row = 40;
   idle_row = 5;
 
@@ -258,8 +257,8 @@ task automatic test_integ_double_flip();
   integ_wait_record(ERR_RAM_CORRECTED, SRC_QTAB, busy_row, 70000, found_busy);
   measure("double_flip_one_copy_found", real'(found_busy), "cycles", "<= 65536");
   if (found_busy < 0 || found_busy > 65536)
-    tb_fail($sformatf("double flip in one copy of row %0d not reported in 65,536 cycles",
-                      busy_row));
+    tb_fail($sformatf("double flip in one copy of row %0d not reported in 65,536 cycles", busy_row
+            ));
 
   flip_counts(0, idle_row, 7);
   flip_counts(0, idle_row, 30);
@@ -268,8 +267,8 @@ task automatic test_integ_double_flip();
   integ_wait_record(ERR_RAM_UNCORRECTED, SRC_QTAB, idle_row, 70000, found_idle);
   measure("double_flip_both_copies_found", real'(found_idle), "cycles", "<= 65536");
   if (found_idle < 0 || found_idle > 65536)
-    tb_fail($sformatf("double flip in both copies of row %0d not reported in 65,536 cycles",
-                      idle_row));
+    tb_fail($sformatf(
+            "double flip in both copies of row %0d not reported in 65,536 cycles", idle_row));
 
   disable fork;
   reg_read(integ_reg(vhq_integ_pkg::IREG_QTAB_SCRUB), scrub);
@@ -295,19 +294,19 @@ endtask
 // An unmatched response and responses missing past 1,024 cycles under
 // traffic are logged, raise PROTOCOL and are counted.
 task automatic test_integ_protocol();
-  int          subs[$];
+  int          subs       [$];
   logic [31:0] irq_status;
   int          count;
   bit          saturated;
-  int          causes[3];
+  int          causes     [3];
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0, 1, 2, 3}, RATE_25G, 65535);
   spread_subs('{0, 1, 2, 3}, 2, 2, 10000, subs);
   set_rsp_timeout(1024);
   commit();
-  u_qm.lose_percent  = 2;
-  u_qm.dup_percent   = 2;
+  u_qm.lose_percent = 2;
+  u_qm.dup_percent = 2;
   u_qm.strip_percent = 2;
   ref_model.strict_check_en = 1'b0;
   load_frames(subs, 8'hFF, 8, 64, 1518);
@@ -333,8 +332,10 @@ task automatic test_integ_protocol();
     $display("INTEG %0s: cause %0d counted %0d, logged %0d, overflows %0d", test_name, causes[i],
              count, errlog_count[causes[i]], errlog_overflows);
     if (count < errlog_count[causes[i]] || count > errlog_count[causes[i]] + errlog_overflows)
-      tb_fail($sformatf("cause %0d counted %0d against %0d in the log", causes[i], count,
-                        errlog_count[causes[i]]));
+      tb_fail(
+          $sformatf(
+          "cause %0d counted %0d against %0d in the log", causes[i], count, errlog_count[causes[i]]
+          ));
   end
   if (errlog_count[ERR_RSP_UNMATCHED] == 0) tb_fail("no unmatched response was logged");
   if (errlog_count[ERR_RSP_TIMEOUT] == 0) tb_fail("no missing response was logged");
@@ -344,13 +345,13 @@ endtask
 // cycles between decisions and are reported against a limit of 20,000, while
 // the groups of a 25 Gb/s port are not.
 task automatic test_integ_watchdog();
-  int          fast_subs[$];
-  int          slow_subs[$];
-  int          queues[$];
-  int          slow_groups[$];
+  int          fast_subs  [         $];
+  int          slow_subs  [         $];
+  int          queues     [         $];
+  int          slow_groups[         $];
   logic [31:0] irq_status;
   logic [31:0] last;
-  int          reported[GROUPS_MAX];
+  int          reported   [GROUPS_MAX];
   int          count;
   bit          saturated;
   start_block();
@@ -373,8 +374,8 @@ task automatic test_integ_watchdog();
     forever begin
       @(posedge clk);
       for (int source = 0; source < ERR_SOURCES; source++)
-        if (u_dut.err_valid[source] && u_dut.err_rec[source].cause == ERR_WATCHDOG)
-          reported[int'(u_dut.err_rec[source].index)]++;
+      if (u_dut.err_valid[source] && u_dut.err_rec[source].cause == ERR_WATCHDOG)
+        reported[int'(u_dut.err_rec[source].index)]++;
     end
   join_none
   repeat (plusarg_int("watch_cycles", 160000)) @(posedge clk);
@@ -417,12 +418,12 @@ bit     survey_on;
 int     survey_qtab_passes;
 longint survey_qtab_start;
 longint survey_qtab_longest;
-string  survey_name     [SURVEY_RAMS];
-int     survey_depth    [SURVEY_RAMS];
-longint survey_idle     [SURVEY_RAMS];
-longint survey_start    [SURVEY_RAMS];
-longint survey_longest  [SURVEY_RAMS];
-int     survey_passes   [SURVEY_RAMS];
+string  survey_name         [SURVEY_RAMS];
+int     survey_depth        [SURVEY_RAMS];
+longint survey_idle         [SURVEY_RAMS];
+longint survey_start        [SURVEY_RAMS];
+longint survey_longest      [SURVEY_RAMS];
+int     survey_passes       [SURVEY_RAMS];
 longint survey_cycles;
 
 function automatic void survey_step(input int index, input logic rd_en);
@@ -482,10 +483,10 @@ end
 `undef INTEG_SURVEY
 
 task automatic test_integ_scrub_survey(input bit mixed = 1'b0);
-  int          queues[$];
-  logic [31:0] scrub;
-  int          passes_before;
-  longint      start;
+  int            queues        [$];
+  logic   [31:0] scrub;
+  int            passes_before;
+  longint        start;
   integ_uc1_setup(0, queues, mixed);
 
   // class order in mixed groups is checked by the use-case tests, not here
@@ -540,27 +541,26 @@ endtask
 
 localparam int SCRUB_TB_RAMS = 44;
 
-string  scrub_name        [SCRUB_TB_RAMS];
-int     scrub_slot        [SCRUB_TB_RAMS];
-int     scrub_depth       [SCRUB_TB_RAMS];
-int     scrub_copies      [SCRUB_TB_RAMS];
-bit     scrub_armed       [SCRUB_TB_RAMS];
-longint scrub_planted     [SCRUB_TB_RAMS];
-longint scrub_found       [SCRUB_TB_RAMS];
-string  scrub_how         [SCRUB_TB_RAMS];
-longint scrub_logged      [SCRUB_TB_RAMS];
+string  scrub_name         [SCRUB_TB_RAMS];
+int     scrub_slot         [SCRUB_TB_RAMS];
+int     scrub_depth        [SCRUB_TB_RAMS];
+int     scrub_copies       [SCRUB_TB_RAMS];
+bit     scrub_armed        [SCRUB_TB_RAMS];
+longint scrub_planted      [SCRUB_TB_RAMS];
+longint scrub_found        [SCRUB_TB_RAMS];
+string  scrub_how          [SCRUB_TB_RAMS];
+longint scrub_logged       [SCRUB_TB_RAMS];
 bit     scrub_undo_on_find;
-longint scrub_pass_start  [SCRUB_TB_RAMS];
-longint scrub_pass_longest[SCRUB_TB_RAMS];
-int     scrub_pass_count  [SCRUB_TB_RAMS];
-event   scrub_flip_event  [SCRUB_TB_RAMS];
-int     scrub_flip_copy   [SCRUB_TB_RAMS];
-bit     scrub_flip_double [SCRUB_TB_RAMS];
+longint scrub_pass_start   [SCRUB_TB_RAMS];
+longint scrub_pass_longest [SCRUB_TB_RAMS];
+int     scrub_pass_count   [SCRUB_TB_RAMS];
+event   scrub_flip_event   [SCRUB_TB_RAMS];
+int     scrub_flip_copy    [SCRUB_TB_RAMS];
+bit     scrub_flip_double  [SCRUB_TB_RAMS];
 
-function automatic void integ_scrub_watch(input int id, input vhq_ram_pkg::scrub_report_t report,
-                                          input logic read_corrected, input logic read_lost,
-                                          input int read_row, input logic write_en,
-                                          input int write_row);
+function automatic void integ_scrub_watch(
+    input int id, input vhq_ram_pkg::scrub_report_t report, input logic read_corrected,
+    input logic read_lost, input int read_row, input logic write_en, input int write_row);
   int row;
   row = scrub_depth[id] - 1;
   if (report.pass_done) begin
@@ -587,8 +587,8 @@ function automatic void integ_scrub_watch(input int id, input vhq_ram_pkg::scrub
 endfunction
 
 function automatic logic [QUEUE_W-1:0] integ_scrub_index(input int id);
-  vhq_integ_pkg::scrub_origin_t origin;
-  logic [QUEUE_W-1:0]           row;
+  vhq_integ_pkg::scrub_origin_t               origin;
+  logic                         [QUEUE_W-1:0] row;
   origin = vhq_integ_pkg::SCRUB_ORIGIN[scrub_slot[id]];
   row    = QUEUE_W'(scrub_depth[id] - 1);
   case (origin.index)
@@ -607,9 +607,10 @@ always @(posedge clk) begin
       if (scrub_logged[id] < 0 && scrub_planted[id] >= 0 &&
           u_dut.err_rec[ERR_INTEG].source == origin.source &&
           u_dut.err_rec[ERR_INTEG].ram == origin.ram &&
-          u_dut.err_rec[ERR_INTEG].index == integ_scrub_index(id) &&
-          u_dut.err_rec[ERR_INTEG].cause inside {ERR_RAM_CORRECTED, ERR_RAM_UNCORRECTED,
-                                                 ERR_RAM_REPAIRED})
+          u_dut.err_rec[ERR_INTEG].index == integ_scrub_index(
+              id
+          ) && u_dut.err_rec[ERR_INTEG].cause inside {ERR_RAM_CORRECTED, ERR_RAM_UNCORRECTED,
+                                                      ERR_RAM_REPAIRED})
         scrub_logged[id] = cycle - scrub_planted[id];
     end
   end
@@ -659,94 +660,91 @@ end
 localparam bit SCRUB_TB_FULL = (NUM_SUBS == 2048) && GATES_EN && STATS_EN;
 
 if (SCRUB_TB_FULL) begin : g_scrub_rams
-  `INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0,
-                   u_dut.u_csel.u_ram, 1, 15, 128)
-  `INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1,
-                   u_dut.u_csel.u_defer.u_next, 1, 15, 128)
-  `INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2,
-                   u_dut.u_csel.u_defer.u_look, 1, 15, 128)
-  `INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0,
-                   u_dut.u_dwrr.g_bank[0].u_bank, 1, 16, 128)
-  `INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1,
-                   u_dut.u_dwrr.g_bank[1].u_bank, 1, 16, 128)
-  `INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2,
-                   u_dut.u_dwrr.g_bank[2].u_bank, 1, 16, 128)
-  `INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3,
-                   u_dut.u_dwrr.g_bank[3].u_bank, 1, 16, 128)
-  `INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4,
-                   u_dut.u_dwrr.u_link, 1, 16, 128)
-  `INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5,
-                   u_dut.u_dwrr.u_owner, 1, 16, 128)
-  `INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6,
-                   u_dut.u_dwrr.u_free.u_ram, 1, 16, 128)
-  `INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7,
-                   u_dut.u_dwrr.u_group, 1, 1, 128)
+  `INTEG_SCRUB_GRID(0, "class row", vhq_integ_pkg::SCRUB_CSEL + 0, u_dut.u_csel.u_ram, 1, 15, 128)
+  `INTEG_SCRUB_GRID(1, "deferred next", vhq_integ_pkg::SCRUB_CSEL + 1, u_dut.u_csel.u_defer.u_next,
+                    1, 15, 128)
+  `INTEG_SCRUB_GRID(2, "look-ahead", vhq_integ_pkg::SCRUB_CSEL + 2, u_dut.u_csel.u_defer.u_look, 1,
+                    15, 128)
+  `INTEG_SCRUB_GRID(3, "DWRR bank 0", vhq_integ_pkg::SCRUB_DWRR + 0, u_dut.u_dwrr.g_bank[0].u_bank,
+                    1, 16, 128)
+  `INTEG_SCRUB_GRID(4, "DWRR bank 1", vhq_integ_pkg::SCRUB_DWRR + 1, u_dut.u_dwrr.g_bank[1].u_bank,
+                    1, 16, 128)
+  `INTEG_SCRUB_GRID(5, "DWRR bank 2", vhq_integ_pkg::SCRUB_DWRR + 2, u_dut.u_dwrr.g_bank[2].u_bank,
+                    1, 16, 128)
+  `INTEG_SCRUB_GRID(6, "DWRR bank 3", vhq_integ_pkg::SCRUB_DWRR + 3, u_dut.u_dwrr.g_bank[3].u_bank,
+                    1, 16, 128)
+  `INTEG_SCRUB_GRID(7, "DWRR link", vhq_integ_pkg::SCRUB_DWRR + 4, u_dut.u_dwrr.u_link, 1, 16, 128)
+  `INTEG_SCRUB_GRID(8, "DWRR owner", vhq_integ_pkg::SCRUB_DWRR + 5, u_dut.u_dwrr.u_owner, 1, 16,
+                    128)
+  `INTEG_SCRUB_GRID(9, "DWRR free list", vhq_integ_pkg::SCRUB_DWRR + 6, u_dut.u_dwrr.u_free.u_ram,
+                    1, 16, 128)
+  `INTEG_SCRUB_GRID(10, "DWRR group", vhq_integ_pkg::SCRUB_DWRR + 7, u_dut.u_dwrr.u_group, 1, 1,
+                    128)
   `INTEG_SCRUB_GRID(11, "DWRR quantum", vhq_integ_pkg::SCRUB_DWRR + 8,
-                   u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
+                    u_dut.u_dwrr.u_refile.u_quantum, 1, 15, 128)
   `INTEG_SCRUB_GRID(12, "subscriber bank 0", vhq_integ_pkg::SCRUB_RECONF + 0,
-                   u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
+                    u_dut.u_reconf.u_sub_ram.g_bank[0].u_ram, 2, 15, 128)
   `INTEG_SCRUB_GRID(13, "subscriber bank 1", vhq_integ_pkg::SCRUB_RECONF + 1,
-                   u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
+                    u_dut.u_reconf.u_sub_ram.g_bank[1].u_ram, 2, 15, 128)
   `INTEG_SCRUB_GRID(14, "group bank 0", vhq_integ_pkg::SCRUB_RECONF + 2,
-                   u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
+                    u_dut.u_reconf.u_group_ram.g_bank[0].u_ram, 2, 1, 128)
   `INTEG_SCRUB_GRID(15, "group bank 1", vhq_integ_pkg::SCRUB_RECONF + 3,
-                   u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
-  `INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE,
-                   u_dut.u_mode_move.u_last_head, 1, 1, 128)
+                    u_dut.u_reconf.u_group_ram.g_bank[1].u_ram, 2, 1, 128)
+  `INTEG_SCRUB_GRID(16, "mode move", vhq_integ_pkg::SCRUB_MOVE, u_dut.u_mode_move.u_last_head, 1, 1,
+                    128)
   `INTEG_SCRUB_GRID(17, "sub buckets", vhq_integ_pkg::SCRUB_SHAPER + 0,
-                   u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
+                    u_dut.u_shaper.u_bucket.u_sub_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(18, "group buckets", vhq_integ_pkg::SCRUB_SHAPER + 1,
-                   u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
+                    u_dut.u_shaper.u_bucket.u_group_ram, 1, 1, 128)
   `INTEG_SCRUB_GRID(19, "wheel slots", vhq_integ_pkg::SCRUB_SHAPER + 2,
-                   u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
+                    u_dut.u_shaper.u_wheel.u_head_ram, 1, 7, 128)
   `INTEG_SCRUB_GRID(20, "wheel elements", vhq_integ_pkg::SCRUB_SHAPER + 3,
-                   u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
+                    u_dut.u_shaper.u_wheel.u_elem_ram, 1, 33, 128)
   `INTEG_SCRUB_GRID(21, "sub map 0", vhq_integ_pkg::SCRUB_SHAPER + 4,
-                   u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
+                    u_dut.u_shaper.u_map.g_bank[0].u_sub_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(22, "sub map 1", vhq_integ_pkg::SCRUB_SHAPER + 5,
-                   u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
+                    u_dut.u_shaper.u_map.g_bank[1].u_sub_ram, 1, 15, 128)
   `INTEG_SCRUB_FLOPS(23, "group map 0", vhq_integ_pkg::SCRUB_SHAPER + 6,
-                    u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
+                     u_dut.u_shaper.u_map.g_bank[0].u_group_ram, 1)
   `INTEG_SCRUB_FLOPS(24, "group map 1", vhq_integ_pkg::SCRUB_SHAPER + 7,
-                    u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
+                     u_dut.u_shaper.u_map.g_bank[1].u_group_ram, 1)
   `INTEG_SCRUB_GRID(25, "gate list 0", vhq_integ_pkg::SCRUB_GATE + 0,
-                   u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
+                    u_dut.g_gates.u_gate.g_bank[0].u_list_ram, 1, 31, 128)
   `INTEG_SCRUB_GRID(26, "gate list 1", vhq_integ_pkg::SCRUB_GATE + 1,
-                   u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
+                    u_dut.g_gates.u_gate.g_bank[1].u_list_ram, 1, 31, 128)
   `INTEG_SCRUB_GRID(27, "statistics 0", vhq_integ_pkg::SCRUB_STATS + 0,
-                   u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[0].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(28, "statistics 1", vhq_integ_pkg::SCRUB_STATS + 1,
-                   u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[1].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(29, "statistics 2", vhq_integ_pkg::SCRUB_STATS + 2,
-                   u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[2].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(30, "statistics 3", vhq_integ_pkg::SCRUB_STATS + 3,
-                   u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[3].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(31, "statistics 4", vhq_integ_pkg::SCRUB_STATS + 4,
-                   u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[4].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(32, "statistics 5", vhq_integ_pkg::SCRUB_STATS + 5,
-                   u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[5].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(33, "statistics 6", vhq_integ_pkg::SCRUB_STATS + 6,
-                   u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
+                    u_dut.g_stats.u_stats.g_ram[6].u_ram, 1, 15, 128)
   `INTEG_SCRUB_GRID(34, "statistics 7", vhq_integ_pkg::SCRUB_STATS + 7,
-                   u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
-  `INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG,
-                    u_dut.u_errlog.u_ram, 1)
+                    u_dut.g_stats.u_stats.g_ram[7].u_ram, 1, 15, 128)
+  `INTEG_SCRUB_FLOPS(35, "error log", vhq_integ_pkg::SCRUB_ERRLOG, u_dut.u_errlog.u_ram, 1)
   `INTEG_SCRUB_GRID(36, "integ backlog", vhq_integ_pkg::SCRUB_INTEG + 0,
-                   u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
-  `INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1,
-                   u_dut.u_integ.u_watch.u_age, 1, 1, 128)
-  `INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0,
-                   u_dut.g_heap[0].u_heap.u_map, 1, 15, 128)
+                    u_dut.u_integ.u_watch.u_backlog, 1, 1, 128)
+  `INTEG_SCRUB_GRID(37, "integ age", vhq_integ_pkg::SCRUB_INTEG + 1, u_dut.u_integ.u_watch.u_age, 1,
+                    1, 128)
+  `INTEG_SCRUB_GRID(38, "heap 0 map", vhq_integ_pkg::SCRUB_HEAP + 0, u_dut.g_heap[0].u_heap.u_map,
+                    1, 15, 128)
   `INTEG_SCRUB_GRID(39, "heap 0 free list", vhq_integ_pkg::SCRUB_HEAP + 1,
-                   u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
+                    u_dut.g_heap[0].u_heap.u_free.u_ram, 1, 2, 128)
   `INTEG_SCRUB_FLOPS(40, "heap 0 level 1", vhq_integ_pkg::SCRUB_HEAP + 2,
-                    u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
+                     u_dut.g_heap[0].u_heap.u_tree.g_level[1].u_ram, 1)
   `INTEG_SCRUB_GRID(41, "heap 0 level 2", vhq_integ_pkg::SCRUB_HEAP + 3,
-                   u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
+                    u_dut.g_heap[0].u_heap.u_tree.g_level[2].u_ram, 1, 0, 32)
   `INTEG_SCRUB_GRID(42, "heap 0 level 3", vhq_integ_pkg::SCRUB_HEAP + 4,
-                   u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
+                    u_dut.g_heap[0].u_heap.u_tree.g_level[3].u_ram, 1, 0, 32)
   `INTEG_SCRUB_GRID(43, "heap 0 level 4", vhq_integ_pkg::SCRUB_HEAP + 5,
-                   u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
+                    u_dut.g_heap[0].u_heap.u_tree.g_level[4].u_ram, 1, 1, 32)
 end
 
 `undef INTEG_SCRUB_GRID
@@ -809,16 +807,21 @@ task automatic integ_scrub_report(input string kind);
   string  line;
   slowest = 0;
   for (int id = 0; id < SCRUB_TB_RAMS; id++) begin
-    line = $sformatf("SCRUB %0s: %0s, depth %0d, %0s after %0d cycles,", kind, scrub_name[id],
-                     scrub_depth[id], scrub_how[id], scrub_found[id]);
+    line = $sformatf(
+        "SCRUB %0s: %0s, depth %0d, %0s after %0d cycles,",
+        kind,
+        scrub_name[id],
+        scrub_depth[id],
+        scrub_how[id],
+        scrub_found[id]
+    );
     $display("%0s logged after %0d, longest pass %0d in %0d", line, scrub_logged[id],
              scrub_pass_longest[id], scrub_pass_count[id]);
     if (scrub_found[id] < 0 || scrub_found[id] > 65536)
       tb_fail($sformatf("%0s flip in %0s not found within 65,536 cycles", kind, scrub_name[id]));
     else if (scrub_found[id] > slowest) slowest = scrub_found[id];
     if (scrub_how[id].substr(0, 4) == "scrub" && scrub_logged[id] < 0)
-      tb_fail($sformatf("%0s flip in %0s found by the scrub but not logged", kind,
-                        scrub_name[id]));
+      tb_fail($sformatf("%0s flip in %0s found by the scrub but not logged", kind, scrub_name[id]));
     if (kind == "double" && scrub_copies[id] == 1 && scrub_how[id] inside {"scrub corrected",
                                                                            "read corrected"})
       tb_fail($sformatf("double flip in %0s reported as corrected", scrub_name[id]));
@@ -826,8 +829,7 @@ task automatic integ_scrub_report(input string kind);
                                                                            "read lost"})
       tb_fail($sformatf("double flip in one copy of %0s reported as lost", scrub_name[id]));
     if (scrub_pass_count[id] >= 2)
-      measure({"scrub_pass_", scrub_name[id]}, real'(scrub_pass_longest[id]), "cycles",
-              "<= 65536");
+      measure({"scrub_pass_", scrub_name[id]}, real'(scrub_pass_longest[id]), "cycles", "<= 65536");
   end
   measure({"scrub_", kind, "_found_slowest"}, real'(slowest), "cycles", "<= 65536");
 endtask
@@ -868,8 +870,7 @@ task automatic test_integ_scrub_single();
   measure("scrub_decisions_without_flips", real'(clean), "decisions", "equal with flips");
   measure("scrub_decisions_with_flips", real'(flipped), "decisions", "equal without flips");
   if (clean != flipped)
-    tb_fail($sformatf("%0d decisions with single flips in every RAM, %0d without", flipped,
-                      clean));
+    tb_fail($sformatf("%0d decisions with single flips in every RAM, %0d without", flipped, clean));
   integ_scrub_report("single");
   wait_drain(400000);
   errlog_collect();
@@ -884,7 +885,7 @@ task automatic test_integ_scrub_double();
   if (!SCRUB_TB_FULL) tb_fail("the scrub tests need the full build");
   integ_uc1_setup(0, queues);
   integ_scrub_clear();
-  scrub_undo_on_find = 1'b1;
+  scrub_undo_on_find   = 1'b1;
   integ_rebuild_follow = 1'b1;
   sched_enable(1'b1);
   fork
@@ -903,8 +904,11 @@ task automatic test_integ_scrub_double();
   // rebuild records are checked against the ones the model followed
   measure("rebuilds_followed", real'(integ_rebuilds_followed), "groups", "every rebuild record");
   if (errlog_count[ERR_REBUILD] > integ_rebuilds_followed)
-    tb_fail($sformatf("%0d rebuild records in the log, %0d seen as they were made",
-                      errlog_count[ERR_REBUILD], integ_rebuilds_followed));
+    tb_fail($sformatf(
+            "%0d rebuild records in the log, %0d seen as they were made",
+            errlog_count[ERR_REBUILD],
+            integ_rebuilds_followed
+            ));
   errlog_count[ERR_REBUILD] = 0;
 endtask
 
@@ -987,14 +991,14 @@ event          backdoor_go;
 
 if (NUM_SUBS == SUBS_MAX) begin : g_backdoor
   for (genvar bank = 0; bank < 4; bank++) begin : g_ring
-    `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_RING_BANK, bank, u_dut.u_dwrr.g_bank[bank].u_bank, 0,
-                         17, 3)
+    `INTEG_BACKDOOR_GRID(g_grid, BACKDOOR_RING_BANK, bank, u_dut.u_dwrr.g_bank[bank].u_bank, 0, 17,
+                         3)
   end
   `INTEG_BACKDOOR_GRID(g_link, BACKDOOR_RING_LINK, 0, u_dut.u_dwrr.u_link, 0, 17, 1)
 
   for (genvar engine = 0; engine < HEAPS_MAX; engine++) begin : g_heap
-    `INTEG_BACKDOOR_GRID(g_map, BACKDOOR_HEAP_MAP, engine, u_dut.g_heap[engine].u_heap.u_map, 0,
-                         16, 1)
+    `INTEG_BACKDOOR_GRID(g_map, BACKDOOR_HEAP_MAP, engine, u_dut.g_heap[engine].u_heap.u_map, 0, 16,
+                         1)
 
     // the root level is one row of flops, flipped only
     always @(backdoor_go) begin
@@ -1035,9 +1039,8 @@ end
 
 // The storage is touched between clock edges, away from the RAM ports. A
 // flip inverts two bits at once, so no read can repair the first alone.
-task automatic backdoor(input backdoor_ram_e ram, input int index, input int row,
-                        input int width, input backdoor_op_e op, inout integ_row_t data,
-                        input bit same_edge = 1'b0);
+task automatic backdoor(input backdoor_ram_e ram, input int index, input int row, input int width,
+                        input backdoor_op_e op, inout integ_row_t data, input bit same_edge = 1'b0);
   int columns;
   if (NUM_SUBS != SUBS_MAX) begin
     tb_fail("the RAM backdoor needs NUM_SUBS at 2,048");
@@ -1059,8 +1062,15 @@ task automatic backdoor(input backdoor_ram_e ram, input int index, input int row
   #0;
   columns = (ram == BACKDOOR_HEAP_ROOT) ? 1 : (backdoor_stored + 63) / 64;
   if (backdoor_hits != columns || backdoor_misfits != 0)
-    tb_fail($sformatf("backdoor %0s %0d row %0d reached %0d of %0d tile columns, %0d misfits",
-                      ram.name(), index, row, backdoor_hits, columns, backdoor_misfits));
+    tb_fail($sformatf(
+            "backdoor %0s %0d row %0d reached %0d of %0d tile columns, %0d misfits",
+            ram.name(),
+            index,
+            row,
+            backdoor_hits,
+            columns,
+            backdoor_misfits
+            ));
   data = backdoor_data;
 endtask
 
@@ -1095,11 +1105,11 @@ endtask
 // -----------------------------------------------------------------------------
 
 // next write of an entry of a marked subscriber into a DWRR bank
-bit ring_seek_on;
-bit ring_seek_sub      [SUBS_MAX];
-int ring_seek_bank;
-int ring_seek_row;
-int ring_seek_found_sub;
+bit            ring_seek_on;
+bit            ring_seek_sub       [SUBS_MAX];
+int            ring_seek_bank;
+int            ring_seek_row;
+int            ring_seek_found_sub;
 
 // writes by the design to a row with a planted fault
 backdoor_ram_e rewrite_ram;
@@ -1131,8 +1141,7 @@ for (genvar bank = 0; bank < 4; bank++) begin : g_ring_watch
         ring_seek_on        = 1'b0;
         ring_seek_bank      = bank;
         ring_seek_row       = int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_addr);
-        ring_seek_found_sub =
-            int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_data[RING_SUB_LSB+:SUB_W]);
+        ring_seek_found_sub = int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_data[RING_SUB_LSB+:SUB_W]);
       end
       if (rewrite_on && rewrite_ram == BACKDOOR_RING_BANK && rewrite_index == bank &&
           int'(u_dut.u_dwrr.g_bank[bank].u_bank.wr_addr) == rewrite_row)
@@ -1171,10 +1180,10 @@ task automatic ring_seek(input int subs[$], input longint limit, output int bank
   while (ring_seek_on && cycle - start < limit) @(posedge clk);
   ring_seek_on = 1'b0;
   bank = ring_seek_bank;
-  row  = ring_seek_row;
-  sub  = ring_seek_found_sub;
-  if (bank < 0) tb_fail($sformatf("no ring entry of the marked subscribers written in %0d cycles",
-                                  limit));
+  row = ring_seek_row;
+  sub = ring_seek_found_sub;
+  if (bank < 0)
+    tb_fail($sformatf("no ring entry of the marked subscribers written in %0d cycles", limit));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1192,9 +1201,9 @@ typedef struct {
   longint seen;
 } record_watch_t;
 
-record_watch_t record_watches     [$];
+record_watch_t record_watches    [$];
 longint        record_trace_from;
-string         record_trace       [$];
+string         record_trace      [$];
 
 initial record_trace_from = -1;
 
@@ -1335,8 +1344,9 @@ task automatic heap_map_break(input int engine, input int from_sub, input int to
   backdoor_read(BACKDOOR_HEAP_MAP, engine, to_sub, HEAP_MAP_W, to_row, to_clean, 1'b1);
   planted = from_clean && to_clean;
   if (!planted) begin
-    tb_fail($sformatf("map rows %0d and %0d of engine %0d are not clean code words", from_sub,
-                      to_sub, engine));
+    tb_fail($sformatf(
+            "map rows %0d and %0d of engine %0d are not clean code words", from_sub, to_sub, engine
+            ));
     return;
   end
   backdoor_write(BACKDOOR_HEAP_MAP, engine, to_sub, HEAP_MAP_W, from_row);
@@ -1357,8 +1367,7 @@ endtask
 // A broken link is put back each time the design rewrites its row, until the
 // fault is reported, so the auditor sees it as a lasting fault.
 task automatic uc2_keep_link(input uc2_fault_e fault, input int engine, input int subs[$],
-                             input int found_watch, input longint until_cycle,
-                             output int plants);
+                             input int found_watch, input longint until_cycle, output int plants);
   bit planted;
   plants = 1;
   while (record_watches[found_watch].seen < 0 && cycle < until_cycle) begin
@@ -1388,27 +1397,27 @@ endtask
 task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int window,
                        output longint counts[PORTS_MAX], output longint found,
                        output longint rebuilt);
-  int          queues [$];
-  int          subs   [$];
-  int          port;
-  int          group;
-  int          engine;
-  int          bank;
-  int          row;
-  int          sub;
-  int          found_watch;
-  int          rebuild_watch;
-  int          plants;
-  bit          planted;
-  logic [31:0] binding;
-  longint      planted_at;
-  longint      at_plant[PORTS_MAX];
+  int            queues        [        $];
+  int            subs          [        $];
+  int            port;
+  int            group;
+  int            engine;
+  int            bank;
+  int            row;
+  int            sub;
+  int            found_watch;
+  int            rebuild_watch;
+  int            plants;
+  bit            planted;
+  logic   [31:0] binding;
+  longint        planted_at;
+  longint        at_plant      [PORTS_MAX];
 
   process::self().srandom(11);
   integ_uc1_setup(0, queues, 1'b1);
   watch_clear();
   ref_model.strict_check_en = 1'b0;
-  port  = (fault inside {UC2_RING_FLIP, UC2_RING_LINK}) ? UC2_RING_PORT : UC2_HEAP_PORT;
+  port = (fault inside {UC2_RING_FLIP, UC2_RING_LINK}) ? UC2_RING_PORT : UC2_HEAP_PORT;
   group = port * GROUPS_PER_PORT_MAX;
   for (int k = 0; k < 4; k++) subs.push_back(port * 8 + k);
 
@@ -1459,8 +1468,7 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
       if (with_fault) begin
         backdoor_double_flip(BACKDOOR_HEAP_ROOT, engine, 0, HEAP_ROW_W);
         planted     = 1'b1;
-        found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 2,
-                                   engine << (QUEUE_W - HEAP_W));
+        found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 2, engine << (QUEUE_W - HEAP_W));
       end else @(negedge clk);
     end
     default: begin
@@ -1477,7 +1485,7 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   at_plant          = ref_model.port_decisions;
 
   // window, with a broken link held in place
-  plants = planted ? 1 : 0;
+  plants            = planted ? 1 : 0;
   if (planted && fault inside {UC2_RING_LINK, UC2_HEAP_LINK}) begin
     rewrite_ram   = (fault == UC2_RING_LINK) ? BACKDOOR_RING_LINK : BACKDOOR_HEAP_MAP;
     rewrite_index = engine;
@@ -1514,12 +1522,12 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
 endtask
 
 task automatic test_integ_uc2(input uc2_fault_e fault);
-  longint clean  [PORTS_MAX];
-  longint faulted[PORTS_MAX];
+  longint clean      [PORTS_MAX];
+  longint faulted    [PORTS_MAX];
   longint found;
   longint rebuilt;
   longint unused;
-  string  lines  [$];
+  string  lines      [        $];
   int     window;
   int     fault_port;
   int     over;
@@ -1547,8 +1555,12 @@ task automatic test_integ_uc2(input uc2_fault_e fault);
       kept = real'(faulted[p]) / real'(clean[p]);
   measure("other_ports_decisions_kept", kept, "of the clean run", ">= 0.90");
   if (over != 0)
-    tb_fail($sformatf("%0d other ports lost more than %0d%% of their decisions over %0d cycles",
-                      over, INTEG_LOSS_PERCENT, window));
+    tb_fail($sformatf(
+            "%0d other ports lost more than %0d%% of their decisions over %0d cycles",
+            over,
+            INTEG_LOSS_PERCENT,
+            window
+            ));
 
   // no queue lost or served twice: the model takes every frame back
   wait_drain(100000);
@@ -1566,7 +1578,7 @@ endtask
 // latency. The large frames would take millions of cycles to drain, so the
 // run ends in a block reset.
 task automatic test_integ_dr17_rebuild();
-  int     large_subs[$];
+  int     large_subs    [$];
   int     sender;
   int     queue;
   int     bank;
@@ -1611,8 +1623,8 @@ task automatic test_integ_dr17_rebuild();
   end
   ring_seek_on = 1'b0;
   bank = ring_seek_bank;
-  row  = ring_seek_row;
-  sub  = ring_seek_found_sub;
+  row = ring_seek_row;
+  sub = ring_seek_found_sub;
   $display("INTEG %0s: %0d decisions on port 0 before the flip", test_name,
            ref_model.port_decisions[0]);
   if (bank < 0) tb_fail("no ring entry of a large sender was written");
@@ -1621,8 +1633,7 @@ task automatic test_integ_dr17_rebuild();
     bit         clean;
     backdoor_read(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, entry, clean);
     if (!clean || int'(entry[RING_SUB_LSB+:SUB_W]) == sender) begin
-      tb_fail($sformatf("ring bank %0d row %0d no longer holds a large sender's entry", bank,
-                        row));
+      tb_fail($sformatf("ring bank %0d row %0d no longer holds a large sender's entry", bank, row));
       bank = -1;
     end
   end
@@ -1632,8 +1643,8 @@ task automatic test_integ_dr17_rebuild();
     record_trace_from = cycle;
     found_watch       = watch_record(ERR_RAM_UNCORRECTED, SRC_DWRR, bank, row);
     rebuild_watch     = watch_record(ERR_REBUILD, -1, -1, 0);
-    $display("INTEG %0s: double flip in ring block %0d (bank %0d, subscriber %0d)", test_name,
-             row, bank, sub);
+    $display("INTEG %0s: double flip in ring block %0d (bank %0d, subscriber %0d)", test_name, row,
+             bank, sub);
     watch_wait(found_watch, planted_at + INTEG_DETECT_LIMIT + 64);
     found = (record_watches[found_watch].seen < 0) ? -1 :
         record_watches[found_watch].seen - planted_at;
@@ -1651,19 +1662,19 @@ task automatic test_integ_dr17_rebuild();
       rebuilt_at = record_watches[rebuild_watch].seen;
       repeat (200) @(posedge clk);
       foreach (decisions[i])
-        if (next_head < 0 && decisions[i].cycle >= rebuilt_at && decisions[i].queue == queue)
-          next_head = decisions[i].cycle - rebuilt_at;
+      if (next_head < 0 && decisions[i].cycle >= rebuilt_at && decisions[i].queue == queue)
+        next_head = decisions[i].cycle - rebuilt_at;
     end
     trace_print();
     measure("ring_flip_found", real'(found), "cycles", "<= 65536");
     measure("group_rebuilt", real'(rebuilt), "cycles", "<= 4096 after found");
-    measure("sender_next_head", real'(next_head), "cycles",
-            $sformatf("<= %0d after the rebuild", 12 + DECIDE_LATENCY));
+    measure("sender_next_head", real'(next_head), "cycles", $sformatf(
+            "<= %0d after the rebuild", 12 + DECIDE_LATENCY));
     if (found < 0 || found > INTEG_DETECT_LIMIT)
       tb_fail($sformatf("double flip not reported within %0d cycles", INTEG_DETECT_LIMIT));
     else if (rebuilt < 0 || rebuilt > INTEG_REBUILD_LIMIT)
-      tb_fail($sformatf("group 0 not rebuilt within %0d cycles of the report",
-                        INTEG_REBUILD_LIMIT));
+      tb_fail($sformatf("group 0 not rebuilt within %0d cycles of the report", INTEG_REBUILD_LIMIT
+              ));
     else if (next_head < 0 || next_head > 12 + DECIDE_LATENCY)
       tb_fail($sformatf("small sender's next head %0d cycles after the rebuild", next_head));
   end
@@ -1687,26 +1698,26 @@ endtask
 // is planted again while the subscriber is still served from a copy the
 // engine held.
 task automatic test_integ_starved_child();
-  int          queues[$];
-  int          victim_subs[$];
-  int          group;
-  int          kept_sub;
-  int          victim;
-  int          bank;
-  int          row;
-  int          sub;
-  int          plants;
-  int          watchdog_watch;
-  int          audit_watch;
-  int          rebuild_watch;
-  longint      planted_at;
-  longint      found_at;
-  longint      found;
-  longint      rebuilt;
-  longint      served_again;
-  longint      victim_packets;
-  integ_row_t  entry;
-  bit          clean;
+  int         queues         [$];
+  int         victim_subs    [$];
+  int         group;
+  int         kept_sub;
+  int         victim;
+  int         bank;
+  int         row;
+  int         sub;
+  int         plants;
+  int         watchdog_watch;
+  int         audit_watch;
+  int         rebuild_watch;
+  longint     planted_at;
+  longint     found_at;
+  longint     found;
+  longint     rebuilt;
+  longint     served_again;
+  longint     victim_packets;
+  integ_row_t entry;
+  bit         clean;
   group    = 10 * GROUPS_PER_PORT_MAX + 1;
   kept_sub = 84;
   victim   = 85;
@@ -1760,7 +1771,7 @@ task automatic test_integ_starved_child();
     end
   end
 
-  found   = (found_at < 0) ? -1 : found_at - planted_at;
+  found = (found_at < 0) ? -1 : found_at - planted_at;
   rebuilt = -1;
   served_again = -1;
   if (found_at >= 0) begin
@@ -1774,8 +1785,7 @@ task automatic test_integ_starved_child();
         longint now_packets;
         @(posedge clk);
         now_packets = 0;
-        for (int c = 0; c < CLASSES; c++)
-          now_packets += ref_model.queue_packets[victim*CLASSES+c];
+        for (int c = 0; c < CLASSES; c++) now_packets += ref_model.queue_packets[victim*CLASSES+c];
         if (now_packets != start_packets) served_again = cycle - record_watches[rebuild_watch].seen;
       end
     end
@@ -1787,11 +1797,11 @@ task automatic test_integ_starved_child();
   measure("group_rebuilt", real'(rebuilt), "cycles", "<= 4096 after found");
   measure("starved_child_served_again", real'(served_again), "cycles", "after the rebuild");
   if (found < 0 || found > INTEG_DETECT_LIMIT)
-    tb_fail($sformatf("starved subscriber %0d not reported within %0d cycles", victim,
-                      INTEG_DETECT_LIMIT));
+    tb_fail($sformatf(
+            "starved subscriber %0d not reported within %0d cycles", victim, INTEG_DETECT_LIMIT));
   else if (rebuilt < 0 || rebuilt > INTEG_REBUILD_LIMIT)
-    tb_fail($sformatf("group %0d not rebuilt within %0d cycles of the report", group,
-                      INTEG_REBUILD_LIMIT));
+    tb_fail($sformatf(
+            "group %0d not rebuilt within %0d cycles of the report", group, INTEG_REBUILD_LIMIT));
   else if (served_again < 0)
     tb_fail($sformatf("subscriber %0d not served after the rebuild", victim));
 
@@ -1823,29 +1833,52 @@ typedef struct {
 // from the other copy and reported by the configuration banks within one
 // scrub pass, and every row reads back as written.
 task automatic test_integ_cfg_flip();
-  int                    queues[$];
-  cfg_flip_t             flips[3];
-  logic [31:0]           status;
-  int                    active;
-  logic [IND_DATA_W-1:0] written[3];
-  logic [IND_DATA_W-1:0] after;
-  integ_row_t            copy_rows[2];
-  bit                    copy_clean[2];
+  int                          queues    [$];
+  cfg_flip_t                   flips     [3];
+  logic       [          31:0] status;
+  int                          active;
+  logic       [IND_DATA_W-1:0] written   [3];
+  logic       [IND_DATA_W-1:0] after;
+  integ_row_t                  copy_rows [2];
+  bit                          copy_clean[2];
   integ_uc1_setup(0, queues);
   watch_clear();
   reg_read(REG_STATUS, status);
   active = int'(status[STATUS_ACTIVE_BANK]);
 
   // subscriber 20 and group 33 carry traffic on port 2
-  flips[0] = '{"active subscriber row", "active_sub_row", BACKDOOR_SUB_BANK, active, 0, 20,
-               SUB_CFG_W, TBL_SUB_CFG_ACT};
-  flips[1] = '{"shadow subscriber row", "shadow_sub_row", BACKDOOR_SUB_BANK, 1 - active, 1, 21,
-               SUB_CFG_W, TBL_SUB_CFG};
-  flips[2] = '{"active group row", "active_group_row", BACKDOOR_GROUP_BANK, active, 1, 33,
-               GROUP_CFG_W, TBL_GROUP_CFG_ACT};
+  flips[0] = '{
+      "active subscriber row",
+      "active_sub_row",
+      BACKDOOR_SUB_BANK,
+      active,
+      0,
+      20,
+      SUB_CFG_W,
+      TBL_SUB_CFG_ACT
+  };
+  flips[1] = '{
+      "shadow subscriber row",
+      "shadow_sub_row",
+      BACKDOOR_SUB_BANK,
+      1 - active,
+      1,
+      21,
+      SUB_CFG_W,
+      TBL_SUB_CFG
+  };
+  flips[2] = '{
+      "active group row",
+      "active_group_row",
+      BACKDOOR_GROUP_BANK,
+      active,
+      1,
+      33,
+      GROUP_CFG_W,
+      TBL_GROUP_CFG_ACT
+  };
   foreach (flips[i])
-    table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0,
-                 written[i]);
+    table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0, written[i]);
 
   sched_enable(1'b1);
   integ_poll_start();
@@ -1868,7 +1901,7 @@ task automatic test_integ_cfg_flip();
     planted_at = cycle;
     while (record_watches[corrected_watch].seen < 0 && record_watches[repaired_watch].seen < 0 &&
            cycle - planted_at < INTEG_DETECT_LIMIT + 64)
-      @(posedge clk);
+    @(posedge clk);
     seen_watch = (record_watches[corrected_watch].seen >= 0) ? corrected_watch : repaired_watch;
     found = (record_watches[seen_watch].seen < 0) ? -1 :
         record_watches[seen_watch].seen - planted_at;
@@ -1880,8 +1913,8 @@ task automatic test_integ_cfg_flip();
       table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0, after);
       repeat (8) @(posedge clk);
       if (record_watches[corrected_watch].seen < 0 && record_watches[repaired_watch].seen < 0)
-        tb_fail($sformatf("%0s %0d: no record after an indirect read", flips[i].what,
-                          flips[i].row));
+        tb_fail($sformatf("%0s %0d: no record after an indirect read", flips[i].what, flips[i].row
+                ));
     end
     $display("INTEG %0s: %0s %0d in bank %0d copy %0d, record after %0d cycles", test_name,
              flips[i].what, flips[i].row, flips[i].bank, flips[i].copy, found);
@@ -1891,15 +1924,20 @@ task automatic test_integ_cfg_flip();
   // both copies repaired and every row as written
   foreach (flips[i]) begin
     for (int copy = 0; copy < 2; copy++)
-      backdoor_read(flips[i].ram, 2 * flips[i].bank + copy, flips[i].row, flips[i].width,
-                    copy_rows[copy], copy_clean[copy]);
+    backdoor_read(flips[i].ram, 2 * flips[i].bank + copy, flips[i].row, flips[i].width,
+                  copy_rows[copy], copy_clean[copy]);
     if (!copy_clean[0] || !copy_clean[1] || copy_rows[0] != copy_rows[1])
-      tb_fail($sformatf("%0s %0d: copies not repaired (clean %0b %0b)", flips[i].what,
-                        flips[i].row, copy_clean[0], copy_clean[1]));
+      tb_fail($sformatf(
+              "%0s %0d: copies not repaired (clean %0b %0b)",
+              flips[i].what,
+              flips[i].row,
+              copy_clean[0],
+              copy_clean[1]
+              ));
     table_access(flips[i].table_id, flips[i].row, '0, (flips[i].width + 31) / 32, 1'b0, after);
     if (after != written[i])
-      tb_fail($sformatf("%0s %0d reads 0x%0h, was 0x%0h", flips[i].what, flips[i].row, after,
-                        written[i]));
+      tb_fail($sformatf(
+              "%0s %0d reads 0x%0h, was 0x%0h", flips[i].what, flips[i].row, after, written[i]));
   end
   trace_print();
 
@@ -1918,24 +1956,24 @@ endtask
 // cleared and logged once, and the busy row then holds only the frames
 // charged from the clear on.
 task automatic test_integ_stats_flip();
-  int                    queues[$];
-  int                    busy_queue;
-  int                    idle_queue;
-  int                    busy_watch;
-  int                    idle_watch;
-  longint                planted_at;
-  longint                found_at;
-  longint                found;
-  longint                bytes;
-  longint                packets;
-  longint                late;
-  longint                early;
-  longint                tail_bytes;
-  logic [31:0]           value;
-  logic [31:0]           irq_status;
-  logic [IND_DATA_W-1:0] row;
-  int                    taken;
-  int                    neighbours[$];
+  int                      queues     [$];
+  int                      busy_queue;
+  int                      idle_queue;
+  int                      busy_watch;
+  int                      idle_watch;
+  longint                  planted_at;
+  longint                  found_at;
+  longint                  found;
+  longint                  bytes;
+  longint                  packets;
+  longint                  late;
+  longint                  early;
+  longint                  tail_bytes;
+  logic   [          31:0] value;
+  logic   [          31:0] irq_status;
+  logic   [IND_DATA_W-1:0] row;
+  int                      taken;
+  int                      neighbours [$];
   busy_queue = 30 * CLASSES;
   idle_queue = 1500 * CLASSES;
   integ_uc1_setup(0, queues);
@@ -1971,15 +2009,15 @@ task automatic test_integ_stats_flip();
     taken++;
   end while (value[IND_CMD_BUSY] && taken < 2000);
   if (!value[IND_CMD_ERROR])
-    tb_fail($sformatf("read of the damaged row of queue %0d ended with IND_CMD 0x%08h",
-                      idle_queue, value));
+    tb_fail($sformatf(
+            "read of the damaged row of queue %0d ended with IND_CMD 0x%08h", idle_queue, value));
   repeat (16) @(posedge clk);
   if (record_watches[idle_watch].seen < 0)
     tb_fail($sformatf("statistics row of queue %0d not logged", idle_queue));
   stats_read(idle_queue, bytes, packets);
   if (bytes != 0 || packets != 0)
-    tb_fail($sformatf("cleared row of queue %0d reads %0d bytes, %0d frames", idle_queue, bytes,
-                      packets));
+    tb_fail($sformatf(
+            "cleared row of queue %0d reads %0d bytes, %0d frames", idle_queue, bytes, packets));
 
   integ_poll_stop();
   disable fork;
@@ -2004,8 +2042,14 @@ task automatic test_integ_stats_flip();
   $display("INTEG %0s: queue %0d row holds %0d frames, %0d bytes; frames from flip %0d, record %0d",
            test_name, busy_queue, packets, bytes, early, late);
   if (packets < late || packets > early || bytes != tail_bytes)
-    tb_fail($sformatf("queue %0d row holds %0d frames and %0d bytes, expected %0d to %0d frames",
-                      busy_queue, packets, bytes, late, early));
+    tb_fail($sformatf(
+            "queue %0d row holds %0d frames and %0d bytes, expected %0d to %0d frames",
+            busy_queue,
+            packets,
+            bytes,
+            late,
+            early
+            ));
 
   // neighbouring rows of the same RAM keep their counts
   for (int s = 28; s < 33; s++) if (s != 30) neighbours.push_back(s * CLASSES);
@@ -2018,8 +2062,8 @@ task automatic test_integ_stats_flip();
   trace_print();
   errlog_collect();
   if (errlog_count[ERR_STATS_CLEARED] != 2)
-    tb_fail($sformatf("%0d STATS_CLEARED records in the log, 2 expected",
-                      errlog_count[ERR_STATS_CLEARED]));
+    tb_fail($sformatf(
+            "%0d STATS_CLEARED records in the log, 2 expected", errlog_count[ERR_STATS_CLEARED]));
   errlog_count[ERR_STATS_CLEARED] = 0;
 
   // a scrub read may meet a flipped row before its owner does
@@ -2055,32 +2099,35 @@ task automatic withhold_response(input int queue, input longint limit, output wi
     foreach (ref_model.open_cmds[i]) begin
       if (ref_model.open_cmds[i].tag != tag || !ref_model.open_cmds[i].expect_sure) continue;
       for (int f = 0; f < ref_model.frames[queue].size(); f++)
-        if (ref_model.frames[queue][f].id == ref_model.open_cmds[i].carry_id)
-          lost.carried_length = ref_model.frames[queue][f].length;
+      if (ref_model.frames[queue][f].id == ref_model.open_cmds[i].carry_id)
+        lost.carried_length = ref_model.frames[queue][f].length;
       for (int r = u_qm.responses.size() - 1; r >= 0; r--)
-        if (u_qm.responses[r].tag == tag && !u_qm.responses[r].fault) begin
-          u_qm.responses.delete(r);
-          lost.tag        = tag;
-          lost.xfer_cycle = cycle;
-        end
+      if (u_qm.responses[r].tag == tag && !u_qm.responses[r].fault) begin
+        u_qm.responses.delete(r);
+        lost.tag        = tag;
+        lost.xfer_cycle = cycle;
+      end
     end
   end
-  if (lost.tag < 0) tb_fail($sformatf("no command of queue %0d expecting a length to withhold",
-                                      queue));
+  if (lost.tag < 0)
+    tb_fail($sformatf("no command of queue %0d expecting a length to withhold", queue));
 endtask
 
 // An entry is free, or taken again by a younger command
 task automatic check_tracker_free(input withheld_t lost, input string when);
-  logic [IND_DATA_W-1:0] data;
-  tracker_entry_t        entry;
+  logic           [IND_DATA_W-1:0] data;
+  tracker_entry_t                  entry;
   table_access(TBL_TRACKER, lost.tag % TRACKER_ENTRIES, '0, 1, 1'b0, data);
   entry = tracker_entry_t'(data[$bits(tracker_entry_t)-1:0]);
   $display("INTEG %0s: tracker entry %0d %0s: valid %0b queue %0d age %0d", test_name,
            lost.tag % TRACKER_ENTRIES, when, entry.valid, entry.queue, entry.age);
-  if (entry.valid && int'(entry.queue) == lost.queue &&
-      int'(entry.age) >= ref_model.rsp_timeout)
-    tb_fail($sformatf("tracker entry %0d of queue %0d still held %0s",
-                      lost.tag % TRACKER_ENTRIES, lost.queue, when));
+  if (entry.valid && int'(entry.queue) == lost.queue && int'(entry.age) >= ref_model.rsp_timeout)
+    tb_fail($sformatf(
+            "tracker entry %0d of queue %0d still held %0s",
+            lost.tag % TRACKER_ENTRIES,
+            lost.queue,
+            when
+            ));
 endtask
 
 // Under use-case-1 traffic with the 1,024-cycle time-out, the responses to a
@@ -2092,16 +2139,16 @@ endtask
 // are filled with RECONCILE_LEN (1,500 bytes, above every frame here), which
 // the statistics rows show. Both queues go on.
 task automatic test_integ_reconcile();
-  int          queues[$];
-  withheld_t   lost[2];
-  int          timeout_watch[2];
-  int          late_watch;
-  int          stray_watch;
-  int          stray_tag;
-  int          after_timeout[2];
-  int          count;
-  bit          saturated;
-  logic [31:0] irq_status;
+  int               queues       [$];
+  withheld_t        lost         [2];
+  int               timeout_watch[2];
+  int               late_watch;
+  int               stray_watch;
+  int               stray_tag;
+  int               after_timeout[2];
+  int               count;
+  bit               saturated;
+  logic      [31:0] irq_status;
   integ_uc1_setup(0, queues);
   watch_clear();
   set_rsp_timeout(1024);
@@ -2131,8 +2178,8 @@ task automatic test_integ_reconcile();
             "1024 to 1048 after the transfer");
     if (taken < ref_model.rsp_timeout - DECIDE_LATENCY ||
         taken > ref_model.rsp_timeout + TIMEOUT_SLACK + 16)
-      tb_fail($sformatf("queue %0d time-out logged %0d cycles after the transfer",
-                        lost[k].queue, taken));
+      tb_fail($sformatf(
+              "queue %0d time-out logged %0d cycles after the transfer", lost[k].queue, taken));
   end
 
   // the late response frees the fenced entry of queue 48
@@ -2195,9 +2242,14 @@ task automatic test_integ_reconcile();
       tb_fail($sformatf("queue %0d made no decision after its time-out", lost[k].queue));
     if (packets != sent_packets ||
         bytes != sent_bytes - lost[k].carried_length + ref_model.reconcile_len)
-      tb_fail($sformatf("queue %0d charged %0d frames and %0d bytes, %0d and %0d expected",
-                        lost[k].queue, packets, bytes, sent_packets,
-                        sent_bytes - lost[k].carried_length + ref_model.reconcile_len));
+      tb_fail($sformatf(
+              "queue %0d charged %0d frames and %0d bytes, %0d and %0d expected",
+              lost[k].queue,
+              packets,
+              bytes,
+              sent_packets,
+              sent_bytes - lost[k].carried_length + ref_model.reconcile_len
+              ));
   end
 
   reg_read(REG_IRQ_STATUS, irq_status);
@@ -2246,8 +2298,8 @@ endtask
 task automatic integ_rebuild_window(input bit heap, input bit with_fault, input int cycles,
                                     output longint decisions[PORTS_MAX], output longint found,
                                     output longint rebuilt);
-  int     queues[$];
-  longint first[PORTS_MAX];
+  int     queues[        $];
+  longint first [PORTS_MAX];
   int     block;
   process::self().srandom(23);
   integ_uc1_setup(0, queues, heap);
@@ -2264,6 +2316,9 @@ task automatic integ_rebuild_window(input bit heap, input bit with_fault, input 
     begin
       if (with_fault) begin
         if (heap) begin
+          // between edges, so that a pass writing the row in this cycle
+          // does not overwrite the flip
+          @(negedge clk);
           flip_heap_level(1);
           flip_heap_level(2);
           integ_wait_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 0, longint'(cycles), found);
@@ -2288,20 +2343,20 @@ endtask
 // quarantined and rebuilt, no frame is lost or sent twice, and every other
 // port keeps at least 90% of the decisions it makes without the flip.
 task automatic test_integ_rebuild(input bit heap);
-  longint      clean[PORTS_MAX];
-  longint      faulty[PORTS_MAX];
-  longint      found;
-  longint      rebuilt;
-  longint      unused_found;
-  longint      unused_rebuilt;
-  logic [31:0] irq_status;
-  logic [31:0] last;
-  logic [31:0] cycles;
-  logic [31:0] children;
-  logic [31:0] count;
-  int          fault_port;
-  int          window;
-  window     = plusarg_int("window", 20000);
+  longint        clean          [PORTS_MAX];
+  longint        faulty         [PORTS_MAX];
+  longint        found;
+  longint        rebuilt;
+  longint        unused_found;
+  longint        unused_rebuilt;
+  logic   [31:0] irq_status;
+  logic   [31:0] last;
+  logic   [31:0] cycles;
+  logic   [31:0] children;
+  logic   [31:0] count;
+  int            fault_port;
+  int            window;
+  window = plusarg_int("window", 20000);
   fault_port = heap ? REBUILD_HEAP_GROUP / GROUPS_PER_PORT_MAX :
       REBUILD_DWRR_GROUP / GROUPS_PER_PORT_MAX;
 
@@ -2349,13 +2404,13 @@ endtask
 // backlogged, rebuilt on a register request. The time is taken from the
 // request to the rebuild record.
 task automatic test_integ_rebuild_time(input bit heap);
-  int          subs;
-  longint      waited;
-  longint      asked;
-  longint      called;
-  longint      rebuilt;
-  logic [31:0] children;
-  logic [31:0] cycles;
+  int            subs;
+  longint        waited;
+  longint        asked;
+  longint        called;
+  longint        rebuilt;
+  logic   [31:0] children;
+  logic   [31:0] cycles;
   subs = heap ? vhq_heap_pkg::heap_entries(5) : NUM_SUBS;
   start_block();
   cfg_equal_profile(0);
@@ -2365,8 +2420,7 @@ task automatic test_integ_rebuild_time(input bit heap);
   cfg_sub_range(0, subs, 0, 2048);
   commit();
   repeat (3 * NUM_SUBS) @(posedge clk);
-  for (int n = 0; n < 2; n++)
-    for (int s = 0; s < subs; s++) u_qm.store(s * CLASSES + 2, 64);
+  for (int n = 0; n < 2; n++) for (int s = 0; s < subs; s++) u_qm.store(s * CLASSES + 2, 64);
   while (u_qm.waiting() != 0) @(posedge clk);
   sched_enable(1'b1);
   waited = 0;
@@ -2391,8 +2445,7 @@ task automatic test_integ_rebuild_time(input bit heap);
   reg_read(rebuild_reg(vhq_integ_rebuild_pkg::RREG_CYCLES), cycles);
   $display("INTEG %0s: rebuild of %0d subscribers in %0d cycles (%0d in REBUILD_CYCLES)",
            test_name, children, rebuilt, cycles);
-  measure(heap ? "rebuild_full_heap" : "rebuild_dwrr_2048", real'(rebuilt), "cycles",
-          "<= 4096");
+  measure(heap ? "rebuild_full_heap" : "rebuild_dwrr_2048", real'(rebuilt), "cycles", "<= 4096");
   if (rebuilt < 0) tb_fail("the group was not rebuilt");
   else if (rebuilt > 4096) tb_fail($sformatf("rebuild took %0d cycles", rebuilt));
   if (int'(children) < subs - 4)
@@ -2413,18 +2466,18 @@ endtask
 task automatic run_test_integ(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "integ_scrub_single": test_integ_scrub_single();
-    "integ_scrub_double": test_integ_scrub_double();
-    "integ_single_flip":  test_integ_single_flip();
-    "integ_double_flip":  test_integ_double_flip();
-    "integ_protocol":     test_integ_protocol();
-    "integ_watchdog":     test_integ_watchdog();
+    "integ_scrub_single":       test_integ_scrub_single();
+    "integ_scrub_double":       test_integ_scrub_double();
+    "integ_single_flip":        test_integ_single_flip();
+    "integ_double_flip":        test_integ_double_flip();
+    "integ_protocol":           test_integ_protocol();
+    "integ_watchdog":           test_integ_watchdog();
     // rebuild and audit
-    "integ_rebuild_dwrr": test_integ_rebuild(1'b0);
-    "integ_rebuild_heap": test_integ_rebuild(1'b1);
-    "integ_rebuild_time_dwrr": test_integ_rebuild_time(1'b0);
-    "integ_rebuild_time_heap": test_integ_rebuild_time(1'b1);
-    "integ_scrub_survey": test_integ_scrub_survey();
+    "integ_rebuild_dwrr":       test_integ_rebuild(1'b0);
+    "integ_rebuild_heap":       test_integ_rebuild(1'b1);
+    "integ_rebuild_time_dwrr":  test_integ_rebuild_time(1'b0);
+    "integ_rebuild_time_heap":  test_integ_rebuild_time(1'b1);
+    "integ_scrub_survey":       test_integ_scrub_survey();
     "integ_scrub_survey_mixed": test_integ_scrub_survey(1'b1);
     "integ_uc2_ring_flip":      test_integ_uc2(UC2_RING_FLIP);
     "integ_uc2_heap_flip":      test_integ_uc2(UC2_HEAP_FLIP);
@@ -2435,6 +2488,6 @@ task automatic run_test_integ(input string name, output bit found);
     "integ_cfg_flip":           test_integ_cfg_flip();
     "integ_stats_flip":         test_integ_stats_flip();
     "integ_reconcile":          test_integ_reconcile();
-    default:              found = 1'b0;
+    default:                    found = 1'b0;
   endcase
 endtask
