@@ -683,7 +683,9 @@ Test                                Result    Failing check
                                               WF2Q+ order violation
 ``top_heap_weight_change``          pass
 ``top_heap_ninth_group``            pass
-``top_uc5_mode_switch``             pass
+``top_uc5_mode_switch``             fail      the move to WF2Q+ was refused with
+                                              ``HIGH`` at its reset value of 256; the
+                                              test now writes 341 and was not rerun
 ``top_uc5_weights_rates``           pass
 ``top_move_both_ways``              pass
 ``top_mode_no_engine``              pass
