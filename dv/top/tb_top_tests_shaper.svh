@@ -539,8 +539,10 @@ endtask
 
 // Port 0 (25 Gb/s) holds DWRR group 0, held to 5 Gb/s by its own peak
 // bucket, with three unshaped subscribers, and DWRR group 1 with two
-// unshaped subscribers that take the rest of the port. Group 0 must receive
-// 5 Gb/s within 1% over each 200 us window.
+// unshaped subscribers that take the rest of the port. The groups have
+// shares of one half each, because the port's shares must sum to at most one
+// (interface specification, Section 4.7). Group 0 must receive 5 Gb/s within
+// 1% over each 200 us window.
 task automatic test_uc4_group_peak();
   int     subs     [$];
   int     queues   [$];
@@ -555,8 +557,8 @@ task automatic test_uc4_group_peak();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
   shape_rate_profile(1, 0, 5000, 1518);
-  shape_group(0, 256, 1'b0, 1);
-  shape_group(1, 256, 1'b0, 0);
+  shape_group(0, 512, 1'b0, 1);
+  shape_group(1, 512, 1'b0, 0);
   for (int s = 0; s < 3; s++) shape_sub(s, 0, 256, 2048, 0);
   for (int s = 3; s < 5; s++) shape_sub(s, 1, 256, 2048, 0);
   for (int s = 0; s < 5; s++) subs.push_back(s);
@@ -585,9 +587,9 @@ endtask
 // of 1, 2, 5 and 10 Gb/s (committed at half) beside subscriber 4, which is
 // always excess and unlimited, so the excess share left to the shaped
 // subscribers covers their peaks and each must receive its peak rate.
-// Port 1 (25 Gb/s): WF2Q+ group 16 of weight 2 with four subscribers
+// Port 1 (25 Gb/s): WF2Q+ group 16 of share 0.8 with four subscribers
 // committed at 1, 2.5, 4 and 6 Gb/s (peak at twice) beside DWRR group 17 of
-// weight 1/2, whose one unshaped subscriber is always backlogged and
+// share 0.2, whose one unshaped subscriber is always backlogged and
 // committed. Group 16 takes the port only with a committed head, so each of
 // its subscribers must receive its committed rate.
 task automatic test_uc4_peak_competing();
@@ -609,8 +611,8 @@ task automatic test_uc4_peak_competing();
   cfg_ports('{0, 1}, RATE_25G, 2000);
   shape_profile(SHAPE_EXCESS_ONLY, 0, 0, 0, 0);
   shape_group(0, 256, 1'b0, 0);
-  shape_group(GROUPS_PER_PORT_MAX, 128, 1'b1, 0);
-  shape_group(GROUPS_PER_PORT_MAX + 1, 512, 1'b0, 0);
+  shape_group(GROUPS_PER_PORT_MAX, 320, 1'b1, 0);
+  shape_group(GROUPS_PER_PORT_MAX + 1, 1280, 1'b0, 0);
   for (int k = 0; k < 4; k++) begin
     shape_rate_profile(1 + k, peak[k] / 2, peak[k], 1518);
     shape_rate_profile(5 + k, committed[k], 2 * committed[k], 1518);
