@@ -468,6 +468,11 @@ Planned test                  Stimulus                                         C
                               excess only, equal weights, 10 Gb/s port
 ============================  ===============================================  ===============================
 
+After its run ``top_r2_4_committed_first`` also reads the re-keys the
+shaper sent (``SHAPER_REKEYS``) and the re-keys the group structures
+applied (``REKEYS``), and fails when they differ, when none was sent, or
+when either register is not mapped.
+
 The case of a blocked group or class that holds its port's virtual time is
 covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
 one small-frame subscriber among many large-frame subscribers with small
@@ -553,13 +558,18 @@ Test                              Stimulus and check
                                   committed and 2 Mb/s peak with no burst
 ``top_uc4_shaping``               subscribers shaped at committed and peak rates of 1 to 10 Gb/s,
                                   rates measured over 200 us windows by ``dv/analysis/shaping.py``
-``top_gate_swap_traffic``         gate lists taken and replaced at base times under traffic
+``top_gate_swap_traffic``         gate lists taken and replaced at base times under traffic, with
+                                  the DWRR deficit checks on
 ``top_uc3_gate_fit``              the 1,522-byte tagged frame in a 15 us window at 1 Gb/s, then at
                                   100 Mb/s; start within 8 cycles of the opening, no frame across a
                                   close
 ``top_uc3_six_ports``             six ports whose gated windows open at one instant
 ``top_uc3_pfc_gate``              PFC on classes 2 and 7 with gates, responses still due at a close,
                                   and a rate commit 8 to 10 ns before an opening
+``top_gate_close_in_flight``      60 gated frames whose heads past the fourth wait for responses of
+                                  1,100 to 1,600 cycles, held over the last 5 us of each window; at
+                                  least one close with the head's length in flight, no head sent
+                                  before its length is known, no frame across a close
 ``top_uc3_sixteen_ports``         sixteen ports whose gated windows open at one instant; the k-th
                                   port to start does so within 8 cycles for k up to 6 and 8 + (k - 6)
                                   cycles beyond
@@ -567,6 +577,14 @@ Test                              Stimulus and check
                                   and 64 enqueues, a tenth of the held commands losing their
                                   response; nothing lost, every time-out logged, queue-table scrub at
                                   one row per 16 cycles
+``top_gate_response_burst``       six gated ports alone, responses held from 500 ns before classes 0
+                                  to 6 close and released onto the six armed commands, 48 enqueues
+                                  offered across them, a fifth of the held commands losing their
+                                  response; every port armed, at least 4 responses and 4 enqueue
+                                  cycles between the first and last armed command, each lost
+                                  response logged within its 2,048-cycle time-out plus 24 cycles
+                                  of its transfer and no other time-out, queue-table scrub at one
+                                  row per 16 cycles, nothing lost or sent twice
 ``top_gate_dr24_armed_paused``    the armed class paused after the arming, with backlog in a class
                                   that opens at the same instant, on the same subscriber and on
                                   another one of the group; that class starts within 8 cycles
@@ -665,7 +683,9 @@ Test                                Result    Failing check
                                               WF2Q+ order violation
 ``top_heap_weight_change``          pass
 ``top_heap_ninth_group``            pass
-``top_uc5_mode_switch``             pass
+``top_uc5_mode_switch``             fail      the move to WF2Q+ was refused with
+                                              ``HIGH`` at its reset value of 256; the
+                                              test now writes 341 and was not rerun
 ``top_uc5_weights_rates``           pass
 ``top_move_both_ways``              pass
 ``top_mode_no_engine``              pass
@@ -683,7 +703,9 @@ Test                                Result    Failing check
 ``top_stats_counters``              pass
 ``top_stats_window``                pass
 ``top_stats_model``                 pass
-``top_gate_swap_traffic``           pass
+``top_gate_swap_traffic``           pass      768 frames, 85 DWRR visits checked, one
+                                              ending on the head of a class gated
+                                              since
 ``top_uc3_gate_fit``                fail      first gated start 53 ns after the opening
                                               against 18.8 ns (armed decisions not
                                               built)
@@ -704,6 +726,16 @@ Test                                Result    Failing check
 ``top_gate_opening_burst``          pass      15 responses and 15 enqueue cycles in
                                               each opening, 7 responses lost and timed
                                               out, scrub 560 rows in 8,938 cycles
+``top_gate_close_in_flight``        pass      4 closes with the head's length in
+                                              flight, 17 gated commands outstanding at
+                                              the closes, 60 gated frames within
+                                              their windows
+``top_gate_response_burst``         pass      six ports armed 3 to 24 ns after each
+                                              opening, 4 to 8 responses and 6 to 10
+                                              enqueue cycles offered between the first
+                                              and last armed command, 5 responses lost
+                                              and logged 2,050 to 2,051 cycles after
+                                              their transfer, 895 frames
 ``top_shaper_state``                pass
 ``top_uc4_shaping``                 fail      nothing is shaped, the decision path does
                                               not act on the shaper

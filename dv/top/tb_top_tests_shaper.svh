@@ -9,6 +9,8 @@
 
 localparam logic [15:0] SHAPER_REG_FILED = 16'h02C8;
 localparam logic [15:0] SHAPER_REG_CHARGES = 16'h02DC;
+localparam logic [15:0] SHAPER_REG_REKEYS = 16'h02E4;
+localparam logic [15:0] PATH_REG_REKEYS = 16'h03C0;
 localparam int SHAPER_STATE_WORDS = 3;
 localparam int SHAPER_TAT_W = 44;
 localparam int SHAPER_FRAC_W = 12;
@@ -364,7 +366,11 @@ endfunction
 // The model checks every decision of an excess subscriber against the tiers
 // of its group and of the other groups of its port. A subscriber whose
 // committed tokens come back must be re-keyed and served before the excess
-// ones (design-review finding DR-04), which the same check covers.
+// ones (design-review finding DR-04), which the same check covers. The
+// re-keys the shaper sent (SHAPER_REKEYS) and the ones the group structures
+// applied (REKEYS of the decision path) must be equal and above zero. The
+// register map gives neither count yet, and a read of an unmapped register
+// fails the test.
 task automatic test_r2_4_committed_first();
   int     subs     [$];
   int     queues   [$];
@@ -416,6 +422,33 @@ task automatic test_r2_4_committed_first();
     tb_fail("no excess decision was checked at both levels");
   if (!ref_model.cover_count.exists("tier_committed_after_return"))
     tb_fail("no subscriber came back from the excess tier to committed tokens");
+  r2_4_rekey_counts();
+endtask
+
+task automatic r2_4_rekey_counts();
+  logic [31:0] sent;
+  logic [31:0] applied;
+  logic [ 1:0] sent_resp;
+  logic [ 1:0] applied_resp;
+  measure("committed_returns_served", real'(ref_model.cover_count.exists(
+          "tier_committed_after_return"
+          ) ? ref_model.cover_count["tier_committed_after_return"] : 0), "decisions", "> 0");
+  u_axi.read(SHAPER_REG_REKEYS, sent, sent_resp);
+  u_axi.read(PATH_REG_REKEYS, applied, applied_resp);
+  if (sent_resp != AXI_RESP_OKAY || applied_resp != AXI_RESP_OKAY) begin
+    tb_fail($sformatf(
+            "no re-key count in the register map (read of 0x%04h answered %0d, of 0x%04h %0d)",
+            SHAPER_REG_REKEYS,
+            sent_resp,
+            PATH_REG_REKEYS,
+            applied_resp
+            ));
+    return;
+  end
+  measure("rekeys_sent", real'(sent), "re-keys", "> 0");
+  measure("rekeys_applied", real'(applied), "re-keys", "equal to sent");
+  if (sent == 0) tb_fail("the shaper sent no re-key");
+  if (applied != sent) tb_fail($sformatf("%0d re-keys sent, %0d applied", sent, applied));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -506,8 +539,10 @@ endtask
 
 // Port 0 (25 Gb/s) holds DWRR group 0, held to 5 Gb/s by its own peak
 // bucket, with three unshaped subscribers, and DWRR group 1 with two
-// unshaped subscribers that take the rest of the port. Group 0 must receive
-// 5 Gb/s within 1% over each 200 us window.
+// unshaped subscribers that take the rest of the port. The groups have
+// shares of one half each, because the port's shares must sum to at most one
+// (interface specification, Section 4.7). Group 0 must receive 5 Gb/s within
+// 1% over each 200 us window.
 task automatic test_uc4_group_peak();
   int     subs     [$];
   int     queues   [$];
@@ -522,8 +557,8 @@ task automatic test_uc4_group_peak();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
   shape_rate_profile(1, 0, 5000, 1518);
-  shape_group(0, 256, 1'b0, 1);
-  shape_group(1, 256, 1'b0, 0);
+  shape_group(0, 512, 1'b0, 1);
+  shape_group(1, 512, 1'b0, 0);
   for (int s = 0; s < 3; s++) shape_sub(s, 0, 256, 2048, 0);
   for (int s = 3; s < 5; s++) shape_sub(s, 1, 256, 2048, 0);
   for (int s = 0; s < 5; s++) subs.push_back(s);
@@ -552,9 +587,9 @@ endtask
 // of 1, 2, 5 and 10 Gb/s (committed at half) beside subscriber 4, which is
 // always excess and unlimited, so the excess share left to the shaped
 // subscribers covers their peaks and each must receive its peak rate.
-// Port 1 (25 Gb/s): WF2Q+ group 16 of weight 2 with four subscribers
+// Port 1 (25 Gb/s): WF2Q+ group 16 of share 0.8 with four subscribers
 // committed at 1, 2.5, 4 and 6 Gb/s (peak at twice) beside DWRR group 17 of
-// weight 1/2, whose one unshaped subscriber is always backlogged and
+// share 0.2, whose one unshaped subscriber is always backlogged and
 // committed. Group 16 takes the port only with a committed head, so each of
 // its subscribers must receive its committed rate.
 task automatic test_uc4_peak_competing();
@@ -576,8 +611,8 @@ task automatic test_uc4_peak_competing();
   cfg_ports('{0, 1}, RATE_25G, 2000);
   shape_profile(SHAPE_EXCESS_ONLY, 0, 0, 0, 0);
   shape_group(0, 256, 1'b0, 0);
-  shape_group(GROUPS_PER_PORT_MAX, 128, 1'b1, 0);
-  shape_group(GROUPS_PER_PORT_MAX + 1, 512, 1'b0, 0);
+  shape_group(GROUPS_PER_PORT_MAX, 320, 1'b1, 0);
+  shape_group(GROUPS_PER_PORT_MAX + 1, 1280, 1'b0, 0);
   for (int k = 0; k < 4; k++) begin
     shape_rate_profile(1 + k, peak[k] / 2, peak[k], 1518);
     shape_rate_profile(5 + k, committed[k], 2 * committed[k], 1518);
