@@ -37,6 +37,11 @@ module vhq_dwrr
     output logic                                                   dwrr_integ_owner_valid,
     output logic                       [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
     output logic                                                   dwrr_integ_owner_lost,
+    // structure audit: next walk block and the blocks in use
+    output logic                                                   dwrr_integ_walk_valid,
+    output logic                       [              GROUP_W-1:0] dwrr_integ_walk_group,
+    output logic                       [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
+    output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0]          dwrr_integ_block_used,
     // errors
     output logic                                                   dwrr_errlog_valid,
     output err_rec_t                                               dwrr_errlog_rec,
@@ -1103,6 +1108,10 @@ module vhq_dwrr
   end
   assign op_done = valid_p6 && !recirc_p6;
 
+  assign dwrr_integ_walk_valid = valid_p6 && (walk_ring_p6.count != '0);
+  assign dwrr_integ_walk_group = op_p6.group;
+  assign dwrr_integ_walk_block = walk_block_p6;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_block_q <= '0;
@@ -1311,7 +1320,8 @@ module vhq_dwrr
       .free_push_engine      (engine_push),
       .free_push_engine_block(pop_block_p6),
       .flush_push            (flush_push),
-      .flush_push_block      (flush_push_block)
+      .flush_push_block      (flush_push_block),
+      .flush_block_used      (dwrr_integ_block_used)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

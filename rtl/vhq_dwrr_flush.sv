@@ -42,7 +42,8 @@ module vhq_dwrr_flush
     input  logic                     free_push_engine,
     input  logic [      BLOCK_W-1:0] free_push_engine_block,
     output logic                     flush_push,
-    output logic [      BLOCK_W-1:0] flush_push_block
+    output logic [      BLOCK_W-1:0] flush_push_block,
+    output logic [       BLOCKS-1:0] flush_block_used
 );
 
   localparam logic [BLOCK_W-1:0] LAST_BLOCK = BLOCK_W'(BLOCKS - 1);
@@ -106,6 +107,8 @@ module vhq_dwrr_flush
       end
     end
   end
+
+  assign flush_block_used = in_use_q;
 
   // A block that was in use when the group row was cleared and has not been
   // handed out since is stale. Only stale blocks are reclaimed, so the walk

@@ -37,6 +37,13 @@ module vhq_heap
     output heap_node_t                heap_integ_delete_node,
     // integrity
     output logic                      heap_integ_quarantine,
+    // structure audit: map reads and writes
+    output logic                      heap_integ_map_scan,
+    output heap_map_t                 heap_integ_map_data,
+    output logic                      heap_integ_map_write,
+    output logic        [  SUB_W-1:0] heap_integ_map_sub,
+    output heap_map_t                 heap_integ_map_wr_data,
+    output logic        [GROUP_W-1:0] heap_integ_group,
     input  logic                      integ_heap_flush = 1'b0,
     // errors
     output logic                      heap_errlog_valid,
@@ -905,6 +912,13 @@ module vhq_heap
       .init_done       (map_init_done),
       .scrub_report    (heap_integ_scrub[0])
   );
+
+  assign heap_integ_map_scan    = map_init_done && !map_rd_en;
+  assign heap_integ_map_data    = heap_map_t'(map_rd_data);
+  assign heap_integ_map_write   = map_ram_wr_en;
+  assign heap_integ_map_sub     = SUB_W'(map_ram_wr_sub);
+  assign heap_integ_map_wr_data = map_ram_wr_data;
+  assign heap_integ_group       = bound_group_q;
 
   // ---------------------------------------------------------------------------
   // Output

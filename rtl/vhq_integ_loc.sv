@@ -26,6 +26,9 @@ module vhq_integ_loc
     input  logic                       [      GROUP_W-1:0] rebuild_group,
     input  logic                                           move_busy,
     input  logic                       [      GROUP_W-1:0] move_group,
+    // findings of the structure walk
+    input  logic                                           audit_loc_valid,
+    input  logic                       [      GROUP_W-1:0] audit_loc_group,
     // move scan, data two cycles after the request
     input  logic                                           move_loc_rd_valid,
     input  logic                       [   SCAN_ROW_W-1:0] move_loc_rd_row,
@@ -128,6 +131,7 @@ module vhq_integ_loc
   logic                       [        GAP_W-1:0]                              gap_q;
   logic                                                                        send;
   logic                                                                        send_audit;
+  logic                                                                        walk_fault;
 
   logic                                                                        unused_fields;
   logic                                                                        unused_reports;
@@ -465,7 +469,12 @@ module vhq_integ_loc
     end
   end
 
-  assign send       = errlog_slot_free && (gap_q == '0) && (audit_valid_q || finding_valid_q);
+  // A walk finding of a group that a rebuild or a migration holds is the
+  // fault being mended.
+  assign walk_fault = audit_loc_valid && !(rebuild_busy && (audit_loc_group == rebuild_group)) &&
+      !(move_busy && (audit_loc_group == move_group));
+
+  assign send = errlog_slot_free && (gap_q == '0) && (audit_valid_q || finding_valid_q);
   assign send_audit = audit_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -477,6 +486,9 @@ module vhq_integ_loc
     end else if (check_fault && !audit_valid_q) begin
       audit_valid_q <= 1'b1;
       audit_group_q <= check_group_q;
+    end else if (walk_fault && !audit_valid_q) begin
+      audit_valid_q <= 1'b1;
+      audit_group_q <= audit_loc_group;
     end
   end
 

@@ -416,6 +416,21 @@ module vhq_top
   logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_rebuild_owner;
   logic             dwrr_rebuild_owner_lost;
 
+  // structure audit
+  logic                                            dwrr_audit_walk_valid;
+  logic [GROUP_W-1:0]                              dwrr_audit_walk_group;
+  logic [vhq_dwrr_pkg::BLOCK_W-1:0]                dwrr_audit_walk_block;
+  logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0]   dwrr_audit_block_used;
+  logic [NUM_HEAPS-1:0]                            heap_audit_map_scan;
+  vhq_heap_pkg::heap_map_t [NUM_HEAPS-1:0]         heap_audit_map_data;
+  logic [NUM_HEAPS-1:0]                            heap_audit_map_write;
+  logic [NUM_HEAPS-1:0][SUB_W-1:0]                 heap_audit_map_sub;
+  vhq_heap_pkg::heap_map_t [NUM_HEAPS-1:0]         heap_audit_map_wr_data;
+  logic [NUM_HEAPS-1:0][GROUP_W-1:0]               heap_audit_group;
+  vhq_ram_pkg::scrub_report_t [NUM_HEAPS-1:0]      heap_audit_map_scrub;
+  logic                                            audit_loc_valid;
+  logic [GROUP_W-1:0]                              audit_loc_group;
+
   logic     dwrr_repeat_valid;
   err_rec_t dwrr_repeat_rec;
 
@@ -448,6 +463,10 @@ module vhq_top
     .dwrr_integ_owner_valid  (dwrr_rebuild_owner_valid),
     .dwrr_integ_owner        (dwrr_rebuild_owner),
     .dwrr_integ_owner_lost   (dwrr_rebuild_owner_lost),
+    .dwrr_integ_walk_valid   (dwrr_audit_walk_valid),
+    .dwrr_integ_walk_group   (dwrr_audit_walk_group),
+    .dwrr_integ_walk_block   (dwrr_audit_walk_block),
+    .dwrr_integ_block_used   (dwrr_audit_block_used),
     .dwrr_errlog_valid       (dwrr_repeat_valid),
     .dwrr_errlog_rec         (dwrr_repeat_rec),
     .dwrr_integ_scrub        (dwrr_integ_scrub)
@@ -720,11 +739,19 @@ module vhq_top
       .heap_integ_delete_found(heap_delete_found[engine]),
       .heap_integ_delete_node (heap_delete_node[engine]),
       .heap_integ_quarantine  (heap_quarantine[engine]),
+      .heap_integ_map_scan    (heap_audit_map_scan[engine]),
+      .heap_integ_map_data    (heap_audit_map_data[engine]),
+      .heap_integ_map_write   (heap_audit_map_write[engine]),
+      .heap_integ_map_sub     (heap_audit_map_sub[engine]),
+      .heap_integ_map_wr_data (heap_audit_map_wr_data[engine]),
+      .heap_integ_group       (heap_audit_group[engine]),
       .integ_heap_flush       (rebuild_heap_flush[engine]),
       .heap_errlog_valid      (err_valid[ERR_HEAP_FIRST+engine]),
       .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine]),
       .heap_integ_scrub       (heap_integ_scrub[engine])
     );
+
+    assign heap_audit_map_scrub[engine] = heap_integ_scrub[engine][0];
   end
 
   for (genvar engine = NUM_HEAPS; engine < HEAPS_MAX; engine++) begin : g_no_heap
@@ -1399,6 +1426,8 @@ module vhq_top
     .rebuild_group    (rebuild_group),
     .move_busy        (move_busy),
     .move_group       (move_group),
+    .audit_loc_valid  (audit_loc_valid),
+    .audit_loc_group  (audit_loc_group),
     .move_loc_rd_valid(move_loc_rd_valid),
     .move_loc_rd_row  (move_loc_rd_row),
     .loc_move_rd_data (loc_move_rd_data),
@@ -1407,6 +1436,28 @@ module vhq_top
     .errlog_slot_free (!integ_errlog_valid && !rebuild_errlog_valid),
     .loc_errlog_valid (loc_errlog_valid),
     .loc_errlog_rec   (loc_errlog_rec)
+  );
+
+  vhq_integ_audit #(
+    .NUM_SUBS (NUM_SUBS),
+    .NUM_HEAPS(NUM_HEAPS)
+  ) u_integ_audit (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .dwrr_audit_walk_valid (dwrr_audit_walk_valid),
+    .dwrr_audit_walk_group (dwrr_audit_walk_group),
+    .dwrr_audit_walk_block (dwrr_audit_walk_block),
+    .dwrr_audit_block_used (dwrr_audit_block_used),
+    .heap_audit_map_scan   (heap_audit_map_scan),
+    .heap_audit_map_data   (heap_audit_map_data),
+    .heap_audit_map_write  (heap_audit_map_write),
+    .heap_audit_map_sub    (heap_audit_map_sub),
+    .heap_audit_map_wr_data(heap_audit_map_wr_data),
+    .heap_audit_clearing   (heap_reconf_clearing),
+    .heap_audit_group      (heap_audit_group),
+    .heap_audit_map_scrub  (heap_audit_map_scrub),
+    .audit_loc_valid       (audit_loc_valid),
+    .audit_loc_group       (audit_loc_group)
   );
 
   // Quarantine and rebuild

@@ -60,6 +60,8 @@ module tb_integ_loc;
       .rebuild_group    (GROUP_W'(7)),
       .move_busy        (move_busy),
       .move_group       (GROUP_W'(6)),
+      .audit_loc_valid  (1'b0),
+      .audit_loc_group  ('0),
       .move_loc_rd_valid(read_valid),
       .move_loc_rd_row  (read_row),
       .loc_move_rd_data (read_data),
