@@ -72,6 +72,7 @@ module vhq_integ_rebuild
     input logic dwrr_rebuild_owner_valid,
     input logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_rebuild_owner,
     input logic dwrr_rebuild_owner_lost,
+    input logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0] dwrr_rebuild_block_used,
     // heap engines
     output logic [NUM_HEAPS-1:0] rebuild_heap_flush,
     input logic [NUM_HEAPS-1:0] heap_reconf_clearing,
@@ -196,8 +197,14 @@ module vhq_integ_rebuild
   // ---------------------------------------------------------------------------
   // An uncorrectable row of a group structure names its group directly (the
   // DWRR group RAM and every heap RAM) or through the owner of its block (the
-  // DWRR banks and link RAM). Reports that arrive while the group is being
+  // DWRR banks and link RAM) while the block is in use. Reports that arrive while the group is being
   // rebuilt, up to the end of its flush, are the same fault and are dropped.
+
+  // A free block belongs to no group, and its rows are written again before
+  // its next owner reads them, so its lost rows start no rebuild.
+  function automatic logic block_used(input logic [vhq_dwrr_pkg::BLOCK_W-1:0] block);
+    return (32'(block) < NUM_SUBS + vhq_dwrr_pkg::BLOCK_SPARE) && dwrr_rebuild_block_used[block];
+  endfunction
 
   always_comb begin
     request_set  = '0;
@@ -208,7 +215,9 @@ module vhq_integ_rebuild
         if (err_rec[source].source == SRC_DWRR) begin
           if (err_rec[source].ram == DWRR_RAM_GROUP) begin
             request_set[GROUP_INDEX_W'(err_rec[source].index)] = 1'b1;
-          end else if (err_rec[source].ram <= DWRR_RAM_LINK) begin
+          end else if ((err_rec[source].ram <= DWRR_RAM_LINK) && block_used(
+                  vhq_dwrr_pkg::BLOCK_W'(err_rec[source].index)
+              )) begin
             lookup_valid = 1'b1;
             lookup_block = vhq_dwrr_pkg::BLOCK_W'(err_rec[source].index);
           end else if (err_rec[source].ram == DWRR_RAM_OWNER) begin

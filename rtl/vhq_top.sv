@@ -1515,6 +1515,7 @@ module vhq_top
     .dwrr_rebuild_owner_valid(dwrr_rebuild_owner_valid),
     .dwrr_rebuild_owner      (dwrr_rebuild_owner),
     .dwrr_rebuild_owner_lost (dwrr_rebuild_owner_lost),
+    .dwrr_rebuild_block_used (dwrr_audit_block_used),
     .rebuild_heap_flush      (rebuild_heap_flush),
     .heap_reconf_clearing    (heap_reconf_clearing),
     .rebuild_loc_scrub       (rebuild_loc_scrub)
