@@ -26,3 +26,15 @@ integ_loc_$(1)_ARGS  := +test=$(1)
 endef
 
 $(foreach t,$(LOC_TESTS),$(eval $(call LOC_TEST,$(t))))
+
+AUDIT_TESTS := ring map
+
+define AUDIT_TEST
+TESTS += integ_audit_$(1)
+integ_audit_$(1)_F     := dv/integ/tb_integ_audit.f
+integ_audit_$(1)_TOP   := tb_integ_audit
+integ_audit_$(1)_SEEDS := 1 2
+integ_audit_$(1)_ARGS  := +test=$(1)
+endef
+
+$(foreach t,$(AUDIT_TESTS),$(eval $(call AUDIT_TEST,$(t))))
