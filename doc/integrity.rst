@@ -17,8 +17,8 @@ datasheet, Section 1.3), so a corrected error costs no decision. A group
 whose structure is found damaged is quarantined and rebuilt from the
 head-length mirror (Sections 1.9 and 1.10). A location table follows where
 every subscriber is held and checks each head that a group structure gives
-the port stage (Section 1.11). The structure walk of the auditor is not built
-(Section 1.12).
+the port stage (Section 1.11), and a structure audit checks the ring links
+and heap maps on reads the engines already make (Section 1.12).
 
 The unit is split into the modules below. The rebuild sequencer and the
 mirror are placed in the top beside ``vhq_integ``, because they sit on the
@@ -38,6 +38,7 @@ Module                     Contents
 ``vhq_head_mirror``        head-length mirror (table 22)
 ``vhq_integ_loc``          location table (table 23), head audit, records of
                            the table, the mirror and the last-head RAM
+``vhq_integ_audit``        ring walk and heap map checks (structure audit)
 ``vhq_integ_repeat``       repeat filter of the DWRR engine's records
 ``vhq_dwrr_flush``         group flush and block reclaim, inside the DWRR engine
 =========================  =====================================================
@@ -365,7 +366,8 @@ bit per group. Groups are rebuilt one at a time, lowest first.
 Record                                 Group rebuilt
 =====================================  ========================================
 ``RAM_UNCORRECTED``, source ``DWRR``,  the owner of the block in ``INDEX``,
-RAM 0 to 4 (banks, link)               read from the DWRR owner RAM
+RAM 0 to 4 (banks, link)               read from the DWRR owner RAM, while
+                                       the block is in use
 ``RAM_UNCORRECTED``, source ``DWRR``,  ``INDEX``
 RAM 7 (group state)
 ``RAM_UNCORRECTED``, source ``DWRR``,  every DWRR group
@@ -381,7 +383,10 @@ the same fault. An uncorrectable owner row of the DWRR engine names no
 group, so every group in DWRR mode is rebuilt, lowest first. An
 uncorrectable free-list row damages no group and starts no rebuild, because
 a rebuild cannot return the lost entry, and that block stays out of use
-until reset.
+until reset. A lost bank or link row of a free block starts no rebuild
+either, because the block belongs to no group and its rows are written
+again before its next owner reads them. The sequencer takes the in-use bits
+from the DWRR engine for this check.
 
 The DWRR engine reads a lost row again on every visit until the row is
 rewritten, so its records pass a repeat filter (``vhq_integ_repeat``) in the
@@ -449,7 +454,11 @@ walk block is reset with its row for the same reason. A flush asked for
 while the walk runs starts when it ends.
 
 The times below were measured at the top level (``make run-<test>.1``),
-from the error record or the register write to the ``REBUILD`` record.
+from the error record or the register write to the ``REBUILD`` record. The
+heap flip case was measured before the compact heap rows were merged, and
+the test fails on the merged design (README, Section 5). The DWRR figure
+of 2,048 subscribers comes from a run on the DWRR engine's build and has
+not been repeated on the merged design.
 
 ====================================  ============  ========  ===============================
 Case                                  Subscribers   Cycles    Test
@@ -457,17 +466,13 @@ Case                                  Subscribers   Cycles    Test
 DWRR group, double flip in a block    4             531       ``top_integ_rebuild_dwrr``
 Heap group, double flip in level 1    4             2,574     ``top_integ_rebuild_heap``
 Full heap engine                      341           3,166     ``top_integ_rebuild_time_heap``
-DWRR group of 2,048 subscribers       2,048         14,324    ``top_integ_rebuild_time_dwrr``
+DWRR group of 2,048 subscribers       2,048         2,581     ``top_integ_rebuild_time_dwrr``
 ====================================  ============  ========  ===============================
 
 A heap flush takes one cycle per subscriber row (2,048 at full size), and
-the scan two cycles per mirror row (512). A DWRR activation into a
-non-empty group holds the group for one pass of the six-stage pipeline, so
-the DWRR engine takes one insert in seven cycles, and a 2,048-subscriber
-group misses the 4,096-cycle target by a factor of 3.5. Appending four
-entries per access, as the bank layout allows, would be needed to meet it.
-The other ports kept at least 96% of their decisions during both fault
-tests, against at least 90% required.
+the scan two cycles per mirror row (512). The DWRR engine takes one
+activation per cycle. The other ports kept at least 96% of their decisions
+during both fault tests, against at least 90% required.
 
 The registers of the sequencer are listed in the register document
 (Section 7.10).
@@ -586,12 +591,93 @@ Test           Stimulus and check
                of groups under rebuild or migration are not checked
 =============  ===============================================================
 
-1.12 Not built
+1.12 Structure audit
+====================
+
+The structure audit (``vhq_integ_audit``) checks the links of every group
+structure on reads that the structures make anyway, so it takes no RAM port
+and reads no RAM row more often than its own logic does. A finding is passed
+to the location table, which logs it as cause ``AUDIT`` with ``INDEX`` the
+group (Section 1.11), and with ``REBUILD_CTRL.ENABLE`` set the sequencer
+rebuilds the group. A finding of a group that a rebuild or a migration holds
+is dropped, because that group is being mended. The table below lists the
+checks.
+
+===============  ==========================  =================================
+Structure        Read taken                  Finding
+===============  ==========================  =================================
+DWRR ring        every operation's next      the block that the group's next
+                 walk block, stage 6         walk reads is not in use while
+                                             the group's walk ring holds
+                                             entries
+Heap engine map  every background scrub      two map rows of one pass name
+                 read of the map RAM         the same heap position
+===============  ==========================  =================================
+
+The ring check compares the walk block with the engine's in-use bits
+(Section 1.9) one cycle after stage 6, so a block handed out in the same
+write-back already counts as in use. A link broken to a free block is found
+when the walk reaches it, which is within one visit of the group to the
+damaged slot.
+
+The map check keeps one mark per heap position and engine (512 flops). Each
+map row that the scrub reads and that holds a child marks the child's
+position, and a row that names a marked position is a finding. Positions
+never move, so a map write that places a child clears the mark of its
+position, since the child that held it before has left. A row written in the
+cycle of its scrub read or the cycle after is skipped, because a release in
+those cycles could land before its mark. An uncorrectable row is skipped as
+well, since the scrub logs it. The marks are cleared at the end of each map
+pass and while the engine sweeps its map. The map RAM is read only by
+activations and deletions, so the scrub takes most cycles and a pass of
+2,048 rows ends within a few thousand cycles.
+
+The unit testbench ``dv/integ/tb_integ_audit.sv`` drives the audit with a
+map RAM of 64 rows behind the RAM wrapper, read and written as a heap engine
+does, and with a stream of walk blocks. Each test runs with two seeds.
+
+==================  ============================================================
+Test                Stimulus and check
+==================  ============================================================
+``audit_ring``      30,000 cycles of walks to blocks in use while blocks are
+                    handed out and taken back, with no finding, then one walk
+                    to a free block, which gives one finding of its group
+``audit_map``       30,000 cycles of children placed at and released from 21
+                    positions with map reads taking the port, with no
+                    finding, then a row written over with another child's
+                    position, found within two passes (5 and 40 cycles)
+==================  ============================================================
+
+The audit does not yet compare the structures with the location table. A
+subscriber listed twice in one ring, a subscriber lost from its structure, a
+broken heap order and per-group counts are found only through their effects
+on the heads (Section 1.11) or the watchdog (Section 1.5).
+
+1.13 Service bound
+==================
+
+``make formal-integ/service_bound`` proves, by bounded model checking of
+depth 28 from reset, that a backlogged, unshaped child of a DWRR group of
+four subscribers is served before three visits of other children start
+after it joins. The harness offers committed children with 9,216-byte frames
+and a quantum of one frame, so each visit is one decision. Served and
+reselect events name the head and wait for its record, other children may
+leave and join again, and the watched child stays backlogged. The property
+is the concurrent assertion ``service_bound`` of the checker
+``vhq_integ_service_chk``, which can be bound to any engine's record
+interfaces. The engine has no gates, so the child is ungated.
+
+The bound of three is the number of other children, since deficit round
+robin serves each of them at most once before a child that joined behind
+them. The proof passes at depth 28 (953 s). Runs of the same harness with
+a bound of two and of one also pass at that depth, so within 28 cycles the
+watched child waits through at most one other visit. The proof therefore
+shows that no trace of 28 cycles breaks the bound, but no trace it covers
+comes near it, and a deeper run is needed for that.
+
+1.14 Not built
 ==============
 
-Auditor walk. The head check finds a subscriber taken from a structure that
-does not hold it, but not a subscriber listed twice while it is filed, a
-subscriber lost from its structure, or a broken heap order. A walk of every
-heap and ring against the location table, and per-group counts from the
-engines to compare with the table, are needed for those. The watchdog does
-not yet start an audit of the group it reports.
+The class row of the class selector and the DWRR saved-deficit RAM are not
+scrubbed in the background. Tables 22 and 23 have no indirect read path. The
+watchdog does not start an audit of the group it reports.

@@ -6,7 +6,9 @@
 # one group, full-size frames and a quantum of one frame, so each visit is
 # one decision. While the watched child is backlogged and waits, at most
 # three visits of other children start. The RAMs are the model of
-# formal/common.
+# formal/common. Within 28 cycles the watched child waits through at most
+# one other visit, so the bound holds on every trace of that length but is
+# not approached; the solver time doubles with every cycle past 28.
 
 [options]
 mode bmc
