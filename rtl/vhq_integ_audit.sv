@@ -83,7 +83,8 @@ module vhq_integ_audit
   for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_map
     logic                              scan_valid_q;
     logic                              scan_valid_q2;
-    heap_map_t                         scan_data_q2;
+    logic                              scan_present_q2;
+    heap_pos_t                         scan_pos_q2;
     logic       [      1:0]            write_valid_q;
     logic       [      1:0][SUB_W-1:0] write_sub_q;
     logic       [CODES-1:0]            mark_q;
@@ -107,7 +108,8 @@ module vhq_integ_audit
 
     always_ff @(posedge clk) begin
       if (scan_valid_q) begin
-        scan_data_q2 <= heap_audit_map_data[engine];
+        scan_present_q2 <= heap_audit_map_data[engine].present;
+        scan_pos_q2     <= heap_audit_map_data[engine].pos;
       end
       write_sub_q <= {write_sub_q[0], heap_audit_map_sub[engine]};
     end
@@ -116,9 +118,9 @@ module vhq_integ_audit
     assign scan_raced = (write_valid_q[0] &&
                          (write_sub_q[0] == SUB_W'(heap_audit_map_scrub[engine].row))) ||
         (write_valid_q[1] && (write_sub_q[1] == SUB_W'(heap_audit_map_scrub[engine].row)));
-    assign scan_use = scan_valid_q2 && scan_data_q2.present && !scan_raced &&
+    assign scan_use = scan_valid_q2 && scan_present_q2 && !scan_raced &&
         !heap_audit_map_scrub[engine].uncorrectable && !heap_audit_clearing[engine];
-    assign scan_code = pos_code(scan_data_q2.pos);
+    assign scan_code = pos_code(scan_pos_q2);
 
     assign place = heap_audit_map_write[engine] && heap_audit_map_wr_data[engine].present;
     assign place_code = pos_code(heap_audit_map_wr_data[engine].pos);
