@@ -648,6 +648,14 @@ Test                Stimulus and check
                     position, found within two passes (5 and 40 cycles)
 ==================  ============================================================
 
+At the top level, ``top_integ_uc2_heap_link`` copies the map row of one
+child of a WF2Q+ group over that of another under use-case-1 traffic. The
+shared position was found 1,385 cycles after the copy, the group was rebuilt
+2,574 cycles after the record, the other ports kept 97.2% of their decisions
+and every frame was sent once (``make run-top_integ_uc2_heap_link.1``).
+``top_integ_uc2_ring_link`` breaks the link of a slot's tail block, which
+the ring does not follow, so nothing is found (README, Section 5).
+
 The audit does not yet compare the structures with the location table. A
 subscriber listed twice in one ring, a subscriber lost from its structure, a
 broken heap order and per-group counts are found only through their effects
