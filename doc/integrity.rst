@@ -614,6 +614,28 @@ Heap engine map  every background scrub      two map rows of one pass name
                  read of the map RAM         the same heap position
 ===============  ==========================  =================================
 
+The audit takes the ports below from the engines, besides ``clk`` and
+``rst_n``. The heap ports are one per engine, and the map scrub report is
+the map's place in ``heap_integ_scrub``.
+
+============================  ===  ===========================================
+Port                          Dir  Meaning
+============================  ===  ===========================================
+``dwrr_audit_walk_valid``     in   a DWRR operation in stage 6 whose group's
+                                   walk ring holds entries
+``dwrr_audit_walk_group``     in   its group
+``dwrr_audit_walk_block``     in   the block the group's next walk reads
+``dwrr_audit_block_used``     in   in-use bit of every block
+``heap_audit_map_scan``       in   the map RAM's read port is idle, so the
+                                   scrub reads a row
+``heap_audit_map_data``       in   map read data, a cycle after the read
+``heap_audit_map_write``      in   map write, with ``_sub`` and ``_wr_data``
+``heap_audit_clearing``       in   the engine sweeps its map and tree
+``heap_audit_group``          in   the group bound to the engine
+``heap_audit_map_scrub``      in   scrub report of the map RAM
+``audit_loc_valid``           out  a finding, with ``audit_loc_group``
+============================  ===  ===========================================
+
 The ring check compares the walk block with the engine's in-use bits
 (Section 1.9) one cycle after stage 6, so a block handed out in the same
 write-back already counts as in use. A link broken to a free block is found
