@@ -656,7 +656,10 @@ activations and deletions, so the scrub takes most cycles and a pass of
 
 The unit testbench ``dv/integ/tb_integ_audit.sv`` drives the audit with a
 map RAM of 64 rows behind the RAM wrapper, read and written as a heap engine
-does, and with a stream of walk blocks. Each test runs with two seeds.
+does, and with a stream of walk blocks. The checker ``vhq_integ_audit_chk``
+asserts that a walk to a block in use is never a finding and that a walk to
+a free block is one two cycles later. It is bound in the unit testbench
+only. Each test runs with two seeds.
 
 ==================  ============================================================
 Test                Stimulus and check
