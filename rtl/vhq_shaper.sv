@@ -10,39 +10,44 @@ module vhq_shaper
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    output logic                                  shaper_init_done,
-    input  logic           [           TOD_W-1:0] tod_ns,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    output logic                                              shaper_init_done,
+    input  logic                       [           TOD_W-1:0] tod_ns,
     // configuration banks
-    input  logic                                  active_bank,
-    input  logic                                  commit_busy,
-    input  logic           [                 1:0] bank_busy,
-    input  logic                                  cfg_write_valid,
-    input  logic                                  cfg_write_group,
-    input  logic           [           SUB_W-1:0] cfg_write_row,
-    input  logic           [SHAPER_PROFILE_W-1:0] cfg_write_profile,
+    input  logic                                              active_bank,
+    input  logic                                              commit_busy,
+    input  logic                       [                 1:0] bank_busy,
+    input  logic                                              cfg_write_valid,
+    input  logic                                              cfg_write_group,
+    input  logic                       [           SUB_W-1:0] cfg_write_row,
+    input  logic                       [SHAPER_PROFILE_W-1:0] cfg_write_profile,
     // charges in, answers and returns out
-    input  logic                                  charge_valid,
-    output logic                                  charge_ready,
-    input  shaper_charge_t                        charge,
-    output logic                                  answer_valid,
-    output shaper_answer_t                        answer,
-    output logic                                  return_valid,
-    input  logic                                  return_ready,
-    output shaper_return_t                        return_node,
+    input  logic                                              charge_valid,
+    output logic                                              charge_ready,
+    input  shaper_charge_t                                    charge,
+    output logic                                              answer_valid,
+    output shaper_answer_t                                    answer,
+    // heads sent to the group engines, and answers worked out from them
+    input  logic                                              head_valid,
+    input  shaper_charge_t                                    head,
+    output logic                                              early_answer_valid,
+    output shaper_answer_t                                    early_answer,
+    output logic                                              return_valid,
+    input  logic                                              return_ready,
+    output shaper_return_t                                    return_node,
     // registers
-    input  unit_reg_req_t                         csr_shaper_reg,
-    output unit_reg_rsp_t                         shaper_csr_reg,
-    output logic           [      IRQ_CAUSES-1:0] shaper_csr_irq,
-    input  logic                                  csr_shaper_ind_valid,
-    input  ind_req_t                              csr_shaper_ind,
-    output logic                                  shaper_csr_ind_valid,
-    output ind_rsp_t                              shaper_csr_ind,
+    input  unit_reg_req_t                                     csr_shaper_reg,
+    output unit_reg_rsp_t                                     shaper_csr_reg,
+    output logic                       [      IRQ_CAUSES-1:0] shaper_csr_irq,
+    input  logic                                              csr_shaper_ind_valid,
+    input  ind_req_t                                          csr_shaper_ind,
+    output logic                                              shaper_csr_ind_valid,
+    output ind_rsp_t                                          shaper_csr_ind,
     // errors
-    output logic                                  shaper_errlog_valid,
-    output err_rec_t                              shaper_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [7:0] shaper_integ_scrub
+    output logic                                              shaper_errlog_valid,
+    output err_rec_t                                          shaper_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [                 7:0] shaper_integ_scrub
 );
 
   localparam int unsigned ELEMS = 2 * NUM_SUBS + NUM_GROUPS;
@@ -50,12 +55,12 @@ module vhq_shaper
   localparam int unsigned ROW_W = $clog2(ROWS + 1);
   localparam int unsigned SWEEP_INTERVAL = 64;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_INTERVAL);
-  localparam int unsigned DRAIN_CYCLES = 32;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned REG_WORDS = 9;
-  localparam int unsigned CHARGE_DEPTH = 8;
-  localparam int unsigned CHARGE_INDEX_W = $clog2(CHARGE_DEPTH);
-  localparam int unsigned CHARGE_COUNT_W = $clog2(CHARGE_DEPTH + 1);
+  localparam int unsigned ISSUE_DEPTH = 8;
+  localparam int unsigned CHARGE_DEPTH = 16;
+  localparam int unsigned HEAD_DEPTH = 4;
+  localparam int unsigned DRAIN_CYCLES = 2 * (ISSUE_DEPTH + HEAD_DEPTH) + 8;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   // register words, counted from UREG_SHAPER_BASE
   localparam logic [3:0] REG_CTRL = 4'd0;
@@ -90,16 +95,20 @@ module vhq_shaper
   logic                                                        map_init_done;
   logic                                                        init_done_q;
 
-  // charge buffer and issue
-  shaper_charge_t  [    CHARGE_DEPTH-1:0]                      charge_q;
-  shaper_charge_t                                              charge_head;
-  logic            [  CHARGE_COUNT_W-1:0]                      charge_count_q;
-  logic            [  CHARGE_INDEX_W-1:0]                      charge_read_q;
-  logic            [  CHARGE_INDEX_W-1:0]                      charge_write_q;
-  logic                                                        charge_take;
+  // charge buffer, heads and issue
+  logic                                                        charge_pending;
+  shaper_charge_t                                              charge_next;
+  early_state_e                                                charge_next_early;
+  logic                                                        head_pending;
+  shaper_charge_t                                              head_next;
+  logic                                                        head_next_generation;
+  shaper_charge_t                                              op_source;
+  logic                                                        early_done_valid;
+  early_done_t                                                 early_done;
   logic                                                        issued_q;
   logic                                                        issue_slot;
   logic                                                        issue_charge;
+  logic                                                        issue_early;
   logic                                                        issue_read;
   logic                                                        issue_check;
   logic                                                        issue_valid;
@@ -198,48 +207,55 @@ module vhq_shaper
   assign shaper_init_done = init_done_q;
 
   // ---------------------------------------------------------------------------
-  // Charge buffer
+  // Charge buffer and early answers
   // ---------------------------------------------------------------------------
 
   // Armed commands of the gates can come one per cycle for a few cycles, so
   // the buffer holds a burst while charges issue every second cycle.
-  assign charge_ready = (charge_count_q != CHARGE_COUNT_W'(CHARGE_DEPTH));
-  assign charge_take = charge_valid && charge_ready;
-  assign charge_head = charge_q[charge_read_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      charge_count_q <= '0;
-      charge_read_q  <= '0;
-      charge_write_q <= '0;
-    end else begin
-      charge_count_q <= charge_count_q + CHARGE_COUNT_W'(charge_take) -
-          CHARGE_COUNT_W'(issue_charge);
-      if (charge_take) begin
-        charge_write_q <= charge_write_q + 1'b1;
-      end
-      if (issue_charge) begin
-        charge_read_q <= charge_read_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (charge_take) begin
-      charge_q[charge_write_q] <= charge;
-    end
-  end
+  vhq_shaper_early #(
+      .NUM_SUBS    (NUM_SUBS),
+      .ISSUE_DEPTH (ISSUE_DEPTH),
+      .CHARGE_DEPTH(CHARGE_DEPTH),
+      .HEAD_DEPTH  (HEAD_DEPTH)
+  ) u_early (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .charge_valid        (charge_valid),
+      .charge_ready        (charge_ready),
+      .charge              (charge),
+      .head_valid          (head_valid),
+      .head                (head),
+      .charge_pending      (charge_pending),
+      .charge_next         (charge_next),
+      .charge_next_early   (charge_next_early),
+      .charge_issue        (issue_charge),
+      .head_pending        (head_pending),
+      .head_next           (head_next),
+      .head_next_generation(head_next_generation),
+      .head_issue          (issue_early),
+      .answer_valid        (answer_valid),
+      .answer              (answer),
+      .early_done_valid    (early_done_valid),
+      .early_done          (early_done),
+      .early_answer_valid  (early_answer_valid),
+      .early_answer        (early_answer)
+  );
 
   // ---------------------------------------------------------------------------
   // Issue, one operation every two cycles
   // ---------------------------------------------------------------------------
 
+  // Charges go ahead of heads, so the early answer of a head always counts
+  // the charge of the frame before it. Heads come last, so under a full
+  // load of decisions neither the sweep nor a table read is starved.
   assign issue_slot = init_done_q && !issued_q;
-  assign issue_charge = issue_slot && (charge_count_q != '0);
-  assign issue_read   = issue_slot && !issue_charge && (ind_state_q == IND_STATE_READ) &&
+  assign issue_charge = issue_slot && charge_pending;
+  assign issue_read = issue_slot && !issue_charge && (ind_state_q == IND_STATE_READ) &&
       !ind_started_q;
   assign issue_check = issue_slot && !issue_charge && !issue_read && sweep_due_q;
-  assign issue_valid = issue_charge || issue_read || issue_check;
+  assign issue_early = issue_slot && !issue_charge && !issue_read && !issue_check && head_pending;
+  assign issue_valid = issue_charge || issue_early || issue_read || issue_check;
+  assign op_source = issue_charge ? charge_next : head_next;
 
   always_comb begin
     issue_kind      = OP_CHECK;
@@ -247,19 +263,25 @@ module vhq_shaper
     issue_has_group = (sweep_row_q < ROW_W'(NUM_GROUPS));
     issue_sub       = SUB_W'(sweep_row_q);
     issue_group     = GROUP_W'(sweep_row_q);
-    issue_length    = charge_head.length + (overhead_q ? LEN_W'(WIRE_OVERHEAD_BYTES) : '0);
+    issue_length    = op_source.length + (overhead_q ? LEN_W'(WIRE_OVERHEAD_BYTES) : '0);
     if (issue_charge) begin
       issue_kind      = OP_CHARGE;
       issue_has_sub   = 1'b1;
       issue_has_group = 1'b1;
-      issue_sub       = charge_head.sub;
-      issue_group     = charge_head.group;
+      issue_sub       = charge_next.sub;
+      issue_group     = charge_next.group;
     end else if (issue_read) begin
       issue_kind      = OP_READ;
       issue_has_sub   = ind_row_sub;
       issue_has_group = ind_row_group;
       issue_sub       = SUB_W'(ind_req_q.row);
       issue_group     = GROUP_W'(ind_req_q.row - IND_ROW_W'(NUM_SUBS));
+    end else if (issue_early) begin
+      issue_kind      = OP_EARLY;
+      issue_has_sub   = 1'b1;
+      issue_has_group = 1'b0;
+      issue_sub       = head_next.sub;
+      issue_group     = head_next.group;
     end
   end
 
@@ -286,7 +308,8 @@ module vhq_shaper
   // ---------------------------------------------------------------------------
 
   // The copy waits until no decision on the old bank is left upstream, and
-  // 32 cycles more for a full charge buffer to issue and read its profiles.
+  // long enough for a full charge buffer and head queue to issue and read
+  // their profiles (two cycles an operation, eight for the profile read).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_seen_q   <= 1'b0;
@@ -337,10 +360,10 @@ module vhq_shaper
       .cfg_write_profile   (cfg_write_profile),
       .cfg_write_hold      (commit_busy || copy_wanted_q),
       .cfg_write_dropped   (map_write_dropped),
-      .lookup_valid        (issue_charge),
-      .lookup_bank         (charge_head.cfg_bank),
-      .lookup_sub          (charge_head.sub),
-      .lookup_group        (charge_head.group),
+      .lookup_valid        (issue_charge || issue_early),
+      .lookup_bank         (op_source.cfg_bank),
+      .lookup_sub          (op_source.sub),
+      .lookup_group        (op_source.group),
       .lookup_sub_profile  (sub_profile),
       .lookup_group_profile(group_profile),
       .ram_corrected       (map_corrected),
@@ -365,15 +388,19 @@ module vhq_shaper
       .op_has_group     (issue_has_group),
       .op_sub           (issue_sub),
       .op_group         (issue_group),
-      .op_port          (charge_head.port),
+      .op_port          (op_source.port),
       .op_length        (issue_length),
-      .op_bank          (charge_head.cfg_bank),
+      .op_bank          (op_source.cfg_bank),
       .op_now           (tod_ns[NOW_W-1:0]),
+      .op_early         (issue_charge ? charge_next_early : EARLY_NONE),
+      .op_generation    (head_next_generation),
       .sub_profile      (sub_profile),
       .group_profile    (group_profile),
       .profile_rates    (profile_rates),
       .answer_valid     (answer_valid),
       .answer           (answer),
+      .early_done_valid (early_done_valid),
+      .early_done       (early_done),
       .sub_file_valid   (sub_file_valid),
       .sub_file         (sub_file),
       .group_file_valid (group_file_valid),
@@ -425,7 +452,7 @@ module vhq_shaper
   assign ind_row_group = !ind_row_sub && (ind_req_q.row < IND_ROW_W'(NUM_SUBS + NUM_GROUPS));
 
   // Indexed over every code of an element number, so no read passes the end
-  assign pending_code = (2**$clog2(ELEMS))'(pending);
+  assign pending_code = (2 ** $clog2(ELEMS))'(pending);
   assign pending_committed = $clog2(ELEMS)'(ind_req_q.row);
   assign pending_unshaped = $clog2(ELEMS)'(ind_req_q.row) + $clog2(ELEMS)'(NUM_SUBS);
   assign pending_group = $clog2(ELEMS)'(ind_req_q.row) + $clog2(ELEMS)'(NUM_SUBS);

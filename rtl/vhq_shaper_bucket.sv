@@ -10,40 +10,44 @@ module vhq_shaper_bucket
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    output logic                                                       bucket_init_done,
+    input logic clk,
+    input logic rst_n,
+    output logic bucket_init_done,
     // operations, at most one every two cycles
-    input  logic                                                       op_valid,
-    input  bucket_op_e                                                 op_kind,
-    input  logic                                                       op_has_sub,
-    input  logic                                                       op_has_group,
-    input  logic           [           SUB_W-1:0]                      op_sub,
-    input  logic           [         GROUP_W-1:0]                      op_group,
-    input  logic           [          PORT_W-1:0]                      op_port,
-    input  logic           [           LEN_W-1:0]                      op_length,
-    input  logic                                                       op_bank,
-    input  logic           [           NOW_W-1:0]                      op_now,
+    input logic op_valid,
+    input bucket_op_e op_kind,
+    input logic op_has_sub,
+    input logic op_has_group,
+    input logic [SUB_W-1:0] op_sub,
+    input logic [GROUP_W-1:0] op_group,
+    input logic [PORT_W-1:0] op_port,
+    input logic [LEN_W-1:0] op_length,
+    input logic op_bank,
+    input logic [NOW_W-1:0] op_now,
+    input early_state_e op_early,
+    input logic op_generation,
     // profile numbers, one cycle after the operation
-    input  logic           [SHAPER_PROFILE_W-1:0]                      sub_profile,
-    input  logic           [SHAPER_PROFILE_W-1:0]                      group_profile,
-    input  profile_rate_t  [                 1:0][SHAPER_PROFILES-1:0] profile_rates,
+    input logic [SHAPER_PROFILE_W-1:0] sub_profile,
+    input logic [SHAPER_PROFILE_W-1:0] group_profile,
+    input profile_rate_t [1:0][SHAPER_PROFILES-1:0] profile_rates,
     // answers and filings
-    output logic                                                       answer_valid,
-    output shaper_answer_t                                             answer,
-    output logic                                                       sub_file_valid,
-    output wheel_filing_t                                              sub_file,
-    output logic                                                       group_file_valid,
-    output wheel_filing_t                                              group_file,
+    output logic answer_valid,
+    output shaper_answer_t answer,
+    output logic early_done_valid,
+    output early_done_t early_done,
+    output logic sub_file_valid,
+    output wheel_filing_t sub_file,
+    output logic group_file_valid,
+    output wheel_filing_t group_file,
     // state read back
-    output logic                                                       read_valid,
-    output sub_bucket_t                                                read_sub_state,
-    output logic           [           TAT_W-1:0]                      read_group_state,
+    output logic read_valid,
+    output sub_bucket_t read_sub_state,
+    output logic [TAT_W-1:0] read_group_state,
     // RAM errors
-    output logic           [                 1:0]                      ram_corrected,
-    output logic           [                 1:0]                      ram_uncorrectable,
-    output logic           [           SUB_W-1:0]                      ram_error_sub,
-    output logic           [         GROUP_W-1:0]                      ram_error_group,
+    output logic [1:0] ram_corrected,
+    output logic [1:0] ram_uncorrectable,
+    output logic [SUB_W-1:0] ram_error_sub,
+    output logic [GROUP_W-1:0] ram_error_group,
     output vhq_ram_pkg::scrub_report_t [1:0] bucket_scrub
 );
 
@@ -70,6 +74,8 @@ module vhq_shaper_bucket
     logic [LEN_W-1:0]   length;
     logic               bank;
     logic [NOW_W-1:0]   now;
+    early_state_e       early;
+    logic               generation;
   } stage_op_t;
 
   typedef struct packed {
@@ -169,20 +175,25 @@ module vhq_shaper_bucket
   shaper_tier_e                                                     tier_s8;
   logic                                                             return_committed_s8;
   logic                                                             later_s8;
+  shaper_tier_e                                                     tier_used_s8;
+  logic                                                             file_peak_s8;
+  logic                                                             file_committed_s8;
 
   // ---------------------------------------------------------------------------
   // Operation pipeline
   // ---------------------------------------------------------------------------
 
-  assign op_in.kind      = op_kind;
-  assign op_in.has_sub   = op_has_sub;
-  assign op_in.has_group = op_has_group;
-  assign op_in.sub       = op_sub;
-  assign op_in.group     = op_group;
-  assign op_in.port      = op_port;
-  assign op_in.length    = op_length;
-  assign op_in.bank      = op_bank;
-  assign op_in.now       = op_now;
+  assign op_in.kind       = op_kind;
+  assign op_in.has_sub    = op_has_sub;
+  assign op_in.has_group  = op_has_group;
+  assign op_in.sub        = op_sub;
+  assign op_in.group      = op_group;
+  assign op_in.port       = op_port;
+  assign op_in.length     = op_length;
+  assign op_in.bank       = op_bank;
+  assign op_in.now        = op_now;
+  assign op_in.early      = op_early;
+  assign op_in.generation = op_generation;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,25 +204,29 @@ module vhq_shaper_bucket
   end
 
   always_ff @(posedge clk) begin
-    op_q[1].kind      <= op_in.kind;
-    op_q[1].has_sub   <= op_in.has_sub && op_valid;
-    op_q[1].has_group <= op_in.has_group && op_valid;
-    op_q[1].sub       <= op_in.sub;
-    op_q[1].group     <= op_in.group;
-    op_q[1].port      <= op_in.port;
-    op_q[1].length    <= op_in.length;
-    op_q[1].bank      <= op_in.bank;
-    op_q[1].now       <= op_in.now;
+    op_q[1].kind       <= op_in.kind;
+    op_q[1].has_sub    <= op_in.has_sub && op_valid;
+    op_q[1].has_group  <= op_in.has_group && op_valid;
+    op_q[1].sub        <= op_in.sub;
+    op_q[1].group      <= op_in.group;
+    op_q[1].port       <= op_in.port;
+    op_q[1].length     <= op_in.length;
+    op_q[1].bank       <= op_in.bank;
+    op_q[1].now        <= op_in.now;
+    op_q[1].early      <= op_in.early;
+    op_q[1].generation <= op_in.generation;
     for (int stage = 2; stage < STAGES; stage++) begin
-      op_q[stage].kind      <= op_q[stage-1].kind;
-      op_q[stage].has_sub   <= op_q[stage-1].has_sub;
-      op_q[stage].has_group <= op_q[stage-1].has_group;
-      op_q[stage].sub       <= op_q[stage-1].sub;
-      op_q[stage].group     <= op_q[stage-1].group;
-      op_q[stage].port      <= op_q[stage-1].port;
-      op_q[stage].length    <= op_q[stage-1].length;
-      op_q[stage].bank      <= op_q[stage-1].bank;
-      op_q[stage].now       <= op_q[stage-1].now;
+      op_q[stage].kind       <= op_q[stage-1].kind;
+      op_q[stage].has_sub    <= op_q[stage-1].has_sub;
+      op_q[stage].has_group  <= op_q[stage-1].has_group;
+      op_q[stage].sub        <= op_q[stage-1].sub;
+      op_q[stage].group      <= op_q[stage-1].group;
+      op_q[stage].port       <= op_q[stage-1].port;
+      op_q[stage].length     <= op_q[stage-1].length;
+      op_q[stage].bank       <= op_q[stage-1].bank;
+      op_q[stage].now        <= op_q[stage-1].now;
+      op_q[stage].early      <= op_q[stage-1].early;
+      op_q[stage].generation <= op_q[stage-1].generation;
     end
   end
 
@@ -225,18 +240,19 @@ module vhq_shaper_bucket
       .MIRROR(0),
       .SCRUB (1)
   ) u_sub_ram (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rd_en           (op_valid && op_has_sub),
-      .rd_addr         (SUB_ADDR_W'(op_sub)),
-      .rd_data         (sub_rd_data),
-      .rd_corrected    (sub_rd_corrected),
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(op_valid && op_has_sub),
+      .rd_addr(SUB_ADDR_W'(op_sub)),
+      .rd_data(sub_rd_data),
+      .rd_corrected(sub_rd_corrected),
       .rd_uncorrectable(sub_rd_uncorrectable),
-      .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_sub),
-      .wr_addr         (SUB_ADDR_W'(op_q[FIRST_RESULT].sub)),
-      .wr_data         ({result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed}),
-      .init_done       (sub_init_done),
-      .scrub_report    (bucket_scrub[0])
+      .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_sub &&
+                        (op_q[FIRST_RESULT].kind != OP_EARLY)),
+      .wr_addr(SUB_ADDR_W'(op_q[FIRST_RESULT].sub)),
+      .wr_data({result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed}),
+      .init_done(sub_init_done),
+      .scrub_report(bucket_scrub[0])
   );
 
   vhq_ram_1r1w #(
@@ -293,15 +309,16 @@ module vhq_shaper_bucket
   assign group_rate = profile_rates[op_q[2].bank][group_profile_s2].peak;
 
   always_ff @(posedge clk) begin
-    tat_s3                <= tat_s2;
-    rate_s3[0]            <= sub_rate.committed;
-    rate_s3[1]            <= sub_rate.peak;
-    rate_s3[2]            <= group_rate;
-    flags_s3.sub_shaped   <= (sub_profile_s2 != '0) && (op_q[2].kind == OP_CHARGE);
+    tat_s3 <= tat_s2;
+    rate_s3[0] <= sub_rate.committed;
+    rate_s3[1] <= sub_rate.peak;
+    rate_s3[2] <= group_rate;
+    flags_s3.sub_shaped   <= (sub_profile_s2 != '0) &&
+        ((op_q[2].kind == OP_CHARGE) || (op_q[2].kind == OP_EARLY));
     flags_s3.group_shaped <= (group_profile_s2 != '0) && (op_q[2].kind == OP_CHARGE);
     flags_s3.committed_on <= (sub_rate.committed.byte_time != '0);
-    flags_s3.peak_on      <= (sub_rate.peak.byte_time != '0);
-    flags_s3.group_on     <= (group_rate.byte_time != '0);
+    flags_s3.peak_on <= (sub_rate.peak.byte_time != '0);
+    flags_s3.group_on <= (group_rate.byte_time != '0);
   end
 
   // Every multiplier slice gets its own kept copy of the length, because a
@@ -336,11 +353,13 @@ module vhq_shaper_bucket
   // ---------------------------------------------------------------------------
 
   // The op in stage 6 and the results in stages 7 to 11 move one stage on
-  // before this op reads them, so the youngest match is chosen here.
+  // before this op reads them, so the youngest match is chosen here. Early
+  // answers charge nothing and are never written, so they are passed over.
   always_comb begin
     for (int slot = 0; slot < FORWARDS; slot++) begin
       sub_match[slot] = valid_q[FIRST_RESULT-1+slot] &&
           op_q[FIRST_RESULT-1+slot].has_sub && op_q[4].has_sub &&
+          (op_q[FIRST_RESULT-1+slot].kind != OP_EARLY) &&
           (op_q[FIRST_RESULT-1+slot].sub == op_q[4].sub);
       group_match[slot] = valid_q[FIRST_RESULT-1+slot] &&
           op_q[FIRST_RESULT-1+slot].has_group && op_q[4].has_group &&
@@ -518,16 +537,33 @@ module vhq_shaper_bucket
     later_s8 = flags_s8.committed_on && !return_committed_s8;
   end
 
+  // Filings by the tier the class selector was given
+  // An early answer was worked out before the decision, with fewer tokens, so
+  // it can hold back a node that the charge finds servable. Such a node is
+  // still filed, for a ready time already passed, so the wheel hands it back
+  // at its next slot instead of leaving it held with nothing to return it.
+  always_comb begin
+    tier_used_s8 = tier_s8;
+    if (early_known(op_q[8].early)) begin
+      tier_used_s8 = shaper_tier_e'(op_q[8].early[1:0]);
+    end
+    file_peak_s8 = (tier_used_s8 == SHAPER_TIER_SHAPED) || (tier_s8 == SHAPER_TIER_SHAPED);
+    file_committed_s8 = !file_peak_s8 && flags_s8.committed_on &&
+        ((tier_used_s8 == SHAPER_TIER_EXCESS) || (tier_s8 == SHAPER_TIER_EXCESS));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       answer_valid     <= 1'b0;
+      early_done_valid <= 1'b0;
       sub_file_valid   <= 1'b0;
       group_file_valid <= 1'b0;
     end else begin
       answer_valid <= valid_q[8] && (op_q[8].kind == OP_CHARGE);
-      sub_file_valid   <= valid_q[8] && flags_s8.sub_shaped &&
-          ((tier_s8 == SHAPER_TIER_SHAPED) ||
-           ((tier_s8 == SHAPER_TIER_EXCESS) && flags_s8.committed_on));
+      early_done_valid <= valid_q[8] && (op_q[8].kind == OP_EARLY);
+      sub_file_valid <= valid_q[8] && (op_q[8].kind == OP_CHARGE) &&
+          ((flags_s8.sub_shaped && (file_peak_s8 || file_committed_s8)) ||
+           (tier_used_s8 == SHAPER_TIER_SHAPED));
       group_file_valid <= valid_q[8] && flags_s8.group_shaped && !left_s8[2];
     end
   end
@@ -537,18 +573,24 @@ module vhq_shaper_bucket
       answer.group              <= op_q[8].group;
       answer.port               <= op_q[8].port;
       answer.sub                <= op_q[8].sub;
-      answer.tier               <= tier_s8;
+      answer.tier               <= tier_used_s8;
       answer.group_shaped       <= flags_s8.group_shaped && !left_s8[2];
       answer.peak_ready_ns      <= ready_s8.peak;
       answer.committed_ready_ns <= ready_s8.committed;
       answer.group_ready_ns     <= ready_s8.group;
 
+      early_done.sub            <= op_q[8].sub;
+      early_done.generation     <= op_q[8].generation;
+      early_done.tier           <= tier_s8;
+
       sub_file.node             <= op_q[8].sub;
-      if (tier_s8 == SHAPER_TIER_SHAPED) begin
-        sub_file.kind        <= ELEM_SUB_UNSHAPED;
-        sub_file.due         <= ready_s8.peak[NOW_W-1:SLOT_SHIFT];
-        sub_file.tier        <= return_committed_s8 ? TIER_COMMITTED : TIER_EXCESS;
-        sub_file.later_valid <= later_s8;
+      if (file_peak_s8) begin
+        sub_file.kind <= ELEM_SUB_UNSHAPED;
+        sub_file.due         <= flags_s8.sub_shaped ? ready_s8.peak[NOW_W-1:SLOT_SHIFT] :
+            op_q[8].now[NOW_W-1:SLOT_SHIFT];
+        sub_file.tier        <= (return_committed_s8 || !flags_s8.sub_shaped) ? TIER_COMMITTED :
+            TIER_EXCESS;
+        sub_file.later_valid <= later_s8 && flags_s8.sub_shaped;
       end else begin
         sub_file.kind        <= ELEM_SUB_COMMITTED;
         sub_file.due         <= ready_s8.committed[NOW_W-1:SLOT_SHIFT];

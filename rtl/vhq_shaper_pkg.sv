@@ -60,7 +60,8 @@ package vhq_shaper_pkg;
   typedef enum logic [1:0] {
     OP_CHARGE = 2'd0,
     OP_CHECK  = 2'd1,
-    OP_READ   = 2'd2
+    OP_READ   = 2'd2,
+    OP_EARLY  = 2'd3
   } bucket_op_e;
 
   // ---------------------------------------------------------------------------
@@ -91,6 +92,29 @@ package vhq_shaper_pkg;
     logic [NOW_W-1:0]   committed_ready_ns;
     logic [NOW_W-1:0]   group_ready_ns;
   } shaper_answer_t;
+
+  // Early answer of a subscriber's head, kept until its decision is charged
+  typedef enum logic [2:0] {
+    EARLY_NONE      = 3'd0,
+    EARLY_WAIT      = 3'd1,
+    EARLY_COMMITTED = 3'd4,
+    EARLY_EXCESS    = 3'd5,
+    EARLY_SHAPED    = 3'd6
+  } early_state_e;
+
+  typedef struct packed {
+    logic [SUB_W-1:0] sub;
+    logic             generation;
+    shaper_tier_e     tier;
+  } early_done_t;
+
+  function automatic early_state_e early_of(input shaper_tier_e tier);
+    return early_state_e'({1'b1, tier});
+  endfunction
+
+  function automatic logic early_known(input early_state_e state);
+    return state[2];
+  endfunction
 
   typedef enum logic [1:0] {
     RETURN_SUB_COMMITTED = 2'd0,

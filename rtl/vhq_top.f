@@ -86,6 +86,7 @@ rtl/vhq_integ_loc.sv
 rtl/vhq_integ_repeat.sv
 rtl/vhq_shaper_prof.sv
 rtl/vhq_shaper_map.sv
+rtl/vhq_shaper_early.sv
 rtl/vhq_shaper_bucket.sv
 rtl/vhq_shaper_wheel.sv
 rtl/vhq_shaper.sv

@@ -143,6 +143,8 @@ module vhq_top
   group_head_t                        dwrr_port_head;
   logic                               shaper_answer_valid;
   vhq_shaper_pkg::shaper_answer_t     shaper_answer;
+  logic                               shaper_csel_answer_valid;
+  vhq_shaper_pkg::shaper_answer_t     shaper_csel_answer;
   logic                               shaper_return_valid;
   logic                               shaper_return_ready;
   vhq_shaper_pkg::shaper_return_t     shaper_return;
@@ -378,8 +380,8 @@ module vhq_top
     .csel_reconf_subcfg_sub  (csel_reconf_subcfg_sub),
     .reconf_csel_subcfg      (reconf_csel_subcfg),
     .reconf_class_profile    (reconf_class_profile),
-    .shaper_csel_answer_valid(shaper_answer_valid),
-    .shaper_csel_answer      (shaper_answer),
+    .shaper_csel_answer_valid(shaper_csel_answer_valid),
+    .shaper_csel_answer      (shaper_csel_answer),
     .shaper_csel_return_valid(shaper_return_valid && !shaper_return_group),
     .shaper_csel_return_ready(shaper_csel_return_ready),
     .shaper_csel_return      (shaper_return),
@@ -1211,11 +1213,12 @@ module vhq_top
   // Shaper
   // ---------------------------------------------------------------------------
 
-  // Every decision is charged, and every answer reaches both the class
-  // selector, which pairs it with the served record, and the port stage,
-  // which marks a shaped group. Group returns go to the port stage and
+  // Every decision is charged. The class selector takes the answers worked
+  // out from the heads it sends, and the port stage the charge's own answers,
+  // which mark a shaped group. Group returns go to the port stage and
   // subscriber returns to the class selector.
   vhq_shaper_pkg::shaper_charge_t  decide_shaper_charge;
+  vhq_shaper_pkg::shaper_charge_t  csel_shaper_head;
   logic                            decide_shaper_charge_ready;
   logic                            csr_shaper_cfg_write;
   logic                            unused_shaper;
@@ -1225,6 +1228,12 @@ module vhq_top
   assign decide_shaper_charge.sub      = port_qtab_decide.sub;
   assign decide_shaper_charge.length   = port_qtab_decide.length;
   assign decide_shaper_charge.cfg_bank = port_qtab_decide.cfg_bank;
+
+  assign csel_shaper_head.group    = csel_dwrr_head.decide.group;
+  assign csel_shaper_head.port     = csel_dwrr_head.decide.port;
+  assign csel_shaper_head.sub      = csel_dwrr_head.decide.sub;
+  assign csel_shaper_head.length   = csel_dwrr_head.head.length;
+  assign csel_shaper_head.cfg_bank = csel_dwrr_head.decide.cfg_bank;
 
   assign csr_shaper_cfg_write = csr_reconf_ind_valid && csr_ind.write &&
       ((csr_ind.table_id == TBL_SUB_CFG) || (csr_ind.table_id == TBL_GROUP_CFG));
@@ -1249,6 +1258,11 @@ module vhq_top
       .charge              (decide_shaper_charge),
       .answer_valid        (shaper_answer_valid),
       .answer              (shaper_answer),
+      .head_valid          (csel_dwrr_head_valid && csel_dwrr_head_ready &&
+                            csel_dwrr_head.head.valid && !csel_dwrr_head.shaped),
+      .head                (csel_shaper_head),
+      .early_answer_valid  (shaper_csel_answer_valid),
+      .early_answer        (shaper_csel_answer),
       .return_valid        (shaper_return_valid),
       .return_ready        (shaper_return_ready),
       .return_node         (shaper_return),

@@ -40,6 +40,10 @@ module tb_shaper;
   shaper_charge_t                        charge;
   logic                                  answer_valid;
   shaper_answer_t                        answer;
+  logic                                  head_valid;
+  shaper_charge_t                        head;
+  logic                                  early_answer_valid;
+  shaper_answer_t                        early_answer;
   logic                                  return_valid;
   logic                                  return_ready;
   shaper_return_t                        return_node;
@@ -73,6 +77,10 @@ module tb_shaper;
       .charge              (charge),
       .answer_valid        (answer_valid),
       .answer              (answer),
+      .head_valid          (head_valid),
+      .head                (head),
+      .early_answer_valid  (early_answer_valid),
+      .early_answer        (early_answer),
       .return_valid        (return_valid),
       .return_ready        (return_ready),
       .return_node         (return_node),
@@ -338,7 +346,32 @@ module tb_shaper;
     end
   end
 
+  // No head is sent here, so every answer to the class selector waits for
+  // the bucket and must repeat its tier, in the same order. The check sits
+  // in the answer monitor, because another process would reseed the stimulus.
+  shaper_answer_t bucket_answers[$];
+
   always @(posedge clk) begin
+    if (rst_n && early_answer_valid) begin
+      if (bucket_answers.size() == 0) begin
+        fail("answer to the class selector ahead of the bucket's answer");
+      end else if ({early_answer.group, early_answer.sub, early_answer.tier} !==
+                   {bucket_answers[0].group, bucket_answers[0].sub, bucket_answers[0].tier}) begin
+        fail($sformatf(
+             "answer to the class selector sub %0d tier %0d, bucket sub %0d tier %0d",
+             early_answer.sub,
+             early_answer.tier,
+             bucket_answers[0].sub,
+             bucket_answers[0].tier
+             ));
+      end
+      if (bucket_answers.size() != 0) begin
+        void'(bucket_answers.pop_front());
+      end
+    end
+    if (rst_n && answer_valid) begin
+      bucket_answers.push_back(answer);
+    end
     if (rst_n && answer_valid) begin
       shaper_answer_t expected;
       model_files_t   files;
@@ -601,6 +634,8 @@ module tb_shaper;
     cfg_write_profile    = '0;
     charge_valid         = 1'b0;
     charge               = '0;
+    head_valid           = 1'b0;
+    head                 = '0;
     return_ready         = 1'b1;
     csr_shaper_reg       = '0;
     csr_shaper_ind_valid = 1'b0;

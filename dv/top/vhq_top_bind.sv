@@ -32,6 +32,7 @@ bind vhq_shaper vhq_shaper_chk #(
     .return_ready    (return_ready),
     .return_node     (return_node),
     .issue_valid     (issue_valid),
+    .early_behind    (u_early.emit_count_q > u_early.held_count_q),
     .file_overrun    (file_overrun),
     .pending         (pending),
     .filed_count     (filed_count),

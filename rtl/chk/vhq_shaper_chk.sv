@@ -22,6 +22,7 @@ module vhq_shaper_chk
     input logic                        return_ready,
     input shaper_return_t              return_node,
     input logic                        issue_valid,
+    input logic                        early_behind,
     input logic                        file_overrun,
     input logic           [ ELEMS-1:0] pending,
     input logic           [      15:0] filed_count,
@@ -61,6 +62,12 @@ module vhq_shaper_chk
   a_issue_spacing :
   assert property (issue_valid |=> !issue_valid)
   else $error("bucket operations closer than two cycles");
+
+  // Answers to the class selector keep charge order, and a charge is never
+  // answered by the buckets before its turn in that stream
+  a_early_order :
+  assert property (!early_behind)
+  else $error("bucket answer ahead of the class selector's answer stream");
 
   a_no_overrun :
   assert property (!file_overrun)

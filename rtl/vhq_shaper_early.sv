@@ -1,0 +1,248 @@
+// =============================================================================
+// vhq_shaper_early.sv
+// Charge buffer, head intake and early answers
+// =============================================================================
+
+module vhq_shaper_early
+  import vhq_pkg::*;
+  import vhq_shaper_pkg::*;
+#(
+    parameter int unsigned NUM_SUBS     = 2048,
+    parameter int unsigned ISSUE_DEPTH  = 8,
+    parameter int unsigned CHARGE_DEPTH = 16,
+    parameter int unsigned HEAD_DEPTH   = 4
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    // decisions to charge
+    input  logic           charge_valid,
+    output logic           charge_ready,
+    input  shaper_charge_t charge,
+    // heads sent to the group engines
+    input  logic           head_valid,
+    input  shaper_charge_t head,
+    // bucket operations
+    output logic           charge_pending,
+    output shaper_charge_t charge_next,
+    output early_state_e   charge_next_early,
+    input  logic           charge_issue,
+    output logic           head_pending,
+    output shaper_charge_t head_next,
+    output logic           head_next_generation,
+    input  logic           head_issue,
+    // bucket results
+    input  logic           answer_valid,
+    input  shaper_answer_t answer,
+    input  logic           early_done_valid,
+    input  early_done_t    early_done,
+    // answers in charge order
+    output logic           early_answer_valid,
+    output shaper_answer_t early_answer
+);
+
+  localparam int unsigned ROW_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
+  localparam int unsigned CHARGE_INDEX_W = $clog2(CHARGE_DEPTH);
+  localparam int unsigned CHARGE_COUNT_W = $clog2(CHARGE_DEPTH + 1);
+  localparam int unsigned HEAD_INDEX_W = $clog2(HEAD_DEPTH);
+  localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+
+  typedef struct packed {
+    shaper_charge_t charge;
+    early_state_e   early;
+  } charge_entry_t;
+
+  typedef struct packed {
+    shaper_charge_t head;
+    logic           generation;
+  } head_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+
+  // charge buffer
+  charge_entry_t [  CHARGE_DEPTH-1:0] charge_q;
+  logic          [CHARGE_INDEX_W-1:0] write_q;
+  logic          [CHARGE_INDEX_W-1:0] issue_q;
+  logic          [CHARGE_INDEX_W-1:0] emit_q;
+  logic          [CHARGE_INDEX_W-1:0] answered_q;
+  logic          [CHARGE_COUNT_W-1:0] held_count_q;
+  logic          [CHARGE_COUNT_W-1:0] issue_count_q;
+  logic          [CHARGE_COUNT_W-1:0] emit_count_q;
+  logic                               charge_take;
+  charge_entry_t                      charge_in;
+  charge_entry_t                      emit_entry;
+  logic                               emit_known;
+  logic                               emit_answered;
+  logic                               emit;
+
+  // head intake
+  head_entry_t   [    HEAD_DEPTH-1:0] head_q;
+  logic          [  HEAD_INDEX_W-1:0] head_write_q;
+  logic          [  HEAD_INDEX_W-1:0] head_read_q;
+  logic          [  HEAD_COUNT_W-1:0] head_count_q;
+  logic                               head_take;
+
+  // early answers per subscriber
+  early_state_e  [      NUM_SUBS-1:0] early_q;
+  logic          [      NUM_SUBS-1:0] generation_q;
+  logic          [         ROW_W-1:0] head_row;
+  logic          [         ROW_W-1:0] charge_row;
+  logic          [         ROW_W-1:0] done_row;
+  early_state_e                       charge_early;
+  logic                               done_current;
+
+  // ---------------------------------------------------------------------------
+  // Charge buffer
+  // ---------------------------------------------------------------------------
+  // An entry is kept from its charge until the bucket answers it. Three
+  // pointers walk the buffer in order: issue to the buckets, emit of the
+  // answer to the class selector, and the bucket's own answer. At most
+  // ISSUE_DEPTH entries wait for issue, which bounds the bank copy's drain.
+
+  assign charge_ready = (issue_count_q != CHARGE_COUNT_W'(ISSUE_DEPTH)) &&
+      (held_count_q != CHARGE_COUNT_W'(CHARGE_DEPTH));
+  assign charge_take = charge_valid && charge_ready;
+
+  assign charge_row = ROW_W'(charge.sub);
+  assign charge_early = early_known(early_q[charge_row]) ? early_q[charge_row] : EARLY_NONE;
+
+  assign charge_in.charge = charge;
+  assign charge_in.early = charge_early;
+
+  assign charge_pending = (issue_count_q != '0);
+  assign charge_next = charge_q[issue_q].charge;
+  assign charge_next_early = charge_q[issue_q].early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q       <= '0;
+      issue_q       <= '0;
+      emit_q        <= '0;
+      answered_q    <= '0;
+      held_count_q  <= '0;
+      issue_count_q <= '0;
+      emit_count_q  <= '0;
+    end else begin
+      held_count_q <= held_count_q + CHARGE_COUNT_W'(charge_take) - CHARGE_COUNT_W'(answer_valid);
+      issue_count_q <= issue_count_q + CHARGE_COUNT_W'(charge_take) - CHARGE_COUNT_W'(charge_issue);
+      emit_count_q <= emit_count_q + CHARGE_COUNT_W'(charge_take) - CHARGE_COUNT_W'(emit);
+      if (charge_take) begin
+        write_q <= write_q + 1'b1;
+      end
+      if (charge_issue) begin
+        issue_q <= issue_q + 1'b1;
+      end
+      if (emit) begin
+        emit_q <= emit_q + 1'b1;
+      end
+      if (answer_valid) begin
+        answered_q <= answered_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (charge_take) begin
+      charge_q[write_q] <= charge_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Answers to the class selector
+  // ---------------------------------------------------------------------------
+  // A charge whose head had its early answer leaves in the next cycle. One
+  // without waits for the bucket's answer to the same charge. Bucket answers
+  // are at least two cycles apart, so the emit pointer is never behind them.
+
+  assign emit_entry = charge_q[emit_q];
+  assign emit_known = early_known(emit_entry.early);
+  assign emit_answered = answer_valid && (answered_q == emit_q);
+  assign emit = (emit_count_q != '0) && (emit_known || emit_answered);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_answer_valid <= 1'b0;
+    end else begin
+      early_answer_valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      early_answer       <= '0;
+      early_answer.group <= emit_entry.charge.group;
+      early_answer.port  <= emit_entry.charge.port;
+      early_answer.sub   <= emit_entry.charge.sub;
+      early_answer.tier  <= emit_known ? shaper_tier_e'(emit_entry.early[1:0]) : answer.tier;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head intake
+  // ---------------------------------------------------------------------------
+  // A head that finds the buffer full gets no early answer, and its decision
+  // waits for the bucket's answer instead.
+
+  assign head_take = head_valid && (head_count_q != HEAD_COUNT_W'(HEAD_DEPTH));
+  assign head_row = ROW_W'(head.sub);
+
+  assign head_pending = (head_count_q != '0);
+  assign head_next = head_q[head_read_q].head;
+  assign head_next_generation = head_q[head_read_q].generation;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_write_q <= '0;
+      head_read_q  <= '0;
+      head_count_q <= '0;
+    end else begin
+      head_count_q <= head_count_q + HEAD_COUNT_W'(head_take) - HEAD_COUNT_W'(head_issue);
+      if (head_take) begin
+        head_write_q <= head_write_q + 1'b1;
+      end
+      if (head_issue) begin
+        head_read_q <= head_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_take) begin
+      head_q[head_write_q].head       <= head;
+      head_q[head_write_q].generation <= !generation_q[head_row];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Early answers per subscriber
+  // ---------------------------------------------------------------------------
+  // A new head replaces the subscriber's early answer and turns its
+  // generation, so the answer of a replaced head is dropped when it comes
+  // back. A charge takes the answer and clears it. A charge that finds only a
+  // wait clears it too, so the answer still on its way is not kept for the
+  // subscriber's next head.
+
+  assign done_row = ROW_W'(early_done.sub);
+  assign done_current = early_done_valid && (early_q[done_row] == EARLY_WAIT) &&
+      (generation_q[done_row] == early_done.generation);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q      <= {NUM_SUBS{EARLY_NONE}};
+      generation_q <= '0;
+    end else begin
+      if (done_current) begin
+        early_q[done_row] <= early_of(early_done.tier);
+      end
+      if (charge_take) begin
+        early_q[charge_row] <= EARLY_NONE;
+      end
+      if (head_valid) begin
+        early_q[head_row]      <= head_take ? EARLY_WAIT : EARLY_NONE;
+        generation_q[head_row] <= !generation_q[head_row];
+      end
+    end
+  end
+
+endmodule
