@@ -885,9 +885,13 @@ Offset     Register                Access  Reset       Meaning
 0x2D8      ``SHAPER_MERGED``       RO      0x00000000  filings merged into a pending node
 0x2DC      ``SHAPER_CHARGES``      RO      0x00000000  charges taken
 0x2E0      ``SHAPER_DROPPED``      RO      0x00000000  writes and filings lost
+0x2E4      ``SHAPER_REKEYS``       RO      0x00000000  re-keys sent
 =========  ======================  ======  ==========  ==================================
 
-The fields are listed below. The counts of 0x2D0 to 0x2DC wrap at 2^32.
+The fields are listed below. The counts of 0x2D0 to 0x2DC and 0x2E4 wrap at
+2^32. A re-key is a return of the kind ``RETURN_SUB_COMMITTED`` taken by the
+class selector, sent for a subscriber charged into the excess tier whose
+committed tokens have come back.
 
 ========================  =====  ===================  ======  ==============================
 Register                  Bits   Field                Access  Meaning

@@ -55,7 +55,7 @@ module vhq_shaper
   localparam int unsigned ROW_W = $clog2(ROWS + 1);
   localparam int unsigned SWEEP_INTERVAL = 64;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_INTERVAL);
-  localparam int unsigned REG_WORDS = 9;
+  localparam int unsigned REG_WORDS = 10;
   localparam int unsigned ISSUE_DEPTH = 8;
   localparam int unsigned CHARGE_DEPTH = 16;
   localparam int unsigned HEAD_DEPTH = 4;
@@ -72,6 +72,7 @@ module vhq_shaper
   localparam logic [3:0] REG_MERGED = 4'd6;
   localparam logic [3:0] REG_CHARGES = 4'd7;
   localparam logic [3:0] REG_DROPPED = 4'd8;
+  localparam logic [3:0] REG_REKEYS = 4'd9;
 
   // RAM codes of error records
   localparam logic [3:0] RAM_SUB_BUCKETS = 4'd0;
@@ -182,6 +183,7 @@ module vhq_shaper
   // registers
   logic                                                        overhead_q;
   logic            [                31:0]                      charges_q;
+  logic            [                31:0]                      rekeys_q;
   logic            [                15:0]                      map_dropped_q;
   logic            [                15:0]                      file_dropped_q;
   logic            [                 3:0]                      write_word;
@@ -580,6 +582,7 @@ module vhq_shaper
         REG_MERGED: shaper_csr_reg.read_data = merged_count;
         REG_CHARGES: shaper_csr_reg.read_data = charges_q;
         REG_DROPPED: shaper_csr_reg.read_data = {file_dropped_q, map_dropped_q};
+        REG_REKEYS: shaper_csr_reg.read_data = rekeys_q;
         default: shaper_csr_reg.read_data = '0;
       endcase
     end
@@ -589,6 +592,7 @@ module vhq_shaper
     if (!rst_n) begin
       overhead_q     <= 1'b1;
       charges_q      <= '0;
+      rekeys_q       <= '0;
       map_dropped_q  <= '0;
       file_dropped_q <= '0;
     end else begin
@@ -598,6 +602,9 @@ module vhq_shaper
       end
       if (issue_charge) begin
         charges_q <= charges_q + 1'b1;
+      end
+      if (return_valid && return_ready && (return_node.kind == RETURN_SUB_COMMITTED)) begin
+        rekeys_q <= rekeys_q + 1'b1;
       end
       if (map_write_dropped && (map_dropped_q != '1)) begin
         map_dropped_q <= map_dropped_q + 1'b1;
