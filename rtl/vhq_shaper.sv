@@ -100,6 +100,11 @@ module vhq_shaper
   logic                                                        charge_pending;
   shaper_charge_t                                              charge_next;
   early_state_e                                                charge_next_early;
+  logic                                                        charge_next_generation;
+  logic                                                        settle_valid;
+  logic            [           SUB_W-1:0]                      settle_sub;
+  logic                                                        settle_generation;
+  early_state_e                                                settle_early;
   logic                                                        head_pending;
   shaper_charge_t                                              head_next;
   logic                                                        head_next_generation;
@@ -220,27 +225,32 @@ module vhq_shaper
       .CHARGE_DEPTH(CHARGE_DEPTH),
       .HEAD_DEPTH  (HEAD_DEPTH)
   ) u_early (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .charge_valid        (charge_valid),
-      .charge_ready        (charge_ready),
-      .charge              (charge),
-      .head_valid          (head_valid),
-      .head                (head),
-      .charge_pending      (charge_pending),
-      .charge_next         (charge_next),
-      .charge_next_early   (charge_next_early),
-      .charge_issue        (issue_charge),
-      .head_pending        (head_pending),
-      .head_next           (head_next),
-      .head_next_generation(head_next_generation),
-      .head_issue          (issue_early),
-      .answer_valid        (answer_valid),
-      .answer              (answer),
-      .early_done_valid    (early_done_valid),
-      .early_done          (early_done),
-      .early_answer_valid  (early_answer_valid),
-      .early_answer        (early_answer)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .charge_valid          (charge_valid),
+      .charge_ready          (charge_ready),
+      .charge                (charge),
+      .head_valid            (head_valid),
+      .head                  (head),
+      .charge_pending        (charge_pending),
+      .charge_next           (charge_next),
+      .charge_next_early     (charge_next_early),
+      .charge_next_generation(charge_next_generation),
+      .charge_issue          (issue_charge),
+      .head_pending          (head_pending),
+      .head_next             (head_next),
+      .head_next_generation  (head_next_generation),
+      .head_issue            (issue_early),
+      .answer_valid          (answer_valid),
+      .answer                (answer),
+      .early_done_valid      (early_done_valid),
+      .early_done            (early_done),
+      .settle_valid          (settle_valid),
+      .settle_sub            (settle_sub),
+      .settle_generation     (settle_generation),
+      .settle_early          (settle_early),
+      .early_answer_valid    (early_answer_valid),
+      .early_answer          (early_answer)
   );
 
   // ---------------------------------------------------------------------------
@@ -395,7 +405,7 @@ module vhq_shaper
       .op_bank          (op_source.cfg_bank),
       .op_now           (tod_ns[NOW_W-1:0]),
       .op_early         (issue_charge ? charge_next_early : EARLY_NONE),
-      .op_generation    (head_next_generation),
+      .op_generation    (issue_charge ? charge_next_generation : head_next_generation),
       .sub_profile      (sub_profile),
       .group_profile    (group_profile),
       .profile_rates    (profile_rates),
@@ -403,6 +413,10 @@ module vhq_shaper
       .answer           (answer),
       .early_done_valid (early_done_valid),
       .early_done       (early_done),
+      .settle_valid     (settle_valid),
+      .settle_sub       (settle_sub),
+      .settle_generation(settle_generation),
+      .settle_early     (settle_early),
       .sub_file_valid   (sub_file_valid),
       .sub_file         (sub_file),
       .group_file_valid (group_file_valid),

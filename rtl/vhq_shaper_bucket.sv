@@ -35,6 +35,10 @@ module vhq_shaper_bucket
     output shaper_answer_t answer,
     output logic early_done_valid,
     output early_done_t early_done,
+    output logic settle_valid,
+    output logic [SUB_W-1:0] settle_sub,
+    output logic settle_generation,
+    input early_state_e settle_early,
     output logic sub_file_valid,
     output wheel_filing_t sub_file,
     output logic group_file_valid,
@@ -542,10 +546,16 @@ module vhq_shaper_bucket
   // it can hold back a node that the charge finds servable. Such a node is
   // still filed, for a ready time already passed, so the wheel hands it back
   // at its next slot instead of leaving it held with nothing to return it.
+  assign settle_valid      = valid_q[8] && (op_q[8].kind == OP_CHARGE);
+  assign settle_sub        = op_q[8].sub;
+  assign settle_generation = op_q[8].generation;
+
   always_comb begin
     tier_used_s8 = tier_s8;
     if (early_known(op_q[8].early)) begin
       tier_used_s8 = shaper_tier_e'(op_q[8].early[1:0]);
+    end else if (early_known(settle_early)) begin
+      tier_used_s8 = shaper_tier_e'(settle_early[1:0]);
     end
     file_peak_s8 = (tier_used_s8 == SHAPER_TIER_SHAPED) || (tier_s8 == SHAPER_TIER_SHAPED);
     file_committed_s8 = !file_peak_s8 && flags_s8.committed_on &&

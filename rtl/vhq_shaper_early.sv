@@ -12,32 +12,38 @@ module vhq_shaper_early
     parameter int unsigned CHARGE_DEPTH = 16,
     parameter int unsigned HEAD_DEPTH   = 4
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // decisions to charge
-    input  logic           charge_valid,
-    output logic           charge_ready,
-    input  shaper_charge_t charge,
+    input  logic                       charge_valid,
+    output logic                       charge_ready,
+    input  shaper_charge_t             charge,
     // heads sent to the group engines
-    input  logic           head_valid,
-    input  shaper_charge_t head,
+    input  logic                       head_valid,
+    input  shaper_charge_t             head,
     // bucket operations
-    output logic           charge_pending,
-    output shaper_charge_t charge_next,
-    output early_state_e   charge_next_early,
-    input  logic           charge_issue,
-    output logic           head_pending,
-    output shaper_charge_t head_next,
-    output logic           head_next_generation,
-    input  logic           head_issue,
+    output logic                       charge_pending,
+    output shaper_charge_t             charge_next,
+    output early_state_e               charge_next_early,
+    output logic                       charge_next_generation,
+    input  logic                       charge_issue,
+    output logic                       head_pending,
+    output shaper_charge_t             head_next,
+    output logic                       head_next_generation,
+    input  logic                       head_issue,
     // bucket results
-    input  logic           answer_valid,
-    input  shaper_answer_t answer,
-    input  logic           early_done_valid,
-    input  early_done_t    early_done,
+    input  logic                       answer_valid,
+    input  shaper_answer_t             answer,
+    input  logic                       early_done_valid,
+    input  early_done_t                early_done,
+    // tier settled for a charge in the bucket's last stage
+    input  logic                       settle_valid,
+    input  logic           [SUB_W-1:0] settle_sub,
+    input  logic                       settle_generation,
+    output early_state_e               settle_early,
     // answers in charge order
-    output logic           early_answer_valid,
-    output shaper_answer_t early_answer
+    output logic                       early_answer_valid,
+    output shaper_answer_t             early_answer
 );
 
   localparam int unsigned ROW_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -49,6 +55,7 @@ module vhq_shaper_early
   typedef struct packed {
     shaper_charge_t charge;
     early_state_e   early;
+    logic           generation;
   } charge_entry_t;
 
   typedef struct packed {
@@ -73,7 +80,9 @@ module vhq_shaper_early
   charge_entry_t                      charge_in;
   charge_entry_t                      emit_entry;
   logic                               emit_known;
+  logic                               emit_late;
   logic                               emit_answered;
+  shaper_tier_e                       emit_tier;
   logic                               emit;
 
   // head intake
@@ -89,8 +98,10 @@ module vhq_shaper_early
   logic          [         ROW_W-1:0] head_row;
   logic          [         ROW_W-1:0] charge_row;
   logic          [         ROW_W-1:0] done_row;
-  early_state_e                       charge_early;
+  logic          [         ROW_W-1:0] emit_row;
+  logic          [         ROW_W-1:0] settle_row;
   logic                               done_current;
+  logic                               settle_current;
 
   // ---------------------------------------------------------------------------
   // Charge buffer
@@ -105,14 +116,14 @@ module vhq_shaper_early
   assign charge_take = charge_valid && charge_ready;
 
   assign charge_row = ROW_W'(charge.sub);
-  assign charge_early = early_known(early_q[charge_row]) ? early_q[charge_row] : EARLY_NONE;
-
   assign charge_in.charge = charge;
-  assign charge_in.early = charge_early;
+  assign charge_in.early = early_q[charge_row];
+  assign charge_in.generation = generation_q[charge_row];
 
   assign charge_pending = (issue_count_q != '0);
   assign charge_next = charge_q[issue_q].charge;
   assign charge_next_early = charge_q[issue_q].early;
+  assign charge_next_generation = charge_q[issue_q].generation;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,13 +163,28 @@ module vhq_shaper_early
   // Answers to the class selector
   // ---------------------------------------------------------------------------
   // A charge whose head had its early answer leaves in the next cycle. One
-  // without waits for the bucket's answer to the same charge. Bucket answers
-  // are at least two cycles apart, so the emit pointer is never behind them.
+  // whose early answer was still on its way leaves when it comes back, and
+  // one without leaves with the bucket's answer to the same charge, whichever
+  // is first. Bucket answers are at least two cycles apart, so the emit
+  // pointer is never behind them.
 
   assign emit_entry = charge_q[emit_q];
+  assign emit_row = ROW_W'(emit_entry.charge.sub);
   assign emit_known = early_known(emit_entry.early);
+  assign emit_late = (emit_entry.early == EARLY_WAIT) && early_known(
+      early_q[emit_row]
+  ) && (generation_q[emit_row] == emit_entry.generation);
   assign emit_answered = answer_valid && (answered_q == emit_q);
-  assign emit = (emit_count_q != '0) && (emit_known || emit_answered);
+  assign emit = (emit_count_q != '0) && (emit_known || emit_late || emit_answered);
+
+  always_comb begin
+    emit_tier = answer.tier;
+    if (emit_known) begin
+      emit_tier = shaper_tier_e'(emit_entry.early[1:0]);
+    end else if (emit_late) begin
+      emit_tier = shaper_tier_e'(early_q[emit_row][1:0]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +200,7 @@ module vhq_shaper_early
       early_answer.group <= emit_entry.charge.group;
       early_answer.port  <= emit_entry.charge.port;
       early_answer.sub   <= emit_entry.charge.sub;
-      early_answer.tier  <= emit_known ? shaper_tier_e'(emit_entry.early[1:0]) : answer.tier;
+      early_answer.tier  <= emit_tier;
     end
   end
 
@@ -219,13 +245,21 @@ module vhq_shaper_early
   // ---------------------------------------------------------------------------
   // A new head replaces the subscriber's early answer and turns its
   // generation, so the answer of a replaced head is dropped when it comes
-  // back. A charge takes the answer and clears it. A charge that finds only a
-  // wait clears it too, so the answer still on its way is not kept for the
-  // subscriber's next head.
+  // back. The tier of a charge is settled in the bucket's last stage: the
+  // early answer when it is known by then, else the charge's own. The answer
+  // is cleared in that cycle, so one still on its way is dropped and the
+  // emit above can no longer use it. Both read the same state, so the class
+  // selector and the filings always agree on the tier.
 
   assign done_row = ROW_W'(early_done.sub);
   assign done_current = early_done_valid && (early_q[done_row] == EARLY_WAIT) &&
       (generation_q[done_row] == early_done.generation);
+
+  assign settle_row = ROW_W'(settle_sub);
+  assign settle_current = settle_valid && (generation_q[settle_row] == settle_generation);
+  assign settle_early = (settle_current && early_known(
+      early_q[settle_row]
+  )) ? early_q[settle_row] : EARLY_NONE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,8 +269,8 @@ module vhq_shaper_early
       if (done_current) begin
         early_q[done_row] <= early_of(early_done.tier);
       end
-      if (charge_take) begin
-        early_q[charge_row] <= EARLY_NONE;
+      if (settle_current) begin
+        early_q[settle_row] <= EARLY_NONE;
       end
       if (head_valid) begin
         early_q[head_row]      <= head_take ? EARLY_WAIT : EARLY_NONE;
