@@ -180,6 +180,7 @@ module vhq_shaper_bucket
   logic                                                             return_committed_s8;
   logic                                                             later_s8;
   shaper_tier_e                                                     tier_used_s8;
+  early_state_e                                                     settle_s8;
   logic                                                             file_peak_s8;
   logic                                                             file_committed_s8;
 
@@ -546,16 +547,22 @@ module vhq_shaper_bucket
   // it can hold back a node that the charge finds servable. Such a node is
   // still filed, for a ready time already passed, so the wheel hands it back
   // at its next slot instead of leaving it held with nothing to return it.
-  assign settle_valid      = valid_q[8] && (op_q[8].kind == OP_CHARGE);
-  assign settle_sub        = op_q[8].sub;
-  assign settle_generation = op_q[8].generation;
+  // The kept early tier is looked up in stage 7 and registered, so the
+  // subscriber select stays out of the filing logic.
+  assign settle_valid      = valid_q[FIRST_RESULT] && (op_q[FIRST_RESULT].kind == OP_CHARGE);
+  assign settle_sub        = op_q[FIRST_RESULT].sub;
+  assign settle_generation = op_q[FIRST_RESULT].generation;
+
+  always_ff @(posedge clk) begin
+    settle_s8 <= settle_early;
+  end
 
   always_comb begin
     tier_used_s8 = tier_s8;
     if (early_known(op_q[8].early)) begin
       tier_used_s8 = shaper_tier_e'(op_q[8].early[1:0]);
-    end else if (early_known(settle_early)) begin
-      tier_used_s8 = shaper_tier_e'(settle_early[1:0]);
+    end else if (early_known(settle_s8)) begin
+      tier_used_s8 = shaper_tier_e'(settle_s8[1:0]);
     end
     file_peak_s8 = (tier_used_s8 == SHAPER_TIER_SHAPED) || (tier_s8 == SHAPER_TIER_SHAPED);
     file_committed_s8 = !file_peak_s8 && flags_s8.committed_on &&

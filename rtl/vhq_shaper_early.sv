@@ -36,7 +36,7 @@ module vhq_shaper_early
     input  shaper_answer_t             answer,
     input  logic                       early_done_valid,
     input  early_done_t                early_done,
-    // tier settled for a charge in the bucket's last stage
+    // tier settled for a charge in the bucket's stage 7
     input  logic                       settle_valid,
     input  logic           [SUB_W-1:0] settle_sub,
     input  logic                       settle_generation,
@@ -245,7 +245,7 @@ module vhq_shaper_early
   // ---------------------------------------------------------------------------
   // A new head replaces the subscriber's early answer and turns its
   // generation, so the answer of a replaced head is dropped when it comes
-  // back. The tier of a charge is settled in the bucket's last stage: the
+  // back. The tier of a charge is settled in the bucket's stage 7: the
   // early answer when it is known by then, else the charge's own. The answer
   // is cleared in that cycle, so one still on its way is dropped and the
   // emit above can no longer use it. Both read the same state, so the class
