@@ -116,6 +116,11 @@ Port                       Dir  Type                  Meaning
                                                       length, cfg_bank
 ``answer_*``               out  ``shaper_answer_t``   valid only: group, port, subscriber,
                                                       tier, group_shaped, three ready times
+``head_*``                 in   ``shaper_charge_t``   valid only: group, port, subscriber,
+                                                      length, cfg_bank of a head sent to its
+                                                      group engine
+``early_answer_*``         out  ``shaper_answer_t``   valid only: group, port, subscriber,
+                                                      tier, in charge order
 ``return_*``               out  ``shaper_return_t``   valid/ready: kind, node, tier
 ``csr_shaper_reg``         in   ``unit_reg_req_t``    register window, words 48 to 63
 ``shaper_csr_reg``         out  ``unit_reg_rsp_t``    register answers
@@ -125,11 +130,14 @@ Port                       Dir  Type                  Meaning
 ``shaper_errlog_*``        out  ``err_rec_t``         error records, source ``SHAPER``
 =========================  ===  ====================  =========================================
 
-A charge is taken while ``charge_ready`` is high. An eight-entry buffer
-holds charges that arrive faster than one every two cycles, so a burst of
-armed gate commands is taken whole. Answers leave in charge order, 10 cycles
-after the charge when the buffer is empty, and have no ready. The return
-kinds are listed below.
+A charge is taken while ``charge_ready`` is high. Up to eight charges wait
+for issue, so a burst of armed gate commands that arrive faster than one
+every two cycles is taken whole, and sixteen are held until their bucket
+operation answers them. Answers leave in charge order, 10 cycles after the
+charge when the buffer is empty, and have no ready. Early answers
+(``early_answer_*``) also leave in charge order, one cycle after the charge
+when the head's early tier is known (Section 1.7). The return kinds are
+listed below.
 
 =========================  ===================================================
 Kind                       Meaning
@@ -145,7 +153,10 @@ Kind                       Meaning
 ===================
 
 One bucket operation starts every two cycles at most. Charges go first, then
-reads of ``TBL_SHAPER_STATE``, then the sweep. An operation reads the
+reads of ``TBL_SHAPER_STATE``, then the sweep, then the early answers of
+heads. An early answer runs through the same stages as a charge, but its
+result is neither written nor forwarded, since it changes no bucket. An
+operation reads the
 subscriber row and the group row at its start and writes them back in stage
 7, so up to three older operations on the same node are still in flight when
 it reads. Their results sit in a chain of registers for stages 7 to 12, and
@@ -253,11 +264,11 @@ the class selector and to the port stage. Returns are routed by kind, with
 ========================  ==============  ==============================================
 Answer or return          Taken by        Action
 ========================  ==============  ==============================================
-answer                    class selector  paired with the served record of its
+early answer              class selector  paired with the served record of its
                                           decision, tier written into the head,
                                           ``shaped`` set for a shaped subscriber
-answer with               port stage      group marked shaped, out of the choice
-``group_shaped``
+answer                    port stage      answers owed counted down, group marked
+                                          shaped when ``group_shaped`` is set
 ``RETURN_SUB_UNSHAPED``   class selector  subscriber re-headed and activated in the
                                           return's tier, or the mark cleared when it
                                           went idle
@@ -272,24 +283,44 @@ is charged. The class selector holds a subscriber return while an answer of
 the same subscriber is still waiting for its record, so the return is applied
 after every answer that came before it.
 
-Answers are not waited for in the head-choice loop where the answer is known
-in advance. A served record of a subscriber with shaper profile 0 leaves the
-class selector without its answer, since such a subscriber is always in the
-committed tier, and its answer is dropped when it arrives. The port stage
-counts the answers owed to each group and holds a group with a shaper
-profile out of the choice until they are in, so a group mark is applied
-before the next decision of its group. Records of subscribers with a shaper
-profile still wait for their answers, about five cycles in the block, so the
-rates of use case 4 are produced as before. The class selector datasheet
-(Section 1.7) and the port stage datasheet (Section 1.7) give the details.
+The class selector is answered ahead of the decision. Every head that the
+class selector sends to a group engine, unless it is marked ``shaped``, is
+also sent to the shaper (``head_*``). The shaper works out the subscriber's
+tier after a charge of that head's length from the buckets as they stand,
+without writing them, and keeps the result per subscriber with a generation
+bit. A later head of the same subscriber turns the generation, so the result
+of a replaced head is dropped when it comes back. When the head is decided
+and its early tier is known, the early answer leaves one cycle after the
+charge. When the early tier is still on its way (it needs about 11 cycles
+from the head), the answer leaves when it comes back or with the charge's own
+tier at the end of the charge's bucket operation, whichever is first. A head
+that found the four-entry head queue full has no early tier and is answered
+with the charge's own. The tier of a charge is settled in the last stage of
+its bucket operation from the same kept state, which is cleared there, so the
+class selector and the wheel filings always agree on it.
 
-An answer for a subscriber's next frame computed when its head is committed,
-from the buckets charged with that head's length, would remove the wait for
-shaped subscribers as well. Only the node's own frames charge its buckets,
-and tokens only grow until the frame is sent, so such an answer errs toward
-holding back. It is not built, because it moves the charge from the decision
-to the commit of the head, and a head replaced by a reselect or a return
-before it is sent would have to be uncharged.
+The early tier never lets a subscriber send more than its buckets allow.
+Only the subscriber's own frames charge its buckets, and charges are issued
+ahead of heads, so the early answer counts every frame sent before the head.
+The charge of the frame before a head reaches the shaper within two cycles
+of the class selector taking its served record, and the head needs at least
+six cycles through the class selector, so that charge is always queued
+first. Tokens only grow until the head is decided, so the early tier errs
+toward holding back. The charge still writes the buckets and files the
+wheel. When it finds peak tokens where the early tier was shaped, or
+committed tokens where it was excess, it files the subscriber's peak or
+committed element for its ready time, which has passed, so the wheel hands
+the subscriber back at the next slot it walks.
+
+In use case 4 a subscriber held back this way loses the time to that slot,
+at most 512 ns plus three cycles for each node ahead of it, which the burst
+of Section 1.2 covers, so its rates are kept. Served records of shaped
+subscribers no longer wait in the class selector for the charge's answer
+(about five cycles before). The port stage counts the answers owed to each
+group from the charge's own answers and holds a group with a shaper profile
+out of the choice until they are in, so a group mark is applied before the
+next decision of its group. The class selector datasheet (Section 1.7) and
+the port stage datasheet (Section 1.7) give the details.
 
 The group structures act on the subscriber records as follows. The DWRR
 engine files a served subscriber in the ring of ``head.tier``, keeps a
@@ -351,10 +382,16 @@ filed, comes after the end of its due slot and in the right tier, and that
 no filed node is left when the test drains. The testbench also acts as the
 decision path: it holds shaped subscribers and groups until they return,
 and sends a few charges to shaped subscribers on purpose to merge filings.
-The checker ``vhq_shaper_chk`` holds the stream rules, the two-cycle spacing
-of bucket operations, and the wheel's conservation (a node is filed only
-when not pending, returned only when pending, and the count equals the
-pending bits).
+The testbench sends no heads, so every answer to the class selector waits
+for its charge, and the testbench checks that it repeats the charge's answer
+in the same order. The checker ``vhq_shaper_chk`` holds the stream rules,
+the two-cycle spacing of bucket operations, the order of the two answer
+streams (no charge is answered by its bucket operation before its turn in
+the class selector's stream), and the wheel's conservation (a node is filed
+only when not pending, returned only when pending, and the count equals the
+pending bits). Early answers themselves are exercised only by the top-level
+tests, where the class selector sends its heads. No unit test sends heads or
+checks an early tier against the model.
 
 The tests are listed below, each run by ``make test ONLY=shaper``.
 
@@ -414,9 +451,10 @@ injection into the shaper RAMs has been run.
 1.10 Synthesis
 ==============
 
-``make synth-unit UNIT=vhq_shaper FLIST=rtl/vhq_shaper.f`` at full size gives
-the figures below. ``TRADEOFF=3`` added to the same target gives the shortest
-period.
+``make synth-unit UNIT=vhq_shaper FLIST=rtl/vhq_shaper.f`` at full size gave
+the figures below, before the early answers of Section 1.7 were added.
+``TRADEOFF=3`` added to the same target gave the shortest period. The full
+size has not been synthesized since.
 
 =================  ==========
 Figure             Value
@@ -433,6 +471,40 @@ Shortest period    1,216 ps
 The worst estimated path runs in the wheel from the filing buffer to the
 filed count. The worst netlist path is the indirect answer capture, from the
 request port. The profile banks in flops hold about 21,000 of the registers.
+
+The early answers were synthesized at reduced size by ``make synth-unit
+UNIT=vhq_shaper FLIST=rtl/vhq_shaper.f PARAMS="NUM_SUBS=256 NUM_GROUPS=32"``,
+once before they were added and once after. The figures of both runs are
+given below.
+
+=================  ==============  ==============
+Figure             Before          After
+=================  ==============  ==============
+Cells              142,838         152,720
+Registers          36,568          38,291
+Area               29,920 um2      31,411 um2
+WNS estimate       +67.7 ps        +0.2 ps
+WNS netlist        +101.9 ps       +12.6 ps
+Stage 3 products   +151.7 ps       +168.6 ps
+Early tier settle  none            +198.8 ps
+=================  ==============  ==============
+
+The worst paths of both runs lie in the wheel, from the walk registers to
+the filed count and from the wheel's slot to the register read port, which
+the early answers did not change. After the change they meet with almost
+no margin by the estimate. The early tier is looked up in stage 7 and
+registered before the filings use it, and the lookup meets by 198.8 ps at
+256 subscribers, which leaves room for the three more select levels of
+2,048.
+
+The first full build reported the stage 3 products (``part_hi_s4``, from
+``op_q``) at -363 ps. That build still formed each product as two halves of
+14 by 14 bits from the operation register's length. The length is now
+copied once for each of the twelve slices, and the byte time is cut into
+four 7-bit slices, so each product is 14 by 7 bits and no register drives
+all of them. The path
+meets by 168.6 ps in the reduced run above, and the full build has not been
+synthesized again.
 
 Each multiplier slice of stage 3 takes its own copy of the length, kept
 apart in synthesis, so no single register drives all twelve slices. The τ of
@@ -451,6 +523,17 @@ multiplier in the write path did not meet the clock on the netlist.
   remove the copy and its buffer limit.
 * A slot head or element row lost to a double-bit error strands its nodes,
   which stay pending and are never filed again. Nothing audits the wheel.
+* An early answer needs about 11 cycles from its head. When a lone shaped
+  subscriber is decided again within that time (the 10-cycle loop of a lone
+  group), its served record still waits about two cycles for the answer.
+* The early tiers are held in flops, four bits a subscriber (8,192 bits at
+  full size), because a row can be written by a head, an early result and a
+  settling charge in one cycle. A RAM would need those writes serialized.
+* Heads of subscribers with shaper profile 0 are worked out as well, because
+  the profile number is read only in the shaper. They take only the issue
+  slots that charges, reads and the sweep leave. Under a full load of
+  decisions the head queue fills, and heads that find it full are answered
+  with their charge's own tier.
 * ``shaper_init_done`` is not part of the block's ``INIT_DONE`` yet, so the
   unit relies on its RAMs (4,352 element rows at full size) clearing before
   the first decision, which the commit that must come first makes sure of.
