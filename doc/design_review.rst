@@ -48,7 +48,7 @@ The table below holds the findings of the first review.
      - A subscriber charged into the excess tier keeps its excess key until served again and starves behind committed traffic.
      - medium, shaping bound missed
      - It is also filed on the wheel for its committed recovery and re-keyed on return.
-     - ``shaper_many_returns``, ``csel_shape_rekey``, ``dwrr_shaping``, ``heap_shaping``, ``top_uc4_shaping``; ``top_r2_4_committed_first`` fails, because the DWRR engine drops a re-key for its group's head and for a subscriber whose older excess entry is still on the wheel
+     - ``shaper_many_returns``, ``csel_shape_rekey``, ``dwrr_shaping``, ``heap_shaping``, ``top_uc4_shaping``; ``top_r2_4_committed_first`` fails, because the DWRR engine drops a re-key for its group's head and for a subscriber whose older excess entry is still on the wheel, and ``top_uc4_peak_competing`` fails, because a re-key that changes the tier of a group's head sends no group record to the port stage. Re-keys sent are counted in ``SHAPER_REKEYS``.
    * - DR-05
      - With an 8-byte quantum and 9,216-byte frames, 300 subscribers need 1,152 empty rounds before any can send.
      - medium, rate missed
