@@ -173,7 +173,8 @@ Stage  Work
 4      partial products added in pairs, youngest matching operation chosen
 5      forwarded TAT compared with t and with t + τ, pairs added into the cost
 6      max(TAT, t) plus cost, the new TAT
-7      rows written, tokens left compared, ready times subtracted
+7      rows written, tokens left compared, ready times subtracted, a charge's
+       kept early tier looked up and cleared
 8      tier and filings formed, answer registered
 =====  ==========================================================================
 
@@ -295,8 +296,8 @@ charge. When the early tier is still on its way (it needs about 11 cycles
 from the head), the answer leaves when it comes back or with the charge's own
 tier at the end of the charge's bucket operation, whichever is first. A head
 that found the four-entry head queue full has no early tier and is answered
-with the charge's own. The tier of a charge is settled in the last stage of
-its bucket operation from the same kept state, which is cleared there, so the
+with the charge's own. The tier of a charge is settled in stage 7 of its
+bucket operation from the same kept state, which is cleared there, so the
 class selector and the wheel filings always agree on it.
 
 The early tier never lets a subscriber send more than its buckets allow.
