@@ -516,6 +516,11 @@ multiplier in the write path did not meet the clock on the netlist.
 1.11 Limits
 ===========
 
+* A group marked shaped restarts at max(start, V). When the shares of a
+  port's groups sum to more than one, V outruns the stamps of the groups
+  that stay backlogged, and a restarted group waits behind them for the
+  lag they built up, so it can fall well short of its peak rate
+  (``top_uc4_group_peak``).
 * A group marked shaped restarts at max(start, V) with the epoch of its
   start, kept for this by the port stage. The epoch has eight bits, so a
   group held while its port's V moves by 2^39 or more can still restart
