@@ -279,4 +279,10 @@ module vhq_shaper_early
     end
   end
 
+  // Only the tier of the bucket's answer is taken here
+  logic unused_answer;
+
+  assign unused_answer = ^{answer.group, answer.port, answer.sub, answer.group_shaped,
+                           answer.peak_ready_ns, answer.committed_ready_ns, answer.group_ready_ns};
+
 endmodule

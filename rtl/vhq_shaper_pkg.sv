@@ -113,7 +113,7 @@ package vhq_shaper_pkg;
   endfunction
 
   function automatic logic early_known(input early_state_e state);
-    return state[2];
+    return (state == EARLY_COMMITTED) || (state == EARLY_EXCESS) || (state == EARLY_SHAPED);
   endfunction
 
   typedef enum logic [1:0] {

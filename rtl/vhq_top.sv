@@ -1284,7 +1284,7 @@ module vhq_top
 
   // Decisions come at most one per cycle and the charge buffer holds eight,
   // so a charge always finds room. The shaper's checker asserts it.
-  assign unused_shaper = decide_shaper_charge_ready;
+  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer};
 
   // Integrity
   logic     integ_errlog_valid;
