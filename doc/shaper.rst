@@ -450,6 +450,12 @@ re-filing past the horizon and a walk that runs behind. It does not prove
 that a node is returned in time, which only the simulation checks. No error
 injection into the shaper RAMs has been run.
 
+With early answers in place, the unit tests (``make test ONLY=shaper``), the
+wheel proof, ``top_uc4_shaping`` (0.411% at worst) and
+``top_r2_3_shaped_return`` (0.001% off its rate) were run and pass, apart
+from seed 1 of ``shaper_rate`` (README, Section 5). The other top-level
+shaping tests were not run again on this build.
+
 1.10 Synthesis
 ==============
 
