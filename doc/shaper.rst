@@ -317,7 +317,8 @@ In use case 4 a subscriber held back this way loses the time to that slot,
 at most 512 ns plus three cycles for each node ahead of it, which the burst
 of Section 1.2 covers, so its rates are kept. Served records of shaped
 subscribers no longer wait in the class selector for the charge's answer
-(about five cycles before). The port stage counts the answers owed to each
+(about five cycles before), unless their head was decided within about 11
+cycles of being sent. The port stage counts the answers owed to each
 group from the charge's own answers and holds a group with a shaper profile
 out of the choice until they are in, so a group mark is applied before the
 next decision of its group. The class selector datasheet (Section 1.7) and
