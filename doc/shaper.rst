@@ -452,10 +452,12 @@ that a node is returned in time, which only the simulation checks. No error
 injection into the shaper RAMs has been run.
 
 With early answers in place, the unit tests (``make test ONLY=shaper``), the
-wheel proof, ``top_uc4_shaping`` (0.411% at worst) and
-``top_r2_3_shaped_return`` (0.001% off its rate) were run and pass, apart
-from seed 1 of ``shaper_rate`` (README, Section 5). The other top-level
-shaping tests were not run again on this build.
+wheel proof, ``top_uc4_shaping`` (0.411% at worst),
+``top_r2_3_shaped_return`` (0.001% off its rate), ``top_shaper_state``,
+``top_shaper_model_state`` and ``top_shaper_model_state_bare`` were run and
+pass, apart from seed 1 of ``shaper_rate`` (README, Section 5).
+``top_uc4_peak_competing`` and ``top_r2_4_committed_first`` were not run
+again on this build.
 
 1.10 Synthesis
 ==============
