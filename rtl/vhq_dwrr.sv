@@ -122,6 +122,19 @@ module vhq_dwrr
   head_action_e                                                        plan_head_p1;
   ring_entry_t                                                         plan_entry_p1;
   logic                                                                plan_misnamed_p1;
+  logic                                                                plan_file_sends_p1;
+  logic                                                                plan_answer_p1;
+  head_t                                                               plan_answer_head_p1;
+  logic                                                                answer_push;
+  group_head_t                                                         answer_head_p1;
+  logic                                                                answer_push_p2;
+  logic                       [    NUM_GROUPS-1:0]                     group_follow_open;
+  logic                       [               6:4]                     follow_hit;
+  group_state_t                                                        state_view_p1;
+  head_action_e                                                        head_action_p6;
+  logic                       [               6:2][       ROUND_W-1:0] after_round_pipe;
+  logic                       [               6:3][WORK_DEFICIT_W-1:0] after_deficit_pipe;
+  group_head_t                                                         answer_head_p2;
 
   // stages 2 to 4: context
   logic                       [               4:2]                     valid_pipe;
@@ -129,6 +142,7 @@ module vhq_dwrr
   group_state_t               [               4:2]                     state_pipe;
   logic                       [               4:2]                     walk_pipe;
   logic                       [               4:2]                     file_pipe;
+  logic                       [               4:2]                     sends_pipe;
   logic                       [               4:2]                     output_pipe;
   head_action_e               [               4:2]                     head_action_pipe;
   ring_entry_t                [               4:2]                     entry_new_pipe;
@@ -143,6 +157,7 @@ module vhq_dwrr
   group_state_t                                                        state_p5;
   logic                                                                walk_p5;
   logic                                                                file_p5;
+  logic                                                                file_sends_p5;
   logic                                                                output_p5;
   head_action_e                                                        head_action_p5;
   ring_entry_t                                                         entry_new_p5;
@@ -384,7 +399,8 @@ module vhq_dwrr
   assign issue_refile = refile_request && !walk_again && issue_room;
   assign issue_park = park_found && !walk_again && !issue_refile && issue_room;
   assign event_direct = !walk_again && !issue_refile && !issue_park && issue_room
-      && (!group_held[event_group] || (event_files && group_file_open[event_group]))
+      && (!group_held[event_group] || group_follow_open[event_group]
+      || (event_files && group_file_open[event_group]))
       && !park_same_group;
   assign group_held = group_busy_q | refile_hold | flush_hold;
 
@@ -454,6 +470,7 @@ module vhq_dwrr
     walk_op.out_kind = op_p6.out_kind;
     walk_op.group    = op_p6.group;
     walk_op.cfg_bank = op_p6.cfg_bank;
+    walk_op.answered = op_p6.answered;
   end
 
   // ---------------------------------------------------------------------------
@@ -471,7 +488,7 @@ module vhq_dwrr
       .park_query_group(event_group),
       .park_holds_group(park_same_group),
       .park_full       (park_full),
-      .group_busy_q    (group_held),
+      .group_busy_q    (group_held & ~group_follow_open),
       .group_file_open (group_file_open),
       .group_head_q    (group_head_q),
       .park_found      (park_found),
@@ -537,6 +554,72 @@ module vhq_dwrr
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
       group_busy_q[group] = (group_ops_q[group] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operations that follow an answered head
+  // ---------------------------------------------------------------------------
+  // An operation answered in stage 1 that keeps its head (stay, or a credit
+  // inside a period) changes only the head fields, the deficit, and for a
+  // credit the round of its ring. Another event of the group may issue once
+  // every operation of the group in flight is of that kind and has reached
+  // stage 3. Its stage 1 takes those fields from the older operation, and its
+  // row is replaced by the older write-back before stage 4 reads the wheel.
+  // The walk block does not move in such an operation.
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      logic [OPS_W-1:0] followers;
+      followers = (OPS_W)'(valid_pipe[3] && op_pipe[3].followable
+          && (GROUP_INDEX_W'(op_pipe[3].group) == GROUP_INDEX_W'(group)))
+          + (OPS_W)'(valid_pipe[4] && op_pipe[4].followable
+          && (GROUP_INDEX_W'(op_pipe[4].group) == GROUP_INDEX_W'(group)))
+          + (OPS_W)'(valid_p5 && op_p5.followable
+          && (GROUP_INDEX_W'(op_p5.group) == GROUP_INDEX_W'(group)))
+          + (OPS_W)'(valid_p6 && op_p6.followable
+          && (GROUP_INDEX_W'(op_p6.group) == GROUP_INDEX_W'(group)));
+      group_follow_open[group] = group_busy_q[group] && (followers == group_ops_q[group])
+          && !refile_hold[group] && !flush_hold[group];
+    end
+  end
+
+  assign follow_hit[4] = valid_pipe[4] && op_pipe[4].followable && (op_pipe[4].group == op_p1.group);
+  assign follow_hit[5] = valid_p5 && op_p5.followable && (op_p5.group == op_p1.group);
+  assign follow_hit[6] = valid_p6 && op_p6.followable && (op_p6.group == op_p1.group);
+
+  always_comb begin
+    dwrr_op_t                          older_op;
+    head_action_e                      older_action;
+    logic         [       ROUND_W-1:0] older_round;
+    logic         [WORK_DEFICIT_W-1:0] older_deficit;
+    older_op      = op_p6;
+    older_action  = head_action_p6;
+    older_round   = after_round_pipe[6];
+    older_deficit = after_deficit_pipe[6];
+    if (follow_hit[4]) begin
+      older_op      = op_pipe[4];
+      older_action  = head_action_pipe[4];
+      older_round   = after_round_pipe[4];
+      older_deficit = after_deficit_pipe[4];
+    end else if (follow_hit[5]) begin
+      older_op      = op_p5;
+      older_action  = head_action_p5;
+      older_round   = after_round_pipe[5];
+      older_deficit = after_deficit_pipe[5];
+    end
+    state_view_p1 = state_p1;
+    if (|follow_hit) begin
+      state_view_p1.head_cls     = older_op.next.cls;
+      state_view_p1.head_length  = older_op.next.length;
+      state_view_p1.head_tier    = older_op.next.tier;
+      state_view_p1.head_deficit = older_deficit;
+      if (older_action == HEAD_CREDIT) begin
+        state_view_p1.ring[older_op.next.tier].round = older_round;
+        state_view_p1.drained[older_op.next.tier]    = 1'b1;
+        state_view_p1.current.valid                  = 1'b0;
+        state_view_p1.next.valid                     = 1'b0;
+      end
     end
   end
 
@@ -631,19 +714,50 @@ module vhq_dwrr
   // ---------------------------------------------------------------------------
 
   vhq_dwrr_plan u_plan (
-      .op_p1           (op_p1),
-      .state_p1        (state_p1),
-      .refile_entry_p1 (refile_entry_p1),
-      .saved_p1        (saved_p1),
-      .rekey_held_p1   (rekey_held_p1),
-      .plan_walk_p1    (plan_walk_p1),
-      .plan_file_p1    (plan_file_p1),
-      .plan_output_p1  (plan_output_p1),
-      .plan_head_p1    (plan_head_p1),
-      .plan_entry_p1   (plan_entry_p1),
-      .plan_misnamed_p1(plan_misnamed_p1),
-      .remainder_p1    (remainder_p1)
+      .op_p1              (op_p1),
+      .state_p1           (state_view_p1),
+      .refile_entry_p1    (refile_entry_p1),
+      .saved_p1           (saved_p1),
+      .rekey_held_p1      (rekey_held_p1),
+      .plan_walk_p1       (plan_walk_p1),
+      .plan_file_p1       (plan_file_p1),
+      .plan_output_p1     (plan_output_p1),
+      .plan_head_p1       (plan_head_p1),
+      .plan_entry_p1      (plan_entry_p1),
+      .plan_misnamed_p1   (plan_misnamed_p1),
+      .remainder_p1       (remainder_p1),
+      .plan_file_sends_p1 (plan_file_sends_p1),
+      .plan_answer_p1     (plan_answer_p1),
+      .plan_answer_head_p1(plan_answer_head_p1)
   );
+
+  // The record of an operation answered in stage 1 leaves from a register,
+  // which keeps the group RAM and the plan off the port stage's input. Its
+  // group has nothing else in flight, so no record of that group is
+  // overtaken.
+  assign answer_push = valid_p1 && plan_answer_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_push_p2 <= 1'b0;
+    end else begin
+      answer_push_p2 <= answer_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_push) begin
+      answer_head_p2 <= answer_head_p1;
+    end
+  end
+
+  always_comb begin
+    answer_head_p1          = '0;
+    answer_head_p1.kind     = op_p1.out_kind;
+    answer_head_p1.group    = op_p1.group;
+    answer_head_p1.cfg_bank = op_p1.cfg_bank;
+    answer_head_p1.head     = plan_answer_head_p1;
+  end
 
   // ---------------------------------------------------------------------------
   // Refile of a changed group
@@ -754,18 +868,41 @@ module vhq_dwrr
 
   always_ff @(posedge clk) begin
     if (valid_p1) begin
-      op_pipe[2]          <= op_p1;
+      op_pipe[2] <= op_p1;
       op_pipe[2].misnamed <= plan_misnamed_p1;
-      state_pipe[2]       <= written_pipe[1] ? state_final_p6 : state_p1;
-      walk_pipe[2]        <= plan_walk_p1;
-      file_pipe[2]        <= plan_file_p1;
-      output_pipe[2]      <= plan_output_p1;
+      op_pipe[2].answered <= op_p1.answered || plan_answer_p1;
+      op_pipe[2].followable <= plan_answer_p1 && ((plan_head_p1 == HEAD_STAY)
+          || ((plan_head_p1 == HEAD_CREDIT)
+          && (state_view_p1.ring[op_p1.next.tier].round[WHEEL_INDEX_W-1:0] != '1)));
+      after_round_pipe[2] <= state_view_p1.ring[op_p1.next.tier].round + 1'b1;
+      sends_pipe[2] <= plan_file_sends_p1;
+      state_pipe[2] <= written_pipe[1] ? state_final_p6 : state_p1;
+      walk_pipe[2] <= plan_walk_p1;
+      file_pipe[2] <= plan_file_p1;
+      output_pipe[2] <= plan_output_p1;
       head_action_pipe[2] <= plan_head_p1;
-      entry_new_pipe[2]   <= plan_entry_p1;
-      remainder_pipe[2]   <= remainder_p1;
-      link_next_pipe[2]   <= block_next_p1;
-      block_addr_pipe[2]  <= block_addr_p1;
-      bank_entry_p2       <= block_entry_p1;
+      entry_new_pipe[2] <= plan_entry_p1;
+      remainder_pipe[2] <= remainder_p1;
+      link_next_pipe[2] <= block_next_p1;
+      block_addr_pipe[2] <= block_addr_p1;
+      bank_entry_p2 <= block_entry_p1;
+    end
+    if (valid_pipe[2]) begin
+      after_round_pipe[3] <= after_round_pipe[2];
+      after_deficit_pipe[3] <= (head_action_pipe[2] == HEAD_STAY) ? remainder_pipe[2] :
+          remainder_pipe[2] + WORK_DEFICIT_W'(op_pipe[2].quantum);
+    end
+    if (valid_pipe[3]) begin
+      after_round_pipe[4]   <= after_round_pipe[3];
+      after_deficit_pipe[4] <= after_deficit_pipe[3];
+    end
+    if (valid_pipe[4]) begin
+      after_round_pipe[5]   <= after_round_pipe[4];
+      after_deficit_pipe[5] <= after_deficit_pipe[4];
+    end
+    if (valid_p5) begin
+      after_round_pipe[6]   <= after_round_pipe[5];
+      after_deficit_pipe[6] <= after_deficit_pipe[5];
     end
     for (int stage = 3; stage <= 4; stage++) begin
       if (valid_pipe[stage-1]) begin
@@ -773,6 +910,7 @@ module vhq_dwrr
         state_pipe[stage]       <= written_pipe[stage-1] ? state_final_p6 : state_pipe[stage-1];
         walk_pipe[stage]        <= walk_pipe[stage-1];
         file_pipe[stage]        <= file_pipe[stage-1];
+        sends_pipe[stage]       <= sends_pipe[stage-1];
         output_pipe[stage]      <= output_pipe[stage-1];
         head_action_pipe[stage] <= head_action_pipe[stage-1];
         entry_new_pipe[stage]   <= entry_new_pipe[stage-1];
@@ -802,6 +940,7 @@ module vhq_dwrr
       state_p5       <= written_pipe[4] ? state_final_p6 : state_pipe[4];
       walk_p5        <= walk_pipe[4];
       file_p5        <= file_pipe[4];
+      file_sends_p5  <= sends_pipe[4];
       output_p5      <= output_pipe[4];
       head_action_p5 <= head_action_pipe[4];
       entry_new_p5   <= entry_new_pipe[4];
@@ -980,6 +1119,7 @@ module vhq_dwrr
       .file_entry  (entry_new_p5),
       .file_due    (due_new_p5),
       .file_lag    (lag_new_p5),
+      .file_sends  (file_sends_p5),
       .walk        (walk_p5),
       .walk_ring   (walk_ring_p5),
       .mode        (walk_mode_p5),
@@ -1024,7 +1164,7 @@ module vhq_dwrr
       op_p6           <= op_p5;
       state_next_p6   <= state_next_p5;
       recirc_p6       <= recirc_next_p5;
-      output_p6       <= output_p5 && !recirc_next_p5;
+      output_p6       <= output_p5 && !recirc_next_p5 && !op_p5.answered;
       push_valid_p6   <= push_valid_p5;
       push_ring_p6    <= push_ring_p5;
       push_stack_p6   <= push_stack_p5;
@@ -1032,6 +1172,7 @@ module vhq_dwrr
       push_block_p6   <= push_block_p5;
       push_empty_p6   <= push_empty_p5;
       head_new_p6     <= head_new_p5;
+      head_action_p6  <= head_action_p5;
       bank_wr_en_p6   <= bank_wr_en_p5;
       bank_wr_new_p6  <= bank_wr_new_p5;
       bank_wr_data_p6 <= bank_wr_data_p5;
@@ -1134,6 +1275,8 @@ module vhq_dwrr
       .rst_n               (rst_n),
       .outq_push           (valid_p6 && output_p6),
       .outq_push_head      (out_head_p6),
+      .outq_answer_push    (answer_push_p2),
+      .outq_answer_head    (answer_head_p2),
       .outq_count          (outq_count),
       .dwrr_port_head_valid(dwrr_port_head_valid),
       .dwrr_port_head_ready(dwrr_port_head_ready),

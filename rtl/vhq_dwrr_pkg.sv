@@ -98,6 +98,19 @@ package vhq_dwrr_pkg;
     slot_list_t [STACKS-1:0]             lists;
   } ring_state_t;
 
+  // Entry that becomes the head when the current head gives way
+  typedef struct packed {
+    logic               valid;
+    tier_e              ring;
+    logic [SUB_W-1:0]   sub;
+    logic [CLASS_W-1:0] cls;
+    logic [LEN_W-1:0]   length;
+  } candidate_t;
+
+  // The current candidate is the first entry after the head that can send in
+  // the head's round. The next candidate is the first entry of the round
+  // after the current one of its ring, and can send there. A drained flag
+  // is set while the current round of its ring holds no entry.
   typedef struct packed {
     logic                      head_valid;
     logic [SUB_W-1:0]          head_sub;
@@ -105,6 +118,9 @@ package vhq_dwrr_pkg;
     logic [LEN_W-1:0]          head_length;
     tier_e                     head_tier;
     logic [WORK_DEFICIT_W-1:0] head_deficit;
+    candidate_t                current;
+    candidate_t                next;
+    logic [1:0]                drained;
     ring_state_t [1:0]         ring;
   } group_state_t;
 
@@ -139,6 +155,8 @@ package vhq_dwrr_pkg;
     logic [STACK_W-1:0]   refile_stack;
     logic [SUB_W-1:0]     named_sub;
     logic                 misnamed;
+    logic                 answered;
+    logic                 followable;
   } dwrr_op_t;
 
   // An activation that files its subscriber beside a kept head

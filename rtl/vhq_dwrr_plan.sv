@@ -18,7 +18,10 @@ module vhq_dwrr_plan
     output head_action_e                        plan_head_p1,
     output ring_entry_t                         plan_entry_p1,
     output logic                                plan_misnamed_p1,
-    output logic           [WORK_DEFICIT_W-1:0] remainder_p1
+    output logic           [WORK_DEFICIT_W-1:0] remainder_p1,
+    output logic                                plan_file_sends_p1,
+    output logic                                plan_answer_p1,
+    output head_t                               plan_answer_head_p1
 );
 
   logic                             served_p1;
@@ -175,6 +178,80 @@ module vhq_dwrr_plan
     plan_entry_p1.quantum_recip = op_p1.quantum_recip;
     if (op_p1.refile) begin
       plan_entry_p1 = refile_entry_p1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Answer in stage 1
+  // ---------------------------------------------------------------------------
+  // A served or re-selected record is answered here when its next head is
+  // already known: the head itself when it stays or is credited one more
+  // round, the current candidate, or, when the head's round is drained, the
+  // next candidate. The old head is filed one round later at least, so it
+  // never comes ahead of either. A group left without entries answers with no
+  // head. The walk behind the answer takes the same entry.
+
+  tier_e      walk_ring_p1;
+  logic       walk_committed_p1;
+  logic       wheel_empty_p1;
+  candidate_t candidate_p1;
+
+  // A filed entry credited one quantum covers its frame in the next round.
+  always_comb begin
+    unique case (op_p1.kind)
+      OP_ACTIVATE: plan_file_sends_p1 = !op_p1.rekey && !join_margin_p1[WORK_DEFICIT_W+1];
+      OP_SERVED, OP_RESELECT: plan_file_sends_p1 = !credit_margin_p1[WORK_DEFICIT_W+2];
+      default: plan_file_sends_p1 = 1'b0;
+    endcase
+    if (op_p1.refile) begin
+      plan_file_sends_p1 = 1'b0;
+    end
+  end
+
+  assign walk_committed_p1 = committed_waiting_p1
+      || (plan_file_p1 && (next_tier_p1 == TIER_COMMITTED));
+  assign walk_ring_p1 = walk_committed_p1 ? TIER_COMMITTED : TIER_EXCESS;
+  assign wheel_empty_p1 = !committed_waiting_p1 && (state_p1.ring[TIER_EXCESS].count == '0)
+      && !plan_file_p1;
+
+  always_comb begin
+    candidate_p1 = '0;
+    if (state_p1.current.valid && (state_p1.current.ring == walk_ring_p1)) begin
+      candidate_p1 = state_p1.current;
+    end else if (state_p1.drained[walk_ring_p1] && state_p1.next.valid
+        && (state_p1.next.ring == walk_ring_p1)) begin
+      candidate_p1 = state_p1.next;
+    end
+    if (state_p1.ring[walk_ring_p1].cascading) begin
+      candidate_p1.valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    plan_answer_p1      = 1'b0;
+    plan_answer_head_p1 = '0;
+    if (served_p1 && !op_p1.refile && !plan_misnamed_p1) begin
+      unique case (plan_head_p1)
+        HEAD_STAY, HEAD_CREDIT: begin
+          plan_answer_p1            = 1'b1;
+          plan_answer_head_p1       = op_p1.next;
+          plan_answer_head_p1.valid = 1'b1;
+          plan_answer_head_p1.sub   = state_p1.head_sub;
+        end
+        HEAD_CLEAR: begin
+          if (wheel_empty_p1) begin
+            plan_answer_p1 = 1'b1;
+          end else if (candidate_p1.valid) begin
+            plan_answer_p1             = 1'b1;
+            plan_answer_head_p1.valid  = 1'b1;
+            plan_answer_head_p1.sub    = candidate_p1.sub;
+            plan_answer_head_p1.cls    = candidate_p1.cls;
+            plan_answer_head_p1.length = candidate_p1.length;
+            plan_answer_head_p1.tier   = candidate_p1.ring;
+          end
+        end
+        default: ;
+      endcase
     end
   end
 

@@ -17,6 +17,7 @@ module vhq_dwrr_wheel
     input  ring_entry_t                                           file_entry,
     input  logic         [       ROUND_W-1:0]                     file_due,
     input  logic         [       ROUND_W-1:0]                     file_lag,
+    input  logic                                                  file_sends,
     input  logic                                                  walk,
     // walk target found in stage 4
     input  tier_e                                                 walk_ring,
@@ -58,6 +59,8 @@ module vhq_dwrr_wheel
   // ---------------------------------------------------------------------------
 
   group_state_t                                  after_file;
+  group_state_t                                  state_wheel;
+  logic                                          walk_slot_same;
   logic         [      STACK_W-1:0]              file_stack;
   logic                                          file_empty;
   ring_entry_t                                   filed;
@@ -279,7 +282,7 @@ module vhq_dwrr_wheel
     logic [POS_W:0] stop;
     logic same_list;
 
-    state_next = after_file;
+    state_wheel = after_file;
     pop_mask = '0;
     drop_mask = '0;
     pop_free = 1'b0;
@@ -302,7 +305,7 @@ module vhq_dwrr_wheel
     if (walk_done && (mode == WALK_SKIP)) begin
       // the round enters the period, and the far slot stands for 16 later
       ring.round = round_next;
-      state_next.ring[walk_ring] = ring;
+      state_wheel.ring[walk_ring] = ring;
       recirc = 1'b1;
     end else if (walk_done) begin
       unique case (mode)
@@ -345,14 +348,14 @@ module vhq_dwrr_wheel
           ring.count = ring.count - COUNT_W'(dropped);
           drop_mask  = leading & stale;
           if (found) begin
-            stop                    = (POS_W + 1)'(chosen) + 1'b1;
-            ring.count              = ring.count - 1'b1;
-            state_next.head_valid   = 1'b1;
-            state_next.head_sub     = entry[chosen].sub;
-            state_next.head_cls     = entry[chosen].cls;
-            state_next.head_length  = entry[chosen].length;
-            state_next.head_tier    = walk_ring;
-            state_next.head_deficit = deficit[chosen];
+            stop                     = (POS_W + 1)'(chosen) + 1'b1;
+            ring.count               = ring.count - 1'b1;
+            state_wheel.head_valid   = 1'b1;
+            state_wheel.head_sub     = entry[chosen].sub;
+            state_wheel.head_cls     = entry[chosen].cls;
+            state_wheel.head_length  = entry[chosen].length;
+            state_wheel.head_tier    = walk_ring;
+            state_wheel.head_deficit = deficit[chosen];
           end
           pop_mask = leading;
           if (found) begin
@@ -402,19 +405,19 @@ module vhq_dwrr_wheel
       end else begin
         ring.lists[slot].head_pos = stop[POS_W-1:0];
       end
-      state_next.ring[walk_ring] = ring;
+      state_wheel.ring[walk_ring] = ring;
     end
 
     // Appends fill the tail block from the position after the tail, then a
     // new block from position 0. An empty slot starts in a new block.
     push_valid = (push_count != '0);
     push_new = 1'b0;
-    push_block = state_next.ring[push_ring].lists[push_stack].tail_block;
+    push_block = state_wheel.ring[push_ring].lists[push_stack].tail_block;
     bank_wr_en = '0;
     bank_wr_new = '0;
     bank_wr_data = '0;
     if (push_valid) begin
-      automatic logic [POS_W-1:0] old_pos = state_next.ring[push_ring].lists[push_stack].tail_pos;
+      automatic logic [POS_W-1:0] old_pos = state_wheel.ring[push_ring].lists[push_stack].tail_pos;
       automatic
       logic [POS_W:0]
       room = push_empty ? '0 : (POS_W + 1)'(BLOCK_ENTRIES - 1) - (POS_W + 1)'(old_pos);
@@ -433,12 +436,12 @@ module vhq_dwrr_wheel
       end
       if (push_count > room) begin
         push_new = 1'b1;
-        state_next.ring[push_ring].lists[push_stack].tail_pos = POS_W'(push_count - room - 1'b1);
+        state_wheel.ring[push_ring].lists[push_stack].tail_pos = POS_W'(push_count - room - 1'b1);
       end else begin
-        state_next.ring[push_ring].lists[push_stack].tail_pos = old_pos + POS_W'(push_count);
+        state_wheel.ring[push_ring].lists[push_stack].tail_pos = old_pos + POS_W'(push_count);
       end
       if (push_empty) begin
-        state_next.ring[push_ring].lists[push_stack].head_pos = '0;
+        state_wheel.ring[push_ring].lists[push_stack].head_pos = '0;
       end
 
       // A coarse slot keeps its earliest due round, and stays uniform while
@@ -447,11 +450,11 @@ module vhq_dwrr_wheel
       // compares rather than by one compare after another.
       if (push_stack[WHEEL_INDEX_W]) begin
         automatic logic [WHEEL_INDEX_W-1:0] index = push_stack[WHEEL_INDEX_W-1:0];
-        automatic logic [ROUND_W-1:0] round = state_next.ring[push_ring].round;
+        automatic logic [ROUND_W-1:0] round = state_wheel.ring[push_ring].round;
         automatic
         logic [ROUND_W-1:0]
-        first = push_empty ? push_entry[0].due : state_next.ring[push_ring].first_due[index];
-        automatic logic keep = push_empty || state_next.ring[push_ring].uniform[index];
+        first = push_empty ? push_entry[0].due : state_wheel.ring[push_ring].first_due[index];
+        automatic logic keep = push_empty || state_wheel.ring[push_ring].uniform[index];
         automatic logic [ROUND_W-1:0] first_distance = first - round;
         automatic logic [BLOCK_ENTRIES-1:0] pushed;
         automatic logic [BLOCK_ENTRIES-1:0][ROUND_W-1:0] distance;
@@ -482,10 +485,112 @@ module vhq_dwrr_wheel
         high_first = pushed[2] && (high_distance < low_distance);
         pushed_due = high_first ? high_due : low_due;
         pushed_distance = high_first ? high_distance : low_distance;
-        state_next.ring[push_ring].uniform[index] = keep;
-        state_next.ring[push_ring].first_due[index] = (pushed_distance < first_distance) ?
+        state_wheel.ring[push_ring].uniform[index] = keep;
+        state_wheel.ring[push_ring].first_due[index] = (pushed_distance < first_distance) ?
             pushed_due : first;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidates
+  // ---------------------------------------------------------------------------
+  // A walk that takes a head from the current round keeps the next entry of
+  // the block that can send, or the entry filed behind the head when the head
+  // was the last of its slot. A filing into the empty slot of the round after
+  // the current one, in the same period, is the next candidate. Re-keys,
+  // refiles, cascades and skips drop the candidates, because they move
+  // entries without a walk that names the new ones.
+
+  logic [BLOCK_ENTRIES-1:0] behind;
+  logic [        POS_W-1:0] behind_pos;
+  logic                     walk_taken;
+  logic                     slot_last;
+  logic                     next_moved;
+  logic                     next_slot;
+  logic [WHEEL_INDEX_W-1:0] file_round_index;
+
+  always_comb begin
+    behind_pos = '0;
+    for (int pos = BLOCK_ENTRIES - 1; pos >= 0; pos--) begin
+      behind[pos] = sendable[pos] && (POS_W'(pos) > chosen);
+      if (behind[pos]) begin
+        behind_pos = POS_W'(pos);
+      end
+    end
+  end
+
+  assign walk_slot_same = file && (file_ring == walk_ring) && (file_stack == ((mode == WALK_SPLICE) ?
+      {1'b0, round_next[WHEEL_INDEX_W-1:0]} : source));
+  assign walk_taken = walk_done && found && ((mode == WALK_FINE) || (mode == WALK_SPLICE));
+  assign slot_last = (top.head_block == top.tail_block) && (chosen == top.tail_pos);
+  assign next_moved = state_wheel.ring[state.next.ring].round != state.ring[state.next.ring].round;
+  assign file_round_index = state_wheel.ring[file_ring].round[WHEEL_INDEX_W-1:0];
+  assign next_slot = file && file_sends && file_empty && !op.refile && !op.rekey
+      && !file_stack[WHEEL_INDEX_W] && (file_round_index != '1)
+      && (file_stack[WHEEL_INDEX_W-1:0] == file_round_index + 1'b1)
+      && (state_wheel.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W]
+      == state.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W]);
+
+  always_comb begin
+    state_next = state_wheel;
+
+    // current candidate
+    if (walk_taken) begin
+      state_next.current      = '0;
+      state_next.current.ring = walk_ring;
+      if (|behind) begin
+        state_next.current.valid  = 1'b1;
+        state_next.current.sub    = entry[behind_pos].sub;
+        state_next.current.cls    = entry[behind_pos].cls;
+        state_next.current.length = entry[behind_pos].length;
+      end else if (slot_last && walk_slot_same && file_sends) begin
+        state_next.current.valid  = 1'b1;
+        state_next.current.sub    = filed.sub;
+        state_next.current.cls    = filed.cls;
+        state_next.current.length = filed.length;
+      end
+    end else if (walk || ((head_action != HEAD_STAY) && (head_action != HEAD_KEEP))) begin
+      state_next.current.valid = 1'b0;
+    end
+
+    // drained rounds
+    if (head_action == HEAD_NEW) begin
+      state_next.drained = 2'b11;
+    end else if (head_action == HEAD_CREDIT) begin
+      state_next.drained[op.next.tier] = 1'b1;
+    end
+    if (walk_taken) begin
+      state_next.drained[walk_ring] = slot_last && !walk_slot_same;
+    end else if (walk_done) begin
+      state_next.drained[walk_ring] = 1'b0;
+    end
+
+    // next candidate
+    if ((head_action == HEAD_NEW) || (head_action == HEAD_CREDIT) || next_moved) begin
+      state_next.next.valid = 1'b0;
+    end
+    if (next_slot && !state_next.next.valid) begin
+      state_next.next.valid  = 1'b1;
+      state_next.next.ring   = file_ring;
+      state_next.next.sub    = filed.sub;
+      state_next.next.cls    = filed.cls;
+      state_next.next.length = filed.length;
+    end
+
+    // An excess candidate is not walked while the committed ring holds entries.
+    if (file && (file_ring == TIER_COMMITTED)) begin
+      if (state_next.current.ring == TIER_EXCESS) begin
+        state_next.current.valid = 1'b0;
+      end
+      if (state_next.next.ring == TIER_EXCESS) begin
+        state_next.next.valid = 1'b0;
+      end
+    end
+    if (op.refile || op.rekey) begin
+      state_next.current.valid = 1'b0;
+      state_next.next.valid    = 1'b0;
+      state_next.drained       = '0;
     end
   end
 

@@ -42,7 +42,9 @@ module vhq_dwrr_chk
     input logic         [      BLOCK_W-1:0]              block_addr_p5,
     input walk_mode_e                                    walk_mode_p5,
     input slot_list_t                                    walk_top_p5,
-    input logic                                          valid_p5
+    input logic                                          valid_p5,
+    input logic                                          answer_push_p2,
+    input group_head_t                                   answer_head_p2
 );
 
   localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
@@ -129,6 +131,73 @@ module vhq_dwrr_chk
   a_served_once_out :
   assert property (@(posedge clk) disable iff (!rst_n)
     served_out |-> served_open_q[served_out_group]);
+
+  // ---------------------------------------------------------------------------
+  // Records answered in stage 1
+  // ---------------------------------------------------------------------------
+  // The walk behind an answered record must end on the head it named. Two
+  // answered operations of one group can be in flight when the second
+  // follows the first, so the answers wait in a queue of two per group.
+
+  logic  [   NUM_GROUPS-1:0][1:0] answer_count_q;
+  head_t [   NUM_GROUPS-1:0][1:0] answer_head_q;
+  logic                           answer_done;
+  head_t                          written_head;
+  logic  [GROUP_INDEX_W-1:0]      done_answer_group;
+  logic  [GROUP_INDEX_W-1:0]      push_answer_group;
+
+  assign answer_done = valid_p6 && !recirc_p6 && op_p6.answered;
+  assign done_answer_group = GROUP_INDEX_W'(op_p6.group);
+  assign push_answer_group = GROUP_INDEX_W'(answer_head_p2.group);
+
+  always_comb begin
+    written_head = '0;
+    if (state_final_p6.head_valid) begin
+      written_head.valid  = 1'b1;
+      written_head.sub    = state_final_p6.head_sub;
+      written_head.cls    = state_final_p6.head_cls;
+      written_head.length = state_final_p6.head_length;
+      written_head.tier   = state_final_p6.head_tier;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_count_q <= '0;
+      answer_head_q  <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        automatic logic pop = answer_done && (done_answer_group == GROUP_INDEX_W'(group));
+        automatic logic push = answer_push_p2 && (push_answer_group == GROUP_INDEX_W'(group));
+        automatic logic [1:0] count = answer_count_q[group];
+        automatic head_t [1:0] heads = answer_head_q[group];
+        if (pop) begin
+          heads[0] = heads[1];
+          count = count - 1'b1;
+        end
+        if (push) begin
+          heads[count[0]] = answer_head_p2.head;
+          count = count + 1'b1;
+        end
+        answer_count_q[group] <= count;
+        answer_head_q[group]  <= heads;
+      end
+    end
+  end
+
+  a_answer_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_done |-> (answer_count_q[done_answer_group] != '0)
+        && (written_head == answer_head_q[done_answer_group][0]));
+
+  a_answer_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_p6 && !op_p6.answered |-> (answer_count_q[done_answer_group] == '0));
+
+  a_answer_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    answer_push_p2 |-> (answer_count_q[push_answer_group] != 2'd2)
+        || (answer_done && (done_answer_group == push_answer_group)));
 
   // ---------------------------------------------------------------------------
   // Wheel membership and block ownership
