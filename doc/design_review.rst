@@ -199,13 +199,13 @@ and the commit race found with them.
    * - DR-19
      - The DWRR engine holds a group for its six-stage pipeline, so a lone group takes 14 cycles per decision and a group of 2,048 subscribers takes one activation per 7 cycles (rebuild in 14,324 cycles against 4,096).
      - high, line rate and rebuild missed
-     - Activations that only file their subscriber follow one another one per cycle, each taking the group row from the write-back of the one ahead. The one-step head choice from kept candidates is not built.
-     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles), ``top_integ_rebuild_time_dwrr`` (2,581 cycles against 4,096); ``top_turnaround_latency`` and the ``top_line_rate_*`` tests fail on the served-to-head step, which still takes 6 cycles
+     - Activations that only file their subscriber follow one another one per cycle, each taking the group row from the write-back of the one ahead. A served record is answered in stage 1 from the kept head and candidates (DR-20), and an event may follow an operation whose head stays or is credited once that operation has reached stage 3. An operation that promotes a candidate, or that is not answered, still holds its group for the six stages.
+     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles), ``top_integ_rebuild_time_dwrr`` (2,581 cycles against 4,096); the ``top_line_rate_*`` tests and ``top_turnaround_latency`` are listed as failing until the class selector and port stage meet their share of the loop
    * - DR-20
      - A lone subscriber whose quantum equals its frame gives way every frame, and its next head waits for the filing, the encoder and a block read.
      - high, line rate missed
-     - A second candidate per ring from the next occupied round, and the old head itself when it is filed earlier. Not built.
-     - ``top_dr20_lone_quantum``, ``top_dr20_pair_quantum``, expected to fail with the head-choice loop as it stands
+     - The group row keeps a current candidate (the next entry of the head's round that can send, from the block read, or the entry filed behind the head) and a next candidate (the first entry filed into the empty slot of the next round). Stage 1 answers the record by the head when it stays or is credited one more round, which covers a lone subscriber that gives way, or by a candidate, and the record leaves two cycles after the event issues. The walks that would keep a candidate across a block boundary are not built, so such a record still takes 7 cycles (DWRR datasheet, section 1.13).
+     - ``dwrr_turnaround``, ``dwrr_r2_6_small_among_large`` and the checker's ``a_answer_head``; ``top_dr20_pair_quantum`` (11.36 cycles per decision, on the engine before the answer register was added); ``top_dr20_lone_quantum`` not yet run
    * - DR-22
      - A group that reaches 341 while another migration runs holds every group, and a move to WF2Q+ that fills its own heap waits behind itself.
      - high, stall and hang

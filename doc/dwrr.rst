@@ -28,14 +28,26 @@ consecutive appends write each bank once. A link RAM holds the next block of
 every block, an owner RAM holds the ring (group and tier) that allocated it,
 and a free list hands out and takes back blocks.
 
-The group state (committed head, working deficit, and per ring the round
-counter, entry count, occupancy bitmap, list pointers and coarse slot
-summaries) is one row of the group RAM, read when an operation issues and
-written when it completes. Every event runs through a six-stage pipeline that
-reads the group row and one block, and writes them back in stage 6. An
-operation holds its group until it writes back, except that activations which
-only file their subscriber beside a kept head follow one another at one per
-cycle (section 1.9).
+The group state (committed head, working deficit, two candidates, and per
+ring the round counter, entry count, occupancy bitmap, list pointers and
+coarse slot summaries) is one row of the group RAM, read when an operation
+issues and written when it completes. Every event runs through a six-stage
+pipeline that reads the group row and one block, and writes them back in
+stage 6.
+
+The group row keeps two candidates beside the head. The current candidate is
+the first entry after the head that can send in the head's round, taken from
+the block that the walk read when it chose the head, or the entry filed
+behind the head when the head was the last of its slot. The next candidate
+is the first entry of the round after the current one, kept when an entry
+that covers its frame with one quantum is filed into that empty slot. A
+served or re-selected record is answered in stage 1 from the group row: by
+the head itself when it stays or is credited one more round, by the current
+candidate, or by the next candidate when the head's round holds no other
+entry. The record leaves from a register in stage 2, two cycles after the
+event issues. The filing of the old head, the walk, the block reads and the
+new candidates follow in stages 2 to 6, and the walk takes the entry that was
+named (section 1.9).
 
 1.2 Ports and parameters
 ========================
@@ -275,7 +287,7 @@ chooses.
 RAM            Rows    Data bits   Stored bits  Macros (fakeregfile_128x64)   Count
 =============  ======  ==========  ===========  ===========================  ======
 Entry banks    2,056   117 (x 4)   133 (x 4)    17 deep, 3 wide, 4 banks     204
-Group state    256     2,505       2,824        2 deep, 45 wide              90
+Group state    256     2,567       2,894        2 deep, 46 wide              92
 Link           2,056   12          18           17 deep, 1 wide              17
 Owner          2,056   9           14           17 deep, 1 wide              17
 Free list      2,056   12          18           17 deep, 1 wide              17
@@ -283,12 +295,13 @@ Quanta         2,048   48          55           16 deep, 1 wide              16
 Saved          2,048   17          23           16 deep, 1 wide              16
 =============  ======  ==========  ===========  ===========================  ======
 
-This is 1,804,456 data bits in 377 macros, and 6,144 flops hold the three
-marks of every subscriber. The quanta and saved RAMs were added after the
-last synthesis run, so their macros follow from the wrapper's sizing rule
-and were not synthesized. A
-group row holds the head (47 bits) and two wheels of 1,229 bits: round
-counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
+This is 1,820,328 data bits in 379 macros, and 6,144 flops hold the three
+marks of every subscriber. The quanta and saved RAMs and the 62 candidate
+bits of the group row were added after the last synthesis run, so their
+macros follow from the wrapper's sizing rule and were not synthesized. A
+group row holds the head (47 bits), two candidates of 30 bits (valid, ring,
+subscriber, class and length), a drained flag per ring, and two wheels of
+1,229 bits: round counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
 flags (16) and earliest due rounds (16 x 16), and 32 list pointers of head
 and tail block and position (32 x 28).
 
@@ -324,6 +337,44 @@ an older parked event, or the issue slot is taken) waits in one of four
 parking slots, so other groups go on. ``csel_dwrr_head_ready`` is low only
 while every slot is full.
 
+Stage 1 answers a served or re-selected record as given in the table below,
+and the record is pushed into the output queue from a register one cycle
+later. The output queue takes that record and the write-back record of
+another group in the same cycle. An answered operation sends nothing in
+stage 6, and neither do the walks it re-enters.
+
+==============================================  ===============================
+Condition in stage 1                            Head of the record
+==============================================  ===============================
+head stays or is credited one more round        the head, with the next frame
+head leaves or gives way, the wheel is empty    none
+head leaves or gives way, the current           the current candidate
+candidate is in the ring that will be walked
+head leaves or gives way, the head's round      the next candidate
+holds no other entry, the next candidate is in
+the ring that will be walked
+otherwise                                       not answered, sent in stage 6
+==============================================  ===============================
+
+The ring that will be walked is the committed ring when it holds entries or
+the old head is filed into it. No candidate is used while that ring is
+cascading. The walk takes the named entry because it reads the same slot in
+the same round: entries ahead of the candidate that cannot send are passed,
+the old head and any joiner are filed one round later at least, and a
+re-key, a refile, a cascade or a skip drops both candidates. The next
+candidate is kept only for a round inside the current period, so that its
+slot is a fine slot.
+
+An operation answered by a head that stays, or that is credited one more
+round inside a period, changes only the head fields, the deficit and the
+round of its ring, and leaves the walk block where it was. Another event of
+the group may issue behind it once every operation of the group in flight is
+of that kind and has reached stage 3. Its stage 1 takes the head fields, the
+deficit and the round from the older operation in stage 4, 5 or 6, and the
+older write-back replaces its row in stage 2, 3 or 4, before stage 4 reads
+the wheel. Any other operation still waits until its group has nothing in
+flight.
+
 An activation that is neither shaped nor a re-key, of a group that has a
 head, only files its subscriber. Such an activation issues while its group
 has operations in flight, provided all of them are of the same kind, so a
@@ -340,16 +391,16 @@ waits until its group has nothing in flight. The figures below were measured by 
 ===================================================  ===========================  ================================
 Figure                                               Value                        Test
 ===================================================  ===========================  ================================
-SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      12 cycles worst, 6.00 mean   dwrr_r2_6_small_among_large
+SUB_EV_SERVED to GROUP_EV_SERVED, one sender of      12 cycles worst, 5.13 mean   dwrr_r2_6_small_among_large
 64-byte frames among 2,047 of 9,216 bytes, 64-byte   (bound 12)
 quanta, three periods of 144 rounds
 Activations of 2,048 subscribers of one group        2,187 cycles                 dwrr_r2_6_small_among_large
-Mean turnaround, events paced one per two cycles     6.27 cycles (bound 7)        dwrr_turnaround
+Mean turnaround, events paced one per two cycles     2.65 cycles (bound 7)        dwrr_turnaround
 SUB_EV_SERVED rate, 64 groups, events every cycle    one per 1.18 cycles          dwrr_throughput
-Longest wait, 300 subscribers, quantum 8 B,          480 cycles                   dwrr_small_quantum
+Longest wait, 300 subscribers, quantum 8 B,          483 cycles                   dwrr_small_quantum
 9,216-byte frames                                    (bound 1,916)
-Longest wait of other groups meanwhile               15 cycles (bound 60)         dwrr_small_quantum
-Quanta 1 to 63 B beside 9,216-byte frames            14.7 cycles mean, 90 worst   dwrr_tiny_quantum
+Longest wait of other groups meanwhile               18 cycles (bound 60)         dwrr_small_quantum
+Quanta 1 to 63 B beside 9,216-byte frames            14.4 cycles mean, 102 worst  dwrr_tiny_quantum
 ===================================================  ===========================  ================================
 
 The 12-cycle bound comes from a 25 Gb/s port sending 64-byte frames. With 20
@@ -597,6 +648,13 @@ Assertion                     Rule
 ``a_activate_idle``           SUB_EV_ACTIVATE names an idle subscriber
 ``a_refile_block``            a refile step reads the head block of the slot it
                               takes from
+``a_answer_head``             an operation answered in stage 1 writes back the
+                              head that its record named
+``a_answer_alone``            an operation that is not answered finishes only
+                              when no answered operation of its group is in
+                              flight
+``a_answer_queue``            at most two answered operations of a group are
+                              in flight
 ============================  ==================================================
 
 A group held by a refile counts as having an operation in the engine for
@@ -632,12 +690,18 @@ commit rows, so the refile is not in either model.
 1.13 Limits
 ===========
 
-A served or re-selected record still waits until its group has nothing in
-flight, and its next head is known only in stage 6. The step from
-SUB_EV_SERVED to GROUP_EV_SERVED therefore takes 6 cycles, and one group
-takes at most one such event in 7 cycles. The kept candidates per ring (the
-next sender of the current round and the first entry of the next occupied
-round) that would give the next head in one step are not built.
+The candidates are kept for one ring at a time, and the current candidate
+comes only from the block that the walk read. A head at the last position of
+a block whose slot goes on, a round that opens a new period, a slot reached
+by a splice or a cascade, and a next round first filled by a passed entry
+leave no candidate, and such a record is sent in stage 6, 6 cycles after its
+event issued. The walks that would read the following block behind the
+answer and keep a candidate in every case are not built.
+
+Only operations answered by a head that stays or is credited let another
+event of the group issue before they write back. An operation that promotes
+a candidate, and every operation that is not answered, hold the group for
+the six stages, so one group takes at most one such event in 7 cycles.
 
 Events of a group being refiled wait in the parking slots, as behind a
 cascade. Four activations of that group fill them, and the input then waits

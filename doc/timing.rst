@@ -242,7 +242,10 @@ D+5      vhq_csel    stage 4: finish order, V jump, head choice
 D+6      vhq_csel    stage 5: row written, head into the empty output queue
 D+7      vhq_csel    stage 6: output register, ``csel_dwrr_head`` valid and
                      taken by the group structure
-D+14     vhq_dwrr    ``dwrr_port_head`` valid, taken by the port stage
+D+8      vhq_dwrr    stage 1: group row corrected, head kept or candidate
+                     chosen, record loaded into the answer register
+D+9      vhq_dwrr    ``dwrr_port_head`` valid through the empty output queue,
+                     taken by the port stage
 D+15     vhq_port    candidate registered (rule 4 of the port datasheet)
 D+16     vhq_port    next decision register loaded
 =======  ==========  ============================================================
@@ -252,8 +255,10 @@ than the budget below, because the shaping stage of its output registers
 every head. The subscriber in this test has shaper profile 0, so its record
 does not wait for the shaper's answer, which arrives at D+11. A record of a
 subscriber with a shaper profile waits for its answer and leaves at D+12, 20
-cycles a loop in this test. The DWRR engine takes 7 cycles where the budget
-allows 1, because its ring candidate and fast path are not built. The port
+cycles a loop in this test. The DWRR engine takes 2 cycles
+when it answers the record in stage 1 (the DWRR datasheet, section 1.9),
+which is the one-cycle step of the budget plus the group RAM read, and 7
+cycles when it does not. The port
 stage takes 3 cycles from the group record to the next decision register, as
 budgeted. With a one-cycle DWRR step the loop would close in 10 cycles.
 
@@ -318,8 +323,9 @@ vhq_qtab        decision issued (t = D+2 or D+3),      view valid at the class
                 at t+4
 vhq_csel        view written to the look-ahead RAM     D+9, before the next
                                                        served record at D+10
-vhq_dwrr        rotating head appended, candidate      D+15, before the next
-                removed, next candidate found          ``SUB_EV_SERVED`` at D+15
+vhq_dwrr        old head filed, walk to the named      D+12 (stage 6), before
+                entry, new candidates written with     the next
+                the group row                          ``SUB_EV_SERVED`` at D+15
 vhq_heap        root extracted, served child           D+15
                 inserted, transfers
 ==============  =====================================  =========================
