@@ -131,6 +131,7 @@ module vhq_dwrr
   logic                       [    NUM_GROUPS-1:0]                     group_follow_open;
   logic                       [               6:4]                     follow_hit;
   group_state_t                                                        state_view_p1;
+  head_t                                                               older_next_p1;
   head_action_e                                                        head_action_p6;
   logic                       [               6:2][       ROUND_W-1:0] after_round_pipe;
   logic                       [               6:3][WORK_DEFICIT_W-1:0] after_deficit_pipe;
@@ -589,34 +590,33 @@ module vhq_dwrr
   assign follow_hit[6] = valid_p6 && op_p6.followable && (op_p6.group == op_p1.group);
 
   always_comb begin
-    dwrr_op_t                          older_op;
     head_action_e                      older_action;
     logic         [       ROUND_W-1:0] older_round;
     logic         [WORK_DEFICIT_W-1:0] older_deficit;
-    older_op      = op_p6;
+    older_next_p1 = op_p6.next;
     older_action  = head_action_p6;
     older_round   = after_round_pipe[6];
     older_deficit = after_deficit_pipe[6];
     if (follow_hit[4]) begin
-      older_op      = op_pipe[4];
+      older_next_p1 = op_pipe[4].next;
       older_action  = head_action_pipe[4];
       older_round   = after_round_pipe[4];
       older_deficit = after_deficit_pipe[4];
     end else if (follow_hit[5]) begin
-      older_op      = op_p5;
+      older_next_p1 = op_p5.next;
       older_action  = head_action_p5;
       older_round   = after_round_pipe[5];
       older_deficit = after_deficit_pipe[5];
     end
     state_view_p1 = state_p1;
     if (|follow_hit) begin
-      state_view_p1.head_cls     = older_op.next.cls;
-      state_view_p1.head_length  = older_op.next.length;
-      state_view_p1.head_tier    = older_op.next.tier;
+      state_view_p1.head_cls     = older_next_p1.cls;
+      state_view_p1.head_length  = older_next_p1.length;
+      state_view_p1.head_tier    = older_next_p1.tier;
       state_view_p1.head_deficit = older_deficit;
       if (older_action == HEAD_CREDIT) begin
-        state_view_p1.ring[older_op.next.tier].round = older_round;
-        state_view_p1.drained[older_op.next.tier]    = 1'b1;
+        state_view_p1.ring[older_next_p1.tier].round = older_round;
+        state_view_p1.drained[older_next_p1.tier]    = 1'b1;
         state_view_p1.current.valid                  = 1'b0;
         state_view_p1.next.valid                     = 1'b0;
       end
@@ -1476,6 +1476,6 @@ module vhq_dwrr
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
                            op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected,
-                           saved_scrub};
+                           saved_scrub, older_next_p1.valid, older_next_p1.sub};
 
 endmodule

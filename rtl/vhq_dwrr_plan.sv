@@ -259,7 +259,7 @@ module vhq_dwrr_plan
   logic unused_fields;
   assign unused_fields = ^{ring_next_p1.count, ring_next_p1.cascading, ring_next_p1.lists,
                            op_p1.out_kind, op_p1.misnamed, op_p1.group, op_p1.cfg_bank, op_p1.refile_ring,
-                           op_p1.refile_stack, state_p1.head_cls,
+                           op_p1.refile_stack, state_p1.head_cls, op_p1.answered, op_p1.followable,
                            state_p1.head_length, state_p1.head_tier,
                            state_p1.ring[TIER_EXCESS]};
 

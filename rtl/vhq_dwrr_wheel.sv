@@ -598,7 +598,7 @@ module vhq_dwrr_wheel
   assign unused_fields = ^{op.kind, op.out_kind, op.group, op.cfg_bank, op.served_length,
                            op.rekey, op.shaped,
                            op.next.valid, op.next.length, op.quantum_recip, op.refile,
-                           op.refile_pop, op.refile_file, op.refile_ring, op.refile_stack,
+                           op.refile_pop, op.refile_file, op.refile_ring, op.refile_stack, op.answered, op.followable,
                            file_entry.due, file_entry.lag};
 
 endmodule
