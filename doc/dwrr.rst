@@ -428,7 +428,16 @@ before the refile                           +80 ps      -409 ps     167,414    n
 with the refile                             -72 ps      -452 ps     179,856    37,471      125,964
 with shaping                                -232 ps     -560 ps     225,217    43,958      136,773
 with shaping and the compare tree           +55 ps      -278 ps     223,746    43,958      136,540
+with the stage-1 answer, reduced build      +76 ps      -182 ps     215,942    45,898      42,004
 ==========================================  ==========  ==========  =========  ==========  ==========
+
+The last row is the reduced build of 128 subscribers and 16 groups
+(``make BUILD=build/syn_small SYN_THREADS=1 synth-unit UNIT=vhq_dwrr
+FLIST=rtl/vhq_dwrr.f PARAMS="NUM_SUBS=128 NUM_GROUPS=16"``), whose smaller
+RAMs are flops, so its cells and area do not compare with the rows above. Its
+worst netlist path runs from ``valid_p5`` through the stage-5 wheel update
+and the block allocation into the read register of the owner RAM. The full
+build has not been synthesized with the stage-1 answer.
 
 The compare tree finds the earliest due round of a coarse slot from the
 distances of all pushed entries at once, where one compare followed
