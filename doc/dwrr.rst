@@ -681,7 +681,10 @@ quanta of 1, 64, 700 and 20,000 bytes). The RAMs are a behavioural model with
 the wrapper's read and write timing, cleared at reset and without error
 correction, which the RAM unit's own tests cover. The proof is bounded at
 depth 20 from reset, which covers about three operations. Activations that
-arrive back to back take the path that issues them one per cycle.
+arrive back to back take the path that issues them one per cycle. The
+harness offers a group's next event as soon as its record leaves, so
+records answered in stage 1 are in both proofs, but at depth 20 the
+write-back of an event that follows a kept head is not reached.
 
 The proof ``formal/dwrr/dwrr_progress.sby`` checks service order on an
 engine of four committed subscribers in one group, with quanta of at least
