@@ -205,7 +205,7 @@ and the commit race found with them.
      - A lone subscriber whose quantum equals its frame gives way every frame, and its next head waits for the filing, the encoder and a block read.
      - high, line rate missed
      - The group row keeps a current candidate (the next entry of the head's round that can send, from the block read, or the entry filed behind the head) and a next candidate (the first entry filed into the empty slot of the next round). Stage 1 answers the record by the head when it stays or is credited one more round, which covers a lone subscriber that gives way, or by a candidate, and the record leaves two cycles after the event issues. The walks that would keep a candidate across a block boundary are not built, so such a record still takes 7 cycles (DWRR datasheet, section 1.13).
-     - ``dwrr_turnaround``, ``dwrr_r2_6_small_among_large`` and the checker's ``a_answer_head``; ``top_dr20_pair_quantum`` (11.36 cycles per decision, on the engine before the answer register was added); ``top_dr20_lone_quantum`` not yet run
+     - ``dwrr_turnaround``, ``dwrr_r2_6_small_among_large`` and the checker's ``a_answer_head``; ``top_dr20_pair_quantum`` (11.38 cycles per decision, ``make run-top_dr20_pair_quantum.1``); ``top_dr20_lone_quantum`` not yet run
    * - DR-22
      - A group that reaches 341 while another migration runs holds every group, and a move to WF2Q+ that fills its own heap waits behind itself.
      - high, stall and hang
