@@ -195,7 +195,7 @@ and the commit race found with them.
      - Two DWRR subscribers that go idle and rejoin in turn are filed in the current round, ahead of a backlogged third that gave way into the next one, and hold it back. The progress proof and the checker exempted joiners, so neither found it.
      - high, starvation
      - A joiner is filed at the tail of round current + max(1, n), with n the rounds its head needs from the deficit it joins with. The proof and the checker hold every subscriber to the same rule.
-     - ``make test ONLY=dwrr`` (the unit model files joiners by the same rule), ``formal/dwrr/dwrr_progress.sby`` and ``a_waiting_served`` without the exemption; ``top_dr18_rejoin_turns`` (not yet run with its present stimulus)
+     - ``make test ONLY=dwrr`` (the unit model files joiners by the same rule), ``formal/dwrr/dwrr_progress.sby`` and ``a_waiting_served`` without the exemption; ``top_dr18_rejoin_turns`` (passes, at most one visit of each rejoining subscriber between two visits of the backlogged one)
    * - DR-19
      - The DWRR engine holds a group for its six-stage pipeline, so a lone group takes 14 cycles per decision and a group of 2,048 subscribers takes one activation per 7 cycles (rebuild in 14,324 cycles against 4,096).
      - high, line rate and rebuild missed
