@@ -372,8 +372,8 @@ the group may issue behind it once every operation of the group in flight is
 of that kind and has reached stage 3. Its stage 1 takes the head fields, the
 deficit and the round from the older operation in stage 4, 5 or 6, and the
 older write-back replaces its row in stage 2, 3 or 4, before stage 4 reads
-the wheel. Any other operation still waits until its group has nothing in
-flight.
+the wheel. An operation that promotes a candidate, or that is not answered,
+holds its group until it writes back.
 
 An activation that is neither shaped nor a re-key, of a group that has a
 head, only files its subscriber. Such an activation issues while its group
@@ -384,8 +384,9 @@ issue. These activations leave the head, the round counters and the walk
 alone, so stages 1 to 4 may work from the row read at issue. The row is
 replaced in every stage by the write-back of an older operation of the same
 group, and stage 5 takes the row of the operation in stage 6 directly, with
-the block taken from the free list in that cycle. Any other operation still
-waits until its group has nothing in flight. The figures below were measured by the unit tests
+the block taken from the free list in that cycle.
+
+The figures below were measured by the unit tests
 (``make BUILD=build/dwrr run-<test>.1``).
 
 ===================================================  ===========================  ================================
