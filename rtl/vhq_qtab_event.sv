@@ -443,9 +443,12 @@ module vhq_qtab_event
   assign event_push = push_served_q || activate_push;
   assign event_pop = qtab_csel_event_valid && qtab_csel_event_ready;
 
+  // The event reaches the class selector and the configuration banks in the
+  // cycle it is popped, so it leaves from a register.
   vhq_qtab_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(sub_look_t))
+      .DEPTH  (DEPTH),
+      .WIDTH  ($bits(sub_look_t)),
+      .OUT_REG(1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
