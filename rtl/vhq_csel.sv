@@ -12,56 +12,56 @@ module vhq_csel
     parameter int unsigned NUM_SUBS  = 2048,
     parameter int unsigned NUM_PORTS = 16
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               lane_event,
-    output logic                                               csel_init_done,
-    input  logic                                               active_bank,
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic                                                           lane_event,
+    output logic                                                           csel_init_done,
+    input  logic                                                           active_bank,
     // queue table
-    input  logic                                               qtab_csel_event_valid,
-    output logic                                               qtab_csel_event_ready,
-    input  sub_event_t                                         qtab_csel_event,
-    input  queue_ahead_t   [  CLASSES-1:0]                     qtab_csel_ahead,
+    input  logic                                                           qtab_csel_event_valid,
+    output logic                                                           qtab_csel_event_ready,
+    input  sub_event_t                                                     qtab_csel_event,
+    input  queue_ahead_t               [  CLASSES-1:0]                     qtab_csel_ahead,
     // served records of the head-choice loop
-    input  logic                                               port_csel_serve_valid,
-    output logic                                               port_csel_serve_ready,
-    input  decide_t                                            port_csel_serve,
+    input  logic                                                           port_csel_serve_valid,
+    output logic                                                           port_csel_serve_ready,
+    input  decide_t                                                        port_csel_serve,
     // reselects from the port stage
-    input  logic                                               port_csel_reselect_valid,
-    output logic                                               port_csel_reselect_ready,
-    input  reselect_t                                          port_csel_reselect,
+    input  logic                                                           port_csel_reselect_valid,
+    output logic                                                           port_csel_reselect_ready,
+    input  reselect_t                                                      port_csel_reselect,
     // allowed classes per port (gate open and not paused)
-    input  logic           [NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed,
+    input  logic                       [NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed,
     // configuration
-    output logic                                               csel_reconf_subcfg_rd_en,
-    output logic                                               csel_reconf_subcfg_bank,
-    output logic           [    SUB_W-1:0]                     csel_reconf_subcfg_sub,
-    input  sub_cfg_t                                           reconf_csel_subcfg,
-    input  class_profile_t [          1:0][CLASS_PROFILES-1:0] reconf_class_profile,
+    output logic                                                           csel_reconf_subcfg_rd_en,
+    output logic                                                           csel_reconf_subcfg_bank,
+    output logic                       [    SUB_W-1:0]                     csel_reconf_subcfg_sub,
+    input  sub_cfg_t                                                       reconf_csel_subcfg,
+    input  class_profile_t             [          1:0][CLASS_PROFILES-1:0] reconf_class_profile,
     // shaper answers and subscriber returns
-    input  logic                                               shaper_csel_answer_valid,
-    input  shaper_answer_t                                     shaper_csel_answer,
-    input  logic                                               shaper_csel_return_valid,
-    output logic                                               shaper_csel_return_ready,
-    input  shaper_return_t                                     shaper_csel_return,
+    input  logic                                                           shaper_csel_answer_valid,
+    input  shaper_answer_t                                                 shaper_csel_answer,
+    input  logic                                                           shaper_csel_return_valid,
+    output logic                                                           shaper_csel_return_ready,
+    input  shaper_return_t                                                 shaper_csel_return,
     // group structure
-    output logic                                               csel_dwrr_head_valid,
-    input  logic                                               csel_dwrr_head_ready,
-    output sub_head_t                                          csel_dwrr_head,
+    output logic                                                           csel_dwrr_head_valid,
+    input  logic                                                           csel_dwrr_head_ready,
+    output sub_head_t                                                      csel_dwrr_head,
     // class backlog changes
-    output logic                                               csel_port_backlog_valid,
-    output logic           [  GROUP_W-1:0]                     csel_port_backlog_group,
-    output logic           [  CLASS_W-1:0]                     csel_port_backlog_cls,
-    output logic                                               csel_port_backlog_up,
+    output logic                                                           csel_port_backlog_valid,
+    output logic                       [  GROUP_W-1:0]                     csel_port_backlog_group,
+    output logic                       [  CLASS_W-1:0]                     csel_port_backlog_cls,
+    output logic                                                           csel_port_backlog_up,
     // indirect access (TBL_CLASS_ROW)
-    input  logic                                               csr_csel_ind_valid,
-    input  ind_req_t                                           csr_csel_ind,
-    output logic                                               csel_csr_ind_valid,
-    output ind_rsp_t                                           csel_csr_ind,
+    input  logic                                                           csr_csel_ind_valid,
+    input  ind_req_t                                                       csr_csel_ind,
+    output logic                                                           csel_csr_ind_valid,
+    output ind_rsp_t                                                       csel_csr_ind,
     // errors
-    output logic                                               csel_errlog_valid,
-    output err_rec_t                                           csel_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [2:0] csel_integ_scrub
+    output logic                                                           csel_errlog_valid,
+    output err_rec_t                                                       csel_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [          2:0]                     csel_integ_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -71,6 +71,8 @@ module vhq_csel
   localparam int unsigned FORWARD_STAGES = 2;
   localparam int unsigned SERVE_SLOTS = 4;
   localparam int unsigned SERVE_COUNT_W = $clog2(SERVE_SLOTS + 1);
+  localparam int unsigned SERVE_CHOICES = SERVE_SLOTS + 1;
+  localparam int unsigned SERVE_INDEX_W = $clog2(SERVE_CHOICES);
   localparam int unsigned ANSWER_SLOTS = 16;
   localparam int unsigned EVENT_SOURCES = 4;
 
@@ -86,179 +88,184 @@ module vhq_csel
   // ---------------------------------------------------------------------------
 
   // class-row RAM
-  logic                                         ram_rd_en;
-  logic          [   ROW_ADDR_W-1:0]            ram_rd_addr;
-  class_row_t                                   ram_rd_data;
-  logic                                         ram_rd_corrected;
-  logic                                         ram_rd_uncorrectable;
-  logic                                         ram_wr_en;
-  logic          [   ROW_ADDR_W-1:0]            ram_wr_addr;
-  class_row_t                                   ram_wr_data;
-  logic                                         ram_init_done;
+  logic                                          ram_rd_en;
+  logic           [   ROW_ADDR_W-1:0]            ram_rd_addr;
+  class_row_t                                    ram_rd_data;
+  logic                                          ram_rd_corrected;
+  logic                                          ram_rd_uncorrectable;
+  logic                                          ram_wr_en;
+  logic           [   ROW_ADDR_W-1:0]            ram_wr_addr;
+  class_row_t                                    ram_wr_data;
+  logic                                          ram_init_done;
 
   // entry and arbitration
-  logic                                         event_activate;
-  logic                                         event_busy;
-  logic                                         reselect_busy;
-  logic                                         table_busy;
-  logic                                         restore_busy;
-  logic                                         return_busy;
-  logic                                         event_go;
-  logic                                         reselect_go;
-  logic                                         table_go;
-  logic                                         restore_go;
-  logic                                         return_go;
-  logic                                         return_owed;
-  logic                                         return_held_q;
-  shaper_return_t                               return_q;
-  logic                                         activate_go;
-  logic                                         grant_served;
-  logic                                         grant_activate;
-  logic                                         grant_reselect;
-  logic                                         grant_table;
-  logic                                         grant_restore;
-  logic                                         grant_return;
-  logic          [EVENT_SOURCES-1:0]            event_request;
-  logic          [EVENT_SOURCES-1:0]            event_grant;
-  logic                                         prefer_reselect_q;
-  event_source_e                                event_last_q;
-  logic                                         init_done;
-  logic                                         credit_free;
-  logic                                         valid_s0;
-  op_t                                          op_s0;
+  logic                                          event_activate;
+  logic                                          event_busy;
+  logic                                          reselect_busy;
+  logic                                          table_busy;
+  logic                                          restore_busy;
+  logic                                          return_busy;
+  logic                                          event_go;
+  logic                                          reselect_go;
+  logic                                          table_go;
+  logic                                          restore_go;
+  logic                                          return_go;
+  logic                                          return_owed;
+  logic                                          return_held_q;
+  shaper_return_t                                return_q;
+  logic                                          activate_go;
+  logic                                          grant_served;
+  logic                                          grant_activate;
+  logic                                          grant_reselect;
+  logic                                          grant_table;
+  logic                                          grant_restore;
+  logic                                          grant_return;
+  logic           [EVENT_SOURCES-1:0]            event_request;
+  logic           [EVENT_SOURCES-1:0]            event_grant;
+  logic                                          prefer_reselect_q;
+  event_source_e                                 event_last_q;
+  logic                                          init_done;
+  logic                                          credit_free;
+  logic                                          valid_s0;
+  op_t                                           op_s0;
 
   // serve input buffer
-  logic          [  SERVE_SLOTS-1:0]            serve_held_q;
-  decide_t       [  SERVE_SLOTS-1:0]            serve_slot_q;
-  logic          [  SERVE_SLOTS-1:0]            serve_held_next;
-  decide_t       [  SERVE_SLOTS-1:0]            serve_slot_next;
-  logic          [SERVE_COUNT_W-1:0]            serve_count;
-  logic                                         serve_valid;
-  decide_t                                      serve_head;
-  logic                                         serve_push;
-  logic                                         serve_pop;
-  logic                                         view_buffered;
+  logic           [  SERVE_SLOTS-1:0]            serve_held_q;
+  decide_t        [  SERVE_SLOTS-1:0]            serve_slot_q;
+  logic           [  SERVE_SLOTS-1:0]            serve_held_next;
+  decide_t        [  SERVE_SLOTS-1:0]            serve_slot_next;
+  logic           [SERVE_COUNT_W-1:0]            serve_count;
+  logic           [SERVE_CHOICES-1:0]            serve_offered;
+  decide_t        [SERVE_CHOICES-1:0]            serve_offer;
+  logic           [SERVE_CHOICES-1:0]            serve_blocked;
+  logic           [SERVE_CHOICES-1:0]            serve_pick;
+  logic           [SERVE_INDEX_W-1:0]            serve_index;
+  logic                                          serve_valid;
+  decide_t                                       serve_head;
+  logic                                          serve_push;
+  logic                                          serve_pop;
+  logic                                          view_buffered;
+  logic                                          look_write_valid;
+  logic           [        SUB_W-1:0]            look_write_sub;
 
   // head-choice loop
-  logic                                         serve_writing;
-  logic                                         retry_writing;
-  logic                                         look_init_done;
-  logic                                         event_view;
-  logic                                         view_owed;
-  logic                                         view_wakes;
-  logic                                         view_hold;
-  logic                                         view_refresh;
-  logic                                         view_taken;
-  logic                                         wake_go;
-  logic                                         serve_go;
-  logic                                         serve_busy;
-  logic                                         serve_owed;
-  logic                                         grant_serve;
-  logic                                         grant_wake;
-  logic                                         grant_retry;
-  logic                                         retry_valid;
-  decide_t                                      retry_decide;
-  logic                                         retry_go;
-  logic                                         retry_busy;
-  logic                                         event_idle;
-  logic                                         park_full;
-  logic                                         park_s1;
-  logic          [        LEN_W-1:0]            look_length_s1;
-  op_t                                          op_next_s1;
+  logic                                          retry_writing;
+  logic                                          look_init_done;
+  logic                                          event_view;
+  logic                                          view_owed;
+  logic                                          view_wakes;
+  logic                                          view_hold;
+  logic                                          view_refresh;
+  logic                                          view_taken;
+  logic                                          wake_go;
+  logic                                          serve_go;
+  logic                                          serve_owed;
+  logic                                          grant_serve;
+  logic                                          grant_wake;
+  logic                                          grant_retry;
+  logic                                          retry_valid;
+  decide_t                                       retry_decide;
+  logic                                          retry_go;
+  logic                                          retry_busy;
+  logic                                          event_idle;
+  logic                                          park_full;
+  logic                                          park_s1;
+  logic           [        LEN_W-1:0]            look_length_s1;
+  op_t                                           op_next_s1;
 
   // deferred lists
-  logic                                         defer_init_done;
-  logic                                         restore_valid;
-  logic          [       PORT_W-1:0]            restore_port;
-  logic          [        SUB_W-1:0]            restore_sub;
-  logic                                         defer_walking;
-  logic                                         defer_rd_corrected;
-  logic                                         defer_rd_uncorrectable;
-  logic          [        SUB_W-1:0]            defer_rd_sub;
-  logic                                         defer_rd_look;
+  logic                                          defer_init_done;
+  logic                                          restore_valid;
+  logic           [       PORT_W-1:0]            restore_port;
+  logic           [        SUB_W-1:0]            restore_sub;
+  logic                                          defer_walking;
+  logic                                          defer_rd_corrected;
+  logic                                          defer_rd_uncorrectable;
+  logic           [        SUB_W-1:0]            defer_rd_sub;
+  logic                                          defer_rd_look;
 
   // hazards and credits
-  logic          [HAZARD_STAGES-1:0]            inflight_valid_q;
-  logic          [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q;
-  logic          [     CREDIT_W-1:0]            credit_used_q;
-  logic                                         credit_take;
+  logic           [HAZARD_STAGES-1:0]            inflight_valid_q;
+  logic           [HAZARD_STAGES-1:0][SUB_W-1:0] inflight_sub_q;
+  logic           [     CREDIT_W-1:0]            credit_used_q;
+  logic                                          credit_take;
 
   // row forwarding into stage 1
-  logic                                         written_q;
-  logic          [        SUB_W-1:0]            written_sub_q;
-  class_row_t                                   written_row_q;
-  logic                                         forward_s5;
-  logic                                         forward_written;
-  class_row_t                                   row_s1;
-  logic                                         corrected_s1;
-  logic                                         uncorrectable_s1;
+  logic                                          written_q;
+  logic           [        SUB_W-1:0]            written_sub_q;
+  class_row_t                                    written_row_q;
+  logic                                          forward_s5;
+  logic                                          forward_written;
+  class_row_t                                    row_s1;
+  logic                                          corrected_s1;
+  logic                                          uncorrectable_s1;
 
   // stages 1 and 2
-  logic                                         valid_s1;
-  op_t                                          op_s1;
-  logic                                         valid_s2;
-  op_t                                          op_s2;
-  class_row_t                                   row_s2;
-  sub_cfg_t                                     cfg_s2;
-  logic                                         corrected_s2;
-  logic                                         uncorrectable_s2;
+  logic                                          valid_s1;
+  op_t                                           op_s1;
+  logic                                          valid_s2;
+  op_t                                           op_s2;
+  class_row_t                                    row_s2;
+  sub_cfg_t                                      cfg_s2;
+  logic                                          corrected_s2;
+  logic                                          uncorrectable_s2;
 
   // stage 4
-  logic                                         valid_s4;
-  op_t                                          op_s4;
-  sub_cfg_t                                     cfg_s4;
-  class_row_t                                   row_s4;
-  logic          [      CLASSES-1:0]            announced_old_s4;
-  logic          [ FAIR_CLASSES-1:0]            behind_s4;
-  logic          [ FAIR_CLASSES-1:0]            min_start_s4;
-  logic          [ FAIR_CLASSES-1:0]            unblocked_s4;
-  ext_stamp_t    [ FAIR_CLASSES-1:0]            start_ext_s4;
-  ext_stamp_t                                   advanced_s4;
-  ext_stamp_t                                   sub_base_s4;
-  ext_stamp_t    [      CLASSES-1:0]            sub_finish_s4;
-  logic          [       PORT_W-1:0]            config_port_s4;
-  logic          [      GROUP_W-1:0]            group_s4;
-  logic          [      CLASSES-1:0]            candidates_s4;
-  logic                                         choice_valid_s4;
-  logic          [      CLASS_W-1:0]            choice_cls_s4;
-  logic                                         emit_s4;
-  logic                                         send_s4;
-  class_row_t                                   row_new_s4;
-  sub_head_t                                    head_out_s4;
-  logic                                         backlog_change_s4;
-  logic                                         from_config_s4;
-  logic                                         append_s4;
+  logic                                          valid_s4;
+  op_t                                           op_s4;
+  sub_cfg_t                                      cfg_s4;
+  class_row_t                                    row_s4;
+  logic           [      CLASSES-1:0]            announced_old_s4;
+  logic           [ FAIR_CLASSES-1:0]            behind_s4;
+  logic           [ FAIR_CLASSES-1:0]            min_start_s4;
+  logic           [ FAIR_CLASSES-1:0]            unblocked_s4;
+  ext_stamp_t     [ FAIR_CLASSES-1:0]            start_ext_s4;
+  ext_stamp_t                                    advanced_s4;
+  ext_stamp_t                                    sub_base_s4;
+  ext_stamp_t     [      CLASSES-1:0]            sub_finish_s4;
+  logic           [       PORT_W-1:0]            config_port_s4;
+  logic           [      GROUP_W-1:0]            group_s4;
+  logic           [      CLASSES-1:0]            candidates_s4;
+  logic                                          choice_valid_s4;
+  logic           [      CLASS_W-1:0]            choice_cls_s4;
+  logic                                          emit_s4;
+  logic                                          send_s4;
+  class_row_t                                    row_new_s4;
+  sub_head_t                                     head_out_s4;
+  logic                                          backlog_change_s4;
+  logic                                          from_config_s4;
+  logic                                          append_s4;
 
   // stage 5
-  logic                                         valid_s5;
-  op_t                                          op_s5;
-  class_row_t                                   row_new_s5;
-  sub_head_t                                    head_out_s5;
-  logic                                         emit_s5;
-  logic                                         send_s5;
-  out_entry_t                                   entry_s5;
-  logic                                         unshaped_s5;
-  logic                                         queue_valid;
-  logic                                         queue_ready;
-  out_entry_t                                   queue_entry;
-  logic                                         drop_s5;
-  logic                                         append_s5;
-  logic          [       PORT_W-1:0]            append_port_s5;
-  logic                                         backlog_valid_q;
-  logic          [      GROUP_W-1:0]            backlog_group_q;
-  logic          [      CLASS_W-1:0]            backlog_cls_q;
-  logic                                         backlog_up_q;
-  logic          [     CREDIT_W-1:0]            outq_count;
+  logic                                          valid_s5;
+  op_t                                           op_s5;
+  class_row_t                                    row_new_s5;
+  sub_head_t                                     head_out_s5;
+  logic                                          emit_s5;
+  logic                                          send_s5;
+  out_entry_t                                    entry_s5;
+  logic                                          unshaped_s5;
+  logic                                          queue_valid;
+  logic                                          queue_ready;
+  out_entry_t                                    queue_entry;
+  logic                                          drop_s5;
+  logic                                          append_s5;
+  logic           [       PORT_W-1:0]            append_port_s5;
+  logic                                          backlog_valid_q;
+  logic           [      GROUP_W-1:0]            backlog_group_q;
+  logic           [      CLASS_W-1:0]            backlog_cls_q;
+  logic                                          backlog_up_q;
+  logic           [     CREDIT_W-1:0]            outq_count;
 
   // table access
-  logic                                         table_request;
-  logic                                         table_refuse;
-  logic                                         table_pending_q;
-  logic                                         table_write_q;
-  logic          [        SUB_W-1:0]            table_row_q;
-  class_row_t                                   table_data_q;
-  logic                                         table_error_q;
-  logic                                         table_refused_q;
+  logic                                          table_request;
+  logic                                          table_refuse;
+  logic                                          table_pending_q;
+  logic                                          table_write_q;
+  logic           [        SUB_W-1:0]            table_row_q;
+  class_row_t                                    table_data_q;
+  logic                                          table_error_q;
+  logic                                          table_refused_q;
 
   // ---------------------------------------------------------------------------
   // Class-row RAM
@@ -327,8 +334,8 @@ module vhq_csel
       .view_take_ahead       (qtab_csel_ahead),
       .look_read             (grant_serve || grant_retry),
       .look_read_sub         (grant_retry ? retry_decide.sub : serve_head.sub),
-      .serve_sub             (serve_head.sub),
-      .serve_writing         (serve_writing),
+      .look_write_valid      (look_write_valid),
+      .look_write_sub        (look_write_sub),
       .retry_writing         (retry_writing),
       .loop_s1               (valid_s1 && op_s1.loop),
       .loop_decide_s1        (op_s1.decide),
@@ -349,8 +356,11 @@ module vhq_csel
 
   // The port's decision register is freed whenever a slot is free, so a
   // subscriber hazard or full parking slots stall this buffer and not every
-  // later decision. An empty buffer hands the offered record straight to
-  // stage 0. Slot 0 is the oldest record.
+  // later decision. Slot 0 is the oldest record, and the record offered by
+  // the port counts as the youngest. The oldest record that is free of
+  // hazards goes first, unless an older record of its group is still held,
+  // so records of one group keep their order and never wait for another
+  // group.
   always_comb begin
     serve_count = '0;
     for (int slot = 0; slot < SERVE_SLOTS; slot++) begin
@@ -359,19 +369,52 @@ module vhq_csel
   end
 
   assign port_csel_serve_ready = init_done && !serve_held_q[SERVE_SLOTS-1];
-  assign serve_valid = serve_held_q[0] || port_csel_serve_valid;
-  assign serve_head = serve_held_q[0] ? serve_slot_q[0] : port_csel_serve;
-  assign serve_pop = grant_serve && serve_held_q[0];
+
+  always_comb begin
+    serve_offered = {port_csel_serve_valid && port_csel_serve_ready, serve_held_q};
+    serve_offer   = {port_csel_serve, serve_slot_q};
+    for (int choice = 0; choice < SERVE_CHOICES; choice++) begin
+      serve_blocked[choice] = look_write_valid && (look_write_sub == serve_offer[choice].sub);
+      for (int stage = 0; stage < HAZARD_STAGES - FORWARD_STAGES; stage++) begin
+        serve_blocked[choice] |= inflight_valid_q[stage] &&
+            (inflight_sub_q[stage] == serve_offer[choice].sub);
+      end
+      for (int older = 0; older < choice; older++) begin
+        serve_blocked[choice] |= serve_offered[older] &&
+            (serve_offer[older].group == serve_offer[choice].group);
+      end
+    end
+  end
+
+  always_comb begin
+    serve_pick  = '0;
+    serve_index = '0;
+    for (int choice = SERVE_CHOICES - 1; choice >= 0; choice--) begin
+      if (serve_offered[choice] && !serve_blocked[choice]) begin
+        serve_pick = '0;
+        serve_pick[choice] = 1'b1;
+        serve_index = SERVE_INDEX_W'(choice);
+      end
+    end
+  end
+
+  assign serve_valid = serve_pick != '0;
+  assign serve_head = serve_offer[serve_index];
+  assign serve_pop = grant_serve && !serve_pick[SERVE_SLOTS];
   assign serve_push = port_csel_serve_valid && port_csel_serve_ready &&
-      !(grant_serve && !serve_held_q[0]);
+      !(grant_serve && serve_pick[SERVE_SLOTS]);
 
   always_comb begin
     serve_held_next = serve_held_q;
     serve_slot_next = serve_slot_q;
     if (serve_pop) begin
-      serve_held_next = serve_held_q >> 1;
-      for (int slot = 0; slot < SERVE_SLOTS - 1; slot++) begin
-        serve_slot_next[slot] = serve_slot_q[slot+1];
+      for (int slot = 0; slot < SERVE_SLOTS; slot++) begin
+        if (32'(slot) >= 32'(serve_index)) begin
+          serve_held_next[slot] = (slot < SERVE_SLOTS - 1) ? serve_held_q[slot+1] : 1'b0;
+          if (slot < SERVE_SLOTS - 1) begin
+            serve_slot_next[slot] = serve_slot_q[slot+1];
+          end
+        end
       end
     end
     if (serve_push) begin
@@ -421,7 +464,6 @@ module vhq_csel
     table_busy    = 1'b0;
     restore_busy  = 1'b0;
     return_busy   = 1'b0;
-    serve_busy    = 1'b0;
     retry_busy    = 1'b0;
     for (int stage = 0; stage < HAZARD_STAGES - FORWARD_STAGES; stage++) begin
       event_busy |= inflight_valid_q[stage] &&
@@ -429,7 +471,6 @@ module vhq_csel
       reselect_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == port_csel_reselect.sub);
       restore_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == restore_sub);
       return_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == return_q.node);
-      serve_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == serve_head.sub);
       retry_busy |= inflight_valid_q[stage] && (inflight_sub_q[stage] == retry_decide.sub);
     end
     for (int stage = 0; stage < HAZARD_STAGES; stage++) begin
@@ -458,8 +499,7 @@ module vhq_csel
   assign wake_go = init_done && qtab_csel_event_valid && event_view && view_owed && view_wakes &&
       !view_hold && !event_busy;
   assign retry_go = init_done && retry_valid && !retry_busy && !retry_writing;
-  assign serve_go = init_done && serve_valid && credit_free && !park_full &&
-      !serve_busy && !serve_writing;
+  assign serve_go = init_done && serve_valid && credit_free && !park_full;
   assign reselect_go = init_done && port_csel_reselect_valid && credit_free &&
       !lane_event && !reselect_busy;
   assign table_go = table_pending_q && lane_event && !table_busy;
@@ -813,9 +853,9 @@ module vhq_csel
     end
   end
 
-  assign ram_wr_en   = valid_s5 && ((op_s5.kind != OP_TABLE) || table_write_q);
-  assign ram_wr_addr = ROW_ADDR_W'(op_s5.decide.sub);
-  assign ram_wr_data = (op_s5.kind == OP_TABLE) ? table_data_q : row_new_s5;
+  assign ram_wr_en         = valid_s5 && ((op_s5.kind != OP_TABLE) || table_write_q);
+  assign ram_wr_addr       = ROW_ADDR_W'(op_s5.decide.sub);
+  assign ram_wr_data       = (op_s5.kind == OP_TABLE) ? table_data_q : row_new_s5;
 
   assign entry_s5.origin   = op_s5.origin;
   assign entry_s5.send     = send_s5;

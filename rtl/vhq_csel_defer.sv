@@ -9,59 +9,59 @@ module vhq_csel_defer
     parameter int unsigned NUM_SUBS  = 2048,
     parameter int unsigned NUM_PORTS = 16
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      lane_event,
-    output logic                                      defer_init_done,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    lane_event,
+    output logic                                                    defer_init_done,
     // allowed classes per port
-    input  logic         [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed,
+    input  logic                       [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed,
     // append from stage 5
-    input  logic                                      defer_append,
-    input  logic         [   PORT_W-1:0]              defer_append_port,
-    input  logic         [    SUB_W-1:0]              defer_append_sub,
+    input  logic                                                    defer_append,
+    input  logic                       [   PORT_W-1:0]              defer_append_port,
+    input  logic                       [    SUB_W-1:0]              defer_append_sub,
     // restore candidate for the next event slot
-    output logic                                      defer_restore_valid,
-    output logic         [   PORT_W-1:0]              defer_restore_port,
-    output logic         [    SUB_W-1:0]              defer_restore_sub,
-    input  logic                                      defer_restore_take,
-    output logic                                      defer_walking,
+    output logic                                                    defer_restore_valid,
+    output logic                       [   PORT_W-1:0]              defer_restore_port,
+    output logic                       [    SUB_W-1:0]              defer_restore_sub,
+    input  logic                                                    defer_restore_take,
+    output logic                                                    defer_walking,
     // next-pointer RAM errors
-    output logic                                      defer_rd_corrected,
-    output logic                                      defer_rd_uncorrectable,
-    output logic         [    SUB_W-1:0]              defer_rd_sub,
-    output logic                                      defer_rd_look,
+    output logic                                                    defer_rd_corrected,
+    output logic                                                    defer_rd_uncorrectable,
+    output logic                       [    SUB_W-1:0]              defer_rd_sub,
+    output logic                                                    defer_rd_look,
     // loop records taken and views owed per group
-    input  logic                                      loop_take,
-    input  logic         [  GROUP_W-1:0]              loop_take_group,
-    input  logic         [  GROUP_W-1:0]              loop_query_group,
-    output logic                                      loop_query_owed,
-    input  logic                                      view_take,
-    input  logic         [  GROUP_W-1:0]              view_take_group,
-    input  logic         [  GROUP_W-1:0]              view_query_group,
-    output logic                                      view_query_owed,
-    output logic                                      view_query_wakes,
+    input  logic                                                    loop_take,
+    input  logic                       [  GROUP_W-1:0]              loop_take_group,
+    input  logic                       [  GROUP_W-1:0]              loop_query_group,
+    output logic                                                    loop_query_owed,
+    input  logic                                                    view_take,
+    input  logic                       [  GROUP_W-1:0]              view_take_group,
+    input  logic                       [  GROUP_W-1:0]              view_query_group,
+    output logic                                                    view_query_owed,
+    output logic                                                    view_query_wakes,
     // look-ahead rows, written one cycle after their view is taken
-    output logic                                      look_init_done,
-    input  logic         [    SUB_W-1:0]              view_take_sub,
-    input  queue_ahead_t [  CLASSES-1:0]              view_take_ahead,
-    input  logic                                      look_read,
-    input  logic         [    SUB_W-1:0]              look_read_sub,
-    input  logic         [    SUB_W-1:0]              serve_sub,
-    output logic                                      serve_writing,
-    output logic                                      retry_writing,
+    output logic                                                    look_init_done,
+    input  logic                       [    SUB_W-1:0]              view_take_sub,
+    input  queue_ahead_t               [  CLASSES-1:0]              view_take_ahead,
+    input  logic                                                    look_read,
+    input  logic                       [    SUB_W-1:0]              look_read_sub,
+    output logic                                                    look_write_valid,
+    output logic                       [    SUB_W-1:0]              look_write_sub,
+    output logic                                                    retry_writing,
     // loop record in stage 1, which proceeds or parks
-    input  logic                                      loop_s1,
-    input  decide_t                                   loop_decide_s1,
-    input  logic                                      loop_behind_s1,
-    input  logic         [   SLOT_W-1:0]              loop_head_seq_s1,
-    output logic                                      park_s1,
-    output logic         [    LEN_W-1:0]              look_length_s1,
-    output logic                                      park_full,
+    input  logic                                                    loop_s1,
+    input  decide_t                                                 loop_decide_s1,
+    input  logic                                                    loop_behind_s1,
+    input  logic                       [   SLOT_W-1:0]              loop_head_seq_s1,
+    output logic                                                    park_s1,
+    output logic                       [    LEN_W-1:0]              look_length_s1,
+    output logic                                                    park_full,
     // parked records that try the look-ahead again
-    output logic                                      retry_valid,
-    output decide_t                                   retry_decide,
-    input  logic                                      retry_take,
-    output vhq_ram_pkg::scrub_report_t [1:0] defer_scrub
+    output logic                                                    retry_valid,
+    output decide_t                                                 retry_decide,
+    input  logic                                                    retry_take,
+    output vhq_ram_pkg::scrub_report_t [          1:0]              defer_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -468,7 +468,8 @@ module vhq_csel_defer
     end
   end
 
-  assign serve_writing = look_wr_q && (look_wr_sub_q == serve_sub);
+  assign look_write_valid = look_wr_q;
+  assign look_write_sub = look_wr_sub_q;
   assign retry_writing = look_wr_q && (look_wr_sub_q == retry_decide.sub);
 
   // A loop record proceeds with the frame behind its served head when the

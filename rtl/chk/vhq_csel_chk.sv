@@ -34,6 +34,9 @@ module vhq_csel_chk
     input logic                                      ram_init_done,
     input logic                                      init_done,
     input logic       [  SERVE_SLOTS-1:0]            serve_held_q,
+    input logic       [    SERVE_SLOTS:0]            serve_offered,
+    input logic       [    SERVE_SLOTS:0]            serve_blocked,
+    input logic                                      serve_valid,
     input logic                                      grant_served,
     input logic                                      grant_wake,
     input logic                                      grant_serve,
@@ -239,6 +242,12 @@ module vhq_csel_chk
   a_serve_slots_packed :
   assert property ((serve_held_q & (serve_held_q + 1'b1)) == '0)
   else $error("input buffer slots not filled from the oldest");
+
+  // A held record that is free of hazards and has no older record of its
+  // group waiting is offered, whatever records of other groups are ahead.
+  a_serve_not_behind :
+  assert property ((serve_offered & ~serve_blocked) != '0 |-> serve_valid)
+  else $error("loop record waits behind records of other groups");
 
   a_one_served :
   assert property ($onehot0({grant_served, grant_wake, grant_retry, grant_serve}))
