@@ -634,6 +634,12 @@ module vhq_port
   logic  [NUM_PORTS-1:0][  FRAME_W-1:0] cand_bytes_q;
   logic  [NUM_PORTS-1:0]                cand_jump_q;
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
+  logic  [NUM_PORTS-1:0]                direct_ready;
+  logic  [  GROUP_W-1:0]                direct_group;
+  head_t                                direct_head;
+  logic  [  FRAME_W-1:0]                direct_bytes;
+  logic                                 direct_jump;
+  logic  [  STAMP_W-1:0]                direct_target;
 
   assign early_present = record_valid && record.head.valid && (record.kind == GROUP_EV_SERVED);
   assign early_load = early_present && update_start_s0 && !update_error_s0;
@@ -690,7 +696,13 @@ module vhq_port
       .cand_head_q         (cand_head_q),
       .cand_bytes_q        (cand_bytes_q),
       .cand_jump_q         (cand_jump_q),
-      .cand_target_q       (cand_target_q)
+      .cand_target_q       (cand_target_q),
+      .direct_ready        (direct_ready),
+      .direct_group        (direct_group),
+      .direct_head         (direct_head),
+      .direct_bytes        (direct_bytes),
+      .direct_jump         (direct_jump),
+      .direct_target       (direct_target)
   );
 
   // ---------------------------------------------------------------------------
@@ -715,19 +727,25 @@ module vhq_port
   logic  [   NUM_PORTS-1:0]              arm_jump_q;
   logic  [   NUM_PORTS-1:0][STAMP_W-1:0] arm_target_q;
 
-  // Armed commands go ahead of every other decision
+  logic  [   NUM_PORTS-1:0]              direct_take;
+
+  // Armed commands go ahead of every other decision. The direct early group
+  // is taken only on an ungated port with no candidate registered, so that
+  // neither the fit check nor the arming ever sees it.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
+      direct_take[p] = direct_ready[p] && !cand_ready_q[p] && !gate_gated_q[p] && !arm_held[p];
       if (arm_ready_q != '0) begin
         decide_ready[p] = arm_ready_q[p];
       end else begin
-        decide_ready[p] = cand_ready_q[p] && gate_fit_pass[p] && !arm_held[p];
+        decide_ready[p] = (cand_ready_q[p] && gate_fit_pass[p] && !arm_held[p]) || direct_take[p];
       end
-      decide_group[p]  = arm_held[p] ? arm_group_q[p] : cand_group_q[p];
-      decide_head[p]   = arm_held[p] ? arm_head_q[p] : cand_head_q[p];
-      decide_bytes[p]  = arm_held[p] ? arm_bytes_q[p] : cand_bytes_q[p];
-      decide_jump[p]   = arm_held[p] ? arm_jump_q[p] : cand_jump_q[p];
-      decide_target[p] = arm_held[p] ? arm_target_q[p] : cand_target_q[p];
+      decide_group[p]  = arm_held[p] ? arm_group_q[p] : direct_take[p] ? direct_group : cand_group_q[p];
+      decide_head[p] = arm_held[p] ? arm_head_q[p] : direct_take[p] ? direct_head : cand_head_q[p];
+      decide_bytes[p]  = arm_held[p] ? arm_bytes_q[p] : direct_take[p] ? direct_bytes : cand_bytes_q[p];
+      decide_jump[p] = arm_held[p] ? arm_jump_q[p] : direct_take[p] ? direct_jump : cand_jump_q[p];
+      decide_target[p] = arm_held[p] ? arm_target_q[p] :
+          direct_take[p] ? direct_target : cand_target_q[p];
     end
   end
 

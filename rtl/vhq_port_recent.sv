@@ -64,7 +64,14 @@ module vhq_port_recent
     output head_t        [                NUM_PORTS-1:0]              cand_head_q,
     output logic         [                NUM_PORTS-1:0][FRAME_W-1:0] cand_bytes_q,
     output logic         [                NUM_PORTS-1:0]              cand_jump_q,
-    output logic         [                NUM_PORTS-1:0][STAMP_W-1:0] cand_target_q
+    output logic         [                NUM_PORTS-1:0][STAMP_W-1:0] cand_target_q,
+    // early group of a port that has no other, offered to the arbiter at once
+    output logic         [                NUM_PORTS-1:0]              direct_ready,
+    output logic         [                  GROUP_W-1:0]              direct_group,
+    output head_t                                                     direct_head,
+    output logic         [                  FRAME_W-1:0]              direct_bytes,
+    output logic                                                      direct_jump,
+    output logic         [                  STAMP_W-1:0]              direct_target
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -72,7 +79,11 @@ module vhq_port_recent
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
 
   recent_t [NUM_PORTS-1:0] recent_early_q;
+  recent_t [NUM_PORTS-1:0] recent_early_now;
   recent_t [NUM_PORTS-1:0] recent_fresh_q;
+  logic                    early_taken_valid_q;
+  recent_t                 early_taken_q;
+  logic    [NUM_PORTS-1:0] early_taken_port;
 
   function automatic logic port_match(input logic [GROUP_W-1:0] group, input int unsigned port);
     return 32'(group >> LOCAL_W) == 32'(port);
@@ -87,23 +98,47 @@ module vhq_port_recent
   // needs a compare. Two records of one port are never alone, so either may
   // take the entry.
   //
-  // The entry is written whenever a SERVED record of its port is presented
-  // and is valid only if the record was taken. This keeps the record checks
-  // off the data enables. A record that waits only delays its candidate.
+  // The SERVED record arrives late from the group structure, so it is first
+  // held in one register shared by the ports, written whenever a record is
+  // presented and valid only if the record was taken. The port entries are
+  // loaded from that register a cycle later, and the candidate of that cycle
+  // takes it through a bypass, which keeps the entry as early as the record
+  // allows and the port decode off the record path.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_taken_valid_q <= 1'b0;
+    end else begin
+      early_taken_valid_q <= update_early_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_present_s0) begin
+      early_taken_q.valid    <= 1'b1;
+      early_taken_q.group    <= update_group_s0;
+      early_taken_q.head     <= update_head_s0;
+      early_taken_q.start    <= update_start_s0;
+      early_taken_q.finish   <= '0;
+      early_taken_q.eligible <= update_eligible_s0;
+      early_taken_q.bytes    <= wire_bytes(update_head_s0.length);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      early_taken_port[p] = early_taken_valid_q && port_match(early_taken_q.group, p);
+      recent_early_now[p] = early_taken_port[p] ? early_taken_q : recent_early_q[p];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_early_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (update_present_s0 && port_match(update_group_s0, p)) begin
-          recent_early_q[p].valid    <= update_early_s0;
-          recent_early_q[p].group    <= update_group_s0;
-          recent_early_q[p].head     <= update_head_s0;
-          recent_early_q[p].start    <= update_start_s0;
-          recent_early_q[p].finish   <= '0;
-          recent_early_q[p].eligible <= update_eligible_s0;
-          recent_early_q[p].bytes    <= wire_bytes(update_head_s0.length);
+        if (early_taken_port[p]) begin
+          recent_early_q[p] <= early_taken_q;
         end else if (update_activate_s1 && port_match(update_group_s1, p)) begin
           recent_early_q[p].valid    <= 1'b1;
           recent_early_q[p].group    <= update_group_s1;
@@ -186,7 +221,7 @@ module vhq_port_recent
 
     assign port_vtime_now = port_vtime[p][STAMP_W-1:0];
     assign recent_fresh = recent_fresh_q[p];
-    assign recent_early = recent_early_q[p];
+    assign recent_early = recent_early_now[p];
     assign write_valid = update_valid_s4 && update_s4.head.valid && port_match(update_s4.group, p);
 
     always_comb begin
@@ -316,6 +351,11 @@ module vhq_port_recent
 
     assign chosen = early_take || fresh_take || ((best_ok || jump_ok) && group_selectable[index]);
 
+    // The SERVED record taken in the last cycle skips the candidate register
+    // when its group is the only one of the port, which takes one cycle out
+    // of the head-choice loop. The trees play no part in that case.
+    assign direct_ready[p] = early_taken_port[p] && early_take && early_only && port_open[p];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ready_q  <= 1'b0;
@@ -351,6 +391,12 @@ module vhq_port_recent
     assign cand_jump_q[p] = jump_q;
     assign cand_target_q[p] = target_q;
   end
+
+  assign direct_group  = early_taken_q.group;
+  assign direct_head   = early_taken_q.head;
+  assign direct_bytes  = FRAME_W'(early_taken_q.bytes);
+  assign direct_jump   = !early_taken_q.eligible;
+  assign direct_target = early_taken_q.start;
 
   logic unused_recent;
 
