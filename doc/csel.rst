@@ -209,12 +209,16 @@ as for any served record.
 
 Loop records are taken into an input buffer of four records, and
 ``port_csel_serve_ready`` is low only while the buffer is full (and before
-the class rows are cleared). The oldest record enters stage 0 when its
-subscriber is clear, an output-queue entry is free and a parking slot is
-free, and an empty buffer hands the offered record straight to stage 0. A
-subscriber hazard or full parking slots therefore hold the buffer, not the
-port's decision register, and the views that wait for a held record do not
-hold the queue table's commands.
+the class rows are cleared). The record offered by the port counts as the
+youngest entry of the buffer. The oldest entry whose subscriber is clear
+(not in stages 1 to 3 and not having its look-ahead row written) and that has
+no older entry of its own group enters stage 0 when an output-queue entry and
+a parking slot are free. A loop record therefore never waits behind a record
+of another group, records of one group keep their order, and an offered
+record with nothing ahead of it goes straight to stage 0. A subscriber hazard
+or full parking slots hold the buffer, not the port's decision register, and
+the views that wait for a held record do not hold the queue table's
+commands.
 
 Each group counts the loop records that have entered stage 0 and whose view
 has not been taken (two bits a group). Views of one group arrive in decision

@@ -99,8 +99,15 @@ The candidate of a port is chosen from the tree results by these rules.
    no group is eligible and the smallest start of the trees is its own. An
    ACTIVATE record is offered one cycle later, since its start needs a
    compare with V.
+5. In the cycle after its SERVED record is taken, a group that is the only
+   one of its port under rule 4 is offered to the port arbiter directly,
+   without waiting for the candidate register. This applies only to an
+   ungated port with no armed command and no registered candidate, so the
+   fit check and the arming never see such a decision. The candidate
+   register takes the same group in that cycle, and the decision register
+   it fills keeps the stale candidate from being decided again.
 
-Rules 3 and 4 apply only while no other group of the port is settling or
+Rules 3 to 5 apply only while no other group of the port is settling or
 being written, since such a group is in neither the trees nor the held
 entry. A tree result counts as naming the held group only when it carries
 the start that the group has now. A group that was decided again before its
@@ -233,6 +240,13 @@ after the record is taken. A record for a group whose previous record is
 still in this pipeline waits. The lock of a SERVED record is released when
 the record is taken, and the group stays out of the trees until it is
 written.
+
+A SERVED record that is taken is also held for one cycle in a register
+shared by all ports, with its head, its start (the locked finish) and its
+eligibility. The early entry of its port (rule 4) is loaded from that
+register, and in that cycle the candidate logic and the direct offer
+(rule 5) take it through a bypass. The record's port decode and its table
+lookup therefore never meet on one path into the per-port entries.
 
 The actions taken for each record are listed below.
 

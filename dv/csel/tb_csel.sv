@@ -519,6 +519,7 @@ module tb_csel;
   int                         loop_parked;
   int                         loop_retries;
   int                         serve_held_max;
+  int                         serve_passed;
   int                         view_gap_percent;
   queue_ahead_t [CLASSES-1:0] last_view_ahead     [NUM_SUBS];
   int                         loop_seq            [NUM_SUBS];
@@ -757,6 +758,10 @@ module tb_csel;
       fail($sformatf("two records taken in one cycle"));
     end
     if (rst_n && dut.grant_retry) loop_retries++;
+    // a loop record that enters ahead of an older held record
+    if (rst_n && dut.grant_serve && dut.serve_held_q[0] && (dut.serve_index != 0)) begin
+      serve_passed++;
+    end
     if (rst_n && ($countones(dut.serve_held_q) > serve_held_max)) begin
       serve_held_max = $countones(dut.serve_held_q);
     end
@@ -915,9 +920,9 @@ module tb_csel;
     longint         due;
   } return_item_t;
 
-  answer_item_t answer_q       [$];
-  return_item_t return_q       [$];
-  shaper_tier_e tier_drawn     [NUM_SUBS] [$];
+  answer_item_t answer_q                 [       $];
+  return_item_t return_q                 [       $];
+  shaper_tier_e tier_drawn               [NUM_SUBS] [$];
   int           answer_delay_max;
   int           return_delay_min;
   int           return_delay_max;
@@ -926,7 +931,7 @@ module tb_csel;
   int           committed_return_percent;
   int           answers_held_max;
   int           returns_held;
-  int           returns_seen   [3];
+  int           returns_seen             [       3];
   int           rekeys_seen;
   int           suppressed_seen;
 
@@ -936,19 +941,19 @@ module tb_csel;
     return_item_t later;
     int           pick;
     longint       last_due;
-    pick                          = $urandom_range(0, 99);
-    item.answer                   = '0;
-    item.answer.group             = decide.group;
-    item.answer.port              = decide.port;
-    item.answer.sub               = decide.sub;
+    pick = $urandom_range(0, 99);
+    item.answer = '0;
+    item.answer.group = decide.group;
+    item.answer.port = decide.port;
+    item.answer.sub = decide.sub;
     item.answer.tier              = (pick < shaped_percent) ? SHAPER_TIER_SHAPED :
         (pick < shaped_percent + excess_percent) ? SHAPER_TIER_EXCESS : SHAPER_TIER_COMMITTED;
     // A subscriber with shaper profile 0 is always answered committed
     if (cfg_table[decide.cfg_bank][decide.sub].shaper_profile == '0) begin
       item.answer.tier = SHAPER_TIER_COMMITTED;
     end
-    last_due                      = (answer_q.size() > 0) ? answer_q[$].due : cycle;
-    item.due                      = cycle + longint'($urandom_range(0, answer_delay_max));
+    last_due = (answer_q.size() > 0) ? answer_q[$].due : cycle;
+    item.due = cycle + longint'($urandom_range(0, answer_delay_max));
     if (item.due <= last_due) item.due = last_due + 1;
     answer_q.push_back(item);
     tier_drawn[decide.sub].push_back(item.answer.tier);
@@ -959,8 +964,9 @@ module tb_csel;
       later.node.kind = RETURN_SUB_UNSHAPED;
       later.node.tier = tier_e'($urandom_range(0, 1));
       return_q.push_back(later);
-    end else if (item.answer.tier == SHAPER_TIER_EXCESS &&
-                 $urandom_range(0, 99) < committed_return_percent) begin
+    end else if (item.answer.tier == SHAPER_TIER_EXCESS && $urandom_range(
+            0, 99
+        ) < committed_return_percent) begin
       later.node.kind = RETURN_SUB_COMMITTED;
       later.node.tier = TIER_COMMITTED;
       return_q.push_back(later);
@@ -1120,7 +1126,8 @@ module tb_csel;
       end
       SUB_EV_REKEY: begin
         if (!in_group[sub] || received_head[sub].tier != TIER_EXCESS) begin
-          fail($sformatf("re-key of sub %0d, which its group does not hold in the excess tier", sub));
+          fail($sformatf("re-key of sub %0d, which its group does not hold in the excess tier", sub
+               ));
         end
         received_head[sub].tier = TIER_COMMITTED;
         rekeys_seen++;
@@ -2201,7 +2208,8 @@ module tb_csel;
       if (can_serve_loop(sub)) serve_loop(sub, 1'b0, 1'b0);
     end
     wait_cycles(60);
-    $display("MEASURE csel_loop buffered_max=%0d", serve_held_max);
+    $display("MEASURE csel_loop buffered_max=%0d passed_older=%0d", serve_held_max, serve_passed);
+    if (serve_passed == 0) fail("no loop record passed an older record of another group");
     if (serve_held_max < 4) begin
       fail($sformatf("input buffer held at most %0d records", serve_held_max));
     end
@@ -2538,7 +2546,7 @@ module tb_csel;
 
     // A subscriber shaped with its last frame, a frame that arrives while it
     // waits, then its return
-    sub            = 5;
+    sub = 5;
     for (int bank = 0; bank < 2; bank++) cfg_table[bank][sub].shaper_profile = 1;
     shaped_percent = 100;
     enqueue(sub, 3, 300);
@@ -2553,8 +2561,9 @@ module tb_csel;
     drain();
     return_delay_min = 0;
     if (!in_group[sub] || received_head[sub].cls != 0) begin
-      fail($sformatf("returned subscriber head class %0d, in group %0d",
-                     received_head[sub].cls, in_group[sub]));
+      fail($sformatf(
+           "returned subscriber head class %0d, in group %0d", received_head[sub].cls, in_group[sub]
+           ));
     end
     serve_everything();
 

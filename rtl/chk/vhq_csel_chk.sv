@@ -63,7 +63,10 @@ module vhq_csel_chk
     input class_row_t                                row_new_s5,
     input logic                                      emit_s5,
     input logic       [      COUNT_W-1:0]            credit_used_q,
-    input logic       [      COUNT_W-1:0]            outq_count
+    input logic       [      COUNT_W-1:0]            outq_count,
+    input logic                                      queue_valid,
+    input logic                                      queue_ready,
+    input out_entry_t                                queue_entry
 );
 
   default clocking cb @(posedge clk);
@@ -248,6 +251,15 @@ module vhq_csel_chk
   a_serve_not_behind :
   assert property ((serve_offered & ~serve_blocked) != '0 |-> serve_valid)
   else $error("loop record waits behind records of other groups");
+
+  // A served record of a shaped subscriber that reaches the output with no
+  // answer paired waits for the shaper inside the head-choice loop. The
+  // shaper's early answer removes the wait only for a head sent long enough
+  // before its decision, so the case is counted rather than ruled out.
+  c_served_waits_answer :
+  cover property (queue_valid && !queue_ready && (!csel_dwrr_head_valid || csel_dwrr_head_ready) &&
+                  (queue_entry.origin == ORIGIN_RECORD) &&
+                  (queue_entry.head.kind == SUB_EV_SERVED) && !queue_entry.unshaped);
 
   a_one_served :
   assert property ($onehot0({grant_served, grant_wake, grant_retry, grant_serve}))
