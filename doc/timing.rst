@@ -209,13 +209,11 @@ its class profile in stage 1, ahead of the multiply.
 2 Head-choice loop
 ==================
 
-The head-choice loop of the microarchitecture document (section 3) is built
-to close in 9 cycles, against the 11.4 cycles of one 64-byte frame at
-25 Gb/s (26.9 ns of wire time with preamble and gap, at 2,353 ps a cycle).
-The budget below has not been met as a whole. The loop is connected at the
-top: the port stage sends each decision to the class selector, which sends
-the next subscriber head to the group structure, whose group record returns
-to the port stage.
+The head-choice loop of the microarchitecture document (section 3) must
+close within the 11.4 cycles of one 64-byte frame at 25 Gb/s (26.9 ns of
+wire time with preamble and gap, at 2,353 ps a cycle). The port stage sends
+each decision to the class selector, which sends the subscriber's next head
+to the group structure, whose group record returns to the port stage.
 
 The table below gives the decision spacing of one group alone on a 25 Gb/s
 port of 64-byte frames. The test needs 11.42 cycles or less.
@@ -223,50 +221,56 @@ port of 64-byte frames. The test needs 11.42 cycles or less.
 =============================  ===================  =====================================
 Test                           Cycles per decision  Make target
 =============================  ===================  =====================================
-``top_turnaround_latency``     16.0                 ``make run-top_turnaround_latency.1``
+``top_turnaround_latency``     14.0                 ``make run-top_turnaround_latency.1``
 =============================  ===================  =====================================
 
 The table below follows one decision of that test through the loop as built,
-read from the handshakes of the streams between the units. D is the cycle in
-which the port's decision register is loaded.
+read from the handshakes between the units. D is the cycle in which the port
+stage decides and loads its decision register.
 
 =======  ==========  ============================================================
 Cycle    Unit        Work
 =======  ==========  ============================================================
-D        vhq_port    decision register loaded, group locked
-D+1      vhq_csel    loop record taken by the empty input buffer into stage 0
-D+2      vhq_csel    stage 1: rows corrected, look-ahead checked
+D        vhq_port    lone group offered to the arbiter from the record register
+                     (rule 5 of the port datasheet), decided and locked
+D+1      vhq_csel    stage 0: loop record taken straight from the port into
+                     stage 0, class row, look-ahead row and configuration read
+D+2      vhq_csel    stage 1: rows corrected, look-ahead checked, V + L
 D+3      vhq_csel    stage 2: class update, first multiply stage
 D+4      vhq_csel    stage 3: multiply sums, starts against V + L
 D+5      vhq_csel    stage 4: finish order, V jump, head choice
-D+6      vhq_csel    stage 5: row written, head into the empty output queue
+D+6      vhq_csel    stage 5: row written, head into the empty output queue,
+                     answer paired
 D+7      vhq_csel    stage 6: output register, ``csel_dwrr_head`` valid and
                      taken by the group structure
-D+14     vhq_dwrr    ``dwrr_port_head`` valid, taken by the port stage
-D+15     vhq_port    candidate registered (rule 4 of the port datasheet)
-D+16     vhq_port    next decision register loaded
+D+13     vhq_dwrr    ``dwrr_port_head`` valid, taken by the port stage into its
+                     record register
+D+14     vhq_port    next decision of the group
 =======  ==========  ============================================================
 
-The class selector takes 6 cycles from the loop record to its head, one more
-than the budget below, because the shaping stage of its output registers
-every head. The subscriber in this test has shaper profile 0, so its record
-does not wait for the shaper's answer, which arrives at D+11. A record of a
-subscriber with a shaper profile waits for its answer and leaves at D+12, 20
-cycles a loop in this test. The DWRR engine takes 7 cycles where the budget
-allows 1, because its ring candidate and fast path are not built. The port
-stage takes 3 cycles from the group record to the next decision register, as
-budgeted. With a one-cycle DWRR step the loop would close in 10 cycles.
+The class selector takes 6 cycles from the loop record to its head. Each of
+its stages 1 to 4 holds one add, one compare level or one half of a multiply,
+and the head choice of stage 4 misses the unit netlist already (Section 3.2),
+so no stage can take on the next one. The output register belongs to the
+shaping stage, which pairs the shaper's answer and reads the subscriber's
+shaping state before the head leaves. The port stage takes 2 cycles. The
+SERVED record is registered once on arrival, and a group that is alone on its
+port is decided from that register in the next cycle, without the candidate
+register. Deciding in the cycle the record arrives would put its table
+lookup, the candidate checks and the arbiter on one path from the group
+structure's output queue. The DWRR engine takes 6 cycles in this build.
 
 2.1 Loop budget
 ===============
 
-The table below follows one decision of a lone group through the loop. D is
-the cycle in which the port arbiter chooses the group.
+The table below follows one decision of a lone group through the loop with
+the class selector and port stage as built and the DWRR step of the plan.
+D is the cycle in which the port stage decides.
 
 =======  ==========  ============================================================
 Cycle    Unit        Work
 =======  ==========  ============================================================
-D        vhq_port    group chosen and locked, decision register loaded
+D        vhq_port    group decided and locked, decision register loaded
 D+1      vhq_csel    stage 0: served record taken, class row, look-ahead row and
                      subscriber configuration read
 D+2      vhq_csel    stage 1: rows corrected, look-ahead checked, reciprocals,
@@ -274,22 +278,22 @@ D+2      vhq_csel    stage 1: rows corrected, look-ahead checked, reciprocals,
 D+3      vhq_csel    stage 2: class update, first multiply stage
 D+4      vhq_csel    stage 3: multiply sums, starts against V + L
 D+5      vhq_csel    stage 4: finish order, V jump, head choice
-D+6      vhq_csel    stage 5: row written, record offered through the empty
-                     output queue
-D+6      vhq_dwrr    ``SUB_EV_SERVED`` taken, stay, credit or candidate chosen,
+D+6      vhq_csel    stage 5: row written, head into the empty output queue
+D+7      vhq_csel    stage 6: answer paired, output register
+D+7      vhq_dwrr    ``SUB_EV_SERVED`` taken, stay, credit or candidate chosen,
                      group record loaded
-D+7      vhq_port    ``GROUP_EV_SERVED`` taken, lock released
-D+8      vhq_port    candidate registered (rule 4)
-D+9      vhq_port    next decision of the group
+D+8      vhq_port    ``GROUP_EV_SERVED`` taken into the record register, lock
+                     released
+D+9      vhq_port    next decision of the group (rule 5)
 =======  ==========  ============================================================
 
 A served record that arrives in an event-lane cycle claimed by an event
 operation waits one cycle, which makes that loop 10 cycles. Each stage holds
 at most one 32-bit add or compare level, or one of the two stages of a
-multiply, as the class selector's pipeline does today. A heap engine, or a
-DWRR engine that reads the group's head deficit and candidate from its group
-RAM, takes two cycles for its step instead of one, which makes the loop 10
-cycles, and 11 with the wait for the event lane.
+multiply. A heap engine, or a DWRR engine that reads the group's head
+deficit and candidate from its group RAM, takes two cycles for its step
+instead of one, which makes the loop 10 cycles, and 11 with the wait for the
+event lane.
 
 The mode router passes a record to the DWRR engine in the cycle it takes it,
 and to a heap engine one cycle later, from a two-entry output register that
@@ -298,6 +302,14 @@ keeps its choice off the engines' inputs. A WF2Q+ group's loop is therefore
 within the 11.4 cycles of a frame, and so does a WF2Q+ group without the
 wait. A WF2Q+ group whose served record waits for the event lane misses by
 0.6 cycles.
+
+A served record of a subscriber with a shaper profile needs the shaper's
+answer in stage 6. The shaper computes it ahead, when the head is sent to
+the group structure. In a 10-cycle loop that is three cycles before the
+head's decision, so the answer must follow the head within 9 cycles for the
+record not to wait. A group with a group shaper profile is held out of the
+port's choice until the answers of its decisions are in, so the port stage
+waits for the same answer.
 
 2.2 Work off the loop
 =====================
@@ -488,6 +500,16 @@ mode mover           The subscriber row read for a moved child is registered
 engine binding       The group mode copied from the group RAM is registered
                      before it is decoded over the groups, with the commit's
                      busy and done delayed by the same cycle.
+event FIFO           The queue table's event FIFO keeps its oldest entry in an
+                     output register, so the event reaches the class
+                     selector's deferred lists and the configuration banks'
+                     read address from flops. The latency of the FIFO is
+                     unchanged.
+port stage           A SERVED record is registered once in a register shared
+                     by the ports. The per-port early entries are loaded from
+                     it a cycle later and taken through a bypass in that
+                     cycle, so the record's table lookup no longer meets the
+                     port decode on its way to ``recent_early_q``.
 ===================  ==========================================================
 
 The router alone was synthesized after the change by ``make synth-unit
@@ -511,3 +533,37 @@ reads the group's active count, to the start of a migration
 (``route_move_from_engine``), which the migration unit and the rebuild
 sequencer take in the same cycle.
 
+The class selector and the port stage were synthesized after their changes
+at reduced size, with the figures below. Both meet the clock by the estimate
+and miss on the netlist with an ideal clock.
+
+==============  ==================  ==================
+Figure          ``vhq_csel``        ``vhq_port``
+==============  ==================  ==================
+Parameters      ``NUM_SUBS=256``,   ``NUM_PORTS=4``
+                ``NUM_PORTS=4``
+Cells           104,820             154,043
+Registers       21,104              33,853
+Area            26,675 um2          24,901 um2
+WNS estimate    +25 ps              +15 ps
+WNS netlist     -170 ps             -115 ps
+TNS netlist     -1,528 ps           -308 ps
+==============  ==================  ==================
+
+The targets were ``make synth-unit UNIT=vhq_csel FLIST=rtl/vhq_csel.f
+PARAMS="NUM_SUBS=256 NUM_PORTS=4"`` and ``make synth-unit UNIT=vhq_port
+FLIST=rtl/vhq_port.f PARAMS="NUM_PORTS=4"``.
+
+In the class selector the worst netlist paths start at the
+``port_csel_allowed`` input, which is timed with 706 ps of input delay, and
+end in stage 5 through the head choice of stage 4 (``head_out_s5`` and
+``row_new_s5``). The path from the event input to the deferred lists ends
+with 68 ps to spare on the netlist even with that input delay, and the
+configuration read address leaves with 25 ps by the estimate. In the full
+build both start at the FIFO's output register. In the port stage the
+record input reaches the record register with 195 ps to spare and the
+decision register with 202 ps. The worst netlist path is the restart of a
+shaped group, from ``restart_s1_group_q`` through the start lookup and the
+subtraction into ``restart_s2_delta_q`` (-115 ps), which was not changed.
+The early entries miss by 7 ps, on the activation path from
+``vtime_s1_q``. The full build has not been run again.
