@@ -308,8 +308,9 @@ answer in stage 6. The shaper computes it ahead, when the head is sent to
 the group structure. In a 10-cycle loop that is three cycles before the
 head's decision, so the answer must follow the head within 9 cycles for the
 record not to wait. A group with a group shaper profile is held out of the
-port's choice until the answers of its decisions are in, so the port stage
-waits for the same answer.
+port's choice until the answers of its decisions are in. Every subscriber of
+the group charges the group's peak bucket, so that answer is not given ahead
+and such a group waits for it, about 11 cycles after each decision.
 
 2.2 Work off the loop
 =====================
