@@ -302,15 +302,21 @@ An answer that arrives in the cycle its record reaches the register stage is
 taken at once, without a slot.
 
 Answers wait in 16 slots. Records of one group leave in decision order, but a
-parked loop record lets records of other groups pass it, so a record takes the
-oldest answer held for its own group. Each slot counts the older answers of
+parked loop record, or a loop record held in the input buffer, lets records
+of other groups pass it, so a record takes the oldest answer held for its own
+group. Each slot counts the older answers of
 its group, and the one with none ahead is taken. An answer is held from its
 arrival until its record leaves, and at most 13 records are taken and not yet
 sent (four in the input buffer, eight reserved in the output queue and one in
 the register), so the slots never fill. The unit tests held at most nine. In
 the block a decision is charged when the queue table takes it, one cycle or
-more after the selector, and the answer follows 10 cycles after the charge,
-so the head of a record that proceeds waits about five cycles for it.
+more after the selector. An answer that the shaper worked out ahead, when the
+head was sent to the group structure, follows one cycle after the charge and
+is held before the record reaches the register stage. An answer worked out
+at the charge follows about 10 cycles after it, so the head of a record that
+proceeds waits about five cycles. The checker counts each cycle in which a
+served record of a shaped subscriber waits at the register stage
+(``c_served_waits_answer``).
 
 A served record of a subscriber whose configuration has shaper profile 0 does
 not wait, because its answer is known: the subscriber is unshaped and in the
