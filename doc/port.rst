@@ -637,10 +637,10 @@ Figure                                           Result
 Decision latency, port ready (XOFF released)     2 cycles
 to ``port_qtab_decide`` transfer
 Decision rate, every port ready                  one per 2.00 cycles
-Lone group, 64-byte frames, no pacing limit      one per 10.7 cycles
+Lone group, 64-byte frames, no pacing limit      one per 9.4 to 9.5 cycles
 Activation above V to decision (lone group)      7 cycles
-SERVED record to next decision of its group      2 cycles (3 to the transfer)
-Lone group, record 6 cycles after the class      one per 9.0 cycles
+SERVED record to next decision of its group      1 cycle (2 to the transfer)
+Lone group, record 6 cycles after the class      one per 8.0 cycles
 selector takes the decision
 (``make run-port_loop.1``)
 Shares, 256 to 1,518-byte frames                 within 1,480 bytes of fluid
