@@ -207,7 +207,7 @@ is in, unless its own view comes first. A record enters stage 0 in cycle s0
 and its head leaves six cycles later when it proceeds and its answer is in,
 as for any served record.
 
-Loop records are taken into an input buffer of four records, and
+Loop records are taken into an input buffer of eight records, and
 ``port_csel_serve_ready`` is low only while the buffer is full (and before
 the class rows are cleared). The record offered by the port counts as the
 youngest entry of the buffer. The oldest entry whose subscriber is clear
@@ -301,13 +301,13 @@ cycle after both the record and its answer have reached the register stage.
 An answer that arrives in the cycle its record reaches the register stage is
 taken at once, without a slot.
 
-Answers wait in 16 slots. Records of one group leave in decision order, but a
+Answers wait in 17 slots. Records of one group leave in decision order, but a
 parked loop record, or a loop record held in the input buffer, lets records
 of other groups pass it, so a record takes the oldest answer held for its own
 group. Each slot counts the older answers of
 its group, and the one with none ahead is taken. An answer is held from its
-arrival until its record leaves, and at most 13 records are taken and not yet
-sent (four in the input buffer, eight reserved in the output queue and one in
+arrival until its record leaves, and at most 17 records are taken and not yet
+sent (eight in the input buffer, eight reserved in the output queue and one in
 the register), so the slots never fill. The unit tests held at most nine. In
 the block a decision is charged when the queue table takes it, one cycle or
 more after the selector. An answer that the shaper worked out ahead, when the
@@ -618,12 +618,12 @@ Test                    Stimulus                                          Result
                         five listed rows and an idle row, under traffic   whole, 5 restores per seed
                         on ten other subscribers, and during the walk
                         that restores three of them
-``csel_loop``           loop records on eight subscribers, two to a       pass, 420 to 440 proceeded,
-                        group, with full, slow and partial look-ahead,    193 to 225 parked, 33 to 41
-                        beside served records of the queue table on the   tried again per seed, head
-                        other eight, then a reset with views owed, and    6 cycles after the record,
-                        the output held until the input buffer is full    input buffer full (4)
-                        (a group each for the loop subscribers)
+``csel_loop``           loop records on eight subscribers, two to a       pass, 436 to 487 proceeded,
+                        group, with full, slow and partial look-ahead,    204 parked, 34 to 40 tried
+                        beside served records of the queue table on the   again per seed, head 6
+                        other eight, then a reset with views owed, and    cycles after the record,
+                        the output held until the input buffer is full    input buffer 7 of 8, 4
+                        (a group each for the loop subscribers)           records passed older ones
 ``csel_shape_pair``     committed and excess answers up to 20 cycles      pass, 8 to 9 answers held
                         late on the traffic of ``csel_loop``, then the
                         output held

@@ -69,11 +69,14 @@ module vhq_csel
   localparam int unsigned CREDIT_W = $clog2(OUTQ_DEPTH + 1);
   localparam int unsigned HAZARD_STAGES = 5;
   localparam int unsigned FORWARD_STAGES = 2;
-  localparam int unsigned SERVE_SLOTS = 4;
+  localparam int unsigned SERVE_SLOTS = 8;
   localparam int unsigned SERVE_COUNT_W = $clog2(SERVE_SLOTS + 1);
   localparam int unsigned SERVE_CHOICES = SERVE_SLOTS + 1;
   localparam int unsigned SERVE_INDEX_W = $clog2(SERVE_CHOICES);
-  localparam int unsigned ANSWER_SLOTS = 16;
+  // An answer can arrive for any record taken and not yet sent: those in the
+  // input buffer, those holding output-queue entries and the one in the
+  // output register.
+  localparam int unsigned ANSWER_SLOTS = SERVE_SLOTS + OUTQ_DEPTH + 1;
   localparam int unsigned EVENT_SOURCES = 4;
 
   typedef enum logic [1:0] {
