@@ -301,14 +301,15 @@ cycle after both the record and its answer have reached the register stage.
 An answer that arrives in the cycle its record reaches the register stage is
 taken at once, without a slot.
 
-Answers wait in 17 slots. Records of one group leave in decision order, but a
+Answers wait in 16 slots. Records of one group leave in decision order, but a
 parked loop record, or a loop record held in the input buffer, lets records
 of other groups pass it, so a record takes the oldest answer held for its own
 group. Each slot counts the older answers of
 its group, and the one with none ahead is taken. An answer is held from its
-arrival until its record leaves, and at most 17 records are taken and not yet
-sent (eight in the input buffer, eight reserved in the output queue and one in
-the register), so the slots never fill. The unit tests held at most nine. In
+arrival until its record leaves the output queue, and at most 16 records are
+taken and not yet paired (eight in the input buffer and eight holding
+output-queue entries), so the slots never fill. A record in the output
+register has already taken its answer. The unit tests held at most nine. In
 the block a decision is charged when the queue table takes it, one cycle or
 more after the selector. An answer that the shaper worked out ahead, when the
 head was sent to the group structure, follows one cycle after the charge and

@@ -73,10 +73,9 @@ module vhq_csel
   localparam int unsigned SERVE_COUNT_W = $clog2(SERVE_SLOTS + 1);
   localparam int unsigned SERVE_CHOICES = SERVE_SLOTS + 1;
   localparam int unsigned SERVE_INDEX_W = $clog2(SERVE_CHOICES);
-  // An answer can arrive for any record taken and not yet sent: those in the
-  // input buffer, those holding output-queue entries and the one in the
-  // output register.
-  localparam int unsigned ANSWER_SLOTS = SERVE_SLOTS + OUTQ_DEPTH + 1;
+  // An answer can arrive for any record taken and not yet paired, which is
+  // one in the input buffer or one holding an output-queue entry.
+  localparam int unsigned ANSWER_SLOTS = SERVE_SLOTS + OUTQ_DEPTH;
   localparam int unsigned EVENT_SOURCES = 4;
 
   typedef enum logic [1:0] {
