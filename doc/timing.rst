@@ -535,20 +535,21 @@ reads the group's active count, to the start of a migration
 sequencer take in the same cycle.
 
 The class selector and the port stage were synthesized after their changes
-at reduced size, with the figures below. Both meet the clock by the estimate
-and miss on the netlist with an ideal clock.
+at reduced size, with the figures below. The class selector run has the
+input buffer of eight records. Both meet the clock by the estimate and miss
+on the netlist with an ideal clock.
 
 ==============  ==================  ==================
 Figure          ``vhq_csel``        ``vhq_port``
 ==============  ==================  ==================
 Parameters      ``NUM_SUBS=256``,   ``NUM_PORTS=4``
                 ``NUM_PORTS=4``
-Cells           104,820             154,043
-Registers       21,104              33,853
-Area            26,675 um2          24,901 um2
-WNS estimate    +25 ps              +15 ps
-WNS netlist     -170 ps             -115 ps
-TNS netlist     -1,528 ps           -308 ps
+Cells           107,566             154,043
+Registers       21,319              33,853
+Area            26,965 um2          24,901 um2
+WNS estimate    +32 ps              +15 ps
+WNS netlist     -222 ps             -115 ps
+TNS netlist     -12,351 ps          -308 ps
 ==============  ==================  ==================
 
 The targets were ``make synth-unit UNIT=vhq_csel FLIST=rtl/vhq_csel.f
@@ -558,10 +559,14 @@ FLIST=rtl/vhq_port.f PARAMS="NUM_PORTS=4"``.
 In the class selector the worst netlist paths start at the
 ``port_csel_allowed`` input, which is timed with 706 ps of input delay, and
 end in stage 5 through the head choice of stage 4 (``head_out_s5`` and
-``row_new_s5``). The path from the event input to the deferred lists ends
-with 68 ps to spare on the netlist even with that input delay, and the
-configuration read address leaves with 25 ps by the estimate. In the full
-build both start at the FIFO's output register. In the port stage the
+``row_new_s5``, -222 ps). The answer slots' counts (``slot_ahead_q``) missed
+by 160 ps with 17 slots in this run. The slots were set back to 16 after it,
+as in the run before with a buffer of four records, where these paths did
+not show, and the unit was not synthesized again. The paths from the event
+input to the deferred lists end with 20 ps to spare on the netlist even with
+that input delay. In the full build they start at the FIFO's output
+register. The run before, with a buffer of four records, met the estimate by
+25 ps and missed the netlist by 170 ps on the same stage-4 paths. In the port stage the
 record input reaches the record register with 195 ps to spare and the
 decision register with 202 ps. The worst netlist path is the restart of a
 shaped group, from ``restart_s1_group_q`` through the start lookup and the
