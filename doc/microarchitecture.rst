@@ -494,12 +494,14 @@ of a decision never reaches the class selector before its served record.
 3.3 Class selector
 ------------------
 
-The class selector takes ``port_csel_serve`` into an input buffer of four
+The class selector takes ``port_csel_serve`` into an input buffer of eight
 records in the cycle it is offered, and ``port_csel_serve_ready`` is low only
 while the buffer is full. A record leaves the buffer in a decision-lane cycle,
 taking turns with reselects when both wait, or in an event-lane cycle that no
-event operation claims. It leaves once no operation of its subscriber is in
-stages 1 to 3, and an empty buffer passes a record straight to stage 0. The
+event operation claims. The oldest record whose subscriber has no operation
+in stages 1 to 3 and that has no older record of its group in the buffer
+leaves first, so a record never waits behind another group's, and a record
+with nothing ahead of it passes straight to stage 0. The
 buffer keeps a subscriber hazard and full parking slots off the port's
 decision register. Held there, they would hold every later decision, and the
 views that wait for the held record would hold the queue table's commands
@@ -546,7 +548,7 @@ its subscriber, and takes the status of class ``c`` from it: a valid head
 keeps the class announced with that length, while a waiting, held or empty
 queue drops the announcement and sends the backlog pulse, as a served record
 does today. Up to four records wait in parking slots, and the input buffer
-holds its head record while all four are full. A view that wakes a record is
+holds its records while all four are full. A view that wakes a record is
 forwarded to it in the cycle it is written.
 
 A served record runs through the existing pipeline (section 1.8 of the class
@@ -642,8 +644,9 @@ register, loaded with ``cfg_bank`` as before, feeds both streams as section
 3.2 gives, so the served record reaches the class selector in the cycle after
 the decision. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
 and the record is offered as the port's candidate from the cycle after it is
-taken (rule 4 of the port datasheet), so the group can be decided again two
-cycles after its record.
+taken (rule 4 of the port datasheet). A group alone on its port is offered to
+the arbiter in that cycle without the candidate register (rule 5), so it can
+be decided again in the cycle after its record is taken.
 
 A group with a shaper profile is held out of the choice until the shaper's
 answers to its decisions are in, because the SERVED record of an unshaped
