@@ -34,6 +34,9 @@ module vhq_csel_chk
     input logic                                      ram_init_done,
     input logic                                      init_done,
     input logic       [  SERVE_SLOTS-1:0]            serve_held_q,
+    input logic       [    SERVE_SLOTS:0]            serve_offered,
+    input logic       [    SERVE_SLOTS:0]            serve_blocked,
+    input logic                                      serve_valid,
     input logic                                      grant_served,
     input logic                                      grant_wake,
     input logic                                      grant_serve,
@@ -60,7 +63,10 @@ module vhq_csel_chk
     input class_row_t                                row_new_s5,
     input logic                                      emit_s5,
     input logic       [      COUNT_W-1:0]            credit_used_q,
-    input logic       [      COUNT_W-1:0]            outq_count
+    input logic       [      COUNT_W-1:0]            outq_count,
+    input logic                                      queue_valid,
+    input logic                                      queue_ready,
+    input out_entry_t                                queue_entry
 );
 
   default clocking cb @(posedge clk);
@@ -239,6 +245,21 @@ module vhq_csel_chk
   a_serve_slots_packed :
   assert property ((serve_held_q & (serve_held_q + 1'b1)) == '0)
   else $error("input buffer slots not filled from the oldest");
+
+  // A held record that is free of hazards and has no older record of its
+  // group waiting is offered, whatever records of other groups are ahead.
+  a_serve_not_behind :
+  assert property ((serve_offered & ~serve_blocked) != '0 |-> serve_valid)
+  else $error("loop record waits behind records of other groups");
+
+  // A served record of a shaped subscriber that reaches the output with no
+  // answer paired waits for the shaper inside the head-choice loop. The
+  // shaper's early answer removes the wait only for a head sent long enough
+  // before its decision, so the case is counted rather than ruled out.
+  c_served_waits_answer :
+  cover property (queue_valid && !queue_ready && (!csel_dwrr_head_valid || csel_dwrr_head_ready) &&
+                  (queue_entry.origin == ORIGIN_RECORD) &&
+                  (queue_entry.head.kind == SUB_EV_SERVED) && !queue_entry.unshaped);
 
   a_one_served :
   assert property ($onehot0({grant_served, grant_wake, grant_retry, grant_serve}))
