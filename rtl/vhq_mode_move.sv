@@ -60,6 +60,10 @@ module vhq_mode_move
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam logic [3:0] RAM_LAST_HEAD = 4'd9;
+  localparam int unsigned STAMP_PARTS = 4;
+  localparam int unsigned STAMP_SLICE_W = RECIP_W / STAMP_PARTS;
+  localparam int unsigned STAMP_PART_W = LEN_W + STAMP_SLICE_W;
+  localparam int unsigned STAMP_PAIR_W = STAMP_PART_W + STAMP_SLICE_W;
 
   typedef enum logic [3:0] {
     MOVE_IDLE,
@@ -80,46 +84,49 @@ module vhq_mode_move
   // Signals
   // ---------------------------------------------------------------------------
 
-  move_state_e                     state_q;
-  logic        [      GROUP_W-1:0] group_q;
-  logic                            bank_q;
-  logic                            from_heap_q;
-  logic        [       HEAP_W-1:0] from_engine_q;
-  logic                            to_heap_q;
-  logic        [       HEAP_W-1:0] to_engine_q;
-  head_t                           child_q;
-  sub_cfg_t                        config_q;
-  logic                            reply_valid_q;
-  head_t                           reply_head_q;
-  logic                            carried_seen_q;
-  logic                            head_missing_q;
-  logic        [             15:0] cycles_q;
-  logic        [          SUB_W:0] children_q;
-  logic                            head_missing;
+  move_state_e                                       state_q;
+  logic        [      GROUP_W-1:0]                   group_q;
+  logic                                              bank_q;
+  logic                                              from_heap_q;
+  logic        [       HEAP_W-1:0]                   from_engine_q;
+  logic                                              to_heap_q;
+  logic        [       HEAP_W-1:0]                   to_engine_q;
+  head_t                                             child_q;
+  sub_cfg_t                                          config_q;
+  logic                                              reply_valid_q;
+  head_t                                             reply_head_q;
+  logic                                              carried_seen_q;
+  logic                                              head_missing_q;
+  logic        [             15:0]                   cycles_q;
+  logic        [          SUB_W:0]                   children_q;
+  logic                                              head_missing;
 
   // last head per group
-  logic                            last_wr_en;
-  logic        [GROUP_INDEX_W-1:0] last_wr_group;
-  head_t                           last_wr_head;
-  logic                            last_rd_en;
-  head_t                           last_rd_head;
-  logic                            last_rd_corrected;
-  logic                            last_rd_lost;
-  logic                            last_init_done;
+  logic                                              last_wr_en;
+  logic        [GROUP_INDEX_W-1:0]                   last_wr_group;
+  head_t                                             last_wr_head;
+  logic                                              last_rd_en;
+  head_t                                             last_rd_head;
+  logic                                              last_rd_corrected;
+  logic                                              last_rd_lost;
+  logic                                              last_init_done;
 
   // finish stamp of the moved child
-  logic                            stamp_in_valid;
-  logic                            stamp_out_valid;
-  logic        [      STAMP_W-1:0] stamp_start;
-  logic        [      STAMP_W-1:0] stamp_finish;
-  logic                            unused_stamp;
+  logic                                              stamp_in_valid;
+  logic                                              stamp_valid_s1;
+  logic                                              stamp_valid_s2;
+  logic                                              stamp_out_valid;
+  logic        [  STAMP_PARTS-1:0][STAMP_PART_W-1:0] stamp_part_s1;
+  logic        [ STAMP_PAIR_W-1:0]                   stamp_low_s2;
+  logic        [ STAMP_PAIR_W-1:0]                   stamp_high_s2;
+  logic        [      STAMP_W-1:0]                   stamp_finish;
 
   // Fields the migration does not use
-  logic                            unused_fields;
+  logic                                              unused_fields;
   assign unused_fields = ^{merge_move_taken_head.group, merge_move_taken_head.cfg_bank,
                                merge_move_head.group, merge_move_head.cfg_bank,
                                last_rd_corrected, last_init_done, config_q.group,
-                               config_q.class_profile, config_q.shaper_profile, stamp_start};
+                               config_q.class_profile, config_q.shaper_profile};
 
   // ---------------------------------------------------------------------------
   // Last head taken by the port stage
@@ -155,28 +162,51 @@ module vhq_mode_move
   // ---------------------------------------------------------------------------
   // Finish stamp
   // ---------------------------------------------------------------------------
+  // The product is formed from four 14x6 partial products over two stages,
+  // so the multiplier and each add take a stage of their own. The stamp
+  // takes the registered row, not the RAM's read data.
 
-  // The stamp takes the registered row, so the RAM's read data does not
-  // reach the multiplier in the cycle it arrives.
   assign stamp_in_valid = state_q == MOVE_MULTIPLY;
 
-  vhq_tstamp #(
-      .START_W  (STAMP_W),
-      .LANES    (1),
-      .PAYLOAD_W(1)
-  ) u_stamp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (stamp_in_valid),
-      .in_start   ('0),
-      .in_length  (child_q.length),
-      .in_recip   (config_q.recip_weight),
-      .in_payload (1'b0),
-      .out_valid  (stamp_out_valid),
-      .out_start  (stamp_start),
-      .out_finish (stamp_finish),
-      .out_payload(unused_stamp)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_valid_s1  <= 1'b0;
+      stamp_valid_s2  <= 1'b0;
+      stamp_out_valid <= 1'b0;
+    end else begin
+      stamp_valid_s1  <= stamp_in_valid;
+      stamp_valid_s2  <= stamp_valid_s1;
+      stamp_out_valid <= stamp_valid_s2;
+    end
+  end
+
+  // stage 1: partial products
+  always_ff @(posedge clk) begin
+    if (stamp_in_valid) begin
+      for (int part = 0; part < STAMP_PARTS; part++) begin
+        stamp_part_s1[part] <= STAMP_PART_W'(child_q.length) *
+            STAMP_PART_W'(config_q.recip_weight[part*STAMP_SLICE_W+:STAMP_SLICE_W]);
+      end
+    end
+  end
+
+  // stage 2: pairs
+  always_ff @(posedge clk) begin
+    if (stamp_valid_s1) begin
+      stamp_low_s2  <= STAMP_PAIR_W'(stamp_part_s1[0]) +
+          (STAMP_PAIR_W'(stamp_part_s1[1]) << STAMP_SLICE_W);
+      stamp_high_s2 <= STAMP_PAIR_W'(stamp_part_s1[2]) +
+          (STAMP_PAIR_W'(stamp_part_s1[3]) << STAMP_SLICE_W);
+    end
+  end
+
+  // stage 3: scaled sum, held until the next child
+  always_ff @(posedge clk) begin
+    if (stamp_valid_s2) begin
+      stamp_finish <= STAMP_W'(stamp_low_s2 >> RECIP_FRAC_W) +
+          (STAMP_W'(stamp_high_s2) << (2 * STAMP_SLICE_W - RECIP_FRAC_W));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Drain replies

@@ -22,10 +22,10 @@ module vhq_mode_route
     output logic                                     route_dwrr_head_valid,
     input  logic                                     route_dwrr_head_ready,
     output sub_head_t                                route_dwrr_head,
-    // heap engines, one payload for all
+    // heap engines, one register per engine
     output logic      [ NUM_HEAPS-1:0]               route_heap_head_valid,
     input  logic      [ NUM_HEAPS-1:0]               route_heap_head_ready,
-    output sub_head_t                                route_heap_head,
+    output sub_head_t [ NUM_HEAPS-1:0]               route_heap_head,
     // group records taken by the port stage
     input  logic                                     merge_route_taken,
     input  logic      [   GROUP_W-1:0]               merge_route_group,
@@ -74,11 +74,12 @@ module vhq_mode_route
   localparam int unsigned HEAP_OUT_DEPTH = 2;
   localparam int unsigned HEAP_OUT_COUNT_W = $clog2(HEAP_OUT_DEPTH + 1);
 
-  // Record to the heap engines, with its engine
+  // Heap size compares of one group, after its next count change
   typedef struct packed {
-    sub_head_t         head;
-    logic [HEAP_W-1:0] engine;
-  } heap_out_t;
+    logic above;
+    logic at;
+    logic below;
+  } full_t;
 
   // Record taken, for the counts and the head-length mirror
   typedef struct packed {
@@ -92,72 +93,72 @@ module vhq_mode_route
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic      [      NUM_GROUPS-1:0]                mode_heap_q;
-  logic      [      NUM_GROUPS-1:0][   HEAP_W-1:0] engine_q;
-  logic      [      NUM_GROUPS-1:0][ ACTIVE_W-1:0] active_q;
-  logic      [      NUM_GROUPS-1:0][PENDING_W-1:0] pending_q;
+  logic      [   NUM_GROUPS-1:0]                       mode_heap_q;
+  logic      [   NUM_GROUPS-1:0][          HEAP_W-1:0] engine_q;
+  logic      [   NUM_GROUPS-1:0][        ACTIVE_W-1:0] active_q;
+  logic      [   NUM_GROUPS-1:0][       PENDING_W-1:0] pending_q;
 
   // input record
-  logic      [   GROUP_INDEX_W-1:0]                in_group;
-  logic                                            in_moving;
-  logic                                            in_guarded;
-  logic                                            in_hold;
-  logic                                            in_heap;
-  logic      [          HEAP_W-1:0]                in_engine;
+  logic      [GROUP_INDEX_W-1:0]                       in_group;
+  logic                                                in_moving;
+  logic                                                in_guarded;
+  logic                                                in_hold;
+  logic                                                in_heap;
+  logic      [       HEAP_W-1:0]                       in_engine;
 
   // held records of the migrating or a parked group
-  logic                                            hold_push;
-  logic                                            hold_pop;
-  logic                                            hold_release;
-  logic                                            hold_valid;
-  sub_head_t                                       hold_head;
-  logic      [    HOLD_COUNT_W-1:0]                hold_count;
-  logic                                            hold_room;
-  logic      [   GROUP_INDEX_W-1:0]                hold_group_q;
-  logic                                            hold_heap_q;
-  logic      [          HEAP_W-1:0]                hold_engine_q;
+  logic                                                hold_push;
+  logic                                                hold_pop;
+  logic                                                hold_release;
+  logic                                                hold_valid;
+  sub_head_t                                           hold_head;
+  logic      [ HOLD_COUNT_W-1:0]                       hold_count;
+  logic                                                hold_room;
+  logic      [GROUP_INDEX_W-1:0]                       hold_group_q;
+  logic                                                hold_heap_q;
+  logic      [       HEAP_W-1:0]                       hold_engine_q;
 
-  // heap output register
-  logic                                            heap_out_push;
-  heap_out_t                                       heap_out_in;
-  logic                                            heap_out_valid;
-  logic                                            heap_out_ready;
-  heap_out_t                                       heap_out;
-  logic      [HEAP_OUT_COUNT_W-1:0]                heap_out_count;
-  logic                                            heap_out_room;
-  logic                                            heap_out_empty;
+  // heap output registers
+  logic      [    NUM_HEAPS-1:0]                       heap_out_push;
+  logic      [    NUM_HEAPS-1:0][HEAP_OUT_COUNT_W-1:0] heap_out_count;
+  logic      [    NUM_HEAPS-1:0]                       heap_out_free;
+  logic                                                heap_out_room;
+  logic                                                heap_out_empty;
+
+  // heap size compares per group
+  full_t     [   NUM_GROUPS-1:0]                       full_q;
 
   // output choice
-  logic                                            out_valid;
-  sub_head_t                                       out_head;
-  logic                                            out_heap;
-  logic      [          HEAP_W-1:0]                out_engine;
-  logic                                            out_ready;
-  logic                                            out_normal;
-  logic                                            out_waits;
-  logic                                            use_release;
-  logic                                            use_move;
-  logic                                            use_input;
-  logic                                            bind_due;
+  logic                                                out_valid;
+  sub_head_t                                           out_head;
+  logic                                                out_heap;
+  logic      [       HEAP_W-1:0]                       out_engine;
+  logic                                                out_ready;
+  logic                                                out_normal;
+  logic                                                out_waits;
+  logic                                                use_release;
+  logic                                                use_move;
+  logic                                                use_input;
+  logic                                                bind_due;
 
   // counts, one cycle after the record is taken
-  logic                                            taken_valid_q;
-  taken_t                                          taken_q;
-  logic                                            in_taken;
-  logic                                            move_taken;
-  logic      [   GROUP_INDEX_W-1:0]                count_group;
-  logic                                            in_served;
-  logic                                            in_joins;
-  logic                                            in_leaves;
-  logic                                            in_reports;
-  logic                                            move_reports;
-  logic      [   GROUP_INDEX_W-1:0]                out_group;
-  logic      [   GROUP_INDEX_W-1:0]                flip_group;
-  logic      [   GROUP_INDEX_W-1:0]                moving_group;
-  logic                                            flip;
+  logic                                                taken_valid_q;
+  taken_t                                              taken_q;
+  logic                                                in_taken;
+  logic                                                move_taken;
+  logic      [GROUP_INDEX_W-1:0]                       count_group;
+  logic                                                in_served;
+  logic                                                in_joins;
+  logic                                                in_leaves;
+  logic                                                in_reports;
+  logic                                                move_reports;
+  logic      [GROUP_INDEX_W-1:0]                       out_group;
+  logic      [GROUP_INDEX_W-1:0]                       flip_group;
+  logic      [GROUP_INDEX_W-1:0]                       moving_group;
+  logic                                                flip;
 
   // Reduced builds use only the low group bits
-  logic                                            unused_group_bits;
+  logic                                                unused_group_bits;
   assign unused_group_bits = ^{csel_route_head.decide.group, merge_route_group, bind_route_group,
                                move_group};
 
@@ -185,16 +186,31 @@ module vhq_mode_route
       (!taken_q.head.head.valid || taken_q.head.shaped);
 
   // A group is full when one more activation would take its heap past its size
-  function automatic logic group_full(input logic [ACTIVE_W-1:0] active, input logic joining,
-                                      input logic leaving);
-    logic [ACTIVE_W-1:0] limit;
-    limit = ACTIVE_W'(HEAP_ENTRIES);
+  function automatic logic group_full(input full_t full, input logic joining, input logic leaving);
+    logic result;
+    result = full.at;
     if (joining && !leaving) begin
-      limit = ACTIVE_W'(HEAP_ENTRIES - 1);
+      result = full.below;
     end else if (leaving && !joining) begin
-      limit = ACTIVE_W'(HEAP_ENTRIES + 1);
+      result = full.above;
     end
-    return active >= limit;
+    return result;
+  endfunction
+
+  // Compares of a count after one join or leave, taken against constants so
+  // that they run beside the count's adder and not behind it
+  function automatic full_t full_after(input logic [ACTIVE_W-1:0] active, input logic joining);
+    full_t result;
+    if (joining) begin
+      result.above = active >= ACTIVE_W'(HEAP_ENTRIES);
+      result.at    = active >= ACTIVE_W'(HEAP_ENTRIES - 1);
+      result.below = active >= ACTIVE_W'(HEAP_ENTRIES - 2);
+    end else begin
+      result.above = active >= ACTIVE_W'(HEAP_ENTRIES + 2);
+      result.at    = active >= ACTIVE_W'(HEAP_ENTRIES + 1);
+      result.below = active >= ACTIVE_W'(HEAP_ENTRIES);
+    end
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -222,7 +238,7 @@ module vhq_mode_route
   assign in_guarded = csel_route_head_valid && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
       !csel_route_head.shaped && in_heap &&
       group_full(
-      active_q[in_group], in_taken_ahead && taken_joins, in_taken_ahead && taken_leaves
+      full_q[in_group], in_taken_ahead && taken_joins, in_taken_ahead && taken_leaves
   );
   assign in_hold = (in_moving && ((move_busy && !move_carried_seen) || hold_mine || in_guarded)) ||
       in_parks;
@@ -250,7 +266,7 @@ module vhq_mode_route
   assign hold_taken_ahead = taken_normal && (taken_group == hold_group_q);
   assign hold_guarded     = (hold_head.kind == SUB_EV_ACTIVATE) && !hold_head.shaped &&
       hold_heap_q && group_full(
-      active_q[hold_group_q], hold_taken_ahead && taken_joins, hold_taken_ahead && taken_leaves
+      full_q[hold_group_q], hold_taken_ahead && taken_joins, hold_taken_ahead && taken_leaves
   );
   assign in_parks = csel_route_head_valid && move_busy && move_carried_seen &&
       (in_group != moving_group) && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
@@ -347,51 +363,50 @@ module vhq_mode_route
   assign move_route_ready      = use_move && out_ready;
 
   // ---------------------------------------------------------------------------
-  // Heap output register
+  // Heap output registers
   // ---------------------------------------------------------------------------
-  // Records for the heap engines leave from a two-entry register, which
-  // keeps the router's choice off the engines' inputs at one cycle of heap
-  // latency.
-
-  assign heap_out_push         = out_valid && out_heap && heap_out_room;
-  assign heap_out_in.head      = out_head;
-  assign heap_out_in.engine    = out_engine;
-  assign heap_out_room         = 32'(heap_out_count) < HEAP_OUT_DEPTH;
-  assign heap_out_empty        = heap_out_count == '0;
-
-  vhq_qtab_fifo #(
-      .DEPTH(HEAP_OUT_DEPTH),
-      .WIDTH($bits(heap_out_t))
-  ) u_heap_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (heap_out_push),
-      .push_data(heap_out_in),
-      .pop_valid(heap_out_valid),
-      .pop_ready(heap_out_ready),
-      .pop_data (heap_out),
-      .count    (heap_out_count)
-  );
+  // Each heap engine takes its records from its own two-entry register, so
+  // the router's choice and the register's read select reach one engine's
+  // input and not all of them.
 
   always_comb begin
-    route_heap_head_valid = '0;
-    heap_out_ready        = 1'b0;
+    heap_out_room  = 1'b0;
+    heap_out_empty = 1'b1;
     for (int engine = 0; engine < NUM_HEAPS; engine++) begin
-      route_heap_head_valid[engine] = heap_out_valid && (heap_out.engine == HEAP_W'(engine));
-      if (heap_out.engine == HEAP_W'(engine)) begin
-        heap_out_ready = route_heap_head_ready[engine];
+      heap_out_free[engine] = 32'(heap_out_count[engine]) < HEAP_OUT_DEPTH;
+      heap_out_push[engine] = out_valid && out_heap && (out_engine == HEAP_W'(engine)) &&
+          heap_out_free[engine];
+      if (out_engine == HEAP_W'(engine)) begin
+        heap_out_room = heap_out_free[engine];
+      end
+      if (heap_out_count[engine] != '0) begin
+        heap_out_empty = 1'b0;
       end
     end
   end
 
-  assign route_heap_head = heap_out.head;
+  for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap_out
+    vhq_qtab_fifo #(
+        .DEPTH(HEAP_OUT_DEPTH),
+        .WIDTH($bits(sub_head_t))
+    ) u_heap_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (heap_out_push[engine]),
+        .push_data(out_head),
+        .pop_valid(route_heap_head_valid[engine]),
+        .pop_ready(route_heap_head_ready[engine]),
+        .pop_data (route_heap_head[engine]),
+        .count    (heap_out_count[engine])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Taken records
   // ---------------------------------------------------------------------------
 
   assign out_normal = out_valid && !use_move;
-  assign in_taken = out_normal && out_ready;
+  assign in_taken   = out_normal && out_ready;
   assign move_taken = use_move && out_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -445,6 +460,7 @@ module vhq_mode_route
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q  <= '0;
+      full_q    <= '0;
       pending_q <= '0;
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -457,6 +473,7 @@ module vhq_mode_route
             (move_reports && (count_group == GROUP_INDEX_W'(group)));
         if (in_here && (in_joins || in_leaves)) begin
           active_q[group] <= in_joins ? active_q[group] + 1'b1 : active_q[group] - 1'b1;
+          full_q[group]   <= full_after(active_q[group], in_joins);
         end
         if (report_here != out_here) begin
           pending_q[group] <= out_here ? pending_q[group] - 1'b1 : pending_q[group] + 1'b1;
@@ -508,7 +525,7 @@ module vhq_mode_route
   // whose records come back to back would wait for a gap.
   assign bind_due = bind_route_valid && !bind_route_ready && !move_busy && !hold_valid &&
       (active_q[flip_group] != '0) && (mode_heap_q[flip_group] != bind_route_heap) &&
-      !(bind_route_heap && (active_q[flip_group] >= ACTIVE_W'(HEAP_ENTRIES - 1)));
+      !(bind_route_heap && full_q[flip_group].below);
 
   assign bind_start = bind_due && !flip_counting;
 

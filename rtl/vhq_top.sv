@@ -468,7 +468,7 @@ module vhq_top
   logic        [NUM_GROUPS-1:0][SUB_W:0]  route_group_active;
   logic        [NUM_HEAPS-1:0]            route_heap_head_valid;
   logic        [NUM_HEAPS-1:0]            route_heap_head_ready;
-  sub_head_t                              route_heap_head;
+  sub_head_t   [NUM_HEAPS-1:0]            route_heap_head;
   logic        [NUM_HEAPS-1:0]            heap_merge_head_valid;
   logic        [NUM_HEAPS-1:0]            heap_merge_head_ready;
   group_head_t [NUM_HEAPS-1:0]            heap_merge_head;
@@ -709,7 +709,7 @@ module vhq_top
       .heap_reconf_children   (heap_reconf_children[engine]),
       .csel_heap_head_valid   (route_heap_head_valid[engine]),
       .csel_heap_head_ready   (route_heap_head_ready[engine]),
-      .csel_heap_head         (route_heap_head),
+      .csel_heap_head         (route_heap_head[engine]),
       .heap_port_head_valid   (heap_merge_head_valid[engine]),
       .heap_port_head_ready   (heap_merge_head_ready[engine]),
       .heap_port_head         (heap_merge_head[engine]),

@@ -32,7 +32,7 @@ module tb_reconf;
   sub_head_t                                 route_dwrr_head;
   logic        [ NUM_HEAPS-1:0]              route_heap_head_valid;
   logic        [ NUM_HEAPS-1:0]              route_heap_head_ready;
-  sub_head_t                                 route_heap_head;
+  sub_head_t   [ NUM_HEAPS-1:0]              route_heap_head;
   logic                                      merge_route_taken;
   logic        [   GROUP_W-1:0]              merge_route_group;
   logic                                      bind_route_valid;
@@ -467,24 +467,27 @@ module tb_reconf;
 
   // Heap records leave the router one cycle or more after its choice, so
   // whether each is numbered is kept from the cycle of the choice
-  logic heap_out_numbered [$];
-  logic heap_out_from_move[$];
+  logic heap_out_numbered [NUM_HEAPS][$];
+  logic heap_out_from_move[NUM_HEAPS][$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       logic from_move;
       from_move = u_mode_route.use_move;
-      if (u_mode_route.heap_out_push) begin
-        heap_out_numbered.push_back(record_numbered(u_mode_route.out_head, from_move));
-        heap_out_from_move.push_back(from_move);
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        if (u_mode_route.heap_out_push[engine]) begin
+          heap_out_numbered[engine].push_back(record_numbered(u_mode_route.out_head, from_move));
+          heap_out_from_move[engine].push_back(from_move);
+        end
       end
       if (route_dwrr_head_valid && route_dwrr_head_ready)
         engine_take(0, route_dwrr_head, from_move, record_numbered(route_dwrr_head, from_move));
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
         if (route_heap_head_valid[engine] && route_heap_head_ready[engine]) begin
-          engine_take(engine + 1, route_heap_head, heap_out_from_move[0], heap_out_numbered[0]);
-          void'(heap_out_numbered.pop_front());
-          void'(heap_out_from_move.pop_front());
+          engine_take(engine + 1, route_heap_head[engine], heap_out_from_move[engine][0],
+                      heap_out_numbered[engine][0]);
+          void'(heap_out_numbered[engine].pop_front());
+          void'(heap_out_from_move[engine].pop_front());
         end
       end
       if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
@@ -998,8 +1001,11 @@ module tb_reconf;
       // WF2Q+ groups that fill their heaps while another group migrates park
       // their activations and migrate in turn
       "park": begin
-        commit(NUM_HEAPS);
         for (int round = 0; round < rounds; round++) begin
+          // every round starts from empty groups on a fresh choice of engines
+          if (round != 0) empty_groups();
+          commit(NUM_HEAPS);
+          wait_settled(NUM_HEAPS);
           max_children = HEAP_ENTRIES - 1;
           group_weight = 95;
           traffic_on   = 1'b1;

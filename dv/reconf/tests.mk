@@ -46,4 +46,4 @@ TESTS += reconf_park
 reconf_park_F     := $(RECONF_F)
 reconf_park_TOP   := $(RECONF_TOP)
 reconf_park_SEEDS := 1 2 3
-reconf_park_ARGS  := +test=park +rounds=4
+reconf_park_ARGS  := +test=park +rounds=8

@@ -4,8 +4,9 @@
 // =============================================================================
 
 bind vhq_mode_route vhq_mode_route_chk #(
-    .NUM_GROUPS(NUM_GROUPS),
-    .NUM_HEAPS (NUM_HEAPS)
+    .NUM_GROUPS  (NUM_GROUPS),
+    .NUM_HEAPS   (NUM_HEAPS),
+    .HEAP_ENTRIES(HEAP_ENTRIES)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -13,6 +14,7 @@ bind vhq_mode_route vhq_mode_route_chk #(
     .csel_route_head_ready(csel_route_head_ready),
     .route_dwrr_head_valid(route_dwrr_head_valid),
     .route_heap_head_valid(route_heap_head_valid),
+    .heap_out_push(heap_out_push),
     .merge_route_taken(merge_route_taken),
     .merge_route_group(merge_route_group),
     .report_ahead         (((taken_normal && in_reports) || move_reports) &&
@@ -23,6 +25,7 @@ bind vhq_mode_route vhq_mode_route_chk #(
     .route_group_quiet(route_group_quiet),
     .active_q(active_q),
     .pending_q(pending_q),
+    .full_q(full_q),
     .in_taken(taken_normal),
     .in_leaves(taken_leaves),
     .mode_heap_q(mode_heap_q),

@@ -6,8 +6,9 @@
 module vhq_mode_route_chk
   import vhq_pkg::*;
 #(
-    parameter int unsigned NUM_GROUPS = 256,
-    parameter int unsigned NUM_HEAPS  = 8
+    parameter int unsigned NUM_GROUPS   = 256,
+    parameter int unsigned NUM_HEAPS    = 8,
+    parameter int unsigned HEAP_ENTRIES = 341
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -15,6 +16,7 @@ module vhq_mode_route_chk
     input logic                           csel_route_head_ready,
     input logic                           route_dwrr_head_valid,
     input logic [ NUM_HEAPS-1:0]          route_heap_head_valid,
+    input logic [ NUM_HEAPS-1:0]          heap_out_push,
     input logic                           merge_route_taken,
     input logic [   GROUP_W-1:0]          merge_route_group,
     input logic                           report_ahead,
@@ -24,6 +26,7 @@ module vhq_mode_route_chk
     input logic [NUM_GROUPS-1:0]          route_group_quiet,
     input logic [NUM_GROUPS-1:0][SUB_W:0] active_q,
     input logic [NUM_GROUPS-1:0][    2:0] pending_q,
+    input logic [NUM_GROUPS-1:0][    2:0] full_q,
     input logic                           in_taken,
     input logic                           in_leaves,
     input logic [NUM_GROUPS-1:0]          mode_heap_q,
@@ -53,10 +56,10 @@ module vhq_mode_route_chk
   assign flip_group   = GROUP_INDEX_W'(bind_route_group);
   assign moving_group = GROUP_INDEX_W'(move_group);
 
-  // One heap engine at a time takes the shared payload, and the hold buffer
-  // holds one group at a time
+  // A record goes to at most one heap engine, and the hold buffer holds one
+  // group at a time
   a_one_heap :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(route_heap_head_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(heap_out_push));
   a_hold_one_group :
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_push && (hold_count_q != '0) |-> csel_group == GROUP_INDEX_W'(hold_group));
@@ -75,6 +78,15 @@ module vhq_mode_route_chk
     in_taken && in_leaves |-> active_q[in_group] != '0);
   a_pending_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_taken |-> pending_q[in_group] != '1);
+
+  // Heap size compares follow the active counts
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_full
+    a_full_compares :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      full_q[group] == {active_q[group] >= (SUB_W + 1)'(HEAP_ENTRIES + 1),
+                        active_q[group] >= (SUB_W + 1)'(HEAP_ENTRIES),
+                        active_q[group] >= (SUB_W + 1)'(HEAP_ENTRIES - 1)});
+  end
 
   // A mode changes only for a quiet group with no record at the input
   a_flip_quiet :
