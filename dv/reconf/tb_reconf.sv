@@ -301,14 +301,19 @@ module tb_reconf;
   );
 
   // Subscriber table: a read is granted at random and answered in the next
-  // cycle with a row drawn from the subscriber number
+  // cycle with a row drawn from the subscriber number. The reciprocal spans
+  // all four slices of the mover's stamp multiply.
   logic grant_roll;
+
+  function automatic logic [RECIP_W-1:0] row_recip(input int sub);
+    return RECIP_W'(256 + sub * 4099);
+  endfunction
 
   always_ff @(posedge clk) begin
     grant_roll <= $urandom_range(0, 99) < 70;
     reconf_move_valid <= move_reconf_rd_en && grant_roll && rst_n;
     reconf_move_subcfg <= '0;
-    reconf_move_subcfg.recip_weight <= RECIP_W'(256 + move_reconf_sub);
+    reconf_move_subcfg.recip_weight <= row_recip(int'(move_reconf_sub));
     reconf_move_subcfg.quantum <= QUANTUM_W'(64 + move_reconf_sub + (move_reconf_bank ? 512 : 0));
     reconf_move_subcfg.quantum_recip <= QRECIP_W'(move_reconf_sub);
   end
@@ -378,10 +383,20 @@ module tb_reconf;
       held[engine][group]++;
       children[engine][group].push_back(int'(record.head.sub));
       if (from_move) moved_children++;
-      if (from_move && (int'(record.recip_weight) != 256 + int'(record.head.sub) ||
-                        int'(record.quantum) != 64 + int'(record.head.sub) +
-                        (record.decide.cfg_bank ? 512 : 0)))
+      if (from_move && (record.recip_weight != row_recip(
+              int'(record.head.sub)
+          ) || int'(record.quantum) !=
+              64 + int'(record.head.sub) + (record.decide.cfg_bank ? 512 : 0)))
         fail($sformatf("subscriber %0d moved with the row of another", record.head.sub));
+      if (from_move && record.stamps.finish !=
+          STAMP_W'((longint'(record.decide.length) * longint'(record.recip_weight)) >> RECIP_FRAC_W))
+        fail($sformatf(
+             "subscriber %0d moved with finish %0d for length %0d and reciprocal %0d",
+             record.head.sub,
+             record.stamps.finish,
+             record.decide.length,
+             record.recip_weight
+             ));
     end else if (children[engine][group].size() == 0 ||
                  children[engine][group][0] != int'(record.decide.sub)) begin
       fail($sformatf(
