@@ -26,7 +26,8 @@ Five modules in the top carry this choice:
   document (section 7.8) and answers table 24.
 
 The router passes a record to the DWRR engine in the cycle it chooses it,
-and to a heap engine one cycle later, from a two-entry output register. The
+and to a heap engine one cycle later, from that engine's own two-entry
+output register. The
 merge is combinational. A WF2Q+ group's head-choice loop is therefore two
 cycles longer than a DWRR group's, one for the heap engine's two-cycle step
 and one for the router's register (timing document, section 2.1).
@@ -70,13 +71,18 @@ Every record taken is registered once, and that register drives the counts,
 the head-length mirror and nothing else, so the counts follow a record one
 cycle after it is taken. A decision on a group's count in that cycle adds
 the registered record: the heap size guard compares against a limit moved
-by one, and the group is not quiet and owes a record. Records for the heap
-engines leave from a two-entry register (``vhq_qtab_fifo``) with their engine
-index, so the payload of every heap engine's input comes from flops and only
-the valids differ. A record of the migration unit for the DWRR engine waits
-until that register is empty, so it never overtakes a reselect the unit sent
-to a heap engine before it. An idle group's mode also changes only while the
-register is empty.
+by one, and the group is not quiet and owes a record. The guard does not
+compare the 12-bit count in that cycle. Each group keeps three flops, set
+whenever its count changes, that say whether the count is at least the
+heap's size less one, the size, and the size plus one, and the guard selects
+one of them by the registered record.
+
+Each heap engine takes its records from a two-entry register of its own
+(``vhq_qtab_fifo``), so a register's read select drives one engine's input
+and a busy engine holds back only its own records. A record of the migration
+unit for the DWRR engine waits until every heap register is empty, so it
+never overtakes a reselect the unit sent to a heap engine before it. An idle
+group's mode also changes only while the heap registers are empty.
 
 The hold buffer is a ``vhq_qtab_fifo`` of four records. It holds records of
 one group only, and its destination is taken from the migration while one
@@ -149,8 +155,10 @@ The steps are listed below.
    stage took for each group (one RAM row of 31 bits per group).
 3. The committed head is taken off the old engine, its subscriber row is read
    from the subscriber table and registered, its finish stamp is formed from
-   the registered row, and it is activated in the new engine. The new engine's answer to that
-   activation is dropped, because the port stage already holds that head.
+   the registered row in three stages (four 14x6 partial products, their
+   pairs, the scaled sum), and it is activated in the new engine. The new
+   engine's answer to that activation is dropped, because the port stage
+   already holds that head.
 4. From that answer on, the group's records go to the new engine, the held
    ones first, so the port stage keeps serving the group while the rest of
    its subscribers move.
@@ -258,16 +266,20 @@ Test                Stimulus and check
                     every group reaches its mode, no record is lost or
                     reordered, every subscriber stays in one engine
 ``reconf_move``     groups of up to 10 subscribers moved back and forth
-                    under traffic, 233 to 297 subscribers moved per run
+                    under traffic, 233 to 297 subscribers moved per run,
+                    each moved child's finish equal to its length times
+                    its reciprocal weight, with reciprocals that use all
+                    four slices of the stamp multiply
 ``reconf_guard``    WF2Q+ groups grown to three times a 12-entry heap: no
                     heap passes its size, and groups come back at ``LOW``
 ``reconf_auto``     automatic groups at thresholds 3 and 6: a group on an
                     engine has at most ``HIGH`` children, and one in DWRR at
                     or below ``LOW`` only when no engine is free
-``reconf_park``     WF2Q+ groups filled to one below the heap size and then
-                    grown past it together: activations are parked while
-                    another group migrates (at least one per run), and every
-                    group is moved and returns
+``reconf_park``     eight rounds, each from empty groups on a fresh choice
+                    of engines, of WF2Q+ groups filled to one below the heap
+                    size and then grown past it together: activations are
+                    parked while another group migrates (at least one per
+                    run), and every group is moved and returns
 ``reconf_high``     WF2Q+ groups of up to 10 subscribers committed at
                     ``HIGH`` 6: at least one is refused, and all reach their
                     engines once their counts fall

@@ -476,15 +476,19 @@ has not been synthesized since, so their effect on the figures of Section
 ===================  ==========================================================
 Unit                 Change
 ===================  ==========================================================
-mode router          Records for the heap engines leave from a two-entry
-                     register with their engine index. Every record taken is
-                     registered once, and that register drives the active and
-                     owed counts and the head-length mirror. The hold buffer
-                     is the shared FIFO module, and the held group and its
+mode router          Each heap engine takes its records from a two-entry
+                     register of its own, so the read select of one register
+                     reaches one engine. Every record taken is registered
+                     once, and that register drives the active and owed
+                     counts and the head-length mirror. The hold buffer is
+                     the shared FIFO module, and the held group and its
                      destination are flops, so no count is read through a
-                     held record's group field.
-mode mover           The subscriber row read for a moved child is registered
-                     before the two-stage stamp multiply, one cycle later.
+                     held record's group field. The heap size compares of
+                     each group are kept in flops beside its active count.
+mode mover           The subscriber row read for a moved child is registered,
+                     and the stamp is formed from four 14x6 partial products
+                     in one stage, their pairs in a second and the scaled sum
+                     in a third.
 engine binding       The group mode copied from the group RAM is registered
                      before it is decoded over the groups, with the commit's
                      busy and done delayed by the same cycle.
@@ -510,4 +514,26 @@ selector's record (``csel_route_head``) through the heap size check, which
 reads the group's active count, to the start of a migration
 (``route_move_from_engine``), which the migration unit and the rebuild
 sequencer take in the same cycle.
+
+The router and the mover were synthesized again after the per-engine
+registers, the kept compares and the split stamp, in reduced builds of 64
+groups. Each ran once, with the figures below.
+
+==================  ====================================================================================  ========  =========  ========  ========  =======
+Design              Target                                                                                Cells     Registers  Area      WNS       WNS
+                                                                                                                                         estimate  netlist
+==================  ====================================================================================  ========  =========  ========  ========  =======
+``vhq_mode_route``  ``make synth-unit UNIT=vhq_mode_route FLIST=rtl/vhq_mode_route.f PARAMS="NUM_GROUPS=64"``  24,434    5,736      3,621     +22       +102
+``vhq_mode_move``   ``make synth-unit UNIT=vhq_mode_move FLIST=rtl/vhq_mode_move.f PARAMS="NUM_GROUPS=64"``    11,527    2,951      1,700     +192      +133
+==================  ====================================================================================  ========  =========  ========  ========  =======
+
+The router's worst path is still the one from the class selector's record
+to ``route_move_from_engine``, now through one flop per group and compare
+rather than a 12-bit compare of the active count. It is measured between
+the unit's ports with their input and output budgets, so in the full build
+it ends at a register of the mover or the rebuild sequencer with the output
+budget to spare. The mover's worst path is the write of the last-head RAM
+from the port stage's record, and its stamp stage 1 meets the clock by
+509 ps. Neither run was made at full size, and the full build has not been
+synthesized since.
 
