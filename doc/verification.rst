@@ -844,8 +844,17 @@ Row    Unit    Line                         Fault                               
 M35    stats   ``vhq_stats.sv`` 480         answers sent for charges, not reads    ``stats_back_to_back.1``         1.6 s
 M36    stats   ``vhq_stats.sv`` 492         a refused request answered as good     ``stats_regs.1``                 0.5 s
 M37    reconf  ``vhq_reconf.sv`` 576        an unreadable row is never marked      ``regs_copy_unreadable.1``       0.7 s
-M38    reconf  ``vhq_mode_route.sv`` 295    other records counted as joins         ``reconf_modes.1``               0.8 s
+M38    reconf  ``vhq_mode_route.sv`` 183    other records counted as joins         ``reconf_modes.1``               0.8 s
+M41    reconf  ``vhq_reconf_bind.sv`` 363   a bound engine never leaves fresh      ``reconf_modes.1``               4 s
+M42    reconf  ``vhq_mode_move.sv`` 207     high pair of the stamp scaled wrongly  ``reconf_move.1``                4 s
 =====  ======  ===========================  =====================================  ===============================  ======
+
+M41 and M42 were drawn later, one from the engine binding and one from the
+migration unit, so that every mode unit carries a row. M42 survived the unit
+tests as they were, whose subscriber rows had reciprocals below 2^12 and
+whose engine models did not check stamps. ``reconf_move`` now checks each
+moved child's finish against its length and reciprocal, with reciprocals
+over all four slices of the multiply, and kills it.
 
 The statistics tests kill M35 in every test and M36 only in ``stats_regs``,
 which sends requests to another table and past the last row. M37 lies in the register bank, which
