@@ -313,14 +313,30 @@ Test                        Check
                             heap before the 342nd, and returns at 40
 ==========================  =======================================================
 
-Since the router's output register, the parking of a full group's
-activations and the refusal above ``HIGH`` were added, ``top_move_both_ways``
-and ``top_heap_grow_past_341`` have been run again and pass.
-``top_uc5_mode_switch`` fails (README, known issues). The other tests
-of this section and the design-review tests ``top_dr22_two_overflow``,
-``top_dr22_move_with_joiners``, ``top_dr22_forced_400``,
-``top_move_commit_race`` and ``top_dr23_move`` have not been run on this
-design.
+The per-engine output registers, the kept heap size compares and the split
+stamp were run at the top level in the tests below. The tests of the table
+above were not run again on this build.
+
+==========================  =======  ==============================================
+Test                        Result   Finding
+==========================  =======  ==============================================
+``top_move_commit_race``    fail     the commit lands at all 16 points of a move
+                                     with no model error, and the share check after
+                                     the sweep fails because the test's queues run
+                                     dry (1,208 of 3,000 decisions)
+``top_uc5_mode_switch``     fail     group 0 holds 300 active subscribers against
+                                     ``HIGH`` 256 at reset, so its move to WF2Q+ is
+                                     refused as section 1.6 requires and never
+                                     reported
+``top_uc1_mixed_large``     fail     2.2094 cycles per decision against 2.00 and a
+                                     WF2Q+ subscriber at 1.274 of its GPS bound,
+                                     with no migration in the run
+==========================  =======  ==============================================
+
+``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` need the parts
+of section 1.9 that are not built. ``top_dr22_forced_400``,
+``top_dr23_rebuild``, ``top_dr23_move`` and ``top_uc1_mixed_jumbo`` were not
+run on this build.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
@@ -364,4 +380,4 @@ The items below are not built.
   the move around at 341, are not built.
 * No move scans the subscriber locations. The move side of the location
   read (``move_loc_rd_valid``, ``move_loc_rd_row``, ``loc_move_rd_data``
-  two cycles later) is not built.
+  two cycles later) is not built, and the port is tied off at the top.
