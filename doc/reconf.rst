@@ -330,7 +330,8 @@ Test                        Result   Finding
                                      reported
 ``top_uc1_mixed_large``     fail     2.2094 cycles per decision against 2.00 and a
                                      WF2Q+ subscriber at 1.274 of its GPS bound,
-                                     with no migration in the run
+                                     with no migration in the run and no cycle
+                                     in which the router held its input
 ==========================  =======  ==============================================
 
 ``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` need the parts
