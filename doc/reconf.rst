@@ -332,12 +332,15 @@ Test                        Result   Finding
                                      WF2Q+ subscriber at 1.274 of its GPS bound,
                                      with no migration in the run and no cycle
                                      in which the router held its input
+``top_dr22_forced_400``      pass     a WF2Q+ commit of a group with 400 active
+                                     subscribers is refused (``MODE_STATUS``
+                                     0x00000004, ``MODE_HELD`` 1) and the group
+                                     stays in DWRR
 ==========================  =======  ==============================================
 
 ``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` need the parts
-of section 1.9 that are not built. ``top_dr22_forced_400``,
-``top_dr23_rebuild``, ``top_dr23_move`` and ``top_uc1_mixed_jumbo`` were not
-run on this build.
+of section 1.9 that are not built. ``top_dr23_rebuild``, ``top_dr23_move``
+and ``top_uc1_mixed_jumbo`` were not run on this build.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
