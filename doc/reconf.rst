@@ -332,7 +332,7 @@ Test                        Result   Finding
                                      WF2Q+ subscriber at 1.274 of its GPS bound,
                                      with no migration in the run and no cycle
                                      in which the router held its input
-``top_dr22_forced_400``      pass     a WF2Q+ commit of a group with 400 active
+``top_dr22_forced_400``     pass     a WF2Q+ commit of a group with 400 active
                                      subscribers is refused (``MODE_STATUS``
                                      0x00000004, ``MODE_HELD`` 1) and the group
                                      stays in DWRR

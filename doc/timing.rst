@@ -519,13 +519,13 @@ The router and the mover were synthesized again after the per-engine
 registers, the kept compares and the split stamp, in reduced builds of 64
 groups. Each ran once, with the figures below.
 
-==================  ====================================================================================  ========  =========  ========  ========  =======
-Design              Target                                                                                Cells     Registers  Area      WNS       WNS
+==================  =========================================================================================  ======  =========  =====  ========  =======
+Design              Target                                                                                     Cells   Registers  Area   WNS       WNS
                                                                                                                                          estimate  netlist
-==================  ====================================================================================  ========  =========  ========  ========  =======
-``vhq_mode_route``  ``make synth-unit UNIT=vhq_mode_route FLIST=rtl/vhq_mode_route.f PARAMS="NUM_GROUPS=64"``  24,434    5,736      3,621     +22       +102
-``vhq_mode_move``   ``make synth-unit UNIT=vhq_mode_move FLIST=rtl/vhq_mode_move.f PARAMS="NUM_GROUPS=64"``    11,527    2,951      1,700     +192      +133
-==================  ====================================================================================  ========  =========  ========  ========  =======
+==================  =========================================================================================  ======  =========  =====  ========  =======
+``vhq_mode_route``  ``make synth-unit UNIT=vhq_mode_route FLIST=rtl/vhq_mode_route.f PARAMS="NUM_GROUPS=64"``  24,434  5,736      3,621  +22       +102
+``vhq_mode_move``   ``make synth-unit UNIT=vhq_mode_move FLIST=rtl/vhq_mode_move.f PARAMS="NUM_GROUPS=64"``    11,527  2,951      1,700  +192      +133
+==================  =========================================================================================  ======  =========  =====  ========  =======
 
 The router's worst path is still the one from the class selector's record
 to ``route_move_from_engine``, now through one flop per group and compare
