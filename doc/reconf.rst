@@ -336,11 +336,16 @@ Test                        Result   Finding
                                      subscribers is refused (``MODE_STATUS``
                                      0x00000004, ``MODE_HELD`` 1) and the group
                                      stays in DWRR
+``top_dr23_move``           pass     a move to WF2Q+ with one subscriber on the
+                                     timing wheel and one deferred: shaped rate
+                                     1,991 Mb/s before and 2,009 after (2,000
+                                     within 5%), restored subscriber at 0.9924 of
+                                     its peer
 ==========================  =======  ==============================================
 
 ``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` need the parts
-of section 1.9 that are not built. ``top_dr23_rebuild``, ``top_dr23_move``
-and ``top_uc1_mixed_jumbo`` were not run on this build.
+of section 1.9 that are not built. ``top_dr23_rebuild`` and
+``top_uc1_mixed_jumbo`` were not run on this build.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
