@@ -341,11 +341,14 @@ Test                        Result   Finding
                                      1,991 Mb/s before and 2,009 after (2,000
                                      within 5%), restored subscriber at 0.9924 of
                                      its peer
+``top_dr23_rebuild``        pass     the same group rebuilt: shaped rate 1,988
+                                     Mb/s after, restored subscriber at 0.9848 of
+                                     its peer
 ==========================  =======  ==============================================
 
 ``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` need the parts
-of section 1.9 that are not built. ``top_dr23_rebuild`` and
-``top_uc1_mixed_jumbo`` were not run on this build.
+of section 1.9 that are not built. ``top_uc1_mixed_jumbo`` was not run on
+this build.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
