@@ -210,7 +210,7 @@ and the commit race found with them.
      - A group that reaches 341 while another migration runs holds every group, and a move to WF2Q+ that fills its own heap waits behind itself.
      - high, stall and hang
      - An overflowing group waits on its own, moves to WF2Q+ take joiners in the source ring, are refused above the high threshold and turn around at 341. Built: the refusal above ``HIGH`` (``MODE_STATUS.HIGH_REFUSED``), and a full group's activations parked in the router's free hold buffer while another group migrates, up to four. Not built: leaving them unfiled, joiners in the source ring and the turnaround at 341, so a fifth parked activation or a second full group still holds the router's input (README, known issues).
-     - ``reconf_high``, ``reconf_park`` (eight rounds from a fresh binding each) and the start check of the unit testbench (``make test ONLY=reconf``); ``top_dr22_forced_400`` covers the refusal and passes; ``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` cover the parts not built and stay listed as failing
+     - ``reconf_high``, ``reconf_park`` (eight rounds from a fresh binding each) and the start check of the unit testbench (``make test ONLY=reconf``); ``top_dr22_forced_400`` covers the refusal and passes; ``top_dr22_move_with_joiners`` passes through a move and a move back (longest gap 1,044 cycles against 3,000); ``top_dr22_two_overflow`` covers the parts not built and stays listed as failing
    * - DR-23
      - A rebuild or move scan files a subscriber held on the timing wheel or a deferred list, which later returns and holds two entries.
      - high, duplicate membership

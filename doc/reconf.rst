@@ -317,38 +317,41 @@ The per-engine output registers, the kept heap size compares and the split
 stamp were run at the top level in the tests below. The tests of the table
 above were not run again on this build.
 
-==========================  =======  ==============================================
-Test                        Result   Finding
-==========================  =======  ==============================================
-``top_move_commit_race``    fail     the commit lands at all 16 points of a move
-                                     with no model error, and the share check after
-                                     the sweep fails because the test's queues run
-                                     dry (1,208 of 3,000 decisions)
-``top_uc5_mode_switch``     fail     group 0 holds 300 active subscribers against
-                                     ``HIGH`` 256 at reset, so its move to WF2Q+ is
-                                     refused as section 1.6 requires and never
-                                     reported
-``top_uc1_mixed_large``     fail     2.2094 cycles per decision against 2.00 and a
-                                     WF2Q+ subscriber at 1.274 of its GPS bound,
-                                     with no migration in the run and no cycle
-                                     in which the router held its input
-``top_dr22_forced_400``     pass     a WF2Q+ commit of a group with 400 active
-                                     subscribers is refused (``MODE_STATUS``
-                                     0x00000004, ``MODE_HELD`` 1) and the group
-                                     stays in DWRR
-``top_dr23_move``           pass     a move to WF2Q+ with one subscriber on the
-                                     timing wheel and one deferred: shaped rate
-                                     1,991 Mb/s before and 2,009 after (2,000
-                                     within 5%), restored subscriber at 0.9924 of
-                                     its peer
-``top_dr23_rebuild``        pass     the same group rebuilt: shaped rate 1,988
-                                     Mb/s after, restored subscriber at 0.9848 of
-                                     its peer
-==========================  =======  ==============================================
+==============================  =======  ==============================================
+Test                            Result   Finding
+==============================  =======  ==============================================
+``top_move_commit_race``        fail     the commit lands at all 16 points of a move
+                                         with no model error, and the share check after
+                                         the sweep fails because the test's queues run
+                                         dry (1,208 of 3,000 decisions)
+``top_uc5_mode_switch``         fail     group 0 holds 300 active subscribers against
+                                         ``HIGH`` 256 at reset, so its move to WF2Q+ is
+                                         refused as section 1.6 requires and never
+                                         reported
+``top_uc1_mixed_large``         fail     2.2094 cycles per decision against 2.00 and a
+                                         WF2Q+ subscriber at 1.274 of its GPS bound,
+                                         with no migration in the run and no cycle
+                                         in which the router held its input
+``top_dr22_forced_400``         pass     a WF2Q+ commit of a group with 400 active
+                                         subscribers is refused (``MODE_STATUS``
+                                         0x00000004, ``MODE_HELD`` 1) and the group
+                                         stays in DWRR
+``top_dr23_move``               pass     a move to WF2Q+ with one subscriber on the
+                                         timing wheel and one deferred: shaped rate
+                                         1,991 Mb/s before and 2,009 after (2,000
+                                         within 5%), restored subscriber at 0.9924 of
+                                         its peer
+``top_dr23_rebuild``            pass     the same group rebuilt: shaped rate 1,988
+                                         Mb/s after, restored subscriber at 0.9848 of
+                                         its peer
+``top_dr22_move_with_joiners``  pass     300 backlogged subscribers moved to WF2Q+
+                                         while 60 more activate: the group ends in
+                                         DWRR through a move back, longest gap 1,044
+                                         cycles against 3,000
+==============================  =======  ==============================================
 
-``top_dr22_two_overflow`` and ``top_dr22_move_with_joiners`` need the parts
-of section 1.9 that are not built. ``top_uc1_mixed_jumbo`` was not run on
-this build.
+``top_dr22_two_overflow`` needs the parts of section 1.9 that are not
+built. ``top_uc1_mixed_jumbo`` was not run on this build.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
