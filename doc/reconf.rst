@@ -26,7 +26,8 @@ Five modules in the top carry this choice:
   document (section 7.8) and answers table 24.
 
 The router passes a record to the DWRR engine in the cycle it chooses it,
-and to a heap engine one cycle later, from a two-entry output register. The
+and to a heap engine one cycle later, from that engine's own two-entry
+output register. The
 merge is combinational. A WF2Q+ group's head-choice loop is therefore two
 cycles longer than a DWRR group's, one for the heap engine's two-cycle step
 and one for the router's register (timing document, section 2.1).
@@ -70,13 +71,18 @@ Every record taken is registered once, and that register drives the counts,
 the head-length mirror and nothing else, so the counts follow a record one
 cycle after it is taken. A decision on a group's count in that cycle adds
 the registered record: the heap size guard compares against a limit moved
-by one, and the group is not quiet and owes a record. Records for the heap
-engines leave from a two-entry register (``vhq_qtab_fifo``) with their engine
-index, so the payload of every heap engine's input comes from flops and only
-the valids differ. A record of the migration unit for the DWRR engine waits
-until that register is empty, so it never overtakes a reselect the unit sent
-to a heap engine before it. An idle group's mode also changes only while the
-register is empty.
+by one, and the group is not quiet and owes a record. The guard does not
+compare the 12-bit count in that cycle. Each group keeps three flops, set
+whenever its count changes, that say whether the count is at least the
+heap's size less one, the size, and the size plus one, and the guard selects
+one of them by the registered record.
+
+Each heap engine takes its records from a two-entry register of its own
+(``vhq_qtab_fifo``), so a register's read select drives one engine's input
+and a busy engine holds back only its own records. A record of the migration
+unit for the DWRR engine waits until every heap register is empty, so it
+never overtakes a reselect the unit sent to a heap engine before it. An idle
+group's mode also changes only while the heap registers are empty.
 
 The hold buffer is a ``vhq_qtab_fifo`` of four records. It holds records of
 one group only, and its destination is taken from the migration while one
@@ -149,8 +155,10 @@ The steps are listed below.
    stage took for each group (one RAM row of 31 bits per group).
 3. The committed head is taken off the old engine, its subscriber row is read
    from the subscriber table and registered, its finish stamp is formed from
-   the registered row, and it is activated in the new engine. The new engine's answer to that
-   activation is dropped, because the port stage already holds that head.
+   the registered row in three stages (four 14x6 partial products, their
+   pairs, the scaled sum), and it is activated in the new engine. The new
+   engine's answer to that activation is dropped, because the port stage
+   already holds that head.
 4. From that answer on, the group's records go to the new engine, the held
    ones first, so the port stage keeps serving the group while the rest of
    its subscribers move.
@@ -258,16 +266,20 @@ Test                Stimulus and check
                     every group reaches its mode, no record is lost or
                     reordered, every subscriber stays in one engine
 ``reconf_move``     groups of up to 10 subscribers moved back and forth
-                    under traffic, 233 to 297 subscribers moved per run
+                    under traffic, 233 to 297 subscribers moved per run,
+                    each moved child's finish equal to its length times
+                    its reciprocal weight, with reciprocals that use all
+                    four slices of the stamp multiply
 ``reconf_guard``    WF2Q+ groups grown to three times a 12-entry heap: no
                     heap passes its size, and groups come back at ``LOW``
 ``reconf_auto``     automatic groups at thresholds 3 and 6: a group on an
                     engine has at most ``HIGH`` children, and one in DWRR at
                     or below ``LOW`` only when no engine is free
-``reconf_park``     WF2Q+ groups filled to one below the heap size and then
-                    grown past it together: activations are parked while
-                    another group migrates (at least one per run), and every
-                    group is moved and returns
+``reconf_park``     eight rounds, each from empty groups on a fresh choice
+                    of engines, of WF2Q+ groups filled to one below the heap
+                    size and then grown past it together: activations are
+                    parked while another group migrates (at least one per
+                    run), and every group is moved and returns
 ``reconf_high``     WF2Q+ groups of up to 10 subscribers committed at
                     ``HIGH`` 6: at least one is refused, and all reach their
                     engines once their counts fall
@@ -301,14 +313,45 @@ Test                        Check
                             heap before the 342nd, and returns at 40
 ==========================  =======================================================
 
-Since the router's output register, the parking of a full group's
-activations and the refusal above ``HIGH`` were added, ``top_move_both_ways``
-and ``top_heap_grow_past_341`` have been run again and pass.
-``top_uc5_mode_switch`` fails (README, known issues). The other tests
-of this section and the design-review tests ``top_dr22_two_overflow``,
-``top_dr22_move_with_joiners``, ``top_dr22_forced_400``,
-``top_move_commit_race`` and ``top_dr23_move`` have not been run on this
-design.
+The per-engine output registers, the kept heap size compares and the split
+stamp were run at the top level in the tests below. The tests of the table
+above were not run again on this build.
+
+==============================  =======  ==============================================
+Test                            Result   Finding
+==============================  =======  ==============================================
+``top_move_commit_race``        fail     the commit lands at all 16 points of a move
+                                         with no model error, and the share check after
+                                         the sweep fails because the test's queues run
+                                         dry (1,208 of 3,000 decisions)
+``top_uc5_mode_switch``         fail     group 0 holds 300 active subscribers against
+                                         ``HIGH`` 256 at reset, so its move to WF2Q+ is
+                                         refused as section 1.6 requires and never
+                                         reported
+``top_uc1_mixed_large``         fail     2.2094 cycles per decision against 2.00 and a
+                                         WF2Q+ subscriber at 1.274 of its GPS bound,
+                                         with no migration in the run and no cycle
+                                         in which the router held its input
+``top_dr22_forced_400``         pass     a WF2Q+ commit of a group with 400 active
+                                         subscribers is refused (``MODE_STATUS``
+                                         0x00000004, ``MODE_HELD`` 1) and the group
+                                         stays in DWRR
+``top_dr23_move``               pass     a move to WF2Q+ with one subscriber on the
+                                         timing wheel and one deferred: shaped rate
+                                         1,991 Mb/s before and 2,009 after (2,000
+                                         within 5%), restored subscriber at 0.9924 of
+                                         its peer
+``top_dr23_rebuild``            pass     the same group rebuilt: shaped rate 1,988
+                                         Mb/s after, restored subscriber at 0.9848 of
+                                         its peer
+``top_dr22_move_with_joiners``  pass     300 backlogged subscribers moved to WF2Q+
+                                         while 60 more activate: the group ends in
+                                         DWRR through a move back, longest gap 1,044
+                                         cycles against 3,000
+==============================  =======  ==============================================
+
+``top_dr22_two_overflow`` needs the parts of section 1.9 that are not
+built. ``top_uc1_mixed_jumbo`` was not run on this build.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
@@ -352,4 +395,4 @@ The items below are not built.
   the move around at 341, are not built.
 * No move scans the subscriber locations. The move side of the location
   read (``move_loc_rd_valid``, ``move_loc_rd_row``, ``loc_move_rd_data``
-  two cycles later) is not built.
+  two cycles later) is not built, and the port is tied off at the top.

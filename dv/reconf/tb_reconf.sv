@@ -32,7 +32,7 @@ module tb_reconf;
   sub_head_t                                 route_dwrr_head;
   logic        [ NUM_HEAPS-1:0]              route_heap_head_valid;
   logic        [ NUM_HEAPS-1:0]              route_heap_head_ready;
-  sub_head_t                                 route_heap_head;
+  sub_head_t   [ NUM_HEAPS-1:0]              route_heap_head;
   logic                                      merge_route_taken;
   logic        [   GROUP_W-1:0]              merge_route_group;
   logic                                      bind_route_valid;
@@ -301,14 +301,19 @@ module tb_reconf;
   );
 
   // Subscriber table: a read is granted at random and answered in the next
-  // cycle with a row drawn from the subscriber number
+  // cycle with a row drawn from the subscriber number. The reciprocal spans
+  // all four slices of the mover's stamp multiply.
   logic grant_roll;
+
+  function automatic logic [RECIP_W-1:0] row_recip(input int sub);
+    return RECIP_W'(256 + sub * 4099);
+  endfunction
 
   always_ff @(posedge clk) begin
     grant_roll <= $urandom_range(0, 99) < 70;
     reconf_move_valid <= move_reconf_rd_en && grant_roll && rst_n;
     reconf_move_subcfg <= '0;
-    reconf_move_subcfg.recip_weight <= RECIP_W'(256 + move_reconf_sub);
+    reconf_move_subcfg.recip_weight <= row_recip(int'(move_reconf_sub));
     reconf_move_subcfg.quantum <= QUANTUM_W'(64 + move_reconf_sub + (move_reconf_bank ? 512 : 0));
     reconf_move_subcfg.quantum_recip <= QRECIP_W'(move_reconf_sub);
   end
@@ -378,10 +383,20 @@ module tb_reconf;
       held[engine][group]++;
       children[engine][group].push_back(int'(record.head.sub));
       if (from_move) moved_children++;
-      if (from_move && (int'(record.recip_weight) != 256 + int'(record.head.sub) ||
-                        int'(record.quantum) != 64 + int'(record.head.sub) +
-                        (record.decide.cfg_bank ? 512 : 0)))
+      if (from_move && (record.recip_weight != row_recip(
+              int'(record.head.sub)
+          ) || int'(record.quantum) !=
+              64 + int'(record.head.sub) + (record.decide.cfg_bank ? 512 : 0)))
         fail($sformatf("subscriber %0d moved with the row of another", record.head.sub));
+      if (from_move && record.stamps.finish !=
+          STAMP_W'((longint'(record.decide.length) * longint'(record.recip_weight)) >> RECIP_FRAC_W))
+        fail($sformatf(
+             "subscriber %0d moved with finish %0d for length %0d and reciprocal %0d",
+             record.head.sub,
+             record.stamps.finish,
+             record.decide.length,
+             record.recip_weight
+             ));
     end else if (children[engine][group].size() == 0 ||
                  children[engine][group][0] != int'(record.decide.sub)) begin
       fail($sformatf(
@@ -467,24 +482,27 @@ module tb_reconf;
 
   // Heap records leave the router one cycle or more after its choice, so
   // whether each is numbered is kept from the cycle of the choice
-  logic heap_out_numbered [$];
-  logic heap_out_from_move[$];
+  logic heap_out_numbered [NUM_HEAPS][$];
+  logic heap_out_from_move[NUM_HEAPS][$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       logic from_move;
       from_move = u_mode_route.use_move;
-      if (u_mode_route.heap_out_push) begin
-        heap_out_numbered.push_back(record_numbered(u_mode_route.out_head, from_move));
-        heap_out_from_move.push_back(from_move);
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        if (u_mode_route.heap_out_push[engine]) begin
+          heap_out_numbered[engine].push_back(record_numbered(u_mode_route.out_head, from_move));
+          heap_out_from_move[engine].push_back(from_move);
+        end
       end
       if (route_dwrr_head_valid && route_dwrr_head_ready)
         engine_take(0, route_dwrr_head, from_move, record_numbered(route_dwrr_head, from_move));
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
         if (route_heap_head_valid[engine] && route_heap_head_ready[engine]) begin
-          engine_take(engine + 1, route_heap_head, heap_out_from_move[0], heap_out_numbered[0]);
-          void'(heap_out_numbered.pop_front());
-          void'(heap_out_from_move.pop_front());
+          engine_take(engine + 1, route_heap_head[engine], heap_out_from_move[engine][0],
+                      heap_out_numbered[engine][0]);
+          void'(heap_out_numbered[engine].pop_front());
+          void'(heap_out_from_move[engine].pop_front());
         end
       end
       if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
@@ -998,8 +1016,11 @@ module tb_reconf;
       // WF2Q+ groups that fill their heaps while another group migrates park
       // their activations and migrate in turn
       "park": begin
-        commit(NUM_HEAPS);
         for (int round = 0; round < rounds; round++) begin
+          // every round starts from empty groups on a fresh choice of engines
+          if (round != 0) empty_groups();
+          commit(NUM_HEAPS);
+          wait_settled(NUM_HEAPS);
           max_children = HEAP_ENTRIES - 1;
           group_weight = 95;
           traffic_on   = 1'b1;
