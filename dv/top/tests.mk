@@ -203,7 +203,7 @@ TESTS += top_dr14_pause
 top_dr14_pause_F                    := $(TOP_TB_F)
 top_dr14_pause_TOP                  := $(TOP_TB_TOP)
 top_dr14_pause_SEEDS                := 1
-top_dr14_pause_ARGS                 := +test=dr14_pause +outdir=$(BUILD)/top/top_dr14_pause
+top_dr14_pause_ARGS                 := +test=dr14_pause +window=96 +outdir=$(BUILD)/top/top_dr14_pause
 
 TESTS += top_dr14_commit
 top_dr14_commit_F                   := $(TOP_TB_F)
