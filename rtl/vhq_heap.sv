@@ -12,35 +12,35 @@ module vhq_heap
     parameter int unsigned HEAP_LEVELS = 5,
     parameter int unsigned ENGINE      = 0
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    output logic                      heap_init_done,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    output logic                                       heap_init_done,
     // binding
-    input  logic                      reconf_heap_bind_valid,
-    input  logic        [GROUP_W-1:0] reconf_heap_bind_group,
-    output logic                      heap_reconf_clearing,
-    output logic        [COUNT_W-1:0] heap_reconf_children,
+    input  logic                                       reconf_heap_bind_valid,
+    input  logic                       [  GROUP_W-1:0] reconf_heap_bind_group,
+    output logic                                       heap_reconf_clearing,
+    output logic                       [  COUNT_W-1:0] heap_reconf_children,
     // subscriber records of the bound group
-    input  logic                      csel_heap_head_valid,
-    output logic                      csel_heap_head_ready,
-    input  sub_head_t                 csel_heap_head,
+    input  logic                                       csel_heap_head_valid,
+    output logic                                       csel_heap_head_ready,
+    input  sub_head_t                                  csel_heap_head,
     // group records
-    output logic                      heap_port_head_valid,
-    input  logic                      heap_port_head_ready,
-    output group_head_t               heap_port_head,
+    output logic                                       heap_port_head_valid,
+    input  logic                                       heap_port_head_ready,
+    output group_head_t                                heap_port_head,
     // deletion through the map
-    input  logic                      integ_heap_delete_valid,
-    output logic                      integ_heap_delete_ready,
-    input  logic        [  SUB_W-1:0] integ_heap_delete_sub,
-    output logic                      heap_integ_delete_done,
-    output logic                      heap_integ_delete_found,
-    output heap_node_t                heap_integ_delete_node,
+    input  logic                                       integ_heap_delete_valid,
+    output logic                                       integ_heap_delete_ready,
+    input  logic                       [    SUB_W-1:0] integ_heap_delete_sub,
+    output logic                                       heap_integ_delete_done,
+    output logic                                       heap_integ_delete_found,
+    output heap_node_t                                 heap_integ_delete_node,
     // integrity
-    output logic                      heap_integ_quarantine,
-    input  logic                      integ_heap_flush = 1'b0,
+    output logic                                       heap_integ_quarantine,
+    input  logic                                       integ_heap_flush = 1'b0,
     // errors
-    output logic                      heap_errlog_valid,
-    output err_rec_t                  heap_errlog_rec,
+    output logic                                       heap_errlog_valid,
+    output err_rec_t                                   heap_errlog_rec,
     output vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub
 );
 
@@ -139,7 +139,6 @@ module vhq_heap
   event_t                                           order_event;
   logic              [      LEN_W-1:0]              order_advance;
   heap_node_t                                       order_child;
-  logic              [    STAMP_W-1:0]              order_service;
   heap_mins_t                                       root_mins;
   heap_node_t                                       child_node;
   heap_sum_t                                        choice_eligible;
@@ -194,6 +193,7 @@ module vhq_heap
   // tree and free list
   logic                                             tree_init_done;
   logic                                             tree_busy;
+  logic                                             tree_op_ready;
   logic                                             old_valid;
   slot_state_e                                      old_state;
   heap_node_t                                       old_node;
@@ -309,18 +309,22 @@ module vhq_heap
     endcase
   end
 
+  // Ready is taken from registers alone, so that the choice and the commit
+  // stay off the input handshake. A served record or a reselect is taken
+  // only while the execute stage is empty, and a record that reads the map
+  // only while the hold register is.
   always_comb begin
     if (!record_bound || !record_direct) begin
-      csel_heap_head_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold);
+      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q;
     end else begin
-      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && exec_idle;
+      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && !exec_valid_q;
     end
   end
 
   assign accept_record = csel_heap_head_valid && csel_heap_head_ready;
   assign drop_record = accept_record && !record_bound;
   assign take_direct = accept_record && record_bound && record_direct;
-  assign integ_heap_delete_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold) &&
+  assign integ_heap_delete_ready = open_q && !read_valid_q && !hold_valid_q &&
       !csel_heap_head_valid;
   assign accept_delete = integ_heap_delete_valid && integ_heap_delete_ready;
   assign accept_read = (accept_record && record_bound && !record_direct) || accept_delete;
@@ -535,31 +539,31 @@ module vhq_heap
     order_child.finish = '0;
   end
 
-  assign order_service = order_event.record.stamps.finish - order_event.record.stamps.start;
   assign order_advance = ((order_event.kind == KIND_SERVED) && !(take_direct ? 1'b0 :
       advance_done_q)) ? order_event.record.decide.length : '0;
   assign child_valid = exec_event_q.record.head.valid && !exec_event_q.record.shaped;
 
   vhq_heap_choose u_choose (
-      .clk                (clk),
-      .order_en           (order_en),
-      .order_vtime        (vtime_q),
-      .order_advance      (order_advance),
-      .order_child_valid  (order_event.record.head.valid && !order_event.record.shaped),
-      .order_child        (order_child),
-      .order_child_service(order_service),
-      .order_roots        (root_mins),
-      .child_node         (child_node),
-      .choice_eligible    (choice_eligible),
-      .choice_waiting     (choice_waiting),
-      .choice_bound       (choice_bound),
-      .vtime_next         (vtime_next),
-      .child_eligible     (child_eligible),
-      .pick_bound         (pick_bound),
-      .pick_waiting       (pick_waiting),
-      .pick_child         (pick_child),
-      .pick_eligible      (pick_eligible),
-      .transfer           (transfer)
+      .clk                 (clk),
+      .order_en            (order_en),
+      .order_vtime         (vtime_q),
+      .order_advance       (order_advance),
+      .order_child_valid   (order_event.record.head.valid && !order_event.record.shaped),
+      .order_child         (order_child),
+      .order_service_start (order_event.record.stamps.start),
+      .order_service_finish(order_event.record.stamps.finish),
+      .order_roots         (root_mins),
+      .child_node          (child_node),
+      .choice_eligible     (choice_eligible),
+      .choice_waiting      (choice_waiting),
+      .choice_bound        (choice_bound),
+      .vtime_next          (vtime_next),
+      .child_eligible      (child_eligible),
+      .pick_bound          (pick_bound),
+      .pick_waiting        (pick_waiting),
+      .pick_child          (pick_child),
+      .pick_eligible       (pick_eligible),
+      .transfer            (transfer)
   );
 
   // ---------------------------------------------------------------------------
@@ -800,7 +804,7 @@ module vhq_heap
   // ---------------------------------------------------------------------------
   // Op queue
   // ---------------------------------------------------------------------------
-  assign opq_issue = (opq_count_q != '0) && !sweep_busy_q;
+  assign opq_issue = (opq_count_q != '0) && !sweep_busy_q && tree_op_ready;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
   always_comb begin
@@ -851,6 +855,7 @@ module vhq_heap
       .rst_n          (rst_n),
       .tree_init_done (tree_init_done),
       .op_valid       (opq_issue),
+      .op_ready       (tree_op_ready),
       .op             (opq_q[0]),
       .op_report      (opq_report_q[0]),
       .tree_busy      (tree_busy),

@@ -15,7 +15,8 @@ module vhq_heap_choose
     input  logic       [  LEN_W-1:0] order_advance,
     input  logic                     order_child_valid,
     input  heap_node_t               order_child,
-    input  logic       [STAMP_W-1:0] order_child_service,
+    input  logic       [STAMP_W-1:0] order_service_start,
+    input  logic       [STAMP_W-1:0] order_service_finish,
     input  heap_mins_t               order_roots,
     // choice, one cycle later
     output heap_node_t               child_node,
@@ -34,9 +35,35 @@ module vhq_heap_choose
   // ---------------------------------------------------------------------------
   // Order stage
   // ---------------------------------------------------------------------------
-  // Each flag is the sign of a sum of at most four stamps, one carry-save
-  // level ahead of the adder, so no finish or advanced V is formed before a
-  // compare.
+  // Every flag is taken against the settled root keys. Each is the sign of a
+  // sum of at most four stamps, two carry-save levels ahead of one adder, so
+  // no finish or advanced V is formed before a compare. The child's finish is
+  // its start plus the record's finish less its start.
+
+  function automatic logic sum_negative(
+      input logic [STAMP_W-1:0] plus_a, input logic [STAMP_W-1:0] plus_b,
+      input logic [STAMP_W-1:0] minus_c, input logic [STAMP_W-1:0] minus_d);
+    logic [STAMP_W-1:0] sum_first;
+    logic [STAMP_W-1:0] carry_first;
+    logic [STAMP_W-1:0] sum_second;
+    logic [STAMP_W-1:0] carry_second;
+    logic [STAMP_W-1:0] total;
+    sum_first = plus_a ^ plus_b ^ ~minus_c;
+    carry_first = {
+      (plus_a[STAMP_W-2:0] & plus_b[STAMP_W-2:0]) | (plus_a[STAMP_W-2:0] & ~minus_c[STAMP_W-2:0]) |
+          (plus_b[STAMP_W-2:0] & ~minus_c[STAMP_W-2:0]),
+      1'b1
+    };
+    sum_second = sum_first ^ carry_first ^ ~minus_d;
+    carry_second = {
+      (sum_first[STAMP_W-2:0] & carry_first[STAMP_W-2:0]) |
+          (sum_first[STAMP_W-2:0] & ~minus_d[STAMP_W-2:0]) |
+          (carry_first[STAMP_W-2:0] & ~minus_d[STAMP_W-2:0]),
+      1'b1
+    };
+    total = sum_second + carry_second;
+    return total[STAMP_W-1];
+  endfunction
 
   heap_sum_t                choice_eligible_q;
   heap_sum_t                choice_waiting_q;
@@ -46,8 +73,8 @@ module vhq_heap_choose
   heap_sum_t                top_bound;
   heap_key_t                top_next;
   tier_e                    tier_low;
-  logic       [STAMP_W-1:0] child_finish;
-  logic       [STAMP_W-1:0] base_value;
+  logic       [STAMP_W-1:0] vtime_value;
+  logic       [STAMP_W-1:0] advance;
 
   logic                     child_valid_q;
   ext_stamp_t               base_q;
@@ -76,8 +103,8 @@ module vhq_heap_choose
   assign top_waiting  = order_roots.waiting;
   assign top_bound    = order_roots.bound;
   assign top_next     = order_roots.waiting_next;
-  assign child_finish = order_child.start + order_child_service;
-  assign base_value   = order_vtime.value + STAMP_W'(order_advance);
+  assign vtime_value  = order_vtime.value;
+  assign advance      = STAMP_W'(order_advance);
 
   always_comb begin
     tier_low = TIER_EXCESS;
@@ -90,53 +117,53 @@ module vhq_heap_choose
 
   always_ff @(posedge clk) begin
     if (order_en) begin
-      child_valid_q          <= order_child_valid;
-      child_node             <= order_child;
-      child_node.finish      <= child_finish;
-      base_q                 <= ext_advance(order_vtime, order_advance);
-      eligible_in_q          <= top_eligible.valid && (top_eligible.node.tier == tier_low);
-      waiting_in_q           <= top_waiting.valid && (top_waiting.node.tier == tier_low);
-      bound_in_q             <= top_bound.valid && (top_bound.node.tier == tier_low);
-      child_in_q             <= order_child_valid && (order_child.tier == tier_low);
+      child_valid_q <= order_child_valid;
+      child_node <= order_child;
+      child_node.finish <= order_child.start + order_service_finish - order_service_start;
+      base_q <= ext_advance(order_vtime, order_advance);
+      eligible_in_q <= top_eligible.valid && (top_eligible.node.tier == tier_low);
+      waiting_in_q <= top_waiting.valid && (top_waiting.node.tier == tier_low);
+      bound_in_q <= top_bound.valid && (top_bound.node.tier == tier_low);
+      child_in_q <= order_child_valid && (order_child.tier == tier_low);
+      next_in_q <= top_next.valid && (top_next.tier == tier_low);
+
+      // starts against V + L
+      base_before_child_q <= sum_negative(vtime_value, advance, order_child.start, '0);
+      base_before_waiting_q <= sum_negative(vtime_value, advance, top_waiting.node.start, '0);
+      base_before_next_q <= sum_negative(vtime_value, advance, top_next.start, '0);
+
+      // starts against each other, for a jump
       child_before_waiting_q <= stamp_before(order_child.start, top_waiting.node.start);
       waiting_before_child_q <= stamp_before(top_waiting.node.start, order_child.start);
-      base_before_child_q    <= stamp_before(base_value, order_child.start);
-      base_before_waiting_q  <= stamp_before(base_value, top_waiting.node.start);
-      child_less_eligible_q  <= stamp_before(child_finish, top_eligible.node.finish);
-      bound_less_eligible_q  <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
-      bound_less_child_q     <= stamp_before(top_bound.node.finish, child_finish);
-      next_in_q              <= top_next.valid && (top_next.tier == tier_low);
-      base_before_next_q     <= stamp_before(base_value, top_next.start);
-      child_before_next_q    <= stamp_before(order_child.start, top_next.start);
-      waiting_before_next_q  <= stamp_before(top_waiting.node.start, top_next.start);
-      choice_eligible_q      <= top_eligible;
-      choice_waiting_q       <= top_waiting;
-      choice_bound_q         <= top_bound;
+      child_before_next_q <= stamp_before(order_child.start, top_next.start);
+      waiting_before_next_q <= stamp_before(top_waiting.node.start, top_next.start);
+
+      // finishes
+      child_less_eligible_q <= sum_negative(
+          order_child.start, order_service_finish, order_service_start, top_eligible.node.finish
+      );
+      bound_less_child_q <= sum_negative(
+          top_bound.node.finish, order_service_start, order_child.start, order_service_finish
+      );
+      bound_less_eligible_q <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
+
+      choice_eligible_q <= top_eligible;
+      choice_waiting_q <= top_waiting;
+      choice_bound_q <= top_bound;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Choice
   // ---------------------------------------------------------------------------
-  // The root nodes are taken from the roots in the choice cycle, as their
-  // reads from the tree may return only then, and so are the compares of the
-  // waiting root's finish and the bound owner's start, which no key holds.
+  // A node read may return only in the order cycle, so the root nodes are
+  // registered there and the compares of the waiting root's finish and the
+  // bound owner's start, which no key holds, are made in the choice cycle.
   // The roots do not change between the order stage and the commit.
 
-  always_comb begin
-    choice_eligible = choice_eligible_q;
-    choice_waiting  = choice_waiting_q;
-    choice_bound    = choice_bound_q;
-    if (choice_eligible_q.valid) begin
-      choice_eligible.node = order_roots.eligible.node;
-    end
-    if (choice_waiting_q.valid) begin
-      choice_waiting.node = order_roots.waiting.node;
-    end
-    if (choice_bound_q.valid) begin
-      choice_bound.node = order_roots.bound.node;
-    end
-  end
+  assign choice_eligible = choice_eligible_q;
+  assign choice_waiting = choice_waiting_q;
+  assign choice_bound = choice_bound_q;
 
   assign base_before_bound = stamp_before(base_q.value, choice_bound.node.start);
   assign waiting_before_bound = stamp_before(choice_waiting_q.node.start, choice_bound.node.start);

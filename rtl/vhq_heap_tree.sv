@@ -14,6 +14,7 @@ module vhq_heap_tree
     output logic                                                 tree_init_done,
     // passes, at most one a cycle
     input  logic                                                 op_valid,
+    output logic                                                 op_ready,
     input  heap_op_t                                             op,
     input  logic                                                 op_report,
     output logic                                                 tree_busy,
@@ -48,8 +49,15 @@ module vhq_heap_tree
     heap_op_t   op;
     logic       report;
     heap_keys_t below_node;
-    heap_keys_t below_rest;
+    heap_keys_t below_pair;
+    heap_keys_t below_single;
   } pass_t;
+
+  typedef struct packed {
+    heap_op_t   op;
+    logic       report;
+    heap_keys_t below;
+  } root_pass_t;
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -59,6 +67,9 @@ module vhq_heap_tree
   logic        [  STEPS-1:0]              step_write_valid;
   logic                                   root_valid_q;
   pass_t                                  root_pass_q;
+  logic                                   merge_valid_q;
+  root_pass_t                             merge_pass_q;
+  heap_keys_t                             root_below;
   logic        [  STEPS-1:0]              step_read_valid;
   pass_t       [  STEPS-1:0]              step_read_pass;
   logic        [  STEPS-1:0]              step_out_valid;
@@ -70,9 +81,13 @@ module vhq_heap_tree
   logic        [ LEVELS-1:1]              level_rd_en;
   logic        [ LEVELS-1:1][INDEX_W-1:0] level_rd_row;
   heap_row_t   [ LEVELS-1:1]              level_rd_data;
+  logic        [ LEVELS-1:1]              step_wr_en;
+  logic        [ LEVELS-1:1][INDEX_W-1:0] step_wr_row;
+  heap_row_t   [ LEVELS-1:1]              step_wr_data;
   logic        [ LEVELS-1:1]              level_wr_en;
   logic        [ LEVELS-1:1][INDEX_W-1:0] level_wr_row;
   heap_row_t   [ LEVELS-1:1]              level_wr_data;
+  logic                                   writes_pending;
   logic        [ LEVELS-1:1]              level_init_done;
   logic        [ LEVELS-1:0]              level_old_valid;
   slot_state_e [ LEVELS-1:0]              level_old_state;
@@ -81,15 +96,12 @@ module vhq_heap_tree
   // root
   heap_entry_t                            root_q;
   heap_entry_t                            root_next;
-  logic                                   passes_idle;
 
   // nodes behind the root minima
-  heap_min_t                              below_eligible;
-  heap_min_t                              below_waiting;
-  heap_min_t                              below_bound;
-  logic                                   unused_below;
-  logic                                   fetch_early;
-  logic                                   fetch_open;
+  heap_min_t   [  KINDS-1:0]              root_key;
+  heap_min_t   [  KINDS-1:0]              below_key;
+  logic        [ LEVELS-1:1]              node_written;
+  heap_code_t  [ LEVELS-1:1]              node_written_code;
   heap_code_t  [  KINDS-1:0]              root_code;
   heap_code_t  [  KINDS-1:0]              want_code;
   heap_code_t  [  KINDS-1:0]              held_code_q;
@@ -98,12 +110,12 @@ module vhq_heap_tree
   logic        [  KINDS-1:0]              fetch_valid_q;
   heap_code_t  [  KINDS-1:0]              fetch_code_q;
   heap_node_t  [  KINDS-1:0]              fetch_node;
-  logic        [  KINDS-1:0]              fetch_stale;
   logic        [  KINDS-1:0]              fetch_need;
   logic        [  KINDS-1:0]              fetch_issue;
   logic        [ LEVELS-1:1]              fetch_rd_en;
   logic        [ LEVELS-1:1][INDEX_W-1:0] fetch_rd_row;
   logic        [  KINDS-1:0]              root_found;
+  logic        [  KINDS-1:0]              root_arriving;
   heap_node_t  [  KINDS-1:0]              root_node;
   logic                                   roots_whole;
 
@@ -114,6 +126,12 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
   // Path helpers
   // ---------------------------------------------------------------------------
+
+  // First step of a pass: the one that reads the children row of its entry,
+  // or the entry's own row at the deepest level
+  function automatic int unsigned entry_step(input logic [LEVEL_W-1:0] level);
+    return (32'(level) + 1 >= DEEPEST) ? 0 : DEEPEST - 32'(level) - 1;
+  endfunction
 
   // Index of the path node at a level at or above the entry
   function automatic logic [INDEX_W-1:0] path_index(input heap_pos_t pos, input int unsigned level);
@@ -127,8 +145,26 @@ module vhq_heap_tree
   // it writes the level below and writes the row in the next cycle, so it
   // climbs one level per cycle. The row address follows from the entry's
   // position alone. A pass one cycle behind reads each row in the cycle this
-  // pass writes it and takes the written row by forwarding. Levels below the
-  // children of the entry are skipped.
+  // pass writes it and takes the written row by forwarding. A pass enters at
+  // the step that reads its entry's children, so a shallow entry reaches the
+  // root sooner. It waits while another pass arrives at that step, so passes
+  // never share a step and never overtake, and every level sees them in one
+  // order.
+
+  logic [STEPS-1:0] op_inject;
+
+  always_comb begin
+    op_inject = '0;
+    op_ready  = 1'b1;
+    for (int step = 0; step < STEPS; step++) begin
+      if (32'(entry_step(op.pos.level)) == step) begin
+        op_inject[step] = op_valid;
+        if ((step > 0) && step_out_valid[step-1]) begin
+          op_ready = 1'b0;
+        end
+      end
+    end
+  end
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
     localparam int unsigned LEVEL = DEEPEST - step;
@@ -141,7 +177,6 @@ module vhq_heap_tree
     heap_row_t                 row_out;
     heap_entry_t               entry;
     heap_keys_t                below;
-    heap_keys_t                siblings;
     heap_keys_t                children_low;
     heap_keys_t                children_high;
     heap_pos_t                 node_pos;
@@ -151,15 +186,23 @@ module vhq_heap_tree
     logic        [LEVEL_W-1:0] entry_level;
 
     if (step == 0) begin : g_first
-      assign step_read_valid[step] = op_valid;
+      assign step_read_valid[step] = op_inject[step];
       always_comb begin
         step_read_pass[step]        = '0;
         step_read_pass[step].op     = op;
         step_read_pass[step].report = op_report;
       end
     end else begin : g_next
-      assign step_read_valid[step] = step_out_valid[step-1];
-      assign step_read_pass[step]  = step_out_pass[step-1];
+      assign step_read_valid[step] = step_out_valid[step-1] || op_inject[step];
+      always_comb begin
+        if (op_inject[step]) begin
+          step_read_pass[step]        = '0;
+          step_read_pass[step].op     = op;
+          step_read_pass[step].report = op_report;
+        end else begin
+          step_read_pass[step] = step_out_pass[step-1];
+        end
+      end
     end
 
     // read cycle
@@ -197,6 +240,12 @@ module vhq_heap_tree
       node_pos.index = node_index;
     end
 
+    // The three minima from below are merged from their registers while the
+    // row is read, so only the entry's own merge follows the read.
+    assign below = keys_merge(
+        keys_merge(write_pass_q.below_node, write_pass_q.below_pair), write_pass_q.below_single
+    );
+
     always_comb begin
       row_out = row_in;
       entry   = row_in[node_lane];
@@ -215,30 +264,14 @@ module vhq_heap_tree
       row_out[node_lane] = entry;
     end
 
-    // The minima of the rows below arrive as two halves, which are merged
-    // from their registers while the row is read.
-    assign below = keys_merge(write_pass_q.below_node, write_pass_q.below_rest);
+    // The siblings travel up as the pair beside the entry's own pair and the
+    // entry's partner, one compare level after the read.
+    assign children_low = keys_merge(row_in[0].mins, row_in[1].mins);
+    assign children_high = keys_merge(row_in[2].mins, row_in[3].mins);
 
-    // The three siblings of the path entry are merged straight from the RAM,
-    // beside the entry's own merge, and travel up unmerged.
-    always_comb begin
-      heap_keys_t low_pair;
-      heap_keys_t high_pair;
-      low_pair  = keys_merge(row_in[0].mins, row_in[1].mins);
-      high_pair = keys_merge(row_in[2].mins, row_in[3].mins);
-      unique case (node_lane)
-        2'd0:    siblings = keys_merge(row_in[1].mins, high_pair);
-        2'd1:    siblings = keys_merge(row_in[0].mins, high_pair);
-        2'd2:    siblings = keys_merge(low_pair, row_in[3].mins);
-        default: siblings = keys_merge(low_pair, row_in[2].mins);
-      endcase
-      children_low  = low_pair;
-      children_high = high_pair;
-    end
-
-    assign level_wr_en[LEVEL] = write_valid_q && touch_self;
-    assign level_wr_row[LEVEL] = node_index >> 2;
-    assign level_wr_data[LEVEL] = row_out;
+    assign step_wr_en[LEVEL] = write_valid_q && touch_self;
+    assign step_wr_row[LEVEL] = node_index >> 2;
+    assign step_wr_data[LEVEL] = row_out;
 
     assign level_old_valid[LEVEL] = write_valid_q && write_pass_q.report &&
         (32'(write_pass_q.op.pos.level) == LEVEL);
@@ -249,29 +282,40 @@ module vhq_heap_tree
     always_comb begin
       step_out_pass[step] = write_pass_q;
       if (touch_self) begin
-        step_out_pass[step].below_node = entry.mins;
-        step_out_pass[step].below_rest = siblings;
+        step_out_pass[step].below_node   = entry.mins;
+        step_out_pass[step].below_pair   = node_lane[1] ? children_low : children_high;
+        step_out_pass[step].below_single = row_in[node_lane^LANE_W'(1)].mins;
       end else if (touch_children) begin
-        step_out_pass[step].below_node = children_low;
-        step_out_pass[step].below_rest = children_high;
+        step_out_pass[step].below_node   = children_low;
+        step_out_pass[step].below_pair   = children_high;
+        step_out_pass[step].below_single = '0;
       end else begin
-        step_out_pass[step].below_node = '0;
-        step_out_pass[step].below_rest = '0;
+        step_out_pass[step].below_node   = '0;
+        step_out_pass[step].below_pair   = '0;
+        step_out_pass[step].below_single = '0;
       end
     end
 
     assign step_write_valid[step] = write_valid_q;
+    assign node_written[LEVEL] = write_valid_q && write_pass_q.op.write_node &&
+        (32'(write_pass_q.op.pos.level) == LEVEL);
+    assign node_written_code[LEVEL] = pos_code(write_pass_q.op.pos);
   end
 
   // ---------------------------------------------------------------------------
   // Root
   // ---------------------------------------------------------------------------
+  // The step from the level-1 row to the root register takes two cycles: the
+  // minima from below are merged into one register, and the root's own merge
+  // follows in the next cycle.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      root_valid_q <= 1'b0;
+      root_valid_q  <= 1'b0;
+      merge_valid_q <= 1'b0;
     end else begin
-      root_valid_q <= step_out_valid[STEPS-1];
+      root_valid_q  <= step_out_valid[STEPS-1];
+      merge_valid_q <= root_valid_q;
     end
   end
 
@@ -281,20 +325,31 @@ module vhq_heap_tree
     end
   end
 
+  assign root_below = keys_merge(
+      keys_merge(root_pass_q.below_node, root_pass_q.below_pair), root_pass_q.below_single
+  );
+
+  always_ff @(posedge clk) begin
+    if (root_valid_q) begin
+      merge_pass_q.op     <= root_pass_q.op;
+      merge_pass_q.report <= root_pass_q.report;
+      merge_pass_q.below  <= root_below;
+    end
+  end
+
   always_comb begin
     root_next = root_q;
-    if (root_pass_q.op.pos.level == '0) begin
-      root_next.state = root_pass_q.op.state;
-      if (root_pass_q.op.write_node) begin
-        root_next.node = root_pass_q.op.node;
+    if (merge_pass_q.op.pos.level == '0) begin
+      root_next.state = merge_pass_q.op.state;
+      if (merge_pass_q.op.write_node) begin
+        root_next.node = merge_pass_q.op.node;
       end
     end
     root_next.mins = keys_merge(
       keys_own(
         root_next.state, ROOT_CODE, root_next.node.tier, root_next.node.start, root_next.node.finish
       ),
-      keys_merge(
-        root_pass_q.below_node, root_pass_q.below_rest)
+      merge_pass_q.below
     );
   end
 
@@ -303,7 +358,7 @@ module vhq_heap_tree
       root_q <= '0;
     end else if (clear_start) begin
       root_q <= '0;
-    end else if (root_valid_q) begin
+    end else if (merge_valid_q) begin
       root_q <= root_next;
     end
   end
@@ -311,38 +366,75 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
   // Nodes behind the root minima
   // ---------------------------------------------------------------------------
-  // The node behind each root minimum is read from its own entry while no
-  // other pass is in flight. A read is issued in the cycle the last pass
-  // writes the root, for the winners of the rows below it, so the node
-  // returns with the new root. A node that is read is also kept, keyed by its
-  // position, until a pass writes a node there.
+  // The node behind each root minimum is read from its own entry and kept in
+  // flops until a pass writes a node at its position. The read is issued as
+  // soon as a pass merges the winners below the root, so the node is kept by
+  // the cycle after the root is written and the choice reads no RAM.
 
-  assign root_code[KIND_ELIGIBLE] = root_q.mins.eligible.code;
-  assign root_code[KIND_WAITING] = root_q.mins.waiting.code;
-  assign root_code[KIND_BOUND] = root_q.mins.bound.code;
+  function automatic heap_min_t keys_kind(input heap_keys_t keys, input int unsigned kind);
+    unique case (kind)
+      KIND_WAITING: return keys.waiting;
+      KIND_BOUND:   return keys.bound;
+      default:      return keys.eligible;
+    endcase
+  endfunction
 
-  assign below_eligible = min_pick(
-      root_pass_q.below_node.eligible, root_pass_q.below_rest.eligible
-  );
-  assign below_waiting = min_pick(root_pass_q.below_node.waiting, root_pass_q.below_rest.waiting);
-  assign below_bound = min_pick(root_pass_q.below_node.bound, root_pass_q.below_rest.bound);
-  assign unused_below = ^{below_eligible, below_waiting, below_bound};
-
-  // The clear start is left out, as it waits for the tree to settle.
-  assign passes_idle = !(|step_read_valid) && !(|step_write_valid) && !root_valid_q &&
-      !clear_busy_q;
-  assign fetch_early = root_valid_q && !(|step_read_valid) && !(|step_write_valid) && !clear_busy_q;
-  assign fetch_open = passes_idle || fetch_early;
+  // Root minimum with its node. The key's stamp stands in for the waiting
+  // root's start and for the finish of the others.
+  function automatic heap_sum_t root_sum(input heap_min_t key, input heap_node_t node,
+                                         input int unsigned kind);
+    heap_sum_t result;
+    result = '0;
+    if (key.code != '0) begin
+      result.valid     = 1'b1;
+      result.pos       = code_pos(key.code);
+      result.node      = node;
+      result.node.tier = key.tier;
+      if (kind == KIND_WAITING) begin
+        result.node.start = key.stamp;
+      end else begin
+        result.node.finish = key.stamp;
+      end
+    end
+    return result;
+  endfunction
 
   always_comb begin
-    if (fetch_early) begin
-      want_code[KIND_ELIGIBLE] = below_eligible.code;
-      want_code[KIND_WAITING]  = below_waiting.code;
-      want_code[KIND_BOUND]    = below_bound.code;
-    end else begin
-      want_code = root_code;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      root_key[kind]  = keys_kind(root_q.mins, kind);
+      below_key[kind] = keys_kind(root_below, kind);
+      root_code[kind] = root_key[kind].code;
     end
   end
+
+  // A node read takes a level RAM's port whenever no pass reads that level,
+  // for the newest minima known: those a pass merges from below, then those
+  // of the root stage, then the root's own. A read made while passes are in
+  // flight may be overtaken by a pass that writes a node at that position,
+  // so every node write drops the kept node and any read in flight of that
+  // position.
+  assign writes_pending = |level_wr_en;
+
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      if (root_valid_q) begin
+        want_code[kind] = below_key[kind].code;
+      end else if (merge_valid_q) begin
+        want_code[kind] = keys_kind(merge_pass_q.below, kind).code;
+      end else begin
+        want_code[kind] = root_code[kind];
+      end
+    end
+  end
+
+  function automatic logic code_written(input heap_code_t code);
+    for (int level = 1; level < LEVELS; level++) begin
+      if (node_written[level] && (node_written_code[level] == code)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // returned nodes
   always_comb begin
@@ -355,18 +447,16 @@ module vhq_heap_tree
           fetch_node[kind] = level_rd_data[level][pos.index[LANE_W-1:0]].node;
         end
       end
-      fetch_stale[kind] = op_valid && op.write_node && (pos_code(op.pos) == fetch_code_q[kind]);
     end
   end
 
-  // A code is found in the root itself, a kept node or a returned one.
+  // A code is found in the root itself or a kept node.
   function automatic logic code_found(input heap_code_t code);
     if ((code == '0) || (code == ROOT_CODE)) begin
       return 1'b1;
     end
     for (int kind = 0; kind < KINDS; kind++) begin
-      if ((held_ok_q[kind] && (held_code_q[kind] == code)) ||
-          (fetch_valid_q[kind] && !fetch_stale[kind] && (fetch_code_q[kind] == code))) begin
+      if (held_ok_q[kind] && (held_code_q[kind] == code)) begin
         return 1'b1;
       end
     end
@@ -394,19 +484,21 @@ module vhq_heap_tree
   end
 
   // One read per level RAM a cycle. Kinds that want the same row share it,
-  // and a kind that wants another row of a busy level waits a cycle.
+  // and a kind that wants another row of a busy level waits a cycle. A read
+  // whose node is still in flight is not issued again.
   always_comb begin
     fetch_rd_en  = '0;
     fetch_rd_row = '0;
     fetch_issue  = '0;
     for (int kind = 0; kind < KINDS; kind++) begin
-      fetch_need[kind] = fetch_open && !code_found(want_code[kind]);
+      fetch_need[kind] = !clear_busy_q && !code_found(want_code[kind]) &&
+          !(fetch_valid_q[kind] && (fetch_code_q[kind] == want_code[kind]));
     end
     for (int kind = 0; kind < KINDS; kind++) begin
       heap_pos_t pos;
       pos = code_pos(want_code[kind]);
       for (int level = 1; level < LEVELS; level++) begin
-        if (fetch_need[kind] && (32'(pos.level) == level)) begin
+        if (fetch_need[kind] && !pass_rd_en[level] && (32'(pos.level) == level)) begin
           if (!fetch_rd_en[level]) begin
             fetch_rd_en[level]  = 1'b1;
             fetch_rd_row[level] = pos.index >> 2;
@@ -433,7 +525,9 @@ module vhq_heap_tree
     end
   end
 
-  // A kind keeps the node of its root minimum once it is found elsewhere.
+  // A kind keeps the node it read, or the node of its root minimum once it
+  // is found in another kind's flops. A pass that writes a node at a kept
+  // position drops it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_code_q <= '0;
@@ -443,52 +537,50 @@ module vhq_heap_tree
       held_ok_q <= '0;
     end else begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        if (!root_valid_q && root_found[kind] && (root_code[kind] != '0) &&
-            (root_code[kind] != ROOT_CODE) &&
-            !(held_ok_q[kind] && (held_code_q[kind] == root_code[kind]))) begin
+        if (fetch_valid_q[kind]) begin
+          held_code_q[kind] <= fetch_code_q[kind];
+          held_node_q[kind] <= fetch_node[kind];
+          held_ok_q[kind]   <= !code_written(fetch_code_q[kind]);
+        end else if (!root_valid_q && !merge_valid_q && root_found[kind] &&
+                     (root_code[kind] != '0) && (root_code[kind] != ROOT_CODE) &&
+                     !(held_ok_q[kind] && (held_code_q[kind] == root_code[kind]))) begin
           held_code_q[kind] <= root_code[kind];
           held_node_q[kind] <= root_node[kind];
-          held_ok_q[kind] <= !(op_valid && op.write_node && (pos_code(op.pos) == root_code[kind]));
-        end else if (op_valid && op.write_node && (held_code_q[kind] == pos_code(op.pos))) begin
+          held_ok_q[kind]   <= !code_written(root_code[kind]);
+        end else if (code_written(held_code_q[kind])) begin
           held_ok_q[kind] <= 1'b0;
         end
       end
     end
   end
 
-  // The choice reads the nodes one cycle after the keys, so a read issued
-  // now is in time.
+  // The order stage registers the nodes beside the keys, so a node that
+  // returns now is in time.
   always_comb begin
-    roots_whole = &(root_found | fetch_issue);
+    for (int kind = 0; kind < KINDS; kind++) begin
+      root_arriving[kind] = 1'b0;
+      for (int other = 0; other < KINDS; other++) begin
+        if (fetch_valid_q[other] && (fetch_code_q[other] == root_code[kind]) && !code_written(
+                root_code[kind]
+            )) begin
+          root_arriving[kind] = 1'b1;
+        end
+      end
+    end
   end
+
+  assign roots_whole = &(root_found | root_arriving);
 
   always_comb begin
     root_mins = '0;
+    root_mins.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE], KIND_ELIGIBLE);
+    root_mins.waiting = root_sum(root_key[KIND_WAITING], root_node[KIND_WAITING], KIND_WAITING);
+    root_mins.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND], KIND_BOUND);
     root_mins.waiting_next = root_q.mins.waiting_next;
-    if (root_code[KIND_ELIGIBLE] != '0) begin
-      root_mins.eligible.valid = 1'b1;
-      root_mins.eligible.pos = code_pos(root_code[KIND_ELIGIBLE]);
-      root_mins.eligible.node = root_node[KIND_ELIGIBLE];
-      root_mins.eligible.node.tier = root_q.mins.eligible.tier;
-      root_mins.eligible.node.finish = root_q.mins.eligible.stamp;
-    end
-    if (root_code[KIND_WAITING] != '0) begin
-      root_mins.waiting.valid = 1'b1;
-      root_mins.waiting.pos = code_pos(root_code[KIND_WAITING]);
-      root_mins.waiting.node = root_node[KIND_WAITING];
-      root_mins.waiting.node.tier = root_q.mins.waiting.tier;
-      root_mins.waiting.node.start = root_q.mins.waiting.stamp;
-    end
-    if (root_code[KIND_BOUND] != '0) begin
-      root_mins.bound.valid = 1'b1;
-      root_mins.bound.pos = code_pos(root_code[KIND_BOUND]);
-      root_mins.bound.node = root_node[KIND_BOUND];
-      root_mins.bound.node.tier = root_q.mins.bound.tier;
-      root_mins.bound.node.finish = root_q.mins.bound.stamp;
-    end
   end
 
-  assign level_old_valid[0] = root_valid_q && root_pass_q.report && (root_pass_q.op.pos.level == '0);
+  assign level_old_valid[0] = merge_valid_q && merge_pass_q.report &&
+      (merge_pass_q.op.pos.level == '0);
   assign level_old_state[0] = root_q.state;
   assign level_old_node[0] = root_q.node;
 
@@ -530,8 +622,8 @@ module vhq_heap_tree
     end
   end
 
-  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || clear_busy_q ||
-      !roots_whole;
+  assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || merge_valid_q ||
+      writes_pending || clear_busy_q || !roots_whole;
 
   // ---------------------------------------------------------------------------
   // Level RAMs
@@ -545,13 +637,41 @@ module vhq_heap_tree
     assign level_rd_en[level]  = pass_rd_en[level] || fetch_rd_en[level];
     assign level_rd_row[level] = pass_rd_en[level] ? pass_rd_row[level] : fetch_rd_row[level];
 
-    logic                   ram_wr_en;
-    logic      [ADDR_W-1:0] ram_wr_addr;
-    logic      [ ROW_W-1:0] ram_wr_data;
-    logic      [ ROW_W-1:0] ram_rd_data;
-    logic      [ADDR_W-1:0] ram_rd_addr_q;
-    logic                   forward_q;
-    heap_row_t              forward_row_q;
+    logic                    ram_wr_en;
+    logic      [ ADDR_W-1:0] ram_wr_addr;
+    logic      [  ROW_W-1:0] ram_wr_data;
+    logic      [  ROW_W-1:0] ram_rd_data;
+    logic      [ ADDR_W-1:0] ram_rd_addr_q;
+    logic                    forward_step_q;
+    logic                    forward_write_q;
+    heap_row_t               forward_row_q;
+    logic                    write_valid_q;
+    logic      [INDEX_W-1:0] write_row_q;
+    heap_row_t               write_row_data_q;
+
+    // A step's row is written one cycle later from a register, which keeps
+    // the check-bit encoder off the step's path.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_valid_q <= 1'b0;
+        write_row_q   <= '0;
+      end else begin
+        write_valid_q <= step_wr_en[level];
+        if (step_wr_en[level]) begin
+          write_row_q <= step_wr_row[level];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (step_wr_en[level]) begin
+        write_row_data_q <= step_wr_data[level];
+      end
+    end
+
+    assign level_wr_en[level]   = write_valid_q;
+    assign level_wr_row[level]  = write_row_q;
+    assign level_wr_data[level] = write_row_data_q;
 
     // A clear sweep writes empty rows over every level at once.
     always_comb begin
@@ -585,13 +705,17 @@ module vhq_heap_tree
         .scrub_report    (level_scrub[level])
     );
 
-    // Passes one cycle apart read a row in the cycle the pass ahead writes it,
-    // which the RAM does not see, so the written row is forwarded.
+    // A read does not see the step's row of the same cycle, nor the RAM write
+    // of the same cycle, so both are forwarded, the step's row first as it is
+    // the newer.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        forward_q <= 1'b0;
+        forward_step_q  <= 1'b0;
+        forward_write_q <= 1'b0;
       end else begin
-        forward_q <= level_rd_en[level] && level_wr_en[level] &&
+        forward_step_q <= level_rd_en[level] && step_wr_en[level] &&
+            (step_wr_row[level] == level_rd_row[level]);
+        forward_write_q <= level_rd_en[level] && level_wr_en[level] &&
             (level_wr_row[level] == level_rd_row[level]);
       end
     end
@@ -602,7 +726,15 @@ module vhq_heap_tree
       end
     end
 
-    assign level_rd_data[level] = forward_q ? forward_row_q : heap_row_t'(ram_rd_data);
+    always_comb begin
+      if (forward_step_q) begin
+        level_rd_data[level] = write_row_data_q;
+      end else if (forward_write_q) begin
+        level_rd_data[level] = forward_row_q;
+      end else begin
+        level_rd_data[level] = heap_row_t'(ram_rd_data);
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
