@@ -126,7 +126,6 @@ module vhq_heap
   logic                                             event_bad_q;
 
   // activation stamps
-  logic              [    STAMP_W-1:0]              activate_service;
   logic                                             last_behind_q;
   logic              [    STAMP_W-1:0]              finish_last_q;
   logic              [    STAMP_W-1:0]              finish_now_q;
@@ -499,13 +498,15 @@ module vhq_heap
   // engine keeps its own last stamp of every child in the map, and a child
   // starts at the later of that stamp and V.
 
-  assign activate_service = exec_event_q.record.stamps.finish - exec_event_q.record.stamps.start;
-
   always_ff @(posedge clk) begin
     if (exec_valid_q && (exec_step_q == STEP_STAMP)) begin
       last_behind_q <= !exec_map_q.known || ext_before(exec_map_q.last, vtime_q);
-      finish_last_q <= exec_map_q.last.value + activate_service;
-      finish_now_q  <= vtime_q.value + activate_service;
+      finish_last_q <= stamp_plus_service(
+          exec_map_q.last.value, exec_event_q.record.stamps.finish, exec_event_q.record.stamps.start
+      );
+      finish_now_q <= stamp_plus_service(
+          vtime_q.value, exec_event_q.record.stamps.finish, exec_event_q.record.stamps.start
+      );
     end
   end
 
@@ -526,8 +527,13 @@ module vhq_heap
   // The served child starts its next head at its finish, a re-headed child
   // keeps its start, and either is charged the service of the new head.
 
-  assign order_en    = take_direct || (exec_valid_q && (exec_step_q == STEP_ORDER));
-  assign order_event = take_direct ? input_event : exec_event_q;
+  // The order stage loads the input record whenever the execute stage is
+  // empty, so its enable stays off the input handshake. A load that is not
+  // taken is never committed.
+  assign order_en    = !exec_valid_q || (exec_step_q == STEP_ORDER);
+  // A served record or a reselect is taken only while the execute stage is
+  // empty, so the select needs no handshake.
+  assign order_event = exec_valid_q ? exec_event_q : input_event;
 
   always_comb begin
     order_child.child  = head_node_q.child;
@@ -539,8 +545,8 @@ module vhq_heap
     order_child.finish = '0;
   end
 
-  assign order_advance = ((order_event.kind == KIND_SERVED) && !(take_direct ? 1'b0 :
-      advance_done_q)) ? order_event.record.decide.length : '0;
+  assign order_advance = ((order_event.kind == KIND_SERVED) && !(exec_valid_q && advance_done_q)) ?
+      order_event.record.decide.length : '0;
   assign child_valid = exec_event_q.record.head.valid && !exec_event_q.record.shaped;
 
   vhq_heap_choose u_choose (

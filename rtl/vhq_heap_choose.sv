@@ -119,7 +119,9 @@ module vhq_heap_choose
     if (order_en) begin
       child_valid_q <= order_child_valid;
       child_node <= order_child;
-      child_node.finish <= order_child.start + order_service_finish - order_service_start;
+      child_node.finish <= stamp_plus_service(
+          order_child.start, order_service_finish, order_service_start
+      );
       base_q <= ext_advance(order_vtime, order_advance);
       eligible_in_q <= top_eligible.valid && (top_eligible.node.tier == tier_low);
       waiting_in_q <= top_waiting.valid && (top_waiting.node.tier == tier_low);

@@ -237,6 +237,26 @@ package vhq_heap_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Stamp sums
+  // ---------------------------------------------------------------------------
+  // A base plus the service of a record (its finish less its start), with one
+  // carry-save level ahead of the adder.
+
+  function automatic logic [STAMP_W-1:0] stamp_plus_service(input logic [STAMP_W-1:0] base,
+                                                            input logic [STAMP_W-1:0] finish,
+                                                            input logic [STAMP_W-1:0] start);
+    logic [STAMP_W-1:0] partial_sum;
+    logic [STAMP_W-1:0] partial_carry;
+    partial_sum = base ^ finish ^ ~start;
+    partial_carry = {
+      (base[STAMP_W-2:0] & finish[STAMP_W-2:0]) | (base[STAMP_W-2:0] & ~start[STAMP_W-2:0]) |
+          (finish[STAMP_W-2:0] & ~start[STAMP_W-2:0]),
+      1'b1
+    };
+    return partial_sum + partial_carry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Extended stamps near a base
   // ---------------------------------------------------------------------------
   // Extends a 32-bit stamp that lies within 2^31 of the base, ahead or behind.
