@@ -215,6 +215,69 @@ package vhq_heap_pkg;
     return result;
   endfunction
 
+  // The smallest of three, with every compare made at once. Ties keep the
+  // leftmost operand.
+  function automatic heap_min_t min_pick3(input heap_min_t a, input heap_min_t b,
+                                          input heap_min_t c);
+    logic b_less_a;
+    logic c_less_a;
+    logic c_less_b;
+    b_less_a = order_less(min_order(b), min_order(a));
+    c_less_a = order_less(min_order(c), min_order(a));
+    c_less_b = order_less(min_order(c), min_order(b));
+    if (b_less_a ? c_less_b : c_less_a) begin
+      return c;
+    end
+    return b_less_a ? b : a;
+  endfunction
+
+  function automatic heap_key_t key_min3(input heap_key_t a, input heap_key_t b,
+                                         input heap_key_t c);
+    logic b_less_a;
+    logic c_less_a;
+    logic c_less_b;
+    b_less_a = order_less(key_order(b), key_order(a));
+    c_less_a = order_less(key_order(c), key_order(a));
+    c_less_b = order_less(key_order(c), key_order(b));
+    if (b_less_a ? c_less_b : c_less_a) begin
+      return c;
+    end
+    return b_less_a ? b : a;
+  endfunction
+
+  // Merge of three sets of minima in one compare level. The next waiting key
+  // is the smallest of the two losing roots and the winner's own next key,
+  // formed for each possible winner beside the roots' compare.
+  function automatic heap_keys_t keys_merge3(input heap_keys_t a, input heap_keys_t b,
+                                             input heap_keys_t c);
+    heap_keys_t result;
+    logic       b_less_a;
+    logic       c_less_a;
+    logic       c_less_b;
+    heap_key_t  next_a;
+    heap_key_t  next_b;
+    heap_key_t  next_c;
+    result.eligible = min_pick3(a.eligible, b.eligible, c.eligible);
+    result.bound = min_pick3(a.bound, b.bound, c.bound);
+    b_less_a = order_less(min_order(b.waiting), min_order(a.waiting));
+    c_less_a = order_less(min_order(c.waiting), min_order(a.waiting));
+    c_less_b = order_less(min_order(c.waiting), min_order(b.waiting));
+    next_a = key_min3(a.waiting_next, min_key(b.waiting), min_key(c.waiting));
+    next_b = key_min3(min_key(a.waiting), b.waiting_next, min_key(c.waiting));
+    next_c = key_min3(min_key(a.waiting), min_key(b.waiting), c.waiting_next);
+    if (b_less_a ? c_less_b : c_less_a) begin
+      result.waiting      = c.waiting;
+      result.waiting_next = next_c;
+    end else if (b_less_a) begin
+      result.waiting      = b.waiting;
+      result.waiting_next = next_b;
+    end else begin
+      result.waiting      = a.waiting;
+      result.waiting_next = next_a;
+    end
+    return result;
+  endfunction
+
   // Minima of one entry alone. A minimum that is not valid is all zero, so
   // every merge of such minima is all zero too.
   function automatic heap_keys_t keys_own(input slot_state_e state, input heap_code_t code,

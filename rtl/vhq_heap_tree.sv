@@ -242,8 +242,8 @@ module vhq_heap_tree
 
     // The three minima from below are merged from their registers while the
     // row is read, so only the entry's own merge follows the read.
-    assign below = keys_merge(
-        keys_merge(write_pass_q.below_node, write_pass_q.below_pair), write_pass_q.below_single
+    assign below = keys_merge3(
+        write_pass_q.below_node, write_pass_q.below_pair, write_pass_q.below_single
     );
 
     always_comb begin
@@ -325,8 +325,8 @@ module vhq_heap_tree
     end
   end
 
-  assign root_below = keys_merge(
-      keys_merge(root_pass_q.below_node, root_pass_q.below_pair), root_pass_q.below_single
+  assign root_below = keys_merge3(
+      root_pass_q.below_node, root_pass_q.below_pair, root_pass_q.below_single
   );
 
   always_ff @(posedge clk) begin

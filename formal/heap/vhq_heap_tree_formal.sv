@@ -33,6 +33,7 @@ module vhq_heap_tree_formal
   assign rst_n = reset_count_q == 2'd3;
 
   logic                                  tree_init_done;
+  logic                                  op_ready;
   logic                                  tree_busy;
   logic                                  old_valid;
   slot_state_e                           old_state;
@@ -49,6 +50,7 @@ module vhq_heap_tree_formal
       .rst_n          (rst_n),
       .tree_init_done (tree_init_done),
       .op_valid       (op_valid),
+      .op_ready       (op_ready),
       .op             (op),
       .op_report      (1'b0),
       .tree_busy      (tree_busy),
@@ -62,12 +64,13 @@ module vhq_heap_tree_formal
       .level_row      (level_row)
   );
 
-  // Passes start after the RAMs are cleared and name a position of the tree.
+  // Passes start after the RAMs are cleared, only when the tree takes them,
+  // and name a position of the tree.
   // Stamps take eight values, which covers every order of up to 21 entries
   // with ties, and keeps the wrap-safe order a total order. The fields that
   // no compare reads are held at zero to keep the problem small.
   always_comb begin
-    if (!rst_n || !tree_init_done) begin
+    if (!rst_n || !tree_init_done || !op_ready) begin
       assume (!op_valid);
     end
     if (op_valid) begin
