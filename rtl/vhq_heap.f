@@ -10,5 +10,6 @@ rtl/vhq_ram_1r1w.sv
 rtl/vhq_heap_tree.sv
 rtl/vhq_heap_free.sv
 rtl/vhq_heap_choose.sv
+rtl/vhq_heap_transfer.sv
 rtl/vhq_heap_report.sv
 rtl/vhq_heap.sv

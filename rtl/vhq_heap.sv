@@ -66,11 +66,12 @@ module vhq_heap
     sub_head_t record;
   } event_t;
 
-  typedef enum logic [1:0] {
-    STEP_STAMP  = 2'd0,
-    STEP_ORDER  = 2'd1,
-    STEP_COMMIT = 2'd2,
-    STEP_OLD    = 2'd3
+  typedef enum logic [2:0] {
+    STEP_STAMP  = 3'd0,
+    STEP_ORDER  = 3'd1,
+    STEP_COMMIT = 3'd2,
+    STEP_OLD    = 3'd3,
+    STEP_TRANSFER  = 3'd4
   } step_e;
 
   // ---------------------------------------------------------------------------
@@ -188,6 +189,17 @@ module vhq_heap
   logic              [  OPQ_DEPTH-1:0]              opq_report_next;
   logic              [      OPQ_W-1:0]              opq_count_next;
   logic                                             settled;
+
+  // transfers
+  logic                                             transfer_start;
+  logic                                             transfer_room;
+  logic                                             transfer_done;
+  logic                                             transfer_push;
+  heap_op_t                                         transfer_op;
+  heap_min_t         [ROW_ENTRIES-1:0]              lane_waiting;
+  logic              [ROW_ENTRIES-1:0]              lane_written;
+  heap_min_t                                        root_waiting;
+  logic                                             root_written;
 
   // tree and free list
   logic                                             tree_init_done;
@@ -450,8 +462,13 @@ module vhq_heap
         end
         STEP_COMMIT: begin
           if (commit && transfer && !event_bad_q) begin
-            exec_step_q    <= STEP_ORDER;
+            exec_step_q    <= STEP_TRANSFER;
             advance_done_q <= 1'b1;
+          end
+        end
+        STEP_TRANSFER: begin
+          if (transfer_done) begin
+            exec_step_q <= STEP_ORDER;
           end
         end
         default: begin
@@ -670,11 +687,7 @@ module vhq_heap
               event_error = 1'b1;
               emit        = 1'b1;
             end else if (transfer) begin
-              commit_ops              = 2'd1;
-              commit_op[0].pos        = choice_waiting.pos;
-              commit_op[0].write_node = 1'b0;
-              commit_op[0].state      = SLOT_ELIGIBLE;
-              vtime_write             = 1'b1;
+              vtime_write = 1'b1;
             end else begin
               commit_ops              = 2'd1;
               commit_op[0].pos        = head_pos_q;
@@ -824,6 +837,11 @@ module vhq_heap
       end
       opq_count_next = opq_count_next - 1'b1;
     end
+    if (transfer_push) begin
+      opq_next[OPQ_INDEX_W'(opq_count_next)]        = transfer_op;
+      opq_report_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
+      opq_count_next                                = opq_count_next + 1'b1;
+    end
     if (commit) begin
       for (int index = 0; index < 2; index++) begin
         if (index < int'(commit_ops)) begin
@@ -851,6 +869,32 @@ module vhq_heap
   end
 
   // ---------------------------------------------------------------------------
+  // Transfers
+  // ---------------------------------------------------------------------------
+  // A choice that finds several waiting children at V' keeps V' and moves
+  // every waiting child that has reached it to the eligible heap, up to four
+  // passes in flight at once, before the choice is made again.
+
+  assign transfer_start = exec_valid_q && (exec_step_q == STEP_COMMIT) && commit && transfer &&
+      !event_bad_q && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE);
+  assign transfer_room = (exec_step_q == STEP_TRANSFER) && (opq_count_q <= OPQ_W'(1));
+
+  vhq_heap_transfer u_transfer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .transfer_start(transfer_start),
+      .transfer_vtime(vtime_q.value),
+      .transfer_done (transfer_done),
+      .lane_waiting  (lane_waiting),
+      .lane_written  (lane_written),
+      .root_waiting  (root_waiting),
+      .root_written  (root_written),
+      .push_ready    (transfer_room),
+      .push_valid    (transfer_push),
+      .push_op       (transfer_op)
+  );
+
+  // ---------------------------------------------------------------------------
   // Tree, free positions and map
   // ---------------------------------------------------------------------------
 
@@ -870,6 +914,10 @@ module vhq_heap
       .old_node       (old_node),
       .clear_start    (sweep_start),
       .root_mins      (root_mins),
+      .lane_waiting   (lane_waiting),
+      .lane_written   (lane_written),
+      .root_waiting   (root_waiting),
+      .root_written   (root_written),
       .level_corrected(level_corrected),
       .level_lost     (level_lost),
       .level_row      (level_row),

@@ -9,28 +9,33 @@ module vhq_heap_tree
 #(
     parameter int unsigned LEVELS = 5
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    output logic                                                 tree_init_done,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    output logic                                                      tree_init_done,
     // passes, at most one a cycle
-    input  logic                                                 op_valid,
-    output logic                                                 op_ready,
-    input  heap_op_t                                             op,
-    input  logic                                                 op_report,
-    output logic                                                 tree_busy,
+    input  logic                                                      op_valid,
+    output logic                                                      op_ready,
+    input  heap_op_t                                                  op,
+    input  logic                                                      op_report,
+    output logic                                                      tree_busy,
     // previous contents of a reported entry
-    output logic                                                 old_valid,
-    output slot_state_e                                          old_state,
-    output heap_node_t                                           old_node,
+    output logic                                                      old_valid,
+    output slot_state_e                                               old_state,
+    output heap_node_t                                                old_node,
     // clear sweep
-    input  logic                                                 clear_start,
+    input  logic                                                      clear_start,
     // root minima
-    output heap_mins_t                                           root_mins,
+    output heap_mins_t                                                root_mins,
+    // waiting minima of the level-1 subtrees and of the root entry
+    output heap_min_t                  [ROW_ENTRIES-1:0]              lane_waiting,
+    output logic                       [ROW_ENTRIES-1:0]              lane_written,
+    output heap_min_t                                                 root_waiting,
+    output logic                                                      root_written,
     // RAM errors, one flag pair per level RAM
-    output logic                       [LEVELS-1:1]              level_corrected,
-    output logic                       [LEVELS-1:1]              level_lost,
-    output logic                       [LEVELS-1:1][INDEX_W-1:0] level_row,
-    output vhq_ram_pkg::scrub_report_t [LEVELS-1:1]              level_scrub
+    output logic                       [     LEVELS-1:1]              level_corrected,
+    output logic                       [     LEVELS-1:1]              level_lost,
+    output logic                       [     LEVELS-1:1][INDEX_W-1:0] level_row,
+    output vhq_ram_pkg::scrub_report_t [     LEVELS-1:1]              level_scrub
 );
 
   localparam int unsigned DEEPEST = LEVELS - 1;
@@ -64,64 +69,65 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
 
   // pass steps, one per RAM level (step 0 is the deepest level)
-  logic        [  STEPS-1:0]              step_write_valid;
-  logic                                   root_valid_q;
-  pass_t                                  root_pass_q;
-  logic                                   merge_valid_q;
-  root_pass_t                             merge_pass_q;
-  heap_keys_t                             root_below;
-  logic        [  STEPS-1:0]              step_read_valid;
-  pass_t       [  STEPS-1:0]              step_read_pass;
-  logic        [  STEPS-1:0]              step_out_valid;
-  pass_t       [  STEPS-1:0]              step_out_pass;
+  logic        [      STEPS-1:0]              step_write_valid;
+  logic                                       root_valid_q;
+  pass_t                                      root_pass_q;
+  logic                                       merge_valid_q;
+  root_pass_t                                 merge_pass_q;
+  heap_keys_t                                 root_below;
+  logic        [      STEPS-1:0]              step_read_valid;
+  pass_t       [      STEPS-1:0]              step_read_pass;
+  logic        [      STEPS-1:0]              step_out_valid;
+  pass_t       [      STEPS-1:0]              step_out_pass;
 
   // level RAM ports, indexed by level
-  logic        [ LEVELS-1:1]              pass_rd_en;
-  logic        [ LEVELS-1:1][INDEX_W-1:0] pass_rd_row;
-  logic        [ LEVELS-1:1]              level_rd_en;
-  logic        [ LEVELS-1:1][INDEX_W-1:0] level_rd_row;
-  heap_row_t   [ LEVELS-1:1]              level_rd_data;
-  logic        [ LEVELS-1:1]              step_wr_en;
-  logic        [ LEVELS-1:1][INDEX_W-1:0] step_wr_row;
-  heap_row_t   [ LEVELS-1:1]              step_wr_data;
-  logic        [ LEVELS-1:1]              level_wr_en;
-  logic        [ LEVELS-1:1][INDEX_W-1:0] level_wr_row;
-  heap_row_t   [ LEVELS-1:1]              level_wr_data;
-  logic                                   writes_pending;
-  logic        [ LEVELS-1:1]              level_init_done;
-  logic        [ LEVELS-1:0]              level_old_valid;
-  slot_state_e [ LEVELS-1:0]              level_old_state;
-  heap_node_t  [ LEVELS-1:0]              level_old_node;
+  logic        [     LEVELS-1:1]              pass_rd_en;
+  logic        [     LEVELS-1:1][INDEX_W-1:0] pass_rd_row;
+  logic        [     LEVELS-1:1]              level_rd_en;
+  logic        [     LEVELS-1:1][INDEX_W-1:0] level_rd_row;
+  heap_row_t   [     LEVELS-1:1]              level_rd_data;
+  logic        [     LEVELS-1:1]              step_wr_en;
+  logic        [     LEVELS-1:1][INDEX_W-1:0] step_wr_row;
+  heap_row_t   [     LEVELS-1:1]              step_wr_data;
+  logic        [     LEVELS-1:1]              level_wr_en;
+  logic        [     LEVELS-1:1][INDEX_W-1:0] level_wr_row;
+  heap_row_t   [     LEVELS-1:1]              level_wr_data;
+  logic                                       writes_pending;
+  logic        [ROW_ENTRIES-1:0]              lane_pass;
+  logic        [     LEVELS-1:1]              level_init_done;
+  logic        [     LEVELS-1:0]              level_old_valid;
+  slot_state_e [     LEVELS-1:0]              level_old_state;
+  heap_node_t  [     LEVELS-1:0]              level_old_node;
 
   // root
-  heap_entry_t                            root_q;
-  heap_entry_t                            root_next;
+  heap_entry_t                                root_q;
+  heap_entry_t                                root_next;
 
   // nodes behind the root minima
-  heap_min_t   [  KINDS-1:0]              root_key;
-  heap_min_t   [  KINDS-1:0]              below_key;
-  logic        [ LEVELS-1:1]              node_written;
-  heap_code_t  [ LEVELS-1:1]              node_written_code;
-  heap_code_t  [  KINDS-1:0]              root_code;
-  heap_code_t  [  KINDS-1:0]              want_code;
-  heap_code_t  [  KINDS-1:0]              held_code_q;
-  logic        [  KINDS-1:0]              held_ok_q;
-  heap_node_t  [  KINDS-1:0]              held_node_q;
-  logic        [  KINDS-1:0]              fetch_valid_q;
-  heap_code_t  [  KINDS-1:0]              fetch_code_q;
-  heap_node_t  [  KINDS-1:0]              fetch_node;
-  logic        [  KINDS-1:0]              fetch_need;
-  logic        [  KINDS-1:0]              fetch_issue;
-  logic        [ LEVELS-1:1]              fetch_rd_en;
-  logic        [ LEVELS-1:1][INDEX_W-1:0] fetch_rd_row;
-  logic        [  KINDS-1:0]              root_found;
-  logic        [  KINDS-1:0]              root_arriving;
-  heap_node_t  [  KINDS-1:0]              root_node;
-  logic                                   roots_whole;
+  heap_min_t   [      KINDS-1:0]              root_key;
+  heap_min_t   [      KINDS-1:0]              below_key;
+  logic        [     LEVELS-1:1]              node_written;
+  heap_code_t  [     LEVELS-1:1]              node_written_code;
+  heap_code_t  [      KINDS-1:0]              root_code;
+  heap_code_t  [      KINDS-1:0]              want_code;
+  heap_code_t  [      KINDS-1:0]              held_code_q;
+  logic        [      KINDS-1:0]              held_ok_q;
+  heap_node_t  [      KINDS-1:0]              held_node_q;
+  logic        [      KINDS-1:0]              fetch_valid_q;
+  heap_code_t  [      KINDS-1:0]              fetch_code_q;
+  heap_node_t  [      KINDS-1:0]              fetch_node;
+  logic        [      KINDS-1:0]              fetch_need;
+  logic        [      KINDS-1:0]              fetch_issue;
+  logic        [     LEVELS-1:1]              fetch_rd_en;
+  logic        [     LEVELS-1:1][INDEX_W-1:0] fetch_rd_row;
+  logic        [      KINDS-1:0]              root_found;
+  logic        [      KINDS-1:0]              root_arriving;
+  heap_node_t  [      KINDS-1:0]              root_node;
+  logic                                       roots_whole;
 
   // clear sweep
-  logic                                   clear_busy_q;
-  logic        [CLEAR_W-1:0]              clear_row_q;
+  logic                                       clear_busy_q;
+  logic        [    CLEAR_W-1:0]              clear_row_q;
 
   // ---------------------------------------------------------------------------
   // Path helpers
@@ -297,6 +303,14 @@ module vhq_heap_tree
     end
 
     assign step_write_valid[step] = write_valid_q;
+
+    // lane of the level-1 row that a pass writes
+    if (LEVEL == 1) begin : g_lane
+      always_comb begin
+        lane_pass = '0;
+        lane_pass[node_lane] = touch_self;
+      end
+    end
     assign node_written[LEVEL] = write_valid_q && write_pass_q.op.write_node &&
         (32'(write_pass_q.op.pos.level) == LEVEL);
     assign node_written_code[LEVEL] = pos_code(write_pass_q.op.pos);
@@ -583,6 +597,42 @@ module vhq_heap_tree
       (merge_pass_q.op.pos.level == '0);
   assign level_old_state[0] = root_q.state;
   assign level_old_node[0] = root_q.node;
+
+  // ---------------------------------------------------------------------------
+  // Level-1 subtree minima
+  // ---------------------------------------------------------------------------
+  // A copy of the waiting minimum of each level-1 entry is taken from every
+  // write of the level-1 row, with a flag on the lane of the pass that wrote
+  // it, so the transfers of a sweep need no read.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_waiting <= '0;
+      lane_written <= '0;
+      root_written <= 1'b0;
+    end else if (clear_start || clear_busy_q) begin
+      lane_waiting <= '0;
+      lane_written <= '0;
+      root_written <= 1'b0;
+    end else begin
+      lane_written <= step_wr_en[1] ? lane_pass : '0;
+      if (step_wr_en[1]) begin
+        for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
+          lane_waiting[lane] <= step_wr_data[1][lane].mins.waiting;
+        end
+      end
+      root_written <= merge_valid_q && (merge_pass_q.op.pos.level == '0);
+    end
+  end
+
+  always_comb begin
+    root_waiting = '0;
+    if (root_q.state == SLOT_WAITING) begin
+      root_waiting.code  = ROOT_CODE;
+      root_waiting.tier  = root_q.node.tier;
+      root_waiting.stamp = root_q.node.start;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Reported entry

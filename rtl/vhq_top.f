@@ -33,6 +33,7 @@ rtl/vhq_heap_pkg.sv
 rtl/vhq_heap_tree.sv
 rtl/vhq_heap_free.sv
 rtl/vhq_heap_choose.sv
+rtl/vhq_heap_transfer.sv
 rtl/vhq_heap_report.sv
 rtl/vhq_heap.sv
 rtl/vhq_mode_route.sv

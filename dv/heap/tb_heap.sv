@@ -20,28 +20,28 @@ module tb_heap;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      heap_init_done;
-  logic                      reconf_heap_bind_valid;
-  logic        [GROUP_W-1:0] reconf_heap_bind_group;
-  logic                      heap_reconf_clearing;
-  logic        [COUNT_W-1:0] heap_reconf_children;
-  logic                      csel_heap_head_valid;
-  logic                      csel_heap_head_ready;
-  sub_head_t                 csel_heap_head;
-  logic                      heap_port_head_valid;
-  logic                      heap_port_head_ready;
-  group_head_t               heap_port_head;
-  logic                      integ_heap_delete_valid;
-  logic                      integ_heap_delete_ready;
-  logic        [  SUB_W-1:0] integ_heap_delete_sub;
-  logic                      heap_integ_delete_done;
-  logic                      heap_integ_delete_found;
-  heap_node_t                heap_integ_delete_node;
-  logic                      heap_integ_quarantine;
-  logic                      heap_errlog_valid;
-  err_rec_t                  heap_errlog_rec;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       heap_init_done;
+  logic                                       reconf_heap_bind_valid;
+  logic                       [  GROUP_W-1:0] reconf_heap_bind_group;
+  logic                                       heap_reconf_clearing;
+  logic                       [  COUNT_W-1:0] heap_reconf_children;
+  logic                                       csel_heap_head_valid;
+  logic                                       csel_heap_head_ready;
+  sub_head_t                                  csel_heap_head;
+  logic                                       heap_port_head_valid;
+  logic                                       heap_port_head_ready;
+  group_head_t                                heap_port_head;
+  logic                                       integ_heap_delete_valid;
+  logic                                       integ_heap_delete_ready;
+  logic                       [    SUB_W-1:0] integ_heap_delete_sub;
+  logic                                       heap_integ_delete_done;
+  logic                                       heap_integ_delete_found;
+  heap_node_t                                 heap_integ_delete_node;
+  logic                                       heap_integ_quarantine;
+  logic                                       heap_errlog_valid;
+  err_rec_t                                   heap_errlog_rec;
   vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub;
 
   initial begin
@@ -123,15 +123,15 @@ module tb_heap;
     CHILD_SHAPED
   } child_state_e;
 
-  child_state_e model_state    [NUM_SUBS];
-  longint       model_start    [NUM_SUBS];
-  longint       model_finish   [NUM_SUBS];
-  tier_e        model_tier     [NUM_SUBS];
-  int unsigned  model_cls      [NUM_SUBS];
-  int unsigned  model_length   [NUM_SUBS];
-  bit           model_known    [NUM_SUBS];
-  longint       model_last     [NUM_SUBS];
-  bit           model_wait     [NUM_SUBS];
+  child_state_e model_state         [NUM_SUBS];
+  longint       model_start         [NUM_SUBS];
+  longint       model_finish        [NUM_SUBS];
+  tier_e        model_tier          [NUM_SUBS];
+  int unsigned  model_cls           [NUM_SUBS];
+  int unsigned  model_length        [NUM_SUBS];
+  bit           model_known         [NUM_SUBS];
+  longint       model_last          [NUM_SUBS];
+  bit           model_wait          [NUM_SUBS];
   longint       model_vtime;
   int           model_head;
   int unsigned  model_children;
@@ -365,11 +365,11 @@ module tb_heap;
           end
           model_children--;
         end
-        item.kind  = (record.kind == SUB_EV_SERVED) ? GROUP_EV_SERVED : GROUP_EV_RESELECT;
+        item.kind = (record.kind == SUB_EV_SERVED) ? GROUP_EV_SERVED : GROUP_EV_RESELECT;
         lock_cycle = cycle;
-        committed_waiting = tier_ahead(TIER_COMMITTED, model_vtime + advance)
-            && tier_reached(TIER_EXCESS, model_vtime + advance)
-            && !tier_reached(TIER_COMMITTED, model_vtime + advance);
+        committed_waiting = tier_ahead(TIER_COMMITTED, model_vtime + advance) &&
+            tier_reached(TIER_EXCESS, model_vtime + advance) &&
+            !tier_reached(TIER_COMMITTED, model_vtime + advance);
         model_choose(advance, item.choices);
         item.transfers = model_transfers((record.head.valid && !record.shaped) ? sub : -1);
         if (committed_waiting && (item.choices.size() != 0)) begin
@@ -443,6 +443,8 @@ module tb_heap;
   int unsigned deletes_done;
   int unsigned records_seen;
   longint      latency_max;
+  longint      transfer_cycles;
+  int unsigned transfer_most;
   longint      latency_sum;
   int unsigned latency_count;
 
@@ -577,6 +579,10 @@ module tb_heap;
       end
       latency_sum += cycle - lock_cycle;
       latency_count++;
+      if (item.transfers > transfer_most) begin
+        transfer_most   = item.transfers;
+        transfer_cycles = cycle - lock_cycle;
+      end
       if (cycle - lock_cycle > latency_max) begin
         latency_max = cycle - lock_cycle;
       end
@@ -649,7 +655,9 @@ module tb_heap;
         sub_excess[sub] = ($urandom % 100) < excess_percent;
         send_queue.push_back(make_record(SUB_EV_ACTIVATE, sub, 1'b1, 0));
         returns_sent++;
-      end else if ((model_state[sub] == CHILD_IDLE) && !is_pending(sub) && ($urandom % 4 == 0)) begin
+      end else if ((model_state[sub] == CHILD_IDLE) && !is_pending(
+              sub
+          ) && ($urandom % 4 == 0)) begin
         send_queue.push_back(make_record(SUB_EV_ACTIVATE, sub, 1'b1, 0));
         send_queue[$].shaped = 1'b1;
       end
@@ -952,6 +960,8 @@ module tb_heap;
     group_now               = GROUP_FIRST;
     cycle                   = 0;
     latency_max             = 0;
+    transfer_cycles         = 0;
+    transfer_most           = 0;
     record_cycle            = 0;
     latency_sum             = 0;
     latency_count           = 0;
@@ -1141,10 +1151,21 @@ module tb_heap;
         errors++;
       end
     end
+    // Mass eligibility costs at most two cycles per transferred child.
+    if (test_name == "mass_worst") begin
+      $display("MEASURE heap_mass_worst transfers=%0d cycles=%0d per_child=%0.2f", transfer_most,
+               transfer_cycles,
+               (transfer_most != 0) ? real'(transfer_cycles) / transfer_most : 0.0);
+      if ((transfer_most == 0) || (transfer_cycles > 2 * longint'(transfer_most))) begin
+        $display("TEST FAILED: mass eligibility took more than two cycles per transferred child");
+        errors++;
+      end
+    end
     if (test_name == "committed_waiting") begin
       $display("MEASURE heap_committed_waiting choices=%0d", waiting_over_excess);
       if (waiting_over_excess == 0) begin
-        $display("TEST FAILED: no waiting committed child was chosen over an eligible excess child");
+        $display(
+            "TEST FAILED: no waiting committed child was chosen over an eligible excess child");
         errors++;
       end
     end

@@ -15,7 +15,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang --top vhq_heap_formal vhq_pkg.sv vhq_ram_pkg.sv vhq_stamp_pkg.sv vhq_heap_pkg.sv vhq_ram_1r1w_fv.sv vhq_heap_tree.sv vhq_heap_free.sv vhq_heap_choose.sv vhq_heap_report.sv vhq_heap.sv vhq_heap_formal.sv
+read_slang --top vhq_heap_formal vhq_pkg.sv vhq_ram_pkg.sv vhq_stamp_pkg.sv vhq_heap_pkg.sv vhq_ram_1r1w_fv.sv vhq_heap_tree.sv vhq_heap_free.sv vhq_heap_choose.sv vhq_heap_transfer.sv vhq_heap_report.sv vhq_heap.sv vhq_heap_formal.sv
 prep -top vhq_heap_formal
 
 [files]
@@ -27,6 +27,7 @@ formal/common/vhq_ram_1r1w_fv.sv
 rtl/vhq_heap_tree.sv
 rtl/vhq_heap_free.sv
 rtl/vhq_heap_choose.sv
+rtl/vhq_heap_transfer.sv
 rtl/vhq_heap_report.sv
 rtl/vhq_heap.sv
 formal/heap/vhq_heap_formal.sv
