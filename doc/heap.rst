@@ -44,9 +44,9 @@ deterministic.
 
 The root register holds the eligible root, the waiting root and the exact
 waiting bound in the same form. The node behind each of them is read from
-its own entry when a pass changes the root and is kept beside the root
-until a pass writes a node at that position, so a choice issues no read of
-its own.
+its own entry while a pass climbs to the root and is kept in flops beside
+the root until a pass writes a node at that position, so a choice issues
+no read of its own and takes no RAM output.
 
 The group's committed head is an entry in the HEAD state, which belongs to
 neither heap. V, the head's position and its node are kept in flops beside
@@ -182,12 +182,12 @@ candidates are then:
 
 The candidate with the smallest (tier, finish) is the head. When several
 waiting children have reached V', the bound's owner has not, and the bound
-is smaller than the best candidate, a waiting child might beat it. The
-waiting root then moves to the eligible heap, V' is kept, and the choice is
-made again once the roots have settled. No choice is made on a partial
-transfer, which is the mass-eligibility rule of finding R2-5. Many children
-that reach V' with one start cost no transfer, because the smallest finish
-among them is the bound's owner.
+is smaller than the best candidate, a waiting child might beat it. Every
+waiting child that has reached V' then moves to the eligible heap, V' is
+kept, and the choice is made again once the roots have settled (section
+1.6). No choice is made on a partial transfer, which is the mass-eligibility
+rule of finding R2-5. Many children that reach V' with one start cost no
+transfer, because the smallest finish among them is the bound's owner.
 
 The served child goes back into its own entry as eligible or waiting (or
 as the head), the chosen entry becomes the head, and V becomes V'.
@@ -196,99 +196,130 @@ as the head), the chosen entry becomes the head, and V becomes V'.
 =======================
 
 A served record or reselect is taken straight into the order stage when the
-roots are settled and no older event is in the engine. Every compare of the
-choice on the root keys is made there in parallel, each the sign of a sum of
-at most four stamps. The next cycle selects the head, loads the group record
-and queues the tree passes. The nodes behind the roots, and the two compares
-that need a stamp no key holds (the waiting root's finish and the bound
-owner's start), are taken in that cycle, because the read of a node may
-return only then. The record is therefore valid two cycles after its input
-was taken, as the head-choice loop of the microarchitecture document
-(section 3.5) asks. An activation or a deletion first reads its map row, one
-every two cycles, and commits two cycles later.
+roots are settled and the execute stage is empty. The compares of the
+choice on the root keys are made there in parallel, each the sign of a sum
+of at most four stamps with two carry-save levels ahead of one adder. The
+next cycle selects the head, loads the group record and queues the tree
+passes. The nodes behind the roots are registered in the order stage from
+the tree's flops, or from a node read that returns in that cycle, and the
+two compares that need a stamp no key holds (the waiting root's finish and
+the bound owner's start) are made from them in the choice cycle. The record
+is therefore valid two cycles after its input was taken, as the head-choice
+loop of the microarchitecture document (section 3.5) asks. An activation or
+a deletion first reads its map row, one every two cycles, and commits two
+cycles later. The ready signals depend on registers only, so a record that
+reads the map is taken while the hold register is empty and a served record
+while the execute stage is empty.
 
 A pass writes one entry (its node and state, or the state alone) and climbs
-to the root one level a cycle: it reads a level's row in the cycle it writes
-the level below and writes it in the next. A pass one cycle behind reads a
-row in the cycle the pass ahead writes it and takes the written row by
-forwarding, so passes issue every cycle, and back-to-back extracts and
-inserts in one engine see each other. In each step the path entry's own
-minimum is merged with the minima of the rows below, and its three siblings
-are merged straight from the row beside it. The two results travel up
-unmerged and are merged from registers while the next row is read, so a step
-holds the row's correction and two compare levels. The roots change
-``HEAP_LEVELS`` + 1 cycles after a pass issues.
+to the root one level a cycle. It enters the pipeline at the step that reads
+its entry's children row, or its own row at the deepest level, so a pass of
+a shallow entry reaches the root sooner. A step reads a level's row in the
+cycle the pass writes the level below and computes the new row in the next
+cycle, and the row is written to the RAM one cycle later from a register,
+which keeps the check-bit encoder off the step. A read in the cycle a row
+is computed, or in the cycle it is written, takes the row by forwarding, so
+passes issue every cycle and see each other at every level. A pass waits
+in the op queue while another pass arrives at its first step, so passes
+never share a step and never overtake.
 
-In the cycle the last pass in flight writes the root, the winners of the
-rows below it are known, and the row of each winner that is not yet kept is
-read, one read per level RAM. Winners in one row share the read, and a
-winner in another row of a level already read waits a cycle. The roots are
-settled once the op queue is empty, no pass is in flight, and every root
-minimum's node is kept, has returned or is read in that cycle.
+Each step merges three minima from below (the path entry's, the pair of
+siblings beside its own pair, and its partner) in one compare level from
+their registers while the row is read. The row then adds one compare level,
+the entry's own merge with the minima from below and the merge of the pair
+that travels up. The step from the level-1 row to the root register is
+split in two cycles: the first merges the three minima from below into one
+register, the second merges them with the root's own entry. The roots
+change ``HEAP_LEVELS`` + 2 cycles after a pass of the deepest level issues.
+
+In the cycle a pass merges the minima below the root, the winner of each
+kind is known, and the row that holds it is read unless its node is kept.
+A node read takes a level RAM's port in any cycle in which no pass reads
+that level, one row per RAM, so a winner in another row of a level already
+read waits a cycle. A read made while passes are in flight can be overtaken
+by a pass that writes a node at that position, so every node write drops
+the kept node and any read of it in flight. The roots are settled once the
+op queue is empty, no pass is in flight, and the node of every root minimum
+is kept or returns in that cycle.
 
 The table below follows one served record through the engine against the
-loop budget of the timing document (section 2.1), in which the record is
-taken at D+6 and the group's next served record arrives at D+16 at the
-earliest.
+11-cycle loop of the timing document (section 2.1). The mode router passes
+the record one cycle after the class selector offers it, so the engine takes
+it at D+7, and the group's next served record arrives at D+18 at the
+earliest. The two passes are those of the deepest level.
 
 =======  ====================================================================
 Cycle    Step
 =======  ====================================================================
-D+6      served record taken, compares on the root keys (order stage)
-D+7      head chosen with the root nodes, group record loaded, extract and
-         insert passes queued
-D+8      group record valid, extract pass issued (level-4 row read)
-D+9      insert pass issued
-D+10     insert pass writes level 4
-D+11     insert pass writes level 3
-D+12     insert pass writes level 2
-D+13     insert pass writes level 1
-D+14     insert pass writes the root, node reads issued
-D+15     roots settled (D+16 when three node reads meet in one level RAM)
-D+16     earliest next served record of the group
+D+7      served record taken, compares on the root keys (order stage)
+D+8      head chosen, group record loaded, two passes queued
+D+9      group record valid, pass of the served child issued (level-4 row
+         read)
+D+10     pass of the new head issued
+D+11     new head's pass computes level 4
+D+12     new head's pass computes level 3
+D+13     new head's pass computes level 2
+D+14     new head's pass computes level 1
+D+15     minima below the root merged, node reads issued
+D+16     root merged and written, second node read of a level RAM issued
+D+17     roots settled, every root node kept or returning
+D+18     earliest next served record of the group (roots settled here when
+         three node reads meet in one level RAM)
 =======  ====================================================================
 
-A transfer is one more pass, so each one costs the same six cycles to the
-root and the order stage once more.
-
-At the top, ``top_heap_back_to_back`` measures 18.96 cycles per decision
-against 11.42 for one WF2Q+ group of 16 subscribers. The engine's own step
-is the two cycles above (``heap_loop``), and its roots settle within 7
-cycles of a group record (``heap_loop_tight``), so most of those cycles lie
-outside the engine.
+The pass of an entry at level L issues into the step of level L + 1 and
+reaches the root 4 - L cycles sooner, so with 16 children (levels 0 to 2)
+the roots settle by D+16.
 
 Each level RAM is read at most once and written at most once per cycle, by
-passes and node reads. Like the DWRR banks, the heap RAMs are private to the engine and
-are not split into decision and event lanes. A cycle with no pass leaves both
-ports of every level RAM free, which is where the scrubber and the auditor
-will read. The map is read by activations and deletions and written at their
-commit and when a child leaves, at most once each per cycle.
+passes and node reads. Like the DWRR banks, the heap RAMs are private to the
+engine and are not split into decision and event lanes. A cycle with no
+read leaves the read port of a level RAM to its scrubber. The map is read by
+activations and deletions and written at their commit and when a child
+leaves, at most once each per cycle.
 
-The figures below were measured by ``make test ONLY=heap`` at full size.
+1.6 Transfers
+=============
+
+A choice that needs transfers writes V' and starts the transfer unit
+``vhq_heap_transfer``, which moves every waiting child whose start has
+reached V' to the eligible heap, each by one pass that writes its state.
+It reads no RAM. The tree keeps a copy of the waiting minimum of each
+level-1 entry, taken from every write of the level-1 row, and the unit
+reads the root entry's own key from the root register. That gives five
+lanes (the four level-1 subtrees and the root entry), each with its
+smallest (tier, start).
+
+A lane whose minimum has reached V' pushes a pass into the op queue, at most
+one a cycle and the lowest lane first, and is then busy until that pass
+writes the level-1 row (the root, for the root lane), where the lane's next
+minimum appears. Passes of different lanes are in flight together, so a
+transfer costs about 6 cycles of its own lane and several lanes overlap.
+When no lane is busy and no lane minimum has reached V', every waiting child
+of the lowest backlogged tier that has reached V' has moved, and the choice
+is made again on the settled roots with V' kept. A waiting child of the
+other tier moves too when it has reached V', which is correct at any later
+choice since V never goes back. The table below gives the figures measured
+by ``make test ONLY=heap`` at full size.
 
 =====================================================  ==========================================
 Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 32 and 83 of
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 27 and 76 of
 after each group record                                3,001 records needed transfers
                                                        (``heap_loop.1``, ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
                                                        next record taken 7 cycles later)
-Mass eligibility, 298 children reach V with one start  no transfer, longest record 11 cycles
+Mass eligibility, 298 children reach V with one start  no transfer, longest record 13 cycles
                                                        (``heap_mass_one``)
-Worst case, the bound's owner one start later          298 transfers before one choice, 2,382
-                                                       cycles, 8.0 cycles per transferred child
-                                                       (``heap_mass_worst``)
+Worst case, the bound's owner one start later          297 transfers before one choice, 518
+                                                       cycles, 1.74 cycles per transferred child
+                                                       (``heap_mass_worst``, which fails above 2)
 =====================================================  ==========================================
 
-Each transfer waits for its pass to reach the root, because the next
-waiting root is known only then. The worst case is therefore 8 cycles per
-transferred child against the 2 cycles of the architecture plan's budget
-table.
-
-1.6 Entries and RAMs
+1.7 Entries and RAMs
 ====================
 
 An entry is a ``heap_entry_t`` of 255 bits: state (2), node (93), the
@@ -311,36 +342,45 @@ level 4   64                      1,020       50 register files of 32 x 46    5
 
 The root register keeps an entry in the same form. Beside it, each of the
 three root minima keeps the node it last read (93 bits), with the node's
-position code and a valid flag.
+position code and a valid flag, and the tree keeps the waiting minimum of
+each level-1 entry for the transfer unit. Each level RAM has a register for
+the row written one cycle after its step, and every step holds three sets
+of minima from below.
 
 The table below sets one engine beside the first build, whose minima each
-carried a whole node. The cells, registers and register files come from
-``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f``, with
-``PARAMS="NUM_SUBS=128"`` for the reduced build, at a period of 2,353 ps
-(``SYN_THREADS=2``).
+carried a whole node, and beside the first build of the compact rows. The
+cells, registers and register files come from ``make synth-unit
+UNIT=vhq_heap FLIST=rtl/vhq_heap.f``, with ``PARAMS="NUM_SUBS=128"`` for the
+reduced build, at a period of 2,353 ps (``SYN_THREADS=2``). The last column
+is the engine as it stands at full size. Its reduced build was synthesized
+before the three-way merge and the transfer unit were added, so those
+figures are of that earlier netlist, and the reduced build of the final
+engine was not run.
 
-=====================================  ===========  ============
-Figure                                 First build  Compact rows
-=====================================  ===========  ============
-Level row, data bits                   1,776        1,020
-Level row, stored with check bits      1,999        1,148
-Register files, full size              195          119
-Register files, reduced build          180          104
-Cells, reduced build                   269,722      167,096
-Registers, reduced build               45,772       27,707
-Cells, full size                       not run      170,436
-Registers, full size                   not run      27,766
-Worst slack, reduced, estimate         31 ps        -459 ps
-Worst slack, reduced, netlist          -244 ps      -446 ps
-Worst slack, full size, estimate       not run      -349 ps
-Worst slack, full size, netlist        not run      -391 ps
-=====================================  ===========  ============
+=====================================  ===========  ============  ============
+Figure                                 First build  Compact rows  Split root
+=====================================  ===========  ============  ============
+Level row, data bits                   1,776        1,020         1,020
+Level row, stored with check bits      1,999        1,148         1,148
+Register files, full size              195          119           119
+Register files, reduced build          180          104           104
+Cells, reduced build                   269,722      167,096       176,252
+Registers, reduced build               45,772       27,707        32,717
+Cells, full size                       not run      170,436       177,824
+Registers, full size                   not run      27,766        32,952
+Worst slack, reduced, estimate         31 ps        -459 ps       7 ps
+Worst slack, reduced, netlist          -244 ps      -446 ps       -330 ps
+Worst slack, full size, estimate       not run      -349 ps       1 ps
+Worst slack, full size, netlist        not run      -391 ps       -262 ps
+=====================================  ===========  ============  ============
+
+The 119 register files at full size are 19 of 128 x 64 and 100 of 32 x 46.
 
 A map row holds ``present``, the position (level and index), ``known`` and
 the last stamp with its epoch. The free positions are handed out in order
 until each has been used once and then from a FIFO of released positions.
 
-1.7 Errors and quarantine
+1.8 Errors and quarantine
 =========================
 
 Corrected and uncorrectable reads are reported with ``ERR_RAM_CORRECTED`` or
@@ -358,7 +398,7 @@ its start, and ``heap_integ_delete_node`` returns its node. Otherwise
 ``heap_integ_delete_found`` is low. A deletion is taken only while no record
 is offered.
 
-1.8 Verification
+1.9 Verification
 ================
 
 The unit testbench ``tb_heap`` plays the class selector and the port stage
@@ -384,7 +424,9 @@ heap_wrap                      reciprocal weights near 2^24, stamps wrap past 2^
 heap_full                      every one of the 341 entries used, one activation beyond refused
                                with ``ERR_GROUP_EVENT``
 heap_mass_one                  298 children reach V with one start
-heap_mass_worst                as above, with the bound's owner one start later
+heap_mass_worst                as above, with the bound's owner one start later; fails when the
+                               record with the most transfers takes more than two cycles per
+                               transferred child
 heap_errors                    one flipped bit in the level 1 row reported as corrected, two as
                                uncorrectable with quarantine
 heap_rebind                    the group drains, the engine is unbound and bound to another group,
@@ -426,9 +468,10 @@ flips two bits of the level-1 row).
 
 ``make formal`` runs two bounded proofs of the tiny build. The RAM wrapper
 is replaced by a model whose rows are cleared at reset and which corrects no
-error, since no bit is flipped in the proofs. The results below are from
-``make formal-heap/heap_order`` and ``make formal-heap/heap_member`` on the
-compact rows.
+error, since no bit is flipped in the proofs. In the order proof a pass
+starts only while the tree takes it, as the op queue does. The results
+below are from ``make formal-heap/heap_order`` and ``make
+formal-heap/heap_member`` on the engine as it stands.
 
 ================  =====  ======================================================
 Proof             Depth  Property and result
@@ -445,31 +488,26 @@ Proof             Depth  Property and result
                          22 minutes
 ================  =====  ======================================================
 
-1.9 Limits
-==========
+1.10 Limits
+===========
 
 * The last stamps of idle children age only through activations. A child
   idle while V advances by more than 2^39 would start behind V, and the
   scrubber must raise idle last stamps to V, as it does for the port stage.
 * The committed head cannot be deleted through the map. It leaves by a
   reselect with no head.
-* ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
-  misses 2,353 ps at the ASAP7 slow corner, by 459 ps on the synthesis
-  tool's layout estimate and by 446 ps on the netlist alone (349 ps and
-  391 ps at full size, without ``PARAMS``). The served
-  record's start reaches the order-stage compares straight from the input
-  through a ripple subtraction, and the nodes read in the choice cycle reach
-  the commit and ``csel_heap_head_ready`` (-304 ps).
-* The pass step from the level-1 row to the root register holds the row's
-  correction, the forwarding mux and two compare levels of 32-bit stamps in
-  one cycle, and the node reads are issued from the merge of the two
-  halves that the root step receives. The step is not split, because a
-  split adds a cycle to every pass and the roots would then settle on the
-  group's next served record. The choice cycle takes the returned nodes
-  through the row's correction into two stamp compares.
-* Level-1 minima carry their key and position like the RAM levels, and
-  levels 2 and 3 use 4 and 16 of the 32 rows of their register files. Holding
+* The engine meets 2,353 ps by the layout estimate (1 ps at full size) but
+  misses by 262 ps on its own netlist with an ideal clock (section 1.7 and
+  the timing document, section 1.4). The served record's stamps and length
+  still reach sums in the order stage, which synthesis builds as ripple
+  adders because the estimate lets them, and a level step holds a merge of
+  the three minima from below, the row's correction and the entry's own
+  merge. Closing the netlist needs the two-cycle level step of the
+  architecture, which these figures do not include.
+* A transfer keeps its lane busy for about 6 cycles, so children that all
+  lie in one level-1 subtree cost about 6 cycles each. The figure of
+  section 1.6 holds while they are spread over the four subtrees, as the
+  positions handed out in order spread a full group.
+* Levels 2 and 3 use 4 and 16 of the 32 rows of their register files. Holding
   a level as twice the rows of half the width, read over a two-cycle step,
-  needs passes that issue every two cycles.
-* In the worst case of mass eligibility each transfer costs about 8 cycles,
-  as section 1.5 gives.
+  is not built.

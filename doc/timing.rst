@@ -62,7 +62,7 @@ Design            Cells    Registers  Macros  Area      WNS       WNS      TNS  
 ``vhq_qtab``      147500   24492      n/r     364441    0         61       0         (1295)
 ``vhq_csel``      86391    14907      n/r     109539    16        -196     -33267    (1299)
 ``vhq_dwrr``      167414   36606      345     120205    81        -409     -289062   (1312)
-``vhq_heap``      167096   27707      104     32752     -459      -446     -210973   n/r
+``vhq_heap``      177824   32952      119     38775     1         -262     -45716    n/r
 ``vhq_port``      510603   110771     0       82575     90        -42      -182      n/r
 ``vhq_csr``       5064     1254       0       855       489       612      0         598
 ``vhq_stats``     40354    5882       384     111436    1         74       0         1144
@@ -79,8 +79,7 @@ not run again. ``n/r`` marks a figure that was not read from its run, or a
 run that was not made. The ``vhq_port`` row is the first run that includes
 the gate logic of the port stage (fit checks, fit blocks and armed
 decisions), with ``SYN_THREADS=2``. The
-``vhq_heap`` row is from the reduced build (128 subscribers, one engine), and
-the ``vhq_dwrr`` row from the engine before its stage-1 plan moved into a
+``vhq_heap`` row is one engine at full size, and the ``vhq_dwrr`` row from the engine before its stage-1 plan moved into a
 module of its own. Synthesis spends the slack of the estimate on area, so
 the netlist figures move by up to 300 ps between small RTL changes.
 
@@ -97,7 +96,7 @@ Design            Target
 ``vhq_qtab``      ``make synth-unit UNIT=vhq_qtab FLIST=rtl/vhq_qtab.f``
 ``vhq_csel``      ``make synth-unit UNIT=vhq_csel FLIST=rtl/vhq_csel.f``
 ``vhq_dwrr``      ``make synth-unit UNIT=vhq_dwrr FLIST=rtl/vhq_dwrr.f``
-``vhq_heap``      ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f PARAMS="NUM_SUBS=128"``
+``vhq_heap``      ``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f``
 ``vhq_port``      ``make synth-unit UNIT=vhq_port FLIST=rtl/vhq_port.f``
 ``vhq_csr``       ``make synth-unit UNIT=vhq_csr FLIST=rtl/vhq_regs.f``
 ``vhq_stats``     ``make synth-unit UNIT=vhq_stats FLIST=rtl/vhq_stats.f``
@@ -169,22 +168,23 @@ vhq_top         271    ``port_xoff`` (port)                         ``u_port.gro
 1.4 Findings
 ============
 
-Every unit but ``vhq_heap`` meets the clock by the layout estimate. The
-paths below miss on the netlist with an ideal clock and are the ones to
-watch in layout, where the estimate can move by a few percent.
+Every unit meets the clock by the layout estimate. The paths below miss on
+the netlist with an ideal clock and are the ones to watch in layout, where
+the estimate can move by a few percent.
 
 * In ``vhq_dwrr`` the next head's tier reaches the stage-5 wheel update
   (-409 ps). The group row forwarded from stage 6 into stage 5 for
   activations that follow one another (``state_fwd_p5``) adds a select and
   the free list's block ahead of that update. It was added after the last
   synthesis run and has not been synthesized.
-* ``vhq_heap`` misses by the estimate too (-459 ps). The served record's
-  start reaches the order-stage compares from the input with a ripple
-  subtraction (-446 ps on the netlist), and the nodes read from the level
-  RAMs reach the choice, the commit and ``csel_heap_head_ready`` through the
-  row's correction and two stamp compares (-304 ps). The tree-update step
-  from the level-1 row to the root register (-244 ps in the build before
-  the compact rows) is not split.
+* In ``vhq_heap`` (756 endpoints) the served record reaches the order
+  stage's registers from the input through the child's start select and a
+  stamp sum that synthesis builds as a ripple adder (-262 ps), a level
+  step's merge of the minima from below reaches the registered row
+  (-204 ps), and the merge below the root reaches the node read's RAM
+  address (-177 ps). The choice, the commit and the ready signals no longer
+  take a RAM output, and the step from the level-1 row to the root register
+  is split.
 * In ``vhq_csel`` the event stream reaches the deferred-list counters
   through the hazard check and restore grant (-196 ps), and in stage 4 a
   blocked class's finish reaches the row write through the head choice
@@ -320,8 +320,8 @@ vhq_csel        view written to the look-ahead RAM     D+9, before the next
                                                        served record at D+10
 vhq_dwrr        rotating head appended, candidate      D+15, before the next
                 removed, next candidate found          ``SUB_EV_SERVED`` at D+15
-vhq_heap        root extracted, served child           D+15
-                inserted, transfers
+vhq_heap        passes of the served child and the     D+17, before the next
+                new head, root nodes kept              served record at D+18
 ==============  =====================================  =========================
 
 2.3 Look-ahead in time
