@@ -385,11 +385,12 @@ module vhq_heap_tree
   // soon as a pass merges the winners below the root, so the node is kept by
   // the cycle after the root is written and the choice reads no RAM.
 
-  function automatic heap_min_t keys_kind(input heap_keys_t keys, input int unsigned kind);
+  function automatic heap_min_t kind_min(input heap_min_t eligible, input heap_min_t waiting,
+                                         input heap_min_t bound, input int unsigned kind);
     unique case (kind)
-      KIND_WAITING: return keys.waiting;
-      KIND_BOUND:   return keys.bound;
-      default:      return keys.eligible;
+      KIND_WAITING: return waiting;
+      KIND_BOUND:   return bound;
+      default:      return eligible;
     endcase
   endfunction
 
@@ -415,8 +416,8 @@ module vhq_heap_tree
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      root_key[kind]  = keys_kind(root_q.mins, kind);
-      below_key[kind] = keys_kind(root_below, kind);
+      root_key[kind] = kind_min(root_q.mins.eligible, root_q.mins.waiting, root_q.mins.bound, kind);
+      below_key[kind] = kind_min(root_below.eligible, root_below.waiting, root_below.bound, kind);
       root_code[kind] = root_key[kind].code;
     end
   end
@@ -434,7 +435,8 @@ module vhq_heap_tree
       if (root_valid_q) begin
         want_code[kind] = below_key[kind].code;
       end else if (merge_valid_q) begin
-        want_code[kind] = keys_kind(merge_pass_q.below, kind).code;
+        want_code[kind] = kind_min(merge_pass_q.below.eligible, merge_pass_q.below.waiting,
+                                   merge_pass_q.below.bound, kind).code;
       end else begin
         want_code[kind] = root_code[kind];
       end
