@@ -271,6 +271,14 @@ The pass of an entry at level L issues into the step of level L + 1 and
 reaches the root 4 - L cycles sooner, so with 16 children (levels 0 to 2)
 the roots settle by D+16.
 
+At the top, ``make run-top_heap_back_to_back.1`` measures 13.43 cycles per
+decision for one WF2Q+ group of 16 subscribers and ``make
+run-top_r2_5_mass_eligible.1`` measures 12.71, both against 11.42 and both
+listed as known failures. The engine's own step is the two cycles above
+(``heap_loop``) and its roots settle within 7 cycles of a group record
+(``heap_loop_tight``), so the cycles beyond the 11-cycle loop lie outside
+the engine.
+
 Each level RAM is read at most once and written at most once per cycle, by
 passes and node reads. Like the DWRR banks, the heap RAMs are private to the
 engine and are not split into decision and event lanes. A cycle with no
