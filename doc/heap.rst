@@ -484,16 +484,18 @@ formal-heap/heap_member`` on the engine as it stands.
 ================  =====  ======================================================
 Proof             Depth  Property and result
 ================  =====  ======================================================
-``heap_order``    11     heap order at every level after up to seven arbitrary
-                         passes, one a cycle, with stamps of eight values, and
-                         from the cycle after the tree settles, the node of
-                         each root minimum equal to its entry's; passes (depth
-                         13 did not finish frame 11 within 20 minutes)
+``heap_order``    11     heap order at every level after arbitrary passes,
+                         one a cycle when the tree takes them, with stamps of
+                         eight values, and from the cycle after the tree
+                         settles, the node of each root minimum equal to its
+                         entry's; passes in 498 s (depth 13 was run again and
+                         had not finished frame 12 after 40 minutes, so it is
+                         not claimed)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
                          binding sweep (eight cycles after reset); passes in
-                         22 minutes
+                         531 s
 ================  =====  ======================================================
 
 1.10 Limits

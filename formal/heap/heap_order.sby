@@ -6,8 +6,8 @@
 # (cleared at reset, no error correction), so passes may start four cycles
 # after reset, and the 7 cycles left hold up to 7 passes, one a cycle, each
 # overlapping the next, or fewer passes followed by the reads of the root
-# minima's nodes. Depth 13 was tried and did not finish frame 11 within
-# 20 minutes.
+# minima's nodes. Depth 13 was run again on the split root and had not
+# finished frame 12 after 40 minutes.
 
 [options]
 mode bmc
