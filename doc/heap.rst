@@ -489,7 +489,7 @@ Proof             Depth  Property and result
                          eight values, and from the cycle after the tree
                          settles, the node of each root minimum equal to its
                          entry's; passes in 498 s (depth 13 was run again and
-                         had not finished frame 12 after 40 minutes, so it is
+                         had not finished frame 12 after an hour, so it is
                          not claimed)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under

@@ -7,7 +7,7 @@
 # after reset, and the 7 cycles left hold up to 7 passes, one a cycle, each
 # overlapping the next, or fewer passes followed by the reads of the root
 # minima's nodes. Depth 13 was run again on the split root and had not
-# finished frame 12 after 40 minutes.
+# finished frame 12 after an hour.
 
 [options]
 mode bmc
