@@ -12,42 +12,42 @@ module vhq_heap
     parameter int unsigned HEAP_LEVELS = 5,
     parameter int unsigned ENGINE      = 0
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    output logic                      heap_init_done,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    output logic                                       heap_init_done,
     // binding
-    input  logic                      reconf_heap_bind_valid,
-    input  logic        [GROUP_W-1:0] reconf_heap_bind_group,
-    output logic                      heap_reconf_clearing,
-    output logic        [COUNT_W-1:0] heap_reconf_children,
+    input  logic                                       reconf_heap_bind_valid,
+    input  logic                       [  GROUP_W-1:0] reconf_heap_bind_group,
+    output logic                                       heap_reconf_clearing,
+    output logic                       [  COUNT_W-1:0] heap_reconf_children,
     // subscriber records of the bound group
-    input  logic                      csel_heap_head_valid,
-    output logic                      csel_heap_head_ready,
-    input  sub_head_t                 csel_heap_head,
+    input  logic                                       csel_heap_head_valid,
+    output logic                                       csel_heap_head_ready,
+    input  sub_head_t                                  csel_heap_head,
     // group records
-    output logic                      heap_port_head_valid,
-    input  logic                      heap_port_head_ready,
-    output group_head_t               heap_port_head,
+    output logic                                       heap_port_head_valid,
+    input  logic                                       heap_port_head_ready,
+    output group_head_t                                heap_port_head,
     // deletion through the map
-    input  logic                      integ_heap_delete_valid,
-    output logic                      integ_heap_delete_ready,
-    input  logic        [  SUB_W-1:0] integ_heap_delete_sub,
-    output logic                      heap_integ_delete_done,
-    output logic                      heap_integ_delete_found,
-    output heap_node_t                heap_integ_delete_node,
+    input  logic                                       integ_heap_delete_valid,
+    output logic                                       integ_heap_delete_ready,
+    input  logic                       [    SUB_W-1:0] integ_heap_delete_sub,
+    output logic                                       heap_integ_delete_done,
+    output logic                                       heap_integ_delete_found,
+    output heap_node_t                                 heap_integ_delete_node,
     // integrity
-    output logic                      heap_integ_quarantine,
+    output logic                                       heap_integ_quarantine,
     // structure audit: map reads and writes
-    output logic                      heap_integ_map_scan,
-    output heap_map_t                 heap_integ_map_data,
-    output logic                      heap_integ_map_write,
-    output logic        [  SUB_W-1:0] heap_integ_map_sub,
-    output heap_map_t                 heap_integ_map_wr_data,
-    output logic        [GROUP_W-1:0] heap_integ_group,
-    input  logic                      integ_heap_flush = 1'b0,
+    output logic                                       heap_integ_map_scan,
+    output heap_map_t                                  heap_integ_map_data,
+    output logic                                       heap_integ_map_write,
+    output logic                       [    SUB_W-1:0] heap_integ_map_sub,
+    output heap_map_t                                  heap_integ_map_wr_data,
+    output logic                       [  GROUP_W-1:0] heap_integ_group,
+    input  logic                                       integ_heap_flush = 1'b0,
     // errors
-    output logic                      heap_errlog_valid,
-    output err_rec_t                  heap_errlog_rec,
+    output logic                                       heap_errlog_valid,
+    output err_rec_t                                   heap_errlog_rec,
     output vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub
 );
 
@@ -73,11 +73,12 @@ module vhq_heap
     sub_head_t record;
   } event_t;
 
-  typedef enum logic [1:0] {
-    STEP_STAMP  = 2'd0,
-    STEP_ORDER  = 2'd1,
-    STEP_COMMIT = 2'd2,
-    STEP_OLD    = 2'd3
+  typedef enum logic [2:0] {
+    STEP_STAMP  = 3'd0,
+    STEP_ORDER  = 3'd1,
+    STEP_COMMIT = 3'd2,
+    STEP_OLD    = 3'd3,
+    STEP_TRANSFER  = 3'd4
   } step_e;
 
   // ---------------------------------------------------------------------------
@@ -133,7 +134,6 @@ module vhq_heap
   logic                                             event_bad_q;
 
   // activation stamps
-  logic              [    STAMP_W-1:0]              activate_service;
   logic                                             last_behind_q;
   logic              [    STAMP_W-1:0]              finish_last_q;
   logic              [    STAMP_W-1:0]              finish_now_q;
@@ -146,7 +146,6 @@ module vhq_heap
   event_t                                           order_event;
   logic              [      LEN_W-1:0]              order_advance;
   heap_node_t                                       order_child;
-  logic              [    STAMP_W-1:0]              order_service;
   heap_mins_t                                       root_mins;
   heap_node_t                                       child_node;
   heap_sum_t                                        choice_eligible;
@@ -198,9 +197,21 @@ module vhq_heap
   logic              [      OPQ_W-1:0]              opq_count_next;
   logic                                             settled;
 
+  // transfers
+  logic                                             transfer_start;
+  logic                                             transfer_room;
+  logic                                             transfer_done;
+  logic                                             transfer_push;
+  heap_op_t                                         transfer_op;
+  heap_min_t         [ROW_ENTRIES-1:0]              lane_waiting;
+  logic              [ROW_ENTRIES-1:0]              lane_written;
+  heap_min_t                                        root_waiting;
+  logic                                             root_written;
+
   // tree and free list
   logic                                             tree_init_done;
   logic                                             tree_busy;
+  logic                                             tree_op_ready;
   logic                                             old_valid;
   slot_state_e                                      old_state;
   heap_node_t                                       old_node;
@@ -316,18 +327,22 @@ module vhq_heap
     endcase
   end
 
+  // Ready is taken from registers alone, so that the choice and the commit
+  // stay off the input handshake. A served record or a reselect is taken
+  // only while the execute stage is empty, and a record that reads the map
+  // only while the hold register is.
   always_comb begin
     if (!record_bound || !record_direct) begin
-      csel_heap_head_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold);
+      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q;
     end else begin
-      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && exec_idle;
+      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && !exec_valid_q;
     end
   end
 
   assign accept_record = csel_heap_head_valid && csel_heap_head_ready;
   assign drop_record = accept_record && !record_bound;
   assign take_direct = accept_record && record_bound && record_direct;
-  assign integ_heap_delete_ready = open_q && !read_valid_q && (!hold_valid_q || take_hold) &&
+  assign integ_heap_delete_ready = open_q && !read_valid_q && !hold_valid_q &&
       !csel_heap_head_valid;
   assign accept_delete = integ_heap_delete_valid && integ_heap_delete_ready;
   assign accept_read = (accept_record && record_bound && !record_direct) || accept_delete;
@@ -454,8 +469,13 @@ module vhq_heap
         end
         STEP_COMMIT: begin
           if (commit && transfer && !event_bad_q) begin
-            exec_step_q    <= STEP_ORDER;
+            exec_step_q    <= STEP_TRANSFER;
             advance_done_q <= 1'b1;
+          end
+        end
+        STEP_TRANSFER: begin
+          if (transfer_done) begin
+            exec_step_q <= STEP_ORDER;
           end
         end
         default: begin
@@ -502,13 +522,15 @@ module vhq_heap
   // engine keeps its own last stamp of every child in the map, and a child
   // starts at the later of that stamp and V.
 
-  assign activate_service = exec_event_q.record.stamps.finish - exec_event_q.record.stamps.start;
-
   always_ff @(posedge clk) begin
     if (exec_valid_q && (exec_step_q == STEP_STAMP)) begin
       last_behind_q <= !exec_map_q.known || ext_before(exec_map_q.last, vtime_q);
-      finish_last_q <= exec_map_q.last.value + activate_service;
-      finish_now_q  <= vtime_q.value + activate_service;
+      finish_last_q <= stamp_plus_service(
+          exec_map_q.last.value, exec_event_q.record.stamps.finish, exec_event_q.record.stamps.start
+      );
+      finish_now_q <= stamp_plus_service(
+          vtime_q.value, exec_event_q.record.stamps.finish, exec_event_q.record.stamps.start
+      );
     end
   end
 
@@ -529,8 +551,13 @@ module vhq_heap
   // The served child starts its next head at its finish, a re-headed child
   // keeps its start, and either is charged the service of the new head.
 
-  assign order_en    = take_direct || (exec_valid_q && (exec_step_q == STEP_ORDER));
-  assign order_event = take_direct ? input_event : exec_event_q;
+  // The order stage loads the input record whenever the execute stage is
+  // empty, so its enable stays off the input handshake. A load that is not
+  // taken is never committed.
+  assign order_en    = !exec_valid_q || (exec_step_q == STEP_ORDER);
+  // A served record or a reselect is taken only while the execute stage is
+  // empty, so the select needs no handshake.
+  assign order_event = exec_valid_q ? exec_event_q : input_event;
 
   always_comb begin
     order_child.child  = head_node_q.child;
@@ -542,31 +569,31 @@ module vhq_heap
     order_child.finish = '0;
   end
 
-  assign order_service = order_event.record.stamps.finish - order_event.record.stamps.start;
-  assign order_advance = ((order_event.kind == KIND_SERVED) && !(take_direct ? 1'b0 :
-      advance_done_q)) ? order_event.record.decide.length : '0;
+  assign order_advance = ((order_event.kind == KIND_SERVED) && !(exec_valid_q && advance_done_q)) ?
+      order_event.record.decide.length : '0;
   assign child_valid = exec_event_q.record.head.valid && !exec_event_q.record.shaped;
 
   vhq_heap_choose u_choose (
-      .clk                (clk),
-      .order_en           (order_en),
-      .order_vtime        (vtime_q),
-      .order_advance      (order_advance),
-      .order_child_valid  (order_event.record.head.valid && !order_event.record.shaped),
-      .order_child        (order_child),
-      .order_child_service(order_service),
-      .order_roots        (root_mins),
-      .child_node         (child_node),
-      .choice_eligible    (choice_eligible),
-      .choice_waiting     (choice_waiting),
-      .choice_bound       (choice_bound),
-      .vtime_next         (vtime_next),
-      .child_eligible     (child_eligible),
-      .pick_bound         (pick_bound),
-      .pick_waiting       (pick_waiting),
-      .pick_child         (pick_child),
-      .pick_eligible      (pick_eligible),
-      .transfer           (transfer)
+      .clk                 (clk),
+      .order_en            (order_en),
+      .order_vtime         (vtime_q),
+      .order_advance       (order_advance),
+      .order_child_valid   (order_event.record.head.valid && !order_event.record.shaped),
+      .order_child         (order_child),
+      .order_service_start (order_event.record.stamps.start),
+      .order_service_finish(order_event.record.stamps.finish),
+      .order_roots         (root_mins),
+      .child_node          (child_node),
+      .choice_eligible     (choice_eligible),
+      .choice_waiting      (choice_waiting),
+      .choice_bound        (choice_bound),
+      .vtime_next          (vtime_next),
+      .child_eligible      (child_eligible),
+      .pick_bound          (pick_bound),
+      .pick_waiting        (pick_waiting),
+      .pick_child          (pick_child),
+      .pick_eligible       (pick_eligible),
+      .transfer            (transfer)
   );
 
   // ---------------------------------------------------------------------------
@@ -667,11 +694,7 @@ module vhq_heap
               event_error = 1'b1;
               emit        = 1'b1;
             end else if (transfer) begin
-              commit_ops              = 2'd1;
-              commit_op[0].pos        = choice_waiting.pos;
-              commit_op[0].write_node = 1'b0;
-              commit_op[0].state      = SLOT_ELIGIBLE;
-              vtime_write             = 1'b1;
+              vtime_write = 1'b1;
             end else begin
               commit_ops              = 2'd1;
               commit_op[0].pos        = head_pos_q;
@@ -807,7 +830,7 @@ module vhq_heap
   // ---------------------------------------------------------------------------
   // Op queue
   // ---------------------------------------------------------------------------
-  assign opq_issue = (opq_count_q != '0) && !sweep_busy_q;
+  assign opq_issue = (opq_count_q != '0) && !sweep_busy_q && tree_op_ready;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
   always_comb begin
@@ -820,6 +843,11 @@ module vhq_heap
         opq_report_next[slot] = opq_report_next[slot+1];
       end
       opq_count_next = opq_count_next - 1'b1;
+    end
+    if (transfer_push) begin
+      opq_next[OPQ_INDEX_W'(opq_count_next)]        = transfer_op;
+      opq_report_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
+      opq_count_next                                = opq_count_next + 1'b1;
     end
     if (commit) begin
       for (int index = 0; index < 2; index++) begin
@@ -848,6 +876,32 @@ module vhq_heap
   end
 
   // ---------------------------------------------------------------------------
+  // Transfers
+  // ---------------------------------------------------------------------------
+  // A choice that finds several waiting children at V' keeps V' and moves
+  // every waiting child that has reached it to the eligible heap, up to four
+  // passes in flight at once, before the choice is made again.
+
+  assign transfer_start = exec_valid_q && (exec_step_q == STEP_COMMIT) && commit && transfer &&
+      !event_bad_q && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE);
+  assign transfer_room = (exec_step_q == STEP_TRANSFER) && (opq_count_q <= OPQ_W'(1));
+
+  vhq_heap_transfer u_transfer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .transfer_start(transfer_start),
+      .transfer_vtime(vtime_q.value),
+      .transfer_done (transfer_done),
+      .lane_waiting  (lane_waiting),
+      .lane_written  (lane_written),
+      .root_waiting  (root_waiting),
+      .root_written  (root_written),
+      .push_ready    (transfer_room),
+      .push_valid    (transfer_push),
+      .push_op       (transfer_op)
+  );
+
+  // ---------------------------------------------------------------------------
   // Tree, free positions and map
   // ---------------------------------------------------------------------------
 
@@ -858,6 +912,7 @@ module vhq_heap
       .rst_n          (rst_n),
       .tree_init_done (tree_init_done),
       .op_valid       (opq_issue),
+      .op_ready       (tree_op_ready),
       .op             (opq_q[0]),
       .op_report      (opq_report_q[0]),
       .tree_busy      (tree_busy),
@@ -866,6 +921,10 @@ module vhq_heap
       .old_node       (old_node),
       .clear_start    (sweep_start),
       .root_mins      (root_mins),
+      .lane_waiting   (lane_waiting),
+      .lane_written   (lane_written),
+      .root_waiting   (root_waiting),
+      .root_written   (root_written),
       .level_corrected(level_corrected),
       .level_lost     (level_lost),
       .level_row      (level_row),
