@@ -115,6 +115,7 @@ module vhq_gate_walk
     logic [HALF_W-1:0]     cycle_end_lo;
     logic [INTERVAL_W-1:0] shadow_cycle;
     logic [HALF_W-1:0]     shadow_base_lo;
+    logic                  stall;
   } visit_c_t;
 
   typedef struct packed {
@@ -327,8 +328,15 @@ module vhq_gate_walk
   end
 
   // ---------------------------------------------------------------------------
-  // Stage C: entry end, clipped to the cycle
+  // Stage C: entry end, clipped to the cycle, slot check
   // ---------------------------------------------------------------------------
+
+  // A port's slots are filled only by its own visit, which lies a round
+  // apart, and can only be freed before the decision. A check that passes
+  // here therefore still passes there, and a slot freed in between is used
+  // at the next visit.
+  assign query_port  = visit_b_q.port;
+  assign query_gates = visit_b_q.gates;
 
   // The last entry runs to the end of the cycle, and an entry that crosses
   // the end is cut there.
@@ -361,31 +369,27 @@ module vhq_gate_walk
         visit_c_q.cycle_end_lo <= cycle_end_q[visit_b_q.port][HALF_W-1:0];
         visit_c_q.shadow_cycle <= shadow[visit_b_q.port].cycle_time;
         visit_c_q.shadow_base_lo <= shadow[visit_b_q.port].base_time[HALF_W-1:0];
+        visit_c_q.stall <= query_stall;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage D: entry times at the wire, slot check, next cycle ends
+  // Stage D: entry times at the wire, next cycle ends
   // ---------------------------------------------------------------------------
-
-  // Slots are only freed between this stage and the next, so a check that
-  // passes here still passes at the decision.
-  assign query_port  = visit_c_q.port;
-  assign query_gates = visit_c_q.gates;
 
   // Stage D sums, each split into halves with the high half kept and summed
   // with and without the low carry, so no 32-bit carry chain is left here
-  assign sum_d_a[0]  = visit_c_q.cycle_start_lo;
-  assign sum_d_b[0]  = visit_c_q.offset;
-  assign sum_d_a[1]  = visit_c_q.cycle_start_lo;
-  assign sum_d_b[1]  = visit_c_q.end_offset;
-  assign sum_d_a[2]  = visit_c_q.cycle_end_lo;
-  assign sum_d_b[2]  = visit_c_q.cycle_time;
-  assign sum_d_a[3]  = visit_c_q.cycle_end_lo;
-  assign sum_d_b[3]  = visit_c_q.shadow_cycle;
-  assign sum_d_a[4]  = visit_c_q.shadow_base_lo;
-  assign sum_d_b[4]  = visit_c_q.shadow_cycle;
+  assign sum_d_a[0] = visit_c_q.cycle_start_lo;
+  assign sum_d_b[0] = visit_c_q.offset;
+  assign sum_d_a[1] = visit_c_q.cycle_start_lo;
+  assign sum_d_b[1] = visit_c_q.end_offset;
+  assign sum_d_a[2] = visit_c_q.cycle_end_lo;
+  assign sum_d_b[2] = visit_c_q.cycle_time;
+  assign sum_d_a[3] = visit_c_q.cycle_end_lo;
+  assign sum_d_b[3] = visit_c_q.shadow_cycle;
+  assign sum_d_a[4] = visit_c_q.shadow_base_lo;
+  assign sum_d_b[4] = visit_c_q.shadow_cycle;
 
   for (genvar sum = 0; sum < 5; sum++) begin : g_sum_d
     logic [STAMP_HALF_W:0] low;
@@ -420,7 +424,7 @@ module vhq_gate_walk
         visit_d_q.gates <= visit_c_q.gates;
         visit_d_q.start_time <= sum_d[0][GTIME_W-1:0];
         visit_d_q.end_time <= sum_d[1][GTIME_W-1:0];
-        visit_d_q.stall <= query_stall;
+        visit_d_q.stall <= visit_c_q.stall;
         visit_d_q.next_end_keep <= sum_d[2];
         visit_d_q.next_end_swap <= sum_d[3];
         visit_d_q.next_end_take <= sum_d[4];
