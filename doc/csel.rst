@@ -207,7 +207,7 @@ is in, unless its own view comes first. A record enters stage 0 in cycle s0
 and its head leaves six cycles later when it proceeds and its answer is in,
 as for any served record.
 
-Loop records are taken into an input buffer of four records, and
+Loop records are taken into an input buffer of eight records, and
 ``port_csel_serve_ready`` is low only while the buffer is full (and before
 the class rows are cleared). The oldest record enters stage 0 when its
 subscriber is clear, an output-queue entry is free and a parking slot is

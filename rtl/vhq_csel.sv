@@ -69,7 +69,7 @@ module vhq_csel
   localparam int unsigned CREDIT_W = $clog2(OUTQ_DEPTH + 1);
   localparam int unsigned HAZARD_STAGES = 5;
   localparam int unsigned FORWARD_STAGES = 2;
-  localparam int unsigned SERVE_SLOTS = 4;
+  localparam int unsigned SERVE_SLOTS = 8;
   localparam int unsigned SERVE_COUNT_W = $clog2(SERVE_SLOTS + 1);
   localparam int unsigned ANSWER_SLOTS = 16;
   localparam int unsigned EVENT_SOURCES = 4;
