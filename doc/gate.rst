@@ -132,8 +132,8 @@ which case the next visit tries the same entry again.
 * Window slots. Every class has two slots, the current or next window and
   the one after it. An entry that would open a third window for any class
   waits until the first window of that class has closed. The slots are
-  checked one stage before the decision, so a slot freed in that cycle is
-  used at the next visit.
+  checked two stages before the decision, so a slot freed in those cycles
+  is used at the next visit.
 
 The walker keeps ahead of the wire time as long as the entries, taken over
 any stretch of the horizon, last longer on average than one round. Entries
@@ -419,7 +419,26 @@ The sums behind the time of day (wire time, lead end and the wire time of a
 fit request) are split into halves, with the high half summed with and
 without the low carry, because a single 32-bit carry chain behind a register
 that reaches every port missed the netlist clock. The entry times and next
-cycle ends of walker stage D are split in the same way, because that stage
-missed by 211 ps in the full build (Timing, Section 3). The walker's late
-check takes the wire time by a one-hot port register and splits its compare
-the same way. The unit has not been placed and routed.
+cycle ends of walker stage D are split in the same way, and the window-slot
+check, which selects the visited port's slots, is made in stage C, because
+stage D missed by 211 ps in the full build (Timing, Section 3). Stage D
+then holds only the split sums. The walker's late check takes the wire time
+by a one-hot port register and splits its compare the same way.
+
+After these changes the unit was synthesized at reduced size with ``make
+synth-unit UNIT=vhq_gate FLIST=rtl/vhq_gate.f PARAMS="NUM_PORTS=8"``, with
+the results below. The full-size unit and the full build have not been
+synthesized since, and the unit has not been placed and routed.
+
+=====================  ==============================================
+Figure                 Value
+=====================  ==============================================
+Clock period           2,353 ps
+Slack, estimate        +10.1 ps, from a list RAM read to walker
+                       stage B
+Slack, netlist         +123.4 ps, on the same path
+Slack of stage D       +933 ps on the netlist (``visit_d_q``)
+Cells                  87,559
+Registers              18,991
+Area                   23,230 µm²
+=====================  ==============================================
