@@ -252,7 +252,7 @@ plan.
      - Armed commands shared the decision lane, one every second cycle, so of six ports opening at one instant the fourth to sixth started 20 to 29 ns late.
      - high, 8-cycle start missed
      - Armed commands issue one per cycle. The port stage loads an armed decision as the one before is taken, and the queue table issues it in an event-lane cycle too, leaving the scrubber's own slot alone.
-     - ``port_arm``, ``qtab`` unit tests; ``top_uc3_six_ports`` starts the six ports 3 to 18 ns after the opening, but stays listed as failing until it is run with the updated checkers; ``top_uc3_sixteen_ports`` has not been run since the change and is listed as failing
+     - ``port_arm``, ``qtab`` unit tests, ``top_uc3_six_ports`` (the six ports start 3 to 16 ns after the opening); ``top_uc3_sixteen_ports`` fails, with the sixteenth of sixteen ports 40 ns after the opening at worst (bound 42.4 ns) but one cycle past its bound by the reference model's count in two of three openings, whose 16 decisions took 19 cycles. The class selector's serve input holds eight records, which brought the first opening down from 24 cycles.
    * - Fit block
      - A refused head closed its class on the whole port in the class selector until the window changed, so other groups' frames of the class that fit were not served.
      - medium, service lost
@@ -262,4 +262,4 @@ plan.
      - A gated port waited about 10 cycles per decision for the fit answer of each head.
      - high, line rate missed
      - A window-room check of a ``LEN_MAX`` frame in the candidate's class, renewed every 12 ns, passes every head of the class inside a long window without a check of its own.
-     - ``port_gate``, ``port_fit_block``; ``top_gate_line_rate`` has not been run since the change and is listed as failing, and a lone ungated group still takes 14.0 cycles per decision against 11.42
+     - ``port_gate``, ``port_fit_block``; ``top_gate_line_rate`` fails at 16.22 cycles per decision against 11.42, where a lone ungated group takes 16.0 (``top_line_rate_group``), so the gate's own share is about 0.2 cycles per decision and the rest is the head-choice loop. The figure was taken with a variant of the pacer that decides a gated port up to 16 ns ahead of its wire under its fit pass. The design as it stands decides a gated port only once its wire is free, which restarts its pacing from the time of day at each decision. This costs nothing while the loop is slower than the wire, and would add the lag of the pacing compare (two to three cycles) to every decision once the loop is faster.

@@ -281,36 +281,45 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
 
 Armed commands issue one per cycle. The port stage loads an armed decision
 into its decision register in the cycle in which the one before is taken,
-and the queue table issues armed decisions in event-lane cycles as well as
+the class selector buffers up to eight of their served records, and the
+queue table issues armed decisions in event-lane cycles as well as
 decision-lane ones. When several ports open at one instant, the k-th of them
 starts about k - 1 cycles after the first, in the order of their paced wire
-times.
+times. The queue table holds an armed decision for one event-lane cycle at
+the scrubber's turn and while an enqueue is two stages ahead, and each such
+cycle moves the later ports of the opening back by one cycle.
 
 The use case 3 results through the top level are listed below. The target
-for the start after an opening is 8 cycles (18.8 ns).
+for the start after an opening is 8 cycles (18.8 ns), and one cycle more
+for each port beyond the sixth that opens at the same instant.
 
-====================================  ===================================  ================================
+====================================  ===================================  ========================================
 Case                                  Result                               Make target
-====================================  ===================================  ================================
+====================================  ===================================  ========================================
 1,522-byte frame, 15 µs window,       sent by an armed command, 6 ns       ``make run-top_uc3_gate_fit.1``
 1 Gb/s, 2 µs lead                     (2.6 cycles) after the opening
 The same frame at 100 Mb/s            refused in every window, 0 sent      ``make run-top_uc3_gate_fit.1``
 Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
-Six 10 Gb/s ports opening together,   3, 6, 9, 13, 15 and 18 ns on ports   ``make run-top_uc3_six_ports.1``
-latest first start of each port       0 to 5 (run failed on checkers
-                                      since updated, see below)
+Six 10 Gb/s ports opening together,   3, 5, 7, 10, 12 and 16 ns on ports   ``make run-top_uc3_six_ports.1``
+latest first start of each port       0 to 5
+Sixteen 10 Gb/s ports opening         2, 4, 7, 11, 14, 16, 18, 21, 23,     ``make run-top_uc3_sixteen_ports.1``
+together, k-th start after the        25, 28, 30, 33, 35, 37 and 40 ns,
+opening, worst of three openings      fails (below)
+Armed class paused 300 ns before      the other class served 4 ns after    ``make run-top_gate_dr24_armed_paused.1``
+the opening, backlog in a class       the opening at worst, in 4 turns
+opening with it (DR-24)
 PFC pauses on the gated class and     passes, no gated frame crosses its   ``make run-top_uc3_pfc_gate.1``
 a rate commit 8 ns before an          close and every owed start is made
 opening
-====================================  ===================================  ================================
+====================================  ===================================  ========================================
 
-The six-port figures above were measured with one armed command per cycle.
-The six commands of an opening were decided on six consecutive cycles and
-the testbench's own checks passed, but the run failed on the port,
-statistics and successor checkers, which still expected a decision every
-second cycle. The checkers have been updated, and the test has not been run
-again with them, so it stays listed as failing. Before the change the same
-test measured 6, 11, 15, 20, 25 and 29 ns.
+Every sixteen-port start lies within the test's bound for its rank, but
+the sixteenth decision of two of the three openings was taken one cycle
+after its bound by the reference model's count. The 16 decisions of those
+openings took 19 cycles, with three cycles lost against the two that the
+bound leaves spare. With a serve buffer of four records in the class
+selector the first opening took 24 cycles. The test stays listed as
+failing.
 
 1.8 Errors and interrupts
 =========================
@@ -351,7 +360,7 @@ these holds, and the testbench checks only that a gate never opens outside a
 window of the list. The checker ``vhq_gate_chk`` holds the fit rule as
 concurrent SVA, and SymbiYosys proves the same rule on ``vhq_gate_fit`` with
 two ports by k-induction at depth 8 (``make formal``, proof
-``gate/fit_rule``, 84 s).
+``gate/fit_rule``, 84 s on an idle machine, 488 s on a loaded one).
 
 The tests are listed below with their results (``make test ONLY=gate`` and
 ``make run-top_gate_swap_traffic.1``).

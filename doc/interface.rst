@@ -325,7 +325,9 @@ the port stage, and the test plan holds their cases.
 * A gated class starts within 8 cycles of its opening when up to six ports
   open at one instant. When seven to sixteen ports open together, each port
   beyond the sixth starts one cycle later than the one before it, so the
-  k-th port starts within 8 + (k - 6) cycles and the sixteenth within 18.
+  k-th port starts within 8 + (k - 6) cycles and the sixteenth within 18
+  (42.4 ns). ``make run-top_uc3_six_ports.1`` and ``make
+  run-top_uc3_sixteen_ports.1`` measure these starts.
 * A node that returns from the timing wheel, a deferral or a block starts at
   ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
   is inserted or compared.

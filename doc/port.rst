@@ -416,8 +416,8 @@ so the registered readiness needs no lock forwarding between them. When
 several ports open at one instant the commands issue in the order of the
 ports' paced wire times, and the k-th port starts about k - 1 cycles after
 the first. The queue table takes armed decisions in event-lane cycles too
-(Queue table, Section 1.2), and the class selector buffers their served
-records in its serve input.
+(Queue table, Section 1.2), and the class selector buffers up to eight of
+their served records in its serve input.
 
 The wire of the port must be free at the opening. The lead (``GATE_LEAD``)
 should cover the longest frame of the classes open before the opening, or
