@@ -319,7 +319,10 @@ after its bound by the reference model's count. The 16 decisions of those
 openings took 19 cycles, with three cycles lost against the two that the
 bound leaves spare. With a serve buffer of four records in the class
 selector the first opening took 24 cycles. The test stays listed as
-failing.
+failing. Both sixteen-port runs were made with a pacer that also let gated
+ports be decided up to 16 ns ahead of their wire between openings. Armed
+commands wait for a free wire with either pacer, and the run has not been
+repeated with the pacer of this design.
 
 1.8 Errors and interrupts
 =========================
