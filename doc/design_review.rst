@@ -252,7 +252,7 @@ plan.
      - Armed commands shared the decision lane, one every second cycle, so of six ports opening at one instant the fourth to sixth started 20 to 29 ns late.
      - high, 8-cycle start missed
      - Armed commands issue one per cycle. The port stage loads an armed decision as the one before is taken, and the queue table issues it in an event-lane cycle too, leaving the scrubber's own slot alone.
-     - ``port_arm``, ``qtab`` unit tests, ``top_uc3_six_ports`` (the six ports start 3 to 16 ns after the opening); ``top_uc3_sixteen_ports`` fails, with the sixteenth of sixteen ports 40 ns after the opening at worst (bound 42.4 ns) but one cycle past its bound by the reference model's count in two of three openings, whose 16 decisions took 19 cycles. The class selector's serve input holds eight records, which brought the first opening down from 24 cycles.
+     - ``port_arm``, ``qtab`` unit tests, ``top_uc3_six_ports`` (the six ports start 3 to 16 ns after the opening), ``top_gate_opening_burst`` (14 or 15 responses and enqueue cycles taken in the cycles of each six-port opening, 6 lost responses timed out and logged, 559 rows scrubbed in 8,938 cycles); ``top_uc3_sixteen_ports`` fails, with the sixteenth of sixteen ports 40 ns after the opening at worst (bound 42.4 ns) but one cycle past its bound by the reference model's count in two of three openings, whose 16 decisions took 19 cycles. The class selector's serve input holds eight records, which brought the first opening down from 24 cycles.
    * - Fit block
      - A refused head closed its class on the whole port in the class selector until the window changed, so other groups' frames of the class that fit were not served.
      - medium, service lost
