@@ -296,8 +296,8 @@ for each port beyond the sixth that opens at the same instant.
 ====================================  ===================================  ========================================
 Case                                  Result                               Make target
 ====================================  ===================================  ========================================
-1,522-byte frame, 15 µs window,       sent by an armed command, 6 ns       ``make run-top_uc3_gate_fit.1``
-1 Gb/s, 2 µs lead                     (2.6 cycles) after the opening
+1,522-byte frame, 15 µs window,       sent by an armed command, 3 ns       ``make run-top_uc3_gate_fit.1``
+1 Gb/s, 2 µs lead                     (1.3 cycles) after the opening
 The same frame at 100 Mb/s            refused in every window, 0 sent      ``make run-top_uc3_gate_fit.1``
 Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
 Six 10 Gb/s ports opening together,   3, 5, 7, 10, 12 and 16 ns on ports   ``make run-top_uc3_six_ports.1``
