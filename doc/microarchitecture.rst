@@ -633,8 +633,9 @@ Otherwise the record waits while the waiting children that cross V' are moved
 to the eligible heap. When no child is eligible at V', V jumps to the
 smallest start first. The group record is loaded two
 cycles after the record is taken. The extraction of the chosen root, the
-insertion of the served child and the transfers run after it, and the new
-roots must be in place within 8 cycles of the record.
+insertion of the served child and the transfers run after it. The new roots
+settle 9 cycles after the record (D+17 of the loop in the timing datasheet,
+Section 2), one cycle before the group's next served record can arrive.
 
 3.6 Port stage
 --------------
