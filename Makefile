@@ -78,12 +78,15 @@ all: lint test elab
 
 # CI runs in two passes so that the memory-heavy lint builds do not meet the
 # top-level simulations: first lint, elaboration, proofs, unit tests and
-# mutants, then the top-level tests. Each pass takes the job slots of the
-# calling make.
+# mutants, then the top-level tests. The longest proof (FORMAL_LONG) starts
+# the second pass beside the top-level tests instead of holding up the first.
+# Each pass takes the job slots of the calling make.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory MUTANT_JOBS=3 lint elab formal test-unit mutants || status=1; \
-	$(MAKE) --no-print-directory test-top || status=1; \
+	$(MAKE) --no-print-directory MUTANT_JOBS=3 lint elab test-unit mutants \
+	  $(addprefix formal-,$(filter-out $(FORMAL_LONG),$(SBY_RUNS))) || status=1; \
+	$(MAKE) --no-print-directory $(addprefix formal-,$(filter $(FORMAL_LONG),$(SBY_RUNS))) \
+	  test-top || status=1; \
 	exit $$status
 
 $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS)): run-%:
@@ -173,7 +176,8 @@ $(ELAB_TARGETS): elab-%: $(BUILD)/elab/rtl.f
 # Every formal/<area>/*.sby runs in its own folder. Only a proof that ends in
 # PASS passes; a failure, an error or an undecided proof fails the target.
 
-SBY_FILES := $(sort $(wildcard formal/*/*.sby))
+SBY_FILES   := $(sort $(wildcard formal/*/*.sby))
+FORMAL_LONG := dwrr/dwrr_progress
 SBY_RUNS  := $(patsubst formal/%.sby,%,$(SBY_FILES))
 
 .PHONY: $(addprefix formal-,$(SBY_RUNS))
