@@ -539,8 +539,10 @@ An entry is 11 bits (group and location). Each of the eight slot positions
 of a row is a RAM with SECDED, written without a read, and the table is kept
 in two copies written together. Copy 0 answers the move scan and copy 1 the
 head check, so neither waits for the other. A head write that meets a class
-selector write of the same slot RAM waits in a queue of four. Every slot RAM
-is scrubbed in the background.
+selector write of the same slot RAM waits in a queue of eight. A queue of
+four overflowed in ``top_uc1_mixed_ci`` at two cycles per decision, and the
+checker asserts that no head write meets a full queue. Every slot RAM is
+scrubbed in the background.
 
 The move scan of the mode mover reads one row of eight subscribers through
 the port below. The request is always taken, and the answer comes two

@@ -46,7 +46,7 @@ module vhq_integ_loc
   localparam int unsigned COPIES = 2;
   localparam int unsigned PLACES = COPIES * LOC_ROW_SUBS + MIRROR_PLACES + 1;
   localparam int unsigned PLACE_W = $clog2(PLACES);
-  localparam int unsigned PENDING_DEPTH = 4;
+  localparam int unsigned PENDING_DEPTH = 8;
   localparam int unsigned RECORD_GAP = 32;
   localparam int unsigned GAP_W = $clog2(RECORD_GAP + 1);
   localparam int unsigned PLACE_MIRROR = COPIES * LOC_ROW_SUBS;

@@ -15,13 +15,13 @@ module vhq_integ_loc_chk
     input sub_loc_e [LOC_ROW_SUBS-1:0] loc_move_rd_data,
     input logic                        pending_push,
     input logic                        pending_pop,
-    input logic     [             3:0] pending_valid_q,
+    input logic     [             7:0] pending_valid_q,
     input logic                        errlog_slot_free,
     input logic                        loc_errlog_valid,
     input err_rec_t                    loc_errlog_rec
 );
 
-  localparam int unsigned PENDING_DEPTH = 4;
+  localparam int unsigned PENDING_DEPTH = 8;
 
   // Head writes never overflow their queue
   a_pending_room :
