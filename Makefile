@@ -40,7 +40,7 @@ nostats_TESTS := top_smoke top_regs_first_cycle top_stats_absent
 # not fail the target.
 
 TESTS       :=
-LONG_TESTS  :=
+CI_TOP      :=
 FIRST_TESTS :=
 include $(sort $(wildcard dv/*/tests*.mk))
 
@@ -59,9 +59,11 @@ KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 # Top-level runs take the longest, so they start first, the longest of them
 # (FIRST_TESTS, in the tests.mk files) ahead of the rest, and the short unit
-# runs fill the cores behind them. LONG_TESTS are left to make test-long,
-# outside CI, because together they would take the CI pass past its time
-# limit; doc/verification.rst lists them with their run times.
+# runs fill the cores behind them. CI runs the top-level tests in CI_TOP and
+# leaves the others (LONG_TESTS) to make test-long, because together they
+# would take the CI pass past its time limit; doc/verification.rst says
+# which.
+LONG_TESTS := $(filter-out $(CI_TOP),$(filter top_%,$(TESTS)))
 CI_TESTS   := $(filter-out $(LONG_TESTS),$(TESTS))
 TOP_FIRST  := $(filter $(FIRST_TESTS),$(CI_TESTS))
 TOP_REST   := $(filter-out $(FIRST_TESTS),$(filter top_%,$(CI_TESTS)))

@@ -305,13 +305,26 @@ top_heap_ninth_group_ARGS           := +test=heap_ninth_group +outdir=$(BUILD)/t
 # -----------------------------------------------------------------------------
 # Run order and CI
 # -----------------------------------------------------------------------------
-# Tests that simulate more than 200,000 cycles run outside CI (make
-# test-long), because the simulator takes 15 to 65 minutes over each.
-# top_uc4_shaping (about 209,000 cycles) is the one use-case-4 acceptance run
-# and stays in CI. FIRST_TESTS start ahead of the other top-level tests.
-LONG_TESTS  += top_uc1_dwrr_rate top_uc1_mixed top_uc1_mixed_large
-LONG_TESTS  += top_integ_uc2_ring_link top_integ_uc2_heap_link
-LONG_TESTS  += top_uc4_group_peak top_uc4_peak_competing top_uc5_mode_switch
-FIRST_TESTS += top_uc4_shaping top_uc1_dwrr_rate_ci top_uc1_mixed_ci top_gate_close_in_flight
-FIRST_TESTS += top_integ_rebuild_heap top_dr20_pair_quantum top_move_both_ways
-FIRST_TESTS += top_move_commit_race top_gate_swap_traffic top_r2_5_mass_eligible
+# CI runs the top-level tests in CI_TOP: each use case, the corner cases of
+# the specification, a test of every unit at the top level and the builds
+# without gates and without statistics. The others run in make test-long,
+# because the whole list takes the simulator past the CI time limit. The
+# longest of CI_TOP are in FIRST_TESTS, which start ahead of the rest.
+CI_TOP      += top_smoke top_regs_first_cycle top_reset_mid_traffic
+CI_TOP      += top_smoke_nogates top_regs_first_cycle_nogates top_stats_counters_nogates
+CI_TOP      += top_smoke_nostats top_regs_first_cycle_nostats top_stats_absent_nostats
+CI_TOP      += top_uc1_dwrr_rate_ci top_uc1_mixed_ci top_turnaround_latency top_line_rate_group
+CI_TOP      += top_vt_wrap top_small_quantum top_weight_change top_gate_close_in_flight
+CI_TOP      += top_pfc_xoff top_deq_backpressure top_lost_late_dup top_dr02_no_double_serve
+CI_TOP      += top_dr05_tiny_quantum top_dr18_rejoin_turns
+CI_TOP      += top_uc3_gate_fit top_uc3_six_ports top_uc3_pfc_gate top_r2_1_gate_fit
+CI_TOP      += top_gate_dr24_armed_paused top_gate_response_burst top_gate_swap_traffic
+CI_TOP      += top_integ_single_flip top_integ_double_flip top_integ_protocol
+CI_TOP      += top_integ_rebuild_dwrr top_integ_uc2_heap_flip top_integ_dr17_rebuild
+CI_TOP      += top_integ_starved_child top_integ_cfg_flip top_integ_reconcile
+CI_TOP      += top_uc5_weights_rates top_move_both_ways top_mode_auto top_dr23_move
+CI_TOP      += top_uc4_shaping top_r2_3_shaped_return top_shaper_state
+CI_TOP      += top_stats_counters top_stats_model
+FIRST_TESTS += top_uc4_shaping top_gate_close_in_flight top_uc1_dwrr_rate_ci top_uc1_mixed_ci
+FIRST_TESTS += top_line_rate_group top_move_both_ways top_gate_swap_traffic
+FIRST_TESTS += top_integ_dr17_rebuild top_integ_uc2_heap_flip
