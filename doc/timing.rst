@@ -553,7 +553,7 @@ at reduced size, with the figures below. The class selector run has the
 input buffer of eight records. Both meet the clock by the estimate and miss
 on the netlist with an ideal clock.
 
-==============  ==================  ===========
+==============  ==================  ==================
 Figure          ``vhq_csel``        ``vhq_port``
 ==============  ==================  ==================
 Parameters      ``NUM_SUBS=256``,   ``NUM_PORTS=4``

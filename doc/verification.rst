@@ -949,34 +949,46 @@ and at saturation.
 5.4 Run time and CI
 ===================
 
-A top-level test runs at about 180 cycles of the full-size design per second
-of simulator time on one core, and every test first spends some 9,000 cycles
-in reset and table initialization. Run side by side with the lint builds,
-the proofs and the mutants, the whole list took the CI pass past its two-hour
-limit on eight cores, so CI now runs in two passes (lint,
-elaboration, proofs, unit tests and mutants first, then the top-level tests)
-and leaves the tests below to ``make test-long``. Each simulates more than
-200,000 cycles, as measured from the cycle of its last decision in a run of
-this design, except the two marked as not counted, which have the preload of
-``top_uc1_dwrr_rate`` and the 200 µs window of ``top_uc4_group_peak``.
-``top_uc4_shaping`` (about 209,000 cycles) is the one use-case-4 acceptance
-run and stays in CI.
+A top-level test simulates the full-size design at about 200 to 350 cycles
+per second on one core when it runs alone, and every test first spends some
+9,000 cycles in reset and table initialization. Eight runs side by side take
+about twice as long each as one alone, so the whole list of 107 top-level
+runs takes the simulator about two hours on eight cores. Run beside the lint
+builds, the proofs and the mutants, it took an earlier CI pass past its
+two-hour limit.
 
-==============================  ===========  =================================
-Test                            Cycles       In CI instead
-==============================  ===========  =================================
-``top_uc1_dwrr_rate``           712,000      ``top_uc1_dwrr_rate_ci`` (10,000
-                                             decisions)
-``top_uc1_mixed``               not counted  ``top_uc1_mixed_ci`` (10,000
-                                             decisions)
-``top_uc1_mixed_large``         333,000      none
-``top_integ_uc2_ring_link``     343,000      none
-``top_integ_uc2_heap_link``     229,000      none
-``top_uc4_group_peak``          205,000      none
-``top_uc4_peak_competing``      not counted  none
-``top_uc5_mode_switch``         205,000      none
-==============================  ===========  =================================
+CI therefore runs in two passes (lint, elaboration, proofs, unit tests and
+mutants first, then the top-level tests with the longest proof beside them)
+and runs the top-level tests listed in ``CI_TOP`` in ``dv/top/tests.mk``:
+each use case, the corner cases of the specification, a test of every unit
+at the top level and the three builds of use case 6. Use case 1 runs in CI
+over 10,000 decisions (``top_uc1_dwrr_rate_ci``, ``top_uc1_mixed_ci``) and
+over the specification's 100,000 in ``top_uc1_dwrr_rate`` and
+``top_uc1_mixed``. The other top-level tests, 67 runs among them every test
+listed as failing, run in ``make test-long`` and are not checked in CI. A
+test that passes there can fail later without CI seeing it, so ``make
+test-long`` is run before a release.
 
-The ``make test-long`` list was not run in full on the design as it stands.
-The results given for these tests in Section 5 and in the README come from
-single runs of each.
+The runs of more than 200,000 cycles are listed below, with the cycle of the
+last decision in a run of this design.
+
+==============================  ===========
+Test                            Cycles
+==============================  ===========
+``top_uc1_dwrr_rate``           712,000
+``top_uc1_mixed``               not counted
+``top_uc1_mixed_large``         333,000
+``top_integ_uc2_ring_link``     343,000
+``top_integ_uc2_heap_link``     229,000
+``top_uc4_shaping``             209,000
+``top_uc4_group_peak``          205,000
+``top_uc4_peak_competing``      not counted
+``top_uc5_mode_switch``         205,000
+==============================  ===========
+
+``top_uc1_mixed`` has the preload of ``top_uc1_dwrr_rate`` and
+``top_uc4_peak_competing`` the 200 µs window of ``top_uc4_group_peak``.
+``top_uc4_shaping`` is the one use-case-4 acceptance run and is in CI. The
+whole of ``make test-long`` was not run on the design as it stands. The
+results given for its tests in Section 5 and in the README come from single
+runs of each.
