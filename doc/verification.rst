@@ -964,8 +964,8 @@ each use case, the corner cases of the specification, a test of every unit
 at the top level and the three builds of use case 6. Use case 1 runs in CI
 over 10,000 decisions (``top_uc1_dwrr_rate_ci``, ``top_uc1_mixed_ci``) and
 over the specification's 100,000 in ``top_uc1_dwrr_rate`` and
-``top_uc1_mixed``. The other top-level tests, 67 runs among them every test
-listed as failing, run in ``make test-long`` and are not checked in CI. A
+``top_uc1_mixed``. The other top-level tests, 69 runs among them every test
+listed as failing but ``top_deq_backpressure``, run in ``make test-long`` and are not checked in CI. A
 test that passes there can fail later without CI seeing it, so ``make
 test-long`` is run before a release.
 
