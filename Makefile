@@ -120,6 +120,15 @@ test-top: $(addprefix run-,$(TOP_RUNS))
 test-long: $(addprefix run-,$(LONG_RUNS))
 	$(call GRADE_RUNS,$(LONG_RUNS))
 
+# Runs a check command quietly, prints its verdict and wall time, and on a
+# failure shows the tail of its log: $(call TIMED_CHECK,label,command,log,lines)
+define TIMED_CHECK
+	@start=$$(date +%s); \
+	if $(2); \
+	then printf '%-40s PASS %6d s\n' "$(1)" $$(( $$(date +%s) - start )); \
+	else printf '%-40s FAIL\n' "$(1)"; tail -$(4) $(3); exit 1; fi
+endef
+
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
@@ -139,16 +148,12 @@ lint-verilator: $(LINT_VLT)
 lint-slang: $(LINT_SLANG)
 
 $(LINT_VLT): lint-verilator-%:
-	@mkdir -p $(BUILD)/lint; start=$$(date +%s); \
-	if verilator $(VLT_FLAGS) $(addprefix -G,$($*_G)) -f $(TOP_F) > $(BUILD)/lint/verilator-$*.log 2>&1; \
-	then printf '%-40s PASS %6d s\n' "verilator -Wall: $*" $$(( $$(date +%s) - start )); \
-	else printf '%-40s FAIL\n' "verilator -Wall: $*"; tail -30 $(BUILD)/lint/verilator-$*.log; exit 1; fi
+	@mkdir -p $(BUILD)/lint
+	$(call TIMED_CHECK,verilator -Wall: $*,verilator $(VLT_FLAGS) $(addprefix -G,$($*_G)) -f $(TOP_F) > $(BUILD)/lint/verilator-$*.log 2>&1,$(BUILD)/lint/verilator-$*.log,30)
 
 $(LINT_SLANG): lint-slang-%:
-	@mkdir -p $(BUILD)/lint; start=$$(date +%s); \
-	if slang --top $(TOP) --quiet $(addprefix -G ,$($*_G)) -f $(TOP_F) > $(BUILD)/lint/slang-$*.log 2>&1; \
-	then printf '%-40s PASS %6d s\n' "slang: $*" $$(( $$(date +%s) - start )); \
-	else printf '%-40s FAIL\n' "slang: $*"; tail -30 $(BUILD)/lint/slang-$*.log; exit 1; fi
+	@mkdir -p $(BUILD)/lint
+	$(call TIMED_CHECK,slang: $*,slang --top $(TOP) --quiet $(addprefix -G ,$($*_G)) -f $(TOP_F) > $(BUILD)/lint/slang-$*.log 2>&1,$(BUILD)/lint/slang-$*.log,30)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -167,10 +172,7 @@ $(BUILD)/elab/rtl.f: $(TOP_F)
 	@grep -v 'vhq_macros.f' $(TOP_F) > $@
 
 $(ELAB_TARGETS): elab-%: $(BUILD)/elab/rtl.f
-	@start=$$(date +%s); \
-	if $(call ELAB_RUN,$(BUILD)/elab/$*.log,$(BUILD)/elab/rtl.f,$(TOP),$($*_G)); \
-	then printf '%-40s PASS %6d s\n' "elab: $*" $$(( $$(date +%s) - start )); \
-	else printf '%-40s FAIL\n' "elab: $*"; tail -20 $(BUILD)/elab/$*.log; exit 1; fi
+	$(call TIMED_CHECK,elab: $*,$(call ELAB_RUN,$(BUILD)/elab/$*.log,$(BUILD)/elab/rtl.f,$(TOP),$($*_G)),$(BUILD)/elab/$*.log,20)
 
 # -----------------------------------------------------------------------------
 # Formal proofs
@@ -180,16 +182,14 @@ $(ELAB_TARGETS): elab-%: $(BUILD)/elab/rtl.f
 
 SBY_FILES   := $(sort $(wildcard formal/*/*.sby))
 FORMAL_LONG := dwrr/dwrr_progress
-SBY_RUNS  := $(patsubst formal/%.sby,%,$(SBY_FILES))
+SBY_PASSED  := 'DONE (PASS'
+SBY_RUNS    := $(patsubst formal/%.sby,%,$(SBY_FILES))
 
 .PHONY: $(addprefix formal-,$(SBY_RUNS))
 
 $(addprefix formal-,$(SBY_RUNS)): formal-%:
 	@mkdir -p $(BUILD)/formal/$(dir $*)
-	@start=$$(date +%s); \
-	if sby -f -d $(abspath $(BUILD))/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 && \
-	   grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then printf '%-40s PASS %6d s\n' "$*" $$(( $$(date +%s) - start )); \
-	 else printf '%-40s FAIL\n' "$*"; tail -5 $(BUILD)/formal/$*.log; exit 1; fi
+	$(call TIMED_CHECK,$*,sby -f -d $(abspath $(BUILD))/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 && grep -q $(SBY_PASSED) $(BUILD)/formal/$*.log,$(BUILD)/formal/$*.log,5)
 
 formal: $(addprefix formal-,$(SBY_RUNS))
 	@if [ -z "$(SBY_RUNS)" ]; then echo "formal: no proof has landed yet"; exit 1; fi

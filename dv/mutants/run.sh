@@ -17,33 +17,31 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 units=" $* "
 mkdir -p "$work"
 
-# One row: applies the mutant to a copy, runs its test, writes one verdict
-# line to $work/<id>.verdict and exits non-zero unless the row is killed or
-# waived.
+# One row: applies the mutant to a copy, runs its test and writes one verdict
+# line to $work/<id>.verdict, which the summary below grades.
 run_row() {
-  local id=$1 unit=$2 test=$3 copy result verdict rc=0
+  local id=$1 unit=$2 test=$3 where=$4 copy result verdict
   if [[ "$test" == waived* ]]; then
     verdict="$id $unit: $test"
   elif [ "$test" = "-" ]; then
-    verdict="$id $unit: no test named"; rc=1
+    verdict="$id $unit: no test named"
   else
     copy=$work/$id
     if ! dv/mutants/apply.sh "$id" "$copy"; then
-      verdict="$id $unit: line has changed, the row needs a look"; rc=1
+      verdict="$id $unit: line $where has changed, the row needs a look"
     else
       result=$(cd "$copy" && make --no-print-directory "run-$test" 2>&1 | tail -n 1)
       case "$result" in
-        *"FAIL (compile)"*) verdict="$id $unit: does not build"; rc=1 ;;
-        *"wall-clock"*) verdict="$id $unit: wall-clock time-out, no kill"; rc=1 ;;
-        *PASS*) verdict="$id $unit: SURVIVED ($test)"; rc=1 ;;
+        *"FAIL (compile)"*) verdict="$id $unit: does not build" ;;
+        *"wall-clock"*) verdict="$id $unit: wall-clock time-out, no kill" ;;
+        *PASS*) verdict="$id $unit: SURVIVED ($test)" ;;
         *FAIL*) verdict="$id $unit: killed by $test" ;;
-        *) verdict="$id $unit: no result ($result)"; rc=1 ;;
+        *) verdict="$id $unit: no result ($result)" ;;
       esac
     fi
     rm -rf "$copy"
   fi
   echo "$verdict" > "$work/$id.verdict"
-  return $rc
 }
 
 ids=()
@@ -53,7 +51,7 @@ while IFS=$'\t' read -r id unit kind operator file line old new test; do
   ids+=("$id")
   rm -f "$work/$id.verdict"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_row "$id" "$unit" "$test" &
+  run_row "$id" "$unit" "$test" "$file:$line" &
 done < "$table"
 wait
 
