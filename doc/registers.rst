@@ -89,7 +89,7 @@ Offsets        Unit                                          Section
 0x2C0–0x2FF    shaper                                        7.12
 0x300–0x37F    integrity                                     7.10
 0x380–0x3BF    group modes and heap engines                  7.8
-0x3C0–0x3FF    decision path                                 none yet
+0x3C0–0x3FF    decision path                                 7.14
 =============  ============================================  ===============
 
 Every other offset in 0x000 to 0xFFFF is unmapped.
@@ -888,10 +888,11 @@ Offset     Register                Access  Reset       Meaning
 0x2E4      ``SHAPER_REKEYS``       RO      0x00000000  re-keys sent
 =========  ======================  ======  ==========  ==================================
 
-The fields are listed below. The counts of 0x2D0 to 0x2DC and 0x2E4 wrap at
-2^32. A re-key is a return of the kind ``RETURN_SUB_COMMITTED`` taken by the
-class selector, sent for a subscriber charged into the excess tier whose
-committed tokens have come back.
+The fields are listed below. The counts of 0x2D0 to 0x2DC wrap at 2^32, and
+``SHAPER_REKEYS`` saturates at 0xFFFFFFFF. A re-key is a return of the kind
+``RETURN_SUB_COMMITTED`` taken by the class selector, sent for a subscriber
+charged into the excess tier whose committed tokens have come back. The
+group structures count the re-keys they apply in ``REKEYS`` (Section 7.14).
 
 ========================  =====  ===================  ======  ==============================
 Register                  Bits   Field                Access  Meaning
@@ -1012,3 +1013,22 @@ from zero, or the read that found it fails with ``ERROR``. Either way one
 record of cause ``STATS_CLEARED`` (source ``STATS``, ``RAM`` 0, ``INDEX`` the
 queue) is logged, ``IRQ_STATUS.STATS`` is set and ``STATS_CLEARED`` counts
 one.
+
+7.14 Decision path
+------------------
+
+The register below is decoded by the CSR unit itself. Every other offset from
+0x3C4 to 0x3FF is unmapped, and a write to ``REKEYS`` is ignored.
+
+=======  ===========  ======  ============  ==================================
+Offset   Name         Access  Reset         Meaning
+=======  ===========  ======  ============  ==================================
+0x3C0    ``REKEYS``   RO      0x00000000    re-keys applied by the group
+                                            structures
+=======  ===========  ======  ============  ==================================
+
+``REKEYS`` counts every re-key that the DWRR engine or a heap engine applies,
+moving a subscriber from the excess to the committed tier, and saturates at
+0xFFFFFFFF. It is cleared only by reset. A count lags its re-key by three
+cycles. With no re-key lost or dropped on the way, it equals
+``SHAPER_REKEYS`` once the shaper's returns have been applied.

@@ -7,65 +7,69 @@ module vhq_csr
   import vhq_pkg::*;
 #(
     parameter int unsigned IND_TAG_W  = 4,
-    parameter int unsigned IND_DROP_W = 3
+    parameter int unsigned IND_DROP_W = 3,
+    parameter int unsigned NUM_HEAPS  = 8
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // AXI4-Lite slave
-    input  logic                      s_axi_awvalid,
-    output logic                      s_axi_awready,
-    input  logic     [AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  logic                      s_axi_wvalid,
-    output logic                      s_axi_wready,
-    input  logic     [AXI_DATA_W-1:0] s_axi_wdata,
-    input  logic     [           3:0] s_axi_wstrb,
-    output logic                      s_axi_bvalid,
-    input  logic                      s_axi_bready,
-    output logic     [           1:0] s_axi_bresp,
-    input  logic                      s_axi_arvalid,
-    output logic                      s_axi_arready,
-    input  logic     [AXI_ADDR_W-1:0] s_axi_araddr,
-    output logic                      s_axi_rvalid,
-    input  logic                      s_axi_rready,
-    output logic     [AXI_DATA_W-1:0] s_axi_rdata,
-    output logic     [           1:0] s_axi_rresp,
-    output logic                      irq,
+    input  logic                           s_axi_awvalid,
+    output logic                           s_axi_awready,
+    input  logic          [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic                           s_axi_wvalid,
+    output logic                           s_axi_wready,
+    input  logic          [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic          [           3:0] s_axi_wstrb,
+    output logic                           s_axi_bvalid,
+    input  logic                           s_axi_bready,
+    output logic          [           1:0] s_axi_bresp,
+    input  logic                           s_axi_arvalid,
+    output logic                           s_axi_arready,
+    input  logic          [AXI_ADDR_W-1:0] s_axi_araddr,
+    output logic                           s_axi_rvalid,
+    input  logic                           s_axi_rready,
+    output logic          [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic          [           1:0] s_axi_rresp,
+    output logic                           irq,
     // block status
-    input  logic                      init_done,
-    output logic                      sched_enable,
-    output logic     [     LEN_W-1:0] reconcile_length,
-    output logic     [  CYCLES_W-1:0] rsp_timeout_cycles,
+    input  logic                           init_done,
+    output logic                           sched_enable,
+    output logic          [     LEN_W-1:0] reconcile_length,
+    output logic          [  CYCLES_W-1:0] rsp_timeout_cycles,
     // commit
-    output logic                      csr_reconf_commit,
-    input  logic                      reconf_csr_commit_busy,
-    input  logic                      reconf_csr_commit_done,
-    input  logic                      reconf_csr_commit_refused,
-    input  logic                      active_bank,
+    output logic                           csr_reconf_commit,
+    input  logic                           reconf_csr_commit_busy,
+    input  logic                           reconf_csr_commit_done,
+    input  logic                           reconf_csr_commit_refused,
+    input  logic                           active_bank,
     // indirect access, one request outstanding, routed by table
-    output logic                      csr_ind_valid,
-    output ind_req_t                  csr_ind,
-    output logic     [ IND_TAG_W-1:0] csr_ind_tag,
-    output logic                      csr_ind_open,
-    input  logic                      ind_csr_valid,
-    input  ind_rsp_t                  ind_csr,
-    input  logic     [ IND_TAG_W-1:0] ind_csr_tag,
-    input  logic     [IND_DROP_W-1:0] ind_csr_dropped,
+    output logic                           csr_ind_valid,
+    output ind_req_t                       csr_ind,
+    output logic          [ IND_TAG_W-1:0] csr_ind_tag,
+    output logic                           csr_ind_open,
+    input  logic                           ind_csr_valid,
+    input  ind_rsp_t                       ind_csr,
+    input  logic          [ IND_TAG_W-1:0] ind_csr_tag,
+    input  logic          [IND_DROP_W-1:0] ind_csr_dropped,
     // error records lost by the queue table before the log
-    input  logic     [          15:0] err_dropped_count,
+    input  logic          [          15:0] err_dropped_count,
     // error log read side
-    input  logic                      errlog_csr_valid,
-    input  err_rec_t                  errlog_csr_rec,
-    input  logic     [     TOD_W-1:0] errlog_csr_time,
-    input  logic     [          15:0] errlog_csr_count,
-    input  logic     [          15:0] errlog_csr_overflow,
-    input  logic                      errlog_csr_irq_error,
-    input  logic                      errlog_csr_irq_overflow,
-    output logic                      csr_errlog_pop,
-    output logic                      csr_errlog_clear_overflow,
+    input  logic                           errlog_csr_valid,
+    input  err_rec_t                       errlog_csr_rec,
+    input  logic          [     TOD_W-1:0] errlog_csr_time,
+    input  logic          [          15:0] errlog_csr_count,
+    input  logic          [          15:0] errlog_csr_overflow,
+    input  logic                           errlog_csr_irq_error,
+    input  logic                           errlog_csr_irq_overflow,
+    output logic                           csr_errlog_pop,
+    output logic                           csr_errlog_clear_overflow,
+    // re-keys applied by the group structures
+    input  logic                           dwrr_csr_rekey,
+    input  logic          [ NUM_HEAPS-1:0] heap_csr_rekey,
     // registers decoded by the units, and their interrupt causes
-    output unit_reg_req_t             csr_unit_reg,
-    input  unit_reg_rsp_t             unit_csr_reg,
-    input  logic     [IRQ_CAUSES-1:0] unit_csr_irq
+    output unit_reg_req_t                  csr_unit_reg,
+    input  unit_reg_rsp_t                  unit_csr_reg,
+    input  logic          [IRQ_CAUSES-1:0] unit_csr_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -91,6 +95,7 @@ module vhq_csr
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_STALE = 16'h0088;
   localparam logic [AXI_ADDR_W-1:0] ADDR_IND_DATA = 16'h0100;
   localparam logic [AXI_ADDR_W-1:0] ADDR_UNIT = 16'h0200;
+  localparam logic [AXI_ADDR_W-1:0] ADDR_REKEYS = 16'h03C0;
 
   localparam logic [AXI_DATA_W-1:0] ID_VALUE = 32'h5648_5101;
 
@@ -100,6 +105,8 @@ module vhq_csr
   localparam int unsigned IND_TIMER_W = 8;
   localparam int unsigned TABLE_W = $bits(table_e);
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned REKEY_SOURCES = NUM_HEAPS + 1;
+  localparam int unsigned REKEY_STEP_W = $clog2(REKEY_SOURCES + 1);
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -121,6 +128,7 @@ module vhq_csr
     REG_IND_CMD,
     REG_IND_STALE,
     REG_IND_DATA,
+    REG_REKEYS,
     REG_UNIT
   } reg_e;
 
@@ -130,6 +138,9 @@ module vhq_csr
   function automatic reg_e decode(input logic [AXI_ADDR_W-1:2] address);
     logic [AXI_ADDR_W-1:0] word;
     word = {address, 2'b00};
+    if (word == ADDR_REKEYS) begin
+      return REG_REKEYS;
+    end
     if (word >= ADDR_UNIT && word < ADDR_UNIT + AXI_ADDR_W'(UNIT_SPAN)) begin
       return REG_UNIT;
     end
@@ -355,7 +366,7 @@ module vhq_csr
   irq_bits_t irq_clear;
 
   always_comb begin
-    irq_raise                      = unit_csr_irq;
+    irq_raise                            = unit_csr_irq;
     irq_raise[IRQ_CAUSE_ERROR]           = errlog_csr_irq_error;
     irq_raise[IRQ_CAUSE_ERRLOG_OVERFLOW] = errlog_csr_irq_overflow;
     irq_raise[IRQ_CAUSE_COMMIT_DONE]     = reconf_csr_commit_done;
@@ -520,6 +531,36 @@ module vhq_csr
   end
 
   // ---------------------------------------------------------------------------
+  // Re-key count
+  // ---------------------------------------------------------------------------
+
+  logic [REKEY_SOURCES-1:0] rekey_pulse_q;
+  logic [ REKEY_STEP_W-1:0] rekey_step_q;
+  logic [   AXI_DATA_W:0]   rekey_sum;
+  logic [ AXI_DATA_W-1:0]   rekeys_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekey_pulse_q <= '0;
+      rekey_step_q  <= '0;
+    end else begin
+      rekey_pulse_q <= {heap_csr_rekey, dwrr_csr_rekey};
+      rekey_step_q  <= REKEY_STEP_W'($countones(rekey_pulse_q));
+    end
+  end
+
+  // saturating add
+  assign rekey_sum = {1'b0, rekeys_q} + (AXI_DATA_W + 1)'(rekey_step_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekeys_q <= '0;
+    end else if (rekey_step_q != '0) begin
+      rekeys_q <= rekey_sum[AXI_DATA_W] ? '1 : rekey_sum[AXI_DATA_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read channel
   // ---------------------------------------------------------------------------
 
@@ -583,6 +624,7 @@ module vhq_csr
       REG_IND_STALE:      read_data[COUNT_W-1:0] = ind_stale_q;
       REG_ERRLOG_DROPPED: read_data[COUNT_W-1:0] = err_dropped_count;
       REG_IND_DATA:       read_data = ind_data_q[read_word];
+      REG_REKEYS:         read_data = rekeys_q;
       default:            read_data = '0;
     endcase
   end
@@ -627,13 +669,13 @@ module vhq_csr
   // while the read is held, answering in the same cycle.
 
   assign csr_unit_reg.write_valid = write_fire && (write_reg == REG_UNIT);
-  assign csr_unit_reg.write_addr  = aw_addr_q[2+:UNIT_REG_W];
-  assign csr_unit_reg.write_data  = w_data_q;
-  assign csr_unit_reg.write_strb  = w_strb_q;
-  assign csr_unit_reg.read_addr   = ar_addr_q[2+:UNIT_REG_W];
+  assign csr_unit_reg.write_addr = aw_addr_q[2+:UNIT_REG_W];
+  assign csr_unit_reg.write_data = w_data_q;
+  assign csr_unit_reg.write_strb = w_strb_q;
+  assign csr_unit_reg.read_addr = ar_addr_q[2+:UNIT_REG_W];
 
   assign s_axi_rvalid = r_valid_q;
-  assign s_axi_rdata  = r_data_q;
-  assign s_axi_rresp  = r_resp_q;
+  assign s_axi_rdata = r_data_q;
+  assign s_axi_rresp = r_resp_q;
 
 endmodule

@@ -617,7 +617,8 @@ module vhq_shaper
       if (issue_charge) begin
         charges_q <= charges_q + 1'b1;
       end
-      if (return_valid && return_ready && (return_node.kind == RETURN_SUB_COMMITTED)) begin
+      if (return_valid && return_ready && (return_node.kind == RETURN_SUB_COMMITTED) &&
+          (rekeys_q != '1)) begin
         rekeys_q <= rekeys_q + 1'b1;
       end
       if (map_write_dropped && (map_dropped_q != '1)) begin

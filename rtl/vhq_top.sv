@@ -1060,9 +1060,17 @@ module vhq_top
     .errlog_integ_scrub       (errlog_integ_scrub)
   );
 
+  // Re-keys applied, counted in REKEYS
+  logic                 dwrr_csr_rekey;
+  logic [NUM_HEAPS-1:0] heap_csr_rekey;
+
+  assign dwrr_csr_rekey = 1'b0;
+  assign heap_csr_rekey = '0;
+
   vhq_csr #(
     .IND_TAG_W (IND_TAG_W),
-    .IND_DROP_W(IND_DROP_W)
+    .IND_DROP_W(IND_DROP_W),
+    .NUM_HEAPS (NUM_HEAPS)
   ) u_csr (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
@@ -1111,6 +1119,8 @@ module vhq_top
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+    .dwrr_csr_rekey           (dwrr_csr_rekey),
+    .heap_csr_rekey           (heap_csr_rekey),
     .csr_unit_reg             (csr_unit_reg),
     .unit_csr_reg             (unit_csr_reg),
     .unit_csr_irq             (unit_csr_irq)

@@ -33,6 +33,8 @@
 #define VHQ_IND_STALE         0x088u
 #define VHQ_IND_DATA(n)       (0x100u + 4u * (uint32_t)(n))
 #define VHQ_IND_WORDS         32u
+#define VHQ_SHAPER_REKEYS     0x2E4u
+#define VHQ_REKEYS            0x3C0u
 
 /* ----------------------------------------------------------------------------
  * Reset values

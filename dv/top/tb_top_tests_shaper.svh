@@ -9,8 +9,6 @@
 
 localparam logic [15:0] SHAPER_REG_FILED = 16'h02C8;
 localparam logic [15:0] SHAPER_REG_CHARGES = 16'h02DC;
-localparam logic [15:0] SHAPER_REG_REKEYS = 16'h02E4;
-localparam logic [15:0] PATH_REG_REKEYS = 16'h03C0;
 localparam int SHAPER_STATE_WORDS = 3;
 localparam int SHAPER_TAT_W = 44;
 localparam int SHAPER_FRAC_W = 12;
@@ -368,9 +366,8 @@ endfunction
 // committed tokens come back must be re-keyed and served before the excess
 // ones (design-review finding DR-04), which the same check covers. The
 // re-keys the shaper sent (SHAPER_REKEYS) and the ones the group structures
-// applied (REKEYS of the decision path) must be equal and above zero. The
-// register map gives neither count yet, and a read of an unmapped register
-// fails the test.
+// applied (REKEYS) must be equal and above zero, and a read of either that
+// is not answered OKAY fails the test.
 task automatic test_r2_4_committed_first();
   int     subs     [$];
   int     queues   [$];
@@ -433,14 +430,14 @@ task automatic r2_4_rekey_counts();
   measure("committed_returns_served", real'(ref_model.cover_count.exists(
           "tier_committed_after_return"
           ) ? ref_model.cover_count["tier_committed_after_return"] : 0), "decisions", "> 0");
-  u_axi.read(SHAPER_REG_REKEYS, sent, sent_resp);
-  u_axi.read(PATH_REG_REKEYS, applied, applied_resp);
+  u_axi.read(REG_SHAPER_REKEYS, sent, sent_resp);
+  u_axi.read(REG_REKEYS, applied, applied_resp);
   if (sent_resp != AXI_RESP_OKAY || applied_resp != AXI_RESP_OKAY) begin
     tb_fail($sformatf(
             "no re-key count in the register map (read of 0x%04h answered %0d, of 0x%04h %0d)",
-            SHAPER_REG_REKEYS,
+            REG_SHAPER_REKEYS,
             sent_resp,
-            PATH_REG_REKEYS,
+            REG_REKEYS,
             applied_resp
             ));
     return;

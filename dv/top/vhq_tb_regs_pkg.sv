@@ -26,6 +26,8 @@ package vhq_tb_regs_pkg;
   localparam logic [15:0] REG_IND_ADDR = 16'h0080;
   localparam logic [15:0] REG_IND_CMD = 16'h0084;
   localparam logic [15:0] REG_IND_DATA = 16'h0100;
+  localparam logic [15:0] REG_SHAPER_REKEYS = 16'h02E4;
+  localparam logic [15:0] REG_REKEYS = 16'h03C0;
   localparam logic [15:0] REG_UNMAPPED = 16'h0020;
   localparam logic [15:0] REG_UNMAPPED_HIGH = 16'hFFF0;
 
