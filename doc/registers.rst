@@ -1029,6 +1029,6 @@ Offset   Name         Access  Reset         Meaning
 
 ``REKEYS`` counts every re-key that the DWRR engine or a heap engine applies,
 moving a subscriber from the excess to the committed tier, and saturates at
-0xFFFFFFFF. It is cleared only by reset. A count lags its re-key by three
-cycles. With no re-key lost or dropped on the way, it equals
+0xFFFFFFFF. It is cleared only by reset. Each engine keeps its own saturating
+count, and ``REKEYS`` is their sum, formed over six cycles. With no re-key lost or dropped on the way, it equals
 ``SHAPER_REKEYS`` once the shaper's returns have been applied.

@@ -10,66 +10,66 @@ module vhq_csr
     parameter int unsigned IND_DROP_W = 3,
     parameter int unsigned NUM_HEAPS  = 8
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // AXI4-Lite slave
-    input  logic                           s_axi_awvalid,
-    output logic                           s_axi_awready,
-    input  logic          [AXI_ADDR_W-1:0] s_axi_awaddr,
-    input  logic                           s_axi_wvalid,
-    output logic                           s_axi_wready,
-    input  logic          [AXI_DATA_W-1:0] s_axi_wdata,
-    input  logic          [           3:0] s_axi_wstrb,
-    output logic                           s_axi_bvalid,
-    input  logic                           s_axi_bready,
-    output logic          [           1:0] s_axi_bresp,
-    input  logic                           s_axi_arvalid,
-    output logic                           s_axi_arready,
-    input  logic          [AXI_ADDR_W-1:0] s_axi_araddr,
-    output logic                           s_axi_rvalid,
-    input  logic                           s_axi_rready,
-    output logic          [AXI_DATA_W-1:0] s_axi_rdata,
-    output logic          [           1:0] s_axi_rresp,
-    output logic                           irq,
+    input  logic                                           s_axi_awvalid,
+    output logic                                           s_axi_awready,
+    input  logic          [AXI_ADDR_W-1:0]                 s_axi_awaddr,
+    input  logic                                           s_axi_wvalid,
+    output logic                                           s_axi_wready,
+    input  logic          [AXI_DATA_W-1:0]                 s_axi_wdata,
+    input  logic          [           3:0]                 s_axi_wstrb,
+    output logic                                           s_axi_bvalid,
+    input  logic                                           s_axi_bready,
+    output logic          [           1:0]                 s_axi_bresp,
+    input  logic                                           s_axi_arvalid,
+    output logic                                           s_axi_arready,
+    input  logic          [AXI_ADDR_W-1:0]                 s_axi_araddr,
+    output logic                                           s_axi_rvalid,
+    input  logic                                           s_axi_rready,
+    output logic          [AXI_DATA_W-1:0]                 s_axi_rdata,
+    output logic          [           1:0]                 s_axi_rresp,
+    output logic                                           irq,
     // block status
-    input  logic                           init_done,
-    output logic                           sched_enable,
-    output logic          [     LEN_W-1:0] reconcile_length,
-    output logic          [  CYCLES_W-1:0] rsp_timeout_cycles,
+    input  logic                                           init_done,
+    output logic                                           sched_enable,
+    output logic          [     LEN_W-1:0]                 reconcile_length,
+    output logic          [  CYCLES_W-1:0]                 rsp_timeout_cycles,
     // commit
-    output logic                           csr_reconf_commit,
-    input  logic                           reconf_csr_commit_busy,
-    input  logic                           reconf_csr_commit_done,
-    input  logic                           reconf_csr_commit_refused,
-    input  logic                           active_bank,
+    output logic                                           csr_reconf_commit,
+    input  logic                                           reconf_csr_commit_busy,
+    input  logic                                           reconf_csr_commit_done,
+    input  logic                                           reconf_csr_commit_refused,
+    input  logic                                           active_bank,
     // indirect access, one request outstanding, routed by table
-    output logic                           csr_ind_valid,
-    output ind_req_t                       csr_ind,
-    output logic          [ IND_TAG_W-1:0] csr_ind_tag,
-    output logic                           csr_ind_open,
-    input  logic                           ind_csr_valid,
-    input  ind_rsp_t                       ind_csr,
-    input  logic          [ IND_TAG_W-1:0] ind_csr_tag,
-    input  logic          [IND_DROP_W-1:0] ind_csr_dropped,
+    output logic                                           csr_ind_valid,
+    output ind_req_t                                       csr_ind,
+    output logic          [ IND_TAG_W-1:0]                 csr_ind_tag,
+    output logic                                           csr_ind_open,
+    input  logic                                           ind_csr_valid,
+    input  ind_rsp_t                                       ind_csr,
+    input  logic          [ IND_TAG_W-1:0]                 ind_csr_tag,
+    input  logic          [IND_DROP_W-1:0]                 ind_csr_dropped,
     // error records lost by the queue table before the log
-    input  logic          [          15:0] err_dropped_count,
+    input  logic          [          15:0]                 err_dropped_count,
     // error log read side
-    input  logic                           errlog_csr_valid,
-    input  err_rec_t                       errlog_csr_rec,
-    input  logic          [     TOD_W-1:0] errlog_csr_time,
-    input  logic          [          15:0] errlog_csr_count,
-    input  logic          [          15:0] errlog_csr_overflow,
-    input  logic                           errlog_csr_irq_error,
-    input  logic                           errlog_csr_irq_overflow,
-    output logic                           csr_errlog_pop,
-    output logic                           csr_errlog_clear_overflow,
+    input  logic                                           errlog_csr_valid,
+    input  err_rec_t                                       errlog_csr_rec,
+    input  logic          [     TOD_W-1:0]                 errlog_csr_time,
+    input  logic          [          15:0]                 errlog_csr_count,
+    input  logic          [          15:0]                 errlog_csr_overflow,
+    input  logic                                           errlog_csr_irq_error,
+    input  logic                                           errlog_csr_irq_overflow,
+    output logic                                           csr_errlog_pop,
+    output logic                                           csr_errlog_clear_overflow,
     // re-keys applied by the group structures
-    input  logic                           dwrr_csr_rekey,
-    input  logic          [ NUM_HEAPS-1:0] heap_csr_rekey,
+    input  logic          [AXI_DATA_W-1:0]                 dwrr_csr_rekeys,
+    input  logic          [ NUM_HEAPS-1:0][AXI_DATA_W-1:0] heap_csr_rekeys,
     // registers decoded by the units, and their interrupt causes
-    output unit_reg_req_t                  csr_unit_reg,
-    input  unit_reg_rsp_t                  unit_csr_reg,
-    input  logic          [IRQ_CAUSES-1:0] unit_csr_irq
+    output unit_reg_req_t                                  csr_unit_reg,
+    input  unit_reg_rsp_t                                  unit_csr_reg,
+    input  logic          [IRQ_CAUSES-1:0]                 unit_csr_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -106,7 +106,8 @@ module vhq_csr
   localparam int unsigned TABLE_W = $bits(table_e);
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned REKEY_SOURCES = NUM_HEAPS + 1;
-  localparam int unsigned REKEY_STEP_W = $clog2(REKEY_SOURCES + 1);
+  localparam int unsigned REKEY_LEVELS = $clog2(REKEY_SOURCES);
+  localparam int unsigned REKEY_SUM_W = AXI_DATA_W + REKEY_LEVELS;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -534,29 +535,42 @@ module vhq_csr
   // Re-key count
   // ---------------------------------------------------------------------------
 
-  logic [REKEY_SOURCES-1:0] rekey_pulse_q;
-  logic [ REKEY_STEP_W-1:0] rekey_step_q;
-  logic [   AXI_DATA_W:0]   rekey_sum;
-  logic [ AXI_DATA_W-1:0]   rekeys_q;
+  // The engines export saturating counts, which are summed pairwise in a
+  // tree of one add per stage. A saturated engine count is at least
+  // 0xFFFFFFFF on its own, so the sum saturates with it.
+  logic [REKEY_LEVELS:0][REKEY_SOURCES-1:0][REKEY_SUM_W-1:0] rekey_tree_q;
+  logic [AXI_DATA_W-1:0]                                     rekeys_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rekey_pulse_q <= '0;
-      rekey_step_q  <= '0;
+      rekey_tree_q <= '0;
     end else begin
-      rekey_pulse_q <= {heap_csr_rekey, dwrr_csr_rekey};
-      rekey_step_q  <= REKEY_STEP_W'($countones(rekey_pulse_q));
+      rekey_tree_q[0][0] <= REKEY_SUM_W'(dwrr_csr_rekeys);
+      for (int engine = 0; engine < NUM_HEAPS; engine++) begin
+        rekey_tree_q[0][engine+1] <= REKEY_SUM_W'(heap_csr_rekeys[engine]);
+      end
+      for (int level = 1; level <= REKEY_LEVELS; level++) begin
+        for (int node = 0; node < REKEY_SOURCES; node++) begin
+          if (2 * node + 1 < REKEY_SOURCES) begin
+            rekey_tree_q[level][node] <= rekey_tree_q[level-1][2*node] +
+                rekey_tree_q[level-1][2*node+1];
+          end else if (2 * node < REKEY_SOURCES) begin
+            rekey_tree_q[level][node] <= rekey_tree_q[level-1][2*node];
+          end else begin
+            rekey_tree_q[level][node] <= '0;
+          end
+        end
+      end
     end
   end
 
-  // saturating add
-  assign rekey_sum = {1'b0, rekeys_q} + (AXI_DATA_W + 1)'(rekey_step_q);
-
+  // saturating total
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rekeys_q <= '0;
-    end else if (rekey_step_q != '0) begin
-      rekeys_q <= rekey_sum[AXI_DATA_W] ? '1 : rekey_sum[AXI_DATA_W-1:0];
+    end else begin
+      rekeys_q <= (rekey_tree_q[REKEY_LEVELS][0][REKEY_SUM_W-1:AXI_DATA_W] != '0) ? '1 :
+          rekey_tree_q[REKEY_LEVELS][0][AXI_DATA_W-1:0];
     end
   end
 

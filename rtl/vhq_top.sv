@@ -1061,11 +1061,11 @@ module vhq_top
   );
 
   // Re-keys applied, counted in REKEYS
-  logic                 dwrr_csr_rekey;
-  logic [NUM_HEAPS-1:0] heap_csr_rekey;
+  logic [31:0]                dwrr_csr_rekeys;
+  logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
 
-  assign dwrr_csr_rekey = 1'b0;
-  assign heap_csr_rekey = '0;
+  assign dwrr_csr_rekeys = '0;
+  assign heap_csr_rekeys = '0;
 
   vhq_csr #(
     .IND_TAG_W (IND_TAG_W),
@@ -1119,8 +1119,8 @@ module vhq_top
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
-    .dwrr_csr_rekey           (dwrr_csr_rekey),
-    .heap_csr_rekey           (heap_csr_rekey),
+    .dwrr_csr_rekeys          (dwrr_csr_rekeys),
+    .heap_csr_rekeys          (heap_csr_rekeys),
     .csr_unit_reg             (csr_unit_reg),
     .unit_csr_reg             (unit_csr_reg),
     .unit_csr_irq             (unit_csr_irq)
