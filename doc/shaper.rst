@@ -58,6 +58,15 @@ peak tokens and committed tokens            committed
 peak tokens and no committed tokens         excess
 ==========================================  ==================================
 
+The peak rate bounds all of a subscriber's traffic, so a subscriber without
+peak tokens is shaped even while it has committed tokens, and it comes back
+in the committed tier on its return (Section 1.5). A build in which
+committed tokens alone gave the committed tier let committed frames start
+while the peak bucket was in debt. On that build the peak rates were 1.80%
+over in ``make run-top_uc4_shaping.1`` and 2.21% over in
+``make run-shaper_rate.2``, against 1%, while every committed rate of
+``make test ONLY=shaper`` came within 0.18%.
+
 The answer also carries three ready times (the low 32 bits of ns): the time
 at which the peak bucket has tokens again (TAT − τ), the same for the
 committed bucket, and the same for the group. A group without peak tokens
@@ -433,7 +442,9 @@ peak rate, so with 1,518-byte frames at 1 and 2 Gb/s one frame at either end
 of the window is worth 3%. Seed 1 of ``shaper_rate`` misses 1% on the
 committed rate of the 1 Gb/s subscriber for that reason (1.26%), so the
 test fails. The other subscribers stay within 1%, and with frames of
-up to 256 bytes every subscriber does.
+up to 256 bytes every subscriber does. Letting committed frames go without
+peak tokens moves the same error to the peak rate, where it was larger
+(Section 1.1).
 
 The top-level test ``top_shaper_state`` shapes one subscriber at 1 Mb/s
 committed and 2 Mb/s peak, sends 24 frames of 200 bytes through the whole
@@ -526,10 +537,11 @@ multiplier in the write path did not meet the clock on the netlist.
 ===========
 
 * A group marked shaped restarts at max(start, V). When the shares of a
-  port's groups sum to more than one, V outruns the stamps of the groups
-  that stay backlogged, and a restarted group waits behind them for the
-  lag they built up, so it can fall well short of its peak rate
-  (``top_uc4_group_peak``).
+  port's groups sum to more than one, which the interface specification
+  (Section 4.7) does not allow, V outruns the stamps of the groups that stay
+  backlogged, and a restarted group waits behind them for the lag they built
+  up, so it can fall well short of its peak rate. With shares of one half
+  each, ``top_uc4_group_peak`` holds its group within 0.286% of 5 Gb/s.
 * A group marked shaped restarts at max(start, V) with the epoch of its
   start, kept for this by the port stage. The epoch has eight bits, so a
   group held while its port's V moves by 2^39 or more can still restart
