@@ -23,6 +23,7 @@ module tb_regs
   localparam int unsigned UNIT_SOURCES = 5;
   localparam int unsigned IND_TAG_W = 4;
   localparam int unsigned IND_DROP_W = 4;
+  localparam int unsigned REKEY_HEAPS = 8;
 
   // Register offsets
   localparam logic [15:0] ID = 16'h0000;
@@ -43,6 +44,7 @@ module tb_regs
   localparam logic [15:0] IND_CMD = 16'h0084;
   localparam logic [15:0] IND_STALE = 16'h0088;
   localparam logic [15:0] IND_DATA = 16'h0100;
+  localparam logic [15:0] REKEYS = 16'h03C0;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -108,6 +110,8 @@ module tb_regs
   logic           [   IND_TAG_W-1:0]                     ind_csr_tag;
   logic           [  IND_DROP_W-1:0]                     ind_csr_dropped;
   logic           [            15:0]                     err_dropped_count;
+  logic           [            31:0]                     dwrr_csr_rekeys;
+  logic           [ REKEY_HEAPS-1:0][              31:0] heap_csr_rekeys;
   logic                                                  csr_qtab_ind_valid;
   logic                                                  csr_csel_ind_valid;
   logic                                                  csr_dwrr_ind_valid;
@@ -149,7 +153,8 @@ module tb_regs
 
   vhq_csr #(
       .IND_TAG_W (IND_TAG_W),
-      .IND_DROP_W(IND_DROP_W)
+      .IND_DROP_W(IND_DROP_W),
+      .NUM_HEAPS (REKEY_HEAPS)
   ) u_csr (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -198,6 +203,8 @@ module tb_regs
       .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
       .csr_errlog_pop           (csr_errlog_pop),
       .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+      .dwrr_csr_rekeys          (dwrr_csr_rekeys),
+      .heap_csr_rekeys          (heap_csr_rekeys),
       .csr_unit_reg             (),
       .unit_csr_reg             ('0),
       .unit_csr_irq             ('0)
@@ -905,6 +912,19 @@ module tb_regs
     err_dropped_count = 16'hFFFF;
     expect_read(ERRLOG_DROPPED, 32'hFFFF);
     err_dropped_count = '0;
+
+    // The engines' re-key counts are summed, saturating
+    dwrr_csr_rekeys = 32'd5;
+    heap_csr_rekeys[REKEY_HEAPS-1] = 32'd7;
+    repeat (8) @(negedge clk);
+    expect_read(REKEYS, 32'd12);
+    axi_write(REKEYS, 32'h0);
+    expect_read(REKEYS, 32'd12);
+    heap_csr_rekeys[0] = 32'hFFFF_FFF8;
+    repeat (8) @(negedge clk);
+    expect_read(REKEYS, 32'hFFFF_FFFF);
+    dwrr_csr_rekeys = '0;
+    heap_csr_rekeys = '0;
 
     // Write-only registers read zero
     axi_write(ERRLOG_POP, 32'h0);
@@ -2062,6 +2082,8 @@ module tb_regs
     units_on      = 1'b0;
     flat_check_on = 1'b0;
     err_dropped_count = '0;
+    dwrr_csr_rekeys   = '0;
+    heap_csr_rekeys   = '0;
     stub_delay    = '{5, 5};
     stub_due_at   = '{0, 0};
     stub_release  = '0;
