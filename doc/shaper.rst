@@ -466,9 +466,11 @@ With early answers in place, the unit tests (``make test ONLY=shaper``), the
 wheel proof, ``top_uc4_shaping`` (0.411% at worst),
 ``top_r2_3_shaped_return`` (0.001% off its rate), ``top_shaper_state``,
 ``top_shaper_model_state`` and ``top_shaper_model_state_bare`` were run and
-pass, apart from seed 1 of ``shaper_rate`` (README, Section 5).
-``top_uc4_peak_competing`` and ``top_r2_4_committed_first`` were not run
-again on this build.
+pass, apart from seed 1 of ``shaper_rate`` (README, Section 5). On the
+design as it stands the unit tests were run again with the same results,
+``top_uc4_group_peak`` passes (0.286% at worst), and
+``top_uc4_peak_competing`` fails on the missing re-head records of the
+group engines (README, Section 5).
 
 1.10 Synthesis
 ==============
