@@ -30,7 +30,7 @@ define SYNTH_RUN
 	  $(addprefix -param ,$(3)) $(if $(4),-tradeoff $(4)) -threads $(SYN_THREADS) \
 	  > $(call synth_dir,$(1),$(4))/synth.log 2>&1 \
 	  || { tail -20 $(call synth_dir,$(1),$(4))/synth.log; exit 1; }
-	@cat $(call synth_dir,$(1),$(4))/summary.txt
+	@cat $(call synth_dir,$(1),$(4))/summary.txt $(call synth_dir,$(1),$(4))/units.rpt
 	@awk '$$1 == "wns_estimate" && $$2 < 0 { exit 1 }' $(call synth_dir,$(1),$(4))/summary.txt \
 	  || { echo "synth: $(1) misses the clock"; exit 1; }
 endef

@@ -82,6 +82,55 @@ proc first_match {path pattern} {
   return $value
 }
 
+# Unit of a netlist name: its first instance u_*, past generate scopes
+proc unit_of {name} {
+  foreach part [split $name .] {
+    if {[string match u_* $part]} { return $part }
+  }
+  return "(top)"
+}
+
+# Registers and macros per unit from the netlist, worst slack and listed
+# failing endpoints per unit from the endpoint report
+proc write_unit_report {netlist endpoints path} {
+  set units {}
+  set channel [open $netlist r]
+  while {[gets $channel line] >= 0} {
+    if {![regexp {^\s+(\S+)\s+\\?(\S+)\s+\($} $line -> cell name]} { continue }
+    set unit [unit_of $name]
+    if {![dict exists $units $unit]} { dict set units $unit {0 0 "" 0} }
+    lassign [dict get $units $unit] registers macros slack failing
+    if {[string match DFF* $cell] || [string match ASYNC_DFF* $cell]} {
+      incr registers
+    } elseif {[string match fake* $cell]} {
+      incr macros
+    }
+    dict set units $unit [list $registers $macros $slack $failing]
+  }
+  close $channel
+
+  set channel [open $endpoints r]
+  while {[gets $channel line] >= 0} {
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+),} $line -> name value]} { continue }
+    set unit [unit_of $name]
+    if {![dict exists $units $unit]} { dict set units $unit {0 0 "" 0} }
+    lassign [dict get $units $unit] registers macros slack failing
+    if {$slack eq "" || $value < $slack} { set slack $value }
+    if {$value < 0} { incr failing }
+    dict set units $unit [list $registers $macros $slack $failing]
+  }
+  close $channel
+
+  set report [open $path w]
+  puts $report [format "%-18s %10s %7s %10s %9s" unit registers macros worst_ps failing]
+  foreach unit [lsort [dict keys $units]] {
+    lassign [dict get $units $unit] registers macros slack failing
+    if {$slack eq ""} { set slack "-" } else { set slack [format %.1f $slack] }
+    puts $report [format "%-18s %10d %7d %10s %9d" $unit $registers $macros $slack $failing]
+  }
+  close $report
+}
+
 proc worst_estimate_slack {path} {
   set worst ""
   set channel [open $path r]
@@ -178,6 +227,11 @@ report_estimate -path_count 4             > $out/estimate.rpt
 report_checks -path_count $paths          > $out/paths.rpt
 report_checks -path_count 20000 -format end > $out/endpoints.rpt
 report_check_types                        > $out/drv.rpt
+
+# Per unit: registers and macros counted from the netlist, slack among the
+# endpoints listed above. Combinational cells carry no unit in their names,
+# so cells and area are not split by unit.
+write_unit_report $out/$top.v $out/endpoints.rpt $out/units.rpt
 
 # -----------------------------------------------------------------------------
 # Summary
