@@ -143,6 +143,7 @@ module vhq_csel
   logic           [SERVE_CHOICES-1:0]            serve_pick;
   logic           [SERVE_INDEX_W-1:0]            serve_index;
   logic                                          serve_valid;
+  logic                                          serve_passing;
   decide_t                                       serve_head;
   logic                                          serve_push;
   logic                                          serve_pop;
@@ -171,6 +172,7 @@ module vhq_csel
   logic                                          retry_busy;
   logic                                          event_idle;
   logic                                          park_full;
+  logic                                          park_last;
   logic                                          park_s1;
   logic           [        LEN_W-1:0]            look_length_s1;
   op_t                                           op_next_s1;
@@ -346,6 +348,7 @@ module vhq_csel
       .park_s1               (park_s1),
       .look_length_s1        (look_length_s1),
       .park_full             (park_full),
+      .park_last             (park_last),
       .retry_valid           (retry_valid),
       .retry_decide          (retry_decide),
       .retry_take            (grant_retry),
@@ -401,6 +404,7 @@ module vhq_csel
   end
 
   assign serve_valid = serve_pick != '0;
+  assign serve_passing = serve_held_q[0] && !serve_pick[0];
   assign serve_head = serve_offer[serve_index];
   assign serve_pop = grant_serve && !serve_pick[SERVE_SLOTS];
   assign serve_push = port_csel_serve_valid && port_csel_serve_ready &&
@@ -501,7 +505,12 @@ module vhq_csel
   assign wake_go = init_done && qtab_csel_event_valid && event_view && view_owed && view_wakes &&
       !view_hold && !event_busy;
   assign retry_go = init_done && retry_valid && !retry_busy && !retry_writing;
-  assign serve_go = init_done && serve_valid && credit_free && !park_full;
+  // A record that passes an older held record never takes the last parking
+  // slot. Its view queues behind the view of the older record, which is held
+  // while that record is buffered, so parked passers alone could keep the
+  // older record out for good.
+  assign serve_go = init_done && serve_valid && credit_free && !park_full &&
+      !(serve_passing && park_last);
   assign reselect_go = init_done && port_csel_reselect_valid && credit_free &&
       !lane_event && !reselect_busy;
   assign table_go = table_pending_q && lane_event && !table_busy;

@@ -57,6 +57,7 @@ module vhq_csel_defer
     output logic                                                    park_s1,
     output logic                       [    LEN_W-1:0]              look_length_s1,
     output logic                                                    park_full,
+    output logic                                                    park_last,
     // parked records that try the look-ahead again
     output logic                                                    retry_valid,
     output decide_t                                                 retry_decide,
@@ -417,6 +418,7 @@ module vhq_csel_defer
 
   // The record in stage 1 may still park, so it holds a slot as well.
   assign park_full = (slots_used + PARK_COUNT_W'(loop_s1)) >= PARK_COUNT_W'(LOOP_PARK_SLOTS);
+  assign park_last = (slots_used + PARK_COUNT_W'(loop_s1)) >= PARK_COUNT_W'(LOOP_PARK_SLOTS - 1);
 
   // ---------------------------------------------------------------------------
   // Look-ahead RAM

@@ -10,7 +10,9 @@ module vhq_csel_chk
     parameter  int unsigned OUTQ_DEPTH    = 8,
     parameter  int unsigned HAZARD_STAGES = 5,
     parameter  int unsigned SERVE_SLOTS   = 4,
-    localparam int unsigned COUNT_W       = $clog2(OUTQ_DEPTH + 1)
+    localparam int unsigned COUNT_W       = $clog2(OUTQ_DEPTH + 1),
+    localparam int unsigned PARK_WAIT_MAX = 256,
+    localparam int unsigned PARK_WAIT_W   = $clog2(PARK_WAIT_MAX + 1)
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -37,6 +39,9 @@ module vhq_csel_chk
     input logic       [    SERVE_SLOTS:0]            serve_offered,
     input logic       [    SERVE_SLOTS:0]            serve_blocked,
     input logic                                      serve_valid,
+    input logic                                      park_full,
+    input logic                                      view_buffered,
+    input logic                                      view_owed,
     input logic                                      grant_served,
     input logic                                      grant_wake,
     input logic                                      grant_serve,
@@ -268,6 +273,30 @@ module vhq_csel_chk
   a_view_not_held :
   assert property (view_taken && !grant_served |-> !view_hold)
   else $error("view taken while a loop record of its group may still park");
+
+  // A view held for its buffered record while every parking slot is taken
+  // must clear. The parked records then include one whose view is already
+  // in, so the wait is a few passes. A record that passed the buffered one
+  // and parked has its view queued behind the held view, and slots held only
+  // by such records never clear.
+  logic                   park_wait;
+  logic [PARK_WAIT_W-1:0] park_wait_cycles_q;
+
+  assign park_wait = park_full && qtab_csel_event_valid && view_buffered && !view_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_wait_cycles_q <= '0;
+    end else if (!park_wait) begin
+      park_wait_cycles_q <= '0;
+    end else if (park_wait_cycles_q != PARK_WAIT_W'(PARK_WAIT_MAX)) begin
+      park_wait_cycles_q <= park_wait_cycles_q + 1'b1;
+    end
+  end
+
+  a_park_wait_bound :
+  assert property (park_wait_cycles_q < PARK_WAIT_W'(PARK_WAIT_MAX))
+  else $error("buffered loop record kept out of full parking slots by its own view");
 
   a_park_loop :
   assert property (park_s1 |-> valid_s1 && op_s1.loop)
