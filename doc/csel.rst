@@ -213,9 +213,13 @@ the class rows are cleared). The record offered by the port counts as the
 youngest entry of the buffer. The oldest entry whose subscriber is clear
 (not in stages 1 to 3 and not having its look-ahead row written) and that has
 no older entry of its own group enters stage 0 when an output-queue entry and
-a parking slot are free. A loop record therefore never waits behind a record
-of another group, records of one group keep their order, and an offered
-record with nothing ahead of it goes straight to stage 0. A subscriber hazard
+a parking slot are free. An entry that passes an older entry needs two free
+parking slots, because its view queues behind the view of the older entry,
+which waits while that entry is buffered. Parked records that passed it
+would otherwise fill the slots and keep the older entry out for good. A loop
+record therefore waits behind a record of another group only for a parking
+slot, records of one group keep their order, and an
+offered record with nothing ahead of it goes straight to stage 0. A subscriber hazard
 or full parking slots hold the buffer, not the port's decision register, and
 the views that wait for a held record do not hold the queue table's
 commands.
@@ -580,7 +584,9 @@ activation and re-key are checked. The testbench flags a served or re-keyed
 subscriber that its group does not hold and a shaped subscriber that is
 activated before its return. Every test starts from a random register state.
 The checker ``vhq_csel_chk`` holds the handshake, lane, hazard, queue,
-head-choice, loop and deferral assertions, and ``vhq_csel_shape_chk`` the
+head-choice, loop and deferral assertions, among them a bound of 256 cycles
+on a buffered record held out of full parking slots while its own view
+waits, and ``vhq_csel_shape_chk`` the
 answer slots, the answers to drop and the shaping state.
 
 The table below lists the tests and their results.
