@@ -12,33 +12,33 @@ module vhq_shaper_wheel
     parameter  int unsigned SLOTS      = WHEEL_SLOTS,
     localparam int unsigned ELEMS      = 2 * NUM_SUBS + NUM_GROUPS
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    output logic                               wheel_init_done,
-    input  logic           [        DUE_W-1:0] now_slot,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    output logic                                           wheel_init_done,
+    input  logic                       [        DUE_W-1:0] now_slot,
     // filings of the charge pipeline, never held
-    input  logic                               sub_file_valid,
-    input  wheel_filing_t                      sub_file,
-    input  logic                               group_file_valid,
-    input  wheel_filing_t                      group_file,
-    output logic                               file_overrun,
+    input  logic                                           sub_file_valid,
+    input  wheel_filing_t                                  sub_file,
+    input  logic                                           group_file_valid,
+    input  wheel_filing_t                                  group_file,
+    output logic                                           file_overrun,
     // returns
-    output logic                               return_valid,
-    input  logic                               return_ready,
-    output shaper_return_t                     return_node,
+    output logic                                           return_valid,
+    input  logic                                           return_ready,
+    output shaper_return_t                                 return_node,
     // state
-    output logic           [        ELEMS-1:0] pending,
-    output logic           [             15:0] filed_count,
-    output logic           [             31:0] returned_count,
-    output logic           [             31:0] refiled_count,
-    output logic           [             31:0] merged_count,
-    output logic           [WHEEL_INDEX_W-1:0] cursor_index,
-    output logic           [        DUE_W-1:0] cursor_lag,
+    output logic                       [        ELEMS-1:0] pending,
+    output logic                       [             15:0] filed_count,
+    output logic                       [             31:0] returned_count,
+    output logic                       [             31:0] refiled_count,
+    output logic                       [             31:0] merged_count,
+    output logic                       [WHEEL_INDEX_W-1:0] cursor_index,
+    output logic                       [        DUE_W-1:0] cursor_lag,
     // RAM errors
-    output logic           [              1:0] ram_corrected,
-    output logic           [              1:0] ram_uncorrectable,
-    output logic           [        SUB_W+1:0] ram_error_index,
-    output vhq_ram_pkg::scrub_report_t [1:0] wheel_scrub
+    output logic                       [              1:0] ram_corrected,
+    output logic                       [              1:0] ram_uncorrectable,
+    output logic                       [        SUB_W+1:0] ram_error_index,
+    output vhq_ram_pkg::scrub_report_t [              1:0] wheel_scrub
 );
 
   localparam int unsigned ELEM_W = $clog2(ELEMS);
@@ -74,76 +74,76 @@ module vhq_shaper_wheel
   // ---------------------------------------------------------------------------
 
   // charge filings
-  logic           [       1:0] buffer_valid_q;
-  wheel_filing_t  [       1:0] buffer_q;
-  logic                        buffer_take;
-  logic                        buffer_pick;
+  logic           [          1:0] buffer_valid_q;
+  wheel_filing_t  [          1:0] buffer_q;
+  logic                           buffer_take;
+  logic                           buffer_pick;
 
   // head pipeline
-  logic           [ DUE_W-1:0] now_slot_q;
-  logic                        started_q;
-  logic           [ DUE_W-1:0] cursor_q;
-  logic                        walk_insert_valid;
-  wheel_filing_t               walk_insert;
-  logic                        walk_insert_refile;
-  logic                        walk_insert_take;
-  logic                        detach_request;
-  logic                        detach_take;
-  logic                        insert_valid;
-  wheel_filing_t               insert_filing;
-  logic                        insert_refile;
-  logic           [ELEM_W-1:0] insert_elem;
-  logic                        insert_merged;
-  logic           [ DUE_W-1:0] insert_target;
-  logic                        unused_target;
-  head_op_t                    entry_op;
-  logic                        entry_valid;
-  logic                        h1_valid_q;
-  logic                        h2_valid_q;
-  logic                        h3_valid_q;
-  head_op_t                    h1_q;
-  head_op_t                    h2_q;
-  slot_head_t                  h3_head_q;
-  logic                        h1_from_h2_q;
-  logic                        h1_from_h3_q;
-  slot_head_t                  h2_old_head_q;
-  slot_head_t                  h1_old_head;
-  slot_head_t                  h2_new_head;
-  slot_head_t                  head_rd_data;
-  logic                        head_rd_corrected;
-  logic                        head_rd_uncorrectable;
-  logic                        head_init_done;
+  logic           [    DUE_W-1:0] now_slot_q;
+  logic                           started_q;
+  logic           [    DUE_W-1:0] cursor_q;
+  logic                           walk_insert_valid;
+  wheel_filing_t                  walk_insert;
+  logic                           walk_insert_refile;
+  logic                           walk_insert_take;
+  logic                           detach_request;
+  logic                           detach_take;
+  logic                           insert_valid;
+  wheel_filing_t                  insert_filing;
+  logic                           insert_refile;
+  logic           [   ELEM_W-1:0] insert_elem;
+  logic                           insert_merged;
+  logic           [    DUE_W-1:0] insert_target;
+  logic                           unused_target;
+  head_op_t                       entry_op;
+  logic                           entry_valid;
+  logic                           h1_valid_q;
+  logic                           h2_valid_q;
+  logic                           h3_valid_q;
+  head_op_t                       h1_q;
+  head_op_t                       h2_q;
+  slot_head_t                     h3_head_q;
+  logic                           h1_from_h2_q;
+  logic                           h1_from_h3_q;
+  slot_head_t                     h2_old_head_q;
+  slot_head_t                     h1_old_head;
+  slot_head_t                     h2_new_head;
+  slot_head_t                     head_rd_data;
+  logic                           head_rd_corrected;
+  logic                           head_rd_uncorrectable;
+  logic                           head_init_done;
 
   // element rows and walk
-  elem_row_t                   elem_rd_data;
-  logic                        elem_rd_corrected;
-  logic                        elem_rd_uncorrectable;
-  logic                        elem_init_done;
-  walk_state_e                 walk_state_q;
-  logic           [ DUE_W-1:0] walk_slot_q;
-  logic           [ELEM_W-1:0] walk_elem_q;
-  elem_row_t                   walk_row_q;
-  logic                        walk_due;
-  logic                        walk_need_insert;
-  logic                        walk_later_due;
-  logic                        walk_inserted_q;
-  logic                        walk_returned_q;
-  logic                        walk_advance;
-  logic                        detach_done;
+  elem_row_t                      elem_rd_data;
+  logic                           elem_rd_corrected;
+  logic                           elem_rd_uncorrectable;
+  logic                           elem_init_done;
+  walk_state_e                    walk_state_q;
+  logic           [    DUE_W-1:0] walk_slot_q;
+  logic           [   ELEM_W-1:0] walk_elem_q;
+  elem_row_t                      walk_row_q;
+  logic                           walk_due;
+  logic                           walk_need_insert;
+  logic                           walk_later_due;
+  logic                           walk_inserted_q;
+  logic                           walk_returned_q;
+  logic                           walk_advance;
+  logic                           detach_done;
 
   // returns
-  logic                        return_valid_q;
-  shaper_return_t              return_q;
-  logic           [ELEM_W-1:0] return_elem_q;
-  logic                        return_take;
-  logic                        return_load;
+  logic                           return_valid_q;
+  shaper_return_t                 return_q;
+  logic           [   ELEM_W-1:0] return_elem_q;
+  logic                           return_take;
+  logic                           return_load;
 
-  logic           [ ELEMS-1:0] pending_q;
-  logic [2**ELEM_W-1:0]        pending_code;
-  logic           [      15:0] filed_count_q;
-  logic           [      31:0] returned_count_q;
-  logic           [      31:0] refiled_count_q;
-  logic           [      31:0] merged_count_q;
+  logic           [    ELEMS-1:0] pending_q;
+  logic           [2**ELEM_W-1:0] pending_code;
+  logic           [         15:0] filed_count_q;
+  logic           [         31:0] returned_count_q;
+  logic           [         31:0] refiled_count_q;
+  logic           [         31:0] merged_count_q;
 
   function automatic logic [ELEM_W-1:0] elem_of(input elem_kind_e kind,
                                                 input logic [SUB_W-1:0] node);
@@ -155,7 +155,7 @@ module vhq_shaper_wheel
   endfunction
 
   // Indexed over every code of an element number, so no read passes the end
-  assign pending_code = (2**ELEM_W)'(pending_q);
+  assign pending_code = (2 ** ELEM_W)'(pending_q);
 
   // ---------------------------------------------------------------------------
   // Charge filings
@@ -337,11 +337,13 @@ module vhq_shaper_wheel
 
   // A node is due when its slot is no later than the one walked. Any other
   // node was filed a whole turn or more ahead and goes back into this slot.
-  // A peak return whose committed tokens are due as well comes back in the
-  // committed tier and files nothing.
+  // A peak return whose committed tokens are back comes back in the
+  // committed tier and files nothing. The committed slot is compared with
+  // the time of day rather than the walk, because a walk that runs behind
+  // would otherwise return the node as excess and re-key it moments later.
   assign walk_due = !due_before(walk_slot_q, walk_row_q.filing.due);
-  assign walk_later_due = walk_row_q.filing.later_valid && !due_before(
-      walk_slot_q, walk_row_q.filing.later_due
+  assign walk_later_due = walk_row_q.filing.later_valid && due_before(
+      walk_row_q.filing.later_due, now_slot_q
   );
   assign walk_need_insert = !walk_due || (walk_row_q.filing.later_valid && !walk_later_due);
 

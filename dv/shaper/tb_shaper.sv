@@ -467,7 +467,17 @@ module tb_shaper;
         later_due = held.later_valid && !before_due(slot - 1, held.later_due);
         if (kind == 1 && (return_node.tier == TIER_COMMITTED) != (held.tier_committed || later_due))
         begin
-          fail($sformatf("return tier of node %0d", return_node.node));
+          fail($sformatf(
+               "return tier of node %0d: tier %0d in slot %0d, filed due %0d tier %0d later %0d at %0d, %0d filings",
+               return_node.node,
+               return_node.tier,
+               slot,
+               held.due,
+               held.tier_committed,
+               held.later_valid,
+               held.later_due,
+               filings[elem].size()
+               ));
         end
         for (int index = filings[elem].size() - 1; index >= 0; index--) begin
           if (filings[elem][index].entry <= cycle) begin
