@@ -215,8 +215,12 @@ group shaped            element of the group            group ready time
 
 A peak element returns in the committed tier when the committed ready time
 is no later than the peak one, or when committed tokens remain. Otherwise it
-returns in the excess tier and carries the committed ready time, and the
-wheel files the committed element for that time as the return is taken. A
+carries the committed ready time, and it returns in the committed tier if
+the time of day has passed the slot of that time when the walk reaches it.
+If not, it returns in the excess tier and the wheel files the committed
+element for that time as the return is taken. The time of day is used here
+rather than the walked slot, so a walk that runs behind does not return a
+node as excess whose committed tokens are already back. A
 filing of a node that is already pending is merged into the one on the wheel,
 which then returns first. Every filed node is therefore returned exactly
 once.
