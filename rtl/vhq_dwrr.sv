@@ -9,43 +9,45 @@ module vhq_dwrr
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    output logic                                                   dwrr_init_done,
-    input  logic                                                   csel_dwrr_head_valid,
-    output logic                                                   csel_dwrr_head_ready,
-    input  sub_head_t                                              csel_dwrr_head,
-    output logic                                                   dwrr_port_head_valid,
-    input  logic                                                   dwrr_port_head_ready,
-    output group_head_t                                            dwrr_port_head,
+    input logic clk,
+    input logic rst_n,
+    output logic dwrr_init_done,
+    input logic csel_dwrr_head_valid,
+    output logic csel_dwrr_head_ready,
+    input sub_head_t csel_dwrr_head,
+    output logic dwrr_port_head_valid,
+    input logic dwrr_port_head_ready,
+    output group_head_t dwrr_port_head,
     // indirect access (TBL_RING)
-    input  logic                                                   csr_dwrr_ind_valid,
-    input  ind_req_t                                               csr_dwrr_ind,
-    output logic                                                   dwrr_csr_ind_valid,
-    output ind_rsp_t                                               dwrr_csr_ind,
+    input logic csr_dwrr_ind_valid,
+    input ind_req_t csr_dwrr_ind,
+    output logic dwrr_csr_ind_valid,
+    output ind_rsp_t dwrr_csr_ind,
     // subscriber rows copied by a commit
-    input  logic                                                   reconf_dwrr_subcfg_valid = 1'b0,
-    input  logic                       [                SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
-    input  sub_cfg_t                                               reconf_dwrr_subcfg = '0,
-    output logic                                                   dwrr_reconf_refile_busy,
+    input logic reconf_dwrr_subcfg_valid = 1'b0,
+    input logic [SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
+    input sub_cfg_t reconf_dwrr_subcfg = '0,
+    output logic dwrr_reconf_refile_busy,
     // rebuild: group flush and block owner lookup
-    input  logic                                                   integ_dwrr_flush_valid = 1'b0,
-    input  logic                       [              GROUP_W-1:0] integ_dwrr_flush_group = '0,
-    output logic                                                   dwrr_integ_flush_done,
-    input  logic                                                   integ_dwrr_owner_valid = 1'b0,
-    input  logic                       [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
-    output logic                                                   dwrr_integ_owner_valid,
-    output logic                       [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
-    output logic                                                   dwrr_integ_owner_lost,
+    input logic integ_dwrr_flush_valid = 1'b0,
+    input logic [GROUP_W-1:0] integ_dwrr_flush_group = '0,
+    output logic dwrr_integ_flush_done,
+    input logic integ_dwrr_owner_valid = 1'b0,
+    input logic [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
+    output logic dwrr_integ_owner_valid,
+    output logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
+    output logic dwrr_integ_owner_lost,
     // structure audit: next walk block and the blocks in use
-    output logic                                                   dwrr_integ_walk_valid,
-    output logic                       [              GROUP_W-1:0] dwrr_integ_walk_group,
-    output logic                       [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
-    output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0]          dwrr_integ_block_used,
+    output logic dwrr_integ_walk_valid,
+    output logic [GROUP_W-1:0] dwrr_integ_walk_group,
+    output logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
+    output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0] dwrr_integ_block_used,
     // errors
-    output logic                                                   dwrr_errlog_valid,
-    output err_rec_t                                               dwrr_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [                      8:0] dwrr_integ_scrub
+    output logic dwrr_errlog_valid,
+    output err_rec_t dwrr_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [8:0] dwrr_integ_scrub,
+    // re-keys applied, saturating
+    output logic [31:0] dwrr_csr_rekeys
 );
 
   import vhq_dwrr_pkg::*;
@@ -319,8 +321,15 @@ module vhq_dwrr
 
   // shaping: per-subscriber wheel marks and saved deficits
   logic                       [      NUM_SUBS-1:0]                     sub_excess_q;
-  logic                       [      NUM_SUBS-1:0]                     sub_stale_q;
-  logic                       [      NUM_SUBS-1:0]                     sub_generation_q;
+  logic                       [      NUM_SUBS-1:0][   GENERATIONS-1:0] sub_stale_q;
+  logic                       [      NUM_SUBS-1:0][  GENERATION_W-1:0] sub_generation_q;
+  logic                       [   GENERATIONS-1:0]                     generation_free_p1;
+  logic                       [   GENERATIONS-1:0]                     generation_free_p2;
+  logic                       [  GENERATION_W-1:0]                     generation_new_p2;
+  logic                       [  GENERATION_W-1:0]                     file_generation_p6;
+  logic                       [ BLOCK_ENTRIES-1:0][  GENERATION_W-1:0] drop_generation_p6;
+  logic                                                                rekey_applied_p6;
+  logic                       [              31:0]                     rekeys_q;
   logic                       [   SUB_INDEX_W-1:0]                     issue_sub;
   logic                                                                saved_rd_en;
   logic                       [       SAVED_W-1:0]                     saved_rd_data;
@@ -758,7 +767,7 @@ module vhq_dwrr
 
   always_comb begin
     answer_head_p1          = '0;
-    answer_head_p1.kind     = op_p1.out_kind;
+    answer_head_p1.kind     = op_p1.rekey ? GROUP_EV_RESELECT : op_p1.out_kind;
     answer_head_p1.group    = op_p1.group;
     answer_head_p1.cfg_bank = op_p1.cfg_bank;
     answer_head_p1.head     = plan_answer_head_p1;
@@ -928,8 +937,8 @@ module vhq_dwrr
     // A filed entry takes its subscriber's generation, and a re-key the next
     // one. A refiled entry keeps its own.
     if (valid_pipe[2] && !op_pipe[2].refile) begin
-      entry_new_pipe[3].generation <= sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)]
-          ^ op_pipe[2].rekey;
+      entry_new_pipe[3].generation <= op_pipe[2].rekey ? generation_new_p2 :
+          sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)];
     end
     if (valid_pipe[2]) begin
       stale_pipe[3] <= stale_p2;
@@ -1166,31 +1175,33 @@ module vhq_dwrr
 
   always_ff @(posedge clk) begin
     if (valid_p5) begin
-      op_p6           <= op_p5;
-      state_next_p6   <= state_next_p5;
-      recirc_p6       <= recirc_next_p5;
-      output_p6       <= output_p5 && !recirc_next_p5 && !op_p5.answered;
-      push_valid_p6   <= push_valid_p5;
-      push_ring_p6    <= push_ring_p5;
-      push_stack_p6   <= push_stack_p5;
-      push_new_p6     <= push_new_p5;
-      push_block_p6   <= push_block_p5;
-      push_empty_p6   <= push_empty_p5;
-      head_new_p6     <= head_new_p5;
-      head_action_p6  <= head_action_p5;
-      bank_wr_en_p6   <= bank_wr_en_p5;
-      bank_wr_new_p6  <= bank_wr_new_p5;
-      bank_wr_data_p6 <= bank_wr_data_p5;
-      pop_mask_p6     <= pop_mask_p5;
-      pop_free_p6     <= pop_free_p5;
-      pop_block_p6    <= block_addr_p5;
-      drop_mask_p6    <= drop_mask_p5;
-      file_p6         <= file_p5 && !op_p5.refile;
-      file_sub_p6     <= entry_new_p5.sub;
-      file_ring_p6    <= op_p5.next.tier;
-      remainder_p6    <= remainder_p5;
+      op_p6              <= op_p5;
+      state_next_p6      <= state_next_p5;
+      recirc_p6          <= recirc_next_p5;
+      output_p6          <= output_p5 && !recirc_next_p5 && !op_p5.answered;
+      push_valid_p6      <= push_valid_p5;
+      push_ring_p6       <= push_ring_p5;
+      push_stack_p6      <= push_stack_p5;
+      push_new_p6        <= push_new_p5;
+      push_block_p6      <= push_block_p5;
+      push_empty_p6      <= push_empty_p5;
+      head_new_p6        <= head_new_p5;
+      head_action_p6     <= head_action_p5;
+      bank_wr_en_p6      <= bank_wr_en_p5;
+      bank_wr_new_p6     <= bank_wr_new_p5;
+      bank_wr_data_p6    <= bank_wr_data_p5;
+      pop_mask_p6        <= pop_mask_p5;
+      pop_free_p6        <= pop_free_p5;
+      pop_block_p6       <= block_addr_p5;
+      drop_mask_p6       <= drop_mask_p5;
+      file_p6            <= file_p5 && !op_p5.refile;
+      file_sub_p6        <= entry_new_p5.sub;
+      file_generation_p6 <= entry_new_p5.generation;
+      file_ring_p6       <= op_p5.next.tier;
+      remainder_p6       <= remainder_p5;
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         drop_sub_p6[pos] <= entry_p5[pos].sub;
+        drop_generation_p6[pos] <= entry_p5[pos].generation;
       end
     end
   end
@@ -1339,8 +1350,9 @@ module vhq_dwrr
   // A subscriber marked shaped leaves the wheels, and its deficit waits in the
   // saved RAM until its activation. A re-key files a subscriber held in the
   // excess ring on the committed ring at once and leaves its old entry
-  // behind as stale: the subscriber's generation moves on, and the walk drops
-  // the entry when it meets it. A second re-key waits for that drop.
+  // behind as stale: the subscriber takes a free generation, and the walk
+  // drops the entry when it meets it and frees its generation. A re-key finds
+  // no free generation only while three stale entries of its subscriber wait.
 
   assign issue_sub = issue_park ? SUB_INDEX_W'(park_pick_op.next.sub) :
       SUB_INDEX_W'(csel_dwrr_head.head.sub);
@@ -1367,8 +1379,29 @@ module vhq_dwrr
 
   // An uncorrectable row is taken as no saved deficit.
   assign saved_p1 = saved_rd_uncorrectable ? '0 : saved_deficit_t'(saved_rd_data);
-  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)]
-      && !sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
+  always_comb begin
+    generation_free_p1 = ~sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
+    generation_free_p1[sub_generation_q[SUB_INDEX_W'(op_p1.next.sub)]] = 1'b0;
+  end
+  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)] && (|generation_free_p1);
+
+  // The re-keyed entry takes the lowest free generation. The group is held
+  // from the re-key's issue to its write-back, so the marks of the subscriber
+  // can only gain free generations meanwhile.
+  always_ff @(posedge clk) begin
+    if (valid_p1) begin
+      generation_free_p2 <= generation_free_p1;
+    end
+  end
+
+  always_comb begin
+    generation_new_p2 = '0;
+    for (int generation = GENERATIONS - 1; generation >= 0; generation--) begin
+      if (generation_free_p2[generation]) begin
+        generation_new_p2 = GENERATION_W'(generation);
+      end
+    end
+  end
 
   // A shaped service saves the remainder, and an activation takes it back.
   always_comb begin
@@ -1410,13 +1443,13 @@ module vhq_dwrr
       if (valid_p6) begin
         for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
           if (drop_mask_p6[pos]) begin
-            sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])] <= 1'b0;
+            sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])][drop_generation_p6[pos]] <= 1'b0;
           end
         end
         if (file_p6 && op_p6.rekey) begin
-          sub_stale_q[SUB_INDEX_W'(file_sub_p6)] <= 1'b1;
-          sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <=
-              !sub_generation_q[SUB_INDEX_W'(file_sub_p6)];
+          sub_stale_q[SUB_INDEX_W'(file_sub_p6)][sub_generation_q[SUB_INDEX_W'(file_sub_p6)]] <=
+              1'b1;
+          sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= file_generation_p6;
         end
         if (file_p6) begin
           sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
@@ -1427,6 +1460,20 @@ module vhq_dwrr
       end
     end
   end
+
+  // re-key count
+  assign rekey_applied_p6 = valid_p6 && op_p6.rekey && !op_p6.refile
+      && (file_p6 || (head_action_p6 == HEAD_TIER));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekeys_q <= '0;
+    end else if (rekey_applied_p6 && (rekeys_q != '1)) begin
+      rekeys_q <= rekeys_q + 1'b1;
+    end
+  end
+
+  assign dwrr_csr_rekeys = rekeys_q;
 
   // ---------------------------------------------------------------------------
   // Rebuild flush

@@ -28,6 +28,11 @@ package vhq_dwrr_pkg;
   localparam int unsigned RECIP_HALF_W = QRECIP_W / 2;
   localparam int unsigned HALF_PRODUCT_W = LEN_W + RECIP_HALF_W;
 
+  // Generations of a subscriber's entries. Up to GENERATIONS - 1 stale
+  // entries of one subscriber can be on the wheel at once.
+  localparam int unsigned GENERATION_W = 2;
+  localparam int unsigned GENERATIONS = 1 << GENERATION_W;
+
 
   // Wheel: 16 fine slots of one round each for the current period, and 16
   // coarse slots of one period (16 rounds) each for the next 16 periods
@@ -52,15 +57,15 @@ package vhq_dwrr_pkg;
   // left behind by a re-key and is dropped when the walk meets it.
 
   typedef struct packed {
-    logic [SUB_W-1:0]     sub;
-    logic [CLASS_W-1:0]   cls;
-    logic [LEN_W-1:0]     length;
-    logic [DEFICIT_W-1:0] deficit;
-    logic [ROUND_W-1:0]   due;
-    logic [ROUND_W-1:0]   lag;
-    logic [QUANTUM_W-1:0] quantum;
-    logic [QRECIP_W-1:0]  quantum_recip;
-    logic                 generation;
+    logic [SUB_W-1:0]        sub;
+    logic [CLASS_W-1:0]      cls;
+    logic [LEN_W-1:0]        length;
+    logic [DEFICIT_W-1:0]    deficit;
+    logic [ROUND_W-1:0]      due;
+    logic [ROUND_W-1:0]      lag;
+    logic [QUANTUM_W-1:0]    quantum;
+    logic [QRECIP_W-1:0]     quantum_recip;
+    logic [GENERATION_W-1:0] generation;
   } ring_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(ring_entry_t);
@@ -170,7 +175,8 @@ package vhq_dwrr_pkg;
     HEAD_STAY   = 3'd1,
     HEAD_CREDIT = 3'd2,
     HEAD_NEW    = 3'd3,
-    HEAD_CLEAR  = 3'd4
+    HEAD_CLEAR  = 3'd4,
+    HEAD_TIER   = 3'd5
   } head_action_e;
 
   // What the walk does on its ring

@@ -25,6 +25,7 @@ module vhq_dwrr_plan
 );
 
   logic                             served_p1;
+  logic                             rekey_head_p1;
   logic                             charge_p1;
   tier_e                            next_tier_p1;
   logic                             committed_waiting_p1;
@@ -48,6 +49,10 @@ module vhq_dwrr_plan
   // the next round starts a period whose coarse slot is due later.
 
   assign served_p1 = (op_p1.kind == OP_SERVED) || (op_p1.kind == OP_RESELECT);
+
+  // A re-key of the head moves it to the committed tier where it stands.
+  assign rekey_head_p1 = (op_p1.kind == OP_ACTIVATE) && op_p1.rekey && !op_p1.refile
+      && state_p1.head_valid && (state_p1.head_sub == op_p1.next.sub);
 
   // A served or re-selected record that does not name the head is dropped.
   assign plan_misnamed_p1 = served_p1 && !op_p1.refile
@@ -121,7 +126,10 @@ module vhq_dwrr_plan
         end
       end
       OP_ACTIVATE: begin
-        if (op_p1.rekey || op_p1.shaped) begin
+        if (rekey_head_p1) begin
+          plan_head_p1   = HEAD_TIER;
+          plan_output_p1 = 1'b0;
+        end else if (op_p1.rekey || op_p1.shaped) begin
           // a re-key files only a subscriber held in the excess ring
           plan_file_p1   = op_p1.rekey && rekey_held_p1 && state_p1.head_valid;
           plan_output_p1 = 1'b0;
@@ -253,14 +261,23 @@ module vhq_dwrr_plan
         default: ;
       endcase
     end
+
+    // The port stage is told of a head whose tier changes.
+    if (rekey_head_p1 && (state_p1.head_tier != op_p1.next.tier)) begin
+      plan_answer_p1             = 1'b1;
+      plan_answer_head_p1.valid  = 1'b1;
+      plan_answer_head_p1.sub    = state_p1.head_sub;
+      plan_answer_head_p1.cls    = state_p1.head_cls;
+      plan_answer_head_p1.length = state_p1.head_length;
+      plan_answer_head_p1.tier   = op_p1.next.tier;
+    end
   end
 
   // the ring fields the plan does not read
   logic unused_fields;
   assign unused_fields = ^{ring_next_p1.count, ring_next_p1.cascading, ring_next_p1.lists,
                            op_p1.out_kind, op_p1.misnamed, op_p1.group, op_p1.cfg_bank, op_p1.refile_ring,
-                           op_p1.refile_stack, state_p1.head_cls, op_p1.answered, op_p1.followable,
-                           state_p1.head_length, state_p1.head_tier,
+                           op_p1.refile_stack, op_p1.answered, op_p1.followable,
                            state_p1.ring[TIER_EXCESS]};
 
 endmodule

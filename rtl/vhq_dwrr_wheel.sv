@@ -139,7 +139,8 @@ module vhq_dwrr_wheel
         after_file.head_valid   = 1'b0;
         after_file.head_deficit = '0;
       end
-      default: ;
+      HEAD_TIER: after_file.head_tier = op.next.tier;
+      default:   ;
     endcase
 
     // A head credited for one more round advances its ring, and a new period
@@ -550,7 +551,8 @@ module vhq_dwrr_wheel
         state_next.current.cls    = filed.cls;
         state_next.current.length = filed.length;
       end
-    end else if (walk || ((head_action != HEAD_STAY) && (head_action != HEAD_KEEP))) begin
+    end else if (walk || ((head_action != HEAD_STAY) && (head_action != HEAD_KEEP)
+        && (head_action != HEAD_TIER))) begin
       state_next.current.valid = 1'b0;
     end
 

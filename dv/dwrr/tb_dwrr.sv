@@ -15,6 +15,7 @@ module tb_dwrr;
   localparam int unsigned LEN_LIMIT = 9216;
   localparam int unsigned STALL_LIMIT = 40000;
   localparam int unsigned BANK_DEPTH = NUM_SUBS + BLOCK_SPARE;
+  localparam int unsigned STALE_MAX = GENERATIONS - 1;
   localparam int unsigned BANK_STORED_W = stored_width(ENTRY_W);
   localparam store_kind_e BANK_KIND = store_kind(BANK_DEPTH, BANK_STORED_W);
   localparam int unsigned BANK_TILE_ROWS = store_rows(BANK_KIND);
@@ -43,6 +44,7 @@ module tb_dwrr;
   logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub;
   sub_cfg_t                reconf_dwrr_subcfg;
   logic                    dwrr_reconf_refile_busy;
+  logic        [     31:0] dwrr_csr_rekeys;
 
   initial begin
     clk = 1'b0;
@@ -71,7 +73,8 @@ module tb_dwrr;
       .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
       .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
       .dwrr_errlog_valid       (dwrr_errlog_valid),
-      .dwrr_errlog_rec         (dwrr_errlog_rec)
+      .dwrr_errlog_rec         (dwrr_errlog_rec),
+      .dwrr_csr_rekeys         (dwrr_csr_rekeys)
   );
 
   // ---------------------------------------------------------------------------
@@ -163,6 +166,7 @@ module tb_dwrr;
   int unsigned  rekeys_sent;
   int unsigned  rekeys_moved;
   int unsigned  rekeys_held_head;
+  int unsigned  rekeys_beside_stale;
   int unsigned  shaped_out;
   int unsigned  returns_sent;
   int unsigned  stale_dropped;
@@ -304,13 +308,15 @@ module tb_dwrr;
     return -1;
   endfunction
 
-  function automatic bit model_has_stale(int unsigned group, int unsigned sub);
+  function automatic int unsigned model_stale_count(int unsigned group, int unsigned sub);
+    int unsigned count;
+    count = 0;
     foreach (model_ring[group][1][index]) begin
       if ((model_ring[group][1][index].sub == sub) && model_ring[group][1][index].stale) begin
-        return 1'b1;
+        count++;
       end
     end
-    return 1'b0;
+    return count;
   endfunction
 
   function automatic void model_event(sub_head_t event_in, output bit emits,
@@ -329,13 +335,21 @@ module tb_dwrr;
       emits = 1'b0;
       held  = model_held(group, 1, event_in.head.sub);
       rekeys_sent++;
-      if ((held >= 0) && !model_has_stale(group, event_in.head.sub) && model_valid[group]) begin
+      if ((held >= 0) && (model_stale_count(
+              group, event_in.head.sub
+          ) < STALE_MAX) && model_valid[group]) begin
+        if (model_stale_count(group, event_in.head.sub) != 0) begin
+          rekeys_beside_stale++;
+        end
         model_ring[group][1][held].stale = 1'b1;
         entry.sub = event_in.head.sub;
         entry.deficit = 0;
         model_file(group, 0, entry);
         rekeys_moved++;
       end else if (model_valid[group] && (model_head[group].sub == event_in.head.sub)) begin
+        // a head that changes tier is re-headed at the port stage
+        emits = (model_tier[group] != TIER_COMMITTED);
+        model_tier[group] = TIER_COMMITTED;
         rekeys_held_head++;
       end
     end else if ((event_in.kind == SUB_EV_ACTIVATE) && event_in.shaped) begin
@@ -387,8 +401,8 @@ module tb_dwrr;
     end
     record = '0;
     unique case (event_in.kind)
-      SUB_EV_ACTIVATE, SUB_EV_REKEY: record.kind = GROUP_EV_ACTIVATE;
-      SUB_EV_RESELECT:               record.kind = GROUP_EV_RESELECT;
+      SUB_EV_ACTIVATE:               record.kind = GROUP_EV_ACTIVATE;
+      SUB_EV_RESELECT, SUB_EV_REKEY: record.kind = GROUP_EV_RESELECT;
       default:                       record.kind = GROUP_EV_SERVED;
     endcase
     record.group = GROUP_W'(group);
@@ -840,8 +854,9 @@ module tb_dwrr;
   endfunction
 
   // A re-key names a subscriber of a settled group in any state, except one
-  // whose earlier re-key left an entry that the engine may not have dropped
-  // yet. Its head is the one the subscriber was filed with.
+  // with as many stale entries in the model as the engine can keep. The
+  // engine drops stale entries no later than the model, so it has room then
+  // too. Its head is the one the subscriber was filed with.
   function automatic bit pick_rekey(output sub_head_t event_out);
     int unsigned sub;
     int unsigned group;
@@ -849,7 +864,9 @@ module tb_dwrr;
     head_t       next;
     sub   = $urandom % subs_used;
     group = sub_group[sub];
-    if (group_locked[group] || (expected[group].size() != 0) || model_has_stale(group, sub)) begin
+    if (group_locked[group] || (expected[group].size() != 0) || (model_stale_count(
+            group, sub
+        ) >= STALE_MAX)) begin
       return 1'b0;
     end
     next = make_head(sub);
@@ -1451,6 +1468,7 @@ module tb_dwrr;
     rekeys_sent = 0;
     rekeys_moved = 0;
     rekeys_held_head = 0;
+    rekeys_beside_stale = 0;
     shaped_out = 0;
     returns_sent = 0;
     stale_dropped = 0;
@@ -1624,12 +1642,20 @@ module tb_dwrr;
     end
     if (test_name == "shaping") begin
       $display(
-          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d head=%0d stale_dropped=%0d",
-          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_held_head, stale_dropped);
+          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d beside_stale=%0d head=%0d stale_dropped=%0d applied=%0d",
+          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_beside_stale,
+          rekeys_held_head, stale_dropped, dwrr_csr_rekeys);
       if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0)
-          || (rekeys_held_head == 0) || (rekeys_sent == rekeys_moved + rekeys_held_head)
-          || (stale_dropped == 0)) begin
+          || (rekeys_beside_stale == 0) || (rekeys_held_head == 0)
+          || (rekeys_sent == rekeys_moved + rekeys_held_head) || (stale_dropped == 0)) begin
         fail("shaping: not every case was reached");
+      end
+      if (dwrr_csr_rekeys != rekeys_moved + rekeys_held_head) begin
+        fail($sformatf(
+             "shaping: %0d re-keys counted, %0d applied by the model",
+             dwrr_csr_rekeys,
+             rekeys_moved + rekeys_held_head
+             ));
       end
     end
     $display("MEASURE dwrr_stays test=%s head_kept=%0d of %0d", test_name, stays, decisions);

@@ -936,7 +936,7 @@ typedef enum int {
   BACKDOOR_FLIP
 } backdoor_op_e;
 
-localparam int RING_ENTRY_W = 117;
+localparam int RING_ENTRY_W = vhq_dwrr_pkg::ENTRY_W;
 localparam int RING_SUB_LSB = RING_ENTRY_W - SUB_W;
 localparam int RING_LINK_W = 12;
 localparam int HEAP_MAP_W = 53;

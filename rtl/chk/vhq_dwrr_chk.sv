@@ -208,36 +208,37 @@ module vhq_dwrr_chk
   // While no event of its group is in the engine, an active subscriber is
   // exactly once in its group's wheel or its group's head, and an idle one in
   // neither. An entry whose generation is not its subscriber's is stale: a
-  // re-key leaves at most one behind, in the excess ring.
+  // re-key leaves one behind, in the excess ring, and at most one stale entry
+  // of a subscriber carries each generation.
 
-  logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
-  logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0]            slot_generation_q;
-  logic  [     NUM_SUBS-1:0]                               generation_q;
-  logic  [     NUM_SUBS-1:0]                               generation_next;
-  logic  [     NUM_SUBS-1:0]                               stale_q;
-  logic  [     NUM_SUBS-1:0]                               stale_next;
-  tier_e [     NUM_SUBS-1:0]                               wheel_ring_q;
-  tier_e [     NUM_SUBS-1:0]                               wheel_ring_next;
-  logic  [       BLOCKS-1:0][        OWNER_W:0]            owner_q;
-  logic  [     NUM_SUBS-1:0]                               in_wheel_q;
-  logic  [     NUM_SUBS-1:0]                               in_wheel_next;
-  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            wheel_group_q;
-  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            wheel_group_next;
-  logic  [       BLOCKS-1:0][        OWNER_W:0]            owner_next;
-  logic  [   NUM_GROUPS-1:0]                               head_valid_q;
-  logic  [   NUM_GROUPS-1:0][        SUB_W-1:0]            head_sub_q;
-  logic  [     NUM_SUBS-1:0]                               active_q;
-  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            active_group_q;
-  logic  [   NUM_GROUPS-1:0][              3:0]            pending_q;
-  logic  [        OWNER_W:0]                               push_owner;
-  logic  [        OWNER_W:0]                               pop_owner;
-  logic                                                    membership_error;
-  logic                                                    ownership_error;
-  logic                                                    presence_error;
-  logic                                                    event_in;
-  logic  [GROUP_INDEX_W-1:0]                               event_group;
-  logic  [GROUP_INDEX_W-1:0]                               done_group;
-  logic                                                    op_done;
+  logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][       SUB_W-1:0] slot_sub_q;
+  logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][GENERATION_W-1:0] slot_generation_q;
+  logic  [     NUM_SUBS-1:0][ GENERATION_W-1:0]                   generation_q;
+  logic  [     NUM_SUBS-1:0][ GENERATION_W-1:0]                   generation_next;
+  logic  [     NUM_SUBS-1:0][  GENERATIONS-1:0]                   stale_q;
+  logic  [     NUM_SUBS-1:0][  GENERATIONS-1:0]                   stale_next;
+  tier_e [     NUM_SUBS-1:0]                                      wheel_ring_q;
+  tier_e [     NUM_SUBS-1:0]                                      wheel_ring_next;
+  logic  [       BLOCKS-1:0][        OWNER_W:0]                   owner_q;
+  logic  [     NUM_SUBS-1:0]                                      in_wheel_q;
+  logic  [     NUM_SUBS-1:0]                                      in_wheel_next;
+  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]                   wheel_group_q;
+  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]                   wheel_group_next;
+  logic  [       BLOCKS-1:0][        OWNER_W:0]                   owner_next;
+  logic  [   NUM_GROUPS-1:0]                                      head_valid_q;
+  logic  [   NUM_GROUPS-1:0][        SUB_W-1:0]                   head_sub_q;
+  logic  [     NUM_SUBS-1:0]                                      active_q;
+  logic  [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]                   active_group_q;
+  logic  [   NUM_GROUPS-1:0][              3:0]                   pending_q;
+  logic  [        OWNER_W:0]                                      push_owner;
+  logic  [        OWNER_W:0]                                      pop_owner;
+  logic                                                           membership_error;
+  logic                                                           ownership_error;
+  logic                                                           presence_error;
+  logic                                                           event_in;
+  logic  [GROUP_INDEX_W-1:0]                                      event_group;
+  logic  [GROUP_INDEX_W-1:0]                                      done_group;
+  logic                                                           op_done;
 
   assign push_owner = {1'b0, op_p6.group, push_ring_p6};
   assign event_in = csel_dwrr_head_valid && csel_dwrr_head_ready;
@@ -259,11 +260,12 @@ module vhq_dwrr_chk
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         if (pop_mask_p6[pos]) begin
           automatic logic [SUB_W-1:0] sub = slot_sub_q[pop_block_p6][pos];
-          if (slot_generation_q[pop_block_p6][pos] != generation_next[sub]) begin
-            if (!stale_next[sub]) begin
+          automatic logic [GENERATION_W-1:0] generation = slot_generation_q[pop_block_p6][pos];
+          if (generation != generation_next[sub]) begin
+            if (!stale_next[sub][generation]) begin
               membership_error = 1'b1;
             end
-            stale_next[sub] = 1'b0;
+            stale_next[sub][generation] = 1'b0;
           end else begin
             if (!in_wheel_next[sub] || (wheel_group_next[sub] != done_group)) begin
               membership_error = 1'b1;
@@ -281,20 +283,21 @@ module vhq_dwrr_chk
       for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
         if (bank_wr_en[bank]) begin
           automatic logic [SUB_W-1:0] sub = bank_wr_data_p6[bank].sub;
-          automatic logic generation = bank_wr_data_p6[bank].generation;
+          automatic logic [GENERATION_W-1:0] generation = bank_wr_data_p6[bank].generation;
           if (op_p6.rekey) begin
             // the held excess entry turns stale and the subscriber moves on
-            if (!in_wheel_next[sub] || (wheel_ring_next[sub] != TIER_EXCESS) || stale_next[sub]
-                || (generation == generation_next[sub]) || (push_ring_p6 != TIER_COMMITTED)) begin
+            if (!in_wheel_next[sub] || (wheel_ring_next[sub] != TIER_EXCESS)
+                || stale_next[sub][generation] || (generation == generation_next[sub])
+                || (push_ring_p6 != TIER_COMMITTED)) begin
               membership_error = 1'b1;
             end
-            stale_next[sub]      = 1'b1;
+            stale_next[sub][generation_next[sub]] = 1'b1;
             generation_next[sub] = generation;
           end else if (generation != generation_next[sub]) begin
-            if (stale_next[sub]) begin
+            if (stale_next[sub][generation]) begin
               membership_error = 1'b1;
             end
-            stale_next[sub] = 1'b1;
+            stale_next[sub][generation] = 1'b1;
           end else if (in_wheel_next[sub]) begin
             membership_error = 1'b1;
           end
