@@ -335,6 +335,10 @@ module vhq_dwrr
   logic                       [       SAVED_W-1:0]                     saved_rd_data;
   logic                                                                saved_rd_corrected;
   logic                                                                saved_rd_uncorrectable;
+  logic                       [   SUB_INDEX_W-1:0]                     saved_rd_row_q;
+  logic                                                                quanta_rd_corrected;
+  logic                                                                quanta_rd_uncorrectable;
+  logic                       [         SUB_W-1:0]                     quanta_rd_row;
   logic                                                                saved_init_done;
   vhq_ram_pkg::scrub_report_t                                          saved_scrub;
   logic                                                                saved_wr_en;
@@ -808,7 +812,10 @@ module vhq_dwrr
       .refile_taken_p6         (refile_taken_p6),
       .refile_taken_block_p6   (pop_block_p6),
       .refile_taken_pos_p6     (refile_taken_pos_p6),
-      .refile_scrub            (dwrr_integ_scrub[8])
+      .refile_scrub            (dwrr_integ_scrub[8]),
+      .refile_rd_corrected     (quanta_rd_corrected),
+      .refile_rd_uncorrectable (quanta_rd_uncorrectable),
+      .refile_rd_row           (quanta_rd_row)
   );
 
   assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
@@ -1310,36 +1317,42 @@ module vhq_dwrr
   vhq_dwrr_report #(
       .BLOCKS(BLOCKS)
   ) u_report (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .csr_dwrr_ind_valid    (csr_dwrr_ind_valid),
-      .csr_dwrr_ind          (csr_dwrr_ind),
-      .dwrr_csr_ind_valid    (dwrr_csr_ind_valid),
-      .dwrr_csr_ind          (dwrr_csr_ind),
-      .block_rd_en           (block_rd_en),
-      .ind_pending_q         (ind_pending_q),
-      .ind_read              (ind_read),
-      .ind_block_q           (ind_block_q),
-      .bank_rd_data          (bank_rd_data),
-      .link_rd_data          (link_rd_data),
-      .owner_rd_data         (owner_rd_data),
-      .block_rd_block_q      (block_rd_block_q),
-      .bank_rd_corrected     (bank_rd_corrected),
-      .bank_rd_uncorrectable (bank_rd_uncorrectable),
-      .link_rd_corrected     (link_rd_corrected),
-      .link_rd_uncorrectable (link_rd_uncorrectable),
-      .owner_rd_corrected    (owner_rd_corrected && !flush_owner_read_q),
-      .owner_rd_uncorrectable(owner_rd_uncorrectable && !flush_owner_read_q),
-      .free_rd_corrected     (free_rd_corrected),
-      .free_rd_uncorrectable (free_rd_uncorrectable),
-      .free_rd_row           (free_rd_row),
-      .group_rd_corrected    (group_rd_corrected),
-      .group_rd_uncorrectable(group_rd_uncorrectable),
-      .group_rd_row          (BLOCK_W'(group_rd_row_q)),
-      .misnamed_valid        (valid_p6 && op_p6.misnamed),
-      .misnamed_sub          (op_p6.named_sub),
-      .dwrr_errlog_valid     (dwrr_errlog_valid),
-      .dwrr_errlog_rec       (dwrr_errlog_rec)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_dwrr_ind_valid     (csr_dwrr_ind_valid),
+      .csr_dwrr_ind           (csr_dwrr_ind),
+      .dwrr_csr_ind_valid     (dwrr_csr_ind_valid),
+      .dwrr_csr_ind           (dwrr_csr_ind),
+      .block_rd_en            (block_rd_en),
+      .ind_pending_q          (ind_pending_q),
+      .ind_read               (ind_read),
+      .ind_block_q            (ind_block_q),
+      .bank_rd_data           (bank_rd_data),
+      .link_rd_data           (link_rd_data),
+      .owner_rd_data          (owner_rd_data),
+      .block_rd_block_q       (block_rd_block_q),
+      .bank_rd_corrected      (bank_rd_corrected),
+      .bank_rd_uncorrectable  (bank_rd_uncorrectable),
+      .link_rd_corrected      (link_rd_corrected),
+      .link_rd_uncorrectable  (link_rd_uncorrectable),
+      .owner_rd_corrected     (owner_rd_corrected && !flush_owner_read_q),
+      .owner_rd_uncorrectable (owner_rd_uncorrectable && !flush_owner_read_q),
+      .free_rd_corrected      (free_rd_corrected),
+      .free_rd_uncorrectable  (free_rd_uncorrectable),
+      .free_rd_row            (free_rd_row),
+      .group_rd_corrected     (group_rd_corrected),
+      .group_rd_uncorrectable (group_rd_uncorrectable),
+      .group_rd_row           (BLOCK_W'(group_rd_row_q)),
+      .quanta_rd_corrected    (quanta_rd_corrected),
+      .quanta_rd_uncorrectable(quanta_rd_uncorrectable),
+      .quanta_rd_row          (quanta_rd_row),
+      .saved_rd_corrected     (saved_rd_corrected),
+      .saved_rd_uncorrectable (saved_rd_uncorrectable),
+      .saved_rd_row           (SUB_W'(saved_rd_row_q)),
+      .misnamed_valid         (valid_p6 && op_p6.misnamed),
+      .misnamed_sub           (op_p6.named_sub),
+      .dwrr_errlog_valid      (dwrr_errlog_valid),
+      .dwrr_errlog_rec        (dwrr_errlog_rec)
   );
 
   assign owner_rd_en = ind_read;
@@ -1376,6 +1389,12 @@ module vhq_dwrr
       .init_done       (saved_init_done),
       .scrub_report    (saved_scrub)
   );
+
+  always_ff @(posedge clk) begin
+    if (saved_rd_en) begin
+      saved_rd_row_q <= issue_sub;
+    end
+  end
 
   // An uncorrectable row is taken as no saved deficit.
   assign saved_p1 = saved_rd_uncorrectable ? '0 : saved_deficit_t'(saved_rd_data);
@@ -1532,7 +1551,7 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected,
+                           op_p6, refile_source_p2, refile_ring_p1,
                            saved_scrub, older_next_p1.valid, older_next_p1.sub};
 
 endmodule

@@ -48,6 +48,8 @@ package vhq_dwrr_pkg;
   localparam int unsigned RAM_ID_OWNER = 5;
   localparam int unsigned RAM_ID_FREE = 6;
   localparam int unsigned RAM_ID_GROUP = 7;
+  localparam int unsigned RAM_ID_QUANTA = 8;
+  localparam int unsigned RAM_ID_SAVED = 9;
 
   // ---------------------------------------------------------------------------
   // Wheel entry, one per bank row

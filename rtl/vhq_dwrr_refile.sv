@@ -12,31 +12,35 @@ module vhq_dwrr_refile
     localparam int unsigned SUB_ADDR_W    = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1,
     localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    output logic                          refile_init_done,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    output logic                                        refile_init_done,
     // subscriber rows copied by a commit
-    input  logic                          reconf_dwrr_subcfg_valid,
-    input  logic         [     SUB_W-1:0] reconf_dwrr_subcfg_sub,
-    input  sub_cfg_t                      reconf_dwrr_subcfg,
-    output logic                          dwrr_reconf_refile_busy,
+    input  logic                                        reconf_dwrr_subcfg_valid,
+    input  logic                       [     SUB_W-1:0] reconf_dwrr_subcfg_sub,
+    input  sub_cfg_t                                    reconf_dwrr_subcfg,
+    output logic                                        dwrr_reconf_refile_busy,
     // issue
-    input  logic         [NUM_GROUPS-1:0] group_busy_q,
-    output logic                          refile_request,
-    input  logic                          refile_issue,
-    output dwrr_op_t                      refile_op,
-    output logic         [   BLOCK_W-1:0] refile_block,
-    output logic         [NUM_GROUPS-1:0] refile_hold,
+    input  logic                       [NUM_GROUPS-1:0] group_busy_q,
+    output logic                                        refile_request,
+    input  logic                                        refile_issue,
+    output dwrr_op_t                                    refile_op,
+    output logic                       [   BLOCK_W-1:0] refile_block,
+    output logic                       [NUM_GROUPS-1:0] refile_hold,
     // stage 1: the entry filed again, with its new quantum
-    output ring_entry_t                   refile_entry_p1,
+    output ring_entry_t                                 refile_entry_p1,
     // stage 6: result of a refile operation
-    input  logic                          refile_done_p6,
-    input  dwrr_op_t                      op_p6,
-    input  group_state_t                  state_final_p6,
-    input  ring_entry_t                   refile_taken_p6,
-    input  logic         [   BLOCK_W-1:0] refile_taken_block_p6,
-    input  logic         [     POS_W-1:0] refile_taken_pos_p6,
-    output vhq_ram_pkg::scrub_report_t refile_scrub
+    input  logic                                        refile_done_p6,
+    input  dwrr_op_t                                    op_p6,
+    input  group_state_t                                state_final_p6,
+    input  ring_entry_t                                 refile_taken_p6,
+    input  logic                       [   BLOCK_W-1:0] refile_taken_block_p6,
+    input  logic                       [     POS_W-1:0] refile_taken_pos_p6,
+    output vhq_ram_pkg::scrub_report_t                  refile_scrub,
+    // quanta RAM read errors
+    output logic                                        refile_rd_corrected,
+    output logic                                        refile_rd_uncorrectable,
+    output logic                       [     SUB_W-1:0] refile_rd_row
 );
 
   localparam int unsigned ROW_W = $bits(refile_quantum_t);
@@ -57,6 +61,7 @@ module vhq_dwrr_refile
   logic                                quantum_rd_corrected;
   logic                                quantum_rd_uncorrectable;
   refile_quantum_t                     quantum_old;
+  logic            [   SUB_ADDR_W-1:0] quantum_rd_row_q;
   logic                                quantum_changed;
 
   logic            [   NUM_GROUPS-1:0] pending_q;
@@ -135,6 +140,16 @@ module vhq_dwrr_refile
       stream_valid_q <= reconf_dwrr_subcfg_valid;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (quantum_rd_en) begin
+      quantum_rd_row_q <= quantum_rd_addr;
+    end
+  end
+
+  assign refile_rd_corrected     = quantum_rd_corrected;
+  assign refile_rd_uncorrectable = quantum_rd_uncorrectable;
+  assign refile_rd_row           = SUB_W'(quantum_rd_row_q);
 
   always_ff @(posedge clk) begin
     if (reconf_dwrr_subcfg_valid) begin
@@ -341,7 +356,7 @@ module vhq_dwrr_refile
 
   // Read errors of this RAM are not reported, see the datasheet limits.
   logic unused_fields;
-  assign unused_fields = ^{quantum_rd_corrected, reconf_dwrr_subcfg.recip_weight,
+  assign unused_fields = ^{reconf_dwrr_subcfg.recip_weight,
                            reconf_dwrr_subcfg.class_profile, reconf_dwrr_subcfg.shaper_profile,
                            op_p6, state_final_p6, list_next_p6, list_same_p6};
 

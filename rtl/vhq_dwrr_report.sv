@@ -38,6 +38,12 @@ module vhq_dwrr_report
     input  logic                                      group_rd_corrected,
     input  logic                                      group_rd_uncorrectable,
     input  logic     [      BLOCK_W-1:0]              group_rd_row,
+    input  logic                                      quanta_rd_corrected,
+    input  logic                                      quanta_rd_uncorrectable,
+    input  logic     [        SUB_W-1:0]              quanta_rd_row,
+    input  logic                                      saved_rd_corrected,
+    input  logic                                      saved_rd_uncorrectable,
+    input  logic     [        SUB_W-1:0]              saved_rd_row,
     // records that name another subscriber than the head
     input  logic                                      misnamed_valid,
     input  logic     [        SUB_W-1:0]              misnamed_sub,
@@ -46,7 +52,7 @@ module vhq_dwrr_report
     output err_rec_t                                  dwrr_errlog_rec
 );
 
-  localparam int unsigned RAMS = 8;
+  localparam int unsigned RAMS = 10;
 
   logic                                  ind_bad_q;
   logic                                  ind_read_q;
@@ -122,22 +128,28 @@ module vhq_dwrr_report
       ram_corrected[RAM_ID_BANK0+bank]     = bank_rd_corrected[bank];
       ram_uncorrectable[RAM_ID_BANK0+bank] = bank_rd_uncorrectable[bank];
     end
-    ram_corrected[RAM_ID_LINK]      = link_rd_corrected;
-    ram_uncorrectable[RAM_ID_LINK]  = link_rd_uncorrectable;
-    ram_corrected[RAM_ID_OWNER]     = owner_rd_corrected;
-    ram_uncorrectable[RAM_ID_OWNER] = owner_rd_uncorrectable;
-    ram_corrected[RAM_ID_FREE]      = free_rd_corrected;
-    ram_uncorrectable[RAM_ID_FREE]  = free_rd_uncorrectable;
-    ram_corrected[RAM_ID_GROUP]     = group_rd_corrected;
-    ram_uncorrectable[RAM_ID_GROUP] = group_rd_uncorrectable;
+    ram_corrected[RAM_ID_LINK]       = link_rd_corrected;
+    ram_uncorrectable[RAM_ID_LINK]   = link_rd_uncorrectable;
+    ram_corrected[RAM_ID_OWNER]      = owner_rd_corrected;
+    ram_uncorrectable[RAM_ID_OWNER]  = owner_rd_uncorrectable;
+    ram_corrected[RAM_ID_FREE]       = free_rd_corrected;
+    ram_uncorrectable[RAM_ID_FREE]   = free_rd_uncorrectable;
+    ram_corrected[RAM_ID_GROUP]      = group_rd_corrected;
+    ram_uncorrectable[RAM_ID_GROUP]  = group_rd_uncorrectable;
+    ram_corrected[RAM_ID_QUANTA]     = quanta_rd_corrected;
+    ram_uncorrectable[RAM_ID_QUANTA] = quanta_rd_uncorrectable;
+    ram_corrected[RAM_ID_SAVED]      = saved_rd_corrected;
+    ram_uncorrectable[RAM_ID_SAVED]  = saved_rd_uncorrectable;
   end
 
   always_comb begin
     for (int ram = 0; ram < RAMS; ram++) begin
       ram_row[ram] = block_rd_block_q;
     end
-    ram_row[RAM_ID_FREE]  = free_rd_row;
-    ram_row[RAM_ID_GROUP] = group_rd_row;
+    ram_row[RAM_ID_FREE]   = free_rd_row;
+    ram_row[RAM_ID_GROUP]  = group_rd_row;
+    ram_row[RAM_ID_QUANTA] = BLOCK_W'(quanta_rd_row);
+    ram_row[RAM_ID_SAVED]  = BLOCK_W'(saved_rd_row);
   end
 
   always_comb begin
