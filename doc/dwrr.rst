@@ -68,6 +68,8 @@ Port                           Direction  Behaviour
 ``dwrr_reconf_refile_busy``    out        high from a changed row until every group
                                           it marked has been refiled
 ``dwrr_errlog_valid/rec``      out        RAM error records, source ``SRC_DWRR``
+``dwrr_csr_rekeys``            out        re-keys applied (32 bits, saturating), read
+                                          as ``REKEYS``
 =============================  =========  ==============================================
 
 The parameters and the sizes derived from them are listed below.
@@ -91,7 +93,7 @@ every slot is empty.
 1.3 Wheel entry
 ===============
 
-Each bank row holds one ``ring_entry_t`` of 117 bits, listed below from the
+Each bank row holds one ``ring_entry_t`` of 118 bits, listed below from the
 most significant field.
 
 =================  ====  =====================================================
@@ -105,7 +107,7 @@ Field              Bits  Meaning
 ``lag``            16    rounds it is credited in round ``due``
 ``quantum``        16    quantum (bytes per round) it was filed with
 ``quantum_recip``  24    reciprocal of the quantum, see section 1.6
-``generation``     1     the subscriber's generation when the entry was filed,
+``generation``     2     the subscriber's generation when the entry was filed,
                          see section 1.7
 =================  ====  =====================================================
 
@@ -252,29 +254,39 @@ SUB_EV_ACTIVATE     group has a head                file with deficit S on the w
 SUB_EV_ACTIVATE     group empty, S + quantum >= N   subscriber becomes head with                GROUP_EV_ACTIVATE
                                                     D = S + quantum, S cleared
 SUB_EV_ACTIVATE     group empty, S + quantum < N    file with deficit S, walk, S cleared        GROUP_EV_ACTIVATE
-SUB_EV_REKEY        held in the excess ring, no     file on the committed ring as a joiner      none
-                    stale entry left                with deficit 0
+SUB_EV_REKEY        held in the excess ring, a      file on the committed ring as a joiner      none
+                    generation free                 with deficit 0, counted
+SUB_EV_REKEY        the group's head, excess tier   head tier set to committed, counted         GROUP_EV_RESELECT
+SUB_EV_REKEY        the group's head, committed     none, counted                               none
+                    tier
 SUB_EV_REKEY        otherwise                       dropped                                     none
 ==================  ==============================  ==========================================  =================
 
 A re-key names its subscriber in ``head.sub``, and the record's head must be
 the one the subscriber was filed with, because the new entry takes its class
-and length from it. A re-key of the group's head is dropped, and the head's
-next SUB_EV_SERVED files it in the tier that record carries.
+and length from it. A re-key of the group's head keeps the head and its
+deficit and only sets its tier. When the tier changes, the record is
+answered in stage 1 as a GROUP_EV_RESELECT that carries the head with the
+committed tier, so the port stage re-heads the group at once (port
+datasheet, section 1.6). A port stage that has a decision of the group
+outstanding drops the re-head, and the SERVED record of that decision brings
+the head's tier. Every applied re-key adds one to ``dwrr_csr_rekeys``.
 
 The saved RAM holds one row per subscriber (a valid bit and a 16-bit
-deficit). It is read when an event issues and written in stage 6. Three
-flops per subscriber follow the write-back stage: held in the excess ring,
-stale entry left, and generation. A re-key cannot take the held entry out
-of its slot, so the entry is left in place and the subscriber's generation
-is inverted. The new entry carries the new generation. In stage 2 the
-generation of each entry of the block read is compared with its
-subscriber's, and the walk of stage 5 drops a stale entry that it meets
-ahead of the new head. Cascades and refiles move stale entries like any
-other. A stale entry stays in the excess ring's entry count until it is
-dropped, and the walk passes rounds that hold only stale entries. Because
-the generation is one bit, a second re-key of the subscriber is dropped
-while its stale entry is still on the wheel.
+deficit). It is read when an event issues and written in stage 6. Seven
+flops per subscriber follow the write-back stage: held in the excess ring, a
+2-bit generation, and four stale marks, one per generation. A re-key cannot
+take the held entry out of its slot, so the entry is left in place, the
+stale mark of its generation is set, and the subscriber takes the lowest
+generation that is neither its own nor marked stale. The new entry carries
+that generation. In stage 2 the generation of each entry of the block read
+is compared with its subscriber's, and the walk of stage 5 drops a stale
+entry that it meets ahead of the new head and clears its mark. Cascades and
+refiles move stale entries like any other. A stale entry stays in the excess
+ring's entry count until it is dropped, and the walk passes rounds that hold
+only stale entries. A subscriber can therefore be re-keyed any number of
+times, with up to three of its stale entries on the wheel at once. A re-key
+that finds all three waiting is dropped.
 
 1.8 Storage
 ===========
@@ -286,7 +298,7 @@ chooses.
 =============  ======  ==========  ===========  ===========================  ======
 RAM            Rows    Data bits   Stored bits  Macros (fakeregfile_128x64)   Count
 =============  ======  ==========  ===========  ===========================  ======
-Entry banks    2,056   117 (x 4)   133 (x 4)    17 deep, 3 wide, 4 banks     204
+Entry banks    2,056   118 (x 4)   134 (x 4)    17 deep, 3 wide, 4 banks     204
 Group state    256     2,567       2,894        2 deep, 46 wide              92
 Link           2,056   12          18           17 deep, 1 wide              17
 Owner          2,056   9           14           17 deep, 1 wide              17
@@ -295,10 +307,11 @@ Quanta         2,048   48          55           16 deep, 1 wide              16
 Saved          2,048   17          23           16 deep, 1 wide              16
 =============  ======  ==========  ===========  ===========================  ======
 
-This is 1,820,328 data bits in 379 macros, and 6,144 flops hold the three
-marks of every subscriber. The quanta and saved RAMs and the 62 candidate
-bits of the group row were added after the last synthesis run, so their
-macros follow from the wrapper's sizing rule and were not synthesized. A
+This is 1,828,552 data bits in 379 macros, and 14,336 flops hold the seven
+marks of every subscriber. The quanta and saved RAMs, the 62 candidate bits
+of the group row and the 2-bit generations were added after the last
+synthesis run, so their macros follow from the wrapper's sizing rule and
+were not synthesized. A
 group row holds the head (47 bits), two candidates of 30 bits (valid, ring,
 subscriber, class and length), a drained flag per ring, and two wheels of
 1,229 bits: round counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
@@ -530,16 +543,17 @@ another table or a row past the last block is answered with ``error`` set.
 ==========  =========  =============================
 Bits        Width      Content
 ==========  =========  =============================
-488 to 480  9          owner (group, tier)
-479 to 468  12         next block
-467 to 351  117        entry at position 3
-350 to 0    351        entries at positions 2 to 0
+492 to 484  9          owner (group, tier)
+483 to 472  12         next block
+471 to 354  118        entry at position 3
+353 to 0    354        entries at positions 2 to 0
 ==========  =========  =============================
 
 Corrected and uncorrectable reads are reported with ``ERR_RAM_CORRECTED`` or
 ``ERR_RAM_UNCORRECTED``, source ``SRC_DWRR``, the RAM number below and the
-block number (the group number for the group RAM) as the index. One record
-is sent per cycle, uncorrectable first, then the lowest RAM number.
+block number as the index (the group number for the group RAM, and the
+subscriber for the quanta and saved RAMs). One record is sent per cycle,
+uncorrectable first, then the lowest RAM number.
 
 A record that does not name its group's head (section 1.7) is reported with
 ``ERR_GROUP_EVENT``, source ``SRC_DWRR``, RAM number 0 and the named
@@ -555,6 +569,8 @@ RAM number  RAM
 5           owner
 6           free list
 7           group state
+8           quanta
+9           saved
 ==========  ==================
 
 1.12 Verification
@@ -615,8 +631,10 @@ dwrr_refile_large             300 senders of 9,216-byte frames in group 0, six o
 dwrr_shaping                  4 groups of 48 subscribers, half in the excess tier, 15% of
                               served records shaped, returns in either tier, shaped
                               activations of idle subscribers, re-keys of subscribers held
-                              in the excess ring, of heads and of others, each case reached
-                              and at least one stale entry dropped
+                              in the excess ring (some beside a stale entry of their own),
+                              of heads and of others, each case reached, at least one
+                              stale entry dropped, re-heads compared with the model, and
+                              ``dwrr_csr_rekeys`` equal to the model's applied re-keys
 dwrr_r2_4_committed_waiting   one committed subscriber with 9,216-byte frames and a 64-byte
                               quantum beside seven excess subscribers with 1,500-byte
                               quanta, the committed entry chosen while excess entries wait
@@ -626,8 +644,9 @@ The model keeps the entry that a re-key leaves behind, marked stale, in the
 excess ring. It passes a round that holds only stale entries and drops them,
 as the engine does, and never offers a stale entry as a candidate. The
 testbench sends a re-key only for a subscriber of a group with no record
-outstanding and without a stale entry in the model, because the engine may
-drop such an entry earlier than the model does.
+outstanding and with fewer than three stale entries in the model. The engine
+drops a stale entry no later than the model, so it then has a free
+generation too.
 
 A quanta commit in the testbench waits until no record is outstanding, sends
 every subscriber row, and waits for ``dwrr_reconf_refile_busy`` to fall. The
@@ -645,8 +664,9 @@ Assertion                     Rule
                               on no wheel, taken only from its own group's
                               wheel, and never on a wheel while it is head.
                               An entry of another generation than its
-                              subscriber's is stale: a re-key makes at most
-                              one, from an entry held in the excess ring,
+                              subscriber's is stale: a re-key makes one, from
+                              an entry held in the excess ring, no two stale
+                              entries of a subscriber share a generation,
                               and a stale entry is only moved or dropped
 ``a_active_present_once``     while no event of its group is in the engine, an
                               active subscriber is exactly once on its group's
@@ -720,8 +740,8 @@ Events of a group being refiled wait in the parking slots, as behind a
 cascade. Four activations of that group fill them, and the input then waits
 for the end of the refile, up to 7 (2n + 2) cycles for n entries.
 
-Read errors of the quanta RAM are corrected but not reported, and an
-uncorrectable row only marks its groups for a refile. A refile takes every
+An uncorrectable row of the quanta RAM is reported and marks its groups for
+a refile. A refile takes every
 entry of the group, including those whose quanta did not change. The
 membership proof does not drive the commit rows, so it does
 not cover the refile. The group's head keeps its deficit and takes the new
@@ -729,16 +749,16 @@ quantum at its next event.
 
 A re-keyed subscriber joins the committed ring with no deficit, because the
 deficit of its excess entry cannot be read without searching the slot. It
-loses less than one frame of credit. A re-key is also dropped while an
-earlier re-key's stale entry of the same subscriber is still on the wheel,
-and the group record keeps the head's excess tier until the head's next
-event. Read errors of the saved RAM are corrected but not reported, and an
-uncorrectable row is taken as no saved deficit. The saved RAM is not
+loses less than one frame of credit. A re-key is dropped while three stale
+entries of the same subscriber are on the wheel. An uncorrectable row of the
+saved RAM is reported and taken as no saved deficit. The saved RAM is not
 scrubbed. A flush clears the excess mark of every subscriber, so re-keys are
 dropped until each subscriber is filed again. A stale entry that a flush
-removes leaves its subscriber's stale mark set, and every later re-key of
-that subscriber is dropped, its next filing taking the committed tier. The membership proof sends
-neither shaped records nor re-keys.
+removes leaves the stale mark of its generation set, so the subscriber has
+one generation fewer for later re-keys, and none after three such flushes.
+An activation into the committed ring beside a head of the excess tier
+sends no re-head, and the head gives way at its next event. The membership
+proof sends neither shaped records nor re-keys.
 
 A non-uniform cascade holds its group for up to n accesses of six cycles. A
 sender of small frames among many subscribers whose large frames fall due in
