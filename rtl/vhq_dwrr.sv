@@ -771,7 +771,7 @@ module vhq_dwrr
 
   always_comb begin
     answer_head_p1          = '0;
-    answer_head_p1.kind     = op_p1.rekey ? GROUP_EV_RESELECT : op_p1.out_kind;
+    answer_head_p1.kind     = op_p1.out_kind;
     answer_head_p1.group    = op_p1.group;
     answer_head_p1.cfg_bank = op_p1.cfg_bank;
     answer_head_p1.head     = plan_answer_head_p1;
@@ -941,7 +941,7 @@ module vhq_dwrr
       end
     end
 
-    // A filed entry takes its subscriber's generation, and a re-key the next
+    // A filed entry takes its subscriber's generation, and a re-key a free
     // one. A refiled entry keeps its own.
     if (valid_pipe[2] && !op_pipe[2].refile) begin
       entry_new_pipe[3].generation <= op_pipe[2].rekey ? generation_new_p2 :
