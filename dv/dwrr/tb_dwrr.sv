@@ -20,6 +20,10 @@ module tb_dwrr;
   localparam store_kind_e BANK_KIND = store_kind(BANK_DEPTH, BANK_STORED_W);
   localparam int unsigned BANK_TILE_ROWS = store_rows(BANK_KIND);
   localparam int unsigned BANK_TILE_COLS = store_cols(BANK_KIND);
+  localparam int unsigned QUANTA_STORED_W = stored_width($bits(refile_quantum_t));
+  localparam store_kind_e QUANTA_KIND = store_kind(NUM_SUBS, QUANTA_STORED_W);
+  localparam int unsigned QUANTA_TILE_ROWS = store_rows(QUANTA_KIND);
+  localparam int unsigned QUANTA_TILE_COLS = store_cols(QUANTA_KIND);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -347,8 +351,6 @@ module tb_dwrr;
         model_file(group, 0, entry);
         rekeys_moved++;
       end else if (model_valid[group] && (model_head[group].sub == event_in.head.sub)) begin
-        // a head that changes tier is re-headed at the port stage
-        emits = (model_tier[group] != TIER_COMMITTED);
         model_tier[group] = TIER_COMMITTED;
         rekeys_held_head++;
       end
@@ -401,8 +403,8 @@ module tb_dwrr;
     end
     record = '0;
     unique case (event_in.kind)
-      SUB_EV_ACTIVATE:               record.kind = GROUP_EV_ACTIVATE;
-      SUB_EV_RESELECT, SUB_EV_REKEY: record.kind = GROUP_EV_RESELECT;
+      SUB_EV_ACTIVATE, SUB_EV_REKEY: record.kind = GROUP_EV_ACTIVATE;
+      SUB_EV_RESELECT:               record.kind = GROUP_EV_RESELECT;
       default:                       record.kind = GROUP_EV_SERVED;
     endcase
     record.group = GROUP_W'(group);
@@ -686,11 +688,12 @@ module tb_dwrr;
   end
 
   // ---------------------------------------------------------------------------
-  // Error records and backdoor bit flips in bank 0
+  // Error records and backdoor bit flips in bank 0 and the quanta RAM
   // ---------------------------------------------------------------------------
 
   bit          errors_expected;
   err_cause_e  error_cause_wanted;
+  int unsigned error_ram_wanted;
   int unsigned error_row_wanted;
   int unsigned error_records;
   event        flip_event;
@@ -702,15 +705,16 @@ module tb_dwrr;
       if (!errors_expected) begin
         fail("unexpected error record");
       end else if ((dwrr_errlog_rec.cause != error_cause_wanted)
-          || (dwrr_errlog_rec.source != SRC_DWRR) || (dwrr_errlog_rec.ram != 4'd0)
+          || (dwrr_errlog_rec.source != SRC_DWRR) || (dwrr_errlog_rec.ram != 4'(error_ram_wanted))
           || (dwrr_errlog_rec.index != QUEUE_W'(error_row_wanted))) begin
         fail($sformatf(
-             "error record cause %0d source %0d ram %0d index %0d, want cause %0d ram 0 index %0d",
+             "error record cause %0d source %0d ram %0d index %0d, want cause %0d ram %0d index %0d",
              dwrr_errlog_rec.cause,
              dwrr_errlog_rec.source,
              dwrr_errlog_rec.ram,
              dwrr_errlog_rec.index,
              error_cause_wanted,
+             error_ram_wanted,
              error_row_wanted
              ));
       end else begin
@@ -744,6 +748,37 @@ module tb_dwrr;
     flip_row = row;
     flip_bit = bit_index;
     ->flip_event;
+    #0;
+  endtask
+
+  event quanta_flip_event;
+
+  if (QUANTA_KIND == STORE_FLOPS) begin : g_quanta_flip
+    always @(quanta_flip_event) begin
+      u_dut.u_refile.u_quantum.g_copy[0].u_array.g_flops.u_flops.mem[flip_row][flip_bit] ^= 1'b1;
+    end
+  end else begin : g_quanta_flip
+    for (
+        genvar row_tile = 0; row_tile < ceil_div(NUM_SUBS, QUANTA_TILE_ROWS); row_tile++
+    ) begin : g_row
+      for (
+          genvar col_tile = 0; col_tile < ceil_div(QUANTA_STORED_W, QUANTA_TILE_COLS); col_tile++
+      ) begin : g_col
+        always @(quanta_flip_event) begin
+          if ((flip_row / QUANTA_TILE_ROWS == row_tile)
+              && (flip_bit / QUANTA_TILE_COLS == col_tile)) begin
+            u_dut.u_refile.u_quantum.g_copy[0].u_array.g_tiles.g_row[row_tile].g_col[col_tile].g_macro.u_macro.mem[
+                flip_row%QUANTA_TILE_ROWS][flip_bit%QUANTA_TILE_COLS] ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic quanta_flip(int unsigned row, int unsigned bit_index);
+    flip_row = row;
+    flip_bit = bit_index;
+    ->quanta_flip_event;
     #0;
   endtask
 
@@ -1110,6 +1145,8 @@ module tb_dwrr;
   task automatic check_errors();
     ind_rsp_t rsp;
     ind_rsp_t clean;
+    int unsigned quanta_sub;
+    error_ram_wanted   = RAM_ID_BANK0;
     error_cause_wanted = ERR_RAM_CORRECTED;
     error_row_wanted   = u_dut.walk_block_q[0];
     indirect_read(error_row_wanted, 1'b0, TBL_RING, clean);
@@ -1135,6 +1172,30 @@ module tb_dwrr;
     end
     $display("MEASURE dwrr_errors corrected_row=%0d uncorrectable_row=%0d", u_dut.walk_block_q[0],
              error_row_wanted);
+
+    // The test commits no quanta, so every quanta row holds zero, and a row
+    // copied again with zero reads it without marking a refile.
+    error_records = 0;
+    error_ram_wanted = RAM_ID_QUANTA;
+    error_cause_wanted = ERR_RAM_CORRECTED;
+    quanta_sub = $urandom % subs_used;
+    error_row_wanted = quanta_sub;
+    quanta_flip(quanta_sub, $urandom % QUANTA_STORED_W);
+    reconf_dwrr_subcfg_valid <= 1'b1;
+    reconf_dwrr_subcfg_sub <= SUB_W'(quanta_sub);
+    reconf_dwrr_subcfg <= '0;
+    reconf_dwrr_subcfg.group <= GROUP_W'(sub_group[quanta_sub]);
+    @(posedge clk);
+    reconf_dwrr_subcfg_valid <= 1'b0;
+    repeat (6) @(posedge clk);
+    if ((error_records != 1) || dwrr_reconf_refile_busy) begin
+      fail($sformatf(
+           "corrected quanta error reported %0d times, want once, refile %s",
+           error_records,
+           dwrr_reconf_refile_busy ? "busy" : "idle"
+           ));
+    end
+    $display("MEASURE dwrr_errors quanta_row=%0d", quanta_sub);
   endtask
 
   // A served record that names a subscriber other than the group's head is
