@@ -599,7 +599,9 @@ dwrr_turnaround               64 groups, events one per two cycles, mean turnaro
 dwrr_backpressure             ``dwrr_port_head_ready`` high 30% of cycles
 dwrr_reselect                 re-headed and deferred subscribers
 dwrr_errors                   one and two flipped bits in bank 0, reported once each as
-                              corrected and uncorrectable, corrected data read back
+                              corrected and uncorrectable, corrected data read back, then
+                              one flipped bit in a quanta row reported once as corrected
+                              when a commit row reads it, with no refile
 dwrr_group_event              after the traffic of 32 subscribers in 4 groups, one
                               SUB_EV_SERVED that names a subscriber other than the head,
                               no record and one ``ERR_GROUP_EVENT`` for it, then a
