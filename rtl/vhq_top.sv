@@ -436,6 +436,8 @@ module vhq_top
   logic     dwrr_repeat_valid;
   err_rec_t dwrr_repeat_rec;
 
+  logic [31:0] dwrr_csr_rekeys;
+
   vhq_dwrr #(
     .NUM_SUBS  (NUM_SUBS),
     .NUM_GROUPS(NUM_GROUPS)
@@ -471,7 +473,8 @@ module vhq_top
     .dwrr_integ_block_used   (dwrr_audit_block_used),
     .dwrr_errlog_valid       (dwrr_repeat_valid),
     .dwrr_errlog_rec         (dwrr_repeat_rec),
-    .dwrr_integ_scrub        (dwrr_integ_scrub)
+    .dwrr_integ_scrub        (dwrr_integ_scrub),
+    .dwrr_csr_rekeys         (dwrr_csr_rekeys)
   );
 
   // ---------------------------------------------------------------------------
@@ -1061,10 +1064,8 @@ module vhq_top
   );
 
   // Re-keys applied, counted in REKEYS
-  logic [31:0]                dwrr_csr_rekeys;
   logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
 
-  assign dwrr_csr_rekeys = '0;
   assign heap_csr_rekeys = '0;
 
   vhq_csr #(
