@@ -218,9 +218,9 @@ parking slots, because its view queues behind the view of the older entry,
 which waits while that entry is buffered. Parked records that passed it
 would otherwise fill the slots and keep the older entry out for good. A loop
 record therefore waits behind a record of another group only for a parking
-slot, records of one group keep their order, and an
-offered record with nothing ahead of it goes straight to stage 0. A subscriber hazard
-or full parking slots hold the buffer, not the port's decision register, and
+slot, records of one group keep their order, and an offered record with
+nothing ahead of it goes straight to stage 0. A subscriber hazard or full
+parking slots hold the buffer, not the port's decision register, and
 the views that wait for a held record do not hold the queue table's
 commands.
 
@@ -586,8 +586,8 @@ activated before its return. Every test starts from a random register state.
 The checker ``vhq_csel_chk`` holds the handshake, lane, hazard, queue,
 head-choice, loop and deferral assertions, among them a bound of 256 cycles
 on a buffered record held out of full parking slots while its own view
-waits, and ``vhq_csel_shape_chk`` the
-answer slots, the answers to drop and the shaping state.
+waits, and ``vhq_csel_shape_chk`` the answer slots, the answers to drop and
+the shaping state.
 
 The table below lists the tests and their results.
 
