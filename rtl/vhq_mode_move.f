@@ -1,5 +1,6 @@
 rtl/vhq_pkg.sv
 rtl/vhq_ram_pkg.sv
+rtl/vhq_integ_rebuild_pkg.sv
 rtl/vhq_rst_sync.sv
 rtl/vhq_secded_enc.sv
 rtl/vhq_secded_dec.sv

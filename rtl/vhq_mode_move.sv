@@ -5,57 +5,73 @@
 
 module vhq_mode_move
   import vhq_pkg::*;
+  import vhq_integ_rebuild_pkg::mirror_slot_t;
+  import vhq_integ_rebuild_pkg::mirror_rows;
+  import vhq_integ_rebuild_pkg::MIRROR_SLOTS;
 #(
-    parameter int unsigned NUM_GROUPS = 256
+    parameter  int unsigned NUM_GROUPS   = 256,
+    parameter  int unsigned NUM_SUBS     = 2048,
+    localparam int unsigned SCAN_ROW_W   = SUB_W - 3,
+    localparam int unsigned MIRROR_ROW_W = $clog2(mirror_rows(NUM_SUBS))
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     active_bank,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          active_bank,
     // start, from the router
-    input  logic                                     route_move_start,
-    input  logic                       [GROUP_W-1:0] route_move_group,
-    input  logic                                     route_move_from_heap,
-    input  logic                       [ HEAP_W-1:0] route_move_from_engine,
-    input  logic                                     route_move_to_heap,
-    input  logic                       [ HEAP_W-1:0] route_move_to_engine,
-    input  logic                                     route_move_owed_none,
+    input  logic                                          route_move_start,
+    input  logic                       [     GROUP_W-1:0] route_move_group,
+    input  logic                                          route_move_from_heap,
+    input  logic                       [      HEAP_W-1:0] route_move_from_engine,
+    input  logic                                          route_move_to_heap,
+    input  logic                       [      HEAP_W-1:0] route_move_to_engine,
+    input  logic                                          route_move_owed_none,
+    input  logic                                          route_move_scan,
+    input  logic                                          route_move_unfiled,
     // migration state, to the router and the merge
-    output logic                                     move_busy,
-    output logic                       [GROUP_W-1:0] move_group,
-    output logic                                     move_divert,
-    output logic                                     move_carried,
-    output logic                                     move_carried_seen,
-    output logic                                     move_from_heap,
-    output logic                       [ HEAP_W-1:0] move_from_engine,
-    output logic                                     move_done,
-    output logic                                     move_to_heap,
-    output logic                       [ HEAP_W-1:0] move_to_engine,
+    output logic                                          move_busy,
+    output logic                       [     GROUP_W-1:0] move_group,
+    output logic                                          move_divert,
+    output logic                                          move_carried,
+    output logic                                          move_carried_seen,
+    output logic                                          move_from_heap,
+    output logic                       [      HEAP_W-1:0] move_from_engine,
+    output logic                                          move_done,
+    output logic                                          move_to_heap,
+    output logic                       [      HEAP_W-1:0] move_to_engine,
     // records for the engines
-    output logic                                     move_route_valid,
-    input  logic                                     move_route_ready,
-    output sub_head_t                                move_route_head,
-    output logic                                     move_route_heap,
-    output logic                       [ HEAP_W-1:0] move_route_engine,
+    output logic                                          move_route_valid,
+    input  logic                                          move_route_ready,
+    output sub_head_t                                     move_route_head,
+    output logic                                          move_route_heap,
+    output logic                       [      HEAP_W-1:0] move_route_engine,
     // group records of the migrating group
-    input  logic                                     merge_move_valid,
-    input  group_head_t                              merge_move_head,
+    input  logic                                          merge_move_valid,
+    input  group_head_t                                   merge_move_head,
     // group records taken by the port stage
-    input  logic                                     merge_move_taken,
-    input  group_head_t                              merge_move_taken_head,
+    input  logic                                          merge_move_taken,
+    input  group_head_t                                   merge_move_taken_head,
     // subscriber table
-    output logic                                     move_reconf_rd_en,
-    output logic                                     move_reconf_bank,
-    output logic                       [  SUB_W-1:0] move_reconf_sub,
-    input  logic                                     reconf_move_grant,
-    input  logic                                     reconf_move_valid,
-    input  sub_cfg_t                                 reconf_move_subcfg,
+    output logic                                          move_reconf_rd_en,
+    output logic                                          move_reconf_bank,
+    output logic                       [       SUB_W-1:0] move_reconf_sub,
+    input  logic                                          reconf_move_grant,
+    input  logic                                          reconf_move_valid,
+    input  sub_cfg_t                                      reconf_move_subcfg,
+    // scan of the location table and the head-length mirror
+    output logic                                          move_loc_rd_valid,
+    output logic                       [  SCAN_ROW_W-1:0] move_loc_rd_row,
+    input  sub_loc_e                   [LOC_ROW_SUBS-1:0] loc_move_rd_data,
+    output logic                                          move_mirror_rd_en,
+    output logic                       [MIRROR_ROW_W-1:0] move_mirror_row,
+    input  mirror_slot_t               [MIRROR_SLOTS-1:0] mirror_move_slots,
+    input  logic                       [MIRROR_SLOTS-1:0] mirror_move_lost,
     // figures of the last migration
-    output logic                       [       15:0] move_last_cycles,
-    output logic                       [    SUB_W:0] move_last_children,
+    output logic                       [            15:0] move_last_cycles,
+    output logic                       [         SUB_W:0] move_last_children,
     // errors
-    output logic                                     move_errlog_valid,
-    output err_rec_t                                 move_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t               move_integ_scrub
+    output logic                                          move_errlog_valid,
+    output err_rec_t                                      move_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t                    move_integ_scrub
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -64,6 +80,8 @@ module vhq_mode_move
   localparam int unsigned STAMP_SLICE_W = RECIP_W / STAMP_PARTS;
   localparam int unsigned STAMP_PART_W = LEN_W + STAMP_SLICE_W;
   localparam int unsigned STAMP_PAIR_W = STAMP_PART_W + STAMP_SLICE_W;
+  localparam int unsigned SCAN_ROWS = (NUM_SUBS + MIRROR_SLOTS - 1) / MIRROR_SLOTS;
+  localparam int unsigned SCAN_COUNT_W = $clog2(SCAN_ROWS + 1);
 
   typedef enum logic [3:0] {
     MOVE_IDLE,
@@ -77,6 +95,7 @@ module vhq_mode_move
     MOVE_STAMP,
     MOVE_ACTIVATE,
     MOVE_WAIT,
+    MOVE_SCAN,
     MOVE_CLOSE
   } move_state_e;
 
@@ -84,45 +103,69 @@ module vhq_mode_move
   // Signals
   // ---------------------------------------------------------------------------
 
-  move_state_e                                       state_q;
-  logic        [      GROUP_W-1:0]                   group_q;
-  logic                                              bank_q;
-  logic                                              from_heap_q;
-  logic        [       HEAP_W-1:0]                   from_engine_q;
-  logic                                              to_heap_q;
-  logic        [       HEAP_W-1:0]                   to_engine_q;
-  head_t                                             child_q;
-  sub_cfg_t                                          config_q;
-  logic                                              reply_valid_q;
-  head_t                                             reply_head_q;
-  logic                                              carried_seen_q;
-  logic                                              head_missing_q;
-  logic        [             15:0]                   cycles_q;
-  logic        [          SUB_W:0]                   children_q;
-  logic                                              head_missing;
+  move_state_e                                        state_q;
+  logic         [      GROUP_W-1:0]                   group_q;
+  logic                                               bank_q;
+  logic                                               from_heap_q;
+  logic         [       HEAP_W-1:0]                   from_engine_q;
+  logic                                               to_heap_q;
+  logic         [       HEAP_W-1:0]                   to_engine_q;
+  head_t                                              child_q;
+  sub_cfg_t                                           config_q;
+  logic                                               reply_valid_q;
+  head_t                                              reply_head_q;
+  logic                                               carried_seen_q;
+  logic                                               head_missing_q;
+  logic         [             15:0]                   cycles_q;
+  logic         [          SUB_W:0]                   children_q;
+  logic                                               head_missing;
+  logic                                               headless;
+  logic                                               headless_q;
+  logic                                               filing_q;
+
+  // scan for subscribers left unfiled
+  logic                                               scan_start;
+  logic         [ SCAN_COUNT_W-1:0]                   scan_row_q;
+  logic         [ SCAN_COUNT_W-1:0]                   scan_taken_row_q;
+  logic         [ SCAN_COUNT_W-1:0]                   scan_row_s1;
+  logic         [ SCAN_COUNT_W-1:0]                   scan_row_s2;
+  logic                                               scan_needed_q;
+  logic                                               scan_hit;
+  logic                                               scan_read;
+  logic                                               scan_read_s1;
+  logic                                               scan_read_s2;
+  mirror_slot_t [ MIRROR_SLOTS-1:0]                   scan_slots_s2;
+  logic         [ MIRROR_SLOTS-1:0]                   scan_lost_s2;
+  logic         [ MIRROR_SLOTS-1:0]                   scan_match;
+  mirror_slot_t [ MIRROR_SLOTS-1:0]                   scan_slots_q;
+  logic         [ MIRROR_SLOTS-1:0]                   scan_mask_q;
+  logic         [ MIRROR_SLOTS-1:0]                   scan_pick;
+  logic         [              2:0]                   scan_pick_index;
+  logic                                               scan_pop;
+  logic                                               scan_done;
 
   // last head per group
-  logic                                              last_wr_en;
-  logic        [GROUP_INDEX_W-1:0]                   last_wr_group;
-  head_t                                             last_wr_head;
-  logic                                              last_rd_en;
-  head_t                                             last_rd_head;
-  logic                                              last_rd_corrected;
-  logic                                              last_rd_lost;
-  logic                                              last_init_done;
+  logic                                               last_wr_en;
+  logic         [GROUP_INDEX_W-1:0]                   last_wr_group;
+  head_t                                              last_wr_head;
+  logic                                               last_rd_en;
+  head_t                                              last_rd_head;
+  logic                                               last_rd_corrected;
+  logic                                               last_rd_lost;
+  logic                                               last_init_done;
 
   // finish stamp of the moved child
-  logic                                              stamp_in_valid;
-  logic                                              stamp_valid_s1;
-  logic                                              stamp_valid_s2;
-  logic                                              stamp_out_valid;
-  logic        [  STAMP_PARTS-1:0][STAMP_PART_W-1:0] stamp_part_s1;
-  logic        [ STAMP_PAIR_W-1:0]                   stamp_low_s2;
-  logic        [ STAMP_PAIR_W-1:0]                   stamp_high_s2;
-  logic        [      STAMP_W-1:0]                   stamp_finish;
+  logic                                               stamp_in_valid;
+  logic                                               stamp_valid_s1;
+  logic                                               stamp_valid_s2;
+  logic                                               stamp_out_valid;
+  logic         [  STAMP_PARTS-1:0][STAMP_PART_W-1:0] stamp_part_s1;
+  logic         [ STAMP_PAIR_W-1:0]                   stamp_low_s2;
+  logic         [ STAMP_PAIR_W-1:0]                   stamp_high_s2;
+  logic         [      STAMP_W-1:0]                   stamp_finish;
 
   // Fields the migration does not use
-  logic                                              unused_fields;
+  logic                                               unused_fields;
   assign unused_fields = ^{merge_move_taken_head.group, merge_move_taken_head.cfg_bank,
                                merge_move_head.group, merge_move_head.cfg_bank,
                                last_rd_corrected, last_init_done, config_q.group,
@@ -227,7 +270,7 @@ module vhq_mode_move
       end else if ((state_q == MOVE_WAIT) && reply_valid_q) begin
         reply_valid_q <= 1'b0;
       end
-      if (merge_move_valid && (merge_move_head.kind == GROUP_EV_ACTIVATE)) begin
+      if ((merge_move_valid && (merge_move_head.kind == GROUP_EV_ACTIVATE)) || headless) begin
         carried_seen_q <= 1'b1;
       end else if (state_q == MOVE_IDLE) begin
         carried_seen_q <= 1'b0;
@@ -244,6 +287,11 @@ module vhq_mode_move
   // is also the destination's head.
 
   assign head_missing = (state_q == MOVE_HEAD) && (!last_rd_head.valid || last_rd_lost);
+
+  // A group moving to DWRR with no committed head has nothing left in its
+  // heap, and only its unfiled subscribers move. The scan files them as the
+  // group's own activations, answered to the port stage.
+  assign headless = head_missing && !last_rd_lost && !to_heap_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,7 +334,11 @@ module vhq_mode_move
         end
         MOVE_HEAD: begin
           child_q <= last_rd_head;
-          state_q <= head_missing ? MOVE_CLOSE : MOVE_RESELECT;
+          if (headless) begin
+            state_q <= scan_start ? MOVE_SCAN : MOVE_CLOSE;
+          end else begin
+            state_q <= head_missing ? MOVE_CLOSE : MOVE_RESELECT;
+          end
         end
         MOVE_RESELECT: begin
           if (move_route_ready) begin
@@ -315,7 +367,7 @@ module vhq_mode_move
         MOVE_ACTIVATE: begin
           if (move_route_ready) begin
             children_q <= children_q + 1'b1;
-            state_q    <= MOVE_WAIT;
+            state_q    <= filing_q ? MOVE_SCAN : MOVE_WAIT;
           end
         end
         MOVE_WAIT: begin
@@ -324,8 +376,20 @@ module vhq_mode_move
               child_q <= reply_head_q;
               state_q <= MOVE_RESELECT;
             end else begin
-              state_q <= MOVE_CLOSE;
+              state_q <= scan_start ? MOVE_SCAN : MOVE_CLOSE;
             end
+          end
+        end
+        MOVE_SCAN: begin
+          if (scan_pop) begin
+            child_q.valid <= 1'b1;
+            child_q.sub <= SUB_W'((int'(scan_taken_row_q) * MIRROR_SLOTS) + int'(scan_pick_index));
+            child_q.cls <= scan_slots_q[scan_pick_index].cls;
+            child_q.length <= scan_slots_q[scan_pick_index].length;
+            child_q.tier <= scan_slots_q[scan_pick_index].tier;
+            state_q <= MOVE_READ;
+          end else if (scan_done) begin
+            state_q <= MOVE_CLOSE;
           end
         end
         MOVE_CLOSE: begin
@@ -338,14 +402,130 @@ module vhq_mode_move
     end
   end
 
-  // A group with children but no committed head at the port stage, or whose
-  // head row cannot be read, cannot be drained from its head, so it is left
-  // where it is and reported.
+  // A group moving to a heap with no committed head at the port stage, or
+  // whose head row cannot be read, cannot be drained from its head, so it is
+  // left where it is and reported.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_missing_q <= 1'b0;
+      headless_q     <= 1'b0;
     end else if (state_q == MOVE_HEAD) begin
-      head_missing_q <= head_missing;
+      head_missing_q <= head_missing && !headless;
+      headless_q     <= headless;
+    end else if (state_q == MOVE_IDLE) begin
+      headless_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan for unfiled subscribers
+  // ---------------------------------------------------------------------------
+  // A move to DWRR of a group that has left activations unfiled ends with a
+  // scan of every row of eight subscribers, one row a cycle. A subscriber of
+  // the group is filed when the class selector has placed it in the
+  // structure (LOC_STRUCT) and the mirror says the structure does not hold
+  // it. One on the timing wheel, on a deferred list, at the head or idle is
+  // left to its own return, restore or service. The mirror answers a cycle
+  // after the read and the location table two, so the mirror row is
+  // registered once.
+  //
+  // A row with subscribers to file stops the scan while they are filed. The
+  // read behind it is dropped and issued again afterwards, because rows to
+  // file are rare and this keeps one row register.
+
+  assign scan_start = scan_needed_q && (headless ||
+      ((state_q == MOVE_WAIT) && reply_valid_q && !reply_head_q.valid && !to_heap_q));
+  assign scan_hit = scan_read_s2 && (scan_match != '0);
+  assign scan_read = (state_q == MOVE_SCAN) && (scan_row_q < SCAN_COUNT_W'(SCAN_ROWS)) &&
+      (scan_mask_q == '0) && !scan_hit;
+
+  assign move_loc_rd_valid = scan_read;
+  assign move_loc_rd_row = SCAN_ROW_W'(scan_row_q);
+  assign move_mirror_rd_en = scan_read;
+  assign move_mirror_row = MIRROR_ROW_W'(scan_row_q);
+
+  always_comb begin
+    for (int slot = 0; slot < MIRROR_SLOTS; slot++) begin
+      scan_match[slot] = !scan_lost_s2[slot] && !scan_slots_s2[slot].member &&
+          (scan_slots_s2[slot].group == group_q) && (loc_move_rd_data[slot] == LOC_STRUCT) &&
+          ((32'(scan_row_s2) * MIRROR_SLOTS + slot) < NUM_SUBS);
+    end
+  end
+
+  assign scan_pick = scan_mask_q & (~scan_mask_q + 1'b1);
+  assign scan_pop  = (state_q == MOVE_SCAN) && (scan_mask_q != '0);
+
+  always_comb begin
+    scan_pick_index = '0;
+    for (int slot = 0; slot < MIRROR_SLOTS; slot++) begin
+      if (scan_pick[slot]) begin
+        scan_pick_index = 3'(slot);
+      end
+    end
+  end
+
+  assign scan_done = (scan_row_q >= SCAN_COUNT_W'(SCAN_ROWS)) && !scan_read_s1 && !scan_read_s2 &&
+      (scan_mask_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_row_q       <= '0;
+      scan_row_s1      <= '0;
+      scan_row_s2      <= '0;
+      scan_taken_row_q <= '0;
+      scan_read_s1     <= 1'b0;
+      scan_read_s2     <= 1'b0;
+      scan_mask_q      <= '0;
+      filing_q         <= 1'b0;
+      scan_needed_q    <= 1'b0;
+    end else begin
+      scan_read_s1 <= scan_read;
+      scan_read_s2 <= scan_read_s1 && !scan_hit;
+      if (scan_read) begin
+        scan_row_s1 <= scan_row_q;
+      end
+      if (scan_read_s1) begin
+        scan_row_s2 <= scan_row_s1;
+      end
+      if (scan_start) begin
+        scan_row_q <= '0;
+      end else if (scan_hit) begin
+        scan_row_q <= scan_row_s2 + 1'b1;
+      end else if (scan_read) begin
+        scan_row_q <= scan_row_q + 1'b1;
+      end
+      if (scan_hit) begin
+        scan_mask_q      <= scan_match;
+        scan_taken_row_q <= scan_row_s2;
+      end else if (scan_pop) begin
+        scan_mask_q <= scan_mask_q & ~scan_pick;
+      end
+      if (scan_start) begin
+        filing_q <= 1'b1;
+      end else if (state_q == MOVE_IDLE) begin
+        filing_q <= 1'b0;
+      end
+      if ((state_q == MOVE_IDLE) && route_move_start) begin
+        scan_needed_q <= route_move_scan;
+      end else if (route_move_unfiled) begin
+        scan_needed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_slots_s2 <= '0;
+      scan_lost_s2  <= '0;
+    end else if (scan_read_s1) begin
+      scan_slots_s2 <= mirror_move_slots;
+      scan_lost_s2  <= mirror_move_lost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_hit) begin
+      scan_slots_q <= scan_slots_s2;
     end
   end
 
@@ -394,8 +574,8 @@ module vhq_mode_move
 
   assign move_busy         = state_q != MOVE_IDLE;
   assign move_group        = group_q;
-  assign move_divert       = (state_q != MOVE_IDLE) && (state_q != MOVE_OWED);
-  assign move_carried      = (state_q != MOVE_IDLE) && (children_q != '0);
+  assign move_divert       = (state_q != MOVE_IDLE) && (state_q != MOVE_OWED) && !headless_q;
+  assign move_carried      = (state_q != MOVE_IDLE) && ((children_q != '0) || headless_q);
   assign move_done         = (state_q == MOVE_CLOSE) && carried_seen_q && !head_missing_q;
   assign move_carried_seen = carried_seen_q;
   assign move_from_heap    = from_heap_q;
@@ -422,7 +602,7 @@ module vhq_mode_move
       move_errlog_valid <= 1'b0;
       move_errlog_rec   <= '0;
     end else begin
-      move_errlog_valid <= head_missing;
+      move_errlog_valid <= head_missing && !headless;
       if (state_q == MOVE_HEAD) begin
         move_errlog_rec.cause  <= ERR_MIGRATION;
         move_errlog_rec.source <= SRC_RECONF;

@@ -43,6 +43,8 @@ module vhq_mode_route
     output logic                                     route_move_to_heap,
     output logic      [    HEAP_W-1:0]               route_move_to_engine,
     output logic                                     route_move_owed_none,
+    output logic                                     route_move_scan,
+    output logic                                     route_move_unfiled,
     output logic                                     route_guard_valid,
     output logic      [   GROUP_W-1:0]               route_guard_group,
     input  logic                                     move_busy,
@@ -84,6 +86,7 @@ module vhq_mode_route
   // Record taken, for the counts and the head-length mirror
   typedef struct packed {
     logic      move;
+    logic      drop;
     logic      dest;
     logic      carried;
     sub_head_t head;
@@ -106,7 +109,7 @@ module vhq_mode_route
   logic                                                in_heap;
   logic      [       HEAP_W-1:0]                       in_engine;
 
-  // held records of the migrating or a parked group
+  // held records of the migrating group
   logic                                                hold_push;
   logic                                                hold_pop;
   logic                                                hold_release;
@@ -139,7 +142,13 @@ module vhq_mode_route
   logic                                                use_release;
   logic                                                use_move;
   logic                                                use_input;
+  logic                                                out_drop;
   logic                                                bind_due;
+
+  // groups with an activation left unfiled
+  logic      [   NUM_GROUPS-1:0]                       overflow_q;
+  logic                                                overflow_pick_valid_q;
+  logic      [GROUP_INDEX_W-1:0]                       overflow_pick_q;
 
   // counts, one cycle after the record is taken
   logic                                                taken_valid_q;
@@ -226,7 +235,6 @@ module vhq_mode_route
   logic in_taken_ahead;
   logic hold_mine;
   logic hold_ok;
-  logic in_parks;
 
   assign in_taken_ahead = taken_normal && (taken_group == in_group);
   assign hold_mine = hold_valid && (in_group == hold_group_q);
@@ -240,41 +248,74 @@ module vhq_mode_route
       group_full(
       full_q[in_group], in_taken_ahead && taken_joins, in_taken_ahead && taken_leaves
   );
-  assign in_hold = (in_moving && ((move_busy && !move_carried_seen) || hold_mine || in_guarded)) ||
-      in_parks;
+  assign in_hold = in_moving && ((move_busy && !move_carried_seen) || hold_mine);
 
   // ---------------------------------------------------------------------------
   // Heap size guard
   // ---------------------------------------------------------------------------
-  // An activation that would take a heap past its size is never sent to it.
-  // The group is migrated to DWRR first, and the activation waits in the hold
-  // buffer until the DWRR engine holds the committed head.
-  //
-  // While another group migrates and its carried head has been answered, the
-  // hold buffer is free, so the full group's activations are parked there and
-  // its other records go on to its heap. Its migration starts from the hold
-  // buffer when the other one ends. The input waits only when the hold buffer
-  // belongs to another group or is full.
+  // An activation that would take a heap past its size is taken from the
+  // class selector and dropped. It is counted as a child, its subscriber stays
+  // backlogged in the queue table, and the group is flagged. The group's move
+  // to DWRR starts when the sequencer is free and files the subscriber from
+  // its scan, so no record waits for another group's migration.
 
   logic hold_guarded;
   logic hold_taken_ahead;
-  logic guard_from_input;
-  logic guard_from_hold;
   logic guard_start;
   logic [GROUP_INDEX_W-1:0] guard_group;
+  logic [NUM_GROUPS-1:0] overflow_set;
+  logic [NUM_GROUPS-1:0] overflow_clear;
+  logic [NUM_GROUPS-1:0] overflow_heap;
 
   assign hold_taken_ahead = taken_normal && (taken_group == hold_group_q);
   assign hold_guarded     = (hold_head.kind == SUB_EV_ACTIVATE) && !hold_head.shaped &&
       hold_heap_q && group_full(
       full_q[hold_group_q], hold_taken_ahead && taken_joins, hold_taken_ahead && taken_leaves
   );
-  assign in_parks = csel_route_head_valid && move_busy && move_carried_seen &&
-      (in_group != moving_group) && (csel_route_head.kind == SUB_EV_ACTIVATE) &&
-      (hold_mine || (!hold_valid && in_guarded));
-  assign guard_from_hold = !move_busy && hold_valid && hold_guarded;
-  assign guard_from_input = !move_busy && !hold_valid && in_guarded && !in_moving;
-  assign guard_start = guard_from_hold || guard_from_input;
-  assign guard_group = guard_from_hold ? hold_group_q : in_group;
+  assign out_drop = (use_release && hold_guarded) || (use_input && in_guarded);
+
+  // A flag is dropped once its group starts a move to DWRR, or when its group
+  // is in DWRR and not moving to a heap. The move's scan finds every
+  // activation dropped before it starts.
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      overflow_set[group] = taken_valid_q && taken_q.drop && (taken_group == GROUP_INDEX_W'(group));
+      overflow_clear[group] = (route_move_start && !route_move_to_heap &&
+          (GROUP_INDEX_W'(route_move_group) == GROUP_INDEX_W'(group))) ||
+          (!mode_heap_q[group] && !(move_busy && move_to_heap &&
+          (moving_group == GROUP_INDEX_W'(group))));
+      overflow_heap[group] = overflow_q[group] && mode_heap_q[group];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= '0;
+    end else begin
+      overflow_q <= (overflow_q | overflow_set) & ~overflow_clear;
+    end
+  end
+
+  // Flagged group picked a cycle ahead of its move
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_pick_valid_q <= 1'b0;
+      overflow_pick_q       <= '0;
+    end else begin
+      overflow_pick_valid_q <= 1'b0;
+      overflow_pick_q       <= '0;
+      for (int group = NUM_GROUPS - 1; group >= 0; group--) begin
+        if (overflow_heap[group]) begin
+          overflow_pick_valid_q <= 1'b1;
+          overflow_pick_q       <= GROUP_INDEX_W'(group);
+        end
+      end
+    end
+  end
+
+  assign guard_start = !move_busy && !hold_valid && overflow_pick_valid_q &&
+      overflow_heap[overflow_pick_q];
+  assign guard_group = overflow_pick_q;
 
   assign route_guard_valid = guard_start;
   assign route_guard_group = GROUP_W'(guard_group);
@@ -288,7 +329,7 @@ module vhq_mode_route
 
   assign hold_room = 32'(hold_count) < HOLD_DEPTH;
   assign hold_push = in_hold && hold_room && hold_ok;
-  assign hold_release = hold_valid && (!move_busy || move_carried_seen) && !hold_guarded;
+  assign hold_release = hold_valid && (!move_busy || move_carried_seen);
   assign hold_pop = use_release && out_ready;
 
   vhq_qtab_fifo #(
@@ -330,7 +371,7 @@ module vhq_mode_route
 
   assign use_release = hold_release;
   assign use_move = !use_release && move_route_valid;
-  assign use_input = !use_release && !use_move && csel_route_head_valid && !in_hold && !in_guarded &&
+  assign use_input = !use_release && !use_move && csel_route_head_valid && !in_hold &&
       !(bind_due && (in_group == flip_group));
 
   always_comb begin
@@ -353,14 +394,14 @@ module vhq_mode_route
     end
   end
 
-  assign out_waits             = use_move && !out_heap && !heap_out_empty;
-  assign out_ready             = out_heap ? heap_out_room : (route_dwrr_head_ready && !out_waits);
+  assign out_waits = use_move && !out_heap && !heap_out_empty;
+  assign out_ready = out_drop || (out_heap ? heap_out_room : (route_dwrr_head_ready && !out_waits));
 
   assign route_dwrr_head_valid = out_valid && !out_heap && !out_waits;
-  assign route_dwrr_head       = out_head;
+  assign route_dwrr_head = out_head;
 
   assign csel_route_head_ready = in_hold ? (hold_room && hold_ok) : (use_input && out_ready);
-  assign move_route_ready      = use_move && out_ready;
+  assign move_route_ready = use_move && out_ready;
 
   // ---------------------------------------------------------------------------
   // Heap output registers
@@ -374,8 +415,8 @@ module vhq_mode_route
     heap_out_empty = 1'b1;
     for (int engine = 0; engine < NUM_HEAPS; engine++) begin
       heap_out_free[engine] = 32'(heap_out_count[engine]) < HEAP_OUT_DEPTH;
-      heap_out_push[engine] = out_valid && out_heap && (out_engine == HEAP_W'(engine)) &&
-          heap_out_free[engine];
+      heap_out_push[engine] = out_valid && out_heap && !out_drop &&
+          (out_engine == HEAP_W'(engine)) && heap_out_free[engine];
       if (out_engine == HEAP_W'(engine)) begin
         heap_out_room = heap_out_free[engine];
       end
@@ -420,14 +461,24 @@ module vhq_mode_route
   always_ff @(posedge clk) begin
     if (in_taken || move_taken) begin
       taken_q.move    <= use_move;
+      taken_q.drop    <= out_drop;
       taken_q.dest    <= move_busy && (GROUP_INDEX_W'(out_head.decide.group) == moving_group);
       taken_q.carried <= move_carried;
       taken_q.head    <= out_head;
     end
   end
 
+  // A dropped activation is written to the mirror as a subscriber that its
+  // structure does not hold, so the move scan finds it by its group
+  always_comb begin
+    route_mirror_head = taken_q.head;
+    if (taken_q.drop) begin
+      route_mirror_head.kind       = SUB_EV_SERVED;
+      route_mirror_head.head.valid = 1'b0;
+    end
+  end
+
   assign route_mirror_valid = taken_valid_q;
-  assign route_mirror_head  = taken_q.head;
 
   // ---------------------------------------------------------------------------
   // Active children and records owed per group
@@ -452,7 +503,7 @@ module vhq_mode_route
   assign in_served = (taken_q.head.kind == SUB_EV_SERVED) || (taken_q.head.kind == SUB_EV_RESELECT);
   assign in_joins = taken_joins;
   assign in_leaves = taken_leaves;
-  assign in_reports   = in_served || (in_joins &&
+  assign in_reports   = in_served || (in_joins && !taken_q.drop &&
       (dest_here ? (dest_active_q == '0) : (active_q[count_group] == '0)));
   assign move_reports = taken_valid_q && taken_q.move && in_joins && taken_q.carried &&
       (dest_active_q == '0);
@@ -487,7 +538,7 @@ module vhq_mode_route
       dest_active_q <= '0;
     end else if (route_move_start) begin
       dest_active_q <= '0;
-    end else if ((taken_normal && dest_here && (in_joins || in_leaves)) ||
+    end else if ((taken_normal && dest_here && !taken_q.drop && (in_joins || in_leaves)) ||
                  (taken_valid_q && taken_q.move && in_joins)) begin
       dest_active_q <= in_joins ? dest_active_q + 1'b1 : dest_active_q - 1'b1;
     end
@@ -535,6 +586,11 @@ module vhq_mode_route
   assign route_move_from_engine = guard_start ? engine_q[guard_group] : engine_q[flip_group];
   assign route_move_to_heap = !guard_start && bind_route_heap;
   assign route_move_to_engine = guard_start ? '0 : bind_route_engine;
+  // The move files unfiled subscribers when its group had left any, and one
+  // dropped in the cycle the move starts is seen by the flag a cycle later
+  assign route_move_scan = guard_start || overflow_q[flip_group];
+  assign route_move_unfiled = overflow_q[moving_group];
+
   assign route_move_owed_none   = (pending_q[moving_group] == '0) &&
       !(taken_valid_q && (taken_group == moving_group));
 

@@ -1,6 +1,7 @@
 -f rtl/vhq_macros.f
 rtl/vhq_pkg.sv
 rtl/vhq_ram_pkg.sv
+rtl/vhq_integ_rebuild_pkg.sv
 rtl/vhq_rst_sync.sv
 rtl/vhq_secded_enc.sv
 rtl/vhq_secded_dec.sv
@@ -80,7 +81,6 @@ rtl/vhq_integ_count.sv
 rtl/vhq_integ_watch.sv
 rtl/vhq_integ_scrub.sv
 rtl/vhq_integ.sv
-rtl/vhq_integ_rebuild_pkg.sv
 rtl/vhq_head_mirror.sv
 rtl/vhq_integ_rebuild.sv
 rtl/vhq_integ_loc.sv

@@ -529,6 +529,8 @@ module vhq_top
   logic                                   route_move_to_heap;
   logic        [HEAP_W-1:0]               route_move_to_engine;
   logic                                   route_move_owed_none;
+  logic                                   route_move_scan;
+  logic                                   route_move_unfiled;
   logic                                   move_busy;
   logic        [GROUP_W-1:0]              move_group;
   logic                                   move_divert;
@@ -647,6 +649,8 @@ module vhq_top
     .route_move_to_heap   (route_move_to_heap),
     .route_move_to_engine (route_move_to_engine),
     .route_move_owed_none (route_move_owed_none),
+    .route_move_scan      (route_move_scan),
+    .route_move_unfiled   (route_move_unfiled),
     .route_guard_valid    (route_guard_valid),
     .route_guard_group    (route_guard_group),
     .move_busy            (group_move_busy),
@@ -670,8 +674,22 @@ module vhq_top
     .route_mirror_head    (route_mirror_head)
   );
 
+  // Move scan of the location table and the head-length mirror
+  localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
+  localparam int unsigned MIRROR_ROW_W = (MIRROR_ROWS > 1) ? $clog2(MIRROR_ROWS) : 1;
+
+  logic                                   move_loc_rd_valid;
+  logic [SUB_W-4:0]                       move_loc_rd_row;
+  sub_loc_e [LOC_ROW_SUBS-1:0]            loc_move_rd_data;
+  logic                                   move_mirror_rd_en;
+  logic [MIRROR_ROW_W-1:0]                move_mirror_row;
+  vhq_integ_rebuild_pkg::mirror_slot_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0]
+                                          mirror_rebuild_slots;
+  logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_lost;
+
   vhq_mode_move #(
-    .NUM_GROUPS(NUM_GROUPS)
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_SUBS  (NUM_SUBS)
   ) u_mode_move (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
@@ -683,6 +701,8 @@ module vhq_top
     .route_move_to_heap    (route_move_to_heap),
     .route_move_to_engine  (route_move_to_engine),
     .route_move_owed_none  (route_move_owed_none),
+    .route_move_scan       (route_move_scan),
+    .route_move_unfiled    (route_move_unfiled),
     .move_busy             (move_busy),
     .move_group            (move_group),
     .move_divert           (move_divert),
@@ -708,6 +728,13 @@ module vhq_top
     .reconf_move_grant     (reconf_move_grant),
     .reconf_move_valid     (reconf_move_valid),
     .reconf_move_subcfg    (reconf_move_subcfg),
+    .move_loc_rd_valid     (move_loc_rd_valid),
+    .move_loc_rd_row       (move_loc_rd_row),
+    .loc_move_rd_data      (loc_move_rd_data),
+    .move_mirror_rd_en     (move_mirror_rd_en),
+    .move_mirror_row       (move_mirror_row),
+    .mirror_move_slots     (mirror_rebuild_slots),
+    .mirror_move_lost      (mirror_rebuild_lost),
     .move_last_cycles      (move_last_cycles),
     .move_last_children    (move_last_children),
     .move_errlog_valid     (move_errlog_valid),
@@ -1382,14 +1409,8 @@ module vhq_top
   );
 
   // Head-length mirror, written from every record the group structures take
-  localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
-  localparam int unsigned MIRROR_ROW_W = (MIRROR_ROWS > 1) ? $clog2(MIRROR_ROWS) : 1;
-
   logic                                   rebuild_mirror_rd_en;
   logic [MIRROR_ROW_W-1:0]                rebuild_mirror_row;
-  vhq_integ_rebuild_pkg::mirror_slot_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0]
-                                          mirror_rebuild_slots;
-  logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_lost;
   logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_corrected;
   logic                                   unused_mirror;
   vhq_ram_pkg::scrub_report_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_loc_scrub;
@@ -1406,8 +1427,8 @@ module vhq_top
     .mirror_init_done        (mirror_init_done),
     .route_mirror_valid      (route_mirror_valid),
     .route_mirror_head       (route_mirror_head),
-    .rebuild_mirror_rd_en    (rebuild_mirror_rd_en),
-    .rebuild_mirror_row      (rebuild_mirror_row),
+    .rebuild_mirror_rd_en    (rebuild_mirror_rd_en || move_mirror_rd_en),
+    .rebuild_mirror_row      (move_mirror_rd_en ? move_mirror_row : rebuild_mirror_row),
     .mirror_rebuild_slots    (mirror_rebuild_slots),
     .mirror_rebuild_lost     (mirror_rebuild_lost),
     .mirror_rebuild_corrected(mirror_rebuild_corrected),
@@ -1415,16 +1436,10 @@ module vhq_top
   );
 
   // Subscriber locations, read by the move scan
-  logic                            move_loc_rd_valid;
-  logic [SUB_W-4:0]                move_loc_rd_row;
-  sub_loc_e [LOC_ROW_SUBS-1:0]     loc_move_rd_data;
   logic                            loc_init_done;
   logic                            unused_loc;
 
-  // The mode mover does not read the table yet
-  assign move_loc_rd_valid = 1'b0;
-  assign move_loc_rd_row   = '0;
-  assign unused_loc        = ^{loc_move_rd_data, loc_init_done};
+  assign unused_loc = loc_init_done;
 
   vhq_integ_loc #(
     .NUM_SUBS(NUM_SUBS)

@@ -1,5 +1,6 @@
 -f rtl/vhq_macros.f
 -f rtl/vhq_ram.f
+rtl/vhq_integ_rebuild_pkg.sv
 rtl/vhq_tstamp.sv
 rtl/vhq_qtab_fifo.sv
 rtl/vhq_mode_route.sv

@@ -74,6 +74,8 @@ module tb_reconf;
   logic                                      route_move_to_heap;
   logic        [    HEAP_W-1:0]              route_move_to_engine;
   logic                                      route_move_owed_none;
+  logic                                      route_move_scan;
+  logic                                      route_move_unfiled;
   logic                                      move_busy;
   logic        [   GROUP_W-1:0]              move_group;
   logic                                      move_divert;
@@ -137,6 +139,8 @@ module tb_reconf;
       .route_move_to_heap    (route_move_to_heap),
       .route_move_to_engine  (route_move_to_engine),
       .route_move_owed_none  (route_move_owed_none),
+      .route_move_scan       (route_move_scan),
+      .route_move_unfiled    (route_move_unfiled),
       .route_guard_valid     (route_guard_valid),
       .route_guard_group     (route_guard_group),
       .move_busy             (move_busy),
@@ -256,8 +260,65 @@ module tb_reconf;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Head-length mirror and location table models
+  // ---------------------------------------------------------------------------
+  // The mirror follows every record an engine takes and answers a row in the
+  // next cycle. The location table follows the records taken from the class
+  // selector, one cycle late as in the block, and answers in two cycles.
+
+  typedef vhq_integ_rebuild_pkg::mirror_slot_t mirror_slot_t;
+  localparam int unsigned SLOTS = vhq_integ_rebuild_pkg::MIRROR_SLOTS;
+
+  logic                            move_loc_rd_valid;
+  logic         [       SUB_W-4:0] move_loc_rd_row;
+  sub_loc_e     [LOC_ROW_SUBS-1:0] loc_move_rd_data;
+  sub_loc_e     [LOC_ROW_SUBS-1:0] loc_answer_s1;
+  logic                            move_mirror_rd_en;
+  logic         [       SUB_W-4:0] move_mirror_row;
+  mirror_slot_t [       SLOTS-1:0] mirror_move_slots;
+  mirror_slot_t                    mirror_model      [SUBS_MAX];
+  sub_loc_e                        loc_model         [SUBS_MAX];
+  logic                            loc_write_valid;
+  sub_head_t                       loc_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (mirror_model[sub]) mirror_model[sub] = '0;
+      foreach (loc_model[sub]) loc_model[sub] = LOC_UNFILED;
+      loc_write_valid <= 1'b0;
+    end else begin
+      if (move_mirror_rd_en)
+        for (int slot = 0; slot < SLOTS; slot++)
+        mirror_move_slots[slot] <= mirror_model[int'(move_mirror_row)*SLOTS+slot];
+      if (move_loc_rd_valid)
+        for (int slot = 0; slot < LOC_ROW_SUBS; slot++)
+        loc_answer_s1[slot] <= loc_model[int'(move_loc_rd_row)*LOC_ROW_SUBS+slot];
+      loc_move_rd_data <= loc_answer_s1;
+      if (u_mode_route.route_mirror_valid) begin
+        sub_head_t    record;
+        mirror_slot_t slot;
+        record = u_mode_route.route_mirror_head;
+        slot.group = record.decide.group;
+        slot.cls = record.head.cls;
+        slot.length = record.head.length;
+        slot.tier = record.head.tier;
+        slot.member  = (record.kind == SUB_EV_ACTIVATE) ? !record.shaped :
+            (record.kind == SUB_EV_SERVED) ? record.head.valid && !record.shaped : record.head.valid;
+        mirror_model[int'(record.decide.sub)] = slot;
+      end
+      if (loc_write_valid)
+        loc_model[int'(loc_write.decide.sub)] = (loc_write.kind == SUB_EV_ACTIVATE) ? LOC_STRUCT :
+            loc_write.head.valid ? LOC_STRUCT :
+            (loc_write.kind == SUB_EV_RESELECT) ? LOC_DEFERRED : LOC_UNFILED;
+      loc_write_valid <= csel_route_head_valid && csel_route_head_ready;
+      loc_write       <= csel_route_head;
+    end
+  end
+
   vhq_mode_move #(
-      .NUM_GROUPS(NUM_GROUPS)
+      .NUM_GROUPS(NUM_GROUPS),
+      .NUM_SUBS  (SUBS_MAX)
   ) u_mode_move (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -269,6 +330,8 @@ module tb_reconf;
       .route_move_to_heap    (route_move_to_heap),
       .route_move_to_engine  (route_move_to_engine),
       .route_move_owed_none  (route_move_owed_none),
+      .route_move_scan       (route_move_scan),
+      .route_move_unfiled    (route_move_unfiled),
       .move_busy             (move_busy),
       .move_group            (move_group),
       .move_divert           (move_divert),
@@ -294,6 +357,13 @@ module tb_reconf;
       .reconf_move_grant     (reconf_move_grant),
       .reconf_move_valid     (reconf_move_valid),
       .reconf_move_subcfg    (reconf_move_subcfg),
+      .move_loc_rd_valid     (move_loc_rd_valid),
+      .move_loc_rd_row       (move_loc_rd_row),
+      .loc_move_rd_data      (loc_move_rd_data),
+      .move_mirror_rd_en     (move_mirror_rd_en),
+      .move_mirror_row       (move_mirror_row),
+      .mirror_move_slots     (mirror_move_slots),
+      .mirror_move_lost      ('0),
       .move_last_cycles      (move_last_cycles),
       .move_last_children    (move_last_children),
       .move_errlog_valid     (move_errlog_valid),
@@ -592,6 +662,7 @@ module tb_reconf;
       record.decide.group = GROUP_W'(group);
       if (model_active[group] < max_children && $urandom_range(0, 99) < group_weight) begin
         record.kind       = SUB_EV_ACTIVATE;
+        record.decide.sub = SUB_W'(next_sub);
         record.head.valid = 1'b1;
         record.head.sub   = SUB_W'(next_sub);
         found             = 1'b1;
@@ -674,6 +745,7 @@ module tb_reconf;
   // No group starts a move to a heap engine above the high threshold
   int high_refusals;
   int parked;
+  int scan_filed;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -686,7 +758,9 @@ module tb_reconf;
              regs_bind_high
              ));
       if (bind_high_refuse_valid) high_refusals++;
-      if (u_mode_route.in_parks && csel_route_head_ready) parked++;
+      if (move_route_valid && move_route_ready && u_mode_move.filing_q) scan_filed++;
+      if (u_mode_route.out_drop && move_busy && (u_mode_route.out_head.decide.group != move_group))
+        parked++;
     end
   end
 
@@ -895,6 +969,7 @@ module tb_reconf;
     refusals                = 0;
     high_refusals           = 0;
     parked                  = 0;
+    scan_filed              = 0;
     ready_percent           = 70;
     group_weight            = 50;
     traffic_on              = 1'b0;
@@ -995,7 +1070,7 @@ module tb_reconf;
         empty_groups();
         wait_settled(NUM_HEAPS);
         if (guards == 0) fail("no group was moved off a full heap");
-        $display("activations parked while another group migrated: %0d", parked);
+        $display("activations left unfiled while another group migrated: %0d", parked);
       end
       // WF2Q+ groups committed above the high threshold stay in DWRR until
       // their counts fall to it
@@ -1013,8 +1088,8 @@ module tb_reconf;
         check_children();
         empty_groups();
       end
-      // WF2Q+ groups that fill their heaps while another group migrates park
-      // their activations and migrate in turn
+      // WF2Q+ groups that fill their heaps while another group migrates leave
+      // their activations unfiled and migrate in turn
       "park": begin
         for (int round = 0; round < rounds; round++) begin
           // every round starts from empty groups on a fresh choice of engines
@@ -1033,8 +1108,10 @@ module tb_reconf;
         end
         empty_groups();
         wait_settled(NUM_HEAPS);
-        if (parked == 0) fail("no activation was parked while another group migrated");
-        $display("activations parked while another group migrated: %0d", parked);
+        if (parked == 0) fail("no activation was left unfiled while another group migrated");
+        if (scan_filed == 0) fail("no unfiled subscriber was filed by a move's scan");
+        $display("subscribers filed by the scans of moves to DWRR: %0d", scan_filed);
+        $display("activations left unfiled while another group migrated: %0d", parked);
       end
       // automatic groups follow their active counts
       "auto": begin

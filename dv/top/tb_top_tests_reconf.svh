@@ -1645,13 +1645,20 @@ task automatic dr23_check_rate(input string phase, input longint from_ns);
             ));
 endtask
 
+typedef enum int {
+  DR23_REBUILD,
+  DR23_TO_HEAP,
+  DR23_TO_DWRR
+} dr23_how_e;
+
 // DR-23: group 0 on port 0 holds subscriber 0 shaped to 2 Gb/s, so it is
 // mostly on the timing wheel, subscriber 1 whose only class is paused, so it
-// is deferred, and subscribers 2 and 3 backlogged. The group is rebuilt or
-// moved to WF2Q+ while both are held. Afterwards the shaped rate must be
-// unchanged, and once the pause ends the deferred subscriber must take the
-// share of one subscriber, not of two.
-task automatic dr23_case(input bit move);
+// is deferred, and subscribers 2 and 3 backlogged. The group is rebuilt,
+// moved from DWRR to WF2Q+, or moved from WF2Q+ to DWRR (whose move ends with
+// the scan for unfiled subscribers) while both are held. Afterwards the
+// shaped rate must be unchanged, and once the pause ends the deferred
+// subscriber must take the share of one subscriber, not of two.
+task automatic dr23_case(input dr23_how_e how);
   int     queues      [$];
   bit     traffic;
   longint measured_ns;
@@ -1659,7 +1666,7 @@ task automatic dr23_case(input bit move);
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_25G, 2000);
   shape_rate_profile(1, DR23_PEAK_MBPS, DR23_PEAK_MBPS, 200);
-  cfg_group(0, 256);
+  cfg_group(0, 256, how == DR23_TO_DWRR, 0);
   shape_sub(DR23_SHAPED, 0, 1024, 512, 1);
   for (int s = 1; s < 4; s++) cfg_sub(s, 0, 512, 0, 1024);
   commit();
@@ -1685,12 +1692,16 @@ task automatic dr23_case(input bit move);
       while (longint'(tod_ns) < measured_ns + DR23_RATE_NS) @(posedge clk);
       dr23_check_rate("before", measured_ns);
 
-      if (move) begin
+      if (how != DR23_REBUILD) begin
         bit moved;
-        cfg_group(0, 256, 1'b1, 0);
+        // the flip of the idle group to WF2Q+ at the start also raised it
+        if (how == DR23_TO_DWRR) irq_clear_all();
+        cfg_group(0, 256, how == DR23_TO_HEAP, 0);
         commit();
         wait_irq(IRQ_MODE_MOVED, 40000, moved);
-        if (!moved) tb_fail("group 0 did not report its move to WF2Q+");
+        if (!moved)
+          tb_fail($sformatf(
+                  "group 0 did not report its move to %0s", how == DR23_TO_HEAP ? "WF2Q+" : "DWRR"));
       end else begin
         longint rebuilt;
         reg_write(rebuild_reg(vhq_integ_rebuild_pkg::RREG_START), 32'h8000_0000);
@@ -1730,11 +1741,15 @@ task automatic dr23_case(input bit move);
 endtask
 
 task automatic test_dr23_rebuild();
-  dr23_case(1'b0);
+  dr23_case(DR23_REBUILD);
 endtask
 
 task automatic test_dr23_move();
-  dr23_case(1'b1);
+  dr23_case(DR23_TO_HEAP);
+endtask
+
+task automatic test_dr23_move_back();
+  dr23_case(DR23_TO_DWRR);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1759,6 +1774,7 @@ task automatic run_test_reconf(input string name, output bit found);
     "move_commit_race":       test_move_commit_race();
     "dr23_rebuild":           test_dr23_rebuild();
     "dr23_move":              test_dr23_move();
+    "dr23_move_back":         test_dr23_move_back();
     default:                  found = 1'b0;
   endcase
 endtask

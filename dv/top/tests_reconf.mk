@@ -92,3 +92,9 @@ top_dr23_move_F                     := $(TOP_TB_F)
 top_dr23_move_TOP                   := $(TOP_TB_TOP)
 top_dr23_move_SEEDS                 := 1
 top_dr23_move_ARGS                  := +test=dr23_move +outdir=$(BUILD)/top/top_dr23_move
+
+TESTS += top_dr23_move_back
+top_dr23_move_back_F                := $(TOP_TB_F)
+top_dr23_move_back_TOP              := $(TOP_TB_TOP)
+top_dr23_move_back_SEEDS            := 1
+top_dr23_move_back_ARGS             := +test=dr23_move_back +outdir=$(BUILD)/top/top_dr23_move_back
