@@ -1701,7 +1701,8 @@ task automatic dr23_case(input dr23_how_e how);
         wait_irq(IRQ_MODE_MOVED, 40000, moved);
         if (!moved)
           tb_fail($sformatf(
-                  "group 0 did not report its move to %0s", how == DR23_TO_HEAP ? "WF2Q+" : "DWRR"));
+                  "group 0 did not report its move to %0s", how == DR23_TO_HEAP ? "WF2Q+" : "DWRR"
+                  ));
       end else begin
         longint rebuilt;
         reg_write(rebuild_reg(vhq_integ_rebuild_pkg::RREG_START), 32'h8000_0000);
@@ -1752,6 +1753,112 @@ task automatic test_dr23_move_back();
   dr23_case(DR23_TO_DWRR);
 endtask
 
+// DR-23 with the move's scan: WF2Q+ group 0 holds subscriber 0 shaped to
+// 20 Mb/s, so it is mostly on the timing wheel, subscriber 1 whose only
+// class is paused, so it is deferred, and 358 more. Once both are held, all
+// 360 are made backlogged. The group passes 341 children, leaves the
+// activations past the heap's size unfiled and moves to DWRR, whose scan
+// files them. Neither held subscriber may be given a second entry: the
+// reference model and the head audit see any duplicate, the shaped
+// subscriber stays within its peak, and once the pause ends the restored
+// subscriber sends as much as its peer, not twice as much.
+localparam int DR23_OVER_SUBS = 360;
+localparam int DR23_OVER_FIRST = 40;
+localparam int DR23_OVER_PEAK_MBPS = 20;
+localparam int DR23_OVER_QUANTUM = 256;
+localparam longint DR23_OVER_SPAN_NS = 300000;
+localparam real DR23_OVER_TOLERANCE = 0.3;
+
+task automatic test_dr23_overflow();
+  int            subs         [$];
+  int            first        [$];
+  int            queues       [$];
+  int            first_queues [$];
+  bit            first_on;
+  bit            all_on;
+  longint        waited;
+  longint        measured_ns;
+  logic   [31:0] value;
+  real           shaped;
+  real           shaped_bound;
+  real           restored;
+  real           peer;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  shape_rate_profile(1, DR23_OVER_PEAK_MBPS, DR23_OVER_PEAK_MBPS, 200);
+  cfg_group(0, 256, 1'b1, 0);
+  shape_sub(DR23_SHAPED, 0, 256, DR23_OVER_QUANTUM, 1);
+  cfg_sub_range(1, DR23_OVER_SUBS - 1, 0, DR23_OVER_QUANTUM, 0, 256);
+  commit();
+  irq_clear_all();
+  keep_decisions = 1'b1;
+  ref_model.max_len = 200;
+  ref_model.group_unchecked[0] = 1'b1;
+  u_mac.pause_force[0][DR23_PAUSED_CLASS] = 1'b1;
+  for (int s = 0; s < DR23_OVER_SUBS; s++) begin
+    int queue;
+    queue = s * CLASSES + ((s == DR23_DEFERRED) ? DR23_PAUSED_CLASS : 2);
+    queues.push_back(queue);
+    if (s < DR23_OVER_FIRST) first_queues.push_back(queue);
+  end
+  foreach (first_queues[i])
+    for (int n = 0; n < 2; n++) u_qm.store(first_queues[i], draw_length(64, 200));
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+  if (!u_dut.route_heap_mode[0]) tb_fail("the WF2Q+ group has no engine");
+  first_on = 1'b1;
+  all_on   = 1'b1;
+  fork
+    refill_while(first_queues, 2, first_on);
+  join_none
+  wait_decisions(300, 100000);
+
+  // all 360: the group leaves its heap with the two held subscribers out
+  fork
+    refill_while(queues, 2, all_on);
+  join_none
+  wait_group_mode(0, 1'b0, 400000, waited);
+  reg_read(MODE_REG_REFUSED, value);
+  measure("heap_guard_moves", real'(value[31:16]), "", ">= 1");
+  if (value[31:16] == 16'd0) tb_fail("MODE_REFUSED counts no move off a full heap");
+  wait_decisions(1000, 400000);
+
+  // the shaped subscriber stays within its peak and burst
+  measured_ns = longint'(tod_ns);
+  while (longint'(tod_ns) < measured_ns + DR23_OVER_SPAN_NS) @(posedge clk);
+  shaped = dr23_rate(DR23_SHAPED, measured_ns, DR23_OVER_SPAN_NS);
+  shaped_bound = real'(DR23_OVER_PEAK_MBPS) +
+      2.0 * real'(200 + WIRE_OVERHEAD_BYTES) * 8.0 * 1000.0 / real'(DR23_OVER_SPAN_NS);
+  measure("shaped_rate_after", shaped, "Mb/s", $sformatf("<= %0.1f", shaped_bound));
+  if (shaped > shaped_bound)
+    tb_fail($sformatf(
+            "shaped subscriber %0d sent %0.1f Mb/s after the move, above %0.1f",
+            DR23_SHAPED,
+            shaped,
+            shaped_bound
+            ));
+
+  // the deferred subscriber is restored with one entry
+  u_mac.pause_force[0][DR23_PAUSED_CLASS] = 1'b0;
+  repeat (2000) @(posedge clk);
+  measured_ns = longint'(tod_ns);
+  while (longint'(tod_ns) < measured_ns + DR23_OVER_SPAN_NS) @(posedge clk);
+  restored = dr23_rate(DR23_DEFERRED, measured_ns, DR23_OVER_SPAN_NS);
+  peer     = dr23_rate(DR23_PEER, measured_ns, DR23_OVER_SPAN_NS);
+  measure("restored_to_peer_ratio", restored / peer, "", $sformatf(
+          "1.00 within %0.0f%%", DR23_OVER_TOLERANCE * 100.0));
+  if (restored > peer * (1.0 + DR23_OVER_TOLERANCE) ||
+      restored < peer * (1.0 - DR23_OVER_TOLERANCE))
+    tb_fail($sformatf(
+            "the restored subscriber sent %0.1f Mb/s beside its peer's %0.1f", restored, peer));
+  all_on   = 1'b0;
+  first_on = 1'b0;
+  repeat (4) @(posedge clk);
+  errlog_collect();
+  wait_drain(400000);
+endtask
+
 // -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
@@ -1775,6 +1882,7 @@ task automatic run_test_reconf(input string name, output bit found);
     "dr23_rebuild":           test_dr23_rebuild();
     "dr23_move":              test_dr23_move();
     "dr23_move_back":         test_dr23_move_back();
+    "dr23_overflow":          test_dr23_overflow();
     default:                  found = 1'b0;
   endcase
 endtask

@@ -98,3 +98,9 @@ top_dr23_move_back_F                := $(TOP_TB_F)
 top_dr23_move_back_TOP              := $(TOP_TB_TOP)
 top_dr23_move_back_SEEDS            := 1
 top_dr23_move_back_ARGS             := +test=dr23_move_back +outdir=$(BUILD)/top/top_dr23_move_back
+
+TESTS += top_dr23_overflow
+top_dr23_overflow_F                 := $(TOP_TB_F)
+top_dr23_overflow_TOP               := $(TOP_TB_TOP)
+top_dr23_overflow_SEEDS             := 1
+top_dr23_overflow_ARGS              := +test=dr23_overflow +outdir=$(BUILD)/top/top_dr23_overflow
