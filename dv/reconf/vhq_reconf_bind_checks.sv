@@ -38,7 +38,8 @@ bind vhq_mode_route vhq_mode_route_chk #(
     .hold_push(hold_push),
     .in_hold(in_hold),
     .hold_group(hold_group_q),
-    .hold_count_q(hold_count)
+    .hold_count_q(hold_count),
+    .out_drop(out_drop)
 );
 
 bind vhq_head_merge vhq_head_merge_chk #(
@@ -89,5 +90,7 @@ bind vhq_mode_move vhq_mode_move_chk u_chk (
     .merge_move_valid (merge_move_valid),
     .merge_move_head  (merge_move_head),
     .group_q          (group_q),
-    .reply_valid_q    (reply_valid_q)
+    .reply_valid_q    (reply_valid_q),
+    .move_loc_rd_valid(move_loc_rd_valid),
+    .move_to_heap     (move_to_heap)
 );

@@ -39,7 +39,8 @@ module vhq_mode_route_chk
     input logic                           hold_push,
     input logic                           in_hold,
     input logic [   GROUP_W-1:0]          hold_group,
-    input logic [           2:0]          hold_count_q
+    input logic [           2:0]          hold_count_q,
+    input logic                           out_drop
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -65,6 +66,8 @@ module vhq_mode_route_chk
     hold_push && (hold_count_q != '0) |-> csel_group == GROUP_INDEX_W'(hold_group));
   a_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> hold_count_q < 3'd4);
+  a_drop_no_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) out_drop |-> heap_out_push == '0);
   a_move_only_busy :
   assert property (@(posedge clk) disable iff (!rst_n) move_route_valid |-> move_busy);
 
