@@ -85,9 +85,20 @@ never overtakes a reselect the unit sent to a heap engine before it. An idle
 group's mode also changes only while the heap registers are empty.
 
 The hold buffer is a ``vhq_qtab_fifo`` of four records. It holds records of
-one group only, and its destination is taken from the migration while one
-runs and kept after it ends, when it is also the group's mode. No path from
-a held record's group field reaches the count tables.
+the migrating group only, from the start of the migration until the new
+engine has answered the carried head (section 1.5), and its destination is
+taken from the migration while one runs and kept after it ends, when it is
+also the group's mode. No path from a held record's group field reaches the
+count tables.
+
+An activation that would take a heap past its size is taken from the class
+selector and dropped (section 1.6). It is counted as a child of its group
+like any activation, owes no group record, and is written to the
+head-length mirror as a subscriber that its structure does not hold. The
+group's flag in a 256-bit vector is set, and it is cleared when the group
+starts a move to DWRR, or once the group is in DWRR and not moving to a
+heap. A priority encoder over the flagged heap groups, registered once,
+names the next group to move.
 
 1.3 Merge
 =========
@@ -163,8 +174,40 @@ The steps are listed below.
    ones first, so the port stage keeps serving the group while the rest of
    its subscribers move.
 5. Step 3 is repeated for each head the old engine names, until it names none.
-   The router then flips the group's mode, and the engine walk releases the
-   old heap engine.
+6. A move to DWRR of a group that has left activations unfiled then scans
+   the subscribers (below).
+7. The router flips the group's mode, and the engine walk releases the old
+   heap engine.
+
+The scan reads one row of eight subscribers per cycle from the head-length
+mirror (integrity datasheet, section 1.10) and from the location table
+(section 1.11 there), and files each subscriber that the conditions below
+select. The mirror answers one cycle after the read and the location table
+two, so the mirror row is registered once. A row with subscribers to file
+stops the scan while they are filed. The read issued behind it is dropped
+and issued again afterwards. A filed subscriber's row is read from the
+subscriber table and it is activated in DWRR as in step 3, with no reselect.
+The rebuild sequencer and the scan share the mirror's read port, which is
+safe because the two never run at once.
+
+==========================  ==============================================
+Source                      Condition for filing
+==========================  ==============================================
+Mirror                      the slot is readable, not held by a structure,
+                            and names the migrating group
+Location table              ``LOC_STRUCT``, so the class selector placed
+                            the subscriber in its structure
+==========================  ==============================================
+
+A dropped activation is the only record that leaves a subscriber in
+``LOC_STRUCT`` and out of its structure once the group's records have been
+taken. A subscriber on the timing wheel (``LOC_WHEEL``), on a deferred list
+(``LOC_DEFERRED``), at the port stage's head (``LOC_HEAD``) or idle
+(``LOC_UNFILED``) is not filed, and joins its structure by its own return,
+restore or service. A group moving to DWRR whose last head row reads no head
+has nothing left in its heap. Its move skips steps 3 to 5, and the scan
+files its unfiled subscribers as the group's own activations, whose first
+answer goes to the port stage.
 
 The migration captures the active bank when it starts. Every subscriber row
 it reads is read from that bank and every record it sends names that bank,
@@ -173,10 +216,11 @@ row is read before a commit and whose activation leaves after it therefore
 carries the weight and the bank of the same row.
 
 No record of the group is lost or repeated, because every subscriber is held
-by exactly one engine at every step, and activations that arrive during the
-migration join the new engine. Other groups keep being decided throughout.
-The router's input waits only when the hold buffer is full, which takes four
-records of the migrating group within the few cycles of steps 1 to 3.
+by one engine at every step, or is unfiled until the scan files it, and
+activations that arrive during the migration join the new engine. Other
+groups keep being decided throughout. The router's input waits only when the
+hold buffer is full, which takes four records of the migrating group within
+the few cycles of steps 1 to 3.
 
 The figures below were measured by ``make run-top_move_both_ways.1`` on a
 group of 300 backlogged subscribers on a 25 Gb/s port, beside a DWRR group of
@@ -185,10 +229,10 @@ four subscribers on the same port.
 =========================================  ========================  ========================
 Figure                                     DWRR to WF2Q+             WF2Q+ to DWRR
 =========================================  ========================  ========================
-Migration time, 300 subscribers            2,451 cycles (5.8 us)     2,700 cycles (6.4 us)
-Cycles per subscriber                      8.2                       9.0
-Cycles the group's records were held       16                        16
-Longest wait of the other group during     82 cycles                 72 cycles
+Migration time, 300 subscribers            2,755 cycles (6.5 us)     2,989 cycles (7.0 us)
+Cycles per subscriber                      9.2                       10.0
+Cycles the group's records were held       16                        17
+Longest wait of the other group during     74 cycles                 72 cycles
 the migration
 =========================================  ========================  ========================
 
@@ -222,32 +266,26 @@ while its count is above ``HIGH``, which covers a group that grows while its
 engine clears.
 
 A heap never overflows. An activation that would take a heap group past the
-heap's size (341 with five levels) is held in the router, and the group is
-migrated to DWRR before the activation goes on. A group enters a heap engine
-only while its active count is at most the heap's size less two, which
-leaves room for an activation that reaches the old engine in the cycle the
-migration starts.
+heap's size (341 with five levels) is not sent to it. Its subscriber stays
+backlogged in the queue table and unfiled, and the group is flagged for a
+move to DWRR, which starts when the migration unit is free and files the
+subscriber from its scan (section 1.5). A full group therefore waits on its
+own. No record of another group waits behind it, and any number of groups
+may be full at once. A group enters a heap engine only while its active
+count is at most the heap's size less two, which leaves room for an
+activation that reaches the old engine in the cycle the migration starts.
 
-When another group is migrating, the full group waits on its own as long as
-it can. Once the migrating group's carried head has been answered, the hold
-buffer is free, and the full group's activations are parked in it while its
-other records go on to its heap. When the migration ends, the full group's
-own migration to DWRR starts from the hold buffer. The router's input waits,
-for every group, in the cases below.
-
-* A heap group fills before the migrating group's carried head has been
-  answered (the first few cycles of a migration).
-* A second full group, or the migrating group's own destination heap, needs
-  the hold buffer while a parked group holds it.
-* A parked group has four activations in the hold buffer and a fifth
-  arrives.
+During a move to WF2Q+, activations join the destination heap. One that
+would take the group past the heap's size is left unfiled in the same way,
+and the group moves back to DWRR when the move ends.
 
 1.7 Verification
 ================
 
 The unit testbench ``dv/reconf`` drives the router, the merge, the migration
-unit and the binding with models of the engines and of the subscriber table,
-random backpressure on every stream and a port stage that checks the order
+unit and the binding with models of the engines, the subscriber table, the
+head-length mirror and the location table, random backpressure on every
+stream and a port stage that checks the order
 of the records of each group. Each engine model keeps the subscribers of each
 group in a list whose front is the head, and fails a served record or
 reselect that does not name its head, a heap that passes its size, and an
@@ -278,8 +316,9 @@ Test                Stimulus and check
 ``reconf_park``     eight rounds, each from empty groups on a fresh choice
                     of engines, of WF2Q+ groups filled to one below the heap
                     size and then grown past it together: activations are
-                    parked while another group migrates (at least one per
-                    run), and every group is moved and returns
+                    left unfiled while another group migrates and filed by
+                    move scans (at least one of each per run), and every
+                    group is moved and returns
 ``reconf_high``     WF2Q+ groups of up to 10 subscribers committed at
                     ``HIGH`` 6: at least one is refused, and all reach their
                     engines once their counts fall
@@ -313,45 +352,51 @@ Test                        Check
                             heap before the 342nd, and returns at 40
 ==========================  =======================================================
 
-The per-engine output registers, the kept heap size compares and the split
-stamp were run at the top level in the tests below. The tests of the table
-above were not run again on this build.
+The tests below were run at the top level on this build, with activations
+at a full heap left unfiled and the move scan, each by ``make
+run-<test>.1``. ``top_uc1_mixed_large`` was run on the design before
+those changes, which do not touch a run without a migration.
 
 ==============================  =======  ==============================================
 Test                            Result   Finding
 ==============================  =======  ==============================================
-``top_move_commit_race``        fail     the commit lands at all 16 points of a move
-                                         with no model error, and the share check after
-                                         the sweep fails because the test's queues run
-                                         dry (1,208 of 3,000 decisions)
-``top_uc5_mode_switch``         fail     group 0 holds 300 active subscribers against
-                                         ``HIGH`` 256 at reset, so its move to WF2Q+ is
-                                         refused as section 1.6 requires and never
-                                         reported
-``top_uc1_mixed_large``         fail     2.2094 cycles per decision against 2.00 and a
-                                         WF2Q+ subscriber at 1.274 of its GPS bound,
-                                         with no migration in the run and no cycle
-                                         in which the router held its input
-``top_dr22_forced_400``         pass     a WF2Q+ commit of a group with 400 active
-                                         subscribers is refused (``MODE_STATUS``
-                                         0x00000004, ``MODE_HELD`` 1) and the group
-                                         stays in DWRR
-``top_dr23_move``               pass     a move to WF2Q+ with one subscriber on the
-                                         timing wheel and one deferred: shaped rate
-                                         1,991 Mb/s before and 2,009 after (2,000
-                                         within 5%), restored subscriber at 0.9924 of
-                                         its peer
-``top_dr23_rebuild``            pass     the same group rebuilt: shaped rate 1,988
-                                         Mb/s after, restored subscriber at 0.9848 of
-                                         its peer
-``top_dr22_move_with_joiners``  pass     300 backlogged subscribers moved to WF2Q+
-                                         while 60 more activate: the group ends in
-                                         DWRR through a move back, longest gap 1,044
-                                         cycles against 3,000
+``top_dr23_overflow``           pass     a WF2Q+ group of 360 passes 341 with one
+                                         subscriber shaped to 20 Mb/s on the timing
+                                         wheel and one deferred: one guarded move,
+                                         shaped rate 23.7 Mb/s after it (at most 31.7),
+                                         restored subscriber at 0.86 of its peer (1.00
+                                         within 30%), no frame lost or repeated
+``top_move_both_ways``          pass     figures of section 1.5, the other group's
+                                         longest wait 74 and 72 cycles against 278
+``top_uc5_mode_switch``         pass     group 0's even half at 0.500 of its bytes in
+                                         DWRR and 0.623 in WF2Q+, other groups' longest
+                                         gaps within twice those of the run without the
+                                         switch plus 64
+``top_dr22_two_overflow``       fail     both guarded moves made (1 and then 2) with no
+                                         model error, and the other groups' longest
+                                         gaps are 708 to 736 cycles with two groups
+                                         overflowing against 246 to 294 with one (limit
+                                         twice plus 64). The enqueue path is held at
+                                         about 110 enqueues per 250 cycles for 1,250
+                                         cycles against 500, which is when those groups
+                                         go without decisions
+``top_uc1_mixed_large``         fail     2.2094 cycles per decision against 2.00, and a
+                                         WF2Q+ subscriber at 1.441 of its GPS bound.
+                                         The block takes 1.9999 cycles per decision
+                                         while every port has frames, and the
+                                         testbench's refill stops feeding ports 9 to 15
+                                         after about cycle 100,000
+``top_move_commit_race``        not run  on this build
+``top_mode_guard``              not run  on this build
+``top_dr22_move_with_joiners``  not run  on this build
+``top_dr23_move_back``          not run  on this build
+``top_dr23_move``               not run  on this build
+``top_mode_auto``               not run  on this build
 ==============================  =======  ==============================================
 
-``top_dr22_two_overflow`` needs the parts of section 1.9 that are not
-built. ``top_uc1_mixed_jumbo`` was not run on this build.
+The tests below were not run again on this build: ``top_mode_no_engine``,
+``top_dr22_forced_400``, ``top_dr23_rebuild``, ``top_mode_regs`` and
+``top_uc1_mixed_jumbo``.
 
 The WF2Q+ tests that were run earlier on the integrated block gave the
 results below, with every WF2Q+ group bound to an engine at its commit and no
@@ -379,20 +424,23 @@ whole and not from the router or the merge, which add no cycle.
 1.9 Limits
 ==========
 
-The items below are not built.
+The items below are not built, or work in a narrower way than the
+architecture plans.
 
 * The rows of the heap engines through table 25.
 * A migration from one heap engine to another. A group moves between a heap
   engine and DWRR only.
-* An activation that finds its heap full while another group migrates is
-  parked in the hold buffer rather than left unfiled, so the cases of
-  section 1.6 still hold the router's input. Leaving it unfiled for the
-  group's own move to DWRR needs that move to scan for unfiled subscribers,
-  which is not built.
-* During a move to WF2Q+, activations join the destination heap, and one
-  that would fill it waits in the hold buffer until the move ends and the
-  group is moved back to DWRR. Joining the source ring instead, and turning
-  the move around at 341, are not built.
-* No move scans the subscriber locations. The move side of the location
-  read (``move_loc_rd_valid``, ``move_loc_rd_row``, ``loc_move_rd_data``
-  two cycles later) is not built, and the port is tied off at the top.
+* During a move to WF2Q+, activations join the destination heap rather than
+  the source ring, and a move whose count passes 341 is not turned around.
+  The activations past the heap's size are left unfiled, and the group moves
+  back to DWRR when the move ends, so they wait for the rest of the move
+  (about 2,500 cycles for 300 subscribers) without holding any other group.
+  Turning the move around needs the DWRR engine to give up its own head for
+  the group while the port stage holds the carried head, which it cannot do.
+* A rebuild does not file the unfiled subscribers of a group. They keep the
+  group's flag and are filed by its move to DWRR after the rebuild.
+* A group whose last-head row cannot be corrected is left where it is and
+  reported (``ERR_MIGRATION``). Its flag was cleared when the move started,
+  so unfiled subscribers of such a group, if it has any, stay unfiled.
+* The scan reads every row of the subscriber table, 256 cycles for 2,048
+  subscribers, because the mirror is not indexed by group.
