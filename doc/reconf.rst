@@ -63,8 +63,21 @@ While a group migrates, a record sent to its new engine reports by a third
 count, the children already in the new engine, because the old engine may
 still hold the rest. The migration's own records are not counted.
 
-The active count is 12 bits and the owed count 3 bits, in flops, 3,840 bits
-for 256 groups. The router's output takes, in order of priority, a held
+An engine may also send a reselect record that nothing asked for, when a
+re-key or a wheel return changes the tier of the group's head (a re-head).
+Beside the owed count, the router counts the reselect records each group
+owes, and a reselect record taken while that count is zero is a re-head,
+which leaves both counts as they are. The port stage applies a group's
+records in order, so a re-head that meets an owed reselect of the same group
+is one more head record. The first of the two to be taken counts as the
+answer and the second as the re-head, which gives the same counts once both
+are taken. Between the two, the owed count is one short. A re-head from the
+old engine of a migrating group would be taken by the migration unit as the
+answer to its reselect, so engines must not send one for a group that is
+migrating (``move_busy`` with that group).
+
+The active count is 12 bits, the owed count 3 bits and the owed reselect
+count 3 bits, in flops, 4,608 bits for 256 groups. The router's output takes, in order of priority, a held
 record being released, a record of the migration unit, and the input record.
 
 Every record taken is registered once, and that register drives the counts,

@@ -29,6 +29,7 @@ module vhq_mode_route
     // group records taken by the port stage
     input  logic                                     merge_route_taken,
     input  logic      [   GROUP_W-1:0]               merge_route_group,
+    input  logic                                     merge_route_reselect,
     // mode changes
     input  logic                                     bind_route_valid,
     output logic                                     bind_route_ready,
@@ -508,6 +509,38 @@ module vhq_mode_route
   assign move_reports = taken_valid_q && taken_q.move && in_joins && taken_q.carried &&
       (dest_active_q == '0);
 
+  // An engine may send a reselect record unasked when the tier of a group's
+  // head changes (a re-head). A reselect record taken while the group owes
+  // none is such a re-head and leaves the counts alone. When a re-head meets
+  // an owed reselect, the first of the two taken counts as the answer and
+  // the second as the re-head, which gives the same counts once both are in.
+  logic [NUM_GROUPS-1:0][PENDING_W-1:0] reselect_owed_q;
+  logic                                 taken_reselect;
+  logic                                 out_rehead;
+
+  assign taken_reselect = taken_q.head.kind == SUB_EV_RESELECT;
+  assign out_rehead = merge_route_taken && merge_route_reselect &&
+      (reselect_owed_q[out_group] == '0) &&
+      !(taken_normal && taken_reselect && (taken_group == out_group));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reselect_owed_q <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        logic owed_here;
+        logic answered_here;
+        owed_here = taken_normal && taken_reselect && (count_group == GROUP_INDEX_W'(group));
+        answered_here = merge_route_taken && merge_route_reselect && !out_rehead &&
+            (out_group == GROUP_INDEX_W'(group));
+        if (owed_here != answered_here) begin
+          reselect_owed_q[group] <= owed_here ? reselect_owed_q[group] + 1'b1 :
+              reselect_owed_q[group] - 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q  <= '0;
@@ -519,7 +552,7 @@ module vhq_mode_route
         logic out_here;
         logic report_here;
         in_here = taken_normal && (count_group == GROUP_INDEX_W'(group));
-        out_here = merge_route_taken && (out_group == GROUP_INDEX_W'(group));
+        out_here = merge_route_taken && !out_rehead && (out_group == GROUP_INDEX_W'(group));
         report_here = (in_here && in_reports) ||
             (move_reports && (count_group == GROUP_INDEX_W'(group)));
         if (in_here && (in_joins || in_leaves)) begin

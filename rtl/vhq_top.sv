@@ -637,6 +637,7 @@ module vhq_top
     .route_heap_head      (route_heap_head),
     .merge_route_taken    (merge_route_taken),
     .merge_route_group    (merge_route_group),
+    .merge_route_reselect (merge_route_head.kind == GROUP_EV_RESELECT),
     .bind_route_valid     (bind_route_valid),
     .bind_route_ready     (bind_route_ready),
     .bind_route_group     (bind_route_group),

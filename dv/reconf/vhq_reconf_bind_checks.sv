@@ -39,7 +39,8 @@ bind vhq_mode_route vhq_mode_route_chk #(
     .in_hold(in_hold),
     .hold_group(hold_group_q),
     .hold_count_q(hold_count),
-    .out_drop(out_drop)
+    .out_drop(out_drop),
+    .out_rehead(out_rehead)
 );
 
 bind vhq_head_merge vhq_head_merge_chk #(

@@ -40,7 +40,8 @@ module vhq_mode_route_chk
     input logic                           in_hold,
     input logic [   GROUP_W-1:0]          hold_group,
     input logic [           2:0]          hold_count_q,
-    input logic                           out_drop
+    input logic                           out_drop,
+    input logic                           out_rehead
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -75,7 +76,7 @@ module vhq_mode_route_chk
   // its engine may answer in that cycle.
   a_no_record_unowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_route_taken |-> (pending_q[out_group] != '0) || report_ahead);
+    merge_route_taken |-> (pending_q[out_group] != '0) || report_ahead || out_rehead);
   a_no_child_unheld :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_taken && in_leaves |-> active_q[in_group] != '0);
