@@ -17,8 +17,10 @@ datasheet, Section 1.3), so a corrected error costs no decision. A group
 whose structure is found damaged is quarantined and rebuilt from the
 head-length mirror (Sections 1.9 and 1.10). A location table follows where
 every subscriber is held and checks each head that a group structure gives
-the port stage (Section 1.11), and a structure audit checks the ring links
-and heap maps on reads the engines already make (Section 1.12).
+the port stage (Section 1.11), a structure audit checks the ring links
+and heap maps on reads the engines already make (Section 1.12), and a
+service audit finds a filed subscriber that its structure no longer offers
+(Section 1.13).
 
 The unit is split into the modules below. The rebuild sequencer and the
 mirror are placed in the top beside ``vhq_integ``, because they sit on the
@@ -39,6 +41,8 @@ Module                     Contents
 ``vhq_integ_loc``          location table (table 23), head audit, records of
                            the table, the mirror and the last-head RAM
 ``vhq_integ_audit``        ring walk and heap map checks (structure audit)
+``vhq_integ_child``        service audit of filed subscribers, inside
+                           ``vhq_integ_loc``
 ``vhq_integ_repeat``       repeat filter of the DWRR engine's records
 ``vhq_dwrr_flush``         group flush and block reclaim, inside the DWRR engine
 =========================  =====================================================
@@ -61,6 +65,11 @@ Port                          Dir  Meaning
 ``integ_csr_ind_valid``       out  indirect answer, next cycle
 ``err_valid``, ``err_rec``    in   every record entering the error log
 ``integ_errlog_valid``        out  record of the unit (source ``INTEG``)
+``integ_loc_limit``           out  ``WATCHDOG_LIMIT``, to the service audit
+``integ_loc_held``            out  per port, XOFF, a PFC pause or a closed
+                                   gate in the cycle before
+``integ_loc_watch_valid``     out  a watchdog report, with
+                                   ``integ_loc_watch_group``
 ``integ_qtab_scrub_valid``    out  scrub request to the queue table
 ``integ_qtab_scrub_ready``    in   request taken
 ``integ_qtab_scrub_row``      out  subscriber row to scrub
@@ -568,6 +577,13 @@ is not checked either. A finding is logged as cause ``AUDIT``, source
 ``INTEG``, RAM 7, ``INDEX`` the group, and with ``REBUILD_CTRL.ENABLE`` set
 the sequencer rebuilds the group.
 
+A served or reselect record that does not name its group's head is dropped
+by the DWRR engine and logged as ``ERR_GROUP_EVENT`` with the subscriber as
+``INDEX`` (DWRR datasheet, Section 1.11). The group then waits for an answer
+that never comes, so the table reads the subscriber's group from copy 1 in a
+free cycle and logs it as an audit finding, which has the group rebuilt. One
+such record waits at a time, and one that meets it is dropped.
+
 The module also logs the scrub findings of its own RAMs (RAM 7, ``INDEX``
 the row), of the mirror (RAM 5) and of the last-head RAM (RAM 6), with the
 causes of Section 1.3. It holds one audit finding and one RAM finding at a
@@ -683,12 +699,61 @@ and every frame was sent once (``make run-top_integ_uc2_heap_link.1``).
 ``top_integ_uc2_ring_link`` breaks the link of a slot's tail block, which
 the ring does not follow, so nothing is found (README, Section 5).
 
-The audit does not yet compare the structures with the location table. A
-subscriber listed twice in one ring, a subscriber lost from its structure, a
-broken heap order and per-group counts are found only through their effects
-on the heads (Section 1.11) or the watchdog (Section 1.5).
+The audit does not walk the structures against the location table. A
+subscriber listed twice in one ring, a broken heap order and per-group
+counts are found only through their effects on the heads (Section 1.11), and
+a subscriber lost from its structure through the service audit (Section
+1.13).
 
-1.13 Service bound
+1.13 Service audit
+==================
+
+The service audit (``vhq_integ_child``) finds a subscriber that the location
+table files in a group structure but that the structure no longer offers,
+such as one whose ring entry was overwritten. It runs while
+``WATCHDOG_LIMIT`` is not zero and measures time in epochs of
+``WATCHDOG_LIMIT`` cycles.
+
+Every location write and every head that the port stage takes touches its
+subscriber, and a subscriber that a whole epoch leaves untouched is idle.
+When an epoch ends, a sweep reads copy 1 of the location table, eight
+subscribers per read, in the cycles that the head check leaves free, so a
+sweep of 2,048 subscribers takes at least 256 cycles. A subscriber is a
+finding of its group when all of the conditions below hold:
+
+* it is filed as ``LOC_STRUCT`` and its slot can be corrected,
+* it was idle in the epoch that has just ended and is untouched since,
+* its group took at least one head in that epoch,
+* no XOFF, PFC pause or closed gate held its port in that epoch or since,
+* no rebuild or migration held its group in that epoch or since, because
+  both file subscribers without a location write.
+
+Such a subscriber has waited at least ``WATCHDOG_LIMIT`` cycles and at most
+twice that and one sweep. The finding is logged as cause ``AUDIT`` with
+``INDEX`` the group (Section 1.11), and with ``REBUILD_CTRL.ENABLE`` set the
+sequencer rebuilds the group from the mirror, which files the subscriber
+again.
+
+Every report of the starvation watchdog (Section 1.5) starts a sweep of its
+group. That group has waited past the limit without a decision, so every
+subscriber the table files in it as ``LOC_STRUCT`` is a finding, while a
+group whose only waiting subscriber is the port stage's head gives none. A
+report that arrives while another group sweep waits is dropped, and an
+epoch's sweep restarts a group sweep from its first row.
+
+The audit keeps two flops per subscriber and six per group and port
+(5,152 at full size). A subscriber that waits longer than the limit in a
+group that is served, such as a large frame behind a small quantum or a low
+WF2Q+ weight on a slow port, is a finding as well, so the limit must be set
+above the longest wait of any subscriber.
+
+The unit test ``integ_loc_child`` (``dv/integ/tb_integ_loc.sv``, limit
+1,000 cycles) serves four subscribers of one group in turn with no finding,
+then leaves one out and requires its finding between 1,000 and 2,400 cycles
+after its last head, none while the port is held, one for a watchdog report
+of the group and none for a report of a group with no subscriber filed.
+
+1.14 Service bound
 ==================
 
 ``make formal-integ/service_bound`` proves, by bounded model checking of
@@ -710,9 +775,11 @@ watched child waits through at most one other visit. The proof therefore
 shows that no trace of 28 cycles breaks the bound, but no trace it covers
 comes near it, and a deeper run is needed for that.
 
-1.14 Not built
+1.15 Not built
 ==============
 
 The class row of the class selector and the DWRR saved-deficit RAM are not
-scrubbed in the background. Tables 22 and 23 have no indirect read path. The
-watchdog does not start an audit of the group it reports.
+scrubbed in the background. Tables 22 and 23 have no indirect read path. No
+audit walks a ring or a heap against the location table, so a subscriber
+listed twice, a ring loop, a block owned by another ring, a broken heap order
+and wrong per-group counts are found only through the heads they give.

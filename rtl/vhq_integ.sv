@@ -30,6 +30,11 @@ module vhq_integ
     input  err_rec_t      [ERR_SOURCES-1:0]              err_rec,
     output logic                                         integ_errlog_valid,
     output err_rec_t                                     integ_errlog_rec,
+    // service audit of the location table
+    output logic          [    LIMIT_W-1:0]              integ_loc_limit,
+    output logic          [  NUM_PORTS-1:0]              integ_loc_held,
+    output logic                                         integ_loc_watch_valid,
+    output logic          [    GROUP_W-1:0]              integ_loc_watch_group,
     // scrub reports of every state RAM
     input  scrub_report_t [ SCRUB_RAMS-1:0]              ram_integ_scrub,
     // queue table scrub
@@ -139,6 +144,26 @@ module vhq_integ
       .count_saturated(count_saturated),
       .count_irq      (integ_csr_irq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Service audit inputs
+  // ---------------------------------------------------------------------------
+  // A port is held in a cycle with XOFF, any PFC pause or any gate closed.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_loc_held <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        integ_loc_held[port] <= port_xoff[port] || (|pfc_pause[port]) ||
+            (gate_integ_gated[port] && !(&gate_integ_open[port]));
+      end
+    end
+  end
+
+  assign integ_loc_limit       = limit_q;
+  assign integ_loc_watch_valid = watch_report_valid;
+  assign integ_loc_watch_group = GROUP_W'(watch_report_rec.index);
 
   // ---------------------------------------------------------------------------
   // Starvation watchdog

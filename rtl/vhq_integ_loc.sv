@@ -7,40 +7,49 @@ module vhq_integ_loc
   import vhq_pkg::*;
 #(
     parameter  int unsigned NUM_SUBS      = 2048,
+    parameter  int unsigned NUM_PORTS     = 16,
     localparam int unsigned ROWS          = (NUM_SUBS + LOC_ROW_SUBS - 1) / LOC_ROW_SUBS,
     localparam int unsigned ROW_W         = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned SCAN_ROW_W    = SUB_W - 3,
     localparam int unsigned MIRROR_PLACES = LOC_ROW_SUBS
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    output logic                                           loc_init_done,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    output logic                                                    loc_init_done,
     // class selector records taken by the router
-    input  logic                                           csel_loc_valid,
-    input  sub_head_t                                      csel_loc_head,
+    input  logic                                                    csel_loc_valid,
+    input  sub_head_t                                               csel_loc_head,
     // group records taken by the port stage
-    input  logic                                           merge_loc_valid,
-    input  group_head_t                                    merge_loc_head,
+    input  logic                                                    merge_loc_valid,
+    input  group_head_t                                             merge_loc_head,
     // groups taken over by a rebuild or a migration
-    input  logic                                           rebuild_busy,
-    input  logic                       [      GROUP_W-1:0] rebuild_group,
-    input  logic                                           move_busy,
-    input  logic                       [      GROUP_W-1:0] move_group,
+    input  logic                                                    rebuild_busy,
+    input  logic                       [               GROUP_W-1:0] rebuild_group,
+    input  logic                                                    move_busy,
+    input  logic                       [               GROUP_W-1:0] move_group,
     // findings of the structure walk
-    input  logic                                           audit_loc_valid,
-    input  logic                       [      GROUP_W-1:0] audit_loc_group,
+    input  logic                                                    audit_loc_valid,
+    input  logic                       [               GROUP_W-1:0] audit_loc_group,
+    // events the DWRR engine could not match to its group's head
+    input  logic                                                    dwrr_loc_event_valid,
+    input  logic                       [                 SUB_W-1:0] dwrr_loc_event_sub,
+    // service audit
+    input  logic                       [vhq_integ_pkg::LIMIT_W-1:0] integ_loc_limit,
+    input  logic                       [             NUM_PORTS-1:0] integ_loc_held,
+    input  logic                                                    integ_loc_watch_valid,
+    input  logic                       [               GROUP_W-1:0] integ_loc_watch_group,
     // move scan, data two cycles after the request
-    input  logic                                           move_loc_rd_valid,
-    input  logic                       [   SCAN_ROW_W-1:0] move_loc_rd_row,
-    output sub_loc_e                   [ LOC_ROW_SUBS-1:0] loc_move_rd_data,
+    input  logic                                                    move_loc_rd_valid,
+    input  logic                       [            SCAN_ROW_W-1:0] move_loc_rd_row,
+    output sub_loc_e                   [          LOC_ROW_SUBS-1:0] loc_move_rd_data,
     // scrub reports of the head-length mirror
-    input  vhq_ram_pkg::scrub_report_t [MIRROR_PLACES-1:0] mirror_loc_scrub,
+    input  vhq_ram_pkg::scrub_report_t [         MIRROR_PLACES-1:0] mirror_loc_scrub,
     // scrub report of the sequencer's last-head RAM
-    input  vhq_ram_pkg::scrub_report_t                     rebuild_loc_scrub,
+    input  vhq_ram_pkg::scrub_report_t                              rebuild_loc_scrub,
     // records, sent in cycles the integrity unit and the sequencer leave free
-    input  logic                                           errlog_slot_free,
-    output logic                                           loc_errlog_valid,
-    output err_rec_t                                       loc_errlog_rec
+    input  logic                                                    errlog_slot_free,
+    output logic                                                    loc_errlog_valid,
+    output err_rec_t                                                loc_errlog_rec
 );
 
   localparam int unsigned COPIES = 2;
@@ -119,6 +128,24 @@ module vhq_integ_loc
   logic                                                                        check_lost;
   logic                                                                        check_pending;
   logic                                                                        check_fault;
+
+  // unmatched engine events
+  logic                                                                        event_pending_q;
+  logic                       [        SUB_W-1:0]                              event_sub_q;
+  logic                                                                        event_read;
+  logic                                                                        event_valid_q;
+  logic                       [              2:0]                              event_slot_q;
+  loc_entry_t                                                                  event_entry;
+  logic                                                                        event_lost;
+  logic                                                                        event_fault;
+
+  // service audit
+  logic                                                                        child_rd_valid;
+  logic                       [        ROW_W-1:0]                              child_rd_row;
+  logic                       [ LOC_ROW_SUBS-1:0][     GROUP_W-1:0]            child_rd_group;
+  sub_loc_e                   [ LOC_ROW_SUBS-1:0]                              child_rd_loc;
+  logic                                                                        child_fault_valid;
+  logic                       [      GROUP_W-1:0]                              child_fault_group;
 
   // records
   logic                                                                        audit_valid_q;
@@ -298,8 +325,16 @@ module vhq_integ_loc
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       slot_rd_en[0][slot]  = move_loc_rd_valid;
       slot_rd_row[0][slot] = ROW_W'(move_loc_rd_row);
-      slot_rd_en[1][slot]  = check_start && (merge_loc_head.head.sub[2:0] == 3'(slot));
-      slot_rd_row[1][slot] = ROW_W'(merge_loc_head.head.sub >> 3);
+      if (check_start) begin
+        slot_rd_en[1][slot]  = (merge_loc_head.head.sub[2:0] == 3'(slot));
+        slot_rd_row[1][slot] = ROW_W'(merge_loc_head.head.sub >> 3);
+      end else if (event_read) begin
+        slot_rd_en[1][slot]  = (event_sub_q[2:0] == 3'(slot));
+        slot_rd_row[1][slot] = ROW_W'(event_sub_q >> 3);
+      end else begin
+        slot_rd_en[1][slot]  = child_rd_valid;
+        slot_rd_row[1][slot] = child_rd_row;
+      end
     end
   end
 
@@ -438,6 +473,98 @@ module vhq_integ_loc
        (check_entry.cls != check_cls_q) || (check_entry.length != check_length_q));
 
   // ---------------------------------------------------------------------------
+  // Unmatched engine events
+  // ---------------------------------------------------------------------------
+  // A served or reselect record that does not name its group's head leaves
+  // the group without an answer, so its structure no longer matches the
+  // records. The subscriber's group is read from copy 1 in a cycle the head
+  // check leaves free, and the group is an audit finding. One event waits at
+  // a time, and one that meets it is dropped.
+
+  assign event_read = event_pending_q && !check_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pending_q <= 1'b0;
+      event_sub_q     <= '0;
+    end else if (dwrr_loc_event_valid && (!event_pending_q || event_read)) begin
+      event_pending_q <= 1'b1;
+      event_sub_q     <= dwrr_loc_event_sub;
+    end else if (event_read) begin
+      event_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+      event_slot_q  <= '0;
+    end else begin
+      event_valid_q <= event_read;
+      if (event_read) begin
+        event_slot_q <= event_sub_q[2:0];
+      end
+    end
+  end
+
+  always_comb begin
+    event_entry = '0;
+    event_lost  = 1'b0;
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      if (event_slot_q == 3'(slot)) begin
+        event_entry = slot_rd_data[1][slot];
+        event_lost  = slot_rd_lost[1][slot];
+      end
+    end
+  end
+
+  assign event_fault = event_valid_q && !event_lost &&
+      !(rebuild_busy && (event_entry.group == rebuild_group)) &&
+      !(move_busy && (event_entry.group == move_group));
+
+  // ---------------------------------------------------------------------------
+  // Service audit
+  // ---------------------------------------------------------------------------
+  // Its sweep reads copy 1 in the cycles the head check leaves free. Every
+  // location write and every head taken touches its subscriber.
+
+  always_comb begin
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      child_rd_group[slot] = slot_rd_data[1][slot].group;
+      child_rd_loc[slot]   = slot_rd_data[1][slot].loc;
+    end
+  end
+
+  vhq_integ_child #(
+      .NUM_SUBS (NUM_SUBS),
+      .NUM_PORTS(NUM_PORTS),
+      .TOUCHES  (3)
+  ) u_child (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .watchdog_limit   (integ_loc_limit),
+      .port_held        (integ_loc_held),
+      .touch_valid      ({check_start, pending_write, csel_write}),
+      .touch_sub        ({merge_loc_head.head.sub, pending_first.sub, csel_write_rec.sub}),
+      .head_valid       (merge_loc_valid && merge_loc_head.head.valid),
+      .head_group       (merge_loc_head.group),
+      .watch_child_valid(integ_loc_watch_valid),
+      .watch_child_group(integ_loc_watch_group),
+      .rebuild_busy     (rebuild_busy),
+      .rebuild_group    (rebuild_group),
+      .move_busy        (move_busy),
+      .move_group       (move_group),
+      .child_rd_room    (!check_start && !event_read),
+      .child_rd_valid   (child_rd_valid),
+      .child_rd_row     (child_rd_row),
+      .loc_child_group  (child_rd_group),
+      .loc_child_loc    (child_rd_loc),
+      .loc_child_lost   (slot_rd_lost[1]),
+      .child_fault_valid(child_fault_valid),
+      .child_fault_group(child_fault_group)
+  );
+
+  // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
   // One audit finding waits at a time, and a finding that meets it is the
@@ -489,6 +616,12 @@ module vhq_integ_loc
     end else if (walk_fault && !audit_valid_q) begin
       audit_valid_q <= 1'b1;
       audit_group_q <= audit_loc_group;
+    end else if (event_fault && !audit_valid_q) begin
+      audit_valid_q <= 1'b1;
+      audit_group_q <= event_entry.group;
+    end else if (child_fault_valid && !audit_valid_q) begin
+      audit_valid_q <= 1'b1;
+      audit_group_q <= child_fault_group;
     end
   end
 

@@ -83,6 +83,7 @@ rtl/vhq_integ.sv
 rtl/vhq_integ_rebuild_pkg.sv
 rtl/vhq_head_mirror.sv
 rtl/vhq_integ_rebuild.sv
+rtl/vhq_integ_child.sv
 rtl/vhq_integ_loc.sv
 rtl/vhq_integ_audit.sv
 rtl/vhq_integ_repeat.sv

@@ -1318,6 +1318,10 @@ module vhq_top
   err_rec_t integ_errlog_rec;
   logic     rebuild_errlog_valid;
   err_rec_t rebuild_errlog_rec;
+  logic [vhq_integ_pkg::LIMIT_W-1:0] integ_loc_limit;
+  logic [NUM_PORTS-1:0]              integ_loc_held;
+  logic                              integ_loc_watch_valid;
+  logic [GROUP_W-1:0]                integ_loc_watch_group;
 
   vhq_integ #(
     .NUM_SUBS       (NUM_SUBS),
@@ -1339,6 +1343,10 @@ module vhq_top
     .err_rec                (err_rec),
     .integ_errlog_valid     (integ_errlog_valid),
     .integ_errlog_rec       (integ_errlog_rec),
+    .integ_loc_limit        (integ_loc_limit),
+    .integ_loc_held         (integ_loc_held),
+    .integ_loc_watch_valid  (integ_loc_watch_valid),
+    .integ_loc_watch_group  (integ_loc_watch_group),
     .integ_qtab_scrub_valid (integ_qtab_scrub_valid),
     .integ_qtab_scrub_ready (integ_qtab_scrub_ready),
     .integ_qtab_scrub_row   (integ_qtab_scrub_row),
@@ -1427,7 +1435,8 @@ module vhq_top
   assign unused_loc        = ^{loc_move_rd_data, loc_init_done};
 
   vhq_integ_loc #(
-    .NUM_SUBS(NUM_SUBS)
+    .NUM_SUBS (NUM_SUBS),
+    .NUM_PORTS(NUM_PORTS)
   ) u_integ_loc (
     .clk              (clk),
     .rst_n            (rst_sync_n),
@@ -1442,6 +1451,13 @@ module vhq_top
     .move_group       (move_group),
     .audit_loc_valid  (audit_loc_valid),
     .audit_loc_group  (audit_loc_group),
+    .dwrr_loc_event_valid(err_valid[int'(SRC_DWRR)] &&
+                          (err_rec[int'(SRC_DWRR)].cause == ERR_GROUP_EVENT)),
+    .dwrr_loc_event_sub  (SUB_W'(err_rec[int'(SRC_DWRR)].index)),
+    .integ_loc_limit  (integ_loc_limit),
+    .integ_loc_held   (integ_loc_held),
+    .integ_loc_watch_valid(integ_loc_watch_valid),
+    .integ_loc_watch_group(integ_loc_watch_group),
     .move_loc_rd_valid(move_loc_rd_valid),
     .move_loc_rd_row  (move_loc_rd_row),
     .loc_move_rd_data (loc_move_rd_data),

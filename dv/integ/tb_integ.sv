@@ -20,35 +20,39 @@ module tb_integ;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                                         clk;
-  logic                                         rst_n;
-  logic                                         rst_sync_n;
-  logic                                         init_done;
-  logic                                         integ_init_done;
-  unit_reg_req_t                                csr_unit_reg;
-  unit_reg_rsp_t                                integ_csr_reg;
-  logic          [ IRQ_CAUSES-1:0]              integ_csr_irq;
-  logic                                         csr_integ_ind_valid;
-  ind_req_t                                     csr_integ_ind;
-  logic                                         integ_csr_ind_valid;
-  ind_rsp_t                                     integ_csr_ind;
-  logic          [ERR_SOURCES-1:0]              err_valid;
-  err_rec_t      [ERR_SOURCES-1:0]              err_rec;
-  logic                                         integ_errlog_valid;
-  err_rec_t                                     integ_errlog_rec;
-  logic                                         scrub_valid;
-  logic                                         scrub_ready;
-  logic          [      SUB_W-1:0]              scrub_row;
-  logic                                         decide_valid;
-  logic                                         decide_ready;
-  decide_t                                      decide;
-  logic                                         backlog_valid;
-  logic          [    GROUP_W-1:0]              backlog_group;
-  logic          [    CLASS_W-1:0]              backlog_cls;
-  logic                                         backlog_up;
-  logic          [  NUM_PORTS-1:0]              port_xoff;
-  logic          [  NUM_PORTS-1:0][CLASSES-1:0] pfc_pause;
-  vhq_ram_pkg::scrub_report_t [SCRUB_RAMS-1:0]  ram_scrub;
+  logic                                                                 clk;
+  logic                                                                 rst_n;
+  logic                                                                 rst_sync_n;
+  logic                                                                 init_done;
+  logic                                                                 integ_init_done;
+  unit_reg_req_t                                                        csr_unit_reg;
+  unit_reg_rsp_t                                                        integ_csr_reg;
+  logic                       [            IRQ_CAUSES-1:0]              integ_csr_irq;
+  logic                                                                 csr_integ_ind_valid;
+  ind_req_t                                                             csr_integ_ind;
+  logic                                                                 integ_csr_ind_valid;
+  ind_rsp_t                                                             integ_csr_ind;
+  logic                       [           ERR_SOURCES-1:0]              err_valid;
+  err_rec_t                   [           ERR_SOURCES-1:0]              err_rec;
+  logic                                                                 integ_errlog_valid;
+  err_rec_t                                                             integ_errlog_rec;
+  logic                       [vhq_integ_pkg::LIMIT_W-1:0]              loc_limit;
+  logic                       [             NUM_PORTS-1:0]              loc_held;
+  logic                                                                 loc_watch_valid;
+  logic                       [               GROUP_W-1:0]              loc_watch_group;
+  logic                                                                 scrub_valid;
+  logic                                                                 scrub_ready;
+  logic                       [                 SUB_W-1:0]              scrub_row;
+  logic                                                                 decide_valid;
+  logic                                                                 decide_ready;
+  decide_t                                                              decide;
+  logic                                                                 backlog_valid;
+  logic                       [               GROUP_W-1:0]              backlog_group;
+  logic                       [               CLASS_W-1:0]              backlog_cls;
+  logic                                                                 backlog_up;
+  logic                       [             NUM_PORTS-1:0]              port_xoff;
+  logic                       [             NUM_PORTS-1:0][CLASSES-1:0] pfc_pause;
+  vhq_ram_pkg::scrub_report_t [            SCRUB_RAMS-1:0]              ram_scrub;
 
   initial begin
     clk = 1'b0;
@@ -89,6 +93,10 @@ module tb_integ;
       .err_rec                (err_rec),
       .integ_errlog_valid     (integ_errlog_valid),
       .integ_errlog_rec       (integ_errlog_rec),
+      .integ_loc_limit        (loc_limit),
+      .integ_loc_held         (loc_held),
+      .integ_loc_watch_valid  (loc_watch_valid),
+      .integ_loc_watch_group  (loc_watch_group),
       .ram_integ_scrub        (ram_scrub),
       .integ_qtab_scrub_valid (scrub_valid),
       .integ_qtab_scrub_ready (scrub_ready),
@@ -685,7 +693,7 @@ module tb_integ;
     int         row;
   } finding_t;
 
-  finding_t scrub_open[SCRUB_RAMS][$];
+  finding_t scrub_open        [SCRUB_RAMS][$];
   int       scrub_sent;
   int       scrub_logged;
   int       scrub_skipped;
@@ -746,9 +754,9 @@ module tb_integ;
       scrub_last_record = cycle;
       for (int place = 0; place < SCRUB_RAMS && !matched; place++) begin
         for (int item = 0; item < scrub_open[place].size() && !matched; item++) begin
-          err_source_e source;
-          logic [3:0]  ram;
-          int          index;
+          err_source_e       source;
+          logic        [3:0] ram;
+          int                index;
           scrub_expected(place, scrub_open[place][item].row, source, ram, index);
           if (integ_errlog_rec.source == source && integ_errlog_rec.ram == ram &&
               int'(integ_errlog_rec.index) == index &&
@@ -768,9 +776,9 @@ module tb_integ;
   task automatic scrub_send(input int place, input int kind, input int row);
     finding_t finding;
     @(negedge clk);
-    ram_scrub[place].corrected     = (kind != 2);
+    ram_scrub[place].corrected = (kind != 2);
     ram_scrub[place].uncorrectable = (kind != 0);
-    ram_scrub[place].row           = 16'(row);
+    ram_scrub[place].row = 16'(row);
     finding.cause = (kind == 0) ? ERR_RAM_CORRECTED : (kind == 1) ? ERR_RAM_REPAIRED :
         ERR_RAM_UNCORRECTED;
     finding.row = row;
@@ -795,9 +803,9 @@ module tb_integ;
     // one finding on every outside place, with pass ends beside them
     for (int round = 0; round < 2; round++) begin
       for (place = 0; place < SCRUB_RAMS; place++) begin
-        if (place inside {[SCRUB_INTEG:SCRUB_INTEG+SCRUB_INTEG_RAMS-1]}) continue;
+        if (place inside {[SCRUB_INTEG : SCRUB_INTEG + SCRUB_INTEG_RAMS - 1]}) continue;
         @(negedge clk);
-        ram_scrub[(place + 7) % SCRUB_RAMS].pass_done = 1'b1;
+        ram_scrub[(place+7)%SCRUB_RAMS].pass_done = 1'b1;
         scrub_send(place, $urandom_range(2), $urandom_range(4095));
       end
       repeat (40 * SCRUB_RAMS) @(posedge clk);
@@ -805,8 +813,9 @@ module tb_integ;
 
     // bursts on a few places, so findings meet full pending registers
     repeat (200) begin
-      do place = $urandom_range(SCRUB_RAMS - 1);
-      while (place inside {[SCRUB_INTEG:SCRUB_INTEG+SCRUB_INTEG_RAMS-1]});
+      do
+      place = $urandom_range(SCRUB_RAMS - 1);
+      while (place inside {[SCRUB_INTEG : SCRUB_INTEG + SCRUB_INTEG_RAMS - 1]});
       scrub_send(place, $urandom_range(2), $urandom_range(4095));
       repeat ($urandom_range(20)) @(negedge clk);
     end
@@ -816,16 +825,20 @@ module tb_integ;
     $display("tb_integ: %0d scrub findings, %0d logged, %0d lost", scrub_sent, scrub_logged,
              lost_after[15:0] - lost_before[15:0]);
     if (scrub_logged + int'(lost_after[15:0] - lost_before[15:0]) != scrub_sent) begin
-      fail($sformatf("%0d findings, %0d logged and %0d lost", scrub_sent, scrub_logged,
-                     lost_after[15:0] - lost_before[15:0]));
+      fail($sformatf(
+           "%0d findings, %0d logged and %0d lost",
+           scrub_sent,
+           scrub_logged,
+           lost_after[15:0] - lost_before[15:0]
+           ));
     end
     if (lost_after == lost_before) fail("no finding met a full pending register");
     // the findings dropped are the ones passed over or left without a record
     open_left = 0;
     foreach (scrub_open[index]) open_left += scrub_open[index].size();
     if (open_left + scrub_skipped != int'(lost_after[15:0] - lost_before[15:0])) begin
-      fail($sformatf("%0d findings passed over and %0d left without a record", scrub_skipped,
-                     open_left));
+      fail($sformatf(
+           "%0d findings passed over and %0d left without a record", scrub_skipped, open_left));
     end
     scrub_check = 1'b0;
   endtask

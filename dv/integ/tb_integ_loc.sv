@@ -11,29 +11,37 @@ module tb_integ_loc;
   localparam int unsigned NUM_SUBS = 64;
   localparam int unsigned ROWS = NUM_SUBS / LOC_ROW_SUBS;
   localparam int unsigned RECORDS = 20000;
+  localparam int unsigned CHILD_LIMIT = 1000;
+  localparam int unsigned PORTS = 16;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                                          clk;
-  logic                                          rst_n;
-  logic                                          rst_sync_n;
-  logic                                          loc_init_done;
-  logic                                          csel_valid;
-  sub_head_t                                     csel_head;
-  logic                                          merge_valid;
-  group_head_t                                   merge_head;
-  logic                                          rebuild_busy;
-  logic                                          move_busy;
-  logic                                          read_valid;
-  logic                       [       SUB_W-4:0] read_row;
-  sub_loc_e                   [LOC_ROW_SUBS-1:0] read_data;
-  vhq_ram_pkg::scrub_report_t [LOC_ROW_SUBS-1:0] mirror_scrub;
-  vhq_ram_pkg::scrub_report_t                    last_scrub;
-  logic                                          slot_free;
-  logic                                          errlog_valid;
-  err_rec_t                                      errlog_rec;
+  logic                                                    clk;
+  logic                                                    rst_n;
+  logic                                                    rst_sync_n;
+  logic                                                    loc_init_done;
+  logic                                                    csel_valid;
+  sub_head_t                                               csel_head;
+  logic                                                    merge_valid;
+  group_head_t                                             merge_head;
+  logic                                                    rebuild_busy;
+  logic                                                    move_busy;
+  logic                                                    read_valid;
+  logic                       [                 SUB_W-4:0] read_row;
+  sub_loc_e                   [          LOC_ROW_SUBS-1:0] read_data;
+  vhq_ram_pkg::scrub_report_t [          LOC_ROW_SUBS-1:0] mirror_scrub;
+  vhq_ram_pkg::scrub_report_t                              last_scrub;
+  logic                                                    slot_free;
+  logic                       [vhq_integ_pkg::LIMIT_W-1:0] child_limit;
+  logic                       [                 PORTS-1:0] port_held;
+  logic                                                    watch_valid;
+  logic                       [               GROUP_W-1:0] watch_group;
+  longint                                                  cycle;
+  longint                                                  first_audit_at;
+  logic                                                    errlog_valid;
+  err_rec_t                                                errlog_rec;
 
   initial begin
     clk = 1'b0;
@@ -49,27 +57,33 @@ module tb_integ_loc;
   vhq_integ_loc #(
       .NUM_SUBS(NUM_SUBS)
   ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .loc_init_done    (loc_init_done),
-      .csel_loc_valid   (csel_valid),
-      .csel_loc_head    (csel_head),
-      .merge_loc_valid  (merge_valid),
-      .merge_loc_head   (merge_head),
-      .rebuild_busy     (rebuild_busy),
-      .rebuild_group    (GROUP_W'(7)),
-      .move_busy        (move_busy),
-      .move_group       (GROUP_W'(6)),
-      .audit_loc_valid  (1'b0),
-      .audit_loc_group  ('0),
-      .move_loc_rd_valid(read_valid),
-      .move_loc_rd_row  (read_row),
-      .loc_move_rd_data (read_data),
-      .mirror_loc_scrub (mirror_scrub),
-      .rebuild_loc_scrub(last_scrub),
-      .errlog_slot_free (slot_free),
-      .loc_errlog_valid (errlog_valid),
-      .loc_errlog_rec   (errlog_rec)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .loc_init_done        (loc_init_done),
+      .csel_loc_valid       (csel_valid),
+      .csel_loc_head        (csel_head),
+      .merge_loc_valid      (merge_valid),
+      .merge_loc_head       (merge_head),
+      .rebuild_busy         (rebuild_busy),
+      .rebuild_group        (GROUP_W'(7)),
+      .move_busy            (move_busy),
+      .move_group           (GROUP_W'(6)),
+      .audit_loc_valid      (1'b0),
+      .audit_loc_group      ('0),
+      .dwrr_loc_event_valid (1'b0),
+      .dwrr_loc_event_sub   ('0),
+      .integ_loc_limit      (child_limit),
+      .integ_loc_held       (port_held),
+      .integ_loc_watch_valid(watch_valid),
+      .integ_loc_watch_group(watch_group),
+      .move_loc_rd_valid    (read_valid),
+      .move_loc_rd_row      (read_row),
+      .loc_move_rd_data     (read_data),
+      .mirror_loc_scrub     (mirror_scrub),
+      .rebuild_loc_scrub    (last_scrub),
+      .errlog_slot_free     (slot_free),
+      .loc_errlog_valid     (errlog_valid),
+      .loc_errlog_rec       (errlog_rec)
   );
 
   // ---------------------------------------------------------------------------
@@ -100,6 +114,7 @@ module tb_integ_loc;
   endfunction
 
   always @(posedge clk) begin
+    cycle++;
     if (pending[1]) begin
       reads_checked++;
       foreach (snapshot[1][slot]) begin
@@ -121,6 +136,7 @@ module tb_integ_loc;
     csel_head_d  = csel_head;
     if (errlog_valid) begin
       if (errlog_rec.cause == ERR_AUDIT) begin
+        if (first_audit_at < 0) first_audit_at = cycle;
         audits++;
         last_audit_group = int'(errlog_rec.index);
       end else begin
@@ -315,6 +331,85 @@ module tb_integ_loc;
     move_busy    = 1'b0;
   endtask
 
+  // Heads of group 3 taken in turn from the listed subscribers, each filed
+  // again by its served record, one about every 50 cycles
+  task automatic child_turns(input int subs[$], input int cycles);
+    longint start;
+    start = cycle;
+    while (cycle - start < cycles) begin
+      foreach (subs[i]) begin
+        send_head(subs[i], 3, 0, 100);
+        send_csel(csel_record(SUB_EV_SERVED, subs[i], 3, 1'b1, 1'b0, 0, 100));
+        repeat (46) @(negedge clk);
+      end
+    end
+  endtask
+
+  // Service audit: subscribers 40 to 43 of group 3 (port 0) served in turn
+  // give no finding. Subscriber 43 left out is found after at least the limit
+  // and at most twice the limit and one sweep, but not while port 0 is
+  // held. A watchdog report of group 3 finds its filed subscribers at once,
+  // and one of a group with none filed finds nothing.
+  task automatic test_child();
+    int     earlier;
+    longint last_touch;
+    longint waited;
+    child_limit = vhq_integ_pkg::LIMIT_W'(CHILD_LIMIT);
+    for (int sub = 40; sub < 44; sub++)
+      send_csel(csel_record(SUB_EV_ACTIVATE, sub, 3, 1'b1, 1'b0, 0, 100));
+    earlier = audits;
+    child_turns('{40, 41, 42, 43}, 5 * CHILD_LIMIT);
+    expect_none(earlier, "every subscriber served");
+
+    send_csel(csel_record(SUB_EV_SERVED, 43, 3, 1'b1, 1'b0, 0, 100));
+    earlier        = audits;
+    last_touch     = cycle;
+    first_audit_at = -1;
+    child_turns('{40, 41, 42}, 3 * CHILD_LIMIT);
+    waited = first_audit_at - last_touch;
+    $display("child left out found %0d cycles after its last head", waited);
+    if (audits == earlier || last_audit_group != 3) begin
+      errors++;
+      $error("left-out child: %0d audit records (group %0d)", audits - earlier, last_audit_group);
+    end else if (waited < CHILD_LIMIT || waited > 2 * CHILD_LIMIT + 400) begin
+      errors++;
+      $error("left-out child found after %0d cycles, limit %0d", waited, CHILD_LIMIT);
+    end
+
+    send_csel(csel_record(SUB_EV_SERVED, 43, 3, 1'b1, 1'b0, 0, 100));
+    repeat (40) @(negedge clk);
+    earlier   = audits;
+    port_held = PORTS'(1);
+    child_turns('{40, 41, 42}, 3 * CHILD_LIMIT);
+    expect_none(earlier, "held port");
+    port_held   = '0;
+
+    // long epochs, so only the reports start sweeps
+    child_limit = '0;
+    repeat (4) @(negedge clk);
+    child_limit = vhq_integ_pkg::LIMIT_W'(100 * CHILD_LIMIT);
+    repeat (4) @(negedge clk);
+    earlier     = audits;
+    watch_valid = 1'b1;
+    watch_group = GROUP_W'(3);
+    @(negedge clk);
+    watch_valid = 1'b0;
+    repeat (400) @(negedge clk);
+    if (audits != earlier + 1 || last_audit_group != 3) begin
+      errors++;
+      $error("watchdog report: %0d audit records (group %0d), expected one for group 3",
+             audits - earlier, last_audit_group);
+    end
+    earlier     = audits;
+    watch_valid = 1'b1;
+    watch_group = GROUP_W'(5);
+    @(negedge clk);
+    watch_valid = 1'b0;
+    repeat (400) @(negedge clk);
+    expect_none(earlier, "report of a group with none filed");
+    child_limit = '0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -331,15 +426,21 @@ module tb_integ_loc;
     csel_valid_d  = 1'b0;
     foreach (model[sub]) model[sub] = LOC_UNFILED;
     idle();
-    rebuild_busy = 1'b0;
-    move_busy    = 1'b0;
-    mirror_scrub = '0;
-    last_scrub   = '0;
-    slot_free    = 1'b1;
-    csel_head    = '0;
-    merge_head   = '0;
-    read_row     = '0;
-    rst_n        = 1'b0;
+    rebuild_busy   = 1'b0;
+    move_busy      = 1'b0;
+    mirror_scrub   = '0;
+    last_scrub     = '0;
+    slot_free      = 1'b1;
+    child_limit    = '0;
+    port_held      = '0;
+    watch_valid    = 1'b0;
+    watch_group    = '0;
+    cycle          = 0;
+    first_audit_at = -1;
+    csel_head      = '0;
+    merge_head     = '0;
+    read_row       = '0;
+    rst_n          = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     wait (loc_init_done);
@@ -347,6 +448,7 @@ module tb_integ_loc;
     case (test)
       "move":  test_move();
       "audit": test_audit();
+      "child": test_child();
       default: begin
         errors++;
         $error("unknown test %s", test);

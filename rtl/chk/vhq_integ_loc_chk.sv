@@ -16,6 +16,8 @@ module vhq_integ_loc_chk
     input logic                        pending_push,
     input logic                        pending_pop,
     input logic     [             7:0] pending_valid_q,
+    input logic                        check_start,
+    input logic                        child_rd_valid,
     input logic                        errlog_slot_free,
     input logic                        loc_errlog_valid,
     input err_rec_t                    loc_errlog_rec
@@ -33,6 +35,10 @@ module vhq_integ_loc_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       move_loc_rd_valid, 2
   ) |-> (loc_move_rd_data[0] inside {LOC_UNFILED, LOC_STRUCT, LOC_HEAD, LOC_WHEEL, LOC_DEFERRED}));
+
+  // Service audit reads only take cycles the head check leaves free
+  a_child_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) child_rd_valid |-> !check_start);
 
   // Records only in free cycles of the unit's slot, at most one in 32
   a_record_free :
