@@ -1310,12 +1310,13 @@ typedef enum int {
   UC2_HEAP_LINK
 } uc2_fault_e;
 
-// port 9 group 0 is DWRR (subscribers 72 to 75), port 3 group 0 is WF2Q+
-// (subscribers 24 to 27)
+// port 9 group 0 is DWRR (subscribers 72 to 75, and 76 to 79 for a broken
+// link), port 3 group 0 is WF2Q+ (subscribers 24 to 27)
 localparam int UC2_RING_PORT = 9;
 localparam int UC2_HEAP_PORT = 3;
 localparam int UC2_WARM_CYCLES = 3000;
 localparam int UC2_EXTRA_FRAMES = 18;
+localparam int UC2_LINK_SUBS = 8;
 
 // A link pointing into the upper half of the blocks, which the traffic here
 // never allocates
@@ -1361,6 +1362,39 @@ task automatic ring_block_holds(input int block, input int subs[$], output bit h
   for (int bank = 0; bank < 4; bank++) begin
     backdoor_read(BACKDOOR_RING_BANK, bank, block, RING_ENTRY_W, entry, clean);
     if (clean && int'(entry[RING_SUB_LSB+:SUB_W]) inside {subs}) holds = 1'b1;
+  end
+endtask
+
+// A block in use that holds an entry of the listed subscribers and links to
+// another such block, so the walk follows its link before it frees it.
+// Blocks are read between edges, without a cycle between them.
+task automatic ring_link_seek(input int subs[$], input longint limit, output int block);
+  longint start;
+  start = cycle;
+  block = -1;
+  while (block < 0 && cycle - start < limit) begin
+    bit linked[int];
+    repeat (16) @(posedge clk);
+    @(negedge clk);
+    for (int b = 0; b < $size(u_dut.dwrr_audit_block_used); b++) begin
+      integ_row_t entry;
+      bit         clean;
+      if (!u_dut.dwrr_audit_block_used[b]) continue;
+      for (int bank = 0; bank < 4; bank++) begin
+        backdoor_read(BACKDOOR_RING_BANK, bank, b, RING_ENTRY_W, entry, clean, 1'b1);
+        if (clean && int'(entry[RING_SUB_LSB+:SUB_W]) inside {subs}) linked[b] = 1'b1;
+      end
+    end
+    foreach (linked[b]) begin
+      integ_row_t link;
+      bit         clean;
+      backdoor_read(BACKDOOR_RING_LINK, 0, b, RING_LINK_W, link, clean, 1'b1);
+      if (clean && linked.exists(int'(link[RING_LINK_W-1:0])) &&
+          int'(link[RING_LINK_W-1:0]) != b) begin
+        block = b;
+        break;
+      end
+    end
   end
 endtask
 
@@ -1421,6 +1455,15 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   group = port * GROUPS_PER_PORT_MAX;
   for (int k = 0; k < 4; k++) subs.push_back(port * 8 + k);
 
+  // eight subscribers with equal quanta, so a round's slot holds two blocks
+  // and the walk follows the link of the first
+  if (fault == UC2_RING_LINK) begin
+    for (int k = 4; k < UC2_LINK_SUBS; k++) begin
+      cfg_sub(port * 8 + k, group, 2048);
+      subs.push_back(port * 8 + k);
+    end
+  end
+
   // At 25 Gb/s on every port the block runs at its decision rate, and the
   // last ports take what the first leave, so their counts swing with any
   // change of timing. At 10 Gb/s with a 2 us lead each port is paced by its
@@ -1449,19 +1492,24 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   found_watch = -1;
   planted     = 1'b0;
   case (fault)
-    UC2_RING_FLIP, UC2_RING_LINK: begin
+    UC2_RING_FLIP: begin
       ring_seek(subs, 4000, bank, row, sub);
       if (with_fault && bank >= 0) begin
-        if (fault == UC2_RING_FLIP) begin
-          backdoor_double_flip(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W);
-          planted     = 1'b1;
-          found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_DWRR, bank, row);
-        end else begin
-          ring_link_break(row, planted);
-          found_watch = watch_record(ERR_AUDIT, -1, -1, group);
-        end
+        backdoor_double_flip(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W);
+        planted     = 1'b1;
+        found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_DWRR, bank, row);
         $display("INTEG %0s: fault in ring block %0d (bank %0d, subscriber %0d) of group %0d",
                  test_name, row, bank, sub, group);
+      end
+    end
+    UC2_RING_LINK: begin
+      ring_link_seek(subs, 4000, row);
+      if (with_fault && row >= 0) begin
+        ring_link_break(row, planted);
+        found_watch = watch_record(ERR_AUDIT, -1, -1, group);
+        $display("INTEG %0s: link of ring block %0d of group %0d broken", test_name, row, group);
+      end else if (with_fault) begin
+        tb_fail("no linked pair of blocks of the group found in 4000 cycles");
       end
     end
     UC2_HEAP_FLIP: begin
@@ -1697,31 +1745,56 @@ endtask
 // again, and no queue may be served beyond its frames meanwhile. The entry
 // is planted again while the subscriber is still served from a copy the
 // engine held.
-task automatic test_integ_starved_child();
-  int         queues         [$];
-  int         victim_subs    [$];
-  int         group;
-  int         kept_sub;
-  int         victim;
-  int         bank;
-  int         row;
-  int         sub;
-  int         plants;
-  int         watchdog_watch;
-  int         audit_watch;
-  int         rebuild_watch;
-  longint     planted_at;
-  longint     found_at;
-  longint     found;
-  longint     rebuilt;
-  longint     served_again;
-  longint     victim_packets;
+// Every entry of the victim in a block in use is rewritten as the kept
+// subscriber. An entry the walk has already passed is rewritten as well,
+// which changes nothing the engine reads.
+task automatic ring_replace_sub(input int victim, input int kept, output int replaced);
   integ_row_t entry;
   bit         clean;
+  replaced = 0;
+  @(negedge clk);
+  for (int block = 0; block < $size(u_dut.dwrr_audit_block_used); block++) begin
+    if (!u_dut.dwrr_audit_block_used[block]) continue;
+    for (int bank = 0; bank < 4; bank++) begin
+      backdoor_read(BACKDOOR_RING_BANK, bank, block, RING_ENTRY_W, entry, clean, 1'b1);
+      if (!clean || int'(entry[RING_SUB_LSB+:SUB_W]) != victim) continue;
+      entry[RING_SUB_LSB+:SUB_W] = SUB_W'(kept);
+      backdoor_write(BACKDOOR_RING_BANK, bank, block, RING_ENTRY_W, entry);
+      replaced++;
+    end
+  end
+endtask
+
+// earliest watchdog or audit record of the group
+function automatic void starved_found(input int watchdog_watch, input int audit_watch,
+                                      inout longint found_at);
+  if (record_watches[watchdog_watch].seen >= 0 &&
+      (found_at < 0 || record_watches[watchdog_watch].seen < found_at))
+    found_at = record_watches[watchdog_watch].seen;
+  if (record_watches[audit_watch].seen >= 0 &&
+      (found_at < 0 || record_watches[audit_watch].seen < found_at))
+    found_at = record_watches[audit_watch].seen;
+endfunction
+
+task automatic test_integ_starved_child();
+  int     queues         [$];
+  int     group;
+  int     kept_sub;
+  int     victim;
+  int     replaced;
+  int     plants;
+  int     watchdog_watch;
+  int     audit_watch;
+  int     rebuild_watch;
+  longint planted_at;
+  longint found_at;
+  longint found;
+  longint rebuilt;
+  longint served_again;
+  longint victim_packets;
   group    = 10 * GROUPS_PER_PORT_MAX + 1;
   kept_sub = 84;
   victim   = 85;
-  victim_subs.push_back(victim);
   integ_uc1_setup(0, queues);
   watch_clear();
   ref_model.group_unchecked[group] = 1'b1;
@@ -1740,29 +1813,26 @@ task automatic test_integ_starved_child();
   planted_at     = -1;
   found_at       = -1;
   while (found_at < 0 && plants < 16 && (planted_at < 0 || cycle - planted_at < 20000)) begin
-    ring_seek(victim_subs, 20000, bank, row, sub);
-    if (bank < 0) break;
-    backdoor_read(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, entry, clean);
-    if (!clean) begin
-      tb_fail($sformatf("ring bank %0d row %0d is not a clean code word", bank, row));
-      break;
+    ring_replace_sub(victim, kept_sub, replaced);
+    if (replaced == 0) begin
+      // the victim is a head or a candidate for now
+      repeat (16) @(posedge clk);
+      starved_found(watchdog_watch, audit_watch, found_at);
+      continue;
     end
-    entry[RING_SUB_LSB+:SUB_W] = SUB_W'(kept_sub);
-    backdoor_write(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, entry);
     plants++;
     planted_at        = cycle;
     record_trace_from = cycle;
     victim_packets    = 0;
     for (int c = 0; c < CLASSES; c++) victim_packets += ref_model.queue_packets[victim*CLASSES+c];
+    $display("INTEG %0s: %0d entries of subscriber %0d rewritten at cycle %0d", test_name,
+             replaced, victim, cycle);
 
     // served after the plant settled: the engine still held the victim
     forever begin
       longint now_packets;
       @(posedge clk);
-      if (record_watches[watchdog_watch].seen >= 0) found_at = record_watches[watchdog_watch].seen;
-      if (record_watches[audit_watch].seen >= 0 &&
-          (found_at < 0 || record_watches[audit_watch].seen < found_at))
-        found_at = record_watches[audit_watch].seen;
+      starved_found(watchdog_watch, audit_watch, found_at);
       if (found_at >= 0 || cycle - planted_at >= INTEG_DETECT_LIMIT + 64) break;
       now_packets = 0;
       for (int c = 0; c < CLASSES; c++) now_packets += ref_model.queue_packets[victim*CLASSES+c];
@@ -1811,6 +1881,10 @@ task automatic test_integ_starved_child();
   wait_drain(100000);
   errlog_collect();
   errlog_forget_faults();
+
+  // the engine refuses a served record of the victim that a rewritten
+  // candidate no longer matches
+  errlog_count[ERR_GROUP_EVENT] = 0;
 endtask
 
 // -----------------------------------------------------------------------------
