@@ -188,7 +188,8 @@ that cycle start the new count.
 A group is waiting while it has backlog in at least one class whose PFC pause
 is low on its port and the port's XOFF is low. A group that has waited, with
 no decision, for longer than ``WATCHDOG_LIMIT`` cycles is reported once with
-an error record of cause ``WATCHDOG`` (``RAM`` 0, ``INDEX`` the group). It can
+an error record of cause ``WATCHDOG`` (``RAM`` 0, ``INDEX`` the group), and
+the report starts a service audit of the group (Section 1.13). It can
 be reported again only after it has been served or has stopped waiting. A limit
 of 0 turns the watchdog off, which is the reset state.
 
@@ -464,8 +465,7 @@ while the walk runs starts when it ends.
 
 The times below were measured at the top level (``make run-<test>.1``),
 from the error record or the register write to the ``REBUILD`` record. The
-heap flip case was measured before the compact heap rows were merged, and
-the test fails on the merged design (README, Section 5). The DWRR figure
+DWRR figure
 of 2,048 subscribers comes from a run on the DWRR engine's build and has
 not been repeated on the merged design.
 
@@ -473,7 +473,7 @@ not been repeated on the merged design.
 Case                                  Subscribers   Cycles    Test
 ====================================  ============  ========  ===============================
 DWRR group, double flip in a block    4             531       ``top_integ_rebuild_dwrr``
-Heap group, double flip in level 1    4             2,574     ``top_integ_rebuild_heap``
+Heap group, double flip in level 1    4             2,576     ``top_integ_rebuild_heap``
 Full heap engine                      341           3,166     ``top_integ_rebuild_time_heap``
 DWRR group of 2,048 subscribers       2,048         2,581     ``top_integ_rebuild_time_dwrr``
 ====================================  ============  ========  ===============================
@@ -696,8 +696,9 @@ child of a WF2Q+ group over that of another under use-case-1 traffic. The
 shared position was found 1,385 cycles after the copy, the group was rebuilt
 2,574 cycles after the record, the other ports kept 97.2% of their decisions
 and every frame was sent once (``make run-top_integ_uc2_heap_link.1``).
-``top_integ_uc2_ring_link`` breaks the link of a slot's tail block, which
-the ring does not follow, so nothing is found (README, Section 5).
+``top_integ_uc2_ring_link`` puts eight subscribers with equal quanta in one
+DWRR group and breaks the link of a block that links to another block of
+the group. It finds no such pair and fails (README, Section 5).
 
 The audit does not walk the structures against the location table. A
 subscriber listed twice in one ring, a broken heap order and per-group

@@ -1388,9 +1388,10 @@ task automatic ring_link_seek(input int subs[$], input longint limit, output int
     foreach (linked[b]) begin
       integ_row_t link;
       bit         clean;
+      int         next;
       backdoor_read(BACKDOOR_RING_LINK, 0, b, RING_LINK_W, link, clean, 1'b1);
-      if (clean && linked.exists(int'(link[RING_LINK_W-1:0])) &&
-          int'(link[RING_LINK_W-1:0]) != b) begin
+      next = int'(link[RING_LINK_W-1:0]);
+      if (clean && linked.exists(next) && next != b) begin
         block = b;
         break;
       end
