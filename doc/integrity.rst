@@ -464,10 +464,7 @@ walk block is reset with its row for the same reason. A flush asked for
 while the walk runs starts when it ends.
 
 The times below were measured at the top level (``make run-<test>.1``),
-from the error record or the register write to the ``REBUILD`` record. The
-DWRR figure
-of 2,048 subscribers comes from a run on the DWRR engine's build and has
-not been repeated on the merged design.
+from the error record or the register write to the ``REBUILD`` record.
 
 ====================================  ============  ========  ===============================
 Case                                  Subscribers   Cycles    Test

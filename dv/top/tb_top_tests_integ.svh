@@ -1318,6 +1318,10 @@ localparam int UC2_WARM_CYCLES = 3000;
 localparam int UC2_EXTRA_FRAMES = 18;
 localparam int UC2_LINK_SUBS = 8;
 
+// A subscriber keeps the head for about 15 frames of its 2,048-byte quantum,
+// so a round of eight at 10 Gb/s takes about 6,000 cycles.
+localparam int UC2_LINK_SEEK_CYCLES = 30000;
+
 // A link pointing into the upper half of the blocks, which the traffic here
 // never allocates
 task automatic ring_link_break(input int block, output bit planted);
@@ -1504,13 +1508,14 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
       end
     end
     UC2_RING_LINK: begin
-      ring_link_seek(subs, 4000, row);
+      ring_link_seek(subs, UC2_LINK_SEEK_CYCLES, row);
       if (with_fault && row >= 0) begin
         ring_link_break(row, planted);
         found_watch = watch_record(ERR_AUDIT, -1, -1, group);
         $display("INTEG %0s: link of ring block %0d of group %0d broken", test_name, row, group);
       end else if (with_fault) begin
-        tb_fail("no linked pair of blocks of the group found in 4000 cycles");
+        tb_fail($sformatf(
+                "no linked pair of blocks of the group found in %0d cycles", UC2_LINK_SEEK_CYCLES));
       end
     end
     UC2_HEAP_FLIP: begin
