@@ -12,43 +12,45 @@ module vhq_heap
     parameter int unsigned HEAP_LEVELS = 5,
     parameter int unsigned ENGINE      = 0
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    output logic                                       heap_init_done,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    output logic                                           heap_init_done,
     // binding
-    input  logic                                       reconf_heap_bind_valid,
-    input  logic                       [  GROUP_W-1:0] reconf_heap_bind_group,
-    output logic                                       heap_reconf_clearing,
-    output logic                       [  COUNT_W-1:0] heap_reconf_children,
+    input  logic                                           reconf_heap_bind_valid,
+    input  logic                       [      GROUP_W-1:0] reconf_heap_bind_group,
+    output logic                                           heap_reconf_clearing,
+    output logic                       [      COUNT_W-1:0] heap_reconf_children,
     // subscriber records of the bound group
-    input  logic                                       csel_heap_head_valid,
-    output logic                                       csel_heap_head_ready,
-    input  sub_head_t                                  csel_heap_head,
+    input  logic                                           csel_heap_head_valid,
+    output logic                                           csel_heap_head_ready,
+    input  sub_head_t                                      csel_heap_head,
     // group records
-    output logic                                       heap_port_head_valid,
-    input  logic                                       heap_port_head_ready,
-    output group_head_t                                heap_port_head,
+    output logic                                           heap_port_head_valid,
+    input  logic                                           heap_port_head_ready,
+    output group_head_t                                    heap_port_head,
     // deletion through the map
-    input  logic                                       integ_heap_delete_valid,
-    output logic                                       integ_heap_delete_ready,
-    input  logic                       [    SUB_W-1:0] integ_heap_delete_sub,
-    output logic                                       heap_integ_delete_done,
-    output logic                                       heap_integ_delete_found,
-    output heap_node_t                                 heap_integ_delete_node,
+    input  logic                                           integ_heap_delete_valid,
+    output logic                                           integ_heap_delete_ready,
+    input  logic                       [        SUB_W-1:0] integ_heap_delete_sub,
+    output logic                                           heap_integ_delete_done,
+    output logic                                           heap_integ_delete_found,
+    output heap_node_t                                     heap_integ_delete_node,
     // integrity
-    output logic                                       heap_integ_quarantine,
+    output logic                                           heap_integ_quarantine,
+    // re-keys applied, saturating
+    output logic                       [REKEY_COUNT_W-1:0] heap_csr_rekeys,
     // structure audit: map reads and writes
-    output logic                                       heap_integ_map_scan,
-    output heap_map_t                                  heap_integ_map_data,
-    output logic                                       heap_integ_map_write,
-    output logic                       [    SUB_W-1:0] heap_integ_map_sub,
-    output heap_map_t                                  heap_integ_map_wr_data,
-    output logic                       [  GROUP_W-1:0] heap_integ_group,
-    input  logic                                       integ_heap_flush = 1'b0,
+    output logic                                           heap_integ_map_scan,
+    output heap_map_t                                      heap_integ_map_data,
+    output logic                                           heap_integ_map_write,
+    output logic                       [        SUB_W-1:0] heap_integ_map_sub,
+    output heap_map_t                                      heap_integ_map_wr_data,
+    output logic                       [      GROUP_W-1:0] heap_integ_group,
+    input  logic                                           integ_heap_flush = 1'b0,
     // errors
-    output logic                                       heap_errlog_valid,
-    output err_rec_t                                   heap_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub
+    output logic                                           heap_errlog_valid,
+    output err_rec_t                                       heap_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [    HEAP_LEVELS:0] heap_integ_scrub
 );
 
   localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -74,11 +76,12 @@ module vhq_heap
   } event_t;
 
   typedef enum logic [2:0] {
-    STEP_STAMP  = 3'd0,
-    STEP_ORDER  = 3'd1,
-    STEP_COMMIT = 3'd2,
-    STEP_OLD    = 3'd3,
-    STEP_TRANSFER  = 3'd4
+    STEP_STAMP    = 3'd0,
+    STEP_ORDER    = 3'd1,
+    STEP_COMMIT   = 3'd2,
+    STEP_OLD      = 3'd3,
+    STEP_TRANSFER = 3'd4,
+    STEP_SWAP     = 3'd5
   } step_e;
 
   // ---------------------------------------------------------------------------
@@ -86,168 +89,183 @@ module vhq_heap
   // ---------------------------------------------------------------------------
 
   // group state
-  logic                                             bound_valid_q;
-  logic              [    GROUP_W-1:0]              bound_group_q;
-  ext_stamp_t                                       vtime_q;
-  logic                                             head_valid_q;
-  heap_pos_t                                        head_pos_q;
-  heap_node_t                                       head_node_q;
-  logic              [    COUNT_W-1:0]              children_q;
-  logic                                             init_done_q;
+  logic                                               bound_valid_q;
+  logic              [      GROUP_W-1:0]              bound_group_q;
+  ext_stamp_t                                         vtime_q;
+  logic                                               head_valid_q;
+  heap_pos_t                                          head_pos_q;
+  heap_node_t                                         head_node_q;
+  logic              [      COUNT_W-1:0]              children_q;
+  logic                                               init_done_q;
 
   // clear sweep
-  logic                                             sweep_busy_q;
-  logic              [    SWEEP_W-1:0]              sweep_row_q;
-  logic                                             sweep_start;
-  logic                                             sweep_row_write;
+  logic                                               sweep_busy_q;
+  logic              [      SWEEP_W-1:0]              sweep_row_q;
+  logic                                               sweep_start;
+  logic                                               sweep_row_write;
 
   // accept
-  logic                                             open_q;
-  logic                                             record_bound;
-  logic                                             record_direct;
-  logic                                             take_direct;
-  logic                                             accept_read;
-  logic                                             accept_record;
-  logic                                             accept_delete;
-  logic                                             drop_record;
-  event_t                                           input_event;
-  event_t                                           read_input;
+  logic                                               open_q;
+  logic                                               record_bound;
+  logic                                               record_direct;
+  logic                                               take_direct;
+  logic                                               accept_read;
+  logic                                               accept_record;
+  logic                                               accept_delete;
+  logic                                               drop_record;
+  event_t                                             input_event;
+  event_t                                             read_input;
 
   // map read and hold
-  logic                                             read_valid_q;
-  event_t                                           read_event_q;
-  logic                                             hold_valid_q;
-  event_t                                           hold_event_q;
-  heap_map_t                                        hold_map_q;
-  heap_map_t                                        read_map;
-  logic                                             take_read;
-  logic                                             take_hold;
+  logic                                               read_valid_q;
+  event_t                                             read_event_q;
+  logic                                               hold_valid_q;
+  event_t                                             hold_event_q;
+  heap_map_t                                          hold_map_q;
+  heap_map_t                                          read_map;
+  logic                                               take_read;
+  logic                                               take_hold;
 
   // execute stage
-  logic                                             exec_valid_q;
-  event_t                                           exec_event_q;
-  heap_map_t                                        exec_map_q;
-  step_e                                            exec_step_q;
-  logic                                             exec_done;
-  logic                                             exec_idle;
-  logic                                             advance_done_q;
-  logic                                             event_bad_q;
+  logic                                               exec_valid_q;
+  event_t                                             exec_event_q;
+  heap_map_t                                          exec_map_q;
+  step_e                                              exec_step_q;
+  logic                                               exec_done;
+  logic                                               exec_idle;
+  logic                                               advance_done_q;
+  logic                                               event_bad_q;
+  logic                                               rekey_head_q;
+
+  // re-head on a tier change, and the head it replaced
+  logic                                               rehead_trigger;
+  logic                                               rehead_pending_q;
+  logic                                               rehead_bank_q;
+  logic                                               rehead_inject;
+  event_t                                             rehead_event;
+  logic                                               exec_rehead_q;
+  logic                                               prev_valid_q;
+  heap_pos_t                                          prev_pos_q;
+  heap_node_t                                         prev_node_q;
+  logic                                               swap_hit;
+  logic                                               rekey_applied;
+  logic              [REKEY_COUNT_W-1:0]              rekeys_q;
 
   // activation stamps
-  logic                                             last_behind_q;
-  logic              [    STAMP_W-1:0]              finish_last_q;
-  logic              [    STAMP_W-1:0]              finish_now_q;
-  heap_node_t                                       activate_node;
-  ext_stamp_t                                       activate_start;
-  logic                                             activate_eligible;
+  logic                                               last_behind_q;
+  logic              [      STAMP_W-1:0]              finish_last_q;
+  logic              [      STAMP_W-1:0]              finish_now_q;
+  heap_node_t                                         activate_node;
+  ext_stamp_t                                         activate_start;
+  logic                                               activate_eligible;
 
   // choice
-  logic                                             order_en;
-  event_t                                           order_event;
-  logic              [      LEN_W-1:0]              order_advance;
-  heap_node_t                                       order_child;
-  heap_mins_t                                       root_mins;
-  heap_node_t                                       child_node;
-  heap_sum_t                                        choice_eligible;
-  heap_sum_t                                        choice_waiting;
-  heap_sum_t                                        choice_bound;
-  ext_stamp_t                                       vtime_next;
-  logic                                             child_eligible;
-  logic                                             pick_bound;
-  logic                                             pick_waiting;
-  logic                                             pick_child;
-  logic                                             pick_eligible;
-  logic                                             transfer;
-  logic                                             child_valid;
+  logic                                               order_en;
+  event_t                                             order_event;
+  logic              [        LEN_W-1:0]              order_advance;
+  heap_node_t                                         order_child;
+  heap_mins_t                                         root_mins;
+  heap_node_t                                         child_node;
+  heap_sum_t                                          choice_eligible;
+  heap_sum_t                                          choice_waiting;
+  heap_sum_t                                          choice_bound;
+  ext_stamp_t                                         vtime_next;
+  logic                                               child_eligible;
+  logic                                               pick_bound;
+  logic                                               pick_waiting;
+  logic                                               pick_child;
+  logic                                               pick_eligible;
+  logic                                               transfer;
+  logic                                               child_valid;
 
   // commit
-  logic                                             commit;
-  logic                                             commit_room;
-  logic              [            1:0]              commit_ops;
-  heap_op_t          [            1:0]              commit_op;
-  logic                                             report_next;
-  logic                                             new_head_valid;
-  heap_pos_t                                        new_head_pos;
-  heap_node_t                                       new_head_node;
-  logic                                             head_write;
-  logic                                             emit;
-  group_event_kind_e                                emit_kind;
-  logic                                             map_wr_en;
-  logic              [SUB_INDEX_W-1:0]              map_wr_sub;
-  heap_map_t                                        map_wr_data;
-  logic                                             map_write;
-  logic                                             release_pos;
-  logic                                             release_fire;
-  logic                                             release_fire_q;
-  heap_pos_t                                        release_pos_q;
-  heap_pos_t                                        release_pos_at;
-  logic                                             alloc;
-  logic                                             vtime_write;
-  ext_stamp_t                                       vtime_write_value;
-  logic                                             event_error;
-  logic                                             exec_unlink;
+  logic                                               commit;
+  logic                                               commit_room;
+  logic              [              1:0]              commit_ops;
+  heap_op_t          [              1:0]              commit_op;
+  logic                                               report_next;
+  logic                                               new_head_valid;
+  heap_pos_t                                          new_head_pos;
+  heap_node_t                                         new_head_node;
+  logic                                               head_write;
+  logic                                               emit;
+  group_event_kind_e                                  emit_kind;
+  logic                                               map_wr_en;
+  logic              [  SUB_INDEX_W-1:0]              map_wr_sub;
+  heap_map_t                                          map_wr_data;
+  logic                                               map_write;
+  logic                                               release_pos;
+  logic                                               release_fire;
+  logic                                               release_fire_q;
+  heap_pos_t                                          release_pos_q;
+  heap_pos_t                                          release_pos_at;
+  logic                                               alloc;
+  logic                                               vtime_write;
+  ext_stamp_t                                         vtime_write_value;
+  logic                                               event_error;
+  logic                                               exec_unlink;
 
   // op queue
-  heap_op_t          [  OPQ_DEPTH-1:0]              opq_q;
-  logic              [  OPQ_DEPTH-1:0]              opq_report_q;
-  logic              [      OPQ_W-1:0]              opq_count_q;
-  logic                                             opq_issue;
-  heap_op_t          [  OPQ_DEPTH-1:0]              opq_next;
-  logic              [  OPQ_DEPTH-1:0]              opq_report_next;
-  logic              [      OPQ_W-1:0]              opq_count_next;
-  logic                                             settled;
+  heap_op_t          [    OPQ_DEPTH-1:0]              opq_q;
+  logic              [    OPQ_DEPTH-1:0]              opq_report_q;
+  logic              [        OPQ_W-1:0]              opq_count_q;
+  logic                                               opq_issue;
+  heap_op_t          [    OPQ_DEPTH-1:0]              opq_next;
+  logic              [    OPQ_DEPTH-1:0]              opq_report_next;
+  logic              [        OPQ_W-1:0]              opq_count_next;
+  logic                                               settled;
 
   // transfers
-  logic                                             transfer_start;
-  logic                                             transfer_room;
-  logic                                             transfer_done;
-  logic                                             transfer_push;
-  heap_op_t                                         transfer_op;
-  heap_min_t         [ROW_ENTRIES-1:0]              lane_waiting;
-  logic              [ROW_ENTRIES-1:0]              lane_written;
-  heap_min_t                                        root_waiting;
-  logic                                             root_written;
+  logic                                               transfer_start;
+  logic                                               transfer_room;
+  logic                                               transfer_done;
+  logic                                               transfer_push;
+  heap_op_t                                           transfer_op;
+  heap_min_t         [  ROW_ENTRIES-1:0]              lane_waiting;
+  logic              [  ROW_ENTRIES-1:0]              lane_written;
+  heap_min_t                                          root_waiting;
+  logic                                               root_written;
 
   // tree and free list
-  logic                                             tree_init_done;
-  logic                                             tree_busy;
-  logic                                             tree_op_ready;
-  logic                                             old_valid;
-  slot_state_e                                      old_state;
-  heap_node_t                                       old_node;
-  logic              [HEAP_LEVELS-1:1]              level_corrected;
-  logic              [HEAP_LEVELS-1:1]              level_lost;
-  logic              [HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
-  logic                                             free_init_done;
-  logic                                             free_alloc_valid;
-  heap_pos_t                                        free_alloc_pos;
-  logic                                             free_corrected;
-  logic                                             free_lost;
-  logic              [FREE_ADDR_W-1:0]              free_row;
+  logic                                               tree_init_done;
+  logic                                               tree_busy;
+  logic                                               tree_op_ready;
+  logic                                               old_valid;
+  slot_state_e                                        old_state;
+  heap_node_t                                         old_node;
+  logic              [  HEAP_LEVELS-1:1]              level_corrected;
+  logic              [  HEAP_LEVELS-1:1]              level_lost;
+  logic              [  HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
+  logic                                               free_init_done;
+  logic                                               free_alloc_valid;
+  heap_pos_t                                          free_alloc_pos;
+  logic                                               free_corrected;
+  logic                                               free_lost;
+  logic              [  FREE_ADDR_W-1:0]              free_row;
 
   // map RAM
-  logic                                             map_rd_en;
-  logic              [SUB_INDEX_W-1:0]              map_rd_sub;
-  logic              [      MAP_W-1:0]              map_rd_data;
-  logic                                             map_corrected;
-  logic                                             map_lost;
-  logic                                             map_init_done;
-  logic                                             map_ram_wr_en;
-  logic              [SUB_INDEX_W-1:0]              map_ram_wr_sub;
-  heap_map_t                                        map_ram_wr_data;
-  logic              [SUB_INDEX_W-1:0]              map_rd_sub_q;
-  logic                                             map_wr_en_q;
-  logic              [SUB_INDEX_W-1:0]              map_wr_sub_q;
-  heap_map_t                                        map_wr_data_q;
+  logic                                               map_rd_en;
+  logic              [  SUB_INDEX_W-1:0]              map_rd_sub;
+  logic              [        MAP_W-1:0]              map_rd_data;
+  logic                                               map_corrected;
+  logic                                               map_lost;
+  logic                                               map_init_done;
+  logic                                               map_ram_wr_en;
+  logic              [  SUB_INDEX_W-1:0]              map_ram_wr_sub;
+  heap_map_t                                          map_ram_wr_data;
+  logic              [  SUB_INDEX_W-1:0]              map_rd_sub_q;
+  logic                                               map_wr_en_q;
+  logic              [  SUB_INDEX_W-1:0]              map_wr_sub_q;
+  heap_map_t                                          map_wr_data_q;
 
   // output
-  logic                                             out_valid_q;
-  group_head_t                                      out_head_q;
+  logic                                               out_valid_q;
+  group_head_t                                        out_head_q;
 
   // errors
-  logic              [    SOURCES-1:0]              source_corrected;
-  logic              [    SOURCES-1:0]              source_lost;
-  logic              [    SOURCES-1:0][       10:0] source_row;
+  logic              [      SOURCES-1:0]              source_corrected;
+  logic              [      SOURCES-1:0]              source_lost;
+  logic              [      SOURCES-1:0][       10:0] source_row;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -335,7 +353,8 @@ module vhq_heap
     if (!record_bound || !record_direct) begin
       csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q;
     end else begin
-      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && !exec_valid_q;
+      csel_heap_head_ready = open_q && !read_valid_q && !hold_valid_q && !exec_valid_q &&
+          !rehead_pending_q;
     end
   end
 
@@ -404,9 +423,11 @@ module vhq_heap
   end
 
   // An event goes from its map read to execution when nothing is held, and
-  // waits in the hold register otherwise.
-  assign take_hold = hold_valid_q && exec_idle;
-  assign take_read = read_valid_q && !hold_valid_q && exec_idle;
+  // waits in the hold register otherwise. A re-head goes first, so that it
+  // follows the event that called for it.
+  assign take_hold = hold_valid_q && exec_idle && !rehead_trigger && !rehead_pending_q;
+  assign take_read = read_valid_q && !hold_valid_q && exec_idle && !rehead_trigger &&
+      !rehead_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,12 +464,20 @@ module vhq_heap
       exec_step_q    <= STEP_STAMP;
       advance_done_q <= 1'b0;
     end else if (take_direct) begin
-      exec_valid_q   <= 1'b1;
-      exec_step_q    <= (settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
+      exec_valid_q <= 1'b1;
+      if (swap_hit) begin
+        exec_step_q <= STEP_SWAP;
+      end else begin
+        exec_step_q <= (settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
+      end
       advance_done_q <= 1'b0;
     end else if (take_read || take_hold) begin
       exec_valid_q   <= 1'b1;
       exec_step_q    <= STEP_STAMP;
+      advance_done_q <= 1'b0;
+    end else if (rehead_inject) begin
+      exec_valid_q   <= 1'b1;
+      exec_step_q    <= STEP_ORDER;
       advance_done_q <= 1'b0;
     end else if (exec_done) begin
       exec_valid_q <= 1'b0;
@@ -478,6 +507,11 @@ module vhq_heap
             exec_step_q <= STEP_ORDER;
           end
         end
+        STEP_SWAP: begin
+          if (commit) begin
+            exec_step_q <= STEP_ORDER;
+          end
+        end
         default: begin
         end
       endcase
@@ -487,6 +521,9 @@ module vhq_heap
   always_ff @(posedge clk) begin
     if (take_direct) begin
       exec_event_q <= input_event;
+      exec_map_q   <= '0;
+    end else if (rehead_inject) begin
+      exec_event_q <= rehead_event;
       exec_map_q   <= '0;
     end else if (take_read) begin
       exec_event_q <= read_event_q;
@@ -504,14 +541,27 @@ module vhq_heap
     if (!rst_n) begin
       event_bad_q <= 1'b0;
     end else if (take_direct) begin
-      event_bad_q <= !head_valid_q || (csel_heap_head.decide.sub != head_node_q.child);
+      event_bad_q <= !head_valid_q ||
+          ((csel_heap_head.decide.sub != head_node_q.child) && !swap_hit);
+    end else if (rehead_inject) begin
+      event_bad_q <= 1'b0;
     end else if (exec_valid_q && (exec_step_q == STEP_STAMP)) begin
       if (exec_event_q.kind == KIND_ACTIVATE) begin
         event_bad_q <= exec_map_q.present || !exec_event_q.record.head.valid ||
             (32'(children_q) >= ENTRIES);
+      end else if (exec_event_q.kind == KIND_REKEY) begin
+        event_bad_q <= !exec_map_q.present;
       end else begin
         event_bad_q <= !exec_map_q.present || (head_valid_q && (exec_map_q.pos == head_pos_q));
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekey_head_q <= 1'b0;
+    end else if (exec_valid_q && (exec_step_q == STEP_STAMP)) begin
+      rekey_head_q <= head_valid_q && (exec_map_q.pos == head_pos_q);
     end
   end
 
@@ -658,7 +708,17 @@ module vhq_heap
         // deletion of a child that is not the head, and the first half of a
         // re-key
         KIND_DELETE, KIND_REKEY: begin
-          if ((exec_step_q == STEP_ORDER) && settled && !event_bad_q) begin
+          // A re-key of the head changes only its tier, and the port is told
+          // by a re-head when the tier moves.
+          if ((exec_step_q == STEP_ORDER) && settled && !event_bad_q && rekey_head_q &&
+              (exec_event_q.kind == KIND_REKEY)) begin
+            if (head_node_q.tier != TIER_COMMITTED) begin
+              head_write         = 1'b1;
+              new_head_node.tier = TIER_COMMITTED;
+              emit               = 1'b1;
+              emit_kind          = GROUP_EV_RESELECT;
+            end
+          end else if ((exec_step_q == STEP_ORDER) && settled && !event_bad_q) begin
             commit_ops              = 2'd1;
             commit_op[0].pos        = exec_map_q.pos;
             commit_op[0].write_node = 1'b0;
@@ -688,6 +748,21 @@ module vhq_heap
 
         // served or re-headed committed head
         default: begin
+          // A record for the head that a re-head replaced makes it the head
+          // again first, because the port had decided it before the re-head.
+          if (exec_step_q == STEP_SWAP) begin
+            commit_ops              = 2'd2;
+            commit_op[0].pos        = head_pos_q;
+            commit_op[0].write_node = 1'b0;
+            commit_op[0].state      = SLOT_ELIGIBLE;
+            commit_op[1].pos        = prev_pos_q;
+            commit_op[1].write_node = 1'b0;
+            commit_op[1].state      = SLOT_HEAD;
+            head_write              = 1'b1;
+            new_head_valid          = 1'b1;
+            new_head_pos            = prev_pos_q;
+            new_head_node           = prev_node_q;
+          end
           if (exec_step_q == STEP_COMMIT) begin
             emit_kind = (exec_event_q.kind == KIND_RESELECT) ? GROUP_EV_RESELECT : GROUP_EV_SERVED;
             if (event_bad_q) begin
@@ -753,7 +828,8 @@ module vhq_heap
       (!emit || !out_valid_q || heap_port_head_ready) && (!alloc || free_alloc_valid);
   assign exec_unlink = (exec_event_q.kind == KIND_DELETE) || (exec_event_q.kind == KIND_REKEY);
   assign commit = exec_valid_q && commit_room &&
-      ((exec_step_q == STEP_COMMIT) || (exec_unlink && (exec_step_q == STEP_ORDER) && settled)
+      ((exec_step_q == STEP_COMMIT) || (exec_step_q == STEP_SWAP) ||
+       (exec_unlink && (exec_step_q == STEP_ORDER) && settled)
       || ((exec_event_q.kind == KIND_REKEY) && (exec_step_q == STEP_OLD) && old_valid));
 
   always_comb begin
@@ -766,13 +842,14 @@ module vhq_heap
         end
         KIND_REKEY: begin
           exec_done = ((exec_step_q == STEP_ORDER) && settled && event_bad_q) ||
+              ((exec_step_q == STEP_ORDER) && rekey_head_q && commit) ||
               ((exec_step_q == STEP_OLD) && old_valid && commit);
         end
         KIND_ACTIVATE: begin
           exec_done = commit;
         end
         default: begin
-          exec_done = commit && (event_bad_q || !transfer);
+          exec_done = commit && (exec_step_q != STEP_SWAP) && (event_bad_q || !transfer);
         end
       endcase
     end
@@ -794,6 +871,106 @@ module vhq_heap
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Re-head on a tier change
+  // ---------------------------------------------------------------------------
+  // A committed child that joins while the head is excess, by an activation,
+  // a return or a re-key, must replace the head at the port. The engine then
+  // reselects its own head with unchanged stamps, before any later event, and
+  // sends the new head as GROUP_EV_RESELECT. The port drops that record while
+  // the group is locked, so the replaced head is kept until the next served
+  // record or reselect, which may still name it.
+
+  assign rehead_trigger = commit && !event_error && head_valid_q &&
+      (head_node_q.tier == TIER_EXCESS) &&
+      (((exec_event_q.kind == KIND_ACTIVATE) && alloc && (activate_node.tier == TIER_COMMITTED)) ||
+       ((exec_event_q.kind == KIND_REKEY) && (exec_step_q == STEP_OLD) && old_valid));
+  assign rehead_inject = rehead_pending_q && !exec_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rehead_pending_q <= 1'b0;
+      rehead_bank_q    <= 1'b0;
+    end else if (sweep_start) begin
+      rehead_pending_q <= 1'b0;
+    end else if (rehead_trigger) begin
+      rehead_pending_q <= 1'b1;
+      rehead_bank_q    <= exec_event_q.record.decide.cfg_bank;
+    end else if (rehead_inject) begin
+      rehead_pending_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    rehead_event                        = '0;
+    rehead_event.kind                   = KIND_RESELECT;
+    rehead_event.record.kind            = SUB_EV_RESELECT;
+    rehead_event.record.decide.group    = bound_group_q;
+    rehead_event.record.decide.sub      = head_node_q.child;
+    rehead_event.record.decide.cls      = head_node_q.cls;
+    rehead_event.record.decide.cfg_bank = rehead_bank_q;
+    rehead_event.record.head.valid      = 1'b1;
+    rehead_event.record.head.sub        = head_node_q.child;
+    rehead_event.record.head.cls        = head_node_q.cls;
+    rehead_event.record.head.length     = head_node_q.length;
+    rehead_event.record.head.tier       = head_node_q.tier;
+    rehead_event.record.stamps.start    = head_node_q.start;
+    rehead_event.record.stamps.finish   = head_node_q.finish;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_rehead_q <= 1'b0;
+    end else if (take_direct || take_read || take_hold) begin
+      exec_rehead_q <= 1'b0;
+    end else if (rehead_inject) begin
+      exec_rehead_q <= 1'b1;
+    end
+  end
+
+  // replaced head
+  assign swap_hit = prev_valid_q && head_valid_q &&
+      (csel_heap_head.decide.sub == prev_node_q.child) &&
+      (csel_heap_head.decide.sub != head_node_q.child);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_pos_q   <= '0;
+      prev_node_q  <= '0;
+    end else if (sweep_start) begin
+      prev_valid_q <= 1'b0;
+    end else if (commit && exec_rehead_q && (exec_step_q == STEP_COMMIT) && !transfer &&
+                 (pick_bound || pick_waiting || pick_eligible)) begin
+      prev_valid_q <= 1'b1;
+      prev_pos_q   <= head_pos_q;
+      prev_node_q  <= child_node;
+    end else if (take_direct) begin
+      prev_valid_q <= 1'b0;
+    end else if (commit && exec_unlink && (exec_map_q.pos == prev_pos_q)) begin
+      if (exec_event_q.kind == KIND_DELETE) begin
+        prev_valid_q <= 1'b0;
+      end else begin
+        prev_node_q.tier <= TIER_COMMITTED;
+      end
+    end
+  end
+
+  // re-key count
+  assign rekey_applied = commit && (exec_event_q.kind == KIND_REKEY) &&
+      (((exec_step_q == STEP_OLD) && old_valid) ||
+       ((exec_step_q == STEP_ORDER) && rekey_head_q && !event_bad_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekeys_q <= '0;
+    end else if (rekey_applied && (rekeys_q != '1)) begin
+      rekeys_q <= rekeys_q + 1'b1;
+    end
+  end
+
+  assign heap_csr_rekeys = rekeys_q;
 
   // ---------------------------------------------------------------------------
   // Group state

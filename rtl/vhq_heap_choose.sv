@@ -94,6 +94,7 @@ module vhq_heap_choose
   logic                     child_before_bound;
   logic                     waiting_less_eligible;
   logic                     waiting_less_child;
+  logic                     waiting_ties_bound;
   logic                     next_in_q;
   logic                     base_before_next_q;
   logic                     child_before_next_q;
@@ -174,6 +175,7 @@ module vhq_heap_choose
       choice_waiting.node.finish, choice_eligible_q.node.finish
   );
   assign waiting_less_child = stamp_before(choice_waiting.node.finish, child_node.finish);
+  assign waiting_ties_bound = choice_waiting.node.finish == choice_bound.node.finish;
 
   // Only the lowest backlogged tier takes part. When none of its children has
   // reached V + L, V jumps to the smallest start of that tier. The waiting
@@ -226,11 +228,14 @@ module vhq_heap_choose
   end
 
   // When the bound's owner has reached V it is the best waiting child, and
-  // when only the root has, the root is.
+  // when only the root has, the root is. A root whose finish equals the bound
+  // is a smallest finish of every waiting child too, so it is taken without a
+  // transfer when the bound names another child that has not reached V.
   assign child_candidate = child_in_q && child_eligible;
   assign bound_candidate = bound_in_q && bound_eligible;
   assign waiting_alone = !(next_in_q && next_eligible);
-  assign waiting_candidate = waiting_in_q && waiting_eligible && waiting_alone && !bound_candidate;
+  assign waiting_candidate = waiting_in_q && waiting_eligible && !bound_candidate &&
+      (waiting_alone || (bound_in_q && waiting_ties_bound));
   assign pick_bound = bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
       (!child_candidate || bound_less_child_q);
   assign pick_waiting = waiting_candidate && (!eligible_in_q || waiting_less_eligible) &&
@@ -239,7 +244,7 @@ module vhq_heap_choose
       (!eligible_in_q || child_less_eligible_q);
   assign pick_eligible = !pick_bound && !pick_waiting && !pick_child && eligible_in_q;
   assign transfer = waiting_in_q && waiting_eligible && !waiting_alone && bound_in_q &&
-      !bound_candidate &&
+      !bound_candidate && !waiting_ties_bound &&
       (!(pick_child || pick_eligible) || (pick_child && bound_less_child_q) ||
        (pick_eligible && bound_less_eligible_q));
 

@@ -18,6 +18,7 @@ package vhq_heap_pkg;
   localparam int unsigned INDEX_W = 2 * (HEAP_LEVELS_MAX - 1);
   localparam int unsigned HEAP_ENTRIES_MAX = 341;
   localparam int unsigned COUNT_W = $clog2(HEAP_ENTRIES_MAX + 1);
+  localparam int unsigned REKEY_COUNT_W = 32;
 
   // Entries of a heap with the given number of levels
   function automatic int unsigned heap_entries(input int unsigned levels);

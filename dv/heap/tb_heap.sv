@@ -20,29 +20,30 @@ module tb_heap;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                                       clk;
-  logic                                       rst_n;
-  logic                                       heap_init_done;
-  logic                                       reconf_heap_bind_valid;
-  logic                       [  GROUP_W-1:0] reconf_heap_bind_group;
-  logic                                       heap_reconf_clearing;
-  logic                       [  COUNT_W-1:0] heap_reconf_children;
-  logic                                       csel_heap_head_valid;
-  logic                                       csel_heap_head_ready;
-  sub_head_t                                  csel_heap_head;
-  logic                                       heap_port_head_valid;
-  logic                                       heap_port_head_ready;
-  group_head_t                                heap_port_head;
-  logic                                       integ_heap_delete_valid;
-  logic                                       integ_heap_delete_ready;
-  logic                       [    SUB_W-1:0] integ_heap_delete_sub;
-  logic                                       heap_integ_delete_done;
-  logic                                       heap_integ_delete_found;
-  heap_node_t                                 heap_integ_delete_node;
-  logic                                       heap_integ_quarantine;
-  logic                                       heap_errlog_valid;
-  err_rec_t                                   heap_errlog_rec;
-  vhq_ram_pkg::scrub_report_t [HEAP_LEVELS:0] heap_integ_scrub;
+  logic                                           clk;
+  logic                                           rst_n;
+  logic                                           heap_init_done;
+  logic                                           reconf_heap_bind_valid;
+  logic                       [      GROUP_W-1:0] reconf_heap_bind_group;
+  logic                                           heap_reconf_clearing;
+  logic                       [      COUNT_W-1:0] heap_reconf_children;
+  logic                                           csel_heap_head_valid;
+  logic                                           csel_heap_head_ready;
+  sub_head_t                                      csel_heap_head;
+  logic                                           heap_port_head_valid;
+  logic                                           heap_port_head_ready;
+  group_head_t                                    heap_port_head;
+  logic                                           integ_heap_delete_valid;
+  logic                                           integ_heap_delete_ready;
+  logic                       [        SUB_W-1:0] integ_heap_delete_sub;
+  logic                                           heap_integ_delete_done;
+  logic                                           heap_integ_delete_found;
+  heap_node_t                                     heap_integ_delete_node;
+  logic                                           heap_integ_quarantine;
+  logic                       [REKEY_COUNT_W-1:0] heap_csr_rekeys;
+  logic                                           heap_errlog_valid;
+  err_rec_t                                       heap_errlog_rec;
+  vhq_ram_pkg::scrub_report_t [    HEAP_LEVELS:0] heap_integ_scrub;
 
   initial begin
     clk = 1'b0;
@@ -74,6 +75,7 @@ module tb_heap;
       .heap_integ_delete_found(heap_integ_delete_found),
       .heap_integ_delete_node (heap_integ_delete_node),
       .heap_integ_quarantine  (heap_integ_quarantine),
+      .heap_csr_rekeys        (heap_csr_rekeys),
       .heap_errlog_valid      (heap_errlog_valid),
       .heap_errlog_rec        (heap_errlog_rec),
       .heap_integ_scrub       (heap_integ_scrub)
@@ -123,17 +125,24 @@ module tb_heap;
     CHILD_SHAPED
   } child_state_e;
 
-  child_state_e model_state         [NUM_SUBS];
-  longint       model_start         [NUM_SUBS];
-  longint       model_finish        [NUM_SUBS];
-  tier_e        model_tier          [NUM_SUBS];
-  int unsigned  model_cls           [NUM_SUBS];
-  int unsigned  model_length        [NUM_SUBS];
-  bit           model_known         [NUM_SUBS];
-  longint       model_last          [NUM_SUBS];
-  bit           model_wait          [NUM_SUBS];
+  child_state_e model_state          [NUM_SUBS];
+  longint       model_start          [NUM_SUBS];
+  longint       model_finish         [NUM_SUBS];
+  tier_e        model_tier           [NUM_SUBS];
+  int unsigned  model_cls            [NUM_SUBS];
+  int unsigned  model_length         [NUM_SUBS];
+  bit           model_known          [NUM_SUBS];
+  longint       model_last           [NUM_SUBS];
+  bit           model_wait           [NUM_SUBS];
   longint       model_vtime;
   int           model_head;
+  // head replaced by a re-head, which a record may still name (-1 none)
+  int           model_prev;
+  bit           model_pending_excess;
+  int unsigned  rekeys_applied;
+  int unsigned  reheads_seen;
+  int unsigned  reheads_dropped;
+  int unsigned  swaps_seen;
   int unsigned  model_children;
   int unsigned  rekeys_sent;
   int unsigned  rekeys_moved;
@@ -148,6 +157,8 @@ module tb_heap;
     bit                cfg_bank;
     int                choices[$];
     int unsigned       transfers;
+    bit                rehead;
+    bit                superseded;
   } expect_t;
 
   expect_t expected[$];
@@ -228,6 +239,7 @@ module tb_heap;
       int top;
       int best;
       int crossed;
+      bit ties;
       crossed = 0;
       bound = -1;
       top = -1;
@@ -256,7 +268,19 @@ module tb_heap;
           end
         end
       end
-      if ((crossed <= 1) || (bound < 0) || (int'(model_tier[bound]) != tier_low) ||
+      // A waiting root whose finish equals the bound is taken at once. Which
+      // child of one start is the root depends on the tree, so any of them
+      // that ties the bound counts.
+      ties = 1'b0;
+      for (int sub = 0; sub < subs_used; sub++) begin
+        if ((model_state[sub] == CHILD_BACKLOG) && model_wait[sub] && (sub != served) &&
+            (top >= 0) && (bound >= 0) && (model_tier[sub] == model_tier[top]) &&
+            (model_start[sub] == model_start[top]) && (model_tier[bound] == model_tier[top]) &&
+            (model_finish[sub] == model_finish[bound])) begin
+          ties = 1'b1;
+        end
+      end
+      if ((crossed <= 1) || (bound < 0) || (int'(model_tier[bound]) != tier_low) || ties ||
           (model_start[bound] <= model_vtime) || (top < 0) ||
           (int'(model_tier[top]) != tier_low) || (model_start[top] > model_vtime) ||
           ((best >= 0) && (model_finish[bound] >= model_finish[best]))) begin
@@ -298,6 +322,47 @@ module tb_heap;
     model_tier[sub]   = record.head.tier;
   endfunction
 
+  // The head, known or still pending, is in the excess tier.
+  function automatic bit head_excess();
+    if (model_head >= 0) begin
+      return model_tier[model_head] == TIER_EXCESS;
+    end
+    return (model_head == -2) && model_pending_excess;
+  endfunction
+
+  // The newest item whose choice is still pending no longer names the head.
+  function automatic void supersede_pending();
+    for (int index = expected.size() - 1; index >= 0; index--) begin
+      if (expected[index].kind != GROUP_EV_ACTIVATE) begin
+        expected[index].superseded = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  // A committed child joined while the head is excess: the engine reselects
+  // its head with unchanged stamps and sends the choice as a re-head.
+  function automatic void model_rehead(bit cfg_bank);
+    expect_t item;
+    item.kind       = GROUP_EV_RESELECT;
+    item.cfg_bank   = cfg_bank;
+    item.rehead     = 1'b1;
+    item.superseded = 1'b0;
+    model_prev      = -1;
+    if (model_head >= 0) begin
+      model_prev = model_head;
+      model_state[model_head] = CHILD_BACKLOG;
+      model_wait[model_head] = model_start[model_head] > model_vtime;
+    end else begin
+      supersede_pending();
+    end
+    model_choose(0, item.choices);
+    model_pending_excess = (item.choices.size() != 0) &&
+        (model_tier[item.choices[0]] == TIER_EXCESS);
+    item.transfers = model_transfers(-1);
+    expected.push_back(item);
+  endfunction
+
   function automatic void model_record(sub_head_t record);
     expect_t item;
     int      sub;
@@ -312,6 +377,24 @@ module tb_heap;
         if ((model_state[sub] == CHILD_BACKLOG) && (model_tier[sub] == TIER_EXCESS)) begin
           model_tier[sub] = TIER_COMMITTED;
           rekeys_moved++;
+        end
+        if (model_state[sub] == CHILD_BACKLOG) begin
+          rekeys_applied++;
+          if (head_excess()) begin
+            model_rehead(record.decide.cfg_bank);
+          end
+        end else if ((model_state[sub] == CHILD_HEAD) && (sub == model_head)) begin
+          rekeys_applied++;
+          if (model_tier[sub] == TIER_EXCESS) begin
+            model_tier[sub] = TIER_COMMITTED;
+            rekeys_moved++;
+            item.kind       = GROUP_EV_RESELECT;
+            item.rehead     = 1'b1;
+            item.superseded = 1'b0;
+            item.transfers  = 0;
+            item.choices.push_back(sub);
+            expected.push_back(item);
+          end
         end
       end
       SUB_EV_ACTIVATE: begin
@@ -338,11 +421,28 @@ module tb_heap;
         end else begin
           model_state[sub] = CHILD_BACKLOG;
           model_wait[sub]  = model_start[sub] > model_vtime;
+          if ((model_tier[sub] == TIER_COMMITTED) && head_excess()) begin
+            model_rehead(record.decide.cfg_bank);
+          end
         end
       end
       default: begin
         longint advance;
         sub = record.decide.sub;
+        // A record for the head that a re-head replaced makes it the head
+        // again, as the port had decided it before the re-head arrived.
+        if ((sub != model_head) && (model_prev >= 0) && (sub == model_prev)) begin
+          if (model_head >= 0) begin
+            model_state[model_head] = CHILD_BACKLOG;
+            model_wait[model_head]  = 1'b0;
+          end else begin
+            supersede_pending();
+          end
+          model_state[sub] = CHILD_HEAD;
+          model_head       = sub;
+          swaps_seen++;
+        end
+        model_prev = -1;
         if (sub != model_head) begin
           $display("TEST FAILED: record for %0d while the head is %0d", sub, model_head);
           errors++;
@@ -371,6 +471,10 @@ module tb_heap;
             tier_reached(TIER_EXCESS, model_vtime + advance) &&
             !tier_reached(TIER_COMMITTED, model_vtime + advance);
         model_choose(advance, item.choices);
+        model_pending_excess = (item.choices.size() != 0) &&
+            (model_tier[item.choices[0]] == TIER_EXCESS);
+        item.rehead = 1'b0;
+        item.superseded = 1'b0;
         item.transfers = model_transfers((record.head.valid && !record.shaped) ? sub : -1);
         if (committed_waiting && (item.choices.size() != 0)) begin
           waiting_over_excess++;
@@ -557,11 +661,26 @@ module tb_heap;
         $display("TEST FAILED: head fields of %0d", sub);
         errors++;
       end
-      // A choice is pending in the model until its record arrives.
-      if ((item.kind != GROUP_EV_ACTIVATE) && (model_head == -2)) begin
+      // A choice is pending in the model until its record arrives. A choice
+      // that a re-head replaced names the head the re-head put back.
+      if (item.superseded) begin
+        model_prev = sub;
+      end else if ((item.kind != GROUP_EV_ACTIVATE) && (model_head == -2)) begin
         model_state[sub] = CHILD_HEAD;
         model_head = sub;
       end
+    end
+
+    // The port takes a re-head unless it is locked, and a locked port's
+    // record names the replaced head.
+    if (item.rehead) begin
+      reheads_seen++;
+      reheads_dropped += port_locked;
+      if (!port_locked) begin
+        port_head_valid = record.head.valid;
+        port_head       = record.head;
+      end
+      return;
     end
     record_cycle = cycle;
     port_head_valid = record.head.valid;
@@ -803,6 +922,7 @@ module tb_heap;
     end
     model_vtime    = 0;
     model_head     = -1;
+    model_prev     = -1;
     model_children = 0;
   endtask
 
@@ -971,6 +1091,11 @@ module tb_heap;
     transfer_records        = 0;
     rekeys_sent             = 0;
     rekeys_moved            = 0;
+    rekeys_applied          = 0;
+    reheads_seen            = 0;
+    reheads_dropped         = 0;
+    swaps_seen              = 0;
+    model_pending_excess    = 1'b0;
     shaped_out              = 0;
     returns_sent            = 0;
     waiting_over_excess     = 0;
@@ -1140,6 +1265,12 @@ module tb_heap;
     end
     if (serves_done < serves_wanted) begin
       $display("TEST FAILED: %0d of %0d serves in %0d cycles", serves_done, serves_wanted, cycle);
+      errors++;
+    end
+    $display("MEASURE heap_%0s rekeys_applied=%0d reheads=%0d dropped_locked=%0d swaps=%0d",
+             test_name, rekeys_applied, reheads_seen, reheads_dropped, swaps_seen);
+    if (heap_csr_rekeys != REKEY_COUNT_W'(rekeys_applied)) begin
+      $display("TEST FAILED: %0d re-keys counted, %0d applied", heap_csr_rekeys, rekeys_applied);
       errors++;
     end
     if (test_name == "shaping") begin
