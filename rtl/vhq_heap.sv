@@ -208,6 +208,10 @@ module vhq_heap
   // op queue
   heap_op_t          [    OPQ_DEPTH-1:0]              opq_q;
   logic              [    OPQ_DEPTH-1:0]              opq_report_q;
+  logic              [    OPQ_DEPTH-1:0]              opq_background_q;
+  logic              [    OPQ_DEPTH-1:0]              opq_background_next;
+  logic                                               opq_front;
+  logic                                               order_settled;
   logic              [        OPQ_W-1:0]              opq_count_q;
   logic                                               opq_issue;
   heap_op_t          [    OPQ_DEPTH-1:0]              opq_next;
@@ -220,6 +224,8 @@ module vhq_heap
   logic                                               transfer_room;
   logic                                               transfer_done;
   logic                                               transfer_push;
+  logic                                               transfer_background;
+  heap_code_t                                         transfer_exclude;
   heap_op_t                                           transfer_op;
   heap_min_t         [  ROW_ENTRIES-1:0]              lane_waiting;
   logic              [  ROW_ENTRIES-1:0]              lane_written;
@@ -229,6 +235,8 @@ module vhq_heap
   // tree and free list
   logic                                               tree_init_done;
   logic                                               tree_busy;
+  logic                                               tree_front_busy;
+  logic                                               tree_front_moving;
   logic                                               tree_op_ready;
   logic                                               old_valid;
   slot_state_e                                        old_state;
@@ -468,7 +476,7 @@ module vhq_heap
       if (swap_hit) begin
         exec_step_q <= STEP_SWAP;
       end else begin
-        exec_step_q <= (settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
+        exec_step_q <= (order_settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
       end
       advance_done_q <= 1'b0;
     end else if (take_read || take_hold) begin
@@ -492,7 +500,7 @@ module vhq_heap
             if (commit) begin
               exec_step_q <= STEP_OLD;
             end
-          end else if (settled) begin
+          end else if (order_settled) begin
             exec_step_q <= STEP_COMMIT;
           end
         end
@@ -1010,30 +1018,53 @@ module vhq_heap
   assign opq_issue = (opq_count_q != '0) && !sweep_busy_q && tree_op_ready;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
+  // A served record or a reselect is ordered once every pass but the
+  // background transfers has reached the root.
   always_comb begin
-    opq_next        = opq_q;
-    opq_report_next = opq_report_q;
-    opq_count_next  = opq_count_q;
+    opq_front = 1'b0;
+    for (int slot = 0; slot < OPQ_DEPTH; slot++) begin
+      if ((OPQ_W'(slot) < opq_count_q) && !opq_background_q[slot]) begin
+        opq_front = 1'b1;
+      end
+    end
+  end
+
+  assign order_settled = !opq_front && !tree_front_busy;
+
+  always_comb begin
+    opq_next            = opq_q;
+    opq_report_next     = opq_report_q;
+    opq_background_next = opq_background_q;
+    opq_count_next      = opq_count_q;
     if (opq_issue) begin
       for (int slot = 0; slot < OPQ_DEPTH - 1; slot++) begin
-        opq_next[slot]        = opq_next[slot+1];
-        opq_report_next[slot] = opq_report_next[slot+1];
+        opq_next[slot]            = opq_next[slot+1];
+        opq_report_next[slot]     = opq_report_next[slot+1];
+        opq_background_next[slot] = opq_background_next[slot+1];
       end
       opq_count_next = opq_count_next - 1'b1;
     end
-    if (transfer_push) begin
-      opq_next[OPQ_INDEX_W'(opq_count_next)]        = transfer_op;
-      opq_report_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
-      opq_count_next                                = opq_count_next + 1'b1;
+    if (transfer_push && !transfer_background) begin
+      opq_next[OPQ_INDEX_W'(opq_count_next)]            = transfer_op;
+      opq_report_next[OPQ_INDEX_W'(opq_count_next)]     = 1'b0;
+      opq_background_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
+      opq_count_next                                    = opq_count_next + 1'b1;
     end
     if (commit) begin
       for (int index = 0; index < 2; index++) begin
         if (index < int'(commit_ops)) begin
-          opq_next[OPQ_INDEX_W'(opq_count_next)]        = commit_op[index];
-          opq_report_next[OPQ_INDEX_W'(opq_count_next)] = report_next;
-          opq_count_next                                = opq_count_next + 1'b1;
+          opq_next[OPQ_INDEX_W'(opq_count_next)]            = commit_op[index];
+          opq_report_next[OPQ_INDEX_W'(opq_count_next)]     = report_next;
+          opq_background_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
+          opq_count_next                                    = opq_count_next + 1'b1;
         end
       end
+    end
+    if (transfer_push && transfer_background) begin
+      opq_next[OPQ_INDEX_W'(opq_count_next)]            = transfer_op;
+      opq_report_next[OPQ_INDEX_W'(opq_count_next)]     = 1'b0;
+      opq_background_next[OPQ_INDEX_W'(opq_count_next)] = 1'b1;
+      opq_count_next                                    = opq_count_next + 1'b1;
     end
   end
 
@@ -1052,6 +1083,14 @@ module vhq_heap
     opq_report_q <= opq_report_next;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opq_background_q <= '0;
+    end else begin
+      opq_background_q <= opq_background_next;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Transfers
   // ---------------------------------------------------------------------------
@@ -1061,21 +1100,35 @@ module vhq_heap
 
   assign transfer_start = exec_valid_q && (exec_step_q == STEP_COMMIT) && commit && transfer &&
       !event_bad_q && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE);
-  assign transfer_room = (exec_step_q == STEP_TRANSFER) && (opq_count_q <= OPQ_W'(1));
+
+  // A choice that needs no transfer also moves one waiting child that has
+  // reached the V it was ordered against, so that later choices rarely need
+  // one. That pass is queued behind the choice's own passes and is not
+  // waited for, which keeps it out of the loop. It is pushed only when no
+  // other pass is queued or climbing, so every lane minimum is current, and
+  // never for the child just chosen, whose HEAD pass it would follow.
+  assign transfer_background = !(exec_valid_q && (exec_step_q == STEP_TRANSFER));
+  assign transfer_room = transfer_background ?
+      ((opq_count_q == '0) && !tree_front_moving && commit && head_write && !transfer &&
+       (exec_step_q == STEP_COMMIT) && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE)) :
+      (opq_count_q <= OPQ_W'(1));
+  assign transfer_exclude = (commit_ops == 2'd2) ? pos_code(commit_op[1].pos) : '0;
 
   vhq_heap_transfer u_transfer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .transfer_start(transfer_start),
-      .transfer_vtime(vtime_q.value),
-      .transfer_done (transfer_done),
-      .lane_waiting  (lane_waiting),
-      .lane_written  (lane_written),
-      .root_waiting  (root_waiting),
-      .root_written  (root_written),
-      .push_ready    (transfer_room),
-      .push_valid    (transfer_push),
-      .push_op       (transfer_op)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .transfer_clear  (sweep_start),
+      .transfer_start  (transfer_start),
+      .transfer_vtime  (vtime_q.value),
+      .transfer_exclude(transfer_exclude),
+      .transfer_done   (transfer_done),
+      .lane_waiting    (lane_waiting),
+      .lane_written    (lane_written),
+      .root_waiting    (root_waiting),
+      .root_written    (root_written),
+      .push_ready      (transfer_room),
+      .push_valid      (transfer_push),
+      .push_op         (transfer_op)
   );
 
   // ---------------------------------------------------------------------------
@@ -1085,27 +1138,30 @@ module vhq_heap
   vhq_heap_tree #(
       .LEVELS(HEAP_LEVELS)
   ) u_tree (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tree_init_done (tree_init_done),
-      .op_valid       (opq_issue),
-      .op_ready       (tree_op_ready),
-      .op             (opq_q[0]),
-      .op_report      (opq_report_q[0]),
-      .tree_busy      (tree_busy),
-      .old_valid      (old_valid),
-      .old_state      (old_state),
-      .old_node       (old_node),
-      .clear_start    (sweep_start),
-      .root_mins      (root_mins),
-      .lane_waiting   (lane_waiting),
-      .lane_written   (lane_written),
-      .root_waiting   (root_waiting),
-      .root_written   (root_written),
-      .level_corrected(level_corrected),
-      .level_lost     (level_lost),
-      .level_row      (level_row),
-      .level_scrub    (heap_integ_scrub[HEAP_LEVELS:2])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tree_init_done   (tree_init_done),
+      .op_valid         (opq_issue),
+      .op_ready         (tree_op_ready),
+      .op               (opq_q[0]),
+      .op_report        (opq_report_q[0]),
+      .op_background    (opq_background_q[0]),
+      .tree_front_busy  (tree_front_busy),
+      .tree_front_moving(tree_front_moving),
+      .tree_busy        (tree_busy),
+      .old_valid        (old_valid),
+      .old_state        (old_state),
+      .old_node         (old_node),
+      .clear_start      (sweep_start),
+      .root_mins        (root_mins),
+      .lane_waiting     (lane_waiting),
+      .lane_written     (lane_written),
+      .root_waiting     (root_waiting),
+      .root_written     (root_written),
+      .level_corrected  (level_corrected),
+      .level_lost       (level_lost),
+      .level_row        (level_row),
+      .level_scrub      (heap_integ_scrub[HEAP_LEVELS:2])
   );
 
   vhq_heap_free #(

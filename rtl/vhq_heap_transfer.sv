@@ -7,21 +7,23 @@ module vhq_heap_transfer
   import vhq_pkg::*;
   import vhq_heap_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         transfer_clear,
     // transfers at the group's new V
-    input  logic                        transfer_start,
-    input  logic      [    STAMP_W-1:0] transfer_vtime,
-    output logic                        transfer_done,
+    input  logic                         transfer_start,
+    input  logic       [    STAMP_W-1:0] transfer_vtime,
+    input  heap_code_t                   transfer_exclude,
+    output logic                         transfer_done,
     // waiting minima of the level-1 subtrees and of the root entry
-    input  heap_min_t [ROW_ENTRIES-1:0] lane_waiting,
-    input  logic      [ROW_ENTRIES-1:0] lane_written,
-    input  heap_min_t                   root_waiting,
-    input  logic                        root_written,
+    input  heap_min_t  [ROW_ENTRIES-1:0] lane_waiting,
+    input  logic       [ROW_ENTRIES-1:0] lane_written,
+    input  heap_min_t                    root_waiting,
+    input  logic                         root_written,
     // transfer passes
-    input  logic                        push_ready,
-    output logic                        push_valid,
-    output heap_op_t                    push_op
+    input  logic                         push_ready,
+    output logic                         push_valid,
+    output heap_op_t                     push_op
 );
 
   // the four level-1 subtrees, then the root entry
@@ -57,7 +59,8 @@ module vhq_heap_transfer
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      candidate[lane] = active_q && !busy[lane] && (lane_key[lane].code != '0) &&
+      candidate[lane] = !busy[lane] && (lane_key[lane].code != '0) &&
+          (lane_key[lane].code != transfer_exclude) &&
           !stamp_before(transfer_vtime, lane_key[lane].stamp);
     end
   end
@@ -96,9 +99,12 @@ module vhq_heap_transfer
     if (!rst_n) begin
       active_q <= 1'b0;
       busy_q   <= '0;
+    end else if (transfer_clear) begin
+      active_q <= 1'b0;
+      busy_q   <= '0;
     end else if (transfer_start) begin
       active_q <= 1'b1;
-      busy_q   <= '0;
+      busy_q   <= busy;
     end else begin
       if (transfer_done) begin
         active_q <= 1'b0;

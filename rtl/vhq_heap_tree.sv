@@ -17,7 +17,10 @@ module vhq_heap_tree
     output logic                                                      op_ready,
     input  heap_op_t                                                  op,
     input  logic                                                      op_report,
+    input  logic                                                      op_background,
     output logic                                                      tree_busy,
+    output logic                                                      tree_front_busy,
+    output logic                                                      tree_front_moving,
     // previous contents of a reported entry
     output logic                                                      old_valid,
     output slot_state_e                                               old_state,
@@ -53,6 +56,7 @@ module vhq_heap_tree
   typedef struct packed {
     heap_op_t   op;
     logic       report;
+    logic       background;
     heap_keys_t below_node;
     heap_keys_t below_pair;
     heap_keys_t below_single;
@@ -61,6 +65,7 @@ module vhq_heap_tree
   typedef struct packed {
     heap_op_t   op;
     logic       report;
+    logic       background;
     heap_keys_t below;
   } root_pass_t;
 
@@ -124,6 +129,9 @@ module vhq_heap_tree
   logic        [      KINDS-1:0]              root_arriving;
   heap_node_t  [      KINDS-1:0]              root_node;
   logic                                       roots_whole;
+  heap_mins_t                                 root_live;
+  heap_mins_t                                 root_kept_q;
+  logic                                       root_kept_valid_q;
 
   // clear sweep
   logic                                       clear_busy_q;
@@ -194,17 +202,19 @@ module vhq_heap_tree
     if (step == 0) begin : g_first
       assign step_read_valid[step] = op_inject[step];
       always_comb begin
-        step_read_pass[step]        = '0;
-        step_read_pass[step].op     = op;
-        step_read_pass[step].report = op_report;
+        step_read_pass[step]            = '0;
+        step_read_pass[step].op         = op;
+        step_read_pass[step].report     = op_report;
+        step_read_pass[step].background = op_background;
       end
     end else begin : g_next
       assign step_read_valid[step] = step_out_valid[step-1] || op_inject[step];
       always_comb begin
         if (op_inject[step]) begin
-          step_read_pass[step]        = '0;
-          step_read_pass[step].op     = op;
-          step_read_pass[step].report = op_report;
+          step_read_pass[step]            = '0;
+          step_read_pass[step].op         = op;
+          step_read_pass[step].report     = op_report;
+          step_read_pass[step].background = op_background;
         end else begin
           step_read_pass[step] = step_out_pass[step-1];
         end
@@ -345,9 +355,10 @@ module vhq_heap_tree
 
   always_ff @(posedge clk) begin
     if (root_valid_q) begin
-      merge_pass_q.op     <= root_pass_q.op;
-      merge_pass_q.report <= root_pass_q.report;
-      merge_pass_q.below  <= root_below;
+      merge_pass_q.op         <= root_pass_q.op;
+      merge_pass_q.report     <= root_pass_q.report;
+      merge_pass_q.background <= root_pass_q.background;
+      merge_pass_q.below      <= root_below;
     end
   end
 
@@ -588,12 +599,34 @@ module vhq_heap_tree
   assign roots_whole = &(root_found | root_arriving);
 
   always_comb begin
-    root_mins = '0;
-    root_mins.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE], KIND_ELIGIBLE);
-    root_mins.waiting = root_sum(root_key[KIND_WAITING], root_node[KIND_WAITING], KIND_WAITING);
-    root_mins.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND], KIND_BOUND);
-    root_mins.waiting_next = root_q.mins.waiting_next;
+    root_live = '0;
+    root_live.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE], KIND_ELIGIBLE);
+    root_live.waiting = root_sum(root_key[KIND_WAITING], root_node[KIND_WAITING], KIND_WAITING);
+    root_live.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND], KIND_BOUND);
+    root_live.waiting_next = root_q.mins.waiting_next;
   end
+
+  // Last whole roots since every other pass arrived. While a background
+  // transfer changes a root minimum and its node is read, a choice is made
+  // on these, which hold every child it could name at its entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_kept_valid_q <= 1'b0;
+    end else if (clear_start || clear_busy_q || tree_front_moving ||
+                 (op_valid && op_ready && !op_background)) begin
+      root_kept_valid_q <= 1'b0;
+    end else if (roots_whole) begin
+      root_kept_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (roots_whole) begin
+      root_kept_q <= root_live;
+    end
+  end
+
+  assign root_mins = roots_whole ? root_live : root_kept_q;
 
   assign level_old_valid[0] = merge_valid_q && merge_pass_q.report &&
       (merge_pass_q.op.pos.level == '0);
@@ -676,6 +709,22 @@ module vhq_heap_tree
 
   assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || merge_valid_q ||
       writes_pending || clear_busy_q || !roots_whole;
+
+  // Passes other than background transfers. A background transfer only moves
+  // a child that has reached the committed V, so a choice may be ordered on
+  // the roots before it arrives.
+  always_comb begin
+    tree_front_moving = clear_busy_q || (root_valid_q && !root_pass_q.background) ||
+        (merge_valid_q && !merge_pass_q.background);
+    for (int step = 0; step < STEPS; step++) begin
+      if ((step_read_valid[step] && !step_read_pass[step].background) ||
+          (step_out_valid[step] && !step_out_pass[step].background)) begin
+        tree_front_moving = 1'b1;
+      end
+    end
+  end
+
+  assign tree_front_busy = tree_front_moving || !(roots_whole || root_kept_valid_q);
 
   // ---------------------------------------------------------------------------
   // Level RAMs

@@ -159,6 +159,8 @@ module tb_heap;
     int unsigned       transfers;
     bit                rehead;
     bit                superseded;
+    bit                fields_fixed;
+    head_t             fields;
   } expect_t;
 
   expect_t expected[$];
@@ -388,10 +390,17 @@ module tb_heap;
           if (model_tier[sub] == TIER_EXCESS) begin
             model_tier[sub] = TIER_COMMITTED;
             rekeys_moved++;
-            item.kind       = GROUP_EV_RESELECT;
-            item.rehead     = 1'b1;
-            item.superseded = 1'b0;
-            item.transfers  = 0;
+            item.kind          = GROUP_EV_RESELECT;
+            item.rehead        = 1'b1;
+            item.superseded    = 1'b0;
+            item.transfers     = 0;
+            item.fields_fixed  = 1'b1;
+            item.fields        = '0;
+            item.fields.valid  = 1'b1;
+            item.fields.sub    = SUB_W'(sub);
+            item.fields.cls    = CLASS_W'(model_cls[sub]);
+            item.fields.length = LEN_W'(model_length[sub]);
+            item.fields.tier   = TIER_COMMITTED;
             item.choices.push_back(sub);
             expected.push_back(item);
           end
@@ -655,9 +664,12 @@ module tb_heap;
     if (record.head.valid) begin
       int sub;
       sub = record.head.sub;
-      if ((record.head.cls != CLASS_W'(model_cls[sub])) ||
-          (record.head.length != LEN_W'(model_length[sub])) ||
-          (record.head.tier != model_tier[sub])) begin
+      // The head of a re-key re-head is fixed when it is expected, because a
+      // record of a locked port may change the child before it arrives.
+      if (item.fields_fixed ? (record.head != item.fields) :
+          ((record.head.cls != CLASS_W'(model_cls[sub])) ||
+           (record.head.length != LEN_W'(model_length[sub])) ||
+           (record.head.tier != model_tier[sub]))) begin
         $display("TEST FAILED: head fields of %0d", sub);
         errors++;
       end
@@ -789,7 +801,7 @@ module tb_heap;
       sub = $urandom % subs_used;
       send_queue.push_back(make_record(SUB_EV_REKEY, sub, 1'b1, 0));
       send_queue[$].head.tier = TIER_COMMITTED;
-      if (model_state[sub] == CHILD_BACKLOG) begin
+      if ((model_state[sub] == CHILD_BACKLOG) || (model_state[sub] == CHILD_HEAD)) begin
         sub_excess[sub] = 1'b0;
       end
     end
