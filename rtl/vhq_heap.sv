@@ -89,191 +89,181 @@ module vhq_heap
   // ---------------------------------------------------------------------------
 
   // group state
-  logic                                               bound_valid_q;
-  logic              [      GROUP_W-1:0]              bound_group_q;
-  ext_stamp_t                                         vtime_q;
-  logic                                               head_valid_q;
-  heap_pos_t                                          head_pos_q;
-  heap_node_t                                         head_node_q;
-  logic              [      COUNT_W-1:0]              children_q;
-  logic                                               init_done_q;
+  logic                                                bound_valid_q;
+  logic              [       GROUP_W-1:0]              bound_group_q;
+  ext_stamp_t                                          vtime_q;
+  logic                                                head_valid_q;
+  heap_pos_t                                           head_pos_q;
+  heap_node_t                                          head_node_q;
+  logic              [       COUNT_W-1:0]              children_q;
+  logic                                                init_done_q;
 
   // clear sweep
-  logic                                               sweep_busy_q;
-  logic              [      SWEEP_W-1:0]              sweep_row_q;
-  logic                                               sweep_start;
-  logic                                               sweep_row_write;
+  logic                                                sweep_busy_q;
+  logic              [       SWEEP_W-1:0]              sweep_row_q;
+  logic                                                sweep_start;
+  logic                                                sweep_row_write;
 
   // accept
-  logic                                               open_q;
-  logic                                               record_bound;
-  logic                                               record_direct;
-  logic                                               take_direct;
-  logic                                               accept_read;
-  logic                                               accept_record;
-  logic                                               accept_delete;
-  logic                                               drop_record;
-  event_t                                             input_event;
-  event_t                                             read_input;
+  logic                                                open_q;
+  logic                                                record_bound;
+  logic                                                record_direct;
+  logic                                                take_direct;
+  logic                                                accept_read;
+  logic                                                accept_record;
+  logic                                                accept_delete;
+  logic                                                drop_record;
+  event_t                                              input_event;
+  event_t                                              read_input;
 
   // map read and hold
-  logic                                               read_valid_q;
-  event_t                                             read_event_q;
-  logic                                               hold_valid_q;
-  event_t                                             hold_event_q;
-  heap_map_t                                          hold_map_q;
-  heap_map_t                                          read_map;
-  logic                                               take_read;
-  logic                                               take_hold;
+  logic                                                read_valid_q;
+  event_t                                              read_event_q;
+  logic                                                hold_valid_q;
+  event_t                                              hold_event_q;
+  heap_map_t                                           hold_map_q;
+  heap_map_t                                           read_map;
+  logic                                                take_read;
+  logic                                                take_hold;
 
   // execute stage
-  logic                                               exec_valid_q;
-  event_t                                             exec_event_q;
-  heap_map_t                                          exec_map_q;
-  step_e                                              exec_step_q;
-  logic                                               exec_done;
-  logic                                               exec_idle;
-  logic                                               advance_done_q;
-  logic                                               event_bad_q;
-  logic                                               rekey_head_q;
+  logic                                                exec_valid_q;
+  event_t                                              exec_event_q;
+  heap_map_t                                           exec_map_q;
+  step_e                                               exec_step_q;
+  logic                                                exec_done;
+  logic                                                exec_idle;
+  logic                                                advance_done_q;
+  logic                                                event_bad_q;
+  logic                                                rekey_head_q;
 
   // re-head on a tier change, and the head it replaced
-  logic                                               rehead_trigger;
-  logic                                               rehead_pending_q;
-  logic                                               rehead_bank_q;
-  logic                                               rehead_inject;
-  event_t                                             rehead_event;
-  logic                                               exec_rehead_q;
-  logic                                               prev_valid_q;
-  heap_pos_t                                          prev_pos_q;
-  heap_node_t                                         prev_node_q;
-  logic                                               swap_hit;
-  logic                                               rekey_applied;
-  logic              [REKEY_COUNT_W-1:0]              rekeys_q;
+  logic                                                rehead_trigger;
+  logic                                                rehead_pending_q;
+  logic                                                rehead_bank_q;
+  logic                                                rehead_inject;
+  event_t                                              rehead_event;
+  logic                                                exec_rehead_q;
+  logic                                                prev_valid_q;
+  heap_pos_t                                           prev_pos_q;
+  heap_node_t                                          prev_node_q;
+  logic                                                swap_hit;
+  logic                                                rekey_applied;
+  logic              [ REKEY_COUNT_W-1:0]              rekeys_q;
 
   // activation stamps
-  logic                                               last_behind_q;
-  logic              [      STAMP_W-1:0]              finish_last_q;
-  logic              [      STAMP_W-1:0]              finish_now_q;
-  heap_node_t                                         activate_node;
-  ext_stamp_t                                         activate_start;
-  logic                                               activate_eligible;
+  logic                                                last_behind_q;
+  logic              [       STAMP_W-1:0]              finish_last_q;
+  logic              [       STAMP_W-1:0]              finish_now_q;
+  heap_node_t                                          activate_node;
+  ext_stamp_t                                          activate_start;
+  logic                                                activate_eligible;
 
   // choice
-  logic                                               order_en;
-  event_t                                             order_event;
-  logic              [        LEN_W-1:0]              order_advance;
-  heap_node_t                                         order_child;
-  heap_mins_t                                         root_mins;
-  heap_node_t                                         child_node;
-  heap_sum_t                                          choice_eligible;
-  heap_sum_t                                          choice_waiting;
-  heap_sum_t                                          choice_bound;
-  ext_stamp_t                                         vtime_next;
-  logic                                               child_eligible;
-  logic                                               pick_bound;
-  logic                                               pick_waiting;
-  logic                                               pick_child;
-  logic                                               pick_eligible;
-  logic                                               transfer;
-  logic                                               child_valid;
+  logic                                                order_en;
+  event_t                                              order_event;
+  logic              [         LEN_W-1:0]              order_advance;
+  heap_node_t                                          order_child;
+  heap_mins_t                                          root_mins;
+  heap_node_t                                          child_node;
+  heap_sum_t                                           choice_eligible;
+  heap_sum_t                                           choice_waiting;
+  heap_sum_t                                           choice_bound;
+  ext_stamp_t                                          vtime_next;
+  logic                                                child_eligible;
+  logic                                                pick_bound;
+  logic                                                pick_waiting;
+  logic                                                pick_child;
+  logic                                                pick_eligible;
+  logic                                                transfer;
+  logic                                                child_valid;
 
   // commit
-  logic                                               commit;
-  logic                                               commit_room;
-  logic              [              1:0]              commit_ops;
-  heap_op_t          [              1:0]              commit_op;
-  logic                                               report_next;
-  logic                                               new_head_valid;
-  heap_pos_t                                          new_head_pos;
-  heap_node_t                                         new_head_node;
-  logic                                               head_write;
-  logic                                               emit;
-  group_event_kind_e                                  emit_kind;
-  logic                                               map_wr_en;
-  logic              [  SUB_INDEX_W-1:0]              map_wr_sub;
-  heap_map_t                                          map_wr_data;
-  logic                                               map_write;
-  logic                                               release_pos;
-  logic                                               release_fire;
-  logic                                               release_fire_q;
-  heap_pos_t                                          release_pos_q;
-  heap_pos_t                                          release_pos_at;
-  logic                                               alloc;
-  logic                                               vtime_write;
-  ext_stamp_t                                         vtime_write_value;
-  logic                                               event_error;
-  logic                                               exec_unlink;
+  logic                                                commit;
+  logic                                                commit_room;
+  logic              [               1:0]              commit_ops;
+  heap_op_t          [               1:0]              commit_op;
+  logic                                                report_next;
+  logic                                                new_head_valid;
+  heap_pos_t                                           new_head_pos;
+  heap_node_t                                          new_head_node;
+  logic                                                head_write;
+  logic                                                emit;
+  group_event_kind_e                                   emit_kind;
+  logic                                                map_wr_en;
+  logic              [   SUB_INDEX_W-1:0]              map_wr_sub;
+  heap_map_t                                           map_wr_data;
+  logic                                                map_write;
+  logic                                                release_pos;
+  logic                                                release_fire;
+  logic                                                release_fire_q;
+  heap_pos_t                                           release_pos_q;
+  heap_pos_t                                           release_pos_at;
+  logic                                                alloc;
+  logic                                                vtime_write;
+  ext_stamp_t                                          vtime_write_value;
+  logic                                                event_error;
+  logic                                                exec_unlink;
 
   // op queue
-  heap_op_t          [    OPQ_DEPTH-1:0]              opq_q;
-  logic              [    OPQ_DEPTH-1:0]              opq_report_q;
-  logic              [    OPQ_DEPTH-1:0]              opq_background_q;
-  logic              [    OPQ_DEPTH-1:0]              opq_background_next;
-  logic                                               opq_front;
-  logic                                               order_settled;
-  logic              [        OPQ_W-1:0]              opq_count_q;
-  logic                                               opq_issue;
-  heap_op_t          [    OPQ_DEPTH-1:0]              opq_next;
-  logic              [    OPQ_DEPTH-1:0]              opq_report_next;
-  logic              [        OPQ_W-1:0]              opq_count_next;
-  logic                                               settled;
+  heap_op_t          [     OPQ_DEPTH-1:0]              opq_q;
+  logic              [     OPQ_DEPTH-1:0]              opq_report_q;
+  logic              [         OPQ_W-1:0]              opq_count_q;
+  logic                                                opq_issue;
+  heap_op_t          [     OPQ_DEPTH-1:0]              opq_next;
+  logic              [     OPQ_DEPTH-1:0]              opq_report_next;
+  logic              [         OPQ_W-1:0]              opq_count_next;
+  logic                                                settled;
 
   // transfers
-  logic                                               transfer_start;
-  logic                                               transfer_room;
-  logic                                               transfer_done;
-  logic                                               transfer_push;
-  logic                                               transfer_background;
-  heap_code_t                                         transfer_exclude;
-  heap_op_t                                           transfer_op;
-  heap_min_t         [  ROW_ENTRIES-1:0]              lane_waiting;
-  logic              [  ROW_ENTRIES-1:0]              lane_written;
-  heap_min_t                                          root_waiting;
-  logic                                               root_written;
+  logic                                                transfer_start;
+  logic                                                transfer_room;
+  logic                                                transfer_done;
+  logic                                                transfer_push;
+  heap_op_t                                            transfer_op;
+  heap_min_t         [TRANSFER_LANES-1:0]              lane_waiting;
+  logic              [TRANSFER_LANES-1:0]              lane_written;
 
   // tree and free list
-  logic                                               tree_init_done;
-  logic                                               tree_busy;
-  logic                                               tree_front_busy;
-  logic                                               tree_front_moving;
-  logic                                               tree_op_ready;
-  logic                                               old_valid;
-  slot_state_e                                        old_state;
-  heap_node_t                                         old_node;
-  logic              [  HEAP_LEVELS-1:1]              level_corrected;
-  logic              [  HEAP_LEVELS-1:1]              level_lost;
-  logic              [  HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
-  logic                                               free_init_done;
-  logic                                               free_alloc_valid;
-  heap_pos_t                                          free_alloc_pos;
-  logic                                               free_corrected;
-  logic                                               free_lost;
-  logic              [  FREE_ADDR_W-1:0]              free_row;
+  logic                                                tree_init_done;
+  logic                                                tree_busy;
+  logic                                                tree_op_ready;
+  logic                                                old_valid;
+  slot_state_e                                         old_state;
+  heap_node_t                                          old_node;
+  logic              [   HEAP_LEVELS-1:1]              level_corrected;
+  logic              [   HEAP_LEVELS-1:1]              level_lost;
+  logic              [   HEAP_LEVELS-1:1][INDEX_W-1:0] level_row;
+  logic                                                free_init_done;
+  logic                                                free_alloc_valid;
+  heap_pos_t                                           free_alloc_pos;
+  logic                                                free_corrected;
+  logic                                                free_lost;
+  logic              [   FREE_ADDR_W-1:0]              free_row;
 
   // map RAM
-  logic                                               map_rd_en;
-  logic              [  SUB_INDEX_W-1:0]              map_rd_sub;
-  logic              [        MAP_W-1:0]              map_rd_data;
-  logic                                               map_corrected;
-  logic                                               map_lost;
-  logic                                               map_init_done;
-  logic                                               map_ram_wr_en;
-  logic              [  SUB_INDEX_W-1:0]              map_ram_wr_sub;
-  heap_map_t                                          map_ram_wr_data;
-  logic              [  SUB_INDEX_W-1:0]              map_rd_sub_q;
-  logic                                               map_wr_en_q;
-  logic              [  SUB_INDEX_W-1:0]              map_wr_sub_q;
-  heap_map_t                                          map_wr_data_q;
+  logic                                                map_rd_en;
+  logic              [   SUB_INDEX_W-1:0]              map_rd_sub;
+  logic              [         MAP_W-1:0]              map_rd_data;
+  logic                                                map_corrected;
+  logic                                                map_lost;
+  logic                                                map_init_done;
+  logic                                                map_ram_wr_en;
+  logic              [   SUB_INDEX_W-1:0]              map_ram_wr_sub;
+  heap_map_t                                           map_ram_wr_data;
+  logic              [   SUB_INDEX_W-1:0]              map_rd_sub_q;
+  logic                                                map_wr_en_q;
+  logic              [   SUB_INDEX_W-1:0]              map_wr_sub_q;
+  heap_map_t                                           map_wr_data_q;
 
   // output
-  logic                                               out_valid_q;
-  group_head_t                                        out_head_q;
+  logic                                                out_valid_q;
+  group_head_t                                         out_head_q;
 
   // errors
-  logic              [      SOURCES-1:0]              source_corrected;
-  logic              [      SOURCES-1:0]              source_lost;
-  logic              [      SOURCES-1:0][       10:0] source_row;
+  logic              [       SOURCES-1:0]              source_corrected;
+  logic              [       SOURCES-1:0]              source_lost;
+  logic              [       SOURCES-1:0][       10:0] source_row;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -476,7 +466,7 @@ module vhq_heap
       if (swap_hit) begin
         exec_step_q <= STEP_SWAP;
       end else begin
-        exec_step_q <= (order_settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
+        exec_step_q <= (settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
       end
       advance_done_q <= 1'b0;
     end else if (take_read || take_hold) begin
@@ -500,7 +490,7 @@ module vhq_heap
             if (commit) begin
               exec_step_q <= STEP_OLD;
             end
-          end else if (order_settled) begin
+          end else if (settled) begin
             exec_step_q <= STEP_COMMIT;
           end
         end
@@ -1018,53 +1008,30 @@ module vhq_heap
   assign opq_issue = (opq_count_q != '0) && !sweep_busy_q && tree_op_ready;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
-  // A served record or a reselect is ordered once every pass but the
-  // background transfers has reached the root.
   always_comb begin
-    opq_front = 1'b0;
-    for (int slot = 0; slot < OPQ_DEPTH; slot++) begin
-      if ((OPQ_W'(slot) < opq_count_q) && !opq_background_q[slot]) begin
-        opq_front = 1'b1;
-      end
-    end
-  end
-
-  assign order_settled = !opq_front && !tree_front_busy;
-
-  always_comb begin
-    opq_next            = opq_q;
-    opq_report_next     = opq_report_q;
-    opq_background_next = opq_background_q;
-    opq_count_next      = opq_count_q;
+    opq_next        = opq_q;
+    opq_report_next = opq_report_q;
+    opq_count_next  = opq_count_q;
     if (opq_issue) begin
       for (int slot = 0; slot < OPQ_DEPTH - 1; slot++) begin
-        opq_next[slot]            = opq_next[slot+1];
-        opq_report_next[slot]     = opq_report_next[slot+1];
-        opq_background_next[slot] = opq_background_next[slot+1];
+        opq_next[slot]        = opq_next[slot+1];
+        opq_report_next[slot] = opq_report_next[slot+1];
       end
       opq_count_next = opq_count_next - 1'b1;
     end
-    if (transfer_push && !transfer_background) begin
-      opq_next[OPQ_INDEX_W'(opq_count_next)]            = transfer_op;
-      opq_report_next[OPQ_INDEX_W'(opq_count_next)]     = 1'b0;
-      opq_background_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
-      opq_count_next                                    = opq_count_next + 1'b1;
+    if (transfer_push) begin
+      opq_next[OPQ_INDEX_W'(opq_count_next)]        = transfer_op;
+      opq_report_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
+      opq_count_next                                = opq_count_next + 1'b1;
     end
     if (commit) begin
       for (int index = 0; index < 2; index++) begin
         if (index < int'(commit_ops)) begin
-          opq_next[OPQ_INDEX_W'(opq_count_next)]            = commit_op[index];
-          opq_report_next[OPQ_INDEX_W'(opq_count_next)]     = report_next;
-          opq_background_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
-          opq_count_next                                    = opq_count_next + 1'b1;
+          opq_next[OPQ_INDEX_W'(opq_count_next)]        = commit_op[index];
+          opq_report_next[OPQ_INDEX_W'(opq_count_next)] = report_next;
+          opq_count_next                                = opq_count_next + 1'b1;
         end
       end
-    end
-    if (transfer_push && transfer_background) begin
-      opq_next[OPQ_INDEX_W'(opq_count_next)]            = transfer_op;
-      opq_report_next[OPQ_INDEX_W'(opq_count_next)]     = 1'b0;
-      opq_background_next[OPQ_INDEX_W'(opq_count_next)] = 1'b1;
-      opq_count_next                                    = opq_count_next + 1'b1;
     end
   end
 
@@ -1083,14 +1050,6 @@ module vhq_heap
     opq_report_q <= opq_report_next;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      opq_background_q <= '0;
-    end else begin
-      opq_background_q <= opq_background_next;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Transfers
   // ---------------------------------------------------------------------------
@@ -1100,35 +1059,19 @@ module vhq_heap
 
   assign transfer_start = exec_valid_q && (exec_step_q == STEP_COMMIT) && commit && transfer &&
       !event_bad_q && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE);
-
-  // A choice that needs no transfer also moves one waiting child that has
-  // reached the V it was ordered against, so that later choices rarely need
-  // one. That pass is queued behind the choice's own passes and is not
-  // waited for, which keeps it out of the loop. It is pushed only when no
-  // other pass is queued or climbing, so every lane minimum is current, and
-  // never for the child just chosen, whose HEAD pass it would follow.
-  assign transfer_background = !(exec_valid_q && (exec_step_q == STEP_TRANSFER));
-  assign transfer_room = transfer_background ?
-      ((opq_count_q == '0) && !tree_front_moving && commit && head_write && !transfer &&
-       (exec_step_q == STEP_COMMIT) && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE)) :
-      (opq_count_q <= OPQ_W'(1));
-  assign transfer_exclude = (commit_ops == 2'd2) ? pos_code(commit_op[1].pos) : '0;
+  assign transfer_room = (exec_step_q == STEP_TRANSFER) && (opq_count_q <= OPQ_W'(1));
 
   vhq_heap_transfer u_transfer (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .transfer_clear  (sweep_start),
-      .transfer_start  (transfer_start),
-      .transfer_vtime  (vtime_q.value),
-      .transfer_exclude(transfer_exclude),
-      .transfer_done   (transfer_done),
-      .lane_waiting    (lane_waiting),
-      .lane_written    (lane_written),
-      .root_waiting    (root_waiting),
-      .root_written    (root_written),
-      .push_ready      (transfer_room),
-      .push_valid      (transfer_push),
-      .push_op         (transfer_op)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .transfer_start(transfer_start),
+      .transfer_vtime(vtime_q.value),
+      .transfer_done (transfer_done),
+      .lane_waiting  (lane_waiting),
+      .lane_written  (lane_written),
+      .push_ready    (transfer_room),
+      .push_valid    (transfer_push),
+      .push_op       (transfer_op)
   );
 
   // ---------------------------------------------------------------------------
@@ -1138,30 +1081,25 @@ module vhq_heap
   vhq_heap_tree #(
       .LEVELS(HEAP_LEVELS)
   ) u_tree (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tree_init_done   (tree_init_done),
-      .op_valid         (opq_issue),
-      .op_ready         (tree_op_ready),
-      .op               (opq_q[0]),
-      .op_report        (opq_report_q[0]),
-      .op_background    (opq_background_q[0]),
-      .tree_front_busy  (tree_front_busy),
-      .tree_front_moving(tree_front_moving),
-      .tree_busy        (tree_busy),
-      .old_valid        (old_valid),
-      .old_state        (old_state),
-      .old_node         (old_node),
-      .clear_start      (sweep_start),
-      .root_mins        (root_mins),
-      .lane_waiting     (lane_waiting),
-      .lane_written     (lane_written),
-      .root_waiting     (root_waiting),
-      .root_written     (root_written),
-      .level_corrected  (level_corrected),
-      .level_lost       (level_lost),
-      .level_row        (level_row),
-      .level_scrub      (heap_integ_scrub[HEAP_LEVELS:2])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tree_init_done (tree_init_done),
+      .op_valid       (opq_issue),
+      .op_ready       (tree_op_ready),
+      .op             (opq_q[0]),
+      .op_report      (opq_report_q[0]),
+      .tree_busy      (tree_busy),
+      .old_valid      (old_valid),
+      .old_state      (old_state),
+      .old_node       (old_node),
+      .clear_start    (sweep_start),
+      .root_mins      (root_mins),
+      .lane_waiting   (lane_waiting),
+      .lane_written   (lane_written),
+      .level_corrected(level_corrected),
+      .level_lost     (level_lost),
+      .level_row      (level_row),
+      .level_scrub    (heap_integ_scrub[HEAP_LEVELS:2])
   );
 
   vhq_heap_free #(

@@ -20,6 +20,12 @@ package vhq_heap_pkg;
   localparam int unsigned COUNT_W = $clog2(HEAP_ENTRIES_MAX + 1);
   localparam int unsigned REKEY_COUNT_W = 32;
 
+  // Transfer lanes: the level-2 subtrees, the level-1 entries and the root
+  localparam int unsigned LANE_SUBTREES = ROW_ENTRIES * ROW_ENTRIES;
+  localparam int unsigned LANE_LEVEL1 = LANE_SUBTREES;
+  localparam int unsigned LANE_ROOT = LANE_SUBTREES + ROW_ENTRIES;
+  localparam int unsigned TRANSFER_LANES = LANE_ROOT + 1;
+
   // Entries of a heap with the given number of levels
   function automatic int unsigned heap_entries(input int unsigned levels);
     int unsigned total;

@@ -7,28 +7,22 @@ module vhq_heap_transfer
   import vhq_pkg::*;
   import vhq_heap_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         transfer_clear,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // transfers at the group's new V
-    input  logic                         transfer_start,
-    input  logic       [    STAMP_W-1:0] transfer_vtime,
-    input  heap_code_t                   transfer_exclude,
-    output logic                         transfer_done,
-    // waiting minima of the level-1 subtrees and of the root entry
-    input  heap_min_t  [ROW_ENTRIES-1:0] lane_waiting,
-    input  logic       [ROW_ENTRIES-1:0] lane_written,
-    input  heap_min_t                    root_waiting,
-    input  logic                         root_written,
+    input  logic                           transfer_start,
+    input  logic      [       STAMP_W-1:0] transfer_vtime,
+    output logic                           transfer_done,
+    // waiting minima of the transfer lanes
+    input  heap_min_t [TRANSFER_LANES-1:0] lane_waiting,
+    input  logic      [TRANSFER_LANES-1:0] lane_written,
     // transfer passes
-    input  logic                         push_ready,
-    output logic                         push_valid,
-    output heap_op_t                     push_op
+    input  logic                           push_ready,
+    output logic                           push_valid,
+    output heap_op_t                       push_op
 );
 
-  // the four level-1 subtrees, then the root entry
-  localparam int unsigned LANES = ROW_ENTRIES + 1;
-  localparam int unsigned ROOT_LANE = ROW_ENTRIES;
+  localparam int unsigned LANES = TRANSFER_LANES;
 
   logic                  active_q;
   logic      [LANES-1:0] busy_q;
@@ -41,26 +35,20 @@ module vhq_heap_transfer
   // ---------------------------------------------------------------------------
   // Candidates
   // ---------------------------------------------------------------------------
-  // A lane is busy from the push of its transfer until that pass writes the
-  // level-1 row (the root, for the root lane), where its new minimum appears.
-  // Every waiting child whose start has reached V is moved, in whichever
-  // lane it lies, one pass each.
+  // A lane is a level-2 subtree, a level-1 entry or the root entry. It is
+  // busy from the push of its transfer until that pass writes the lane's row
+  // (the root, for the root lane), where its new minimum appears. Every
+  // waiting child whose start has reached V is moved, in whichever lane it
+  // lies, one pass each.
 
-  always_comb begin
-    for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
-      lane_key[lane] = lane_waiting[lane];
-      written[lane]  = lane_written[lane];
-    end
-    lane_key[ROOT_LANE] = root_waiting;
-    written[ROOT_LANE]  = root_written;
-  end
+  assign lane_key = lane_waiting;
+  assign written = lane_written;
 
   assign busy = busy_q & ~written;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      candidate[lane] = !busy[lane] && (lane_key[lane].code != '0) &&
-          (lane_key[lane].code != transfer_exclude) &&
+      candidate[lane] = active_q && !busy[lane] && (lane_key[lane].code != '0) &&
           !stamp_before(transfer_vtime, lane_key[lane].stamp);
     end
   end
@@ -99,12 +87,9 @@ module vhq_heap_transfer
     if (!rst_n) begin
       active_q <= 1'b0;
       busy_q   <= '0;
-    end else if (transfer_clear) begin
-      active_q <= 1'b0;
-      busy_q   <= '0;
     end else if (transfer_start) begin
       active_q <= 1'b1;
-      busy_q   <= busy;
+      busy_q   <= '0;
     end else begin
       if (transfer_done) begin
         active_q <= 1'b0;

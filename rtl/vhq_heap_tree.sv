@@ -9,36 +9,31 @@ module vhq_heap_tree
 #(
     parameter int unsigned LEVELS = 5
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    output logic                                                      tree_init_done,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    output logic                                                         tree_init_done,
     // passes, at most one a cycle
-    input  logic                                                      op_valid,
-    output logic                                                      op_ready,
-    input  heap_op_t                                                  op,
-    input  logic                                                      op_report,
-    input  logic                                                      op_background,
-    output logic                                                      tree_busy,
-    output logic                                                      tree_front_busy,
-    output logic                                                      tree_front_moving,
+    input  logic                                                         op_valid,
+    output logic                                                         op_ready,
+    input  heap_op_t                                                     op,
+    input  logic                                                         op_report,
+    output logic                                                         tree_busy,
     // previous contents of a reported entry
-    output logic                                                      old_valid,
-    output slot_state_e                                               old_state,
-    output heap_node_t                                                old_node,
+    output logic                                                         old_valid,
+    output slot_state_e                                                  old_state,
+    output heap_node_t                                                   old_node,
     // clear sweep
-    input  logic                                                      clear_start,
+    input  logic                                                         clear_start,
     // root minima
-    output heap_mins_t                                                root_mins,
-    // waiting minima of the level-1 subtrees and of the root entry
-    output heap_min_t                  [ROW_ENTRIES-1:0]              lane_waiting,
-    output logic                       [ROW_ENTRIES-1:0]              lane_written,
-    output heap_min_t                                                 root_waiting,
-    output logic                                                      root_written,
+    output heap_mins_t                                                   root_mins,
+    // waiting minima of the transfer lanes
+    output heap_min_t                  [TRANSFER_LANES-1:0]              lane_waiting,
+    output logic                       [TRANSFER_LANES-1:0]              lane_written,
     // RAM errors, one flag pair per level RAM
-    output logic                       [     LEVELS-1:1]              level_corrected,
-    output logic                       [     LEVELS-1:1]              level_lost,
-    output logic                       [     LEVELS-1:1][INDEX_W-1:0] level_row,
-    output vhq_ram_pkg::scrub_report_t [     LEVELS-1:1]              level_scrub
+    output logic                       [        LEVELS-1:1]              level_corrected,
+    output logic                       [        LEVELS-1:1]              level_lost,
+    output logic                       [        LEVELS-1:1][INDEX_W-1:0] level_row,
+    output vhq_ram_pkg::scrub_report_t [        LEVELS-1:1]              level_scrub
 );
 
   localparam int unsigned DEEPEST = LEVELS - 1;
@@ -56,7 +51,6 @@ module vhq_heap_tree
   typedef struct packed {
     heap_op_t   op;
     logic       report;
-    logic       background;
     heap_keys_t below_node;
     heap_keys_t below_pair;
     heap_keys_t below_single;
@@ -65,7 +59,6 @@ module vhq_heap_tree
   typedef struct packed {
     heap_op_t   op;
     logic       report;
-    logic       background;
     heap_keys_t below;
   } root_pass_t;
 
@@ -74,68 +67,67 @@ module vhq_heap_tree
   // ---------------------------------------------------------------------------
 
   // pass steps, one per RAM level (step 0 is the deepest level)
-  logic        [      STEPS-1:0]              step_write_valid;
-  logic                                       root_valid_q;
-  pass_t                                      root_pass_q;
-  logic                                       merge_valid_q;
-  root_pass_t                                 merge_pass_q;
-  heap_keys_t                                 root_below;
-  logic        [      STEPS-1:0]              step_read_valid;
-  pass_t       [      STEPS-1:0]              step_read_pass;
-  logic        [      STEPS-1:0]              step_out_valid;
-  pass_t       [      STEPS-1:0]              step_out_pass;
+  logic        [         STEPS-1:0]              step_write_valid;
+  logic                                          root_valid_q;
+  pass_t                                         root_pass_q;
+  logic                                          merge_valid_q;
+  root_pass_t                                    merge_pass_q;
+  heap_keys_t                                    root_below;
+  logic        [         STEPS-1:0]              step_read_valid;
+  pass_t       [         STEPS-1:0]              step_read_pass;
+  logic        [         STEPS-1:0]              step_out_valid;
+  pass_t       [         STEPS-1:0]              step_out_pass;
 
   // level RAM ports, indexed by level
-  logic        [     LEVELS-1:1]              pass_rd_en;
-  logic        [     LEVELS-1:1][INDEX_W-1:0] pass_rd_row;
-  logic        [     LEVELS-1:1]              level_rd_en;
-  logic        [     LEVELS-1:1][INDEX_W-1:0] level_rd_row;
-  heap_row_t   [     LEVELS-1:1]              level_rd_data;
-  logic        [     LEVELS-1:1]              step_wr_en;
-  logic        [     LEVELS-1:1][INDEX_W-1:0] step_wr_row;
-  heap_row_t   [     LEVELS-1:1]              step_wr_data;
-  logic        [     LEVELS-1:1]              level_wr_en;
-  logic        [     LEVELS-1:1][INDEX_W-1:0] level_wr_row;
-  heap_row_t   [     LEVELS-1:1]              level_wr_data;
-  logic                                       writes_pending;
-  logic        [ROW_ENTRIES-1:0]              lane_pass;
-  logic        [     LEVELS-1:1]              level_init_done;
-  logic        [     LEVELS-1:0]              level_old_valid;
-  slot_state_e [     LEVELS-1:0]              level_old_state;
-  heap_node_t  [     LEVELS-1:0]              level_old_node;
+  logic        [        LEVELS-1:1]              pass_rd_en;
+  logic        [        LEVELS-1:1][INDEX_W-1:0] pass_rd_row;
+  logic        [        LEVELS-1:1]              level_rd_en;
+  logic        [        LEVELS-1:1][INDEX_W-1:0] level_rd_row;
+  heap_row_t   [        LEVELS-1:1]              level_rd_data;
+  logic        [        LEVELS-1:1]              step_wr_en;
+  logic        [        LEVELS-1:1][INDEX_W-1:0] step_wr_row;
+  heap_row_t   [        LEVELS-1:1]              step_wr_data;
+  logic        [        LEVELS-1:1]              level_wr_en;
+  logic        [        LEVELS-1:1][INDEX_W-1:0] level_wr_row;
+  heap_row_t   [        LEVELS-1:1]              level_wr_data;
+  logic                                          writes_pending;
+  logic        [   ROW_ENTRIES-1:0]              lane_pass;
+  logic        [ LANE_SUBTREES-1:0]              subtree_pass;
+  heap_min_t   [TRANSFER_LANES-1:0]              lane_copy_q;
+  logic        [        LEVELS-1:1]              level_init_done;
+  logic        [        LEVELS-1:0]              level_old_valid;
+  slot_state_e [        LEVELS-1:0]              level_old_state;
+  heap_node_t  [        LEVELS-1:0]              level_old_node;
 
   // root
-  heap_entry_t                                root_q;
-  heap_entry_t                                root_next;
+  heap_entry_t                                   root_q;
+  heap_entry_t                                   root_next;
 
   // nodes behind the root minima
-  heap_min_t   [      KINDS-1:0]              root_key;
-  heap_min_t   [      KINDS-1:0]              below_key;
-  logic        [     LEVELS-1:1]              node_written;
-  heap_code_t  [     LEVELS-1:1]              node_written_code;
-  heap_code_t  [      KINDS-1:0]              root_code;
-  heap_code_t  [      KINDS-1:0]              want_code;
-  heap_code_t  [      KINDS-1:0]              held_code_q;
-  logic        [      KINDS-1:0]              held_ok_q;
-  heap_node_t  [      KINDS-1:0]              held_node_q;
-  logic        [      KINDS-1:0]              fetch_valid_q;
-  heap_code_t  [      KINDS-1:0]              fetch_code_q;
-  heap_node_t  [      KINDS-1:0]              fetch_node;
-  logic        [      KINDS-1:0]              fetch_need;
-  logic        [      KINDS-1:0]              fetch_issue;
-  logic        [     LEVELS-1:1]              fetch_rd_en;
-  logic        [     LEVELS-1:1][INDEX_W-1:0] fetch_rd_row;
-  logic        [      KINDS-1:0]              root_found;
-  logic        [      KINDS-1:0]              root_arriving;
-  heap_node_t  [      KINDS-1:0]              root_node;
-  logic                                       roots_whole;
-  heap_mins_t                                 root_live;
-  heap_mins_t                                 root_kept_q;
-  logic                                       root_kept_valid_q;
+  heap_min_t   [         KINDS-1:0]              root_key;
+  heap_min_t   [         KINDS-1:0]              below_key;
+  logic        [        LEVELS-1:1]              node_written;
+  heap_code_t  [        LEVELS-1:1]              node_written_code;
+  heap_code_t  [         KINDS-1:0]              root_code;
+  heap_code_t  [         KINDS-1:0]              want_code;
+  heap_code_t  [         KINDS-1:0]              held_code_q;
+  logic        [         KINDS-1:0]              held_ok_q;
+  heap_node_t  [         KINDS-1:0]              held_node_q;
+  logic        [         KINDS-1:0]              fetch_valid_q;
+  heap_code_t  [         KINDS-1:0]              fetch_code_q;
+  heap_node_t  [         KINDS-1:0]              fetch_node;
+  logic        [         KINDS-1:0]              fetch_need;
+  logic        [         KINDS-1:0]              fetch_issue;
+  logic        [        LEVELS-1:1]              fetch_rd_en;
+  logic        [        LEVELS-1:1][INDEX_W-1:0] fetch_rd_row;
+  logic        [         KINDS-1:0]              root_found;
+  logic        [         KINDS-1:0]              root_arriving;
+  heap_node_t  [         KINDS-1:0]              root_node;
+  logic                                          roots_whole;
 
   // clear sweep
-  logic                                       clear_busy_q;
-  logic        [    CLEAR_W-1:0]              clear_row_q;
+  logic                                          clear_busy_q;
+  logic        [       CLEAR_W-1:0]              clear_row_q;
 
   // ---------------------------------------------------------------------------
   // Path helpers
@@ -202,19 +194,17 @@ module vhq_heap_tree
     if (step == 0) begin : g_first
       assign step_read_valid[step] = op_inject[step];
       always_comb begin
-        step_read_pass[step]            = '0;
-        step_read_pass[step].op         = op;
-        step_read_pass[step].report     = op_report;
-        step_read_pass[step].background = op_background;
+        step_read_pass[step]        = '0;
+        step_read_pass[step].op     = op;
+        step_read_pass[step].report = op_report;
       end
     end else begin : g_next
       assign step_read_valid[step] = step_out_valid[step-1] || op_inject[step];
       always_comb begin
         if (op_inject[step]) begin
-          step_read_pass[step]            = '0;
-          step_read_pass[step].op         = op;
-          step_read_pass[step].report     = op_report;
-          step_read_pass[step].background = op_background;
+          step_read_pass[step]        = '0;
+          step_read_pass[step].op     = op;
+          step_read_pass[step].report = op_report;
         end else begin
           step_read_pass[step] = step_out_pass[step-1];
         end
@@ -314,11 +304,17 @@ module vhq_heap_tree
 
     assign step_write_valid[step] = write_valid_q;
 
-    // lane of the level-1 row that a pass writes
+    // entry of the level-1 row, or of the level-2 row, that a pass writes
     if (LEVEL == 1) begin : g_lane
       always_comb begin
         lane_pass = '0;
         lane_pass[node_lane] = touch_self;
+      end
+    end
+    if (LEVEL == 2) begin : g_subtree
+      always_comb begin
+        subtree_pass = '0;
+        subtree_pass[node_index[2*LANE_W-1:0]] = touch_self;
       end
     end
     assign node_written[LEVEL] = write_valid_q && write_pass_q.op.write_node &&
@@ -355,10 +351,9 @@ module vhq_heap_tree
 
   always_ff @(posedge clk) begin
     if (root_valid_q) begin
-      merge_pass_q.op         <= root_pass_q.op;
-      merge_pass_q.report     <= root_pass_q.report;
-      merge_pass_q.background <= root_pass_q.background;
-      merge_pass_q.below      <= root_below;
+      merge_pass_q.op     <= root_pass_q.op;
+      merge_pass_q.report <= root_pass_q.report;
+      merge_pass_q.below  <= root_below;
     end
   end
 
@@ -599,34 +594,12 @@ module vhq_heap_tree
   assign roots_whole = &(root_found | root_arriving);
 
   always_comb begin
-    root_live = '0;
-    root_live.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE], KIND_ELIGIBLE);
-    root_live.waiting = root_sum(root_key[KIND_WAITING], root_node[KIND_WAITING], KIND_WAITING);
-    root_live.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND], KIND_BOUND);
-    root_live.waiting_next = root_q.mins.waiting_next;
+    root_mins = '0;
+    root_mins.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE], KIND_ELIGIBLE);
+    root_mins.waiting = root_sum(root_key[KIND_WAITING], root_node[KIND_WAITING], KIND_WAITING);
+    root_mins.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND], KIND_BOUND);
+    root_mins.waiting_next = root_q.mins.waiting_next;
   end
-
-  // Last whole roots since every other pass arrived. While a background
-  // transfer changes a root minimum and its node is read, a choice is made
-  // on these, which hold every child it could name at its entry.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      root_kept_valid_q <= 1'b0;
-    end else if (clear_start || clear_busy_q || tree_front_moving ||
-                 (op_valid && op_ready && !op_background)) begin
-      root_kept_valid_q <= 1'b0;
-    end else if (roots_whole) begin
-      root_kept_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (roots_whole) begin
-      root_kept_q <= root_live;
-    end
-  end
-
-  assign root_mins = roots_whole ? root_live : root_kept_q;
 
   assign level_old_valid[0] = merge_valid_q && merge_pass_q.report &&
       (merge_pass_q.op.pos.level == '0);
@@ -634,39 +607,57 @@ module vhq_heap_tree
   assign level_old_node[0] = root_q.node;
 
   // ---------------------------------------------------------------------------
-  // Level-1 subtree minima
+  // Transfer lanes
   // ---------------------------------------------------------------------------
-  // A copy of the waiting minimum of each level-1 entry is taken from every
-  // write of the level-1 row, with a flag on the lane of the pass that wrote
-  // it, so the transfers of a sweep need no read.
+  // The waiting minimum of each level-2 entry, and the own waiting key of
+  // each level-1 entry, are copied from every write of their row, with a flag
+  // on the entry that the pass wrote, so the transfers need no read.
+
+  function automatic heap_min_t own_waiting(input heap_entry_t entry, input heap_code_t code);
+    heap_min_t result;
+    result = '0;
+    if (entry.state == SLOT_WAITING) begin
+      result.code  = code;
+      result.tier  = entry.node.tier;
+      result.stamp = entry.node.start;
+    end
+    return result;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_waiting <= '0;
+      lane_copy_q  <= '0;
       lane_written <= '0;
-      root_written <= 1'b0;
     end else if (clear_start || clear_busy_q) begin
-      lane_waiting <= '0;
+      lane_copy_q  <= '0;
       lane_written <= '0;
-      root_written <= 1'b0;
     end else begin
-      lane_written <= step_wr_en[1] ? lane_pass : '0;
-      if (step_wr_en[1]) begin
-        for (int lane = 0; lane < ROW_ENTRIES; lane++) begin
-          lane_waiting[lane] <= step_wr_data[1][lane].mins.waiting;
+      lane_written <= '0;
+      if (step_wr_en[2]) begin
+        for (int entry = 0; entry < ROW_ENTRIES; entry++) begin
+          lane_copy_q[ROW_ENTRIES*step_wr_row[2][LANE_W-1:0]+entry] <=
+              step_wr_data[2][entry].mins.waiting;
         end
+        lane_written[LANE_SUBTREES-1:0] <= subtree_pass;
       end
-      root_written <= merge_valid_q && (merge_pass_q.op.pos.level == '0);
+      if (step_wr_en[1]) begin
+        for (int entry = 0; entry < ROW_ENTRIES; entry++) begin
+          heap_pos_t pos;
+          pos = '0;
+          pos.level = LEVEL_W'(1);
+          pos.index = INDEX_W'(entry);
+          lane_copy_q[LANE_LEVEL1+entry] <= own_waiting(step_wr_data[1][entry], pos_code(pos));
+        end
+        lane_written[LANE_LEVEL1+:ROW_ENTRIES] <= lane_pass;
+      end
+      lane_written[LANE_ROOT] <= merge_valid_q && (merge_pass_q.op.pos.level == '0);
     end
   end
 
+  // The root entry's own key is read from the root register.
   always_comb begin
-    root_waiting = '0;
-    if (root_q.state == SLOT_WAITING) begin
-      root_waiting.code  = ROOT_CODE;
-      root_waiting.tier  = root_q.node.tier;
-      root_waiting.stamp = root_q.node.start;
-    end
+    lane_waiting            = lane_copy_q;
+    lane_waiting[LANE_ROOT] = own_waiting(root_q, ROOT_CODE);
   end
 
   // ---------------------------------------------------------------------------
@@ -709,22 +700,6 @@ module vhq_heap_tree
 
   assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || merge_valid_q ||
       writes_pending || clear_busy_q || !roots_whole;
-
-  // Passes other than background transfers. A background transfer only moves
-  // a child that has reached the committed V, so a choice may be ordered on
-  // the roots before it arrives.
-  always_comb begin
-    tree_front_moving = clear_busy_q || (root_valid_q && !root_pass_q.background) ||
-        (merge_valid_q && !merge_pass_q.background);
-    for (int step = 0; step < STEPS; step++) begin
-      if ((step_read_valid[step] && !step_read_pass[step].background) ||
-          (step_out_valid[step] && !step_out_pass[step].background)) begin
-        tree_front_moving = 1'b1;
-      end
-    end
-  end
-
-  assign tree_front_busy = tree_front_moving || !(roots_whole || root_kept_valid_q);
 
   // ---------------------------------------------------------------------------
   // Level RAMs

@@ -271,15 +271,18 @@ module tb_heap;
         end
       end
       // A waiting root whose finish equals the bound is taken at once. Which
-      // child of one start is the root depends on the tree, so any of them
-      // that ties the bound counts.
+      // child of one start is the root depends on the tree, so a tie is
+      // counted only when one waiting child holds the smallest start.
       ties = 1'b0;
-      for (int sub = 0; sub < subs_used; sub++) begin
-        if ((model_state[sub] == CHILD_BACKLOG) && model_wait[sub] && (sub != served) &&
-            (top >= 0) && (bound >= 0) && (model_tier[sub] == model_tier[top]) &&
-            (model_start[sub] == model_start[top]) && (model_tier[bound] == model_tier[top]) &&
-            (model_finish[sub] == model_finish[bound])) begin
-          ties = 1'b1;
+      if ((top >= 0) && (bound >= 0) && (model_tier[bound] == model_tier[top]) &&
+          (model_finish[top] == model_finish[bound])) begin
+        ties = 1'b1;
+        for (int sub = 0; sub < subs_used; sub++) begin
+          if ((model_state[sub] == CHILD_BACKLOG) && model_wait[sub] && (sub != served) &&
+              (sub != top) && (model_tier[sub] == model_tier[top]) &&
+              (model_start[sub] == model_start[top])) begin
+            ties = 1'b0;
+          end
         end
       end
       if ((crossed <= 1) || (bound < 0) || (int'(model_tier[bound]) != tier_low) || ties ||

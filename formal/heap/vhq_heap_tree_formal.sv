@@ -53,7 +53,6 @@ module vhq_heap_tree_formal
       .op_ready       (op_ready),
       .op             (op),
       .op_report      (1'b0),
-      .op_background  (1'b0),
       .tree_busy      (tree_busy),
       .old_valid      (old_valid),
       .old_state      (old_state),
