@@ -75,6 +75,7 @@ Port                            Direction  Behaviour
 ``heap_integ_delete_done``      out        one-cycle pulse per deletion, with ``_found``
                                            and the removed ``_node`` (``heap_node_t``)
 ``heap_integ_quarantine``       out        an uncorrectable read was seen since the binding
+``heap_csr_rekeys``             out        re-keys applied since reset, 32 bits, saturating
 ``heap_errlog_valid/rec``       out        ``err_rec_t`` error records
 ==============================  =========  ==================================================
 
@@ -121,16 +122,19 @@ Record              Condition                     Action                        
 SUB_EV_SERVED       ``shaped`` = 1                as next head invalid: the child leaves      GROUP_EV_SERVED
                                                   with last stamp F, V + L, choice
 SUB_EV_ACTIVATE     ``shaped`` = 1                dropped, the map row is left as it is       none
-SUB_EV_REKEY        child in a heap (not the      child deleted through the map and           none
-                    head)                         inserted again in its own entry with the
-                                                  committed tier, its stamps and its
+SUB_EV_REKEY        child in a heap (not the      child deleted through the map and           re-head (1.4)
+                    head)                         inserted again in its own entry with the    when the head is
+                                                  committed tier, its stamps and its          excess
                                                   eligible or waiting state
+SUB_EV_REKEY        child is the head             head moved to the committed tier            GROUP_EV_RESELECT
+                                                                                              when it was excess
 SUB_EV_REKEY        otherwise                     dropped                                     none
 ==================  ============================  ==========================================  =================
 
 ``head.sub`` names the child of a re-key, as it does for an activation. A
 re-key of a child that is already committed writes its entry back
-unchanged. The re-key reads the map like a deletion, waits for the roots to
+unchanged. Every re-key that finds its child held, the head included, is
+counted in ``heap_csr_rekeys``. The re-key reads the map like a deletion, waits for the roots to
 settle, empties the entry by a pass that reports the old node, and queues the
 insert when that report arrives. Its map row keeps the same position, so no
 position is freed or allocated.
@@ -177,12 +181,16 @@ candidates are then:
 * the served child's next head, when its start has reached V';
 * the owner of the waiting bound, when its start has reached V', since it is
   the smallest (tier, finish) of every waiting child;
-* otherwise the waiting root, when it is the only waiting child whose start
-  has reached V' (the next waiting key has not).
+* otherwise the waiting root, when its start has reached V' and it is
+  either the only waiting child that has (the next waiting key has not) or
+  its finish equals the waiting bound.
 
-The candidate with the smallest (tier, finish) is the head. When several
-waiting children have reached V', the bound's owner has not, and the bound
-is smaller than the best candidate, a waiting child might beat it. Every
+The candidate with the smallest (tier, finish) is the head. A waiting root
+whose finish equals the bound holds a smallest finish of every waiting
+child, although the bound, whose ties keep the left operand, may name a
+child of a later start. When several waiting children have reached V', the
+bound's owner has not, the root does not tie the bound, and the bound is
+smaller than the best candidate, a waiting child might beat it. Every
 waiting child that has reached V' then moves to the eligible heap, V' is
 kept, and the choice is made again once the roots have settled (section
 1.6). No choice is made on a partial transfer, which is the mass-eligibility
@@ -191,6 +199,21 @@ transfer, because the smallest finish among them is the bound's owner.
 
 The served child goes back into its own entry as eligible or waiting (or
 as the head), the chosen entry becomes the head, and V becomes V'.
+
+A committed child that joins while the head is in the excess tier, by an
+activation (a return from the shaper included) or a re-key, re-heads the
+group. Right after that event, and before any later record is taken, the
+engine reselects its own head with unchanged stamps and no advance, so
+the choice above runs over the committed tier, and the new head is sent as
+``GROUP_EV_RESELECT``. The port stage takes it as a re-head unless the
+group is locked, in which case it drops the record and the served record
+or reselect already under way names the replaced head. The engine
+therefore keeps the replaced head's position and node until its next
+served record or reselect. A record that names the replaced head first
+puts the current head back into the eligible heap and the replaced head
+back in the HEAD state, by two passes, and is then ordered as usual, so the
+choice made after it again prefers the committed tier. V keeps any jump of
+the re-head.
 
 1.5 Pipeline and timing
 =======================
@@ -207,7 +230,8 @@ the bound owner's start) are made from them in the choice cycle. The record
 is therefore valid two cycles after its input was taken, as the head-choice
 loop of the microarchitecture document (section 3.5) asks. An activation or
 a deletion first reads its map row, one every two cycles, and commits two
-cycles later. The ready signals depend on registers only, so a record that
+cycles later. A re-head (section 1.4) enters the execute stage in the cycle
+after the event that called for it, ahead of any waiting record. The ready signals depend on registers only, so a record that
 reads the map is taken while the hold register is empty and a served record
 while the execute stage is empty.
 
@@ -271,13 +295,17 @@ The pass of an entry at level L issues into the step of level L + 1 and
 reaches the root 4 - L cycles sooner, so with 16 children (levels 0 to 2)
 the roots settle by D+16.
 
-At the top, ``make run-top_heap_back_to_back.1`` measures 13.43 cycles per
-decision for one WF2Q+ group of 16 subscribers and ``make
-run-top_r2_5_mass_eligible.1`` measures 12.71, both against 11.42 and both
-listed as known failures. The engine's own step is the two cycles above
-(``heap_loop``) and its roots settle within 7 cycles of a group record
-(``heap_loop_tight``), so the cycles beyond the 11-cycle loop lie outside
-the engine.
+At the top, every served record that needs no transfer follows this table:
+the engine takes it 7 cycles after the port stage's decision, its group
+record is taken by the port stage 2 cycles later, and the port stage
+decides again 2 cycles after that, so the loop closes in 11 cycles. A record
+that needs a transfer took 19 to 30 cycles instead of 2 in
+``top_heap_back_to_back`` on the build with five transfer lanes, where most of the 16 subscribers reach V with
+one start while a heavier subscriber that has not reached it holds the
+waiting bound. ``make run-top_heap_back_to_back.1`` measures 11.50 cycles
+per decision against 11.42 and is a known failure. These cycle counts were
+read from the handshakes with a monitor bound in a local copy of the
+testbench, which is not part of the repository.
 
 Each level RAM is read at most once and written at most once per cycle, by
 passes and node reads. Like the DWRR banks, the heap RAMs are private to the
@@ -293,37 +321,41 @@ A choice that needs transfers writes V' and starts the transfer unit
 ``vhq_heap_transfer``, which moves every waiting child whose start has
 reached V' to the eligible heap, each by one pass that writes its state.
 It reads no RAM. The tree keeps a copy of the waiting minimum of each
-level-1 entry, taken from every write of the level-1 row, and the unit
-reads the root entry's own key from the root register. That gives five
-lanes (the four level-1 subtrees and the root entry), each with its
-smallest (tier, start).
+level-2 entry, taken from every write of the level-2 row, and of the own
+waiting key of each level-1 entry, taken from every write of the level-1
+row, and the unit reads the root entry's own key from the root register.
+That gives 21 lanes (the 16 level-2 subtrees, the four level-1 entries and
+the root entry), each with its smallest (tier, start).
 
 A lane whose minimum has reached V' pushes a pass into the op queue, at most
 one a cycle and the lowest lane first, and is then busy until that pass
-writes the level-1 row (the root, for the root lane), where the lane's next
+writes the lane's row (the root, for the root lane), where the lane's next
 minimum appears. Passes of different lanes are in flight together, so a
-transfer costs about 6 cycles of its own lane and several lanes overlap.
+transfer costs about 5 cycles of its own lane and many lanes overlap.
 When no lane is busy and no lane minimum has reached V', every waiting child
 of the lowest backlogged tier that has reached V' has moved, and the choice
 is made again on the settled roots with V' kept. A waiting child of the
 other tier moves too when it has reached V', which is correct at any later
-choice since V never goes back. The table below gives the figures measured
-by ``make test ONLY=heap`` at full size.
+choice since V never goes back.
+
+The table below gives the figures measured by ``make test ONLY=heap`` at
+full size. The transfers counted are those that the testbench's model
+predicts.
 
 =====================================================  ==========================================
 Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 34 and 95 of
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 32 and 107 of
 after each group record                                3,001 records needed transfers
                                                        (``heap_loop.1``, ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
                                                        next record taken 7 cycles later)
 Mass eligibility, 298 children reach V with one start  no transfer, longest record 13 cycles
                                                        (``heap_mass_one``)
-Worst case, the bound's owner one start later          297 transfers before one choice, 518
-                                                       cycles, 1.74 cycles per transferred child
+Worst case, the bound's owner one start later          297 transfers before one choice, 349
+                                                       cycles, 1.18 cycles per transferred child
                                                        (``heap_mass_worst``, which fails above 2)
 =====================================================  ==========================================
 
@@ -351,7 +383,8 @@ level 4   64                      1,020       50 register files of 32 x 46    5
 The root register keeps an entry in the same form. Beside it, each of the
 three root minima keeps the node it last read (93 bits), with the node's
 position code and a valid flag, and the tree keeps the waiting minimum of
-each level-1 entry for the transfer unit. Each level RAM has a register for
+each level-2 entry and the own waiting key of each level-1 entry (20 keys
+of 42 bits) for the transfer unit. Each level RAM has a register for
 the row written one cycle after its step, and every step holds three sets
 of minima from below.
 
@@ -452,6 +485,23 @@ heap_r2_4_committed_waiting    one committed child with a reciprocal weight 2,00
                                least one such choice counted
 =============================  ==================================================================
 
+The testbench keeps the port's rule for re-heads (section 1.4). A re-head
+that arrives while its port side is locked is dropped, and the model then
+expects the next served record or reselect to name the replaced head. A
+re-head of a re-keyed head is checked against the head's fields when the
+re-key was taken. Every test compares ``heap_csr_rekeys`` with the re-keys
+that the model applied and prints the re-heads seen. The table below gives
+them for ``heap_shaping``, where most re-heads meet a locked port because
+the testbench decides the group as soon as its record returns.
+
+==================  ===============  ========  ====================  ==========================
+Run                 Re-keys applied  Re-heads  Dropped while locked  Replaced head named again
+==================  ===============  ========  ====================  ==========================
+``heap_shaping.1``  174              119       118                   118
+``heap_shaping.2``  164              124       124                   124
+``heap_shaping.3``  176              131       130                   130
+==================  ===============  ========  ====================  ==========================
+
 The testbench ``tb_heap_free`` checks the free-position list on its own
 (``heap_free`` at full size, ``heap_free_tiny`` with 21 entries). It releases
 positions in any cycle and allocates every other cycle at most, as the
@@ -514,10 +564,14 @@ Proof             Depth  Property and result
   the three minima from below, the row's correction and the entry's own
   merge. Closing the netlist needs the two-cycle level step of the
   architecture, which these figures do not include.
-* A transfer keeps its lane busy for about 6 cycles, so children that all
-  lie in one level-1 subtree cost about 6 cycles each. The figure of
-  section 1.6 holds while they are spread over the four subtrees, as the
-  positions handed out in order spread a full group.
+* A transfer keeps its lane busy for about 5 cycles, so children that all
+  lie in one level-2 subtree cost about 5 cycles each, and children of one
+  level-1 subtree share five lanes. No test builds either case. The figure of
+  section 1.6 holds while they are spread over the 16 level-2 subtrees, as
+  the positions handed out in order spread a full group.
+* The re-head and its replaced-head registers, the tie compare of the
+  choice and the 21 transfer lanes were added after the synthesis runs of
+  section 1.7 and have not been synthesized.
 * Levels 2 and 3 use 4 and 16 of the 32 rows of their register files. Holding
   a level as twice the rows of half the width, read over a two-cycle step,
   is not built.
