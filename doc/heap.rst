@@ -538,14 +538,14 @@ Proof             Depth  Property and result
                          one a cycle when the tree takes them, with stamps of
                          eight values, and from the cycle after the tree
                          settles, the node of each root minimum equal to its
-                         entry's; passes in 498 s (depth 13 was run again and
+                         entry's; passes in 163 s (depth 13 was run again and
                          had not finished frame 12 after an hour, so it is
                          not claimed)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
                          binding sweep (eight cycles after reset); passes in
-                         531 s
+                         204 s
 ================  =====  ======================================================
 
 1.10 Limits
