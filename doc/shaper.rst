@@ -470,11 +470,15 @@ With early answers in place, the unit tests (``make test ONLY=shaper``), the
 wheel proof, ``top_uc4_shaping`` (0.411% at worst),
 ``top_r2_3_shaped_return`` (0.001% off its rate), ``top_shaper_state``,
 ``top_shaper_model_state`` and ``top_shaper_model_state_bare`` were run and
-pass, apart from seed 1 of ``shaper_rate`` (README, Section 5). On the
-design as it stands the unit tests were run again with the same results,
-``top_uc4_group_peak`` passes (0.286% at worst), and
-``top_uc4_peak_competing`` fails on the missing re-head records of the
-group engines (README, Section 5).
+pass, apart from seed 1 of ``shaper_rate`` (README, Section 5). After the
+committed return tier was taken from the time of day (Section 1.5), the
+unit tests, the wheel proof and ``top_uc4_shaping`` (0.350% at worst) were
+run again and pass, apart from the same seed. Seed 3 of
+``shaper_rate_change``, which returned a node as excess behind a late walk
+before, is now part of ``make test ONLY=shaper``, and seeds 4 to 10 were
+run once by hand and pass. ``top_uc4_group_peak`` passes
+(0.286% at worst), and ``top_uc4_peak_competing`` fails on the missing
+re-head records of the group engines (README, Section 5).
 
 1.10 Synthesis
 ==============

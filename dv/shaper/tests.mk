@@ -33,7 +33,7 @@ shaper_many_returns_ARGS  := +test=many_returns +late_slots=64
 TESTS += shaper_rate_change
 shaper_rate_change_F     := $(SHAPER_F)
 shaper_rate_change_TOP   := $(SHAPER_TOP)
-shaper_rate_change_SEEDS := 1 2
+shaper_rate_change_SEEDS := 1 2 3
 shaper_rate_change_ARGS  := +test=rate_change +late_slots=64
 
 TESTS += shaper_state
