@@ -335,6 +335,10 @@ Test                Stimulus and check
 ``reconf_high``     WF2Q+ groups of up to 10 subscribers committed at
                     ``HIGH`` 6: at least one is refused, and all reach their
                     engines once their counts fall
+``reconf_rehead``   DWRR groups under traffic whose engine also sends
+                    re-heads that no record asked for (one tried in 5% of
+                    cycles): every record reaches the port stage in order
+                    and no owed count is disturbed
 ==================  =========================================================
 
 In every test, a move to a heap engine that starts with the group's active
@@ -385,6 +389,9 @@ Test                            Result   Finding
                                          DWRR and 0.623 in WF2Q+, other groups' longest
                                          gaps within twice those of the run without the
                                          switch plus 64
+``top_mode_guard``              pass     a WF2Q+ group grown to 360 subscribers leaves
+                                         its heap through a guarded move, and returns
+                                         at 40
 ``top_dr22_two_overflow``       fail     both guarded moves made (1 and then 2) with no
                                          model error, and the other groups' longest
                                          gaps are 708 to 736 cycles with two groups
@@ -393,15 +400,22 @@ Test                            Result   Finding
                                          about 110 enqueues per 250 cycles for 1,250
                                          cycles against 500, which is when those groups
                                          go without decisions
+``top_move_commit_race``        fail     the commit lands at all 16 points of a move
+                                         with no model error and no queue dry, and a
+                                         subscriber of group 0 is 705 bytes off its
+                                         equal share of 8,566 against at most 532 after
+                                         the sweep, cause not found
 ``top_uc1_mixed_large``         fail     2.2094 cycles per decision against 2.00, and a
                                          WF2Q+ subscriber at 1.441 of its GPS bound.
                                          The block takes 1.9999 cycles per decision
-                                         while every port has frames, and the
+                                         while every port has frames. The enqueue path
+                                         takes about 0.44 frames per cycle, and the
                                          testbench's refill stops feeding ports 9 to 15
                                          after about cycle 100,000
-``top_move_commit_race``        not run  on this build
-``top_mode_guard``              not run  on this build
-``top_dr22_move_with_joiners``  not run  on this build
+``top_dr22_move_with_joiners``  pass     300 backlogged subscribers moved to WF2Q+
+                                         while 60 more activate: the group ends in DWRR
+                                         through a move back, longest gap of the group
+                                         68 cycles against 3,000
 ``top_dr23_move_back``          not run  on this build
 ``top_dr23_move``               not run  on this build
 ``top_mode_auto``               not run  on this build

@@ -415,6 +415,8 @@ module tb_reconf;
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
   int                        failures;
+  int                        rehead_percent;
+  int                        reheads;
   int                        held           [   ENGINES] [NUM_GROUPS];
   int                        children       [   ENGINES] [NUM_GROUPS] [$];
   int                        moved_children;
@@ -574,6 +576,25 @@ module tb_reconf;
                       heap_out_numbered[engine][0]);
           void'(heap_out_numbered[engine].pop_front());
           void'(heap_out_from_move[engine].pop_front());
+        end
+      end
+      // unasked re-heads of DWRR groups, numbered like any head record
+      if (rehead_percent != 0 && !move_busy && $urandom_range(0, 99) < rehead_percent) begin
+        int          group;
+        group_head_t out;
+        group = $urandom_range(0, NUM_GROUPS - 1);
+        if (!route_heap_mode[group] && held[0][group] != 0) begin
+          out             = '0;
+          out.kind        = GROUP_EV_RESELECT;
+          out.group       = GROUP_W'(group);
+          out.head.valid  = 1'b1;
+          out.head.sub    = SUB_W'(children[0][group][0]);
+          out.head.length = LEN_W'(next_seq[group]);
+          next_seq[group]++;
+          model_owed[group]++;
+          owed[0].push_back(out);
+          owed_delay[0].push_back($urandom_range(0, 6));
+          reheads++;
         end
       end
       if (dwrr_merge_head_valid && dwrr_merge_head_ready) begin
@@ -959,6 +980,8 @@ module tb_reconf;
     string test;
     int    rounds;
     failures                = 0;
+    rehead_percent          = 0;
+    reheads                 = 0;
     tb_cycle                = 0;
     guards                  = 0;
     regs_bind_low           = 9'd3;
@@ -1018,6 +1041,21 @@ module tb_reconf;
       end
       // commits under traffic: busy groups migrate, nothing is lost or
       // reordered
+      // DWRR groups whose engine sends re-heads that no record asked for
+      "rehead": begin
+        rehead_percent = 5;
+        traffic_on     = 1'b1;
+        for (int round = 0; round < rounds; round++) begin
+          commit(0);
+          wait_settled(0);
+          repeat ($urandom_range(1000, 3000)) @(negedge clk);
+          check_children();
+        end
+        rehead_percent = 0;
+        empty_groups();
+        if (reheads == 0) fail("no re-head was sent");
+        $display("re-heads sent: %0d", reheads);
+      end
       "traffic": begin
         traffic_on = 1'b1;
         for (int round = 0; round < rounds; round++) begin

@@ -47,3 +47,9 @@ reconf_park_F     := $(RECONF_F)
 reconf_park_TOP   := $(RECONF_TOP)
 reconf_park_SEEDS := 1 2 3
 reconf_park_ARGS  := +test=park +rounds=8
+
+TESTS += reconf_rehead
+reconf_rehead_F     := $(RECONF_F)
+reconf_rehead_TOP   := $(RECONF_TOP)
+reconf_rehead_SEEDS := 1 2 3
+reconf_rehead_ARGS  := +test=rehead +rounds=4
