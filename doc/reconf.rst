@@ -416,7 +416,12 @@ Test                            Result   Finding
                                          while 60 more activate: the group ends in DWRR
                                          through a move back, longest gap of the group
                                          68 cycles against 3,000
-``top_dr23_move_back``          not run  on this build
+``top_dr23_move_back``          pass     the group of top_dr23_move starts in WF2Q+ and
+                                         is moved to DWRR with one subscriber on the
+                                         timing wheel and one deferred: shaped rate
+                                         2,010 Mb/s before and 1,961 after (2,000
+                                         within 5%), restored subscriber at 1.019 of
+                                         its peer
 ``top_dr23_move``               not run  on this build
 ``top_mode_auto``               not run  on this build
 ==============================  =======  ==============================================
