@@ -422,7 +422,11 @@ Test                            Result   Finding
                                          2,010 Mb/s before and 1,961 after (2,000
                                          within 5%), restored subscriber at 1.019 of
                                          its peer
-``top_dr23_move``               not run  on this build
+``top_dr23_move``               pass     a move to WF2Q+ with one subscriber on the
+                                         timing wheel and one deferred: shaped rate
+                                         1,987 Mb/s before and 1,990 after (2,000
+                                         within 5%), restored subscriber at 1.006 of
+                                         its peer
 ``top_mode_auto``               not run  on this build
 ==============================  =======  ==============================================
 
