@@ -436,6 +436,8 @@ module vhq_top
   logic     dwrr_repeat_valid;
   err_rec_t dwrr_repeat_rec;
 
+  logic [31:0] dwrr_csr_rekeys;
+
   vhq_dwrr #(
     .NUM_SUBS  (NUM_SUBS),
     .NUM_GROUPS(NUM_GROUPS)
@@ -471,7 +473,8 @@ module vhq_top
     .dwrr_integ_block_used   (dwrr_audit_block_used),
     .dwrr_errlog_valid       (dwrr_repeat_valid),
     .dwrr_errlog_rec         (dwrr_repeat_rec),
-    .dwrr_integ_scrub        (dwrr_integ_scrub)
+    .dwrr_integ_scrub        (dwrr_integ_scrub),
+    .dwrr_csr_rekeys         (dwrr_csr_rekeys)
   );
 
   // ---------------------------------------------------------------------------
@@ -1088,9 +1091,15 @@ module vhq_top
     .errlog_integ_scrub       (errlog_integ_scrub)
   );
 
+  // Re-keys applied, counted in REKEYS
+  logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
+
+  assign heap_csr_rekeys = '0;
+
   vhq_csr #(
     .IND_TAG_W (IND_TAG_W),
-    .IND_DROP_W(IND_DROP_W)
+    .IND_DROP_W(IND_DROP_W),
+    .NUM_HEAPS (NUM_HEAPS)
   ) u_csr (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
@@ -1139,6 +1148,8 @@ module vhq_top
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+    .dwrr_csr_rekeys          (dwrr_csr_rekeys),
+    .heap_csr_rekeys          (heap_csr_rekeys),
     .csr_unit_reg             (csr_unit_reg),
     .unit_csr_reg             (unit_csr_reg),
     .unit_csr_irq             (unit_csr_irq)
@@ -1346,6 +1357,10 @@ module vhq_top
   err_rec_t integ_errlog_rec;
   logic     rebuild_errlog_valid;
   err_rec_t rebuild_errlog_rec;
+  logic [vhq_integ_pkg::LIMIT_W-1:0] integ_loc_limit;
+  logic [NUM_PORTS-1:0]              integ_loc_held;
+  logic                              integ_loc_watch_valid;
+  logic [GROUP_W-1:0]                integ_loc_watch_group;
 
   vhq_integ #(
     .NUM_SUBS       (NUM_SUBS),
@@ -1367,6 +1382,10 @@ module vhq_top
     .err_rec                (err_rec),
     .integ_errlog_valid     (integ_errlog_valid),
     .integ_errlog_rec       (integ_errlog_rec),
+    .integ_loc_limit        (integ_loc_limit),
+    .integ_loc_held         (integ_loc_held),
+    .integ_loc_watch_valid  (integ_loc_watch_valid),
+    .integ_loc_watch_group  (integ_loc_watch_group),
     .integ_qtab_scrub_valid (integ_qtab_scrub_valid),
     .integ_qtab_scrub_ready (integ_qtab_scrub_ready),
     .integ_qtab_scrub_row   (integ_qtab_scrub_row),
@@ -1443,7 +1462,8 @@ module vhq_top
   assign unused_loc = loc_init_done;
 
   vhq_integ_loc #(
-    .NUM_SUBS(NUM_SUBS)
+    .NUM_SUBS (NUM_SUBS),
+    .NUM_PORTS(NUM_PORTS)
   ) u_integ_loc (
     .clk              (clk),
     .rst_n            (rst_sync_n),
@@ -1458,6 +1478,13 @@ module vhq_top
     .move_group       (move_group),
     .audit_loc_valid  (audit_loc_valid),
     .audit_loc_group  (audit_loc_group),
+    .dwrr_loc_event_valid(err_valid[int'(SRC_DWRR)] &&
+                          (err_rec[int'(SRC_DWRR)].cause == ERR_GROUP_EVENT)),
+    .dwrr_loc_event_sub  (SUB_W'(err_rec[int'(SRC_DWRR)].index)),
+    .integ_loc_limit  (integ_loc_limit),
+    .integ_loc_held   (integ_loc_held),
+    .integ_loc_watch_valid(integ_loc_watch_valid),
+    .integ_loc_watch_group(integ_loc_watch_group),
     .move_loc_rd_valid(move_loc_rd_valid),
     .move_loc_rd_row  (move_loc_rd_row),
     .loc_move_rd_data (loc_move_rd_data),
