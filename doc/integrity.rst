@@ -209,10 +209,9 @@ group is reported when its age reaches ceil(``WATCHDOG_LIMIT`` / 256) sweeps.
 A report therefore follows at least ``WATCHDOG_LIMIT`` cycles of waiting and at
 most ``WATCHDOG_LIMIT`` + 514 cycles.
 
-The watchdog does not yet know about gates or shaping. Once those units are
-built, a group is waiting only while a class with backlog also has its gate
-open, and a shaped group is not waiting. Both need a per-group level from the
-shaper and a per-(port, class) open level from the gate unit.
+On a gated port only the classes whose gate is open count as free of pause.
+A group that the shaper holds is not waiting. It is marked by the shaper's
+answer and cleared by its return, as the port stage does.
 
 1.6 Records of the unit
 =======================

@@ -713,7 +713,10 @@ Register              Bits   Field             Access  Meaning
 ====================  =====  ================  ======  =================================
 ``INTEG_CTRL``        0      ``QTAB_SCRUB``    RW      the queue table is scrubbed
 ``WATCHDOG_LIMIT``    22:0   ``LIMIT``         RW      cycles a waiting group may go
-                                                       without a decision, 0 is off
+                                                       without a decision, and the
+                                                       service audit's epoch
+                                                       (integrity datasheet, Section
+                                                       1.13), 0 is off
 ``QTAB_SCRUB``        15:0   ``PASSES``        RO      whole passes, saturating
 ``QTAB_SCRUB``        26:16  ``ROW``           RO      next row to scrub
 ``WATCHDOG_LAST``     7:0    ``GROUP``         RO      group of the last report
