@@ -15,10 +15,15 @@ module tb_dwrr;
   localparam int unsigned LEN_LIMIT = 9216;
   localparam int unsigned STALL_LIMIT = 40000;
   localparam int unsigned BANK_DEPTH = NUM_SUBS + BLOCK_SPARE;
+  localparam int unsigned STALE_MAX = GENERATIONS - 1;
   localparam int unsigned BANK_STORED_W = stored_width(ENTRY_W);
   localparam store_kind_e BANK_KIND = store_kind(BANK_DEPTH, BANK_STORED_W);
   localparam int unsigned BANK_TILE_ROWS = store_rows(BANK_KIND);
   localparam int unsigned BANK_TILE_COLS = store_cols(BANK_KIND);
+  localparam int unsigned QUANTA_STORED_W = stored_width($bits(refile_quantum_t));
+  localparam store_kind_e QUANTA_KIND = store_kind(NUM_SUBS, QUANTA_STORED_W);
+  localparam int unsigned QUANTA_TILE_ROWS = store_rows(QUANTA_KIND);
+  localparam int unsigned QUANTA_TILE_COLS = store_cols(QUANTA_KIND);
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -43,6 +48,7 @@ module tb_dwrr;
   logic        [SUB_W-1:0] reconf_dwrr_subcfg_sub;
   sub_cfg_t                reconf_dwrr_subcfg;
   logic                    dwrr_reconf_refile_busy;
+  logic        [     31:0] dwrr_csr_rekeys;
 
   initial begin
     clk = 1'b0;
@@ -71,7 +77,8 @@ module tb_dwrr;
       .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
       .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
       .dwrr_errlog_valid       (dwrr_errlog_valid),
-      .dwrr_errlog_rec         (dwrr_errlog_rec)
+      .dwrr_errlog_rec         (dwrr_errlog_rec),
+      .dwrr_csr_rekeys         (dwrr_csr_rekeys)
   );
 
   // ---------------------------------------------------------------------------
@@ -163,6 +170,7 @@ module tb_dwrr;
   int unsigned  rekeys_sent;
   int unsigned  rekeys_moved;
   int unsigned  rekeys_held_head;
+  int unsigned  rekeys_beside_stale;
   int unsigned  shaped_out;
   int unsigned  returns_sent;
   int unsigned  stale_dropped;
@@ -304,13 +312,15 @@ module tb_dwrr;
     return -1;
   endfunction
 
-  function automatic bit model_has_stale(int unsigned group, int unsigned sub);
+  function automatic int unsigned model_stale_count(int unsigned group, int unsigned sub);
+    int unsigned count;
+    count = 0;
     foreach (model_ring[group][1][index]) begin
       if ((model_ring[group][1][index].sub == sub) && model_ring[group][1][index].stale) begin
-        return 1'b1;
+        count++;
       end
     end
-    return 1'b0;
+    return count;
   endfunction
 
   function automatic void model_event(sub_head_t event_in, output bit emits,
@@ -329,13 +339,19 @@ module tb_dwrr;
       emits = 1'b0;
       held  = model_held(group, 1, event_in.head.sub);
       rekeys_sent++;
-      if ((held >= 0) && !model_has_stale(group, event_in.head.sub) && model_valid[group]) begin
+      if ((held >= 0) && (model_stale_count(
+              group, event_in.head.sub
+          ) < STALE_MAX) && model_valid[group]) begin
+        if (model_stale_count(group, event_in.head.sub) != 0) begin
+          rekeys_beside_stale++;
+        end
         model_ring[group][1][held].stale = 1'b1;
         entry.sub = event_in.head.sub;
         entry.deficit = 0;
         model_file(group, 0, entry);
         rekeys_moved++;
       end else if (model_valid[group] && (model_head[group].sub == event_in.head.sub)) begin
+        model_tier[group] = TIER_COMMITTED;
         rekeys_held_head++;
       end
     end else if ((event_in.kind == SUB_EV_ACTIVATE) && event_in.shaped) begin
@@ -672,11 +688,12 @@ module tb_dwrr;
   end
 
   // ---------------------------------------------------------------------------
-  // Error records and backdoor bit flips in bank 0
+  // Error records and backdoor bit flips in bank 0 and the quanta RAM
   // ---------------------------------------------------------------------------
 
   bit          errors_expected;
   err_cause_e  error_cause_wanted;
+  int unsigned error_ram_wanted;
   int unsigned error_row_wanted;
   int unsigned error_records;
   event        flip_event;
@@ -688,15 +705,16 @@ module tb_dwrr;
       if (!errors_expected) begin
         fail("unexpected error record");
       end else if ((dwrr_errlog_rec.cause != error_cause_wanted)
-          || (dwrr_errlog_rec.source != SRC_DWRR) || (dwrr_errlog_rec.ram != 4'd0)
+          || (dwrr_errlog_rec.source != SRC_DWRR) || (dwrr_errlog_rec.ram != 4'(error_ram_wanted))
           || (dwrr_errlog_rec.index != QUEUE_W'(error_row_wanted))) begin
         fail($sformatf(
-             "error record cause %0d source %0d ram %0d index %0d, want cause %0d ram 0 index %0d",
+             "error record cause %0d source %0d ram %0d index %0d, want cause %0d ram %0d index %0d",
              dwrr_errlog_rec.cause,
              dwrr_errlog_rec.source,
              dwrr_errlog_rec.ram,
              dwrr_errlog_rec.index,
              error_cause_wanted,
+             error_ram_wanted,
              error_row_wanted
              ));
       end else begin
@@ -730,6 +748,37 @@ module tb_dwrr;
     flip_row = row;
     flip_bit = bit_index;
     ->flip_event;
+    #0;
+  endtask
+
+  event quanta_flip_event;
+
+  if (QUANTA_KIND == STORE_FLOPS) begin : g_quanta_flip
+    always @(quanta_flip_event) begin
+      u_dut.u_refile.u_quantum.g_copy[0].u_array.g_flops.u_flops.mem[flip_row][flip_bit] ^= 1'b1;
+    end
+  end else begin : g_quanta_flip
+    for (
+        genvar row_tile = 0; row_tile < ceil_div(NUM_SUBS, QUANTA_TILE_ROWS); row_tile++
+    ) begin : g_row
+      for (
+          genvar col_tile = 0; col_tile < ceil_div(QUANTA_STORED_W, QUANTA_TILE_COLS); col_tile++
+      ) begin : g_col
+        always @(quanta_flip_event) begin
+          if ((flip_row / QUANTA_TILE_ROWS == row_tile)
+              && (flip_bit / QUANTA_TILE_COLS == col_tile)) begin
+            u_dut.u_refile.u_quantum.g_copy[0].u_array.g_tiles.g_row[row_tile].g_col[col_tile].g_macro.u_macro.mem[
+                flip_row%QUANTA_TILE_ROWS][flip_bit%QUANTA_TILE_COLS] ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic quanta_flip(int unsigned row, int unsigned bit_index);
+    flip_row = row;
+    flip_bit = bit_index;
+    ->quanta_flip_event;
     #0;
   endtask
 
@@ -840,8 +889,9 @@ module tb_dwrr;
   endfunction
 
   // A re-key names a subscriber of a settled group in any state, except one
-  // whose earlier re-key left an entry that the engine may not have dropped
-  // yet. Its head is the one the subscriber was filed with.
+  // with as many stale entries in the model as the engine can keep. The
+  // engine drops stale entries no later than the model, so it has room then
+  // too. Its head is the one the subscriber was filed with.
   function automatic bit pick_rekey(output sub_head_t event_out);
     int unsigned sub;
     int unsigned group;
@@ -849,7 +899,9 @@ module tb_dwrr;
     head_t       next;
     sub   = $urandom % subs_used;
     group = sub_group[sub];
-    if (group_locked[group] || (expected[group].size() != 0) || model_has_stale(group, sub)) begin
+    if (group_locked[group] || (expected[group].size() != 0) || (model_stale_count(
+            group, sub
+        ) >= STALE_MAX)) begin
       return 1'b0;
     end
     next = make_head(sub);
@@ -1093,6 +1145,8 @@ module tb_dwrr;
   task automatic check_errors();
     ind_rsp_t rsp;
     ind_rsp_t clean;
+    int unsigned quanta_sub;
+    error_ram_wanted   = RAM_ID_BANK0;
     error_cause_wanted = ERR_RAM_CORRECTED;
     error_row_wanted   = u_dut.walk_block_q[0];
     indirect_read(error_row_wanted, 1'b0, TBL_RING, clean);
@@ -1118,6 +1172,30 @@ module tb_dwrr;
     end
     $display("MEASURE dwrr_errors corrected_row=%0d uncorrectable_row=%0d", u_dut.walk_block_q[0],
              error_row_wanted);
+
+    // The test commits no quanta, so every quanta row holds zero, and a row
+    // copied again with zero reads it without marking a refile.
+    error_records = 0;
+    error_ram_wanted = RAM_ID_QUANTA;
+    error_cause_wanted = ERR_RAM_CORRECTED;
+    quanta_sub = $urandom % subs_used;
+    error_row_wanted = quanta_sub;
+    quanta_flip(quanta_sub, $urandom % QUANTA_STORED_W);
+    reconf_dwrr_subcfg_valid <= 1'b1;
+    reconf_dwrr_subcfg_sub <= SUB_W'(quanta_sub);
+    reconf_dwrr_subcfg <= '0;
+    reconf_dwrr_subcfg.group <= GROUP_W'(sub_group[quanta_sub]);
+    @(posedge clk);
+    reconf_dwrr_subcfg_valid <= 1'b0;
+    repeat (6) @(posedge clk);
+    if ((error_records != 1) || dwrr_reconf_refile_busy) begin
+      fail($sformatf(
+           "corrected quanta error reported %0d times, want once, refile %s",
+           error_records,
+           dwrr_reconf_refile_busy ? "busy" : "idle"
+           ));
+    end
+    $display("MEASURE dwrr_errors quanta_row=%0d", quanta_sub);
   endtask
 
   // A served record that names a subscriber other than the group's head is
@@ -1451,6 +1529,7 @@ module tb_dwrr;
     rekeys_sent = 0;
     rekeys_moved = 0;
     rekeys_held_head = 0;
+    rekeys_beside_stale = 0;
     shaped_out = 0;
     returns_sent = 0;
     stale_dropped = 0;
@@ -1624,12 +1703,20 @@ module tb_dwrr;
     end
     if (test_name == "shaping") begin
       $display(
-          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d head=%0d stale_dropped=%0d",
-          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_held_head, stale_dropped);
+          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d beside_stale=%0d head=%0d stale_dropped=%0d applied=%0d",
+          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_beside_stale,
+          rekeys_held_head, stale_dropped, dwrr_csr_rekeys);
       if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0)
-          || (rekeys_held_head == 0) || (rekeys_sent == rekeys_moved + rekeys_held_head)
-          || (stale_dropped == 0)) begin
+          || (rekeys_beside_stale == 0) || (rekeys_held_head == 0)
+          || (rekeys_sent == rekeys_moved + rekeys_held_head) || (stale_dropped == 0)) begin
         fail("shaping: not every case was reached");
+      end
+      if (dwrr_csr_rekeys != rekeys_moved + rekeys_held_head) begin
+        fail($sformatf(
+             "shaping: %0d re-keys counted, %0d applied by the model",
+             dwrr_csr_rekeys,
+             rekeys_moved + rekeys_held_head
+             ));
       end
     end
     $display("MEASURE dwrr_stays test=%s head_kept=%0d of %0d", test_name, stays, decisions);
