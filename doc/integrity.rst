@@ -578,7 +578,10 @@ by the DWRR engine and logged as ``ERR_GROUP_EVENT`` with the subscriber as
 ``INDEX`` (DWRR datasheet, Section 1.11). The group then waits for an answer
 that never comes, so the table reads the subscriber's group from copy 1 in a
 free cycle and logs it as an audit finding, which has the group rebuilt. One
-such record waits at a time, and one that meets it is dropped.
+such record waits at a time, and one that meets it is dropped. In
+``top_integ_starved_child`` the finding followed the planted entries by
+1,700 cycles, and the rebuild never left its wait for the dropped record's
+answer (README, Section 5).
 
 The module also logs the scrub findings of its own RAMs (RAM 7, ``INDEX``
 the row), of the mirror (RAM 5) and of the last-head RAM (RAM 6), with the
@@ -749,6 +752,10 @@ The unit test ``integ_loc_child`` (``dv/integ/tb_integ_loc.sv``, limit
 then leaves one out and requires its finding between 1,000 and 2,400 cycles
 after its last head, none while the port is held, one for a watchdog report
 of the group and none for a report of a group with no subscriber filed.
+It found the left-out subscriber 1,961 cycles after its last head
+(``make run-integ_loc_child.1``). No top-level run has reached an epoch
+finding yet, because in ``top_integ_starved_child`` the engine's unmatched
+record comes first. ``top_integ_watchdog`` passes with the audit running.
 
 1.14 Service bound
 ==================
