@@ -667,6 +667,7 @@ module tb_top
   `include "tb_top_tests_shaper.svh"
   `include "tb_top_tests_integ.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_verify.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
