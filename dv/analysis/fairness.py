@@ -11,7 +11,9 @@ maximum frame plus one byte per frame served of the reference. DWRR children
 must stay within one quantum plus one maximum frame over whole rounds, which
 at an arbitrary decision allows twice that. Where every subscriber of a DWRR
 group stays backlogged, runs of whole rounds are found in the log and the
-bound is checked over them as it stands.
+bound is checked over them as it stands. With --wf2q-replay the WF2Q+
+groups are also scheduled by the specified algorithm on the same arrivals, and
+the deviation of that schedule is printed beside the design's.
 """
 
 import argparse
@@ -95,6 +97,66 @@ def fluid_deviation(children, weights, arrivals, services):
         lag = np.where(worse, -deviation, lag)
         lag_frames = np.where(worse, frames, lag_frames)
     return lead, lag, frames, lag_frames
+
+
+def wf2q_schedule(children, recips, arrivals, services):
+    """The decisions that WF2Q+ as specified makes in the same decision slots.
+
+    Each frame of the log arrives at its enqueue cycle, and every slot of the
+    parent's decisions serves the committed head, which is chosen after the
+    decision before it or when the parent becomes backlogged. A child starts
+    at max(last finish, V), the head is the smallest (finish, child) among
+    children whose start has reached V, V jumps to the smallest start when
+    none has, and a decision of L bytes advances V by L. Both schedules hold
+    the same number of frames at every slot, so every slot has a frame.
+    """
+    queue = {child: [] for child in children}
+    start = {child: 0 for child in children}
+    finish = {child: 0 for child in children}
+    last = {child: 0 for child in children}
+    backlog = set()
+    state = {"virtual": 0, "head": None}
+    schedule = []
+
+    def service(child, length):
+        return (min(max(length, 64), 9216) * recips[child]) >> 8
+
+    def choose():
+        if not backlog:
+            return None
+        eligible = [c for c in backlog if start[c] <= state["virtual"]]
+        if not eligible:
+            state["virtual"] = min(start[c] for c in backlog)
+            eligible = [c for c in backlog if start[c] <= state["virtual"]]
+        return min(eligible, key=lambda c: (finish[c], c))
+
+    next_arrival = 0
+    for cycle, _, _ in services:
+        while next_arrival < len(arrivals) and arrivals[next_arrival][0] <= cycle:
+            _, child, length = arrivals[next_arrival]
+            next_arrival += 1
+            queue[child].append(length)
+            if child in backlog:
+                continue
+            backlog.add(child)
+            start[child] = max(last[child], state["virtual"])
+            finish[child] = start[child] + service(child, length)
+            if state["head"] is None:
+                state["head"] = choose()
+        if state["head"] is None:
+            state["head"] = choose()
+        child = state["head"]
+        length = queue[child].pop(0)
+        schedule.append((cycle, child, min(max(length, 64), 9216)))
+        state["virtual"] += min(max(length, 64), 9216)
+        start[child] = finish[child]
+        if queue[child]:
+            finish[child] = start[child] + service(child, queue[child][0])
+        else:
+            backlog.discard(child)
+            last[child] = start[child]
+        state["head"] = choose()
+    return schedule
 
 
 # -----------------------------------------------------------------------------
@@ -294,6 +356,9 @@ def main():
                         help="subscribers in each WF2Q+ group")
     parser.add_argument("--dwrr-rounds", action="store_true",
                         help="subscribers in each DWRR group over whole rounds")
+    parser.add_argument("--wf2q-replay", action="store_true",
+                        help="the GPS deviation of the specified WF2Q+ schedule of each "
+                             "WF2Q+ group, as a measure")
     parser.add_argument("--report-only", action="store_true",
                         help="print the measures without failing on the bounds")
     args = parser.parse_args()
@@ -319,6 +384,19 @@ def main():
         failures += failed
         print(f"MEASURE {test} {level}_worst_deviation={worst:.3f} of bound "
               f"({len(parents)} parents, max frame {max_frame})")
+    if args.wf2q_replay:
+        # The same bound applied to the specified algorithm's own schedule
+        # tells a fault of the design from a backlog that WF2Q+ does not
+        # follow within one frame of GPS. It is a measure, never a pass rule.
+        parents = build_parents(decisions, enqueues, config, "sub")
+        replayed = {}
+        for name, (children, weights, arrivals, services, quanta) in parents.items():
+            recips = {child: config["sub"][child]["recip"] for child in children}
+            schedule = wf2q_schedule(children, recips, arrivals, services)
+            replayed[name] = (children, weights, arrivals, schedule, quanta)
+        worst, _ = check_level("replay", replayed, max_frame, True, [])
+        print(f"MEASURE {test} sub_replay_worst_deviation={worst:.3f} of bound "
+              f"({len(replayed)} parents, specified WF2Q+ on the same arrivals, not a pass rule)")
     if args.dwrr_rounds:
         parents = build_parents(decisions, enqueues, config, "dwrr")
         worst, failed, checked = check_rounds(parents, max_frame, report)

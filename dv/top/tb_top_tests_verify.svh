@@ -162,7 +162,7 @@ task automatic test_heap_one_subtree_mass();
           "%0.2f (line rate, not a pass rule)", line_rate_cycles(64)));
 
   run_fairness     = 1'b1;
-  fairness_args    = "--wf2q-subs";
+  fairness_args    = "--wf2q-subs --wf2q-replay";
   eligibility_args = "--subs";
 endtask
 
