@@ -8,6 +8,7 @@ task automatic run_test_verify(input string name, output bit found);
   case (name)
     "heap_one_subtree_mass": test_heap_one_subtree_mass();
     "dr24_withdraw_rehead":  test_dr24_withdraw_rehead();
+    "dr24_shaped_return":    test_dr24_shaped_return();
     default:                 found = 1'b0;
   endcase
 endtask
@@ -304,6 +305,144 @@ task automatic test_dr24_withdraw_rehead();
   repeat (4) @(posedge clk);
   uc3_watch_on = 1'b0;
   measure("rehead_worst_start_after_opening", real'(worst_ns), "ns", $sformatf(
+          "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES));
+  measure("late_turns", real'(late), "turns", $sformatf("0 of %0d", turns));
+  measure("wrong_head_turns", real'(wrong), "turns", $sformatf("0 of %0d", turns));
+endtask
+
+// -----------------------------------------------------------------------------
+// Armed class paused at the opening, with a shaped return in the lead (DR-24)
+// -----------------------------------------------------------------------------
+
+localparam int SHAPED_RETURN_LEN = 1080;
+localparam int SHAPED_RETURN_MBPS = 1000;
+
+// The list of the DR-24 test (classes 2 and 7 open together after 5 us with
+// every gate closed) on port 0 at 10 Gb/s. Subscriber 1 of the DWRR group is
+// shaped to 1 Gb/s with no burst and sends one 1,080-byte class-2 frame at
+// each opening, so its next frame waits 8.8 us on the wheel and returns to
+// the group 1.2 us before the next opening, inside the lead. In each turn a
+// 1,522-byte class-7 frame of subscriber 0 is stored while the gates are
+// closed, so the port is armed with it, and PFC pauses class 7 after the
+// shaped return and releases it 1.5 us after the opening. The armed command
+// must be withdrawn, subscriber 0 deferred and the returned subscriber 1
+// served first, within 8 cycles of the opening, with every frame sent once.
+task automatic test_dr24_shaped_return();
+  int         subs     [$];
+  int         turns;
+  int         late;
+  int         wrong;
+  gate_list_t list;
+  longint     base_ns;
+  longint     worst_ns;
+  turns = plusarg_int("turns", 6);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_10G, MANY_LEAD_NS);
+  shape_profile(1, SHAPED_RETURN_MBPS, 0, SHAPED_RETURN_MBPS, 0);
+  shape_group(0, 256, 1'b0, 0);
+  shape_sub(0, 0, 256, 16000, 0);
+  shape_sub(1, 0, 256, 16000, 1);
+  subs = '{0, 1};
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  ref_model.gate_start_check_en = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  fast_responses();
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  list.gates      = '{8'h00, 8'((1 << UC3_GATED_CLASS) | (1 << DR24_OTHER_CLASS))};
+  list.interval   = '{DR24_CLOSED_NS, DR24_CYCLE_NS - DR24_CLOSED_NS};
+  list.cycle_time = DR24_CYCLE_NS;
+  base_ns         = many_base_ns(1);
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  gate_start_ports('{0}, list, base_ns);
+  sched_enable(1'b1);
+
+  // one shaped frame for every opening, the first sent in turn 0
+  for (int n = 0; n <= turns; n++)
+    u_qm.store(subs[1] * CLASSES + DR24_OTHER_CLASS, SHAPED_RETURN_LEN);
+
+  worst_ns = -1;
+  late = 0;
+  wrong = 0;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint closed_ns;
+    longint open_ns;
+    longint delay_ns;
+    int     mark;
+    int     first;
+    closed_ns = base_ns + turn * DR24_CYCLE_NS;
+    open_ns   = closed_ns + DR24_CLOSED_NS;
+
+    // class 7 is armed while the gates are closed, then paused
+    while (longint'(tod_ns) < closed_ns + 200) @(posedge clk);
+    if (ref_model.frames[subs[0]*CLASSES+UC3_GATED_CLASS].size() != 0)
+      tb_fail($sformatf("class 7 of subscriber 0 still holds a frame at turn %0d", turn));
+    mark = decisions.size();
+    u_qm.store(subs[0] * CLASSES + UC3_GATED_CLASS, UC3_TAGGED_FRAME);
+    while (longint'(tod_ns) < open_ns - DR24_PAUSE_AHEAD_NS) @(posedge clk);
+    @(negedge clk);
+    u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b1;
+    while (longint'(tod_ns) < open_ns + DR24_PAUSE_HELD_NS) @(posedge clk);
+    @(negedge clk);
+    u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b0;
+    repeat (2) @(negedge clk);
+
+    // the port's first command after the opening
+    first = -1;
+    for (int d = mark; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+      if (decisions[d].port != 0) continue;
+      if (uc3_command_ps[d] / 1000 < open_ns - GATE_EDGE_SLACK_NS) begin
+        tb_fail($sformatf(
+                "turn %0d: queue %0d sent at %0d ns, before the opening at %0d ns",
+                turn,
+                decisions[d].queue,
+                uc3_command_ps[d] / 1000,
+                open_ns
+                ));
+        continue;
+      end
+      first = d;
+      break;
+    end
+    if (first < 0) begin
+      tb_fail($sformatf(
+              "turn %0d: no command in the first %0d ns after the opening", turn, DR24_PAUSE_HELD_NS
+              ));
+      late++;
+      continue;
+    end
+    delay_ns = uc3_command_ps[first] / 1000 - open_ns;
+    if (delay_ns > worst_ns) worst_ns = delay_ns;
+    if (decisions[first].queue != subs[1] * CLASSES + DR24_OTHER_CLASS) begin
+      tb_fail($sformatf(
+              "turn %0d: first command after the opening is queue %0d, the shaped queue %0d expected",
+              turn,
+              decisions[first].queue,
+              subs[1] * CLASSES + DR24_OTHER_CLASS
+              ));
+      wrong++;
+    end
+    if (delay_ns * 1000 > UC3_START_CYCLES * CLOCK_PS) begin
+      tb_fail($sformatf(
+              "turn %0d: the first command came %0d ns after the opening at %0d ns",
+              turn,
+              delay_ns,
+              open_ns
+              ));
+      late++;
+    end
+  end
+  wait_drain(200000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  measure("shaped_worst_start_after_opening", real'(worst_ns), "ns", $sformatf(
           "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES));
   measure("late_turns", real'(late), "turns", $sformatf("0 of %0d", turns));
   measure("wrong_head_turns", real'(wrong), "turns", $sformatf("0 of %0d", turns));

@@ -16,3 +16,10 @@ top_dr24_withdraw_rehead_TOP    := $(TOP_TB_TOP)
 top_dr24_withdraw_rehead_SEEDS  := 1
 top_dr24_withdraw_rehead_ARGS   := +test=dr24_withdraw_rehead \
                                    +outdir=$(BUILD)/top/top_dr24_withdraw_rehead
+
+TESTS += top_dr24_shaped_return
+top_dr24_shaped_return_F        := $(TOP_TB_F)
+top_dr24_shaped_return_TOP      := $(TOP_TB_TOP)
+top_dr24_shaped_return_SEEDS    := 1
+top_dr24_shaped_return_ARGS     := +test=dr24_shaped_return \
+                                   +outdir=$(BUILD)/top/top_dr24_shaped_return
