@@ -536,25 +536,18 @@ module tb_top
                         input int length_min, input int length_max);
     longint stored;
     int     backlog[];
-    int     resume;
     stored  = 0;
     backlog = new[queues.size()];
     while (stored < total) begin
       @(posedge clk);
       if (u_qm.waiting() > 8) continue;
-      resume = 0;
       foreach (queues[i]) begin
         if (u_qm.held(queues[i]) + count_waiting(queues[i]) < depth && stored < total) begin
           u_qm.store(queues[i], draw_length(length_min, length_max));
           stored++;
-          if (u_qm.waiting() > 8) begin
-            resume = i + 1;
-            break;
-          end
+          if (u_qm.waiting() > 8) break;
         end
       end
-      // a pass cut short resumes behind its last queue, so none runs dry
-      if (resume > 0 && resume < queues.size()) queues = {queues[resume:$], queues[0:resume-1]};
     end
   endtask
 
