@@ -9,43 +9,45 @@ module vhq_dwrr
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    output logic                                                   dwrr_init_done,
-    input  logic                                                   csel_dwrr_head_valid,
-    output logic                                                   csel_dwrr_head_ready,
-    input  sub_head_t                                              csel_dwrr_head,
-    output logic                                                   dwrr_port_head_valid,
-    input  logic                                                   dwrr_port_head_ready,
-    output group_head_t                                            dwrr_port_head,
+    input logic clk,
+    input logic rst_n,
+    output logic dwrr_init_done,
+    input logic csel_dwrr_head_valid,
+    output logic csel_dwrr_head_ready,
+    input sub_head_t csel_dwrr_head,
+    output logic dwrr_port_head_valid,
+    input logic dwrr_port_head_ready,
+    output group_head_t dwrr_port_head,
     // indirect access (TBL_RING)
-    input  logic                                                   csr_dwrr_ind_valid,
-    input  ind_req_t                                               csr_dwrr_ind,
-    output logic                                                   dwrr_csr_ind_valid,
-    output ind_rsp_t                                               dwrr_csr_ind,
+    input logic csr_dwrr_ind_valid,
+    input ind_req_t csr_dwrr_ind,
+    output logic dwrr_csr_ind_valid,
+    output ind_rsp_t dwrr_csr_ind,
     // subscriber rows copied by a commit
-    input  logic                                                   reconf_dwrr_subcfg_valid = 1'b0,
-    input  logic                       [                SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
-    input  sub_cfg_t                                               reconf_dwrr_subcfg = '0,
-    output logic                                                   dwrr_reconf_refile_busy,
+    input logic reconf_dwrr_subcfg_valid = 1'b0,
+    input logic [SUB_W-1:0] reconf_dwrr_subcfg_sub = '0,
+    input sub_cfg_t reconf_dwrr_subcfg = '0,
+    output logic dwrr_reconf_refile_busy,
     // rebuild: group flush and block owner lookup
-    input  logic                                                   integ_dwrr_flush_valid = 1'b0,
-    input  logic                       [              GROUP_W-1:0] integ_dwrr_flush_group = '0,
-    output logic                                                   dwrr_integ_flush_done,
-    input  logic                                                   integ_dwrr_owner_valid = 1'b0,
-    input  logic                       [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
-    output logic                                                   dwrr_integ_owner_valid,
-    output logic                       [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
-    output logic                                                   dwrr_integ_owner_lost,
+    input logic integ_dwrr_flush_valid = 1'b0,
+    input logic [GROUP_W-1:0] integ_dwrr_flush_group = '0,
+    output logic dwrr_integ_flush_done,
+    input logic integ_dwrr_owner_valid = 1'b0,
+    input logic [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_owner_block = '0,
+    output logic dwrr_integ_owner_valid,
+    output logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_owner,
+    output logic dwrr_integ_owner_lost,
     // structure audit: next walk block and the blocks in use
-    output logic                                                   dwrr_integ_walk_valid,
-    output logic                       [              GROUP_W-1:0] dwrr_integ_walk_group,
-    output logic                       [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
-    output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0]          dwrr_integ_block_used,
+    output logic dwrr_integ_walk_valid,
+    output logic [GROUP_W-1:0] dwrr_integ_walk_group,
+    output logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
+    output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0] dwrr_integ_block_used,
     // errors
-    output logic                                                   dwrr_errlog_valid,
-    output err_rec_t                                               dwrr_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [                      8:0] dwrr_integ_scrub
+    output logic dwrr_errlog_valid,
+    output err_rec_t dwrr_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [8:0] dwrr_integ_scrub,
+    // re-keys applied, saturating
+    output logic [31:0] dwrr_csr_rekeys
 );
 
   import vhq_dwrr_pkg::*;
@@ -319,13 +321,24 @@ module vhq_dwrr
 
   // shaping: per-subscriber wheel marks and saved deficits
   logic                       [      NUM_SUBS-1:0]                     sub_excess_q;
-  logic                       [      NUM_SUBS-1:0]                     sub_stale_q;
-  logic                       [      NUM_SUBS-1:0]                     sub_generation_q;
+  logic                       [      NUM_SUBS-1:0][   GENERATIONS-1:0] sub_stale_q;
+  logic                       [      NUM_SUBS-1:0][  GENERATION_W-1:0] sub_generation_q;
+  logic                       [   GENERATIONS-1:0]                     generation_free_p1;
+  logic                       [   GENERATIONS-1:0]                     generation_free_p2;
+  logic                       [  GENERATION_W-1:0]                     generation_new_p2;
+  logic                       [  GENERATION_W-1:0]                     file_generation_p6;
+  logic                       [ BLOCK_ENTRIES-1:0][  GENERATION_W-1:0] drop_generation_p6;
+  logic                                                                rekey_applied_p6;
+  logic                       [              31:0]                     rekeys_q;
   logic                       [   SUB_INDEX_W-1:0]                     issue_sub;
   logic                                                                saved_rd_en;
   logic                       [       SAVED_W-1:0]                     saved_rd_data;
   logic                                                                saved_rd_corrected;
   logic                                                                saved_rd_uncorrectable;
+  logic                       [   SUB_INDEX_W-1:0]                     saved_rd_row_q;
+  logic                                                                quanta_rd_corrected;
+  logic                                                                quanta_rd_uncorrectable;
+  logic                       [         SUB_W-1:0]                     quanta_rd_row;
   logic                                                                saved_init_done;
   vhq_ram_pkg::scrub_report_t                                          saved_scrub;
   logic                                                                saved_wr_en;
@@ -799,7 +812,10 @@ module vhq_dwrr
       .refile_taken_p6         (refile_taken_p6),
       .refile_taken_block_p6   (pop_block_p6),
       .refile_taken_pos_p6     (refile_taken_pos_p6),
-      .refile_scrub            (dwrr_integ_scrub[8])
+      .refile_scrub            (dwrr_integ_scrub[8]),
+      .refile_rd_corrected     (quanta_rd_corrected),
+      .refile_rd_uncorrectable (quanta_rd_uncorrectable),
+      .refile_rd_row           (quanta_rd_row)
   );
 
   assign refile_ring_p1 = state_p1.ring[op_p1.refile_ring];
@@ -925,11 +941,11 @@ module vhq_dwrr
       end
     end
 
-    // A filed entry takes its subscriber's generation, and a re-key the next
+    // A filed entry takes its subscriber's generation, and a re-key a free
     // one. A refiled entry keeps its own.
     if (valid_pipe[2] && !op_pipe[2].refile) begin
-      entry_new_pipe[3].generation <= sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)]
-          ^ op_pipe[2].rekey;
+      entry_new_pipe[3].generation <= op_pipe[2].rekey ? generation_new_p2 :
+          sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)];
     end
     if (valid_pipe[2]) begin
       stale_pipe[3] <= stale_p2;
@@ -1166,31 +1182,33 @@ module vhq_dwrr
 
   always_ff @(posedge clk) begin
     if (valid_p5) begin
-      op_p6           <= op_p5;
-      state_next_p6   <= state_next_p5;
-      recirc_p6       <= recirc_next_p5;
-      output_p6       <= output_p5 && !recirc_next_p5 && !op_p5.answered;
-      push_valid_p6   <= push_valid_p5;
-      push_ring_p6    <= push_ring_p5;
-      push_stack_p6   <= push_stack_p5;
-      push_new_p6     <= push_new_p5;
-      push_block_p6   <= push_block_p5;
-      push_empty_p6   <= push_empty_p5;
-      head_new_p6     <= head_new_p5;
-      head_action_p6  <= head_action_p5;
-      bank_wr_en_p6   <= bank_wr_en_p5;
-      bank_wr_new_p6  <= bank_wr_new_p5;
-      bank_wr_data_p6 <= bank_wr_data_p5;
-      pop_mask_p6     <= pop_mask_p5;
-      pop_free_p6     <= pop_free_p5;
-      pop_block_p6    <= block_addr_p5;
-      drop_mask_p6    <= drop_mask_p5;
-      file_p6         <= file_p5 && !op_p5.refile;
-      file_sub_p6     <= entry_new_p5.sub;
-      file_ring_p6    <= op_p5.next.tier;
-      remainder_p6    <= remainder_p5;
+      op_p6              <= op_p5;
+      state_next_p6      <= state_next_p5;
+      recirc_p6          <= recirc_next_p5;
+      output_p6          <= output_p5 && !recirc_next_p5 && !op_p5.answered;
+      push_valid_p6      <= push_valid_p5;
+      push_ring_p6       <= push_ring_p5;
+      push_stack_p6      <= push_stack_p5;
+      push_new_p6        <= push_new_p5;
+      push_block_p6      <= push_block_p5;
+      push_empty_p6      <= push_empty_p5;
+      head_new_p6        <= head_new_p5;
+      head_action_p6     <= head_action_p5;
+      bank_wr_en_p6      <= bank_wr_en_p5;
+      bank_wr_new_p6     <= bank_wr_new_p5;
+      bank_wr_data_p6    <= bank_wr_data_p5;
+      pop_mask_p6        <= pop_mask_p5;
+      pop_free_p6        <= pop_free_p5;
+      pop_block_p6       <= block_addr_p5;
+      drop_mask_p6       <= drop_mask_p5;
+      file_p6            <= file_p5 && !op_p5.refile;
+      file_sub_p6        <= entry_new_p5.sub;
+      file_generation_p6 <= entry_new_p5.generation;
+      file_ring_p6       <= op_p5.next.tier;
+      remainder_p6       <= remainder_p5;
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         drop_sub_p6[pos] <= entry_p5[pos].sub;
+        drop_generation_p6[pos] <= entry_p5[pos].generation;
       end
     end
   end
@@ -1299,36 +1317,42 @@ module vhq_dwrr
   vhq_dwrr_report #(
       .BLOCKS(BLOCKS)
   ) u_report (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .csr_dwrr_ind_valid    (csr_dwrr_ind_valid),
-      .csr_dwrr_ind          (csr_dwrr_ind),
-      .dwrr_csr_ind_valid    (dwrr_csr_ind_valid),
-      .dwrr_csr_ind          (dwrr_csr_ind),
-      .block_rd_en           (block_rd_en),
-      .ind_pending_q         (ind_pending_q),
-      .ind_read              (ind_read),
-      .ind_block_q           (ind_block_q),
-      .bank_rd_data          (bank_rd_data),
-      .link_rd_data          (link_rd_data),
-      .owner_rd_data         (owner_rd_data),
-      .block_rd_block_q      (block_rd_block_q),
-      .bank_rd_corrected     (bank_rd_corrected),
-      .bank_rd_uncorrectable (bank_rd_uncorrectable),
-      .link_rd_corrected     (link_rd_corrected),
-      .link_rd_uncorrectable (link_rd_uncorrectable),
-      .owner_rd_corrected    (owner_rd_corrected && !flush_owner_read_q),
-      .owner_rd_uncorrectable(owner_rd_uncorrectable && !flush_owner_read_q),
-      .free_rd_corrected     (free_rd_corrected),
-      .free_rd_uncorrectable (free_rd_uncorrectable),
-      .free_rd_row           (free_rd_row),
-      .group_rd_corrected    (group_rd_corrected),
-      .group_rd_uncorrectable(group_rd_uncorrectable),
-      .group_rd_row          (BLOCK_W'(group_rd_row_q)),
-      .misnamed_valid        (valid_p6 && op_p6.misnamed),
-      .misnamed_sub          (op_p6.named_sub),
-      .dwrr_errlog_valid     (dwrr_errlog_valid),
-      .dwrr_errlog_rec       (dwrr_errlog_rec)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_dwrr_ind_valid     (csr_dwrr_ind_valid),
+      .csr_dwrr_ind           (csr_dwrr_ind),
+      .dwrr_csr_ind_valid     (dwrr_csr_ind_valid),
+      .dwrr_csr_ind           (dwrr_csr_ind),
+      .block_rd_en            (block_rd_en),
+      .ind_pending_q          (ind_pending_q),
+      .ind_read               (ind_read),
+      .ind_block_q            (ind_block_q),
+      .bank_rd_data           (bank_rd_data),
+      .link_rd_data           (link_rd_data),
+      .owner_rd_data          (owner_rd_data),
+      .block_rd_block_q       (block_rd_block_q),
+      .bank_rd_corrected      (bank_rd_corrected),
+      .bank_rd_uncorrectable  (bank_rd_uncorrectable),
+      .link_rd_corrected      (link_rd_corrected),
+      .link_rd_uncorrectable  (link_rd_uncorrectable),
+      .owner_rd_corrected     (owner_rd_corrected && !flush_owner_read_q),
+      .owner_rd_uncorrectable (owner_rd_uncorrectable && !flush_owner_read_q),
+      .free_rd_corrected      (free_rd_corrected),
+      .free_rd_uncorrectable  (free_rd_uncorrectable),
+      .free_rd_row            (free_rd_row),
+      .group_rd_corrected     (group_rd_corrected),
+      .group_rd_uncorrectable (group_rd_uncorrectable),
+      .group_rd_row           (BLOCK_W'(group_rd_row_q)),
+      .quanta_rd_corrected    (quanta_rd_corrected),
+      .quanta_rd_uncorrectable(quanta_rd_uncorrectable),
+      .quanta_rd_row          (quanta_rd_row),
+      .saved_rd_corrected     (saved_rd_corrected),
+      .saved_rd_uncorrectable (saved_rd_uncorrectable),
+      .saved_rd_row           (SUB_W'(saved_rd_row_q)),
+      .misnamed_valid         (valid_p6 && op_p6.misnamed),
+      .misnamed_sub           (op_p6.named_sub),
+      .dwrr_errlog_valid      (dwrr_errlog_valid),
+      .dwrr_errlog_rec        (dwrr_errlog_rec)
   );
 
   assign owner_rd_en = ind_read;
@@ -1339,8 +1363,9 @@ module vhq_dwrr
   // A subscriber marked shaped leaves the wheels, and its deficit waits in the
   // saved RAM until its activation. A re-key files a subscriber held in the
   // excess ring on the committed ring at once and leaves its old entry
-  // behind as stale: the subscriber's generation moves on, and the walk drops
-  // the entry when it meets it. A second re-key waits for that drop.
+  // behind as stale: the subscriber takes a free generation, and the walk
+  // drops the entry when it meets it and frees its generation. A re-key finds
+  // no free generation only while three stale entries of its subscriber wait.
 
   assign issue_sub = issue_park ? SUB_INDEX_W'(park_pick_op.next.sub) :
       SUB_INDEX_W'(csel_dwrr_head.head.sub);
@@ -1365,10 +1390,37 @@ module vhq_dwrr
       .scrub_report    (saved_scrub)
   );
 
+  always_ff @(posedge clk) begin
+    if (saved_rd_en) begin
+      saved_rd_row_q <= issue_sub;
+    end
+  end
+
   // An uncorrectable row is taken as no saved deficit.
   assign saved_p1 = saved_rd_uncorrectable ? '0 : saved_deficit_t'(saved_rd_data);
-  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)]
-      && !sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
+  always_comb begin
+    generation_free_p1 = ~sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
+    generation_free_p1[sub_generation_q[SUB_INDEX_W'(op_p1.next.sub)]] = 1'b0;
+  end
+  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)] && (|generation_free_p1);
+
+  // The re-keyed entry takes the lowest free generation. The group is held
+  // from the re-key's issue to its write-back, so the marks of the subscriber
+  // can only gain free generations meanwhile.
+  always_ff @(posedge clk) begin
+    if (valid_p1) begin
+      generation_free_p2 <= generation_free_p1;
+    end
+  end
+
+  always_comb begin
+    generation_new_p2 = '0;
+    for (int generation = GENERATIONS - 1; generation >= 0; generation--) begin
+      if (generation_free_p2[generation]) begin
+        generation_new_p2 = GENERATION_W'(generation);
+      end
+    end
+  end
 
   // A shaped service saves the remainder, and an activation takes it back.
   always_comb begin
@@ -1410,13 +1462,13 @@ module vhq_dwrr
       if (valid_p6) begin
         for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
           if (drop_mask_p6[pos]) begin
-            sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])] <= 1'b0;
+            sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])][drop_generation_p6[pos]] <= 1'b0;
           end
         end
         if (file_p6 && op_p6.rekey) begin
-          sub_stale_q[SUB_INDEX_W'(file_sub_p6)] <= 1'b1;
-          sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <=
-              !sub_generation_q[SUB_INDEX_W'(file_sub_p6)];
+          sub_stale_q[SUB_INDEX_W'(file_sub_p6)][sub_generation_q[SUB_INDEX_W'(file_sub_p6)]] <=
+              1'b1;
+          sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= file_generation_p6;
         end
         if (file_p6) begin
           sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
@@ -1427,6 +1479,20 @@ module vhq_dwrr
       end
     end
   end
+
+  // re-key count
+  assign rekey_applied_p6 = valid_p6 && op_p6.rekey && !op_p6.refile
+      && (file_p6 || (head_action_p6 == HEAD_TIER));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekeys_q <= '0;
+    end else if (rekey_applied_p6 && (rekeys_q != '1)) begin
+      rekeys_q <= rekeys_q + 1'b1;
+    end
+  end
+
+  assign dwrr_csr_rekeys = rekeys_q;
 
   // ---------------------------------------------------------------------------
   // Rebuild flush
@@ -1485,7 +1551,7 @@ module vhq_dwrr
                            csel_dwrr_head.decide.sub, csel_dwrr_head.decide.cls,
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
-                           op_p6, refile_source_p2, refile_ring_p1, saved_rd_corrected,
+                           op_p6, refile_source_p2, refile_ring_p1,
                            saved_scrub, older_next_p1.valid, older_next_p1.sub};
 
 endmodule

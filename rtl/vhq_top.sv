@@ -436,6 +436,8 @@ module vhq_top
   logic     dwrr_repeat_valid;
   err_rec_t dwrr_repeat_rec;
 
+  logic [31:0] dwrr_csr_rekeys;
+
   vhq_dwrr #(
     .NUM_SUBS  (NUM_SUBS),
     .NUM_GROUPS(NUM_GROUPS)
@@ -471,7 +473,8 @@ module vhq_top
     .dwrr_integ_block_used   (dwrr_audit_block_used),
     .dwrr_errlog_valid       (dwrr_repeat_valid),
     .dwrr_errlog_rec         (dwrr_repeat_rec),
-    .dwrr_integ_scrub        (dwrr_integ_scrub)
+    .dwrr_integ_scrub        (dwrr_integ_scrub),
+    .dwrr_csr_rekeys         (dwrr_csr_rekeys)
   );
 
   // ---------------------------------------------------------------------------
@@ -529,6 +532,8 @@ module vhq_top
   logic                                   route_move_to_heap;
   logic        [HEAP_W-1:0]               route_move_to_engine;
   logic                                   route_move_owed_none;
+  logic                                   route_move_scan;
+  logic                                   route_move_unfiled;
   logic                                   move_busy;
   logic        [GROUP_W-1:0]              move_group;
   logic                                   move_divert;
@@ -635,6 +640,7 @@ module vhq_top
     .route_heap_head      (route_heap_head),
     .merge_route_taken    (merge_route_taken),
     .merge_route_group    (merge_route_group),
+    .merge_route_reselect (merge_route_head.kind == GROUP_EV_RESELECT),
     .bind_route_valid     (bind_route_valid),
     .bind_route_ready     (bind_route_ready),
     .bind_route_group     (bind_route_group),
@@ -647,6 +653,8 @@ module vhq_top
     .route_move_to_heap   (route_move_to_heap),
     .route_move_to_engine (route_move_to_engine),
     .route_move_owed_none (route_move_owed_none),
+    .route_move_scan      (route_move_scan),
+    .route_move_unfiled   (route_move_unfiled),
     .route_guard_valid    (route_guard_valid),
     .route_guard_group    (route_guard_group),
     .move_busy            (group_move_busy),
@@ -670,8 +678,22 @@ module vhq_top
     .route_mirror_head    (route_mirror_head)
   );
 
+  // Move scan of the location table and the head-length mirror
+  localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
+  localparam int unsigned MIRROR_ROW_W = (MIRROR_ROWS > 1) ? $clog2(MIRROR_ROWS) : 1;
+
+  logic                                   move_loc_rd_valid;
+  logic [SUB_W-4:0]                       move_loc_rd_row;
+  sub_loc_e [LOC_ROW_SUBS-1:0]            loc_move_rd_data;
+  logic                                   move_mirror_rd_en;
+  logic [MIRROR_ROW_W-1:0]                move_mirror_row;
+  vhq_integ_rebuild_pkg::mirror_slot_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0]
+                                          mirror_rebuild_slots;
+  logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_lost;
+
   vhq_mode_move #(
-    .NUM_GROUPS(NUM_GROUPS)
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_SUBS  (NUM_SUBS)
   ) u_mode_move (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
@@ -683,6 +705,8 @@ module vhq_top
     .route_move_to_heap    (route_move_to_heap),
     .route_move_to_engine  (route_move_to_engine),
     .route_move_owed_none  (route_move_owed_none),
+    .route_move_scan       (route_move_scan),
+    .route_move_unfiled    (route_move_unfiled),
     .move_busy             (move_busy),
     .move_group            (move_group),
     .move_divert           (move_divert),
@@ -708,6 +732,13 @@ module vhq_top
     .reconf_move_grant     (reconf_move_grant),
     .reconf_move_valid     (reconf_move_valid),
     .reconf_move_subcfg    (reconf_move_subcfg),
+    .move_loc_rd_valid     (move_loc_rd_valid),
+    .move_loc_rd_row       (move_loc_rd_row),
+    .loc_move_rd_data      (loc_move_rd_data),
+    .move_mirror_rd_en     (move_mirror_rd_en),
+    .move_mirror_row       (move_mirror_row),
+    .mirror_move_slots     (mirror_rebuild_slots),
+    .mirror_move_lost      (mirror_rebuild_lost),
     .move_last_cycles      (move_last_cycles),
     .move_last_children    (move_last_children),
     .move_errlog_valid     (move_errlog_valid),
@@ -1060,9 +1091,15 @@ module vhq_top
     .errlog_integ_scrub       (errlog_integ_scrub)
   );
 
+  // Re-keys applied, counted in REKEYS
+  logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
+
+  assign heap_csr_rekeys = '0;
+
   vhq_csr #(
     .IND_TAG_W (IND_TAG_W),
-    .IND_DROP_W(IND_DROP_W)
+    .IND_DROP_W(IND_DROP_W),
+    .NUM_HEAPS (NUM_HEAPS)
   ) u_csr (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
@@ -1111,6 +1148,8 @@ module vhq_top
     .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
     .csr_errlog_pop           (csr_errlog_pop),
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+    .dwrr_csr_rekeys          (dwrr_csr_rekeys),
+    .heap_csr_rekeys          (heap_csr_rekeys),
     .csr_unit_reg             (csr_unit_reg),
     .unit_csr_reg             (unit_csr_reg),
     .unit_csr_irq             (unit_csr_irq)
@@ -1318,6 +1357,10 @@ module vhq_top
   err_rec_t integ_errlog_rec;
   logic     rebuild_errlog_valid;
   err_rec_t rebuild_errlog_rec;
+  logic [vhq_integ_pkg::LIMIT_W-1:0] integ_loc_limit;
+  logic [NUM_PORTS-1:0]              integ_loc_held;
+  logic                              integ_loc_watch_valid;
+  logic [GROUP_W-1:0]                integ_loc_watch_group;
 
   vhq_integ #(
     .NUM_SUBS       (NUM_SUBS),
@@ -1339,6 +1382,10 @@ module vhq_top
     .err_rec                (err_rec),
     .integ_errlog_valid     (integ_errlog_valid),
     .integ_errlog_rec       (integ_errlog_rec),
+    .integ_loc_limit        (integ_loc_limit),
+    .integ_loc_held         (integ_loc_held),
+    .integ_loc_watch_valid  (integ_loc_watch_valid),
+    .integ_loc_watch_group  (integ_loc_watch_group),
     .integ_qtab_scrub_valid (integ_qtab_scrub_valid),
     .integ_qtab_scrub_ready (integ_qtab_scrub_ready),
     .integ_qtab_scrub_row   (integ_qtab_scrub_row),
@@ -1382,14 +1429,8 @@ module vhq_top
   );
 
   // Head-length mirror, written from every record the group structures take
-  localparam int unsigned MIRROR_ROWS = vhq_integ_rebuild_pkg::mirror_rows(NUM_SUBS);
-  localparam int unsigned MIRROR_ROW_W = (MIRROR_ROWS > 1) ? $clog2(MIRROR_ROWS) : 1;
-
   logic                                   rebuild_mirror_rd_en;
   logic [MIRROR_ROW_W-1:0]                rebuild_mirror_row;
-  vhq_integ_rebuild_pkg::mirror_slot_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0]
-                                          mirror_rebuild_slots;
-  logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_lost;
   logic [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_corrected;
   logic                                   unused_mirror;
   vhq_ram_pkg::scrub_report_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_loc_scrub;
@@ -1406,8 +1447,8 @@ module vhq_top
     .mirror_init_done        (mirror_init_done),
     .route_mirror_valid      (route_mirror_valid),
     .route_mirror_head       (route_mirror_head),
-    .rebuild_mirror_rd_en    (rebuild_mirror_rd_en),
-    .rebuild_mirror_row      (rebuild_mirror_row),
+    .rebuild_mirror_rd_en    (rebuild_mirror_rd_en || move_mirror_rd_en),
+    .rebuild_mirror_row      (move_mirror_rd_en ? move_mirror_row : rebuild_mirror_row),
     .mirror_rebuild_slots    (mirror_rebuild_slots),
     .mirror_rebuild_lost     (mirror_rebuild_lost),
     .mirror_rebuild_corrected(mirror_rebuild_corrected),
@@ -1415,19 +1456,14 @@ module vhq_top
   );
 
   // Subscriber locations, read by the move scan
-  logic                            move_loc_rd_valid;
-  logic [SUB_W-4:0]                move_loc_rd_row;
-  sub_loc_e [LOC_ROW_SUBS-1:0]     loc_move_rd_data;
   logic                            loc_init_done;
   logic                            unused_loc;
 
-  // The mode mover does not read the table yet
-  assign move_loc_rd_valid = 1'b0;
-  assign move_loc_rd_row   = '0;
-  assign unused_loc        = ^{loc_move_rd_data, loc_init_done};
+  assign unused_loc = loc_init_done;
 
   vhq_integ_loc #(
-    .NUM_SUBS(NUM_SUBS)
+    .NUM_SUBS (NUM_SUBS),
+    .NUM_PORTS(NUM_PORTS)
   ) u_integ_loc (
     .clk              (clk),
     .rst_n            (rst_sync_n),
@@ -1442,6 +1478,13 @@ module vhq_top
     .move_group       (move_group),
     .audit_loc_valid  (audit_loc_valid),
     .audit_loc_group  (audit_loc_group),
+    .dwrr_loc_event_valid(err_valid[int'(SRC_DWRR)] &&
+                          (err_rec[int'(SRC_DWRR)].cause == ERR_GROUP_EVENT)),
+    .dwrr_loc_event_sub  (SUB_W'(err_rec[int'(SRC_DWRR)].index)),
+    .integ_loc_limit  (integ_loc_limit),
+    .integ_loc_held   (integ_loc_held),
+    .integ_loc_watch_valid(integ_loc_watch_valid),
+    .integ_loc_watch_group(integ_loc_watch_group),
     .move_loc_rd_valid(move_loc_rd_valid),
     .move_loc_rd_row  (move_loc_rd_row),
     .loc_move_rd_data (loc_move_rd_data),
