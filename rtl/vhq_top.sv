@@ -746,6 +746,9 @@ module vhq_top
     .move_integ_scrub      (move_integ_scrub)
   );
 
+  // Re-keys applied, counted in REKEYS
+  logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
+
   for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap
     vhq_heap #(
       .NUM_SUBS   (NUM_SUBS),
@@ -781,7 +784,8 @@ module vhq_top
       .integ_heap_flush       (rebuild_heap_flush[engine]),
       .heap_errlog_valid      (err_valid[ERR_HEAP_FIRST+engine]),
       .heap_errlog_rec        (err_rec[ERR_HEAP_FIRST+engine]),
-      .heap_integ_scrub       (heap_integ_scrub[engine])
+      .heap_integ_scrub       (heap_integ_scrub[engine]),
+      .heap_csr_rekeys        (heap_csr_rekeys[engine])
     );
 
     assign heap_audit_map_scrub[engine] = heap_integ_scrub[engine][0];
@@ -1090,11 +1094,6 @@ module vhq_top
     .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
     .errlog_integ_scrub       (errlog_integ_scrub)
   );
-
-  // Re-keys applied, counted in REKEYS
-  logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
-
-  assign heap_csr_rekeys = '0;
 
   vhq_csr #(
     .IND_TAG_W (IND_TAG_W),
