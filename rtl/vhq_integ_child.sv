@@ -45,6 +45,7 @@ module vhq_integ_child
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT_MAX;
   localparam int unsigned PORT_SHIFT = $clog2(GROUPS_PER_PORT_MAX);
+  localparam int unsigned PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned SUB_SLOTS = ROWS * LOC_ROW_SUBS;
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
 
@@ -52,42 +53,43 @@ module vhq_integ_child
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic                                 enabled;
-  logic [     LIMIT_W-1:0]              epoch_last_q;
-  logic [     LIMIT_W-1:0]              epoch_count_q;
-  logic                                 epoch_end;
+  logic                                      enabled;
+  logic [     LIMIT_W-1:0]                   epoch_last_q;
+  logic [     LIMIT_W-1:0]                   epoch_count_q;
+  logic                                      epoch_end;
 
-  logic [   SUB_SLOTS-1:0]              touch_now;
-  logic [   SUB_SLOTS-1:0]              touched_q;
-  logic [   SUB_SLOTS-1:0]              idle_q;
-  logic [  NUM_GROUPS-1:0]              served_now;
-  logic [  NUM_GROUPS-1:0]              served_q;
-  logic [  NUM_GROUPS-1:0]              served_last_q;
-  logic [   NUM_PORTS-1:0]              held_q;
-  logic [   NUM_PORTS-1:0]              held_last_q;
-  logic [  NUM_GROUPS-1:0]              mended_now;
-  logic [  NUM_GROUPS-1:0]              mended_q;
-  logic [  NUM_GROUPS-1:0]              mended_last_q;
+  logic [   SUB_SLOTS-1:0]                   touch_now;
+  logic [   SUB_SLOTS-1:0]                   touched_q;
+  logic [   SUB_SLOTS-1:0]                   idle_q;
+  logic [  NUM_GROUPS-1:0]                   served_now;
+  logic [  NUM_GROUPS-1:0]                   served_q;
+  logic [  NUM_GROUPS-1:0]                   served_last_q;
+  logic [   NUM_PORTS-1:0]                   held_q;
+  logic [   NUM_PORTS-1:0]                   held_last_q;
+  logic [  NUM_GROUPS-1:0]                   mended_now;
+  logic [  NUM_GROUPS-1:0]                   mended_q;
+  logic [  NUM_GROUPS-1:0]                   mended_last_q;
 
-  logic                                 target_pending_q;
-  logic [     GROUP_W-1:0]              target_group_q;
-  logic                                 target_start;
-  logic                                 sweep_active_q;
-  logic                                 sweep_target_q;
-  logic [       ROW_W-1:0]              sweep_row_q;
-  logic                                 read_issue;
+  logic                                      target_pending_q;
+  logic [     GROUP_W-1:0]                   target_group_q;
+  logic                                      target_start;
+  logic                                      sweep_active_q;
+  logic                                      sweep_target_q;
+  logic [       ROW_W-1:0]                   sweep_row_q;
+  logic                                      read_issue;
 
-  logic                                 data_valid_q;
-  logic                                 data_target_q;
-  logic [       ROW_W-1:0]              data_row_q;
-  logic [LOC_ROW_SUBS-1:0]              data_idle_q;
-  logic                                 judge_valid_q;
-  logic                                 judge_target_q;
-  logic [LOC_ROW_SUBS-1:0]              judge_candidate_q;
-  logic [LOC_ROW_SUBS-1:0][GROUP_W-1:0] judge_group_q;
-  logic [LOC_ROW_SUBS-1:0]              starved;
-  logic                                 pick_valid;
-  logic [     GROUP_W-1:0]              pick_group;
+  logic                                      data_valid_q;
+  logic                                      data_target_q;
+  logic [       ROW_W-1:0]                   data_row_q;
+  logic [LOC_ROW_SUBS-1:0]                   data_idle_q;
+  logic                                      judge_valid_q;
+  logic                                      judge_target_q;
+  logic [LOC_ROW_SUBS-1:0]                   judge_candidate_q;
+  logic [LOC_ROW_SUBS-1:0][     GROUP_W-1:0] judge_group_q;
+  logic [LOC_ROW_SUBS-1:0][PORT_INDEX_W-1:0] judge_port;
+  logic [LOC_ROW_SUBS-1:0]                   starved;
+  logic                                      pick_valid;
+  logic [     GROUP_W-1:0]                   pick_group;
 
   assign enabled = (watchdog_limit != '0);
 
@@ -273,11 +275,16 @@ module vhq_integ_child
 
   always_comb begin
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      judge_port[slot] = PORT_INDEX_W'(judge_group_q[slot] >> PORT_SHIFT);
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       starved[slot] = judge_valid_q && judge_candidate_q[slot] &&
           (32'(judge_group_q[slot]) < NUM_GROUPS) &&
           (judge_target_q || (served_last_q[judge_group_q[slot]] &&
-                              !held_last_q[judge_group_q[slot]>>PORT_SHIFT] &&
-                              !held_q[judge_group_q[slot]>>PORT_SHIFT] &&
+                              !held_last_q[judge_port[slot]] && !held_q[judge_port[slot]] &&
                               !mended_last_q[judge_group_q[slot]] &&
                               !mended_q[judge_group_q[slot]])) &&
           !(rebuild_busy && (judge_group_q[slot] == rebuild_group)) &&

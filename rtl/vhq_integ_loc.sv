@@ -135,7 +135,7 @@ module vhq_integ_loc
   logic                                                                        event_read;
   logic                                                                        event_valid_q;
   logic                       [              2:0]                              event_slot_q;
-  loc_entry_t                                                                  event_entry;
+  logic                       [      GROUP_W-1:0]                              event_group;
   logic                                                                        event_lost;
   logic                                                                        event_fault;
 
@@ -508,19 +508,19 @@ module vhq_integ_loc
   end
 
   always_comb begin
-    event_entry = '0;
+    event_group = '0;
     event_lost  = 1'b0;
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       if (event_slot_q == 3'(slot)) begin
-        event_entry = slot_rd_data[1][slot];
+        event_group = slot_rd_data[1][slot].group;
         event_lost  = slot_rd_lost[1][slot];
       end
     end
   end
 
   assign event_fault = event_valid_q && !event_lost &&
-      !(rebuild_busy && (event_entry.group == rebuild_group)) &&
-      !(move_busy && (event_entry.group == move_group));
+      !(rebuild_busy && (event_group == rebuild_group)) &&
+      !(move_busy && (event_group == move_group));
 
   // ---------------------------------------------------------------------------
   // Service audit
@@ -618,7 +618,7 @@ module vhq_integ_loc
       audit_group_q <= audit_loc_group;
     end else if (event_fault && !audit_valid_q) begin
       audit_valid_q <= 1'b1;
-      audit_group_q <= event_entry.group;
+      audit_group_q <= event_group;
     end else if (child_fault_valid && !audit_valid_q) begin
       audit_valid_q <= 1'b1;
       audit_group_q <= child_fault_group;
