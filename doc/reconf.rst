@@ -371,8 +371,11 @@ Test                        Check
 
 The tests below were run at the top level on this build, with activations
 at a full heap left unfiled and the move scan, each by ``make
-run-<test>.1``. ``top_uc1_mixed_large`` was run on the design before
-those changes, which do not touch a run without a migration.
+run-<test>.1``. The router's pass-through of re-heads came in while they
+ran, and none of them sends a re-head. ``top_uc1_mixed_large`` was run on
+the design before those changes, which do not touch a run without a
+migration. The merge of the other units' work that followed was checked by
+the unit tests and ``top_dr23_overflow`` only.
 
 ==============================  =======  ==============================================
 Test                            Result   Finding
@@ -427,7 +430,9 @@ Test                            Result   Finding
                                          1,987 Mb/s before and 1,990 after (2,000
                                          within 5%), restored subscriber at 1.006 of
                                          its peer
-``top_mode_auto``               not run  on this build
+``top_mode_auto``               pass     an automatic group of 300 stays in DWRR, moves
+                                         to WF2Q+ at 37 active subscribers and back at
+                                         274, two migrations
 ==============================  =======  ==============================================
 
 The tests below were not run again on this build: ``top_mode_no_engine``,
