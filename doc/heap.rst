@@ -569,6 +569,9 @@ Proof             Depth  Property and result
   level-1 subtree share five lanes. No test builds either case. The figure of
   section 1.6 holds while they are spread over the 16 level-2 subtrees, as
   the positions handed out in order spread a full group.
+* The mode router counts a group record owed only for a served record, a
+  reselect or an activation into an empty group, so its checks fire on a
+  re-head, which no record asked for (``top_uc4_peak_competing``).
 * The re-head and its replaced-head registers, the tie compare of the
   choice and the 21 transfer lanes were added after the synthesis runs of
   section 1.7 and have not been synthesized.
