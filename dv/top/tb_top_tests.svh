@@ -2029,6 +2029,7 @@ endtask
 // The decision rate of use case 1 with the large heaps, 64 to 200 bytes
 task automatic test_uc1_mixed_large();
   int     queues              [$];
+  longint loaded;
   int     count;
   int     warm;
   longint first_cycle;
@@ -2038,19 +2039,14 @@ task automatic test_uc1_mixed_large();
   warm  = 1000;
   uc1_large_setup(2048, queues);
   ref_model.max_len = 200;
-  for (int n = 0; n < plusarg_int("preload", 6); n++)
-    foreach (queues[i]) u_qm.store(queues[i], draw_length(64, 200));
+  uc1_large_preload(queues, count + warm, loaded);
   while (u_qm.waiting() != 0) @(posedge clk);
   sched_enable(1'b1);
-  fork
-    refill(queues, 6, longint'(count + warm + 1000), 64, 200);
-    begin
-      wait_decisions(warm, 100000);
-      first_cycle = cycle;
-      wait_decisions(count, longint'(count) * 8);
-      last_cycle = cycle;
-    end
-  join
+  wait_decisions(warm, 100000);
+  first_cycle = cycle;
+  wait_decisions(count, longint'(count) * 8);
+  last_cycle = cycle;
+  uc1_large_check_backlog(queues);
   cycles_per_decision = real'(last_cycle - first_cycle) / real'(count);
   measure("cycles_per_decision", cycles_per_decision, "cycles", $sformatf(
           "<= 2.00 over %0d decisions", count));
@@ -2060,7 +2056,7 @@ task automatic test_uc1_mixed_large();
             cycles_per_decision,
             count
             ));
-  wait_drain(200000);
+  wait_drain(longint'(loaded) * 4 + 200000);
   run_fairness  = 1'b1;
   fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
 endtask

@@ -447,3 +447,57 @@ task automatic test_dr24_shaped_return();
   measure("late_turns", real'(late), "turns", $sformatf("0 of %0d", turns));
   measure("wrong_head_turns", real'(wrong), "turns", $sformatf("0 of %0d", turns));
 endtask
+
+// -----------------------------------------------------------------------------
+// Use case 1 with large heaps, every queue loaded for the whole run
+// -----------------------------------------------------------------------------
+
+localparam real BACKLOG_MARGIN = 1.3;
+localparam int BACKLOG_SPARE = 4;
+
+// Every queue of the use case 1 set-up with large heaps is loaded before the
+// start with its share of a run of `decisions` decisions and a margin,
+// because the enqueue lane takes fewer frames per cycle than the decisions
+// need and a refill during the run leaves some queues dry. Ports share the
+// decisions equally, group 0 and group 1 of ports 0 to 7 take half a port
+// each, and the DWRR groups share equally among their subscribers.
+task automatic uc1_large_preload(input int queues[$], input int decisions, output longint total);
+  int  sizes   [8];
+  int  frames  [$];
+  real per_port;
+  uc1_large_sizes(sizes);
+  per_port = real'(decisions) / real'(PORTS_MAX) * BACKLOG_MARGIN;
+
+  // frames of each queue, in the order of the set-up's list
+  for (int p = 0; p < 8; p++) begin
+    for (int shift = 0; shift < 3; shift++)
+    for (int k = 0; k < (sizes[p] + 2 - shift) / 3; k++)
+    frames.push_back(int'(per_port / 2.0 * 256.0 / real'(uc1_large_recip(shift, sizes[p]
+                     ))) + BACKLOG_SPARE);
+    for (int k = 0; k < 4; k++) frames.push_back(int'(per_port / 8.0) + BACKLOG_SPARE);
+  end
+  for (int p = 8; p < PORTS_MAX; p++)
+    for (int k = 0; k < 2 * UC1_LARGE_DWRR_SUBS; k++)
+      frames.push_back(int'(per_port / real'(2 * UC1_LARGE_DWRR_SUBS)) + BACKLOG_SPARE);
+  if (frames.size() != queues.size())
+    tb_fail($sformatf("%0d frame counts for %0d queues", frames.size(), queues.size()));
+
+  // round robin over the queues, so every queue fills at the same pace
+  total = 0;
+  for (int n = 0; n < frames.max() [0]; n++)
+    foreach (queues[i])
+      if (n < frames[i]) begin
+        u_qm.store(queues[i], draw_length(64, 200));
+        total++;
+      end
+  measure("frames_loaded", real'(total), "frames", $sformatf("for %0d decisions", decisions));
+endtask
+
+// Queues of the list left with no frame after the measured decisions
+task automatic uc1_large_check_backlog(input int queues[$]);
+  int dry;
+  dry = 0;
+  foreach (queues[i]) if (u_qm.held(queues[i]) == 0) dry++;
+  measure("queues_dry_at_end", real'(dry), "queues", "0");
+  if (dry != 0) tb_fail($sformatf("%0d queues ran dry inside the measured decisions", dry));
+endtask
