@@ -23,9 +23,6 @@ lint_off -rule UNUSEDPARAM -file "*/vhq_top.sv" -match "*HEAP_LEVELS*"
 // ready output is left open.
 lint_off -rule PINCONNECTEMPTY -file "*/vhq_top.sv" -match "*integ_qtab_scrub_ready*"
 
-// The re-key count of each heap engine waits for the register file (REKEYS),
-// so the engines' count output is not connected yet.
-
 // The synchronized reset is meant to drive asynchronous resets downstream.
 lint_off -rule SYNCASYNCNET -file "*/vhq_rst_sync.sv"
 
