@@ -290,7 +290,11 @@ that finds no engine free.
 -------------------
 
 These bounds are what the testbench checks. The WF2Q+ bound assumes that the
-shares (256 / ``recip_weight``) of the children sum to at most one.
+shares (256 / ``recip_weight``) of the children sum to at most one, and it
+holds while every child of the parent stays backlogged, as in use case 1. A
+child that idles and returns while its siblings stay backlogged can trail
+the GPS reference by more, because the virtual time advances by the bytes
+sent while the GPS virtual time advances faster with fewer children active.
 
 ============  ===============================================================
 Level         Bound
