@@ -613,13 +613,15 @@ module vhq_heap_tree
   // each level-1 entry, are copied from every write of their row, with a flag
   // on the entry that the pass wrote, so the transfers need no read.
 
-  function automatic heap_min_t own_waiting(input heap_entry_t entry, input heap_code_t code);
+  function automatic heap_min_t own_waiting(input slot_state_e state, input tier_e tier,
+                                            input logic [STAMP_W-1:0] start,
+                                            input heap_code_t code);
     heap_min_t result;
     result = '0;
-    if (entry.state == SLOT_WAITING) begin
+    if (state == SLOT_WAITING) begin
       result.code  = code;
-      result.tier  = entry.node.tier;
-      result.stamp = entry.node.start;
+      result.tier  = tier;
+      result.stamp = start;
     end
     return result;
   endfunction
@@ -646,7 +648,13 @@ module vhq_heap_tree
           pos = '0;
           pos.level = LEVEL_W'(1);
           pos.index = INDEX_W'(entry);
-          lane_copy_q[LANE_LEVEL1+entry] <= own_waiting(step_wr_data[1][entry], pos_code(pos));
+          lane_copy_q[LANE_LEVEL1+entry] <= own_waiting(
+              step_wr_data[1][entry].state,
+              step_wr_data[1][entry].node.tier,
+              step_wr_data[1][entry].node.start,
+              pos_code(
+                  pos)
+          );
         end
         lane_written[LANE_LEVEL1+:ROW_ENTRIES] <= lane_pass;
       end
@@ -656,8 +664,9 @@ module vhq_heap_tree
 
   // The root entry's own key is read from the root register.
   always_comb begin
-    lane_waiting            = lane_copy_q;
-    lane_waiting[LANE_ROOT] = own_waiting(root_q, ROOT_CODE);
+    lane_waiting = lane_copy_q;
+    lane_waiting[LANE_ROOT] =
+        own_waiting(root_q.state, root_q.node.tier, root_q.node.start, ROOT_CODE);
   end
 
   // ---------------------------------------------------------------------------
