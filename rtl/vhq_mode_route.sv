@@ -285,9 +285,10 @@ module vhq_mode_route
           (GROUP_INDEX_W'(route_move_group) == GROUP_INDEX_W'(group))) ||
           (!mode_heap_q[group] && !(move_busy && move_to_heap &&
           (moving_group == GROUP_INDEX_W'(group))));
-      overflow_heap[group] = overflow_q[group] && mode_heap_q[group];
     end
   end
+
+  assign overflow_heap = overflow_q & mode_heap_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
