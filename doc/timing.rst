@@ -587,7 +587,7 @@ shaped group, from ``restart_s1_group_q`` through the start lookup and the
 subtraction into ``restart_s2_delta_q`` (-115 ps), which was not changed.
 The early entries miss by 7 ps, on the activation path from
 ``vtime_s1_q``. The full build has not been run again.
-=======
+
 The router and the mover were synthesized again after the per-engine
 registers, the kept compares and the split stamp, in reduced builds of 64
 groups. Each ran once, with the figures below.
@@ -610,3 +610,58 @@ from the port stage's record, and its stamp stage 1 meets the clock by
 509 ps. Neither run was made at full size, and the full build has not been
 synthesized since.
 
+
+3.3 Third full build
+--------------------
+
+The default build was synthesized a third time by ``make synth`` after the
+changes of Section 3.2, the compact heap rows, the heap transfer lanes, the
+DWRR engine's stage-1 answer and the location table. The run took 38
+minutes and 9.2 GB on a loaded machine. It misses 425 MHz, with the figures
+below.
+
+============  =========================================================
+Figure        Value
+============  =========================================================
+Cells         3,431,711
+Registers     645,453
+Area          1,384,318 um2
+WNS estimate  -625 ps
+WNS netlist   -912 ps
+TNS netlist   -17,055,662 ps
+============  =========================================================
+
+The synthesis script now writes the registers, macros and worst slack of
+each unit to ``units.rpt``. Combinational cells keep no unit in their names
+in the flat netlist, so cells and area are not split by unit. Every one of
+the 20,000 endpoints listed misses, so the counts below are of the listed
+endpoints only.
+
+===================  ======  =========  =======  =========  ==========================================
+Unit                 Slack   Endpoints  Macros   Registers  Start of the worst path
+===================  ======  =========  =======  =========  ==========================================
+DWRR engine          -912    1,137      379      58,800     ``group_ops_q`` into the refile's
+                                                            ``start_group_q`` (a search of the
+                                                            pending groups)
+port stage           -766    18,307     0        131,053    the timestamp unit's ``out_payload`` into
+                                                            the group table
+rebuild sequencer    -631    264        2        1,517      ``pending_q`` into ``pending_q``
+mode router          -629    1          0        9,554      ``mode_heap_q`` into ``overflow_pick_q``
+heap engines         -622    259        952      262,776    the choice's ``waiting_in_q`` into
+                                                            ``hold_map_q``
+class selector       -493    31         352      21,831     the output queue's ``head_q`` into the
+                                                            shaping slots (``slot_ahead_q``)
+gates                -456    1          64       35,544     the ``port_xoff`` input into
+                                                            ``port_gate_fit_now``
+shaper               met     0          142      46,932
+queue table          met     0          1,248    28,376
+===================  ======  =========  =======  =========  ==========================================
+
+The router's read hold no longer starts a failing path, and the heap
+engines improved from -1,126 ps to -622 ps. The port stage now holds most
+failing endpoints, on the write of the group table from the timestamp
+unit's output, and the worst path is the DWRR refile's search of 256
+pending groups for the next group to refile. This is the third full build
+that misses the clock. Its commit is the one after the location-table
+mutant rows were moved (``ca3edb1``), before the last merges of the heap,
+DWRR and group-mode work.
