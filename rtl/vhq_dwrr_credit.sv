@@ -87,7 +87,7 @@ module vhq_dwrr_credit
 
   always_ff @(posedge clk) begin
     if (valid_p3) begin
-      entry_p4     <= entry_p3;
+      entry_p4 <= entry_p3;
       shortfall_p4 <= shortfall_p3;
       need_low_p4  <= HALF_PRODUCT_W'(shortfall_new_p3[LEN_W-1:0])
           * HALF_PRODUCT_W'(recip_new_p3[RECIP_HALF_W-1:0]);

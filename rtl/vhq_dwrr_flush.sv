@@ -60,31 +60,31 @@ module vhq_dwrr_flush
   // Signals
   // ---------------------------------------------------------------------------
 
-  flush_state_e                     state_q;
-  logic         [GROUP_INDEX_W-1:0] group_q;
-  logic         [      BLOCK_W-1:0] walk_block_q;
-  logic         [       BLOCKS-1:0] in_use_q;
-  logic         [       BLOCKS-1:0] stale_q;
-  logic                             request_waiting_q;
-  logic         [GROUP_INDEX_W-1:0] request_group_q;
+  flush_state_e                                  state_q;
+  logic         [GROUP_INDEX_W-1:0]              group_q;
+  logic         [      BLOCK_W-1:0]              walk_block_q;
+  logic         [       BLOCKS-1:0]              in_use_q;
+  logic         [       BLOCKS-1:0]              stale_q;
+  logic                                          request_waiting_q;
+  logic         [GROUP_INDEX_W-1:0]              request_group_q;
 
   // owner reads in flight, one cycle
-  logic                             walk_read;
-  logic                             walk_read_q;
-  logic         [      BLOCK_W-1:0] walk_read_block_q;
-  logic                             walk_read_used_q;
-  logic                             walk_stale;
-  logic                             lookup_read;
-  logic                             lookup_wait_q;
-  logic         [      BLOCK_W-1:0] lookup_block_q;
-  logic                             lookup_read_q;
+  logic                                          walk_read;
+  logic                                          walk_read_q;
+  logic         [      BLOCK_W-1:0]              walk_read_block_q;
+  logic                                          walk_read_used_q;
+  logic                                          walk_stale;
+  logic                                          lookup_read;
+  logic                                          lookup_wait_q;
+  logic         [      BLOCK_W-1:0]              lookup_block_q;
+  logic                                          lookup_read_q;
 
   // blocks to give back, two at most
-  logic         [              1:0] reclaim_count_q;
+  logic         [              1:0]              reclaim_count_q;
   logic         [              1:0][BLOCK_W-1:0] reclaim_block_q;
-  logic                             reclaim_found;
+  logic                                          reclaim_found;
 
-  logic                             unused_group_bits;
+  logic                                          unused_group_bits;
   assign unused_group_bits = ^integ_dwrr_flush_group;
 
   // ---------------------------------------------------------------------------
@@ -149,8 +149,7 @@ module vhq_dwrr_flush
       unique case (state_q)
         FLUSH_IDLE: begin
           if (integ_dwrr_flush_valid || request_waiting_q) begin
-            group_q <= request_waiting_q ? request_group_q :
-                GROUP_INDEX_W'(integ_dwrr_flush_group);
+            group_q <= request_waiting_q ? request_group_q : GROUP_INDEX_W'(integ_dwrr_flush_group);
             state_q <= FLUSH_DRAIN;
           end
         end
@@ -254,8 +253,8 @@ module vhq_dwrr_flush
   end
 
   assign dwrr_integ_owner_valid = lookup_read_q;
-  assign dwrr_integ_owner       = owner_rd_data;
-  assign dwrr_integ_owner_lost  = owner_rd_uncorrectable;
+  assign dwrr_integ_owner = owner_rd_data;
+  assign dwrr_integ_owner_lost = owner_rd_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Reclaim
@@ -282,7 +281,7 @@ module vhq_dwrr_flush
       reclaim_block_q[0] <= reclaim_block_q[1];
     end
     if (reclaim_found) begin
-      reclaim_block_q[(flush_push || (reclaim_count_q == '0)) ? 0 : 1] <= walk_read_block_q;
+      reclaim_block_q[(flush_push||(reclaim_count_q=='0))?0 : 1] <= walk_read_block_q;
     end
   end
 

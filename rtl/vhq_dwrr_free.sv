@@ -10,21 +10,21 @@ module vhq_dwrr_free
     parameter int unsigned BLOCKS     = 1540,
     parameter int unsigned FIRST_FREE = 512
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               free_init_done,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    output logic                                     free_init_done,
     // allocation
-    output logic               free_pop_valid,
-    output logic [BLOCK_W-1:0] free_pop_block,
-    input  logic               free_pop,
+    output logic                                     free_pop_valid,
+    output logic                       [BLOCK_W-1:0] free_pop_block,
+    input  logic                                     free_pop,
     // release
-    input  logic               free_push,
-    input  logic [BLOCK_W-1:0] free_push_block,
+    input  logic                                     free_push,
+    input  logic                       [BLOCK_W-1:0] free_push_block,
     // errors
-    output logic               free_rd_corrected,
-    output logic               free_rd_uncorrectable,
-    output logic [BLOCK_W-1:0] free_rd_row,
-    output vhq_ram_pkg::scrub_report_t free_scrub
+    output logic                                     free_rd_corrected,
+    output logic                                     free_rd_uncorrectable,
+    output logic                       [BLOCK_W-1:0] free_rd_row,
+    output vhq_ram_pkg::scrub_report_t               free_scrub
 );
 
   localparam int unsigned ADDR_W = $clog2(BLOCKS);

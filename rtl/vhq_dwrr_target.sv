@@ -7,21 +7,21 @@ module vhq_dwrr_target
   import vhq_pkg::*;
   import vhq_dwrr_pkg::*;
 (
-    input  ring_state_t  [        1:0]   rings,
-    input  logic                         file,
-    input  tier_e                        file_ring,
-    output tier_e                        walk_ring,
-    output walk_mode_e                   mode,
-    output logic         [STACK_W-1:0]   source,
-    output logic         [ROUND_W-1:0]   round_next,
-    output slot_list_t                   top,
-    output logic         [STACK_W-1:0]   pass_stack,
-    output logic                         pass_empty
+    input  ring_state_t [        1:0] rings,
+    input  logic                      file,
+    input  tier_e                     file_ring,
+    output tier_e                     walk_ring,
+    output walk_mode_e                mode,
+    output logic        [STACK_W-1:0] source,
+    output logic        [ROUND_W-1:0] round_next,
+    output slot_list_t                top,
+    output logic        [STACK_W-1:0] pass_stack,
+    output logic                      pass_empty
 );
 
-  ring_state_t                    ring_walk;
-  logic        [WHEEL_INDEX_W:0]  fine_hit;
-  logic        [WHEEL_INDEX_W:0]  coarse_hit;
+  ring_state_t                     ring_walk;
+  logic        [  WHEEL_INDEX_W:0] fine_hit;
+  logic        [  WHEEL_INDEX_W:0] coarse_hit;
   logic        [     PERIOD_W-1:0] coarse_period;
   logic        [WHEEL_INDEX_W-1:0] coarse_index;
   logic        [      ROUND_W-1:0] round_pass;

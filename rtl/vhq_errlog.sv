@@ -9,24 +9,24 @@ module vhq_errlog
 #(
     parameter int unsigned DEPTH = 32
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic     [      TOD_W-1:0] tod_ns,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic          [      TOD_W-1:0] tod_ns,
     // record inputs, one per source
-    input  logic     [ERR_SOURCES-1:0] src_valid,
-    input  err_rec_t [ERR_SOURCES-1:0] src_rec,
+    input  logic          [ERR_SOURCES-1:0] src_valid,
+    input  err_rec_t      [ERR_SOURCES-1:0] src_rec,
     // register file
-    output logic                       errlog_csr_valid,
-    output err_rec_t                   errlog_csr_rec,
-    output logic     [      TOD_W-1:0] errlog_csr_time,
-    output logic     [           15:0] errlog_csr_count,
-    output logic     [           15:0] errlog_csr_overflow,
-    output logic                       errlog_csr_irq_error,
-    output logic                       errlog_csr_irq_overflow,
-    input  logic                       csr_errlog_pop,
-    input  logic                       csr_errlog_clear_overflow,
+    output logic                            errlog_csr_valid,
+    output err_rec_t                        errlog_csr_rec,
+    output logic          [      TOD_W-1:0] errlog_csr_time,
+    output logic          [           15:0] errlog_csr_count,
+    output logic          [           15:0] errlog_csr_overflow,
+    output logic                            errlog_csr_irq_error,
+    output logic                            errlog_csr_irq_overflow,
+    input  logic                            csr_errlog_pop,
+    input  logic                            csr_errlog_clear_overflow,
     // scrub report of the log RAM
-    output scrub_report_t              errlog_integ_scrub
+    output scrub_report_t                   errlog_integ_scrub
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);

@@ -8,34 +8,34 @@ module vhq_head_merge
 #(
     parameter int unsigned NUM_HEAPS = 8
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // DWRR engine
-    input  logic                                 dwrr_merge_head_valid,
-    output logic                                 dwrr_merge_head_ready,
-    input  group_head_t                          dwrr_merge_head,
+    input  logic                        dwrr_merge_head_valid,
+    output logic                        dwrr_merge_head_ready,
+    input  group_head_t                 dwrr_merge_head,
     // heap engines
-    input  logic        [NUM_HEAPS-1:0]          heap_merge_head_valid,
-    output logic        [NUM_HEAPS-1:0]          heap_merge_head_ready,
-    input  group_head_t [NUM_HEAPS-1:0]          heap_merge_head,
+    input  logic        [NUM_HEAPS-1:0] heap_merge_head_valid,
+    output logic        [NUM_HEAPS-1:0] heap_merge_head_ready,
+    input  group_head_t [NUM_HEAPS-1:0] heap_merge_head,
     // port stage
-    output logic                                 merge_port_head_valid,
-    input  logic                                 merge_port_head_ready,
-    output group_head_t                          merge_port_head,
+    output logic                        merge_port_head_valid,
+    input  logic                        merge_port_head_ready,
+    output group_head_t                 merge_port_head,
     // records taken, for the router's counts
-    output logic                                 merge_route_taken,
-    output logic        [  GROUP_W-1:0]          merge_route_group,
-    output group_head_t                          merge_route_head,
+    output logic                        merge_route_taken,
+    output logic        [  GROUP_W-1:0] merge_route_group,
+    output group_head_t                 merge_route_head,
     // records of a migrating group
-    input  logic                                 move_divert,
-    input  logic        [  GROUP_W-1:0]          move_group,
-    input  logic                                 move_from_heap,
-    input  logic        [   HEAP_W-1:0]          move_from_engine,
-    input  logic                                 move_to_heap,
-    input  logic        [   HEAP_W-1:0]          move_to_engine,
-    input  logic                                 move_carried_seen,
-    output logic                                 merge_move_valid,
-    output group_head_t                          merge_move_head
+    input  logic                        move_divert,
+    input  logic        [  GROUP_W-1:0] move_group,
+    input  logic                        move_from_heap,
+    input  logic        [   HEAP_W-1:0] move_from_engine,
+    input  logic                        move_to_heap,
+    input  logic        [   HEAP_W-1:0] move_to_engine,
+    input  logic                        move_carried_seen,
+    output logic                        merge_move_valid,
+    output group_head_t                 merge_move_head
 );
 
   // Source 0 is the DWRR engine, source 1 + e is heap engine e
@@ -105,7 +105,7 @@ module vhq_head_merge
 
   always_comb begin
     logic [SOURCES-1:0] from_turn;
-    from_turn  = source_valid & ~(turn_q - 1'b1);
+    from_turn = source_valid & ~(turn_q - 1'b1);
     grant_free = (from_turn != '0) ? (from_turn & (~from_turn + 1'b1)) :
         (source_valid & (~source_valid + 1'b1));
   end

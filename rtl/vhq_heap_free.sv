@@ -11,22 +11,22 @@ module vhq_heap_free
     localparam int unsigned ENTRIES = heap_entries(LEVELS),
     localparam int unsigned ADDR_W  = $clog2(ENTRIES)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    output logic                   free_init_done,
-    input  logic                   free_clear,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    output logic                                    free_init_done,
+    input  logic                                    free_clear,
     // allocation, at most one every two cycles
-    output logic                   free_alloc_valid,
-    output heap_pos_t              free_alloc_pos,
-    input  logic                   free_alloc,
+    output logic                                    free_alloc_valid,
+    output heap_pos_t                               free_alloc_pos,
+    input  logic                                    free_alloc,
     // release
-    input  logic                   free_release,
-    input  heap_pos_t              free_release_pos,
+    input  logic                                    free_release,
+    input  heap_pos_t                               free_release_pos,
     // errors
-    output logic                   free_corrected,
-    output logic                   free_lost,
-    output logic      [ADDR_W-1:0] free_row,
-    output vhq_ram_pkg::scrub_report_t free_scrub
+    output logic                                    free_corrected,
+    output logic                                    free_lost,
+    output logic                       [ADDR_W-1:0] free_row,
+    output vhq_ram_pkg::scrub_report_t              free_scrub
 );
 
   localparam int unsigned POS_W = $bits(heap_pos_t);

@@ -84,30 +84,30 @@ module vhq_ind_route
   // Signals
   // ---------------------------------------------------------------------------
 
-  unit_e                                request_unit;
-  logic                                 request_free;
-  logic                                 held_q;
-  unit_e                                held_unit_q;
-  logic                                 held_send;
-  logic                                 send;
-  unit_e                                send_unit;
-  logic     [ UNITS-1:0]                send_onehot;
-  unit_e                                last_unit_q;
+  unit_e                                    request_unit;
+  logic                                     request_free;
+  logic                                     held_q;
+  unit_e                                    held_unit_q;
+  logic                                     held_send;
+  logic                                     send;
+  unit_e                                    send_unit;
+  logic     [     UNITS-1:0]                send_onehot;
+  unit_e                                    last_unit_q;
 
-  logic     [ UNITS-1:0]                unit_busy_q;
-  logic     [UNIT_CODES-1:0]            unit_busy_code;
-  logic     [ UNITS-1:0]                unit_live_q;
-  logic     [ UNITS-1:0][IND_TAG_W-1:0] unit_tag_q;
-  logic     [ UNITS-1:0]                unit_reuse;
-  logic                                 none_valid_q;
+  logic     [     UNITS-1:0]                unit_busy_q;
+  logic     [UNIT_CODES-1:0]                unit_busy_code;
+  logic     [     UNITS-1:0]                unit_live_q;
+  logic     [     UNITS-1:0][IND_TAG_W-1:0] unit_tag_q;
+  logic     [     UNITS-1:0]                unit_reuse;
+  logic                                     none_valid_q;
 
-  logic     [ UNITS-1:0]                rsp_valid;
-  ind_rsp_t [ UNITS-1:0]                rsp;
-  logic     [ UNITS-1:0]                rsp_live;
-  logic     [UNIT_CODES-1:0]            rsp_live_code;
-  logic     [ UNITS-1:0]                rsp_lower;
-  logic     [ UNITS-1:0]                rsp_pick;
-  logic     [DROP_W-1:0]                rsp_count;
+  logic     [     UNITS-1:0]                rsp_valid;
+  ind_rsp_t [     UNITS-1:0]                rsp;
+  logic     [     UNITS-1:0]                rsp_live;
+  logic     [UNIT_CODES-1:0]                rsp_live_code;
+  logic     [     UNITS-1:0]                rsp_lower;
+  logic     [     UNITS-1:0]                rsp_pick;
+  logic     [    DROP_W-1:0]                rsp_count;
 
   // ---------------------------------------------------------------------------
   // Table decode
@@ -143,8 +143,8 @@ module vhq_ind_route
   assign unit_busy_code = UNIT_CODES'(unit_busy_q);
   assign request_free   = !unit_busy_code[request_unit];
   assign held_send      = held_q && csr_ind_open && !unit_busy_code[held_unit_q];
-  assign send         = (csr_ind_valid && request_free) || (!csr_ind_valid && held_send);
-  assign send_unit    = csr_ind_valid ? request_unit : held_unit_q;
+  assign send           = (csr_ind_valid && request_free) || (!csr_ind_valid && held_send);
+  assign send_unit      = csr_ind_valid ? request_unit : held_unit_q;
 
   always_comb begin
     send_onehot = '0;

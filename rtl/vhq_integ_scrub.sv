@@ -8,16 +8,16 @@ module vhq_integ_scrub
   import vhq_ram_pkg::*;
   import vhq_integ_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // reports, one per scrubbed RAM
-    input  scrub_report_t [SCRUB_RAMS-1:0]   ram_scrub,
+    input  scrub_report_t [SCRUB_RAMS-1:0] ram_scrub,
     // records to the unit's record path
-    output logic                             scrub_rec_valid,
-    output err_rec_t                         scrub_rec,
-    input  logic                             scrub_rec_taken,
+    output logic                           scrub_rec_valid,
+    output err_rec_t                       scrub_rec,
+    input  logic                           scrub_rec_taken,
     // status
-    output logic                             scrub_dropped
+    output logic                           scrub_dropped
 );
 
   localparam int unsigned SWEEP_W = $clog2(SCRUB_RAMS);
@@ -34,16 +34,16 @@ module vhq_integ_scrub
   // Pending finding per RAM
   // ---------------------------------------------------------------------------
 
-  logic   [SCRUB_RAMS-1:0]                  report_flagged;
-  logic   [SCRUB_RAMS-1:0]                  pending_valid_q;
-  found_e [SCRUB_RAMS-1:0]                  pending_found_q;
-  logic   [SCRUB_RAMS-1:0][    QUEUE_W-1:0] pending_row_q;
-  logic   [SCRUB_RAMS-1:0]                  pending_take;
-  logic   [    SWEEP_W-1:0]                  place_q;
-  logic                                     place_pick;
-  logic                                     out_valid_q;
-  err_rec_t                                 out_rec_q;
-  logic   [     GAP_W-1:0]                  gap_q;
+  logic     [SCRUB_RAMS-1:0]              report_flagged;
+  logic     [SCRUB_RAMS-1:0]              pending_valid_q;
+  found_e   [SCRUB_RAMS-1:0]              pending_found_q;
+  logic     [SCRUB_RAMS-1:0][QUEUE_W-1:0] pending_row_q;
+  logic     [SCRUB_RAMS-1:0]              pending_take;
+  logic     [   SWEEP_W-1:0]              place_q;
+  logic                                   place_pick;
+  logic                                   out_valid_q;
+  err_rec_t                               out_rec_q;
+  logic     [     GAP_W-1:0]              gap_q;
 
   for (genvar ram = 0; ram < SCRUB_RAMS; ram++) begin : g_pending
     assign report_flagged[ram] = ram_scrub[ram].corrected || ram_scrub[ram].uncorrectable;
@@ -57,7 +57,7 @@ module vhq_integ_scrub
         pending_valid_q[ram] <= 1'b1;
         pending_found_q[ram] <= !ram_scrub[ram].uncorrectable ? FOUND_CORRECTED :
             ram_scrub[ram].corrected ? FOUND_REPAIRED : FOUND_LOST;
-        pending_row_q[ram]   <= ram_scrub[ram].row[QUEUE_W-1:0];
+        pending_row_q[ram] <= ram_scrub[ram].row[QUEUE_W-1:0];
       end else if (pending_take[ram]) begin
         pending_valid_q[ram] <= 1'b0;
       end

@@ -51,43 +51,43 @@ module vhq_qtab_store
   localparam int unsigned COUNTS_W = CLASSES * $bits(queue_counts_t);
   localparam int unsigned SLOT_DATA_W = $bits(head_slot_t);
 
-  logic                                    counts_init_done;
-  logic                                    backlog_init_done;
-  logic          [   BANKS-1:0]            head_init_done;
-  queue_counts_t [ CLASSES-1:0]            rd_counts;
-  head_slot_t    [   BANKS-1:0]            rd_head;
-  logic          [ CLASSES-1:0]            rd_backlog;
-  logic          [   BANKS-1:0]            head_corrected;
-  logic          [   BANKS-1:0]            head_wr_en;
-  logic          [   BANKS-1:0][ROW_W-1:0] head_wr_row;
-  head_slot_t    [   BANKS-1:0]            head_wr_data;
-  logic          [   BANKS-1:0]            head_uncorrectable;
-  logic                                    counts_corrected;
-  logic                                    counts_uncorrectable;
-  logic                                    backlog_corrected;
-  logic                                    backlog_uncorrectable;
-  logic                                    counts_corrected_q;
-  logic                                    counts_uncorrectable_q;
-  logic                                    backlog_corrected_q;
-  logic                                    backlog_uncorrectable_q;
-  logic          [   BANKS-1:0]            head_corrected_q;
-  logic          [   BANKS-1:0]            head_uncorrectable_q;
+  logic                                                 counts_init_done;
+  logic                                                 backlog_init_done;
+  logic                       [   BANKS-1:0]            head_init_done;
+  queue_counts_t              [ CLASSES-1:0]            rd_counts;
+  head_slot_t                 [   BANKS-1:0]            rd_head;
+  logic                       [ CLASSES-1:0]            rd_backlog;
+  logic                       [   BANKS-1:0]            head_corrected;
+  logic                       [   BANKS-1:0]            head_wr_en;
+  logic                       [   BANKS-1:0][ROW_W-1:0] head_wr_row;
+  head_slot_t                 [   BANKS-1:0]            head_wr_data;
+  logic                       [   BANKS-1:0]            head_uncorrectable;
+  logic                                                 counts_corrected;
+  logic                                                 counts_uncorrectable;
+  logic                                                 backlog_corrected;
+  logic                                                 backlog_uncorrectable;
+  logic                                                 counts_corrected_q;
+  logic                                                 counts_uncorrectable_q;
+  logic                                                 backlog_corrected_q;
+  logic                                                 backlog_uncorrectable_q;
+  logic                       [   BANKS-1:0]            head_corrected_q;
+  logic                       [   BANKS-1:0]            head_uncorrectable_q;
 
   // last write, for forwarding
-  logic                                    last_counts_valid_q;
-  logic          [   ROW_W-1:0]            last_counts_row_q;
-  queue_counts_t [ CLASSES-1:0]            last_counts_q;
-  logic                                    last_backlog_valid_q;
-  logic          [BL_ROW_W-1:0]            last_backlog_row_q;
-  logic          [ CLASSES-1:0]            last_backlog_q;
-  logic                                    last_fill_valid_q;
-  logic          [   ROW_W-1:0]            last_fill_row_q;
-  logic          [  BANK_W-1:0]            last_fill_bank_q;
-  head_slot_t                              last_fill_data_q;
+  logic                                                 last_counts_valid_q;
+  logic                       [   ROW_W-1:0]            last_counts_row_q;
+  queue_counts_t              [ CLASSES-1:0]            last_counts_q;
+  logic                                                 last_backlog_valid_q;
+  logic                       [BL_ROW_W-1:0]            last_backlog_row_q;
+  logic                       [ CLASSES-1:0]            last_backlog_q;
+  logic                                                 last_fill_valid_q;
+  logic                       [   ROW_W-1:0]            last_fill_row_q;
+  logic                       [  BANK_W-1:0]            last_fill_bank_q;
+  head_slot_t                                           last_fill_data_q;
 
   // The scrub port of the integrity unit covers these RAMs, so their wrappers
   // run without a scrub of their own.
-  vhq_ram_pkg::scrub_report_t [BANKS+1:0]   unused_scrub_report;
+  vhq_ram_pkg::scrub_report_t [   BANKS+1:0]            unused_scrub_report;
 
   assign init_done = counts_init_done && backlog_init_done && (&head_init_done);
 

@@ -12,21 +12,21 @@ module vhq_ram_1r1w
     parameter  int unsigned SCRUB  = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // read port
-    input  logic              rd_en,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data,
-    output logic              rd_corrected,
-    output logic              rd_uncorrectable,
+    input  logic                       rd_en,
+    input  logic          [ADDR_W-1:0] rd_addr,
+    output logic          [ WIDTH-1:0] rd_data,
+    output logic                       rd_corrected,
+    output logic                       rd_uncorrectable,
     // write port
-    input  logic              wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data,
+    input  logic                       wr_en,
+    input  logic          [ADDR_W-1:0] wr_addr,
+    input  logic          [ WIDTH-1:0] wr_data,
     // status
-    output logic              init_done,
-    output scrub_report_t     scrub_report
+    output logic                       init_done,
+    output scrub_report_t              scrub_report
 );
 
   localparam int unsigned SEGMENTS = segment_count(WIDTH);

@@ -11,53 +11,53 @@ module vhq_reconf
     parameter int unsigned NUM_PORTS       = 16,
     parameter int unsigned GROUPS_PER_PORT = 16
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    output logic                                             reconf_init_done,
-    output logic                                             active_bank,
+    input logic clk,
+    input logic rst_n,
+    output logic reconf_init_done,
+    output logic active_bank,
     // subscriber table
-    input  logic                                             csel_reconf_subcfg_rd_en,
-    input  logic                                             csel_reconf_subcfg_bank,
-    input  logic           [  SUB_W-1:0]                     csel_reconf_subcfg_sub,
-    output sub_cfg_t                                         reconf_csel_subcfg,
+    input logic csel_reconf_subcfg_rd_en,
+    input logic csel_reconf_subcfg_bank,
+    input logic [SUB_W-1:0] csel_reconf_subcfg_sub,
+    output sub_cfg_t reconf_csel_subcfg,
     // subscriber table, active bank, for group migration
-    input  logic                                             move_reconf_subcfg_rd_en = 1'b0,
-    input  logic                                             move_reconf_subcfg_bank = 1'b0,
-    input  logic           [  SUB_W-1:0]                     move_reconf_subcfg_sub = '0,
-    output logic                                             reconf_move_subcfg_grant,
-    output logic                                             reconf_move_subcfg_valid,
-    output sub_cfg_t                                         reconf_move_subcfg,
+    input logic move_reconf_subcfg_rd_en = 1'b0,
+    input logic move_reconf_subcfg_bank = 1'b0,
+    input logic [SUB_W-1:0] move_reconf_subcfg_sub = '0,
+    output logic reconf_move_subcfg_grant,
+    output logic reconf_move_subcfg_valid,
+    output sub_cfg_t reconf_move_subcfg,
     // group table
-    input  logic                                             port_reconf_grpcfg_rd_en,
-    input  logic                                             port_reconf_grpcfg_bank,
-    input  logic           [GROUP_W-1:0]                     port_reconf_grpcfg_group,
-    output group_cfg_t                                       reconf_port_grpcfg,
+    input logic port_reconf_grpcfg_rd_en,
+    input logic port_reconf_grpcfg_bank,
+    input logic [GROUP_W-1:0] port_reconf_grpcfg_group,
+    output group_cfg_t reconf_port_grpcfg,
     // group rows of the new active bank, as the commit copies them
-    output logic                                             reconf_bind_cfg_valid,
-    output logic           [GROUP_W-1:0]                     reconf_bind_cfg_group,
-    output group_mode_e                                      reconf_bind_cfg_mode,
+    output logic reconf_bind_cfg_valid,
+    output logic [GROUP_W-1:0] reconf_bind_cfg_group,
+    output group_mode_e reconf_bind_cfg_mode,
     // class profiles and port configuration, both banks
-    output class_profile_t [        1:0][CLASS_PROFILES-1:0] reconf_class_profile,
-    output port_cfg_t      [        1:0][     NUM_PORTS-1:0] reconf_port_cfg,
-    input  logic           [        1:0]                     port_reconf_bank_busy,
+    output class_profile_t [1:0][CLASS_PROFILES-1:0] reconf_class_profile,
+    output port_cfg_t [1:0][NUM_PORTS-1:0] reconf_port_cfg,
+    input logic [1:0] port_reconf_bank_busy,
     // subscriber rows of the new active bank, as the commit copies them
-    output logic                                             reconf_dwrr_subcfg_valid,
-    output logic           [  SUB_W-1:0]                     reconf_dwrr_subcfg_sub,
-    output sub_cfg_t                                         reconf_dwrr_subcfg,
-    input  logic                                             dwrr_reconf_refile_busy = 1'b0,
+    output logic reconf_dwrr_subcfg_valid,
+    output logic [SUB_W-1:0] reconf_dwrr_subcfg_sub,
+    output sub_cfg_t reconf_dwrr_subcfg,
+    input logic dwrr_reconf_refile_busy = 1'b0,
     // commit
-    input  logic                                             csr_reconf_commit,
-    output logic                                             reconf_csr_commit_busy,
-    output logic                                             reconf_csr_commit_done,
-    output logic                                             reconf_csr_commit_refused,
+    input logic csr_reconf_commit,
+    output logic reconf_csr_commit_busy,
+    output logic reconf_csr_commit_done,
+    output logic reconf_csr_commit_refused,
     // indirect access (TBL_SUB_CFG to TBL_PORT_CFG_ACT)
-    input  logic                                             csr_reconf_ind_valid,
-    input  ind_req_t                                         csr_reconf_ind,
-    output logic                                             reconf_csr_ind_valid,
-    output ind_rsp_t                                         reconf_csr_ind,
+    input logic csr_reconf_ind_valid,
+    input ind_req_t csr_reconf_ind,
+    output logic reconf_csr_ind_valid,
+    output ind_rsp_t reconf_csr_ind,
     // errors
-    output logic                                             reconf_errlog_valid,
-    output err_rec_t                                         reconf_errlog_rec,
+    output logic reconf_errlog_valid,
+    output err_rec_t reconf_errlog_rec,
     output vhq_ram_pkg::scrub_report_t [3:0] reconf_integ_scrub
 );
 
@@ -290,11 +290,11 @@ module vhq_reconf
 
   // The group table has no migration reader
   logic unused_group_aux;
-  assign unused_group_aux = ^{group_aux_grant, group_aux_valid, group_aux_data};
+  assign unused_group_aux   = ^{group_aux_grant, group_aux_valid, group_aux_data};
 
-  assign reconf_csel_subcfg  = sub_cfg_t'(sub_unit_data);
-  assign reconf_port_grpcfg  = group_cfg_t'(group_unit_data);
-  assign reconf_move_subcfg  = sub_cfg_t'(sub_move_data);
+  assign reconf_csel_subcfg = sub_cfg_t'(sub_unit_data);
+  assign reconf_port_grpcfg = group_cfg_t'(group_unit_data);
+  assign reconf_move_subcfg = sub_cfg_t'(sub_move_data);
 
   // ---------------------------------------------------------------------------
   // Class profiles and port configuration
@@ -519,7 +519,7 @@ module vhq_reconf
   assign reconf_dwrr_subcfg = sub_cfg_t'(sub_seq_data);
   assign reconf_bind_cfg_valid = seq_copy_group;
   assign reconf_bind_cfg_group = GROUP_W'(group_seq_row);
-  assign reconf_bind_cfg_mode  = group_mode_e'(group_seq_data[GROUP_BITS-1-:$bits(group_mode_e)]);
+  assign reconf_bind_cfg_mode = group_mode_e'(group_seq_data[GROUP_BITS-1-:$bits(group_mode_e)]);
   assign group_wr_addr = seq_copy_group ? group_seq_row : GROUP_ADDR_W'(ind_row_q);
   assign group_wr_data = seq_copy_group ? group_seq_data : ind_data_q[GROUP_BITS-1:0];
 

@@ -10,30 +10,30 @@ module vhq_shaper_map
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    output logic                        map_init_done,
-    input  logic                        active_bank,
-    input  logic                        copy_start,
-    output logic                        copy_busy,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    output logic                                              map_init_done,
+    input  logic                                              active_bank,
+    input  logic                                              copy_start,
+    output logic                                              copy_busy,
     // profile numbers written to the shadow configuration
-    input  logic                        cfg_write_valid,
-    input  logic                        cfg_write_group,
-    input  logic [           SUB_W-1:0] cfg_write_row,
-    input  logic [SHAPER_PROFILE_W-1:0] cfg_write_profile,
-    input  logic                        cfg_write_hold,
-    output logic                        cfg_write_dropped,
+    input  logic                                              cfg_write_valid,
+    input  logic                                              cfg_write_group,
+    input  logic                       [           SUB_W-1:0] cfg_write_row,
+    input  logic                       [SHAPER_PROFILE_W-1:0] cfg_write_profile,
+    input  logic                                              cfg_write_hold,
+    output logic                                              cfg_write_dropped,
     // lookup, answered in the next cycle
-    input  logic                        lookup_valid,
-    input  logic                        lookup_bank,
-    input  logic [           SUB_W-1:0] lookup_sub,
-    input  logic [         GROUP_W-1:0] lookup_group,
-    output logic [SHAPER_PROFILE_W-1:0] lookup_sub_profile,
-    output logic [SHAPER_PROFILE_W-1:0] lookup_group_profile,
+    input  logic                                              lookup_valid,
+    input  logic                                              lookup_bank,
+    input  logic                       [           SUB_W-1:0] lookup_sub,
+    input  logic                       [         GROUP_W-1:0] lookup_group,
+    output logic                       [SHAPER_PROFILE_W-1:0] lookup_sub_profile,
+    output logic                       [SHAPER_PROFILE_W-1:0] lookup_group_profile,
     // RAM errors
-    output logic [                 3:0] ram_corrected,
-    output logic [                 3:0] ram_uncorrectable,
-    output vhq_ram_pkg::scrub_report_t [3:0] map_scrub
+    output logic                       [                 3:0] ram_corrected,
+    output logic                       [                 3:0] ram_uncorrectable,
+    output vhq_ram_pkg::scrub_report_t [                 3:0] map_scrub
 );
 
   localparam int unsigned SUB_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;

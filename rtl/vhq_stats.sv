@@ -8,24 +8,24 @@ module vhq_stats
 #(
     parameter int unsigned NUM_SUBS = 2048
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // charges, one per decision
-    input  logic                           port_stats_charge_valid,
-    input  stats_charge_t                  port_stats_charge,
+    input  logic                                        port_stats_charge_valid,
+    input  stats_charge_t                               port_stats_charge,
     // table access
-    input  logic                           csr_stats_ind_valid,
-    input  ind_req_t                       csr_stats_ind,
-    output logic                           stats_csr_ind_valid,
-    output ind_rsp_t                       stats_csr_ind,
+    input  logic                                        csr_stats_ind_valid,
+    input  ind_req_t                                    csr_stats_ind,
+    output logic                                        stats_csr_ind_valid,
+    output ind_rsp_t                                    stats_csr_ind,
     // unit registers
-    input  unit_reg_req_t                  csr_stats_reg,
-    output unit_reg_rsp_t                  stats_csr_reg,
-    output logic          [IRQ_CAUSES-1:0] stats_csr_irq,
+    input  unit_reg_req_t                               csr_stats_reg,
+    output unit_reg_rsp_t                               stats_csr_reg,
+    output logic                       [IRQ_CAUSES-1:0] stats_csr_irq,
     // errors
-    output logic                           stats_errlog_valid,
-    output err_rec_t                       stats_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [CLASSES-1:0] stats_integ_scrub
+    output logic                                        stats_errlog_valid,
+    output err_rec_t                                    stats_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [   CLASSES-1:0] stats_integ_scrub
 );
 
   localparam int unsigned ROW_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;

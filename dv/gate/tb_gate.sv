@@ -11,9 +11,9 @@ module tb_gate;
   parameter int unsigned NUM_PORTS = 4;
 
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int          TOD_STEP   = 2;
-  localparam int          TOD_LAG    = 2;
-  localparam int          FIT_LATENCY = 6;
+  localparam int TOD_STEP = 2;
+  localparam int TOD_LAG = 2;
+  localparam int FIT_LATENCY = 6;
 
   logic clk;
   logic rst_n;
@@ -27,34 +27,34 @@ module tb_gate;
   // Design
   // ---------------------------------------------------------------------------
 
-  logic                                                 gate_init_done;
-  logic          [TOD_W-1:0]                            tod_ns;
-  port_cfg_t     [1:0][NUM_PORTS-1:0]                   reconf_port_cfg;
-  unit_reg_req_t                                        csr_unit_reg;
-  unit_reg_rsp_t                                        gate_csr_reg;
-  logic          [IRQ_CAUSES-1:0]                       gate_csr_irq;
-  logic                                                 csr_gate_ind_valid;
-  ind_req_t                                             csr_gate_ind;
-  logic                                                 gate_csr_ind_valid;
-  ind_rsp_t                                             gate_csr_ind;
-  logic                                                 gate_errlog_valid;
-  err_rec_t                                             gate_errlog_rec;
-  logic          [NUM_PORTS-1:0]                        gate_port_gated;
-  logic          [NUM_PORTS-1:0][CLASSES-1:0]           gate_port_open;
-  logic          [NUM_PORTS-1:0][CLASSES-1:0]           gate_port_lead;
-  logic          [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] gate_port_open_time;
-  logic          [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] gate_port_close_time;
-  logic                                                 port_gate_fit_valid;
-  logic          [PORT_IDX_W-1:0]                       port_gate_fit_port;
-  logic          [CLASS_W-1:0]                          port_gate_fit_class;
-  logic          [LEN_W-1:0]                            port_gate_fit_length;
-  rate_e                                                port_gate_fit_rate;
-  logic          [LATENCY_NS_W-1:0]                     port_gate_fit_latency;
-  logic          [GTIME_W-1:0]                          port_gate_fit_now;
-  logic                                                 gate_port_fit_valid;
-  logic                                                 gate_port_fit;
-  logic          [PORT_IDX_W-1:0]                       gate_port_fit_port;
-  logic          [CLASS_W-1:0]                          gate_port_fit_class;
+  logic                                                         gate_init_done;
+  logic          [       TOD_W-1:0]                             tod_ns;
+  port_cfg_t     [             1:0][NUM_PORTS-1:0]              reconf_port_cfg;
+  unit_reg_req_t                                                csr_unit_reg;
+  unit_reg_rsp_t                                                gate_csr_reg;
+  logic          [  IRQ_CAUSES-1:0]                             gate_csr_irq;
+  logic                                                         csr_gate_ind_valid;
+  ind_req_t                                                     csr_gate_ind;
+  logic                                                         gate_csr_ind_valid;
+  ind_rsp_t                                                     gate_csr_ind;
+  logic                                                         gate_errlog_valid;
+  err_rec_t                                                     gate_errlog_rec;
+  logic          [   NUM_PORTS-1:0]                             gate_port_gated;
+  logic          [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_port_open;
+  logic          [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_port_lead;
+  logic          [   NUM_PORTS-1:0][  CLASSES-1:0][GTIME_W-1:0] gate_port_open_time;
+  logic          [   NUM_PORTS-1:0][  CLASSES-1:0][GTIME_W-1:0] gate_port_close_time;
+  logic                                                         port_gate_fit_valid;
+  logic          [  PORT_IDX_W-1:0]                             port_gate_fit_port;
+  logic          [     CLASS_W-1:0]                             port_gate_fit_class;
+  logic          [       LEN_W-1:0]                             port_gate_fit_length;
+  rate_e                                                        port_gate_fit_rate;
+  logic          [LATENCY_NS_W-1:0]                             port_gate_fit_latency;
+  logic          [     GTIME_W-1:0]                             port_gate_fit_now;
+  logic                                                         gate_port_fit_valid;
+  logic                                                         gate_port_fit;
+  logic          [  PORT_IDX_W-1:0]                             gate_port_fit_port;
+  logic          [     CLASS_W-1:0]                             gate_port_fit_class;
 
   vhq_gate #(
       .NUM_PORTS(NUM_PORTS)
@@ -99,14 +99,14 @@ module tb_gate;
   gate_model model;
   string     test_name;
   int        errors;
-  longint    tod_seen[$];
-  int        latency[NUM_PORTS];
+  longint    tod_seen           [        $];
+  int        latency            [NUM_PORTS];
   int        lead_ns;
   int        horizon_ns;
   bit        check_on;
-  bit        loose[NUM_PORTS];
+  bit        loose              [NUM_PORTS];
   bit        fit_random;
-  int        fit_rate_of[NUM_PORTS];
+  int        fit_rate_of        [NUM_PORTS];
 
   longint    count_open_checks;
   longint    count_close_exact;
@@ -119,7 +119,7 @@ module tb_gate;
   longint    count_fit_cautious;
   int        irq_switch_count;
   int        irq_error_count;
-  err_rec_t  errlog[$];
+  err_rec_t  errlog             [        $];
 
   function automatic void fail(input string message);
     errors++;
@@ -190,9 +190,11 @@ module tb_gate;
           window     = u_dut.gate_port_window[port][cls];
           count_open_checks++;
           if (rtl_open && !model_open) begin
-            fail($sformatf("port %0d class %0d open at %0d, closed in the model", port, cls, wire_at));
+            fail($sformatf("port %0d class %0d open at %0d, closed in the model", port, cls, wire_at
+                 ));
           end else if (!loose[port] && rtl_open != model_open) begin
-            fail($sformatf("port %0d class %0d closed at %0d, open in the model", port, cls, wire_at));
+            fail($sformatf("port %0d class %0d closed at %0d, open in the model", port, cls, wire_at
+                 ));
           end
           if (loose[port]) continue;
 
@@ -200,13 +202,23 @@ module tb_gate;
             model_close = model.next_change(port, cls, wire_at, 1'b0);
             if (model_close >= 0) begin
               if (time_before(GTIME_W'(model_close), window.close_time))
-                fail($sformatf("port %0d class %0d close %0d after the model's %0d", port, cls,
-                               window.close_time, GTIME_W'(model_close)));
+                fail($sformatf(
+                     "port %0d class %0d close %0d after the model's %0d",
+                     port,
+                     cls,
+                     window.close_time,
+                     GTIME_W'(model_close)
+                     ));
               if (window.close_known) begin
                 count_close_exact++;
                 if (window.close_time != GTIME_W'(model_close))
-                  fail($sformatf("port %0d class %0d known close %0d, model %0d", port, cls,
-                                 window.close_time, GTIME_W'(model_close)));
+                  fail($sformatf(
+                       "port %0d class %0d known close %0d, model %0d",
+                       port,
+                       cls,
+                       window.close_time,
+                       GTIME_W'(model_close)
+                       ));
               end
             end
           end
@@ -217,21 +229,41 @@ module tb_gate;
             if (window.valid && time_before(GTIME_W'(wire_at), window.open_time)) begin
               count_next_exact++;
               if (window.open_time != GTIME_W'(model_next))
-                fail($sformatf("port %0d class %0d next opening %0d, model %0d", port, cls,
-                               window.open_time, GTIME_W'(model_next)));
-              if (window.close_known &&
-                  window.close_time != GTIME_W'(model.next_change(port, cls, model_next, 1'b0)))
-                fail($sformatf("port %0d class %0d next close %0d differs from the model", port,
-                               cls, window.close_time));
+                fail($sformatf(
+                     "port %0d class %0d next opening %0d, model %0d",
+                     port,
+                     cls,
+                     window.open_time,
+                     GTIME_W'(model_next)
+                     ));
+              if (window.close_known && window.close_time != GTIME_W'(model.next_change(
+                      port, cls, model_next, 1'b0
+                  )))
+                fail($sformatf(
+                     "port %0d class %0d next close %0d differs from the model",
+                     port,
+                     cls,
+                     window.close_time
+                     ));
             end
             count_lead_checks++;
             if (gate_port_lead[port][cls] && !model_lead)
-              fail($sformatf("port %0d class %0d announced at %0d, model opens at %0d", port, cls,
-                             wire_at, model_next));
+              fail($sformatf(
+                   "port %0d class %0d announced at %0d, model opens at %0d",
+                   port,
+                   cls,
+                   wire_at,
+                   model_next
+                   ));
             if (!gate_port_lead[port][cls] && model_lead) begin
               if (window.valid && time_before(GTIME_W'(wire_at), window.open_time))
-                fail($sformatf("port %0d class %0d not announced at %0d, opens at %0d", port, cls,
-                               wire_at, model_next));
+                fail($sformatf(
+                     "port %0d class %0d not announced at %0d, opens at %0d",
+                     port,
+                     cls,
+                     wire_at,
+                     model_next
+                     ));
               else count_lead_unknown++;
             end
           end else if (gate_port_lead[port][cls]) begin
@@ -298,8 +330,8 @@ module tb_gate;
         fit_last = gate_port_fit;
         if (gate_port_fit_port != PORT_IDX_W'(ask.port) || gate_port_fit_class != CLASS_W'(ask.cls))
           fail("fit answer for another port or class");
-        expect_fit = !ask.gated || model.fits(ask.port, ask.cls, ask.wire_now, ask.length,
-                                              ask.rate);
+        expect_fit = !ask.gated ||
+            model.fits(ask.port, ask.cls, ask.wire_now, ask.length, ask.rate);
         if (ask.loose) expect_fit = gate_port_fit;
         if (gate_port_fit) count_fit_yes++;
         else count_fit_no++;
@@ -307,16 +339,29 @@ module tb_gate;
           longint start;
           longint close;
           void'(model.window_for(ask.port, ask.cls, ask.wire_now, start, close));
-          fail($sformatf("port %0d class %0d length %0d rate %0d fits at %0d, window %0d to %0d",
-                         ask.port, ask.cls, ask.length, ask.rate, ask.wire_now, start, close));
+          fail($sformatf(
+               "port %0d class %0d length %0d rate %0d fits at %0d, window %0d to %0d",
+               ask.port,
+               ask.cls,
+               ask.length,
+               ask.rate,
+               ask.wire_now,
+               start,
+               close
+               ));
         end else if (!gate_port_fit && expect_fit) begin
           longint start;
           longint close;
-          if (ask.gated && ask.window.valid && ask.window.close_known &&
-              model.window_for(ask.port, ask.cls, ask.wire_now, start, close) &&
-              ask.window.close_time == GTIME_W'(close) && ask.window.open_time == GTIME_W'(start))
-            fail($sformatf("port %0d class %0d length %0d refused in a known window", ask.port,
-                           ask.cls, ask.length));
+          if (ask.gated && ask.window.valid && ask.window.close_known && model.window_for(
+                  ask.port, ask.cls, ask.wire_now, start, close
+              ) && ask.window.close_time == GTIME_W'(close) &&
+                  ask.window.open_time == GTIME_W'(start))
+            fail($sformatf(
+                 "port %0d class %0d length %0d refused in a known window",
+                 ask.port,
+                 ask.cls,
+                 ask.length
+                 ));
           else count_fit_cautious++;
         end else if (ask.gated) begin
           count_fit_exact++;
@@ -331,8 +376,8 @@ module tb_gate;
       if (rst_n && fit_random && ($urandom_range(3) == 0)) begin
         int port;
         port = $urandom_range(NUM_PORTS - 1);
-        fit_send(port, $urandom_range(CLASSES - 1), $urandom_range(9216, 64),
-                 fit_rate_of[port], now_ns());
+        fit_send(port, $urandom_range(CLASSES - 1), $urandom_range(9216, 64), fit_rate_of[port],
+                 now_ns());
       end
     end
   end
@@ -388,8 +433,8 @@ module tb_gate;
   task automatic list_write(input int port, input int entry, input byte gates,
                             input longint interval, input bit expect_error = 1'b0);
     ind_rsp_t answer;
-    ind_access(TBL_GATE_LIST, port * GATE_ENTRIES + entry, 1'b1,
-               IND_DATA_W'({32'(interval), gates}), answer);
+    ind_access(TBL_GATE_LIST, port * GATE_ENTRIES + entry, 1'b1, IND_DATA_W'({32'(interval), gates
+               }), answer);
     if (answer.error != expect_error)
       fail($sformatf("list write port %0d entry %0d error %0d", port, entry, answer.error));
   endtask
@@ -433,7 +478,8 @@ module tb_gate;
     end
     shape = $urandom_range(2);
     if (shape == 1) list.cycle_time = total + $urandom_range(longest, 1);
-    else if (shape == 2 && length > 1) list.cycle_time = total - $urandom_range(list.interval[length-1], 1);
+    else if (shape == 2 && length > 1)
+      list.cycle_time = total - $urandom_range(list.interval[length-1], 1);
     else list.cycle_time = total;
     return list;
   endfunction
@@ -465,8 +511,8 @@ module tb_gate;
 
   task automatic start_unit();
     logic [31:0] data;
-    rst_n                 = 1'b0;
-    tod_ns                = 64'(1_000_000 + $urandom_range(1000));
+    rst_n  = 1'b0;
+    tod_ns = 64'(1_000_000 + $urandom_range(1000));
     if (test_name == "far_base") tod_ns = (64'(1) << 32) - 64'(40_000 + $urandom_range(1000));
     csr_unit_reg          = '0;
     csr_gate_ind_valid    = 1'b0;
@@ -515,13 +561,13 @@ module tb_gate;
 
   // Lists replaced at base times while they run, several times per port
   task automatic test_swap();
-    longint              take[NUM_PORTS];
-    longint              first_take;
-    logic [IND_DATA_W-1:0] row;
-    logic [31:0]         data;
-    int                  swaps;
-    list_t               lists[NUM_PORTS];
-    ind_rsp_t            answer;
+    longint                    take       [NUM_PORTS];
+    longint                    first_take;
+    logic     [IND_DATA_W-1:0] row;
+    logic     [          31:0] data;
+    int                        swaps;
+    list_t                     lists      [NUM_PORTS];
+    ind_rsp_t                  answer;
 
     for (int port = 0; port < NUM_PORTS; port++) begin
       lists[port] = make_list($urandom_range(10, 2), 200, 1200);
@@ -569,7 +615,7 @@ module tb_gate;
 
   // The reference document's worked example at both rates, and the exact edge
   task automatic test_fit_example();
-    list_t  list[3];
+    list_t list[3];
     longint take[3];
     longint opening[3];
     longint window_ns[3];
@@ -615,11 +661,11 @@ module tb_gate;
 
   // Entries of the smallest interval, among long ones and alone
   task automatic test_min_interval();
-    list_t  mixed;
-    list_t  dense;
-    longint take[2];
-    logic [31:0] data;
-    bit     late_seen;
+    list_t         mixed;
+    list_t         dense;
+    longint        take      [2];
+    logic   [31:0] data;
+    bit            late_seen;
 
     for (int entry = 0; entry < 24; entry++) begin
       case (entry % 4)
@@ -659,8 +705,9 @@ module tb_gate;
     if (!data[1]) fail("a list of 1 ns entries did not set LATE");
     if (data[0]) fail("a list with 700 ns entries set LATE");
     late_seen = 1'b0;
-    foreach (errlog[i]) if (errlog[i].cause == ERR_GATE_LATE && errlog[i].index[ENTRY_W+:PORT_W] == 1)
-      late_seen = 1'b1;
+    foreach (errlog[i])
+      if (errlog[i].cause == ERR_GATE_LATE && errlog[i].index[ENTRY_W+:PORT_W] == 1)
+        late_seen = 1'b1;
     if (!late_seen) fail("no late record");
     if (irq_error_count == 0) fail("no error interrupt for the late list");
     reg_write(GREG_LATE, 32'h2);
@@ -671,10 +718,10 @@ module tb_gate;
 
   // Registers, refused requests and table limits
   task automatic test_regs();
-    logic [31:0] data;
-    ind_rsp_t    answer;
-    list_t       list;
-    longint      take;
+    logic     [31:0] data;
+    ind_rsp_t        answer;
+    list_t           list;
+    longint          take;
 
     reg_write(GREG_LEAD, 32'h1234_5678, 4'b0011);
     reg_read(GREG_LEAD, data);
@@ -739,15 +786,15 @@ module tb_gate;
   // A list row that cannot be corrected stops its port, and a corrected one
   // does not
   task automatic test_halt();
-    list_t       list[NUM_PORTS];
-    list_t       again;
-    longint      take[NUM_PORTS];
-    longint      last_take;
-    longint      restart_base;
-    logic [31:0] data;
-    int          errors_before;
-    bit          seen_list;
-    bit          seen_corrected;
+    list_t         list           [NUM_PORTS];
+    list_t         again;
+    longint        take           [NUM_PORTS];
+    longint        last_take;
+    longint        restart_base;
+    logic   [31:0] data;
+    int            errors_before;
+    bit            seen_list;
+    bit            seen_corrected;
 
     last_take = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -774,7 +821,8 @@ module tb_gate;
     seen_corrected = 1'b0;
     foreach (errlog[i]) begin
       if (errlog[i].cause == ERR_GATE_LIST && errlog[i].ram == GATE_RAM_LIST &&
-          errlog[i].index == QUEUE_W'(1)) seen_list = 1'b1;
+          errlog[i].index == QUEUE_W'(1))
+        seen_list = 1'b1;
       if (errlog[i].cause == ERR_RAM_CORRECTED && errlog[i].index == QUEUE_W'(256))
         seen_corrected = 1'b1;
     end
@@ -800,12 +848,12 @@ module tb_gate;
   // The time of day crosses 2^32 ns, a base time lies 2^33 ns ahead, and a
   // list is replaced across the crossing
   task automatic test_far_base();
-    list_t       list[3];
-    list_t       next;
-    longint      take[3];
-    longint      swap_take;
-    longint      later_take;
-    logic [31:0] data;
+    list_t         list       [3];
+    list_t         next;
+    longint        take       [3];
+    longint        swap_take;
+    longint        later_take;
+    logic   [31:0] data;
 
     for (int port = 0; port < 3; port++) list[port] = make_list($urandom_range(6, 2), 300, 1500);
     schedule(0, list[0], now_ns() + (longint'(1) << 33), take[0]);
@@ -838,12 +886,12 @@ module tb_gate;
   // Reset while lists run and fit requests flow, an access in the first cycle
   // after it, and new lists after it
   task automatic test_reset();
-    list_t           list;
-    longint          take;
-    longint          last_take;
-    logic [31:0]     data;
-    ind_rsp_t        answer;
-    logic [IND_DATA_W-1:0] row;
+    list_t                     list;
+    longint                    take;
+    longint                    last_take;
+    logic     [          31:0] data;
+    ind_rsp_t                  answer;
+    logic     [IND_DATA_W-1:0] row;
 
     last_take = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -911,7 +959,8 @@ module tb_gate;
     end
   end
 
-  task automatic flip(input int unsigned bank, input int unsigned row, input int unsigned bit_index);
+  task automatic flip(input int unsigned bank, input int unsigned row,
+                      input int unsigned bit_index);
     flip_bank = bank;
     flip_row  = row;
     flip_bit  = bit_index;

@@ -8,12 +8,12 @@ module tb_gate_top;
 
   parameter bit GATES_EN = 1'b1;
 
-  localparam logic [15:0] REG_STATUS   = 16'h008;
+  localparam logic [15:0] REG_STATUS = 16'h008;
   localparam logic [15:0] REG_IND_ADDR = 16'h080;
-  localparam logic [15:0] REG_IND_CMD  = 16'h084;
+  localparam logic [15:0] REG_IND_CMD = 16'h084;
   localparam logic [15:0] REG_IND_DATA = 16'h100;
-  localparam logic [15:0] GATE_FIRST   = 16'h240;
-  localparam logic [15:0] GATE_LAST    = 16'h2BC;
+  localparam logic [15:0] GATE_FIRST = 16'h240;
+  localparam logic [15:0] GATE_LAST = 16'h2BC;
 
   logic clk;
   logic rst_n;
@@ -27,30 +27,30 @@ module tb_gate_top;
   // Design
   // ---------------------------------------------------------------------------
 
-  logic [     TOD_W-1:0]              tod_ns;
-  logic                               awvalid;
-  logic                               awready;
-  logic [AXI_ADDR_W-1:0]              awaddr;
-  logic                               wvalid;
-  logic                               wready;
-  logic [AXI_DATA_W-1:0]              wdata;
-  logic [AXI_DATA_W/8-1:0]            wstrb;
-  logic                               bvalid;
-  logic                               bready;
-  logic [           1:0]              bresp;
-  logic                               arvalid;
-  logic                               arready;
-  logic [AXI_ADDR_W-1:0]              araddr;
-  logic                               rvalid;
-  logic                               rready;
-  logic [AXI_DATA_W-1:0]              rdata;
-  logic [           1:0]              rresp;
-  logic                               enq_ready;
-  logic                               deq_valid;
-  logic [   QUEUE_W-1:0]              deq_queue;
-  logic [    PORT_W-1:0]              deq_port;
-  logic [     TAG_W-1:0]              deq_tag;
-  logic                               irq;
+  logic [       TOD_W-1:0] tod_ns;
+  logic                    awvalid;
+  logic                    awready;
+  logic [  AXI_ADDR_W-1:0] awaddr;
+  logic                    wvalid;
+  logic                    wready;
+  logic [  AXI_DATA_W-1:0] wdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+  logic                    bvalid;
+  logic                    bready;
+  logic [             1:0] bresp;
+  logic                    arvalid;
+  logic                    arready;
+  logic [  AXI_ADDR_W-1:0] araddr;
+  logic                    rvalid;
+  logic                    rready;
+  logic [  AXI_DATA_W-1:0] rdata;
+  logic [             1:0] rresp;
+  logic                    enq_ready;
+  logic                    deq_valid;
+  logic [     QUEUE_W-1:0] deq_queue;
+  logic [      PORT_W-1:0] deq_port;
+  logic [       TAG_W-1:0] deq_tag;
+  logic                    irq;
 
   vhq_top #(
       .NUM_SUBS (128),

@@ -15,13 +15,13 @@ package vhq_gate_model_pkg;
     longint take_time;
     longint cycle_time;
     int     length;
-    byte    gates[$];
-    longint interval[$];
+    byte    gates      [$];
+    longint interval   [$];
 
     // Entry spans after cutting at the cycle end and stretching the last
-    longint seg_start[$];
-    longint seg_end[$];
-    byte    seg_gates[$];
+    longint seg_start  [$];
+    longint seg_end    [$];
+    byte    seg_gates  [$];
 
     function void build();
       longint offset;
@@ -65,8 +65,8 @@ package vhq_gate_model_pkg;
 
   class gate_model;
     int      num_ports;
-    gate_run runs[][$];
-    longint  search_limit = 64'd2_000_000;
+    gate_run runs        [][$];
+    longint  search_limit       = 64'd2_000_000;
 
     function new(input int ports);
       num_ports = ports;

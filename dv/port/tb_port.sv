@@ -29,38 +29,38 @@ module tb_port;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                              sched_enable;
-  logic                              active_bank;
-  logic        [  TOD_W-1:0]         tod_ns;
-  logic        [     NP-1:0]         port_xoff;
-  logic        [     NP-1:0][   7:0] pfc_pause;
-  logic        [     NP-1:0][   7:0] gate_port_open;
-  logic        [     NP-1:0][   7:0] gate_port_lead;
-  logic        [     NP-1:0]         gate_port_gated;
-  logic        [     NP-1:0][7:0][31:0] gate_port_open_time;
-  logic        [     NP-1:0][7:0][31:0] gate_port_close_time;
-  logic                              port_gate_fit_valid;
-  logic        [ PORT_W-1:0]         port_gate_fit_port;
-  logic        [CLASS_W-1:0]         port_gate_fit_class;
-  logic        [  LEN_W-1:0]         port_gate_fit_length;
-  rate_e                             port_gate_fit_rate;
-  logic        [LATENCY_NS_W-1:0]    port_gate_fit_latency;
-  logic        [         31:0]       port_gate_fit_now;
-  logic                              gate_port_fit_valid;
-  logic                              gate_port_fit;
-  logic        [ PORT_W-1:0]         gate_port_fit_port;
-  logic        [CLASS_W-1:0]         gate_port_fit_class;
-  logic                              port_csel_serve_valid;
-  logic                              port_csel_serve_ready;
-  decide_t                           port_csel_serve;
-  logic                              port_qtab_decide_valid;
-  logic                              port_qtab_decide_ready;
-  decide_t                           port_qtab_decide;
+  logic                                  sched_enable;
+  logic                                  active_bank;
+  logic    [       TOD_W-1:0]            tod_ns;
+  logic    [          NP-1:0]            port_xoff;
+  logic    [          NP-1:0][7:0]       pfc_pause;
+  logic    [          NP-1:0][7:0]       gate_port_open;
+  logic    [          NP-1:0][7:0]       gate_port_lead;
+  logic    [          NP-1:0]            gate_port_gated;
+  logic    [          NP-1:0][7:0][31:0] gate_port_open_time;
+  logic    [          NP-1:0][7:0][31:0] gate_port_close_time;
+  logic                                  port_gate_fit_valid;
+  logic    [      PORT_W-1:0]            port_gate_fit_port;
+  logic    [     CLASS_W-1:0]            port_gate_fit_class;
+  logic    [       LEN_W-1:0]            port_gate_fit_length;
+  rate_e                                 port_gate_fit_rate;
+  logic    [LATENCY_NS_W-1:0]            port_gate_fit_latency;
+  logic    [            31:0]            port_gate_fit_now;
+  logic                                  gate_port_fit_valid;
+  logic                                  gate_port_fit;
+  logic    [      PORT_W-1:0]            gate_port_fit_port;
+  logic    [     CLASS_W-1:0]            gate_port_fit_class;
+  logic                                  port_csel_serve_valid;
+  logic                                  port_csel_serve_ready;
+  decide_t                               port_csel_serve;
+  logic                                  port_qtab_decide_valid;
+  logic                                  port_qtab_decide_ready;
+  decide_t                               port_qtab_decide;
 
   // Every decision is answered by the shaper role a cycle after the queue
   // table takes it, never shaped
-  logic                              answer_valid_q;
-  logic        [GROUP_W-1:0]         answer_group_q;
+  logic                                  answer_valid_q;
+  logic    [     GROUP_W-1:0]            answer_group_q;
 
   always_ff @(posedge clk) begin
     answer_valid_q <= rst_n && port_qtab_decide_valid && port_qtab_decide_ready;
@@ -171,19 +171,19 @@ module tb_port;
   int unsigned run_cycles = 20000;
   int unsigned max_frame = 1518;
   int unsigned errors = 0;
-  bit          refill                [NG];
-  int unsigned frame_min             [NG];
-  int unsigned frame_max             [NG];
-  int unsigned class_choice          [NG] [ $];
-  bit          tier_of               [NG];
+  bit          refill                    [NG];
+  int unsigned frame_min                 [NG];
+  int unsigned frame_max                 [NG];
+  int unsigned class_choice              [NG] [ $];
+  bit          tier_of                   [NG];
 
   // ---------------------------------------------------------------------------
   // Configuration model
   // ---------------------------------------------------------------------------
 
-  int unsigned recip                 [ 2] [NG];
-  rate_e       rate                  [ 2] [NP];
-  int unsigned lead_ns               [ 2] [NP];
+  int unsigned recip                     [ 2] [NG];
+  rate_e       rate                      [ 2] [NP];
+  int unsigned lead_ns                   [ 2] [NP];
   logic        grpcfg_valid;
 
   always_comb begin
@@ -212,55 +212,55 @@ module tb_port;
     longint unsigned due;
   } pending_t;
 
-  frame_t                                   frames               [  NG] [ $];
-  bit                                       active               [  NG];
-  bit                                       in_flight            [  NG];
-  bit                                       announced            [  NG];
-  bit                                       reselect_out         [  NG];
-  longint unsigned                          changed_at           [  NG];
-  logic            [             31:0]      model_start          [  NG];
-  logic            [             31:0]      model_finish         [  NG];
-  logic            [             39:0]      model_last           [  NG];
-  pending_t                                 records              [   $];
-  decide_t                                  served_copies        [   $];
+  frame_t                                   frames                    [  NG] [ $];
+  bit                                       active                    [  NG];
+  bit                                       in_flight                 [  NG];
+  bit                                       announced                 [  NG];
+  bit                                       reselect_out              [  NG];
+  longint unsigned                          changed_at                [  NG];
+  logic            [             31:0]      model_start               [  NG];
+  logic            [             31:0]      model_finish              [  NG];
+  logic            [             39:0]      model_last                [  NG];
+  pending_t                                 records                   [   $];
+  decide_t                                  served_copies             [   $];
   longint unsigned                          records_ahead_of_view = 0;
-  int unsigned                              backlog              [  NG] [ 8];
-  logic            [GROUP_W+CLASS_W:0]      backlog_events       [   $];
+  int unsigned                              backlog                   [  NG] [ 8];
+  logic            [GROUP_W+CLASS_W:0]      backlog_events            [   $];
   int unsigned                              next_sub = 0;
 
   // statistics
-  longint unsigned                          served_bytes         [  NG];
-  longint unsigned                          port_bytes           [  NP];
+  longint unsigned                          served_bytes              [  NG];
+  longint unsigned                          port_bytes                [  NP];
   longint unsigned                          decisions = 0;
-  longint unsigned                          port_decisions       [  NP];
+  longint unsigned                          port_decisions            [  NP];
   longint unsigned                          reselects = 0;
-  real                                      max_lead_dev         [  NG];
-  real                                      max_lag_dev          [  NG];
-  real                                      max_lead_excess      [  NG];
-  real                                      max_lag_excess       [  NG];
-  real                                      finish_rounding      [  NG];
-  real                                      start_rounding       [  NG];
-  longint unsigned                          last_fire            [  NP];
-  longint unsigned                          paced_model          [  NP];
-  longint unsigned                          exact_paced          [  NP];
-  longint                                   exact_lead_max       [  NP];
-  longint unsigned                          exact_restarts       [  NP];
-  logic            [             39:0]      vtime_seen           [  NP];
-  logic            [             31:0]      vtime_hist           [HIST] [NP];
-  logic            [           NP-1:0][7:0] pause_hist           [HIST];
-  logic            [           NP-1:0][7:0] gate_hist            [HIST];
+  real                                      max_lead_dev              [  NG];
+  real                                      max_lag_dev               [  NG];
+  real                                      max_lead_excess           [  NG];
+  real                                      max_lag_excess            [  NG];
+  real                                      finish_rounding           [  NG];
+  real                                      start_rounding            [  NG];
+  longint unsigned                          last_fire                 [  NP];
+  longint unsigned                          paced_model               [  NP];
+  longint unsigned                          exact_paced               [  NP];
+  longint                                   exact_lead_max            [  NP];
+  longint unsigned                          exact_restarts            [  NP];
+  logic            [             39:0]      vtime_seen                [  NP];
+  logic            [             31:0]      vtime_hist                [HIST] [NP];
+  logic            [           NP-1:0][7:0] pause_hist                [HIST];
+  logic            [           NP-1:0][7:0] gate_hist                 [HIST];
   longint unsigned                          epoch_steps = 0;
-  longint unsigned                          first_decide_at      [  NG];
-  int unsigned                              decide_order         [   $];
+  longint unsigned                          first_decide_at           [  NG];
+  int unsigned                              decide_order              [   $];
   longint unsigned                          bank_changed_at = 0;
   bit                                       window_open = 1'b0;
   bit                                       expect_errors = 1'b0;
-  err_rec_t                                 error_records        [   $];
-  longint unsigned                          wire_sum_ps          [  NP];
-  longint unsigned                          window_first_ps      [  NP];
-  longint unsigned                          window_first_sum     [  NP];
-  longint unsigned                          window_last_ps       [  NP];
-  longint unsigned                          window_last_sum      [  NP];
+  err_rec_t                                 error_records             [   $];
+  longint unsigned                          wire_sum_ps               [  NP];
+  longint unsigned                          window_first_ps           [  NP];
+  longint unsigned                          window_first_sum          [  NP];
+  longint unsigned                          window_last_ps            [  NP];
+  longint unsigned                          window_last_sum           [  NP];
   logic                                     fire_bank;
 
   function automatic logic [31:0] stamp_add(logic [31:0] start, int unsigned length,
@@ -550,7 +550,7 @@ module tb_port;
       cyc <= cyc + 1;
       for (int p = 0; p < NP; p++) vtime_hist[cyc%HIST][p] = vtime_now[p][31:0];
       pause_hist[cyc%HIST] = pfc_pause;
-      gate_hist[cyc%HIST] = gate_port_open & ~dut.g_gates.u_gate.gate_fit_block_q;
+      gate_hist[cyc%HIST]  = gate_port_open & ~dut.g_gates.u_gate.gate_fit_block_q;
 
       // virtual time never moves back
       for (int p = 0; p < NP; p++) begin
@@ -695,8 +695,9 @@ module tb_port;
 
       port_qtab_decide_ready <= ($urandom_range(99, 0) < ready_percent);
       // no draw at full rate, so the tests before this stream keep their seeds
-      port_csel_serve_ready <= (serve_ready_percent >= 100) ||
-                               ($urandom_range(99, 0) < serve_ready_percent);
+      port_csel_serve_ready <= (serve_ready_percent >= 100) || ($urandom_range(
+          99, 0
+      ) < serve_ready_percent);
       port_csel_reselect_ready <= ($urandom_range(99, 0) < 80);
 
       grpcfg_valid <= port_reconf_grpcfg_rd_en;
@@ -724,10 +725,10 @@ module tb_port;
   localparam int unsigned FIT_CYCLES = 6;
 
   typedef struct {
-    logic            fit;
+    logic               fit;
     logic [PORT_W-1:0]  port;
     logic [CLASS_W-1:0] cls;
-    longint unsigned due;
+    longint unsigned    due;
   } fit_answer_t;
 
   int unsigned     gate_port = 10;
@@ -737,7 +738,7 @@ module tb_port;
   longint unsigned gate_window_ns = 5000;
   longint unsigned gate_lead_ns = 0;
   bit              gate_on = 1'b0;
-  fit_answer_t     fit_answers[$];
+  fit_answer_t     fit_answers            [$];
   longint unsigned fit_requests = 0;
   longint unsigned fit_refused = 0;
   longint unsigned gated_sent = 0;
@@ -775,19 +776,19 @@ module tb_port;
       longint unsigned open_ns;
       longint unsigned close_ns;
       gate_window(64'(tod_ns), c, is_open, open_ns, close_ns);
-      gate_port_open[gate_port][c]       <= !gate_on || is_open;
+      gate_port_open[gate_port][c] <= !gate_on || is_open;
       gate_port_lead[gate_port][c]       <= gate_on && !is_open &&
                                             (open_ns - 64'(tod_ns) <= gate_lead_ns);
-      gate_port_open_time[gate_port][c]  <= gate_on ? open_ns[31:0] : '0;
+      gate_port_open_time[gate_port][c] <= gate_on ? open_ns[31:0] : '0;
       gate_port_close_time[gate_port][c] <= gate_on ? close_ns[31:0] : '0;
     end
     gate_port_gated[gate_port] <= gate_on;
 
     if (port_gate_fit_valid) begin
-      fit_answer_t     answer;
-      longint unsigned start_ns;
-      logic [31:0]     open_ns;
-      logic [31:0]     close_ns;
+      fit_answer_t            answer;
+      longint unsigned        start_ns;
+      logic            [31:0] open_ns;
+      logic            [31:0] close_ns;
       fit_requests++;
       if (port_gate_fit_port != PORT_W'(gate_port)) fail("fit request for a port without a list");
       open_ns  = gate_port_open_time[port_gate_fit_port][port_gate_fit_class];
@@ -795,13 +796,12 @@ module tb_port;
       start_ns = 64'(port_gate_fit_now) + 64'(port_gate_fit_latency);
       if (stamp_before(start_ns[31:0], open_ns)) start_ns = 64'(open_ns);
       answer.fit = !stamp_before(close_ns, start_ns[31:0]) &&
-                   (64'(close_ns - start_ns[31:0]) * 1000 >=
-                    64'(port_gate_fit_length + WIRE_OVERHEAD_BYTES) *
-                    rate_byte_ps(port_gate_fit_rate));
+          (64'(close_ns - start_ns[31:0]) * 1000 >=
+           64'(port_gate_fit_length + WIRE_OVERHEAD_BYTES) * rate_byte_ps(port_gate_fit_rate));
       if (!answer.fit) fit_refused++;
-      answer.port  = port_gate_fit_port;
-      answer.cls   = port_gate_fit_class;
-      answer.due   = cyc + FIT_CYCLES;
+      answer.port = port_gate_fit_port;
+      answer.cls  = port_gate_fit_class;
+      answer.due  = cyc + FIT_CYCLES;
       fit_answers.push_back(answer);
     end
     gate_port_fit_valid <= 1'b0;
@@ -842,11 +842,20 @@ module tb_port;
     end
 
     if (!is_open)
-      fail($sformatf("class %0d started at %0d ns outside its window (opens %0d ns)", gate_class,
-                     start_ns, open_ns));
+      fail($sformatf(
+           "class %0d started at %0d ns outside its window (opens %0d ns)",
+           gate_class,
+           start_ns,
+           open_ns
+           ));
     else if (start_ns * 1000 + wire_ps > close_ns * 1000)
-      fail($sformatf("class %0d frame of %0d bytes started at %0d ns crosses its close at %0d ns",
-                     gate_class, frames[g][0].length, start_ns, close_ns));
+      fail($sformatf(
+           "class %0d frame of %0d bytes started at %0d ns crosses its close at %0d ns",
+           gate_class,
+           frames[g][0].length,
+           start_ns,
+           close_ns
+           ));
   endtask
 
   function automatic logic vtime_before(logic [39:0] a, logic [39:0] b);

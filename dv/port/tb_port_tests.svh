@@ -985,7 +985,7 @@ task automatic test_gate();
 
   // the worked example, 15 us window every 40 us
   refill[gated_group] = 1'b0;
-  refill[open_group] = 1'b0;
+  refill[open_group]  = 1'b0;
   while (frames[gated_group].size() != 0 || frames[open_group].size() != 0 ||
          in_flight[gated_group] || in_flight[open_group] || records_left() != 0)
     @(posedge clk);
@@ -1073,7 +1073,7 @@ task automatic test_arm();
   arm_setup(RATE_10G, 64, 1'b1);
   wait_cycles(20000000 / CLOCK_PS);
   opening_backlog = 1'b1;
-  window_seen_ns = arm_next_open_ns() - gate_cycle_ns;
+  window_seen_ns  = arm_next_open_ns() - gate_cycle_ns;
   wait_cycles(6 * 20000000 / CLOCK_PS);
   opening_backlog = 1'b0;
   $display("MEASURE arm opening_to_first_decision_worst_ns %0d cycles %0.1f", opening_worst_ns,

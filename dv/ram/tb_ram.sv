@@ -31,18 +31,18 @@ module tb_ram;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic  clk;
-  logic  rst_n;
-  logic  rst_sync_n;
-  logic  rd_en;
+  logic clk;
+  logic rst_n;
+  logic rst_sync_n;
+  logic rd_en;
   addr_t rd_addr;
   word_t rd_data;
-  logic  rd_corrected;
-  logic  rd_uncorrectable;
-  logic  wr_en;
+  logic rd_corrected;
+  logic rd_uncorrectable;
+  logic wr_en;
   addr_t wr_addr;
   word_t wr_data;
-  logic  init_done;
+  logic init_done;
   scrub_report_t scrub_report;
 
   initial begin

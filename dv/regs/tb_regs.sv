@@ -287,19 +287,19 @@ module tb_regs
   localparam int STUB_CSEL = 1;
   localparam int STUB_WEDGED = -1;
 
-  logic     [     STUBS-1:0] stub_req;
-  logic     [     STUBS-1:0] stub_busy_q;
-  logic     [     STUBS-1:0] stub_rsp_valid;
-  ind_rsp_t [     STUBS-1:0] stub_rsp;
-  int                        stub_due_q     [STUBS];
-  ind_req_t                  stub_req_q     [STUBS];
+  logic     [STUBS-1:0] stub_req;
+  logic     [STUBS-1:0] stub_busy_q;
+  logic     [STUBS-1:0] stub_rsp_valid;
+  ind_rsp_t [STUBS-1:0] stub_rsp;
+  int                   stub_due_q     [STUBS];
+  ind_req_t             stub_req_q     [STUBS];
   // Delay in cycles, or STUB_WEDGED to wait for stub_release
-  int                        stub_delay     [STUBS];
+  int                   stub_delay     [STUBS];
   // Answer at this cycle instead, when it is later than the delay
-  int                        stub_due_at    [STUBS];
-  logic     [     STUBS-1:0] stub_release;
-  int                        stub_answers   [STUBS];
-  int                        cycle_count;
+  int                   stub_due_at    [STUBS];
+  logic     [STUBS-1:0] stub_release;
+  int                   stub_answers   [STUBS];
+  int                   cycle_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,12 +335,13 @@ module tb_regs
                 stub_due_at[stub] : cycle_count + stub_delay[stub];
           end
         end else if (stub_busy_q[stub] && (stub_release[stub] || stub_due_q[stub] == cycle_count)) begin
-          stub_busy_q[stub]    <= 1'b0;
+          stub_busy_q[stub] <= 1'b0;
           stub_rsp_valid[stub] <= 1'b1;
-          stub_answers[stub]   <= stub_answers[stub] + 1;
+          stub_answers[stub] <= stub_answers[stub] + 1;
           stub_rsp[stub].error <= 1'b0;
-          stub_rsp[stub].data  <= stub_req_q[stub].write ? '0 :
-              stub_data(stub, int'(stub_req_q[stub].row));
+          stub_rsp[stub].data <= stub_req_q[stub].write ? '0 : stub_data(
+              stub, int'(stub_req_q[stub].row)
+          );
         end
       end
     end
@@ -1696,7 +1697,7 @@ module tb_regs
     int                  requests;
 
     wait_init();
-    stale = 0;
+    stale  = 0;
     staged = random_row(SUB_BITS);
     stage(TBL_SUB_CFG, 1, staged);
 
@@ -1736,7 +1737,7 @@ module tb_regs
     stub_delay[STUB_QTAB] = 400;
     expect_timeout(TBL_COUNTS, 9);
     stub_due_at[STUB_CSEL] = stub_due_q[STUB_QTAB];
-    stub_delay[STUB_CSEL] = 1;
+    stub_delay[STUB_CSEL]  = 1;
     expect_stub_row(STUB_CSEL, TBL_CLASS_ROW, 10);
     expect_eq("answers in one cycle", 64'(stub_answer_cycle[STUB_QTAB]),
               64'(stub_answer_cycle[STUB_CSEL]));
@@ -1760,7 +1761,7 @@ module tb_regs
     // An answer kept past a full turn of the tags
     stub_delay[STUB_QTAB] = STUB_WEDGED;
     expect_timeout(TBL_COUNTS, 14);
-    for (int access = 1; access < (1 << IND_TAG_W); access++) check_row(TBL_SUB_CFG, 1);
+    for (int access = 1; access < (1 << IND_TAG_W); access ++) check_row(TBL_SUB_CFG, 1);
     stub_delay[STUB_CSEL] = 100;
     ind_command(TBL_CLASS_ROW, 15);
     while (!stub_busy_q[STUB_CSEL]) @(negedge clk);
@@ -2077,18 +2078,18 @@ module tb_regs
 
   initial begin
     string test;
-    errors        = 0;
-    unit_reads    = 0;
-    units_on      = 1'b0;
-    flat_check_on = 1'b0;
+    errors            = 0;
+    unit_reads        = 0;
+    units_on          = 1'b0;
+    flat_check_on     = 1'b0;
     err_dropped_count = '0;
     dwrr_csr_rekeys   = '0;
     heap_csr_rekeys   = '0;
-    stub_delay    = '{5, 5};
-    stub_due_at   = '{0, 0};
-    stub_release  = '0;
+    stub_delay        = '{5, 5};
+    stub_due_at       = '{0, 0};
+    stub_release      = '0;
     // Give the asynchronous reset a falling edge at the start
-    rst_n         = 1'b1;
+    rst_n             = 1'b1;
     #1 rst_n = 1'b0;
     idle_master();
     clear_sources();

@@ -33,8 +33,9 @@ task automatic traffic(input int charges, input int length_max, input int stray_
     end
     for (int index = 0; index < NUM_SUBS; index++) begin
       if (!path_subs[index].in_flight && ((!path_subs[index].shaped &&
-          !path_group_shaped[index % NUM_GROUPS]) || ($urandom_range(0, 99) < stray_percent)))
-      begin
+          !path_group_shaped[index % NUM_GROUPS]) || ($urandom_range(
+              0, 99
+          ) < stray_percent))) begin
         candidates.push_back(index);
       end
     end
@@ -47,7 +48,7 @@ task automatic traffic(input int charges, input int length_max, input int stray_
       end
       continue;
     end
-    sub = candidates[$urandom_range(0, candidates.size() - 1)];
+    sub = candidates[$urandom_range(0, candidates.size()-1)];
     path_subs[sub].in_flight = 1'b1;
     send_charge(sub, sub % NUM_GROUPS, $urandom_range(64, length_max));
     repeat ($urandom_range(0, 4)) @(posedge clk);
@@ -64,9 +65,8 @@ task automatic random_profiles(input real mbps_min, input real mbps_max, input i
     committed_mbps = mbps_min + (mbps_max - mbps_min) * real'($urandom_range(0, 1000)) / 1000.0;
     peak_mbps = committed_mbps * (1.0 + real'($urandom_range(0, 200)) / 100.0);
     write_profile(row, ($urandom_range(0, 9) == 0) ? 0 : byte_time_of(committed_mbps),
-                  $urandom_range(burst_min, burst_max),
-                  ($urandom_range(0, 19) == 0) ? 0 : byte_time_of(peak_mbps),
-                  $urandom_range(burst_min, burst_max));
+                  $urandom_range(burst_min, burst_max), ($urandom_range(0, 19
+                  ) == 0) ? 0 : byte_time_of(peak_mbps), $urandom_range(burst_min, burst_max));
   end
   for (int sub = 0; sub < NUM_SUBS; sub++) begin
     map_write(1'b0, sub, ($urandom_range(0, 7) == 0) ? 0 : $urandom_range(1, 7));
@@ -118,8 +118,8 @@ function automatic void check_rate(input int sub, input bit committed_only,
            100.0 * (measured - expected_mbps) / expected_mbps);
   if (measured > expected_mbps * (1.0 + tolerance) ||
       measured < expected_mbps * (1.0 - tolerance)) begin
-    fail($sformatf("subscriber %0d rate %.2f Mb/s, expected %.2f Mb/s", sub, measured,
-                   expected_mbps));
+    fail($sformatf("subscriber %0d rate %.2f Mb/s, expected %.2f Mb/s", sub, measured, expected_mbps
+         ));
   end
 endfunction
 
@@ -196,9 +196,8 @@ task automatic test_rate_change();
       begin
         repeat (200) @(posedge clk);
         write_profile($urandom_range(1, 7), byte_time_of(real'($urandom_range(500, 10000))),
-                      $urandom_range(4000, 20000),
-                      byte_time_of(real'($urandom_range(10000, 20000))),
-                      $urandom_range(4000, 20000));
+                      $urandom_range(4000, 20000), byte_time_of(real'($urandom_range(10000, 20000))
+                      ), $urandom_range(4000, 20000));
         map_write(1'b0, $urandom_range(0, NUM_SUBS - 1), $urandom_range(0, 7));
         commit();
       end
@@ -209,9 +208,9 @@ task automatic test_rate_change();
 endtask
 
 task automatic test_state();
-  ind_rsp_t    rsp;
-  logic [31:0] charges_seen;
-  longint      before_ns;
+  ind_rsp_t        rsp;
+  logic     [31:0] charges_seen;
+  longint          before_ns;
   reset_block(64'd3_000_000);
   write_profile(1, byte_time_of(100.0), 3000, byte_time_of(200.0), 3000);
   write_profile(2, 0, 0, byte_time_of(5000.0), 9000);
@@ -222,13 +221,17 @@ task automatic test_state();
 
   // profile banks read back
   ind_access(TBL_SHAPER_PROF_ACT, 1, 1'b0, '0, rsp);
-  if (rsp.error || rsp.data[PROFILE_ROW_W-1:0] !== {BURST_W'(3000), BYTE_TIME_W'(byte_time_of(200.0)),
-      BURST_W'(3000), BYTE_TIME_W'(byte_time_of(100.0))}) begin
+  if (rsp.error || rsp.data[PROFILE_ROW_W-1:0] !== {BURST_W'(3000), BYTE_TIME_W'(byte_time_of(
+          200.0
+      )), BURST_W'(3000), BYTE_TIME_W'(byte_time_of(
+          100.0
+      ))}) begin
     fail("active profile read back");
   end
   ind_access(TBL_SHAPER_PROF, 2, 1'b0, '0, rsp);
-  if (rsp.error || rsp.data[PROFILE_ROW_W-1:0] !== {BURST_W'(9000),
-      BYTE_TIME_W'(byte_time_of(5000.0)), BURST_W'(0), BYTE_TIME_W'(0)}) begin
+  if (rsp.error || rsp.data[PROFILE_ROW_W-1:0] !== {BURST_W'(9000), BYTE_TIME_W'(byte_time_of(
+          5000.0
+      )), BURST_W'(0), BYTE_TIME_W'(0)}) begin
     fail("shadow profile after the copy");
   end
   ind_access(TBL_SHAPER_PROF_ACT, 2, 1'b1, '0, rsp);
@@ -251,12 +254,20 @@ task automatic test_state();
     ind_access(TBL_SHAPER_STATE, sub, 1'b0, '0, rsp);
     if (rsp.data[TAT_W-1:0] !== TAT_W'(tat_committed[sub]) ||
         rsp.data[2*TAT_W-1:TAT_W] !== TAT_W'(tat_peak[sub])) begin
-      fail($sformatf("state of subscriber %0d: %h %h, expected %h %h", sub,
-                     rsp.data[TAT_W-1:0], rsp.data[2*TAT_W-1:TAT_W], tat_committed[sub],
-                     tat_peak[sub]));
+      fail($sformatf(
+           "state of subscriber %0d: %h %h, expected %h %h",
+           sub,
+           rsp.data[TAT_W-1:0],
+           rsp.data[2*TAT_W-1:TAT_W],
+           tat_committed[sub],
+           tat_peak[sub]
+           ));
     end
-    if (rsp.data[2*TAT_W+1] !== (filings[elem_of(1, sub)].size() != 0) ||
-        rsp.data[2*TAT_W] !== (filings[elem_of(0, sub)].size() != 0)) begin
+    if (rsp.data[2*TAT_W+1] !== (filings[elem_of(
+            1, sub
+        )].size() != 0) || rsp.data[2*TAT_W] !== (filings[elem_of(
+            0, sub
+        )].size() != 0)) begin
       fail($sformatf("wheel bits of subscriber %0d", sub));
     end
   end
@@ -277,7 +288,7 @@ endtask
 
 task automatic test_rate(input int length_max);
   real    committed_mbps[4];
-  real    peak_mbps[4];
+  real    peak_mbps     [4];
   longint start_ns;
   int     turn;
   committed_mbps = '{1000.0, 2500.0, 4000.0, 5000.0};
@@ -331,8 +342,8 @@ endtask
 // Charges one per cycle, as armed gate commands come, then a subscriber sent
 // far past its peak rate until its bucket stops taking cost.
 task automatic test_far();
-  ind_rsp_t    rsp;
-  longint      lead;
+  ind_rsp_t rsp;
+  longint   lead;
   reset_block(64'd6_000_000);
   write_profile(1, 0, 0, byte_time_of(10.0), 0);
   map_write(1'b0, 5, 1);

@@ -393,18 +393,18 @@ module tb_top
 
   // Rows that differ only in their number share one load of IND_DATA, which
   // a write access leaves as it was.
-  task automatic cfg_sub_range(input int first, input int count, input int group,
-                               input int quantum, input int profile = 0, input int recip = 256);
-    sub_cfg_t    row;
-    logic [31:0] status;
-    int          polls;
-    int unsigned skew;
-    int unsigned hold;
+  task automatic cfg_sub_range(input int first, input int count, input int group, input int quantum,
+                               input int profile = 0, input int recip = 256);
+    sub_cfg_t           row;
+    logic        [31:0] status;
+    int                 polls;
+    int unsigned        skew;
+    int unsigned        hold;
 
     // long tables go in without random AXI delays
-    skew = u_axi.skew_max;
-    hold = u_axi.hold_percent;
-    u_axi.skew_max = 0;
+    skew               = u_axi.skew_max;
+    hold               = u_axi.hold_percent;
+    u_axi.skew_max     = 0;
     u_axi.hold_percent = 0;
     row                = '0;
     row.group          = GROUP_W'(group);

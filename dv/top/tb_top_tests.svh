@@ -328,7 +328,7 @@ endtask
 // XOFF with backlog and released, and its first command must follow within
 // the decision latency.
 task automatic test_turnaround_latency();
-  int     subs[$];
+  int     subs        [$];
   int     first_index;
   longint released;
   real    spacing;
@@ -362,8 +362,10 @@ task automatic test_turnaround_latency();
   while (decisions.size() == first_index) @(posedge clk);
   measure("decision_latency", real'(decisions[first_index].cycle - released), "cycles", "<= 6");
   if (decisions[first_index].cycle - released > 6)
-    tb_fail($sformatf("first command %0d cycles after XOFF fell, above 6",
-                      decisions[first_index].cycle - released));
+    tb_fail(
+        $sformatf(
+        "first command %0d cycles after XOFF fell, above 6", decisions[first_index].cycle - released
+        ));
   wait_drain(100000);
 endtask
 
@@ -591,11 +593,11 @@ localparam int RESET_START_QUANTUM = 4000;
 // block takes. IND_CMD is polled until it is no longer busy, and one
 // subscriber row is then written, without random AXI delays.
 task automatic reset_first_config(input longint release_cycle, output longint cycles);
-  sub_cfg_t    row;
-  logic [31:0] status;
-  int          polls;
-  int unsigned skew;
-  int unsigned hold;
+  sub_cfg_t           row;
+  logic        [31:0] status;
+  int                 polls;
+  int unsigned        skew;
+  int unsigned        hold;
   skew = u_axi.skew_max;
   hold = u_axi.hold_percent;
   u_axi.skew_max = 0;
@@ -661,12 +663,18 @@ task automatic reset_compare(input longint config_power_up, input longint decisi
           "within %0d of power-up", RESET_START_SLACK));
   if (config_later - config_power_up > RESET_START_SLACK ||
       config_power_up - config_later > RESET_START_SLACK)
-    tb_fail($sformatf("first configuration write %0d cycles after power-up, %0d after a later reset",
-                      config_power_up, config_later));
+    tb_fail($sformatf(
+            "first configuration write %0d cycles after power-up, %0d after a later reset",
+            config_power_up,
+            config_later
+            ));
   if (decision_later - decision_power_up > RESET_START_SLACK ||
       decision_power_up - decision_later > RESET_START_SLACK)
-    tb_fail($sformatf("first decision %0d cycles after power-up, %0d after a later reset",
-                      decision_power_up, decision_later));
+    tb_fail($sformatf(
+            "first decision %0d cycles after power-up, %0d after a later reset",
+            decision_power_up,
+            decision_later
+            ));
 endtask
 
 // The first cycle after a release: a register write and an enqueue. The
@@ -691,12 +699,12 @@ task automatic reset_first_cycle_traffic(input longint release_cycle, output lon
 endtask
 
 task automatic test_reset_mid_traffic();
-  int          subs  [$];
-  longint      release_cycle;
-  longint      config_power_up;
-  longint      decision_power_up;
-  longint      config_later;
-  longint      decision_later;
+  int     subs              [$];
+  longint release_cycle;
+  longint config_power_up;
+  longint decision_power_up;
+  longint config_later;
+  longint decision_later;
   apply_reset();
   release_cycle = cycle;
   reset_first_cycle_traffic(release_cycle, config_power_up, decision_power_up);
@@ -1201,13 +1209,12 @@ function automatic real port_spacing(input int port, input int from_index, input
 endfunction
 
 // Checks that a port ran at line rate over `count` decisions after `first`
-task automatic check_line_rate(input int port, input int first, input int count,
-                               input string what);
+task automatic check_line_rate(input int port, input int first, input int count, input string what);
   int  taken;
   real spacing;
   real limit;
   spacing = port_spacing(port, first, count, taken);
-  limit = line_rate_cycles(64);
+  limit   = line_rate_cycles(64);
   measure($sformatf("%0s_cycles_per_decision", what), spacing, "cycles", $sformatf(
           "<= %0.2f over %0d decisions", limit, count));
   // the pacer rounds the lead window to whole nanoseconds
@@ -1225,7 +1232,7 @@ endtask
 // loaded for the whole count before the scheduler starts
 task automatic line_rate_case(input int subs_in_group, input logic [CLASSES-1:0] classes,
                               input int quantum);
-  int subs [$];
+  int subs[$];
   int count;
   int warm;
   int first;
@@ -1439,21 +1446,22 @@ endtask
 // Every distance from a placed event to the next command of the group, up
 // to the decision latency plus two, must have been hit, so that an event fell
 // in the cycle the group was chosen.
-task automatic check_placements(input int group, input longint placed[$], input bit required = 1'b1);
+task automatic check_placements(input int group, input longint placed[$],
+                                input bit required = 1'b1);
   int hits[int];
   foreach (placed[n]) begin
     foreach (decisions[i]) begin
       if (decisions[i].group != group || decisions[i].cycle < placed[n]) continue;
       if (decisions[i].cycle - placed[n] <= 2 * DECIDE_LATENCY) begin
-        hits[int'(decisions[i].cycle - placed[n])] = 1;
+        hits[int'(decisions[i].cycle-placed[n])] = 1;
         ref_model.hit($sformatf("event_%0d_before_command", decisions[i].cycle - placed[n]));
       end
       break;
     end
   end
   for (int d = 0; d <= DECIDE_LATENCY + 2; d++)
-  if (required && !hits.exists(d))
-    tb_fail($sformatf("no event fell %0d cycles before a command of group %0d", d, group));
+    if (required && !hits.exists(d))
+      tb_fail($sformatf("no event fell %0d cycles before a command of group %0d", d, group));
 endtask
 
 // Group 0 on port 0 with four subscribers kept busy, and a second group so
@@ -1472,8 +1480,15 @@ task automatic successor_setup(output int queues[$]);
   ref_model.dwrr_check_en = 1'b1;
   ref_model.max_len = 200;
   u_axi.skew_max = 0;
-  queues = '{0 * CLASSES + 2, 1 * CLASSES + 3, 2 * CLASSES + 2, 2 * CLASSES + 3,
-             3 * CLASSES + 2, 3 * CLASSES + 3, 5 * CLASSES + 2};
+  queues = '{
+      0 * CLASSES + 2,
+      1 * CLASSES + 3,
+      2 * CLASSES + 2,
+      2 * CLASSES + 3,
+      3 * CLASSES + 2,
+      3 * CLASSES + 3,
+      5 * CLASSES + 2
+  };
   foreach (queues[i]) for (int n = 0; n < 12; n++) u_qm.store(queues[i], draw_length(64, 200));
   while (u_qm.waiting() != 0) @(posedge clk);
   sched_enable(1'b1);
@@ -1484,7 +1499,11 @@ endtask
 // lane is quiet when the next event is placed
 task automatic successor_top_up(input int queues[$]);
   foreach (queues[i])
-    while (u_qm.held(queues[i]) + count_waiting(queues[i]) < 10)
+    while (u_qm.held(
+        queues[i]
+    ) + count_waiting(
+        queues[i]
+    ) < 10)
       u_qm.store(queues[i], draw_length(64, 200));
   while (u_qm.waiting() != 0) @(posedge clk);
 endtask
@@ -1493,9 +1512,9 @@ endtask
 // longer than two decisions of the group, so the event also falls on every
 // offset before its next choice, and on the cycle it is chosen.
 task automatic test_dr14_activation();
-  int     queues[$];
+  int     queues [$];
   int     window;
-  longint placed[$];
+  longint placed [$];
   // 96 placements a pass, so every distance to the next command is hit with
   // the group's loop at 16 cycles as well as at 14
   window = plusarg_int("window", 96);
@@ -1523,9 +1542,9 @@ task automatic test_dr14_activation();
 endtask
 
 task automatic test_dr14_pause();
-  int     queues[$];
+  int     queues [$];
   int     window;
-  longint placed[$];
+  longint placed [$];
   window = plusarg_int("window", 64);
   successor_setup(queues);
   for (int pass = 0; pass < 2; pass++) begin
@@ -1558,9 +1577,9 @@ task automatic test_dr14_commit();
   int     queues  [$];
   int     window;
   longint placed  [$];
-  int quanta_a[5];
-  int quanta_b[5];
-  window = plusarg_int("window", 64);
+  int     quanta_a[5];
+  int     quanta_b[5];
+  window   = plusarg_int("window", 64);
   quanta_a = '{512, 512, 768, 1024, 512};
   quanta_b = '{1024, 768, 512, 512, 768};
   successor_setup(queues);
@@ -1649,11 +1668,11 @@ endtask
 // sending. The commit raises every quantum to 9,216 bytes. Run in a reduced
 // build, so that the commit lands within a few hundred cycles.
 task automatic test_dr16_quantum_raise();
-  int     subs   [$];
-  int     queues [$];
-  int     jumbo  [$];
-  int     longest[4];
-  int     ports  [$];
+  int     subs      [$];
+  int     queues    [$];
+  int     jumbo     [$];
+  int     longest   [4];
+  int     ports     [$];
   longint committed;
   ports = '{0, 1, 2, 3};
   start_block();
@@ -1669,7 +1688,7 @@ task automatic test_dr16_quantum_raise();
     jumbo.push_back(p * 3 * CLASSES + 2);
   end
   commit();
-  keep_decisions = 1'b1;
+  keep_decisions   = 1'b1;
   u_qm.latency_min = 1;
   u_qm.latency_max = 8;
   foreach (queues[i]) for (int n = 0; n < 8; n++) u_qm.store(queues[i], 64);
@@ -1692,7 +1711,7 @@ task automatic test_dr16_quantum_raise();
       while (ref_model.frames[jumbo[0]].size() + ref_model.frames[jumbo[1]].size() +
              ref_model.frames[jumbo[2]].size() + ref_model.frames[jumbo[3]].size() != 0 &&
              cycle - committed < 40000)
-        @(posedge clk);
+      @(posedge clk);
     end
   join_any
   disable fork;
@@ -1700,8 +1719,8 @@ task automatic test_dr16_quantum_raise();
   // With 9,216-byte quanta a round sends one large frame and 288 small ones,
   // about 3,800 cycles, so six large frames leave well within 40,000 cycles.
   foreach (jumbo[p]) begin
-    measure($sformatf("port%0d_jumbo_left_40000_cycles_after_commit", p), real'(
-            ref_model.frames[jumbo[p]].size()), "frames", "0");
+    measure($sformatf("port%0d_jumbo_left_40000_cycles_after_commit", p),
+            real'(ref_model.frames[jumbo[p]].size()), "frames", "0");
     if (ref_model.frames[jumbo[p]].size() != 0)
       tb_fail($sformatf(
               "group %0d still held %0d large frames 40,000 cycles after the quantum commit",
@@ -1750,12 +1769,12 @@ endtask
 // does not hang on one group's turnaround. The large frames would take 6
 // million cycles to drain, so the run ends in a block reset.
 task automatic test_r2_6_small_among_large();
-  int     others[$];
-  int     sender;
-  int     count;
-  int     first;
+  int others [$];
+  int sender;
+  int count;
+  int first;
   sender = 2032;
-  count = plusarg_int("decisions", 120);
+  count  = plusarg_int("decisions", 120);
   start_block();
   cfg_equal_profile(0);
   for (int p = 0; p < 6; p++) cfg_port(p, RATE_25G, 2000);
@@ -1793,7 +1812,7 @@ task automatic test_r2_6_small_among_large();
       @(posedge clk);
       waited++;
     end
-    first = decisions.size();
+    first  = decisions.size();
     waited = 0;
     while (ref_model.port_decisions[0] < count + 11 && waited < longint'(count) * 60) begin
       @(posedge clk);
@@ -1809,7 +1828,8 @@ task automatic test_r2_6_small_among_large();
     jumbo_sent = 0;
     foreach (decisions[i]) if (decisions[i].port == 0 && decisions[i].length > 64) jumbo_sent++;
     measure("large_frames_before_round_144", real'(jumbo_sent), "frames", "0");
-    if (jumbo_sent != 0) tb_fail($sformatf("%0d jumbo frames sent before their 144th round", jumbo_sent));
+    if (jumbo_sent != 0)
+      tb_fail($sformatf("%0d jumbo frames sent before their 144th round", jumbo_sent));
   end
   sched_enable(1'b0);
   repeat (200) @(posedge clk);
@@ -1911,12 +1931,12 @@ endtask
 // engines 0 to 7, with subscriber shares of 1/2, 1/4, 1/8 and 1/8, and every
 // other group is DWRR.
 task automatic test_uc1_mixed();
-  int     subs  [$];
-  int     queues[$];
-  int     ports [$];
+  int     subs                [$];
+  int     queues              [$];
+  int     ports               [$];
   int     count;
   int     warm;
-  int     recip [4];
+  int     recip               [4];
   longint first_cycle;
   longint last_cycle;
   real    cycles_per_decision;
@@ -2002,8 +2022,8 @@ task automatic uc1_large_setup(input int quantum, output int queues[$]);
     for (int shift = 0; shift < 3; shift++) begin
       int count;
       count = (sizes[p] + 2 - shift) / 3;
-      cfg_sub_range(sub, count, p * GROUPS_PER_PORT_MAX, quantum, 0,
-                    uc1_large_recip(shift, sizes[p]));
+      cfg_sub_range(sub, count, p * GROUPS_PER_PORT_MAX, quantum, 0, uc1_large_recip(shift, sizes[p]
+                    ));
       for (int k = 0; k < count; k++) queues.push_back((sub + k) * CLASSES + 2);
       sub += count;
     end
@@ -2085,7 +2105,7 @@ endtask
 // and become eligible together after every round
 task automatic heap_line_rate_case(input int recips[$], input int frames, input int lead_ns,
                                    input bit rate_rule);
-  int subs[$];
+  int subs  [$];
   int first;
   int total;
   start_block();
@@ -2142,8 +2162,24 @@ endtask
 // with a lead window long enough that the group is chosen as soon as it can be
 task automatic test_heap_back_to_back();
   int recips[$];
-  recips = '{2048, 2048, 4096, 4096, 4096, 4096, 8192, 8192, 8192, 8192, 16384, 16384, 16384,
-             16384, 16384, 16384};
+  recips = '{
+      2048,
+      2048,
+      4096,
+      4096,
+      4096,
+      4096,
+      8192,
+      8192,
+      8192,
+      8192,
+      16384,
+      16384,
+      16384,
+      16384,
+      16384,
+      16384
+  };
   heap_line_rate_case(recips, plusarg_int("frames", 60), 65535, 1'b1);
 endtask
 
@@ -2151,8 +2187,8 @@ endtask
 // a cycle offset from one of its commands, so one lands while it is stamped.
 // Run in a reduced build, so that a commit takes a few hundred cycles.
 task automatic test_heap_weight_change();
-  int     subs   [$];
-  int     queues [$];
+  int     subs       [$];
+  int     queues     [$];
   int     window;
   int     mark;
   int     index;
@@ -2180,7 +2216,9 @@ task automatic test_heap_weight_change();
     int          polls;
     cfg_sub(0, 0, 512, 0, offset % 2 ? 1024 : 512);
     successor_top_up(queues);
-    do wait_group_decision(0, 5000, index); while (index >= 0 && decisions[index].queue / CLASSES != 0);
+    do
+    wait_group_decision(0, 5000, index);
+    while (index >= 0 && decisions[index].queue / CLASSES != 0);
     repeat (offset) @(posedge clk);
     ref_model.commit_begin(cycle);
     reg_write(REG_COMMIT, 32'(1) << COMMIT_START);
@@ -2221,7 +2259,7 @@ endtask
 // status bit and stay DWRR. Its subscribers have unequal quanta and equal
 // weights, so the two modes give them different shares.
 task automatic test_heap_ninth_group();
-  int          subs[$];
+  int          subs   [$];
   logic [31:0] status;
   start_block();
   cfg_equal_profile(0);

@@ -29,9 +29,9 @@ endtask
 
 task automatic stats_load(input int queue, input longint bytes, input longint packets);
   logic [IND_DATA_W-1:0] row;
-  row          = '0;
-  row[63:0]    = bytes;
-  row[127:64]  = packets;
+  row         = '0;
+  row[63:0]   = bytes;
+  row[127:64] = packets;
   table_write(TBL_STATS, queue, row, 2 * 64);
 endtask
 
@@ -111,8 +111,7 @@ task automatic stats_check_snapshots(input stats_snapshot_t snapshots[$]);
               snap.packets,
               expected
               ));
-    if (snap.packets != 0 && prefix.exists(snap.queue) &&
-        snap.packets < prefix[snap.queue].size())
+    if (snap.packets != 0 && prefix.exists(snap.queue) && snap.packets < prefix[snap.queue].size())
       moving++;
   end
   $display("STATS %0s: %0d snapshots, %0d taken while their queue was moving", test_name,
@@ -124,7 +123,7 @@ task automatic stats_snapshot_stream(input int queues[$], ref bit stop,
                                      ref stats_snapshot_t snapshots[$]);
   while (!stop) begin
     stats_snapshot_t snap;
-    snap.queue = queues[$urandom_range(queues.size() - 1)];
+    snap.queue = queues[$urandom_range(queues.size()-1)];
     stats_read(snap.queue, snap.bytes, snap.packets);
     snapshots.push_back(snap);
     repeat ($urandom_range(40)) @(posedge clk);
@@ -183,12 +182,12 @@ endtask
 
 // Registers of the unit window and table rows written, read and cleared
 task automatic test_stats_window();
-  logic [31:0] value;
-  logic [ 1:0] resp;
-  longint      bytes;
-  longint      packets;
-  int          subs  [$];
-  int          queues[$];
+  logic   [31:0] value;
+  logic   [ 1:0] resp;
+  longint        bytes;
+  longint        packets;
+  int            subs    [$];
+  int            queues  [$];
   start_block();
   if (!u_dut.STATS_EN) tb_fail("the build has no statistics unit");
 
@@ -279,7 +278,7 @@ task automatic test_stats_absent();
   logic [31:0] status;
   logic [ 1:0] resp;
   int          polls;
-  int          subs[$];
+  int          subs   [$];
   start_block();
   if (u_dut.STATS_EN) tb_fail("the build has the statistics unit");
   for (logic [15:0] addr = STATS_REG_CTRL; addr <= STATS_REG_LAST; addr += 4) begin
@@ -365,17 +364,17 @@ endtask
 // charges. The other half are of random queues. Every queue of the build is
 // read once the traffic has drained.
 task automatic test_stats_model();
-  int  subs     [$];
-  int  queues   [$];
-  int  ports    [$];
-  int  per_group;
-  int  hot_queue;
-  int  count;
-  int  snapshots;
-  int  moving;
-  int  mismatches;
-  bit  stop;
-  int  recip    [4];
+  int subs       [$];
+  int queues     [$];
+  int ports      [$];
+  int per_group;
+  int hot_queue;
+  int count;
+  int snapshots;
+  int moving;
+  int mismatches;
+  bit stop;
+  int recip      [4];
   count = plusarg_int("decisions", 12000);
   recip = '{512, 1024, 2048, 2048};
   start_block();
@@ -385,8 +384,8 @@ task automatic test_stats_model();
     logic [31:0] queue_count;
     reg_read(STATS_REG_QUEUES, queue_count);
     if (queue_count != 32'(NUM_SUBS * CLASSES)) begin
-      tb_fail($sformatf("STATS_QUEUES reads %0d, the build has %0d queues", queue_count,
-                        NUM_SUBS * CLASSES));
+      tb_fail($sformatf(
+              "STATS_QUEUES reads %0d, the build has %0d queues", queue_count, NUM_SUBS * CLASSES));
       return;
     end
   end
@@ -432,7 +431,7 @@ task automatic test_stats_model();
         u_qm.store(hot_queue, 64);
     end
     while (!stop) begin
-      stats_model_snapshot(snapshots % 2 ? hot_queue : queues[$urandom_range(queues.size() - 1)],
+      stats_model_snapshot(snapshots % 2 ? hot_queue : queues[$urandom_range(queues.size()-1)],
                            moving);
       snapshots++;
       repeat ($urandom_range(40)) @(posedge clk);
@@ -440,8 +439,7 @@ task automatic test_stats_model();
   join
   wait_drain(400000);
   repeat (16) @(posedge clk);
-  measure("snapshots_while_moving", real'(moving), "snapshots", $sformatf(
-          "> 0 of %0d", snapshots));
+  measure("snapshots_while_moving", real'(moving), "snapshots", $sformatf("> 0 of %0d", snapshots));
   if (moving == 0) tb_fail("no snapshot was taken while its queue was moving");
 
   // every queue of the build, sent or not
@@ -501,7 +499,7 @@ task automatic stats_wrap_snapshot(input int queue, input longint loaded_bytes,
   int     waited;
   count_before = ref_model.queue_packets[queue];
   stats_read(queue, bytes, packets);
-  bytes   -= loaded_bytes;
+  bytes -= loaded_bytes;
   packets -= loaded_packets;
   waited = 0;
   while (ref_model.queue_packets[queue] < packets && waited < 64) begin
@@ -509,14 +507,24 @@ task automatic stats_wrap_snapshot(input int queue, input longint loaded_bytes,
     waited++;
   end
   if (packets < count_before || packets > ref_model.queue_packets[queue]) begin
-    tb_fail($sformatf("snapshot of queue %0d counts %0d frames past its load, the model %0d to %0d",
-                      queue, packets, count_before, ref_model.queue_packets[queue]));
+    tb_fail($sformatf(
+            "snapshot of queue %0d counts %0d frames past its load, the model %0d to %0d",
+            queue,
+            packets,
+            count_before,
+            ref_model.queue_packets[queue]
+            ));
     return;
   end
   expected = (packets == 0) ? 0 : ref_model.queue_prefix[queue][packets-1];
   if (bytes != expected)
-    tb_fail($sformatf("snapshot of queue %0d: %0d bytes past its load with %0d frames, model %0d",
-                      queue, bytes, packets, expected));
+    tb_fail($sformatf(
+            "snapshot of queue %0d: %0d bytes past its load with %0d frames, model %0d",
+            queue,
+            bytes,
+            packets,
+            expected
+            ));
   if (packets != 0 && packets < ref_model.queue_packets[queue]) moving++;
 endtask
 
@@ -548,8 +556,8 @@ task automatic test_stats_wrap_model();
     logic [31:0] queue_count;
     reg_read(STATS_REG_QUEUES, queue_count);
     if (queue_count != 32'(NUM_SUBS * CLASSES)) begin
-      tb_fail($sformatf("STATS_QUEUES reads %0d, the build has %0d queues", queue_count,
-                        NUM_SUBS * CLASSES));
+      tb_fail($sformatf(
+              "STATS_QUEUES reads %0d, the build has %0d queues", queue_count, NUM_SUBS * CLASSES));
       return;
     end
   end
@@ -607,7 +615,7 @@ task automatic test_stats_wrap_model();
     end
     while (!stop) begin
       int queue;
-      queue = snapshots % 2 ? hot_queue : queues[$urandom_range(queues.size() - 1)];
+      queue = snapshots % 2 ? hot_queue : queues[$urandom_range(queues.size()-1)];
       stats_wrap_snapshot(queue, loaded_bytes[queue], loaded_packets[queue], moving);
       snapshots++;
       repeat ($urandom_range(40)) @(posedge clk);
@@ -615,8 +623,7 @@ task automatic test_stats_wrap_model();
   join
   wait_drain(400000);
   repeat (16) @(posedge clk);
-  measure("snapshots_while_moving", real'(moving), "snapshots", $sformatf(
-          "> 0 of %0d", snapshots));
+  measure("snapshots_while_moving", real'(moving), "snapshots", $sformatf("> 0 of %0d", snapshots));
   if (moving == 0) tb_fail("no snapshot was taken while its queue was moving");
 
   // every queue of the build, less its load
@@ -637,8 +644,14 @@ task automatic test_stats_wrap_model();
       if (mismatches <= 5)
         tb_fail($sformatf(
                 "queue %0d counts 0x%016h bytes 0x%016h frames, loaded 0x%016h 0x%016h, model %0d bytes %0d frames",
-                q, bytes, packets, base_bytes, base_packets, ref_model.queue_bytes[q],
-                ref_model.queue_packets[q]));
+                q,
+                bytes,
+                packets,
+                base_bytes,
+                base_packets,
+                ref_model.queue_bytes[q],
+                ref_model.queue_packets[q]
+                ));
     end
   end
   measure("rows_carried_past_low_half", real'(carried), "rows", $sformatf(

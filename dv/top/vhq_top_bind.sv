@@ -19,8 +19,8 @@ bind vhq_top vhq_succ_chk #(
 );
 
 bind vhq_shaper vhq_shaper_chk #(
-    .NUM_SUBS  (NUM_SUBS),
-    .NUM_GROUPS (NUM_GROUPS),
+    .NUM_SUBS(NUM_SUBS),
+    .NUM_GROUPS(NUM_GROUPS),
     .CHARGE_FREE(1'b1)
 ) u_shaper_chk (
     .clk             (clk),

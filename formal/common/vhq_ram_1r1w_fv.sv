@@ -12,18 +12,18 @@ module vhq_ram_1r1w
     parameter  int unsigned SCRUB  = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              rd_en,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data,
-    output logic              rd_corrected,
-    output logic              rd_uncorrectable,
-    input  logic              wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data,
-    output logic              init_done,
-    output scrub_report_t     scrub_report
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       rd_en,
+    input  logic          [ADDR_W-1:0] rd_addr,
+    output logic          [ WIDTH-1:0] rd_data,
+    output logic                       rd_corrected,
+    output logic                       rd_uncorrectable,
+    input  logic                       wr_en,
+    input  logic          [ADDR_W-1:0] wr_addr,
+    input  logic          [ WIDTH-1:0] wr_data,
+    output logic                       init_done,
+    output scrub_report_t              scrub_report
 );
 
   // The rows are cleared by the reset, as the wrapper's sweep leaves them, and

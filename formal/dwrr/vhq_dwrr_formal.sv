@@ -10,18 +10,18 @@ module vhq_dwrr_formal
     parameter int unsigned NUM_SUBS   = 4,
     parameter int unsigned NUM_GROUPS = 2
 ) (
-    input logic                 clk,
+    input logic                clk,
     // choices of the class selector
-    input logic                 pick_valid,
-    input logic [          1:0] pick_kind,
-    input logic [          1:0] pick_sub,
-    input logic                 pick_next_valid,
-    input tier_e                pick_tier,
-    input logic [          1:0] pick_length,
-    input logic [          1:0] pick_quantum,
-    input logic [CLASS_W-1:0]   pick_cls,
+    input logic                pick_valid,
+    input logic  [        1:0] pick_kind,
+    input logic  [        1:0] pick_sub,
+    input logic                pick_next_valid,
+    input tier_e               pick_tier,
+    input logic  [        1:0] pick_length,
+    input logic  [        1:0] pick_quantum,
+    input logic  [CLASS_W-1:0] pick_cls,
     // port stage
-    input logic                 dwrr_port_head_ready
+    input logic                dwrr_port_head_ready
 );
 
   localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
@@ -83,21 +83,21 @@ module vhq_dwrr_formal
   // SUB_EV_RESELECT names the group's head. Lengths and quanta come from
   // small tables, so that every reciprocal is exact.
 
-  logic [NUM_SUBS-1:0]   active_q;
-  logic [NUM_GROUPS-1:0] head_valid_q;
-  logic [NUM_GROUPS-1:0][SUB_W-1:0] head_sub_q;
-  logic [NUM_GROUPS-1:0][LEN_W-1:0] head_length_q;
-  logic [NUM_GROUPS-1:0] expect_q;
-  logic                  offer_q;
-  sub_head_t             offer_event_q;
-  sub_head_t             pick_event;
-  logic                  pick_legal;
-  logic [GROUP_INDEX_W-1:0] pick_group;
-  logic [SUB_W-1:0]      pick_head_sub;
-  logic                  taken;
-  logic [GROUP_INDEX_W-1:0] taken_group;
-  logic [GROUP_INDEX_W-1:0] record_group;
-  logic                  record_out;
+  logic      [     NUM_SUBS-1:0]            active_q;
+  logic      [   NUM_GROUPS-1:0]            head_valid_q;
+  logic      [   NUM_GROUPS-1:0][SUB_W-1:0] head_sub_q;
+  logic      [   NUM_GROUPS-1:0][LEN_W-1:0] head_length_q;
+  logic      [   NUM_GROUPS-1:0]            expect_q;
+  logic                                     offer_q;
+  sub_head_t                                offer_event_q;
+  sub_head_t                                pick_event;
+  logic                                     pick_legal;
+  logic      [GROUP_INDEX_W-1:0]            pick_group;
+  logic      [        SUB_W-1:0]            pick_head_sub;
+  logic                                     taken;
+  logic      [GROUP_INDEX_W-1:0]            taken_group;
+  logic      [GROUP_INDEX_W-1:0]            record_group;
+  logic                                     record_out;
 
   function automatic logic [LEN_W-1:0] length_of(input logic [1:0] pick);
     unique case (pick)
@@ -130,14 +130,14 @@ module vhq_dwrr_formal
   assign pick_head_sub = head_sub_q[pick_group];
 
   always_comb begin
-    pick_event                 = '0;
-    pick_event.decide.group    = GROUP_W'(pick_group);
-    pick_event.head.cls        = pick_cls;
-    pick_event.head.length     = length_of(pick_length);
-    pick_event.head.tier       = pick_tier;
-    pick_event.quantum         = quantum_of(pick_quantum);
-    pick_event.quantum_recip   = recip_of(pick_quantum);
-    pick_legal                 = 1'b0;
+    pick_event               = '0;
+    pick_event.decide.group  = GROUP_W'(pick_group);
+    pick_event.head.cls      = pick_cls;
+    pick_event.head.length   = length_of(pick_length);
+    pick_event.head.tier     = pick_tier;
+    pick_event.quantum       = quantum_of(pick_quantum);
+    pick_event.quantum_recip = recip_of(pick_quantum);
+    pick_legal               = 1'b0;
     if (pick_kind == 2'd1) begin
       pick_event.kind       = SUB_EV_ACTIVATE;
       pick_event.head.valid = 1'b1;
@@ -179,11 +179,11 @@ module vhq_dwrr_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q     <= '0;
-      head_valid_q <= '0;
-      head_sub_q   <= '0;
+      active_q      <= '0;
+      head_valid_q  <= '0;
+      head_sub_q    <= '0;
       head_length_q <= '0;
-      expect_q     <= '0;
+      expect_q      <= '0;
     end else begin
       if (record_out) begin
         head_valid_q[record_group]  <= dwrr_port_head.head.valid;
@@ -215,18 +215,18 @@ module vhq_dwrr_formal
   // subscriber is exactly once on its group's wheel or its group's head, and
   // an idle one is on neither.
 
-  logic [BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
-  logic [NUM_SUBS-1:0]                             in_wheel_q;
-  logic [NUM_SUBS-1:0]                             in_wheel_next;
-  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          wheel_group_q;
-  logic [NUM_SUBS-1:0][GROUP_INDEX_W-1:0]          wheel_group_next;
-  logic [NUM_GROUPS-1:0]                           dut_head_valid_q;
-  logic [NUM_GROUPS-1:0][SUB_W-1:0]                dut_head_sub_q;
-  logic [NUM_GROUPS-1:0][2:0]                      pending_q;
-  logic                                            membership_error;
-  logic                                            presence_error;
-  logic [GROUP_INDEX_W-1:0]                        done_group;
-  logic                                            op_done;
+  logic [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][SUB_W-1:0] slot_sub_q;
+  logic [     NUM_SUBS-1:0]                               in_wheel_q;
+  logic [     NUM_SUBS-1:0]                               in_wheel_next;
+  logic [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            wheel_group_q;
+  logic [     NUM_SUBS-1:0][GROUP_INDEX_W-1:0]            wheel_group_next;
+  logic [   NUM_GROUPS-1:0]                               dut_head_valid_q;
+  logic [   NUM_GROUPS-1:0][        SUB_W-1:0]            dut_head_sub_q;
+  logic [   NUM_GROUPS-1:0][              2:0]            pending_q;
+  logic                                                   membership_error;
+  logic                                                   presence_error;
+  logic [GROUP_INDEX_W-1:0]                               done_group;
+  logic                                                   op_done;
 
   assign done_group = GROUP_INDEX_W'(u_dut.op_p6.group);
   assign op_done = u_dut.valid_p6 && !u_dut.recirc_p6;

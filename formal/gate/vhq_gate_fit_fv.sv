@@ -7,41 +7,41 @@ module vhq_gate_fit_fv
   import vhq_pkg::*;
   import vhq_gate_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        fit_valid,
-    input logic                                        fit_port,
-    input logic         [     CLASS_W-1:0]             fit_class,
-    input logic         [       LEN_W-1:0]             fit_length,
-    input rate_e                                       fit_rate,
-    input logic         [LATENCY_NS_W-1:0]             fit_latency,
-    input logic         [     GTIME_W-1:0]             fit_now,
-    input logic         [             1:0]             port_gated,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         fit_valid,
+    input logic                                         fit_port,
+    input logic         [     CLASS_W-1:0]              fit_class,
+    input logic         [       LEN_W-1:0]              fit_length,
+    input rate_e                                        fit_rate,
+    input logic         [LATENCY_NS_W-1:0]              fit_latency,
+    input logic         [     GTIME_W-1:0]              fit_now,
+    input logic         [             1:0]              port_gated,
     input gate_window_t [             1:0][CLASSES-1:0] port_window
 );
 
   localparam int unsigned NUM_PORTS = 2;
   localparam int unsigned LATENCY = 6;
 
-  logic                        answer_valid;
-  logic                        answer_fit;
-  logic                        answer_port;
-  logic [       CLASS_W-1:0]   answer_class;
+  logic                       answer_valid;
+  logic                       answer_fit;
+  logic                       answer_port;
+  logic         [CLASS_W-1:0] answer_class;
 
   // The harness alone starts from a known value, to hold reset in the
   // first cycle.
-  logic                        started_q = 1'b0;
-  logic [       LATENCY-1:0]   expect_valid_q;
-  logic [       LATENCY-1:0]   expect_fit_q;
+  logic                       started_q = 1'b0;
+  logic         [LATENCY-1:0] expect_valid_q;
+  logic         [LATENCY-1:0] expect_fit_q;
 
-  gate_window_t                window;
-  logic [       GTIME_W-1:0]   wire_now;
-  logic [       GTIME_W-1:0]   start_time;
-  logic [       GTIME_W-1:0]   slack_ns;
-  logic [              63:0]   slack_ps;
-  logic [              63:0]   wire_ps;
-  logic [              63:0]   byte_ps;
-  logic                        expect_fit;
+  gate_window_t               window;
+  logic         [GTIME_W-1:0] wire_now;
+  logic         [GTIME_W-1:0] start_time;
+  logic         [GTIME_W-1:0] slack_ns;
+  logic         [       63:0] slack_ps;
+  logic         [       63:0] wire_ps;
+  logic         [       63:0] byte_ps;
+  logic                       expect_fit;
 
   vhq_gate_fit #(
       .NUM_PORTS(NUM_PORTS)
@@ -76,12 +76,12 @@ module vhq_gate_fit_fv
     endcase
   end
 
-  assign window     = port_window[fit_port][fit_class];
-  assign wire_now   = fit_now + GTIME_W'(fit_latency);
+  assign window = port_window[fit_port][fit_class];
+  assign wire_now = fit_now + GTIME_W'(fit_latency);
   assign start_time = stamp_before(wire_now, window.open_time) ? window.open_time : wire_now;
-  assign slack_ns   = window.close_time - start_time;
-  assign slack_ps   = 64'(slack_ns) * 64'd1000;
-  assign wire_ps    = (64'(fit_length) + 64'(WIRE_OVERHEAD_BYTES)) * byte_ps;
+  assign slack_ns = window.close_time - start_time;
+  assign slack_ps = 64'(slack_ns) * 64'd1000;
+  assign wire_ps = (64'(fit_length) + 64'(WIRE_OVERHEAD_BYTES)) * byte_ps;
   assign expect_fit = !port_gated[fit_port] ||
       (window.valid && !slack_ns[GTIME_W-1] && (wire_ps <= slack_ps));
 

@@ -21,12 +21,15 @@ module vhq_head_merge_chk
   a_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     merge_port_head_valid && !merge_port_head_ready |=>
-        merge_port_head_valid && $stable(merge_port_head));
+        merge_port_head_valid && $stable(
+      merge_port_head
+  ));
 
   // One source at a time, and only a valid one
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    merge_port_head_valid |-> $onehot(grant) && ((grant & source_valid) == grant));
+  assert property (@(posedge clk) disable iff (!rst_n) merge_port_head_valid |-> $onehot(
+      grant
+  ) && ((grant & source_valid) == grant));
   a_no_idle_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     (source_valid != '0) |-> merge_port_head_valid);

@@ -9,20 +9,20 @@ module vhq_integ_rebuild_chk
     parameter int unsigned NUM_SUBS   = 2048,
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [NUM_GROUPS-1:0] rebuild_port_quarantine,
-    input logic                  move_busy,
-    input logic                  route_move_start,
-    input logic                  rebuild_busy,
-    input logic [   GROUP_W-1:0] rebuild_group,
-    input logic                  rebuild_divert,
-    input logic                  rebuild_route_valid,
-    input logic                  rebuild_route_ready,
-    input sub_head_t             rebuild_route_head,
-    input logic                  rebuild_dwrr_flush_valid,
-    input logic                  integ_errlog_valid,
-    input logic                  rebuild_errlog_valid
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [NUM_GROUPS-1:0] rebuild_port_quarantine,
+    input logic                       move_busy,
+    input logic                       route_move_start,
+    input logic                       rebuild_busy,
+    input logic      [   GROUP_W-1:0] rebuild_group,
+    input logic                       rebuild_divert,
+    input logic                       rebuild_route_valid,
+    input logic                       rebuild_route_ready,
+    input sub_head_t                  rebuild_route_head,
+    input logic                       rebuild_dwrr_flush_valid,
+    input logic                       integ_errlog_valid,
+    input logic                       rebuild_errlog_valid
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -30,8 +30,7 @@ module vhq_integ_rebuild_chk
 
   // One group at a time, quarantined for the whole rebuild
   a_one_quarantine :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(rebuild_port_quarantine));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rebuild_port_quarantine));
   a_quarantine_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rebuild_port_quarantine != '0) == rebuild_busy);
@@ -41,11 +40,9 @@ module vhq_integ_rebuild_chk
 
   // A rebuild and a migration never share the router
   a_not_beside_move :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(rebuild_busy) |-> !move_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rebuild_busy) |-> !move_busy);
   a_no_move_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rebuild_busy |-> !route_move_start);
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_busy |-> !route_move_start);
 
   // Inserts are activations of the group, held until taken, and only
   // after the flush has started
@@ -58,7 +55,9 @@ module vhq_integ_rebuild_chk
   a_insert_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     rebuild_route_valid && !rebuild_route_ready |=> rebuild_route_valid &&
-        $stable(rebuild_route_head));
+        $stable(
+      rebuild_route_head
+  ));
 
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)

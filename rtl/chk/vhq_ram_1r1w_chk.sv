@@ -11,21 +11,21 @@ module vhq_ram_1r1w_chk
     localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          rd_en,
-    input logic [ADDR_W-1:0]             rd_addr,
-    input logic                          rd_corrected,
-    input logic                          rd_uncorrectable,
-    input logic                          wr_en,
-    input logic [ADDR_W-1:0]             wr_addr,
-    input logic                          init_done,
-    input logic                          scrub_rd_en,
-    input logic [ADDR_W-1:0]             scrub_row,
-    input scrub_report_t                 scrub_report,
-    input logic [ SLOTS-1:0]             repair_valid_q,
-    input logic [ SLOTS-1:0][ADDR_W-1:0] repair_addr_q,
-    input logic [ SLOTS-1:0]             repair_fire
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   rd_en,
+    input logic          [ADDR_W-1:0]             rd_addr,
+    input logic                                   rd_corrected,
+    input logic                                   rd_uncorrectable,
+    input logic                                   wr_en,
+    input logic          [ADDR_W-1:0]             wr_addr,
+    input logic                                   init_done,
+    input logic                                   scrub_rd_en,
+    input logic          [ADDR_W-1:0]             scrub_row,
+    input scrub_report_t                          scrub_report,
+    input logic          [ SLOTS-1:0]             repair_valid_q,
+    input logic          [ SLOTS-1:0][ADDR_W-1:0] repair_addr_q,
+    input logic          [ SLOTS-1:0]             repair_fire
 );
 
   logic [COUNT_W-1:0] cycles_since_reset_q;
@@ -137,8 +137,11 @@ module vhq_ram_1r1w_chk
 
   a_scrub_report_after_read :
   assert property ((scrub_report.corrected || scrub_report.uncorrectable ||
-                    scrub_report.pass_done) |-> $past(scrub_rd_en, 2) &&
-                       (scrub_report.row == SCRUB_ROW_W'($past(scrub_row, 2))))
+                    scrub_report.pass_done) |-> $past(
+      scrub_rd_en, 2
+  ) && (scrub_report.row == SCRUB_ROW_W'($past(
+      scrub_row, 2
+  ))))
   else $error("scrub report without a scrub read of its row");
 
   a_scrub_pass_done :

@@ -9,20 +9,20 @@ module vhq_reconf_bind_chk
     parameter int unsigned NUM_GROUPS = 256,
     parameter int unsigned NUM_HEAPS  = 8
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic      [ NUM_HEAPS-1:0]               bound_q,
-    input logic      [ NUM_HEAPS-1:0][GROUP_W-1:0]  reconf_heap_bind_group,
-    input logic      [ NUM_HEAPS-1:0]               heap_reconf_clearing,
-    input logic      [NUM_GROUPS-1:0]               route_heap_mode,
-    input logic      [NUM_GROUPS-1:0][HEAP_W-1:0]   route_heap_engine,
-    input logic                                     bind_route_valid,
-    input logic                                     bind_route_ready,
-    input logic                                     bind_route_heap,
-    input logic      [    HEAP_W-1:0]               bind_route_engine,
-    input logic                                     reconf_bind_commit_done,
-    input logic                                     bind_csr_commit_done,
-    input logic                                     done_wait_q
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [ NUM_HEAPS-1:0]              bound_q,
+    input logic [ NUM_HEAPS-1:0][GROUP_W-1:0] reconf_heap_bind_group,
+    input logic [ NUM_HEAPS-1:0]              heap_reconf_clearing,
+    input logic [NUM_GROUPS-1:0]              route_heap_mode,
+    input logic [NUM_GROUPS-1:0][ HEAP_W-1:0] route_heap_engine,
+    input logic                               bind_route_valid,
+    input logic                               bind_route_ready,
+    input logic                               bind_route_heap,
+    input logic [    HEAP_W-1:0]              bind_route_engine,
+    input logic                               reconf_bind_commit_done,
+    input logic                               bind_csr_commit_done,
+    input logic                               done_wait_q
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
