@@ -120,6 +120,8 @@ module vhq_integ_loc
   logic                                                                        check_valid_q;
   logic                       [        SUB_W-1:0]                              check_sub_q;
   logic                       [      GROUP_W-1:0]                              check_group_q;
+  logic                                                                        check_rehead_q;
+  logic                                                                        check_place_bad;
   logic                       [      CLASS_W-1:0]                              check_cls_q;
   logic                       [        LEN_W-1:0]                              check_length_q;
   logic                                                                        forward_valid_q;
@@ -176,7 +178,7 @@ module vhq_integ_loc
                            csel_loc_head.decide.cfg_bank, csel_loc_head.head.sub,
                            csel_loc_head.head.tier, csel_loc_head.stamps,
                            csel_loc_head.recip_weight, csel_loc_head.quantum,
-                           csel_loc_head.quantum_recip, merge_loc_head.kind,
+                           csel_loc_head.quantum_recip,
                            merge_loc_head.cfg_bank, merge_loc_head.head.tier};
 
   // ---------------------------------------------------------------------------
@@ -424,11 +426,13 @@ module vhq_integ_loc
     if (!rst_n) begin
       check_sub_q    <= '0;
       check_group_q  <= '0;
+      check_rehead_q <= 1'b0;
       check_cls_q    <= '0;
       check_length_q <= '0;
     end else if (check_start) begin
       check_sub_q    <= merge_loc_head.head.sub;
       check_group_q  <= merge_loc_head.group;
+      check_rehead_q <= (merge_loc_head.kind == GROUP_EV_RESELECT);
       check_cls_q    <= merge_loc_head.head.cls;
       check_length_q <= merge_loc_head.head.length;
     end
@@ -468,8 +472,15 @@ module vhq_integ_loc
     end
   end
 
+  // A reselect record may name the head it replaces, when a re-key or a
+  // return changed only that head's tier, so its subscriber may already be
+  // filed as the head.
+  assign check_place_bad = check_rehead_q ?
+      !(check_pending || (check_entry.loc == LOC_STRUCT) || (check_entry.loc == LOC_HEAD)) :
+      (check_pending || (check_entry.loc != LOC_STRUCT));
+
   assign check_fault = check_valid_q && !check_lost &&
-      (check_pending || (check_entry.loc != LOC_STRUCT) || (check_entry.group != check_group_q) ||
+      (check_place_bad || (check_entry.group != check_group_q) ||
        (check_entry.cls != check_cls_q) || (check_entry.length != check_length_q));
 
   // ---------------------------------------------------------------------------
