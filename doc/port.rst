@@ -269,11 +269,29 @@ idle so that the restore's activation is taken and starts it again at
 
 A RESELECT record for a group with no reselect outstanding is a re-head. The
 group structure sends it when a re-key or a shaper return changes the
-group's head or the tier of its head. A backlogged, unlocked group takes the
-new head and tier and keeps its start, as in the table above, and no error is
-logged. A locked group drops it without an error, because the SERVED record
-of its decision carries the head chosen after the change. A re-head with an
-invalid head, or for a group that is not backlogged, is an error.
+group's head or the tier of its head. A re-head is taken in every state of
+its group, so it never holds the input buffer. It passes through the stamp
+pipeline like a reselect answer, and the lock of the group at the table
+write decides its effect:
+
+* An unlocked group takes the new head and tier and keeps its start, as in
+  the table above.
+* A locked group keeps the head, start and finish of its decision, and the
+  re-head is dropped. The SERVED record of that decision carries the head
+  chosen after the change, because the group structure applies the change
+  before it answers any later record of the group.
+
+Neither case logs an error. Note that a group can still be decided in the
+two cycles after its re-head is taken, from a candidate registered before
+the update pending flag was set. Such a decision locks the group before the
+write, so the re-head is dropped. A re-head with an invalid head, or for a
+group that is not backlogged, is an error.
+
+The successor checker holds the stage to this rule: a decision carries the
+head of the group's last SERVED or ACTIVATE record, or of a later RESELECT
+record written while the group was unlocked. The port checker asserts that
+a RESELECT record written to a locked group leaves its head, start and
+finish unchanged.
 
 1.7 Blocking
 ============

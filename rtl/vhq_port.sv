@@ -134,6 +134,8 @@ module vhq_port
   logic         [NUM_GROUPS-1:0]                    sweep_write;
   logic         [   VTIME_W-1:0]                    sweep_s1_vtime_q;
   logic                                             update_valid_s4;
+  logic                                             update_drop_s4;
+  logic                                             update_kept_s4;
   logic         [   STAMP_W-1:0]                    update_finish_s4;
   update_t                                          update_s4;
   logic         [   STAMP_W-1:0]                    update_start_s4;
@@ -230,6 +232,7 @@ module vhq_port
       .group_q               (group_q),
       .group_update_pending_q(group_update_pending_q),
       .update_write          (update_write),
+      .update_drop_s4        (update_drop_s4),
       .group_blocked         (group_blocked),
       .group_settled         (group_settled),
       .group_unsettled       (group_unsettled),
@@ -644,6 +647,9 @@ module vhq_port
   assign early_present = record_valid && record.head.valid && (record.kind == GROUP_EV_SERVED);
   assign early_load = early_present && update_start_s0 && !update_error_s0;
 
+  // A dropped re-head never becomes the fresh group
+  assign update_kept_s4 = update_valid_s4 && !update_drop_s4;
+
   vhq_port_recent #(
       .NUM_PORTS      (NUM_PORTS),
       .GROUPS_PER_PORT(GROUPS_PER_PORT),
@@ -666,7 +672,7 @@ module vhq_port
       .update_head_s1      (update_head_s1),
       .update_start_s1     (update_start_s1),
       .update_eligible_s1  (update_eligible_s1),
-      .update_valid_s4     (update_valid_s4),
+      .update_valid_s4     (update_kept_s4),
       .update_s4           (update_s4),
       .update_start_s4     (update_start_s4),
       .update_finish_s4    (update_finish_s4),

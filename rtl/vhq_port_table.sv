@@ -51,6 +51,7 @@ module vhq_port_table
     output group_state_t      [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_q,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_update_pending_q,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              update_write,
+    output logic                                                           update_drop_s4,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_blocked,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_settled,
     output logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_unsettled,
@@ -64,6 +65,7 @@ module vhq_port_table
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
   localparam int unsigned LOCAL_W = $clog2(GROUPS_PER_PORT);
+  localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
   localparam int unsigned HOLD_CYCLES = LOCAL_W + 1;
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
 
@@ -128,7 +130,9 @@ module vhq_port_table
             end
             default: begin
               group_q[g].reselect_pending <= 1'b0;
-              if (update_head_s4.valid) begin
+              if (update_drop_s4) begin
+                // re-head of a locked group
+              end else if (update_head_s4.valid) begin
                 group_q[g].head   <= update_head_s4;
                 group_q[g].finish <= update_finish_s4;
               end else begin
@@ -206,6 +210,12 @@ module vhq_port_table
       update_write[g] = update_valid_s4 && (update_group_s4 == GROUP_W'(g));
     end
   end
+
+  // A group decided while its re-head was in the stamp pipeline keeps the
+  // head and finish of that decision, so the re-head is dropped here. The
+  // lock holds until the SERVED record, which waits for this write.
+  assign update_drop_s4 = update_valid_s4 && (update_kind_s4 == GROUP_EV_RESELECT) &&
+                          group_q[ROW_W'(update_group_s4)].locked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -167,15 +167,19 @@ module vhq_port_update
       end
       // A RESELECT record with no reselect out re-heads a backlogged group
       // whose structure changed its head or the head's tier (a re-key or a
-      // return). It keeps the start. A locked group drops it, because its
-      // SERVED record brings the head chosen after the change.
+      // return). It keeps the start. A re-head is taken in every state of the
+      // group and goes down the stamp pipeline, and the table drops it if the
+      // group is locked at the write, because the SERVED record of that loop
+      // brings the head chosen after the change.
       GROUP_EV_RESELECT: begin
         if (head_state.reselect_pending) begin
-          if (head_state.locked) error = 1'b1;
+          if (head_state.locked) begin
+            error = 1'b1;
+            apply = 1'b0;
+          end
         end else if (!head_state.backlogged || !record.head.valid) begin
           error = 1'b1;
         end
-        if (head_state.locked) apply = 1'b0;
       end
       default: begin
         error = 1'b1;

@@ -6,16 +6,20 @@
 bind vhq_top vhq_succ_chk #(
     .NUM_GROUPS(NUM_GROUPS)
 ) u_succ_chk (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .decide_valid(port_csel_serve_valid || port_qtab_decide_valid),
-    .decide      (port_qtab_decide),
-    .view_valid  (qtab_csel_event_valid),
-    .view_ready  (qtab_csel_event_ready),
-    .view        (qtab_csel_event),
-    .group_valid (merge_port_head_valid),
-    .group_ready (merge_port_head_ready),
-    .group_head  (merge_port_head)
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .decide_valid         (port_csel_serve_valid || port_qtab_decide_valid),
+    .decide               (port_qtab_decide),
+    .view_valid           (qtab_csel_event_valid),
+    .view_ready           (qtab_csel_event_ready),
+    .view                 (qtab_csel_event),
+    .group_valid          (merge_port_head_valid),
+    .group_ready          (merge_port_head_ready),
+    .group_head           (merge_port_head),
+    .reselect_write_valid (u_port.update_valid_s4 && (u_port.update_s4.kind == GROUP_EV_RESELECT)),
+    .reselect_write_group (u_port.update_s4.group),
+    .reselect_write_head  (u_port.update_s4.head),
+    .reselect_write_locked(u_port.group_q[u_port.update_s4.group].locked)
 );
 
 bind vhq_shaper vhq_shaper_chk #(

@@ -31,6 +31,8 @@ module vhq_port_chk
     input group_head_t                                                 record,
     input logic                                                        update_start_s0,
     input logic                                                        update_error_s0,
+    input logic                                                        update_valid_s4,
+    input update_t                                                     update_s4,
     input logic                                                        decide_fire,
     input logic         [        $clog2(NUM_PORTS)-1:0]                arb_port,
     input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] decide_group,
@@ -150,6 +152,41 @@ module vhq_port_chk
   decide_group_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_fire |-> !group_q[decide_group[arb_port]].locked || arm_held[arb_port]);
+
+  // ---------------------------------------------------------------------------
+  // Re-heads
+  // ---------------------------------------------------------------------------
+  // A RESELECT record that reaches the table write of a locked group is a
+  // re-head met by a decision, and leaves the head and finish of that
+  // decision in place.
+
+  logic                       rehead_locked;
+  logic                       rehead_locked_q;
+  logic         [GROUP_W-1:0] rehead_group_q;
+  group_state_t               rehead_state_q;
+
+  assign rehead_locked = update_valid_s4 && (update_s4.kind == GROUP_EV_RESELECT) &&
+                         group_q[update_s4.group].locked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rehead_locked_q <= 1'b0;
+      rehead_group_q  <= '0;
+      rehead_state_q  <= '0;
+    end else begin
+      rehead_locked_q <= rehead_locked;
+      if (rehead_locked) begin
+        rehead_group_q <= update_s4.group;
+        rehead_state_q <= group_q[update_s4.group];
+      end
+    end
+  end
+
+  rehead_locked_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rehead_locked_q |-> (group_q[rehead_group_q].head == rehead_state_q.head) &&
+                        (group_q[rehead_group_q].finish == rehead_state_q.finish) &&
+                        (group_q[rehead_group_q].start == rehead_state_q.start));
 
   decide_port_of_group :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,19 +8,25 @@ module vhq_succ_chk
 #(
     parameter int unsigned NUM_GROUPS = 256
 ) (
-    input logic        clk,
-    input logic        rst_n,
+    input logic                      clk,
+    input logic                      rst_n,
     // decision register of the port stage, high while it holds a decision
-    input logic        decide_valid,
-    input decide_t     decide,
+    input logic                      decide_valid,
+    input decide_t                   decide,
     // views taken by the class selector
-    input logic        view_valid,
-    input logic        view_ready,
-    input sub_event_t  view,
+    input logic                      view_valid,
+    input logic                      view_ready,
+    input sub_event_t                view,
     // group records taken by the port stage
-    input logic        group_valid,
-    input logic        group_ready,
-    input group_head_t group_head
+    input logic                      group_valid,
+    input logic                      group_ready,
+    input group_head_t               group_head,
+    // RESELECT records at the port stage's table write, with the lock of
+    // their group in that cycle
+    input logic                      reselect_write_valid,
+    input logic        [GROUP_W-1:0] reselect_write_group,
+    input head_t                     reselect_write_head,
+    input logic                      reselect_write_locked
 );
 
   localparam int unsigned ROW_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -51,6 +57,7 @@ module vhq_succ_chk
   logic group_taken;
   logic served_taken;
   logic group_sets_head;
+  logic reselect_sets_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,8 +75,9 @@ module vhq_succ_chk
   assign view_taken = view_valid && view_ready && (view.kind == SUB_EV_SERVED);
   assign group_taken = group_valid && group_ready;
   assign served_taken = group_taken && (group_head.kind == GROUP_EV_SERVED);
-  assign group_sets_head = group_taken && (group_head.head.valid ||
-                                           (group_head.kind != GROUP_EV_RESELECT));
+  assign group_sets_head = group_taken && (group_head.kind != GROUP_EV_RESELECT);
+  assign reselect_sets_head = reselect_write_valid && reselect_write_head.valid &&
+                              !reselect_write_locked;
 
   // ---------------------------------------------------------------------------
   // Per-group state
@@ -123,6 +131,8 @@ module vhq_succ_chk
 
         if (group_sets_head && (row_of(group_head.group) == ROW_W'(g))) begin
           head_q[g] <= group_head.head;
+        end else if (reselect_sets_head && (row_of(reselect_write_group) == ROW_W'(g))) begin
+          head_q[g] <= reselect_write_head;
         end
       end
     end
@@ -147,7 +157,11 @@ module vhq_succ_chk
       group_head.group
   )]);
 
-  // The head decided is the head that the last group record returned
+  // The head decided is the head of the group's last SERVED or ACTIVATE
+  // record, or of a later RESELECT record written to the table. A group can
+  // be decided while its RESELECT record is in the stamp pipeline, and the
+  // port stage then drops the record at the write, because the group is
+  // locked. Its SERVED record brings the newest head.
   decided_head_returned :
   assert property (@(posedge clk) disable iff (!rst_n) decide_new |-> same_head(
       decide, head_q[row_of(decide.group)]
