@@ -771,7 +771,7 @@ module vhq_dwrr
 
   always_comb begin
     answer_head_p1          = '0;
-    answer_head_p1.kind     = op_p1.out_kind;
+    answer_head_p1.kind     = op_p1.rekey ? GROUP_EV_RESELECT : op_p1.out_kind;
     answer_head_p1.group    = op_p1.group;
     answer_head_p1.cfg_bank = op_p1.cfg_bank;
     answer_head_p1.head     = plan_answer_head_p1;

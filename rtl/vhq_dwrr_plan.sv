@@ -261,6 +261,16 @@ module vhq_dwrr_plan
         default: ;
       endcase
     end
+
+    // The port stage is told of a head whose tier changes.
+    if (rekey_head_p1 && (state_p1.head_tier != op_p1.next.tier)) begin
+      plan_answer_p1             = 1'b1;
+      plan_answer_head_p1.valid  = 1'b1;
+      plan_answer_head_p1.sub    = state_p1.head_sub;
+      plan_answer_head_p1.cls    = state_p1.head_cls;
+      plan_answer_head_p1.length = state_p1.head_length;
+      plan_answer_head_p1.tier   = op_p1.next.tier;
+    end
   end
 
   // the ring fields the plan does not read
@@ -268,7 +278,6 @@ module vhq_dwrr_plan
   assign unused_fields = ^{ring_next_p1.count, ring_next_p1.cascading, ring_next_p1.lists,
                            op_p1.out_kind, op_p1.misnamed, op_p1.group, op_p1.cfg_bank, op_p1.refile_ring,
                            op_p1.refile_stack, op_p1.answered, op_p1.followable,
-                           state_p1.head_cls, state_p1.head_length, state_p1.head_tier,
                            state_p1.ring[TIER_EXCESS]};
 
 endmodule

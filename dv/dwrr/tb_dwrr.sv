@@ -351,6 +351,8 @@ module tb_dwrr;
         model_file(group, 0, entry);
         rekeys_moved++;
       end else if (model_valid[group] && (model_head[group].sub == event_in.head.sub)) begin
+        // a head that changes tier is re-headed at the port stage
+        emits = (model_tier[group] != TIER_COMMITTED);
         model_tier[group] = TIER_COMMITTED;
         rekeys_held_head++;
       end
@@ -403,8 +405,8 @@ module tb_dwrr;
     end
     record = '0;
     unique case (event_in.kind)
-      SUB_EV_ACTIVATE, SUB_EV_REKEY: record.kind = GROUP_EV_ACTIVATE;
-      SUB_EV_RESELECT:               record.kind = GROUP_EV_RESELECT;
+      SUB_EV_ACTIVATE:               record.kind = GROUP_EV_ACTIVATE;
+      SUB_EV_RESELECT, SUB_EV_REKEY: record.kind = GROUP_EV_RESELECT;
       default:                       record.kind = GROUP_EV_SERVED;
     endcase
     record.group = GROUP_W'(group);
