@@ -256,15 +256,22 @@ SUB_EV_ACTIVATE     group empty, S + quantum >= N   subscriber becomes head with
 SUB_EV_ACTIVATE     group empty, S + quantum < N    file with deficit S, walk, S cleared        GROUP_EV_ACTIVATE
 SUB_EV_REKEY        held in the excess ring, a      file on the committed ring as a joiner      none
                     generation free                 with deficit 0, counted
-SUB_EV_REKEY        the group's head                head tier set to committed, counted         none
+SUB_EV_REKEY        the group's head, excess tier   head tier set to committed, counted         GROUP_EV_RESELECT
+SUB_EV_REKEY        the group's head, committed     none, counted                               none
+                    tier
 SUB_EV_REKEY        otherwise                       dropped                                     none
 ==================  ==============================  ==========================================  =================
 
 A re-key names its subscriber in ``head.sub``, and the record's head must be
 the one the subscriber was filed with, because the new entry takes its class
 and length from it. A re-key of the group's head keeps the head and its
-deficit and only sets its tier, which the record of the head's next event
-carries. Every applied re-key adds one to ``dwrr_csr_rekeys``.
+deficit and only sets its tier. When the tier changes, the record is
+answered in stage 1 as a GROUP_EV_RESELECT that carries the head with the
+committed tier (a re-head), so the port stage moves the group to the
+committed tier at once (port datasheet, section 1.6). A port stage that has
+a decision of the group outstanding at its table write drops the re-head,
+and the SERVED record of that decision brings the head's tier. Every applied re-key adds one to
+``dwrr_csr_rekeys``.
 
 The saved RAM holds one row per subscriber (a valid bit and a 16-bit
 deficit). It is read when an event issues and written in stage 6. Seven
@@ -753,14 +760,12 @@ dropped until each subscriber is filed again. A stale entry that a flush
 removes leaves the stale mark of its generation set, so the subscriber has
 one generation fewer for later re-keys, and none after three such flushes.
 An activation into the committed ring beside a head of the excess tier
-sends no re-head, and the head gives way at its next event. A re-key of the
-head sends no re-head either, so the port stage keeps the group in the
-excess tier until the head's next record. The mode router passes a re-head
-that no group owes, but in ``top_uc4_peak_competing`` a re-head that reached
-a locked port group fired the port checker's ``record_hold`` and the
-successor checker's ``decided_head_returned``, so the record is left out.
-The engine also does not know which group migrates, and the migration unit
-would take a re-head as the answer to its reselect. The membership
+sends no re-head, and the head gives way at its next event. The mode router
+passes a re-head that no group owes without counting it, and a re-head that
+meets an outstanding reselect of its group is taken as that reselect's
+answer. The engine does not know which group migrates, so a re-key of the
+head of a migrating group would send a re-head that the migration unit
+takes as the answer to its reselect. The membership
 proof sends neither shaped records nor re-keys.
 
 A non-uniform cascade holds its group for up to n accesses of six cycles. A
