@@ -605,6 +605,49 @@ Test                              Stimulus and check
                                   model's deficits of its group
 ================================  ================================================================
 
+The tests below were added after the table above. Each is registered with
+its unit's other top-level tests in ``dv/top/tests*.mk``.
+
+================================  ================================================================
+Test                              Stimulus and check
+================================  ================================================================
+``top_dr23_overflow``             a WF2Q+ group overflows with a shaped and a deferred subscriber
+                                  held; its move to DWRR files only unfiled subscribers
+``top_dr23_move_back``            the same holds through a move to DWRR and back
+``top_dr24_withdraw_rehead``      an armed class is paused at the opening while a higher class of
+                                  the head subscriber arrives in the lead; the group serves its
+                                  open classes first, nothing lost or doubled
+``top_dr24_shaped_return``        the same withdrawal while a shaped subscriber of the group returns
+                                  in the lead
+``top_heap_one_subtree_mass``     64 light children under one level-1 entry reach V together behind
+                                  a heavier blocker; cycles per transferred child against 2, WF2Q+
+                                  order and GPS bound
+``top_integ_rebuild_heap``,       a double-bit flip in a heap row, found and the engine rebuilt;
+``top_integ_rebuild_time_heap``   rebuild time of a full engine against 4,096 cycles
+``top_integ_rebuild_dwrr``,       rebuilds of a DWRR group, with the head-length mirror (DR-17),
+``top_integ_dr17_rebuild``,       and the rebuild time of 2,048 subscribers against 4,096 cycles
+``top_integ_rebuild_time_dwrr``
+``top_integ_starved_child``       a subscriber planted out of its ring; found by the audit and the
+                                  group rebuilt
+``top_integ_uc2_heap_flip``,      use case 2 with a double-bit flip in a heap row or a ring row under
+``top_integ_uc2_ring_flip``       use-case-1 traffic, run clean and with the fault: found within one
+                                  scrub pass, rebuilt within 4,096 cycles, other ports keep 90%
+``top_integ_scrub_single``        single-bit flips in every state RAM under traffic cost no decision
+``top_integ_stats_flip``          double flips in statistics rows, each cleared and logged once
+``top_integ_cfg_flip``            double flips in one copy of configuration rows, repaired from the
+                                  other copy within one scrub pass
+``top_integ_reconcile``           withheld, late and unknown responses logged, tracker entries freed
+                                  and the slots filled with ``RECONCILE_LEN``
+``top_gate_pfc_rules``            PFC toggles on gated and ungated classes of two ports; every
+                                  decision held to the pause rule, the gate state and the fit
+``top_gate_rate_commit_opening``  port rate commits whose bank swap falls at a gate opening; the
+                                  frame leaves at 1 Gb/s and none at 100 Mb/s
+``top_shaper_model_state``,       every bucket read back after traffic and compared with the model,
+``top_shaper_model_state_bare``   with and without preamble and gap in the charges
+``top_stats_wrap_model``          counters loaded near 2^32 and 2^64 wrap under traffic and are
+                                  compared with the model's totals
+================================  ================================================================
+
 The reference model knows the gate lists as the tests program them: a closed
 class counts as paused, every gated decision is held to its class's close,
 and on the tests that ask for it an opening owes a start within 8 cycles.
