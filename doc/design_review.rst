@@ -209,13 +209,13 @@ and the commit race found with them.
    * - DR-22
      - A group that reaches 341 while another migration runs holds every group, and a move to WF2Q+ that fills its own heap waits behind itself.
      - high, stall and hang
-     - An overflowing group waits on its own, moves to WF2Q+ take joiners in the source ring, are refused above the high threshold and turn around at 341. Built: the refusal above ``HIGH`` (``MODE_STATUS.HIGH_REFUSED``), and a full group's activations parked in the router's free hold buffer while another group migrates, up to four. Not built: leaving them unfiled, joiners in the source ring and the turnaround at 341, so a fifth parked activation or a second full group still holds the router's input (README, known issues).
-     - ``reconf_high``, ``reconf_park`` (eight rounds from a fresh binding each) and the start check of the unit testbench (``make test ONLY=reconf``); ``top_dr22_forced_400`` covers the refusal and passes; ``top_dr22_move_with_joiners`` passes through a move and a move back (longest gap 1,044 cycles against 3,000); ``top_dr22_two_overflow`` covers the parts not built and stays listed as failing
+     - An overflowing group waits on its own, moves to WF2Q+ take joiners in the source ring, are refused above the high threshold and turn around at 341. Built: the refusal above ``HIGH`` (``MODE_STATUS.HIGH_REFUSED``), and an activation that would overfill a heap is left unfiled, its group flagged, and filed by the group's move to DWRR from a scan of the head-length mirror and the location table, so no record of another group waits behind it. Not built: joiners in the source ring during a move to WF2Q+ and the turnaround at 341 (README, known issues).
+     - ``reconf_high`` and the start check of the unit testbench (``make test ONLY=reconf``); ``top_dr22_forced_400`` covers the refusal and passes; ``top_dr22_move_with_joiners`` passes through a move and a move back (longest gap 68 cycles against 3,000); ``top_dr22_two_overflow`` files both groups' activations with no model error but fails its gap rule (708 to 736 cycles against 556 to 652, with the enqueue lane saturated by the new subscribers' frames) and stays listed
    * - DR-23
      - A rebuild or move scan files a subscriber held on the timing wheel or a deferred list, which later returns and holds two entries.
      - high, duplicate membership
-     - Scans read each subscriber's location and file only unfiled subscribers. A move does not scan. It files only the subscribers that the old engine names and the activations held in the router, so it never files a subscriber on the wheel or a deferred list. The move side of the location read is not built and its port is tied off at the top. The rebuild scan belongs to the integrity unit.
-     - ``top_dr23_move`` passes (shaped rate 2,009 Mb/s after the move against 2,000, restored subscriber at 0.9924 of its peer) and ``top_dr23_rebuild`` passes (1,988 Mb/s after the rebuild, restored subscriber at 0.9848 of its peer)
+     - Scans read each subscriber's location and file only unfiled subscribers. A move to DWRR of a group with unfiled activations ends with a scan, one row of eight subscribers per cycle, that files a subscriber only when the head-length mirror shows no structure holding it and the location table files it in the structure; one on the wheel, a deferred list or at the head is left to its own return. Other moves file the subscribers that the old engine names. The rebuild scan belongs to the integrity unit.
+     - ``top_dr23_move`` passes (shaped rate 2,009 Mb/s after the move against 2,000, restored subscriber at 0.9924 of its peer) and ``top_dr23_rebuild`` passes (1,988 Mb/s after the rebuild, restored subscriber at 0.9848 of its peer); ``top_dr23_overflow`` (a shaped and a deferred subscriber held through an overflow's move) and ``top_dr23_move_back`` pass
    * - Commit race
      - A commit that swaps the banks between a moving subscriber's row read and its activation gives the record the new bank with the old row's weight.
      - medium, weight and bank disagree
