@@ -88,7 +88,7 @@ The table below holds the findings of the first review.
      - A broken ring link cut off the blocks behind it for good.
      - medium, resource leak
      - Per-block owner bits let the rebuild reclaim them. The structure audit finds a walk that moves to a block not in use and has the group rebuilt.
-     - ``top_integ_rebuild_dwrr`` (the flush reclaims a group's blocks through the owner RAM); ``top_integ_uc2_ring_link`` fails, because its planted link belongs to a slot's tail block, which the ring never follows with four subscribers per group
+     - ``top_integ_rebuild_dwrr`` (the flush reclaims a group's blocks through the owner RAM); ``top_integ_uc2_ring_link`` fails: it now uses a group of eight subscribers with equal quanta and must break a link that the walk follows, but found no pair of linked blocks of the group within 30,000 cycles, so nothing is planted
 
 1.2 Second review
 =================
@@ -174,7 +174,7 @@ mass eligibility and the round wheel).
      - Rebuilt ring entries have no head length, so they cannot be filed by round after a rebuild.
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
-     - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` and ``top_integ_rebuild_time_dwrr`` (2,581 cycles for a 2,048-subscriber DWRR group against 4,096, on the DWRR engine's own build) are listed as known failures until they pass in a full run
+     - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` (in CI) and ``top_integ_rebuild_time_dwrr`` (2,581 cycles for a 2,048-subscriber DWRR group against 4,096) pass
 
 1.4 Review after the second landing
 ===================================
