@@ -47,7 +47,7 @@ module vhq_dwrr
     output err_rec_t dwrr_errlog_rec,
     output vhq_ram_pkg::scrub_report_t [8:0] dwrr_integ_scrub,
     // re-keys applied, saturating
-    output logic [31:0] dwrr_csr_rekeys
+    output logic [REKEY_COUNT_W-1:0] dwrr_csr_rekeys
 );
 
   import vhq_dwrr_pkg::*;
@@ -329,7 +329,7 @@ module vhq_dwrr
   logic                       [  GENERATION_W-1:0]                     file_generation_p6;
   logic                       [ BLOCK_ENTRIES-1:0][  GENERATION_W-1:0] drop_generation_p6;
   logic                                                                rekey_applied_p6;
-  logic                       [              31:0]                     rekeys_q;
+  logic                       [ REKEY_COUNT_W-1:0]                     rekeys_q;
   logic                       [   SUB_INDEX_W-1:0]                     issue_sub;
   logic                                                                saved_rd_en;
   logic                       [       SAVED_W-1:0]                     saved_rd_data;

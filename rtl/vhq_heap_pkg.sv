@@ -18,7 +18,6 @@ package vhq_heap_pkg;
   localparam int unsigned INDEX_W = 2 * (HEAP_LEVELS_MAX - 1);
   localparam int unsigned HEAP_ENTRIES_MAX = 341;
   localparam int unsigned COUNT_W = $clog2(HEAP_ENTRIES_MAX + 1);
-  localparam int unsigned REKEY_COUNT_W = 32;
 
   // Transfer lanes: the level-2 subtrees, the level-1 entries and the root
   localparam int unsigned LANE_SUBTREES = ROW_ENTRIES * ROW_ENTRIES;

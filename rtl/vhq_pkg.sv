@@ -55,6 +55,7 @@ package vhq_pkg;
   localparam int unsigned WIRE_NS_W = 20;
   localparam int unsigned LATENCY_NS_W = 16;
   localparam int unsigned CYCLES_W = 16;
+  localparam int unsigned REKEY_COUNT_W = 32;
 
   // ---------------------------------------------------------------------------
   // Frame and protocol limits

@@ -436,7 +436,7 @@ module vhq_top
   logic dwrr_repeat_valid;
   err_rec_t dwrr_repeat_rec;
 
-  logic [31:0] dwrr_csr_rekeys;
+  logic [REKEY_COUNT_W-1:0] dwrr_csr_rekeys;
 
   vhq_dwrr #(
       .NUM_SUBS  (NUM_SUBS),
@@ -747,7 +747,7 @@ module vhq_top
   );
 
   // Re-keys applied, counted in REKEYS
-  logic [NUM_HEAPS-1:0][31:0] heap_csr_rekeys;
+  logic [NUM_HEAPS-1:0][REKEY_COUNT_W-1:0] heap_csr_rekeys;
 
   for (genvar engine = 0; engine < NUM_HEAPS; engine++) begin : g_heap
     vhq_heap #(
