@@ -83,7 +83,8 @@ Port                   Dir    Width    Meaning
 
 ``pfc_pause`` is a packed array ``[15:0][7:0]`` indexed by port, then class.
 ``port_xoff``, ``pfc_pause`` and ``tod_ns`` are already synchronous to ``clk``.
-``tod_ns`` never decreases.
+``tod_ns`` never decreases. It may step forward by any amount in one cycle,
+as a PTP correction does.
 
 3 Transfers
 ===========
@@ -148,8 +149,8 @@ is ignored, because the frame's own enqueue event has filled the slot. A
 response that lacks an expected length is matched, logged (``RSP_LENGTH``) and
 the slot is filled with ``RECONCILE_LEN``.
 
-A burst of lost responses can fill the tracker for up to ``RSP_TIMEOUT``
-cycles. Decisions for every port wait during that time. This is a limit of the
+A burst of lost responses can fill the tracker for up to twice ``RSP_TIMEOUT``
+cycles, because a timed-out index stays fenced for one more ``RSP_TIMEOUT``. Decisions for every port wait during that time. This is a limit of the
 specification: one lost response holds one tracker entry only.
 
 3.4 Pause and time of day
@@ -163,6 +164,14 @@ cycles is not served by a new decision on that port. A decision already taken
 is issued as a command even if a pause rises meanwhile, and a command is never
 withdrawn. A port without a gate control list, and every port of the build
 without gates, has every gate open.
+
+Decisions are not visible at the ports. The command of a decision is on
+``deq_valid`` 3 or 4 cycles after the decision when ``deq_ready`` is high and
+the tracker has a free entry, so under those conditions a port shows no
+command from the sixth cycle after ``port_xoff`` rises, and the same count
+holds for a class after its pause bit rises. A command that waits for
+``deq_ready`` or for a tracker entry appears later, and an armed command of a
+gated port appears at its opening (Section 4.8).
 
 3.5 AXI4-Lite
 -------------
@@ -237,8 +246,11 @@ cycles. A head becomes visible
 to the scheduler within 8 cycles of the enqueue or response that made its
 length known. Paced wire times are kept in picoseconds, so the byte times of
 all four rates are exact. A port that has been idle paces its next frame from
-``tod_ns``. Ties in (tier, finish) and in strict priority go to the lower
-child number.
+``tod_ns``. Ties in (tier, finish) among a port's groups or a subscriber's
+classes, and in strict priority, go to the lower child number. In a heap
+group the order among children tied in (tier, finish) is free, because a heap
+engine keeps the left operand of each minimum, which is a position in its
+tree and not a child number.
 
 4.5 Classes
 -----------
@@ -290,11 +302,15 @@ that finds no engine free.
 -------------------
 
 These bounds are what the testbench checks. The WF2Q+ bound assumes that the
-shares (256 / ``recip_weight``) of the children sum to at most one, and it
+shares (256 / ``recip_weight``) of the children sum to one, and it
 holds while every child of the parent stays backlogged, as in use case 1. A
 child that idles and returns while its siblings stay backlogged can trail
 the GPS reference by more, because the virtual time advances by the bytes
 sent while the GPS virtual time advances faster with fewer children active.
+With shares that sum to less than one, each backlogged child still receives
+at least its own share of the parent's rate, but the GPS reference, which
+divides the whole rate among the backlogged children, can lead it by more
+than the bound.
 
 ============  ===============================================================
 Level         Bound
@@ -330,8 +346,11 @@ the port stage, and the test plan holds their cases.
   open at one instant. When seven to sixteen ports open together, each port
   beyond the sixth starts one cycle later than the one before it, so the
   k-th port starts within 8 + (k - 6) cycles and the sixteenth within 18
-  (42.4 ns). ``make run-top_uc3_six_ports.1`` and ``make
-  run-top_uc3_sixteen_ports.1`` measure these starts.
+  (42.4 ns). A start is counted from the first cycle in which ``tod_ns`` +
+  ``TX_LATENCY_NS`` has reached the opening to the first cycle in which
+  ``deq_valid`` shows the class's first command, with ``deq_ready`` high.
+  ``make run-top_uc3_six_ports.1`` and ``make run-top_uc3_sixteen_ports.1``
+  measure these starts.
 * A node that returns from the timing wheel, a deferral or a block starts at
   ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
   is inserted or compared.
@@ -350,7 +369,7 @@ asserted, ``enq_ready``, ``deq_valid``, ``irq`` and every AXI valid and ready
 output are low, and no input is taken.
 
 After the release, the block clears every state RAM, one row per cycle of the
-deepest RAM (2,048 cycles at full size). ``STATUS.INIT_DONE`` then rises and
+deepest RAM (4,352 cycles at full size, the shaper's element RAM). ``STATUS.INIT_DONE`` then rises and
 ``enq_ready`` may rise. During the sweep, direct registers can be read and
 written from the first cycle after the release, and indirect table accesses
 report busy. Responses that arrive before ``INIT_DONE`` are ignored. The queue

@@ -40,9 +40,10 @@ taken. A read and a write may be in progress together. A read that samples a
 register in the cycle a write changes it returns the value from before the
 write.
 
-While ``rst_n`` is low every ready and valid output of the slave is low. The
-ready outputs rise one cycle after reset is released, so a request presented
-in the first cycle after the release is taken in the second.
+While ``rst_n`` is low every ready and valid output of the slave is low.
+Counting the first rising clock edge with ``rst_n`` high as cycle 1, the
+ready outputs rise in cycle 3, and a request presented from cycle 1 and held
+is taken in cycle 3.
 
 7.2 Register map
 ----------------
@@ -252,7 +253,9 @@ the row width are ignored by a write.
 A command clears ``DONE`` and ``ERROR`` and sets ``BUSY``. The access ends
 with ``BUSY`` low and ``DONE`` set, and ``ERROR`` set when it failed. A
 command written while ``BUSY`` reads 1 is ignored and sets ``ERROR`` without
-ending the access in progress. A write access does not change ``IND_DATA``,
+ending the access in progress. When that access ends, ``ERROR`` shows the
+outcome of the access in progress alone, so the refusal's ``ERROR`` is
+cleared if the access succeeds. A write access does not change ``IND_DATA``,
 and a read access loads all 32 words when it ends without a time-out.
 ``IND_ADDR``, and ``IND_DATA`` for a write, must not be written while
 ``BUSY`` is set, because a held request (below) is sent with the values they
@@ -632,7 +635,7 @@ Register              Bits   Field                Meaning
 ``MODE_THRESHOLD``    8:0    ``LOW``              low threshold, reset 64
 ``MODE_THRESHOLD``    24:16  ``HIGH``             high threshold, reset 256 (the heap size in a
                                                   build whose heap is smaller). A value above the
-                                                  heap size is taken as the heap size
+                                                  heap size is taken as the heap size and reads back as written
 ``MODE_MOVES``        15:0   ``MIGRATIONS``       migrations completed
 ``MODE_MOVES``        31:16  ``IDLE_MOVES``       idle groups moved
 ``MODE_MOVE_LAST``    15:0   ``CYCLES``           cycles from start to end of the last migration
@@ -656,7 +659,7 @@ Bits     Field             Meaning
 =======  ================  ====================================================
 0        ``HEAP``          the group is scheduled by a heap engine
 3:1      ``ENGINE``        that engine
-5:4      ``MODE``          configured mode of the active row
+5:4      ``MODE``          configured mode of the active row (3 reads as 0)
 6        ``WANTS_HEAP``    the mode asks for a heap engine now
 7        ``WAITING``       refused for want of an engine and not yet bound
 8        ``GUARDED``       moved to DWRR to keep its heap within size

@@ -572,6 +572,3 @@ multiplier in the write path did not meet the clock on the netlist.
   slots that charges, reads and the sweep leave. Under a full load of
   decisions the head queue fills, and heads that find it full are answered
   with their charge's own tier.
-* ``shaper_init_done`` is not part of the block's ``INIT_DONE`` yet, so the
-  unit relies on its RAMs (4,352 element rows at full size) clearing before
-  the first decision, which the commit that must come first makes sure of.
