@@ -3,12 +3,23 @@
 # run_test.sh
 # Runs one simulation test and grades its log
 # =============================================================================
-# usage: run_test.sh LOG FILELIST TOP SEED [PLUSARGS...]
+# usage: SIM_DUT="MODULE..." run_test.sh LOG FILELIST TOP SEED [PLUSARGS...]
 # A testbench top with a clk gets the cycle watchdog bound in. A run past the
 # wall-clock limit is reported apart, because it is no test verdict.
+# Every instance of the modules in SIM_DUT starts from random two-state values
+# drawn from the seed; -initreg reaches only sequential UDPs, which the RTL
+# does not have.
 set -u
 log=$1; flist=$2; top=$3; seed=$4; shift 4
 mkdir -p "$(dirname "$log")"
+if [ -z "${SIM_DUT:-}" ]; then
+  echo "no design module named for the random start of $top" > "$log"
+  echo "FAIL (no random-start module)"; exit 1
+fi
+random_start=(--two-state="random:$seed")
+for module in $SIM_DUT; do
+  random_start+=(--two-state-module "$module")
+done
 wall_limit=${SIM_WALL_LIMIT:-3600}
 # make test runs one simulation per core, so each takes one thread unless
 # SIM_THREADS says otherwise; more threads per run oversubscribe the cores.
@@ -27,7 +38,7 @@ design=(--timescale 1ns/1ps -f "$flist" "${extra[@]}" --top "$top" --threads "$t
 if ! poppy sim "${design[@]}" --lint-only "$@" > "$log" 2>&1; then
   echo "FAIL (compile)"; exit 1
 fi
-timeout "$wall_limit" poppy sim "${design[@]}" --seed "$seed" -initreg "random:$seed" "$@" \
+timeout "$wall_limit" poppy sim "${design[@]}" --seed "$seed" "${random_start[@]}" "$@" \
   > "$log" 2>&1
 rc=$?
 if [ $rc -eq 124 ]; then
