@@ -91,10 +91,31 @@ ci:
 	  test-top || status=1; \
 	exit $$status
 
+# Design modules of each testbench, started from random two-state values
+DUT_tb_top            := vhq_top
+DUT_tb_gate_top       := vhq_top
+DUT_tb_qtab           := vhq_qtab
+DUT_tb_csel           := vhq_csel
+DUT_tb_dwrr           := vhq_dwrr
+DUT_tb_heap           := vhq_heap
+DUT_tb_heap_free      := vhq_heap_free
+DUT_tb_port           := vhq_port
+DUT_tb_gate           := vhq_gate
+DUT_tb_shaper         := vhq_shaper
+DUT_tb_stats          := vhq_stats vhq_rst_sync
+DUT_tb_integ          := vhq_integ vhq_rst_sync
+DUT_tb_integ_audit    := vhq_integ_audit vhq_ram_1r1w vhq_rst_sync
+DUT_tb_integ_loc      := vhq_integ_loc vhq_rst_sync
+DUT_tb_head_mirror    := vhq_head_mirror vhq_rst_sync
+DUT_tb_ram            := vhq_ram_1r1w vhq_rst_sync
+DUT_tb_secded         := vhq_secded_enc vhq_secded_dec
+DUT_tb_reconf         := vhq_head_merge vhq_mode_move vhq_mode_route vhq_reconf_bind
+DUT_tb_regs           := vhq_csr vhq_errlog vhq_ind_route vhq_reconf
+
 $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
 	mkdir -p $(BUILD)/test; start=$$(date +%s); \
-	r=$$($(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $($(basename $*)_ARGS)); \
+	r=$$(SIM_DUT="$(DUT_$($(basename $*)_TOP))" $(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $($(basename $*)_ARGS)); \
 	echo "$$r" > $(BUILD)/test/$*.result; printf '%-40s %-30s %6d s\n' "$*" "$$r" $$(( $$(date +%s) - start ))
 
 # Grades a list of runs against dv/known_failures.txt.

@@ -2631,6 +2631,9 @@ module tb_csel;
   string test_name;
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     cycle              = 0;
     errors             = 0;

@@ -1505,6 +1505,9 @@ module tb_dwrr;
   endtask
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     errors = 0;
     cycle = 0;
     decisions = 0;

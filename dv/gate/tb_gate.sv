@@ -973,6 +973,9 @@ module tb_gate;
   // ---------------------------------------------------------------------------
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "walk";
     errors     = 0;
     check_on   = 1'b0;

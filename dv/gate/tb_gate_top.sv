@@ -161,6 +161,9 @@ module tb_gate_top;
   initial begin
     logic [31:0] data;
     logic [31:0] status;
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     errors = 0;
     tod_ns = 64'd5000;
     rst_n  = 1'b0;

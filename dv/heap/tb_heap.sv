@@ -1083,6 +1083,9 @@ module tb_heap;
   endfunction
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     rst_n                   = 1'b0;
     csel_heap_head_valid    = 1'b0;
     csel_heap_head          = '0;

@@ -130,6 +130,9 @@ module tb_heap_free;
   // ---------------------------------------------------------------------------
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     rst_n            = 1'b0;
     free_clear       = 1'b0;
     free_alloc       = 1'b0;

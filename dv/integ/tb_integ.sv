@@ -848,6 +848,9 @@ module tb_integ;
   // ---------------------------------------------------------------------------
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     errors = 0;
     cycle = 0;
     limit = 0;

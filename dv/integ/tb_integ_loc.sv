@@ -417,6 +417,9 @@ module tb_integ_loc;
   initial begin
     string test;
     int seed;
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     if (!$value$plusargs("test=%s", test)) test = "move";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     errors        = 0;

@@ -19,7 +19,7 @@ module tb_port;
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   longint unsigned cyc = 0;
   longint unsigned tod_ps = 0;
 
@@ -918,6 +918,9 @@ module tb_port;
   `include "tb_port_tests.svh"
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "wf2q";
     sched_enable = 1'b0;
     active_bank = 1'b0;

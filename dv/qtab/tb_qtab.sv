@@ -1699,6 +1699,9 @@ module tb_qtab;
   initial begin
     int unsigned seed;
     ind_rsp_t answer;
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     choose_settings();
     cycle = 0;
     errors_found = 0;

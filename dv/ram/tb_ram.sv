@@ -784,6 +784,9 @@ module tb_ram;
   initial begin
     string test_name;
 
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     errors = 0;
     slots_full_cycles = 0;
     repairs_cancelled = 0;

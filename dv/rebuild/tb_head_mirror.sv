@@ -226,6 +226,9 @@ module tb_head_mirror;
 
   initial begin
     string test;
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     if (!$value$plusargs("test=%s", test)) test = "random";
     errors        = 0;
     reads_checked = 0;

@@ -979,6 +979,9 @@ module tb_reconf;
   initial begin
     string test;
     int    rounds;
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     failures                = 0;
     rehead_percent          = 0;
     reheads                 = 0;

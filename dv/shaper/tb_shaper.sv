@@ -759,6 +759,9 @@ module tb_shaper;
 
   initial begin
     string name;
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     errors          = 0;
     answers_checked = 0;
     returns_checked = 0;

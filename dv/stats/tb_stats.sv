@@ -632,6 +632,9 @@ module tb_stats;
   // ---------------------------------------------------------------------------
 
   initial begin
+    // Reset falls after time zero, so the random start state sees an edge
+    rst_n = 1'b1;
+    #0.1;
     errors = 0;
     cycle  = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";

@@ -674,7 +674,7 @@ module tb_top
   // ---------------------------------------------------------------------------
 
   initial begin
-    rst_n            = 1'b0;
+    rst_n            = 1'b1;
     tb_errors        = 0;
     measures         = 0;
     keep_decisions   = 1'b0;
@@ -689,6 +689,9 @@ module tb_top
     foreach (errlog_count[c]) errlog_count[c] = 0;
     errlog_overflows = 0;
     errlog_stop      = 1'b0;
+
+    // Every test resets after time zero, so the random start state sees an edge
+    #0.1;
     run_test(test_name);
     check_error_log();
     finish_test();
