@@ -247,9 +247,15 @@ exit.
 4 Test plan
 ===========
 
-Every test runs from a random initial state on a fixed seed, prints
+Every simulation test, unit and top-level, starts the design modules of its
+testbench (``DUT_<testbench>`` in the Makefile, ``vhq_top`` for the top-level
+tests) from random two-state values drawn from the run's fixed seed, so every
+register and RAM model without a reset holds a random value, not X. The
+testbench itself runs in four states and lowers ``rst_n`` 0.1 ns after time
+zero, so the asynchronous reset sees a falling edge. A test prints
 ``TEST PASSED`` only when every check held, and reports its cover points as
-``COVER`` lines. The tests and their cover points are listed below.
+``COVER`` lines. The coverage build draws its own random start values
+(``make coverage``). The tests and their cover points are listed below.
 
 ==================================  ==========================================  ===============================  ================================
 Test                                Stimulus                                    Checks beyond the model          Cover points

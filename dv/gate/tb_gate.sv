@@ -973,9 +973,10 @@ module tb_gate;
   // ---------------------------------------------------------------------------
 
   initial begin
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     if (!$value$plusargs("test=%s", test_name)) test_name = "walk";
     errors     = 0;
     check_on   = 1'b0;

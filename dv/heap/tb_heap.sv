@@ -1083,9 +1083,10 @@ module tb_heap;
   endfunction
 
   initial begin
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     rst_n                   = 1'b0;
     csel_heap_head_valid    = 1'b0;
     csel_heap_head          = '0;

@@ -297,9 +297,10 @@ module tb_integ_audit;
   initial begin
     string test;
     int seed;
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     if (!$value$plusargs("test=%s", test)) test = "ring";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     errors     = 0;

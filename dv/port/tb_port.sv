@@ -918,9 +918,10 @@ module tb_port;
   `include "tb_port_tests.svh"
 
   initial begin
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05 rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "wf2q";
     sched_enable = 1'b0;
     active_bank = 1'b0;

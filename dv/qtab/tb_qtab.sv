@@ -1699,9 +1699,10 @@ module tb_qtab;
   initial begin
     int unsigned seed;
     ind_rsp_t answer;
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     choose_settings();
     cycle = 0;
     errors_found = 0;

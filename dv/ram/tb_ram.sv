@@ -784,9 +784,10 @@ module tb_ram;
   initial begin
     string test_name;
 
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     errors = 0;
     slots_full_cycles = 0;
     repairs_cancelled = 0;

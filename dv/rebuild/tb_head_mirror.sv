@@ -226,9 +226,10 @@ module tb_head_mirror;
 
   initial begin
     string test;
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     if (!$value$plusargs("test=%s", test)) test = "random";
     errors        = 0;
     reads_checked = 0;

@@ -979,9 +979,10 @@ module tb_reconf;
   initial begin
     string test;
     int    rounds;
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     failures                = 0;
     rehead_percent          = 0;
     reheads                 = 0;

@@ -632,9 +632,10 @@ module tb_stats;
   // ---------------------------------------------------------------------------
 
   initial begin
-    // Reset falls after time zero, so the random start state sees an edge
-    rst_n = 1'b1;
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     errors = 0;
     cycle  = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";

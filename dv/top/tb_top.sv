@@ -674,7 +674,6 @@ module tb_top
   // ---------------------------------------------------------------------------
 
   initial begin
-    rst_n            = 1'b1;
     tb_errors        = 0;
     measures         = 0;
     keep_decisions   = 1'b0;
@@ -690,8 +689,10 @@ module tb_top
     errlog_overflows = 0;
     errlog_stop      = 1'b0;
 
-    // Every test resets after time zero, so the random start state sees an edge
-    #0.1;
+    // Reset rises after time zero and falls 50 ps later, so the random start
+    // state sees an edge and no clock edge at time zero meets a high reset
+    #0.05 rst_n = 1'b1;
+    #0.05;
     run_test(test_name);
     check_error_log();
     finish_test();
