@@ -155,6 +155,9 @@ module vhq_qtab_tracker
   // held queues
   logic         [ ENTRIES-1:0]               sub_match;
   logic         [ ENTRIES-1:0]               sub_match_q;
+  logic         [ ENTRIES-1:0]               recent_alloc;
+  logic         [         1:0]               recent_valid_q;
+  logic         [         1:0][ TRACK_W-1:0] recent_index_q;
   logic         [ ENTRIES-1:0]               release_clear;
   logic                                      release_now;
 
@@ -494,12 +497,29 @@ module vhq_qtab_tracker
   // Held queues
   // ---------------------------------------------------------------------------
 
+  // Allocations of the last two cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid_q <= '0;
+    end else begin
+      recent_valid_q <= {recent_valid_q[0], alloc_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent_index_q <= {recent_index_q[0], alloc_index_q};
+  end
+
   // The subscriber match is taken one cycle ahead, from the served view in
-  // event-lane cycles and from the enqueue fill in decision-lane cycles. An
-  // entry allocated in that cycle is compared with its new queue.
+  // event-lane cycles and from the enqueue fill in decision-lane cycles.
+  // Entries allocated in this cycle and the two before it are left out,
+  // because their decisions were read after the view or the enqueue that
+  // asks. The count then stands at the same read as the view.
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_sub_match
-    assign sub_match[entry] = (alloc_en && (alloc_index_q == TRACK_W'(entry))) ?
-        (alloc_queue[QUEUE_W-1:CLASS_W] == full_sub) :
+    assign recent_alloc[entry] = (alloc_en && (alloc_index_q == TRACK_W'(entry))) ||
+        (recent_valid_q[0] && (recent_index_q[0] == TRACK_W'(entry))) ||
+        (recent_valid_q[1] && (recent_index_q[1] == TRACK_W'(entry)));
+    assign sub_match[entry] = !recent_alloc[entry] &&
         (queue_q[entry][QUEUE_W-1:CLASS_W] == full_sub);
   end
 
