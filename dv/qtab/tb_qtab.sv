@@ -43,6 +43,7 @@ module tb_qtab;
     bit          ram_errors;
     bit          cases;
     bit          full_hold;
+    bit          tracker_hold;
     int unsigned fill_limit;
     int unsigned flood_cycles;
   } settings_t;
@@ -154,6 +155,7 @@ module tb_qtab;
   int unsigned dequeued       [NUM_QUEUES];
   int unsigned in_flight      [NUM_QUEUES];
   int unsigned lost_open      [NUM_QUEUES];
+  bit          open_frame     [NUM_QUEUES] [int unsigned];
 
   // what the class selector knows
   bit          known_valid    [  NUM_SUBS] [CLASSES];
@@ -161,7 +163,7 @@ module tb_qtab;
   bit          locked         [  NUM_SUBS];
   int          locked_class   [  NUM_SUBS];
   decide_t     pending_decide [         $];
-  decide_t     served_expect  [  NUM_SUBS];
+  decide_t     served_expect  [  NUM_SUBS] [      $];
 
   typedef struct {
     int unsigned due;
@@ -176,6 +178,9 @@ module tb_qtab;
   int unsigned                                    qm_ahead              [ NUM_QUEUES];
   int unsigned                                    activation_count      [ NUM_QUEUES];
   class_view_t                                    served_view           [   NUM_SUBS] [CLASSES];
+  bit                                             log_served;
+  int unsigned                                    log_sub;
+  sub_look_t                                      served_log            [          $];
   deq_cmd_t                                       command_log           [          $];
   int unsigned                                    aliased;
   bit                                             rsp_should_match;
@@ -230,16 +235,30 @@ module tb_qtab;
     return length;
   endfunction
 
+  // Commands of a queue not yet answered, from frame first on
+  function automatic int unsigned open_from(input int unsigned queue, input int unsigned first);
+    int unsigned total;
+    bit          frames[int unsigned];
+    total  = 0;
+    frames = open_frame[queue];
+    foreach (frames[frame]) begin
+      total += int'(frame >= first);
+    end
+    return total;
+  endfunction
+
   task automatic fail(input string message);
     errors_found++;
     $error("cycle %0d: %s", cycle, message);
   endtask
 
   // Checks a length that the unit announced for the head of a queue.
-  task automatic check_head(input int unsigned queue, input int unsigned length,
-                            input string where);
+  // Decisions of the queue made after the one a view belongs to are given in
+  // later, because the view shows the queue as it stood at its own decision.
+  task automatic check_head(input int unsigned queue, input int unsigned length, input string where,
+                            input int unsigned later = 0);
     int unsigned index;
-    index = decided[queue];
+    index = decided[queue] - later;
     if (index >= enqueued[queue]) begin
       fail($sformatf(
            "%s: queue %0d announced a head beyond its %0d frames", where, queue, enqueued[queue]));
@@ -267,6 +286,7 @@ module tb_qtab;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       frame_length[queue].delete();
       frame_reconcile[queue].delete();
+      open_frame[queue].delete();
       enqueued[queue]  = 0;
       decided[queue]   = 0;
       dequeued[queue]  = 0;
@@ -275,6 +295,7 @@ module tb_qtab;
     end
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       locked[sub] = 1'b0;
+      served_expect[sub].delete();
       for (int cls = 0; cls < CLASSES; cls++) begin
         known_valid[sub][cls] = 1'b0;
       end
@@ -323,6 +344,7 @@ module tb_qtab;
         ram_errors: 1'b0,
         cases: 1'b0,
         full_hold: 1'b0,
+        tracker_hold: 1'b0,
         fill_limit: 0,
         flood_cycles: 0
     };
@@ -391,6 +413,16 @@ module tb_qtab;
         cfg.scrub_percent = 0;
         cfg.timeout = 4000;
         cfg.cycles = 1000;
+      end
+      "full_tracker_hold": begin
+        cfg.tracker_hold = 1'b1;
+        cfg.enq_percent = 0;
+        cfg.decide_percent = 0;
+        cfg.scrub_percent = 0;
+        cfg.deq_ready_percent = 100;
+        cfg.event_ready_percent = 100;
+        cfg.latency_max = 6;
+        cfg.timeout = 8000;
       end
       "fill_order": begin
         cfg.enq_percent = 100;
@@ -475,24 +507,21 @@ module tb_qtab;
   // Checks the look-ahead of one queue: the frame number of its head, the
   // count in flight and every frame given behind the head.
   task automatic check_ahead(input int unsigned queue, input queue_ahead_t ahead,
-                             input string where);
+                             input string where, input int unsigned later = 0);
+    int unsigned head;
     int unsigned frame;
     int unsigned want;
     int unsigned want_reconcile;
-    if (ahead.head_seq != SLOT_W'(decided[queue])) begin
+    head = decided[queue] - later;
+    if (ahead.head_seq != SLOT_W'(head)) begin
       fail($sformatf(
-           "%s: queue %0d head frame %0d mod 4, model %0d",
-           where,
-           queue,
-           ahead.head_seq,
-           decided[queue]
-           ));
+           "%s: queue %0d head frame %0d mod 4, model %0d", where, queue, ahead.head_seq, head));
     end
     if (ahead.inflight > INFLIGHT_W'(INFLIGHT_PER_QUEUE)) begin
       fail($sformatf("%s: queue %0d with %0d dequeues in flight", where, queue, ahead.inflight));
     end
     for (int i = 0; i < AHEAD_FRAMES; i++) begin
-      frame = decided[queue] + 1 + i;
+      frame = head + 1 + i;
       if (!ahead.ahead[i].valid) begin
         continue;
       end
@@ -554,21 +583,34 @@ module tb_qtab;
       known_valid[sub][cls]  = 1'b1;
       known_length[sub][cls] = event_sample.decide.length;
     end else if (event_sample.kind == SUB_EV_SERVED) begin
-      if (!locked[sub]) begin
+      int unsigned later[CLASSES];
+      int unsigned counted;
+      if (!locked[sub] || (served_expect[sub].size() == 0)) begin
         fail($sformatf("served record for idle subscriber %0d", sub));
+        return;
       end
-      if (event_sample.decide != served_expect[sub]) begin
+      if (event_sample.decide != served_expect[sub].pop_front()) begin
         fail("served record does not carry its decision");
       end
+      if (log_served && (sub == log_sub)) begin
+        served_log.push_back('{base: event_sample, ahead: ahead_sample});
+      end
+      foreach (later[k]) begin
+        later[k] = 0;
+      end
+      for (int item = 0; item < served_expect[sub].size(); item++) begin
+        later[served_expect[sub][item].cls]++;
+      end
       for (int k = 0; k < CLASSES; k++) begin
-        queue = sub * CLASSES + k;
+        queue   = sub * CLASSES + k;
+        counted = in_flight[queue] - open_from(queue, decided[queue] - later[k]);
         if (event_sample.view[k].head_valid && !event_sample.view[k].backlogged) begin
           fail("view has a head on an idle queue");
         end
         if (event_sample.view[k].head_valid) begin
-          check_head(queue, event_sample.view[k].head_length, "view");
+          check_head(queue, event_sample.view[k].head_length, "view", later[k]);
         end
-        check_ahead(queue, ahead_sample[k], "view");
+        check_ahead(queue, ahead_sample[k], "view", later[k]);
         if ((k == int'(event_sample.decide.cls)) && (ahead_sample[k].inflight == '0)) begin
           fail($sformatf("view of queue %0d without its own dequeue in flight", queue));
         end
@@ -586,8 +628,7 @@ module tb_qtab;
                }]
                ));
         end
-        if ((skip_queue[queue] ||
-             ((in_flight[queue] >= INFLIGHT_PER_QUEUE) && (lost_open[queue] == 0))) &&
+        if ((skip_queue[queue] || ((counted >= INFLIGHT_PER_QUEUE) && (lost_open[queue] == 0))) &&
             event_sample.view[k].head_valid) begin
           fail($sformatf("queue %0d announced with four dequeues in flight", queue));
         end
@@ -595,7 +636,7 @@ module tb_qtab;
         known_valid[sub][k]  = event_sample.view[k].head_valid;
         known_length[sub][k] = event_sample.view[k].head_length;
       end
-      locked[sub] = 1'b0;
+      locked[sub] = (served_expect[sub].size() != 0);
       if (cycle - served_start[sub] < latency_event_min) begin
         latency_event_min = cycle - served_start[sub];
       end
@@ -654,7 +695,7 @@ module tb_qtab;
     locked[sub] = 1'b1;
     locked_class[sub] = decide.cls;
     known_valid[sub][decide.cls] = 1'b0;
-    served_expect[sub] = decide;
+    served_expect[sub].push_back(decide);
     served_start[sub] = cycle;
     pending_decide.push_back(decide);
     decide_cycle.push_back(cycle);
@@ -718,6 +759,7 @@ module tb_qtab;
     end
     command_log.push_back(deq_sample);
     index = dequeued[queue];
+    open_frame[queue][index] = 1'b1;
     frame_of_tag[32'({deq_sample.queue, deq_sample.tag})] = index + HEAD_SLOTS;
     extend(queue, index + HEAD_SLOTS + 1);
     dequeued[queue]++;
@@ -931,6 +973,7 @@ module tb_qtab;
           in_flight[rsp.queue]--;
           if (frame_of_tag.exists(32'({rsp.queue, rsp.tag}))) begin
             delivered[{32'(rsp.queue), frame_of_tag[32'({rsp.queue, rsp.tag})]}] = cycle;
+            open_frame[rsp.queue].delete(frame_of_tag[32'({rsp.queue, rsp.tag})] - HEAD_SLOTS);
           end
         end
         scheduled.delete(index);
@@ -1600,6 +1643,172 @@ module tb_qtab;
     cfg.decide_percent = 100;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Two decisions of one queue behind a full tracker
+  // ---------------------------------------------------------------------------
+
+  // Moves held responses back to the queue manager, at most count of them
+  // and only those of queue, or of any other queue when others is set.
+  task automatic release_held(input int unsigned queue, input bit others, input int unsigned count);
+    int unsigned moved;
+    int unsigned item;
+    moved = 0;
+    item  = 0;
+    while ((item < held.size()) && (moved < count)) begin
+      if ((int'(held[item].payload.queue) == int'(queue)) != others) begin
+        held[item].due = cycle + moved;
+        scheduled.push_back(held[item]);
+        held.delete(item);
+        moved++;
+      end else begin
+        item++;
+      end
+    end
+  endtask
+
+  // Queue 101 holds four frames, and two of them are in flight. Frames 2 and
+  // 3 are decided while 62 other dequeues fill the tracker, so both wait at
+  // the input and issue two cycles apart as two entries come free. Frame 2's
+  // record must announce frame 3 with three dequeues in flight, frame 3's
+  // record must leave the queue empty, and nothing may announce the queue
+  // again until a fifth frame arrives. A sixth frame, enqueued with four
+  // dequeues in flight, must wait for the next response.
+  task automatic run_full_tracker_hold();
+    localparam int unsigned QUEUE = 101;
+    localparam int unsigned SUB = QUEUE / CLASSES;
+    localparam int unsigned CLS = QUEUE % CLASSES;
+    int unsigned fillers[$];
+    int unsigned open;
+    int unsigned earlier;
+    int unsigned waited;
+    int unsigned last_length;
+    traffic_on = 1'b0;
+
+    // frames 0 and 1 of queue 101 in flight
+    hold_responses[QUEUE] = 1'b1;
+    enqueue_frames(QUEUE, 4);
+    for (int frame = 0; frame < 2; frame++) begin
+      wait_announced(QUEUE);
+      put_decision(QUEUE);
+      step();
+    end
+    wait_idle(SUB);
+
+    // four dequeues on class 0 of every other subscriber and two on queue 9
+    for (int sub = 0; sub < NUM_SUBS; sub++) begin
+      if (sub != SUB) begin
+        fillers.push_back(sub * CLASSES);
+      end
+    end
+    fillers.push_back(CLASSES + 1);
+    foreach (fillers[item]) begin
+      hold_responses[fillers[item]] = 1'b1;
+      enqueue_frames(fillers[item], (item == fillers.size() - 1) ? 2 : 4);
+    end
+    foreach (fillers[item]) begin
+      while (decided[fillers[item]] != enqueued[fillers[item]]) begin
+        wait_announced(fillers[item]);
+        put_decision(fillers[item]);
+        do begin
+          step();
+        end while (decide_valid);
+      end
+    end
+    waited = 0;
+    while ((pending_decide.size() != 0) && (waited < 200)) begin
+      step();
+      waited++;
+    end
+    open = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      open += in_flight[queue];
+    end
+    if (open != TRACKER_ENTRIES) begin
+      fail($sformatf("tracker case: %0d dequeues in flight, %0d wanted", open, TRACKER_ENTRIES));
+      return;
+    end
+
+    // frames 2 and 3 wait for tracker entries
+    served_log.delete();
+    log_sub    = SUB;
+    log_served = 1'b1;
+    wait_announced(QUEUE);
+    put_decision(QUEUE);
+    do begin
+      step();
+    end while (decide_valid);
+    last_length   = clamp(frame_length[QUEUE][decided[QUEUE]]);
+    decide_valid  = 1'b1;
+    decide.length = LEN_W'(last_length);
+    repeat (12) step();
+    if (!decide_valid || (dequeued[QUEUE] != 2)) begin
+      fail("tracker case: a decision issued while the tracker was full");
+    end
+    release_held(QUEUE, 1'b1, 2);
+    wait_idle(SUB);
+    log_served = 1'b0;
+
+    // frame 2's record, then frame 3's
+    if (served_log.size() != 2) begin
+      fail($sformatf("tracker case: %0d served records, 2 expected", served_log.size()));
+    end else begin
+      if (!served_log[0].base.view[CLS].head_valid ||
+          (served_log[0].base.view[CLS].head_length != LEN_W'(last_length))) begin
+        fail("tracker case: frame 2's record does not announce frame 3");
+      end
+      if (served_log[0].ahead[CLS].inflight != INFLIGHT_W'(3)) begin
+        fail($sformatf(
+             "tracker case: frame 2's record counts %0d in flight, 3 expected",
+             served_log[0].ahead[CLS].inflight
+             ));
+      end
+      if (served_log[1].base.view[CLS].backlogged || served_log[1].base.view[CLS].head_valid) begin
+        fail("tracker case: queue not empty in frame 3's record");
+      end
+      if (served_log[1].ahead[CLS].inflight != INFLIGHT_W'(4)) begin
+        fail($sformatf(
+             "tracker case: frame 3's record counts %0d in flight, 4 expected",
+             served_log[1].ahead[CLS].inflight
+             ));
+      end
+    end
+
+    // the empty queue stays quiet after its first response
+    earlier = activation_count[QUEUE];
+    release_held(QUEUE, 1'b0, 1);
+    repeat (40) step();
+    if ((activation_count[QUEUE] != earlier) || known_valid[SUB][CLS]) begin
+      fail("tracker case: empty queue announced after its first response");
+    end
+
+    // a fifth frame is announced, a sixth waits for the next response
+    enqueue_frames(QUEUE, 1);
+    wait_announced(QUEUE);
+    put_decision(QUEUE);
+    do begin
+      step();
+    end while (decide_valid);
+    wait_idle(SUB);
+    earlier = activation_count[QUEUE];
+    enqueue_frames(QUEUE, 1);
+    repeat (40) step();
+    if ((activation_count[QUEUE] != earlier) || known_valid[SUB][CLS]) begin
+      fail("tracker case: sixth frame announced with four dequeues in flight");
+    end
+    hold_responses[QUEUE] = 1'b0;
+    release_held(QUEUE, 1'b0, 1);
+    wait_announced(QUEUE);
+    if (activation_count[QUEUE] != earlier + 1) begin
+      fail("tracker case: sixth frame not announced once after a response");
+    end
+
+    foreach (fillers[item]) begin
+      hold_responses[fillers[item]] = 1'b0;
+    end
+    release_held(QUEUE, 1'b1, held.size());
+    release_held(QUEUE, 1'b0, held.size());
+  endtask
+
   // Enqueues rounds of frames on every queue from the first queue given.
   task automatic prefill_range(input int unsigned first, input int unsigned count,
                                input int unsigned rounds);
@@ -1747,6 +1956,9 @@ module tb_qtab;
       run_protocol_cases();
     end else if (cfg.full_hold) begin
       run_full_hold();
+    end else if (cfg.tracker_hold) begin
+      run_full_tracker_hold();
+      settle();
     end else if (cfg.flood_cycles != 0) begin
       run_flood();
     end else if (cfg.ram_errors) begin

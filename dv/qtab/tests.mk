@@ -74,3 +74,9 @@ qtab_errlog_flood_F           := dv/qtab/tb_qtab.f
 qtab_errlog_flood_TOP         := tb_qtab
 qtab_errlog_flood_SEEDS       := 1
 qtab_errlog_flood_ARGS        := +test=errlog_flood
+
+TESTS += qtab_full_tracker_hold
+qtab_full_tracker_hold_F      := dv/qtab/tb_qtab.f
+qtab_full_tracker_hold_TOP    := tb_qtab
+qtab_full_tracker_hold_SEEDS  := 1 2
+qtab_full_tracker_hold_ARGS   := +test=full_tracker_hold

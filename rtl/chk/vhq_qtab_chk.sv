@@ -6,65 +6,74 @@
 module vhq_qtab_chk
   import vhq_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                lane_event,
-    input logic                                lane_event_q,
-    input logic                                ready_all,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             lane_event,
+    input logic                                             lane_event_q,
+    input logic                                             ready_all,
     // enqueue
-    input logic                                enq_valid,
-    input logic                                enq_ready,
-    input enq_t                                enq,
+    input logic                                             enq_valid,
+    input logic                                             enq_ready,
+    input enq_t                                             enq,
     // dequeue commands
-    input logic                                deq_valid,
-    input logic                                deq_ready,
-    input deq_cmd_t                            deq,
-    input logic                                dec_issue,
-    input logic          [                2:0] deq_count,
+    input logic                                             deq_valid,
+    input logic                                             deq_ready,
+    input deq_cmd_t                                         deq,
+    input logic                                             dec_issue,
+    input logic          [                2:0]              deq_count,
     // decisions
-    input logic                                port_qtab_decide_valid,
-    input logic                                port_qtab_decide_ready,
-    input decide_t                             port_qtab_decide,
-    input logic          [TRACKER_ENTRIES-1:0] query_match,
-    input logic                                dec_hold_valid_q,
-    input logic                                dec_hold_armed_q,
-    input logic                                limit_ok_q,
+    input logic                                             port_qtab_decide_valid,
+    input logic                                             port_qtab_decide_ready,
+    input decide_t                                          port_qtab_decide,
+    input logic          [TRACKER_ENTRIES-1:0]              query_match,
+    input logic          [TRACKER_ENTRIES-1:0]              in_flight,
+    input logic          [TRACKER_ENTRIES-1:0][QUEUE_W-1:0] tracker_queue,
+    input logic          [        QUEUE_W-1:0]              hold_queue,
+    input logic                                             dec_hold_valid_q,
+    input logic                                             dec_hold_armed_q,
+    input logic                                             limit_ok_q,
     // class selector
-    input logic                                qtab_csel_event_valid,
-    input logic                                qtab_csel_event_ready,
-    input sub_event_t                          qtab_csel_event,
-    input logic                                event_push,
-    input logic          [                3:0] event_count,
-    input logic                                event_pop,
-    input logic                                served_push,
-    input logic                                activate_push,
-    input logic          [                3:0] credit_q,
+    input logic                                             qtab_csel_event_valid,
+    input logic                                             qtab_csel_event_ready,
+    input sub_event_t                                       qtab_csel_event,
+    input logic                                             event_push,
+    input logic          [                3:0]              event_count,
+    input logic                                             event_pop,
+    input logic                                             served_push,
+    input logic                                             activate_push,
+    input sub_look_t                                        push_look,
+    input logic                                             hold_en,
+    input logic          [        CLASSES-1:0]              hold_mask,
+    input logic                                             enq_hold,
+    input logic                                             enq_announce,
+    input logic          [        QUEUE_W-1:0]              enq_queue,
+    input logic          [                3:0]              credit_q,
     // scrubber
-    input logic                                integ_qtab_scrub_valid,
-    input logic                                integ_qtab_scrub_ready,
-    input logic          [          SUB_W-1:0] integ_qtab_scrub_row,
+    input logic                                             integ_qtab_scrub_valid,
+    input logic                                             integ_qtab_scrub_ready,
+    input logic          [          SUB_W-1:0]              integ_qtab_scrub_row,
     // responses
-    input logic                                rsp_valid,
-    input logic                                rsp_matched,
-    input logic                                rsp_match_outstanding,
-    input logic                                rsp_err_valid,
-    input err_cause_e                          rsp_err_cause,
+    input logic                                             rsp_valid,
+    input logic                                             rsp_matched,
+    input logic                                             rsp_match_outstanding,
+    input logic                                             rsp_err_valid,
+    input err_cause_e                                       rsp_err_cause,
     // head-cache writes
-    input logic                                lane_wr_any,
-    input logic          [                4:0] lane_wr_bank,
-    input logic                                fill_wr_any,
-    input logic          [                4:0] fill_wr_bank,
+    input logic                                             lane_wr_any,
+    input logic          [                4:0]              lane_wr_bank,
+    input logic                                             fill_wr_any,
+    input logic          [                4:0]              fill_wr_bank,
     // counts
-    input logic                                dec_s2,
-    input queue_counts_t                       counts_selected,
-    input queue_counts_t                       counts_updated,
+    input logic                                             dec_s2,
+    input queue_counts_t                                    counts_selected,
+    input queue_counts_t                                    counts_updated,
     // event-lane grants
-    input logic                                scrub_grant,
-    input logic                                enq_grant,
-    input logic                                ind_grant,
+    input logic                                             scrub_grant,
+    input logic                                             enq_grant,
+    input logic                                             ind_grant,
     // errors
-    input logic          [                5:0] err_dropped,
-    input logic          [               15:0] qtab_errlog_dropped
+    input logic          [                5:0]              err_dropped,
+    input logic          [               15:0]              qtab_errlog_dropped
 );
 
   localparam int unsigned EVENT_DEPTH = 8;
@@ -84,6 +93,56 @@ module vhq_qtab_chk
     total = 32'(count) + ones(64'(lost));
     return (total > 65535) ? 65535 : total;
   endfunction
+
+  // Dequeues issued in the last three cycles
+  logic [2:0]              issued_valid_q;
+  logic [2:0][QUEUE_W-1:0] issued_queue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid_q <= '0;
+    end else begin
+      issued_valid_q <= {issued_valid_q[1:0], dec_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_queue_q <= {issued_queue_q[1:0], hold_queue};
+  end
+
+  // Dequeues of each queue in flight that were issued no later than the read
+  // four cycles ago, for the classes of the pushed record and for the
+  // enqueue fill. The three issued since cannot have been answered yet.
+  int   class_count[CLASSES];
+  int   enq_count;
+  logic served_ok;
+
+  always_comb begin
+    logic [QUEUE_W-1:0] queue;
+    enq_count = 0;
+    for (int entry = 0; entry < TRACKER_ENTRIES; entry++) begin
+      enq_count += int'(in_flight[entry] && (tracker_queue[entry] == enq_queue));
+    end
+    for (int stage = 0; stage < 3; stage++) begin
+      enq_count -= int'(issued_valid_q[stage] && (issued_queue_q[stage] == enq_queue));
+    end
+
+    served_ok = 1'b1;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      queue = {push_look.base.decide.sub, CLASS_W'(cls)};
+      class_count[cls] = 0;
+      for (int entry = 0; entry < TRACKER_ENTRIES; entry++) begin
+        class_count[cls] += int'(in_flight[entry] && (tracker_queue[entry] == queue));
+      end
+      for (int stage = 0; stage < 3; stage++) begin
+        class_count[cls] -= int'(issued_valid_q[stage] && (issued_queue_q[stage] == queue));
+      end
+      served_ok &= (int'(push_look.ahead[cls].inflight) == class_count[cls]);
+      served_ok &= !(push_look.base.view[cls].head_valid &&
+                     (class_count[cls] >= INFLIGHT_PER_QUEUE));
+      served_ok &= !(hold_en && hold_mask[cls] && (class_count[cls] != INFLIGHT_PER_QUEUE));
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -200,6 +259,20 @@ module vhq_qtab_chk
   a_limit_never_waits :
   assert property (dec_hold_valid_q |-> limit_ok_q)
   else $error("decision held by the per-queue limit");
+
+  // A view and its count in flight both stand at the read of the record.
+  a_served_count :
+  assert property (served_push |-> served_ok)
+  else $error("served record counts a dequeue issued after its read");
+
+  a_enqueue_count :
+  assert property (enq_announce |-> (enq_count < INFLIGHT_PER_QUEUE) &&
+                   (int'(push_look.ahead[enq_queue[CLASS_W-1:0]].inflight) == enq_count))
+  else $error("enqueue announced against the count at its read");
+
+  a_enqueue_hold :
+  assert property (enq_hold |-> enq_count == INFLIGHT_PER_QUEUE)
+  else $error("enqueue held against the count at its read");
 
   a_response_answered :
   assert property (rsp_valid && ready_all |-> ##2
