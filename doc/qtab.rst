@@ -182,13 +182,18 @@ no activation follows for those.
 
 A queue with four dequeues in flight and a valid head is held. The served
 record then reports it as backlogged without a head, and an enqueue to such a
-queue while it is empty sends no activation. Every tracker entry of the queue
-is marked with the head length. The first marked entry to retire (by response
-or time-out) passes through Fill, where it counts as in flight, and sends the
-activation in a cycle without a served record. The marks of the other entries are then
-cleared, and they retire without an activation. The count is taken from the
-tracker in the cycle of the served push or the enqueue fill, so an activation
-pushed before a served record is always matched by a view with the head.
+queue while it is empty sends no activation. The count is taken from the
+tracker in the cycle of the served push or the enqueue fill, over the
+dequeues issued up to the read of that decision or enqueue (*t* or *r*). A
+dequeue issued in the three cycles after the read is left out, because its
+pop is not in the view, and it is counted by its own served record. Every
+counted entry of a held queue is marked with the head length. The first
+marked entry to retire (by response or time-out) passes through Fill, where
+it counts as in flight, and sends the activation in a cycle without a served
+record. The marks of the other entries are then cleared, and they retire
+without an activation. An activation pushed before a served record is
+matched by a view with the head, because the retirement that sent it is
+already out of the count at the push.
 
 A served record carries the request in ``decide`` and the eight queues in
 ``view`` as they stand after the pop. ``backlogged`` is set when the queue holds
@@ -204,8 +209,8 @@ that is valid with ``qtab_csel_event_valid``. The fields are given below.
 Field             Served record
 ================  ============================================================
 ``head_seq``      frame number of the head after the pop, modulo 4
-``inflight``      dequeues of the queue in flight, counted by the tracker in
-                  the cycle of the push, the decision's own included
+``inflight``      dequeues of the queue issued up to the decision's read, its
+                  own included, that are still in flight at the push
 ``ahead[i]``      head-cache slot of frame ``head_seq + 1 + i``, with the
                   length clamped as for the head, valid when the queue holds
                   that frame and its slot is filled
@@ -218,8 +223,9 @@ it, which then show it as not filled. The popped slot of
 the served class is therefore empty unless a fill for the frame four behind
 the new head lands in those cycles. An activation gives only its own class.
 Its ``head_seq`` is the frame number of the announced head, ``inflight`` is
-counted in the cycle of the push (for a tracker fill, the filling entry
-included), and its ``ahead`` frames are all invalid, because it reads no
+counted in the cycle of the push (for an enqueue, over the dequeues issued up
+to its read, and for a tracker fill, with the filling entry included), and
+its ``ahead`` frames are all invalid, because it reads no
 head-cache row. Every other class of an activation is zero.
 
 1.4 Outstanding-dequeue tracker
@@ -373,7 +379,11 @@ faults injected. Each test ends by draining all traffic. The bound checker
 per queue (on every queue the tracker is asked about), a match only to the
 outstanding dequeue of the response's tag and queue, no decision on a queue with four in flight (so the per-queue limit
 in front of the issue never holds a decision), an answer for every response,
-a count of every lost error record and no count underflow. Every test except
+a count of every lost error record and no count underflow. It also counts
+the dequeues of each queue that were in flight at the read of a served record
+or an enqueue fill, from its own record of the last three issues, and asserts
+that ``inflight``, the head and the hold of every class agree with that count
+(``a_served_count``, ``a_enqueue_count`` and ``a_enqueue_hold``). Every test except
 ``qtab_errlog_flood`` also fails when a record is lost. The tests are listed
 below.
 
@@ -400,6 +410,12 @@ Test                         Stimulus
                              decisions on 15 other subscribers at 0.5 per cycle
                              meanwhile, the queue announced once after its first
                              response
+``qtab_full_tracker_hold``   queue 101 with two dequeues in flight, two more
+                             decisions on it issued two cycles apart as
+                             entries of a full tracker come free, the first
+                             record announcing the last frame with three in
+                             flight, the queue quiet when empty, and a frame
+                             enqueued at four in flight held until a response
 ``qtab_fill_order``          full-rate traffic as in ``qtab_dr11_full_rate``,
                              failing when a returned length is missing from a
                              served view more than 200 cycles later
