@@ -38,6 +38,7 @@ package vhq_tb_pkg;
   localparam int SHAPER_CHARGE_CYCLES = 32;
   localparam longint SHAPER_RETURN_SLACK_NS = 2000;
   localparam int GROUP_LOCK_CYCLES = 64;
+  localparam int REPLAY_LOCK_CYCLES = 12;
 
   function automatic int clamp_length(input int length);
     if (length < int'(LEN_MIN)) return int'(LEN_MIN);
@@ -265,6 +266,17 @@ package vhq_tb_pkg;
     longint          cover_count[string];
     int              last_index_tag           [TRACKER_ENTRIES];
 
+    // port-level WF2Q+ replay of groups that send from one queue each
+    bit              replay_en;
+    int              replay_queue             [     GROUPS_MAX];
+    bit              replay_busy              [     GROUPS_MAX];
+    longint          replay_start             [     GROUPS_MAX];
+    longint          replay_finish            [     GROUPS_MAX];
+    longint          replay_served            [     GROUPS_MAX];
+    longint          replay_vtime             [      PORTS_MAX];
+    int              replay_count             [      PORTS_MAX];
+    int              replay_errors;
+
     // decision log
     int              log_fd;
     int              enq_fd;
@@ -290,6 +302,7 @@ package vhq_tb_pkg;
       if (!$value$plusargs("max_print=%d", max_print)) max_print = MAX_FAIL_PRINT;
       reset_state();
       clear_config();
+      replay_clear();
     endfunction
 
     function void hit(string point);
@@ -1247,6 +1260,7 @@ package vhq_tb_pkg;
       if (frames[queue].size() == 0) head_since[queue] = cycle;
       frames[queue].push_back(f);
       enqueued++;
+      replay_activate(queue);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1400,6 +1414,7 @@ package vhq_tb_pkg;
       queue_packets[queue]++;
       queue_bytes[queue] += f.sched_lo;
       if (keep_prefix) queue_prefix[queue].push_back(queue_bytes[queue]);
+      replay_decision(group, port, f.sched_lo);
 
       cmd.queue = queue;
       cmd.tag = tag;
@@ -1531,6 +1546,118 @@ package vhq_tb_pkg;
       end
       exp_unmatched++;
       hit("response_unmatched");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Port-level replay
+    // -------------------------------------------------------------------------
+
+    // Stamps are kept unbounded, so the design's 32-bit stamps must agree
+    // with them. A group is replayed only when all its frames go to one queue.
+    function void replay_clear();
+      replay_en = 1'b0;
+      replay_errors = 0;
+      foreach (replay_queue[g]) begin
+        replay_queue[g]  = -1;
+        replay_busy[g]   = 1'b0;
+        replay_start[g]  = 0;
+        replay_finish[g] = 0;
+        replay_served[g] = -NEVER;
+      end
+      foreach (replay_vtime[p]) begin
+        replay_vtime[p] = 0;
+        replay_count[p] = 0;
+      end
+    endfunction
+
+    function void replay_add(int group, int queue);
+      replay_en = 1'b1;
+      replay_queue[group] = queue;
+    endfunction
+
+    function longint replay_cost(int group, int length);
+      return (longint'(length) * longint'(group_recip_active[group])) >>> 8;
+    endfunction
+
+    function void replay_activate(int queue);
+      int group;
+      int port;
+      if (!replay_en) return;
+      group = sub_active[queue/CLASSES].group;
+      if (replay_queue[group] != queue || replay_busy[group]) return;
+      port = group / GROUPS_PER_PORT_MAX;
+      if (replay_start[group] < replay_vtime[port]) replay_start[group] = replay_vtime[port];
+      replay_finish[group] = replay_start[group] + replay_cost(group, frames[queue][0].sched_lo);
+      replay_busy[group] = 1'b1;
+    endfunction
+
+    // A rival counts only when it was surely choosable: past its update
+    // pass, with a visible head and fewer than four commands outstanding.
+    function bit replay_sure(int group);
+      int q;
+      q = replay_queue[group];
+      if (cycle - replay_served[group] <= REPLAY_LOCK_CYCLES) return 1'b0;
+      if (head_visible(q) + EVENT_LATENCY > cycle - DECIDE_LATENCY) return 1'b0;
+      return count_open_queue(q) < INFLIGHT_PER_QUEUE;
+    endfunction
+
+    function void replay_decision(int group, int port, int length);
+      int     first;
+      int     rival;
+      int     q;
+      longint v;
+      longint start_min;
+      bit     eligible;
+      if (!replay_en || replay_queue[group] < 0) return;
+      first = port * GROUPS_PER_PORT_MAX;
+      v = replay_vtime[port];
+
+      // jump when no group is eligible
+      eligible  = 1'b0;
+      start_min = NEVER;
+      for (int g = first; g < first + GROUPS_PER_PORT_MAX; g++) begin
+        if (!replay_busy[g]) continue;
+        if (replay_start[g] <= v) eligible = 1'b1;
+        if (replay_start[g] < start_min) start_min = replay_start[g];
+      end
+      if (!eligible && start_min < NEVER) v = start_min;
+
+      // served group against the smallest (finish, number) of the sure ones
+      rival = -1;
+      for (int g = first; g < first + GROUPS_PER_PORT_MAX; g++) begin
+        if (g == group || !replay_busy[g] || replay_start[g] > v || !replay_sure(g)) continue;
+        if (replay_finish[g] < replay_finish[group] ||
+            (replay_finish[g] == replay_finish[group] && g < group)) begin
+          if (rival < 0 || replay_finish[g] < replay_finish[rival]) rival = g;
+        end
+      end
+      if (!replay_busy[group] || replay_start[group] > v) begin
+        replay_errors++;
+        fail($sformatf(
+             "port %0d decision %0d served group %0d (S=%0d F=%0d), not eligible at V=%0d",
+             port, replay_count[port] + 1, group, replay_start[group], replay_finish[group], v));
+      end else if (rival >= 0) begin
+        replay_errors++;
+        fail($sformatf(
+             "port %0d decision %0d served group %0d (S=%0d F=%0d) while group %0d (S=%0d F=%0d) was eligible at V=%0d",
+             port, replay_count[port] + 1, group, replay_start[group], replay_finish[group], rival,
+             replay_start[rival], replay_finish[rival], v));
+      end
+      replay_count[port]++;
+
+      // re-stamp the served group and advance V
+      q = replay_queue[group];
+      replay_start[group] = replay_finish[group];
+      replay_served[group] = cycle;
+      if (frames[q].size() != 0)
+        replay_finish[group] = replay_start[group] + replay_cost(group, frames[q][0].sched_lo);
+      else replay_busy[group] = 1'b0;
+      v += length;
+      start_min = NEVER;
+      for (int g = first; g < first + GROUPS_PER_PORT_MAX; g++)
+        if (replay_busy[g] && replay_start[g] < start_min) start_min = replay_start[g];
+      if (start_min < NEVER && start_min > v) v = start_min;
+      replay_vtime[port] = v;
     endfunction
 
     // -------------------------------------------------------------------------
