@@ -428,16 +428,18 @@ Test                         Stimulus
 1.9 Timing
 ==========
 
-The unit meets 425 MHz at the slow corner with the full-size build, both by
-the layout estimate and on the netlist timed with an ideal clock. The table
-below gives the figures of ``make synth-unit UNIT=vhq_qtab
-FLIST=rtl/vhq_qtab.f``. Slacks are in ps and the area in um2 with the macros.
+The unit meets 425 MHz at the slow corner with the full-size build by the
+layout estimate. On the netlist timed with an ideal clock, one path misses.
+It runs from the initialization flags of the head-cache RAMs through the
+issue and the limit query to ``limit_ok_q``. The table below gives the
+figures of ``make synth-unit UNIT=vhq_qtab FLIST=rtl/vhq_qtab.f``. Slacks are
+in ps and the area in um2 with the macros.
 
 ===================  ========  ========  ========  ========  =========
 Build                Slack     Slack     Area      Cells     Registers
                      estimate  netlist
 ===================  ========  ========  ========  ========  =========
-``NUM_SUBS=2048``    0.3       60.7      364,441   147,500   24,492
+``NUM_SUBS=2048``    3.2       -38.3     364,822   150,292   25,123
 ===================  ========  ========  ========  ========  =========
 
 The netlist has no buffer trees, so high fan-out and long chains cost more
