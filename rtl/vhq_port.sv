@@ -800,6 +800,21 @@ module vhq_port
       .port_qtab_decide_armed(port_qtab_decide_armed)
   );
 
+  // ---------------------------------------------------------------------------
+  // Pacing
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_PORTS-1:0] port_waiting;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_waiting[p] = 1'b0;
+      for (int i = 0; i < GROUPS_PER_PORT; i++) begin
+        port_waiting[p] |= group_q[p*GROUPS_PER_PORT+i].backlogged;
+      end
+    end
+  end
+
   vhq_port_pace #(
       .NUM_PORTS   (NUM_PORTS),
       .PORT_INDEX_W(PORT_INDEX_W),
@@ -815,6 +830,7 @@ module vhq_port
       .decide_pace_port   (arb_port),
       .decide_pace_bytes  (decide_bytes[arb_port]),
       .pace_port_gated    (gate_gated_q),
+      .pace_port_waiting  (port_waiting),
       .pace_port_open     (pace_port_open),
       .pace_port_earlier_q(pace_port_earlier_q),
       .pace_port_time_q   (pace_port_time_q)

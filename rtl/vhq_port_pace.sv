@@ -21,6 +21,8 @@ module vhq_port_pace
     input  logic      [PORT_INDEX_W-1:0]                decide_pace_port,
     input  logic      [     FRAME_W-1:0]                decide_pace_bytes,
     input  logic      [   NUM_PORTS-1:0]                pace_port_gated,
+    // port has a backlogged group
+    input  logic      [   NUM_PORTS-1:0]                pace_port_waiting,
     // state seen by the arbiter
     output logic      [   NUM_PORTS-1:0]                pace_port_open,
     output logic      [   NUM_PORTS-1:0][NUM_PORTS-1:0] pace_port_earlier_q,
@@ -69,26 +71,47 @@ module vhq_port_pace
   endfunction
   localparam int unsigned LEAD_W = LATENCY_NS_W + 10;
   localparam int unsigned START_CYCLES = 4;
+  localparam int unsigned STEP_NS_LOG = 20;
+  localparam logic [PACE_W-1:0] FLOOR_PS = PACE_W'(1) << (PACE_W - 2);
 
   // ---------------------------------------------------------------------------
   // Time of day in picoseconds
   // ---------------------------------------------------------------------------
   // Pacing runs in picoseconds because the 25 Gb/s byte time (320 ps) is not
   // a whole number of nanoseconds. Only the low 32 bits are kept and compared
-  // by sign, which holds while a port is paced less than 2 ms ahead.
+  // by sign. Every paced time is held between the floor (2^30 ps behind the
+  // time of day) and the lead plus one frame ahead of it, which keeps every
+  // compare within 2^31 ps.
 
   // The input is registered before the conversion, which is one three-input
   // sum, to keep the input delay of tod_ns off the adder.
-  logic [PACE_W-1:0] tod_ns_q;
+  logic [ TOD_W-1:0] tod_ns_q;
+  logic [ TOD_W-1:0] tod_prev_q;
   logic [PACE_W-1:0] tod_ps_q;
+  logic [PACE_W-1:0] floor_ps_q;
+  logic [ TOD_W-1:0] tod_advance;
+  logic              tod_step_q;
 
+  assign tod_advance = tod_ns_q - tod_prev_q;
+
+  // A step of 2^20 ns or more is flagged with the converted time it moved.
+  // It is larger than any lead a port can hold (lead window plus the longest
+  // frame at 100 Mb/s, 804 us), so every paced time is behind the time of day
+  // after it, and it is too large for the sign compare to show.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tod_ns_q <= '0;
-      tod_ps_q <= '0;
+      tod_ns_q   <= '0;
+      tod_prev_q <= '0;
+      tod_ps_q   <= '0;
+      floor_ps_q <= '0;
+      tod_step_q <= 1'b0;
     end else begin
-      tod_ns_q <= PACE_W'(tod_ns);
-      tod_ps_q <= (tod_ns_q << 10) - (tod_ns_q << 4) - (tod_ns_q << 3);
+      tod_ns_q   <= tod_ns;
+      tod_prev_q <= tod_ns_q;
+      tod_ps_q   <= (tod_ns_q[PACE_W-1:0] << 10) - (tod_ns_q[PACE_W-1:0] << 4) -
+                    (tod_ns_q[PACE_W-1:0] << 3);
+      floor_ps_q <= tod_ps_q - FLOOR_PS;
+      tod_step_q <= |tod_advance[TOD_W-1:STEP_NS_LOG];
     end
   end
 
@@ -202,11 +225,17 @@ module vhq_port_pace
   // therefore restarts from tod_ns at its decision. The paced time of the
   // port is stable from the cycle after its decision.
 
+  logic [NUM_PORTS-1:0] pace_far_q;
+  logic [NUM_PORTS-1:0] pace_far_now;
+
+  assign pace_far_now = pace_far_q | {NUM_PORTS{tod_step_q}};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_s3_base_q <= '0;
     end else if (wire_s2_valid_q) begin
-      start_s3_base_q <= stamp_before(start_s2_paced, tod_ps_q) ? tod_ps_q : start_s2_paced;
+      start_s3_base_q <= (pace_far_now[wire_s2_port_q] ||
+                          stamp_before(start_s2_paced, tod_ps_q)) ? tod_ps_q : start_s2_paced;
     end
   end
 
@@ -215,13 +244,19 @@ module vhq_port_pace
   // ---------------------------------------------------------------------------
   // Paced wire time
   // ---------------------------------------------------------------------------
-  // An idle port is also pulled up to the time of day, which keeps the
-  // arbitration order fair and every paced time within the range of the sign
-  // compare. The port stays closed from its decision until the new time and
-  // the order below have both settled.
+  // An idle port is pulled up to the time of day. A port with a backlogged
+  // group keeps its paced time, and so its place in the arbitration order,
+  // until it falls to the floor, where it is held. A port pulled up while it
+  // waits would lose the order to the ports of lower index. The port stays
+  // closed from its decision until the new time and the order below have
+  // both settled.
 
   logic [NUM_PORTS-1:0]    pace_busy_q;
   logic [NUM_PORTS-1:0]    pace_behind_q;
+  logic [NUM_PORTS-1:0]    pace_waiting_q;
+  logic [NUM_PORTS-1:0]    pace_write;
+  logic [NUM_PORTS-1:0]    pace_lift;
+  logic [NUM_PORTS-1:0]    pace_hold;
   logic [NUM_PORTS-1:0]    wire_add;
   logic [   PACE_W-1:0]    pace_next;
   logic [START_CYCLES-1:0] start_q;
@@ -236,21 +271,29 @@ module vhq_port_pace
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      wire_add[p] = wire_s3_valid_q && (wire_s3_port_q == PORT_INDEX_W'(p));
+      wire_add[p]   = wire_s3_valid_q && (wire_s3_port_q == PORT_INDEX_W'(p));
+      pace_lift[p]  = !wire_add[p] && !pace_busy_q[p] && !pace_waiting_q[p] && pace_behind_q[p];
+      pace_hold[p]  = !wire_add[p] && !pace_busy_q[p] && pace_waiting_q[p] && pace_far_q[p];
+      pace_write[p] = start_q[0] || wire_add[p] || pace_lift[p] || pace_hold[p];
     end
   end
 
   assign pace_next = pace_add(start_s3_base_q, PACE_W'(wire_s3_ps_q));
 
-  // The compare with the time of day is registered, to keep it off the add
-  // below. A port is then pulled up one cycle later than it falls behind,
-  // and never in the cycle after its wire time was added.
+  // The compares with the time of day are registered, to keep them off the
+  // add below. A port is then pulled up or held one cycle later than it falls
+  // behind, and never in the cycle after its wire time was added. The far
+  // flag of a step is set even in a cycle that writes the paced time, since
+  // the value written was formed before the step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pace_busy_q      <= '0;
       pace_behind_q    <= '0;
+      pace_far_q       <= '0;
+      pace_waiting_q   <= '0;
       pace_port_time_q <= '0;
     end else begin
+      pace_waiting_q <= pace_port_waiting;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (decide_pace_fire && (decide_pace_port == PORT_INDEX_W'(p))) begin
           pace_busy_q[p] <= 1'b1;
@@ -258,14 +301,19 @@ module vhq_port_pace
           pace_busy_q[p] <= 1'b0;
         end
 
-        pace_behind_q[p] <= !wire_add[p] && stamp_before(pace_port_time_q[p], tod_ps_q);
+        pace_behind_q[p] <= !wire_add[p] &&
+            (pace_far_now[p] || stamp_before(pace_port_time_q[p], tod_ps_q));
+        pace_far_q[p] <= tod_step_q || (!pace_write[p] &&
+            (pace_far_q[p] || stamp_before(pace_port_time_q[p], floor_ps_q)));
 
         if (start_q[0]) begin
           pace_port_time_q[p] <= tod_ps_q;
         end else if (wire_add[p]) begin
           pace_port_time_q[p] <= pace_next;
-        end else if (!pace_busy_q[p] && pace_behind_q[p]) begin
+        end else if (pace_lift[p]) begin
           pace_port_time_q[p] <= tod_ps_q;
+        end else if (pace_hold[p]) begin
+          pace_port_time_q[p] <= floor_ps_q;
         end
       end
     end
@@ -295,17 +343,12 @@ module vhq_port_pace
     end
   end
 
-  // Only the low bits of the time of day are paced against
-  logic unused_tod;
-
-  assign unused_tod = ^tod_ns[TOD_W-1:PACE_W];
-
   // A gated port is decided only once its wire is free, so its frame starts at
   // the wire time that the fit check was asked for.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pace_port_open[p] = !pace_busy_q[p] && !start_q[0] &&
-          stamp_not_after(pace_port_time_q[p], pace_port_gated[p] ? tod_ps_q : limit_ps_q[p]);
+      pace_port_open[p] = !pace_busy_q[p] && !start_q[0] && (pace_far_now[p] ||
+          stamp_not_after(pace_port_time_q[p], pace_port_gated[p] ? tod_ps_q : limit_ps_q[p]));
     end
   end
 

@@ -230,11 +230,34 @@ module vhq_port_chk
     lead_limit_ps = PACE_W'(tod_ns * 64'd1000) + PACE_W'(lead_largest[arb_port]) * PACE_W'(1000);
   end
 
+  // A paced time left behind by a step of tod_ns is more than 2^31 ps behind
+  // until the port is pulled up, so the check skips the few cycles after a
+  // step of 2^20 ns or more. Such a paced time is behind tod_ns in any case.
+  localparam int unsigned STEP_CYCLES = 8;
+  localparam int unsigned STEP_NS_LOG = 20;
+
+  logic [        TOD_W-1:0] step_tod_q;
+  logic [  STEP_CYCLES-1:0] step_hist_q;
+  logic [        TOD_W-1:0] step_advance;
+  logic                     step_now;
+
+  assign step_advance = tod_ns - step_tod_q;
+  assign step_now     = |step_advance[TOD_W-1:STEP_NS_LOG];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_tod_q  <= '0;
+      step_hist_q <= '0;
+    end else begin
+      step_tod_q  <= tod_ns;
+      step_hist_q <= {step_hist_q[STEP_CYCLES-2:0], step_now};
+    end
+  end
+
   // The paced time before the new frame is within the window of tod_ns
   decide_within_lead :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> stamp_not_after(
-      pace_port_time_q[arb_port], lead_limit_ps
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) decide_fire && !step_now && (step_hist_q == '0) |->
+      stamp_not_after(pace_port_time_q[arb_port], lead_limit_ps));
 
   // ---------------------------------------------------------------------------
   // One decision in flight per group
