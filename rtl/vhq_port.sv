@@ -622,6 +622,43 @@ module vhq_port
   end
 
   // ---------------------------------------------------------------------------
+  // Tree results behind V
+  // ---------------------------------------------------------------------------
+  // A tree result is formed from V of five cycles before (the eligibility
+  // stage and four levels), so after every move of V the results of the next
+  // LOCAL_W + 1 cycles are stale. A group that the move made eligible would
+  // be missing from them. Only choices that do not depend on V are taken
+  // meanwhile.
+
+  logic [NUM_PORTS-1:0]            vtime_move;
+  logic [NUM_PORTS-1:0][LOCAL_W:0] vtime_moved_q;
+  logic [NUM_PORTS-1:0]            vtime_stale;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      vtime_move[p] = (vtime_add_valid_q && (vtime_add_port_q == PORT_INDEX_W'(p))) ||
+          (select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]] &&
+           stamp_before(port_vtime_q[p][STAMP_W-1:0], select_first_start[p]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vtime_moved_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        vtime_moved_q[p] <= {vtime_moved_q[p][LOCAL_W-1:0], vtime_move[p]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      vtime_stale[p] = vtime_moved_q[p] != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Recent groups and decision candidates
   // ---------------------------------------------------------------------------
 
@@ -659,6 +696,7 @@ module vhq_port
       .clk                 (clk),
       .rst_n               (rst_n),
       .port_vtime          (port_vtime_q),
+      .port_vtime_stale    (vtime_stale),
       .group_settled       (group_settled),
       .update_write        (update_write),
       .update_present_s0   (early_present),

@@ -15,6 +15,8 @@ module vhq_port_recent
     input  logic                                                      clk,
     input  logic                                                      rst_n,
     input  logic         [                NUM_PORTS-1:0][VTIME_W-1:0] port_vtime,
+    // tree results formed before the last move of V
+    input  logic         [                NUM_PORTS-1:0]              port_vtime_stale,
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_settled,
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              update_write,
     // record taken from the group structure
@@ -191,7 +193,9 @@ module vhq_port_recent
   // lowest backlogged tier. Otherwise that tier has no eligible group, and
   // the group with the smallest start is taken with a jump of V. The fresh
   // or early group is taken instead when it is eligible and ahead of the tree
-  // result, or when it is the only servable group of its port.
+  // result, or when it is the only servable group of its port. While the
+  // tree results are older than the last move of V only the last case is
+  // taken, because it does not depend on V.
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cand
     localparam int unsigned FIRST = p * GROUPS_PER_PORT;
@@ -242,6 +246,7 @@ module vhq_port_recent
     assign group_shaped         = table_shaped[FIRST+:GROUPS_PER_PORT];
 
     // tree result
+    logic               tree_ok;
     logic               best_ok;
     logic               jump_ok;
     logic [LOCAL_W-1:0] index;
@@ -249,6 +254,7 @@ module vhq_port_recent
     assign best_ok = select_best_valid[p] && select_first_valid[p] &&
                      (select_best_tier[p] == select_first_tier[p]);
     assign jump_ok = select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]];
+    assign tree_ok = !port_vtime_stale[p];
     assign index = best_ok ? select_best_index[p] : select_first_index[p];
 
     // A tree result that names the fresh or early group is trusted only with
@@ -332,12 +338,12 @@ module vhq_port_recent
                         !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
                         !group_shaped[early_index] &&
                         !fresh_live &&
-                        (early_only ||
-                         (!select_best_valid[p] && (!select_first_valid[p] || early_first)));
+                        (early_only || (tree_ok && !select_best_valid[p] &&
+                                        (!select_first_valid[p] || early_first)));
     assign fresh_take = fresh_live &&
-                        (fresh_only || fresh_jump ||
+                        (fresh_only || (tree_ok && (fresh_jump ||
                          (fresh.eligible && fresh_ahead &&
-                          (!select_first_valid[p] || (fresh.head.tier <= select_first_tier[p]))));
+                          (!select_first_valid[p] || (fresh.head.tier <= select_first_tier[p]))))));
 
     logic [FRAME_W-1:0] tree_bytes;
 
@@ -349,7 +355,8 @@ module vhq_port_recent
     // armed whether or not its wire is free.
     logic chosen;
 
-    assign chosen = early_take || fresh_take || ((best_ok || jump_ok) && group_selectable[index]);
+    assign chosen = early_take || fresh_take ||
+                    (tree_ok && (best_ok || jump_ok) && group_selectable[index]);
 
     // The SERVED record taken in the last cycle skips the candidate register
     // when its group is the only one of the port, which takes one cycle out
