@@ -344,6 +344,11 @@ module tb_port;
 
   logic [39:0] vtime_now[NP];
 
+  // Age of the V against which a decision must see every stable group that
+  // is eligible. The default allows for slow records, and a test of the trees
+  // alone takes it down to the stage's own latency.
+  int unsigned vtime_lag = 12;
+
   always_comb begin
     for (int p = 0; p < NP; p++) vtime_now[p] = dut.port_vtime_q[p];
   end
@@ -472,7 +477,8 @@ module tb_port;
       int unsigned h;
       h = p * GPP + i;
       if (h != g && !dut.arm_held[p] && stable_servable(h, p)) begin
-        if (stamp_not_after(model_start[h], vtime_hist[(cyc-12)%HIST][p]) && key_before(h, g))
+        if (stamp_not_after(model_start[h], vtime_hist[(cyc-vtime_lag)%HIST][p]) &&
+            key_before(h, g))
           fail($sformatf(
                "port %0d chose group %0d over eligible group %0d with a smaller key", p, g, h));
         if (frames[h][0].tier == 1'b0 && frames[g][0].tier == 1'b1)
@@ -708,9 +714,12 @@ module tb_port;
     end
   end
 
+  // A test sets tod_jump_ps for one cycle to step the time of day forward
+  longint unsigned tod_jump_ps = 0;
+
   always @(posedge clk) begin
-    tod_ps <= tod_ps + CLOCK_PS;
-    tod_ns <= (tod_ps + CLOCK_PS) / 1000;
+    tod_ps <= tod_ps + CLOCK_PS + tod_jump_ps;
+    tod_ns <= (tod_ps + CLOCK_PS + tod_jump_ps) / 1000;
   end
 
   // ---------------------------------------------------------------------------

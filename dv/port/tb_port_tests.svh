@@ -1199,6 +1199,106 @@ task automatic test_fit_block();
     fail("a refused head was checked more than once per window");
 endtask
 
+// -----------------------------------------------------------------------------
+// Port arbitration and time of day
+// -----------------------------------------------------------------------------
+
+// Every port at 25 Gb/s with a lone group of 64-byte frames asks for more
+// than the stage can decide, so the ports must share the decisions evenly.
+task automatic test_share();
+  longint unsigned counted[NP];
+  longint unsigned least;
+  longint unsigned total;
+  for (int p = 0; p < NP; p++) begin
+    lead_ns[0][p] = 2000;
+    lead_ns[1][p] = 2000;
+    setup_group(p * GPP, 1024, 1'b1, 64, 64, 1'b0);
+    fill_group(p * GPP, 3);
+  end
+  wait_cycles(400);
+  for (int p = 0; p < NP; p++) counted[p] = port_decisions[p];
+  wait_cycles(2000);
+  least = '1;
+  total = 0;
+  for (int p = 0; p < NP; p++) begin
+    longint unsigned count;
+    count = port_decisions[p] - counted[p];
+    total += count;
+    if (count < least) least = count;
+    $display("MEASURE share port %0d decisions %0d", p, count);
+  end
+  $display("MEASURE share total %0d least %0d", total, least);
+  if (least * 2 * NP < total) fail("a ready port received less than half of an even share");
+endtask
+
+// Forward steps of the time of day under traffic on four ports
+task automatic test_tod_step();
+  longint unsigned steps_ps[3] = '{64'd1_000_000_000, 64'd3_000_000_000, 64'd2_500_000_000_000};
+  for (int p = 0; p < 4; p++) begin
+    lead_ns[0][p] = 500;
+    lead_ns[1][p] = 500;
+    for (int i = 0; i < 2; i++) begin
+      setup_group(p * GPP + i, 1024, 1'b1, 64, 1500, 1'b0);
+      fill_group(p * GPP + i, 3);
+    end
+  end
+  wait_cycles(2000);
+  foreach (steps_ps[k]) begin
+    longint unsigned counted[4];
+    longint unsigned step_cycle;
+    for (int p = 0; p < 4; p++) counted[p] = port_decisions[p];
+    tod_jump_ps <= steps_ps[k];
+    @(posedge clk);
+    tod_jump_ps <= 0;
+    step_cycle = cyc;
+    for (int p = 0; p < 4; p++) begin
+      while (port_decisions[p] == counted[p] && cyc < step_cycle + 64) @(posedge clk);
+      if (port_decisions[p] == counted[p])
+        fail($sformatf("port %0d not decided within 64 cycles of a %0d ps step", p, steps_ps[k]));
+    end
+    $display("MEASURE tod_step step_ps %0d all ports decided after %0d cycles", steps_ps[k],
+             cyc - step_cycle);
+    for (int p = 0; p < 4; p++) counted[p] = port_decisions[p];
+    wait_cycles(3000);
+    for (int p = 0; p < 4; p++) begin
+      if (port_decisions[p] - counted[p] < 10)
+        fail($sformatf("port %0d made %0d decisions in 3,000 cycles after a step", p,
+                       port_decisions[p] - counted[p]));
+    end
+  end
+endtask
+
+// A group made eligible by the advance of V that follows a decision must be
+// seen by the next decision of its port. Group A has half the port's weight
+// and frames of 100 to 3,010 bytes, so after a long frame it waits until an
+// advance of V reaches its start while B and C stay eligible.
+task automatic test_stale_vtime();
+  int unsigned group_a = 0;
+  int unsigned group_b = 1;
+  int unsigned group_c = 2;
+  frame_t long_frame;
+  vtime_lag = 3;
+  served_delay_min = 1;
+  served_delay_max = 3;
+  sched_enable <= 1'b0;
+  lead_ns[0][0] = 65535;
+  lead_ns[1][0] = 65535;
+  setup_group(group_a, 512, 1'b1, 100, 3010, 1'b0);
+  setup_group(group_b, 1024, 1'b1, 150, 150, 1'b0);
+  setup_group(group_c, 1024, 1'b1, 150, 150, 1'b0);
+  long_frame = new_frame(group_a);
+  long_frame.length = 3010;
+  add_frame(group_a, long_frame);
+  fill_group(group_a, 2);
+  fill_group(group_b, 3);
+  fill_group(group_c, 3);
+  wait_cycles(40);
+  sched_enable <= 1'b1;
+  wait_cycles(run_cycles);
+  $display("MEASURE stale_vtime decisions %0d a %0d b %0d c %0d", port_decisions[0],
+           served_bytes[group_a], served_bytes[group_b], served_bytes[group_c]);
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -1227,6 +1327,9 @@ task automatic run_test(string name);
     "serve":        test_serve();
     "loop":         test_loop();
     "buffer":       test_buffer();
+    "share":        test_share();
+    "tod_step":     test_tod_step();
+    "stale_vtime":  test_stale_vtime();
     default:        fail({"unknown test ", name});
   endcase
 endtask
