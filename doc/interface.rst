@@ -227,6 +227,15 @@ or one backlogged subscriber alone in its group, must be decided at the line
 rate of a 25 Gb/s port with 64-byte frames, which is one decision every
 11.42 cycles, in DWRR and in WF2Q+ mode.
 
+The pass ends when the group structure returns the group's next head to the
+port stage. A group that is the only one of its ungated port can be chosen
+again 2 cycles after that. With other groups on its port it can be chosen at
+most 11 cycles after that, when its port is ready and it is eligible and
+first in the order of Section 4.2 (Group and port stage datasheet, Section
+1.6). A lone group measures 11.36 cycles from decision to decision in DWRR
+mode (``make run-top_line_rate_group.1``) and 11.50 in WF2Q+ mode
+(``make run-top_heap_back_to_back.1``).
+
 4.4 Timing of a decision
 ------------------------
 

@@ -121,7 +121,11 @@ tree reports such a tie with its result.
 A tree result is used only if its group is still servable and has not been
 written since the result was formed. Every write to a group starts a
 five-cycle settle count (``LOCAL_W + 1``) that marks the older results as
-stale.
+stale. Every move of the port's V (an advance or a jump) marks all tree
+results of the port stale for the same five cycles, because a group that
+the move made eligible is missing from them. While they are stale only
+rules 3 and 4 for a group that is the only one of its port are applied,
+since they do not depend on V, so the lone-group loop is not slowed.
 
 1.3 Virtual time
 ================
@@ -160,9 +164,23 @@ the decision cycle, so a port that has been idle restarts exactly at the time
 of day. The time of day is registered and then converted to picoseconds, so
 the converted copy is two cycles behind ``tod_ns``. The decision takes it
 two cycles after it is made, when it holds ``tod_ns`` of the decision cycle.
-Idle ports are also pulled up to the converted copy. This keeps the
-arbitration order fair and every paced time within range of the sign compare,
-and it never sets the start of a frame.
+
+A port with no backlogged group is pulled up to the converted time of day.
+A port with a backlogged group keeps its paced time while it waits, so the
+ports that have waited longest are decided first. It is held no further than
+the floor, 2^30 ps behind the time of day, and ports held at the floor are
+ordered by index. The pull-up and the floor never set the start of a frame.
+
+A paced time is therefore at most 2^30 ps behind the time of day and at most
+the lead window plus one frame (804 us at 100 Mb/s) ahead of it, which keeps
+every sign compare valid. A forward step of ``tod_ns`` by 2^20 ns or more
+between two cycles is detected on the full 64 bits. Such a step is larger
+than any lead a port can hold, so it marks every port as behind the time of
+day. A marked port is open, starts its next frame at the time of day and is
+pulled up or held at the floor in the next cycles. Every port is decided
+again at once after a step of any size (``make run-port_tod_step.1``, within
+13 cycles after steps of 1 ms, 3 ms and 2.5 s). Smaller steps keep the
+compare valid when they are at least four cycles apart.
 
 The byte times are listed below.
 
@@ -220,7 +238,10 @@ D+1..3   wire time multiplied (two stages), ``tod_ns`` of cycle D converted
          to picoseconds and compared with the paced time (D+2), and the
          wire time added to the later of the two (D+3)
 D+4      readiness sees the new paced time
-D+5      earliest next decision of the same port
+D+5      earliest next decision of the same port from a recent group
+         that is the only one of its port
+D+8      earliest next decision of the same port from the tree results,
+         which are stale from D+2 to D+6 after the advance of V
 =======  ==============================================================
 
 1.6 Group records
@@ -240,6 +261,15 @@ after the record is taken. A record for a group whose previous record is
 still in this pipeline waits. The lock of a SERVED record is released when
 the record is taken, and the group stays out of the trees until it is
 written.
+
+A group can be decided again 2 cycles after its SERVED record is taken when
+it is the only group of its ungated port (rule 5). ``make run-port_loop.1``
+measures 8.00 cycles per decision with the record taken 6 cycles after the
+decision. With other groups on its port the group is a candidate at most 10
+cycles after the record is taken and is decided in the next cycle. This
+bound is derived from the write 5 cycles after the take and up to five
+cycles of stale tree results after a move of V. It holds when the port is
+ready and the group is eligible and first in the order of Section 1.2.
 
 A SERVED record that is taken is also held for one cycle in a register
 shared by all ports, with its head, its start (the locked finish) and its
@@ -594,6 +624,13 @@ Test                        Stimulus and check
                             spacing of the next decisions
 ``port_dr10``               V wrapped twice by a minimum-weight group, idle group
                             from an older epoch re-activated at V
+``port_share``              every port at 25 Gb/s with a lone group, each port
+                            at least half of an even share of the decisions
+``port_tod_step``           forward steps of ``tod_ns`` by 1 ms, 3 ms and 2.5 s,
+                            every port decided within 64 cycles of each step
+``port_stale_vtime``        a heavy group of 100 to 3,010-byte frames against
+                            two light groups, every decision checked against
+                            V of three cycles before
 ``port_epoch_carry``        V carried into epoch 1 by advances and into epoch 2
                             by a decision that jumps to 128 below 2^32, idle
                             group from the older epoch restarted at V, last
