@@ -50,11 +50,24 @@ localparam int ORDER_SLOW_MIN = 200;
 localparam int ORDER_SLOW_MAX = 400;
 localparam int ORDER_SLOW_CYCLES = 16000;
 
+// A queue that has run empty gets a burst of one to four frames, so queues
+// keep running dry while their last commands wait for tracker entries.
+task automatic qtab_bursts(input int queues[$], input int length_min, input int length_max);
+  forever begin
+    int queue;
+    @(posedge clk);
+    if (u_qm.waiting() >= 4) continue;
+    queue = queues[$urandom%queues.size()];
+    if (u_qm.held(queue) + count_waiting(queue) != 0) continue;
+    repeat (1 + $urandom % 4) u_qm.store(queue, draw_length(length_min, length_max));
+  end
+endtask
+
 // Sixteen 25 Gb/s ports, one DWRR group of two subscribers each, classes 0,
-// 2 and 5 kept at three frames of 64 to 300 bytes. After 4,000 cycles the
-// queue manager answers in 200 to 400 cycles, so the 64-entry tracker stays
-// full and decisions wait for free entries. The model fails any command for
-// a queue that holds no frame, and so does the queue-manager model.
+// 2 and 5 fed in bursts of 64 to 300 bytes. After 4,000 cycles the queue
+// manager answers in 200 to 400 cycles, so the 64-entry tracker stays full
+// and decisions wait for free entries. The model fails any command for a
+// queue that holds no frame, and so does the queue-manager model.
 task automatic test_qtab_full_tracker_hold();
   int ports [$];
   int subs  [$];
@@ -71,7 +84,7 @@ task automatic test_qtab_full_tracker_hold();
   fork
     begin
       fork
-        refill(queues, 3, 64'd1 << 40, 64, 300);
+        qtab_bursts(queues, 64, 300);
         begin
           repeat (ORDER_FAST_CYCLES) @(posedge clk);
           u_qm.latency_min = ORDER_SLOW_MIN;
