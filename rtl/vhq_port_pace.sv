@@ -91,8 +91,10 @@ module vhq_port_pace
   logic [PACE_W-1:0] floor_ps_q;
   logic [ TOD_W-1:0] tod_advance;
   logic              tod_step_q;
+  logic              unused_advance;
 
-  assign tod_advance = tod_ns_q - tod_prev_q;
+  assign tod_advance    = tod_ns_q - tod_prev_q;
+  assign unused_advance = ^tod_advance[STEP_NS_LOG-1:0];
 
   // A step of 2^20 ns or more is flagged with the converted time it moved.
   // It is larger than any lead a port can hold (lead window plus the longest
