@@ -622,6 +622,43 @@ module vhq_port
   end
 
   // ---------------------------------------------------------------------------
+  // Tree results behind V
+  // ---------------------------------------------------------------------------
+  // A tree result is formed from V of five cycles before (the eligibility
+  // stage and four levels), so after every move of V the results of the next
+  // LOCAL_W + 1 cycles are stale. A group that the move made eligible would
+  // be missing from them. Only choices that do not depend on V are taken
+  // meanwhile.
+
+  logic [NUM_PORTS-1:0]            vtime_move;
+  logic [NUM_PORTS-1:0][LOCAL_W:0] vtime_moved_q;
+  logic [NUM_PORTS-1:0]            vtime_stale;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      vtime_move[p] = (vtime_add_valid_q && (vtime_add_port_q == PORT_INDEX_W'(p))) ||
+          (select_first_valid[p] && !select_tier_eligible[p][select_first_tier[p]] &&
+           stamp_before(port_vtime_q[p][STAMP_W-1:0], select_first_start[p]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vtime_moved_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        vtime_moved_q[p] <= {vtime_moved_q[p][LOCAL_W-1:0], vtime_move[p]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      vtime_stale[p] = vtime_moved_q[p] != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Recent groups and decision candidates
   // ---------------------------------------------------------------------------
 
@@ -659,6 +696,7 @@ module vhq_port
       .clk                 (clk),
       .rst_n               (rst_n),
       .port_vtime          (port_vtime_q),
+      .port_vtime_stale    (vtime_stale),
       .group_settled       (group_settled),
       .update_write        (update_write),
       .update_present_s0   (early_present),
@@ -800,6 +838,21 @@ module vhq_port
       .port_qtab_decide_armed(port_qtab_decide_armed)
   );
 
+  // ---------------------------------------------------------------------------
+  // Pacing
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_PORTS-1:0] port_waiting;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_waiting[p] = 1'b0;
+      for (int i = 0; i < GROUPS_PER_PORT; i++) begin
+        port_waiting[p] |= group_q[p*GROUPS_PER_PORT+i].backlogged;
+      end
+    end
+  end
+
   vhq_port_pace #(
       .NUM_PORTS   (NUM_PORTS),
       .PORT_INDEX_W(PORT_INDEX_W),
@@ -815,6 +868,7 @@ module vhq_port
       .decide_pace_port   (arb_port),
       .decide_pace_bytes  (decide_bytes[arb_port]),
       .pace_port_gated    (gate_gated_q),
+      .pace_port_waiting  (port_waiting),
       .pace_port_open     (pace_port_open),
       .pace_port_earlier_q(pace_port_earlier_q),
       .pace_port_time_q   (pace_port_time_q)
