@@ -444,14 +444,18 @@ task automatic test_gate_sixteen_charge();
   list.interval   = '{1000, 1000};
   list.cycle_time = OPEN_CYCLE_NS;
   base_ns         = many_base_ns(ports.size());
-  gate_start_ports(ports, list, base_ns);
   sched_enable(1'b1);
 
+  // traffic runs before the lists take over, so every port is backlogged at
+  // the takeover and at the first opening
   fork
     begin
       fork
         refill(queues, 2, 64'd1 << 40, 200, 200);
-        while (longint'(tod_ns) < base_ns + turns * OPEN_CYCLE_NS) @(posedge clk);
+        begin
+          gate_start_ports(ports, list, base_ns);
+          while (longint'(tod_ns) < base_ns + turns * OPEN_CYCLE_NS) @(posedge clk);
+        end
       join_any
       disable fork;
     end
