@@ -525,7 +525,7 @@ The location table (``vhq_integ_loc``, table 23) holds, for every
 subscriber, the group and the place where the block holds it, as a
 ``sub_loc_e``. It follows the records that the router takes from the class
 selector and the heads that the port stage takes from the group structures,
-as listed below. A re-key record leaves the entry as it is.
+as listed below.
 
 =====================  ======================  ==============================
 Record                 Condition               Location
@@ -537,14 +537,34 @@ Record                 Condition               Location
 ``SUB_EV_SERVED``      no next head            ``LOC_UNFILED``
 ``SUB_EV_RESELECT``    new head                ``LOC_STRUCT`` or ``LOC_WHEEL``
 ``SUB_EV_RESELECT``    no head (deferred)      ``LOC_DEFERRED``
+``SUB_EV_REKEY``       any                     ``LOC_STRUCT``
 group record taken     head valid              ``LOC_HEAD``
+group record taken     held head replaced      ``LOC_STRUCT`` (held head)
 =====================  ======================  ==============================
+
+The table also keeps, for every group, the head that the port stage holds
+(subscriber, class and length) and a flag that is set when the head is
+taken and cleared when a class selector record of that subscriber files it
+again. A served or reselect record files the held head before the engine
+answers it, so the flag is clear when the next head arrives. A re-head sent
+after a re-key or a wheel return puts another subscriber in place of the
+held head without such a record, and the engine puts the held head back in
+its structure. A group record that names another subscriber while the flag
+is set therefore writes the held head back as ``LOC_STRUCT``. A rebuild or a
+migration leaves the port stage's head in place and sends no group record
+to the table, so the held head stays filed as the head. The held heads are
+kept in two RAMs of ``NUM_PORTS`` x 16 rows, one read by group records and
+one by class selector records, and the write of the read cycle is
+forwarded. They are rewritten at every head taken and are not scrubbed. A
+held head that cannot be corrected is taken as filed again, and no
+write-back is made.
 
 An entry is 11 bits (group and location). Each of the eight slot positions
 of a row is a RAM with SECDED, written without a read, and the table is kept
 in two copies written together. Copy 0 answers the move scan and copy 1 the
-head check, so neither waits for the other. A head write that meets a class
-selector write of the same slot RAM waits in a queue of eight. A queue of
+head check, so neither waits for the other. A head write or write-back that
+meets a class selector write of the same slot RAM waits in a queue of
+eight, which takes two writes in a cycle. A queue of
 four overflowed in ``top_uc1_mixed_ci`` at two cycles per decision, and the
 checker asserts that no head write meets a full queue. Every slot RAM is
 scrubbed in the background.
@@ -566,8 +586,10 @@ Every head that the port stage takes from a group structure is read from
 copy 1 in the cycle it is taken and checked in the next. The subscriber must
 be filed as ``LOC_STRUCT`` in the group of the record. A head of another
 group, of a subscriber that is idle, deferred, shaped or already the port
-stage's head, is an audit finding. The write of the cycle of the read is
-forwarded, and a head write still waiting counts as a head. Groups held by a
+stage's head, is an audit finding. A reselect record may also name the held
+head, filed as ``LOC_HEAD``, when a re-key or a return changed only its
+tier. The write of the cycle of the read is forwarded, and the newest write
+still waiting in the queue stands for the entry. Groups held by a
 rebuild or a migration are not checked, and a row that cannot be corrected
 is not checked either. A finding is logged as cause ``AUDIT``, source
 ``INTEG``, RAM 7, ``INDEX`` the group, and with ``REBUILD_CTRL.ENABLE`` set
@@ -606,6 +628,12 @@ Test           Stimulus and check
                idle, deferred or shaped subscriber, of another group or with a
                stale class each give one ``AUDIT`` record of its group. Heads
                of groups under rebuild or migration are not checked
+``loc_rehead`` a head replaced after a return, and one replaced in the cycle
+               after it was taken while its head write waits, read back as
+               ``LOC_STRUCT`` and are taken again with no record. A held head
+               deferred by a reselect reads ``LOC_DEFERRED``, one named again
+               reads ``LOC_HEAD``, and a replaced head taken twice gives one
+               ``AUDIT`` record
 =============  ===============================================================
 
 1.12 Structure audit

@@ -11,7 +11,9 @@ module vhq_integ_loc
     localparam int unsigned ROWS          = (NUM_SUBS + LOC_ROW_SUBS - 1) / LOC_ROW_SUBS,
     localparam int unsigned ROW_W         = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned SCAN_ROW_W    = SUB_W - 3,
-    localparam int unsigned MIRROR_PLACES = LOC_ROW_SUBS
+    localparam int unsigned MIRROR_PLACES = LOC_ROW_SUBS,
+    localparam int unsigned GROUPS        = NUM_PORTS * GROUPS_PER_PORT_MAX,
+    localparam int unsigned GROUP_ROW_W   = (GROUPS > 1) ? $clog2(GROUPS) : 1
 ) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
@@ -78,6 +80,14 @@ module vhq_integ_loc
     loc_entry_t       entry;
   } loc_write_t;
 
+  typedef struct packed {
+    logic [SUB_W-1:0]   sub;
+    logic [CLASS_W-1:0] cls;
+    logic [LEN_W-1:0]   length;
+  } held_head_t;
+
+  localparam int unsigned HELD_W = $bits(held_head_t);
+
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -100,6 +110,33 @@ module vhq_integ_loc
   logic                                                                        pending_write;
   logic                       [PENDING_DEPTH-1:0]                              pending_live_q;
   loc_write_t                                                                  pending_first;
+
+  // heads held by the port stage, per group
+  logic                                                                        replace_valid_q;
+  logic                       [      GROUP_W-1:0]                              replace_group_q;
+  head_t                                                                       replace_head_q;
+  logic                                                                        held_wr_en;
+  held_head_t                                                                  held_wr_data;
+  logic                                                                        held_last_valid_q;
+  logic                       [      GROUP_W-1:0]                              held_last_group_q;
+  held_head_t                                                                  held_last_q;
+  logic                       [       GROUPS-1:0]                              held_filed_q;
+  logic                       [       GROUPS-1:0]                              held_filed_next;
+  logic                       [       HELD_W-1:0]                              held_take_rd_data;
+  logic                                                                        held_take_rd_lost;
+  logic                       [        SUB_W-1:0]                              held_csel_rd_sub;
+  logic                                                                        held_csel_rd_lost;
+  logic                       [              1:0]                              held_init_done;
+  logic                       [              1:0]                              held_corrected;
+  vhq_ram_pkg::scrub_report_t [              1:0]                              held_scrub;
+  held_head_t                                                                  prior_head;
+  logic                                                                        prior_lost;
+  logic                                                                        prior_filed;
+  logic                       [        SUB_W-1:0]                              csel_held_sub;
+  logic                                                                        csel_held_lost;
+  logic                                                                        csel_refiles_head;
+  logic                                                                        refile_push;
+  loc_write_t                                                                  refile_in;
 
   // slot RAMs
   logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_wr_en;
@@ -128,7 +165,6 @@ module vhq_integ_loc
   loc_write_t                                                                  forward_q;
   loc_entry_t                                                                  check_entry;
   logic                                                                        check_lost;
-  logic                                                                        check_pending;
   logic                                                                        check_fault;
 
   // unmatched engine events
@@ -164,6 +200,10 @@ module vhq_integ_loc
 
   logic                                                                        unused_fields;
   logic                                                                        unused_reports;
+  logic                                                                        unused_held;
+
+  // The held heads are written at every head taken, so they are not scrubbed
+  assign unused_held = ^{held_corrected, held_scrub};
 
   // A lost slot is answered to the move scan as read, and pass ends are not
   // used
@@ -179,7 +219,8 @@ module vhq_integ_loc
                            csel_loc_head.head.tier, csel_loc_head.stamps,
                            csel_loc_head.recip_weight, csel_loc_head.quantum,
                            csel_loc_head.quantum_recip,
-                           merge_loc_head.cfg_bank, merge_loc_head.head.tier};
+                           merge_loc_head.cfg_bank, merge_loc_head.head.tier,
+                           replace_head_q.tier};
 
   // ---------------------------------------------------------------------------
   // Location from the class selector records
@@ -237,8 +278,9 @@ module vhq_integ_loc
   // Head writes
   // ---------------------------------------------------------------------------
   // A head write gives way to a class selector write of the same slot RAM
-  // and waits here. A class selector write of the same subscriber is newer,
-  // so it cancels the waiting head write.
+  // and waits here, as does the write that files a replaced head back in its
+  // structure. A class selector write of the same subscriber is newer, so it
+  // cancels the waiting write.
 
   // The queue shifts toward place 0 on a pop, so the waiting write is read
   // without a pointer.
@@ -249,7 +291,8 @@ module vhq_integ_loc
   assign pending_push = check_valid_q;
 
   always_comb begin
-    logic placed;
+    logic placed_head;
+    logic placed_refile;
     for (int place = 0; place < PENDING_DEPTH; place++) begin
       pending_live_next[place] = pending_live_q[place] &&
           !(csel_write && (pending_q[place].sub == csel_write_rec.sub));
@@ -263,13 +306,19 @@ module vhq_integ_loc
         pending_next[place] = pending_q[place+1];
       end
     end
-    placed = 1'b0;
+    placed_head   = !pending_push;
+    placed_refile = !refile_push;
     for (int place = 0; place < PENDING_DEPTH; place++) begin
-      if (pending_push && !placed && !pending_valid_next[place]) begin
-        placed                    = 1'b1;
+      if (!pending_valid_next[place] && !placed_head) begin
+        placed_head               = 1'b1;
         pending_valid_next[place] = 1'b1;
         pending_live_next[place]  = 1'b1;
         pending_next[place]       = pending_in;
+      end else if (!pending_valid_next[place] && !placed_refile) begin
+        placed_refile             = 1'b1;
+        pending_valid_next[place] = 1'b1;
+        pending_live_next[place]  = 1'b1;
+        pending_next[place]       = refile_in;
       end
     end
   end
@@ -295,8 +344,157 @@ module vhq_integ_loc
   end
 
   always_ff @(posedge clk) begin
-    if (pending_push || pending_pop) begin
+    if (pending_push || refile_push || pending_pop) begin
       pending_q <= pending_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replaced heads
+  // ---------------------------------------------------------------------------
+  // The table keeps the head that the port stage holds for every group, and
+  // a flag that stays set until a class selector record of that subscriber
+  // files it again. A group record that names another head while the flag is
+  // set has replaced the held head without serving it (a re-head after a
+  // re-key or a return), and the engine has put it back in its structure, so
+  // it is written back as LOC_STRUCT. A rebuild or a migration leaves the
+  // held head in place, and their records do not reach the table.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replace_valid_q <= 1'b0;
+    end else begin
+      replace_valid_q <= merge_loc_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replace_group_q <= '0;
+      replace_head_q  <= '0;
+    end else if (merge_loc_valid) begin
+      replace_group_q <= merge_loc_head.group;
+      replace_head_q  <= merge_loc_head.head;
+    end
+  end
+
+  assign held_wr_en   = replace_valid_q && replace_head_q.valid;
+  assign held_wr_data = '{
+          sub: replace_head_q.sub,
+          cls: replace_head_q.cls,
+          length: replace_head_q.length
+      };
+
+  // Copy 0 is read by group records and copy 1 by class selector records.
+  // The write of the read cycle is forwarded.
+  vhq_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(HELD_W)
+  ) u_held_take (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (merge_loc_valid),
+      .rd_addr         (GROUP_ROW_W'(merge_loc_head.group)),
+      .rd_data         (held_take_rd_data),
+      .rd_corrected    (held_corrected[0]),
+      .rd_uncorrectable(held_take_rd_lost),
+      .wr_en           (held_wr_en),
+      .wr_addr         (GROUP_ROW_W'(replace_group_q)),
+      .wr_data         (held_wr_data),
+      .init_done       (held_init_done[0]),
+      .scrub_report    (held_scrub[0])
+  );
+
+  vhq_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(SUB_W)
+  ) u_held_csel (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (csel_in),
+      .rd_addr         (GROUP_ROW_W'(csel_rec_in.entry.group)),
+      .rd_data         (held_csel_rd_sub),
+      .rd_corrected    (held_corrected[1]),
+      .rd_uncorrectable(held_csel_rd_lost),
+      .wr_en           (held_wr_en),
+      .wr_addr         (GROUP_ROW_W'(replace_group_q)),
+      .wr_data         (replace_head_q.sub),
+      .init_done       (held_init_done[1]),
+      .scrub_report    (held_scrub[1])
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_last_valid_q <= 1'b0;
+      held_last_group_q <= '0;
+      held_last_q       <= '0;
+    end else begin
+      held_last_valid_q <= held_wr_en;
+      if (held_wr_en) begin
+        held_last_group_q <= replace_group_q;
+        held_last_q       <= held_wr_data;
+      end
+    end
+  end
+
+  // Class selector record of a held head
+  always_comb begin
+    csel_held_sub  = held_csel_rd_sub;
+    csel_held_lost = held_csel_rd_lost;
+    if (held_last_valid_q && (held_last_group_q == csel_write_rec.entry.group)) begin
+      csel_held_sub  = held_last_q.sub;
+      csel_held_lost = 1'b0;
+    end
+  end
+
+  // A held head that cannot be read is taken as filed again, because a
+  // wrong write-back would hide the subscriber from the audit.
+  assign csel_refiles_head = csel_write && (csel_held_lost || (csel_held_sub == csel_write_rec.sub));
+
+  // Group record replacing a held head
+  always_comb begin
+    prior_head = held_head_t'(held_take_rd_data);
+    prior_lost = held_take_rd_lost;
+    if (held_last_valid_q && (held_last_group_q == replace_group_q)) begin
+      prior_head = held_last_q;
+      prior_lost = 1'b0;
+    end
+  end
+
+  assign prior_filed = held_filed_q[GROUP_ROW_W'(replace_group_q)] &&
+      !(csel_refiles_head && (csel_write_rec.entry.group == replace_group_q));
+
+  assign refile_push = replace_valid_q && replace_head_q.valid && prior_filed && !prior_lost &&
+      (prior_head.sub != replace_head_q.sub);
+
+  assign refile_in = '{
+          sub: prior_head.sub,
+          entry: '{
+              group: replace_group_q,
+              cls: prior_head.cls,
+              length: prior_head.length,
+              loc: LOC_STRUCT
+          }
+      };
+
+  // A new head sets its group's flag even when its subscriber is filed by
+  // the class selector in the same cycle, as the head write is queued after
+  // that record.
+  always_comb begin
+    held_filed_next = held_filed_q;
+    if (csel_refiles_head) begin
+      held_filed_next[GROUP_ROW_W'(csel_write_rec.entry.group)] = 1'b0;
+    end
+    if (replace_valid_q) begin
+      held_filed_next[GROUP_ROW_W'(replace_group_q)] = replace_head_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_filed_q <= '0;
+    end else begin
+      held_filed_q <= held_filed_next;
     end
   end
 
@@ -376,7 +574,7 @@ module vhq_integ_loc
     if (!rst_n) begin
       loc_init_done <= 1'b0;
     end else begin
-      loc_init_done <= &slot_init_done;
+      loc_init_done <= (&slot_init_done) && (&held_init_done);
     end
   end
 
@@ -404,9 +602,9 @@ module vhq_integ_loc
   // Every head that the port stage takes from a group structure must be a
   // subscriber filed in that group's structure with that head. The writes of
   // the cycle of the read and of the next cycle (the class selector record
-  // taken with the head) are not in the read data and are forwarded, and a
-  // head write still waiting counts as a head. Groups held by a rebuild or a
-  // migration are not checked.
+  // taken with the head) are not in the read data and are forwarded, and the
+  // newest write still waiting stands for the entry. Groups held by a rebuild
+  // or a migration are not checked.
 
   assign check_start = merge_loc_valid && merge_loc_head.head.valid &&
       !(rebuild_busy && (merge_loc_head.group == rebuild_group)) &&
@@ -447,9 +645,8 @@ module vhq_integ_loc
   end
 
   always_comb begin
-    check_entry   = '0;
-    check_lost    = 1'b0;
-    check_pending = 1'b0;
+    check_entry = '0;
+    check_lost  = 1'b0;
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       if (check_sub_q[2:0] == 3'(slot)) begin
         check_entry = slot_rd_data[1][slot];
@@ -460,15 +657,16 @@ module vhq_integ_loc
       check_entry = forward_q.entry;
       check_lost  = 1'b0;
     end
-    if (csel_write && (csel_write_rec.sub == check_sub_q)) begin
-      check_entry = csel_write_rec.entry;
-      check_lost  = 1'b0;
-    end
     for (int place = 0; place < PENDING_DEPTH; place++) begin
       if (pending_valid_q[place] && pending_live_q[place] &&
           (pending_q[place].sub == check_sub_q)) begin
-        check_pending = 1'b1;
+        check_entry = pending_q[place].entry;
+        check_lost  = 1'b0;
       end
+    end
+    if (csel_write && (csel_write_rec.sub == check_sub_q)) begin
+      check_entry = csel_write_rec.entry;
+      check_lost  = 1'b0;
     end
   end
 
@@ -476,8 +674,8 @@ module vhq_integ_loc
   // return changed only that head's tier, so its subscriber may already be
   // filed as the head.
   assign check_place_bad = check_rehead_q ?
-      !(check_pending || (check_entry.loc == LOC_STRUCT) || (check_entry.loc == LOC_HEAD)) :
-      (check_pending || (check_entry.loc != LOC_STRUCT));
+      !((check_entry.loc == LOC_STRUCT) || (check_entry.loc == LOC_HEAD)) :
+      (check_entry.loc != LOC_STRUCT);
 
   assign check_fault = check_valid_q && !check_lost &&
       (check_place_bad || (check_entry.group != check_group_q) ||

@@ -194,6 +194,43 @@ module tb_integ_loc;
     merge_valid = 1'b0;
   endtask
 
+  function automatic group_head_t group_record(input group_event_kind_e kind, input int sub,
+                                               input int group, input int cls, input int length);
+    group_head_t head;
+    head             = '0;
+    head.kind        = kind;
+    head.group       = GROUP_W'(group);
+    head.head.valid  = 1'b1;
+    head.head.sub    = SUB_W'(sub);
+    head.head.cls    = CLASS_W'(cls);
+    head.head.length = LEN_W'(length);
+    return head;
+  endfunction
+
+  task automatic send_group(input group_head_t head);
+    @(negedge clk);
+    merge_valid = 1'b1;
+    merge_head  = head;
+    @(negedge clk);
+    merge_valid                 = 1'b0;
+    model[int'(head.head.sub)] = LOC_HEAD;
+  endtask
+
+  // Reads the row of a subscriber through the move port, with the model set
+  // to the location the test expects
+  task automatic expect_loc(input int sub, input sub_loc_e loc, input string what);
+    int earlier;
+    earlier    = errors;
+    model[sub] = loc;
+    repeat (12) @(negedge clk);
+    read_valid = 1'b1;
+    read_row   = (SUB_W - 3)'(sub / LOC_ROW_SUBS);
+    @(negedge clk);
+    read_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    if (errors != earlier) $error("%s: subscriber %0d is not %s", what, sub, loc.name());
+  endtask
+
   // Random class selector records and move reads, checked against the model
   task automatic test_move();
     for (int n = 0; n < RECORDS; n++) begin
@@ -331,6 +368,69 @@ module tb_integ_loc;
     move_busy    = 1'b0;
   endtask
 
+  // Re-heads of group 32 (subscribers 16 and 17) and group 40 (24 and 25).
+  // A head replaced by another is filed in the structure again and can be
+  // taken later without a finding. A head that the class selector filed
+  // again keeps that location, and a re-head naming the held head keeps it
+  // as the head.
+  task automatic test_rehead();
+    int earlier;
+    earlier = audits;
+    send_csel(csel_record(SUB_EV_ACTIVATE, 16, 32, 1'b1, 1'b0, 2, 128));
+    send_csel(csel_record(SUB_EV_ACTIVATE, 17, 32, 1'b1, 1'b1, 5, 96));
+    send_group(group_record(GROUP_EV_ACTIVATE, 16, 32, 2, 128));
+    expect_loc(16, LOC_HEAD, "first head");
+
+    // a return of 17 takes the place of head 16
+    send_csel(csel_record(SUB_EV_REKEY, 17, 32, 1'b1, 1'b0, 5, 96));
+    send_group(group_record(GROUP_EV_RESELECT, 17, 32, 5, 96));
+    expect_loc(16, LOC_STRUCT, "head replaced after a return");
+    expect_loc(17, LOC_HEAD, "returned head");
+
+    // 17 served, 16 taken again from the structure
+    send_csel(csel_record(SUB_EV_SERVED, 17, 32, 1'b1, 1'b0, 2, 64));
+    send_group(group_record(GROUP_EV_SERVED, 16, 32, 2, 128));
+    expect_none(earlier, "replaced head taken again");
+
+    // a re-key names the held head 16 with a new tier
+    send_csel(csel_record(SUB_EV_REKEY, 16, 32, 1'b1, 1'b0, 2, 128));
+    send_group(group_record(GROUP_EV_RESELECT, 16, 32, 2, 128));
+    expect_loc(16, LOC_HEAD, "held head named again");
+
+    // a reselect defers head 16 and names 17
+    send_csel(csel_record(SUB_EV_RESELECT, 16, 32, 1'b0, 1'b0, 0, 0));
+    send_group(group_record(GROUP_EV_RESELECT, 17, 32, 2, 64));
+    expect_loc(16, LOC_DEFERRED, "head deferred by a reselect");
+    expect_none(earlier, "reselect");
+
+    // a re-head in the cycle after the head is taken, while its head write
+    // still waits behind class selector writes of its slot RAM
+    send_csel(csel_record(SUB_EV_ACTIVATE, 24, 40, 1'b1, 1'b0, 1, 300));
+    send_csel(csel_record(SUB_EV_ACTIVATE, 25, 40, 1'b1, 1'b0, 3, 400));
+    @(negedge clk);
+    merge_valid = 1'b1;
+    merge_head  = group_record(GROUP_EV_ACTIVATE, 24, 40, 1, 300);
+    csel_valid  = 1'b1;
+    csel_head   = csel_record(SUB_EV_ACTIVATE, 32, 9, 1'b1, 1'b0, 0, 64);
+    @(negedge clk);
+    merge_head = group_record(GROUP_EV_RESELECT, 25, 40, 3, 400);
+    csel_head  = csel_record(SUB_EV_ACTIVATE, 48, 9, 1'b1, 1'b0, 0, 64);
+    @(negedge clk);
+    merge_valid = 1'b0;
+    csel_head   = csel_record(SUB_EV_ACTIVATE, 56, 9, 1'b1, 1'b0, 0, 64);
+    @(negedge clk);
+    csel_valid = 1'b0;
+    model[25]  = LOC_HEAD;
+    expect_loc(24, LOC_STRUCT, "head replaced in the next cycle");
+    send_csel(csel_record(SUB_EV_SERVED, 25, 40, 1'b1, 1'b0, 3, 400));
+    send_group(group_record(GROUP_EV_SERVED, 24, 40, 1, 300));
+    expect_none(earlier, "head replaced in the next cycle taken again");
+
+    // the check still finds a replaced head that is taken twice
+    send_group(group_record(GROUP_EV_SERVED, 24, 40, 1, 300));
+    expect_audit(earlier, 40, "head taken twice after a re-head");
+  endtask
+
   // Heads of group 3 taken in turn from the listed subscribers, each filed
   // again by its served record, one about every 50 cycles
   task automatic child_turns(input int subs[$], input int cycles);
@@ -449,6 +549,7 @@ module tb_integ_loc;
       "move":  test_move();
       "audit": test_audit();
       "child": test_child();
+      "rehead": test_rehead();
       default: begin
         errors++;
         $error("unknown test %s", test);

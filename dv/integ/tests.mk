@@ -15,7 +15,7 @@ endef
 
 $(foreach t,$(INTEG_TESTS),$(eval $(call INTEG_TEST,$(t))))
 
-LOC_TESTS := move audit child
+LOC_TESTS := move audit child rehead
 
 define LOC_TEST
 TESTS += integ_loc_$(1)

@@ -14,6 +14,7 @@ module vhq_integ_loc_chk
     input logic     [       SUB_W-4:0] move_loc_rd_row,
     input sub_loc_e [LOC_ROW_SUBS-1:0] loc_move_rd_data,
     input logic                        pending_push,
+    input logic                        refile_push,
     input logic                        pending_pop,
     input logic     [             7:0] pending_valid_q,
     input logic                        check_start,
@@ -28,7 +29,10 @@ module vhq_integ_loc_chk
   // Head writes never overflow their queue
   a_pending_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pending_push && !pending_pop |-> !(&pending_valid_q));
+    (pending_push || refile_push) && !pending_pop |-> !(&pending_valid_q));
+  a_pending_room_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_push && refile_push && !pending_pop |-> ($countones(pending_valid_q) <= PENDING_DEPTH - 2));
 
   // Every location read back is a defined kind
   a_move_data_kind :
