@@ -668,6 +668,7 @@ module tb_top
   `include "tb_top_tests_integ.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_tests_verify.svh"
+  `include "tb_top_tests_rate.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

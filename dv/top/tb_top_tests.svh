@@ -2356,6 +2356,7 @@ task automatic run_test(input string name);
       if (!found) run_test_shaper(name, found);
       if (!found) run_test_integ(name, found);
       if (!found) run_test_verify(name, found);
+      if (!found) run_test_rate(name, found);
       if (!found) tb_fail({"unknown test ", name});
     end
   endcase
