@@ -669,6 +669,7 @@ module tb_top
   `include "tb_top_tests.svh"
   `include "tb_top_tests_verify.svh"
   `include "tb_top_tests_order.svh"
+  `include "tb_top_tests_rate.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
