@@ -30,6 +30,7 @@ module vhq_qtab
     output logic                        port_qtab_decide_ready,
     input  decide_t                     port_qtab_decide,
     input  logic                        port_qtab_decide_armed,
+    input  logic                        shaper_charge_ready,
     // class selector
     output logic                        qtab_csel_event_valid,
     input  logic                        qtab_csel_event_ready,
@@ -404,7 +405,9 @@ module vhq_qtab
 
   assign dec_behind = dec_hold_valid_q && !dec_next_valid_q && port_qtab_decide_armed &&
       (input_queue != hold_queue);
-  assign port_qtab_decide_ready = ready_all && (!dec_hold_valid_q || dec_behind);
+  // A decision is taken only while the shaper has room for its charge.
+  assign port_qtab_decide_ready = ready_all && shaper_charge_ready &&
+      (!dec_hold_valid_q || dec_behind);
   assign dec_accept = port_qtab_decide_valid && port_qtab_decide_ready;
 
   // The query looks at the decision that is at the front after this cycle.

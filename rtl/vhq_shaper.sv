@@ -56,8 +56,8 @@ module vhq_shaper
   localparam int unsigned SWEEP_INTERVAL = 64;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_INTERVAL);
   localparam int unsigned REG_WORDS = 10;
-  localparam int unsigned ISSUE_DEPTH = 8;
-  localparam int unsigned CHARGE_DEPTH = 16;
+  localparam int unsigned ISSUE_DEPTH = 16;
+  localparam int unsigned CHARGE_DEPTH = 32;
   localparam int unsigned HEAD_DEPTH = 4;
   localparam int unsigned DRAIN_CYCLES = 2 * (ISSUE_DEPTH + HEAD_DEPTH) + 8;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
@@ -217,8 +217,9 @@ module vhq_shaper
   // Charge buffer and early answers
   // ---------------------------------------------------------------------------
 
-  // Armed commands of the gates can come one per cycle for a few cycles, so
-  // the buffer holds a burst while charges issue every second cycle.
+  // The armed commands of sixteen ports opening together come one per cycle
+  // while charges issue every second cycle. The buffer takes that burst
+  // whole, and its ready holds back the queue table's decision input beyond.
   vhq_shaper_early #(
       .NUM_SUBS    (NUM_SUBS),
       .ISSUE_DEPTH (ISSUE_DEPTH),

@@ -8,8 +8,8 @@ module vhq_shaper_early
   import vhq_shaper_pkg::*;
 #(
     parameter int unsigned NUM_SUBS     = 2048,
-    parameter int unsigned ISSUE_DEPTH  = 8,
-    parameter int unsigned CHARGE_DEPTH = 16,
+    parameter int unsigned ISSUE_DEPTH  = 16,
+    parameter int unsigned CHARGE_DEPTH = 32,
     parameter int unsigned HEAD_DEPTH   = 4
 ) (
     input  logic                       clk,

@@ -124,6 +124,7 @@ module vhq_top
   logic                                                                 port_qtab_decide_ready;
   decide_t                                                              port_qtab_decide;
   logic                                                                 port_qtab_decide_armed;
+  logic                                                                 decide_shaper_charge_ready;
   logic                                                                 qtab_csel_event_valid;
   logic                                                                 qtab_csel_event_ready;
   sub_event_t                                                           qtab_csel_event;
@@ -333,6 +334,7 @@ module vhq_top
       .port_qtab_decide_ready(port_qtab_decide_ready),
       .port_qtab_decide      (port_qtab_decide),
       .port_qtab_decide_armed(port_qtab_decide_armed),
+      .shaper_charge_ready   (decide_shaper_charge_ready),
       .qtab_csel_event_valid (qtab_csel_event_valid),
       .qtab_csel_event_ready (qtab_csel_event_ready),
       .qtab_csel_event       (qtab_csel_event),
@@ -1284,7 +1286,6 @@ module vhq_top
   // subscriber returns to the class selector.
   vhq_shaper_pkg::shaper_charge_t decide_shaper_charge;
   vhq_shaper_pkg::shaper_charge_t csel_shaper_head;
-  logic                           decide_shaper_charge_ready;
   logic                           csr_shaper_cfg_write;
   logic                           unused_shaper;
 
@@ -1347,9 +1348,9 @@ module vhq_top
   assign shaper_return_ready = shaper_return_group ? shaper_port_return_ready :
       shaper_csel_return_ready;
 
-  // Decisions come at most one per cycle and the charge buffer holds eight,
-  // so a charge always finds room. The shaper's checker asserts it.
-  assign unused_shaper = ^{decide_shaper_charge_ready, shaper_answer};
+  // The charge ready is part of the queue table's decision ready, so every
+  // decision taken is charged. The shaper's checker asserts it.
+  assign unused_shaper = ^{shaper_answer};
 
   // Integrity
   logic                                  integ_errlog_valid;

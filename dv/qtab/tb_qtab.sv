@@ -124,6 +124,7 @@ module tb_qtab;
       .port_qtab_decide_ready(decide_ready),
       .port_qtab_decide      (decide),
       .port_qtab_decide_armed(1'b0),
+      .shaper_charge_ready   (1'b1),
       .qtab_csel_event_valid (event_valid),
       .qtab_csel_event_ready (event_ready),
       .qtab_csel_event       (event_data),
