@@ -139,10 +139,12 @@ Port                       Dir  Type                  Meaning
 ``shaper_errlog_*``        out  ``err_rec_t``         error records, source ``SHAPER``
 =========================  ===  ====================  =========================================
 
-A charge is taken while ``charge_ready`` is high. Up to eight charges wait
-for issue, so a burst of armed gate commands that arrive faster than one
-every two cycles is taken whole, and sixteen are held until their bucket
-operation answers them. Answers leave in charge order, 10 cycles after the
+A charge is taken while ``charge_ready`` is high. Up to sixteen charges wait
+for issue and 32 are held until their bucket operation answers them, so the
+armed commands of sixteen gated ports that open together, which arrive one
+per cycle, are taken whole. Beyond that ``charge_ready`` falls, and the top
+level holds the queue table's decision input on it, so a decision is never
+taken without its charge. Answers leave in charge order, 10 cycles after the
 charge when the buffer is empty, and have no ready. Early answers
 (``early_answer_*``) also leave in charge order, one cycle after the charge
 when the head's early tier is known (Section 1.7). The return kinds are
