@@ -285,9 +285,11 @@ the class selector buffers up to eight of their served records, and the
 queue table issues armed decisions in event-lane cycles as well as
 decision-lane ones. When several ports open at one instant, the k-th of them
 starts about k - 1 cycles after the first, in the order of their paced wire
-times. The queue table holds an armed decision for one event-lane cycle at
-the scrubber's turn and while an enqueue is two stages ahead, and each such
-cycle moves the later ports of the opening back by one cycle.
+times. An armed decision takes the scrubber's turn of the event lane, and the
+queue table grants no enqueue while an armed decision waits, so enqueues and
+scrubbing hold an opening back by at most one cycle (Queue table, Section
+1.2). The shaper takes the charges of sixteen ports opening together without
+holding their decisions back (Shaper, Section 1.3).
 
 The use case 3 results through the top level are listed below. The target
 for the start after an opening is 8 cycles (18.8 ns), and one cycle more

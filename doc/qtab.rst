@@ -88,11 +88,17 @@ A decision marked armed (``port_qtab_decide_armed``) is the command of a
 gated port at its opening. It also issues in an event-lane cycle, ahead of
 the indirect access, the enqueue and the scrub of that slot, so armed
 commands of ports that open together leave one per cycle. It takes the same
-pass as any decision. It leaves the scrubber's own slot alone while a scrub
-request waits, which keeps the scrub pass within its bound, and it waits
-while an enqueue is two stages ahead, because that enqueue's fill (at
-*r* + 4) and the decision's pop (at *t* + 2) would use the lane write in the
-same cycle. An armed decision may enter a second input register behind a
+pass as any decision, and it also takes the scrubber's own slot. A scrubber
+that lost its slot goes ahead of indirect reads and enqueues in the next free
+event slot, and an armed decision gives the scrubber's slot back when the
+scrubber lost the one before and has not been served since. The scrubber
+therefore keeps at least every second turn. An armed decision waits while an
+enqueue is two stages ahead, because that enqueue's fill (at *r* + 4) and
+the decision's pop (at *t* + 2) would use the lane write in the same cycle.
+To avoid that wait inside an opening, no enqueue is granted while an armed
+decision is at the input or in an input register, so an opening is held back
+by at most one cycle, for an enqueue granted before its first armed
+decision arrived. An armed decision may enter a second input register behind a
 held decision when it names another queue, since the tracker has not yet
 counted the held one. The limit query then looks at the decision that is at
 the front after each cycle. An enqueue, indirect access or scrub that an

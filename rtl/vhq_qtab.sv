@@ -164,6 +164,9 @@ module vhq_qtab
   logic                                                   scrub_turn;
   logic                                                   scrub_grant;
   logic                                                   scrub_pending_q;
+  logic                                                   scrub_owed_q;
+  logic                                                   scrub_first;
+  logic                                                   armed_waiting;
   logic                                                   ind_grant;
   logic                                                   enq_grant;
 
@@ -458,12 +461,15 @@ module vhq_qtab
   end
 
   // An armed decision also issues in an event-lane cycle, ahead of the
-  // enqueue, indirect access and scrub of that slot. It leaves the scrubber's
-  // own turn alone, and it waits while an enqueue is two stages ahead,
-  // because that enqueue's fill and the decision's pop would write the head
-  // cache in the same cycle.
+  // enqueue, indirect access and scrub of that slot, and also at the
+  // scrubber's turn. It gives the turn back only when the scrubber lost the
+  // turn before and has not been served since, so the scrubber keeps at
+  // least every second turn. It still waits while an enqueue is two stages
+  // ahead, because that enqueue's fill and the decision's pop would write the
+  // head cache in the same cycle. Enqueues are held off while an armed
+  // decision waits (below), so this costs at most one cycle per opening.
   assign dec_lane_ok = !lane_event_q ||
-      (dec_hold_armed_q && !(scrub_turn && scrub_pending_q) && !enq_s2);
+      (dec_hold_armed_q && !(scrub_turn && scrub_pending_q && scrub_owed_q) && !enq_s2);
 
   assign dec_issue = dec_lane_ok && store_init_done && dec_hold_valid_q && limit_ok_q &&
       alloc_ready && (deq_count < DEQ_COUNT_W'(DEQ_DEPTH)) && (credit_q != '0);
@@ -478,6 +484,12 @@ module vhq_qtab
   // slow.
   assign enq_wants = enq_hold_valid_q && !enq_hold_q.range_bad &&
       (credit_q > (EVENT_COUNT_W'(dec_hold_valid_q) + EVENT_COUNT_W'(dec_next_valid_q)));
+
+  // No enqueue is granted while an armed decision is at the input or held,
+  // because it would reach its second stage in the event-lane cycle that the
+  // armed decision after it needs.
+  assign armed_waiting = (port_qtab_decide_valid && port_qtab_decide_armed) ||
+      (dec_hold_valid_q && dec_hold_armed_q) || (dec_next_valid_q && dec_next_armed_q);
   assign enq_ready = ready_all && (!enq_hold_valid_q || enq_grant || enq_drop);
   assign enq_accept = enq_valid && enq_ready;
 
@@ -534,12 +546,27 @@ module vhq_qtab
   end
 
   assign scrub_turn = (event_phase_q == SCRUB_TURN);
+
+  // Scrubber's turn lost
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_owed_q <= 1'b0;
+    end else if (scrub_grant) begin
+      scrub_owed_q <= 1'b0;
+    end else if (lane_event_q && scrub_turn && scrub_pending_q && dec_issue) begin
+      scrub_owed_q <= 1'b1;
+    end
+  end
+
+  // A scrubber that lost its turn to an armed decision goes ahead of the
+  // indirect access and the enqueue in the next free slot.
+  assign scrub_first = scrub_turn || scrub_owed_q;
   assign scrub_grant = lane_event_q && store_init_done && scrub_pending_q && !dec_issue &&
-      (scrub_turn || (!ind_pending && !enq_wants));
+      (scrub_first || (!ind_pending && !enq_wants));
   assign ind_grant = lane_event_q && store_init_done && ind_pending && !dec_issue &&
-      !(scrub_turn && scrub_pending_q);
+      !(scrub_first && scrub_pending_q);
   assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending &&
-      !dec_issue;
+      !dec_issue && !(scrub_owed_q && scrub_pending_q) && !armed_waiting;
   assign integ_qtab_scrub_ready = scrub_grant;
 
   // ---------------------------------------------------------------------------
