@@ -304,8 +304,13 @@ The same frame at 100 Mb/s            refused in every window, 0 sent      ``mak
 Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
 Six 10 Gb/s ports opening together,   3, 5, 7, 10, 12 and 16 ns on ports   ``make run-top_uc3_six_ports.1``
 latest first start of each port       0 to 5
-Sixteen 10 Gb/s ports opening         2, 4, 7, 11, 14, 16, 18, 21, 23,     ``make run-top_uc3_sixteen_ports.1``
-together, k-th start after the        25, 28, 30, 33, 35, 37 and 40 ns,
+Six 25 Gb/s ports opening together    8 cycles at worst over 144 starts,   ``make run-top_gate_six_enqueues.1``
+under enqueues at full rate, first    target 8 cycles
+command of each class
+Sixteen 25 Gb/s ports opening         885 charges for 885 decisions        ``make run-top_gate_sixteen_charge.1``
+together, shaper charges
+Sixteen 10 Gb/s ports opening         2, 4, 7, 9, 11, 14, 16, 19, 21,      ``make run-top_uc3_sixteen_ports.1``
+together, k-th start after the        23, 26, 28, 30, 33, 35 and 37 ns,
 opening, worst of three openings      fails (below)
 Armed class paused 300 ns before      the other class served 4 ns after    ``make run-top_gate_dr24_armed_paused.1``
 the opening, backlog in a class       the opening at worst, in 4 turns
@@ -315,16 +320,10 @@ a rate commit 8 ns before an          close and every owed start is made
 opening
 ====================================  ===================================  ========================================
 
-Every sixteen-port start lies within the test's bound for its rank, but
-the sixteenth decision of two of the three openings was taken one cycle
-after its bound by the reference model's count. The 16 decisions of those
-openings took 19 cycles, with three cycles lost against the two that the
-bound leaves spare. With a serve buffer of four records in the class
-selector the first opening took 24 cycles. The test stays listed as
-failing. Both sixteen-port runs were made with a pacer that also let gated
-ports be decided up to 16 ns ahead of their wire between openings. Armed
-commands wait for a free wire with either pacer, and the run has not been
-repeated with the pacer of this design.
+Every sixteen-port start lies within the test's bound for its rank, but in
+one opening only 13 of the 16 owed starts had been made 16 cycles after it,
+where the bound of the fourteenth is 16 cycles, by the reference model's
+count. The test stays listed as failing.
 
 1.8 Errors and interrupts
 =========================
