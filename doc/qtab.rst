@@ -379,7 +379,10 @@ faults injected. Each test ends by draining all traffic. The bound checker
 per queue (on every queue the tracker is asked about), a match only to the
 outstanding dequeue of the response's tag and queue, no decision on a queue with four in flight (so the per-queue limit
 in front of the issue never holds a decision), an answer for every response,
-a count of every lost error record and no count underflow. Every test except
+a count of every lost error record and no count underflow. It also asserts
+that the scrubber never loses two turns in a row and that no enqueue is
+granted while an armed decision waits, which only the top-level tests
+exercise, because the unit testbench sends no armed decision. Every test except
 ``qtab_errlog_flood`` also fails when a record is lost. The tests are listed
 below.
 

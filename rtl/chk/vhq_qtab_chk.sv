@@ -62,6 +62,11 @@ module vhq_qtab_chk
     input logic                                scrub_grant,
     input logic                                enq_grant,
     input logic                                ind_grant,
+    input logic                                store_init_done,
+    input logic                                scrub_turn,
+    input logic                                scrub_pending_q,
+    input logic                                scrub_owed_q,
+    input logic                                armed_waiting,
     // errors
     input logic          [                5:0] err_dropped,
     input logic          [               15:0] qtab_errlog_dropped
@@ -171,6 +176,16 @@ module vhq_qtab_chk
   a_issue_in_decision_lane :
   assert property (dec_issue && !dec_hold_armed_q |-> !lane_event)
   else $error("decision issued in the event lane");
+
+  // Scrubber keeps every second turn
+  a_scrub_turn_kept :
+  assert property (lane_event_q && scrub_turn && scrub_pending_q && scrub_owed_q &&
+                   store_init_done |-> scrub_grant)
+  else $error("scrubber lost two turns in a row");
+
+  a_enqueue_behind_armed :
+  assert property (enq_grant |-> !armed_waiting)
+  else $error("enqueue granted while an armed decision waits");
 
   // ---------------------------------------------------------------------------
   // Tracker
