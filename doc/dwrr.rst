@@ -40,7 +40,9 @@ the first entry after the head that can send in the head's round, taken from
 the block that the walk read when it chose the head, or the entry filed
 behind the head when the head was the last of its slot. The next candidate
 is the first entry of the round after the current one, kept when an entry
-that covers its frame with one quantum is filed into that empty slot. A
+that covers its frame with one quantum is filed into that empty slot. When
+the current round is the last of its period, that slot is the coarse slot of
+the next period. A
 served or re-selected record is answered in stage 1 from the group row: by
 the head itself when it stays or is credited one more round, by the current
 candidate, or by the next candidate when the head's round holds no other
@@ -375,9 +377,12 @@ the old head is filed into it. No candidate is used while that ring is
 cascading. The walk takes the named entry because it reads the same slot in
 the same round: entries ahead of the candidate that cannot send are passed,
 the old head and any joiner are filed one round later at least, and a
-re-key, a refile, a cascade or a skip drops both candidates. The next
-candidate is kept only for a round inside the current period, so that its
-slot is a fine slot.
+re-key, a refile, a cascade or a skip drops both candidates. A next
+candidate in the coarse slot of the next period is used only while that slot
+is uniform, because the walk then splices it and takes its first entry. When
+the old head is filed into that same coarse slot, the walk behind the answer
+waits for a pass of its own, and the group is held until that pass writes
+back.
 
 An operation answered by a head that stays, or that is credited one more
 round inside a period, changes only the head fields, the deficit and the
@@ -728,11 +733,11 @@ commit rows, so the refile is not in either model.
 
 The candidates are kept for one ring at a time, and the current candidate
 comes only from the block that the walk read. A head at the last position of
-a block whose slot goes on, a round that opens a new period, a slot reached
-by a splice or a cascade, and a next round first filled by a passed entry
-leave no candidate, and such a record is sent in stage 6, 6 cycles after its
-event issued. The walks that would read the following block behind the
-answer and keep a candidate in every case are not built.
+a block whose slot goes on, a slot reached by a cascade, a coarse slot of the
+next period that is no longer uniform, and a next round first filled by a
+passed entry leave no candidate, and such a record is sent in stage 6, 6
+cycles after its event issued. No candidate is read ahead from the following
+block of a slot.
 
 Only operations answered by a head that stays or is credited let another
 event of the group issue before they write back. An operation that promotes

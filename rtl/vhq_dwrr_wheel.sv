@@ -499,7 +499,8 @@ module vhq_dwrr_wheel
   // A walk that takes a head from the current round keeps the next entry of
   // the block that can send, or the entry filed behind the head when the head
   // was the last of its slot. A filing into the empty slot of the round after
-  // the current one, in the same period, is the next candidate. Re-keys,
+  // the current one is the next candidate, in the coarse slot of the next
+  // period when the current round ends its period. Re-keys,
   // refiles, cascades and skips drop the candidates, because they move
   // entries without a walk that names the new ones.
 
@@ -528,10 +529,11 @@ module vhq_dwrr_wheel
   assign next_moved = state_wheel.ring[state.next.ring].round != state.ring[state.next.ring].round;
   assign file_round_index = state_wheel.ring[file_ring].round[WHEEL_INDEX_W-1:0];
   assign next_slot = file && file_sends && file_empty && !op.refile && !op.rekey
-      && !file_stack[WHEEL_INDEX_W] && (file_round_index != '1)
-      && (file_stack[WHEEL_INDEX_W-1:0] == file_round_index + 1'b1)
       && (state_wheel.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W]
-      == state.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W]);
+      == state.ring[file_ring].round[ROUND_W-1:WHEEL_INDEX_W])
+      && ((file_round_index != '1) ? (!file_stack[WHEEL_INDEX_W]
+      && (file_stack[WHEEL_INDEX_W-1:0] == file_round_index + 1'b1)) :
+      (filed.due == state_wheel.ring[file_ring].round + 1'b1));
 
   always_comb begin
     state_next = state_wheel;
