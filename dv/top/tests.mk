@@ -184,7 +184,7 @@ top_dr20_lone_quantum_ARGS          := +test=dr20_lone_quantum +outdir=$(BUILD)/
 TESTS += top_dr20_pair_quantum
 top_dr20_pair_quantum_F             := $(TOP_TB_F)
 top_dr20_pair_quantum_TOP           := $(TOP_TB_TOP)
-top_dr20_pair_quantum_SEEDS         := 1
+top_dr20_pair_quantum_SEEDS         := 1 2
 top_dr20_pair_quantum_ARGS          := +test=dr20_pair_quantum +outdir=$(BUILD)/top/top_dr20_pair_quantum
 
 TESTS += top_dr18_rejoin_turns
