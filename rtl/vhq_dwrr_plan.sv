@@ -199,13 +199,13 @@ module vhq_dwrr_plan
   // never comes ahead of either. A group left without entries answers with no
   // head. The walk behind the answer takes the same entry.
 
-  tier_e                          walk_ring_p1;
-  logic                           walk_committed_p1;
-  logic                           wheel_empty_p1;
-  candidate_t                     candidate_p1;
-  logic       [      ROUND_W-1:0] next_round_p1;
-  logic       [WHEEL_INDEX_W-1:0] next_index_p1;
-  logic                           next_spliced_p1;
+  tier_e                            walk_ring_p1;
+  logic                             walk_committed_p1;
+  logic                             wheel_empty_p1;
+  candidate_t                       candidate_p1;
+  logic       [2*WHEEL_INDEX_W-1:0] next_round_p1;
+  logic       [  WHEEL_INDEX_W-1:0] next_index_p1;
+  logic                             next_spliced_p1;
 
   // A filed entry credited one quantum covers its frame in the next round.
   always_comb begin
@@ -228,7 +228,7 @@ module vhq_dwrr_plan
   // A next candidate kept in the last round of a period waits in the coarse
   // slot of the next period. The walk splices that slot only while it stays
   // uniform, so the candidate is used only then.
-  assign next_round_p1 = state_p1.ring[state_p1.next.ring].round;
+  assign next_round_p1 = state_p1.ring[state_p1.next.ring].round[2*WHEEL_INDEX_W-1:0];
   assign next_index_p1 = next_round_p1[WHEEL_INDEX_W+:WHEEL_INDEX_W] + 1'b1;
   assign next_spliced_p1 = (next_round_p1[WHEEL_INDEX_W-1:0] != '1)
       || state_p1.ring[state_p1.next.ring].uniform[next_index_p1];
