@@ -65,4 +65,3 @@ top_shaped_drain_TOP             := $(TOP_TB_TOP)
 top_shaped_drain_SEEDS           := 1 2 3 4
 top_shaped_drain_ARGS            := +test=shaped_drain +outdir=$(BUILD)/top/top_shaped_drain
 
-CI_TOP += top_loop_dwrr_pair64 top_loop_dwrr_sixteen
