@@ -378,7 +378,7 @@ module vhq_integ_loc
     end
   end
 
-  assign held_wr_en   = replace_valid_q && replace_head_q.valid;
+  assign held_wr_en = replace_valid_q && replace_head_q.valid;
   assign held_wr_data = '{
           sub: replace_head_q.sub,
           cls: replace_head_q.cls,

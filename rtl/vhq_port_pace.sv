@@ -108,7 +108,7 @@ module vhq_port_pace
       floor_ps_q <= '0;
       tod_step_q <= 1'b0;
     end else begin
-      tod_ns_q   <= tod_ns;
+      tod_ns_q <= tod_ns;
       tod_prev_q <= tod_ns_q;
       tod_ps_q   <= (tod_ns_q[PACE_W-1:0] << 10) - (tod_ns_q[PACE_W-1:0] << 4) -
                     (tod_ns_q[PACE_W-1:0] << 3);
@@ -236,8 +236,8 @@ module vhq_port_pace
     if (!rst_n) begin
       start_s3_base_q <= '0;
     end else if (wire_s2_valid_q) begin
-      start_s3_base_q <= (pace_far_now[wire_s2_port_q] ||
-                          stamp_before(start_s2_paced, tod_ps_q)) ? tod_ps_q : start_s2_paced;
+      start_s3_base_q <= (pace_far_now[wire_s2_port_q] || stamp_before(start_s2_paced, tod_ps_q)) ?
+          tod_ps_q : start_s2_paced;
     end
   end
 
@@ -303,10 +303,12 @@ module vhq_port_pace
           pace_busy_q[p] <= 1'b0;
         end
 
-        pace_behind_q[p] <= !wire_add[p] &&
-            (pace_far_now[p] || stamp_before(pace_port_time_q[p], tod_ps_q));
-        pace_far_q[p] <= tod_step_q || (!pace_write[p] &&
-            (pace_far_q[p] || stamp_before(pace_port_time_q[p], floor_ps_q)));
+        pace_behind_q[p] <= !wire_add[p] && (pace_far_now[p] || stamp_before(
+            pace_port_time_q[p], tod_ps_q
+        ));
+        pace_far_q[p] <= tod_step_q || (!pace_write[p] && (pace_far_q[p] || stamp_before(
+            pace_port_time_q[p], floor_ps_q
+        )));
 
         if (start_q[0]) begin
           pace_port_time_q[p] <= tod_ps_q;
@@ -349,8 +351,9 @@ module vhq_port_pace
   // the wire time that the fit check was asked for.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pace_port_open[p] = !pace_busy_q[p] && !start_q[0] && (pace_far_now[p] ||
-          stamp_not_after(pace_port_time_q[p], pace_port_gated[p] ? tod_ps_q : limit_ps_q[p]));
+      pace_port_open[p] = !pace_busy_q[p] && !start_q[0] &&
+          (pace_far_now[p] ||
+           stamp_not_after(pace_port_time_q[p], pace_port_gated[p] ? tod_ps_q : limit_ps_q[p]));
     end
   end
 

@@ -185,11 +185,11 @@ module vhq_qtab_event
     end
   end
 
-  assign enq_fill_write = enq_s4_valid_q && enq_s4_q.fill;
+  assign enq_fill_write  = enq_s4_valid_q && enq_s4_q.fill;
   assign enq_activate_s4 = enq_s4_valid_q && enq_s4_q.activate;
 
   // A fill's activation is dropped while activations are off
-  assign fill_announce = fill_activate && activate_enable;
+  assign fill_announce   = fill_activate && activate_enable;
 
   // ---------------------------------------------------------------------------
   // Head-cache write

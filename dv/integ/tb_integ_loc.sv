@@ -212,7 +212,7 @@ module tb_integ_loc;
     merge_valid = 1'b1;
     merge_head  = head;
     @(negedge clk);
-    merge_valid                 = 1'b0;
+    merge_valid                = 1'b0;
     model[int'(head.head.sub)] = LOC_HEAD;
   endtask
 
@@ -550,9 +550,9 @@ module tb_integ_loc;
     wait (loc_init_done);
     @(negedge clk);
     case (test)
-      "move":  test_move();
-      "audit": test_audit();
-      "child": test_child();
+      "move":   test_move();
+      "audit":  test_audit();
+      "child":  test_child();
       "rehead": test_rehead();
       default: begin
         errors++;

@@ -477,8 +477,11 @@ module tb_port;
       int unsigned h;
       h = p * GPP + i;
       if (h != g && !dut.arm_held[p] && stable_servable(h, p)) begin
-        if (stamp_not_after(model_start[h], vtime_hist[(cyc-vtime_lag)%HIST][p]) &&
-            key_before(h, g))
+        if (stamp_not_after(
+                model_start[h], vtime_hist[(cyc-vtime_lag)%HIST][p]
+            ) && key_before(
+                h, g
+            ))
           fail($sformatf(
                "port %0d chose group %0d over eligible group %0d with a smaller key", p, g, h));
         if (frames[h][0].tier == 1'b0 && frames[g][0].tier == 1'b1)

@@ -1262,8 +1262,11 @@ task automatic test_tod_step();
     wait_cycles(3000);
     for (int p = 0; p < 4; p++) begin
       if (port_decisions[p] - counted[p] < 10)
-        fail($sformatf("port %0d made %0d decisions in 3,000 cycles after a step", p,
-                       port_decisions[p] - counted[p]));
+        fail($sformatf(
+             "port %0d made %0d decisions in 3,000 cycles after a step",
+             p,
+             port_decisions[p] - counted[p]
+             ));
     end
   end
 endtask

@@ -95,8 +95,8 @@ task automatic test_qtab_full_tracker_hold();
       disable fork;
     end
   join
-  measure("tracker_full_decisions", real'(ref_model.cover_count.exists("tracker_full") ?
-          ref_model.cover_count["tracker_full"] : 0), "commands", "> 0");
+  measure("tracker_full_decisions", real'(ref_model.cover_count.exists("tracker_full"
+          ) ? ref_model.cover_count["tracker_full"] : 0), "commands", "> 0");
   if (!ref_model.cover_count.exists("tracker_full")) tb_fail("the tracker never ran full");
   wait_drain(200000);
 endtask
@@ -157,7 +157,7 @@ localparam int MOVE_TO_GROUP = 16;
 // command of it after the commit window must name port 1, and every frame
 // must be commanded exactly once.
 task automatic test_commit_group_move();
-  int     queues    [$];
+  int     queues   [$];
   longint moved_at;
   int     after;
   start_block();
@@ -205,8 +205,8 @@ task automatic test_commit_group_move();
   measure("moved_sub_commands", real'(after), "commands", "> 0, all on port 1");
   if (after == 0) tb_fail("the moved subscriber was never served after the commit");
   if (u_qm.count_enqueued != u_qm.count_dequeued)
-    tb_fail($sformatf(
-            "%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued));
+    tb_fail($sformatf("%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued
+            ));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -222,9 +222,9 @@ localparam int STEP_BOUND_CYCLES = 12 + 2 * STEP_PORTS + DECIDE_LATENCY;
 localparam int STEP_WATCH_CYCLES = 3000;
 
 task automatic tod_step_watch(input longint step_ns, input int queues[$], output int worst);
-  longint earlier  [STEP_PORTS];
-  int     owed     [STEP_PORTS];
-  int     taken    [STEP_PORTS];
+  longint earlier    [STEP_PORTS];
+  int     owed       [STEP_PORTS];
+  int     taken      [STEP_PORTS];
   int     pending;
   longint step_cycle;
   @(negedge clk);
@@ -232,8 +232,8 @@ task automatic tod_step_watch(input longint step_ns, input int queues[$], output
   step_cycle = cycle;
   for (int p = 0; p < STEP_PORTS; p++) begin
     earlier[p] = ref_model.port_decisions[p];
-    owed[p]   = 0;
-    taken[p]  = -1;
+    owed[p] = 0;
+    taken[p] = -1;
   end
   pending = STEP_PORTS;
   for (int n = 0; n < STEP_WATCH_CYCLES && pending > 0; n++) begin
@@ -248,7 +248,7 @@ task automatic tod_step_watch(input longint step_ns, input int queues[$], output
       end
       servable = 1'b0;
       foreach (queues[i])
-        if (queues[i] / CLASSES / 2 == p && order_queue_servable(queues[i])) servable = 1'b1;
+      if (queues[i] / CLASSES / 2 == p && order_queue_servable(queues[i])) servable = 1'b1;
       if (servable) owed[p]++;
     end
   end
@@ -333,9 +333,9 @@ localparam real SHARE_FLOOR = 0.75;
 // queue. Every port stays backlogged and within its lead window, so each
 // must get at least three quarters of an equal share of the decisions.
 task automatic test_port_share_pullup();
-  int     ports  [$];
-  int     subs   [$];
-  int     counts [PORTS_MAX];
+  int     ports      [        $];
+  int     subs       [        $];
+  int     counts     [PORTS_MAX];
   longint bytes;
   longint from_cycle;
   int     total;
@@ -423,13 +423,13 @@ localparam logic [15:0] OPEN_REG_CHARGES = 16'h02DC;
 // 200-byte frames. SHAPER_CHARGES must equal the decisions counted by the
 // model, and the shaper's checker must stay silent.
 task automatic test_gate_sixteen_charge();
-  int          ports [$];
-  int          subs  [$];
-  int          queues[$];
-  int          turns;
-  gate_list_t  list;
-  longint      base_ns;
-  logic [31:0] charges;
+  int                ports   [$];
+  int                subs    [$];
+  int                queues  [$];
+  int                turns;
+  gate_list_t        list;
+  longint            base_ns;
+  logic       [31:0] charges;
   turns = plusarg_int("turns", 6);
   for (int p = 0; p < PORTS_MAX; p++) ports.push_back(p);
   start_block();
@@ -518,24 +518,23 @@ task automatic six_watch(input longint base_ns, input int turns, input int queue
       o.cls     = half ? 4 : 3;
       while (longint'(tod_ns) + OPEN_LATENCY_NS < o.open_ns) @(negedge clk);
       o.open_cycle = cycle;
-      for (int p = 0; p < SIX_PORTS; p++)
-        o.owed[p] = order_queue_servable(p * CLASSES + o.cls);
+      for (int p = 0; p < SIX_PORTS; p++) o.owed[p] = order_queue_servable(p * CLASSES + o.cls);
       openings.push_back(o);
     end
   end
 endtask
 
 task automatic test_gate_six_enqueues();
-  int           ports    [$];
-  int           subs     [$];
-  int           queues   [$];
-  int           fill     [$];
+  int           ports   [$];
+  int           subs    [$];
+  int           queues  [$];
+  int           fill    [$];
   int           turns;
   int           checked;
   int           worst;
   gate_list_t   list;
   longint       base_ns;
-  six_opening_t openings [$];
+  six_opening_t openings[$];
   turns = plusarg_int("turns", 12);
   for (int p = 0; p < SIX_PORTS; p++) ports.push_back(p);
   start_block();
@@ -612,7 +611,7 @@ task automatic test_gate_six_enqueues();
     end
   end
   measure("starts_checked", real'(checked), "starts", "> 0");
-  measure("worst_start_after_opening", real'(worst), "cycles", $sformatf(
-          "<= %0d", GATE_START_CYCLES));
+  measure("worst_start_after_opening", real'(worst), "cycles", $sformatf("<= %0d", GATE_START_CYCLES
+          ));
   if (checked == 0) tb_fail("no start was owed at any opening");
 endtask

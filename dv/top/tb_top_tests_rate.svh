@@ -6,15 +6,15 @@
 task automatic run_test_rate(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "loop_dwrr_pair64":       test_loop_dwrr_pair64();
-    "loop_dwrr_sixteen":      test_loop_dwrr_sixteen();
-    "loop_dwrr_tiny_quanta":  test_loop_dwrr_tiny_quanta();
-    "loop_dwrr_1024":         test_loop_dwrr_1024();
-    "loop_heap_96":           test_loop_heap_96();
-    "shaped_heap_audit":      test_shaped_heap_audit();
-    "dwrr_rekey_committed":   test_dwrr_rekey_committed();
-    "shaped_drain":           test_shaped_drain();
-    default:                  found = 1'b0;
+    "loop_dwrr_pair64":      test_loop_dwrr_pair64();
+    "loop_dwrr_sixteen":     test_loop_dwrr_sixteen();
+    "loop_dwrr_tiny_quanta": test_loop_dwrr_tiny_quanta();
+    "loop_dwrr_1024":        test_loop_dwrr_1024();
+    "loop_heap_96":          test_loop_heap_96();
+    "shaped_heap_audit":     test_shaped_heap_audit();
+    "dwrr_rekey_committed":  test_dwrr_rekey_committed();
+    "shaped_drain":          test_shaped_drain();
+    default:                 found = 1'b0;
   endcase
 endtask
 
@@ -22,18 +22,17 @@ endtask
 // Helpers
 // -----------------------------------------------------------------------------
 
-localparam int  RATE_WARM_CYCLES    = 2500;
-localparam int  RATE_WINDOW_CYCLES  = 12000;
-localparam real RATE_TOLERANCE      = 0.01;
-localparam int  RATE_FRAME_MIN      = 64;
-localparam int  RATE_FRAME_MAX      = 160;
-localparam real LOOP_IDLE_ALLOWED   = 0.001;
+localparam int RATE_WARM_CYCLES = 2500;
+localparam int RATE_WINDOW_CYCLES = 12000;
+localparam real RATE_TOLERANCE = 0.01;
+localparam int RATE_FRAME_MIN = 64;
+localparam int RATE_FRAME_MAX = 160;
+localparam real LOOP_IDLE_ALLOWED = 0.001;
 
 // Tops each listed queue up to `high` frames once it holds fewer than `low`,
 // until the time of day passes until_ns or the decisions reach until_dequeued
-task automatic rate_keep(input int queues[$], input int low, input int high,
-                         input longint until_ns, input longint until_dequeued,
-                         input int length_min, input int length_max);
+task automatic rate_keep(input int queues[$], input int low, input int high, input longint until_ns,
+                         input longint until_dequeued, input int length_min, input int length_max);
   while (longint'(tod_ns) < until_ns && ref_model.dequeued < until_dequeued) begin
     @(posedge clk);
     if (u_qm.waiting() > 8) continue;
@@ -77,8 +76,7 @@ endfunction
 // pacing rule: a frame starts at the end of the frame before it, or at its
 // own command when the wire was already free.
 function automatic real loop_wire_idle(input int port, input int first, input int count,
-                                       input rate_e rate, output int taken,
-                                       output longint span_ps);
+                                       input rate_e rate, output int taken, output longint span_ps);
   longint start_ps;
   longint wire_end_ps;
   longint idle_ps;
@@ -109,20 +107,20 @@ endfunction
 // The wire of a lone backlogged group must never wait for a decision. The
 // check starts at the group's first command, because the first decisions
 // from idle must keep the line rate as well.
-task automatic loop_check_wire(input int port, input int first, input int count,
-                               input string what);
+task automatic loop_check_wire(input int port, input int first, input int count, input string what);
   int     taken;
   longint span_ps;
   real    idle;
   idle = loop_wire_idle(port, first, count, RATE_25G, taken, span_ps);
   if (taken > 0)
-    measure($sformatf("%0s_wire_cycles_per_decision", what), real'(span_ps) / real'(taken) /
-            real'(CLOCK_PS), "cycles", "none, the idle share decides");
+    measure($sformatf("%0s_wire_cycles_per_decision", what),
+            real'(span_ps) / real'(taken) / real'(CLOCK_PS), "cycles",
+            "none, the idle share decides");
   measure($sformatf("%0s_wire_idle", what), idle, "of the wire", $sformatf(
           "<= %0.3f over %0d decisions", LOOP_IDLE_ALLOWED, count));
   if (taken < count || idle > LOOP_IDLE_ALLOWED)
-    tb_fail($sformatf("port %0d wire idle %0.4f over %0d decisions while backlogged", port, idle,
-                      taken));
+    tb_fail($sformatf(
+            "port %0d wire idle %0.4f over %0d decisions while backlogged", port, idle, taken));
 endtask
 
 // No AUDIT and no REBUILD record, with no fault planted
@@ -131,8 +129,11 @@ task automatic rate_check_no_audit();
   measure("audit_records", real'(errlog_count[ERR_AUDIT]), "records", "0");
   measure("rebuild_records", real'(errlog_count[ERR_REBUILD]), "records", "0");
   if (errlog_count[ERR_AUDIT] != 0 || errlog_count[ERR_REBUILD] != 0)
-    tb_fail($sformatf("%0d AUDIT and %0d REBUILD records with no fault planted",
-                      errlog_count[ERR_AUDIT], errlog_count[ERR_REBUILD]));
+    tb_fail($sformatf(
+            "%0d AUDIT and %0d REBUILD records with no fault planted",
+            errlog_count[ERR_AUDIT],
+            errlog_count[ERR_REBUILD]
+            ));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -343,8 +344,8 @@ endtask
 // committed subscriber must receive at least 8 Gb/s and the port must stay
 // busy, with no AUDIT record.
 task automatic test_shaped_heap_audit();
-  int     subs    [$];
-  int     queues  [$];
+  int     subs       [$];
+  int     queues     [$];
   longint enabled;
   longint from_cycle;
   longint to_cycle;
@@ -385,8 +386,8 @@ task automatic test_shaped_heap_audit();
   if (committed < 8.0 * (1.0 - RATE_TOLERANCE))
     tb_fail($sformatf("subscriber 16 received %0.3f Gb/s against its committed 8", committed));
   if (port_rate < 10.0 * (1.0 - RATE_TOLERANCE))
-    tb_fail($sformatf("port 2 ran at %0.3f Gb/s while both subscribers were backlogged",
-                      port_rate));
+    tb_fail($sformatf("port 2 ran at %0.3f Gb/s while both subscribers were backlogged", port_rate
+            ));
   rate_check_no_audit();
   shape_report_tiers();
 endtask
@@ -400,11 +401,11 @@ endtask
 // is always committed, so subscriber 16 receives its committed rate and no
 // excess.
 task automatic test_dwrr_rekey_committed();
-  int     subs    [$];
-  int     queues  [$];
-  int     nodes   [$];
-  longint rates   [$];
-  string  kinds   [$];
+  int     subs      [$];
+  int     queues    [$];
+  int     nodes     [$];
+  longint rates     [$];
+  string  kinds     [$];
   longint start_ns;
   longint end_ns;
   int     window_us;
@@ -455,15 +456,15 @@ endtask
 // node needs at its own limit for what it holds, plus RATE_DRAIN_SLACK_NS
 // for wheel slots and walks.
 localparam longint RATE_DRAIN_SLACK_NS = 2000;
-localparam int     RATE_DRAIN_LIMIT    = 30000;
+localparam int RATE_DRAIN_LIMIT = 30000;
 
 task automatic test_shaped_drain();
-  int     subs     [$];
-  int     queues   [$];
-  int     nodes    [$];
-  longint rates    [$];
-  string  kinds    [$];
-  int     drain_nodes[9][$];
+  int     subs       [$];
+  int     queues     [$];
+  int     nodes      [$];
+  longint rates      [$];
+  string  kinds      [$];
+  int     drain_nodes[9] [$];
   int     drain_mbps [9];
   longint start_ns;
   longint end_ns;
@@ -523,9 +524,10 @@ task automatic test_shaped_drain();
     longint held_bits;
     held_bits = 0;
     for (int k = 0; k < drain_nodes[n].size(); k++)
-      for (int c = 0; c < CLASSES; c++)
-        held_bits += 8 * longint'(u_qm.held(drain_nodes[n][k] * CLASSES + c)) *
-            (RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES);
+    for (int c = 0; c < CLASSES; c++)
+    held_bits += 8 * longint'(u_qm.held(
+        drain_nodes[n][k] * CLASSES + c
+    )) * (RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES);
     if (held_bits * 1000 / drain_mbps[n] > bound_ns) bound_ns = held_bits * 1000 / drain_mbps[n];
   end
   bound_ns += RATE_DRAIN_SLACK_NS;
@@ -539,11 +541,21 @@ task automatic test_shaped_drain();
   measure("drain_time", real'(drained_ns), "ns", $sformatf("<= %0d", bound_ns));
   if (u_qm.total_held() != 0) begin
     for (int q = 0; q < NUM_SUBS * CLASSES; q++)
-      if (u_qm.held(q) != 0)
-        $display("DRAIN %0s queue %0d holds %0d frames %0d ns after the stop", test_name, q,
-                 u_qm.held(q), drained_ns);
-    tb_fail($sformatf("%0d frames never commanded in %0d cycles after the traffic stopped",
-                      u_qm.total_held(), RATE_DRAIN_LIMIT));
+    if (u_qm.held(q) != 0)
+      $display(
+          "DRAIN %0s queue %0d holds %0d frames %0d ns after the stop",
+          test_name,
+          q,
+          u_qm.held(
+              q
+          ),
+          drained_ns
+      );
+    tb_fail($sformatf(
+            "%0d frames never commanded in %0d cycles after the traffic stopped",
+            u_qm.total_held(),
+            RATE_DRAIN_LIMIT
+            ));
     r2_4_rekey_counts();
     sched_enable(1'b0);
     repeat (200) @(posedge clk);
@@ -552,8 +564,9 @@ task automatic test_shaped_drain();
     return;
   end
   if (drained_ns > bound_ns)
-    tb_fail($sformatf("the last frame was commanded %0d ns after the stop, bound %0d ns",
-                      drained_ns, bound_ns));
+    tb_fail($sformatf(
+            "the last frame was commanded %0d ns after the stop, bound %0d ns", drained_ns, bound_ns
+            ));
   wait_drain(100000);
 
   nodes = '{0, 1, 8, 9, 16, 3 * GROUPS_PER_PORT_MAX, 32};

@@ -1588,7 +1588,7 @@ package vhq_tb_pkg;
       port = group / GROUPS_PER_PORT_MAX;
       if (replay_start[group] < replay_vtime[port]) replay_start[group] = replay_vtime[port];
       replay_finish[group] = replay_start[group] + replay_cost(group, frames[queue][0].sched_lo);
-      replay_busy[group] = 1'b1;
+      replay_busy[group]   = 1'b1;
     endfunction
 
     // A rival counts only when it was surely choosable: past its update
@@ -1613,7 +1613,7 @@ package vhq_tb_pkg;
       v = replay_vtime[port];
 
       // jump when no group is eligible
-      eligible  = 1'b0;
+      eligible = 1'b0;
       start_min = NEVER;
       for (int g = first; g < first + GROUPS_PER_PORT_MAX; g++) begin
         if (!replay_busy[g]) continue;
@@ -1635,13 +1635,27 @@ package vhq_tb_pkg;
         replay_errors++;
         fail($sformatf(
              "port %0d decision %0d served group %0d (S=%0d F=%0d), not eligible at V=%0d",
-             port, replay_count[port] + 1, group, replay_start[group], replay_finish[group], v));
+             port,
+             replay_count[port] + 1,
+             group,
+             replay_start[group],
+             replay_finish[group],
+             v
+             ));
       end else if (rival >= 0) begin
         replay_errors++;
         fail($sformatf(
              "port %0d decision %0d served group %0d (S=%0d F=%0d) while group %0d (S=%0d F=%0d) was eligible at V=%0d",
-             port, replay_count[port] + 1, group, replay_start[group], replay_finish[group], rival,
-             replay_start[rival], replay_finish[rival], v));
+             port,
+             replay_count[port] + 1,
+             group,
+             replay_start[group],
+             replay_finish[group],
+             rival,
+             replay_start[rival],
+             replay_finish[rival],
+             v
+             ));
       end
       replay_count[port]++;
 
@@ -1655,7 +1669,7 @@ package vhq_tb_pkg;
       v += length;
       start_min = NEVER;
       for (int g = first; g < first + GROUPS_PER_PORT_MAX; g++)
-        if (replay_busy[g] && replay_start[g] < start_min) start_min = replay_start[g];
+      if (replay_busy[g] && replay_start[g] < start_min) start_min = replay_start[g];
       if (start_min < NEVER && start_min > v) v = start_min;
       replay_vtime[port] = v;
     endfunction

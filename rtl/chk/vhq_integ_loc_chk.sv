@@ -32,7 +32,9 @@ module vhq_integ_loc_chk
     (pending_push || refile_push) && !pending_pop |-> !(&pending_valid_q));
   a_pending_room_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pending_push && refile_push && !pending_pop |-> ($countones(pending_valid_q) <= PENDING_DEPTH - 2));
+    pending_push && refile_push && !pending_pop |-> ($countones(
+      pending_valid_q
+  ) <= PENDING_DEPTH - 2));
 
   // Every location read back is a defined kind
   a_move_data_kind :

@@ -236,10 +236,10 @@ module vhq_port_chk
   localparam int unsigned STEP_CYCLES = 8;
   localparam int unsigned STEP_NS_LOG = 20;
 
-  logic [        TOD_W-1:0] step_tod_q;
-  logic [  STEP_CYCLES-1:0] step_hist_q;
-  logic [        TOD_W-1:0] step_advance;
-  logic                     step_now;
+  logic [      TOD_W-1:0] step_tod_q;
+  logic [STEP_CYCLES-1:0] step_hist_q;
+  logic [      TOD_W-1:0] step_advance;
+  logic                   step_now;
 
   assign step_advance = tod_ns - step_tod_q;
   assign step_now     = |step_advance[TOD_W-1:STEP_NS_LOG];
@@ -257,7 +257,9 @@ module vhq_port_chk
   // The paced time before the new frame is within the window of tod_ns
   decide_within_lead :
   assert property (@(posedge clk) disable iff (!rst_n) decide_fire && !step_now && (step_hist_q == '0) |->
-      stamp_not_after(pace_port_time_q[arb_port], lead_limit_ps));
+      stamp_not_after(
+      pace_port_time_q[arb_port], lead_limit_ps
+  ));
 
   // ---------------------------------------------------------------------------
   // One decision in flight per group

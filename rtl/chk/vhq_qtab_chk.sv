@@ -68,14 +68,14 @@ module vhq_qtab_chk
     input queue_counts_t                                    counts_selected,
     input queue_counts_t                                    counts_updated,
     // event-lane grants
-    input logic                                scrub_grant,
-    input logic                                enq_grant,
-    input logic                                ind_grant,
-    input logic                                store_init_done,
-    input logic                                scrub_turn,
-    input logic                                scrub_pending_q,
-    input logic                                scrub_owed_q,
-    input logic                                armed_waiting,
+    input logic                                             scrub_grant,
+    input logic                                             enq_grant,
+    input logic                                             ind_grant,
+    input logic                                             store_init_done,
+    input logic                                             scrub_turn,
+    input logic                                             scrub_pending_q,
+    input logic                                             scrub_owed_q,
+    input logic                                             armed_waiting,
     // errors
     input logic          [                5:0]              err_dropped,
     input logic          [               15:0]              qtab_errlog_dropped
