@@ -392,22 +392,6 @@ commits it, and sets ``SCHED_ENABLE``. Enqueues are taken from ``INIT_DONE``
 on, whatever the configuration, and their frames are scheduled with the
 configuration that is active when ``SCHED_ENABLE`` rises.
 
-While ``SCHED_ENABLE`` is low, the queue table counts and stores every
-frame but announces no new head to the class selector, so no subscriber is
-placed in a group before the configuration is in force. When
-``SCHED_ENABLE`` rises after a head was held back, the queue table reads
-every queue once and announces each queue that has a visible head (queue
-table datasheet, Section 1.11). Each subscriber is then filed in the group
-of its active configuration row, and its commands carry the port of that
-group. The sweep uses only event-lane slots that no decision, indirect
-access or enqueue takes, so it delays no enqueue. It takes at least
-``NUM_SUBS`` x 16 cycles (32,768 at full size), and a queue is announced no
-later than the sweep reaches it.
-
-A commit that changes the group of a subscriber that is already filed in a
-group structure does not move it. The subscriber stays in its old group
-until it goes idle, and its next activation files it in the new group.
-
 6 Ordering where requests meet
 ==============================
 

@@ -143,7 +143,6 @@ first, which are left out below.
      input  logic                 lane_event,
      input  logic                 init_done,            // block-wide
      output logic                 qtab_init_done,
-     input  logic                 sched_enable,
      // enqueue
      input  logic                 enq_valid,
      output logic                 enq_ready,

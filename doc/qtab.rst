@@ -119,8 +119,7 @@ after its port has paused.
 The event lane is shared per slot. One event-lane cycle in eight belongs to
 the scrubber port (``integ_qtab_scrub_*``), which reads the three tables at its
 row and logs what the RAMs corrected. In the other slots an indirect read goes
-first, then an enqueue, then the announce sweep (section 1.11), and the
-scrubber takes any slot left idle. An enqueue
+first, then an enqueue, and the scrubber takes any slot left idle. An enqueue
 never uses the scrubber's slot, even when the scrubber has no request, so the
 enqueue grant does not depend on the scrubber's input. A scrub request is
 taken no earlier than the cycle after it is raised, so the read enable does
@@ -512,40 +511,3 @@ asserted in the checker in every simulation (``a_response_answered``,
 ``make formal`` took 22 s for the match proof and 115 s for the count proof
 on a loaded 8-core machine.
 
-1.11 Activations while scheduling is off
-========================================
-
-The unit takes ``sched_enable`` (``CTRL.SCHED_ENABLE``) and registers it
-once. While the registered enable is low, the activation of an enqueue, of
-a tracker fill or of a held queue's first retirement is dropped before the
-event FIFO, and its promised FIFO place is given back. Counts, head-cache
-fills and tracker marks are written as usual, and served records pass
-unchanged. A dropped activation sets a flag.
-
-Sixteen cycles after ``sched_enable`` rises with the flag set, the announce
-sweep reads every queue once, from queue 0 upwards, one queue per granted
-event-lane slot. A sweep read writes nothing. It takes a promised FIFO
-place like an enqueue and goes through the enqueue's path without a fill.
-The queue is announced with the length and frame number of its head when
-the queue holds a frame and its head slot is filled, and it is held as an
-enqueue is when four of its dequeues are in flight. The flag is cleared
-when the last queue is read, and the sweep stops when ``sched_enable``
-falls, so the next rise starts it again from queue 0.
-
-The delay of sixteen cycles lets every head-cache write of a dropped
-activation land before the sweep can read its queue. A queue whose
-activation was sent after the rise may be announced a second time by the
-sweep, and the class selector takes it as any activation of a class that
-is already announced (class selector datasheet, section 1.2). Without a dropped activation no sweep runs, so a block that is
-configured and enabled before its first enqueue sees no change.
-
-The figures below follow from the slot rules of section 1.2.
-
-=======================================  =================================
-Figure                                   Value
-=======================================  =================================
-Queues read                              ``NUM_SUBS`` x 8
-Shortest sweep                           ``NUM_SUBS`` x 16 x 8 / 7 cycles
-                                         (37,449 at full size)
-Enqueue delay caused by the sweep        none
-=======================================  =================================

@@ -14,7 +14,6 @@ module vhq_qtab
     input  logic                        lane_event,
     input  logic                        init_done,
     output logic                        qtab_init_done,
-    input  logic                        sched_enable,
     // enqueue
     input  logic                        enq_valid,
     output logic                        enq_ready,
@@ -71,8 +70,6 @@ module vhq_qtab
   localparam int unsigned ERR_QUEUES = 6;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam logic [2:0] SCRUB_TURN = 3'd7;
-  localparam int unsigned SWEEP_DELAY = 16;
-  localparam int unsigned SWEEP_DELAY_W = $clog2(SWEEP_DELAY + 1);
 
   typedef enum logic [1:0] {
     OP_DECIDE   = 2'd0,
@@ -92,7 +89,6 @@ module vhq_qtab
     decide_t             decide;
     tag_t                tag;
     table_e              table_id;
-    logic                sweep;
   } op_t;
 
   // Enqueue waiting for its event slot
@@ -173,20 +169,6 @@ module vhq_qtab
   logic                                                   armed_waiting;
   logic                                                   ind_grant;
   logic                                                   enq_grant;
-
-  // announce sweep
-  logic                                                   enable_q;
-  logic                                                   activate_dropped;
-  logic                                                   held_back_q;
-  logic                                                   sweep_start;
-  logic           [  SWEEP_DELAY_W-1:0]                   sweep_delay_q;
-  logic                                                   sweep_active_q;
-  logic           [        QUEUE_W-1:0]                   sweep_queue_q;
-  logic                                                   sweep_wants;
-  logic                                                   sweep_grant;
-  logic                                                   sweep_s2;
-  logic                                                   sweep_announce;
-  head_slot_t                                             sweep_head;
 
   // read pipeline
   op_t                                                    op_in;
@@ -580,67 +562,12 @@ module vhq_qtab
   // indirect access and the enqueue in the next free slot.
   assign scrub_first = scrub_turn || scrub_owed_q;
   assign scrub_grant = lane_event_q && store_init_done && scrub_pending_q && !dec_issue &&
-      !(sweep_wants && !scrub_first) &&
       (scrub_first || (!ind_pending && !enq_wants));
   assign ind_grant = lane_event_q && store_init_done && ind_pending && !dec_issue &&
       !(scrub_first && scrub_pending_q);
   assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending &&
       !dec_issue && !(scrub_owed_q && scrub_pending_q) && !armed_waiting;
-  assign sweep_grant = lane_event_q && store_init_done && sweep_wants && !scrub_turn &&
-      !ind_pending && !enq_wants && !dec_issue && !(scrub_owed_q && scrub_pending_q) &&
-      !armed_waiting;
   assign integ_qtab_scrub_ready = scrub_grant;
-
-  // ---------------------------------------------------------------------------
-  // Announce sweep
-  // ---------------------------------------------------------------------------
-  // No activation reaches the class selector while scheduling is off, so
-  // nothing is filed with a configuration that is later replaced. When
-  // sched_enable rises, every queue is read once in an event slot that no
-  // decision, indirect access or enqueue takes, and a queue with a visible
-  // head is announced then. The sweep starts SWEEP_DELAY cycles after the
-  // rise, so that every head written by an activation held back before the
-  // rise is in the head cache when its queue is read. Without a held-back
-  // activation there is nothing to announce, and no sweep runs.
-
-  assign sweep_start = (sweep_delay_q == SWEEP_DELAY_W'(1)) && held_back_q;
-  assign sweep_wants = sweep_active_q &&
-      (credit_q > (EVENT_COUNT_W'(dec_hold_valid_q) + EVENT_COUNT_W'(dec_next_valid_q)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q       <= 1'b0;
-      held_back_q    <= 1'b0;
-      sweep_delay_q  <= '0;
-      sweep_active_q <= 1'b0;
-      sweep_queue_q  <= '0;
-    end else begin
-      enable_q <= sched_enable;
-      if (activate_dropped) begin
-        held_back_q <= 1'b1;
-      end else if (sweep_grant && (32'(sweep_queue_q) == NUM_QUEUES - 1)) begin
-        held_back_q <= 1'b0;
-      end
-
-      if (!sched_enable) begin
-        sweep_delay_q <= '0;
-      end else if (!enable_q) begin
-        sweep_delay_q <= SWEEP_DELAY_W'(SWEEP_DELAY);
-      end else if (sweep_delay_q != '0) begin
-        sweep_delay_q <= sweep_delay_q - 1'b1;
-      end
-
-      if (!sched_enable) begin
-        sweep_active_q <= 1'b0;
-      end else if (sweep_start) begin
-        sweep_active_q <= 1'b1;
-        sweep_queue_q  <= '0;
-      end else if (sweep_grant) begin
-        sweep_active_q <= (32'(sweep_queue_q) != NUM_QUEUES - 1);
-        sweep_queue_q  <= sweep_queue_q + 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Read port
@@ -669,12 +596,6 @@ module vhq_qtab
       op_in.backlog_bit = enq_hold_q.queue_index[2*CLASS_W-1:CLASS_W];
       op_in.cls         = enq_hold_q.queue_index[CLASS_W-1:0];
       op_in.length      = enq_hold_q.length;
-    end else if (sweep_grant) begin
-      op_in.kind        = OP_SCRUB;
-      op_in.row         = queue_row(sweep_queue_q);
-      op_in.backlog_row = backlog_row(sweep_queue_q[QUEUE_W-1:CLASS_W]);
-      op_in.cls         = sweep_queue_q[CLASS_W-1:0];
-      op_in.sweep       = 1'b1;
     end else begin
       op_in.kind = OP_SCRUB;
       op_in.row = ROW_W'(integ_qtab_scrub_row);
@@ -682,7 +603,7 @@ module vhq_qtab
     end
   end
 
-  assign rd_en = dec_issue || ind_grant || enq_grant || sweep_grant || scrub_grant;
+  assign rd_en = dec_issue || ind_grant || enq_grant || scrub_grant;
   assign rd_row = op_in.row;
   assign rd_backlog_row = op_in.backlog_row;
 
@@ -746,7 +667,6 @@ module vhq_qtab
 
   assign dec_s2 = op_s2_valid_q && (op_s2_q.kind == OP_DECIDE);
   assign enq_s2 = op_s2_valid_q && (op_s2_q.kind == OP_ENQUEUE);
-  assign sweep_s2 = op_s2_valid_q && op_s2_q.sweep;
 
   for (genvar cls = 0; cls < CLASSES; cls++) begin : g_onehot
     assign class_onehot[cls] = (op_s2_q.cls == CLASS_W'(cls));
@@ -851,79 +771,64 @@ module vhq_qtab
   // Class selector events
   // ---------------------------------------------------------------------------
 
-  // Swept queue with a visible head
-  always_comb begin
-    sweep_head = '0;
-    for (int slot = 0; slot < HEAD_SLOTS; slot++) begin
-      if (counts_selected.head_seq == SLOT_W'(slot)) begin
-        sweep_head = selected_head_s2_q[slot];
-      end
-    end
-  end
-
-  assign sweep_announce = (counts_selected.packets != '0) && sweep_head.valid;
-
   vhq_qtab_event #(
       .ROW_W(ROW_W),
       .DEPTH(EVENT_DEPTH)
   ) u_event (
-      .clk(clk),
-      .rst_n(rst_n),
-      .served_valid(dec_s2),
-      .served_decide(op_s2_q.decide),
-      .served_popped_slot(popped_slot),
-      .served_nonzero(nonzero_updated),
-      .served_slot(head_slot_s2),
-      .served_row(head_s2_q),
-      .served_frames(frames_ahead_s2),
-      .activate_enable(enable_q),
-      .activate_dropped(activate_dropped),
-      .enq_valid(enq_s2 || sweep_s2),
-      .enq_fill(enq_s2 && !count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS))),
-      .enq_activate(enq_s2 ? (!count_overflow && (counts_selected.packets == '0)) : sweep_announce),
-      .enq_row(op_s2_q.row),
-      .enq_cls(op_s2_q.cls),
-      .enq_slot             (enq_s2 ? (counts_selected.head_seq + SLOT_W'(counts_selected.packets)) :
-                                      counts_selected.head_seq),
-      .enq_length(enq_s2 ? op_s2_q.length : sweep_head.length),
-      .fill_valid(track_fill_valid),
-      .fill(track_fill),
-      .fill_write(track_fill_write),
-      .fill_activate(track_fill_activate),
-      .fill_activate_length(track_fill_activate_length),
-      .fill_activate_slot(track_fill_activate_slot),
-      .fill_inflight(track_fill_inflight),
-      .fill_take(track_fill_take),
-      .lane_wr_any(lane_wr_any),
-      .lane_wr_row(lane_wr_row),
-      .lane_wr_bank(lane_wr_bank),
-      .lane_wr_data(lane_wr_data),
-      .fill_wr_any(fill_wr_any),
-      .fill_wr_row(fill_wr_row),
-      .fill_wr_bank(fill_wr_bank),
-      .fill_wr_data(fill_wr_data),
-      .mark_en(mark_en),
-      .mark_next_queue(mark_next_queue),
-      .mark_slot(mark_slot),
-      .served_push(served_push),
-      .full_sub(full_sub),
-      .class_full(class_full),
-      .class_inflight(class_inflight),
-      .hold_en(hold_en),
-      .hold_mask(hold_mask),
-      .hold_length(hold_length),
-      .hold_slot(hold_slot),
-      .take_decision(dec_issue),
-      .take_enqueue(enq_grant || sweep_grant),
-      .credit(credit_q),
-      .activate_push(activate_push),
-      .event_push(event_push),
-      .event_pop(event_pop),
-      .event_count(event_count),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .served_valid         (dec_s2),
+      .served_decide        (op_s2_q.decide),
+      .served_popped_slot   (popped_slot),
+      .served_nonzero       (nonzero_updated),
+      .served_slot          (head_slot_s2),
+      .served_row           (head_s2_q),
+      .served_frames        (frames_ahead_s2),
+      .enq_valid            (enq_s2),
+      .enq_fill             (!count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS))),
+      .enq_activate         (!count_overflow && (counts_selected.packets == '0)),
+      .enq_row              (op_s2_q.row),
+      .enq_cls              (op_s2_q.cls),
+      .enq_slot             (counts_selected.head_seq + SLOT_W'(counts_selected.packets)),
+      .enq_length           (op_s2_q.length),
+      .fill_valid           (track_fill_valid),
+      .fill                 (track_fill),
+      .fill_write           (track_fill_write),
+      .fill_activate        (track_fill_activate),
+      .fill_activate_length (track_fill_activate_length),
+      .fill_activate_slot   (track_fill_activate_slot),
+      .fill_inflight        (track_fill_inflight),
+      .fill_take            (track_fill_take),
+      .lane_wr_any          (lane_wr_any),
+      .lane_wr_row          (lane_wr_row),
+      .lane_wr_bank         (lane_wr_bank),
+      .lane_wr_data         (lane_wr_data),
+      .fill_wr_any          (fill_wr_any),
+      .fill_wr_row          (fill_wr_row),
+      .fill_wr_bank         (fill_wr_bank),
+      .fill_wr_data         (fill_wr_data),
+      .mark_en              (mark_en),
+      .mark_next_queue      (mark_next_queue),
+      .mark_slot            (mark_slot),
+      .served_push          (served_push),
+      .full_sub             (full_sub),
+      .class_full           (class_full),
+      .class_inflight       (class_inflight),
+      .hold_en              (hold_en),
+      .hold_mask            (hold_mask),
+      .hold_length          (hold_length),
+      .hold_slot            (hold_slot),
+      .take_decision        (dec_issue),
+      .take_enqueue         (enq_grant),
+      .credit               (credit_q),
+      .activate_push        (activate_push),
+      .event_push           (event_push),
+      .event_pop            (event_pop),
+      .event_count          (event_count),
       .qtab_csel_event_valid(qtab_csel_event_valid),
       .qtab_csel_event_ready(qtab_csel_event_ready),
-      .qtab_csel_event(qtab_csel_event),
-      .qtab_csel_ahead(qtab_csel_ahead)
+      .qtab_csel_event      (qtab_csel_event),
+      .qtab_csel_ahead      (qtab_csel_ahead)
   );
 
   // ---------------------------------------------------------------------------

@@ -14,9 +14,6 @@ module vhq_qtab_event
 ) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
-    // activations sent to the class selector
-    input  logic                                                    activate_enable,
-    output logic                                                    activate_dropped,
     // decision after its update
     input  logic                                                    served_valid,
     input  decide_t                                                 served_decide,
@@ -95,7 +92,6 @@ module vhq_qtab_event
   logic                                         enq_s4_valid_q;
   enq_fill_t                                    enq_s4_q;
   logic                                         enq_fill_write;
-  logic                                         enq_activate_s4;
   logic                                         enq_hold;
   logic                                         enq_announce;
 
@@ -142,7 +138,6 @@ module vhq_qtab_event
   sub_event_t                                   event_push_data;
   logic         [COUNT_W-1:0]                   credit_q;
   logic                                         take_fill;
-  logic                                         fill_announce;
   logic                                         release_enqueue;
 
   function automatic logic [LEN_W-1:0] clamp_length(input logic [LEN_W-1:0] length);
@@ -185,11 +180,7 @@ module vhq_qtab_event
     end
   end
 
-  assign enq_fill_write  = enq_s4_valid_q && enq_s4_q.fill;
-  assign enq_activate_s4 = enq_s4_valid_q && enq_s4_q.activate;
-
-  // A fill's activation is dropped while activations are off
-  assign fill_announce   = fill_activate && activate_enable;
+  assign enq_fill_write = enq_s4_valid_q && enq_s4_q.fill;
 
   // ---------------------------------------------------------------------------
   // Head-cache write
@@ -224,11 +215,11 @@ module vhq_qtab_event
   // mark or hold set now would miss its entry. Its activation needs the event
   // FIFO, which a served record or an enqueue activation may hold.
   assign fill_take = fill_valid && (!fill_write || fill_wr_free) &&
-      (!fill_announce ||
+      (!fill_activate ||
        (credit_q > (COUNT_W'(take_enqueue) + COUNT_W'(take_decision)))) &&
       !(push_served_q && (fill.queue[QUEUE_W-1:CLASS_W] == push_decide_q.sub)) &&
       !(enq_s4_valid_q && (ROW_W'(fill.queue[QUEUE_W-1:CLASS_W]) == enq_s4_q.row)) &&
-      !(fill_announce && (push_served_q || enq_activate_s4));
+      !(fill_activate && (push_served_q || (enq_fill_write && enq_s4_q.activate)));
 
   assign fill_write_now = fill_take && fill_write;
 
@@ -384,8 +375,8 @@ module vhq_qtab_event
         };
   end
 
-  assign enq_hold     = enq_activate_s4 && class_full[enq_s4_q.cls];
-  assign enq_announce = enq_activate_s4 && !class_full[enq_s4_q.cls] && activate_enable;
+  assign enq_hold     = enq_fill_write && enq_s4_q.activate && class_full[enq_s4_q.cls];
+  assign enq_announce = enq_fill_write && enq_s4_q.activate && !class_full[enq_s4_q.cls];
 
   // A served hold and an enqueue hold never come in one cycle.
   always_comb begin
@@ -407,9 +398,7 @@ module vhq_qtab_event
   // Activations
   // ---------------------------------------------------------------------------
 
-  assign activate_push = enq_announce || (fill_take && fill_announce);
-  assign activate_dropped = !activate_enable &&
-      ((enq_activate_s4 && !class_full[enq_s4_q.cls]) || (fill_take && fill_activate));
+  assign activate_push = enq_announce || (fill_take && fill_activate);
   assign activate_sub = enq_announce ? SUB_W'(enq_s4_q.row) : fill.queue[QUEUE_W-1:CLASS_W];
   assign activate_cls = enq_announce ? enq_s4_q.cls : fill.queue[CLASS_W-1:0];
   assign activate_length = enq_announce ? enq_s4_q.length : fill_activate_length;
@@ -477,7 +466,7 @@ module vhq_qtab_event
 
   // Space is promised when a decision issues and when an enqueue is granted,
   // because both push four cycles later without a way to wait.
-  assign take_fill = fill_take && fill_announce;
+  assign take_fill = fill_take && fill_activate;
   assign release_enqueue = enq_s4_valid_q && !enq_announce;
 
   always_ff @(posedge clk or negedge rst_n) begin

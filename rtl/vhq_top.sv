@@ -322,7 +322,6 @@ module vhq_top
       .lane_event            (lane_event),
       .init_done             (init_done),
       .qtab_init_done        (qtab_init_done),
-      .sched_enable          (sched_enable),
       .enq_valid             (enq_valid),
       .enq_ready             (enq_ready),
       .enq                   (enq),

@@ -113,7 +113,6 @@ module tb_qtab;
       .lane_event            (lane_event),
       .init_done             (qtab_init_done),
       .qtab_init_done        (qtab_init_done),
-      .sched_enable          (1'b1),
       .enq_valid             (enq_valid),
       .enq_ready             (enq_ready),
       .enq                   (enq),
