@@ -378,8 +378,8 @@ asserted, ``enq_ready``, ``deq_valid``, ``irq`` and every AXI valid and ready
 output are low, and no input is taken.
 
 After the release, the block clears every state RAM, one row per cycle of the
-deepest RAM (4,352 cycles at full size, the shaper's element RAM). ``STATUS.INIT_DONE`` then rises and
-``enq_ready`` may rise. During the sweep, direct registers can be read and
+deepest RAM (4,352 cycles at full size, the shaper's element RAM).
+``STATUS.INIT_DONE`` then rises and ``enq_ready`` may rise. During the sweep, direct registers can be read and
 written from the first cycle after the release, and indirect table accesses
 report busy. Responses that arrive before ``INIT_DONE`` are ignored. The queue
 manager must be reset with the block, because every command outstanding at
