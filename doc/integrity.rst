@@ -561,6 +561,14 @@ forwarded. They are rewritten at every head taken and are not scrubbed. A
 held head that cannot be corrected is taken as filed again, and no
 write-back is made.
 
+A second flag per group is set when a reselect record puts the held head in
+place. It is cleared by the next group record of the group and by a class
+selector record that files the held head again. The engine's answer to the
+served record of the head that the re-head replaced can name the re-head's
+subscriber again, although it was not taken from the structure a second
+time. The head check accepts that one record, and a later record that names
+the subscriber before it is filed again is a finding.
+
 An entry is 11 bits (group and location). Each of the eight slot positions
 of a row is a RAM with SECDED, written without a read, and the table is kept
 in two copies written together. Copy 0 answers the move scan and copy 1 the
@@ -590,8 +598,10 @@ be filed as ``LOC_STRUCT`` in the group of the record. A head of another
 group, of a subscriber that is idle, deferred, shaped or already the port
 stage's head, is an audit finding. A reselect record may also name the held
 head, filed as ``LOC_HEAD``, when a re-key or a return changed only its
-tier. The write of the cycle of the read is forwarded, and the newest write
-still waiting in the queue stands for the entry. Groups held by a
+tier. Any record may name a held head filed as ``LOC_HEAD`` while the
+group's re-head flag is set. The write of the cycle of the read is
+forwarded, and the newest write still waiting in the queue stands for the
+entry. Groups held by a
 rebuild or a migration are not checked, and a row that cannot be corrected
 is not checked either. A finding is logged as cause ``AUDIT``, source
 ``INTEG``, RAM 7, ``INDEX`` the group, and with ``REBUILD_CTRL.ENABLE`` set
@@ -635,7 +645,9 @@ Test           Stimulus and check
                ``LOC_STRUCT`` and are taken again with no record. A held head
                deferred by a reselect reads ``LOC_DEFERRED``, one named again
                reads ``LOC_HEAD``, and a replaced head taken twice gives one
-               ``AUDIT`` record
+               ``AUDIT`` record. A re-head after a re-key, named again by the
+               answer to the replaced head's served record, gives no record,
+               and a third record naming it gives one
 =============  ===============================================================
 
 1.12 Structure audit

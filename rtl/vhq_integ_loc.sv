@@ -122,6 +122,9 @@ module vhq_integ_loc
   held_head_t                                                                  held_last_q;
   logic                       [       GROUPS-1:0]                              held_filed_q;
   logic                       [       GROUPS-1:0]                              held_filed_next;
+  logic                                                                        replace_rehead_q;
+  logic                       [       GROUPS-1:0]                              held_rehead_q;
+  logic                       [       GROUPS-1:0]                              held_rehead_next;
   logic                       [       HELD_W-1:0]                              held_take_rd_data;
   logic                                                                        held_take_rd_lost;
   logic                       [        SUB_W-1:0]                              held_csel_rd_sub;
@@ -132,6 +135,7 @@ module vhq_integ_loc
   held_head_t                                                                  prior_head;
   logic                                                                        prior_lost;
   logic                                                                        prior_filed;
+  logic                                                                        prior_reheaded;
   logic                       [        SUB_W-1:0]                              csel_held_sub;
   logic                                                                        csel_held_lost;
   logic                                                                        csel_refiles_head;
@@ -159,6 +163,7 @@ module vhq_integ_loc
   logic                       [      GROUP_W-1:0]                              check_group_q;
   logic                                                                        check_rehead_q;
   logic                                                                        check_place_bad;
+  logic                                                                        check_held_again;
   logic                       [      CLASS_W-1:0]                              check_cls_q;
   logic                       [        LEN_W-1:0]                              check_length_q;
   logic                                                                        forward_valid_q;
@@ -359,6 +364,12 @@ module vhq_integ_loc
   // re-key or a return), and the engine has put it back in its structure, so
   // it is written back as LOC_STRUCT. A rebuild or a migration leaves the
   // held head in place, and their records do not reach the table.
+  //
+  // A second flag marks a held head that a re-head put in place. The engine's
+  // answer to the served record of the head it replaced can name that same
+  // head again without taking it from the structure, so the head check
+  // accepts it once. The flag clears at the next group record or when the
+  // subscriber is filed again, so a later record naming it is a fault.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,11 +381,13 @@ module vhq_integ_loc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replace_group_q <= '0;
-      replace_head_q  <= '0;
+      replace_group_q  <= '0;
+      replace_head_q   <= '0;
+      replace_rehead_q <= 1'b0;
     end else if (merge_loc_valid) begin
-      replace_group_q <= merge_loc_head.group;
-      replace_head_q  <= merge_loc_head.head;
+      replace_group_q  <= merge_loc_head.group;
+      replace_head_q   <= merge_loc_head.head;
+      replace_rehead_q <= (merge_loc_head.kind == GROUP_EV_RESELECT);
     end
   end
 
@@ -464,6 +477,8 @@ module vhq_integ_loc
   assign prior_filed = held_filed_q[GROUP_ROW_W'(replace_group_q)] &&
       !(csel_refiles_head && (csel_write_rec.entry.group == replace_group_q));
 
+  assign prior_reheaded = held_rehead_q[GROUP_ROW_W'(replace_group_q)] && prior_filed;
+
   assign refile_push = replace_valid_q && replace_head_q.valid && prior_filed && !prior_lost &&
       (prior_head.sub != replace_head_q.sub);
 
@@ -490,11 +505,23 @@ module vhq_integ_loc
     end
   end
 
+  always_comb begin
+    held_rehead_next = held_rehead_q;
+    if (csel_refiles_head) begin
+      held_rehead_next[GROUP_ROW_W'(csel_write_rec.entry.group)] = 1'b0;
+    end
+    if (replace_valid_q) begin
+      held_rehead_next[GROUP_ROW_W'(replace_group_q)] = replace_head_q.valid && replace_rehead_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_filed_q <= '0;
+      held_filed_q  <= '0;
+      held_rehead_q <= '0;
     end else begin
-      held_filed_q <= held_filed_next;
+      held_filed_q  <= held_filed_next;
+      held_rehead_q <= held_rehead_next;
     end
   end
 
@@ -672,8 +699,11 @@ module vhq_integ_loc
 
   // A reselect record may name the head it replaces, when a re-key or a
   // return changed only that head's tier, so its subscriber may already be
-  // filed as the head.
-  assign check_place_bad = check_rehead_q ?
+  // filed as the head. Any record may name a held head that a re-head put in
+  // place and that no record has named or filed since.
+  assign check_held_again = prior_reheaded && !prior_lost && (prior_head.sub == check_sub_q);
+
+  assign check_place_bad = (check_rehead_q || check_held_again) ?
       !((check_entry.loc == LOC_STRUCT) || (check_entry.loc == LOC_HEAD)) :
       (check_entry.loc != LOC_STRUCT);
 

@@ -368,7 +368,8 @@ module tb_integ_loc;
     move_busy    = 1'b0;
   endtask
 
-  // Re-heads of group 32 (subscribers 16 and 17) and group 40 (24 and 25).
+  // Re-heads of group 32 (subscribers 16 and 17), group 40 (24 and 25) and
+  // group 56 (40 and 41).
   // A head replaced by another is filed in the structure again and can be
   // taken later without a finding. A head that the class selector filed
   // again keeps that location, and a re-head naming the held head keeps it
@@ -429,6 +430,24 @@ module tb_integ_loc;
     // the check still finds a replaced head that is taken twice
     send_group(group_record(GROUP_EV_SERVED, 24, 40, 1, 300));
     expect_audit(earlier, 40, "head taken twice after a re-head");
+
+    // group 56: a re-key of 40 re-heads it in place of 41, and the answer to
+    // the served record of 41 names 40 again
+    earlier = audits;
+    send_csel(csel_record(SUB_EV_ACTIVATE, 40, 56, 1'b1, 1'b0, 2, 160));
+    send_csel(csel_record(SUB_EV_ACTIVATE, 41, 56, 1'b1, 1'b0, 5, 40));
+    send_group(group_record(GROUP_EV_ACTIVATE, 41, 56, 5, 40));
+    send_csel(csel_record(SUB_EV_REKEY, 40, 56, 1'b1, 1'b0, 2, 160));
+    send_group(group_record(GROUP_EV_RESELECT, 40, 56, 2, 160));
+    send_csel(csel_record(SUB_EV_SERVED, 41, 56, 1'b1, 1'b0, 5, 96));
+    send_group(group_record(GROUP_EV_SERVED, 40, 56, 2, 160));
+    expect_none(earlier, "re-head named again by a served answer");
+    expect_loc(40, LOC_HEAD, "re-head named again");
+    expect_loc(41, LOC_STRUCT, "head replaced by a re-key");
+
+    // a third record naming 40 with no refile is a double take
+    send_group(group_record(GROUP_EV_SERVED, 40, 56, 2, 160));
+    expect_audit(earlier, 56, "re-head taken twice");
   endtask
 
   // Heads of group 3 taken in turn from the listed subscribers, each filed
