@@ -109,9 +109,7 @@ DUT_tb_integ_loc      := vhq_integ_loc vhq_rst_sync
 DUT_tb_head_mirror    := vhq_head_mirror vhq_rst_sync
 DUT_tb_ram            := vhq_ram_1r1w vhq_rst_sync
 DUT_tb_secded         := vhq_secded_enc vhq_secded_dec
-# The mode units' testbench runs in four states: under the two-state start, even
-# from all zeros, the mode router's a_flip_only_then fires (README, known issues).
-DUT_tb_reconf         := four-state
+DUT_tb_reconf         := vhq_head_merge vhq_mode_move vhq_mode_route vhq_reconf_bind
 DUT_tb_regs           := vhq_csr vhq_errlog vhq_ind_route vhq_reconf
 
 $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS)): run-%:

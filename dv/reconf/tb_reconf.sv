@@ -630,25 +630,26 @@ module tb_reconf;
     end
   end
 
-  // Clearing after every change of binding
+  // Clearing after every change of binding. The count is a register, so the
+  // clearing flags change only after the clock edge, as a design output does.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
-        clear_left[engine] = 0;
-        bound_seen[engine] = 1'b0;
-        group_seen[engine] = '0;
+        clear_left[engine] <= 0;
+        bound_seen[engine] <= 1'b0;
+        group_seen[engine] <= '0;
       end
     end else begin
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
-        if (clear_left[engine] > 0) clear_left[engine]--;
+        if (clear_left[engine] > 0) clear_left[engine] <= clear_left[engine] - 1;
         if (reconf_heap_bind_valid[engine] != bound_seen[engine] ||
             (reconf_heap_bind_valid[engine] && reconf_heap_bind_group[engine] != group_seen[engine]))
         begin
           if (held[engine+1][int'(group_seen[engine])] != 0 && bound_seen[engine])
             fail($sformatf("heap engine %0d unbound while it holds children", engine));
-          bound_seen[engine] = reconf_heap_bind_valid[engine];
-          group_seen[engine] = reconf_heap_bind_group[engine];
-          clear_left[engine] = CLEAR_CYCLES;
+          bound_seen[engine] <= reconf_heap_bind_valid[engine];
+          group_seen[engine] <= reconf_heap_bind_group[engine];
+          clear_left[engine] <= CLEAR_CYCLES;
         end
       end
     end
