@@ -16,15 +16,10 @@ if [ -z "${SIM_DUT:-}" ]; then
   echo "no design module named for the random start of $top" > "$log"
   echo "FAIL (no random-start module)"; exit 1
 fi
-# SIM_DUT=four-state keeps the whole run in four states, for a testbench that
-# the known-issues list names.
-random_start=()
-if [ "$SIM_DUT" != four-state ]; then
-  random_start=(--two-state="random:$seed")
-  for module in $SIM_DUT; do
-    random_start+=(--two-state-module "$module")
-  done
-fi
+random_start=(--two-state="random:$seed")
+for module in $SIM_DUT; do
+  random_start+=(--two-state-module "$module")
+done
 wall_limit=${SIM_WALL_LIMIT:-3600}
 # make test runs one simulation per core, so each takes one thread unless
 # SIM_THREADS says otherwise; more threads per run oversubscribe the cores.
