@@ -652,6 +652,20 @@ Test                              Stimulus and check
 ``top_shaper_model_state_bare``   with and without preamble and gap in the charges
 ``top_stats_wrap_model``          counters loaded near 2^32 and 2^64 wrap under traffic and are
                                   compared with the model's totals
+``top_shaped_heap_pair``          two subscribers of a WF2Q+ group shaped to 1 Gb/s committed and
+                                  2 Gb/s peak on a 25 Gb/s port; each at 2 Gb/s within 1% over
+                                  12,000 cycles, committed before excess, no ``AUDIT`` or
+                                  ``REBUILD`` record
+``top_dwrr_rekey_no_head``        a shaped DWRR subscriber alone in its group between busy phases
+                                  of two unshaped ones, so re-keys come while the group has no
+                                  head; committed rate within 1% over each busy phase, re-keys
+                                  sent while alone, ``REKEYS`` equal to ``SHAPER_REKEYS``, every
+                                  frame commanded after the stop
+``top_gate_withdraw_rehead``      an armed class paused in the lead or just before its decision,
+                                  with backlog of other subscribers in open classes and an
+                                  activation and two re-heads in the lead; first command within
+                                  8 cycles of the opening, every open-class frame sent while the
+                                  armed class is paused, each frame once
 ================================  ================================================================
 
 The reference model knows the gate lists as the tests program them: a closed

@@ -670,6 +670,7 @@ module tb_top
   `include "tb_top_tests_verify.svh"
   `include "tb_top_tests_order.svh"
   `include "tb_top_tests_rate.svh"
+  `include "tb_top_tests_verify_b.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

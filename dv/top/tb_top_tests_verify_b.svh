@@ -1,0 +1,461 @@
+// =============================================================================
+// tb_top_tests_verify_b.svh
+// Top-level tests of shaped groups and armed withdrawals
+// =============================================================================
+
+task automatic run_test_verify_b(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "shaped_heap_pair":    test_shaped_heap_pair();
+    "dwrr_rekey_no_head":  test_dwrr_rekey_no_head();
+    "gate_withdraw_rehead": test_gate_withdraw_rehead();
+    default:               found = 1'b0;
+  endcase
+endtask
+
+// -----------------------------------------------------------------------------
+// Two shaped subscribers in a WF2Q+ group
+// -----------------------------------------------------------------------------
+
+localparam int PAIR_GROUP = GROUPS_PER_PORT_MAX;
+localparam int PAIR_PEAK_MBPS = 2000;
+
+// Port 1 at 25 Gb/s holds WF2Q+ group 16 of subscribers 8 and 9, weights 512
+// each, both on profile 1 (committed 1 Gb/s, peak 2 Gb/s, bursts of 4,000
+// bytes). The port can carry both peaks many times over, so each subscriber
+// must receive its peak rate within 1% once its bursts are spent, with its
+// committed frames ahead of the other's excess ones and no AUDIT record.
+task automatic test_shaped_heap_pair();
+  int     subs      [$];
+  int     queues    [$];
+  longint enabled;
+  longint from_cycle;
+  longint to_cycle;
+  real    rate;
+  subs = '{8, 9};
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{1}, RATE_25G, 200);
+  shape_profile(1, 1000, 4000, PAIR_PEAK_MBPS, 4000);
+  shape_group(PAIR_GROUP, 256, 1'b1, 0);
+  shape_sub(8, PAIR_GROUP, 512, 2048, 1);
+  shape_sub(9, PAIR_GROUP, 512, 2048, 1);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = RATE_FRAME_MAX;
+  queues_of(subs, 8'h24, queues);
+  sched_enable(1'b1);
+  enabled    = cycle;
+  from_cycle = enabled + RATE_WARM_CYCLES;
+  to_cycle   = from_cycle + RATE_WINDOW_CYCLES;
+  fork
+    rate_keep(queues, 4, 6, 64'd1 << 62, 64'd1 << 62, RATE_FRAME_MIN, RATE_FRAME_MAX);
+    errlog_poll(2000);
+    while (cycle < to_cycle) @(posedge clk);
+  join_any
+  disable fork;
+  wait_drain(100000);
+
+  foreach (subs[i]) begin
+    rate = rate_gbps(subs[i], -1, from_cycle, to_cycle);
+    measure($sformatf("sub%0d_rate", subs[i]), rate, "Gb/s", $sformatf(
+            "%0.2f within %0.0f%%", real'(PAIR_PEAK_MBPS) / 1000.0, 100.0 * RATE_TOLERANCE));
+    if (rate < real'(PAIR_PEAK_MBPS) / 1000.0 * (1.0 - RATE_TOLERANCE) ||
+        rate > real'(PAIR_PEAK_MBPS) / 1000.0 * (1.0 + RATE_TOLERANCE))
+      tb_fail($sformatf(
+              "subscriber %0d received %0.3f Gb/s against its peak of %0.1f",
+              subs[i],
+              rate,
+              real'(PAIR_PEAK_MBPS) / 1000.0
+              ));
+  end
+  rate_check_no_audit();
+  shape_report_tiers();
+endtask
+
+// -----------------------------------------------------------------------------
+// Re-keys of a DWRR group without a head
+// -----------------------------------------------------------------------------
+
+localparam int NOHEAD_GROUP = 2 * GROUPS_PER_PORT_MAX;
+localparam int NOHEAD_SHAPED = 16;
+localparam int NOHEAD_COMMITTED_MBPS = 1000;
+localparam int NOHEAD_PEAK_MBPS = 2000;
+localparam int NOHEAD_BURST = 1000;
+localparam longint NOHEAD_WARM_NS = 12_000;
+localparam longint NOHEAD_BUSY_NS = 30_000;
+localparam longint NOHEAD_IDLE_NS = 8_000;
+localparam longint NOHEAD_SETTLE_NS = 2_000;
+
+bit nohead_others_on;
+
+// Tops up the shaped subscriber's queues all the time and the unshaped ones
+// only while they are switched on
+task automatic nohead_keep(input int shaped[$], input int others[$]);
+  forever begin
+    @(posedge clk);
+    if (u_qm.waiting() > 8) continue;
+    foreach (shaped[i])
+      if (u_qm.held(shaped[i]) + count_waiting(shaped[i]) < 4)
+        repeat (6 - u_qm.held(shaped[i]) - count_waiting(shaped[i]))
+          u_qm.store(shaped[i], draw_length(RATE_FRAME_MIN, RATE_FRAME_MAX));
+    if (!nohead_others_on) continue;
+    foreach (others[i])
+      if (u_qm.held(others[i]) + count_waiting(others[i]) < 4)
+        repeat (6 - u_qm.held(others[i]) - count_waiting(others[i]))
+          u_qm.store(others[i], draw_length(RATE_FRAME_MIN, RATE_FRAME_MAX));
+  end
+endtask
+
+task automatic nohead_wait_ns(input longint until_ns);
+  while (longint'(tod_ns) < until_ns) @(posedge clk);
+endtask
+
+// Port 2 at 25 Gb/s holds DWRR group 32 of subscriber 16 (committed 1 Gb/s,
+// peak 2 Gb/s, bursts of 1,000 bytes) and unshaped subscribers 17 and 18,
+// quantum 1,500 each. Subscriber 16 stays backlogged from the enable on.
+// Subscribers 17 and 18 are backlogged in busy phases of 30 us and idle in
+// the phases between, where subscriber 16 is alone in its group and waits
+// on the shaper's wheel between frames, so its committed tokens come back
+// while the group has no head. In a busy phase subscribers 17 and 18 are
+// committed, so subscriber 16 may be served only on committed tokens, and it
+// must receive its committed rate within 1% over each busy phase (less its
+// first 2 us). Re-keys must be sent while subscriber 16 is alone, every
+// re-key sent must be applied, and every frame must be commanded once the
+// traffic stops.
+task automatic test_dwrr_rekey_no_head();
+  int     subs       [$];
+  int     shaped     [$];
+  int     others     [$];
+  longint from_cycle [$];
+  longint to_cycle   [$];
+  longint alone_rekeys;
+  longint stop_ns;
+  longint bound_ns;
+  longint drained_ns;
+  longint waited;
+  longint held_bits;
+  real    rate;
+  real    error;
+  real    worst;
+  int     turns;
+  turns = plusarg_int("turns", 3);
+  subs = '{16, 17, 18};
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{2}, RATE_25G, 200);
+  shape_profile(1, NOHEAD_COMMITTED_MBPS, NOHEAD_BURST, NOHEAD_PEAK_MBPS, NOHEAD_BURST);
+  shape_group(NOHEAD_GROUP, 256, 1'b0, 0);
+  shape_sub(16, NOHEAD_GROUP, 256, 1500, 1);
+  shape_sub(17, NOHEAD_GROUP, 256, 1500, 0);
+  shape_sub(18, NOHEAD_GROUP, 256, 1500, 0);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = RATE_FRAME_MAX;
+  queues_of('{NOHEAD_SHAPED}, 8'h24, shaped);
+  queues_of('{17, 18}, 8'h24, others);
+  nohead_others_on = 1'b0;
+  sched_enable(1'b1);
+  alone_rekeys = 0;
+  fork
+    nohead_keep(shaped, others);
+    errlog_poll(2000);
+    begin
+      longint phase_ns;
+      logic [31:0] sent_before;
+      logic [31:0] sent_after;
+      phase_ns = longint'(tod_ns) + NOHEAD_WARM_NS;
+      nohead_wait_ns(phase_ns);
+      for (int turn = 0; turn < turns; turn++) begin
+        nohead_others_on = 1'b1;
+        nohead_wait_ns(phase_ns + NOHEAD_SETTLE_NS);
+        from_cycle.push_back(cycle);
+        phase_ns += NOHEAD_BUSY_NS;
+        nohead_wait_ns(phase_ns);
+        to_cycle.push_back(cycle);
+        nohead_others_on = 1'b0;
+
+        // the re-keys sent while subscriber 16 is alone in its group
+        nohead_wait_ns(phase_ns + NOHEAD_SETTLE_NS);
+        reg_read(REG_SHAPER_REKEYS, sent_before);
+        phase_ns += NOHEAD_IDLE_NS;
+        nohead_wait_ns(phase_ns);
+        reg_read(REG_SHAPER_REKEYS, sent_after);
+        alone_rekeys += longint'(sent_after - sent_before);
+      end
+    end
+  join_any
+  disable fork;
+
+  // drain bound: the unshaped frames at the port's rate, then the shaped
+  // ones at subscriber 16's peak
+  while (u_qm.waiting() != 0) @(posedge clk);
+  stop_ns = longint'(tod_ns);
+  bound_ns = RATE_DRAIN_SLACK_NS;
+  foreach (subs[i]) begin
+    held_bits = 0;
+    for (int c = 0; c < CLASSES; c++)
+      held_bits += 8 * longint'(u_qm.held(subs[i] * CLASSES + c)) *
+          (RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES);
+    bound_ns += held_bits * 1000 / (subs[i] == NOHEAD_SHAPED ? NOHEAD_PEAK_MBPS : 25000);
+  end
+  waited = 0;
+  while (u_qm.total_held() != 0 && waited < RATE_DRAIN_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  drained_ns = longint'(tod_ns) - stop_ns;
+  measure("drain_time", real'(drained_ns), "ns", $sformatf("<= %0d", bound_ns));
+  if (u_qm.total_held() != 0) begin
+    for (int q = 0; q < NUM_SUBS * CLASSES; q++)
+      if (u_qm.held(q) != 0)
+        $display("DRAIN %0s queue %0d holds %0d frames %0d ns after the stop", test_name, q,
+                 u_qm.held(q), drained_ns);
+    tb_fail($sformatf(
+            "%0d frames never commanded in %0d cycles after the traffic stopped",
+            u_qm.total_held(),
+            RATE_DRAIN_LIMIT
+            ));
+  end else if (drained_ns > bound_ns) begin
+    tb_fail($sformatf(
+            "the last frame was commanded %0d ns after the stop, bound %0d ns", drained_ns, bound_ns
+            ));
+  end
+  wait_drain(100000);
+
+  // committed rate over each busy phase
+  worst = 0.0;
+  foreach (from_cycle[i]) begin
+    rate = rate_gbps(NOHEAD_SHAPED, -1, from_cycle[i], to_cycle[i]);
+    error = rate / (real'(NOHEAD_COMMITTED_MBPS) / 1000.0) - 1.0;
+    if (error < 0.0) error = -error;
+    if (error > worst) worst = error;
+    measure($sformatf("busy%0d_sub16_rate", i), rate, "Gb/s", $sformatf(
+            "%0.2f within %0.0f%%", real'(NOHEAD_COMMITTED_MBPS) / 1000.0, 100.0 * RATE_TOLERANCE));
+    if (error > RATE_TOLERANCE)
+      tb_fail($sformatf(
+              "busy phase %0d: subscriber 16 received %0.3f Gb/s against its committed %0.1f",
+              i,
+              rate,
+              real'(NOHEAD_COMMITTED_MBPS) / 1000.0
+              ));
+  end
+  measure("committed_worst_error", 100.0 * worst, "%",
+          $sformatf("<= %0.1f", 100.0 * RATE_TOLERANCE));
+  measure("rekeys_sent_alone", real'(alone_rekeys), "re-keys", "> 0");
+  if (alone_rekeys == 0) tb_fail("no re-key was sent while subscriber 16 was alone in its group");
+  shape_report_tiers();
+  r2_4_rekey_counts();
+endtask
+
+// -----------------------------------------------------------------------------
+// Armed command withdrawn with backlog, activations and re-heads in the lead
+// -----------------------------------------------------------------------------
+
+localparam byte WITHDRAW_OPEN_GATES = 8'h8F;
+localparam longint WITHDRAW_CYCLE_NS = 10_000;
+localparam longint WITHDRAW_CLOSED_NS = 5_000;
+localparam longint WITHDRAW_LEAD_PAUSE_NS = 300;
+localparam longint WITHDRAW_LATE_PAUSE_NS = 20;
+localparam longint WITHDRAW_PAUSE_HELD_NS = 1_500;
+localparam int WITHDRAW_SHORT_MAX = 128;
+localparam int WITHDRAW_QUANTUM = 2000;
+
+typedef struct {
+  int     queue;
+  longint stored_ns;
+} withdraw_frame_t;
+
+// Stores one short frame and notes it among the frames owed in the window
+task automatic withdraw_store(input int queue, ref withdraw_frame_t owed[$]);
+  u_qm.store(queue, draw_length(RATE_FRAME_MIN, WITHDRAW_SHORT_MAX));
+  owed.push_back('{queue: queue, stored_ns: longint'(tod_ns)});
+endtask
+
+// Port 0 (10 Gb/s) runs a list in which classes 0 to 3 and 7 open together
+// after 5 us with every gate closed. DWRR group 0 holds subscribers 0 to 3,
+// quantum 2,000. In each turn a 1,522-byte class-7 frame of subscriber 0 is
+// stored first while the gates are closed, so the port is armed with it in
+// the lead of the opening, and subscribers 1 and 2 then take two short
+// frames each in classes 2 and 3. During the lead subscriber 3 becomes
+// backlogged in class 2, subscriber 0 takes a class-1 frame and subscriber 1
+// a class-0 frame. PFC pauses class 7 inside the lead (300 ns before the
+// opening, odd turns) or just ahead of the armed decision (20 ns before it,
+// even turns), and releases it 1.5 us after the opening. The armed command
+// must be withdrawn and its group returned to the choice, so the group's
+// first command comes within 8 cycles of the opening and every frame of the
+// open classes is commanded while class 7 is still paused. The class-7
+// frame follows in the same window, and every frame is sent once.
+task automatic test_gate_withdraw_rehead();
+  int              subs     [$];
+  int              turns;
+  int              late;
+  int              held;
+  gate_list_t      list;
+  longint          base_ns;
+  longint          worst_ns;
+  withdraw_frame_t owed     [$];
+  turns = plusarg_int("turns", 6);
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_10G, MANY_LEAD_NS);
+  spread_subs('{0}, 1, 4, WITHDRAW_QUANTUM, subs);
+  commit();
+  keep_decisions = 1'b1;
+  ref_model.max_len = UC3_TAGGED_FRAME;
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.gate_start_check_en = 1'b1;
+  fast_responses();
+  reg_write(UC3_REG_GATE_LEAD, 32'(MANY_LEAD_NS));
+  list.gates      = '{8'h00, WITHDRAW_OPEN_GATES};
+  list.interval   = '{WITHDRAW_CLOSED_NS, WITHDRAW_CYCLE_NS - WITHDRAW_CLOSED_NS};
+  list.cycle_time = WITHDRAW_CYCLE_NS;
+  base_ns         = many_base_ns(1);
+  uc3_command_ps.delete();
+  uc3_command_rate.delete();
+  uc3_watch_on = 1'b1;
+  fork
+    uc3_watch();
+  join_none
+  gate_start_ports('{0}, list, base_ns);
+  sched_enable(1'b1);
+
+  worst_ns = -1;
+  late = 0;
+  held = 0;
+  for (int turn = 1; turn <= turns; turn++) begin
+    longint closed_ns;
+    longint open_ns;
+    longint release_ns;
+    longint close_ns;
+    longint pause_ns;
+    int     mark;
+    int     first;
+    int     gated;
+    closed_ns  = base_ns + turn * WITHDRAW_CYCLE_NS;
+    open_ns    = closed_ns + WITHDRAW_CLOSED_NS;
+    release_ns = open_ns + WITHDRAW_PAUSE_HELD_NS;
+    close_ns   = closed_ns + WITHDRAW_CYCLE_NS;
+    pause_ns   = open_ns - ((turn % 2 == 1) ? WITHDRAW_LEAD_PAUSE_NS : WITHDRAW_LATE_PAUSE_NS);
+
+    // the armed frame, then backlog of two other subscribers in open classes
+    while (longint'(tod_ns) < closed_ns + 200) @(posedge clk);
+    if (ref_model.backlog() != 0)
+      tb_fail($sformatf("%0d frames left from the turn before", ref_model.backlog()));
+    mark = decisions.size();
+    owed.delete();
+    u_qm.store(subs[0] * CLASSES + UC3_GATED_CLASS, UC3_TAGGED_FRAME);
+    repeat (200) @(posedge clk);
+    for (int n = 0; n < 2; n++) begin
+      withdraw_store(subs[1] * CLASSES + 2, owed);
+      withdraw_store(subs[2] * CLASSES + 3, owed);
+    end
+
+    // an activation and two re-heads while the group is locked by the arming
+    while (longint'(tod_ns) < open_ns - 1200) @(posedge clk);
+    for (int n = 0; n < 2; n++) withdraw_store(subs[3] * CLASSES + 2, owed);
+    while (longint'(tod_ns) < open_ns - 900) @(posedge clk);
+    withdraw_store(subs[0] * CLASSES + 1, owed);
+    while (longint'(tod_ns) < open_ns - 600) @(posedge clk);
+    withdraw_store(subs[1] * CLASSES + 0, owed);
+
+    // the armed class paused before its decision, released in the window
+    while (longint'(tod_ns) < pause_ns) @(posedge clk);
+    @(negedge clk);
+    u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b1;
+    while (longint'(tod_ns) < release_ns) @(posedge clk);
+    @(negedge clk);
+    u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b0;
+    while (longint'(tod_ns) < close_ns - 200) @(posedge clk);
+    repeat (2) @(negedge clk);
+
+    // first command of the port after the opening
+    first = -1;
+    for (int d = mark; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+      if (decisions[d].port != 0) continue;
+      if (uc3_command_ps[d] / 1000 < open_ns - GATE_EDGE_SLACK_NS) begin
+        tb_fail($sformatf(
+                "turn %0d: queue %0d sent at %0d ns, before the opening at %0d ns",
+                turn,
+                decisions[d].queue,
+                uc3_command_ps[d] / 1000,
+                open_ns
+                ));
+        continue;
+      end
+      first = d;
+      break;
+    end
+    if (first < 0) begin
+      tb_fail($sformatf("turn %0d: no command in the window opening at %0d ns", turn, open_ns));
+      late++;
+      continue;
+    end
+    if (uc3_command_ps[first] / 1000 - open_ns > worst_ns)
+      worst_ns = uc3_command_ps[first] / 1000 - open_ns;
+    if ((uc3_command_ps[first] - open_ns * 1000) > UC3_START_CYCLES * CLOCK_PS) begin
+      tb_fail($sformatf(
+              "turn %0d: the first command (queue %0d) came %0d ns after the opening at %0d ns",
+              turn,
+              decisions[first].queue,
+              uc3_command_ps[first] / 1000 - open_ns,
+              open_ns
+              ));
+      late++;
+    end
+
+    // every owed frame while class 7 is paused, each exactly once
+    foreach (owed[i]) begin
+      int stored;
+      int sent;
+      int early;
+      bit repeated;
+      repeated = 1'b0;
+      for (int k = 0; k < i; k++) if (owed[k].queue == owed[i].queue) repeated = 1'b1;
+      if (repeated) continue;
+      stored = 0;
+      sent   = 0;
+      early  = 0;
+      foreach (owed[k]) if (owed[k].queue == owed[i].queue) stored++;
+      for (int d = mark; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+        if (decisions[d].queue != owed[i].queue) continue;
+        sent++;
+        if (uc3_command_ps[d] / 1000 < release_ns) early++;
+      end
+      if (sent != stored)
+        tb_fail($sformatf(
+                "turn %0d: queue %0d sent %0d frames of %0d stored", turn, owed[i].queue, sent, stored
+                ));
+      if (early < stored) held += stored - early;
+    end
+    for (int d = mark; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
+      if (decisions[d].queue != subs[0] * CLASSES + UC3_GATED_CLASS) continue;
+      if (uc3_command_ps[d] / 1000 < release_ns || uc3_command_ps[d] / 1000 >= close_ns)
+        tb_fail($sformatf(
+                "turn %0d: the class-7 frame was sent at %0d ns, outside %0d to %0d ns",
+                turn,
+                uc3_command_ps[d] / 1000,
+                release_ns,
+                close_ns
+                ));
+    end
+    gated = 0;
+    for (int d = mark; d < decisions.size(); d++)
+      if (decisions[d].queue == subs[0] * CLASSES + UC3_GATED_CLASS) gated++;
+    if (gated != 1)
+      tb_fail($sformatf("turn %0d: the class-7 frame was sent %0d times in its window", turn, gated));
+  end
+  wait_drain(200000);
+  repeat (4) @(posedge clk);
+  uc3_watch_on = 1'b0;
+  measure("withdraw_worst_start_after_opening", real'(worst_ns), "ns", $sformatf(
+          "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES));
+  measure("late_turns", real'(late), "turns", $sformatf("0 of %0d", turns));
+  measure("frames_held_past_release", real'(held), "frames", "0");
+  if (held != 0)
+    tb_fail($sformatf("%0d frames of open classes waited for the paused class", held));
+endtask
