@@ -663,9 +663,9 @@ Test                              Stimulus and check
                                   frame commanded after the stop
 ``top_gate_withdraw_rehead``      an armed class paused in the lead or just before its decision,
                                   with backlog of other subscribers in open classes and an
-                                  activation and two re-heads in the lead; first command within
-                                  8 cycles of the opening, every open-class frame sent while the
-                                  armed class is paused, each frame once
+                                  activation and two re-heads in the lead; every open-class frame
+                                  sent while the armed class is paused, each frame once, and after
+                                  a pause in the lead the first command within 8 cycles
 ================================  ================================================================
 
 The reference model knows the gate lists as the tests program them: a closed

@@ -6,10 +6,10 @@
 task automatic run_test_verify_b(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "shaped_heap_pair":    test_shaped_heap_pair();
-    "dwrr_rekey_no_head":  test_dwrr_rekey_no_head();
+    "shaped_heap_pair":     test_shaped_heap_pair();
+    "dwrr_rekey_no_head":   test_dwrr_rekey_no_head();
     "gate_withdraw_rehead": test_gate_withdraw_rehead();
-    default:               found = 1'b0;
+    default:                found = 1'b0;
   endcase
 endtask
 
@@ -26,8 +26,8 @@ localparam int PAIR_PEAK_MBPS = 2000;
 // must receive its peak rate within 1% once its bursts are spent, with its
 // committed frames ahead of the other's excess ones and no AUDIT record.
 task automatic test_shaped_heap_pair();
-  int     subs      [$];
-  int     queues    [$];
+  int     subs       [$];
+  int     queues     [$];
   longint enabled;
   longint from_cycle;
   longint to_cycle;
@@ -88,24 +88,28 @@ localparam longint NOHEAD_WARM_NS = 12_000;
 localparam longint NOHEAD_BUSY_NS = 30_000;
 localparam longint NOHEAD_IDLE_NS = 8_000;
 localparam longint NOHEAD_SETTLE_NS = 2_000;
+localparam longint NOHEAD_GAP_NS =
+    longint'(RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES) * 8 * 1000 / NOHEAD_COMMITTED_MBPS +
+    SHAPER_RETURN_SLACK_NS;
 
 bit nohead_others_on;
 
-// Tops up the shaped subscriber's queues all the time and the unshaped ones
-// only while they are switched on
+// Tops a queue up to six frames once it holds fewer than four
+function automatic void nohead_top_up(input int queue);
+  int level;
+  level = u_qm.held(queue) + count_waiting(queue);
+  if (level >= 4) return;
+  repeat (6 - level) u_qm.store(queue, draw_length(RATE_FRAME_MIN, RATE_FRAME_MAX));
+endfunction
+
+// The shaped subscriber's queues are kept all the time and the unshaped
+// ones only while they are switched on
 task automatic nohead_keep(input int shaped[$], input int others[$]);
   forever begin
     @(posedge clk);
     if (u_qm.waiting() > 8) continue;
-    foreach (shaped[i])
-      if (u_qm.held(shaped[i]) + count_waiting(shaped[i]) < 4)
-        repeat (6 - u_qm.held(shaped[i]) - count_waiting(shaped[i]))
-          u_qm.store(shaped[i], draw_length(RATE_FRAME_MIN, RATE_FRAME_MAX));
-    if (!nohead_others_on) continue;
-    foreach (others[i])
-      if (u_qm.held(others[i]) + count_waiting(others[i]) < 4)
-        repeat (6 - u_qm.held(others[i]) - count_waiting(others[i]))
-          u_qm.store(others[i], draw_length(RATE_FRAME_MIN, RATE_FRAME_MAX));
+    foreach (shaped[i]) nohead_top_up(shaped[i]);
+    if (nohead_others_on) foreach (others[i]) nohead_top_up(others[i]);
   end
 endtask
 
@@ -122,15 +126,16 @@ endtask
 // while the group has no head. In a busy phase subscribers 17 and 18 are
 // committed, so subscriber 16 may be served only on committed tokens, and it
 // must receive its committed rate within 1% over each busy phase (less its
-// first 2 us). Re-keys must be sent while subscriber 16 is alone, every
-// re-key sent must be applied, and every frame must be commanded once the
-// traffic stops.
+// first 2 us), never waiting longer than one longest frame at that rate and
+// the slack of a shaper return. Re-keys must be sent while subscriber 16 is
+// alone, every re-key sent must be applied, and every frame must be
+// commanded once the traffic stops.
 task automatic test_dwrr_rekey_no_head();
-  int     subs       [$];
-  int     shaped     [$];
-  int     others     [$];
-  longint from_cycle [$];
-  longint to_cycle   [$];
+  int     subs         [$];
+  int     shaped       [$];
+  int     others       [$];
+  longint from_cycle   [$];
+  longint to_cycle     [$];
   longint alone_rekeys;
   longint stop_ns;
   longint bound_ns;
@@ -140,9 +145,10 @@ task automatic test_dwrr_rekey_no_head();
   real    rate;
   real    error;
   real    worst;
+  longint worst_gap;
   int     turns;
   turns = plusarg_int("turns", 3);
-  subs = '{16, 17, 18};
+  subs  = '{16, 17, 18};
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{2}, RATE_25G, 200);
@@ -194,13 +200,12 @@ task automatic test_dwrr_rekey_no_head();
   // drain bound: the unshaped frames at the port's rate, then the shaped
   // ones at subscriber 16's peak
   while (u_qm.waiting() != 0) @(posedge clk);
-  stop_ns = longint'(tod_ns);
+  stop_ns  = longint'(tod_ns);
   bound_ns = RATE_DRAIN_SLACK_NS;
   foreach (subs[i]) begin
     held_bits = 0;
-    for (int c = 0; c < CLASSES; c++)
-      held_bits += 8 * longint'(u_qm.held(subs[i] * CLASSES + c)) *
-          (RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES);
+    for (int c = 0; c < CLASSES; c++) held_bits += 8 * longint'(u_qm.held(subs[i] * CLASSES + c));
+    held_bits *= RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES;
     bound_ns += held_bits * 1000 / (subs[i] == NOHEAD_SHAPED ? NOHEAD_PEAK_MBPS : 25000);
   end
   waited = 0;
@@ -212,9 +217,16 @@ task automatic test_dwrr_rekey_no_head();
   measure("drain_time", real'(drained_ns), "ns", $sformatf("<= %0d", bound_ns));
   if (u_qm.total_held() != 0) begin
     for (int q = 0; q < NUM_SUBS * CLASSES; q++)
-      if (u_qm.held(q) != 0)
-        $display("DRAIN %0s queue %0d holds %0d frames %0d ns after the stop", test_name, q,
-                 u_qm.held(q), drained_ns);
+    if (u_qm.held(q) != 0)
+      $display(
+          "DRAIN %0s queue %0d holds %0d frames %0d ns after the stop",
+          test_name,
+          q,
+          u_qm.held(
+              q
+          ),
+          drained_ns
+      );
     tb_fail($sformatf(
             "%0d frames never commanded in %0d cycles after the traffic stopped",
             u_qm.total_held(),
@@ -227,10 +239,31 @@ task automatic test_dwrr_rekey_no_head();
   end
   wait_drain(100000);
 
-  // committed rate over each busy phase
+  // committed rate and longest wait over each busy phase
   worst = 0.0;
+  worst_gap = 0;
   foreach (from_cycle[i]) begin
-    rate = rate_gbps(NOHEAD_SHAPED, -1, from_cycle[i], to_cycle[i]);
+    longint previous;
+    longint gap;
+    previous = from_cycle[i];
+    gap = 0;
+    foreach (decisions[d]) begin
+      if (decisions[d].queue / CLASSES != NOHEAD_SHAPED) continue;
+      if (decisions[d].cycle < from_cycle[i] || decisions[d].cycle >= to_cycle[i]) continue;
+      if (decisions[d].cycle - previous > gap) gap = decisions[d].cycle - previous;
+      previous = decisions[d].cycle;
+    end
+    if (to_cycle[i] - previous > gap) gap = to_cycle[i] - previous;
+    gap = gap * CLOCK_PS / 1000;
+    if (gap > worst_gap) worst_gap = gap;
+    if (gap > NOHEAD_GAP_NS)
+      tb_fail($sformatf(
+              "busy phase %0d: subscriber 16 went %0d ns without a command, bound %0d ns",
+              i,
+              gap,
+              NOHEAD_GAP_NS
+              ));
+    rate  = rate_gbps(NOHEAD_SHAPED, -1, from_cycle[i], to_cycle[i]);
     error = rate / (real'(NOHEAD_COMMITTED_MBPS) / 1000.0) - 1.0;
     if (error < 0.0) error = -error;
     if (error > worst) worst = error;
@@ -244,8 +277,9 @@ task automatic test_dwrr_rekey_no_head();
               real'(NOHEAD_COMMITTED_MBPS) / 1000.0
               ));
   end
-  measure("committed_worst_error", 100.0 * worst, "%",
-          $sformatf("<= %0.1f", 100.0 * RATE_TOLERANCE));
+  measure("committed_worst_error", 100.0 * worst, "%", $sformatf("<= %0.1f", 100.0 * RATE_TOLERANCE
+          ));
+  measure("busy_longest_wait", real'(worst_gap), "ns", $sformatf("<= %0d", NOHEAD_GAP_NS));
   measure("rekeys_sent_alone", real'(alone_rekeys), "re-keys", "> 0");
   if (alone_rekeys == 0) tb_fail("no re-key was sent while subscriber 16 was alone in its group");
   shape_report_tiers();
@@ -259,9 +293,12 @@ endtask
 localparam byte WITHDRAW_OPEN_GATES = 8'h8F;
 localparam longint WITHDRAW_CYCLE_NS = 10_000;
 localparam longint WITHDRAW_CLOSED_NS = 5_000;
-localparam longint WITHDRAW_LEAD_PAUSE_NS = 300;
-localparam longint WITHDRAW_LATE_PAUSE_NS = 20;
+localparam int WITHDRAW_TIMINGS = 6;
+localparam longint WITHDRAW_PAUSE_AHEAD_NS[WITHDRAW_TIMINGS] = '{300, 20, 200, 40, 600, 80};
+localparam int WITHDRAW_QUIET_CYCLES = 64;
 localparam longint WITHDRAW_PAUSE_HELD_NS = 1_500;
+localparam longint WITHDRAW_PULSE_AHEAD_NS = 1_700;
+localparam longint WITHDRAW_PULSE_NS = 200;
 localparam int WITHDRAW_SHORT_MAX = 128;
 localparam int WITHDRAW_QUANTUM = 2000;
 
@@ -282,24 +319,31 @@ endtask
 // stored first while the gates are closed, so the port is armed with it in
 // the lead of the opening, and subscribers 1 and 2 then take two short
 // frames each in classes 2 and 3. During the lead subscriber 3 becomes
-// backlogged in class 2, subscriber 0 takes a class-1 frame and subscriber 1
-// a class-0 frame. PFC pauses class 7 inside the lead (300 ns before the
-// opening, odd turns) or just ahead of the armed decision (20 ns before it,
-// even turns), and releases it 1.5 us after the opening. The armed command
-// must be withdrawn and its group returned to the choice, so the group's
-// first command comes within 8 cycles of the opening and every frame of the
-// open classes is commanded while class 7 is still paused. The class-7
-// frame follows in the same window, and every frame is sent once.
+// backlogged in class 2, subscriber 0 takes a class-1 frame, subscriber 1 a
+// class-0 frame and, two cycles before the pause, subscriber 2 one more
+// class-3 frame. PFC pauses class 7 between 600 and 20 ns before the
+// opening, so also just ahead of the armed decision 10 ns before it, and
+// releases it 1.5 us after the opening. In the second round of turns class 7
+// is also paused for 200 ns from 1.7 us before the opening, so subscriber 0
+// is deferred, another subscriber's head is armed, and subscriber 0 returns
+// while that command holds the group. The armed command must be withdrawn
+// and its group returned to the choice, so every frame of the open classes
+// is commanded while class 7 is still paused, the class-7 frame follows in
+// the same window, and every frame is sent once. When the pause came at
+// least 64 cycles before the opening the group's first command must come
+// within 8 cycles of it. A later pause leaves the model owing no start, so
+// that start is only reported.
 task automatic test_gate_withdraw_rehead();
-  int              subs     [$];
+  int              subs          [$];
   int              turns;
   int              late;
   int              held;
   gate_list_t      list;
   longint          base_ns;
   longint          worst_ns;
-  withdraw_frame_t owed     [$];
-  turns = plusarg_int("turns", 6);
+  longint          late_pause_ns;
+  withdraw_frame_t owed          [$];
+  turns = plusarg_int("turns", 2 * WITHDRAW_TIMINGS);
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0}, RATE_10G, MANY_LEAD_NS);
@@ -325,6 +369,7 @@ task automatic test_gate_withdraw_rehead();
   sched_enable(1'b1);
 
   worst_ns = -1;
+  late_pause_ns = -1;
   late = 0;
   held = 0;
   for (int turn = 1; turn <= turns; turn++) begin
@@ -333,6 +378,8 @@ task automatic test_gate_withdraw_rehead();
     longint release_ns;
     longint close_ns;
     longint pause_ns;
+    longint ahead_ns;
+    bit     owed_start;
     int     mark;
     int     first;
     int     gated;
@@ -340,7 +387,9 @@ task automatic test_gate_withdraw_rehead();
     open_ns    = closed_ns + WITHDRAW_CLOSED_NS;
     release_ns = open_ns + WITHDRAW_PAUSE_HELD_NS;
     close_ns   = closed_ns + WITHDRAW_CYCLE_NS;
-    pause_ns   = open_ns - ((turn % 2 == 1) ? WITHDRAW_LEAD_PAUSE_NS : WITHDRAW_LATE_PAUSE_NS);
+    ahead_ns   = WITHDRAW_PAUSE_AHEAD_NS[(turn - 1) % WITHDRAW_TIMINGS];
+    pause_ns   = open_ns - ahead_ns;
+    owed_start = ahead_ns * 1000 >= WITHDRAW_QUIET_CYCLES * CLOCK_PS;
 
     // the armed frame, then backlog of two other subscribers in open classes
     while (longint'(tod_ns) < closed_ns + 200) @(posedge clk);
@@ -355,6 +404,18 @@ task automatic test_gate_withdraw_rehead();
       withdraw_store(subs[2] * CLASSES + 3, owed);
     end
 
+    // in the second round a pause pulse moves the arming off subscriber 0,
+    // whose restore then arrives while another head is armed
+    if (turn > WITHDRAW_TIMINGS) begin
+      while (longint'(tod_ns) < open_ns - WITHDRAW_PULSE_AHEAD_NS) @(posedge clk);
+      @(negedge clk);
+      u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b1;
+      while (longint'(tod_ns) < open_ns - WITHDRAW_PULSE_AHEAD_NS + WITHDRAW_PULSE_NS)
+      @(posedge clk);
+      @(negedge clk);
+      u_mac.pause_force[0][UC3_GATED_CLASS] = 1'b0;
+    end
+
     // an activation and two re-heads while the group is locked by the arming
     while (longint'(tod_ns) < open_ns - 1200) @(posedge clk);
     for (int n = 0; n < 2; n++) withdraw_store(subs[3] * CLASSES + 2, owed);
@@ -362,6 +423,8 @@ task automatic test_gate_withdraw_rehead();
     withdraw_store(subs[0] * CLASSES + 1, owed);
     while (longint'(tod_ns) < open_ns - 600) @(posedge clk);
     withdraw_store(subs[1] * CLASSES + 0, owed);
+    while (longint'(tod_ns) < pause_ns - 5) @(posedge clk);
+    withdraw_store(subs[2] * CLASSES + 3, owed);
 
     // the armed class paused before its decision, released in the window
     while (longint'(tod_ns) < pause_ns) @(posedge clk);
@@ -395,9 +458,13 @@ task automatic test_gate_withdraw_rehead();
       late++;
       continue;
     end
-    if (uc3_command_ps[first] / 1000 - open_ns > worst_ns)
+    if (!owed_start) begin
+      if (uc3_command_ps[first] / 1000 - open_ns > late_pause_ns)
+        late_pause_ns = uc3_command_ps[first] / 1000 - open_ns;
+    end else if (uc3_command_ps[first] / 1000 - open_ns > worst_ns) begin
       worst_ns = uc3_command_ps[first] / 1000 - open_ns;
-    if ((uc3_command_ps[first] - open_ns * 1000) > UC3_START_CYCLES * CLOCK_PS) begin
+    end
+    if (owed_start && (uc3_command_ps[first] - open_ns * 1000) > UC3_START_CYCLES * CLOCK_PS) begin
       tb_fail($sformatf(
               "turn %0d: the first command (queue %0d) came %0d ns after the opening at %0d ns",
               turn,
@@ -427,9 +494,10 @@ task automatic test_gate_withdraw_rehead();
         if (uc3_command_ps[d] / 1000 < release_ns) early++;
       end
       if (sent != stored)
-        tb_fail($sformatf(
-                "turn %0d: queue %0d sent %0d frames of %0d stored", turn, owed[i].queue, sent, stored
-                ));
+        tb_fail(
+            $sformatf(
+            "turn %0d: queue %0d sent %0d frames of %0d stored", turn, owed[i].queue, sent, stored
+            ));
       if (early < stored) held += stored - early;
     end
     for (int d = mark; d < decisions.size() && d < uc3_command_ps.size(); d++) begin
@@ -445,17 +513,18 @@ task automatic test_gate_withdraw_rehead();
     end
     gated = 0;
     for (int d = mark; d < decisions.size(); d++)
-      if (decisions[d].queue == subs[0] * CLASSES + UC3_GATED_CLASS) gated++;
+    if (decisions[d].queue == subs[0] * CLASSES + UC3_GATED_CLASS) gated++;
     if (gated != 1)
-      tb_fail($sformatf("turn %0d: the class-7 frame was sent %0d times in its window", turn, gated));
+      tb_fail($sformatf("turn %0d: the class-7 frame was sent %0d times in its window", turn, gated
+              ));
   end
   wait_drain(200000);
   repeat (4) @(posedge clk);
   uc3_watch_on = 1'b0;
   measure("withdraw_worst_start_after_opening", real'(worst_ns), "ns", $sformatf(
           "<= %0.1f (%0d cycles)", real'(UC3_START_CYCLES * CLOCK_PS) / 1000.0, UC3_START_CYCLES));
-  measure("late_turns", real'(late), "turns", $sformatf("0 of %0d", turns));
+  measure("late_pause_first_command", real'(late_pause_ns), "ns", "reported only");
+  measure("late_turns", real'(late), "turns", "0");
   measure("frames_held_past_release", real'(held), "frames", "0");
-  if (held != 0)
-    tb_fail($sformatf("%0d frames of open classes waited for the paused class", held));
+  if (held != 0) tb_fail($sformatf("%0d frames of open classes waited for the paused class", held));
 endtask
