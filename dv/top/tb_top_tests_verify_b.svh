@@ -88,9 +88,18 @@ localparam longint NOHEAD_WARM_NS = 12_000;
 localparam longint NOHEAD_BUSY_NS = 30_000;
 localparam longint NOHEAD_IDLE_NS = 8_000;
 localparam longint NOHEAD_SETTLE_NS = 2_000;
+localparam int NOHEAD_QUANTUM = 1500;
+localparam int NOHEAD_PORT_MBPS = 25000;
+
+// Longest wait of the shaped subscriber in a busy phase: one longest frame
+// at its committed rate, the slack of a shaper return, and a visit of each
+// unshaped subscriber, a quantum and one more frame of 64-byte frames
+localparam longint NOHEAD_VISIT_NS =
+    longint'(NOHEAD_QUANTUM + RATE_FRAME_MAX) * (RATE_FRAME_MIN + WIRE_OVERHEAD_BYTES) /
+    RATE_FRAME_MIN * 8 * 1000 / NOHEAD_PORT_MBPS;
 localparam longint NOHEAD_GAP_NS =
     longint'(RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES) * 8 * 1000 / NOHEAD_COMMITTED_MBPS +
-    SHAPER_RETURN_SLACK_NS;
+    SHAPER_RETURN_SLACK_NS + 2 * NOHEAD_VISIT_NS;
 
 bit nohead_others_on;
 
@@ -126,10 +135,9 @@ endtask
 // while the group has no head. In a busy phase subscribers 17 and 18 are
 // committed, so subscriber 16 may be served only on committed tokens, and it
 // must receive its committed rate within 1% over each busy phase (less its
-// first 2 us), never waiting longer than one longest frame at that rate and
-// the slack of a shaper return. Re-keys must be sent while subscriber 16 is
-// alone, every re-key sent must be applied, and every frame must be
-// commanded once the traffic stops.
+// first 2 us), never waiting longer than NOHEAD_GAP_NS. Re-keys must be
+// sent while subscriber 16 is alone, every re-key sent must be applied, and
+// every frame must be commanded once the traffic stops.
 task automatic test_dwrr_rekey_no_head();
   int     subs         [$];
   int     shaped       [$];
@@ -154,9 +162,9 @@ task automatic test_dwrr_rekey_no_head();
   cfg_ports('{2}, RATE_25G, 200);
   shape_profile(1, NOHEAD_COMMITTED_MBPS, NOHEAD_BURST, NOHEAD_PEAK_MBPS, NOHEAD_BURST);
   shape_group(NOHEAD_GROUP, 256, 1'b0, 0);
-  shape_sub(16, NOHEAD_GROUP, 256, 1500, 1);
-  shape_sub(17, NOHEAD_GROUP, 256, 1500, 0);
-  shape_sub(18, NOHEAD_GROUP, 256, 1500, 0);
+  shape_sub(16, NOHEAD_GROUP, 256, NOHEAD_QUANTUM, 1);
+  shape_sub(17, NOHEAD_GROUP, 256, NOHEAD_QUANTUM, 0);
+  shape_sub(18, NOHEAD_GROUP, 256, NOHEAD_QUANTUM, 0);
   commit();
 
   keep_decisions = 1'b1;
@@ -206,7 +214,7 @@ task automatic test_dwrr_rekey_no_head();
     held_bits = 0;
     for (int c = 0; c < CLASSES; c++) held_bits += 8 * longint'(u_qm.held(subs[i] * CLASSES + c));
     held_bits *= RATE_FRAME_MAX + WIRE_OVERHEAD_BYTES;
-    bound_ns += held_bits * 1000 / (subs[i] == NOHEAD_SHAPED ? NOHEAD_PEAK_MBPS : 25000);
+    bound_ns += held_bits * 1000 / (subs[i] == NOHEAD_SHAPED ? NOHEAD_PEAK_MBPS : NOHEAD_PORT_MBPS);
   end
   waited = 0;
   while (u_qm.total_held() != 0 && waited < RATE_DRAIN_LIMIT) begin
