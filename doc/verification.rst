@@ -658,9 +658,9 @@ Test                              Stimulus and check
                                   ``REBUILD`` record
 ``top_dwrr_rekey_no_head``        a shaped DWRR subscriber alone in its group between busy phases
                                   of two unshaped ones, so re-keys come while the group has no
-                                  head; committed rate within 1% over each busy phase, re-keys
-                                  sent while alone, ``REKEYS`` equal to ``SHAPER_REKEYS``, every
-                                  frame commanded after the stop
+                                  head; committed rate within 1% and a bounded longest wait over
+                                  each busy phase, re-keys sent while alone, ``REKEYS`` equal to
+                                  ``SHAPER_REKEYS``, every frame commanded after the stop
 ``top_gate_withdraw_rehead``      an armed class paused in the lead or just before its decision,
                                   with backlog of other subscribers in open classes and an
                                   activation and two re-heads in the lead; every open-class frame
