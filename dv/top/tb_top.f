@@ -12,6 +12,7 @@ rtl/chk/vhq_integ_chk.sv
 rtl/chk/vhq_integ_rebuild_chk.sv
 rtl/chk/vhq_integ_loc_chk.sv
 rtl/chk/vhq_slot_mon.sv
+rtl/chk/vhq_port_pass_chk.sv
 dv/top/vhq_top_bind.sv
 rtl/chk/vhq_stats_chk.sv
 dv/stats/vhq_stats_bind.sv

@@ -95,3 +95,38 @@ bind vhq_top vhq_slot_mon #(
     .dwrr_head_valid     (csel_dwrr_head_valid),
     .dwrr_head_ready     (csel_dwrr_head_ready)
 );
+
+// The top-level testbench builds eight heap engines
+bind vhq_top vhq_port_pass_chk #(
+    .NUM_GROUPS(NUM_GROUPS),
+    .NUM_HEAPS (8)
+) u_pass_chk (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .decide_lock        (u_port.decide_lock),
+    .serve_valid        (port_csel_serve_valid),
+    .serve_ready        (port_csel_serve_ready),
+    .serve              (port_csel_serve),
+    .csel_leave_valid   (u_csel.queue_valid && u_csel.queue_ready &&
+                         (u_csel.queue_entry.origin == vhq_csel_pkg::ORIGIN_RECORD) &&
+                         (u_csel.queue_entry.head.kind == SUB_EV_SERVED)),
+    .csel_leave_group   (u_csel.queue_entry.head.decide.group),
+    .csel_leave_unshaped(u_csel.queue_entry.unshaped),
+    .csel_head_valid    (csel_dwrr_head_valid),
+    .csel_head_ready    (csel_dwrr_head_ready),
+    .csel_head          (csel_dwrr_head),
+    .merge_head_valid   (merge_port_head_valid),
+    .merge_head_ready   (merge_port_head_ready),
+    .merge_head         (merge_port_head),
+    .record_start       (u_port.update_start_s0),
+    .record             (u_port.record),
+    .walk_issue         (u_dwrr.issue_walk),
+    .transfer_issue     ({g_heap[7].u_heap.transfer_push, g_heap[6].u_heap.transfer_push,
+                          g_heap[5].u_heap.transfer_push, g_heap[4].u_heap.transfer_push,
+                          g_heap[3].u_heap.transfer_push, g_heap[2].u_heap.transfer_push,
+                          g_heap[1].u_heap.transfer_push, g_heap[0].u_heap.transfer_push}),
+    .move_busy          (group_move_busy),
+    .quarantine         (rebuild_port_quarantine),
+    .refile_busy        (dwrr_reconf_refile_busy),
+    .view_held          (port_qtab_decide_valid && !port_qtab_decide_ready)
+);
