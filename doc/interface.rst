@@ -245,6 +245,80 @@ first in the order of Section 4.2 (Group and port stage datasheet, Section
 mode (``make run-top_line_rate_group.1``) and 11.50 in WF2Q+ mode
 (``make run-top_heap_back_to_back.1``).
 
+A pass that meets no other traffic ends 9 cycles after its decision in a
+DWRR group and 10 cycles after it in a heap group. Under load its SERVED
+record can wait at the places in the table below. The first six rows add
+their time to a pass once each, and a scrub slot met again during a longer
+wait falls within the time of the operation ahead. The last row covers every
+other wait, which is spent behind an operation that goes ahead of the
+record.
+
+===========================  =============================================  ==========
+Place                        Wait                                           Longest
+===========================  =============================================  ==========
+Class selector input buffer  the next decision-lane cycle                   1 cycle
+Class selector input buffer  its subscriber in stages 1 to 3                3 cycles
+Class selector parking slot  its own view, when the look-ahead does not     8 cycles
+                             hold the next frame
+DWRR engine                  an operation not answered in stage 1           5 cycles
+DWRR engine                  the scrub slot, one issue cycle in 16          1 cycle
+Heap engine                  the roots settling after the last move of a    9 cycles
+                             waiting child, and the choice made again
+Every queue on the way       one operation ahead                            7 cycles
+===========================  =============================================  ==========
+
+No operation ahead holds the record for more than 7 cycles. An operation
+of the record's own group holds it in the DWRR engine for at most six stages
+and the issue after its write-back, and any other issue ahead of it takes one
+cycle. A heap pass writes the row of its transfer lane within 7 cycles, and
+a record waits in the port stage's input buffer at most 5 cycles for an
+earlier record of its own group. The operations counted (R) are the records
+that the class selector sends to the group structures and the records that
+the port stage takes, other than the pass's own, and the DWRR walk steps and
+heap transfer passes that issue, all while the pass runs.
+
+The pass therefore ends within 31 + 7R cycles of its decision (27 + 7R in a
+DWRR group), and the group can be chosen again within 42 + 7R cycles, when
+the conditions below hold from the decision to the end of the pass.
+
+* No migration and no rebuild runs. The router holds a moving group's
+  records, and the fifth record of a group being rebuilt stalls its input
+  for every group until the rebuild ends.
+* No refile of a quantum commit runs. Its steps issue in the DWRR engine
+  ahead of every event.
+* The served subscriber has shaper profile 0. A record of a shaped
+  subscriber also waits for the shaper's answer, which comes about 10
+  cycles after the decision is charged.
+* The queue table takes every decision in the cycle it is offered. A
+  decision held by ``deq_ready``, by a full tracker or by a queue with four
+  commands outstanding holds its view, and a parked record waits for its
+  view without a bound.
+
+R has no bound of its own. The class selector's output queue, the router's
+heap registers, the DWRR engine's parking slots and output queue and the
+port stage's input buffer each hold records of any group, and a record
+queues behind whatever is ahead of it there. In a heap group R also counts
+the moves of every waiting child that crosses V' at its served record, up
+to the 340 other children of the engine. The checker ``vhq_port_pass_chk``
+asserts 31 + 7R on every pass that meets the conditions, in either mode.
+
+The table below gives, for each run, the passes held to the bound, the
+longest of them with its R and the checker's bound, and the largest R of
+any pass.
+
+==========================  ======  ========  ==  =====  ======  =====================================
+Test                        Passes  Longest   R   Bound  Most R  Make target
+                                    (cycles)
+==========================  ======  ========  ==  =====  ======  =====================================
+``top_uc1_mixed_ci``        28,378  25        25  206    27      ``make run-top_uc1_mixed_ci.1``
+``top_uc1_dwrr_rate_ci``    28,379  16        14  129    18      ``make run-top_uc1_dwrr_rate_ci.1``
+``top_line_rate_group``     10,240  19        0   31     1       ``make run-top_line_rate_group.1``
+``top_heap_back_to_back``   960     33        15  136    15      ``make run-top_heap_back_to_back.1``
+``top_uc3_six_ports``       1,539   19        9   94     10      ``make run-top_uc3_six_ports.1``
+``top_gate_opening_burst``  5,170   23        22  185    27      ``make run-top_gate_opening_burst.1``
+``top_uc3_gate_fit``        2       15        0   31     0       ``make run-top_uc3_gate_fit.1``
+==========================  ======  ========  ==  =====  ======  =====================================
+
 4.4 Timing of a decision
 ------------------------
 

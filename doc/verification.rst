@@ -684,7 +684,9 @@ arms decisions at a gate's opening.
 
 The top-level testbench also binds the head-choice loop checker (``rtl/chk/vhq_succ_chk.sv``), which asserts one loop pass per
 group, at most two passes per group, views in decision order, and that every
-decided head is the head its group's last record returned, the empty-slot
+decided head is the head its group's last record returned, the update-pass
+checker (``rtl/chk/vhq_port_pass_chk.sv``), which holds every pass to the
+bound of interface Section 4.3, the empty-slot
 monitor (``rtl/chk/vhq_slot_mon.sv``), and the checkers of the queue table,
 class selector, port stage, RAM wrapper, mode router and
 mover, record merge, engine binding, configuration banks, register file,
