@@ -122,10 +122,10 @@ module vhq_port_pass_chk
         end else if (pass_open_q[g]) begin
           if (outside) pass_outside_q[g] <= 1'b1;
           pass_ahead_q[g] <= pass_ahead_q[g] + ahead_step -
-              TIME_W'(csel_out && (row_of(csel_head.decide.group) == g)) -
-              TIME_W'(merge_taken && (row_of(merge_head.group) == g));
+              TIME_W'(csel_out && (32'(row_of(csel_head.decide.group)) == 32'(g))) -
+              TIME_W'(merge_taken && (32'(row_of(merge_head.group)) == 32'(g)));
         end
-        if (served_taken && (row_of(record.group) == g)) begin
+        if (served_taken && (32'(row_of(record.group)) == 32'(g))) begin
           pass_open_q[g] <= 1'b0;
         end
       end
@@ -185,7 +185,7 @@ module vhq_port_pass_chk
         passes_held <= passes_held + 1;
         if (pass_length > longest_held) begin
           longest_held <= pass_length;
-          longest_group <= record.group;
+          longest_group <= 32'(record.group);
           longest_ahead <= pass_ahead_q[row_of(record.group)];
           longest_segment[SEG_SERVE] <= pass_mark_q[row_of(record.group)][SEG_CSEL] -
                                         pass_mark_q[row_of(record.group)][SEG_SERVE];
@@ -204,8 +204,8 @@ module vhq_port_pass_chk
         end
         for (int s = 0; s < SEGMENTS; s++) begin
           int unsigned span;
-          if (s == SEG_PORT) span = cycle_q - port_mark;
-          else if (s == SEG_GROUP) span = port_mark - pass_mark_q[row_of(record.group)][s];
+          if (s == 32'(SEG_PORT)) span = cycle_q - port_mark;
+          else if (s == 32'(SEG_GROUP)) span = port_mark - pass_mark_q[row_of(record.group)][s];
           else span = pass_mark_q[row_of(record.group)][s+1] - pass_mark_q[row_of(record.group)][s];
           if (span > segment_worst[s]) segment_worst[s] <= span;
         end
