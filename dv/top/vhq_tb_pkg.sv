@@ -22,6 +22,7 @@ package vhq_tb_pkg;
   localparam longint GATE_HORIZON_RESET = 64'h0010_0000;
   localparam longint GATE_TAKE_MARGIN_NS = 100;
   localparam longint GATE_EDGE_SLACK_NS = 3;
+  localparam longint TOD_STEP_MIN_PS = 64'd10_000;
   localparam int EVENT_LATENCY = 8;
   localparam int TIMEOUT_SLACK = 8;
   localparam longint PACE_SLACK_PS = 4000;
@@ -197,6 +198,10 @@ package vhq_tb_pkg;
     longint          gate_edge_ns             [      PORTS_MAX] [     CLASSES];
     gate_start_t     gate_starts              [              $];
     int              gate_open_ports[longint];
+
+    // forward steps of the time of day
+    longint          tod_step_cycle;
+    longint          tod_last_ps;
 
     // shaping: profiles by bank, buckets as TAT ranges in 2^-12 ns
     bit              shaper_check_en;
@@ -409,6 +414,8 @@ package vhq_tb_pkg;
       end
       last_stall_cycle = -NEVER;
       stall_cycles.delete();
+      tod_step_cycle = -NEVER;
+      tod_last_ps    = -1;
       foreach (sub_last_issue[s]) begin
         sub_last_issue[s] = -1;
         sub_went_idle[s]  = 1'b1;
@@ -744,6 +751,13 @@ package vhq_tb_pkg;
       allowance = GATE_SETTLE + DECIDE_LATENCY + stall_cycles.size();
       low_ns = now_ns - (longint'(allowance) * CLOCK_PS) / 1000 - 1;
       if (!gate_gated_from(port, low_ns)) return;
+
+      // A decision taken before a step of the time of day was checked
+      // against windows that the step has since moved past.
+      if (tod_step_cycle >= cycle - allowance) begin
+        hit("gate_step_unchecked");
+        return;
+      end
       if (gate_unsure(port, low_ns, now_ns)) begin
         hit("gate_take_unsure");
         return;
@@ -806,6 +820,15 @@ package vhq_tb_pkg;
         now_ns  = now_wire_ns(p);
         opened  = 0;
         open_ns = -NEVER;
+
+        // edges passed over by a step are not openings
+        if (tod_step_cycle == cycle) begin
+          for (int c = 0; c < CLASSES; c++) begin
+            gate_edge_open[p][c] = gate_open_at(p, c, now_ns);
+            gate_edge_ns[p][c]   = gate_next_change(p, c, now_ns);
+          end
+          continue;
+        end
         for (int c = 0; c < CLASSES; c++) begin
           bit state;
           if (gate_edge_ns[p][c] > now_ns) continue;
@@ -1236,6 +1259,11 @@ package vhq_tb_pkg;
       end
       while (stall_cycles.size() != 0 && stall_cycles[0] < cycle - 256)
       void'(stall_cycles.pop_front());
+      if (tod_last_ps >= 0 && tod_ps - tod_last_ps > TOD_STEP_MIN_PS) begin
+        tod_step_cycle = cycle;
+        hit("tod_step");
+      end
+      tod_last_ps = tod_ps;
       track_gates();
     endfunction
 
