@@ -14,7 +14,7 @@ task automatic run_test_order(input string name, output bit found);
     "port_stale_vtime":       test_port_stale_vtime();
     "gate_sixteen_charge":    test_gate_sixteen_charge();
     "gate_six_enqueues":      test_gate_six_enqueues();
-    default:                  found = 1'b0;
+    default:                  run_test_verify_a(name, found);
   endcase
 endtask
 
@@ -615,3 +615,5 @@ task automatic test_gate_six_enqueues();
           ));
   if (checked == 0) tb_fail("no start was owed at any opening");
 endtask
+
+`include "tb_top_tests_verify_a.svh"

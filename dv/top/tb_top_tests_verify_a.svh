@@ -1,0 +1,695 @@
+// =============================================================================
+// tb_top_tests_verify_a.svh
+// Top-level tests of enable order and time steps
+// =============================================================================
+
+task automatic run_test_verify_a(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "enable_order_commit_first": test_enable_order_commit_first();
+    "enable_order_toggle":       test_enable_order_toggle();
+    "enable_order_interleaved":  test_enable_order_interleaved();
+    "tod_step_gate":             test_tod_step_gate();
+    "tod_step_shaper":           test_tod_step_shaper();
+    default:                     found = 1'b0;
+  endcase
+endtask
+
+// -----------------------------------------------------------------------------
+// Enable and commit order
+// -----------------------------------------------------------------------------
+
+localparam int ORDER_SUBS = 8;
+localparam int ORDER_PORTS = 8;
+localparam logic [CLASSES-1:0] ORDER_CLASSES = 8'h25;
+localparam int ORDER_QUIET_CYCLES = 256;
+
+// Group of a subscriber when the subscribers are spread over four ports from
+// a first port, two groups a port, with the port order turned by a shift
+function automatic int order_group(input int sub, input int first_port, input int shift);
+  return (first_port + (sub + shift) % 4) * GROUPS_PER_PORT_MAX + (sub / 4) % 2;
+endfunction
+
+// Every group either configuration can use
+task automatic order_setup_groups();
+  int recip[FAIR_CLASSES];
+  foreach (recip[c]) recip[c] = 256 * FAIR_CLASSES;
+  cfg_profile(0, recip);
+  for (int p = 0; p < ORDER_PORTS; p++) begin
+    cfg_port(p, RATE_25G, 500);
+    for (int g = 0; g < 2; g++) cfg_group(p * GROUPS_PER_PORT_MAX + g, 512);
+  end
+endtask
+
+task automatic order_place(input int groups[ORDER_SUBS]);
+  foreach (groups[s]) cfg_sub(s, groups[s], 1500);
+endtask
+
+task automatic order_store_random(input int frames_max, inout int stored[ORDER_SUBS * CLASSES]);
+  for (int s = 0; s < ORDER_SUBS; s++) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      int count;
+      if (!ORDER_CLASSES[c]) continue;
+      count = 1 + $urandom % frames_max;
+      repeat (count) u_qm.store(s * CLASSES + c, draw_length(64, 1500));
+      stored[s*CLASSES+c] += count;
+    end
+  end
+endtask
+
+// The active bank read back must hold the placement the checks expect.
+task automatic order_check_active(input int groups[ORDER_SUBS]);
+  logic     [IND_DATA_W-1:0] data;
+  sub_cfg_t                  row;
+  foreach (groups[s]) begin
+    table_access(TBL_SUB_CFG_ACT, s, '0, ($bits(sub_cfg_t) + 31) / 32, 1'b0, data);
+    row = sub_cfg_t'(data[$bits(sub_cfg_t)-1:0]);
+    if (int'(row.group) != groups[s])
+      tb_fail($sformatf("SUB_CFG_ACT row %0d holds group %0d, %0d was committed", s, row.group,
+                        groups[s]));
+  end
+endtask
+
+task automatic order_wait_stored();
+  while (u_qm.waiting() != 0 || enq_valid) @(posedge clk);
+endtask
+
+// Commands from a cycle on must name the port of the group in the given
+// placement, and every queue must have had exactly its frames commanded.
+task automatic order_check(input longint from_cycle, input int groups[ORDER_SUBS],
+                           input int stored[ORDER_SUBS * CLASSES], input string what);
+  int counted[ORDER_SUBS*CLASSES];
+  int wrong;
+  int checked;
+  foreach (counted[q]) counted[q] = 0;
+  wrong   = 0;
+  checked = 0;
+  foreach (decisions[d]) begin
+    int sub;
+    sub = decisions[d].queue / CLASSES;
+    if (sub >= ORDER_SUBS) begin
+      tb_fail($sformatf("command for queue %0d, which was never fed", decisions[d].queue));
+      continue;
+    end
+    counted[decisions[d].queue]++;
+    if (decisions[d].cycle < from_cycle) continue;
+    checked++;
+    if (decisions[d].port != groups[sub] / GROUPS_PER_PORT_MAX) begin
+      wrong++;
+      if (wrong <= 8)
+        tb_fail($sformatf(
+                "%0s: queue %0d commanded on port %0d at cycle %0d, its group %0d is on port %0d",
+                what,
+                decisions[d].queue,
+                decisions[d].port,
+                decisions[d].cycle,
+                groups[sub],
+                groups[sub] / GROUPS_PER_PORT_MAX
+                ));
+    end
+  end
+  foreach (counted[q])
+  if (counted[q] != stored[q])
+    tb_fail($sformatf("queue %0d: %0d commands for %0d frames", q, counted[q], stored[q]));
+  measure({what, "_commands_checked"}, real'(checked), "", "> 0");
+  measure({what, "_wrong_port"}, real'(wrong), "", "0");
+  if (checked == 0) tb_fail({what, ": no command to check"});
+endtask
+
+// Configuration A places the eight subscribers on ports 0 to 3 and is
+// committed. Frames of classes 0, 2 and 5 are stored, configuration B moves
+// every subscriber to a group of ports 4 to 7 and is committed, and only
+// then is the scheduler enabled. Every command must name a port of B.
+task automatic test_enable_order_commit_first();
+  int groups_a[ORDER_SUBS];
+  int groups_b[ORDER_SUBS];
+  int stored  [ORDER_SUBS*CLASSES];
+  int shift;
+  start_block();
+  keep_decisions = 1'b1;
+  foreach (stored[q]) stored[q] = 0;
+  shift = $urandom % 4;
+  foreach (groups_a[s]) begin
+    groups_a[s] = order_group(s, 0, 0);
+    groups_b[s] = order_group(s, 4, shift);
+  end
+  order_setup_groups();
+  order_place(groups_a);
+  commit();
+
+  order_store_random(6, stored);
+  order_wait_stored();
+  order_place(groups_b);
+  commit();
+  order_check_active(groups_b);
+  repeat (ORDER_QUIET_CYCLES) @(posedge clk);
+  if (decisions.size() != 0)
+    tb_fail($sformatf("%0d commands before SCHED_ENABLE rose", decisions.size()));
+  sched_enable(1'b1);
+  wait_drain(100000);
+  order_check(0, groups_b, stored, "commit_first");
+endtask
+
+// Configuration A is committed and the scheduler enabled with a deep
+// backlog. SCHED_ENABLE falls while the queues are backlogged, more frames
+// are stored, and configuration B moves half of the subscribers to groups of
+// ports 2 and 3 and one to the other group of its port. After SCHED_ENABLE
+// rises again every command must name the port of B, and every frame must
+// be commanded once.
+task automatic test_enable_order_toggle();
+  int     groups_a [ORDER_SUBS];
+  int     groups_b [ORDER_SUBS];
+  int     stored   [ORDER_SUBS*CLASSES];
+  int     backlog_moved;
+  int     after_disable;
+  longint disabled_at;
+  longint last_at;
+  longint enabled_at;
+  start_block();
+  keep_decisions = 1'b1;
+  foreach (stored[q]) stored[q] = 0;
+
+  // A: subscriber s in group s / 4 of port s % 2. B: even subscribers to
+  // port 2 or 3, subscriber 1 to the other group of port 1.
+  foreach (groups_a[s]) begin
+    groups_a[s] = (s % 2) * GROUPS_PER_PORT_MAX + (s / 4) % 2;
+    groups_b[s] = groups_a[s];
+    if (s % 2 == 0) groups_b[s] = (2 + (s / 2) % 2) * GROUPS_PER_PORT_MAX + (s / 4) % 2;
+  end
+  groups_b[1] = GROUPS_PER_PORT_MAX + 1 - groups_a[1] % 2;
+  order_setup_groups();
+  order_place(groups_a);
+  commit();
+  sched_enable(1'b1);
+
+  for (int n = 0; n < 10; n++) order_store_random(3, stored);
+  repeat (2000) @(posedge clk);
+  sched_enable(1'b0);
+  disabled_at = cycle;
+  repeat (ORDER_QUIET_CYCLES) @(posedge clk);
+  last_at = -1;
+  after_disable = 0;
+  foreach (decisions[d])
+  if (decisions[d].cycle > disabled_at) begin
+    after_disable++;
+    last_at = decisions[d].cycle;
+  end
+  measure("commands_after_disable", real'(after_disable), "", "decisions in flight");
+  measure("last_command_after_disable", real'(last_at < 0 ? 0 : last_at - disabled_at), "cycles",
+          "before the quiet check");
+
+  backlog_moved = 0;
+  foreach (groups_b[s])
+  if (groups_b[s] != groups_a[s])
+    for (int c = 0; c < CLASSES; c++) backlog_moved += ref_model.frames[s*CLASSES+c].size();
+  measure("moved_backlog", real'(backlog_moved), "frames", "> 0");
+  if (backlog_moved == 0) tb_fail("no moved subscriber was backlogged when SCHED_ENABLE fell");
+
+  // enqueues go on while the scheduler is off
+  order_store_random(2, stored);
+  order_place(groups_b);
+  commit();
+  order_check_active(groups_b);
+  order_wait_stored();
+  repeat (ORDER_QUIET_CYCLES) @(posedge clk);
+  foreach (decisions[d])
+  if (decisions[d].cycle > disabled_at + ORDER_QUIET_CYCLES)
+    tb_fail($sformatf(
+            "queue %0d commanded at cycle %0d while SCHED_ENABLE was low (cleared at %0d)",
+            decisions[d].queue,
+            decisions[d].cycle,
+            disabled_at
+            ));
+  enabled_at = cycle;
+  sched_enable(1'b1);
+  wait_drain(200000);
+  order_check(enabled_at, groups_b, stored, "toggle");
+endtask
+
+// Configuration A on ports 0 to 3 is committed. Frames are stored one every
+// 6 to 40 cycles from before the commit of B (ports 4 to 7), through it and
+// after it, and the scheduler is enabled once the stream has stopped. Every
+// command must name a port of B.
+task automatic test_enable_order_interleaved();
+  int     groups_a [ORDER_SUBS];
+  int     groups_b [ORDER_SUBS];
+  int     stored   [ORDER_SUBS*CLASSES];
+  longint commit_from;
+  longint commit_to;
+  int     count_before;
+  int     count_during;
+  int     count_after;
+  longint taken    [$];
+  bit     streaming;
+  start_block();
+  keep_decisions = 1'b1;
+  foreach (stored[q]) stored[q] = 0;
+  foreach (groups_a[s]) begin
+    groups_a[s] = order_group(s, 0, 0);
+    groups_b[s] = order_group(s, 4, 1 + $urandom % 3);
+  end
+  order_setup_groups();
+  order_place(groups_a);
+  commit();
+  order_place(groups_b);
+
+  streaming = 1'b1;
+  fork
+    begin
+      fork
+        while (streaming) begin
+          int queue;
+          repeat (6 + $urandom % 35) @(posedge clk);
+          do queue = ($urandom % ORDER_SUBS) * CLASSES + $urandom % CLASSES;
+          while (!ORDER_CLASSES[queue%CLASSES]);
+          if (u_qm.held(queue) + count_waiting(queue) >= 48) continue;
+          u_qm.store(queue, draw_length(64, 1500));
+          stored[queue]++;
+        end
+        forever begin
+          @(negedge clk);
+          if (enq_valid && enq_ready) taken.push_back(cycle);
+        end
+        begin
+          repeat (600) @(posedge clk);
+          commit_from = cycle;
+          commit();
+          commit_to = cycle;
+          repeat (600) @(posedge clk);
+          streaming = 1'b0;
+          order_wait_stored();
+          repeat (8) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+
+  count_before = 0;
+  count_during = 0;
+  count_after  = 0;
+  foreach (taken[i]) begin
+    if (taken[i] < commit_from) count_before++;
+    else if (taken[i] <= commit_to) count_during++;
+    else count_after++;
+  end
+  measure("enqueues_before_commit", real'(count_before), "", "> 0");
+  measure("enqueues_during_commit", real'(count_during), "", "> 0");
+  measure("enqueues_after_commit", real'(count_after), "", "> 0");
+  if (count_before == 0 || count_during == 0 || count_after == 0)
+    tb_fail("the enqueues did not straddle the commit");
+  order_check_active(groups_b);
+  if (decisions.size() != 0)
+    tb_fail($sformatf("%0d commands before SCHED_ENABLE rose", decisions.size()));
+  sched_enable(1'b1);
+  wait_drain(200000);
+  order_check(0, groups_b, stored, "interleaved");
+endtask
+
+// -----------------------------------------------------------------------------
+// Forward steps of the time of day through gates
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] GSTEP_REG_LATE = 16'h0258;
+localparam int GSTEP_PORTS = 2;
+localparam int GSTEP_LATENCY_NS = 100;
+localparam int GSTEP_LEAD_NS = 100;
+localparam int GSTEP_GATE_LEAD_NS = 300;
+localparam int GSTEP_PERIOD_CYCLES = 25_000;
+localparam int GSTEP_CLASS_COUNT = 3;
+localparam int GSTEP_CLASSES[GSTEP_CLASS_COUNT] = '{3, 2, 4};
+localparam int GSTEP_LENGTH_MAX = 200;
+
+typedef struct {
+  int     port;
+  int     cls;
+  int     period;
+  bit     stepped;
+  longint open_ns;
+  longint open_cycle;
+  bit     owed;
+} gstep_opening_t;
+
+// Class 3 alone for 2.9 us, class 2 alone for 2.9 us, class 4 alone for
+// 1.95 us and every class closed for 1.95 us. The cycle of 9.7 us divides
+// none of the steps, so each step lands at another offset of the list.
+function automatic void gstep_list(output gate_list_t list);
+  list.gates      = '{8'h08, 8'h04, 8'h10, 8'h00};
+  list.interval   = '{2900, 2900, 1950, 1950};
+  list.cycle_time = 9700;
+endfunction
+
+// Steps the time of day at the start of periods 1 to 3 and records every
+// opening of the gated classes at the wire, including a window that a step
+// lands in, which counts as opened in the cycle of the step.
+task automatic gstep_watch(input gate_list_t list, input longint base_ns, input longint steps[3],
+                           ref gstep_opening_t openings[$]);
+  bit     open_before[GSTEP_CLASS_COUNT];
+  longint period_end;
+  int     period;
+  period     = 0;
+  period_end = cycle + GSTEP_PERIOD_CYCLES;
+  foreach (open_before[i]) open_before[i] = 1'b1;
+  while (period < 4) begin
+    bit     stepped;
+    bit     near_edge;
+    byte    states;
+    longint wire_ns;
+    @(negedge clk);
+    stepped = 1'b0;
+    if (cycle >= period_end) begin
+      period++;
+      period_end = cycle + GSTEP_PERIOD_CYCLES;
+      if (period == 4) break;
+      u_tod.set_time_ns(u_tod.now_ps() / 1000 + steps[period-1]);
+      stepped = 1'b1;
+    end
+    wire_ns = longint'(tod_ns) + GSTEP_LATENCY_NS;
+    states  = gate_states_at(list, base_ns, wire_ns, near_edge);
+    foreach (GSTEP_CLASSES[i]) begin
+      int cls;
+      bit open_now;
+      cls      = GSTEP_CLASSES[i];
+      open_now = states[cls];
+      if (open_now && (stepped || !open_before[i])) begin
+        for (int p = 0; p < GSTEP_PORTS; p++) begin
+          gstep_opening_t o;
+          o.port       = p;
+          o.cls        = cls;
+          o.period     = period;
+          o.stepped    = stepped;
+          o.open_ns    = wire_ns;
+          o.open_cycle = cycle;
+          o.owed       = ref_model.gate_start_owed(p, 8'(1 << cls), wire_ns);
+          openings.push_back(o);
+        end
+      end
+      open_before[i] = open_now;
+    end
+  end
+endtask
+
+// The open mask read from GATE_OPEN must match the list at the wire time,
+// read where no gate of the two ports changes around the read.
+task automatic gstep_sample(input gate_list_t list, input longint base_ns, ref bit sampling,
+                            ref int samples, ref int mismatches);
+  while (sampling) begin
+    logic   [31:0] value;
+    longint        before_ns;
+    longint        after_ns;
+    longint        cycle_before;
+    bit            near_before;
+    bit            near_after;
+    byte           states;
+    repeat (50 + $urandom % 200) @(posedge clk);
+    if (!sampling) break;
+    cycle_before = cycle;
+    before_ns    = longint'(tod_ns) + GSTEP_LATENCY_NS - 20;
+    reg_read(GATE_REG_OPEN, value);
+    after_ns = longint'(tod_ns) + GSTEP_LATENCY_NS + 20;
+    if ((after_ns - before_ns) * 1000 > (cycle - cycle_before + 20) * CLOCK_PS) continue;
+    states = gate_states_at(list, base_ns, before_ns, near_before);
+    if (states != gate_states_at(list, base_ns, after_ns, near_after) || near_before ||
+        near_after)
+      continue;
+    for (int p = 0; p < GSTEP_PORTS; p++) begin
+      samples++;
+      if (value[8*p+:8] != states) begin
+        mismatches++;
+        if (mismatches <= 8)
+          tb_fail($sformatf(
+                  "port %0d gates 0x%02h at wire time %0d to %0d ns, the list gives 0x%02h",
+                  p,
+                  value[8*p+:8],
+                  before_ns,
+                  after_ns,
+                  states
+                  ));
+      end
+    end
+  end
+endtask
+
+// Port 0 at 1 Gb/s and port 1 at 25 Gb/s run the list above from one base
+// time, with a transmit latency of 100 ns. Each port has one group (DWRR on
+// port 0, WF2Q+ on port 1) of two subscribers whose classes 2, 3 and 4 are
+// kept at three frames of 64 to 200 bytes, which fit every window at 1 Gb/s.
+// The time of day steps forward by 1 ms, 3 ms and 2.5 s in one cycle each,
+// 25,000 cycles apart. Before and after every step each owed opening must
+// start within 8 cycles (interface Section 4.8), the model holds every
+// command to its window and its close, and GATE_OPEN must follow the list.
+task automatic test_tod_step_gate();
+  int             subs         [$];
+  int             queues       [$];
+  gate_list_t     list;
+  longint         base_ns;
+  longint         steps        [3] = '{64'd1_000_000, 64'd3_000_000, 64'd2_500_000_000};
+  rate_e          rates        [GSTEP_PORTS] = '{RATE_1G, RATE_25G};
+  gstep_opening_t openings     [$];
+  int             checked      [4];
+  int             late         [4];
+  int             worst        [4];
+  int             samples;
+  int             mismatches;
+  bit             sampling;
+  logic    [31:0] late_ports;
+  start_block();
+  keep_decisions = 1'b1;
+  ref_model.max_len = GSTEP_LENGTH_MAX;
+  cfg_equal_profile(0);
+  for (int p = 0; p < GSTEP_PORTS; p++) begin
+    order_cfg_port(p, rates[p], GSTEP_LEAD_NS, GSTEP_LATENCY_NS);
+    cfg_group(p * GROUPS_PER_PORT_MAX, 256, p == 1, 0);
+    for (int k = 0; k < 2; k++) begin
+      cfg_sub(2 * p + k, p * GROUPS_PER_PORT_MAX, 1500);
+      subs.push_back(2 * p + k);
+    end
+  end
+  commit();
+  queues_of(subs, 8'h1C, queues);
+  reg_write(UC3_REG_GATE_LEAD, 32'(GSTEP_GATE_LEAD_NS));
+  gstep_list(list);
+  base_ns = longint'(tod_ns) + 20_000;
+  gate_start_ports('{0, 1}, list, base_ns);
+  sched_enable(1'b1);
+
+  samples    = 0;
+  mismatches = 0;
+  sampling   = 1'b1;
+  fork
+    begin
+      fork
+        refill(queues, 3, 64'd1 << 40, 64, GSTEP_LENGTH_MAX);
+        gstep_sample(list, base_ns, sampling, samples, mismatches);
+        begin
+          repeat (2000) @(posedge clk);
+          gstep_watch(list, base_ns, steps, openings);
+          sampling = 1'b0;
+        end
+      join_any
+      disable fork;
+    end
+  join
+  wait_drain(100000);
+
+  // first command of the class on the port after each owed opening
+  foreach (checked[i]) begin
+    checked[i] = 0;
+    late[i]    = 0;
+    worst[i]   = 0;
+  end
+  foreach (openings[o]) begin
+    int delay;
+    if (!openings[o].owed) continue;
+    delay = -1;
+    foreach (decisions[d]) begin
+      if (decisions[d].port != openings[o].port || decisions[d].queue % CLASSES != openings[o].cls)
+        continue;
+      if (decisions[d].cycle < openings[o].open_cycle - (openings[o].stepped ? 0 : 2)) continue;
+      delay = int'(decisions[d].cycle - openings[o].open_cycle);
+      break;
+    end
+    checked[openings[o].period]++;
+    if (delay < 0 || delay > GATE_START_CYCLES) late[openings[o].period]++;
+    if ((delay < 0 || delay > GATE_START_CYCLES) && late[openings[o].period] <= 6)
+      tb_fail($sformatf(
+              "period %0d: port %0d started class %0d %0d cycles after its %0s at %0d ns, bound %0d",
+              openings[o].period,
+              openings[o].port,
+              openings[o].cls,
+              delay,
+              openings[o].stepped ? "window entered by the step" : "opening",
+              openings[o].open_ns,
+              GATE_START_CYCLES
+              ));
+    if (delay < 0) worst[openings[o].period] = 1 << 30;
+    else if (delay > worst[openings[o].period]) worst[openings[o].period] = delay;
+  end
+  for (int i = 0; i < 4; i++) begin
+    string what;
+    what = (i == 0) ? "before_steps" : $sformatf("after_step%0d", i);
+    measure({what, "_starts_checked"}, real'(checked[i]), "starts", "> 0");
+    measure({what, "_late_starts"}, real'(late[i]), "starts", "0");
+    measure({what, "_worst_start"}, real'(worst[i]), "cycles", $sformatf("<= %0d",
+                                                                         GATE_START_CYCLES));
+    if (checked[i] == 0) tb_fail({what, ": no start was owed"});
+  end
+  measure("gate_open_samples", real'(samples), "", "> 0");
+  measure("gate_open_mismatches", real'(mismatches), "", "0");
+  if (samples == 0) tb_fail("GATE_OPEN was never read away from an edge");
+
+  // A step makes the walker meet entries whose end has passed, which the
+  // register map reports as GATE_LATE, so those records are counted apart.
+  reg_read(GSTEP_REG_LATE, late_ports);
+  errlog_collect();
+  measure("gate_late_ports", real'($countones(late_ports[GSTEP_PORTS-1:0])), "", "reported only");
+  measure("gate_late_records", real'(errlog_count[ERR_GATE_LATE]), "", "reported only");
+  errlog_count[ERR_GATE_LATE] = 0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Forward steps of the time of day through shapers
+// -----------------------------------------------------------------------------
+
+localparam int SSTEP_MAX_FRAME = 1518;
+localparam longint SSTEP_WARM_NS = 50_000;
+localparam longint SSTEP_SETTLE_NS = 20_000;
+localparam longint SSTEP_WINDOW_NS = 200_000;
+
+// Three other subscribers of a DWRR group each send at most a quantum and a
+// maximum frame before a subscriber's turn, 64-byte frames with their
+// preamble and gap stretching that by 84 / 64: 14,037 bytes, 4.5 us at
+// 25 Gb/s. A WF2Q+ child of share 1/5 must start within one maximum frame of
+// its GPS service, 2.5 us at 5 Gb/s. The bound takes the larger, rounded up.
+localparam longint SSTEP_SERVE_NS = 5_000;
+
+// Bytes on the wire of one subscriber's commands between two cycles
+function automatic longint sstep_bytes(input int sub, input longint from_cycle,
+                                       input longint to_cycle);
+  longint bytes;
+  bytes = 0;
+  foreach (decisions[d]) begin
+    if (decisions[d].queue / CLASSES != sub) continue;
+    if (decisions[d].cycle < from_cycle || decisions[d].cycle >= to_cycle) continue;
+    bytes += decisions[d].length + WIRE_OVERHEAD_BYTES;
+  end
+  return bytes;
+endfunction
+
+// The set-up of the use-case 4 test: port 0 (25 Gb/s) holds DWRR group 0 with
+// subscribers 0 to 3 at peak rates of 1, 2, 5 and 10 Gb/s (committed at
+// half), port 1 (25 Gb/s) WF2Q+ group 16 with subscribers 4 to 7 committed
+// at 1, 2.5, 4 and 6 Gb/s (peak at twice) beside unshaped subscriber 8.
+// Class 2 of each is kept at four frames of 64 to 1,518 bytes. The time of
+// day steps forward by 1 ms, 3 ms and 2.5 s, each after a 200 us window. A
+// bucket behind the time of day holds its burst (register map Section
+// 7.12), so after every step each shaped subscriber must be commanded within
+// 5 us, send no more in the first 20 us than its peak burst and peak rate
+// allow, and keep its rate within 1% over the 200 us window that follows.
+task automatic test_tod_step_shaper();
+  int     subs         [$];
+  int     queues       [$];
+  int     peak         [4] = '{1000, 2000, 5000, 10000};
+  int     committed    [4] = '{1000, 2500, 4000, 6000};
+  longint steps        [3] = '{64'd1_000_000, 64'd3_000_000, 64'd2_500_000_000};
+  int     nodes        [$];
+  longint rates_mbps   [$];
+  string  kinds        [$];
+  int     peak_mbps    [8];
+  longint start_ns;
+  longint step_cycle;
+  longint serve_limit;
+  longint burst_cycles;
+  start_block();
+  keep_decisions = 1'b1;
+  ref_model.max_len = SSTEP_MAX_FRAME;
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 2000);
+  cfg_group(0, 256);
+  cfg_group(GROUPS_PER_PORT_MAX, 256, 1'b1);
+  for (int k = 0; k < 4; k++) begin
+    shape_rate_profile(1 + k, peak[k] / 2, peak[k], SSTEP_MAX_FRAME);
+    shape_rate_profile(5 + k, committed[k], 2 * committed[k], SSTEP_MAX_FRAME);
+    shape_sub(k, 0, 1024, 2048, 1 + k);
+    shape_sub(4 + k, GROUPS_PER_PORT_MAX, 1280, 2048, 5 + k);
+    peak_mbps[k]     = peak[k];
+    peak_mbps[4+k]   = 2 * committed[k];
+    nodes.push_back(k);
+    rates_mbps.push_back(peak[k]);
+    kinds.push_back("peak");
+  end
+  for (int k = 0; k < 4; k++) begin
+    nodes.push_back(4 + k);
+    rates_mbps.push_back(committed[k]);
+    kinds.push_back("committed");
+  end
+  shape_sub(8, GROUPS_PER_PORT_MAX, 1280, 2048, 0);
+  for (int s = 0; s < 9; s++) subs.push_back(s);
+  commit();
+  shape_targets(nodes, rates_mbps, kinds);
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, 64, SSTEP_MAX_FRAME);
+  order_wait_stored();
+  sched_enable(1'b1);
+
+  serve_limit  = (SSTEP_SERVE_NS * 1000 + CLOCK_PS - 1) / CLOCK_PS;
+  burst_cycles = (SSTEP_SETTLE_NS * 1000) / CLOCK_PS;
+  start_ns     = longint'(tod_ns) + SSTEP_WARM_NS;
+  fork
+    begin
+      fork
+        refill(queues, 4, 64'd1 << 40, 64, SSTEP_MAX_FRAME);
+        begin
+          for (int period = 0; period < 4; period++) begin
+            while (longint'(tod_ns) < start_ns + SSTEP_WINDOW_NS + 1000) @(posedge clk);
+            shape_measure(start_ns, start_ns + SSTEP_WINDOW_NS, SSTEP_WINDOW_NS / 1000);
+            if (period == 3) break;
+            @(negedge clk);
+            u_tod.set_time_ns(u_tod.now_ps() / 1000 + steps[period]);
+            step_cycle = cycle;
+            start_ns   = longint'(tod_ns) + SSTEP_SETTLE_NS;
+            repeat (burst_cycles + 10) @(posedge clk);
+
+            // first command and first 20 us of every shaped subscriber
+            for (int s = 0; s < 8; s++) begin
+              longint first;
+              longint bytes;
+              longint allowed;
+              first = -1;
+              foreach (decisions[d])
+              if (decisions[d].queue / CLASSES == s && decisions[d].cycle > step_cycle) begin
+                first = decisions[d].cycle - step_cycle;
+                break;
+              end
+              measure($sformatf("step%0d_sub%0d_first_command", period + 1, s), real'(first),
+                      "cycles", $sformatf("<= %0d", serve_limit));
+              if (first < 0 || first > serve_limit)
+                tb_fail($sformatf(
+                        "subscriber %0d first commanded %0d cycles after the %0d ns step, bound %0d",
+                        s,
+                        first,
+                        steps[period],
+                        serve_limit
+                        ));
+              bytes = sstep_bytes(s, step_cycle, step_cycle + burst_cycles);
+              allowed = SSTEP_MAX_FRAME + WIRE_OVERHEAD_BYTES + peak_mbps[s] / 4 +
+                  (longint'(peak_mbps[s]) * (burst_cycles + DECIDE_LATENCY) * CLOCK_PS) / 8_000_000 +
+                  SSTEP_MAX_FRAME + WIRE_OVERHEAD_BYTES;
+              if (bytes > allowed)
+                tb_fail($sformatf(
+                        "subscriber %0d sent %0d bytes in the %0d cycles after the %0d ns step, its peak bucket allows %0d",
+                        s,
+                        bytes,
+                        burst_cycles,
+                        steps[period],
+                        allowed
+                        ));
+            end
+          end
+        end
+      join_any
+      disable fork;
+    end
+  join
+  wait_drain(100000);
+endtask

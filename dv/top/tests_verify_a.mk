@@ -1,0 +1,22 @@
+# =============================================================================
+# tests_verify_a.mk
+# Top-level tests of enable order and time steps
+# =============================================================================
+
+VERIFY_A_TESTS := enable_order_commit_first enable_order_toggle enable_order_interleaved \
+                  tod_step_gate tod_step_shaper
+
+top_enable_order_commit_first_CYCLES := 200000
+top_enable_order_toggle_CYCLES       := 300000
+top_enable_order_interleaved_CYCLES  := 300000
+top_tod_step_gate_CYCLES             := 600000
+top_tod_step_shaper_CYCLES           := 800000
+
+define VERIFY_A_TEST
+TESTS += top_$(1)
+top_$(1)_F     := $$(TOP_TB_F)
+top_$(1)_TOP   := $$(TOP_TB_TOP)
+top_$(1)_SEEDS := 1 2
+top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1) +max_cycles=$$(top_$(1)_CYCLES)
+endef
+$(foreach t,$(VERIFY_A_TESTS),$(eval $(call VERIFY_A_TEST,$(t))))
