@@ -65,8 +65,8 @@ task automatic order_check_active(input int groups[ORDER_SUBS]);
     table_access(TBL_SUB_CFG_ACT, s, '0, ($bits(sub_cfg_t) + 31) / 32, 1'b0, data);
     row = sub_cfg_t'(data[$bits(sub_cfg_t)-1:0]);
     if (int'(row.group) != groups[s])
-      tb_fail($sformatf("SUB_CFG_ACT row %0d holds group %0d, %0d was committed", s, row.group,
-                        groups[s]));
+      tb_fail($sformatf(
+              "SUB_CFG_ACT row %0d holds group %0d, %0d was committed", s, row.group, groups[s]));
   end
 endtask
 
@@ -78,7 +78,7 @@ endtask
 // placement, and every queue must have had exactly its frames commanded.
 task automatic order_check(input longint from_cycle, input int groups[ORDER_SUBS],
                            input int stored[ORDER_SUBS * CLASSES], input string what);
-  int counted[ORDER_SUBS*CLASSES];
+  int counted [ORDER_SUBS*CLASSES];
   int wrong;
   int checked;
   foreach (counted[q]) counted[q] = 0;
@@ -109,8 +109,8 @@ task automatic order_check(input longint from_cycle, input int groups[ORDER_SUBS
     end
   end
   foreach (counted[q])
-  if (counted[q] != stored[q])
-    tb_fail($sformatf("queue %0d: %0d commands for %0d frames", q, counted[q], stored[q]));
+    if (counted[q] != stored[q])
+      tb_fail($sformatf("queue %0d: %0d commands for %0d frames", q, counted[q], stored[q]));
   measure({what, "_commands_checked"}, real'(checked), "", "> 0");
   measure({what, "_wrong_port"}, real'(wrong), "", "0");
   if (checked == 0) tb_fail({what, ": no command to check"});
@@ -123,7 +123,7 @@ endtask
 task automatic test_enable_order_commit_first();
   int groups_a[ORDER_SUBS];
   int groups_b[ORDER_SUBS];
-  int stored  [ORDER_SUBS*CLASSES];
+  int stored[ORDER_SUBS*CLASSES];
   int shift;
   start_block();
   keep_decisions = 1'b1;
@@ -157,9 +157,9 @@ endtask
 // rises again every command must name the port of B, and every frame must
 // be commanded once.
 task automatic test_enable_order_toggle();
-  int     groups_a [ORDER_SUBS];
-  int     groups_b [ORDER_SUBS];
-  int     stored   [ORDER_SUBS*CLASSES];
+  int     groups_a      [        ORDER_SUBS];
+  int     groups_b      [        ORDER_SUBS];
+  int     stored        [ORDER_SUBS*CLASSES];
   int     backlog_moved;
   int     after_disable;
   longint disabled_at;
@@ -190,18 +190,18 @@ task automatic test_enable_order_toggle();
   last_at = -1;
   after_disable = 0;
   foreach (decisions[d])
-  if (decisions[d].cycle > disabled_at) begin
-    after_disable++;
-    last_at = decisions[d].cycle;
-  end
+    if (decisions[d].cycle > disabled_at) begin
+      after_disable++;
+      last_at = decisions[d].cycle;
+    end
   measure("commands_after_disable", real'(after_disable), "", "decisions in flight");
   measure("last_command_after_disable", real'(last_at < 0 ? 0 : last_at - disabled_at), "cycles",
           "before the quiet check");
 
   backlog_moved = 0;
   foreach (groups_b[s])
-  if (groups_b[s] != groups_a[s])
-    for (int c = 0; c < CLASSES; c++) backlog_moved += ref_model.frames[s*CLASSES+c].size();
+    if (groups_b[s] != groups_a[s])
+      for (int c = 0; c < CLASSES; c++) backlog_moved += ref_model.frames[s*CLASSES+c].size();
   measure("moved_backlog", real'(backlog_moved), "frames", "> 0");
   if (backlog_moved == 0) tb_fail("no moved subscriber was backlogged when SCHED_ENABLE fell");
 
@@ -213,13 +213,13 @@ task automatic test_enable_order_toggle();
   order_wait_stored();
   repeat (ORDER_QUIET_CYCLES) @(posedge clk);
   foreach (decisions[d])
-  if (decisions[d].cycle > disabled_at + ORDER_QUIET_CYCLES)
-    tb_fail($sformatf(
-            "queue %0d commanded at cycle %0d while SCHED_ENABLE was low (cleared at %0d)",
-            decisions[d].queue,
-            decisions[d].cycle,
-            disabled_at
-            ));
+    if (decisions[d].cycle > disabled_at + ORDER_QUIET_CYCLES)
+      tb_fail($sformatf(
+              "queue %0d commanded at cycle %0d while SCHED_ENABLE was low (cleared at %0d)",
+              decisions[d].queue,
+              decisions[d].cycle,
+              disabled_at
+              ));
   enabled_at = cycle;
   sched_enable(1'b1);
   wait_drain(200000);
@@ -231,15 +231,16 @@ endtask
 // after it, and the scheduler is enabled once the stream has stopped. Every
 // command must name a port of B.
 task automatic test_enable_order_interleaved();
-  int     groups_a [ORDER_SUBS];
-  int     groups_b [ORDER_SUBS];
-  int     stored   [ORDER_SUBS*CLASSES];
+  int     groups_a     [        ORDER_SUBS];
+  int     groups_b     [        ORDER_SUBS];
+  int     stored       [ORDER_SUBS*CLASSES];
   longint commit_from;
   longint commit_to;
   int     count_before;
   int     count_during;
   int     count_after;
-  longint taken    [$];
+  longint taken        [                 $];
+  int     fed          [                 $];
   bit     streaming;
   start_block();
   keep_decisions = 1'b1;
@@ -252,6 +253,7 @@ task automatic test_enable_order_interleaved();
   order_place(groups_a);
   commit();
   order_place(groups_b);
+  for (int c = 0; c < CLASSES; c++) if (ORDER_CLASSES[c]) fed.push_back(c);
 
   streaming = 1'b1;
   fork
@@ -260,8 +262,8 @@ task automatic test_enable_order_interleaved();
         while (streaming) begin
           int queue;
           repeat (6 + $urandom % 35) @(posedge clk);
-          do queue = ($urandom % ORDER_SUBS) * CLASSES + $urandom % CLASSES;
-          while (!ORDER_CLASSES[queue%CLASSES]);
+          queue = ($urandom % ORDER_SUBS) * CLASSES;
+          queue += fed[$urandom%fed.size()];
           if (u_qm.held(queue) + count_waiting(queue) >= 48) continue;
           u_qm.store(queue, draw_length(64, 1500));
           stored[queue]++;
@@ -409,8 +411,7 @@ task automatic gstep_sample(input gate_list_t list, input longint base_ns, ref b
     after_ns = longint'(tod_ns) + GSTEP_LATENCY_NS + 20;
     if ((after_ns - before_ns) * 1000 > (cycle - cycle_before + 20) * CLOCK_PS) continue;
     states = gate_states_at(list, base_ns, before_ns, near_before);
-    if (states != gate_states_at(list, base_ns, after_ns, near_after) || near_before ||
-        near_after)
+    if (states != gate_states_at(list, base_ns, after_ns, near_after) || near_before || near_after)
       continue;
     for (int p = 0; p < GSTEP_PORTS; p++) begin
       samples++;
@@ -439,20 +440,20 @@ endtask
 // start within 8 cycles (interface Section 4.8), the model holds every
 // command to its window and its close, and GATE_OPEN must follow the list.
 task automatic test_tod_step_gate();
-  int             subs         [$];
-  int             queues       [$];
-  gate_list_t     list;
-  longint         base_ns;
-  longint         steps        [3] = '{64'd1_000_000, 64'd3_000_000, 64'd2_500_000_000};
-  rate_e          rates        [GSTEP_PORTS] = '{RATE_1G, RATE_25G};
-  gstep_opening_t openings     [$];
-  int             checked      [4];
-  int             late         [4];
-  int             worst        [4];
-  int             samples;
-  int             mismatches;
-  bit             sampling;
-  logic    [31:0] late_ports;
+  int subs[$];
+  int queues[$];
+  gate_list_t list;
+  longint base_ns;
+  longint steps[3] = '{64'd1_000_000, 64'd3_000_000, 64'd2_500_000_000};
+  rate_e rates[GSTEP_PORTS] = '{RATE_1G, RATE_25G};
+  gstep_opening_t openings[$];
+  int checked[4];
+  int late[4];
+  int worst[4];
+  int samples;
+  int mismatches;
+  bit sampling;
+  logic [31:0] late_ports;
   start_block();
   keep_decisions = 1'b1;
   ref_model.max_len = GSTEP_LENGTH_MAX;
@@ -530,8 +531,8 @@ task automatic test_tod_step_gate();
     what = (i == 0) ? "before_steps" : $sformatf("after_step%0d", i);
     measure({what, "_starts_checked"}, real'(checked[i]), "starts", "> 0");
     measure({what, "_late_starts"}, real'(late[i]), "starts", "0");
-    measure({what, "_worst_start"}, real'(worst[i]), "cycles", $sformatf("<= %0d",
-                                                                         GATE_START_CYCLES));
+    measure({what, "_worst_start"}, real'(worst[i]), "cycles", $sformatf("<= %0d", GATE_START_CYCLES
+            ));
     if (checked[i] == 0) tb_fail({what, ": no start was owed"});
   end
   measure("gate_open_samples", real'(samples), "", "> 0");
@@ -612,8 +613,8 @@ task automatic test_tod_step_shaper();
     shape_rate_profile(5 + k, committed[k], 2 * committed[k], SSTEP_MAX_FRAME);
     shape_sub(k, 0, 1024, 2048, 1 + k);
     shape_sub(4 + k, GROUPS_PER_PORT_MAX, 1280, 2048, 5 + k);
-    peak_mbps[k]     = peak[k];
-    peak_mbps[4+k]   = 2 * committed[k];
+    peak_mbps[k]   = peak[k];
+    peak_mbps[4+k] = 2 * committed[k];
     nodes.push_back(k);
     rates_mbps.push_back(peak[k]);
     kinds.push_back("peak");
