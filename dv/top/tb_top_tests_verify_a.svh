@@ -32,9 +32,7 @@ endfunction
 
 // Every group either configuration can use
 task automatic order_setup_groups();
-  int recip[FAIR_CLASSES];
-  foreach (recip[c]) recip[c] = 256 * FAIR_CLASSES;
-  cfg_profile(0, recip);
+  cfg_equal_profile(0);
   for (int p = 0; p < ORDER_PORTS; p++) begin
     cfg_port(p, RATE_25G, 500);
     for (int g = 0; g < 2; g++) cfg_group(p * GROUPS_PER_PORT_MAX + g, 512);
