@@ -232,10 +232,11 @@ when that is later. The walk takes a slot once the time of day, registered
 once inside the wheel, has passed its end. It detaches the whole list in one
 access and visits one node every three cycles. A due node is returned. A node
 that is due one or more turns later was filed beyond the horizon and goes
-back into the same slot for the next turn. A node is never returned before the end of its due slot. With returns
-taken at once, a node is returned by the end of the slot after its due slot
-plus three cycles for each node ahead of it in that slot. The unit tests
-(``make test ONLY=shaper``) measured at most 1,139 ns after the start of the
+back into the same slot for the next turn. Apart from the marked committed
+filings of Section 1.7, a node is never returned before the end of its due
+slot. With returns taken at once, a node is returned by the end of the slot
+after its due slot plus three cycles for each node ahead of it in that
+slot. The unit tests (``make test ONLY=shaper``) measured at most 1,139 ns after the start of the
 due slot, apart from ``shaper_many_returns``, which holds returns back.
 
 Charge filings take the list pipeline before the walk, so charges never
@@ -323,12 +324,18 @@ of the class selector taking its served record, and the head needs at least
 six cycles through the class selector, so that charge is always queued
 first. Tokens only grow until the head is decided, so the early tier errs
 toward holding back. The charge still writes the buckets and files the
-wheel. When it finds peak tokens where the early tier was shaped, or
-committed tokens where it was excess, it files the subscriber's peak or
-committed element for its ready time, which has passed, so the wheel hands
-the subscriber back at the next slot it walks.
+wheel. When it finds peak tokens where the early tier was shaped, it files
+the subscriber's peak element for its ready time, which has passed, so the
+wheel hands the subscriber back at the next slot it walks. When it finds
+committed tokens where the early tier was excess, it marks the committed
+element to be returned at once. The wheel keeps such an element in a
+one-entry register instead of a slot list and returns it in the first cycle
+in which no walk return is loaded, which was three cycles after the
+charge's answer in ``make run-top_shaped_heap_audit.1``. A marked filing
+that finds the register full, or its element already pending, is handled
+as any other filing.
 
-In use case 4 a subscriber held back this way loses the time to that slot,
+In use case 4 a subscriber held back by its peak loses the time to that slot,
 at most 512 ns plus three cycles for each node ahead of it, which the burst
 of Section 1.2 covers, so its rates are kept. Served records of shaped
 subscribers no longer wait in the class selector for the charge's answer
@@ -460,8 +467,10 @@ charge must fall inside the traffic, and the wheel must hold the
 subscriber's peak element only.
 
 The bounded proof ``formal/shaper/wheel_return.sby`` (``make formal``,
-depth 32, about 3 minutes) runs the wheel alone with five nodes on two slots
-and a time of day that moves up to one slot every 7 cycles. It proves that
+depth 32, about 7 minutes) runs the wheel alone with five nodes on two slots
+and a time of day that moves up to one slot every 7 cycles. Committed
+filings may be marked to return at once, and these are due in the slot
+before the current one, as the charge's are. It proves that
 no filing is lost at the input, that the count equals the pending bits, and
 that every return names a pending node and comes after its due slot, through
 re-filing past the horizon and a walk that runs behind. It does not prove

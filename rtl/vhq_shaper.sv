@@ -166,6 +166,7 @@ module vhq_shaper
   // wheel and bucket outputs
   logic                                                        sub_file_valid;
   wheel_filing_t                                               sub_file;
+  logic                                                        sub_file_now;
   logic                                                        group_file_valid;
   wheel_filing_t                                               group_file;
   logic                                                        file_overrun;
@@ -420,6 +421,7 @@ module vhq_shaper
       .settle_early     (settle_early),
       .sub_file_valid   (sub_file_valid),
       .sub_file         (sub_file),
+      .sub_file_now     (sub_file_now),
       .group_file_valid (group_file_valid),
       .group_file       (group_file),
       .read_valid       (read_valid),
@@ -442,6 +444,7 @@ module vhq_shaper
       .now_slot         (tod_ns[NOW_W-1:SLOT_SHIFT]),
       .sub_file_valid   (sub_file_valid),
       .sub_file         (sub_file),
+      .sub_file_now     (sub_file_now),
       .group_file_valid (group_file_valid),
       .group_file       (group_file),
       .file_overrun     (file_overrun),

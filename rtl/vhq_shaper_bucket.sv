@@ -41,6 +41,7 @@ module vhq_shaper_bucket
     input early_state_e settle_early,
     output logic sub_file_valid,
     output wheel_filing_t sub_file,
+    output logic sub_file_now,
     output logic group_file_valid,
     output wheel_filing_t group_file,
     // state read back
@@ -546,7 +547,9 @@ module vhq_shaper_bucket
   // An early answer was worked out before the decision, with fewer tokens, so
   // it can hold back a node that the charge finds servable. Such a node is
   // still filed, for a ready time already passed, so the wheel hands it back
-  // at its next slot instead of leaving it held with nothing to return it.
+  // instead of leaving it held with nothing to return it. A committed filing
+  // of this kind is marked to be returned at once, because a committed
+  // subscriber kept excess until the next slot lets excess traffic past it.
   // The kept early tier is looked up in stage 7 and registered, so the
   // subscriber select stays out of the filing logic.
   assign settle_valid      = valid_q[FIRST_RESULT] && (op_q[FIRST_RESULT].kind == OP_CHARGE);
@@ -615,6 +618,7 @@ module vhq_shaper_bucket
         sub_file.later_valid <= 1'b0;
       end
       sub_file.later_due     <= ready_s8.committed[NOW_W-1:SLOT_SHIFT];
+      sub_file_now           <= !file_peak_s8 && (tier_s8 == SHAPER_TIER_COMMITTED);
 
       group_file.kind        <= ELEM_GROUP;
       group_file.node        <= SUB_W'(op_q[8].group);

@@ -19,6 +19,7 @@ module vhq_shaper_wheel
     // filings of the charge pipeline, never held
     input  logic                                           sub_file_valid,
     input  wheel_filing_t                                  sub_file,
+    input  logic                                           sub_file_now,
     input  logic                                           group_file_valid,
     input  wheel_filing_t                                  group_file,
     output logic                                           file_overrun,
@@ -76,6 +77,7 @@ module vhq_shaper_wheel
   // charge filings
   logic           [          1:0] buffer_valid_q;
   wheel_filing_t  [          1:0] buffer_q;
+  logic                           buffer_now_q;
   logic                           buffer_take;
   logic                           buffer_pick;
 
@@ -94,6 +96,8 @@ module vhq_shaper_wheel
   logic                           insert_refile;
   logic           [   ELEM_W-1:0] insert_elem;
   logic                           insert_merged;
+  logic                           insert_now;
+  logic                           insert_filed;
   logic           [    DUE_W-1:0] insert_target;
   logic                           unused_target;
   head_op_t                       entry_op;
@@ -137,6 +141,10 @@ module vhq_shaper_wheel
   logic           [   ELEM_W-1:0] return_elem_q;
   logic                           return_take;
   logic                           return_load;
+  logic                           prompt_valid_q;
+  shaper_return_t                 prompt_q;
+  logic           [   ELEM_W-1:0] prompt_elem_q;
+  logic                           prompt_load;
 
   logic           [    ELEMS-1:0] pending_q;
   logic           [2**ELEM_W-1:0] pending_code;
@@ -180,7 +188,8 @@ module vhq_shaper_wheel
 
   always_ff @(posedge clk) begin
     if (sub_file_valid) begin
-      buffer_q[0] <= sub_file;
+      buffer_q[0]  <= sub_file;
+      buffer_now_q <= sub_file_now;
     end
     if (group_file_valid) begin
       buffer_q[1] <= group_file;
@@ -206,13 +215,15 @@ module vhq_shaper_wheel
     end
     insert_elem     = elem_of(insert_filing.kind, insert_filing.node);
     insert_merged   = insert_valid && !insert_refile && pending_code[insert_elem];
+    insert_now      = buffer_take && !buffer_pick && buffer_now_q && !prompt_valid_q;
+    insert_filed    = insert_valid && !insert_refile && !insert_merged;
     insert_target   = due_before(insert_filing.due, cursor_q) ? cursor_q : insert_filing.due;
 
     entry_op.detach = detach_take;
     entry_op.index  = detach_take ? cursor_q[INDEX_W-1:0] : insert_target[INDEX_W-1:0];
     entry_op.elem   = insert_elem;
     entry_op.filing = insert_filing;
-    entry_valid     = detach_take || (insert_valid && !insert_merged);
+    entry_valid     = detach_take || (insert_valid && !insert_merged && !insert_now);
   end
 
   assign unused_target = ^insert_target[DUE_W-1:INDEX_W];
@@ -424,10 +435,36 @@ module vhq_shaper_wheel
   // Returns
   // ---------------------------------------------------------------------------
 
+  // Prompt returns
+  // A committed filing whose tokens the charge found already back skips the
+  // slot lists and is returned as soon as no walk return is being loaded. A
+  // second one that finds this register full is filed in its slot as usual.
+  assign prompt_load = prompt_valid_q && !return_load && (!return_valid_q || return_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_valid_q <= 1'b0;
+    end else if (insert_now && !insert_merged) begin
+      prompt_valid_q <= 1'b1;
+    end else if (prompt_load) begin
+      prompt_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_now && !insert_merged) begin
+      prompt_elem_q <= insert_elem;
+      prompt_q.kind <= RETURN_SUB_COMMITTED;
+      prompt_q.node <= insert_filing.node;
+      prompt_q.tier <= TIER_COMMITTED;
+    end
+  end
+
+  // Walk and prompt returns
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid_q <= 1'b0;
-    end else if (return_load) begin
+    end else if (return_load || prompt_load) begin
       return_valid_q <= 1'b1;
     end else if (return_take) begin
       return_valid_q <= 1'b0;
@@ -444,6 +481,9 @@ module vhq_shaper_wheel
         ELEM_SUB_UNSHAPED:  return_q.kind <= RETURN_SUB_UNSHAPED;
         default:            return_q.kind <= RETURN_GROUP;
       endcase
+    end else if (prompt_load) begin
+      return_elem_q <= prompt_elem_q;
+      return_q      <= prompt_q;
     end
   end
 
@@ -461,8 +501,7 @@ module vhq_shaper_wheel
       pending_q <= '0;
     end else begin
       for (int elem = 0; elem < ELEMS; elem++) begin
-        if (entry_valid && !entry_op.detach && !insert_refile &&
-            (insert_elem == ELEM_W'(elem))) begin
+        if (insert_filed && (insert_elem == ELEM_W'(elem))) begin
           pending_q[elem] <= 1'b1;
         end else if (return_take && (return_elem_q == ELEM_W'(elem))) begin
           pending_q[elem] <= 1'b0;
@@ -478,8 +517,7 @@ module vhq_shaper_wheel
       refiled_count_q  <= '0;
       merged_count_q   <= '0;
     end else begin
-      filed_count_q <= filed_count_q +
-          16'(entry_valid && !entry_op.detach && !insert_refile) - 16'(return_take);
+      filed_count_q <= filed_count_q + 16'(insert_filed) - 16'(return_take);
       if (return_take) begin
         returned_count_q <= returned_count_q + 1'b1;
       end

@@ -17,6 +17,7 @@ module vhq_shaper_wheel_fv
     input logic [1:0] file_kind,
     input logic       file_node,
     input logic [2:0] file_ahead,
+    input logic       file_now,
     input logic       advance
 );
 
@@ -64,6 +65,7 @@ module vhq_shaper_wheel_fv
   logic          filed_last_q;
   logic          file_take;
   wheel_filing_t filing;
+  logic          filing_now;
   logic          sub_file_valid;
   logic          group_file_valid;
 
@@ -81,10 +83,13 @@ module vhq_shaper_wheel_fv
     filing             = '0;
     filing.kind        = elem_kind_e'(file_kind);
     filing.node        = SUB_W'(file_node);
-    filing.due         = now_slot_q + DUE_W'(file_ahead);
+    filing.due         = filing_now ? now_slot_q - 1'b1 : now_slot_q + DUE_W'(file_ahead);
     filing.tier        = TIER_COMMITTED;
     filing.later_valid = 1'b0;
   end
+
+  // A committed filing whose tokens are back is due in a slot already passed
+  assign filing_now = file_now && (elem_kind_e'(file_kind) == ELEM_SUB_COMMITTED);
 
   assign sub_file_valid   = file_take && (filing.kind != ELEM_GROUP);
   assign group_file_valid = file_take && (filing.kind == ELEM_GROUP) && (file_node == 1'b0);
@@ -119,6 +124,7 @@ module vhq_shaper_wheel_fv
       .now_slot         (now_slot_q),
       .sub_file_valid   (sub_file_valid),
       .sub_file         (filing),
+      .sub_file_now     (filing_now),
       .group_file_valid (group_file_valid),
       .group_file       (filing),
       .file_overrun     (file_overrun),

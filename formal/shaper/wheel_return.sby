@@ -5,9 +5,10 @@
 # Bounded proof of depth 32 from reset, with two subscribers and one group
 # (five nodes) on a wheel of two slots, so a node filed up to seven slots
 # ahead goes round the wheel again. The time of day moves at most one slot
-# every 7 cycles, which reaches slot 4 within the depth. The RAMs are the
-# behavioural model of formal/common. That no node is lost is not proved,
-# because the depth does not reach the end of a late slot.
+# every 7 cycles, which reaches slot 4 within the depth. A committed filing
+# marked to return at once is due in the slot before the current one. The
+# RAMs are the behavioural model of formal/common. That no node is lost is
+# not proved, because the depth does not reach the end of a late slot.
 
 [options]
 mode bmc
