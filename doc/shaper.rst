@@ -491,6 +491,13 @@ run once by hand and pass. ``top_uc4_group_peak`` passes
 (0.286% at worst), and ``top_uc4_peak_competing`` fails on the missing
 re-head records of the group engines (README, Section 5).
 
+With committed elements returned at once (Section 1.7), the unit tests, the
+wheel proof, ``top_uc4_shaping`` (0.240% at worst),
+``top_r2_3_shaped_return`` (0.001% off its rate) and
+``top_shaped_heap_audit`` were run and pass, apart from seeds 2 and 4 of
+``shaper_rate``, which fail the same way on the design without this
+change.
+
 1.10 Synthesis
 ==============
 
