@@ -493,10 +493,12 @@ re-head records of the group engines (README, Section 5).
 
 With committed elements returned at once (Section 1.7), the unit tests, the
 wheel proof, ``top_uc4_shaping`` (0.240% at worst),
-``top_r2_3_shaped_return`` (0.001% off its rate) and
-``top_shaped_heap_audit`` were run and pass, apart from seeds 2 and 4 of
-``shaper_rate``, which fail the same way on the design without this
-change.
+``top_r2_3_shaped_return`` (0.001% off its rate), ``top_uc4_group_peak``
+(0.286% at worst), ``top_shaper_state``, ``top_shaper_model_state``,
+``top_dr24_shaped_return`` and ``top_shaped_heap_audit`` were run and
+pass, apart from seeds 2 and 4 of ``shaper_rate``, which fail the same way
+on the design without this change. ``top_uc4_peak_competing`` misses the
+peaks of its DWRR group by more than before (README, Section 5).
 
 1.10 Synthesis
 ==============
