@@ -179,8 +179,9 @@ than any lead a port can hold, so it marks every port as behind the time of
 day. A marked port is open, starts its next frame at the time of day and is
 pulled up or held at the floor in the next cycles. Every port is decided
 again at once after a step of any size (``make run-port_tod_step.1``, within
-13 cycles after steps of 1 ms, 3 ms and 2.5 s). Smaller steps keep the
-compare valid when they are at least four cycles apart.
+13 cycles after steps of 1 ms, 3 ms and 2.5 s, and ``make
+run-top_tod_step.1``, within 15 cycles through the top level). Smaller steps
+keep the compare valid when they are at least four cycles apart.
 
 The byte times are listed below.
 

@@ -25,6 +25,7 @@ package vhq_tb_pkg;
   localparam int EVENT_LATENCY = 8;
   localparam int TIMEOUT_SLACK = 8;
   localparam longint PACE_SLACK_PS = 4000;
+  localparam int TOD_HISTORY = 512;
   localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
   localparam int MAX_FAIL_PRINT = 20;
 
@@ -183,6 +184,8 @@ package vhq_tb_pkg;
     longint          last_class_pause         [      PORTS_MAX] [     CLASSES];
     longint          last_stall_cycle;
     longint          stall_cycles             [              $];
+    longint          tod_history_ps           [    TOD_HISTORY];
+    longint          tod_history_cycle        [    TOD_HISTORY];
 
     // gate lists, as programmed
     byte             gate_shadow_gates        [      PORTS_MAX] [GATE_ENTRIES];
@@ -409,6 +412,7 @@ package vhq_tb_pkg;
       end
       last_stall_cycle = -NEVER;
       stall_cycles.delete();
+      foreach (tod_history_cycle[i]) tod_history_cycle[i] = -1;
       foreach (sub_last_issue[s]) begin
         sub_last_issue[s] = -1;
         sub_went_idle[s]  = 1'b1;
@@ -1215,6 +1219,11 @@ package vhq_tb_pkg;
     // Input sampling
     // -------------------------------------------------------------------------
 
+    function longint tod_ps_at(longint at);
+      if (at >= 0 && tod_history_cycle[at%TOD_HISTORY] == at) return tod_history_ps[at%TOD_HISTORY];
+      return tod_ps - (cycle - at) * CLOCK_PS;
+    endfunction
+
     function void sample_pause(logic [PORTS_MAX-1:0] xoff, logic [PORTS_MAX-1:0][CLASSES-1:0] pause,
                                bit deq_stalled);
       for (int p = 0; p < PORTS_MAX; p++) begin
@@ -1236,6 +1245,8 @@ package vhq_tb_pkg;
       end
       while (stall_cycles.size() != 0 && stall_cycles[0] < cycle - 256)
       void'(stall_cycles.pop_front());
+      tod_history_ps[cycle%TOD_HISTORY]    = tod_ps;
+      tod_history_cycle[cycle%TOD_HISTORY] = cycle;
       track_gates();
     endfunction
 
@@ -1451,8 +1462,10 @@ package vhq_tb_pkg;
         if (window && port_old[port].lead_ns > port_active[port].lead_ns)
           lead_ps = longint'(port_old[port].lead_ns) * 1000;
         // The decision may be older than the command, and the wire time
-        // restarts from the time of day at the decision.
-        earliest_ps = now_ps - longint'(DECIDE_LATENCY + stall_cycles.size()) * CLOCK_PS;
+        // restarts from the time of day at the decision. That time is looked
+        // up rather than counted back from now, because tod_ns may have
+        // stepped forward in between.
+        earliest_ps = tod_ps_at(cycle - longint'(DECIDE_LATENCY + stall_cycles.size()));
         start_ps = (paced_ps[port] > earliest_ps) ? paced_ps[port] : earliest_ps;
         if (start_ps - now_ps > lead_ps + PACE_SLACK_PS)
           fail($sformatf(
