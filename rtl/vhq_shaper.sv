@@ -168,6 +168,7 @@ module vhq_shaper
   wheel_filing_t                                               sub_file;
   logic                                                        group_file_valid;
   wheel_filing_t                                               group_file;
+  logic                                                        file_stale;
   logic                                                        file_overrun;
   logic            [                15:0]                      filed_count;
   logic            [                31:0]                      returned_count;
@@ -196,7 +197,7 @@ module vhq_shaper
   logic                                                        write_in_range;
   logic                                                        read_in_range;
 
-  assign unused_inputs = ^{tod_ns[TOD_W-1:NOW_W], ind_req_q.table_id, ind_req_q.write,
+  assign unused_inputs = ^{ind_req_q.table_id, ind_req_q.write,
                            ind_req_q.data[IND_DATA_W-1:PROFILE_ROW_W]};
 
   // ---------------------------------------------------------------------------
@@ -385,6 +386,31 @@ module vhq_shaper
   );
 
   // ---------------------------------------------------------------------------
+  // Forward steps of the time of day
+  // ---------------------------------------------------------------------------
+  // Found on all 64 bits, two cycles after the step reaches tod_ns. The
+  // first time of day after reset is no step.
+
+  logic [TOD_W-1:0] tod_q;
+  logic [TOD_W-1:0] tod_prev_q;
+  logic [      1:0] tod_seen_q;
+  logic             tod_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tod_q      <= '0;
+      tod_prev_q <= '0;
+      tod_seen_q <= '0;
+      tod_step_q <= 1'b0;
+    end else begin
+      tod_q      <= tod_ns;
+      tod_prev_q <= tod_q;
+      tod_seen_q <= {tod_seen_q[0], 1'b1};
+      tod_step_q <= tod_seen_q[1] && ((tod_q - tod_prev_q) >= TOD_W'(STEP_NS));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Buckets and wheel
   // ---------------------------------------------------------------------------
 
@@ -405,6 +431,7 @@ module vhq_shaper
       .op_length        (issue_length),
       .op_bank          (op_source.cfg_bank),
       .op_now           (tod_ns[NOW_W-1:0]),
+      .tod_step         (tod_step_q),
       .op_early         (issue_charge ? charge_next_early : EARLY_NONE),
       .op_generation    (issue_charge ? charge_next_generation : head_next_generation),
       .sub_profile      (sub_profile),
@@ -422,6 +449,7 @@ module vhq_shaper
       .sub_file         (sub_file),
       .group_file_valid (group_file_valid),
       .group_file       (group_file),
+      .file_stale       (file_stale),
       .read_valid       (read_valid),
       .read_sub_state   (read_sub_state),
       .read_group_state (read_group_state),
@@ -440,10 +468,12 @@ module vhq_shaper
       .rst_n            (rst_n),
       .wheel_init_done  (wheel_init_done),
       .now_slot         (tod_ns[NOW_W-1:SLOT_SHIFT]),
+      .tod_step         (tod_step_q),
       .sub_file_valid   (sub_file_valid),
       .sub_file         (sub_file),
       .group_file_valid (group_file_valid),
       .group_file       (group_file),
+      .file_stale       (file_stale),
       .file_overrun     (file_overrun),
       .return_valid     (return_valid),
       .return_ready     (return_ready),

@@ -24,6 +24,7 @@ module vhq_shaper_bucket
     input logic [LEN_W-1:0] op_length,
     input logic op_bank,
     input logic [NOW_W-1:0] op_now,
+    input logic tod_step,
     input early_state_e op_early,
     input logic op_generation,
     // profile numbers, one cycle after the operation
@@ -43,6 +44,7 @@ module vhq_shaper_bucket
     output wheel_filing_t sub_file,
     output logic group_file_valid,
     output wheel_filing_t group_file,
+    output logic file_stale,
     // state read back
     output logic read_valid,
     output sub_bucket_t read_sub_state,
@@ -80,6 +82,7 @@ module vhq_shaper_bucket
     logic [NOW_W-1:0]   now;
     early_state_e       early;
     logic               generation;
+    logic               epoch;
   } stage_op_t;
 
   typedef struct packed {
@@ -120,6 +123,17 @@ module vhq_shaper_bucket
   logic                                                             sub_init_done;
   logic                                                             group_init_done;
   stage_tat_t                                                       ram_tat;
+
+  // rows left behind by a step
+  logic                                                             epoch_q;
+  logic                                                             epoch_now;
+  logic          [            NUM_SUBS-1:0]                         sub_stale_q;
+  logic          [          NUM_GROUPS-1:0]                         group_stale_q;
+  logic                                                             sub_write;
+  logic                                                             group_write;
+  logic                                                             sub_stale_s2;
+  logic                                                             group_stale_s2;
+  logic          [               TAT_W-1:0]                         now_tat_s2;
 
   // stages 2 to 6
   stage_tat_t                                                       tat_s2;
@@ -199,6 +213,7 @@ module vhq_shaper_bucket
   assign op_in.now        = op_now;
   assign op_in.early      = op_early;
   assign op_in.generation = op_generation;
+  assign op_in.epoch      = 1'b0;  // set in stage 2
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,6 +235,7 @@ module vhq_shaper_bucket
     op_q[1].now        <= op_in.now;
     op_q[1].early      <= op_in.early;
     op_q[1].generation <= op_in.generation;
+    op_q[1].epoch      <= op_in.epoch;
     for (int stage = 2; stage < STAGES; stage++) begin
       op_q[stage].kind       <= op_q[stage-1].kind;
       op_q[stage].has_sub    <= op_q[stage-1].has_sub;
@@ -232,6 +248,7 @@ module vhq_shaper_bucket
       op_q[stage].now        <= op_q[stage-1].now;
       op_q[stage].early      <= op_q[stage-1].early;
       op_q[stage].generation <= op_q[stage-1].generation;
+      op_q[stage].epoch      <= (stage == 3) ? epoch_now : op_q[stage-1].epoch;
     end
   end
 
@@ -245,19 +262,18 @@ module vhq_shaper_bucket
       .MIRROR(0),
       .SCRUB (1)
   ) u_sub_ram (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_en(op_valid && op_has_sub),
-      .rd_addr(SUB_ADDR_W'(op_sub)),
-      .rd_data(sub_rd_data),
-      .rd_corrected(sub_rd_corrected),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (op_valid && op_has_sub),
+      .rd_addr         (SUB_ADDR_W'(op_sub)),
+      .rd_data         (sub_rd_data),
+      .rd_corrected    (sub_rd_corrected),
       .rd_uncorrectable(sub_rd_uncorrectable),
-      .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_sub &&
-                        (op_q[FIRST_RESULT].kind != OP_EARLY)),
-      .wr_addr(SUB_ADDR_W'(op_q[FIRST_RESULT].sub)),
-      .wr_data({result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed}),
-      .init_done(sub_init_done),
-      .scrub_report(bucket_scrub[0])
+      .wr_en           (sub_write),
+      .wr_addr         (SUB_ADDR_W'(op_q[FIRST_RESULT].sub)),
+      .wr_data         ({result_q[FIRST_RESULT].peak, result_q[FIRST_RESULT].committed}),
+      .init_done       (sub_init_done),
+      .scrub_report    (bucket_scrub[0])
   );
 
   vhq_ram_1r1w #(
@@ -273,14 +289,55 @@ module vhq_shaper_bucket
       .rd_data         (group_rd_data),
       .rd_corrected    (group_rd_corrected),
       .rd_uncorrectable(group_rd_uncorrectable),
-      .wr_en           (valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_group),
+      .wr_en           (group_write),
       .wr_addr         (GROUP_ADDR_W'(op_q[FIRST_RESULT].group)),
       .wr_data         (result_q[FIRST_RESULT].group),
       .init_done       (group_init_done),
       .scrub_report    (bucket_scrub[1])
   );
 
-  assign bucket_init_done  = sub_init_done && group_init_done;
+  assign bucket_init_done = sub_init_done && group_init_done;
+
+  assign sub_write = valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_sub &&
+      (op_q[FIRST_RESULT].kind != OP_EARLY);
+  assign group_write = valid_q[FIRST_RESULT] && op_q[FIRST_RESULT].has_group;
+
+  // ---------------------------------------------------------------------------
+  // Rows left behind by a step of the time of day
+  // ---------------------------------------------------------------------------
+  // A step pulse comes two cycles after tod_ns moved, so an operation takes
+  // its epoch in stage 2, where the pulse already covers one that entered
+  // with the new time. Every row is then marked stale, and a stale row is
+  // read as a full bucket, because its time would compare wrongly with the
+  // new one. A write clears the mark only for an operation of the current
+  // epoch, and forwarding never crosses epochs.
+  assign epoch_now = epoch_q ^ tod_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q       <= 1'b0;
+      sub_stale_q   <= '0;
+      group_stale_q <= '0;
+    end else begin
+      epoch_q <= epoch_now;
+      if (tod_step) begin
+        sub_stale_q   <= '1;
+        group_stale_q <= '1;
+      end else begin
+        if (sub_write) begin
+          sub_stale_q[SUB_ADDR_W'(op_q[FIRST_RESULT].sub)] <= op_q[FIRST_RESULT].epoch != epoch_q;
+        end
+        if (group_write) begin
+          group_stale_q[GROUP_ADDR_W'(op_q[FIRST_RESULT].group)] <=
+              op_q[FIRST_RESULT].epoch != epoch_q;
+        end
+      end
+    end
+  end
+
+  assign sub_stale_s2      = tod_step || sub_stale_q[SUB_ADDR_W'(op_q[2].sub)];
+  assign group_stale_s2    = tod_step || group_stale_q[GROUP_ADDR_W'(op_q[2].group)];
+  assign now_tat_s2        = {op_q[2].now, BYTE_FRAC_W'(0)};
 
   assign ram_corrected     = {group_rd_corrected, sub_rd_corrected};
   assign ram_uncorrectable = {group_rd_uncorrectable, sub_rd_uncorrectable};
@@ -314,7 +371,9 @@ module vhq_shaper_bucket
   assign group_rate = profile_rates[op_q[2].bank][group_profile_s2].peak;
 
   always_ff @(posedge clk) begin
-    tat_s3 <= tat_s2;
+    tat_s3.committed <= sub_stale_s2 ? now_tat_s2 : tat_s2.committed;
+    tat_s3.peak <= sub_stale_s2 ? now_tat_s2 : tat_s2.peak;
+    tat_s3.group <= group_stale_s2 ? now_tat_s2 : tat_s2.group;
     rate_s3[0] <= sub_rate.committed;
     rate_s3[1] <= sub_rate.peak;
     rate_s3[2] <= group_rate;
@@ -365,9 +424,11 @@ module vhq_shaper_bucket
       sub_match[slot] = valid_q[FIRST_RESULT-1+slot] &&
           op_q[FIRST_RESULT-1+slot].has_sub && op_q[4].has_sub &&
           (op_q[FIRST_RESULT-1+slot].kind != OP_EARLY) &&
+          (op_q[FIRST_RESULT-1+slot].epoch == op_q[4].epoch) &&
           (op_q[FIRST_RESULT-1+slot].sub == op_q[4].sub);
       group_match[slot] = valid_q[FIRST_RESULT-1+slot] &&
           op_q[FIRST_RESULT-1+slot].has_group && op_q[4].has_group &&
+          (op_q[FIRST_RESULT-1+slot].epoch == op_q[4].epoch) &&
           (op_q[FIRST_RESULT-1+slot].group == op_q[4].group);
     end
   end
@@ -622,6 +683,16 @@ module vhq_shaper_bucket
       group_file.tier        <= TIER_COMMITTED;
       group_file.later_valid <= 1'b0;
       group_file.later_due   <= '0;
+    end
+  end
+
+  // Filings of an operation older than the last step carry times from
+  // before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      file_stale <= 1'b0;
+    end else begin
+      file_stale <= op_q[8].epoch != epoch_now;
     end
   end
 

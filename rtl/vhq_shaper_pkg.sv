@@ -50,6 +50,12 @@ package vhq_shaper_pkg;
 
   localparam int unsigned NOW_W = 32;
   localparam int unsigned TAT_W = NOW_W + BYTE_FRAC_W;
+
+  // A forward step of the time of day by this much or more leaves every
+  // bucket and every wheel node behind it, since none runs further ahead
+  // than 0x6000_0000 ns plus one frame. It is also short enough of 2^31 ns
+  // that a smaller step keeps every wrapped compare valid.
+  localparam logic [NOW_W-1:0] STEP_NS = 32'h7000_0000;
   localparam int unsigned COST_W = LEN_W + BYTE_TIME_W;
 
   typedef struct packed {

@@ -16,11 +16,13 @@ module vhq_shaper_wheel
     input  logic                                           rst_n,
     output logic                                           wheel_init_done,
     input  logic                       [        DUE_W-1:0] now_slot,
+    input  logic                                           tod_step,
     // filings of the charge pipeline, never held
     input  logic                                           sub_file_valid,
     input  wheel_filing_t                                  sub_file,
     input  logic                                           group_file_valid,
     input  wheel_filing_t                                  group_file,
+    input  logic                                           file_stale,
     output logic                                           file_overrun,
     // returns
     output logic                                           return_valid,
@@ -76,6 +78,8 @@ module vhq_shaper_wheel
   // charge filings
   logic           [          1:0] buffer_valid_q;
   wheel_filing_t  [          1:0] buffer_q;
+  logic           [          1:0] buffer_stale_q;
+  logic                           insert_stale;
   logic                           buffer_take;
   logic                           buffer_pick;
 
@@ -83,6 +87,8 @@ module vhq_shaper_wheel
   logic           [    DUE_W-1:0] now_slot_q;
   logic                           started_q;
   logic           [    DUE_W-1:0] cursor_q;
+  logic           [    DUE_W-1:0] walk_lag;
+  logic                           cursor_far;
   logic                           walk_insert_valid;
   wheel_filing_t                  walk_insert;
   logic                           walk_insert_refile;
@@ -126,6 +132,7 @@ module vhq_shaper_wheel
   logic                           walk_due;
   logic                           walk_need_insert;
   logic                           walk_later_due;
+  logic                           walk_stale;
   logic                           walk_inserted_q;
   logic                           walk_returned_q;
   logic                           walk_advance;
@@ -140,6 +147,8 @@ module vhq_shaper_wheel
 
   logic           [    ELEMS-1:0] pending_q;
   logic           [2**ELEM_W-1:0] pending_code;
+  logic           [    ELEMS-1:0] stale_q;
+  logic           [2**ELEM_W-1:0] stale_code;
   logic           [         15:0] filed_count_q;
   logic           [         31:0] returned_count_q;
   logic           [         31:0] refiled_count_q;
@@ -156,6 +165,7 @@ module vhq_shaper_wheel
 
   // Indexed over every code of an element number, so no read passes the end
   assign pending_code = (2 ** ELEM_W)'(pending_q);
+  assign stale_code   = (2 ** ELEM_W)'(stale_q);
 
   // ---------------------------------------------------------------------------
   // Charge filings
@@ -187,6 +197,15 @@ module vhq_shaper_wheel
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_stale_q <= '0;
+    end else begin
+      buffer_stale_q[0] <= (sub_file_valid ? file_stale : buffer_stale_q[0]) || tod_step;
+      buffer_stale_q[1] <= (group_file_valid ? file_stale : buffer_stale_q[1]) || tod_step;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Head pipeline entry
   // ---------------------------------------------------------------------------
@@ -199,10 +218,12 @@ module vhq_shaper_wheel
       insert_valid  = 1'b1;
       insert_filing = buffer_q[buffer_pick];
       insert_refile = 1'b0;
+      insert_stale  = buffer_stale_q[buffer_pick];
     end else begin
       insert_valid  = walk_insert_take;
       insert_filing = walk_insert;
       insert_refile = walk_insert_refile;
+      insert_stale  = 1'b0;
     end
     insert_elem     = elem_of(insert_filing.kind, insert_filing.node);
     insert_merged   = insert_valid && !insert_refile && pending_code[insert_elem];
@@ -227,6 +248,12 @@ module vhq_shaper_wheel
     end
   end
 
+  // A walk more than a turn behind restarts one turn behind the time of day,
+  // which still visits every slot once. A step that the compare cannot show
+  // does the same.
+  assign walk_lag   = now_slot_q - cursor_q;
+  assign cursor_far = tod_step || (!walk_lag[DUE_W-1] && (walk_lag >= DUE_W'(SLOTS)));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
@@ -234,6 +261,8 @@ module vhq_shaper_wheel
     end else if (!started_q) begin
       started_q <= head_init_done && elem_init_done;
       cursor_q  <= now_slot_q;
+    end else if (cursor_far) begin
+      cursor_q <= now_slot_q - DUE_W'(SLOTS - 1);
     end else if (detach_take) begin
       cursor_q <= cursor_q + 1'b1;
     end
@@ -341,10 +370,13 @@ module vhq_shaper_wheel
   // committed tier and files nothing. The committed slot is compared with
   // the time of day rather than the walk, because a walk that runs behind
   // would otherwise return the node as excess and re-key it moments later.
-  assign walk_due = !due_before(walk_slot_q, walk_row_q.filing.due);
-  assign walk_later_due = walk_row_q.filing.later_valid && due_before(
+  // A node filed before a step that the compares cannot show is due, with
+  // its committed tokens back.
+  assign walk_stale = tod_step || stale_code[walk_elem_q];
+  assign walk_due = walk_stale || !due_before(walk_slot_q, walk_row_q.filing.due);
+  assign walk_later_due = walk_row_q.filing.later_valid && (walk_stale || due_before(
       walk_row_q.filing.later_due, now_slot_q
-  );
+  ));
   assign walk_need_insert = !walk_due || (walk_row_q.filing.later_valid && !walk_later_due);
 
   // The committed filing that follows a return waits until the return is
@@ -471,6 +503,22 @@ module vhq_shaper_wheel
     end
   end
 
+  // Every node on the wheel at a step is stale until it is filed again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else if (tod_step) begin
+      stale_q <= '1;
+    end else begin
+      for (int elem = 0; elem < ELEMS; elem++) begin
+        if (entry_valid && !entry_op.detach && !insert_refile &&
+            (insert_elem == ELEM_W'(elem))) begin
+          stale_q[elem] <= insert_stale;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filed_count_q    <= '0;
@@ -498,7 +546,7 @@ module vhq_shaper_wheel
   assign refiled_count = refiled_count_q;
   assign merged_count = merged_count_q;
   assign cursor_index = WHEEL_INDEX_W'(cursor_q[INDEX_W-1:0]);
-  assign cursor_lag = now_slot_q - cursor_q;
+  assign cursor_lag = walk_lag;
 
   // ---------------------------------------------------------------------------
   // RAM errors
