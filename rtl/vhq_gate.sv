@@ -88,6 +88,7 @@ module vhq_gate
   logic                                                   win_valid;
   logic         [       PORT_IDX_W-1:0]                   win_port;
   win_update_t                                            win_update;
+  logic                                                   win_clear_all;
   logic         [       PORT_IDX_W-1:0]                   query_port;
   logic         [          CLASSES-1:0]                   query_gates;
   logic                                                   query_stall;
@@ -381,6 +382,7 @@ module vhq_gate
       .query_gates          (query_gates),
       .query_stall          (query_stall),
       .wire_time_q          (wire_time_q),
+      .win_clear_all        (win_clear_all),
       .list_state_q         (list_state_q),
       .walk_bank_q          (walk_bank_q),
       .wire_bank_q          (wire_bank_q),
@@ -407,6 +409,7 @@ module vhq_gate
       .win_valid       (win_valid),
       .win_port        (win_port),
       .win_update      (win_update),
+      .win_clear_all   (win_clear_all),
       .query_port      (query_port),
       .query_gates     (query_gates),
       .query_stall     (query_stall),

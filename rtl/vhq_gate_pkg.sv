@@ -18,6 +18,11 @@ package vhq_gate_pkg;
   localparam int unsigned GTIME_W = 32;
   localparam int unsigned HORIZON_W = 30;
 
+  // A forward step of the time of day by 2^STEP_NS_LOG ns or more between two
+  // cycles clears every window and moves each running list to its place
+  // in the cycle that holds the new time.
+  localparam int unsigned STEP_NS_LOG = 16;
+
   typedef struct packed {
     logic [INTERVAL_W-1:0] interval;
     logic [CLASSES-1:0]    gates;

@@ -37,6 +37,7 @@ module vhq_gate_walk
     output logic         [   CLASSES-1:0]                 query_gates,
     input  logic                                          query_stall,
     input  logic         [ NUM_PORTS-1:0][   GTIME_W-1:0] wire_time_q,
+    output logic                                          win_clear_all,
     // status
     output list_state_e  [ NUM_PORTS-1:0]                 list_state_q,
     output logic         [ NUM_PORTS-1:0]                 walk_bank_q,
@@ -151,6 +152,21 @@ module vhq_gate_walk
   logic                                            horizon_carry_q;
   logic         [      HALF_W-1:0]                 tod_hi_delay_q;
   logic         [       TOD_W-1:0]                 horizon_end_q;
+  logic         [       TOD_W-1:0]                 tod_prev_q;
+  logic         [             1:0]                 tod_seen_q;
+  logic                                            tod_step_q;
+
+  // lists moved after a step
+  logic         [   NUM_PORTS-1:0]                 port_running;
+  logic         [   NUM_PORTS-1:0]                 resync_busy;
+  logic                                            resync_done;
+  logic         [  PORT_IDX_W-1:0]                 resync_port;
+  logic                                            resync_move;
+  logic                                            resync_taken;
+  logic         [       TOD_W-1:0]                 resync_start;
+  logic         [       TOD_W-1:0]                 resync_end;
+  logic         [   NUM_PORTS-1:0]                 catch_up_q;
+  logic                                            visit_live;
 
   list_state_e  [   NUM_PORTS-1:0]                 state_q;
   logic         [   NUM_PORTS-1:0]                 pending_q;
@@ -226,13 +242,53 @@ module vhq_gate_walk
       horizon_carry_q <= 1'b0;
       tod_hi_delay_q  <= '0;
       horizon_end_q   <= '0;
+      tod_prev_q      <= '0;
+      tod_seen_q      <= '0;
+      tod_step_q      <= 1'b0;
     end else begin
       tod_q                           <= tod_ns;
       {horizon_carry_q, horizon_lo_q} <= {1'b0, tod_q[HALF_W-1:0]} + (HALF_W + 1)'(horizon_ns);
       tod_hi_delay_q                  <= tod_q[TOD_W-1:HALF_W];
       horizon_end_q                   <= {tod_hi_delay_q + HALF_W'(horizon_carry_q), horizon_lo_q};
+      tod_prev_q                      <= tod_q;
+      tod_seen_q                      <= {tod_seen_q[0], 1'b1};
+      tod_step_q                      <= tod_seen_q[1] && (|((tod_q - tod_prev_q) >> STEP_NS_LOG));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lists after a step of the time of day
+  // ---------------------------------------------------------------------------
+  // The windows of every port are cleared in the step's cycle, and visits to
+  // a running list are void until the list has been moved to the cycle that
+  // holds the new time. The walker then files the entries of that cycle from
+  // its start, and those that have already ended are not reported late.
+
+  assign win_clear_all = tod_step_q;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_running
+    assign port_running[port] = (state_q[port] == LIST_RUN);
+  end
+
+  vhq_gate_resync #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_resync (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tod_step     (tod_step_q),
+      .tod_q        (tod_q),
+      .port_running (port_running),
+      .cycle_start_q(cycle_start_q),
+      .run_cycle_q  (run_cycle_q),
+      .take_time_q  (take_time_q),
+      .resync_busy  (resync_busy),
+      .resync_done  (resync_done),
+      .resync_port  (resync_port),
+      .resync_move  (resync_move),
+      .resync_taken (resync_taken),
+      .resync_start (resync_start),
+      .resync_end   (resync_end)
+  );
 
   // ---------------------------------------------------------------------------
   // Visit slots
@@ -462,6 +518,8 @@ module vhq_gate_walk
       visit_d_q.end_time[GTIME_W-1:STAMP_HALF_W] - 1'b1;
   assign decide_late = late_lo_borrow ? !late_hi_borrow[STAMP_HALF_W-1] : !late_hi[STAMP_HALF_W-1];
 
+  assign visit_live = visit_d_q.valid && !tod_step_q && !resync_busy[visit_d_q.port];
+
   always_comb begin
     decide_halt    = 1'b0;
     decide_take    = 1'b0;
@@ -471,7 +529,7 @@ module vhq_gate_walk
     decide_swap    = 1'b0;
     win_update     = '0;
 
-    if (visit_d_q.valid) begin
+    if (visit_live) begin
       unique case (visit_d_q.state)
         LIST_RUN: begin
           if (visit_d_q.uncorrectable) begin
@@ -544,9 +602,9 @@ module vhq_gate_walk
         (shadow[port].length <= LIST_LEN_W'(GATE_ENTRIES)) && (shadow[port].cycle_time != '0);
     assign request_ok[port] = change_request[port] && !change_pending[port] && shadow_ok;
     assign request_bad[port] = change_request[port] && !change_pending[port] && !shadow_ok;
-    assign wire_take[port] = take_valid_q[port] && stamp_not_after(
+    assign wire_take[port] = take_valid_q[port] && (stamp_not_after(
         take_time_q[port][GTIME_W-1:0], wire_time_q[port]
-    );
+    ) || (resync_done && resync_taken && (resync_port == PORT_IDX_W'(port))));
     assign change_pending[port] = pending_q[port] || take_valid_q[port];
   end
 
@@ -556,8 +614,10 @@ module vhq_gate_walk
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic here;
+    logic moved;
 
-    assign here = visit_d_q.valid && (visit_d_q.port == PORT_IDX_W'(port));
+    assign here  = visit_live && (visit_d_q.port == PORT_IDX_W'(port));
+    assign moved = resync_done && resync_move && (resync_port == PORT_IDX_W'(port));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -574,6 +634,7 @@ module vhq_gate_walk
         cycle_start_q[port] <= '0;
         cycle_end_q[port]   <= '0;
         late_q[port]        <= 1'b0;
+        catch_up_q[port]    <= 1'b0;
       end else begin
         if (request_ok[port]) begin
           pending_q[port] <= 1'b1;
@@ -591,7 +652,12 @@ module vhq_gate_walk
           wire_bank_q[port] <= walk_bank_q[port];
         end
 
-        if (here && decide_halt) begin
+        if (moved) begin
+          entry_q[port]       <= '0;
+          offset_q[port]      <= '0;
+          cycle_start_q[port] <= resync_start;
+          cycle_end_q[port]   <= resync_end;
+        end else if (here && decide_halt) begin
           state_q[port] <= LIST_HALT;
         end else if (here && decide_take) begin
           state_q[port]                 <= LIST_RUN;
@@ -621,14 +687,20 @@ module vhq_gate_walk
           end
         end
 
-        if (end_hi_valid_q && (end_hi_port_q == PORT_IDX_W'(port))) begin
+        if (end_hi_valid_q && (end_hi_port_q == PORT_IDX_W'(port)) && !moved) begin
           cycle_end_q[port][TOD_W-1:HALF_W] <= end_hi_base_q + HALF_W'(end_hi_carry_q);
         end
 
-        if (here && decide_entry && decide_advance && decide_late) begin
+        if (here && decide_entry && decide_advance && decide_late && !catch_up_q[port]) begin
           late_q[port] <= 1'b1;
         end else if (late_clear[port]) begin
           late_q[port] <= 1'b0;
+        end
+
+        if (resync_done && (resync_port == PORT_IDX_W'(port))) begin
+          catch_up_q[port] <= 1'b1;
+        end else if (here && decide_entry && decide_advance && !decide_late) begin
+          catch_up_q[port] <= 1'b0;
         end
       end
     end
@@ -663,7 +735,8 @@ module vhq_gate_walk
       decide_err_rec.cause = ERR_GATE_LIST;
       decide_err_rec.ram   = GATE_RAM_PORT;
       decide_err_rec.index = QUEUE_W'({PORT_W'(visit_d_q.port), ENTRY_W'(0)});
-    end else if (decide_entry && decide_advance && decide_late && !late_q[visit_d_q.port]) begin
+    end else if (decide_entry && decide_advance && decide_late && !late_q[visit_d_q.port] &&
+                 !catch_up_q[visit_d_q.port]) begin
       decide_err_rec.cause = ERR_GATE_LATE;
     end else if (visit_d_q.corrected) begin
       decide_err_rec.cause = ERR_RAM_CORRECTED;

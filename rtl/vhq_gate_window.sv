@@ -20,6 +20,7 @@ module vhq_gate_window
     input  logic                                            win_valid,
     input  logic         [PORT_IDX_W-1:0]                   win_port,
     input  win_update_t                                     win_update,
+    input  logic                                            win_clear_all,
     input  logic         [PORT_IDX_W-1:0]                   query_port,
     input  logic         [   CLASSES-1:0]                   query_gates,
     output logic                                            query_stall,
@@ -260,6 +261,10 @@ module vhq_gate_window
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slots
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        first_q[port]     <= '0;
+        second_q[port]    <= '0;
+        tail_open_q[port] <= '0;
+      end else if (win_clear_all) begin
         first_q[port]     <= '0;
         second_q[port]    <= '0;
         tail_open_q[port] <= '0;

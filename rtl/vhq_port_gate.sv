@@ -145,6 +145,38 @@ module vhq_port_gate
     end
   end
 
+  // A step of the time of day by FIT_LIFE_NS or more in one cycle would let
+  // an age wrap, so every pass and armed command is dropped in the cycle
+  // the age compares first see it. Answers to checks asked before the step
+  // arrive up to JUMP_VOID_CYCLES later and pass nothing.
+  localparam int unsigned JUMP_VOID_CYCLES = 6;
+
+  logic [                   TOD_W-1:0] tod_full_q;
+  logic [                   TOD_W-1:0] tod_prev_q;
+  logic                                tod_jump_q;
+  logic [$clog2(JUMP_VOID_CYCLES)-1:0] jump_void_q;
+  logic                                jump_void;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tod_full_q  <= '0;
+      tod_prev_q  <= '0;
+      tod_jump_q  <= 1'b0;
+      jump_void_q <= '0;
+    end else begin
+      tod_full_q <= tod_ns;
+      tod_prev_q <= tod_full_q;
+      tod_jump_q <= (tod_full_q - tod_prev_q) >= TOD_W'(FIT_LIFE_NS);
+      if (tod_jump_q) begin
+        jump_void_q <= ($clog2(JUMP_VOID_CYCLES))'(JUMP_VOID_CYCLES - 1);
+      end else if (jump_void_q != '0) begin
+        jump_void_q <= jump_void_q - 1'b1;
+      end
+    end
+  end
+
+  assign jump_void = tod_jump_q || (jump_void_q != '0);
+
   // ---------------------------------------------------------------------------
   // Request arbiter
   // ---------------------------------------------------------------------------
@@ -280,8 +312,8 @@ module vhq_port_gate
         end else if (arm_lock[p]) begin
           fit_state_q[p] <= FIT_ARMED;
         end else if (answer_port[p]) begin
-          fit_state_q[p] <= (gate_port_fit && cand_match[p] && !fit_arming_q[p]) ? FIT_PASS :
-                                                                                   FIT_IDLE;
+          fit_state_q[p] <= (gate_port_fit && cand_match[p] && !fit_arming_q[p] && !jump_void) ?
+              FIT_PASS : FIT_IDLE;
         end else if ((fit_state_q[p] == FIT_PASS) &&
                      (!cand_match[p] || pass_lost[p] || decide_port[p])) begin
           fit_state_q[p] <= FIT_IDLE;
@@ -330,7 +362,7 @@ module vhq_port_gate
         fit_pass_seen_q[p] <= fit_state_q[p] == FIT_PASS;
         fit_age_q[p] <= tod_low_q[AGE_W-1:0] - fit_tod_q[p];
         fit_same_q[p] <= gate_port_close_time[p][fit_head_q[p].cls] == fit_close_q[p];
-        fit_pass_q[p] <= (fit_state_q[p] == FIT_PASS) && fit_same_q[p] &&
+        fit_pass_q[p] <= (fit_state_q[p] == FIT_PASS) && fit_same_q[p] && !tod_jump_q &&
                          (fit_age_q[p] < AGE_W'(FIT_LIFE_NS));
       end
     end
@@ -444,9 +476,9 @@ module vhq_port_gate
           room_tod_q[p]   <= tod_low[AGE_W-1:0];
         end else if (room_answer[p]) begin
           room_wait_q[p] <= 1'b0;
-          room_pass_q[p] <= gate_port_fit && gate_gated_q[p];
+          room_pass_q[p] <= gate_port_fit && gate_gated_q[p] && !jump_void;
           room_fail_q[p] <= !gate_port_fit && gate_gated_q[p];
-        end else if (!gate_gated_q[p]) begin
+        end else if (!gate_gated_q[p] || tod_jump_q) begin
           room_pass_q[p] <= 1'b0;
           room_fail_q[p] <= 1'b0;
         end
@@ -522,7 +554,7 @@ module vhq_port_gate
         arm_cfg_same_q[p] <= (reconf_port_cfg[active_bank][p].rate == fit_rate_q[p]) &&
                              (reconf_port_cfg[active_bank][p].tx_latency_ns == fit_latency_q[p]);
 
-        keep = gate_gated_q[p] && arm_window_same_q[p] && arm_cfg_same_q[p] &&
+        keep = gate_gated_q[p] && arm_window_same_q[p] && arm_cfg_same_q[p] && !tod_jump_q &&
             !stamp_before(arm_late_time_q[p], tod_low_q);
         due = stamp_not_after(arm_fire_time_q[p], tod_low_q);
         stopped = pfc_pause_q[p][fit_head_q[p].cls] || port_xoff[p];
@@ -611,9 +643,5 @@ module vhq_port_gate
       end
     end
   end
-
-  logic unused_tod;
-
-  assign unused_tod = ^tod_ns[TOD_W-1:GTIME_W];
 
 endmodule

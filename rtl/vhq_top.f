@@ -71,6 +71,7 @@ rtl/vhq_ind_route.sv
 rtl/vhq_csr.sv
 rtl/vhq_gate_pkg.sv
 rtl/vhq_gate_window.sv
+rtl/vhq_gate_resync.sv
 rtl/vhq_gate_walk.sv
 rtl/vhq_gate_fit.sv
 rtl/vhq_gate.sv

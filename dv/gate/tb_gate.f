@@ -8,6 +8,7 @@ rtl/vhq_ram_array.sv
 rtl/vhq_ram_1r1w.sv
 rtl/vhq_gate_pkg.sv
 rtl/vhq_gate_window.sv
+rtl/vhq_gate_resync.sv
 rtl/vhq_gate_walk.sv
 rtl/vhq_gate_fit.sv
 rtl/vhq_gate.sv
