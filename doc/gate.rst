@@ -37,6 +37,7 @@ Module                 Contents
 =====================  ======================================================
 ``vhq_gate``           unit registers, indirect tables, list RAMs
 ``vhq_gate_walk``      visit slots, walker pipeline, takeover, error records
+``vhq_gate_resync``    cycle position of running lists after a time step
 ``vhq_gate_window``    window slots, open mask, lead announcement
 ``vhq_gate_fit``       pipelined fit check
 ``vhq_gate_pkg``       entry, window and register definitions
@@ -145,6 +146,28 @@ never opens outside a window of the list, and a known close is never later
 than the list's close. The walker catches up when the list allows it. A list
 whose entries are all shorter than a round (for example 256 entries of 1 ns)
 stays late, and its gates open only for windows the walker reaches in time.
+
+A forward step of ``tod_ns`` by 2^16 ns or more between two cycles is found
+on all 64 bits. It clears the window slots of every port, so every gate of a
+running list closes, and each running list is then moved to the cycle that
+holds the new time of day. The ports are moved one at a time by
+``vhq_gate_resync``, which finds the remainder of the time since the list's
+cycle start by its cycle time one bit per cycle (73 cycles a port, 2.7 µs
+for 16 ports). The walker then files the entries of that cycle from its
+start, and entries that have already ended at the wire are not reported as
+``GATE_LATE``. A list whose cycle has not started keeps its position. A
+change requested before the step takes over at the first cycle boundary that
+the walker reaches after it, and a takeover time that the step passed is
+taken at once. A smaller step leaves the windows in place, and the walker
+catches up as after falling behind.
+
+With two gated ports, a list of four entries in a 9.7 µs cycle and steps of
+1 ms, 3 ms and 2.5 s, the gates were open and decided on again at most 246
+cycles (579 ns) after each step, no ``GATE_LATE`` record was raised, and
+``GATE_OPEN`` differed from the list only while the lists were being moved
+(``make run-top_tod_step_gate.1``). A window that a step lands in, or that
+opens in those cycles, therefore starts later than the 8 cycles of the
+interface specification (Section 4.8), and the test stays listed as failing.
 
 1.5 Windows, open mask and lead
 ===============================

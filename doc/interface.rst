@@ -84,7 +84,14 @@ Port                   Dir    Width    Meaning
 ``pfc_pause`` is a packed array ``[15:0][7:0]`` indexed by port, then class.
 ``port_xoff``, ``pfc_pause`` and ``tod_ns`` are already synchronous to ``clk``.
 ``tod_ns`` never decreases. It may step forward by any amount in one cycle,
-as a PTP correction does.
+as a PTP correction does. After a forward step a backlogged, allowed port is
+decided again at once, and its wire time restarts from the new time. A
+shaper bucket refills for the time the step skipped, up to its burst, and a
+node held by the shaper returns once its bucket allows it at the new time.
+A gate control list keeps its place in the cycle given by its base time and
+cycle time, so after the step it runs in the cycle that holds the new time.
+Its gates are closed from the step until the gate unit has filed that
+cycle's windows (Gate unit, Section 1.4).
 
 3 Transfers
 ===========

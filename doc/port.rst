@@ -359,6 +359,13 @@ a new check. A gated port is ready only when its paced wire time has reached
 the time of day, since a frame decided inside the lead window would start
 after the time that was checked.
 
+The age of a pass is kept in 8 bits, which a forward step of ``tod_ns``
+could wrap. A step of 32 ns or more between two cycles is therefore found on
+all 64 bits and drops every head pass, room pass and armed command, and the
+answers that arrive in the next six cycles, which were asked before the step,
+pass nothing. A refused answer still blocks its head, because a later start
+has no more room in the same window.
+
 Inside a long window the check of each head would sit in the head-choice
 loop, about 10 cycles from a new candidate to its pass. A gated port
 therefore also keeps a window-room check: the longest frame (``LEN_MAX``,

@@ -98,7 +98,17 @@ can get there.
 
 A bucket left idle falls behind the time of day. The unit refreshes every
 row to max(TAT, t) in a background sweep (one row every 64 cycles, 2,048
-subscriber rows in 0.31 ms), so no row ever falls 2^31 ns behind.
+subscriber rows in 0.31 ms), so no row ever falls 2^31 ns behind while the
+time of day counts.
+
+A forward step of ``tod_ns`` by 0x7000_0000 ns (1.88 s) or more between two
+cycles is found on all 64 bits. No bucket runs that far ahead, so after such
+a step every bucket is full. A flop per row marks every bucket row at the
+step, and a marked row is read as the time of day until it is written
+again. An operation carries an epoch bit, so a result formed before the step
+is not forwarded to a later operation and leaves its row marked. A smaller
+step keeps every compare valid, provided the steps within one sweep (0.31
+ms) add up to less than 2^31 ns less one sweep.
 
 For a shaped subscriber to reach its rate exactly, its burst must cover one
 maximum frame plus what arrives during a late return, which is the rate
@@ -241,7 +251,15 @@ due slot, apart from ``shaper_many_returns``, which holds returns back.
 Charge filings take the list pipeline before the walk, so charges never
 wait. Under a long run of charges that file two nodes each, the walk falls
 behind the time of day, which ``SHAPER_WHEEL_LAG`` shows, and catches up at
-about four cycles per empty slot.
+about four cycles per empty slot. A walk that falls a whole turn behind,
+for example after a forward step of ``tod_ns``, restarts one turn behind the
+time of day, which still visits every slot once, so it is never more than
+one turn (about 10 µs of walking) from the time of day. At a step that the
+bucket compares cannot show (0x7000_0000 ns or more, Section 1.2) every node
+on the wheel is marked, and a marked node is returned in the committed tier
+when its slot is walked, because every bucket is full after such a step.
+Filings of charges that entered the pipeline before the step are marked as
+well.
 
 1.6 Profiles and banks
 ======================
