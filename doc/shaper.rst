@@ -251,15 +251,16 @@ due slot, apart from ``shaper_many_returns``, which holds returns back.
 Charge filings take the list pipeline before the walk, so charges never
 wait. Under a long run of charges that file two nodes each, the walk falls
 behind the time of day, which ``SHAPER_WHEEL_LAG`` shows, and catches up at
-about four cycles per empty slot. A walk that falls a whole turn behind,
-for example after a forward step of ``tod_ns``, restarts one turn behind the
-time of day, which still visits every slot once, so it is never more than
-one turn (about 10 µs of walking) from the time of day. At a step that the
-bucket compares cannot show (0x7000_0000 ns or more, Section 1.2) every node
-on the wheel is marked, and a marked node is returned in the committed tier
-when its slot is walked, because every bucket is full after such a step.
-Filings of charges that entered the pipeline before the step are marked as
-well.
+about four cycles per empty slot. A walk that falls two turns behind, for
+example after a forward step of ``tod_ns``, restarts at the slot it was
+about to walk, taken between one and two turns behind the time of day. It
+then walks the slots of the nodes due soonest first and every slot within
+one turn (about 10 µs), and ``SHAPER_WHEEL_LAG`` stays below 2,048. At a
+step that the bucket compares cannot show (0x7000_0000 ns or more, Section
+1.2) every node on the wheel is marked, and a marked node is returned in
+the committed tier when its slot is walked, because every bucket is full
+after such a step. Filings of charges that entered the pipeline before the
+step are marked as well.
 
 1.6 Profiles and banks
 ======================

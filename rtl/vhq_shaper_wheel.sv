@@ -89,6 +89,7 @@ module vhq_shaper_wheel
   logic           [    DUE_W-1:0] cursor_q;
   logic           [    DUE_W-1:0] walk_lag;
   logic                           cursor_far;
+  logic           [    DUE_W-1:0] cursor_restart;
   logic                           walk_insert_valid;
   wheel_filing_t                  walk_insert;
   logic                           walk_insert_refile;
@@ -248,11 +249,13 @@ module vhq_shaper_wheel
     end
   end
 
-  // A walk more than a turn behind restarts one turn behind the time of day,
-  // which still visits every slot once. A step that the compare cannot show
-  // does the same.
-  assign walk_lag   = now_slot_q - cursor_q;
-  assign cursor_far = tod_step || (!walk_lag[DUE_W-1] && (walk_lag >= DUE_W'(SLOTS)));
+  // A walk two turns behind restarts at the slot it was about to walk, taken
+  // between one and two turns behind the time of day. It then visits every
+  // slot once in its first turn, and the nodes due soonest first. A step
+  // that the compare cannot show does the same.
+  assign walk_lag = now_slot_q - cursor_q;
+  assign cursor_far = tod_step || (!walk_lag[DUE_W-1] && (walk_lag >= DUE_W'(2 * SLOTS)));
+  assign cursor_restart = now_slot_q - DUE_W'(walk_lag[INDEX_W-1:0]) - DUE_W'(SLOTS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,7 +265,7 @@ module vhq_shaper_wheel
       started_q <= head_init_done && elem_init_done;
       cursor_q  <= now_slot_q;
     end else if (cursor_far) begin
-      cursor_q <= now_slot_q - DUE_W'(SLOTS - 1);
+      cursor_q <= cursor_restart;
     end else if (detach_take) begin
       cursor_q <= cursor_q + 1'b1;
     end
