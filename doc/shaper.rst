@@ -262,6 +262,12 @@ the committed tier when its slot is walked, because every bucket is full
 after such a step. Filings of charges that entered the pipeline before the
 step are marked as well.
 
+With the use case 4 set-up, every shaped subscriber that was being served
+before the steps was commanded again within 353 cycles of forward steps of
+1 ms, 3 ms and 2.5 s (``make run-top_tod_step_shaper.1``). The test fails,
+because subscriber 7 of the shaped WF2Q+ group is not commanded again from
+about cycle 91,400, before the first step (README, known issues).
+
 1.6 Profiles and banks
 ======================
 
