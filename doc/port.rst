@@ -179,8 +179,9 @@ than any lead a port can hold, so it marks every port as behind the time of
 day. A marked port is open, starts its next frame at the time of day and is
 pulled up or held at the floor in the next cycles. Every port is decided
 again at once after a step of any size (``make run-port_tod_step.1``, within
-13 cycles after steps of 1 ms, 3 ms and 2.5 s). Smaller steps keep the
-compare valid when they are at least four cycles apart.
+13 cycles after steps of 1 ms, 3 ms and 2.5 s, and ``make
+run-top_tod_step.1``, within 15 cycles through the top level). Smaller steps
+keep the compare valid when they are at least four cycles apart.
 
 The byte times are listed below.
 
@@ -357,6 +358,13 @@ close of its class is unchanged. An expired pass sends the candidate back for
 a new check. A gated port is ready only when its paced wire time has reached
 the time of day, since a frame decided inside the lead window would start
 after the time that was checked.
+
+The age of a pass is kept in 8 bits, which a forward step of ``tod_ns``
+could wrap. A step of 32 ns or more between two cycles is therefore found on
+all 64 bits and drops every head pass, room pass and armed command, and the
+answers that arrive in the next six cycles, which were asked before the step,
+pass nothing. A refused answer still blocks its head, because a later start
+has no more room in the same window.
 
 Inside a long window the check of each head would sit in the head-choice
 loop, about 10 cycles from a new candidate to its pass. A gated port
