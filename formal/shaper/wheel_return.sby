@@ -8,7 +8,8 @@
 # every 7 cycles, which reaches slot 4 within the depth. A committed filing
 # marked to return at once is due in the slot before the current one. The
 # RAMs are the behavioural model of formal/common. That no node is lost is
-# not proved, because the depth does not reach the end of a late slot.
+# not proved, because the depth does not reach the end of a late slot. No
+# forward step of the time of day is driven (tod_step and file_stale low).
 
 [options]
 mode bmc
