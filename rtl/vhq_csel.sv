@@ -22,6 +22,8 @@ module vhq_csel
     output logic                                                           qtab_csel_event_ready,
     input  sub_event_t                                                     qtab_csel_event,
     input  queue_ahead_t               [  CLASSES-1:0]                     qtab_csel_ahead,
+    input  logic                                                           qtab_csel_look_valid,
+    input  look_fill_t                                                     qtab_csel_look,
     // served records of the head-choice loop
     input  logic                                                           port_csel_serve_valid,
     output logic                                                           port_csel_serve_ready,
@@ -336,6 +338,8 @@ module vhq_csel
       .look_init_done        (look_init_done),
       .view_take_sub         (qtab_csel_event.decide.sub),
       .view_take_ahead       (qtab_csel_ahead),
+      .look_fill_valid       (qtab_csel_look_valid),
+      .look_fill             (qtab_csel_look),
       .look_read             (grant_serve || grant_retry),
       .look_read_sub         (grant_retry ? retry_decide.sub : serve_head.sub),
       .look_write_valid      (look_write_valid),

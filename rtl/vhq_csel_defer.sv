@@ -44,6 +44,8 @@ module vhq_csel_defer
     output logic                                                    look_init_done,
     input  logic                       [    SUB_W-1:0]              view_take_sub,
     input  queue_ahead_t               [  CLASSES-1:0]              view_take_ahead,
+    input  logic                                                    look_fill_valid,
+    input  look_fill_t                                              look_fill,
     input  logic                                                    look_read,
     input  logic                       [    SUB_W-1:0]              look_read_sub,
     output logic                                                    look_write_valid,
@@ -434,6 +436,26 @@ module vhq_csel_defer
   logic                       look_rd_uncorrectable;
   queue_ahead_t               look_s1;
   logic                       look_usable_s1;
+  logic                       look_rd_en;
+  logic         [  SUB_W-1:0] look_rd_sub;
+  logic                       look_wr_en;
+  logic         [  SUB_W-1:0] look_wr_sub;
+  queue_ahead_t [CLASSES-1:0] look_wr_data;
+
+  // frame behind a lone head, merged into its row
+  logic                       fill_pending_q;
+  look_fill_t                 fill_q;
+  logic                       fill_stale_q;
+  logic                       fill_read;
+  logic                       fill_load;
+  logic                       merge_valid_q;
+  look_fill_t                 merge_q;
+  logic                       merge_stale_q;
+  queue_ahead_t [CLASSES-1:0] merge_row;
+  logic                       fill_wr_q;
+  logic         [  SUB_W-1:0] fill_wr_sub_q;
+  queue_ahead_t [CLASSES-1:0] fill_wr_data_q;
+  logic                       fill_wr_go;
 
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
@@ -443,14 +465,14 @@ module vhq_csel_defer
   ) u_look (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_en           (look_read),
-      .rd_addr         (ROW_ADDR_W'(look_read_sub)),
+      .rd_en           (look_rd_en),
+      .rd_addr         (ROW_ADDR_W'(look_rd_sub)),
       .rd_data         (look_rd_data),
       .rd_corrected    (look_rd_corrected),
       .rd_uncorrectable(look_rd_uncorrectable),
-      .wr_en           (look_wr_q),
-      .wr_addr         (ROW_ADDR_W'(look_wr_sub_q)),
-      .wr_data         (look_wr_data_q),
+      .wr_en           (look_wr_en),
+      .wr_addr         (ROW_ADDR_W'(look_wr_sub)),
+      .wr_data         (look_wr_data),
       .init_done       (look_init_done),
       .scrub_report    (defer_scrub[1])
   );
@@ -470,6 +492,59 @@ module vhq_csel_defer
     end
   end
 
+  // A frame announced behind a lone head replaces its class in the row by a
+  // read in a cycle without a loop record and a write in a cycle without a
+  // view. It is dropped when a view of its subscriber is taken meanwhile or
+  // takes the write port, because the read row would then be older than the
+  // view. A newer announcement replaces one still waiting for its read.
+  assign fill_read = fill_pending_q && !fill_stale_q && !look_read &&
+      !(look_wr_q && (look_wr_sub_q == fill_q.sub));
+  assign fill_load = look_fill_valid && look_init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_pending_q <= 1'b0;
+      merge_valid_q  <= 1'b0;
+      fill_wr_q      <= 1'b0;
+    end else begin
+      fill_pending_q <= fill_load || (fill_pending_q && !fill_read && !fill_stale_q);
+      merge_valid_q <= fill_read;
+      fill_wr_q      <= merge_valid_q && !merge_stale_q && !look_rd_corrected &&
+          !look_rd_uncorrectable && !(view_take && (view_take_sub == merge_q.sub));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_load) begin
+      fill_q       <= look_fill;
+      fill_stale_q <= view_take && (view_take_sub == look_fill.sub);
+    end else if (view_take && (view_take_sub == fill_q.sub)) begin
+      fill_stale_q <= 1'b1;
+    end
+    if (fill_read) begin
+      merge_q       <= fill_q;
+      merge_stale_q <= view_take && (view_take_sub == fill_q.sub);
+    end
+    if (merge_valid_q) begin
+      fill_wr_sub_q  <= merge_q.sub;
+      fill_wr_data_q <= merge_row;
+    end
+  end
+
+  always_comb begin
+    merge_row              = look_rd_data;
+    merge_row[merge_q.cls] = merge_q.ahead;
+  end
+
+  assign fill_wr_go = fill_wr_q && !look_wr_q;
+  assign look_rd_en = look_read || fill_read;
+  assign look_rd_sub = look_read ? look_read_sub : fill_q.sub;
+  assign look_wr_en = look_wr_q || fill_wr_go;
+  assign look_wr_sub = look_wr_q ? look_wr_sub_q : fill_wr_sub_q;
+  assign look_wr_data = look_wr_q ? look_wr_data_q : fill_wr_data_q;
+
+  // A loop record may read a row in the cycle a merge writes it, because the
+  // row before the merge holds nothing untrue.
   assign look_write_valid = look_wr_q;
   assign look_write_sub = look_wr_sub_q;
   assign retry_writing = look_wr_q && (look_wr_sub_q == retry_decide.sub);
@@ -501,7 +576,7 @@ module vhq_csel_defer
   logic [SUB_W-1:0] look_hold_sub_q;
 
   assign list_error_now = load_pending_q && (next_rd_corrected || next_rd_uncorrectable);
-  assign look_error_now = loop_s1 && (look_rd_corrected || look_rd_uncorrectable);
+  assign look_error_now = (loop_s1 || merge_valid_q) && (look_rd_corrected || look_rd_uncorrectable);
   assign look_out = !list_error_now && (look_hold_q || look_error_now);
   assign look_lost = look_hold_q ? look_hold_lost_q : look_rd_uncorrectable;
 
@@ -515,7 +590,7 @@ module vhq_csel_defer
 
   always_ff @(posedge clk) begin
     if (look_error_now && (!look_hold_q || look_out)) begin
-      look_hold_sub_q  <= loop_decide_s1.sub;
+      look_hold_sub_q  <= merge_valid_q ? merge_q.sub : loop_decide_s1.sub;
       look_hold_lost_q <= look_rd_uncorrectable;
     end
   end
@@ -526,6 +601,6 @@ module vhq_csel_defer
   assign defer_rd_uncorrectable = list_error_now ? (load_pending_q && next_rd_uncorrectable) :
       (look_out && look_lost);
   assign defer_rd_sub = list_error_now ? load_sub_q :
-      (look_hold_q ? look_hold_sub_q : loop_decide_s1.sub);
+      (look_hold_q ? look_hold_sub_q : merge_valid_q ? merge_q.sub : loop_decide_s1.sub);
 
 endmodule

@@ -264,6 +264,14 @@ package vhq_pkg;
     queue_ahead_t [CLASSES-1:0] ahead;
   } sub_look_t;
 
+  // Queue table to class selector: the frame that an enqueue places behind a
+  // lone head, for the look-ahead of that class only
+  typedef struct packed {
+    logic [SUB_W-1:0]   sub;
+    logic [CLASS_W-1:0] cls;
+    queue_ahead_t       ahead;
+  } look_fill_t;
+
   // ---------------------------------------------------------------------------
   // Subscriber location
   // ---------------------------------------------------------------------------

@@ -36,6 +36,8 @@ module vhq_qtab
     input  logic                        qtab_csel_event_ready,
     output sub_event_t                  qtab_csel_event,
     output queue_ahead_t [ CLASSES-1:0] qtab_csel_ahead,
+    output logic                        qtab_csel_look_valid,
+    output look_fill_t                  qtab_csel_look,
     // registers
     input  logic         [   LEN_W-1:0] reconcile_length,
     input  logic         [CYCLES_W-1:0] rsp_timeout_cycles,
@@ -787,6 +789,7 @@ module vhq_qtab
       .enq_valid            (enq_s2),
       .enq_fill             (!count_overflow && (counts_selected.packets < PKTS_W'(HEAD_SLOTS))),
       .enq_activate         (!count_overflow && (counts_selected.packets == '0)),
+      .enq_second           (!count_overflow && (counts_selected.packets == PKTS_W'(1))),
       .enq_row              (op_s2_q.row),
       .enq_cls              (op_s2_q.cls),
       .enq_slot             (counts_selected.head_seq + SLOT_W'(counts_selected.packets)),
@@ -828,7 +831,9 @@ module vhq_qtab
       .qtab_csel_event_valid(qtab_csel_event_valid),
       .qtab_csel_event_ready(qtab_csel_event_ready),
       .qtab_csel_event      (qtab_csel_event),
-      .qtab_csel_ahead      (qtab_csel_ahead)
+      .qtab_csel_ahead      (qtab_csel_ahead),
+      .qtab_csel_look_valid (qtab_csel_look_valid),
+      .qtab_csel_look       (qtab_csel_look)
   );
 
   // ---------------------------------------------------------------------------

@@ -26,6 +26,7 @@ module vhq_qtab_event
     input  logic                                                    enq_valid,
     input  logic                                                    enq_fill,
     input  logic                                                    enq_activate,
+    input  logic                                                    enq_second,
     input  logic         [             ROW_W-1:0]                   enq_row,
     input  logic         [           CLASS_W-1:0]                   enq_cls,
     input  logic         [            SLOT_W-1:0]                   enq_slot,
@@ -73,13 +74,16 @@ module vhq_qtab_event
     output logic                                                    qtab_csel_event_valid,
     input  logic                                                    qtab_csel_event_ready,
     output sub_event_t                                              qtab_csel_event,
-    output queue_ahead_t [           CLASSES-1:0]                   qtab_csel_ahead
+    output queue_ahead_t [           CLASSES-1:0]                   qtab_csel_ahead,
+    output logic                                                    qtab_csel_look_valid,
+    output look_fill_t                                              qtab_csel_look
 );
 
   // Enqueue fill on its way to the head cache
   typedef struct packed {
     logic               fill;
     logic               activate;
+    logic               second;
     logic [ROW_W-1:0]   row;
     logic [CLASS_W-1:0] cls;
     logic [SLOT_W-1:0]  slot;
@@ -169,6 +173,7 @@ module vhq_qtab_event
       enq_s3_q <= '{
           fill: enq_fill,
           activate: enq_activate,
+          second: enq_second,
           row: enq_row,
           cls: enq_cls,
           slot: enq_slot,
@@ -438,6 +443,25 @@ module vhq_qtab_event
 
   assign qtab_csel_event = look_pop_data.base;
   assign qtab_csel_ahead = look_pop_data.ahead;
+
+  // ---------------------------------------------------------------------------
+  // Frame behind a lone head
+  // ---------------------------------------------------------------------------
+
+  // An enqueue behind a head that is alone in its queue gives the class
+  // selector that frame at once. Otherwise the first decision of every
+  // backlog waits for its own view, because no view has shown the frame.
+  always_comb begin
+    qtab_csel_look                       = '0;
+    qtab_csel_look.sub                   = SUB_W'(enq_s4_q.row);
+    qtab_csel_look.cls                   = enq_s4_q.cls;
+    qtab_csel_look.ahead.head_seq        = enq_s4_q.slot - SLOT_W'(1);
+    qtab_csel_look.ahead.inflight        = class_inflight[enq_s4_q.cls];
+    qtab_csel_look.ahead.ahead[0].valid  = 1'b1;
+    qtab_csel_look.ahead.ahead[0].length = clamp_length(enq_s4_q.length);
+  end
+
+  assign qtab_csel_look_valid = enq_fill_write && enq_s4_q.second;
 
   // An activation never comes in the cycle of a served record.
   assign event_push = push_served_q || activate_push;

@@ -129,6 +129,8 @@ module vhq_top
   logic                                                                 qtab_csel_event_ready;
   sub_event_t                                                           qtab_csel_event;
   queue_ahead_t                   [    CLASSES-1:0]                     qtab_csel_ahead;
+  logic                                                                 qtab_csel_look_valid;
+  look_fill_t                                                           qtab_csel_look;
   logic                                                                 port_csel_reselect_valid;
   logic                                                                 port_csel_reselect_ready;
   reselect_t                                                            port_csel_reselect;
@@ -339,6 +341,8 @@ module vhq_top
       .qtab_csel_event_ready (qtab_csel_event_ready),
       .qtab_csel_event       (qtab_csel_event),
       .qtab_csel_ahead       (qtab_csel_ahead),
+      .qtab_csel_look_valid  (qtab_csel_look_valid),
+      .qtab_csel_look        (qtab_csel_look),
       .reconcile_length      (reconcile_length),
       .rsp_timeout_cycles    (rsp_timeout_cycles),
       .integ_qtab_scrub_valid(integ_qtab_scrub_valid),
@@ -370,6 +374,8 @@ module vhq_top
       .qtab_csel_event_ready   (qtab_csel_event_ready),
       .qtab_csel_event         (qtab_csel_event),
       .qtab_csel_ahead         (qtab_csel_ahead),
+      .qtab_csel_look_valid    (qtab_csel_look_valid),
+      .qtab_csel_look          (qtab_csel_look),
       .port_csel_serve_valid   (port_csel_serve_valid),
       .port_csel_serve_ready   (port_csel_serve_ready),
       .port_csel_serve         (port_csel_serve),

@@ -89,6 +89,8 @@ module tb_csel;
       .qtab_csel_event_ready   (qtab_csel_event_ready),
       .qtab_csel_event         (qtab_csel_event),
       .qtab_csel_ahead         (qtab_csel_ahead),
+      .qtab_csel_look_valid    (1'b0),
+      .qtab_csel_look          ('0),
       .port_csel_serve_valid   (port_csel_serve_valid),
       .port_csel_serve_ready   (port_csel_serve_ready),
       .port_csel_serve         (port_csel_serve),

@@ -92,6 +92,8 @@ module tb_qtab;
   logic                        event_ready;
   sub_event_t                  event_data;
   queue_ahead_t [ CLASSES-1:0] event_ahead;
+  logic                        look_valid;
+  look_fill_t                  look_fill;
   logic         [   LEN_W-1:0] reconcile_length;
   logic         [CYCLES_W-1:0] rsp_timeout_cycles;
   logic                        scrub_valid;
@@ -130,6 +132,8 @@ module tb_qtab;
       .qtab_csel_event_ready (event_ready),
       .qtab_csel_event       (event_data),
       .qtab_csel_ahead       (event_ahead),
+      .qtab_csel_look_valid  (look_valid),
+      .qtab_csel_look        (look_fill),
       .reconcile_length      (reconcile_length),
       .rsp_timeout_cycles    (rsp_timeout_cycles),
       .integ_qtab_scrub_valid(scrub_valid),
