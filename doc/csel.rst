@@ -197,6 +197,18 @@ served head as the next head of the class when all of the following hold:
 * the view shows at most two dequeues of the queue in flight;
 * the look-ahead row has no uncorrectable error.
 
+The queue table also announces every frame enqueued behind a head that is
+alone in its queue (``qtab_csel_look``). The announcement replaces its class
+in the subscriber's look-ahead row, so the first decision of a backlog, which
+no view has preceded, proceeds as well. It reads the row in a cycle without a
+loop record and writes it two cycles later in a cycle without a view. It is
+dropped when a view of the same subscriber is taken before the write, when a
+view takes the write port in that cycle, or when its read finds an error,
+and a later announcement replaces one that waits for its read. The row then
+never holds an announcement older than a view of its subscriber. A loop
+record may read the row in the cycle the announcement is written, since the
+older row holds nothing untrue.
+
 A record that proceeds is applied as a served record whose view holds that
 frame for its class, and its view later only refreshes the look-ahead. Any
 other record parks in one of four slots and keeps its output-queue entry. A

@@ -25,6 +25,8 @@ Stream                  From            To           Payload and meaning
                                                      head
 ``qtab_csel_event``     vhq_qtab        vhq_csel     ``sub_event_t``, served row view or
                                                      activation
+``qtab_csel_look``      vhq_qtab        vhq_csel     ``look_fill_t``, frame enqueued
+                                                     behind a lone head, no handshake
 ``port_csel_reselect``  vhq_port        vhq_csel     ``reselect_t``, re-head a blocked
                                                      subscriber
 ``csel_dwrr_head``      vhq_csel        vhq_dwrr     ``sub_head_t``, subscriber head and stamps
@@ -198,6 +200,8 @@ first, which are left out below.
      output logic                                   qtab_csel_event_ready,
      input  sub_event_t                             qtab_csel_event,
      input  queue_ahead_t [CLASSES-1:0]             qtab_csel_ahead,
+     input  logic                                   qtab_csel_look_valid,
+     input  look_fill_t                             qtab_csel_look,
      // served records of the head-choice loop
      input  logic                                   port_csel_serve_valid,
      output logic                                   port_csel_serve_ready,

@@ -234,6 +234,15 @@ to its read, and for a tracker fill, with the filling entry included), and
 its ``ahead`` frames are all invalid, because it reads no
 head-cache row. Every other class of an activation is zero.
 
+An enqueue that finds exactly one frame in its queue and is written into the
+head cache also drives ``qtab_csel_look_valid`` for one cycle, in its fill
+cycle, outside the event FIFO. ``qtab_csel_look`` (a ``look_fill_t``) then
+carries the subscriber, the class and one ``queue_ahead_t`` whose
+``head_seq`` is the frame number of the queue's head, whose ``inflight`` is
+counted as for an enqueue activation, and whose ``ahead[0]`` is the enqueued
+frame with its length clamped. The class selector therefore knows the frame
+behind a new head before any view has shown it.
+
 1.4 Outstanding-dequeue tracker
 ===============================
 

@@ -370,6 +370,13 @@ cycles. At P = 11.4 this is 21 cycles, so responses of 22 to 24 cycles, which
 the queue-manager protocol allows, make a single queue that holds a 25 Gb/s
 port of 64-byte frames wait for its own view every other frame.
 
+A frame enqueued behind a head that is alone in its queue needs no view. The
+enqueue announces it in the cycle of its head-cache fill, and the class
+selector writes it into the look-ahead row at least three cycles later
+(class selector datasheet, Section 1.5). The first decision of a backlog
+therefore proceeds in stage 1 when the second frame was enqueued at least
+that long before it.
+
 3 Full build
 ============
 
