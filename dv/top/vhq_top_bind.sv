@@ -95,3 +95,5 @@ bind vhq_top vhq_slot_mon #(
     .dwrr_head_valid     (csel_dwrr_head_valid),
     .dwrr_head_ready     (csel_dwrr_head_ready)
 );
+
+bind vhq_reconf_park vhq_reconf_park_chk u_park_chk (.*);

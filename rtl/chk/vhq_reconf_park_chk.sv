@@ -1,0 +1,56 @@
+// =============================================================================
+// vhq_reconf_park_chk.sv
+// Parked activation assertions
+// =============================================================================
+
+module vhq_reconf_park_chk
+  import vhq_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input logic      park_route_park,
+    input logic      park_route_valid,
+    input logic      park_route_ready,
+    input sub_head_t park_route_head,
+    input logic      park_backlog_valid,
+    input logic      park_backlog_ready,
+    input logic      park_reconf_rd_en,
+    input logic      park_loc_rd_valid,
+    input logic      park_mirror_rd_en,
+    input logic      move_busy,
+    input logic      rebuild_busy,
+    input sub_cfg_t  config_q
+);
+
+  // Nothing is filed while activations are parked
+  a_no_file_while_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) park_route_valid |-> !park_route_park);
+  a_no_backlog_while_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) park_backlog_valid |-> !park_route_park);
+
+  // An activation names the group of the row it was read from
+  a_row_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    park_route_valid |-> (park_route_head.kind == SUB_EV_ACTIVATE) && !park_route_head.shaped &&
+        park_route_head.head.valid && (park_route_head.decide.group == config_q.group) &&
+        (park_route_head.decide.port == config_q.group[GROUP_W-1-:PORT_W]));
+
+  // Offers hold still until taken while the enable stays high
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    park_route_valid && !park_route_ready && !park_route_park ##1 !park_route_park |->
+        park_route_valid && $stable(
+      park_route_head
+  ));
+
+  // The scan ports are used only while no migration or rebuild runs
+  a_ports_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    park_reconf_rd_en || park_loc_rd_valid || park_mirror_rd_en |-> !move_busy && !rebuild_busy);
+
+  // A backlog move waits for a cycle the class selector leaves free
+  a_backlog_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    park_backlog_valid && !park_backlog_ready |=> park_backlog_valid || park_route_park);
+
+endmodule
