@@ -292,7 +292,65 @@ During a move to WF2Q+, activations join the destination heap. One that
 would take the group past the heap's size is left unfiled in the same way,
 and the group moves back to DWRR when the move ends.
 
-1.7 Verification
+1.7 Activations while scheduling is off
+=======================================
+
+While ``CTRL.SCHED_ENABLE`` is low, no subscriber is placed in a group
+(interface specification, Section 5). The class selector works as usual,
+and the router parks every activation that is not shaped. A parked
+activation is taken and dropped like one that would overfill a heap, and
+is written to the head-length mirror as a subscriber that its structure
+does not hold. Unlike a guarded drop it is not counted and flags no group.
+The location table files it as ``LOC_STRUCT`` in the group it named. The
+class selector regards the subscriber as placed, so it sends no other
+activation for it.
+
+``vhq_reconf_park`` registers the enable once and drives the router's park
+input from it. Sixteen cycles after the enable rises, when at least one
+activation was parked since the last pass, it scans every row of eight
+subscribers through the mirror's and the location table's scan ports, in
+the same way as the move scan (section 1.5). A subscriber is parked when its
+slot is readable, its structure does not hold it, and the location table
+files it as ``LOC_STRUCT``. For each one the unit reads the subscriber row
+of the active bank, forms the finish stamp as a migration does, and offers
+an activation of the row's group ahead of the class selector's records at
+the router's input. The router counts and routes it as any activation, so
+the DWRR engine files it with no deficit and a heap engine starts it at the
+group's virtual time. No subscriber is filed twice, because the scan files
+only subscribers that no structure holds, and the class selector sends no
+record for a parked subscriber until it is decided.
+
+The class selector counted the head's class in the group of the parked
+activation. When that group differs from the row's group, the unit sends two
+class backlog changes before the activation, a fall in the old group and a
+rise in the new one, in cycles in which the class selector sends none. The
+port stage and the watchdog therefore count the class in the group that
+serves it.
+
+The scan uses the ports of the migration and the rebuild only while neither
+runs, and its subscriber-table reads are granted only when neither of them
+reads. A fall of the enable stops the scan, and the next rise starts it from
+row 0. The table below gives its figures.
+
+=====================================  ======================================
+Figure                                 Value
+=====================================  ======================================
+Delay after the rise                   16 cycles
+Scan of every row                      ``NUM_SUBS`` / 8 cycles (256 at full
+                                       size)
+Each parked subscriber                 about 10 cycles (row read, stamp,
+                                       two backlog changes, activation)
+Records logged                         none
+=====================================  ======================================
+
+Only the class of the parked head is moved in the backlog counts. A class
+announced while the subscriber was parked under an earlier configuration
+stays counted in the earlier group. Such a count can only make the port
+stage reselect a blocked head in that group, and the fall that follows in
+the new group is logged as ``COUNT_OVERFLOW``. A shaped activation is not
+parked, and it joins the group named by its configuration when it returns.
+
+1.8 Verification
 ================
 
 The unit testbench ``dv/reconf`` drives the router, the merge, the migration
@@ -347,7 +405,7 @@ count above ``HIGH`` fails the run. The banks are swapped at random, once in
 in which the migration started and carry that bank's row. ``reconf_move`` sets ``HIGH`` to 10, the
 heap size less two, because its groups grow to 10 subscribers.
 
-1.8 Results at the top level
+1.9 Results at the top level
 ============================
 
 The tests below run on the integrated block (``make test ONLY=top``) and
@@ -462,8 +520,8 @@ A lone DWRR group is decided every 22.0 cycles in the same run
 (``top_line_rate_group``), so the spacing comes from the head-choice loop as a
 whole and not from the router or the merge, which add no cycle.
 
-1.9 Limits
-==========
+1.10 Limits
+===========
 
 The items below are not built, or work in a narrower way than the
 architecture plans.
