@@ -87,6 +87,7 @@ module vhq_top
   logic integ_init_done;
   logic rebuild_init_done;
   logic mirror_init_done;
+  logic park_init_done;
 
   vhq_rst_sync u_rst_sync (
       .clk       (clk),
@@ -109,7 +110,8 @@ module vhq_top
     end else begin
       init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done &&
           (&heap_init_done) && gate_init_done &&
-          shaper_init_done && integ_init_done && rebuild_init_done && mirror_init_done;
+          shaper_init_done && integ_init_done && rebuild_init_done && mirror_init_done &&
+          park_init_done;
     end
   end
 
@@ -159,6 +161,7 @@ module vhq_top
   logic                           [    GROUP_W-1:0]                     csel_port_backlog_group;
   logic                           [    CLASS_W-1:0]                     csel_port_backlog_cls;
   logic                                                                 csel_port_backlog_up;
+  logic                           [      SUB_W-1:0]                     csel_port_backlog_sub;
   logic                                                                 backlog_change_valid;
   logic                           [    GROUP_W-1:0]                     backlog_change_group;
   logic                           [    CLASS_W-1:0]                     backlog_change_cls;
@@ -398,6 +401,7 @@ module vhq_top
       .csel_port_backlog_group (csel_port_backlog_group),
       .csel_port_backlog_cls   (csel_port_backlog_cls),
       .csel_port_backlog_up    (csel_port_backlog_up),
+      .csel_port_backlog_sub   (csel_port_backlog_sub),
       .csr_csel_ind_valid      (csr_csel_ind_valid),
       .csr_csel_ind            (csr_ind),
       .csel_csr_ind_valid      (csel_csr_ind_valid),
@@ -794,9 +798,17 @@ module vhq_top
   logic [     CLASS_W-1:0] park_backlog_cls;
   logic                    park_backlog_up;
 
-  // Backlog moves of parked subscribers take the cycles the class selector
-  // leaves free
-  assign backlog_change_valid = csel_port_backlog_valid || park_backlog_valid;
+  logic                    park_backlog_drop;
+  logic                    park_port_hold;
+  logic                    decide_enable;
+
+  // Decisions start once every parked subscriber is filed
+  assign decide_enable = sched_enable && !park_port_hold;
+
+  // Rises held back while parking are left out, and the scan's changes take
+  // the cycles the class selector leaves free
+  assign backlog_change_valid = (csel_port_backlog_valid && !park_backlog_drop) ||
+      park_backlog_valid;
   assign backlog_change_group = csel_port_backlog_valid ? csel_port_backlog_group :
       park_backlog_group;
   assign backlog_change_cls = csel_port_backlog_valid ? csel_port_backlog_cls : park_backlog_cls;
@@ -809,13 +821,19 @@ module vhq_top
       .rst_n             (rst_sync_n),
       .sched_enable      (sched_enable),
       .active_bank       (active_bank),
+      .park_init_done    (park_init_done),
+      .park_port_hold    (park_port_hold),
       .park_route_park   (park_route_park),
       .route_park_taken  (route_park_taken),
       .park_route_valid  (park_route_valid),
       .park_route_ready  (park_route_ready),
       .park_route_head   (park_route_head),
+      .csel_backlog_valid(csel_port_backlog_valid),
+      .csel_backlog_sub  (csel_port_backlog_sub),
+      .csel_backlog_cls  (csel_port_backlog_cls),
+      .csel_backlog_up   (csel_port_backlog_up),
+      .park_backlog_drop (park_backlog_drop),
       .park_backlog_valid(park_backlog_valid),
-      .park_backlog_ready(!csel_port_backlog_valid),
       .park_backlog_group(park_backlog_group),
       .park_backlog_cls  (park_backlog_cls),
       .park_backlog_up   (park_backlog_up),
@@ -951,7 +969,7 @@ module vhq_top
   ) u_port (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
-      .sched_enable            (sched_enable),
+      .sched_enable            (decide_enable),
       .active_bank             (active_bank),
       .tod_ns                  (tod_ns),
       .port_xoff               (port_xoff[NUM_PORTS-1:0]),
