@@ -305,32 +305,47 @@ The location table files it as ``LOC_STRUCT`` in the group it named. The
 class selector regards the subscriber as placed, so it sends no other
 activation for it.
 
-``vhq_reconf_park`` registers the enable once and drives the router's park
-input from it. Sixteen cycles after the enable rises, when at least one
-activation was parked since the last pass, it scans every row of eight
-subscribers through the mirror's and the location table's scan ports, in
-the same way as the move scan (section 1.5). A subscriber is parked when its
-slot is readable, its structure does not hold it, and the location table
-files it as ``LOC_STRUCT``. For each one the unit reads the subscriber row
-of the active bank, forms the finish stamp as a migration does, and offers
-an activation of the row's group ahead of the class selector's records at
-the router's input. The router counts and routes it as any activation, so
+The class selector also reports a rise of a class count, per group and
+class, for every class it announces, which the port stage and the
+starvation watchdog count. While parking, ``vhq_reconf_park`` holds every
+such rise back and sets the class in a mask of its subscriber, eight
+classes for each of eight subscribers per row of a 256 x 64 RAM. The class
+selector names the subscriber of each change for this purpose.
+
+Sixteen cycles after the enable rises, when anything was parked or held
+back since the last pass, the unit scans every row of eight subscribers
+through the mirror's and the location table's scan ports, in the same way
+as the move scan (section 1.5), and reads the mask row beside them. The
+port stage makes no decision until the pass ends. The table below gives
+what the scan does with each subscriber it selects.
+
+===============================  ============================================
+Subscriber                       Work
+===============================  ============================================
+parked: the mirror slot is       reads its subscriber row of the active
+readable and not held, and the   bank, forms the finish stamp as a migration
+location table files it as       does, gives back its held classes to the
+``LOC_STRUCT``                   row's group and offers an activation of
+                                 that group ahead of the class selector's
+                                 records at the router's input
+placed, with held classes        gives back its held classes to the group
+                                 that its mirror slot names
+===============================  ============================================
+
+The router counts and routes the scan's activation as any activation, so
 the DWRR engine files it with no deficit and a heap engine starts it at the
 group's virtual time. No subscriber is filed twice, because the scan files
 only subscribers that no structure holds, and the class selector sends no
-record for a parked subscriber until it is decided.
-
-The class selector counted the head's class in the group of the parked
-activation. When that group differs from the row's group, the unit sends two
-class backlog changes before the activation, a fall in the old group and a
-rise in the new one, in cycles in which the class selector sends none. The
-port stage and the watchdog therefore count the class in the group that
-serves it.
+record for a parked subscriber until it is decided. A head whose class rise
+came before parking began was counted in the parked group, and its count is
+moved to the row's group by a fall and a rise. Every change is sent in a
+cycle in which the class selector sends none, and all of them before the
+activation. A row of the mask is cleared when the scan takes it.
 
 The scan uses the ports of the migration and the rebuild only while neither
 runs, and its subscriber-table reads are granted only when neither of them
-reads. A fall of the enable stops the scan, and the next rise starts it from
-row 0. The table below gives its figures.
+reads. A fall of the enable stops the scan after the row in hand, and the
+next rise starts it from row 0. The table below gives its figures.
 
 =====================================  ======================================
 Figure                                 Value
@@ -338,17 +353,14 @@ Figure                                 Value
 Delay after the rise                   16 cycles
 Scan of every row                      ``NUM_SUBS`` / 8 cycles (256 at full
                                        size)
-Each parked subscriber                 about 10 cycles (row read, stamp,
-                                       two backlog changes, activation)
+Each parked subscriber                 8 cycles and one per class given back
 Records logged                         none
 =====================================  ======================================
 
-Only the class of the parked head is moved in the backlog counts. A class
-announced while the subscriber was parked under an earlier configuration
-stays counted in the earlier group. Such a count can only make the port
-stage reselect a blocked head in that group, and the fall that follows in
-the new group is logged as ``COUNT_OVERFLOW``. A shaped activation is not
-parked, and it joins the group named by its configuration when it returns.
+A class rise that comes while the scan finishes its row after a fall is not
+held back, and it stays counted in the group of the configuration of that
+moment. A shaped activation is not parked, and it joins the group named by
+its configuration when it returns. The mask RAM has no background scrub.
 
 1.8 Verification
 ================
