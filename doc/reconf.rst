@@ -437,6 +437,14 @@ Test                        Check
                             WF2Q+ at 36 active subscribers and back at 262
 ``top_mode_guard``          a WF2Q+ group grown to 360 subscribers leaves its
                             heap before the 342nd, and returns at 40
+``top_enable_after_``       frames of three subscribers stored before the first
+``enqueue``                 configuration, each commanded on the port of its
+                            committed group
+``top_enable_order_``       frames of classes 0, 2 and 5 of eight subscribers
+``commit_first``,           stored before (and, in ``_interleaved``, during and
+``_interleaved``            after) a commit that moves them to ports 4 to 7,
+                            every command on the port of the last commit and
+                            every frame commanded once (seed 1)
 ==========================  =======================================================
 
 The tests below were run at the top level on this build, with activations
