@@ -37,9 +37,9 @@ module vhq_reconf_park
     output logic         [     GROUP_W-1:0] park_backlog_group,
     output logic         [     CLASS_W-1:0] park_backlog_cls,
     output logic                            park_backlog_up,
-    // the other users of the scan ports
-    input  logic                            move_busy,
-    input  logic                            rebuild_busy,
+    // reads of the scan ports by the migration and the rebuild this cycle
+    input  logic                            other_mirror_rd_en,
+    input  logic                            other_reconf_rd_en,
     // subscriber table
     output logic                            park_reconf_rd_en,
     output logic         [       SUB_W-1:0] park_reconf_sub,
@@ -87,7 +87,6 @@ module vhq_reconf_park
   logic                                                            pending_q;
   logic                       [SCAN_DELAY_W-1:0]                   delay_q;
   logic                                                            scan_allowed;
-  logic                                                            ports_free;
   head_t                                                           child_q;
   logic                                                            child_parked_q;
   logic                       [     GROUP_W-1:0]                   child_group_q;
@@ -176,7 +175,6 @@ module vhq_reconf_park
 
   assign park_route_park = !enable_q && (state_q != PARK_ACTIVATE);
   assign scan_allowed = enable_q && (delay_q == '0);
-  assign ports_free = !move_busy && !rebuild_busy;
   assign park_port_hold = pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,7 +372,7 @@ module vhq_reconf_park
 
   // The subscriber row is read from the bank active at the read, and the
   // activation names that bank
-  assign park_reconf_rd_en = (state_q == PARK_READ) && ports_free;
+  assign park_reconf_rd_en = (state_q == PARK_READ) && !other_reconf_rd_en;
   assign park_reconf_sub = child_q.sub;
 
   // ---------------------------------------------------------------------------
@@ -389,7 +387,7 @@ module vhq_reconf_park
   // read issued behind it is issued again.
 
   assign scan_hit = scan_read_s2 && (scan_match != '0);
-  assign scan_read = (state_q == PARK_SCAN) && scan_allowed && ports_free &&
+  assign scan_read = (state_q == PARK_SCAN) && scan_allowed && !other_mirror_rd_en &&
       (scan_row_q < SCAN_COUNT_W'(SCAN_ROWS)) && (scan_mask_q == '0) && !scan_hit;
 
   assign park_loc_rd_valid = scan_read;

@@ -618,6 +618,8 @@ module vhq_top
   sub_head_t                    route_in_head;
   logic                         park_reconf_rd_en;
   logic                         scan_reconf_rd_en;
+  logic                         rebuild_reconf_read;
+  logic                         rebuild_mirror_rd_en;
   logic        [     SUB_W-1:0] scan_reconf_sub;
   logic                         scan_reconf_bank;
   logic        [     SUB_W-1:0] park_reconf_sub;
@@ -639,16 +641,17 @@ module vhq_top
   assign group_move_route_engine = rebuild_busy ? rebuild_engine : move_route_engine;
   assign move_route_ready        = !rebuild_busy && group_move_route_ready;
   assign merge_move_valid        = !rebuild_busy && group_move_answer_valid;
-  assign group_reconf_rd_en      = rebuild_busy ? rebuild_reconf_rd_en : scan_reconf_rd_en;
-  assign group_reconf_sub        = rebuild_busy ? rebuild_reconf_sub : scan_reconf_sub;
-  assign group_reconf_bank       = rebuild_busy ? active_bank : scan_reconf_bank;
+  assign group_reconf_rd_en      = rebuild_reconf_read || scan_reconf_rd_en;
+  assign group_reconf_sub        = rebuild_reconf_read ? rebuild_reconf_sub : scan_reconf_sub;
+  assign group_reconf_bank       = rebuild_reconf_read ? active_bank : scan_reconf_bank;
 
   // The park scan reads the subscriber table only in cycles the migration
   // leaves free
   assign scan_reconf_rd_en       = move_reconf_rd_en || park_reconf_rd_en;
   assign scan_reconf_sub         = move_reconf_rd_en ? move_reconf_sub : park_reconf_sub;
   assign scan_reconf_bank        = move_reconf_rd_en ? move_reconf_bank : active_bank;
-  assign reconf_park_grant       = reconf_move_grant && !rebuild_busy && !move_reconf_rd_en;
+  assign reconf_park_grant       = reconf_move_grant && !rebuild_reconf_read && !move_reconf_rd_en;
+  assign rebuild_reconf_read     = rebuild_busy && rebuild_reconf_rd_en;
 
   // Activations of parked subscribers go ahead of the class selector's records
   assign route_in_valid          = park_route_valid || csel_dwrr_head_valid;
@@ -837,8 +840,8 @@ module vhq_top
       .park_backlog_group(park_backlog_group),
       .park_backlog_cls  (park_backlog_cls),
       .park_backlog_up   (park_backlog_up),
-      .move_busy         (move_busy),
-      .rebuild_busy      (rebuild_busy),
+      .other_mirror_rd_en(rebuild_mirror_rd_en || move_mirror_rd_en),
+      .other_reconf_rd_en(rebuild_reconf_read || move_reconf_rd_en),
       .park_reconf_rd_en (park_reconf_rd_en),
       .park_reconf_sub   (park_reconf_sub),
       .reconf_park_grant (reconf_park_grant),
@@ -1534,7 +1537,6 @@ module vhq_top
   );
 
   // Head-length mirror, written from every record the group structures take
-  logic                                                                 rebuild_mirror_rd_en;
   logic                       [                       MIRROR_ROW_W-1:0] rebuild_mirror_row;
   logic                       [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_corrected;
   logic                                                                 unused_mirror;

@@ -20,8 +20,8 @@ module vhq_reconf_park_chk
     input logic                    park_reconf_rd_en,
     input logic                    park_loc_rd_valid,
     input logic                    park_mirror_rd_en,
-    input logic                    move_busy,
-    input logic                    rebuild_busy,
+    input logic                    other_mirror_rd_en,
+    input logic                    other_reconf_rd_en,
     input sub_cfg_t                config_q
 );
 
@@ -43,10 +43,11 @@ module vhq_reconf_park_chk
       park_route_head
   ));
 
-  // The scan ports are used only while no migration or rebuild runs
+  // The scan ports take one reader a cycle
   a_ports_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    park_reconf_rd_en || park_loc_rd_valid || park_mirror_rd_en |-> !move_busy && !rebuild_busy);
+    (park_mirror_rd_en |-> !other_mirror_rd_en) and (park_loc_rd_valid |-> !other_mirror_rd_en) and
+        (park_reconf_rd_en |-> !other_reconf_rd_en));
 
   // A count change waits for a cycle the class selector leaves free
   a_backlog_slot :
