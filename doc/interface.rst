@@ -400,8 +400,7 @@ row in the active configuration, with a cleared deficit or virtual start.
 Its commands then carry the port of that group. The first decision follows
 the end of this pass. The pass takes ``NUM_SUBS`` / 8 cycles (256 at full
 size), 8 cycles more for each waiting subscriber and one for each of its
-classes that holds frames, and it pauses while a migration or a rebuild
-runs. No group is held and no record is logged. A fall of
+classes that holds frames. No group is held and no record is logged. A fall of
 ``SCHED_ENABLE`` stops the pass after the row in hand, and the next rise
 starts it again. Subscribers are placed in order of subscriber number, not
 in the order their frames arrived. Without a frame stored while

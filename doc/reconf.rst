@@ -342,9 +342,10 @@ moved to the row's group by a fall and a rise. Every change is sent in a
 cycle in which the class selector sends none, and all of them before the
 activation. A row of the mask is cleared when the scan takes it.
 
-The scan uses the ports of the migration and the rebuild only while neither
-runs, and its subscriber-table reads are granted only when neither of them
-reads. A fall of the enable stops the scan after the row in hand, and the
+The scan shares the read ports of the mirror, the location table and the
+subscriber table with the migration and the rebuild, and reads in the
+cycles that they leave free, so a rebuild or a migration does not stop
+it. A fall of the enable stops the scan after the row in hand, and the
 next rise starts it from row 0. The table below gives its figures.
 
 =====================================  ======================================
