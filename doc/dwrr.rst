@@ -256,12 +256,14 @@ SUB_EV_ACTIVATE     group has a head                file with deficit S on the w
 SUB_EV_ACTIVATE     group empty, S + quantum >= N   subscriber becomes head with                GROUP_EV_ACTIVATE
                                                     D = S + quantum, S cleared
 SUB_EV_ACTIVATE     group empty, S + quantum < N    file with deficit S, walk, S cleared        GROUP_EV_ACTIVATE
-SUB_EV_REKEY        held in the excess ring, a      file on the committed ring as a joiner      none
-                    generation free                 with deficit 0, counted
+SUB_EV_REKEY        held in the excess ring,        file on the committed ring as a joiner      none
+                    waiting, or shaped, group has   with deficit S, counted
+                    a head
+SUB_EV_REKEY        held in the excess ring,        as SUB_EV_ACTIVATE of an empty group on     GROUP_EV_ACTIVATE
+                    waiting, or shaped, group       the committed ring with deficit S, counted
+                    empty
 SUB_EV_REKEY        the group's head, excess tier   head tier set to committed, counted         GROUP_EV_RESELECT
-SUB_EV_REKEY        the group's head, committed     none, counted                               none
-                    tier
-SUB_EV_REKEY        otherwise                       dropped                                     none
+SUB_EV_REKEY        otherwise (committed already)   none, counted                               none
 ==================  ==============================  ==========================================  =================
 
 A re-key names its subscriber in ``head.sub``, and the record's head must be
@@ -276,20 +278,37 @@ and the SERVED record of that decision brings the head's tier. Every applied re-
 ``dwrr_csr_rekeys``.
 
 The saved RAM holds one row per subscriber (a valid bit and a 16-bit
-deficit). It is read when an event issues and written in stage 6. Seven
-flops per subscriber follow the write-back stage: held in the excess ring, a
-2-bit generation, and four stale marks, one per generation. A re-key cannot
-take the held entry out of its slot, so the entry is left in place, the
-stale mark of its generation is set, and the subscriber takes the lowest
-generation that is neither its own nor marked stale. The new entry carries
-that generation. In stage 2 the generation of each entry of the block read
-is compared with its subscriber's, and the walk of stage 5 drops a stale
-entry that it meets ahead of the new head and clears its mark. Cascades and
-refiles move stale entries like any other. A stale entry stays in the excess
-ring's entry count until it is dropped, and the walk passes rounds that hold
-only stale entries. A subscriber can therefore be re-keyed any number of
-times, with up to three of its stale entries on the wheel at once. A re-key
-that finds all three waiting is dropped.
+deficit). It is read when an event issues and written in stage 6. Eight
+flops per subscriber follow the write-back stage: held in the excess ring,
+waiting, a 2-bit generation, and four stale marks, one per generation. A
+re-key cannot take the held entry out of its slot, so the entry is left in
+place, the stale mark of its generation is set, and the subscriber takes the
+lowest generation that is neither its own nor marked stale. The new entry
+carries that generation. In stage 2 the generation of each entry of the
+block read is compared with its subscriber's, and the walk of stage 5 drops
+a stale entry that it meets ahead of the new head and clears its mark.
+Cascades and refiles move stale entries like any other. A stale entry stays
+in the excess ring's entry count until it is dropped, and the walk passes
+rounds that hold only stale entries.
+
+A subscriber is never filed in the excess ring while its stale entry is
+still there, because the excess ring is not walked while the committed ring
+holds entries, and repeated re-keys would then leave stale entries without
+bound. Such a filing (a head that gives way in the excess tier, or an
+activation in it) files nothing. The subscriber waits off the wheels, and
+its class, length and deficit are written into the waiting RAM (one row per
+subscriber, 33 bits). In stage 2 a stale entry whose subscriber waits is
+marked as kept, and stage 4 reads the waiting row of the first kept entry
+that the walk considers. The walk files that entry one round later, when it lies
+ahead of the new head, instead of dropping it. It takes the waiting row and
+its subscriber's generation with a lag of one round, so the subscriber
+rejoins the excess ring in the round after the one its stale entry stood
+in. A second kept entry in the block ends the access before it, so every
+kept entry is revived in its own round by a later access. The
+operation that starts a wait revives with its own entry. A re-key of a
+waiting subscriber files it on the committed ring with its own generation,
+and its stale entry is dropped later as usual. A subscriber therefore has at
+most one stale entry on the wheel, and every re-key is applied.
 
 1.8 Storage
 ===========
@@ -308,13 +327,14 @@ Owner          2,056   9           14           17 deep, 1 wide              17
 Free list      2,056   12          18           17 deep, 1 wide              17
 Quanta         2,048   48          55           16 deep, 1 wide              16
 Saved          2,048   17          23           16 deep, 1 wide              16
+Waiting        2,048   33          40           16 deep, 1 wide              16
 =============  ======  ==========  ===========  ===========================  ======
 
-This is 1,828,552 data bits in 379 macros, and 14,336 flops hold the seven
-marks of every subscriber. The quanta and saved RAMs, the 62 candidate bits
-of the group row and the 2-bit generations were added after the last
-synthesis run, so their macros follow from the wrapper's sizing rule and
-were not synthesized. A
+This is 1,896,136 data bits in 395 macros, and 16,384 flops hold the eight
+marks of every subscriber. The quanta, saved and waiting RAMs, the 62
+candidate bits of the group row and the 2-bit generations were added after
+the last synthesis run, so their macros follow from the wrapper's sizing
+rule and were not synthesized. A
 group row holds the head (47 bits), two candidates of 30 bits (valid, ring,
 subscriber, class and length), a drained flag per ring, and two wheels of
 1,229 bits: round counter (16), entry count (12), cascade flag, occupancy bitmap (32), coarse
@@ -639,10 +659,11 @@ dwrr_refile_large             300 senders of 9,216-byte frames in group 0, six o
 dwrr_shaping                  4 groups of 48 subscribers, half in the excess tier, 15% of
                               served records shaped, returns in either tier, shaped
                               activations of idle subscribers, re-keys of subscribers held
-                              in the excess ring (some beside a stale entry of their own),
-                              of heads and of others, each case reached, at least one
-                              stale entry dropped, and ``dwrr_csr_rekeys`` equal to the
-                              model's applied re-keys
+                              in the excess ring, of heads, of waiting subscribers and of
+                              others, each case but the waiting re-key reached,
+                              subscribers that wait and are revived, at least one stale
+                              entry dropped, and ``dwrr_csr_rekeys`` equal to the re-keys
+                              sent
 dwrr_r2_4_committed_waiting   one committed subscriber with 9,216-byte frames and a 64-byte
                               quantum beside seven excess subscribers with 1,500-byte
                               quanta, the committed entry chosen while excess entries wait
@@ -650,11 +671,15 @@ dwrr_r2_4_committed_waiting   one committed subscriber with 9,216-byte frames an
 
 The model keeps the entry that a re-key leaves behind, marked stale, in the
 excess ring. It passes a round that holds only stale entries and drops them,
-as the engine does, and never offers a stale entry as a candidate. The
-testbench sends a re-key only for a subscriber of a group with no record
-outstanding and with fewer than three stale entries in the model. The engine
-drops a stale entry no later than the model, so it then has a free
-generation too.
+as the engine does, and never offers a stale entry as a candidate. A
+subscriber filed in the excess ring beside its own stale entry waits in the
+model, and when the model reaches the round of that entry it moves the
+waiting head into the next round with one round of credit. The order of
+entries within a round is free in the model, so it does not matter that the
+engine revives the entry only when its walk passes it. The testbench sends a
+re-key only for a subscriber of a group with no record outstanding that is
+not shaped, because the class selector activates a shaped subscriber on its
+committed return.
 
 A quanta commit in the testbench waits until no record is outstanding, sends
 every subscriber row, and waits for ``dwrr_reconf_refile_busy`` to fall. The
@@ -757,13 +782,18 @@ quantum at its next event.
 
 A re-keyed subscriber joins the committed ring with no deficit, because the
 deficit of its excess entry cannot be read without searching the slot. It
-loses less than one frame of credit. A re-key is dropped while three stale
-entries of the same subscriber are on the wheel. An uncorrectable row of the
-saved RAM is reported and taken as no saved deficit. The saved RAM is not
-scrubbed. A flush clears the excess mark of every subscriber, so re-keys are
-dropped until each subscriber is filed again. A stale entry that a flush
+loses less than one frame of credit, and so does a waiting subscriber that
+is re-keyed. An uncorrectable row of the saved RAM is reported and taken as
+no saved deficit. An uncorrectable row of the waiting RAM is not reported,
+and the revived entry keeps the class and length of the stale entry with no
+deficit. Neither RAM is scrubbed. A flush clears the excess and waiting
+marks of every subscriber, so a re-key finds its subscriber committed
+already until the subscriber is filed again. A stale entry that a flush
 removes leaves the stale mark of its generation set, so the subscriber has
-one generation fewer for later re-keys, and none after three such flushes.
+one generation fewer for later re-keys, and a subscriber whose marks are all
+set is no longer moved by a re-key. A subscriber with such a mark that is
+filed in the excess ring waits for its next re-key or activation, because
+the entry that would revive it is gone.
 An activation into the committed ring beside a head of the excess tier
 sends no re-head, and the head gives way at its next event. The mode router
 passes a re-head that no group owes without counting it, and a re-head that

@@ -344,9 +344,38 @@ module vhq_dwrr
   logic                                                                saved_wr_en;
   saved_deficit_t                                                      saved_wr_data;
   saved_deficit_t                                                      saved_p1;
-  logic                                                                rekey_held_p1;
+  logic                                                                rekey_files_p1;
+  logic                                                                rekey_moves_p1;
+  logic                       [               6:2]                     moves_pipe;
   logic                       [ BLOCK_ENTRIES-1:0]                     stale_p2;
   logic                       [               5:3][ BLOCK_ENTRIES-1:0] stale_pipe;
+
+  // shaping: subscribers that wait for their stale excess entry
+  logic                       [      NUM_SUBS-1:0]                     sub_waiting_q;
+  logic                                                                wait_p1;
+  logic                       [               6:2]                     wait_pipe;
+  logic                       [ BLOCK_ENTRIES-1:0]                     keep_p2;
+  logic                       [               5:3][ BLOCK_ENTRIES-1:0] keep_pipe;
+  logic                       [               4:3][ BLOCK_ENTRIES-1:0][SUB_W-1:0] sub_pipe;
+  logic                       [ BLOCK_ENTRIES-1:0]                     considered_p4;
+  logic                       [ BLOCK_ENTRIES-1:0]                     revive_mask_p4;
+  logic                       [         POS_W-1:0]                     revive_pos_p4;
+  logic                                                                revive_p5;
+  logic                       [         POS_W-1:0]                     revive_pos_p5;
+  ring_entry_t                                                         revive_entry_p5;
+  logic                                                                revive_own_p5;
+  logic                                                                revived_p5;
+  logic                                                                revived_p6;
+  logic                       [         SUB_W-1:0]                     revive_sub_p6;
+  logic                       [  GENERATION_W-1:0]                     revive_generation_p6;
+  logic                                                                waiting_rd_en;
+  logic                       [     WAITING_W-1:0]                     waiting_rd_data;
+  logic                                                                waiting_rd_corrected;
+  logic                                                                waiting_rd_uncorrectable;
+  logic                                                                waiting_init_done;
+  vhq_ram_pkg::scrub_report_t                                          waiting_scrub;
+  waiting_head_t                                                       waiting_head_p5;
+  waiting_head_t                                                       waiting_wr_data_p6;
   logic                       [ BLOCK_ENTRIES-1:0]                     drop_mask_p5;
   logic                       [ BLOCK_ENTRIES-1:0]                     drop_mask_p6;
   logic                       [ BLOCK_ENTRIES-1:0][         SUB_W-1:0] drop_sub_p6;
@@ -367,7 +396,7 @@ module vhq_dwrr
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= (&bank_init_done) && link_init_done && owner_init_done && free_init_done
-          && group_init_done && refile_init_done && saved_init_done;
+          && group_init_done && refile_init_done && saved_init_done && waiting_init_done;
     end
   end
 
@@ -736,7 +765,7 @@ module vhq_dwrr
       .state_p1           (state_view_p1),
       .refile_entry_p1    (refile_entry_p1),
       .saved_p1           (saved_p1),
-      .rekey_held_p1      (rekey_held_p1),
+      .rekey_files_p1     (rekey_files_p1),
       .plan_walk_p1       (plan_walk_p1),
       .plan_file_p1       (plan_file_p1),
       .plan_output_p1     (plan_output_p1),
@@ -900,6 +929,8 @@ module vhq_dwrr
       state_pipe[2] <= written_pipe[1] ? state_final_p6 : state_p1;
       walk_pipe[2] <= plan_walk_p1;
       file_pipe[2] <= plan_file_p1;
+      wait_pipe[2] <= wait_p1;
+      moves_pipe[2] <= op_p1.rekey && rekey_moves_p1;
       output_pipe[2] <= plan_output_p1;
       head_action_pipe[2] <= plan_head_p1;
       entry_new_pipe[2] <= plan_entry_p1;
@@ -931,6 +962,8 @@ module vhq_dwrr
         state_pipe[stage]       <= written_pipe[stage-1] ? state_final_p6 : state_pipe[stage-1];
         walk_pipe[stage]        <= walk_pipe[stage-1];
         file_pipe[stage]        <= file_pipe[stage-1];
+        wait_pipe[stage]        <= wait_pipe[stage-1];
+        moves_pipe[stage]       <= moves_pipe[stage-1];
         sends_pipe[stage]       <= sends_pipe[stage-1];
         output_pipe[stage]      <= output_pipe[stage-1];
         head_action_pipe[stage] <= head_action_pipe[stage-1];
@@ -944,23 +977,34 @@ module vhq_dwrr
     // A filed entry takes its subscriber's generation, and a re-key a free
     // one. A refiled entry keeps its own.
     if (valid_pipe[2] && !op_pipe[2].refile) begin
-      entry_new_pipe[3].generation <= op_pipe[2].rekey ? generation_new_p2 :
+      entry_new_pipe[3].generation <= moves_pipe[2] ? generation_new_p2 :
           sub_generation_q[SUB_INDEX_W'(entry_new_pipe[2].sub)];
     end
     if (valid_pipe[2]) begin
       stale_pipe[3] <= stale_p2;
+      keep_pipe[3]  <= keep_p2;
+      for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+        sub_pipe[3][pos] <= bank_entry_p2[pos].sub;
+      end
     end
     if (valid_pipe[3]) begin
       stale_pipe[4] <= stale_pipe[3];
+      keep_pipe[4]  <= keep_pipe[3];
+      sub_pipe[4]   <= sub_pipe[3];
     end
     if (valid_pipe[4]) begin
-      stale_pipe[5] <= stale_pipe[4];
+      stale_pipe[5]  <= stale_pipe[4];
+      keep_pipe[5]   <= keep_pipe[4];
+      revive_p5      <= |revive_mask_p4;
+      revive_pos_p5  <= revive_pos_p4;
     end
     if (valid_pipe[4]) begin
       op_p5          <= op_pipe[4];
       state_p5       <= written_pipe[4] ? state_final_p6 : state_pipe[4];
       walk_p5        <= walk_pipe[4];
       file_p5        <= file_pipe[4];
+      wait_pipe[5]   <= wait_pipe[4];
+      moves_pipe[5]  <= moves_pipe[4];
       file_sends_p5  <= sends_pipe[4];
       output_p5      <= output_pipe[4];
       head_action_p5 <= head_action_pipe[4];
@@ -1135,7 +1179,7 @@ module vhq_dwrr
       .state       (state_fwd_p5),
       .head_action (head_action_p5),
       .remainder   (remainder_p5),
-      .file        (file_p5),
+      .file        (file_p5 && !wait_pipe[5]),
       .file_ring   (op_p5.next.tier),
       .file_entry  (entry_new_p5),
       .file_due    (due_new_p5),
@@ -1154,6 +1198,10 @@ module vhq_dwrr
       .entry       (entry_p5),
       .can_send    (can_send_p5),
       .stale       (stale_pipe[5]),
+      .kept        (keep_pipe[5]),
+      .revive      (revive_p5),
+      .revive_pos  (revive_pos_p5),
+      .revive_entry(revive_entry_p5),
       .deficit     (deficit_p5),
       .state_next  (state_next_p5),
       .recirc      (recirc_next_p5),
@@ -1169,7 +1217,8 @@ module vhq_dwrr
       .bank_wr_data(bank_wr_data_p5),
       .pop_mask    (pop_mask_p5),
       .drop_mask   (drop_mask_p5),
-      .pop_free    (pop_free_p5)
+      .pop_free    (pop_free_p5),
+      .revived     (revived_p5)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1201,7 +1250,15 @@ module vhq_dwrr
       pop_free_p6        <= pop_free_p5;
       pop_block_p6       <= block_addr_p5;
       drop_mask_p6       <= drop_mask_p5;
-      file_p6            <= file_p5 && !op_p5.refile;
+      file_p6            <= file_p5 && !op_p5.refile && !wait_pipe[5];
+      wait_pipe[6]       <= wait_pipe[5];
+      moves_pipe[6]      <= moves_pipe[5];
+      revived_p6         <= revived_p5;
+      revive_sub_p6      <= entry_p5[revive_pos_p5].sub;
+      revive_generation_p6 <= entry_p5[revive_pos_p5].generation;
+      waiting_wr_data_p6.cls <= entry_new_p5.cls;
+      waiting_wr_data_p6.length <= entry_new_p5.length;
+      waiting_wr_data_p6.deficit <= entry_new_p5.deficit;
       file_sub_p6        <= entry_new_p5.sub;
       file_generation_p6 <= entry_new_p5.generation;
       file_ring_p6       <= op_p5.next.tier;
@@ -1364,8 +1421,12 @@ module vhq_dwrr
   // saved RAM until its activation. A re-key files a subscriber held in the
   // excess ring on the committed ring at once and leaves its old entry
   // behind as stale: the subscriber takes a free generation, and the walk
-  // drops the entry when it meets it and frees its generation. A re-key finds
-  // no free generation only while three stale entries of its subscriber wait.
+  // drops the entry when it meets it and frees its generation. A subscriber
+  // that is to be filed in the excess ring while its stale entry is still
+  // there waits off the wheels instead, with its head in the waiting RAM,
+  // and the walk revives the stale entry with that head. Its next re-key
+  // files it on the committed ring. So every subscriber has at most one
+  // stale entry, however many re-keys arrive.
 
   assign issue_sub = issue_park ? SUB_INDEX_W'(park_pick_op.next.sub) :
       SUB_INDEX_W'(csel_dwrr_head.head.sub);
@@ -1402,7 +1463,16 @@ module vhq_dwrr
     generation_free_p1 = ~sub_stale_q[SUB_INDEX_W'(op_p1.next.sub)];
     generation_free_p1[sub_generation_q[SUB_INDEX_W'(op_p1.next.sub)]] = 1'b0;
   end
-  assign rekey_held_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)] && (|generation_free_p1);
+  assign rekey_moves_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)] && (|generation_free_p1);
+  assign rekey_files_p1 = rekey_moves_p1 || sub_waiting_q[SUB_INDEX_W'(op_p1.next.sub)]
+      || saved_p1.valid;
+
+  // A filing in the excess ring waits while the subscriber's stale entry is
+  // there to be revived.
+  assign wait_p1 = plan_file_p1 && !op_p1.refile && !op_p1.rekey && (op_p1.kind != OP_WALK)
+      && (op_p1.next.tier == TIER_EXCESS)
+      && (|sub_stale_q[SUB_INDEX_W'(plan_entry_p1.sub)])
+      && (state_view_p1.ring[TIER_EXCESS].count != '0);
 
   // The re-keyed entry takes the lowest free generation. The group is held
   // from the re-key's issue to its write-back, so the marks of the subscriber
@@ -1432,9 +1502,78 @@ module vhq_dwrr
       saved_wr_data.valid = 1'b1;
       saved_wr_data.deficit = (remainder_p6[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :
           remainder_p6[DEFICIT_W-1:0];
-    end else if (valid_p6 && (op_p6.kind == OP_ACTIVATE) && !op_p6.rekey && !op_p6.shaped) begin
+    end else if (valid_p6 && (op_p6.kind == OP_ACTIVATE) && !op_p6.shaped) begin
       saved_wr_en = 1'b1;
     end
+  end
+
+  // A stale entry is kept for its subscriber while the subscriber waits for
+  // it, or starts to wait in this operation.
+  always_comb begin
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      keep_p2[pos] = stale_p2[pos] && (sub_waiting_q[SUB_INDEX_W'(bank_entry_p2[pos].sub)]
+          || (wait_pipe[2] && (bank_entry_p2[pos].sub == entry_new_pipe[2].sub)));
+    end
+  end
+
+  // The first kept entry that the walk considers reads its waiting head
+  always_comb begin
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      considered_p4[pos] = (POS_W'(pos) >= walk_top_p4.head_pos)
+          && ((walk_top_p4.head_block != walk_top_p4.tail_block)
+          || (POS_W'(pos) <= walk_top_p4.tail_pos));
+    end
+    revive_mask_p4 = considered_p4 & keep_pipe[4];
+    revive_pos_p4  = '0;
+    for (int pos = BLOCK_ENTRIES - 1; pos >= 0; pos--) begin
+      if (revive_mask_p4[pos]) begin
+        revive_pos_p4 = POS_W'(pos);
+      end
+    end
+  end
+
+  assign waiting_rd_en = valid_pipe[4] && (|revive_mask_p4);
+
+  vhq_ram_1r1w #(
+      .DEPTH (NUM_SUBS),
+      .WIDTH (WAITING_W),
+      .MIRROR(0)
+  ) u_waiting (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (waiting_rd_en),
+      .rd_addr         (SUB_INDEX_W'(sub_pipe[4][revive_pos_p4])),
+      .rd_data         (waiting_rd_data),
+      .rd_corrected    (waiting_rd_corrected),
+      .rd_uncorrectable(waiting_rd_uncorrectable),
+      .wr_en           (valid_p6 && wait_pipe[6]),
+      .wr_addr         (SUB_INDEX_W'(file_sub_p6)),
+      .wr_data         (WAITING_W'(waiting_wr_data_p6)),
+      .init_done       (waiting_init_done),
+      .scrub_report    (waiting_scrub)
+  );
+
+  // The operation that starts the wait revives with its own entry. An
+  // uncorrectable row leaves the stale entry's class and length, without a
+  // deficit.
+  assign revive_own_p5 = wait_pipe[5] && (entry_p5[revive_pos_p5].sub == entry_new_p5.sub);
+
+  always_comb begin
+    waiting_head_p5 = waiting_head_t'(waiting_rd_data);
+    if (revive_own_p5) begin
+      waiting_head_p5.cls     = entry_new_p5.cls;
+      waiting_head_p5.length  = entry_new_p5.length;
+      waiting_head_p5.deficit = entry_new_p5.deficit;
+    end else if (waiting_rd_uncorrectable) begin
+      waiting_head_p5.cls     = entry_p5[revive_pos_p5].cls;
+      waiting_head_p5.length  = entry_p5[revive_pos_p5].length;
+      waiting_head_p5.deficit = '0;
+    end
+    revive_entry_p5            = entry_p5[revive_pos_p5];
+    revive_entry_p5.cls        = waiting_head_p5.cls;
+    revive_entry_p5.length     = waiting_head_p5.length;
+    revive_entry_p5.deficit    = waiting_head_p5.deficit;
+    revive_entry_p5.generation = sub_generation_q[SUB_INDEX_W'(entry_p5[revive_pos_p5].sub)];
   end
 
   always_comb begin
@@ -1446,18 +1585,21 @@ module vhq_dwrr
 
   // Marks follow the write-back. A filed subscriber is held in the ring it
   // was filed in, and the head is held in neither. A flush empties a group
-  // whose subscribers are not known here, so every excess mark is cleared,
-  // and a re-key then waits for its subscriber's next filing. Stale marks are
-  // kept, because a stale entry of another group that matched its
-  // subscriber's generation again would be served twice.
+  // whose subscribers are not known here, so every excess and waiting mark
+  // is cleared, and a re-key then finds its subscriber committed until its
+  // next filing. Stale marks are kept, because a stale entry of another
+  // group that matched its subscriber's generation again would be served
+  // twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sub_excess_q     <= '0;
+      sub_waiting_q    <= '0;
       sub_stale_q      <= '0;
       sub_generation_q <= '0;
     end else begin
       if (flush_group_clear) begin
-        sub_excess_q <= '0;
+        sub_excess_q  <= '0;
+        sub_waiting_q <= '0;
       end
       if (valid_p6) begin
         for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
@@ -1465,24 +1607,34 @@ module vhq_dwrr
             sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])][drop_generation_p6[pos]] <= 1'b0;
           end
         end
-        if (file_p6 && op_p6.rekey) begin
+        if (file_p6 && moves_pipe[6]) begin
           sub_stale_q[SUB_INDEX_W'(file_sub_p6)][sub_generation_q[SUB_INDEX_W'(file_sub_p6)]] <=
               1'b1;
           sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= file_generation_p6;
         end
+        if (wait_pipe[6]) begin
+          sub_waiting_q[SUB_INDEX_W'(file_sub_p6)] <= 1'b1;
+        end
         if (file_p6) begin
-          sub_excess_q[SUB_INDEX_W'(file_sub_p6)] <= (file_ring_p6 == TIER_EXCESS);
+          sub_excess_q[SUB_INDEX_W'(file_sub_p6)]  <= (file_ring_p6 == TIER_EXCESS);
+          sub_waiting_q[SUB_INDEX_W'(file_sub_p6)] <= 1'b0;
+        end
+        if (revived_p6) begin
+          sub_stale_q[SUB_INDEX_W'(revive_sub_p6)][revive_generation_p6] <= 1'b0;
+          sub_excess_q[SUB_INDEX_W'(revive_sub_p6)]  <= 1'b1;
+          sub_waiting_q[SUB_INDEX_W'(revive_sub_p6)] <= 1'b0;
         end
         if (state_next_p6.head_valid) begin
-          sub_excess_q[SUB_INDEX_W'(state_next_p6.head_sub)] <= 1'b0;
+          sub_excess_q[SUB_INDEX_W'(state_next_p6.head_sub)]  <= 1'b0;
+          sub_waiting_q[SUB_INDEX_W'(state_next_p6.head_sub)] <= 1'b0;
         end
       end
     end
   end
 
-  // re-key count
-  assign rekey_applied_p6 = valid_p6 && op_p6.rekey && !op_p6.refile
-      && (file_p6 || (head_action_p6 == HEAD_TIER));
+  // Every re-key is applied: it moves or files its subscriber, sets the tier
+  // of the head, or finds the subscriber committed already.
+  assign rekey_applied_p6 = valid_p6 && op_p6.rekey && !op_p6.refile;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1552,6 +1704,7 @@ module vhq_dwrr
                            csel_dwrr_head.decide.tier, free_pop_valid, park_valid,
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
                            op_p6, refile_source_p2, refile_ring_p1,
-                           saved_scrub, older_next_p1.valid, older_next_p1.sub};
+                           saved_scrub, older_next_p1.valid, older_next_p1.sub,
+                           waiting_scrub, waiting_rd_corrected};
 
 endmodule

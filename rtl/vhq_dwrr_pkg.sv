@@ -28,8 +28,9 @@ package vhq_dwrr_pkg;
   localparam int unsigned RECIP_HALF_W = QRECIP_W / 2;
   localparam int unsigned HALF_PRODUCT_W = LEN_W + RECIP_HALF_W;
 
-  // Generations of a subscriber's entries. Up to GENERATIONS - 1 stale
-  // entries of one subscriber can be on the wheel at once.
+  // Generations of a subscriber's entries. A subscriber has at most one
+  // stale entry on the wheel, and the spare generations cover stale entries
+  // that a flush removed.
   localparam int unsigned GENERATION_W = 2;
   localparam int unsigned GENERATIONS = 1 << GENERATION_W;
 
@@ -79,6 +80,15 @@ package vhq_dwrr_pkg;
   } saved_deficit_t;
 
   localparam int unsigned SAVED_W = $bits(saved_deficit_t);
+
+  // Head and deficit of a subscriber that waits for its stale excess entry
+  typedef struct packed {
+    logic [CLASS_W-1:0]   cls;
+    logic [LEN_W-1:0]     length;
+    logic [DEFICIT_W-1:0] deficit;
+  } waiting_head_t;
+
+  localparam int unsigned WAITING_W = $bits(waiting_head_t);
 
   // ---------------------------------------------------------------------------
   // Group state, one row of the group RAM

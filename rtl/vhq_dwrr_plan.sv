@@ -11,7 +11,7 @@ module vhq_dwrr_plan
     input  group_state_t                        state_p1,
     input  ring_entry_t                         refile_entry_p1,
     input  saved_deficit_t                      saved_p1,
-    input  logic                                rekey_held_p1,
+    input  logic                                rekey_files_p1,
     output logic                                plan_walk_p1,
     output logic                                plan_file_p1,
     output logic                                plan_output_p1,
@@ -129,9 +129,8 @@ module vhq_dwrr_plan
         if (rekey_head_p1) begin
           plan_head_p1   = HEAD_TIER;
           plan_output_p1 = 1'b0;
-        end else if (op_p1.rekey || op_p1.shaped) begin
-          // a re-key files only a subscriber held in the excess ring
-          plan_file_p1   = op_p1.rekey && rekey_held_p1 && state_p1.head_valid;
+        end else if (op_p1.shaped || (op_p1.rekey && !rekey_files_p1)) begin
+          // a re-key of a subscriber already committed changes nothing
           plan_output_p1 = 1'b0;
         end else if (state_p1.head_valid) begin
           plan_file_p1   = 1'b1;
@@ -175,7 +174,7 @@ module vhq_dwrr_plan
     plan_entry_p1.cls    = op_p1.next.cls;
     plan_entry_p1.length = op_p1.next.length;
     if (op_p1.kind == OP_ACTIVATE) begin
-      plan_entry_p1.deficit = op_p1.rekey ? '0 : saved_deficit_p1;
+      plan_entry_p1.deficit = saved_deficit_p1;
       plan_entry_p1.due     = ring_next_p1.round;
     end else begin
       plan_entry_p1.deficit = (remainder_p1[WORK_DEFICIT_W-1:DEFICIT_W] != '0) ? '1 :

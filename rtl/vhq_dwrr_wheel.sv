@@ -33,6 +33,10 @@ module vhq_dwrr_wheel
     input  ring_entry_t  [ BLOCK_ENTRIES-1:0]                     entry,
     input  logic         [ BLOCK_ENTRIES-1:0]                     can_send,
     input  logic         [ BLOCK_ENTRIES-1:0]                     stale,
+    input  logic         [ BLOCK_ENTRIES-1:0]                     kept,
+    input  logic                                                  revive,
+    input  logic         [         POS_W-1:0]                     revive_pos,
+    input  ring_entry_t                                           revive_entry,
     input  logic         [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit,
     // new state, the top block of the pushed stack still to be allocated
     output group_state_t                                          state_next,
@@ -51,7 +55,8 @@ module vhq_dwrr_wheel
     // entries taken from the block
     output logic         [ BLOCK_ENTRIES-1:0]                     pop_mask,
     output logic         [ BLOCK_ENTRIES-1:0]                     drop_mask,
-    output logic                                                  pop_free
+    output logic                                                  pop_free,
+    output logic                                                  revived
 );
 
   // ---------------------------------------------------------------------------
@@ -66,6 +71,9 @@ module vhq_dwrr_wheel
   ring_entry_t                                   filed;
   ring_state_t                                   ring_walk;
   logic         [BLOCK_ENTRIES-1:0]              considered;
+  logic         [BLOCK_ENTRIES-1:0]              walkable;
+  logic                                          cut;
+  logic         [        POS_W-1:0]              cut_pos;
   logic         [BLOCK_ENTRIES-1:0]              sendable;
   logic                                          found;
   logic         [        POS_W-1:0]              chosen;
@@ -204,8 +212,10 @@ module vhq_dwrr_wheel
   // ---------------------------------------------------------------------------
   // The first entry that covers its frame becomes the head. Entries ahead of
   // it fell one round short through the reciprocal and are filed one round
-  // later, and stale entries ahead of it are dropped. A cascade takes the run
-  // of entries that share a destination, stale or not.
+  // later, and stale entries ahead of it are dropped. A stale entry whose
+  // subscriber waits for it is kept and filed one round later as well, and
+  // the first one is revived with the head that the subscriber waits with. A
+  // cascade takes the run of entries that share a destination, stale or not.
 
   always_comb begin
     for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
@@ -214,7 +224,23 @@ module vhq_dwrr_wheel
     end
   end
 
-  assign sendable = considered & can_send & ~stale;
+  // A second kept entry ends what the walk may take in this access, so that
+  // each kept entry is revived in the round it stands in.
+  always_comb begin
+    cut     = 1'b0;
+    cut_pos = '0;
+    for (int pos = BLOCK_ENTRIES - 1; pos >= 0; pos--) begin
+      if (revive && considered[pos] && kept[pos] && (POS_W'(pos) > revive_pos)) begin
+        cut     = 1'b1;
+        cut_pos = POS_W'(pos);
+      end
+    end
+    for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
+      walkable[pos] = considered[pos] && (!cut || (POS_W'(pos) < cut_pos));
+    end
+  end
+
+  assign sendable = walkable & can_send & ~stale;
   assign found = |sendable;
 
   always_comb begin
@@ -229,9 +255,9 @@ module vhq_dwrr_wheel
   always_comb begin
     dropped = '0;
     for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
-      leading[pos] = considered[pos] && (!found || (POS_W'(pos) < chosen));
-      passed[pos]  = leading[pos] && !stale[pos];
-      dropped      = dropped + (POS_W + 1)'(leading[pos] && stale[pos]);
+      leading[pos] = walkable[pos] && (!found || (POS_W'(pos) < chosen));
+      passed[pos]  = leading[pos] && (!stale[pos] || kept[pos]);
+      dropped      = dropped + (POS_W + 1)'(leading[pos] && stale[pos] && !kept[pos]);
     end
   end
 
@@ -293,6 +319,7 @@ module vhq_dwrr_wheel
     push_ring = file_ring;
     push_stack = file_stack;
     push_empty = file_empty;
+    revived = 1'b0;
     recirc = walk && (mode != WALK_REFILE) && ((mode != WALK_NONE) || filed_first) && walk_blocked;
 
     if (file) begin
@@ -347,7 +374,10 @@ module vhq_dwrr_wheel
           end
           ring.round = round_next;
           ring.count = ring.count - COUNT_W'(dropped);
-          drop_mask  = leading & stale;
+          drop_mask  = leading & stale & ~kept;
+          if (cut) begin
+            stop = (POS_W + 1)'(cut_pos);
+          end
           if (found) begin
             stop                     = (POS_W + 1)'(chosen) + 1'b1;
             ring.count               = ring.count - 1'b1;
@@ -373,9 +403,15 @@ module vhq_dwrr_wheel
               push_entry[push_count[POS_W-1:0]]     = entry[pos];
               push_entry[push_count[POS_W-1:0]].due = entry[pos].due + 1'b1;
               push_entry[push_count[POS_W-1:0]].lag = entry[pos].lag + 1'b1;
-              push_count                            = push_count + 1'b1;
+              if (revive && (POS_W'(pos) == revive_pos)) begin
+                push_entry[push_count[POS_W-1:0]]     = revive_entry;
+                push_entry[push_count[POS_W-1:0]].due = entry[pos].due + 1'b1;
+                push_entry[push_count[POS_W-1:0]].lag = ROUND_W'(1);
+              end
+              push_count = push_count + 1'b1;
             end
           end
+          revived = revive && leading[revive_pos];
           recirc = !found;
         end
       endcase
@@ -603,6 +639,6 @@ module vhq_dwrr_wheel
                            op.rekey, op.shaped,
                            op.next.valid, op.next.length, op.quantum_recip, op.refile,
                            op.refile_pop, op.refile_file, op.refile_ring, op.refile_stack, op.answered, op.followable,
-                           file_entry.due, file_entry.lag};
+                           file_entry.due, file_entry.lag, revive_entry.due, revive_entry.lag};
 
 endmodule

@@ -15,7 +15,6 @@ module tb_dwrr;
   localparam int unsigned LEN_LIMIT = 9216;
   localparam int unsigned STALL_LIMIT = 40000;
   localparam int unsigned BANK_DEPTH = NUM_SUBS + BLOCK_SPARE;
-  localparam int unsigned STALE_MAX = GENERATIONS - 1;
   localparam int unsigned BANK_STORED_W = stored_width(ENTRY_W);
   localparam store_kind_e BANK_KIND = store_kind(BANK_DEPTH, BANK_STORED_W);
   localparam int unsigned BANK_TILE_ROWS = store_rows(BANK_KIND);
@@ -167,10 +166,16 @@ module tb_dwrr;
   tier_e        model_tier            [NUM_GROUPS];
   longint       model_credits         [  NUM_SUBS];
   longint       model_saved           [  NUM_SUBS];
+  bit           model_waiting         [  NUM_SUBS];
+  model_entry_t model_wait_entry      [  NUM_SUBS];
+  int unsigned  waits_started;
+  int unsigned  waits_revived;
+  int unsigned  rekeys_waiting;
+  int unsigned  rekeys_saved;
+  int unsigned  rekeys_unchanged;
   int unsigned  rekeys_sent;
   int unsigned  rekeys_moved;
   int unsigned  rekeys_held_head;
-  int unsigned  rekeys_beside_stale;
   int unsigned  shaped_out;
   int unsigned  returns_sent;
   int unsigned  stale_dropped;
@@ -195,10 +200,18 @@ module tb_dwrr;
     return entry.deficit + entry.lag * entry.quantum >= entry.length;
   endfunction
 
-  // Joiners and heads that give way are credited from the next round.
+  // Joiners and heads that give way are credited from the next round. A
+  // subscriber whose stale entry is still in the excess ring waits off the
+  // wheels instead of being filed there again.
   function automatic void model_file(int unsigned group, int tier, model_entry_t entry);
     if (entry.deficit > 65535) begin
       entry.deficit = 65535;
+    end
+    if ((tier == 1) && model_stale_ahead(group, entry.sub)) begin
+      model_waiting[entry.sub]    = 1'b1;
+      model_wait_entry[entry.sub] = entry;
+      waits_started++;
+      return;
     end
     entry.lag = lag_estimate(entry.length, entry.deficit, entry.quantum);
     entry.due = model_round[group][tier] + entry.lag;
@@ -229,6 +242,22 @@ module tb_dwrr;
       foreach (model_ring[group][tier][index]) begin
         if ((first < 0) || (model_ring[group][tier][index].due < first)) begin
           first = model_ring[group][tier][index].due;
+        end
+      end
+      // The stale entry of a waiting subscriber takes its waiting head and
+      // rejoins in the next round with one round of credit.
+      foreach (model_ring[group][tier][index]) begin
+        automatic int unsigned sub = model_ring[group][tier][index].sub;
+        if ((model_ring[group][tier][index].due == first) && model_ring[group][tier][index].stale
+            && model_waiting[sub]) begin
+          automatic model_entry_t revived = model_wait_entry[sub];
+          revived.stale   = 1'b0;
+          revived.quantum = model_ring[group][tier][index].quantum;
+          revived.due     = first + 1;
+          revived.lag     = 1;
+          model_ring[group][tier][index] = revived;
+          model_waiting[sub] = 1'b0;
+          waits_revived++;
         end
       end
       short_found = 1'b0;
@@ -312,23 +341,27 @@ module tb_dwrr;
     return -1;
   endfunction
 
-  function automatic int unsigned model_stale_count(int unsigned group, int unsigned sub);
-    int unsigned count;
-    count = 0;
+  // A stale entry in a round the excess ring has passed is gone from the
+  // engine already, and one in the current round or later is still there or
+  // will be met in that round.
+  function automatic bit model_stale_ahead(int unsigned group, int unsigned sub);
     foreach (model_ring[group][1][index]) begin
-      if ((model_ring[group][1][index].sub == sub) && model_ring[group][1][index].stale) begin
-        count++;
+      if ((model_ring[group][1][index].sub == sub) && model_ring[group][1][index].stale
+          && (model_ring[group][1][index].due >= model_round[group][1])) begin
+        return 1'b1;
       end
     end
-    return count;
+    return 1'b0;
   endfunction
 
   function automatic void model_event(sub_head_t event_in, output bit emits,
                                       output group_head_t record, output model_choice choice);
     int unsigned  group;
     model_entry_t entry;
+    bit           rekey_joins;
     group = event_in.decide.group;
     emits = 1'b1;
+    rekey_joins = 1'b0;
     choice = null;
     entry.quantum = (event_in.quantum == 0) ? 1 : event_in.quantum;
     entry.length = event_in.head.length;
@@ -339,12 +372,7 @@ module tb_dwrr;
       emits = 1'b0;
       held  = model_held(group, 1, event_in.head.sub);
       rekeys_sent++;
-      if ((held >= 0) && (model_stale_count(
-              group, event_in.head.sub
-          ) < STALE_MAX) && model_valid[group]) begin
-        if (model_stale_count(group, event_in.head.sub) != 0) begin
-          rekeys_beside_stale++;
-        end
+      if ((held >= 0) && model_valid[group]) begin
         model_ring[group][1][held].stale = 1'b1;
         entry.sub = event_in.head.sub;
         entry.deficit = 0;
@@ -355,6 +383,35 @@ module tb_dwrr;
         emits = (model_tier[group] != TIER_COMMITTED);
         model_tier[group] = TIER_COMMITTED;
         rekeys_held_head++;
+      end else if (model_waiting[event_in.head.sub] || (model_saved[event_in.head.sub] >= 0)) begin
+        // a waiting or shaped subscriber joins the committed ring
+        entry.sub = event_in.head.sub;
+        entry.deficit = (model_saved[entry.sub] >= 0) ? model_saved[entry.sub] : 0;
+        if (model_waiting[entry.sub]) begin
+          rekeys_waiting++;
+        end else begin
+          rekeys_saved++;
+        end
+        model_waiting[entry.sub] = 1'b0;
+        model_saved[entry.sub] = -1;
+        if (model_valid[group]) begin
+          model_file(group, 0, entry);
+        end else if (entry.deficit + entry.quantum >= entry.length) begin
+          emits = 1'b1;
+          rekey_joins = 1'b1;
+          entry.deficit += entry.quantum;
+          model_credits[entry.sub]++;
+          model_valid[group] = 1'b1;
+          model_head[group]  = entry;
+          model_tier[group]  = TIER_COMMITTED;
+        end else begin
+          emits = 1'b1;
+          rekey_joins = 1'b1;
+          model_file(group, 0, entry);
+          choice = model_choose(group);
+        end
+      end else begin
+        rekeys_unchanged++;
       end
     end else if ((event_in.kind == SUB_EV_ACTIVATE) && event_in.shaped) begin
       emits = 1'b0;
@@ -409,6 +466,9 @@ module tb_dwrr;
       SUB_EV_RESELECT, SUB_EV_REKEY: record.kind = GROUP_EV_RESELECT;
       default:                       record.kind = GROUP_EV_SERVED;
     endcase
+    if (rekey_joins) begin
+      record.kind = GROUP_EV_ACTIVATE;
+    end
     record.group = GROUP_W'(group);
     record.cfg_bank = event_in.decide.cfg_bank;
     record.head.valid = model_valid[group];
@@ -890,10 +950,9 @@ module tb_dwrr;
     return 1'b0;
   endfunction
 
-  // A re-key names a subscriber of a settled group in any state, except one
-  // with as many stale entries in the model as the engine can keep. The
-  // engine drops stale entries no later than the model, so it has room then
-  // too. Its head is the one the subscriber was filed with.
+  // A re-key names a subscriber of a settled group in any state but shaped,
+  // because the class selector activates a shaped subscriber on its committed
+  // return. Its head is the one the subscriber was filed with.
   function automatic bit pick_rekey(output sub_head_t event_out);
     int unsigned sub;
     int unsigned group;
@@ -901,9 +960,7 @@ module tb_dwrr;
     head_t       next;
     sub   = $urandom % subs_used;
     group = sub_group[sub];
-    if (group_locked[group] || (expected[group].size() != 0) || (model_stale_count(
-            group, sub
-        ) >= STALE_MAX)) begin
+    if (group_locked[group] || (expected[group].size() != 0) || sub_shaped[sub]) begin
       return 1'b0;
     end
     next = make_head(sub);
@@ -1535,7 +1592,11 @@ module tb_dwrr;
     rekeys_sent = 0;
     rekeys_moved = 0;
     rekeys_held_head = 0;
-    rekeys_beside_stale = 0;
+    waits_started = 0;
+    waits_revived = 0;
+    rekeys_waiting = 0;
+    rekeys_saved = 0;
+    rekeys_unchanged = 0;
     shaped_out = 0;
     returns_sent = 0;
     stale_dropped = 0;
@@ -1592,6 +1653,7 @@ module tb_dwrr;
       sub_active[sub] = 1'b0;
       sub_shaped[sub] = 1'b0;
       model_saved[sub] = -1;
+      model_waiting[sub] = 1'b0;
       sub_wake[sub] = draw(0, idle_max / 4);
       sub_bytes[sub] = 0;
       model_credits[sub] = 0;
@@ -1709,20 +1771,17 @@ module tb_dwrr;
     end
     if (test_name == "shaping") begin
       $display(
-          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d beside_stale=%0d head=%0d stale_dropped=%0d applied=%0d",
-          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_beside_stale,
-          rekeys_held_head, stale_dropped, dwrr_csr_rekeys);
+          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d head=%0d waiting=%0d saved=%0d unchanged=%0d waits=%0d revived=%0d stale_dropped=%0d applied=%0d",
+          shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_held_head, rekeys_waiting,
+          rekeys_saved, rekeys_unchanged, waits_started, waits_revived, stale_dropped,
+          dwrr_csr_rekeys);
       if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0)
-          || (rekeys_beside_stale == 0) || (rekeys_held_head == 0)
-          || (rekeys_sent == rekeys_moved + rekeys_held_head) || (stale_dropped == 0)) begin
+          || (rekeys_held_head == 0) || (rekeys_unchanged == 0) || (waits_started == 0)
+          || (waits_revived == 0) || (stale_dropped == 0)) begin
         fail("shaping: not every case was reached");
       end
-      if (dwrr_csr_rekeys != rekeys_moved + rekeys_held_head) begin
-        fail($sformatf(
-             "shaping: %0d re-keys counted, %0d applied by the model",
-             dwrr_csr_rekeys,
-             rekeys_moved + rekeys_held_head
-             ));
+      if (dwrr_csr_rekeys != rekeys_sent) begin
+        fail($sformatf("shaping: %0d re-keys counted, %0d sent", dwrr_csr_rekeys, rekeys_sent));
       end
     end
     $display("MEASURE dwrr_stays test=%s head_kept=%0d of %0d", test_name, stays, decisions);

@@ -44,7 +44,8 @@ module vhq_dwrr_chk
     input slot_list_t                                    walk_top_p5,
     input logic                                          valid_p5,
     input logic                                          answer_push_p2,
-    input group_head_t                                   answer_head_p2
+    input group_head_t                                   answer_head_p2,
+    input logic         [     NUM_SUBS-1:0]              sub_waiting_q
 );
 
   localparam int unsigned BLOCKS = NUM_SUBS + BLOCK_SPARE;
@@ -207,9 +208,10 @@ module vhq_dwrr_chk
   // its SUB_EV_ACTIVATE until an event leaves it without a head or shaped.
   // While no event of its group is in the engine, an active subscriber is
   // exactly once in its group's wheel or its group's head, and an idle one in
-  // neither. An entry whose generation is not its subscriber's is stale: a
-  // re-key leaves one behind, in the excess ring, and at most one stale entry
-  // of a subscriber carries each generation.
+  // neither, except that an active subscriber may wait off the wheels for
+  // its stale entry. An entry whose generation is not its subscriber's is
+  // stale: a re-key leaves one behind, in the excess ring, and at most one
+  // stale entry of a subscriber carries each generation.
 
   logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][       SUB_W-1:0] slot_sub_q;
   logic  [       BLOCKS-1:0][BLOCK_ENTRIES-1:0][GENERATION_W-1:0] slot_generation_q;
@@ -284,7 +286,7 @@ module vhq_dwrr_chk
         if (bank_wr_en[bank]) begin
           automatic logic [SUB_W-1:0] sub = bank_wr_data_p6[bank].sub;
           automatic logic [GENERATION_W-1:0] generation = bank_wr_data_p6[bank].generation;
-          if (op_p6.rekey) begin
+          if (op_p6.rekey && (sub == op_p6.next.sub) && (generation != generation_next[sub])) begin
             // the held excess entry turns stale and the subscriber moves on
             if (!in_wheel_next[sub] || (wheel_ring_next[sub] != TIER_EXCESS)
                 || stale_next[sub][generation] || (generation == generation_next[sub])
@@ -381,6 +383,12 @@ module vhq_dwrr_chk
           active_q[csel_dwrr_head.decide.sub] <= 1'b0;
         end
       end
+      // a re-key files a subscriber that waited or was shaped
+      if (op_done && op_p6.rekey && (push_valid_p6 || (!head_valid_q[done_group]
+          && state_final_p6.head_valid && (state_final_p6.head_sub == op_p6.next.sub)))) begin
+        active_q[op_p6.next.sub]       <= 1'b1;
+        active_group_q[op_p6.next.sub] <= done_group;
+      end
     end
   end
 
@@ -392,7 +400,7 @@ module vhq_dwrr_chk
       group = active_q[sub] ? active_group_q[sub] : wheel_group_q[sub];
       automatic logic as_head = head_valid_q[group] && (head_sub_q[group] == SUB_W'(sub));
       if ((pending_q[group] == '0) && !refile_hold[group]
-          && (active_q[sub] != (in_wheel_q[sub] || as_head))) begin
+          && (active_q[sub] != (in_wheel_q[sub] || as_head || sub_waiting_q[sub]))) begin
         presence_error = 1'b1;
       end
       if (active_q[sub] && in_wheel_q[sub] && (wheel_group_q[sub] != active_group_q[sub])) begin
