@@ -256,14 +256,13 @@ SUB_EV_ACTIVATE     group has a head                file with deficit S on the w
 SUB_EV_ACTIVATE     group empty, S + quantum >= N   subscriber becomes head with                GROUP_EV_ACTIVATE
                                                     D = S + quantum, S cleared
 SUB_EV_ACTIVATE     group empty, S + quantum < N    file with deficit S, walk, S cleared        GROUP_EV_ACTIVATE
-SUB_EV_REKEY        held in the excess ring,        file on the committed ring as a joiner      none
-                    waiting, or shaped, group has   with deficit S, counted
-                    a head
-SUB_EV_REKEY        held in the excess ring,        as SUB_EV_ACTIVATE of an empty group on     GROUP_EV_ACTIVATE
-                    waiting, or shaped, group       the committed ring with deficit S, counted
-                    empty
+SUB_EV_REKEY        held in the excess ring or      file on the committed ring as a joiner      none
+                    waiting, group has a head       with deficit 0, counted
+SUB_EV_REKEY        held in the excess ring or      as SUB_EV_ACTIVATE of an empty group on     GROUP_EV_ACTIVATE
+                    waiting, group empty            the committed ring with deficit 0, counted
 SUB_EV_REKEY        the group's head, excess tier   head tier set to committed, counted         GROUP_EV_RESELECT
-SUB_EV_REKEY        otherwise (committed already)   none, counted                               none
+SUB_EV_REKEY        otherwise (committed or         none, counted                               none
+                    shaped)
 ==================  ==============================  ==========================================  =================
 
 A re-key names its subscriber in ``head.sub``, and the record's head must be
@@ -786,9 +785,11 @@ loses less than one frame of credit, and so does a waiting subscriber that
 is re-keyed. An uncorrectable row of the saved RAM is reported and taken as
 no saved deficit. An uncorrectable row of the waiting RAM is not reported,
 and the revived entry keeps the class and length of the stale entry with no
-deficit. Neither RAM is scrubbed. A flush clears the excess and waiting
-marks of every subscriber, so a re-key finds its subscriber committed
-already until the subscriber is filed again. A stale entry that a flush
+deficit. Neither RAM is scrubbed. A flush clears the excess mark of every
+subscriber, so a re-key finds its subscriber committed already until the
+subscriber is filed again. It keeps the waiting marks, because a waiting
+subscriber of another group would otherwise be lost, and a waiting
+subscriber of the flushed group rejoins with the activation of the rebuild. A stale entry that a flush
 removes leaves the stale mark of its generation set, so the subscriber has
 one generation fewer for later re-keys, and a subscriber whose marks are all
 set is no longer moved by a re-key. A subscriber with such a mark that is

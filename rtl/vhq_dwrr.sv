@@ -1464,8 +1464,7 @@ module vhq_dwrr
     generation_free_p1[sub_generation_q[SUB_INDEX_W'(op_p1.next.sub)]] = 1'b0;
   end
   assign rekey_moves_p1 = sub_excess_q[SUB_INDEX_W'(op_p1.next.sub)] && (|generation_free_p1);
-  assign rekey_files_p1 = rekey_moves_p1 || sub_waiting_q[SUB_INDEX_W'(op_p1.next.sub)]
-      || saved_p1.valid;
+  assign rekey_files_p1 = rekey_moves_p1 || sub_waiting_q[SUB_INDEX_W'(op_p1.next.sub)];
 
   // A filing in the excess ring waits while the subscriber's stale entry is
   // there to be revived.
@@ -1585,11 +1584,11 @@ module vhq_dwrr
 
   // Marks follow the write-back. A filed subscriber is held in the ring it
   // was filed in, and the head is held in neither. A flush empties a group
-  // whose subscribers are not known here, so every excess and waiting mark
-  // is cleared, and a re-key then finds its subscriber committed until its
-  // next filing. Stale marks are kept, because a stale entry of another
-  // group that matched its subscriber's generation again would be served
-  // twice.
+  // whose subscribers are not known here, so every excess mark is cleared,
+  // and a re-key then finds its subscriber committed until its next filing.
+  // Waiting and stale marks are kept, because a waiting subscriber of
+  // another group would be lost, and a stale entry of another group that
+  // matched its subscriber's generation again would be served twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sub_excess_q     <= '0;
@@ -1598,8 +1597,7 @@ module vhq_dwrr
       sub_generation_q <= '0;
     end else begin
       if (flush_group_clear) begin
-        sub_excess_q  <= '0;
-        sub_waiting_q <= '0;
+        sub_excess_q <= '0;
       end
       if (valid_p6) begin
         for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin

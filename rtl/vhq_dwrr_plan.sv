@@ -130,7 +130,7 @@ module vhq_dwrr_plan
           plan_head_p1   = HEAD_TIER;
           plan_output_p1 = 1'b0;
         end else if (op_p1.shaped || (op_p1.rekey && !rekey_files_p1)) begin
-          // a re-key of a subscriber already committed changes nothing
+          // a re-key of a subscriber committed or shaped changes nothing
           plan_output_p1 = 1'b0;
         end else if (state_p1.head_valid) begin
           plan_file_p1   = 1'b1;

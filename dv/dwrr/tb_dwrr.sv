@@ -171,7 +171,6 @@ module tb_dwrr;
   int unsigned  waits_started;
   int unsigned  waits_revived;
   int unsigned  rekeys_waiting;
-  int unsigned  rekeys_saved;
   int unsigned  rekeys_unchanged;
   int unsigned  rekeys_sent;
   int unsigned  rekeys_moved;
@@ -383,17 +382,12 @@ module tb_dwrr;
         emits = (model_tier[group] != TIER_COMMITTED);
         model_tier[group] = TIER_COMMITTED;
         rekeys_held_head++;
-      end else if (model_waiting[event_in.head.sub] || (model_saved[event_in.head.sub] >= 0)) begin
-        // a waiting or shaped subscriber joins the committed ring
+      end else if (model_waiting[event_in.head.sub]) begin
+        // a waiting subscriber joins the committed ring
         entry.sub = event_in.head.sub;
-        entry.deficit = (model_saved[entry.sub] >= 0) ? model_saved[entry.sub] : 0;
-        if (model_waiting[entry.sub]) begin
-          rekeys_waiting++;
-        end else begin
-          rekeys_saved++;
-        end
+        entry.deficit = 0;
+        rekeys_waiting++;
         model_waiting[entry.sub] = 1'b0;
-        model_saved[entry.sub] = -1;
         if (model_valid[group]) begin
           model_file(group, 0, entry);
         end else if (entry.deficit + entry.quantum >= entry.length) begin
@@ -950,9 +944,8 @@ module tb_dwrr;
     return 1'b0;
   endfunction
 
-  // A re-key names a subscriber of a settled group in any state but shaped,
-  // because the class selector activates a shaped subscriber on its committed
-  // return. Its head is the one the subscriber was filed with.
+  // A re-key names a subscriber of a settled group in any state but shaped.
+  // Its head is the one the subscriber was filed with.
   function automatic bit pick_rekey(output sub_head_t event_out);
     int unsigned sub;
     int unsigned group;
@@ -1595,7 +1588,6 @@ module tb_dwrr;
     waits_started = 0;
     waits_revived = 0;
     rekeys_waiting = 0;
-    rekeys_saved = 0;
     rekeys_unchanged = 0;
     shaped_out = 0;
     returns_sent = 0;
@@ -1771,10 +1763,9 @@ module tb_dwrr;
     end
     if (test_name == "shaping") begin
       $display(
-          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d head=%0d waiting=%0d saved=%0d unchanged=%0d waits=%0d revived=%0d stale_dropped=%0d applied=%0d",
+          "MEASURE dwrr_shaping shaped_out=%0d returns=%0d rekeys=%0d moved=%0d head=%0d waiting=%0d unchanged=%0d waits=%0d revived=%0d stale_dropped=%0d applied=%0d",
           shaped_out, returns_sent, rekeys_sent, rekeys_moved, rekeys_held_head, rekeys_waiting,
-          rekeys_saved, rekeys_unchanged, waits_started, waits_revived, stale_dropped,
-          dwrr_csr_rekeys);
+          rekeys_unchanged, waits_started, waits_revived, stale_dropped, dwrr_csr_rekeys);
       if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0)
           || (rekeys_held_head == 0) || (rekeys_unchanged == 0) || (waits_started == 0)
           || (waits_revived == 0) || (stale_dropped == 0)) begin
