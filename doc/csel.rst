@@ -358,9 +358,8 @@ Unshaped return         shaped cleared and excess set from the return's tier. An
                         activation in that tier is sent when the subscriber was
                         shaped, holds a head and is not deferred
 Committed return        a re-key is sent when the subscriber is not shaped, holds a
-                        head and is not deferred, and the excess tier is cleared.
-                        The group structure counts it and moves the subscriber
-                        only from the excess tier. Otherwise nothing is sent
+                        head, is not deferred and is in the excess tier, which is
+                        then cleared. Otherwise nothing is sent
 ======================  ============================================================
 
 Subscriber returns arrive on ``shaper_csel_return`` (valid/ready) and are

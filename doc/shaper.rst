@@ -288,9 +288,8 @@ answer                    port stage      answers owed counted down, group marke
 ``RETURN_SUB_UNSHAPED``   class selector  subscriber re-headed and activated in the
                                           return's tier, or the mark cleared when it
                                           went idle
-``RETURN_SUB_COMMITTED``  class selector  re-key for a subscriber that holds a head
-                                          and is not shaped, applied from the excess
-                                          tier only, dropped otherwise
+``RETURN_SUB_COMMITTED``  class selector  re-key for a subscriber held in the excess
+                                          tier, dropped otherwise
 ``RETURN_GROUP``          port stage      mark cleared and a backlogged group started at
                                           max(start, V), dropped for a group not marked
 ========================  ==============  ==============================================

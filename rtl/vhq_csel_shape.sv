@@ -236,7 +236,7 @@ module vhq_csel_shape
         end
       end
       ORIGIN_COMMITTED: begin
-        send               = queue_entry.send && !shaped_now;
+        send               = queue_entry.send && !shaped_now && excess_now;
         excess_next        = excess_now && shaped_now;
         head_out.head.tier = TIER_COMMITTED;
       end

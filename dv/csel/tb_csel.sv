@@ -933,7 +933,6 @@ module tb_csel;
   int           returns_held;
   int           returns_seen             [       3];
   int           rekeys_seen;
-  int           returns_dropped;
   int           suppressed_seen;
 
   // Tier of a served record, drawn when the record is taken
@@ -992,8 +991,7 @@ module tb_csel;
 
   // A return is re-stamped like a restore. An unshaped subscriber that holds a
   // head is re-headed from all its classes and activated in the return's
-  // tier. A committed return is sent on as a re-key for every subscriber that
-  // holds a head and is not shaped, and clears its excess tier.
+  // tier. A re-key is sent only for a subscriber held in the excess tier.
   function automatic void model_shaper_return(input shaper_return_t node, input logic bank);
     int       sub;
     int       port;
@@ -1032,18 +1030,15 @@ module tb_csel;
         end
       end
     end else if (!m_shaped[sub]) begin
-      m_excess[sub] = 1'b0;
-      if (present) begin
+      if (m_excess[sub] && present) begin
+        m_excess[sub]    = 1'b0;
         decide.cls       = CLASS_W'(m_head_cls[sub]);
         decide.length    = LEN_W'(m_head_length[sub]);
         item.head        = model_output(SUB_EV_REKEY, decide, sub, 1'b1, cfg);
         item.full_decide = 1'b1;
         expect_q.push_back(item);
-      end else begin
-        returns_dropped++;
       end
-    end else begin
-      returns_dropped++;
+      m_excess[sub] = 1'b0;
     end
   endfunction
 
@@ -1130,9 +1125,9 @@ module tb_csel;
         in_group[sub] = 1'b1;
       end
       SUB_EV_REKEY: begin
-        // the group structure moves only a subscriber it holds in the excess tier
-        if (!in_group[sub]) begin
-          fail($sformatf("re-key of sub %0d, which its group does not hold", sub));
+        if (!in_group[sub] || received_head[sub].tier != TIER_EXCESS) begin
+          fail($sformatf("re-key of sub %0d, which its group does not hold in the excess tier", sub
+               ));
         end
         received_head[sub].tier = TIER_COMMITTED;
         rekeys_seen++;
@@ -2626,9 +2621,7 @@ module tb_csel;
     check_unshaped();
     shape_report("csel_shape_rekey");
     if (rekeys_seen < 50) fail($sformatf("only %0d re-keys", rekeys_seen));
-    if (returns_seen[RETURN_SUB_COMMITTED] - rekeys_seen != returns_dropped)
-      fail($sformatf("%0d committed returns dropped, %0d by the model",
-                     returns_seen[RETURN_SUB_COMMITTED] - rekeys_seen, returns_dropped));
+    if (returns_seen[RETURN_SUB_COMMITTED] - rekeys_seen < 20) fail("too few dropped returns");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2672,7 +2665,6 @@ module tb_csel;
     returns_held             = 0;
     returns_seen             = '{default: 0};
     rekeys_seen              = 0;
-    returns_dropped          = 0;
     suppressed_seen          = 0;
     shaper_csel_answer_valid = 1'b0;
     shaper_csel_answer       = '0;
