@@ -300,9 +300,8 @@ the same subscriber is still waiting for its record, so the return is applied
 after every answer that came before it.
 
 The class selector is answered ahead of the decision. Every head that the
-class selector sends to a group engine, unless it is marked ``shaped`` or is
-a re-key, which repeats a head already sent, is also sent to the shaper
-(``head_*``). The shaper works out the subscriber's
+class selector sends to a group engine, unless it is marked ``shaped``, is
+also sent to the shaper (``head_*``). The shaper works out the subscriber's
 tier after a charge of that head's length from the buckets as they stand,
 without writing them, and keeps the result per subscriber with a generation
 bit. A later head of the same subscriber turns the generation, so the result
@@ -313,10 +312,8 @@ from the head), the answer leaves when it comes back or with the charge's own
 tier at the end of the charge's bucket operation, whichever is first. A head
 that found the four-entry head queue full has no early tier and is answered
 with the charge's own. The tier of a charge is settled in stage 7 of its
-bucket operation from the same kept state, which is cleared there. An early
-tier that has already been sent for the charge settles it, even when a later
-head of the subscriber has turned the generation since, so the class
-selector and the wheel filings always agree on it.
+bucket operation from the same kept state, which is cleared there, so the
+class selector and the wheel filings always agree on it.
 
 The early tier never lets a subscriber send more than its buckets allow.
 Only the subscriber's own frames charge its buckets, and charges are issued

@@ -56,7 +56,6 @@ module vhq_shaper_early
     shaper_charge_t charge;
     early_state_e   early;
     logic           generation;
-    early_state_e   sent;
   } charge_entry_t;
 
   typedef struct packed {
@@ -85,9 +84,6 @@ module vhq_shaper_early
   logic                               emit_answered;
   shaper_tier_e                       emit_tier;
   logic                               emit;
-  early_state_e                       emit_sent;
-  logic          [CHARGE_INDEX_W-1:0] settle_index;
-  early_state_e                       settle_sent;
 
   // head intake
   head_entry_t   [    HEAD_DEPTH-1:0] head_q;
@@ -123,7 +119,6 @@ module vhq_shaper_early
   assign charge_in.charge = charge;
   assign charge_in.early = early_q[charge_row];
   assign charge_in.generation = generation_q[charge_row];
-  assign charge_in.sent = EARLY_NONE;
 
   assign charge_pending = (issue_count_q != '0);
   assign charge_next = charge_q[issue_q].charge;
@@ -158,13 +153,9 @@ module vhq_shaper_early
     end
   end
 
-  // An early tier sent to the class selector is kept with its charge
   always_ff @(posedge clk) begin
     if (charge_take) begin
       charge_q[write_q] <= charge_in;
-    end
-    if (emit && (emit_known || emit_late)) begin
-      charge_q[emit_q].sent <= emit_sent;
     end
   end
 
@@ -188,7 +179,6 @@ module vhq_shaper_early
 
   always_comb begin
     emit_tier = answer.tier;
-    emit_sent = emit_known ? emit_entry.early : early_q[emit_row];
     if (emit_known) begin
       emit_tier = shaper_tier_e'(emit_entry.early[1:0]);
     end else if (emit_late) begin
@@ -258,10 +248,8 @@ module vhq_shaper_early
   // back. The tier of a charge is settled in the bucket's stage 7: the
   // early answer when it is known by then, else the charge's own. The answer
   // is cleared in that cycle, so one still on its way is dropped and the
-  // emit above can no longer use it. An early answer already sent settles
-  // the charge even when a later head of the subscriber has turned its
-  // generation since, so the class selector and the filings always agree on
-  // the tier.
+  // emit above can no longer use it. Both read the same state, so the class
+  // selector and the filings always agree on the tier.
 
   assign done_row = ROW_W'(early_done.sub);
   assign done_current = early_done_valid && (early_q[done_row] == EARLY_WAIT) &&
@@ -269,17 +257,9 @@ module vhq_shaper_early
 
   assign settle_row = ROW_W'(settle_sub);
   assign settle_current = settle_valid && (generation_q[settle_row] == settle_generation);
-  assign settle_index = answered_q + CHARGE_INDEX_W'(answer_valid);
-  assign settle_sent = charge_q[settle_index].sent;
-
-  always_comb begin
-    settle_early = EARLY_NONE;
-    if (settle_valid && early_known(settle_sent)) begin
-      settle_early = settle_sent;
-    end else if (settle_current && early_known(early_q[settle_row])) begin
-      settle_early = early_q[settle_row];
-    end
-  end
+  assign settle_early = (settle_current && early_known(
+      early_q[settle_row]
+  )) ? early_q[settle_row] : EARLY_NONE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,7 +282,7 @@ module vhq_shaper_early
   // Only the tier of the bucket's answer is taken here
   logic unused_answer;
 
-  assign unused_answer = ^{emit_entry.sent, answer.group, answer.port, answer.sub, answer.group_shaped,
+  assign unused_answer = ^{answer.group, answer.port, answer.sub, answer.group_shaped,
                            answer.peak_ready_ns, answer.committed_ready_ns, answer.group_ready_ns};
 
 endmodule

@@ -1282,8 +1282,7 @@ module vhq_top
 
   // Every decision is charged. The class selector takes the answers worked
   // out from the heads it sends, and the port stage the charge's own answers,
-  // which mark a shaped group. A re-key repeats a head already worked out, so
-  // it is not sent again. Group returns go to the port stage and
+  // which mark a shaped group. Group returns go to the port stage and
   // subscriber returns to the class selector.
   vhq_shaper_pkg::shaper_charge_t decide_shaper_charge;
   vhq_shaper_pkg::shaper_charge_t csel_shaper_head;
@@ -1326,8 +1325,7 @@ module vhq_top
       .answer_valid(shaper_answer_valid),
       .answer(shaper_answer),
       .head_valid          (csel_dwrr_head_valid && csel_dwrr_head_ready &&
-                            csel_dwrr_head.head.valid && !csel_dwrr_head.shaped &&
-                            (csel_dwrr_head.kind != SUB_EV_REKEY)),
+                            csel_dwrr_head.head.valid && !csel_dwrr_head.shaped),
       .head(csel_shaper_head),
       .early_answer_valid(shaper_csel_answer_valid),
       .early_answer(shaper_csel_answer),
