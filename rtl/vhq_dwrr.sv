@@ -71,321 +71,323 @@ module vhq_dwrr
   // ---------------------------------------------------------------------------
 
   // locks and walk blocks
-  logic                       [    NUM_GROUPS-1:0]                     group_busy_q;
-  logic                       [    NUM_GROUPS-1:0][       BLOCK_W-1:0] walk_block_q;
-  logic                                                                init_done_q;
-  logic                       [    NUM_GROUPS-1:0][         OPS_W-1:0] group_ops_q;
-  logic                       [    NUM_GROUPS-1:0]                     group_filing_q;
-  logic                       [    NUM_GROUPS-1:0]                     group_head_q;
-  logic                       [    NUM_GROUPS-1:0]                     group_file_open;
-  logic                                                                event_files;
-  logic                                                                issue_files;
-  logic                                                                issue_counted;
-  group_state_t                                                        state_fwd_p5;
-  logic                       [               5:1]                     written_pipe;
+  logic [NUM_GROUPS-1:0] group_busy_q;
+  logic [NUM_GROUPS-1:0][BLOCK_W-1:0] walk_block_q;
+  logic init_done_q;
+  logic [NUM_GROUPS-1:0][OPS_W-1:0] group_ops_q;
+  logic [NUM_GROUPS-1:0] group_filing_q;
+  logic [NUM_GROUPS-1:0] group_head_q;
+  logic [NUM_GROUPS-1:0] group_file_open;
+  logic event_files;
+  logic issue_files;
+  logic issue_counted;
+  group_state_t state_fwd_p5;
+  logic [5:1] written_pipe;
 
   // issue
-  logic                                                                issue_event;
-  logic                                                                issue_walk;
-  logic                       [ GROUP_INDEX_W-1:0]                     event_group;
-  logic                                                                issue_room;
-  logic                                                                issue_park;
-  logic                                                                event_direct;
-  logic                                                                park_event;
-  logic                       [ GROUP_INDEX_W-1:0]                     issue_group;
-  logic                       [ GROUP_INDEX_W-1:0]                     group_rd_group;
+  logic issue_event;
+  logic issue_walk;
+  logic [GROUP_INDEX_W-1:0] event_group;
+  logic issue_room;
+  logic issue_park;
+  logic event_direct;
+  logic park_event;
+  logic [GROUP_INDEX_W-1:0] issue_group;
+  logic [GROUP_INDEX_W-1:0] group_rd_group;
 
   // read forwarding
-  logic                       [ BLOCK_ENTRIES-1:0]                     forward_bank_p1;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     forward_entry_p1;
-  logic                                                                forward_link_p1;
-  logic                       [       BLOCK_W-1:0]                     forward_next_p1;
-  logic                                                                forward_group_p1;
-  group_state_t                                                        forward_state_p1;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     block_entry_p1;
-  logic                       [       BLOCK_W-1:0]                     block_next_p1;
-  logic                       [       BLOCK_W-1:0]                     block_addr_p1;
+  logic [BLOCK_ENTRIES-1:0] forward_bank_p1;
+  ring_entry_t [BLOCK_ENTRIES-1:0] forward_entry_p1;
+  logic forward_link_p1;
+  logic [BLOCK_W-1:0] forward_next_p1;
+  logic forward_group_p1;
+  group_state_t forward_state_p1;
+  ring_entry_t [BLOCK_ENTRIES-1:0] block_entry_p1;
+  logic [BLOCK_W-1:0] block_next_p1;
+  logic [BLOCK_W-1:0] block_addr_p1;
 
   // parked events
-  logic                                                                park_found;
-  logic                                                                park_full;
-  dwrr_op_t                                                            park_pick_op;
-  logic                       [    PARK_SLOTS-1:0]                     park_valid;
-  logic                                                                park_same_group;
-  dwrr_op_t                                                            event_op;
-  dwrr_op_t                                                            walk_op;
-  logic                       [   OUT_COUNT_W-1:0]                     outq_count;
-  logic                       [        STAGES-1:0]                     stage_valid;
-  logic                       [   OUT_COUNT_W+2:0]                     out_reserved;
+  logic park_found;
+  logic park_full;
+  dwrr_op_t park_pick_op;
+  logic [PARK_SLOTS-1:0] park_valid;
+  logic park_same_group;
+  dwrr_op_t event_op;
+  dwrr_op_t walk_op;
+  logic [OUT_COUNT_W-1:0] outq_count;
+  logic [STAGES-1:0] stage_valid;
+  logic [OUT_COUNT_W+2:0] out_reserved;
 
   // stage 1: plan
-  logic                                                                valid_p1;
-  dwrr_op_t                                                            op_p1;
-  group_state_t                                                        state_p1;
-  logic                       [WORK_DEFICIT_W-1:0]                     remainder_p1;
-  logic                                                                plan_walk_p1;
-  logic                                                                plan_file_p1;
-  logic                                                                plan_output_p1;
-  head_action_e                                                        plan_head_p1;
-  ring_entry_t                                                         plan_entry_p1;
-  logic                                                                plan_misnamed_p1;
-  logic                                                                plan_file_sends_p1;
-  logic                                                                plan_answer_p1;
-  head_t                                                               plan_answer_head_p1;
-  logic                                                                answer_push;
-  group_head_t                                                         answer_head_p1;
-  logic                                                                answer_push_p2;
-  logic                       [    NUM_GROUPS-1:0]                     group_follow_open;
-  logic                       [               6:4]                     follow_hit;
-  group_state_t                                                        state_view_p1;
-  head_t                                                               older_next_p1;
-  head_action_e                                                        head_action_p6;
-  logic                       [               6:2][       ROUND_W-1:0] after_round_pipe;
-  logic                       [               6:3][WORK_DEFICIT_W-1:0] after_deficit_pipe;
-  group_head_t                                                         answer_head_p2;
+  logic valid_p1;
+  dwrr_op_t op_p1;
+  group_state_t state_p1;
+  logic [WORK_DEFICIT_W-1:0] remainder_p1;
+  logic plan_walk_p1;
+  logic plan_file_p1;
+  logic plan_output_p1;
+  head_action_e plan_head_p1;
+  ring_entry_t plan_entry_p1;
+  logic plan_misnamed_p1;
+  logic plan_file_sends_p1;
+  logic plan_answer_p1;
+  head_t plan_answer_head_p1;
+  logic answer_push;
+  group_head_t answer_head_p1;
+  logic answer_push_p2;
+  logic [NUM_GROUPS-1:0] group_follow_open;
+  logic [6:4] follow_hit;
+  group_state_t state_view_p1;
+  head_t older_next_p1;
+  head_action_e head_action_p6;
+  logic [6:2][ROUND_W-1:0] after_round_pipe;
+  logic [6:3][WORK_DEFICIT_W-1:0] after_deficit_pipe;
+  group_head_t answer_head_p2;
 
   // stages 2 to 4: context
-  logic                       [               4:2]                     valid_pipe;
-  dwrr_op_t                   [               4:2]                     op_pipe;
-  group_state_t               [               4:2]                     state_pipe;
-  logic                       [               4:2]                     walk_pipe;
-  logic                       [               4:2]                     file_pipe;
-  logic                       [               4:2]                     sends_pipe;
-  logic                       [               4:2]                     output_pipe;
-  head_action_e               [               4:2]                     head_action_pipe;
-  ring_entry_t                [               4:2]                     entry_new_pipe;
-  logic                       [               4:2][WORK_DEFICIT_W-1:0] remainder_pipe;
-  logic                       [               4:2][       BLOCK_W-1:0] link_next_pipe;
-  logic                       [               4:2][       BLOCK_W-1:0] block_addr_pipe;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     bank_entry_p2;
+  logic [4:2] valid_pipe;
+  dwrr_op_t [4:2] op_pipe;
+  group_state_t [4:2] state_pipe;
+  logic [4:2] walk_pipe;
+  logic [4:2] file_pipe;
+  logic [4:2] sends_pipe;
+  logic [4:2] output_pipe;
+  head_action_e [4:2] head_action_pipe;
+  ring_entry_t [4:2] entry_new_pipe;
+  logic [4:2][WORK_DEFICIT_W-1:0] remainder_pipe;
+  logic [4:2][BLOCK_W-1:0] link_next_pipe;
+  logic [4:2][BLOCK_W-1:0] block_addr_pipe;
+  ring_entry_t [BLOCK_ENTRIES-1:0] bank_entry_p2;
 
   // stage 5: wheel
-  logic                                                                valid_p5;
-  dwrr_op_t                                                            op_p5;
-  group_state_t                                                        state_p5;
-  logic                                                                walk_p5;
-  logic                                                                file_p5;
-  logic                                                                file_sends_p5;
-  logic                                                                output_p5;
-  head_action_e                                                        head_action_p5;
-  ring_entry_t                                                         entry_new_p5;
-  logic                       [WORK_DEFICIT_W-1:0]                     remainder_p5;
-  logic                       [       BLOCK_W-1:0]                     link_next_p5;
-  logic                       [       BLOCK_W-1:0]                     block_addr_p5;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     entry_p5;
-  logic                       [ BLOCK_ENTRIES-1:0]                     can_send_p5;
-  logic                       [ BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5;
-  logic                       [       ROUND_W-1:0]                     lag_new_p5;
-  logic                       [       ROUND_W-1:0]                     due_new_p5;
-  tier_e                                                               walk_ring_p4;
-  walk_mode_e                                                          walk_mode_p4;
-  logic                       [       STACK_W-1:0]                     walk_source_p4;
-  logic                       [       ROUND_W-1:0]                     round_next_p4;
-  slot_list_t                                                          walk_top_p4;
-  logic                       [       STACK_W-1:0]                     pass_stack_p4;
-  logic                                                                pass_empty_p4;
-  tier_e                                                               walk_ring_p5;
-  walk_mode_e                                                          walk_mode_p5;
-  logic                       [       STACK_W-1:0]                     walk_source_p5;
-  logic                       [       ROUND_W-1:0]                     round_next_p5;
-  slot_list_t                                                          walk_top_p5;
-  logic                       [       STACK_W-1:0]                     pass_stack_p5;
-  logic                                                                pass_empty_p5;
-  group_state_t                                                        state_next_p5;
-  logic                                                                recirc_next_p5;
-  logic                                                                push_valid_p5;
-  tier_e                                                               push_ring_p5;
-  logic                       [       STACK_W-1:0]                     push_stack_p5;
-  logic                                                                push_new_p5;
-  logic                       [       BLOCK_W-1:0]                     push_block_p5;
-  logic                                                                push_empty_p5;
-  logic                                                                head_new_p5;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p5;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p5;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p5;
-  logic                       [ BLOCK_ENTRIES-1:0]                     pop_mask_p5;
-  logic                                                                pop_free_p5;
+  logic valid_p5;
+  dwrr_op_t op_p5;
+  group_state_t state_p5;
+  logic walk_p5;
+  logic file_p5;
+  logic file_sends_p5;
+  logic output_p5;
+  head_action_e head_action_p5;
+  ring_entry_t entry_new_p5;
+  logic [WORK_DEFICIT_W-1:0] remainder_p5;
+  logic [BLOCK_W-1:0] link_next_p5;
+  logic [BLOCK_W-1:0] block_addr_p5;
+  ring_entry_t [BLOCK_ENTRIES-1:0] entry_p5;
+  logic [BLOCK_ENTRIES-1:0] can_send_p5;
+  logic [BLOCK_ENTRIES-1:0][WORK_DEFICIT_W-1:0] deficit_p5;
+  logic [ROUND_W-1:0] lag_new_p5;
+  logic [ROUND_W-1:0] due_new_p5;
+  tier_e walk_ring_p4;
+  walk_mode_e walk_mode_p4;
+  logic [STACK_W-1:0] walk_source_p4;
+  logic [ROUND_W-1:0] round_next_p4;
+  slot_list_t walk_top_p4;
+  logic [STACK_W-1:0] pass_stack_p4;
+  logic pass_empty_p4;
+  tier_e walk_ring_p5;
+  walk_mode_e walk_mode_p5;
+  logic [STACK_W-1:0] walk_source_p5;
+  logic [ROUND_W-1:0] round_next_p5;
+  slot_list_t walk_top_p5;
+  logic [STACK_W-1:0] pass_stack_p5;
+  logic pass_empty_p5;
+  group_state_t state_next_p5;
+  logic recirc_next_p5;
+  logic push_valid_p5;
+  tier_e push_ring_p5;
+  logic [STACK_W-1:0] push_stack_p5;
+  logic push_new_p5;
+  logic [BLOCK_W-1:0] push_block_p5;
+  logic push_empty_p5;
+  logic head_new_p5;
+  logic [BLOCK_ENTRIES-1:0] bank_wr_en_p5;
+  logic [BLOCK_ENTRIES-1:0] bank_wr_new_p5;
+  ring_entry_t [BLOCK_ENTRIES-1:0] bank_wr_data_p5;
+  logic [BLOCK_ENTRIES-1:0] pop_mask_p5;
+  logic pop_free_p5;
 
   // stage 6: write back
-  logic                                                                valid_p6;
-  dwrr_op_t                                                            op_p6;
-  group_state_t                                                        state_next_p6;
-  logic                                                                recirc_p6;
-  logic                                                                output_p6;
-  logic                                                                push_valid_p6;
-  tier_e                                                               push_ring_p6;
-  logic                       [       STACK_W-1:0]                     push_stack_p6;
-  logic                                                                push_new_p6;
-  logic                       [       BLOCK_W-1:0]                     push_block_p6;
-  logic                                                                push_empty_p6;
-  logic                                                                head_new_p6;
-  logic                                                                link_wr_en;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_en_p6;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_new_p6;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     bank_wr_data_p6;
-  logic                       [ BLOCK_ENTRIES-1:0]                     pop_mask_p6;
-  logic                                                                pop_free_p6;
-  logic                       [       BLOCK_W-1:0]                     pop_block_p6;
-  group_state_t                                                        state_final_p6;
-  logic                       [       BLOCK_W-1:0]                     walk_block_p6;
-  ring_state_t                                                         walk_ring_p6;
-  logic                       [ WHEEL_INDEX_W-1:0]                     walk_period_p6;
-  logic                       [   WHEEL_INDEX_W:0]                     walk_fine_p6;
-  logic                       [   WHEEL_INDEX_W:0]                     walk_coarse_p6;
-  group_head_t                                                         out_head_p6;
-  logic                                                                walk_again;
-  logic                                                                op_done;
+  logic valid_p6;
+  dwrr_op_t op_p6;
+  group_state_t state_next_p6;
+  logic recirc_p6;
+  logic output_p6;
+  logic push_valid_p6;
+  tier_e push_ring_p6;
+  logic [STACK_W-1:0] push_stack_p6;
+  logic push_new_p6;
+  logic [BLOCK_W-1:0] push_block_p6;
+  logic push_empty_p6;
+  logic head_new_p6;
+  logic link_wr_en;
+  logic [BLOCK_ENTRIES-1:0] bank_wr_en_p6;
+  logic [BLOCK_ENTRIES-1:0] bank_wr_new_p6;
+  ring_entry_t [BLOCK_ENTRIES-1:0] bank_wr_data_p6;
+  logic [BLOCK_ENTRIES-1:0] pop_mask_p6;
+  logic pop_free_p6;
+  logic [BLOCK_W-1:0] pop_block_p6;
+  group_state_t state_final_p6;
+  logic [BLOCK_W-1:0] walk_block_p6;
+  ring_state_t walk_ring_p6;
+  logic [WHEEL_INDEX_W-1:0] walk_period_p6;
+  logic [WHEEL_INDEX_W:0] walk_fine_p6;
+  logic [WHEEL_INDEX_W:0] walk_coarse_p6;
+  group_head_t out_head_p6;
+  logic walk_again;
+  logic op_done;
 
   // free list
-  logic                                                                free_init_done;
-  logic                                                                free_pop_valid;
-  logic                       [       BLOCK_W-1:0]                     free_pop_block;
-  logic                                                                free_pop;
-  logic                                                                free_push;
-  logic                       [       BLOCK_W-1:0]                     free_push_block;
-  logic                                                                free_rd_corrected;
-  logic                                                                free_rd_uncorrectable;
-  logic                       [       BLOCK_W-1:0]                     free_rd_row;
+  logic free_init_done;
+  logic free_pop_valid;
+  logic [BLOCK_W-1:0] free_pop_block;
+  logic free_pop;
+  logic free_push;
+  logic [BLOCK_W-1:0] free_push_block;
+  logic free_rd_corrected;
+  logic free_rd_uncorrectable;
+  logic [BLOCK_W-1:0] free_rd_row;
 
   // RAM ports
-  logic                                                                block_rd_en;
-  logic                       [       BLOCK_W-1:0]                     block_rd_block;
-  logic                       [ BLOCK_ENTRIES-1:0][       ENTRY_W-1:0] bank_rd_data;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_rd_corrected;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_rd_uncorrectable;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_init_done;
-  logic                       [ BLOCK_ENTRIES-1:0]                     bank_wr_en;
-  logic                       [ BLOCK_ENTRIES-1:0][       BLOCK_W-1:0] bank_wr_block;
-  logic                       [       BLOCK_W-1:0]                     link_rd_data;
-  logic                                                                link_rd_corrected;
-  logic                                                                link_rd_uncorrectable;
-  logic                                                                link_init_done;
-  logic                                                                owner_rd_en;
-  logic                       [       OWNER_W-1:0]                     owner_rd_data;
-  logic                                                                owner_rd_corrected;
-  logic                                                                owner_rd_uncorrectable;
-  logic                                                                owner_init_done;
-  logic                       [       OWNER_W-1:0]                     owner_wr_data;
-  logic                       [       BLOCK_W-1:0]                     block_rd_block_q;
-  logic                                                                group_rd_en;
-  logic                       [ GROUP_STATE_W-1:0]                     group_rd_data;
-  logic                                                                group_rd_corrected;
-  logic                                                                group_rd_uncorrectable;
-  logic                                                                group_init_done;
-  logic                       [ GROUP_INDEX_W-1:0]                     group_rd_row_q;
+  logic block_rd_en;
+  logic [BLOCK_W-1:0] block_rd_block;
+  logic [BLOCK_ENTRIES-1:0][ENTRY_W-1:0] bank_rd_data;
+  logic [BLOCK_ENTRIES-1:0] bank_rd_corrected;
+  logic [BLOCK_ENTRIES-1:0] bank_rd_uncorrectable;
+  logic [BLOCK_ENTRIES-1:0] bank_init_done;
+  logic [BLOCK_ENTRIES-1:0] bank_wr_en;
+  logic [BLOCK_ENTRIES-1:0][BLOCK_W-1:0] bank_wr_block;
+  logic [BLOCK_W-1:0] link_rd_data;
+  logic link_rd_corrected;
+  logic link_rd_uncorrectable;
+  logic link_init_done;
+  logic owner_rd_en;
+  logic [OWNER_W-1:0] owner_rd_data;
+  logic owner_rd_corrected;
+  logic owner_rd_uncorrectable;
+  logic owner_init_done;
+  logic [OWNER_W-1:0] owner_wr_data;
+  logic [BLOCK_W-1:0] block_rd_block_q;
+  logic group_rd_en;
+  logic [GROUP_STATE_W-1:0] group_rd_data;
+  logic group_rd_corrected;
+  logic group_rd_uncorrectable;
+  logic group_init_done;
+  logic [GROUP_INDEX_W-1:0] group_rd_row_q;
 
   // indirect access
-  logic                                                                ind_pending_q;
-  logic                       [       BLOCK_W-1:0]                     ind_block_q;
-  logic                                                                ind_read;
+  logic ind_pending_q;
+  logic [BLOCK_W-1:0] ind_block_q;
+  logic ind_read;
 
   // rebuild flush
-  logic                       [    NUM_GROUPS-1:0]                     flush_hold;
-  logic                                                                flush_group_clear;
-  logic                       [ GROUP_INDEX_W-1:0]                     flush_group_index;
-  logic                                                                flush_owner_rd_en;
-  logic                       [       BLOCK_W-1:0]                     flush_owner_block;
-  logic                                                                flush_owner_read_q;
-  logic                                                                flush_push;
-  logic                       [       BLOCK_W-1:0]                     flush_push_block;
-  logic                                                                engine_push;
+  logic [NUM_GROUPS-1:0] flush_hold;
+  logic flush_group_clear;
+  logic [GROUP_INDEX_W-1:0] flush_group_index;
+  logic flush_owner_rd_en;
+  logic [BLOCK_W-1:0] flush_owner_block;
+  logic flush_owner_read_q;
+  logic flush_push;
+  logic [BLOCK_W-1:0] flush_push_block;
+  logic engine_push;
 
   // refile
-  logic                                                                refile_init_done;
-  logic                                                                refile_request;
-  logic                                                                issue_refile;
-  dwrr_op_t                                                            refile_op;
-  logic                       [       BLOCK_W-1:0]                     refile_block;
-  logic                       [    NUM_GROUPS-1:0]                     refile_hold;
-  logic                       [    NUM_GROUPS-1:0]                     group_held;
-  ring_entry_t                                                         refile_entry_p1;
-  logic                       [         POS_W-1:0]                     refile_pos_p1;
-  ring_state_t                                                         refile_ring_p1;
-  logic                       [       ROUND_W-1:0]                     refile_round_p2;
-  ring_entry_t                                                         refile_source_p2;
-  logic                       [       ROUND_W-1:0]                     refile_credited_p2;
-  logic                       [       ROUND_W-1:0]                     refile_before_p2;
-  logic                       [       ROUND_W-1:0]                     refile_behind_p2;
-  logic                       [       ROUND_W-1:0]                     refile_base_p2;
-  ring_entry_t                [ BLOCK_ENTRIES-1:0]                     credit_entry_p2;
-  logic                       [               5:2][         POS_W-1:0] refile_pos_pipe;
-  logic                       [               5:3][       ROUND_W-1:0] refile_base_pipe;
-  logic                       [WORK_DEFICIT_W-1:0]                     refile_deficit_p5;
-  ring_entry_t                                                         refile_taken_p6;
-  logic                       [         POS_W-1:0]                     refile_taken_pos_p6;
-  tier_e                                                               target_ring_p4;
-  walk_mode_e                                                          target_mode_p4;
-  logic                       [       STACK_W-1:0]                     target_source_p4;
-  logic                       [       ROUND_W-1:0]                     target_round_p4;
-  slot_list_t                                                          target_top_p4;
+  logic refile_init_done;
+  logic refile_request;
+  logic issue_refile;
+  dwrr_op_t refile_op;
+  logic [BLOCK_W-1:0] refile_block;
+  logic [NUM_GROUPS-1:0] refile_hold;
+  logic [NUM_GROUPS-1:0] group_held;
+  ring_entry_t refile_entry_p1;
+  logic [POS_W-1:0] refile_pos_p1;
+  ring_state_t refile_ring_p1;
+  logic [ROUND_W-1:0] refile_round_p2;
+  ring_entry_t refile_source_p2;
+  logic [ROUND_W-1:0] refile_credited_p2;
+  logic [ROUND_W-1:0] refile_before_p2;
+  logic [ROUND_W-1:0] refile_behind_p2;
+  logic [ROUND_W-1:0] refile_base_p2;
+  ring_entry_t [BLOCK_ENTRIES-1:0] credit_entry_p2;
+  logic [5:2][POS_W-1:0] refile_pos_pipe;
+  logic [5:3][ROUND_W-1:0] refile_base_pipe;
+  logic [WORK_DEFICIT_W-1:0] refile_deficit_p5;
+  ring_entry_t refile_taken_p6;
+  logic [POS_W-1:0] refile_taken_pos_p6;
+  tier_e target_ring_p4;
+  walk_mode_e target_mode_p4;
+  logic [STACK_W-1:0] target_source_p4;
+  logic [ROUND_W-1:0] target_round_p4;
+  slot_list_t target_top_p4;
 
   // shaping: per-subscriber wheel marks and saved deficits
-  logic                       [      NUM_SUBS-1:0]                     sub_excess_q;
-  logic                       [      NUM_SUBS-1:0][   GENERATIONS-1:0] sub_stale_q;
-  logic                       [      NUM_SUBS-1:0][  GENERATION_W-1:0] sub_generation_q;
-  logic                       [   GENERATIONS-1:0]                     generation_free_p1;
-  logic                       [   GENERATIONS-1:0]                     generation_free_p2;
-  logic                       [  GENERATION_W-1:0]                     generation_new_p2;
-  logic                       [  GENERATION_W-1:0]                     file_generation_p6;
-  logic                       [ BLOCK_ENTRIES-1:0][  GENERATION_W-1:0] drop_generation_p6;
-  logic                                                                rekey_applied_p6;
-  logic                       [ REKEY_COUNT_W-1:0]                     rekeys_q;
-  logic                       [   SUB_INDEX_W-1:0]                     issue_sub;
-  logic                                                                saved_rd_en;
-  logic                       [       SAVED_W-1:0]                     saved_rd_data;
-  logic                                                                saved_rd_corrected;
-  logic                                                                saved_rd_uncorrectable;
-  logic                       [   SUB_INDEX_W-1:0]                     saved_rd_row_q;
-  logic                                                                quanta_rd_corrected;
-  logic                                                                quanta_rd_uncorrectable;
-  logic                       [         SUB_W-1:0]                     quanta_rd_row;
-  logic                                                                saved_init_done;
-  vhq_ram_pkg::scrub_report_t                                          saved_scrub;
-  logic                                                                saved_wr_en;
-  saved_deficit_t                                                      saved_wr_data;
-  saved_deficit_t                                                      saved_p1;
-  logic                                                                rekey_files_p1;
-  logic                                                                rekey_moves_p1;
-  logic                       [               6:2]                     moves_pipe;
-  logic                       [ BLOCK_ENTRIES-1:0]                     stale_p2;
-  logic                       [               5:3][ BLOCK_ENTRIES-1:0] stale_pipe;
+  logic [NUM_SUBS-1:0] sub_excess_q;
+  logic [NUM_SUBS-1:0][GENERATIONS-1:0] sub_stale_q;
+  logic [NUM_SUBS-1:0][GENERATION_W-1:0] sub_generation_q;
+  logic [GENERATIONS-1:0] generation_free_p1;
+  logic [GENERATIONS-1:0] generation_free_p2;
+  logic [GENERATION_W-1:0] generation_new_p2;
+  logic [GENERATION_W-1:0] file_generation_p6;
+  logic [BLOCK_ENTRIES-1:0][GENERATION_W-1:0] drop_generation_p6;
+  logic rekey_applied_p6;
+  logic [REKEY_COUNT_W-1:0] rekeys_q;
+  logic [SUB_INDEX_W-1:0] issue_sub;
+  logic saved_rd_en;
+  logic [SAVED_W-1:0] saved_rd_data;
+  logic saved_rd_corrected;
+  logic saved_rd_uncorrectable;
+  logic [SUB_INDEX_W-1:0] saved_rd_row_q;
+  logic quanta_rd_corrected;
+  logic quanta_rd_uncorrectable;
+  logic [SUB_W-1:0] quanta_rd_row;
+  logic saved_init_done;
+  vhq_ram_pkg::scrub_report_t saved_scrub;
+  logic saved_wr_en;
+  saved_deficit_t saved_wr_data;
+  saved_deficit_t saved_p1;
+  logic rekey_files_p1;
+  logic rekey_moves_p1;
+  logic [5:2] moves_pipe;
+  logic moves_p6;
+  logic [BLOCK_ENTRIES-1:0] stale_p2;
+  logic [5:3][BLOCK_ENTRIES-1:0] stale_pipe;
 
   // shaping: subscribers that wait for their stale excess entry
-  logic                       [      NUM_SUBS-1:0]                     sub_waiting_q;
-  logic                                                                wait_p1;
-  logic                       [               6:2]                     wait_pipe;
-  logic                       [ BLOCK_ENTRIES-1:0]                     keep_p2;
-  logic                       [               5:3][ BLOCK_ENTRIES-1:0] keep_pipe;
-  logic                       [               4:3][ BLOCK_ENTRIES-1:0][SUB_W-1:0] sub_pipe;
-  logic                       [ BLOCK_ENTRIES-1:0]                     considered_p4;
-  logic                       [ BLOCK_ENTRIES-1:0]                     revive_mask_p4;
-  logic                       [         POS_W-1:0]                     revive_pos_p4;
-  logic                                                                revive_p5;
-  logic                       [         POS_W-1:0]                     revive_pos_p5;
-  ring_entry_t                                                         revive_entry_p5;
-  logic                                                                revive_own_p5;
-  logic                                                                revived_p5;
-  logic                                                                revived_p6;
-  logic                       [         SUB_W-1:0]                     revive_sub_p6;
-  logic                       [  GENERATION_W-1:0]                     revive_generation_p6;
-  logic                                                                waiting_rd_en;
-  logic                       [     WAITING_W-1:0]                     waiting_rd_data;
-  logic                                                                waiting_rd_corrected;
-  logic                                                                waiting_rd_uncorrectable;
-  logic                                                                waiting_init_done;
-  vhq_ram_pkg::scrub_report_t                                          waiting_scrub;
-  waiting_head_t                                                       waiting_head_p5;
-  waiting_head_t                                                       waiting_wr_data_p6;
-  logic                       [ BLOCK_ENTRIES-1:0]                     drop_mask_p5;
-  logic                       [ BLOCK_ENTRIES-1:0]                     drop_mask_p6;
-  logic                       [ BLOCK_ENTRIES-1:0][         SUB_W-1:0] drop_sub_p6;
-  logic                                                                file_p6;
-  logic                       [         SUB_W-1:0]                     file_sub_p6;
-  tier_e                                                               file_ring_p6;
-  logic                       [WORK_DEFICIT_W-1:0]                     remainder_p6;
+  logic [NUM_SUBS-1:0] sub_waiting_q;
+  logic wait_p1;
+  logic [5:2] wait_pipe;
+  logic wait_p6;
+  logic [BLOCK_ENTRIES-1:0] keep_p2;
+  logic [5:3][BLOCK_ENTRIES-1:0] keep_pipe;
+  logic [4:3][BLOCK_ENTRIES-1:0][SUB_W-1:0] sub_pipe;
+  logic [BLOCK_ENTRIES-1:0] considered_p4;
+  logic [BLOCK_ENTRIES-1:0] revive_mask_p4;
+  logic [POS_W-1:0] revive_pos_p4;
+  logic revive_p5;
+  logic [POS_W-1:0] revive_pos_p5;
+  ring_entry_t revive_entry_p5;
+  logic revive_own_p5;
+  logic revived_p5;
+  logic revived_p6;
+  logic [SUB_W-1:0] revive_sub_p6;
+  logic [GENERATION_W-1:0] revive_generation_p6;
+  logic waiting_rd_en;
+  logic [WAITING_W-1:0] waiting_rd_data;
+  logic waiting_rd_corrected;
+  logic waiting_rd_uncorrectable;
+  logic waiting_init_done;
+  vhq_ram_pkg::scrub_report_t waiting_scrub;
+  waiting_head_t waiting_head_p5;
+  waiting_head_t waiting_wr_data_p6;
+  logic [BLOCK_ENTRIES-1:0] drop_mask_p5;
+  logic [BLOCK_ENTRIES-1:0] drop_mask_p6;
+  logic [BLOCK_ENTRIES-1:0][SUB_W-1:0] drop_sub_p6;
+  logic file_p6;
+  logic [SUB_W-1:0] file_sub_p6;
+  tier_e file_ring_p6;
+  logic [WORK_DEFICIT_W-1:0] remainder_p6;
 
   // fields this engine does not read
-  logic                                                                unused_fields;
+  logic unused_fields;
 
   // ---------------------------------------------------------------------------
   // Initialization
@@ -993,10 +995,10 @@ module vhq_dwrr
       sub_pipe[4]   <= sub_pipe[3];
     end
     if (valid_pipe[4]) begin
-      stale_pipe[5]  <= stale_pipe[4];
-      keep_pipe[5]   <= keep_pipe[4];
-      revive_p5      <= |revive_mask_p4;
-      revive_pos_p5  <= revive_pos_p4;
+      stale_pipe[5] <= stale_pipe[4];
+      keep_pipe[5]  <= keep_pipe[4];
+      revive_p5     <= |revive_mask_p4;
+      revive_pos_p5 <= revive_pos_p4;
     end
     if (valid_pipe[4]) begin
       op_p5          <= op_pipe[4];
@@ -1231,38 +1233,38 @@ module vhq_dwrr
 
   always_ff @(posedge clk) begin
     if (valid_p5) begin
-      op_p6              <= op_p5;
-      state_next_p6      <= state_next_p5;
-      recirc_p6          <= recirc_next_p5;
-      output_p6          <= output_p5 && !recirc_next_p5 && !op_p5.answered;
-      push_valid_p6      <= push_valid_p5;
-      push_ring_p6       <= push_ring_p5;
-      push_stack_p6      <= push_stack_p5;
-      push_new_p6        <= push_new_p5;
-      push_block_p6      <= push_block_p5;
-      push_empty_p6      <= push_empty_p5;
-      head_new_p6        <= head_new_p5;
-      head_action_p6     <= head_action_p5;
-      bank_wr_en_p6      <= bank_wr_en_p5;
-      bank_wr_new_p6     <= bank_wr_new_p5;
-      bank_wr_data_p6    <= bank_wr_data_p5;
-      pop_mask_p6        <= pop_mask_p5;
-      pop_free_p6        <= pop_free_p5;
-      pop_block_p6       <= block_addr_p5;
-      drop_mask_p6       <= drop_mask_p5;
-      file_p6            <= file_p5 && !op_p5.refile && !wait_pipe[5];
-      wait_pipe[6]       <= wait_pipe[5];
-      moves_pipe[6]      <= moves_pipe[5];
-      revived_p6         <= revived_p5;
-      revive_sub_p6      <= entry_p5[revive_pos_p5].sub;
-      revive_generation_p6 <= entry_p5[revive_pos_p5].generation;
-      waiting_wr_data_p6.cls <= entry_new_p5.cls;
-      waiting_wr_data_p6.length <= entry_new_p5.length;
+      op_p6                      <= op_p5;
+      state_next_p6              <= state_next_p5;
+      recirc_p6                  <= recirc_next_p5;
+      output_p6                  <= output_p5 && !recirc_next_p5 && !op_p5.answered;
+      push_valid_p6              <= push_valid_p5;
+      push_ring_p6               <= push_ring_p5;
+      push_stack_p6              <= push_stack_p5;
+      push_new_p6                <= push_new_p5;
+      push_block_p6              <= push_block_p5;
+      push_empty_p6              <= push_empty_p5;
+      head_new_p6                <= head_new_p5;
+      head_action_p6             <= head_action_p5;
+      bank_wr_en_p6              <= bank_wr_en_p5;
+      bank_wr_new_p6             <= bank_wr_new_p5;
+      bank_wr_data_p6            <= bank_wr_data_p5;
+      pop_mask_p6                <= pop_mask_p5;
+      pop_free_p6                <= pop_free_p5;
+      pop_block_p6               <= block_addr_p5;
+      drop_mask_p6               <= drop_mask_p5;
+      file_p6                    <= file_p5 && !op_p5.refile && !wait_pipe[5];
+      wait_p6                    <= wait_pipe[5];
+      moves_p6                   <= moves_pipe[5];
+      revived_p6                 <= revived_p5;
+      revive_sub_p6              <= entry_p5[revive_pos_p5].sub;
+      revive_generation_p6       <= entry_p5[revive_pos_p5].generation;
+      waiting_wr_data_p6.cls     <= entry_new_p5.cls;
+      waiting_wr_data_p6.length  <= entry_new_p5.length;
       waiting_wr_data_p6.deficit <= entry_new_p5.deficit;
-      file_sub_p6        <= entry_new_p5.sub;
-      file_generation_p6 <= entry_new_p5.generation;
-      file_ring_p6       <= op_p5.next.tier;
-      remainder_p6       <= remainder_p5;
+      file_sub_p6                <= entry_new_p5.sub;
+      file_generation_p6         <= entry_new_p5.generation;
+      file_ring_p6               <= op_p5.next.tier;
+      remainder_p6               <= remainder_p5;
       for (int pos = 0; pos < BLOCK_ENTRIES; pos++) begin
         drop_sub_p6[pos] <= entry_p5[pos].sub;
         drop_generation_p6[pos] <= entry_p5[pos].generation;
@@ -1545,7 +1547,7 @@ module vhq_dwrr
       .rd_data         (waiting_rd_data),
       .rd_corrected    (waiting_rd_corrected),
       .rd_uncorrectable(waiting_rd_uncorrectable),
-      .wr_en           (valid_p6 && wait_pipe[6]),
+      .wr_en           (valid_p6 && wait_p6),
       .wr_addr         (SUB_INDEX_W'(file_sub_p6)),
       .wr_data         (WAITING_W'(waiting_wr_data_p6)),
       .init_done       (waiting_init_done),
@@ -1605,12 +1607,12 @@ module vhq_dwrr
             sub_stale_q[SUB_INDEX_W'(drop_sub_p6[pos])][drop_generation_p6[pos]] <= 1'b0;
           end
         end
-        if (file_p6 && moves_pipe[6]) begin
+        if (file_p6 && moves_p6) begin
           sub_stale_q[SUB_INDEX_W'(file_sub_p6)][sub_generation_q[SUB_INDEX_W'(file_sub_p6)]] <=
               1'b1;
           sub_generation_q[SUB_INDEX_W'(file_sub_p6)] <= file_generation_p6;
         end
-        if (wait_pipe[6]) begin
+        if (wait_p6) begin
           sub_waiting_q[SUB_INDEX_W'(file_sub_p6)] <= 1'b1;
         end
         if (file_p6) begin
@@ -1619,7 +1621,7 @@ module vhq_dwrr
         end
         if (revived_p6) begin
           sub_stale_q[SUB_INDEX_W'(revive_sub_p6)][revive_generation_p6] <= 1'b0;
-          sub_excess_q[SUB_INDEX_W'(revive_sub_p6)]  <= 1'b1;
+          sub_excess_q[SUB_INDEX_W'(revive_sub_p6)] <= 1'b1;
           sub_waiting_q[SUB_INDEX_W'(revive_sub_p6)] <= 1'b0;
         end
         if (state_next_p6.head_valid) begin
