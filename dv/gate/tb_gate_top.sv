@@ -162,8 +162,12 @@ module tb_gate_top;
     logic [31:0] data;
     logic [31:0] status;
     // Reset rises after time zero and falls 50 ps later, so the random start
-    // state sees an edge and no clock edge at time zero meets a high reset
+    // state sees an edge and no clock edge at time zero meets a high reset.
+    // The synchronizer is held released until then, so its output falls too
+    // and resets every register at once, as a reset held low does in silicon.
+    force u_dut.u_rst_sync.sync_q = '1;
     #0.05 rst_n = 1'b1;
+    release u_dut.u_rst_sync.sync_q;
     #0.05;
     errors = 0;
     tod_ns = 64'd5000;

@@ -537,8 +537,12 @@ module tb_integ_loc;
     string test;
     int seed;
     // Reset rises after time zero and falls 50 ps later, so the random start
-    // state sees an edge and no clock edge at time zero meets a high reset
+    // state sees an edge and no clock edge at time zero meets a high reset.
+    // The synchronizer is held released until then, so its output falls too
+    // and resets every register at once, as a reset held low does in silicon.
+    force u_rst_sync.sync_q = '1;
     #0.05 rst_n = 1'b1;
+    release u_rst_sync.sync_q;
     #0.05;
     if (!$value$plusargs("test=%s", test)) test = "move";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

@@ -693,8 +693,12 @@ module tb_top
     errlog_stop      = 1'b0;
 
     // Reset rises after time zero and falls 50 ps later, so the random start
-    // state sees an edge and no clock edge at time zero meets a high reset
+    // state sees an edge and no clock edge at time zero meets a high reset.
+    // The synchronizer is held released until then, so its output falls too
+    // and resets every register at once, as a reset held low does in silicon.
+    force u_dut.u_rst_sync.sync_q = '1;
     #0.05 rst_n = 1'b1;
+    release u_dut.u_rst_sync.sync_q;
     #0.05;
     run_test(test_name);
     check_error_log();
