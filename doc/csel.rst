@@ -300,10 +300,8 @@ quantum and quantum reciprocal from the subscriber configuration. A record
 with an invalid head repeats the stamps of the row unchanged.
 
 A ``csel_port_backlog`` pulse reports every change of an announced bit with
-the group, the class, the direction and the subscriber. The group is the
-served record's group for a served record and the configured group for an
-activation. The subscriber is used only by the park scan (group modes
-datasheet, Section 1.7). At most one
+the group, the class and the direction. The group is the served record's group
+for a served record and the configured group for an activation. At most one
 change is reported per cycle, so the port stage takes it without a ready.
 
 1.7 Shaping

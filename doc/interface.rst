@@ -473,24 +473,6 @@ commits it, and sets ``SCHED_ENABLE``. Enqueues are taken from ``INIT_DONE``
 on, whatever the configuration, and their frames are scheduled with the
 configuration that is active when ``SCHED_ENABLE`` rises.
 
-While ``SCHED_ENABLE`` is low, the class selector takes every new head as
-usual, but no subscriber is placed in a group. About 16 cycles after
-``SCHED_ENABLE`` rises, the block reads the locations of all subscribers,
-eight per cycle, and places every waiting subscriber in the group of its
-row in the active configuration, with a cleared deficit or virtual start.
-Its commands then carry the port of that group. The first decision follows
-the end of this pass. The pass takes ``NUM_SUBS`` / 8 cycles (256 at full
-size), 8 cycles more for each waiting subscriber and one for each of its
-classes that holds frames. No group is held and no record is logged. A fall of
-``SCHED_ENABLE`` stops the pass after the row in hand, and the next rise
-starts it again. Subscribers are placed in order of subscriber number, not
-in the order their frames arrived. Without a frame stored while
-``SCHED_ENABLE`` was low, no pass runs and decisions start at the rise.
-
-A commit that changes the group of a subscriber already placed in a group
-does not move it. The subscriber stays in its old group until it goes idle,
-and its next activation places it in the new group.
-
 6 Ordering where requests meet
 ==============================
 

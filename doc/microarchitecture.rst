@@ -227,7 +227,6 @@ first, which are left out below.
      output logic [GROUP_W-1:0]                     csel_port_backlog_group,
      output logic [CLASS_W-1:0]                     csel_port_backlog_cls,
      output logic                                   csel_port_backlog_up,
-     output logic [SUB_W-1:0]                       csel_port_backlog_sub,
      // indirect access (TBL_CLASS_ROW)
      input  logic                                   csr_csel_ind_valid,
      input  ind_req_t                               csr_csel_ind,

@@ -292,78 +292,7 @@ During a move to WF2Q+, activations join the destination heap. One that
 would take the group past the heap's size is left unfiled in the same way,
 and the group moves back to DWRR when the move ends.
 
-1.7 Activations while scheduling is off
-=======================================
-
-While ``CTRL.SCHED_ENABLE`` is low, no subscriber is placed in a group
-(interface specification, Section 5). The class selector works as usual,
-and the router parks every activation that is not shaped. A parked
-activation is taken and dropped like one that would overfill a heap, and
-is written to the head-length mirror as a subscriber that its structure
-does not hold. Unlike a guarded drop it is not counted and flags no group.
-The location table files it as ``LOC_STRUCT`` in the group it named. The
-class selector regards the subscriber as placed, so it sends no other
-activation for it.
-
-The class selector also reports a rise of a class count, per group and
-class, for every class it announces, which the port stage and the
-starvation watchdog count. While parking, ``vhq_reconf_park`` holds every
-such rise back and sets the class in a mask of its subscriber, eight
-classes for each of eight subscribers per row of a 256 x 64 RAM. The class
-selector names the subscriber of each change for this purpose.
-
-Sixteen cycles after the enable rises, when anything was parked or held
-back since the last pass, the unit scans every row of eight subscribers
-through the mirror's and the location table's scan ports, in the same way
-as the move scan (section 1.5), and reads the mask row beside them. The
-port stage makes no decision until the pass ends. The table below gives
-what the scan does with each subscriber it selects.
-
-===============================  ============================================
-Subscriber                       Work
-===============================  ============================================
-parked: the mirror slot is       reads its subscriber row of the active
-readable and not held, and the   bank, forms the finish stamp as a migration
-location table files it as       does, gives back its held classes to the
-``LOC_STRUCT``                   row's group and offers an activation of
-                                 that group ahead of the class selector's
-                                 records at the router's input
-placed, with held classes        gives back its held classes to the group
-                                 that its mirror slot names
-===============================  ============================================
-
-The router counts and routes the scan's activation as any activation, so
-the DWRR engine files it with no deficit and a heap engine starts it at the
-group's virtual time. No subscriber is filed twice, because the scan files
-only subscribers that no structure holds, and the class selector sends no
-record for a parked subscriber until it is decided. A head whose class rise
-came before parking began was counted in the parked group, and its count is
-moved to the row's group by a fall and a rise. Every change is sent in a
-cycle in which the class selector sends none, and all of them before the
-activation. A row of the mask is cleared when the scan takes it.
-
-The scan shares the read ports of the mirror, the location table and the
-subscriber table with the migration and the rebuild, and reads in the
-cycles that they leave free, so a rebuild or a migration does not stop
-it. A fall of the enable stops the scan after the row in hand, and the
-next rise starts it from row 0. The table below gives its figures.
-
-=====================================  ======================================
-Figure                                 Value
-=====================================  ======================================
-Delay after the rise                   16 cycles
-Scan of every row                      ``NUM_SUBS`` / 8 cycles (256 at full
-                                       size)
-Each parked subscriber                 8 cycles and one per class given back
-Records logged                         none
-=====================================  ======================================
-
-A class rise that comes while the scan finishes its row after a fall is not
-held back, and it stays counted in the group of the configuration of that
-moment. A shaped activation is not parked, and it joins the group named by
-its configuration when it returns. The mask RAM has no background scrub.
-
-1.8 Verification
+1.7 Verification
 ================
 
 The unit testbench ``dv/reconf`` drives the router, the merge, the migration
@@ -418,7 +347,7 @@ count above ``HIGH`` fails the run. The banks are swapped at random, once in
 in which the migration started and carry that bank's row. ``reconf_move`` sets ``HIGH`` to 10, the
 heap size less two, because its groups grow to 10 subscribers.
 
-1.9 Results at the top level
+1.8 Results at the top level
 ============================
 
 The tests below run on the integrated block (``make test ONLY=top``) and
@@ -438,14 +367,6 @@ Test                        Check
                             WF2Q+ at 36 active subscribers and back at 262
 ``top_mode_guard``          a WF2Q+ group grown to 360 subscribers leaves its
                             heap before the 342nd, and returns at 40
-``top_enable_after_``       frames of three subscribers stored before the first
-``enqueue``                 configuration, each commanded on the port of its
-                            committed group
-``top_enable_order_``       frames of classes 0, 2 and 5 of eight subscribers
-``commit_first``,           stored before (and, in ``_interleaved``, during and
-``_interleaved``            after) a commit that moves them to ports 4 to 7,
-                            every command on the port of the last commit and
-                            every frame commanded once (seed 1)
 ==========================  =======================================================
 
 The tests below were run at the top level on this build, with activations
@@ -541,8 +462,8 @@ A lone DWRR group is decided every 22.0 cycles in the same run
 (``top_line_rate_group``), so the spacing comes from the head-choice loop as a
 whole and not from the router or the merge, which add no cycle.
 
-1.10 Limits
-===========
+1.9 Limits
+==========
 
 The items below are not built, or work in a narrower way than the
 architecture plans.

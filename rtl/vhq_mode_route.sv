@@ -18,9 +18,6 @@ module vhq_mode_route
     input  logic                                     csel_route_head_valid,
     output logic                                     csel_route_head_ready,
     input  sub_head_t                                csel_route_head,
-    // activations parked while scheduling is off
-    input  logic                                     park_route_park,
-    output logic                                     route_park_taken,
     // DWRR engine
     output logic                                     route_dwrr_head_valid,
     input  logic                                     route_dwrr_head_ready,
@@ -91,7 +88,6 @@ module vhq_mode_route
   typedef struct packed {
     logic      move;
     logic      drop;
-    logic      park;
     logic      dest;
     logic      carried;
     sub_head_t head;
@@ -148,7 +144,6 @@ module vhq_mode_route
   logic                                                use_move;
   logic                                                use_input;
   logic                                                out_drop;
-  logic                                                in_parked;
   logic                                                bind_due;
 
   // groups with an activation left unfiled
@@ -278,27 +273,14 @@ module vhq_mode_route
       hold_heap_q && group_full(
       full_q[hold_group_q], hold_taken_ahead && taken_joins, hold_taken_ahead && taken_leaves
   );
-  assign out_drop = (use_release && hold_guarded) || (use_input && in_guarded) || in_parked;
-
-  // ---------------------------------------------------------------------------
-  // Parking
-  // ---------------------------------------------------------------------------
-  // While scheduling is off an activation is taken and dropped as the guard
-  // drops one, but it is not counted and flags no group. Its subscriber
-  // stays filed by the class selector and out of every structure until the
-  // park scan activates it in the group of its row once scheduling is on.
-
-  assign in_parked = use_input && park_route_park &&
-      (csel_route_head.kind == SUB_EV_ACTIVATE) && !csel_route_head.shaped;
-  assign route_park_taken = taken_valid_q && taken_q.park;
+  assign out_drop = (use_release && hold_guarded) || (use_input && in_guarded);
 
   // A flag is dropped once its group starts a move to DWRR, or when its group
   // is in DWRR and not moving to a heap. The move's scan finds every
   // activation dropped before it starts.
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      overflow_set[group] = taken_valid_q && taken_q.drop && !taken_q.park &&
-          (taken_group == GROUP_INDEX_W'(group));
+      overflow_set[group] = taken_valid_q && taken_q.drop && (taken_group == GROUP_INDEX_W'(group));
       overflow_clear[group] = (route_move_start && !route_move_to_heap &&
           (GROUP_INDEX_W'(route_move_group) == GROUP_INDEX_W'(group))) ||
           (!mode_heap_q[group] && !(move_busy && move_to_heap &&
@@ -417,7 +399,7 @@ module vhq_mode_route
   assign out_waits = use_move && !out_heap && !heap_out_empty;
   assign out_ready = out_drop || (out_heap ? heap_out_room : (route_dwrr_head_ready && !out_waits));
 
-  assign route_dwrr_head_valid = out_valid && !out_heap && !out_waits && !out_drop;
+  assign route_dwrr_head_valid = out_valid && !out_heap && !out_waits;
   assign route_dwrr_head = out_head;
 
   assign csel_route_head_ready = in_hold ? (hold_room && hold_ok) : (use_input && out_ready);
@@ -482,7 +464,6 @@ module vhq_mode_route
     if (in_taken || move_taken) begin
       taken_q.move    <= use_move;
       taken_q.drop    <= out_drop;
-      taken_q.park    <= in_parked;
       taken_q.dest    <= move_busy && (GROUP_INDEX_W'(out_head.decide.group) == moving_group);
       taken_q.carried <= move_carried;
       taken_q.head    <= out_head;
@@ -575,7 +556,7 @@ module vhq_mode_route
         out_here = merge_route_taken && !out_rehead && (out_group == GROUP_INDEX_W'(group));
         report_here = (in_here && in_reports) ||
             (move_reports && (count_group == GROUP_INDEX_W'(group)));
-        if (in_here && (in_joins || in_leaves) && !taken_q.park) begin
+        if (in_here && (in_joins || in_leaves)) begin
           active_q[group] <= in_joins ? active_q[group] + 1'b1 : active_q[group] - 1'b1;
           full_q[group]   <= full_after(active_q[group], in_joins);
         end

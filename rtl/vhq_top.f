@@ -39,7 +39,6 @@ rtl/vhq_heap_report.sv
 rtl/vhq_heap.sv
 rtl/vhq_mode_route.sv
 rtl/vhq_mode_move.sv
-rtl/vhq_reconf_park.sv
 rtl/vhq_mode_regs.sv
 rtl/vhq_head_merge.sv
 rtl/vhq_port_pkg.sv

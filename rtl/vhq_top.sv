@@ -87,7 +87,6 @@ module vhq_top
   logic integ_init_done;
   logic rebuild_init_done;
   logic mirror_init_done;
-  logic park_init_done;
 
   vhq_rst_sync u_rst_sync (
       .clk       (clk),
@@ -110,8 +109,7 @@ module vhq_top
     end else begin
       init_done <= qtab_init_done && csel_init_done && dwrr_init_done && reconf_init_done &&
           (&heap_init_done) && gate_init_done &&
-          shaper_init_done && integ_init_done && rebuild_init_done && mirror_init_done &&
-          park_init_done;
+          shaper_init_done && integ_init_done && rebuild_init_done && mirror_init_done;
     end
   end
 
@@ -163,11 +161,6 @@ module vhq_top
   logic                           [    GROUP_W-1:0]                     csel_port_backlog_group;
   logic                           [    CLASS_W-1:0]                     csel_port_backlog_cls;
   logic                                                                 csel_port_backlog_up;
-  logic                           [      SUB_W-1:0]                     csel_port_backlog_sub;
-  logic                                                                 backlog_change_valid;
-  logic                           [    GROUP_W-1:0]                     backlog_change_group;
-  logic                           [    CLASS_W-1:0]                     backlog_change_cls;
-  logic                                                                 backlog_change_up;
 
   // Configuration
   logic                                                                 active_bank;
@@ -407,7 +400,6 @@ module vhq_top
       .csel_port_backlog_group (csel_port_backlog_group),
       .csel_port_backlog_cls   (csel_port_backlog_cls),
       .csel_port_backlog_up    (csel_port_backlog_up),
-      .csel_port_backlog_sub   (csel_port_backlog_sub),
       .csr_csel_ind_valid      (csr_csel_ind_valid),
       .csr_csel_ind            (csr_ind),
       .csel_csr_ind_valid      (csel_csr_ind_valid),
@@ -613,24 +605,6 @@ module vhq_top
   logic        [     SUB_W-1:0] group_reconf_sub;
   logic                         group_reconf_bank;
 
-  // activations parked while scheduling is off
-  logic                         park_route_park;
-  logic                         route_park_taken;
-  logic                         park_route_valid;
-  logic                         park_route_ready;
-  sub_head_t                    park_route_head;
-  logic                         route_in_valid;
-  logic                         route_in_ready;
-  sub_head_t                    route_in_head;
-  logic                         park_reconf_rd_en;
-  logic                         scan_reconf_rd_en;
-  logic                         rebuild_reconf_read;
-  logic                         rebuild_mirror_rd_en;
-  logic        [     SUB_W-1:0] scan_reconf_sub;
-  logic                         scan_reconf_bank;
-  logic        [     SUB_W-1:0] park_reconf_sub;
-  logic                         reconf_park_grant;
-
   assign group_move_busy         = move_busy || rebuild_busy;
   assign group_move_group        = rebuild_busy ? rebuild_group : move_group;
   assign group_move_divert       = rebuild_busy ? rebuild_divert : move_divert;
@@ -647,23 +621,9 @@ module vhq_top
   assign group_move_route_engine = rebuild_busy ? rebuild_engine : move_route_engine;
   assign move_route_ready        = !rebuild_busy && group_move_route_ready;
   assign merge_move_valid        = !rebuild_busy && group_move_answer_valid;
-  assign group_reconf_rd_en      = rebuild_reconf_read || scan_reconf_rd_en;
-  assign group_reconf_sub        = rebuild_reconf_read ? rebuild_reconf_sub : scan_reconf_sub;
-  assign group_reconf_bank       = rebuild_reconf_read ? active_bank : scan_reconf_bank;
-
-  // The park scan reads the subscriber table only in cycles the migration
-  // leaves free
-  assign scan_reconf_rd_en       = move_reconf_rd_en || park_reconf_rd_en;
-  assign scan_reconf_sub         = move_reconf_rd_en ? move_reconf_sub : park_reconf_sub;
-  assign scan_reconf_bank        = move_reconf_rd_en ? move_reconf_bank : active_bank;
-  assign reconf_park_grant       = reconf_move_grant && !rebuild_reconf_read && !move_reconf_rd_en;
-  assign rebuild_reconf_read     = rebuild_busy && rebuild_reconf_rd_en;
-
-  // Activations of parked subscribers go ahead of the class selector's records
-  assign route_in_valid          = park_route_valid || csel_dwrr_head_valid;
-  assign route_in_head           = park_route_valid ? park_route_head : csel_dwrr_head;
-  assign csel_dwrr_head_ready    = route_in_ready && !park_route_valid;
-  assign park_route_ready        = route_in_ready && park_route_valid;
+  assign group_reconf_rd_en      = rebuild_busy ? rebuild_reconf_rd_en : move_reconf_rd_en;
+  assign group_reconf_sub        = rebuild_busy ? rebuild_reconf_sub : move_reconf_sub;
+  assign group_reconf_bank       = rebuild_busy ? active_bank : move_reconf_bank;
 
   // The engines' child counts are not read
   logic unused_bind;
@@ -677,11 +637,9 @@ module vhq_top
   ) u_mode_route (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
-      .csel_route_head_valid (route_in_valid),
-      .csel_route_head_ready (route_in_ready),
-      .csel_route_head       (route_in_head),
-      .park_route_park       (park_route_park),
-      .route_park_taken      (route_park_taken),
+      .csel_route_head_valid (csel_dwrr_head_valid),
+      .csel_route_head_ready (csel_dwrr_head_ready),
+      .csel_route_head       (csel_dwrr_head),
       .route_dwrr_head_valid (route_dwrr_head_valid),
       .route_dwrr_head_ready (route_dwrr_head_ready),
       .route_dwrr_head       (route_dwrr_head),
@@ -794,72 +752,6 @@ module vhq_top
       .move_errlog_valid     (move_errlog_valid),
       .move_errlog_rec       (move_errlog_rec),
       .move_integ_scrub      (move_integ_scrub)
-  );
-
-  // Activations parked while scheduling is off, filed when it comes on
-  logic                    park_loc_rd_valid;
-  logic [       SUB_W-4:0] park_loc_rd_row;
-  logic                    park_mirror_rd_en;
-  logic [MIRROR_ROW_W-1:0] park_mirror_row;
-
-  logic                    park_backlog_valid;
-  logic [     GROUP_W-1:0] park_backlog_group;
-  logic [     CLASS_W-1:0] park_backlog_cls;
-  logic                    park_backlog_up;
-
-  logic                    park_backlog_drop;
-  logic                    park_port_hold;
-  logic                    decide_enable;
-
-  // Decisions start once every parked subscriber is filed
-  assign decide_enable = sched_enable && !park_port_hold;
-
-  // Rises held back while parking are left out, and the scan's changes take
-  // the cycles the class selector leaves free
-  assign backlog_change_valid = (csel_port_backlog_valid && !park_backlog_drop) ||
-      park_backlog_valid;
-  assign backlog_change_group = csel_port_backlog_valid ? csel_port_backlog_group :
-      park_backlog_group;
-  assign backlog_change_cls = csel_port_backlog_valid ? csel_port_backlog_cls : park_backlog_cls;
-  assign backlog_change_up = csel_port_backlog_valid ? csel_port_backlog_up : park_backlog_up;
-
-  vhq_reconf_park #(
-      .NUM_SUBS(NUM_SUBS)
-  ) u_reconf_park (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .sched_enable      (sched_enable),
-      .active_bank       (active_bank),
-      .park_init_done    (park_init_done),
-      .park_port_hold    (park_port_hold),
-      .park_route_park   (park_route_park),
-      .route_park_taken  (route_park_taken),
-      .park_route_valid  (park_route_valid),
-      .park_route_ready  (park_route_ready),
-      .park_route_head   (park_route_head),
-      .csel_backlog_valid(csel_port_backlog_valid),
-      .csel_backlog_sub  (csel_port_backlog_sub),
-      .csel_backlog_cls  (csel_port_backlog_cls),
-      .csel_backlog_up   (csel_port_backlog_up),
-      .park_backlog_drop (park_backlog_drop),
-      .park_backlog_valid(park_backlog_valid),
-      .park_backlog_group(park_backlog_group),
-      .park_backlog_cls  (park_backlog_cls),
-      .park_backlog_up   (park_backlog_up),
-      .other_mirror_rd_en(rebuild_mirror_rd_en || move_mirror_rd_en),
-      .other_reconf_rd_en(rebuild_reconf_read || move_reconf_rd_en),
-      .park_reconf_rd_en (park_reconf_rd_en),
-      .park_reconf_sub   (park_reconf_sub),
-      .reconf_park_grant (reconf_park_grant),
-      .reconf_park_valid (reconf_move_valid),
-      .reconf_park_subcfg(reconf_move_subcfg),
-      .park_loc_rd_valid (park_loc_rd_valid),
-      .park_loc_rd_row   (park_loc_rd_row),
-      .loc_park_rd_data  (loc_move_rd_data),
-      .park_mirror_rd_en (park_mirror_rd_en),
-      .park_mirror_row   (park_mirror_row),
-      .mirror_park_slots (mirror_rebuild_slots),
-      .mirror_park_lost  (mirror_rebuild_lost)
   );
 
   // Re-keys applied, counted in REKEYS
@@ -978,7 +870,7 @@ module vhq_top
   ) u_port (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
-      .sched_enable            (decide_enable),
+      .sched_enable            (sched_enable),
       .active_bank             (active_bank),
       .tod_ns                  (tod_ns),
       .port_xoff               (port_xoff[NUM_PORTS-1:0]),
@@ -1019,10 +911,10 @@ module vhq_top
       .shaper_port_return_valid(shaper_return_valid && shaper_return_group),
       .shaper_port_return_ready(shaper_port_return_ready),
       .shaper_port_return_group(GROUP_W'(shaper_return.node)),
-      .csel_port_backlog_valid (backlog_change_valid),
-      .csel_port_backlog_group (backlog_change_group),
-      .csel_port_backlog_cls   (backlog_change_cls),
-      .csel_port_backlog_up    (backlog_change_up),
+      .csel_port_backlog_valid (csel_port_backlog_valid),
+      .csel_port_backlog_group (csel_port_backlog_group),
+      .csel_port_backlog_cls   (csel_port_backlog_cls),
+      .csel_port_backlog_up    (csel_port_backlog_up),
       .port_reconf_grpcfg_rd_en(port_reconf_grpcfg_rd_en),
       .port_reconf_grpcfg_bank (port_reconf_grpcfg_bank),
       .port_reconf_grpcfg_group(port_reconf_grpcfg_group),
@@ -1506,10 +1398,10 @@ module vhq_top
       .port_qtab_decide_valid(port_qtab_decide_valid),
       .port_qtab_decide_ready(port_qtab_decide_ready),
       .port_qtab_decide(port_qtab_decide),
-      .csel_port_backlog_valid(backlog_change_valid),
-      .csel_port_backlog_group(backlog_change_group),
-      .csel_port_backlog_cls(backlog_change_cls),
-      .csel_port_backlog_up(backlog_change_up),
+      .csel_port_backlog_valid(csel_port_backlog_valid),
+      .csel_port_backlog_group(csel_port_backlog_group),
+      .csel_port_backlog_cls(csel_port_backlog_cls),
+      .csel_port_backlog_up(csel_port_backlog_up),
       .port_xoff(port_xoff[NUM_PORTS-1:0]),
       .pfc_pause(pfc_pause[NUM_PORTS-1:0]),
       .gate_integ_gated(gate_port_gated),
@@ -1543,6 +1435,7 @@ module vhq_top
   );
 
   // Head-length mirror, written from every record the group structures take
+  logic                                                                 rebuild_mirror_rd_en;
   logic                       [                       MIRROR_ROW_W-1:0] rebuild_mirror_row;
   logic                       [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_rebuild_corrected;
   logic                                                                 unused_mirror;
@@ -1552,14 +1445,6 @@ module vhq_top
   // Corrected mirror reads are repaired by the RAM wrapper and not reported
   assign unused_mirror = ^mirror_rebuild_corrected;
 
-  // The rebuild, the move scan and the park scan never read in one cycle
-  logic                    scan_mirror_rd_en;
-  logic [MIRROR_ROW_W-1:0] scan_mirror_row;
-
-  assign scan_mirror_rd_en = rebuild_mirror_rd_en || move_mirror_rd_en || park_mirror_rd_en;
-  assign scan_mirror_row = move_mirror_rd_en ? move_mirror_row :
-      (park_mirror_rd_en ? park_mirror_row : rebuild_mirror_row);
-
   vhq_head_mirror #(
       .NUM_SUBS(NUM_SUBS)
   ) u_head_mirror (
@@ -1568,8 +1453,8 @@ module vhq_top
       .mirror_init_done        (mirror_init_done),
       .route_mirror_valid      (route_mirror_valid),
       .route_mirror_head       (route_mirror_head),
-      .rebuild_mirror_rd_en    (scan_mirror_rd_en),
-      .rebuild_mirror_row      (scan_mirror_row),
+      .rebuild_mirror_rd_en    (rebuild_mirror_rd_en || move_mirror_rd_en),
+      .rebuild_mirror_row      (move_mirror_rd_en ? move_mirror_row : rebuild_mirror_row),
       .mirror_rebuild_slots    (mirror_rebuild_slots),
       .mirror_rebuild_lost     (mirror_rebuild_lost),
       .mirror_rebuild_corrected(mirror_rebuild_corrected),
@@ -1589,8 +1474,8 @@ module vhq_top
       .clk(clk),
       .rst_n(rst_sync_n),
       .loc_init_done(loc_init_done),
-      .csel_loc_valid(route_in_valid && route_in_ready),
-      .csel_loc_head(route_in_head),
+      .csel_loc_valid(csel_dwrr_head_valid && csel_dwrr_head_ready),
+      .csel_loc_head(csel_dwrr_head),
       .merge_loc_valid(merge_route_taken),
       .merge_loc_head(merge_route_head),
       .rebuild_busy(rebuild_busy),
@@ -1606,8 +1491,8 @@ module vhq_top
       .integ_loc_held(integ_loc_held),
       .integ_loc_watch_valid(integ_loc_watch_valid),
       .integ_loc_watch_group(integ_loc_watch_group),
-      .move_loc_rd_valid(move_loc_rd_valid || park_loc_rd_valid),
-      .move_loc_rd_row(move_loc_rd_valid ? move_loc_rd_row : park_loc_rd_row),
+      .move_loc_rd_valid(move_loc_rd_valid),
+      .move_loc_rd_row(move_loc_rd_row),
       .loc_move_rd_data(loc_move_rd_data),
       .mirror_loc_scrub(mirror_loc_scrub),
       .rebuild_loc_scrub(rebuild_loc_scrub),

@@ -115,7 +115,6 @@ module tb_csel;
       .csel_port_backlog_group (csel_port_backlog_group),
       .csel_port_backlog_cls   (csel_port_backlog_cls),
       .csel_port_backlog_up    (csel_port_backlog_up),
-      .csel_port_backlog_sub   (),
       .csr_csel_ind_valid      (csr_csel_ind_valid),
       .csr_csel_ind            (csr_csel_ind),
       .csel_csr_ind_valid      (csel_csr_ind_valid),

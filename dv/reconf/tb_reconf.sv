@@ -119,8 +119,6 @@ module tb_reconf;
       .csel_route_head_valid (csel_route_head_valid),
       .csel_route_head_ready (csel_route_head_ready),
       .csel_route_head       (csel_route_head),
-      .park_route_park       (1'b0),
-      .route_park_taken      (),
       .route_dwrr_head_valid (route_dwrr_head_valid),
       .route_dwrr_head_ready (route_dwrr_head_ready),
       .route_dwrr_head       (route_dwrr_head),

@@ -31,7 +31,6 @@ rtl/chk/vhq_mode_route_chk.sv
 rtl/chk/vhq_head_merge_chk.sv
 rtl/chk/vhq_reconf_bind_chk.sv
 rtl/chk/vhq_mode_move_chk.sv
-rtl/chk/vhq_reconf_park_chk.sv
 dv/reconf/vhq_reconf_bind_checks.sv
 rtl/chk/vhq_csr_chk.sv
 rtl/chk/vhq_errlog_chk.sv

@@ -15,4 +15,4 @@ top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1)
 endef
 $(foreach t,$(ORDER_TESTS),$(eval $(call ORDER_TEST,$(t))))
 
-CI_TOP += top_enable_after_enqueue top_port_stale_vtime top_tod_step
+CI_TOP += top_port_stale_vtime top_tod_step

@@ -130,5 +130,3 @@ bind vhq_top vhq_port_pass_chk #(
     .refile_busy        (dwrr_reconf_refile_busy),
     .view_held          (port_qtab_decide_valid && !port_qtab_decide_ready)
 );
-
-bind vhq_reconf_park vhq_reconf_park_chk u_park_chk (.*);
