@@ -569,6 +569,16 @@ subscriber again, although it was not taken from the structure a second
 time. The head check accepts that one record, and a later record that names
 the subscriber before it is filed again is a finding.
 
+A third flag per group is set by a served record of the held head's
+subscriber, which shows that the port stage has decided the held head, and
+is cleared by the next group record of the group. The engine's re-head after
+a re-key of the held head can leave after that decision. The port stage
+drops such a re-head, because the decision is outstanding, and the served
+record has already filed the subscriber with its next head. A reselect
+record that names the held head's subscriber while the flag is set is
+therefore neither checked nor taken as the held head, and it writes no
+location.
+
 An entry is 11 bits (group and location). Each of the eight slot positions
 of a row is a RAM with SECDED, written without a read, and the table is kept
 in two copies written together. Copy 0 answers the move scan and copy 1 the

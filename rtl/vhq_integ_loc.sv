@@ -97,6 +97,7 @@ module vhq_integ_loc
   loc_write_t                                                                  csel_rec_in;
   logic                                                                        csel_write;
   loc_write_t                                                                  csel_write_rec;
+  logic                                                                        csel_write_served;
 
   // head writes, waiting for a free slot RAM
   loc_write_t                 [PENDING_DEPTH-1:0]                              pending_q;
@@ -141,6 +142,12 @@ module vhq_integ_loc
   logic                                                                        csel_refiles_head;
   logic                                                                        refile_push;
   loc_write_t                                                                  refile_in;
+  logic                       [       GROUPS-1:0]                              held_decided_q;
+  logic                       [       GROUPS-1:0]                              held_decided_next;
+  logic                                                                        csel_decides_head;
+  logic                                                                        prior_decided;
+  logic                                                                        rehead_late;
+  logic                                                                        replace_taken;
 
   // slot RAMs
   logic                       [       COPIES-1:0][LOC_ROW_SUBS-1:0]            slot_wr_en;
@@ -273,9 +280,11 @@ module vhq_integ_loc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csel_write_rec <= '0;
+      csel_write_rec    <= '0;
+      csel_write_served <= 1'b0;
     end else if (csel_in) begin
-      csel_write_rec <= csel_rec_in;
+      csel_write_rec    <= csel_rec_in;
+      csel_write_served <= (csel_loc_head.kind == SUB_EV_SERVED);
     end
   end
 
@@ -293,7 +302,7 @@ module vhq_integ_loc
   assign pending_pop = pending_valid_q[0] && (!pending_live_q[0] ||
       !(csel_write && (csel_write_rec.sub[2:0] == pending_first.sub[2:0])));
   assign pending_write = pending_pop && pending_live_q[0];
-  assign pending_push = check_valid_q;
+  assign pending_push = check_valid_q && !rehead_late;
 
   always_comb begin
     logic placed_head;
@@ -391,7 +400,7 @@ module vhq_integ_loc
     end
   end
 
-  assign held_wr_en = replace_valid_q && replace_head_q.valid;
+  assign held_wr_en = replace_taken && replace_head_q.valid;
   assign held_wr_data = '{
           sub: replace_head_q.sub,
           cls: replace_head_q.cls,
@@ -479,8 +488,43 @@ module vhq_integ_loc
 
   assign prior_reheaded = held_rehead_q[GROUP_ROW_W'(replace_group_q)] && prior_filed;
 
-  assign refile_push = replace_valid_q && replace_head_q.valid && prior_filed && !prior_lost &&
+  assign refile_push = replace_taken && replace_head_q.valid && prior_filed && !prior_lost &&
       (prior_head.sub != replace_head_q.sub);
+
+  // Late re-heads
+  // A re-key of the held head is answered with a re-head, which can leave
+  // the engine after the port stage has decided that head. The port stage
+  // then drops it, and the served record of the decision has already filed
+  // the subscriber with its next head. Such a re-head is neither checked
+  // nor taken as the held head. A served record of the held head's
+  // subscriber marks its group as decided until the next group record.
+  assign csel_decides_head = csel_refiles_head && csel_write_served;
+
+  assign prior_decided = held_decided_q[GROUP_ROW_W'(replace_group_q)] ||
+      (csel_decides_head && (csel_write_rec.entry.group == replace_group_q));
+
+  assign rehead_late = replace_valid_q && replace_rehead_q && replace_head_q.valid &&
+      prior_decided && !prior_lost && (prior_head.sub == replace_head_q.sub);
+
+  assign replace_taken = replace_valid_q && !rehead_late;
+
+  always_comb begin
+    held_decided_next = held_decided_q;
+    if (replace_taken) begin
+      held_decided_next[GROUP_ROW_W'(replace_group_q)] = 1'b0;
+    end
+    if (csel_decides_head) begin
+      held_decided_next[GROUP_ROW_W'(csel_write_rec.entry.group)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_decided_q <= '0;
+    end else begin
+      held_decided_q <= held_decided_next;
+    end
+  end
 
   assign refile_in = '{
           sub: prior_head.sub,
@@ -500,7 +544,7 @@ module vhq_integ_loc
     if (csel_refiles_head) begin
       held_filed_next[GROUP_ROW_W'(csel_write_rec.entry.group)] = 1'b0;
     end
-    if (replace_valid_q) begin
+    if (replace_taken) begin
       held_filed_next[GROUP_ROW_W'(replace_group_q)] = replace_head_q.valid;
     end
   end
@@ -510,7 +554,7 @@ module vhq_integ_loc
     if (csel_refiles_head) begin
       held_rehead_next[GROUP_ROW_W'(csel_write_rec.entry.group)] = 1'b0;
     end
-    if (replace_valid_q) begin
+    if (replace_taken) begin
       held_rehead_next[GROUP_ROW_W'(replace_group_q)] = replace_head_q.valid && replace_rehead_q;
     end
   end
@@ -707,7 +751,7 @@ module vhq_integ_loc
       !((check_entry.loc == LOC_STRUCT) || (check_entry.loc == LOC_HEAD)) :
       (check_entry.loc != LOC_STRUCT);
 
-  assign check_fault = check_valid_q && !check_lost &&
+  assign check_fault = check_valid_q && !check_lost && !rehead_late &&
       (check_place_bad || (check_entry.group != check_group_q) ||
        (check_entry.cls != check_cls_q) || (check_entry.length != check_length_q));
 
