@@ -169,6 +169,8 @@ package vhq_tb_pkg;
     port_row_t       port_old                 [      PORTS_MAX];
     longint          commit_start;
     longint          commit_end;
+    int              moved_port               [       SUBS_MAX] [           $];
+    longint          moved_until              [       SUBS_MAX] [           $];
 
     // queue and command state
     frame_t          frames                   [     QUEUES_MAX] [           $];
@@ -367,6 +369,10 @@ package vhq_tb_pkg;
       end
       commit_start = -1;
       commit_end   = -1;
+      foreach (moved_port[s]) begin
+        moved_port[s].delete();
+        moved_until[s].delete();
+      end
       clear_gates();
       clear_shaper_config();
     endfunction
@@ -508,6 +514,19 @@ package vhq_tb_pkg;
 
     function void commit_finish(longint at_cycle);
       commit_end = at_cycle + DECIDE_LATENCY + 2;
+    endfunction
+
+    // A test that gives a bound for a moved subscriber to reach its new
+    // port lets its commands name an earlier port until then.
+    function void allow_port_until(int sub, int port, longint until_cycle);
+      moved_port[sub].push_back(port);
+      moved_until[sub].push_back(until_cycle);
+    endfunction
+
+    function bit port_allowed_late(int sub, int port);
+      for (int i = 0; i < moved_port[sub].size(); i++)
+      if (moved_port[sub][i] == port && cycle <= moved_until[sub][i]) return 1'b1;
+      return 1'b0;
     endfunction
 
     function bit in_commit_window(longint at_cycle);
@@ -1397,7 +1416,7 @@ package vhq_tb_pkg;
       group = sub_active[sub].group;
       expected_port = group / GROUPS_PER_PORT_MAX;
       old_port = sub_old[sub].group / GROUPS_PER_PORT_MAX;
-      if (port != expected_port && !(window && port == old_port))
+      if (port != expected_port && !(window && port == old_port) && !port_allowed_late(sub, port))
         fail($sformatf(
              "queue %0d sent to port %0d, its group %0d is on port %0d",
              queue,
