@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_top_tests_verify_a.svh
-// Top-level tests of enable order and time steps
+// Top-level tests of enable order, commit moves and time steps
 // =============================================================================
 
 task automatic run_test_verify_a(input string name, output bit found);
@@ -11,6 +11,7 @@ task automatic run_test_verify_a(input string name, output bit found);
     "enable_order_interleaved":  test_enable_order_interleaved();
     "tod_step_gate":             test_tod_step_gate();
     "tod_step_shaper":           test_tod_step_shaper();
+    "commit_move_traffic":       test_commit_move_traffic();
     default:                     found = 1'b0;
   endcase
 endtask
@@ -304,6 +305,239 @@ task automatic test_enable_order_interleaved();
   sched_enable(1'b1);
   wait_drain(200000);
   order_check(0, groups_b, stored, "interleaved");
+endtask
+
+// -----------------------------------------------------------------------------
+// Commits moving backlogged subscribers under traffic
+// -----------------------------------------------------------------------------
+
+localparam int CMOVE_SUBS = 18;
+localparam int CMOVE_PORTS = 6;
+localparam int CMOVE_MOVES = 5;
+localparam logic [CLASSES-1:0] CMOVE_CLASSES = 8'h25;
+localparam int CMOVE_LENGTH_MAX = 600;
+localparam int CMOVE_WARM_CYCLES = 3000;
+localparam int CMOVE_AFTER_CYCLES = 6000;
+
+// Group of every subscriber before the moves. Groups 0, 1, 2 are on port 0,
+// 16 (WF2Q+) and 17 on port 1, 32 and 33 on port 2, 48 (WF2Q+) and 49 on
+// port 3, 64 and 65 (WF2Q+) on port 4, and 80 on port 5.
+localparam int CMOVE_GROUPS_A[CMOVE_SUBS] = '{
+    0,
+    0,
+    0,
+    1,
+    16,
+    16,
+    16,
+    32,
+    48,
+    64,
+    80,
+    80,
+    2,
+    2,
+    17,
+    33,
+    49,
+    65
+};
+localparam int CMOVE_WF2Q_GROUPS[3] = '{16, 48, 65};
+
+// Groups no move touches, watched for stalls
+localparam int CMOVE_OTHERS[6] = '{2, 17, 33, 49, 65, 80};
+
+// The moves: subscriber, destination group, and the commit (0 or 1) that
+// makes each. Subscriber 0 goes DWRR to DWRR and leaves two backlogged
+// members behind, subscriber 3 is alone in its group and so is its
+// committed head, subscriber 4 goes WF2Q+ to DWRR, and the second commit,
+// written as soon as the first is done, moves subscriber 1 DWRR to WF2Q+
+// and subscriber 5 WF2Q+ to DWRR.
+localparam int CMOVE_SUB[CMOVE_MOVES] = '{0, 3, 4, 1, 5};
+localparam int CMOVE_TO[CMOVE_MOVES] = '{32, 48, 64, 48, 32};
+localparam int CMOVE_COMMIT[CMOVE_MOVES] = '{0, 0, 0, 1, 1};
+
+function automatic bit cmove_wf2q(input int group);
+  foreach (CMOVE_WF2Q_GROUPS[i]) if (CMOVE_WF2Q_GROUPS[i] == group) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Groups of a port share it equally.
+task automatic cmove_setup(output int queues[$]);
+  int subs    [         $];
+  bit used    [GROUPS_MAX];
+  int per_port[ PORTS_MAX];
+  cfg_equal_profile(0);
+  for (int p = 0; p < CMOVE_PORTS; p++) cfg_port(p, RATE_25G, 500);
+  foreach (used[g]) used[g] = 1'b0;
+  foreach (per_port[p]) per_port[p] = 0;
+  foreach (CMOVE_GROUPS_A[s]) begin
+    if (!used[CMOVE_GROUPS_A[s]]) per_port[CMOVE_GROUPS_A[s]/GROUPS_PER_PORT_MAX]++;
+    used[CMOVE_GROUPS_A[s]] = 1'b1;
+  end
+  foreach (used[g]) if (used[g]) cfg_group(g, 256 * per_port[g/GROUPS_PER_PORT_MAX], cmove_wf2q(g));
+  for (int s = 0; s < CMOVE_SUBS; s++) begin
+    cfg_sub(s, CMOVE_GROUPS_A[s], 1500, 0, 512);
+    subs.push_back(s);
+  end
+  commit();
+  queues_of(subs, CMOVE_CLASSES, queues);
+endtask
+
+// Frames held by the model for one subscriber
+function automatic int cmove_backlog(input int sub);
+  int frames;
+  frames = 0;
+  for (int c = 0; c < CLASSES; c++) frames += ref_model.frames[sub*CLASSES+c].size();
+  return frames;
+endfunction
+
+// Writes the rows of one commit and commits them. Without `moves` the same
+// rows are written with their old groups, so the run without the moves
+// makes the same commits.
+task automatic cmove_commit(input int which, input bit moves, output longint started,
+                            output longint done, inout int backlog[CMOVE_MOVES]);
+  for (int m = 0; m < CMOVE_MOVES; m++) begin
+    if (CMOVE_COMMIT[m] != which) continue;
+    cfg_sub(CMOVE_SUB[m], moves ? CMOVE_TO[m] : CMOVE_GROUPS_A[CMOVE_SUB[m]], 1500, 0, 512);
+  end
+  for (int m = 0; m < CMOVE_MOVES; m++)
+    if (CMOVE_COMMIT[m] == which) backlog[m] = cmove_backlog(CMOVE_SUB[m]);
+  started = cycle;
+  commit();
+  done = cycle;
+  if (!moves) return;
+  for (int m = 0; m < CMOVE_MOVES; m++) begin
+    if (CMOVE_COMMIT[m] != which) continue;
+    ref_model.allow_port_until(CMOVE_SUB[m], CMOVE_GROUPS_A[CMOVE_SUB[m]] / GROUPS_PER_PORT_MAX,
+                               done + MOVE_BOUND_CYCLES + DECIDE_LATENCY);
+  end
+endtask
+
+// One run: traffic on every queue, the two commits after a warm-up, and
+// traffic on until the bound after the second has passed by 6,000 cycles.
+// Gives the longest gap of every group from the first commit on.
+task automatic cmove_run(input bit moves, output longint gaps[GROUPS_MAX],
+                         output longint started[2], output longint done[2],
+                         output int backlog[CMOVE_MOVES]);
+  int     queues     [$];
+  longint from_cycle;
+  longint to_cycle;
+  start_block();
+  keep_decisions = 1'b1;
+  cmove_setup(queues);
+  sched_enable(1'b1);
+  fork
+    begin
+      fork
+        refill(queues, 3, 64'd1 << 40, 64, CMOVE_LENGTH_MAX);
+        begin
+          repeat (CMOVE_WARM_CYCLES) @(posedge clk);
+          from_cycle = cycle;
+          cmove_commit(0, moves, started[0], done[0], backlog);
+          cmove_commit(1, moves, started[1], done[1], backlog);
+          while (cycle < done[1] + MOVE_BOUND_CYCLES + CMOVE_AFTER_CYCLES) @(posedge clk);
+          to_cycle = cycle;
+        end
+      join_any
+      disable fork;
+    end
+  join
+  group_gaps(from_cycle, to_cycle, gaps);
+endtask
+
+// Every command of a moved subscriber decided more than the bound after its
+// commit's COMMIT_DONE must name the port of its new group (interface
+// Section 3.2), and each must have such commands.
+task automatic cmove_check_ports(input longint started[2], input longint done[2]);
+  for (int m = 0; m < CMOVE_MOVES; m++) begin
+    int     sub;
+    int     old_port;
+    int     new_port;
+    longint settled;
+    int     checked;
+    int     wrong;
+    longint last_old;
+    longint first_new;
+    sub       = CMOVE_SUB[m];
+    old_port  = CMOVE_GROUPS_A[sub] / GROUPS_PER_PORT_MAX;
+    new_port  = CMOVE_TO[m] / GROUPS_PER_PORT_MAX;
+    settled   = done[CMOVE_COMMIT[m]] + MOVE_BOUND_CYCLES + DECIDE_LATENCY;
+    checked   = 0;
+    wrong     = 0;
+    last_old  = -1;
+    first_new = -1;
+    foreach (decisions[d]) begin
+      if (decisions[d].queue / CLASSES != sub) continue;
+      if (decisions[d].cycle >= started[CMOVE_COMMIT[m]]) begin
+        if (decisions[d].port == old_port) last_old = decisions[d].cycle;
+        if (decisions[d].port == new_port && first_new < 0) first_new = decisions[d].cycle;
+      end
+      if (decisions[d].cycle <= settled) continue;
+      checked++;
+      if (decisions[d].port == new_port) continue;
+      wrong++;
+      if (wrong <= 4)
+        tb_fail($sformatf(
+                "subscriber %0d: queue %0d commanded on port %0d at cycle %0d, %0d cycles after COMMIT_DONE moved it to group %0d on port %0d",
+                sub,
+                decisions[d].queue,
+                decisions[d].port,
+                decisions[d].cycle,
+                decisions[d].cycle - done[CMOVE_COMMIT[m]],
+                CMOVE_TO[m],
+                new_port
+                ));
+    end
+    measure($sformatf("sub%0d_commands_after_bound", sub), real'(checked), "", "> 0");
+    measure($sformatf("sub%0d_wrong_port_after_bound", sub), real'(wrong), "", "0");
+    measure($sformatf("sub%0d_last_old_port_after_done", sub),
+            real'(last_old < 0 ? -1 : last_old - done[CMOVE_COMMIT[m]]), "cycles", $sformatf(
+            "<= %0d", MOVE_BOUND_CYCLES + DECIDE_LATENCY));
+    measure($sformatf("sub%0d_first_new_port_after_write", sub),
+            real'(first_new < 0 ? -1 : first_new - started[CMOVE_COMMIT[m]]), "cycles",
+            "reported only");
+    if (checked == 0)
+      tb_fail($sformatf("subscriber %0d had no command after the bound of its move", sub));
+  end
+endtask
+
+// Ports 0 to 5 at 25 Gb/s hold twelve groups (DWRR but for 16, 48 and 65)
+// of 18 subscribers, classes 0, 2 and 5 of every subscriber kept at three
+// frames of 64 to 600 bytes. Under traffic a commit moves three backlogged
+// subscribers to groups of other ports and a second commit, written as soon
+// as the first is done, moves two more. Every frame must be commanded
+// exactly once, every moved subscriber's commands from 4,096 cycles after
+// its COMMIT_DONE must name its new port, and no group that no move touches
+// may wait longer between decisions than twice its longest wait in the same
+// run with the commits leaving every subscriber where it was, plus 64.
+task automatic test_commit_move_traffic();
+  longint base   [ GROUPS_MAX];
+  longint seen   [ GROUPS_MAX];
+  longint started[          2];
+  longint done   [          2];
+  int     backlog[CMOVE_MOVES];
+  int     others [          $];
+  cmove_run(1'b0, base, started, done, backlog);
+  end_first_run("run without the moves");
+  cmove_run(1'b1, seen, started, done, backlog);
+
+  for (int m = 0; m < CMOVE_MOVES; m++) begin
+    measure($sformatf("sub%0d_backlog_at_commit", CMOVE_SUB[m]), real'(backlog[m]), "frames",
+            "> 0");
+    if (backlog[m] == 0)
+      tb_fail($sformatf("subscriber %0d held no frame when its commit was written", CMOVE_SUB[m]));
+  end
+  measure("commit_done_to_second_write", real'(started[1] - done[0]), "cycles", "reported only");
+  foreach (CMOVE_OTHERS[i]) others.push_back(CMOVE_OTHERS[i]);
+  compare_gaps(others, base, seen, "moves");
+  wait_drain(200000);
+  cmove_check_ports(started, done);
+  if (ref_model.enqueued != ref_model.dequeued)
+    tb_fail($sformatf("enqueued %0d, dequeued %0d", ref_model.enqueued, ref_model.dequeued));
+  if (u_qm.count_enqueued != u_qm.count_dequeued)
+    tb_fail($sformatf("%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued
+            ));
 endtask
 
 // -----------------------------------------------------------------------------

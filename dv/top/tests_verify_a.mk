@@ -1,16 +1,17 @@
 # =============================================================================
 # tests_verify_a.mk
-# Top-level tests of enable order and time steps
+# Top-level tests of enable order, commit moves and time steps
 # =============================================================================
 
 VERIFY_A_TESTS := enable_order_commit_first enable_order_toggle enable_order_interleaved \
-                  tod_step_gate tod_step_shaper
+                  tod_step_gate tod_step_shaper commit_move_traffic
 
 top_enable_order_commit_first_CYCLES := 200000
 top_enable_order_toggle_CYCLES       := 300000
 top_enable_order_interleaved_CYCLES  := 300000
 top_tod_step_gate_CYCLES             := 600000
 top_tod_step_shaper_CYCLES           := 800000
+top_commit_move_traffic_CYCLES       := 400000
 
 define VERIFY_A_TEST
 TESTS += top_$(1)
