@@ -676,6 +676,124 @@ within 8 + max(0, k - 6) cycles. A DWRR subscriber that may have been
 deferred since its last frame may restart its visit with one quantum, as the
 interface specification (Section 4.6) states.
 
+4.4 Line rate, order and time steps
+===================================
+
+The tests below hold the lone-group loop to its line rate, check the order
+of enqueues, commits and the enable, and step the time of day. The last
+column gives the section of the interface specification that each rule
+comes from. The interface specification gives no bound for a backlogged
+subscriber that a commit moves to reach its new group, so the two commit
+tests let its commands name the old port until 4,096 cycles after
+``COMMIT_DONE`` and the new port only after that.
+
+==================================  ==============================================================  ==============
+Test                                Stimulus and check                                              Section
+==================================  ==============================================================  ==============
+``top_loop_dwrr_pair64``            two subscribers of 64-byte quanta in one DWRR group alone on a  4.3
+                                    25 Gb/s port with a 32 ns lead window, 64-byte frames
+                                    preloaded; at most 11.42 cycles per decision and at most 0.1%
+                                    of the wire idle over 200 decisions from the first, DWRR
+                                    deficits and fairness
+``top_loop_dwrr_sixteen``           sixteen subscribers of quantum 300 in the same place, class 2   4.3
+                                    kept at 6 to 10 frames of 64 bytes and responses in 1 to 24
+                                    cycles; the same rules over 500 decisions
+``top_loop_dwrr_tiny_quanta``       four subscribers of quanta 0 and 1 byte with frames of 64 to    4.3, 4.6, 4.8
+                                    1,518 bytes in the same place; at most 0.1% of the wire idle
+                                    over 400 decisions
+``top_loop_dwrr_1024``              1,023 subscribers with one 9,216-byte frame each and a sender   4.3, 4.8
+                                    of 64-byte frames activated last, quanta of 64 bytes, the
+                                    widest lead window; at most one large frame before the sender,
+                                    none among its first 100 frames, and those at 11.42 cycles per
+                                    decision
+``top_loop_heap_96``                a WF2Q+ group of 96 subscribers of weights 1, 2 and 4 in turn   4.3, 4.7
+                                    alone on a 25 Gb/s port with a 32 ns lead window, six 64-byte
+                                    frames each; at most 11.42 cycles per decision from the
+                                    hundredth decision over all but the last 100, subscriber
+                                    replay and fairness
+``top_shaped_heap_audit``           a WF2Q+ group of a subscriber committed at 8 Gb/s and an        4.8
+                                    always-excess one on a 10 Gb/s port; the committed subscriber
+                                    at 8 Gb/s and the port at 10 Gb/s within 1% over 12,000
+                                    cycles, no ``AUDIT`` or ``REBUILD`` record
+``top_dwrr_rekey_committed``        a DWRR group of a subscriber shaped to 1 Gb/s committed and 2   4.8
+                                    Gb/s peak beside an unshaped one on a 25 Gb/s port; the
+                                    committed rate within 1% over 28 us, ``REKEYS`` equal to
+                                    ``SHAPER_REKEYS``
+``top_shaped_drain``                five 25 Gb/s ports with shaped DWRR and WF2Q+ groups            4.8
+                                    (subscriber peak and committed limits and a group peak); each
+                                    limited node within 1% of its rate over 38 us, every frame
+                                    commanded after the traffic stops within the time its node
+                                    needs at its limit plus 2 us, ``REKEYS`` equal to
+                                    ``SHAPER_REKEYS``
+``top_enable_after_enqueue``        two 200-byte frames on class 0 of subscribers 0 to 2 stored     3.2, 5
+                                    while every table holds zero, then a configuration that places
+                                    subscriber s on port s + 1, a commit and the enable; every
+                                    command on the configured port, six commands
+``top_enable_order_commit_first``   configuration A committed, frames stored, configuration B,      3.2, 5
+                                    which moves every subscriber to another port, committed, then
+                                    the enable; no command before the enable, every command on a
+                                    port of B, every frame commanded once
+``top_enable_order_toggle``         configuration A enabled with a backlog, ``SCHED_ENABLE``        3.2, 5
+                                    cleared, more frames stored and B, which moves half the
+                                    subscribers, committed, then the enable again; no command from
+                                    256 cycles after the clear until the enable, every command
+                                    after it on a port of B, every frame commanded once
+``top_enable_order_interleaved``    frames stored every 6 to 40 cycles before, during and after     3.2, 5
+                                    the commit of B, all before the enable; every command on a
+                                    port of B, every frame commanded once
+``top_commit_group_move``           subscribers 0 and 1 in DWRR group 0 on port 0 and subscriber 2  3.2, 5
+                                    in group 16 on port 1, class 2 kept at four frames, and a
+                                    commit that moves subscriber 0 to group 16 under traffic;
+                                    every command of subscriber 0 decided more than 4,096 cycles
+                                    after ``COMMIT_DONE`` on port 1, every frame commanded once
+``top_commit_move_traffic``         18 subscribers in twelve groups on six 25 Gb/s ports, classes   3.2, 5
+                                    0, 2 and 5 kept at three frames, and two commits in a row
+                                    under traffic that move five backlogged subscribers to groups
+                                    of other ports (DWRR to DWRR, DWRR to WF2Q+, WF2Q+ to DWRR, a
+                                    group's only subscriber, and subscribers whose groups keep
+                                    backlogged members); every command of a moved subscriber
+                                    decided more than 4,096 cycles after its ``COMMIT_DONE`` on
+                                    its new port, every frame commanded once, and no untouched
+                                    group's longest gap above twice its gap in a run whose commits
+                                    move nothing, plus 64 cycles
+``top_qtab_full_tracker_hold``      sixteen 25 Gb/s ports of one DWRR group of two subscribers,     3.2
+                                    classes 0, 2 and 5 fed in bursts to queues that ran empty,
+                                    responses slowed to 200 to 400 cycles after 4,000 cycles; the
+                                    tracker runs full and no command goes beyond 64 outstanding or
+                                    to an empty queue
+``top_port_share_pullup``           all sixteen ports at 25 Gb/s with a 2,000 ns lead window, one   4.2, 4.4
+                                    DWRR group of two subscribers each, 64 frames of 64 bytes
+                                    preloaded; every port takes at least three quarters of an
+                                    equal share of the decisions over 2,000 cycles
+``top_port_stale_vtime``            three groups of shares 1/2, 1/4 and 1/4 on port 0 with the      4.2
+                                    widest lead window, a 3,010-byte frame and then 100-byte
+                                    frames in the first and 150-byte frames in the others; the
+                                    model replays the port's WF2Q+ choice of all 141 decisions
+                                    without an error
+``top_gate_sixteen_charge``         all sixteen ports run one gate list (class 3 open for 1 us,     4.8
+                                    then every class closed for 1 us) with class 3 kept at two
+                                    200-byte frames; ``SHAPER_CHARGES`` equals the decisions
+                                    counted
+``top_gate_six_enqueues``           six ports whose class 3 and 4 windows open at one instant       4.8
+                                    while two ports held by XOFF receive a 64-byte enqueue every
+                                    cycle around each opening; every class starts within 8 cycles
+                                    of its opening
+``top_tod_step``                    four 25 Gb/s ports of one DWRR or WF2Q+ group of two            2, 4.3, 4.4
+                                    subscribers, class 2 kept at four frames, and forward steps of
+                                    the time of day by 1 ms, 3 ms and 2.5 s; each port decided
+                                    within 26 servable cycles after every step
+``top_tod_step_gate``               ports at 1 and 25 Gb/s running one gate list of three single-   2, 4.8
+                                    class windows through the same three steps; every owed start
+                                    within 8 cycles of its opening before and after every step,
+                                    and ``GATE_OPEN`` as the list gives it
+``top_tod_step_shaper``             the subscribers of use case 4 in a DWRR and a WF2Q+ group       2, 4.8
+                                    through the same three steps, each after a 200 us window;
+                                    every shaped subscriber commanded within 5 us of each step, no
+                                    more in the first 20 us than its peak burst and rate allow,
+                                    and its rate within 1% over the next window
+==================================  ==============================================================  ==============
+
+
 5 Status
 ========
 
@@ -892,7 +1010,7 @@ and at saturation.
 A top-level test simulates the full-size design at about 200 to 350 cycles
 per second on one core when it runs alone, and every test first spends some
 9,000 cycles in reset and table initialization. Eight runs side by side take
-about twice as long each as one alone, so the whole list of 163 top-level
+about twice as long each as one alone, so the whole list of 165 top-level
 runs takes the simulator more than two hours on eight cores. Run beside the lint
 builds, the proofs and the mutants, it took an earlier CI pass past its
 two-hour limit.
