@@ -151,11 +151,16 @@ endtask
 localparam int MOVE_SUB = 0;
 localparam int MOVE_TO_GROUP = 16;
 
+// The interface gives no bound for a backlogged subscriber that a commit
+// moves to reach its new group, so its commands are held to the new port
+// from this many cycles after COMMIT_DONE.
+localparam int MOVE_BOUND_CYCLES = 4096;
+
 // Ports 0 and 1 at 25 Gb/s. Subscribers 0 and 1 share group 0 on port 0 and
 // subscriber 2 is alone in group 16 on port 1, class 2 of each kept at four
 // frames. Under traffic a commit moves subscriber 0 to group 16. Every
-// command of it after the commit window must name port 1, and every frame
-// must be commanded exactly once.
+// command of it decided more than the bound after COMMIT_DONE must name
+// port 1, and every frame must be commanded exactly once.
 task automatic test_commit_group_move();
   int     queues   [$];
   longint moved_at;
@@ -181,8 +186,9 @@ task automatic test_commit_group_move();
           repeat (3000) @(posedge clk);
           cfg_sub(MOVE_SUB, MOVE_TO_GROUP, 1500);
           commit();
-          moved_at = ref_model.commit_end;
-          repeat (4000) @(posedge clk);
+          moved_at = cycle + MOVE_BOUND_CYCLES + DECIDE_LATENCY;
+          ref_model.allow_port_until(MOVE_SUB, 0, moved_at);
+          repeat (MOVE_BOUND_CYCLES + 4000) @(posedge clk);
         end
       join_any
       disable fork;
@@ -203,7 +209,7 @@ task automatic test_commit_group_move();
               ));
   end
   measure("moved_sub_commands", real'(after), "commands", "> 0, all on port 1");
-  if (after == 0) tb_fail("the moved subscriber was never served after the commit");
+  if (after == 0) tb_fail("the moved subscriber was never served after the bound");
   if (u_qm.count_enqueued != u_qm.count_dequeued)
     tb_fail($sformatf("%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued
             ));
