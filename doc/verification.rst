@@ -104,7 +104,9 @@ Conservation                 a command names a queue inside the build that
                              been dequeued exactly once; per-queue order
                              follows from the queue manager's FIFOs
 Port                         ``deq_port`` is the port of the queue's group in
-                             the active bank (either bank during a commit)
+                             the active bank (either bank during a commit, and
+                             the old port of a moved subscriber until the
+                             bound its test gives, Section 4.4)
 Outstanding per queue        no fifth command of a queue while four are
                              outstanding
 Outstanding in all           no command beyond 64 outstanding
