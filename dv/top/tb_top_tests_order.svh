@@ -105,10 +105,12 @@ endtask
 // Frames enqueued before the configuration
 // -----------------------------------------------------------------------------
 
+localparam int ORDER_QUIET_CYCLES = 256;
+
 // Two 200-byte frames on class 0 of subscribers 0 to 2 are stored while
 // every table holds zero. The configuration then places subscriber s in
 // group 16 (s + 1) + 1, on port s + 1, and the scheduler is enabled after
-// the commit.
+// the commit. No command may come before the enable.
 task automatic test_enable_after_enqueue();
   int recip[FAIR_CLASSES];
   int port_of[3];
@@ -127,6 +129,9 @@ task automatic test_enable_after_enqueue();
     port_of[s] = s + 1;
   end
   commit();
+  repeat (ORDER_QUIET_CYCLES) @(posedge clk);
+  if (decisions.size() != 0)
+    tb_fail($sformatf("%0d commands before SCHED_ENABLE rose", decisions.size()));
   sched_enable(1'b1);
   wait_drain(20000);
 

@@ -23,7 +23,6 @@ endtask
 localparam int ORDER_SUBS = 8;
 localparam int ORDER_PORTS = 8;
 localparam logic [CLASSES-1:0] ORDER_CLASSES = 8'h25;
-localparam int ORDER_QUIET_CYCLES = 256;
 
 // Group of a subscriber when the subscribers are spread over four ports from
 // a first port, two groups a port, with the port order turned by a shift
