@@ -729,8 +729,9 @@ Test                                Stimulus and check                          
                                     ``SHAPER_REKEYS``
 ``top_enable_after_enqueue``        two 200-byte frames on class 0 of subscribers 0 to 2 stored     3.2, 5
                                     while every table holds zero, then a configuration that places
-                                    subscriber s on port s + 1, a commit and the enable; every
-                                    command on the configured port, six commands
+                                    subscriber s on port s + 1, a commit and the enable; no
+                                    command before the enable, every command on the configured
+                                    port, six commands
 ``top_enable_order_commit_first``   configuration A committed, frames stored, configuration B,      3.2, 5
                                     which moves every subscriber to another port, committed, then
                                     the enable; no command before the enable, every command on a
