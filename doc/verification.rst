@@ -681,9 +681,9 @@ interface specification (Section 4.6) states.
 4.4 Line rate, order and time steps
 ===================================
 
-The tests below hold the lone-group loop to its line rate, check the order
-of enqueues, commits and the enable, and step the time of day. The last
-column gives the section of the interface specification that each rule
+The tests below hold the lone-group loop to its line rate, measure shaped
+groups, check the order of enqueues, commits and the enable, the sharing of
+ports and gated starts, and step the time of day. The last column gives the section of the interface specification that each rule
 comes from. The interface specification gives no bound for a backlogged
 subscriber that a commit moves to reach its new group, so the two commit
 tests let its commands name the old port until 4,096 cycles after
