@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_top_tests_verify_b.svh
-// Top-level tests of shaped groups and armed withdrawals
+// Top-level tests of shaped groups, steps and withdrawals
 // =============================================================================
 
 task automatic run_test_verify_b(input string name, output bit found);
@@ -9,6 +9,9 @@ task automatic run_test_verify_b(input string name, output bit found);
     "shaped_heap_pair":     test_shaped_heap_pair();
     "dwrr_rekey_no_head":   test_dwrr_rekey_no_head();
     "gate_withdraw_rehead": test_gate_withdraw_rehead();
+    "shaped_accounting":    test_shaped_accounting();
+    "uc4_heap_pair_200us":  test_uc4_heap_pair_200us();
+    "tod_step_dwrr_shaped": test_tod_step_dwrr_shaped();
     default:                found = 1'b0;
   endcase
 endtask
@@ -535,4 +538,441 @@ task automatic test_gate_withdraw_rehead();
   measure("late_turns", real'(late), "turns", "0");
   measure("frames_held_past_release", real'(held), "frames", "0");
   if (held != 0) tb_fail($sformatf("%0d frames of open classes waited for the paused class", held));
+endtask
+
+// -----------------------------------------------------------------------------
+// Use case 4 heap pair over its own window
+// -----------------------------------------------------------------------------
+
+localparam longint HEAP_PAIR_WARM_NS = 50_000;
+localparam longint HEAP_PAIR_WINDOW_NS = 200_000;
+
+// The set-up of top_shaped_heap_pair, measured over the 200 us window of use
+// case 4 after 50 us of warm-up. Port 1 at 25 Gb/s carries both peaks many
+// times over, so subscribers 8 and 9 must each receive their 2 Gb/s peak
+// within 1%, with committed before excess as the model checks it and no
+// AUDIT or REBUILD record.
+task automatic test_uc4_heap_pair_200us();
+  int     subs       [$];
+  int     queues     [$];
+  longint from_cycle;
+  longint to_cycle;
+  real    rate;
+  real    worst;
+  subs = '{8, 9};
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{1}, RATE_25G, 200);
+  shape_profile(1, 1000, 4000, PAIR_PEAK_MBPS, 4000);
+  shape_group(PAIR_GROUP, 256, 1'b1, 0);
+  shape_sub(8, PAIR_GROUP, 512, 2048, 1);
+  shape_sub(9, PAIR_GROUP, 512, 2048, 1);
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = RATE_FRAME_MAX;
+  queues_of(subs, 8'h24, queues);
+  sched_enable(1'b1);
+  from_cycle = cycle + HEAP_PAIR_WARM_NS * 1000 / CLOCK_PS;
+  to_cycle   = from_cycle + HEAP_PAIR_WINDOW_NS * 1000 / CLOCK_PS;
+  fork
+    rate_keep(queues, 4, 6, 64'd1 << 62, 64'd1 << 62, RATE_FRAME_MIN, RATE_FRAME_MAX);
+    errlog_poll(2000);
+    while (cycle < to_cycle) @(posedge clk);
+  join_any
+  disable fork;
+  wait_drain(100000);
+
+  worst = 0.0;
+  foreach (subs[i]) begin
+    real error;
+    rate  = rate_gbps(subs[i], -1, from_cycle, to_cycle);
+    error = rate / (real'(PAIR_PEAK_MBPS) / 1000.0) - 1.0;
+    if (error < 0.0) error = -error;
+    if (error > worst) worst = error;
+    measure(
+        $sformatf("sub%0d_rate", subs[i]), rate, "Gb/s", $sformatf(
+        "%0.2f within %0.0f%% over 200 us", real'(PAIR_PEAK_MBPS) / 1000.0, 100.0 * RATE_TOLERANCE
+        ));
+    if (error > RATE_TOLERANCE)
+      tb_fail($sformatf(
+              "subscriber %0d received %0.3f Gb/s over 200 us against its peak of %0.1f",
+              subs[i],
+              rate,
+              real'(PAIR_PEAK_MBPS) / 1000.0
+              ));
+  end
+  measure("worst_rate_error", 100.0 * worst, "%", $sformatf("<= %0.1f", 100.0 * RATE_TOLERANCE));
+  rate_check_no_audit();
+  shape_report_tiers();
+endtask
+
+// -----------------------------------------------------------------------------
+// Re-key and return accounting in shaped groups
+// -----------------------------------------------------------------------------
+
+localparam int ACCT_FRAME_MAX = 1518;
+localparam longint ACCT_RUN_NS = 200_000;
+localparam int ACCT_PORTS = 3;
+localparam int ACCT_PORT_MBPS[ACCT_PORTS] = '{25000, 25000, 10000};
+localparam int ACCT_QUANTUM = 2048;
+
+// Profiles as committed and peak rates in Mb/s, each burst one maximum frame
+// with its preamble and gap plus 2 us at its rate
+localparam int ACCT_PROFILES = 4;
+localparam int ACCT_COMMITTED_MBPS[ACCT_PROFILES] = '{1000, 2000, 500, 3000};
+localparam int ACCT_PEAK_MBPS[ACCT_PROFILES] = '{2000, 5000, 1000, 6000};
+
+// Subscriber, port and profile (0 for none) of each node
+localparam int ACCT_NODES = 9;
+localparam int ACCT_SUB[ACCT_NODES] = '{0, 1, 2, 8, 9, 10, 16, 17, 18};
+localparam int ACCT_PORT[ACCT_NODES] = '{0, 0, 0, 1, 1, 1, 2, 2, 2};
+localparam int ACCT_PROFILE[ACCT_NODES] = '{1, 2, 3, 1, 2, 4, 1, 4, 0};
+
+// Bits a subscriber still holds, each frame with its preamble and gap
+function automatic longint acct_held_bits(input int sub);
+  longint bits;
+  bits = 0;
+  for (int c = 0; c < CLASSES; c++) begin
+    int queue;
+    queue = sub * CLASSES + c;
+    for (int f = 0; f < ref_model.frames[queue].size(); f++)
+    bits += 8 * longint'(ref_model.frames[queue][f].sched_lo + WIRE_OVERHEAD_BYTES);
+  end
+  return bits;
+endfunction
+
+// Three ports with one shaped group each, classes 2 and 5 of every
+// subscriber kept at four to six frames of 64 to 1,518 bytes for 200 us:
+//   port 0 (25 Gb/s): DWRR group 0, subscribers 0, 1 and 2 on profiles 1 to 3
+//   port 1 (25 Gb/s): WF2Q+ group 16, subscribers 8, 9 and 10 on profiles 1,
+//                     2 and 4, weights of one third
+//   port 2 (10 Gb/s): DWRR group 32, subscribers 16 and 17 on profiles 1 and
+//                     4 beside subscriber 18 without a profile
+// The peaks of ports 0 and 1 sum to well below the port, so their
+// subscribers turn excess and are re-keyed in both engines. On port 2 the
+// unshaped subscriber is always committed, so the shaped ones wait for their
+// committed returns. The model checks committed before excess at every
+// decision. After the stop every frame must be commanded once, each port
+// within the time that its held bits take at the port's rate plus the
+// longest time a shaped subscriber of the port needs for its own at its
+// peak. No AUDIT or REBUILD record is owed with no fault planted, and at
+// the end REKEYS must equal SHAPER_REKEYS (register map, Section 7.14).
+task automatic test_shaped_accounting();
+  int     subs       [$];
+  int     queues     [$];
+  longint stop_ns;
+  longint bound_ns;
+  longint drained_ns;
+  longint waited;
+  longint until_ns;
+  start_block();
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 200);
+  cfg_ports('{2}, RATE_10G, 200);
+  for (int p = 0; p < ACCT_PROFILES; p++)
+    shape_rate_profile(1 + p, ACCT_COMMITTED_MBPS[p], ACCT_PEAK_MBPS[p], ACCT_FRAME_MAX);
+  shape_group(0, 256, 1'b0, 0);
+  shape_group(GROUPS_PER_PORT_MAX, 256, 1'b1, 0);
+  shape_group(2 * GROUPS_PER_PORT_MAX, 256, 1'b0, 0);
+  for (int n = 0; n < ACCT_NODES; n++) begin
+    shape_sub(ACCT_SUB[n], ACCT_PORT[n] * GROUPS_PER_PORT_MAX, 768, ACCT_QUANTUM, ACCT_PROFILE[n]);
+    subs.push_back(ACCT_SUB[n]);
+  end
+  commit();
+
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = ACCT_FRAME_MAX;
+  queues_of(subs, 8'h24, queues);
+  sched_enable(1'b1);
+  until_ns = longint'(tod_ns) + ACCT_RUN_NS;
+  fork
+    rate_keep(queues, 4, 6, until_ns, 64'd1 << 62, RATE_FRAME_MIN, ACCT_FRAME_MAX);
+    errlog_poll(2000);
+  join_any
+  disable fork;
+  while (u_qm.waiting() != 0) @(posedge clk);
+  stop_ns  = longint'(tod_ns);
+
+  // drain bound of each port from what its subscribers hold at the stop
+  bound_ns = 0;
+  for (int p = 0; p < ACCT_PORTS; p++) begin
+    longint port_bits;
+    longint shaped_ns;
+    port_bits = 0;
+    shaped_ns = 0;
+    for (int n = 0; n < ACCT_NODES; n++) begin
+      longint bits;
+      if (ACCT_PORT[n] != p) continue;
+      bits = acct_held_bits(ACCT_SUB[n]);
+      port_bits += bits;
+      if (ACCT_PROFILE[n] != 0 && bits * 1000 / ACCT_PEAK_MBPS[ACCT_PROFILE[n]-1] > shaped_ns)
+        shaped_ns = bits * 1000 / ACCT_PEAK_MBPS[ACCT_PROFILE[n]-1];
+    end
+    if (port_bits * 1000 / ACCT_PORT_MBPS[p] + shaped_ns > bound_ns)
+      bound_ns = port_bits * 1000 / ACCT_PORT_MBPS[p] + shaped_ns;
+  end
+  bound_ns += RATE_DRAIN_SLACK_NS;
+
+  waited = 0;
+  while (u_qm.total_held() != 0 && waited < RATE_DRAIN_LIMIT * 4) begin
+    @(posedge clk);
+    waited++;
+  end
+  drained_ns = longint'(tod_ns) - stop_ns;
+  measure("drain_time", real'(drained_ns), "ns", $sformatf("<= %0d", bound_ns));
+  if (u_qm.total_held() != 0) begin
+    for (int q = 0; q < NUM_SUBS * CLASSES; q++)
+    if (u_qm.held(q) != 0)
+      $display(
+          "DRAIN %0s queue %0d holds %0d frames %0d ns after the stop",
+          test_name,
+          q,
+          u_qm.held(
+              q
+          ),
+          drained_ns
+      );
+    tb_fail($sformatf(
+            "%0d frames never commanded in %0d cycles after the traffic stopped",
+            u_qm.total_held(),
+            RATE_DRAIN_LIMIT * 4
+            ));
+  end else if (drained_ns > bound_ns) begin
+    tb_fail($sformatf(
+            "the last frame was commanded %0d ns after the stop, bound %0d ns", drained_ns, bound_ns
+            ));
+  end
+  wait_drain(100000);
+  repeat (64) @(posedge clk);
+
+  measure("frames_commanded", real'(ref_model.dequeued), "frames", $sformatf(
+          "%0d stored", ref_model.enqueued));
+  if (ref_model.dequeued != ref_model.enqueued)
+    tb_fail($sformatf("%0d frames stored and %0d commanded", ref_model.enqueued, ref_model.dequeued
+            ));
+  measure("tier_checks", real'(ref_model.cover_count.exists("tier_subscriber_checked"
+          ) ? ref_model.cover_count["tier_subscriber_checked"] : 0), "decisions", "> 0");
+  if (!ref_model.cover_count.exists("tier_subscriber_checked"))
+    tb_fail("no excess decision was checked against its group");
+  rate_check_no_audit();
+  shape_report_tiers();
+  r2_4_rekey_counts();
+endtask
+
+// -----------------------------------------------------------------------------
+// Forward steps of the time of day through a shaped DWRR group
+// -----------------------------------------------------------------------------
+
+localparam int TSTEP_FRAME_MAX = 1518;
+localparam int TSTEP_QUANTUM = 2048;
+localparam int TSTEP_PORT_MBPS = 25000;
+localparam longint TSTEP_WARM_NS = 50_000;
+localparam longint TSTEP_SETTLE_NS = 20_000;
+localparam longint TSTEP_WINDOW_NS = 200_000;
+localparam int TSTEP_SHAPED = 2;
+localparam int TSTEP_COMMITTED_MBPS[TSTEP_SHAPED] = '{1000, 2000};
+localparam int TSTEP_UNSHAPED = 2;
+localparam int TSTEP_WATCH_CYCLES = 3000;
+
+// A port decided just before the step may still be in its update pass,
+// bounded by the 11.42-cycle line rate (12 cycles), then waits for one
+// decision slot (2) and the command leaves within 6 cycles of the decision.
+localparam int TSTEP_PORT_CYCLES = 12 + 2 + DECIDE_LATENCY;
+
+// A DWRR visit of another subscriber: a quantum and one maximum frame, in
+// 64-byte frames at worst, whose preamble and gap stretch them by 84 / 64
+localparam longint TSTEP_VISIT_NS =
+    longint'(TSTEP_QUANTUM + TSTEP_FRAME_MAX) * (RATE_FRAME_MIN + WIRE_OVERHEAD_BYTES) /
+    RATE_FRAME_MIN * 8 * 1000 / TSTEP_PORT_MBPS;
+
+// After a step every bucket is full, so a held node is due at once. It is
+// returned within the slack of a wheel return and then waits at most one
+// visit of each other subscriber of the group.
+localparam longint TSTEP_SERVE_NS =
+    SHAPER_RETURN_SLACK_NS + 2 * TSTEP_VISIT_NS + DECIDE_LATENCY * CLOCK_PS / 1000 + 1;
+
+// Bytes on the wire of one subscriber's commands between two cycles
+function automatic longint tstep_bytes(input int sub, input longint from_cycle,
+                                       input longint to_cycle);
+  longint bytes;
+  bytes = 0;
+  foreach (decisions[d]) begin
+    if (decisions[d].queue / CLASSES != sub) continue;
+    if (decisions[d].cycle < from_cycle || decisions[d].cycle >= to_cycle) continue;
+    bytes += decisions[d].length + WIRE_OVERHEAD_BYTES;
+  end
+  return bytes;
+endfunction
+
+// Port 0 at 25 Gb/s holds DWRR group 0 of subscriber 0 (committed 1 Gb/s,
+// peak 2 Gb/s), subscriber 1 (committed 2 Gb/s, peak 4 Gb/s) and unshaped
+// subscriber 2, quantum 2,048 each. Class 2 of each is kept at four frames
+// of 64 to 1,518 bytes. Subscriber 2 is always committed, so the shaped ones
+// receive their committed rates and no excess. The time of day steps forward
+// by 1 ms, 3 ms and 2.5 s, each after a 200 us window (interface
+// specification, Section 2). After every step
+//   * the port is decided again within TSTEP_PORT_CYCLES of its servable
+//     cycles,
+//   * every subscriber is commanded again within TSTEP_SERVE_NS,
+//   * in the first 20 us each shaped subscriber sends no more than a full
+//     peak bucket and its peak rate allow, and no less than a full committed
+//     bucket and its committed rate give, less its first wait, a late
+//     return and one frame,
+//   * and once those 20 us have spent the bursts, each shaped subscriber
+//     receives its committed rate within 1% over the next 200 us, as before
+//     the first step. Every burst covers one maximum frame and 2 us at its
+//     rate, more than a late return needs (shaper datasheet, Section 1.2).
+// The model checks committed before excess and the peak buckets at every
+// decision, and no AUDIT or REBUILD record is owed.
+task automatic test_tod_step_dwrr_shaped();
+  int     subs          [$];
+  int     queues        [$];
+  int     nodes         [$];
+  longint rates_mbps    [$];
+  string  kinds         [$];
+  longint steps         [3] = '{64'd1_000_000, 64'd3_000_000, 64'd2_500_000_000};
+  longint start_ns;
+  longint step_cycle;
+  longint serve_cycles;
+  longint settle_cycles;
+  int     worst_port;
+  longint worst_serve;
+  start_block();
+  keep_decisions = 1'b1;
+  ref_model.shaper_check_en = 1'b1;
+  ref_model.max_len = TSTEP_FRAME_MAX;
+  cfg_equal_profile(0);
+  cfg_ports('{0}, RATE_25G, 2000);
+  shape_group(0, 256, 1'b0, 0);
+  for (int k = 0; k < TSTEP_SHAPED; k++) begin
+    shape_rate_profile(1 + k, TSTEP_COMMITTED_MBPS[k], 2 * TSTEP_COMMITTED_MBPS[k],
+                       TSTEP_FRAME_MAX);
+    shape_sub(k, 0, 768, TSTEP_QUANTUM, 1 + k);
+    nodes.push_back(k);
+    rates_mbps.push_back(TSTEP_COMMITTED_MBPS[k]);
+    kinds.push_back("committed");
+  end
+  shape_sub(TSTEP_UNSHAPED, 0, 768, TSTEP_QUANTUM, 0);
+  for (int s = 0; s <= TSTEP_UNSHAPED; s++) subs.push_back(s);
+  commit();
+  shape_targets(nodes, rates_mbps, kinds);
+  queues_of(subs, 8'h04, queues);
+  load_frames(subs, 8'h04, 4, RATE_FRAME_MIN, TSTEP_FRAME_MAX);
+  while (u_qm.waiting() != 0) @(posedge clk);
+  sched_enable(1'b1);
+
+  serve_cycles  = (TSTEP_SERVE_NS * 1000 + CLOCK_PS - 1) / CLOCK_PS;
+  settle_cycles = (TSTEP_SETTLE_NS * 1000) / CLOCK_PS;
+  start_ns      = longint'(tod_ns) + TSTEP_WARM_NS;
+  worst_port    = 0;
+  worst_serve   = 0;
+  fork
+    refill(queues, 4, 64'd1 << 40, RATE_FRAME_MIN, TSTEP_FRAME_MAX);
+    errlog_poll(2000);
+    for (int period = 0; period < 4; period++) begin
+      longint earlier;
+      int     owed;
+      int     taken;
+      while (longint'(tod_ns) < start_ns + TSTEP_WINDOW_NS + 1000) @(posedge clk);
+      shape_measure(start_ns, start_ns + TSTEP_WINDOW_NS, TSTEP_WINDOW_NS / 1000);
+      if (period == 3) break;
+
+      // the step, and the port's first decision after it
+      @(negedge clk);
+      earlier = ref_model.port_decisions[0];
+      u_tod.set_time_ns(u_tod.now_ps() / 1000 + steps[period]);
+      step_cycle = cycle;
+      start_ns   = longint'(tod_ns) + TSTEP_SETTLE_NS;
+      owed       = 0;
+      taken      = -1;
+      for (int n = 0; n < TSTEP_WATCH_CYCLES && taken < 0; n++) begin
+        bit servable;
+        @(negedge clk);
+        if (ref_model.port_decisions[0] != earlier) begin
+          taken = int'(cycle - step_cycle);
+          break;
+        end
+        servable = 1'b0;
+        foreach (queues[i]) if (order_queue_servable(queues[i])) servable = 1'b1;
+        if (servable) owed++;
+      end
+      measure($sformatf("step%0d_port_first_decision", period + 1), real'(taken), "cycles",
+              $sformatf("<= %0d while servable", TSTEP_PORT_CYCLES));
+      if (owed > worst_port) worst_port = owed;
+      if (taken < 0)
+        tb_fail($sformatf(
+                "port 0: no decision in %0d cycles after the %0d ns step",
+                TSTEP_WATCH_CYCLES,
+                steps[period]
+                ));
+      else if (owed > TSTEP_PORT_CYCLES)
+        tb_fail($sformatf(
+                "port 0: first decision %0d cycles after the %0d ns step, servable for %0d, bound %0d",
+                taken,
+                steps[period],
+                owed,
+                TSTEP_PORT_CYCLES
+                ));
+      while (cycle < step_cycle + settle_cycles + 10) @(posedge clk);
+
+      // first command of every subscriber and the bursts of the shaped ones
+      foreach (subs[s]) begin
+        longint first;
+        first = -1;
+        foreach (decisions[d])
+        if (decisions[d].queue / CLASSES == subs[s] && decisions[d].cycle > step_cycle) begin
+          first = decisions[d].cycle - step_cycle;
+          break;
+        end
+        measure($sformatf("step%0d_sub%0d_first_command", period + 1, subs[s]), real'(first),
+                "cycles", $sformatf("<= %0d", serve_cycles));
+        if (first > worst_serve) worst_serve = first;
+        if (first < 0 || first > serve_cycles)
+          tb_fail($sformatf(
+                  "subscriber %0d first commanded %0d cycles after the %0d ns step, bound %0d",
+                  subs[s],
+                  first,
+                  steps[period],
+                  serve_cycles
+                  ));
+      end
+      for (int k = 0; k < TSTEP_SHAPED; k++) begin
+        longint bytes;
+        longint most;
+        longint least;
+        longint peak_mbps;
+        longint committed_mbps;
+        committed_mbps = TSTEP_COMMITTED_MBPS[k];
+        peak_mbps = 2 * committed_mbps;
+        bytes = tstep_bytes(k, step_cycle, step_cycle + settle_cycles);
+        most = (TSTEP_FRAME_MAX + WIRE_OVERHEAD_BYTES + peak_mbps / 4) +
+            peak_mbps * (TSTEP_SETTLE_NS + DECIDE_LATENCY * CLOCK_PS / 1000) / 8000 +
+            TSTEP_FRAME_MAX + WIRE_OVERHEAD_BYTES;
+        least = (TSTEP_FRAME_MAX + WIRE_OVERHEAD_BYTES + committed_mbps / 4) +
+            committed_mbps * (TSTEP_SETTLE_NS - TSTEP_SERVE_NS - SHAPER_RETURN_SLACK_NS) / 8000 -
+            (TSTEP_FRAME_MAX + WIRE_OVERHEAD_BYTES);
+        measure($sformatf("step%0d_sub%0d_first_20us_bytes", period + 1, k), real'(bytes), "bytes",
+                $sformatf("%0d to %0d", least, most));
+        if (bytes > most || bytes < least)
+          tb_fail($sformatf(
+                  "subscriber %0d sent %0d bytes in the 20 us after the %0d ns step, its buckets allow %0d to %0d",
+                  k,
+                  bytes,
+                  steps[period],
+                  least,
+                  most
+                  ));
+      end
+    end
+  join_any
+  disable fork;
+  wait_drain(200000);
+  measure("worst_port_first_decision", real'(worst_port), "servable cycles", $sformatf(
+          "<= %0d", TSTEP_PORT_CYCLES));
+  measure("worst_first_command", real'(worst_serve), "cycles", $sformatf("<= %0d", serve_cycles));
+  rate_check_no_audit();
+  shape_report_tiers();
 endtask

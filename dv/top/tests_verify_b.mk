@@ -23,3 +23,24 @@ top_gate_withdraw_rehead_TOP    := $(TOP_TB_TOP)
 top_gate_withdraw_rehead_SEEDS  := 1 2
 top_gate_withdraw_rehead_ARGS   := +test=gate_withdraw_rehead +max_cycles=400000 \
                                    +outdir=$(BUILD)/top/top_gate_withdraw_rehead
+
+TESTS += top_uc4_heap_pair_200us
+top_uc4_heap_pair_200us_F       := $(TOP_TB_F)
+top_uc4_heap_pair_200us_TOP     := $(TOP_TB_TOP)
+top_uc4_heap_pair_200us_SEEDS   := 1 2
+top_uc4_heap_pair_200us_ARGS    := +test=uc4_heap_pair_200us +max_cycles=250000 \
+                                   +outdir=$(BUILD)/top/top_uc4_heap_pair_200us
+
+TESTS += top_shaped_accounting
+top_shaped_accounting_F         := $(TOP_TB_F)
+top_shaped_accounting_TOP       := $(TOP_TB_TOP)
+top_shaped_accounting_SEEDS     := 1 2
+top_shaped_accounting_ARGS      := +test=shaped_accounting +max_cycles=400000 \
+                                   +outdir=$(BUILD)/top/top_shaped_accounting
+
+TESTS += top_tod_step_dwrr_shaped
+top_tod_step_dwrr_shaped_F      := $(TOP_TB_F)
+top_tod_step_dwrr_shaped_TOP    := $(TOP_TB_TOP)
+top_tod_step_dwrr_shaped_SEEDS  := 1 2
+top_tod_step_dwrr_shaped_ARGS   := +test=tod_step_dwrr_shaped +max_cycles=600000 \
+                                   +outdir=$(BUILD)/top/top_tod_step_dwrr_shaped

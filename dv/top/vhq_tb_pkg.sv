@@ -1157,7 +1157,9 @@ package vhq_tb_pkg;
       bit              group_settled;
       bit              sub_settled;
 
-      t_lo = ((tod_ps - longint'(DECIDE_LATENCY + stall_cycles.size()) * CLOCK_PS) / 1000) *
+      // the time of the decision is looked up, because tod_ns may have
+      // stepped forward since
+      t_lo = (tod_ps_at(cycle - longint'(DECIDE_LATENCY + stall_cycles.size())) / 1000) *
           SHAPER_FRAC;
       t_hi_ns = (tod_ps + longint'(SHAPER_CHARGE_CYCLES) * CLOCK_PS) / 1000 + 1;
       t_hi = t_hi_ns * SHAPER_FRAC;
