@@ -656,6 +656,22 @@ Test                              Stimulus and check
                                   2 Gb/s peak on a 25 Gb/s port; each at 2 Gb/s within 1% over
                                   12,000 cycles, committed before excess, no ``AUDIT`` or
                                   ``REBUILD`` record
+``top_uc4_heap_pair_200us``       the same pair, classes 2 and 5 kept at four to six frames of 64 to
+                                  160 bytes; each at 2 Gb/s within 1% over the 200 us window of
+                                  use case 4 after 50 us, no ``AUDIT`` or ``REBUILD`` record
+``top_shaped_accounting``         shaped subscribers of committed and peak profiles and one without
+                                  a profile in two DWRR groups and a WF2Q+ group on three ports,
+                                  200 us of frames of 64 to 1,518 bytes, then drained; committed
+                                  before excess, every frame commanded once within the time the
+                                  port and the peaks allow, no ``AUDIT`` or ``REBUILD`` record,
+                                  ``REKEYS`` equal to ``SHAPER_REKEYS``
+``top_tod_step_dwrr_shaped``      steps of ``tod_ns`` by 1 ms, 3 ms and 2.5 s through a DWRR group
+                                  of two subscribers committed at 1 and 2 Gb/s (peak at twice)
+                                  beside an unshaped one; after each step the port decided again
+                                  within 20 servable cycles, every subscriber commanded within
+                                  2,129 cycles (5.0 us), the bytes of the first 20 us within what
+                                  full buckets allow, and the committed rates within 1% over the
+                                  next 200 us, no ``AUDIT`` or ``REBUILD`` record
 ``top_dwrr_rekey_no_head``        a shaped DWRR subscriber alone in its group between busy phases
                                   of two unshaped ones, so re-keys come while the group has no
                                   head; committed rate within 1% and a bounded longest wait over
