@@ -660,13 +660,17 @@ endfunction
 // peak. No AUDIT or REBUILD record is owed with no fault planted, and at
 // the end REKEYS must equal SHAPER_REKEYS (register map, Section 7.14).
 task automatic test_shaped_accounting();
-  int     subs       [$];
-  int     queues     [$];
+  int     subs       [         $];
+  int     queues     [         $];
   longint stop_ns;
   longint bound_ns;
   longint drained_ns;
   longint waited;
   longint until_ns;
+  bit     ports      [ACCT_PORTS];
+
+  // +ports=N drives only the ports whose bits are set in N
+  foreach (ports[p]) ports[p] = plusarg_int("ports", 7) >> p & 1;
   start_block();
   cfg_equal_profile(0);
   cfg_ports('{0, 1}, RATE_25G, 200);
@@ -678,7 +682,7 @@ task automatic test_shaped_accounting();
   shape_group(2 * GROUPS_PER_PORT_MAX, 256, 1'b0, 0);
   for (int n = 0; n < ACCT_NODES; n++) begin
     shape_sub(ACCT_SUB[n], ACCT_PORT[n] * GROUPS_PER_PORT_MAX, 768, ACCT_QUANTUM, ACCT_PROFILE[n]);
-    subs.push_back(ACCT_SUB[n]);
+    if (ports[ACCT_PORT[n]]) subs.push_back(ACCT_SUB[n]);
   end
   commit();
 
