@@ -671,7 +671,8 @@ Test                              Stimulus and check
                                   within 20 servable cycles, every subscriber commanded within
                                   2,129 cycles (5.0 us), the bytes of the first 20 us within what
                                   full buckets allow, and the committed rates within 1% over the
-                                  next 200 us, no ``AUDIT`` or ``REBUILD`` record
+                                  next 200 us, a shaped subscriber held at some step, no ``AUDIT``
+                                  or ``REBUILD`` record
 ``top_dwrr_rekey_no_head``        a shaped DWRR subscriber alone in its group between busy phases
                                   of two unshaped ones, so re-keys come while the group has no
                                   head; committed rate within 1% and a bounded longest wait over

@@ -829,8 +829,10 @@ endfunction
 //     receives its committed rate within 1% over the next 200 us, as before
 //     the first step. Every burst covers one maximum frame and 2 us at its
 //     rate, more than a late return needs (shaper datasheet, Section 1.2).
-// The model checks committed before excess and the peak buckets at every
-// decision, and no AUDIT or REBUILD record is owed.
+// A shaped subscriber must be held by the shaper at some step, by the
+// model's tier of its last charge, so that a return is owed. The model
+// checks committed before excess and the peak buckets at every decision, and
+// no AUDIT or REBUILD record is owed.
 task automatic test_tod_step_dwrr_shaped();
   int     subs          [$];
   int     queues        [$];
@@ -844,6 +846,7 @@ task automatic test_tod_step_dwrr_shaped();
   longint settle_cycles;
   int     worst_port;
   longint worst_serve;
+  int     held;
   start_block();
   keep_decisions = 1'b1;
   ref_model.shaper_check_en = 1'b1;
@@ -873,6 +876,7 @@ task automatic test_tod_step_dwrr_shaped();
   start_ns      = longint'(tod_ns) + TSTEP_WARM_NS;
   worst_port    = 0;
   worst_serve   = 0;
+  held          = 0;
   fork
     refill(queues, 4, 64'd1 << 40, RATE_FRAME_MIN, TSTEP_FRAME_MAX);
     errlog_poll(2000);
@@ -887,6 +891,8 @@ task automatic test_tod_step_dwrr_shaped();
       // the step, and the port's first decision after it
       @(negedge clk);
       earlier = ref_model.port_decisions[0];
+      for (int k = 0; k < TSTEP_SHAPED; k++)
+      if (ref_model.sub_tier[k] == SHAPE_EXCESS || ref_model.sub_tier[k] == SHAPE_SHAPED) held++;
       u_tod.set_time_ns(u_tod.now_ps() / 1000 + steps[period]);
       step_cycle = cycle;
       start_ns   = longint'(tod_ns) + TSTEP_SETTLE_NS;
@@ -977,6 +983,10 @@ task automatic test_tod_step_dwrr_shaped();
   measure("worst_port_first_decision", real'(worst_port), "servable cycles", $sformatf(
           "<= %0d", TSTEP_PORT_CYCLES));
   measure("worst_first_command", real'(worst_serve), "cycles", $sformatf("<= %0d", serve_cycles));
+
+  // a shaped subscriber held by the shaper at a step, so a return was owed
+  measure("held_at_steps", real'(held), "subscribers", "> 0");
+  if (held == 0) tb_fail("no shaped subscriber was held by the shaper at any step");
   rate_check_no_audit();
   shape_report_tiers();
 endtask
