@@ -234,10 +234,11 @@ RAM    Table               Causes and ``INDEX``
 4      none                ``REBUILD``, the group
 5      head-length mirror  ``RAM_UNCORRECTED``, the mirror row
 6      last head           ``RAM_UNCORRECTED``, the group
+8      last served record  ``RAM_UNCORRECTED``, the group
 =====  ==================  ============================================
 
-The rebuild sequencer sends its records (RAM 4 to 6) in the unit's slot of
-the error log in cycles in which ``vhq_integ`` sends none.
+The rebuild sequencer sends its records (RAM 4 to 6 and 8) in the unit's slot
+of the error log in cycles in which ``vhq_integ`` sends none.
 
 An uncorrectable age row restarts the age of its group. An uncorrectable
 backlog row is used as read, so the class bits of that group can be wrong
@@ -416,7 +417,8 @@ below.
    in its hold buffer.
 2. The sequencer waits until the port stage has taken every record that the
    engine owes the group, and reads the head that the port stage holds from
-   a table of the last head taken per group.
+   a table of the last head taken per group. The wait ends after 1,024
+   cycles, because a record that the engine dropped is never answered.
 3. The structure is flushed. The DWRR engine clears the group row and gives
    every block that the group owns back to the free list, including blocks
    cut off by a broken link. A heap engine runs its binding sweep, which
@@ -431,7 +433,11 @@ below.
 5. The mirror is read one row of eight subscribers at a time. Every other
    subscriber that it shows in the group is activated, one a cycle at most,
    with its subscriber row of the active bank.
-6. The quarantine ends, the held records go to the engine, and a record of
+6. When the wait of step 2 ran out, the group's last served or reselect
+   record is sent to the engine again, now that the structure holds the head
+   it names. Its answer goes to the port stage, which releases the group,
+   and settles the router's count of owed records.
+7. The quarantine ends, the held records go to the engine, and a record of
    cause ``REBUILD`` raises ``IRQ_STATUS.REBUILT``.
 
 The router's hold buffer has four places, as for a migration. A fifth
@@ -448,6 +454,14 @@ the same head in the rebuilt structure, and the mirror holds exactly the
 subscribers that the structure held before the fault (Section 1.10). A group
 whose port stage holds no head had no subscriber in its structure, and is
 flushed without a scan (``REBUILD_LAST.HEADLESS``).
+
+The record sent again in step 6 comes from a RAM of one ``sub_head_t`` per
+group, written with every served or reselect record that the router takes
+from the class selector. The port stage sends no other such record for a
+group until the last one is answered, so the row holds the record that was
+lost. It is sent only when it names the head read in step 2. An
+uncorrectable row skips the record and is logged (RAM 8). The RAM is
+scrubbed in the background, and the location table logs its findings.
 
 The DWRR flush waits until the group has no operation in the pipeline and
 the parking slots are empty, holds the group for one cycle and writes its
@@ -611,15 +625,15 @@ A served or reselect record that does not name its group's head is dropped
 by the DWRR engine and logged as ``ERR_GROUP_EVENT`` with the subscriber as
 ``INDEX`` (DWRR datasheet, Section 1.11). The group then waits for an answer
 that never comes, so the table reads the subscriber's group from copy 1 in a
-free cycle and logs it as an audit finding, which has the group rebuilt. One
-such record waits at a time, and one that meets it is dropped. In
-``top_integ_starved_child`` the finding followed the planted entries by
-1,700 cycles, and the rebuild never left its wait for the dropped record's
-answer (README, Section 5).
+free cycle and logs it as an audit finding, which has the group rebuilt
+(Section 1.9). One such record waits at a time, and one that meets it is
+dropped. In ``top_integ_starved_child`` the finding followed the planted
+entries by 1,750 cycles, and the group was rebuilt 1,552 cycles later
+(``make run-top_integ_starved_child.1``).
 
 The module also logs the scrub findings of its own RAMs (RAM 7, ``INDEX``
-the row), of the mirror (RAM 5) and of the last-head RAM (RAM 6), with the
-causes of Section 1.3. It holds one audit finding and one RAM finding at a
+the row), of the mirror (RAM 5), of the last-head RAM (RAM 6) and of the
+last-record RAM (RAM 8), with the causes of Section 1.3. It holds one audit finding and one RAM finding at a
 time and sends a record at most once in 32 cycles, in a cycle that neither
 the unit nor the sequencer uses. A finding that meets a full register is
 dropped. An audit finding is found again at the group's next bad head, and a

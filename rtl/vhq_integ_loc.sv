@@ -46,8 +46,9 @@ module vhq_integ_loc
     output sub_loc_e                   [          LOC_ROW_SUBS-1:0] loc_move_rd_data,
     // scrub reports of the head-length mirror
     input  vhq_ram_pkg::scrub_report_t [         MIRROR_PLACES-1:0] mirror_loc_scrub,
-    // scrub report of the sequencer's last-head RAM
+    // scrub reports of the sequencer's last-head and last-record RAMs
     input  vhq_ram_pkg::scrub_report_t                              rebuild_loc_scrub,
+    input  vhq_ram_pkg::scrub_report_t                              rebuild_loc_owed_scrub,
     // records, sent in cycles the integrity unit and the sequencer leave free
     input  logic                                                    errlog_slot_free,
     output logic                                                    loc_errlog_valid,
@@ -55,16 +56,18 @@ module vhq_integ_loc
 );
 
   localparam int unsigned COPIES = 2;
-  localparam int unsigned PLACES = COPIES * LOC_ROW_SUBS + MIRROR_PLACES + 1;
+  localparam int unsigned PLACES = COPIES * LOC_ROW_SUBS + MIRROR_PLACES + 2;
   localparam int unsigned PLACE_W = $clog2(PLACES);
   localparam int unsigned PENDING_DEPTH = 8;
   localparam int unsigned RECORD_GAP = 32;
   localparam int unsigned GAP_W = $clog2(RECORD_GAP + 1);
   localparam int unsigned PLACE_MIRROR = COPIES * LOC_ROW_SUBS;
   localparam int unsigned PLACE_LAST_HEAD = PLACE_MIRROR + MIRROR_PLACES;
+  localparam int unsigned PLACE_OWED = PLACE_LAST_HEAD + 1;
   localparam logic [3:0] IRAM_MIRROR = 4'd5;
   localparam logic [3:0] IRAM_LAST_HEAD = 4'd6;
   localparam logic [3:0] IRAM_LOC = 4'd7;
+  localparam logic [3:0] IRAM_OWED = 4'd8;
 
   typedef struct packed {
     logic [GROUP_W-1:0] group;
@@ -822,6 +825,7 @@ module vhq_integ_loc
       place_scrub[PLACE_MIRROR+slot] = mirror_loc_scrub[slot];
     end
     place_scrub[PLACE_LAST_HEAD] = rebuild_loc_scrub;
+    place_scrub[PLACE_OWED] = rebuild_loc_owed_scrub;
   end
 
   always_comb begin
@@ -873,7 +877,9 @@ module vhq_integ_loc
     end else if (finding_pick_valid && !finding_valid_q) begin
       finding_valid_q  <= 1'b1;
       finding_q.source <= SRC_INTEG;
-      if (finding_pick == PLACE_W'(PLACE_LAST_HEAD)) begin
+      if (finding_pick == PLACE_W'(PLACE_OWED)) begin
+        finding_q.ram <= IRAM_OWED;
+      end else if (finding_pick == PLACE_W'(PLACE_LAST_HEAD)) begin
         finding_q.ram <= IRAM_LAST_HEAD;
       end else if (finding_pick >= PLACE_W'(PLACE_MIRROR)) begin
         finding_q.ram <= IRAM_MIRROR;

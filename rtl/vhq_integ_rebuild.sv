@@ -52,6 +52,9 @@ module vhq_integ_rebuild
     input group_head_t merge_move_head,
     input logic merge_route_taken,
     input group_head_t merge_route_head,
+    // class selector records taken by the router
+    input logic csel_rebuild_valid,
+    input sub_head_t csel_rebuild_head,
     // subscriber table
     output logic rebuild_reconf_rd_en,
     output logic [SUB_W-1:0] rebuild_reconf_sub,
@@ -76,8 +79,9 @@ module vhq_integ_rebuild
     // heap engines
     output logic [NUM_HEAPS-1:0] rebuild_heap_flush,
     input logic [NUM_HEAPS-1:0] heap_reconf_clearing,
-    // background scrub of the last-head RAM
-    output vhq_ram_pkg::scrub_report_t rebuild_loc_scrub
+    // background scrub of the last-head and last-record RAMs
+    output vhq_ram_pkg::scrub_report_t rebuild_loc_scrub,
+    output vhq_ram_pkg::scrub_report_t rebuild_loc_owed_scrub
 );
 
   localparam logic [3:0] DWRR_RAM_LINK = 4'd4;
@@ -86,6 +90,8 @@ module vhq_integ_rebuild
   localparam logic [3:0] HEAP_RAM_LAST = 4'd5;
   localparam int unsigned ANSWER_TIMEOUT = 1024;
   localparam int unsigned ANSWER_WAIT_W = $clog2(ANSWER_TIMEOUT + 1);
+  localparam int unsigned OWED_TIMEOUT = 1024;
+  localparam int unsigned OWED_WAIT_W = $clog2(OWED_TIMEOUT + 1);
   localparam int unsigned FEED_DEPTH = 4;
   localparam int unsigned FEED_W = $clog2(FEED_DEPTH + 1);
 
@@ -98,6 +104,7 @@ module vhq_integ_rebuild
     REBUILD_CLEARING,
     REBUILD_INSERT,
     REBUILD_ANSWER,
+    REBUILD_REPLAY,
     REBUILD_CLOSE
   } rebuild_state_e;
 
@@ -178,6 +185,8 @@ module vhq_integ_rebuild
   logic           [               FEED_W-1:0] feed_count_q;
   sub_head_t                                  feed_push_head;
   logic                                       feed_pop;
+  logic                                       feed_valid;
+  sub_head_t                                  feed_head;
   logic                                       feed_idle;
 
   // records
@@ -185,11 +194,24 @@ module vhq_integ_rebuild
   err_rec_t                                   record_q;
   logic                                       record_mirror;
   logic                                       record_last_head;
+  logic                                       record_owed;
+
+  // lost record
+  logic                                       owed_lost_q;
+  logic           [          OWED_WAIT_W-1:0] owed_wait_q;
+  logic                                       owed_wr_en;
+  sub_head_t                                  owed_rd_head;
+  logic                                       owed_rd_corrected;
+  logic                                       owed_rd_lost;
+  logic                                       owed_init_done;
+  logic                                       replay_valid_q;
+  sub_head_t                                  replay_q;
+  logic                                       replay_offer;
 
   logic                                       engine_clearing;
   logic                                       unused_inputs;
   assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
-                           merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
+                           owed_rd_corrected, merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
                            reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile};
 
   // ---------------------------------------------------------------------------
@@ -320,7 +342,7 @@ module vhq_integ_rebuild
     if (!rst_n) begin
       rebuild_init_done <= 1'b0;
     end else begin
-      rebuild_init_done <= last_init_done;
+      rebuild_init_done <= last_init_done && owed_init_done;
     end
   end
 
@@ -366,7 +388,7 @@ module vhq_integ_rebuild
           end
         end
         REBUILD_OWED: begin
-          if (route_move_owed_none) begin
+          if (route_move_owed_none || (owed_wait_q == OWED_WAIT_W'(OWED_TIMEOUT))) begin
             state_q <= REBUILD_LOOKUP;
           end
         end
@@ -395,6 +417,11 @@ module vhq_integ_rebuild
         end
         REBUILD_ANSWER: begin
           if (answer_seen_q || (answer_wait_q == ANSWER_WAIT_W'(ANSWER_TIMEOUT))) begin
+            state_q <= replay_valid_q ? REBUILD_REPLAY : REBUILD_CLOSE;
+          end
+        end
+        REBUILD_REPLAY: begin
+          if (rebuild_route_ready) begin
             state_q <= REBUILD_CLOSE;
           end
         end
@@ -441,7 +468,7 @@ module vhq_integ_rebuild
 
   assign rebuild_busy = state_q != REBUILD_IDLE;
   assign rebuild_group = GROUP_W'(group_q);
-  assign rebuild_divert = (state_q != REBUILD_IDLE) && (state_q != REBUILD_OWED);
+  assign rebuild_divert = !(state_q inside {REBUILD_IDLE, REBUILD_OWED, REBUILD_REPLAY});
   assign rebuild_heap = heap_q;
   assign rebuild_engine = engine_q;
 
@@ -455,6 +482,75 @@ module vhq_integ_rebuild
           (engine_q == HEAP_W'(engine));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lost record
+  // ---------------------------------------------------------------------------
+  // An engine drops a served or reselect record that does not name its
+  // group's head, so that record is never answered and the port stage keeps
+  // the group locked. The wait for owed records therefore ends after
+  // OWED_TIMEOUT cycles, and the group's last served or reselect record is
+  // sent again once the rebuilt structure holds the head it names. Its answer
+  // reaches the port stage and settles the router's owed count. The port
+  // stage has at most one such record out per group, so the last one taken
+  // is the lost one.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_wait_q <= '0;
+      owed_lost_q <= 1'b0;
+    end else if (state_q == REBUILD_IDLE) begin
+      owed_wait_q <= '0;
+      owed_lost_q <= 1'b0;
+    end else if (state_q == REBUILD_OWED) begin
+      if (owed_wait_q != OWED_WAIT_W'(OWED_TIMEOUT)) begin
+        owed_wait_q <= owed_wait_q + 1'b1;
+      end
+      owed_lost_q <= !route_move_owed_none && (owed_wait_q == OWED_WAIT_W'(OWED_TIMEOUT));
+    end
+  end
+
+  assign owed_wr_en = csel_rebuild_valid && ((csel_rebuild_head.kind == SUB_EV_SERVED) ||
+                                             (csel_rebuild_head.kind == SUB_EV_RESELECT));
+
+  vhq_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH($bits(sub_head_t)),
+      .SCRUB(1)
+  ) u_owed (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (last_rd_en),
+      .rd_addr         (group_q),
+      .rd_data         (owed_rd_head),
+      .rd_corrected    (owed_rd_corrected),
+      .rd_uncorrectable(owed_rd_lost),
+      .wr_en           (owed_wr_en),
+      .wr_addr         (GROUP_INDEX_W'(csel_rebuild_head.decide.group)),
+      .wr_data         (csel_rebuild_head),
+      .init_done       (owed_init_done),
+      .scrub_report    (rebuild_loc_owed_scrub)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_valid_q <= 1'b0;
+    end else if (state_q == REBUILD_HEAD) begin
+      replay_valid_q <= owed_lost_q && !owed_rd_lost && last_rd_head.valid && !last_rd_lost &&
+          (owed_rd_head.decide.sub == last_rd_head.sub) &&
+          (GROUP_INDEX_W'(owed_rd_head.decide.group) == group_q);
+    end else if (state_q == REBUILD_IDLE) begin
+      replay_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == REBUILD_HEAD) begin
+      replay_q <= owed_rd_head;
+    end
+  end
+
+  assign replay_offer = state_q == REBUILD_REPLAY;
 
   // ---------------------------------------------------------------------------
   // Mirror scan
@@ -634,7 +730,7 @@ module vhq_integ_rebuild
     feed_push_head.quantum_recip   = stamp_out_payload.quantum_recip;
   end
 
-  assign feed_pop  = rebuild_route_valid && rebuild_route_ready;
+  assign feed_pop  = feed_valid && rebuild_route_ready && !replay_offer;
   assign feed_idle = (feed_count_q == '0) && (inflight_q == '0);
 
   vhq_qtab_fifo #(
@@ -645,11 +741,14 @@ module vhq_integ_rebuild
       .rst_n    (rst_n),
       .push     (stamp_out_valid),
       .push_data(feed_push_head),
-      .pop_valid(rebuild_route_valid),
-      .pop_ready(rebuild_route_ready),
-      .pop_data (rebuild_route_head),
+      .pop_valid(feed_valid),
+      .pop_ready(rebuild_route_ready && !replay_offer),
+      .pop_data (feed_head),
       .count    (feed_count_q)
   );
+
+  assign rebuild_route_valid = feed_valid || replay_offer;
+  assign rebuild_route_head  = replay_offer ? replay_q : feed_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -673,6 +772,7 @@ module vhq_integ_rebuild
 
   assign record_mirror    = scan_read_q && (scan_lost != '0);
   assign record_last_head = (state_q == REBUILD_HEAD) && last_rd_lost;
+  assign record_owed      = (state_q == REBUILD_HEAD) && owed_lost_q && owed_rd_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,12 +785,13 @@ module vhq_integ_rebuild
         record_q.source <= SRC_INTEG;
         record_q.ram    <= IRAM_REBUILD;
         record_q.index  <= QUEUE_W'(group_q);
-      end else if (!record_valid_q && (record_mirror || record_last_head)) begin
-        record_valid_q  <= 1'b1;
-        record_q.cause  <= ERR_RAM_UNCORRECTED;
+      end else if (!record_valid_q && (record_mirror || record_last_head || record_owed)) begin
+        record_valid_q <= 1'b1;
+        record_q.cause <= ERR_RAM_UNCORRECTED;
         record_q.source <= SRC_INTEG;
-        record_q.ram    <= record_mirror ? IRAM_MIRROR : IRAM_LAST_HEAD;
-        record_q.index  <= record_mirror ? QUEUE_W'(scan_taken_row_q) : QUEUE_W'(group_q);
+        record_q.ram    <= record_mirror ? IRAM_MIRROR :
+            (record_last_head ? IRAM_LAST_HEAD : IRAM_OWED);
+        record_q.index <= record_mirror ? QUEUE_W'(scan_taken_row_q) : QUEUE_W'(group_q);
       end else if (rebuild_errlog_valid) begin
         record_valid_q <= 1'b0;
       end

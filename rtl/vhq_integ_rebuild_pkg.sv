@@ -35,6 +35,7 @@ package vhq_integ_rebuild_pkg;
   localparam logic [3:0] IRAM_REBUILD = 4'd4;
   localparam logic [3:0] IRAM_MIRROR = 4'd5;
   localparam logic [3:0] IRAM_LAST_HEAD = 4'd6;
+  localparam logic [3:0] IRAM_OWED = 4'd8;
 
   // ---------------------------------------------------------------------------
   // Head-length mirror

@@ -1441,6 +1441,7 @@ module vhq_top
   logic                                                                 unused_mirror;
   vhq_ram_pkg::scrub_report_t [vhq_integ_rebuild_pkg::MIRROR_SLOTS-1:0] mirror_loc_scrub;
   vhq_ram_pkg::scrub_report_t                                           rebuild_loc_scrub;
+  vhq_ram_pkg::scrub_report_t                                           rebuild_loc_owed_scrub;
 
   // Corrected mirror reads are repaired by the RAM wrapper and not reported
   assign unused_mirror = ^mirror_rebuild_corrected;
@@ -1496,6 +1497,7 @@ module vhq_top
       .loc_move_rd_data(loc_move_rd_data),
       .mirror_loc_scrub(mirror_loc_scrub),
       .rebuild_loc_scrub(rebuild_loc_scrub),
+      .rebuild_loc_owed_scrub(rebuild_loc_owed_scrub),
       .errlog_slot_free(!integ_errlog_valid && !rebuild_errlog_valid),
       .loc_errlog_valid(loc_errlog_valid),
       .loc_errlog_rec(loc_errlog_rec)
@@ -1561,6 +1563,8 @@ module vhq_top
       .merge_move_head         (merge_move_head),
       .merge_route_taken       (merge_route_taken),
       .merge_route_head        (merge_route_head),
+      .csel_rebuild_valid      (csel_dwrr_head_valid && csel_dwrr_head_ready),
+      .csel_rebuild_head       (csel_dwrr_head),
       .rebuild_reconf_rd_en    (rebuild_reconf_rd_en),
       .rebuild_reconf_sub      (rebuild_reconf_sub),
       .reconf_rebuild_grant    (reconf_move_grant),
@@ -1581,7 +1585,8 @@ module vhq_top
       .dwrr_rebuild_block_used (dwrr_audit_block_used),
       .rebuild_heap_flush      (rebuild_heap_flush),
       .heap_reconf_clearing    (heap_reconf_clearing),
-      .rebuild_loc_scrub       (rebuild_loc_scrub)
+      .rebuild_loc_scrub       (rebuild_loc_scrub),
+      .rebuild_loc_owed_scrub  (rebuild_loc_owed_scrub)
   );
 
   // Heap engine tables and mode policy

@@ -28,6 +28,9 @@ module vhq_integ_rebuild_chk
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
 
+  logic [NUM_SUBS-1:0] inserted_q;
+  logic                insert_again;
+
   // One group at a time, quarantined for the whole rebuild
   a_one_quarantine :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rebuild_port_quarantine));
@@ -45,13 +48,21 @@ module vhq_integ_rebuild_chk
   assert property (@(posedge clk) disable iff (!rst_n) rebuild_busy |-> !route_move_start);
 
   // Inserts are activations of the group, held until taken, and only
-  // after the flush has started
+  // after the flush has started. A replayed record names a subscriber
+  // already inserted and is sent with the answers going to the port stage.
   a_insert_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rebuild_route_valid |-> rebuild_busy && rebuild_divert &&
+    rebuild_route_valid && rebuild_divert |-> rebuild_busy &&
         (rebuild_route_head.kind == SUB_EV_ACTIVATE) && rebuild_route_head.head.valid &&
         (rebuild_route_head.decide.group == rebuild_group) &&
         (rebuild_route_head.decide.sub == rebuild_route_head.head.sub));
+  a_replay_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_route_valid && !rebuild_divert |-> rebuild_busy &&
+        ((rebuild_route_head.kind == SUB_EV_SERVED) ||
+         (rebuild_route_head.kind == SUB_EV_RESELECT)) &&
+        (rebuild_route_head.decide.group == rebuild_group) &&
+        inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)]);
   a_insert_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     rebuild_route_valid && !rebuild_route_ready |=> rebuild_route_valid &&
@@ -72,21 +83,19 @@ module vhq_integ_rebuild_chk
   // Each subscriber inserted at most once per rebuild
   // ---------------------------------------------------------------------------
 
-  logic [NUM_SUBS-1:0] inserted_q;
-  logic                insert_again;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inserted_q <= '0;
     end else if (!rebuild_busy) begin
       inserted_q <= '0;
-    end else if (rebuild_route_valid && rebuild_route_ready) begin
+    end else if (rebuild_route_valid && rebuild_route_ready &&
+                 (rebuild_route_head.kind == SUB_EV_ACTIVATE)) begin
       inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)] <= 1'b1;
     end
   end
 
   assign insert_again = rebuild_route_valid && rebuild_route_ready &&
-      inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)];
+      (rebuild_route_head.kind == SUB_EV_ACTIVATE) && inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)];
 
   a_insert_once :
   assert property (@(posedge clk) disable iff (!rst_n) !insert_again);
