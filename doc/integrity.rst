@@ -459,9 +459,11 @@ The record sent again in step 6 comes from a RAM of one ``sub_head_t`` per
 group, written with every served or reselect record that the router takes
 from the class selector. The port stage sends no other such record for a
 group until the last one is answered, so the row holds the record that was
-lost. It is sent only when it names the head read in step 2. An
-uncorrectable row skips the record and is logged (RAM 8). The RAM is
-scrubbed in the background, and the location table logs its findings.
+lost. It is sent only when it names the head read in step 2 and the port
+stage has taken no answer of its kind for the group since (one flag per
+group). An uncorrectable row skips the record and is logged (RAM 8). The
+RAM is scrubbed in the background, and the location table logs its
+findings.
 
 The DWRR flush waits until the group has no operation in the pipeline and
 the parking slots are empty, holds the group for one cycle and writes its

@@ -207,6 +207,8 @@ module vhq_integ_rebuild
   logic                                       replay_valid_q;
   sub_head_t                                  replay_q;
   logic                                       replay_offer;
+  logic           [           NUM_GROUPS-1:0] owed_open_q;
+  logic           [           NUM_GROUPS-1:0] owed_reselect_q;
 
   logic                                       engine_clearing;
   logic                                       unused_inputs;
@@ -493,7 +495,8 @@ module vhq_integ_rebuild
   // sent again once the rebuilt structure holds the head it names. Its answer
   // reaches the port stage and settles the router's owed count. The port
   // stage has at most one such record out per group, so the last one taken
-  // is the lost one.
+  // is the lost one, and it is sent only while no answer of its kind has
+  // reached the port stage since.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,6 +515,26 @@ module vhq_integ_rebuild
 
   assign owed_wr_en = csel_rebuild_valid && ((csel_rebuild_head.kind == SUB_EV_SERVED) ||
                                              (csel_rebuild_head.kind == SUB_EV_RESELECT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_open_q     <= '0;
+      owed_reselect_q <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (owed_wr_en && (GROUP_INDEX_W'(csel_rebuild_head.decide.group) ==
+                           GROUP_INDEX_W'(group))) begin
+          owed_open_q[group]     <= 1'b1;
+          owed_reselect_q[group] <= csel_rebuild_head.kind == SUB_EV_RESELECT;
+        end else if (merge_route_taken &&
+                     (GROUP_INDEX_W'(merge_route_head.group) == GROUP_INDEX_W'(group)) &&
+                     (merge_route_head.kind ==
+                      (owed_reselect_q[group] ? GROUP_EV_RESELECT : GROUP_EV_SERVED))) begin
+          owed_open_q[group] <= 1'b0;
+        end
+      end
+    end
+  end
 
   vhq_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
@@ -536,7 +559,8 @@ module vhq_integ_rebuild
     if (!rst_n) begin
       replay_valid_q <= 1'b0;
     end else if (state_q == REBUILD_HEAD) begin
-      replay_valid_q <= owed_lost_q && !owed_rd_lost && last_rd_head.valid && !last_rd_lost &&
+      replay_valid_q <= owed_lost_q && owed_open_q[group_q] && !owed_rd_lost &&
+          last_rd_head.valid && !last_rd_lost &&
           (owed_rd_head.decide.sub == last_rd_head.sub) &&
           (GROUP_INDEX_W'(owed_rd_head.decide.group) == group_q);
     end else if (state_q == REBUILD_IDLE) begin
