@@ -88,7 +88,10 @@ module vhq_gate
   logic                                                   win_valid;
   logic         [       PORT_IDX_W-1:0]                   win_port;
   win_update_t                                            win_update;
-  logic                                                   win_clear_all;
+  logic         [        NUM_PORTS-1:0]                   win_hold;
+  logic         [        NUM_PORTS-1:0]                   win_shift;
+  logic         [        NUM_PORTS-1:0]                   win_clear;
+  logic         [        NUM_PORTS-1:0][     GTIME_W-1:0] win_shift_ns;
   logic         [       PORT_IDX_W-1:0]                   query_port;
   logic         [          CLASSES-1:0]                   query_gates;
   logic                                                   query_stall;
@@ -382,7 +385,10 @@ module vhq_gate
       .query_gates          (query_gates),
       .query_stall          (query_stall),
       .wire_time_q          (wire_time_q),
-      .win_clear_all        (win_clear_all),
+      .win_hold             (win_hold),
+      .win_shift            (win_shift),
+      .win_clear            (win_clear),
+      .win_shift_ns         (win_shift_ns),
       .list_state_q         (list_state_q),
       .walk_bank_q          (walk_bank_q),
       .wire_bank_q          (wire_bank_q),
@@ -409,7 +415,10 @@ module vhq_gate
       .win_valid       (win_valid),
       .win_port        (win_port),
       .win_update      (win_update),
-      .win_clear_all   (win_clear_all),
+      .win_hold        (win_hold),
+      .win_shift       (win_shift),
+      .win_clear       (win_clear),
+      .win_shift_ns    (win_shift_ns),
       .query_port      (query_port),
       .query_gates     (query_gates),
       .query_stall     (query_stall),

@@ -1,33 +1,38 @@
 // =============================================================================
 // vhq_gate_resync.sv
-// Cycle position of running lists after a time step
+// Cycle position of one running list after a time step
 // =============================================================================
 
 module vhq_gate_resync
   import vhq_pkg::*;
   import vhq_gate_pkg::*;
-#(
-    parameter  int unsigned NUM_PORTS  = 16,
-    localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
-) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  tod_step,
-    input  logic [     TOD_W-1:0]                 tod_q,
-    input  logic [ NUM_PORTS-1:0]                 port_running,
-    input  logic [ NUM_PORTS-1:0][     TOD_W-1:0] cycle_start_q,
-    input  logic [ NUM_PORTS-1:0][INTERVAL_W-1:0] run_cycle_q,
-    input  logic [ NUM_PORTS-1:0][     TOD_W-1:0] take_time_q,
-    output logic [ NUM_PORTS-1:0]                 resync_busy,
-    output logic                                  resync_done,
-    output logic [PORT_IDX_W-1:0]                 resync_port,
-    output logic                                  resync_move,
-    output logic                                  resync_taken,
-    output logic [     TOD_W-1:0]                 resync_start,
-    output logic [     TOD_W-1:0]                 resync_end
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  tod_step,
+    input  logic [     TOD_W-1:0] step_ns,
+    input  logic [     TOD_W-1:0] tod_q,
+    input  logic                  port_running,
+    input  logic [     TOD_W-1:0] cycle_start_q,
+    input  logic [     TOD_W-1:0] cycle_end_q,
+    input  logic [INTERVAL_W-1:0] run_cycle_q,
+    input  logic                  take_valid_q,
+    input  logic [     TOD_W-1:0] take_time_q,
+    output logic                  resync_busy,
+    output logic                  resync_hold,
+    output logic                  resync_done,
+    output logic                  resync_move,
+    output logic                  resync_clear,
+    output logic                  resync_taken,
+    output logic [     TOD_W-1:0] resync_start,
+    output logic [     TOD_W-1:0] resync_end,
+    output logic [   GTIME_W-1:0] resync_shift_ns
 );
 
-  localparam int unsigned COUNT_W = $clog2(TOD_W + 1);
+  localparam int unsigned HALF_W = TOD_W / 2;
+  localparam int unsigned COUNT_W = $clog2(TOD_W + 2);
+  localparam int unsigned SKIP_W = $clog2(INTERVAL_W);
+  localparam int unsigned REST_W = INTERVAL_W + 3;
 
   // Visits to the port that were issued before its move are still in the
   // walker's pipeline for this many cycles, and must stay void.
@@ -35,104 +40,207 @@ module vhq_gate_resync
 
   typedef enum logic [2:0] {
     RESYNC_IDLE,
+    RESYNC_NORM,
     RESYNC_LOAD,
     RESYNC_DIVIDE,
-    RESYNC_START,
-    RESYNC_END,
+    RESYNC_SUM_LO,
+    RESYNC_SUM_HI,
     RESYNC_SETTLE
   } resync_state_e;
 
-  resync_state_e                  state_q;
-  logic          [ NUM_PORTS-1:0] waiting_q;
-  logic          [PORT_IDX_W-1:0] port_q;
-  logic                           pick_valid;
-  logic          [PORT_IDX_W-1:0] pick_port;
-  logic          [     TOD_W-1:0] now_q;
-  logic          [     TOD_W-1:0] elapsed_q;
-  logic          [INTERVAL_W-1:0] divisor_q;
-  logic          [  INTERVAL_W:0] rest_q;
-  logic          [  INTERVAL_W:0] rest_shift;
-  logic          [   COUNT_W-1:0] count_q;
-  logic                           ahead_q;
-  logic                           taken_q;
-  logic          [     TOD_W-1:0] start_q;
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
 
-  // Lowest waiting port
+  resync_state_e                  state_q;
+  logic          [     TOD_W-1:0] now_q;
+  logic          [     TOD_W-1:0] total_q;
+  logic          [INTERVAL_W-1:0] divisor_q;
+  logic          [INTERVAL_W+1:0] triple_q;
+  logic          [     TOD_W-1:0] stream_q;
+  logic          [   COUNT_W-1:0] bits_q;
+  logic          [    SKIP_W-1:0] skip_q;
+  logic          [INTERVAL_W-1:0] rest_q;
+  logic          [   COUNT_W-1:0] count_q;
+  logic                           take_seen_q;
+  logic          [     TOD_W-1:0] take_at_q;
+  logic                           taken_q;
+  logic                           keep_q;
+
+  // cycle start and end plus the step, then less the remainder
+  logic          [    HALF_W-1:0] start_sum_lo_q;
+  logic          [    HALF_W-1:0] end_sum_lo_q;
+  logic                           start_sum_carry_q;
+  logic                           end_sum_carry_q;
+  logic          [    HALF_W-1:0] start_sum_hi_q;
+  logic          [    HALF_W-1:0] end_sum_hi_q;
+  logic          [    HALF_W-1:0] start_lo_q;
+  logic          [    HALF_W-1:0] end_lo_q;
+  logic                           start_borrow_q;
+  logic                           end_borrow_q;
+  logic          [   GTIME_W-1:0] shift_q;
+
+  logic          [   COUNT_W-1:0] total_zeros;
+  logic          [    SKIP_W-1:0] cycle_skip;
+  logic                           move_owed;
+  logic          [       TOD_W:0] stream_ext;
+  logic          [   COUNT_W-1:0] load_bits;
+  logic          [INTERVAL_W+1:0] rest_shift;
+  logic          [    REST_W-1:0] rest_less_one;
+  logic          [    REST_W-1:0] rest_less_two;
+  logic          [    REST_W-1:0] rest_less_three;
+
+  // ---------------------------------------------------------------------------
+  // Step total and operand widths
+  // ---------------------------------------------------------------------------
+  // The change of the port is sampled at the step, before the new time can
+  // take it at the wire.
+  // The list moves by the largest multiple of its cycle time within the step,
+  // which keeps it on its own grid of cycle boundaries. Steps that arrive
+  // before the move add up, and a step after it counts alone.
+
+  assign move_owed = (state_q != RESYNC_IDLE) && (state_q != RESYNC_SUM_HI) &&
+      (state_q != RESYNC_SETTLE);
+
   always_comb begin
-    pick_valid = 1'b0;
-    pick_port  = '0;
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (waiting_q[port]) begin
-        pick_valid = 1'b1;
-        pick_port  = PORT_IDX_W'(port);
+    total_zeros = COUNT_W'(TOD_W);
+    for (int bit_index = 0; bit_index < TOD_W; bit_index++) begin
+      if (total_q[bit_index]) begin
+        total_zeros = COUNT_W'(TOD_W - 1 - bit_index);
+      end
+    end
+  end
+
+  // Bits of the cycle time below its top bit
+  always_comb begin
+    cycle_skip = '0;
+    for (int bit_index = 0; bit_index < INTERVAL_W; bit_index++) begin
+      if (divisor_q[bit_index]) begin
+        cycle_skip = SKIP_W'(bit_index);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Remainder of the time since the cycle start, one bit per cycle
+  // Remainder of the step by the cycle time
   // ---------------------------------------------------------------------------
-  // A new step restarts the port under way, so every result is taken from a
-  // time of day after the last step.
+  // The step is left-aligned and its top bits below the width of the cycle
+  // time are loaded at once. The rest are taken two bits per cycle against
+  // one, two and three cycle times in parallel, with a zero put in front of
+  // the step when the bits left would otherwise be an odd number.
 
-  assign rest_shift = {rest_q[INTERVAL_W-1:0], elapsed_q[TOD_W-1]};
+  assign stream_ext = {1'b0, stream_q};
+  assign load_bits = (((bits_q - COUNT_W'(skip_q)) & COUNT_W'(1)) != '0) ? COUNT_W'(skip_q) :
+      COUNT_W'(skip_q) + 1'b1;
+
+  assign rest_shift = {rest_q, stream_q[TOD_W-1-:2]};
+  assign rest_less_one = {1'b0, rest_shift} - {3'b0, divisor_q};
+  assign rest_less_two = {1'b0, rest_shift} - {2'b0, divisor_q, 1'b0};
+  assign rest_less_three = {1'b0, rest_shift} - {1'b0, triple_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= RESYNC_IDLE;
-      waiting_q <= '0;
-      port_q    <= '0;
-      now_q     <= '0;
-      elapsed_q <= '0;
-      divisor_q <= '0;
-      rest_q    <= '0;
-      count_q   <= '0;
-      ahead_q   <= 1'b0;
-      taken_q   <= 1'b0;
-      start_q   <= '0;
-    end else if (tod_step) begin
-      state_q   <= RESYNC_IDLE;
-      waiting_q <= waiting_q | port_running;
+      state_q           <= RESYNC_IDLE;
+      now_q             <= '0;
+      total_q           <= '0;
+      divisor_q         <= '0;
+      triple_q          <= '0;
+      stream_q          <= '0;
+      bits_q            <= '0;
+      skip_q            <= '0;
+      rest_q            <= '0;
+      count_q           <= '0;
+      take_seen_q       <= 1'b0;
+      take_at_q         <= '0;
+      taken_q           <= 1'b0;
+      keep_q            <= 1'b0;
+      start_sum_lo_q    <= '0;
+      end_sum_lo_q      <= '0;
+      start_sum_carry_q <= 1'b0;
+      end_sum_carry_q   <= 1'b0;
+      start_sum_hi_q    <= '0;
+      end_sum_hi_q      <= '0;
+      start_lo_q        <= '0;
+      end_lo_q          <= '0;
+      start_borrow_q    <= 1'b0;
+      end_borrow_q      <= 1'b0;
+      shift_q           <= '0;
+    end else if (tod_step && port_running) begin
+      state_q   <= RESYNC_NORM;
+      now_q     <= tod_q;
+      total_q   <= move_owed ? total_q + step_ns : step_ns;
+      divisor_q <= run_cycle_q;
+      if (!move_owed) begin
+        take_seen_q <= take_valid_q;
+        take_at_q   <= take_time_q;
+      end
     end else begin
       unique case (state_q)
-        RESYNC_IDLE: begin
-          if (pick_valid) begin
-            state_q   <= RESYNC_LOAD;
-            port_q    <= pick_port;
-            now_q     <= tod_q;
-            divisor_q <= run_cycle_q[pick_port];
-          end
+        RESYNC_NORM: begin
+          state_q <= RESYNC_LOAD;
+          stream_q <= total_q << total_zeros;
+          bits_q <= COUNT_W'(TOD_W) - total_zeros;
+          skip_q <= cycle_skip;
+          triple_q <= {1'b0, divisor_q, 1'b0} + {2'b0, divisor_q};
+          taken_q <= take_seen_q && !stamp64_before(now_q, take_at_q);
+          keep_q <= stamp64_before(
+              now_q, cycle_start_q
+          ) || (take_seen_q && stamp64_before(
+              now_q, take_at_q
+          ));
+          {start_sum_carry_q, start_sum_lo_q} <= {1'b0, cycle_start_q[HALF_W-1:0]} +
+              {1'b0, total_q[HALF_W-1:0]};
+          {end_sum_carry_q, end_sum_lo_q} <= {1'b0, cycle_end_q[HALF_W-1:0]} +
+              {1'b0, total_q[HALF_W-1:0]};
         end
         RESYNC_LOAD: begin
-          state_q   <= RESYNC_DIVIDE;
-          elapsed_q <= now_q - cycle_start_q[port_q];
-          ahead_q   <= stamp64_before(now_q, cycle_start_q[port_q]);
-          taken_q   <= !stamp64_before(now_q, take_time_q[port_q]);
-          rest_q    <= '0;
-          count_q   <= COUNT_W'(TOD_W);
-        end
-        RESYNC_DIVIDE: begin
-          elapsed_q <= elapsed_q << 1;
-          rest_q <= (rest_shift >= {1'b0, divisor_q}) ? rest_shift - {1'b0, divisor_q} : rest_shift;
-          count_q <= count_q - 1'b1;
-          if (count_q == COUNT_W'(1)) begin
-            state_q <= RESYNC_START;
+          start_sum_hi_q <= cycle_start_q[TOD_W-1:HALF_W] + total_q[TOD_W-1:HALF_W] +
+              HALF_W'(start_sum_carry_q);
+          end_sum_hi_q <= cycle_end_q[TOD_W-1:HALF_W] + total_q[TOD_W-1:HALF_W] +
+              HALF_W'(end_sum_carry_q);
+          if (bits_q <= COUNT_W'(skip_q)) begin
+            state_q <= RESYNC_SUM_LO;
+            rest_q  <= total_q[INTERVAL_W-1:0];
+          end else begin
+            state_q  <= RESYNC_DIVIDE;
+            rest_q   <= INTERVAL_W'(stream_ext >> (TOD_W + 1 - 32'(load_bits)));
+            stream_q <= TOD_W'((stream_ext << load_bits) >> 1);
+            count_q  <= (bits_q + 1'b1 - load_bits) >> 1;
           end
         end
-        RESYNC_START: begin
-          state_q <= RESYNC_END;
-          start_q <= now_q - TOD_W'(rest_q);
+        RESYNC_DIVIDE: begin
+          if (!rest_less_three[REST_W-1]) begin
+            rest_q <= INTERVAL_W'(rest_less_three);
+          end else if (!rest_less_two[REST_W-1]) begin
+            rest_q <= INTERVAL_W'(rest_less_two);
+          end else if (!rest_less_one[REST_W-1]) begin
+            rest_q <= INTERVAL_W'(rest_less_one);
+          end else begin
+            rest_q <= INTERVAL_W'(rest_shift);
+          end
+          stream_q <= stream_q << 2;
+          count_q  <= count_q - 1'b1;
+          if (count_q == COUNT_W'(1)) begin
+            state_q <= RESYNC_SUM_LO;
+          end
         end
-        RESYNC_END: begin
+        RESYNC_SUM_LO: begin
+          state_q <= RESYNC_SUM_HI;
+          shift_q <= total_q[GTIME_W-1:0] - rest_q;
+          {start_borrow_q, start_lo_q} <= {1'b0, start_sum_lo_q} - {1'b0, rest_q};
+          {end_borrow_q, end_lo_q} <= {1'b0, end_sum_lo_q} - {1'b0, rest_q};
+        end
+        RESYNC_SUM_HI: begin
           state_q <= RESYNC_SETTLE;
           count_q <= COUNT_W'(SETTLE_CYCLES);
         end
-        default: begin
+        RESYNC_SETTLE: begin
           count_q <= count_q - 1'b1;
           if (count_q == COUNT_W'(1)) begin
             state_q <= RESYNC_IDLE;
-            waiting_q[port_q] <= 1'b0;
           end
+        end
+        default: begin
         end
       endcase
     end
@@ -147,14 +255,20 @@ module vhq_gate_resync
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
-  // A list whose cycle has not yet started keeps its position.
+  // The walker and the windows take the move at the end of the done cycle, so
+  // the gates stay held through it. A list whose cycle has not started, or
+  // whose change is still ahead of the new time, keeps its position and its
+  // windows. A change that the step passed is taken at once, and the windows
+  // of its port are cleared, because they mix the two lists.
 
-  assign resync_busy  = waiting_q;
-  assign resync_done  = (state_q == RESYNC_END) && !tod_step;
-  assign resync_port  = port_q;
-  assign resync_move  = !ahead_q;
+  assign resync_done = (state_q == RESYNC_SUM_HI);
+  assign resync_hold = (tod_step && port_running) || move_owed || resync_done;
+  assign resync_busy = resync_hold || (state_q == RESYNC_SETTLE);
+  assign resync_move = !keep_q;
+  assign resync_clear = !keep_q && taken_q;
   assign resync_taken = taken_q;
-  assign resync_start = start_q;
-  assign resync_end   = start_q + TOD_W'(divisor_q);
+  assign resync_start = {start_sum_hi_q - HALF_W'(start_borrow_q), start_lo_q};
+  assign resync_end = {end_sum_hi_q - HALF_W'(end_borrow_q), end_lo_q};
+  assign resync_shift_ns = shift_q;
 
 endmodule

@@ -37,7 +37,10 @@ module vhq_gate_walk
     output logic         [   CLASSES-1:0]                 query_gates,
     input  logic                                          query_stall,
     input  logic         [ NUM_PORTS-1:0][   GTIME_W-1:0] wire_time_q,
-    output logic                                          win_clear_all,
+    output logic         [ NUM_PORTS-1:0]                 win_hold,
+    output logic         [ NUM_PORTS-1:0]                 win_shift,
+    output logic         [ NUM_PORTS-1:0]                 win_clear,
+    output logic         [ NUM_PORTS-1:0][   GTIME_W-1:0] win_shift_ns,
     // status
     output list_state_e  [ NUM_PORTS-1:0]                 list_state_q,
     output logic         [ NUM_PORTS-1:0]                 walk_bank_q,
@@ -155,16 +158,17 @@ module vhq_gate_walk
   logic         [       TOD_W-1:0]                 tod_prev_q;
   logic         [             1:0]                 tod_seen_q;
   logic                                            tod_step_q;
+  logic         [       TOD_W-1:0]                 step_ns_q;
 
   // lists moved after a step
   logic         [   NUM_PORTS-1:0]                 port_running;
   logic         [   NUM_PORTS-1:0]                 resync_busy;
-  logic                                            resync_done;
-  logic         [  PORT_IDX_W-1:0]                 resync_port;
-  logic                                            resync_move;
-  logic                                            resync_taken;
-  logic         [       TOD_W-1:0]                 resync_start;
-  logic         [       TOD_W-1:0]                 resync_end;
+  logic         [   NUM_PORTS-1:0]                 resync_done;
+  logic         [   NUM_PORTS-1:0]                 resync_move;
+  logic         [   NUM_PORTS-1:0]                 resync_clear;
+  logic         [   NUM_PORTS-1:0]                 resync_taken;
+  logic         [   NUM_PORTS-1:0][     TOD_W-1:0] resync_start;
+  logic         [   NUM_PORTS-1:0][     TOD_W-1:0] resync_end;
   logic         [   NUM_PORTS-1:0]                 catch_up_q;
   logic                                            visit_live;
 
@@ -245,6 +249,7 @@ module vhq_gate_walk
       tod_prev_q      <= '0;
       tod_seen_q      <= '0;
       tod_step_q      <= 1'b0;
+      step_ns_q       <= '0;
     end else begin
       tod_q                           <= tod_ns;
       {horizon_carry_q, horizon_lo_q} <= {1'b0, tod_q[HALF_W-1:0]} + (HALF_W + 1)'(horizon_ns);
@@ -253,42 +258,47 @@ module vhq_gate_walk
       tod_prev_q                      <= tod_q;
       tod_seen_q                      <= {tod_seen_q[0], 1'b1};
       tod_step_q                      <= tod_seen_q[1] && (|((tod_q - tod_prev_q) >> STEP_NS_LOG));
+      step_ns_q                       <= tod_q - tod_prev_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Lists after a step of the time of day
   // ---------------------------------------------------------------------------
-  // The windows of every port are cleared in the step's cycle, and visits to
-  // a running list are void until the list has been moved to the cycle that
-  // holds the new time. The walker then files the entries of that cycle from
-  // its start, and those that have already ended are not reported late.
+  // Every running list is moved by its own unit to the cycle of its grid
+  // that holds the new time, and its windows move with it. The port's gates
+  // are held closed until then, and its visits stay void until the visits
+  // issued before the move have left the pipeline.
 
-  assign win_clear_all = tod_step_q;
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_running
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_resync
     assign port_running[port] = (state_q[port] == LIST_RUN);
-  end
 
-  vhq_gate_resync #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_resync (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tod_step     (tod_step_q),
-      .tod_q        (tod_q),
-      .port_running (port_running),
-      .cycle_start_q(cycle_start_q),
-      .run_cycle_q  (run_cycle_q),
-      .take_time_q  (take_time_q),
-      .resync_busy  (resync_busy),
-      .resync_done  (resync_done),
-      .resync_port  (resync_port),
-      .resync_move  (resync_move),
-      .resync_taken (resync_taken),
-      .resync_start (resync_start),
-      .resync_end   (resync_end)
-  );
+    vhq_gate_resync u_resync (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .tod_step       (tod_step_q),
+        .step_ns        (step_ns_q),
+        .tod_q          (tod_q),
+        .port_running   (port_running[port]),
+        .cycle_start_q  (cycle_start_q[port]),
+        .cycle_end_q    (cycle_end_q[port]),
+        .run_cycle_q    (run_cycle_q[port]),
+        .take_valid_q   (take_valid_q[port]),
+        .take_time_q    (take_time_q[port]),
+        .resync_busy    (resync_busy[port]),
+        .resync_hold    (win_hold[port]),
+        .resync_done    (resync_done[port]),
+        .resync_move    (resync_move[port]),
+        .resync_clear   (resync_clear[port]),
+        .resync_taken   (resync_taken[port]),
+        .resync_start   (resync_start[port]),
+        .resync_end     (resync_end[port]),
+        .resync_shift_ns(win_shift_ns[port])
+    );
+
+    assign win_shift[port] = resync_done[port] && resync_move[port] && !resync_clear[port];
+    assign win_clear[port] = resync_done[port] && resync_clear[port];
+  end
 
   // ---------------------------------------------------------------------------
   // Visit slots
@@ -604,7 +614,7 @@ module vhq_gate_walk
     assign request_bad[port] = change_request[port] && !change_pending[port] && !shadow_ok;
     assign wire_take[port] = take_valid_q[port] && (stamp_not_after(
         take_time_q[port][GTIME_W-1:0], wire_time_q[port]
-    ) || (resync_done && resync_taken && (resync_port == PORT_IDX_W'(port))));
+    ) || (resync_done[port] && resync_taken[port]));
     assign change_pending[port] = pending_q[port] || take_valid_q[port];
   end
 
@@ -617,7 +627,7 @@ module vhq_gate_walk
     logic moved;
 
     assign here  = visit_live && (visit_d_q.port == PORT_IDX_W'(port));
-    assign moved = resync_done && resync_move && (resync_port == PORT_IDX_W'(port));
+    assign moved = resync_done[port] && resync_move[port];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -653,10 +663,8 @@ module vhq_gate_walk
         end
 
         if (moved) begin
-          entry_q[port]       <= '0;
-          offset_q[port]      <= '0;
-          cycle_start_q[port] <= resync_start;
-          cycle_end_q[port]   <= resync_end;
+          cycle_start_q[port] <= resync_start[port];
+          cycle_end_q[port]   <= resync_end[port];
         end else if (here && decide_halt) begin
           state_q[port] <= LIST_HALT;
         end else if (here && decide_take) begin
@@ -697,7 +705,7 @@ module vhq_gate_walk
           late_q[port] <= 1'b0;
         end
 
-        if (resync_done && (resync_port == PORT_IDX_W'(port))) begin
+        if (resync_done[port]) begin
           catch_up_q[port] <= 1'b1;
         end else if (here && decide_entry && decide_advance && !decide_late) begin
           catch_up_q[port] <= 1'b0;

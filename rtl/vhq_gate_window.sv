@@ -20,7 +20,10 @@ module vhq_gate_window
     input  logic                                            win_valid,
     input  logic         [PORT_IDX_W-1:0]                   win_port,
     input  win_update_t                                     win_update,
-    input  logic                                            win_clear_all,
+    input  logic         [ NUM_PORTS-1:0]                   win_hold,
+    input  logic         [ NUM_PORTS-1:0]                   win_shift,
+    input  logic         [ NUM_PORTS-1:0]                   win_clear,
+    input  logic         [ NUM_PORTS-1:0][     GTIME_W-1:0] win_shift_ns,
     input  logic         [PORT_IDX_W-1:0]                   query_port,
     input  logic         [   CLASSES-1:0]                   query_gates,
     output logic                                            query_stall,
@@ -149,11 +152,13 @@ module vhq_gate_window
         live_lead[port][cls] = first_live ? (!first_started && first_near) :
             (second_q[port][cls].valid && !second_started && second_near);
         retire[port][cls] = first_q[port][cls].valid && first_q[port][cls].close_known &&
-            !first_live && !cmd_hit[port];
+            !first_live && !cmd_hit[port] && !win_hold[port];
       end
     end
   end
 
+  // Windows held after a time step belong to the time before it, so the
+  // port shows no window until they have been moved.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -165,10 +170,10 @@ module vhq_gate_window
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         gate_port_gated[port] <= !port_free[port];
-        gate_port_open[port]  <= port_free[port] ? '1 : live_open[port];
-        gate_port_lead[port]  <= port_free[port] ? '0 : live_lead[port];
+        gate_port_open[port]  <= port_free[port] ? '1 : (win_hold[port] ? '0 : live_open[port]);
+        gate_port_lead[port]  <= (port_free[port] || win_hold[port]) ? '0 : live_lead[port];
         for (int cls = 0; cls < CLASSES; cls++) begin
-          gate_port_window[port][cls] <= port_free[port] ? '0 : live[port][cls];
+          gate_port_window[port][cls] <= (port_free[port] || win_hold[port]) ? '0 : live[port][cls];
         end
       end
     end
@@ -264,10 +269,17 @@ module vhq_gate_window
         first_q[port]     <= '0;
         second_q[port]    <= '0;
         tail_open_q[port] <= '0;
-      end else if (win_clear_all) begin
+      end else if (win_clear[port]) begin
         first_q[port]     <= '0;
         second_q[port]    <= '0;
         tail_open_q[port] <= '0;
+      end else if (win_shift[port]) begin
+        for (int cls = 0; cls < CLASSES; cls++) begin
+          first_q[port][cls].open_time   <= first_q[port][cls].open_time + win_shift_ns[port];
+          first_q[port][cls].close_time  <= first_q[port][cls].close_time + win_shift_ns[port];
+          second_q[port][cls].open_time  <= second_q[port][cls].open_time + win_shift_ns[port];
+          second_q[port][cls].close_time <= second_q[port][cls].close_time + win_shift_ns[port];
+        end
       end else if (cmd_hit[port]) begin
         if (!win_stall) begin
           first_q[port]     <= cmd_first;
