@@ -105,6 +105,9 @@ module tb_gate;
   int        horizon_ns;
   bit        check_on;
   bit        loose              [NUM_PORTS];
+  longint    cycle_count;
+  longint    strict_from        [NUM_PORTS];
+  longint    tod_jump;
   bit        fit_random;
   int        fit_rate_of        [NUM_PORTS];
 
@@ -133,7 +136,9 @@ module tb_gate;
   always @(posedge clk) begin
     tod_seen.push_back(longint'(tod_ns));
     if (tod_seen.size() > 16) void'(tod_seen.pop_front());
-    tod_ns <= tod_ns + TOD_STEP;
+    tod_ns <= tod_ns + TOD_STEP + tod_jump;
+    tod_jump = 0;
+    cycle_count++;
   end
 
   function automatic longint now_ns();
@@ -166,6 +171,12 @@ module tb_gate;
     return stamp_before(a, b);
   endfunction
 
+  // A port is checked only for gates open outside the list while it is loose,
+  // or until a set cycle after a step of the time of day
+  function automatic bit port_loose(input int port);
+    return loose[port] || (cycle_count < strict_from[port]);
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n && check_on && tod_seen.size() > TOD_LAG) begin
       longint seen;
@@ -192,11 +203,11 @@ module tb_gate;
           if (rtl_open && !model_open) begin
             fail($sformatf("port %0d class %0d open at %0d, closed in the model", port, cls, wire_at
                  ));
-          end else if (!loose[port] && rtl_open != model_open) begin
+          end else if (!port_loose(port) && rtl_open != model_open) begin
             fail($sformatf("port %0d class %0d closed at %0d, open in the model", port, cls, wire_at
                  ));
           end
-          if (loose[port]) continue;
+          if (port_loose(port)) continue;
 
           if (rtl_open) begin
             model_close = model.next_change(port, cls, wire_at, 1'b0);
@@ -308,7 +319,7 @@ module tb_gate;
     ask.rate              = rate;
     ask.wire_now          = now_time + latency[port];
     ask.gated             = gate_port_gated[port];
-    ask.loose             = loose[port];
+    ask.loose             = port_loose(port);
     ask.window            = u_dut.gate_port_window[port][cls];
     fit_asked.push_back(ask);
     @(negedge clk);
@@ -969,6 +980,125 @@ module tb_gate;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Forward steps of the time of day
+  // ---------------------------------------------------------------------------
+
+  // Each class is open in one run of entries, so it has one window a cycle
+  function automatic list_t make_runs_list(input int length);
+    list_t list;
+    int    first[CLASSES];
+    int    last [CLASSES];
+    list = make_list(length, 300, 1500);
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      first[cls] = $urandom_range(length - 1);
+      last[cls]  = $urandom_range(length - 1, first[cls]);
+      if ($urandom_range(3) == 0) last[cls] = first[cls] - 1;
+    end
+    foreach (list.gates[entry]) begin
+      list.gates[entry] = 8'h00;
+      for (int cls = 0; cls < CLASSES; cls++)
+      if (entry >= first[cls] && entry <= last[cls]) list.gates[entry] |= 8'(1 << cls);
+    end
+    return list;
+  endfunction
+
+  function automatic int bit_length(input longint unsigned value);
+    int bits;
+    bits = 0;
+    while (value != 0) begin
+      bits++;
+      value >>= 1;
+    end
+    return bits;
+  endfunction
+
+  // Cycles from a step of tod_ns until the gates follow the list again
+  // (interface specification, Section 2)
+  function automatic int step_bound(input longint unsigned step, input longint unsigned cycle_time);
+    int bits;
+    bits = bit_length(step) - bit_length(cycle_time) + 1;
+    return 8 + ((bits > 0) ? (bits + 1) / 2 : 0);
+  endfunction
+
+  // The bound is taken for the whole move, which adds up steps that come
+  // before it has been made
+  task automatic tod_step_apply(input longint step, input longint moved,
+                                input longint cycle_time[NUM_PORTS]);
+    @(negedge clk);
+    tod_jump = step;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      longint from;
+      from = cycle_count + 1 + step_bound(moved + TOD_STEP, cycle_time[port]);
+      if (from > strict_from[port]) strict_from[port] = from;
+    end
+    $display("step of %0d ns in cycle %0d at %0d ns", step, cycle_count, now_ns());
+  endtask
+
+  // Lists on ports 0 to 2 and none on port 3. The time of day steps forward by
+  // 1 ms, 3 ms, 2.5 s, 2^33 ns and 70 us, and twice within a move. Port 2
+  // has a change decided by the walker and passed by one step, which takes
+  // over at once on the grid of its takeover time.
+  task automatic test_tod_step();
+    list_t                   list         [NUM_PORTS];
+    list_t                   next;
+    longint                  take         [NUM_PORTS];
+    longint                  swap_take;
+    longint                  cycle_time   [NUM_PORTS];
+    longint                  steps        [        $];
+    longint                  last_take;
+    int                      late_records;
+    logic   [IND_DATA_W-1:0] row;
+
+    steps = '{
+        64'd1_000_000,
+        64'd3_000_000,
+        64'd2_500_000_000,
+        (64'd1 << 33) + 64'd123_457,
+        64'd70_000
+    };
+    last_take = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cycle_time[port] = 1;
+      if (port == 3) continue;
+      list[port] = make_runs_list($urandom_range(6, 2));
+      schedule(port, list[port], now_ns() + horizon_ns + 1000 + $urandom_range(500), take[port]);
+      cycle_time[port] = list[port].cycle_time;
+      if (take[port] > last_take) last_take = take[port];
+    end
+    check_on   = 1'b1;
+    fit_random = 1'b1;
+    wait_until(last_take + 20_000);
+
+    foreach (steps[index]) begin
+      // The walker has decided the change and its takeover is still ahead
+      if (index == 2) begin
+        next = make_runs_list($urandom_range(6, 2));
+        schedule(2, next, now_ns() + horizon_ns + 2000, swap_take);
+        do begin
+          wait_cycles(20);
+          port_read(2, row);
+          if (now_ns() + latency[2] + 200 > swap_take)
+            fail("the walker did not reach the takeover before the wire");
+        end while (row[245] == row[241] && now_ns() + latency[2] + 200 <= swap_take);
+        cycle_time[2]  = next.cycle_time;
+        strict_from[2] = cycle_count + (horizon_ns + 2 * 12_000) / TOD_STEP;
+      end
+      tod_step_apply(steps[index], steps[index], cycle_time);
+      wait_cycles(((index == 2) ? 24_000 : 6000) + $urandom_range(2000));
+    end
+
+    // a second step before the first has moved the lists
+    tod_step_apply(64'd1_000_000, 64'd1_000_000, cycle_time);
+    wait_cycles(5);
+    tod_step_apply(64'd2_000_000, 64'd3_000_000 + 6 * TOD_STEP, cycle_time);
+    wait_cycles(6000);
+
+    late_records = 0;
+    foreach (errlog[index]) if (errlog[index].cause == ERR_GATE_LATE) late_records++;
+    if (late_records != 0) fail($sformatf("%0d GATE_LATE records after steps", late_records));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -988,8 +1118,11 @@ module tb_gate;
       latency[port]     = (test_name == "fit_example") ? 0 : $urandom_range(300);
       fit_rate_of[port] = $urandom_range(3);
       loose[port]       = 1'b0;
+      strict_from[port] = 0;
     end
+    tod_jump = 0;
     if (test_name == "fit_example") horizon_ns = 40_000;
+    if (test_name == "tod_step") horizon_ns = 20_000;
 
     start_unit();
     case (test_name)
@@ -1001,6 +1134,7 @@ module tb_gate;
       "halt":         test_halt();
       "far_base":     test_far_base();
       "reset":        test_reset();
+      "tod_step":     test_tod_step();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

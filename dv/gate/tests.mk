@@ -69,3 +69,9 @@ gate_reset_F     := $(GATE_TB_F)
 gate_reset_TOP   := $(GATE_TB_TOP)
 gate_reset_SEEDS := 1 2
 gate_reset_ARGS  := +test=reset
+
+TESTS += gate_tod_step
+gate_tod_step_F     := $(GATE_TB_F)
+gate_tod_step_TOP   := $(GATE_TB_TOP)
+gate_tod_step_SEEDS := 1 2 3
+gate_tod_step_ARGS  := +test=tod_step
