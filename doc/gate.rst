@@ -37,7 +37,7 @@ Module                 Contents
 =====================  ======================================================
 ``vhq_gate``           unit registers, indirect tables, list RAMs
 ``vhq_gate_walk``      visit slots, walker pipeline, takeover, error records
-``vhq_gate_resync``    cycle position of running lists after a time step
+``vhq_gate_resync``    cycle position of one list after a time step
 ``vhq_gate_window``    window slots, open mask, lead announcement
 ``vhq_gate_fit``       pipelined fit check
 ``vhq_gate_pkg``       entry, window and register definitions
@@ -148,26 +148,69 @@ whose entries are all shorter than a round (for example 256 entries of 1 ns)
 stays late, and its gates open only for windows the walker reaches in time.
 
 A forward step of ``tod_ns`` by 2^16 ns or more between two cycles is found
-on all 64 bits. It clears the window slots of every port, so every gate of a
-running list closes, and each running list is then moved to the cycle that
-holds the new time of day. The ports are moved one at a time by
-``vhq_gate_resync``, which finds the remainder of the time since the list's
-cycle start by its cycle time one bit per cycle (73 cycles a port, 2.7 µs
-for 16 ports). The walker then files the entries of that cycle from its
-start, and entries that have already ended at the wire are not reported as
-``GATE_LATE``. A list whose cycle has not started keeps its position. A
-change requested before the step takes over at the first cycle boundary that
-the walker reaches after it, and a takeover time that the step passed is
-taken at once. A smaller step leaves the windows in place, and the walker
-catches up as after falling behind.
+on all 64 bits. Each running list is then moved forward by the largest
+multiple of its cycle time that the step holds. The list stays on its own
+grid of cycle boundaries, and the windows it has filed move with it, so the
+window that the step lands in is kept as the list gives it. Every port has
+its own ``vhq_gate_resync`` for the move, which finds the remainder of the
+step by the cycle time. It loads the top bits of the step below the width of
+the cycle time at once and takes the rest two bits per cycle, compared with
+one, two and three cycle times in parallel. The gates, lead announcements
+and windows of the port read closed from the step until the move, and the
+walker's visits to the port stay void for five cycles after it. A second
+step before the move is added to the first.
+
+For a step of S ns and a cycle time of C ns the gates follow the list again
+
+N = 8 + ceil((b(S) - b(C) + 1) / 2)
+
+cycles after the first cycle in which ``tod_ns`` shows the new time, where
+b(x) is the number of bits of x. The second term is 0 where b(S) is less
+than b(C), and N is at most 40. The test ``gate_tod_step`` checks the gates
+from exactly N cycles after each step (``make run-gate_tod_step.1``). The values of N for the list of the
+top-level test (C = 9,700 ns) are given below.
+
+===============  ====  ========
+Step             b(S)  N
+===============  ====  ========
+1 ms             20    12
+3 ms             22    13
+2.5 s            32    18
+2^64 - 1 ns      64    34
+===============  ====  ========
+
+The walker keeps the windows of at least one cycle ahead of the wire time
+when every class opens at most once a cycle and the horizon is longer than
+the cycle time, so the window that holds the new time is among those moved.
+Otherwise the walker files the missing entries after the move as when it
+falls behind, and does not report them as ``GATE_LATE``.
+
+A list whose cycle has not started keeps its position and its windows. So
+does a port whose change the walker has decided, while its takeover time is
+still ahead of the new time. A decided change whose takeover time the step
+passed is taken at once, on the grid of its takeover time. The windows of
+its port are cleared, because they hold both lists, and its gates open again
+as the walker files the new list. A change that the walker has not decided
+takes over at the first cycle boundary that the walker reaches after the
+move. A smaller step leaves the windows in place, and the walker catches up
+as after falling behind.
 
 With two gated ports, a list of four entries in a 9.7 µs cycle and steps of
-1 ms, 3 ms and 2.5 s, the gates were open and decided on again at most 246
-cycles (579 ns) after each step, no ``GATE_LATE`` record was raised, and
-``GATE_OPEN`` differed from the list only while the lists were being moved
-(``make run-top_tod_step_gate.1``). A window that a step lands in, or that
-opens in those cycles, therefore starts later than the 8 cycles of the
-interface specification (Section 4.8), and the test stays listed as failing.
+1 ms, 3 ms and 2.5 s, ``GATE_OPEN`` matched the list in every sample (1,294
+and 1,260) and no ``GATE_LATE`` record was raised (``make
+run-top_tod_step_gate.1`` and ``.2``). Because every gated class of a port
+is closed while its list is moved, the port's groups leave those classes and
+reselect into them once the gates reopen. A window that a step landed in
+therefore started 38 to 48 cycles after the step, which is 20 to 36 cycles
+after N, against the N + 8 cycles of the interface specification (Section
+2). In one run a class 4 window on the 1 Gb/s port, which the step entered
+too near its close for the head by the time the group had reselected, was
+served only in the next cycle of the list. Three openings on the same port
+in normal running started 9 to 12 cycles late (seed 1). In each the wire
+became free about 26 cycles before the opening while the port's candidate
+was a head of the class about to close, because a port asks its fit checks
+only with its wire free. The refusal, the reselect into the coming class and
+its arming check then took 35 cycles. The test stays listed as failing.
 
 1.5 Windows, open mask and lead
 ===============================
@@ -413,6 +456,10 @@ Test                       Case                                             Resu
                            horizon
 ``gate_reset``             reset while lists run and fits are asked, an     pass
                            access in the first cycle after it, new lists
+``gate_tod_step``          forward steps of ``tod_ns`` from 70 µs to        pass
+                           2^33 ns, two within one move, a decided change
+                           passed by a step, gates exact from N cycles
+                           after each step
 ``gate_regs``              registers, strobes, unmapped words, refused      pass
                            requests, table limits
 ``gate_top_regs``          registers and tables through the top level       pass

@@ -90,8 +90,20 @@ shaper bucket refills for the time the step skipped, up to its burst, and a
 node held by the shaper returns once its bucket allows it at the new time.
 A gate control list keeps its place in the cycle given by its base time and
 cycle time, so after the step it runs in the cycle that holds the new time.
-Its gates are closed from the step until the gate unit has filed that
-cycle's windows (Gate unit, Section 1.4).
+After a step of 2^16 ns or more the gates of a port that runs a list are
+closed for N cycles from the first cycle in which ``tod_ns`` shows the new
+time, and then follow the list again, including the window that the step
+lands in (Gate unit, Section 1.4).
+
+N = 8 + ceil((b(S) - b(C) + 1) / 2)
+
+Here S is the step and C the cycle time of the list, both in ns, and b(x) is
+the number of bits of x. The second term is 0 where b(S) is less than b(C),
+and N is at most 40. A gated class whose window holds the new time, or opens
+within N cycles of the step, starts within N + 8 cycles of the step. Every
+other opening starts within 8 cycles, as Section 4.8 gives. A smaller step
+leaves the windows in place, and an opening that the gate unit has not yet
+filed at the new time can start late until its walker has caught up.
 
 3 Transfers
 ===========
