@@ -93,11 +93,11 @@ module vhq_gate_resync
   // ---------------------------------------------------------------------------
   // Step total and operand widths
   // ---------------------------------------------------------------------------
-  // The change of the port is sampled at the step, before the new time can
-  // take it at the wire.
   // The list moves by the largest multiple of its cycle time within the step,
   // which keeps it on its own grid of cycle boundaries. Steps that arrive
-  // before the move add up, and a step after it counts alone.
+  // before the move add up, and a step after it counts alone. The port's
+  // change is sampled at the step, before the new time can take it at the
+  // wire.
 
   assign move_owed = (state_q != RESYNC_IDLE) && (state_q != RESYNC_SUM_HI) &&
       (state_q != RESYNC_SETTLE);
