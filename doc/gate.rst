@@ -205,12 +205,8 @@ therefore started 38 to 48 cycles after the step, which is 20 to 36 cycles
 after N, against the N + 8 cycles of the interface specification (Section
 2). In one run a class 4 window on the 1 Gb/s port, which the step entered
 too near its close for the head by the time the group had reselected, was
-served only in the next cycle of the list. Three openings on the same port
-in normal running started 9 to 12 cycles late (seed 1). In each the wire
-became free about 26 cycles before the opening while the port's candidate
-was a head of the class about to close, because a port asks its fit checks
-only with its wire free. The refusal, the reselect into the coming class and
-its arming check then took 35 cycles. The test stays listed as failing.
+served only in the next cycle of the list. Every other owed start of seed 1
+came within 4 cycles of its opening. The test stays listed as failing.
 
 1.5 Windows, open mask and lead
 ===============================
@@ -325,7 +321,12 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
    class of its candidate, renewed every 12 ns. While it passes, every head
    of the class is decided on it, so the check stays out of the head-choice
    loop inside a long window. Near the close each head is checked with its
-   own length.
+   own length. At 1 Gb/s and 100 Mb/s, where no room check is kept, the
+   candidate is also checked once while the wire is busy. A frame refused
+   for that start is refused for any later one, so the refusal blocks the
+   head at once, and a head that can no longer end before its close leaves
+   the choice while the wire is still busy, in time for its group to arm
+   the next opening.
 3. A candidate whose class is in its lead arms the port (design review
    DR-09). Its check is asked with ``gate_port_open_time`` of the class as the
    time of day and 64 ns as the latency, so the frame is checked for a start

@@ -130,6 +130,9 @@ module vhq_port_gate
   logic       [   NUM_PORTS-1:0]                   room_wait_q;
   logic       [   NUM_PORTS-1:0]                   room_cover;
   logic       [PORT_INDEX_W-1:0]                   room_port;
+  logic       [   NUM_PORTS-1:0]                   room_rate_q;
+  logic       [   NUM_PORTS-1:0]                   probe_want;
+  logic       [   NUM_PORTS-1:0]                   probe_done_q;
 
   assign tod_low = tod_ns[GTIME_W-1:0];
 
@@ -185,15 +188,21 @@ module vhq_port_gate
   // does not wait for the wire, which must be free by the opening. A paused
   // class or an XOFF port is not armed, because the command would be dropped
   // when due.
+  //
+  // At 1 Gb/s and 100 Mb/s a candidate in an open class is also checked once
+  // while its wire is busy. A refusal then holds for the later start too, so
+  // a head that no longer fits before its close leaves the choice in time for
+  // the group to arm the next opening.
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cand_match[p] = (cand_group_q[p] == fit_group_q[p]) && (cand_head_q[p] == fit_head_q[p]);
       cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls];
       cand_open_time[p] = gate_port_open_time[p][cand_head_q[p].cls];
+      probe_want[p] = cand_valid_q[p] && !cand_ready_q[p] && !room_rate_q[p] && !probe_done_q[p];
       fit_want[p] = gate_gated_q[p] &&
                     (cand_arming[p] ? (cand_valid_q[p] && !pfc_pause_q[p][cand_head_q[p].cls] &&
-                                       !port_xoff[p]) : cand_ready_q[p]) &&
+                                       !port_xoff[p]) : (cand_ready_q[p] || probe_want[p])) &&
                     (fit_state_q[p] == FIT_IDLE) && !cand_blocked_q[p] && !refused_q[p] &&
                     !room_wait_q[p] && !(room_cover[p] && !cand_arming[p]);
     end
@@ -212,6 +221,21 @@ module vhq_port_gate
       grant_next_q <= NUM_PORTS'(1);
     end else if (fit_want != '0) begin
       grant_next_q <= {fit_grant[NUM_PORTS-2:0], fit_grant[NUM_PORTS-1]};
+    end
+  end
+
+  // One check per candidate while the wire is busy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_done_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (fit_grant[p] && !cand_arming[p] && !cand_ready_q[p]) begin
+          probe_done_q[p] <= 1'b1;
+        end else if (cand_ready_q[p] || !cand_valid_q[p] || !cand_match[p]) begin
+          probe_done_q[p] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -401,7 +425,6 @@ module vhq_port_gate
 
   localparam logic [GTIME_W-1:0] ROOM_REFRESH_NS = GTIME_W'(12);
 
-  logic [NUM_PORTS-1:0]              room_rate_q;
   logic [NUM_PORTS-1:0]              room_pass_q;
   logic [NUM_PORTS-1:0]              room_fail_q;
   logic [NUM_PORTS-1:0][CLASS_W-1:0] room_cls_q;
