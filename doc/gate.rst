@@ -205,8 +205,8 @@ therefore started 38 to 48 cycles after the step, which is 20 to 36 cycles
 after N, against the N + 8 cycles of the interface specification (Section
 2). In one run a class 4 window on the 1 Gb/s port, which the step entered
 too near its close for the head by the time the group had reselected, was
-served only in the next cycle of the list. Every other owed start of seed 1
-came within 4 cycles of its opening. The test stays listed as failing.
+served only in the next cycle of the list. Every other owed start came
+within 4 cycles of its opening. The test stays listed as failing.
 
 1.5 Windows, open mask and lead
 ===============================
