@@ -560,8 +560,30 @@ typedef struct {
   bit     stepped;
   longint open_ns;
   longint open_cycle;
+  longint step_cycle;
+  int     bound;
   bit     owed;
 } gstep_opening_t;
+
+// Bits of a positive value
+function automatic int gstep_bits(input longint value);
+  int bits;
+  bits = 0;
+  while (value > 0) begin
+    bits++;
+    value = value >> 1;
+  end
+  return bits;
+endfunction
+
+// Cycles for which the gates stay closed after a step of step_ns, as the
+// interface specification (Section 2) gives them for a step of 2^16 ns or more
+function automatic int gstep_closed_cycles(input longint step_ns, input longint cycle_ns);
+  int extra;
+  extra = gstep_bits(step_ns) - gstep_bits(cycle_ns) + 1;
+  extra = (extra <= 0) ? 0 : (extra + 1) / 2;
+  return (8 + extra > 40) ? 40 : 8 + extra;
+endfunction
 
 // Class 3 alone for 2.9 us, class 2 alone for 2.9 us, class 4 alone for
 // 1.95 us and every class closed for 1.95 us. The cycle of 9.7 us divides
@@ -574,14 +596,21 @@ endfunction
 
 // Steps the time of day at the start of periods 1 to 3 and records every
 // opening of the gated classes at the wire, including a window that a step
-// lands in, which counts as opened in the cycle of the step.
+// lands in, which counts as opened in the cycle of the step. A window that a
+// step lands in or that opens within N cycles of it must start within N + 8
+// cycles of the step, and is owed only if the head fits what is left of it
+// by then. Every other opening must start within 8 cycles.
 task automatic gstep_watch(input gate_list_t list, input longint base_ns, input longint steps[3],
                            ref gstep_opening_t openings[$]);
   bit     open_before[GSTEP_CLASS_COUNT];
   longint period_end;
   int     period;
-  period     = 0;
-  period_end = cycle + GSTEP_PERIOD_CYCLES;
+  longint step_cycle;
+  int     closed_cycles;
+  period        = 0;
+  period_end    = cycle + GSTEP_PERIOD_CYCLES;
+  step_cycle    = -1;
+  closed_cycles = 0;
   foreach (open_before[i]) open_before[i] = 1'b1;
   while (period < 4) begin
     bit     stepped;
@@ -595,7 +624,10 @@ task automatic gstep_watch(input gate_list_t list, input longint base_ns, input 
       period_end = cycle + GSTEP_PERIOD_CYCLES;
       if (period == 4) break;
       u_tod.set_time_ns(u_tod.now_ps() / 1000 + steps[period-1]);
-      stepped = 1'b1;
+      stepped       = 1'b1;
+      step_cycle    = cycle;
+      closed_cycles = gstep_closed_cycles(steps[period-1], list.cycle_time);
+      if (steps[period-1] < 64'd1 << 16) tb_fail("a step below 2^16 ns has no stepped bound");
     end
     wire_ns = longint'(tod_ns) + GSTEP_LATENCY_NS;
     states  = gate_states_at(list, base_ns, wire_ns, near_edge);
@@ -605,15 +637,27 @@ task automatic gstep_watch(input gate_list_t list, input longint base_ns, input 
       cls      = GSTEP_CLASSES[i];
       open_now = states[cls];
       if (open_now && (stepped || !open_before[i])) begin
+        bit     near_step;
+        longint start_ns;
+        bit     near_start;
+        byte    start_states;
+        near_step = step_cycle >= 0 && cycle - step_cycle <= closed_cycles;
+        start_ns  = wire_ns;
+        if (near_step)
+          start_ns = wire_ns + (step_cycle + closed_cycles + GATE_START_CYCLES - cycle) * CLOCK_PS
+              / 1000;
+        start_states = gate_states_at(list, base_ns, start_ns, near_start);
         for (int p = 0; p < GSTEP_PORTS; p++) begin
           gstep_opening_t o;
           o.port       = p;
           o.cls        = cls;
           o.period     = period;
-          o.stepped    = stepped;
+          o.stepped    = near_step;
           o.open_ns    = wire_ns;
           o.open_cycle = cycle;
-          o.owed       = ref_model.gate_start_owed(p, 8'(1 << cls), wire_ns);
+          o.step_cycle = step_cycle;
+          o.bound      = near_step ? closed_cycles + GATE_START_CYCLES : GATE_START_CYCLES;
+          o.owed       = start_states[cls] && ref_model.gate_start_owed(p, 8'(1 << cls), start_ns);
           openings.push_back(o);
         end
       end
@@ -667,9 +711,11 @@ endtask
 // port 0, WF2Q+ on port 1) of two subscribers whose classes 2, 3 and 4 are
 // kept at three frames of 64 to 200 bytes, which fit every window at 1 Gb/s.
 // The time of day steps forward by 1 ms, 3 ms and 2.5 s in one cycle each,
-// 25,000 cycles apart. Before and after every step each owed opening must
-// start within 8 cycles (interface Section 4.8), the model holds every
-// command to its window and its close, and GATE_OPEN must follow the list.
+// 25,000 cycles apart. A window that a step lands in, or that opens within
+// N cycles of it, must start within N + 8 cycles of the step (interface
+// Section 2), and every other owed opening within 8 cycles of it (Section
+// 4.8). The model holds every command to its window and its close, and
+// GATE_OPEN must follow the list.
 task automatic test_tod_step_gate();
   int subs[$];
   int queues[$];
@@ -681,6 +727,9 @@ task automatic test_tod_step_gate();
   int checked[4];
   int late[4];
   int worst[4];
+  int stepped_checked[4];
+  int stepped_late[4];
+  int stepped_worst[4];
   int samples;
   int mismatches;
   bit sampling;
@@ -724,38 +773,56 @@ task automatic test_tod_step_gate();
   join
   wait_drain(100000);
 
-  // first command of the class on the port after each owed opening
+  // first command of the class on the port after each owed opening, timed
+  // from the step for a stepped start and from the opening otherwise
   foreach (checked[i]) begin
     checked[i] = 0;
     late[i]    = 0;
     worst[i]   = 0;
   end
+  foreach (stepped_checked[i]) begin
+    stepped_checked[i] = 0;
+    stepped_late[i]    = 0;
+    stepped_worst[i]   = 0;
+  end
   foreach (openings[o]) begin
-    int delay;
+    int     delay;
+    longint from_cycle;
+    int     period;
     if (!openings[o].owed) continue;
-    delay = -1;
+    period     = openings[o].period;
+    from_cycle = openings[o].stepped ? openings[o].step_cycle : openings[o].open_cycle;
+    delay      = -1;
     foreach (decisions[d]) begin
       if (decisions[d].port != openings[o].port || decisions[d].queue % CLASSES != openings[o].cls)
         continue;
       if (decisions[d].cycle < openings[o].open_cycle - (openings[o].stepped ? 0 : 2)) continue;
-      delay = int'(decisions[d].cycle - openings[o].open_cycle);
+      delay = int'(decisions[d].cycle - from_cycle);
       break;
     end
-    checked[openings[o].period]++;
-    if (delay < 0 || delay > GATE_START_CYCLES) late[openings[o].period]++;
-    if ((delay < 0 || delay > GATE_START_CYCLES) && late[openings[o].period] <= 6)
+    if (openings[o].stepped) begin
+      stepped_checked[period]++;
+      if (delay < 0 || delay > openings[o].bound) stepped_late[period]++;
+      if (delay < 0) stepped_worst[period] = 1 << 30;
+      else if (delay > stepped_worst[period]) stepped_worst[period] = delay;
+    end else begin
+      checked[period]++;
+      if (delay < 0 || delay > openings[o].bound) late[period]++;
+      if (delay < 0) worst[period] = 1 << 30;
+      else if (delay > worst[period]) worst[period] = delay;
+    end
+    if ((delay < 0 || delay > openings[o].bound) && late[period] + stepped_late[period] <= 6)
       tb_fail($sformatf(
               "period %0d: port %0d started class %0d %0d cycles after its %0s at %0d ns, bound %0d",
-              openings[o].period,
+              period,
               openings[o].port,
               openings[o].cls,
               delay,
-              openings[o].stepped ? "window entered by the step" : "opening",
+              openings[o].stepped ? "step, the window opening at or within N cycles of it" :
+                  "opening",
               openings[o].open_ns,
-              GATE_START_CYCLES
+              openings[o].bound
               ));
-    if (delay < 0) worst[openings[o].period] = 1 << 30;
-    else if (delay > worst[openings[o].period]) worst[openings[o].period] = delay;
   end
   for (int i = 0; i < 4; i++) begin
     string what;
@@ -764,8 +831,17 @@ task automatic test_tod_step_gate();
     measure({what, "_late_starts"}, real'(late[i]), "starts", "0");
     measure({what, "_worst_start"}, real'(worst[i]), "cycles", $sformatf("<= %0d", GATE_START_CYCLES
             ));
-    if (checked[i] == 0) tb_fail({what, ": no start was owed"});
+    if (checked[i] + stepped_checked[i] == 0) tb_fail({what, ": no start was owed"});
+    if (i == 0) continue;
+    measure({what, "_stepped_starts_checked"}, real'(stepped_checked[i]), "starts",
+            "reported only");
+    measure({what, "_stepped_late_starts"}, real'(stepped_late[i]), "starts", "0");
+    measure({what, "_stepped_worst_start"}, real'(stepped_worst[i]), "cycles after the step",
+            $sformatf("<= N + 8 = %0d", gstep_closed_cycles(steps[i-1], list.cycle_time) +
+                      GATE_START_CYCLES));
   end
+  if (stepped_checked[1] + stepped_checked[2] + stepped_checked[3] == 0)
+    tb_fail("no step left an owed start within N cycles of it");
   measure("gate_open_samples", real'(samples), "", "> 0");
   measure("gate_open_mismatches", real'(mismatches), "", "0");
   if (samples == 0) tb_fail("GATE_OPEN was never read away from an edge");
