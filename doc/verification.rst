@@ -803,9 +803,11 @@ Test                                Stimulus and check                          
                                     the time of day by 1 ms, 3 ms and 2.5 s; each port decided
                                     within 26 servable cycles after every step
 ``top_tod_step_gate``               ports at 1 and 25 Gb/s running one gate list of three single-   2, 4.8
-                                    class windows through the same three steps; every owed start
-                                    within 8 cycles of its opening before and after every step,
-                                    and ``GATE_OPEN`` as the list gives it
+                                    class windows through the same three steps; a window that a
+                                    step lands in or that opens within N cycles of it started
+                                    within N + 8 cycles of the step where the head fits what is
+                                    left of it then, every other owed start within 8 cycles of
+                                    its opening, and ``GATE_OPEN`` as the list gives it
 ``top_tod_step_shaper``             the subscribers of use case 4 in a DWRR and a WF2Q+ group       2, 4.8
                                     through the same three steps, each after a 200 us window;
                                     every shaped subscriber commanded within 5 us of each step, no
