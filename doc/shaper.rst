@@ -339,7 +339,14 @@ tier at the end of the charge's bucket operation, whichever is first. A head
 that found the four-entry head queue full has no early tier and is answered
 with the charge's own. The tier of a charge is settled in stage 7 of its
 bucket operation from the same kept state, which is cleared there, so the
-class selector and the wheel filings always agree on it.
+class selector and the wheel filings always agree on it. A charge answered
+from an early tier that came back after the charge keeps that tier in its
+buffer entry, and the settle takes it first, because a later head of the
+same subscriber (a re-key record sends the held head again) can turn the
+generation between the answer and the settle. The charge would otherwise
+settle with its own tier and file another element than the one the class
+selector waits for. A charge settled before its early tier came back is
+answered with the bucket's own tier.
 
 The early tier never lets a subscriber send more than its buckets allow.
 Only the subscriber's own frames charge its buckets, and charges are issued

@@ -102,6 +102,8 @@ module vhq_shaper_early
   logic          [         ROW_W-1:0] settle_row;
   logic                               done_current;
   logic                               settle_current;
+  logic          [CHARGE_INDEX_W-1:0] settle_index;
+  early_state_e                       settle_sent;
 
   // ---------------------------------------------------------------------------
   // Charge buffer
@@ -153,9 +155,20 @@ module vhq_shaper_early
     end
   end
 
+  // A charge answered from an early tier that came back late keeps the
+  // tier it was answered with, because a later head of the subscriber can
+  // replace the early answer before the charge is settled. A charge settled
+  // with its own tier no longer waits for an early one, so its answer takes
+  // the bucket's.
   always_ff @(posedge clk) begin
     if (charge_take) begin
       charge_q[write_q] <= charge_in;
+    end
+    if (settle_valid && !early_known(settle_sent)) begin
+      charge_q[settle_index].early <= EARLY_NONE;
+    end
+    if (emit && emit_late) begin
+      charge_q[emit_q].early <= early_of(emit_tier);
     end
   end
 
@@ -255,11 +268,23 @@ module vhq_shaper_early
   assign done_current = early_done_valid && (early_q[done_row] == EARLY_WAIT) &&
       (generation_q[done_row] == early_done.generation);
 
+  // Charges are issued at least two cycles apart, so the charge settled in
+  // stage 7 is the oldest one unanswered, or the next when the older one's
+  // answer is in this cycle.
+  assign settle_index = answered_q + CHARGE_INDEX_W'(answer_valid);
+  assign settle_sent = charge_q[settle_index].early;
+
   assign settle_row = ROW_W'(settle_sub);
   assign settle_current = settle_valid && (generation_q[settle_row] == settle_generation);
-  assign settle_early = (settle_current && early_known(
-      early_q[settle_row]
-  )) ? early_q[settle_row] : EARLY_NONE;
+
+  always_comb begin
+    settle_early = EARLY_NONE;
+    if (settle_valid && early_known(settle_sent)) begin
+      settle_early = settle_sent;
+    end else if (settle_current && early_known(early_q[settle_row])) begin
+      settle_early = early_q[settle_row];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
