@@ -374,6 +374,13 @@ Committed return        a re-key is sent when the subscriber is not shaped, hold
                         then cleared. Otherwise nothing is sent
 ======================  ============================================================
 
+A committed return that sends nothing is still applied. A subscriber without
+a head or deferred has its excess bit cleared and rejoins in the committed
+tier, one already committed is left as it is, and a shaped one rejoins in
+the tier of its own unshaped return. The selector counts these returns in
+``csel_csr_rekeys`` (32 bits, saturating), which ``REKEYS`` adds to the
+re-keys of the group structures (register map, Section 7.14).
+
 Subscriber returns arrive on ``shaper_csel_return`` (valid/ready) and are
 held in a register, so that the subscriber compares start from a flop, and
 the stream is ready while the register is empty. A held return enters the

@@ -232,6 +232,8 @@ first, which are left out below.
      input  ind_req_t                               csr_csel_ind,
      output logic                                   csel_csr_ind_valid,
      output ind_rsp_t                               csel_csr_ind,
+     // committed returns applied without a re-key record
+     output logic [REKEY_COUNT_W-1:0]               csel_csr_rekeys,
      // errors
      output logic                                   csel_errlog_valid,
      output err_rec_t                               csel_errlog_rec

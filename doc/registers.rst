@@ -898,7 +898,7 @@ The fields are listed below. The counts of 0x2D0 to 0x2DC wrap at 2^32, and
 ``SHAPER_REKEYS`` saturates at 0xFFFFFFFF. A re-key is a return of the kind
 ``RETURN_SUB_COMMITTED`` taken by the class selector, sent for a subscriber
 charged into the excess tier whose committed tokens have come back. The
-group structures count the re-keys they apply in ``REKEYS`` (Section 7.14).
+re-keys applied are counted in ``REKEYS`` (Section 7.14).
 
 ========================  =====  ===================  ======  ==============================
 Register                  Bits   Field                Access  Meaning
@@ -1029,12 +1029,16 @@ The register below is decoded by the CSR unit itself. Every other offset from
 =======  ===========  ======  ============  ==================================
 Offset   Name         Access  Reset         Meaning
 =======  ===========  ======  ============  ==================================
-0x3C0    ``REKEYS``   RO      0x00000000    re-keys applied by the group
-                                            structures
+0x3C0    ``REKEYS``   RO      0x00000000    re-keys applied
 =======  ===========  ======  ============  ==================================
 
-``REKEYS`` counts every re-key that the DWRR engine or a heap engine applies,
-moving a subscriber from the excess to the committed tier, and saturates at
-0xFFFFFFFF. It is cleared only by reset. Each engine keeps its own saturating
-count, and ``REKEYS`` is their sum, formed over six cycles. With no re-key lost or dropped on the way, it equals
+``REKEYS`` counts every re-key applied, and saturates at 0xFFFFFFFF. It is
+cleared only by reset. A committed return that the class selector sends on
+as a re-key record is counted by the DWRR engine or the heap engine that
+receives it. One that the class selector applies to the subscriber's tier
+alone, because the subscriber holds no head in its group structure, is
+deferred, is committed already or is held by the shaper, is counted by the
+class selector (class selector datasheet, Section 1.7). Each of these units
+keeps its own saturating count, and ``REKEYS`` is their sum, formed over six
+cycles. With no re-key lost or dropped on the way, it equals
 ``SHAPER_REKEYS`` once the shaper's returns have been applied.

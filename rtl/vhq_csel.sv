@@ -60,6 +60,7 @@ module vhq_csel
     input  ind_req_t                                                       csr_csel_ind,
     output logic                                                           csel_csr_ind_valid,
     output ind_rsp_t                                                       csel_csr_ind,
+    output logic                     [ REKEY_COUNT_W-1:0]                  csel_csr_rekeys,
     // errors
     output logic                                                           csel_errlog_valid,
     output err_rec_t                                                       csel_errlog_rec,
@@ -914,7 +915,8 @@ module vhq_csel
       .queue_ready             (queue_ready),
       .csel_dwrr_head_valid    (csel_dwrr_head_valid),
       .csel_dwrr_head_ready    (csel_dwrr_head_ready),
-      .csel_dwrr_head          (csel_dwrr_head)
+      .csel_dwrr_head          (csel_dwrr_head),
+      .shape_rekeys            (csel_csr_rekeys)
   );
 
   assign csel_port_backlog_valid = backlog_valid_q;

@@ -27,7 +27,9 @@ module vhq_csel_shape
     // group structure
     output logic                       csel_dwrr_head_valid,
     input  logic                       csel_dwrr_head_ready,
-    output sub_head_t                  csel_dwrr_head
+    output sub_head_t                  csel_dwrr_head,
+    // re-keys applied here and not sent on
+    output logic [REKEY_COUNT_W-1:0]   shape_rekeys
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -92,6 +94,10 @@ module vhq_csel_shape
   // output register
   logic                                                  out_valid_q;
   sub_head_t                                             out_head_q;
+
+  // re-keys kept
+  logic                                                  rekey_kept;
+  logic         [ REKEY_COUNT_W-1:0]                     rekeys_q;
 
   // ---------------------------------------------------------------------------
   // Answer slots
@@ -295,6 +301,25 @@ module vhq_csel_shape
 
   assign csel_dwrr_head_valid = out_valid_q;
   assign csel_dwrr_head       = out_head_q;
+
+  // ---------------------------------------------------------------------------
+  // Re-keys kept
+  // ---------------------------------------------------------------------------
+  // A committed return that is not sent on is applied here alone. A
+  // subscriber without a head rejoins in the committed tier it leaves, and
+  // one held by the shaper rejoins in the tier of its own return.
+
+  assign rekey_kept = take && (queue_entry.origin == ORIGIN_COMMITTED) && !send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekeys_q <= '0;
+    end else if (rekey_kept && (rekeys_q != '1)) begin
+      rekeys_q <= rekeys_q + 1'b1;
+    end
+  end
+
+  assign shape_rekeys = rekeys_q;
 
   // Only the tier is taken here. The port stage takes the group mark.
   logic unused_answer;

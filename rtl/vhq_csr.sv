@@ -63,7 +63,8 @@ module vhq_csr
     input  logic                                                 errlog_csr_irq_overflow,
     output logic                                                 csr_errlog_pop,
     output logic                                                 csr_errlog_clear_overflow,
-    // re-keys applied by the group structures
+    // re-keys applied by the class selector and the group structures
+    input  logic          [REKEY_COUNT_W-1:0]                    csel_csr_rekeys,
     input  logic          [REKEY_COUNT_W-1:0]                    dwrr_csr_rekeys,
     input  logic          [    NUM_HEAPS-1:0][REKEY_COUNT_W-1:0] heap_csr_rekeys,
     // registers decoded by the units, and their interrupt causes
@@ -105,7 +106,7 @@ module vhq_csr
   localparam int unsigned IND_TIMER_W = 8;
   localparam int unsigned TABLE_W = $bits(table_e);
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned REKEY_SOURCES = NUM_HEAPS + 1;
+  localparam int unsigned REKEY_SOURCES = NUM_HEAPS + 2;
   localparam int unsigned REKEY_LEVELS = $clog2(REKEY_SOURCES);
   localparam int unsigned REKEY_SUM_W = AXI_DATA_W + REKEY_LEVELS;
 
@@ -535,9 +536,9 @@ module vhq_csr
   // Re-key count
   // ---------------------------------------------------------------------------
 
-  // The engines export saturating counts, which are summed pairwise in a
-  // tree of one add per stage. A saturated engine count is at least
-  // 0xFFFFFFFF on its own, so the sum saturates with it.
+  // The class selector and the engines export saturating counts, which are
+  // summed pairwise in a tree of one add per stage. A saturated count is at
+  // least 0xFFFFFFFF on its own, so the sum saturates with it.
   logic [REKEY_LEVELS:0][REKEY_SOURCES-1:0][REKEY_SUM_W-1:0] rekey_tree_q;
   logic [AXI_DATA_W-1:0]                                     rekeys_q;
 
@@ -549,6 +550,7 @@ module vhq_csr
       for (int engine = 0; engine < NUM_HEAPS; engine++) begin
         rekey_tree_q[0][engine+1] <= REKEY_SUM_W'(heap_csr_rekeys[engine]);
       end
+      rekey_tree_q[0][NUM_HEAPS+1] <= REKEY_SUM_W'(csel_csr_rekeys);
       for (int level = 1; level <= REKEY_LEVELS; level++) begin
         for (int node = 0; node < REKEY_SOURCES; node++) begin
           if (2 * node + 1 < REKEY_SOURCES) begin

@@ -201,6 +201,7 @@ module vhq_top
   logic                                                                 reconf_csr_ind_valid;
   ind_rsp_t                                                             qtab_csr_ind;
   ind_rsp_t                                                             csel_csr_ind;
+  logic                           [                REKEY_COUNT_W-1:0]   csel_csr_rekeys;
   ind_rsp_t                                                             dwrr_csr_ind;
   ind_rsp_t                                                             port_csr_ind;
   ind_rsp_t                                                             reconf_csr_ind;
@@ -404,6 +405,7 @@ module vhq_top
       .csr_csel_ind            (csr_ind),
       .csel_csr_ind_valid      (csel_csr_ind_valid),
       .csel_csr_ind            (csel_csr_ind),
+      .csel_csr_rekeys         (csel_csr_rekeys),
       .csel_errlog_valid       (err_valid[int'(SRC_CSEL)]),
       .csel_errlog_rec         (err_rec[int'(SRC_CSEL)]),
       .csel_integ_scrub        (csel_integ_scrub)
@@ -1155,6 +1157,7 @@ module vhq_top
       .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
       .csr_errlog_pop           (csr_errlog_pop),
       .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+      .csel_csr_rekeys          (csel_csr_rekeys),
       .dwrr_csr_rekeys          (dwrr_csr_rekeys),
       .heap_csr_rekeys          (heap_csr_rekeys),
       .csr_unit_reg             (csr_unit_reg),

@@ -110,6 +110,7 @@ module tb_regs
   logic           [   IND_TAG_W-1:0]                     ind_csr_tag;
   logic           [  IND_DROP_W-1:0]                     ind_csr_dropped;
   logic           [            15:0]                     err_dropped_count;
+  logic           [            31:0]                     csel_csr_rekeys;
   logic           [            31:0]                     dwrr_csr_rekeys;
   logic           [ REKEY_HEAPS-1:0][              31:0] heap_csr_rekeys;
   logic                                                  csr_qtab_ind_valid;
@@ -203,6 +204,7 @@ module tb_regs
       .errlog_csr_irq_overflow  (errlog_csr_irq_overflow),
       .csr_errlog_pop           (csr_errlog_pop),
       .csr_errlog_clear_overflow(csr_errlog_clear_overflow),
+      .csel_csr_rekeys          (csel_csr_rekeys),
       .dwrr_csr_rekeys          (dwrr_csr_rekeys),
       .heap_csr_rekeys          (heap_csr_rekeys),
       .csr_unit_reg             (),
@@ -914,16 +916,19 @@ module tb_regs
     expect_read(ERRLOG_DROPPED, 32'hFFFF);
     err_dropped_count = '0;
 
-    // The engines' re-key counts are summed, saturating
+    // The re-key counts of the class selector and the engines are summed,
+    // saturating
     dwrr_csr_rekeys = 32'd5;
     heap_csr_rekeys[REKEY_HEAPS-1] = 32'd7;
+    csel_csr_rekeys = 32'd3;
     repeat (8) @(negedge clk);
-    expect_read(REKEYS, 32'd12);
+    expect_read(REKEYS, 32'd15);
     axi_write(REKEYS, 32'h0);
-    expect_read(REKEYS, 32'd12);
-    heap_csr_rekeys[0] = 32'hFFFF_FFF8;
+    expect_read(REKEYS, 32'd15);
+    heap_csr_rekeys[0] = 32'hFFFF_FFF5;
     repeat (8) @(negedge clk);
     expect_read(REKEYS, 32'hFFFF_FFFF);
+    csel_csr_rekeys = '0;
     dwrr_csr_rekeys = '0;
     heap_csr_rekeys = '0;
 
@@ -2083,6 +2088,7 @@ module tb_regs
     units_on          = 1'b0;
     flat_check_on     = 1'b0;
     err_dropped_count = '0;
+    csel_csr_rekeys   = '0;
     dwrr_csr_rekeys   = '0;
     heap_csr_rekeys   = '0;
     stub_delay        = '{5, 5};
