@@ -475,9 +475,9 @@ Planned test                  Stimulus                                         C
 ============================  ===============================================  ===============================
 
 After its run ``top_r2_4_committed_first`` also reads the re-keys the
-shaper sent (``SHAPER_REKEYS``) and the re-keys the group structures
-applied (``REKEYS``), and fails when they differ, when none was sent, or
-when either register is not mapped.
+shaper sent (``SHAPER_REKEYS``) and the re-keys the class selector and the
+group structures applied (``REKEYS``), and fails when they differ, when
+none was sent, or when either register is not mapped.
 
 The case of a blocked group or class that holds its port's virtual time is
 covered by ``top_blocked_group_vt`` and ``top_blocked_class_vt``. The case of
