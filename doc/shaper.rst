@@ -315,7 +315,8 @@ answer                    port stage      answers owed counted down, group marke
                                           return's tier, or the mark cleared when it
                                           went idle
 ``RETURN_SUB_COMMITTED``  class selector  re-key for a subscriber held in the excess
-                                          tier, dropped otherwise
+                                          tier, applied to the class selector's
+                                          tier alone otherwise
 ``RETURN_GROUP``          port stage      mark cleared and a backlogged group started at
                                           max(start, V), dropped for a group not marked
 ========================  ==============  ==============================================
