@@ -73,6 +73,7 @@ module vhq_shaper_early
   logic          [CHARGE_INDEX_W-1:0] issue_q;
   logic          [CHARGE_INDEX_W-1:0] emit_q;
   logic          [CHARGE_INDEX_W-1:0] answered_q;
+  logic          [CHARGE_INDEX_W-1:0] settle_q;
   logic          [CHARGE_COUNT_W-1:0] held_count_q;
   logic          [CHARGE_COUNT_W-1:0] issue_count_q;
   logic          [CHARGE_COUNT_W-1:0] emit_count_q;
@@ -82,6 +83,7 @@ module vhq_shaper_early
   logic                               emit_known;
   logic                               emit_late;
   logic                               emit_answered;
+  logic                               emit_settled;
   shaper_tier_e                       emit_tier;
   logic                               emit;
 
@@ -102,6 +104,7 @@ module vhq_shaper_early
   logic          [         ROW_W-1:0] settle_row;
   logic                               done_current;
   logic                               settle_current;
+  charge_entry_t                      settle_entry;
 
   // ---------------------------------------------------------------------------
   // Charge buffer
@@ -131,6 +134,7 @@ module vhq_shaper_early
       issue_q       <= '0;
       emit_q        <= '0;
       answered_q    <= '0;
+      settle_q      <= '0;
       held_count_q  <= '0;
       issue_count_q <= '0;
       emit_count_q  <= '0;
@@ -150,12 +154,21 @@ module vhq_shaper_early
       if (answer_valid) begin
         answered_q <= answered_q + 1'b1;
       end
+      if (settle_valid) begin
+        settle_q <= settle_q + 1'b1;
+      end
     end
   end
 
+  // An answer sent late from the subscriber's row is written back into its
+  // entry, because a new head of the subscriber can replace that row before
+  // the charge settles, and the settle must use the tier already sent.
   always_ff @(posedge clk) begin
     if (charge_take) begin
       charge_q[write_q] <= charge_in;
+    end
+    if (emit && emit_late) begin
+      charge_q[emit_q].early <= early_q[emit_row];
     end
   end
 
@@ -171,11 +184,17 @@ module vhq_shaper_early
   assign emit_entry = charge_q[emit_q];
   assign emit_row = ROW_W'(emit_entry.charge.sub);
   assign emit_known = early_known(emit_entry.early);
-  assign emit_late = (emit_entry.early == EARLY_WAIT) && early_known(
+  assign emit_late = (emit_entry.early == EARLY_WAIT) && !emit_settled && early_known(
       early_q[emit_row]
   ) && (generation_q[emit_row] == emit_entry.generation);
   assign emit_answered = answer_valid && (answered_q == emit_q);
   assign emit = (emit_count_q != '0) && (emit_known || emit_late || emit_answered);
+
+  // Settled charges not yet answered lie from the answer pointer up to the
+  // settle pointer. Such a charge leaves with the bucket's answer, since its
+  // row may by then hold the early answer of a later head.
+  assign emit_settled = CHARGE_INDEX_W'(emit_q - answered_q) <
+      CHARGE_INDEX_W'(settle_q - answered_q);
 
   always_comb begin
     emit_tier = answer.tier;
@@ -245,21 +264,29 @@ module vhq_shaper_early
   // ---------------------------------------------------------------------------
   // A new head replaces the subscriber's early answer and turns its
   // generation, so the answer of a replaced head is dropped when it comes
-  // back. The tier of a charge is settled in the bucket's stage 7: the
-  // early answer when it is known by then, else the charge's own. The answer
-  // is cleared in that cycle, so one still on its way is dropped and the
-  // emit above can no longer use it. Both read the same state, so the class
-  // selector and the filings always agree on the tier.
+  // back. The tier of a charge is settled in the bucket's stage 7: the tier
+  // already sent to the class selector, else the early answer when it is
+  // known by then, else the charge's own. The answer is cleared in that
+  // cycle, so one still on its way is dropped and the emit above can no
+  // longer use it. The class selector and the filings therefore always agree
+  // on the tier.
 
   assign done_row = ROW_W'(early_done.sub);
   assign done_current = early_done_valid && (early_q[done_row] == EARLY_WAIT) &&
       (generation_q[done_row] == early_done.generation);
 
   assign settle_row = ROW_W'(settle_sub);
+  assign settle_entry = charge_q[settle_q];
   assign settle_current = settle_valid && (generation_q[settle_row] == settle_generation);
-  assign settle_early = (settle_current && early_known(
-      early_q[settle_row]
-  )) ? early_q[settle_row] : EARLY_NONE;
+
+  always_comb begin
+    settle_early = EARLY_NONE;
+    if (settle_valid && early_known(settle_entry.early)) begin
+      settle_early = settle_entry.early;
+    end else if (settle_current && early_known(early_q[settle_row])) begin
+      settle_early = early_q[settle_row];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
