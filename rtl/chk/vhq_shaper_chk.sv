@@ -21,6 +21,10 @@ module vhq_shaper_chk
     input logic                        return_valid,
     input logic                        return_ready,
     input shaper_return_t              return_node,
+    input logic                        answer_valid,
+    input shaper_answer_t              answer,
+    input logic                        early_valid,
+    input shaper_answer_t              early_answer,
     input logic                        issue_valid,
     input logic                        early_behind,
     input logic                        file_overrun,
@@ -68,6 +72,49 @@ module vhq_shaper_chk
   a_early_order :
   assert property (!early_behind)
   else $error("bucket answer ahead of the class selector's answer stream");
+
+  // The n-th answer to the class selector and the n-th bucket answer belong
+  // to one charge and carry the same tier, the one the wheel filings used.
+  // An answer to the class selector leaves at most one cycle after its bucket
+  // answer, so the bucket tier is compared two cycles late.
+  localparam int unsigned TIER_SLOTS = 64;
+  localparam int unsigned TIER_INDEX_W = $clog2(TIER_SLOTS);
+
+  shaper_tier_e [  TIER_SLOTS-1:0]                   early_tier_q;
+  logic         [TIER_INDEX_W-1:0]                   early_count_q;
+  logic         [TIER_INDEX_W-1:0]                   answer_count_q;
+  logic         [             1:0]                   answer_late_valid_q;
+  shaper_tier_e [             1:0]                   answer_late_tier_q;
+  logic         [             1:0][TIER_INDEX_W-1:0] answer_late_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_count_q       <= '0;
+      answer_count_q      <= '0;
+      answer_late_valid_q <= '0;
+    end else begin
+      if (early_valid) begin
+        early_count_q <= early_count_q + 1'b1;
+      end
+      if (answer_valid) begin
+        answer_count_q <= answer_count_q + 1'b1;
+      end
+      answer_late_valid_q <= {answer_late_valid_q[0], answer_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (early_valid) begin
+      early_tier_q[early_count_q] <= early_answer.tier;
+    end
+    answer_late_tier_q  <= {answer_late_tier_q[0], answer.tier};
+    answer_late_index_q <= {answer_late_index_q[0], answer_count_q};
+  end
+
+  a_answer_tiers_agree :
+  assert property (answer_late_valid_q[1] |->
+                   early_tier_q[answer_late_index_q[1]] == answer_late_tier_q[1])
+  else $error("class selector and wheel filings were given different tiers for one charge");
 
   a_no_overrun :
   assert property (!file_overrun)
