@@ -263,11 +263,11 @@ the committed tier when its slot is walked, because every bucket is full
 after such a step. Filings of charges that entered the pipeline before the
 step are marked as well.
 
-With the use case 4 set-up, every shaped subscriber that was being served
-before the steps was commanded again within 353 cycles of forward steps of
-1 ms, 3 ms and 2.5 s (``make run-top_tod_step_shaper.1``). The test fails,
-because subscriber 7 of the shaped WF2Q+ group is not commanded again from
-about cycle 91,400, before the first step (README, known issues).
+With the use case 4 set-up, every shaped subscriber was commanded again
+within 893 cycles of forward steps of 1 ms, 3 ms and 2.5 s, against 2,125,
+and every rate of the four windows was within 0.499% of its target
+(``make run-top_tod_step_shaper.1``). The test fails on an ``AUDIT`` record
+of its DWRR group (README, known issues).
 
 1.6 Profiles and banks
 ======================
@@ -338,8 +338,12 @@ from the head), the answer leaves when it comes back or with the charge's own
 tier at the end of the charge's bucket operation, whichever is first. A head
 that found the four-entry head queue full has no early tier and is answered
 with the charge's own. The tier of a charge is settled in stage 7 of its
-bucket operation from the same kept state, which is cleared there, so the
-class selector and the wheel filings always agree on it.
+bucket operation, and the class selector and the wheel filings always agree
+on it. An answer that left early carries its tier in the charge's buffer
+entry, and the settle takes it from there, because the subscriber's next head
+can replace the kept result before the charge reaches stage 7. Otherwise the
+kept result is used when it is known by then, and it is cleared there. A
+charge that has settled leaves with its bucket answer.
 
 The early tier never lets a subscriber send more than its buckets allow.
 Only the subscriber's own frames charge its buckets, and charges are issued
@@ -437,11 +441,13 @@ for its charge, and the testbench checks that it repeats the charge's answer
 in the same order. The checker ``vhq_shaper_chk`` holds the stream rules,
 the two-cycle spacing of bucket operations, the order of the two answer
 streams (no charge is answered by its bucket operation before its turn in
-the class selector's stream), and the wheel's conservation (a node is filed
-only when not pending, returned only when pending, and the count equals the
-pending bits). Early answers themselves are exercised only by the top-level
-tests, where the class selector sends its heads. No unit test sends heads or
-checks an early tier against the model.
+the class selector's stream), the tier of each charge (its answer to the
+class selector carries the tier of its bucket answer, which the filings
+use), and the wheel's conservation (a node is filed only when not pending,
+returned only when pending, and the count equals the pending bits). Early
+answers themselves are exercised only by the top-level tests, where the
+class selector sends its heads and the checker is bound as well. No unit
+test sends heads or checks an early tier against the model.
 
 The tests are listed below, each run by ``make test ONLY=shaper``.
 
