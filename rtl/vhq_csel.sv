@@ -55,6 +55,7 @@ module vhq_csel
     output logic                       [  GROUP_W-1:0]                     csel_port_backlog_group,
     output logic                       [  CLASS_W-1:0]                     csel_port_backlog_cls,
     output logic                                                           csel_port_backlog_up,
+    output logic                       [    SUB_W-1:0]                     csel_port_backlog_sub,
     // indirect access (TBL_CLASS_ROW)
     input  logic                                                           csr_csel_ind_valid,
     input  ind_req_t                                                       csr_csel_ind,
@@ -261,6 +262,7 @@ module vhq_csel
   logic           [      GROUP_W-1:0]            backlog_group_q;
   logic           [      CLASS_W-1:0]            backlog_cls_q;
   logic                                          backlog_up_q;
+  logic           [        SUB_W-1:0]            backlog_sub_q;
   logic           [     CREDIT_W-1:0]            outq_count;
 
   // table access
@@ -865,6 +867,7 @@ module vhq_csel
       backlog_group_q <= group_s4;
       backlog_cls_q   <= op_s4.decide.cls;
       backlog_up_q    <= row_s4.announced[op_s4.decide.cls];
+      backlog_sub_q   <= op_s4.decide.sub;
     end
   end
 
@@ -921,6 +924,7 @@ module vhq_csel
   assign csel_port_backlog_group = backlog_group_q;
   assign csel_port_backlog_cls = backlog_cls_q;
   assign csel_port_backlog_up = backlog_up_q;
+  assign csel_port_backlog_sub = backlog_sub_q;
 
   // ---------------------------------------------------------------------------
   // Indirect table access

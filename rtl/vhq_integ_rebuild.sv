@@ -77,7 +77,30 @@ module vhq_integ_rebuild
     output logic [NUM_HEAPS-1:0] rebuild_heap_flush,
     input logic [NUM_HEAPS-1:0] heap_reconf_clearing,
     // background scrub of the last-head RAM
-    output vhq_ram_pkg::scrub_report_t rebuild_loc_scrub
+    output vhq_ram_pkg::scrub_report_t rebuild_loc_scrub,
+    // refiles of groups that held a subscriber a commit moved
+    input logic reconf_rebuild_refile_valid,
+    input logic [GROUP_W-1:0] reconf_rebuild_refile_group,
+    output logic rebuild_reconf_refile_busy,
+    // port stage entry of the group, and its head withdrawn
+    input logic port_rebuild_group_busy,
+    input logic port_rebuild_group_head,
+    output logic rebuild_port_withdraw_valid,
+    output logic [GROUP_W-1:0] rebuild_port_withdraw_group,
+    // merge and router counts
+    output logic rebuild_merge_divert,
+    output logic rebuild_route_reports,
+    output logic rebuild_route_leave,
+    // moved subscribers, activated in their new groups through the router
+    output logic rebuild_handoff_valid,
+    input logic rebuild_handoff_ready,
+    output sub_head_t rebuild_handoff_head,
+    // class backlog of a moved subscriber, charged to its new group first
+    output logic rebuild_charge_valid,
+    input logic charge_rebuild_ready,
+    output logic [SUB_W-1:0] rebuild_charge_sub,
+    output logic [GROUP_W-1:0] rebuild_charge_group,
+    input logic charge_rebuild_busy
 );
 
   localparam logic [3:0] DWRR_RAM_LINK = 4'd4;
@@ -102,6 +125,8 @@ module vhq_integ_rebuild
   } rebuild_state_e;
 
   typedef struct packed {
+    logic                 carried;
+    logic [GROUP_W-1:0]   group;
     head_t                head;
     logic [RECIP_W-1:0]   recip_weight;
     logic [QUANTUM_W-1:0] quantum;
@@ -143,6 +168,7 @@ module vhq_integ_rebuild
 
   // last head taken by the port stage
   logic                                       last_wr_en;
+  logic                                       last_merge_wr;
   logic                                       last_rd_en;
   head_t                                      last_rd_head;
   logic                                       last_rd_corrected;
@@ -165,6 +191,8 @@ module vhq_integ_rebuild
 
   // candidate, subscriber row read, stamp and feed queue
   logic                                       candidate_valid_q;
+  logic                                       candidate_carried_q;
+  logic                                       read_carried_q;
   head_t                                      candidate_q;
   logic                                       candidate_read;
   logic                                       read_wait_q;
@@ -180,6 +208,23 @@ module vhq_integ_rebuild
   logic                                       feed_pop;
   logic                                       feed_idle;
 
+  // refiles and moved subscribers
+  logic           [           NUM_GROUPS-1:0] refile_q;
+  logic           [           NUM_GROUPS-1:0] refile_set;
+  logic                                       fault_q;
+  logic                                       refile_pass_q;
+  logic                                       withdraw_q;
+  logic                                       member_sent_q;
+  logic                                       last_clear_q;
+  logic                                       owed_settled;
+  logic                                       moved;
+  logic           [               FEED_W-1:0] handoff_count;
+  logic                                       handoff_ready;
+  logic                                       handoff_pop;
+  logic                                       charged_q;
+  sub_head_t                                  handoff_push_head;
+  logic                                       feed_reports;
+
   // records
   logic                                       record_valid_q;
   err_rec_t                                   record_q;
@@ -189,8 +234,9 @@ module vhq_integ_rebuild
   logic                                       engine_clearing;
   logic                                       unused_inputs;
   assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
-                           merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
-                           reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile};
+                           merge_move_head.head, merge_route_head.cfg_bank,
+                           reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile,
+                           reconf_rebuild_refile_group};
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -260,7 +306,7 @@ module vhq_integ_rebuild
     pick_valid = 1'b0;
     pick_group = '0;
     for (int group = NUM_GROUPS - 1; group >= 0; group--) begin
-      if (pending_q[group]) begin
+      if (pending_q[group] || refile_q[group]) begin
         pick_valid = 1'b1;
         pick_group = GROUP_INDEX_W'(group);
       end
@@ -293,8 +339,9 @@ module vhq_integ_rebuild
   // The port stage keeps its head when a reselect answer carries none, so
   // such a record leaves the row as it was.
 
-  assign last_wr_en = merge_route_taken &&
+  assign last_merge_wr = merge_route_taken &&
       !((merge_route_head.kind == GROUP_EV_RESELECT) && !merge_route_head.head.valid);
+  assign last_wr_en = last_merge_wr || last_clear_q;
   assign last_rd_en = state_q == REBUILD_LOOKUP;
 
   vhq_ram_1r1w #(
@@ -310,8 +357,8 @@ module vhq_integ_rebuild
       .rd_corrected    (last_rd_corrected),
       .rd_uncorrectable(last_rd_lost),
       .wr_en           (last_wr_en),
-      .wr_addr         (GROUP_INDEX_W'(merge_route_head.group)),
-      .wr_data         (merge_route_head.head),
+      .wr_addr         (last_merge_wr ? GROUP_INDEX_W'(merge_route_head.group) : group_q),
+      .wr_data         (last_merge_wr ? merge_route_head.head : '0),
       .init_done       (last_init_done),
       .scrub_report    (rebuild_loc_scrub)
   );
@@ -366,7 +413,7 @@ module vhq_integ_rebuild
           end
         end
         REBUILD_OWED: begin
-          if (route_move_owed_none) begin
+          if (owed_settled) begin
             state_q <= REBUILD_LOOKUP;
           end
         end
@@ -375,8 +422,10 @@ module vhq_integ_rebuild
         end
         REBUILD_HEAD: begin
           carried_q       <= last_rd_head;
-          carried_q.valid <= last_rd_head.valid && !last_rd_lost;
-          state_q         <= REBUILD_FLUSH;
+          carried_q.valid <= last_rd_head.valid && !last_rd_lost &&
+              (fault_q || port_rebuild_group_head);
+          state_q         <= (fault_q || (last_rd_head.valid && !last_rd_lost &&
+                                          port_rebuild_group_head)) ? REBUILD_FLUSH : REBUILD_CLOSE;
         end
         REBUILD_FLUSH: begin
           if (!heap_q || engine_clearing) begin
@@ -390,7 +439,7 @@ module vhq_integ_rebuild
         end
         REBUILD_INSERT: begin
           if (scan_done && !candidate_valid_q && feed_idle) begin
-            state_q <= carried_q.valid ? REBUILD_ANSWER : REBUILD_CLOSE;
+            state_q <= (carried_q.valid && !withdraw_q) ? REBUILD_ANSWER : REBUILD_CLOSE;
           end
         end
         REBUILD_ANSWER: begin
@@ -399,7 +448,7 @@ module vhq_integ_rebuild
           end
         end
         REBUILD_CLOSE: begin
-          if (!record_valid_q) begin
+          if (!record_valid_q && !last_clear_q) begin
             state_q <= REBUILD_IDLE;
           end
         end
@@ -442,6 +491,7 @@ module vhq_integ_rebuild
   assign rebuild_busy = state_q != REBUILD_IDLE;
   assign rebuild_group = GROUP_W'(group_q);
   assign rebuild_divert = (state_q != REBUILD_IDLE) && (state_q != REBUILD_OWED);
+  assign rebuild_merge_divert = rebuild_divert && !withdraw_q;
   assign rebuild_heap = heap_q;
   assign rebuild_engine = engine_q;
 
@@ -535,22 +585,25 @@ module vhq_integ_rebuild
   // A row is asked for only while the feed queue has room for its record.
 
   assign candidate_read = candidate_valid_q && reconf_rebuild_grant &&
-      ((32'(feed_count_q) + 32'(inflight_q)) < FEED_DEPTH);
+      ((32'(feed_count_q) + 32'(handoff_count) + 32'(inflight_q)) < FEED_DEPTH);
   assign rebuild_reconf_rd_en = candidate_valid_q &&
-      ((32'(feed_count_q) + 32'(inflight_q)) < FEED_DEPTH);
+      ((32'(feed_count_q) + 32'(handoff_count) + 32'(inflight_q)) < FEED_DEPTH);
   assign rebuild_reconf_sub = candidate_q.sub;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
       candidate_q       <= '0;
+      candidate_carried_q <= 1'b0;
     end else begin
       if ((state_q == REBUILD_CLEARING) &&
           (heap_q ? !engine_clearing : dwrr_rebuild_flush_done)) begin
         candidate_valid_q <= carried_q.valid;
         candidate_q       <= carried_q;
+        candidate_carried_q <= 1'b1;
       end else if (scan_pop) begin
         candidate_valid_q <= 1'b1;
+        candidate_carried_q <= 1'b0;
         candidate_q.valid <= 1'b1;
         candidate_q.sub <= SUB_W'((int'(scan_taken_row_q) * MIRROR_SLOTS) + int'(scan_pick_index));
         candidate_q.cls <= scan_slots_q[scan_pick_index].cls;
@@ -576,7 +629,8 @@ module vhq_integ_rebuild
 
   always_ff @(posedge clk) begin
     if (candidate_read) begin
-      read_head_q <= candidate_q;
+      read_head_q    <= candidate_q;
+      read_carried_q <= candidate_carried_q;
     end
   end
 
@@ -588,6 +642,8 @@ module vhq_integ_rebuild
 
   always_comb begin
     stamp_in_payload               = '0;
+    stamp_in_payload.carried       = read_carried_q;
+    stamp_in_payload.group         = reconf_rebuild_subcfg.group;
     stamp_in_payload.head          = read_head_q;
     stamp_in_payload.recip_weight  = reconf_rebuild_subcfg.recip_weight;
     stamp_in_payload.quantum       = reconf_rebuild_subcfg.quantum;
@@ -635,19 +691,19 @@ module vhq_integ_rebuild
   end
 
   assign feed_pop  = rebuild_route_valid && rebuild_route_ready;
-  assign feed_idle = (feed_count_q == '0) && (inflight_q == '0);
+  assign feed_idle = (feed_count_q == '0) && (handoff_count == '0) && (inflight_q == '0);
 
   vhq_qtab_fifo #(
       .DEPTH(FEED_DEPTH),
-      .WIDTH($bits(sub_head_t))
+      .WIDTH($bits(sub_head_t) + 1)
   ) u_feed (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (stamp_out_valid),
-      .push_data(feed_push_head),
+      .push     (stamp_out_valid && !moved),
+      .push_data({feed_reports, feed_push_head}),
       .pop_valid(rebuild_route_valid),
       .pop_ready(rebuild_route_ready),
-      .pop_data (rebuild_route_head),
+      .pop_data ({rebuild_route_reports, rebuild_route_head}),
       .count    (feed_count_q)
   );
 
@@ -663,6 +719,140 @@ module vhq_integ_rebuild
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Refiles
+  // ---------------------------------------------------------------------------
+  // A commit that moves a subscriber asks for its old group to be refiled. A
+  // refile is a rebuild that logs nothing and counts nothing, and a group
+  // whose port stage holds no head is left as it is. Every pass, refile or
+  // rebuild, files each subscriber by the group of its row in the active
+  // bank. A subscriber of another group is handed to the router as an
+  // activation of that group and leaves the old group's count. When it is
+  // the held head, the port stage drops the head and the group's first
+  // answer goes to the port stage as a new activation.
+
+  always_comb begin
+    refile_set = '0;
+    if (reconf_rebuild_refile_valid) begin
+      refile_set[GROUP_INDEX_W'(reconf_rebuild_refile_group)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refile_q <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (refile_set[group]) begin
+          refile_q[group] <= 1'b1;
+        end else if (start && (pick_group == GROUP_INDEX_W'(group))) begin
+          refile_q[group] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_q       <= 1'b0;
+      refile_pass_q <= 1'b0;
+    end else if (start) begin
+      fault_q       <= pending_q[pick_group];
+      refile_pass_q <= refile_q[pick_group];
+    end
+  end
+
+  assign rebuild_reconf_refile_busy = (refile_q != '0) ||
+      ((state_q != REBUILD_IDLE) && refile_pass_q);
+
+  // The port stage's head is dropped only while no decision or reselect of
+  // the group is in flight, so the pass also waits for the port stage.
+  assign owed_settled = route_move_owed_none && !port_rebuild_group_busy;
+
+  assign moved = stamp_out_valid &&
+      (GROUP_INDEX_W'(stamp_out_payload.group) != group_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdraw_q    <= 1'b0;
+      member_sent_q <= 1'b0;
+    end else if (state_q == REBUILD_IDLE) begin
+      withdraw_q    <= 1'b0;
+      member_sent_q <= 1'b0;
+    end else begin
+      if (moved && stamp_out_payload.carried) begin
+        withdraw_q <= 1'b1;
+      end
+      if (stamp_out_valid && !moved) begin
+        member_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // The first member filed after the head was dropped owes the port stage
+  // a group record, which the router counts
+  assign feed_reports = withdraw_q && !member_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_port_withdraw_valid <= 1'b0;
+    end else begin
+      rebuild_port_withdraw_valid <= moved && stamp_out_payload.carried;
+    end
+  end
+
+  assign rebuild_port_withdraw_group = GROUP_W'(group_q);
+  assign rebuild_route_leave = moved;
+
+  // A dropped head leaves the group's last head empty until the port stage
+  // takes another
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_clear_q <= 1'b0;
+    end else if (moved && stamp_out_payload.carried) begin
+      last_clear_q <= 1'b1;
+    end else if (!last_merge_wr || (GROUP_INDEX_W'(merge_route_head.group) == group_q)) begin
+      last_clear_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    handoff_push_head                 = feed_push_head;
+    handoff_push_head.decide.group    = stamp_out_payload.group;
+    handoff_push_head.decide.port     = stamp_out_payload.group[GROUP_W-1-:PORT_W];
+  end
+
+  vhq_qtab_fifo #(
+      .DEPTH(FEED_DEPTH),
+      .WIDTH($bits(sub_head_t))
+  ) u_handoff (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (moved),
+      .push_data(handoff_push_head),
+      .pop_valid(handoff_ready),
+      .pop_ready(handoff_pop),
+      .pop_data (rebuild_handoff_head),
+      .count    (handoff_count)
+  );
+
+  // The subscriber's class backlog is charged to its new group before its
+  // activation leaves, so no change of its new group is counted down first
+  assign rebuild_charge_valid  = handoff_ready && !charged_q;
+  assign rebuild_charge_sub    = rebuild_handoff_head.decide.sub;
+  assign rebuild_charge_group  = rebuild_handoff_head.decide.group;
+  assign rebuild_handoff_valid = handoff_ready && charged_q && !charge_rebuild_busy;
+  assign handoff_pop           = rebuild_handoff_valid && rebuild_handoff_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged_q <= 1'b0;
+    end else if (handoff_pop) begin
+      charged_q <= 1'b0;
+    end else if (rebuild_charge_valid && charge_rebuild_ready) begin
+      charged_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Records
@@ -679,7 +869,7 @@ module vhq_integ_rebuild
       record_valid_q <= 1'b0;
       record_q       <= '0;
     end else begin
-      if ((state_q == REBUILD_CLOSE) && !record_valid_q) begin
+      if ((state_q == REBUILD_CLOSE) && !record_valid_q && !last_clear_q && fault_q) begin
         record_valid_q  <= 1'b1;
         record_q.cause  <= ERR_REBUILD;
         record_q.source <= SRC_INTEG;
@@ -720,7 +910,7 @@ module vhq_integ_rebuild
         enable_q   <= csr_unit_reg.write_data[CTRL_ENABLE];
         watchdog_q <= csr_unit_reg.write_data[CTRL_WATCHDOG];
       end
-      if ((state_q == REBUILD_CLOSE) && !record_valid_q) begin
+      if ((state_q == REBUILD_CLOSE) && !record_valid_q && !last_clear_q && fault_q) begin
         last_group_q    <= group_q;
         last_headless_q <= !carried_q.valid;
         last_seen_q     <= 1'b1;

@@ -60,6 +60,8 @@ module vhq_mode_route
     input  sub_head_t                                move_route_head,
     input  logic                                     move_route_heap,
     input  logic      [    HEAP_W-1:0]               move_route_engine,
+    input  logic                                     move_route_reports = 1'b0,
+    input  logic                                     move_leave = 1'b0,
     // group state
     output logic      [NUM_GROUPS-1:0]               route_heap_mode,
     output logic      [NUM_GROUPS-1:0][  HEAP_W-1:0] route_heap_engine,
@@ -90,6 +92,7 @@ module vhq_mode_route
     logic      drop;
     logic      dest;
     logic      carried;
+    logic      reports;
     sub_head_t head;
   } taken_t;
 
@@ -466,6 +469,7 @@ module vhq_mode_route
       taken_q.drop    <= out_drop;
       taken_q.dest    <= move_busy && (GROUP_INDEX_W'(out_head.decide.group) == moving_group);
       taken_q.carried <= move_carried;
+      taken_q.reports <= use_move && move_route_reports;
       taken_q.head    <= out_head;
     end
   end
@@ -507,8 +511,8 @@ module vhq_mode_route
   assign in_leaves = taken_leaves;
   assign in_reports   = in_served || (in_joins && !taken_q.drop &&
       (dest_here ? (dest_active_q == '0) : (active_q[count_group] == '0)));
-  assign move_reports = taken_valid_q && taken_q.move && in_joins && taken_q.carried &&
-      (dest_active_q == '0);
+  assign move_reports = taken_valid_q && taken_q.move && in_joins &&
+      ((taken_q.carried && (dest_active_q == '0)) || taken_q.reports);
 
   // An engine may send a reselect record unasked when the tier of a group's
   // head changes (a re-head). A reselect record taken while the group owes
@@ -559,6 +563,9 @@ module vhq_mode_route
         if (in_here && (in_joins || in_leaves)) begin
           active_q[group] <= in_joins ? active_q[group] + 1'b1 : active_q[group] - 1'b1;
           full_q[group]   <= full_after(active_q[group], in_joins);
+        end else if (move_leave && (moving_group == GROUP_INDEX_W'(group))) begin
+          active_q[group] <= active_q[group] - 1'b1;
+          full_q[group]   <= full_after(active_q[group], 1'b0);
         end
         if (report_here != out_here) begin
           pending_q[group] <= out_here ? pending_q[group] - 1'b1 : pending_q[group] + 1'b1;

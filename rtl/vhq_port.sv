@@ -83,7 +83,13 @@ module vhq_port
     output logic port_errlog_valid,
     output err_rec_t port_errlog_rec,
     // groups held out of the choice while they are rebuilt
-    input logic [NUM_PORTS*GROUPS_PER_PORT-1:0] integ_port_quarantine = '0
+    input logic [NUM_PORTS*GROUPS_PER_PORT-1:0] integ_port_quarantine = '0,
+    // head dropped by a refile, and whether a group has a record in flight
+    input logic integ_port_withdraw_valid = 1'b0,
+    input logic [GROUP_W-1:0] integ_port_withdraw_group = '0,
+    input logic [GROUP_W-1:0] integ_port_busy_group = '0,
+    output logic port_integ_group_busy,
+    output logic port_integ_group_head
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -212,6 +218,11 @@ module vhq_port
       .group_fit_cls_q       (group_fit_cls_q),
       .group_backlog_mask    (group_backlog_mask),
       .group_quarantine      (integ_port_quarantine),
+      .withdraw_valid        (integ_port_withdraw_valid),
+      .withdraw_group        (integ_port_withdraw_group),
+      .busy_group            (integ_port_busy_group),
+      .busy_group_busy       (port_integ_group_busy),
+      .busy_group_head       (port_integ_group_head),
       .update_start_s0       (update_start_s0),
       .update_group_s0       (head_group),
       .update_kind_s0        (record.kind),

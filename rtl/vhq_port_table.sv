@@ -18,6 +18,12 @@ module vhq_port_table
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0][CLASS_W-1:0] group_fit_cls_q,
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0][CLASSES-1:0] group_backlog_mask,
     input  logic              [NUM_PORTS*GROUPS_PER_PORT-1:0]              group_quarantine,
+    // head of a quarantined group dropped by a refile, and the group's state
+    input  logic                                                           withdraw_valid,
+    input  logic              [                  GROUP_W-1:0]              withdraw_group,
+    input  logic              [                  GROUP_W-1:0]              busy_group,
+    output logic                                                           busy_group_busy,
+    output logic                                                           busy_group_head,
     // record taken by the update pass
     input  logic                                                           update_start_s0,
     input  logic              [                  GROUP_W-1:0]              update_group_s0,
@@ -109,6 +115,12 @@ module vhq_port_table
         group_q[g]      <= '0;
         group_hold_q[g] <= '0;
       end else begin
+        // The refile drops the head only once the group has nothing in flight
+        if (withdraw_valid && (withdraw_group == GROUP_W'(g))) begin
+          group_q[g].head.valid <= 1'b0;
+          group_q[g].backlogged <= 1'b0;
+        end
+
         if (update_write[g]) begin
           unique case (update_kind_s4)
             GROUP_EV_SERVED: begin
@@ -180,7 +192,8 @@ module vhq_port_table
         end
 
         // Results of the trees still in flight predate the write
-        if (update_write[g] || restart_write[g]) begin
+        if (update_write[g] || restart_write[g] ||
+            (withdraw_valid && (withdraw_group == GROUP_W'(g)))) begin
           group_hold_q[g] <= HOLD_W'(HOLD_CYCLES);
         end else if (group_hold_q[g] != '0) begin
           group_hold_q[g] <= group_hold_q[g] - 1'b1;
@@ -198,6 +211,18 @@ module vhq_port_table
       group_shaped_q <= '0;
     end else begin
       group_shaped_q <= (group_shaped_q | shaped_mark) & ~shaped_clear;
+    end
+  end
+
+  always_comb begin
+    busy_group_busy = 1'b0;
+    busy_group_head = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (busy_group == GROUP_W'(g)) begin
+        busy_group_head = group_q[g].backlogged && group_q[g].head.valid;
+        busy_group_busy = group_q[g].locked || group_q[g].reselect_pending ||
+            group_update_pending_q[g];
+      end
     end
   end
 

@@ -45,6 +45,10 @@ module vhq_reconf
     output logic [SUB_W-1:0] reconf_dwrr_subcfg_sub,
     output sub_cfg_t reconf_dwrr_subcfg,
     input logic dwrr_reconf_refile_busy = 1'b0,
+    // groups that held a subscriber the commit moved, to be refiled
+    output logic reconf_rebuild_refile_valid,
+    output logic [GROUP_W-1:0] reconf_rebuild_refile_group,
+    input logic rebuild_reconf_refile_busy = 1'b0,
     // commit
     input logic csr_reconf_commit,
     output logic reconf_csr_commit_busy,
@@ -120,6 +124,8 @@ module vhq_reconf
   logic          [   SUB_ADDR_W-1:0]                                       sub_seq_row;
   logic          [     SUB_BITS-1:0]                                       sub_seq_data;
   logic                                                                    sub_seq_lost;
+  logic          [     SUB_BITS-1:0]                                       sub_seq_old_data;
+  logic                                                                    sub_seq_old_lost;
   logic                                                                    sub_wr_en;
   logic          [   SUB_ADDR_W-1:0]                                       sub_wr_addr;
   logic          [     SUB_BITS-1:0]                                       sub_wr_data;
@@ -229,6 +235,9 @@ module vhq_reconf
       .seq_rd_row          (sub_seq_row),
       .seq_rd_data         (sub_seq_data),
       .seq_rd_uncorrectable(sub_seq_lost),
+      .seq_rd_pair         (seq_state == ST_COPY),
+      .seq_rd_other_data   (sub_seq_old_data),
+      .seq_rd_other_uncorrectable(sub_seq_old_lost),
       .wr_en               (sub_wr_en),
       .wr_bank             (shadow_bank),
       .wr_addr             (sub_wr_addr),
@@ -272,6 +281,9 @@ module vhq_reconf
       .seq_rd_row          (group_seq_row),
       .seq_rd_data         (group_seq_data),
       .seq_rd_uncorrectable(group_seq_lost),
+      .seq_rd_pair         (1'b0),
+      .seq_rd_other_data   (),
+      .seq_rd_other_uncorrectable(),
       .wr_en               (group_wr_en),
       .wr_bank             (shadow_bank),
       .wr_addr             (group_wr_addr),
@@ -524,6 +536,31 @@ module vhq_reconf
   assign group_wr_data = seq_copy_group ? group_seq_data : ind_data_q[GROUP_BITS-1:0];
 
   // ---------------------------------------------------------------------------
+  // Moved subscribers
+  // ---------------------------------------------------------------------------
+  // The copy reads each subscriber row of the old bank beside the new one,
+  // before it overwrites it. A subscriber whose group changed may be filed in
+  // its old group, which is therefore refiled. A lost old row names no group
+  // and asks for nothing.
+
+  sub_cfg_t sub_seq_new_row;
+  sub_cfg_t sub_seq_old_row;
+
+  assign sub_seq_new_row = sub_cfg_t'(sub_seq_data);
+  assign sub_seq_old_row = sub_cfg_t'(sub_seq_old_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reconf_rebuild_refile_valid <= 1'b0;
+      reconf_rebuild_refile_group <= '0;
+    end else begin
+      reconf_rebuild_refile_valid <= seq_copy_sub && !sub_seq_old_lost &&
+          (sub_seq_old_row.group != sub_seq_new_row.group);
+      reconf_rebuild_refile_group <= sub_seq_old_row.group;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Bad rows
   // ---------------------------------------------------------------------------
   // A shadow row whose content cannot be trusted refuses every commit until
@@ -606,6 +643,7 @@ module vhq_reconf
       .init_done                (init_done),
       .csr_reconf_commit        (csr_reconf_commit),
       .dwrr_reconf_refile_busy  (dwrr_reconf_refile_busy),
+      .refile_busy              (reconf_rebuild_refile_valid || rebuild_reconf_refile_busy),
       .port_reconf_bank_busy    (port_reconf_bank_busy),
       .bad_any                  (bad_any),
       .bad_ref                  (bad_ref),

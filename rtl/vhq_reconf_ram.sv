@@ -40,6 +40,10 @@ module vhq_reconf_ram #(
     output logic                       [ADDR_W-1:0] seq_rd_row,
     output logic                       [ WIDTH-1:0] seq_rd_data,
     output logic                                    seq_rd_uncorrectable,
+    // the other bank's row, read beside the sequencer's when asked
+    input  logic                                    seq_rd_pair = 1'b0,
+    output logic                       [ WIDTH-1:0] seq_rd_other_data,
+    output logic                                    seq_rd_other_uncorrectable,
     // write port
     input  logic                                    wr_en,
     input  logic                                    wr_bank,
@@ -63,6 +67,7 @@ module vhq_reconf_ram #(
   logic [BANKS-1:0]             ind_hit;
   logic [BANKS-1:0]             aux_hit;
   logic [BANKS-1:0]             seq_hit;
+  logic [BANKS-1:0]             seq_free;
   logic [BANKS-1:0]             bank_rd_en;
   logic [BANKS-1:0][ADDR_W-1:0] bank_rd_addr;
   logic [BANKS-1:0][ WIDTH-1:0] bank_rd_data;
@@ -80,15 +85,21 @@ module vhq_reconf_ram #(
   assign ind_rd_grant = ind_rd_en && !unit_hit[ind_rd_bank];
   assign aux_rd_grant = aux_rd_en && !unit_hit[aux_rd_bank] &&
       !(ind_rd_grant && (ind_rd_bank == aux_rd_bank));
-  assign seq_rd_grant = seq_rd_en && !unit_hit[seq_rd_bank] &&
-      !(ind_rd_grant && (ind_rd_bank == seq_rd_bank)) &&
-      !(aux_rd_grant && (aux_rd_bank == seq_rd_bank));
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      seq_free[bank] = !unit_hit[bank] && !(ind_rd_grant && (ind_rd_bank == bank[0])) &&
+          !(aux_rd_grant && (aux_rd_bank == bank[0]));
+    end
+  end
+
+  assign seq_rd_grant = seq_rd_en && seq_free[seq_rd_bank] &&
+      (!seq_rd_pair || seq_free[!seq_rd_bank]);
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       ind_hit[bank] = ind_rd_grant && (ind_rd_bank == bank[0]);
       aux_hit[bank] = aux_rd_grant && (aux_rd_bank == bank[0]);
-      seq_hit[bank] = seq_rd_grant && (seq_rd_bank == bank[0]);
+      seq_hit[bank] = seq_rd_grant && ((seq_rd_bank == bank[0]) || seq_rd_pair);
       bank_rd_en[bank] = unit_hit[bank] || ind_hit[bank] || aux_hit[bank] || seq_hit[bank];
       if (unit_hit[bank]) begin
         bank_rd_addr[bank] = unit_rd_addr;
@@ -195,6 +206,8 @@ module vhq_reconf_ram #(
   assign ind_rd_uncorrectable = bank_uncorrectable[ind_bank_q];
   assign seq_rd_data          = bank_rd_data[seq_bank_q];
   assign seq_rd_uncorrectable = bank_uncorrectable[seq_bank_q];
+  assign seq_rd_other_data    = bank_rd_data[!seq_bank_q];
+  assign seq_rd_other_uncorrectable = bank_uncorrectable[!seq_bank_q];
 
   // ---------------------------------------------------------------------------
   // Error report

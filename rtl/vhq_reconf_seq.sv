@@ -18,6 +18,7 @@ module vhq_reconf_seq
     input  logic                             csr_reconf_commit,
     input  logic          [             1:0] port_reconf_bank_busy,
     input  logic                             dwrr_reconf_refile_busy,
+    input  logic                             refile_busy,
     // rows known to be bad before the check
     input  logic                             bad_any,
     input  row_ref_t                         bad_ref,
@@ -154,13 +155,15 @@ module vhq_reconf_seq
         end
       end
       ST_DRAIN: copy_flops = !port_reconf_bank_busy[shadow_bank];
-      ST_COPY:  commit_done = (quiet || copied_q) && !dwrr_reconf_refile_busy;
+      ST_COPY:
+      commit_done = (quiet || copied_q) && !dwrr_reconf_refile_busy && !refile_busy;
       default:  ;
     endcase
   end
 
   // The copy ends once, and the commit then waits for the DWRR engine to
-  // refile the groups whose quanta it changed.
+  // refile the groups whose quanta it changed, and for the groups that held
+  // a moved subscriber to be refiled.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copied_q <= 1'b0;

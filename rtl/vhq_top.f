@@ -46,6 +46,7 @@ rtl/vhq_port_select.sv
 rtl/vhq_port_pace.sv
 rtl/vhq_port_gate.sv
 rtl/vhq_port_backlog.sv
+rtl/vhq_reconf_charge.sv
 rtl/vhq_port_update.sv
 rtl/vhq_port_reselect.sv
 rtl/vhq_port_recent.sv

@@ -138,6 +138,9 @@ module vhq_top
   logic                                                                 csel_dwrr_head_valid;
   logic                                                                 csel_dwrr_head_ready;
   sub_head_t                                                            csel_dwrr_head;
+  logic                                                                 csel_out_head_valid;
+  logic                                                                 csel_out_head_ready;
+  sub_head_t                                                            csel_out_head;
   logic                                                                 route_dwrr_head_valid;
   logic                                                                 route_dwrr_head_ready;
   sub_head_t                                                            route_dwrr_head;
@@ -161,6 +164,16 @@ module vhq_top
   logic                           [    GROUP_W-1:0]                     csel_port_backlog_group;
   logic                           [    CLASS_W-1:0]                     csel_port_backlog_cls;
   logic                                                                 csel_port_backlog_up;
+  logic                                                                 csel_charge_valid;
+  logic                           [    GROUP_W-1:0]                     csel_charge_group;
+  logic                           [    CLASS_W-1:0]                     csel_charge_cls;
+  logic                                                                 csel_charge_up;
+  logic                           [      SUB_W-1:0]                     csel_charge_sub;
+  logic                                                                 rebuild_charge_valid;
+  logic                                                                 charge_rebuild_ready;
+  logic                           [      SUB_W-1:0]                     rebuild_charge_sub;
+  logic                           [    GROUP_W-1:0]                     rebuild_charge_group;
+  logic                                                                 charge_rebuild_busy;
 
   // Configuration
   logic                                                                 active_bank;
@@ -393,13 +406,14 @@ module vhq_top
       .shaper_csel_return_valid(shaper_return_valid && !shaper_return_group),
       .shaper_csel_return_ready(shaper_csel_return_ready),
       .shaper_csel_return      (shaper_return),
-      .csel_dwrr_head_valid    (csel_dwrr_head_valid),
-      .csel_dwrr_head_ready    (csel_dwrr_head_ready),
-      .csel_dwrr_head          (csel_dwrr_head),
-      .csel_port_backlog_valid (csel_port_backlog_valid),
-      .csel_port_backlog_group (csel_port_backlog_group),
-      .csel_port_backlog_cls   (csel_port_backlog_cls),
-      .csel_port_backlog_up    (csel_port_backlog_up),
+      .csel_dwrr_head_valid    (csel_out_head_valid),
+      .csel_dwrr_head_ready    (csel_out_head_ready),
+      .csel_dwrr_head          (csel_out_head),
+      .csel_port_backlog_valid (csel_charge_valid),
+      .csel_port_backlog_group (csel_charge_group),
+      .csel_port_backlog_cls   (csel_charge_cls),
+      .csel_port_backlog_up    (csel_charge_up),
+      .csel_port_backlog_sub   (csel_charge_sub),
       .csr_csel_ind_valid      (csr_csel_ind_valid),
       .csr_csel_ind            (csr_ind),
       .csel_csr_ind_valid      (csel_csr_ind_valid),
@@ -579,6 +593,53 @@ module vhq_top
   logic                         rebuild_busy;
   logic        [   GROUP_W-1:0] rebuild_group;
   logic                         rebuild_divert;
+  logic                         rebuild_merge_divert;
+  logic                         rebuild_route_reports;
+  logic                         rebuild_route_leave;
+  logic                         rebuild_handoff_valid;
+  sub_head_t                    rebuild_handoff_head;
+  logic                         reconf_rebuild_refile_valid;
+  logic        [   GROUP_W-1:0] reconf_rebuild_refile_group;
+  logic                         rebuild_reconf_refile_busy;
+  logic                         port_rebuild_group_busy;
+  logic                         port_rebuild_group_head;
+  logic                         rebuild_port_withdraw_valid;
+  logic        [   GROUP_W-1:0] rebuild_port_withdraw_group;
+
+  // A head dropped by a refile is shown to the location table as a group
+  // record without a head, in a cycle the merge leaves free. The refile's
+  // next record waits for it, so the table never writes the dropped head
+  // back into the old group.
+  logic                 loc_withdraw_q;
+  logic   [GROUP_W-1:0] loc_withdraw_group_q;
+  group_head_t          loc_merge_head;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      loc_withdraw_q       <= 1'b0;
+      loc_withdraw_group_q <= '0;
+    end else if (rebuild_port_withdraw_valid) begin
+      loc_withdraw_q       <= 1'b1;
+      loc_withdraw_group_q <= rebuild_port_withdraw_group;
+    end else if (!merge_route_taken) begin
+      loc_withdraw_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    loc_merge_head = merge_route_head;
+    if (!merge_route_taken) begin
+      loc_merge_head       = '0;
+      loc_merge_head.kind  = GROUP_EV_SERVED;
+      loc_merge_head.group = loc_withdraw_group_q;
+    end
+  end
+
+  // Subscribers that a refile moves to another group join the class
+  // selector's records ahead of them, as activations of their new groups
+  assign csel_dwrr_head_valid = rebuild_handoff_valid || csel_out_head_valid;
+  assign csel_dwrr_head       = rebuild_handoff_valid ? rebuild_handoff_head : csel_out_head;
+  assign csel_out_head_ready  = csel_dwrr_head_ready && !rebuild_handoff_valid;
   logic                         rebuild_heap;
   logic        [    HEAP_W-1:0] rebuild_engine;
   logic                         rebuild_route_valid;
@@ -607,7 +668,7 @@ module vhq_top
 
   assign group_move_busy         = move_busy || rebuild_busy;
   assign group_move_group        = rebuild_busy ? rebuild_group : move_group;
-  assign group_move_divert       = rebuild_busy ? rebuild_divert : move_divert;
+  assign group_move_divert       = rebuild_busy ? rebuild_merge_divert : move_divert;
   assign group_move_carried      = !rebuild_busy && move_carried;
   assign group_move_carried_seen = !rebuild_busy && move_carried_seen;
   assign group_move_done         = !rebuild_busy && move_done;
@@ -615,7 +676,8 @@ module vhq_top
   assign group_move_from_engine  = rebuild_busy ? rebuild_engine : move_from_engine;
   assign group_move_to_heap      = rebuild_busy ? rebuild_heap : move_to_heap;
   assign group_move_to_engine    = rebuild_busy ? rebuild_engine : move_to_engine;
-  assign group_move_route_valid  = rebuild_busy ? rebuild_route_valid : move_route_valid;
+  assign group_move_route_valid  = rebuild_busy ? (rebuild_route_valid && !loc_withdraw_q) :
+      move_route_valid;
   assign group_move_route_head   = rebuild_busy ? rebuild_route_head : move_route_head;
   assign group_move_route_heap   = rebuild_busy ? rebuild_heap : move_route_heap;
   assign group_move_route_engine = rebuild_busy ? rebuild_engine : move_route_engine;
@@ -677,6 +739,8 @@ module vhq_top
       .move_route_head       (group_move_route_head),
       .move_route_heap       (group_move_route_heap),
       .move_route_engine     (group_move_route_engine),
+      .move_route_reports    (rebuild_busy && rebuild_route_reports),
+      .move_leave            (rebuild_busy && rebuild_route_leave),
       .route_heap_mode       (route_heap_mode),
       .route_heap_engine     (route_heap_engine),
       .route_group_quiet     (route_group_quiet),
@@ -845,6 +909,29 @@ module vhq_top
   // Groups held out of the choice while they are rebuilt
   logic [NUM_GROUPS-1:0] rebuild_port_quarantine;
 
+  // Class backlog changes, each charged to the group its subscriber is
+  // counted in, for the port stage and the watchdog
+  vhq_reconf_charge #(
+      .NUM_SUBS(NUM_SUBS)
+  ) u_reconf_charge (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .csel_port_backlog_valid(csel_charge_valid),
+      .csel_port_backlog_group(csel_charge_group),
+      .csel_port_backlog_cls  (csel_charge_cls),
+      .csel_port_backlog_up   (csel_charge_up),
+      .csel_port_backlog_sub  (csel_charge_sub),
+      .rebuild_charge_valid   (rebuild_charge_valid),
+      .charge_rebuild_ready   (charge_rebuild_ready),
+      .rebuild_charge_sub     (rebuild_charge_sub),
+      .rebuild_charge_group   (rebuild_charge_group),
+      .charge_rebuild_busy    (charge_rebuild_busy),
+      .charge_valid           (csel_port_backlog_valid),
+      .charge_group           (csel_port_backlog_group),
+      .charge_cls             (csel_port_backlog_cls),
+      .charge_up              (csel_port_backlog_up)
+  );
+
   // Gate nets, driven by the gate unit below
   logic [NUM_PORTS-1:0] gate_port_gated;
   logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open;
@@ -927,7 +1014,12 @@ module vhq_top
       .port_csr_ind            (port_csr_ind),
       .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
       .port_errlog_rec         (err_rec[int'(SRC_PORT)]),
-      .integ_port_quarantine   (rebuild_port_quarantine)
+      .integ_port_quarantine   (rebuild_port_quarantine),
+      .integ_port_withdraw_valid(rebuild_port_withdraw_valid),
+      .integ_port_withdraw_group(rebuild_port_withdraw_group),
+      .integ_port_busy_group   (rebuild_group),
+      .port_integ_group_busy   (port_rebuild_group_busy),
+      .port_integ_group_head   (port_rebuild_group_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -967,6 +1059,9 @@ module vhq_top
       .reconf_dwrr_subcfg_sub   (reconf_dwrr_subcfg_sub),
       .reconf_dwrr_subcfg       (reconf_dwrr_subcfg),
       .dwrr_reconf_refile_busy  (dwrr_reconf_refile_busy),
+      .reconf_rebuild_refile_valid(reconf_rebuild_refile_valid),
+      .reconf_rebuild_refile_group(reconf_rebuild_refile_group),
+      .rebuild_reconf_refile_busy(rebuild_reconf_refile_busy),
       .csr_reconf_commit        (csr_reconf_commit),
       .reconf_csr_commit_busy   (reconf_bind_commit_busy),
       .reconf_csr_commit_done   (reconf_bind_commit_done),
@@ -1301,11 +1396,11 @@ module vhq_top
   assign decide_shaper_charge.length = port_qtab_decide.length;
   assign decide_shaper_charge.cfg_bank = port_qtab_decide.cfg_bank;
 
-  assign csel_shaper_head.group = csel_dwrr_head.decide.group;
-  assign csel_shaper_head.port = csel_dwrr_head.decide.port;
-  assign csel_shaper_head.sub = csel_dwrr_head.decide.sub;
-  assign csel_shaper_head.length = csel_dwrr_head.head.length;
-  assign csel_shaper_head.cfg_bank = csel_dwrr_head.decide.cfg_bank;
+  assign csel_shaper_head.group = csel_out_head.decide.group;
+  assign csel_shaper_head.port = csel_out_head.decide.port;
+  assign csel_shaper_head.sub = csel_out_head.decide.sub;
+  assign csel_shaper_head.length = csel_out_head.head.length;
+  assign csel_shaper_head.cfg_bank = csel_out_head.decide.cfg_bank;
 
   assign csr_shaper_cfg_write = csr_reconf_ind_valid && csr_ind.write &&
       ((csr_ind.table_id == TBL_SUB_CFG) || (csr_ind.table_id == TBL_GROUP_CFG));
@@ -1330,8 +1425,8 @@ module vhq_top
       .charge(decide_shaper_charge),
       .answer_valid(shaper_answer_valid),
       .answer(shaper_answer),
-      .head_valid          (csel_dwrr_head_valid && csel_dwrr_head_ready &&
-                            csel_dwrr_head.head.valid && !csel_dwrr_head.shaped),
+      .head_valid          (csel_out_head_valid && csel_out_head_ready &&
+                            csel_out_head.head.valid && !csel_out_head.shaped),
       .head(csel_shaper_head),
       .early_answer_valid(shaper_csel_answer_valid),
       .early_answer(shaper_csel_answer),
@@ -1476,8 +1571,8 @@ module vhq_top
       .loc_init_done(loc_init_done),
       .csel_loc_valid(csel_dwrr_head_valid && csel_dwrr_head_ready),
       .csel_loc_head(csel_dwrr_head),
-      .merge_loc_valid(merge_route_taken),
-      .merge_loc_head(merge_route_head),
+      .merge_loc_valid(merge_route_taken || loc_withdraw_q),
+      .merge_loc_head(loc_merge_head),
       .rebuild_busy(rebuild_busy),
       .rebuild_group(rebuild_group),
       .move_busy(move_busy),
@@ -1581,7 +1676,25 @@ module vhq_top
       .dwrr_rebuild_block_used (dwrr_audit_block_used),
       .rebuild_heap_flush      (rebuild_heap_flush),
       .heap_reconf_clearing    (heap_reconf_clearing),
-      .rebuild_loc_scrub       (rebuild_loc_scrub)
+      .rebuild_loc_scrub       (rebuild_loc_scrub),
+      .reconf_rebuild_refile_valid(reconf_rebuild_refile_valid),
+      .reconf_rebuild_refile_group(reconf_rebuild_refile_group),
+      .rebuild_reconf_refile_busy(rebuild_reconf_refile_busy),
+      .port_rebuild_group_busy (port_rebuild_group_busy),
+      .port_rebuild_group_head (port_rebuild_group_head),
+      .rebuild_port_withdraw_valid(rebuild_port_withdraw_valid),
+      .rebuild_port_withdraw_group(rebuild_port_withdraw_group),
+      .rebuild_merge_divert    (rebuild_merge_divert),
+      .rebuild_route_reports   (rebuild_route_reports),
+      .rebuild_route_leave     (rebuild_route_leave),
+      .rebuild_handoff_valid   (rebuild_handoff_valid),
+      .rebuild_handoff_ready   (csel_dwrr_head_ready),
+      .rebuild_handoff_head    (rebuild_handoff_head),
+      .rebuild_charge_valid    (rebuild_charge_valid),
+      .charge_rebuild_ready    (charge_rebuild_ready),
+      .rebuild_charge_sub      (rebuild_charge_sub),
+      .rebuild_charge_group    (rebuild_charge_group),
+      .charge_rebuild_busy     (charge_rebuild_busy)
   );
 
   // Heap engine tables and mode policy

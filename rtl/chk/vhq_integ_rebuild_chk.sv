@@ -22,7 +22,12 @@ module vhq_integ_rebuild_chk
     input sub_head_t                  rebuild_route_head,
     input logic                       rebuild_dwrr_flush_valid,
     input logic                       integ_errlog_valid,
-    input logic                       rebuild_errlog_valid
+    input logic                       rebuild_errlog_valid,
+    input logic                       rebuild_handoff_valid,
+    input logic                       rebuild_handoff_ready,
+    input sub_head_t                  rebuild_handoff_head,
+    input logic                       rebuild_port_withdraw_valid,
+    input logic                       port_rebuild_group_busy
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -59,6 +64,26 @@ module vhq_integ_rebuild_chk
       rebuild_route_head
   ));
 
+  // A moved subscriber is handed to its new group as an activation
+  a_handoff_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_handoff_valid |-> rebuild_busy &&
+        (rebuild_handoff_head.kind == SUB_EV_ACTIVATE) && rebuild_handoff_head.head.valid &&
+        !rebuild_handoff_head.shaped &&
+        (rebuild_handoff_head.decide.group != rebuild_group) &&
+        (rebuild_handoff_head.decide.sub == rebuild_handoff_head.head.sub));
+  a_handoff_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_handoff_valid && !rebuild_handoff_ready |=> rebuild_handoff_valid &&
+        $stable(
+      rebuild_handoff_head
+  ));
+
+  // The port stage's head is dropped only with nothing of the group in flight
+  a_withdraw_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rebuild_port_withdraw_valid |-> rebuild_busy && !port_rebuild_group_busy);
+
   a_flush_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     rebuild_dwrr_flush_valid |=> !rebuild_dwrr_flush_valid);
@@ -69,26 +94,36 @@ module vhq_integ_rebuild_chk
     rebuild_errlog_valid |-> !integ_errlog_valid);
 
   // ---------------------------------------------------------------------------
-  // Each subscriber inserted at most once per rebuild
+  // Each subscriber inserted or handed on at most once per rebuild
   // ---------------------------------------------------------------------------
 
   logic [NUM_SUBS-1:0] inserted_q;
   logic                insert_again;
+  logic                handoff_again;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inserted_q <= '0;
     end else if (!rebuild_busy) begin
       inserted_q <= '0;
-    end else if (rebuild_route_valid && rebuild_route_ready) begin
-      inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)] <= 1'b1;
+    end else begin
+      if (rebuild_route_valid && rebuild_route_ready) begin
+        inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)] <= 1'b1;
+      end
+      if (rebuild_handoff_valid && rebuild_handoff_ready) begin
+        inserted_q[SUB_INDEX_W'(rebuild_handoff_head.decide.sub)] <= 1'b1;
+      end
     end
   end
 
   assign insert_again = rebuild_route_valid && rebuild_route_ready &&
       inserted_q[SUB_INDEX_W'(rebuild_route_head.decide.sub)];
+  assign handoff_again = rebuild_handoff_valid && rebuild_handoff_ready &&
+      inserted_q[SUB_INDEX_W'(rebuild_handoff_head.decide.sub)];
 
   a_insert_once :
   assert property (@(posedge clk) disable iff (!rst_n) !insert_again);
+  a_handoff_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !handoff_again);
 
 endmodule
