@@ -89,6 +89,7 @@ module vhq_integ_rebuild
     output logic [GROUP_W-1:0] rebuild_port_withdraw_group,
     // merge and router counts
     output logic rebuild_merge_divert,
+    output logic rebuild_hold_off,
     output logic rebuild_route_reports,
     output logic rebuild_route_leave,
     // moved subscribers, activated in their new groups through the router
@@ -214,6 +215,7 @@ module vhq_integ_rebuild
   logic                                       fault_q;
   logic                                       refile_pass_q;
   logic                                       withdraw_q;
+  logic                                       withdraw_now;
   logic                                       member_sent_q;
   logic                                       last_clear_q;
   logic                                       owed_settled;
@@ -766,8 +768,12 @@ module vhq_integ_rebuild
       ((state_q != REBUILD_IDLE) && refile_pass_q);
 
   // The port stage's head is dropped only while no decision or reselect of
-  // the group is in flight, so the pass also waits for the port stage.
+  // the group is in flight, so the pass also waits for the port stage. The
+  // router passes the group's records until then, because the record that
+  // ends a decision may still be on its way. It holds them from the cycle
+  // the wait ends.
   assign owed_settled = route_move_owed_none && !port_rebuild_group_busy;
+  assign rebuild_hold_off = (state_q == REBUILD_OWED) && !owed_settled;
 
   assign moved = stamp_out_valid &&
       (GROUP_INDEX_W'(stamp_out_payload.group) != group_q);
@@ -780,7 +786,7 @@ module vhq_integ_rebuild
       withdraw_q    <= 1'b0;
       member_sent_q <= 1'b0;
     end else begin
-      if (moved && stamp_out_payload.carried) begin
+      if (withdraw_now) begin
         withdraw_q <= 1'b1;
       end
       if (stamp_out_valid && !moved) begin
@@ -789,17 +795,16 @@ module vhq_integ_rebuild
     end
   end
 
+  // A refile drops the port stage's head even when it stays in the group,
+  // so the group starts again from the port's V. Kept, the group's old start
+  // would win every choice until it caught up with the port's other groups.
+  assign withdraw_now = stamp_out_valid && stamp_out_payload.carried && (moved || !fault_q);
+
   // The first member filed after the head was dropped owes the port stage
   // a group record, which the router counts
-  assign feed_reports = withdraw_q && !member_sent_q;
+  assign feed_reports = (withdraw_q || withdraw_now) && !member_sent_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_port_withdraw_valid <= 1'b0;
-    end else begin
-      rebuild_port_withdraw_valid <= moved && stamp_out_payload.carried;
-    end
-  end
+  assign rebuild_port_withdraw_valid = withdraw_now;
 
   assign rebuild_port_withdraw_group = GROUP_W'(group_q);
   assign rebuild_route_leave = moved;
@@ -809,7 +814,7 @@ module vhq_integ_rebuild
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_clear_q <= 1'b0;
-    end else if (moved && stamp_out_payload.carried) begin
+    end else if (withdraw_now) begin
       last_clear_q <= 1'b1;
     end else if (!last_merge_wr || (GROUP_INDEX_W'(merge_route_head.group) == group_q)) begin
       last_clear_q <= 1'b0;

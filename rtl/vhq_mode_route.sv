@@ -62,6 +62,7 @@ module vhq_mode_route
     input  logic      [    HEAP_W-1:0]               move_route_engine,
     input  logic                                     move_route_reports = 1'b0,
     input  logic                                     move_leave = 1'b0,
+    input  logic                                     move_hold_off = 1'b0,
     // group state
     output logic      [NUM_GROUPS-1:0]               route_heap_mode,
     output logic      [NUM_GROUPS-1:0][  HEAP_W-1:0] route_heap_engine,
@@ -252,7 +253,7 @@ module vhq_mode_route
       group_full(
       full_q[in_group], in_taken_ahead && taken_joins, in_taken_ahead && taken_leaves
   );
-  assign in_hold = in_moving && ((move_busy && !move_carried_seen) || hold_mine);
+  assign in_hold = in_moving && !move_hold_off && ((move_busy && !move_carried_seen) || hold_mine);
 
   // ---------------------------------------------------------------------------
   // Heap size guard
@@ -467,7 +468,8 @@ module vhq_mode_route
     if (in_taken || move_taken) begin
       taken_q.move    <= use_move;
       taken_q.drop    <= out_drop;
-      taken_q.dest    <= move_busy && (GROUP_INDEX_W'(out_head.decide.group) == moving_group);
+      taken_q.dest    <= move_busy && !move_hold_off &&
+          (GROUP_INDEX_W'(out_head.decide.group) == moving_group);
       taken_q.carried <= move_carried;
       taken_q.reports <= use_move && move_route_reports;
       taken_q.head    <= out_head;

@@ -594,6 +594,7 @@ module vhq_top
   logic        [   GROUP_W-1:0] rebuild_group;
   logic                         rebuild_divert;
   logic                         rebuild_merge_divert;
+  logic                         rebuild_hold_off;
   logic                         rebuild_route_reports;
   logic                         rebuild_route_leave;
   logic                         rebuild_handoff_valid;
@@ -741,6 +742,7 @@ module vhq_top
       .move_route_engine     (group_move_route_engine),
       .move_route_reports    (rebuild_busy && rebuild_route_reports),
       .move_leave            (rebuild_busy && rebuild_route_leave),
+      .move_hold_off         (rebuild_hold_off),
       .route_heap_mode       (route_heap_mode),
       .route_heap_engine     (route_heap_engine),
       .route_group_quiet     (route_group_quiet),
@@ -1685,6 +1687,7 @@ module vhq_top
       .rebuild_port_withdraw_valid(rebuild_port_withdraw_valid),
       .rebuild_port_withdraw_group(rebuild_port_withdraw_group),
       .rebuild_merge_divert    (rebuild_merge_divert),
+      .rebuild_hold_off        (rebuild_hold_off),
       .rebuild_route_reports   (rebuild_route_reports),
       .rebuild_route_leave     (rebuild_route_leave),
       .rebuild_handoff_valid   (rebuild_handoff_valid),
