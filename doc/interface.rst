@@ -473,6 +473,14 @@ commits it, and sets ``SCHED_ENABLE``. Enqueues are taken from ``INIT_DONE``
 on, whatever the configuration, and their frames are scheduled with the
 configuration that is active when ``SCHED_ENABLE`` rises.
 
+A subscriber is filed in a group from its first frame on, with the
+configuration active at that time, and a commit that gives a backlogged
+subscriber another group moves it there before the commit's done bit
+rises (reconfiguration datasheet, Section 2). From the done bit on, every
+decision for the subscriber names its new group and that group's port. A
+decision made before the done bit ends on the port of the group that made
+it. This holds in every order of enqueues, commits and ``SCHED_ENABLE``.
+
 6 Ordering where requests meet
 ==============================
 

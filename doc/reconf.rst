@@ -485,3 +485,119 @@ architecture plans.
   so unfiled subscribers of such a group, if it has any, stay unfiled.
 * The scan reads every row of the subscriber table, 256 cycles for 2,048
   subscribers, because the mirror is not indexed by group.
+
+==================================
+2 Subscribers moved by a commit
+==================================
+
+2.1 Design
+==========
+
+A subscriber is filed in the group that the active bank gives it when its
+first frame is announced, whether ``SCHED_ENABLE`` is high or low, and it
+stays in that group's structure while it is backlogged. A commit that
+changes the group of a backlogged subscriber therefore has it refiled.
+
+In step 3 of the commit, the copy reads each subscriber row of the old
+bank beside the row of the new active bank, before the copy overwrites it.
+A row whose group changed asks the rebuild sequencer to refile the old
+group (``reconf_rebuild_refile_valid`` with the old group). The sequencer
+keeps one pending bit per group, so a group is refiled once however many
+of its subscribers moved. It flushes the group's structure, hands every
+subscriber whose row names another group to the router as an activation of
+that group, and files the rest back (integrity datasheet, Section 1.9). A
+row that the old bank cannot supply asks for nothing.
+
+The commit's done bit is held while a refile is pending or runs, so every
+decision made after it names the port of the subscriber's new group. A
+decision made before the commit's done completes in the group that made it.
+A refile takes about 2 cycles per mirror row after the group's flush (512
+cycles at full size). A heap group's flush takes about ``NUM_SUBS`` cycles,
+and a DWRR group's flush waits for the owner walk of the DWRR engine's
+previous flush, one block a cycle (integrity datasheet, Section 1.9), so a
+commit that moves subscribers out of several groups takes thousands of
+cycles. A group whose port stage holds no head is refiled in a few
+cycles.
+
+2.2 Class backlog charge
+========================
+
+The port stage and the watchdog count, per group and class, the subscribers
+that have announced a frame of the class. The class selector reports each
+change with the subscriber's group at the time, which is the new group
+after a commit for an activation and the filing group for a service.
+``vhq_reconf_charge`` sits between the class selector and both counters and
+keeps, for every subscriber, the classes it has announced and the one group
+they are all counted in, which is the group of its first announced class.
+Every change is charged to that group, so a count is never taken down in a
+group that did not count it up.
+
+The table below lists what each change does to the subscriber's entry.
+
+===================================  =========================================
+Change                               Entry and count
+===================================  =========================================
+Class announced, none before         group set to the record's group, counted
+                                     there
+Class announced, others already      counted in the entry's group
+Class withdrawn, announced           counted down in the entry's group
+Class withdrawn, not announced       counted down in the record's group
+Subscriber handed to another group   every announced class counted up in the
+                                     new group and down in the old one, and
+                                     the entry's group set to the new group
+===================================  =========================================
+
+The entries are held in a RAM of ``NUM_SUBS`` rows of 16 bits behind the
+RAM wrapper, read when the change arrives and written one cycle later. The
+two entries written last stand for the RAM's answer. A hand-off is read in a
+cycle without a change, and its counts are sent in the cycles that the class
+selector leaves free, one class up and then down at a time. The rebuild
+sequencer releases the moved subscriber's activation only once they are
+all sent, so no change of the new group is counted down before the count
+it takes down was counted up. The counts reach the port stage and the
+watchdog one cycle later than the class selector sends them.
+
+2.3 Results at the top level
+============================
+
+The tests below move backlogged subscribers between ports by commits. The
+reference model fails any command whose port is not that of the
+subscriber's group in the active configuration, and every frame must be
+commanded once. Each was run by ``make run-<test>.1`` on this build, with
+the results below.
+
+==================================  ======  ===============================================
+Test                                Result  Figure
+==================================  ======  ===============================================
+``top_enable_after_enqueue``        pass    six commands, on ports 1, 2 and 3 as configured
+``top_commit_group_move``           pass    22 commands of the moved subscriber after the
+                                            commit, all on its new port
+``top_enable_order_commit_first``   pass    86 commands checked, none on a wrong port
+``top_enable_order_toggle``         pass    465 commands after the second enable, none on
+                                            a wrong port
+``top_enable_order_interleaved``    pass    788 commands checked, none on a wrong port,
+                                            740 frames stored during the commit
+``top_commit_move_traffic``         pass    five moves, no command on an old port after
+                                            the commit's done. Longest gaps of the
+                                            untouched groups 374, 416, 212, 214, 206 and
+                                            86 cycles against limits of 680, 500, 516,
+                                            544, 532 and 236
+==================================  ======  ===============================================
+
+2.4 Limits
+==========
+
+* An activation that a full heap left unfiled (section 1.6) is not in its
+  group's structure, so a refile does not see it. It is filed by the
+  group's move to DWRR, in its old group.
+* A moved subscriber that is deferred or on the timing wheel when its old
+  group is refiled joins its new group by its own restore or return, and
+  its announced classes stay counted in the old group until they are
+  served. Until then the old group's class mask can ask for a reselect that
+  finds nothing, and the new group's mask can miss one.
+* The charge table is corrected on every read but not scrubbed in the
+  background, so a row that is never read keeps a single-bit error until
+  it is next written.
+* A refile quarantines the old group like a rebuild, so the group's other
+  subscribers wait for the refile (about 512 cycles at full size, more for
+  a heap group's flush).
