@@ -412,14 +412,11 @@ migration runs and the router's hold buffer is empty. Its steps are listed
 below.
 
 1. The group is quarantined: the port stage leaves it out of its choice and
-   goes on with its other groups.
+   goes on with its other groups. The router holds the group's new records
+   in its hold buffer.
 2. The sequencer waits until the port stage has taken every record that the
-   engine owes the group and has no decision, reselect or record of the
-   group in flight. The group's records still pass meanwhile, because the
-   record that ends a decision may be on its way. From then on the router
-   holds the group's new records in its hold buffer, and the sequencer reads
-   the head that the port stage holds from a table of the last head taken
-   per group.
+   engine owes the group, and reads the head that the port stage holds from
+   a table of the last head taken per group.
 3. The structure is flushed. The DWRR engine clears the group row and gives
    every block that the group owns back to the free list, including blocks
    cut off by a broken link. A heap engine runs its binding sweep, which
@@ -453,30 +450,38 @@ subscribers that the structure held before the fault (Section 1.10). A group
 whose port stage holds no head had no subscriber in its structure, and is
 flushed without a scan (``REBUILD_LAST.HEADLESS``).
 
-A group is also refiled when a commit moves one of its subscribers to
-another group (reconfiguration datasheet, Section 2). A refile runs the same
-steps as a rebuild and takes its turn with the rebuilds, lowest group first.
-It runs whatever ``REBUILD_CTRL`` holds, logs no record, raises no
-interrupt, is not counted in ``REBUILD_COUNT`` and leaves the
-``REBUILD_LAST``, ``REBUILD_CYCLES`` and ``REBUILD_CHILDREN`` registers as
-they were. A refile of a group whose port
-stage holds no head ends after step 2, because the group's structure is
-empty. A refile asked for while the same group is refiled runs again after
-it.
+A group is also refiled when a commit moves one of its subscribers to another
+group (reconfiguration datasheet, Section 2). A refile runs the same steps as
+a rebuild and takes its turn with the rebuilds, lowest group first, with the
+differences below. In step 2 it also waits until the port stage has no
+decision, reselect or record of the group in flight, and the router passes the
+group's records until then, because the record that ends a decision may be on
+its way. It holds them from the cycle the wait ends. In step 4 the port stage
+drops its head, whether or not that subscriber stays in the group, and the
+first subscriber filed, which is the held head when it stays, reaches the port
+stage as the group's activation. The group therefore starts again from the
+port's virtual time, and does not take every choice of its port on its old
+start until it has caught up with the port's other groups. It runs whatever
+``REBUILD_CTRL`` holds, logs no record, raises no interrupt, is not counted in
+``REBUILD_COUNT`` and leaves the ``REBUILD_LAST``, ``REBUILD_CYCLES`` and
+``REBUILD_CHILDREN`` registers as they were. A refile of a group whose port
+stage holds no head ends after step 2, because the group's structure is empty.
+A refile asked for while the same group is refiled runs again after it.
 
 In every pass, rebuild or refile, a subscriber is filed by the group of its
-row in the active bank. One whose row names another group is not filed
-back. It leaves the old group's active count in the router, its class
-backlog is charged to its new group (Section 2 of the reconfiguration
-datasheet), and it is then sent to the router as an activation of its new
-group, ahead of the class selector's records. It therefore joins the new
-group's engine, mode and port like any activation. When it is the head that
-the port stage holds, the port stage drops that head, the last-head table
-is cleared, the location table is shown a record of the old group without
-a head, and the first subscriber filed back into the old group, if any,
-reaches the port stage as the group's activation instead of being dropped
-at the merge. Step 2 makes sure that no decision of the old group is in
-flight when the head is dropped, so no queue is served twice.
+row in the active bank. One whose row names another group is not filed back.
+It leaves the old group's active count in the router, its class backlog is
+charged to its new group (Section 2 of the reconfiguration datasheet), and it
+is then sent to the router as an activation of its new group, ahead of the
+class selector's records. It therefore joins the new group's engine, mode and
+port like any activation. When a refile drops the port stage's head, the last-
+head table is cleared and the location table is shown a record of the old
+group without a head, and the first subscriber filed back, if any, reaches the
+port stage as the group's activation instead of being dropped at the merge.
+Step 2 makes sure that no decision of the old group is in flight when the head
+is dropped, so no queue is served twice. A rebuild keeps the held head in the
+group even when its row names another group, because a decision may still be
+in flight for it, and asks for a refile of the group, which moves it.
 
 The DWRR flush waits until the group has no operation in the pipeline and
 the parking slots are empty, holds the group for one cycle and writes its

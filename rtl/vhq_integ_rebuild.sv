@@ -220,6 +220,7 @@ module vhq_integ_rebuild
   logic                                       last_clear_q;
   logic                                       owed_settled;
   logic                                       moved;
+  logic                                       carried_elsewhere;
   logic           [               FEED_W-1:0] handoff_count;
   logic                                       handoff_ready;
   logic                                       handoff_pop;
@@ -738,6 +739,9 @@ module vhq_integ_rebuild
     if (reconf_rebuild_refile_valid) begin
       refile_set[GROUP_INDEX_W'(reconf_rebuild_refile_group)] = 1'b1;
     end
+    if (carried_elsewhere) begin
+      refile_set[group_q] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -767,15 +771,20 @@ module vhq_integ_rebuild
   assign rebuild_reconf_refile_busy = (refile_q != '0) ||
       ((state_q != REBUILD_IDLE) && refile_pass_q);
 
-  // The port stage's head is dropped only while no decision or reselect of
-  // the group is in flight, so the pass also waits for the port stage. The
-  // router passes the group's records until then, because the record that
-  // ends a decision may still be on its way. It holds them from the cycle
-  // the wait ends.
-  assign owed_settled = route_move_owed_none && !port_rebuild_group_busy;
-  assign rebuild_hold_off = (state_q == REBUILD_OWED) && !owed_settled;
+  // A refile drops the port stage's head only while no decision or
+  // reselect of the group is in flight, so it also waits for the port
+  // stage. The router passes the group's records until then, because the
+  // record that ends a decision may still be on its way, and holds them
+  // from the cycle the wait ends. A rebuild holds them from its start, so
+  // that a decision in flight finds its head in the rebuilt structure, and
+  // keeps a held head of another group, which a refile then moves.
+  assign owed_settled = route_move_owed_none && (fault_q || !port_rebuild_group_busy);
+  assign rebuild_hold_off = (state_q == REBUILD_OWED) && !fault_q && !owed_settled;
 
-  assign moved = stamp_out_valid &&
+  assign carried_elsewhere = stamp_out_valid && stamp_out_payload.carried && fault_q &&
+      (GROUP_INDEX_W'(stamp_out_payload.group) != group_q);
+
+  assign moved = stamp_out_valid && !carried_elsewhere &&
       (GROUP_INDEX_W'(stamp_out_payload.group) != group_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -798,7 +807,7 @@ module vhq_integ_rebuild
   // A refile drops the port stage's head even when it stays in the group,
   // so the group starts again from the port's V. Kept, the group's old start
   // would win every choice until it caught up with the port's other groups.
-  assign withdraw_now = stamp_out_valid && stamp_out_payload.carried && (moved || !fault_q);
+  assign withdraw_now = stamp_out_valid && stamp_out_payload.carried && !fault_q;
 
   // The first member filed after the head was dropped owes the port stage
   // a group record, which the router counts
