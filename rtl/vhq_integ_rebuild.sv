@@ -727,12 +727,12 @@ module vhq_integ_rebuild
   // ---------------------------------------------------------------------------
   // A commit that moves a subscriber asks for its old group to be refiled. A
   // refile is a rebuild that logs nothing and counts nothing, and a group
-  // whose port stage holds no head is left as it is. Every pass, refile or
-  // rebuild, files each subscriber by the group of its row in the active
-  // bank. A subscriber of another group is handed to the router as an
-  // activation of that group and leaves the old group's count. When it is
-  // the held head, the port stage drops the head and the group's first
-  // answer goes to the port stage as a new activation.
+  // whose port stage holds no head is left as it is. Every pass files each
+  // subscriber by the group of its row in the active bank. A subscriber of
+  // another group leaves the old group's count and is handed to the router
+  // as an activation of that group. A refile also has the port stage drop
+  // its head, and the group's first answer goes to the port stage as a new
+  // activation.
 
   always_comb begin
     refile_set = '0;
