@@ -161,6 +161,8 @@ module vhq_reconf
   logic                                                                    group_aux_grant;
   logic                                                                    group_aux_valid;
   logic          [   GROUP_BITS-1:0]                                       group_aux_data;
+  logic          [   GROUP_BITS-1:0]                                       group_seq_other_data;
+  logic                                                                    group_seq_other_lost;
 
   // flop tables
   logic          [              1:0][CLASS_PROFILES-1:0][PROFILE_BITS-1:0] profile_data;
@@ -282,8 +284,8 @@ module vhq_reconf
       .seq_rd_data         (group_seq_data),
       .seq_rd_uncorrectable(group_seq_lost),
       .seq_rd_pair         (1'b0),
-      .seq_rd_other_data   (),
-      .seq_rd_other_uncorrectable(),
+      .seq_rd_other_data   (group_seq_other_data),
+      .seq_rd_other_uncorrectable(group_seq_other_lost),
       .wr_en               (group_wr_en),
       .wr_bank             (shadow_bank),
       .wr_addr             (group_wr_addr),
@@ -300,9 +302,10 @@ module vhq_reconf
   assign unused_address_bits = ^{csel_reconf_subcfg_sub, port_reconf_grpcfg_group,
                                  move_reconf_subcfg_sub};
 
-  // The group table has no migration reader
+  // The group table has no migration reader and no paired read
   logic unused_group_aux;
-  assign unused_group_aux   = ^{group_aux_grant, group_aux_valid, group_aux_data};
+  assign unused_group_aux   = ^{group_aux_grant, group_aux_valid, group_aux_data,
+                                group_seq_other_data, group_seq_other_lost};
 
   assign reconf_csel_subcfg = sub_cfg_t'(sub_unit_data);
   assign reconf_port_grpcfg = group_cfg_t'(group_unit_data);
@@ -548,6 +551,10 @@ module vhq_reconf
 
   assign sub_seq_new_row = sub_cfg_t'(sub_seq_data);
   assign sub_seq_old_row = sub_cfg_t'(sub_seq_old_data);
+
+  // Only the group fields are compared
+  logic unused_seq_rows;
+  assign unused_seq_rows = ^{sub_seq_new_row, sub_seq_old_row};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -636,6 +636,10 @@ module vhq_top
     end
   end
 
+  // The merge follows the rebuild's own divert, which ends early in a refile
+  logic unused_rebuild_divert;
+  assign unused_rebuild_divert = rebuild_divert;
+
   // Subscribers that a refile moves to another group join the class
   // selector's records ahead of them, as activations of their new groups
   assign csel_dwrr_head_valid = rebuild_handoff_valid || csel_out_head_valid;
