@@ -432,7 +432,8 @@ below.
    group in quarantine.
 5. The mirror is read one row of eight subscribers at a time. Every other
    subscriber that it shows in the group is activated, one a cycle at most,
-   with its subscriber row of the active bank.
+   with its subscriber row of the active bank. A subscriber whose row names
+   another group is handed to that group instead (below).
 6. When the wait of step 2 ran out, the group's last served or reselect
    record is sent to the engine again, now that the structure holds the head
    it names. Its answer goes to the port stage, which releases the group,
@@ -464,6 +465,41 @@ stage has taken no answer of its kind for the group since (one flag per
 group). An uncorrectable row skips the record and is logged (RAM 8). The
 RAM is scrubbed in the background, and the location table logs its
 findings.
+
+A group is also refiled when a commit moves one of its subscribers to another
+group (reconfiguration datasheet, Section 2). A refile runs the same steps as
+a rebuild and takes its turn with the rebuilds, lowest group first, with the
+differences below. In step 2 it also waits until the port stage has no
+decision, reselect or record of the group in flight, and the router passes the
+group's records until then, because the record that ends a decision may be on
+its way. It holds them from the cycle the wait ends. In step 4 the port stage
+drops its head, whether or not that subscriber stays in the group, and the
+first subscriber filed, which is the held head when it stays, reaches the port
+stage as the group's activation. The group therefore starts again from the
+port's virtual time, and does not take every choice of its port on its old
+start until it has caught up with the port's other groups. It runs whatever
+``REBUILD_CTRL`` holds, logs no record, raises no interrupt, is not counted in
+``REBUILD_COUNT`` and leaves the ``REBUILD_LAST``, ``REBUILD_CYCLES`` and
+``REBUILD_CHILDREN`` registers as they were. A refile of a group whose port
+stage holds no head ends after step 2, because the group's structure is empty.
+A refile asked for while the same group is refiled runs again after it. A
+refile whose wait for owed records runs out goes on as a rebuild (step 6),
+because a record that was never answered shows a damaged structure.
+
+In every pass, rebuild or refile, a subscriber is filed by the group of its
+row in the active bank. One whose row names another group is not filed back.
+It leaves the old group's active count in the router, its class backlog is
+charged to its new group (Section 2 of the reconfiguration datasheet), and it
+is then sent to the router as an activation of its new group, ahead of the
+class selector's records. It therefore joins the new group's engine, mode and
+port like any activation. When a refile drops the port stage's head, the last-
+head table is cleared and the location table is shown a record of the old
+group without a head, and the first subscriber filed back, if any, reaches the
+port stage as the group's activation instead of being dropped at the merge.
+Step 2 makes sure that no decision of the old group is in flight when the head
+is dropped, so no queue is served twice. A rebuild keeps the held head in the
+group even when its row names another group, because a decision may still be
+in flight for it, and asks for a refile of the group, which moves it.
 
 The DWRR flush waits until the group has no operation in the pipeline and
 the parking slots are empty, holds the group for one cycle and writes its

@@ -81,7 +81,31 @@ module vhq_integ_rebuild
     input logic [NUM_HEAPS-1:0] heap_reconf_clearing,
     // background scrub of the last-head and last-record RAMs
     output vhq_ram_pkg::scrub_report_t rebuild_loc_scrub,
-    output vhq_ram_pkg::scrub_report_t rebuild_loc_owed_scrub
+    output vhq_ram_pkg::scrub_report_t rebuild_loc_owed_scrub,
+    // refiles of groups that held a subscriber a commit moved
+    input logic reconf_rebuild_refile_valid,
+    input logic [GROUP_W-1:0] reconf_rebuild_refile_group,
+    output logic rebuild_reconf_refile_busy,
+    // port stage entry of the group, and its head withdrawn
+    input logic port_rebuild_group_busy,
+    input logic port_rebuild_group_head,
+    output logic rebuild_port_withdraw_valid,
+    output logic [GROUP_W-1:0] rebuild_port_withdraw_group,
+    // merge and router counts
+    output logic rebuild_merge_divert,
+    output logic rebuild_hold_off,
+    output logic rebuild_route_reports,
+    output logic rebuild_route_leave,
+    // moved subscribers, activated in their new groups through the router
+    output logic rebuild_handoff_valid,
+    input logic rebuild_handoff_ready,
+    output sub_head_t rebuild_handoff_head,
+    // class backlog of a moved subscriber, charged to its new group first
+    output logic rebuild_charge_valid,
+    input logic charge_rebuild_ready,
+    output logic [SUB_W-1:0] rebuild_charge_sub,
+    output logic [GROUP_W-1:0] rebuild_charge_group,
+    input logic charge_rebuild_busy
 );
 
   localparam logic [3:0] DWRR_RAM_LINK = 4'd4;
@@ -109,6 +133,8 @@ module vhq_integ_rebuild
   } rebuild_state_e;
 
   typedef struct packed {
+    logic                 carried;
+    logic [GROUP_W-1:0]   group;
     head_t                head;
     logic [RECIP_W-1:0]   recip_weight;
     logic [QUANTUM_W-1:0] quantum;
@@ -150,6 +176,7 @@ module vhq_integ_rebuild
 
   // last head taken by the port stage
   logic                                       last_wr_en;
+  logic                                       last_merge_wr;
   logic                                       last_rd_en;
   head_t                                      last_rd_head;
   logic                                       last_rd_corrected;
@@ -172,6 +199,8 @@ module vhq_integ_rebuild
 
   // candidate, subscriber row read, stamp and feed queue
   logic                                       candidate_valid_q;
+  logic                                       candidate_carried_q;
+  logic                                       read_carried_q;
   head_t                                      candidate_q;
   logic                                       candidate_read;
   logic                                       read_wait_q;
@@ -187,7 +216,27 @@ module vhq_integ_rebuild
   logic                                       feed_pop;
   logic                                       feed_valid;
   sub_head_t                                  feed_head;
+  logic                                       feed_head_reports;
   logic                                       feed_idle;
+
+  // refiles and moved subscribers
+  logic           [           NUM_GROUPS-1:0] refile_q;
+  logic           [           NUM_GROUPS-1:0] refile_set;
+  logic                                       fault_q;
+  logic                                       refile_pass_q;
+  logic                                       withdraw_q;
+  logic                                       withdraw_now;
+  logic                                       member_sent_q;
+  logic                                       last_clear_q;
+  logic                                       owed_settled;
+  logic                                       moved;
+  logic                                       carried_elsewhere;
+  logic           [               FEED_W-1:0] handoff_count;
+  logic                                       handoff_ready;
+  logic                                       handoff_pop;
+  logic                                       charged_q;
+  sub_head_t                                  handoff_push_head;
+  logic                                       feed_reports;
 
   // records
   logic                                       record_valid_q;
@@ -199,6 +248,7 @@ module vhq_integ_rebuild
   // lost record
   logic                                       owed_lost_q;
   logic           [          OWED_WAIT_W-1:0] owed_wait_q;
+  logic                                       owed_timeout;
   logic                                       owed_wr_en;
   sub_head_t                                  owed_rd_head;
   logic                                       owed_rd_corrected;
@@ -213,8 +263,9 @@ module vhq_integ_rebuild
   logic                                       engine_clearing;
   logic                                       unused_inputs;
   assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
-                           owed_rd_corrected, merge_move_head.head, merge_route_head.cfg_bank, reconf_rebuild_subcfg.group,
-                           reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile};
+                           owed_rd_corrected, merge_move_head.head, merge_route_head.cfg_bank,
+                           reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile,
+                           reconf_rebuild_refile_group};
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -284,7 +335,7 @@ module vhq_integ_rebuild
     pick_valid = 1'b0;
     pick_group = '0;
     for (int group = NUM_GROUPS - 1; group >= 0; group--) begin
-      if (pending_q[group]) begin
+      if (pending_q[group] || refile_q[group]) begin
         pick_valid = 1'b1;
         pick_group = GROUP_INDEX_W'(group);
       end
@@ -317,8 +368,9 @@ module vhq_integ_rebuild
   // The port stage keeps its head when a reselect answer carries none, so
   // such a record leaves the row as it was.
 
-  assign last_wr_en = merge_route_taken &&
+  assign last_merge_wr = merge_route_taken &&
       !((merge_route_head.kind == GROUP_EV_RESELECT) && !merge_route_head.head.valid);
+  assign last_wr_en = last_merge_wr || last_clear_q;
   assign last_rd_en = state_q == REBUILD_LOOKUP;
 
   vhq_ram_1r1w #(
@@ -334,8 +386,8 @@ module vhq_integ_rebuild
       .rd_corrected    (last_rd_corrected),
       .rd_uncorrectable(last_rd_lost),
       .wr_en           (last_wr_en),
-      .wr_addr         (GROUP_INDEX_W'(merge_route_head.group)),
-      .wr_data         (merge_route_head.head),
+      .wr_addr         (last_merge_wr ? GROUP_INDEX_W'(merge_route_head.group) : group_q),
+      .wr_data         (last_merge_wr ? merge_route_head.head : '0),
       .init_done       (last_init_done),
       .scrub_report    (rebuild_loc_scrub)
   );
@@ -390,7 +442,7 @@ module vhq_integ_rebuild
           end
         end
         REBUILD_OWED: begin
-          if (route_move_owed_none || (owed_wait_q == OWED_WAIT_W'(OWED_TIMEOUT))) begin
+          if (owed_settled || owed_timeout) begin
             state_q <= REBUILD_LOOKUP;
           end
         end
@@ -398,9 +450,11 @@ module vhq_integ_rebuild
           state_q <= REBUILD_HEAD;
         end
         REBUILD_HEAD: begin
-          carried_q       <= last_rd_head;
-          carried_q.valid <= last_rd_head.valid && !last_rd_lost;
-          state_q         <= REBUILD_FLUSH;
+          carried_q <= last_rd_head;
+          carried_q.valid <= last_rd_head.valid && !last_rd_lost &&
+              (fault_q || port_rebuild_group_head);
+          state_q         <= (fault_q || (last_rd_head.valid && !last_rd_lost &&
+                                          port_rebuild_group_head)) ? REBUILD_FLUSH : REBUILD_CLOSE;
         end
         REBUILD_FLUSH: begin
           if (!heap_q || engine_clearing) begin
@@ -414,7 +468,7 @@ module vhq_integ_rebuild
         end
         REBUILD_INSERT: begin
           if (scan_done && !candidate_valid_q && feed_idle) begin
-            state_q <= carried_q.valid ? REBUILD_ANSWER : REBUILD_CLOSE;
+            state_q <= (carried_q.valid && !withdraw_q) ? REBUILD_ANSWER : REBUILD_CLOSE;
           end
         end
         REBUILD_ANSWER: begin
@@ -428,7 +482,7 @@ module vhq_integ_rebuild
           end
         end
         REBUILD_CLOSE: begin
-          if (!record_valid_q) begin
+          if (!record_valid_q && !last_clear_q) begin
             state_q <= REBUILD_IDLE;
           end
         end
@@ -471,6 +525,7 @@ module vhq_integ_rebuild
   assign rebuild_busy = state_q != REBUILD_IDLE;
   assign rebuild_group = GROUP_W'(group_q);
   assign rebuild_divert = !(state_q inside {REBUILD_IDLE, REBUILD_OWED, REBUILD_REPLAY});
+  assign rebuild_merge_divert = rebuild_divert && !withdraw_q;
   assign rebuild_heap = heap_q;
   assign rebuild_engine = engine_q;
 
@@ -496,8 +551,11 @@ module vhq_integ_rebuild
   // reaches the port stage and settles the router's owed count. The port
   // stage has at most one such record out per group, so the last one taken
   // is the lost one, and it is sent only while no answer of its kind has
-  // reached the port stage since.
+  // reached the port stage since. A refile whose wait runs out goes on as a
+  // rebuild, because a lost record shows a damaged structure.
 
+  // Only cycles with a record owed count, so a refile that waits for the
+  // port stage alone is never taken for a lost record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_wait_q <= '0;
@@ -506,12 +564,14 @@ module vhq_integ_rebuild
       owed_wait_q <= '0;
       owed_lost_q <= 1'b0;
     end else if (state_q == REBUILD_OWED) begin
-      if (owed_wait_q != OWED_WAIT_W'(OWED_TIMEOUT)) begin
+      if (!route_move_owed_none && !owed_timeout) begin
         owed_wait_q <= owed_wait_q + 1'b1;
       end
-      owed_lost_q <= !route_move_owed_none && (owed_wait_q == OWED_WAIT_W'(OWED_TIMEOUT));
+      owed_lost_q <= owed_timeout;
     end
   end
+
+  assign owed_timeout = !route_move_owed_none && (owed_wait_q == OWED_WAIT_W'(OWED_TIMEOUT));
 
   assign owed_wr_en = csel_rebuild_valid && ((csel_rebuild_head.kind == SUB_EV_SERVED) ||
                                              (csel_rebuild_head.kind == SUB_EV_RESELECT));
@@ -655,22 +715,25 @@ module vhq_integ_rebuild
   // A row is asked for only while the feed queue has room for its record.
 
   assign candidate_read = candidate_valid_q && reconf_rebuild_grant &&
-      ((32'(feed_count_q) + 32'(inflight_q)) < FEED_DEPTH);
+      ((32'(feed_count_q) + 32'(handoff_count) + 32'(inflight_q)) < FEED_DEPTH);
   assign rebuild_reconf_rd_en = candidate_valid_q &&
-      ((32'(feed_count_q) + 32'(inflight_q)) < FEED_DEPTH);
+      ((32'(feed_count_q) + 32'(handoff_count) + 32'(inflight_q)) < FEED_DEPTH);
   assign rebuild_reconf_sub = candidate_q.sub;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      candidate_valid_q <= 1'b0;
-      candidate_q       <= '0;
+      candidate_valid_q   <= 1'b0;
+      candidate_q         <= '0;
+      candidate_carried_q <= 1'b0;
     end else begin
       if ((state_q == REBUILD_CLEARING) &&
           (heap_q ? !engine_clearing : dwrr_rebuild_flush_done)) begin
-        candidate_valid_q <= carried_q.valid;
-        candidate_q       <= carried_q;
+        candidate_valid_q   <= carried_q.valid;
+        candidate_q         <= carried_q;
+        candidate_carried_q <= 1'b1;
       end else if (scan_pop) begin
         candidate_valid_q <= 1'b1;
+        candidate_carried_q <= 1'b0;
         candidate_q.valid <= 1'b1;
         candidate_q.sub <= SUB_W'((int'(scan_taken_row_q) * MIRROR_SLOTS) + int'(scan_pick_index));
         candidate_q.cls <= scan_slots_q[scan_pick_index].cls;
@@ -696,7 +759,8 @@ module vhq_integ_rebuild
 
   always_ff @(posedge clk) begin
     if (candidate_read) begin
-      read_head_q <= candidate_q;
+      read_head_q    <= candidate_q;
+      read_carried_q <= candidate_carried_q;
     end
   end
 
@@ -708,6 +772,8 @@ module vhq_integ_rebuild
 
   always_comb begin
     stamp_in_payload               = '0;
+    stamp_in_payload.carried       = read_carried_q;
+    stamp_in_payload.group         = reconf_rebuild_subcfg.group;
     stamp_in_payload.head          = read_head_q;
     stamp_in_payload.recip_weight  = reconf_rebuild_subcfg.recip_weight;
     stamp_in_payload.quantum       = reconf_rebuild_subcfg.quantum;
@@ -755,24 +821,25 @@ module vhq_integ_rebuild
   end
 
   assign feed_pop  = feed_valid && rebuild_route_ready && !replay_offer;
-  assign feed_idle = (feed_count_q == '0) && (inflight_q == '0);
+  assign feed_idle = (feed_count_q == '0) && (handoff_count == '0) && (inflight_q == '0);
 
   vhq_qtab_fifo #(
       .DEPTH(FEED_DEPTH),
-      .WIDTH($bits(sub_head_t))
+      .WIDTH($bits(sub_head_t) + 1)
   ) u_feed (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (stamp_out_valid),
-      .push_data(feed_push_head),
+      .push     (stamp_out_valid && !moved),
+      .push_data({feed_reports, feed_push_head}),
       .pop_valid(feed_valid),
       .pop_ready(rebuild_route_ready && !replay_offer),
-      .pop_data (feed_head),
+      .pop_data ({feed_head_reports, feed_head}),
       .count    (feed_count_q)
   );
 
-  assign rebuild_route_valid = feed_valid || replay_offer;
-  assign rebuild_route_head  = replay_offer ? replay_q : feed_head;
+  assign rebuild_route_valid   = feed_valid || replay_offer;
+  assign rebuild_route_head    = replay_offer ? replay_q : feed_head;
+  assign rebuild_route_reports = !replay_offer && feed_head_reports;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -786,6 +853,153 @@ module vhq_integ_rebuild
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Refiles
+  // ---------------------------------------------------------------------------
+  // A commit that moves a subscriber asks for its old group to be refiled. A
+  // refile is a rebuild that logs nothing and counts nothing, and a group
+  // whose port stage holds no head is left as it is. Every pass files each
+  // subscriber by the group of its row in the active bank. A subscriber of
+  // another group leaves the old group's count and is handed to the router
+  // as an activation of that group. A refile also has the port stage drop
+  // its head, and the group's first answer goes to the port stage as a new
+  // activation.
+
+  always_comb begin
+    refile_set = '0;
+    if (reconf_rebuild_refile_valid) begin
+      refile_set[GROUP_INDEX_W'(reconf_rebuild_refile_group)] = 1'b1;
+    end
+    if (carried_elsewhere) begin
+      refile_set[group_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refile_q <= '0;
+    end else begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (refile_set[group]) begin
+          refile_q[group] <= 1'b1;
+        end else if (start && (pick_group == GROUP_INDEX_W'(group))) begin
+          refile_q[group] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_q       <= 1'b0;
+      refile_pass_q <= 1'b0;
+    end else if (start) begin
+      fault_q       <= pending_q[pick_group];
+      refile_pass_q <= refile_q[pick_group];
+    end else if ((state_q == REBUILD_OWED) && owed_timeout) begin
+      fault_q <= 1'b1;
+    end
+  end
+
+  assign rebuild_reconf_refile_busy = (refile_q != '0) ||
+      ((state_q != REBUILD_IDLE) && refile_pass_q);
+
+  // A refile drops the port stage's head only while no decision or
+  // reselect of the group is in flight, so it also waits for the port
+  // stage. The router passes the group's records until then, because the
+  // record that ends a decision may still be on its way, and holds them
+  // from the cycle the wait ends. A rebuild holds them from its start, so
+  // that a decision in flight finds its head in the rebuilt structure, and
+  // keeps a held head of another group, which a refile then moves.
+  assign owed_settled = route_move_owed_none && (fault_q || !port_rebuild_group_busy);
+  assign rebuild_hold_off = (state_q == REBUILD_OWED) && !fault_q && !owed_settled;
+
+  assign carried_elsewhere = stamp_out_valid && stamp_out_payload.carried && fault_q &&
+      (GROUP_INDEX_W'(stamp_out_payload.group) != group_q);
+
+  assign moved = stamp_out_valid && !carried_elsewhere &&
+      (GROUP_INDEX_W'(stamp_out_payload.group) != group_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdraw_q    <= 1'b0;
+      member_sent_q <= 1'b0;
+    end else if (state_q == REBUILD_IDLE) begin
+      withdraw_q    <= 1'b0;
+      member_sent_q <= 1'b0;
+    end else begin
+      if (withdraw_now) begin
+        withdraw_q <= 1'b1;
+      end
+      if (stamp_out_valid && !moved) begin
+        member_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // A refile drops the port stage's head even when it stays in the group,
+  // so the group starts again from the port's V. Kept, the group's old start
+  // would win every choice until it caught up with the port's other groups.
+  assign withdraw_now = stamp_out_valid && stamp_out_payload.carried && !fault_q;
+
+  // The first member filed after the head was dropped owes the port stage
+  // a group record, which the router counts
+  assign feed_reports = (withdraw_q || withdraw_now) && !member_sent_q;
+
+  assign rebuild_port_withdraw_valid = withdraw_now;
+
+  assign rebuild_port_withdraw_group = GROUP_W'(group_q);
+  assign rebuild_route_leave = moved;
+
+  // A dropped head leaves the group's last head empty until the port stage
+  // takes another
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_clear_q <= 1'b0;
+    end else if (withdraw_now) begin
+      last_clear_q <= 1'b1;
+    end else if (!last_merge_wr || (GROUP_INDEX_W'(merge_route_head.group) == group_q)) begin
+      last_clear_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    handoff_push_head              = feed_push_head;
+    handoff_push_head.decide.group = stamp_out_payload.group;
+    handoff_push_head.decide.port  = stamp_out_payload.group[GROUP_W-1-:PORT_W];
+  end
+
+  vhq_qtab_fifo #(
+      .DEPTH(FEED_DEPTH),
+      .WIDTH($bits(sub_head_t))
+  ) u_handoff (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (moved),
+      .push_data(handoff_push_head),
+      .pop_valid(handoff_ready),
+      .pop_ready(handoff_pop),
+      .pop_data (rebuild_handoff_head),
+      .count    (handoff_count)
+  );
+
+  // The subscriber's class backlog is charged to its new group before its
+  // activation leaves, so no change of its new group is counted down first
+  assign rebuild_charge_valid  = handoff_ready && !charged_q;
+  assign rebuild_charge_sub    = rebuild_handoff_head.decide.sub;
+  assign rebuild_charge_group  = rebuild_handoff_head.decide.group;
+  assign rebuild_handoff_valid = handoff_ready && charged_q && !charge_rebuild_busy;
+  assign handoff_pop           = rebuild_handoff_valid && rebuild_handoff_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged_q <= 1'b0;
+    end else if (handoff_pop) begin
+      charged_q <= 1'b0;
+    end else if (rebuild_charge_valid && charge_rebuild_ready) begin
+      charged_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Records
@@ -803,7 +1017,7 @@ module vhq_integ_rebuild
       record_valid_q <= 1'b0;
       record_q       <= '0;
     end else begin
-      if ((state_q == REBUILD_CLOSE) && !record_valid_q) begin
+      if ((state_q == REBUILD_CLOSE) && !record_valid_q && !last_clear_q && fault_q) begin
         record_valid_q  <= 1'b1;
         record_q.cause  <= ERR_REBUILD;
         record_q.source <= SRC_INTEG;
@@ -845,7 +1059,7 @@ module vhq_integ_rebuild
         enable_q   <= csr_unit_reg.write_data[CTRL_ENABLE];
         watchdog_q <= csr_unit_reg.write_data[CTRL_WATCHDOG];
       end
-      if ((state_q == REBUILD_CLOSE) && !record_valid_q) begin
+      if ((state_q == REBUILD_CLOSE) && !record_valid_q && !last_clear_q && fault_q) begin
         last_group_q    <= group_q;
         last_headless_q <= !carried_q.valid;
         last_seen_q     <= 1'b1;

@@ -117,150 +117,163 @@ module vhq_top
   // Streams between units
   // ---------------------------------------------------------------------------
 
-  logic                                                                 port_csel_serve_valid;
-  logic                                                                 port_csel_serve_ready;
-  decide_t                                                              port_csel_serve;
-  logic                                                                 port_qtab_decide_valid;
-  logic                                                                 port_qtab_decide_ready;
-  decide_t                                                              port_qtab_decide;
-  logic                                                                 port_qtab_decide_armed;
-  logic                                                                 decide_shaper_charge_ready;
-  logic                                                                 qtab_csel_event_valid;
-  logic                                                                 qtab_csel_event_ready;
-  sub_event_t                                                           qtab_csel_event;
-  queue_ahead_t                   [    CLASSES-1:0]                     qtab_csel_ahead;
-  logic                                                                 qtab_csel_look_valid;
-  look_fill_t                                                           qtab_csel_look;
-  logic                                                                 port_csel_reselect_valid;
-  logic                                                                 port_csel_reselect_ready;
-  reselect_t                                                            port_csel_reselect;
-  logic                           [  NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed;
-  logic                                                                 csel_dwrr_head_valid;
-  logic                                                                 csel_dwrr_head_ready;
-  sub_head_t                                                            csel_dwrr_head;
-  logic                                                                 route_dwrr_head_valid;
-  logic                                                                 route_dwrr_head_ready;
-  sub_head_t                                                            route_dwrr_head;
-  logic                                                                 dwrr_port_head_valid;
-  logic                                                                 dwrr_port_head_ready;
-  group_head_t                                                          dwrr_port_head;
-  logic                                                                 shaper_answer_valid;
-  vhq_shaper_pkg::shaper_answer_t                                       shaper_answer;
-  logic                                                                 shaper_csel_answer_valid;
-  vhq_shaper_pkg::shaper_answer_t                                       shaper_csel_answer;
-  logic                                                                 shaper_return_valid;
-  logic                                                                 shaper_return_ready;
-  vhq_shaper_pkg::shaper_return_t                                       shaper_return;
-  logic                                                                 shaper_return_group;
-  logic                                                                 shaper_csel_return_ready;
-  logic                                                                 shaper_port_return_ready;
-  logic                                                                 merge_port_head_valid;
-  logic                                                                 merge_port_head_ready;
-  group_head_t                                                          merge_port_head;
-  logic                                                                 csel_port_backlog_valid;
-  logic                           [    GROUP_W-1:0]                     csel_port_backlog_group;
-  logic                           [    CLASS_W-1:0]                     csel_port_backlog_cls;
-  logic                                                                 csel_port_backlog_up;
+  logic port_csel_serve_valid;
+  logic port_csel_serve_ready;
+  decide_t port_csel_serve;
+  logic port_qtab_decide_valid;
+  logic port_qtab_decide_ready;
+  decide_t port_qtab_decide;
+  logic port_qtab_decide_armed;
+  logic decide_shaper_charge_ready;
+  logic qtab_csel_event_valid;
+  logic qtab_csel_event_ready;
+  sub_event_t qtab_csel_event;
+  queue_ahead_t [CLASSES-1:0] qtab_csel_ahead;
+  logic qtab_csel_look_valid;
+  look_fill_t qtab_csel_look;
+  logic port_csel_reselect_valid;
+  logic port_csel_reselect_ready;
+  reselect_t port_csel_reselect;
+  logic [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed;
+  logic csel_dwrr_head_valid;
+  logic csel_dwrr_head_ready;
+  sub_head_t csel_dwrr_head;
+  logic csel_out_head_valid;
+  logic csel_out_head_ready;
+  sub_head_t csel_out_head;
+  logic route_dwrr_head_valid;
+  logic route_dwrr_head_ready;
+  sub_head_t route_dwrr_head;
+  logic dwrr_port_head_valid;
+  logic dwrr_port_head_ready;
+  group_head_t dwrr_port_head;
+  logic shaper_answer_valid;
+  vhq_shaper_pkg::shaper_answer_t shaper_answer;
+  logic shaper_csel_answer_valid;
+  vhq_shaper_pkg::shaper_answer_t shaper_csel_answer;
+  logic shaper_return_valid;
+  logic shaper_return_ready;
+  vhq_shaper_pkg::shaper_return_t shaper_return;
+  logic shaper_return_group;
+  logic shaper_csel_return_ready;
+  logic shaper_port_return_ready;
+  logic merge_port_head_valid;
+  logic merge_port_head_ready;
+  group_head_t merge_port_head;
+  logic csel_port_backlog_valid;
+  logic [GROUP_W-1:0] csel_port_backlog_group;
+  logic [CLASS_W-1:0] csel_port_backlog_cls;
+  logic csel_port_backlog_up;
+  logic csel_charge_valid;
+  logic [GROUP_W-1:0] csel_charge_group;
+  logic [CLASS_W-1:0] csel_charge_cls;
+  logic csel_charge_up;
+  logic [SUB_W-1:0] csel_charge_sub;
+  logic rebuild_charge_valid;
+  logic charge_rebuild_ready;
+  logic [SUB_W-1:0] rebuild_charge_sub;
+  logic [GROUP_W-1:0] rebuild_charge_group;
+  logic charge_rebuild_busy;
 
   // Configuration
-  logic                                                                 active_bank;
-  logic                                                                 sched_enable;
-  logic                           [      LEN_W-1:0]                     reconcile_length;
-  logic                           [   CYCLES_W-1:0]                     rsp_timeout_cycles;
-  logic                                                                 csel_reconf_subcfg_rd_en;
-  logic                                                                 csel_reconf_subcfg_bank;
-  logic                           [      SUB_W-1:0]                     csel_reconf_subcfg_sub;
-  sub_cfg_t                                                             reconf_csel_subcfg;
-  logic                                                                 port_reconf_grpcfg_rd_en;
-  logic                                                                 port_reconf_grpcfg_bank;
-  logic                           [    GROUP_W-1:0]                     port_reconf_grpcfg_group;
-  group_cfg_t                                                           reconf_port_grpcfg;
-  class_profile_t                 [            1:0][CLASS_PROFILES-1:0] reconf_class_profile;
-  port_cfg_t                      [            1:0][     NUM_PORTS-1:0] reconf_port_cfg;
-  logic                           [            1:0]                     port_reconf_bank_busy;
+  logic active_bank;
+  logic sched_enable;
+  logic [LEN_W-1:0] reconcile_length;
+  logic [CYCLES_W-1:0] rsp_timeout_cycles;
+  logic csel_reconf_subcfg_rd_en;
+  logic csel_reconf_subcfg_bank;
+  logic [SUB_W-1:0] csel_reconf_subcfg_sub;
+  sub_cfg_t reconf_csel_subcfg;
+  logic port_reconf_grpcfg_rd_en;
+  logic port_reconf_grpcfg_bank;
+  logic [GROUP_W-1:0] port_reconf_grpcfg_group;
+  group_cfg_t reconf_port_grpcfg;
+  class_profile_t [1:0][CLASS_PROFILES-1:0] reconf_class_profile;
+  port_cfg_t [1:0][NUM_PORTS-1:0] reconf_port_cfg;
+  logic [1:0] port_reconf_bank_busy;
 
   // Indirect access and errors
-  logic                                                                 csr_ind_valid;
-  ind_req_t                                                             csr_ind;
-  logic                                                                 ind_csr_valid;
-  ind_rsp_t                                                             ind_csr;
-  logic                                                                 csr_qtab_ind_valid;
-  logic                                                                 csr_csel_ind_valid;
-  logic                                                                 csr_dwrr_ind_valid;
-  logic                                                                 csr_port_ind_valid;
-  logic                                                                 csr_reconf_ind_valid;
-  logic                           [  IND_TAG_W-1:0]                     csr_ind_tag;
-  logic                                                                 csr_ind_open;
-  logic                           [  IND_TAG_W-1:0]                     ind_csr_tag;
-  logic                           [ IND_DROP_W-1:0]                     ind_csr_dropped;
-  logic                           [           15:0]                     err_dropped_count;
-  logic                                                                 qtab_csr_ind_valid;
-  logic                                                                 csel_csr_ind_valid;
-  logic                                                                 dwrr_csr_ind_valid;
-  logic                                                                 port_csr_ind_valid;
-  logic                                                                 reconf_csr_ind_valid;
-  ind_rsp_t                                                             qtab_csr_ind;
-  ind_rsp_t                                                             csel_csr_ind;
-  logic                           [                REKEY_COUNT_W-1:0]   csel_csr_rekeys;
-  ind_rsp_t                                                             dwrr_csr_ind;
-  ind_rsp_t                                                             port_csr_ind;
-  ind_rsp_t                                                             reconf_csr_ind;
-  logic                           [ERR_SOURCES-1:0]                     err_valid;
-  err_rec_t                       [ERR_SOURCES-1:0]                     err_rec;
-  logic                                                                 errlog_csr_valid;
-  err_rec_t                                                             errlog_csr_rec;
-  logic                           [      TOD_W-1:0]                     errlog_csr_time;
-  logic                           [           15:0]                     errlog_csr_count;
-  logic                           [           15:0]                     errlog_csr_overflow;
-  logic                                                                 errlog_csr_irq_error;
-  logic                                                                 errlog_csr_irq_overflow;
-  logic                                                                 csr_errlog_pop;
-  logic                                                                 csr_errlog_clear_overflow;
-  logic                                                                 csr_reconf_commit;
-  logic                                                                 reconf_csr_commit_busy;
-  logic                                                                 reconf_csr_commit_done;
-  logic                                                                 reconf_csr_commit_refused;
-  logic                                                                 reconf_bind_commit_busy;
-  logic                                                                 reconf_bind_commit_done;
-  logic                                                                 reconf_bind_cfg_valid;
-  logic                           [    GROUP_W-1:0]                     reconf_bind_cfg_group;
-  group_mode_e                                                          reconf_bind_cfg_mode;
-  logic                           [           15:0]                     bind_refused_count;
+  logic csr_ind_valid;
+  ind_req_t csr_ind;
+  logic ind_csr_valid;
+  ind_rsp_t ind_csr;
+  logic csr_qtab_ind_valid;
+  logic csr_csel_ind_valid;
+  logic csr_dwrr_ind_valid;
+  logic csr_port_ind_valid;
+  logic csr_reconf_ind_valid;
+  logic [IND_TAG_W-1:0] csr_ind_tag;
+  logic csr_ind_open;
+  logic [IND_TAG_W-1:0] ind_csr_tag;
+  logic [IND_DROP_W-1:0] ind_csr_dropped;
+  logic [15:0] err_dropped_count;
+  logic qtab_csr_ind_valid;
+  logic csel_csr_ind_valid;
+  logic dwrr_csr_ind_valid;
+  logic port_csr_ind_valid;
+  logic reconf_csr_ind_valid;
+  ind_rsp_t qtab_csr_ind;
+  ind_rsp_t csel_csr_ind;
+  logic [REKEY_COUNT_W-1:0] csel_csr_rekeys;
+  ind_rsp_t dwrr_csr_ind;
+  ind_rsp_t port_csr_ind;
+  ind_rsp_t reconf_csr_ind;
+  logic [ERR_SOURCES-1:0] err_valid;
+  err_rec_t [ERR_SOURCES-1:0] err_rec;
+  logic errlog_csr_valid;
+  err_rec_t errlog_csr_rec;
+  logic [TOD_W-1:0] errlog_csr_time;
+  logic [15:0] errlog_csr_count;
+  logic [15:0] errlog_csr_overflow;
+  logic errlog_csr_irq_error;
+  logic errlog_csr_irq_overflow;
+  logic csr_errlog_pop;
+  logic csr_errlog_clear_overflow;
+  logic csr_reconf_commit;
+  logic reconf_csr_commit_busy;
+  logic reconf_csr_commit_done;
+  logic reconf_csr_commit_refused;
+  logic reconf_bind_commit_busy;
+  logic reconf_bind_commit_done;
+  logic reconf_bind_cfg_valid;
+  logic [GROUP_W-1:0] reconf_bind_cfg_group;
+  group_mode_e reconf_bind_cfg_mode;
+  logic [15:0] bind_refused_count;
 
   // Unit registers, tables and interrupt causes
-  unit_reg_req_t                                                        csr_unit_reg;
-  unit_reg_rsp_t                                                        unit_csr_reg;
-  logic                           [ IRQ_CAUSES-1:0]                     unit_csr_irq;
-  logic                                                                 csr_shaper_ind_valid;
-  logic                                                                 shaper_csr_ind_valid;
-  ind_rsp_t                                                             shaper_csr_ind;
-  logic                                                                 csr_gate_ind_valid;
-  logic                                                                 gate_csr_ind_valid;
-  ind_rsp_t                                                             gate_csr_ind;
-  logic                                                                 csr_stats_ind_valid;
-  logic                                                                 stats_csr_ind_valid;
-  ind_rsp_t                                                             stats_csr_ind;
-  logic                                                                 csr_integ_ind_valid;
-  logic                                                                 integ_csr_ind_valid;
-  ind_rsp_t                                                             integ_csr_ind;
-  logic                                                                 integ_qtab_scrub_valid;
-  logic                                                                 integ_qtab_scrub_ready;
-  logic                           [      SUB_W-1:0]                     integ_qtab_scrub_row;
-  logic                                                                 csr_mode_ind_valid;
-  logic                                                                 mode_csr_ind_valid;
-  ind_rsp_t                                                             mode_csr_ind;
-  unit_reg_rsp_t                                                        stats_csr_reg;
-  unit_reg_rsp_t                                                        gate_csr_reg;
-  unit_reg_rsp_t                                                        shaper_csr_reg;
-  unit_reg_rsp_t                                                        integ_csr_reg;
-  unit_reg_rsp_t                                                        rebuild_csr_reg;
-  unit_reg_rsp_t                                                        mode_csr_reg;
-  unit_reg_rsp_t                                                        loop_csr_reg;
-  logic                           [ IRQ_CAUSES-1:0]                     stats_csr_irq;
-  logic                           [ IRQ_CAUSES-1:0]                     gate_csr_irq;
-  logic                           [ IRQ_CAUSES-1:0]                     shaper_csr_irq;
-  logic                           [ IRQ_CAUSES-1:0]                     integ_csr_irq;
-  logic                           [ IRQ_CAUSES-1:0]                     mode_csr_irq;
+  unit_reg_req_t csr_unit_reg;
+  unit_reg_rsp_t unit_csr_reg;
+  logic [IRQ_CAUSES-1:0] unit_csr_irq;
+  logic csr_shaper_ind_valid;
+  logic shaper_csr_ind_valid;
+  ind_rsp_t shaper_csr_ind;
+  logic csr_gate_ind_valid;
+  logic gate_csr_ind_valid;
+  ind_rsp_t gate_csr_ind;
+  logic csr_stats_ind_valid;
+  logic stats_csr_ind_valid;
+  ind_rsp_t stats_csr_ind;
+  logic csr_integ_ind_valid;
+  logic integ_csr_ind_valid;
+  ind_rsp_t integ_csr_ind;
+  logic integ_qtab_scrub_valid;
+  logic integ_qtab_scrub_ready;
+  logic [SUB_W-1:0] integ_qtab_scrub_row;
+  logic csr_mode_ind_valid;
+  logic mode_csr_ind_valid;
+  ind_rsp_t mode_csr_ind;
+  unit_reg_rsp_t stats_csr_reg;
+  unit_reg_rsp_t gate_csr_reg;
+  unit_reg_rsp_t shaper_csr_reg;
+  unit_reg_rsp_t integ_csr_reg;
+  unit_reg_rsp_t rebuild_csr_reg;
+  unit_reg_rsp_t mode_csr_reg;
+  unit_reg_rsp_t loop_csr_reg;
+  logic [IRQ_CAUSES-1:0] stats_csr_irq;
+  logic [IRQ_CAUSES-1:0] gate_csr_irq;
+  logic [IRQ_CAUSES-1:0] shaper_csr_irq;
+  logic [IRQ_CAUSES-1:0] integ_csr_irq;
+  logic [IRQ_CAUSES-1:0] mode_csr_irq;
 
   // ---------------------------------------------------------------------------
   // Scrub reports
@@ -394,13 +407,14 @@ module vhq_top
       .shaper_csel_return_valid(shaper_return_valid && !shaper_return_group),
       .shaper_csel_return_ready(shaper_csel_return_ready),
       .shaper_csel_return      (shaper_return),
-      .csel_dwrr_head_valid    (csel_dwrr_head_valid),
-      .csel_dwrr_head_ready    (csel_dwrr_head_ready),
-      .csel_dwrr_head          (csel_dwrr_head),
-      .csel_port_backlog_valid (csel_port_backlog_valid),
-      .csel_port_backlog_group (csel_port_backlog_group),
-      .csel_port_backlog_cls   (csel_port_backlog_cls),
-      .csel_port_backlog_up    (csel_port_backlog_up),
+      .csel_dwrr_head_valid    (csel_out_head_valid),
+      .csel_dwrr_head_ready    (csel_out_head_ready),
+      .csel_dwrr_head          (csel_out_head),
+      .csel_port_backlog_valid (csel_charge_valid),
+      .csel_port_backlog_group (csel_charge_group),
+      .csel_port_backlog_cls   (csel_charge_cls),
+      .csel_port_backlog_up    (csel_charge_up),
+      .csel_port_backlog_sub   (csel_charge_sub),
       .csr_csel_ind_valid      (csr_csel_ind_valid),
       .csr_csel_ind            (csr_ind),
       .csel_csr_ind_valid      (csel_csr_ind_valid),
@@ -581,51 +595,104 @@ module vhq_top
   logic                         rebuild_busy;
   logic        [   GROUP_W-1:0] rebuild_group;
   logic                         rebuild_divert;
-  logic                         rebuild_heap;
-  logic        [    HEAP_W-1:0] rebuild_engine;
-  logic                         rebuild_route_valid;
-  sub_head_t                    rebuild_route_head;
-  logic                         group_move_busy;
-  logic        [   GROUP_W-1:0] group_move_group;
-  logic                         group_move_divert;
-  logic                         group_move_carried;
-  logic                         group_move_carried_seen;
-  logic                         group_move_done;
-  logic                         group_move_from_heap;
-  logic        [    HEAP_W-1:0] group_move_from_engine;
-  logic                         group_move_to_heap;
-  logic        [    HEAP_W-1:0] group_move_to_engine;
-  logic                         group_move_route_valid;
-  logic                         group_move_route_ready;
-  sub_head_t                    group_move_route_head;
-  logic                         group_move_route_heap;
-  logic        [    HEAP_W-1:0] group_move_route_engine;
-  logic                         group_move_answer_valid;
-  logic                         rebuild_reconf_rd_en;
-  logic        [     SUB_W-1:0] rebuild_reconf_sub;
-  logic                         group_reconf_rd_en;
-  logic        [     SUB_W-1:0] group_reconf_sub;
-  logic                         group_reconf_bank;
+  logic                         rebuild_merge_divert;
+  logic                         rebuild_hold_off;
+  logic                         rebuild_route_reports;
+  logic                         rebuild_route_leave;
+  logic                         rebuild_handoff_valid;
+  sub_head_t                    rebuild_handoff_head;
+  logic                         reconf_rebuild_refile_valid;
+  logic        [   GROUP_W-1:0] reconf_rebuild_refile_group;
+  logic                         rebuild_reconf_refile_busy;
+  logic                         port_rebuild_group_busy;
+  logic                         port_rebuild_group_head;
+  logic                         rebuild_port_withdraw_valid;
+  logic        [   GROUP_W-1:0] rebuild_port_withdraw_group;
 
-  assign group_move_busy         = move_busy || rebuild_busy;
-  assign group_move_group        = rebuild_busy ? rebuild_group : move_group;
-  assign group_move_divert       = rebuild_busy ? rebuild_divert : move_divert;
-  assign group_move_carried      = !rebuild_busy && move_carried;
+  // A head dropped by a refile is shown to the location table as a group
+  // record without a head, in a cycle the merge leaves free. The refile's
+  // next record waits for it, so the table never writes the dropped head
+  // back into the old group.
+  logic                         loc_withdraw_q;
+  logic        [   GROUP_W-1:0] loc_withdraw_group_q;
+  group_head_t                  loc_merge_head;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      loc_withdraw_q       <= 1'b0;
+      loc_withdraw_group_q <= '0;
+    end else if (rebuild_port_withdraw_valid) begin
+      loc_withdraw_q       <= 1'b1;
+      loc_withdraw_group_q <= rebuild_port_withdraw_group;
+    end else if (!merge_route_taken) begin
+      loc_withdraw_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    loc_merge_head = merge_route_head;
+    if (!merge_route_taken) begin
+      loc_merge_head       = '0;
+      loc_merge_head.kind  = GROUP_EV_SERVED;
+      loc_merge_head.group = loc_withdraw_group_q;
+    end
+  end
+
+  // The merge follows the rebuild's own divert, which ends early in a refile
+  logic unused_rebuild_divert;
+  assign unused_rebuild_divert = rebuild_divert;
+
+  // Subscribers that a refile moves to another group join the class
+  // selector's records ahead of them, as activations of their new groups
+  assign csel_dwrr_head_valid  = rebuild_handoff_valid || csel_out_head_valid;
+  assign csel_dwrr_head        = rebuild_handoff_valid ? rebuild_handoff_head : csel_out_head;
+  assign csel_out_head_ready   = csel_dwrr_head_ready && !rebuild_handoff_valid;
+  logic                    rebuild_heap;
+  logic      [ HEAP_W-1:0] rebuild_engine;
+  logic                    rebuild_route_valid;
+  sub_head_t               rebuild_route_head;
+  logic                    group_move_busy;
+  logic      [GROUP_W-1:0] group_move_group;
+  logic                    group_move_divert;
+  logic                    group_move_carried;
+  logic                    group_move_carried_seen;
+  logic                    group_move_done;
+  logic                    group_move_from_heap;
+  logic      [ HEAP_W-1:0] group_move_from_engine;
+  logic                    group_move_to_heap;
+  logic      [ HEAP_W-1:0] group_move_to_engine;
+  logic                    group_move_route_valid;
+  logic                    group_move_route_ready;
+  sub_head_t               group_move_route_head;
+  logic                    group_move_route_heap;
+  logic      [ HEAP_W-1:0] group_move_route_engine;
+  logic                    group_move_answer_valid;
+  logic                    rebuild_reconf_rd_en;
+  logic      [  SUB_W-1:0] rebuild_reconf_sub;
+  logic                    group_reconf_rd_en;
+  logic      [  SUB_W-1:0] group_reconf_sub;
+  logic                    group_reconf_bank;
+
+  assign group_move_busy = move_busy || rebuild_busy;
+  assign group_move_group = rebuild_busy ? rebuild_group : move_group;
+  assign group_move_divert = rebuild_busy ? rebuild_merge_divert : move_divert;
+  assign group_move_carried = !rebuild_busy && move_carried;
   assign group_move_carried_seen = !rebuild_busy && move_carried_seen;
-  assign group_move_done         = !rebuild_busy && move_done;
-  assign group_move_from_heap    = rebuild_busy ? rebuild_heap : move_from_heap;
-  assign group_move_from_engine  = rebuild_busy ? rebuild_engine : move_from_engine;
-  assign group_move_to_heap      = rebuild_busy ? rebuild_heap : move_to_heap;
-  assign group_move_to_engine    = rebuild_busy ? rebuild_engine : move_to_engine;
-  assign group_move_route_valid  = rebuild_busy ? rebuild_route_valid : move_route_valid;
-  assign group_move_route_head   = rebuild_busy ? rebuild_route_head : move_route_head;
-  assign group_move_route_heap   = rebuild_busy ? rebuild_heap : move_route_heap;
+  assign group_move_done = !rebuild_busy && move_done;
+  assign group_move_from_heap = rebuild_busy ? rebuild_heap : move_from_heap;
+  assign group_move_from_engine = rebuild_busy ? rebuild_engine : move_from_engine;
+  assign group_move_to_heap = rebuild_busy ? rebuild_heap : move_to_heap;
+  assign group_move_to_engine = rebuild_busy ? rebuild_engine : move_to_engine;
+  assign group_move_route_valid  = rebuild_busy ? (rebuild_route_valid && !loc_withdraw_q) :
+      move_route_valid;
+  assign group_move_route_head = rebuild_busy ? rebuild_route_head : move_route_head;
+  assign group_move_route_heap = rebuild_busy ? rebuild_heap : move_route_heap;
   assign group_move_route_engine = rebuild_busy ? rebuild_engine : move_route_engine;
-  assign move_route_ready        = !rebuild_busy && group_move_route_ready;
-  assign merge_move_valid        = !rebuild_busy && group_move_answer_valid;
-  assign group_reconf_rd_en      = rebuild_busy ? rebuild_reconf_rd_en : move_reconf_rd_en;
-  assign group_reconf_sub        = rebuild_busy ? rebuild_reconf_sub : move_reconf_sub;
-  assign group_reconf_bank       = rebuild_busy ? active_bank : move_reconf_bank;
+  assign move_route_ready = !rebuild_busy && group_move_route_ready;
+  assign merge_move_valid = !rebuild_busy && group_move_answer_valid;
+  assign group_reconf_rd_en = rebuild_busy ? rebuild_reconf_rd_en : move_reconf_rd_en;
+  assign group_reconf_sub = rebuild_busy ? rebuild_reconf_sub : move_reconf_sub;
+  assign group_reconf_bank = rebuild_busy ? active_bank : move_reconf_bank;
 
   // The engines' child counts are not read
   logic unused_bind;
@@ -679,6 +746,9 @@ module vhq_top
       .move_route_head       (group_move_route_head),
       .move_route_heap       (group_move_route_heap),
       .move_route_engine     (group_move_route_engine),
+      .move_route_reports    (rebuild_busy && rebuild_route_reports),
+      .move_leave            (rebuild_busy && rebuild_route_leave),
+      .move_hold_off         (rebuild_hold_off),
       .route_heap_mode       (route_heap_mode),
       .route_heap_engine     (route_heap_engine),
       .route_group_quiet     (route_group_quiet),
@@ -847,6 +917,29 @@ module vhq_top
   // Groups held out of the choice while they are rebuilt
   logic [NUM_GROUPS-1:0] rebuild_port_quarantine;
 
+  // Class backlog changes, each charged to the group its subscriber is
+  // counted in, for the port stage and the watchdog
+  vhq_reconf_charge #(
+      .NUM_SUBS(NUM_SUBS)
+  ) u_reconf_charge (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .csel_port_backlog_valid(csel_charge_valid),
+      .csel_port_backlog_group(csel_charge_group),
+      .csel_port_backlog_cls  (csel_charge_cls),
+      .csel_port_backlog_up   (csel_charge_up),
+      .csel_port_backlog_sub  (csel_charge_sub),
+      .rebuild_charge_valid   (rebuild_charge_valid),
+      .charge_rebuild_ready   (charge_rebuild_ready),
+      .rebuild_charge_sub     (rebuild_charge_sub),
+      .rebuild_charge_group   (rebuild_charge_group),
+      .charge_rebuild_busy    (charge_rebuild_busy),
+      .charge_valid           (csel_port_backlog_valid),
+      .charge_group           (csel_port_backlog_group),
+      .charge_cls             (csel_port_backlog_cls),
+      .charge_up              (csel_port_backlog_up)
+  );
+
   // Gate nets, driven by the gate unit below
   logic [NUM_PORTS-1:0] gate_port_gated;
   logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open;
@@ -870,66 +963,71 @@ module vhq_top
       .GROUPS_PER_PORT(GROUPS_PER_PORT),
       .GATES_EN       (32'(GATES_EN))
   ) u_port (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .sched_enable            (sched_enable),
-      .active_bank             (active_bank),
-      .tod_ns                  (tod_ns),
-      .port_xoff               (port_xoff[NUM_PORTS-1:0]),
-      .pfc_pause               (pfc_pause[NUM_PORTS-1:0]),
-      .gate_port_gated         (gate_port_gated),
-      .gate_port_open          (gate_port_open),
-      .gate_port_lead          (gate_port_lead),
-      .gate_port_open_time     (gate_port_open_time),
-      .gate_port_close_time    (gate_port_close_time),
-      .port_gate_fit_valid     (port_gate_fit_valid),
-      .port_gate_fit_port      (port_gate_fit_port),
-      .port_gate_fit_class     (port_gate_fit_class),
-      .port_gate_fit_length    (port_gate_fit_length),
-      .port_gate_fit_rate      (port_gate_fit_rate),
-      .port_gate_fit_latency   (port_gate_fit_latency),
-      .port_gate_fit_now       (port_gate_fit_now),
-      .gate_port_fit_valid     (gate_port_fit_valid),
-      .gate_port_fit           (gate_port_fit),
-      .gate_port_fit_port      (gate_port_fit_port),
-      .gate_port_fit_class     (gate_port_fit_class),
-      .port_csel_serve_valid   (port_csel_serve_valid),
-      .port_csel_serve_ready   (port_csel_serve_ready),
-      .port_csel_serve         (port_csel_serve),
-      .port_qtab_decide_valid  (port_qtab_decide_valid),
-      .port_qtab_decide_ready  (port_qtab_decide_ready),
-      .port_qtab_decide        (port_qtab_decide),
-      .port_qtab_decide_armed  (port_qtab_decide_armed),
-      .port_csel_reselect_valid(port_csel_reselect_valid),
-      .port_csel_reselect_ready(port_csel_reselect_ready),
-      .port_csel_reselect      (port_csel_reselect),
-      .port_csel_allowed       (port_csel_allowed),
-      .dwrr_port_head_valid    (merge_port_head_valid),
-      .dwrr_port_head_ready    (merge_port_head_ready),
-      .dwrr_port_head          (merge_port_head),
-      .shaper_port_answer_valid(shaper_answer_valid),
-      .shaper_port_mark_valid  (shaper_answer_valid && shaper_answer.group_shaped),
-      .shaper_port_mark_group  (shaper_answer.group),
-      .shaper_port_return_valid(shaper_return_valid && shaper_return_group),
-      .shaper_port_return_ready(shaper_port_return_ready),
-      .shaper_port_return_group(GROUP_W'(shaper_return.node)),
-      .csel_port_backlog_valid (csel_port_backlog_valid),
-      .csel_port_backlog_group (csel_port_backlog_group),
-      .csel_port_backlog_cls   (csel_port_backlog_cls),
-      .csel_port_backlog_up    (csel_port_backlog_up),
-      .port_reconf_grpcfg_rd_en(port_reconf_grpcfg_rd_en),
-      .port_reconf_grpcfg_bank (port_reconf_grpcfg_bank),
-      .port_reconf_grpcfg_group(port_reconf_grpcfg_group),
-      .reconf_port_grpcfg      (reconf_port_grpcfg),
-      .reconf_port_cfg         (reconf_port_cfg),
-      .port_reconf_bank_busy   (port_reconf_bank_busy),
-      .csr_port_ind_valid      (csr_port_ind_valid),
-      .csr_port_ind            (csr_ind),
-      .port_csr_ind_valid      (port_csr_ind_valid),
-      .port_csr_ind            (port_csr_ind),
-      .port_errlog_valid       (err_valid[int'(SRC_PORT)]),
-      .port_errlog_rec         (err_rec[int'(SRC_PORT)]),
-      .integ_port_quarantine   (rebuild_port_quarantine)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .sched_enable             (sched_enable),
+      .active_bank              (active_bank),
+      .tod_ns                   (tod_ns),
+      .port_xoff                (port_xoff[NUM_PORTS-1:0]),
+      .pfc_pause                (pfc_pause[NUM_PORTS-1:0]),
+      .gate_port_gated          (gate_port_gated),
+      .gate_port_open           (gate_port_open),
+      .gate_port_lead           (gate_port_lead),
+      .gate_port_open_time      (gate_port_open_time),
+      .gate_port_close_time     (gate_port_close_time),
+      .port_gate_fit_valid      (port_gate_fit_valid),
+      .port_gate_fit_port       (port_gate_fit_port),
+      .port_gate_fit_class      (port_gate_fit_class),
+      .port_gate_fit_length     (port_gate_fit_length),
+      .port_gate_fit_rate       (port_gate_fit_rate),
+      .port_gate_fit_latency    (port_gate_fit_latency),
+      .port_gate_fit_now        (port_gate_fit_now),
+      .gate_port_fit_valid      (gate_port_fit_valid),
+      .gate_port_fit            (gate_port_fit),
+      .gate_port_fit_port       (gate_port_fit_port),
+      .gate_port_fit_class      (gate_port_fit_class),
+      .port_csel_serve_valid    (port_csel_serve_valid),
+      .port_csel_serve_ready    (port_csel_serve_ready),
+      .port_csel_serve          (port_csel_serve),
+      .port_qtab_decide_valid   (port_qtab_decide_valid),
+      .port_qtab_decide_ready   (port_qtab_decide_ready),
+      .port_qtab_decide         (port_qtab_decide),
+      .port_qtab_decide_armed   (port_qtab_decide_armed),
+      .port_csel_reselect_valid (port_csel_reselect_valid),
+      .port_csel_reselect_ready (port_csel_reselect_ready),
+      .port_csel_reselect       (port_csel_reselect),
+      .port_csel_allowed        (port_csel_allowed),
+      .dwrr_port_head_valid     (merge_port_head_valid),
+      .dwrr_port_head_ready     (merge_port_head_ready),
+      .dwrr_port_head           (merge_port_head),
+      .shaper_port_answer_valid (shaper_answer_valid),
+      .shaper_port_mark_valid   (shaper_answer_valid && shaper_answer.group_shaped),
+      .shaper_port_mark_group   (shaper_answer.group),
+      .shaper_port_return_valid (shaper_return_valid && shaper_return_group),
+      .shaper_port_return_ready (shaper_port_return_ready),
+      .shaper_port_return_group (GROUP_W'(shaper_return.node)),
+      .csel_port_backlog_valid  (csel_port_backlog_valid),
+      .csel_port_backlog_group  (csel_port_backlog_group),
+      .csel_port_backlog_cls    (csel_port_backlog_cls),
+      .csel_port_backlog_up     (csel_port_backlog_up),
+      .port_reconf_grpcfg_rd_en (port_reconf_grpcfg_rd_en),
+      .port_reconf_grpcfg_bank  (port_reconf_grpcfg_bank),
+      .port_reconf_grpcfg_group (port_reconf_grpcfg_group),
+      .reconf_port_grpcfg       (reconf_port_grpcfg),
+      .reconf_port_cfg          (reconf_port_cfg),
+      .port_reconf_bank_busy    (port_reconf_bank_busy),
+      .csr_port_ind_valid       (csr_port_ind_valid),
+      .csr_port_ind             (csr_ind),
+      .port_csr_ind_valid       (port_csr_ind_valid),
+      .port_csr_ind             (port_csr_ind),
+      .port_errlog_valid        (err_valid[int'(SRC_PORT)]),
+      .port_errlog_rec          (err_rec[int'(SRC_PORT)]),
+      .integ_port_quarantine    (rebuild_port_quarantine),
+      .integ_port_withdraw_valid(rebuild_port_withdraw_valid),
+      .integ_port_withdraw_group(rebuild_port_withdraw_group),
+      .integ_port_busy_group    (rebuild_group),
+      .port_integ_group_busy    (port_rebuild_group_busy),
+      .port_integ_group_head    (port_rebuild_group_head)
   );
 
   // ---------------------------------------------------------------------------
@@ -941,45 +1039,48 @@ module vhq_top
       .NUM_PORTS      (NUM_PORTS),
       .GROUPS_PER_PORT(GROUPS_PER_PORT)
   ) u_reconf (
-      .clk                      (clk),
-      .rst_n                    (rst_sync_n),
-      .reconf_init_done         (reconf_init_done),
-      .active_bank              (active_bank),
-      .csel_reconf_subcfg_rd_en (csel_reconf_subcfg_rd_en),
-      .csel_reconf_subcfg_bank  (csel_reconf_subcfg_bank),
-      .csel_reconf_subcfg_sub   (csel_reconf_subcfg_sub),
-      .reconf_csel_subcfg       (reconf_csel_subcfg),
-      .move_reconf_subcfg_rd_en (group_reconf_rd_en),
-      .move_reconf_subcfg_bank  (group_reconf_bank),
-      .move_reconf_subcfg_sub   (group_reconf_sub),
-      .reconf_move_subcfg_grant (reconf_move_grant),
-      .reconf_move_subcfg_valid (reconf_move_valid),
-      .reconf_move_subcfg       (reconf_move_subcfg),
-      .port_reconf_grpcfg_rd_en (port_reconf_grpcfg_rd_en),
-      .port_reconf_grpcfg_bank  (port_reconf_grpcfg_bank),
-      .port_reconf_grpcfg_group (port_reconf_grpcfg_group),
-      .reconf_port_grpcfg       (reconf_port_grpcfg),
-      .reconf_bind_cfg_valid    (reconf_bind_cfg_valid),
-      .reconf_bind_cfg_group    (reconf_bind_cfg_group),
-      .reconf_bind_cfg_mode     (reconf_bind_cfg_mode),
-      .reconf_class_profile     (reconf_class_profile),
-      .reconf_port_cfg          (reconf_port_cfg),
-      .port_reconf_bank_busy    (port_reconf_bank_busy),
-      .reconf_dwrr_subcfg_valid (reconf_dwrr_subcfg_valid),
-      .reconf_dwrr_subcfg_sub   (reconf_dwrr_subcfg_sub),
-      .reconf_dwrr_subcfg       (reconf_dwrr_subcfg),
-      .dwrr_reconf_refile_busy  (dwrr_reconf_refile_busy),
-      .csr_reconf_commit        (csr_reconf_commit),
-      .reconf_csr_commit_busy   (reconf_bind_commit_busy),
-      .reconf_csr_commit_done   (reconf_bind_commit_done),
-      .reconf_csr_commit_refused(reconf_csr_commit_refused),
-      .csr_reconf_ind_valid     (csr_reconf_ind_valid),
-      .csr_reconf_ind           (csr_ind),
-      .reconf_csr_ind_valid     (reconf_csr_ind_valid),
-      .reconf_csr_ind           (reconf_csr_ind),
-      .reconf_errlog_valid      (err_valid[int'(SRC_RECONF)]),
-      .reconf_errlog_rec        (err_rec[int'(SRC_RECONF)]),
-      .reconf_integ_scrub       (reconf_integ_scrub)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .reconf_init_done           (reconf_init_done),
+      .active_bank                (active_bank),
+      .csel_reconf_subcfg_rd_en   (csel_reconf_subcfg_rd_en),
+      .csel_reconf_subcfg_bank    (csel_reconf_subcfg_bank),
+      .csel_reconf_subcfg_sub     (csel_reconf_subcfg_sub),
+      .reconf_csel_subcfg         (reconf_csel_subcfg),
+      .move_reconf_subcfg_rd_en   (group_reconf_rd_en),
+      .move_reconf_subcfg_bank    (group_reconf_bank),
+      .move_reconf_subcfg_sub     (group_reconf_sub),
+      .reconf_move_subcfg_grant   (reconf_move_grant),
+      .reconf_move_subcfg_valid   (reconf_move_valid),
+      .reconf_move_subcfg         (reconf_move_subcfg),
+      .port_reconf_grpcfg_rd_en   (port_reconf_grpcfg_rd_en),
+      .port_reconf_grpcfg_bank    (port_reconf_grpcfg_bank),
+      .port_reconf_grpcfg_group   (port_reconf_grpcfg_group),
+      .reconf_port_grpcfg         (reconf_port_grpcfg),
+      .reconf_bind_cfg_valid      (reconf_bind_cfg_valid),
+      .reconf_bind_cfg_group      (reconf_bind_cfg_group),
+      .reconf_bind_cfg_mode       (reconf_bind_cfg_mode),
+      .reconf_class_profile       (reconf_class_profile),
+      .reconf_port_cfg            (reconf_port_cfg),
+      .port_reconf_bank_busy      (port_reconf_bank_busy),
+      .reconf_dwrr_subcfg_valid   (reconf_dwrr_subcfg_valid),
+      .reconf_dwrr_subcfg_sub     (reconf_dwrr_subcfg_sub),
+      .reconf_dwrr_subcfg         (reconf_dwrr_subcfg),
+      .dwrr_reconf_refile_busy    (dwrr_reconf_refile_busy),
+      .reconf_rebuild_refile_valid(reconf_rebuild_refile_valid),
+      .reconf_rebuild_refile_group(reconf_rebuild_refile_group),
+      .rebuild_reconf_refile_busy (rebuild_reconf_refile_busy),
+      .csr_reconf_commit          (csr_reconf_commit),
+      .reconf_csr_commit_busy     (reconf_bind_commit_busy),
+      .reconf_csr_commit_done     (reconf_bind_commit_done),
+      .reconf_csr_commit_refused  (reconf_csr_commit_refused),
+      .csr_reconf_ind_valid       (csr_reconf_ind_valid),
+      .csr_reconf_ind             (csr_ind),
+      .reconf_csr_ind_valid       (reconf_csr_ind_valid),
+      .reconf_csr_ind             (reconf_csr_ind),
+      .reconf_errlog_valid        (err_valid[int'(SRC_RECONF)]),
+      .reconf_errlog_rec          (err_rec[int'(SRC_RECONF)]),
+      .reconf_integ_scrub         (reconf_integ_scrub)
   );
 
   vhq_reconf_bind #(
@@ -1304,11 +1405,11 @@ module vhq_top
   assign decide_shaper_charge.length = port_qtab_decide.length;
   assign decide_shaper_charge.cfg_bank = port_qtab_decide.cfg_bank;
 
-  assign csel_shaper_head.group = csel_dwrr_head.decide.group;
-  assign csel_shaper_head.port = csel_dwrr_head.decide.port;
-  assign csel_shaper_head.sub = csel_dwrr_head.decide.sub;
-  assign csel_shaper_head.length = csel_dwrr_head.head.length;
-  assign csel_shaper_head.cfg_bank = csel_dwrr_head.decide.cfg_bank;
+  assign csel_shaper_head.group = csel_out_head.decide.group;
+  assign csel_shaper_head.port = csel_out_head.decide.port;
+  assign csel_shaper_head.sub = csel_out_head.decide.sub;
+  assign csel_shaper_head.length = csel_out_head.head.length;
+  assign csel_shaper_head.cfg_bank = csel_out_head.decide.cfg_bank;
 
   assign csr_shaper_cfg_write = csr_reconf_ind_valid && csr_ind.write &&
       ((csr_ind.table_id == TBL_SUB_CFG) || (csr_ind.table_id == TBL_GROUP_CFG));
@@ -1333,8 +1434,8 @@ module vhq_top
       .charge(decide_shaper_charge),
       .answer_valid(shaper_answer_valid),
       .answer(shaper_answer),
-      .head_valid          (csel_dwrr_head_valid && csel_dwrr_head_ready &&
-                            csel_dwrr_head.head.valid && !csel_dwrr_head.shaped),
+      .head_valid          (csel_out_head_valid && csel_out_head_ready &&
+                            csel_out_head.head.valid && !csel_out_head.shaped),
       .head(csel_shaper_head),
       .early_answer_valid(shaper_csel_answer_valid),
       .early_answer(shaper_csel_answer),
@@ -1480,8 +1581,8 @@ module vhq_top
       .loc_init_done(loc_init_done),
       .csel_loc_valid(csel_dwrr_head_valid && csel_dwrr_head_ready),
       .csel_loc_head(csel_dwrr_head),
-      .merge_loc_valid(merge_route_taken),
-      .merge_loc_head(merge_route_head),
+      .merge_loc_valid(merge_route_taken || loc_withdraw_q),
+      .merge_loc_head(loc_merge_head),
       .rebuild_busy(rebuild_busy),
       .rebuild_group(rebuild_group),
       .move_busy(move_busy),
@@ -1534,62 +1635,81 @@ module vhq_top
       .NUM_GROUPS(NUM_GROUPS),
       .NUM_HEAPS (NUM_HEAPS)
   ) u_integ_rebuild (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .active_bank             (active_bank),
-      .rebuild_init_done       (rebuild_init_done),
-      .csr_unit_reg            (csr_unit_reg),
-      .rebuild_csr_reg         (rebuild_csr_reg),
-      .err_valid               (err_valid),
-      .err_rec                 (err_rec),
-      .integ_errlog_valid      (integ_errlog_valid),
-      .rebuild_errlog_valid    (rebuild_errlog_valid),
-      .rebuild_errlog_rec      (rebuild_errlog_rec),
-      .route_heap_mode         (route_heap_mode),
-      .route_heap_engine       (route_heap_engine),
-      .reconf_heap_bind_valid  (reconf_heap_bind_valid),
-      .reconf_heap_bind_group  (reconf_heap_bind_group),
-      .rebuild_port_quarantine (rebuild_port_quarantine),
-      .move_busy               (move_busy),
-      .route_move_start        (route_move_start),
-      .route_hold_empty        (route_hold_empty),
-      .route_move_owed_none    (route_move_owed_none),
-      .rebuild_busy            (rebuild_busy),
-      .rebuild_group           (rebuild_group),
-      .rebuild_divert          (rebuild_divert),
-      .rebuild_heap            (rebuild_heap),
-      .rebuild_engine          (rebuild_engine),
-      .rebuild_route_valid     (rebuild_route_valid),
-      .rebuild_route_ready     (group_move_route_ready),
-      .rebuild_route_head      (rebuild_route_head),
-      .merge_move_valid        (group_move_answer_valid),
-      .merge_move_head         (merge_move_head),
-      .merge_route_taken       (merge_route_taken),
-      .merge_route_head        (merge_route_head),
-      .csel_rebuild_valid      (csel_dwrr_head_valid && csel_dwrr_head_ready),
-      .csel_rebuild_head       (csel_dwrr_head),
-      .rebuild_reconf_rd_en    (rebuild_reconf_rd_en),
-      .rebuild_reconf_sub      (rebuild_reconf_sub),
-      .reconf_rebuild_grant    (reconf_move_grant),
-      .reconf_rebuild_valid    (reconf_move_valid),
-      .reconf_rebuild_subcfg   (reconf_move_subcfg),
-      .rebuild_mirror_rd_en    (rebuild_mirror_rd_en),
-      .rebuild_mirror_row      (rebuild_mirror_row),
-      .mirror_rebuild_slots    (mirror_rebuild_slots),
-      .mirror_rebuild_lost     (mirror_rebuild_lost),
-      .rebuild_dwrr_flush_valid(rebuild_dwrr_flush_valid),
-      .rebuild_dwrr_flush_group(rebuild_dwrr_flush_group),
-      .dwrr_rebuild_flush_done (dwrr_rebuild_flush_done),
-      .rebuild_dwrr_owner_valid(rebuild_dwrr_owner_valid),
-      .rebuild_dwrr_owner_block(rebuild_dwrr_owner_block),
-      .dwrr_rebuild_owner_valid(dwrr_rebuild_owner_valid),
-      .dwrr_rebuild_owner      (dwrr_rebuild_owner),
-      .dwrr_rebuild_owner_lost (dwrr_rebuild_owner_lost),
-      .dwrr_rebuild_block_used (dwrr_audit_block_used),
-      .rebuild_heap_flush      (rebuild_heap_flush),
-      .heap_reconf_clearing    (heap_reconf_clearing),
-      .rebuild_loc_scrub       (rebuild_loc_scrub),
-      .rebuild_loc_owed_scrub  (rebuild_loc_owed_scrub)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .active_bank                (active_bank),
+      .rebuild_init_done          (rebuild_init_done),
+      .csr_unit_reg               (csr_unit_reg),
+      .rebuild_csr_reg            (rebuild_csr_reg),
+      .err_valid                  (err_valid),
+      .err_rec                    (err_rec),
+      .integ_errlog_valid         (integ_errlog_valid),
+      .rebuild_errlog_valid       (rebuild_errlog_valid),
+      .rebuild_errlog_rec         (rebuild_errlog_rec),
+      .route_heap_mode            (route_heap_mode),
+      .route_heap_engine          (route_heap_engine),
+      .reconf_heap_bind_valid     (reconf_heap_bind_valid),
+      .reconf_heap_bind_group     (reconf_heap_bind_group),
+      .rebuild_port_quarantine    (rebuild_port_quarantine),
+      .move_busy                  (move_busy),
+      .route_move_start           (route_move_start),
+      .route_hold_empty           (route_hold_empty),
+      .route_move_owed_none       (route_move_owed_none),
+      .rebuild_busy               (rebuild_busy),
+      .rebuild_group              (rebuild_group),
+      .rebuild_divert             (rebuild_divert),
+      .rebuild_heap               (rebuild_heap),
+      .rebuild_engine             (rebuild_engine),
+      .rebuild_route_valid        (rebuild_route_valid),
+      .rebuild_route_ready        (group_move_route_ready),
+      .rebuild_route_head         (rebuild_route_head),
+      .merge_move_valid           (group_move_answer_valid),
+      .merge_move_head            (merge_move_head),
+      .merge_route_taken          (merge_route_taken),
+      .merge_route_head           (merge_route_head),
+      .csel_rebuild_valid         (csel_dwrr_head_valid && csel_dwrr_head_ready),
+      .csel_rebuild_head          (csel_dwrr_head),
+      .rebuild_reconf_rd_en       (rebuild_reconf_rd_en),
+      .rebuild_reconf_sub         (rebuild_reconf_sub),
+      .reconf_rebuild_grant       (reconf_move_grant),
+      .reconf_rebuild_valid       (reconf_move_valid),
+      .reconf_rebuild_subcfg      (reconf_move_subcfg),
+      .rebuild_mirror_rd_en       (rebuild_mirror_rd_en),
+      .rebuild_mirror_row         (rebuild_mirror_row),
+      .mirror_rebuild_slots       (mirror_rebuild_slots),
+      .mirror_rebuild_lost        (mirror_rebuild_lost),
+      .rebuild_dwrr_flush_valid   (rebuild_dwrr_flush_valid),
+      .rebuild_dwrr_flush_group   (rebuild_dwrr_flush_group),
+      .dwrr_rebuild_flush_done    (dwrr_rebuild_flush_done),
+      .rebuild_dwrr_owner_valid   (rebuild_dwrr_owner_valid),
+      .rebuild_dwrr_owner_block   (rebuild_dwrr_owner_block),
+      .dwrr_rebuild_owner_valid   (dwrr_rebuild_owner_valid),
+      .dwrr_rebuild_owner         (dwrr_rebuild_owner),
+      .dwrr_rebuild_owner_lost    (dwrr_rebuild_owner_lost),
+      .dwrr_rebuild_block_used    (dwrr_audit_block_used),
+      .rebuild_heap_flush         (rebuild_heap_flush),
+      .heap_reconf_clearing       (heap_reconf_clearing),
+      .rebuild_loc_scrub          (rebuild_loc_scrub),
+      .rebuild_loc_owed_scrub     (rebuild_loc_owed_scrub),
+      .reconf_rebuild_refile_valid(reconf_rebuild_refile_valid),
+      .reconf_rebuild_refile_group(reconf_rebuild_refile_group),
+      .rebuild_reconf_refile_busy (rebuild_reconf_refile_busy),
+      .port_rebuild_group_busy    (port_rebuild_group_busy),
+      .port_rebuild_group_head    (port_rebuild_group_head),
+      .rebuild_port_withdraw_valid(rebuild_port_withdraw_valid),
+      .rebuild_port_withdraw_group(rebuild_port_withdraw_group),
+      .rebuild_merge_divert       (rebuild_merge_divert),
+      .rebuild_hold_off           (rebuild_hold_off),
+      .rebuild_route_reports      (rebuild_route_reports),
+      .rebuild_route_leave        (rebuild_route_leave),
+      .rebuild_handoff_valid      (rebuild_handoff_valid),
+      .rebuild_handoff_ready      (csel_dwrr_head_ready),
+      .rebuild_handoff_head       (rebuild_handoff_head),
+      .rebuild_charge_valid       (rebuild_charge_valid),
+      .charge_rebuild_ready       (charge_rebuild_ready),
+      .rebuild_charge_sub         (rebuild_charge_sub),
+      .rebuild_charge_group       (rebuild_charge_group),
+      .charge_rebuild_busy        (charge_rebuild_busy)
   );
 
   // Heap engine tables and mode policy
