@@ -104,7 +104,7 @@ module vhq_shaper_early
   logic          [         ROW_W-1:0] settle_row;
   logic                               done_current;
   logic                               settle_current;
-  charge_entry_t                      settle_entry;
+  early_state_e                       settle_sent;
 
   // ---------------------------------------------------------------------------
   // Charge buffer
@@ -276,13 +276,13 @@ module vhq_shaper_early
       (generation_q[done_row] == early_done.generation);
 
   assign settle_row = ROW_W'(settle_sub);
-  assign settle_entry = charge_q[settle_q];
+  assign settle_sent = charge_q[settle_q].early;
   assign settle_current = settle_valid && (generation_q[settle_row] == settle_generation);
 
   always_comb begin
     settle_early = EARLY_NONE;
-    if (settle_valid && early_known(settle_entry.early)) begin
-      settle_early = settle_entry.early;
+    if (settle_valid && early_known(settle_sent)) begin
+      settle_early = settle_sent;
     end else if (settle_current && early_known(early_q[settle_row])) begin
       settle_early = early_q[settle_row];
     end
