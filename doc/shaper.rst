@@ -264,10 +264,9 @@ after such a step. Filings of charges that entered the pipeline before the
 step are marked as well.
 
 With the use case 4 set-up, every shaped subscriber was commanded again
-within 893 cycles of forward steps of 1 ms, 3 ms and 2.5 s, against 2,125,
-and every rate of the four windows was within 0.499% of its target
-(``make run-top_tod_step_shaper.1``). The test fails on an ``AUDIT`` record
-of its DWRR group (README, known issues).
+within 1,029 cycles of forward steps of 1 ms, 3 ms and 2.5 s, against 2,125,
+every rate of the four windows was within 0.342% of its target, and no
+error record was logged (``make run-top_tod_step_shaper.1``).
 
 1.6 Profiles and banks
 ======================
