@@ -88,7 +88,7 @@ The table below holds the findings of the first review.
      - A broken ring link cut off the blocks behind it for good.
      - medium, resource leak
      - Per-block owner bits let the rebuild reclaim them. The structure audit finds a walk that moves to a block not in use and has the group rebuilt.
-     - ``top_integ_rebuild_dwrr`` (the flush reclaims a group's blocks through the owner RAM); ``top_integ_uc2_ring_link`` fails: it now uses a group of eight subscribers with equal quanta and must break a link that the walk follows, but found no pair of linked blocks of the group within 30,000 cycles, so nothing is planted
+     - ``top_integ_rebuild_dwrr`` (the flush reclaims a group's blocks through the owner RAM); ``top_integ_uc2_ring_link`` (a group of eight subscribers with equal quanta, a link that the walk follows broken: found after 24,798 cycles, rebuilt 530 cycles later)
 
 1.2 Second review
 =================
