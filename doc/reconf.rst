@@ -598,6 +598,12 @@ Test                                Result  Figure
 * The charge table is corrected on every read but not scrubbed in the
   background, so a row that is never read keeps a single-bit error until
   it is next written.
+* An activation whose subscriber row was read from the old bank just
+  before the swap passes the class selector's output on its way to the
+  router. If that output is held for more than about 8 cycles, the
+  activation can reach the router after the refile of its old group has
+  started, and the subscriber is then filed in its old group after the done
+  bit. No test reaches this case.
 * A refile quarantines the old group like a rebuild, so the group's other
   subscribers wait for the refile (about 512 cycles at full size, more for
   a heap group's flush).
