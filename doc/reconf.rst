@@ -597,7 +597,8 @@ Test                                Result  Figure
   finds nothing, and the new group's mask can miss one.
 * The charge table is corrected on every read but not scrubbed in the
   background, so a row that is never read keeps a single-bit error until
-  it is next written.
+  it is next written. An uncorrectable row is used as read and is not
+  logged.
 * An activation whose subscriber row was read from the old bank just
   before the swap passes the class selector's output on its way to the
   router. If that output is held for more than about 8 cycles, the
