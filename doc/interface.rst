@@ -445,14 +445,16 @@ the port stage, and the test plan holds their cases.
   during the lead of an opening, which issues at the opening (the port
   stage's datasheet, Section 1.8).
 * A gated class starts within 8 cycles of its opening when up to six ports
-  open at one instant. When seven to sixteen ports open together, each port
-  beyond the sixth starts one cycle later than the one before it, so the
-  k-th port starts within 8 + (k - 6) cycles and the sixteenth within 18
-  (42.4 ns). A start is counted from the first cycle in which ``tod_ns`` +
-  ``TX_LATENCY_NS`` has reached the opening to the first cycle in which
-  ``deq_valid`` shows the class's first command, with ``deq_ready`` high.
-  ``make run-top_uc3_six_ports.1`` and ``make run-top_uc3_sixteen_ports.1``
-  measure these starts.
+  open at one instant, provided that ``GATE_LEAD`` is at least the wire time
+  of the longest frame of any class open before the opening, or that those
+  classes close at least that long before it. When seven to sixteen ports open
+  together, each port beyond the sixth starts one cycle later than the one
+  before it, so the k-th port starts within 8 + (k - 6) cycles and the
+  sixteenth within 18 (42.4 ns). A start is counted from the first cycle in
+  which ``tod_ns`` + ``TX_LATENCY_NS`` has reached the opening to the first
+  cycle in which ``deq_valid`` shows the class's first command, with
+  ``deq_ready`` high. ``make run-top_uc3_six_ports.1`` and
+  ``make run-top_uc3_sixteen_ports.1`` measure these starts.
 * A node that returns from the timing wheel, a deferral or a block starts at
   ``max(start, V)``, compared with the epoch bits, and is re-stamped before it
   is inserted or compared.

@@ -635,7 +635,8 @@ Register              Bits   Field                Meaning
 ``MODE_THRESHOLD``    8:0    ``LOW``              low threshold, reset 64
 ``MODE_THRESHOLD``    24:16  ``HIGH``             high threshold, reset 256 (the heap size in a
                                                   build whose heap is smaller). A value above the
-                                                  heap size is taken as the heap size and reads back as written
+                                                  heap size is taken as the heap size and reads
+                                                  back as the heap size
 ``MODE_MOVES``        15:0   ``MIGRATIONS``       migrations completed
 ``MODE_MOVES``        31:16  ``IDLE_MOVES``       idle groups moved
 ``MODE_MOVE_LAST``    15:0   ``CYCLES``           cycles from start to end of the last migration
@@ -799,7 +800,12 @@ The fields are listed below.
 Register            Bits   Field         Access  Meaning
 ==================  =====  ============  ======  =======================================
 ``GATE_LEAD``       29:0   ``NS``        RW      an opening is announced this many ns
-                                                 ahead at the wire
+                                                 ahead at the wire. The start bound of
+                                                 interface Section 4.8 holds when it is
+                                                 at least the wire time of the longest
+                                                 frame of any class open before the
+                                                 opening, or when those classes close at
+                                                 least that long before it
 ``GATE_HORIZON``    29:0   ``NS``        RW      the walker starts no entry more than
                                                  this many ns after ``tod_ns``
 ``GATE_CHANGE``     15:0   ``PORT``      WO      1 requests the shadow list of the port
