@@ -28,6 +28,7 @@ module vhq_gate
     output err_rec_t gate_errlog_rec,
     // port stage
     output logic [NUM_PORTS-1:0] gate_port_gated,
+    output logic [NUM_PORTS-1:0] gate_port_hold,
     output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     output logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] gate_port_open_time,
@@ -424,6 +425,7 @@ module vhq_gate
       .query_stall     (query_stall),
       .wire_time_q     (wire_time_q),
       .gate_port_gated (gate_port_gated),
+      .gate_port_hold  (gate_port_hold),
       .gate_port_open  (gate_port_open),
       .gate_port_lead  (gate_port_lead),
       .gate_port_window(gate_port_window)

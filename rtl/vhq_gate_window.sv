@@ -30,6 +30,7 @@ module vhq_gate_window
     output logic         [ NUM_PORTS-1:0][     GTIME_W-1:0] wire_time_q,
     // port stage
     output logic         [ NUM_PORTS-1:0]                   gate_port_gated,
+    output logic         [ NUM_PORTS-1:0]                   gate_port_hold,
     output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_open,
     output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_lead,
     output gate_window_t [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_window
@@ -163,6 +164,7 @@ module vhq_gate_window
     if (!rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         gate_port_gated[port]  <= 1'b0;
+        gate_port_hold[port]   <= 1'b0;
         gate_port_open[port]   <= '1;
         gate_port_lead[port]   <= '0;
         gate_port_window[port] <= '0;
@@ -170,6 +172,7 @@ module vhq_gate_window
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         gate_port_gated[port] <= !port_free[port];
+        gate_port_hold[port]  <= !port_free[port] && win_hold[port];
         gate_port_open[port]  <= port_free[port] ? '1 : (win_hold[port] ? '0 : live_open[port]);
         gate_port_lead[port]  <= (port_free[port] || win_hold[port]) ? '0 : live_lead[port];
         for (int cls = 0; cls < CLASSES; cls++) begin

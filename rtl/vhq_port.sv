@@ -22,6 +22,7 @@ module vhq_port
     input logic [NUM_PORTS-1:0][CLASSES-1:0] pfc_pause,
     // gates
     input logic [NUM_PORTS-1:0] gate_port_gated,
+    input logic [NUM_PORTS-1:0] gate_port_hold,
     input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     input logic [NUM_PORTS-1:0][CLASSES-1:0][GATE_TIME_W-1:0] gate_port_open_time,
@@ -178,6 +179,11 @@ module vhq_port
   // needs are made before it. A gated port decides only heads whose class is
   // open, and a head of a class in its lead arms the port instead.
   //
+  // While the gate unit moves a list after a time step, the gates of the port
+  // read closed but the port keeps the classes it allowed before the step.
+  // Its heads then stay in place, so a head whose class the step lands in
+  // needs no reselect once the gates follow the list again.
+  //
   // A refused fit blocks the class only in the refused group. The group's
   // reselect carries the class as excluded, so the class selector never
   // hands the refused head back, and other groups keep the class.
@@ -185,6 +191,9 @@ module vhq_port
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] pfc_pause_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_open_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_lead_q;
+  logic         [ NUM_PORTS-1:0]                    gate_hold_q;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_kept_q;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_allowed;
   logic         [NUM_GROUPS-1:0]                    group_fit_block_q;
   logic         [NUM_GROUPS-1:0][      CLASS_W-1:0] group_fit_cls_q;
   logic         [ NUM_PORTS-1:0]                    gate_gated_q;
@@ -199,7 +208,13 @@ module vhq_port
     end
   end
 
-  assign port_allowed      = ~pfc_pause_q & (gate_open_q | gate_lead_q);
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gate_allowed[p] = gate_hold_q[p] ? gate_kept_q[p] : (gate_open_q[p] | gate_lead_q[p]);
+    end
+  end
+
+  assign port_allowed      = ~pfc_pause_q & gate_allowed;
   assign port_csel_allowed = port_allowed;
 
   // ---------------------------------------------------------------------------
@@ -894,9 +909,15 @@ module vhq_port
       if (!rst_n) begin
         gate_open_q <= '1;
         gate_lead_q <= '0;
+        gate_hold_q <= '0;
+        gate_kept_q <= '1;
       end else begin
         gate_open_q <= gate_port_open;
         gate_lead_q <= gate_port_lead;
+        gate_hold_q <= gate_port_hold;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (!gate_hold_q[p]) gate_kept_q[p] <= gate_open_q[p] | gate_lead_q[p];
+        end
       end
     end
 
@@ -936,6 +957,8 @@ module vhq_port
         .decide_fire          (decide_fire),
         .arb_port             (arb_port),
         .gate_open_q          (gate_open_q),
+        .gate_lead_q          (gate_lead_q),
+        .gate_hold_q          (gate_hold_q),
         .pfc_pause_q          (pfc_pause_q),
         .port_xoff            (port_xoff),
         .pace_port_open       (pace_port_open),
@@ -958,6 +981,8 @@ module vhq_port
 
     assign gate_open_q = '1;
     assign gate_lead_q = '0;
+    assign gate_hold_q = '0;
+    assign gate_kept_q = '1;
     assign gate_gated_q = '0;
     assign arm_lock = '0;
     assign arm_release = '0;
@@ -978,7 +1003,7 @@ module vhq_port
     assign port_gate_fit_rate = RATE_100M;
     assign port_gate_fit_latency = '0;
     assign port_gate_fit_now = '0;
-    assign unused_gates = ^{cand_valid_q, gate_port_gated, gate_port_open, gate_port_lead, gate_port_open_time,
+    assign unused_gates = ^{cand_valid_q, gate_port_gated, gate_port_hold, gate_port_open, gate_port_lead, gate_port_open_time,
                             gate_port_close_time, gate_port_fit_valid, gate_port_fit,
                             gate_port_fit_port, gate_port_fit_class};
   end

@@ -46,6 +46,8 @@ module vhq_port_gate
     input  logic      [PORT_INDEX_W-1:0]                             arb_port,
     // port state at the opening
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_open_q,
+    input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_lead_q,
+    input  logic      [   NUM_PORTS-1:0]                             gate_hold_q,
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              pfc_pause_q,
     input  logic      [   NUM_PORTS-1:0]                             port_xoff,
     input  logic      [   NUM_PORTS-1:0]                             pace_port_open,
@@ -189,6 +191,11 @@ module vhq_port_gate
   // class or an XOFF port is not armed, because the command would be dropped
   // when due.
   //
+  // No check is asked while the gate unit moves the port's list after a time
+  // step, because its windows read empty until the move. A candidate arms
+  // only in a class whose lead is announced, because a head chosen before
+  // the move can still stand for a cycle after it.
+  //
   // At 1 Gb/s and 100 Mb/s a candidate in an open class is also checked once
   // while its wire is busy. A refusal then holds for the later start too, so
   // a head that no longer fits before its close leaves the choice in time for
@@ -200,8 +207,9 @@ module vhq_port_gate
       cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls];
       cand_open_time[p] = gate_port_open_time[p][cand_head_q[p].cls];
       probe_want[p] = cand_valid_q[p] && !cand_ready_q[p] && !room_rate_q[p] && !probe_done_q[p];
-      fit_want[p] = gate_gated_q[p] &&
-                    (cand_arming[p] ? (cand_valid_q[p] && !pfc_pause_q[p][cand_head_q[p].cls] &&
+      fit_want[p] = gate_gated_q[p] && !gate_hold_q[p] &&
+                    (cand_arming[p] ? (cand_valid_q[p] && gate_lead_q[p][cand_head_q[p].cls] &&
+                                       !pfc_pause_q[p][cand_head_q[p].cls] &&
                                        !port_xoff[p]) : (cand_ready_q[p] || probe_want[p])) &&
                     (fit_state_q[p] == FIT_IDLE) && !cand_blocked_q[p] && !refused_q[p] &&
                     !room_wait_q[p] && !(room_cover[p] && !cand_arming[p]);
@@ -295,6 +303,8 @@ module vhq_port_gate
   // ---------------------------------------------------------------------------
 
   logic [NUM_PORTS-1:0] answer_port;
+  logic [NUM_PORTS-1:0] fit_void_q;
+  logic [NUM_PORTS-1:0] fit_void;
   logic [NUM_PORTS-1:0] arm_keep_q;
   logic [NUM_PORTS-1:0] arm_drop_q;
   logic [NUM_PORTS-1:0] decide_port;
@@ -305,11 +315,26 @@ module vhq_port_gate
                        (fit_state_q[p] == FIT_WAIT) && !room_wait_q[p];
       decide_port[p] = decide_fire && (arb_port == PORT_INDEX_W'(p));
       arm_lock[p] = answer_port[p] && fit_arming_q[p] && gate_port_fit && cand_match[p] &&
-                    gate_gated_q[p];
+                    gate_gated_q[p] && !fit_void[p];
       arm_held[p] = fit_state_q[p] == FIT_ARMED;
       arm_release[p] = arm_held[p] && (!arm_keep_q[p] || arm_drop_q[p]);
     end
   end
+
+  // A check whose port was held by a list move while it was in flight may
+  // have seen the empty windows of the move, so its answer neither passes
+  // nor blocks, and the port asks again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_void_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        fit_void_q[p] <= !fit_grant[p] && fit_void[p];
+      end
+    end
+  end
+
+  assign fit_void = fit_void_q | gate_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,7 +361,8 @@ module vhq_port_gate
         end else if (arm_lock[p]) begin
           fit_state_q[p] <= FIT_ARMED;
         end else if (answer_port[p]) begin
-          fit_state_q[p] <= (gate_port_fit && cand_match[p] && !fit_arming_q[p] && !jump_void) ?
+          fit_state_q[p] <= (gate_port_fit && cand_match[p] && !fit_arming_q[p] && !jump_void &&
+                             !fit_void[p]) ?
               FIT_PASS : FIT_IDLE;
         end else if ((fit_state_q[p] == FIT_PASS) &&
                      (!cand_match[p] || pass_lost[p] || decide_port[p])) begin
@@ -607,7 +633,7 @@ module vhq_port_gate
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      refused[p] = answer_port[p] && !gate_port_fit;
+      refused[p] = answer_port[p] && !gate_port_fit && !fit_void[p];
     end
   end
 

@@ -942,6 +942,7 @@ module vhq_top
 
   // Gate nets, driven by the gate unit below
   logic [NUM_PORTS-1:0] gate_port_gated;
+  logic [NUM_PORTS-1:0] gate_port_hold;
   logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open;
   logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead;
   logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time;
@@ -971,6 +972,7 @@ module vhq_top
       .port_xoff                (port_xoff[NUM_PORTS-1:0]),
       .pfc_pause                (pfc_pause[NUM_PORTS-1:0]),
       .gate_port_gated          (gate_port_gated),
+      .gate_port_hold           (gate_port_hold),
       .gate_port_open           (gate_port_open),
       .gate_port_lead           (gate_port_lead),
       .gate_port_open_time      (gate_port_open_time),
@@ -1338,6 +1340,7 @@ module vhq_top
         .gate_errlog_valid    (err_valid[ERR_GATE]),
         .gate_errlog_rec      (err_rec[ERR_GATE]),
         .gate_port_gated      (gate_port_gated),
+        .gate_port_hold       (gate_port_hold),
         .gate_port_open       (gate_port_open),
         .gate_port_lead       (gate_port_lead),
         .gate_port_open_time  (gate_port_open_time),
@@ -1363,6 +1366,7 @@ module vhq_top
     assign gate_init_done       = 1'b1;
     assign gate_integ_scrub     = '0;
     assign gate_port_gated      = '0;
+    assign gate_port_hold       = '0;
     assign gate_port_open       = '1;
     assign gate_port_lead       = '0;
     assign gate_port_open_time  = '0;

@@ -103,6 +103,7 @@ module tb_port;
       .port_xoff               (port_xoff),
       .pfc_pause               (pfc_pause),
       .gate_port_gated         (gate_port_gated),
+      .gate_port_hold          ('0),
       .gate_port_open          (gate_port_open),
       .gate_port_lead          (gate_port_lead),
       .gate_port_open_time     (gate_port_open_time),
