@@ -24,6 +24,7 @@ module vhq_gate_chk
     input logic                                          gate_port_fit,
     // windows
     input logic          [   NUM_PORTS-1:0]              gate_port_gated,
+    input logic          [   NUM_PORTS-1:0]              gate_port_hold,
     input logic          [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     input logic          [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     input gate_window_t  [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_window,
@@ -105,6 +106,10 @@ module vhq_gate_chk
     a_lead_closed :
     assert property (@(posedge clk) disable iff (!rst_n)
       (gate_port_open[port] & gate_port_lead[port]) == '0);
+    a_hold_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gate_port_hold[port] |->
+          gate_port_gated[port] && (gate_port_open[port] == '0) && (gate_port_lead[port] == '0));
 
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       a_gated_open_window :
