@@ -63,6 +63,8 @@ Port                         Dir  Width           Meaning
 ``gate_csr_ind``             out  struct          table answer, with its valid
 ``gate_errlog_valid/rec``    out  1, struct       error records, source ``GATE``
 ``gate_port_gated``          out  NUM_PORTS       the port runs a list
+``gate_port_hold``           out  NUM_PORTS       the port's list is being moved
+                                                  after a time step
 ``gate_port_open``           out  NUM_PORTS x 8   the class gate is open
 ``gate_port_lead``           out  NUM_PORTS x 8   the class opens within the lead
 ``gate_port_open_time``      out  NUM_PORTS x 8   opening of the class's window
@@ -156,7 +158,8 @@ its own ``vhq_gate_resync`` for the move, which finds the remainder of the
 step by the cycle time. It loads the top bits of the step below the width of
 the cycle time at once and takes the rest two bits per cycle, compared with
 one, two and three cycle times in parallel. The gates, lead announcements
-and windows of the port read closed from the step until the move, and the
+and windows of the port read closed from the step until the move, while
+``gate_port_hold`` is high, and the
 walker's visits to the port stay void for five cycles after it. A second
 step before the move is added to the first.
 
@@ -167,17 +170,18 @@ N = 8 + ceil((b(S) - b(C) + 1) / 2)
 cycles after the first cycle in which ``tod_ns`` shows the new time, where
 b(x) is the number of bits of x. The second term is 0 where b(S) is less
 than b(C), and N is at most 40. The test ``gate_tod_step`` checks the gates
-from exactly N cycles after each step (``make run-gate_tod_step.1``). The values of N for the list of the
-top-level test (C = 9,700 ns) are given below.
+from exactly N cycles after each step (``make run-gate_tod_step.1``). The
+values of N for a cycle time of 9,700 ns or 10,000 ns (b(C) = 14) are given
+below.
 
-===============  ====  ========
-Step             b(S)  N
-===============  ====  ========
-1 ms             20    12
-3 ms             22    13
-2.5 s            32    18
-2^64 - 1 ns      64    34
-===============  ====  ========
+=================  ====  ========
+Step               b(S)  N
+=================  ====  ========
+1,000,988 ns       20    12
+3 ms               22    13
+2,500,000,964 ns   32    18
+2^64 - 1 ns        64    34
+=================  ====  ========
 
 The walker keeps the windows of at least one cycle ahead of the wire time
 when every class opens at most once a cycle and the horizon is longer than
@@ -195,18 +199,40 @@ takes over at the first cycle boundary that the walker reaches after the
 move. A smaller step leaves the windows in place, and the walker catches up
 as after falling behind.
 
-With two gated ports, a list of four entries in a 9.7 µs cycle and steps of
-1 ms, 3 ms and 2.5 s, ``GATE_OPEN`` matched the list in every sample (1,294
-and 1,260) and no ``GATE_LATE`` record was raised (``make
-run-top_tod_step_gate.1`` and ``.2``). Because every gated class of a port
-is closed while its list is moved, the port's groups leave those classes and
-reselect into them once the gates reopen. A window that a step landed in
-therefore started 38 to 48 cycles after the step, which is 20 to 36 cycles
-after N, against the N + 8 cycles of the interface specification (Section
-2). In one run a class 4 window on the 1 Gb/s port, which the step entered
-too near its close for the head by the time the group had reselected, was
-served only in the next cycle of the list. Every other owed start came
-within 4 cycles of its opening. The test stays listed as failing.
+The port stage keeps its heads through the move (Section 1.7), so a head
+whose class the step lands in is checked for fit as soon as the gates follow
+the list again. The check takes 6 cycles and a command leaves 3 or 4 cycles
+after its decision, so such a window starts about N + 14 cycles after the
+step. A step that lands in another class than the head's also needs a
+reselect after the move, which adds about 15 cycles.
+
+The top-level test runs a 10 µs list, class 3 open for 4 µs and then class 0
+for 6 µs, on a 1 Gb/s and a 25 Gb/s port, with steps of 1,000,988 ns and
+2,500,000,964 ns that land the wire time 1 µs into a class 3 window. The
+results are listed below (``make run-top_tod_step_gate.1`` and ``.2``).
+
+====================================  ====================  ==========
+Case                                  Result                Target
+====================================  ====================  ==========
+Class 3 window that the 2.5 s step    32 and 34 cycles      26 cycles
+lands in, first command of each port  after the step, both  (N + 8)
+                                      seeds
+Stepped start owed after the 1 ms     none, both seeds      20 cycles
+step                                                        (N + 8)
+Other owed openings of both ports,    79 within 8 cycles,   8 cycles
+both seeds                            5 of the 25 Gb/s
+                                      port in 9 to 16
+Commands from decisions taken while   0                     at most 1
+the gates are closed after a step
+``GATE_OPEN`` samples against the     612 and 518, no       exact
+list                                  mismatch
+``GATE_LATE`` records                 0                     none
+====================================  ====================  ==========
+
+Both targets are missed, and the test stays listed as failing. The five
+late openings are class 3 openings of the 25 Gb/s port, where class 0, which
+has strict priority, closes at the instant class 3 opens. Their cause has
+not been traced.
 
 1.5 Windows, open mask and lead
 ===============================
@@ -309,7 +335,11 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
    open or announced within the lead (``gate_port_open``, ``gate_port_lead``,
    ``pfc_pause``). The heads, reselects and restores of the group structure
    therefore follow the coming mask during the lead. A port without a list
-   has every gate open, as in the build without gates.
+   has every gate open, as in the build without gates. While
+   ``gate_port_hold`` is high the port keeps the classes it allowed before
+   the step, so its heads stay in place through the move. No fit check is
+   asked for the port meanwhile, and the answer to a check that was in
+   flight when the hold began neither passes nor blocks.
 2. Every candidate of a port that runs a list, whose class is open, needs a
    passed fit check before it can be decided, made with the port's active
    rate and transmit latency, so a rate change takes effect at the next
@@ -466,15 +496,10 @@ Test                       Case                                             Resu
 ``gate_top_regs``          registers and tables through the top level       pass
 ``gate_absent``            the build without gates: every gate word         pass
                            unmapped, tables 18 to 20 fail, nets idle
-``top_gate_swap_traffic``  four ports take lists and replace them at base   fails
+``top_gate_swap_traffic``  four ports take lists and replace them at base   pass
                            times under traffic, no frame is lost or sent
                            twice, and the open mask follows the new lists
 =========================  ===============================================  ======
-
-``top_gate_swap_traffic`` fails on DWRR deficit checks of the reference
-model, which does not follow a subscriber that is deferred when its classes
-close or are refused and restored into an empty group (README, known
-issues). Every gate check of the test passes.
 
 The mutant rows of the unit are caught by
 ``gate_walk`` (the walker reading only idle ports) and ``gate_far_base`` (the
