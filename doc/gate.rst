@@ -231,8 +231,12 @@ list                                  mismatch
 
 Both targets are missed, and the test stays listed as failing. The five
 late openings are class 3 openings of the 25 Gb/s port, where class 0, which
-has strict priority, closes at the instant class 3 opens. Their cause has
-not been traced.
+has strict priority, closes at the instant class 3 opens. The group's head
+stays in class 0 until the fit check refuses it, which at 25 Gb/s with
+frames of up to 200 bytes comes about 60 ns before the close. In the
+16-cycle case of seed 1 the reselect was issued 13 cycles after the block,
+the class 3 head came 15 cycles later, and its arming check and the armed
+decision took 9 more, so the command was decided after the opening.
 
 1.5 Windows, open mask and lead
 ===============================
