@@ -1302,6 +1302,48 @@ task automatic test_stale_vtime();
            served_bytes[group_a], served_bytes[group_b], served_bytes[group_c]);
 endtask
 
+// A heavy group against two light ones on ports with the largest lead
+// window, so each port is decided faster than a group's update pass. The
+// heavy group must keep within one frame of its fluid share throughout.
+task automatic test_gps_lead();
+  int unsigned recips[3][3] = '{'{320, 2560, 2560}, '{384, 768, 0}, '{320, 2560, 2560}};
+  int unsigned lows[3] = '{1500, 1500, 64};
+  served_delay_min = 9;
+  served_delay_max = 12;
+  max_frame = 1500;
+  sched_enable <= 1'b0;
+  for (int p = 0; p < 3; p++) begin
+    lead_ns[0][p] = 65535;
+    lead_ns[1][p] = 65535;
+    for (int i = 0; i < 3; i++) begin
+      if (recips[p][i] != 0) begin
+        setup_group(p * GPP + i, recips[p][i], 1'b1, lows[p], max_frame, 1'b0);
+        fill_group(p * GPP + i, 3);
+      end
+    end
+  end
+  wait_cycles(40);
+  sched_enable <= 1'b1;
+  wait_cycles(run_cycles);
+  for (int p = 0; p < 3; p++) begin
+    for (int i = 0; i < 3; i++) begin
+      int unsigned g;
+      g = p * GPP + i;
+      if (recips[p][i] == 0) continue;
+      $display(
+          "MEASURE gps_lead port %0d group %0d recip %0d bytes %0d ahead_of_fluid %0.0f behind_fluid %0.0f ahead_less_rounding %0.1f behind_less_rounding %0.1f",
+          p, g, recip[0][g], served_bytes[g], max_lead_dev[g], max_lag_dev[g], max_lead_excess[g],
+          max_lag_excess[g]);
+      if (max_lead_excess[g] > real'(max_frame) || max_lag_excess[g] > real'(max_frame))
+        fail($sformatf(
+             "group %0d strays more than one frame and its stamp rounding from its fluid share", g
+             ));
+    end
+    if (port_decisions[p] < 50)
+      fail($sformatf("port %0d made only %0d decisions", p, port_decisions[p]));
+  end
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -1333,6 +1375,7 @@ task automatic run_test(string name);
     "share":        test_share();
     "tod_step":     test_tod_step();
     "stale_vtime":  test_stale_vtime();
+    "gps_lead":     test_gps_lead();
     default:        fail({"unknown test ", name});
   endcase
 endtask
