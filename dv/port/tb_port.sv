@@ -666,8 +666,13 @@ module tb_port;
               finish_rounding[g] = stamp_rounding(rec.head.length, r);
             end else begin
               model_last[g] = extend(model_finish[g], vtime_now[p]);
-              active[g] = 1'b0;
-              announced[g] = 1'b0;
+              announced[g]  = 1'b0;
+              // A frame added after the decision found the group active, so
+              // its activation follows the idle record, as in the group
+              // structure.
+              if (frames[g].size() != 0)
+                push_record(GROUP_EV_ACTIVATE, g, head_of(frames[g][0]), active_bank, 1);
+              else active[g] = 1'b0;
             end
           end
           default: begin

@@ -932,6 +932,7 @@ task automatic test_buffer();
   for (int p = 4; p < 8; p++) total += int'(port_decisions[p]);
   $display("MEASURE buffer decisions %0d cycles_buffered %0d cycles_held %0d", total, buffered,
            held);
+  if (total != 3000) fail($sformatf("%0d decisions for 3,000 frames", total));
   if (held == 0) fail("the input buffer never filled");
   if (!all_idle()) fail("groups still in flight after the drain");
 endtask
