@@ -526,6 +526,10 @@ module vhq_port
   logic  [NUM_PORTS-1:0][LOCAL_W-1:0] select_best_index;
   tier_e [NUM_PORTS-1:0]              select_best_tier;
   logic  [NUM_PORTS-1:0][STAMP_W-1:0] select_best_finish;
+  logic  [NUM_PORTS-1:0]              select_busy_valid;
+  logic  [NUM_PORTS-1:0][LOCAL_W-1:0] select_busy_index;
+  tier_e [NUM_PORTS-1:0]              select_busy_tier;
+  logic  [NUM_PORTS-1:0][STAMP_W-1:0] select_busy_finish;
   logic  [NUM_PORTS-1:0]              select_first_valid;
   logic  [NUM_PORTS-1:0][LOCAL_W-1:0] select_first_index;
   tier_e [NUM_PORTS-1:0]              select_first_tier;
@@ -562,6 +566,10 @@ module vhq_port
         .select_best_index_q    (select_best_index[p]),
         .select_best_tier_q     (select_best_tier[p]),
         .select_best_finish_q   (select_best_finish[p]),
+        .select_busy_valid_q    (select_busy_valid[p]),
+        .select_busy_index_q    (select_busy_index[p]),
+        .select_busy_tier_q     (select_busy_tier[p]),
+        .select_busy_finish_q   (select_busy_finish[p]),
         .select_first_valid_q   (select_first_valid[p]),
         .select_first_index_q   (select_first_index[p]),
         .select_first_tier_q    (select_first_tier[p]),
@@ -731,6 +739,10 @@ module vhq_port
       .select_best_index   (select_best_index),
       .select_best_tier    (select_best_tier),
       .select_best_finish  (select_best_finish),
+      .select_busy_valid   (select_busy_valid),
+      .select_busy_index   (select_busy_index),
+      .select_busy_tier    (select_busy_tier),
+      .select_busy_finish  (select_busy_finish),
       .select_first_valid  (select_first_valid),
       .select_first_index  (select_first_index),
       .select_first_tier   (select_first_tier),

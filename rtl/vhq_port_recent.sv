@@ -44,6 +44,10 @@ module vhq_port_recent
     input  logic         [                NUM_PORTS-1:0][LOCAL_W-1:0] select_best_index,
     input  tier_e        [                NUM_PORTS-1:0]              select_best_tier,
     input  logic         [                NUM_PORTS-1:0][STAMP_W-1:0] select_best_finish,
+    input  logic         [                NUM_PORTS-1:0]              select_busy_valid,
+    input  logic         [                NUM_PORTS-1:0][LOCAL_W-1:0] select_busy_index,
+    input  tier_e        [                NUM_PORTS-1:0]              select_busy_tier,
+    input  logic         [                NUM_PORTS-1:0][STAMP_W-1:0] select_busy_finish,
     input  logic         [                NUM_PORTS-1:0]              select_first_valid,
     input  logic         [                NUM_PORTS-1:0][LOCAL_W-1:0] select_first_index,
     input  tier_e        [                NUM_PORTS-1:0]              select_first_tier,
@@ -283,6 +287,8 @@ module vhq_port_recent
     logic                  fresh_jump;
     logic                  fresh_take;
     logic                  early_take;
+    logic                  fresh_others_busy;
+    logic                  early_others_busy;
 
     always_comb begin
       fresh = recent_fresh;
@@ -306,16 +312,20 @@ module vhq_port_recent
     always_comb begin
       fresh_alone = 1'b1;
       early_alone = 1'b1;
-      fresh_only  = 1'b1;
-      early_only  = 1'b1;
+      fresh_only = 1'b1;
+      early_only = 1'b1;
+      fresh_others_busy = 1'b0;
+      early_others_busy = 1'b0;
       for (int i = 0; i < GROUPS_PER_PORT; i++) begin
         if (LOCAL_W'(i) != fresh_index) begin
           if (group_unsettled[i]) fresh_alone = 1'b0;
           if (group_servable[i] || group_upcoming[i]) fresh_only = 1'b0;
+          if (group_upcoming[i]) fresh_others_busy = 1'b1;
         end
         if (LOCAL_W'(i) != early_index) begin
           if (group_unsettled[i]) early_alone = 1'b0;
           if (group_servable[i] || group_upcoming[i]) early_only = 1'b0;
+          if (group_upcoming[i]) early_others_busy = 1'b1;
         end
       end
     end
@@ -334,14 +344,51 @@ module vhq_port_recent
     assign fresh_jump = !fresh.eligible && !select_best_valid[p] &&
                         (!select_first_valid[p] || fresh_first);
 
+    // Groups in their update pass
+    // The busy result is a lower bound of the key that each upcoming group
+    // will have, and a group whose bound orders first holds the port's
+    // decision until it can be chosen. When the result names the fresh or
+    // early group and no other group of the port is busy or settling, that
+    // entry's own key stands in for the bound.
+    logic busy_is_fresh;
+    logic busy_is_early;
+    logic busy_before_best;
+    logic busy_before_fresh;
+    logic busy_before_early;
+    logic fresh_busy_clear;
+    logic early_busy_clear;
+    logic best_busy_clear;
+
+    assign busy_is_fresh = select_busy_valid[p] && (select_busy_index[p] == fresh_index) &&
+                           fresh.valid && fresh_alone && !fresh_others_busy;
+    assign busy_is_early = select_busy_valid[p] && (select_busy_index[p] == early_index) &&
+                           recent_early.valid && early_alone && !early_others_busy;
+    assign busy_before_best = select_busy_valid[p] &&
+                              ((select_busy_tier[p] < select_best_tier[p]) ||
+                               ((select_busy_tier[p] == select_best_tier[p]) &&
+                                stamp_before(
+        select_busy_finish[p], select_best_finish[p]
+    )));
+    assign busy_before_fresh = select_busy_valid[p] &&
+                               ((select_busy_tier[p] < fresh.head.tier) ||
+                                ((select_busy_tier[p] == fresh.head.tier) &&
+                                 stamp_before(
+        select_busy_finish[p], fresh.finish
+    )));
+    assign busy_before_early = select_busy_valid[p] &&
+                               (select_busy_tier[p] <= recent_early.head.tier);
+    assign fresh_busy_clear = busy_is_fresh || !busy_before_fresh;
+    assign early_busy_clear = busy_is_early || !busy_before_early;
+    assign best_busy_clear = busy_is_fresh ? !fresh_ahead : !busy_before_best;
+
     assign early_take = early_alone && recent_early.valid && group_update_pending[early_index] &&
                         !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
                         !group_shaped[early_index] &&
                         !fresh_live &&
-                        (early_only || (tree_ok && !select_best_valid[p] &&
+                        (early_only || (tree_ok && early_busy_clear && !select_best_valid[p] &&
                                         (!select_first_valid[p] || early_first)));
     assign fresh_take = fresh_live &&
-                        (fresh_only || (tree_ok && (fresh_jump ||
+                        (fresh_only || (tree_ok && fresh_busy_clear && (fresh_jump ||
                          (fresh.eligible && fresh_ahead &&
                           (!select_first_valid[p] || (fresh.head.tier <= select_first_tier[p]))))));
 
@@ -356,7 +403,8 @@ module vhq_port_recent
     logic chosen;
 
     assign chosen = early_take || fresh_take ||
-                    (tree_ok && (best_ok || jump_ok) && group_selectable[index]);
+                    (tree_ok && ((best_ok && best_busy_clear) || jump_ok) &&
+                     group_selectable[index]);
 
     // The SERVED record taken in the last cycle skips the candidate register
     // when its group is the only one of the port, which takes one cycle out

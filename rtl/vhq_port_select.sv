@@ -23,6 +23,12 @@ module vhq_port_select
     output logic  [INDEX_W-1:0]              select_best_index_q,
     output tier_e                            select_best_tier_q,
     output logic  [STAMP_W-1:0]              select_best_finish_q,
+    // smallest (tier, finish) among upcoming groups whose finish has reached
+    // the virtual time, a lower bound of the key each will have
+    output logic                             select_busy_valid_q,
+    output logic  [INDEX_W-1:0]              select_busy_index_q,
+    output tier_e                            select_busy_tier_q,
+    output logic  [STAMP_W-1:0]              select_busy_finish_q,
     // smallest (tier, start, finish) among servable and upcoming groups,
     // ties to the lower index
     output logic                             select_first_valid_q,
@@ -135,17 +141,23 @@ module vhq_port_select
   // every decision by its settle counter, so the mismatch is never used.
 
   node_t       [LEAVES-1:0] leaf_finish;
+  node_t       [LEAVES-1:0] leaf_busy;
   start_node_t [LEAVES-1:0] leaf_start;
 
   always_comb begin
     for (int i = 0; i < LEAVES; i++) begin
       leaf_finish[i] = '0;
+      leaf_busy[i]   = '0;
       leaf_start[i]  = '0;
       if (i < GROUPS) begin
         leaf_finish[i].valid     = eligible_s1_q[i];
         leaf_finish[i].index     = INDEX_W'(i);
         leaf_finish[i].tier      = group_tier[i];
         leaf_finish[i].stamp     = group_finish[i];
+        leaf_busy[i].valid       = upcoming_eligible_s1_q[i];
+        leaf_busy[i].index       = INDEX_W'(i);
+        leaf_busy[i].tier        = group_tier[i];
+        leaf_busy[i].stamp       = group_finish[i];
         leaf_start[i].node.valid = servable_s1_q[i] || upcoming_s1_q[i];
         leaf_start[i].node.index = INDEX_W'(i);
         leaf_start[i].node.tier  = group_tier[i];
@@ -162,25 +174,31 @@ module vhq_port_select
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     localparam int unsigned NODES = LEAVES >> level;
     node_t       [2*NODES-1:0] finish_in;
+    node_t       [2*NODES-1:0] busy_in;
     start_node_t [2*NODES-1:0] start_in;
     node_t       [  NODES-1:0] finish_q;
+    node_t       [  NODES-1:0] busy_q;
     start_node_t [  NODES-1:0] start_q;
 
     if (level == 1) begin : g_first
       assign finish_in = leaf_finish;
+      assign busy_in   = leaf_busy;
       assign start_in  = leaf_start;
     end else begin : g_next
       assign finish_in = g_level[level-1].finish_q;
+      assign busy_in   = g_level[level-1].busy_q;
       assign start_in  = g_level[level-1].start_q;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         finish_q <= '0;
+        busy_q   <= '0;
         start_q  <= '0;
       end else begin
         for (int k = 0; k < NODES; k++) begin
           finish_q[k] <= node_min(finish_in[2*k], finish_in[2*k+1]);
+          busy_q[k]   <= node_min(busy_in[2*k], busy_in[2*k+1]);
           start_q[k]  <= start_min(start_in[2*k], start_in[2*k+1]);
         end
       end
@@ -219,10 +237,12 @@ module vhq_port_select
   // ---------------------------------------------------------------------------
 
   node_t       best_root;
+  node_t       busy_root;
   start_node_t first_start_root;
   node_t       first_root;
 
   assign best_root               = g_level[LEVELS].finish_q[0];
+  assign busy_root               = g_level[LEVELS].busy_q[0];
   assign first_start_root        = g_level[LEVELS].start_q[0];
   assign first_root              = first_start_root.node;
 
@@ -230,6 +250,10 @@ module vhq_port_select
   assign select_best_index_q     = best_root.index;
   assign select_best_tier_q      = best_root.tier;
   assign select_best_finish_q    = best_root.stamp;
+  assign select_busy_valid_q     = busy_root.valid;
+  assign select_busy_index_q     = busy_root.index;
+  assign select_busy_tier_q      = busy_root.tier;
+  assign select_busy_finish_q    = busy_root.stamp;
   assign select_first_valid_q    = first_root.valid;
   assign select_first_index_q    = first_root.index;
   assign select_first_tier_q     = first_root.tier;
