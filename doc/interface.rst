@@ -229,7 +229,13 @@ decision every two cycles. A decision is made as follows.
    with the smallest (tier, finish) is chosen. When no group is eligible by
    start, the virtual time first jumps to the smallest start of the backlogged,
    unblocked groups. A group is blocked while the class of its committed head
-   is not allowed. A group in its update pass (Section 4.3) cannot be chosen.
+   is not allowed. A group in its update pass (Section 4.3) cannot be chosen,
+   but it takes part with the finish of its served head as its next start
+   and as a lower bound of its next finish. While that bound has reached the
+   virtual time and orders strictly before the key of the group that would
+   be chosen, the port is not decided. The choice therefore stays the one
+   WF2Q+ makes with the group's next head however soon the port is decided
+   again, and such a port is decided no faster than that group's turnaround.
 3. The port's paced wire time advances by ``(length + 20)`` byte times at the
    port's active rate. The wire time is computed at each decision, so a rate
    change takes effect at the next decision.

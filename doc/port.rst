@@ -64,18 +64,21 @@ eligible when it is servable and its start has reached V.
 1.2 Group selection
 ===================
 
-Every port has two comparator trees that run every cycle on the group table.
-One finds the smallest (tier, finish) among eligible groups, and the other the
-smallest (tier, start) among servable groups and groups that are locked or
-being written. A locked group takes part with its finish, which will be its
-next start. The committed tier (0) orders before the excess tier (1). Groups
-of one tier with the same start are ordered by finish and then by index, as
-the class selector orders classes. A locked group takes part in that tie
-with its finish, a lower bound of the finish it will have. A tree
-has one compare level per stage, so with 16 groups a result is five cycles
-old (one eligibility stage and four levels). The start-tree key (start, or
-finish for a locked group) is registered with the eligibility bits, so the
-first compare level starts from a flop.
+Every port has three comparator trees that run every cycle on the group
+table. The finish tree finds the smallest (tier, finish) among eligible
+groups, and the start tree the smallest (tier, start) among servable groups
+and groups that are locked or being written. A locked group takes part in
+the start tree with its finish, which will be its next start. The busy tree
+finds the smallest (tier, finish) among groups that are locked, in their
+update pass or held for a shaper answer, and whose finish has reached V. The
+committed tier (0) orders before the excess tier (1). Groups of one tier
+with the same start are ordered by finish and then by index, as the class
+selector orders classes. A locked group takes part in that tie with its
+finish, a lower bound of the finish it will have. A tree has one compare
+level per stage, so with 16 groups a result is five cycles old (one
+eligibility stage and four levels). The start-tree key (start, or finish for
+a locked group) is registered with the eligibility bits, so the first
+compare level starts from a flop.
 
 The candidate of a port is chosen from the tree results by these rules.
 
@@ -106,6 +109,21 @@ The candidate of a port is chosen from the tree results by these rules.
    fit check and the arming never see such a decision. The candidate
    register takes the same group in that cycle, and the decision register
    it fills keeps the stale candidate from being decided again.
+
+A busy group takes part in the busy tree with the finish of its head in
+flight. That finish is the start of its next head and therefore a lower
+bound of its next finish. The port's decision waits for a busy group whose
+bound orders strictly before the key of the candidate, under each of the
+rules above, because the busy group may be the one that WF2Q+ chooses. This
+keeps the choice exact however soon after a group's decision its port is
+decided again, at the cost of a port decided no faster than such a group's
+turnaround allows. A busy group's next finish lies beyond its bound, so a
+tie on the bound goes to the candidate. A group under rule 4 has no finish
+yet and waits for any busy group of its tier or a lower one. When the busy
+result names the group held beside the trees (rules 3 and 4) and no other
+group of the port is busy or settling, that group's own key stands in for
+the bound. A group that is the only one of its port is never held, since no
+other group of the port can be busy.
 
 Rules 3 to 5 apply only while no other group of the port is settling or
 being written, since such a group is in neither the trees nor the held
@@ -622,8 +640,7 @@ Test                        Stimulus and check
 ``port_wf2q``               four ports of four groups with weights 1:2:4:8 and
                             1:1:2:4, shares against the fluid reference
 ``port_wf2q_small``         the same with frames from 64 bytes
-``port_wf2q_small_locked``  the same with a seed whose heaviest group leads by
-                            1,512 bytes, near the bound of 1,518 and rounding
+``port_wf2q_small_locked``  the same with seed 6
 ``port_rate``               every port ready, decision rate, then one lone group
 ``port_dr01``               lone group re-activated above V, time to its decision
 ``port_dr02``               slow update passes and backpressure, no decision for a
@@ -636,6 +653,11 @@ Test                        Stimulus and check
                             at least half of an even share of the decisions
 ``port_tod_step``           forward steps of ``tod_ns`` by 1 ms, 3 ms and 2.5 s,
                             every port decided within 64 cycles of each step
+``port_gps_lead``           lead windows of 65,535 ns and records 9 to 12 cycles
+                            after each decision, weights 4/5, 1/10 and 1/10 with
+                            1,500-byte and with 64 to 1,500-byte frames and
+                            weights 2/3 and 1/3, shares against the fluid
+                            reference
 ``port_stale_vtime``        a heavy group of 100 to 3,010-byte frames against
                             two light groups, every decision checked against
                             V of three cycles before
@@ -672,7 +694,8 @@ Test                        Stimulus and check
                             cycles after the class selector takes the decision
 ``port_buffer``             single frames added at random to 32 groups, records
                             returned at once, so activations wait behind their
-                            group's idle record and the input buffer fills
+                            group's idle record and the input buffer fills,
+                            every frame decided once
 ``port_gate``               a gated and an open class on one port at 10 Gb/s,
                             a 5 µs window every 20 µs and fit answers from a
                             model of the gate unit, then the 1,522-byte frame
@@ -706,11 +729,15 @@ SERVED record to next decision of its group      1 cycle (2 to the transfer)
 Lone group, record 6 cycles after the class      one per 8.0 cycles
 selector takes the decision
 (``make run-port_loop.1``)
-Shares, 256 to 1,518-byte frames                 within 1,480 bytes of fluid
-                                                 (1,465 less rounding)
-Shares, 64 to 1,518-byte frames                  within 1,512 bytes of fluid
-                                                 (1,512 less rounding)
+Shares, 256 to 1,518-byte frames                 within 1,428 bytes of fluid
+(``make run-port_wf2q.1``, seeds 1 and 2)        (1,428 less rounding)
+Shares, 64 to 1,518-byte frames                  within 1,459 bytes of fluid
+(``make run-port_wf2q_small.1``, seeds 1, 2      (1,459 less rounding)
+and 6)
 Largest stamp rounding of a group                46 bytes
+Shares, lead window 65,535 ns, records 9 to 12   within 1,500 bytes ahead of
+cycles after each decision                       fluid and 889 behind (less
+(``make run-port_gps_lead.1``, seeds 1 and 2)    rounding)
 Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
@@ -743,5 +770,7 @@ lone-group figure includes the testbench's update pass of 3 to 10 cycles. The ac
 record, which stays in the update pipeline for five cycles.
 
 With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles, which is
-close to the turnaround of a group. A group in its update pass cannot be
-chosen, so the next group in WF2Q+ order is taken instead.
+close to the turnaround of a group. A group alone on its port keeps that rate
+(``make run-top_line_rate_group.1``, 11.36 cycles). Where a group whose key
+orders first is still in its update pass, the port waits for it (Section
+1.2).

@@ -27,7 +27,7 @@ port_wf2q_small_TOP   := tb_port
 port_wf2q_small_SEEDS := 1 2
 port_wf2q_small_ARGS  := +test=wf2q +min_frame=64
 
-# The same with a seed that brings the heaviest group close to its bound
+# The same with one more seed
 TESTS += port_wf2q_small_locked
 port_wf2q_small_locked_F     := dv/port/tb_port.f
 port_wf2q_small_locked_TOP   := tb_port
