@@ -738,6 +738,10 @@ Largest stamp rounding of a group                46 bytes
 Shares, lead window 65,535 ns, records 9 to 12   within 1,500 bytes ahead of
 cycles after each decision                       fluid and 889 behind (less
 (``make run-port_gps_lead.1``, seeds 1 and 2)    rounding)
+Shares through the top level, both modes,        at most 0.80 of the bound in
+shares 4/5, 1/10, 1/10 and 3/4, 1/8, 1/8, lead   all eight runs
+windows of 65,535 ns and 32 ns
+(``make run-top_port_gps_lead.1``)
 Wire occupancy, lead window 500 ns or more       1.000
 Largest lead at a decision, 4,000 ns window,     3,990.8 ns
 9,216-byte frames at 25 Gb/s
