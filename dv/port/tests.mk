@@ -5,7 +5,7 @@
 
 PORT_TESTS := wf2q rate dr01 dr02 dr07 dr10 epoch_carry pacing lead xoff_pfc latency backpressure random tier errors \
               serve loop buffer gate arm arm_withdraw arm_pause fit_block tie rehead \
-              share tod_step stale_vtime
+              share tod_step stale_vtime gps_lead
 
 define PORT_TEST
 TESTS += port_$(1)
@@ -27,7 +27,7 @@ port_wf2q_small_TOP   := tb_port
 port_wf2q_small_SEEDS := 1 2
 port_wf2q_small_ARGS  := +test=wf2q +min_frame=64
 
-# The same with a seed that brings the heaviest group close to its bound
+# The same with one more seed
 TESTS += port_wf2q_small_locked
 port_wf2q_small_locked_F     := dv/port/tb_port.f
 port_wf2q_small_locked_TOP   := tb_port

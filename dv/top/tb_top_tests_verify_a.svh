@@ -12,6 +12,8 @@ task automatic run_test_verify_a(input string name, output bit found);
     "tod_step_gate":             test_tod_step_gate();
     "tod_step_shaper":           test_tod_step_shaper();
     "commit_move_traffic":       test_commit_move_traffic();
+    "commit_move_arrivals":      test_commit_move_arrivals();
+    "port_gps_lead":             test_port_gps_lead();
     default:                     found = 1'b0;
   endcase
 endtask
@@ -713,4 +715,270 @@ task automatic test_tod_step_shaper();
     end
   join
   wait_drain(100000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Commits moving subscribers whose first frames arrive around the commit
+// -----------------------------------------------------------------------------
+
+localparam int MARR_STAY_SUBS = 32;
+localparam int MARR_MOVE_FIRST = 32;
+localparam int MARR_MOVE_SUBS = 32;
+localparam int MARR_HOME_GROUP = 0;
+localparam int MARR_AWAY_GROUP = 16;
+localparam int MARR_SUB_RECIP = 16384;
+localparam int MARR_QUANTUM = 1500;
+localparam int MARR_STAY_LENGTH_MAX = 600;
+localparam int MARR_MOVE_LENGTH_MAX = 300;
+localparam int MARR_MOVE_DEPTH = 2;
+localparam int MARR_WARM_CYCLES = 3000;
+localparam int MARR_LEAD_CYCLES = 40;
+localparam int MARR_TAIL_CYCLES = 300;
+localparam int MARR_SETTLE_LIMIT = 50_000;
+localparam int MARR_FRAME_CYCLES_MIN = 12;
+localparam int MARR_DRAIN_SLACK = 4096;
+
+// Frames the model holds for the moved subscribers
+function automatic int marr_moved_backlog(output int subs);
+  int frames;
+  frames = 0;
+  subs   = 0;
+  for (int s = MARR_MOVE_FIRST; s < MARR_MOVE_FIRST + MARR_MOVE_SUBS; s++) begin
+    int held;
+    held = 0;
+    for (int c = 0; c < CLASSES; c++) held += ref_model.frames[s*CLASSES+c].size();
+    frames += held;
+    if (held != 0) subs++;
+  end
+  return frames;
+endfunction
+
+// Classes 2 and 5 of random moved subscribers, each queue kept at up to two
+// frames, one frame a cycle while the enqueue lane is free
+task automatic marr_arrive(ref int frames);
+  forever begin
+    int sub;
+    int queue;
+    @(posedge clk);
+    if (u_qm.waiting() != 0) continue;
+    sub   = MARR_MOVE_FIRST + int'($urandom % MARR_MOVE_SUBS);
+    queue = sub * CLASSES + (($urandom % 2) ? 5 : 2);
+    if (u_qm.held(queue) + count_waiting(queue) >= MARR_MOVE_DEPTH) continue;
+    u_qm.store(queue, draw_length(64, MARR_MOVE_LENGTH_MAX));
+    frames++;
+  end
+endtask
+
+// One commit that moves every moved subscriber to `group`. Their first
+// frames start 40 cycles before COMMIT.START and stop 300 cycles after
+// COMMIT_DONE.
+task automatic marr_commit(input string what, input int group, input bit home_wf2q);
+  int     arrived;
+  int     early;
+  int     backlog_subs;
+  int     backlog;
+  longint started;
+  longint done;
+  cfg_group(MARR_HOME_GROUP, 256, home_wf2q);
+  cfg_sub_range(MARR_MOVE_FIRST, MARR_MOVE_SUBS, group, MARR_QUANTUM, 0, MARR_SUB_RECIP);
+  arrived = 0;
+  fork
+    begin
+      fork
+        marr_arrive(arrived);
+        begin
+          repeat (MARR_LEAD_CYCLES) @(posedge clk);
+          early   = arrived;
+          backlog = marr_moved_backlog(backlog_subs);
+          started = cycle;
+          commit();
+          done = cycle;
+          repeat (MARR_TAIL_CYCLES) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  measure({what, "_commit_start_cycle"}, real'(started), "", "reported only");
+  measure({what, "_commit_cycles"}, real'(done - started), "cycles", "reported only");
+  measure({what, "_frames_before_start"}, real'(early), "frames", "> 0");
+  measure({what, "_backlogged_at_start"}, real'(backlog_subs), "subscribers", "reported only");
+  measure({what, "_moved_frames"}, real'(arrived), "frames", "> 0");
+  if (early == 0) tb_fail({what, ": no first frame arrived before COMMIT.START"});
+endtask
+
+// Waits for the moved subscribers to have every frame commanded.
+task automatic marr_settle(input string what);
+  int     subs;
+  longint waited;
+  waited = 0;
+  while ((u_qm.waiting() != 0 || marr_moved_backlog(
+      subs
+  ) != 0) && waited < MARR_SETTLE_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  measure({what, "_moved_drain_cycles"}, real'(waited), "cycles", $sformatf(
+          "< %0d", MARR_SETTLE_LIMIT));
+  if (waited >= MARR_SETTLE_LIMIT)
+    tb_fail($sformatf(
+            "%0s: %0d frames of %0d moved subscribers still held %0d cycles after the arrivals",
+            what,
+            marr_moved_backlog(
+                subs
+            ),
+            subs,
+            MARR_SETTLE_LIMIT
+            ));
+endtask
+
+// Every frame held when the traffic stops is owed within the wire time of
+// the whole backlog on one 25 Gb/s port, at no less than one decision every
+// 12 cycles a frame (the lone-group line rate of interface Section 4.3),
+// plus 4,096 cycles for the commands and responses in flight.
+function automatic longint marr_drain_bound(output int frames);
+  longint bound;
+  bound  = MARR_DRAIN_SLACK;
+  frames = 0;
+  foreach (ref_model.frames[q]) begin
+    foreach (ref_model.frames[q][i]) begin
+      longint wire_cycles;
+      wire_cycles = (wire_ps(ref_model.frames[q][i].length, RATE_25G) + CLOCK_PS - 1) / CLOCK_PS;
+      bound += (wire_cycles > MARR_FRAME_CYCLES_MIN) ? wire_cycles : MARR_FRAME_CYCLES_MIN;
+      frames++;
+    end
+  end
+  return bound;
+endfunction
+
+// Ports 0 and 1 at 25 Gb/s. Group 0 on port 0 (WF2Q+) holds subscribers 0
+// to 63, group 16 on port 1 (DWRR) is empty, and class 2 of subscribers 0
+// to 31 is kept at three frames of 64 to 600 bytes throughout. A commit
+// moves subscribers 32 to 63 to group 16 while their first frames (classes 2
+// and 5, 64 to 300 bytes) arrive from 40 cycles before COMMIT.START to 300
+// cycles after COMMIT_DONE. Once they have drained, a second commit sets
+// group 0 to DWRR and moves them back the same way. The model holds every
+// command to the port of its group (interface Section 5) and every frame to
+// exactly one command, and the backlog left when the traffic stops must be
+// commanded within its drain bound.
+task automatic test_commit_move_arrivals();
+  int     stay_subs  [$];
+  int     stay_queues[$];
+  int     frames;
+  longint bound;
+  start_block();
+  keep_decisions = 1'b1;
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 500);
+  cfg_group(MARR_HOME_GROUP, 256, 1'b1);
+  cfg_group(MARR_AWAY_GROUP, 256);
+  cfg_sub_range(0, MARR_STAY_SUBS + MARR_MOVE_SUBS, MARR_HOME_GROUP, MARR_QUANTUM, 0,
+                MARR_SUB_RECIP);
+  commit();
+  sched_enable(1'b1);
+  for (int s = 0; s < MARR_STAY_SUBS; s++) stay_subs.push_back(s);
+  queues_of(stay_subs, 8'h04, stay_queues);
+
+  fork
+    begin
+      fork
+        refill(stay_queues, 3, 64'd1 << 40, 64, MARR_STAY_LENGTH_MAX);
+        begin
+          repeat (MARR_WARM_CYCLES) @(posedge clk);
+          marr_commit("out_of_wf2q", MARR_AWAY_GROUP, 1'b1);
+          marr_settle("out_of_wf2q");
+          marr_commit("out_of_dwrr", MARR_HOME_GROUP, 1'b0);
+          marr_settle("out_of_dwrr");
+        end
+      join_any
+      disable fork;
+    end
+  join
+
+  while (u_qm.waiting() != 0 || enq_valid) @(posedge clk);
+  bound = marr_drain_bound(frames);
+  measure("backlog_at_stop", real'(frames), "frames", "reported only");
+  measure("drain_bound", real'(bound), "cycles", "reported only");
+  wait_drain(bound);
+  if (u_qm.count_enqueued != u_qm.count_dequeued)
+    tb_fail($sformatf("%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued
+            ));
+endtask
+
+// -----------------------------------------------------------------------------
+// Port-level GPS bound with a long and a short lead window
+// -----------------------------------------------------------------------------
+
+localparam int PGPS_PORT = 0;
+localparam int PGPS_GROUPS = 3;
+localparam int PGPS_CLASS = 2;
+localparam int PGPS_FRAMES = 30;
+localparam int PGPS_LENGTH = 1500;
+localparam int PGPS_QUANTUM = 9216;
+localparam int PGPS_LEADS = 2;
+localparam int PGPS_LEAD_NS[PGPS_LEADS] = '{65535, 32};
+localparam int PGPS_SHARE_SETS = 2;
+
+// Shares 4/5, 1/10, 1/10 and 3/4, 1/8, 1/8. A share of 3/4 has no integer
+// reciprocal weight, so 341 stands for it and the reference uses 256 / 341.
+localparam int PGPS_RECIPS[PGPS_SHARE_SETS][PGPS_GROUPS] = '{
+    '{320, 2560, 2560},
+    '{341, 2048, 2048}
+};
+
+// One configuration: groups 0 to 2 of port 0, one subscriber each, 30 frames
+// of 1,500 bytes in class 2 of every subscriber stored before SCHED_ENABLE.
+task automatic pgps_run(input bit wf2q, input int share_set, input int lead_ns, input bit last);
+  string what;
+  int    groups[$];
+  what = $sformatf(
+      "%0s_%0d_%0d_%0d_lead%0d",
+      wf2q ? "wf2q" : "dwrr",
+      PGPS_RECIPS[share_set][0],
+      PGPS_RECIPS[share_set][1],
+      PGPS_RECIPS[share_set][2],
+      lead_ns
+  );
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(PGPS_PORT, RATE_25G, lead_ns);
+  for (int g = 0; g < PGPS_GROUPS; g++) begin
+    cfg_group(PGPS_PORT * GROUPS_PER_PORT_MAX + g, PGPS_RECIPS[share_set][g], wf2q);
+    cfg_sub(g, PGPS_PORT * GROUPS_PER_PORT_MAX + g, PGPS_QUANTUM);
+    groups.push_back(PGPS_PORT * GROUPS_PER_PORT_MAX + g);
+  end
+  commit();
+  ref_model.gps_start(PGPS_PORT, groups);
+  for (int n = 0; n < PGPS_FRAMES; n++)
+    for (int g = 0; g < PGPS_GROUPS; g++) u_qm.store(g * CLASSES + PGPS_CLASS, PGPS_LENGTH);
+  order_wait_stored();
+  if (ref_model.dequeued != 0) tb_fail({what, ": a command came before SCHED_ENABLE"});
+  sched_enable(1'b1);
+  wait_drain(200000);
+
+  foreach (groups[i]) begin
+    int g;
+    g = groups[i];
+    measure($sformatf("%0s_group%0d_worst", what, g), ref_model.gps_worst[g], "of bound", "<= 1");
+    measure($sformatf("%0s_group%0d_worst_bytes", what, g), ref_model.gps_worst_bytes[g],
+            "bytes from GPS", "reported only");
+    measure($sformatf("%0s_group%0d_worst_cycle", what, g), real'(ref_model.gps_worst_cycle[g]), "",
+            "reported only");
+  end
+  measure({what, "_decisions_checked"}, real'(ref_model.gps_checked), "decisions", "> 0");
+  if (ref_model.gps_checked == 0) tb_fail({what, ": no decision was held to the GPS bound"});
+  if (!last) end_first_run(what);
+endtask
+
+// Port 0 at 25 Gb/s with three groups of one subscriber, each with 30 frames
+// of 1,500 bytes stored before SCHED_ENABLE. Both share sets, both modes and
+// lead windows of 65,535 ns and 32 ns are run in turn. The model holds every
+// group to its GPS share within one frame plus one byte per frame at every
+// decision while all three groups are backlogged (interface Section 4.7).
+task automatic test_port_gps_lead();
+  for (int mode = 0; mode < 2; mode++)
+    for (int share_set = 0; share_set < PGPS_SHARE_SETS; share_set++)
+      for (int lead = 0; lead < PGPS_LEADS; lead++)
+        pgps_run(mode == 1, share_set, PGPS_LEAD_NS[lead],
+                 mode == 1 && share_set == PGPS_SHARE_SETS - 1 && lead == PGPS_LEADS - 1);
 endtask
