@@ -131,6 +131,7 @@ module vhq_port
   logic         [   STAMP_W-1:0]                    restart_start;
   logic         [   STAMP_W-1:0]                    restart_finish;
   logic         [NUM_GROUPS-1:0]                    group_shaped_q;
+  logic                                             table_group_busy;
 
   logic         [NUM_GROUPS-1:0]                    update_write;
   logic         [NUM_GROUPS-1:0]                    decide_lock;
@@ -221,7 +222,7 @@ module vhq_port
       .withdraw_valid        (integ_port_withdraw_valid),
       .withdraw_group        (integ_port_withdraw_group),
       .busy_group            (integ_port_busy_group),
-      .busy_group_busy       (port_integ_group_busy),
+      .busy_group_busy       (table_group_busy),
       .busy_group_head       (port_integ_group_head),
       .update_start_s0       (update_start_s0),
       .update_group_s0       (head_group),
@@ -693,6 +694,14 @@ module vhq_port
   logic  [  STAMP_W-1:0]                direct_target;
 
   assign early_present = record_valid && record.head.valid && (record.kind == GROUP_EV_SERVED);
+
+  // A registered candidate of the group can still be decided or armed in
+  // this cycle, although the quarantine keeps it out of the next choice
+  assign port_integ_group_busy = table_group_busy || (cand_valid_q[port_of(
+      integ_port_busy_group
+  )] && (cand_group_q[port_of(
+      integ_port_busy_group
+  )] == integ_port_busy_group));
   assign early_load = early_present && update_start_s0 && !update_error_s0;
 
   // A dropped re-head never becomes the fresh group
@@ -745,6 +754,7 @@ module vhq_port
       .table_unsettled     (group_unsettled),
       .table_selectable    (group_selectable),
       .table_shaped        (shaped_or_held),
+      .table_quarantine    (integ_port_quarantine),
       .cand_ready_q        (cand_ready_q),
       .cand_valid_q        (cand_valid_q),
       .cand_group_q        (cand_group_q),

@@ -305,7 +305,7 @@ module vhq_port_gate
                        (fit_state_q[p] == FIT_WAIT) && !room_wait_q[p];
       decide_port[p] = decide_fire && (arb_port == PORT_INDEX_W'(p));
       arm_lock[p] = answer_port[p] && fit_arming_q[p] && gate_port_fit && cand_match[p] &&
-                    gate_gated_q[p];
+                    cand_valid_q[p] && gate_gated_q[p];
       arm_held[p] = fit_state_q[p] == FIT_ARMED;
       arm_release[p] = arm_held[p] && (!arm_keep_q[p] || arm_drop_q[p]);
     end

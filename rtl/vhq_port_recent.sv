@@ -59,6 +59,7 @@ module vhq_port_recent
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_unsettled,
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_selectable,
     input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_shaped,
+    input  logic         [NUM_PORTS*GROUPS_PER_PORT-1:0]              table_quarantine,
     // candidates
     output logic         [                NUM_PORTS-1:0]              cand_ready_q,
     output logic         [                NUM_PORTS-1:0]              cand_valid_q,
@@ -215,6 +216,7 @@ module vhq_port_recent
     logic    [GROUPS_PER_PORT-1:0] group_unsettled;
     logic    [GROUPS_PER_PORT-1:0] group_selectable;
     logic    [GROUPS_PER_PORT-1:0] group_shaped;
+    logic    [GROUPS_PER_PORT-1:0] group_quarantine;
     logic                          ready_q;
     logic                          valid_q;
     logic    [        GROUP_W-1:0] chosen_q;
@@ -244,6 +246,7 @@ module vhq_port_recent
     assign group_unsettled      = table_unsettled[FIRST+:GROUPS_PER_PORT];
     assign group_selectable     = table_selectable[FIRST+:GROUPS_PER_PORT];
     assign group_shaped         = table_shaped[FIRST+:GROUPS_PER_PORT];
+    assign group_quarantine     = table_quarantine[FIRST+:GROUPS_PER_PORT];
 
     // tree result
     logic               tree_ok;
@@ -322,7 +325,7 @@ module vhq_port_recent
 
     assign fresh_before_best = stamp_before(fresh.finish, select_best_finish[p]);
     assign fresh_live = fresh_alone && fresh.valid && port_allowed[p][fresh.head.cls] &&
-                        !group_shaped[fresh_index] &&
+                        !group_shaped[fresh_index] && !group_quarantine[fresh_index] &&
                         (write_valid ? write_free :
                                        group_settling[fresh_index] && group_idle_free[fresh_index]);
     assign fresh_ahead = !select_best_valid[p] || (fresh.head.tier < select_best_tier[p]) ||
@@ -336,7 +339,7 @@ module vhq_port_recent
 
     assign early_take = early_alone && recent_early.valid && group_update_pending[early_index] &&
                         !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
-                        !group_shaped[early_index] &&
+                        !group_shaped[early_index] && !group_quarantine[early_index] &&
                         !fresh_live &&
                         (early_only || (tree_ok && !select_best_valid[p] &&
                                         (!select_first_valid[p] || early_first)));
