@@ -106,6 +106,7 @@ DUT_tb_stats          := vhq_stats vhq_rst_sync
 DUT_tb_integ          := vhq_integ vhq_rst_sync
 DUT_tb_integ_audit    := vhq_integ_audit vhq_ram_1r1w vhq_rst_sync
 DUT_tb_integ_loc      := vhq_integ_loc vhq_rst_sync
+DUT_tb_integ_walk     := vhq_integ_walk vhq_rst_sync
 DUT_tb_head_mirror    := vhq_head_mirror vhq_rst_sync
 DUT_tb_ram            := vhq_ram_1r1w vhq_rst_sync
 DUT_tb_secded         := vhq_secded_enc vhq_secded_dec

@@ -18,8 +18,8 @@ whose structure is found damaged is quarantined and rebuilt from the
 head-length mirror (Sections 1.9 and 1.10). A location table follows where
 every subscriber is held and checks each head that a group structure gives
 the port stage (Section 1.11), a structure audit checks the ring links
-and heap maps on reads the engines already make (Section 1.12), and a
-service audit finds a filed subscriber that its structure no longer offers
+and heap maps on reads the engines already make and walks every DWRR ring
+against the location table (Section 1.12), and a service audit finds a filed subscriber that its structure no longer offers
 (Section 1.13).
 
 The unit is split into the modules below. The rebuild sequencer and the
@@ -41,6 +41,8 @@ Module                     Contents
 ``vhq_integ_loc``          location table (table 23), head audit, records of
                            the table, the mirror and the last-head RAM
 ``vhq_integ_audit``        ring walk and heap map checks (structure audit)
+``vhq_integ_walk``         background walk of the DWRR rings against the
+                           location table
 ``vhq_integ_child``        service audit of filed subscribers, inside
                            ``vhq_integ_loc``
 ``vhq_integ_repeat``       repeat filter of the DWRR engine's records
@@ -716,8 +718,9 @@ Test           Stimulus and check
 ====================
 
 The structure audit (``vhq_integ_audit``) checks the links of every group
-structure on reads that the structures make anyway, so it takes no RAM port
-and reads no RAM row more often than its own logic does. A finding is passed
+structure on reads that the structures make anyway, and a background walk
+(``vhq_integ_walk``) reads every DWRR ring in read slots that the engine
+leaves idle and compares it with the location table. A finding is passed
 to the location table, which logs it as cause ``AUDIT`` with ``INDEX`` the
 group (Section 1.11), and with ``REBUILD_CTRL.ENABLE`` set the sequencer
 rebuilds the group. A finding of a group that a rebuild or a migration holds
@@ -733,6 +736,10 @@ DWRR ring        every operation's next      the block that the group's next
                                              entries
 Heap engine map  every background scrub      two map rows of one pass name
                  read of the map RAM         the same heap position
+DWRR ring walk   group row and blocks in     see the walk checks below,
+                 idle DWRR read slots, and   found by two walks of the group
+                 location rows in idle       (Section 1.12.1)
+                 cycles of table copy 0
 ===============  ==========================  =================================
 
 The audit takes the ports below from the engines, besides ``clk`` and
@@ -805,11 +812,94 @@ the group. The broken link was found 24,798 cycles after it was planted, the
 group was rebuilt 530 cycles later, and the other ports kept 96.1% of their
 decisions (``make run-top_integ_uc2_ring_link.1``).
 
-The audit does not walk the structures against the location table. A
-subscriber listed twice in one ring, a broken heap order and per-group
-counts are found only through their effects on the heads (Section 1.11), and
-a subscriber lost from its structure through the service audit (Section
-1.13).
+No walk reads a heap engine against the location table. A broken heap order
+is found only through its effect on the heads (Section 1.11), and a
+subscriber lost from its structure through the service audit (Section 1.13).
+
+1.12.1 DWRR ring walk
+---------------------
+
+The walk visits the groups in turn, from group 0 to the last, and starts
+again at group 0. For each group it reads the group row, then every occupied
+wheel slot of both rings, from the slot's head block and position to its tail
+block and position, following the links. The DWRR engine answers each read a
+cycle later and grants it only in a cycle in which no operation issues, no
+indirect read waits and the engine's owed scrub slot is not due, so
+decisions always come first. Each location lookup reads one slot RAM of copy
+0 of the location table in a cycle that the move scan leaves free. The walk
+checks the following, and any one of them is a fault of the group.
+
+================  ============================================================
+Check             Fault
+================  ============================================================
+Block range       a link or list head names a block past the last block
+Loop              a block is met a second time in one walk of the group (a
+                  loop, or two lists that share a block)
+Owner             the block's owner bits name another group or the other ring
+Subscriber twice  two current entries of one subscriber in the group (a
+                  per-subscriber seen bit, cleared at the start of each
+                  group walk)
+Location          the location table does not place a current entry's
+                  subscriber in this group as ``LOC_STRUCT`` or ``LOC_HEAD``
+Count             the entries walked in a ring differ from the ring's count
+================  ============================================================
+
+An entry whose generation differs from its subscriber's was left behind by a
+re-key. It is counted, because the ring count includes it, but it is neither
+looked up nor marked. ``LOC_HEAD`` is accepted because the location of a head
+that the port stage gives back to its structure is written when the group
+record reaches the table, after the engine has filed it.
+
+A group that takes an operation, or that a quanta refile, a rebuild flush, a
+rebuild or a migration holds, is abandoned in the cycle it is touched and
+walked again on the next pass, because the walk would read a structure in
+change. Groups bound to a heap engine are skipped. A read that returns an
+uncorrectable word ends the walk of its group without a finding, since the
+RAM's own record reports it.
+
+A fault is not reported at once. The group is walked again after 256 cycles,
+and only a fault found by that second walk as well is passed on, so that a
+location write still on its way is not taken for a fault. The walk then moves
+to the next group. The walker holds one seen bit per subscriber and one
+visited bit per block (4,104 flops for 2,048 subscribers).
+
+With no traffic a block takes a read cycle and a cycle for its answer, and
+each current entry takes one cycle, so a ring of n entries is walked in about
+n + n/2 cycles and the groups of a full build (2,048 subscribers) in a few
+thousand cycles. Under traffic the walk takes only idle slots. A group that
+takes an operation more often than its walk lasts is not completed until its
+traffic pauses, so the scrub-pass bound of the requirement holds for such a
+group only through the other checks of this section.
+
+The walk is checked in the unit testbench ``dv/integ/tb_integ_walk.sv``,
+which models the engine's group rows, blocks, owners and generations and the
+location table, grants reads at random (40% of requested cycles) and gives
+the walk eight groups of 3 to 10 subscribers in fine and coarse slots. The
+checker ``vhq_integ_walk_chk`` asserts that no read is made of a held group,
+that a read waits for its grant unless the walk is abandoned, that every
+grant is answered and that a fault is reported only by a confirming walk.
+Each test runs with two seeds, and a fault must be reported for its own group
+only and within 65,536 cycles.
+
+=========  ====================================================================
+Test       Stimulus and check
+=========  ====================================================================
+``clean``  40,000 cycles of walks with a stale entry in one group, no finding
+           and at least two passes
+``twice``  a current entry of a subscriber copied over another of its group
+``loop``   a list whose second block links back to its first and whose tail
+           is never met
+``owner``  a block of the list owned by another group
+``count``  a ring count one above its entries
+``place``  a subscriber placed in another group by the location table
+``late``   a wrong location that is put right between the first walk and the
+           confirming walk, with no finding over 40,000 cycles
+``held``   a fault in a group held in half of all cycles, with no finding over
+           40,000 cycles and at least two passes, then found once the group
+           is left alone
+``skip``   wrong counts in a heap group and in a group under rebuild, with no
+           finding over 40,000 cycles
+=========  ====================================================================
 
 1.13 Service audit
 ==================
@@ -890,6 +980,7 @@ comes near it, and a deeper run is needed for that.
 
 The class row of the class selector and the DWRR saved-deficit RAM are not
 scrubbed in the background. Tables 22 and 23 have no indirect read path. No
-audit walks a ring or a heap against the location table, so a subscriber
-listed twice, a ring loop, a block owned by another ring, a broken heap order
-and wrong per-group counts are found only through the heads they give.
+walk reads a heap engine against the location table, so a broken heap order
+and a wrong heap count are found only through the heads they give. The ring
+walk completes a DWRR group only while the group takes no operation
+(Section 1.12.1).

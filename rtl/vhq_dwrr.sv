@@ -42,6 +42,21 @@ module vhq_dwrr
     output logic [GROUP_W-1:0] dwrr_integ_walk_group,
     output logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
     output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0] dwrr_integ_block_used,
+    // background ring walk: group rows and blocks read in idle slots
+    input logic integ_dwrr_audit_valid = 1'b0,
+    input logic integ_dwrr_audit_block_read = 1'b0,
+    input logic [GROUP_W-1:0] integ_dwrr_audit_group = '0,
+    input logic [vhq_dwrr_pkg::BLOCK_W-1:0] integ_dwrr_audit_block = '0,
+    input logic [vhq_dwrr_pkg::BLOCK_ENTRIES-1:0][SUB_W-1:0] integ_dwrr_audit_gen_sub = '0,
+    output logic dwrr_integ_audit_grant,
+    output logic dwrr_integ_audit_busy,
+    output logic dwrr_integ_audit_rsp_valid,
+    output logic dwrr_integ_audit_rsp_lost,
+    output vhq_dwrr_pkg::ring_state_t [1:0] dwrr_integ_audit_rings,
+    output vhq_dwrr_pkg::ring_entry_t [vhq_dwrr_pkg::BLOCK_ENTRIES-1:0] dwrr_integ_audit_entries,
+    output logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_audit_link,
+    output logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_integ_audit_owner,
+    output logic [vhq_dwrr_pkg::BLOCK_ENTRIES-1:0][vhq_dwrr_pkg::GENERATION_W-1:0] dwrr_integ_audit_gen,
     // errors
     output logic dwrr_errlog_valid,
     output err_rec_t dwrr_errlog_rec,
@@ -269,6 +284,13 @@ module vhq_dwrr
   logic [BLOCK_W-1:0] block_rd_block_q;
   logic group_rd_en;
   logic [GROUP_STATE_W-1:0] group_rd_data;
+  logic audit_read;
+  logic audit_group_read;
+  logic audit_block_read;
+  logic audit_read_q;
+  logic audit_block_read_q;
+  logic [GROUP_INDEX_W-1:0] audit_group_index;
+  logic [BLOCK_W-1:0] block_port_addr;
   logic group_rd_corrected;
   logic group_rd_uncorrectable;
   logic group_init_done;
@@ -696,6 +718,45 @@ module vhq_dwrr
   assign group_rd_en = issue_walk || issue_refile || issue_park || issue_event;
   assign group_rd_group = issue_walk ? GROUP_INDEX_W'(op_p6.group) : issue_group;
   assign block_rd_en = group_rd_en;
+
+  // Background walk reads
+  // The auditor takes a read slot that no operation, indirect read or owed
+  // scrub wants. A block read also needs the owner port, which the flush
+  // takes first.
+  assign audit_read = integ_dwrr_audit_valid && !group_rd_en && !ind_read && !scrub_owed_q &&
+      !(integ_dwrr_audit_block_read && flush_owner_rd_en);
+  assign audit_group_read = audit_read && !integ_dwrr_audit_block_read;
+  assign audit_block_read = audit_read && integ_dwrr_audit_block_read;
+  assign audit_group_index = GROUP_INDEX_W'(integ_dwrr_audit_group);
+  assign dwrr_integ_audit_grant = audit_read;
+  assign dwrr_integ_audit_busy = group_held[audit_group_index] ||
+      (group_rd_en && (group_rd_group == audit_group_index));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      audit_read_q       <= 1'b0;
+      audit_block_read_q <= 1'b0;
+    end else begin
+      audit_read_q       <= audit_read;
+      audit_block_read_q <= audit_block_read;
+    end
+  end
+
+  always_comb begin
+    group_state_t audit_state;
+    audit_state                = group_state_t'(group_rd_data);
+    dwrr_integ_audit_rsp_valid = audit_read_q;
+    dwrr_integ_audit_rings     = audit_state.ring;
+    dwrr_integ_audit_link      = link_rd_data;
+    dwrr_integ_audit_owner     = owner_rd_data;
+    for (int bank = 0; bank < BLOCK_ENTRIES; bank++) begin
+      dwrr_integ_audit_entries[bank] = ring_entry_t'(bank_rd_data[bank]);
+      dwrr_integ_audit_gen[bank] = sub_generation_q[SUB_INDEX_W'(integ_dwrr_audit_gen_sub[bank])];
+    end
+    dwrr_integ_audit_rsp_lost = audit_block_read_q ?
+        ((|bank_rd_uncorrectable) || link_rd_uncorrectable || owner_rd_uncorrectable) :
+        group_rd_uncorrectable;
+  end
   always_comb begin
     if (issue_walk) begin
       block_rd_block = walk_block_p6;
@@ -714,8 +775,8 @@ module vhq_dwrr
   ) u_group (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_en           (group_rd_en),
-      .rd_addr         (group_rd_group),
+      .rd_en           (group_rd_en || audit_group_read),
+      .rd_addr         (audit_group_read ? audit_group_index : group_rd_group),
       .rd_data         (group_rd_data),
       .rd_corrected    (group_rd_corrected),
       .rd_uncorrectable(group_rd_uncorrectable),
@@ -745,7 +806,7 @@ module vhq_dwrr
     forward_next_p1  <= free_pop_block;
     forward_state_p1 <= state_final_p6;
     block_addr_p1    <= block_rd_block;
-    group_rd_row_q   <= group_rd_group;
+    group_rd_row_q   <= audit_group_read ? audit_group_index : group_rd_group;
   end
 
   always_comb begin
@@ -1031,8 +1092,8 @@ module vhq_dwrr
     ) u_bank (
         .clk             (clk),
         .rst_n           (rst_n),
-        .rd_en           (block_rd_en || ind_read),
-        .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q : block_rd_block)),
+        .rd_en           (block_rd_en || ind_read || audit_block_read),
+        .rd_addr         (BLOCK_ADDR_W'(block_port_addr)),
         .rd_data         (bank_rd_data[bank]),
         .rd_corrected    (bank_rd_corrected[bank]),
         .rd_uncorrectable(bank_rd_uncorrectable[bank]),
@@ -1052,8 +1113,8 @@ module vhq_dwrr
   ) u_link (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_en           (block_rd_en || ind_read),
-      .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q : block_rd_block)),
+      .rd_en           (block_rd_en || ind_read || audit_block_read),
+      .rd_addr         (BLOCK_ADDR_W'(block_port_addr)),
       .rd_data         (link_rd_data),
       .rd_corrected    (link_rd_corrected),
       .rd_uncorrectable(link_rd_uncorrectable),
@@ -1070,18 +1131,20 @@ module vhq_dwrr
       .MIRROR(0),
       .SCRUB (1)
   ) u_owner (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rd_en           (owner_rd_en || flush_owner_rd_en),
-      .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q : flush_owner_block)),
-      .rd_data         (owner_rd_data),
-      .rd_corrected    (owner_rd_corrected),
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(owner_rd_en || flush_owner_rd_en || audit_block_read),
+      .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q :
+                                      audit_block_read ? integ_dwrr_audit_block :
+                                      flush_owner_block)),
+      .rd_data(owner_rd_data),
+      .rd_corrected(owner_rd_corrected),
       .rd_uncorrectable(owner_rd_uncorrectable),
-      .wr_en           (free_pop),
-      .wr_addr         (BLOCK_ADDR_W'(free_pop_block)),
-      .wr_data         (owner_wr_data),
-      .init_done       (owner_init_done),
-      .scrub_report    (dwrr_integ_scrub[RAM_ID_OWNER])
+      .wr_en(free_pop),
+      .wr_addr(BLOCK_ADDR_W'(free_pop_block)),
+      .wr_data(owner_wr_data),
+      .init_done(owner_init_done),
+      .scrub_report(dwrr_integ_scrub[RAM_ID_OWNER])
   );
 
   vhq_dwrr_free #(
@@ -1102,8 +1165,18 @@ module vhq_dwrr
       .free_scrub           (dwrr_integ_scrub[RAM_ID_FREE])
   );
 
+  always_comb begin
+    if (ind_read) begin
+      block_port_addr = ind_block_q;
+    end else if (audit_block_read) begin
+      block_port_addr = integ_dwrr_audit_block;
+    end else begin
+      block_port_addr = block_rd_block;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    block_rd_block_q <= ind_read ? ind_block_q : block_rd_block;
+    block_rd_block_q <= block_port_addr;
   end
 
   // ---------------------------------------------------------------------------

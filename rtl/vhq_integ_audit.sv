@@ -29,12 +29,15 @@ module vhq_integ_audit
     input  logic                       [NUM_HEAPS-1:0]              heap_audit_clearing,
     input  logic                       [NUM_HEAPS-1:0][GROUP_W-1:0] heap_audit_group,
     input  vhq_ram_pkg::scrub_report_t [NUM_HEAPS-1:0]              heap_audit_map_scrub,
+    // confirmed faults of the background ring walk
+    input  logic                                                    walk_audit_fault_valid = 1'b0,
+    input  logic                       [  GROUP_W-1:0]              walk_audit_fault_group = '0,
     // findings, one a cycle
     output logic                                                    audit_loc_valid,
     output logic                       [  GROUP_W-1:0]              audit_loc_group
 );
 
-  localparam int unsigned SOURCES = NUM_HEAPS + 1;
+  localparam int unsigned SOURCES = NUM_HEAPS + 2;
 
   // ---------------------------------------------------------------------------
   // Ring walk
@@ -148,7 +151,7 @@ module vhq_integ_audit
   // Findings
   // ---------------------------------------------------------------------------
   // The lowest source wins a cycle. A fault that loses is found again on
-  // the group's next walk or the engine's next pass.
+  // the group's next walk, the engine's next pass or the next ring walk.
 
   logic [SOURCES-1:0]              fault;
   logic [SOURCES-1:0][GROUP_W-1:0] fault_group;
@@ -161,6 +164,8 @@ module vhq_integ_audit
     assign fault[engine+1]       = map_fault[engine];
     assign fault_group[engine+1] = heap_audit_group[engine];
   end
+  assign fault[SOURCES-1]       = walk_audit_fault_valid;
+  assign fault_group[SOURCES-1] = walk_audit_fault_group;
 
   always_comb begin
     pick_valid = 1'b0;

@@ -44,6 +44,13 @@ module vhq_integ_loc
     input  logic                                                    move_loc_rd_valid,
     input  logic                       [            SCAN_ROW_W-1:0] move_loc_rd_row,
     output sub_loc_e                   [          LOC_ROW_SUBS-1:0] loc_move_rd_data,
+    // ring walk lookups in cycles the move scan leaves free, data a cycle later
+    input  logic                                                    walk_loc_rd_valid = 1'b0,
+    input  logic                       [                 SUB_W-1:0] walk_loc_rd_sub = '0,
+    output logic                                                    loc_walk_rd_ready,
+    output logic                       [               GROUP_W-1:0] loc_walk_rd_group,
+    output sub_loc_e                                                loc_walk_rd_loc,
+    output logic                                                    loc_walk_rd_lost,
     // scrub reports of the head-length mirror
     input  vhq_ram_pkg::scrub_report_t [         MIRROR_PLACES-1:0] mirror_loc_scrub,
     // scrub reports of the sequencer's last-head and last-record RAMs
@@ -223,7 +230,7 @@ module vhq_integ_loc
   // A lost slot is answered to the move scan as read, and pass ends are not
   // used
   always_comb begin
-    unused_reports = ^slot_rd_lost[0];
+    unused_reports = 1'b0;
     for (int place = 0; place < PLACES; place++) begin
       unused_reports = unused_reports ^ place_scrub[place].pass_done;
     end
@@ -599,6 +606,10 @@ module vhq_integ_loc
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       slot_rd_en[0][slot]  = move_loc_rd_valid;
       slot_rd_row[0][slot] = ROW_W'(move_loc_rd_row);
+      if (!move_loc_rd_valid) begin
+        slot_rd_en[0][slot]  = walk_loc_rd_valid && (walk_loc_rd_sub[2:0] == 3'(slot));
+        slot_rd_row[0][slot] = ROW_W'(walk_loc_rd_sub >> 3);
+      end
       if (check_start) begin
         slot_rd_en[1][slot]  = (merge_loc_head.head.sub[2:0] == 3'(slot));
         slot_rd_row[1][slot] = ROW_W'(merge_loc_head.head.sub >> 3);
@@ -667,6 +678,35 @@ module vhq_integ_loc
   always_comb begin
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       loc_move_rd_data[slot] = move_rd_q[slot].loc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring walk answer
+  // ---------------------------------------------------------------------------
+
+  logic [2:0] walk_slot_q;
+
+  assign loc_walk_rd_ready = !move_loc_rd_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_slot_q <= '0;
+    end else if (walk_loc_rd_valid) begin
+      walk_slot_q <= walk_loc_rd_sub[2:0];
+    end
+  end
+
+  always_comb begin
+    loc_walk_rd_group = '0;
+    loc_walk_rd_loc   = LOC_UNFILED;
+    loc_walk_rd_lost  = 1'b0;
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      if (walk_slot_q == 3'(slot)) begin
+        loc_walk_rd_group = slot_rd_data[0][slot].group;
+        loc_walk_rd_loc   = slot_rd_data[0][slot].loc;
+        loc_walk_rd_lost  = slot_rd_lost[0][slot];
+      end
     end
   end
 

@@ -88,6 +88,7 @@ rtl/vhq_integ_rebuild.sv
 rtl/vhq_integ_child.sv
 rtl/vhq_integ_loc.sv
 rtl/vhq_integ_audit.sv
+rtl/vhq_integ_walk.sv
 rtl/vhq_integ_repeat.sv
 rtl/vhq_shaper_prof.sv
 rtl/vhq_shaper_map.sv

@@ -457,6 +457,35 @@ module vhq_top
   logic audit_loc_valid;
   logic [GROUP_W-1:0] audit_loc_group;
 
+  // background ring walk
+  logic walk_dwrr_valid;
+  logic walk_dwrr_block_read;
+  logic [GROUP_W-1:0] walk_dwrr_group;
+  logic [vhq_dwrr_pkg::BLOCK_W-1:0] walk_dwrr_block;
+  logic [vhq_dwrr_pkg::BLOCK_ENTRIES-1:0][SUB_W-1:0] walk_dwrr_gen_sub;
+  logic dwrr_walk_grant;
+  logic dwrr_walk_busy;
+  logic dwrr_walk_rsp_valid;
+  logic dwrr_walk_rsp_lost;
+  vhq_dwrr_pkg::ring_state_t [1:0] dwrr_walk_rings;
+  vhq_dwrr_pkg::ring_entry_t [vhq_dwrr_pkg::BLOCK_ENTRIES-1:0] dwrr_walk_entries;
+  logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_walk_link;
+  logic [vhq_dwrr_pkg::OWNER_W-1:0] dwrr_walk_owner;
+  logic [vhq_dwrr_pkg::BLOCK_ENTRIES-1:0][vhq_dwrr_pkg::GENERATION_W-1:0] dwrr_walk_gen;
+  logic walk_loc_rd_valid;
+  logic [SUB_W-1:0] walk_loc_rd_sub;
+  logic loc_walk_rd_ready;
+  logic [GROUP_W-1:0] loc_walk_rd_group;
+  sub_loc_e loc_walk_rd_loc;
+  logic loc_walk_rd_lost;
+  logic walk_audit_fault_valid;
+  logic [GROUP_W-1:0] walk_audit_fault_group;
+  logic walk_pass_done;
+  logic unused_walk_pass;
+
+  // Ring walk passes are not counted
+  assign unused_walk_pass = walk_pass_done;
+
   logic dwrr_repeat_valid;
   err_rec_t dwrr_repeat_rec;
 
@@ -466,39 +495,53 @@ module vhq_top
       .NUM_SUBS  (NUM_SUBS),
       .NUM_GROUPS(NUM_GROUPS)
   ) u_dwrr (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .dwrr_init_done          (dwrr_init_done),
-      .csel_dwrr_head_valid    (route_dwrr_head_valid),
-      .csel_dwrr_head_ready    (route_dwrr_head_ready),
-      .csel_dwrr_head          (route_dwrr_head),
-      .dwrr_port_head_valid    (dwrr_port_head_valid),
-      .dwrr_port_head_ready    (dwrr_port_head_ready),
-      .dwrr_port_head          (dwrr_port_head),
-      .csr_dwrr_ind_valid      (csr_dwrr_ind_valid),
-      .csr_dwrr_ind            (csr_ind),
-      .dwrr_csr_ind_valid      (dwrr_csr_ind_valid),
-      .dwrr_csr_ind            (dwrr_csr_ind),
-      .reconf_dwrr_subcfg_valid(reconf_dwrr_subcfg_valid),
-      .reconf_dwrr_subcfg_sub  (reconf_dwrr_subcfg_sub),
-      .reconf_dwrr_subcfg      (reconf_dwrr_subcfg),
-      .dwrr_reconf_refile_busy (dwrr_reconf_refile_busy),
-      .integ_dwrr_flush_valid  (rebuild_dwrr_flush_valid),
-      .integ_dwrr_flush_group  (rebuild_dwrr_flush_group),
-      .dwrr_integ_flush_done   (dwrr_rebuild_flush_done),
-      .integ_dwrr_owner_valid  (rebuild_dwrr_owner_valid),
-      .integ_dwrr_owner_block  (rebuild_dwrr_owner_block),
-      .dwrr_integ_owner_valid  (dwrr_rebuild_owner_valid),
-      .dwrr_integ_owner        (dwrr_rebuild_owner),
-      .dwrr_integ_owner_lost   (dwrr_rebuild_owner_lost),
-      .dwrr_integ_walk_valid   (dwrr_audit_walk_valid),
-      .dwrr_integ_walk_group   (dwrr_audit_walk_group),
-      .dwrr_integ_walk_block   (dwrr_audit_walk_block),
-      .dwrr_integ_block_used   (dwrr_audit_block_used),
-      .dwrr_errlog_valid       (dwrr_repeat_valid),
-      .dwrr_errlog_rec         (dwrr_repeat_rec),
-      .dwrr_integ_scrub        (dwrr_integ_scrub),
-      .dwrr_csr_rekeys         (dwrr_csr_rekeys)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .dwrr_init_done             (dwrr_init_done),
+      .csel_dwrr_head_valid       (route_dwrr_head_valid),
+      .csel_dwrr_head_ready       (route_dwrr_head_ready),
+      .csel_dwrr_head             (route_dwrr_head),
+      .dwrr_port_head_valid       (dwrr_port_head_valid),
+      .dwrr_port_head_ready       (dwrr_port_head_ready),
+      .dwrr_port_head             (dwrr_port_head),
+      .csr_dwrr_ind_valid         (csr_dwrr_ind_valid),
+      .csr_dwrr_ind               (csr_ind),
+      .dwrr_csr_ind_valid         (dwrr_csr_ind_valid),
+      .dwrr_csr_ind               (dwrr_csr_ind),
+      .reconf_dwrr_subcfg_valid   (reconf_dwrr_subcfg_valid),
+      .reconf_dwrr_subcfg_sub     (reconf_dwrr_subcfg_sub),
+      .reconf_dwrr_subcfg         (reconf_dwrr_subcfg),
+      .dwrr_reconf_refile_busy    (dwrr_reconf_refile_busy),
+      .integ_dwrr_flush_valid     (rebuild_dwrr_flush_valid),
+      .integ_dwrr_flush_group     (rebuild_dwrr_flush_group),
+      .dwrr_integ_flush_done      (dwrr_rebuild_flush_done),
+      .integ_dwrr_owner_valid     (rebuild_dwrr_owner_valid),
+      .integ_dwrr_owner_block     (rebuild_dwrr_owner_block),
+      .dwrr_integ_owner_valid     (dwrr_rebuild_owner_valid),
+      .dwrr_integ_owner           (dwrr_rebuild_owner),
+      .dwrr_integ_owner_lost      (dwrr_rebuild_owner_lost),
+      .dwrr_integ_walk_valid      (dwrr_audit_walk_valid),
+      .dwrr_integ_walk_group      (dwrr_audit_walk_group),
+      .dwrr_integ_walk_block      (dwrr_audit_walk_block),
+      .dwrr_integ_block_used      (dwrr_audit_block_used),
+      .integ_dwrr_audit_valid     (walk_dwrr_valid),
+      .integ_dwrr_audit_block_read(walk_dwrr_block_read),
+      .integ_dwrr_audit_group     (walk_dwrr_group),
+      .integ_dwrr_audit_block     (walk_dwrr_block),
+      .integ_dwrr_audit_gen_sub   (walk_dwrr_gen_sub),
+      .dwrr_integ_audit_grant     (dwrr_walk_grant),
+      .dwrr_integ_audit_busy      (dwrr_walk_busy),
+      .dwrr_integ_audit_rsp_valid (dwrr_walk_rsp_valid),
+      .dwrr_integ_audit_rsp_lost  (dwrr_walk_rsp_lost),
+      .dwrr_integ_audit_rings     (dwrr_walk_rings),
+      .dwrr_integ_audit_entries   (dwrr_walk_entries),
+      .dwrr_integ_audit_link      (dwrr_walk_link),
+      .dwrr_integ_audit_owner     (dwrr_walk_owner),
+      .dwrr_integ_audit_gen       (dwrr_walk_gen),
+      .dwrr_errlog_valid          (dwrr_repeat_valid),
+      .dwrr_errlog_rec            (dwrr_repeat_rec),
+      .dwrr_integ_scrub           (dwrr_integ_scrub),
+      .dwrr_csr_rekeys            (dwrr_csr_rekeys)
   );
 
   // ---------------------------------------------------------------------------
@@ -1572,9 +1615,6 @@ module vhq_top
 
   // Subscriber locations, read by the move scan
   logic loc_init_done;
-  logic unused_loc;
-
-  assign unused_loc = loc_init_done;
 
   vhq_integ_loc #(
       .NUM_SUBS (NUM_SUBS),
@@ -1603,6 +1643,12 @@ module vhq_top
       .move_loc_rd_valid(move_loc_rd_valid),
       .move_loc_rd_row(move_loc_rd_row),
       .loc_move_rd_data(loc_move_rd_data),
+      .walk_loc_rd_valid(walk_loc_rd_valid),
+      .walk_loc_rd_sub(walk_loc_rd_sub),
+      .loc_walk_rd_ready(loc_walk_rd_ready),
+      .loc_walk_rd_group(loc_walk_rd_group),
+      .loc_walk_rd_loc(loc_walk_rd_loc),
+      .loc_walk_rd_lost(loc_walk_rd_lost),
       .mirror_loc_scrub(mirror_loc_scrub),
       .rebuild_loc_scrub(rebuild_loc_scrub),
       .rebuild_loc_owed_scrub(rebuild_loc_owed_scrub),
@@ -1629,8 +1675,47 @@ module vhq_top
       .heap_audit_clearing   (heap_reconf_clearing),
       .heap_audit_group      (heap_audit_group),
       .heap_audit_map_scrub  (heap_audit_map_scrub),
+      .walk_audit_fault_valid(walk_audit_fault_valid),
+      .walk_audit_fault_group(walk_audit_fault_group),
       .audit_loc_valid       (audit_loc_valid),
       .audit_loc_group       (audit_loc_group)
+  );
+
+  vhq_integ_walk #(
+      .NUM_SUBS  (NUM_SUBS),
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_integ_walk (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .walk_enable         (loc_init_done && dwrr_init_done),
+      .group_heap_mode     (route_heap_mode),
+      .rebuild_busy        (rebuild_busy),
+      .rebuild_group       (rebuild_group),
+      .move_busy           (move_busy),
+      .move_group          (move_group),
+      .walk_dwrr_valid     (walk_dwrr_valid),
+      .walk_dwrr_block_read(walk_dwrr_block_read),
+      .walk_dwrr_group     (walk_dwrr_group),
+      .walk_dwrr_block     (walk_dwrr_block),
+      .walk_dwrr_gen_sub   (walk_dwrr_gen_sub),
+      .dwrr_walk_grant     (dwrr_walk_grant),
+      .dwrr_walk_busy      (dwrr_walk_busy),
+      .dwrr_walk_rsp_valid (dwrr_walk_rsp_valid),
+      .dwrr_walk_rsp_lost  (dwrr_walk_rsp_lost),
+      .dwrr_walk_rings     (dwrr_walk_rings),
+      .dwrr_walk_entries   (dwrr_walk_entries),
+      .dwrr_walk_link      (dwrr_walk_link),
+      .dwrr_walk_owner     (dwrr_walk_owner),
+      .dwrr_walk_gen       (dwrr_walk_gen),
+      .walk_loc_rd_valid   (walk_loc_rd_valid),
+      .walk_loc_rd_sub     (walk_loc_rd_sub),
+      .loc_walk_rd_ready   (loc_walk_rd_ready),
+      .loc_walk_rd_group   (loc_walk_rd_group),
+      .loc_walk_rd_loc     (loc_walk_rd_loc),
+      .loc_walk_rd_lost    (loc_walk_rd_lost),
+      .walk_fault_valid    (walk_audit_fault_valid),
+      .walk_fault_group    (walk_audit_fault_group),
+      .walk_pass_done      (walk_pass_done)
   );
 
   // Quarantine and rebuild

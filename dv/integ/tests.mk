@@ -38,3 +38,15 @@ integ_audit_$(1)_ARGS  := +test=$(1)
 endef
 
 $(foreach t,$(AUDIT_TESTS),$(eval $(call AUDIT_TEST,$(t))))
+
+WALK_TESTS := clean twice loop owner count place late held skip
+
+define WALK_TEST
+TESTS += integ_walk_$(1)
+integ_walk_$(1)_F     := dv/integ/tb_integ_walk.f
+integ_walk_$(1)_TOP   := tb_integ_walk
+integ_walk_$(1)_SEEDS := 1 2
+integ_walk_$(1)_ARGS  := +test=$(1)
+endef
+
+$(foreach t,$(WALK_TESTS),$(eval $(call WALK_TEST,$(t))))
