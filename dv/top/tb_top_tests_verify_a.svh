@@ -12,6 +12,7 @@ task automatic run_test_verify_a(input string name, output bit found);
     "tod_step_gate":             test_tod_step_gate();
     "tod_step_shaper":           test_tod_step_shaper();
     "commit_move_traffic":       test_commit_move_traffic();
+    "commit_move_arrivals":      test_commit_move_arrivals();
     default:                     found = 1'b0;
   endcase
 endtask
@@ -602,7 +603,7 @@ endfunction
 // by then. Every other opening must start within 8 cycles.
 task automatic gstep_watch(input gate_list_t list, input longint base_ns, input longint steps[3],
                            ref gstep_opening_t openings[$]);
-  bit     open_before[GSTEP_CLASS_COUNT];
+  bit     open_before   [GSTEP_CLASS_COUNT];
   longint period_end;
   int     period;
   longint step_cycle;
@@ -836,9 +837,9 @@ task automatic test_tod_step_gate();
     measure({what, "_stepped_starts_checked"}, real'(stepped_checked[i]), "starts",
             "reported only");
     measure({what, "_stepped_late_starts"}, real'(stepped_late[i]), "starts", "0");
-    measure({what, "_stepped_worst_start"}, real'(stepped_worst[i]), "cycles after the step",
-            $sformatf("<= N + 8 = %0d", gstep_closed_cycles(steps[i-1], list.cycle_time) +
-                      GATE_START_CYCLES));
+    measure(
+        {what, "_stepped_worst_start"}, real'(stepped_worst[i]), "cycles after the step", $sformatf(
+        "<= N + 8 = %0d", gstep_closed_cycles(steps[i-1], list.cycle_time) + GATE_START_CYCLES));
   end
   if (stepped_checked[1] + stepped_checked[2] + stepped_checked[3] == 0)
     tb_fail("no step left an owed start within N cycles of it");
@@ -1000,4 +1001,192 @@ task automatic test_tod_step_shaper();
     end
   join
   wait_drain(100000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Commits moving subscribers whose first frames arrive around the commit
+// -----------------------------------------------------------------------------
+
+localparam int MARR_STAY_SUBS = 32;
+localparam int MARR_MOVE_FIRST = 32;
+localparam int MARR_MOVE_SUBS = 32;
+localparam int MARR_HOME_GROUP = 0;
+localparam int MARR_AWAY_GROUP = 16;
+localparam int MARR_SUB_RECIP = 16384;
+localparam int MARR_QUANTUM = 1500;
+localparam int MARR_STAY_LENGTH_MAX = 600;
+localparam int MARR_MOVE_LENGTH_MAX = 300;
+localparam int MARR_MOVE_DEPTH = 2;
+localparam int MARR_WARM_CYCLES = 3000;
+localparam int MARR_LEAD_CYCLES = 40;
+localparam int MARR_TAIL_CYCLES = 300;
+localparam int MARR_SETTLE_LIMIT = 50_000;
+localparam int MARR_FRAME_CYCLES_MIN = 12;
+localparam int MARR_DRAIN_SLACK = 4096;
+
+// Frames the model holds for the moved subscribers
+function automatic int marr_moved_backlog(output int subs);
+  int frames;
+  frames = 0;
+  subs   = 0;
+  for (int s = MARR_MOVE_FIRST; s < MARR_MOVE_FIRST + MARR_MOVE_SUBS; s++) begin
+    int held;
+    held = 0;
+    for (int c = 0; c < CLASSES; c++) held += ref_model.frames[s*CLASSES+c].size();
+    frames += held;
+    if (held != 0) subs++;
+  end
+  return frames;
+endfunction
+
+// Classes 2 and 5 of random moved subscribers, each queue kept at up to two
+// frames, one frame a cycle while the enqueue lane is free
+task automatic marr_arrive(ref int frames);
+  forever begin
+    int sub;
+    int queue;
+    @(posedge clk);
+    if (u_qm.waiting() != 0) continue;
+    sub   = MARR_MOVE_FIRST + int'($urandom % MARR_MOVE_SUBS);
+    queue = sub * CLASSES + (($urandom % 2) ? 5 : 2);
+    if (u_qm.held(queue) + count_waiting(queue) >= MARR_MOVE_DEPTH) continue;
+    u_qm.store(queue, draw_length(64, MARR_MOVE_LENGTH_MAX));
+    frames++;
+  end
+endtask
+
+// One commit that moves every moved subscriber to `group`. Their first
+// frames start 40 cycles before COMMIT.START and stop 300 cycles after
+// COMMIT_DONE.
+task automatic marr_commit(input string what, input int group, input bit home_wf2q);
+  int     arrived;
+  int     early;
+  int     backlog_subs;
+  int     backlog;
+  longint started;
+  longint done;
+  cfg_group(MARR_HOME_GROUP, 256, home_wf2q);
+  cfg_sub_range(MARR_MOVE_FIRST, MARR_MOVE_SUBS, group, MARR_QUANTUM, 0, MARR_SUB_RECIP);
+  arrived = 0;
+  fork
+    begin
+      fork
+        marr_arrive(arrived);
+        begin
+          repeat (MARR_LEAD_CYCLES) @(posedge clk);
+          early   = arrived;
+          backlog = marr_moved_backlog(backlog_subs);
+          started = cycle;
+          commit();
+          done = cycle;
+          repeat (MARR_TAIL_CYCLES) @(posedge clk);
+        end
+      join_any
+      disable fork;
+    end
+  join
+  measure({what, "_commit_start_cycle"}, real'(started), "", "reported only");
+  measure({what, "_commit_cycles"}, real'(done - started), "cycles", "reported only");
+  measure({what, "_frames_before_start"}, real'(early), "frames", "> 0");
+  measure({what, "_backlogged_at_start"}, real'(backlog_subs), "subscribers", "reported only");
+  measure({what, "_moved_frames"}, real'(arrived), "frames", "> 0");
+  if (early == 0) tb_fail({what, ": no first frame arrived before COMMIT.START"});
+endtask
+
+// Waits for the moved subscribers to have every frame commanded.
+task automatic marr_settle(input string what);
+  int     subs;
+  longint waited;
+  waited = 0;
+  while ((u_qm.waiting() != 0 || marr_moved_backlog(
+      subs
+  ) != 0) && waited < MARR_SETTLE_LIMIT) begin
+    @(posedge clk);
+    waited++;
+  end
+  measure({what, "_moved_drain_cycles"}, real'(waited), "cycles", $sformatf(
+          "< %0d", MARR_SETTLE_LIMIT));
+  if (waited >= MARR_SETTLE_LIMIT)
+    tb_fail($sformatf(
+            "%0s: %0d frames of %0d moved subscribers still held %0d cycles after the arrivals",
+            what,
+            marr_moved_backlog(
+                subs
+            ),
+            subs,
+            MARR_SETTLE_LIMIT
+            ));
+endtask
+
+// Every frame held when the traffic stops is owed within the wire time of
+// the whole backlog on one 25 Gb/s port, at no less than one decision every
+// 12 cycles a frame (the lone-group line rate of interface Section 4.3),
+// plus 4,096 cycles for the commands and responses in flight.
+function automatic longint marr_drain_bound(output int frames);
+  longint bound;
+  bound  = MARR_DRAIN_SLACK;
+  frames = 0;
+  foreach (ref_model.frames[q]) begin
+    foreach (ref_model.frames[q][i]) begin
+      longint wire_cycles;
+      wire_cycles = (wire_ps(ref_model.frames[q][i].length, RATE_25G) + CLOCK_PS - 1) / CLOCK_PS;
+      bound += (wire_cycles > MARR_FRAME_CYCLES_MIN) ? wire_cycles : MARR_FRAME_CYCLES_MIN;
+      frames++;
+    end
+  end
+  return bound;
+endfunction
+
+// Ports 0 and 1 at 25 Gb/s. Group 0 on port 0 (WF2Q+) holds subscribers 0
+// to 63, group 16 on port 1 (DWRR) is empty, and class 2 of subscribers 0
+// to 31 is kept at three frames of 64 to 600 bytes throughout. A commit
+// moves subscribers 32 to 63 to group 16 while their first frames (classes 2
+// and 5, 64 to 300 bytes) arrive from 40 cycles before COMMIT.START to 300
+// cycles after COMMIT_DONE. Once they have drained, a second commit sets
+// group 0 to DWRR and moves them back the same way. The model holds every
+// command to the port of its group (interface Section 5) and every frame to
+// exactly one command, and the backlog left when the traffic stops must be
+// commanded within its drain bound.
+task automatic test_commit_move_arrivals();
+  int     stay_subs  [$];
+  int     stay_queues[$];
+  int     frames;
+  longint bound;
+  start_block();
+  keep_decisions = 1'b1;
+  cfg_equal_profile(0);
+  cfg_ports('{0, 1}, RATE_25G, 500);
+  cfg_group(MARR_HOME_GROUP, 256, 1'b1);
+  cfg_group(MARR_AWAY_GROUP, 256);
+  cfg_sub_range(0, MARR_STAY_SUBS + MARR_MOVE_SUBS, MARR_HOME_GROUP, MARR_QUANTUM, 0,
+                MARR_SUB_RECIP);
+  commit();
+  sched_enable(1'b1);
+  for (int s = 0; s < MARR_STAY_SUBS; s++) stay_subs.push_back(s);
+  queues_of(stay_subs, 8'h04, stay_queues);
+
+  fork
+    begin
+      fork
+        refill(stay_queues, 3, 64'd1 << 40, 64, MARR_STAY_LENGTH_MAX);
+        begin
+          repeat (MARR_WARM_CYCLES) @(posedge clk);
+          marr_commit("out_of_wf2q", MARR_AWAY_GROUP, 1'b1);
+          marr_settle("out_of_wf2q");
+          marr_commit("out_of_dwrr", MARR_HOME_GROUP, 1'b0);
+          marr_settle("out_of_dwrr");
+        end
+      join_any
+      disable fork;
+    end
+  join
+
+  while (u_qm.waiting() != 0 || enq_valid) @(posedge clk);
+  bound = marr_drain_bound(frames);
+  measure("backlog_at_stop", real'(frames), "frames", "reported only");
+  measure("drain_bound", real'(bound), "cycles", "reported only");
+  wait_drain(bound);
+  if (u_qm.count_enqueued != u_qm.count_dequeued)
+    tb_fail($sformatf("%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued
+            ));
 endtask

@@ -4,7 +4,8 @@
 # =============================================================================
 
 VERIFY_A_TESTS := enable_order_commit_first enable_order_toggle enable_order_interleaved \
-                  tod_step_gate tod_step_shaper commit_move_traffic
+                  tod_step_gate tod_step_shaper commit_move_traffic \
+                  commit_move_arrivals
 
 top_enable_order_commit_first_CYCLES := 200000
 top_enable_order_toggle_CYCLES       := 300000
@@ -12,6 +13,7 @@ top_enable_order_interleaved_CYCLES  := 300000
 top_tod_step_gate_CYCLES             := 600000
 top_tod_step_shaper_CYCLES           := 800000
 top_commit_move_traffic_CYCLES       := 400000
+top_commit_move_arrivals_CYCLES      := 400000
 
 define VERIFY_A_TEST
 TESTS += top_$(1)
@@ -21,3 +23,6 @@ top_$(1)_SEEDS := 1 2
 top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1) +max_cycles=$$(top_$(1)_CYCLES)
 endef
 $(foreach t,$(VERIFY_A_TESTS),$(eval $(call VERIFY_A_TEST,$(t))))
+
+# Each seed draws its own arrivals around the two commits.
+top_commit_move_arrivals_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
