@@ -13,6 +13,7 @@ task automatic run_test_verify_a(input string name, output bit found);
     "tod_step_shaper":           test_tod_step_shaper();
     "commit_move_traffic":       test_commit_move_traffic();
     "commit_move_arrivals":      test_commit_move_arrivals();
+    "port_gps_lead":             test_port_gps_lead();
     default:                     found = 1'b0;
   endcase
 endtask
@@ -1189,4 +1190,82 @@ task automatic test_commit_move_arrivals();
   if (u_qm.count_enqueued != u_qm.count_dequeued)
     tb_fail($sformatf("%0d frames enqueued, %0d dequeued", u_qm.count_enqueued, u_qm.count_dequeued
             ));
+endtask
+
+// -----------------------------------------------------------------------------
+// Port-level GPS bound with a long and a short lead window
+// -----------------------------------------------------------------------------
+
+localparam int PGPS_PORT = 0;
+localparam int PGPS_GROUPS = 3;
+localparam int PGPS_CLASS = 2;
+localparam int PGPS_FRAMES = 30;
+localparam int PGPS_LENGTH = 1500;
+localparam int PGPS_QUANTUM = 9216;
+localparam int PGPS_LEADS = 2;
+localparam int PGPS_LEAD_NS[PGPS_LEADS] = '{65535, 32};
+localparam int PGPS_SHARE_SETS = 2;
+
+// Shares 4/5, 1/10, 1/10 and 3/4, 1/8, 1/8. A share of 3/4 has no integer
+// reciprocal weight, so 341 stands for it and the reference uses 256 / 341.
+localparam int PGPS_RECIPS[PGPS_SHARE_SETS][PGPS_GROUPS] = '{
+    '{320, 2560, 2560},
+    '{341, 2048, 2048}
+};
+
+// One configuration: groups 0 to 2 of port 0, one subscriber each, 30 frames
+// of 1,500 bytes in class 2 of every subscriber stored before SCHED_ENABLE.
+task automatic pgps_run(input bit wf2q, input int share_set, input int lead_ns, input bit last);
+  string what;
+  int    groups[$];
+  what = $sformatf(
+      "%0s_%0d_%0d_%0d_lead%0d",
+      wf2q ? "wf2q" : "dwrr",
+      PGPS_RECIPS[share_set][0],
+      PGPS_RECIPS[share_set][1],
+      PGPS_RECIPS[share_set][2],
+      lead_ns
+  );
+  start_block();
+  cfg_equal_profile(0);
+  cfg_port(PGPS_PORT, RATE_25G, lead_ns);
+  for (int g = 0; g < PGPS_GROUPS; g++) begin
+    cfg_group(PGPS_PORT * GROUPS_PER_PORT_MAX + g, PGPS_RECIPS[share_set][g], wf2q);
+    cfg_sub(g, PGPS_PORT * GROUPS_PER_PORT_MAX + g, PGPS_QUANTUM);
+    groups.push_back(PGPS_PORT * GROUPS_PER_PORT_MAX + g);
+  end
+  commit();
+  ref_model.gps_start(PGPS_PORT, groups);
+  for (int n = 0; n < PGPS_FRAMES; n++)
+    for (int g = 0; g < PGPS_GROUPS; g++) u_qm.store(g * CLASSES + PGPS_CLASS, PGPS_LENGTH);
+  order_wait_stored();
+  if (ref_model.dequeued != 0) tb_fail({what, ": a command came before SCHED_ENABLE"});
+  sched_enable(1'b1);
+  wait_drain(200000);
+
+  foreach (groups[i]) begin
+    int g;
+    g = groups[i];
+    measure($sformatf("%0s_group%0d_worst", what, g), ref_model.gps_worst[g], "of bound", "<= 1");
+    measure($sformatf("%0s_group%0d_worst_bytes", what, g), ref_model.gps_worst_bytes[g],
+            "bytes from GPS", "reported only");
+    measure($sformatf("%0s_group%0d_worst_cycle", what, g), real'(ref_model.gps_worst_cycle[g]), "",
+            "reported only");
+  end
+  measure({what, "_decisions_checked"}, real'(ref_model.gps_checked), "decisions", "> 0");
+  if (ref_model.gps_checked == 0) tb_fail({what, ": no decision was held to the GPS bound"});
+  if (!last) end_first_run(what);
+endtask
+
+// Port 0 at 25 Gb/s with three groups of one subscriber, each with 30 frames
+// of 1,500 bytes stored before SCHED_ENABLE. Both share sets, both modes and
+// lead windows of 65,535 ns and 32 ns are run in turn. The model holds every
+// group to its GPS share within one frame plus one byte per frame at every
+// decision while all three groups are backlogged (interface Section 4.7).
+task automatic test_port_gps_lead();
+  for (int mode = 0; mode < 2; mode++)
+    for (int share_set = 0; share_set < PGPS_SHARE_SETS; share_set++)
+      for (int lead = 0; lead < PGPS_LEADS; lead++)
+        pgps_run(mode == 1, share_set, PGPS_LEAD_NS[lead],
+                 mode == 1 && share_set == PGPS_SHARE_SETS - 1 && lead == PGPS_LEADS - 1);
 endtask

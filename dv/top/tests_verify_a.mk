@@ -5,7 +5,7 @@
 
 VERIFY_A_TESTS := enable_order_commit_first enable_order_toggle enable_order_interleaved \
                   tod_step_gate tod_step_shaper commit_move_traffic \
-                  commit_move_arrivals
+                  commit_move_arrivals port_gps_lead
 
 top_enable_order_commit_first_CYCLES := 200000
 top_enable_order_toggle_CYCLES       := 300000
@@ -14,6 +14,7 @@ top_tod_step_gate_CYCLES             := 600000
 top_tod_step_shaper_CYCLES           := 800000
 top_commit_move_traffic_CYCLES       := 400000
 top_commit_move_arrivals_CYCLES      := 400000
+top_port_gps_lead_CYCLES             := 400000
 
 define VERIFY_A_TEST
 TESTS += top_$(1)
@@ -26,3 +27,6 @@ $(foreach t,$(VERIFY_A_TESTS),$(eval $(call VERIFY_A_TEST,$(t))))
 
 # Each seed draws its own arrivals around the two commits.
 top_commit_move_arrivals_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
+
+# The GPS input is the same on every seed.
+top_port_gps_lead_SEEDS := 1

@@ -276,6 +276,21 @@ package vhq_tb_pkg;
     longint          cover_count[string];
     int              last_index_tag           [TRACKER_ENTRIES];
 
+    // port-level GPS reference of the groups of one port
+    int              gps_port;
+    int              gps_groups               [              $];
+    bit              gps_open;
+    longint          gps_checked;
+    int              gps_max_frame;
+    int              gps_held                 [     GROUPS_MAX];
+    longint          gps_arrived              [     GROUPS_MAX];
+    longint          gps_real                 [     GROUPS_MAX];
+    longint          gps_frames               [     GROUPS_MAX];
+    real             gps_fluid                [     GROUPS_MAX];
+    real             gps_worst                [     GROUPS_MAX];
+    longint          gps_worst_cycle          [     GROUPS_MAX];
+    real             gps_worst_bytes          [     GROUPS_MAX];
+
     // port-level WF2Q+ replay of groups that send from one queue each
     bit              replay_en;
     int              replay_queue             [     GROUPS_MAX];
@@ -313,6 +328,7 @@ package vhq_tb_pkg;
       reset_state();
       clear_config();
       replay_clear();
+      gps_clear();
     endfunction
 
     function void hit(string point);
@@ -454,6 +470,7 @@ package vhq_tb_pkg;
       last_decision_cycle  = -1;
       clear_shaper_state();
       clear_config();
+      gps_clear();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1321,6 +1338,7 @@ package vhq_tb_pkg;
       frames[queue].push_back(f);
       enqueued++;
       replay_activate(queue);
+      gps_enqueue(queue, f.sched_lo);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1475,6 +1493,7 @@ package vhq_tb_pkg;
       queue_bytes[queue] += f.sched_lo;
       if (keep_prefix) queue_prefix[queue].push_back(queue_bytes[queue]);
       replay_decision(group, port, f.sched_lo);
+      gps_decision(group, port, f.sched_lo);
 
       cmd.queue = queue;
       cmd.tag = tag;
@@ -1608,6 +1627,135 @@ package vhq_tb_pkg;
       end
       exp_unmatched++;
       hit("response_unmatched");
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Port-level GPS reference
+    // -------------------------------------------------------------------------
+
+    // The groups of one port are held to the WF2Q+ bound of interface
+    // Section 4.7 against a fluid reference that serves every decision's
+    // bytes to the groups with fluid backlog, in proportion to 256 /
+    // recip_weight. The bound is the largest frame of the groups plus one byte
+    // per frame the group has been served, and it is checked at every decision
+    // of the port while every listed group still holds a frame.
+    function void gps_clear();
+      gps_port    = -1;
+      gps_open    = 1'b0;
+      gps_checked = 0;
+      gps_groups.delete();
+    endfunction
+
+    function void gps_start(int port, int groups[$]);
+      gps_clear();
+      gps_port      = port;
+      gps_groups    = groups;
+      gps_open      = 1'b1;
+      gps_max_frame = 0;
+      foreach (groups[i]) begin
+        gps_held[groups[i]]        = 0;
+        gps_arrived[groups[i]]     = 0;
+        gps_real[groups[i]]        = 0;
+        gps_frames[groups[i]]      = 0;
+        gps_fluid[groups[i]]       = 0.0;
+        gps_worst[groups[i]]       = 0.0;
+        gps_worst_cycle[groups[i]] = -1;
+        gps_worst_bytes[groups[i]] = 0.0;
+      end
+      for (int q = 0; q < num_queues; q++)
+      foreach (frames[q][i]) gps_enqueue(q, frames[q][i].sched_lo);
+    endfunction
+
+    function bit gps_listed(int group);
+      foreach (gps_groups[i]) if (gps_groups[i] == group) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void gps_enqueue(int queue, int length);
+      int group;
+      if (gps_port < 0) return;
+      group = sub_active[queue/CLASSES].group;
+      if (!gps_listed(group)) return;
+      gps_held[group]++;
+      gps_arrived[group] += length;
+      if (length > gps_max_frame) gps_max_frame = length;
+    endfunction
+
+    // Water-filling of one decision's bytes over the fluid backlog
+    function void gps_fill(int length);
+      real remaining;
+      remaining = real'(length);
+      while (remaining > 1.0e-6) begin
+        real weight_sum;
+        real given;
+        bit  capped;
+        weight_sum = 0.0;
+        foreach (gps_groups[i]) begin
+          int g;
+          g = gps_groups[i];
+          if (real'(gps_arrived[g]) - gps_fluid[g] > 1.0e-6)
+            weight_sum += 256.0 / real'(group_recip_active[g]);
+        end
+        if (weight_sum == 0.0) return;
+        given  = 0.0;
+        capped = 1'b0;
+        foreach (gps_groups[i]) begin
+          int  g;
+          real share;
+          real backlog;
+          g = gps_groups[i];
+          backlog = real'(gps_arrived[g]) - gps_fluid[g];
+          if (backlog <= 1.0e-6) continue;
+          share = remaining * (256.0 / real'(group_recip_active[g])) / weight_sum;
+          if (share > backlog) begin
+            share  = backlog;
+            capped = 1'b1;
+          end
+          gps_fluid[g] += share;
+          given += share;
+        end
+        remaining -= given;
+        if (!capped) return;
+      end
+    endfunction
+
+    function void gps_decision(int group, int port, int length);
+      if (!gps_open || port != gps_port || !gps_listed(group)) return;
+      foreach (gps_groups[i]) begin
+        if (gps_held[gps_groups[i]] == 0) begin
+          gps_open = 1'b0;
+          return;
+        end
+      end
+      gps_fill(length);
+      gps_real[group] += length;
+      gps_frames[group]++;
+      gps_held[group]--;
+      gps_checked++;
+      foreach (gps_groups[i]) begin
+        int  g;
+        real deviation;
+        real bound;
+        g = gps_groups[i];
+        deviation = real'(gps_real[g]) - gps_fluid[g];
+        bound = real'(gps_max_frame + gps_frames[g]);
+        if (deviation < 0.0) deviation = -deviation;
+        if (deviation / bound > gps_worst[g]) begin
+          gps_worst[g]       = deviation / bound;
+          gps_worst_cycle[g] = cycle;
+          gps_worst_bytes[g] = real'(gps_real[g]) - gps_fluid[g];
+        end
+        if (deviation > bound)
+          fail($sformatf(
+               "port %0d decision %0d: group %0d served %0d bytes against a GPS share of %0.0f, bound %0.0f",
+               port,
+               gps_checked,
+               g,
+               gps_real[g],
+               gps_fluid[g],
+               bound
+               ));
+      end
     endfunction
 
     // -------------------------------------------------------------------------
