@@ -134,6 +134,14 @@ Error log                    the log holds the ``RSP_TIMEOUT``,
                              and ``QUEUE_RANGE`` records the model expects and
                              no other record
 Reset                        every ready and valid output is low during reset
+Port GPS share               where a test names a port and its groups, each
+                             group stays within the largest frame plus one
+                             byte per frame it has been served of a GPS fluid
+                             reference that shares every decision's bytes
+                             among the groups in proportion to 256 /
+                             ``recip_weight``, at every decision while every
+                             named group holds a frame (interface
+                             specification, Section 4.7)
 ===========================  ==================================================
 
 The committed-head rule of the interface specification (4.1) allows exactly
@@ -776,6 +784,21 @@ Test                                Stimulus and check                          
                                     its new port, every frame commanded once, and no untouched
                                     group's longest gap above twice its gap in a run whose commits
                                     move nothing, plus 64 cycles
+``top_commit_move_arrivals``        ports 0 and 1 at 25 Gb/s, subscribers 0 to 63 in WF2Q+ group 0  3.2, 5
+                                    and class 2 of subscribers 0 to 31 kept at three frames; a
+                                    commit moves subscribers 32 to 63 to DWRR group 16 while their
+                                    first frames (classes 2 and 5) arrive from 40 cycles before
+                                    ``COMMIT.START`` to 300 after ``COMMIT_DONE``, and once they
+                                    drain a second commit sets group 0 to DWRR and moves them back
+                                    the same way, over seeds 1 to 12; every command on the port of
+                                    its group, every frame commanded once, and the backlog left
+                                    when the traffic stops commanded within its wire time on one
+                                    25 Gb/s port, at least 12 cycles a frame, plus 4,096 cycles
+``top_port_gps_lead``               port 0 at 25 Gb/s with three groups of one subscriber each,     4.3, 4.7
+                                    30 frames of 1,500 bytes stored before the enable, in DWRR and
+                                    WF2Q+ mode, shares 4/5, 1/10, 1/10 and 3/4, 1/8, 1/8 (recip
+                                    341 for 3/4) and lead windows of 65,535 ns and 32 ns; every
+                                    group within the port GPS bound of the model
 ``top_qtab_full_tracker_hold``      sixteen 25 Gb/s ports of one DWRR group of two subscribers,     3.2
                                     classes 0, 2 and 5 fed in bursts to queues that ran empty,
                                     responses slowed to 200 to 400 cycles after 4,000 cycles; the
@@ -1032,7 +1055,7 @@ and at saturation.
 A top-level test simulates the full-size design at about 200 to 350 cycles
 per second on one core when it runs alone, and every test first spends some
 9,000 cycles in reset and table initialization. Eight runs side by side take
-about twice as long each as one alone, so the whole list of 171 top-level
+about twice as long each as one alone, so the whole list of 184 top-level
 runs takes the simulator more than two hours on eight cores. Run beside the lint
 builds, the proofs and the mutants, it took an earlier CI pass past its
 two-hour limit.

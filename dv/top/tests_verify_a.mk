@@ -30,3 +30,5 @@ top_commit_move_arrivals_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
 
 # The GPS input is the same on every seed.
 top_port_gps_lead_SEEDS := 1
+
+CI_TOP += top_commit_move_arrivals
