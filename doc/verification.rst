@@ -790,10 +790,11 @@ Test                                Stimulus and check                          
                                     first frames (classes 2 and 5) arrive from 40 cycles before
                                     ``COMMIT.START`` to 300 after ``COMMIT_DONE``, and once they
                                     drain a second commit sets group 0 to DWRR and moves them back
-                                    the same way, over seeds 1 to 12; every command on the port of
-                                    its group, every frame commanded once, and the backlog left
-                                    when the traffic stops commanded within its wire time on one
-                                    25 Gb/s port, at least 12 cycles a frame, plus 4,096 cycles
+                                    the same way, over seeds 1 to 12 and 21; every command on the
+                                    port of its group, every frame commanded once, and the backlog
+                                    left when the traffic stops commanded within its wire time on
+                                    one 25 Gb/s port, at least 12 cycles a frame, plus 4,096
+                                    cycles
 ``top_port_gps_lead``               port 0 at 25 Gb/s with three groups of one subscriber each,     4.3, 4.7
                                     30 frames of 1,500 bytes stored before the enable, in DWRR and
                                     WF2Q+ mode, shares 4/5, 1/10, 1/10 and 3/4, 1/8, 1/8 (recip
@@ -1055,7 +1056,7 @@ and at saturation.
 A top-level test simulates the full-size design at about 200 to 350 cycles
 per second on one core when it runs alone, and every test first spends some
 9,000 cycles in reset and table initialization. Eight runs side by side take
-about twice as long each as one alone, so the whole list of 184 top-level
+about twice as long each as one alone, so the whole list of 185 top-level
 runs takes the simulator more than two hours on eight cores. Run beside the lint
 builds, the proofs and the mutants, it took an earlier CI pass past its
 two-hour limit.

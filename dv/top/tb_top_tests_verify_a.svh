@@ -1089,9 +1089,11 @@ task automatic marr_commit(input string what, input int group, input bit home_wf
   measure({what, "_commit_start_cycle"}, real'(started), "", "reported only");
   measure({what, "_commit_cycles"}, real'(done - started), "cycles", "reported only");
   measure({what, "_frames_before_start"}, real'(early), "frames", "> 0");
-  measure({what, "_backlogged_at_start"}, real'(backlog_subs), "subscribers", "reported only");
+  measure({what, "_backlogged_at_start"}, real'(backlog_subs), "subscribers", "> 0");
+  measure({what, "_held_at_start"}, real'(backlog), "frames", "reported only");
   measure({what, "_moved_frames"}, real'(arrived), "frames", "> 0");
   if (early == 0) tb_fail({what, ": no first frame arrived before COMMIT.START"});
+  if (backlog_subs == 0) tb_fail({what, ": no moved subscriber was backlogged at COMMIT.START"});
 endtask
 
 // Waits for the moved subscribers to have every frame commanded.

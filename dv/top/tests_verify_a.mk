@@ -25,8 +25,9 @@ top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1) +max_cycles=$$(top_$
 endef
 $(foreach t,$(VERIFY_A_TESTS),$(eval $(call VERIFY_A_TEST,$(t))))
 
-# Each seed draws its own arrivals around the two commits.
-top_commit_move_arrivals_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
+# Each seed draws its own arrivals around the two commits. Seed 21 is the
+# one of seeds 1 to 24 whose draw stops group 0.
+top_commit_move_arrivals_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 21
 
 # The GPS input is the same on every seed.
 top_port_gps_lead_SEEDS := 1
