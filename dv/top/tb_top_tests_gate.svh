@@ -1833,3 +1833,540 @@ task automatic test_gate_response_burst();
     tb_fail($sformatf(
             "the queue-table scrub advanced %0d rows in %0d cycles", rows, scrub_to - scrub_from));
 endtask
+
+// -----------------------------------------------------------------------------
+// Gate starts after forward steps of the time of day
+// -----------------------------------------------------------------------------
+
+localparam logic [15:0] TSTART_REG_LATE = 16'h0258;
+localparam int TSTART_LATENCY_NS = 100;
+localparam int TSTART_LEAD_NS = 100;
+localparam int TSTART_GATE_LEAD_NS = 300;
+localparam int TSTART_LENGTH_MAX = 200;
+localparam int TSTART_CLOSED_MAX = 40;
+
+// Cycles from a step to the first command that a decision taken after the
+// step can show: two cycles for a closed gate to hold, and up to four more
+// to the command.
+localparam int TSTART_CLOSED_FROM = 6;
+
+// Landing of a step, as an offset into the cycle of one port's list
+typedef enum int {
+  TSTART_LAND_EXACT,
+  TSTART_LAND_INSIDE,
+  TSTART_LAND_NEAR_OPEN,
+  TSTART_LAND_GAP
+} tstart_land_e;
+
+typedef struct {
+  int         port;
+  rate_e      rate;
+  bit         wf2q;
+  gate_list_t list;
+} tstart_port_t;
+
+typedef struct {
+  longint       step_ns;
+  longint       wait_ns;
+  tstart_land_e land;
+  int           land_port;
+  longint       land_offset;
+} tstart_step_t;
+
+typedef struct {
+  int     port;
+  int     cls;
+  int     step;
+  bit     stepped;
+  longint open_ns;
+  longint open_cycle;
+  longint step_cycle;
+  longint start_ns;
+  int     bound;
+  bit     owed;
+} tstart_opening_t;
+
+typedef struct {
+  longint cycle;
+  longint step_ns;
+  longint landed_offset;
+  int     closed[PORTS_MAX];
+  bit     tracker_free;
+} tstart_done_t;
+
+function automatic int tstart_bits(input longint value);
+  int bits;
+  bits = 0;
+  while (value > 0) begin
+    bits++;
+    value = value >> 1;
+  end
+  return bits;
+endfunction
+
+// N of the interface specification (Section 2) for a step of 2^16 ns or more
+function automatic int tstart_closed_cycles(input longint step_ns, input longint cycle_ns);
+  int extra;
+  extra = tstart_bits(step_ns) - tstart_bits(cycle_ns) + 1;
+  extra = (extra <= 0) ? 0 : (extra + 1) / 2;
+  return (8 + extra > TSTART_CLOSED_MAX) ? TSTART_CLOSED_MAX : 8 + extra;
+endfunction
+
+function automatic longint tstart_offset(input gate_list_t list, input longint base_ns,
+                                         input longint t);
+  return (t - base_ns) % list.cycle_time;
+endfunction
+
+// Gated classes of a list, those open in any of its entries
+function automatic byte tstart_classes(input gate_list_t list);
+  byte classes;
+  classes = 8'h00;
+  foreach (list.gates[e]) classes |= list.gates[e];
+  return classes;
+endfunction
+
+// An offset of the list for the landing kind: inside a window of a gated
+// class, a few cycles before an opening, or where every gate is closed
+function automatic longint tstart_pick_offset(input gate_list_t list, input tstart_land_e land);
+  longint starts[$];
+  longint stops [$];
+  longint start;
+  int     pick;
+  int     tries;
+  start = 0;
+  foreach (list.gates[e]) begin
+    longint stop;
+    stop = (e == list.gates.size() - 1) ? list.cycle_time : start + list.interval[e];
+    starts.push_back(start);
+    stops.push_back(stop);
+    start = stop;
+  end
+  for (tries = 0; tries < 64; tries++) begin
+    pick = $urandom % starts.size();
+    case (land)
+      TSTART_LAND_INSIDE:
+      if (list.gates[pick] != 8'h00)
+        return starts[pick] + 40 + longint'($urandom % (stops[pick] - starts[pick] - 80));
+      TSTART_LAND_NEAR_OPEN: begin
+        int previous;
+        previous = (pick == 0) ? starts.size() - 1 : pick - 1;
+        if ((list.gates[pick] & ~list.gates[previous]) != 8'h00)
+          return (starts[pick] - 3 - longint'($urandom % 12) + list.cycle_time) % list.cycle_time;
+      end
+      TSTART_LAND_GAP:
+      if (list.gates[pick] == 8'h00)
+        return starts[pick] + 40 + longint'($urandom % (stops[pick] - starts[pick] - 80));
+      default: return longint'($urandom % list.cycle_time);
+    endcase
+  end
+  tb_fail($sformatf(
+          "list of cycle %0d ns has no offset for landing %0s", list.cycle_time, land.name()));
+  return 0;
+endfunction
+
+// Steps the time of day as planned and records every opening of a gated
+// class at the wire, including a window that a step lands in, which counts
+// as opened in the cycle of the step. A window that a step lands in or that
+// opens within N cycles of it must start within N + 8 cycles of the step,
+// and is owed only if the model owes a start where the gates open again and
+// the head fits what is left of the window 8 cycles later. Every other
+// opening must start within 8 cycles.
+task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
+                            input tstart_step_t steps[$], input longint tail_ns,
+                            ref tstart_opening_t openings[$], ref tstart_done_t done[$],
+                            ref longint last_step_cycle);
+  byte             open_before  [PORTS_MAX];
+  int              closed_cycles[PORTS_MAX];
+  tstart_opening_t deferred     [        $];
+  longint          step_cycle;
+  int              next;
+  longint          from_ns;
+  step_cycle = -1;
+  next       = 0;
+  foreach (open_before[p]) open_before[p] = 8'hFF;
+  foreach (closed_cycles[p]) closed_cycles[p] = 0;
+  from_ns = longint'(tod_ns);
+  forever begin
+    bit     stepped;
+    longint wire_ns;
+    @(negedge clk);
+    stepped = 1'b0;
+    wire_ns = longint'(tod_ns) + TSTART_LATENCY_NS;
+    if (next == steps.size() && longint'(tod_ns) >= from_ns + tail_ns) break;
+    if (next < steps.size() && longint'(tod_ns) >= from_ns + steps[next].wait_ns) begin
+      tstart_step_t plan;
+      gate_list_t   land_list;
+      longint       step_ns;
+      longint       landed;
+      bit           go;
+      plan      = steps[next];
+      land_list = ports[plan.land_port].list;
+      step_ns   = plan.step_ns;
+      if (plan.land == TSTART_LAND_EXACT) begin
+        // the step is kept and its moment chosen
+        landed = tstart_offset(land_list, base_ns, wire_ns + step_ns);
+        go     = landed >= plan.land_offset && landed < plan.land_offset + 3;
+      end else begin
+        // the moment is kept and the step moved onto the offset
+        landed  = tstart_offset(land_list, base_ns, wire_ns + step_ns);
+        step_ns = step_ns - landed + plan.land_offset;
+        if (plan.land_offset < landed) step_ns += land_list.cycle_time;
+        go = 1'b1;
+      end
+      if (go) begin
+        tstart_done_t record;
+        if (step_ns < 64'd1 << 16) tb_fail("a step below 2^16 ns has no stepped bound");
+        u_tod.set_time_ns(longint'(tod_ns) + step_ns);
+        wire_ns = longint'(tod_ns) + TSTART_LATENCY_NS;
+        stepped = 1'b1;
+        step_cycle = cycle;
+        last_step_cycle = cycle;
+        record.cycle = cycle;
+        record.step_ns = step_ns;
+        record.landed_offset = tstart_offset(land_list, base_ns, wire_ns);
+        record.tracker_free = ref_model.open_cmds.size() + 2 * INFLIGHT_PER_QUEUE < TRACKER_ENTRIES;
+        foreach (record.closed[p]) record.closed[p] = 0;
+        foreach (ports[i]) begin
+          closed_cycles[i] = tstart_closed_cycles(step_ns, ports[i].list.cycle_time);
+          record.closed[i] = closed_cycles[i];
+        end
+        done.push_back(record);
+        $display(
+            "TSTART %0s: step %0d of %0d ns at cycle %0d lands %0d ns into the list of port %0d",
+            test_name, next + 1, step_ns, cycle, record.landed_offset, ports[plan.land_port].port);
+        next++;
+        from_ns = longint'(tod_ns);
+      end
+    end
+
+    // A stepped start is owed where a fitting head can be seen once the
+    // gates open again, because the step may come just after a command of
+    // the class, while the next head is still on its way.
+    for (int k = deferred.size() - 1; k >= 0; k--) begin
+      if (deferred[k].step_cycle + deferred[k].bound - GATE_START_CYCLES > cycle) continue;
+      deferred[k].owed = ref_model.gate_start_owed(deferred[k].port, 8'(1 << deferred[k].cls),
+                                                   deferred[k].start_ns);
+      openings.push_back(deferred[k]);
+      deferred.delete(k);
+    end
+
+    foreach (ports[i]) begin
+      byte states;
+      byte classes;
+      bit  near_edge;
+      states  = gate_states_at(ports[i].list, base_ns, wire_ns, near_edge);
+      classes = tstart_classes(ports[i].list);
+      for (int cls = 0; cls < CLASSES; cls++) begin
+        bit near_step;
+        longint start_ns;
+        bit near_start;
+        byte start_states;
+        tstart_opening_t o;
+        if (!classes[cls]) continue;
+        if (!states[cls] || !(stepped || !open_before[i][cls])) continue;
+        near_step = step_cycle >= 0 && cycle - step_cycle <= closed_cycles[i];
+        start_ns  = wire_ns;
+        if (near_step)
+          start_ns = wire_ns + (step_cycle + closed_cycles[i] + GATE_START_CYCLES - cycle) *
+              CLOCK_PS / 1000;
+        start_states = gate_states_at(ports[i].list, base_ns, start_ns, near_start);
+        o.port       = ports[i].port;
+        o.cls        = cls;
+        o.step       = next;
+        o.stepped    = near_step;
+        o.open_ns    = wire_ns;
+        o.open_cycle = cycle;
+        o.step_cycle = step_cycle;
+        o.bound      = near_step ? closed_cycles[i] + GATE_START_CYCLES : GATE_START_CYCLES;
+        o.start_ns   = start_ns;
+        o.owed       = 1'b0;
+        if (!start_states[cls]) openings.push_back(o);
+        else if (near_step) deferred.push_back(o);
+        else begin
+          o.owed = ref_model.gate_start_owed(ports[i].port, 8'(1 << cls), start_ns);
+          openings.push_back(o);
+        end
+      end
+      open_before[i] = states;
+    end
+  end
+endtask
+
+// The open mask read from GATE_OPEN must match the lists at the wire time,
+// read where no gate of the ports changes around the read and no step is
+// near.
+task automatic tstart_sample(input tstart_port_t ports[$], input longint base_ns, ref bit sampling,
+                             ref longint last_step_cycle, ref int samples, ref int mismatches);
+  while (sampling) begin
+    logic   [31:0] value;
+    longint        before_ns;
+    longint        after_ns;
+    longint        cycle_before;
+    bit            quiet;
+    repeat (50 + $urandom % 200) @(posedge clk);
+    if (!sampling) break;
+    cycle_before = cycle;
+    before_ns    = longint'(tod_ns) + TSTART_LATENCY_NS - 20;
+    reg_read(GATE_REG_OPEN, value);
+    after_ns = longint'(tod_ns) + TSTART_LATENCY_NS + 20;
+    if ((after_ns - before_ns) * 1000 > (cycle - cycle_before + 20) * CLOCK_PS) continue;
+    if (last_step_cycle >= 0 && cycle_before - last_step_cycle < 2 * TSTART_CLOSED_MAX) continue;
+    quiet = 1'b1;
+    foreach (ports[i]) begin
+      bit near_before;
+      bit near_after;
+      if (gate_states_at(
+              ports[i].list, base_ns, before_ns, near_before
+          ) != gate_states_at(
+              ports[i].list, base_ns, after_ns, near_after
+          ) || near_before || near_after)
+        quiet = 1'b0;
+    end
+    if (!quiet) continue;
+    foreach (ports[i]) begin
+      bit  near;
+      byte states;
+      int  p;
+      p      = ports[i].port;
+      states = gate_states_at(ports[i].list, base_ns, before_ns, near);
+      samples++;
+      if (value[8*p+:8] != states) begin
+        mismatches++;
+        if (mismatches <= 8)
+          tb_fail($sformatf(
+                  "port %0d gates 0x%02h at wire time %0d to %0d ns, the list gives 0x%02h",
+                  p,
+                  value[8*p+:8],
+                  before_ns,
+                  after_ns,
+                  states
+                  ));
+      end
+    end
+  end
+endtask
+
+// Every port takes its own list at one base time, with one group of the
+// given subscribers, whose gated classes are kept at three frames of 64 to
+// 200 bytes. The steps run as planned, and then the starts are held to
+// N + 8 cycles of a step and 8 cycles of every other opening. No command
+// may come from a decision taken while the gates are closed after a step,
+// beyond one armed before it, and the model holds every command to its
+// window and its close.
+task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
+                          input tstart_step_t steps[$], input longint tail_ns);
+  int                     subs            [$];
+  int                     queues          [$];
+  longint                 base_ns;
+  tstart_opening_t        openings        [$];
+  tstart_done_t           done            [$];
+  longint                 last_step_cycle;
+  int                     samples;
+  int                     mismatches;
+  bit                     sampling;
+  int                     checked         [$];
+  int                     late            [$];
+  int                     worst           [$];
+  int                     stepped_checked [$];
+  int                     stepped_late    [$];
+  int                     stepped_worst   [$];
+  int                     closed_commands;
+  int                     closed_worst;
+  int                     failures;
+  logic            [31:0] late_ports;
+  logic            [31:0] mask;
+  logic            [31:0] pending;
+  int                     polls;
+
+  start_block();
+  keep_decisions = 1'b1;
+  ref_model.max_len = TSTART_LENGTH_MAX;
+  cfg_equal_profile(0);
+  foreach (ports[i]) begin
+    int p;
+    int group;
+    int port_subs  [$];
+    int port_queues[$];
+    p     = ports[i].port;
+    group = p * GROUPS_PER_PORT_MAX;
+    order_cfg_port(p, ports[i].rate, TSTART_LEAD_NS, TSTART_LATENCY_NS);
+    cfg_group(group, 256, ports[i].wf2q, ports[i].wf2q ? i % HEAPS_MAX : 0);
+    for (int k = 0; k < subs_per_port; k++) begin
+      cfg_sub(p * 8 + k, group, 1500);
+      port_subs.push_back(p * 8 + k);
+    end
+    queues_of(port_subs, tstart_classes(ports[i].list), port_queues);
+    foreach (port_queues[q]) queues.push_back(port_queues[q]);
+  end
+  commit();
+  reg_write(UC3_REG_GATE_LEAD, 32'(TSTART_GATE_LEAD_NS));
+
+  // lists, one per port, taken at one base time
+  base_ns = longint'(tod_ns) + 20_000;
+  mask    = '0;
+  foreach (ports[i]) begin
+    gate_load(ports[i].port, ports[i].list, base_ns);
+    mask[ports[i].port] = 1'b1;
+  end
+  if (longint'(tod_ns) >= base_ns)
+    tb_fail($sformatf("lists written by %0d ns, after their base time %0d ns", tod_ns, base_ns));
+  gate_request(mask);
+  sched_enable(1'b1);
+  polls = 0;
+  do begin
+    reg_read(UC3_REG_GATE_PENDING, pending);
+    polls++;
+  end while ((pending & mask) != 0 && polls < 100000);
+  if ((pending & mask) != 0)
+    tb_fail($sformatf("GATE_PENDING 0x%04h after the base time", pending[15:0]));
+
+  samples         = 0;
+  mismatches      = 0;
+  sampling        = 1'b1;
+  last_step_cycle = -1;
+  fork
+    begin
+      fork
+        refill(queues, 3, 64'd1 << 40, 64, TSTART_LENGTH_MAX);
+        tstart_sample(ports, base_ns, sampling, last_step_cycle, samples, mismatches);
+        begin
+          while (longint'(tod_ns) + TSTART_LATENCY_NS < base_ns) @(posedge clk);
+          tstart_watch(ports, base_ns, steps, tail_ns, openings, done, last_step_cycle);
+          sampling = 1'b0;
+        end
+      join_any
+      disable fork;
+    end
+  join
+  wait_drain(100000);
+  if (done.size() != steps.size())
+    tb_fail($sformatf("%0d of %0d steps were taken", done.size(), steps.size()));
+
+  // first command of the class on the port after each owed opening, timed
+  // from the step for a stepped start and from the opening otherwise
+  for (int s = 0; s <= steps.size(); s++) begin
+    checked.push_back(0);
+    late.push_back(0);
+    worst.push_back(0);
+    stepped_checked.push_back(0);
+    stepped_late.push_back(0);
+    stepped_worst.push_back(0);
+  end
+  failures = 0;
+  foreach (openings[o]) begin
+    int     delay;
+    longint from_cycle;
+    int     s;
+    bit     missed;
+    if (!openings[o].owed) continue;
+    s          = openings[o].step;
+    from_cycle = openings[o].stepped ? openings[o].step_cycle : openings[o].open_cycle;
+    delay      = 0;
+    missed     = 1'b1;
+
+    // A command up to two cycles ahead of the wire-time opening is taken as
+    // started at it, because tod_ns counts whole nanoseconds.
+    foreach (decisions[d]) begin
+      if (decisions[d].port != openings[o].port || decisions[d].queue % CLASSES != openings[o].cls)
+        continue;
+      if (decisions[d].cycle < openings[o].open_cycle - (openings[o].stepped ? 0 : 2)) continue;
+      delay  = int'(decisions[d].cycle - from_cycle);
+      delay  = (delay < 0) ? 0 : delay;
+      missed = 1'b0;
+      break;
+    end
+    if (openings[o].stepped) begin
+      stepped_checked[s]++;
+      if (missed || delay > openings[o].bound) stepped_late[s]++;
+      if (missed) stepped_worst[s] = 1 << 30;
+      else if (delay > stepped_worst[s]) stepped_worst[s] = delay;
+    end else begin
+      checked[s]++;
+      if (missed || delay > openings[o].bound) late[s]++;
+      if (missed) worst[s] = 1 << 30;
+      else if (delay > worst[s]) worst[s] = delay;
+    end
+    if ((missed || delay > openings[o].bound) && failures < 12) begin
+      failures++;
+      tb_fail($sformatf(
+              "after step %0d: port %0d started class %0d %0s after its %0s at %0d ns, bound %0d",
+              s,
+              openings[o].port,
+              openings[o].cls,
+              missed ? "never" : $sformatf(
+                  "%0d cycles", delay
+              ),
+              openings[o].stepped ? "step, the window opening at or within N cycles of it" :
+                  "opening",
+              openings[o].open_ns,
+              openings[o].bound
+              ));
+    end
+  end
+
+  // commands from decisions taken while the gates were closed after a step
+  closed_commands = 0;
+  closed_worst    = 0;
+  foreach (done[s]) begin
+    if (!done[s].tracker_free) continue;
+    foreach (ports[i]) begin
+      int seen;
+      seen = 0;
+      foreach (decisions[d])
+      if (decisions[d].port == ports[i].port &&
+          decisions[d].cycle >= done[s].cycle + TSTART_CLOSED_FROM + 2 &&
+          decisions[d].cycle <= done[s].cycle + done[s].closed[i] + 2)
+        seen++;
+      if (seen > closed_worst) closed_worst = seen;
+      if (seen > 1) begin
+        closed_commands += seen - 1;
+        tb_fail($sformatf(
+                "port %0d issued %0d commands in cycles %0d to %0d after step %0d, its gates closed for %0d cycles",
+                ports[i].port,
+                seen,
+                TSTART_CLOSED_FROM + 2,
+                done[s].closed[i] + 2,
+                s + 1,
+                done[s].closed[i]
+                ));
+      end
+    end
+  end
+
+  for (int s = 0; s <= steps.size(); s++) begin
+    string what;
+    int    bound;
+    what = (s == 0) ? "before_steps" : $sformatf("after_step%0d", s);
+    measure({what, "_starts_checked"}, real'(checked[s]), "starts", "> 0");
+    measure({what, "_late_starts"}, real'(late[s]), "starts", "0");
+    measure({what, "_worst_start"}, real'(worst[s]), "cycles", $sformatf("<= %0d", GATE_START_CYCLES
+            ));
+    if (checked[s] + stepped_checked[s] == 0) tb_fail({what, ": no start was owed"});
+    if (s == 0 || s > done.size()) continue;
+    bound = 0;
+    foreach (ports[i]) if (done[s-1].closed[i] > bound) bound = done[s-1].closed[i];
+    measure({what, "_stepped_starts_checked"}, real'(stepped_checked[s]), "starts",
+            "reported only");
+    measure({what, "_stepped_late_starts"}, real'(stepped_late[s]), "starts", "0");
+    measure({what, "_stepped_worst_start"}, real'(stepped_worst[s]), "cycles after the step",
+            $sformatf("<= N + 8, at most %0d", bound + GATE_START_CYCLES));
+  end
+  begin
+    int stepped_total;
+    stepped_total = 0;
+    foreach (stepped_checked[s]) stepped_total += stepped_checked[s];
+    if (stepped_total == 0) tb_fail("no step left an owed start within N cycles of it");
+  end
+  measure("closed_span_commands", real'(closed_worst), "commands per port and step", "<= 1");
+  measure("gate_open_samples", real'(samples), "", "> 0");
+  measure("gate_open_mismatches", real'(mismatches), "", "0");
+  if (samples == 0) tb_fail("GATE_OPEN was never read away from an edge");
+
+  // A step makes the walker meet entries whose end has passed, which the
+  // register map reports as GATE_LATE, so those records are counted apart.
+  reg_read(TSTART_REG_LATE, late_ports);
+  errlog_collect();
+  measure("gate_late_ports", real'($countones(late_ports)), "", "reported only");
+  measure("gate_late_records", real'(errlog_count[ERR_GATE_LATE]), "", "reported only");
+  errlog_count[ERR_GATE_LATE] = 0;
+endtask

@@ -12,6 +12,7 @@ task automatic run_test_verify_b(input string name, output bit found);
     "shaped_accounting":    test_shaped_accounting();
     "uc4_heap_pair_200us":  test_uc4_heap_pair_200us();
     "tod_step_dwrr_shaped": test_tod_step_dwrr_shaped();
+    "tod_step_gate_lists":  test_tod_step_gate_lists();
     default:                found = 1'b0;
   endcase
 endtask
@@ -989,4 +990,70 @@ task automatic test_tod_step_dwrr_shaped();
   if (held == 0) tb_fail("no shaped subscriber was held by the shaper at any step");
   rate_check_no_audit();
   shape_report_tiers();
+endtask
+
+// -----------------------------------------------------------------------------
+// Gate starts after forward steps of the time of day through several lists
+// -----------------------------------------------------------------------------
+
+// Lists of cycles that are no power of two, with classes that close as
+// others open in the same instant and gaps with every gate closed
+function automatic void tstart_list(input int which, output gate_list_t list);
+  case (which)
+    0: begin
+      list.gates      = '{8'h08, 8'h04, 8'h10, 8'h00};
+      list.interval   = '{2900, 2900, 1950, 1950};
+      list.cycle_time = 9700;
+    end
+    1: begin
+      list.gates      = '{8'h03, 8'h0C, 8'h00, 8'h30, 8'h41};
+      list.interval   = '{3000, 2500, 1345, 3000, 2500};
+      list.cycle_time = 12_345;
+    end
+    default: begin
+      list.gates      = '{8'h81, 8'h80, 8'h06, 8'h00};
+      list.interval   = '{2000, 1500, 2277, 2000};
+      list.cycle_time = 7777;
+    end
+  endcase
+endfunction
+
+// Four ports at 1, 25, 10 and 1 Gb/s, in DWRR and WF2Q+ groups of two
+// subscribers, each with its own list, and five forward steps of 2^16 to
+// 2^40 ns that land inside windows, a few cycles before openings, in gaps
+// and anywhere, in an order drawn by the seed.
+task automatic test_tod_step_gate_lists();
+  tstart_port_t ports[$];
+  tstart_step_t steps[$];
+  rate_e rates[4] = '{RATE_1G, RATE_25G, RATE_10G, RATE_1G};
+  int lists[4] = '{0, 1, 2, 1};
+  tstart_land_e lands[$] = '{
+      TSTART_LAND_INSIDE,
+      TSTART_LAND_NEAR_OPEN,
+      TSTART_LAND_GAP,
+      TSTART_LAND_INSIDE,
+      TSTART_LAND_NEAR_OPEN
+  };
+  lands.shuffle();
+  for (int i = 0; i < 4; i++) begin
+    tstart_port_t port;
+    port.port = i;
+    port.rate = rates[i];
+    port.wf2q = i % 2;
+    tstart_list(lists[i], port.list);
+    ports.push_back(port);
+  end
+  foreach (lands[s]) begin
+    tstart_step_t step;
+    int           bits;
+    bits             = 16 + int'($urandom % 24);
+    step.step_ns     = (64'd1 << bits) + longint'({$urandom, $urandom} % (64'd1 << bits));
+    step.step_ns     = step.step_ns + 64'd20_000;
+    step.wait_ns     = 30_000 + longint'($urandom % 15_000);
+    step.land        = lands[s];
+    step.land_port   = $urandom % ports.size();
+    step.land_offset = tstart_pick_offset(ports[step.land_port].list, step.land);
+    steps.push_back(step);
+  end
+  tstart_run(ports, 2, steps, 40_000);
 endtask

@@ -44,3 +44,10 @@ top_tod_step_dwrr_shaped_TOP    := $(TOP_TB_TOP)
 top_tod_step_dwrr_shaped_SEEDS  := 1 2
 top_tod_step_dwrr_shaped_ARGS   := +test=tod_step_dwrr_shaped +max_cycles=600000 \
                                    +outdir=$(BUILD)/top/top_tod_step_dwrr_shaped
+
+TESTS += top_tod_step_gate_lists
+top_tod_step_gate_lists_F       := $(TOP_TB_F)
+top_tod_step_gate_lists_TOP     := $(TOP_TB_TOP)
+top_tod_step_gate_lists_SEEDS   := 1 2 3
+top_tod_step_gate_lists_ARGS    := +test=tod_step_gate_lists +max_cycles=800000 \
+                                   +outdir=$(BUILD)/top/top_tod_step_gate_lists
