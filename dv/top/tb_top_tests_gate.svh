@@ -1875,7 +1875,7 @@ typedef struct {
 
 typedef struct {
   int     port;
-  int     cls;
+  byte    opened;
   int     step;
   bit     stepped;
   longint open_ns;
@@ -1974,7 +1974,7 @@ endfunction
 task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
                             input tstart_step_t steps[$], input longint tail_ns,
                             ref tstart_opening_t openings[$], ref tstart_done_t done[$],
-                            ref longint last_step_cycle);
+                            ref longint last_step_cycle, ref int beside);
   byte             open_before  [PORTS_MAX];
   int              closed_cycles[PORTS_MAX];
   tstart_opening_t deferred     [        $];
@@ -2044,8 +2044,8 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
     // the class, while the next head is still on its way.
     for (int k = deferred.size() - 1; k >= 0; k--) begin
       if (deferred[k].step_cycle + deferred[k].bound - GATE_START_CYCLES > cycle) continue;
-      deferred[k].owed = ref_model.gate_start_owed(deferred[k].port, 8'(1 << deferred[k].cls),
-                                                   deferred[k].start_ns);
+      deferred[k].owed =
+          ref_model.gate_start_owed(deferred[k].port, deferred[k].opened, deferred[k].start_ns);
       openings.push_back(deferred[k]);
       deferred.delete(k);
     end
@@ -2053,17 +2053,24 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
     foreach (ports[i]) begin
       byte states;
       byte classes;
+      byte opened;
       bit  near_edge;
       states  = gate_states_at(ports[i].list, base_ns, wire_ns, near_edge);
       classes = tstart_classes(ports[i].list);
-      for (int cls = 0; cls < CLASSES; cls++) begin
-        bit near_step;
-        longint start_ns;
-        bit near_start;
-        byte start_states;
+      opened  = states & classes & (stepped ? 8'hFF : ~open_before[i]);
+
+      // A class that opens beside one that stays open may wait behind it
+      // by priority, so only openings with no listed class held over are timed.
+      if (!stepped && (states & classes & open_before[i]) != 8'h00 && opened != 8'h00) begin
+        beside++;
+        opened = 8'h00;
+      end
+      if (opened != 8'h00) begin
+        bit              near_step;
+        longint          start_ns;
+        bit              near_start;
+        byte             start_states;
         tstart_opening_t o;
-        if (!classes[cls]) continue;
-        if (!states[cls] || !(stepped || !open_before[i][cls])) continue;
         near_step = step_cycle >= 0 && cycle - step_cycle <= closed_cycles[i];
         start_ns  = wire_ns;
         if (near_step)
@@ -2071,7 +2078,7 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
               CLOCK_PS / 1000;
         start_states = gate_states_at(ports[i].list, base_ns, start_ns, near_start);
         o.port       = ports[i].port;
-        o.cls        = cls;
+        o.opened     = opened & start_states;
         o.step       = next;
         o.stepped    = near_step;
         o.open_ns    = wire_ns;
@@ -2080,10 +2087,10 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
         o.bound      = near_step ? closed_cycles[i] + GATE_START_CYCLES : GATE_START_CYCLES;
         o.start_ns   = start_ns;
         o.owed       = 1'b0;
-        if (!start_states[cls]) openings.push_back(o);
+        if (o.opened == 8'h00) openings.push_back(o);
         else if (near_step) deferred.push_back(o);
         else begin
-          o.owed = ref_model.gate_start_owed(ports[i].port, 8'(1 << cls), start_ns);
+          o.owed = ref_model.gate_start_owed(ports[i].port, o.opened, start_ns);
           openings.push_back(o);
         end
       end
@@ -2161,6 +2168,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
   tstart_opening_t        openings        [$];
   tstart_done_t           done            [$];
   longint                 last_step_cycle;
+  int                     beside;
   int                     samples;
   int                     mismatches;
   bit                     sampling;
@@ -2224,6 +2232,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
   mismatches      = 0;
   sampling        = 1'b1;
   last_step_cycle = -1;
+  beside          = 0;
   fork
     begin
       fork
@@ -2231,7 +2240,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
         tstart_sample(ports, base_ns, sampling, last_step_cycle, samples, mismatches);
         begin
           while (longint'(tod_ns) + TSTART_LATENCY_NS < base_ns) @(posedge clk);
-          tstart_watch(ports, base_ns, steps, tail_ns, openings, done, last_step_cycle);
+          tstart_watch(ports, base_ns, steps, tail_ns, openings, done, last_step_cycle, beside);
           sampling = 1'b0;
         end
       join_any
@@ -2267,7 +2276,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
     // A command up to two cycles ahead of the wire-time opening is taken as
     // started at it, because tod_ns counts whole nanoseconds.
     foreach (decisions[d]) begin
-      if (decisions[d].port != openings[o].port || decisions[d].queue % CLASSES != openings[o].cls)
+      if (decisions[d].port != openings[o].port || !openings[o].opened[decisions[d].queue%CLASSES])
         continue;
       if (decisions[d].cycle < openings[o].open_cycle - (openings[o].stepped ? 0 : 2)) continue;
       delay  = int'(decisions[d].cycle - from_cycle);
@@ -2289,14 +2298,14 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
     if ((missed || delay > openings[o].bound) && failures < 12) begin
       failures++;
       tb_fail($sformatf(
-              "after step %0d: port %0d started class %0d %0s after its %0s at %0d ns, bound %0d",
+              "after step %0d: port %0d started classes 0x%02h %0s after their %0s at %0d ns, bound %0d",
               s,
               openings[o].port,
-              openings[o].cls,
+              openings[o].opened,
               missed ? "never" : $sformatf(
                   "%0d cycles", delay
               ),
-              openings[o].stepped ? "step, the window opening at or within N cycles of it" :
+              openings[o].stepped ? "step, their windows holding the new time or opening within N cycles of it" :
                   "opening",
               openings[o].open_ns,
               openings[o].bound
@@ -2357,6 +2366,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
     foreach (stepped_checked[s]) stepped_total += stepped_checked[s];
     if (stepped_total == 0) tb_fail("no step left an owed start within N cycles of it");
   end
+  measure("openings_beside_open_class", real'(beside), "untimed", "reported only");
   measure("closed_span_commands", real'(closed_worst), "commands per port and step", "<= 1");
   measure("gate_open_samples", real'(samples), "", "> 0");
   measure("gate_open_mismatches", real'(mismatches), "", "0");
