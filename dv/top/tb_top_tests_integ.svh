@@ -1307,7 +1307,10 @@ typedef enum int {
   UC2_RING_FLIP,
   UC2_HEAP_FLIP,
   UC2_RING_LINK,
-  UC2_HEAP_LINK
+  UC2_HEAP_LINK,
+  UC2_RING_TWICE,
+  UC2_RING_LOOP,
+  UC2_RING_CROSS
 } uc2_fault_e;
 
 // port 9 group 0 is DWRR (subscribers 72 to 75, and 76 to 79 for a broken
@@ -1456,13 +1459,14 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   integ_uc1_setup(0, queues, 1'b1);
   watch_clear();
   ref_model.strict_check_en = 1'b0;
-  port = (fault inside {UC2_RING_FLIP, UC2_RING_LINK}) ? UC2_RING_PORT : UC2_HEAP_PORT;
+  port = (fault inside {UC2_RING_FLIP, UC2_RING_LINK, UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS})
+      ? UC2_RING_PORT : UC2_HEAP_PORT;
   group = port * GROUPS_PER_PORT_MAX;
   for (int k = 0; k < 4; k++) subs.push_back(port * 8 + k);
 
   // eight subscribers with equal quanta, so a round's slot holds two blocks
   // and the walk follows the link of the first
-  if (fault == UC2_RING_LINK) begin
+  if (fault inside {UC2_RING_LINK, UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS}) begin
     for (int k = 4; k < UC2_LINK_SUBS; k++) begin
       cfg_sub(port * 8 + k, group, 2048);
       subs.push_back(port * 8 + k);
@@ -1525,6 +1529,14 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
         found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 2, engine << (QUEUE_W - HEAP_W));
       end else @(negedge clk);
     end
+    UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS: begin
+      if (with_fault) begin
+        audit_plant(fault, subs, row, planted);
+        found_watch = watch_record(ERR_AUDIT, -1, -1, (fault == UC2_RING_CROSS) ? -1 : group);
+        if (!planted)
+          tb_fail($sformatf("%0s could not be planted in group %0d", fault.name(), group));
+      end else @(negedge clk);
+    end
     default: begin
       if (with_fault) begin
         heap_map_break(engine, subs[0], subs[1], planted);
@@ -1535,7 +1547,7 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
   endcase
   planted_at        = cycle;
   record_trace_from = cycle;
-  rebuild_watch     = watch_record(ERR_REBUILD, -1, -1, group);
+  rebuild_watch     = watch_record(ERR_REBUILD, -1, -1, (fault == UC2_RING_CROSS) ? -1 : group);
   at_plant          = ref_model.port_decisions;
 
   // window, with a broken link held in place
@@ -1548,6 +1560,13 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
     rewrite_on    = 1'b1;
     fork
       uc2_keep_link(fault, engine, subs, found_watch, planted_at + INTEG_DETECT_LIMIT, plants);
+    join_none
+  end
+  if (planted && fault inside {UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS}) begin
+    rewrite_seen = 1'b0;
+    rewrite_on   = 1'b1;
+    fork
+      audit_keep(fault, subs, found_watch, planted_at + INTEG_DETECT_LIMIT, plants);
     join_none
   end
   repeat (window) @(posedge clk);
@@ -1586,8 +1605,9 @@ task automatic test_integ_uc2(input uc2_fault_e fault);
   int     fault_port;
   int     over;
   real    kept;
-  window     = plusarg_int("window", 16384);
-  fault_port = (fault inside {UC2_RING_FLIP, UC2_RING_LINK}) ? UC2_RING_PORT : UC2_HEAP_PORT;
+  window = plusarg_int("window", 16384);
+  fault_port = (fault inside {UC2_RING_FLIP, UC2_RING_LINK, UC2_RING_TWICE, UC2_RING_LOOP,
+                             UC2_RING_CROSS}) ? UC2_RING_PORT : UC2_HEAP_PORT;
 
   // a short run first, so both compared runs start from a reset
   integ_uc1_window(11, 300, 1'b0, unused);

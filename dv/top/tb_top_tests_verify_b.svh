@@ -13,6 +13,9 @@ task automatic run_test_verify_b(input string name, output bit found);
     "uc4_heap_pair_200us":  test_uc4_heap_pair_200us();
     "tod_step_dwrr_shaped": test_tod_step_dwrr_shaped();
     "tod_step_gate_lists":  test_tod_step_gate_lists();
+    "audit_ring_twice":     test_integ_uc2(UC2_RING_TWICE);
+    "audit_ring_loop":      test_integ_uc2(UC2_RING_LOOP);
+    "audit_ring_cross":     test_integ_uc2(UC2_RING_CROSS);
     default:                found = 1'b0;
   endcase
 endtask
@@ -1056,4 +1059,111 @@ task automatic test_tod_step_gate_lists();
     steps.push_back(step);
   end
   tstart_run(ports, 2, steps, 40_000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Auditor walks of broken rings
+// -----------------------------------------------------------------------------
+// Use-case-2 runs of tb_top_tests_integ.svh with a ring of port 9 group 144
+// (subscribers 72 to 79) broken as a valid code word: an entry renamed to
+// another subscriber of the ring, a block linked back to the block before
+// it, or a block linked into the ring of group 160 (subscribers 80 to 83).
+// The walk must log an AUDIT record within one scrub pass and the group be
+// rebuilt within 4,096 cycles of it.
+
+localparam int AUDIT_SEEK_CYCLES = 30000;
+localparam int AUDIT_OTHER_FIRST_SUB = 80;
+
+// A block in use holding an entry of one of the listed subscribers
+task automatic audit_block_of(input int subs[$], input int avoid, output int block);
+  block = -1;
+  @(negedge clk);
+  for (int b = 0; b < $size(u_dut.dwrr_audit_block_used) && block < 0; b++) begin
+    if (!u_dut.dwrr_audit_block_used[b] || b == avoid) continue;
+    for (int bank = 0; bank < 4; bank++) begin
+      integ_row_t entry;
+      bit         clean;
+      backdoor_read(BACKDOOR_RING_BANK, bank, b, RING_ENTRY_W, entry, clean, 1'b1);
+      if (clean && int'(entry[RING_SUB_LSB+:SUB_W]) inside {subs}) block = b;
+    end
+  end
+endtask
+
+// Plants the fault and arms the watch on the row it wrote
+task automatic audit_plant(input uc2_fault_e fault, input int subs[$], output int row,
+                           output bit planted);
+  integ_row_t data;
+  bit         clean;
+  planted = 1'b0;
+  row     = -1;
+  case (fault)
+    UC2_RING_TWICE: begin
+      int bank;
+      int sub;
+      ring_seek(subs, 4000, bank, row, sub);
+      if (bank < 0) return;
+      backdoor_read(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, data, clean);
+      if (!clean || int'(data[RING_SUB_LSB+:SUB_W]) != sub) return;
+      data[RING_SUB_LSB+:SUB_W] = SUB_W'((sub == subs[0]) ? subs[1] : subs[0]);
+      backdoor_write(BACKDOOR_RING_BANK, bank, row, RING_ENTRY_W, data);
+      rewrite_ram   = BACKDOOR_RING_BANK;
+      rewrite_index = bank;
+      $display("INTEG %0s: entry of subscriber %0d in ring block %0d (bank %0d) renamed %0d",
+               test_name, sub, row, bank, int'(data[RING_SUB_LSB+:SUB_W]));
+    end
+    UC2_RING_LOOP: begin
+      int first;
+      ring_link_seek(subs, AUDIT_SEEK_CYCLES, first);
+      if (first < 0) return;
+      @(negedge clk);
+      backdoor_read(BACKDOOR_RING_LINK, 0, first, RING_LINK_W, data, clean, 1'b1);
+      if (!clean) return;
+      row = int'(data[RING_LINK_W-1:0]);
+      backdoor_read(BACKDOOR_RING_LINK, 0, row, RING_LINK_W, data, clean, 1'b1);
+      if (!clean) return;
+      data[RING_LINK_W-1:0] = RING_LINK_W'(first);
+      backdoor_write(BACKDOOR_RING_LINK, 0, row, RING_LINK_W, data);
+      rewrite_ram   = BACKDOOR_RING_LINK;
+      rewrite_index = 0;
+      $display("INTEG %0s: ring block %0d linked back to block %0d", test_name, row, first);
+    end
+    default: begin
+      int other_subs[$];
+      int other;
+      for (int k = 0; k < 4; k++) other_subs.push_back(AUDIT_OTHER_FIRST_SUB + k);
+      ring_link_seek(subs, AUDIT_SEEK_CYCLES, row);
+      if (row < 0) return;
+      audit_block_of(other_subs, row, other);
+      if (other < 0) return;
+      backdoor_read(BACKDOOR_RING_LINK, 0, row, RING_LINK_W, data, clean, 1'b1);
+      if (!clean) return;
+      data[RING_LINK_W-1:0] = RING_LINK_W'(other);
+      backdoor_write(BACKDOOR_RING_LINK, 0, row, RING_LINK_W, data);
+      rewrite_ram   = BACKDOOR_RING_LINK;
+      rewrite_index = 0;
+      $display("INTEG %0s: ring block %0d linked to block %0d of group %0d", test_name, row, other,
+               ref_model.sub_active[AUDIT_OTHER_FIRST_SUB].group);
+    end
+  endcase
+  rewrite_row = row;
+  planted     = 1'b1;
+endtask
+
+// The fault is planted again each time the design rewrites its row, until
+// it is reported, so the walk meets a lasting fault.
+task automatic audit_keep(input uc2_fault_e fault, input int subs[$], input int found_watch,
+                          input longint until_cycle, inout int plants);
+  while (record_watches[found_watch].seen < 0 && cycle < until_cycle) begin
+    int row;
+    bit planted;
+    @(posedge clk);
+    if (!rewrite_seen) continue;
+    rewrite_on   = 1'b0;
+    rewrite_seen = 1'b0;
+    audit_plant(fault, subs, row, planted);
+    if (!planted) break;
+    rewrite_on = 1'b1;
+    plants++;
+  end
+  rewrite_on = 1'b0;
 endtask

@@ -51,3 +51,14 @@ top_tod_step_gate_lists_TOP     := $(TOP_TB_TOP)
 top_tod_step_gate_lists_SEEDS   := 1 2 3
 top_tod_step_gate_lists_ARGS    := +test=tod_step_gate_lists +max_cycles=800000 \
                                    +outdir=$(BUILD)/top/top_tod_step_gate_lists
+
+AUDIT_TESTS := audit_ring_twice audit_ring_loop audit_ring_cross
+
+define AUDIT_TEST
+TESTS += top_$(1)
+top_$(1)_F     := $$(TOP_TB_F)
+top_$(1)_TOP   := $$(TOP_TB_TOP)
+top_$(1)_SEEDS := 1
+top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1)
+endef
+$(foreach t,$(AUDIT_TESTS),$(eval $(call AUDIT_TEST,$(t))))
