@@ -1034,6 +1034,50 @@ if (NUM_SUBS == SUBS_MAX) begin : g_backdoor
   end
 end
 
+// Swap of the subtree keys of two root entries, for the auditor test of heap
+// order
+localparam int AUDIT_KEYS_W = $bits(vhq_heap_pkg::heap_keys_t);
+localparam int AUDIT_ENTRY_W = vhq_heap_pkg::ENTRY_W;
+
+int   audit_swap_engine;
+bit   audit_swap_done;
+event audit_swap_go;
+
+if (NUM_SUBS == SUBS_MAX) begin : g_audit_heap
+  for (genvar engine = 0; engine < HEAPS_MAX; engine++) begin : g_engine
+    always @(audit_swap_go) begin
+      if (audit_swap_engine == engine) begin
+        integ_row_t stored;
+        integ_row_t data;
+        stored = '0;
+        stored = integ_row_t'(
+            u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
+            0]);
+        data = stored;
+        if (u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.WIDTH == HEAP_ROW_W &&
+            integ_row_clean(
+                stored, HEAP_ROW_W
+            )) begin
+          for (int i = 0; i < 4 && !audit_swap_done; i++) begin
+            for (int j = i + 1; j < 4 && !audit_swap_done; j++) begin
+              if (data[i*AUDIT_ENTRY_W+:AUDIT_KEYS_W] == data[j*AUDIT_ENTRY_W+:AUDIT_KEYS_W])
+                continue;
+              data[i*AUDIT_ENTRY_W+:AUDIT_KEYS_W] = stored[j*AUDIT_ENTRY_W+:AUDIT_KEYS_W];
+              data[j*AUDIT_ENTRY_W+:AUDIT_KEYS_W] = stored[i*AUDIT_ENTRY_W+:AUDIT_KEYS_W];
+              audit_swap_done = 1'b1;
+            end
+          end
+        end
+        if (audit_swap_done)
+          u_dut.g_heap[engine].u_heap.u_tree.g_level[1].u_ram.g_copy[0].u_array.g_flops.u_flops.mem[
+              0] = integ_encode(
+            data, HEAP_ROW_W
+          );
+      end
+    end
+  end
+end
+
 `undef INTEG_BACKDOOR_GRID
 `undef INTEG_TILE_CELL
 
@@ -1310,7 +1354,8 @@ typedef enum int {
   UC2_HEAP_LINK,
   UC2_RING_TWICE,
   UC2_RING_LOOP,
-  UC2_RING_CROSS
+  UC2_RING_CROSS,
+  UC2_HEAP_KEYS
 } uc2_fault_e;
 
 // port 9 group 0 is DWRR (subscribers 72 to 75, and 76 to 79 for a broken
@@ -1466,7 +1511,8 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
 
   // eight subscribers with equal quanta, so a round's slot holds two blocks
   // and the walk follows the link of the first
-  if (fault inside {UC2_RING_LINK, UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS}) begin
+  if (fault inside {UC2_RING_LINK, UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS, UC2_HEAP_KEYS})
+  begin
     for (int k = 4; k < UC2_LINK_SUBS; k++) begin
       cfg_sub(port * 8 + k, group, 2048);
       subs.push_back(port * 8 + k);
@@ -1529,6 +1575,13 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
         found_watch = watch_record(ERR_RAM_UNCORRECTED, SRC_HEAP, 2, engine << (QUEUE_W - HEAP_W));
       end else @(negedge clk);
     end
+    UC2_HEAP_KEYS: begin
+      if (with_fault) begin
+        audit_heap_swap(engine, planted);
+        found_watch = watch_record(ERR_AUDIT, -1, -1, group);
+        if (!planted) tb_fail($sformatf("no two root keys of engine %0d differ", engine));
+      end else @(negedge clk);
+    end
     UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS: begin
       if (with_fault) begin
         audit_plant(fault, subs, row, planted);
@@ -1560,6 +1613,12 @@ task automatic uc2_run(input uc2_fault_e fault, input bit with_fault, input int 
     rewrite_on    = 1'b1;
     fork
       uc2_keep_link(fault, engine, subs, found_watch, planted_at + INTEG_DETECT_LIMIT, plants);
+    join_none
+  end
+  if (planted && fault == UC2_HEAP_KEYS) begin
+    rewrite_on = 1'b1;
+    fork
+      audit_heap_keep(engine, found_watch, planted_at + INTEG_DETECT_LIMIT, plants);
     join_none
   end
   if (planted && fault inside {UC2_RING_TWICE, UC2_RING_LOOP, UC2_RING_CROSS}) begin

@@ -16,6 +16,7 @@ task automatic run_test_verify_b(input string name, output bit found);
     "audit_ring_twice":     test_integ_uc2(UC2_RING_TWICE);
     "audit_ring_loop":      test_integ_uc2(UC2_RING_LOOP);
     "audit_ring_cross":     test_integ_uc2(UC2_RING_CROSS);
+    "audit_heap_order":     test_integ_uc2(UC2_HEAP_KEYS);
     default:                found = 1'b0;
   endcase
 endtask
@@ -1164,6 +1165,42 @@ task automatic audit_keep(input uc2_fault_e fault, input int subs[$], input int 
     if (!planted) break;
     rewrite_on = 1'b1;
     plants++;
+  end
+  rewrite_on = 1'b0;
+endtask
+
+// -----------------------------------------------------------------------------
+// Auditor walk of a heap with its order broken
+// -----------------------------------------------------------------------------
+// The subtree keys of two entries of the root row are swapped and the row
+// written back as a valid code word, so each entry names keys that its own
+// subtree does not hold. Port 3 group 48 holds subscribers 24 to 31 here,
+// so the root entries have subtrees below them.
+
+task automatic audit_heap_swap(input int engine, output bit planted);
+  if (NUM_SUBS != SUBS_MAX) begin
+    tb_fail("the RAM backdoor needs NUM_SUBS at 2,048");
+    planted = 1'b0;
+    return;
+  end
+  @(negedge clk);
+  audit_swap_engine = engine;
+  audit_swap_done   = 1'b0;
+  ->audit_swap_go;
+  #0;
+  planted = audit_swap_done;
+endtask
+
+// The root row is rewritten by nearly every extract and insert, so the swap
+// is planted again every 256 cycles until the fault is reported.
+task automatic audit_heap_keep(input int engine, input int found_watch, input longint until_cycle,
+                               inout int plants);
+  while (record_watches[found_watch].seen < 0 && cycle < until_cycle) begin
+    bit planted;
+    repeat (256) @(posedge clk);
+    if (record_watches[found_watch].seen >= 0) break;
+    audit_heap_swap(engine, planted);
+    if (planted) plants++;
   end
   rewrite_on = 1'b0;
 endtask

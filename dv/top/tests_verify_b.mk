@@ -52,7 +52,7 @@ top_tod_step_gate_lists_SEEDS   := 1 2 3
 top_tod_step_gate_lists_ARGS    := +test=tod_step_gate_lists +max_cycles=800000 \
                                    +outdir=$(BUILD)/top/top_tod_step_gate_lists
 
-AUDIT_TESTS := audit_ring_twice audit_ring_loop audit_ring_cross
+AUDIT_TESTS := audit_ring_twice audit_ring_loop audit_ring_cross audit_heap_order
 
 define AUDIT_TEST
 TESTS += top_$(1)
