@@ -70,7 +70,9 @@ groups, and the start tree the smallest (tier, start) among servable groups
 and groups that are locked or being written. A locked group takes part in
 the start tree with its finish, which will be its next start. The busy tree
 finds the smallest (tier, finish) among groups that are locked, in their
-update pass or held for a shaper answer, and whose finish has reached V. The
+update pass or held for a shaper answer, and whose finish has reached V. A
+quarantined group takes part in neither the start tree nor the busy tree,
+so a rebuild never holds the other groups of its port. The
 committed tier (0) orders before the excess tier (1). Groups of one tier
 with the same start are ordered by finish and then by index, as the class
 selector orders classes. A locked group takes part in that tie with its

@@ -1056,7 +1056,7 @@ and at saturation.
 A top-level test simulates the full-size design at about 200 to 350 cycles
 per second on one core when it runs alone, and every test first spends some
 9,000 cycles in reset and table initialization. Eight runs side by side take
-about twice as long each as one alone, so the whole list of 185 top-level
+about twice as long each as one alone, so the whole list of 192 top-level
 runs takes the simulator more than two hours on eight cores. Run beside the lint
 builds, the proofs and the mutants, it took an earlier CI pass past its
 two-hour limit.

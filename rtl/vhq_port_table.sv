@@ -97,7 +97,7 @@ module vhq_port_table
       group_servable[g] = group_idle_free[g] && !group_blocked[g];
       group_upcoming[g] = group_q[g].backlogged && group_q[g].head.valid && !group_q[g].reselect_pending &&
                           (group_q[g].locked || group_update_pending_q[g] || group_answer_hold[g]) &&
-                          !group_shaped_q[g];
+                          !group_shaped_q[g] && !group_quarantine[g];
       group_selectable[g] = group_servable[g] && group_settled[g];
       group_reselect_need[g] = group_idle_free[g] && group_settled[g] && group_blocked[g] &&
                                ((group_backlog_mask[g] & port_allowed[g/GROUPS_PER_PORT] &
