@@ -742,9 +742,11 @@ module vhq_dwrr
     end
   end
 
+  group_state_t audit_state;
+
+  assign audit_state = group_state_t'(group_rd_data);
+
   always_comb begin
-    group_state_t audit_state;
-    audit_state                = group_state_t'(group_rd_data);
     dwrr_integ_audit_rsp_valid = audit_read_q;
     dwrr_integ_audit_rings     = audit_state.ring;
     dwrr_integ_audit_link      = link_rd_data;
@@ -1778,6 +1780,6 @@ module vhq_dwrr
                            pop_mask_p6, push_stack_p6, walk_ring_p6, walk_coarse_p6,
                            op_p6, refile_source_p2, refile_ring_p1,
                            saved_scrub, older_next_p1.valid, older_next_p1.sub,
-                           waiting_scrub, waiting_rd_corrected};
+                           waiting_scrub, waiting_rd_corrected, audit_state};
 
 endmodule

@@ -382,4 +382,12 @@ module vhq_integ_walk
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Unused fields
+  // ---------------------------------------------------------------------------
+
+  logic unused_fields;
+
+  assign unused_fields = ^{list, block_list, entry};
+
 endmodule
