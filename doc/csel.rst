@@ -186,7 +186,7 @@ The port stage sends each decision on ``port_csel_serve`` (a loop record),
 and the queue table sends the view of the same decision later on
 ``qtab_csel_event``, with the frames behind every class head on
 ``qtab_csel_ahead``. Every view is written into the look-ahead RAM (a
-``vhq_ram_1r1w`` of ``NUM_SUBS`` rows of 400 bits) in the cycle it is taken,
+``vhq_ram_1r1w`` of ``NUM_SUBS`` rows of 408 bits) in the cycle it is taken,
 without the class-row pipeline. A loop record reads the look-ahead row with
 the class row in stage 0. In stage 1 it proceeds with the frame behind its
 served head as the next head of the class when all of the following hold:
@@ -201,16 +201,29 @@ The queue table also announces every frame enqueued behind a head that is
 alone in its queue (``qtab_csel_look``). The announcement replaces its class
 in the subscriber's look-ahead row, so the first decision of a backlog, which
 no view has preceded, proceeds as well. It reads the row in a cycle without a
-loop record and writes it two cycles later in a cycle without a view. It is
-dropped when a view of the same subscriber is taken before the write, when a
-view takes the write port in that cycle, or when its read finds an error,
-and a later announcement replaces one that waits for its read. The row then
-never holds an announcement older than a view of its subscriber. A loop
-record may read the row in the cycle the announcement is written, since the
-older row holds nothing untrue.
+loop record and writes it two cycles later, or later still while views take
+the write port. It is dropped when a view of the same subscriber is taken
+before the write or when its read finds an error, and a later announcement
+replaces one that waits for its read. The row then never holds an
+announcement older than a view of its subscriber.
 
-A record that proceeds is applied as a served record whose view holds that
-frame for its class, and its view later only refreshes the look-ahead. Any
+A loop record also proceeds when the same checks pass except that
+``ahead[0]`` is invalid and ``lone`` is set, which the queue table sets in a
+view for a head with no frame behind it. The record is then applied with its
+class emptied, as the normal end of a backlog. It holds one of four emptied
+slots until its own view, which is the next view of its group, and that view
+enters the pipeline as an activation of the class when it shows a valid head
+there (a frame enqueued after the view that set ``lone``), so the frame joins
+as a new backlog. When every emptied slot is held, or an announcement of the
+same class is pending or was written after the row was read, the record
+parks instead. A view taken while an announcement of its subscriber is
+pending is written with ``lone`` cleared for that class, an announcement
+write waits for a cycle without a view write, and a pending announcement
+takes the read port in the next event-lane cycle.
+
+A record that proceeds with a frame is applied as a served record whose view
+holds that frame for its class, and its view later only refreshes the
+look-ahead. Any
 other record parks in one of four slots and keeps its output-queue entry. A
 parked record is completed by its own view, which enters the pipeline as a
 served record of the queue table would. A record that parked because an

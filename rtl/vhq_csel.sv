@@ -12,60 +12,60 @@ module vhq_csel
     parameter int unsigned NUM_SUBS  = 2048,
     parameter int unsigned NUM_PORTS = 16
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           lane_event,
-    output logic                                                           csel_init_done,
-    input  logic                                                           active_bank,
+    input logic clk,
+    input logic rst_n,
+    input logic lane_event,
+    output logic csel_init_done,
+    input logic active_bank,
     // queue table
-    input  logic                                                           qtab_csel_event_valid,
-    output logic                                                           qtab_csel_event_ready,
-    input  sub_event_t                                                     qtab_csel_event,
-    input  queue_ahead_t               [  CLASSES-1:0]                     qtab_csel_ahead,
-    input  logic                                                           qtab_csel_look_valid,
-    input  look_fill_t                                                     qtab_csel_look,
+    input logic qtab_csel_event_valid,
+    output logic qtab_csel_event_ready,
+    input sub_event_t qtab_csel_event,
+    input queue_ahead_t [CLASSES-1:0] qtab_csel_ahead,
+    input logic qtab_csel_look_valid,
+    input look_fill_t qtab_csel_look,
     // served records of the head-choice loop
-    input  logic                                                           port_csel_serve_valid,
-    output logic                                                           port_csel_serve_ready,
-    input  decide_t                                                        port_csel_serve,
+    input logic port_csel_serve_valid,
+    output logic port_csel_serve_ready,
+    input decide_t port_csel_serve,
     // reselects from the port stage
-    input  logic                                                           port_csel_reselect_valid,
-    output logic                                                           port_csel_reselect_ready,
-    input  reselect_t                                                      port_csel_reselect,
+    input logic port_csel_reselect_valid,
+    output logic port_csel_reselect_ready,
+    input reselect_t port_csel_reselect,
     // allowed classes per port (gate open and not paused)
-    input  logic                       [NUM_PORTS-1:0][       CLASSES-1:0] port_csel_allowed,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0] port_csel_allowed,
     // configuration
-    output logic                                                           csel_reconf_subcfg_rd_en,
-    output logic                                                           csel_reconf_subcfg_bank,
-    output logic                       [    SUB_W-1:0]                     csel_reconf_subcfg_sub,
-    input  sub_cfg_t                                                       reconf_csel_subcfg,
-    input  class_profile_t             [          1:0][CLASS_PROFILES-1:0] reconf_class_profile,
+    output logic csel_reconf_subcfg_rd_en,
+    output logic csel_reconf_subcfg_bank,
+    output logic [SUB_W-1:0] csel_reconf_subcfg_sub,
+    input sub_cfg_t reconf_csel_subcfg,
+    input class_profile_t [1:0][CLASS_PROFILES-1:0] reconf_class_profile,
     // shaper answers and subscriber returns
-    input  logic                                                           shaper_csel_answer_valid,
-    input  shaper_answer_t                                                 shaper_csel_answer,
-    input  logic                                                           shaper_csel_return_valid,
-    output logic                                                           shaper_csel_return_ready,
-    input  shaper_return_t                                                 shaper_csel_return,
+    input logic shaper_csel_answer_valid,
+    input shaper_answer_t shaper_csel_answer,
+    input logic shaper_csel_return_valid,
+    output logic shaper_csel_return_ready,
+    input shaper_return_t shaper_csel_return,
     // group structure
-    output logic                                                           csel_dwrr_head_valid,
-    input  logic                                                           csel_dwrr_head_ready,
-    output sub_head_t                                                      csel_dwrr_head,
+    output logic csel_dwrr_head_valid,
+    input logic csel_dwrr_head_ready,
+    output sub_head_t csel_dwrr_head,
     // class backlog changes
-    output logic                                                           csel_port_backlog_valid,
-    output logic                       [  GROUP_W-1:0]                     csel_port_backlog_group,
-    output logic                       [  CLASS_W-1:0]                     csel_port_backlog_cls,
-    output logic                                                           csel_port_backlog_up,
-    output logic                       [    SUB_W-1:0]                     csel_port_backlog_sub,
+    output logic csel_port_backlog_valid,
+    output logic [GROUP_W-1:0] csel_port_backlog_group,
+    output logic [CLASS_W-1:0] csel_port_backlog_cls,
+    output logic csel_port_backlog_up,
+    output logic [SUB_W-1:0] csel_port_backlog_sub,
     // indirect access (TBL_CLASS_ROW)
-    input  logic                                                           csr_csel_ind_valid,
-    input  ind_req_t                                                       csr_csel_ind,
-    output logic                                                           csel_csr_ind_valid,
-    output ind_rsp_t                                                       csel_csr_ind,
-    output logic                     [ REKEY_COUNT_W-1:0]                  csel_csr_rekeys,
+    input logic csr_csel_ind_valid,
+    input ind_req_t csr_csel_ind,
+    output logic csel_csr_ind_valid,
+    output ind_rsp_t csel_csr_ind,
+    output logic [REKEY_COUNT_W-1:0] csel_csr_rekeys,
     // errors
-    output logic                                                           csel_errlog_valid,
-    output err_rec_t                                                       csel_errlog_rec,
-    output vhq_ram_pkg::scrub_report_t [          2:0]                     csel_integ_scrub
+    output logic csel_errlog_valid,
+    output err_rec_t csel_errlog_rec,
+    output vhq_ram_pkg::scrub_report_t [2:0] csel_integ_scrub
 );
 
   localparam int unsigned ROW_ADDR_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
@@ -178,6 +178,10 @@ module vhq_csel
   logic                                          park_full;
   logic                                          park_last;
   logic                                          park_s1;
+  logic                                          lone_s1;
+  logic                                          view_converts;
+  logic                                          view_activates;
+  logic                                          look_fill_waiting;
   logic           [        LEN_W-1:0]            look_length_s1;
   op_t                                           op_next_s1;
 
@@ -338,6 +342,10 @@ module vhq_csel
       .view_query_group      (qtab_csel_event.decide.group),
       .view_query_owed       (view_owed),
       .view_query_wakes      (view_wakes),
+      .view_query_sub        (qtab_csel_event.decide.sub),
+      .view_query_cls        (qtab_csel_event.decide.cls),
+      .view_query_frame      (qtab_csel_event.view[qtab_csel_event.decide.cls].head_valid),
+      .view_query_converts   (view_converts),
       .look_init_done        (look_init_done),
       .view_take_sub         (qtab_csel_event.decide.sub),
       .view_take_ahead       (qtab_csel_ahead),
@@ -348,11 +356,13 @@ module vhq_csel
       .look_write_valid      (look_write_valid),
       .look_write_sub        (look_write_sub),
       .retry_writing         (retry_writing),
+      .look_fill_waiting     (look_fill_waiting),
       .loop_s1               (valid_s1 && op_s1.loop),
       .loop_decide_s1        (op_s1.decide),
       .loop_behind_s1        (op_s1.behind),
       .loop_head_seq_s1      (row_s1.head_seq[op_s1.decide.cls]),
       .park_s1               (park_s1),
+      .lone_s1               (lone_s1),
       .look_length_s1        (look_length_s1),
       .park_full             (park_full),
       .park_last             (park_last),
@@ -505,7 +515,11 @@ module vhq_csel
       (serve_go && (serve_head.group == qtab_csel_event.decide.group)) ||
       (view_buffered && !view_owed);
   assign view_refresh = init_done && qtab_csel_event_valid && event_view && view_owed &&
-      !view_wakes && !view_hold;
+      !view_wakes && !view_converts && !view_hold;
+
+  // The view of a record that proceeded with its class emptied and that shows
+  // a head in that class enters as an activation of the class.
+  assign view_activates = event_view && view_owed && view_converts && !view_wakes && !view_hold;
 
   assign event_go = init_done && qtab_csel_event_valid && credit_free &&
       (event_activate == lane_event) && !event_busy && !(event_view && (view_owed || view_hold));
@@ -527,7 +541,7 @@ module vhq_csel
   // An activation never depends on the views owed, which keeps the group
   // lookup off the event-lane grants.
   assign activate_go = init_done && qtab_csel_event_valid && credit_free && lane_event &&
-      event_activate && !event_busy;
+      (event_activate || view_activates) && !event_busy;
   assign event_idle = lane_event && !activate_go && !table_go && !restore_go && !return_go;
 
   // The decision lane alternates served records and reselects when both are
@@ -538,9 +552,10 @@ module vhq_csel
   assign grant_served = !lane_event && event_go && !(reselect_go && prefer_reselect_q);
   assign grant_wake = (!lane_event || event_idle) && wake_go &&
       !(!lane_event && reselect_go && prefer_reselect_q);
-  assign grant_retry = (!lane_event || event_idle) && retry_go && !wake_go &&
+  assign grant_retry = (!lane_event || (event_idle && !look_fill_waiting)) && retry_go && !wake_go &&
       !(!lane_event && (event_go || (reselect_go && prefer_reselect_q)));
-  assign grant_serve = (!lane_event || event_idle) && serve_go && !wake_go && !retry_go &&
+  assign grant_serve = (!lane_event || (event_idle && !look_fill_waiting)) && serve_go &&
+      !wake_go && !retry_go &&
       !(!lane_event && (event_go || (reselect_go && prefer_reselect_q)));
   assign grant_reselect = reselect_go &&
       !((event_go || wake_go || retry_go || serve_go) && !prefer_reselect_q);
@@ -618,10 +633,17 @@ module vhq_csel
       op_s0.next_valid = qtab_csel_event.view[qtab_csel_event.decide.cls].head_valid;
       op_s0.next_length = qtab_csel_event.view[qtab_csel_event.decide.cls].head_length;
       op_s0.class_select[qtab_csel_event.decide.cls] = 1'b1;
+      if (grant_activate && event_view) begin
+        op_s0.decide        = '0;
+        op_s0.decide.sub    = qtab_csel_event.decide.sub;
+        op_s0.decide.cls    = qtab_csel_event.decide.cls;
+        op_s0.decide.length = qtab_csel_event.view[qtab_csel_event.decide.cls].head_length;
+        op_s0.decide.tier   = TIER_COMMITTED;
+      end
       if (grant_activate) begin
         op_s0.decide.cfg_bank = active_bank;
         op_s0.next_valid      = 1'b1;
-        op_s0.next_length     = qtab_csel_event.decide.length;
+        op_s0.next_length     = op_s0.decide.length;
         op_s0.next_seq        = qtab_csel_ahead[qtab_csel_event.decide.cls].head_seq;
       end
     end else if (grant_retry) begin
@@ -750,7 +772,7 @@ module vhq_csel
   always_comb begin
     op_next_s1 = op_s1;
     if (op_s1.loop) begin
-      op_next_s1.next_valid  = 1'b1;
+      op_next_s1.next_valid  = !lone_s1;
       op_next_s1.next_length = look_length_s1;
     end
   end

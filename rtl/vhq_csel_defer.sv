@@ -40,6 +40,10 @@ module vhq_csel_defer
     input  logic                       [  GROUP_W-1:0]              view_query_group,
     output logic                                                    view_query_owed,
     output logic                                                    view_query_wakes,
+    input  logic                       [    SUB_W-1:0]              view_query_sub,
+    input  logic                       [  CLASS_W-1:0]              view_query_cls,
+    input  logic                                                    view_query_frame,
+    output logic                                                    view_query_converts,
     // look-ahead rows, written one cycle after their view is taken
     output logic                                                    look_init_done,
     input  logic                       [    SUB_W-1:0]              view_take_sub,
@@ -51,12 +55,14 @@ module vhq_csel_defer
     output logic                                                    look_write_valid,
     output logic                       [    SUB_W-1:0]              look_write_sub,
     output logic                                                    retry_writing,
+    output logic                                                    look_fill_waiting,
     // loop record in stage 1, which proceeds or parks
     input  logic                                                    loop_s1,
     input  decide_t                                                 loop_decide_s1,
     input  logic                                                    loop_behind_s1,
     input  logic                       [   SLOT_W-1:0]              loop_head_seq_s1,
     output logic                                                    park_s1,
+    output logic                                                    lone_s1,
     output logic                       [    LEN_W-1:0]              look_length_s1,
     output logic                                                    park_full,
     output logic                                                    park_last,
@@ -418,6 +424,64 @@ module vhq_csel_defer
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Emptied records
+  // ---------------------------------------------------------------------------
+
+  // A record that proceeded with its class emptied was not behind a view, so
+  // its own view is the next one of its group, and a group holds at most one
+  // such record. That view activates the class when it shows a head there.
+  typedef struct packed {
+    logic               valid;
+    logic [GROUP_W-1:0] group;
+    logic [SUB_W-1:0]   sub;
+    logic [CLASS_W-1:0] cls;
+  } empty_slot_t;
+
+  empty_slot_t [LOOP_PARK_SLOTS-1:0] empty_q;
+  logic        [LOOP_PARK_SLOTS-1:0] empty_fill;
+  logic        [LOOP_PARK_SLOTS-1:0] empty_view;
+  logic                              empty_full;
+
+  always_comb begin
+    logic placed;
+    placed              = 1'b0;
+    empty_fill          = '0;
+    empty_full          = 1'b1;
+    view_query_converts = 1'b0;
+    for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+      empty_full &= empty_q[slot].valid;
+      if (lone_s1 && !placed && !empty_q[slot].valid) begin
+        empty_fill[slot] = 1'b1;
+        placed           = 1'b1;
+      end
+      empty_view[slot] = view_take && empty_q[slot].valid &&
+          (empty_q[slot].group == view_take_group);
+      view_query_converts |= empty_q[slot].valid && (empty_q[slot].group == view_query_group) &&
+          (empty_q[slot].sub == view_query_sub) && (empty_q[slot].cls == view_query_cls) &&
+          view_query_frame;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_q <= '0;
+    end else begin
+      for (int slot = 0; slot < LOOP_PARK_SLOTS; slot++) begin
+        if (empty_fill[slot]) begin
+          empty_q[slot] <= '{
+              valid: 1'b1,
+              group: loop_decide_s1.group,
+              sub: loop_decide_s1.sub,
+              cls: loop_decide_s1.cls
+          };
+        end else if (empty_view[slot]) begin
+          empty_q[slot].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
   // The record in stage 1 may still park, so it holds a slot as well.
   assign park_full = (slots_used + PARK_COUNT_W'(loop_s1)) >= PARK_COUNT_W'(LOOP_PARK_SLOTS);
   assign park_last = (slots_used + PARK_COUNT_W'(loop_s1)) >= PARK_COUNT_W'(LOOP_PARK_SLOTS - 1);
@@ -456,6 +520,14 @@ module vhq_csel_defer
   logic         [  SUB_W-1:0] fill_wr_sub_q;
   queue_ahead_t [CLASSES-1:0] fill_wr_data_q;
   logic                       fill_wr_go;
+  logic         [CLASS_W-1:0] fill_wr_cls_q;
+  logic                       fill_done_q;
+  logic         [  SUB_W-1:0] fill_done_sub_q;
+  logic         [CLASS_W-1:0] fill_done_cls_q;
+  logic         [CLASSES-1:0] view_unsure;
+  queue_ahead_t [CLASSES-1:0] view_wr_data;
+  logic                       fill_near_s1;
+  logic                       lone_usable_s1;
 
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
@@ -485,10 +557,32 @@ module vhq_csel_defer
     end
   end
 
+  // A view written while an announcement of its subscriber is on its way
+  // may be older than that frame, so it gives no lone head for that class.
+  always_comb begin
+    view_unsure = '0;
+    if (fill_load && (look_fill.sub == view_take_sub)) begin
+      view_unsure[look_fill.cls] = 1'b1;
+    end
+    if (fill_pending_q && (fill_q.sub == view_take_sub)) begin
+      view_unsure[fill_q.cls] = 1'b1;
+    end
+    if (merge_valid_q && (merge_q.sub == view_take_sub)) begin
+      view_unsure[merge_q.cls] = 1'b1;
+    end
+    if (fill_wr_q && (fill_wr_sub_q == view_take_sub)) begin
+      view_unsure[fill_wr_cls_q] = 1'b1;
+    end
+    view_wr_data = view_take_ahead;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      view_wr_data[cls].lone = view_take_ahead[cls].lone && !view_unsure[cls];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (view_take) begin
       look_wr_sub_q  <= view_take_sub;
-      look_wr_data_q <= view_take_ahead;
+      look_wr_data_q <= view_wr_data;
     end
   end
 
@@ -497,7 +591,7 @@ module vhq_csel_defer
   // view. It is dropped when a view of its subscriber is taken meanwhile or
   // takes the write port, because the read row would then be older than the
   // view. A newer announcement replaces one still waiting for its read.
-  assign fill_read = fill_pending_q && !fill_stale_q && !look_read &&
+  assign fill_read = fill_pending_q && !fill_stale_q && !look_read && !fill_wr_q &&
       !(look_wr_q && (look_wr_sub_q == fill_q.sub));
   assign fill_load = look_fill_valid && look_init_done;
 
@@ -509,8 +603,10 @@ module vhq_csel_defer
     end else begin
       fill_pending_q <= fill_load || (fill_pending_q && !fill_read && !fill_stale_q);
       merge_valid_q <= fill_read;
-      fill_wr_q      <= merge_valid_q && !merge_stale_q && !look_rd_corrected &&
-          !look_rd_uncorrectable && !(view_take && (view_take_sub == merge_q.sub));
+      fill_wr_q <= (merge_valid_q && !merge_stale_q && !look_rd_corrected &&
+                    !look_rd_uncorrectable && !(view_take && (view_take_sub == merge_q.sub))) ||
+          (fill_wr_q && !fill_wr_go && !(view_take && (view_take_sub == fill_wr_sub_q)));
+      fill_done_q <= fill_wr_go;
     end
   end
 
@@ -527,7 +623,12 @@ module vhq_csel_defer
     end
     if (merge_valid_q) begin
       fill_wr_sub_q  <= merge_q.sub;
+      fill_wr_cls_q  <= merge_q.cls;
       fill_wr_data_q <= merge_row;
+    end
+    if (fill_wr_go) begin
+      fill_done_sub_q <= fill_wr_sub_q;
+      fill_done_cls_q <= fill_wr_cls_q;
     end
   end
 
@@ -549,6 +650,10 @@ module vhq_csel_defer
   assign look_write_sub = look_wr_sub_q;
   assign retry_writing = look_wr_q && (look_wr_sub_q == retry_decide.sub);
 
+  // A waiting announcement takes the read port in the next event-lane cycle,
+  // so the one behind it never replaces it.
+  assign look_fill_waiting = fill_pending_q && !fill_stale_q;
+
   // A loop record proceeds with the frame behind its served head when the
   // look-ahead holds the view of the subscriber's last decision, that frame
   // is known and the queue cannot be held. Otherwise it parks until its own
@@ -557,7 +662,41 @@ module vhq_csel_defer
   assign look_usable_s1 = !loop_behind_s1 && !look_rd_uncorrectable &&
       (look_s1.head_seq == loop_head_seq_s1) && look_s1.ahead[0].valid &&
       (look_s1.inflight <= INFLIGHT_W'(INFLIGHT_PER_QUEUE - 2));
-  assign park_s1 = loop_s1 && !look_usable_s1;
+
+  // A head that the view showed alone in its queue is the end of the
+  // backlog, and the record proceeds with its class emptied. A frame
+  // enqueued meanwhile shows in the record's own view, which then activates
+  // the class. An announcement of the class that is still on its way, or was
+  // written after the row was read, parks the record instead.
+  always_comb begin
+    fill_near_s1 = 1'b0;
+    if (fill_load && (look_fill.sub == loop_decide_s1.sub) &&
+        (look_fill.cls == loop_decide_s1.cls)) begin
+      fill_near_s1 = 1'b1;
+    end
+    if (fill_pending_q && (fill_q.sub == loop_decide_s1.sub) &&
+        (fill_q.cls == loop_decide_s1.cls)) begin
+      fill_near_s1 = 1'b1;
+    end
+    if (merge_valid_q && (merge_q.sub == loop_decide_s1.sub) &&
+        (merge_q.cls == loop_decide_s1.cls)) begin
+      fill_near_s1 = 1'b1;
+    end
+    if (fill_wr_q && (fill_wr_sub_q == loop_decide_s1.sub) &&
+        (fill_wr_cls_q == loop_decide_s1.cls)) begin
+      fill_near_s1 = 1'b1;
+    end
+    if (fill_done_q && (fill_done_sub_q == loop_decide_s1.sub) &&
+        (fill_done_cls_q == loop_decide_s1.cls)) begin
+      fill_near_s1 = 1'b1;
+    end
+  end
+
+  assign lone_usable_s1 = !loop_behind_s1 && !look_rd_uncorrectable &&
+      (look_s1.head_seq == loop_head_seq_s1) && look_s1.lone && !look_s1.ahead[0].valid &&
+      !fill_near_s1 && !empty_full;
+  assign park_s1 = loop_s1 && !look_usable_s1 && !lone_usable_s1;
+  assign lone_s1 = loop_s1 && !look_usable_s1 && lone_usable_s1;
   assign look_length_s1 = look_s1.ahead[0].length;
 
   // ---------------------------------------------------------------------------

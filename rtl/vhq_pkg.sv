@@ -250,8 +250,10 @@ package vhq_pkg;
   localparam int unsigned LOOP_PASSES_MAX = 2;
   localparam int unsigned LOOP_PARK_SLOTS = 4;
 
-  // Frames of one queue behind its head, from the head-cache row of a view
+  // Frames of one queue behind its head, from the head-cache row of a view.
+  // Lone is set only when the queue is known to hold no frame behind the head.
   typedef struct packed {
+    logic                          lone;
     logic [SLOT_W-1:0]             head_seq;
     logic [INFLIGHT_W-1:0]         inflight;
     head_slot_t [AHEAD_FRAMES-1:0] ahead;

@@ -311,6 +311,7 @@ module vhq_qtab_event
 
     // Frames behind the head, valid when the queue holds them and their
     // slots are filled. The count in flight is added at the push.
+    assign view_ahead[cls].lone = view_nonzero_q[cls] && !view_frames_q[cls][0];
     assign view_ahead[cls].head_seq = view_slot_q[cls];
     assign view_ahead[cls].inflight = '0;
     for (genvar frame = 0; frame < AHEAD_FRAMES; frame++) begin : g_ahead
@@ -374,6 +375,7 @@ module vhq_qtab_event
             head_length: push_head[cls].head_length
         };
     assign push_ahead[cls] = '{
+            lone: push_ahead_q[cls].lone,
             head_seq: push_ahead_q[cls].head_seq,
             inflight: class_inflight[cls],
             ahead: push_ahead_q[cls].ahead
