@@ -147,6 +147,24 @@ module vhq_port_pass_chk
   // Bound
   // ---------------------------------------------------------------------------
 
+  // The action block runs after the clock edge, so the report takes the
+  // sampled values that the check saw rather than those of the next cycle.
+  logic [GROUP_W-1:0] report_group;
+  logic [ TIME_W-1:0] report_ahead;
+  logic [ TIME_W-1:0] report_serve;
+  logic [ TIME_W-1:0] report_csel;
+  logic [ TIME_W-1:0] report_structure;
+  logic [ TIME_W-1:0] report_port;
+
+  assign report_group     = record.group;
+  assign report_ahead     = pass_ahead_q[row_of(record.group)];
+  assign report_serve     = pass_mark_q[row_of(record.group)][SEG_CSEL] -
+                            pass_mark_q[row_of(record.group)][SEG_SERVE];
+  assign report_csel      = pass_mark_q[row_of(record.group)][SEG_GROUP] -
+                            pass_mark_q[row_of(record.group)][SEG_CSEL];
+  assign report_structure = port_mark - pass_mark_q[row_of(record.group)][SEG_GROUP];
+  assign report_port      = cycle_q - port_mark;
+
   pass_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     served_taken && pass_open_q[row_of(record.group)] && !pass_outside_q[row_of(record.group)] &&
@@ -154,10 +172,9 @@ module vhq_port_pass_chk
   else
     $error(
         "update pass of group %0d took %0d cycles, limit %0d with %0d operations ahead (serve %0d, class selector %0d, group structure %0d, port %0d)",
-        record.group, pass_length, pass_limit, pass_ahead_q[row_of(record.group)],
-        pass_mark_q[row_of(record.group)][SEG_CSEL] - pass_mark_q[row_of(record.group)][SEG_SERVE],
-        pass_mark_q[row_of(record.group)][SEG_GROUP] - pass_mark_q[row_of(record.group)][SEG_CSEL],
-        port_mark - pass_mark_q[row_of(record.group)][SEG_GROUP], cycle_q - port_mark);
+        $sampled(report_group), $sampled(pass_length), $sampled(pass_limit),
+        $sampled(report_ahead), $sampled(report_serve), $sampled(report_csel),
+        $sampled(report_structure), $sampled(report_port));
 
   // ---------------------------------------------------------------------------
   // Summary
