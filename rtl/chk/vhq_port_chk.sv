@@ -348,13 +348,13 @@ module vhq_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_qtab_decide_valid && port_qtab_decide_ready |->
                    answer_owed_q[port_qtab_decide.group] != '1)
-  else $error("answers owed to group %0d overflow", port_qtab_decide.group);
+  else $error("answers owed to group %0d overflow", $sampled(port_qtab_decide.group));
 
   answer_owed_known :
   assert property (@(posedge clk) disable iff (!rst_n)
                    shaper_port_answer_valid |-> answer_owed_q[shaper_port_mark_group] != '0 ||
                    (port_qtab_decide_valid && port_qtab_decide_ready &&
                     (port_qtab_decide.group == shaper_port_mark_group)))
-  else $error("answer for group %0d with no decision owed", shaper_port_mark_group);
+  else $error("answer for group %0d with no decision owed", $sampled(shaper_port_mark_group));
 
 endmodule
