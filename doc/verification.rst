@@ -738,6 +738,28 @@ Test                                Stimulus and check                          
                                     frames each; at most 11.42 cycles per decision from the
                                     hundredth decision over all but the last 100, subscriber
                                     replay and fairness
+``top_loop_wf_equal_16``            N equal WF2Q+ subscribers alone on a 25 Gb/s port with a 32 ns  4.3, 4.7, 4.8
+                                    lead window, 64-byte frames loaded before the enable, so all N
+                                    reach V with one start after each round (N = 16, 96 and 341,
+                                    six frames each, sixteen for N = 16 to leave a span to
+                                    measure); at most 11.42 cycles per decision from the 50th
+                                    decision to the 50th before the last, subscriber replay and
+                                    fairness
+``top_loop_wf_equal_96``            the same with N = 96                                            4.3, 4.7, 4.8
+``top_loop_wf_equal_341``           the same with N = 341, a full heap engine                       4.3, 4.7, 4.8
+``top_loop_wf_heavy_holds``         a subscriber of half the group and 150 light ones in the same   4.3, 4.7, 4.8
+                                    place, six 64-byte frames per light one, weights set so that
+                                    the lights reach V each round while the heavy start lies one
+                                    frame above; the same rate rule, replay and fairness
+``top_loop_wf_staggered``           200 subscribers of 1, 2, 4 or 8 parts (fixed draw) in the same  4.3, 4.8
+                                    place, two frames each before the enable and bursts of 1 to 4
+                                    frames on runs of 8 to 63 subscribers while traffic runs, so
+                                    children reach V in uneven groups; the same rate rule and
+                                    subscriber replay
+``top_loop_wf_two_class``           96 subscribers of weights 1, 2 and 4 in turn in the same        4.3, 4.5, 4.8
+                                    place, four 64-byte frames in each of classes 2 and 3 and one
+                                    class 0 frame after every 50th decision; the same rate rule,
+                                    subscriber and class replay, strict order and fairness
 ``top_shaped_heap_audit``           a WF2Q+ group of a subscriber committed at 8 Gb/s and an        4.8
                                     always-excess one on a 10 Gb/s port; the committed subscriber
                                     at 8 Gb/s and the port at 10 Gb/s within 1% over 12,000
