@@ -750,7 +750,8 @@ Test                                Stimulus and check                          
 ``top_loop_wf_heavy_holds``         a subscriber of half the group and 150 light ones in the same   4.3, 4.7, 4.8
                                     place, six 64-byte frames per light one, weights set so that
                                     the lights reach V each round while the heavy start lies one
-                                    frame above; the same rate rule, replay and fairness
+                                    frame above, which the test confirms from its own decisions
+                                    in five rounds; the same rate rule, replay and fairness
 ``top_loop_wf_staggered``           200 subscribers of 1, 2, 4 or 8 parts (fixed draw) in the same  4.3, 4.8
                                     place, two frames each before the enable and bursts of 1 to 4
                                     frames on runs of 8 to 63 subscribers while traffic runs, so

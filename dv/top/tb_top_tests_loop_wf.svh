@@ -112,17 +112,75 @@ endtask
 // rest. The lights' reciprocal is 32 above an exact 1/300, so each light
 // round ends just after a service of the heavy child, and at every round the
 // 150 lights reach V while the heavy child's start lies one 64-byte frame
-// above them. A Python replay of Section 4.2 on this input gives that offset
-// at each of the six rounds.
+// above them. The test replays the stamps of its own decisions to show that
+// the input held, which it can do exactly because every frame was loaded at
+// V = 0.
 localparam int LOOP_WF_LIGHTS = 150;
 localparam int LOOP_WF_LIGHT_FRAMES = 6;
 localparam int LOOP_WF_HEAVY_RECIP = 512;
 localparam int LOOP_WF_LIGHT_RECIP = 256 * 300 + 32;
+localparam int LOOP_WF_HEAVY_ROUNDS = LOOP_WF_LIGHT_FRAMES - 1;
+
+// Rounds in which at least half the lights cross V at one decision, and
+// those of them in which the heavy child waits exactly one frame above V
+task automatic loop_wf_heavy_rounds(output int rounds, output int held);
+  longint start        [LOOP_WF_LIGHTS+1];
+  int     left         [LOOP_WF_LIGHTS+1];
+  longint virtual_time;
+  longint next_time;
+  longint lowest;
+  int     sub;
+  int     crossing;
+  bit     eligible;
+  rounds       = 0;
+  held         = 0;
+  virtual_time = 0;
+  foreach (start[s]) begin
+    start[s] = 0;
+    left[s]  = (s == 0) ? LOOP_WF_LIGHTS * LOOP_WF_LIGHT_FRAMES : LOOP_WF_LIGHT_FRAMES;
+  end
+
+  foreach (decisions[d]) begin
+    sub = decisions[d].queue / CLASSES;
+    if (sub > LOOP_WF_LIGHTS || left[sub] == 0) continue;
+
+    // jump when no child is eligible
+    eligible = 1'b0;
+    lowest   = -1;
+    foreach (start[s]) begin
+      if (left[s] == 0) continue;
+      if (start[s] <= virtual_time) eligible = 1'b1;
+      if (lowest < 0 || start[s] < lowest) lowest = start[s];
+    end
+    if (!eligible && lowest >= 0) virtual_time = lowest;
+
+    // serve and advance V
+    start[sub] += (longint'(decisions[d].length) *
+                   longint'(sub == 0 ? LOOP_WF_HEAVY_RECIP : LOOP_WF_LIGHT_RECIP)) >>> 8;
+    left[sub]--;
+    next_time = virtual_time + decisions[d].length;
+    lowest    = -1;
+    foreach (start[s]) if (left[s] != 0 && (lowest < 0 || start[s] < lowest)) lowest = start[s];
+    if (lowest > next_time) next_time = lowest;
+
+    // lights crossing V at this decision
+    crossing = 0;
+    for (int s = 1; s <= LOOP_WF_LIGHTS; s++)
+    if (left[s] != 0 && start[s] > virtual_time && start[s] <= next_time) crossing++;
+    if (crossing >= LOOP_WF_LIGHTS / 2) begin
+      rounds++;
+      if (left[0] != 0 && start[0] - next_time == 64) held++;
+    end
+    virtual_time = next_time;
+  end
+endtask
 
 task automatic test_loop_wf_heavy_holds();
-  int recips[$];
-  int lights[$];
+  int recips [$];
+  int lights [$];
   int total;
+  int rounds;
+  int held;
   recips.push_back(LOOP_WF_HEAVY_RECIP);
   for (int s = 1; s <= LOOP_WF_LIGHTS; s++) recips.push_back(LOOP_WF_LIGHT_RECIP);
   loop_wf_setup(recips);
@@ -135,6 +193,16 @@ task automatic test_loop_wf_heavy_holds();
   total = 2 * LOOP_WF_LIGHTS * LOOP_WF_LIGHT_FRAMES;
   wait_drain(longint'(total) * 40 + 20000);
   loop_wf_measure();
+  loop_wf_heavy_rounds(rounds, held);
+  measure("light_rounds_crossing_v", real'(rounds), "rounds", $sformatf(
+          ">= %0d", LOOP_WF_HEAVY_ROUNDS));
+  measure("rounds_heavy_one_frame_above", real'(held), "rounds", "every round");
+  if (rounds < LOOP_WF_HEAVY_ROUNDS || held != rounds)
+    tb_fail($sformatf(
+            "the input did not hold: %0d rounds of lights crossing V, %0d with the heavy start one frame above",
+            rounds,
+            held
+            ));
   loop_wf_replay(1'b0, 1'b1);
 endtask
 
@@ -177,10 +245,10 @@ task automatic loop_wf_bursts(input int queues[$], input int total, inout int st
 endtask
 
 task automatic test_loop_wf_staggered();
-  int          recips[$];
-  int          parts [$];
-  int          subs  [$];
-  int          queues[$];
+  int          recips      [$];
+  int          parts       [$];
+  int          subs        [$];
+  int          queues      [$];
   int          total_parts;
   int          stored;
   int unsigned state;
