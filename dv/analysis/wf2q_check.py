@@ -12,7 +12,9 @@ kept unbounded, so the design's wrapped 32-bit arithmetic must agree with them.
 Committed heads are taken from the log itself: a group's or a subscriber's
 head length is the length of its next decision, and a class's head is its
 queue's next frame. Subscribers are replayed only in groups whose mode is
-WF2Q+.
+WF2Q+. With --tiers, a table of subscribers that stay in one tier, every
+excess decision must find no committed rival, and a choice is compared only
+with rivals of its own tier.
 """
 
 import argparse
@@ -120,7 +122,7 @@ class Node:
         self.decided_at = cycle
 
 
-def replay(events, node, lengths, committed, label, report):
+def replay(events, node, lengths, committed, label, report, tiers=None):
     """events: (cycle, order, kind, child, length); kind 'd' decision, 'e' enqueue.
 
     lengths[child] is the list of head lengths in service order. committed
@@ -152,9 +154,19 @@ def replay(events, node, lengths, committed, label, report):
             required = [c for c in backlog
                         if cycle - node.activated[c] >= ACTIVATION_CYCLES
                         and cycle - node.served_at[c] >= LOCK_CYCLES]
+        tier_ok = True
+        if tiers is not None:
+            own = tiers.get(child, 0)
+            if own and any(tiers.get(c, 0) == 0 for c in required if c != child):
+                tier_ok = False
+            required = [c for c in required if tiers.get(c, 0) == own]
         ok, v_min, v_max = node.legal(child, required)
         if node.count[child] <= 0:
             ok = False
+        if not tier_ok:
+            ok = False
+            report.append(f"{label} cycle {cycle}: excess child {child} served while a "
+                          f"committed child was backlogged")
         if not ok:
             violations += 1
             if violations <= 10:
@@ -175,7 +187,16 @@ def main():
     parser.add_argument("--ports", action="store_true", help="groups on each port")
     parser.add_argument("--classes", action="store_true", help="classes 2 to 7")
     parser.add_argument("--subs", action="store_true", help="subscribers in WF2Q+ groups")
+    parser.add_argument("--tiers", help="CSV of subscriber and tier (0 committed, 1 excess) "
+                                        "for the subscriber replay")
     args = parser.parse_args()
+    tiers = None
+    if args.tiers:
+        table = read_table(args.tiers)
+        if not table:
+            print(f"wf2q_check: no tiers in {args.tiers}")
+            return 1
+        tiers = {int(s): int(t) for s, t in zip(table["subscriber"], table["tier"])}
 
     decisions = read_table(os.path.join(args.directory, "decisions.csv"))
     enqueues = read_table(os.path.join(args.directory, "enqueues.csv"))
@@ -244,7 +265,7 @@ def main():
                 if sub in lengths:
                     events.append((int(cycle_e[n]), 1, "e", sub, 0))
             events.sort(key=lambda e: (e[0], e[1]))
-            sub_total += replay(events, node, lengths, True, f"group {group}", report)
+            sub_total += replay(events, node, lengths, True, f"group {group}", report, tiers)
             widths.extend(node.width)
             checked += 1
         print(f"MEASURE {test} wf2q_sub_violations={sub_total} ({checked} groups, "
