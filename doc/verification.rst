@@ -738,6 +738,31 @@ Test                                Stimulus and check                          
                                     frames each; at most 11.42 cycles per decision from the
                                     hundredth decision over all but the last 100, subscriber
                                     replay and fairness
+``top_heap_mass_eight``             eight WF2Q+ groups, one per engine, of 300, 200 and 120         4.3, 4.7, 4.8
+                                    children on 25 Gb/s ports 0 to 2 and of 40 to 240 children on
+                                    10 Gb/s ports 3 to 7, each with a child of a quarter of the
+                                    group one frame above V while children of 1, 2 and 4 parts
+                                    cross V together, 64-byte frames in proportion to weight
+                                    preloaded, and DWRR groups on 1 Gb/s ports 8 and 9; at most
+                                    11.42 cycles per decision on the 25 Gb/s ports and one 10 Gb/s
+                                    wire time on the others over all but the first and last 50
+                                    decisions, subscriber replay, GPS bound per child, and every
+                                    DWRR frame sent at 99.5% of its wire or more
+``top_heap_mass_tiers``             a WF2Q+ group of 200 subscribers of 1, 2 and 4 parts on a 25    4.8
+                                    Gb/s port, the odd ones always excess (profile 63), three
+                                    frames each stored while the scheduler is stopped, three
+                                    times; every committed frame of a round before its first
+                                    excess frame, and the subscriber replay with the tier rule
+``top_heap_mass_wrap``              a pacer of nine 8,190-byte frames at the largest reciprocal     4.2, 4.8
+                                    weight leaves V 1,040,642 below 2^32, then 200 subscribers of
+                                    eight 64-byte frames start at V together and cross 2^32;
+                                    subscriber replay with unbounded stamps
+``top_heap_mass_flip``              a heavy subscriber of half a WF2Q+ group and 199 light ones     4.8
+                                    that cross V together every 398 decisions, run twice from
+                                    reset, the second time with nine single-bit flips in rows of
+                                    heap levels 1 to 3 during the crossings; the same queue at the
+                                    same cycle after the enable for every decision, corrected
+                                    records only, subscriber replay and GPS bound
 ``top_shaped_heap_audit``           a WF2Q+ group of a subscriber committed at 8 Gb/s and an        4.8
                                     always-excess one on a 10 Gb/s port; the committed subscriber
                                     at 8 Gb/s and the port at 10 Gb/s within 1% over 12,000
