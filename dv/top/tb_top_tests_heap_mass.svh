@@ -74,8 +74,8 @@ task automatic mass_cfg_group(input int group, input int engine, input int child
     count = 0;
     while (first + count < light && mass_parts(light, first + count) == parts) count++;
     if (count > 0)
-      cfg_sub_range(first_sub + 1 + first, count, group, MASS_QUANTUM, 0,
-                    mass_recip(parts, total, 3, 4));
+      cfg_sub_range(first_sub + 1 + first, count, group, MASS_QUANTUM, 0, mass_recip(
+                    parts, total, 3, 4));
     first += count;
   end
   for (int i = 0; i < light; i++) subs.push_back(first_sub + 1 + i);
@@ -96,8 +96,8 @@ task automatic mass_load(input int subs[$], input int light_frames);
   for (int n = 0; n < heavy || n < 4 * light_frames; n++) begin
     if (n < heavy) u_qm.store(subs[0] * CLASSES + MASS_CLASS, MASS_LENGTH);
     for (int i = 0; i < light; i++)
-      if (n < light_frames * mass_parts(light, i))
-        u_qm.store(subs[1+i] * CLASSES + MASS_CLASS, MASS_LENGTH);
+    if (n < light_frames * mass_parts(light, i))
+      u_qm.store(subs[1+i] * CLASSES + MASS_CLASS, MASS_LENGTH);
   end
 endtask
 
@@ -110,7 +110,7 @@ endfunction
 // Spacing of a port's decisions between its MASS_EDGE-th decision and the
 // MASS_EDGE-th before its last, against the wire time of a 64-byte frame
 task automatic mass_check_rate(input int port, input rate_e rate);
-  int  indices[$];
+  int  indices [$];
   int  count;
   int  taken;
   real spacing;
@@ -151,12 +151,12 @@ localparam int MASS_EIGHT_DWRR_QUANTUM = 128;
 // at 1 Gb/s with a DWRR group of four subscribers each. The eight ports
 // together ask for 0.44 decisions per cycle.
 task automatic test_heap_mass_eight();
-  int     children [8];
-  int     frames   [8];
-  rate_e  rates    [8];
-  int     subs     [$];
-  int     dwrr_subs[$];
-  int     indices  [$];
+  int     children   [8];
+  int     frames     [8];
+  rate_e  rates      [8];
+  int     subs       [$];
+  int     dwrr_subs  [$];
+  int     indices    [$];
   int     first_sub;
   int     expected;
   real    share;
@@ -209,8 +209,7 @@ task automatic test_heap_mass_eight();
     end
     share = port_utilisation(port, indices[4], indices[indices.size()-5], RATE_1G);
     measure($sformatf("port%0d_dwrr_utilisation", port), share, "", ">= 0.995");
-    if (share < 0.995)
-      tb_fail($sformatf("DWRR port %0d used %0.4f of its line rate", port, share));
+    if (share < 0.995) tb_fail($sformatf("DWRR port %0d used %0.4f of its line rate", port, share));
   end
 
   run_fairness     = 1'b1;
@@ -234,8 +233,8 @@ localparam int MASS_TIERS_FRAMES = 3;
 // both tiers start at V together. Every committed frame of a round must be
 // decided before its first excess frame.
 task automatic test_heap_mass_tiers();
-  int subs     [$];
-  int excess   [MASS_TIERS_CHILDREN];
+  int subs        [                  $];
+  int excess      [MASS_TIERS_CHILDREN];
   int total;
   int fd;
   int round_first;
@@ -256,9 +255,12 @@ task automatic test_heap_mass_tiers();
     logic [31:0] copy_status;
     longint copy_from;
     copy_from = cycle;
-    do reg_read(SHAPE_REG_CTRL + 16'h4, copy_status);
-    while (copy_status[0] && cycle - copy_from < 100000);
-    measure("shaper_copy_after_commit", real'(cycle - copy_from), "cycles", "ends before the first frame");
+    reg_read(SHAPE_REG_CTRL + 16'h4, copy_status);
+    while (copy_status[0] && cycle - copy_from < 100000) begin
+      reg_read(SHAPE_REG_CTRL + 16'h4, copy_status);
+    end
+    measure("shaper_copy_after_commit", real'(cycle - copy_from), "cycles",
+            "ends before the first frame");
   end
 
   fd = $fopen({out_dir, "/tiers.csv"}, "w");
@@ -277,6 +279,7 @@ task automatic test_heap_mass_tiers();
     int last_committed;
     int first_excess;
     int committed_count;
+    int late;
     round_first = decisions.size();
     load_frames(subs, 8'(1 << MASS_CLASS), MASS_TIERS_FRAMES, MASS_LENGTH, MASS_LENGTH);
     while (u_qm.waiting() != 0) @(posedge clk);
@@ -298,9 +301,9 @@ task automatic test_heap_mass_tiers();
         committed_count++;
       end
     end
-    measure($sformatf("round%0d_committed_after_first_excess", round), real'(
-            (first_excess >= 0 && last_committed > first_excess) ? last_committed - first_excess :
-            0), "decisions", "0");
+    late = (first_excess >= 0 && last_committed > first_excess) ? last_committed - first_excess : 0;
+    measure($sformatf("round%0d_committed_after_first_excess", round), real'(late), "decisions",
+            "0");
     if (committed_count != MASS_TIERS_FRAMES * MASS_TIERS_CHILDREN / 2)
       tb_fail($sformatf("round %0d decided %0d committed frames", round, committed_count));
     if (first_excess < 0) tb_fail($sformatf("round %0d decided no excess frame", round));
@@ -335,8 +338,8 @@ localparam int MASS_WRAP_PACER_FRAMES = 9;
 // stopped, all start at V together, and their eight frames each take their
 // stamps and V across 2^32.
 task automatic test_heap_mass_wrap();
-  int     subs[$];
-  int     recips[3];
+  int     subs       [$];
+  int     recips     [3];
   int     pacer;
   int     first;
   longint pacer_step;
@@ -426,9 +429,8 @@ endtask
 // subscribers cross V together every 398 decisions. With flips, one stored
 // bit of a level-1, level-2 or level-3 row is inverted between clock edges
 // at decisions 0, 6 and 12 after each crossing, each flip in its own row.
-task automatic mass_flip_run(input bit with_flips, output int queues[$],
-                             output longint offsets[$]);
-  int     subs[$];
+task automatic mass_flip_run(input bit with_flips, output int queues[$], output longint offsets[$]);
+  int     subs    [$];
   longint enabled;
   int     flips;
   u_axi.skew_max     = 0;
@@ -482,10 +484,10 @@ endtask
 // the same cycle after SCHED_ENABLE in both runs. The logs hold the second
 // run, whose choices are replayed.
 task automatic test_heap_mass_flip();
-  int     clean_queues  [$];
-  int     flip_queues   [$];
-  longint clean_offsets [$];
-  longint flip_offsets  [$];
+  int     clean_queues   [$];
+  int     flip_queues    [$];
+  longint clean_offsets  [$];
+  longint flip_offsets   [$];
   int     mismatches;
   int     first_mismatch;
   int     corrected;
@@ -533,7 +535,7 @@ task automatic test_heap_mass_flip();
 
   // the flips are accounted for here, not in the closing log check
   errlog_count[ERR_RAM_CORRECTED] = 0;
-  run_fairness     = 1'b1;
-  fairness_args    = "--wf2q-subs";
-  eligibility_args = "--subs";
+  run_fairness                    = 1'b1;
+  fairness_args                   = "--wf2q-subs";
+  eligibility_args                = "--subs";
 endtask
