@@ -25,7 +25,7 @@ localparam int MASS_QUANTUM = 64;
 localparam int MASS_LEAD_NS = 2000;
 localparam int MASS_EDGE = 50;
 
-// Ceiling of 256 x share_den / (share_num x parts), the reciprocal of a
+// Ceiling of 256 x share_den x total / (share_num x parts), the reciprocal of a
 // child that holds `parts` of `total` parts of a share_num / share_den slice
 function automatic int mass_recip(input int parts, input int total, input int share_num,
                                   input int share_den);
@@ -151,16 +151,15 @@ localparam int MASS_EIGHT_DWRR_QUANTUM = 128;
 // at 1 Gb/s with a DWRR group of four subscribers each. The eight ports
 // together ask for 0.44 decisions per cycle.
 task automatic test_heap_mass_eight();
-  int     children   [8];
-  int     frames     [8];
-  rate_e  rates      [8];
-  int     subs       [$];
-  int     dwrr_subs  [$];
-  int     indices    [$];
-  int     first_sub;
-  int     expected;
-  real    share;
-  longint dwrr_bytes;
+  int    children  [8];
+  int    frames    [8];
+  rate_e rates     [8];
+  int    subs      [$];
+  int    dwrr_subs [$];
+  int    indices   [$];
+  int    first_sub;
+  int    expected;
+  real   share;
   children = '{300, 200, 120, 40, 80, 160, 240, 96};
   frames   = '{1, 2, 3, 4, 2, 1, 1, 2};
   rates    = '{RATE_25G, RATE_25G, RATE_25G, RATE_10G, RATE_10G, RATE_10G, RATE_10G, RATE_10G};
@@ -182,7 +181,6 @@ task automatic test_heap_mass_eight();
   ref_model.max_len       = MASS_LENGTH;
   fast_responses();
   first_sub = 0;
-  expected  = 0;
   for (int p = 0; p < 8; p++) begin
     subs.delete();
     for (int s = 0; s < children[p]; s++) subs.push_back(first_sub + s);
@@ -200,8 +198,6 @@ task automatic test_heap_mass_eight();
   // DWRR ports keep their line rate and send every frame
   for (int port = 8; port <= 9; port++) begin
     mass_port_indices(port, indices);
-    dwrr_bytes = 0;
-    foreach (indices[i]) dwrr_bytes += decisions[indices[i]].length;
     expected = MASS_EIGHT_DWRR_SUBS * MASS_EIGHT_DWRR_FRAMES;
     if (indices.size() != expected) begin
       tb_fail($sformatf("DWRR port %0d sent %0d of %0d frames", port, indices.size(), expected));
