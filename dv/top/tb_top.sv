@@ -671,6 +671,7 @@ module tb_top
   `include "tb_top_tests_order.svh"
   `include "tb_top_tests_rate.svh"
   `include "tb_top_tests_verify_b.svh"
+  `include "tb_top_tests_lone.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

@@ -2359,6 +2359,7 @@ task automatic run_test(input string name);
       if (!found) run_test_order(name, found);
       if (!found) run_test_rate(name, found);
       if (!found) run_test_verify_b(name, found);
+      if (!found) run_test_lone(name, found);
       if (!found) tb_fail({"unknown test ", name});
     end
   endcase
