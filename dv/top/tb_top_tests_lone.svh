@@ -37,18 +37,24 @@ localparam int LONE_HITS = 2;
 localparam int LONE_TRIALS_MAX = 1200;
 localparam int LONE_HYPOTHESES = 64;
 
-// A frame enqueued this long before the command of the frame ahead of it is
-// visible at that frame's decision, which comes 3 or 4 cycles before the
-// command, because a head is visible within 8 cycles (interface Section 4.4).
-// The frame then joins as a continuation. A frame enqueued after a later
-// decision of the group joins as an activation, because the group was chosen
-// again only after the served record's update pass. Frames in between may
-// join either way until the interface states a rule for them.
-localparam int LONE_CONTINUE_LAST = -13;
+// A frame whose enqueue is transferred in or after the second cycle before
+// the command of the frame ahead first shows starts a new backlog, and one
+// transferred eight or more cycles before it continues the class's backlog
+// while deq_ready is high and no indirect access runs (interface Section
+// 4.5). Frames in between may join either way, because the cycle in which
+// the queue table reads the enqueue is not seen at the ports.
+localparam int LONE_CONTINUE_LAST = -8;
+localparam int LONE_ACTIVATE_FIRST = -2;
 
 // A frame enqueued into a class whose last frame was commanded this shortly
 // before may come in only after that decision's update pass.
 localparam int LONE_PASS_CYCLES = 10;
+localparam int LONE_JOIN_ALLOWANCE = 16;
+
+// A pause that rises five or more cycles before a command has been high for
+// two cycles at the decision, 3 or 4 cycles before the command, so the
+// frame waits for the fall. Later rises may be served through.
+localparam int LONE_PAUSE_FIRST = -4;
 
 // A decision this shortly before an activation may not yet have advanced the
 // virtual time the activation is stamped from.
@@ -375,11 +381,12 @@ function automatic void lone_activate(input int child, input bit recent, input b
   lone_h_dedupe();
 endfunction
 
-// A child is surely in a choice when its head was visible before the update
-// pass that made the choice began, which is at the decision before, 3 or 4
-// cycles ahead of its command.
+// A child is surely in a choice when it became backlogged 16 cycles or more
+// before the command of the decision ahead, whose update pass made the
+// choice. The interface bounds only the head's visibility (8 cycles), so the
+// allowance is that of the decision-log replay.
 function automatic bit lone_in_choice(input int child);
-  return lone_active[child] + EVENT_LATENCY <= lone_last_decision - 4;
+  return lone_active[child] + LONE_JOIN_ALLOWANCE <= lone_last_decision;
 endfunction
 
 // A decision for the child must serve an eligible child with the smallest
@@ -543,7 +550,7 @@ task automatic lone_replay(input bit sweep, output int outcome[$], output int fa
       enqueued = lone_enqueues[2*trial+1];
       offset   = enqueued - ahead;
       continue_sure = offset <= LONE_CONTINUE_LAST;
-      activate_sure = lone_commands_between(ahead, enqueued) != 0;
+      activate_sure = offset >= LONE_ACTIVATE_FIRST;
       // a frame that came before the decision ahead joins the choice after
       // that decision's update pass at the earliest
       lone_active[0] = continue_sure ? enqueued : lone_max(at, lone_served[0] + LONE_PASS_CYCLES);
@@ -651,7 +658,7 @@ task automatic lone_sweep_variant(input bit wf2q);
     offset        = enqueued - ahead;
     key           = int'(offset);
     continue_sure = offset <= LONE_CONTINUE_LAST;
-    activate_sure = lone_commands_between(ahead, enqueued) != 0;
+    activate_sure = offset >= LONE_ACTIVATE_FIRST;
     if (wf2q) begin
       if (n >= outcome.size()) break;
       as_continuation = outcome[n][0];
@@ -821,7 +828,7 @@ task automatic lone_pause_variant(input bit wf2q);
   fork
     lone_keep_busy(stop);
   join_none
-  while ((!lone_bins_full(hits, -(PAUSE_SETTLE + DECIDE_LATENCY) + 1, LONE_OFFSET_MAX, LONE_HITS) ||
+  while ((!lone_bins_full(hits, LONE_PAUSE_FIRST, LONE_OFFSET_MAX, LONE_HITS) ||
           held < 20) && trials < LONE_TRIALS_MAX) begin
     longint rise;
     longint fall;
@@ -830,7 +837,7 @@ task automatic lone_pause_variant(input bit wf2q);
     lone_wait_enqueued(trials + 1, 2000);
     begin
       int delay;
-      delay = lone_aim(hits, -(PAUSE_SETTLE + DECIDE_LATENCY) + 1, LONE_OFFSET_MAX, latency) +
+      delay = lone_aim(hits, LONE_PAUSE_FIRST, LONE_OFFSET_MAX, latency) +
           int'($urandom % 3) - (held < 20 && trials % 2 == 0 ? 12 : 0);
       repeat (delay < 0 ? 0 : delay) @(posedge clk);
     end
@@ -842,8 +849,10 @@ task automatic lone_pause_variant(input bit wf2q);
     lone_wait_served(4000);
     if (lone_commands.size() < trials + 1) break;
     offset = rise - lone_commands[trials];
-    if (lone_commands[trials] > fall) held++;
-    else if (offset >= LONE_OFFSET_MIN) begin
+    if (lone_commands[trials] > fall) begin
+      held++;
+      latency += 3;
+    end else if (offset >= LONE_OFFSET_MIN) begin
       latency = lone_commands[trials] - lone_enqueues[trials];
       if (!hits.exists(int'(offset))) hits[int'(offset)] = 0;
       hits[int'(offset)]++;
@@ -858,7 +867,7 @@ task automatic lone_pause_variant(input bit wf2q);
   measure({what, "_trials"}, real'(trials), "", $sformatf("<= %0d", LONE_TRIALS_MAX));
   measure({what, "_held_to_the_fall"}, real'(held), "frames", ">= 20");
   if (held < 20) tb_fail($sformatf("%0s: only %0d frames waited for the pause to fall", what, held));
-  lone_report_bins({what, "_served_through"}, hits, -(PAUSE_SETTLE + DECIDE_LATENCY) + 1,
+  lone_report_bins({what, "_served_through"}, hits, LONE_PAUSE_FIRST,
                    LONE_OFFSET_MAX, LONE_HITS);
   stats_check_totals('{LONE_CLASS, 1 * CLASSES + LONE_BUSY_CLASS_PAUSE,
                        2 * CLASSES + LONE_BUSY_CLASS_PAUSE, 3 * CLASSES + LONE_BUSY_CLASS_PAUSE});
