@@ -837,6 +837,33 @@ Test                                Stimulus and check                          
                                     every shaped subscriber commanded within 5 us of each step, no
                                     more in the first 20 us than its peak burst and rate allow,
                                     and its rate within 1% over the next window
+``top_lone_enqueue_sweep``          subscriber 0 of weight 2 (quantum 128) given one 64-byte frame  3.4, 4.2, 4.5,
+                                    and a second at every offset from -12 to +12 cycles of the      4.6
+                                    first frame's command, twice each, in a WF2Q+ and then a DWRR
+                                    group kept busy by three subscribers; a second frame
+                                    transferred 8 or more cycles before the command continues and
+                                    one from 2 cycles before it on starts a new backlog, judged by
+                                    an exact replay of the WF2Q+ group and by the ring position in
+                                    the DWRR group, every frame commanded once, statistics equal
+                                    to the commands
+``top_lone_backpressure``           a WF2Q+ group of 96 subscribers of weights 1, 2 and 4 with one  3.2, 4.3
+                                    or two 64-byte frames each, ``deq_ready`` low and high in
+                                    bursts of 1 to 40 cycles on a fixed seed and 3,000 frames
+                                    enqueued into emptied classes; the update-pass bound on every
+                                    pass, every frame commanded once, statistics equal to the
+                                    commands
+``top_lone_pause_mid``              the set-up of ``top_lone_enqueue_sweep`` with the busy          3.4, 4.5
+                                    subscribers on class 3 and the pause of class 2 raised from 4
+                                    cycles before to 12 cycles after the lone head's command, held
+                                    4 to 40 cycles, in both group modes; the pause rule on every
+                                    command, at least 20 heads held to the fall, every frame
+                                    commanded once
+``top_lone_reset``                  a WF2Q+ and a DWRR group of 32 subscribers each, classes 2 and  3.1, 5
+                                    3 fed single frames as they empty, and a reset between clock
+                                    edges with commands in flight; a register written and an
+                                    enqueue offered in the first cycle after the release, the same
+                                    classes fed again, every frame commanded once, subscriber
+                                    replay of the traffic after the reset
 ==================================  ==============================================================  ==============
 
 

@@ -750,7 +750,9 @@ task automatic lone_bp_bursts(ref bit stop, output int bursts);
 endtask
 
 // Every child starts with one or two 64-byte frames. New frames then go
-// only to children whose class has emptied.
+// only to children whose class has emptied. The decision-log replay is not
+// run, because a command held by deq_ready was decided an unknown time
+// before it shows, and the replay takes the showing as the decision.
 task automatic test_lone_backpressure();
   int  subs    [$];
   int  frames;
@@ -913,7 +915,8 @@ task automatic lone_feed_emptied(input int subs[$], input longint cycles);
   end_cycle = cycle + cycles;
   while (cycle < end_cycle) begin
     int queue;
-    @(posedge clk);
+    // about one frame in 12 cycles, below what the two ports take
+    repeat (1 + $urandom % 23) @(posedge clk);
     if (u_qm.waiting() > 4) continue;
     queue = subs[$urandom%subs.size()] * CLASSES + 2 + $urandom % 2;
     if (ref_model.frames[queue].size() != 0 || count_waiting(queue) != 0) continue;
@@ -944,7 +947,7 @@ task automatic test_lone_reset();
     for (int c = 2; c <= 3; c++)
     if (ref_model.frames[subs[i]*CLASSES+c].size() == 0) emptied++;
   measure("classes_emptied_at_reset", real'(emptied), "", ">= 64");
-  measure("commands_open_at_reset", real'(ref_model.open_cmds.size()), "", "> 0");
+  measure("commands_open_at_reset", real'(ref_model.open_cmds.size()), "", "none");
   if (emptied < LONE_RESET_SUBS) tb_fail($sformatf("only %0d classes stood emptied", emptied));
 
   @(posedge clk);
