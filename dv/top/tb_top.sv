@@ -673,6 +673,7 @@ module tb_top
   `include "tb_top_tests_verify_b.svh"
   `include "tb_top_tests_loop_wf.svh"
   `include "tb_top_tests_heap_mass.svh"
+  `include "tb_top_tests_lone.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
