@@ -167,7 +167,7 @@ module vhq_heap
   heap_mins_t                                          root_mins;
   heap_node_t                                          child_node;
   heap_sum_t                                           choice_eligible;
-  heap_sum_t                                           choice_waiting;
+  heap_sum_t                                           choice_first;
   heap_sum_t                                           choice_bound;
   ext_stamp_t                                          vtime_next;
   logic                                                child_eligible;
@@ -633,12 +633,12 @@ module vhq_heap
       .order_roots         (root_mins),
       .child_node          (child_node),
       .choice_eligible     (choice_eligible),
-      .choice_waiting      (choice_waiting),
+      .choice_first        (choice_first),
       .choice_bound        (choice_bound),
       .vtime_next          (vtime_next),
       .child_eligible      (child_eligible),
       .pick_bound          (pick_bound),
-      .pick_waiting        (pick_waiting),
+      .pick_first          (pick_waiting),
       .pick_child          (pick_child),
       .pick_eligible       (pick_eligible),
       .transfer            (transfer)
@@ -801,9 +801,9 @@ module vhq_heap
                 new_head_pos     = choice_bound.pos;
                 new_head_node    = choice_bound.node;
               end else if (pick_waiting) begin
-                commit_op[1].pos = choice_waiting.pos;
-                new_head_pos     = choice_waiting.pos;
-                new_head_node    = choice_waiting.node;
+                commit_op[1].pos = choice_first.pos;
+                new_head_pos     = choice_first.pos;
+                new_head_node    = choice_first.node;
               end else if (pick_eligible) begin
                 commit_op[1].pos = choice_eligible.pos;
                 new_head_pos     = choice_eligible.pos;
@@ -1240,6 +1240,6 @@ module vhq_heap
   logic unused_fields;
   assign unused_fields = ^{exec_event_q.record.quantum, exec_event_q.record.recip_weight,
                            exec_event_q.record.quantum_recip, choice_bound.valid,
-                           choice_eligible.valid, choice_waiting.valid};
+                           choice_eligible.valid, choice_first.valid};
 
 endmodule

@@ -21,12 +21,12 @@ module vhq_heap_choose
     // choice, one cycle later
     output heap_node_t               child_node,
     output heap_sum_t                choice_eligible,
-    output heap_sum_t                choice_waiting,
+    output heap_sum_t                choice_first,
     output heap_sum_t                choice_bound,
     output ext_stamp_t               vtime_next,
     output logic                     child_eligible,
     output logic                     pick_bound,
-    output logic                     pick_waiting,
+    output logic                     pick_first,
     output logic                     pick_child,
     output logic                     pick_eligible,
     output logic                     transfer
@@ -66,12 +66,14 @@ module vhq_heap_choose
   endfunction
 
   heap_sum_t                choice_eligible_q;
-  heap_sum_t                choice_waiting_q;
+  heap_sum_t                choice_first_q;
   heap_sum_t                choice_bound_q;
+  heap_key_t                choice_waiting_q;
   heap_sum_t                top_eligible;
-  heap_sum_t                top_waiting;
+  heap_key_t                top_waiting;
+  heap_key_t                top_later;
+  heap_sum_t                top_first;
   heap_sum_t                top_bound;
-  heap_key_t                top_next;
   tier_e                    tier_low;
   logic       [STAMP_W-1:0] vtime_value;
   logic       [STAMP_W-1:0] advance;
@@ -92,25 +94,26 @@ module vhq_heap_choose
   logic                     base_before_bound;
   logic                     waiting_before_bound;
   logic                     child_before_bound;
-  logic                     waiting_less_eligible;
-  logic                     waiting_less_child;
-  logic                     waiting_ties_bound;
-  logic                     next_in_q;
-  logic                     base_before_next_q;
-  logic                     child_before_next_q;
-  logic                     waiting_before_next_q;
+  logic                     first_less_eligible_q;
+  logic                     first_less_child_q;
+  logic                     first_ties_bound_q;
+  logic                     later_in_q;
+  logic                     base_before_later_q;
+  logic                     child_before_later_q;
+  logic                     waiting_before_later_q;
 
   assign top_eligible = order_roots.eligible;
   assign top_waiting  = order_roots.waiting;
+  assign top_later    = order_roots.waiting_later;
+  assign top_first    = order_roots.first;
   assign top_bound    = order_roots.bound;
-  assign top_next     = order_roots.waiting_next;
   assign vtime_value  = order_vtime.value;
   assign advance      = STAMP_W'(order_advance);
 
   always_comb begin
     tier_low = TIER_EXCESS;
     if ((top_eligible.valid && (top_eligible.node.tier == TIER_COMMITTED)) ||
-        (top_waiting.valid && (top_waiting.node.tier == TIER_COMMITTED)) ||
+        (top_waiting.valid && (top_waiting.tier == TIER_COMMITTED)) ||
         (order_child_valid && (order_child.tier == TIER_COMMITTED))) begin
       tier_low = TIER_COMMITTED;
     end
@@ -125,21 +128,21 @@ module vhq_heap_choose
       );
       base_q <= ext_advance(order_vtime, order_advance);
       eligible_in_q <= top_eligible.valid && (top_eligible.node.tier == tier_low);
-      waiting_in_q <= top_waiting.valid && (top_waiting.node.tier == tier_low);
+      waiting_in_q <= top_waiting.valid && (top_waiting.tier == tier_low);
       bound_in_q <= top_bound.valid && (top_bound.node.tier == tier_low);
       child_in_q <= order_child_valid && (order_child.tier == tier_low);
-      next_in_q <= top_next.valid && (top_next.tier == tier_low);
+      later_in_q <= top_later.valid && (top_later.tier == tier_low);
 
       // starts against V + L
       base_before_child_q <= sum_negative(vtime_value, advance, order_child.start, '0);
-      base_before_waiting_q <= sum_negative(vtime_value, advance, top_waiting.node.start, '0);
-      base_before_next_q <= sum_negative(vtime_value, advance, top_next.start, '0);
+      base_before_waiting_q <= sum_negative(vtime_value, advance, top_waiting.start, '0);
+      base_before_later_q <= sum_negative(vtime_value, advance, top_later.start, '0);
 
       // starts against each other, for a jump
-      child_before_waiting_q <= stamp_before(order_child.start, top_waiting.node.start);
-      waiting_before_child_q <= stamp_before(top_waiting.node.start, order_child.start);
-      child_before_next_q <= stamp_before(order_child.start, top_next.start);
-      waiting_before_next_q <= stamp_before(top_waiting.node.start, top_next.start);
+      child_before_waiting_q <= stamp_before(order_child.start, top_waiting.start);
+      waiting_before_child_q <= stamp_before(top_waiting.start, order_child.start);
+      child_before_later_q <= stamp_before(order_child.start, top_later.start);
+      waiting_before_later_q <= stamp_before(top_waiting.start, top_later.start);
 
       // finishes
       child_less_eligible_q <= sum_negative(
@@ -149,9 +152,15 @@ module vhq_heap_choose
           top_bound.node.finish, order_service_start, order_child.start, order_service_finish
       );
       bound_less_eligible_q <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
+      first_less_child_q <= sum_negative(
+          top_first.node.finish, order_service_start, order_child.start, order_service_finish
+      );
+      first_less_eligible_q <= stamp_before(top_first.node.finish, top_eligible.node.finish);
+      first_ties_bound_q <= top_first.node.finish == top_bound.node.finish;
 
       choice_eligible_q <= top_eligible;
       choice_waiting_q <= top_waiting;
+      choice_first_q <= top_first;
       choice_bound_q <= top_bound;
     end
   end
@@ -160,41 +169,37 @@ module vhq_heap_choose
   // Choice
   // ---------------------------------------------------------------------------
   // A node read may return only in the order cycle, so the root nodes are
-  // registered there and the compares of the waiting root's finish and the
-  // bound owner's start, which no key holds, are made in the choice cycle.
-  // The roots do not change between the order stage and the commit.
+  // registered there and the compares of the bound owner's start, which no
+  // key holds, are made in the choice cycle. The roots do not change between
+  // the order stage and the commit.
 
   assign choice_eligible = choice_eligible_q;
-  assign choice_waiting = choice_waiting_q;
+  assign choice_first = choice_first_q;
   assign choice_bound = choice_bound_q;
 
   assign base_before_bound = stamp_before(base_q.value, choice_bound.node.start);
-  assign waiting_before_bound = stamp_before(choice_waiting_q.node.start, choice_bound.node.start);
+  assign waiting_before_bound = stamp_before(choice_waiting_q.start, choice_bound.node.start);
   assign child_before_bound = stamp_before(child_node.start, choice_bound.node.start);
-  assign waiting_less_eligible = stamp_before(
-      choice_waiting.node.finish, choice_eligible_q.node.finish
-  );
-  assign waiting_less_child = stamp_before(choice_waiting.node.finish, child_node.finish);
-  assign waiting_ties_bound = choice_waiting.node.finish == choice_bound.node.finish;
 
   // Only the lowest backlogged tier takes part. When none of its children has
   // reached V + L, V jumps to the smallest start of that tier. The waiting
-  // root is a candidate when it alone has reached V. The waiting bound is the
-  // smallest (tier, finish) of every waiting child: when its owner has
-  // reached V it is a candidate itself, and when it has not and it still
-  // beats the best candidate while several waiting children have reached V,
-  // the waiting root moves to the eligible heap and the choice is made again
-  // on the settled roots.
+  // bound is the smallest (tier, finish) of every waiting child, and the
+  // first waiting minimum the smallest among those of the smallest start.
+  // When the bound's owner has reached V it is a candidate itself. The first
+  // minimum is one when no larger start has reached V, or when it ties the
+  // bound. Otherwise, when the bound still beats the best candidate, a
+  // waiting child might too, so every waiting child that has reached V moves
+  // to the eligible heap and the choice is made again on the settled roots.
 
   logic jump;
   logic jump_to_child;
   logic bound_eligible;
   logic waiting_eligible;
-  logic next_eligible;
+  logic later_eligible;
   logic child_candidate;
   logic bound_candidate;
-  logic waiting_alone;
-  logic waiting_candidate;
+  logic later_reached;
+  logic first_candidate;
 
   assign jump_to_child = child_in_q && (!waiting_in_q || !waiting_before_child_q);
   assign jump = !eligible_in_q && (waiting_in_q || child_in_q) &&
@@ -203,8 +208,7 @@ module vhq_heap_choose
   always_comb begin
     vtime_next = base_q;
     if (jump) begin
-      vtime_next =
-          ext_ahead_of(base_q, jump_to_child ? child_node.start : choice_waiting.node.start);
+      vtime_next = ext_ahead_of(base_q, jump_to_child ? child_node.start : choice_waiting_q.start);
     end
   end
 
@@ -213,38 +217,34 @@ module vhq_heap_choose
       child_eligible   = !base_before_child_q;
       bound_eligible   = !base_before_bound;
       waiting_eligible = !base_before_waiting_q;
-      next_eligible    = !base_before_next_q;
+      later_eligible   = !base_before_later_q;
     end else if (jump_to_child) begin
       child_eligible   = 1'b1;
       bound_eligible   = !child_before_bound;
       waiting_eligible = !child_before_waiting_q;
-      next_eligible    = !child_before_next_q;
+      later_eligible   = !child_before_later_q;
     end else begin
       child_eligible   = !waiting_before_child_q;
       bound_eligible   = !waiting_before_bound;
       waiting_eligible = 1'b1;
-      next_eligible    = !waiting_before_next_q;
+      later_eligible   = !waiting_before_later_q;
     end
   end
 
-  // When the bound's owner has reached V it is the best waiting child, and
-  // when only the root has, the root is. A root whose finish equals the bound
-  // is a smallest finish of every waiting child too, so it is taken without a
-  // transfer when the bound names another child that has not reached V.
   assign child_candidate = child_in_q && child_eligible;
   assign bound_candidate = bound_in_q && bound_eligible;
-  assign waiting_alone = !(next_in_q && next_eligible);
-  assign waiting_candidate = waiting_in_q && waiting_eligible && !bound_candidate &&
-      (waiting_alone || (bound_in_q && waiting_ties_bound));
+  assign later_reached = later_in_q && later_eligible;
+  assign first_candidate = waiting_in_q && waiting_eligible && !bound_candidate &&
+      (!later_reached || (bound_in_q && first_ties_bound_q));
   assign pick_bound = bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
       (!child_candidate || bound_less_child_q);
-  assign pick_waiting = waiting_candidate && (!eligible_in_q || waiting_less_eligible) &&
-      (!child_candidate || waiting_less_child);
-  assign pick_child = !pick_bound && !pick_waiting && child_candidate &&
+  assign pick_first = first_candidate && (!eligible_in_q || first_less_eligible_q) &&
+      (!child_candidate || first_less_child_q);
+  assign pick_child = !pick_bound && !pick_first && child_candidate &&
       (!eligible_in_q || child_less_eligible_q);
-  assign pick_eligible = !pick_bound && !pick_waiting && !pick_child && eligible_in_q;
-  assign transfer = waiting_in_q && waiting_eligible && !waiting_alone && bound_in_q &&
-      !bound_candidate && !waiting_ties_bound &&
+  assign pick_eligible = !pick_bound && !pick_first && !pick_child && eligible_in_q;
+  assign transfer = waiting_in_q && waiting_eligible && bound_in_q && !bound_candidate &&
+      !first_candidate &&
       (!(pick_child || pick_eligible) || (pick_child && bound_less_child_q) ||
        (pick_eligible && bound_less_eligible_q));
 

@@ -73,19 +73,22 @@ package vhq_heap_pkg;
     heap_node_t node;
   } heap_sum_t;
 
-  // Order key of the second waiting entry
+  // Order key of a waiting entry
   typedef struct packed {
     logic               valid;
     tier_e              tier;
     logic [STAMP_W-1:0] start;
   } heap_key_t;
 
-  // Root minima: eligible by (tier, finish), waiting by (tier, start) with
-  // the key of the next waiting entry, and the waiting bound by (tier, finish)
+  // Root minima: eligible by (tier, finish), the waiting key by (tier, start)
+  // with the next larger waiting key, the smallest (tier, finish) among the
+  // waiting entries of the smallest key, and the waiting bound by (tier,
+  // finish)
   typedef struct packed {
     heap_sum_t eligible;
-    heap_sum_t waiting;
-    heap_key_t waiting_next;
+    heap_key_t waiting;
+    heap_key_t waiting_later;
+    heap_sum_t first;
     heap_sum_t bound;
   } heap_mins_t;
 
@@ -109,7 +112,8 @@ package vhq_heap_pkg;
   typedef struct packed {
     heap_min_t eligible;
     heap_min_t waiting;
-    heap_key_t waiting_next;
+    heap_key_t waiting_later;
+    heap_min_t first;
     heap_min_t bound;
   } heap_keys_t;
 
@@ -205,18 +209,28 @@ package vhq_heap_pkg;
     return '{valid: |value.code, tier: value.tier, start: value.stamp};
   endfunction
 
-  // The two smallest waiting keys of both sides: the loser of the first
-  // compare meets the winner's own second.
+  // Waiting keys that are equal pool their first minima, and the later key
+  // is the smallest key above the winner's.
   function automatic heap_keys_t keys_merge(input heap_keys_t a, input heap_keys_t b);
     heap_keys_t result;
+    logic       b_less_a;
+    logic       a_less_b;
     result.eligible = min_pick(a.eligible, b.eligible);
     result.bound    = min_pick(a.bound, b.bound);
-    if (order_less(min_order(b.waiting), min_order(a.waiting))) begin
-      result.waiting      = b.waiting;
-      result.waiting_next = key_min(min_key(a.waiting), b.waiting_next);
+    b_less_a = order_less(min_order(b.waiting), min_order(a.waiting));
+    a_less_b = order_less(min_order(a.waiting), min_order(b.waiting));
+    if (b_less_a) begin
+      result.waiting       = b.waiting;
+      result.first         = b.first;
+      result.waiting_later = key_min(min_key(a.waiting), b.waiting_later);
+    end else if (a_less_b) begin
+      result.waiting       = a.waiting;
+      result.first         = a.first;
+      result.waiting_later = key_min(a.waiting_later, min_key(b.waiting));
     end else begin
-      result.waiting      = a.waiting;
-      result.waiting_next = key_min(a.waiting_next, min_key(b.waiting));
+      result.waiting       = a.waiting;
+      result.first         = min_pick(a.first, b.first);
+      result.waiting_later = key_min(a.waiting_later, b.waiting_later);
     end
     return result;
   endfunction
@@ -251,36 +265,51 @@ package vhq_heap_pkg;
     return b_less_a ? b : a;
   endfunction
 
-  // Merge of three sets of minima in one compare level. The next waiting key
-  // is the smallest of the two losing roots and the winner's own next key,
-  // formed for each possible winner beside the roots' compare.
+  // Merge of three sets of minima in one compare level. Each side whose
+  // waiting key ties the winner's gives its first minimum and its later key,
+  // and every other side gives its own waiting key as a later key.
   function automatic heap_keys_t keys_merge3(input heap_keys_t a, input heap_keys_t b,
                                              input heap_keys_t c);
     heap_keys_t result;
     logic       b_less_a;
     logic       c_less_a;
     logic       c_less_b;
-    heap_key_t  next_a;
-    heap_key_t  next_b;
-    heap_key_t  next_c;
+    logic       a_less_b;
+    logic       a_less_c;
+    logic       b_less_c;
+    logic       win_a;
+    logic       win_b;
+    logic       win_c;
+    logic       tie_a;
+    logic       tie_b;
+    logic       tie_c;
+    heap_key_t  later_a;
+    heap_key_t  later_b;
+    heap_key_t  later_c;
     result.eligible = min_pick3(a.eligible, b.eligible, c.eligible);
     result.bound = min_pick3(a.bound, b.bound, c.bound);
     b_less_a = order_less(min_order(b.waiting), min_order(a.waiting));
     c_less_a = order_less(min_order(c.waiting), min_order(a.waiting));
     c_less_b = order_less(min_order(c.waiting), min_order(b.waiting));
-    next_a = key_min3(a.waiting_next, min_key(b.waiting), min_key(c.waiting));
-    next_b = key_min3(min_key(a.waiting), b.waiting_next, min_key(c.waiting));
-    next_c = key_min3(min_key(a.waiting), min_key(b.waiting), c.waiting_next);
-    if (b_less_a ? c_less_b : c_less_a) begin
-      result.waiting      = c.waiting;
-      result.waiting_next = next_c;
-    end else if (b_less_a) begin
-      result.waiting      = b.waiting;
-      result.waiting_next = next_b;
-    end else begin
-      result.waiting      = a.waiting;
-      result.waiting_next = next_a;
-    end
+    a_less_b = order_less(min_order(a.waiting), min_order(b.waiting));
+    a_less_c = order_less(min_order(a.waiting), min_order(c.waiting));
+    b_less_c = order_less(min_order(b.waiting), min_order(c.waiting));
+    win_c = b_less_a ? c_less_b : c_less_a;
+    win_b = !win_c && b_less_a;
+    win_a = !win_c && !b_less_a;
+
+    // A later side wins only by a smaller key, so only sides right of the
+    // winner can be level with it.
+    tie_a = win_a;
+    tie_b = win_b || (win_a && !b_less_a && !a_less_b);
+    tie_c = win_c || (win_a && !c_less_a && !a_less_c) || (win_b && !c_less_b && !b_less_c);
+
+    result.waiting = win_c ? c.waiting : (win_b ? b.waiting : a.waiting);
+    result.first = min_pick3(tie_a ? a.first : '0, tie_b ? b.first : '0, tie_c ? c.first : '0);
+    later_a = tie_a ? a.waiting_later : min_key(a.waiting);
+    later_b = tie_b ? b.waiting_later : min_key(b.waiting);
+    later_c = tie_c ? c.waiting_later : min_key(c.waiting);
+    result.waiting_later = key_min3(later_a, later_b, later_c);
     return result;
   endfunction
 
@@ -296,6 +325,7 @@ package vhq_heap_pkg;
     end
     if (state == SLOT_WAITING) begin
       result.waiting = '{code: code, tier: tier, stamp: start};
+      result.first   = '{code: code, tier: tier, stamp: finish};
       result.bound   = '{code: code, tier: tier, stamp: finish};
     end
     return result;

@@ -42,9 +42,9 @@ module vhq_heap_tree
   localparam logic [CLEAR_W-1:0] CLEAR_LAST = CLEAR_W'(level_rows(DEEPEST) - 1);
   localparam heap_code_t ROOT_CODE = heap_code_t'(1);
 
-  // root minima that carry a node: eligible, waiting and bound
+  // root minima that carry a node: eligible, first waiting and bound
   localparam int unsigned KINDS = 3;
-  localparam int unsigned KIND_WAITING = 0;
+  localparam int unsigned KIND_FIRST = 0;
   localparam int unsigned KIND_BOUND = 1;
   localparam int unsigned KIND_ELIGIBLE = 2;
 
@@ -391,39 +391,33 @@ module vhq_heap_tree
   // soon as a pass merges the winners below the root, so the node is kept by
   // the cycle after the root is written and the choice reads no RAM.
 
-  function automatic heap_min_t kind_min(input heap_min_t eligible, input heap_min_t waiting,
+  function automatic heap_min_t kind_min(input heap_min_t eligible, input heap_min_t first,
                                          input heap_min_t bound, input int unsigned kind);
     unique case (kind)
-      KIND_WAITING: return waiting;
-      KIND_BOUND:   return bound;
-      default:      return eligible;
+      KIND_FIRST: return first;
+      KIND_BOUND: return bound;
+      default:    return eligible;
     endcase
   endfunction
 
-  // Root minimum with its node. The key's stamp stands in for the waiting
-  // root's start and for the finish of the others.
-  function automatic heap_sum_t root_sum(input heap_min_t key, input heap_node_t node,
-                                         input int unsigned kind);
+  // Root minimum with its node. The key's stamp stands in for the finish.
+  function automatic heap_sum_t root_sum(input heap_min_t key, input heap_node_t node);
     heap_sum_t result;
     result = '0;
     if (key.code != '0) begin
-      result.valid     = 1'b1;
-      result.pos       = code_pos(key.code);
-      result.node      = node;
-      result.node.tier = key.tier;
-      if (kind == KIND_WAITING) begin
-        result.node.start = key.stamp;
-      end else begin
-        result.node.finish = key.stamp;
-      end
+      result.valid       = 1'b1;
+      result.pos         = code_pos(key.code);
+      result.node        = node;
+      result.node.tier   = key.tier;
+      result.node.finish = key.stamp;
     end
     return result;
   endfunction
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      root_key[kind] = kind_min(root_q.mins.eligible, root_q.mins.waiting, root_q.mins.bound, kind);
-      below_key[kind] = kind_min(root_below.eligible, root_below.waiting, root_below.bound, kind);
+      root_key[kind]  = kind_min(root_q.mins.eligible, root_q.mins.first, root_q.mins.bound, kind);
+      below_key[kind] = kind_min(root_below.eligible, root_below.first, root_below.bound, kind);
       root_code[kind] = root_key[kind].code;
     end
   end
@@ -441,7 +435,7 @@ module vhq_heap_tree
       if (root_valid_q) begin
         want_code[kind] = below_key[kind].code;
       end else if (merge_valid_q) begin
-        want_code[kind] = kind_min(merge_pass_q.below.eligible, merge_pass_q.below.waiting,
+        want_code[kind] = kind_min(merge_pass_q.below.eligible, merge_pass_q.below.first,
                                    merge_pass_q.below.bound, kind).code;
       end else begin
         want_code[kind] = root_code[kind];
@@ -595,10 +589,11 @@ module vhq_heap_tree
 
   always_comb begin
     root_mins = '0;
-    root_mins.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE], KIND_ELIGIBLE);
-    root_mins.waiting = root_sum(root_key[KIND_WAITING], root_node[KIND_WAITING], KIND_WAITING);
-    root_mins.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND], KIND_BOUND);
-    root_mins.waiting_next = root_q.mins.waiting_next;
+    root_mins.eligible = root_sum(root_key[KIND_ELIGIBLE], root_node[KIND_ELIGIBLE]);
+    root_mins.first = root_sum(root_key[KIND_FIRST], root_node[KIND_FIRST]);
+    root_mins.bound = root_sum(root_key[KIND_BOUND], root_node[KIND_BOUND]);
+    root_mins.waiting = min_key(root_q.mins.waiting);
+    root_mins.waiting_later = root_q.mins.waiting_later;
   end
 
   assign level_old_valid[0] = merge_valid_q && merge_pass_q.report &&

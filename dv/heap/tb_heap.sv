@@ -222,13 +222,25 @@ module tb_heap;
   endfunction
 
   // Children kept waiting by the engine's rule, mirrored from the datasheet:
-  // a child waits when its start is ahead of V as it is placed, and the
-  // waiting root moves to the eligible set while it has reached V, the owner
-  // of the waiting bound has not, and the bound beats the best candidate.
-  // Returns the number of such moves before the choice.
+  // a child waits when its start is ahead of V as it is placed. The smallest
+  // finish among the waiting children of the smallest start is a candidate
+  // when no larger start has reached V or when it equals the waiting bound.
+  // Otherwise, while a waiting child has reached V, the owner of the bound
+  // has not and the bound beats the best candidate, every waiting child that
+  // has reached V moves to the eligible set. Returns the number of moves
+  // before the choice. An owner of the bound is taken as reached only when
+  // every waiting child of the bound's finish has reached V, since the tree
+  // may name any of them.
   function automatic int unsigned model_transfers(int served);
     int unsigned moves;
     int          tier_low;
+    int          bound;
+    int          top;
+    int          first;
+    int          later;
+    int          best;
+    bit          bound_reached;
+    bit          first_candidate;
     moves = 0;
     tier_low = 2;
     for (int sub = 0; sub < subs_used; sub++) begin
@@ -236,63 +248,64 @@ module tb_heap;
         tier_low = int'(model_tier[sub]);
       end
     end
-    forever begin
-      int bound;
-      int top;
-      int best;
-      int crossed;
-      bit ties;
-      crossed = 0;
-      bound = -1;
-      top = -1;
-      best = -1;
-      for (int sub = 0; sub < subs_used; sub++) begin
-        if (model_state[sub] != CHILD_BACKLOG) begin
-          continue;
+    bound = -1;
+    top   = -1;
+    best  = -1;
+    for (int sub = 0; sub < subs_used; sub++) begin
+      if (model_state[sub] != CHILD_BACKLOG) begin
+        continue;
+      end
+      if (model_wait[sub] && (sub != served)) begin
+        if ((bound < 0) || (model_tier[sub] < model_tier[bound]) ||
+            ((model_tier[sub] == model_tier[bound]) &&
+             (model_finish[sub] < model_finish[bound]))) begin
+          bound = sub;
         end
-        if (model_wait[sub] && (sub != served)) begin
-          if ((int'(model_tier[sub]) == tier_low) && (model_start[sub] <= model_vtime)) begin
-            crossed++;
-          end
-          if ((bound < 0) || (model_tier[sub] < model_tier[bound]) ||
-              ((model_tier[sub] == model_tier[bound]) &&
-               (model_finish[sub] < model_finish[bound]))) begin
-            bound = sub;
-          end
-          if ((top < 0) || (model_tier[sub] < model_tier[top]) ||
-              ((model_tier[sub] == model_tier[top]) && (model_start[sub] < model_start[top]))) begin
-            top = sub;
-          end
-        end else if ((int'(model_tier[sub]) == tier_low) &&
-                     ((sub != served) || (model_start[sub] <= model_vtime))) begin
-          if ((best < 0) || (model_finish[sub] < model_finish[best])) begin
-            best = sub;
-          end
+        if ((top < 0) || (model_tier[sub] < model_tier[top]) ||
+            ((model_tier[sub] == model_tier[top]) && (model_start[sub] < model_start[top]))) begin
+          top = sub;
+        end
+      end else if ((int'(model_tier[sub]) == tier_low) &&
+                   ((sub != served) || (model_start[sub] <= model_vtime))) begin
+        if ((best < 0) || (model_finish[sub] < model_finish[best])) begin
+          best = sub;
         end
       end
-      // A waiting root whose finish equals the bound is taken at once. Which
-      // child of one start is the root depends on the tree, so a tie is
-      // counted only when one waiting child holds the smallest start.
-      ties = 1'b0;
-      if ((top >= 0) && (bound >= 0) && (model_tier[bound] == model_tier[top]) &&
-          (model_finish[top] == model_finish[bound])) begin
-        ties = 1'b1;
+    end
+    first = -1;
+    later = -1;
+    bound_reached = 1'b1;
+    for (int sub = 0; sub < subs_used; sub++) begin
+      if ((model_state[sub] != CHILD_BACKLOG) || !model_wait[sub] || (sub == served)) begin
+        continue;
+      end
+      if ((model_tier[sub] == model_tier[top]) && (model_start[sub] == model_start[top])) begin
+        if ((first < 0) || (model_finish[sub] < model_finish[first])) begin
+          first = sub;
+        end
+      end else if ((later < 0) || (model_tier[sub] < model_tier[later]) ||
+                   ((model_tier[sub] == model_tier[later]) &&
+                    (model_start[sub] < model_start[later]))) begin
+        later = sub;
+      end
+      if ((model_tier[sub] == model_tier[bound]) && (model_finish[sub] == model_finish[bound]) &&
+          (model_start[sub] > model_vtime)) begin
+        bound_reached = 1'b0;
+      end
+    end
+    if ((top >= 0) && (int'(model_tier[top]) == tier_low) && (model_start[top] <= model_vtime) &&
+        (int'(model_tier[bound]) == tier_low) && !bound_reached) begin
+      first_candidate = (later < 0) || (int'(model_tier[later]) != tier_low) ||
+          (model_start[later] > model_vtime) || (model_finish[first] == model_finish[bound]);
+      if (!first_candidate && ((best < 0) || (model_finish[bound] < model_finish[best]))) begin
         for (int sub = 0; sub < subs_used; sub++) begin
           if ((model_state[sub] == CHILD_BACKLOG) && model_wait[sub] && (sub != served) &&
-              (sub != top) && (model_tier[sub] == model_tier[top]) &&
-              (model_start[sub] == model_start[top])) begin
-            ties = 1'b0;
+              (model_start[sub] <= model_vtime)) begin
+            model_wait[sub] = 1'b0;
+            moves++;
           end
         end
       end
-      if ((crossed <= 1) || (bound < 0) || (int'(model_tier[bound]) != tier_low) || ties ||
-          (model_start[bound] <= model_vtime) || (top < 0) ||
-          (int'(model_tier[top]) != tier_low) || (model_start[top] > model_vtime) ||
-          ((best >= 0) && (model_finish[bound] >= model_finish[best]))) begin
-        break;
-      end
-      model_wait[top] = 1'b0;
-      moves++;
     end
     if (served >= 0) begin
       model_wait[served] = model_start[served] > model_vtime;
@@ -556,6 +569,7 @@ module tb_heap;
   bit          port_locked;
   int unsigned serves_done;
   int unsigned transfer_records;
+  int unsigned engine_transfers;
   int unsigned deletes_done;
   int unsigned records_seen;
   longint      latency_max;
@@ -566,6 +580,13 @@ module tb_heap;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+  end
+
+  // transfers the engine starts, whatever the model predicts
+  always @(posedge clk) begin
+    if (rst_n && u_dut.transfer_start) begin
+      engine_transfers <= engine_transfers + 1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -958,13 +979,15 @@ module tb_heap;
     repeat (200) @(posedge clk);
   endtask
 
-  // Many children reach V at once with one start. The light children join
-  // at V = 0 and are each served once, which leaves them idle with one last
-  // finish ahead of V. A driver then moves V up to that finish while they
-  // wait. In the worst case a child with a start one above theirs and the
-  // smallest finish holds the waiting bound, so every light child moves to
-  // the eligible heap before the choice.
-  task automatic run_mass(bit worst);
+  // Many children reach V at once. The light children join at V = 0 and are
+  // each served once, which leaves them idle with one last finish ahead of V
+  // (two finishes one record apart when split). A driver then moves V up to
+  // that finish while they wait. With a blocker, a child whose start is four
+  // records above theirs and whose finish is the smallest holds the waiting
+  // bound. Light children of one start are then chosen without a transfer,
+  // and light children of two starts all move to the eligible heap before
+  // the choice.
+  task automatic run_mass(bit worst, bit split);
     int unsigned light;
     int unsigned blocker;
     light = subs_used - 2;
@@ -975,7 +998,7 @@ module tb_heap;
     delete_percent = 0;
     serves_wanted = 100000;
     for (int sub = 1; sub <= light; sub++) begin
-      sub_recip[sub] = 4 * 76800;
+      sub_recip[sub] = (split && (sub % 2 == 0)) ? 4 * 76800 - 1 : 4 * 76800;
       push_activate(sub);
       sub_backlog[sub] = 1;
     end
@@ -1108,6 +1131,7 @@ module tb_heap;
     port_locked             = 1'b0;
     serves_done             = 0;
     transfer_records        = 0;
+    engine_transfers        = 0;
     rekeys_sent             = 0;
     rekeys_moved            = 0;
     rekeys_applied          = 0;
@@ -1190,7 +1214,7 @@ module tb_heap;
         activate_percent = 90;
         serves_wanted    = 2500;
       end
-      "mass_one", "mass_worst": begin
+      "mass_one", "mass_blocked", "mass_worst": begin
         subs_used = (NUM_SUBS < 300) ? NUM_SUBS : 300;
       end
       "errors": begin
@@ -1217,8 +1241,9 @@ module tb_heap;
     wait (!heap_reconf_clearing);
     @(posedge clk);
 
-    if ((test_name == "mass_one") || (test_name == "mass_worst")) begin
-      run_mass(test_name == "mass_worst");
+    if ((test_name == "mass_one") || (test_name == "mass_blocked") ||
+        (test_name == "mass_worst")) begin
+      run_mass(test_name != "mass_one", test_name == "mass_worst");
     end else begin
       run_traffic();
     end
@@ -1298,6 +1323,16 @@ module tb_heap;
       if ((shaped_out == 0) || (returns_sent == 0) || (rekeys_moved == 0) ||
           (rekeys_moved == rekeys_sent)) begin
         $display("TEST FAILED: shaping cases not all reached");
+        errors++;
+      end
+    end
+    // Children of one start are chosen with the bound's owner short of V,
+    // and no transfer is started.
+    if (test_name == "mass_blocked") begin
+      $display("MEASURE heap_mass_blocked engine_transfers=%0d longest_record=%0d cycles",
+               engine_transfers, latency_max);
+      if (engine_transfers != 0) begin
+        $display("TEST FAILED: the engine waited for %0d transfers", engine_transfers);
         errors++;
       end
     end

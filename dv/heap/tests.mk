@@ -42,6 +42,12 @@ heap_mass_one_TOP   := $(HEAP_TOP)
 heap_mass_one_SEEDS := 1
 heap_mass_one_ARGS  := +test=mass_one
 
+TESTS += heap_mass_blocked
+heap_mass_blocked_F     := $(HEAP_F)
+heap_mass_blocked_TOP   := $(HEAP_TOP)
+heap_mass_blocked_SEEDS := 1
+heap_mass_blocked_ARGS  := +test=mass_blocked
+
 TESTS += heap_mass_worst
 heap_mass_worst_F     := $(HEAP_F)
 heap_mass_worst_TOP   := $(HEAP_TOP)

@@ -89,7 +89,9 @@ module vhq_heap_tree_formal
   // ---------------------------------------------------------------------------
   // The rows are read from the level RAMs. A node's minima must never order
   // after a child's, and an eligible or waiting entry must be covered by its
-  // own minima.
+  // own minima. The first waiting minimum covers every side whose waiting key
+  // ties the node's, and the later key covers the waiting key of every other
+  // side and the later key of every side.
 
   heap_entry_t [ENTRIES-1:0] tree;
 
@@ -116,6 +118,20 @@ module vhq_heap_tree_formal
     return tree[heap_entries(32'(pos.level))+32'(pos.index)];
   endfunction
 
+  function automatic logic keys_level(input heap_key_t a, input heap_key_t b);
+    return !order_less(key_order(a), key_order(b)) && !order_less(key_order(b), key_order(a));
+  endfunction
+
+  function automatic logic side_covered(input heap_keys_t above, input heap_keys_t side);
+    if (order_less(key_order(side.waiting_later), key_order(above.waiting_later))) begin
+      return 1'b0;
+    end
+    if (keys_level(min_key(side.waiting), min_key(above.waiting))) begin
+      return !order_less(min_order(side.first), min_order(above.first));
+    end
+    return !order_less(key_order(min_key(side.waiting)), key_order(above.waiting_later));
+  endfunction
+
   logic order_ok;
   logic roots_ok;
 
@@ -124,6 +140,9 @@ module vhq_heap_tree_formal
     for (int entry = 0; entry < ENTRIES; entry++) begin
       heap_keys_t own;
       own = entry_keys(tree[entry].state, heap_code_t'(1), tree[entry].node);
+      if (!side_covered(tree[entry].mins, own)) begin
+        order_ok = 1'b0;
+      end
       if (order_less(
               min_order(own.eligible), min_order(tree[entry].mins.eligible)
           ) || order_less(
@@ -140,6 +159,9 @@ module vhq_heap_tree_formal
         heap_keys_t below;
         above = tree[parent].mins;
         below = tree[4*parent+1+lane].mins;
+        if (!side_covered(above, below)) begin
+          order_ok = 1'b0;
+        end
         if (order_less(
                 min_order(below.eligible), min_order(above.eligible)
             ) || order_less(
@@ -161,9 +183,9 @@ module vhq_heap_tree_formal
         ).node != root_mins.eligible.node)) begin
       roots_ok = 1'b0;
     end
-    if (root_mins.waiting.valid && (entry_at(
-            tree[0].mins.waiting.code
-        ).node != root_mins.waiting.node)) begin
+    if (root_mins.first.valid && (entry_at(
+            tree[0].mins.first.code
+        ).node != root_mins.first.node)) begin
       roots_ok = 1'b0;
     end
     if (root_mins.bound.valid && (entry_at(

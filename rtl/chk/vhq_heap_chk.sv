@@ -110,16 +110,18 @@ module vhq_heap_chk
   typedef struct packed {
     heap_order_t eligible;
     heap_order_t waiting;
-    heap_key_t   waiting_next;
+    heap_key_t   waiting_later;
+    heap_order_t first;
     heap_order_t bound;
   } mins_key_t;
 
   function automatic mins_key_t mins_key(input heap_keys_t mins);
     mins_key_t result;
-    result.eligible     = min_order(mins.eligible);
-    result.waiting      = min_order(mins.waiting);
-    result.waiting_next = mins.waiting_next;
-    result.bound        = min_order(mins.bound);
+    result.eligible      = min_order(mins.eligible);
+    result.waiting       = min_order(mins.waiting);
+    result.waiting_later = mins.waiting_later;
+    result.first         = min_order(mins.first);
+    result.bound         = min_order(mins.bound);
     return result;
   endfunction
 
@@ -203,6 +205,17 @@ module vhq_heap_chk
                   entry_at(
                       mins.waiting.code
                   ).node).waiting
+          ))) || ((mins.first.code != '0) && (min_order(
+              mins.first
+          ) != min_order(
+              entry_keys(
+                  entry_at(
+                      mins.first.code
+                  ).state,
+                  mins.first.code,
+                  entry_at(
+                      mins.first.code
+                  ).node).first
           ))) || ((mins.bound.code != '0) && (min_order(
               mins.bound
           ) != min_order(
@@ -228,9 +241,9 @@ module vhq_heap_chk
         ).node != root_mins.eligible.node)) begin
       return 1'b0;
     end
-    if (root_mins.waiting.valid && (entry_at(
-            root_q.mins.waiting.code
-        ).node != root_mins.waiting.node)) begin
+    if (root_mins.first.valid && (entry_at(
+            root_q.mins.first.code
+        ).node != root_mins.first.node)) begin
       return 1'b0;
     end
     if (root_mins.bound.valid && (entry_at(
