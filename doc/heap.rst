@@ -30,8 +30,15 @@ child and the row of its four children whenever that path is written:
 
 * the eligible heap, the smallest (tier, finish) among eligible entries;
 * the waiting heap, the smallest (tier, start) among waiting entries, and the
-  (tier, start) of the next waiting entry after it;
+  later key, the smallest (tier, start) above it;
+* the first waiting minimum, the smallest (tier, finish) among the waiting
+  entries whose (tier, start) equals the waiting heap's;
 * the waiting bound, the smallest (tier, finish) among waiting entries.
+
+A merge that meets equal waiting keys takes the smaller first minimum of
+the two sides and the smaller of their later keys. Otherwise it keeps the
+first minimum of the smaller key, and the larger key competes for the
+later key.
 
 Both heaps are therefore 4-ary trees ordered by their own keys at every
 level, interleaved in the same rows. A stored minimum holds only its key
@@ -42,11 +49,13 @@ first (committed before excess) and then the 32-bit stamp by the sign of the
 difference, and ties keep the left operand, so every minimum is
 deterministic.
 
-The root register holds the eligible root, the waiting root and the exact
-waiting bound in the same form. The node behind each of them is read from
-its own entry while a pass climbs to the root and is kept in flops beside
-the root until a pass writes a node at that position, so a choice issues
-no read of its own and takes no RAM output.
+The root register holds the eligible root, the waiting root and its later
+key, the first waiting minimum and the exact waiting bound in the same form.
+The node behind the eligible root, the first waiting minimum and the bound
+is read from its own entry while a pass climbs to the root and is kept in
+flops beside the root until a pass writes a node at that position, so a
+choice issues no read of its own and takes no RAM output. The waiting root
+needs no node, because its key holds its start.
 
 The group's committed head is an entry in the HEAD state, which belongs to
 neither heap. V, the head's position and its node are kept in flops beside
@@ -181,21 +190,24 @@ candidates are then:
 * the served child's next head, when its start has reached V';
 * the owner of the waiting bound, when its start has reached V', since it is
   the smallest (tier, finish) of every waiting child;
-* otherwise the waiting root, when its start has reached V' and it is
-  either the only waiting child that has (the next waiting key has not) or
-  its finish equals the waiting bound.
+* otherwise the first waiting minimum, when the waiting root has reached V'
+  and either the later key has not (so every waiting child that has reached
+  V' shares the root's start) or its finish equals the waiting bound.
 
-The candidate with the smallest (tier, finish) is the head. A waiting root
-whose finish equals the bound holds a smallest finish of every waiting
-child, although the bound, whose ties keep the left operand, may name a
-child of a later start. When several waiting children have reached V', the
-bound's owner has not, the root does not tie the bound, and the bound is
-smaller than the best candidate, a waiting child might beat it. Every
-waiting child that has reached V' then moves to the eligible heap, V' is
-kept, and the choice is made again once the roots have settled (section
-1.6). No choice is made on a partial transfer, which is the mass-eligibility
-rule of finding R2-5. Many children that reach V' with one start cost no
-transfer, because the smallest finish among them is the bound's owner.
+The candidate with the smallest (tier, finish) is the head. The first
+waiting minimum is then the smallest finish among the waiting children
+that have reached V', or a smallest finish of every waiting child, so it
+is exact without a transfer however many children reach V' with one start,
+also while a child of a later start holds the bound. A waiting child is
+made the head from its own entry, which leaves the eligible heap as it is.
+
+When the waiting children that have reached V' hold two or more starts,
+the bound's owner has not reached V', the first minimum does not tie the
+bound, and the bound is smaller than the best candidate, a waiting child
+might beat it. Every waiting child that has reached V' then moves to the
+eligible heap, V' is kept, and the choice is made again once the roots
+have settled (section 1.6). No choice is made on a partial transfer, which
+is the mass-eligibility rule of finding R2-5.
 
 The served child goes back into its own entry as eligible or waiting (or
 as the head), the chosen entry becomes the head, and V becomes V'.
@@ -225,8 +237,8 @@ of at most four stamps with two carry-save levels ahead of one adder. The
 next cycle selects the head, loads the group record and queues the tree
 passes. The nodes behind the roots are registered in the order stage from
 the tree's flops, or from a node read that returns in that cycle, and the
-two compares that need a stamp no key holds (the waiting root's finish and
-the bound owner's start) are made from them in the choice cycle. The record
+compares that need the bound owner's start, which no key holds, are made
+from them in the choice cycle. The record
 is therefore valid two cycles after its input was taken, as the head-choice
 loop of the microarchitecture document (section 3.5) asks. An activation or
 a deletion first reads its map row, one every two cycles, and commits two
@@ -299,13 +311,14 @@ At the top, every served record that needs no transfer follows this table:
 the engine takes it 7 cycles after the port stage's decision, its group
 record is taken by the port stage 2 cycles later, and the port stage
 decides again 2 cycles after that, so the loop closes in 11 cycles. A record
-that needs a transfer took 19 to 30 cycles instead of 2 in
-``top_heap_back_to_back`` on the build with five transfer lanes, where most of the 16 subscribers reach V with
-one start while a heavier subscriber that has not reached it holds the
-waiting bound. ``make run-top_heap_back_to_back.1`` measures 11.50 cycles
-per decision against 11.42 and is a known failure. These cycle counts were
-read from the handshakes with a monitor bound in a local copy of the
-testbench, which is not part of the repository.
+that needs a transfer takes longer by the transfers and a second settling
+of the roots. Children that reach V with one start while a heavier child
+holds the waiting bound need none (section 1.4), and ``make
+run-top_heap_back_to_back.1`` measures 11.13 cycles per decision against
+11.42. In ``make run-top_loop_heap_96.1`` many of the 96 children reach V
+together, and the gaps between decisions are 10, 12 or 14 cycles, paced by
+the wire. It measures 11.4255 cycles per decision against 11.424, which the
+testbench passes within its allowance of 0.1% for the pacer's rounding.
 
 Each level RAM is read at most once and written at most once per cycle, by
 passes and node reads. Like the DWRR banks, the heap RAMs are private to the
@@ -338,46 +351,59 @@ is made again on the settled roots with V' kept. A waiting child of the
 other tier moves too when it has reached V', which is correct at any later
 choice since V never goes back.
 
+Children that reach V' with one start need no transfer, whatever holds the
+bound (section 1.4). The worst case is therefore a mass of two or more
+starts behind an unreached owner of the bound. ``heap_mass_worst`` builds
+it with 298 children of two starts one record apart and a child four
+records later that holds the bound. All of them move before one choice.
+
 The table below gives the figures measured by ``make test ONLY=heap`` at
 full size. The transfers counted are those that the testbench's model
-predicts.
+predicts, and ``heap_mass_blocked`` also counts the transfers that the
+engine starts.
 
 =====================================================  ==========================================
 Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 32 and 107 of
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 28 and 95 of
 after each group record                                3,001 records needed transfers
                                                        (``heap_loop.1``, ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
                                                        next record taken 7 cycles later)
-Mass eligibility, 298 children reach V with one start  no transfer, longest record 13 cycles
+Mass eligibility, 298 children reach V with one start  no transfer, longest record 12 cycles
                                                        (``heap_mass_one``)
-Worst case, the bound's owner one start later          297 transfers before one choice, 349
-                                                       cycles, 1.18 cycles per transferred child
+As above, the bound's owner one start later            no transfer started by the engine, longest
+                                                       record 14 cycles (``heap_mass_blocked``,
+                                                       which fails on any transfer)
+Worst case, 298 children of two starts, the bound's    298 transfers before one choice, 376
+owner four records later                               cycles, 1.26 cycles per transferred child
                                                        (``heap_mass_worst``, which fails above 2)
 =====================================================  ==========================================
 
 1.7 Entries and RAMs
 ====================
 
-An entry is a ``heap_entry_t`` of 255 bits: state (2), node (93), the
-eligible, waiting and bound minima (42 each: position code, tier and stamp)
-and the next waiting key (34). A row holds four entries, 1,020 bits, stored
-with its check bits as 1,148. The RAMs of one engine are listed below, each
+An entry is a ``heap_entry_t`` of 297 bits: state (2), node (93), the
+eligible, waiting, first waiting and bound minima (42 each: position code,
+tier and stamp) and the later waiting key (34). A row holds four entries,
+1,188 bits, stored with its check bits as 1,339 in 19 SECDED segments. This
+is above the 1,024 bits that the architecture allows a level row before its
+check bits (design review finding DR-21), because the first waiting minimum
+added 168 bits (section 1.10). The RAMs of one engine are listed below, each
 behind ``vhq_ram_1r1w`` with SECDED, with the storage that the wrapper
-chooses at full size.
+chooses at full size for these widths.
 
 ========  ======================  ==========  ==============================  =====
 RAM       Rows                    Data bits   Full-size storage               ``ram``
 ========  ======================  ==========  ==============================  =====
 map       ``NUM_SUBS``            53          16 register files of 128 x 64   0
 free      341 (21 tiny)           11          3 register files of 128 x 64    1
-level 1   1                       1,020       flops                           2
-level 2   4                       1,020       25 register files of 32 x 46    3
-level 3   16                      1,020       25 register files of 32 x 46    4
-level 4   64                      1,020       50 register files of 32 x 46    5
+level 1   1                       1,188       flops                           2
+level 2   4                       1,188       30 register files of 32 x 46    3
+level 3   16                      1,188       30 register files of 32 x 46    4
+level 4   64                      1,188       60 register files of 32 x 46    5
 ========  ======================  ==========  ==============================  =====
 
 The root register keeps an entry in the same form. Beside it, each of the
@@ -389,11 +415,13 @@ the row written one cycle after its step, and every step holds three sets
 of minima from below.
 
 The table below sets one engine beside the first build, whose minima each
-carried a whole node, and beside the first build of the compact rows. The
+carried a whole node, and beside the first build of the compact rows. None
+of its columns has the first waiting minimum, which has not been
+synthesized, so the last column is of the 1,020-bit row. The
 cells, registers and register files come from ``make synth-unit
 UNIT=vhq_heap FLIST=rtl/vhq_heap.f``, with ``PARAMS="NUM_SUBS=128"`` for the
 reduced build, at a period of 2,353 ps (``SYN_THREADS=2``). The last column
-is the engine as it stands at full size. Its reduced build was synthesized
+is the engine at full size before that change. Its reduced build was synthesized
 before the three-way merge and the transfer unit were added, so those
 figures are of that earlier netlist, and the reduced build of the final
 engine was not run.
@@ -415,7 +443,8 @@ Worst slack, full size, estimate       not run      -349 ps       1 ps
 Worst slack, full size, netlist        not run      -391 ps       -262 ps
 =====================================  ===========  ============  ============
 
-The 119 register files at full size are 19 of 128 x 64 and 100 of 32 x 46.
+The 119 register files at full size in that column are 19 of 128 x 64 and
+100 of 32 x 46. With the wider rows the storage choice above gives 139.
 
 A map row holds ``present``, the position (level and index), ``known`` and
 the last stamp with its epoch. The free positions are handed out in order
@@ -465,9 +494,12 @@ heap_wrap                      reciprocal weights near 2^24, stamps wrap past 2^
 heap_full                      every one of the 341 entries used, one activation beyond refused
                                with ``ERR_GROUP_EVENT``
 heap_mass_one                  298 children reach V with one start
-heap_mass_worst                as above, with the bound's owner one start later; fails when the
-                               record with the most transfers takes more than two cycles per
-                               transferred child
+heap_mass_blocked              as above, with the bound's owner four records later; fails when
+                               the engine starts any transfer
+heap_mass_worst                as above, with the 298 children split over two starts one record
+                               apart; fails when no record needs a transfer or the record with
+                               the most transfers takes more than two cycles per transferred
+                               child
 heap_errors                    one flipped bit in the level 1 row reported as corrected, two as
                                uncorrectable with quarantine
 heap_rebind                    the group drains, the engine is unbound and bound to another group,
@@ -512,7 +544,8 @@ any is free, and that all of them can be handed out at the end.
 The checker ``vhq_heap_chk`` asserts the output handshake, that no input is
 taken while the engine clears, heap order at every level of every heap
 (each entry's minima are exactly those of its own child and its children's
-row, and each names an entry whose own key it is, checked whenever the tree
+row, the first waiting minimum and the later key included, and each
+minimum names an entry whose own key it is, checked whenever the tree
 has settled after a change), that every node the root gives is the node of
 the entry its minimum names (from the cycle after the roots settle), that a
 pass
@@ -536,16 +569,20 @@ Proof             Depth  Property and result
 ================  =====  ======================================================
 ``heap_order``    11     heap order at every level after arbitrary passes,
                          one a cycle when the tree takes them, with stamps of
-                         eight values, and from the cycle after the tree
-                         settles, the node of each root minimum equal to its
-                         entry's; passes in 163 s (depth 13 was run again and
-                         had not finished frame 12 after an hour, so it is
-                         not claimed)
+                         eight values, the first waiting minimum of each
+                         entry no larger than that of any side (its own
+                         entry or a child) level with its waiting key and the
+                         later key no larger than the waiting key of any other
+                         side or the later key of any side, and from the
+                         cycle after the tree settles, the node of each root
+                         minimum equal to its entry's; passes in 50 s (depth
+                         13 was run on an earlier engine and had not finished
+                         frame 12 after an hour, so it is not claimed)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
                          binding sweep (eight cycles after reset); passes in
-                         204 s
+                         64 s
 ================  =====  ======================================================
 
 1.10 Limits
@@ -566,15 +603,20 @@ Proof             Depth  Property and result
   architecture, which these figures do not include.
 * A transfer keeps its lane busy for about 5 cycles, so children that all
   lie in one level-2 subtree cost about 5 cycles each, and children of one
-  level-1 subtree share five lanes. No test builds either case. The figure of
-  section 1.6 holds while they are spread over the 16 level-2 subtrees, as
-  the positions handed out in order spread a full group.
+  level-1 subtree share five lanes. This matters only for a mass of two or
+  more starts (section 1.6), and no test builds one in a single subtree. The
+  figure of section 1.6 holds while they are spread over the 16 level-2
+  subtrees, as the positions handed out in order spread a full group.
+* A level row holds 1,188 bits before its check bits, against the 1,024
+  that the architecture allows (DR-21). Holding each level as twice the rows
+  of half the width, or dropping the position code of the waiting minimum,
+  whose entry the first minimum also names, is not built.
 * The mode router counts a group record owed only for a served record, a
   reselect or an activation into an empty group, so its checks fire on a
   re-head, which no record asked for (``top_uc4_peak_competing``).
 * The re-head and its replaced-head registers, the tie compare of the
-  choice and the 21 transfer lanes were added after the synthesis runs of
-  section 1.7 and have not been synthesized.
+  choice, the 21 transfer lanes and the first waiting minimum were added
+  after the synthesis runs of section 1.7 and have not been synthesized.
 * Levels 2 and 3 use 4 and 16 of the 32 rows of their register files. Holding
   a level as twice the rows of half the width, read over a two-cycle step,
   is not built.
