@@ -68,7 +68,7 @@ module vhq_heap_choose
   heap_sum_t                choice_eligible_q;
   heap_sum_t                choice_first_q;
   heap_sum_t                choice_bound_q;
-  heap_key_t                choice_waiting_q;
+  logic       [STAMP_W-1:0] choice_waiting_start_q;
   heap_sum_t                top_eligible;
   heap_key_t                top_waiting;
   heap_key_t                top_later;
@@ -159,7 +159,7 @@ module vhq_heap_choose
       first_ties_bound_q <= top_first.node.finish == top_bound.node.finish;
 
       choice_eligible_q <= top_eligible;
-      choice_waiting_q <= top_waiting;
+      choice_waiting_start_q <= top_waiting.start;
       choice_first_q <= top_first;
       choice_bound_q <= top_bound;
     end
@@ -178,7 +178,7 @@ module vhq_heap_choose
   assign choice_bound = choice_bound_q;
 
   assign base_before_bound = stamp_before(base_q.value, choice_bound.node.start);
-  assign waiting_before_bound = stamp_before(choice_waiting_q.start, choice_bound.node.start);
+  assign waiting_before_bound = stamp_before(choice_waiting_start_q, choice_bound.node.start);
   assign child_before_bound = stamp_before(child_node.start, choice_bound.node.start);
 
   // Only the lowest backlogged tier takes part. When none of its children has
@@ -208,7 +208,7 @@ module vhq_heap_choose
   always_comb begin
     vtime_next = base_q;
     if (jump) begin
-      vtime_next = ext_ahead_of(base_q, jump_to_child ? child_node.start : choice_waiting_q.start);
+      vtime_next = ext_ahead_of(base_q, jump_to_child ? child_node.start : choice_waiting_start_q);
     end
   end
 
