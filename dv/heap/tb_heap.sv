@@ -698,10 +698,13 @@ module tb_heap;
         errors++;
       end
       // A choice is pending in the model until its record arrives. A choice
-      // that a re-head replaced names the head the re-head put back.
+      // that a re-head replaced names the head the re-head put back. The
+      // re-head of a re-keyed head leaves the model's head as it was, so a
+      // choice pending when it arrives belongs to a later record.
       if (item.superseded) begin
         model_prev = sub;
-      end else if ((item.kind != GROUP_EV_ACTIVATE) && (model_head == -2)) begin
+      end else if ((item.kind != GROUP_EV_ACTIVATE) && !item.fields_fixed &&
+                   (model_head == -2)) begin
         model_state[sub] = CHILD_HEAD;
         model_head = sub;
       end
