@@ -367,7 +367,7 @@ Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 28 and 95 of
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 26 and 76 of
 after each group record                                3,001 records needed transfers
                                                        (``heap_loop.1``, ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
@@ -575,15 +575,20 @@ Proof             Depth  Property and result
                          later key no larger than the waiting key of any other
                          side or the later key of any side, and from the
                          cycle after the tree settles, the node of each root
-                         minimum equal to its entry's; passes in 50 s (depth
+                         minimum equal to its entry's; passes in 58 s (depth
                          13 was run on an earlier engine and had not finished
                          frame 12 after an hour, so it is not claimed)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
                          binding sweep (eight cycles after reset); passes in
-                         64 s
+                         58 s
 ================  =====  ======================================================
+
+A three-way merge that ignores a tie of its middle side with the winner,
+which gives a wrong first waiting minimum, passes ``heap_order`` at depth
+11, and why the proof misses it has not been traced. The checker finds it
+in ``heap_mass_one``.
 
 1.10 Limits
 ===========
