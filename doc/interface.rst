@@ -377,6 +377,17 @@ when it has none, deferred, and the group takes its next subscriber. A
 deferred subscriber is restored when its port's allowed classes grow. A node
 that returns from a deferral or a block starts at ``max(start, V)``.
 
+A class stays backlogged through the decision of its queue's last frame
+when the queue table reads the next frame's enqueue before it reads that
+decision, and the next frame is then stamped from the class's last finish.
+An enqueue read after the decision starts a new backlog at
+``max(last finish, V)``. The queue table reads a decision in the cycle in
+which it writes the command into its dequeue FIFO, one cycle before
+``deq_valid`` when that FIFO is empty, and an enqueue of the same queue
+that is transferred while the decision waits for that read is read after
+it. An enqueue transferred in or after the second cycle before the command
+first shows on ``deq_valid`` therefore always starts a new backlog.
+
 4.6 Subscribers
 ---------------
 
