@@ -209,17 +209,30 @@ announcement older than a view of its subscriber.
 
 A loop record also proceeds when the same checks pass except that
 ``ahead[0]`` is invalid and ``lone`` is set, which the queue table sets in a
-view for a head with no frame behind it. The record is then applied with its
-class emptied, as the normal end of a backlog. It holds one of four emptied
-slots until its own view, which is the next view of its group, and that view
-enters the pipeline as an activation of the class when it shows a valid head
-there (a frame enqueued after the view that set ``lone``), so the frame joins
-as a new backlog. When every emptied slot is held, or an announcement of the
-same class is pending or was written after the row was read, the record
-parks instead. A view taken while an announcement of its subscriber is
-pending is written with ``lone`` cleared for that class, an announcement
-write waits for a cycle without a view write, and a pending announcement
-takes the read port in the next event-lane cycle.
+view for a head with no frame behind it when the view is taken in its first
+cycle out of the queue table's FIFO. The record is then applied with its
+class emptied, as the normal end of a backlog. The queue table reads no
+enqueue of the queue between the decision's arrival there and its read
+(queue table datasheet, Section 1.2), and it sends a notice
+(``qtab_csel_look`` with ``notice`` set) for every enqueue in the cycle
+after its read, three cycles ahead of any announcement. The record
+therefore parks instead when any of the following holds, because an
+enqueue read before the decision may still add a frame:
+
+* a notice of the class arrived in the last three cycles or in this one;
+* an announcement of the class is pending, being merged or was written after
+  the row was read;
+* an announcement of the subscriber was dropped since its last view;
+* all four emptied slots are held.
+
+An emptied record holds one of four emptied slots until its own view, which
+is the next view of its group. That view never shows a head in the class
+(``vhq_csel_chk`` asserts it), and a frame enqueued later comes in as an
+activation. A view taken while an announcement of its subscriber is
+pending is written with ``lone`` cleared for that class, and an
+announcement write waits for a cycle without a view write. A pending
+announcement is read once the merge and write of the one before it are done,
+and loop records leave it the read port in event-lane cycles.
 
 A record that proceeds with a frame is applied as a served record whose view
 holds that frame for its class, and its view later only refreshes the

@@ -527,6 +527,21 @@ module vhq_csel_defer
   logic         [CLASSES-1:0] view_unsure;
   queue_ahead_t [CLASSES-1:0] view_wr_data;
   logic                       fill_near_s1;
+  logic                       notice_load;
+  logic                       fill_replaced;
+  logic                       merge_lost;
+  logic        [NUM_SUBS-1:0] doubt_q;
+
+  // An announcement follows its notice by three cycles.
+  localparam int unsigned NOTICE_STAGES = 3;
+
+  typedef struct packed {
+    logic [SUB_W-1:0]   sub;
+    logic [CLASS_W-1:0] cls;
+  } notice_t;
+
+  logic    [NOTICE_STAGES-1:0] notice_valid_q;
+  notice_t [NOTICE_STAGES-1:0] notice_q;
   logic                       lone_usable_s1;
 
   vhq_ram_1r1w #(
@@ -590,10 +605,29 @@ module vhq_csel_defer
   // read in a cycle without a loop record and a write in a cycle without a
   // view. It is dropped when a view of its subscriber is taken meanwhile or
   // takes the write port, because the read row would then be older than the
-  // view. A newer announcement replaces one still waiting for its read.
-  assign fill_read = fill_pending_q && !fill_stale_q && !look_read && !fill_wr_q &&
+  // view. A newer announcement replaces one still waiting for its read. The
+  // read waits until the merge ahead of it is written, so that it never
+  // returns a row without that merge.
+  assign fill_read = fill_pending_q && !fill_stale_q && !look_read && !merge_valid_q && !fill_wr_q &&
       !(look_wr_q && (look_wr_sub_q == fill_q.sub));
-  assign fill_load = look_fill_valid && look_init_done;
+  assign fill_load = look_fill_valid && !look_fill.notice && look_init_done;
+  assign notice_load = look_fill_valid && look_fill.notice;
+
+  // Enqueue notices, held until the announcement they may precede is loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_valid_q <= '0;
+    end else begin
+      notice_valid_q <= {notice_valid_q[NOTICE_STAGES-2:0], notice_load};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    notice_q[0] <= '{sub: look_fill.sub, cls: look_fill.cls};
+    for (int stage = 1; stage < NOTICE_STAGES; stage++) begin
+      notice_q[stage] <= notice_q[stage-1];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,6 +688,28 @@ module vhq_csel_defer
   // so the one behind it never replaces it.
   assign look_fill_waiting = fill_pending_q && !fill_stale_q;
 
+  // A dropped announcement leaves a row that may still mark its head lone,
+  // so the subscriber's lone marks are doubted until its next view, which is
+  // newer than any announcement already out.
+  assign fill_replaced = fill_load && fill_pending_q && !fill_read && !fill_stale_q;
+  assign merge_lost = merge_valid_q && !merge_stale_q && (look_rd_corrected || look_rd_uncorrectable);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doubt_q <= '0;
+    end else begin
+      if (fill_replaced) begin
+        doubt_q[fill_q.sub] <= 1'b1;
+      end
+      if (merge_lost) begin
+        doubt_q[merge_q.sub] <= 1'b1;
+      end
+      if (view_take) begin
+        doubt_q[view_take_sub] <= 1'b0;
+      end
+    end
+  end
+
   // A loop record proceeds with the frame behind its served head when the
   // look-ahead holds the view of the subscriber's last decision, that frame
   // is known and the queue cannot be held. Otherwise it parks until its own
@@ -664,12 +720,23 @@ module vhq_csel_defer
       (look_s1.inflight <= INFLIGHT_W'(INFLIGHT_PER_QUEUE - 2));
 
   // A head that the view showed alone in its queue is the end of the
-  // backlog, and the record proceeds with its class emptied. A frame
-  // enqueued meanwhile shows in the record's own view, which then activates
-  // the class. An announcement of the class that is still on its way, or was
-  // written after the row was read, parks the record instead.
+  // backlog, and the record proceeds with its class emptied. The queue table
+  // reads no enqueue of the queue between the decision's arrival there and
+  // its read, so only an enqueue read before can still add a frame. An
+  // enqueue of the class that was noticed, or an announcement that is still
+  // on its way or was written after the row was read, parks the record.
   always_comb begin
     fill_near_s1 = 1'b0;
+    if (notice_load && (look_fill.sub == loop_decide_s1.sub) &&
+        (look_fill.cls == loop_decide_s1.cls)) begin
+      fill_near_s1 = 1'b1;
+    end
+    for (int stage = 0; stage < NOTICE_STAGES; stage++) begin
+      if (notice_valid_q[stage] && (notice_q[stage].sub == loop_decide_s1.sub) &&
+          (notice_q[stage].cls == loop_decide_s1.cls)) begin
+        fill_near_s1 = 1'b1;
+      end
+    end
     if (fill_load && (look_fill.sub == loop_decide_s1.sub) &&
         (look_fill.cls == loop_decide_s1.cls)) begin
       fill_near_s1 = 1'b1;
@@ -694,7 +761,7 @@ module vhq_csel_defer
 
   assign lone_usable_s1 = !loop_behind_s1 && !look_rd_uncorrectable &&
       (look_s1.head_seq == loop_head_seq_s1) && look_s1.lone && !look_s1.ahead[0].valid &&
-      !fill_near_s1 && !empty_full;
+      !fill_near_s1 && !doubt_q[loop_decide_s1.sub] && !empty_full;
   assign park_s1 = loop_s1 && !look_usable_s1 && !lone_usable_s1;
   assign lone_s1 = loop_s1 && !look_usable_s1 && lone_usable_s1;
   assign look_length_s1 = look_s1.ahead[0].length;

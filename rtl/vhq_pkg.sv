@@ -267,8 +267,10 @@ package vhq_pkg;
   } sub_look_t;
 
   // Queue table to class selector: the frame that an enqueue places behind a
-  // lone head, for the look-ahead of that class only
+  // lone head, for the look-ahead of that class only. A notice carries only
+  // the queue of an enqueue just read, ahead of its announcement.
   typedef struct packed {
+    logic               notice;
     logic [SUB_W-1:0]   sub;
     logic [CLASS_W-1:0] cls;
     queue_ahead_t       ahead;

@@ -47,6 +47,8 @@ module vhq_csel_chk
     input logic                                      grant_serve,
     input logic                                      grant_retry,
     input logic                                      park_s1,
+    input logic                                      view_converts,
+    input logic                                      event_view,
     input logic                                      view_taken,
     input logic                                      view_hold,
     input logic                                      valid_s1,
@@ -301,6 +303,11 @@ module vhq_csel_chk
   a_park_loop :
   assert property (park_s1 |-> valid_s1 && op_s1.loop)
   else $error("a record other than a loop record parked");
+
+  a_emptied_view :
+  assert property (!(init_done && qtab_csel_event_valid && event_view && view_owed &&
+                     view_converts))
+  else $error("the view of a record that emptied its class shows a head there");
 
   // ---------------------------------------------------------------------------
   // Deferral
