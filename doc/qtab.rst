@@ -110,6 +110,13 @@ An enqueue is taken into a one-entry register and uses the next event-lane
 cycle *r* that the scrubber does not own. Its counts are updated at *r* + 2 and
 written at *r* + 3. A fill, when the queue held fewer than four frames, is
 written at *r* + 4, together with ``SUB_EV_ACTIVATE`` when the queue was empty.
+An enqueue waits while a decision of its own queue is at the decision input
+or in an input register, so it is read after that decision. The class
+selector may already have applied the decision with the class emptied
+(class selector datasheet, Section 1.5), and this keeps the frame out of
+the decision's view. Such an enqueue can therefore wait as long as the
+decision waits for a tracker entry or dequeue FIFO space, and
+``enq_ready`` stays low meanwhile.
 ``enq_ready`` is low while the register is full and the event slot is not
 granted, before ``init_done``, and while no class selector place can be
 promised. The last place is kept for a waiting decision, because a decision
@@ -242,6 +249,16 @@ carries the subscriber, the class and one ``queue_ahead_t`` whose
 counted as for an enqueue activation, and whose ``ahead[0]`` is the enqueued
 frame with its length clamped. The class selector therefore knows the frame
 behind a new head before any view has shown it.
+
+Every enqueue also drives ``qtab_csel_look_valid`` at *r* + 1 with
+``notice`` set and only the subscriber and class filled in, so the class
+selector learns of it three cycles before its announcement. Notices fall in
+decision-lane cycles and announcements in event-lane cycles, so the two
+never meet. ``lone`` of a class in ``qtab_csel_ahead`` is set when the
+view's queue holds its head and no frame behind it, and only in the first
+cycle that the record is offered out of the FIFO. A view that waits longer
+could be taken after the announcement of a frame enqueued behind that head,
+and would then mark it lone wrongly.
 
 1.4 Outstanding-dequeue tracker
 ===============================

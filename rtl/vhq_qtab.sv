@@ -143,6 +143,11 @@ module vhq_qtab
   logic                                                   dec_lane_ok;
   logic           [        QUEUE_W-1:0]                   hold_queue;
   logic           [        QUEUE_W-1:0]                   input_queue;
+  logic           [        QUEUE_W-1:0]                   next_queue;
+  logic                                                   enq_behind_decision;
+  logic                                                   enq_notice;
+  logic                                                   event_look_valid;
+  look_fill_t                                             event_look;
   logic                                                   limit_ok_q;
   logic           [        QUEUE_W-1:0]                   query_queue;
   logic           [TRACKER_ENTRIES-1:0]                   query_match;
@@ -492,6 +497,14 @@ module vhq_qtab
   // armed decision after it needs.
   assign armed_waiting = (port_qtab_decide_valid && port_qtab_decide_armed) ||
       (dec_hold_valid_q && dec_hold_armed_q) || (dec_next_valid_q && dec_next_armed_q);
+  // An enqueue waits while a decision of its queue is at the input or held,
+  // so that it is read after that decision. The class selector may already
+  // have taken the decision as the end of the class's backlog.
+  assign next_queue = {dec_next_q.sub, dec_next_q.cls};
+  assign enq_behind_decision =
+      (port_qtab_decide_valid && (input_queue == enq_hold_q.queue_index)) ||
+      (dec_hold_valid_q && (hold_queue == enq_hold_q.queue_index)) ||
+      (dec_next_valid_q && (next_queue == enq_hold_q.queue_index));
   assign enq_ready = ready_all && (!enq_hold_valid_q || enq_grant || enq_drop);
   assign enq_accept = enq_valid && enq_ready;
 
@@ -568,7 +581,7 @@ module vhq_qtab
   assign ind_grant = lane_event_q && store_init_done && ind_pending && !dec_issue &&
       !(scrub_first && scrub_pending_q);
   assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending &&
-      !dec_issue && !(scrub_owed_q && scrub_pending_q) && !armed_waiting;
+      !dec_issue && !(scrub_owed_q && scrub_pending_q) && !armed_waiting && !enq_behind_decision;
   assign integ_qtab_scrub_ready = scrub_grant;
 
   // ---------------------------------------------------------------------------
@@ -832,9 +845,27 @@ module vhq_qtab
       .qtab_csel_event_ready(qtab_csel_event_ready),
       .qtab_csel_event      (qtab_csel_event),
       .qtab_csel_ahead      (qtab_csel_ahead),
-      .qtab_csel_look_valid (qtab_csel_look_valid),
-      .qtab_csel_look       (qtab_csel_look)
+      .qtab_csel_look_valid (event_look_valid),
+      .qtab_csel_look       (event_look)
   );
+
+  // Enqueue notices
+  // Every enqueue is noticed to the class selector in the cycle after its
+  // read, four cycles ahead of its announcement. Reads fall in event-lane
+  // cycles, so a notice never meets an announcement.
+  assign enq_notice = op_s1_valid_q && (op_s1_q.kind == OP_ENQUEUE);
+
+  always_comb begin
+    qtab_csel_look = event_look;
+    if (enq_notice) begin
+      qtab_csel_look        = '0;
+      qtab_csel_look.notice = 1'b1;
+      qtab_csel_look.sub    = SUB_W'(op_s1_q.row);
+      qtab_csel_look.cls    = op_s1_q.cls;
+    end
+  end
+
+  assign qtab_csel_look_valid = event_look_valid || enq_notice;
 
   // ---------------------------------------------------------------------------
   // Dequeue commands

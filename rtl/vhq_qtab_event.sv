@@ -98,6 +98,7 @@ module vhq_qtab_event
   logic                                         enq_fill_write;
   logic                                         enq_hold;
   logic                                         enq_announce;
+  logic                                         pop_fresh_q;
 
   // tracker fill, written one cycle after it is taken
   logic                                         fill_write_now;
@@ -443,8 +444,27 @@ module vhq_qtab_event
     look_push_data.base = event_push_data;
   end
 
+  // A lone mark holds only for a view taken in its first cycle out of the
+  // FIFO. An enqueue read after the view's decision is announced from its
+  // fourth cycle, which the class selector then still sees, and a view
+  // that waited longer could overwrite that announcement.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_fresh_q <= 1'b0;
+    end else begin
+      pop_fresh_q <= event_push &&
+          ((event_count == '0) || ((event_count == COUNT_W'(1)) && event_pop));
+    end
+  end
+
   assign qtab_csel_event = look_pop_data.base;
-  assign qtab_csel_ahead = look_pop_data.ahead;
+
+  always_comb begin
+    qtab_csel_ahead = look_pop_data.ahead;
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      qtab_csel_ahead[cls].lone = look_pop_data.ahead[cls].lone && pop_fresh_q;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Frame behind a lone head

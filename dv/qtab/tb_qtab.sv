@@ -1374,14 +1374,18 @@ module tb_qtab;
     end
     $display("case 4.3 done");
 
-    // 4.4 fill during a decision
+    // 4.4 fill during a decision. An enqueue due in the cycle the decision
+    // is offered waits until the decision is read.
     for (int shift = -2; shift <= 2; shift += 2) begin
       enqueue_frames(0, 1);
       wait_announced(0);
       collide(0, {-1 + shift}, {0});
       wait_idle(0);
-      if ((shift <= 0) && !(served_view[0][0].backlogged && served_view[0][0].head_valid)) begin
+      if ((shift < 0) && !(served_view[0][0].backlogged && served_view[0][0].head_valid)) begin
         fail("case 4.4: filled head not in the served view");
+      end
+      if ((shift >= 0) && served_view[0][0].backlogged) begin
+        fail("case 4.4: enqueue read ahead of the decision offered before it");
       end
       settle();
     end

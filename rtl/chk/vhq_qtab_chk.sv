@@ -15,6 +15,8 @@ module vhq_qtab_chk
     input logic                                             enq_valid,
     input logic                                             enq_ready,
     input enq_t                                             enq,
+    input logic                                             enq_notice,
+    input logic                                             event_look_valid,
     // dequeue commands
     input logic                                             deq_valid,
     input logic                                             deq_ready,
@@ -164,6 +166,10 @@ module vhq_qtab_chk
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
+
+  a_notice_alone :
+  assert property (!(enq_notice && event_look_valid))
+  else $error("an enqueue notice met an announcement");
 
   a_enq_hold :
   assert property (enq_valid && !enq_ready |=> enq_valid && $stable(enq))
