@@ -222,7 +222,8 @@ enqueue read before the decision may still add a frame:
 * a notice of the class arrived in the last three cycles or in this one;
 * an announcement of the class is pending, being merged or was written after
   the row was read;
-* an announcement of the subscriber was dropped since its last view;
+* an announcement of the subscriber was dropped since its last view, which
+  a doubt bit per subscriber (in flops) records;
 * all four emptied slots are held.
 
 An emptied record holds one of four emptied slots until its own view, which
@@ -231,8 +232,9 @@ is the next view of its group. That view never shows a head in the class
 activation. A view taken while an announcement of its subscriber is
 pending is written with ``lone`` cleared for that class, and an
 announcement write waits for a cycle without a view write. A pending
-announcement is read once the merge and write of the one before it are done,
-and loop records leave it the read port in event-lane cycles.
+announcement is read no earlier than the cycle in which the one before it is
+written, and its merge then takes the row from that write. Loop records
+leave it the read port in event-lane cycles.
 
 A record that proceeds with a frame is applied as a served record whose view
 holds that frame for its class, and its view later only refreshes the
@@ -546,6 +548,9 @@ With the shaping stage of section 1.7, the same target gives an estimate of
 endpoint of the shaping stage or of the return grant is among the 100 worst,
 which reach down to -56 ps. Before the return register of section 1.7 was
 added, the return's subscriber compares led the list at -150 ps.
+
+The enqueue notices and the per-subscriber doubt bits of section 1.5
+(``NUM_SUBS`` flops) came later, and the unit has not been synthesized since.
 
 1.9 Stamp pipeline
 ==================

@@ -605,11 +605,11 @@ module vhq_csel_defer
   // read in a cycle without a loop record and a write in a cycle without a
   // view. It is dropped when a view of its subscriber is taken meanwhile or
   // takes the write port, because the read row would then be older than the
-  // view. A newer announcement replaces one still waiting for its read. The
-  // read waits until the merge ahead of it is written, so that it never
-  // returns a row without that merge.
-  assign fill_read = fill_pending_q && !fill_stale_q && !look_read && !merge_valid_q && !fill_wr_q &&
-      !(look_wr_q && (look_wr_sub_q == fill_q.sub));
+  // view. A newer announcement replaces one still waiting for its read. A
+  // read may share the cycle of the write ahead of it, and its merge then
+  // takes that written row, which the RAM does not return yet.
+  assign fill_read = fill_pending_q && !fill_stale_q && !look_read && !merge_valid_q &&
+      (!fill_wr_q || fill_wr_go) && !(look_wr_q && (look_wr_sub_q == fill_q.sub));
   assign fill_load = look_fill_valid && !look_fill.notice && look_init_done;
   assign notice_load = look_fill_valid && look_fill.notice;
 
@@ -634,6 +634,7 @@ module vhq_csel_defer
       fill_pending_q <= 1'b0;
       merge_valid_q  <= 1'b0;
       fill_wr_q      <= 1'b0;
+      fill_done_q    <= 1'b0;
     end else begin
       fill_pending_q <= fill_load || (fill_pending_q && !fill_read && !fill_stale_q);
       merge_valid_q <= fill_read;
@@ -667,7 +668,10 @@ module vhq_csel_defer
   end
 
   always_comb begin
-    merge_row              = look_rd_data;
+    merge_row = look_rd_data;
+    if (fill_done_q && (fill_wr_sub_q == merge_q.sub)) begin
+      merge_row = fill_wr_data_q;
+    end
     merge_row[merge_q.cls] = merge_q.ahead;
   end
 
