@@ -813,4 +813,9 @@ module vhq_csel_defer
   assign defer_rd_sub = list_error_now ? load_sub_q :
       (look_hold_q ? look_hold_sub_q : merge_valid_q ? merge_q.sub : loop_decide_s1.sub);
 
+  // Only announcements are merged, so the notice bit of a merge is unread.
+  logic unused_merge_notice;
+
+  assign unused_merge_notice = merge_q.notice;
+
 endmodule
