@@ -492,45 +492,45 @@ module vhq_csel_defer
 
   // A loop record does not read a row in the cycle that row is written,
   // because the read would return the row before the view.
-  logic                       look_wr_q;
-  logic         [  SUB_W-1:0] look_wr_sub_q;
-  queue_ahead_t [CLASSES-1:0] look_wr_data_q;
-  queue_ahead_t [CLASSES-1:0] look_rd_data;
-  logic                       look_rd_corrected;
-  logic                       look_rd_uncorrectable;
-  queue_ahead_t               look_s1;
-  logic                       look_usable_s1;
-  logic                       look_rd_en;
-  logic         [  SUB_W-1:0] look_rd_sub;
-  logic                       look_wr_en;
-  logic         [  SUB_W-1:0] look_wr_sub;
-  queue_ahead_t [CLASSES-1:0] look_wr_data;
+  logic                        look_wr_q;
+  logic         [   SUB_W-1:0] look_wr_sub_q;
+  queue_ahead_t [ CLASSES-1:0] look_wr_data_q;
+  queue_ahead_t [ CLASSES-1:0] look_rd_data;
+  logic                        look_rd_corrected;
+  logic                        look_rd_uncorrectable;
+  queue_ahead_t                look_s1;
+  logic                        look_usable_s1;
+  logic                        look_rd_en;
+  logic         [   SUB_W-1:0] look_rd_sub;
+  logic                        look_wr_en;
+  logic         [   SUB_W-1:0] look_wr_sub;
+  queue_ahead_t [ CLASSES-1:0] look_wr_data;
 
   // frame behind a lone head, merged into its row
-  logic                       fill_pending_q;
-  look_fill_t                 fill_q;
-  logic                       fill_stale_q;
-  logic                       fill_read;
-  logic                       fill_load;
-  logic                       merge_valid_q;
-  look_fill_t                 merge_q;
-  logic                       merge_stale_q;
-  queue_ahead_t [CLASSES-1:0] merge_row;
-  logic                       fill_wr_q;
-  logic         [  SUB_W-1:0] fill_wr_sub_q;
-  queue_ahead_t [CLASSES-1:0] fill_wr_data_q;
-  logic                       fill_wr_go;
-  logic         [CLASS_W-1:0] fill_wr_cls_q;
-  logic                       fill_done_q;
-  logic         [  SUB_W-1:0] fill_done_sub_q;
-  logic         [CLASS_W-1:0] fill_done_cls_q;
-  logic         [CLASSES-1:0] view_unsure;
-  queue_ahead_t [CLASSES-1:0] view_wr_data;
-  logic                       fill_near_s1;
-  logic                       notice_load;
-  logic                       fill_replaced;
-  logic                       merge_lost;
-  logic        [NUM_SUBS-1:0] doubt_q;
+  logic                        fill_pending_q;
+  look_fill_t                  fill_q;
+  logic                        fill_stale_q;
+  logic                        fill_read;
+  logic                        fill_load;
+  logic                        merge_valid_q;
+  look_fill_t                  merge_q;
+  logic                        merge_stale_q;
+  queue_ahead_t [ CLASSES-1:0] merge_row;
+  logic                        fill_wr_q;
+  logic         [   SUB_W-1:0] fill_wr_sub_q;
+  queue_ahead_t [ CLASSES-1:0] fill_wr_data_q;
+  logic                        fill_wr_go;
+  logic         [ CLASS_W-1:0] fill_wr_cls_q;
+  logic                        fill_done_q;
+  logic         [   SUB_W-1:0] fill_done_sub_q;
+  logic         [ CLASS_W-1:0] fill_done_cls_q;
+  logic         [ CLASSES-1:0] view_unsure;
+  queue_ahead_t [ CLASSES-1:0] view_wr_data;
+  logic                        fill_near_s1;
+  logic                        notice_load;
+  logic                        fill_replaced;
+  logic                        merge_lost;
+  logic         [NUM_SUBS-1:0] doubt_q;
 
   // An announcement follows its notice by three cycles.
   localparam int unsigned NOTICE_STAGES = 3;
@@ -542,7 +542,7 @@ module vhq_csel_defer
 
   logic    [NOTICE_STAGES-1:0] notice_valid_q;
   notice_t [NOTICE_STAGES-1:0] notice_q;
-  logic                       lone_usable_s1;
+  logic                        lone_usable_s1;
 
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
