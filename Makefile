@@ -116,7 +116,7 @@ DUT_tb_regs           := vhq_csr vhq_errlog vhq_ind_route vhq_reconf
 $(addprefix run-,$(TEST_RUNS) $(LONG_RUNS)): run-%:
 	@t=$(basename $*); s=$(subst .,,$(suffix $*)); \
 	mkdir -p $(BUILD)/test; start=$$(date +%s); \
-	r=$$(SIM_DUT="$(DUT_$($(basename $*)_TOP))" $(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $($(basename $*)_ARGS)); \
+	r=$$(SIM_DUT="$(DUT_$($(basename $*)_TOP))" $(SIM_RUN) $(BUILD)/test/$*.log $($(basename $*)_F) $($(basename $*)_TOP) $$s $(patsubst +outdir=%,+outdir=%.$$s,$($(basename $*)_ARGS))); \
 	echo "$$r" > $(BUILD)/test/$*.result; printf '%-40s %-30s %6d s\n' "$*" "$$r" $$(( $$(date +%s) - start ))
 
 # Grades a list of runs against dv/known_failures.txt.

@@ -68,8 +68,9 @@ the cycle of each handshake.
 1.3 Output files
 ================
 
-Each test writes three files into its build folder (``build/top/NAME``). They
-are read by the analysis scripts.
+Each run writes three files into a build folder of its own (``build/top/NAME.SEED``),
+so that the seeds of one test can run side by side. They are read by the
+analysis scripts.
 
 ===================  ============================================================
 File                 Columns
