@@ -267,7 +267,7 @@ again 2 cycles after that. With other groups on its port it can be chosen at
 most 11 cycles after that, when its port is ready and it is eligible and
 first in the order of Section 4.2 (Group and port stage datasheet, Section
 1.6). A lone group measures 11.36 cycles from decision to decision in DWRR
-mode (``make run-top_line_rate_group.1``) and 11.41 in WF2Q+ mode
+mode (``make run-top_line_rate_group.1``) and 11.13 in WF2Q+ mode
 (``make run-top_heap_back_to_back.1``).
 
 A pass that meets no other traffic ends 9 cycles after its decision in a

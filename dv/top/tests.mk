@@ -325,6 +325,7 @@ CI_TOP      += top_integ_cfg_flip top_integ_reconcile
 CI_TOP      += top_uc5_weights_rates top_move_both_ways top_mode_auto top_dr23_move
 CI_TOP      += top_uc4_shaping top_r2_3_shaped_return top_shaper_state top_shaped_heap_audit
 CI_TOP      += top_stats_counters top_stats_model
+CI_TOP      += top_loop_heap_96 top_lone_backpressure top_lone_pause_mid top_lone_reset
 FIRST_TESTS += top_uc4_shaping top_gate_close_in_flight top_uc1_dwrr_rate_ci top_uc1_mixed_ci
 FIRST_TESTS += top_line_rate_group top_move_both_ways top_gate_swap_traffic
 FIRST_TESTS += top_integ_dr17_rebuild top_integ_uc2_heap_flip
