@@ -6,6 +6,15 @@
 TOP_TB_F   := dv/top/tb_top.f
 TOP_TB_TOP := tb_top
 
+# A top-level test of seeds 1 and 2 with its own cycle limit, top_NAME_CYCLES
+define TOP_CYCLES_TEST
+TESTS += top_$(1)
+top_$(1)_F     := $$(TOP_TB_F)
+top_$(1)_TOP   := $$(TOP_TB_TOP)
+top_$(1)_SEEDS := 1 2
+top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1) +max_cycles=$$(top_$(1)_CYCLES)
+endef
+
 TESTS += top_smoke
 top_smoke_F                         := $(TOP_TB_F)
 top_smoke_TOP                       := $(TOP_TB_TOP)

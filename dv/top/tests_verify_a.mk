@@ -16,14 +16,7 @@ top_commit_move_traffic_CYCLES       := 400000
 top_commit_move_arrivals_CYCLES      := 400000
 top_port_gps_lead_CYCLES             := 400000
 
-define VERIFY_A_TEST
-TESTS += top_$(1)
-top_$(1)_F     := $$(TOP_TB_F)
-top_$(1)_TOP   := $$(TOP_TB_TOP)
-top_$(1)_SEEDS := 1 2
-top_$(1)_ARGS  := +test=$(1) +outdir=$$(BUILD)/top/top_$(1) +max_cycles=$$(top_$(1)_CYCLES)
-endef
-$(foreach t,$(VERIFY_A_TESTS),$(eval $(call VERIFY_A_TEST,$(t))))
+$(foreach t,$(VERIFY_A_TESTS),$(eval $(call TOP_CYCLES_TEST,$(t))))
 
 # Each seed draws its own arrivals around the two commits. Seed 21 is the
 # one of seeds 1 to 24 whose draw stops group 0.
