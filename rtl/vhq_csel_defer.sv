@@ -543,6 +543,7 @@ module vhq_csel_defer
   logic    [NOTICE_STAGES-1:0] notice_valid_q;
   notice_t [NOTICE_STAGES-1:0] notice_q;
   logic                        lone_usable_s1;
+  logic    [SUB_W+CLASS_W-1:0] loop_class_s1;
 
   vhq_ram_1r1w #(
       .DEPTH (NUM_SUBS),
@@ -729,37 +730,23 @@ module vhq_csel_defer
   // its read, so only an enqueue read before can still add a frame. An
   // enqueue of the class that was noticed, or an announcement that is still
   // on its way or was written after the row was read, parks the record.
+  function automatic logic same_class(input logic valid, input logic [SUB_W-1:0] sub,
+                                      input logic [CLASS_W-1:0] cls,
+                                      input logic [SUB_W+CLASS_W-1:0] want);
+    return valid && ({sub, cls} == want);
+  endfunction
+
+  assign loop_class_s1 = {loop_decide_s1.sub, loop_decide_s1.cls};
+
   always_comb begin
-    fill_near_s1 = 1'b0;
-    if (notice_load && (look_fill.sub == loop_decide_s1.sub) &&
-        (look_fill.cls == loop_decide_s1.cls)) begin
-      fill_near_s1 = 1'b1;
-    end
+    fill_near_s1 = same_class(notice_load || fill_load, look_fill.sub, look_fill.cls, loop_class_s1)
+        || same_class(fill_pending_q, fill_q.sub, fill_q.cls, loop_class_s1) ||
+        same_class(merge_valid_q, merge_q.sub, merge_q.cls, loop_class_s1) ||
+        same_class(fill_wr_q, fill_wr_sub_q, fill_wr_cls_q, loop_class_s1) ||
+        same_class(fill_done_q, fill_done_sub_q, fill_done_cls_q, loop_class_s1);
     for (int stage = 0; stage < NOTICE_STAGES; stage++) begin
-      if (notice_valid_q[stage] && (notice_q[stage].sub == loop_decide_s1.sub) &&
-          (notice_q[stage].cls == loop_decide_s1.cls)) begin
-        fill_near_s1 = 1'b1;
-      end
-    end
-    if (fill_load && (look_fill.sub == loop_decide_s1.sub) &&
-        (look_fill.cls == loop_decide_s1.cls)) begin
-      fill_near_s1 = 1'b1;
-    end
-    if (fill_pending_q && (fill_q.sub == loop_decide_s1.sub) &&
-        (fill_q.cls == loop_decide_s1.cls)) begin
-      fill_near_s1 = 1'b1;
-    end
-    if (merge_valid_q && (merge_q.sub == loop_decide_s1.sub) &&
-        (merge_q.cls == loop_decide_s1.cls)) begin
-      fill_near_s1 = 1'b1;
-    end
-    if (fill_wr_q && (fill_wr_sub_q == loop_decide_s1.sub) &&
-        (fill_wr_cls_q == loop_decide_s1.cls)) begin
-      fill_near_s1 = 1'b1;
-    end
-    if (fill_done_q && (fill_done_sub_q == loop_decide_s1.sub) &&
-        (fill_done_cls_q == loop_decide_s1.cls)) begin
-      fill_near_s1 = 1'b1;
+      fill_near_s1 |= same_class(notice_valid_q[stage], notice_q[stage].sub, notice_q[stage].cls,
+                                 loop_class_s1);
     end
   end
 
