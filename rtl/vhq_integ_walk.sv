@@ -11,6 +11,8 @@ module vhq_integ_walk
     parameter  int unsigned NUM_GROUPS  = 256,
     // cycles between a walk that finds a fault and the walk that confirms it
     parameter  int unsigned CONFIRM_GAP = 256,
+    // walks of one group in a row that an operation may abandon
+    parameter  int unsigned RETRIES     = 8,
     localparam int unsigned BLOCKS      = NUM_SUBS + BLOCK_SPARE
 ) (
     input  logic                                              clk,
@@ -54,6 +56,7 @@ module vhq_integ_walk
   localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
   localparam int unsigned WALKED_W = COUNT_W + 3;
   localparam int unsigned GAP_W = $clog2(CONFIRM_GAP + 1);
+  localparam int unsigned RETRY_W = $clog2(RETRIES + 1);
   localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(NUM_GROUPS - 1);
 
   typedef enum logic [3:0] {
@@ -92,11 +95,15 @@ module vhq_integ_walk
   logic        [       BLOCKS-1:0] visited_q;
   logic                            fault_q;
   logic                            check_valid_q;
+  logic                            abandoned_q;
+  logic        [      RETRY_W-1:0] retry_q;
 
   logic        [      GROUP_W-1:0] group;
   logic                            walking;
   logic                            held;
+  logic                            mended;
   logic                            abandon;
+  logic                            retry;
   logic                            skip;
   logic                            start;
   logic        [       STACKS-1:0] stacks_left;
@@ -121,17 +128,21 @@ module vhq_integ_walk
   // ---------------------------------------------------------------------------
   // Group held by an operation
   // ---------------------------------------------------------------------------
-  // Any operation of the walked group, a rebuild or a migration of it, may
-  // change what the walk has read, so the walk of that group is abandoned
-  // and the group is walked again on the next pass.
+  // An operation that changes the walked group's lists, or a rebuild or a
+  // migration of it, may change what the walk has read, so the walk is
+  // abandoned. A walk that an operation ends is started again at once, up to
+  // RETRIES times in a row, because a busy group would otherwise be cut off
+  // on every pass. A group under rebuild or migration is left to the next
+  // pass.
 
   assign walking = (state_q != WALK_IDLE) && (state_q != WALK_GAP);
-  assign held = dwrr_walk_busy || (rebuild_busy && (rebuild_group == group)) ||
+  assign mended = (rebuild_busy && (rebuild_group == group)) ||
       (move_busy && (move_group == group));
+  assign held = dwrr_walk_busy || mended;
   assign abandon = walking && (held || (dwrr_walk_rsp_valid && dwrr_walk_rsp_lost));
 
-  assign skip = group_heap_mode[group_q] || held;
-  assign start = (state_q == WALK_IDLE) && walk_enable && !skip;
+  assign skip = group_heap_mode[group_q] || mended;
+  assign start = (state_q == WALK_IDLE) && walk_enable && !skip && !dwrr_walk_busy;
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -250,8 +261,9 @@ module vhq_integ_walk
 
   // A first fault is walked again after a gap, so that a location write
   // still on its way is not taken for a fault. The group moves on after a
-  // clean walk, a confirmed fault or an abandoned walk.
-  assign advance = (finish && !(fault_q && !suspect_q)) ||
+  // clean walk, a confirmed fault, a lost read or its last retry.
+  assign retry = finish && abandoned_q && (retry_q != RETRY_W'(RETRIES));
+  assign advance = (finish && !(fault_q && !suspect_q) && !retry) ||
       ((state_q == WALK_IDLE) && walk_enable && skip);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,6 +273,8 @@ module vhq_integ_walk
       suspect_q        <= 1'b0;
       gap_q            <= '0;
       fault_q          <= 1'b0;
+      abandoned_q      <= 1'b0;
+      retry_q          <= '0;
       walk_fault_valid <= 1'b0;
       walk_fault_group <= '0;
       walk_pass_done   <= 1'b0;
@@ -269,9 +283,18 @@ module vhq_integ_walk
       walk_fault_valid <= 1'b0;
       walk_pass_done   <= 1'b0;
       if (start) begin
-        fault_q <= 1'b0;
-      end else if (fault_now) begin
-        fault_q <= 1'b1;
+        fault_q     <= 1'b0;
+        abandoned_q <= 1'b0;
+      end else begin
+        if (fault_now) begin
+          fault_q <= 1'b1;
+        end
+        if (walking && held) begin
+          abandoned_q <= 1'b1;
+        end
+      end
+      if (retry) begin
+        retry_q <= retry_q + 1'b1;
       end
       if (finish) begin
         if (fault_q && !suspect_q) begin
@@ -290,6 +313,7 @@ module vhq_integ_walk
         gap_q <= gap_q - 1'b1;
       end
       if (advance) begin
+        retry_q        <= '0;
         suspect_q      <= 1'b0;
         group_q        <= (group_q == LAST_GROUP) ? '0 : group_q + 1'b1;
         walk_pass_done <= (group_q == LAST_GROUP);

@@ -210,6 +210,8 @@ module tb_integ_walk;
   int busy_group;
   int busy_percent;
   bit busy_now;
+  int strike_group;
+  bit struck;
   bit loc_free;
   bit grant_now;
   int read_block_q;
@@ -223,7 +225,19 @@ module tb_integ_walk;
     grant_now = ($urandom_range(99) < grant_percent);
   end
 
-  assign dwrr_walk_busy = busy_now && (int'(walk_dwrr_group) == busy_group);
+  // One operation of strike_group lands on the first block read of every
+  // visit of the walk to that group
+  logic strike_now;
+
+  assign strike_now = (strike_group >= 0) && !struck && walk_dwrr_block_read &&
+      (int'(walk_dwrr_group) == strike_group);
+
+  always @(posedge clk) begin
+    if (int'(walk_dwrr_group) != strike_group) struck <= 1'b0;
+    else if (strike_now) struck <= 1'b1;
+  end
+
+  assign dwrr_walk_busy = (busy_now && (int'(walk_dwrr_group) == busy_group)) || strike_now;
   assign dwrr_walk_grant = walk_dwrr_valid && grant_now;
   assign loc_walk_rd_ready = loc_free;
 
@@ -381,6 +395,14 @@ module tb_integ_walk;
     expect_found(0, "held group released");
   endtask
 
+  // An operation that lands in the first walk of every visit of a group does
+  // not keep its fault from being found
+  task automatic test_retry();
+    strike_group = 0;
+    bank[list_blocks[0][0]][0] = bank[list_blocks[0][$]][0];
+    expect_found(0, "group struck once per visit");
+  endtask
+
   // Heap groups and a group under rebuild are not walked
   task automatic test_skip();
     rows[2][0].count++;
@@ -410,6 +432,8 @@ module tb_integ_walk;
     grant_percent = 40;
     busy_group    = -1;
     busy_percent  = 0;
+    strike_group  = -1;
+    struck        = 1'b0;
     heap_mode     = '0;
     rebuild_busy  = 1'b0;
     rebuild_group = '0;
@@ -430,6 +454,7 @@ module tb_integ_walk;
       "late":  test_late();
       "held":  test_held();
       "skip":  test_skip();
+      "retry": test_retry();
       default: begin
         errors++;
         $error("unknown test %s", test);

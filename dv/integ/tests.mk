@@ -39,7 +39,7 @@ endef
 
 $(foreach t,$(AUDIT_TESTS),$(eval $(call AUDIT_TEST,$(t))))
 
-WALK_TESTS := clean twice loop owner count place late held skip
+WALK_TESTS := clean twice loop owner count place late held skip retry
 
 define WALK_TEST
 TESTS += integ_walk_$(1)
