@@ -289,6 +289,7 @@ module vhq_dwrr
   logic audit_block_read;
   logic audit_read_q;
   logic audit_block_read_q;
+  logic audit_changed;
   logic [GROUP_INDEX_W-1:0] audit_group_index;
   logic [BLOCK_W-1:0] block_port_addr;
   logic group_rd_corrected;
@@ -729,8 +730,14 @@ module vhq_dwrr
   assign audit_block_read = audit_read && integ_dwrr_audit_block_read;
   assign audit_group_index = GROUP_INDEX_W'(integ_dwrr_audit_group);
   assign dwrr_integ_audit_grant = audit_read;
-  assign dwrr_integ_audit_busy = group_held[audit_group_index] ||
-      (group_rd_en && (group_rd_group == audit_group_index));
+
+  // An operation that keeps its head writes only the head fields, deficit and
+  // round of the row, none of which the walk reads, so only a write-back that
+  // can move an entry, a list or a block ends a walk of its group.
+  assign audit_changed = valid_p6 && (GROUP_INDEX_W'(op_p6.group) == audit_group_index) &&
+      (!op_p6.followable || (|bank_wr_en) || link_wr_en || free_pop || engine_push);
+  assign dwrr_integ_audit_busy = audit_changed || refile_hold[audit_group_index] ||
+      flush_hold[audit_group_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
