@@ -274,6 +274,8 @@ module vhq_integ_rebuild
   // DWRR group RAM and every heap RAM) or through the owner of its block (the
   // DWRR banks and link RAM) while the block is in use. Reports that arrive while the group is being
   // rebuilt, up to the end of its flush, are the same fault and are dropped.
+  // A refile pass mends no fault, so a report during a refile stays pending,
+  // and one in the cycle a refile starts turns that pass into a rebuild.
 
   // A free block belongs to no group, and its rows are written again before
   // its next owner reads them, so its lost rows start no rebuild.
@@ -351,8 +353,9 @@ module vhq_integ_rebuild
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
         logic same_fault;
-        same_fault = (state_q inside {REBUILD_OWED, REBUILD_LOOKUP, REBUILD_HEAD, REBUILD_FLUSH,
-                                      REBUILD_CLEARING}) && (group_q == GROUP_INDEX_W'(group));
+        same_fault = fault_q && (state_q inside {REBUILD_OWED, REBUILD_LOOKUP, REBUILD_HEAD,
+                                                 REBUILD_FLUSH, REBUILD_CLEARING}) &&
+            (group_q == GROUP_INDEX_W'(group));
         if (start && (pick_group == GROUP_INDEX_W'(group))) begin
           pending_q[group] <= 1'b0;
         end else if (request_set[group] && !same_fault) begin
@@ -894,7 +897,7 @@ module vhq_integ_rebuild
       fault_q       <= 1'b0;
       refile_pass_q <= 1'b0;
     end else if (start) begin
-      fault_q       <= pending_q[pick_group];
+      fault_q       <= pending_q[pick_group] || request_set[pick_group];
       refile_pass_q <= refile_q[pick_group];
     end else if ((state_q == REBUILD_OWED) && owed_timeout) begin
       fault_q <= 1'b1;

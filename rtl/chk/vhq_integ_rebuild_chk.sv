@@ -27,7 +27,10 @@ module vhq_integ_rebuild_chk
     input logic                       rebuild_handoff_ready,
     input sub_head_t                  rebuild_handoff_head,
     input logic                       rebuild_port_withdraw_valid,
-    input logic                       port_rebuild_group_busy
+    input logic                       port_rebuild_group_busy,
+    input logic      [NUM_GROUPS-1:0] request_set,
+    input logic      [NUM_GROUPS-1:0] pending_q,
+    input logic                       fault_q
 );
 
   localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
@@ -46,6 +49,22 @@ module vhq_integ_rebuild_chk
   a_quarantine_group :
   assert property (@(posedge clk) disable iff (!rst_n)
     rebuild_busy |-> rebuild_port_quarantine[GROUP_INDEX_W'(rebuild_group)]);
+
+  // A fault request is kept pending unless the rebuild of its group is
+  // running, and a refile of the group is no such rebuild
+  logic [NUM_GROUPS-1:0] fault_mask;
+
+  always_comb begin
+    fault_mask = '0;
+    if (rebuild_busy && fault_q) begin
+      fault_mask[GROUP_INDEX_W'(rebuild_group)] = 1'b1;
+    end
+  end
+
+  a_request_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(
+      request_set & ~fault_mask
+  ) & ~(pending_q | fault_mask)) == '0);
 
   // A rebuild and a migration never share the router
   a_not_beside_move :
