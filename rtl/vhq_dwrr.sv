@@ -42,6 +42,7 @@ module vhq_dwrr
     output logic [GROUP_W-1:0] dwrr_integ_walk_group,
     output logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_integ_walk_block,
     output logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0] dwrr_integ_block_used,
+    output logic dwrr_integ_walk_foreign,
     // background ring walk: group rows and blocks read in idle slots
     input logic integ_dwrr_audit_valid = 1'b0,
     input logic integ_dwrr_audit_block_read = 1'b0,
@@ -290,6 +291,10 @@ module vhq_dwrr
   logic audit_read_q;
   logic audit_block_read_q;
   logic audit_changed;
+  logic cross_read;
+  logic cross_read_q;
+  logic [OWNER_W-1:0] cross_owner_q;
+  logic owner_port_busy;
   logic [GROUP_INDEX_W-1:0] audit_group_index;
   logic [BLOCK_W-1:0] block_port_addr;
   logic group_rd_corrected;
@@ -725,7 +730,7 @@ module vhq_dwrr
   // scrub wants. A block read also needs the owner port, which the flush
   // takes first.
   assign audit_read = integ_dwrr_audit_valid && !group_rd_en && !ind_read && !scrub_owed_q &&
-      !(integ_dwrr_audit_block_read && flush_owner_rd_en);
+      !(integ_dwrr_audit_block_read && (flush_owner_rd_en || cross_read));
   assign audit_group_read = audit_read && !integ_dwrr_audit_block_read;
   assign audit_block_read = audit_read && integ_dwrr_audit_block_read;
   assign audit_group_index = GROUP_INDEX_W'(integ_dwrr_audit_group);
@@ -1142,8 +1147,9 @@ module vhq_dwrr
   ) u_owner (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_en(owner_rd_en || flush_owner_rd_en || audit_block_read),
+      .rd_en(owner_rd_en || cross_read || flush_owner_rd_en || audit_block_read),
       .rd_addr         (BLOCK_ADDR_W'(ind_read ? ind_block_q :
+                                      cross_read ? walk_block_p6 :
                                       audit_block_read ? integ_dwrr_audit_block :
                                       flush_owner_block)),
       .rd_data(owner_rd_data),
@@ -1412,6 +1418,37 @@ module vhq_dwrr
   assign dwrr_integ_walk_group = op_p6.group;
   assign dwrr_integ_walk_block = walk_block_p6;
 
+  // Crossing check
+  // A walk block that an operation moves to is read from the owner RAM in
+  // stage 6, so a link broken into a block of another group or ring is found
+  // before the group's next operation takes an entry from it. A block handed
+  // out in the same write-back is skipped, because its owner is being
+  // written. The check takes the owner port ahead of the flush, the
+  // indirect read and the background walk.
+  assign cross_read = dwrr_integ_walk_valid &&
+      (walk_block_p6 != walk_block_q[GROUP_INDEX_W'(op_p6.group)]) &&
+      !(free_pop && (free_pop_block == walk_block_p6));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_read_q  <= 1'b0;
+      cross_owner_q <= '0;
+    end else begin
+      cross_read_q <= cross_read;
+      if (cross_read) begin
+        cross_owner_q <= {
+          op_p6.group,
+          (state_final_p6.ring[TIER_COMMITTED].count != '0) ? TIER_COMMITTED : TIER_EXCESS
+        };
+      end
+    end
+  end
+
+  // answered a cycle after the walk block it checks
+  assign dwrr_integ_walk_foreign = cross_read_q && !owner_rd_uncorrectable &&
+      (owner_rd_data != cross_owner_q);
+  assign owner_port_busy = ind_read || cross_read;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_block_q <= '0;
@@ -1464,7 +1501,7 @@ module vhq_dwrr
       .csr_dwrr_ind           (csr_dwrr_ind),
       .dwrr_csr_ind_valid     (dwrr_csr_ind_valid),
       .dwrr_csr_ind           (dwrr_csr_ind),
-      .block_rd_en            (block_rd_en),
+      .block_rd_en            (block_rd_en || cross_read),
       .ind_pending_q          (ind_pending_q),
       .ind_read               (ind_read),
       .ind_block_q            (ind_block_q),
@@ -1476,8 +1513,8 @@ module vhq_dwrr
       .bank_rd_uncorrectable  (bank_rd_uncorrectable),
       .link_rd_corrected      (link_rd_corrected),
       .link_rd_uncorrectable  (link_rd_uncorrectable),
-      .owner_rd_corrected     (owner_rd_corrected && !flush_owner_read_q),
-      .owner_rd_uncorrectable (owner_rd_uncorrectable && !flush_owner_read_q),
+      .owner_rd_corrected     (owner_rd_corrected && !flush_owner_read_q && !cross_read_q),
+      .owner_rd_uncorrectable (owner_rd_uncorrectable && !flush_owner_read_q && !cross_read_q),
       .free_rd_corrected      (free_rd_corrected),
       .free_rd_uncorrectable  (free_rd_uncorrectable),
       .free_rd_row            (free_rd_row),
@@ -1753,7 +1790,7 @@ module vhq_dwrr
       .group_write_busy      (valid_p6),
       .flush_group_clear     (flush_group_clear),
       .flush_group_index     (flush_group_index),
-      .owner_port_busy       (ind_read),
+      .owner_port_busy       (owner_port_busy),
       .flush_owner_rd_en     (flush_owner_rd_en),
       .flush_owner_block     (flush_owner_block),
       .owner_rd_data         (owner_rd_data),
@@ -1771,7 +1808,7 @@ module vhq_dwrr
     if (!rst_n) begin
       flush_owner_read_q <= 1'b0;
     end else begin
-      flush_owner_read_q <= flush_owner_rd_en && !ind_read;
+      flush_owner_read_q <= flush_owner_rd_en && !owner_port_busy;
     end
   end
 

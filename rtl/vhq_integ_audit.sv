@@ -20,6 +20,8 @@ module vhq_integ_audit
     input  logic                       [  GROUP_W-1:0]              dwrr_audit_walk_group,
     input  logic                       [  BLOCK_W-1:0]              dwrr_audit_walk_block,
     input  logic                       [   BLOCKS-1:0]              dwrr_audit_block_used,
+    // owner check of that block, a cycle later
+    input  logic                                                    dwrr_audit_foreign = 1'b0,
     // map RAM of each heap engine
     input  logic                       [NUM_HEAPS-1:0]              heap_audit_map_scan,
     input  heap_map_t                  [NUM_HEAPS-1:0]              heap_audit_map_data,
@@ -45,7 +47,9 @@ module vhq_integ_audit
   // Every DWRR operation leaves its group the block that the next walk of the
   // group reads. While the group's ring holds entries, that block must be in
   // use. The check runs a cycle later, so a block handed out in the
-  // operation's own write-back already counts as used.
+  // operation's own write-back already counts as used. A block that the walk
+  // has just moved to must also belong to the group's walk ring, which the
+  // engine reads from its owner RAM in that cycle.
 
   logic               walk_valid_q;
   logic [GROUP_W-1:0] walk_group_q;
@@ -68,7 +72,8 @@ module vhq_integ_audit
   end
 
   assign walk_fault = walk_valid_q &&
-      ((32'(walk_block_q) >= BLOCKS) || !dwrr_audit_block_used[walk_block_q]);
+      ((32'(walk_block_q) >= BLOCKS) || !dwrr_audit_block_used[walk_block_q] ||
+       dwrr_audit_foreign);
 
   // ---------------------------------------------------------------------------
   // Heap maps

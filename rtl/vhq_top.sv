@@ -447,6 +447,7 @@ module vhq_top
   logic [GROUP_W-1:0] dwrr_audit_walk_group;
   logic [vhq_dwrr_pkg::BLOCK_W-1:0] dwrr_audit_walk_block;
   logic [NUM_SUBS+vhq_dwrr_pkg::BLOCK_SPARE-1:0] dwrr_audit_block_used;
+  logic dwrr_audit_foreign;
   logic [NUM_HEAPS-1:0] heap_audit_map_scan;
   vhq_heap_pkg::heap_map_t [NUM_HEAPS-1:0] heap_audit_map_data;
   logic [NUM_HEAPS-1:0] heap_audit_map_write;
@@ -524,6 +525,7 @@ module vhq_top
       .dwrr_integ_walk_group      (dwrr_audit_walk_group),
       .dwrr_integ_walk_block      (dwrr_audit_walk_block),
       .dwrr_integ_block_used      (dwrr_audit_block_used),
+      .dwrr_integ_walk_foreign    (dwrr_audit_foreign),
       .integ_dwrr_audit_valid     (walk_dwrr_valid),
       .integ_dwrr_audit_block_read(walk_dwrr_block_read),
       .integ_dwrr_audit_group     (walk_dwrr_group),
@@ -1667,6 +1669,7 @@ module vhq_top
       .dwrr_audit_walk_group (dwrr_audit_walk_group),
       .dwrr_audit_walk_block (dwrr_audit_walk_block),
       .dwrr_audit_block_used (dwrr_audit_block_used),
+      .dwrr_audit_foreign    (dwrr_audit_foreign),
       .heap_audit_map_scan   (heap_audit_map_scan),
       .heap_audit_map_data   (heap_audit_map_data),
       .heap_audit_map_write  (heap_audit_map_write),

@@ -28,6 +28,7 @@ module tb_integ_audit;
   logic                                       walk_valid;
   logic                       [  GROUP_W-1:0] walk_group;
   logic                       [  BLOCK_W-1:0] walk_block;
+  logic                                       walk_foreign;
   logic                       [   BLOCKS-1:0] block_used;
   logic                                       map_rd_en;
   logic                       [MAP_ROW_W-1:0] map_rd_row;
@@ -83,6 +84,7 @@ module tb_integ_audit;
       .dwrr_audit_walk_group (walk_group),
       .dwrr_audit_walk_block (walk_block),
       .dwrr_audit_block_used (block_used),
+      .dwrr_audit_foreign    (walk_foreign),
       .heap_audit_map_scan   (map_init_done && !map_rd_en),
       .heap_audit_map_data   (map_rd_data),
       .heap_audit_map_write  (map_wr_en),
@@ -111,13 +113,14 @@ module tb_integ_audit;
   end
 
   task automatic idle();
-    walk_valid  = 1'b0;
-    walk_group  = '0;
-    walk_block  = '0;
-    map_rd_en   = 1'b0;
-    map_rd_row  = '0;
-    map_wr_en   = 1'b0;
-    map_wr_row  = '0;
+    walk_valid = 1'b0;
+    walk_foreign = 1'b0;
+    walk_group = '0;
+    walk_block = '0;
+    map_rd_en = 1'b0;
+    map_rd_row = '0;
+    map_wr_en = 1'b0;
+    map_wr_row = '0;
     map_wr_data = '0;
   endtask
 
@@ -179,6 +182,59 @@ module tb_integ_audit;
       $error("walk to free block %0d gave %0d findings, group %0d", free_block, findings - earlier,
              last_group);
     end
+  endtask
+
+  // Walks to blocks in use whose owner check answers a cycle later. Only a
+  // walk whose check names another owner is a finding, of its own group.
+  int owner_expected[$];
+
+  always @(posedge clk) begin
+    if (audit_valid && owner_expected.size() != 0) begin
+      if (int'(audit_group) != owner_expected[0]) begin
+        errors++;
+        $error("owner finding of group %0d, expected group %0d", audit_group, owner_expected[0]);
+      end
+      void'(owner_expected.pop_front());
+    end
+  end
+
+  task automatic test_owner();
+    int flagged;
+    int group;
+    bit flag;
+    block_used = '0;
+    for (int block = 0; block < 16; block++) block_used[block] = 1'b1;
+    flagged = 0;
+    flag    = 1'b0;
+    group   = 0;
+    for (int n = 0; n < CYCLES; n++) begin
+      @(negedge clk);
+      idle();
+      walk_foreign = flag;
+      if (flag) owner_expected.push_back(group);
+      flag = 1'b0;
+      if ($urandom_range(1)) begin
+        group      = $urandom_range(255);
+        walk_valid = 1'b1;
+        walk_group = GROUP_W'(group);
+        walk_block = BLOCK_W'($urandom_range(15));
+        flag       = ($urandom_range(15) == 0);
+        flagged += flag ? 1 : 0;
+      end
+    end
+    @(negedge clk);
+    idle();
+    walk_foreign = flag;
+    if (flag) owner_expected.push_back(group);
+    @(negedge clk);
+    idle();
+    repeat (4) @(negedge clk);
+    if (flagged == 0 || findings != flagged || owner_expected.size() != 0) begin
+      errors++;
+      $error("%0d owner checks flagged, %0d findings, %0d not found", flagged, findings,
+             owner_expected.size());
+    end
+    $display("owner checks: %0d flagged, %0d findings", flagged, findings);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -319,8 +375,9 @@ module tb_integ_audit;
     wait (map_init_done);
     @(negedge clk);
     case (test)
-      "ring": test_ring();
-      "map":  test_map();
+      "ring":  test_ring();
+      "map":   test_map();
+      "owner": test_owner();
       default: begin
         errors++;
         $error("unknown test %s", test);

@@ -27,7 +27,7 @@ endef
 
 $(foreach t,$(LOC_TESTS),$(eval $(call LOC_TEST,$(t))))
 
-AUDIT_TESTS := ring map
+AUDIT_TESTS := ring map owner
 
 define AUDIT_TEST
 TESTS += integ_audit_$(1)
