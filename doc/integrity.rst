@@ -392,8 +392,11 @@ RAM 0 to 5                             top three bits of ``INDEX``
 ``AUDIT``, source ``INTEG``            ``INDEX``
 =====================================  ========================================
 
-A report of the group that arrives before its flush has ended is taken as
-the same fault. An uncorrectable owner row of the DWRR engine names no
+A report of the group that arrives during its rebuild, before the flush has
+ended, is taken as the same fault. A refile mends no fault, so a report
+that arrives during a refile of the group stays pending and rebuilds the
+group after the refile, and one that arrives in the cycle the refile starts
+turns that pass into a rebuild. An uncorrectable owner row of the DWRR engine names no
 group, so every group in DWRR mode is rebuilt, lowest first. An
 uncorrectable free-list row damages no group and starts no rebuild, because
 a rebuild cannot return the lost entry, and that block stays out of use
@@ -731,9 +734,10 @@ checks.
 Structure        Read taken                  Finding
 ===============  ==========================  =================================
 DWRR ring        every operation's next      the block that the group's next
-                 walk block, stage 6         walk reads is not in use while
-                                             the group's walk ring holds
-                                             entries
+                 walk block, stage 6, and    walk reads is not in use, or is
+                 the owner row of a walk     owned by another group or ring,
+                 block that changed          while the group's walk ring
+                                             holds entries
 Heap engine map  every background scrub      two map rows of one pass name
                  read of the map RAM         the same heap position
 DWRR ring walk   group row and blocks in     see the walk checks below,
@@ -754,6 +758,9 @@ Port                          Dir  Meaning
 ``dwrr_audit_walk_group``     in   its group
 ``dwrr_audit_walk_block``     in   the block the group's next walk reads
 ``dwrr_audit_block_used``     in   in-use bit of every block
+``dwrr_audit_foreign``        in   the walk block of the cycle before has
+                                   just changed and its owner row names
+                                   another group or ring
 ``heap_audit_map_scan``       in   the map RAM's read port is idle, so the
                                    scrub reads a row
 ``heap_audit_map_data``       in   map read data, a cycle after the read
@@ -770,6 +777,19 @@ write-back already counts as in use. A link broken to a free block is found
 when the walk reaches it, which is within one visit of the group to the
 damaged slot.
 
+A link broken into a block that is in use by another group or by the other
+ring passes the in-use check. When an operation moves its group's walk block
+to another block, the DWRR engine therefore reads that block's owner row in
+stage 6 and compares it with the group and its walk ring in the next cycle.
+The read takes the owner port ahead of the flush, the indirect read and the
+background walk, and a block handed out in the same write-back is not read,
+because its owner is being written. An uncorrectable owner row gives no
+finding, since the owner RAM's scrub reports it. The finding reaches the
+sequencer before the group's next operation normally takes an entry from
+the foreign block, so the other group's subscribers are not served through
+the damaged group. An operation that is already in flight when the group is
+quarantined can still take such an entry, and that case is not covered.
+
 The map check keeps one mark per heap position and engine (512 flops). Each
 map row that the scrub reads and that holds a child marks the child's
 position, and a row that names a marked position is a finding. Positions
@@ -785,9 +805,10 @@ activations and deletions, so the scrub takes most cycles and a pass of
 The unit testbench ``dv/integ/tb_integ_audit.sv`` drives the audit with a
 map RAM of 64 rows behind the RAM wrapper, read and written as a heap engine
 does, and with a stream of walk blocks. The checker ``vhq_integ_audit_chk``
-asserts that a walk to a block in use is never a finding and that a walk to
-a free block is one two cycles later. It is bound in the unit testbench
-only. Each test runs with two seeds.
+asserts that a walk to a block in use whose owner check passes is never a
+finding, and that a walk to a free block or to a block of another owner is
+one two cycles later. It is bound in the unit testbench only. Each test runs
+with two seeds.
 
 ==================  ============================================================
 Test                Stimulus and check
@@ -799,6 +820,10 @@ Test                Stimulus and check
                     positions with map reads taking the port, with no
                     finding, then a row written over with another child's
                     position, found within two passes (5 and 40 cycles)
+``audit_owner``     30,000 cycles of walks to blocks in use, one in 16 of them
+                    with its owner check flagged a cycle later, each flagged
+                    walk giving one finding of its group and no other walk
+                    giving one
 ==================  ============================================================
 
 At the top level, ``top_integ_uc2_heap_link`` copies the map row of one
@@ -811,6 +836,28 @@ DWRR group and breaks the link of a block that links to another block of
 the group. The broken link was found 24,798 cycles after it was planted, the
 group was rebuilt 530 cycles later, and the other ports kept 96.1% of their
 decisions (``make run-top_integ_uc2_ring_link.1``).
+
+Three more use-case-2 runs break a ring of group 144 (port 9) with valid
+code words and plant the fault again whenever the design rewrites its row.
+Their figures are listed below, with the other ports' decisions kept against
+the clean run.
+
+==============================  ===================================  ========  =========  ======
+Test                            Fault                                Found     Rebuilt    Kept
+==============================  ===================================  ========  =========  ======
+``top_audit_ring_twice``        an entry renamed to another          6,191     532        96.4%
+                                subscriber of the ring
+``top_audit_ring_cross``        a block linked into a block of       21,432    530        96.1%
+                                group 160
+``top_audit_ring_loop``         the link of a list's tail block      none      none       96.1%
+                                set to the block before it
+==============================  ===================================  ========  =========  ======
+
+The loop run breaks the link of a tail block, which neither the engine nor
+the walk follows, and the block is not handed out again within the run, so
+no structure holds the broken link and nothing is reported. The walk of
+group 144 completed on every pass of that run. Each figure comes from
+``make run-<test>.1``.
 
 No walk reads a heap engine against the location table. A broken heap order
 is found only through its effect on the heads (Section 1.11), and a
@@ -850,10 +897,16 @@ looked up nor marked. ``LOC_HEAD`` is accepted because the location of a head
 that the port stage gives back to its structure is written when the group
 record reaches the table, after the engine has filed it.
 
-A group that takes an operation, or that a quanta refile, a rebuild flush, a
-rebuild or a migration holds, is abandoned in the cycle it is touched and
-walked again on the next pass, because the walk would read a structure in
-change. Groups bound to a heap engine are skipped. A read that returns an
+A walk is abandoned in the cycle that an operation of its group writes back
+a change that can move an entry, a list or a block, and while a quanta
+refile or a rebuild flush holds the group, because the walk would read a
+structure in change. An operation that keeps its head (a stay, or a credit
+inside a period) writes only the head fields, the deficit and the round of
+the row, which the walk does not read, and writes no block, so it does not
+end the walk. An abandoned walk is started again at once, up to eight times
+in a row, and the walk then moves to the next group. A group that a rebuild
+or a migration holds is left to the next pass. Groups bound to a heap engine
+are skipped. A read that returns an
 uncorrectable word ends the walk of its group without a finding, since the
 RAM's own record reports it.
 
@@ -866,9 +919,13 @@ visited bit per block (4,104 flops for 2,048 subscribers).
 With no traffic a block takes a read cycle and a cycle for its answer, and
 each current entry takes one cycle, so a ring of n entries is walked in about
 n + n/2 cycles and the groups of a full build (2,048 subscribers) in a few
-thousand cycles. Under traffic the walk takes only idle slots. A group that
-takes an operation more often than its walk lasts is not completed until its
-traffic pauses, so the scrub-pass bound of the requirement holds for such a
+thousand cycles. Under traffic the walk takes only idle slots. A subscriber
+keeps the head for as many decisions as its quantum covers, and only the
+decision that ends its visit, an activation or a deferral changes the ring,
+so a small group is walked whole between two such changes. A group that
+changes its ring more often than its walk lasts, such as a large group whose
+subscribers each take one decision per visit, is not completed until its
+traffic slows, so the scrub-pass bound of the requirement holds for such a
 group only through the other checks of this section.
 
 The walk is checked in the unit testbench ``dv/integ/tb_integ_walk.sv``,
@@ -878,6 +935,8 @@ the walk eight groups of 3 to 10 subscribers in fine and coarse slots. The
 checker ``vhq_integ_walk_chk`` asserts that no read is made of a held group,
 that a read waits for its grant unless the walk is abandoned, that every
 grant is answered and that a fault is reported only by a confirming walk.
+The ``held`` test holds its group in half of all cycles, so the walk started
+again is abandoned as well.
 Each test runs with two seeds, and a fault must be reported for its own group
 only and within 65,536 cycles.
 
@@ -899,6 +958,8 @@ Test       Stimulus and check
            is left alone
 ``skip``   wrong counts in a heap group and in a group under rebuild, with no
            finding over 40,000 cycles
+``retry``  a subscriber twice in a group whose first walk of every visit is
+           abandoned by one operation, found by the walk started again
 =========  ====================================================================
 
 1.13 Service audit
@@ -982,5 +1043,5 @@ The class row of the class selector and the DWRR saved-deficit RAM are not
 scrubbed in the background. Tables 22 and 23 have no indirect read path. No
 walk reads a heap engine against the location table, so a broken heap order
 and a wrong heap count are found only through the heads they give. The ring
-walk completes a DWRR group only while the group takes no operation
-(Section 1.12.1).
+walk completes a DWRR group only while no write-back changes the group's
+ring for the length of the walk (Section 1.12.1).
