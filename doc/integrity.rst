@@ -787,8 +787,9 @@ because its owner is being written. An uncorrectable owner row gives no
 finding, since the owner RAM's scrub reports it. The finding reaches the
 sequencer before the group's next operation normally takes an entry from
 the foreign block, so the other group's subscribers are not served through
-the damaged group. An operation that is already in flight when the group is
-quarantined can still take such an entry, and that case is not covered.
+the damaged group. An operation of the group that issues before the
+quarantine starts, or that answers a record owed at that point, can still
+take such an entry, and no check covers that case.
 
 The map check keeps one mark per heap position and engine (512 flops). Each
 map row that the scrub reads and that holds a child marks the child's
