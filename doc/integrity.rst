@@ -396,8 +396,8 @@ A report of the group that arrives during its rebuild, before the flush has
 ended, is taken as the same fault. A refile mends no fault, so a report
 that arrives during a refile of the group stays pending and rebuilds the
 group after the refile, and one that arrives in the cycle the refile starts
-turns that pass into a rebuild. An uncorrectable owner row of the DWRR engine names no
-group, so every group in DWRR mode is rebuilt, lowest first. An
+turns that pass into a rebuild. An uncorrectable owner row of the DWRR
+engine names no group, so every group in DWRR mode is rebuilt, lowest first. An
 uncorrectable free-list row damages no group and starts no rebuild, because
 a rebuild cannot return the lost entry, and that block stays out of use
 until reset. A lost bank or link row of a free block starts no rebuild
@@ -784,12 +784,12 @@ stage 6 and compares it with the group and its walk ring in the next cycle.
 The read takes the owner port ahead of the flush, the indirect read and the
 background walk, and a block handed out in the same write-back is not read,
 because its owner is being written. An uncorrectable owner row gives no
-finding, since the owner RAM's scrub reports it. The finding reaches the
-sequencer before the group's next operation normally takes an entry from
-the foreign block, so the other group's subscribers are not served through
-the damaged group. An operation of the group that issues before the
-quarantine starts, or that answers a record owed at that point, can still
-take such an entry, and no check covers that case.
+finding, since the owner RAM's scrub reports it. The finding is raised a
+cycle after the operation that moved the walk block. The group is
+quarantined when the
+sequencer starts its rebuild, and an operation of the group that issues
+before then, or that answers a record owed at that point, can still take an
+entry of the other group. No check covers that case.
 
 The map check keeps one mark per heap position and engine (512 flops). Each
 map row that the scrub reads and that holds a child marks the child's
