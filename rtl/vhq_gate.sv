@@ -29,6 +29,8 @@ module vhq_gate
     // port stage
     output logic [NUM_PORTS-1:0] gate_port_gated,
     output logic [NUM_PORTS-1:0] gate_port_hold,
+    output logic [NUM_PORTS-1:0] gate_port_shut,
+    output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_preview,
     output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     output logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] gate_port_open_time,
@@ -90,6 +92,7 @@ module vhq_gate
   logic         [       PORT_IDX_W-1:0]                   win_port;
   win_update_t                                            win_update;
   logic         [        NUM_PORTS-1:0]                   win_hold;
+  logic         [        NUM_PORTS-1:0]                   win_shut;
   logic         [        NUM_PORTS-1:0]                   win_shift;
   logic         [        NUM_PORTS-1:0]                   win_clear;
   logic         [        NUM_PORTS-1:0][     GTIME_W-1:0] win_shift_ns;
@@ -387,6 +390,7 @@ module vhq_gate
       .query_stall          (query_stall),
       .wire_time_q          (wire_time_q),
       .win_hold             (win_hold),
+      .win_shut             (win_shut),
       .win_shift            (win_shift),
       .win_clear            (win_clear),
       .win_shift_ns         (win_shift_ns),
@@ -417,6 +421,7 @@ module vhq_gate
       .win_port        (win_port),
       .win_update      (win_update),
       .win_hold        (win_hold),
+      .win_shut        (win_shut),
       .win_shift       (win_shift),
       .win_clear       (win_clear),
       .win_shift_ns    (win_shift_ns),
@@ -426,6 +431,8 @@ module vhq_gate
       .wire_time_q     (wire_time_q),
       .gate_port_gated (gate_port_gated),
       .gate_port_hold  (gate_port_hold),
+      .gate_port_shut  (gate_port_shut),
+      .gate_port_preview(gate_port_preview),
       .gate_port_open  (gate_port_open),
       .gate_port_lead  (gate_port_lead),
       .gate_port_window(gate_port_window)

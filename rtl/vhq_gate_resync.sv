@@ -20,6 +20,7 @@ module vhq_gate_resync
     input  logic [     TOD_W-1:0] take_time_q,
     output logic                  resync_busy,
     output logic                  resync_hold,
+    output logic                  resync_shut,
     output logic                  resync_done,
     output logic                  resync_move,
     output logic                  resync_clear,
@@ -37,6 +38,12 @@ module vhq_gate_resync
   // Visits to the port that were issued before its move are still in the
   // walker's pipeline for this many cycles, and must stay void.
   localparam int unsigned SETTLE_CYCLES = 5;
+
+  // The gates stay shut after the move for as many cycles as it saved by
+  // taking four bits a cycle, so they open N cycles after the step as with
+  // two bits a cycle. The port stage uses the gap to choose and check its
+  // heads against the moved windows.
+  localparam int unsigned SHUT_W = COUNT_W;
 
   typedef enum logic [2:0] {
     RESYNC_IDLE,
@@ -66,6 +73,8 @@ module vhq_gate_resync
   logic          [     TOD_W-1:0] take_at_q;
   logic                           taken_q;
   logic                           keep_q;
+  logic          [    SHUT_W-1:0] saved_q;
+  logic          [    SHUT_W-1:0] shut_q;
 
   // cycle start and end plus the step, then less the remainder
   logic          [    HALF_W-1:0] start_sum_lo_q;
@@ -89,6 +98,12 @@ module vhq_gate_resync
   logic          [    REST_W-1:0] rest_less_one;
   logic          [    REST_W-1:0] rest_less_two;
   logic          [    REST_W-1:0] rest_less_three;
+  logic          [INTERVAL_W-1:0] rest_first;
+  logic          [INTERVAL_W+1:0] rest_shift_second;
+  logic          [    REST_W-1:0] second_less_one;
+  logic          [    REST_W-1:0] second_less_two;
+  logic          [    REST_W-1:0] second_less_three;
+  logic          [INTERVAL_W-1:0] rest_second;
 
   // ---------------------------------------------------------------------------
   // Step total and operand widths
@@ -125,18 +140,50 @@ module vhq_gate_resync
   // Remainder of the step by the cycle time
   // ---------------------------------------------------------------------------
   // The step is left-aligned and its top bits below the width of the cycle
-  // time are loaded at once. The rest are taken two bits per cycle against
-  // one, two and three cycle times in parallel, with a zero put in front of
-  // the step when the bits left would otherwise be an odd number.
+  // time are loaded at once. The rest are taken four bits per cycle, as two
+  // steps of two bits, each against one, two and three cycle times in
+  // parallel. A zero is put in front of the step when the bits left would
+  // otherwise be an odd number.
 
   assign stream_ext = {1'b0, stream_q};
   assign load_bits = (((bits_q - COUNT_W'(skip_q)) & COUNT_W'(1)) != '0) ? COUNT_W'(skip_q) :
       COUNT_W'(skip_q) + 1'b1;
 
+  // First pair of bits
   assign rest_shift = {rest_q, stream_q[TOD_W-1-:2]};
   assign rest_less_one = {1'b0, rest_shift} - {3'b0, divisor_q};
   assign rest_less_two = {1'b0, rest_shift} - {2'b0, divisor_q, 1'b0};
   assign rest_less_three = {1'b0, rest_shift} - {1'b0, triple_q};
+
+  always_comb begin
+    if (!rest_less_three[REST_W-1]) begin
+      rest_first = INTERVAL_W'(rest_less_three);
+    end else if (!rest_less_two[REST_W-1]) begin
+      rest_first = INTERVAL_W'(rest_less_two);
+    end else if (!rest_less_one[REST_W-1]) begin
+      rest_first = INTERVAL_W'(rest_less_one);
+    end else begin
+      rest_first = INTERVAL_W'(rest_shift);
+    end
+  end
+
+  // Second pair of bits
+  assign rest_shift_second = {rest_first, stream_q[TOD_W-3-:2]};
+  assign second_less_one = {1'b0, rest_shift_second} - {3'b0, divisor_q};
+  assign second_less_two = {1'b0, rest_shift_second} - {2'b0, divisor_q, 1'b0};
+  assign second_less_three = {1'b0, rest_shift_second} - {1'b0, triple_q};
+
+  always_comb begin
+    if (!second_less_three[REST_W-1]) begin
+      rest_second = INTERVAL_W'(second_less_three);
+    end else if (!second_less_two[REST_W-1]) begin
+      rest_second = INTERVAL_W'(second_less_two);
+    end else if (!second_less_one[REST_W-1]) begin
+      rest_second = INTERVAL_W'(second_less_one);
+    end else begin
+      rest_second = INTERVAL_W'(rest_shift_second);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +201,7 @@ module vhq_gate_resync
       take_at_q         <= '0;
       taken_q           <= 1'b0;
       keep_q            <= 1'b0;
+      saved_q           <= '0;
       start_sum_lo_q    <= '0;
       end_sum_lo_q      <= '0;
       start_sum_carry_q <= 1'b0;
@@ -201,26 +249,26 @@ module vhq_gate_resync
           if (bits_q <= COUNT_W'(skip_q)) begin
             state_q <= RESYNC_SUM_LO;
             rest_q  <= total_q[INTERVAL_W-1:0];
+            saved_q <= '0;
           end else begin
             state_q  <= RESYNC_DIVIDE;
             rest_q   <= INTERVAL_W'(stream_ext >> (TOD_W + 1 - 32'(load_bits)));
             stream_q <= TOD_W'((stream_ext << load_bits) >> 1);
             count_q  <= (bits_q + 1'b1 - load_bits) >> 1;
+            saved_q  <= (bits_q + 1'b1 - load_bits) >> 2;
           end
         end
         RESYNC_DIVIDE: begin
-          if (!rest_less_three[REST_W-1]) begin
-            rest_q <= INTERVAL_W'(rest_less_three);
-          end else if (!rest_less_two[REST_W-1]) begin
-            rest_q <= INTERVAL_W'(rest_less_two);
-          end else if (!rest_less_one[REST_W-1]) begin
-            rest_q <= INTERVAL_W'(rest_less_one);
-          end else begin
-            rest_q <= INTERVAL_W'(rest_shift);
-          end
-          stream_q <= stream_q << 2;
-          count_q  <= count_q - 1'b1;
           if (count_q == COUNT_W'(1)) begin
+            rest_q   <= rest_first;
+            stream_q <= stream_q << 2;
+            count_q  <= '0;
+          end else begin
+            rest_q   <= rest_second;
+            stream_q <= stream_q << 4;
+            count_q  <= count_q - COUNT_W'(2);
+          end
+          if (count_q <= COUNT_W'(2)) begin
             state_q <= RESYNC_SUM_LO;
           end
         end
@@ -246,6 +294,19 @@ module vhq_gate_resync
     end
   end
 
+  // Shut after the move
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shut_q <= '0;
+    end else if (tod_step && port_running) begin
+      shut_q <= '0;
+    end else if (state_q == RESYNC_SUM_HI) begin
+      shut_q <= saved_q;
+    end else if (shut_q != '0) begin
+      shut_q <= shut_q - 1'b1;
+    end
+  end
+
   function automatic logic stamp64_before(input logic [TOD_W-1:0] a, input logic [TOD_W-1:0] b);
     logic [TOD_W-1:0] difference;
     difference = a - b;
@@ -263,6 +324,7 @@ module vhq_gate_resync
 
   assign resync_done = (state_q == RESYNC_SUM_HI);
   assign resync_hold = (tod_step && port_running) || move_owed || resync_done;
+  assign resync_shut = (shut_q != '0) && !resync_hold;
   assign resync_busy = resync_hold || (state_q == RESYNC_SETTLE);
   assign resync_move = !keep_q;
   assign resync_clear = !keep_q && taken_q;

@@ -21,6 +21,7 @@ module vhq_gate_window
     input  logic         [PORT_IDX_W-1:0]                   win_port,
     input  win_update_t                                     win_update,
     input  logic         [ NUM_PORTS-1:0]                   win_hold,
+    input  logic         [ NUM_PORTS-1:0]                   win_shut,
     input  logic         [ NUM_PORTS-1:0]                   win_shift,
     input  logic         [ NUM_PORTS-1:0]                   win_clear,
     input  logic         [ NUM_PORTS-1:0][     GTIME_W-1:0] win_shift_ns,
@@ -31,6 +32,8 @@ module vhq_gate_window
     // port stage
     output logic         [ NUM_PORTS-1:0]                   gate_port_gated,
     output logic         [ NUM_PORTS-1:0]                   gate_port_hold,
+    output logic         [ NUM_PORTS-1:0]                   gate_port_shut,
+    output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_preview,
     output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_open,
     output logic         [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_lead,
     output gate_window_t [ NUM_PORTS-1:0][     CLASSES-1:0] gate_port_window
@@ -159,21 +162,32 @@ module vhq_gate_window
   end
 
   // Windows held after a time step belong to the time before it, so the
-  // port shows no window until they have been moved.
+  // port shows no window until they have been moved. Once moved, the
+  // windows, the lead and the preview of the open mask follow the list
+  // while the gates stay shut, so the port stage can choose and check its
+  // heads before the gates open.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        gate_port_gated[port]  <= 1'b0;
-        gate_port_hold[port]   <= 1'b0;
-        gate_port_open[port]   <= '1;
-        gate_port_lead[port]   <= '0;
-        gate_port_window[port] <= '0;
+        gate_port_gated[port]   <= 1'b0;
+        gate_port_hold[port]    <= 1'b0;
+        gate_port_shut[port]    <= 1'b0;
+        gate_port_preview[port] <= '0;
+        gate_port_open[port]    <= '1;
+        gate_port_lead[port]    <= '0;
+        gate_port_window[port]  <= '0;
       end
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
+        logic shut;
+
+        shut = !port_free[port] && !win_hold[port] && win_shut[port];
         gate_port_gated[port] <= !port_free[port];
-        gate_port_hold[port]  <= !port_free[port] && win_hold[port];
-        gate_port_open[port]  <= port_free[port] ? '1 : (win_hold[port] ? '0 : live_open[port]);
+        gate_port_hold[port] <= !port_free[port] && win_hold[port];
+        gate_port_shut[port] <= shut;
+        gate_port_preview[port] <= shut ? live_open[port] : '0;
+        gate_port_open[port] <= port_free[port] ? '1 :
+            ((win_hold[port] || shut) ? '0 : live_open[port]);
         gate_port_lead[port]  <= (port_free[port] || win_hold[port]) ? '0 : live_lead[port];
         for (int cls = 0; cls < CLASSES; cls++) begin
           gate_port_window[port][cls] <= (port_free[port] || win_hold[port]) ? '0 : live[port][cls];

@@ -23,6 +23,8 @@ module vhq_port
     // gates
     input logic [NUM_PORTS-1:0] gate_port_gated,
     input logic [NUM_PORTS-1:0] gate_port_hold,
+    input logic [NUM_PORTS-1:0] gate_port_shut,
+    input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_preview,
     input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     input logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     input logic [NUM_PORTS-1:0][CLASSES-1:0][GATE_TIME_W-1:0] gate_port_open_time,
@@ -183,7 +185,10 @@ module vhq_port
   // While the gate unit moves a list after a time step, the gates of the port
   // read closed but the port keeps the classes it allowed before the step.
   // Its heads then stay in place, so a head whose class the step lands in
-  // needs no reselect once the gates follow the list again.
+  // needs no reselect once the gates follow the list again. After the move
+  // the gates stay shut for a few cycles, and the port takes the classes open
+  // at the new time as open meanwhile, so its heads are chosen and checked
+  // before the gates open. Nothing is decided on the port while it is shut.
   //
   // A refused fit blocks the class only in the refused group. The group's
   // reselect carries the class as excluded, so the class selector never
@@ -193,6 +198,7 @@ module vhq_port
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_open_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_lead_q;
   logic         [ NUM_PORTS-1:0]                    gate_hold_q;
+  logic         [ NUM_PORTS-1:0]                    gate_shut_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_kept_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_allowed;
   logic         [NUM_GROUPS-1:0]                    group_fit_block_q;
@@ -932,11 +938,13 @@ module vhq_port
         gate_open_q <= '1;
         gate_lead_q <= '0;
         gate_hold_q <= '0;
+        gate_shut_q <= '0;
         gate_kept_q <= '1;
       end else begin
-        gate_open_q <= gate_port_open;
+        gate_open_q <= gate_port_open | gate_port_preview;
         gate_lead_q <= gate_port_lead;
         gate_hold_q <= gate_port_hold;
+        gate_shut_q <= gate_port_shut;
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (!gate_hold_q[p]) gate_kept_q[p] <= gate_open_q[p] | gate_lead_q[p];
         end
@@ -981,6 +989,8 @@ module vhq_port
         .gate_open_q          (gate_open_q),
         .gate_lead_q          (gate_lead_q),
         .gate_hold_q          (gate_hold_q),
+        .gate_shut_q          (gate_shut_q),
+        .gate_port_preview    (gate_port_preview),
         .pfc_pause_q          (pfc_pause_q),
         .port_xoff            (port_xoff),
         .pace_port_open       (pace_port_open),
@@ -1004,6 +1014,7 @@ module vhq_port
     assign gate_open_q = '1;
     assign gate_lead_q = '0;
     assign gate_hold_q = '0;
+    assign gate_shut_q = '0;
     assign gate_kept_q = '1;
     assign gate_gated_q = '0;
     assign arm_lock = '0;
@@ -1025,7 +1036,8 @@ module vhq_port
     assign port_gate_fit_rate = RATE_100M;
     assign port_gate_fit_latency = '0;
     assign port_gate_fit_now = '0;
-    assign unused_gates = ^{cand_valid_q, gate_port_gated, gate_port_hold, gate_port_open, gate_port_lead, gate_port_open_time,
+    assign unused_gates = ^{cand_valid_q, gate_port_gated, gate_port_hold, gate_port_shut,
+                            gate_port_preview, gate_port_open, gate_port_lead, gate_port_open_time,
                             gate_port_close_time, gate_port_fit_valid, gate_port_fit,
                             gate_port_fit_port, gate_port_fit_class};
   end

@@ -48,6 +48,8 @@ module vhq_port_gate
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_open_q,
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_lead_q,
     input  logic      [   NUM_PORTS-1:0]                             gate_hold_q,
+    input  logic      [   NUM_PORTS-1:0]                             gate_shut_q,
+    input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_port_preview,
     input  logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              pfc_pause_q,
     input  logic      [   NUM_PORTS-1:0]                             port_xoff,
     input  logic      [   NUM_PORTS-1:0]                             pace_port_open,
@@ -192,7 +194,9 @@ module vhq_port_gate
   // when due.
   //
   // No check is asked while the gate unit moves the port's list after a time
-  // step, because its windows read empty until the move. A candidate arms
+  // step, because its windows read empty until the move. The preview of the
+  // moved open mask is taken straight from the gate unit, a cycle ahead of
+  // the registered mask, because the check must pass before the gates open. A candidate arms
   // only in a class whose lead is announced, because a head chosen before
   // the move can still stand for a cycle after it.
   //
@@ -204,10 +208,11 @@ module vhq_port_gate
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cand_match[p] = (cand_group_q[p] == fit_group_q[p]) && (cand_head_q[p] == fit_head_q[p]);
-      cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls];
+      cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls] &&
+                       !gate_port_preview[p][cand_head_q[p].cls];
       cand_open_time[p] = gate_port_open_time[p][cand_head_q[p].cls];
       probe_want[p] = cand_valid_q[p] && !cand_ready_q[p] && !room_rate_q[p] && !probe_done_q[p];
-      fit_want[p] = gate_gated_q[p] && !gate_hold_q[p] &&
+      fit_want[p] = gate_gated_q[p] && (!gate_hold_q[p] || (gate_port_preview[p] != '0)) &&
                     (cand_arming[p] ? (cand_valid_q[p] && gate_lead_q[p][cand_head_q[p].cls] &&
                                        !pfc_pause_q[p][cand_head_q[p].cls] &&
                                        !port_xoff[p]) : (cand_ready_q[p] || probe_want[p])) &&
@@ -427,11 +432,12 @@ module vhq_port_gate
 
   // The candidate compare stays in front of the arbiter, because a pass
   // belongs to the head that was checked and the candidate can change in any
-  // cycle.
+  // cycle. A port shut after a time step keeps its pass but decides nothing.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      gate_fit_pass[p] = !gate_gated_q[p] || room_cover[p] ||
-                         (fit_pass_q[p] && cand_match[p] && (fit_state_q[p] == FIT_PASS));
+      gate_fit_pass[p] = !gate_gated_q[p] ||
+                         (!gate_shut_q[p] && (room_cover[p] ||
+                          (fit_pass_q[p] && cand_match[p] && (fit_state_q[p] == FIT_PASS))));
     end
   end
 
@@ -611,7 +617,7 @@ module vhq_port_gate
         arm_drop_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
                          (pfc_pause_q[p][fit_head_q[p].cls] || (due && port_xoff[p]));
         arm_ready_q[p] <= (fit_state_q[p] == FIT_ARMED) && !arm_release[p] && !decide_port[p] &&
-                          keep && due && !stopped && pace_port_open[p];
+                          keep && due && !stopped && pace_port_open[p] && !gate_shut_q[p];
       end
     end
   end

@@ -986,6 +986,8 @@ module vhq_top
   // Gate nets, driven by the gate unit below
   logic [NUM_PORTS-1:0] gate_port_gated;
   logic [NUM_PORTS-1:0] gate_port_hold;
+  logic [NUM_PORTS-1:0] gate_port_shut;
+  logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_preview;
   logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open;
   logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead;
   logic [NUM_PORTS-1:0][CLASSES-1:0][vhq_gate_pkg::GTIME_W-1:0] gate_port_open_time;
@@ -1016,6 +1018,8 @@ module vhq_top
       .pfc_pause                (pfc_pause[NUM_PORTS-1:0]),
       .gate_port_gated          (gate_port_gated),
       .gate_port_hold           (gate_port_hold),
+      .gate_port_shut           (gate_port_shut),
+      .gate_port_preview        (gate_port_preview),
       .gate_port_open           (gate_port_open),
       .gate_port_lead           (gate_port_lead),
       .gate_port_open_time      (gate_port_open_time),
@@ -1384,6 +1388,8 @@ module vhq_top
         .gate_errlog_rec      (err_rec[ERR_GATE]),
         .gate_port_gated      (gate_port_gated),
         .gate_port_hold       (gate_port_hold),
+        .gate_port_shut       (gate_port_shut),
+        .gate_port_preview    (gate_port_preview),
         .gate_port_open       (gate_port_open),
         .gate_port_lead       (gate_port_lead),
         .gate_port_open_time  (gate_port_open_time),
@@ -1410,6 +1416,8 @@ module vhq_top
     assign gate_integ_scrub     = '0;
     assign gate_port_gated      = '0;
     assign gate_port_hold       = '0;
+    assign gate_port_shut       = '0;
+    assign gate_port_preview    = '0;
     assign gate_port_open       = '1;
     assign gate_port_lead       = '0;
     assign gate_port_open_time  = '0;

@@ -19,6 +19,8 @@ bind vhq_gate vhq_gate_chk #(
     .gate_port_fit        (gate_port_fit),
     .gate_port_gated      (gate_port_gated),
     .gate_port_hold       (gate_port_hold),
+    .gate_port_shut       (gate_port_shut),
+    .gate_port_preview    (gate_port_preview),
     .gate_port_open       (gate_port_open),
     .gate_port_lead       (gate_port_lead),
     .gate_port_window     (gate_port_window),

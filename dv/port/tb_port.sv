@@ -104,6 +104,8 @@ module tb_port;
       .pfc_pause               (pfc_pause),
       .gate_port_gated         (gate_port_gated),
       .gate_port_hold          ('0),
+      .gate_port_shut          ('0),
+      .gate_port_preview       ('0),
       .gate_port_open          (gate_port_open),
       .gate_port_lead          (gate_port_lead),
       .gate_port_open_time     (gate_port_open_time),

@@ -25,6 +25,8 @@ module vhq_gate_chk
     // windows
     input logic          [   NUM_PORTS-1:0]              gate_port_gated,
     input logic          [   NUM_PORTS-1:0]              gate_port_hold,
+    input logic          [   NUM_PORTS-1:0]              gate_port_shut,
+    input logic          [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_preview,
     input logic          [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     input logic          [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     input gate_window_t  [   NUM_PORTS-1:0][CLASSES-1:0] gate_port_window,
@@ -42,6 +44,9 @@ module vhq_gate_chk
 );
 
   localparam int unsigned FIT_LATENCY = 6;
+
+  // Half of the two-bit steps of the largest move
+  localparam int unsigned SHUT_MAX = 16;
 
   logic [FIT_LATENCY-1:0] fit_expect_valid_q;
   logic [FIT_LATENCY-1:0] fit_expect_q;
@@ -110,6 +115,24 @@ module vhq_gate_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       gate_port_hold[port] |->
           gate_port_gated[port] && (gate_port_open[port] == '0) && (gate_port_lead[port] == '0));
+
+    // Shut after a move
+    a_shut_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gate_port_shut[port] |->
+          gate_port_gated[port] && !gate_port_hold[port] && (gate_port_open[port] == '0));
+    a_preview_shut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (gate_port_preview[port] != '0) |-> gate_port_shut[port]);
+    a_preview_lead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (gate_port_preview[port] & gate_port_lead[port]) == '0);
+    a_shut_after_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(gate_port_shut[port]) |-> $past(gate_port_hold[port]));
+    a_shut_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(gate_port_shut[port]) |-> ##[1:SHUT_MAX] !gate_port_shut[port]);
 
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       a_gated_open_window :
