@@ -65,6 +65,10 @@ Port                         Dir  Width           Meaning
 ``gate_port_gated``          out  NUM_PORTS       the port runs a list
 ``gate_port_hold``           out  NUM_PORTS       the port's list is being moved
                                                   after a time step
+``gate_port_shut``           out  NUM_PORTS       the list has been moved and the
+                                                  gates stay closed until N
+``gate_port_preview``        out  NUM_PORTS x 8   the class is open in the moved
+                                                  list while the port is shut
 ``gate_port_open``           out  NUM_PORTS x 8   the class gate is open
 ``gate_port_lead``           out  NUM_PORTS x 8   the class opens within the lead
 ``gate_port_open_time``      out  NUM_PORTS x 8   opening of the class's window
@@ -156,12 +160,20 @@ grid of cycle boundaries, and the windows it has filed move with it, so the
 window that the step lands in is kept as the list gives it. Every port has
 its own ``vhq_gate_resync`` for the move, which finds the remainder of the
 step by the cycle time. It loads the top bits of the step below the width of
-the cycle time at once and takes the rest two bits per cycle, compared with
-one, two and three cycle times in parallel. The gates, lead announcements
-and windows of the port read closed from the step until the move, while
-``gate_port_hold`` is high, and the
-walker's visits to the port stay void for five cycles after it. A second
-step before the move is added to the first.
+the cycle time at once and takes the rest four bits per cycle, as two
+cascaded steps of two bits, each compared with one, two and three cycle
+times in parallel. The gates, lead announcements and windows of the port
+read closed from the step until the move, while ``gate_port_hold`` is high,
+and the walker's visits to the port stay void for five cycles after it. A
+second step before the move is added to the first.
+
+After the move the port is shut (``gate_port_shut``) until N cycles after
+the step. The open mask stays closed, while the windows and lead
+announcements follow the moved list and ``gate_port_preview`` shows the
+classes whose window holds the wire time. The shut lasts floor(k / 2)
+cycles, where k = ceil((b(S) - b(C) + 1) / 2) is the number of two-bit
+steps of the move, so the gates open at the same cycle as with a move of
+two bits per cycle.
 
 For a step of S ns and a cycle time of C ns the gates follow the list again
 
@@ -170,18 +182,19 @@ N = 8 + ceil((b(S) - b(C) + 1) / 2)
 cycles after the first cycle in which ``tod_ns`` shows the new time, where
 b(x) is the number of bits of x. The second term is 0 where b(S) is less
 than b(C), and N is at most 40. The test ``gate_tod_step`` checks the gates
-from exactly N cycles after each step (``make run-gate_tod_step.1``). The
-values of N for a cycle time of 9,700 ns or 10,000 ns (b(C) = 14) are given
-below.
+from exactly N cycles after each step, and the preview and the closed gates
+in the shut cycles before it (``make run-gate_tod_step.1``). The values of N
+and of the shut for a cycle time of 9,700 ns or 10,000 ns (b(C) = 14) are
+given below.
 
-=================  ====  ========
-Step               b(S)  N
-=================  ====  ========
-1,000,988 ns       20    12
-3 ms               22    13
-2,500,000,964 ns   32    18
-2^64 - 1 ns        64    34
-=================  ====  ========
+=================  ====  ========  ===========
+Step               b(S)  N         Shut cycles
+=================  ====  ========  ===========
+1,000,988 ns       20    12        2
+3 ms               22    13        2
+2,500,000,964 ns   32    18        5
+2^64 - 1 ns        64    34        13
+=================  ====  ========  ===========
 
 The walker keeps the windows of at least one cycle ahead of the wire time
 when every class opens at most once a cycle and the horizon is longer than
@@ -199,44 +212,51 @@ takes over at the first cycle boundary that the walker reaches after the
 move. A smaller step leaves the windows in place, and the walker catches up
 as after falling behind.
 
-The port stage keeps its heads through the move (Section 1.7), so a head
-whose class the step lands in is checked for fit as soon as the gates follow
-the list again. The check takes 6 cycles and a command leaves 3 or 4 cycles
-after its decision, so such a window starts about N + 14 cycles after the
-step. A step that lands in another class than the head's also needs a
-reselect after the move, which adds about 15 cycles.
+The port stage keeps its heads through the move (Section 1.7). Once the
+port is shut it takes the preview as open, so a head whose class the step
+lands in is checked for fit during the shut and decided as soon as the gates
+open. The check takes 6 cycles, its pass 2 more, and a command leaves 3 or 4
+cycles after its decision. A head already in the landing class therefore
+starts within N + 8 cycles only with 6 shut cycles or more, which steps with
+b(S) - b(C) of 22 or more give. A step that lands in another class than the
+head's also needs a reselect, which takes about 14 cycles from its issue to
+the new candidate.
 
 The top-level test runs a 10 µs list, class 3 open for 4 µs and then class 0
 for 6 µs, on a 1 Gb/s and a 25 Gb/s port, with steps of 1,000,988 ns and
 2,500,000,964 ns that land the wire time 1 µs into a class 3 window. The
-results are listed below (``make run-top_tod_step_gate.1`` and ``.2``).
+results of seed 1 are listed below (``make run-top_tod_step_gate.1``).
 
 ====================================  ====================  ==========
 Case                                  Result                Target
 ====================================  ====================  ==========
-Class 3 window that the 2.5 s step    32 and 34 cycles      26 cycles
-lands in, first command of each port  after the step, both  (N + 8)
-                                      seeds
-Stepped start owed after the 1 ms     none, both seeds      20 cycles
+Class 3 window that the 2.5 s step    27 cycles after the   26 cycles
+lands in, first command of the        step                  (N + 8)
+25 Gb/s port, head of class 3
+The same window on the 1 Gb/s port,   33 cycles after the   26 cycles
+head of class 0 at the step           step                  (N + 8)
+Stepped start owed after the 1 ms     none                  20 cycles
 step                                                        (N + 8)
-Other owed openings of both ports,    79 within 8 cycles,   8 cycles
-both seeds                            5 of the 25 Gb/s
-                                      port in 9 to 16
+Other owed openings of both ports     3 of the 25 Gb/s      8 cycles
+                                      port in 9 to 11
+                                      cycles, the rest
+                                      within 8
 Commands from decisions taken while   0                     at most 1
 the gates are closed after a step
-``GATE_OPEN`` samples against the     612 and 518, no       exact
-list                                  mismatch
-``GATE_LATE`` records                 0                     none
+``GATE_OPEN`` samples against the     522, no mismatch      exact
+list
 ====================================  ====================  ==========
 
-Both targets are missed, and the test stays listed as failing. The five
-late openings are class 3 openings of the 25 Gb/s port, where class 0, which
-has strict priority, closes at the instant class 3 opens. The group's head
-stays in class 0 until the fit check refuses it, which at 25 Gb/s with
-frames of up to 200 bytes comes about 60 ns before the close. In the
-16-cycle case of seed 1 the reselect was issued 13 cycles after the block,
-the class 3 head came 15 cycles later, and its arming check and the armed
-decision took 9 more, so the command was decided after the opening.
+Both targets are missed, and the test stays listed as failing. On the
+25 Gb/s port the check is asked in the first shut cycle and passes 2 cycles
+before the gates open, one cycle short. On the 1 Gb/s port the group's head
+was of class 0 when the step came, because its class 3 backlog was still
+being refilled, and the reselect issued during the move brings the class 3
+head in the cycle in which the gates open. The late openings before and
+after the steps are class 3 openings of the 25 Gb/s port, where class 0,
+which has strict priority, closes at the instant class 3 opens. The group's
+head stays in class 0 until the fit check refuses it, which at 25 Gb/s with
+frames of up to 200 bytes comes about 60 ns before the close.
 
 1.5 Windows, open mask and lead
 ===============================
@@ -343,7 +363,10 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
    ``gate_port_hold`` is high the port keeps the classes it allowed before
    the step, so its heads stay in place through the move. No fit check is
    asked for the port meanwhile, and the answer to a check that was in
-   flight when the hold began neither passes nor blocks.
+   flight when the hold began neither passes nor blocks. While
+   ``gate_port_shut`` is high the port takes ``gate_port_preview`` as its
+   open mask and asks its checks, but decides nothing and issues no armed
+   command.
 2. Every candidate of a port that runs a list, whose class is open, needs a
    passed fit check before it can be decided, made with the port's active
    rate and transmit latency, so a rate change takes effect at the next

@@ -386,6 +386,17 @@ answers that arrive in the next six cycles, which were asked before the step,
 pass nothing. A refused answer still blocks its head, because a later start
 has no more room in the same window.
 
+After a step of 2^16 ns or more the gate unit first moves the port's list
+(``gate_port_hold``), and the port keeps the classes it allowed before the
+step and asks no check. Once the list is moved the port is shut
+(``gate_port_shut``) until the gates open N cycles after the step (Gate
+unit, Section 1.4). While shut, the port takes ``gate_port_preview`` as its
+open mask, so heads are reselected into the classes that the step lands in
+and checked against the moved windows, but no head is decided and no armed
+command issues. The fit arbiter reads the preview straight from the gate
+unit, a cycle ahead of the registered mask, because the pass must be in
+place when the gates open.
+
 Inside a long window the check of each head would sit in the head-choice
 loop, about 10 cycles from a new candidate to its pass. A gated port
 therefore also keeps a window-room check: the longest frame (``LEN_MAX``,

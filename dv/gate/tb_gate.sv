@@ -42,6 +42,8 @@ module tb_gate;
   logic          [   NUM_PORTS-1:0]                             gate_port_gated;
   logic          [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_port_open;
   logic          [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_port_lead;
+  logic          [   NUM_PORTS-1:0]                             gate_port_shut;
+  logic          [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_port_preview;
   logic          [   NUM_PORTS-1:0][  CLASSES-1:0][GTIME_W-1:0] gate_port_open_time;
   logic          [   NUM_PORTS-1:0][  CLASSES-1:0][GTIME_W-1:0] gate_port_close_time;
   logic                                                         port_gate_fit_valid;
@@ -77,6 +79,8 @@ module tb_gate;
       .gate_port_gated      (gate_port_gated),
       .gate_port_open       (gate_port_open),
       .gate_port_lead       (gate_port_lead),
+      .gate_port_shut       (gate_port_shut),
+      .gate_port_preview    (gate_port_preview),
       .gate_port_open_time  (gate_port_open_time),
       .gate_port_close_time (gate_port_close_time),
       .port_gate_fit_valid  (port_gate_fit_valid),
@@ -107,6 +111,9 @@ module tb_gate;
   bit        loose              [NUM_PORTS];
   longint    cycle_count;
   longint    strict_from        [NUM_PORTS];
+  longint    preview_from       [NUM_PORTS];
+  longint    preview_until      [NUM_PORTS];
+  int        count_preview_checks;
   longint    tod_jump;
   bit        fit_random;
   int        fit_rate_of        [NUM_PORTS];
@@ -206,6 +213,21 @@ module tb_gate;
           end else if (!port_loose(port) && rtl_open != model_open) begin
             fail($sformatf("port %0d class %0d closed at %0d, open in the model", port, cls, wire_at
                  ));
+          end
+          // Shut after a move, the preview follows the list
+          if (cycle_count >= preview_from[port] && cycle_count < strict_from[port] &&
+              preview_until[port] == strict_from[port]) begin
+            count_preview_checks++;
+            if (rtl_open) fail($sformatf("port %0d class %0d open before N", port, cls));
+            if (gate_port_preview[port][cls] != model_open)
+              fail($sformatf(
+                   "port %0d class %0d preview %0b at %0d, the model gives %0b",
+                   port,
+                   cls,
+                   gate_port_preview[port][cls],
+                   wire_at,
+                   model_open
+                   ));
           end
           if (port_loose(port)) continue;
 
@@ -1020,6 +1042,15 @@ module tb_gate;
     return 8 + ((bits > 0) ? (bits + 1) / 2 : 0);
   endfunction
 
+  // Cycles of the bound in which the list has been moved and the gates are
+  // still shut, half of the two-bit steps of the move
+  function automatic int shut_cycles(input longint unsigned step,
+                                     input longint unsigned cycle_time);
+    int bits;
+    bits = bit_length(step) - bit_length(cycle_time) + 1;
+    return ((bits > 0) ? (bits + 1) / 2 : 0) / 2;
+  endfunction
+
   // The bound is taken for the whole move, which adds up steps that come
   // before it has been made
   task automatic tod_step_apply(input longint step, input longint moved,
@@ -1030,6 +1061,8 @@ module tb_gate;
       longint from;
       from = cycle_count + 1 + step_bound(moved + TOD_STEP, cycle_time[port]);
       if (from > strict_from[port]) strict_from[port] = from;
+      preview_from[port]  = from - shut_cycles(moved + TOD_STEP, cycle_time[port]);
+      preview_until[port] = from;
     end
     $display("step of %0d ns in cycle %0d at %0d ns", step, cycle_count, now_ns());
   endtask
@@ -1093,6 +1126,9 @@ module tb_gate;
     tod_step_apply(64'd2_000_000, 64'd3_000_000 + 6 * TOD_STEP, cycle_time);
     wait_cycles(6000);
 
+    if (count_preview_checks == 0) fail("no preview was checked while the gates were shut");
+    $display("preview checks while shut: %0d", count_preview_checks);
+
     late_records = 0;
     foreach (errlog[index]) if (errlog[index].cause == ERR_GATE_LATE) late_records++;
     if (late_records != 0) fail($sformatf("%0d GATE_LATE records after steps", late_records));
@@ -1119,6 +1155,8 @@ module tb_gate;
       fit_rate_of[port] = $urandom_range(3);
       loose[port]       = 1'b0;
       strict_from[port] = 0;
+      preview_from[port] = 0;
+      preview_until[port] = -1;
     end
     tod_jump = 0;
     if (test_name == "fit_example") horizon_ns = 40_000;
