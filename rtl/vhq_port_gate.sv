@@ -430,6 +430,17 @@ module vhq_port_gate
     end
   end
 
+  // A pass is used from its first cycle in the pass state, a cycle ahead of
+  // its registered copy, on the same registered age and window terms.
+  logic [NUM_PORTS-1:0] fit_live;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fit_live[p] = (fit_state_q[p] == FIT_PASS) && fit_same_q[p] && !tod_jump_q &&
+                    (fit_age_q[p] < AGE_W'(FIT_LIFE_NS));
+    end
+  end
+
   // The candidate compare stays in front of the arbiter, because a pass
   // belongs to the head that was checked and the candidate can change in any
   // cycle. A port shut after a time step keeps its pass but decides nothing.
@@ -437,7 +448,7 @@ module vhq_port_gate
     for (int p = 0; p < NUM_PORTS; p++) begin
       gate_fit_pass[p] = !gate_gated_q[p] ||
                          (!gate_shut_q[p] && (room_cover[p] ||
-                          (fit_pass_q[p] && cand_match[p] && (fit_state_q[p] == FIT_PASS))));
+                          (fit_live[p] && cand_match[p])));
     end
   end
 
