@@ -379,7 +379,8 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
    of the class is decided on it, so the check stays out of the head-choice
    loop inside a long window. Near the close each head is checked with its
    own length. At 1 Gb/s and 100 Mb/s, where no room check is kept, the
-   candidate is also checked once while the wire is busy. A frame refused
+   candidate is also checked once while the wire is busy, and so is one at
+   10 and 25 Gb/s once the room check of its class is refused. A frame refused
    for that start is refused for any later one, so the refusal blocks the
    head at once, and a head that can no longer end before its close leaves
    the choice while the wire is still busy, in time for its group to arm

@@ -398,7 +398,8 @@ unit, a cycle ahead of the registered mask, because the pass must be in
 place when the gates open.
 
 Inside a long window the check of each head would sit in the head-choice
-loop, about 10 cycles from a new candidate to its pass. A gated port
+loop, about 9 cycles from a new candidate to its pass, which is used from
+its first cycle in the pass state. A gated port
 therefore also keeps a window-room check: the longest frame (``LEN_MAX``,
 9,216 bytes) in the class of its candidate, asked like a head's check and
 kept under the same age and close rules. While the room check passes, every
@@ -408,7 +409,10 @@ place before the old one lapses. A refused room check is asked again only
 when the close of its class changes, because the room only shrinks with
 time, and near the close each head is checked as before. Room checks take
 only request slots that no head check wants, a port has one check of either
-kind in flight, and a refused room check blocks nothing.
+kind in flight, and a refused room check blocks nothing. Once the room
+check of a class is refused, its candidate is also checked once while the
+wire is busy, as at the slower rates, so a head that can no longer end
+before its close is refused before the wire frees.
 
 A refused answer blocks the refused class in the group of the head until the
 open or close time of the class window changes from the values sampled with

@@ -169,8 +169,8 @@ module vhq_gate_resync
 
   // Second pair of bits
   assign rest_shift_second = {rest_first, stream_q[TOD_W-3-:2]};
-  assign second_less_one = {1'b0, rest_shift_second} - {3'b0, divisor_q};
-  assign second_less_two = {1'b0, rest_shift_second} - {2'b0, divisor_q, 1'b0};
+  assign second_less_one   = {1'b0, rest_shift_second} - {3'b0, divisor_q};
+  assign second_less_two   = {1'b0, rest_shift_second} - {2'b0, divisor_q, 1'b0};
   assign second_less_three = {1'b0, rest_shift_second} - {1'b0, triple_q};
 
   always_comb begin

@@ -188,7 +188,7 @@ module vhq_gate_window
         gate_port_preview[port] <= shut ? live_open[port] : '0;
         gate_port_open[port] <= port_free[port] ? '1 :
             ((win_hold[port] || shut) ? '0 : live_open[port]);
-        gate_port_lead[port]  <= (port_free[port] || win_hold[port]) ? '0 : live_lead[port];
+        gate_port_lead[port] <= (port_free[port] || win_hold[port]) ? '0 : live_lead[port];
         for (int cls = 0; cls < CLASSES; cls++) begin
           gate_port_window[port][cls] <= (port_free[port] || win_hold[port]) ? '0 : live[port][cls];
         end

@@ -129,10 +129,12 @@ module vhq_gate_chk
       (gate_port_preview[port] & gate_port_lead[port]) == '0);
     a_shut_after_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(gate_port_shut[port]) |-> $past(gate_port_hold[port]));
+      !gate_port_shut[port] ##1 gate_port_shut[port] |-> $past(
+        gate_port_hold[port]
+    ));
     a_shut_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(gate_port_shut[port]) |-> ##[1:SHUT_MAX] !gate_port_shut[port]);
+      !gate_port_shut[port] ##1 gate_port_shut[port] |-> ##[1:SHUT_MAX] !gate_port_shut[port]);
 
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       a_gated_open_window :
