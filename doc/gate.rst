@@ -215,48 +215,47 @@ as after falling behind.
 The port stage keeps its heads through the move (Section 1.7). Once the
 port is shut it takes the preview as open, so a head whose class the step
 lands in is checked for fit during the shut and decided as soon as the gates
-open. The check takes 6 cycles, its pass 2 more, and a command leaves 3 or 4
-cycles after its decision. A head already in the landing class therefore
-starts within N + 8 cycles only with 6 shut cycles or more, which steps with
-b(S) - b(C) of 22 or more give. A step that lands in another class than the
-head's also needs a reselect, which takes about 14 cycles from its issue to
-the new candidate.
+open. The check takes 6 cycles, its pass is used in the next cycle, and a
+command leaves 3 or 4 cycles after its decision. A head already in the
+landing class therefore starts within N + 8 cycles with 5 shut cycles or
+more, which steps with b(S) - b(C) of 18 or more give. A step that lands in
+another class than the head's also needs a reselect, which takes about 14
+cycles from its issue to the new candidate, and a shorter step leaves too
+few shut cycles to check the head before the gates open.
 
 The top-level test runs a 10 µs list, class 3 open for 4 µs and then class 0
 for 6 µs, on a 1 Gb/s and a 25 Gb/s port, with steps of 1,000,988 ns and
 2,500,000,964 ns that land the wire time 1 µs into a class 3 window. The
-results of seed 1 are listed below (``make run-top_tod_step_gate.1``).
+results are listed below (``make run-top_tod_step_gate.1`` and ``.2``).
 
 ====================================  ====================  ==========
 Case                                  Result                Target
 ====================================  ====================  ==========
-Class 3 window that the 2.5 s step    27 cycles after the   26 cycles
-lands in, first command of the        step                  (N + 8)
+Class 3 window that the 2.5 s step    25 cycles after the   26 cycles
+lands in, first command of the        step, both seeds      (N + 8)
 25 Gb/s port, head of class 3
-The same window on the 1 Gb/s port,   33 cycles after the   26 cycles
-head of class 0 at the step           step                  (N + 8)
-Stepped start owed after the 1 ms     none                  20 cycles
+The same window on the 1 Gb/s port,   31 cycles after the   26 cycles
+head of class 0 at the step           step, both seeds      (N + 8)
+Stepped start owed after the 1 ms     none, both seeds      20 cycles
 step                                                        (N + 8)
-Other owed openings of both ports     3 of the 25 Gb/s      8 cycles
-                                      port in 9 to 11
-                                      cycles, the rest
+Other owed openings of both ports     one of the 25 Gb/s    8 cycles
+                                      port in 10 cycles in
+                                      each seed, the rest
                                       within 8
 Commands from decisions taken while   0                     at most 1
 the gates are closed after a step
-``GATE_OPEN`` samples against the     522, no mismatch      exact
+``GATE_OPEN`` samples against the     no mismatch           exact
 list
 ====================================  ====================  ==========
 
-Both targets are missed, and the test stays listed as failing. On the
-25 Gb/s port the check is asked in the first shut cycle and passes 2 cycles
-before the gates open, one cycle short. On the 1 Gb/s port the group's head
-was of class 0 when the step came, because its class 3 backlog was still
-being refilled, and the reselect issued during the move brings the class 3
-head in the cycle in which the gates open. The late openings before and
-after the steps are class 3 openings of the 25 Gb/s port, where class 0,
-which has strict priority, closes at the instant class 3 opens. The group's
-head stays in class 0 until the fit check refuses it, which at 25 Gb/s with
-frames of up to 200 bytes comes about 60 ns before the close.
+The 1 Gb/s case misses its target, and the test stays listed as failing.
+The group's head there is of class 0 when the step comes, because its class
+3 backlog is still being refilled. The reselect issued during the move
+brings the class 3 head in the cycle in which the gates open, so its fit
+check follows the opening. The late opening is a class 3 opening of the
+25 Gb/s port, where class 0, which has strict priority, closes at the
+instant class 3 opens and the group leaves its class 0 head only when a
+head of class 0 is refused.
 
 1.5 Windows, open mask and lead
 ===============================
