@@ -40,6 +40,7 @@ module vhq_port_chk
     input logic         [                NUM_PORTS-1:0]                arm_held,
     input logic                                                        port_qtab_decide_armed,
     input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_open_q,
+    input logic         [                NUM_PORTS-1:0]                gate_shut_q,
     input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]                group_q,
     input logic         [                NUM_PORTS-1:0][  VTIME_W-1:0] port_vtime_q,
     input logic         [                    TOD_W-1:0]                tod_ns,
@@ -298,6 +299,10 @@ module vhq_port_chk
   decide_class_open :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_fire |-> gate_open_q[arb_port][decide_head[arb_port].cls] || arm_held[arb_port]);
+
+  // A port shut after a time step decides nothing
+  decide_not_shut :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_fire |-> !gate_shut_q[arb_port]);
 
   // An armed port decides nothing but its armed command
   decide_armed_only :
