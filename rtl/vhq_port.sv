@@ -1039,7 +1039,7 @@ module vhq_port
     assign unused_gates = ^{cand_valid_q, gate_port_gated, gate_port_hold, gate_port_shut,
                             gate_port_preview, gate_port_open, gate_port_lead, gate_port_open_time,
                             gate_port_close_time, gate_port_fit_valid, gate_port_fit,
-                            gate_port_fit_port, gate_port_fit_class};
+                            gate_port_fit_port, gate_port_fit_class, gate_shut_q};
   end
 
   // ---------------------------------------------------------------------------
