@@ -239,9 +239,9 @@ head of class 0 at the step           step, both seeds      (N + 8)
 Stepped start owed after the 1 ms     none, both seeds      20 cycles
 step                                                        (N + 8)
 Other owed openings of both ports     one of the 25 Gb/s    8 cycles
-                                      port in each seed, 18
-                                      and 10 cycles, the
-                                      rest within 8
+                                      port in each seed,
+                                      18 and 10 cycles,
+                                      the rest within 8
 Commands from decisions taken while   0                     at most 1
 the gates are closed after a step
 ``GATE_OPEN`` samples against the     no mismatch           exact
