@@ -29,6 +29,8 @@ module vhq_gate
     // port stage
     output logic [NUM_PORTS-1:0] gate_port_gated,
     output logic [NUM_PORTS-1:0] gate_port_hold,
+    output logic [NUM_PORTS-1:0] gate_port_shut,
+    output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_preview,
     output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_open,
     output logic [NUM_PORTS-1:0][CLASSES-1:0] gate_port_lead,
     output logic [NUM_PORTS-1:0][CLASSES-1:0][GTIME_W-1:0] gate_port_open_time,
@@ -90,6 +92,7 @@ module vhq_gate
   logic         [       PORT_IDX_W-1:0]                   win_port;
   win_update_t                                            win_update;
   logic         [        NUM_PORTS-1:0]                   win_hold;
+  logic         [        NUM_PORTS-1:0]                   win_shut;
   logic         [        NUM_PORTS-1:0]                   win_shift;
   logic         [        NUM_PORTS-1:0]                   win_clear;
   logic         [        NUM_PORTS-1:0][     GTIME_W-1:0] win_shift_ns;
@@ -387,6 +390,7 @@ module vhq_gate
       .query_stall          (query_stall),
       .wire_time_q          (wire_time_q),
       .win_hold             (win_hold),
+      .win_shut             (win_shut),
       .win_shift            (win_shift),
       .win_clear            (win_clear),
       .win_shift_ns         (win_shift_ns),
@@ -407,28 +411,31 @@ module vhq_gate
   vhq_gate_window #(
       .NUM_PORTS(NUM_PORTS)
   ) u_window (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .tod_ns          (tod_ns[GTIME_W-1:0]),
-      .port_latency_ns (port_latency_ns),
-      .lead_ns         (lead_q),
-      .port_free       (port_free),
-      .win_valid       (win_valid),
-      .win_port        (win_port),
-      .win_update      (win_update),
-      .win_hold        (win_hold),
-      .win_shift       (win_shift),
-      .win_clear       (win_clear),
-      .win_shift_ns    (win_shift_ns),
-      .query_port      (query_port),
-      .query_gates     (query_gates),
-      .query_stall     (query_stall),
-      .wire_time_q     (wire_time_q),
-      .gate_port_gated (gate_port_gated),
-      .gate_port_hold  (gate_port_hold),
-      .gate_port_open  (gate_port_open),
-      .gate_port_lead  (gate_port_lead),
-      .gate_port_window(gate_port_window)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tod_ns           (tod_ns[GTIME_W-1:0]),
+      .port_latency_ns  (port_latency_ns),
+      .lead_ns          (lead_q),
+      .port_free        (port_free),
+      .win_valid        (win_valid),
+      .win_port         (win_port),
+      .win_update       (win_update),
+      .win_hold         (win_hold),
+      .win_shut         (win_shut),
+      .win_shift        (win_shift),
+      .win_clear        (win_clear),
+      .win_shift_ns     (win_shift_ns),
+      .query_port       (query_port),
+      .query_gates      (query_gates),
+      .query_stall      (query_stall),
+      .wire_time_q      (wire_time_q),
+      .gate_port_gated  (gate_port_gated),
+      .gate_port_hold   (gate_port_hold),
+      .gate_port_shut   (gate_port_shut),
+      .gate_port_preview(gate_port_preview),
+      .gate_port_open   (gate_port_open),
+      .gate_port_lead   (gate_port_lead),
+      .gate_port_window (gate_port_window)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_times
