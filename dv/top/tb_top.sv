@@ -189,6 +189,7 @@ module tb_top
   string        out_dir;
   int           tb_errors;
   longint       cycle;
+  longint       tod_epoch_ns;
   decision_t    decisions        [         $];
   bit           keep_decisions;
   bit           run_fairness;
@@ -220,6 +221,7 @@ module tb_top
 
   initial begin
     cycle        = 0;
+    tod_epoch_ns = 0;
     deq_shown    = 1'b0;
     init_seen    = 1'b0;
     trace_levels = '0;
@@ -230,7 +232,7 @@ module tb_top
     cycle++;
     if (ref_model != null) begin
       ref_model.cycle  = cycle;
-      ref_model.tod_ps = longint'(tod_ns) * 1000;
+      ref_model.tod_ps = (longint'(tod_ns) - tod_epoch_ns) * 1000;
       u_mac.set_time(ref_model.tod_ps);
       if (!rst_n) begin
         if (enq_ready || deq_valid || irq || awready || wready || bvalid || arready || rvalid)

@@ -1912,6 +1912,30 @@ function automatic int tstart_closed_cycles(input longint step_ns, input longint
   return (8 + extra > TSTART_CLOSED_MAX) ? TSTART_CLOSED_MAX : 8 + extra;
 endfunction
 
+// Whole multiple of every list cycle that brings a time after a far step
+// back to 2^30 ns past the time before it, as the model sees it
+localparam longint TSTART_EPOCH_FROM_NS = 64'd1 << 52;
+
+function automatic longint tstart_epoch(input tstart_port_t ports[$], input longint before_ns,
+                                        input longint after_ns);
+  longint span;
+  span = 1;
+  foreach (ports[i]) begin
+    longint a;
+    longint b;
+    a = span;
+    b = ports[i].list.cycle_time;
+    while (b != 0) begin
+      longint r;
+      r = a % b;
+      a = b;
+      b = r;
+    end
+    span = span / a * ports[i].list.cycle_time;
+  end
+  return (after_ns - before_ns - (64'd1 << 30)) / span * span;
+endfunction
+
 function automatic longint tstart_offset(input gate_list_t list, input longint base_ns,
                                          input longint t);
   return (t - base_ns) % list.cycle_time;
@@ -1964,6 +1988,46 @@ function automatic longint tstart_pick_offset(input gate_list_t list, input tsta
   return 0;
 endfunction
 
+// Section 4.8 gives the 8-cycle start only where GATE_LEAD covers the
+// longest frame of a class open before the opening, or where every class of
+// the list closes at least that long before it.
+function automatic bit tstart_lead_covers(input tstart_port_t port, input longint base_ns,
+                                          input longint open_ns);
+  longint reach_ns;
+  byte    classes;
+  reach_ns = (wire_ps(TSTART_LENGTH_MAX, port.rate) + 999) / 1000;
+  if (longint'(TSTART_GATE_LEAD_NS) >= reach_ns) return 1'b1;
+  classes = tstart_classes(port.list);
+  for (longint t = open_ns - reach_ns; t < open_ns; t++) begin
+    bit near;
+    if ((gate_states_at(port.list, base_ns, t, near) & classes) != 8'h00) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// A head that fails the fit blocks its class in its whole group, and the
+// reselect that follows has no start bound of its own, so a start is owed
+// only where every head of an opened class fits its window at the start.
+function automatic bit tstart_heads_fit(input int port, input byte opened, input longint start_ns);
+  for (int s = 0; s < ref_model.num_subs; s++) begin
+    if (ref_model.sub_active[s].quantum == 0 && ref_model.sub_active[s].recip == 0) continue;
+    if (ref_model.sub_active[s].group / GROUPS_PER_PORT_MAX != port) continue;
+    for (int c = 0; c < CLASSES; c++) begin
+      int     q;
+      longint open_at;
+      longint close_at;
+      q = s * CLASSES + c;
+      if (!opened[c] || ref_model.frames[q].size() == 0) continue;
+      ref_model.gate_window(port, c, start_ns, open_at, close_at);
+      if (close_at < NEVER && (close_at - open_at) * 1000 < wire_ps(
+              ref_model.frames[q][0].length, ref_model.port_active[port].rate
+          ) + 4 * CLOCK_PS)
+        return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
 // Steps the time of day as planned and records every opening of a gated
 // class at the wire, including a window that a step lands in, which counts
 // as opened in the cycle of the step. A window that a step lands in or that
@@ -1971,10 +2035,10 @@ endfunction
 // and is owed only if the model owes a start where the gates open again and
 // the head fits what is left of the window 8 cycles later. Every other
 // opening must start within 8 cycles.
-task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
-                            input tstart_step_t steps[$], input longint tail_ns,
-                            ref tstart_opening_t openings[$], ref tstart_done_t done[$],
-                            ref longint last_step_cycle, ref int beside);
+task automatic tstart_watch(
+    input tstart_port_t ports[$], input longint base_ns, input tstart_step_t steps[$],
+    input longint tail_ns, ref tstart_opening_t openings[$], ref tstart_done_t done[$],
+    ref longint last_step_cycle, ref int beside, ref int lead_short, ref int head_short);
   byte             open_before  [PORTS_MAX];
   int              closed_cycles[PORTS_MAX];
   tstart_opening_t deferred     [        $];
@@ -2015,8 +2079,15 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
       end
       if (go) begin
         tstart_done_t record;
+        longint       before_ns;
         if (step_ns < 64'd1 << 16) tb_fail("a step below 2^16 ns has no stepped bound");
+        before_ns = longint'(tod_ns) - tod_epoch_ns;
         u_tod.set_time_ns(longint'(tod_ns) + step_ns);
+
+        // The model counts picoseconds in 64 bits, so far out it runs on the
+        // time less a whole number of list cycles, which keeps every window.
+        if (longint'(tod_ns) - tod_epoch_ns >= TSTART_EPOCH_FROM_NS)
+          tod_epoch_ns = tstart_epoch(ports, before_ns, longint'(tod_ns));
         wire_ns = longint'(tod_ns) + TSTART_LATENCY_NS;
         stepped = 1'b1;
         step_cycle = cycle;
@@ -2044,8 +2115,14 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
     // the class, while the next head is still on its way.
     for (int k = deferred.size() - 1; k >= 0; k--) begin
       if (deferred[k].step_cycle + deferred[k].bound - GATE_START_CYCLES > cycle) continue;
-      deferred[k].owed =
-          ref_model.gate_start_owed(deferred[k].port, deferred[k].opened, deferred[k].start_ns);
+      deferred[k].owed = ref_model.gate_start_owed(deferred[k].port, deferred[k].opened,
+                                                   deferred[k].start_ns - tod_epoch_ns);
+      if (deferred[k].owed && !tstart_heads_fit(
+              deferred[k].port, deferred[k].opened, deferred[k].start_ns - tod_epoch_ns
+          )) begin
+        deferred[k].owed = 1'b0;
+        head_short++;
+      end
       openings.push_back(deferred[k]);
       deferred.delete(k);
     end
@@ -2063,6 +2140,13 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
       // by priority, so only openings with no listed class held over are timed.
       if (!stepped && (states & classes & open_before[i]) != 8'h00 && opened != 8'h00) begin
         beside++;
+        opened = 8'h00;
+      end
+      if (opened != 8'h00 && !(step_cycle >= 0 && cycle - step_cycle <= closed_cycles[i]) &&
+          !tstart_lead_covers(
+              ports[i], base_ns, wire_ns
+          )) begin
+        lead_short++;
         opened = 8'h00;
       end
       if (opened != 8'h00) begin
@@ -2090,7 +2174,11 @@ task automatic tstart_watch(input tstart_port_t ports[$], input longint base_ns,
         if (o.opened == 8'h00) openings.push_back(o);
         else if (near_step) deferred.push_back(o);
         else begin
-          o.owed = ref_model.gate_start_owed(ports[i].port, o.opened, start_ns);
+          o.owed = ref_model.gate_start_owed(ports[i].port, o.opened, start_ns - tod_epoch_ns);
+          if (o.owed && !tstart_heads_fit(ports[i].port, o.opened, start_ns - tod_epoch_ns)) begin
+            o.owed = 1'b0;
+            head_short++;
+          end
           openings.push_back(o);
         end
       end
@@ -2169,6 +2257,8 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
   tstart_done_t           done            [$];
   longint                 last_step_cycle;
   int                     beside;
+  int                     lead_short;
+  int                     head_short;
   int                     samples;
   int                     mismatches;
   bit                     sampling;
@@ -2233,6 +2323,8 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
   sampling        = 1'b1;
   last_step_cycle = -1;
   beside          = 0;
+  lead_short      = 0;
+  head_short      = 0;
   fork
     begin
       fork
@@ -2240,7 +2332,8 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
         tstart_sample(ports, base_ns, sampling, last_step_cycle, samples, mismatches);
         begin
           while (longint'(tod_ns) + TSTART_LATENCY_NS < base_ns) @(posedge clk);
-          tstart_watch(ports, base_ns, steps, tail_ns, openings, done, last_step_cycle, beside);
+          tstart_watch(ports, base_ns, steps, tail_ns, openings, done, last_step_cycle, beside,
+                       lead_short, head_short);
           sampling = 1'b0;
         end
       join_any
@@ -2367,6 +2460,8 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
     if (stepped_total == 0) tb_fail("no step left an owed start within N cycles of it");
   end
   measure("openings_beside_open_class", real'(beside), "untimed", "reported only");
+  measure("openings_lead_short", real'(lead_short), "untimed", "reported only");
+  measure("openings_head_short", real'(head_short), "untimed", "reported only");
   measure("closed_span_commands", real'(closed_worst), "commands per port and step", "<= 1");
   measure("gate_open_samples", real'(samples), "", "> 0");
   measure("gate_open_mismatches", real'(mismatches), "", "0");

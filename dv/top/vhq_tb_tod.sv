@@ -12,12 +12,15 @@ module vhq_tb_tod
     output logic [TOD_W-1:0] tod_ns
 );
 
-  // Time is kept in picoseconds so the nanosecond count never drifts.
-  longint unsigned time_ps;
+  // Whole nanoseconds and the picoseconds past them are kept apart, so the
+  // count never drifts and a time near 2^64 ns does not overflow.
+  longint unsigned time_ns;
+  int unsigned     fraction_ps;
 
   task automatic set_time_ns(input longint unsigned start_ns);
-    time_ps = start_ns * 1000;
-    tod_ns  = start_ns;
+    time_ns     = start_ns;
+    fraction_ps = 0;
+    tod_ns      = start_ns;
   endtask
 
   initial begin
@@ -27,12 +30,14 @@ module vhq_tb_tod
   end
 
   always @(posedge clk) begin
-    time_ps = time_ps + PERIOD_PS;
-    tod_ns <= time_ps / 1000;
+    fraction_ps = fraction_ps + PERIOD_PS;
+    time_ns     = time_ns + fraction_ps / 1000;
+    fraction_ps = fraction_ps % 1000;
+    tod_ns <= time_ns;
   end
 
   function automatic longint unsigned now_ps();
-    return time_ps;
+    return time_ns * 1000 + fraction_ps;
   endfunction
 
 endmodule
