@@ -1992,12 +1992,12 @@ endfunction
 // longest frame of a class open before the opening, or where every class of
 // the list closes at least that long before it.
 function automatic bit tstart_lead_covers(input tstart_port_t port, input longint base_ns,
-                                          input longint open_ns);
+                                          input longint open_ns, input byte opened);
   longint reach_ns;
   byte    classes;
   reach_ns = (wire_ps(TSTART_LENGTH_MAX, port.rate) + 999) / 1000;
   if (longint'(TSTART_GATE_LEAD_NS) >= reach_ns) return 1'b1;
-  classes = tstart_classes(port.list);
+  classes = tstart_classes(port.list) & ~opened;
   for (longint t = open_ns - reach_ns; t < open_ns; t++) begin
     bit near;
     if ((gate_states_at(port.list, base_ns, t, near) & classes) != 8'h00) return 1'b0;
@@ -2144,7 +2144,7 @@ task automatic tstart_watch(
       end
       if (opened != 8'h00 && !(step_cycle >= 0 && cycle - step_cycle <= closed_cycles[i]) &&
           !tstart_lead_covers(
-              ports[i], base_ns, wire_ns
+              ports[i], base_ns, wire_ns, opened
           )) begin
         lead_short++;
         opened = 8'h00;
