@@ -2262,6 +2262,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
   int                     samples;
   int                     mismatches;
   bit                     sampling;
+  bit                     sampled;
   int                     checked         [$];
   int                     late            [$];
   int                     worst           [$];
@@ -2321,6 +2322,7 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
   samples         = 0;
   mismatches      = 0;
   sampling        = 1'b1;
+  sampled         = 1'b0;
   last_step_cycle = -1;
   beside          = 0;
   lead_short      = 0;
@@ -2329,12 +2331,18 @@ task automatic tstart_run(input tstart_port_t ports[$], input int subs_per_port,
     begin
       fork
         refill(queues, 3, 64'd1 << 40, 64, TSTART_LENGTH_MAX);
-        tstart_sample(ports, base_ns, sampling, last_step_cycle, samples, mismatches);
+        begin
+          tstart_sample(ports, base_ns, sampling, last_step_cycle, samples, mismatches);
+          sampled = 1'b1;
+        end
         begin
           while (longint'(tod_ns) + TSTART_LATENCY_NS < base_ns) @(posedge clk);
           tstart_watch(ports, base_ns, steps, tail_ns, openings, done, last_step_cycle, beside,
                        lead_short, head_short);
+
+          // A read cut off by the disable below would keep the AXI read lock.
           sampling = 1'b0;
+          wait (sampled);
         end
       join_any
       disable fork;
