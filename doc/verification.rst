@@ -715,6 +715,14 @@ subscriber that a commit moves to reach its new group, so the two commit
 tests let its commands name the old port until 4,096 cycles after
 ``COMMIT_DONE`` and the new port only after that.
 
+The gate step tests time an opening only where Section 4.8 bounds its
+start. ``GATE_LEAD`` must cover the longest frame of a class open before the
+opening, or those classes must close at least that long before it, and
+every head of the opened classes must fit what is left of its window at the
+start, because a head that fails the fit blocks its class in the whole
+group. The other openings are counted and reported. Every command of these
+tests is held to the list by the reference model's gate check.
+
 ==================================  ==============================================================  ==============
 Test                                Stimulus and check                                              Section
 ==================================  ==============================================================  ==============
@@ -913,6 +921,26 @@ Test                                Stimulus and check                          
                                     enqueue offered in the first cycle after the release, the same
                                     classes fed again, every frame commanded once, subscriber
                                     replay of the traffic after the reset
+``top_step_gate_long_cycle``        ports at 1, 25 and 10 Gb/s on one list of 150,000 ns (18       2, 4.8
+                                    bits) and four steps of 17 bits, so N is 8, that land inside
+                                    windows, 12 ns before an opening and in a gap; starts as in
+                                    ``top_tod_step_gate``
+``top_step_gate_other_class``       four ports at 1, 10 and 25 Gb/s in DWRR and WF2Q+ groups, each  2, 4.5, 4.8
+                                    with a class A and a class B window of 4,000 ns in one cycle of
+                                    12,000 ns, and four steps of 17 to 46 bits taken inside the A
+                                    windows that land inside the B windows; every B window started
+                                    within N + 8 cycles of the step
+``top_step_gate_near_open``         ports at 1, 10 and 25 Gb/s on one list of 10,000 ns and steps   2, 4.8
+                                    that land 2, N / 2, N - 2 and N + 4 cycles before an opening;
+                                    the first three started within N + 8 cycles of the step, the
+                                    last within 8 cycles of its opening
+``top_step_gate_far``               lists of 1,000 ns at 25 and 10 Gb/s and 8,000 ns at 1 Gb/s, a   2, 4.8
+                                    step of exactly 2^40 ns into a window and one of 63 bits,
+                                    which takes ``tod_ns`` to within 2^42 ns of 2^63, 4 cycles
+                                    before an opening (N of 23 to 35)
+``top_step_gate_eight_classes``     eight single-class windows of 350 ns in a row, forward on two   2, 4.8
+                                    ports and backward on the third, at 10 and 25 Gb/s, and steps
+                                    of 17 to 41 bits into windows and just before openings
 ==================================  ==============================================================  ==============
 
 
