@@ -36,9 +36,9 @@ endfunction
 
 // Turns each plan into a step of the watch that lands exactly on its offset
 // of the list of land_port. A plan with a before offset of 0 or more also
-// steps from that offset, which moves the step up by less than one cycle.
-// The watch starts within 3 ns of the base time, and a step leaves the wire
-// time within 3 ns of its landing, so each wait is counted from there.
+// steps from that offset, which moves the step up by less than one list
+// cycle. The watch starts within 3 ns of the base time, and a step leaves the
+// wire time within 3 ns of its landing, so each wait is counted from there.
 function automatic void vgate_plan(input tstart_port_t ports[$], input int land_port,
                                    input vgate_plan_t plans[$], input longint min_wait_ns,
                                    output tstart_step_t steps[$]);
