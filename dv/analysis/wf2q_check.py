@@ -31,6 +31,11 @@ from fairness import read_config, read_table
 LOCK_CYCLES = 32
 ACTIVATION_CYCLES = 16
 
+# A head is visible within 8 cycles of its enqueue and a command shows 3 or 4
+# cycles after its decision, so a child enqueued up to 12 cycles before a
+# logged command may be missed by that decision's virtual-time update.
+UNSEEN_CYCLES = 12
+
 
 class Node:
     """One WF2Q+ parent with unbounded stamps, each a (low, high) range."""
@@ -111,7 +116,10 @@ class Node:
         self.served_at[child] = cycle
         backlog = self.backlogged()
         low = min((self.start_lo[c] for c in backlog), default=0)
-        high = min((self.start_hi[c] for c in backlog), default=0)
+        # V may jump past a child the decision did not yet see, which then
+        # starts at the new V
+        settled = [c for c in backlog if cycle - self.activated[c] > UNSEEN_CYCLES]
+        high = min((self.start_hi[c] for c in settled), default=0)
         self.virtual_lo = max(v_min + length, low)
         self.virtual_hi = max(v_max + length, high, self.virtual_lo)
         # children activated just before this decision may be stamped after it
