@@ -243,6 +243,16 @@ time, after the jump to the smallest start when no child is eligible, and the
 smallest finish among the eligible children that could have been chosen.
 Stamps of children activated near a decision are kept as a range, because the
 log does not show on which side of the decision the activation landed. A
+child enqueued up to 12 cycles before a command may not yet be visible to
+that command's decision (8 cycles to become visible and up to 4 from the
+decision to its command, interface specification Sections 4.4 and 3.4), so
+the decision's virtual-time update can jump past it to the smallest start of
+the other children. The upper bound of the virtual time therefore leaves
+such children out, and their starts are widened up to that bound. In the
+same way, when every frame a served child has left was enqueued within 12
+cycles of the command, the child's next start is taken from its last finish
+up to the new upper bound, because the queue table may read such a frame
+after the decision and start a new backlog (Section 4.5). A
 group's or a subscriber's head length is taken from its next decision in the
 log and a class's head from its queue's next frame. A subscriber's head is
 chosen in the update pass of its group's previous decision, so subscribers

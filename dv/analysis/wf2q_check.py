@@ -33,7 +33,9 @@ ACTIVATION_CYCLES = 16
 
 # A head is visible within 8 cycles of its enqueue and a command shows 3 or 4
 # cycles after its decision, so a child enqueued up to 12 cycles before a
-# logged command may be missed by that decision's virtual-time update.
+# logged command may be missed by that decision's virtual-time update, and a
+# frame enqueued that close behind the last frame of its child may be read
+# after the decision and start a new backlog.
 UNSEEN_CYCLES = 12
 
 
@@ -47,6 +49,7 @@ class Node:
         self.finish_lo, self.finish_hi = dict(zero), dict(zero)
         self.last_lo, self.last_hi = dict(zero), dict(zero)
         self.count = dict(zero)
+        self.arrivals = {child: [] for child in recips}
         self.activated = {child: -10**9 for child in recips}
         self.served_at = {child: -10**9 for child in recips}
         self.busy_since = None
@@ -82,6 +85,7 @@ class Node:
         if not self.backlogged():
             self.busy_since = cycle
         self.count[child] += 1
+        self.arrivals[child].append(cycle)
         if self.count[child] != 1:
             return
         low = self.virtual_lo
@@ -110,18 +114,29 @@ class Node:
         self.start_lo[child], self.start_hi[child] = self.finish_lo[child], self.finish_hi[child]
         self.last_lo[child], self.last_hi[child] = self.finish_lo[child], self.finish_hi[child]
         self.count[child] -= 1
+        if self.arrivals[child]:
+            self.arrivals[child].pop(0)
         if self.count[child] > 0 and next_length:
             self.finish_lo[child] = self.start_lo[child] + self.weight_of(child, next_length)
             self.finish_hi[child] = self.start_hi[child] + self.weight_of(child, next_length)
         self.served_at[child] = cycle
+        # the child goes on from its last finish or starts a new backlog at
+        # max(last finish, V) when all its frames left came this late
+        renewed = (self.count[child] > 0 and next_length and
+                   self.arrivals[child][0] >= cycle - UNSEEN_CYCLES)
         backlog = self.backlogged()
         low = min((self.start_lo[c] for c in backlog), default=0)
         # V may jump past a child the decision did not yet see, which then
         # starts at the new V
-        settled = [c for c in backlog if cycle - self.activated[c] > UNSEEN_CYCLES]
+        settled = [c for c in backlog if cycle - self.activated[c] > UNSEEN_CYCLES
+                   and not (renewed and c == child)]
         high = min((self.start_hi[c] for c in settled), default=0)
         self.virtual_lo = max(v_min + length, low)
         self.virtual_hi = max(v_max + length, high, self.virtual_lo)
+        if renewed:
+            self.restamp(child, next_length, self.start_lo[child],
+                         max(self.start_hi[child], self.virtual_hi))
+            self.activated[child] = cycle
         # children activated just before this decision may be stamped after it
         for c in backlog:
             if c != child and cycle - self.activated[c] <= ACTIVATION_CYCLES:
