@@ -772,6 +772,29 @@ Test                                Stimulus and check                          
                                     place, four 64-byte frames in each of classes 2 and 3 and one
                                     class 0 frame after every 50th decision; the same rate rule,
                                     subscriber and class replay, strict order and fairness
+``top_vheap_one_returns``           48 subscribers of 1, 2 or 4 parts (fixed draw) in the same      4.3, 4.5, 4.8
+                                    place with one 64-byte frame each, each given its next frame 0
+                                    to 16 cycles after its command, 2,400 frames; the same rate
+                                    rule and subscriber replay
+``top_vheap_all_return``            64 subscribers of 1, 2 or 4 parts in the same place given two   4.3, 4.8
+                                    frames per part, so that they empty together, and the next
+                                    round stored in the cycle after the last command, six rounds;
+                                    at most 11.42 cycles per decision inside each round past its
+                                    first and before its last 20 decisions, subscriber replay
+``top_vheap_heavy_light``           four subscribers of an eighth each kept backlogged in the same  4.3, 4.8
+                                    place and 160 of 1/320 given bursts of 1 to 4 frames on runs
+                                    of 8 to 63 whenever fewer than 40 light frames wait; the same
+                                    rate rule and subscriber replay
+``top_vheap_vt_wrap``               a pacer at the largest reciprocal weight with 2,200 frames      4.2, 4.3, 4.8
+                                    carries V past 2^32 and 2^33 in the same place, eight sleepers
+                                    return after 400 to 800 pacer services (over 2^31 behind V
+                                    from 520) and 32 returners get bursts after every 25th pacer
+                                    service and at each wrap; the same rate rule and subscriber
+                                    replay with unbounded stamps
+``top_vheap_lone_pair``             a subscriber of three quarters with 2,400 frames in the same    4.3, 4.5, 4.8
+                                    place and one of a quarter given one frame 0 to 20 cycles
+                                    after every second to sixth command; the same rate rule and
+                                    subscriber replay
 ``top_heap_mass_eight``             eight WF2Q+ groups, one per engine, of 300, 200 and 120         4.3, 4.7, 4.8
                                     children on 25 Gb/s ports 0 to 2 and of 40 to 240 children on
                                     10 Gb/s ports 3 to 7, each with a child of a quarter of the
