@@ -677,6 +677,7 @@ module tb_top
   `include "tb_top_tests_heap_mass.svh"
   `include "tb_top_tests_lone.svh"
   `include "tb_top_tests_vgate.svh"
+  `include "tb_top_tests_vheap.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
