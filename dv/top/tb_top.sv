@@ -678,6 +678,7 @@ module tb_top
   `include "tb_top_tests_lone.svh"
   `include "tb_top_tests_vgate.svh"
   `include "tb_top_tests_vheap.svh"
+  `include "tb_top_tests_loop_empty.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

@@ -2364,6 +2364,7 @@ task automatic run_test(input string name);
       if (!found) run_test_lone(name, found);
       if (!found) run_test_vgate(name, found);
       if (!found) run_test_vheap(name, found);
+      if (!found) run_test_loop_empty(name, found);
       if (!found) tb_fail({"unknown test ", name});
     end
   endcase
