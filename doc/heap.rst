@@ -380,6 +380,9 @@ As above, the bound's owner one start later            no transfer started by th
 Worst case, 298 children of two starts, the bound's    298 transfers before one choice, 376
 owner four records later                               cycles, 1.26 cycles per transferred child
                                                        (``heap_mass_worst``, which fails above 2)
+As above with 98 children                              98 transfers, 173 cycles for the record
+                                                       against 2 (``heap_mass_loop``, a known
+                                                       failure)
 =====================================================  ==========================================
 
 1.7 Entries and RAMs
@@ -500,6 +503,8 @@ heap_mass_worst                as above, with the 298 children split over two st
                                apart; fails when no record needs a transfer or the record with
                                the most transfers takes more than two cycles per transferred
                                child
+heap_mass_loop                 as ``heap_mass_worst`` with 98 children of two starts; fails when
+                               the record that chooses among them takes more than 2 cycles
 heap_errors                    one flipped bit in the level 1 row reported as corrected, two as
                                uncorrectable with quarantine
 heap_rebind                    the group drains, the engine is unbound and bound to another group,

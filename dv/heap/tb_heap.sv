@@ -1220,6 +1220,11 @@ module tb_heap;
       "mass_one", "mass_blocked", "mass_worst": begin
         subs_used = (NUM_SUBS < 300) ? NUM_SUBS : 300;
       end
+      // As mass_worst with 98 children of two starts behind the bound's
+      // owner, the record that chooses among them held to the loop's budget
+      "mass_loop": begin
+        subs_used = (NUM_SUBS < 100) ? NUM_SUBS : 100;
+      end
       "errors": begin
         serves_wanted = 300;
       end
@@ -1245,8 +1250,8 @@ module tb_heap;
     @(posedge clk);
 
     if ((test_name == "mass_one") || (test_name == "mass_blocked") ||
-        (test_name == "mass_worst")) begin
-      run_mass(test_name != "mass_one", test_name == "mass_worst");
+        (test_name == "mass_worst") || (test_name == "mass_loop")) begin
+      run_mass(test_name != "mass_one", (test_name == "mass_worst") || (test_name == "mass_loop"));
     end else begin
       run_traffic();
     end
@@ -1346,6 +1351,16 @@ module tb_heap;
                (transfer_most != 0) ? real'(transfer_cycles) / transfer_most : 0.0);
       if ((transfer_most == 0) || (transfer_cycles > 2 * longint'(transfer_most))) begin
         $display("TEST FAILED: mass eligibility took more than two cycles per transferred child");
+        errors++;
+      end
+    end
+    // The record that chooses among the mass is decided within the loop's
+    // two cycles, as every record without a mass is.
+    if (test_name == "mass_loop") begin
+      $display("MEASURE heap_mass_loop moved=%0d record=%0d cycles", transfer_most,
+               transfer_cycles);
+      if ((transfer_most == 0) || (transfer_cycles > 2)) begin
+        $display("TEST FAILED: the choice among a mass of two starts left the loop");
         errors++;
       end
     end

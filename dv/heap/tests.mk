@@ -54,6 +54,12 @@ heap_mass_worst_TOP   := $(HEAP_TOP)
 heap_mass_worst_SEEDS := 1
 heap_mass_worst_ARGS  := +test=mass_worst
 
+TESTS += heap_mass_loop
+heap_mass_loop_F     := $(HEAP_F)
+heap_mass_loop_TOP   := $(HEAP_TOP)
+heap_mass_loop_SEEDS := 1
+heap_mass_loop_ARGS  := +test=mass_loop
+
 TESTS += heap_errors
 heap_errors_F     := $(HEAP_F)
 heap_errors_TOP   := $(HEAP_TOP)
