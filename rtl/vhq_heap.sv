@@ -61,6 +61,8 @@ module vhq_heap
   localparam int unsigned OPQ_INDEX_W = $clog2(OPQ_DEPTH);
   localparam int unsigned SWEEP_W = SUB_INDEX_W + 1;
   localparam int unsigned SOURCES = HEAP_LEVELS + 1;
+  // inserted children's passes that can be queued or in flight at once
+  localparam int unsigned FRESH_W = 4;
 
   typedef enum logic [2:0] {
     KIND_SERVED   = 3'd0,
@@ -165,6 +167,7 @@ module vhq_heap
   logic              [         LEN_W-1:0]              order_advance;
   heap_node_t                                          order_child;
   heap_mins_t                                          root_mins;
+  heap_mins_t                                          root_view;
   heap_node_t                                          child_node;
   heap_sum_t                                           choice_eligible;
   heap_sum_t                                           choice_first;
@@ -176,6 +179,22 @@ module vhq_heap
   logic                                                pick_child;
   logic                                                pick_eligible;
   logic                                                transfer;
+  logic                                                demote;
+  logic                                                pick_fresh;
+  logic                                                hold;
+  logic                                                settle_all_q;
+
+  // inserted child whose pass may not yet be in the roots
+  logic                                                fresh_valid_q;
+  logic                                                fresh_eligible_q;
+  logic                                                fresh_landed_q;
+  heap_pos_t                                           fresh_pos_q;
+  heap_node_t                                          fresh_node_q;
+  logic              [       FRESH_W-1:0]              fresh_count_q;
+  logic                                                fresh_push;
+  logic                                                fresh_landed;
+  heap_pos_t                                           fresh_landed_pos;
+  logic                                                tree_roots_whole;
   logic                                                child_valid;
 
   // commit
@@ -214,10 +233,16 @@ module vhq_heap
   logic              [     OPQ_DEPTH-1:0]              opq_report_next;
   logic              [         OPQ_W-1:0]              opq_count_next;
   logic                                                settled;
+  logic                                                opq_firm;
+  logic                                                choice_settled;
+  logic                                                choice_ready;
 
   // transfers
   logic                                                transfer_start;
   logic                                                transfer_room;
+  logic                                                ahead_room;
+  logic                                                ahead_start_q;
+  logic                                                ahead_stop;
   logic                                                transfer_done;
   logic                                                transfer_push;
   heap_op_t                                            transfer_op;
@@ -227,6 +252,7 @@ module vhq_heap
   // tree and free list
   logic                                                tree_init_done;
   logic                                                tree_busy;
+  logic                                                tree_busy_choice;
   logic                                                tree_op_ready;
   logic                                                old_valid;
   slot_state_e                                         old_state;
@@ -466,7 +492,7 @@ module vhq_heap
       if (swap_hit) begin
         exec_step_q <= STEP_SWAP;
       end else begin
-        exec_step_q <= (settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
+        exec_step_q <= (choice_settled && !exec_valid_q) ? STEP_COMMIT : STEP_ORDER;
       end
       advance_done_q <= 1'b0;
     end else if (take_read || take_hold) begin
@@ -490,7 +516,7 @@ module vhq_heap
             if (commit) begin
               exec_step_q <= STEP_OLD;
             end
-          end else if (settled) begin
+          end else if (choice_ready) begin
             exec_step_q <= STEP_COMMIT;
           end
         end
@@ -498,6 +524,8 @@ module vhq_heap
           if (commit && transfer && !event_bad_q) begin
             exec_step_q    <= STEP_TRANSFER;
             advance_done_q <= 1'b1;
+          end else if (commit && (demote || hold) && !event_bad_q) begin
+            exec_step_q <= STEP_ORDER;
           end
         end
         STEP_TRANSFER: begin
@@ -630,7 +658,10 @@ module vhq_heap
       .order_child         (order_child),
       .order_service_start (order_event.record.stamps.start),
       .order_service_finish(order_event.record.stamps.finish),
-      .order_roots         (root_mins),
+      .order_roots         (root_view),
+      .order_fresh_valid   (fresh_valid_q && !(head_valid_q && (fresh_pos_q == head_pos_q))),
+      .order_fresh_eligible(fresh_eligible_q),
+      .order_fresh         (fresh_node_q),
       .child_node          (child_node),
       .choice_eligible     (choice_eligible),
       .choice_first        (choice_first),
@@ -641,7 +672,10 @@ module vhq_heap
       .pick_first          (pick_waiting),
       .pick_child          (pick_child),
       .pick_eligible       (pick_eligible),
-      .transfer            (transfer)
+      .transfer            (transfer),
+      .demote              (demote),
+      .pick_fresh          (pick_fresh),
+      .hold                (hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -683,6 +717,7 @@ module vhq_heap
               commit_op[0].write_node = 1'b1;
               commit_op[0].node       = activate_node;
               commit_op[0].state      = activate_eligible ? SLOT_ELIGIBLE : SLOT_WAITING;
+              commit_op[0].fresh      = head_valid_q;
               map_wr_en               = 1'b1;
               map_wr_sub              = SUB_INDEX_W'(activate_node.child);
               map_wr_data             = exec_map_q;
@@ -768,6 +803,13 @@ module vhq_heap
               emit        = 1'b1;
             end else if (transfer) begin
               vtime_write = 1'b1;
+            end else if (demote) begin
+              commit_ops              = 2'd1;
+              commit_op[0].pos        = choice_eligible.pos;
+              commit_op[0].write_node = 1'b0;
+              commit_op[0].state      = SLOT_WAITING;
+            end else if (hold) begin
+              commit_ops = 2'd0;
             end else begin
               commit_ops              = 2'd1;
               commit_op[0].pos        = head_pos_q;
@@ -789,14 +831,18 @@ module vhq_heap
               end else begin
                 commit_op[0].state = child_eligible ? SLOT_ELIGIBLE : SLOT_WAITING;
               end
-              if (pick_bound || pick_waiting || pick_eligible) begin
+              if (pick_bound || pick_waiting || pick_eligible || pick_fresh) begin
                 commit_ops              = 2'd2;
                 commit_op[1].write_node = 1'b0;
                 commit_op[1].state      = SLOT_HEAD;
               end
-              head_write     = 1'b1;
-              new_head_valid = pick_bound || pick_waiting || pick_child || pick_eligible;
-              if (pick_bound) begin
+              head_write = 1'b1;
+              new_head_valid = pick_bound || pick_waiting || pick_child || pick_eligible || pick_fresh;
+              if (pick_fresh) begin
+                commit_op[1].pos = fresh_pos_q;
+                new_head_pos     = fresh_pos_q;
+                new_head_node    = fresh_node_q;
+              end else if (pick_bound) begin
                 commit_op[1].pos = choice_bound.pos;
                 new_head_pos     = choice_bound.pos;
                 new_head_node    = choice_bound.node;
@@ -847,7 +893,8 @@ module vhq_heap
           exec_done = commit;
         end
         default: begin
-          exec_done = commit && (exec_step_q != STEP_SWAP) && (event_bad_q || !transfer);
+          exec_done = commit && (exec_step_q != STEP_SWAP) &&
+              (event_bad_q || (!transfer && !demote && !hold));
         end
       endcase
     end
@@ -940,7 +987,7 @@ module vhq_heap
     end else if (sweep_start) begin
       prev_valid_q <= 1'b0;
     end else if (commit && exec_rehead_q && (exec_step_q == STEP_COMMIT) && !transfer &&
-                 (pick_bound || pick_waiting || pick_eligible)) begin
+                 (pick_bound || pick_waiting || pick_eligible || pick_fresh)) begin
       prev_valid_q <= 1'b1;
       prev_pos_q   <= head_pos_q;
       prev_node_q  <= child_node;
@@ -1008,6 +1055,75 @@ module vhq_heap
   assign opq_issue = (opq_count_q != '0) && !sweep_busy_q && tree_op_ready;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
+  // Moves ahead that are queued or in flight do not hold up a choice. A
+  // choice made again after a transfer waits for every pass.
+  always_comb begin
+    opq_firm = 1'b0;
+    for (int slot = 0; slot < OPQ_DEPTH; slot++) begin
+      if ((OPQ_W'(slot) < opq_count_q) && !opq_q[slot].ahead) begin
+        opq_firm = 1'b1;
+      end
+    end
+  end
+
+  assign choice_settled = !opq_firm && !tree_busy_choice &&
+      ((fresh_count_q == '0) || ((fresh_count_q == FRESH_W'(1)) && !fresh_landed_q));
+  assign choice_ready = (advance_done_q || settle_all_q) ? settled : choice_settled;
+
+  // A choice that could not take the inserted child from its registers is
+  // made again once every pass has settled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_all_q <= 1'b0;
+    end else if (take_direct || take_read || take_hold || rehead_inject) begin
+      settle_all_q <= 1'b0;
+    end else if (commit && hold && !event_bad_q && (exec_step_q == STEP_COMMIT)) begin
+      settle_all_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inserted child
+  // ---------------------------------------------------------------------------
+  // An activation that joins a group with a head marks its pass, and a choice
+  // may go ahead while that one pass climbs, taking the child from these
+  // registers. They are kept until the roots that hold the child are whole.
+
+  assign fresh_push = commit && alloc && (exec_event_q.kind == KIND_ACTIVATE) && head_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_valid_q    <= 1'b0;
+      fresh_eligible_q <= 1'b0;
+      fresh_landed_q   <= 1'b0;
+      fresh_pos_q      <= '0;
+      fresh_node_q     <= '0;
+      fresh_count_q    <= '0;
+    end else if (sweep_start) begin
+      fresh_valid_q  <= 1'b0;
+      fresh_landed_q <= 1'b0;
+      fresh_count_q  <= '0;
+    end else begin
+      fresh_count_q <= fresh_count_q + FRESH_W'(fresh_push) - FRESH_W'(fresh_landed);
+      if (fresh_push) begin
+        fresh_valid_q    <= 1'b1;
+        fresh_eligible_q <= activate_eligible;
+        fresh_landed_q   <= 1'b0;
+        fresh_pos_q      <= free_alloc_pos;
+        fresh_node_q     <= activate_node;
+      end else begin
+        if (fresh_landed && (fresh_landed_pos == fresh_pos_q)) begin
+          fresh_landed_q <= 1'b1;
+        end
+        // the child leaves the candidates once the roots hold it or it heads
+        if ((fresh_landed_q && tree_roots_whole) ||
+            (commit && head_write && !event_error && (new_head_pos == fresh_pos_q))) begin
+          fresh_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     opq_next        = opq_q;
     opq_report_next = opq_report_q;
@@ -1019,11 +1135,6 @@ module vhq_heap
       end
       opq_count_next = opq_count_next - 1'b1;
     end
-    if (transfer_push) begin
-      opq_next[OPQ_INDEX_W'(opq_count_next)]        = transfer_op;
-      opq_report_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
-      opq_count_next                                = opq_count_next + 1'b1;
-    end
     if (commit) begin
       for (int index = 0; index < 2; index++) begin
         if (index < int'(commit_ops)) begin
@@ -1032,6 +1143,11 @@ module vhq_heap
           opq_count_next                                = opq_count_next + 1'b1;
         end
       end
+    end
+    if (transfer_push) begin
+      opq_next[OPQ_INDEX_W'(opq_count_next)]        = transfer_op;
+      opq_report_next[OPQ_INDEX_W'(opq_count_next)] = 1'b0;
+      opq_count_next                                = opq_count_next + 1'b1;
     end
   end
 
@@ -1061,15 +1177,39 @@ module vhq_heap
       !event_bad_q && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE);
   assign transfer_room = (exec_step_q == STEP_TRANSFER) && (opq_count_q <= OPQ_W'(1));
 
+  // One move ahead is queued behind the passes of each choice, where it
+  // takes no slot that a later choice's passes could want.
+  assign ahead_room = commit && emit && !event_error && (exec_step_q == STEP_COMMIT) &&
+      (exec_event_q.kind != KIND_ACTIVATE) && !exec_unlink &&
+      (32'(opq_count_q) + 32'(commit_ops) < OPQ_DEPTH);
+
+  // The bound of the moves ahead is set from V and the head once both are
+  // written, a cycle after the choice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_start_q <= 1'b0;
+    end else begin
+      ahead_start_q <= commit && emit && !event_error && new_head_valid && !sweep_start &&
+          (exec_event_q.kind != KIND_ACTIVATE);
+    end
+  end
+
+  assign ahead_stop = sweep_start || (commit && demote && !event_bad_q &&
+      (exec_step_q == STEP_COMMIT) && !exec_unlink && (exec_event_q.kind != KIND_ACTIVATE));
+
   vhq_heap_transfer u_transfer (
       .clk           (clk),
       .rst_n         (rst_n),
       .transfer_start(transfer_start),
-      .transfer_vtime(vtime_q.value),
+      .transfer_vtime(vtime_next.value),
       .transfer_done (transfer_done),
+      .ahead_start   (ahead_start_q),
+      .ahead_vtime   (vtime_q.value),
+      .ahead_length  (head_node_q.length),
+      .ahead_stop    (ahead_stop),
       .lane_waiting  (lane_waiting),
       .lane_written  (lane_written),
-      .push_ready    (transfer_room),
+      .push_ready    (transfer_room || ahead_room),
       .push_valid    (transfer_push),
       .push_op       (transfer_op)
   );
@@ -1081,25 +1221,30 @@ module vhq_heap
   vhq_heap_tree #(
       .LEVELS(HEAP_LEVELS)
   ) u_tree (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tree_init_done (tree_init_done),
-      .op_valid       (opq_issue),
-      .op_ready       (tree_op_ready),
-      .op             (opq_q[0]),
-      .op_report      (opq_report_q[0]),
-      .tree_busy      (tree_busy),
-      .old_valid      (old_valid),
-      .old_state      (old_state),
-      .old_node       (old_node),
-      .clear_start    (sweep_start),
-      .root_mins      (root_mins),
-      .lane_waiting   (lane_waiting),
-      .lane_written   (lane_written),
-      .level_corrected(level_corrected),
-      .level_lost     (level_lost),
-      .level_row      (level_row),
-      .level_scrub    (heap_integ_scrub[HEAP_LEVELS:2])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tree_init_done  (tree_init_done),
+      .op_valid        (opq_issue),
+      .op_ready        (tree_op_ready),
+      .op              (opq_q[0]),
+      .op_report       (opq_report_q[0]),
+      .tree_busy       (tree_busy),
+      .tree_busy_choice(tree_busy_choice),
+      .fresh_landed    (fresh_landed),
+      .fresh_landed_pos(fresh_landed_pos),
+      .tree_roots_whole(tree_roots_whole),
+      .old_valid       (old_valid),
+      .old_state       (old_state),
+      .old_node        (old_node),
+      .clear_start     (sweep_start),
+      .root_mins       (root_mins),
+      .root_view       (root_view),
+      .lane_waiting    (lane_waiting),
+      .lane_written    (lane_written),
+      .level_corrected (level_corrected),
+      .level_lost      (level_lost),
+      .level_row       (level_row),
+      .level_scrub     (heap_integ_scrub[HEAP_LEVELS:2])
   );
 
   vhq_heap_free #(
@@ -1240,6 +1385,6 @@ module vhq_heap
   logic unused_fields;
   assign unused_fields = ^{exec_event_q.record.quantum, exec_event_q.record.recip_weight,
                            exec_event_q.record.quantum_recip, choice_bound.valid,
-                           choice_eligible.valid, choice_first.valid};
+                           choice_eligible.valid, choice_first.valid, root_mins};
 
 endmodule

@@ -18,6 +18,9 @@ module vhq_heap_choose
     input  logic       [STAMP_W-1:0] order_service_start,
     input  logic       [STAMP_W-1:0] order_service_finish,
     input  heap_mins_t               order_roots,
+    input  logic                     order_fresh_valid,
+    input  logic                     order_fresh_eligible,
+    input  heap_node_t               order_fresh,
     // choice, one cycle later
     output heap_node_t               child_node,
     output heap_sum_t                choice_eligible,
@@ -29,7 +32,10 @@ module vhq_heap_choose
     output logic                     pick_first,
     output logic                     pick_child,
     output logic                     pick_eligible,
-    output logic                     transfer
+    output logic                     transfer,
+    output logic                     demote,
+    output logic                     pick_fresh,
+    output logic                     hold
 );
 
   // ---------------------------------------------------------------------------
@@ -95,6 +101,17 @@ module vhq_heap_choose
   logic                     waiting_before_bound;
   logic                     child_before_bound;
   logic                     first_less_eligible_q;
+  logic                     base_before_eligible_q;
+  logic                     fresh_in_q;
+  logic                     fresh_waiting_q;
+  logic                     fresh_raises_q;
+  logic                     base_before_fresh_q;
+  logic                     fresh_less_eligible_q;
+  logic                     fresh_less_first_q;
+  logic                     fresh_less_bound_q;
+  logic                     bound_less_fresh_q;
+  logic                     fresh_less_child_q;
+  tier_e                    tier_snapshot;
   logic                     first_less_child_q;
   logic                     first_ties_bound_q;
   logic                     later_in_q;
@@ -119,6 +136,8 @@ module vhq_heap_choose
     end
   end
 
+  assign tier_snapshot = tier_low;
+
   always_ff @(posedge clk) begin
     if (order_en) begin
       child_valid_q <= order_child_valid;
@@ -137,6 +156,22 @@ module vhq_heap_choose
       base_before_child_q <= sum_negative(vtime_value, advance, order_child.start, '0);
       base_before_waiting_q <= sum_negative(vtime_value, advance, top_waiting.start, '0);
       base_before_later_q <= sum_negative(vtime_value, advance, top_later.start, '0);
+      base_before_eligible_q <= sum_negative(vtime_value, advance, top_eligible.node.start, '0);
+
+      // a child inserted since the roots were taken
+      fresh_in_q <= order_fresh_valid && order_fresh_eligible && (order_fresh.tier == tier_low);
+      fresh_waiting_q <= order_fresh_valid && !order_fresh_eligible &&
+          (order_fresh.tier == tier_low);
+      fresh_raises_q <= order_fresh_valid && (order_fresh.tier == TIER_COMMITTED) &&
+          (tier_snapshot == TIER_EXCESS);
+      base_before_fresh_q <= sum_negative(vtime_value, advance, order_fresh.start, '0);
+      fresh_less_eligible_q <= stamp_before(order_fresh.finish, top_eligible.node.finish);
+      fresh_less_first_q <= stamp_before(order_fresh.finish, top_first.node.finish);
+      fresh_less_bound_q <= stamp_before(order_fresh.finish, top_bound.node.finish);
+      bound_less_fresh_q <= stamp_before(top_bound.node.finish, order_fresh.finish);
+      fresh_less_child_q <= sum_negative(
+          order_fresh.finish, order_service_start, order_child.start, order_service_finish
+      );
 
       // starts against each other, for a jump
       child_before_waiting_q <= stamp_before(order_child.start, top_waiting.start);
@@ -231,24 +266,54 @@ module vhq_heap_choose
     end
   end
 
+  // A child moved ahead sits in the eligible heap before its start is
+  // reached. When the eligible root is such a child, no candidate below it
+  // is known, so it goes back to waiting and the choice is made again.
+  assign demote = eligible_in_q && base_before_eligible_q;
+
   assign child_candidate = child_in_q && child_eligible;
   assign bound_candidate = bound_in_q && bound_eligible;
   assign later_reached = later_in_q && later_eligible;
   assign first_candidate = waiting_in_q && waiting_eligible && !bound_candidate &&
       (!later_reached || (bound_in_q && first_ties_bound_q));
-  assign pick_bound = bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
+  logic pick_bound_any;
+  logic pick_first_any;
+  logic pick_child_any;
+  logic pick_eligible_any;
+
+  assign pick_bound_any = !demote && bound_candidate && (!eligible_in_q || bound_less_eligible_q) &&
       (!child_candidate || bound_less_child_q);
-  assign pick_first = first_candidate && (!eligible_in_q || first_less_eligible_q) &&
+  assign pick_first_any = !demote && first_candidate && (!eligible_in_q || first_less_eligible_q) &&
       (!child_candidate || first_less_child_q);
-  assign pick_child = !pick_bound && !pick_first && child_candidate &&
+  assign pick_child_any = !demote && !pick_bound_any && !pick_first_any && child_candidate &&
       (!eligible_in_q || child_less_eligible_q);
-  assign pick_eligible = !pick_bound && !pick_first && !pick_child && eligible_in_q;
-  assign transfer = waiting_in_q && waiting_eligible && bound_in_q && !bound_candidate &&
-      !first_candidate &&
-      (!(pick_child || pick_eligible) || (pick_child && bound_less_child_q) ||
-       (pick_eligible && bound_less_eligible_q));
+  assign pick_eligible_any = !demote && !pick_bound_any && !pick_first_any && !pick_child_any &&
+      eligible_in_q;
+  assign transfer = !demote && !hold && waiting_in_q && waiting_eligible && bound_in_q &&
+      !bound_candidate && !first_candidate && (!fresh_in_q || bound_less_fresh_q) &&
+      (!(pick_child_any || pick_eligible_any) || (pick_child_any && bound_less_child_q) ||
+       (pick_eligible_any && bound_less_eligible_q));
+
+  // A child inserted since the roots were taken is a candidate of its own
+  // when it is eligible. The choice is made again on settled roots when it
+  // could change the tier, the jump or the waiting children that have
+  // reached V.
+  logic fresh_less_pick;
+
+  assign hold = !demote && (fresh_raises_q || (fresh_in_q && jump) ||
+                            (fresh_waiting_q && (jump || !base_before_fresh_q)));
+  assign fresh_less_pick = pick_bound_any ? fresh_less_bound_q :
+      pick_first_any ? fresh_less_first_q :
+      pick_child_any ? fresh_less_child_q :
+      pick_eligible_any ? fresh_less_eligible_q : 1'b1;
+  assign pick_fresh = !demote && !hold && !transfer && fresh_in_q && fresh_less_pick;
+  assign pick_bound = pick_bound_any && !pick_fresh && !hold;
+  assign pick_first = pick_first_any && !pick_fresh && !hold;
+  assign pick_child = pick_child_any && !pick_fresh && !hold;
+  assign pick_eligible = pick_eligible_any && !pick_fresh && !hold;
 
   logic unused_child_valid;
-  assign unused_child_valid = child_valid_q;
+  assign unused_child_valid = ^{child_valid_q, order_fresh.child, order_fresh.cls,
+                                order_fresh.length};
 
 endmodule

@@ -144,13 +144,31 @@ package vhq_heap_pkg;
     return result;
   endfunction
 
-  // One pass of the tree: write the node and state, or the state alone
+  // One pass of the tree: write the node and state, or the state alone. A
+  // move ahead writes nothing but turns a waiting entry eligible when its
+  // start has reached node.start, the threshold it carries.
   typedef struct packed {
     heap_pos_t   pos;
+    logic        ahead;
+    logic        fresh;
     logic        write_node;
     slot_state_e state;
     heap_node_t  node;
   } heap_op_t;
+
+  // State of an entry after a pass that names it. A move ahead carries its
+  // bound in place of the node's start.
+  function automatic slot_state_e op_state(
+      input logic ahead, input slot_state_e write_state, input logic [STAMP_W-1:0] bound,
+      input slot_state_e state, input logic [STAMP_W-1:0] start);
+    if (!ahead) begin
+      return write_state;
+    end
+    if ((state == SLOT_WAITING) && !stamp_before(bound, start)) begin
+      return SLOT_ELIGIBLE;
+    end
+    return state;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Map row, one per subscriber

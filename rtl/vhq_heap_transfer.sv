@@ -13,6 +13,11 @@ module vhq_heap_transfer
     input  logic                           transfer_start,
     input  logic      [       STAMP_W-1:0] transfer_vtime,
     output logic                           transfer_done,
+    // moves ahead to V plus the length of the new head
+    input  logic                           ahead_start,
+    input  logic      [       STAMP_W-1:0] ahead_vtime,
+    input  logic      [         LEN_W-1:0] ahead_length,
+    input  logic                           ahead_stop,
     // waiting minima of the transfer lanes
     input  heap_min_t [TRANSFER_LANES-1:0] lane_waiting,
     input  logic      [TRANSFER_LANES-1:0] lane_written,
@@ -24,32 +29,41 @@ module vhq_heap_transfer
 
   localparam int unsigned LANES = TRANSFER_LANES;
 
-  logic                  active_q;
-  logic      [LANES-1:0] busy_q;
-  logic      [LANES-1:0] busy;
-  logic      [LANES-1:0] written;
-  heap_min_t [LANES-1:0] lane_key;
-  logic      [LANES-1:0] candidate;
-  logic      [LANES-1:0] pick;
+  logic                    active_q;
+  logic                    moving_q;
+  logic      [STAMP_W-1:0] bound_q;
+  logic      [STAMP_W-1:0] ahead_bound;
+  logic                    room;
+  logic      [  LANES-1:0] busy_q;
+  logic      [  LANES-1:0] busy;
+  logic      [  LANES-1:0] written;
+  heap_min_t [  LANES-1:0] lane_key;
+  logic      [  LANES-1:0] candidate;
+  logic      [  LANES-1:0] pick;
 
   // ---------------------------------------------------------------------------
   // Candidates
   // ---------------------------------------------------------------------------
   // A lane is a level-2 subtree, a level-1 entry or the root entry. It is
-  // busy from the push of its transfer until that pass writes the lane's row
+  // busy from the push of its move until that pass writes the lane's row
   // (the root, for the root lane), where its new minimum appears. Every
-  // waiting child whose start has reached V is moved, in whichever lane it
-  // lies, one pass each.
+  // waiting child whose start has reached the bound is moved, in whichever
+  // lane it lies, one pass each. A transfer moves to the group's new V and
+  // is waited for. A move ahead goes on beside the records, only while the
+  // engine leaves it room, until the next bound or a demotion.
 
   assign lane_key = lane_waiting;
   assign written = lane_written;
 
   assign busy = busy_q & ~written;
+  assign room = active_q && push_ready;
 
+  // A pass whose lane minimum was stale finds its entry no longer waiting
+  // and leaves it as it is, so moves need not wait for other passes.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       candidate[lane] = active_q && !busy[lane] && (lane_key[lane].code != '0) &&
-          !stamp_before(transfer_vtime, lane_key[lane].stamp);
+          !stamp_before(bound_q, lane_key[lane].stamp);
     end
   end
 
@@ -64,12 +78,14 @@ module vhq_heap_transfer
     end
   end
 
-  assign push_valid = (|candidate) && push_ready;
+  assign push_valid = (|candidate) && room;
 
   always_comb begin
-    push_op = '0;
+    push_op            = '0;
+    push_op.ahead      = 1'b1;
     push_op.write_node = 1'b0;
-    push_op.state = SLOT_ELIGIBLE;
+    push_op.state      = SLOT_ELIGIBLE;
+    push_op.node.start = bound_q;
     for (int lane = 0; lane < LANES; lane++) begin
       if (pick[lane]) begin
         push_op.pos = code_pos(lane_key[lane].code);
@@ -81,18 +97,27 @@ module vhq_heap_transfer
   // State
   // ---------------------------------------------------------------------------
 
-  assign transfer_done = active_q && !(|candidate) && !(|busy);
+  assign transfer_done = active_q && moving_q && !(|candidate) && !(|busy);
+  assign ahead_bound   = ahead_vtime + STAMP_W'(ahead_length);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
+      moving_q <= 1'b0;
+      bound_q  <= '0;
       busy_q   <= '0;
     end else if (transfer_start) begin
       active_q <= 1'b1;
-      busy_q   <= '0;
+      moving_q <= 1'b1;
+      bound_q  <= transfer_vtime;
+      busy_q   <= busy;
     end else begin
-      if (transfer_done) begin
+      if (transfer_done || ahead_stop) begin
         active_q <= 1'b0;
+        moving_q <= 1'b0;
+      end else if (ahead_start && !moving_q) begin
+        active_q <= 1'b1;
+        bound_q  <= ahead_bound;
       end
       busy_q <= busy | (push_valid ? pick : '0);
     end

@@ -18,6 +18,11 @@ module vhq_heap_tree
     input  heap_op_t                                                     op,
     input  logic                                                         op_report,
     output logic                                                         tree_busy,
+    output logic                                                         tree_busy_choice,
+    // an inserted child's pass reaching the root
+    output logic                                                         fresh_landed,
+    output heap_pos_t                                                    fresh_landed_pos,
+    output logic                                                         tree_roots_whole,
     // previous contents of a reported entry
     output logic                                                         old_valid,
     output slot_state_e                                                  old_state,
@@ -26,6 +31,7 @@ module vhq_heap_tree
     input  logic                                                         clear_start,
     // root minima
     output heap_mins_t                                                   root_mins,
+    output heap_mins_t                                                   root_view,
     // waiting minima of the transfer lanes
     output heap_min_t                  [TRANSFER_LANES-1:0]              lane_waiting,
     output logic                       [TRANSFER_LANES-1:0]              lane_written,
@@ -85,6 +91,12 @@ module vhq_heap_tree
   logic        [        LEVELS-1:1][INDEX_W-1:0] level_rd_row;
   heap_row_t   [        LEVELS-1:1]              level_rd_data;
   logic        [        LEVELS-1:1]              step_wr_en;
+  logic        [        LEVELS-1:1]              step_wr_ahead;
+  logic        [        LEVELS-1:1]              level_wr_firm;
+  logic        [         STEPS-1:0]              step_read_firm;
+  logic        [         STEPS-1:0]              step_write_firm;
+  logic                                          root_soft;
+  logic                                          merge_soft;
   logic        [        LEVELS-1:1][INDEX_W-1:0] step_wr_row;
   heap_row_t   [        LEVELS-1:1]              step_wr_data;
   logic        [        LEVELS-1:1]              level_wr_en;
@@ -124,6 +136,9 @@ module vhq_heap_tree
   logic        [         KINDS-1:0]              root_arriving;
   heap_node_t  [         KINDS-1:0]              root_node;
   logic                                          roots_whole;
+  heap_mins_t                                    root_whole_q;
+  logic                                          view_ok_q;
+  logic                                          firm_merge;
 
   // clear sweep
   logic                                          clear_busy_q;
@@ -256,7 +271,13 @@ module vhq_heap_tree
       row_out = row_in;
       entry   = row_in[node_lane];
       if (32'(write_pass_q.op.pos.level) == LEVEL) begin
-        entry.state = write_pass_q.op.state;
+        entry.state = op_state(
+          write_pass_q.op.ahead,
+          write_pass_q.op.state,
+          write_pass_q.op.node.start,
+          entry.state,
+          entry.node.start
+        );
         if (write_pass_q.op.write_node) begin
           entry.node = write_pass_q.op.node;
         end
@@ -276,6 +297,11 @@ module vhq_heap_tree
     assign children_high = keys_merge(row_in[2].mins, row_in[3].mins);
 
     assign step_wr_en[LEVEL] = write_valid_q && touch_self;
+    assign step_wr_ahead[LEVEL] = write_pass_q.op.ahead || write_pass_q.op.fresh;
+    assign step_read_firm[step] = step_read_valid[step] &&
+        !(step_read_pass[step].op.ahead || step_read_pass[step].op.fresh);
+    assign step_write_firm[step] = write_valid_q &&
+        !(write_pass_q.op.ahead || write_pass_q.op.fresh);
     assign step_wr_row[LEVEL] = node_index >> 2;
     assign step_wr_data[LEVEL] = row_out;
 
@@ -360,7 +386,13 @@ module vhq_heap_tree
   always_comb begin
     root_next = root_q;
     if (merge_pass_q.op.pos.level == '0) begin
-      root_next.state = merge_pass_q.op.state;
+      root_next.state = op_state(
+        merge_pass_q.op.ahead,
+        merge_pass_q.op.state,
+        merge_pass_q.op.node.start,
+        root_q.state,
+        root_q.node.start
+      );
       if (merge_pass_q.op.write_node) begin
         root_next.node = merge_pass_q.op.node;
       end
@@ -430,9 +462,11 @@ module vhq_heap_tree
   // position.
   assign writes_pending = |level_wr_en;
 
+  // A choice may use the last whole roots while moves ahead climb, so the
+  // nodes of a pass other than a move ahead are read first.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      if (root_valid_q) begin
+      if (root_valid_q && !(root_pass_q.op.ahead && merge_valid_q && !merge_pass_q.op.ahead)) begin
         want_code[kind] = below_key[kind].code;
       end else if (merge_valid_q) begin
         want_code[kind] = kind_min(merge_pass_q.below.eligible, merge_pass_q.below.first,
@@ -500,7 +534,8 @@ module vhq_heap_tree
   end
 
   // One read per level RAM a cycle. Kinds that want the same row share it,
-  // and a kind that wants another row of a busy level waits a cycle. A read
+  // a kind that wants the row a pass reads takes it from that read, and a
+  // kind that wants another row of a busy level waits a cycle. A read
   // whose node is still in flight is not issued again.
   always_comb begin
     fetch_rd_en  = '0;
@@ -514,8 +549,12 @@ module vhq_heap_tree
       heap_pos_t pos;
       pos = code_pos(want_code[kind]);
       for (int level = 1; level < LEVELS; level++) begin
-        if (fetch_need[kind] && !pass_rd_en[level] && (32'(pos.level) == level)) begin
-          if (!fetch_rd_en[level]) begin
+        if (fetch_need[kind] && (32'(pos.level) == level)) begin
+          if (pass_rd_en[level]) begin
+            if (pass_rd_row[level] == (pos.index >> 2)) begin
+              fetch_issue[kind] = 1'b1;
+            end
+          end else if (!fetch_rd_en[level]) begin
             fetch_rd_en[level]  = 1'b1;
             fetch_rd_row[level] = pos.index >> 2;
             fetch_issue[kind]   = 1'b1;
@@ -595,6 +634,33 @@ module vhq_heap_tree
     root_mins.waiting = min_key(root_q.mins.waiting);
     root_mins.waiting_later = root_q.mins.waiting_later;
   end
+
+  // Last whole roots. A move ahead that reaches the root may leave a node to
+  // read, and a choice then takes the roots as they were before it, which
+  // no other pass has changed since.
+  assign firm_merge = merge_valid_q && !merge_pass_q.op.ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_ok_q <= 1'b0;
+    end else if (clear_start || clear_busy_q || firm_merge) begin
+      view_ok_q <= 1'b0;
+    end else if (roots_whole) begin
+      view_ok_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (roots_whole) begin
+      root_whole_q <= root_mins;
+    end
+  end
+
+  assign root_view = roots_whole ? root_mins : root_whole_q;
+
+  assign tree_roots_whole = roots_whole;
+  assign fresh_landed = merge_valid_q && merge_pass_q.op.fresh;
+  assign fresh_landed_pos = merge_pass_q.op.pos;
 
   assign level_old_valid[0] = merge_valid_q && merge_pass_q.report &&
       (merge_pass_q.op.pos.level == '0);
@@ -705,6 +771,15 @@ module vhq_heap_tree
   assign tree_busy = (|step_read_valid) || (|step_write_valid) || root_valid_q || merge_valid_q ||
       writes_pending || clear_busy_q || !roots_whole;
 
+  // A choice may be made while moves ahead and an inserted child's pass are
+  // still in flight. A move ahead changes no candidate at the V the choice is
+  // made with, and the engine holds the inserted child itself.
+  assign root_soft = root_pass_q.op.ahead || root_pass_q.op.fresh;
+  assign merge_soft = merge_pass_q.op.ahead || merge_pass_q.op.fresh;
+  assign tree_busy_choice = (|step_read_firm) || (|step_write_firm) ||
+      (root_valid_q && !root_soft) || (merge_valid_q && !merge_soft) || (|level_wr_firm) ||
+      clear_busy_q || !(roots_whole || view_ok_q);
+
   // ---------------------------------------------------------------------------
   // Level RAMs
   // ---------------------------------------------------------------------------
@@ -726,6 +801,7 @@ module vhq_heap_tree
     logic                    forward_write_q;
     heap_row_t               forward_row_q;
     logic                    write_valid_q;
+    logic                    write_ahead_q;
     logic      [INDEX_W-1:0] write_row_q;
     heap_row_t               write_row_data_q;
 
@@ -734,11 +810,13 @@ module vhq_heap_tree
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_valid_q <= 1'b0;
+        write_ahead_q <= 1'b0;
         write_row_q   <= '0;
       end else begin
         write_valid_q <= step_wr_en[level];
         if (step_wr_en[level]) begin
-          write_row_q <= step_wr_row[level];
+          write_ahead_q <= step_wr_ahead[level];
+          write_row_q   <= step_wr_row[level];
         end
       end
     end
@@ -750,6 +828,7 @@ module vhq_heap_tree
     end
 
     assign level_wr_en[level]   = write_valid_q;
+    assign level_wr_firm[level] = write_valid_q && !write_ahead_q;
     assign level_wr_row[level]  = write_row_q;
     assign level_wr_data[level] = write_row_data_q;
 

@@ -30,6 +30,11 @@ bind vhq_heap vhq_heap_chk #(
     .map_ram_wr_sub(map_ram_wr_sub),
     .map_ram_wr_data(map_ram_wr_data),
     .tree_busy(tree_busy),
+    .fresh_count_full(fresh_count_q == '1),
+    .choice_commit(commit && (exec_step_q == STEP_COMMIT) && !event_bad_q &&
+                   ((exec_event_q.kind == KIND_SERVED) || (exec_event_q.kind == KIND_RESELECT))),
+    .choice_fresh(pick_fresh),
+    .fresh_not_head(!(head_valid_q && (fresh_pos_q == head_pos_q))),
     .level_wr_en(u_tree.level_wr_en),
     .level_wr_row(u_tree.level_wr_row),
     .level_wr_data(u_tree.level_wr_data),

@@ -134,7 +134,7 @@ module vhq_heap_formal
         slot_state[entry] <= SLOT_EMPTY;
         slot_child[entry] <= '0;
       end
-    end else if (u_dut.opq_issue) begin
+    end else if (u_dut.opq_issue && !u_dut.opq_q[0].ahead) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (linear(u_dut.opq_q[0].pos) == entry) begin
           slot_state[entry] <= u_dut.opq_q[0].state;

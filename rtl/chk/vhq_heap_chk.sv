@@ -36,6 +36,10 @@ module vhq_heap_chk
     input heap_map_t                                                          map_ram_wr_data,
     // tree
     input logic                                                               tree_busy,
+    input logic                                                               fresh_count_full,
+    input logic                                                               choice_commit,
+    input logic                                                               choice_fresh,
+    input logic                                                               fresh_not_head,
     input logic        [                        HEAP_LEVELS-1:1]              level_wr_en,
     input logic        [                        HEAP_LEVELS-1:1][INDEX_W-1:0] level_wr_row,
     input heap_row_t   [                        HEAP_LEVELS-1:1]              level_wr_data,
@@ -319,7 +323,7 @@ module vhq_heap_chk
       end
       slots_used <= 0;
       head_slots <= 0;
-    end else if (opq_issue) begin
+    end else if (opq_issue && !opq_head.ahead) begin
       int unsigned entry;
       int unsigned old_child;
       int unsigned new_child;
@@ -354,7 +358,7 @@ module vhq_heap_chk
   logic once_ok;
   always_comb begin
     once_ok = 1'b1;
-    if (opq_issue && (opq_head.state != SLOT_EMPTY) && opq_head.write_node) begin
+    if (opq_issue && !opq_head.ahead && (opq_head.state != SLOT_EMPTY) && opq_head.write_node) begin
       once_ok = (child_slots[opq_head.node.child] == 0) ||
           ((slot_state[linear(opq_head.pos)] != SLOT_EMPTY) &&
            (slot_child[linear(opq_head.pos)] == int'(opq_head.node.child)));
@@ -366,6 +370,25 @@ module vhq_heap_chk
 
   a_at_most_one_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_slots <= 1);
+
+  // ---------------------------------------------------------------------------
+  // Moves ahead and inserted children
+  // ---------------------------------------------------------------------------
+
+  a_ahead_state_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    opq_issue && opq_head.ahead |-> !opq_head.write_node && !opq_head.fresh);
+
+  a_fresh_is_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    opq_issue && opq_head.fresh |->
+        opq_head.write_node && (opq_head.state inside {SLOT_ELIGIBLE, SLOT_WAITING}));
+
+  a_fresh_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !fresh_count_full);
+
+  a_fresh_pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n) choice_commit && choice_fresh |-> fresh_not_head);
 
   // Once every queued pass has issued, the group state, the count and the map
   // agree with the tree. One entry and one map row are checked per cycle.
