@@ -186,8 +186,10 @@ to the smallest start of that tier (the served child or the waiting root),
 as the immediate jump of design review finding DR-01 requires. The
 candidates are then:
 
-* the eligible root;
+* the eligible root, when its start has reached V';
 * the served child's next head, when its start has reached V';
+* the child inserted last, when its pass has not yet reached the root and
+  it was placed eligible (section 1.5);
 * the owner of the waiting bound, when its start has reached V', since it is
   the smallest (tier, finish) of every waiting child;
 * otherwise the first waiting minimum, when the waiting root has reached V'
@@ -208,6 +210,15 @@ might beat it. Every waiting child that has reached V' then moves to the
 eligible heap, V' is kept, and the choice is made again once the roots
 have settled (section 1.6). No choice is made on a partial transfer, which
 is the mass-eligibility rule of finding R2-5.
+
+A child moved ahead (section 1.6) sits in the eligible heap before its
+start has been reached when the choice keeps V or advances it by less
+than the head's length. When the eligible root of the lowest tier is such
+a child, nothing is known of the eligible children below it, so the root
+is put back to waiting by one pass, moves ahead stop until the next
+choice, and the choice is made again on the settled roots. Each such step
+puts back one child, and only children moved since the last choice can be
+put back.
 
 The served child goes back into its own entry as eligible or waiting (or
 as the head), the chosen entry becomes the head, and V becomes V'.
@@ -276,7 +287,20 @@ read waits a cycle. A read made while passes are in flight can be overtaken
 by a pass that writes a node at that position, so every node write drops
 the kept node and any read of it in flight. The roots are settled once the
 op queue is empty, no pass is in flight, and the node of every root minimum
-is kept or returns in that cycle.
+is kept or returns in that cycle. A node read that wants the row a pass
+reads in the same cycle takes it from that read, and the nodes of a pass
+other than a move ahead are read before those of a move ahead.
+
+A served record or reselect does not wait for moves ahead, nor for the
+pass of the child inserted last. A move ahead changes no candidate at the
+V of the choice, and the inserted child's node, position and state are
+kept in registers beside the root until roots that hold it are whole, so
+the choice compares it as a candidate of its own. While a move ahead's
+new root minimum waits for its node, the choice takes the last whole
+roots, which no other pass has changed since. A choice waits for the
+settled roots when two inserted children are in flight, when the inserted
+child would change the lowest tier or the jump, and when it is waiting
+and has reached V'.
 
 The table below follows one served record through the engine against the
 11-cycle loop of the timing document (section 2.1). The mode router passes
@@ -314,11 +338,21 @@ decides again 2 cycles after that, so the loop closes in 11 cycles. A record
 that needs a transfer takes longer by the transfers and a second settling
 of the roots. Children that reach V with one start while a heavier child
 holds the waiting bound need none (section 1.4), and ``make
-run-top_heap_back_to_back.1`` measures 11.13 cycles per decision against
+run-top_heap_back_to_back.1`` measures 11.00 cycles per decision against
 11.42. In ``make run-top_loop_heap_96.1`` many of the 96 children reach V
 together, and the gaps between decisions are 10, 12 or 14 cycles, paced by
 the wire. It measures 11.4255 cycles per decision against 11.424, which the
 testbench passes within its allowance of 0.1% for the pacer's rounding.
+
+An activation between two served records takes the execute stage for 3
+cycles, and the served record behind it then goes on while the inserted
+child's pass climbs. A second activation before the same record makes the
+record wait for the first one's pass. In ``make
+run-top_loop_wf_staggered.1`` and ``.2`` children return in bursts of 8 to
+63 while the group is decided, and the group is decided every 12.33 and
+12.44 cycles against 11.42. The rest of the loop's time goes to the
+transfers of bursts that were not moved ahead in time and to records that
+wait behind two activations.
 
 Each level RAM is read at most once and written at most once per cycle, by
 passes and node reads. Like the DWRR banks, the heap RAMs are private to the
@@ -327,8 +361,24 @@ read leaves the read port of a level RAM to its scrubber. The map is read by
 activations and deletions and written at their commit and when a child
 leaves, at most once each per cycle.
 
-1.6 Transfers
-=============
+1.6 Transfers and moves ahead
+=============================
+
+Every choice that sends a record also queues one move ahead behind its
+own passes. The move takes the lowest transfer lane (below) whose waiting
+minimum has reached the bound of the moves ahead, and its pass turns the
+entry eligible only when the entry is still waiting and its start has
+reached the bound that the pass carries. A lane minimum that a later pass
+has made stale therefore leaves the entry as it is. The bound is set a
+cycle after each choice to the new V plus the length of the new head,
+which is the V' of that head's served record. The move takes a slot
+that no later choice's passes could want, and its node reads come after
+those of the choice's own passes, so a waiting child is usually moved in
+the gap before the record that reaches it without holding up that
+record. A burst of returning children is moved at one child per choice. Those
+not yet moved when the burst is reached are left to the rule of section
+1.4, and a transfer moves them when they hold two or more starts behind
+an unreached owner of the bound.
 
 A choice that needs transfers writes V' and starts the transfer unit
 ``vhq_heap_transfer``, which moves every waiting child whose start has
@@ -353,14 +403,19 @@ choice since V never goes back.
 
 Children that reach V' with one start need no transfer, whatever holds the
 bound (section 1.4). The worst case is therefore a mass of two or more
-starts behind an unreached owner of the bound. ``heap_mass_worst`` builds
-it with 298 children of two starts one record apart and a child four
-records later that holds the bound. All of them move before one choice.
+starts behind an unreached owner of the bound, reached in one record.
+``heap_mass_worst`` builds it with 298 children of two starts one record
+apart and a child four records later that holds the bound, and
+``heap_mass_loop`` with 98. All of them move before one choice, so such a
+mass of n children costs its record about 1.3 n cycles beside the loop's
+2, at most 376 for a full group. A mass that is reached over k records is
+moved ahead by k children before it is reached, and only the rest is
+transferred.
 
 The table below gives the figures measured by ``make test ONLY=heap`` at
 full size. The transfers counted are those that the testbench's model
-predicts, and ``heap_mass_blocked`` also counts the transfers that the
-engine starts.
+predicts by the rule of section 1.4 without moves ahead, and every test
+also counts the transfers that the engine starts.
 
 =====================================================  ==========================================
 Figure                                                 Value
@@ -415,7 +470,11 @@ position code and a valid flag, and the tree keeps the waiting minimum of
 each level-2 entry and the own waiting key of each level-1 entry (20 keys
 of 42 bits) for the transfer unit. Each level RAM has a register for
 the row written one cycle after its step, and every step holds three sets
-of minima from below.
+of minima from below. The last whole root minima with their nodes (383
+bits) are kept for a choice made while a move ahead climbs, and the child
+inserted last is kept with its position, state and a count of inserted
+children's passes in flight (111 bits). A pass carries two flags that no
+row stores, so the level row is unchanged by the moves ahead.
 
 The table below sets one engine beside the first build, whose minima each
 carried a whole node, and beside the first build of the compact rows. None
@@ -546,7 +605,11 @@ list's ports allow, in phases that drain and refill it, and checks that no
 position is handed out twice, that one is offered within three cycles while
 any is free, and that all of them can be handed out at the end.
 
-The checker ``vhq_heap_chk`` asserts the output handshake, that no input is
+The checker ``vhq_heap_chk`` asserts that a move ahead writes only a state,
+that an inserted child's pass writes its node as eligible or waiting, that
+the count of inserted children in flight never wraps, and that a choice
+takes the inserted child only while another entry is the head. It also
+asserts the output handshake, that no input is
 taken while the engine clears, heap order at every level of every heap
 (each entry's minima are exactly those of its own child and its children's
 row, the first waiting minimum and the later key included, and each
@@ -617,6 +680,15 @@ in ``heap_mass_one``.
   more starts (section 1.6), and no test builds one in a single subtree. The
   figure of section 1.6 holds while they are spread over the 16 level-2
   subtrees, as the positions handed out in order spread a full group.
+* A mass of two or more starts that is reached in one record is still
+  transferred before its choice, at about 1.3 cycles per child
+  (``heap_mass_loop``, a known failure). Moves ahead take one child per
+  choice, so a burst that returns faster than the group is decided is
+  moved only in part before it is reached.
+* The moves ahead, the inserted child's candidate, the last whole roots and
+  the shared node reads were added after the synthesis runs of section 1.7
+  and have not been synthesized. The candidate adds six compares to the
+  order stage and a four-way select to the choice cycle.
 * A level row holds 1,188 bits before its check bits, against the 1,024
   that the architecture allows (DR-21). Holding each level as twice the rows
   of half the width, or dropping the position code of the waiting minimum,

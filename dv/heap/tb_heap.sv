@@ -1372,6 +1372,7 @@ module tb_heap;
         errors++;
       end
     end
+    $display("MEASURE heap_%0s engine_transfers=%0d", test_name, engine_transfers);
     $display(
         "serves %0d records %0d (%0d with transfers) children %0d, turnaround mean %0.1f max %0d cycles",
         serves_done, records_seen, transfer_records, model_children,
