@@ -422,20 +422,22 @@ Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; 26 and 76 of
-after each group record                                3,001 records needed transfers
-                                                       (``heap_loop.1``, ``heap_loop.2``)
+Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; the engine
+after each group record                                started 17 and 75 transfers in 3,001
+                                                       records, where the rule without moves
+                                                       ahead needs 39 and 84 (``heap_loop.1``,
+                                                       ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
                                                        next record taken 7 cycles later)
-Mass eligibility, 298 children reach V with one start  no transfer, longest record 12 cycles
+Mass eligibility, 298 children reach V with one start  no transfer, longest record 13 cycles
                                                        (``heap_mass_one``)
 As above, the bound's owner one start later            no transfer started by the engine, longest
-                                                       record 14 cycles (``heap_mass_blocked``,
+                                                       record 13 cycles (``heap_mass_blocked``,
                                                        which fails on any transfer)
 Worst case, 298 children of two starts, the bound's    298 transfers before one choice, 376
 owner four records later                               cycles, 1.26 cycles per transferred child
                                                        (``heap_mass_worst``, which fails above 2)
-As above with 98 children                              98 transfers, 173 cycles for the record
+As above with 98 children                              98 transfers, 174 cycles for the record
                                                        against 2 (``heap_mass_loop``, a known
                                                        failure)
 =====================================================  ==========================================
@@ -636,27 +638,29 @@ formal-heap/heap_member`` on the engine as it stands.
 Proof             Depth  Property and result
 ================  =====  ======================================================
 ``heap_order``    11     heap order at every level after arbitrary passes,
-                         one a cycle when the tree takes them, with stamps of
-                         eight values, the first waiting minimum of each
+                         moves ahead among them, one a cycle when the tree
+                         takes them, with stamps of eight values, the first waiting minimum of each
                          entry no larger than that of any side (its own
                          entry or a child) level with its waiting key and the
                          later key no larger than the waiting key of any other
                          side or the later key of any side, and from the
                          cycle after the tree settles, the node of each root
-                         minimum equal to its entry's; passes in 58 s (depth
-                         13 was run on an earlier engine and had not finished
-                         frame 12 after an hour, so it is not claimed)
+                         minimum equal to its entry's; passes (76 s of
+                         processor time on a loaded machine; depth 13 was run
+                         on an earlier engine and had not finished frame 12
+                         after an hour, so it is not claimed)
 ``heap_member``   24     each child held by at most one entry, and by exactly
                          the entry its map row names while it is active, under
                          arbitrary records and deletions from the end of the
                          binding sweep (eight cycles after reset); passes in
-                         58 s
+                         216 s on a loaded machine
 ================  =====  ======================================================
 
 A three-way merge that ignores a tie of its middle side with the winner,
 which gives a wrong first waiting minimum, passes ``heap_order`` at depth
 11, and why the proof misses it has not been traced. The checker finds it
-in ``heap_mass_one``.
+in ``heap_mass_one``. The moves ahead changed no merge, so that fault was
+not planted again.
 
 1.10 Limits
 ===========
