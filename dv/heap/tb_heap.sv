@@ -1220,6 +1220,11 @@ module tb_heap;
       "mass_one", "mass_blocked", "mass_worst": begin
         subs_used = (NUM_SUBS < 300) ? NUM_SUBS : 300;
       end
+      // As mass_worst with 98 children of two starts behind the bound's
+      // owner, the record that chooses among them held to the loop's budget
+      "mass_loop": begin
+        subs_used = (NUM_SUBS < 100) ? NUM_SUBS : 100;
+      end
       "errors": begin
         serves_wanted = 300;
       end
@@ -1245,8 +1250,8 @@ module tb_heap;
     @(posedge clk);
 
     if ((test_name == "mass_one") || (test_name == "mass_blocked") ||
-        (test_name == "mass_worst")) begin
-      run_mass(test_name != "mass_one", test_name == "mass_worst");
+        (test_name == "mass_worst") || (test_name == "mass_loop")) begin
+      run_mass(test_name != "mass_one", (test_name == "mass_worst") || (test_name == "mass_loop"));
     end else begin
       run_traffic();
     end
@@ -1349,6 +1354,16 @@ module tb_heap;
         errors++;
       end
     end
+    // The record that chooses among the mass is decided within the loop's
+    // two cycles, as every record without a mass is.
+    if (test_name == "mass_loop") begin
+      $display("MEASURE heap_mass_loop moved=%0d record=%0d cycles", transfer_most,
+               transfer_cycles);
+      if ((transfer_most == 0) || (transfer_cycles > 2)) begin
+        $display("TEST FAILED: the choice among a mass of two starts left the loop");
+        errors++;
+      end
+    end
     if (test_name == "committed_waiting") begin
       $display("MEASURE heap_committed_waiting choices=%0d", waiting_over_excess);
       if (waiting_over_excess == 0) begin
@@ -1357,6 +1372,7 @@ module tb_heap;
         errors++;
       end
     end
+    $display("MEASURE heap_%0s engine_transfers=%0d", test_name, engine_transfers);
     $display(
         "serves %0d records %0d (%0d with transfers) children %0d, turnaround mean %0.1f max %0d cycles",
         serves_done, records_seen, transfer_records, model_children,
