@@ -674,6 +674,7 @@ module tb_top
   `include "tb_top_tests_loop_wf.svh"
   `include "tb_top_tests_heap_mass.svh"
   `include "tb_top_tests_lone.svh"
+  `include "tb_top_tests_vport.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

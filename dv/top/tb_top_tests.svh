@@ -2362,6 +2362,7 @@ task automatic run_test(input string name);
       if (!found) run_test_loop_wf(name, found);
       if (!found) run_test_heap_mass(name, found);
       if (!found) run_test_lone(name, found);
+      if (!found) run_test_vport(name, found);
       if (!found) tb_fail({"unknown test ", name});
     end
   endcase

@@ -276,12 +276,13 @@ package vhq_tb_pkg;
     longint          cover_count[string];
     int              last_index_tag           [TRACKER_ENTRIES];
 
-    // port-level GPS reference of the groups of one port
-    int              gps_port;
+    // port-level GPS reference of the groups of the listed ports
+    bit              gps_on                   [      PORTS_MAX];
     int              gps_groups               [              $];
-    bit              gps_open;
+    bit              gps_open                 [      PORTS_MAX];
     longint          gps_checked;
-    int              gps_max_frame;
+    longint          gps_port_checked         [      PORTS_MAX];
+    int              gps_max_frame            [      PORTS_MAX];
     int              gps_held                 [     GROUPS_MAX];
     longint          gps_arrived              [     GROUPS_MAX];
     longint          gps_real                 [     GROUPS_MAX];
@@ -1633,26 +1634,37 @@ package vhq_tb_pkg;
     // Port-level GPS reference
     // -------------------------------------------------------------------------
 
-    // The groups of one port are held to the WF2Q+ bound of interface
-    // Section 4.7 against a fluid reference that serves every decision's
-    // bytes to the groups with fluid backlog, in proportion to 256 /
-    // recip_weight. The bound is the largest frame of the groups plus one byte
-    // per frame the group has been served, and it is checked at every decision
-    // of the port while every listed group still holds a frame.
+    // The groups of each listed port are held to the WF2Q+ bound of
+    // interface Section 4.7 against a fluid reference that serves every
+    // decision's bytes to the port's groups with fluid backlog, in proportion
+    // to 256 / recip_weight. The bound is the largest frame of the port's
+    // groups plus one byte per frame the group has been served, and it is
+    // checked at every decision of the port while every listed group of that
+    // port still holds a frame.
     function void gps_clear();
-      gps_port    = -1;
-      gps_open    = 1'b0;
+      foreach (gps_on[p]) begin
+        gps_on[p]           = 1'b0;
+        gps_open[p]         = 1'b0;
+        gps_port_checked[p] = 0;
+        gps_max_frame[p]    = 0;
+      end
       gps_checked = 0;
       gps_groups.delete();
     endfunction
 
     function void gps_start(int port, int groups[$]);
       gps_clear();
-      gps_port      = port;
-      gps_groups    = groups;
-      gps_open      = 1'b1;
-      gps_max_frame = 0;
+      gps_add(port, groups);
+    endfunction
+
+    // Adds a port without clearing the ports already listed
+    function void gps_add(int port, int groups[$]);
+      gps_on[port]           = 1'b1;
+      gps_open[port]         = 1'b1;
+      gps_port_checked[port] = 0;
+      gps_max_frame[port]    = 0;
       foreach (groups[i]) begin
+        gps_groups.push_back(groups[i]);
         gps_held[groups[i]]        = 0;
         gps_arrived[groups[i]]     = 0;
         gps_real[groups[i]]        = 0;
@@ -1663,7 +1675,12 @@ package vhq_tb_pkg;
         gps_worst_bytes[groups[i]] = 0.0;
       end
       for (int q = 0; q < num_queues; q++)
-      foreach (frames[q][i]) gps_enqueue(q, frames[q][i].sched_lo);
+      if (gps_group_port(sub_active[q/CLASSES].group) == port)
+        foreach (frames[q][i]) gps_enqueue(q, frames[q][i].sched_lo);
+    endfunction
+
+    function int gps_group_port(int group);
+      return group / GROUPS_PER_PORT_MAX;
     endfunction
 
     function bit gps_listed(int group);
@@ -1673,16 +1690,16 @@ package vhq_tb_pkg;
 
     function void gps_enqueue(int queue, int length);
       int group;
-      if (gps_port < 0) return;
       group = sub_active[queue/CLASSES].group;
-      if (!gps_listed(group)) return;
+      if (!gps_on[gps_group_port(group)] || !gps_listed(group)) return;
       gps_held[group]++;
       gps_arrived[group] += length;
-      if (length > gps_max_frame) gps_max_frame = length;
+      if (length > gps_max_frame[gps_group_port(group)])
+        gps_max_frame[gps_group_port(group)] = length;
     endfunction
 
     // Water-filling of one decision's bytes over the fluid backlog
-    function void gps_fill(int length);
+    function void gps_fill(int port, int length);
       real remaining;
       remaining = real'(length);
       while (remaining > 1.0e-6) begin
@@ -1693,6 +1710,7 @@ package vhq_tb_pkg;
         foreach (gps_groups[i]) begin
           int g;
           g = gps_groups[i];
+          if (gps_group_port(g) != port) continue;
           if (real'(gps_arrived[g]) - gps_fluid[g] > 1.0e-6)
             weight_sum += 256.0 / real'(group_recip_active[g]);
         end
@@ -1704,6 +1722,7 @@ package vhq_tb_pkg;
           real share;
           real backlog;
           g = gps_groups[i];
+          if (gps_group_port(g) != port) continue;
           backlog = real'(gps_arrived[g]) - gps_fluid[g];
           if (backlog <= 1.0e-6) continue;
           share = remaining * (256.0 / real'(group_recip_active[g])) / weight_sum;
@@ -1720,25 +1739,27 @@ package vhq_tb_pkg;
     endfunction
 
     function void gps_decision(int group, int port, int length);
-      if (!gps_open || port != gps_port || !gps_listed(group)) return;
+      if (!gps_on[port] || !gps_open[port] || !gps_listed(group)) return;
       foreach (gps_groups[i]) begin
-        if (gps_held[gps_groups[i]] == 0) begin
-          gps_open = 1'b0;
+        if (gps_group_port(gps_groups[i]) == port && gps_held[gps_groups[i]] == 0) begin
+          gps_open[port] = 1'b0;
           return;
         end
       end
-      gps_fill(length);
+      gps_fill(port, length);
       gps_real[group] += length;
       gps_frames[group]++;
       gps_held[group]--;
       gps_checked++;
+      gps_port_checked[port]++;
       foreach (gps_groups[i]) begin
         int  g;
         real deviation;
         real bound;
         g = gps_groups[i];
+        if (gps_group_port(g) != port) continue;
         deviation = real'(gps_real[g]) - gps_fluid[g];
-        bound = real'(gps_max_frame + gps_frames[g]);
+        bound = real'(gps_max_frame[port] + gps_frames[g]);
         if (deviation < 0.0) deviation = -deviation;
         if (deviation / bound > gps_worst[g]) begin
           gps_worst[g]       = deviation / bound;
@@ -1749,7 +1770,7 @@ package vhq_tb_pkg;
           fail($sformatf(
                "port %0d decision %0d: group %0d served %0d bytes against a GPS share of %0.0f, bound %0.0f",
                port,
-               gps_checked,
+               gps_port_checked[port],
                g,
                gps_real[g],
                gps_fluid[g],
