@@ -139,16 +139,28 @@ function automatic int prate_length(input int jumbo_percent);
   return PRATE_LENGTH;
 endfunction
 
-// Tops every queue up to PRATE_DEPTH frames while `running` is set
+// Tops every queue up to PRATE_DEPTH frames while `running` is set. The
+// emptiest queue is topped up first, because the heavy group of a port can
+// be served a dozen times in a row and must not wait behind the refill of
+// lighter groups.
 task automatic prate_keep(input int queues[$], input int jumbo_percent, ref bit running);
+  int level;
+  int lowest;
+  int lowest_level;
   while (running) begin
     @(posedge clk);
-    if (u_qm.waiting() > 8) continue;
-    foreach (queues[i]) begin
-      if (u_qm.held(queues[i]) + count_waiting(queues[i]) < PRATE_DEPTH) begin
-        u_qm.store(queues[i], prate_length(jumbo_percent));
-        if (u_qm.waiting() > 8) break;
+    for (int n = 0; n < 2 && u_qm.waiting() <= 8; n++) begin
+      lowest = -1;
+      lowest_level = PRATE_DEPTH;
+      foreach (queues[i]) begin
+        level = u_qm.held(queues[i]) + count_waiting(queues[i]);
+        if (level < lowest_level) begin
+          lowest = i;
+          lowest_level = level;
+        end
       end
+      if (lowest < 0) break;
+      u_qm.store(queues[lowest], prate_length(jumbo_percent));
     end
   end
 endtask
