@@ -135,14 +135,14 @@ Error log                    the log holds the ``RSP_TIMEOUT``,
                              and ``QUEUE_RANGE`` records the model expects and
                              no other record
 Reset                        every ready and valid output is low during reset
-Port GPS share               where a test names a port and its groups, each
-                             group stays within the largest frame plus one
-                             byte per frame it has been served of a GPS fluid
-                             reference that shares every decision's bytes
-                             among the groups in proportion to 256 /
-                             ``recip_weight``, at every decision while every
-                             named group holds a frame (interface
-                             specification, Section 4.7)
+Port GPS share               where a test names ports and their groups, each
+                             group stays within the largest frame of its port
+                             plus one byte per frame it has been served of a
+                             GPS fluid reference that shares every decision's
+                             bytes among the port's groups in proportion to
+                             256 / ``recip_weight``, at every decision of the
+                             port while every named group of the port holds a
+                             frame (interface specification, Section 4.7)
 ===========================  ==================================================
 
 The committed-head rule of the interface specification (4.1) allows exactly
@@ -863,6 +863,38 @@ Test                                Stimulus and check                          
                                     frames in the first and 150-byte frames in the others; the
                                     model replays the port's WF2Q+ choice of all 141 decisions
                                     without an error
+``top_port_rate_lead32``            ports 0 to 3 at 25 Gb/s with a 32 ns lead window, each with     4.2, 4.3, 4.7
+                                    three groups of one subscriber (shares 4/5, 1/10 and 1/10,
+                                    quantum 1,500) in the modes DWRR only, WF2Q+ only, DWRR then
+                                    two WF2Q+, and WF2Q+ then two DWRR, class 2 of every
+                                    subscriber given eight 64-byte frames before the enable and
+                                    kept at up to ten, responses in 1 to 24 cycles; each port
+                                    decided at the wire time of its frames over 600 decisions
+                                    after a warm-up of 100 decisions and the lead window's span,
+                                    with 0.1% for the pacer's rounding, every group within the
+                                    port GPS bound of the model and every choice replayed
+``top_port_rate_lead2000``          the same with a lead window of 2,000 ns                         4.2, 4.3, 4.7
+``top_port_rate_lead65535``         the same with a lead window of 65,535 ns                        4.2, 4.3, 4.7
+``top_port_rate_lead0``             the same with a lead window of 0 ns; the spacing is reported    4.2, 4.7
+                                    only, because the port is ready only once its wire is free and
+                                    the wire time then restarts from ``tod_ns`` at every decision
+``top_port_rate_alone``             port 0 of ``top_port_rate_lead32`` alone                        4.2, 4.3, 4.7
+``top_port_rate_heavy15_one``       the same four ports with two groups each (reciprocal weights    4.2, 4.3, 4.7
+                                    273 and 4,112, for shares of about 15/16 and 1/16) in the
+                                    modes DWRR only, WF2Q+ only, DWRR then WF2Q+, and WF2Q+ then
+                                    DWRR
+``top_port_rate_half_one``          the same with shares 1/2 and 1/2                                4.2, 4.3, 4.7
+``top_port_rate_heavy15_many``      the same four ports with sixteen groups each, a heavy group of  4.2, 4.3, 4.7
+                                    reciprocal 273 and fifteen of 61,666, eight WF2Q+ groups in
+                                    all (none on port 0, the heavy and two lighter on port 1,
+                                    three lighter on port 2, the heavy and one lighter on port 3)
+``top_port_rate_half_many``         the same with a heavy group of share 1/2 and fifteen of 1/30    4.2, 4.3, 4.7
+``top_port_rate_all_wf2q``          the four ports with two WF2Q+ groups each, shares 4/5 and 1/5   4.2, 4.3, 4.7
+``top_port_rate_all_dwrr``          the set-up of ``top_port_rate_lead32`` with every group in      4.2, 4.3, 4.7
+                                    DWRR mode
+``top_port_rate_jumbo``             the set-up of ``top_port_rate_lead32`` with 12% of the frames   4.2, 4.3, 4.7
+                                    at 1,518 bytes; the limit is the mean wire time of the
+                                    frames decided in the span
 ``top_gate_sixteen_charge``         all sixteen ports run one gate list (class 3 open for 1 us,     4.8
                                     then every class closed for 1 us) with class 3 kept at two
                                     200-byte frames; ``SHAPER_CHARGES`` equals the decisions
@@ -1132,7 +1164,7 @@ and at saturation.
 A top-level test simulates the full-size design at about 200 to 350 cycles
 per second on one core when it runs alone, and every test first spends some
 9,000 cycles in reset and table initialization. Eight runs side by side take
-about twice as long each as one alone, so the whole list of 192 top-level
+about twice as long each as one alone, so the whole list of 237 top-level
 runs takes the simulator more than two hours on eight cores. Run beside the lint
 builds, the proofs and the mutants, it took an earlier CI pass past its
 two-hour limit.
