@@ -679,6 +679,7 @@ module tb_top
   `include "tb_top_tests_vgate.svh"
   `include "tb_top_tests_vheap.svh"
   `include "tb_top_tests_loop_empty.svh"
+  `include "tb_top_tests_vport.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
