@@ -1345,6 +1345,86 @@ task automatic test_gps_lead();
   end
 endtask
 
+// Four ports at 25 Gb/s, each with a heavy group and two light ones, 64-byte
+// frames and the record returned as in the head-choice loop of the top level.
+// Every port must keep its wire rate while each group stays within one frame
+// of its fluid share, with a short and a long lead window, and then with the
+// heavy group at nearly the whole port.
+task automatic test_group_rate();
+  int unsigned recips[2][3] = '{'{320, 2560, 2560}, '{258, 66048, 66048}};
+  int unsigned base;
+  int unsigned leads[2] = '{32, 2000};
+  int unsigned delay = 8;
+  real limit = 11.5;
+  void'($value$plusargs("loop_delay=%d", delay));
+  loop_from_serve = 1'b1;
+  served_delay_min = delay;
+  served_delay_max = delay;
+  max_frame = 64;
+  base = 0;
+  for (int k = 0; k < 2; k++) begin
+    for (int n = 0; n < 2; n++) begin
+      longint unsigned counted[4];
+      longint unsigned first;
+      real worst;
+      for (int p = 0; p < 4; p++) begin
+        for (int i = 0; i < 3; i++) refill[p*GPP+base+i] = 1'b0;
+      end
+      for (int p = 0; p < 4; p++) wait_port_idle(p, 20000);
+      base = 3 * (2 * k + n);
+      sched_enable <= 1'b0;
+      for (int p = 0; p < 4; p++) begin
+        lead_ns[0][p] = leads[n];
+        lead_ns[1][p] = leads[n];
+        for (int i = 0; i < 3; i++) begin
+          int unsigned g;
+          g = p * GPP + base + i;
+          served_bytes[g] = 0;
+          max_lead_dev[g] = 0.0;
+          max_lag_dev[g] = 0.0;
+          max_lead_excess[g] = 0.0;
+          max_lag_excess[g] = 0.0;
+          start_rounding[g] = 0.0;
+          setup_group(g, recips[k][i], 1'b1, 64, 64, 1'b0);
+        end
+        port_bytes[p] = 0;
+      end
+      for (int p = 0; p < 4; p++) begin
+        for (int i = 0; i < 3; i++) fill_group(p * GPP + base + i, 3);
+      end
+      wait_cycles(40);
+      sched_enable <= 1'b1;
+      wait_cycles(300);
+      for (int p = 0; p < 4; p++) counted[p] = port_decisions[p];
+      first = cyc;
+      wait_cycles(4000);
+      worst = 0.0;
+      for (int p = 0; p < 4; p++) begin
+        real spacing;
+        spacing = real'(cyc - first) / real'(port_decisions[p] - counted[p]);
+        if (spacing > worst) worst = spacing;
+        $display("MEASURE group_rate recip %0d lead_ns %0d port %0d cycles_per_decision %0.2f",
+                 recips[k][0], leads[n], p, spacing);
+        for (int i = 0; i < 3; i++) begin
+          int unsigned g;
+          g = p * GPP + base + i;
+          $display(
+              "MEASURE group_rate recip %0d lead_ns %0d group %0d bytes %0d ahead_less_rounding %0.1f behind_less_rounding %0.1f",
+              recips[k][0], leads[n], g, served_bytes[g], max_lead_excess[g], max_lag_excess[g]);
+          if (max_lead_excess[g] > real'(max_frame) || max_lag_excess[g] > real'(max_frame))
+            fail($sformatf(
+                 "group %0d strays more than one frame and its stamp rounding from its fluid share",
+                 g));
+        end
+      end
+      if (worst > limit)
+        fail($sformatf(
+             "a port of unequal groups decided every %0.2f cycles, slower than its wire rate",
+             worst));
+    end
+  end
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -1377,6 +1457,7 @@ task automatic run_test(string name);
     "tod_step":     test_tod_step();
     "stale_vtime":  test_stale_vtime();
     "gps_lead":     test_gps_lead();
+    "group_rate":   test_group_rate();
     default:        fail({"unknown test ", name});
   endcase
 endtask
