@@ -164,6 +164,10 @@ module vhq_port
   logic                                             update_eligible_s1;
   logic                                             update_valid_s1;
   logic                                             update_profiled_s1;
+  logic                                             update_valid_s2;
+  logic         [   GROUP_W-1:0]                    update_group_s2;
+  logic                                             update_bank_s2;
+  logic         [   RECIP_W-1:0]                    update_recip_s2;
 
   // shaper answers owed
   logic         [NUM_GROUPS-1:0]                    group_profiled_q;
@@ -336,6 +340,10 @@ module vhq_port
       .update_eligible_s1      (update_eligible_s1),
       .update_valid_s1         (update_valid_s1),
       .update_profiled_s1      (update_profiled_s1),
+      .update_valid_s2         (update_valid_s2),
+      .update_group_s2         (update_group_s2),
+      .update_bank_s2          (update_bank_s2),
+      .update_recip_s2         (update_recip_s2),
       .update_valid_s4         (update_valid_s4),
       .update_s4               (update_s4),
       .update_start_s4         (update_start_s4),
@@ -710,6 +718,7 @@ module vhq_port
   logic  [NUM_PORTS-1:0]                cand_jump_q;
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
   logic  [NUM_PORTS-1:0]                direct_ready;
+  logic  [NUM_PORTS-1:0]                early_lead_take;
   logic  [  GROUP_W-1:0]                direct_group;
   head_t                                direct_head;
   logic  [  FRAME_W-1:0]                direct_bytes;
@@ -746,6 +755,7 @@ module vhq_port
       .update_early_s0     (early_load),
       .update_group_s0     (head_group),
       .update_head_s0      (record.head),
+      .update_bank_s0      (record.cfg_bank),
       .update_start_s0     (update_head_start_s0),
       .update_eligible_s0  (update_eligible_s0),
       .update_activate_s1  (update_activate_s1),
@@ -753,6 +763,11 @@ module vhq_port
       .update_head_s1      (update_head_s1),
       .update_start_s1     (update_start_s1),
       .update_eligible_s1  (update_eligible_s1),
+      .update_valid_s2     (update_valid_s2),
+      .update_group_s2     (update_group_s2),
+      .update_bank_s2      (update_bank_s2),
+      .update_recip_s2     (update_recip_s2),
+      .bank_busy           (port_reconf_bank_busy),
       .update_valid_s4     (update_kept_s4),
       .update_s4           (update_s4),
       .update_start_s4     (update_start_s4),
@@ -789,6 +804,7 @@ module vhq_port
       .cand_bytes_q        (cand_bytes_q),
       .cand_jump_q         (cand_jump_q),
       .cand_target_q       (cand_target_q),
+      .early_lead_take     (early_lead_take),
       .direct_ready        (direct_ready),
       .direct_group        (direct_group),
       .direct_head         (direct_head),

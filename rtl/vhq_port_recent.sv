@@ -24,6 +24,7 @@ module vhq_port_recent
     input  logic                                                      update_early_s0,
     input  logic         [                  GROUP_W-1:0]              update_group_s0,
     input  head_t                                                     update_head_s0,
+    input  logic                                                      update_bank_s0,
     input  logic         [                  STAMP_W-1:0]              update_start_s0,
     input  logic                                                      update_eligible_s0,
     // activation with its start, one cycle later
@@ -32,6 +33,12 @@ module vhq_port_recent
     input  head_t                                                     update_head_s1,
     input  logic         [                  STAMP_W-1:0]              update_start_s1,
     input  logic                                                      update_eligible_s1,
+    // weight of a record's group ahead of the multiplier
+    input  logic                                                      update_valid_s2,
+    input  logic         [                  GROUP_W-1:0]              update_group_s2,
+    input  logic                                                      update_bank_s2,
+    input  logic         [                  RECIP_W-1:0]              update_recip_s2,
+    input  logic         [                          1:0]              bank_busy,
     // record written to the table
     input  logic                                                      update_valid_s4,
     input  update_t                                                   update_s4,
@@ -72,7 +79,9 @@ module vhq_port_recent
     output logic         [                NUM_PORTS-1:0][FRAME_W-1:0] cand_bytes_q,
     output logic         [                NUM_PORTS-1:0]              cand_jump_q,
     output logic         [                NUM_PORTS-1:0][STAMP_W-1:0] cand_target_q,
-    // early group of a port that has no other, offered to the arbiter at once
+    // early group taken ahead of an eligible group by the lead of its span
+    output logic         [                NUM_PORTS-1:0]              early_lead_take,
+    // early group of a port, offered to the arbiter at once
     output logic         [                NUM_PORTS-1:0]              direct_ready,
     output logic         [                  GROUP_W-1:0]              direct_group,
     output head_t                                                     direct_head,
@@ -84,6 +93,7 @@ module vhq_port_recent
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
   localparam int unsigned GROUP_HIGH_W = GROUP_W - LOCAL_W;
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
+  localparam int unsigned SPANS = LEN_W + 1;
 
   recent_t [NUM_PORTS-1:0] recent_early_q;
   recent_t [NUM_PORTS-1:0] recent_early_now;
@@ -91,6 +101,8 @@ module vhq_port_recent
   logic                    early_taken_valid_q;
   recent_t                 early_taken_q;
   logic    [NUM_PORTS-1:0] early_taken_port;
+  logic                    early_taken_bank_q;
+  logic    [    SPANS-1:0] early_taken_span_q;
 
   function automatic logic port_match(input logic [GROUP_W-1:0] group, input int unsigned port);
     return 32'(group >> LOCAL_W) == 32'(port);
@@ -129,6 +141,10 @@ module vhq_port_recent
       early_taken_q.finish   <= '0;
       early_taken_q.eligible <= update_eligible_s0;
       early_taken_q.bytes    <= wire_bytes(update_head_s0.length);
+      early_taken_bank_q     <= update_bank_s0;
+      for (int k = 0; k < SPANS; k++) begin
+        early_taken_span_q[k] <= 32'(update_head_s0.length) <= (32'(1) << k);
+      end
     end
   end
 
@@ -157,6 +173,70 @@ module vhq_port_recent
         end else if (update_write[ROW_W'(recent_early_q[p].group)]) begin
           recent_early_q[p].valid <= 1'b0;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight of the last recorded group
+  // ---------------------------------------------------------------------------
+  // Each port keeps the weight of the last group whose record passed the
+  // weight read, with its bank. A bank's weights change only while no
+  // decision, record or arming uses it, so the entry is dropped as soon as
+  // its bank is idle and is exact for as long as it is kept.
+
+  typedef struct packed {
+    logic               valid;
+    logic [LOCAL_W-1:0] index;
+    logic               bank;
+    logic [RECIP_W-1:0] recip;
+  } weight_t;
+
+  weight_t [NUM_PORTS-1:0] weight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (update_valid_s2 && port_match(update_group_s2, p)) begin
+          weight_q[p].valid <= 1'b1;
+          weight_q[p].index <= update_group_s2[LOCAL_W-1:0];
+          weight_q[p].bank  <= update_bank_s2;
+          weight_q[p].recip <= update_recip_s2;
+        end else if (!bank_busy[weight_q[p].bank]) begin
+          weight_q[p].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lead of the weighted group over the best eligible finish
+  // ---------------------------------------------------------------------------
+  // The next finish of that group is its present finish plus length times
+  // weight. For every span 2^k the finish it would have with a head of 2^k
+  // bytes is compared with the best eligible finish of the trees, so the
+  // early entry of its next record is known to order first from its length
+  // alone, with no multiply on the record's path.
+
+  logic [NUM_PORTS-1:0][  SPANS-1:0] lead_span_q;
+  logic [NUM_PORTS-1:0][STAMP_W-1:0] lead_start_q;
+  logic [NUM_PORTS-1:0][STAMP_W-1:0] lead_best_q;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [STAMP_W-1:0] start;
+      logic [STAMP_W-1:0] room;
+      start = table_state[p*GROUPS_PER_PORT+32'(weight_q[p].index)].finish;
+      room  = select_best_finish[p] - start;
+      lead_start_q[p] <= start;
+      lead_best_q[p]  <= select_best_finish[p];
+      for (int k = 0; k < SPANS; k++) begin
+        logic [RECIP_W+SPANS-1:0] scaled;
+        scaled = (RECIP_W + SPANS)'(weight_q[p].recip) << k;
+        lead_span_q[p][k] <= !room[STAMP_W-1] &&
+                             ((RECIP_W + SPANS)'(scaled >> RECIP_FRAC_W) < (RECIP_W + SPANS)'(room));
       end
     end
   end
@@ -347,6 +427,22 @@ module vhq_port_recent
     assign fresh_jump = !fresh.eligible && !select_best_valid[p] &&
                         (!select_first_valid[p] || fresh_first);
 
+    // The early group orders before the best eligible group when its new
+    // start has reached V and the span of its length keeps its finish ahead
+    // of that group's. The lead was formed a cycle ago, so it counts only
+    // with the start and best finish it was formed from.
+    logic early_lead;
+
+    assign early_lead = early_taken_port[p] && weight_q[p].valid &&
+                        (weight_q[p].index == early_index) &&
+                        (weight_q[p].bank == early_taken_bank_q) &&
+                        recent_early.eligible && select_best_valid[p] &&
+                        (select_best_tier[p] == recent_early.head.tier) &&
+                        (select_first_tier[p] == recent_early.head.tier) &&
+                        (lead_start_q[p] == recent_early.start) &&
+                        (lead_best_q[p] == select_best_finish[p]) &&
+                        ((lead_span_q[p] & early_taken_span_q) != '0);
+
     // Groups in their update pass
     // The busy result is a lower bound of the key that each upcoming group
     // will have, and a group whose bound orders first holds the port's
@@ -388,8 +484,10 @@ module vhq_port_recent
                         !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
                         !group_shaped[early_index] && !group_quarantine[early_index] &&
                         !fresh_live &&
-                        (early_only || (tree_ok && early_busy_clear && !select_best_valid[p] &&
-                                        (!select_first_valid[p] || early_first)));
+                        (early_only || (tree_ok && early_busy_clear &&
+                                        ((!select_best_valid[p] &&
+                                          (!select_first_valid[p] || early_first)) ||
+                                         early_lead)));
     assign fresh_take = fresh_live &&
                         (fresh_only || (tree_ok && fresh_busy_clear && (fresh_jump ||
                          (fresh.eligible && fresh_ahead &&
@@ -410,9 +508,10 @@ module vhq_port_recent
                      group_selectable[index]);
 
     // The SERVED record taken in the last cycle skips the candidate register
-    // when its group is the only one of the port, which takes one cycle out
-    // of the head-choice loop. The trees play no part in that case.
-    assign direct_ready[p] = early_taken_port[p] && early_take && early_only && port_open[p];
+    // whenever it is the early group's turn, which takes one cycle out of the
+    // head-choice loop.
+    assign direct_ready[p] = early_taken_port[p] && early_take && port_open[p];
+    assign early_lead_take[p] = early_take && !early_only && early_lead;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -45,6 +45,11 @@ module vhq_port_update
     // shaper profile of the record's group, with any record
     output logic                       update_valid_s1,
     output logic                       update_profiled_s1,
+    // weight of the record's group and bank, ahead of the multiplier
+    output logic                       update_valid_s2,
+    output logic         [GROUP_W-1:0] update_group_s2,
+    output logic                       update_bank_s2,
+    output logic         [RECIP_W-1:0] update_recip_s2,
     // table write
     output logic                       update_valid_s4,
     output update_t                    update_s4,
@@ -137,6 +142,8 @@ module vhq_port_update
   update_t                update_s2_q;
   logic    [ STAMP_W-1:0] start_s2_q;
   logic    [ RECIP_W-1:0] recip_s2_q;
+  logic                   bank_s1_q;
+  logic                   bank_s2_q;
   logic    [UPDATE_W-1:0] payload_s4;
 
   assign in_range     = 32'(record.group) < 32'(NUM_GROUPS);
@@ -223,6 +230,7 @@ module vhq_port_update
       start_s1_q              <= start_s0;
       last_finish_s1_q        <= head_state.last_finish;
       vtime_s1_q              <= head_vtime;
+      bank_s1_q               <= record.cfg_bank;
     end
   end
 
@@ -263,8 +271,14 @@ module vhq_port_update
       update_s2_q <= update_s1;
       start_s2_q  <= start_s1;
       recip_s2_q  <= reconf_port_grpcfg.recip_weight;
+      bank_s2_q   <= bank_s1_q;
     end
   end
+
+  assign update_valid_s2 = valid_s2_q;
+  assign update_group_s2 = update_s2_q.group;
+  assign update_bank_s2  = bank_s2_q;
+  assign update_recip_s2 = recip_s2_q;
 
   vhq_tstamp #(
       .START_W  (STAMP_W),

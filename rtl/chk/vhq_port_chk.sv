@@ -54,7 +54,11 @@ module vhq_port_chk
     input logic         [                   PORT_W-1:0]                gate_port_fit_port,
     input logic                                                        shaper_port_answer_valid,
     input logic         [                  GROUP_W-1:0]                shaper_port_mark_group,
-    input logic         [NUM_PORTS*GROUPS_PER_PORT-1:0][          2:0] answer_owed_q
+    input logic         [NUM_PORTS*GROUPS_PER_PORT-1:0][          2:0] answer_owed_q,
+    input logic         [                NUM_PORTS-1:0]                early_lead_take,
+    input logic         [                NUM_PORTS-1:0][  STAMP_W-1:0] select_best_finish,
+    input logic                                                        update_kept_s4,
+    input logic         [                  STAMP_W-1:0]                update_finish_s4
 );
 
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
@@ -338,6 +342,23 @@ module vhq_port_chk
     assert property (@(posedge clk) disable iff (!rst_n) !ext_before(
         port_vtime_q[p], $past(port_vtime_q[p])
     ));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Early group taken by the lead of its span
+  // ---------------------------------------------------------------------------
+  // Its record is written three cycles later, and the finish it is given
+  // must order strictly before the best eligible finish it was taken over.
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lead
+    early_lead_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     early_lead_take[p] |-> ##3 update_kept_s4 &&
+                     (32'(update_s4.group >> LOCAL_W) == p) &&
+                     stamp_before(
+        update_finish_s4, $past(select_best_finish[p], 3)
+    ))
+    else $error("port %0d took an early group whose finish does not lead the best eligible one", p);
   end
 
   // ---------------------------------------------------------------------------
