@@ -100,17 +100,19 @@ The candidate of a port is chosen from the tree results by these rules.
    when no other group of its port is servable, locked or being written.
 4. A group whose SERVED record has just been taken already has its head and
    start. It is the candidate from the cycle after the record is taken when
-   no other group of its port is servable, locked or being written, or when
-   no group is eligible and the smallest start of the trees is its own. An
-   ACTIVATE record is offered one cycle later, since its start needs a
-   compare with V.
-5. In the cycle after its SERVED record is taken, a group that is the only
-   one of its port under rule 4 is offered to the port arbiter directly,
-   without waiting for the candidate register. This applies only to an
-   ungated port with no armed command and no registered candidate, so the
-   fit check and the arming never see such a decision. The candidate
-   register takes the same group in that cycle, and the decision register
-   it fills keeps the stale candidate from being decided again.
+   no other group of its port is servable, locked or being written, when
+   no group is eligible and the smallest start of the trees is its own, or
+   when its start has reached V and the span test of Section 1.6 shows
+   that its finish will order strictly before the smallest eligible finish
+   of the trees, in the same tier. An ACTIVATE record is offered one cycle
+   later, since its start needs a compare with V.
+5. In the cycle after its SERVED record is taken, a group that is the
+   candidate under rule 4 is offered to the port arbiter directly, without
+   waiting for the candidate register. This applies only to an ungated port
+   with no armed command and no registered candidate, so the fit check and
+   the arming never see such a decision. The candidate register takes the
+   same group in that cycle, and the decision register it fills keeps the
+   stale candidate from being decided again.
 
 A busy group takes part in the busy tree with the finish of its head in
 flight. That finish is the start of its next head and therefore a lower
@@ -284,13 +286,31 @@ the record is taken, and the group stays out of the trees until it is
 written.
 
 A group can be decided again 2 cycles after its SERVED record is taken when
-it is the only group of its ungated port (rule 5). ``make run-port_loop.1``
-measures 8.00 cycles per decision with the record taken 6 cycles after the
-decision. With other groups on its port the group is a candidate at most 10
-cycles after the record is taken and is decided in the next cycle. This
-bound is derived from the write 5 cycles after the take and up to five
-cycles of stale tree results after a move of V. It holds when the port is
-ready and the group is eligible and first in the order of Section 1.2.
+it is the only group of its ungated port, or when it orders first by rule 4
+(rule 5). ``make run-port_loop.1`` measures 8.00 cycles per decision with
+the record taken 6 cycles after the decision. Otherwise a group with other
+groups on its port is a candidate at most 10 cycles after the record is
+taken and is decided in the next cycle. This bound is derived from the
+write 5 cycles after the take and up to five cycles of stale tree results
+after a move of V. It holds when the port is ready and the group is
+eligible and first in the order of Section 1.2.
+
+The span test lets a group with siblings keep the loop of a lone group
+while it orders first, which a heavy group does at most of its decisions.
+Each port keeps the reciprocal weight of the last group whose record passed
+the weight read, with the record's bank. A bank is rewritten only while no
+decision, record or arming uses it, so the entry is dropped in the first
+cycle in which its bank is idle. Every cycle the port compares, for
+k = 0 to 14, the finish that group would have with a head of 2^k bytes
+(its present finish plus ``(recip_weight << k) >> 8``) with the smallest
+eligible finish of the trees. A record whose length is at most 2^k for a
+span that leads is then known to order first, with no multiply on the
+record's path. The compare is registered, so it counts only while the
+group's finish and the tree result are those it was formed from. It also
+needs current tree results (no move of V in the last five cycles) and no
+other group of the port busy or settling. When it fails, the group waits
+for its write as before. The port checker asserts that the finish written
+for a group taken this way orders strictly before the finish it passed.
 
 A SERVED record that is taken is also held for one cycle in a register
 shared by all ports, with its head, its start (the locked finish) and its
@@ -694,6 +714,12 @@ Test                        Stimulus and check
                             decided once and the queue table never first
 ``port_loop``               lone group with 64-byte frames, record returned six
                             cycles after the class selector takes the decision
+``port_group_rate``         four 25 Gb/s ports, each with shares 4/5, 1/10, 1/10
+                            and then 0.992, 1/258, 1/258, 64-byte frames,
+                            records returned nine cycles after the class
+                            selector takes the decision, lead windows of 32 ns
+                            and 2,000 ns, every port at most 11.5 cycles per
+                            decision and every group within one frame of fluid
 ``port_buffer``             single frames added at random to 32 groups, records
                             returned at once, so activations wait behind their
                             group's idle record and the input buffer fills,
@@ -731,6 +757,10 @@ SERVED record to next decision of its group      1 cycle (2 to the transfer)
 Lone group, record 6 cycles after the class      one per 8.0 cycles
 selector takes the decision
 (``make run-port_loop.1``)
+Shares 4/5, 1/10, 1/10 and 0.992, 1/258, 1/258,  one per 11.43 cycles (lead
+64-byte frames at 25 Gb/s, record 9 cycles       32 ns), one per 10.99 to 11.02
+after the class selector takes the decision      cycles (lead 2,000 ns), within
+(``make run-port_group_rate.1``)                 64 bytes of fluid
 Shares, 256 to 1,518-byte frames                 within 1,428 bytes of fluid
 (``make run-port_wf2q.1``, seeds 1 and 2)        (1,428 less rounding)
 Shares, 64 to 1,518-byte frames                  within 1,459 bytes of fluid
@@ -779,4 +809,9 @@ With 64-byte frames at 25 Gb/s a port is decided every 11.4 cycles, which is
 close to the turnaround of a group. A group alone on its port keeps that rate
 (``make run-top_line_rate_group.1``, 11.36 cycles). Where a group whose key
 orders first is still in its update pass, the port waits for it (Section
-1.2).
+1.2). Its turnaround is then that of a lone group whenever the span test of
+Section 1.6 passes, so a port of unequal groups keeps its wire rate with any
+share of its heaviest group. The rate rests on a SERVED record that reaches
+the stage 9 cycles after the class selector takes the decision, as in the
+head-choice loop of the top level. A record that arrives later slows a heavy
+group by the same number of cycles.
