@@ -719,6 +719,7 @@ module vhq_port
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
   logic  [NUM_PORTS-1:0]                direct_ready;
   logic  [NUM_PORTS-1:0]                early_lead_take;
+  logic                                 unused_lead_take;
   logic  [  GROUP_W-1:0]                direct_group;
   head_t                                direct_head;
   logic  [  FRAME_W-1:0]                direct_bytes;
@@ -735,6 +736,9 @@ module vhq_port
       integ_port_busy_group
   )] == integ_port_busy_group));
   assign early_load = early_present && update_start_s0 && !update_error_s0;
+
+  // Read only by the bound checker
+  assign unused_lead_take = ^early_lead_take;
 
   // A dropped re-head never becomes the fresh group
   assign update_kept_s4 = update_valid_s4 && !update_drop_s4;
