@@ -218,25 +218,38 @@ module vhq_port_recent
   // weight. For every span 2^k the finish it would have with a head of 2^k
   // bytes is compared with the best eligible finish of the trees, so the
   // early entry of its next record is known to order first from its length
-  // alone, with no multiply on the record's path.
+  // alone, with no multiply on the record's path. The table read, the room
+  // and the span compares take one stage each, and the operands travel with
+  // the result so that it is used only while they still hold.
 
-  logic [NUM_PORTS-1:0][  SPANS-1:0] lead_span_q;
-  logic [NUM_PORTS-1:0][STAMP_W-1:0] lead_start_q;
-  logic [NUM_PORTS-1:0][STAMP_W-1:0] lead_best_q;
+  typedef struct packed {
+    weight_t            weight;
+    logic [STAMP_W-1:0] start;
+    logic [STAMP_W-1:0] best;
+  } lead_t;
+
+  lead_t [NUM_PORTS-1:0]              lead_read_q;
+  lead_t [NUM_PORTS-1:0]              lead_room_q;
+  logic  [NUM_PORTS-1:0][STAMP_W-1:0] lead_room_span_q;
+  lead_t [NUM_PORTS-1:0]              lead_q;
+  logic  [NUM_PORTS-1:0][  SPANS-1:0] lead_span_q;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [STAMP_W-1:0] start;
-      logic [STAMP_W-1:0] room;
-      start = table_state[p*GROUPS_PER_PORT+32'(weight_q[p].index)].finish;
-      room  = select_best_finish[p] - start;
-      lead_start_q[p] <= start;
-      lead_best_q[p]  <= select_best_finish[p];
+      lead_read_q[p].weight <= weight_q[p];
+      lead_read_q[p].start  <= table_state[p*GROUPS_PER_PORT+32'(weight_q[p].index)].finish;
+      lead_read_q[p].best   <= select_best_finish[p];
+
+      lead_room_q[p]        <= lead_read_q[p];
+      lead_room_span_q[p]   <= lead_read_q[p].best - lead_read_q[p].start;
+
+      lead_q[p]             <= lead_room_q[p];
       for (int k = 0; k < SPANS; k++) begin
         logic [RECIP_W+SPANS-1:0] scaled;
-        scaled = (RECIP_W + SPANS)'(weight_q[p].recip) << k;
-        lead_span_q[p][k] <= !room[STAMP_W-1] &&
-                             ((RECIP_W + SPANS)'(scaled >> RECIP_FRAC_W) < (RECIP_W + SPANS)'(room));
+        scaled = (RECIP_W + SPANS)'(lead_room_q[p].weight.recip) << k;
+        lead_span_q[p][k] <= !lead_room_span_q[p][STAMP_W-1] &&
+                             ((RECIP_W + SPANS)'(scaled >> RECIP_FRAC_W) <
+                              (RECIP_W + SPANS)'(lead_room_span_q[p]));
       end
     end
   end
@@ -429,18 +442,18 @@ module vhq_port_recent
 
     // The early group orders before the best eligible group when its new
     // start has reached V and the span of its length keeps its finish ahead
-    // of that group's. The lead was formed a cycle ago, so it counts only
-    // with the start and best finish it was formed from.
+    // of that group's. The lead counts only with the weight, start and best
+    // finish it was formed from, and while the weight entry is still kept.
     logic early_lead;
 
-    assign early_lead = early_taken_port[p] && weight_q[p].valid &&
-                        (weight_q[p].index == early_index) &&
-                        (weight_q[p].bank == early_taken_bank_q) &&
+    assign early_lead = early_taken_port[p] && lead_q[p].weight.valid && weight_q[p].valid &&
+                        (lead_q[p].weight.index == early_index) &&
+                        (lead_q[p].weight.bank == early_taken_bank_q) &&
                         recent_early.eligible && select_best_valid[p] &&
                         (select_best_tier[p] == recent_early.head.tier) &&
                         (select_first_tier[p] == recent_early.head.tier) &&
-                        (lead_start_q[p] == recent_early.start) &&
-                        (lead_best_q[p] == select_best_finish[p]) &&
+                        (lead_q[p].start == recent_early.start) &&
+                        (lead_q[p].best == select_best_finish[p]) &&
                         ((lead_span_q[p] & early_taken_span_q) != '0);
 
     // Groups in their update pass
