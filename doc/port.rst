@@ -305,8 +305,9 @@ k = 0 to 14, the finish that group would have with a head of 2^k bytes
 (its present finish plus ``(recip_weight << k) >> 8``) with the smallest
 eligible finish of the trees. A record whose length is at most 2^k for a
 span that leads is then known to order first, with no multiply on the
-record's path. The compare is registered, so it counts only while the
-group's finish and the tree result are those it was formed from. It also
+record's path. The table read, the room and the span compares take one
+stage each, and the result counts only while the weight, the group's finish
+and the tree result are those it was formed from. It also
 needs current tree results (no move of V in the last five cycles) and no
 other group of the port busy or settling. When it fails, the group waits
 for its write as before. The port checker asserts that the finish written
