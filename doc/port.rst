@@ -95,9 +95,10 @@ The candidate of a port is chosen from the tree results by these rules.
    trees with its key, and a group being written is offered in its place in
    that cycle, because the decision that follows can choose it. The held
    group is the candidate when it is eligible and orders before the tree
-   result (and is not of a higher tier than the lowest servable tier), when
-   no group is eligible and the smallest start of the trees is its own, or
-   when no other group of its port is servable, locked or being written.
+   result by tier, finish and index (and is not of a higher tier than the
+   lowest servable tier), when no group is eligible and the smallest start
+   of the trees is its own, or when no other group of its port is servable,
+   locked or being written.
 4. A group whose SERVED record has just been taken already has its head and
    start. It is the candidate from the cycle after the record is taken when
    no other group of its port is servable, locked or being written, when
@@ -297,10 +298,12 @@ eligible and first in the order of Section 1.2.
 
 The span test lets a group with siblings keep the loop of a lone group
 while it orders first, which a heavy group does at most of its decisions.
-Each port keeps the reciprocal weight of the last group whose record passed
-the weight read, with the record's bank. A bank is rewritten only while no
-decision, record or arming uses it, so the entry is dropped in the first
-cycle in which its bank is idle. Every cycle the port compares, for
+Each port keeps the reciprocal weight of the heaviest group whose record
+passed the weight read, with the record's bank, because that group orders
+first most often. A lighter group takes the entry only once it is dropped.
+A bank is rewritten only while no decision, record or arming uses it, so the
+entry is dropped in the first cycle in which its bank is idle, and also when
+its group is written idle. Every cycle the port compares, for
 k = 0 to 14, the finish that group would have with a head of 2^k bytes
 (its present finish plus ``(recip_weight << k) >> 8``) with the smallest
 eligible finish of the trees. A record whose length is at most 2^k for a

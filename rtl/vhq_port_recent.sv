@@ -180,10 +180,12 @@ module vhq_port_recent
   // ---------------------------------------------------------------------------
   // Weight of the last recorded group
   // ---------------------------------------------------------------------------
-  // Each port keeps the weight of the last group whose record passed the
-  // weight read, with its bank. A bank's weights change only while no
-  // decision, record or arming uses it, so the entry is dropped as soon as
-  // its bank is idle and is exact for as long as it is kept.
+  // Each port keeps the weight of the heaviest group whose record passed the
+  // weight read, with its bank, because that group orders first most often.
+  // A lighter group replaces it only once it is dropped. A bank's weights
+  // change only while no decision, record or arming uses it, so the entry is
+  // dropped as soon as its bank is idle, and it is exact for as long as it is
+  // kept. It is also dropped when its group is written idle.
 
   typedef struct packed {
     logic               valid;
@@ -199,12 +201,18 @@ module vhq_port_recent
       weight_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (update_valid_s2 && port_match(update_group_s2, p)) begin
+        if (update_valid_s2 && port_match(
+                update_group_s2, p
+            ) && (!weight_q[p].valid || (weight_q[p].index == update_group_s2[LOCAL_W-1:0]) ||
+                  (update_recip_s2 <= weight_q[p].recip))) begin
           weight_q[p].valid <= 1'b1;
           weight_q[p].index <= update_group_s2[LOCAL_W-1:0];
           weight_q[p].bank  <= update_bank_s2;
           weight_q[p].recip <= update_recip_s2;
-        end else if (!bank_busy[weight_q[p].bank]) begin
+        end else if (!bank_busy[weight_q[p].bank] ||
+                     (update_valid_s4 && !update_s4.head.valid && port_match(
+                update_s4.group, p
+            ) && (update_s4.group[LOCAL_W-1:0] == weight_q[p].index))) begin
           weight_q[p].valid <= 1'b0;
         end
       end
@@ -426,7 +434,10 @@ module vhq_port_recent
       end
     end
 
-    assign fresh_before_best = stamp_before(fresh.finish, select_best_finish[p]);
+    // A tie on finish goes to the lower index, as in the trees
+    assign fresh_before_best = stamp_before(
+        fresh.finish, select_best_finish[p]
+    ) || ((fresh.finish == select_best_finish[p]) && (fresh_index < select_best_index[p]));
     assign fresh_live = fresh_alone && fresh.valid && port_allowed[p][fresh.head.cls] &&
                         !group_shaped[fresh_index] && !group_quarantine[fresh_index] &&
                         (write_valid ? write_free :
