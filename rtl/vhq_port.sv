@@ -719,6 +719,7 @@ module vhq_port
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
   logic  [NUM_PORTS-1:0]                direct_ready;
   logic  [NUM_PORTS-1:0]                early_lead_take;
+  logic  [NUM_PORTS-1:0][  GROUP_W-1:0] early_lead_group;
   logic                                 unused_lead_take;
   logic  [  GROUP_W-1:0]                direct_group;
   head_t                                direct_head;
@@ -738,7 +739,7 @@ module vhq_port
   assign early_load = early_present && update_start_s0 && !update_error_s0;
 
   // Read only by the bound checker
-  assign unused_lead_take = ^early_lead_take;
+  assign unused_lead_take = ^{early_lead_take, early_lead_group};
 
   // A dropped re-head never becomes the fresh group
   assign update_kept_s4 = update_valid_s4 && !update_drop_s4;
@@ -809,6 +810,7 @@ module vhq_port
       .cand_jump_q         (cand_jump_q),
       .cand_target_q       (cand_target_q),
       .early_lead_take     (early_lead_take),
+      .early_lead_group    (early_lead_group),
       .direct_ready        (direct_ready),
       .direct_group        (direct_group),
       .direct_head         (direct_head),

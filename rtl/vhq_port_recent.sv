@@ -81,6 +81,7 @@ module vhq_port_recent
     output logic         [                NUM_PORTS-1:0][STAMP_W-1:0] cand_target_q,
     // early group taken ahead of an eligible group by the lead of its span
     output logic         [                NUM_PORTS-1:0]              early_lead_take,
+    output logic         [                NUM_PORTS-1:0][GROUP_W-1:0] early_lead_group,
     // early group of a port, offered to the arbiter at once
     output logic         [                NUM_PORTS-1:0]              direct_ready,
     output logic         [                  GROUP_W-1:0]              direct_group,
@@ -95,14 +96,18 @@ module vhq_port_recent
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
   localparam int unsigned SPANS = LEN_W + 1;
 
-  recent_t [NUM_PORTS-1:0] recent_early_q;
-  recent_t [NUM_PORTS-1:0] recent_early_now;
-  recent_t [NUM_PORTS-1:0] recent_fresh_q;
-  logic                    early_taken_valid_q;
-  recent_t                 early_taken_q;
-  logic    [NUM_PORTS-1:0] early_taken_port;
-  logic                    early_taken_bank_q;
-  logic    [    SPANS-1:0] early_taken_span_q;
+  recent_t [NUM_PORTS-1:0]            recent_early_q;
+  recent_t [NUM_PORTS-1:0]            recent_early_now;
+  logic    [NUM_PORTS-1:0]            early_bank_q;
+  logic    [NUM_PORTS-1:0]            early_bank_now;
+  logic    [NUM_PORTS-1:0][SPANS-1:0] early_span_q;
+  logic    [NUM_PORTS-1:0][SPANS-1:0] early_span_now;
+  recent_t [NUM_PORTS-1:0]            recent_fresh_q;
+  logic                               early_taken_valid_q;
+  recent_t                            early_taken_q;
+  logic    [NUM_PORTS-1:0]            early_taken_port;
+  logic                               early_taken_bank_q;
+  logic    [    SPANS-1:0]            early_taken_span_q;
 
   function automatic logic port_match(input logic [GROUP_W-1:0] group, input int unsigned port);
     return 32'(group >> LOCAL_W) == 32'(port);
@@ -152,16 +157,22 @@ module vhq_port_recent
     for (int p = 0; p < NUM_PORTS; p++) begin
       early_taken_port[p] = early_taken_valid_q && port_match(early_taken_q.group, p);
       recent_early_now[p] = early_taken_port[p] ? early_taken_q : recent_early_q[p];
+      early_bank_now[p]   = early_taken_port[p] ? early_taken_bank_q : early_bank_q[p];
+      early_span_now[p]   = early_taken_port[p] ? early_taken_span_q : early_span_q[p];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_early_q <= '0;
+      early_bank_q   <= '0;
+      early_span_q   <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (early_taken_port[p]) begin
           recent_early_q[p] <= early_taken_q;
+          early_bank_q[p]   <= early_taken_bank_q;
+          early_span_q[p]   <= early_taken_span_q;
         end else if (update_activate_s1 && port_match(update_group_s1, p)) begin
           recent_early_q[p].valid    <= 1'b1;
           recent_early_q[p].group    <= update_group_s1;
@@ -170,6 +181,8 @@ module vhq_port_recent
           recent_early_q[p].finish   <= '0;
           recent_early_q[p].eligible <= update_eligible_s1;
           recent_early_q[p].bytes    <= wire_bytes(update_head_s1.length);
+          early_bank_q[p]            <= 1'b0;
+          early_span_q[p]            <= '0;
         end else if (update_write[ROW_W'(recent_early_q[p].group)]) begin
           recent_early_q[p].valid <= 1'b0;
         end
@@ -457,15 +470,15 @@ module vhq_port_recent
     // finish it was formed from, and while the weight entry is still kept.
     logic early_lead;
 
-    assign early_lead = early_taken_port[p] && lead_q[p].weight.valid && weight_q[p].valid &&
+    assign early_lead = lead_q[p].weight.valid && weight_q[p].valid &&
                         (lead_q[p].weight.index == early_index) &&
-                        (lead_q[p].weight.bank == early_taken_bank_q) &&
+                        (lead_q[p].weight.bank == early_bank_now[p]) &&
                         recent_early.eligible && select_best_valid[p] &&
                         (select_best_tier[p] == recent_early.head.tier) &&
                         (select_first_tier[p] == recent_early.head.tier) &&
                         (lead_q[p].start == recent_early.start) &&
                         (lead_q[p].best == select_best_finish[p]) &&
-                        ((lead_span_q[p] & early_taken_span_q) != '0);
+                        ((lead_span_q[p] & early_span_now[p]) != '0);
 
     // Groups in their update pass
     // The busy result is a lower bound of the key that each upcoming group
@@ -536,6 +549,7 @@ module vhq_port_recent
     // head-choice loop.
     assign direct_ready[p] = early_taken_port[p] && early_take && port_open[p];
     assign early_lead_take[p] = early_take && !early_only && early_lead;
+    assign early_lead_group[p] = {GROUP_HIGH_W'(p), early_index};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

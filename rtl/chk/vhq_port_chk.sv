@@ -56,6 +56,7 @@ module vhq_port_chk
     input logic         [                  GROUP_W-1:0]                shaper_port_mark_group,
     input logic         [NUM_PORTS*GROUPS_PER_PORT-1:0][          2:0] answer_owed_q,
     input logic         [                NUM_PORTS-1:0]                early_lead_take,
+    input logic         [                NUM_PORTS-1:0][  GROUP_W-1:0] early_lead_group,
     input logic         [                NUM_PORTS-1:0][  STAMP_W-1:0] select_best_finish,
     input logic                                                        update_kept_s4,
     input logic         [                  STAMP_W-1:0]                update_finish_s4
@@ -347,17 +348,26 @@ module vhq_port_chk
   // ---------------------------------------------------------------------------
   // Early group taken by the lead of its span
   // ---------------------------------------------------------------------------
-  // Its record is written three cycles later, and the finish it is given
-  // must order strictly before the best eligible finish it was taken over.
+  // Its record is written one to three cycles later, and the finish it is
+  // given must order strictly before the best eligible finish it was taken
+  // over. A group has one record in the stamp pipeline at a time.
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lead
+    property lead_exact;
+      logic [GROUP_W-1:0] group
+      ;
+      logic [STAMP_W-1:0] best;
+      @(posedge clk) disable iff (!rst_n) (early_lead_take[p],
+      group = early_lead_group[p]
+      ,
+      best = select_best_finish[p]
+      ) |-> ##[1:3] (update_kept_s4 && (update_s4.group == group) && stamp_before(
+          update_finish_s4, best
+      ));
+    endproperty
+
     early_lead_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     early_lead_take[p] |-> ##3 update_kept_s4 &&
-                     (32'(update_s4.group >> LOCAL_W) == p) &&
-                     stamp_before(
-        update_finish_s4, $past(select_best_finish[p], 3)
-    ))
+    assert property (lead_exact)
     else $error("port %0d took an early group whose finish does not lead the best eligible one", p);
   end
 
