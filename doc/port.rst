@@ -310,11 +310,14 @@ eligible finish of the trees. A record whose length is at most 2^k for a
 span that leads is then known to order first, with no multiply on the
 record's path. The table read, the room and the span compares take one
 stage each, and the result counts only while the weight, the group's finish
-and the tree result are those it was formed from. It also
+and the tree result are those it was formed from. The early entry keeps the
+record's bank and length span, so the lead holds in every cycle until the
+group is written, also when the direct offer loses its cycle. It also
 needs current tree results (no move of V in the last five cycles) and no
 other group of the port busy or settling. When it fails, the group waits
 for its write as before. The port checker asserts that the finish written
-for a group taken this way orders strictly before the finish it passed.
+for a group taken this way, one to three cycles later, orders strictly
+before the finish it passed.
 
 A SERVED record that is taken is also held for one cycle in a register
 shared by all ports, with its head, its start (the locked finish) and its
@@ -761,10 +764,10 @@ SERVED record to next decision of its group      1 cycle (2 to the transfer)
 Lone group, record 6 cycles after the class      one per 8.0 cycles
 selector takes the decision
 (``make run-port_loop.1``)
-Shares 4/5, 1/10, 1/10 and 0.992, 1/258, 1/258,  one per 11.43 cycles (lead
-64-byte frames at 25 Gb/s, record 9 cycles       32 ns), one per 10.99 to 11.02
-after the class selector takes the decision      cycles (lead 2,000 ns), within
-(``make run-port_group_rate.1``)                 64 bytes of fluid
+Shares 4/5, 1/10, 1/10 and 0.992, 1/258, 1/258,  one per 11.40 to 11.43
+64-byte frames at 25 Gb/s, record 9 cycles       cycles (lead 32 ns), 10.58 to
+after the class selector takes the decision      11.02 (lead 2,000 ns), within
+(``make run-port_group_rate.1``, seeds 1, 2)     64 bytes of fluid
 Shares, 256 to 1,518-byte frames                 within 1,428 bytes of fluid
 (``make run-port_wf2q.1``, seeds 1 and 2)        (1,428 less rounding)
 Shares, 64 to 1,518-byte frames                  within 1,459 bytes of fluid
