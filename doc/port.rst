@@ -817,8 +817,15 @@ close to the turnaround of a group. A group alone on its port keeps that rate
 (``make run-top_line_rate_group.1``, 11.36 cycles). Where a group whose key
 orders first is still in its update pass, the port waits for it (Section
 1.2). Its turnaround is then that of a lone group whenever the span test of
-Section 1.6 passes, so a port of unequal groups keeps its wire rate with any
-share of its heaviest group. The rate rests on a SERVED record that reaches
-the stage 9 cycles after the class selector takes the decision, as in the
-head-choice loop of the top level. A record that arrives later slows a heavy
-group by the same number of cycles.
+Section 1.6 passes. In the unit testbench this keeps ports of shares 4/5 and
+0.992 at their wire rate (``make run-port_group_rate.1``), with the SERVED
+record reaching the stage 9 cycles after the class selector takes the
+decision. A record that arrives later slows a heavy group by the same number
+of cycles.
+
+Two waits remain at a decision of a light group. While the heavy group's
+bound orders first, the port waits for its write even when its length shows
+that the light group orders first, and after the light decision moves V the
+tree results are stale for five cycles. Through the top level, with the
+light group ordering first every few decisions, a port is therefore still
+decided more slowly than its wire rate.
