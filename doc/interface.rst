@@ -236,9 +236,10 @@ decision every two cycles. A decision is made as follows.
    be chosen, the port is not decided. The choice therefore stays the one
    WF2Q+ makes with the group's next head however soon the port is decided
    again, and such a port is decided no faster than that group's turnaround.
-   That turnaround is the one of a group alone on its port whenever the
-   finish of the next head, with its length rounded up to a power of two,
-   still orders first (Group and port stage datasheet, Section 1.6).
+   That turnaround is the one of a group alone on its port when the finish
+   of the next head, with its length rounded up to a power of two, still
+   orders first, V has not moved in the last five cycles and no other group
+   of the port is busy (Group and port stage datasheet, Section 1.6).
 3. The port's paced wire time advances by ``(length + 20)`` byte times at the
    port's active rate. The wire time is computed at each decision, so a rate
    change takes effect at the next decision.
