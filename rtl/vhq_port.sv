@@ -166,6 +166,10 @@ module vhq_port
   logic                                             update_eligible_s1;
   logic                                             update_valid_s1;
   logic                                             update_profiled_s1;
+  logic                                             update_valid_s2;
+  logic         [   GROUP_W-1:0]                    update_group_s2;
+  logic                                             update_bank_s2;
+  logic         [   RECIP_W-1:0]                    update_recip_s2;
 
   // shaper answers owed
   logic         [NUM_GROUPS-1:0]                    group_profiled_q;
@@ -342,6 +346,10 @@ module vhq_port
       .update_eligible_s1      (update_eligible_s1),
       .update_valid_s1         (update_valid_s1),
       .update_profiled_s1      (update_profiled_s1),
+      .update_valid_s2         (update_valid_s2),
+      .update_group_s2         (update_group_s2),
+      .update_bank_s2          (update_bank_s2),
+      .update_recip_s2         (update_recip_s2),
       .update_valid_s4         (update_valid_s4),
       .update_s4               (update_s4),
       .update_start_s4         (update_start_s4),
@@ -716,6 +724,9 @@ module vhq_port
   logic  [NUM_PORTS-1:0]                cand_jump_q;
   logic  [NUM_PORTS-1:0][  STAMP_W-1:0] cand_target_q;
   logic  [NUM_PORTS-1:0]                direct_ready;
+  logic  [NUM_PORTS-1:0]                early_lead_take;
+  logic  [NUM_PORTS-1:0][  GROUP_W-1:0] early_lead_group;
+  logic                                 unused_lead_take;
   logic  [  GROUP_W-1:0]                direct_group;
   head_t                                direct_head;
   logic  [  FRAME_W-1:0]                direct_bytes;
@@ -732,6 +743,9 @@ module vhq_port
       integ_port_busy_group
   )] == integ_port_busy_group));
   assign early_load = early_present && update_start_s0 && !update_error_s0;
+
+  // Read only by the bound checker
+  assign unused_lead_take = ^{early_lead_take, early_lead_group};
 
   // A dropped re-head never becomes the fresh group
   assign update_kept_s4 = update_valid_s4 && !update_drop_s4;
@@ -752,6 +766,7 @@ module vhq_port
       .update_early_s0     (early_load),
       .update_group_s0     (head_group),
       .update_head_s0      (record.head),
+      .update_bank_s0      (record.cfg_bank),
       .update_start_s0     (update_head_start_s0),
       .update_eligible_s0  (update_eligible_s0),
       .update_activate_s1  (update_activate_s1),
@@ -759,6 +774,11 @@ module vhq_port
       .update_head_s1      (update_head_s1),
       .update_start_s1     (update_start_s1),
       .update_eligible_s1  (update_eligible_s1),
+      .update_valid_s2     (update_valid_s2),
+      .update_group_s2     (update_group_s2),
+      .update_bank_s2      (update_bank_s2),
+      .update_recip_s2     (update_recip_s2),
+      .bank_busy           (port_reconf_bank_busy),
       .update_valid_s4     (update_kept_s4),
       .update_s4           (update_s4),
       .update_start_s4     (update_start_s4),
@@ -795,6 +815,8 @@ module vhq_port
       .cand_bytes_q        (cand_bytes_q),
       .cand_jump_q         (cand_jump_q),
       .cand_target_q       (cand_target_q),
+      .early_lead_take     (early_lead_take),
+      .early_lead_group    (early_lead_group),
       .direct_ready        (direct_ready),
       .direct_group        (direct_group),
       .direct_head         (direct_head),

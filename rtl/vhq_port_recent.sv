@@ -24,6 +24,7 @@ module vhq_port_recent
     input  logic                                                      update_early_s0,
     input  logic         [                  GROUP_W-1:0]              update_group_s0,
     input  head_t                                                     update_head_s0,
+    input  logic                                                      update_bank_s0,
     input  logic         [                  STAMP_W-1:0]              update_start_s0,
     input  logic                                                      update_eligible_s0,
     // activation with its start, one cycle later
@@ -32,6 +33,12 @@ module vhq_port_recent
     input  head_t                                                     update_head_s1,
     input  logic         [                  STAMP_W-1:0]              update_start_s1,
     input  logic                                                      update_eligible_s1,
+    // weight of a record's group ahead of the multiplier
+    input  logic                                                      update_valid_s2,
+    input  logic         [                  GROUP_W-1:0]              update_group_s2,
+    input  logic                                                      update_bank_s2,
+    input  logic         [                  RECIP_W-1:0]              update_recip_s2,
+    input  logic         [                          1:0]              bank_busy,
     // record written to the table
     input  logic                                                      update_valid_s4,
     input  update_t                                                   update_s4,
@@ -72,7 +79,10 @@ module vhq_port_recent
     output logic         [                NUM_PORTS-1:0][FRAME_W-1:0] cand_bytes_q,
     output logic         [                NUM_PORTS-1:0]              cand_jump_q,
     output logic         [                NUM_PORTS-1:0][STAMP_W-1:0] cand_target_q,
-    // early group of a port that has no other, offered to the arbiter at once
+    // early group taken ahead of an eligible group by the lead of its span
+    output logic         [                NUM_PORTS-1:0]              early_lead_take,
+    output logic         [                NUM_PORTS-1:0][GROUP_W-1:0] early_lead_group,
+    // early group of a port, offered to the arbiter at once
     output logic         [                NUM_PORTS-1:0]              direct_ready,
     output logic         [                  GROUP_W-1:0]              direct_group,
     output head_t                                                     direct_head,
@@ -84,13 +94,20 @@ module vhq_port_recent
   localparam int unsigned NUM_GROUPS = NUM_PORTS * GROUPS_PER_PORT;
   localparam int unsigned GROUP_HIGH_W = GROUP_W - LOCAL_W;
   localparam int unsigned ROW_W = $clog2(NUM_GROUPS);
+  localparam int unsigned SPANS = LEN_W + 1;
 
-  recent_t [NUM_PORTS-1:0] recent_early_q;
-  recent_t [NUM_PORTS-1:0] recent_early_now;
-  recent_t [NUM_PORTS-1:0] recent_fresh_q;
-  logic                    early_taken_valid_q;
-  recent_t                 early_taken_q;
-  logic    [NUM_PORTS-1:0] early_taken_port;
+  recent_t [NUM_PORTS-1:0]            recent_early_q;
+  recent_t [NUM_PORTS-1:0]            recent_early_now;
+  logic    [NUM_PORTS-1:0]            early_bank_q;
+  logic    [NUM_PORTS-1:0]            early_bank_now;
+  logic    [NUM_PORTS-1:0][SPANS-1:0] early_span_q;
+  logic    [NUM_PORTS-1:0][SPANS-1:0] early_span_now;
+  recent_t [NUM_PORTS-1:0]            recent_fresh_q;
+  logic                               early_taken_valid_q;
+  recent_t                            early_taken_q;
+  logic    [NUM_PORTS-1:0]            early_taken_port;
+  logic                               early_taken_bank_q;
+  logic    [    SPANS-1:0]            early_taken_span_q;
 
   function automatic logic port_match(input logic [GROUP_W-1:0] group, input int unsigned port);
     return 32'(group >> LOCAL_W) == 32'(port);
@@ -129,6 +146,10 @@ module vhq_port_recent
       early_taken_q.finish   <= '0;
       early_taken_q.eligible <= update_eligible_s0;
       early_taken_q.bytes    <= wire_bytes(update_head_s0.length);
+      early_taken_bank_q     <= update_bank_s0;
+      for (int k = 0; k < SPANS; k++) begin
+        early_taken_span_q[k] <= 32'(update_head_s0.length) <= (32'(1) << k);
+      end
     end
   end
 
@@ -136,16 +157,22 @@ module vhq_port_recent
     for (int p = 0; p < NUM_PORTS; p++) begin
       early_taken_port[p] = early_taken_valid_q && port_match(early_taken_q.group, p);
       recent_early_now[p] = early_taken_port[p] ? early_taken_q : recent_early_q[p];
+      early_bank_now[p]   = early_taken_port[p] ? early_taken_bank_q : early_bank_q[p];
+      early_span_now[p]   = early_taken_port[p] ? early_taken_span_q : early_span_q[p];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recent_early_q <= '0;
+      early_bank_q   <= '0;
+      early_span_q   <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (early_taken_port[p]) begin
           recent_early_q[p] <= early_taken_q;
+          early_bank_q[p]   <= early_taken_bank_q;
+          early_span_q[p]   <= early_taken_span_q;
         end else if (update_activate_s1 && port_match(update_group_s1, p)) begin
           recent_early_q[p].valid    <= 1'b1;
           recent_early_q[p].group    <= update_group_s1;
@@ -154,9 +181,96 @@ module vhq_port_recent
           recent_early_q[p].finish   <= '0;
           recent_early_q[p].eligible <= update_eligible_s1;
           recent_early_q[p].bytes    <= wire_bytes(update_head_s1.length);
+          early_bank_q[p]            <= 1'b0;
+          early_span_q[p]            <= '0;
         end else if (update_write[ROW_W'(recent_early_q[p].group)]) begin
           recent_early_q[p].valid <= 1'b0;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight of the last recorded group
+  // ---------------------------------------------------------------------------
+  // Each port keeps the weight of the heaviest group whose record passed the
+  // weight read, with its bank, because that group orders first most often.
+  // A lighter group replaces it only once it is dropped. A bank's weights
+  // change only while no decision, record or arming uses it, so the entry is
+  // dropped as soon as its bank is idle, and it is exact for as long as it is
+  // kept. It is also dropped when its group is written idle.
+
+  typedef struct packed {
+    logic               valid;
+    logic [LOCAL_W-1:0] index;
+    logic               bank;
+    logic [RECIP_W-1:0] recip;
+  } weight_t;
+
+  weight_t [NUM_PORTS-1:0] weight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (update_valid_s2 && port_match(
+                update_group_s2, p
+            ) && (!weight_q[p].valid || (weight_q[p].index == update_group_s2[LOCAL_W-1:0]) ||
+                  (update_recip_s2 <= weight_q[p].recip))) begin
+          weight_q[p].valid <= 1'b1;
+          weight_q[p].index <= update_group_s2[LOCAL_W-1:0];
+          weight_q[p].bank  <= update_bank_s2;
+          weight_q[p].recip <= update_recip_s2;
+        end else if (!bank_busy[weight_q[p].bank] ||
+                     (update_valid_s4 && !update_s4.head.valid && port_match(
+                update_s4.group, p
+            ) && (update_s4.group[LOCAL_W-1:0] == weight_q[p].index))) begin
+          weight_q[p].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lead of the weighted group over the best eligible finish
+  // ---------------------------------------------------------------------------
+  // The next finish of that group is its present finish plus length times
+  // weight. For every span 2^k the finish it would have with a head of 2^k
+  // bytes is compared with the best eligible finish of the trees, so the
+  // early entry of its next record is known to order first from its length
+  // alone, with no multiply on the record's path. The table read, the room
+  // and the span compares take one stage each, and the operands travel with
+  // the result so that it is used only while they still hold.
+
+  typedef struct packed {
+    weight_t            weight;
+    logic [STAMP_W-1:0] start;
+    logic [STAMP_W-1:0] best;
+  } lead_t;
+
+  lead_t [NUM_PORTS-1:0]              lead_read_q;
+  lead_t [NUM_PORTS-1:0]              lead_room_q;
+  logic  [NUM_PORTS-1:0][STAMP_W-1:0] lead_room_span_q;
+  lead_t [NUM_PORTS-1:0]              lead_q;
+  logic  [NUM_PORTS-1:0][  SPANS-1:0] lead_span_q;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lead_read_q[p].weight <= weight_q[p];
+      lead_read_q[p].start  <= table_state[p*GROUPS_PER_PORT+32'(weight_q[p].index)].finish;
+      lead_read_q[p].best   <= select_best_finish[p];
+
+      lead_room_q[p]        <= lead_read_q[p];
+      lead_room_span_q[p]   <= lead_read_q[p].best - lead_read_q[p].start;
+
+      lead_q[p]             <= lead_room_q[p];
+      for (int k = 0; k < SPANS; k++) begin
+        logic [RECIP_W+SPANS-1:0] scaled;
+        scaled = (RECIP_W + SPANS)'(lead_room_q[p].weight.recip) << k;
+        lead_span_q[p][k] <= !lead_room_span_q[p][STAMP_W-1] &&
+                             ((RECIP_W + SPANS)'(scaled >> RECIP_FRAC_W) <
+                              (RECIP_W + SPANS)'(lead_room_span_q[p]));
       end
     end
   end
@@ -333,7 +447,10 @@ module vhq_port_recent
       end
     end
 
-    assign fresh_before_best = stamp_before(fresh.finish, select_best_finish[p]);
+    // A tie on finish goes to the lower index, as in the trees
+    assign fresh_before_best = stamp_before(
+        fresh.finish, select_best_finish[p]
+    ) || ((fresh.finish == select_best_finish[p]) && (fresh_index < select_best_index[p]));
     assign fresh_live = fresh_alone && fresh.valid && port_allowed[p][fresh.head.cls] &&
                         !group_shaped[fresh_index] && !group_quarantine[fresh_index] &&
                         (write_valid ? write_free :
@@ -346,6 +463,22 @@ module vhq_port_recent
                          (select_first_start[p] == recent_early.start) && !select_first_tie[p];
     assign fresh_jump = !fresh.eligible && !select_best_valid[p] &&
                         (!select_first_valid[p] || fresh_first);
+
+    // The early group orders before the best eligible group when its new
+    // start has reached V and the span of its length keeps its finish ahead
+    // of that group's. The lead counts only with the weight, start and best
+    // finish it was formed from, and while the weight entry is still kept.
+    logic early_lead;
+
+    assign early_lead = lead_q[p].weight.valid && weight_q[p].valid &&
+                        (lead_q[p].weight.index == early_index) &&
+                        (lead_q[p].weight.bank == early_bank_now[p]) &&
+                        recent_early.eligible && select_best_valid[p] &&
+                        (select_best_tier[p] == recent_early.head.tier) &&
+                        (select_first_tier[p] == recent_early.head.tier) &&
+                        (lead_q[p].start == recent_early.start) &&
+                        (lead_q[p].best == select_best_finish[p]) &&
+                        ((lead_span_q[p] & early_span_now[p]) != '0);
 
     // Groups in their update pass
     // The busy result is a lower bound of the key that each upcoming group
@@ -388,8 +521,10 @@ module vhq_port_recent
                         !group_locked[early_index] && port_allowed[p][recent_early.head.cls] &&
                         !group_shaped[early_index] && !group_quarantine[early_index] &&
                         !fresh_live &&
-                        (early_only || (tree_ok && early_busy_clear && !select_best_valid[p] &&
-                                        (!select_first_valid[p] || early_first)));
+                        (early_only || (tree_ok && early_busy_clear &&
+                                        ((!select_best_valid[p] &&
+                                          (!select_first_valid[p] || early_first)) ||
+                                         early_lead)));
     assign fresh_take = fresh_live &&
                         (fresh_only || (tree_ok && fresh_busy_clear && (fresh_jump ||
                          (fresh.eligible && fresh_ahead &&
@@ -410,9 +545,11 @@ module vhq_port_recent
                      group_selectable[index]);
 
     // The SERVED record taken in the last cycle skips the candidate register
-    // when its group is the only one of the port, which takes one cycle out
-    // of the head-choice loop. The trees play no part in that case.
-    assign direct_ready[p] = early_taken_port[p] && early_take && early_only && port_open[p];
+    // whenever it is the early group's turn, which takes one cycle out of the
+    // head-choice loop.
+    assign direct_ready[p] = early_taken_port[p] && early_take && port_open[p];
+    assign early_lead_take[p] = early_take && !early_only && early_lead;
+    assign early_lead_group[p] = {GROUP_HIGH_W'(p), early_index};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
