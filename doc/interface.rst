@@ -267,8 +267,9 @@ rate of a 25 Gb/s port with 64-byte frames, which is one decision every
 
 The pass ends when the group structure returns the group's next head to the
 port stage. A group that is the only one of its ungated port can be chosen
-again 2 cycles after that. With other groups on its port it can be chosen at
-most 11 cycles after that, when its port is ready and it is eligible and
+again 2 cycles after that, and so can a group with others on its port under
+the conditions of Section 4.2. Otherwise it can be chosen at most 11 cycles
+after that, when its port is ready and it is eligible and
 first in the order of Section 4.2 (Group and port stage datasheet, Section
 1.6). A lone group measures 11.36 cycles from decision to decision in DWRR
 mode (``make run-top_line_rate_group.1``) and 11.13 in WF2Q+ mode

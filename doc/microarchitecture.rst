@@ -651,9 +651,10 @@ register, loaded with ``cfg_bank`` as before, feeds both streams as section
 3.2 gives, so the served record reaches the class selector in the cycle after
 the decision. The group stays locked until its ``GROUP_EV_SERVED`` record is taken,
 and the record is offered as the port's candidate from the cycle after it is
-taken (rule 4 of the port datasheet). A group alone on its port is offered to
-the arbiter in that cycle without the candidate register (rule 5), so it can
-be decided again in the cycle after its record is taken.
+taken (rule 4 of the port datasheet). A group alone on its port, or one
+whose next finish is known to order first (port datasheet, Section 1.6), is
+offered to the arbiter in that cycle without the candidate register (rule
+5), so it can be decided again in the cycle after its record is taken.
 
 A group with a shaper profile is held out of the choice until the shaper's
 answers to its decisions are in, because the SERVED record of an unshaped
