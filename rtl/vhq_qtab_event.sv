@@ -473,17 +473,24 @@ module vhq_qtab_event
   // An enqueue behind a head that is alone in its queue gives the class
   // selector that frame at once. Otherwise the first decision of every
   // backlog waits for its own view, because no view has shown the frame.
+  // An enqueue that activates its queue marks the new head lone instead, so
+  // the decision that empties the queue again needs no view either.
   always_comb begin
-    qtab_csel_look                       = '0;
-    qtab_csel_look.sub                   = SUB_W'(enq_s4_q.row);
-    qtab_csel_look.cls                   = enq_s4_q.cls;
-    qtab_csel_look.ahead.head_seq        = enq_s4_q.slot - SLOT_W'(1);
-    qtab_csel_look.ahead.inflight        = class_inflight[enq_s4_q.cls];
-    qtab_csel_look.ahead.ahead[0].valid  = 1'b1;
-    qtab_csel_look.ahead.ahead[0].length = clamp_length(enq_s4_q.length);
+    qtab_csel_look                = '0;
+    qtab_csel_look.sub            = SUB_W'(enq_s4_q.row);
+    qtab_csel_look.cls            = enq_s4_q.cls;
+    qtab_csel_look.ahead.inflight = class_inflight[enq_s4_q.cls];
+    if (enq_s4_q.second) begin
+      qtab_csel_look.ahead.head_seq        = enq_s4_q.slot - SLOT_W'(1);
+      qtab_csel_look.ahead.ahead[0].valid  = 1'b1;
+      qtab_csel_look.ahead.ahead[0].length = clamp_length(enq_s4_q.length);
+    end else begin
+      qtab_csel_look.ahead.lone     = 1'b1;
+      qtab_csel_look.ahead.head_seq = enq_s4_q.slot;
+    end
   end
 
-  assign qtab_csel_look_valid = enq_fill_write && enq_s4_q.second;
+  assign qtab_csel_look_valid = (enq_fill_write && enq_s4_q.second) || enq_announce;
 
   // An activation never comes in the cycle of a served record.
   assign event_push = push_served_q || activate_push;
