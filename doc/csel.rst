@@ -198,9 +198,10 @@ served head as the next head of the class when all of the following hold:
 * the look-ahead row has no uncorrectable error.
 
 The queue table also announces every frame enqueued behind a head that is
-alone in its queue (``qtab_csel_look``). The announcement replaces its class
-in the subscriber's look-ahead row, so the first decision of a backlog, which
-no view has preceded, proceeds as well. It reads the row in a cycle without a
+alone in its queue (``qtab_csel_look``), and the head of every enqueue that
+activates its queue, marked ``lone`` with no frame behind it. The
+announcement replaces its class in the subscriber's look-ahead row, so the
+first decision of a backlog, which no view has preceded, proceeds as well. It reads the row in a cycle without a
 loop record and writes it two cycles later, or later still while views take
 the write port. It is dropped when a view of the same subscriber is taken
 before the write or when its read finds an error, and a later announcement
@@ -210,7 +211,8 @@ announcement older than a view of its subscriber.
 A loop record also proceeds when the same checks pass except that
 ``ahead[0]`` is invalid and ``lone`` is set, which the queue table sets in a
 view for a head with no frame behind it when the view is taken in its first
-cycle out of the queue table's FIFO. The record is then applied with its
+cycle out of the queue table's FIFO, and in the announcement of an enqueue
+that activates its queue. The record is then applied with its
 class emptied, as the normal end of a backlog. The queue table reads no
 enqueue of the queue between the decision's arrival there and its read
 (queue table datasheet, Section 1.2), and it sends a notice

@@ -250,6 +250,15 @@ counted as for an enqueue activation, and whose ``ahead[0]`` is the enqueued
 frame with its length clamped. The class selector therefore knows the frame
 behind a new head before any view has shown it.
 
+An enqueue that sends ``SUB_EV_ACTIVATE`` (its queue was empty and is not
+held) drives ``qtab_csel_look_valid`` in the same cycle as well. Its
+``queue_ahead_t`` has ``lone`` set, ``head_seq`` equal to the frame number of
+the enqueued frame, ``inflight`` counted as for its activation and no frame
+behind the head. The decision that empties the queue again then finds the
+head marked lone without a view (class selector datasheet, Section 1.5). The
+two kinds of announcement come from different enqueues, so at most one is
+driven per cycle.
+
 Every enqueue also drives ``qtab_csel_look_valid`` at *r* + 1 with
 ``notice`` set and only the subscriber and class filled in, so the class
 selector learns of it three cycles before its announcement. Notices fall in
@@ -419,8 +428,12 @@ that ``inflight``, the head and the hold of every class agree with that count
 that the scrubber never loses two turns in a row and that no enqueue is
 granted while an armed decision waits, which only the top-level tests
 exercise, because the unit testbench sends no armed decision. Every test except
-``qtab_errlog_flood`` also fails when a record is lost. The tests are listed
-below.
+``qtab_errlog_flood`` also fails when a record is lost. Every lone mark of
+an enqueue announcement is checked for its head's frame number and for no
+frame behind it, and the activation that follows must name the same frame.
+A test with enqueues and activations fails when no enqueue marked its head
+lone. The frame announced behind a lone head is not checked by the unit
+testbench. The tests are listed below.
 
 ===========================  ======================================================
 Test                         Stimulus

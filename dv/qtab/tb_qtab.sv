@@ -169,6 +169,9 @@ module tb_qtab;
   int          locked_class   [  NUM_SUBS];
   decide_t     pending_decide [         $];
   decide_t     served_expect  [  NUM_SUBS] [      $];
+  bit          lone_marked    [NUM_QUEUES];
+  int unsigned lone_seq       [NUM_QUEUES];
+  int unsigned lone_marks;
 
   typedef struct {
     int unsigned due;
@@ -297,6 +300,7 @@ module tb_qtab;
       dequeued[queue]  = 0;
       in_flight[queue] = 0;
       lost_open[queue] = 0;
+      lone_marked[queue] = 1'b0;
     end
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       locked[sub] = 1'b0;
@@ -502,6 +506,32 @@ module tb_qtab;
   end
 
   // ---------------------------------------------------------------------------
+  // Lone marks
+  // ---------------------------------------------------------------------------
+
+  // An enqueue that activates its queue marks the new head lone, with no
+  // frame behind it, and the activation that follows names the same frame.
+  always @(negedge clk) begin
+    if (rst_n && look_valid && !look_fill.notice && look_fill.ahead.lone) begin
+      int unsigned queue;
+      queue = int'(look_fill.sub) * CLASSES + int'(look_fill.cls);
+      lone_marks++;
+      if (queue >= NUM_QUEUES) begin
+        fail("lone mark for a queue beyond the build");
+      end else begin
+        for (int i = 0; i < AHEAD_FRAMES; i++) begin
+          if (look_fill.ahead.ahead[i].valid) begin
+            fail($sformatf("lone mark of queue %0d gives a frame behind its head", queue));
+          end
+        end
+        check_ahead(queue, look_fill.ahead, "lone mark");
+        lone_marked[queue] = 1'b1;
+        lone_seq[queue]    = look_fill.ahead.head_seq;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Class selector and decision driver
   // ---------------------------------------------------------------------------
 
@@ -585,6 +615,10 @@ module tb_qtab;
       end
       check_head(queue, event_sample.decide.length, "activation");
       check_ahead(queue, ahead_sample[cls], "activation");
+      if (lone_marked[queue] && (ahead_sample[cls].head_seq != SLOT_W'(lone_seq[queue]))) begin
+        fail($sformatf("activation of queue %0d names another frame than its lone mark", queue));
+      end
+      lone_marked[queue] = 1'b0;
       known_valid[sub][cls]  = 1'b1;
       known_length[sub][cls] = event_sample.decide.length;
     end else if (event_sample.kind == SUB_EV_SERVED) begin
@@ -2041,6 +2075,7 @@ module tb_qtab;
       $display("MEASURE decisions %0d", decide_transfers);
       $display("MEASURE activations %0d", activations);
       $display("MEASURE collisions %0d", collisions);
+      $display("MEASURE lone_marks %0d", lone_marks);
       $display("MEASURE unmatched %0d", unmatched);
       $display("MEASURE timeouts %0d", timeouts);
       $display("MEASURE late_responses_on_reused_tags %0d", aliased);
@@ -2082,6 +2117,10 @@ module tb_qtab;
           ) ? seen[ERR_RAM_UNCORRECTED] : 0) != expect_uncorrected) begin
         fail($sformatf(
              "uncorrectable RAM errors logged differ from the %0d expected", expect_uncorrected));
+      end
+      if ((cfg.enq_percent != 0) && (cfg.flood_cycles == 0) && !cfg.overflow && (activations != 0) &&
+          (lone_marks == 0)) begin
+        fail("no enqueue marked its new head lone");
       end
       if (cfg.name == "collide" && collisions == 0) begin
         fail("no response, decision and enqueue met on one queue");
