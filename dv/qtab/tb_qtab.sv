@@ -300,8 +300,8 @@ module tb_qtab;
       dequeued[queue]  = 0;
       in_flight[queue] = 0;
       lost_open[queue] = 0;
-      lone_marked[queue] = 1'b0;
     end
+    lone_marked = '{default: 1'b0};
     for (int sub = 0; sub < NUM_SUBS; sub++) begin
       locked[sub] = 1'b0;
       served_expect[sub].delete();
@@ -615,10 +615,12 @@ module tb_qtab;
       end
       check_head(queue, event_sample.decide.length, "activation");
       check_ahead(queue, ahead_sample[cls], "activation");
-      if (lone_marked[queue] && (ahead_sample[cls].head_seq != SLOT_W'(lone_seq[queue]))) begin
-        fail($sformatf("activation of queue %0d names another frame than its lone mark", queue));
+      if (lone_marked[queue]) begin
+        if (ahead_sample[cls].head_seq != SLOT_W'(lone_seq[queue])) begin
+          fail($sformatf("activation of queue %0d names another frame than its lone mark", queue));
+        end
+        lone_marked[queue] = 1'b0;
       end
-      lone_marked[queue] = 1'b0;
       known_valid[sub][cls]  = 1'b1;
       known_length[sub][cls] = event_sample.decide.length;
     end else if (event_sample.kind == SUB_EV_SERVED) begin
