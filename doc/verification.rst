@@ -752,6 +752,13 @@ Test                                Stimulus and check                          
                                     widest lead window; at most one large frame before the sender,
                                     none among its first 100 frames, and those at 11.42 cycles per
                                     decision
+``top_loop_empty_dwrr``             48 subscribers of quantum 300 in one DWRR group alone on a 25   4.3, 4.5
+                                    Gb/s port with a 32 ns lead window, one 64-byte frame each,
+                                    and each given its next frame 0 to 16 cycles after its
+                                    command, 2,400 frames, so every decision empties its
+                                    subscriber; at most 11.42 cycles per decision from the 50th
+                                    decision to the 50th before the last, and the model's DWRR
+                                    check
 ``top_loop_heap_96``                a WF2Q+ group of 96 subscribers of weights 1, 2 and 4 in turn   4.3, 4.7
                                     alone on a 25 Gb/s port with a 32 ns lead window, six 64-byte
                                     frames each; at most 11.42 cycles per decision from the

@@ -506,32 +506,6 @@ module tb_qtab;
   end
 
   // ---------------------------------------------------------------------------
-  // Lone marks
-  // ---------------------------------------------------------------------------
-
-  // An enqueue that activates its queue marks the new head lone, with no
-  // frame behind it, and the activation that follows names the same frame.
-  always @(negedge clk) begin
-    if (rst_n && look_valid && !look_fill.notice && look_fill.ahead.lone) begin
-      int unsigned queue;
-      queue = int'(look_fill.sub) * CLASSES + int'(look_fill.cls);
-      lone_marks++;
-      if (queue >= NUM_QUEUES) begin
-        fail("lone mark for a queue beyond the build");
-      end else begin
-        for (int i = 0; i < AHEAD_FRAMES; i++) begin
-          if (look_fill.ahead.ahead[i].valid) begin
-            fail($sformatf("lone mark of queue %0d gives a frame behind its head", queue));
-          end
-        end
-        check_ahead(queue, look_fill.ahead, "lone mark");
-        lone_marked[queue] = 1'b1;
-        lone_seq[queue]    = look_fill.ahead.head_seq;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Class selector and decision driver
   // ---------------------------------------------------------------------------
 
@@ -2138,6 +2112,34 @@ module tb_qtab;
       $display("TEST FAILED");
     end
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lone marks
+  // ---------------------------------------------------------------------------
+
+  // An enqueue that activates its queue marks the new head lone, with no
+  // frame behind it, and the activation that follows names the same frame.
+  // The monitor is the last process of the module, so that the random
+  // streams of the processes above it keep their seeds.
+  always @(negedge clk) begin
+    if (rst_n && look_valid && !look_fill.notice && look_fill.ahead.lone) begin
+      int unsigned queue;
+      queue = int'(look_fill.sub) * CLASSES + int'(look_fill.cls);
+      lone_marks++;
+      if (queue >= NUM_QUEUES) begin
+        fail("lone mark for a queue beyond the build");
+      end else begin
+        for (int i = 0; i < AHEAD_FRAMES; i++) begin
+          if (look_fill.ahead.ahead[i].valid) begin
+            fail($sformatf("lone mark of queue %0d gives a frame behind its head", queue));
+          end
+        end
+        check_ahead(queue, look_fill.ahead, "lone mark");
+        lone_marked[queue] = 1'b1;
+        lone_seq[queue]    = look_fill.ahead.head_seq;
+      end
+    end
   end
 
 endmodule
