@@ -173,6 +173,8 @@ module vhq_qtab
   logic                                                   scrub_pending_q;
   logic                                                   scrub_owed_q;
   logic                                                   scrub_first;
+  logic                                                   enq_released_q;
+  logic                                                   enq_turn_ok;
   logic                                                   armed_waiting;
   logic                                                   ind_grant;
   logic                                                   enq_grant;
@@ -535,12 +537,22 @@ module vhq_qtab
     end
   end
 
+  // Enqueue held behind its queue's decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_released_q <= 1'b0;
+    end else if (enq_accept || enq_grant || enq_drop) begin
+      enq_released_q <= 1'b0;
+    end else if (enq_hold_valid_q && enq_behind_decision) begin
+      enq_released_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Event slots
   // ---------------------------------------------------------------------------
 
-  // Every eighth event slot belongs to the scrubber. An enqueue never takes
-  // it, so the enqueue grant does not depend on the scrubber's request.
+  // Every eighth event slot belongs to the scrubber.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_phase_q <= '0;
@@ -568,19 +580,24 @@ module vhq_qtab
       scrub_owed_q <= 1'b0;
     end else if (scrub_grant) begin
       scrub_owed_q <= 1'b0;
-    end else if (lane_event_q && scrub_turn && scrub_pending_q && dec_issue) begin
+    end else if (lane_event_q && scrub_turn && scrub_pending_q && (dec_issue || enq_grant)) begin
       scrub_owed_q <= 1'b1;
     end
   end
 
-  // A scrubber that lost its turn to an armed decision goes ahead of the
-  // indirect access and the enqueue in the next free slot.
+  // An enqueue released from behind its queue's decision may take the
+  // scrubber's turn, on the same terms as an armed decision, so that its
+  // activation is not two cycles later still. Other enqueues never take it.
+  assign enq_turn_ok = !scrub_turn || enq_released_q;
+
+  // A scrubber that lost its turn goes ahead of the indirect access and the
+  // enqueue in the next free slot.
   assign scrub_first = scrub_turn || scrub_owed_q;
   assign scrub_grant = lane_event_q && store_init_done && scrub_pending_q && !dec_issue &&
-      (scrub_first || (!ind_pending && !enq_wants));
+      !enq_grant && (scrub_first || (!ind_pending && !enq_wants));
   assign ind_grant = lane_event_q && store_init_done && ind_pending && !dec_issue &&
       !(scrub_first && scrub_pending_q);
-  assign enq_grant = lane_event_q && store_init_done && enq_wants && !scrub_turn && !ind_pending &&
+  assign enq_grant = lane_event_q && store_init_done && enq_wants && enq_turn_ok && !ind_pending &&
       !dec_issue && !(scrub_owed_q && scrub_pending_q) && !armed_waiting && !enq_behind_decision;
   assign integ_qtab_scrub_ready = scrub_grant;
 

@@ -77,6 +77,7 @@ module vhq_qtab_chk
     input logic                                             scrub_turn,
     input logic                                             scrub_pending_q,
     input logic                                             scrub_owed_q,
+    input logic                                             enq_released_q,
     input logic                                             armed_waiting,
     // errors
     input logic          [                5:0]              err_dropped,
@@ -247,6 +248,11 @@ module vhq_qtab_chk
   assert property (lane_event_q && scrub_turn && scrub_pending_q && scrub_owed_q &&
                    store_init_done |-> scrub_grant)
   else $error("scrubber lost two turns in a row");
+
+  // Only a released enqueue takes the scrubber's turn
+  a_scrub_turn_enqueue :
+  assert property (lane_event_q && scrub_turn && enq_grant |-> enq_released_q)
+  else $error("enqueue granted in the scrubber's turn without waiting for a decision");
 
   a_enqueue_behind_armed :
   assert property (enq_grant |-> !armed_waiting)
