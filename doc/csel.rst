@@ -201,25 +201,24 @@ The queue table also announces every frame enqueued behind a head that is
 alone in its queue (``qtab_csel_look``), and the head of every enqueue that
 activates its queue, marked ``lone`` with no frame behind it. The
 announcement replaces its class in the subscriber's look-ahead row, so the
-first decision of a backlog, which no view has preceded, proceeds as well. It reads the row in a cycle without a
-loop record and writes it two cycles later, or later still while views take
-the write port. It is dropped when a view of the same subscriber is taken
-before the write or when its read finds an error, and a later announcement
-replaces one that waits for its read. The row then never holds an
-announcement older than a view of its subscriber.
+first decision of a backlog, which no view has preceded, proceeds as well. It
+reads the row in a cycle without a loop record and writes it two cycles
+later, or later still while views take the write port. It is dropped when a
+view of the same subscriber is taken before the write or when its read finds
+an error, and a later announcement replaces one that waits for its read. The
+row then never holds an announcement older than a view of its subscriber.
 
 A loop record also proceeds when the same checks pass except that
 ``ahead[0]`` is invalid and ``lone`` is set, which the queue table sets in a
 view for a head with no frame behind it when the view is taken in its first
 cycle out of the queue table's FIFO, and in the announcement of an enqueue
-that activates its queue. The record is then applied with its
-class emptied, as the normal end of a backlog. The queue table reads no
-enqueue of the queue between the decision's arrival there and its read
-(queue table datasheet, Section 1.2), and it sends a notice
-(``qtab_csel_look`` with ``notice`` set) for every enqueue in the cycle
-after its read, three cycles ahead of any announcement. The record
-therefore parks instead when any of the following holds, because an
-enqueue read before the decision may still add a frame:
+that activates its queue. The record is then applied with its class emptied,
+as the normal end of a backlog. The queue table reads no enqueue of the queue
+between the decision's arrival there and its read (queue table datasheet,
+Section 1.2), and it sends a notice (``qtab_csel_look`` with ``notice`` set)
+for every enqueue in the cycle after its read, three cycles ahead of any
+announcement. The record therefore parks instead when any of the following
+holds, because an enqueue read before the decision may still add a frame:
 
 * a notice of the class arrived in the last three cycles or in this one;
 * an announcement of the class is pending, being merged or was written after
@@ -248,6 +247,13 @@ earlier view of its group was owed reads the look-ahead again once that view
 is in, unless its own view comes first. A record enters stage 0 in cycle s0
 and its head leaves six cycles later when it proceeds and its answer is in,
 as for any served record.
+
+A lone group whose every decision empties its subscriber therefore closes
+the loop without a view, because each head it serves came by an activation
+marked lone. Its decision rate is then set by the group structure, and the
+rates measured by ``make run-top_vheap_one_returns.1``,
+``run-top_vheap_lone_pair.1`` and ``run-top_loop_empty_dwrr.1`` are listed
+with the known issues in the README.
 
 Loop records are taken into an input buffer of eight records, and
 ``port_csel_serve_ready`` is low only while the buffer is full (and before

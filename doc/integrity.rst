@@ -91,9 +91,10 @@ wrapping after ``NUM_SUBS - 1``. Each wrap counts one pass in
 ``QTAB_SCRUB.PASSES``. The queue table reads its counts, head-cache and
 backlog tables at that row in the event-lane cycle it owns (one in eight) or
 in any idle event cycle, and logs what the RAMs corrected. An armed gate
-command can take the scrubber's slot, but never two turns in a row (Queue
-table, Section 1.2). A pass therefore takes at most 2,048 x 16 = 32,768
-cycles, or 65,536 cycles while armed commands meet the scrubber's turns, and
+command or an enqueue held behind its queue's decision can take the
+scrubber's slot, but never two turns in a row (Queue table, Section 1.2). A
+pass therefore takes at most 2,048 x 16 = 32,768 cycles, or 65,536 cycles
+while such traffic meets the scrubber's turns, and
 a double-bit error in any row of these tables is logged within one pass. Clearing the enable lets the waiting
 request be taken and raises no further one.
 

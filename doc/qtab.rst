@@ -88,11 +88,8 @@ A decision marked armed (``port_qtab_decide_armed``) is the command of a
 gated port at its opening. It also issues in an event-lane cycle, ahead of
 the indirect access, the enqueue and the scrub of that slot, so armed
 commands of ports that open together leave one per cycle. It takes the same
-pass as any decision, and it also takes the scrubber's own slot. A scrubber
-that lost its slot goes ahead of indirect reads and enqueues in the next free
-event slot, and an armed decision gives the scrubber's slot back when the
-scrubber lost the one before and has not been served since. The scrubber
-therefore keeps at least every second turn. An armed decision waits while an
+pass as any decision, and it also takes the scrubber's own slot on the terms
+given below for the event lane. An armed decision waits while an
 enqueue is two stages ahead, because that enqueue's fill (at *r* + 4) and
 the decision's pop (at *t* + 2) would use the lane write in the same cycle.
 To avoid that wait inside an opening, no enqueue is granted while an armed
@@ -107,8 +104,9 @@ by the tracker in any cycle, so nothing is lost. The tracker's time-outs run
 from the tracker's own counters and are not delayed.
 
 An enqueue is taken into a one-entry register and uses the next event-lane
-cycle *r* that the scrubber does not own. Its counts are updated at *r* + 2 and
-written at *r* + 3. A fill, when the queue held fewer than four frames, is
+cycle *r* that the scrubber does not own, or the next one of either kind when
+it has waited for a decision of its own queue. Its counts are updated at
+*r* + 2 and written at *r* + 3. A fill, when the queue held fewer than four frames, is
 written at *r* + 4, together with ``SUB_EV_ACTIVATE`` when the queue was empty.
 An enqueue waits while a decision of its own queue is at the decision input
 or in an input register, so it is read after that decision. The class
@@ -126,11 +124,30 @@ after its port has paused.
 The event lane is shared per slot. One event-lane cycle in eight belongs to
 the scrubber port (``integ_qtab_scrub_*``), which reads the three tables at its
 row and logs what the RAMs corrected. In the other slots an indirect read goes
-first, then an enqueue, and the scrubber takes any slot left idle. An enqueue
-never uses the scrubber's slot, even when the scrubber has no request, so the
-enqueue grant does not depend on the scrubber's input. A scrub request is
-taken no earlier than the cycle after it is raised, so the read enable does
-not wait for the scrubber's input.
+first, then an enqueue, and the scrubber takes any slot left idle. The
+scrubber's slot can be taken by an armed decision and by an enqueue that was
+held behind a decision of its own queue. Such an enqueue has already waited
+for that decision, and one more slot could let the served record of a later
+decision reach the class selector ahead of its activation. A scrubber that
+lost its slot is owed it and goes ahead of indirect reads and enqueues in the
+next event slot that no armed decision takes. Its next own slot is then not
+given away, so the scrubber keeps at least every second turn. No other
+enqueue uses the scrubber's slot, even when the scrubber has no request. A
+scrub request is taken no earlier than the cycle after it is raised, so the
+read enable does not wait for the scrubber's input.
+
+With a scrub request waiting, an event slot goes to the first of the
+following that is ready.
+
+==============================  ==============================================
+Slot                            Taken by, in order
+==============================  ==============================================
+scrubber's, scrubber not owed   armed decision, enqueue held behind its
+                                queue's decision, scrubber
+scrubber's, scrubber owed       scrubber
+any other                       armed decision, owed scrubber, indirect read,
+                                enqueue, scrubber
+==============================  ==============================================
 
 The head cache takes two writes per cycle. The lane write carries the pop of
 a decision at *t* + 2 and the fill of an enqueue at *r* + 4, which never
@@ -425,7 +442,8 @@ the dequeues of each queue that were in flight at the read of a served record
 or an enqueue fill, from its own record of the last three issues, and asserts
 that ``inflight``, the head and the hold of every class agree with that count
 (``a_served_count``, ``a_enqueue_count`` and ``a_enqueue_hold``). It asserts
-that the scrubber never loses two turns in a row and that no enqueue is
+that the scrubber never loses two turns in a row, that only an enqueue held
+behind its queue's decision takes the scrubber's slot, and that no enqueue is
 granted while an armed decision waits, which only the top-level tests
 exercise, because the unit testbench sends no armed decision. Every test except
 ``qtab_errlog_flood`` also fails when a record is lost. Every lone mark of
