@@ -451,7 +451,9 @@ an enqueue announcement is checked for its head's frame number and for no
 frame behind it, and the activation that follows must name the same frame.
 A test with enqueues and activations fails when no enqueue marked its head
 lone. The frame announced behind a lone head is not checked by the unit
-testbench. The tests are listed below.
+testbench. Each test prints how many scrubber turns went to a held enqueue
+(``scrub_turns_to_enqueue``), which is not zero in the basic, collision,
+late-response, full-rate, fault, fill-order and reset tests. The tests are listed below.
 
 ===========================  ======================================================
 Test                         Stimulus

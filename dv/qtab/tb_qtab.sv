@@ -216,6 +216,7 @@ module tb_qtab;
   int unsigned                                    collisions;
   int unsigned                                    fills;
   int unsigned                                    scrubs;
+  int unsigned                                    turns_lent;
   int unsigned                                    decide_cycle          [          $];
   int unsigned                                    latency_deq_min;
   int unsigned                                    latency_deq_max;
@@ -2052,6 +2053,7 @@ module tb_qtab;
       $display("MEASURE activations %0d", activations);
       $display("MEASURE collisions %0d", collisions);
       $display("MEASURE lone_marks %0d", lone_marks);
+      $display("MEASURE scrub_turns_to_enqueue %0d", turns_lent);
       $display("MEASURE unmatched %0d", unmatched);
       $display("MEASURE timeouts %0d", timeouts);
       $display("MEASURE late_responses_on_reused_tags %0d", aliased);
@@ -2139,6 +2141,13 @@ module tb_qtab;
         lone_marked[queue] = 1'b1;
         lone_seq[queue]    = look_fill.ahead.head_seq;
       end
+    end
+  end
+
+  // Scrubber's turn taken by a held enqueue
+  always @(negedge clk) begin
+    if (rst_n && u_dut.lane_event_q && u_dut.scrub_turn && u_dut.enq_grant) begin
+      turns_lent++;
     end
   end
 
