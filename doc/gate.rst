@@ -231,17 +231,16 @@ results are listed below (``make run-top_tod_step_gate.1`` and ``.2``).
 ====================================  ====================  ==========
 Case                                  Result                Target
 ====================================  ====================  ==========
-Class 3 window that the 2.5 s step    within 26 cycles of   26 cycles
-lands in, first command of the        the step, both seeds  (N + 8)
+Class 3 window that the 2.5 s step    25 cycles after the   26 cycles
+lands in, first command of the        step, both seeds      (N + 8)
 25 Gb/s port, head of class 3
 The same window on the 1 Gb/s port,   31 cycles after the   26 cycles
 head of class 0 at the step           step, both seeds      (N + 8)
 Stepped start owed after the 1 ms     none, both seeds      20 cycles
 step                                                        (N + 8)
-Other owed openings of both ports     four of the 25 Gb/s   8 cycles
-                                      port in seed 1 at 10
-                                      to 13 cycles, one in
-                                      seed 2 at 15 cycles,
+Other owed openings of both ports     one of the 25 Gb/s    8 cycles
+                                      port in each seed,
+                                      18 and 10 cycles,
                                       the rest within 8
 Commands from decisions taken while   0                     at most 1
 the gates are closed after a step
@@ -253,7 +252,7 @@ The 1 Gb/s case misses its target, and the test stays listed as failing.
 The group's head there is of class 0 when the step comes, because its class
 3 backlog is still being refilled. The reselect issued during the move
 brings the class 3 head in the cycle in which the gates open, so its fit
-check follows the opening. The late openings are class 3 openings of the
+check follows the opening. The late opening is a class 3 opening of the
 25 Gb/s port, where class 0, which has strict priority, closes at the
 instant class 3 opens and the group leaves its class 0 head only when a
 head of class 0 is refused.
@@ -379,13 +378,12 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
    of the class is decided on it, so the check stays out of the head-choice
    loop inside a long window. Near the close each head is checked with its
    own length. At 1 Gb/s and 100 Mb/s, where no room check is kept, the
-   candidate is also checked once while the wire is busy. A frame refused
+   candidate is also checked once while the wire is busy, and so is one at
+   10 and 25 Gb/s once the room check of its class is refused. A frame refused
    for that start is refused for any later one, so the refusal blocks the
    head at once, and a head that can no longer end before its close leaves
    the choice while the wire is still busy, in time for its group to arm
-   the next opening. At 10 and 25 Gb/s a head is checked only on a free
-   wire, because a refusal blocks its class in the whole group for the rest
-   of the window.
+   the next opening.
 3. A candidate whose class is in its lead arms the port (design review
    DR-09). Its check is asked with ``gate_port_open_time`` of the class as the
    time of day and 64 ns as the latency, so the frame is checked for a start

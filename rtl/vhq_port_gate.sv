@@ -203,12 +203,10 @@ module vhq_port_gate
   // the move can still stand for a cycle after it.
   //
   // At 1 Gb/s and 100 Mb/s a candidate in an open class is also checked once
-  // while its wire is busy. A refusal then holds for the later start too, so
-  // a head that no longer fits before its close leaves the choice in time for
-  // the group to arm the next opening. At 10 and 25 Gb/s a head is checked
-  // only on a free wire, because a refused probe blocks its class in the
-  // whole group for the rest of the window, and there the wire frees soon
-  // enough for the head's own check.
+  // while its wire is busy, and so is one at 10 and 25 Gb/s once the room
+  // check of its class has been refused. A refusal then holds for the later
+  // start too, so a head that no longer fits before its close leaves the
+  // choice in time for the group to arm the next opening.
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -216,7 +214,8 @@ module vhq_port_gate
       cand_arming[p] = !gate_open_q[p][cand_head_q[p].cls] &&
                        !gate_port_preview[p][cand_head_q[p].cls];
       cand_open_time[p] = gate_port_open_time[p][cand_head_q[p].cls];
-      probe_want[p] = cand_valid_q[p] && !cand_ready_q[p] && !room_rate_q[p] && !probe_done_q[p];
+      probe_want[p] = cand_valid_q[p] && !cand_ready_q[p] && !probe_done_q[p] &&
+                      (!room_rate_q[p] || (room_fail_q[p] && (room_cls_q[p] == cand_head_q[p].cls)));
       fit_want[p] = gate_gated_q[p] && (!gate_hold_q[p] || (gate_port_preview[p] != '0)) &&
                     (cand_arming[p] ? (cand_valid_q[p] && gate_lead_q[p][cand_head_q[p].cls] &&
                                        !pfc_pause_q[p][cand_head_q[p].cls] &&
