@@ -94,15 +94,7 @@ module vhq_gate_resync
   logic                           move_owed;
   logic          [       TOD_W:0] stream_ext;
   logic          [   COUNT_W-1:0] load_bits;
-  logic          [INTERVAL_W+1:0] rest_shift;
-  logic          [    REST_W-1:0] rest_less_one;
-  logic          [    REST_W-1:0] rest_less_two;
-  logic          [    REST_W-1:0] rest_less_three;
   logic          [INTERVAL_W-1:0] rest_first;
-  logic          [INTERVAL_W+1:0] rest_shift_second;
-  logic          [    REST_W-1:0] second_less_one;
-  logic          [    REST_W-1:0] second_less_two;
-  logic          [    REST_W-1:0] second_less_three;
   logic          [INTERVAL_W-1:0] rest_second;
 
   // ---------------------------------------------------------------------------
@@ -149,41 +141,30 @@ module vhq_gate_resync
   assign load_bits = (((bits_q - COUNT_W'(skip_q)) & COUNT_W'(1)) != '0) ? COUNT_W'(skip_q) :
       COUNT_W'(skip_q) + 1'b1;
 
-  // First pair of bits
-  assign rest_shift = {rest_q, stream_q[TOD_W-1-:2]};
-  assign rest_less_one = {1'b0, rest_shift} - {3'b0, divisor_q};
-  assign rest_less_two = {1'b0, rest_shift} - {2'b0, divisor_q, 1'b0};
-  assign rest_less_three = {1'b0, rest_shift} - {1'b0, triple_q};
-
-  always_comb begin
-    if (!rest_less_three[REST_W-1]) begin
-      rest_first = INTERVAL_W'(rest_less_three);
-    end else if (!rest_less_two[REST_W-1]) begin
-      rest_first = INTERVAL_W'(rest_less_two);
-    end else if (!rest_less_one[REST_W-1]) begin
-      rest_first = INTERVAL_W'(rest_less_one);
-    end else begin
-      rest_first = INTERVAL_W'(rest_shift);
+  // One pair of bits against one, two and three cycle times
+  function automatic logic [INTERVAL_W-1:0] rest_step(
+      input logic [INTERVAL_W-1:0] rest, input logic [1:0] bits,
+      input logic [INTERVAL_W-1:0] divisor, input logic [INTERVAL_W+1:0] triple);
+    logic [INTERVAL_W+1:0] shifted;
+    logic [    REST_W-1:0] less_one;
+    logic [    REST_W-1:0] less_two;
+    logic [    REST_W-1:0] less_three;
+    shifted    = {rest, bits};
+    less_one   = {1'b0, shifted} - {3'b0, divisor};
+    less_two   = {1'b0, shifted} - {2'b0, divisor, 1'b0};
+    less_three = {1'b0, shifted} - {1'b0, triple};
+    if (!less_three[REST_W-1]) begin
+      return INTERVAL_W'(less_three);
+    end else if (!less_two[REST_W-1]) begin
+      return INTERVAL_W'(less_two);
+    end else if (!less_one[REST_W-1]) begin
+      return INTERVAL_W'(less_one);
     end
-  end
+    return INTERVAL_W'(shifted);
+  endfunction
 
-  // Second pair of bits
-  assign rest_shift_second = {rest_first, stream_q[TOD_W-3-:2]};
-  assign second_less_one   = {1'b0, rest_shift_second} - {3'b0, divisor_q};
-  assign second_less_two   = {1'b0, rest_shift_second} - {2'b0, divisor_q, 1'b0};
-  assign second_less_three = {1'b0, rest_shift_second} - {1'b0, triple_q};
-
-  always_comb begin
-    if (!second_less_three[REST_W-1]) begin
-      rest_second = INTERVAL_W'(second_less_three);
-    end else if (!second_less_two[REST_W-1]) begin
-      rest_second = INTERVAL_W'(second_less_two);
-    end else if (!second_less_one[REST_W-1]) begin
-      rest_second = INTERVAL_W'(second_less_one);
-    end else begin
-      rest_second = INTERVAL_W'(rest_shift_second);
-    end
-  end
+  assign rest_first  = rest_step(rest_q, stream_q[TOD_W-1-:2], divisor_q, triple_q);
+  assign rest_second = rest_step(rest_first, stream_q[TOD_W-3-:2], divisor_q, triple_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
