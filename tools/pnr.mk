@@ -6,6 +6,9 @@
 PNR_THREADS    ?= 4
 PNR_SYNTH_OPTS ?=
 
+# Stage output for equivalence checking, in the unit's synthesis folder
+PNR_SYNTH_STAGES ?= -stages $(2)/stages
+
 # The stock flow scripts run on laypnr in place of openroad
 PNR_OPENROAD ?= $(shell command -v laypnr)
 
@@ -16,5 +19,5 @@ PNR_OPENROAD ?= $(shell command -v laypnr)
 # written to <folder>/<module>.v.
 
 PNR_SYN_RUN = $(SYN) $(SYNTH_SCRIPT) -top $(1) -f $(TOP_F) -sdc $(SYNTH_SDC) -out $(2) \
-              $(addprefix -param ,$(3)) -threads $(PNR_THREADS) $(PNR_SYNTH_OPTS) \
+              $(addprefix -param ,$(3)) -threads $(PNR_THREADS) $(PNR_SYNTH_STAGES) $(PNR_SYNTH_OPTS) \
               > $(2)/synth.log 2>&1
