@@ -8,6 +8,8 @@ BUILD ?= build
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include pnr/units.mk
 
 # -----------------------------------------------------------------------------
 # Shipped builds
@@ -282,6 +284,60 @@ coverage: $(COV_RUNS)
 	  || { cat $(COV_DIR)/merge.log; exit 1; }
 	@python3 dv/coverage/report.py $(COV_DIR)/merged.info --exclude dv/coverage/exclusions.txt \
 	  --target $(COV_TARGET) --uncovered $(COV_DIR)/uncovered.txt
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Each unit of vhq_top is synthesized at the reduced size and placed and
+# routed by the stock OpenROAD flow scripts from pnr/config.mk and the
+# block's SDC, in $(BUILD)/pnr/<unit>/. pnr/check.tcl reads the final
+# database at both corners and pnr/grade.sh grades it. A unit passes with
+# every net routed, no router DRC violation, and setup and hold slack of
+# zero or more at WC and BC. make pnr lays out every unit one after another,
+# then runs equivalence checking of each routed netlist (equiv-<unit>) and
+# the netlist simulation of the top (netsim), writes
+# $(BUILD)/pnr/summary.txt, and fails if any step failed.
+
+PNR_CONFIG  := $(abspath pnr/config.mk)
+PNR_FLOW     = env MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(1) OPENROAD_EXE=$(PNR_OPENROAD) \
+               NUM_CORES=$(PNR_THREADS) PNR_TOP=$(2) PNR_NETLIST=$(1)/synth/$(2).v \
+               PNR_SDC=$(abspath $(SYNTH_SDC))
+PNR_HEADER  := $(shell printf '%-14s %8s %10s %8s %8s %8s %8s %5s %8s %7s %6s %s' unit cells \
+               area_um2 setup_WC setup_BC hold_WC hold_BC drc unrouted time_s mem_GB result)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" -a -x "$(PNR_OPENROAD)" || { echo "pnr: the flow scripts or the router are missing"; exit 1; }
+	@dir=$(abspath $(BUILD))/pnr/$*; top=$($*_PNR_TOP); results=$$dir/results/asap7/$$top/base; \
+	rm -rf $$dir; mkdir -p $$dir/synth $$results; \
+	echo "pnr: $* synthesis ($(or $($*_PNR_PARAMS),default parameters))"; \
+	start=$$(date +%s); \
+	$(call PNR_SYN_RUN,$$top,$$dir/synth,$($*_PNR_PARAMS)) || { tail -20 $$dir/synth/synth.log; echo "pnr: $* synthesis failed"; }; \
+	cp $$dir/synth/$$top.v $$results/1_2_yosys.v && cp $(SYNTH_SDC) $$results/1_2_yosys.sdc \
+	  || echo "pnr: $* has no netlist"; \
+	echo "pnr: $* layout"; \
+	/usr/bin/time -f '%e %M' -o $$dir/flow_time.txt \
+	  $(call PNR_FLOW,$$dir,$$top) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish \
+	  > $$dir/flow.log 2>&1 || { tail -20 $$dir/flow.log; echo "pnr: $* layout failed"; }; \
+	if [ -f $$results/6_final.odb ]; then \
+	  $(call PNR_FLOW,$$dir,$$top) run RUN_SCRIPT=$(abspath pnr/check.tcl) > $$dir/check.log 2>&1; \
+	fi; \
+	echo "$$(( $$(date +%s) - start )) $$(awk '{print $$2}' $$dir/flow_time.txt 2>/dev/null | tail -1)" > $$dir/time.txt; \
+	echo "$(PNR_HEADER)"; \
+	pnr/grade.sh $* $$dir/reports/asap7/$$top/base/pnr_check.txt $$dir/time.txt | tee $$dir/summary.txt \
+	  | grep -q 'PASS$$'; status=$$?; cat $$dir/summary.txt; exit $$status
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory equiv-$$unit || status=1; done; \
+	$(MAKE) --no-print-directory netsim || status=1; \
+	{ echo "$(PNR_HEADER)"; for unit in $(PNR_UNITS); do \
+	    cat $(BUILD)/pnr/$$unit/summary.txt 2>/dev/null || printf '%-14s no result\n' $$unit; \
+	  done; } > $(BUILD)/pnr/summary.txt; \
+	cat $(BUILD)/pnr/summary.txt; exit $$status
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
