@@ -4,10 +4,18 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# The final SDC is written after extraction, so a run that stops there
+# leaves the one of the fill step, which holds the same constraints.
+set sdc_name 6_final.sdc
+if {![file exists $::env(RESULTS_DIR)/$sdc_name]} { set sdc_name 6_1_fill.sdc }
+load_design 6_final.odb $sdc_name
 
+# Extraction stops on a layout with shorts and writes no parasitics. The
+# slack figures are then left out of the results, which fails the unit.
 set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
+set spef_path $::env(RESULTS_DIR)/6_final.spef
+set extracted [file exists $spef_path]
+if {$extracted} { read_spef $spef_path }
 
 set out_path $::env(REPORTS_DIR)/pnr_check.txt
 file delete -force $out_path
@@ -62,7 +70,7 @@ if {[file exists $drc_path]} {
 # -----------------------------------------------------------------------------
 
 # The scene query answers in seconds
-foreach corner $::env(CORNERS) {
+foreach corner [expr {$extracted ? $::env(CORNERS) : {}}] {
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack_scene [sta::find_scene $corner] $min_max]
     lappend results ${check}_$corner [format %.1f [expr {$slack * 1e12}]]
