@@ -11,11 +11,19 @@ if {![file exists $::env(RESULTS_DIR)/$sdc_name]} { set sdc_name 6_1_fill.sdc }
 load_design 6_final.odb $sdc_name
 
 # Extraction stops on a layout with shorts and writes no parasitics. The
-# slack figures are then left out of the results, which fails the unit.
+# slacks are then taken from global-route estimates under names of their
+# own (est_setup_WC and so on), which grade.sh does not accept, so the unit
+# still fails.
 set_propagated_clock [all_clocks]
 set spef_path $::env(RESULTS_DIR)/6_final.spef
 set extracted [file exists $spef_path]
-if {$extracted} { read_spef $spef_path }
+if {$extracted} {
+  read_spef $spef_path
+  set prefix ""
+} else {
+  estimate_parasitics -global_routing
+  set prefix est_
+}
 
 set out_path $::env(REPORTS_DIR)/pnr_check.txt
 file delete -force $out_path
@@ -70,10 +78,10 @@ if {[file exists $drc_path]} {
 # -----------------------------------------------------------------------------
 
 # The scene query answers in seconds
-foreach corner [expr {$extracted ? $::env(CORNERS) : {}}] {
+foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack_scene [sta::find_scene $corner] $min_max]
-    lappend results ${check}_$corner [format %.1f [expr {$slack * 1e12}]]
+    lappend results $prefix${check}_$corner [format %.1f [expr {$slack * 1e12}]]
     report_checks -path_delay $min_max -scenes $corner -group_path_count 5 \
       -format full_clock_expanded -digits 1 > $::env(REPORTS_DIR)/pnr_${check}_$corner.rpt
   }

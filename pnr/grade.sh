@@ -5,7 +5,8 @@
 # =============================================================================
 # Usage: grade.sh UNIT CHECK_FILE TIME_FILE
 # Prints one row of the summary table and exits 1 when the unit fails. A
-# missing file or figure fails the unit.
+# missing file or figure fails the unit. A slack from global-route estimates,
+# written where extraction failed, is shown with a leading ~ and fails too.
 
 set -u
 unit=$1
@@ -28,7 +29,7 @@ awk -v unit="$unit" -v timing="$timing" '
     for (i = 1; i <= 8; i++) {
       name = names[i]
       if (!(name in value) || value[name] !~ /^-?[0-9]+(\.[0-9]+)?$/) {
-        value[name] = "missing"; pass = 0
+        value[name] = ("est_" name in value) ? "~" value["est_" name] : "missing"; pass = 0
       }
     }
     if (pass) {
