@@ -15,6 +15,7 @@ set params   {}
 set threads  1
 set paths    3
 set tradeoff ""
+set stages   ""
 
 while {[llength $argv]} {
   set argv [lassign $argv option value]
@@ -27,6 +28,7 @@ while {[llength $argv]} {
     -threads  { set threads $value }
     -paths    { set paths $value }
     -tradeoff { set tradeoff $value }
+    -stages   { set stages $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -197,6 +199,12 @@ set read_options [list -top $top -ignore_assertions]
 foreach dir [lsort -unique $include_dirs] { lappend read_options -include $dir }
 foreach param $params { lappend read_options -parameter $param }
 
+# A netlist for equivalence checking keeps each register at the polarity of
+# the source, and writes the inner stages that guide the proof.
+if {$stages ne ""} {
+  set_design_rules -same_polarity
+}
+
 read_rtl {*}$read_options {*}$sources
 set_reset_inputs rst_n
 
@@ -208,7 +216,11 @@ read_sdc $sdc
 
 # A trade-off frees the period to find the shortest one the unit reaches.
 # The netlist of such a run is a probe and is not taken to layout.
-if {$tradeoff eq ""} {
+if {$stages ne ""} {
+  if {$tradeoff ne ""} { error "synth.tcl: -stages is not taken with -tradeoff" }
+  file delete -force $stages
+  synthesize -stages $stages
+} elseif {$tradeoff eq ""} {
   synthesize
 } else {
   synthesize -tradeoff $tradeoff
