@@ -10,6 +10,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 include pnr/units.mk
+include tools/equiv.mk
 
 # -----------------------------------------------------------------------------
 # Shipped builds
