@@ -14,5 +14,9 @@ ELAB_RUN     = gatesyn lint --rules chip --no-latches --top $(3) \
                $(foreach p,$(4),-G $(p)) -f $(2) > $(1) 2>&1
 
 # Synthesis
+# The flow scripts and their ASAP7 platform, where the machine keeps them
+FLOW_HOME   ?= /opt/orfs/flow
+export FLOW_HOME
+
 SYN         ?= gatesyn
 SYN_THREADS ?= 8
