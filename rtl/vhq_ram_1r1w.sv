@@ -55,7 +55,9 @@ module vhq_ram_1r1w
   logic                                  rd_valid_q;
   logic                                  read_valid_q;
   logic [      ADDR_W-1:0]               rd_addr_q;
-  logic                                  rd_collide_q;
+  logic                                  rd_collide;
+  logic                                  wr_en_q;
+  logic [      ADDR_W-1:0]               wr_addr_q;
   logic [      COPIES-1:0][STORED_W-1:0] copy_rd_word;
   logic [      COPIES-1:0][   WIDTH-1:0] copy_rd_data;
   logic [      COPIES-1:0][SEGMENTS-1:0] copy_corrected;
@@ -226,11 +228,11 @@ module vhq_ram_1r1w
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q   <= 1'b0;
-      rd_collide_q <= 1'b0;
+      rd_valid_q <= 1'b0;
+      wr_en_q    <= 1'b0;
     end else begin
-      rd_valid_q   <= rd_en;
-      rd_collide_q <= array_rd_en && wr_en && (wr_addr == array_rd_addr);
+      rd_valid_q <= rd_en;
+      wr_en_q    <= wr_en;
     end
   end
 
@@ -241,6 +243,16 @@ module vhq_ram_1r1w
       rd_addr_q <= array_rd_addr;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (wr_en) begin
+      wr_addr_q <= wr_addr;
+    end
+  end
+
+  // Write in the read's cycle, compared a cycle late between flops because
+  // the read address arrives late from the requesters' arbiter
+  assign rd_collide = read_valid_q && wr_en_q && (wr_addr_q == rd_addr_q);
 
   // ---------------------------------------------------------------------------
   // Background scrub
@@ -322,7 +334,7 @@ module vhq_ram_1r1w
     end
   end
 
-  assign repair_request = read_corrected && !rd_collide_q && !(wr_en && (wr_addr == rd_addr_q)) &&
+  assign repair_request = read_corrected && !rd_collide && !(wr_en && (wr_addr == rd_addr_q)) &&
       !(|repair_held);
   assign repair_capture = repair_request ? repair_empty : '0;
 
