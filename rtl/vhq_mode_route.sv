@@ -79,6 +79,7 @@ module vhq_mode_route
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
   localparam int unsigned HEAP_OUT_DEPTH = 2;
   localparam int unsigned HEAP_OUT_COUNT_W = $clog2(HEAP_OUT_DEPTH + 1);
+  localparam int unsigned PICK_LEAVES = 1 << GROUP_INDEX_W;
 
   // Heap size compares of one group, after its next count change
   typedef struct packed {
@@ -302,20 +303,37 @@ module vhq_mode_route
     end
   end
 
+  // Lowest flagged group, found by a binary tree
+  logic [GROUP_INDEX_W:0][PICK_LEAVES-1:0]                    pick_any;
+  logic [GROUP_INDEX_W:0][PICK_LEAVES-1:0][GROUP_INDEX_W-1:0] pick_index;
+
+  always_comb begin
+    pick_any   = '0;
+    pick_index = '0;
+    for (int leaf = 0; leaf < NUM_GROUPS; leaf++) begin
+      pick_any[0][leaf] = overflow_heap[leaf];
+    end
+    for (int level = 1; level <= GROUP_INDEX_W; level++) begin
+      for (int node = 0; node < (PICK_LEAVES >> level); node++) begin
+        pick_any[level][node] = pick_any[level-1][2*node] || pick_any[level-1][2*node+1];
+        if (pick_any[level-1][2*node]) begin
+          pick_index[level][node] = pick_index[level-1][2*node];
+        end else begin
+          pick_index[level][node] = pick_index[level-1][2*node+1] |
+              GROUP_INDEX_W'(1 << (level - 1));
+        end
+      end
+    end
+  end
+
   // Flagged group picked a cycle ahead of its move
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_pick_valid_q <= 1'b0;
       overflow_pick_q       <= '0;
     end else begin
-      overflow_pick_valid_q <= 1'b0;
-      overflow_pick_q       <= '0;
-      for (int group = NUM_GROUPS - 1; group >= 0; group--) begin
-        if (overflow_heap[group]) begin
-          overflow_pick_valid_q <= 1'b1;
-          overflow_pick_q       <= GROUP_INDEX_W'(group);
-        end
-      end
+      overflow_pick_valid_q <= pick_any[GROUP_INDEX_W][0];
+      overflow_pick_q       <= pick_any[GROUP_INDEX_W][0] ? pick_index[GROUP_INDEX_W][0] : '0;
     end
   end
 
