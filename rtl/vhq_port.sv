@@ -452,6 +452,8 @@ module vhq_port
 
   logic                               restart_s1_valid_q;
   logic [   GROUP_W-1:0]              restart_s1_group_q;
+  logic [NUM_GROUPS-1:0]              restart_s1_hit_q;
+  logic                               restart_s1_written;
   logic                               restart_s2_valid_q;
   logic                               restart_s2_move_q;
   logic [   GROUP_W-1:0]              restart_s2_group_q;
@@ -476,15 +478,27 @@ module vhq_port
     end
   end
 
-  assign restart_s1_backlogged = group_q[row_of(
-      restart_s1_group_q
-  )].backlogged && group_q[row_of(
-      restart_s1_group_q
-  )].head.valid;
-  assign restart_s1_start = group_q[row_of(restart_s1_group_q)].start;
-  assign restart_s1_finish = group_q[row_of(restart_s1_group_q)].finish;
+  // The returned group is held one-hot, so the row read is an AND-OR of
+  // the table instead of a mux whose select fans out to every row.
+  always_comb begin
+    restart_s1_backlogged = 1'b0;
+    restart_s1_written    = 1'b0;
+    restart_s1_start      = '0;
+    restart_s1_finish     = '0;
+    restart_s1_start_ext  = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (restart_s1_hit_q[g]) begin
+        restart_s1_backlogged = restart_s1_backlogged |
+            (group_q[g].backlogged && group_q[g].head.valid);
+        restart_s1_written = restart_s1_written | update_write[g];
+        restart_s1_start = restart_s1_start | group_q[g].start;
+        restart_s1_finish = restart_s1_finish | group_q[g].finish;
+        restart_s1_start_ext = restart_s1_start_ext | {start_epoch_q[g], group_q[g].start};
+      end
+    end
+  end
+
   assign restart_s1_vtime = port_vtime_q[port_of(restart_s1_group_q)];
-  assign restart_s1_start_ext = {start_epoch_q[row_of(restart_s1_group_q)], restart_s1_start};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -496,9 +510,8 @@ module vhq_port
           shaper_port_return_group
       )];
       restart_s2_valid_q <= restart_s1_valid_q;
-      restart_s2_move_q <= restart_s1_valid_q && restart_s1_backlogged && !update_write[row_of(
-          restart_s1_group_q
-      )] && ext_before(
+      restart_s2_move_q <= restart_s1_valid_q && restart_s1_backlogged && !restart_s1_written &&
+          ext_before(
           ext_stamp_t'(restart_s1_start_ext), ext_stamp_t'(restart_s1_vtime)
       );
     end
@@ -507,6 +520,9 @@ module vhq_port
   always_ff @(posedge clk) begin
     if (shaper_port_return_valid) begin
       restart_s1_group_q <= shaper_port_return_group;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        restart_s1_hit_q[g] <= (shaper_port_return_group == GROUP_W'(g));
+      end
     end
     if (restart_s1_valid_q) begin
       restart_s2_group_q  <= restart_s1_group_q;
