@@ -304,12 +304,14 @@ module vhq_mode_route
   end
 
   // Lowest flagged group, found by a binary tree
-  logic [GROUP_INDEX_W:0][PICK_LEAVES-1:0]                    pick_any;
-  logic [GROUP_INDEX_W:0][PICK_LEAVES-1:0][GROUP_INDEX_W-1:0] pick_index;
+  logic [PICK_LEAVES-1:0]                    pick_any  [GROUP_INDEX_W+1];
+  logic [PICK_LEAVES-1:0][GROUP_INDEX_W-1:0] pick_index[GROUP_INDEX_W+1];
 
   always_comb begin
-    pick_any   = '0;
-    pick_index = '0;
+    for (int level = 0; level <= GROUP_INDEX_W; level++) begin
+      pick_any[level]   = '0;
+      pick_index[level] = '0;
+    end
     for (int leaf = 0; leaf < NUM_GROUPS; leaf++) begin
       pick_any[0][leaf] = overflow_heap[leaf];
     end
