@@ -103,7 +103,7 @@ armed decision displaces takes a later event slot, and a response is taken
 by the tracker in any cycle, so nothing is lost. The tracker's time-outs run
 from the tracker's own counters and are not delayed.
 
-An enqueue is taken into a hold register and uses the next event-lane
+An enqueue is taken into a one-entry register and uses the next event-lane
 cycle *r* that the scrubber does not own, or the next one of either kind when
 it has waited for a decision of its own queue. Its counts are updated at
 *r* + 2 and written at *r* + 3. A fill, when the queue held fewer than four frames, is
@@ -113,13 +113,10 @@ or in an input register, so it is read after that decision. The class
 selector may already have applied the decision with the class emptied
 (class selector datasheet, Section 1.5), and this keeps the frame out of
 the decision's view. Such an enqueue can therefore wait as long as the
-decision waits for a tracker entry or dequeue FIFO space.
-A spare register behind the hold register takes one more enqueue, which
-moves into the hold register when the held one is granted or dropped.
-``enq_ready`` is low while the spare register is full and before
-``init_done``. It is taken from these registers alone, so that the port
-stage's decision at the input does not reach the output through the grant.
-A held enqueue is not granted while no class selector place can be
+decision waits for a tracker entry or dequeue FIFO space, and
+``enq_ready`` stays low meanwhile.
+``enq_ready`` is low while the register is full and the event slot is not
+granted, before ``init_done``, and while no class selector place can be
 promised. The last place is kept for a waiting decision, because a decision
 held in the input register behind enqueues would reach the queue manager
 after its port has paused.

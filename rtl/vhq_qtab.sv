@@ -163,11 +163,6 @@ module vhq_qtab
   logic                                                   enq_hold_new_q;
   enq_hold_t                                              enq_hold_q;
   enq_hold_t                                              enq_in;
-  logic                                                   enq_spare_valid_q;
-  enq_hold_t                                              enq_spare_q;
-  logic                                                   enq_leave;
-  logic                                                   enq_to_spare;
-  logic                                                   enq_hold_load;
   logic                                                   enq_drop;
   logic                                                   enq_wants;
 
@@ -512,14 +507,8 @@ module vhq_qtab
       (port_qtab_decide_valid && (input_queue == enq_hold_q.queue_index)) ||
       (dec_hold_valid_q && (hold_queue == enq_hold_q.queue_index)) ||
       (dec_next_valid_q && (next_queue == enq_hold_q.queue_index));
-  // A spare register behind the hold takes the next enqueue, so that
-  // enq_ready comes from flops only and not from this cycle's grant, which
-  // depends on the port stage's decision at the input.
-  assign enq_ready = ready_all && !enq_spare_valid_q;
+  assign enq_ready = ready_all && (!enq_hold_valid_q || enq_grant || enq_drop);
   assign enq_accept = enq_valid && enq_ready;
-  assign enq_leave = enq_grant || enq_drop;
-  assign enq_to_spare = enq_accept && enq_hold_valid_q && !enq_leave;
-  assign enq_hold_load = (enq_accept && !enq_to_spare) || (enq_leave && enq_spare_valid_q);
 
   assign enq_in = '{
           queue_index: enq.queue,
@@ -530,30 +519,21 @@ module vhq_qtab
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enq_hold_valid_q  <= 1'b0;
-      enq_hold_new_q    <= 1'b0;
-      enq_spare_valid_q <= 1'b0;
+      enq_hold_valid_q <= 1'b0;
+      enq_hold_new_q   <= 1'b0;
     end else begin
-      if (enq_hold_load) begin
+      if (enq_accept) begin
         enq_hold_valid_q <= 1'b1;
-      end else if (enq_leave) begin
+      end else if (enq_grant || enq_drop) begin
         enq_hold_valid_q <= 1'b0;
       end
-      if (enq_to_spare) begin
-        enq_spare_valid_q <= 1'b1;
-      end else if (enq_leave) begin
-        enq_spare_valid_q <= 1'b0;
-      end
-      enq_hold_new_q <= enq_hold_load;
+      enq_hold_new_q <= enq_accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enq_hold_load) begin
-      enq_hold_q <= enq_spare_valid_q ? enq_spare_q : enq_in;
-    end
-    if (enq_to_spare) begin
-      enq_spare_q <= enq_in;
+    if (enq_accept) begin
+      enq_hold_q <= enq_in;
     end
   end
 
@@ -561,7 +541,7 @@ module vhq_qtab
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enq_released_q <= 1'b0;
-    end else if (enq_hold_load || enq_leave) begin
+    end else if (enq_accept || enq_grant || enq_drop) begin
       enq_released_q <= 1'b0;
     end else if (enq_hold_valid_q && enq_behind_decision) begin
       enq_released_q <= 1'b1;

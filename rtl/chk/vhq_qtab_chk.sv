@@ -50,9 +50,6 @@ module vhq_qtab_chk
     input logic                                             enq_announce,
     input logic          [        QUEUE_W-1:0]              enq_queue,
     input logic          [                3:0]              credit_q,
-    input logic                                             enq_hold_valid_q,
-    input logic                                             enq_spare_valid_q,
-    input logic                                             enq_leave,
     // scrubber
     input logic                                             integ_qtab_scrub_valid,
     input logic                                             integ_qtab_scrub_ready,
@@ -178,14 +175,6 @@ module vhq_qtab_chk
   a_enq_hold :
   assert property (enq_valid && !enq_ready |=> enq_valid && $stable(enq))
   else $error("enqueue dropped or changed while waiting");
-
-  a_enq_spare_behind :
-  assert property (enq_spare_valid_q |-> enq_hold_valid_q)
-  else $error("enqueue spare register full with the hold register empty");
-
-  a_enq_spare_moves :
-  assert property (enq_spare_valid_q && enq_leave |=> enq_hold_valid_q && !enq_spare_valid_q)
-  else $error("enqueue spare register did not move into the hold register");
 
   a_decide_hold :
   assert property (port_qtab_decide_valid && !port_qtab_decide_ready |=>
