@@ -85,6 +85,10 @@ module vhq_integ_child
   logic                                      judge_valid_q;
   logic                                      judge_target_q;
   logic [LOC_ROW_SUBS-1:0]                   judge_candidate_q;
+  logic [       ROW_W-1:0]                   judge_row_q;
+  logic [     TOUCHES-1:0]                   touch_valid_q;
+  logic [     TOUCHES-1:0][       SUB_W-1:0] touch_sub_q;
+  logic [LOC_ROW_SUBS-1:0]                   judge_touched;
   logic [LOC_ROW_SUBS-1:0][     GROUP_W-1:0] judge_group_q;
   logic [LOC_ROW_SUBS-1:0][PORT_INDEX_W-1:0] judge_port;
   logic [LOC_ROW_SUBS-1:0]                   starved;
@@ -263,12 +267,36 @@ module vhq_integ_child
   always_ff @(posedge clk) begin
     if (data_valid_q) begin
       judge_target_q <= data_target_q;
+      judge_row_q    <= data_row_q;
       for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
         judge_candidate_q[slot] <= !loc_child_lost[slot] && (loc_child_loc[slot] == LOC_STRUCT) &&
             (data_target_q ? (loc_child_group[slot] == target_group_q) :
-             (data_idle_q[slot] && !touched_q[32'(data_row_q)*LOC_ROW_SUBS+slot] &&
-              !touch_now[32'(data_row_q)*LOC_ROW_SUBS+slot]));
+             (data_idle_q[slot] && !touched_q[32'(data_row_q)*LOC_ROW_SUBS+slot]));
         judge_group_q[slot] <= loc_child_group[slot];
+      end
+    end
+  end
+
+  // Touches of the data cycle reach the judgement a cycle late, because the
+  // head check's touch arrives late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_valid_q <= '0;
+      touch_sub_q   <= '0;
+    end else begin
+      touch_valid_q <= touch_valid;
+      touch_sub_q   <= touch_sub;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
+      judge_touched[slot] = 1'b0;
+      for (int source = 0; source < TOUCHES; source++) begin
+        if (touch_valid_q[source] &&
+            (32'(touch_sub_q[source]) == 32'(judge_row_q) * LOC_ROW_SUBS + slot)) begin
+          judge_touched[slot] = 1'b1;
+        end
       end
     end
   end
@@ -282,6 +310,7 @@ module vhq_integ_child
   always_comb begin
     for (int slot = 0; slot < LOC_ROW_SUBS; slot++) begin
       starved[slot] = judge_valid_q && judge_candidate_q[slot] &&
+          !(judge_touched[slot] && !judge_target_q) &&
           (32'(judge_group_q[slot]) < NUM_GROUPS) &&
           (judge_target_q || (served_last_q[judge_group_q[slot]] &&
                               !held_last_q[judge_port[slot]] && !held_q[judge_port[slot]] &&

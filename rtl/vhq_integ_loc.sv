@@ -131,6 +131,9 @@ module vhq_integ_loc
   logic                                                                        held_last_valid_q;
   logic                       [      GROUP_W-1:0]                              held_last_group_q;
   held_head_t                                                                  held_last_q;
+  logic                                                                        held_prev_valid_q;
+  logic                       [      GROUP_W-1:0]                              held_prev_group_q;
+  held_head_t                                                                  held_prev_q;
   logic                       [       GROUPS-1:0]                              held_filed_q;
   logic                       [       GROUPS-1:0]                              held_filed_next;
   logic                                                                        replace_rehead_q;
@@ -417,8 +420,33 @@ module vhq_integ_loc
           length: replace_head_q.length
       };
 
-  // Copy 0 is read by group records and copy 1 by class selector records.
-  // The write of the read cycle is forwarded.
+  // The held head is registered before it is written, because whether it
+  // is taken depends on the read of the head it replaces. A write lands a
+  // cycle after its record, and the held heads of the last two records are
+  // forwarded over the read data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_last_valid_q <= 1'b0;
+      held_last_group_q <= '0;
+      held_last_q       <= '0;
+      held_prev_valid_q <= 1'b0;
+      held_prev_group_q <= '0;
+      held_prev_q       <= '0;
+    end else begin
+      held_last_valid_q <= held_wr_en;
+      if (held_wr_en) begin
+        held_last_group_q <= replace_group_q;
+        held_last_q       <= held_wr_data;
+      end
+      held_prev_valid_q <= held_last_valid_q;
+      if (held_last_valid_q) begin
+        held_prev_group_q <= held_last_group_q;
+        held_prev_q       <= held_last_q;
+      end
+    end
+  end
+
+  // Copy 0 is read by group records and copy 1 by class selector records
   vhq_ram_1r1w #(
       .DEPTH(GROUPS),
       .WIDTH(HELD_W)
@@ -430,9 +458,9 @@ module vhq_integ_loc
       .rd_data         (held_take_rd_data),
       .rd_corrected    (held_corrected[0]),
       .rd_uncorrectable(held_take_rd_lost),
-      .wr_en           (held_wr_en),
-      .wr_addr         (GROUP_ROW_W'(replace_group_q)),
-      .wr_data         (held_wr_data),
+      .wr_en           (held_last_valid_q),
+      .wr_addr         (GROUP_ROW_W'(held_last_group_q)),
+      .wr_data         (held_last_q),
       .init_done       (held_init_done[0]),
       .scrub_report    (held_scrub[0])
   );
@@ -448,31 +476,21 @@ module vhq_integ_loc
       .rd_data         (held_csel_rd_sub),
       .rd_corrected    (held_corrected[1]),
       .rd_uncorrectable(held_csel_rd_lost),
-      .wr_en           (held_wr_en),
-      .wr_addr         (GROUP_ROW_W'(replace_group_q)),
-      .wr_data         (replace_head_q.sub),
+      .wr_en           (held_last_valid_q),
+      .wr_addr         (GROUP_ROW_W'(held_last_group_q)),
+      .wr_data         (held_last_q.sub),
       .init_done       (held_init_done[1]),
       .scrub_report    (held_scrub[1])
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_last_valid_q <= 1'b0;
-      held_last_group_q <= '0;
-      held_last_q       <= '0;
-    end else begin
-      held_last_valid_q <= held_wr_en;
-      if (held_wr_en) begin
-        held_last_group_q <= replace_group_q;
-        held_last_q       <= held_wr_data;
-      end
-    end
-  end
 
   // Class selector record of a held head
   always_comb begin
     csel_held_sub  = held_csel_rd_sub;
     csel_held_lost = held_csel_rd_lost;
+    if (held_prev_valid_q && (held_prev_group_q == csel_write_rec.entry.group)) begin
+      csel_held_sub  = held_prev_q.sub;
+      csel_held_lost = 1'b0;
+    end
     if (held_last_valid_q && (held_last_group_q == csel_write_rec.entry.group)) begin
       csel_held_sub  = held_last_q.sub;
       csel_held_lost = 1'b0;
@@ -487,6 +505,10 @@ module vhq_integ_loc
   always_comb begin
     prior_head = held_head_t'(held_take_rd_data);
     prior_lost = held_take_rd_lost;
+    if (held_prev_valid_q && (held_prev_group_q == replace_group_q)) begin
+      prior_head = held_prev_q;
+      prior_lost = 1'b0;
+    end
     if (held_last_valid_q && (held_last_group_q == replace_group_q)) begin
       prior_head = held_last_q;
       prior_lost = 1'b0;
