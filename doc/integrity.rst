@@ -374,8 +374,8 @@ Cell area                  11,481 um2
 A group is rebuilt when its structure reads an uncorrectable row, when
 software asks for it (``REBUILD_START``), or when the watchdog reports it
 and ``REBUILD_CTRL.WATCHDOG`` is set. The sequencer takes the requests from
-the records that enter the error log, as listed below, and keeps one pending
-bit per group. Groups are rebuilt one at a time, lowest first.
+the records that enter the error log, as listed below, a cycle after they
+enter it, and keeps one pending bit per group. Groups are rebuilt one at a time, lowest first.
 
 =====================================  ========================================
 Record                                 Group rebuilt
@@ -614,8 +614,8 @@ is set therefore writes the held head back as ``LOC_STRUCT``. A rebuild or a
 migration leaves the port stage's head in place and sends no group record
 to the table, so the held head stays filed as the head. The held heads are
 kept in two RAMs of ``NUM_PORTS`` x 16 rows, one read by group records and
-one by class selector records, and the write of the read cycle is
-forwarded. They are rewritten at every head taken and are not scrubbed. A
+one by class selector records. A head is written a cycle after its record,
+and the heads of the last two records are forwarded over the read data. They are rewritten at every head taken and are not scrubbed. A
 held head that cannot be corrected is taken as filed again, and no
 write-back is made.
 

@@ -118,6 +118,9 @@ module vhq_integ_rebuild
   localparam int unsigned OWED_WAIT_W = $clog2(OWED_TIMEOUT + 1);
   localparam int unsigned FEED_DEPTH = 4;
   localparam int unsigned FEED_W = $clog2(FEED_DEPTH + 1);
+  localparam int unsigned REQUEST_OWNER = ERR_SOURCES;
+  localparam int unsigned REQUEST_SOFTWARE = ERR_SOURCES + 1;
+  localparam int unsigned REQUEST_SLOTS = ERR_SOURCES + 2;
 
   typedef enum logic [3:0] {
     REBUILD_IDLE,
@@ -145,126 +148,146 @@ module vhq_integ_rebuild
   // Signals
   // ---------------------------------------------------------------------------
 
-  rebuild_state_e                             state_q;
-  logic           [        GROUP_INDEX_W-1:0] group_q;
-  logic                                       heap_q;
-  logic           [               HEAP_W-1:0] engine_q;
-  head_t                                      carried_q;
-  logic                                       answer_seen_q;
-  logic           [        ANSWER_WAIT_W-1:0] answer_wait_q;
-  logic           [     REBUILD_CYCLES_W-1:0] cycles_q;
-  logic           [           CHILDREN_W-1:0] children_q;
+  rebuild_state_e                                                state_q;
+  logic           [        GROUP_INDEX_W-1:0]                    group_q;
+  logic                                                          heap_q;
+  logic           [               HEAP_W-1:0]                    engine_q;
+  head_t                                                         carried_q;
+  logic                                                          answer_seen_q;
+  logic           [        ANSWER_WAIT_W-1:0]                    answer_wait_q;
+  logic           [     REBUILD_CYCLES_W-1:0]                    cycles_q;
+  logic           [           CHILDREN_W-1:0]                    children_q;
 
   // registers
-  logic                                       enable_q;
-  logic                                       watchdog_q;
-  logic           [        GROUP_INDEX_W-1:0] last_group_q;
-  logic                                       last_headless_q;
-  logic                                       last_seen_q;
-  logic           [     REBUILD_CYCLES_W-1:0] last_cycles_q;
-  logic           [      REBUILD_COUNT_W-1:0] count_q;
-  logic           [           CHILDREN_W-1:0] last_children_q;
+  logic                                                          enable_q;
+  logic                                                          watchdog_q;
+  logic           [        GROUP_INDEX_W-1:0]                    last_group_q;
+  logic                                                          last_headless_q;
+  logic                                                          last_seen_q;
+  logic           [     REBUILD_CYCLES_W-1:0]                    last_cycles_q;
+  logic           [      REBUILD_COUNT_W-1:0]                    count_q;
+  logic           [           CHILDREN_W-1:0]                    last_children_q;
 
   // requests
-  logic           [           NUM_GROUPS-1:0] pending_q;
-  logic           [           NUM_GROUPS-1:0] request_set;
-  logic                                       lookup_valid;
-  logic           [vhq_dwrr_pkg::BLOCK_W-1:0] lookup_block;
-  logic                                       pick_valid;
-  logic           [        GROUP_INDEX_W-1:0] pick_group;
-  logic                                       start;
+  logic           [           NUM_GROUPS-1:0]                    pending_q;
+  logic           [           NUM_GROUPS-1:0]                    request_set;
+  logic           [        REQUEST_SLOTS-1:0]                    request_in_valid;
+  logic           [        REQUEST_SLOTS-1:0][GROUP_INDEX_W-1:0] request_in_group;
+  logic                                                          request_in_dwrr;
+  logic           [        REQUEST_SLOTS-1:0]                    request_valid_q;
+  logic           [        REQUEST_SLOTS-1:0][GROUP_INDEX_W-1:0] request_group_q;
+  logic                                                          request_dwrr_q;
+  logic                                                          lookup_valid;
+  logic           [vhq_dwrr_pkg::BLOCK_W-1:0]                    lookup_block;
+  logic                                                          lookup_valid_q;
+  logic           [vhq_dwrr_pkg::BLOCK_W-1:0]                    lookup_block_q;
+  logic                                                          pick_valid;
+  logic           [        GROUP_INDEX_W-1:0]                    pick_group;
+  logic                                                          pick_valid_q;
+  logic           [        GROUP_INDEX_W-1:0]                    pick_group_q;
+  logic                                                          start;
 
   // last head taken by the port stage
-  logic                                       last_wr_en;
-  logic                                       last_merge_wr;
-  logic                                       last_rd_en;
-  head_t                                      last_rd_head;
-  logic                                       last_rd_corrected;
-  logic                                       last_rd_lost;
-  logic                                       last_init_done;
+  logic                                                          last_wr_en;
+  logic                                                          last_merge_wr;
+  logic                                                          last_rd_en;
+  head_t                                                         last_rd_head;
+  logic                                                          last_rd_corrected;
+  logic                                                          last_rd_lost;
+  logic                                                          last_init_done;
 
   // scan
-  logic                                       scan_active_q;
-  logic           [                  ROW_W:0] scan_row_q;
-  logic                                       scan_read_q;
-  logic           [                  ROW_W:0] scan_taken_row_q;
-  logic           [         MIRROR_SLOTS-1:0] scan_mask_q;
-  mirror_slot_t   [         MIRROR_SLOTS-1:0] scan_slots_q;
-  logic           [         MIRROR_SLOTS-1:0] scan_match;
-  logic           [         MIRROR_SLOTS-1:0] scan_lost;
-  logic           [         MIRROR_SLOTS-1:0] scan_pick;
-  logic           [                      2:0] scan_pick_index;
-  logic                                       scan_pop;
-  logic                                       scan_done;
+  logic                                                          scan_active_q;
+  logic           [                  ROW_W:0]                    scan_row_q;
+  logic                                                          scan_read_q;
+  logic           [                  ROW_W:0]                    scan_taken_row_q;
+  logic           [         MIRROR_SLOTS-1:0]                    scan_mask_q;
+  mirror_slot_t   [         MIRROR_SLOTS-1:0]                    scan_slots_q;
+  logic           [         MIRROR_SLOTS-1:0]                    scan_match;
+  logic           [         MIRROR_SLOTS-1:0]                    scan_lost;
+  logic           [         MIRROR_SLOTS-1:0]                    scan_pick;
+  logic           [                      2:0]                    scan_pick_index;
+  logic                                                          scan_pop;
+  logic                                                          scan_done;
 
   // candidate, subscriber row read, stamp and feed queue
-  logic                                       candidate_valid_q;
-  logic                                       candidate_carried_q;
-  logic                                       read_carried_q;
-  head_t                                      candidate_q;
-  logic                                       candidate_read;
-  logic                                       read_wait_q;
-  head_t                                      read_head_q;
-  logic           [               FEED_W-1:0] inflight_q;
-  feed_payload_t                              stamp_in_payload;
-  logic                                       stamp_out_valid;
-  logic           [              STAMP_W-1:0] stamp_start;
-  logic           [              STAMP_W-1:0] stamp_finish;
-  feed_payload_t                              stamp_out_payload;
-  logic           [               FEED_W-1:0] feed_count_q;
-  sub_head_t                                  feed_push_head;
-  logic                                       feed_pop;
-  logic                                       feed_valid;
-  sub_head_t                                  feed_head;
-  logic                                       feed_head_reports;
-  logic                                       feed_idle;
+  logic                                                          candidate_valid_q;
+  logic                                                          candidate_carried_q;
+  logic                                                          read_carried_q;
+  head_t                                                         candidate_q;
+  logic                                                          candidate_read;
+  logic                                                          read_wait_q;
+  head_t                                                         read_head_q;
+  logic                                                          subcfg_valid_q;
+  logic                                                          subcfg_carried_q;
+  head_t                                                         subcfg_head_q;
+  sub_cfg_t                                                      subcfg_q;
+  logic           [               FEED_W-1:0]                    inflight_q;
+  feed_payload_t                                                 stamp_in_payload;
+  logic                                                          stamp_out_valid;
+  logic           [              STAMP_W-1:0]                    stamp_start;
+  logic           [              STAMP_W-1:0]                    stamp_finish;
+  feed_payload_t                                                 stamp_out_payload;
+  logic           [               FEED_W-1:0]                    feed_count_q;
+  sub_head_t                                                     feed_push_head;
+  logic                                                          feed_pop;
+  logic                                                          feed_valid;
+  sub_head_t                                                     feed_head;
+  logic                                                          feed_head_reports;
+  logic                                                          feed_idle;
 
   // refiles and moved subscribers
-  logic           [           NUM_GROUPS-1:0] refile_q;
-  logic           [           NUM_GROUPS-1:0] refile_set;
-  logic                                       fault_q;
-  logic                                       refile_pass_q;
-  logic                                       withdraw_q;
-  logic                                       withdraw_now;
-  logic                                       member_sent_q;
-  logic                                       last_clear_q;
-  logic                                       owed_settled;
-  logic                                       moved;
-  logic                                       carried_elsewhere;
-  logic           [               FEED_W-1:0] handoff_count;
-  logic                                       handoff_ready;
-  logic                                       handoff_pop;
-  logic                                       charged_q;
-  sub_head_t                                  handoff_push_head;
-  logic                                       feed_reports;
+  logic           [           NUM_GROUPS-1:0]                    refile_q;
+  logic           [           NUM_GROUPS-1:0]                    refile_set;
+  logic                                                          fault_q;
+  logic                                                          refile_pass_q;
+  logic                                                          withdraw_q;
+  logic                                                          withdraw_now;
+  logic                                                          member_sent_q;
+  logic                                                          last_clear_q;
+  logic                                                          owed_settled;
+  logic                                                          moved;
+  logic                                                          carried_elsewhere;
+  logic           [               FEED_W-1:0]                    handoff_count;
+  logic                                                          handoff_ready;
+  logic                                                          handoff_pop;
+  logic                                                          charged_q;
+  sub_head_t                                                     handoff_push_head;
+  logic                                                          feed_reports;
 
   // records
-  logic                                       record_valid_q;
-  err_rec_t                                   record_q;
-  logic                                       record_mirror;
-  logic                                       record_last_head;
-  logic                                       record_owed;
+  logic                                                          record_valid_q;
+  err_rec_t                                                      record_q;
+  logic                                                          record_mirror;
+  logic                                                          record_last_head;
+  logic                                                          record_owed;
 
   // lost record
-  logic                                       owed_lost_q;
-  logic           [          OWED_WAIT_W-1:0] owed_wait_q;
-  logic                                       owed_timeout;
-  logic                                       owed_wr_en;
-  sub_head_t                                  owed_rd_head;
-  logic                                       owed_rd_corrected;
-  logic                                       owed_rd_lost;
-  logic                                       owed_init_done;
-  logic                                       replay_valid_q;
-  sub_head_t                                  replay_q;
-  logic                                       replay_offer;
-  logic           [           NUM_GROUPS-1:0] owed_open_q;
-  logic           [           NUM_GROUPS-1:0] owed_reselect_q;
+  logic                                                          owed_lost_q;
+  logic           [          OWED_WAIT_W-1:0]                    owed_wait_q;
+  logic                                                          owed_timeout;
+  logic                                                          owed_wr_en;
+  logic                                                          owed_write_q;
+  sub_head_t                                                     owed_write_head_q;
+  logic                                                          owed_forward_q;
+  sub_head_t                                                     owed_forward_head_q;
+  sub_head_t                                                     owed_ram_head;
+  logic                                                          owed_ram_lost;
+  sub_head_t                                                     owed_rd_head;
+  logic                                                          owed_rd_corrected;
+  logic                                                          owed_rd_lost;
+  logic                                                          owed_init_done;
+  logic                                                          replay_valid_q;
+  sub_head_t                                                     replay_q;
+  logic                                                          replay_offer;
+  logic           [           NUM_GROUPS-1:0]                    owed_open_q;
+  logic           [           NUM_GROUPS-1:0]                    owed_reselect_q;
 
-  logic                                       engine_clearing;
-  logic                                       unused_inputs;
+  logic                                                          engine_clearing;
+  logic                                                          unused_inputs;
   assign unused_inputs = ^{last_rd_corrected, stamp_start, dwrr_rebuild_owner[0], merge_move_head.cfg_bank,
                            owed_rd_corrected, merge_move_head.head, merge_route_head.cfg_bank,
-                           reconf_rebuild_subcfg.class_profile, reconf_rebuild_subcfg.shaper_profile,
+                           subcfg_q.class_profile, subcfg_q.shaper_profile,
                            reconf_rebuild_refile_group};
 
   // ---------------------------------------------------------------------------
@@ -283,15 +306,21 @@ module vhq_integ_rebuild
     return (32'(block) < NUM_SUBS + vhq_dwrr_pkg::BLOCK_SPARE) && dwrr_rebuild_block_used[block];
   endfunction
 
+  // Each record is taken as one group, every DWRR group or an owner lookup,
+  // and registered. The pending bits are set from the registered requests,
+  // so the sequencer sees a record a cycle after it enters the error log.
   always_comb begin
-    request_set  = '0;
-    lookup_valid = 1'b0;
-    lookup_block = '0;
+    request_in_valid = '0;
+    request_in_group = '0;
+    request_in_dwrr  = 1'b0;
+    lookup_valid     = 1'b0;
+    lookup_block     = '0;
     for (int source = 0; source < ERR_SOURCES; source++) begin
       if (err_valid[source] && enable_q && (err_rec[source].cause == ERR_RAM_UNCORRECTED)) begin
         if (err_rec[source].source == SRC_DWRR) begin
           if (err_rec[source].ram == DWRR_RAM_GROUP) begin
-            request_set[GROUP_INDEX_W'(err_rec[source].index)] = 1'b1;
+            request_in_valid[source] = 1'b1;
+            request_in_group[source] = GROUP_INDEX_W'(err_rec[source].index);
           end else if ((err_rec[source].ram <= DWRR_RAM_LINK) && block_used(
                   vhq_dwrr_pkg::BLOCK_W'(err_rec[source].index)
               )) begin
@@ -299,39 +328,70 @@ module vhq_integ_rebuild
             lookup_block = vhq_dwrr_pkg::BLOCK_W'(err_rec[source].index);
           end else if (err_rec[source].ram == DWRR_RAM_OWNER) begin
             // The owner is lost, so every DWRR group is rebuilt
-            request_set = request_set | ~route_heap_mode;
+            request_in_dwrr = 1'b1;
           end
         end
         if ((err_rec[source].source == SRC_HEAP) && (err_rec[source].ram <= HEAP_RAM_LAST)) begin
           for (int engine = 0; engine < NUM_HEAPS; engine++) begin
             if ((err_rec[source].index[QUEUE_W-1-:3] == 3'(engine)) &&
                 reconf_heap_bind_valid[engine]) begin
-              request_set[GROUP_INDEX_W'(reconf_heap_bind_group[engine])] = 1'b1;
+              request_in_valid[source] = 1'b1;
+              request_in_group[source] = GROUP_INDEX_W'(reconf_heap_bind_group[engine]);
             end
           end
         end
       end
       if (err_valid[source] && watchdog_q && (err_rec[source].cause == ERR_WATCHDOG) &&
           (err_rec[source].source == SRC_INTEG)) begin
-        request_set[GROUP_INDEX_W'(err_rec[source].index)] = 1'b1;
+        request_in_valid[source] = 1'b1;
+        request_in_group[source] = GROUP_INDEX_W'(err_rec[source].index);
       end
       if (err_valid[source] && enable_q && (err_rec[source].cause == ERR_AUDIT) &&
           (err_rec[source].source == SRC_INTEG)) begin
-        request_set[GROUP_INDEX_W'(err_rec[source].index)] = 1'b1;
+        request_in_valid[source] = 1'b1;
+        request_in_group[source] = GROUP_INDEX_W'(err_rec[source].index);
       end
     end
     if (dwrr_rebuild_owner_valid && !dwrr_rebuild_owner_lost) begin
-      request_set[GROUP_INDEX_W'(dwrr_rebuild_owner[vhq_dwrr_pkg::OWNER_W-1:1])] = 1'b1;
+      request_in_valid[REQUEST_OWNER] = 1'b1;
+      request_in_group[REQUEST_OWNER] =
+          GROUP_INDEX_W'(dwrr_rebuild_owner[vhq_dwrr_pkg::OWNER_W-1:1]);
     end
     if (csr_unit_reg.write_valid && (csr_unit_reg.write_addr == RREG_START) &&
         csr_unit_reg.write_strb[3] && csr_unit_reg.write_strb[0] &&
         csr_unit_reg.write_data[START_REQUEST]) begin
-      request_set[GROUP_INDEX_W'(csr_unit_reg.write_data[GROUP_W-1:0])] = 1'b1;
+      request_in_valid[REQUEST_SOFTWARE] = 1'b1;
+      request_in_group[REQUEST_SOFTWARE] = GROUP_INDEX_W'(csr_unit_reg.write_data[GROUP_W-1:0]);
     end
   end
 
-  assign rebuild_dwrr_owner_valid = lookup_valid;
-  assign rebuild_dwrr_owner_block = lookup_block;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= '0;
+      request_group_q <= '0;
+      request_dwrr_q  <= 1'b0;
+      lookup_valid_q  <= 1'b0;
+      lookup_block_q  <= '0;
+    end else begin
+      request_valid_q <= request_in_valid;
+      request_group_q <= request_in_group;
+      request_dwrr_q  <= request_in_dwrr;
+      lookup_valid_q  <= lookup_valid;
+      lookup_block_q  <= lookup_block;
+    end
+  end
+
+  always_comb begin
+    request_set = request_dwrr_q ? ~route_heap_mode : '0;
+    for (int slot = 0; slot < REQUEST_SLOTS; slot++) begin
+      if (request_valid_q[slot]) begin
+        request_set[request_group_q[slot]] = 1'b1;
+      end
+    end
+  end
+
+  assign rebuild_dwrr_owner_valid = lookup_valid_q;
+  assign rebuild_dwrr_owner_block = lookup_block_q;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -344,7 +404,20 @@ module vhq_integ_rebuild
     end
   end
 
-  assign start = (state_q == REBUILD_IDLE) && pick_valid && rebuild_init_done && !move_busy &&
+  // The search is registered, and only a start clears a request. A start
+  // leaves IDLE for at least four cycles, so the pick seen back in IDLE
+  // already leaves out the group just started.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_group_q <= '0;
+    end else begin
+      pick_valid_q <= pick_valid;
+      pick_group_q <= pick_group;
+    end
+  end
+
+  assign start = (state_q == REBUILD_IDLE) && pick_valid_q && rebuild_init_done && !move_busy &&
       !route_move_start && route_hold_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,7 +429,7 @@ module vhq_integ_rebuild
         same_fault = fault_q && (state_q inside {REBUILD_OWED, REBUILD_LOOKUP, REBUILD_HEAD,
                                                  REBUILD_FLUSH, REBUILD_CLEARING}) &&
             (group_q == GROUP_INDEX_W'(group));
-        if (start && (pick_group == GROUP_INDEX_W'(group))) begin
+        if (start && (pick_group_q == GROUP_INDEX_W'(group))) begin
           pending_q[group] <= 1'b0;
         end else if (request_set[group] && !same_fault) begin
           pending_q[group] <= 1'b1;
@@ -437,9 +510,9 @@ module vhq_integ_rebuild
       unique case (state_q)
         REBUILD_IDLE: begin
           if (start) begin
-            group_q  <= pick_group;
-            heap_q   <= route_heap_mode[pick_group];
-            engine_q <= route_heap_engine[pick_group];
+            group_q  <= pick_group_q;
+            heap_q   <= route_heap_mode[pick_group_q];
+            engine_q <= route_heap_engine[pick_group_q];
             cycles_q <= REBUILD_CYCLES_W'(1);
             state_q  <= REBUILD_OWED;
           end
@@ -599,6 +672,23 @@ module vhq_integ_rebuild
     end
   end
 
+  // The record is registered before it is written, because the router's
+  // ready reaches it late and the write feeds the SECDED encoder. A write in
+  // the cycle of the read is forwarded.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_write_q <= 1'b0;
+    end else begin
+      owed_write_q <= owed_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (owed_wr_en) begin
+      owed_write_head_q <= csel_rebuild_head;
+    end
+  end
+
   vhq_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
       .WIDTH($bits(sub_head_t)),
@@ -608,15 +698,33 @@ module vhq_integ_rebuild
       .rst_n           (rst_n),
       .rd_en           (last_rd_en),
       .rd_addr         (group_q),
-      .rd_data         (owed_rd_head),
+      .rd_data         (owed_ram_head),
       .rd_corrected    (owed_rd_corrected),
-      .rd_uncorrectable(owed_rd_lost),
-      .wr_en           (owed_wr_en),
-      .wr_addr         (GROUP_INDEX_W'(csel_rebuild_head.decide.group)),
-      .wr_data         (csel_rebuild_head),
+      .rd_uncorrectable(owed_ram_lost),
+      .wr_en           (owed_write_q),
+      .wr_addr         (GROUP_INDEX_W'(owed_write_head_q.decide.group)),
+      .wr_data         (owed_write_head_q),
       .init_done       (owed_init_done),
       .scrub_report    (rebuild_loc_owed_scrub)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_forward_q <= 1'b0;
+    end else begin
+      owed_forward_q <= last_rd_en && owed_write_q &&
+          (GROUP_INDEX_W'(owed_write_head_q.decide.group) == group_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_rd_en) begin
+      owed_forward_head_q <= owed_write_head_q;
+    end
+  end
+
+  assign owed_rd_head = owed_forward_q ? owed_forward_head_q : owed_ram_head;
+  assign owed_rd_lost = owed_ram_lost && !owed_forward_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -773,14 +881,32 @@ module vhq_integ_rebuild
   // A heap engine starts every child of a flushed tree at V and takes the
   // service from finish minus start, as for a migration.
 
+  // The subscriber row is registered before the multiply, because it
+  // arrives through the reconfiguration manager's SECDED correction.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      subcfg_valid_q <= 1'b0;
+    end else begin
+      subcfg_valid_q <= read_wait_q && reconf_rebuild_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_wait_q && reconf_rebuild_valid) begin
+      subcfg_q         <= reconf_rebuild_subcfg;
+      subcfg_head_q    <= read_head_q;
+      subcfg_carried_q <= read_carried_q;
+    end
+  end
+
   always_comb begin
     stamp_in_payload               = '0;
-    stamp_in_payload.carried       = read_carried_q;
-    stamp_in_payload.group         = reconf_rebuild_subcfg.group;
-    stamp_in_payload.head          = read_head_q;
-    stamp_in_payload.recip_weight  = reconf_rebuild_subcfg.recip_weight;
-    stamp_in_payload.quantum       = reconf_rebuild_subcfg.quantum;
-    stamp_in_payload.quantum_recip = reconf_rebuild_subcfg.quantum_recip;
+    stamp_in_payload.carried       = subcfg_carried_q;
+    stamp_in_payload.group         = subcfg_q.group;
+    stamp_in_payload.head          = subcfg_head_q;
+    stamp_in_payload.recip_weight  = subcfg_q.recip_weight;
+    stamp_in_payload.quantum       = subcfg_q.quantum;
+    stamp_in_payload.quantum_recip = subcfg_q.quantum_recip;
   end
 
   vhq_tstamp #(
@@ -790,10 +916,10 @@ module vhq_integ_rebuild
   ) u_stamp (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (read_wait_q && reconf_rebuild_valid),
+      .in_valid   (subcfg_valid_q),
       .in_start   ('0),
-      .in_length  (read_head_q.length),
-      .in_recip   (reconf_rebuild_subcfg.recip_weight),
+      .in_length  (subcfg_head_q.length),
+      .in_recip   (subcfg_q.recip_weight),
       .in_payload (stamp_in_payload),
       .out_valid  (stamp_out_valid),
       .out_start  (stamp_start),
@@ -885,7 +1011,7 @@ module vhq_integ_rebuild
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (refile_set[group]) begin
           refile_q[group] <= 1'b1;
-        end else if (start && (pick_group == GROUP_INDEX_W'(group))) begin
+        end else if (start && (pick_group_q == GROUP_INDEX_W'(group))) begin
           refile_q[group] <= 1'b0;
         end
       end
@@ -897,8 +1023,8 @@ module vhq_integ_rebuild
       fault_q       <= 1'b0;
       refile_pass_q <= 1'b0;
     end else if (start) begin
-      fault_q       <= pending_q[pick_group] || request_set[pick_group];
-      refile_pass_q <= refile_q[pick_group];
+      fault_q       <= pending_q[pick_group_q] || request_set[pick_group_q];
+      refile_pass_q <= refile_q[pick_group_q];
     end else if ((state_q == REBUILD_OWED) && owed_timeout) begin
       fault_q <= 1'b1;
     end

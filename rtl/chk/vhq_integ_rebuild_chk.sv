@@ -6,34 +6,37 @@
 module vhq_integ_rebuild_chk
   import vhq_pkg::*;
 #(
-    parameter int unsigned NUM_SUBS   = 2048,
-    parameter int unsigned NUM_GROUPS = 256
+    parameter  int unsigned NUM_SUBS      = 2048,
+    parameter  int unsigned NUM_GROUPS    = 256,
+    localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic      [NUM_GROUPS-1:0] rebuild_port_quarantine,
-    input logic                       move_busy,
-    input logic                       route_move_start,
-    input logic                       rebuild_busy,
-    input logic      [   GROUP_W-1:0] rebuild_group,
-    input logic                       rebuild_divert,
-    input logic                       rebuild_route_valid,
-    input logic                       rebuild_route_ready,
-    input sub_head_t                  rebuild_route_head,
-    input logic                       rebuild_dwrr_flush_valid,
-    input logic                       integ_errlog_valid,
-    input logic                       rebuild_errlog_valid,
-    input logic                       rebuild_handoff_valid,
-    input logic                       rebuild_handoff_ready,
-    input sub_head_t                  rebuild_handoff_head,
-    input logic                       rebuild_port_withdraw_valid,
-    input logic                       port_rebuild_group_busy,
-    input logic      [NUM_GROUPS-1:0] request_set,
-    input logic      [NUM_GROUPS-1:0] pending_q,
-    input logic                       fault_q
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic      [   NUM_GROUPS-1:0] rebuild_port_quarantine,
+    input logic                          move_busy,
+    input logic                          route_move_start,
+    input logic                          rebuild_busy,
+    input logic      [      GROUP_W-1:0] rebuild_group,
+    input logic                          rebuild_divert,
+    input logic                          rebuild_route_valid,
+    input logic                          rebuild_route_ready,
+    input sub_head_t                     rebuild_route_head,
+    input logic                          rebuild_dwrr_flush_valid,
+    input logic                          integ_errlog_valid,
+    input logic                          rebuild_errlog_valid,
+    input logic                          rebuild_handoff_valid,
+    input logic                          rebuild_handoff_ready,
+    input sub_head_t                     rebuild_handoff_head,
+    input logic                          rebuild_port_withdraw_valid,
+    input logic                          port_rebuild_group_busy,
+    input logic      [   NUM_GROUPS-1:0] request_set,
+    input logic      [   NUM_GROUPS-1:0] pending_q,
+    input logic      [   NUM_GROUPS-1:0] refile_q,
+    input logic                          fault_q,
+    input logic                          start,
+    input logic      [GROUP_INDEX_W-1:0] pick_group_q
 );
 
-  localparam int unsigned GROUP_INDEX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int unsigned SUB_INDEX_W = (NUM_SUBS > 1) ? $clog2(NUM_SUBS) : 1;
 
   logic [NUM_SUBS-1:0] inserted_q;
@@ -65,6 +68,11 @@ module vhq_integ_rebuild_chk
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(
       request_set & ~fault_mask
   ) & ~(pending_q | fault_mask)) == '0);
+
+  // The registered pick still names a waiting group when it starts
+  a_start_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> (pending_q[pick_group_q] || refile_q[pick_group_q]));
 
   // A rebuild and a migration never share the router
   a_not_beside_move :
