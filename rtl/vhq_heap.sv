@@ -640,9 +640,8 @@ module vhq_heap
     order_child.cls    = order_event.record.head.cls;
     order_child.length = order_event.record.head.length;
     order_child.tier   = order_event.record.head.tier;
-    order_child.start  = (order_event.kind == KIND_SERVED) ? head_node_q.finish :
-        head_node_q.start;
-    order_child.finish = '0;
+    order_child.start  = head_node_q.start;
+    order_child.finish = head_node_q.finish;
   end
 
   assign order_advance = ((order_event.kind == KIND_SERVED) && !(exec_valid_q && advance_done_q)) ?
@@ -655,6 +654,7 @@ module vhq_heap
       .order_vtime         (vtime_q),
       .order_advance       (order_advance),
       .order_child_valid   (order_event.record.head.valid && !order_event.record.shaped),
+      .order_restart       (order_event.kind == KIND_SERVED),
       .order_child         (order_child),
       .order_service_start (order_event.record.stamps.start),
       .order_service_finish(order_event.record.stamps.finish),

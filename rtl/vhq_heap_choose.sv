@@ -14,6 +14,7 @@ module vhq_heap_choose
     input  ext_stamp_t               order_vtime,
     input  logic       [  LEN_W-1:0] order_advance,
     input  logic                     order_child_valid,
+    input  logic                     order_restart,
     input  heap_node_t               order_child,
     input  logic       [STAMP_W-1:0] order_service_start,
     input  logic       [STAMP_W-1:0] order_service_finish,
@@ -138,14 +139,44 @@ module vhq_heap_choose
 
   assign tier_snapshot = tier_low;
 
+  // The child restarts at its finish after a served record and keeps its
+  // start otherwise, and V advances only on a served record. Both selects
+  // come from the input record, so every sum is made for each start and
+  // advance and the select is left to the end.
+  logic [STAMP_W-1:0] start_kept;
+  logic [STAMP_W-1:0] start_served;
+  logic [STAMP_W-1:0] child_start;
+  logic               advance_on;
+
+  assign start_kept   = order_child.start;
+  assign start_served = order_child.finish;
+  assign child_start  = order_restart ? start_served : start_kept;
+  assign advance_on   = order_advance != '0;
+
+  function automatic logic base_before(input logic [STAMP_W-1:0] vtime,
+                                       input logic [STAMP_W-1:0] step, input logic step_on,
+                                       input logic [STAMP_W-1:0] stamp);
+    logic with_step;
+    logic without_step;
+    with_step    = sum_negative(vtime, step, stamp, '0);
+    without_step = stamp_before(vtime, stamp);
+    return step_on ? with_step : without_step;
+  endfunction
+
+  function automatic logic pick_start(input logic restart, input logic served,
+                                      input logic kept);
+    return restart ? served : kept;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (order_en) begin
       child_valid_q <= order_child_valid;
       child_node <= order_child;
-      child_node.finish <= stamp_plus_service(
-          order_child.start, order_service_finish, order_service_start
-      );
-      base_q <= ext_advance(order_vtime, order_advance);
+      child_node.start <= child_start;
+      child_node.finish <= order_restart ?
+          stamp_plus_service(start_served, order_service_finish, order_service_start) :
+          stamp_plus_service(start_kept, order_service_finish, order_service_start);
+      base_q <= advance_on ? ext_advance(order_vtime, order_advance) : order_vtime;
       eligible_in_q <= top_eligible.valid && (top_eligible.node.tier == tier_low);
       waiting_in_q <= top_waiting.valid && (top_waiting.tier == tier_low);
       bound_in_q <= top_bound.valid && (top_bound.node.tier == tier_low);
@@ -153,10 +184,15 @@ module vhq_heap_choose
       later_in_q <= top_later.valid && (top_later.tier == tier_low);
 
       // starts against V + L
-      base_before_child_q <= sum_negative(vtime_value, advance, order_child.start, '0);
-      base_before_waiting_q <= sum_negative(vtime_value, advance, top_waiting.start, '0);
-      base_before_later_q <= sum_negative(vtime_value, advance, top_later.start, '0);
-      base_before_eligible_q <= sum_negative(vtime_value, advance, top_eligible.node.start, '0);
+      base_before_child_q <= pick_start(
+          order_restart,
+          base_before(vtime_value, advance, advance_on, start_served),
+          base_before(vtime_value, advance, advance_on, start_kept)
+      );
+      base_before_waiting_q <= base_before(vtime_value, advance, advance_on, top_waiting.start);
+      base_before_later_q <= base_before(vtime_value, advance, advance_on, top_later.start);
+      base_before_eligible_q <=
+          base_before(vtime_value, advance, advance_on, top_eligible.node.start);
 
       // a child inserted since the roots were taken
       fresh_in_q <= order_fresh_valid && order_fresh_eligible && (order_fresh.tier == tier_low);
@@ -164,31 +200,57 @@ module vhq_heap_choose
           (order_fresh.tier == tier_low);
       fresh_raises_q <= order_fresh_valid && (order_fresh.tier == TIER_COMMITTED) &&
           (tier_snapshot == TIER_EXCESS);
-      base_before_fresh_q <= sum_negative(vtime_value, advance, order_fresh.start, '0);
+      base_before_fresh_q <= base_before(vtime_value, advance, advance_on, order_fresh.start);
       fresh_less_eligible_q <= stamp_before(order_fresh.finish, top_eligible.node.finish);
       fresh_less_first_q <= stamp_before(order_fresh.finish, top_first.node.finish);
       fresh_less_bound_q <= stamp_before(order_fresh.finish, top_bound.node.finish);
       bound_less_fresh_q <= stamp_before(top_bound.node.finish, order_fresh.finish);
-      fresh_less_child_q <= sum_negative(
-          order_fresh.finish, order_service_start, order_child.start, order_service_finish
+      fresh_less_child_q <= pick_start(
+          order_restart,
+          sum_negative(order_fresh.finish, order_service_start, start_served, order_service_finish),
+          sum_negative(order_fresh.finish, order_service_start, start_kept, order_service_finish)
       );
 
       // starts against each other, for a jump
-      child_before_waiting_q <= stamp_before(order_child.start, top_waiting.start);
-      waiting_before_child_q <= stamp_before(top_waiting.start, order_child.start);
-      child_before_later_q <= stamp_before(order_child.start, top_later.start);
+      child_before_waiting_q <= pick_start(
+          order_restart,
+          stamp_before(start_served, top_waiting.start),
+          stamp_before(start_kept, top_waiting.start)
+      );
+      waiting_before_child_q <= pick_start(
+          order_restart,
+          stamp_before(top_waiting.start, start_served),
+          stamp_before(top_waiting.start, start_kept)
+      );
+      child_before_later_q <= pick_start(
+          order_restart,
+          stamp_before(start_served, top_later.start),
+          stamp_before(start_kept, top_later.start)
+      );
       waiting_before_later_q <= stamp_before(top_waiting.start, top_later.start);
 
       // finishes
-      child_less_eligible_q <= sum_negative(
-          order_child.start, order_service_finish, order_service_start, top_eligible.node.finish
+      child_less_eligible_q <= pick_start(
+          order_restart,
+          sum_negative(start_served, order_service_finish, order_service_start,
+                       top_eligible.node.finish),
+          sum_negative(start_kept, order_service_finish, order_service_start,
+                       top_eligible.node.finish)
       );
-      bound_less_child_q <= sum_negative(
-          top_bound.node.finish, order_service_start, order_child.start, order_service_finish
+      bound_less_child_q <= pick_start(
+          order_restart,
+          sum_negative(top_bound.node.finish, order_service_start, start_served,
+                       order_service_finish),
+          sum_negative(top_bound.node.finish, order_service_start, start_kept,
+                       order_service_finish)
       );
       bound_less_eligible_q <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
-      first_less_child_q <= sum_negative(
-          top_first.node.finish, order_service_start, order_child.start, order_service_finish
+      first_less_child_q <= pick_start(
+          order_restart,
+          sum_negative(top_first.node.finish, order_service_start, start_served,
+                       order_service_finish),
+          sum_negative(top_first.node.finish, order_service_start, start_kept,
+                       order_service_finish)
       );
       first_less_eligible_q <= stamp_before(top_first.node.finish, top_eligible.node.finish);
       first_ties_bound_q <= top_first.node.finish == top_bound.node.finish;

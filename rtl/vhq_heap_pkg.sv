@@ -331,6 +331,195 @@ package vhq_heap_pkg;
     return result;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Merge of four sides in one compare level
+  // ---------------------------------------------------------------------------
+  // Every key of every side is compared with every other before anything is
+  // selected, so a merge costs one subtraction and a few levels of select
+  // logic. The sides are taken left to right and ties keep the leftmost, as
+  // keys_merge(a, keys_merge3(b, c, d)) does. A side's stamps may be left
+  // raw where its key is not valid, because validity is applied after the
+  // subtraction and an empty result is cleared.
+
+  localparam int unsigned MERGE_SIDES = 4;
+
+  typedef heap_keys_t [MERGE_SIDES-1:0] heap_sides_t;
+  typedef logic [MERGE_SIDES-1:0][MERGE_SIDES-1:0] merge_less_t;
+
+  // Both orders of a pair from one subtraction: {a before b, b before a}
+  function automatic logic [1:0] order_pair(input heap_order_t a, input heap_order_t b);
+    logic [STAMP_W-1:0] difference;
+    logic               stamp_a_first;
+    logic               stamp_b_first;
+    logic               a_less_b;
+    logic               b_less_a;
+    difference    = a.stamp - b.stamp;
+    stamp_a_first = difference[STAMP_W-1];
+    stamp_b_first = (difference != '0) &&
+        (!difference[STAMP_W-1] || (difference[STAMP_W-2:0] == '0));
+    a_less_b = a.valid && (!b.valid ||
+        ((a.tier != b.tier) ? (a.tier == TIER_COMMITTED) : stamp_a_first));
+    b_less_a = b.valid && (!a.valid ||
+        ((a.tier != b.tier) ? (b.tier == TIER_COMMITTED) : stamp_b_first));
+    return {a_less_b, b_less_a};
+  endfunction
+
+  // less[i][j] is set when side i orders strictly before side j
+  function automatic merge_less_t less_matrix(input heap_order_t [MERGE_SIDES-1:0] keys);
+    merge_less_t result;
+    result = '0;
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      for (int j = i + 1; j < MERGE_SIDES; j++) begin
+        {result[i][j], result[j][i]} = order_pair(keys[i], keys[j]);
+      end
+    end
+    return result;
+  endfunction
+
+  // Leftmost side of the mask that no other side of the mask orders before
+  function automatic logic [MERGE_SIDES-1:0] least_side(input merge_less_t less,
+                                                        input logic [MERGE_SIDES-1:0] mask);
+    logic [MERGE_SIDES-1:0] least;
+    logic [MERGE_SIDES-1:0] result;
+    logic                   taken;
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      least[i] = mask[i];
+      for (int j = 0; j < MERGE_SIDES; j++) begin
+        if ((j < i) && mask[j] && !less[i][j]) begin
+          least[i] = 1'b0;
+        end
+        if ((j > i) && mask[j] && less[j][i]) begin
+          least[i] = 1'b0;
+        end
+      end
+    end
+    result = '0;
+    taken  = 1'b0;
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      result[i] = least[i] && !taken;
+      taken     = taken || least[i];
+    end
+    return result;
+  endfunction
+
+  function automatic heap_min_t min_select(input heap_min_t [MERGE_SIDES-1:0] values,
+                                           input logic [MERGE_SIDES-1:0] pick);
+    heap_min_t result;
+    result = '0;
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      result = heap_min_t'(result | (pick[i] ? values[i] : '0));
+    end
+    return (result.code != '0) ? result : '0;
+  endfunction
+
+  function automatic heap_keys_t keys_merge4(input heap_sides_t sides);
+    heap_keys_t                         result;
+    heap_min_t   [MERGE_SIDES-1:0]      eligible;
+    heap_min_t   [MERGE_SIDES-1:0]      waiting;
+    heap_min_t   [MERGE_SIDES-1:0]      first;
+    heap_min_t   [MERGE_SIDES-1:0]      bound;
+    heap_order_t [MERGE_SIDES-1:0]      eligible_order;
+    heap_order_t [MERGE_SIDES-1:0]      waiting_order;
+    heap_order_t [MERGE_SIDES-1:0]      first_order;
+    heap_order_t [MERGE_SIDES-1:0]      bound_order;
+    heap_order_t [MERGE_SIDES-1:0]      later_order;
+    merge_less_t                        eligible_less;
+    merge_less_t                        waiting_less;
+    merge_less_t                        first_less;
+    merge_less_t                        bound_less;
+    merge_less_t                        later_later;
+    merge_less_t                        later_waiting;
+    merge_less_t                        waiting_later;
+    merge_less_t                        candidate_less;
+    logic        [MERGE_SIDES-1:0]      tie;
+    logic        [MERGE_SIDES-1:0]      later_pick;
+    heap_key_t                          later;
+
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      eligible[i]       = sides[i].eligible;
+      waiting[i]        = sides[i].waiting;
+      first[i]          = sides[i].first;
+      bound[i]          = sides[i].bound;
+      eligible_order[i] = min_order(sides[i].eligible);
+      waiting_order[i]  = min_order(sides[i].waiting);
+      first_order[i]    = min_order(sides[i].first);
+      bound_order[i]    = min_order(sides[i].bound);
+      later_order[i]    = key_order(sides[i].waiting_later);
+    end
+
+    eligible_less = less_matrix(eligible_order);
+    waiting_less  = less_matrix(waiting_order);
+    first_less    = less_matrix(first_order);
+    bound_less    = less_matrix(bound_order);
+    later_later   = less_matrix(later_order);
+
+    // later key of one side against the waiting key of another
+    later_waiting = '0;
+    waiting_later = '0;
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      for (int j = 0; j < MERGE_SIDES; j++) begin
+        if (i != j) begin
+          {later_waiting[i][j], waiting_later[j][i]} =
+              order_pair(later_order[i], waiting_order[j]);
+        end
+      end
+    end
+
+    result.eligible = min_select(eligible, least_side(eligible_less, '1));
+    result.bound    = min_select(bound, least_side(bound_less, '1));
+    result.waiting  = min_select(waiting, least_side(waiting_less, '1));
+
+    // Sides level with the smallest waiting key pool their first minima and
+    // give their later keys, and every other side gives its waiting key.
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      tie[i] = 1'b1;
+      for (int j = 0; j < MERGE_SIDES; j++) begin
+        if ((j != i) && waiting_less[j][i]) begin
+          tie[i] = 1'b0;
+        end
+      end
+    end
+    result.first = min_select(first, least_side(first_less, tie));
+
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      for (int j = 0; j < MERGE_SIDES; j++) begin
+        unique case ({tie[i], tie[j]})
+          2'b11:   candidate_less[i][j] = later_later[i][j];
+          2'b10:   candidate_less[i][j] = later_waiting[i][j];
+          2'b01:   candidate_less[i][j] = waiting_later[i][j];
+          default: candidate_less[i][j] = waiting_less[i][j];
+        endcase
+      end
+    end
+    later_pick = least_side(candidate_less, '1);
+    later = '0;
+    for (int i = 0; i < MERGE_SIDES; i++) begin
+      if (later_pick[i]) begin
+        later = heap_key_t'(later | (tie[i] ? sides[i].waiting_later : min_key(sides[i].waiting)));
+      end
+    end
+    result.waiting_later = later.valid ? later : '0;
+    return result;
+  endfunction
+
+  // Own minima of an entry with raw stamps, for keys_merge4. Only the codes
+  // depend on the state.
+  function automatic heap_keys_t keys_raw(input slot_state_e state, input heap_code_t code,
+                                          input tier_e tier, input logic [STAMP_W-1:0] start,
+                                          input logic [STAMP_W-1:0] finish);
+    heap_keys_t result;
+    heap_code_t eligible_code;
+    heap_code_t waiting_code;
+    eligible_code        = (state == SLOT_ELIGIBLE) ? code : '0;
+    waiting_code         = (state == SLOT_WAITING) ? code : '0;
+    result.eligible      = '{code: eligible_code, tier: tier, stamp: finish};
+    result.waiting       = '{code: waiting_code, tier: tier, stamp: start};
+    result.waiting_later = '0;
+    result.first         = '{code: waiting_code, tier: tier, stamp: finish};
+    result.bound         = '{code: waiting_code, tier: tier, stamp: finish};
+    return result;
+  endfunction
+
   // Minima of one entry alone. A minimum that is not valid is all zero, so
   // every merge of such minima is all zero too.
   function automatic heap_keys_t keys_own(input slot_state_e state, input heap_code_t code,

@@ -197,7 +197,6 @@ module vhq_heap_tree
     heap_row_t                 row_in;
     heap_row_t                 row_out;
     heap_entry_t               entry;
-    heap_keys_t                below;
     heap_keys_t                children_low;
     heap_keys_t                children_high;
     heap_pos_t                 node_pos;
@@ -205,6 +204,12 @@ module vhq_heap_tree
     logic                      write_valid_q;
     pass_t                     write_pass_q;
     logic        [LEVEL_W-1:0] entry_level;
+    logic        [INDEX_W-1:0] read_index;
+    logic                      at_entry_q;
+    logic                      touch_self_q;
+    logic                      touch_children_q;
+    logic        [INDEX_W-1:0] node_index_q;
+    heap_sides_t               sides;
 
     if (step == 0) begin : g_first
       assign step_read_valid[step] = op_inject[step];
@@ -242,16 +247,24 @@ module vhq_heap_tree
       end
     end
 
+    // The position is decoded while the row is read, so the write cycle
+    // starts from registered selects.
+    assign read_index = path_index(step_read_pass[step].op.pos, LEVEL);
+
     always_ff @(posedge clk) begin
       if (step_read_valid[step]) begin
-        write_pass_q <= step_read_pass[step];
+        write_pass_q     <= step_read_pass[step];
+        at_entry_q       <= 32'(entry_level) == LEVEL;
+        touch_self_q     <= 32'(entry_level) >= LEVEL;
+        touch_children_q <= 32'(entry_level) + 1 == LEVEL;
+        node_index_q     <= read_index;
       end
     end
 
     // write cycle
-    assign touch_self     = 32'(write_pass_q.op.pos.level) >= LEVEL;
-    assign touch_children = 32'(write_pass_q.op.pos.level) + 1 == LEVEL;
-    assign node_index     = path_index(write_pass_q.op.pos, LEVEL);
+    assign touch_self     = touch_self_q;
+    assign touch_children = touch_children_q;
+    assign node_index     = node_index_q;
     assign node_lane      = node_index[LANE_W-1:0];
     assign row_in         = level_rd_data[LEVEL];
 
@@ -261,16 +274,12 @@ module vhq_heap_tree
       node_pos.index = node_index;
     end
 
-    // The three minima from below are merged from their registers while the
-    // row is read, so only the entry's own merge follows the read.
-    assign below = keys_merge3(
-        write_pass_q.below_node, write_pass_q.below_pair, write_pass_q.below_single
-    );
-
+    // The entry's own keys and the three minima from below are merged in one
+    // compare level.
     always_comb begin
       row_out = row_in;
       entry   = row_in[node_lane];
-      if (32'(write_pass_q.op.pos.level) == LEVEL) begin
+      if (at_entry_q) begin
         entry.state = op_state(
           write_pass_q.op.ahead,
           write_pass_q.op.state,
@@ -282,19 +291,23 @@ module vhq_heap_tree
           entry.node = write_pass_q.op.node;
         end
       end
-      entry.mins = keys_merge(
-        keys_own(
-          entry.state, pos_code(node_pos), entry.node.tier, entry.node.start, entry.node.finish
-        ),
-        below
+      sides = '0;
+      sides[0] = keys_raw(
+        entry.state, pos_code(node_pos), entry.node.tier, entry.node.start, entry.node.finish
       );
+      sides[1] = write_pass_q.below_node;
+      sides[2] = write_pass_q.below_pair;
+      sides[3] = write_pass_q.below_single;
+      entry.mins = keys_merge4(sides);
       row_out[node_lane] = entry;
     end
 
     // The siblings travel up as the pair beside the entry's own pair and the
     // entry's partner, one compare level after the read.
-    assign children_low = keys_merge(row_in[0].mins, row_in[1].mins);
-    assign children_high = keys_merge(row_in[2].mins, row_in[3].mins);
+    assign children_low = keys_merge4({heap_keys_t'('0), heap_keys_t'('0), row_in[1].mins,
+                                       row_in[0].mins});
+    assign children_high = keys_merge4({heap_keys_t'('0), heap_keys_t'('0), row_in[3].mins,
+                                        row_in[2].mins});
 
     assign step_wr_en[LEVEL] = write_valid_q && touch_self;
     assign step_wr_ahead[LEVEL] = write_pass_q.op.ahead || write_pass_q.op.fresh;
@@ -305,8 +318,7 @@ module vhq_heap_tree
     assign step_wr_row[LEVEL] = node_index >> 2;
     assign step_wr_data[LEVEL] = row_out;
 
-    assign level_old_valid[LEVEL] = write_valid_q && write_pass_q.report &&
-        (32'(write_pass_q.op.pos.level) == LEVEL);
+    assign level_old_valid[LEVEL] = write_valid_q && write_pass_q.report && at_entry_q;
     assign level_old_state[LEVEL] = row_in[node_lane].state;
     assign level_old_node[LEVEL] = row_in[node_lane].node;
 
@@ -343,8 +355,7 @@ module vhq_heap_tree
         subtree_pass[node_index[2*LANE_W-1:0]] = touch_self;
       end
     end
-    assign node_written[LEVEL] = write_valid_q && write_pass_q.op.write_node &&
-        (32'(write_pass_q.op.pos.level) == LEVEL);
+    assign node_written[LEVEL] = write_valid_q && write_pass_q.op.write_node && at_entry_q;
     assign node_written_code[LEVEL] = pos_code(write_pass_q.op.pos);
   end
 
@@ -371,9 +382,8 @@ module vhq_heap_tree
     end
   end
 
-  assign root_below = keys_merge3(
-      root_pass_q.below_node, root_pass_q.below_pair, root_pass_q.below_single
-  );
+  assign root_below = keys_merge4({heap_keys_t'('0), root_pass_q.below_single,
+                                   root_pass_q.below_pair, root_pass_q.below_node});
 
   always_ff @(posedge clk) begin
     if (root_valid_q) begin
@@ -397,12 +407,14 @@ module vhq_heap_tree
         root_next.node = merge_pass_q.op.node;
       end
     end
-    root_next.mins = keys_merge(
-      keys_own(
+    root_next.mins = keys_merge4({
+      heap_keys_t'('0),
+      heap_keys_t'('0),
+      merge_pass_q.below,
+      keys_raw(
         root_next.state, ROOT_CODE, root_next.node.tier, root_next.node.start, root_next.node.finish
-      ),
-      merge_pass_q.below
-    );
+      )
+    });
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
