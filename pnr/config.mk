@@ -27,7 +27,10 @@ export ADDITIONAL_LEFS = $(foreach m,$(REGFILES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+# Register-file pins sit every third M4 track along one edge, and the
+# router cannot reach them all through a channel of 2 um (mode_move left 99
+# violations there, none at 6 um).
+export MACRO_PLACE_HALO = 6 6
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
