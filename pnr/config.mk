@@ -27,10 +27,12 @@ export ADDITIONAL_LEFS = $(foreach m,$(REGFILES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(REGFILES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Register-file pins sit every third M4 track along one edge, and the
-# router cannot reach them all through a channel of 2 um (mode_move left 99
-# violations there, none at 6 um).
-export MACRO_PLACE_HALO = 6 6
+# Register-file pins sit every third M4 track along one edge. The router
+# needs a channel of 6 um in front of them, and pin centres that fall
+# between the vertical tracks (macro_snap.tcl): stats left 1,938 violations
+# at 2 um, 1,211 at 6 um and none with both.
+export MACRO_PLACE_HALO    = 6 6
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_snap.tcl
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
