@@ -68,43 +68,47 @@ module vhq_shaper_early
   // ---------------------------------------------------------------------------
 
   // charge buffer
-  charge_entry_t [  CHARGE_DEPTH-1:0] charge_q;
-  logic          [CHARGE_INDEX_W-1:0] write_q;
-  logic          [CHARGE_INDEX_W-1:0] issue_q;
-  logic          [CHARGE_INDEX_W-1:0] emit_q;
-  logic          [CHARGE_INDEX_W-1:0] answered_q;
-  logic          [CHARGE_INDEX_W-1:0] settle_q;
-  logic          [CHARGE_COUNT_W-1:0] held_count_q;
-  logic          [CHARGE_COUNT_W-1:0] issue_count_q;
-  logic          [CHARGE_COUNT_W-1:0] emit_count_q;
-  logic                               charge_take;
-  charge_entry_t                      charge_in;
-  charge_entry_t                      emit_entry;
-  logic                               emit_known;
-  logic                               emit_late;
-  logic                               emit_answered;
-  logic                               emit_settled;
-  shaper_tier_e                       emit_tier;
-  logic                               emit;
+  charge_entry_t  [  CHARGE_DEPTH-1:0] charge_q;
+  logic           [CHARGE_INDEX_W-1:0] write_q;
+  logic           [CHARGE_INDEX_W-1:0] issue_q;
+  logic           [CHARGE_INDEX_W-1:0] emit_q;
+  logic           [CHARGE_INDEX_W-1:0] answered_q;
+  logic           [CHARGE_INDEX_W-1:0] settle_q;
+  logic           [CHARGE_COUNT_W-1:0] held_count_q;
+  logic           [CHARGE_COUNT_W-1:0] issue_count_q;
+  logic           [CHARGE_COUNT_W-1:0] emit_count_q;
+  logic                                charge_take;
+  charge_entry_t                       charge_in;
+  charge_entry_t                       emit_entry;
+  logic                                emit_known;
+  logic                                emit_late;
+  logic                                emit_answered;
+  logic                                emit_settled;
+  shaper_tier_e                        emit_tier;
+  logic                                emit;
 
   // head intake
-  head_entry_t   [    HEAD_DEPTH-1:0] head_q;
-  logic          [  HEAD_INDEX_W-1:0] head_write_q;
-  logic          [  HEAD_INDEX_W-1:0] head_read_q;
-  logic          [  HEAD_COUNT_W-1:0] head_count_q;
-  logic                               head_take;
+  logic                                head_valid_q;
+  shaper_charge_t                      head_in_q;
+  head_entry_t    [    HEAD_DEPTH-1:0] head_q;
+  logic           [  HEAD_INDEX_W-1:0] head_write_q;
+  logic           [  HEAD_INDEX_W-1:0] head_read_q;
+  logic           [  HEAD_COUNT_W-1:0] head_count_q;
+  logic                                head_take;
 
   // early answers per subscriber
-  early_state_e  [      NUM_SUBS-1:0] early_q;
-  logic          [      NUM_SUBS-1:0] generation_q;
-  logic          [         ROW_W-1:0] head_row;
-  logic          [         ROW_W-1:0] charge_row;
-  logic          [         ROW_W-1:0] done_row;
-  logic          [         ROW_W-1:0] emit_row;
-  logic          [         ROW_W-1:0] settle_row;
-  logic                               done_current;
-  logic                               settle_current;
-  early_state_e                       settle_sent;
+  early_state_e   [      NUM_SUBS-1:0] early_q;
+  logic           [      NUM_SUBS-1:0] generation_q;
+  logic           [         ROW_W-1:0] head_row;
+  logic           [         ROW_W-1:0] charge_row;
+  logic           [         ROW_W-1:0] done_row;
+  logic           [         ROW_W-1:0] emit_row;
+  logic           [         ROW_W-1:0] settle_row;
+  logic           [      NUM_SUBS-1:0] done_hit;
+  logic           [      NUM_SUBS-1:0] settle_hit;
+  logic           [      NUM_SUBS-1:0] head_hit;
+  logic                                settle_current;
+  early_state_e                        settle_sent;
 
   // ---------------------------------------------------------------------------
   // Charge buffer
@@ -227,10 +231,26 @@ module vhq_shaper_early
   // Head intake
   // ---------------------------------------------------------------------------
   // A head that finds the buffer full gets no early answer, and its decision
-  // waits for the bucket's answer instead.
+  // waits for the bucket's answer instead. Heads are registered on entry,
+  // because their valid comes late from the class selector's output
+  // handshake and would otherwise drive the write enables of every row.
 
-  assign head_take = head_valid && (head_count_q != HEAD_COUNT_W'(HEAD_DEPTH));
-  assign head_row = ROW_W'(head.sub);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= head_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid) begin
+      head_in_q <= head;
+    end
+  end
+
+  assign head_take = head_valid_q && (head_count_q != HEAD_COUNT_W'(HEAD_DEPTH));
+  assign head_row = ROW_W'(head_in_q.sub);
 
   assign head_pending = (head_count_q != '0);
   assign head_next = head_q[head_read_q].head;
@@ -254,7 +274,7 @@ module vhq_shaper_early
 
   always_ff @(posedge clk) begin
     if (head_take) begin
-      head_q[head_write_q].head       <= head;
+      head_q[head_write_q].head       <= head_in_q;
       head_q[head_write_q].generation <= !generation_q[head_row];
     end
   end
@@ -272,9 +292,6 @@ module vhq_shaper_early
   // on the tier.
 
   assign done_row = ROW_W'(early_done.sub);
-  assign done_current = early_done_valid && (early_q[done_row] == EARLY_WAIT) &&
-      (generation_q[done_row] == early_done.generation);
-
   assign settle_row = ROW_W'(settle_sub);
   assign settle_sent = charge_q[settle_q].early;
   assign settle_current = settle_valid && (generation_q[settle_row] == settle_generation);
@@ -288,20 +305,33 @@ module vhq_shaper_early
     end
   end
 
+  // Row writes
+  // Each row checks its own state, which keeps the read of a row by number
+  // off the write enables of every other row.
+  always_comb begin
+    for (int row = 0; row < NUM_SUBS; row++) begin
+      done_hit[row] = early_done_valid && (done_row == ROW_W'(row)) &&
+          (early_q[row] == EARLY_WAIT) && (generation_q[row] == early_done.generation);
+      settle_hit[row] = settle_valid && (settle_row == ROW_W'(row)) &&
+          (generation_q[row] == settle_generation);
+      head_hit[row] = head_valid_q && (head_row == ROW_W'(row));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_q      <= {NUM_SUBS{EARLY_NONE}};
       generation_q <= '0;
     end else begin
-      if (done_current) begin
-        early_q[done_row] <= early_of(early_done.tier);
-      end
-      if (settle_current) begin
-        early_q[settle_row] <= EARLY_NONE;
-      end
-      if (head_valid) begin
-        early_q[head_row]      <= head_take ? EARLY_WAIT : EARLY_NONE;
-        generation_q[head_row] <= !generation_q[head_row];
+      for (int row = 0; row < NUM_SUBS; row++) begin
+        if (head_hit[row]) begin
+          early_q[row]      <= head_take ? EARLY_WAIT : EARLY_NONE;
+          generation_q[row] <= !generation_q[row];
+        end else if (settle_hit[row]) begin
+          early_q[row] <= EARLY_NONE;
+        end else if (done_hit[row]) begin
+          early_q[row] <= early_of(early_done.tier);
+        end
       end
     end
   end
