@@ -33,7 +33,10 @@ module vhq_gate_resync
   localparam int unsigned HALF_W = TOD_W / 2;
   localparam int unsigned COUNT_W = $clog2(TOD_W + 2);
   localparam int unsigned SKIP_W = $clog2(INTERVAL_W);
-  localparam int unsigned REST_W = INTERVAL_W + 3;
+  localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned DIGITS = 1 << DIGIT_W;
+  localparam int unsigned ODD_MULTIPLES = DIGITS / 2;
+  localparam int unsigned MULTIPLE_W = INTERVAL_W + DIGIT_W;
 
   // Visits to the port that were issued before its move are still in the
   // walker's pipeline for this many cycles, and must stay void.
@@ -59,43 +62,48 @@ module vhq_gate_resync
   // Signals
   // ---------------------------------------------------------------------------
 
-  resync_state_e                  state_q;
-  logic          [     TOD_W-1:0] now_q;
-  logic          [     TOD_W-1:0] total_q;
-  logic          [INTERVAL_W-1:0] divisor_q;
-  logic          [INTERVAL_W+1:0] triple_q;
-  logic          [     TOD_W-1:0] stream_q;
-  logic          [   COUNT_W-1:0] bits_q;
-  logic          [    SKIP_W-1:0] skip_q;
-  logic          [INTERVAL_W-1:0] rest_q;
-  logic          [   COUNT_W-1:0] count_q;
-  logic                           take_seen_q;
-  logic          [     TOD_W-1:0] take_at_q;
-  logic                           taken_q;
-  logic                           keep_q;
-  logic          [    SHUT_W-1:0] saved_q;
-  logic          [    SHUT_W-1:0] shut_q;
+  resync_state_e                                     state_q;
+  logic          [        TOD_W-1:0]                 now_q;
+  logic          [        TOD_W-1:0]                 total_q;
+  logic          [   INTERVAL_W-1:0]                 divisor_q;
+  logic          [ODD_MULTIPLES-1:1][MULTIPLE_W-1:0] odd_multiple_q;
+  logic          [        TOD_W-1:0]                 stream_q;
+  logic          [      COUNT_W-1:0]                 bits_q;
+  logic          [       SKIP_W-1:0]                 skip_q;
+  logic          [   INTERVAL_W-1:0]                 rest_q;
+  logic          [      COUNT_W-1:0]                 count_q;
+  logic                                              take_seen_q;
+  logic          [        TOD_W-1:0]                 take_at_q;
+  logic                                              taken_q;
+  logic                                              keep_q;
+  logic          [       SHUT_W-1:0]                 saved_q;
+  logic          [       SHUT_W-1:0]                 shut_q;
 
   // cycle start and end plus the step, then less the remainder
-  logic          [    HALF_W-1:0] start_sum_lo_q;
-  logic          [    HALF_W-1:0] end_sum_lo_q;
-  logic                           start_sum_carry_q;
-  logic                           end_sum_carry_q;
-  logic          [    HALF_W-1:0] start_sum_hi_q;
-  logic          [    HALF_W-1:0] end_sum_hi_q;
-  logic          [    HALF_W-1:0] start_lo_q;
-  logic          [    HALF_W-1:0] end_lo_q;
-  logic                           start_borrow_q;
-  logic                           end_borrow_q;
-  logic          [   GTIME_W-1:0] shift_q;
+  logic          [       HALF_W-1:0]                 start_sum_lo_q;
+  logic          [       HALF_W-1:0]                 end_sum_lo_q;
+  logic                                              start_sum_carry_q;
+  logic                                              end_sum_carry_q;
+  logic          [       HALF_W-1:0]                 start_sum_hi_q;
+  logic          [       HALF_W-1:0]                 end_sum_hi_q;
+  logic          [       HALF_W-1:0]                 start_lo_q;
+  logic          [       HALF_W-1:0]                 end_lo_q;
+  logic                                              start_borrow_q;
+  logic                                              end_borrow_q;
+  logic          [      GTIME_W-1:0]                 shift_q;
 
-  logic          [   COUNT_W-1:0] total_zeros;
-  logic          [    SKIP_W-1:0] cycle_skip;
-  logic                           move_owed;
-  logic          [       TOD_W:0] stream_ext;
-  logic          [   COUNT_W-1:0] load_bits;
-  logic          [INTERVAL_W-1:0] rest_first;
-  logic          [INTERVAL_W-1:0] rest_second;
+  logic          [      COUNT_W-1:0]                 total_zeros;
+  logic          [       SKIP_W-1:0]                 cycle_skip;
+  logic                                              move_owed;
+  logic          [          TOD_W:0]                 stream_ext;
+  logic          [      COUNT_W-1:0]                 load_bits;
+  logic          [TOD_W+DIGIT_W-2:0]                 stream_pad;
+  logic          [      COUNT_W-1:0]                 pad_load_bits;
+  logic          [       DIGITS-1:0][MULTIPLE_W-1:0] multiple;
+  logic          [   MULTIPLE_W-1:0]                 shifted;
+  logic          [       DIGITS-1:1][  MULTIPLE_W:0] difference;
+  logic          [         DIGITS:1]                 fits;
+  logic          [   INTERVAL_W-1:0]                 rest_next;
 
   // ---------------------------------------------------------------------------
   // Step total and operand widths
@@ -132,39 +140,53 @@ module vhq_gate_resync
   // Remainder of the step by the cycle time
   // ---------------------------------------------------------------------------
   // The step is left-aligned and its top bits below the width of the cycle
-  // time are loaded at once. The rest are taken four bits per cycle, as two
-  // steps of two bits, each against one, two and three cycle times in
-  // parallel. A zero is put in front of the step when the bits left would
-  // otherwise be an odd number.
+  // time are loaded at once. The rest are taken four bits per cycle, against
+  // every multiple of the cycle time up to fifteen in parallel, so that one
+  // subtraction lies between two registers. Zeros are put in front of the
+  // step so that the bits left are a whole number of digits.
 
   assign stream_ext = {1'b0, stream_q};
   assign load_bits = (((bits_q - COUNT_W'(skip_q)) & COUNT_W'(1)) != '0) ? COUNT_W'(skip_q) :
       COUNT_W'(skip_q) + 1'b1;
 
-  // One pair of bits against one, two and three cycle times
-  function automatic logic [INTERVAL_W-1:0] rest_step(
-      input logic [INTERVAL_W-1:0] rest, input logic [1:0] bits,
-      input logic [INTERVAL_W-1:0] divisor, input logic [INTERVAL_W+1:0] triple);
-    logic [INTERVAL_W+1:0] shifted;
-    logic [    REST_W-1:0] less_one;
-    logic [    REST_W-1:0] less_two;
-    logic [    REST_W-1:0] less_three;
-    shifted    = {rest, bits};
-    less_one   = {1'b0, shifted} - {3'b0, divisor};
-    less_two   = {1'b0, shifted} - {2'b0, divisor, 1'b0};
-    less_three = {1'b0, shifted} - {1'b0, triple};
-    if (!less_three[REST_W-1]) begin
-      return INTERVAL_W'(less_three);
-    end else if (!less_two[REST_W-1]) begin
-      return INTERVAL_W'(less_two);
-    end else if (!less_one[REST_W-1]) begin
-      return INTERVAL_W'(less_one);
-    end
-    return INTERVAL_W'(shifted);
-  endfunction
+  assign stream_pad = {(DIGIT_W - 1)'(0), stream_q};
+  assign pad_load_bits = COUNT_W'(skip_q) + COUNT_W'(DIGIT_W - 1) -
+      ((COUNT_W'(skip_q) - bits_q) & COUNT_W'(DIGIT_W - 1));
 
-  assign rest_first  = rest_step(rest_q, stream_q[TOD_W-1-:2], divisor_q, triple_q);
-  assign rest_second = rest_step(rest_first, stream_q[TOD_W-3-:2], divisor_q, triple_q);
+  // Multiples of the cycle time
+  always_comb begin
+    multiple[0] = '0;
+    multiple[1] = MULTIPLE_W'(divisor_q);
+    for (int factor = 2; factor < DIGITS; factor++) begin
+      if ((factor % 2) == 1) begin
+        multiple[factor] = odd_multiple_q[factor/2];
+      end else begin
+        multiple[factor] = multiple[factor/2] << 1;
+      end
+    end
+  end
+
+  // One digit
+  assign shifted = {rest_q, stream_q[TOD_W-1-:DIGIT_W]};
+
+  always_comb begin
+    for (int factor = 1; factor < DIGITS; factor++) begin
+      difference[factor] = {1'b0, shifted} - {1'b0, multiple[factor]};
+      fits[factor]       = !difference[factor][MULTIPLE_W];
+    end
+    fits[DIGITS] = 1'b0;
+  end
+
+  // The multiples that fit form a run from one, so the largest is the last of
+  // that run.
+  always_comb begin
+    rest_next = fits[1] ? '0 : INTERVAL_W'(shifted);
+    for (int factor = 1; factor < DIGITS; factor++) begin
+      if (fits[factor] && !fits[factor+1]) begin
+        rest_next |= INTERVAL_W'(difference[factor]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +194,7 @@ module vhq_gate_resync
       now_q             <= '0;
       total_q           <= '0;
       divisor_q         <= '0;
-      triple_q          <= '0;
+      odd_multiple_q    <= '0;
       stream_q          <= '0;
       bits_q            <= '0;
       skip_q            <= '0;
@@ -210,7 +232,13 @@ module vhq_gate_resync
           stream_q <= total_q << total_zeros;
           bits_q <= COUNT_W'(TOD_W) - total_zeros;
           skip_q <= cycle_skip;
-          triple_q <= {1'b0, divisor_q, 1'b0} + {2'b0, divisor_q};
+          odd_multiple_q[1] <= multiple[2] + multiple[1];
+          odd_multiple_q[2] <= multiple[4] + multiple[1];
+          odd_multiple_q[3] <= multiple[8] - multiple[1];
+          odd_multiple_q[4] <= multiple[8] + multiple[1];
+          odd_multiple_q[5] <= multiple[8] + multiple[2] + multiple[1];
+          odd_multiple_q[6] <= multiple[8] + multiple[4] + multiple[1];
+          odd_multiple_q[7] <= (multiple[8] << 1) - multiple[1];
           taken_q <= take_seen_q && !stamp64_before(now_q, take_at_q);
           keep_q <= stamp64_before(
               now_q, cycle_start_q
@@ -233,23 +261,17 @@ module vhq_gate_resync
             saved_q <= '0;
           end else begin
             state_q  <= RESYNC_DIVIDE;
-            rest_q   <= INTERVAL_W'(stream_ext >> (TOD_W + 1 - 32'(load_bits)));
-            stream_q <= TOD_W'((stream_ext << load_bits) >> 1);
-            count_q  <= (bits_q + 1'b1 - load_bits) >> 1;
+            rest_q   <= INTERVAL_W'(stream_pad >> (TOD_W + DIGIT_W - 1 - 32'(pad_load_bits)));
+            stream_q <= TOD_W'((stream_pad << pad_load_bits) >> (DIGIT_W - 1));
+            count_q  <= (bits_q + COUNT_W'(DIGIT_W - 1) - pad_load_bits) >> 2;
             saved_q  <= (bits_q + 1'b1 - load_bits) >> 2;
           end
         end
         RESYNC_DIVIDE: begin
+          rest_q   <= rest_next;
+          stream_q <= stream_q << DIGIT_W;
+          count_q  <= count_q - 1'b1;
           if (count_q == COUNT_W'(1)) begin
-            rest_q   <= rest_first;
-            stream_q <= stream_q << 2;
-            count_q  <= '0;
-          end else begin
-            rest_q   <= rest_second;
-            stream_q <= stream_q << 4;
-            count_q  <= count_q - COUNT_W'(2);
-          end
-          if (count_q <= COUNT_W'(2)) begin
             state_q <= RESYNC_SUM_LO;
           end
         end
