@@ -50,6 +50,9 @@ module vhq_csel_shape
   logic         [  ANSWER_SLOTS-1:0]                     slot_valid_q;
   logic         [  ANSWER_SLOTS-1:0][ANSWER_INDEX_W-1:0] slot_ahead_q;
   logic         [ANSWER_INDEX_W-1:0]                     slot_ahead_new;
+  logic         [ANSWER_INDEX_W-1:0]                     slot_ahead_held;
+  logic                                                  slot_answer_match;
+  logic                                                  answer_head_group;
   answer_slot_t [  ANSWER_SLOTS-1:0]                     slot_q;
   logic         [  ANSWER_SLOTS-1:0]                     slot_match;
   logic         [  ANSWER_SLOTS-1:0]                     slot_group_head;
@@ -70,6 +73,9 @@ module vhq_csel_shape
   logic                                                  skip_answer;
   logic                                                  skip_head;
   logic                                                  skip_count_up;
+  logic                                                  skip_cancel;
+  logic                                                  skip_up;
+  logic                                                  skip_down;
 
   // head of the queue
   sub_head_t                                             head;
@@ -129,13 +135,16 @@ module vhq_csel_shape
   end
 
   assign stored_found = |slot_match;
-  assign bypass_found = shaper_csel_answer_valid && !stored_found && !skip_head &&
-      (answer_in.group == head.decide.group);
+  assign answer_head_group = (answer_in.group == head.decide.group);
+  assign bypass_found = shaper_csel_answer_valid && !stored_found && !skip_head && answer_head_group;
   assign tier_answered = stored_found ? answer_stored.tier : answer_in.tier;
   assign paired = !needs_answer || stored_found || bypass_found;
 
   assign slot_consume = (take && served) ? slot_match : '0;
-  assign slot_store = shaper_csel_answer_valid && !skip_answer && !(take && served && bypass_found);
+  // An answer that is not dropped has no skip count in its group, so the skip
+  // test of the bypass is left out here to keep it off the store path.
+  assign slot_store = shaper_csel_answer_valid && !skip_answer &&
+      !(take && served && !stored_found && answer_head_group);
   assign slot_free = ~slot_valid_q;
 
   always_comb begin
@@ -149,12 +158,19 @@ module vhq_csel_shape
     end
   end
 
+  // Older answers of the new answer's group
+  // The count is taken before the head leaves and one is taken off at the
+  // end, so the take is not on the adder path. At most one slot matches.
   always_comb begin
-    slot_ahead_new = '0;
+    slot_ahead_held = '0;
     for (int slot = 0; slot < ANSWER_SLOTS; slot++) begin
-      slot_ahead_new += ANSWER_INDEX_W'(slot_group_answer[slot] && !slot_consume[slot]);
+      slot_ahead_held += ANSWER_INDEX_W'(slot_group_answer[slot]);
     end
   end
+
+  assign slot_answer_match = |(slot_group_answer & slot_match);
+  assign slot_ahead_new = (take && served && slot_answer_match) ? slot_ahead_held - 1'b1 :
+      slot_ahead_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,6 +205,16 @@ module vhq_csel_shape
   assign skip_head     = skip_q[head.decide.group] != '0;
   assign skip_count_up = take && served && !needs_answer && !stored_found && !bypass_found;
 
+  // An unshaped record that leaves beside an answer of its own group either
+  // drops that answer or takes it, and its skip count holds both ways. The
+  // update therefore leaves that case alone and does not wait for the skip
+  // test of the head.
+  assign skip_cancel = take && served && !needs_answer && !stored_found &&
+      shaper_csel_answer_valid && answer_head_group;
+  assign skip_up = take && served && !needs_answer && !stored_found &&
+      !(shaper_csel_answer_valid && answer_head_group);
+  assign skip_down = skip_answer && !skip_cancel;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_q <= '0;
@@ -196,8 +222,8 @@ module vhq_csel_shape
       for (int g = 0; g < GROUPS; g++) begin
         logic up;
         logic down;
-        up   = skip_count_up && (head.decide.group == GROUP_W'(g));
-        down = skip_answer && (answer_in.group == GROUP_W'(g));
+        up   = skip_up && (head.decide.group == GROUP_W'(g));
+        down = skip_down && (answer_in.group == GROUP_W'(g));
         if (up && !down) begin
           skip_q[g] <= skip_q[g] + 1'b1;
         end else if (down && !up) begin
