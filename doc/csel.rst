@@ -644,8 +644,9 @@ activated before its return. Every test starts from a random register state.
 The checker ``vhq_csel_chk`` holds the handshake, lane, hazard, queue,
 head-choice, loop and deferral assertions, among them a bound of 256 cycles
 on a buffered record held out of full parking slots while its own view
-waits, and ``vhq_csel_shape_chk`` the answer slots, the answers to drop and
-the shaping state. On a copy of the design without the kept parking slot,
+waits, ``vhq_csel_shape_chk`` the answer slots, the answers to drop and
+the shaping state, and ``vhq_csel_outq_chk`` the output queue's own empty
+flag against its count. On a copy of the design without the kept parking slot,
 that bound fails in ``top_deq_backpressure`` 256 cycles after the loop
 stops.
 

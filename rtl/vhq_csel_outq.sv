@@ -29,6 +29,7 @@ module vhq_csel_outq #(
   logic [INDEX_W-1:0]            tail_q;
   logic [COUNT_W-1:0]            count_q;
   logic                          empty;
+  logic                          empty_q;
   logic                          store;
   logic                          take;
   logic                          leave;
@@ -38,7 +39,9 @@ module vhq_csel_outq #(
   // Output and bypass
   // ---------------------------------------------------------------------------
 
-  assign empty     = (count_q == '0);
+  // The empty flag has its own flop because it selects the bypass for every
+  // bit of the head, which starts the shaper's answer match.
+  assign empty     = empty_q;
   assign out_valid = !empty || in_valid;
   assign out_data  = empty ? in_data : entry_q[head_q];
   assign count     = count_q;
@@ -55,6 +58,7 @@ module vhq_csel_outq #(
       head_q  <= '0;
       tail_q  <= '0;
       count_q <= '0;
+      empty_q <= 1'b1;
     end else begin
       if (store) begin
         tail_q <= (tail_q == INDEX_W'(DEPTH - 1)) ? '0 : tail_q + 1'b1;
@@ -64,6 +68,7 @@ module vhq_csel_outq #(
       end
       if (store != take) begin
         count_q <= store ? count_q + 1'b1 : count_q - 1'b1;
+        empty_q <= !store && (count_q == COUNT_W'(1));
       end
     end
   end

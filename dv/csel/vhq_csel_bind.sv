@@ -13,3 +13,5 @@ bind vhq_csel_shape vhq_csel_shape_chk #(
     .NUM_SUBS    (NUM_SUBS),
     .ANSWER_SLOTS(ANSWER_SLOTS)
 ) u_chk (.*);
+
+bind vhq_csel_outq vhq_csel_outq_chk #(.DEPTH(DEPTH)) u_chk (.*);

@@ -20,6 +20,7 @@ rtl/chk/vhq_gate_chk.sv
 dv/gate/vhq_gate_bind.sv
 rtl/chk/vhq_csel_chk.sv
 rtl/chk/vhq_csel_shape_chk.sv
+rtl/chk/vhq_csel_outq_chk.sv
 dv/csel/vhq_csel_bind.sv
 rtl/chk/vhq_port_chk.sv
 dv/port/vhq_port_bind.sv
