@@ -106,6 +106,10 @@ module vhq_csel_defer
   logic  [   NUM_PORTS-1:0]              port_pop;
   logic  [   NUM_PORTS-1:0]              port_append;
   logic  [   NUM_PORTS-1:0][COUNT_W-1:0] count_next;
+  logic  [   NUM_PORTS-1:0][COUNT_W-1:0] count_stay;
+  logic  [   NUM_PORTS-1:0]              port_first;
+  logic  [   NUM_PORTS-1:0]              walk_pop_q;
+  logic  [   NUM_PORTS-1:0][COUNT_W-1:0] walk_now;
   logic  [   NUM_PORTS-1:0]              port_walking;
   logic                                  load_pending_q;
   logic  [PORT_INDEX_W-1:0]              load_port_q;
@@ -185,13 +189,19 @@ module vhq_csel_defer
   // List updates
   // ---------------------------------------------------------------------------
 
+  // The stored walk count lags a pop by one cycle, and walk_pop_q takes it
+  // off on the way out. The restore grant arrives late, so it must not reach
+  // the walk count's adder.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_pop[port] = defer_restore_take && (candidate_port_q == PORT_INDEX_W'(port));
       port_append[port] = defer_append && append_in_range && (append_index == PORT_INDEX_W'(port));
-      count_next[port]   = list_q[port].count - COUNT_W'(port_pop[port]) +
-          COUNT_W'(port_append[port]);
-      port_walking[port] = (list_q[port].walk_left != '0);
+      count_stay[port] = list_q[port].count + COUNT_W'(port_append[port]);
+      count_next[port] = count_stay[port] - COUNT_W'(port_pop[port]);
+      port_first[port] = port_pop[port] ? (count_stay[port] == COUNT_W'(2)) :
+          (count_stay[port] == COUNT_W'(1));
+      walk_now[port] = list_q[port].walk_left - COUNT_W'(walk_pop_q[port]);
+      port_walking[port] = (list_q[port].walk_left != COUNT_W'(walk_pop_q[port]));
     end
   end
 
@@ -200,20 +210,18 @@ module vhq_csel_defer
   // rise.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_q <= '0;
+      list_q     <= '0;
+      walk_pop_q <= '0;
     end else begin
+      walk_pop_q <= port_pop;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        list_q[port].count <= count_next[port];
-        if (port_rise[port]) begin
-          list_q[port].walk_left <= count_next[port];
-        end else if (port_pop[port]) begin
-          list_q[port].walk_left <= list_q[port].walk_left - 1'b1;
-        end
+        list_q[port].count     <= count_next[port];
+        list_q[port].walk_left <= port_rise[port] ? count_stay[port] : walk_now[port];
 
         if (port_append[port]) begin
           list_q[port].tail <= defer_append_sub;
         end
-        if (port_append[port] && (count_next[port] == COUNT_W'(1))) begin
+        if (port_append[port] && port_first[port]) begin
           list_q[port].head <= defer_append_sub;
         end else if (load_pending_q && (load_port_q == PORT_INDEX_W'(port))) begin
           list_q[port].head <= next_rd_data;
