@@ -72,7 +72,6 @@ module vhq_csel_shape
   logic         [        GROUPS-1:0][        SKIP_W-1:0] skip_q;
   logic                                                  skip_answer;
   logic                                                  skip_head;
-  logic                                                  skip_count_up;
   logic                                                  skip_cancel;
   logic                                                  skip_up;
   logic                                                  skip_down;
@@ -203,7 +202,6 @@ module vhq_csel_shape
   // group keep decision order.
   assign skip_answer   = shaper_csel_answer_valid && (skip_q[answer_in.group] != '0);
   assign skip_head     = skip_q[head.decide.group] != '0;
-  assign skip_count_up = take && served && !needs_answer && !stored_found && !bypass_found;
 
   // An unshaped record that leaves beside an answer of its own group either
   // drops that answer or takes it, and its skip count holds both ways. The

@@ -32,7 +32,7 @@ module vhq_csel_shape_chk
     input logic           [ANSWER_SLOTS-1:0]             slot_group_head,
     input logic                                          shaped_now,
     input logic           [      GROUPS-1:0][SKIP_W-1:0] skip_q,
-    input logic                                          skip_count_up,
+    input logic                                          skip_up,
     input logic                                          skip_head,
     input sub_head_t                                     head_out,
     input logic                                          csel_dwrr_head_valid,
@@ -50,7 +50,7 @@ module vhq_csel_shape_chk
   // ---------------------------------------------------------------------------
 
   a_skip_bounded :
-  assert property (skip_count_up |-> skip_q[queue_entry.head.decide.group] != '1)
+  assert property (skip_up |-> skip_q[queue_entry.head.decide.group] != '1)
   else $error("answers to drop of group %0d overflow", queue_entry.head.decide.group);
 
   a_skip_not_stored :
