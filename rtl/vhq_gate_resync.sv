@@ -95,7 +95,6 @@ module vhq_gate_resync
   logic          [      COUNT_W-1:0]                 total_zeros;
   logic          [       SKIP_W-1:0]                 cycle_skip;
   logic                                              move_owed;
-  logic          [          TOD_W:0]                 stream_ext;
   logic          [      COUNT_W-1:0]                 load_bits;
   logic          [TOD_W+DIGIT_W-2:0]                 stream_pad;
   logic          [      COUNT_W-1:0]                 pad_load_bits;
@@ -145,7 +144,6 @@ module vhq_gate_resync
   // subtraction lies between two registers. Zeros are put in front of the
   // step so that the bits left are a whole number of digits.
 
-  assign stream_ext = {1'b0, stream_q};
   assign load_bits = (((bits_q - COUNT_W'(skip_q)) & COUNT_W'(1)) != '0) ? COUNT_W'(skip_q) :
       COUNT_W'(skip_q) + 1'b1;
 
@@ -311,9 +309,9 @@ module vhq_gate_resync
   end
 
   function automatic logic stamp64_before(input logic [TOD_W-1:0] a, input logic [TOD_W-1:0] b);
-    logic [TOD_W-1:0] difference;
-    difference = a - b;
-    return difference[TOD_W-1];
+    logic [TOD_W-1:0] gap;
+    gap = a - b;
+    return gap[TOD_W-1];
   endfunction
 
   // ---------------------------------------------------------------------------
