@@ -663,6 +663,11 @@ module tb_top
     foreach (sub_bytes[s]) sub_bytes[s] = 0;
   endfunction
 
+  // A netlist run takes the tests of tb_top_tests.svh alone, because the
+  // other files reach into the RTL hierarchy, which a netlist lacks.
+`ifdef VHQ_NETLIST
+  `include "tb_top_tests.svh"
+`else
   `include "tb_top_tests_reconf.svh"
   `include "tb_top_tests_stats.svh"
   `include "tb_top_tests_gate.svh"
@@ -680,6 +685,7 @@ module tb_top
   `include "tb_top_tests_vheap.svh"
   `include "tb_top_tests_loop_empty.svh"
   `include "tb_top_tests_vport.svh"
+`endif
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -705,9 +711,15 @@ module tb_top
     // state sees an edge and no clock edge at time zero meets a high reset.
     // The synchronizer is held released until then, so its output falls too
     // and resets every register at once, as a reset held low does in silicon.
+`ifdef VHQ_NETLIST
+    // A netlist has no synchronizer scope to force. Its registers start
+    // unknown, and the first reset of the test sets them.
+    #0.05 rst_n = 1'b1;
+`else
     force u_dut.u_rst_sync.sync_q = '1;
     #0.05 rst_n = 1'b1;
     release u_dut.u_rst_sync.sync_q;
+`endif
     #0.05;
     run_test(test_name);
     check_error_log();

@@ -2047,6 +2047,7 @@ task automatic uc1_large_setup(input int quantum, output int queues[$]);
 endtask
 
 // The decision rate of use case 1 with the large heaps, 64 to 200 bytes
+`ifndef VHQ_NETLIST
 task automatic test_uc1_mixed_large();
   int     queues              [$];
   longint loaded;
@@ -2080,6 +2081,7 @@ task automatic test_uc1_mixed_large();
   run_fairness  = 1'b1;
   fairness_args = "--dwrr --dwrr-rounds --wf2q-subs";
 endtask
+`endif
 
 // The same mix with frames of 64 to 9,216 bytes, two deep. The wire sets
 // the rate here, so only fairness is checked, and the quanta are raised to
@@ -2258,6 +2260,7 @@ endtask
 // Nine WF2Q+ groups for eight engines: the ninth must be refused with a
 // status bit and stay DWRR. Its subscribers have unequal quanta and equal
 // weights, so the two modes give them different shares.
+`ifndef VHQ_NETLIST
 task automatic test_heap_ninth_group();
   int          subs   [$];
   logic [31:0] status;
@@ -2294,6 +2297,7 @@ task automatic test_heap_ninth_group();
   run_fairness  = 1'b1;
   fairness_args = "--dwrr --wf2q-subs";
 endtask
+`endif
 
 // -----------------------------------------------------------------------------
 // Dispatch
@@ -2341,15 +2345,20 @@ task automatic run_test(input string name);
     "r2_6_small_among_large":   test_r2_6_small_among_large();
     "r2_6_sender_last":         test_r2_6_sender_last();
     "uc1_mixed":                test_uc1_mixed();
+`ifndef VHQ_NETLIST
     "uc1_mixed_large":          test_uc1_mixed_large();
+`endif
     "uc1_mixed_jumbo":          test_uc1_mixed_jumbo();
     "r2_5_mass_eligible":       test_r2_5_mass_eligible();
     "r2_5_mixed_weight":        test_r2_5_mixed_weight();
     "heap_back_to_back":        test_heap_back_to_back();
     "heap_weight_change":       test_heap_weight_change();
+`ifndef VHQ_NETLIST
     "heap_ninth_group":         test_heap_ninth_group();
+`endif
     default: begin
       found = 1'b0;
+`ifndef VHQ_NETLIST
       if (!found) run_test_reconf(name, found);
       if (!found) run_test_stats(name, found);
       if (!found) run_test_gate(name, found);
@@ -2366,6 +2375,7 @@ task automatic run_test(input string name);
       if (!found) run_test_vheap(name, found);
       if (!found) run_test_loop_empty(name, found);
       if (!found) run_test_vport(name, found);
+`endif
       if (!found) tb_fail({"unknown test ", name});
     end
   endcase
