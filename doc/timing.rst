@@ -672,3 +672,118 @@ pending groups for the next group to refile. This is the third full build
 that misses the clock. Its commit is the one after the location-table
 mutant rows were moved (``ca3edb1``), before the last merges of the heap,
 DWRR and group-mode work.
+
+3.4 Fourth full build
+---------------------
+
+``make synth`` was run twice more at full size, with eight threads for the
+first and four for the second. The first run is of ``27da099``, before the
+timing changes below. The second is of ``d6b5f71``, after them but before
+the class selector, shaper and gate changes that followed, and without any
+change to the DWRR engine. Both miss 425 MHz.
+
+==============  ==============  ==============
+Figure          ``27da099``     ``d6b5f71``
+==============  ==============  ==============
+Cells           4,067,201       4,183,495
+Registers       748,759         751,134
+Area (um2)      1,502,930       1,512,861
+WNS estimate    -714 ps         -195 ps
+WNS netlist     -1,259 ps       -558 ps
+TNS netlist     -54,552,730 ps  -5,376,528 ps
+==============  ==============  ==============
+
+The table below gives the worst netlist slack and the failing endpoints of
+each unit among the 20,000 endpoints listed. Units that meet the clock in
+both runs are left out.
+
+===================  ========  =========  ========  =========
+Unit                 Slack     Failing    Slack     Failing
+                     before    before     after     after
+===================  ========  =========  ========  =========
+heap engines         -1,259    18,285     -327      580
+DWRR engine          -868      926        -558      796
+rebuild sequencer    -932      240        met       0
+mode router          -759      1          met       0
+port stage           -721      5          -384      17,337
+shaper               -690      289        -221      3
+gates                -633      125        -316      384
+class selector       -628      114        -374      898
+location table       -615      13         met       0
+reconfiguration      -589      2          -190      2
+===================  ========  =========  ========  =========
+
+The changes between the two runs were these. The RAM wrapper compares a read
+with the write of its cycle between registers, a cycle later, instead of
+from its write inputs. The mode router finds its lowest flagged group with a
+binary tree. The port stage reads the row of a returned group through a
+one-hot select. The rebuild sequencer registers its decoded requests, its
+group search and the subscriber row that feeds its stamp, and the location
+table writes its held heads a cycle after their record. A heap entry's own
+keys and the minima from below are compared in one level before any select.
+
+The worst path by the estimate is now the DWRR engine's stage-6 state
+update (``op_p6`` into ``state_next_p6``, -195 ps). The port stage's
+failing endpoints are the group table's, from the timestamp unit's output.
+The class selector, shaper and gate changes that followed cut the answer
+slots, the deferral lists, the early answers and the time-step move, by
+``make synth-unit`` of each unit, but were not synthesized in the top.
+
+4 Layout
+========
+
+``make pnr`` lays out each unit of the top alone at 1,024 queues and two
+heap engines (README, Section 3). Every layout below is of the RTL of
+``27da099``, before the timing changes of Section 3.4, and none was run again
+after them. Slacks are in ps, at the WC and BC corners after routing, from
+``make pnr-<unit>`` with ``PNR_THREADS=2``.
+
+==============  =======  =========  ========  ========  =======  =======  ===  ========  ======
+Unit            Cells    Area       Setup     Setup     Hold     Hold     DRC  Unrouted  Result
+                         (um2)      WC        BC        WC       BC
+==============  =======  =========  ========  ========  =======  =======  ===  ========  ======
+rst_sync        12       1.3        1,451     1,530     84.3     11.6     0    0         pass
+errlog          39,062   4,760      456       1,067     94.1     17.5     0    0         pass
+csr             18,057   1,981      114       1,174     95.1     19.4     0    0         pass
+mode_regs       10,792   997        426       682       77.5     18.8     0    0         pass
+integ_repeat    284      34.5       573       737       50.0     20.2     0    0         pass
+head_merge      481      47.8       195       560       60.2     22.0     0    0         pass
+ind_route       18,233   1,669      207       548       77.1     18.8     0    0         pass
+integ_audit     7,977    1,063      895       1,271     91.8     19.7     0    0         pass
+reconf_charge   18,014   2,210      405       775       74.8     17.4     0    0         pass
+integ_walk      28,111   3,051      390       650       93.7     18.8     0    0         pass
+reconf_bind     23,879   2,800      121       529       94.2     17.4     0    0         pass
+head_mirror     35,593   4,482      409       1,013     84.8     17.5     0    0         pass
+mode_route      80,020   9,901      53.5      479       93.1     17.1     0    0         pass
+integ           56,213   8,422      419       681       94.8     17.8     0    0         pass
+integ_loc       125,270  16,255     145       831       91.0     18.0     0    0         pass
+mode_move       9,299    1,627      519       743       94.8     18.8     0    0         pass
+stats           48,265   12,492     591       750       89.4     16.2     0    0         pass
+integ_rebuild   79,318   11,565     56.9      513       90.5     16.8     0    0         pass
+reconf          130,684  21,355     47.3      615       87.6     16.7     0    0         pass
+csel            205,072  29,906     26.9      486       40.1     12.3     0    0         pass
+shaper          281,499  41,890     n/a       n/a       n/a      n/a      2,806  0       fail
+heap            330,676  53,978     n/a       n/a       n/a      n/a      226  0         fail
+qtab            425,024  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
+gate            282,366  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
+dwrr            n/r      n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
+port            675,638  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
+==============  =======  =========  ========  ========  =======  =======  ===  ========  ======
+
+The last five rows of passing units (mode_move to csel) were laid out with
+the 6 um halo and the macro placement of README Section 3. The units above
+them have no register files except ``integ``, ``integ_loc`` and
+``head_mirror``, which were laid out with the 2 um halo before those
+settings and not again. The shaper and heap rows are also from the 2 um
+halo, before the register files were moved between the tracks, and their
+router left DRC violations at the register-file pin edges, so extraction
+stopped and no slack was read (the estimate from global routing was about
+-90 ps of setup at WC on the heap, from ``root_pass_q`` into a level RAM's
+read address). The cell counts of qtab, gate and port are from their
+synthesis at the reduced size; their layouts were not run. The port stage
+was not laid out because a 675,000-cell layout was judged, from the heap's
+4.5 GB and 33 minutes at 330,000 cells, to need about 10 GB and over an hour,
+more than the shared machine had free; that figure is an estimate, not a
+measurement. Equivalence checking (``make equiv-<unit>``) passed on the
+synthesized netlist of ``errlog`` only, and no routed netlist has been
+checked; the netlist simulation (``make netsim``) has not run to its end.
