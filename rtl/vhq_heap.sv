@@ -219,6 +219,7 @@ module vhq_heap
   heap_pos_t                                           release_pos_q;
   heap_pos_t                                           release_pos_at;
   logic                                                alloc;
+  logic                                                alloc_commit;
   logic                                                vtime_write;
   ext_stamp_t                                          vtime_write_value;
   logic                                                event_error;
@@ -870,6 +871,10 @@ module vhq_heap
   // A released position reaches the allocator a cycle later.
   assign commit_room = (32'(opq_count_q) + 32'(commit_ops) <= OPQ_DEPTH) &&
       (!emit || !out_valid_q || heap_port_head_ready) && (!alloc || free_alloc_valid);
+  // An allocation commits one pass and, into a group with no head, one
+  // record, so its commit is formed from registers without the choice.
+  assign alloc_commit = alloc && exec_valid_q && (32'(opq_count_q) + 1 <= OPQ_DEPTH) &&
+      (head_valid_q || !out_valid_q || heap_port_head_ready) && free_alloc_valid;
   assign exec_unlink = (exec_event_q.kind == KIND_DELETE) || (exec_event_q.kind == KIND_REKEY);
   assign commit = exec_valid_q && commit_room &&
       ((exec_step_q == STEP_COMMIT) || (exec_step_q == STEP_SWAP) ||
@@ -1043,7 +1048,7 @@ module vhq_heap
         head_pos_q   <= new_head_pos;
         head_node_q  <= new_head_node;
       end
-      children_q <= children_q + COUNT_W'(commit && alloc) - COUNT_W'(release_fire);
+      children_q <= children_q + COUNT_W'(alloc_commit) - COUNT_W'(release_fire);
     end
   end
 
@@ -1089,7 +1094,7 @@ module vhq_heap
   // may go ahead while that one pass climbs, taking the child from these
   // registers. They are kept until the roots that hold the child are whole.
 
-  assign fresh_push = commit && alloc && (exec_event_q.kind == KIND_ACTIVATE) && head_valid_q;
+  assign fresh_push = alloc_commit && (exec_event_q.kind == KIND_ACTIVATE) && head_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1256,7 +1261,7 @@ module vhq_heap
       .free_clear      (sweep_start),
       .free_alloc_valid(free_alloc_valid),
       .free_alloc_pos  (free_alloc_pos),
-      .free_alloc      (commit && alloc),
+      .free_alloc      (alloc_commit),
       .free_release    (release_fire_q),
       .free_release_pos(release_pos_q),
       .free_corrected  (free_corrected),

@@ -54,7 +54,6 @@ module vhq_heap_choose
     logic [STAMP_W-1:0] carry_first;
     logic [STAMP_W-1:0] sum_second;
     logic [STAMP_W-1:0] carry_second;
-    logic [STAMP_W-1:0] total;
     sum_first = plus_a ^ plus_b ^ ~minus_c;
     carry_first = {
       (plus_a[STAMP_W-2:0] & plus_b[STAMP_W-2:0]) | (plus_a[STAMP_W-2:0] & ~minus_c[STAMP_W-2:0]) |
@@ -68,8 +67,7 @@ module vhq_heap_choose
           (carry_first[STAMP_W-2:0] & ~minus_d[STAMP_W-2:0]),
       1'b1
     };
-    total = sum_second + carry_second;
-    return total[STAMP_W-1];
+    return sum_sign(sum_second, carry_second, 1'b0);
   endfunction
 
   heap_sum_t                choice_eligible_q;
@@ -153,13 +151,23 @@ module vhq_heap_choose
   assign child_start  = order_restart ? start_served : start_kept;
   assign advance_on   = order_advance != '0;
 
+  // V + L, the epoch carried by a select on an increment made from V alone
+  logic [STAMP_W:0] base_sum;
+  ext_stamp_t       base_advanced;
+
+  assign base_sum = fast_add(vtime_value, advance, 1'b0);
+  always_comb begin
+    base_advanced.value = base_sum[STAMP_W-1:0];
+    base_advanced.epoch = base_sum[STAMP_W] ? order_vtime.epoch + 1'b1 : order_vtime.epoch;
+  end
+
   function automatic logic base_before(input logic [STAMP_W-1:0] vtime,
                                        input logic [STAMP_W-1:0] step, input logic step_on,
                                        input logic [STAMP_W-1:0] stamp);
     logic with_step;
     logic without_step;
     with_step    = sum_negative(vtime, step, stamp, '0);
-    without_step = stamp_before(vtime, stamp);
+    without_step = stamp_less(vtime, stamp);
     return step_on ? with_step : without_step;
   endfunction
 
@@ -176,7 +184,7 @@ module vhq_heap_choose
       child_node.finish <= order_restart ?
           stamp_plus_service(start_served, order_service_finish, order_service_start) :
           stamp_plus_service(start_kept, order_service_finish, order_service_start);
-      base_q <= advance_on ? ext_advance(order_vtime, order_advance) : order_vtime;
+      base_q <= advance_on ? base_advanced : order_vtime;
       eligible_in_q <= top_eligible.valid && (top_eligible.node.tier == tier_low);
       waiting_in_q <= top_waiting.valid && (top_waiting.tier == tier_low);
       bound_in_q <= top_bound.valid && (top_bound.node.tier == tier_low);
@@ -201,10 +209,10 @@ module vhq_heap_choose
       fresh_raises_q <= order_fresh_valid && (order_fresh.tier == TIER_COMMITTED) &&
           (tier_snapshot == TIER_EXCESS);
       base_before_fresh_q <= base_before(vtime_value, advance, advance_on, order_fresh.start);
-      fresh_less_eligible_q <= stamp_before(order_fresh.finish, top_eligible.node.finish);
-      fresh_less_first_q <= stamp_before(order_fresh.finish, top_first.node.finish);
-      fresh_less_bound_q <= stamp_before(order_fresh.finish, top_bound.node.finish);
-      bound_less_fresh_q <= stamp_before(top_bound.node.finish, order_fresh.finish);
+      fresh_less_eligible_q <= stamp_less(order_fresh.finish, top_eligible.node.finish);
+      fresh_less_first_q <= stamp_less(order_fresh.finish, top_first.node.finish);
+      fresh_less_bound_q <= stamp_less(order_fresh.finish, top_bound.node.finish);
+      bound_less_fresh_q <= stamp_less(top_bound.node.finish, order_fresh.finish);
       fresh_less_child_q <= pick_start(
           order_restart,
           sum_negative(order_fresh.finish, order_service_start, start_served, order_service_finish),
@@ -214,20 +222,20 @@ module vhq_heap_choose
       // starts against each other, for a jump
       child_before_waiting_q <= pick_start(
           order_restart,
-          stamp_before(start_served, top_waiting.start),
-          stamp_before(start_kept, top_waiting.start)
+          stamp_less(start_served, top_waiting.start),
+          stamp_less(start_kept, top_waiting.start)
       );
       waiting_before_child_q <= pick_start(
           order_restart,
-          stamp_before(top_waiting.start, start_served),
-          stamp_before(top_waiting.start, start_kept)
+          stamp_less(top_waiting.start, start_served),
+          stamp_less(top_waiting.start, start_kept)
       );
       child_before_later_q <= pick_start(
           order_restart,
-          stamp_before(start_served, top_later.start),
-          stamp_before(start_kept, top_later.start)
+          stamp_less(start_served, top_later.start),
+          stamp_less(start_kept, top_later.start)
       );
-      waiting_before_later_q <= stamp_before(top_waiting.start, top_later.start);
+      waiting_before_later_q <= stamp_less(top_waiting.start, top_later.start);
 
       // finishes
       child_less_eligible_q <= pick_start(
@@ -244,7 +252,7 @@ module vhq_heap_choose
           sum_negative(top_bound.node.finish, order_service_start, start_kept,
                        order_service_finish)
       );
-      bound_less_eligible_q <= stamp_before(top_bound.node.finish, top_eligible.node.finish);
+      bound_less_eligible_q <= stamp_less(top_bound.node.finish, top_eligible.node.finish);
       first_less_child_q <= pick_start(
           order_restart,
           sum_negative(top_first.node.finish, order_service_start, start_served,
@@ -252,7 +260,7 @@ module vhq_heap_choose
           sum_negative(top_first.node.finish, order_service_start, start_kept,
                        order_service_finish)
       );
-      first_less_eligible_q <= stamp_before(top_first.node.finish, top_eligible.node.finish);
+      first_less_eligible_q <= stamp_less(top_first.node.finish, top_eligible.node.finish);
       first_ties_bound_q <= top_first.node.finish == top_bound.node.finish;
 
       choice_eligible_q <= top_eligible;
@@ -274,9 +282,9 @@ module vhq_heap_choose
   assign choice_first = choice_first_q;
   assign choice_bound = choice_bound_q;
 
-  assign base_before_bound = stamp_before(base_q.value, choice_bound.node.start);
-  assign waiting_before_bound = stamp_before(choice_waiting_start_q, choice_bound.node.start);
-  assign child_before_bound = stamp_before(child_node.start, choice_bound.node.start);
+  assign base_before_bound = stamp_less(base_q.value, choice_bound.node.start);
+  assign waiting_before_bound = stamp_less(choice_waiting_start_q, choice_bound.node.start);
+  assign child_before_bound = stamp_less(child_node.start, choice_bound.node.start);
 
   // Only the lowest backlogged tier takes part. When none of its children has
   // reached V + L, V jumps to the smallest start of that tier. The waiting

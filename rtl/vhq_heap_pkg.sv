@@ -184,6 +184,59 @@ package vhq_heap_pkg;
   localparam int unsigned MAP_W = $bits(heap_map_t);
 
   // ---------------------------------------------------------------------------
+  // Fast adders
+  // ---------------------------------------------------------------------------
+  // The stamp sums and compares are built as prefix networks, since a ripple
+  // adder of 32 bits alone takes most of the clock.
+
+  // Sign of a + b + carry_in, from a tree of generate and propagate pairs
+  function automatic logic sum_sign(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b,
+                                    input logic carry_in);
+    logic [STAMP_W-1:0] generate_bits;
+    logic [STAMP_W-1:0] propagate_bits;
+    generate_bits  = {a[STAMP_W-2:0] & b[STAMP_W-2:0], carry_in};
+    propagate_bits = {a[STAMP_W-2:0] ^ b[STAMP_W-2:0], 1'b0};
+    for (int width = STAMP_W; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        generate_bits[i] = generate_bits[2*i+1] | (propagate_bits[2*i+1] & generate_bits[2*i]);
+        propagate_bits[i] = propagate_bits[2*i+1] & propagate_bits[2*i];
+      end
+    end
+    return a[STAMP_W-1] ^ b[STAMP_W-1] ^ generate_bits[0];
+  endfunction
+
+  // a + b + carry_in with its carry out, by a Kogge-Stone network
+  function automatic logic [STAMP_W:0] fast_add(input logic [STAMP_W-1:0] a,
+                                                input logic [STAMP_W-1:0] b,
+                                                input logic carry_in);
+    logic [STAMP_W-1:0] generate_bits;
+    logic [STAMP_W-1:0] propagate_bits;
+    logic [STAMP_W-1:0] generate_next;
+    logic [STAMP_W-1:0] propagate_next;
+    logic [STAMP_W-1:0] carries;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < STAMP_W; span = span * 2) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int i = span; i < STAMP_W; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    carries = {generate_bits[STAMP_W-2:0], carry_in};
+    return {generate_bits[STAMP_W-1], a ^ b ^ carries};
+  endfunction
+
+  // a before b by the sign of their difference, as stamp_before
+  function automatic logic stamp_less(input logic [STAMP_W-1:0] a, input logic [STAMP_W-1:0] b);
+    return sum_sign(a, ~b, 1'b1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Key order
   // ---------------------------------------------------------------------------
   // Ties keep the left operand, so every minimum below is deterministic.
@@ -348,15 +401,16 @@ package vhq_heap_pkg;
 
   // Both orders of a pair from one subtraction: {a before b, b before a}
   function automatic logic [1:0] order_pair(input heap_order_t a, input heap_order_t b);
-    logic [STAMP_W-1:0] difference;
+    logic [STAMP_W-1:0] apart;
     logic               stamp_a_first;
     logic               stamp_b_first;
     logic               a_less_b;
     logic               b_less_a;
-    difference    = a.stamp - b.stamp;
-    stamp_a_first = difference[STAMP_W-1];
-    stamp_b_first = (difference != '0) &&
-        (!difference[STAMP_W-1] || (difference[STAMP_W-2:0] == '0));
+    // b - a is negative when a - b is positive, or exactly 2^31
+    apart         = a.stamp ^ b.stamp;
+    stamp_a_first = stamp_less(a.stamp, b.stamp);
+    stamp_b_first = (apart != '0) &&
+        (!stamp_a_first || (apart == {1'b1, {(STAMP_W - 1) {1'b0}}}));
     a_less_b = a.valid && (!b.valid ||
         ((a.tier != b.tier) ? (a.tier == TIER_COMMITTED) : stamp_a_first));
     b_less_a = b.valid && (!a.valid ||
@@ -559,7 +613,7 @@ package vhq_heap_pkg;
           (finish[STAMP_W-2:0] & ~start[STAMP_W-2:0]),
       1'b1
     };
-    return partial_sum + partial_carry;
+    return fast_add(partial_sum, partial_carry, 1'b0)[STAMP_W-1:0];
   endfunction
 
   // ---------------------------------------------------------------------------
