@@ -46,54 +46,59 @@ module vhq_dwrr_refile
   localparam int unsigned ROW_W = $bits(refile_quantum_t);
   localparam int unsigned WALK_SLOTS = 2 * STACKS;
   localparam int unsigned WALK_SLOT_W = $clog2(WALK_SLOTS);
+  localparam int unsigned LEAF_W = 4;
+  localparam int unsigned LEAF_SIZE = 1 << LEAF_W;
+  localparam int unsigned LEAVES = (NUM_GROUPS + LEAF_SIZE - 1) / LEAF_SIZE;
+  localparam int unsigned LEAF_GROUPS = LEAVES * LEAF_SIZE;
 
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
 
-  logic                                stream_valid_q;
-  logic            [   SUB_ADDR_W-1:0] stream_sub_q;
-  refile_quantum_t                     stream_row_q;
-  refile_quantum_t                     stream_row;
-  logic                                quantum_rd_en;
-  logic            [   SUB_ADDR_W-1:0] quantum_rd_addr;
-  logic            [        ROW_W-1:0] quantum_rd_data;
-  logic                                quantum_rd_corrected;
-  logic                                quantum_rd_uncorrectable;
-  refile_quantum_t                     quantum_old;
-  logic            [   SUB_ADDR_W-1:0] quantum_rd_row_q;
-  logic                                quantum_changed;
+  logic                                            stream_valid_q;
+  logic            [   SUB_ADDR_W-1:0]             stream_sub_q;
+  refile_quantum_t                                 stream_row_q;
+  refile_quantum_t                                 stream_row;
+  logic                                            quantum_rd_en;
+  logic            [   SUB_ADDR_W-1:0]             quantum_rd_addr;
+  logic            [        ROW_W-1:0]             quantum_rd_data;
+  logic                                            quantum_rd_corrected;
+  logic                                            quantum_rd_uncorrectable;
+  refile_quantum_t                                 quantum_old;
+  logic            [   SUB_ADDR_W-1:0]             quantum_rd_row_q;
+  logic                                            quantum_changed;
 
-  logic            [   NUM_GROUPS-1:0] pending_q;
-  logic            [   NUM_GROUPS-1:0] startable;
-  logic                                start_found;
-  logic            [GROUP_INDEX_W-1:0] start_group;
-  logic                                start_found_q;
-  logic            [GROUP_INDEX_W-1:0] start_group_q;
-  logic                                start_ready;
+  logic            [   NUM_GROUPS-1:0]             pending_q;
+  logic            [   NUM_GROUPS-1:0]             startable;
+  logic            [  LEAF_GROUPS-1:0]             leaf_startable;
+  logic            [       LEAVES-1:0]             leaf_found_q;
+  logic            [       LEAVES-1:0][LEAF_W-1:0] leaf_group_q;
+  logic                                            start_found_q;
+  logic            [GROUP_INDEX_W-1:0]             start_group_q;
+  logic                                            start_ready;
 
-  logic                                active_q;
-  logic            [GROUP_INDEX_W-1:0] group_q;
-  logic                                waiting_q;
-  logic                                slot_valid_q;
-  logic            [  WALK_SLOT_W-1:0] slot_q;
-  logic            [      BLOCK_W-1:0] block_q;
-  logic            [      BLOCK_W-1:0] marker_block_q;
-  logic            [        POS_W-1:0] marker_pos_q;
-  logic                                held_valid_q;
-  ring_entry_t                         held_q;
-  tier_e                               held_ring_q;
+  logic                                            active_q;
+  logic            [GROUP_INDEX_W-1:0]             group_q;
+  logic                                            waiting_q;
+  logic                                            slot_valid_q;
+  logic            [  WALK_SLOT_W-1:0]             slot_q;
+  logic            [      BLOCK_W-1:0]             block_q;
+  logic            [      BLOCK_W-1:0]             marker_block_q;
+  logic            [        POS_W-1:0]             marker_pos_q;
+  logic                                            held_valid_q;
+  ring_entry_t                                     held_q;
+  tier_e                                           held_ring_q;
 
-  logic            [   WALK_SLOTS-1:0] slot_map_p6;
-  logic            [   WALK_SLOTS-1:0] slot_after_p6;
-  logic                                slot_found_p6;
-  logic            [  WALK_SLOT_W-1:0] slot_next_p6;
-  slot_list_t                          list_next_p6;
-  slot_list_t                          list_same_p6;
-  logic                                probe_p6;
-  logic                                marker_p6;
-  logic                                slot_over_p6;
-  logic                                finished;
+  logic            [   WALK_SLOTS-1:0]             slot_map_p6;
+  logic            [   WALK_SLOTS-1:0]             slot_after_p6;
+  logic                                            slot_found_p6;
+  logic            [  WALK_SLOT_W-1:0]             slot_next_p6;
+  slot_list_t                                      list_next_p6;
+  slot_list_t                                      list_same_p6;
+  logic                                            probe_p6;
+  logic                                            marker_p6;
+  logic                                            slot_over_p6;
+  logic                                            finished;
 
   // ---------------------------------------------------------------------------
   // Committed quanta
@@ -168,30 +173,44 @@ module vhq_dwrr_refile
   // ---------------------------------------------------------------------------
   // One group is refiled at a time, the lowest marked one without an
   // operation in flight. It is held from its first refile operation to its
-  // last, so its events wait in the parking slots. The choice is registered
-  // to keep the search over all groups off the issue path, and is checked
-  // again against the group's lock when it issues.
+  // last, so its events wait in the parking slots. The search takes two
+  // registered levels of 16 groups each, so the choice is two cycles old, and
+  // is checked again against the group's lock when it issues.
 
   assign startable = pending_q & ~group_busy_q;
+  assign leaf_startable = LEAF_GROUPS'(startable);
 
-  always_comb begin
-    start_found = 1'b0;
-    start_group = '0;
-    for (int group = NUM_GROUPS - 1; group >= 0; group--) begin
-      if (startable[group]) begin
-        start_found = 1'b1;
-        start_group = GROUP_INDEX_W'(group);
+  // lowest startable group of each leaf
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_found_q <= '0;
+      leaf_group_q <= '0;
+    end else begin
+      for (int leaf = 0; leaf < LEAVES; leaf++) begin
+        leaf_found_q[leaf] <= |leaf_startable[leaf*LEAF_SIZE+:LEAF_SIZE];
+        leaf_group_q[leaf] <= '0;
+        for (int index = LEAF_SIZE - 1; index >= 0; index--) begin
+          if (leaf_startable[leaf*LEAF_SIZE+index]) begin
+            leaf_group_q[leaf] <= LEAF_W'(index);
+          end
+        end
       end
     end
   end
 
+  // lowest leaf with a startable group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_found_q <= 1'b0;
       start_group_q <= '0;
     end else begin
-      start_found_q <= start_found;
-      start_group_q <= start_group;
+      start_found_q <= |leaf_found_q;
+      start_group_q <= '0;
+      for (int leaf = LEAVES - 1; leaf >= 0; leaf--) begin
+        if (leaf_found_q[leaf]) begin
+          start_group_q <= GROUP_INDEX_W'(leaf * LEAF_SIZE + int'(leaf_group_q[leaf]));
+        end
+      end
     end
   end
 
