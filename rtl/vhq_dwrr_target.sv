@@ -19,12 +19,12 @@ module vhq_dwrr_target
     output logic                      pass_empty
 );
 
-  ring_state_t                     ring_walk;
-  logic        [  WHEEL_INDEX_W:0] fine_hit;
-  logic        [  WHEEL_INDEX_W:0] coarse_hit;
-  logic        [     PERIOD_W-1:0] coarse_period;
-  logic        [WHEEL_INDEX_W-1:0] coarse_index;
-  logic        [      ROUND_W-1:0] round_pass;
+  ring_state_t                       ring_walk;
+  logic        [    WHEEL_INDEX_W:0] fine_hit;
+  logic        [    WHEEL_INDEX_W:0] coarse_hit;
+  logic        [       PERIOD_W-1:0] coarse_period;
+  logic        [  WHEEL_INDEX_W-1:0] coarse_index;
+  logic        [2*WHEEL_INDEX_W-1:0] round_low;
 
   // ---------------------------------------------------------------------------
   // Walk target
@@ -51,19 +51,42 @@ module vhq_dwrr_target
       + PERIOD_W'(coarse_hit[WHEEL_INDEX_W-1:0]);
   assign coarse_index = coarse_period[WHEEL_INDEX_W-1:0];
 
+  // Entries one round short go to the slot of the next round, which is in
+  // the same period or the next one. The slot then follows from the low bits
+  // of the round alone, and is formed for each kind of walk side by side.
+  function automatic logic [STACK_W-1:0] pass_slot(input logic [2*WHEEL_INDEX_W-1:0] round);
+    logic [2*WHEEL_INDEX_W-1:0] after;
+    after = round + 1'b1;
+    if (round[WHEEL_INDEX_W-1:0] != '1) begin
+      return {1'b0, after[WHEEL_INDEX_W-1:0]};
+    end
+    return {1'b1, after[WHEEL_INDEX_W+:WHEEL_INDEX_W]};
+  endfunction
+
+  assign round_low = ring_walk.round[2*WHEEL_INDEX_W-1:0];
+
   always_comb begin
-    mode       = WALK_NONE;
-    source     = '0;
-    round_next = ring_walk.round;
+    logic [STACK_W-1:0] fine_source;
+    logic [STACK_W-1:0] splice_pass;
+    fine_source = {1'b0, ring_walk.round[WHEEL_INDEX_W-1:0] + fine_hit[WHEEL_INDEX_W-1:0]};
+    splice_pass = pass_slot(ring_walk.first_due[coarse_index][2*WHEEL_INDEX_W-1:0]);
+
+    mode        = WALK_NONE;
+    source      = '0;
+    round_next  = ring_walk.round;
+    pass_stack  = pass_slot(round_low);
     if (ring_walk.cascading) begin
       mode   = WALK_CASCADE;
       source = {1'b1, ring_walk.round[WHEEL_INDEX_W+:WHEEL_INDEX_W]};
     end else if (fine_hit[WHEEL_INDEX_W]) begin
       mode = WALK_FINE;
-      source = {1'b0, ring_walk.round[WHEEL_INDEX_W-1:0] + fine_hit[WHEEL_INDEX_W-1:0]};
-      round_next = {ring_walk.round[ROUND_W-1:WHEEL_INDEX_W], source[WHEEL_INDEX_W-1:0]};
+      source = fine_source;
+      round_next = {ring_walk.round[ROUND_W-1:WHEEL_INDEX_W], fine_source[WHEEL_INDEX_W-1:0]};
+      pass_stack =
+          pass_slot({round_low[WHEEL_INDEX_W+:WHEEL_INDEX_W], fine_source[WHEEL_INDEX_W-1:0]});
     end else if (coarse_hit[WHEEL_INDEX_W]) begin
-      source = {1'b1, coarse_index};
+      source     = {1'b1, coarse_index};
+      pass_stack = {1'b0, WHEEL_INDEX_W'(1)};
       if (far_slot(ring_walk.first_due[coarse_index][ROUND_W-1:WHEEL_INDEX_W], coarse_period)) begin
         mode       = WALK_SKIP;
         round_next = {coarse_period, WHEEL_INDEX_W'(0)};
@@ -71,6 +94,7 @@ module vhq_dwrr_target
           && (ring_walk.first_due[coarse_index][ROUND_W-1:WHEEL_INDEX_W] == coarse_period)) begin
         mode       = WALK_SPLICE;
         round_next = ring_walk.first_due[coarse_index];
+        pass_stack = splice_pass;
       end else begin
         mode       = WALK_CASCADE;
         round_next = {coarse_period, WHEEL_INDEX_W'(0)};
@@ -79,10 +103,6 @@ module vhq_dwrr_target
   end
 
   assign top = ring_walk.lists[source];
-
-  // entries one round short go to the slot of the next round
-  assign round_pass = round_next + 1'b1;
-  assign pass_stack = stack_for(round_next[ROUND_W-1:WHEEL_INDEX_W], round_pass);
   assign pass_empty = !ring_walk.map[pass_stack];
 
   // the entry count only chooses the ring
