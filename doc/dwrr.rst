@@ -509,7 +509,9 @@ document, section 7.6). The first commit after reset marks every configured
 group, and refiles wheels that are still empty.
 
 One group is refiled at a time, the lowest marked one that has no operation
-in flight. It is held from its first refile step to its last, so its events
+in flight. The marked groups are searched in two registered levels of 16, so
+a choice is two cycles old when it issues, and it is checked again then. The
+group is held from its first refile step to its last, so its events
 wait in the parking slots, and other groups go on. Each step is one
 operation of the six-stage pipeline. It takes the head entry of one slot and
 files the entry that the step before took. The taken entry, due in round d

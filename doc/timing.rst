@@ -727,7 +727,16 @@ update (``op_p6`` into ``state_next_p6``, -195 ps). The port stage's
 failing endpoints are the group table's, from the timestamp unit's output.
 The class selector, shaper and gate changes that followed cut the answer
 slots, the deferral lists, the early answers and the time-step move, by
-``make synth-unit`` of each unit, but were not synthesized in the top.
+``make synth-unit`` of each unit, but were not synthesized in the top. So
+were the heap's stamp sums and compares, now built as prefix networks (one
+engine alone at full size: +79 ps by the estimate and -131 ps on the
+netlist, against +29 and -247 before, ``make synth-unit UNIT=vhq_heap
+FLIST=rtl/vhq_heap.f``, where the level RAM's read through its correction
+into the row register is all that still misses), the DWRR refile's search
+of the marked groups in two registered levels of 16, and the DWRR walk
+target's pass slot formed from the low round bits. The DWRR engine was not
+synthesized alone with those two changes and without the rest of their
+branch.
 
 4 Layout
 ========
