@@ -270,11 +270,13 @@ passes issue every cycle and see each other at every level. A pass waits
 in the op queue while another pass arrives at its first step, so passes
 never share a step and never overtake.
 
-Each step merges three minima from below (the path entry's, the pair of
-siblings beside its own pair, and its partner) in one compare level from
-their registers while the row is read. The row then adds one compare level,
-the entry's own merge with the minima from below and the merge of the pair
-that travels up. The step from the level-1 row to the root register is
+Each step compares the entry's own keys and the three minima from below
+(the path entry's, the pair of siblings beside its own pair, and its
+partner) all against each other in one compare level before any select, so
+a step costs one subtraction after the row is read and corrected. The
+position of a pass is decoded in its read cycle, so the write cycle starts
+from registered selects. Stamp compares are log-depth carry trees and stamp
+sums are prefix adders. The step from the level-1 row to the root register is
 split in two cycles: the first merges the three minima from below into one
 register, the second merges them with the root's own entry. The roots
 change ``HEAP_LEVELS`` + 2 cycles after a pass of the deepest level issues.
@@ -670,14 +672,14 @@ not planted again.
   scrubber must raise idle last stamps to V, as it does for the port stage.
 * The committed head cannot be deleted through the map. It leaves by a
   reselect with no head.
-* The engine meets 2,353 ps by the layout estimate (1 ps at full size) but
-  misses by 262 ps on its own netlist with an ideal clock (section 1.7 and
-  the timing document, section 1.4). The served record's stamps and length
-  still reach sums in the order stage, which synthesis builds as ripple
-  adders because the estimate lets them, and a level step holds a merge of
-  the three minima from below, the row's correction and the entry's own
-  merge. Closing the netlist needs the two-cycle level step of the
-  architecture, which these figures do not include.
+* One engine alone at full size meets 2,353 ps by the layout estimate
+  (+79 ps) but misses by 131 ps on its own netlist with an ideal clock
+  (``make synth-unit UNIT=vhq_heap FLIST=rtl/vhq_heap.f``). What misses is
+  the level RAM's read through the tile select and correction into the row
+  register of a level step (about 1,050 ps before the compare starts).
+  Taking the correction off the step path, or making the entry's own
+  compares for all four lanes before the lane select, is not built. The
+  figures of section 1.7 are older.
 * A transfer keeps its lane busy for about 5 cycles, so children that all
   lie in one level-2 subtree cost about 5 cycles each, and children of one
   level-1 subtree share five lanes. This matters only for a mass of two or
