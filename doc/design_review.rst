@@ -174,7 +174,7 @@ mass eligibility and the round wheel).
      - Rebuilt ring entries have no head length, so they cannot be filed by round after a rebuild.
      - high, rebuild and DWRR figures missed
      - A mirrored head-length table read in the rebuild scan.
-     - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` (in CI) and ``top_integ_rebuild_time_dwrr`` (2,581 cycles for a 2,048-subscriber DWRR group against 4,096) pass
+     - ``mirror_random``, ``mirror_errors``, ``top_integ_rebuild_dwrr``; ``top_integ_dr17_rebuild`` (in CI) and ``top_integ_rebuild_time_dwrr`` (3,096 cycles for a 2,048-subscriber DWRR group against 4,096) pass
 
 1.4 Review after the second landing
 ===================================
@@ -200,7 +200,7 @@ and the commit race found with them.
      - The DWRR engine holds a group for its six-stage pipeline, so a lone group takes 14 cycles per decision and a group of 2,048 subscribers takes one activation per 7 cycles (rebuild in 14,324 cycles against 4,096).
      - high, line rate and rebuild missed
      - Activations that only file their subscriber follow one another one per cycle, each taking the group row from the write-back of the one ahead. A served record is answered in stage 1 from the kept head and candidates (DR-20), and an event may follow an operation whose head stays or is credited once that operation has reached stage 3. An operation that promotes a candidate, or that is not answered, still holds its group for the six stages.
-     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles), ``top_integ_rebuild_time_dwrr`` (2,581 cycles against 4,096); the ``top_line_rate_*`` tests and ``top_turnaround_latency`` are listed as failing until the class selector and port stage meet their share of the loop
+     - ``dwrr_r2_6_small_among_large`` (2,048 activations in 2,187 cycles), ``top_integ_rebuild_time_dwrr`` (3,096 cycles against 4,096); the ``top_line_rate_*`` tests and ``top_turnaround_latency`` are listed as failing until the class selector and port stage meet their share of the loop
    * - DR-20
      - A lone subscriber whose quantum equals its frame gives way every frame, and its next head waits for the filing, the encoder and a block read.
      - high, line rate missed

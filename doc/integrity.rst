@@ -529,9 +529,9 @@ from the error record or the register write to the ``REBUILD`` record.
 Case                                  Subscribers   Cycles    Test
 ====================================  ============  ========  ===============================
 DWRR group, double flip in a block    4             531       ``top_integ_rebuild_dwrr``
-Heap group, double flip in level 1    4             2,576     ``top_integ_rebuild_heap``
-Full heap engine                      341           3,166     ``top_integ_rebuild_time_heap``
-DWRR group of 2,048 subscribers       2,048         2,581     ``top_integ_rebuild_time_dwrr``
+Heap group, double flip in level 1    4             2,577     ``top_integ_rebuild_heap``
+Full heap engine                      341           3,171     ``top_integ_rebuild_time_heap``
+DWRR group of 2,048 subscribers       2,048         3,096     ``top_integ_rebuild_time_dwrr``
 ====================================  ============  ========  ===============================
 
 A heap flush takes one cycle per subscriber row (2,048 at full size), and
