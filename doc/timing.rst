@@ -745,7 +745,10 @@ branch.
 heap engines (README, Section 3). Every layout below is of the RTL of
 ``27da099``, before the timing changes of Section 3.4, and none was run again
 after them. Slacks are in ps, at the WC and BC corners after routing, from
-``make pnr-<unit>`` with ``PNR_THREADS=2``.
+``make pnr-<unit>`` with ``PNR_THREADS=2``. The shaper row is the exception:
+it was laid out again on ``f570c0a``, after the shaper, class selector and
+gate changes but before the heap and DWRR merges, with the 6 um halo and
+the register files moved between the tracks, in 1,204 s and 3.6 GB.
 
 ==============  =======  =========  ========  ========  =======  =======  ===  ========  ======
 Unit            Cells    Area       Setup     Setup     Hold     Hold     DRC  Unrouted  Result
@@ -771,7 +774,7 @@ stats           48,265   12,492     591       750       89.4     16.2     0    0
 integ_rebuild   79,318   11,565     56.9      513       90.5     16.8     0    0         pass
 reconf          130,684  21,355     47.3      615       87.6     16.7     0    0         pass
 csel            205,072  29,906     26.9      486       40.1     12.3     0    0         pass
-shaper          281,499  41,890     n/a       n/a       n/a      n/a      2,806  0       fail
+shaper          288,289  42,261     204       628       73.1     11.6     0    0         pass
 heap            330,676  53,978     n/a       n/a       n/a      n/a      226  0         fail
 qtab            425,024  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
 gate            282,366  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
@@ -783,13 +786,15 @@ The last five rows of passing units (mode_move to csel) were laid out with
 the 6 um halo and the macro placement of README Section 3. The units above
 them have no register files except ``integ``, ``integ_loc`` and
 ``head_mirror``, which were laid out with the 2 um halo before those
-settings and not again. The shaper and heap rows are also from the 2 um
-halo, before the register files were moved between the tracks, and their
-router left DRC violations at the register-file pin edges, so extraction
-stopped and no slack was read (the estimate from global routing was about
+settings and not again. The heap row is also from the 2 um halo, before the
+register files were moved between the tracks, and its router left DRC
+violations at the register-file pin edges, so extraction stopped and no
+slack was read (the shaper's first layout, with those settings, left 2,806) (the estimate from global routing was about
 -90 ps of setup at WC on the heap, from ``root_pass_q`` into a level RAM's
 read address). The cell counts of qtab, gate and port are from their
-synthesis at the reduced size; their layouts were not run. The port stage
+synthesis at the reduced size; their layouts were not run to the end (the
+queue table's and the gates' were stopped during placement, to leave the
+machine's memory to other runs). The port stage
 was not laid out because a 675,000-cell layout was judged, from the heap's
 4.5 GB and 33 minutes at 330,000 cells, to need about 10 GB and over an hour,
 more than the shared machine had free; that figure is an estimate, not a
