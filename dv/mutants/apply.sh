@@ -14,7 +14,7 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || exit 2
 IFS=$'\t' read -r _ _ _ _ file line old new _ <<< "$row"
 rm -rf "$copy"; mkdir -p "$copy"
-cp -r rtl dv tools Makefile "$copy"/
+cp -r rtl dv tools pnr Makefile "$copy"/
 [ "$(sed -n "${line}p" "$copy/$file")" = "$old" ] || exit 3
 NEW="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
   "$copy/$file" > "$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
