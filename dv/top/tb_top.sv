@@ -685,6 +685,7 @@ module tb_top
   `include "tb_top_tests_vheap.svh"
   `include "tb_top_tests_loop_empty.svh"
   `include "tb_top_tests_vport.svh"
+  `include "tb_top_tests_vclose.svh"
 `endif
 
   // ---------------------------------------------------------------------------

@@ -2375,6 +2375,7 @@ task automatic run_test(input string name);
       if (!found) run_test_vheap(name, found);
       if (!found) run_test_loop_empty(name, found);
       if (!found) run_test_vport(name, found);
+      if (!found) run_test_vclose(name, found);
 `endif
       if (!found) tb_fail({"unknown test ", name});
     end
