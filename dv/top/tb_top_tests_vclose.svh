@@ -17,7 +17,7 @@ endtask
 // -----------------------------------------------------------------------------
 
 localparam longint VCLOSE_CYCLE_NS = 10_000;
-localparam int VCLOSE_LIST_CYCLES = 16;
+localparam int VCLOSE_LIST_CYCLES = 32;
 localparam int VCLOSE_REPORTED_FAILS = 16;
 
 typedef struct {
@@ -28,27 +28,40 @@ typedef struct {
   longint open_cycle;
   int     delay;
   bit     missed;
+  longint last_cycle;
+  int     last_queue;
 } vclose_start_t;
 
-// The class whose gate closed at the instant of an opening, or -1 for a gap
+// The class whose gate closed at the instant of an opening, or -1 for a
+// gap. The watch sees an opening up to 3 ns after its edge, so the gates are
+// read 10 ns before it.
 function automatic int vclose_closed_class(input tstart_port_t port, input longint base_ns,
                                            input longint open_ns, input byte opened);
   byte earlier;
   bit  near;
-  earlier = gate_states_at(port.list, base_ns, open_ns - 1, near) & ~opened;
+  earlier = gate_states_at(port.list, base_ns, open_ns - 10, near) & ~opened;
   for (int c = 0; c < CLASSES; c++) if (earlier[c]) return c;
   return -1;
 endfunction
 
 // First command of class cls on a port from two cycles before the opening,
-// because tod_ns counts whole nanoseconds
+// because tod_ns counts whole nanoseconds, and the port's last command ahead
+// of that
 function automatic void vclose_first(input int port, input int cls, input longint open_cycle,
-                                     output int delay, output bit missed);
-  delay  = 0;
-  missed = 1'b1;
+                                     output int delay, output bit missed,
+                                     output longint last_cycle, output int last_queue);
+  delay      = 0;
+  missed     = 1'b1;
+  last_cycle = -1;
+  last_queue = -1;
   foreach (decisions[d]) begin
-    if (decisions[d].port != port || decisions[d].queue % CLASSES != cls) continue;
-    if (decisions[d].cycle < open_cycle - 2) continue;
+    if (decisions[d].port != port) continue;
+    if (decisions[d].cycle < open_cycle - 2) begin
+      last_cycle = decisions[d].cycle;
+      last_queue = decisions[d].queue;
+      continue;
+    end
+    if (decisions[d].queue % CLASSES != cls) continue;
     delay  = int'(decisions[d].cycle - open_cycle);
     delay  = (delay < 0) ? 0 : delay;
     missed = 1'b0;
@@ -75,6 +88,9 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
   int              head_short;
   int              unowed;
   int              failures;
+  int              counted    [CLASSES][CLASSES+1];
+  int              late       [CLASSES][CLASSES+1];
+  int              worst      [CLASSES][CLASSES+1];
   logic     [31:0] mask;
   logic     [31:0] pending;
   int              polls;
@@ -163,7 +179,8 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
                                              openings[o].opened);
       start.open_ns    = openings[o].open_ns;
       start.open_cycle = openings[o].open_cycle;
-      vclose_first(start.port, c, start.open_cycle, start.delay, start.missed);
+      vclose_first(start.port, c, start.open_cycle, start.delay, start.missed, start.last_cycle,
+                   start.last_queue);
       starts.push_back(start);
     end
   end
@@ -173,56 +190,62 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
     if (!starts[k].missed && starts[k].delay <= GATE_START_CYCLES) continue;
     if (failures++ >= VCLOSE_REPORTED_FAILS) continue;
     tb_fail($sformatf(
-            "port %0d started class %0d %0s after its opening at wire time %0d ns (cycle %0d), class %0d closing then, bound %0d",
+            "port %0d started class %0d %0s after its opening at wire time %0d ns (cycle %0d), class %0d closing then, bound %0d, last command before it queue %0d at cycle %0d",
             starts[k].port,
             starts[k].cls,
             starts[k].missed ? "never" : $sformatf("%0d cycles", starts[k].delay),
             starts[k].open_ns,
             starts[k].open_cycle,
             starts[k].after,
-            GATE_START_CYCLES
+            GATE_START_CYCLES,
+            starts[k].last_queue,
+            starts[k].last_cycle
             ));
   end
 
   // figures per opening class and the class closed before it
   for (int c = 0; c < CLASSES; c++) begin
-    for (int after = -1; after < CLASSES; after++) begin
-      int    counted;
-      int    late;
-      int    worst;
+    for (int k = 0; k <= CLASSES; k++) begin
+      counted[c][k] = 0;
+      late[c][k]    = 0;
+      worst[c][k]   = 0;
+    end
+  end
+  foreach (starts[k]) begin
+    int c;
+    int a;
+    c = starts[k].cls;
+    a = starts[k].after + 1;
+    counted[c][a]++;
+    if (starts[k].missed || starts[k].delay > GATE_START_CYCLES) late[c][a]++;
+    if (starts[k].missed) worst[c][a] = 1 << 30;
+    else if (starts[k].delay > worst[c][a]) worst[c][a] = starts[k].delay;
+  end
+  for (int c = 0; c < CLASSES; c++) begin
+    for (int a = 0; a <= CLASSES; a++) begin
       string what;
-      counted = 0;
-      late    = 0;
-      worst   = 0;
-      foreach (starts[k]) begin
-        if (starts[k].cls != c || starts[k].after != after) continue;
-        counted++;
-        if (starts[k].missed || starts[k].delay > GATE_START_CYCLES) late++;
-        if (starts[k].missed) worst = 1 << 30;
-        else if (starts[k].delay > worst) worst = starts[k].delay;
-      end
-      if (counted == 0) continue;
-      what = (after < 0) ? $sformatf("class%0d_after_gap", c) :
-          $sformatf("class%0d_after_class%0d", c, after);
-      measure({what, "_openings"}, real'(counted), "openings", "> 0");
-      measure({what, "_worst_start"}, real'(worst), "cycles", $sformatf(
+      if (counted[c][a] == 0) continue;
+      what = (a == 0) ? $sformatf("class%0d_after_gap", c) :
+          $sformatf("class%0d_after_class%0d", c, a - 1);
+      measure({what, "_openings"}, real'(counted[c][a]), "openings", "> 0");
+      measure({what, "_worst_start"}, real'(worst[c][a]), "cycles", $sformatf(
               "<= %0d", GATE_START_CYCLES));
-      measure({what, "_late_starts"}, real'(late), "openings", "0");
+      measure({what, "_late_starts"}, real'(late[c][a]), "openings", "0");
     end
   end
   foreach (ports[i]) begin
-    int worst;
-    int counted;
-    worst   = 0;
-    counted = 0;
+    int port_worst;
+    int port_counted;
+    port_worst   = 0;
+    port_counted = 0;
     foreach (starts[k]) begin
       if (starts[k].port != ports[i].port) continue;
-      counted++;
-      if (starts[k].missed) worst = 1 << 30;
-      else if (starts[k].delay > worst) worst = starts[k].delay;
+      port_counted++;
+      if (starts[k].missed) port_worst = 1 << 30;
+      else if (starts[k].delay > port_worst) port_worst = starts[k].delay;
     end
-    measure($sformatf("port%0d_worst_start", ports[i].port), real'(worst), "cycles", $sformatf(
-            "<= %0d over %0d openings", GATE_START_CYCLES, counted));
+    measure($sformatf("port%0d_worst_start", ports[i].port), real'(port_worst), "cycles",
+            $sformatf("<= %0d over %0d openings", GATE_START_CYCLES, port_counted));
   end
 
   measure("openings_beside_open_class", real'(beside), "untimed", "reported only");
@@ -241,9 +264,10 @@ endtask
 // so class 3 opens at the close of class 0. The second opens strict class 1
 // for 3 us, a WF2Q+ class for 3 us and the other WF2Q+ class for 4 us, so
 // one WF2Q+ class opens at the close of class 1 and the other takes over
-// from it. GATE_LEAD of 300 ns covers the 176 ns of a 200-byte frame at
-// 10 Gb/s, and every window holds a frame, so every opening of a class with
-// a visible head is owed its start.
+// from it. The second list starts 2 us into its cycle, so no opening of one
+// list meets one of the other. GATE_LEAD of 300 ns covers the 176 ns of a
+// 200-byte frame at 10 Gb/s, and every window holds a frame, so every
+// opening of a class with a visible head is owed its start.
 task automatic test_gate_sp_close();
   tstart_port_t ports[$];
   gate_list_t   strict0;
@@ -255,8 +279,8 @@ task automatic test_gate_sp_close();
   strict0.cycle_time = VCLOSE_CYCLE_NS;
   first              = ($urandom % 2 == 0) ? 8'h04 : 8'h08;
   second             = 8'h0C & ~first;
-  strict1.gates      = '{8'h02, first, second};
-  strict1.interval   = '{3_000, 3_000, 4_000};
+  strict1.gates      = '{second, 8'h02, first, second};
+  strict1.interval   = '{2_000, 3_000, 3_000, 2_000};
   strict1.cycle_time = VCLOSE_CYCLE_NS;
   ports.push_back(vgate_port(0, RATE_25G, 1'b1, strict0));
   ports.push_back(vgate_port(1, RATE_10G, 1'b0, strict0));
