@@ -259,33 +259,38 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
     tb_fail("the model held no gated command to its close");
 endtask
 
-// Ports at 25 and 10 Gb/s in both group modes run two lists of a 10 us
-// cycle. The first opens class 3 for 4 us and then strict class 0 for 6 us,
-// so class 3 opens at the close of class 0. The second opens strict class 1
-// for 3 us, a WF2Q+ class for 3 us and the other WF2Q+ class for 4 us, so
-// one WF2Q+ class opens at the close of class 1 and the other takes over
-// from it. The second list starts 2 us into its cycle, so no opening of one
-// list meets one of the other. GATE_LEAD of 300 ns covers the 176 ns of a
-// 200-byte frame at 10 Gb/s, and every window holds a frame, so every
-// opening of a class with a visible head is owed its start.
+// Ports at 25 and 10 Gb/s in both group modes run lists of a 10 us cycle.
+// The first list opens class 3 for 4 us and then strict class 0 for 6 us,
+// so class 3 opens at the close of class 0. The others open strict class 1
+// for 3 us, one WF2Q+ class for 3 us and the other for 4 us, so one WF2Q+
+// class opens at the close of class 1 and the other takes over from it,
+// class 2 first on one port and class 3 first on the other. They start 2 us
+// into their cycle, so no opening of them meets one of the first list.
+// GATE_LEAD of 300 ns covers the 176 ns of a 200-byte frame at 10 Gb/s, and
+// every window holds a frame, so every opening of a class with a visible
+// head is owed its start.
+function automatic gate_list_t vclose_strict1(input byte first);
+  gate_list_t list;
+  byte        second;
+  second          = 8'h0C & ~first;
+  list.gates      = '{second, 8'h02, first, second};
+  list.interval   = '{2_000, 3_000, 3_000, 2_000};
+  list.cycle_time = VCLOSE_CYCLE_NS;
+  return list;
+endfunction
+
 task automatic test_gate_sp_close();
   tstart_port_t ports[$];
   gate_list_t   strict0;
-  gate_list_t   strict1;
   byte          first;
-  byte          second;
   strict0.gates      = '{8'h08, 8'h01};
   strict0.interval   = '{4_000, 6_000};
   strict0.cycle_time = VCLOSE_CYCLE_NS;
   first              = ($urandom % 2 == 0) ? 8'h04 : 8'h08;
-  second             = 8'h0C & ~first;
-  strict1.gates      = '{second, 8'h02, first, second};
-  strict1.interval   = '{2_000, 3_000, 3_000, 2_000};
-  strict1.cycle_time = VCLOSE_CYCLE_NS;
   ports.push_back(vgate_port(0, RATE_25G, 1'b1, strict0));
   ports.push_back(vgate_port(1, RATE_10G, 1'b0, strict0));
-  ports.push_back(vgate_port(2, RATE_25G, 1'b0, strict1));
-  ports.push_back(vgate_port(3, RATE_10G, 1'b1, strict1));
+  ports.push_back(vgate_port(2, RATE_25G, 1'b0, vclose_strict1(first)));
+  ports.push_back(vgate_port(3, RATE_10G, 1'b1, vclose_strict1(8'h0C & ~first)));
   vclose_gate_run(ports, longint'(VCLOSE_LIST_CYCLES) * VCLOSE_CYCLE_NS);
 endtask
 
