@@ -261,6 +261,7 @@ task automatic test_loop_wf_staggered();
   end
   foreach (parts[s]) recips.push_back(loop_wf_recip(parts[s], total_parts));
   loop_wf_setup(recips);
+  ref_model.head_known_check_en = 1'b1;
   for (int s = 0; s < LOOP_WF_STAGGER_SUBS; s++) subs.push_back(s);
   queues_of(subs, 8'h04, queues);
 

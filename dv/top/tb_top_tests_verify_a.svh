@@ -567,6 +567,8 @@ task automatic test_tod_step_gate();
                   land_port: 0, land_offset: 1000});
   steps.push_back('{step_ns: 64'd2_500_000_964, wait_ns: 30_000, land: TSTART_LAND_EXACT,
                   land_port: 0, land_offset: 1000});
+  ref_model.dwrr_check_en = 1'b1;
+  ref_model.head_known_check_en = 1'b1;
   tstart_run(ports, 1, steps, 30_000);
 endtask
 
