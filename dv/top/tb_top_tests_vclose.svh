@@ -48,8 +48,8 @@ endfunction
 // because tod_ns counts whole nanoseconds, and the port's last command ahead
 // of that
 function automatic void vclose_first(input int port, input int cls, input longint open_cycle,
-                                     output int delay, output bit missed,
-                                     output longint last_cycle, output int last_queue);
+                                     output int delay, output bit missed, output longint last_cycle,
+                                     output int last_queue);
   delay      = 0;
   missed     = 1'b1;
   last_cycle = -1;
@@ -76,24 +76,25 @@ endfunction
 // class open before, a head that fits, no pause or stall nearby) must show
 // the class's first command within 8 cycles.
 task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch_ns);
-  int              queues     [$];
-  tstart_step_t    steps      [$];
-  tstart_opening_t openings   [$];
-  tstart_done_t    done       [$];
-  vclose_start_t   starts     [$];
-  longint          base_ns;
-  longint          last_step_cycle;
-  int              beside;
-  int              lead_short;
-  int              head_short;
-  int              unowed;
-  int              failures;
-  int              counted    [CLASSES][CLASSES+1];
-  int              late       [CLASSES][CLASSES+1];
-  int              worst      [CLASSES][CLASSES+1];
-  logic     [31:0] mask;
-  logic     [31:0] pending;
-  int              polls;
+  int                     queues          [      $];
+  tstart_step_t           steps           [      $];
+  tstart_opening_t        openings        [      $];
+  tstart_done_t           done            [      $];
+  vclose_start_t          starts          [      $];
+  longint                 base_ns;
+  longint                 last_step_cycle;
+  int                     beside;
+  int                     lead_short;
+  int                     head_short;
+  int                     unowed;
+  int                     failures;
+  int                     counted         [CLASSES] [CLASSES+1];
+  int                     late            [CLASSES] [CLASSES+1];
+  int                     worst           [CLASSES] [CLASSES+1];
+  logic            [31:0] mask;
+  logic            [31:0] pending;
+  int                     polls;
+  longint                 fit_held;
 
   // set-up
   start_block();
@@ -103,21 +104,22 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
   ref_model.gate_start_check_en = 1'b1;
   cfg_equal_profile(0);
   foreach (ports[i]) begin
-    int p;
-    int group;
-    int port_subs  [$];
-    int port_queues[$];
-    p     = ports[i].port;
-    group = p * GROUPS_PER_PORT_MAX;
+    int  p;
+    int  group;
+    byte classes;
+    int  port_subs  [$];
+    int  port_queues[$];
+    p       = ports[i].port;
+    group   = p * GROUPS_PER_PORT_MAX;
+    classes = tstart_classes(ports[i].list);
     order_cfg_port(p, ports[i].rate, TSTART_LEAD_NS, TSTART_LATENCY_NS);
     cfg_group(group, 256, ports[i].wf2q, ports[i].wf2q ? i % HEAPS_MAX : 0);
     cfg_sub(p * 8, group, 1500);
     port_subs.push_back(p * 8);
-    queues_of(port_subs, tstart_classes(ports[i].list), port_queues);
+    queues_of(port_subs, classes, port_queues);
     foreach (port_queues[q]) queues.push_back(port_queues[q]);
-    measure($sformatf("port%0d_setup", p), real'(ports[i].wf2q), "WF2Q+", $sformatf(
-            "reported only, %0s, classes 0x%02h", ports[i].rate.name(), tstart_classes(
-            ports[i].list)));
+    measure($sformatf("port%0d_wf2q", p), real'(ports[i].wf2q), "", $sformatf(
+            "reported only, %0s, classes 0x%02h", ports[i].rate.name(), classes));
   end
   commit();
   reg_write(UC3_REG_GATE_LEAD, 32'(TSTART_GATE_LEAD_NS));
@@ -173,11 +175,10 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
     for (int c = 0; c < CLASSES; c++) begin
       vclose_start_t start;
       if (!openings[o].opened[c]) continue;
-      start.port       = openings[o].port;
-      start.cls        = c;
-      start.after      = vclose_closed_class(port, base_ns, openings[o].open_ns,
-                                             openings[o].opened);
-      start.open_ns    = openings[o].open_ns;
+      start.port = openings[o].port;
+      start.cls = c;
+      start.after = vclose_closed_class(port, base_ns, openings[o].open_ns, openings[o].opened);
+      start.open_ns = openings[o].open_ns;
       start.open_cycle = openings[o].open_cycle;
       vclose_first(start.port, c, start.open_cycle, start.delay, start.missed, start.last_cycle,
                    start.last_queue);
@@ -185,6 +186,7 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
     end
   end
 
+  if (starts.size() == 0) tb_fail("no opening was owed a start");
   failures = 0;
   foreach (starts[k]) begin
     if (!starts[k].missed && starts[k].delay <= GATE_START_CYCLES) continue;
@@ -193,7 +195,9 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
             "port %0d started class %0d %0s after its opening at wire time %0d ns (cycle %0d), class %0d closing then, bound %0d, last command before it queue %0d at cycle %0d",
             starts[k].port,
             starts[k].cls,
-            starts[k].missed ? "never" : $sformatf("%0d cycles", starts[k].delay),
+            starts[k].missed ? "never" : $sformatf(
+                "%0d cycles", starts[k].delay
+            ),
             starts[k].open_ns,
             starts[k].open_cycle,
             starts[k].after,
@@ -244,19 +248,19 @@ task automatic vclose_gate_run(input tstart_port_t ports[$], input longint watch
       if (starts[k].missed) port_worst = 1 << 30;
       else if (starts[k].delay > port_worst) port_worst = starts[k].delay;
     end
-    measure($sformatf("port%0d_worst_start", ports[i].port), real'(port_worst), "cycles",
-            $sformatf("<= %0d over %0d openings", GATE_START_CYCLES, port_counted));
+    measure($sformatf("port%0d_worst_start", ports[i].port), real'(port_worst), "cycles", $sformatf(
+            "<= %0d over %0d openings", GATE_START_CYCLES, port_counted));
   end
 
   measure("openings_beside_open_class", real'(beside), "untimed", "reported only");
   measure("openings_lead_short", real'(lead_short), "untimed", "reported only");
   measure("openings_head_short", real'(head_short), "untimed", "reported only");
   measure("openings_not_owed", real'(unowed), "untimed", "reported only");
-  measure("fit_checked_commands", real'(ref_model.cover_count.exists("gate_fit_held") ?
-                                      ref_model.cover_count["gate_fit_held"] : 0), "commands",
-          "> 0");
-  if (!ref_model.cover_count.exists("gate_fit_held"))
-    tb_fail("the model held no gated command to its close");
+  fit_held = 0;
+  if (ref_model.cover_count.exists("gate_fit_held"))
+    fit_held = ref_model.cover_count["gate_fit_held"];
+  measure("fit_checked_commands", real'(fit_held), "commands", "> 0");
+  if (fit_held == 0) tb_fail("the model held no gated command to its close");
 endtask
 
 // Ports at 25 and 10 Gb/s in both group modes run lists of a 10 us cycle.
@@ -280,7 +284,7 @@ function automatic gate_list_t vclose_strict1(input byte first);
 endfunction
 
 task automatic test_gate_sp_close();
-  tstart_port_t ports[$];
+  tstart_port_t ports   [$];
   gate_list_t   strict0;
   byte          first;
   strict0.gates      = '{8'h08, 8'h01};
