@@ -184,7 +184,9 @@ module vhq_port
   // act two cycles after they change. A class in the lead of its opening
   // counts as allowed, so the heads, reselects and restores that the opening
   // needs are made before it. A gated port decides only heads whose class is
-  // open, and a head of a class in its lead arms the port instead.
+  // open, and a head of a class in its lead arms the port instead. An open
+  // class that can no longer take a frame chosen now gives way to a class in
+  // its lead, so a strict-priority head moves before the opening.
   //
   // While the gate unit moves a list after a time step, the gates of the port
   // read closed but the port keeps the classes it allowed before the step.
@@ -201,6 +203,7 @@ module vhq_port
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] pfc_pause_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_open_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_lead_q;
+  logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_yield_q;
   logic         [ NUM_PORTS-1:0]                    gate_hold_q;
   logic         [ NUM_PORTS-1:0]                    gate_shut_q;
   logic         [ NUM_PORTS-1:0][      CLASSES-1:0] gate_kept_q;
@@ -221,7 +224,8 @@ module vhq_port
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      gate_allowed[p] = gate_hold_q[p] ? gate_kept_q[p] : (gate_open_q[p] | gate_lead_q[p]);
+      gate_allowed[p] = gate_hold_q[p] ? gate_kept_q[p] :
+                                         ((gate_open_q[p] & ~gate_yield_q[p]) | gate_lead_q[p]);
     end
   end
 
@@ -1036,6 +1040,7 @@ module vhq_port
         .gate_fit_pass        (gate_fit_pass),
         .group_fit_block_q    (group_fit_block_q),
         .group_fit_cls_q      (group_fit_cls_q),
+        .gate_yield_q         (gate_yield_q),
         .arm_lock             (arm_lock),
         .arm_release          (arm_release),
         .arm_held             (arm_held),
@@ -1051,6 +1056,7 @@ module vhq_port
 
     assign gate_open_q = '1;
     assign gate_lead_q = '0;
+    assign gate_yield_q = '0;
     assign gate_hold_q = '0;
     assign gate_shut_q = '0;
     assign gate_kept_q = '1;

@@ -58,6 +58,7 @@ module vhq_port_gate
     output logic      [   NUM_PORTS-1:0]                             gate_fit_pass,
     output logic      [  NUM_GROUPS-1:0]                             group_fit_block_q,
     output logic      [  NUM_GROUPS-1:0][  CLASS_W-1:0]              group_fit_cls_q,
+    output logic      [   NUM_PORTS-1:0][  CLASSES-1:0]              gate_yield_q,
     // armed commands
     output logic      [   NUM_PORTS-1:0]                             arm_lock,
     output logic      [   NUM_PORTS-1:0]                             arm_release,
@@ -575,6 +576,66 @@ module vhq_port_gate
                            (room_fail_q[p] && room_same_q[p]) ||
                            (room_pass_q[p] && room_same_q[p] &&
                             (room_age_q[p] < AGE_W'(ROOM_REFRESH_NS)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head-choice look-ahead
+  // ---------------------------------------------------------------------------
+  // An open class yields the head choice to a class of the port in its lead
+  // once a minimum frame started YIELD_AHEAD_NS after the wire time would
+  // cross its close. A group holding a head of a strict-priority class would
+  // otherwise leave it only when that head is refused at the close, and the
+  // reselect and arming check that follow land after the opening. The ahead
+  // time covers a served record already on its way with a head of the
+  // yielding class, the reselect behind it, the arming check and the
+  // registers behind tod_ns, about 45 cycles in all.
+
+  localparam logic [GTIME_W-1:0] YIELD_AHEAD_NS = GTIME_W'(128);
+
+  localparam int unsigned MIN_WIRE_BYTES = 32'(LEN_MIN) + WIRE_OVERHEAD_BYTES;
+
+  function automatic logic [GTIME_W-1:0] min_frame_ns(input rate_e rate);
+    return GTIME_W'((MIN_WIRE_BYTES * rate_byte_ps(rate) + 999) / 1000);
+  endfunction
+
+  localparam logic [GTIME_W-1:0] MIN_FRAME_100M_NS = min_frame_ns(RATE_100M);
+  localparam logic [GTIME_W-1:0] MIN_FRAME_1G_NS = min_frame_ns(RATE_1G);
+  localparam logic [GTIME_W-1:0] MIN_FRAME_10G_NS = min_frame_ns(RATE_10G);
+  localparam logic [GTIME_W-1:0] MIN_FRAME_25G_NS = min_frame_ns(RATE_25G);
+
+  function automatic logic [GTIME_W-1:0] yield_frame_ns(input rate_e rate);
+    unique case (rate)
+      RATE_100M: return YIELD_AHEAD_NS + MIN_FRAME_100M_NS;
+      RATE_1G:   return YIELD_AHEAD_NS + MIN_FRAME_1G_NS;
+      RATE_10G:  return YIELD_AHEAD_NS + MIN_FRAME_10G_NS;
+      default:   return YIELD_AHEAD_NS + MIN_FRAME_25G_NS;
+    endcase
+  endfunction
+
+  logic [NUM_PORTS-1:0][GTIME_W-1:0] yield_span_q;
+  logic [NUM_PORTS-1:0][GTIME_W-1:0] yield_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_span_q <= '0;
+      yield_time_q <= '0;
+      gate_yield_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rate_e               rate;
+        logic  [GTIME_W-1:0] latency;
+
+        rate = reconf_port_cfg[active_bank][p].rate;
+        latency = GTIME_W'(reconf_port_cfg[active_bank][p].tx_latency_ns);
+        yield_span_q[p] <= latency + yield_frame_ns(rate);
+        yield_time_q[p] <= tod_low_q + yield_span_q[p];
+        for (int c = 0; c < CLASSES; c++) begin
+          gate_yield_q[p][c] <= gate_gated_q[p] && !gate_hold_q[p] &&
+                                ((gate_lead_q[p] & ~(CLASSES'(1) << c)) != '0) &&
+                                stamp_before(gate_port_close_time[p][c], yield_time_q[p]);
+        end
       end
     end
   end

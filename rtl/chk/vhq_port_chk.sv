@@ -40,6 +40,9 @@ module vhq_port_chk
     input logic         [                NUM_PORTS-1:0]                arm_held,
     input logic                                                        port_qtab_decide_armed,
     input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_open_q,
+    input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_lead_q,
+    input logic         [                NUM_PORTS-1:0][  CLASSES-1:0] gate_yield_q,
+    input logic         [                NUM_PORTS-1:0]                gate_gated_q,
     input logic         [                NUM_PORTS-1:0]                gate_shut_q,
     input group_state_t [NUM_PORTS*GROUPS_PER_PORT-1:0]                group_q,
     input logic         [                NUM_PORTS-1:0][  VTIME_W-1:0] port_vtime_q,
@@ -313,6 +316,25 @@ module vhq_port_chk
   decide_armed_only :
   assert property (@(posedge clk) disable iff (!rst_n)
     decide_fire && arm_held[arb_port] |-> group_q[decide_group[arb_port]].locked);
+
+  // A class yields the head choice only on a gated port, to another class
+  // of the port in its lead
+  logic [NUM_PORTS-1:0][CLASSES-1:0] yield_allowed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_allowed_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          yield_allowed_q[p][c] <= gate_gated_q[p] && ((gate_lead_q[p] & ~(CLASSES'(1) << c)) != '0);
+        end
+      end
+    end
+  end
+
+  yield_to_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) (gate_yield_q & ~yield_allowed_q) == '0);
 
   // One fit check per port at a time, and no answer without its request
   logic [NUM_PORTS-1:0] fit_open_q;
