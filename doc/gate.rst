@@ -357,15 +357,17 @@ stage, Sections 1.7 and 1.8. The port stage is built as follows.
 1. A class is allowed on a port while its PFC pause is low and its gate is
    open or announced within the lead (``gate_port_open``, ``gate_port_lead``,
    ``pfc_pause``). The heads, reselects and restores of the group structure
-   therefore follow the coming mask during the lead. A port without a list
-   has every gate open, as in the build without gates. While
-   ``gate_port_hold`` is high the port keeps the classes it allowed before
-   the step, so its heads stay in place through the move. No fit check is
-   asked for the port meanwhile, and the answer to a check that was in
-   flight when the hold began neither passes nor blocks. While
-   ``gate_port_shut`` is high the port takes ``gate_port_preview`` as its
-   open mask and asks its checks, but decides nothing and issues no armed
-   command.
+   therefore follow the coming mask during the lead. An open class gives way
+   to a class in its lead once a 64-byte frame started 128 ns after the wire
+   time would cross its close, so a head of a closing strict-priority class is
+   moved to the opening class before the opening rather than after a refusal
+   at the close. A port without a list has every gate open, as in the build
+   without gates. While ``gate_port_hold`` is high the port keeps the classes
+   it allowed before the step, so its heads stay in place through the move. No
+   fit check is asked for the port meanwhile, and the answer to a check that
+   was in flight when the hold began neither passes nor blocks. While
+   ``gate_port_shut`` is high the port takes ``gate_port_preview`` as its open
+   mask and asks its checks, but decides nothing and issues no armed command.
 2. Every candidate of a port that runs a list, whose class is open, needs a
    passed fit check before it can be decided, made with the port's active
    rate and transmit latency, so a rate change takes effect at the next
@@ -426,12 +428,18 @@ Case                                  Result                               Make 
 1 Gb/s, 2 µs lead                     (1.3 cycles) after the opening
 The same frame at 100 Mb/s            refused in every window, 0 sent      ``make run-top_uc3_gate_fit.1``
 Gated frames crossing their close     none of 2                            ``make run-top_uc3_gate_fit.1``
-Six 10 Gb/s ports opening together,   3, 5, 7, 10, 12 and 16 ns on ports   ``make run-top_uc3_six_ports.1``
-latest first start of each port       0 to 5
+Six 10 Gb/s ports opening together,   15, 13, 11, 12, 6 and 12 ns on       ``make run-top_uc3_six_ports.1``
+latest first start of each port       ports 0 to 5
 Six 25 Gb/s ports opening together    8 cycles at worst over 144 starts,   ``make run-top_gate_six_enqueues.1``
 under enqueues at full rate, first    target 8 cycles
 command of each class
-Sixteen 25 Gb/s ports opening         885 charges for 885 decisions        ``make run-top_gate_sixteen_charge.1``
+Class 3 opening as class 0, of        3 cycles at worst over 20 and 22     ``make run-top_tod_step_gate.1``
+strict priority, closes, 25 Gb/s,     timed openings of either class       and ``.2``
+frames of 64 to 200 bytes             (seeds 1 and 2)
+Classes 2 and 3 opening as classes    4 cycles at worst over 139 timed     ``make run-top_tod_step_gate_lists.1``
+0 and 1 close, four ports, lists of   openings of the four ports
+9,700, 12,345 and 7,777 ns
+Sixteen 25 Gb/s ports opening         7,610 charges for 7,610 decisions    ``make run-top_gate_sixteen_charge.1``
 together, shaper charges
 Sixteen 10 Gb/s ports opening         2, 4, 7, 9, 11, 14, 16, 19, 21,      ``make run-top_uc3_sixteen_ports.1``
 together, k-th start after the        23, 26, 28, 30, 33, 35 and 37 ns,
@@ -443,6 +451,9 @@ PFC pauses on the gated class and     passes, no gated frame crosses its   ``mak
 a rate commit 8 ns before an          close and every owed start is made
 opening
 ====================================  ===================================  ========================================
+
+Both step tests still fail on their starts after a time step (Section 1.4),
+which these rows leave out.
 
 Every sixteen-port start lies within the test's bound for its rank, but in
 one opening only 13 of the 16 owed starts had been made 16 cycles after it,

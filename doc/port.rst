@@ -382,6 +382,21 @@ restores that an opening needs before it. A gated port decides a head only
 once its class is open, and a head whose class is only in its lead arms the
 port instead (Section 1.8).
 
+An open class of a gated port gives way to a class of the port in its lead
+once a 64-byte frame started ``YIELD_AHEAD_NS`` (128 ns) after the wire time
+would cross its close. From then on it counts as not allowed, so a group whose
+head is of that class is reselected into the coming class and armed before the
+opening. A group with a head of class 0 or 1, which have strict priority,
+would otherwise leave it only when the head is refused at the close, and the
+reselect (about 14 cycles) and the check (6 cycles) that follow would start
+the opening class late. The 128 ns cover a served record already on its way
+with a head of the closing class, the reselect behind it, the arming check and
+the registers behind the time of day. The closing class therefore gives up the
+last 128 ns in which a 64-byte frame of it could still start. The compare is
+registered in three stages after ``tod_ns`` and uses the port's active rate
+and transmit latency. A class keeps its window to the close when no other
+class of the port is in its lead, and the fit rule is the same in both cases.
+
 A group whose head class is not allowed is skipped. When the group has
 backlog in an allowed class (its class-backlog mask and the allowed mask
 overlap), a reselect is sent for its head subscriber and the group is not
@@ -555,6 +570,10 @@ The wire of the port must be free at the opening. The lead (``GATE_LEAD``)
 should cover the longest frame of the classes open before the opening, or
 the list must close those classes early enough, otherwise a frame decided
 before the arming delays the armed command past 56 ns and it is withdrawn.
+Where a class closes in the instant another opens, the closing class gives
+way only while the other is in its lead (Section 1.7), so the lead should
+also be at least 128 ns plus a 64-byte frame (155 ns at 25 Gb/s, 196 ns at
+10 Gb/s) for the opening class to be armed in time.
 
 1.9 Group state readout
 =======================
