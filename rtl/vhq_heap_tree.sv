@@ -593,8 +593,10 @@ module vhq_heap_tree
   end
 
   // A kind keeps the node it read, or the node of its root minimum once it
-  // is found in another kind's flops. A pass that writes a node at a kept
-  // position drops it.
+  // is found in another kind's flops. The copy is taken while passes are in
+  // flight too, because the other kind may load a read of its own in the
+  // same cycle and the root minimum would then be read again. A pass that
+  // writes a node at a kept position drops it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_code_q <= '0;
@@ -608,7 +610,7 @@ module vhq_heap_tree
           held_code_q[kind] <= fetch_code_q[kind];
           held_node_q[kind] <= fetch_node[kind];
           held_ok_q[kind]   <= !code_written(fetch_code_q[kind]);
-        end else if (!root_valid_q && !merge_valid_q && root_found[kind] &&
+        end else if (root_found[kind] &&
                      (root_code[kind] != '0) && (root_code[kind] != ROOT_CODE) &&
                      !(held_ok_q[kind] && (held_code_q[kind] == root_code[kind]))) begin
           held_code_q[kind] <= root_code[kind];
