@@ -63,6 +63,8 @@ module vhq_heap
   localparam int unsigned SOURCES = HEAP_LEVELS + 1;
   // inserted children's passes that can be queued or in flight at once
   localparam int unsigned FRESH_W = 4;
+  // inserted children kept beside the roots
+  localparam int unsigned FRESH_SLOTS = 2;
 
   typedef enum logic [2:0] {
     KIND_SERVED   = 3'd0,
@@ -185,11 +187,25 @@ module vhq_heap
   logic                                                settle_all_q;
 
   // inserted child whose pass may not yet be in the roots
-  logic                                                fresh_valid_q;
-  logic                                                fresh_eligible_q;
-  logic                                                fresh_landed_q;
-  heap_pos_t                                           fresh_pos_q;
-  heap_node_t                                          fresh_node_q;
+  logic              [   FRESH_SLOTS-1:0]              fresh_valid_q;
+  logic              [   FRESH_SLOTS-1:0]              fresh_eligible_q;
+  logic              [   FRESH_SLOTS-1:0]              fresh_landed_q;
+  heap_pos_t         [   FRESH_SLOTS-1:0]              fresh_pos_q;
+  heap_node_t        [   FRESH_SLOTS-1:0]              fresh_node_q;
+  logic                                                fresh_newer_q;
+  logic                                                fresh_best_q;
+  logic                                                fresh_lost_q;
+  logic              [   FRESH_SLOTS-1:0]              fresh_leave;
+  logic                                                fresh_slot;
+  logic                                                fresh_other;
+  logic                                                fresh_other_stays;
+  logic                                                fresh_new_less;
+  logic                                                fresh_ready;
+  logic                                                fresh_offer;
+  logic                                                fresh_spare_valid;
+  logic              [               1:0]              fresh_flying;
+  heap_pos_t                                           fresh_best_pos;
+  heap_node_t                                          fresh_best_node;
   logic              [       FRESH_W-1:0]              fresh_count_q;
   logic                                                fresh_push;
   logic                                                fresh_landed;
@@ -242,6 +258,11 @@ module vhq_heap
   logic                                                transfer_start;
   logic                                                transfer_room;
   logic                                                ahead_room;
+  logic                                                ahead_idle;
+  logic                                                ahead_clear;
+  logic              [       LEVEL_W-1:0]              ahead_first_step;
+  logic              [       LEVEL_W-1:0]              ahead_next_step;
+  logic              [       LEVEL_W-1:0]              ahead_move_step;
   logic                                                ahead_start_q;
   logic                                                ahead_stop;
   logic                                                transfer_done;
@@ -650,33 +671,36 @@ module vhq_heap
   assign child_valid = exec_event_q.record.head.valid && !exec_event_q.record.shaped;
 
   vhq_heap_choose u_choose (
-      .clk                 (clk),
-      .order_en            (order_en),
-      .order_vtime         (vtime_q),
-      .order_advance       (order_advance),
-      .order_child_valid   (order_event.record.head.valid && !order_event.record.shaped),
-      .order_restart       (order_event.kind == KIND_SERVED),
-      .order_child         (order_child),
-      .order_service_start (order_event.record.stamps.start),
+      .clk(clk),
+      .order_en(order_en),
+      .order_vtime(vtime_q),
+      .order_advance(order_advance),
+      .order_child_valid(order_event.record.head.valid && !order_event.record.shaped),
+      .order_restart(order_event.kind == KIND_SERVED),
+      .order_child(order_child),
+      .order_service_start(order_event.record.stamps.start),
       .order_service_finish(order_event.record.stamps.finish),
-      .order_roots         (root_view),
-      .order_fresh_valid   (fresh_valid_q && !(head_valid_q && (fresh_pos_q == head_pos_q))),
-      .order_fresh_eligible(fresh_eligible_q),
-      .order_fresh         (fresh_node_q),
-      .child_node          (child_node),
-      .choice_eligible     (choice_eligible),
-      .choice_first        (choice_first),
-      .choice_bound        (choice_bound),
-      .vtime_next          (vtime_next),
-      .child_eligible      (child_eligible),
-      .pick_bound          (pick_bound),
-      .pick_first          (pick_waiting),
-      .pick_child          (pick_child),
-      .pick_eligible       (pick_eligible),
-      .transfer            (transfer),
-      .demote              (demote),
-      .pick_fresh          (pick_fresh),
-      .hold                (hold)
+      .order_roots(root_view),
+      .order_fresh_valid   (fresh_valid_q[fresh_offer] &&
+                            !(head_valid_q && (fresh_best_pos == head_pos_q))),
+      .order_fresh_eligible(fresh_eligible_q[fresh_offer]),
+      .order_fresh(fresh_best_node),
+      .order_spare_valid(fresh_spare_valid),
+      .order_spare(fresh_node_q[!fresh_offer]),
+      .child_node(child_node),
+      .choice_eligible(choice_eligible),
+      .choice_first(choice_first),
+      .choice_bound(choice_bound),
+      .vtime_next(vtime_next),
+      .child_eligible(child_eligible),
+      .pick_bound(pick_bound),
+      .pick_first(pick_waiting),
+      .pick_child(pick_child),
+      .pick_eligible(pick_eligible),
+      .transfer(transfer),
+      .demote(demote),
+      .pick_fresh(pick_fresh),
+      .hold(hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -840,9 +864,9 @@ module vhq_heap
               head_write = 1'b1;
               new_head_valid = pick_bound || pick_waiting || pick_child || pick_eligible || pick_fresh;
               if (pick_fresh) begin
-                commit_op[1].pos = fresh_pos_q;
-                new_head_pos     = fresh_pos_q;
-                new_head_node    = fresh_node_q;
+                commit_op[1].pos = fresh_best_pos;
+                new_head_pos     = fresh_best_pos;
+                new_head_node    = fresh_best_node;
               end else if (pick_bound) begin
                 commit_op[1].pos = choice_bound.pos;
                 new_head_pos     = choice_bound.pos;
@@ -1060,20 +1084,20 @@ module vhq_heap
   assign opq_issue = (opq_count_q != '0) && !sweep_busy_q && tree_op_ready;
   assign settled = (opq_count_q == '0) && !tree_busy;
 
-  // Moves ahead that are queued or in flight do not hold up a choice. A
-  // choice made again after a transfer waits for every pass.
+  // Moves ahead and kept inserted children that are queued or in flight do
+  // not hold up a choice. A choice made again after a transfer waits for
+  // every pass.
   always_comb begin
     opq_firm = 1'b0;
     for (int slot = 0; slot < OPQ_DEPTH; slot++) begin
-      if ((OPQ_W'(slot) < opq_count_q) && !opq_q[slot].ahead) begin
+      if ((OPQ_W'(slot) < opq_count_q) && !opq_q[slot].ahead && !opq_q[slot].fresh) begin
         opq_firm = 1'b1;
       end
     end
   end
 
-  assign choice_settled = !opq_firm && !tree_busy_choice &&
-      ((fresh_count_q == '0) || ((fresh_count_q == FRESH_W'(1)) && !fresh_landed_q));
-  assign choice_ready = (advance_done_q || settle_all_q) ? settled : choice_settled;
+  assign choice_settled = !opq_firm && !tree_busy_choice && fresh_ready;
+  assign choice_ready   = (advance_done_q || settle_all_q) ? settled : choice_settled;
 
   // A choice that could not take the inserted child from its registers is
   // made again once every pass has settled.
@@ -1091,40 +1115,99 @@ module vhq_heap
   // Inserted child
   // ---------------------------------------------------------------------------
   // An activation that joins a group with a head marks its pass, and a choice
-  // may go ahead while that one pass climbs, taking the child from these
-  // registers. They are kept until the roots that hold the child are whole.
+  // may go ahead while that pass climbs, taking the child from these
+  // registers. Two children are kept, each until the roots that hold it are
+  // whole or it heads. The smaller (tier, finish) of two eligible children
+  // is found when the second is inserted. A third insertion drops the older
+  // child, and choices then wait until its pass has landed in whole roots.
 
   assign fresh_push = alloc_commit && (exec_event_q.kind == KIND_ACTIVATE) && head_valid_q;
 
+  always_comb begin
+    for (int slot = 0; slot < FRESH_SLOTS; slot++) begin
+      fresh_leave[slot] = fresh_valid_q[slot] &&
+          ((fresh_landed_q[slot] && tree_roots_whole) ||
+           (commit && head_write && !event_error && (new_head_pos == fresh_pos_q[slot])));
+    end
+  end
+
+  // The choice is offered an eligible child ahead of a waiting one, and the
+  // other child, when it is waiting, is checked for a hold.
+  assign fresh_offer = ((&fresh_valid_q) && (fresh_eligible_q[0] != fresh_eligible_q[1])) ?
+      !fresh_eligible_q[0] : fresh_best_q;
+  assign fresh_spare_valid = (&fresh_valid_q) && !(&fresh_eligible_q) &&
+      !(head_valid_q && (fresh_pos_q[!fresh_offer] == head_pos_q));
+  assign fresh_best_pos = fresh_pos_q[fresh_offer];
+  assign fresh_best_node = fresh_node_q[fresh_offer];
+
+  // slot of a push
+  assign fresh_slot = !fresh_valid_q[0] ? 1'b0 : !fresh_valid_q[1] ? 1'b1 : !fresh_newer_q;
+  assign fresh_other = !fresh_slot;
+  assign fresh_other_stays = fresh_valid_q[fresh_other] && !fresh_leave[fresh_other];
+  always_comb begin
+    if (activate_node.tier != fresh_node_q[fresh_other].tier) begin
+      fresh_new_less = activate_node.tier == TIER_COMMITTED;
+    end else begin
+      fresh_new_less = stamp_less(activate_node.finish, fresh_node_q[fresh_other].finish);
+    end
+  end
+
+  always_comb begin
+    fresh_flying = '0;
+    for (int slot = 0; slot < FRESH_SLOTS; slot++) begin
+      fresh_flying = fresh_flying + 2'(fresh_valid_q[slot] && !fresh_landed_q[slot]);
+    end
+  end
+
+  assign fresh_ready = !fresh_lost_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fresh_valid_q    <= 1'b0;
-      fresh_eligible_q <= 1'b0;
-      fresh_landed_q   <= 1'b0;
+      fresh_valid_q    <= '0;
+      fresh_eligible_q <= '0;
+      fresh_landed_q   <= '0;
       fresh_pos_q      <= '0;
       fresh_node_q     <= '0;
+      fresh_newer_q    <= 1'b0;
+      fresh_best_q     <= 1'b0;
+      fresh_lost_q     <= 1'b0;
       fresh_count_q    <= '0;
     end else if (sweep_start) begin
-      fresh_valid_q  <= 1'b0;
-      fresh_landed_q <= 1'b0;
+      fresh_valid_q  <= '0;
+      fresh_landed_q <= '0;
+      fresh_lost_q   <= 1'b0;
       fresh_count_q  <= '0;
     end else begin
       fresh_count_q <= fresh_count_q + FRESH_W'(fresh_push) - FRESH_W'(fresh_landed);
+
+      for (int slot = 0; slot < FRESH_SLOTS; slot++) begin
+        if (fresh_landed && (fresh_landed_pos == fresh_pos_q[slot])) begin
+          fresh_landed_q[slot] <= 1'b1;
+        end
+        if (fresh_leave[slot]) begin
+          fresh_valid_q[slot] <= 1'b0;
+        end
+      end
+
       if (fresh_push) begin
-        fresh_valid_q    <= 1'b1;
-        fresh_eligible_q <= activate_eligible;
-        fresh_landed_q   <= 1'b0;
-        fresh_pos_q      <= free_alloc_pos;
-        fresh_node_q     <= activate_node;
-      end else begin
-        if (fresh_landed && (fresh_landed_pos == fresh_pos_q)) begin
-          fresh_landed_q <= 1'b1;
-        end
-        // the child leaves the candidates once the roots hold it or it heads
-        if ((fresh_landed_q && tree_roots_whole) ||
-            (commit && head_write && !event_error && (new_head_pos == fresh_pos_q))) begin
-          fresh_valid_q <= 1'b0;
-        end
+        fresh_valid_q[fresh_slot] <= 1'b1;
+        fresh_eligible_q[fresh_slot] <= activate_eligible;
+        fresh_landed_q[fresh_slot] <= 1'b0;
+        fresh_pos_q[fresh_slot] <= free_alloc_pos;
+        fresh_node_q[fresh_slot] <= activate_node;
+        fresh_newer_q <= fresh_slot;
+        fresh_best_q <= (fresh_other_stays && !fresh_new_less) ? fresh_other : fresh_slot;
+      end else if (fresh_leave[fresh_best_q]) begin
+        fresh_best_q <= !fresh_best_q;
+      end
+
+      // A child dropped before its roots were whole is found only in the
+      // roots, so choices wait until every pass but those of kept children
+      // has landed and the roots are whole.
+      if (fresh_push && (&fresh_valid_q) && !fresh_leave[fresh_slot]) begin
+        fresh_lost_q <= 1'b1;
+      end else if ((fresh_count_q == FRESH_W'(fresh_flying)) && tree_roots_whole) begin
+        fresh_lost_q <= 1'b0;
       end
     end
   end
@@ -1188,6 +1271,56 @@ module vhq_heap
       (exec_event_q.kind != KIND_ACTIVATE) && !exec_unlink &&
       (32'(opq_count_q) + 32'(commit_ops) < OPQ_DEPTH);
 
+  // Further moves take the slots in which only moves and inserted children
+  // are queued or in flight, the roots are whole, and no served record or
+  // reselect is offered or executing. Such a move has read every level before
+  // the next choice's passes read the nodes behind their roots, so it never
+  // holds a level RAM's port that those reads need. A choice or deletion that
+  // waits for every pass stops them.
+  //
+  // A pass waits while another arrives at its first step, so a deep move
+  // could delay the next choice's passes by a cycle. The served child's pass
+  // issues at least two cycles after the move and the head's pass a cycle
+  // later, so the move is issued only when it has passed the first step of
+  // the served child and of every candidate head by then.
+  function automatic logic [LEVEL_W-1:0] pass_step(input logic [LEVEL_W-1:0] level);
+    return (32'(level) + 2 >= HEAP_LEVELS) ? '0 : LEVEL_W'(HEAP_LEVELS - 2 - 32'(level));
+  endfunction
+
+  always_comb begin
+    logic [LEVEL_W-1:0] head_step;
+    ahead_first_step = '0;
+    ahead_next_step  = '0;
+    if (head_valid_q) begin
+      ahead_first_step = pass_step(head_pos_q.level);
+    end
+    head_step = '0;
+    if (root_mins.eligible.valid && (pass_step(root_mins.eligible.pos.level) > head_step)) begin
+      head_step = pass_step(root_mins.eligible.pos.level);
+    end
+    if (root_mins.first.valid && (pass_step(root_mins.first.pos.level) > head_step)) begin
+      head_step = pass_step(root_mins.first.pos.level);
+    end
+    if (root_mins.bound.valid && (pass_step(root_mins.bound.pos.level) > head_step)) begin
+      head_step = pass_step(root_mins.bound.pos.level);
+    end
+    for (int slot = 0; slot < FRESH_SLOTS; slot++) begin
+      if (fresh_valid_q[slot] && (pass_step(fresh_pos_q[slot].level) > head_step)) begin
+        head_step = pass_step(fresh_pos_q[slot].level);
+      end
+    end
+    ahead_next_step = head_step;
+  end
+
+  assign ahead_move_step = pass_step(transfer_op.pos.level);
+  assign ahead_clear = ({1'b0, ahead_first_step} <= {1'b0, ahead_move_step} + 1'b1) &&
+      ({1'b0, ahead_next_step} <= {1'b0, ahead_move_step} + 2'd2);
+
+  assign ahead_idle = (opq_count_q == '0) && !tree_busy_choice && tree_roots_whole &&
+      ahead_clear && !settle_all_q && !integ_heap_flush &&
+      !(exec_valid_q && (exec_event_q.kind != KIND_ACTIVATE)) &&
+      !(csel_heap_head_valid && record_direct);
+
   // The bound of the moves ahead is set from V and the head once both are
   // written, a cycle after the choice.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1214,7 +1347,7 @@ module vhq_heap
       .ahead_stop    (ahead_stop),
       .lane_waiting  (lane_waiting),
       .lane_written  (lane_written),
-      .push_ready    (transfer_room || ahead_room),
+      .push_ready    (transfer_room || ahead_room || ahead_idle),
       .push_valid    (transfer_push),
       .push_op       (transfer_op)
   );

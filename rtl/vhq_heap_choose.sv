@@ -22,6 +22,8 @@ module vhq_heap_choose
     input  logic                     order_fresh_valid,
     input  logic                     order_fresh_eligible,
     input  heap_node_t               order_fresh,
+    input  logic                     order_spare_valid,
+    input  heap_node_t               order_spare,
     // choice, one cycle later
     output heap_node_t               child_node,
     output heap_sum_t                choice_eligible,
@@ -110,6 +112,9 @@ module vhq_heap_choose
   logic                     fresh_less_bound_q;
   logic                     bound_less_fresh_q;
   logic                     fresh_less_child_q;
+  logic                     spare_waiting_q;
+  logic                     spare_raises_q;
+  logic                     base_before_spare_q;
   tier_e                    tier_snapshot;
   logic                     first_less_child_q;
   logic                     first_ties_bound_q;
@@ -213,6 +218,10 @@ module vhq_heap_choose
       fresh_less_first_q <= stamp_less(order_fresh.finish, top_first.node.finish);
       fresh_less_bound_q <= stamp_less(order_fresh.finish, top_bound.node.finish);
       bound_less_fresh_q <= stamp_less(top_bound.node.finish, order_fresh.finish);
+      spare_waiting_q <= order_spare_valid && (order_spare.tier == tier_low);
+      spare_raises_q <= order_spare_valid && (order_spare.tier == TIER_COMMITTED) &&
+          (tier_snapshot == TIER_EXCESS);
+      base_before_spare_q <= base_before(vtime_value, advance, advance_on, order_spare.start);
       fresh_less_child_q <= pick_start(
           order_restart,
           sum_negative(order_fresh.finish, order_service_start, start_served, order_service_finish),
@@ -367,11 +376,13 @@ module vhq_heap_choose
   // A child inserted since the roots were taken is a candidate of its own
   // when it is eligible. The choice is made again on settled roots when it
   // could change the tier, the jump or the waiting children that have
-  // reached V.
+  // reached V. A second inserted child, which is waiting, is checked for the
+  // same.
   logic fresh_less_pick;
 
   assign hold = !demote && (fresh_raises_q || (fresh_in_q && jump) ||
-                            (fresh_waiting_q && (jump || !base_before_fresh_q)));
+                            (fresh_waiting_q && (jump || !base_before_fresh_q)) ||
+                            spare_raises_q || (spare_waiting_q && (jump || !base_before_spare_q)));
   assign fresh_less_pick = pick_bound_any ? fresh_less_bound_q :
       pick_first_any ? fresh_less_first_q :
       pick_child_any ? fresh_less_child_q :
@@ -384,6 +395,7 @@ module vhq_heap_choose
 
   logic unused_child_valid;
   assign unused_child_valid = ^{child_valid_q, order_fresh.child, order_fresh.cls,
-                                order_fresh.length};
+                                order_fresh.length, order_spare.child, order_spare.cls,
+                                order_spare.length, order_spare.finish};
 
 endmodule

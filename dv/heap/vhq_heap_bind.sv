@@ -34,7 +34,10 @@ bind vhq_heap vhq_heap_chk #(
     .choice_commit(commit && (exec_step_q == STEP_COMMIT) && !event_bad_q &&
                    ((exec_event_q.kind == KIND_SERVED) || (exec_event_q.kind == KIND_RESELECT))),
     .choice_fresh(pick_fresh),
-    .fresh_not_head(!(head_valid_q && (fresh_pos_q == head_pos_q))),
+    .fresh_not_head(!(head_valid_q && (fresh_best_pos == head_pos_q))),
+    .fresh_kept_counted(fresh_count_q >= FRESH_W'(fresh_flying)),
+    .ahead_idle_issue(transfer_push && ahead_idle && !ahead_room && !transfer_room),
+    .firm_in_flight((opq_count_q != '0) || tree_busy_choice),
     .level_wr_en(u_tree.level_wr_en),
     .level_wr_row(u_tree.level_wr_row),
     .level_wr_data(u_tree.level_wr_data),

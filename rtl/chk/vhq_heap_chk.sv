@@ -40,6 +40,9 @@ module vhq_heap_chk
     input logic                                                               choice_commit,
     input logic                                                               choice_fresh,
     input logic                                                               fresh_not_head,
+    input logic                                                               fresh_kept_counted,
+    input logic                                                               ahead_idle_issue,
+    input logic                                                               firm_in_flight,
     input logic        [                        HEAP_LEVELS-1:1]              level_wr_en,
     input logic        [                        HEAP_LEVELS-1:1][INDEX_W-1:0] level_wr_row,
     input heap_row_t   [                        HEAP_LEVELS-1:1]              level_wr_data,
@@ -389,6 +392,15 @@ module vhq_heap_chk
 
   a_fresh_pick_held :
   assert property (@(posedge clk) disable iff (!rst_n) choice_commit && choice_fresh |-> fresh_not_head);
+
+  // Every kept child whose pass has not landed is counted in flight.
+  a_fresh_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_kept_counted);
+
+  // A move pushed outside a choice's commit finds no other pass queued and
+  // no pass of a choice in the tree.
+  a_ahead_idle_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_idle_issue |-> !firm_in_flight);
 
   // Once every queued pass has issued, the group state, the count and the map
   // agree with the tree. One entry and one map row are checked per cycle.
