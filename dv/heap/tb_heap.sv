@@ -1182,6 +1182,20 @@ module tb_heap;
         serve_gap        = 7;
         fast_limit       = 2;
       end
+      // As loop, with children that empty after one or two records and
+      // return while the group is decided, so records meet inserted children
+      // whose passes are still climbing.
+      "loop_return": begin
+        subs_used        = (NUM_SUBS < 64) ? NUM_SUBS : 64;
+        backlog_max      = 2;
+        activate_percent = 30;
+        reselect_percent = 0;
+        delete_percent   = 0;
+        ready_percent    = 100;
+        serve_percent    = 100;
+        serve_gap        = 7;
+        fast_limit       = 2;
+      end
       "tiers": begin
         excess_percent = 50;
       end

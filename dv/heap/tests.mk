@@ -90,6 +90,12 @@ heap_loop_TOP   := $(HEAP_TOP)
 heap_loop_SEEDS := 1 2
 heap_loop_ARGS  := +test=loop
 
+TESTS += heap_loop_return
+heap_loop_return_F     := $(HEAP_F)
+heap_loop_return_TOP   := $(HEAP_TOP)
+heap_loop_return_SEEDS := 1 2
+heap_loop_return_ARGS  := +test=loop_return
+
 TESTS += heap_rebind
 heap_rebind_F     := $(HEAP_F)
 heap_rebind_TOP   := $(HEAP_TOP)
