@@ -188,8 +188,8 @@ candidates are then:
 
 * the eligible root, when its start has reached V';
 * the served child's next head, when its start has reached V';
-* the child inserted last, when its pass has not yet reached the root and
-  it was placed eligible (section 1.5);
+* a kept inserted child (section 1.5), when its pass has not yet reached
+  whole roots and it was placed eligible;
 * the owner of the waiting bound, when its start has reached V', since it is
   the smallest (tier, finish) of every waiting child;
 * otherwise the first waiting minimum, when the waiting root has reached V'
@@ -287,22 +287,32 @@ A node read takes a level RAM's port in any cycle in which no pass reads
 that level, one row per RAM, so a winner in another row of a level already
 read waits a cycle. A read made while passes are in flight can be overtaken
 by a pass that writes a node at that position, so every node write drops
-the kept node and any read of it in flight. The roots are settled once the
-op queue is empty, no pass is in flight, and the node of every root minimum
-is kept or returns in that cycle. A node read that wants the row a pass
+the kept node and any read of it in flight. A root minimum whose node
+another kind keeps is copied into its own kind's flops in the next cycle,
+also while passes are in flight, so it need not be read again when the
+other kind loads a new read. The roots are settled once the op queue is
+empty, no pass is in flight, and the node of every root minimum is kept or
+returns in that cycle. A node read that wants the row a pass
 reads in the same cycle takes it from that read, and the nodes of a pass
 other than a move ahead are read before those of a move ahead.
 
 A served record or reselect does not wait for moves ahead, nor for the
-pass of the child inserted last. A move ahead changes no candidate at the
-V of the choice, and the inserted child's node, position and state are
-kept in registers beside the root until roots that hold it are whole, so
-the choice compares it as a candidate of its own. While a move ahead's
-new root minimum waits for its node, the choice takes the last whole
-roots, which no other pass has changed since. A choice waits for the
-settled roots when two inserted children are in flight, when the inserted
-child would change the lowest tier or the jump, and when it is waiting
-and has reached V'.
+passes of inserted children, queued or in flight. A move ahead changes no
+candidate at the V of the choice. The node, position and state of the last
+two inserted children are kept in registers beside the root, each until
+roots that hold it are whole or it becomes the head, so the choice compares
+them without their passes. It is offered one of them as a candidate, an
+eligible child ahead of a waiting one, and of two eligible children the one
+with the smaller (tier, finish), which is compared when the second is
+inserted. The other, when it is waiting, is checked like the offered one.
+While a move ahead's new root minimum waits for its node, the choice takes
+the last whole roots, which no other pass has changed since.
+
+A choice waits for the settled roots when a kept child would change the
+lowest tier or the jump, and when a kept child is waiting and has reached
+V'. A third activation while two children are kept drops the older one, and
+choices then wait until every pass but those of the kept children has
+landed and the roots are whole.
 
 The table below follows one served record through the engine against the
 11-cycle loop of the timing document (section 2.1). The mode router passes
@@ -346,15 +356,16 @@ together, and the gaps between decisions are 10, 12 or 14 cycles, paced by
 the wire. It measures 11.4255 cycles per decision against 11.424, which the
 testbench passes within its allowance of 0.1% for the pacer's rounding.
 
-An activation between two served records takes the execute stage for 3
-cycles, and the served record behind it then goes on while the inserted
-child's pass climbs. A second activation before the same record makes the
-record wait for the first one's pass. In ``make
-run-top_loop_wf_staggered.1`` and ``.2`` children return in bursts of 8 to
-63 while the group is decided, and the group is decided every 12.33 and
-12.44 cycles against 11.42. The rest of the loop's time goes to the
-transfers of bursts that were not moved ahead in time and to records that
-wait behind two activations.
+An activation takes the map read and the execute stage for 3 cycles, and
+records leave the input in order, so a served record offered behind it
+waits for its commit. The served record then goes on while the inserted
+child's pass climbs. In ``make run-top_loop_wf_staggered.1`` and ``.2``
+children return in bursts of 8 to 63 while the group is decided, and the
+group is decided every 11.608 and 11.612 cycles against 11.42. The time
+above 11.42 goes to served records offered behind activations, to the
+transfers of starts that were not moved ahead in time, and to choices that
+wait for a waiting kept child that has reached V' or for a third
+activation.
 
 Each level RAM is read at most once and written at most once per cycle, by
 passes and node reads. Like the DWRR banks, the heap RAMs are private to the
@@ -373,14 +384,24 @@ entry eligible only when the entry is still waiting and its start has
 reached the bound that the pass carries. A lane minimum that a later pass
 has made stale therefore leaves the entry as it is. The bound is set a
 cycle after each choice to the new V plus the length of the new head,
-which is the V' of that head's served record. The move takes a slot
-that no later choice's passes could want, and its node reads come after
-those of the choice's own passes, so a waiting child is usually moved in
-the gap before the record that reaches it without holding up that
-record. A burst of returning children is moved at one child per choice. Those
-not yet moved when the burst is reached are left to the rule of section
-1.4, and a transfer moves them when they hold two or more starts behind
-an unreached owner of the bound.
+which is the V' of that head's served record. This move issues directly
+behind the choice's passes, so it has read every level before their node
+reads start, and its own node reads come after theirs.
+
+Further moves take the idle slots between choices. A move is pushed in any
+cycle in which the op queue is empty, no pass other than a move or an
+inserted child's is in the tree, the roots are whole, and no served record
+or reselect is offered or executing. A choice's passes then issue at least
+two cycles after the move, so the move reads its last level RAM row before
+any node read of theirs and never holds a port that the next choice's roots
+need. A pass waits while another arrives at its first step, so the move is
+also held back when it would reach the first step of the served child's
+pass or of any candidate head's pass in the cycle that pass issues. Moves
+of one lane wait for the lane's row, as above, so a burst of returning
+children in different lanes is moved at up to one child every two cycles
+while the group is otherwise idle. Children not yet moved when they are
+reached are left to the rule of section 1.4, and a transfer moves them when
+they hold two or more starts behind an unreached owner of the bound.
 
 A choice that needs transfers writes V' and starts the transfer unit
 ``vhq_heap_transfer``, which moves every waiting child whose start has
@@ -424,22 +445,27 @@ Figure                                                 Value
 =====================================================  ==========================================
 Served record taken to group record valid, roots       2 cycles (``heap_loop``, every record
 settled, no transfer                                   without a transfer)
-Served records, one group, next record taken 8 cycles  mean 2.1 and 2.3 cycles; the engine
-after each group record                                started 17 and 75 transfers in 3,001
+Served records, one group, next record taken 8 cycles  mean 2.0 and 2.2 cycles; the engine
+after each group record                                started 13 and 63 transfers in 3,001
                                                        records, where the rule without moves
-                                                       ahead needs 39 and 84 (``heap_loop.1``,
+                                                       ahead needs 31 and 73 (``heap_loop.1``,
                                                        ``heap_loop.2``)
 Roots settled after a group record is taken            within 7 cycles (``heap_loop_tight``, the
                                                        next record taken 7 cycles later)
-Mass eligibility, 298 children reach V with one start  no transfer, longest record 13 cycles
+As ``heap_loop`` with children that empty and return   mean 3.1 and 3.5 cycles, 100 and 199
+                                                       records without a transfer by the rule
+                                                       above take more than 2 cycles
+                                                       (``heap_loop_return.1``, ``.2``, which
+                                                       fail)
+Mass eligibility, 298 children reach V with one start  no transfer, longest record 14 cycles
                                                        (``heap_mass_one``)
 As above, the bound's owner one start later            no transfer started by the engine, longest
-                                                       record 13 cycles (``heap_mass_blocked``,
+                                                       record 12 cycles (``heap_mass_blocked``,
                                                        which fails on any transfer)
 Worst case, 298 children of two starts, the bound's    298 transfers before one choice, 376
 owner four records later                               cycles, 1.26 cycles per transferred child
                                                        (``heap_mass_worst``, which fails above 2)
-As above with 98 children                              98 transfers, 174 cycles for the record
+As above with 98 children                              98 transfers, 173 cycles for the record
                                                        against 2 (``heap_mass_loop``, a known
                                                        failure)
 =====================================================  ==========================================
@@ -475,9 +501,9 @@ each level-2 entry and the own waiting key of each level-1 entry (20 keys
 of 42 bits) for the transfer unit. Each level RAM has a register for
 the row written one cycle after its step, and every step holds three sets
 of minima from below. The last whole root minima with their nodes (383
-bits) are kept for a choice made while a move ahead climbs, and the child
-inserted last is kept with its position, state and a count of inserted
-children's passes in flight (111 bits). A pass carries two flags that no
+bits) are kept for a choice made while a move ahead climbs. The two kept
+inserted children, each with its position and state, the flags that order
+them and a count of inserted children's passes in flight take 221 bits. A pass carries two flags that no
 row stores, so the level row is unchanged by the moves ahead.
 
 The table below sets one engine beside the first build, whose minima each
@@ -555,6 +581,9 @@ heap_loop                      16 backlogged subscribers, each served record tak
                                the previous group record; records without a transfer in 2 cycles
 heap_loop_tight                as ``heap_loop`` with each served record taken 7 cycles after the
                                previous group record
+heap_loop_return               as ``heap_loop`` with 64 subscribers of 1 or 2 frames that
+                               return while the group is decided; records without a transfer
+                               in 2 cycles
 heap_tiers                     half the subscribers in the excess tier
 heap_wrap                      reciprocal weights near 2^24, stamps wrap past 2^32 many times
 heap_full                      every one of the 341 entries used, one activation beyond refused
@@ -611,8 +640,10 @@ any is free, and that all of them can be handed out at the end.
 
 The checker ``vhq_heap_chk`` asserts that a move ahead writes only a state,
 that an inserted child's pass writes its node as eligible or waiting, that
-the count of inserted children in flight never wraps, and that a choice
-takes the inserted child only while another entry is the head. It also
+the count of inserted children in flight never wraps and covers every
+kept child whose pass has not landed, that a choice takes a kept child
+only while another entry is the head, and that a move pushed in an idle
+slot finds no other pass queued and no pass of a choice in the tree. It also
 asserts the output handshake, that no input is
 taken while the engine clears, heap order at every level of every heap
 (each entry's minima are exactly those of its own child and its children's
@@ -689,12 +720,23 @@ not planted again.
 * A mass of two or more starts that is reached in one record is still
   transferred before its choice, at about 1.3 cycles per child
   (``heap_mass_loop``, a known failure). Moves ahead take one child per
-  choice, so a burst that returns faster than the group is decided is
-  moved only in part before it is reached.
-* The moves ahead, the inserted child's candidate, the last whole roots and
+  choice and the idle slots between choices, and a move issued in the slot
+  just before a record lands after that record's choice, so a burst that
+  returns while the group is decided at line rate is moved only in part
+  before it is reached. Holding the first waiting minimum of the second
+  start as well, so that two starts need no transfer, is not built.
+* A served record offered behind an activation waits for the activation's
+  commit, because records are taken in order and the choice must see the
+  inserted child. Three activations close together make the next choice
+  wait for the oldest one's pass, and a kept child that is waiting and has
+  reached V' makes the choice wait for settled roots.
+* The moves ahead, the kept inserted children, the last whole roots and
   the shared node reads were added after the synthesis runs of section 1.7
   and have not been synthesized. The candidate adds six compares to the
-  order stage and a four-way select to the choice cycle.
+  order stage and a four-way select to the choice cycle, the second kept
+  child one start compare to the order stage and one (tier, finish)
+  compare to the activation's commit, and the idle-slot moves a compare of
+  pass levels on the root positions ahead of the op queue's push.
 * A level row holds 1,188 bits before its check bits, against the 1,024
   that the architecture allows (DR-21). Holding each level as twice the rows
   of half the width, or dropping the position code of the waiting minimum,
