@@ -1425,6 +1425,85 @@ task automatic test_group_rate();
   end
 endtask
 
+// Four ports at 25 Gb/s, each with two groups and 64-byte frames, the record
+// returned as in the head-choice loop of the top level and a lead window of
+// 32 ns. The groups are two halves, and then a share of about 15/16 beside
+// one of 1/16. Each port must be decided at its wire time (84 bytes at
+// 0.32 ns), as use case 1 asks, and stay within one frame of the fluid
+// shares.
+task automatic test_pair_rate();
+  int unsigned recips[2][2] = '{'{512, 512}, '{273, 4112}};
+  int unsigned base;
+  int unsigned delay = 8;
+  real limit;
+  void'($value$plusargs("loop_delay=%d", delay));
+  limit = real'((64 + WIRE_OVERHEAD_BYTES) * rate_byte_ps(RATE_25G)) / real'(CLOCK_PS) * 1.001;
+  loop_from_serve = 1'b1;
+  served_delay_min = delay;
+  served_delay_max = delay;
+  max_frame = 64;
+  base = 0;
+  for (int k = 0; k < 2; k++) begin
+    longint unsigned counted[4];
+    longint unsigned first;
+    real worst;
+    for (int p = 0; p < 4; p++) begin
+      for (int i = 0; i < 2; i++) refill[p*GPP+base+i] = 1'b0;
+    end
+    for (int p = 0; p < 4; p++) wait_port_idle(p, 20000);
+    base = 2 * k;
+    sched_enable <= 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      lead_ns[0][p] = 32;
+      lead_ns[1][p] = 32;
+      for (int i = 0; i < 2; i++) begin
+        int unsigned g;
+        g = p * GPP + base + i;
+        served_bytes[g] = 0;
+        max_lead_dev[g] = 0.0;
+        max_lag_dev[g] = 0.0;
+        max_lead_excess[g] = 0.0;
+        max_lag_excess[g] = 0.0;
+        start_rounding[g] = 0.0;
+        setup_group(g, recips[k][i], 1'b1, 64, 64, 1'b0);
+      end
+      port_bytes[p] = 0;
+    end
+    for (int p = 0; p < 4; p++) begin
+      for (int i = 0; i < 2; i++) fill_group(p * GPP + base + i, 3);
+    end
+    wait_cycles(40);
+    sched_enable <= 1'b1;
+    wait_cycles(300);
+    for (int p = 0; p < 4; p++) counted[p] = port_decisions[p];
+    first = cyc;
+    wait_cycles(4000);
+    worst = 0.0;
+    for (int p = 0; p < 4; p++) begin
+      real spacing;
+      spacing = real'(cyc - first) / real'(port_decisions[p] - counted[p]);
+      if (spacing > worst) worst = spacing;
+      $display("MEASURE pair_rate recip %0d port %0d cycles_per_decision %0.2f", recips[k][0], p,
+               spacing);
+      for (int i = 0; i < 2; i++) begin
+        int unsigned g;
+        g = p * GPP + base + i;
+        $display(
+            "MEASURE pair_rate recip %0d group %0d bytes %0d ahead_less_rounding %0.1f behind_less_rounding %0.1f",
+            recips[k][0], g, served_bytes[g], max_lead_excess[g], max_lag_excess[g]);
+        if (max_lead_excess[g] > real'(max_frame) || max_lag_excess[g] > real'(max_frame))
+          fail($sformatf(
+               "group %0d strays more than one frame and its stamp rounding from its fluid share",
+               g));
+      end
+    end
+    if (worst > limit)
+      fail($sformatf(
+           "a port of two groups of reciprocal %0d and %0d decided every %0.2f cycles, its wire time is %0.2f",
+           recips[k][0], recips[k][1], worst, limit));
+  end
+endtask
+
 task automatic run_test(string name);
   void'($value$plusargs("cycles=%d", run_cycles));
   unique case (name)
@@ -1458,6 +1537,7 @@ task automatic run_test(string name);
     "stale_vtime":  test_stale_vtime();
     "gps_lead":     test_gps_lead();
     "group_rate":   test_group_rate();
+    "pair_rate":    test_pair_rate();
     default:        fail({"unknown test ", name});
   endcase
 endtask

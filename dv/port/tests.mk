@@ -5,7 +5,8 @@
 
 PORT_TESTS := wf2q rate dr01 dr02 dr07 dr10 epoch_carry pacing lead xoff_pfc latency backpressure random tier errors \
               serve loop buffer gate arm arm_withdraw arm_pause fit_block tie rehead \
-              share tod_step stale_vtime gps_lead group_rate
+              share tod_step stale_vtime gps_lead group_rate \
+              pair_rate
 
 define PORT_TEST
 TESTS += port_$(1)
