@@ -794,6 +794,7 @@ module vhq_port
       .update_group_s2     (update_group_s2),
       .update_bank_s2      (update_bank_s2),
       .update_recip_s2     (update_recip_s2),
+      .active_bank         (active_bank),
       .bank_busy           (port_reconf_bank_busy),
       .update_valid_s4     (update_kept_s4),
       .update_s4           (update_s4),

@@ -38,6 +38,7 @@ module vhq_port_recent
     input  logic         [                  GROUP_W-1:0]              update_group_s2,
     input  logic                                                      update_bank_s2,
     input  logic         [                  RECIP_W-1:0]              update_recip_s2,
+    input  logic                                                      active_bank,
     input  logic         [                          1:0]              bank_busy,
     // record written to the table
     input  logic                                                      update_valid_s4,
@@ -196,9 +197,10 @@ module vhq_port_recent
   // Each port keeps the weight of the heaviest group whose record passed the
   // weight read, with its bank, because that group orders first most often.
   // A lighter group replaces it only once it is dropped. A bank's weights
-  // change only while no decision, record or arming uses it, so the entry is
-  // dropped as soon as its bank is idle, and it is exact for as long as it is
-  // kept. It is also dropped when its group is written idle.
+  // change only while it is the shadow bank and no decision, record or
+  // arming uses it, so the entry is dropped as soon as its bank is such, and
+  // it is exact for as long as it is kept. It is also dropped when its group
+  // is written idle.
 
   typedef struct packed {
     logic               valid;
@@ -222,7 +224,7 @@ module vhq_port_recent
           weight_q[p].index <= update_group_s2[LOCAL_W-1:0];
           weight_q[p].bank  <= update_bank_s2;
           weight_q[p].recip <= update_recip_s2;
-        end else if (!bank_busy[weight_q[p].bank] ||
+        end else if (((weight_q[p].bank != active_bank) && !bank_busy[weight_q[p].bank]) ||
                      (update_valid_s4 && !update_s4.head.valid && port_match(
                 update_s4.group, p
             ) && (update_s4.group[LOCAL_W-1:0] == weight_q[p].index))) begin
