@@ -1314,7 +1314,7 @@ module vhq_heap
 
   assign ahead_move_step = pass_step(transfer_op.pos.level);
   assign ahead_clear = ({1'b0, ahead_first_step} <= {1'b0, ahead_move_step} + 1'b1) &&
-      ({1'b0, ahead_next_step} <= {1'b0, ahead_move_step} + 2'd2);
+      ({1'b0, ahead_next_step} <= {1'b0, ahead_move_step} + (LEVEL_W + 1)'(2));
 
   assign ahead_idle = (opq_count_q == '0) && !tree_busy_choice && tree_roots_whole &&
       ahead_clear && !settle_all_q && !integ_heap_flush &&
