@@ -439,6 +439,9 @@ frames of 64 to 200 bytes             (seeds 1 and 2)
 Classes 2 and 3 opening as classes    4 cycles at worst over 139 timed     ``make run-top_tod_step_gate_lists.1``
 0 and 1 close, four ports, lists of   openings of the four ports
 9,700, 12,345 and 7,777 ns
+Classes 2 and 3 opening as strict     4 cycles at worst over 320 openings  ``make run-top_gate_sp_close.1``
+classes 0 and 1 close, four ports at  on each seed                         and ``.2``
+25 and 10 Gb/s, both group modes
 Sixteen 25 Gb/s ports opening         7,610 charges for 7,610 decisions    ``make run-top_gate_sixteen_charge.1``
 together, shaper charges
 Sixteen 10 Gb/s ports opening         2, 4, 7, 9, 11, 14, 16, 19, 21,      ``make run-top_uc3_sixteen_ports.1``

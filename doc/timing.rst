@@ -742,13 +742,18 @@ branch.
 ========
 
 ``make pnr`` lays out each unit of the top alone at 1,024 queues and two
-heap engines (README, Section 3). Every layout below is of the RTL of
-``27da099``, before the timing changes of Section 3.4, and none was run again
-after them. Slacks are in ps, at the WC and BC corners after routing, from
-``make pnr-<unit>`` with ``PNR_THREADS=2``. The shaper row is the exception:
-it was laid out again on ``f570c0a``, after the shaper, class selector and
-gate changes but before the heap and DWRR merges, with the 6 um halo and
-the register files moved between the tracks, in 1,204 s and 3.6 GB.
+heap engines (README, Section 3). Slacks are in ps, at the WC and BC corners
+after routing, from ``make pnr-<unit>`` with ``PNR_THREADS=2``. Most layouts
+below are of the RTL of ``27da099``, before the timing changes of Section
+3.4, and were not run again after them. The shaper was laid out again on
+``f570c0a``, after the shaper, class selector and gate changes but before
+the heap and DWRR merges, with the 6 um halo and the register files moved
+between the tracks, in 1,204 s and 3.6 GB. The gate unit was laid out on
+``d13d9dd``, whose gate unit RTL is current, in 778 s and 7.3 GB, and the
+heap engine on ``f821d8b``, with its kept children and idle-slot moves
+(a later commit only sized a constant for the lint pass), in
+1,912 s and 4.6 GB (the same unit on ``d13d9dd`` gave +43.7 ps of setup at
+WC). Both ran beside other simulations.
 
 ==============  =======  =========  ========  ========  =======  =======  ===  ========  ======
 Unit            Cells    Area       Setup     Setup     Hold     Hold     DRC  Unrouted  Result
@@ -775,29 +780,31 @@ integ_rebuild   79,318   11,565     56.9      513       90.5     16.8     0    0
 reconf          130,684  21,355     47.3      615       87.6     16.7     0    0         pass
 csel            205,072  29,906     26.9      486       40.1     12.3     0    0         pass
 shaper          288,289  42,261     204       628       73.1     11.6     0    0         pass
-heap            330,676  53,978     n/a       n/a       n/a      n/a      226  0         fail
+heap            335,139  54,475     39.6      509       79.5     16.7     0    0         pass
 qtab            425,024  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
-gate            282,366  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
+gate            449,547  77,961     60.7      491       74.3     14.6     0    0         pass
 dwrr            n/r      n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
-port            675,638  n/r        n/r       n/r       n/r      n/r      n/r  n/r       not run
+port            675,638  n/r        n/r       n/r       n/r      n/r      n/r  n/r       fail
 ==============  =======  =========  ========  ========  =======  =======  ===  ========  ======
 
-The last five rows of passing units (mode_move to csel) were laid out with
-the 6 um halo and the macro placement of README Section 3. The units above
-them have no register files except ``integ``, ``integ_loc`` and
-``head_mirror``, which were laid out with the 2 um halo before those
-settings and not again. The heap row is also from the 2 um halo, before the
-register files were moved between the tracks, and its router left DRC
-violations at the register-file pin edges, so extraction stopped and no
-slack was read (the shaper's first layout, with those settings, left 2,806) (the estimate from global routing was about
--90 ps of setup at WC on the heap, from ``root_pass_q`` into a level RAM's
-read address). The cell counts of qtab, gate and port are from their
-synthesis at the reduced size; their layouts were not run to the end (the
-queue table's and the gates' were stopped during placement, to leave the
-machine's memory to other runs). The port stage
-was not laid out because a 675,000-cell layout was judged, from the heap's
-4.5 GB and 33 minutes at 330,000 cells, to need about 10 GB and over an hour,
-more than the shared machine had free; that figure is an estimate, not a
-measurement. Equivalence checking (``make equiv-<unit>``) passed on the
-synthesized netlist of ``errlog`` only, and no routed netlist has been
-checked; the netlist simulation (``make netsim``) has not run to its end.
+The last five rows of passing units (mode_move to csel) and the heap and
+gate rows were laid out with the 6 um halo and the macro placement of
+README Section 3. The units above them have no register files except
+``integ``, ``integ_loc`` and ``head_mirror``, which were laid out with the
+2 um halo before those settings and not again. The queue table's cell count
+is from its synthesis at the reduced size, and its layout was stopped during
+placement to leave the machine's memory to other runs. The DWRR engine was
+not laid out.
+
+The port stage's layout was run once, on ``d13d9dd``, before the
+closing-class yield and the kept weight entry of the port stage datasheet
+(Sections 1.6 and 1.7). Its hold repair after the clock tree stopped at the
+flow's buffer cap after 167,010 buffers with 53,968 endpoints still short
+of hold, the setup estimate at that stage was -544 ps (at ``gate_shut_q``),
+and the run was ended by the system for memory at 9.2 GB while other
+simulations ran. No routed figure was read, and the run was not repeated.
+
+Equivalence checking (``make equiv-<unit>``) passed on the routed netlists
+of the heap engine and the gate unit of ``d13d9dd`` (213 s and 106 s) and of
+``errlog``. The heap engine's routed netlist of ``f821d8b`` was not checked. The netlist simulation (``make
+netsim``) has not run to its end.
