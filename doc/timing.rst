@@ -805,6 +805,7 @@ and the run was ended by the system for memory at 9.2 GB while other
 simulations ran. No routed figure was read, and the run was not repeated.
 
 Equivalence checking (``make equiv-<unit>``) passed on the routed netlists
-of the heap engine and the gate unit of ``d13d9dd`` (213 s and 106 s) and of
-``errlog``. The heap engine's routed netlist of ``f821d8b`` was not checked. The netlist simulation (``make
+of the heap engine of ``d13d9dd`` and ``f821d8b`` (213 s and 1,345 s, the
+second beside other runs), of the gate unit of ``d13d9dd`` (106 s) and of
+``errlog``. The netlist simulation (``make
 netsim``) has not run to its end.
